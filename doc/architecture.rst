@@ -1,0 +1,237 @@
+Itasca-ESW architecture
+=======================
+
+Itasca-ESW is an eight-port, 200 Gb/s shared-buffer Ethernet switch pipeline: eight 25G
+MAC-client ports and a CPU port feed a 512-bit core at 625 MHz that parses every frame from L2
+to L4, looks it up, decides its fate, stores it in a 1 MiB buffer of 64-byte cells and sends it
+out through per-port queues. This chapter gives the block diagram, the units and their
+boundaries, the configurations, and the cycle, throughput and memory budgets. The interfaces
+between units are fixed in :doc:`interfaces`; each unit's microarchitecture is in its own
+chapter under ``doc/units/``.
+
+Block diagram
+-------------
+
+::
+
+   port clocks (390.625 MHz)       core clock (625 MHz)                      port clocks
+  +--------+    +------------+   +--------+   +----------+   +-----------+   +----------+
+  | MAC rx |--->| ingress    |-->| header |-->| buffer   |-->| queue     |-->| egress   |--> MAC tx
+  | x8     |    | aggregator |   | parser |   | manager  |   | manager   |   | dispatch |
+  | CPU inj|--->| (async     |   |        |   | (cells,  |<->| (join,    |<->| (sched., |--> CPU trap
+  +--------+    |  FIFOs, RR,|   +---+----+   |  banks,  |   |  queues,  |   |  cell rd,|
+                |  packing)  |       |results |  frees)  |   |  descs)   |   |  width,  |
+                +------------+       v        +----+-----+   +-----^-----+   |  FIFOs)  |
+                              +-------------+      ^ cell reads    |         +----+-----+
+                              | action      |------+-------------- decisions     |
+                              | resolver    |                      |              |
+                              +--+-------+--+        cell reads <--+--------------+
+                                 | req   ^ rsp
+                              +--v-------+--+    +---------------------------------------+
+                              | exact-match |    | control unit (AXI4-Lite, 200 MHz)     |
+                              | engine      |    | registers, table access, interrupts,  |
+                              +-------------+    | statistics counters (observability)   |
+                                                 +---------------------------------------+
+
+Units
+-----
+
+Ingress aggregator (``rtl/ingress``)
+  One packet-mode asynchronous FIFO per port (MAC ports and the CPU inject port) from the port
+  clock into the core clock; frames are released to the core bus only when complete, with
+  packet-level round robin across ports, packed at the first free 8-byte lane and sharing words.
+  Drops runts, oversize frames and frames that overflow their FIFO, each with its reason.
+
+Header parser (``rtl/parser``)
+  The reference parser design's chain of per-protocol stages ("Design Methodology of
+  Configurable High Performance Packet Parser for FPGA", sections III.B and III.C): Ethernet,
+  two VLAN tags, two MPLS labels, IPv4 or IPv6, two IPv6 extension headers, TCP or UDP. All
+  stages share one interface, have an internal bypass and an optional output register chosen by
+  ``CFG.parser_reg_mask``. Field extractors multiplex only the positions computed by
+  ``ita_field_positions``. One packet per cycle.
+
+Exact-match engine (``rtl/lookup``)
+  MAC/VLAN table in 4-way buckets chosen by two independent hash functions (CRC-32 and
+  CRC-32C of the 60-bit key), an overflow CAM, a destination and a source lookup per packet per
+  cycle, hardware learning through a learn queue, a hit-bit memory for aging, and table writes
+  in idle slots with read-after-write forwarding.
+
+Prefix-match engine (``rtl/lookup``, later)
+  Pipelined multibit trie, one SRAM per level, IPv4 and IPv6 up to /64, commit by pointer swap.
+
+Action resolver (``rtl/resolver``)
+  Builds the lookup keys, merges the parse result with the lookup results (and later the
+  next-hop and multicast tables), applies the forward/trap/mirror/drop priority rules, assigns
+  exactly one drop reason to a dropped frame, and issues learn requests.
+
+Buffer manager (``rtl/buffer``)
+  Realigns each bus packet to cell boundaries and writes 64-byte cells into two one-port banks;
+  each bank has its own free list and a write always goes to the bank not being read. Keeps the
+  cell link memory, per-packet reference counts, frees the cells of aborted and dropped packets
+  and of transmitted packets, and applies buffer limits.
+
+Queue manager (``rtl/queue``)
+  Joins decisions with stored packets, applies admission, and keeps per-queue linked lists of
+  packet descriptors (eight queues per port and the CPU port's queues) with enqueue timestamps;
+  one enqueue and one dequeue per cycle, with forwarding between them on one queue.
+
+Multicast replicator (later)
+  Walks replication lists and enqueues copies by reference.
+
+Egress scheduler (``rtl/egress``)
+  Per port a strict-priority group and a DWRR group with token-bucket shapers (later); port
+  selection by egress FIFO credits and pause.
+
+Packet editor and dispatcher (``rtl/egress``)
+  Cell reads, header edits (later), realignment, conversion to 64 bits per port, the crossing
+  into each port clock and the AXI4-Stream egress; the CPU trap port with its trap header.
+
+Observability unit (``rtl/observe``)
+  64-bit counters in SRAM per port, per queue and per drop reason with atomic snapshot;
+  watermarks, latency histograms, capture buffer and packet tracer (later).
+
+Control unit (``rtl/control``)
+  AXI4-Lite slave in the control clock; every register access crosses into the core clock
+  through request and response FIFOs, where the register file, the indirect table access and
+  the interrupt aggregation live. SLVERR on unmapped addresses and on table-access timeouts.
+
+Configurations
+--------------
+
+``ita_switch_top`` takes ``CONFIG`` (``ita_config_e``); the record is ``ita_cfg_get(CONFIG)``.
+
+======================  =================  ==========
+Parameter               Edge-switch        Lab-min
+======================  =================  ==========
+MAC ports               8 x 25G            4 x 25G
+Core width              512 bits           128 bits
+Queues per port         8                  4
+Packet buffer           1 MiB (16384 c.)   16 KiB (256 cells)
+MAC entries / CAM       16384 / 32         64 / 4
+IPv4 / IPv6 prefixes    4096 / 1024        32 / 8
+Next hops / groups      4096 / 1024        16 / 8
+Capture entries         256                16
+Parser register mask    0xFF               0xFF
+======================  =================  ==========
+
+Lab-min's four 25G ports offer up to 100 Gb/s to a 128-bit core that carries 80 Gb/s at
+625 MHz. Lab-min guarantees: every function of Edge-switch; line rate on all four ports for
+frames of at most 96 bytes (the core bus needs ``781.25e6 * L / (L + 24)`` words per second at
+stream length ``L``); for longer frames, line rate on three ports, with the excess on four
+ports dropped at the ingress FIFOs and counted as ``DROP_INGRESS_OVERFLOW``. Lab-min carries no
+performance target of its own.
+
+Clock domains and reset
+-----------------------
+
+See :doc:`interfaces`, section "Clocks and resets". Each domain has one synchronized reset
+(``ita_reset_sync``). Control state is reset; datapath registers are not.
+
+Cycle budget
+------------
+
+Edge-switch, idle switch, a 60-byte (64-byte wire) frame with the full header stack where it
+fits, in core cycles from the last ingress beat on the MAC stream to the first egress beat.
+
+=====================================================  ========  ==========================
+Segment                                                Cycles    Owner
+=====================================================  ========  ==========================
+Last beat into the ingress FIFO word, commit, pointer  5         ingress aggregator
+sync into the core clock, FIFO read
+Round robin, lane packing, bus register                3         ingress aggregator
+Parse (from the ``sop`` word, Edge-switch mask)        8 (<=10)  header parser
+Exact match and resolution                             6         exact match, resolver
+Join, admission, enqueue                               2         queue manager
+Port and queue selection, dequeue                      3         egress dispatcher, QM
+Cell read                                              2         buffer manager
+Egress FIFO write, pointer sync into the port clock,   6         egress dispatcher
+output register
+**Total**                                              **35**    limit 40
+=====================================================  ========  ==========================
+
+The buffer manager writes the frame's cells while it is being parsed and looked up, so cell
+writes are off the critical path. The packet editor, when it lands, has the remaining 5 cycles.
+
+Throughput budget
+-----------------
+
+Eight 25G ports; a frame of ``L`` stream bytes takes ``L + 4 + 20`` bytes on the wire (FCS,
+preamble and inter-frame gap).
+
+==========  ==========  ==============  ============  =============  ==================
+Stream L    Wire bytes  Mpps (8 ports)  Packets/cyc.  Bus words/cyc  Cell wr (= rd)/cyc
+==========  ==========  ==============  ============  =============  ==================
+60          84          297.6           0.476         0.476          0.476
+65          89          280.9           0.449         0.506 (0.899*) 0.899
+128         152         164.5           0.263         0.526          0.526
+129         153         163.4           0.261         0.555          0.784
+256         280         89.3            0.143         0.571          0.571
+512         536         46.6            0.075         0.597          0.597
+1024        1048        23.9            0.038         0.611          0.611
+1522        1546        16.2            0.026         0.618          0.622
+==========  ==========  ==============  ============  =============  ==================
+
+(*) without shared words. The parser and the lookups accept one packet per cycle, more than
+twice the worst packet rate, so a same-type collision hold (one cycle) is absorbed by the
+ingress FIFOs. The worst cell rate is 0.899 writes and 0.899 reads per cycle at 65 bytes,
+within one write and one read per cycle on two one-port banks.
+
+Memories
+--------
+
+Every array over 4,096 bits maps onto the ASAP7 platform's macros through ``ita_ram_1p``
+(one-port ``fakeram7_*``/``fakeram_*``) or ``ita_ram_1r1w`` (``fakeregfile_*``, per-bit write
+mask, used to pack narrow entries). Edge-switch:
+
+=====================  =================  ===================  ======================  ========
+Memory                 Depth x width      Accesses per cycle   Macros                  Lab-min
+=====================  =================  ===================  ======================  ========
+Ingress FIFO (x9)      64 x (512 + side)  1 W (port), 1 R      1R1W dual-clock tiles   1R1W
+Packet buffer (x2)     8192 x 512         1 (R or W) per bank  64 x fakeram7_256x256   256x128
+Free list (x2)         8192 x 13          1 push, 1 pop        16 x regfile 128x64     flops
+Cell link (x2 copies)  16384 x 14         1 W, 1 R per copy    28 x regfile 128x64     flops
+Reference counts       16384 x 4          see buffer chapter   regfile 128x64          flops
+Descriptor data        16384 x ~140       1 W (enq), 1 R (deq) regfile 128x64 tiles    regfile
+Descriptor next        16384 x 14         1 W, 1 R             28 x regfile 128x64     flops
+Descriptor free list   16384 x 14         1 push, 1 pop        28 x regfile 128x64     flops
+Queue state            72 x ~64           enq + deq + fwd      flops, split < 4 kbit   flops
+MAC buckets (x4)       2048 x 264         1 R (lookup) or W    7 x fakeram7_2048x39    flops
+MAC hit bits           16384 x 1          1 W (mask), 1 R      2 x regfile 128x64      flops
+MAC CAM                32 x 66            2 compares           flops                   flops
+Counters               see control unit   1 RMW per source     regfile banks           regfile
+Egress FIFO (x9)       8 x (512 + side)   1 W, 1 R (port)      1R1W dual-clock tiles   1R1W
+=====================  =================  ===================  ======================  ========
+
+MAC buckets: two sub-tables (one per hash function) of 2048 buckets, each held twice, once for
+destination lookups and once for source lookups, so that every packet's four bucket reads
+happen in one cycle on one-port macros; a write updates both copies of a sub-table in one idle
+slot. Later units add: trie levels, next-hop and multicast tables, replication lists, capture
+buffer and trace records (their chapters give their rows).
+
+Drop and trap reasons, CPU metadata
+-----------------------------------
+
+The codes are ``ita_drop_reason_e`` and ``ita_trap_reason_e`` in ``ita_pkg``; every dropped
+frame carries exactly one drop reason and is counted once per reason, once per ingress port
+and, when a queue was chosen, once per queue. The CPU inject header (``ita_inject_hdr_t``) lets
+software send a frame straight to a port and queue (``bypass``) or through the pipeline as if
+received on ``src_port``, optionally flagged for tracing. The CPU trap header
+(``ita_trap_hdr_t``) gives the trap reason, ingress port, length, mirror and trace flags and the
+enqueue timestamp.
+
+Register map plan
+-----------------
+
+16-bit byte addresses, 32-bit registers; the full reference is :doc:`registers`.
+
+================  ===================================================
+Range             Contents
+================  ===================================================
+0x0000 - 0x00FF   identification, version, read-only configuration
+0x0100 - 0x01FF   interrupt status (W1C), enable, raw status
+0x0200 - 0x02FF   global control: miss policy, learning, buffer limits
+0x0400 - 0x04FF   per-port configuration, 0x10 per port
+0x0800 - 0x08FF   indirect table access: command, index, data, status
+0x0900 - 0x09FF   counter snapshot control
+0x1000 - 0xFFFF   reserved for later units; unmapped reads SLVERR
+================  ===================================================

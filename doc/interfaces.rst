@@ -1,0 +1,344 @@
+Interfaces between units
+========================
+
+This chapter fixes every interface between the units of Itasca-ESW cycle by cycle: the signal
+names, the records of ``ita_pkg`` they carry, and which side may stall which. Every unit module
+takes the configuration record as ``parameter ita_pkg::ita_cfg_t CFG``. Throughout, ``NP`` is
+``CFG.num_ports``, ``NA = NP + 1`` counts the MAC ports and the CPU port (index ``NP``), ``CW``
+is ``ita_core_bits(CFG)`` and ``NL`` is ``ita_num_lanes(CFG)``. Byte ``i`` of any word is bits
+``8*i+7 : 8*i`` (AXI4-Stream byte order); the first frame byte is the destination MAC's most
+significant byte.
+
+Handshake conventions
+---------------------
+
+``valid/ready``
+  AXI4-Stream rules: a transfer happens in a cycle where both are high; once valid is high it
+  stays high, with its payload stable, until the transfer; valid never depends combinationally
+  on ready. Where a ready is registered (skid buffer) the text says so.
+
+``valid only``
+  A fixed-latency pipeline that never stalls. The consumer must take every beat; the producer
+  may only issue when the consumer has reserved room, which is arranged with a credit counter
+  upstream (stated per interface).
+
+``pulse``
+  A one-cycle event; at most one per cycle per port.
+
+Every valid/ready and valid-only interface carries concurrent assertions in the producer or
+consumer: payload stable while stalled, valid held until ready, no beat when no credit.
+
+Frames on the MAC-client streams
+--------------------------------
+
+Frames on the AXI4-Stream MAC-client interfaces do **not** carry the FCS: the MAC model strips
+and checks it on receive (reporting a bad FCS with ``tuser`` on the last beat) and appends it on
+transmit. A 64-byte frame on the wire is therefore 60 bytes on the stream (8 beats, the last
+with ``tkeep = 8'h0F``), 8 lanes of the core bus (one 512-bit word in Edge-switch, 4 words of
+128 bits in Lab-min), and one 64-byte cell. The stream length limits are ``FRAME_MIN_BYTES = 60``
+and ``FRAME_MAX_BYTES = 1522`` (a 1500-byte payload with two VLAN tags). ``tkeep`` is all ones
+on every beat but the last, and contiguous from byte 0 on the last; any other ``tkeep`` is a
+protocol violation checked by an assertion and handled as an errored frame.
+
+On the CPU streams every frame is preceded by an 8-byte header beat: ``ita_inject_hdr_t`` on
+inject, ``ita_trap_hdr_t`` on trap. Frame lengths in the core never include it.
+
+Clocks and resets
+-----------------
+
+=====================  =============  ===========================================
+Clock                  Frequency      Domain
+=====================  =============  ===========================================
+``i_port_clk[p]``      390.625 MHz    MAC port ``p`` (ingress and egress), ``p < NP``
+``i_cpu_clk``          390.625 MHz    CPU inject and trap streams
+``i_core_clk``         625 MHz        everything between the FIFOs
+``i_ctrl_clk``         200 MHz        AXI4-Lite slave and the interrupt output
+=====================  =============  ===========================================
+
+Each clock has an active-low reset input (``i_port_rst_n[p]``, ``i_cpu_rst_n``,
+``i_core_rst_n``, ``i_ctrl_rst_n``) that may assert asynchronously; the top level passes each
+through ``ita_reset_sync`` in its own domain, and every unit sees only synchronized resets,
+used synchronously. Units whose FIFOs cross domains take both resets. Reset order: any order;
+a FIFO side held in reset drops what is written to it, and the control unit answers an access
+whose core side is in reset with SLVERR after its timeout.
+
+Crossings (all through ``ita_async_fifo`` or ``ita_sync_2ff``):
+
+* port/CPU clock to core: one packet-mode FIFO per ingress port and a drop-event FIFO
+  (ingress aggregator);
+* core to port/CPU clock: one FIFO per egress port (egress dispatcher); the pause input
+  through ``ita_sync_2ff`` into the core clock;
+* control clock to core and back: the register-access request and response FIFOs (control
+  unit); the interrupt line through ``ita_sync_2ff`` into the control clock.
+
+Top level: ``ita_switch_top``
+-----------------------------
+
+``parameter ita_pkg::ita_config_e CONFIG = ITA_CONFIG_EDGE_SWITCH``; an illegal record stops
+elaboration. Ports, grouped by interface:
+
+* Clocks and resets: ``i_core_clk``, ``i_core_rst_n``, ``i_ctrl_clk``, ``i_ctrl_rst_n``,
+  ``i_port_clk[NP]``, ``i_port_rst_n[NP]``, ``i_cpu_clk``, ``i_cpu_rst_n``.
+* MAC ingress, per port (port clock): ``i_rx_tdata[NP][63:0]``, ``i_rx_tkeep[NP][7:0]``,
+  ``i_rx_tlast[NP]``, ``i_rx_tuser[NP]`` (error, last beat), ``i_rx_tvalid[NP]``,
+  ``o_rx_tready[NP]`` (high out of reset; the block drops instead of stalling a MAC).
+* MAC egress, per port (port clock): ``o_tx_tdata``, ``o_tx_tkeep``, ``o_tx_tlast``,
+  ``o_tx_tvalid``, ``i_tx_tready``, ``i_tx_pause`` (level; takes effect at a frame boundary).
+* CPU inject (CPU clock): ``i_cpu_rx_tdata[63:0]``, ``i_cpu_rx_tkeep``, ``i_cpu_rx_tlast``,
+  ``i_cpu_rx_tvalid``, ``o_cpu_rx_tready`` (back-pressures the CPU: injected frames are not
+  dropped for FIFO space).
+* CPU trap (CPU clock): ``o_cpu_tx_tdata``, ``o_cpu_tx_tkeep``, ``o_cpu_tx_tlast``,
+  ``o_cpu_tx_tvalid``, ``i_cpu_tx_tready``.
+* AXI4-Lite slave (control clock), 32-bit data, 16-bit address: ``i_axil_awaddr``,
+  ``i_axil_awprot``, ``i_axil_awvalid``, ``o_axil_awready``, ``i_axil_wdata``, ``i_axil_wstrb``,
+  ``i_axil_wvalid``, ``o_axil_wready``, ``o_axil_bresp``, ``o_axil_bvalid``, ``i_axil_bready``,
+  ``i_axil_araddr``, ``i_axil_arprot``, ``i_axil_arvalid``, ``o_axil_arready``,
+  ``o_axil_rdata``, ``o_axil_rresp``, ``o_axil_rvalid``, ``i_axil_rready``.
+* Interrupt (control clock): ``o_irq``, level, high while any enabled status bit is set.
+
+Inside the core the MAC ports and the CPU port are handled alike as ``NA`` ports; the top level
+concatenates the CPU stream as index ``NP`` of the ingress aggregator's and egress dispatcher's
+port arrays (with its own clock and reset).
+
+Unit chain
+----------
+
+::
+
+  MAC rx x NP, CPU inject
+     |  (port clocks)
+  ita_ingress_aggregator --bus--> ita_parser --bus (pass-through)--> ita_buffer_manager
+                                     |                                   |  stored packets
+                                parse results                            v
+                                     v                            ita_queue_manager <--+
+                              ita_action_resolver --decisions------------^  (join)     |
+                                |        ^                                 |  enqueue  |
+                          EM req|        |EM rsp                 q_nonempty|  dequeue  |
+                                v        |                                 v           |
+                              ita_exact_match                    ita_egress_dispatcher-+
+                                                                  |  cell reads via BM
+                                                                  v  (port clocks)
+                                                              MAC tx x NP, CPU trap
+
+  ita_ctrl (AXI4-Lite, registers, table access, interrupts) and ita_stats_counters
+  (observability unit counters) connect to every unit.
+
+Core packet bus (aggregator to parser to buffer manager)
+--------------------------------------------------------
+
+``valid/ready``. Signals (``<p>`` is the interface prefix): ``<p>_valid``, ``<p>_ready``,
+``<p>_data[CW-1:0]``, ``<p>_side`` (``ita_bus_side_t``).
+
+This is the reference parser design's packet convey protocol ("Design Methodology of
+Configurable High Performance Packet Parser for FPGA", section III.A, Input Packet Interface):
+a packet starts on any 8-byte lane (*partially aligned start*), and one word may carry the tail
+of one packet and the head of the next (*shared words*); packets never overlap in a lane. The
+aggregator places each packet at the first free lane after the previous one when the next
+packet is ready in the same cycle; otherwise the word is sent with its free lanes empty.
+
+* ``sop``/``sop_lane``/``sop_port``/``sop_len``/``sop_inject`` describe the packet that starts
+  in the word; ``eop``/``eop_byte``/``eop_err`` the one that ends in it. With both set,
+  ``eop_byte < 8*sop_lane`` means two packets (tail then head).
+* The length is known at the start because the aggregator forwards only complete frames.
+* ``eop_err`` is the authoritative error mark; downstream units must not assume the error is
+  known before the last word.
+* A packet, once started, is sent without idle words between its words while ``ready`` is high
+  (the aggregator releases only complete frames). ``ready`` low stalls the whole bus.
+* Lane sizes: ``sop_lane`` uses the low ``$clog2(NL)`` bits and ``eop_byte`` the low
+  ``$clog2(CW/8)`` bits; upper bits are zero (assertion).
+
+The parser passes the bus through unchanged, in order, to the buffer manager (its ``o_bus_*``
+port). A word is forwarded only when the parser has taken it, so the buffer manager and the
+parser see the same words in the same order.
+
+Parse results (parser to action resolver)
+-----------------------------------------
+
+``valid/ready``, registered ``ready`` from the resolver (credit based, see below). Signals:
+``o_result_valid``, ``i_result_ready``, ``o_result`` (``ita_parse_result_t``). One result per
+packet, in bus order, at most one per cycle. The result's latency from the packet's ``sop``
+word is constant for a given stage-register mask (holds for same-type collisions and stalls
+excepted), whatever headers are present. ``i_result_ready`` low stalls the parser, which in
+turn stalls the bus.
+
+Exact-match lookup (action resolver to exact-match engine)
+----------------------------------------------------------
+
+``valid only``, fixed latency. Request: ``i_req_valid``, ``i_req`` (``ita_em_req_t``: the
+destination key, the source key, the ingress port). Response: ``o_rsp_valid``, ``o_rsp``
+(``ita_em_rsp_t``) exactly ``EM_LATENCY`` cycles later (a localparam of the engine, exported as
+``o_latency`` is not needed: the resolver pairs responses in order with a context FIFO).
+One request per cycle sustained; table writes never delay a response. Learn requests:
+``i_learn_valid`` (pulse), ``i_learn`` (``ita_learn_req_t``), ``o_learn_ready`` (registered;
+a learn offered while not ready is not taken and the resolver retries or drops it).
+
+The resolver builds the keys: the VLAN is the outer tag's VID, or the ingress port's default
+VID for an untagged frame.
+
+Forwarding decisions (action resolver to queue manager)
+-------------------------------------------------------
+
+``valid/ready``: ``o_dec_valid``, ``i_dec_ready``, ``o_dec`` (``ita_decision_t``). One decision
+per parse result, in order. The resolver's lookup pipeline does not stall: it holds decisions
+in an output FIFO of ``DEC_FIFO_DEPTH`` entries and keeps a credit counter of free FIFO entries
+minus packets in flight; its ``o_parse_ready`` (to the parser) is high while a credit is left
+(registered).
+
+Stored packets (buffer manager to queue manager)
+------------------------------------------------
+
+``valid/ready``: ``o_pkt_valid``, ``i_pkt_ready``, ``o_pkt`` (``ita_pkt_stored_t``). One record
+per bus packet, in bus order, issued after its last cell is written (or at its abort). The
+buffer manager stalls its bus input when it cannot issue.
+
+Join and enqueue (inside the queue manager)
+-------------------------------------------
+
+The queue manager pairs the n-th decision with the n-th stored packet (both streams are in bus
+order). A pair is dropped, with the first reason in this order: the stored packet's abort
+reason; the decision's drop reason; admission (``DROP_ADMISSION``, ``DROP_BUFFER_FULL`` when no
+descriptor is free). A dropped pair sends ``ita_refset_t`` with ``copies = 0`` to the buffer
+manager, which frees the cells. A kept pair takes a packet descriptor, is linked at the tail of
+queue ``qid = dst_port * queues_per_port + queue_id`` (a trap uses the CPU port), sends
+``ita_refset_t`` with its number of copies, and stamps the descriptor with the core cycle
+counter (``ita_timestamp_t``). Every drop here emits one drop event with its reason.
+
+Reference counts (queue manager and egress dispatcher to buffer manager)
+------------------------------------------------------------------------
+
+* ``i_refset_valid``/``o_refset_ready``/``i_refset`` (``ita_refset_t``): valid/ready, from the
+  queue manager, once per stored packet, in stored order.
+* ``i_done_valid``/``i_done`` (``ita_tx_done_t``): pulse from the egress dispatcher when one
+  copy has read its last cell. The buffer manager must accept one per cycle.
+
+When the count reaches zero the buffer manager returns the packet's cells to their free lists.
+
+Queues: dequeue (egress dispatcher to queue manager)
+----------------------------------------------------
+
+* ``o_q_nonempty[NQ-1:0]`` (``NQ = ita_num_queues(CFG)``): a queue holds at least one packet
+  not yet dequeued; updated the cycle after each enqueue or dequeue, with the dequeue's own
+  effect visible in the next cycle.
+* ``i_deq_valid`` (pulse), ``i_deq_qid`` (``ita_qid_t``): dequeue the head packet of a
+  non-empty queue. One dequeue per cycle sustained, including two in a row from one queue and a
+  dequeue in the cycle a single-packet queue is enqueued.
+* ``o_deq_valid`` (pulse), ``o_deq`` (``ita_deq_desc_t``) exactly ``DEQ_LATENCY`` cycles after
+  the request.
+* ``o_q_bytes[NQ]``/``o_q_pkts[NQ]``: per-queue occupancy for admission and the scheduler.
+
+Cell reads (egress dispatcher to buffer manager)
+------------------------------------------------
+
+* Request: ``i_rd_valid``, ``o_rd_ready``, ``i_rd_req`` (``ita_cell_rd_req_t``: cell, word
+  within the cell, a tag returned with the data). At most one core word per cycle.
+* Response: ``o_rd_rsp_valid``, ``o_rd_rsp_data[CW-1:0]``, ``o_rd_rsp`` (``ita_cell_rd_rsp_t``,
+  with the packet's next cell on the cell's last word), a fixed ``RD_LATENCY`` after the
+  request, in request order.
+
+Reads have priority over writes for the bank they address; the buffer's writer takes the other
+bank in that cycle (each bank is one-port).
+
+Egress ports (egress dispatcher, core to port clock)
+----------------------------------------------------
+
+The dispatcher keeps a credit per egress FIFO entry of every port and reads a cell only for a
+port that has room for it; pause (synchronized) and an empty credit pool make a port
+ineligible at the next frame boundary, never in the middle of a frame. Frames leave on the
+port's AXI4-Stream in order per queue; the CPU port's frames carry the trap header.
+
+Statistics events (every unit to the counter engine)
+----------------------------------------------------
+
+``pulse`` of ``ita_stat_evt_t`` (its own ``valid`` bit). Sources, one event per cycle each:
+
+==================  =====================================================================
+Source port         Meaning
+==================  =====================================================================
+``i_evt_rx``        ingress aggregator: a frame entered the core bus (port, bytes)
+``i_evt_idrop``     ingress aggregator: a frame was dropped before the bus (port, reason)
+``i_evt_drop``      queue manager: a frame was dropped at the join (port, reason, queue)
+``i_evt_enq``       queue manager: a copy was enqueued (queue, bytes)
+``i_evt_deq``       queue manager: a copy was dequeued (queue, bytes)
+``i_evt_tx``        egress dispatcher: a frame left on a port (egress port, bytes)
+==================  =====================================================================
+
+The counter engine must take one event per source per cycle with no loss, including
+back-to-back events on the same counter.
+
+Table access (control unit to every table)
+------------------------------------------
+
+Core clock. The control unit broadcasts ``o_tbl_req`` (``ita_tbl_req_t``, a one-cycle pulse)
+to all units; the unit that owns ``table_id`` answers once with ``ita_tbl_rsp_t`` (pulse) on
+its own ``o_tbl_rsp``; the top level ORs the responses (exactly one unit answers; assertion).
+One access is outstanding at a time. A unit takes the access in an idle slot of its own
+pipeline and never exposes a half-written entry; the control unit ends an access that is not
+answered within ``TBL_TIMEOUT_CYCLES`` with ``TBL_ERR_TIMEOUT`` and an AXI SLVERR, and ignores
+a late response. Per-table layouts of ``index``, ``wdata`` and ``rdata`` are in the register
+reference.
+
+Configuration (control unit to units, core clock)
+-------------------------------------------------
+
+Quasi-static registers held in the core clock domain by the control unit: per-port
+``ita_port_cfg_t`` (``o_port_cfg[NA]``), the miss policy (``ita_miss_policy_e``), buffer limits.
+A change takes effect for packets that reach the unit after it; no unit needs them stable
+across a packet.
+
+Register and table-access layouts shared by hardware, software and tests
+------------------------------------------------------------------------
+
+The complete reference is :doc:`registers`; these layouts are fixed here because the driver,
+the reference model and several units depend on them.
+
+Registers (byte address, access):
+
+* ``0x0000`` ``ID`` RO ``0x49544153``; ``0x0004`` ``VERSION`` RO ``0x00010000``;
+  ``0x0008`` ``CFG_PORTS`` RO (``[7:0]`` ports, ``[15:8]`` queues per port, ``[31:16]`` core
+  bits); ``0x000C`` ``CFG_BUFFER`` RO (bytes); ``0x0010`` ``CFG_MAC`` RO (``[23:0]`` entries,
+  ``[31:24]`` CAM entries); ``0x0014`` ``CFG_ROUTES`` RO (``[15:0]`` IPv4, ``[31:16]`` IPv6);
+  ``0x0018`` ``CFG_TABLES`` RO (``[15:0]`` next hops, ``[31:16]`` groups); ``0x001C``
+  ``CFG_CAPTURE`` RO; ``0x0020`` ``SCRATCH`` RW, byte strobes honoured.
+* ``0x0100`` ``IRQ_STATUS`` W1C, ``0x0104`` ``IRQ_ENABLE`` RW, ``0x0108`` ``IRQ_RAW`` RO.
+  Bits: 0 table-access timeout, 1 MAC insert failure, 2 ingress overflow drop, 3 buffer
+  exhaustion (``DROP_BUFFER_FULL`` or ``DROP_ABORT_EXHAUSTED``), 4 counter snapshot done.
+* ``0x0200`` ``MISS_POLICY`` RW ``[1:0]`` (``ita_miss_policy_e``, reset ``MISS_TRAP``);
+  ``0x0208`` ``PORT_CELL_LIMIT`` RW (cells one ingress port may hold, reset: all cells).
+* ``0x0400 + 0x10 * p`` ``PORT_CTRL[p]`` RW: ``[0]`` enable (reset 1), ``[1]`` learn enable
+  (reset 0); ``0x0404 + 0x10 * p`` ``PORT_VLAN[p]`` RW ``[11:0]`` default VID (reset 1);
+  ``p`` from 0 to ``NP`` (the CPU port last).
+* ``0x0800`` ``TBL_CMD`` RW: ``[4:0]`` table (``ita_table_e``), ``[10:8]`` op
+  (``ita_tbl_op_e``), ``[31]`` go (write 1 to start; an access started while busy is ignored
+  and answered SLVERR); ``0x0804`` ``TBL_INDEX`` RW ``[23:0]``; ``0x0810``-``0x081C``
+  ``TBL_WDATA0..3`` RW (``WDATA0`` holds bits 31:0); ``0x0820``-``0x082C`` ``TBL_RDATA0..3``
+  RO; ``0x0830`` ``TBL_STATUS`` RO: ``[0]`` busy, ``[1]`` done, ``[4:2]`` status
+  (``ita_tbl_status_e``); ``0x0834`` ``TBL_RESULT_INDEX`` RO ``[23:0]``. A write to ``TBL_CMD``
+  with go set is answered on the AXI bus only when the access has completed: OKAY on
+  ``TBL_OK``, ``TBL_ERR_MISS`` and ``TBL_ERR_FULL`` (software reads ``TBL_STATUS``), SLVERR on
+  a timeout, a range or an op error.
+* ``0x0900`` ``SNAP_CTRL``: ``[0]`` go (W, self-clearing), ``[1]`` clear live counters on
+  snapshot (RW), ``[8]`` busy (RO).
+* Every other address: SLVERR, read data zero.
+
+Table ``TBL_MAC`` (exact-match): ``wdata``/``rdata`` bits ``[65:0]`` are an
+``ita_mac_entry_t`` (``[65]`` valid, ``[64]`` static, ``[63:52]`` VID, ``[51:4]`` MAC,
+``[3:0]`` port). ``INSERT`` takes the entry (its valid bit is ignored) and answers the index
+it used (``TBL_ERR_FULL`` when neither bucket nor the CAM has room; an existing entry with the
+same key is updated in place); ``DELETE`` and ``SEARCH`` take the key in the same bit positions
+and answer the index; ``READ``/``WRITE`` take an index: bucket entries are
+``{sub_table, bucket, way}`` from 0 to ``mac_entries - 1``, CAM entries follow from
+``mac_entries``. Table ``TBL_MAC_HIT``: index as above, ``rdata[0]`` the hit bit (a read
+clears it).
+
+Table ``TBL_COUNTER`` (live) and ``TBL_SNAPSHOT`` (the last snapshot), ``READ`` only,
+``rdata[63:0]`` one 64-bit counter, counting from zero and wrapping modulo 2^64:
+
+* port counters ``index = p * 8 + k`` for ``p`` from 0 to ``NP``: ``k = 0`` received frames,
+  1 received bytes, 2 transmitted frames, 3 transmitted bytes, 4 dropped frames (every drop of a
+  frame received on the port), 5 dropped bytes;
+* queue counters ``index = 0x400 + qid * 8 + k``: 0 enqueued frames, 1 enqueued bytes,
+  2 dequeued frames, 3 dequeued bytes, 4 dropped frames, 5 dropped bytes (drops after the queue
+  was chosen);
+* drop-reason counters ``index = 0x800 + reason * 2 + k``: 0 frames, 1 bytes.
+
+Bytes are frame bytes as on the stream (no FCS, no CPU header).

@@ -1,0 +1,741 @@
+// ita_pkg: shared definitions of Itasca-ESW.
+// Holds the two shipped configuration records, the widths derived from them, the header-type,
+// presence, drop-reason and trap-reason encodings, the records carried on every interface
+// between units, and the constant functions that give the byte positions a header field can
+// occupy in a core word. Metadata records are sized for the largest shipped configuration
+// (Edge-switch); a smaller configuration leaves the upper bits of pointers and indices zero.
+// Data words are not part of any record: they are ports of width ita_core_bits(CFG).
+// No logic, no latency, no handshake: types, constants and constant functions only.
+package ita_pkg;
+
+  // ------------------------------------------------------------------------------------------
+  // Configurations
+  // ------------------------------------------------------------------------------------------
+
+  // Selects one of the shipped configurations at the top level.
+  typedef enum logic [0:0] {
+    ITA_CONFIG_EDGE_SWITCH = 1'b0,
+    ITA_CONFIG_LAB_MIN     = 1'b1
+  } ita_config_e;
+
+  // One configuration record; every unit takes it as its CFG parameter.
+  typedef struct packed {
+    int unsigned num_ports;        // MAC ports (the CPU port is one more, index num_ports)
+    int unsigned core_bytes;       // core word width in bytes
+    int unsigned queues_per_port;  // egress queues of every port, CPU port included
+    int unsigned buffer_bytes;     // packet buffer size
+    int unsigned mac_entries;      // MAC/VLAN table entries in the hashed buckets
+    int unsigned mac_cam_entries;  // overflow CAM entries
+    int unsigned ipv4_prefixes;    // prefix-match capacity, IPv4
+    int unsigned ipv6_prefixes;    // prefix-match capacity, IPv6 (prefixes up to /64)
+    int unsigned next_hops;        // next-hop table entries
+    int unsigned mcast_groups;     // multicast groups
+    int unsigned capture_entries;  // capture buffer records
+    int unsigned parser_reg_mask;  // parser stage-boundary registers, bit i = after stage i
+  } ita_cfg_t;
+
+  // Parser stage-boundary register masks of the shipped configurations. Bit i places a
+  // register after parser stage i (stage order: see ita_parse_stage_e).
+  localparam int unsigned PARSER_REG_MASK_EDGE = 32'h0000_00FF;
+  localparam int unsigned PARSER_REG_MASK_LAB = 32'h0000_00FF;
+
+  localparam ita_cfg_t ITA_CFG_EDGE_SWITCH = '{
+    num_ports:       8,
+    core_bytes:      64,
+    queues_per_port: 8,
+    buffer_bytes:    1048576,
+    mac_entries:     16384,
+    mac_cam_entries: 32,
+    ipv4_prefixes:   4096,
+    ipv6_prefixes:   1024,
+    next_hops:       4096,
+    mcast_groups:    1024,
+    capture_entries: 256,
+    parser_reg_mask: PARSER_REG_MASK_EDGE
+  };
+
+  localparam ita_cfg_t ITA_CFG_LAB_MIN = '{
+    num_ports:       4,
+    core_bytes:      16,
+    queues_per_port: 4,
+    buffer_bytes:    16384,
+    mac_entries:     64,
+    mac_cam_entries: 4,
+    ipv4_prefixes:   32,
+    ipv6_prefixes:   8,
+    next_hops:       16,
+    mcast_groups:    8,
+    capture_entries: 16,
+    parser_reg_mask: PARSER_REG_MASK_LAB
+  };
+
+  function automatic ita_cfg_t ita_cfg_get(ita_config_e sel);
+    return (sel == ITA_CONFIG_LAB_MIN) ? ITA_CFG_LAB_MIN : ITA_CFG_EDGE_SWITCH;
+  endfunction
+
+  // ------------------------------------------------------------------------------------------
+  // Fixed widths (sized for the largest shipped configuration)
+  // ------------------------------------------------------------------------------------------
+
+  localparam int unsigned MAX_PORTS = 8;        // MAC ports
+  localparam int unsigned PORT_W = 4;           // MAC ports and the CPU port
+  localparam int unsigned MAX_QUEUES_PER_PORT = 8;
+  localparam int unsigned QUEUE_W = 3;          // queue within a port
+  localparam int unsigned QID_W = 7;            // global queue index = port * QPP + queue
+  localparam int unsigned LANE_BYTES = 8;       // packet start alignment on the core bus
+  localparam int unsigned MAX_CORE_BYTES = 64;
+  localparam int unsigned MAX_LANES = MAX_CORE_BYTES / LANE_BYTES;
+  localparam int unsigned LANE_W = 3;           // lane index within the widest core word
+  localparam int unsigned BYTE_IDX_W = 6;       // byte index within the widest core word
+  localparam int unsigned CELL_BYTES = 64;      // packet buffer cell
+  localparam int unsigned CELL_PTR_W = 14;      // cell pointer (16384 cells in 1 MiB)
+  localparam int unsigned CELL_CNT_W = 5;       // cells of one frame (at most 24)
+  localparam int unsigned DESC_PTR_W = 14;      // packet descriptor pointer (one per cell)
+  localparam int unsigned FRAME_MIN_BYTES = 60; // stream bytes, FCS not carried
+  localparam int unsigned FRAME_MAX_BYTES = 1522;
+  localparam int unsigned LEN_W = 11;           // frame length in bytes
+  localparam int unsigned PARSE_DEPTH_BYTES = 128;
+  localparam int unsigned OFFSET_W = 8;         // header offset from the first frame byte
+  localparam int unsigned MAC_W = 48;
+  localparam int unsigned VID_W = 12;
+  localparam int unsigned ETHERTYPE_W = 16;
+  localparam int unsigned IP_ADDR_W = 128;      // IPv4 addresses use bits 31:0
+  localparam int unsigned L4_PORT_W = 16;
+  localparam int unsigned MPLS_LABEL_W = 20;
+  localparam int unsigned MAC_INDEX_W = 15;     // bucket entries, then CAM entries
+  localparam int unsigned NEXTHOP_W = 12;
+  localparam int unsigned MCAST_GROUP_W = 10;
+  localparam int unsigned TIMESTAMP_W = 24;     // core-clock cycles, wraps
+  localparam int unsigned TBL_INDEX_W = 24;
+  localparam int unsigned TBL_DATA_W = 128;
+  localparam int unsigned STAT_BYTES_W = LEN_W;
+  localparam int unsigned INJECT_HDR_BYTES = 8;
+  localparam int unsigned TRAP_HDR_BYTES = 8;
+
+  typedef logic [PORT_W-1:0] ita_port_t;
+  typedef logic [QUEUE_W-1:0] ita_queue_t;
+  typedef logic [QID_W-1:0] ita_qid_t;
+  typedef logic [CELL_PTR_W-1:0] ita_cell_ptr_t;
+  typedef logic [DESC_PTR_W-1:0] ita_desc_ptr_t;
+  typedef logic [LEN_W-1:0] ita_len_t;
+  typedef logic [OFFSET_W-1:0] ita_offset_t;
+  typedef logic [MAC_W-1:0] ita_mac_t;
+  typedef logic [VID_W-1:0] ita_vid_t;
+  typedef logic [IP_ADDR_W-1:0] ita_ip_addr_t;
+  typedef logic [TIMESTAMP_W-1:0] ita_timestamp_t;
+
+  // ------------------------------------------------------------------------------------------
+  // Derived values of a configuration
+  // ------------------------------------------------------------------------------------------
+
+  // Each function reads only the record fields it needs.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic int unsigned ita_core_bits(ita_cfg_t cfg);
+    return cfg.core_bytes * 8;
+  endfunction
+
+  function automatic int unsigned ita_num_lanes(ita_cfg_t cfg);
+    return cfg.core_bytes / LANE_BYTES;
+  endfunction
+
+  // Index of the CPU port: one past the last MAC port.
+  function automatic int unsigned ita_cpu_port(ita_cfg_t cfg);
+    return cfg.num_ports;
+  endfunction
+
+  // Ingress inputs and egress outputs of the core: the MAC ports and the CPU port.
+  function automatic int unsigned ita_num_all_ports(ita_cfg_t cfg);
+    return cfg.num_ports + 1;
+  endfunction
+
+  function automatic int unsigned ita_num_queues(ita_cfg_t cfg);
+    return (cfg.num_ports + 1) * cfg.queues_per_port;
+  endfunction
+
+  function automatic int unsigned ita_num_cells(ita_cfg_t cfg);
+    return cfg.buffer_bytes / CELL_BYTES;
+  endfunction
+
+  // Core words per cell (1 at 64 bytes, 4 at 16 bytes).
+  function automatic int unsigned ita_cell_words(ita_cfg_t cfg);
+    return CELL_BYTES / cfg.core_bytes;
+  endfunction
+
+  // Packet descriptors: one per cell, so that a buffer full of minimum frames never runs out.
+  function automatic int unsigned ita_num_descs(ita_cfg_t cfg);
+    return ita_num_cells(cfg);
+  endfunction
+
+  function automatic bit ita_is_pow2(int unsigned value);
+    return (value != 0) && ((value & (value - 1)) == 0);
+  endfunction
+
+  // Legality of a configuration record; the top level stops elaboration when this is 0.
+  function automatic bit ita_cfg_legal(ita_cfg_t cfg);
+    bit legal;
+    legal = 1'b1;
+    if (cfg.num_ports < 1 || cfg.num_ports > MAX_PORTS) legal = 1'b0;
+    if (!(cfg.core_bytes inside {16, 32, 64})) legal = 1'b0;
+    if (!(cfg.queues_per_port inside {1, 2, 4, 8})) legal = 1'b0;
+    if (!ita_is_pow2(cfg.buffer_bytes)) legal = 1'b0;
+    if (cfg.buffer_bytes < 16384 || cfg.buffer_bytes > 1048576) legal = 1'b0;
+    if (!ita_is_pow2(cfg.mac_entries) || cfg.mac_entries < 64) legal = 1'b0;
+    if (cfg.mac_entries > 16384) legal = 1'b0;
+    if (cfg.mac_cam_entries < 1 || cfg.mac_cam_entries > 32) legal = 1'b0;
+    if (cfg.next_hops < 1 || cfg.next_hops > (1 << NEXTHOP_W)) legal = 1'b0;
+    if (cfg.mcast_groups < 1 || cfg.mcast_groups > (1 << MCAST_GROUP_W)) legal = 1'b0;
+    if (cfg.capture_entries < 1) legal = 1'b0;
+    return legal;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ------------------------------------------------------------------------------------------
+  // Header types, parser stages and presence
+  // ------------------------------------------------------------------------------------------
+
+  // Next-header type passed from one parser stage to the next.
+  typedef enum logic [3:0] {
+    HDR_NONE     = 4'd0,  // payload, or a protocol the parser does not decode
+    HDR_ETH      = 4'd1,
+    HDR_VLAN     = 4'd2,  // TPID 0x8100 or 0x88A8
+    HDR_MPLS     = 4'd3,  // ethertype 0x8847 or 0x8848
+    HDR_IPV4     = 4'd4,
+    HDR_IPV6     = 4'd5,
+    HDR_IPV6_EXT = 4'd6,  // hop-by-hop, routing, fragment or destination options
+    HDR_TCP      = 4'd7,
+    HDR_UDP      = 4'd8
+  } ita_hdr_e;
+
+  // Parser stages in chain order; also the bit order of the stage-register mask.
+  typedef enum logic [3:0] {
+    STAGE_ETH   = 4'd0,
+    STAGE_VLAN0 = 4'd1,
+    STAGE_VLAN1 = 4'd2,
+    STAGE_MPLS0 = 4'd3,
+    STAGE_MPLS1 = 4'd4,
+    STAGE_L3    = 4'd5,  // IPv4 or IPv6
+    STAGE_EXT0  = 4'd6,
+    STAGE_EXT1  = 4'd7,
+    STAGE_L4    = 4'd8   // TCP or UDP
+  } ita_parse_stage_e;
+  localparam int unsigned PARSE_STAGES = 9;
+
+  // Presence vector bit positions; also the index of the header offset array.
+  typedef enum int unsigned {
+    PRES_ETH   = 0,
+    PRES_VLAN0 = 1,
+    PRES_VLAN1 = 2,
+    PRES_MPLS0 = 3,
+    PRES_MPLS1 = 4,
+    PRES_IPV4  = 5,
+    PRES_IPV6  = 6,
+    PRES_EXT0  = 7,
+    PRES_EXT1  = 8,
+    PRES_TCP   = 9,
+    PRES_UDP   = 10
+  } ita_pres_e;
+  localparam int unsigned PRES_W = 11;
+
+  // Ethertypes, IP protocol numbers and header sizes the parser decodes.
+  localparam logic [15:0] ETYPE_VLAN = 16'h8100;
+  localparam logic [15:0] ETYPE_QINQ = 16'h88A8;
+  localparam logic [15:0] ETYPE_MPLS_UC = 16'h8847;
+  localparam logic [15:0] ETYPE_MPLS_MC = 16'h8848;
+  localparam logic [15:0] ETYPE_IPV4 = 16'h0800;
+  localparam logic [15:0] ETYPE_IPV6 = 16'h86DD;
+  localparam logic [7:0] IPPROTO_HOPOPT = 8'd0;
+  localparam logic [7:0] IPPROTO_TCP = 8'd6;
+  localparam logic [7:0] IPPROTO_UDP = 8'd17;
+  localparam logic [7:0] IPPROTO_ROUTING = 8'd43;
+  localparam logic [7:0] IPPROTO_FRAGMENT = 8'd44;
+  localparam logic [7:0] IPPROTO_DSTOPTS = 8'd60;
+  localparam int unsigned ETH_HDR_BYTES = 14;
+  localparam int unsigned VLAN_TAG_BYTES = 4;
+  localparam int unsigned MPLS_LABEL_BYTES = 4;
+  localparam int unsigned IPV4_MIN_BYTES = 20;
+  localparam int unsigned IPV4_MAX_BYTES = 60;
+  localparam int unsigned IPV6_HDR_BYTES = 40;
+  localparam int unsigned IPV6_EXT_MIN_BYTES = 8;
+  localparam int unsigned IPV6_EXT_MAX_BYTES = 32;  // (Hdr Ext Len + 1) * 8 for length 0..3
+  localparam int unsigned TCP_MIN_BYTES = 20;
+  localparam int unsigned UDP_HDR_BYTES = 8;
+
+  // Malformed causes; a packet carries the first cause found in chain order.
+  typedef enum logic [3:0] {
+    MAL_NONE         = 4'd0,
+    MAL_TRUNCATED    = 4'd1,  // a header's fixed part extends past the last frame byte
+    MAL_IP_VERSION   = 4'd2,  // version field disagrees with the ethertype
+    MAL_IPV4_IHL     = 4'd3,  // IPv4 IHL below 5
+    MAL_IP_LENGTH    = 4'd4,  // IP length field inconsistent with the frame length
+    MAL_TOO_MANY_HDR = 4'd5,  // a third VLAN tag, MPLS label or IPv6 extension header
+    MAL_PARSE_DEPTH  = 4'd6,  // a header's fixed part lies beyond the parse depth
+    MAL_L4_HEADER    = 4'd7   // TCP data offset below 5, or UDP length below 8
+  } ita_malformed_e;
+
+  // ------------------------------------------------------------------------------------------
+  // Drop and trap reasons
+  // ------------------------------------------------------------------------------------------
+
+  // Every dropped frame carries exactly one of these; one drop counter per code.
+  typedef enum logic [4:0] {
+    DROP_NONE            = 5'd0,
+    DROP_INGRESS_OVERFLOW = 5'd1,   // ingress FIFO could not take the frame
+    DROP_RUNT            = 5'd2,   // fewer than FRAME_MIN_BYTES
+    DROP_OVERSIZE        = 5'd3,   // more than FRAME_MAX_BYTES
+    DROP_RX_ERROR        = 5'd4,   // tuser error on the last beat
+    DROP_MALFORMED       = 5'd5,
+    DROP_PORT_DISABLED   = 5'd6,   // ingress port disabled
+    DROP_DMAC_MISS       = 5'd7,   // destination miss with the drop miss policy
+    DROP_SAME_PORT       = 5'd8,   // destination is the ingress port
+    DROP_TTL_EXPIRED     = 5'd9,
+    DROP_NO_ROUTE        = 5'd10,
+    DROP_BUFFER_FULL     = 5'd11,  // no free cell or descriptor at the frame's start
+    DROP_ADMISSION       = 5'd12,  // queue or port over its admission threshold
+    DROP_ABORT_EXHAUSTED = 5'd13,  // buffer exhausted in the middle of the frame
+    DROP_INJECT_INVALID  = 5'd14,  // CPU inject header names a port or queue that is absent
+    DROP_EGRESS_DISABLED = 5'd15,  // destination port disabled
+    DROP_SMAC_INVALID    = 5'd16,  // multicast or zero source MAC address
+    DROP_MCAST_EMPTY     = 5'd17,  // multicast group with no member left
+    DROP_TRAP_OVERFLOW   = 5'd18   // CPU trap queue over its threshold
+  } ita_drop_reason_e;
+  localparam int unsigned NUM_DROP_REASONS = 32;
+
+  typedef enum logic [3:0] {
+    TRAP_NONE        = 4'd0,
+    TRAP_DMAC_MISS   = 4'd1,  // destination miss with the trap miss policy
+    TRAP_DMAC_CPU    = 4'd2,  // destination entry names the CPU port
+    TRAP_INJECT_PIPE = 4'd3,  // reserved for a CPU-injected frame returned to the CPU
+    TRAP_TTL_EXPIRED = 4'd4,
+    TRAP_NO_ROUTE    = 4'd5,
+    TRAP_MIRROR      = 4'd6,  // mirror copy to the CPU
+    TRAP_CAPTURE     = 4'd7,  // capture-match copy to the CPU
+    TRAP_STATION_MOVE = 4'd8  // source entry moved between ports, static entry
+  } ita_trap_reason_e;
+
+  // Destination-miss policy of the action resolver.
+  typedef enum logic [1:0] {
+    MISS_TRAP  = 2'd0,
+    MISS_DROP  = 2'd1,
+    MISS_FLOOD = 2'd2   // reserved: flooding arrives with multicast
+  } ita_miss_policy_e;
+
+  // ------------------------------------------------------------------------------------------
+  // CPU port metadata
+  // ------------------------------------------------------------------------------------------
+
+  // First 8 bytes of every frame on the CPU inject stream (byte 0 in bits 7:0).
+  typedef struct packed {
+    logic [50:0] reserved;   // 63:13, zero
+    logic        trace;      // 12: record every stage's decision for this frame
+    ita_port_t   src_port;   // 11:8: logical ingress port when not bypassed
+    logic        bypass;     // 7: skip lookup, go straight to dst_port/queue
+    ita_queue_t  queue_id;      // 6:4
+    ita_port_t   dst_port;   // 3:0
+  } ita_inject_hdr_t;
+
+  // Inject metadata as carried with a frame through the core.
+  typedef struct packed {
+    logic       injected;    // frame came from the CPU port
+    logic       bypass;
+    logic       trace;
+    ita_port_t  dst_port;
+    ita_queue_t queue_id;
+  } ita_inject_meta_t;
+
+  // First 8 bytes of every frame on the CPU trap stream (byte 0 in bits 7:0).
+  typedef struct packed {
+    logic [7:0]       reserved_hi;  // 63:56, zero
+    ita_timestamp_t   timestamp;    // 55:32: enqueue time in core cycles
+    logic [4:0]       reserved_len; // 31:27, zero
+    ita_len_t         frame_len;    // 26:16: frame bytes after this header
+    logic             reserved_b15; // 15
+    logic             trace;        // 14
+    logic             mirror;       // 13: a mirror copy, the frame was also forwarded
+    logic [4:0]       trap_reason;  // 12:8: ita_trap_reason_e, zero extended
+    logic [3:0]       reserved_b4;  // 7:4
+    ita_port_t        src_port;     // 3:0
+  } ita_trap_hdr_t;
+
+  // ------------------------------------------------------------------------------------------
+  // Core packet bus: sideband of one core word (data is a separate port)
+  // ------------------------------------------------------------------------------------------
+
+  // A word carries at most one packet start and at most one packet end (frames are at least
+  // FRAME_MIN_BYTES = 7.5 lanes). With sop and eop both set, eop_byte < 8 * sop_lane means the
+  // word holds the tail of one packet and the head of the next; otherwise it holds one whole
+  // packet. Lanes outside any packet carry no data (don't care).
+  typedef struct packed {
+    logic             sop;        // a packet starts in this word
+    logic [LANE_W-1:0] sop_lane;  // its first lane (byte 8 * sop_lane)
+    ita_port_t        sop_port;   // its ingress port (CPU port for injected frames)
+    ita_len_t         sop_len;    // its length in bytes (inject header removed)
+    ita_inject_meta_t sop_inject; // its inject metadata
+    logic             eop;        // a packet ends in this word
+    logic [BYTE_IDX_W-1:0] eop_byte; // index of its last byte in the word
+    logic             eop_err;    // it ended with a tuser error: the buffer manager aborts it
+  } ita_bus_side_t;
+
+  // ------------------------------------------------------------------------------------------
+  // Parse result: one per packet, in packet order
+  // ------------------------------------------------------------------------------------------
+
+  typedef struct packed {
+    logic [2:0]  pcp;
+    logic        dei;
+    ita_vid_t    vid;
+    logic        qinq;       // TPID was 0x88A8
+  } ita_vlan_tag_t;
+
+  typedef struct packed {
+    logic [MPLS_LABEL_W-1:0] label;
+    logic [2:0]  tc;
+    logic        bos;
+    logic [7:0]  ttl;
+  } ita_mpls_label_t;
+
+  typedef struct packed {
+    ita_port_t               src_port;
+    ita_len_t                frame_len;
+    ita_inject_meta_t        inject;
+    logic [PRES_W-1:0]       presence;     // bit ita_pres_e set when that header was parsed
+    ita_offset_t [PRES_W-1:0] hdr_offset;  // offset of each present header (0 when absent)
+    ita_offset_t             payload_offset; // first byte after the last parsed header
+    ita_mac_t                dmac;
+    ita_mac_t                smac;
+    logic [ETHERTYPE_W-1:0]  ethertype;    // type after the VLAN tags
+    ita_vlan_tag_t [1:0]     vlan;         // [0] outer
+    ita_mpls_label_t [1:0]   mpls;         // [0] top
+    ita_ip_addr_t            src_ip;
+    ita_ip_addr_t            dst_ip;
+    logic [7:0]              ip_proto;     // IPv4 protocol or last IPv6 next header
+    logic [7:0]              ip_ttl;       // IPv4 TTL or IPv6 hop limit
+    logic [7:0]              ip_tos;       // IPv4 DSCP/ECN or IPv6 traffic class
+    logic [15:0]             ipv4_checksum;
+    logic [15:0]             ip_length;    // IPv4 total length or IPv6 payload length
+    logic [L4_PORT_W-1:0]    l4_src_port;
+    logic [L4_PORT_W-1:0]    l4_dst_port;
+    logic [7:0]              tcp_flags;
+    logic                    malformed;
+    ita_malformed_e          malformed_cause;
+    logic                    fragmented;   // IPv4 MF or offset, or an IPv6 fragment header
+  } ita_parse_result_t;
+
+  // ------------------------------------------------------------------------------------------
+  // Exact-match (MAC/VLAN) lookup
+  // ------------------------------------------------------------------------------------------
+
+  typedef struct packed {
+    ita_vid_t vid;
+    ita_mac_t mac;
+  } ita_mac_key_t;
+
+  // One MAC table entry as stored in a bucket way or a CAM entry. The age state lives in a
+  // separate hit-bit memory so that source hits never take table write slots.
+  typedef struct packed {
+    logic         valid;
+    logic         is_static;   // never aged, never moved by learning
+    ita_mac_key_t key;
+    ita_port_t    port;        // destination port or the CPU port
+  } ita_mac_entry_t;
+
+  // One request per packet: a destination and a source lookup.
+  typedef struct packed {
+    ita_mac_key_t dst_key;
+    ita_mac_key_t src_key;
+    ita_port_t    src_port;
+  } ita_em_req_t;
+
+  typedef struct packed {
+    logic                   dst_hit;
+    ita_port_t              dst_port;
+    logic                   src_hit;
+    ita_port_t              src_port;      // port stored in the source entry
+    logic                   src_static;
+    logic [MAC_INDEX_W-1:0] src_index;     // entry index of the source hit
+  } ita_em_rsp_t;
+
+  // Hardware learn request from the action resolver to the exact-match engine.
+  typedef struct packed {
+    ita_mac_key_t key;
+    ita_port_t    port;
+  } ita_learn_req_t;
+
+  // ------------------------------------------------------------------------------------------
+  // Forwarding decision: one per packet, in packet order
+  // ------------------------------------------------------------------------------------------
+
+  typedef enum logic [1:0] {
+    ACT_FORWARD = 2'd0,  // to dst_port (or multicast group) and queue
+    ACT_TRAP    = 2'd1,  // to the CPU port, with trap_reason
+    ACT_DROP    = 2'd2   // with drop_reason
+  } ita_action_e;
+
+  typedef enum logic [1:0] {
+    VLAN_OP_NONE    = 2'd0,
+    VLAN_OP_PUSH    = 2'd1,
+    VLAN_OP_POP     = 2'd2,
+    VLAN_OP_REWRITE = 2'd3
+  } ita_vlan_op_e;
+
+  typedef enum logic [1:0] {
+    MPLS_OP_NONE = 2'd0,
+    MPLS_OP_PUSH = 2'd1,
+    MPLS_OP_POP  = 2'd2,
+    MPLS_OP_SWAP = 2'd3
+  } ita_mpls_op_e;
+
+  // Edit instructions for the packet editor, carried with the packet to egress.
+  typedef struct packed {
+    logic                  l3_routed;    // MAC rewrite and TTL/hop-limit decrement
+    logic [NEXTHOP_W-1:0]  nexthop;
+    ita_vlan_op_e          vlan_op;
+    ita_vid_t              vlan_vid;
+    ita_mpls_op_e          mpls_op;
+    logic [MPLS_LABEL_W-1:0] mpls_label;
+    logic [PRES_W-1:0]     presence;
+    ita_offset_t           off_l3;       // offset of the IPv4/IPv6 header
+    ita_offset_t           off_after_l2; // offset of the first byte after the Ethernet/VLAN tags
+  } ita_edit_t;
+
+  typedef struct packed {
+    ita_action_e            action;
+    ita_port_t              src_port;
+    ita_len_t               frame_len;
+    ita_port_t              dst_port;      // forward: egress port; trap: the CPU port
+    ita_queue_t             queue_id;
+    logic                   mcast;         // forward to every member of mcast_group
+    logic [MCAST_GROUP_W-1:0] mcast_group;
+    logic                   mirror;        // also send a copy to mirror_port
+    ita_port_t              mirror_port;
+    ita_drop_reason_e       drop_reason;   // DROP_NONE unless action is ACT_DROP
+    ita_trap_reason_e       trap_reason;   // TRAP_NONE unless trapped or mirrored to the CPU
+    logic                   trace;
+    ita_edit_t              edit;
+  } ita_decision_t;
+
+  // ------------------------------------------------------------------------------------------
+  // Buffer manager and queue manager
+  // ------------------------------------------------------------------------------------------
+
+  // A packet whose cells are all written (or that was aborted), in bus order.
+  typedef struct packed {
+    ita_cell_ptr_t              head_cell;
+    logic [CELL_CNT_W-1:0]      cell_count;   // cells holding the frame (0 if none allocated)
+    ita_len_t                   frame_len;
+    ita_port_t                  src_port;
+    logic                       aborted;      // cells (if any) must be released, not queued
+    ita_drop_reason_e           abort_reason; // RX_ERROR, BUFFER_FULL or ABORT_EXHAUSTED
+  } ita_pkt_stored_t;
+
+  // Sets the number of transmissions that will read a stored packet (0 frees it at once).
+  typedef struct packed {
+    ita_cell_ptr_t         head_cell;
+    logic [CELL_CNT_W-1:0] cell_count;
+    logic [PORT_W:0]       copies;
+  } ita_refset_t;
+
+  // One transmission of a stored packet has read its last cell.
+  typedef struct packed {
+    ita_cell_ptr_t         head_cell;
+    logic [CELL_CNT_W-1:0] cell_count;
+  } ita_tx_done_t;
+
+  // A packet copy as dequeued by the egress side.
+  typedef struct packed {
+    ita_qid_t              qid;
+    ita_cell_ptr_t         head_cell;
+    logic [CELL_CNT_W-1:0] cell_count;
+    ita_len_t              frame_len;
+    ita_port_t             src_port;
+    ita_timestamp_t        timestamp;     // enqueue time
+    ita_action_e           action;        // ACT_FORWARD or ACT_TRAP
+    ita_trap_reason_e      trap_reason;
+    logic                  mirror;
+    logic                  trace;
+    ita_edit_t             edit;
+  } ita_deq_desc_t;
+
+  // Cell read request (one core word of one cell) from the egress side.
+  typedef struct packed {
+    ita_cell_ptr_t cell_ptr;
+    logic [1:0]    word;       // core word within the cell (0 at a 64-byte core)
+    ita_port_t     tag;        // returned with the data
+  } ita_cell_rd_req_t;
+
+  typedef struct packed {
+    ita_cell_ptr_t next_cell;  // valid with the last word of a cell: the packet's next cell
+    ita_port_t     tag;
+  } ita_cell_rd_rsp_t;
+
+  // ------------------------------------------------------------------------------------------
+  // Statistics events
+  // ------------------------------------------------------------------------------------------
+
+  // One event per source per cycle at most; a source drives valid for one cycle per event.
+  // Which counters an event updates depends on the source port of the counter engine.
+  typedef struct packed {
+    logic             valid;
+    ita_port_t        port;     // ingress port (rx, ingress drop, drop) or egress port (tx)
+    ita_qid_t         qid;      // enqueue, dequeue, or drop after a queue was chosen
+    logic             has_qid;  // qid is meaningful
+    ita_drop_reason_e reason;   // drop events
+    logic [STAT_BYTES_W-1:0] bytes;
+  } ita_stat_evt_t;
+
+  // ------------------------------------------------------------------------------------------
+  // Table access from the control unit (core clock)
+  // ------------------------------------------------------------------------------------------
+
+  typedef enum logic [4:0] {
+    TBL_PORT_CFG    = 5'd0,   // per-port configuration record
+    TBL_MAC         = 5'd1,   // exact-match MAC/VLAN table
+    TBL_MAC_HIT     = 5'd2,   // exact-match age/hit bits
+    TBL_BUFFER_CELL = 5'd3,   // packet buffer, 16 bytes per index
+    TBL_CELL_LINK   = 5'd4,   // cell link memory
+    TBL_FREE_LIST   = 5'd5,   // free-list state of both banks
+    TBL_QUEUE       = 5'd6,   // queue head, tail and length
+    TBL_DESC        = 5'd7,   // packet descriptors
+    TBL_COUNTER     = 5'd8,   // statistics counters (live)
+    TBL_SNAPSHOT    = 5'd9,   // statistics counters (snapshot)
+    TBL_ROUTE_V4    = 5'd10,  // prefix-match, IPv4
+    TBL_ROUTE_V6    = 5'd11,  // prefix-match, IPv6
+    TBL_NEXTHOP     = 5'd12,
+    TBL_MCAST       = 5'd13,
+    TBL_CAPTURE     = 5'd14,
+    TBL_TRACE       = 5'd15,
+    TBL_SCHED       = 5'd16   // scheduler weights, priorities and shapers
+  } ita_table_e;
+
+  typedef enum logic [2:0] {
+    TBL_OP_READ   = 3'd0,  // read by index
+    TBL_OP_WRITE  = 3'd1,  // write by index
+    TBL_OP_INSERT = 3'd2,  // insert by key (hashed tables)
+    TBL_OP_DELETE = 3'd3,  // delete by key
+    TBL_OP_SEARCH = 3'd4   // read by key
+  } ita_tbl_op_e;
+
+  typedef enum logic [2:0] {
+    TBL_OK        = 3'd0,
+    TBL_ERR_RANGE = 3'd1,  // index outside the table
+    TBL_ERR_FULL  = 3'd2,  // insert found no free place; nothing was overwritten
+    TBL_ERR_MISS  = 3'd3,  // delete or search found no entry
+    TBL_ERR_OP    = 3'd4,  // operation not supported by the table
+    TBL_ERR_TIMEOUT = 3'd5 // set by the control unit only
+  } ita_tbl_status_e;
+
+  // One access at a time is outstanding; the addressed unit answers with exactly one response.
+  typedef struct packed {
+    logic                   valid;   // one-cycle request pulse
+    ita_table_e             table_id;
+    ita_tbl_op_e            op;
+    logic [TBL_INDEX_W-1:0] index;
+    logic [TBL_DATA_W-1:0]  wdata;   // entry or key, table-specific layout
+  } ita_tbl_req_t;
+
+  typedef struct packed {
+    logic                   valid;   // one-cycle response pulse
+    ita_tbl_status_e        status;
+    logic [TBL_INDEX_W-1:0] index;   // index found by insert or search
+    logic [TBL_DATA_W-1:0]  rdata;
+  } ita_tbl_rsp_t;
+
+  // Per-port configuration as held in the core clock domain.
+  typedef struct packed {
+    logic     enable;        // ingress and egress enabled
+    ita_vid_t default_vid;   // VLAN of untagged frames
+    logic     learn_enable;  // hardware learning on this port's source addresses
+  } ita_port_cfg_t;
+
+  // ------------------------------------------------------------------------------------------
+  // Field positions (the reference parser design's reduced-multiplexer getbyte)
+  // ------------------------------------------------------------------------------------------
+
+  typedef logic [PARSE_DEPTH_BYTES-1:0] ita_offset_set_t;   // bit k: packet offset k possible
+  typedef logic [MAX_CORE_BYTES-1:0] ita_pos_mask_t;        // bit p: word byte p possible
+
+  // Adds every size in {min_size, min_size + step, ..., max_size} to every offset in the set.
+  function automatic ita_offset_set_t ita_offsets_add(ita_offset_set_t offsets,
+                                                      int unsigned min_size,
+                                                      int unsigned max_size,
+                                                      int unsigned step);
+    ita_offset_set_t result;
+    result = '0;
+    for (int unsigned off = 0; off < PARSE_DEPTH_BYTES; off++) begin
+      if (offsets[off]) begin
+        for (int unsigned size = min_size; size <= max_size; size += step) begin
+          if (off + size < PARSE_DEPTH_BYTES) result[off+size] = 1'b1;
+        end
+      end
+    end
+    return result;
+  endfunction
+
+  // Packet offsets at which the header handled by a parser stage can start, derived from
+  // the header sizes that can come before it.
+  function automatic ita_offset_set_t ita_stage_offsets(ita_parse_stage_e stage);
+    ita_offset_set_t eth_set;
+    ita_offset_set_t vlan0_set;
+    ita_offset_set_t vlan1_set;
+    ita_offset_set_t mpls0_set;
+    ita_offset_set_t mpls1_set;
+    ita_offset_set_t l3_set;
+    ita_offset_set_t ext0_set;
+    ita_offset_set_t ext1_set;
+    ita_offset_set_t l4_set;
+    eth_set = ita_offset_set_t'(1);
+    vlan0_set = ita_offsets_add(eth_set, ETH_HDR_BYTES, ETH_HDR_BYTES, 1);
+    vlan1_set = ita_offsets_add(vlan0_set, VLAN_TAG_BYTES, VLAN_TAG_BYTES, 1);
+    mpls0_set = vlan0_set | ita_offsets_add(vlan0_set, VLAN_TAG_BYTES, 2 * VLAN_TAG_BYTES,
+                                            VLAN_TAG_BYTES);
+    mpls1_set = ita_offsets_add(mpls0_set, MPLS_LABEL_BYTES, MPLS_LABEL_BYTES, 1);
+    l3_set = mpls0_set | ita_offsets_add(mpls0_set, MPLS_LABEL_BYTES, 2 * MPLS_LABEL_BYTES,
+                                         MPLS_LABEL_BYTES);
+    ext0_set = ita_offsets_add(l3_set, IPV6_HDR_BYTES, IPV6_HDR_BYTES, 1);
+    ext1_set = ita_offsets_add(ext0_set, IPV6_EXT_MIN_BYTES, IPV6_EXT_MAX_BYTES,
+                               IPV6_EXT_MIN_BYTES);
+    l4_set = ita_offsets_add(l3_set, IPV4_MIN_BYTES, IPV4_MAX_BYTES, 4) | ext0_set
+           | ext1_set
+           | ita_offsets_add(ext1_set, IPV6_EXT_MIN_BYTES, IPV6_EXT_MAX_BYTES,
+                             IPV6_EXT_MIN_BYTES);
+    unique case (stage)
+      STAGE_ETH:   return eth_set;
+      STAGE_VLAN0: return vlan0_set;
+      STAGE_VLAN1: return vlan1_set;
+      STAGE_MPLS0: return mpls0_set;
+      STAGE_MPLS1: return mpls1_set;
+      STAGE_L3:    return l3_set;
+      STAGE_EXT0:  return ext0_set;
+      STAGE_EXT1:  return ext1_set;
+      default:     return l4_set;
+    endcase
+  endfunction
+
+  // Byte positions in a core word of core_bytes bytes at which the byte at field_offset of a
+  // header can appear, given the header's possible packet offsets and that a packet starts on
+  // any 8-byte lane. The extractor multiplexes only these positions.
+  function automatic ita_pos_mask_t ita_field_positions(int unsigned core_bytes,
+                                                        ita_offset_set_t hdr_offsets,
+                                                        int unsigned field_offset);
+    ita_pos_mask_t mask;
+    mask = '0;
+    for (int unsigned off = 0; off < PARSE_DEPTH_BYTES; off++) begin
+      if (hdr_offsets[off]) begin
+        for (int unsigned lane = 0; lane < core_bytes / LANE_BYTES; lane++) begin
+          mask[(lane * LANE_BYTES + off + field_offset) % core_bytes] = 1'b1;
+        end
+      end
+    end
+    return mask;
+  endfunction
+
+  // Number of set bits of a position mask: the width of the extractor's multiplexer.
+  function automatic int unsigned ita_pos_count(ita_pos_mask_t mask);
+    int unsigned count;
+    count = 0;
+    for (int unsigned pos = 0; pos < MAX_CORE_BYTES; pos++) begin
+      if (mask[pos]) count++;
+    end
+    return count;
+  endfunction
+
+endpackage
