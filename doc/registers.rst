@@ -1,0 +1,315 @@
+Register reference
+==================
+
+.. The SystemRDL description sw/ita_regs.rdl is the single source of the register map. The
+   C header sw/ita_regs.h, the field tables of section "Generated register tables" (the file
+   register_map.inc) and the register test's table are generated from it by sw/ita_reg_gen.py;
+   the prose of this chapter is written from the same file. A change to the map is made in the
+   RDL first, then regenerated (make -C sw regs) and described here.
+
+The control unit's AXI4-Lite slave (:doc:`units/control_unit`) decodes a 16-bit byte address
+space of 32-bit registers. The layouts that hardware, software and tests share are fixed in
+:doc:`interfaces` (section "Register and table-access layouts"); this chapter gives every
+register with its fields, access, reset value and byte-strobe behaviour, and the data layouts
+of the tables that the indirect access reaches.
+
+General rules
+-------------
+
+* **Responses.** OKAY for every mapped address; SLVERR, with read data zero, for every address
+  not listed here (including the per-port blocks past the CPU port in a configuration with
+  fewer ports, and the holes between registers), for a table access that ends with a timeout,
+  a range or an operation error, for a ``TBL_CMD`` go while an access is busy, and for any
+  access that the core side does not answer within the control unit's timeout (core clock
+  stopped or core in reset).
+* **Address bits 1:0** are ignored: an access addresses the whole 32-bit word.
+* **Byte strobes** are honoured on every writable register: a byte lane whose ``WSTRB`` bit is
+  low keeps its bits; a write-1-to-clear bit or a go bit in that lane has no effect.
+  ``AWPROT``/``ARPROT`` are ignored.
+* **Read-only registers** ignore writes and answer OKAY. Reserved bits read zero and ignore
+  writes.
+* **Reset values** are those after the core reset; every register lives in the core clock
+  domain, so a core reset restores them.
+* Access abbreviations: RO read only; RW read/write; W1C write 1 to clear; WO1 write 1 to act
+  (a pulse; reads 0).
+
+Register summary
+----------------
+
+==========  ==========================  =====  ========================================
+Address     Register                    Type   Contents
+==========  ==========================  =====  ========================================
+0x0000      ``ID``                      RO     0x49544153 ("ITAS")
+0x0004      ``VERSION``                 RO     0x00010000
+0x0008      ``CFG_PORTS``               RO     ports, queues per port, core bits
+0x000C      ``CFG_BUFFER``              RO     packet buffer bytes
+0x0010      ``CFG_MAC``                 RO     MAC entries, CAM entries
+0x0014      ``CFG_ROUTES``              RO     IPv4 and IPv6 prefixes
+0x0018      ``CFG_TABLES``              RO     next hops, multicast groups
+0x001C      ``CFG_CAPTURE``             RO     capture buffer records
+0x0020      ``SCRATCH``                 RW     free for software
+0x0100      ``IRQ_STATUS``              W1C    pending and enabled interrupt sources
+0x0104      ``IRQ_ENABLE``              RW     interrupt enables
+0x0108      ``IRQ_RAW``                 RO     pending interrupt sources
+0x0200      ``MISS_POLICY``             RW     destination-miss policy
+0x0204      ``FREE_CELLS``              RO     free buffer cells
+0x0208      ``PORT_CELL_LIMIT``         RW     cells one ingress port may hold
+0x0400+16p  ``PORT_CTRL[p]``            RW     port enable, learn enable
+0x0404+16p  ``PORT_VLAN[p]``            RW     default VID
+0x0800      ``TBL_CMD``                 RW     table, operation, go
+0x0804      ``TBL_INDEX``               RW     entry index
+0x0810      ``TBL_WDATA0..3``           RW     entry or key to write (4 words)
+0x0820      ``TBL_RDATA0..3``           RO     entry read (4 words)
+0x0830      ``TBL_STATUS``              RO     busy, done, status
+0x0834      ``TBL_RESULT_INDEX``        RO     index used or found
+0x0900      ``SNAP_CTRL``               mixed  counter snapshot go, clear, busy
+==========  ==========================  =====  ========================================
+
+``p`` runs from 0 to ``NP`` (the number of MAC ports); block ``NP`` is the CPU port. Edge-switch
+maps ``p`` = 0..8 (0x0400-0x048F), Lab-min ``p`` = 0..4 (0x0400-0x044F).
+
+Identification and configuration (0x0000 - 0x00FF)
+--------------------------------------------------
+
+All read only; the values are fixed by the configuration.
+
+===============  =======  ====================  ================  ==========
+Register         Bits     Field                 Edge-switch       Lab-min
+===============  =======  ====================  ================  ==========
+``ID``           31:0     value                 0x49544153        0x49544153
+``VERSION``      31:16    major                 1                 1
+``VERSION``      15:0     minor                 0                 0
+``CFG_PORTS``    7:0      ports (MAC ports)     8                 4
+``CFG_PORTS``    15:8     queues_per_port       8                 4
+``CFG_PORTS``    31:16    core_bits             512               128
+``CFG_BUFFER``   31:0     bytes                 1048576           16384
+``CFG_MAC``      23:0     entries               16384             64
+``CFG_MAC``      31:24    cam_entries           32                4
+``CFG_ROUTES``   15:0     ipv4                  4096              32
+``CFG_ROUTES``   31:16    ipv6                  1024              8
+``CFG_TABLES``   15:0     next_hops             4096              16
+``CFG_TABLES``   31:16    groups                1024              8
+``CFG_CAPTURE``  31:0     entries               256               16
+===============  =======  ====================  ================  ==========
+
+``SCRATCH`` (0x0020), RW, reset 0x00000000: bits 31:0, any value; each byte lane is written
+only when its strobe is set.
+
+Interrupts (0x0100 - 0x01FF)
+----------------------------
+
+The three registers share one bit layout:
+
+====  ====================  ===================================================================
+Bit   Field                 Source (event in the core clock)
+====  ====================  ===================================================================
+0     tbl_timeout           an indirect table access was not answered within
+                            ``TBL_TIMEOUT_CYCLES`` (4096) core cycles
+1     insert_fail           the exact-match engine could not place an entry (its
+                            ``o_insert_fail`` pulse)
+2     ingress_overflow      an ingress drop event with reason ``DROP_INGRESS_OVERFLOW``
+3     buffer_exhausted      a join drop event with reason ``DROP_BUFFER_FULL`` or
+                            ``DROP_ABORT_EXHAUSTED``
+4     snap_done             a counter snapshot completed
+====  ====================  ===================================================================
+
+Bits 31:5 are reserved (read 0).
+
+``IRQ_RAW`` (0x0108), RO, reset 0
+  A bit is set by its source event whether or not it is enabled, and stays set until software
+  clears it through ``IRQ_STATUS``.
+``IRQ_ENABLE`` (0x0104), RW, reset 0
+  1 lets the pending bit drive ``o_irq``.
+``IRQ_STATUS`` (0x0100), W1C, reset 0
+  Reads ``IRQ_RAW & IRQ_ENABLE``. Writing 1 to a bit (its byte lane strobed) clears that bit of
+  ``IRQ_RAW``, enabled or not; writing 0 has no effect. An event in the same cycle as the clear
+  leaves the bit set. ``o_irq`` (control clock, level) is high while any bit of
+  ``IRQ_STATUS`` is 1; it follows a change four to six control cycles later (register in the
+  core clock, two-flop synchronizer).
+
+Global control (0x0200 - 0x02FF)
+--------------------------------
+
+``MISS_POLICY`` (0x0200), RW, reset 0
+  Bits 1:0 ``policy`` (``ita_miss_policy_e``): 0 trap to the CPU port (``MISS_TRAP``), 1 drop
+  (``MISS_DROP``), 2 flood (``MISS_FLOOD``, reserved until multicast flooding exists), 3
+  reserved. The value written is passed to the action resolver unchanged.
+``PORT_CELL_LIMIT`` (0x0208), RW, reset: all cells (16384 in Edge-switch, 256 in Lab-min)
+  Bits 14:0 ``cells``: the number of buffer cells one ingress port may hold (to the buffer
+  manager's ``i_port_cell_limit``).
+
+``FREE_CELLS`` (0x0204), RO, reset: all cells (16384 in Edge-switch, 256 in Lab-min)
+  Bits 14:0 ``cells``: the buffer manager's count of cells on the free lists of both banks
+  (its ``o_free_cells``), registered in the core clock every cycle, so a read returns the count
+  of two to three core cycles before the read is served. It changes under traffic; software
+  uses it to watch buffer occupancy, not as an exact figure.
+
+0x020C - 0x02FF are unmapped.
+
+Per-port configuration (0x0400 - 0x04FF)
+----------------------------------------
+
+One block of 16 bytes per port ``p`` (0 to ``NP``, the CPU port last); offsets 0x8 and 0xC of
+each block are unmapped. The registers drive ``o_port_cfg[p]`` (``ita_port_cfg_t``), which
+the indirect table ``TBL_PORT_CFG`` also reads and writes.
+
+``PORT_CTRL[p]`` (0x0400 + 16p), RW
+
+====  ==============  =====  ==================================================
+Bit   Field           Reset  Meaning
+====  ==============  =====  ==================================================
+0     enable          1      ingress and egress of the port enabled
+1     learn_enable    0      hardware learning of the port's source addresses
+====  ==============  =====  ==================================================
+
+``PORT_VLAN[p]`` (0x0404 + 16p), RW: bits 11:0 ``default_vid``, reset 1, the VLAN of untagged
+frames received on the port.
+
+Indirect table access (0x0800 - 0x08FF)
+---------------------------------------
+
+``TBL_CMD`` (0x0800), RW, reset 0
+
+=======  ==========  =====  ============================================================
+Bits     Field       Type   Meaning
+=======  ==========  =====  ============================================================
+4:0      table_id    RW     table (``ita_table_e``)
+10:8     op          RW     operation (``ita_tbl_op_e``): 0 read, 1 write, 2 insert,
+                            3 delete, 4 search
+31       go          WO1    start an access (byte lane 3 strobed); reads 0
+=======  ==========  =====  ============================================================
+
+A write with go set starts one access with the table and operation of the same write (merged
+with the register under the strobes), ``TBL_INDEX`` and ``TBL_WDATA0..3``. The write is
+answered on the AXI bus only when the access has completed: OKAY when the status is
+``TBL_OK``, ``TBL_ERR_MISS`` or ``TBL_ERR_FULL`` (software reads ``TBL_STATUS``), SLVERR on
+``TBL_ERR_TIMEOUT``, ``TBL_ERR_RANGE``, ``TBL_ERR_OP`` or an undefined status. A write with go
+set while an access is busy is ignored as a whole (the table and op fields keep their values)
+and answered SLVERR; since the write that started the running access is itself answered only
+at its completion, this happens only after that write was answered by the control side's
+timeout. Undefined table codes (17 to 31) and operation codes (5 to 7) end at once with
+``TBL_ERR_OP``.
+
+``TBL_INDEX`` (0x0804), RW, reset 0: bits 23:0 ``index``, table-specific (see below).
+
+``TBL_WDATA0..3`` (0x0810, 0x0814, 0x0818, 0x081C), RW, reset 0: the 128-bit entry or key;
+``TBL_WDATA0`` holds bits 31:0, ``TBL_WDATA3`` bits 127:96. They keep their values between
+accesses.
+
+``TBL_RDATA0..3`` (0x0820 - 0x082C), RO, reset 0: the 128-bit data answered by the last
+access (same word order); zero after a timeout.
+
+``TBL_STATUS`` (0x0830), RO, reset 0
+
+====  ======  ===================================================================
+Bits  Field   Meaning
+====  ======  ===================================================================
+0     busy    an access is in progress (from the go until its write response
+              leaves the core side)
+1     done    an access has completed since the last go
+4:2   status  ``ita_tbl_status_e`` of the last access: 0 ``TBL_OK``, 1 ``TBL_ERR_RANGE``,
+              2 ``TBL_ERR_FULL``, 3 ``TBL_ERR_MISS``, 4 ``TBL_ERR_OP``,
+              5 ``TBL_ERR_TIMEOUT``
+====  ======  ===================================================================
+
+``TBL_RESULT_INDEX`` (0x0834), RO, reset 0: bits 23:0, the index answered by the last access
+(the entry an insert used or a search found; for a local table the request's index; zero after
+a timeout).
+
+Counter snapshot (0x0900 - 0x09FF)
+----------------------------------
+
+``SNAP_CTRL`` (0x0900)
+
+====  ======  =====  =====  ==================================================================
+Bit   Field   Type   Reset  Meaning
+====  ======  =====  =====  ==================================================================
+0     go      WO1    0      take a snapshot of every counter (ignored while busy); reads 0
+1     clear   RW     0      the snapshot restarts the live counters from zero at the
+                            snapshot point (sampled with go; a write of go and clear together
+                            uses the new clear)
+8     busy    RO     0      a snapshot is being copied; clears when the copy completes (and
+                            ``IRQ_RAW.snap_done`` sets)
+====  ======  =====  =====  ==================================================================
+
+Table data layouts
+------------------
+
+``index``, ``wdata`` and ``rdata`` below are ``TBL_INDEX``, ``TBL_WDATA0..3`` and
+``TBL_RDATA0..3``. Bits not listed are zero in ``rdata`` and ignored in ``wdata``.
+
+``TBL_PORT_CFG`` (0), answered by the control unit
+  ``READ`` and ``WRITE``; ``index`` = port (0 to ``NP``, else ``TBL_ERR_RANGE``); other
+  operations ``TBL_ERR_OP``. Data bits 13:0 are one ``ita_port_cfg_t``: bit 13 ``enable``,
+  bits 12:1 ``default_vid``, bit 0 ``learn_enable`` (the same state as ``PORT_CTRL[p]`` and
+  ``PORT_VLAN[p]``).
+
+``TBL_MAC`` (1) and ``TBL_MAC_HIT`` (2), answered by the exact-match engine
+  As fixed in :doc:`interfaces`: data bits 65:0 are one ``ita_mac_entry_t`` (bit 65 valid, 64
+  static, 63:52 VID, 51:4 MAC, 3:0 port); ``INSERT`` answers the index used (``TBL_ERR_FULL``
+  when neither bucket nor the CAM has room; an entry with the same key is updated in place),
+  ``DELETE`` and ``SEARCH`` take the key in the same bit positions and answer the index;
+  ``READ``/``WRITE`` take an index: bucket entries ``{sub_table, bucket, way}`` from 0 to
+  ``mac_entries - 1``, then the CAM entries. ``TBL_MAC_HIT``: the same index, ``rdata[0]``
+  the hit bit (a read clears it).
+
+``TBL_COUNTER`` (8, live) and ``TBL_SNAPSHOT`` (9, last snapshot), answered by the counter engine
+  ``READ`` only (else ``TBL_ERR_OP``); ``rdata[63:0]`` one 64-bit counter, counting from zero
+  after reset and wrapping modulo 2^64; ``TBL_RESULT_INDEX`` echoes the index. Index layout:
+
+  ==========================  ==========================================================
+  Index                       Counter
+  ==========================  ==========================================================
+  ``p * 8 + k``               port ``p`` (0 to ``NP``): k = 0 received frames, 1 received
+                              bytes, 2 transmitted frames, 3 transmitted bytes, 4 dropped
+                              frames, 5 dropped bytes (every drop of a frame received on
+                              the port, before the bus or at the join)
+  ``0x400 + qid * 8 + k``     queue ``qid`` (0 to ``(NP + 1) * queues_per_port - 1``):
+                              k = 0 enqueued frames, 1 enqueued bytes, 2 dequeued frames,
+                              3 dequeued bytes, 4 dropped frames, 5 dropped bytes (drops
+                              after the queue was chosen)
+  ``0x800 + reason * 2 + k``  drop reason ``reason`` (0 to 31, ``ita_drop_reason_e``):
+                              k = 0 frames, 1 bytes
+  ==========================  ==========================================================
+
+  ``TBL_ERR_RANGE`` for ``k`` = 6 or 7, a port or queue past the configuration's last, index
+  bits 9:6 non-zero in the reason region, index 0xC00 - 0xFFF, or any of bits 23:12 set.
+  ``TBL_SNAPSHOT`` reads zero until the first snapshot has completed, and while a snapshot is
+  being copied a counter may read from the previous or the new snapshot; read it after
+  ``SNAP_CTRL.busy`` clears. Bytes are frame bytes as on the stream (no FCS, no CPU header).
+
+Other tables
+  The layouts of ``TBL_BUFFER_CELL``, ``TBL_CELL_LINK``, ``TBL_FREE_LIST``, ``TBL_QUEUE``,
+  ``TBL_DESC``, ``TBL_ROUTE_V4``, ``TBL_ROUTE_V6``, ``TBL_NEXTHOP``, ``TBL_MCAST``,
+  ``TBL_CAPTURE``, ``TBL_TRACE`` and ``TBL_SCHED`` are given in the chapter of the unit that
+  owns the table. An access to a table whose unit is not built answers no response and ends
+  with ``TBL_ERR_TIMEOUT`` and SLVERR after ``TBL_TIMEOUT_CYCLES``.
+
+Software header and driver
+--------------------------
+
+``sw/ita_regs.h`` is generated from ``sw/ita_regs.rdl`` by ``make -C sw regs``, which runs
+``sw/ita_reg_gen.py``: it elaborates the description with the SystemRDL compiler
+(``systemrdl-compiler`` from PyPI) once per configuration and exports the header with the
+PeakRDL-cheader exporter (hierarchical type names, the Edge-switch port count): a packed
+``ita_regs_t`` layout whose member offsets are the register addresses, and ``_bm``, ``_bp``,
+``_bw`` and ``_reset`` macros for every field. The same RDL describes Lab-min with
+``-P NUM_PORTS=4`` and the Lab-min configuration values; only the size of the ``PORT`` array
+and the reset values of the configuration registers differ, so one header serves both (the
+driver reads ``CFG_PORTS``). ``sw/ita_driver.c`` uses it for register access through caller
+supplied accessors, the table access, the MAC table, counters, interrupts and the free-cell
+count; ``make -C sw check`` builds it with ``gcc -Wall -Wextra -Werror -std=c11``.
+
+The same script writes the field tables below (PeakRDL has no reStructuredText exporter, so the
+script walks the compiled description itself) and ``dv/tests/cases/ita_reg_table.svh``: one
+record per register of each configuration (address, reset value, and masks of the read-only,
+read/write, write-1-to-clear, write-1-to-act and hardware-updated bits), from which the
+top-level register test takes what it checks. ``make -C sw regs-check`` regenerates the three
+files in memory and fails when a committed one differs.
+
+Generated register tables
+-------------------------
+
+Access: RO read only, RW read/write, W1C write 1 to clear, WO1 write 1 to act (reads 0).
+
+.. include:: register_map.inc

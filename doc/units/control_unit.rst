@@ -1,0 +1,222 @@
+Control unit
+============
+
+The control unit (``ita_ctrl``, ``rtl/control``) is the block's only software port: an AXI4-Lite
+slave in the control clock, a register file, the indirect access to every table and the
+interrupt aggregation in the core clock, and the request and response FIFOs between the two
+domains. Its interfaces are in :doc:`../interfaces` (sections "Clocks and resets", "Table
+access", "Configuration" and "Register and table-access layouts"); every register is described
+in :doc:`../registers`.
+
+Files
+-----
+
+===========================  ================================================================
+File                         Contents
+===========================  ================================================================
+``ita_ctrl_pkg.sv``          register addresses and fields, the request and response records
+                             of the crossing, timeouts, AXI response codes
+``ita_ctrl_axil_slave.sv``   AXI4-Lite channels, access tracking, control-side timeout
+``ita_ctrl_regfile.sv``      core-clock register file, per-port configuration, interrupts,
+                             snapshot control, local tables
+``ita_ctrl_tbl_engine.sv``   indirect table-access engine, table-access timeout
+``ita_ctrl.sv``              the two FIFOs, the interrupt synchronizer, instances
+===========================  ================================================================
+
+Block diagram
+-------------
+
+::
+
+       control clock                 |                core clock
+                                     |
+   AW --> [aw reg] --+               |
+   W  --> [w reg]  --+-> write FSM --+
+                     |               |   request FIFO     +---------------+  o_port_cfg, ...
+   AR --> [ar reg] --+-> read FSM  --+-> (ita_async_   -->| register file |--> o_snap_go/clear
+                     |    ^   ^      |    fifo, 4)        | (decode, exec,|<-- i_insert_fail,
+   B  <-- [bresp]  <-+    |   |      |                    |  respond)     |    i_evt_*, snap_done
+   R  <-- [rdata]  <------+   |      |   response FIFO    |               |
+                              +------+-- (ita_async_   <--|  rsp register |<-+
+                                     |    fifo, 4)        +-------+-------+  |
+   o_irq <-- ita_sync_2ff <----------+----- irq register <--------+          |
+                                     |                    +-------v-------+  |
+                                     |                    | table engine  |--+ held TBL_CMD
+                                     |                    | (timeout 4096)|    response
+                                     |                    +--+---------^--+
+                                     |            o_tbl_req  |         | i_tbl_rsp
+
+AXI4-Lite slave (control clock)
+-------------------------------
+
+Each of AW, W and AR has its own holding register whose ready is "register empty", so the
+channels are accepted independently, in any order, with no combinational path from a valid to
+a ready. A write starts when both its address and its data are held, a read when its address is
+held. The two directions have separate state machines (idle, issue, wait, respond), so one write
+and one read are in flight at the same time, and B and R are each held until the master's ready:
+the master may hold ``BREADY`` low until it has its read data, or ``RREADY`` low until it has
+its write response, without deadlock. The holding registers of a direction are released at its
+response handshake, so the next access of that direction is taken after the current one has been
+answered.
+
+A started access gets the next value of its direction's 4-bit sequence tag and waits for the
+single request register, which write and read share (alternating when both wait). The register
+drives the request FIFO's write side and is only reloaded once empty; its valid is never
+withdrawn while the FIFO runs.
+
+The response FIFO is always drained. A response is used only when its direction and tag match the
+access that waits for it; any other response is a late one (of an access that already timed
+out) and is dropped. The tag width is checked at elaboration against the accesses that can be
+in flight (request register, request FIFO, core-side stages, response FIFO).
+
+Protocol assertions cover all five channels: valid held until ready with a stable payload on
+AW, W and AR (the master's side) and on B and R (this side), no write response without its
+address and data, no read response without its address, and the request FIFO's stream rule.
+
+Crossing into the core clock
+----------------------------
+
+Every register access crosses through two ``ita_async_fifo`` instances of depth 4 (stream mode):
+the request FIFO (``ita_reg_req_t``: direction, tag, word address, data, strobes; 55 bits) from
+the control clock to the core clock, and the response FIFO (``ita_reg_rsp_t``: direction, tag,
+SLVERR flag, read data; 38 bits) back. The register file, the per-port configuration, the
+table-access engine and the interrupt state all live in the core clock, so the configuration
+outputs need no crossing. ``o_irq`` is a register in the core clock (OR of the enabled pending
+bits) synchronized into the control clock by ``ita_sync_2ff``.
+
+Timeouts and resets
+~~~~~~~~~~~~~~~~~~~
+
+An access that the core side does not answer within ``CTRL_TIMEOUT_CYCLES`` (8192 control
+cycles, about 41 us at 200 MHz) is answered SLVERR by the control side (read data zero). This
+covers a stopped core clock and a core held in reset. The longest regular core-side answer is a
+table access that times out: 4096 core cycles plus both crossings, about 1,330 control cycles at
+the nominal clocks, so the control-side timeout holds for a core clock down to about 0.55 times
+the control clock.
+
+* Core clock stopped: the request stays in the request FIFO (or in the request register if the
+  FIFO is full) and is executed when the clock runs again; its response is dropped as late. A
+  write that was answered SLVERR this way may therefore still take effect later.
+* Core (or control) reset: ``ita_async_fifo`` resets both of its sides when either reset is
+  low and refuses writes meanwhile; the request register is emptied while the request FIFO is
+  in reset (``o_wr_in_reset``), so no request made before or during a core reset is executed
+  after it. Accesses made during the reset time out with SLVERR.
+
+Register file (core clock)
+--------------------------
+
+``ita_ctrl_regfile`` serves one access at a time: idle (take a request from the FIFO), decode,
+execute, respond. Register accesses have no throughput target (a few per microsecond at most),
+so the four-cycle sequence is not pipelined; each step stays within one 625 MHz stage:
+
+* decode: the word address is compared with the map and reduced to a register select
+  (``ita_reg_sel_e``), a port index (address bits 7:4 in the per-port range, checked against
+  ``NA``) or a word index (``TBL_WDATA``/``TBL_RDATA``); the selected port's configuration,
+  the ``TBL_CMD`` fields merged with the write data under the strobes, and the decision whether
+  a started table access is answered locally are registered;
+* execute: the read data multiplexer over the select (25 inputs), or the write: every
+  writable register merges the write data under the byte strobes;
+* respond: the response goes to a single response register, shared with the table engine's
+  held ``TBL_CMD`` response (which has priority), and from there to the response FIFO.
+
+Unmapped addresses answer SLVERR with zero data; read-only registers ignore writes and answer
+OKAY. The per-port configuration (``o_port_cfg[p]``, reset: enabled, learning off, VID 1), the
+miss policy (reset ``MISS_TRAP``) and the per-port cell limit (reset: all cells) are outputs of
+registers, quasi-static for the units that use them. ``FREE_CELLS`` reads ``i_free_cells`` (the
+buffer manager's free-cell count, core clock) through one register that is loaded every cycle
+(reset: all cells); it is in the same clock as the register file, so it needs no crossing.
+
+Indirect table access
+---------------------
+
+A write to ``TBL_CMD`` with go set starts an access with the table and operation of that write,
+``TBL_INDEX`` and ``TBL_WDATA0..3``. The register file does not answer it: the engine answers it
+when the access completes, while the register file goes on serving other accesses (a read of
+``TBL_STATUS`` in the meantime shows busy). Three cases:
+
+* The per-port configuration table (``TBL_PORT_CFG``) belongs to the control unit: ``READ`` and
+  ``WRITE`` are done in the execute step (range check against ``NA``), other operations end with
+  ``TBL_ERR_OP``. Undefined table codes (17-31) and operation codes (5-7) have no owner and end
+  at once with ``TBL_ERR_OP``. These accesses do not appear on the table-access bus.
+* Any other table: ``ita_ctrl_tbl_engine`` drives one ``o_tbl_req`` pulse (table, op, index,
+  wdata) to every unit and waits for ``i_tbl_rsp.valid``, the OR of every unit's response, or
+  for ``TBL_TIMEOUT_CYCLES`` = 4096 core cycles. On the response it latches status, read data
+  and index; on the timeout it sets ``TBL_ERR_TIMEOUT`` with zero data and raises interrupt
+  source 0. A response that arrives while no access waits is ignored.
+* A go while an access is busy is ignored as a whole and answered SLVERR. The write that started
+  the running access is itself held until completion, so this only happens after that write was
+  answered by the control side's timeout.
+
+The held write response is OKAY for ``TBL_OK``, ``TBL_ERR_MISS`` and ``TBL_ERR_FULL`` and SLVERR
+for a timeout, a range error, an operation error or an undefined status. ``TBL_STATUS.busy``
+is high from the go until that response has left the engine, ``done`` from the completion until
+the next go.
+
+``ita_tbl_req_t`` carries no tag, so a response that arrives after its access timed out and
+after the next access has started would be taken for the new access's. The timeout (4096
+cycles) is far above the latency of any owner, which takes an access in an idle slot of its own
+pipeline; the case is listed as a known limitation.
+
+Interrupts
+----------
+
+Five sources, each a pulse in the core clock, set bits of the pending register (``IRQ_RAW``):
+
+=====  ==================  ===================================================================
+Bit    Source              Condition
+=====  ==================  ===================================================================
+0      tbl_timeout         the engine ended an access with ``TBL_ERR_TIMEOUT``
+1      insert_fail         ``i_insert_fail`` (exact-match engine, insert or learn)
+2      ingress_overflow    ``i_evt_idrop.valid`` with reason ``DROP_INGRESS_OVERFLOW``
+3      buffer_exhausted    ``i_evt_drop.valid`` with reason ``DROP_BUFFER_FULL`` or
+                           ``DROP_ABORT_EXHAUSTED``
+4      snap_done           ``i_snap_done`` from the counter engine
+=====  ==================  ===================================================================
+
+A pending bit is set whether or not it is enabled and is cleared by writing 1 to the same bit of
+``IRQ_STATUS``, which reads ``IRQ_RAW & IRQ_ENABLE``; a set and a clear in the same cycle leave
+the bit set. ``o_irq`` is ``|(IRQ_RAW & IRQ_ENABLE)``, registered in the core clock and
+synchronized into the control clock (two to three control edges).
+
+Counter snapshot control
+------------------------
+
+``SNAP_CTRL.go`` (ignored while ``busy``) sends one ``o_snap_go`` pulse to the counter engine
+with ``o_snap_clear`` = ``SNAP_CTRL.clear`` (a level, written in the same access); ``busy`` is
+set with the pulse and cleared by ``i_snap_done``, which also sets interrupt source 4. The
+snapshot itself is described in :doc:`statistics`.
+
+Latency
+-------
+
+Counted from the RTL: holding register, request register (two control cycles), the request
+FIFO crossing (about four core cycles), the register file (four core cycles), the response FIFO
+crossing (about four control cycles) and the B or R register (one control cycle): about 12 to
+14 control cycles at 200 MHz control and 625 MHz core clocks for a plain register access. A
+standalone simulation of ``ita_ctrl`` (not part of the test suite) answered a read of ``ID``
+12 control cycles after ``ARVALID``. A ``TBL_CMD`` write with go adds the owner's latency.
+
+Parameters and checks
+---------------------
+
+``CFG`` (``ita_cfg_t``) sets the number of per-port blocks (``NA = num_ports + 1``), the
+configuration register values and the cell-limit reset. Elaboration checks: a legal
+configuration; ``NA`` at most 16 (the per-port address range); ``ita_port_cfg_t`` fits one data
+word; both timeouts powers of two; the tag wide enough for the accesses in flight. Assertions
+(besides the AXI protocol ones above): one request pulse per access and only while waiting; the
+held responses stable until taken; a table response pulse lasts one cycle; an engine start
+only while idle; a snapshot done only while a snapshot runs.
+
+Verification status
+-------------------
+
+Lint: Verilator ``-Wall --lint-only`` and slang on the top level in both shipped
+configurations, and Verible's format check on the unit's files. The unit has no testbench of
+its own: it is tested through the top-level testbench (``dv/top``), whose register test
+(``registers``) checks reset values, access types, strobes and SLVERR on unmapped addresses
+through the AXI4-Lite agent, and whose other tests use the table access, the counters and the
+snapshot. The register test's table of every register (``dv/tests/cases/ita_reg_table.svh``)
+is generated from the same SystemRDL description as the C header (:doc:`../registers`).
+Not covered by any test in the suite: a write and a read in flight at once (the agent issues
+one access at a time), the control-side timeout with a stopped core clock, and a core reset
+during an access.

@@ -1,0 +1,195 @@
+Statistics counters
+===================
+
+The counter engine (``ita_stats_counters``, ``rtl/observe``) of the observability unit keeps
+the 64-bit frame and byte counters per port, per queue and per drop reason. It takes one event
+per cycle from each of six sources with no loss, answers table reads of the live counters
+(``TBL_COUNTER``) and of the last snapshot (``TBL_SNAPSHOT``), and copies every counter into
+the snapshot memory as of one cycle while counting goes on. Its interfaces are in
+:doc:`../interfaces` (sections "Statistics events" and "Table access"), the counter index layout
+in :doc:`../registers`, and the snapshot control in :doc:`control_unit`.
+
+Files
+-----
+
+=========================  =================================================================
+File                       Contents
+=========================  =================================================================
+``ita_stats_pkg.sv``       banks, counter row, index layout, pipeline records
+``ita_stats_bank.sv``      one bank: live and snapshot RAMs, read-modify-write pipeline with
+                           forwarding, snapshot copy on first update, background copier
+``ita_stats_counters.sv``  event registers and mapping, nine banks, snapshot control, table
+                           read sequence
+=========================  =================================================================
+
+Banks
+-----
+
+A counter pair (frames and bytes of one port, queue or reason and direction) is one 128-bit row
+(``ita_stats_row_t``: bytes in 127:64, frames in 63:0), so one read-modify-write updates both.
+The rows are split into banks so that no bank ever gets two updates in one cycle:
+
+===================  =============  =====================  ==================  =============
+Bank                 Rows           Updated by             Edge-switch         Lab-min
+===================  =============  =====================  ==================  =============
+``BANK_RX``          ``NA`` ports   ``i_evt_rx``           9 x 128             5 x 128
+``BANK_TX``          ``NA`` ports   ``i_evt_tx``           9 x 128             5 x 128
+``BANK_PORT_IDRP``   ``NA`` ports   ``i_evt_idrop``        9 x 128             5 x 128
+``BANK_PORT_DROP``   ``NA`` ports   ``i_evt_drop``         9 x 128             5 x 128
+``BANK_RSN_IDRP``    32 reasons     ``i_evt_idrop``        32 x 128            32 x 128
+``BANK_RSN_DROP``    32 reasons     ``i_evt_drop``         32 x 128            32 x 128
+``BANK_Q_ENQ``       ``NQ`` queues  ``i_evt_enq``          72 x 128            20 x 128
+``BANK_Q_DEQ``       ``NQ`` queues  ``i_evt_deq``          72 x 128            20 x 128
+``BANK_Q_DROP``      ``NQ`` queues  ``i_evt_drop``         72 x 128            20 x 128
+===================  =============  =====================  ==================  =============
+
+A port's dropped frames and bytes and a reason's counters have two sources (drops before the bus
+and drops at the join), which may hit the same port or reason in the same cycle; they are kept
+in two banks each and added when read. Every bank has a live RAM and a snapshot RAM of the same
+shape (``ita_ram_1r1w``, one write and one read port). At Edge-switch the queue banks (9216 bits
+each) map onto register-file macros, the others stay in flops (at most 4096 bits each).
+
+Event rates and how they fit
+----------------------------
+
+The statistics-event interface gives each of the six sources at most one event per cycle, and
+all six may fire in the same cycle; a drop event updates up to three counter rows and an
+ingress drop two, so up to nine row updates arrive in one cycle. They fit without any
+pre-accumulation because every row update of a cycle goes to a different bank, and every bank
+accepts one update per cycle sustained, back-to-back updates of the same row included
+(forwarding in the bank pipeline, below). At Edge-switch line rate with minimum-size frames
+(eight 25 Gb/s ports, 84 bytes on the wire per 64-byte frame) the receive and transmit sources
+carry about 0.48 events per 625 MHz cycle each; the queue sources carry one event per enqueued
+or dequeued copy, which multicast raises towards, but not past, one per cycle. Every bank
+therefore sees idle cycles, which the table reads and the snapshot copier use.
+
+Event-to-counter map
+--------------------
+
+Events are registered at the input (valid bits reset, fields loaded with their valid) and reach
+the banks one cycle later; all banks see an event in the same cycle.
+
+================  ========================================================  ============
+Event             Rows updated (frames + 1, bytes + ``bytes``)              Counters
+================  ========================================================  ============
+``i_evt_rx``      ``BANK_RX[port]``                                         port k 0, 1
+``i_evt_tx``      ``BANK_TX[port]`` (egress port)                           port k 2, 3
+``i_evt_idrop``   ``BANK_PORT_IDRP[port]``, ``BANK_RSN_IDRP[reason]``       port k 4, 5;
+                                                                            reason
+``i_evt_drop``    ``BANK_PORT_DROP[port]``, ``BANK_RSN_DROP[reason]``, and  port k 4, 5;
+                  ``BANK_Q_DROP[qid]`` when ``has_qid``                     reason;
+                                                                            queue k 4, 5
+``i_evt_enq``     ``BANK_Q_ENQ[qid]``                                       queue k 0, 1
+``i_evt_deq``     ``BANK_Q_DEQ[qid]``                                       queue k 2, 3
+================  ========================================================  ============
+
+An event naming a port at or past ``NA`` or a queue at or past ``NQ`` is not counted and fires
+an assertion. ``has_qid`` is only read on drop events.
+
+Read-modify-write pipeline
+--------------------------
+
+Each bank runs a six-stage pipeline that never stalls; one operation enters per cycle. An
+operation is an event update (always taken when present), else a pending live table read, else a
+background snapshot copy. Reads and copies are updates with a zero increment, so all three kinds
+follow the same rules and write the row back.
+
+======  ============================================================================
+Stage   Work
+======  ============================================================================
+0       arbitrate; read the live RAM and the row's init and epoch bits; compare the
+        row with the four operations ahead (stages 1 to 4)
+1       RAM data; substitute the complete value of an operation three or four ahead
+2       pick the low halves (one ahead: its low sums in stage 3; two ahead: stage 4);
+        snapshot decision; two 32-bit adds (frames + increment, bytes + length)
+3       pick the high halves (one ahead: its result in stage 4); two 32-bit adds of
+        the carries
+4       write the row, its init and epoch bits, and (first update since a snapshot
+        point) the snapshot RAM; a table read's result leaves here
+5       history of the last write (a read issued in the same cycle did not see it)
+======  ============================================================================
+
+Forwarding. The RAM read in stage 0 does not show the writes of the four operations ahead (stages
+1 to 4; the RAM returns old data for a same-cycle write). Stage 0 finds the youngest of them on
+the same row and records its distance ``FWD_1`` .. ``FWD_4`` (the compares use only registered
+row indices). Each half of a row is taken from where that operation has it complete: at stage 1,
+three ahead is in stage 4 and four ahead in stage 5 (whole rows, so they replace the RAM data);
+at stage 2, two ahead is in stage 4 (whole row) and one ahead in stage 3 (low halves only); at
+stage 3, one ahead is in stage 4 with its high halves. So updates of one row in consecutive
+cycles are all counted, at one per cycle, including carries across the 32-bit split.
+
+Timing. Every stage holds at most one 32-bit add (the 64-bit counters are added as two 32-bit
+halves in stages 2 and 3) behind a three-way selection; the RAM output is registered in stage 1
+before any arithmetic. Counters wrap modulo 2^64.
+
+Snapshot algorithm
+------------------
+
+Every row has two state bits in flops, read and written with the RAM's timing and forwarded with
+the row: ``init`` (reset 0: the row has not been written since reset and reads as zero, so the
+RAMs need no clearing) and ``epoch`` (the snapshot epoch of its last write). An operation
+carries the global epoch of the cycle in which it entered stage 0.
+
+1. ``i_snap_go`` (ignored while a snapshot runs) toggles the global epoch, latches
+   ``i_snap_clear`` and starts a copier in every bank. The snapshot point is that toggle: it
+   holds exactly the events presented on the inputs before the cycle of ``i_snap_go``, in every
+   bank alike, so for example the sum of the reason counters equals the sum of the port drop
+   counters in every snapshot.
+2. An operation whose source (row value after the operation ahead, or the RAM) has a different
+   epoch, or is not initialised, is the first on that row since the snapshot point: in stage 4
+   it also writes the source value, the row as of the snapshot point (zero if not initialised),
+   into the snapshot RAM. With clear set it continues from zero instead of the source value, so
+   the live counters restart at the snapshot point without a separate clearing pass.
+3. The copier walks every row with copy operations in the bank's idle slots. A row already
+   touched since the snapshot point needs no copy (same epoch); every other row is copied by its
+   copy operation.
+4. ``o_snap_done`` pulses one cycle after the last bank has written its last copy. Every
+   operation that had to copy a row entered its bank before the copy operation of that row, so
+   the snapshot RAMs are complete at that point.
+
+Table reads
+-----------
+
+Requests on the table-access bus for ``TBL_COUNTER`` and ``TBL_SNAPSHOT`` are taken (one at a
+time, as the bus guarantees); the engine answers each exactly once, one cycle pulse, with
+``index`` echoed and ``rdata[63:0]`` the counter. The response record is zero outside the pulse,
+since the top level ORs every unit's response. Sequence: decode the index (``TBL_ERR_OP`` for any
+operation but ``READ``, ``TBL_ERR_RANGE`` for an index outside the layout, answered without
+data), then
+
+* live: a read request to the one or two banks of the counter, held until each bank's stage 0
+  takes it in an idle slot; the value is the row's after all operations ahead of it (forwarded),
+  so both 64 bits are consistent. When a counter is the sum of two banks, each bank's part may be
+  taken in a different cycle; both parts only grow, so the sum lies between the counter's value
+  at the first and at the second read;
+* snapshot: both snapshot RAMs are read through their own read ports at once; zero until the
+  first snapshot has completed;
+
+then the two parts are added in two 32-bit stages. Latency from the request pulse to the
+response pulse, counted from the RTL stages: about 10 cycles for a live read when the bank has
+an idle slot at once, about 6 for a snapshot read.
+
+Idle slots. A live read and the copier wait for a cycle without an event for their bank. Every
+source's sustained event rate is below one per cycle (at most one frame per core word and about
+0.48 frames per cycle at Edge-switch line rate), so slots come within the length of an event
+burst; a source that presented an event in every cycle would hold off live reads (and the end of
+a snapshot) for as long as it did so. Snapshot reads never wait.
+
+Parameters and checks
+---------------------
+
+``CFG`` sets ``NA`` (port rows) and ``NQ`` (queue rows). Elaboration checks: ports and queues fit
+the 7-bit entity field of the index layout, bank rows between 2 and 128. Assertions: event ports
+and queues in range, table requests only while idle, one-cycle responses, live rows returned
+only for a read, read requests held until taken, a copy start only while no copy runs, and the
+forwarding source holding the same row.
+
+Verification status
+-------------------
+
+Lint: Verilator ``-Wall --lint-only`` and slang on the top level in both shipped
+configurations, and Verible's format check on the unit's files. The engine has no testbench of
+its own; it is tested through the top-level testbench, whose counter test (``counters``)
+compares the counters read through the control unit with the reference model's counts.
+Not covered by a test in the suite: a carry of a byte counter past 2^32, back-to-back
+snapshots, and every source hitting one row in every cycle.

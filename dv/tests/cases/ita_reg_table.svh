@@ -1,0 +1,287 @@
+// ita_reg_table.svh: every register of the SystemRDL register description, per configuration.
+// Generated from sw/ita_regs.rdl by python3 sw/ita_reg_gen.py (make -C sw regs); do not edit.
+// Included in a package or class scope. ita_reg_table_get(lab_min, regs) fills a queue with
+// one ita_reg_desc_t per register (arrays unrolled, address order): lab_min = 0 gives the
+// Edge-switch map, 1 the Lab-min map. Masks, per bit of the 32-bit register:
+//   impl  bits that exist (all other bits read 0 and ignore writes)
+//   reset value after reset of the implemented bits
+//   ro    read only: a write leaves the bit unchanged
+//   rw    read/write: reads back what was written
+//   w1c   write 1 to clear (reads the pending status)
+//   wo1   write 1 to act (a pulse that starts an operation), reads 0: a register test must not
+//         write 1 to these bits
+//   hw    the hardware also updates the bit (status): after reset it holds the reset value
+//         only while nothing has happened
+
+typedef struct {
+  string       name;
+  logic [15:0] addr;
+  logic [31:0] reset;
+  logic [31:0] impl;
+  logic [31:0] ro;
+  logic [31:0] rw;
+  logic [31:0] w1c;
+  logic [31:0] wo1;
+  logic [31:0] hw;
+} ita_reg_desc_t;
+
+function automatic void ita_reg_table_get(input bit lab_min,
+                                         ref ita_reg_desc_t regs[$]);
+  ita_reg_desc_t d;
+  regs.delete();
+  if (!lab_min) begin  // Edge-switch
+    d = '{"ID", 16'h0000, 32'h49544153, 32'hFFFFFFFF,
+         32'hFFFFFFFF, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"VERSION", 16'h0004, 32'h00010000, 32'hFFFFFFFF,
+         32'hFFFFFFFF, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"CFG_PORTS", 16'h0008, 32'h02000808, 32'hFFFFFFFF,
+         32'hFFFFFFFF, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"CFG_BUFFER", 16'h000C, 32'h00100000, 32'hFFFFFFFF,
+         32'hFFFFFFFF, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"CFG_MAC", 16'h0010, 32'h20004000, 32'hFFFFFFFF,
+         32'hFFFFFFFF, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"CFG_ROUTES", 16'h0014, 32'h04001000, 32'hFFFFFFFF,
+         32'hFFFFFFFF, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"CFG_TABLES", 16'h0018, 32'h04001000, 32'hFFFFFFFF,
+         32'hFFFFFFFF, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"CFG_CAPTURE", 16'h001C, 32'h00000100, 32'hFFFFFFFF,
+         32'hFFFFFFFF, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"SCRATCH", 16'h0020, 32'h00000000, 32'hFFFFFFFF,
+         32'h00000000, 32'hFFFFFFFF, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"IRQ_STATUS", 16'h0100, 32'h00000000, 32'h0000001F,
+         32'h00000000, 32'h00000000, 32'h0000001F, 32'h00000000, 32'h0000001F};
+    regs.push_back(d);
+    d = '{"IRQ_ENABLE", 16'h0104, 32'h00000000, 32'h0000001F,
+         32'h00000000, 32'h0000001F, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"IRQ_RAW", 16'h0108, 32'h00000000, 32'h0000001F,
+         32'h0000001F, 32'h00000000, 32'h00000000, 32'h00000000, 32'h0000001F};
+    regs.push_back(d);
+    d = '{"MISS_POLICY", 16'h0200, 32'h00000000, 32'h00000003,
+         32'h00000000, 32'h00000003, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"FREE_CELLS", 16'h0204, 32'h00004000, 32'h00007FFF,
+         32'h00007FFF, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00007FFF};
+    regs.push_back(d);
+    d = '{"PORT_CELL_LIMIT", 16'h0208, 32'h00004000, 32'h00007FFF,
+         32'h00000000, 32'h00007FFF, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"PORT[0].PORT_CTRL", 16'h0400, 32'h00000001, 32'h00000003,
+         32'h00000000, 32'h00000003, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"PORT[0].PORT_VLAN", 16'h0404, 32'h00000001, 32'h00000FFF,
+         32'h00000000, 32'h00000FFF, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"PORT[1].PORT_CTRL", 16'h0410, 32'h00000001, 32'h00000003,
+         32'h00000000, 32'h00000003, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"PORT[1].PORT_VLAN", 16'h0414, 32'h00000001, 32'h00000FFF,
+         32'h00000000, 32'h00000FFF, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"PORT[2].PORT_CTRL", 16'h0420, 32'h00000001, 32'h00000003,
+         32'h00000000, 32'h00000003, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"PORT[2].PORT_VLAN", 16'h0424, 32'h00000001, 32'h00000FFF,
+         32'h00000000, 32'h00000FFF, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"PORT[3].PORT_CTRL", 16'h0430, 32'h00000001, 32'h00000003,
+         32'h00000000, 32'h00000003, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"PORT[3].PORT_VLAN", 16'h0434, 32'h00000001, 32'h00000FFF,
+         32'h00000000, 32'h00000FFF, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"PORT[4].PORT_CTRL", 16'h0440, 32'h00000001, 32'h00000003,
+         32'h00000000, 32'h00000003, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"PORT[4].PORT_VLAN", 16'h0444, 32'h00000001, 32'h00000FFF,
+         32'h00000000, 32'h00000FFF, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"PORT[5].PORT_CTRL", 16'h0450, 32'h00000001, 32'h00000003,
+         32'h00000000, 32'h00000003, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"PORT[5].PORT_VLAN", 16'h0454, 32'h00000001, 32'h00000FFF,
+         32'h00000000, 32'h00000FFF, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"PORT[6].PORT_CTRL", 16'h0460, 32'h00000001, 32'h00000003,
+         32'h00000000, 32'h00000003, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"PORT[6].PORT_VLAN", 16'h0464, 32'h00000001, 32'h00000FFF,
+         32'h00000000, 32'h00000FFF, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"PORT[7].PORT_CTRL", 16'h0470, 32'h00000001, 32'h00000003,
+         32'h00000000, 32'h00000003, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"PORT[7].PORT_VLAN", 16'h0474, 32'h00000001, 32'h00000FFF,
+         32'h00000000, 32'h00000FFF, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"PORT[8].PORT_CTRL", 16'h0480, 32'h00000001, 32'h00000003,
+         32'h00000000, 32'h00000003, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"PORT[8].PORT_VLAN", 16'h0484, 32'h00000001, 32'h00000FFF,
+         32'h00000000, 32'h00000FFF, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"TBL_CMD", 16'h0800, 32'h00000000, 32'h8000071F,
+         32'h00000000, 32'h0000071F, 32'h00000000, 32'h80000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"TBL_INDEX", 16'h0804, 32'h00000000, 32'h00FFFFFF,
+         32'h00000000, 32'h00FFFFFF, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"TBL_WDATA[0]", 16'h0810, 32'h00000000, 32'hFFFFFFFF,
+         32'h00000000, 32'hFFFFFFFF, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"TBL_WDATA[1]", 16'h0814, 32'h00000000, 32'hFFFFFFFF,
+         32'h00000000, 32'hFFFFFFFF, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"TBL_WDATA[2]", 16'h0818, 32'h00000000, 32'hFFFFFFFF,
+         32'h00000000, 32'hFFFFFFFF, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"TBL_WDATA[3]", 16'h081C, 32'h00000000, 32'hFFFFFFFF,
+         32'h00000000, 32'hFFFFFFFF, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"TBL_RDATA[0]", 16'h0820, 32'h00000000, 32'hFFFFFFFF,
+         32'hFFFFFFFF, 32'h00000000, 32'h00000000, 32'h00000000, 32'hFFFFFFFF};
+    regs.push_back(d);
+    d = '{"TBL_RDATA[1]", 16'h0824, 32'h00000000, 32'hFFFFFFFF,
+         32'hFFFFFFFF, 32'h00000000, 32'h00000000, 32'h00000000, 32'hFFFFFFFF};
+    regs.push_back(d);
+    d = '{"TBL_RDATA[2]", 16'h0828, 32'h00000000, 32'hFFFFFFFF,
+         32'hFFFFFFFF, 32'h00000000, 32'h00000000, 32'h00000000, 32'hFFFFFFFF};
+    regs.push_back(d);
+    d = '{"TBL_RDATA[3]", 16'h082C, 32'h00000000, 32'hFFFFFFFF,
+         32'hFFFFFFFF, 32'h00000000, 32'h00000000, 32'h00000000, 32'hFFFFFFFF};
+    regs.push_back(d);
+    d = '{"TBL_STATUS", 16'h0830, 32'h00000000, 32'h0000001F,
+         32'h0000001F, 32'h00000000, 32'h00000000, 32'h00000000, 32'h0000001F};
+    regs.push_back(d);
+    d = '{"TBL_RESULT_INDEX", 16'h0834, 32'h00000000, 32'h00FFFFFF,
+         32'h00FFFFFF, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00FFFFFF};
+    regs.push_back(d);
+    d = '{"SNAP_CTRL", 16'h0900, 32'h00000000, 32'h00000103,
+         32'h00000100, 32'h00000002, 32'h00000000, 32'h00000001, 32'h00000100};
+    regs.push_back(d);
+  end else if (lab_min) begin  // Lab-min
+    d = '{"ID", 16'h0000, 32'h49544153, 32'hFFFFFFFF,
+         32'hFFFFFFFF, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"VERSION", 16'h0004, 32'h00010000, 32'hFFFFFFFF,
+         32'hFFFFFFFF, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"CFG_PORTS", 16'h0008, 32'h00800404, 32'hFFFFFFFF,
+         32'hFFFFFFFF, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"CFG_BUFFER", 16'h000C, 32'h00004000, 32'hFFFFFFFF,
+         32'hFFFFFFFF, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"CFG_MAC", 16'h0010, 32'h04000040, 32'hFFFFFFFF,
+         32'hFFFFFFFF, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"CFG_ROUTES", 16'h0014, 32'h00080020, 32'hFFFFFFFF,
+         32'hFFFFFFFF, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"CFG_TABLES", 16'h0018, 32'h00080010, 32'hFFFFFFFF,
+         32'hFFFFFFFF, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"CFG_CAPTURE", 16'h001C, 32'h00000010, 32'hFFFFFFFF,
+         32'hFFFFFFFF, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"SCRATCH", 16'h0020, 32'h00000000, 32'hFFFFFFFF,
+         32'h00000000, 32'hFFFFFFFF, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"IRQ_STATUS", 16'h0100, 32'h00000000, 32'h0000001F,
+         32'h00000000, 32'h00000000, 32'h0000001F, 32'h00000000, 32'h0000001F};
+    regs.push_back(d);
+    d = '{"IRQ_ENABLE", 16'h0104, 32'h00000000, 32'h0000001F,
+         32'h00000000, 32'h0000001F, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"IRQ_RAW", 16'h0108, 32'h00000000, 32'h0000001F,
+         32'h0000001F, 32'h00000000, 32'h00000000, 32'h00000000, 32'h0000001F};
+    regs.push_back(d);
+    d = '{"MISS_POLICY", 16'h0200, 32'h00000000, 32'h00000003,
+         32'h00000000, 32'h00000003, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"FREE_CELLS", 16'h0204, 32'h00000100, 32'h00007FFF,
+         32'h00007FFF, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00007FFF};
+    regs.push_back(d);
+    d = '{"PORT_CELL_LIMIT", 16'h0208, 32'h00000100, 32'h00007FFF,
+         32'h00000000, 32'h00007FFF, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"PORT[0].PORT_CTRL", 16'h0400, 32'h00000001, 32'h00000003,
+         32'h00000000, 32'h00000003, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"PORT[0].PORT_VLAN", 16'h0404, 32'h00000001, 32'h00000FFF,
+         32'h00000000, 32'h00000FFF, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"PORT[1].PORT_CTRL", 16'h0410, 32'h00000001, 32'h00000003,
+         32'h00000000, 32'h00000003, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"PORT[1].PORT_VLAN", 16'h0414, 32'h00000001, 32'h00000FFF,
+         32'h00000000, 32'h00000FFF, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"PORT[2].PORT_CTRL", 16'h0420, 32'h00000001, 32'h00000003,
+         32'h00000000, 32'h00000003, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"PORT[2].PORT_VLAN", 16'h0424, 32'h00000001, 32'h00000FFF,
+         32'h00000000, 32'h00000FFF, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"PORT[3].PORT_CTRL", 16'h0430, 32'h00000001, 32'h00000003,
+         32'h00000000, 32'h00000003, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"PORT[3].PORT_VLAN", 16'h0434, 32'h00000001, 32'h00000FFF,
+         32'h00000000, 32'h00000FFF, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"PORT[4].PORT_CTRL", 16'h0440, 32'h00000001, 32'h00000003,
+         32'h00000000, 32'h00000003, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"PORT[4].PORT_VLAN", 16'h0444, 32'h00000001, 32'h00000FFF,
+         32'h00000000, 32'h00000FFF, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"TBL_CMD", 16'h0800, 32'h00000000, 32'h8000071F,
+         32'h00000000, 32'h0000071F, 32'h00000000, 32'h80000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"TBL_INDEX", 16'h0804, 32'h00000000, 32'h00FFFFFF,
+         32'h00000000, 32'h00FFFFFF, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"TBL_WDATA[0]", 16'h0810, 32'h00000000, 32'hFFFFFFFF,
+         32'h00000000, 32'hFFFFFFFF, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"TBL_WDATA[1]", 16'h0814, 32'h00000000, 32'hFFFFFFFF,
+         32'h00000000, 32'hFFFFFFFF, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"TBL_WDATA[2]", 16'h0818, 32'h00000000, 32'hFFFFFFFF,
+         32'h00000000, 32'hFFFFFFFF, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"TBL_WDATA[3]", 16'h081C, 32'h00000000, 32'hFFFFFFFF,
+         32'h00000000, 32'hFFFFFFFF, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"TBL_RDATA[0]", 16'h0820, 32'h00000000, 32'hFFFFFFFF,
+         32'hFFFFFFFF, 32'h00000000, 32'h00000000, 32'h00000000, 32'hFFFFFFFF};
+    regs.push_back(d);
+    d = '{"TBL_RDATA[1]", 16'h0824, 32'h00000000, 32'hFFFFFFFF,
+         32'hFFFFFFFF, 32'h00000000, 32'h00000000, 32'h00000000, 32'hFFFFFFFF};
+    regs.push_back(d);
+    d = '{"TBL_RDATA[2]", 16'h0828, 32'h00000000, 32'hFFFFFFFF,
+         32'hFFFFFFFF, 32'h00000000, 32'h00000000, 32'h00000000, 32'hFFFFFFFF};
+    regs.push_back(d);
+    d = '{"TBL_RDATA[3]", 16'h082C, 32'h00000000, 32'hFFFFFFFF,
+         32'hFFFFFFFF, 32'h00000000, 32'h00000000, 32'h00000000, 32'hFFFFFFFF};
+    regs.push_back(d);
+    d = '{"TBL_STATUS", 16'h0830, 32'h00000000, 32'h0000001F,
+         32'h0000001F, 32'h00000000, 32'h00000000, 32'h00000000, 32'h0000001F};
+    regs.push_back(d);
+    d = '{"TBL_RESULT_INDEX", 16'h0834, 32'h00000000, 32'h00FFFFFF,
+         32'h00FFFFFF, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00FFFFFF};
+    regs.push_back(d);
+    d = '{"SNAP_CTRL", 16'h0900, 32'h00000000, 32'h00000103,
+         32'h00000100, 32'h00000002, 32'h00000000, 32'h00000001, 32'h00000100};
+    regs.push_back(d);
+  end
+endfunction

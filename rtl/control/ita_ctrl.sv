@@ -1,0 +1,319 @@
+// ita_ctrl: control unit of Itasca-ESW.
+// AXI4-Lite slave in the control clock (ita_ctrl_axil_slave); every register access crosses
+// into the core clock through a request FIFO and comes back through a response FIFO (both
+// ita_async_fifo). In the core clock the register file (ita_ctrl_regfile) holds the registers,
+// the per-port configuration and the interrupt status, and the table-access engine
+// (ita_ctrl_tbl_engine) runs one indirect table access at a time on the o_tbl_req/i_tbl_rsp
+// bus. o_irq is the OR of the enabled interrupt status bits, registered in the core clock and
+// synchronized into the control clock by ita_sync_2ff.
+// Latency: a register read or write takes about 14 control cycles at the nominal clocks (two
+// crossings of about four destination cycles each, plus the core-side processing); a TBL_CMD
+// write with go is answered after its table access. An access the core side does not answer
+// within CTRL_TIMEOUT_CYCLES control cycles is answered SLVERR.
+// Handshakes: AXI4-Lite (B and R back-pressured by the master); table access and events are
+// pulses; o_snap_go pulse with o_snap_clear level, i_snap_done pulse.
+module ita_ctrl #(
+    parameter  ita_pkg::ita_cfg_t CFG = ita_pkg::ITA_CFG_EDGE_SWITCH,
+    localparam int unsigned       NA  = CFG.num_ports + 1
+) (
+    // clocks and resets
+    input logic i_ctrl_clk,  // control clock
+    input logic i_ctrl_rst_n,  // control reset
+    input logic i_core_clk,  // core clock
+    input logic i_core_rst_n,  // core reset
+    // AXI4-Lite slave, control clock (16-bit address, 32-bit data)
+    input logic [15:0] i_axil_awaddr,  // write address
+    input logic [2:0] i_axil_awprot,  // ignored
+    input logic i_axil_awvalid,  // write address valid
+    output logic o_axil_awready,  // write address ready
+    input logic [31:0] i_axil_wdata,  // write data
+    input logic [3:0] i_axil_wstrb,  // write byte strobes
+    input logic i_axil_wvalid,  // write data valid
+    output logic o_axil_wready,  // write data ready
+    output logic [1:0] o_axil_bresp,  // OKAY or SLVERR
+    output logic o_axil_bvalid,  // write response valid
+    input logic i_axil_bready,  // write response ready
+    input logic [15:0] i_axil_araddr,  // read address
+    input logic [2:0] i_axil_arprot,  // ignored
+    input logic i_axil_arvalid,  // read address valid
+    output logic o_axil_arready,  // read address ready
+    output logic [31:0] o_axil_rdata,  // read data
+    output logic [1:0] o_axil_rresp,  // OKAY or SLVERR
+    output logic o_axil_rvalid,  // read data valid
+    input logic i_axil_rready,  // read data ready
+    // interrupt, control clock, level
+    output logic o_irq,
+    // table access, core clock
+    output ita_pkg::ita_tbl_req_t o_tbl_req,  // broadcast request pulse
+    input ita_pkg::ita_tbl_rsp_t i_tbl_rsp,  // OR of unit responses
+    // configuration, core clock
+    output ita_pkg::ita_port_cfg_t [NA-1:0] o_port_cfg,  // per port, CPU port last
+    output ita_pkg::ita_miss_policy_e o_miss_policy,
+    output logic [ita_pkg::CELL_PTR_W:0] o_port_cell_limit,
+    // buffer status, core clock
+    input logic [ita_pkg::CELL_PTR_W:0] i_free_cells,  // free cells, both banks
+    // interrupt sources, core clock
+    input logic i_insert_fail,  // exact-match insert fail
+    input ita_pkg::ita_stat_evt_t i_evt_idrop,  // ingress drop events
+    input ita_pkg::ita_stat_evt_t i_evt_drop,  // join drop events
+    // counter snapshot, core clock
+    output logic o_snap_go,  // pulse
+    output logic o_snap_clear,  // clear live on snapshot
+    input logic i_snap_done  // pulse
+);
+
+  import ita_pkg::*;
+  import ita_ctrl_pkg::*;
+
+  localparam int unsigned REQ_W = $bits(ita_reg_req_t);
+  localparam int unsigned RSP_W = $bits(ita_reg_rsp_t);
+  localparam int unsigned FIFO_COUNT_W = $clog2(REG_FIFO_DEPTH) + 1;
+
+  // ------------------------------------------------------------------------------------------
+  // Declarations
+  // ------------------------------------------------------------------------------------------
+
+  // Control clock side of the FIFOs.
+  logic                               ctl_req_valid;
+  logic                               ctl_req_ready;
+  ita_reg_req_t                       ctl_req;
+  logic                               ctl_req_in_reset;
+  logic                               ctl_rsp_valid;
+  logic                               ctl_rsp_ready;
+  logic            [       RSP_W-1:0] ctl_rsp_bits;
+  ita_reg_rsp_t                       ctl_rsp;
+  // Core clock side of the FIFOs.
+  logic                               core_req_valid;
+  logic                               core_req_ready;
+  logic            [       REQ_W-1:0] core_req_bits;
+  ita_reg_req_t                       core_req;
+  logic                               core_rsp_valid;
+  logic                               core_rsp_ready;
+  ita_reg_rsp_t                       core_rsp;
+  // FIFO status outputs not used here.
+  logic            [FIFO_COUNT_W-1:0] unused_req_free;
+  logic            [FIFO_COUNT_W-1:0] unused_req_count;
+  logic                               unused_req_rd_in_reset;
+  logic            [FIFO_COUNT_W-1:0] unused_rsp_free;
+  logic            [FIFO_COUNT_W-1:0] unused_rsp_count;
+  logic                               unused_rsp_wr_in_reset;
+  logic                               unused_rsp_rd_in_reset;
+  // Register file to table-access engine.
+  logic                               eng_start;
+  ita_reg_tag_t                       eng_tag;
+  ita_tbl_req_t                       eng_req;
+  logic                               eng_local;
+  ita_tbl_status_e                    eng_local_status;
+  logic            [  TBL_DATA_W-1:0] eng_local_rdata;
+  logic                               eng_busy;
+  logic                               eng_done;
+  ita_tbl_status_e                    eng_status;
+  logic            [  TBL_DATA_W-1:0] eng_rdata;
+  logic            [ TBL_INDEX_W-1:0] eng_result_index;
+  logic                               eng_timeout;
+  logic                               eng_rsp_valid;
+  logic                               eng_rsp_ready;
+  ita_reg_tag_t                       eng_rsp_tag;
+  logic                               eng_rsp_slverr;
+  // Interrupt in the core clock.
+  logic                               core_irq;
+
+  // ------------------------------------------------------------------------------------------
+  // AXI4-Lite slave (control clock)
+  // ------------------------------------------------------------------------------------------
+
+  ita_ctrl_axil_slave u_axil_slave (
+      .i_clk         (i_ctrl_clk),
+      .i_rst_n       (i_ctrl_rst_n),
+      .i_axil_awaddr (i_axil_awaddr),
+      .i_axil_awprot (i_axil_awprot),
+      .i_axil_awvalid(i_axil_awvalid),
+      .o_axil_awready(o_axil_awready),
+      .i_axil_wdata  (i_axil_wdata),
+      .i_axil_wstrb  (i_axil_wstrb),
+      .i_axil_wvalid (i_axil_wvalid),
+      .o_axil_wready (o_axil_wready),
+      .o_axil_bresp  (o_axil_bresp),
+      .o_axil_bvalid (o_axil_bvalid),
+      .i_axil_bready (i_axil_bready),
+      .i_axil_araddr (i_axil_araddr),
+      .i_axil_arprot (i_axil_arprot),
+      .i_axil_arvalid(i_axil_arvalid),
+      .o_axil_arready(o_axil_arready),
+      .o_axil_rdata  (o_axil_rdata),
+      .o_axil_rresp  (o_axil_rresp),
+      .o_axil_rvalid (o_axil_rvalid),
+      .i_axil_rready (i_axil_rready),
+      .o_req_valid   (ctl_req_valid),
+      .i_req_ready   (ctl_req_ready),
+      .o_req         (ctl_req),
+      .i_req_flush   (ctl_req_in_reset),
+      .i_rsp_valid   (ctl_rsp_valid),
+      .o_rsp_ready   (ctl_rsp_ready),
+      .i_rsp         (ctl_rsp)
+  );
+
+  // ------------------------------------------------------------------------------------------
+  // Clock-domain crossings: request FIFO, response FIFO, interrupt
+  // ------------------------------------------------------------------------------------------
+
+  ita_async_fifo #(
+      .WIDTH      (REQ_W),
+      .DEPTH      (REG_FIFO_DEPTH),
+      .PACKET_MODE(1'b0)
+  ) u_req_fifo (
+      .i_wr_clk     (i_ctrl_clk),
+      .i_wr_rst_n   (i_ctrl_rst_n),
+      .i_wr_valid   (ctl_req_valid),
+      .o_wr_ready   (ctl_req_ready),
+      .i_wr_data    (ctl_req),
+      .i_wr_commit  (1'b0),
+      .i_wr_drop    (1'b0),
+      .o_wr_free    (unused_req_free),
+      .o_wr_in_reset(ctl_req_in_reset),
+      .i_rd_clk     (i_core_clk),
+      .i_rd_rst_n   (i_core_rst_n),
+      .o_rd_valid   (core_req_valid),
+      .i_rd_ready   (core_req_ready),
+      .o_rd_data    (core_req_bits),
+      .o_rd_count   (unused_req_count),
+      .o_rd_in_reset(unused_req_rd_in_reset)
+  );
+
+  assign core_req = ita_reg_req_t'(core_req_bits);
+
+  ita_async_fifo #(
+      .WIDTH      (RSP_W),
+      .DEPTH      (REG_FIFO_DEPTH),
+      .PACKET_MODE(1'b0)
+  ) u_rsp_fifo (
+      .i_wr_clk     (i_core_clk),
+      .i_wr_rst_n   (i_core_rst_n),
+      .i_wr_valid   (core_rsp_valid),
+      .o_wr_ready   (core_rsp_ready),
+      .i_wr_data    (core_rsp),
+      .i_wr_commit  (1'b0),
+      .i_wr_drop    (1'b0),
+      .o_wr_free    (unused_rsp_free),
+      .o_wr_in_reset(unused_rsp_wr_in_reset),
+      .i_rd_clk     (i_ctrl_clk),
+      .i_rd_rst_n   (i_ctrl_rst_n),
+      .o_rd_valid   (ctl_rsp_valid),
+      .i_rd_ready   (ctl_rsp_ready),
+      .o_rd_data    (ctl_rsp_bits),
+      .o_rd_count   (unused_rsp_count),
+      .o_rd_in_reset(unused_rsp_rd_in_reset)
+  );
+
+  assign ctl_rsp = ita_reg_rsp_t'(ctl_rsp_bits);
+
+  ita_sync_2ff #(
+      .WIDTH      (1),
+      .RESET_VALUE(1'b0)
+  ) u_irq_sync (
+      .i_clk  (i_ctrl_clk),
+      .i_rst_n(i_ctrl_rst_n),
+      .i_data (core_irq),
+      .o_data (o_irq)
+  );
+
+  // ------------------------------------------------------------------------------------------
+  // Register file and table-access engine (core clock)
+  // ------------------------------------------------------------------------------------------
+
+  ita_ctrl_regfile #(
+      .CFG(CFG)
+  ) u_regfile (
+      .i_clk             (i_core_clk),
+      .i_rst_n           (i_core_rst_n),
+      .i_req_valid       (core_req_valid),
+      .o_req_ready       (core_req_ready),
+      .i_req             (core_req),
+      .o_rsp_valid       (core_rsp_valid),
+      .i_rsp_ready       (core_rsp_ready),
+      .o_rsp             (core_rsp),
+      .o_port_cfg        (o_port_cfg),
+      .o_miss_policy     (o_miss_policy),
+      .o_port_cell_limit (o_port_cell_limit),
+      .i_free_cells      (i_free_cells),
+      .i_insert_fail     (i_insert_fail),
+      .i_evt_idrop       (i_evt_idrop),
+      .i_evt_drop        (i_evt_drop),
+      .o_irq             (core_irq),
+      .o_snap_go         (o_snap_go),
+      .o_snap_clear      (o_snap_clear),
+      .i_snap_done       (i_snap_done),
+      .o_eng_start       (eng_start),
+      .o_eng_tag         (eng_tag),
+      .o_eng_req         (eng_req),
+      .o_eng_local       (eng_local),
+      .o_eng_local_status(eng_local_status),
+      .o_eng_local_rdata (eng_local_rdata),
+      .i_eng_busy        (eng_busy),
+      .i_eng_done        (eng_done),
+      .i_eng_status      (eng_status),
+      .i_eng_rdata       (eng_rdata),
+      .i_eng_result_index(eng_result_index),
+      .i_eng_timeout     (eng_timeout),
+      .i_eng_rsp_valid   (eng_rsp_valid),
+      .o_eng_rsp_ready   (eng_rsp_ready),
+      .i_eng_rsp_tag     (eng_rsp_tag),
+      .i_eng_rsp_slverr  (eng_rsp_slverr)
+  );
+
+  ita_ctrl_tbl_engine u_tbl_engine (
+      .i_clk         (i_core_clk),
+      .i_rst_n       (i_core_rst_n),
+      .i_start       (eng_start),
+      .i_start_tag   (eng_tag),
+      .i_start_req   (eng_req),
+      .i_start_local (eng_local),
+      .i_local_status(eng_local_status),
+      .i_local_rdata (eng_local_rdata),
+      .o_tbl_req     (o_tbl_req),
+      .i_tbl_rsp     (i_tbl_rsp),
+      .o_busy        (eng_busy),
+      .o_done        (eng_done),
+      .o_status      (eng_status),
+      .o_rdata       (eng_rdata),
+      .o_result_index(eng_result_index),
+      .o_timeout     (eng_timeout),
+      .o_rsp_valid   (eng_rsp_valid),
+      .i_rsp_ready   (eng_rsp_ready),
+      .o_rsp_tag     (eng_rsp_tag),
+      .o_rsp_slverr  (eng_rsp_slverr)
+  );
+
+  // ------------------------------------------------------------------------------------------
+  // Parameter checks and assertions
+  // ------------------------------------------------------------------------------------------
+
+  if (!ita_cfg_legal(CFG)) begin : g_check_cfg
+    $error("%m: illegal configuration record");
+  end
+  // Accesses in flight per direction: the request register, the request FIFO, the core side
+  // (request, engine, response register) and the response FIFO; the tag must not wrap within
+  // them, or a late response could be taken for a current one.
+  if ((1 << REG_TAG_W) <= 2 * REG_FIFO_DEPTH + 4) begin : g_check_tag
+    $error("%m: REG_TAG_W (%0d) too small for FIFOs of depth %0d", REG_TAG_W, REG_FIFO_DEPTH);
+  end
+
+`ifndef SYNTHESIS
+  // At most one table-access response per cycle reaches the engine, and only as a pulse.
+  property p_tbl_rsp_pulse;
+    @(posedge i_core_clk) disable iff (!i_core_rst_n) i_tbl_rsp.valid |=> !i_tbl_rsp.valid;
+  endproperty
+  a_tbl_rsp_pulse :
+  assert property (p_tbl_rsp_pulse)
+  else $error("%m: table-access response valid longer than one cycle");
+
+  // The snapshot handshake: no second go before done.
+  property p_snap_go_pulse;
+    @(posedge i_core_clk) disable iff (!i_core_rst_n) o_snap_go |=> !o_snap_go;
+  endproperty
+  a_snap_go_pulse :
+  assert property (p_snap_go_pulse)
+  else $error("%m: snapshot go longer than one cycle");
+`endif
+
+endmodule

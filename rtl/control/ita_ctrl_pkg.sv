@@ -1,0 +1,167 @@
+// ita_ctrl_pkg: definitions of the control unit.
+// Register byte addresses and field positions of the register map (the register reference and
+// sw/ita_regs.rdl hold the same map), the register-access records that cross between the
+// control clock and the core clock through the request and response FIFOs, the access
+// timeouts, and the AXI4-Lite response codes.
+// No logic, no latency, no handshake: types and constants only.
+package ita_ctrl_pkg;
+
+  // ------------------------------------------------------------------------------------------
+  // AXI4-Lite
+  // ------------------------------------------------------------------------------------------
+
+  localparam int unsigned AXIL_ADDR_W = 16;
+  localparam int unsigned AXIL_DATA_W = 32;
+  localparam int unsigned AXIL_STRB_W = AXIL_DATA_W / 8;
+
+  typedef enum logic [1:0] {
+    AXI_RESP_OKAY   = 2'b00,
+    AXI_RESP_SLVERR = 2'b10
+  } ita_axi_resp_e;
+
+  // ------------------------------------------------------------------------------------------
+  // Register map (byte addresses; bits 1:0 of an access address are ignored)
+  // ------------------------------------------------------------------------------------------
+
+  localparam int unsigned REG_WORD_W = AXIL_ADDR_W - 2;  // word address width
+  typedef logic [REG_WORD_W-1:0] ita_reg_word_t;
+
+  localparam logic [15:0] REG_ID = 16'h0000;
+  localparam logic [15:0] REG_VERSION = 16'h0004;
+  localparam logic [15:0] REG_CFG_PORTS = 16'h0008;
+  localparam logic [15:0] REG_CFG_BUFFER = 16'h000C;
+  localparam logic [15:0] REG_CFG_MAC = 16'h0010;
+  localparam logic [15:0] REG_CFG_ROUTES = 16'h0014;
+  localparam logic [15:0] REG_CFG_TABLES = 16'h0018;
+  localparam logic [15:0] REG_CFG_CAPTURE = 16'h001C;
+  localparam logic [15:0] REG_SCRATCH = 16'h0020;
+  localparam logic [15:0] REG_IRQ_STATUS = 16'h0100;
+  localparam logic [15:0] REG_IRQ_ENABLE = 16'h0104;
+  localparam logic [15:0] REG_IRQ_RAW = 16'h0108;
+  localparam logic [15:0] REG_MISS_POLICY = 16'h0200;
+  localparam logic [15:0] REG_FREE_CELLS = 16'h0204;
+  localparam logic [15:0] REG_PORT_CELL_LIMIT = 16'h0208;
+  localparam logic [15:0] REG_PORT_BASE = 16'h0400;  // PORT_CTRL[0]
+  localparam logic [15:0] REG_TBL_CMD = 16'h0800;
+  localparam logic [15:0] REG_TBL_INDEX = 16'h0804;
+  localparam logic [15:0] REG_TBL_WDATA0 = 16'h0810;
+  localparam logic [15:0] REG_TBL_RDATA0 = 16'h0820;
+  localparam logic [15:0] REG_TBL_STATUS = 16'h0830;
+  localparam logic [15:0] REG_TBL_RESULT_INDEX = 16'h0834;
+  localparam logic [15:0] REG_SNAP_CTRL = 16'h0900;
+
+  // Per-port block: PORT_CTRL at offset 0, PORT_VLAN at offset 4, one block per 0x10 bytes.
+  localparam int unsigned PORT_STRIDE = 16;
+  localparam logic [3:0] PORT_OFS_CTRL = 4'h0;
+  localparam logic [3:0] PORT_OFS_VLAN = 4'h4;
+  localparam int unsigned TBL_DATA_WORDS = 4;  // TBL_WDATA0..3, TBL_RDATA0..3
+
+  // Constant register values.
+  localparam logic [31:0] ITA_ID_VALUE = 32'h4954_4153;  // "ITAS"
+  localparam logic [31:0] ITA_VERSION_VALUE = 32'h0001_0000;
+
+  // Interrupt sources: bit positions of IRQ_STATUS, IRQ_ENABLE and IRQ_RAW.
+  typedef enum int unsigned {
+    IRQ_TBL_TIMEOUT = 0,  // an indirect table access was not answered in time
+    IRQ_INSERT_FAIL = 1,  // the exact-match engine could not place an entry
+    IRQ_INGRESS_OVF = 2,  // a frame was dropped for ingress FIFO overflow
+    IRQ_BUFFER_EXH  = 3,  // a frame was dropped for buffer exhaustion (start or middle)
+    IRQ_SNAP_DONE   = 4   // a counter snapshot completed
+  } ita_irq_e;
+  localparam int unsigned IRQ_W = 5;
+
+  // TBL_CMD fields.
+  localparam int unsigned TBL_CMD_TABLE_LSB = 0;  // [4:0] ita_table_e
+  localparam int unsigned TBL_CMD_OP_LSB = 8;  // [10:8] ita_tbl_op_e
+  localparam int unsigned TBL_CMD_GO_BIT = 31;
+  // TBL_STATUS fields.
+  localparam int unsigned TBL_STATUS_BUSY_BIT = 0;
+  localparam int unsigned TBL_STATUS_DONE_BIT = 1;
+  localparam int unsigned TBL_STATUS_CODE_LSB = 2;  // [4:2] ita_tbl_status_e
+  // SNAP_CTRL fields.
+  localparam int unsigned SNAP_GO_BIT = 0;
+  localparam int unsigned SNAP_CLEAR_BIT = 1;
+  localparam int unsigned SNAP_BUSY_BIT = 8;
+  // PORT_CTRL fields.
+  localparam int unsigned PORT_CTRL_ENABLE_BIT = 0;
+  localparam int unsigned PORT_CTRL_LEARN_BIT = 1;
+
+  // Reset values of the per-port configuration.
+  localparam logic PORT_ENABLE_RESET = 1'b1;
+  localparam logic PORT_LEARN_RESET = 1'b0;
+  localparam logic [11:0] PORT_VID_RESET = 12'd1;
+
+  // Register selected by a decoded access address (core-clock register file).
+  typedef enum logic [4:0] {
+    SEL_NONE             = 5'd0,   // unmapped: SLVERR
+    SEL_ID               = 5'd1,
+    SEL_VERSION          = 5'd2,
+    SEL_CFG_PORTS        = 5'd3,
+    SEL_CFG_BUFFER       = 5'd4,
+    SEL_CFG_MAC          = 5'd5,
+    SEL_CFG_ROUTES       = 5'd6,
+    SEL_CFG_TABLES       = 5'd7,
+    SEL_CFG_CAPTURE      = 5'd8,
+    SEL_SCRATCH          = 5'd9,
+    SEL_IRQ_STATUS       = 5'd10,
+    SEL_IRQ_ENABLE       = 5'd11,
+    SEL_IRQ_RAW          = 5'd12,
+    SEL_MISS_POLICY      = 5'd13,
+    SEL_PORT_CELL_LIMIT  = 5'd14,
+    SEL_PORT_CTRL        = 5'd15,  // with a port index
+    SEL_PORT_VLAN        = 5'd16,  // with a port index
+    SEL_TBL_CMD          = 5'd17,
+    SEL_TBL_INDEX        = 5'd18,
+    SEL_TBL_WDATA        = 5'd19,  // with a word index
+    SEL_TBL_RDATA        = 5'd20,  // with a word index
+    SEL_TBL_STATUS       = 5'd21,
+    SEL_TBL_RESULT_INDEX = 5'd22,
+    SEL_SNAP_CTRL        = 5'd23,
+    SEL_FREE_CELLS       = 5'd24
+  } ita_reg_sel_e;
+
+  // ------------------------------------------------------------------------------------------
+  // Register access across the clock domains
+  // ------------------------------------------------------------------------------------------
+
+  // Sequence tag of an access, one sequence per direction. The control side accepts only the
+  // response whose tag matches the access it is waiting for, so a response that arrives after
+  // its access timed out is dropped. The tag must outnumber the accesses that can be in flight
+  // at once (request FIFO, core-side processing and the table engine, response FIFO).
+  localparam int unsigned REG_TAG_W = 4;
+  typedef logic [REG_TAG_W-1:0] ita_reg_tag_t;
+
+  // Depth of the request and response FIFOs.
+  localparam int unsigned REG_FIFO_DEPTH = 4;
+
+  // Control clock to core clock.
+  typedef struct packed {
+    logic                   write;  // 1: write access, 0: read access
+    ita_reg_tag_t           tag;
+    ita_reg_word_t          addr;   // word address (byte address bits 15:2)
+    logic [AXIL_DATA_W-1:0] wdata;
+    logic [AXIL_STRB_W-1:0] wstrb;
+  } ita_reg_req_t;
+
+  // Core clock to control clock.
+  typedef struct packed {
+    logic                   write;   // answers a write access
+    ita_reg_tag_t           tag;     // tag of the request it answers
+    logic                   slverr;  // 1: SLVERR, 0: OKAY
+    logic [AXIL_DATA_W-1:0] rdata;   // read data (zero for a write or an error)
+  } ita_reg_rsp_t;
+
+  // ------------------------------------------------------------------------------------------
+  // Timeouts
+  // ------------------------------------------------------------------------------------------
+
+  // Core cycles the table-access engine waits for the owning unit's response.
+  localparam int unsigned TBL_TIMEOUT_CYCLES = 4096;
+  // Control cycles the AXI side waits for the core side's answer before it answers SLVERR
+  // itself (core clock stopped or core in reset). It must exceed the longest core-side answer,
+  // a table access that times out: TBL_TIMEOUT_CYCLES core cycles plus the two crossings. At
+  // the nominal clocks that is about 1,330 control cycles; 8192 leaves room for a core clock
+  // down to about 0.55 times the control clock.
+  localparam int unsigned CTRL_TIMEOUT_CYCLES = 8192;
+
+endpackage

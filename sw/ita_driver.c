@@ -1,0 +1,290 @@
+/*
+ * ita_driver.c: register access, indirect table access, counters and interrupts of
+ * Itasca-ESW. See ita_driver.h.
+ */
+#include "ita_driver.h"
+
+#include <stddef.h>
+
+#include "ita_regs.h"
+
+/* Byte addresses from the generated register layout. */
+#define REG(name) ((uint16_t)offsetof(ita_regs_t, name))
+#define REG_PORT(port, name)                                                  \
+    ((uint16_t)(offsetof(ita_regs_t, PORT) +                                  \
+                (size_t)(port) * sizeof(ita_regs__PORTx__stride10_t) +        \
+                offsetof(ita_regs__PORTx__stride10_t, name)))
+
+#define ITA_ID_VALUE 0x49544153u
+
+/* TBL_MAC entry layout in the table data words: [65] valid, [64] static, [63:52] VID,
+ * [51:4] MAC, [3:0] port. */
+static void mac_entry_pack(const ita_mac_entry_t *entry, uint32_t words[4])
+{
+    uint64_t low;
+    low = ((uint64_t)(entry->vid & 0xFFFu) << 52) |
+          ((entry->mac & 0xFFFFFFFFFFFFull) << 4) | (uint64_t)(entry->port & 0xFu);
+    words[0] = (uint32_t)low;
+    words[1] = (uint32_t)(low >> 32);
+    words[2] = (entry->valid ? 2u : 0u) | (entry->is_static ? 1u : 0u);
+    words[3] = 0;
+}
+
+static void mac_entry_unpack(const uint32_t words[4], ita_mac_entry_t *entry)
+{
+    uint64_t low;
+    low = ((uint64_t)words[1] << 32) | words[0];
+    entry->port = (uint8_t)(low & 0xFu);
+    entry->mac = (low >> 4) & 0xFFFFFFFFFFFFull;
+    entry->vid = (uint16_t)((low >> 52) & 0xFFFu);
+    entry->is_static = (int)(words[2] & 1u);
+    entry->valid = (int)((words[2] >> 1) & 1u);
+}
+
+int ita_reg_read(const ita_dev_t *dev, uint16_t addr, uint32_t *data)
+{
+    return dev->read(dev->ctx, addr, data) ? ITA_ERR_BUS : ITA_OK;
+}
+
+int ita_reg_write(const ita_dev_t *dev, uint16_t addr, uint32_t data)
+{
+    return dev->write(dev->ctx, addr, data) ? ITA_ERR_BUS : ITA_OK;
+}
+
+int ita_init(ita_dev_t *dev, ita_reg_read_fn read, ita_reg_write_fn write, void *ctx)
+{
+    uint32_t value;
+    int rc;
+    dev->read = read;
+    dev->write = write;
+    dev->ctx = ctx;
+    dev->num_ports = 0;
+    dev->queues_per_port = 0;
+    rc = ita_reg_read(dev, REG(ID), &value);
+    if (rc != ITA_OK) {
+        return rc;
+    }
+    if (value != ITA_ID_VALUE) {
+        return ITA_ERR_ID;
+    }
+    rc = ita_reg_read(dev, REG(CFG_PORTS), &value);
+    if (rc != ITA_OK) {
+        return rc;
+    }
+    dev->num_ports = (value & ITA_REGS__CFG_PORTS__PORTS_bm) >> ITA_REGS__CFG_PORTS__PORTS_bp;
+    dev->queues_per_port = (value & ITA_REGS__CFG_PORTS__QUEUES_PER_PORT_bm) >>
+                           ITA_REGS__CFG_PORTS__QUEUES_PER_PORT_bp;
+    return ITA_OK;
+}
+
+int ita_tbl_access(const ita_dev_t *dev, ita_table_t table, ita_tbl_op_t op, uint32_t index,
+                   const uint32_t wdata[4], unsigned n_wdata, unsigned n_rdata,
+                   ita_tbl_result_t *result)
+{
+    uint32_t cmd;
+    uint32_t status;
+    unsigned i;
+    int rc;
+    int cmd_rc;
+    if (n_wdata > 4 || n_rdata > 4 || (n_wdata > 0 && wdata == NULL)) {
+        return ITA_ERR_ARG;
+    }
+    for (i = 0; i < 4; i++) {
+        result->rdata[i] = 0;
+    }
+    result->result_index = 0;
+    result->status = ITA_TBL_OK;
+    rc = ita_reg_write(dev, REG(TBL_INDEX), index & ITA_REGS__TBL_INDEX__INDEX_bm);
+    if (rc != ITA_OK) {
+        return rc;
+    }
+    for (i = 0; i < n_wdata; i++) {
+        rc = ita_reg_write(dev, (uint16_t)(REG(TBL_WDATA) + 4u * i), wdata[i]);
+        if (rc != ITA_OK) {
+            return rc;
+        }
+    }
+    cmd = (((uint32_t)table << ITA_REGS__TBL_CMD__TABLE_ID_bp) & ITA_REGS__TBL_CMD__TABLE_ID_bm) |
+          (((uint32_t)op << ITA_REGS__TBL_CMD__OP_bp) & ITA_REGS__TBL_CMD__OP_bm) |
+          ITA_REGS__TBL_CMD__GO_bm;
+    /* The write is answered when the access has completed; SLVERR (timeout, range or
+     * operation error) still leaves the status in TBL_STATUS, so it is read either way. A go
+     * while another access is busy is ignored and also answered SLVERR: TBL_STATUS then
+     * shows busy and belongs to the other access. */
+    cmd_rc = ita_reg_write(dev, REG(TBL_CMD), cmd);
+    rc = ita_reg_read(dev, REG(TBL_STATUS), &status);
+    if (rc != ITA_OK) {
+        return rc;
+    }
+    if (cmd_rc != ITA_OK && (status & ITA_REGS__TBL_STATUS__BUSY_bm) != 0) {
+        return ITA_ERR_BUSY;
+    }
+    result->status = (ita_tbl_status_t)((status & ITA_REGS__TBL_STATUS__STATUS_bm) >>
+                                        ITA_REGS__TBL_STATUS__STATUS_bp);
+    rc = ita_reg_read(dev, REG(TBL_RESULT_INDEX), &result->result_index);
+    if (rc != ITA_OK) {
+        return rc;
+    }
+    for (i = 0; i < n_rdata; i++) {
+        rc = ita_reg_read(dev, (uint16_t)(REG(TBL_RDATA) + 4u * i), &result->rdata[i]);
+        if (rc != ITA_OK) {
+            return rc;
+        }
+    }
+    return (result->status == ITA_TBL_OK) ? ITA_OK : ITA_ERR_TABLE;
+}
+
+/* Runs one MAC table access with a packed entry and returns the status to the caller. */
+static int mac_access(const ita_dev_t *dev, ita_tbl_op_t op, uint32_t index,
+                      const ita_mac_entry_t *entry, unsigned n_rdata, ita_tbl_result_t *result,
+                      ita_tbl_status_t *status)
+{
+    uint32_t words[4] = {0, 0, 0, 0};
+    int rc;
+    if (entry != NULL) {
+        mac_entry_pack(entry, words);
+    }
+    rc = ita_tbl_access(dev, ITA_TBL_MAC, op, index, words, entry != NULL ? 3u : 0u, n_rdata,
+                        result);
+    if (status != NULL) {
+        *status = result->status;
+    }
+    return rc;
+}
+
+int ita_mac_insert(const ita_dev_t *dev, const ita_mac_entry_t *entry, uint32_t *index,
+                   ita_tbl_status_t *status)
+{
+    ita_tbl_result_t result;
+    int rc;
+    rc = mac_access(dev, ITA_OP_INSERT, 0, entry, 0, &result, status);
+    if (index != NULL) {
+        *index = result.result_index;
+    }
+    return rc;
+}
+
+int ita_mac_delete(const ita_dev_t *dev, uint16_t vid, uint64_t mac, ita_tbl_status_t *status)
+{
+    ita_tbl_result_t result;
+    ita_mac_entry_t key = {0, 0, 0, 0, 0};
+    key.vid = vid;
+    key.mac = mac;
+    return mac_access(dev, ITA_OP_DELETE, 0, &key, 0, &result, status);
+}
+
+int ita_mac_search(const ita_dev_t *dev, uint16_t vid, uint64_t mac, uint32_t *index,
+                   ita_mac_entry_t *entry, ita_tbl_status_t *status)
+{
+    ita_tbl_result_t result;
+    ita_mac_entry_t key = {0, 0, 0, 0, 0};
+    int rc;
+    key.vid = vid;
+    key.mac = mac;
+    rc = mac_access(dev, ITA_OP_SEARCH, 0, &key, 3, &result, status);
+    if (index != NULL) {
+        *index = result.result_index;
+    }
+    if (entry != NULL) {
+        mac_entry_unpack(result.rdata, entry);
+    }
+    return rc;
+}
+
+int ita_mac_read(const ita_dev_t *dev, uint32_t index, ita_mac_entry_t *entry,
+                 ita_tbl_status_t *status)
+{
+    ita_tbl_result_t result;
+    int rc;
+    rc = mac_access(dev, ITA_OP_READ, index, NULL, 3, &result, status);
+    if (entry != NULL) {
+        mac_entry_unpack(result.rdata, entry);
+    }
+    return rc;
+}
+
+int ita_mac_write(const ita_dev_t *dev, uint32_t index, const ita_mac_entry_t *entry,
+                  ita_tbl_status_t *status)
+{
+    ita_tbl_result_t result;
+    return mac_access(dev, ITA_OP_WRITE, index, entry, 0, &result, status);
+}
+
+int ita_counter_snapshot(const ita_dev_t *dev, int clear_live, unsigned max_polls)
+{
+    uint32_t ctrl;
+    unsigned polls;
+    int rc;
+    ctrl = ITA_REGS__SNAP_CTRL__GO_bm | (clear_live ? ITA_REGS__SNAP_CTRL__CLEAR_bm : 0u);
+    rc = ita_reg_write(dev, REG(SNAP_CTRL), ctrl);
+    if (rc != ITA_OK) {
+        return rc;
+    }
+    for (polls = 0; polls < max_polls; polls++) {
+        rc = ita_reg_read(dev, REG(SNAP_CTRL), &ctrl);
+        if (rc != ITA_OK) {
+            return rc;
+        }
+        if ((ctrl & ITA_REGS__SNAP_CTRL__BUSY_bm) == 0) {
+            return ITA_OK;
+        }
+    }
+    return ITA_ERR_BUSY;
+}
+
+int ita_counter_read(const ita_dev_t *dev, int snapshot, uint32_t index, uint64_t *value)
+{
+    ita_tbl_result_t result;
+    int rc;
+    rc = ita_tbl_access(dev, snapshot ? ITA_TBL_SNAPSHOT : ITA_TBL_COUNTER, ITA_OP_READ, index,
+                        NULL, 0, 2, &result);
+    /* Both words come from one response: the 64 bits are consistent. */
+    *value = ((uint64_t)result.rdata[1] << 32) | result.rdata[0];
+    return rc;
+}
+
+int ita_irq_enable(const ita_dev_t *dev, uint32_t mask)
+{
+    return ita_reg_write(dev, REG(IRQ_ENABLE), mask & ITA_IRQ_ALL);
+}
+
+int ita_irq_service(const ita_dev_t *dev, uint32_t *pending)
+{
+    uint32_t status;
+    int rc;
+    rc = ita_reg_read(dev, REG(IRQ_STATUS), &status);
+    if (rc != ITA_OK) {
+        return rc;
+    }
+    *pending = status & ITA_IRQ_ALL;
+    if (*pending != 0) {
+        rc = ita_reg_write(dev, REG(IRQ_STATUS), *pending);
+    }
+    return rc;
+}
+
+int ita_free_cells(const ita_dev_t *dev, uint32_t *cells)
+{
+    uint32_t value = 0;
+    int rc;
+    rc = ita_reg_read(dev, REG(FREE_CELLS), &value);
+    *cells = (value & ITA_REGS__FREE_CELLS__CELLS_bm) >> ITA_REGS__FREE_CELLS__CELLS_bp;
+    return rc;
+}
+
+int ita_port_config(const ita_dev_t *dev, unsigned port, int enable, int learn, uint16_t vid)
+{
+    uint32_t ctrl;
+    int rc;
+    if (port > dev->num_ports) {
+        return ITA_ERR_ARG;
+    }
+    ctrl = (enable ? ITA_REGS__PORTX__PORT_CTRL__ENABLE_bm : 0u) |
+           (learn ? ITA_REGS__PORTX__PORT_CTRL__LEARN_ENABLE_bm : 0u);
+    rc = ita_reg_write(dev, REG_PORT(port, PORT_CTRL), ctrl);
+    if (rc != ITA_OK) {
+        return rc;
+    }
+    return ita_reg_write(dev, REG_PORT(port, PORT_VLAN),
+                         vid & ITA_REGS__PORTX__PORT_VLAN__DEFAULT_VID_bm);
+}

@@ -1,0 +1,178 @@
+/*
+ * ita_driver.h: small driver for the Itasca-ESW control registers.
+ *
+ * Register accesses go through two function pointers supplied by the caller (a bus access on
+ * hardware, DPI-C accessors in a testbench). Each returns 0 for an OKAY response and non-zero
+ * for SLVERR. Register addresses and fields come from ita_regs.h, which is generated from
+ * ita_regs.rdl. The driver covers the indirect table access (with MAC table insert, delete,
+ * search, read and write by index), the counter snapshot and 64-bit counter reads, and the
+ * interrupt service (read the pending status, clear it).
+ */
+#ifndef ITA_DRIVER_H
+#define ITA_DRIVER_H
+
+#include <stdint.h>
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/* Bus accessors: byte address, 0 on OKAY, non-zero on SLVERR. */
+typedef int (*ita_reg_read_fn)(void *ctx, uint16_t addr, uint32_t *data);
+typedef int (*ita_reg_write_fn)(void *ctx, uint16_t addr, uint32_t data);
+
+typedef struct {
+    ita_reg_read_fn read;
+    ita_reg_write_fn write;
+    void *ctx;
+    uint32_t num_ports;        /* MAC ports, from CFG_PORTS (set by ita_init) */
+    uint32_t queues_per_port;  /* from CFG_PORTS (set by ita_init) */
+} ita_dev_t;
+
+/* Driver return codes. */
+enum {
+    ITA_OK = 0,
+    ITA_ERR_BUS = -1,      /* a plain register access answered SLVERR */
+    ITA_ERR_ID = -2,       /* ID register does not identify the block */
+    ITA_ERR_TABLE = -3,    /* a table access ended with a status other than TBL_OK */
+    ITA_ERR_BUSY = -4,     /* a snapshot did not complete within the allowed polls, or a
+                            * table access was refused because another one is busy */
+    ITA_ERR_ARG = -5       /* an argument is out of range */
+};
+
+/* Tables (the package's ita_table_e). */
+typedef enum {
+    ITA_TBL_PORT_CFG = 0,
+    ITA_TBL_MAC = 1,
+    ITA_TBL_MAC_HIT = 2,
+    ITA_TBL_BUFFER_CELL = 3,
+    ITA_TBL_CELL_LINK = 4,
+    ITA_TBL_FREE_LIST = 5,
+    ITA_TBL_QUEUE = 6,
+    ITA_TBL_DESC = 7,
+    ITA_TBL_COUNTER = 8,
+    ITA_TBL_SNAPSHOT = 9,
+    ITA_TBL_ROUTE_V4 = 10,
+    ITA_TBL_ROUTE_V6 = 11,
+    ITA_TBL_NEXTHOP = 12,
+    ITA_TBL_MCAST = 13,
+    ITA_TBL_CAPTURE = 14,
+    ITA_TBL_TRACE = 15,
+    ITA_TBL_SCHED = 16
+} ita_table_t;
+
+/* Table operations (the package's ita_tbl_op_e). */
+typedef enum {
+    ITA_OP_READ = 0,
+    ITA_OP_WRITE = 1,
+    ITA_OP_INSERT = 2,
+    ITA_OP_DELETE = 3,
+    ITA_OP_SEARCH = 4
+} ita_tbl_op_t;
+
+/* Table-access status (the package's ita_tbl_status_e), as read from TBL_STATUS. */
+typedef enum {
+    ITA_TBL_OK = 0,
+    ITA_TBL_ERR_RANGE = 1,
+    ITA_TBL_ERR_FULL = 2,
+    ITA_TBL_ERR_MISS = 3,
+    ITA_TBL_ERR_OP = 4,
+    ITA_TBL_ERR_TIMEOUT = 5
+} ita_tbl_status_t;
+
+/* Interrupt sources: bits of IRQ_STATUS, IRQ_ENABLE and IRQ_RAW. */
+#define ITA_IRQ_TBL_TIMEOUT (1u << 0)
+#define ITA_IRQ_INSERT_FAIL (1u << 1)
+#define ITA_IRQ_INGRESS_OVERFLOW (1u << 2)
+#define ITA_IRQ_BUFFER_EXHAUSTED (1u << 3)
+#define ITA_IRQ_SNAP_DONE (1u << 4)
+#define ITA_IRQ_ALL 0x1Fu
+
+/* Counter indices of TBL_COUNTER and TBL_SNAPSHOT. */
+#define ITA_CNT_PORT(port, k) ((uint32_t)(port) * 8u + (uint32_t)(k))
+#define ITA_CNT_QUEUE(qid, k) (0x400u + (uint32_t)(qid) * 8u + (uint32_t)(k))
+#define ITA_CNT_DROP(reason, k) (0x800u + (uint32_t)(reason) * 2u + (uint32_t)(k))
+/* k of a port counter */
+#define ITA_CNT_RX_FRAMES 0
+#define ITA_CNT_RX_BYTES 1
+#define ITA_CNT_TX_FRAMES 2
+#define ITA_CNT_TX_BYTES 3
+#define ITA_CNT_DROP_FRAMES 4
+#define ITA_CNT_DROP_BYTES 5
+/* k of a queue counter */
+#define ITA_CNT_ENQ_FRAMES 0
+#define ITA_CNT_ENQ_BYTES 1
+#define ITA_CNT_DEQ_FRAMES 2
+#define ITA_CNT_DEQ_BYTES 3
+#define ITA_CNT_QDROP_FRAMES 4
+#define ITA_CNT_QDROP_BYTES 5
+/* k of a drop-reason counter */
+#define ITA_CNT_REASON_FRAMES 0
+#define ITA_CNT_REASON_BYTES 1
+
+/* One MAC/VLAN table entry (the package's ita_mac_entry_t). */
+typedef struct {
+    int valid;
+    int is_static;
+    uint16_t vid;    /* 12 bits */
+    uint64_t mac;    /* 48 bits, first transmitted byte most significant */
+    uint8_t port;    /* 4 bits: MAC port or the CPU port */
+} ita_mac_entry_t;
+
+/* Result of one indirect table access. */
+typedef struct {
+    ita_tbl_status_t status;
+    uint32_t result_index;
+    uint32_t rdata[4];       /* rdata[0] holds bits 31:0 */
+} ita_tbl_result_t;
+
+/* Sets up the device, checks ID and reads the configuration. */
+int ita_init(ita_dev_t *dev, ita_reg_read_fn read, ita_reg_write_fn write, void *ctx);
+
+/* Per-port configuration: port 0..num_ports (the CPU port last). */
+int ita_port_config(const ita_dev_t *dev, unsigned port, int enable, int learn, uint16_t vid);
+
+/* Plain register access (byte address). */
+int ita_reg_read(const ita_dev_t *dev, uint16_t addr, uint32_t *data);
+int ita_reg_write(const ita_dev_t *dev, uint16_t addr, uint32_t data);
+
+/* One indirect table access: writes TBL_INDEX and the n_wdata first TBL_WDATA words, starts it
+ * with TBL_CMD (the write completes with the access), then reads TBL_STATUS, TBL_RESULT_INDEX
+ * and the n_rdata first TBL_RDATA words. Returns ITA_OK when the status is TBL_OK,
+ * ITA_ERR_TABLE for any other status (result->status tells which), ITA_ERR_BUSY when the go
+ * was refused because another access is still busy (result holds no status of this one). */
+int ita_tbl_access(const ita_dev_t *dev, ita_table_t table, ita_tbl_op_t op, uint32_t index,
+                   const uint32_t wdata[4], unsigned n_wdata, unsigned n_rdata,
+                   ita_tbl_result_t *result);
+
+/* MAC/VLAN table. Insert updates an entry with the same key in place; *index receives the
+ * entry index used or found (may be NULL). *status receives the table status (may be NULL). */
+int ita_mac_insert(const ita_dev_t *dev, const ita_mac_entry_t *entry, uint32_t *index,
+                   ita_tbl_status_t *status);
+int ita_mac_delete(const ita_dev_t *dev, uint16_t vid, uint64_t mac, ita_tbl_status_t *status);
+int ita_mac_search(const ita_dev_t *dev, uint16_t vid, uint64_t mac, uint32_t *index,
+                   ita_mac_entry_t *entry, ita_tbl_status_t *status);
+int ita_mac_read(const ita_dev_t *dev, uint32_t index, ita_mac_entry_t *entry,
+                 ita_tbl_status_t *status);
+int ita_mac_write(const ita_dev_t *dev, uint32_t index, const ita_mac_entry_t *entry,
+                  ita_tbl_status_t *status);
+
+/* Counter snapshot: starts one (clear_live restarts the live counters at the snapshot point)
+ * and polls SNAP_CTRL.busy at most max_polls times. */
+int ita_counter_snapshot(const ita_dev_t *dev, int clear_live, unsigned max_polls);
+/* Reads one 64-bit counter, live (snapshot = 0) or from the last snapshot. */
+int ita_counter_read(const ita_dev_t *dev, int snapshot, uint32_t index, uint64_t *value);
+
+/* Interrupts: enable mask; service reads the pending enabled sources into *pending and clears
+ * exactly those. */
+int ita_irq_enable(const ita_dev_t *dev, uint32_t mask);
+int ita_irq_service(const ita_dev_t *dev, uint32_t *pending);
+
+/* Buffer status: cells on the free lists of both banks (FREE_CELLS). */
+int ita_free_cells(const ita_dev_t *dev, uint32_t *cells);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif /* ITA_DRIVER_H */

@@ -1,0 +1,236 @@
+// Itasca-ESW register map: the single source of the register layout. sw/ita_reg_gen.py
+// generates from it the C header (ita_regs.h), the field tables of the register reference
+// (doc/register_map.inc) and the register test's table (dv/tests/cases/ita_reg_table.svh).
+// 16-bit byte addresses, 32-bit registers on a 32-bit AXI4-Lite slave. Every address not
+// described here answers SLVERR with read data zero.
+// Parameters: NUM_PORTS is the number of MAC ports of the configuration; the per-port block
+// array covers the MAC ports and the CPU port (NUM_PORTS + 1 blocks, the CPU port last).
+// The default values describe the Edge-switch configuration; Lab-min is NUM_PORTS = 4 with the
+// configuration-register values given in the register reference.
+// Access rules common to every register: byte strobes are honoured on every writable register
+// (a byte lane whose strobe is low keeps its bits; a write-1-to-clear or go bit in that lane has
+// no effect); address bits 1:0 are ignored; writes to read-only registers are ignored and
+// answered OKAY.
+
+addrmap ita_regs #(
+    longint unsigned NUM_PORTS = 8,
+    longint unsigned QUEUES_PER_PORT = 8,
+    longint unsigned CORE_BITS = 512,
+    longint unsigned BUFFER_BYTES = 1048576,
+    longint unsigned MAC_ENTRIES = 16384,
+    longint unsigned MAC_CAM_ENTRIES = 32,
+    longint unsigned IPV4_PREFIXES = 4096,
+    longint unsigned IPV6_PREFIXES = 1024,
+    longint unsigned NEXT_HOPS = 4096,
+    longint unsigned MCAST_GROUPS = 1024,
+    longint unsigned CAPTURE_ENTRIES = 256
+) {
+    name = "Itasca-ESW";
+    desc = "Control registers of the Itasca-ESW switch pipeline.";
+    default regwidth = 32;
+    default accesswidth = 32;
+    default sw = r;
+    default hw = na;
+
+    // ----------------------------------------------------------------------------------------
+    // Identification and read-only configuration (0x0000 - 0x00FF)
+    // ----------------------------------------------------------------------------------------
+
+    reg {
+        name = "Identification";
+        field { desc = "ASCII \"ITAS\"."; } value[31:0] = 0x49544153;
+    } ID @ 0x0000;
+
+    reg {
+        name = "Version";
+        field { desc = "Major version in bits 31:16, minor in 15:0."; } value[31:0] = 0x00010000;
+    } VERSION @ 0x0004;
+
+    reg {
+        name = "Ports and core width";
+        field { desc = "MAC ports (the CPU port is not counted)."; } ports[7:0] = NUM_PORTS;
+        field { desc = "Egress queues per port."; } queues_per_port[15:8] = QUEUES_PER_PORT;
+        field { desc = "Core datapath width in bits."; } core_bits[31:16] = CORE_BITS;
+    } CFG_PORTS @ 0x0008;
+
+    reg {
+        name = "Packet buffer size";
+        field { desc = "Packet buffer size in bytes."; } bytes[31:0] = BUFFER_BYTES;
+    } CFG_BUFFER @ 0x000C;
+
+    reg {
+        name = "MAC table size";
+        field { desc = "MAC/VLAN entries in the hashed buckets."; } entries[23:0] = MAC_ENTRIES;
+        field { desc = "Overflow CAM entries."; } cam_entries[31:24] = MAC_CAM_ENTRIES;
+    } CFG_MAC @ 0x0010;
+
+    reg {
+        name = "Route table sizes";
+        field { desc = "IPv4 prefixes."; } ipv4[15:0] = IPV4_PREFIXES;
+        field { desc = "IPv6 prefixes (up to /64)."; } ipv6[31:16] = IPV6_PREFIXES;
+    } CFG_ROUTES @ 0x0014;
+
+    reg {
+        name = "Next-hop and multicast table sizes";
+        field { desc = "Next-hop entries."; } next_hops[15:0] = NEXT_HOPS;
+        field { desc = "Multicast groups."; } groups[31:16] = MCAST_GROUPS;
+    } CFG_TABLES @ 0x0018;
+
+    reg {
+        name = "Capture buffer size";
+        field { desc = "Capture buffer records."; } entries[31:0] = CAPTURE_ENTRIES;
+    } CFG_CAPTURE @ 0x001C;
+
+    reg {
+        name = "Scratch";
+        desc = "Free for software; byte strobes honoured.";
+        field { sw = rw; hw = na; desc = "Any value."; } value[31:0] = 0;
+    } SCRATCH @ 0x0020;
+
+    // ----------------------------------------------------------------------------------------
+    // Interrupts (0x0100 - 0x01FF); the same bit positions in all three registers
+    // ----------------------------------------------------------------------------------------
+
+    reg {
+        name = "Interrupt status";
+        desc = "Reads IRQ_RAW AND IRQ_ENABLE. Writing 1 to a bit clears that bit of IRQ_RAW (whether enabled or not); writing 0 has no effect. o_irq is high while any bit reads 1.";
+        default sw = rw;
+        default hw = w;
+        default onwrite = woclr;
+        field { desc = "An indirect table access was not answered within the timeout."; } tbl_timeout[0:0] = 0;
+        field { desc = "The exact-match engine could not place an entry (insert or learn)."; } insert_fail[1:1] = 0;
+        field { desc = "A frame was dropped for ingress FIFO overflow."; } ingress_overflow[2:2] = 0;
+        field { desc = "A frame was dropped for buffer exhaustion (DROP_BUFFER_FULL or DROP_ABORT_EXHAUSTED)."; } buffer_exhausted[3:3] = 0;
+        field { desc = "A counter snapshot completed."; } snap_done[4:4] = 0;
+    } IRQ_STATUS @ 0x0100;
+
+    reg {
+        name = "Interrupt enable";
+        desc = "1 enables the source onto o_irq.";
+        default sw = rw;
+        default hw = r;
+        field { desc = "An indirect table access was not answered within the timeout."; } tbl_timeout[0:0] = 0;
+        field { desc = "The exact-match engine could not place an entry (insert or learn)."; } insert_fail[1:1] = 0;
+        field { desc = "A frame was dropped for ingress FIFO overflow."; } ingress_overflow[2:2] = 0;
+        field { desc = "A frame was dropped for buffer exhaustion (DROP_BUFFER_FULL or DROP_ABORT_EXHAUSTED)."; } buffer_exhausted[3:3] = 0;
+        field { desc = "A counter snapshot completed."; } snap_done[4:4] = 0;
+    } IRQ_ENABLE @ 0x0104;
+
+    reg {
+        name = "Interrupt raw status";
+        desc = "Pending events, set by the source whether enabled or not; cleared through IRQ_STATUS. An event in the cycle of a clear leaves its bit set.";
+        default sw = r;
+        default hw = w;
+        field { desc = "An indirect table access was not answered within the timeout."; } tbl_timeout[0:0] = 0;
+        field { desc = "The exact-match engine could not place an entry (insert or learn)."; } insert_fail[1:1] = 0;
+        field { desc = "A frame was dropped for ingress FIFO overflow."; } ingress_overflow[2:2] = 0;
+        field { desc = "A frame was dropped for buffer exhaustion (DROP_BUFFER_FULL or DROP_ABORT_EXHAUSTED)."; } buffer_exhausted[3:3] = 0;
+        field { desc = "A counter snapshot completed."; } snap_done[4:4] = 0;
+    } IRQ_RAW @ 0x0108;
+
+    // ----------------------------------------------------------------------------------------
+    // Global control (0x0200 - 0x02FF)
+    // ----------------------------------------------------------------------------------------
+
+    reg {
+        name = "Destination-miss policy";
+        field {
+            sw = rw; hw = r;
+            desc = "0 trap to the CPU port, 1 drop, 2 flood (reserved), 3 reserved.";
+        } policy[1:0] = 0;
+    } MISS_POLICY @ 0x0200;
+
+    reg {
+        name = "Free cells";
+        field {
+            hw = w;
+            desc = "Cells on the buffer manager's free lists (both banks), registered every core cycle; all cells after reset.";
+        } cells[14:0] = BUFFER_BYTES / 64;
+    } FREE_CELLS @ 0x0204;
+
+    reg {
+        name = "Per-port cell limit";
+        field {
+            sw = rw; hw = r;
+            desc = "Cells one ingress port may hold in the buffer; reset value: all cells (buffer bytes / 64).";
+        } cells[14:0] = BUFFER_BYTES / 64;
+    } PORT_CELL_LIMIT @ 0x0208;
+
+    // ----------------------------------------------------------------------------------------
+    // Per-port configuration (0x0400 - 0x04FF), one block per 0x10 bytes, CPU port last
+    // ----------------------------------------------------------------------------------------
+
+    regfile port_r {
+        name = "Port";
+        reg {
+            name = "Port control";
+            field { sw = rw; hw = r; desc = "Ingress and egress enabled."; } enable[0:0] = 1;
+            field { sw = rw; hw = r; desc = "Hardware learning of source addresses."; }
+                learn_enable[1:1] = 0;
+        } PORT_CTRL @ 0x0;
+        reg {
+            name = "Port default VLAN";
+            field { sw = rw; hw = r; desc = "VID given to untagged frames."; }
+                default_vid[11:0] = 1;
+        } PORT_VLAN @ 0x4;
+    };
+
+    port_r PORT[NUM_PORTS + 1] @ 0x0400 += 0x10;
+
+    // ----------------------------------------------------------------------------------------
+    // Indirect table access (0x0800 - 0x08FF)
+    // ----------------------------------------------------------------------------------------
+
+    reg {
+        name = "Table command";
+        desc = "A write with go set (byte lane 3 strobed) starts one access with TBL_INDEX and TBL_WDATA0..3 and is answered on the bus only when the access has completed: OKAY on TBL_OK, TBL_ERR_MISS and TBL_ERR_FULL, SLVERR on a timeout, a range or an operation error. A write with go set while an access is busy is ignored and answered SLVERR.";
+        field { sw = rw; hw = r; desc = "Table (ita_table_e)."; } table_id[4:0] = 0;
+        field { sw = rw; hw = r; desc = "Operation (ita_tbl_op_e): 0 read, 1 write, 2 insert, 3 delete, 4 search."; }
+            op[10:8] = 0;
+        field { sw = rw; hw = r; singlepulse; desc = "Write 1 to start; reads 0."; } go[31:31] = 0;
+    } TBL_CMD @ 0x0800;
+
+    reg {
+        name = "Table index";
+        field { sw = rw; hw = r; desc = "Entry index (table-specific layout)."; } index[23:0] = 0;
+    } TBL_INDEX @ 0x0804;
+
+    reg {
+        name = "Table write data";
+        field { sw = rw; hw = r; desc = "32 bits of the entry or key to write; word n holds bits 32n+31:32n."; }
+            value[31:0] = 0;
+    } TBL_WDATA[4] @ 0x0810 += 4;
+
+    reg {
+        name = "Table read data";
+        field { hw = w; desc = "32 bits of the entry read by the last access; word n holds bits 32n+31:32n."; }
+            value[31:0] = 0;
+    } TBL_RDATA[4] @ 0x0820 += 4;
+
+    reg {
+        name = "Table status";
+        field { hw = w; desc = "An access is in progress."; } busy[0:0] = 0;
+        field { hw = w; desc = "An access completed since the last go."; } done[1:1] = 0;
+        field { hw = w; desc = "Status of the last access (ita_tbl_status_e): 0 OK, 1 range, 2 full, 3 miss, 4 operation, 5 timeout."; }
+            status[4:2] = 0;
+    } TBL_STATUS @ 0x0830;
+
+    reg {
+        name = "Table result index";
+        field { hw = w; desc = "Index answered by the last access (the index used by an insert or found by a search)."; }
+            index[23:0] = 0;
+    } TBL_RESULT_INDEX @ 0x0834;
+
+    // ----------------------------------------------------------------------------------------
+    // Counter snapshot (0x0900 - 0x09FF)
+    // ----------------------------------------------------------------------------------------
+
+    reg {
+        name = "Counter snapshot control";
+        field { sw = rw; hw = r; singlepulse; desc = "Write 1 to take a snapshot of every counter (ignored while busy); reads 0."; }
+            go[0:0] = 0;
+        field { sw = rw; hw = r; desc = "Restart the live counters from zero at the snapshot point."; }
+            clear[1:1] = 0;
+        field { hw = w; desc = "A snapshot is being copied."; } busy[8:8] = 0;
+    } SNAP_CTRL @ 0x0900;
+};
