@@ -1,0 +1,232 @@
+# Itasca-ESW: entry points of the standard tools. `make help` lists the targets.
+#
+# Registering a test: add one line to dv/tests.list (see the comment at its top); `make test`
+# builds and runs it with the others. `make test TESTS=<regex>` runs the matching tests only.
+
+CONFIG ?= edge_switch
+BUILD  ?= build
+TESTS  ?=
+
+CONFIGS   := edge_switch lab_min
+TOP       := ita_switch_top
+FLOW_HOME ?= /opt/orfs/flow
+
+# Verilator 5 from /usr/local/bin (the one in /usr/bin is older).
+VERILATOR ?= /usr/local/bin/verilator
+SLANG     ?= slang
+YOSYS     ?= yosys
+SBY       ?= sby
+VERIBLE_FORMAT ?= verible-verilog-format
+
+export TMPDIR := /tmp
+
+MACRO_DEFINE := ITA_USE_ASAP7_MACROS
+MACRO_MODELS := dv/common_cells/macro_models
+include syn/macros.mk
+
+SV_FILES := $(shell find rtl dv -name '*.sv' | sort)
+
+# Common cells linted on their own, each as "cell" or "cell:-GNAME=VALUE:...".
+COMMON_DIR := rtl/common
+COMMON_PKG := $(COMMON_DIR)/ita_ram_pkg.sv
+COMMON_PKG_USERS := ita_ram_1p ita_ram_1r1w ita_fifo_sync ita_async_fifo
+COMMON_LINT_RUNS := \
+  ita_sync_2ff ita_sync_2ff:-GWIDTH=5 ita_reset_sync ita_pipe_reg ita_skid_buffer \
+  ita_rr_arbiter ita_rr_arbiter:-GN=9:-GHOLD_FOR_PACKET=1 ita_rr_arbiter:-GN=1 \
+  ita_credit_counter ita_credit_counter:-GMAX=1 ita_clock_gate \
+  ita_ram_1p ita_ram_1p:-GDEPTH=8192:-GWIDTH=512:-GLATENCY=2 ita_ram_1p:-GDEPTH=300:-GWIDTH=64 \
+  ita_ram_1r1w ita_ram_1r1w:-GDEPTH=16384:-GWIDTH=14 \
+  ita_ram_1r1w:-GDEPTH=256:-GWIDTH=72:-GDUAL_CLOCK=1 \
+  ita_ram_1p:-GDEPTH=64:-GWIDTH=32 ita_ram_1r1w:-GDEPTH=4:-GWIDTH=512 \
+  ita_fifo_sync ita_fifo_sync:-GDEPTH=6:-GWIDTH=3 ita_fifo_sync:-GDEPTH=600:-GWIDTH=20 \
+  ita_fifo_sync:-GDEPTH=32:-GWIDTH=64 \
+  ita_async_fifo ita_async_fifo:-GDEPTH=64:-GWIDTH=530:-GPACKET_MODE=1
+# The same cells elaborated by Yosys (in macro mode, as synthesis sees them).
+COMMON_ELAB_RUNS := $(COMMON_LINT_RUNS)
+
+
+.PHONY: help lint lint-format lint-common lint-top lint-sw test elab elab-common elab-top formal \
+        format perf sim synth pnr coverage mutants clean
+
+help:
+	@echo "make lint      Verible format check of every rtl/ and dv/ .sv file; Verilator -Wall and"
+	@echo "               slang on the common cells and on the top level in every configuration"
+	@echo "               ($(CONFIGS)), behavioural and with the ASAP7 macro models; the"
+	@echo "               software driver build and the generated register files (sw/)"
+	@echo "make test      build and run every test of dv/tests.list in parallel (TESTS=<regex>,"
+	@echo "               JOBS=<n>); see the comment at the top of dv/tests.list"
+	@echo "make elab      Yosys reads the design: no latch, loop, undriven or multi-driven net"
+	@echo "make formal    SymbiYosys proofs: every task of dv/formal/*.sby"
+	@echo "make format    rewrite FILES (default: every rtl/ and dv/ .sv file) with Verible"
+	@echo "make perf      performance tests ($(PERF_SCRIPT))"
+	@echo "make sim       main simulation ($(SIM_SCRIPT))"
+	@echo "make clean     remove $(BUILD)/"
+	@echo "not yet implemented (exit with an error): synth pnr coverage mutants"
+	@echo "variables: CONFIG=$(CONFIG) (edge_switch|lab_min), BUILD=$(BUILD)"
+
+# ----------------------------------------------------------------------------------------------
+# lint
+# ----------------------------------------------------------------------------------------------
+
+lint: lint-format lint-common lint-top lint-sw
+
+lint-format:
+	@$(VERIBLE_FORMAT) --flagfile=lint/verible-format.flags --inplace --verify $(SV_FILES) \
+	  || { echo "lint: files above need 'make format FILES=...'"; exit 1; }
+	@echo "lint: format OK ($(words $(SV_FILES)) files)"
+
+lint-common:
+	@set -e; for run in $(COMMON_LINT_RUNS); do \
+	  cell=$${run%%:*}; params=$$(echo "$$run" | cut -s -d: -f2- | tr ':' ' '); \
+	  pkg=""; case " $(COMMON_PKG_USERS) " in *" $$cell "*) pkg=$(COMMON_PKG);; esac; \
+	  sparams=$$(echo "$$params" | sed 's/-G/-G /g'); \
+	  for mode in behavioural macros; do \
+	    vdef=""; sdef=""; \
+	    if [ $$mode = macros ]; then \
+	      vdef="+define+$(MACRO_DEFINE) -y $(MACRO_MODELS)"; \
+	      sdef="-D$(MACRO_DEFINE) -y $(MACRO_MODELS)"; \
+	    fi; \
+	    $(VERILATOR) --lint-only -Wall --quiet-stats lint/verilator_waivers.vlt \
+	      -y $(COMMON_DIR) $$vdef \
+	      --top-module $$cell $$pkg $(COMMON_DIR)/$$cell.sv $$params \
+	      || { echo "lint: Verilator failed on $$run ($$mode)"; exit 1; }; \
+	    $(SLANG) -f lint/slang.opts -y $(COMMON_DIR) $$sdef --top $$cell $$pkg \
+	      $(COMMON_DIR)/$$cell.sv $$sparams > $(BUILD)/slang.log 2>&1 \
+	      || { cat $(BUILD)/slang.log; echo "lint: slang failed on $$run ($$mode)"; exit 1; }; \
+	  done; \
+	done
+	@echo "lint: common cells OK ($(words $(COMMON_LINT_RUNS)) parameter sets, 2 modes)"
+
+$(BUILD):
+	@mkdir -p $(BUILD)
+
+lint-common lint-top: | $(BUILD)
+
+lint-top:
+	@set -e; for cfg in $(CONFIGS); do \
+	  value=$$([ $$cfg = lab_min ] && echo 1 || echo 0); \
+	  name=ita_pkg::$$([ $$cfg = lab_min ] && echo ITA_CONFIG_LAB_MIN \
+	    || echo ITA_CONFIG_EDGE_SWITCH); \
+	  for mode in behavioural macros; do \
+	    vdef=""; sdef=""; \
+	    if [ $$mode = macros ]; then \
+	      vdef="+define+$(MACRO_DEFINE) -f dv/common_cells/macro_models.f"; \
+	      sdef="-D$(MACRO_DEFINE) -f dv/common_cells/macro_models.f"; \
+	    fi; \
+	    $(VERILATOR) --lint-only -Wall --quiet-stats lint/verilator_waivers.vlt -f rtl/ita.f $$vdef \
+	      --top-module $(TOP) -GCONFIG=$$value \
+	      || { echo "lint: Verilator failed on $(TOP) $$cfg ($$mode)"; exit 1; }; \
+	    $(SLANG) -f lint/slang.opts -f rtl/ita.f $$sdef --top $(TOP) -G CONFIG=$$name \
+	      > $(BUILD)/slang.log 2>&1 \
+	      || { cat $(BUILD)/slang.log; echo "lint: slang failed on $(TOP) $$cfg ($$mode)"; \
+	           exit 1; }; \
+	  done; \
+	  echo "lint: $(TOP) $$cfg OK"; \
+	done
+
+# Software: the driver with the strict warning set, and the generated register files (C
+# header, register tables, register test table) against sw/ita_regs.rdl. The generator's
+# Python packages come from the clone's .venv when .ci/run made one, else sw/ makes its own
+# virtual environment under BUILD.
+SW_VENV ?= $(if $(wildcard .venv/bin/python),$(abspath .venv),$(abspath $(BUILD))/peakrdl-venv)
+
+lint-sw: | $(BUILD)
+	@$(MAKE) -s -C sw check BUILD=$(abspath $(BUILD))/sw
+	@$(MAKE) -s -C sw regs-check VENV=$(SW_VENV)
+	@echo "lint: sw OK"
+
+FILES ?= $(SV_FILES)
+format:
+	$(VERIBLE_FORMAT) --flagfile=lint/verible-format.flags --inplace $(FILES)
+
+# ----------------------------------------------------------------------------------------------
+# test
+# ----------------------------------------------------------------------------------------------
+
+JOBS ?= $(shell nproc)
+
+test:
+	@BUILD=$(BUILD) VERILATOR=$(VERILATOR) JOBS=$(JOBS) bash dv/run_tests.sh $(TESTS)
+
+# ----------------------------------------------------------------------------------------------
+# elab: RAM wrappers in macro mode (as synthesis sees them); the macros are black boxes read
+# from the platform's Liberty files, so a pin-name or width mismatch stops the run.
+# ----------------------------------------------------------------------------------------------
+
+# The integrated clock gate's Liberty file, for ita_clock_gate in macro mode.
+ELAB_LIBS := $(ADDITIONAL_LIBS) \
+  $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
+export ELAB_LIBS YOSYS
+
+elab: elab-common elab-top
+
+elab-common: | $(BUILD)
+	@mkdir -p $(BUILD)/elab
+	@set -e; for run in $(COMMON_ELAB_RUNS); do \
+	  cell=$${run%%:*}; params=$$(echo "$$run" | cut -s -d: -f2- | tr ':' ' ' | sed 's/-G/-G /g'); \
+	  bash lint/elab.sh $(BUILD)/elab/$$(echo "$$run" | tr ':=' '__').log $$cell \
+	    -f rtl/common.f $$params || { echo "elab: failed on $$run"; exit 1; }; \
+	done
+	@echo "elab: common cells OK ($(words $(COMMON_ELAB_RUNS)) parameter sets)"
+
+elab-top: | $(BUILD)
+	@mkdir -p $(BUILD)/elab
+	@set -e; for cfg in $(CONFIGS); do \
+	  name=ita_pkg::$$([ $$cfg = lab_min ] && echo ITA_CONFIG_LAB_MIN \
+	    || echo ITA_CONFIG_EDGE_SWITCH); \
+	  bash lint/elab.sh $(BUILD)/elab/$(TOP)_$$cfg.log $(TOP) -f rtl/ita.f -G CONFIG=$$name \
+	    || { echo "elab: failed on $(TOP) $$cfg"; exit 1; }; \
+	  echo "elab: $(TOP) $$cfg OK"; \
+	done
+
+# ----------------------------------------------------------------------------------------------
+# formal: every task of every dv/formal/*.sby; a proof that fails, errors or stays undecided
+# (UNKNOWN) is a failure.
+# ----------------------------------------------------------------------------------------------
+
+FORMAL_JOBS := $(basename $(notdir $(wildcard dv/formal/*.sby)))
+
+formal: | $(BUILD)
+	@mkdir -p $(BUILD)/formal
+	@[ -n "$(FORMAL_JOBS)" ] || { echo "formal: no proof found"; exit 1; }
+	@pass=0; fail=0; for job in $(FORMAL_JOBS); do \
+	  tasks=$$(sed -n '/^\[tasks\]/,/^\[/{/^[A-Za-z0-9_]/p}' dv/formal/$$job.sby); \
+	  [ -n "$$tasks" ] || tasks="-"; \
+	  for task in $$tasks; do \
+	    name=$$job; arg=""; \
+	    if [ "$$task" != - ]; then name=$${job}_$$task; arg=$$task; fi; \
+	    log=$(BUILD)/formal/$$name.log; \
+	    if $(SBY) -f -d $(BUILD)/formal/$$name dv/formal/$$job.sby $$arg > $$log 2>&1 \
+	       && grep -q "DONE (PASS" $$log; then \
+	      echo "PASS $$name"; pass=$$((pass + 1)); \
+	    else \
+	      echo "FAIL $$name: $$(grep -m1 -E 'Assert failed|DONE|ERROR' $$log) (see $$log)"; \
+	      fail=$$((fail + 1)); \
+	    fi; \
+	  done; \
+	done; echo "formal: $$pass passed, $$fail failed"; [ $$fail -eq 0 ]
+
+# ----------------------------------------------------------------------------------------------
+# Targets that other scripts provide once they exist; until then they fail with a message, so
+# that nothing mistakes them for a pass. perf and sim run dv/perf/run_perf.sh and
+# dv/sim/run_sim.sh with the build directory as their argument.
+# ----------------------------------------------------------------------------------------------
+
+PERF_SCRIPT := dv/perf/run_perf.sh
+SIM_SCRIPT  := dv/sim/run_sim.sh
+
+perf:
+	@[ -f $(PERF_SCRIPT) ] || { echo "make perf: not yet implemented ($(PERF_SCRIPT) missing)"; \
+	  exit 1; }
+	@bash $(PERF_SCRIPT) $(BUILD)
+
+sim:
+	@[ -f $(SIM_SCRIPT) ] || { echo "make sim: not yet implemented ($(SIM_SCRIPT) missing)"; \
+	  exit 1; }
+	@bash $(SIM_SCRIPT) $(BUILD)
+
+synth pnr coverage mutants:
+	@echo "make $@: not yet implemented"; exit 1
+
+clean:
+	rm -rf $(BUILD)

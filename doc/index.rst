@@ -1,0 +1,24 @@
+Itasca-ESW
+==========
+
+Eight-port, 200 Gb/s shared-buffer Ethernet switch pipeline.
+
+.. toctree::
+   :maxdepth: 2
+
+   architecture
+   interfaces
+   units/common_cells
+   units/ingress_aggregator
+   units/header_parser
+   units/exact_match
+   units/action_resolver
+   units/buffer_manager
+   units/queue_manager
+   units/egress_dispatcher
+   units/control_unit
+   units/statistics
+   registers
+   integration
+   testplan
+   known_issues

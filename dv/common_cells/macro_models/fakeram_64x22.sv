@@ -1,0 +1,25 @@
+// fakeram_64x22: simulation model of the ASAP7 platform's one-port SRAM macro of the same name
+// (64 words of 22 bits), with the macro's pin names. See ita_sram_1p_model.
+// Latency: one cycle from a read to rd_out. No handshake, no reset.
+module fakeram_64x22 (
+    input  logic        clk,
+    input  logic        ce_in,
+    input  logic        we_in,
+    input  logic [ 5:0] addr_in,
+    input  logic [21:0] wd_in,
+    output logic [21:0] rd_out
+);
+
+  ita_sram_1p_model #(
+      .DEPTH(64),
+      .WIDTH(22)
+  ) u_model (
+      .i_clk  (clk),
+      .i_ce   (ce_in),
+      .i_we   (we_in),
+      .i_addr (addr_in),
+      .i_wdata(wd_in),
+      .o_rdata(rd_out)
+  );
+
+endmodule

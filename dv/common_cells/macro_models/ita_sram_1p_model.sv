@@ -1,0 +1,44 @@
+// ita_sram_1p_model: behavioural model of an ASAP7 one-port SRAM macro, for simulation only.
+// On a rising edge with i_ce high: i_we high stores i_wdata at i_addr, i_we low reads the word
+// at i_addr onto o_rdata. After any other edge (a write, or no access) o_rdata takes a random
+// value, so that a caller relying on a held or write-through output fails its test.
+// Latency: one cycle from a read to o_rdata. No handshake, no reset.
+module ita_sram_1p_model #(
+    parameter  int unsigned DEPTH  = 64,
+    parameter  int unsigned WIDTH  = 32,
+    localparam int unsigned ADDR_W = $clog2(DEPTH)
+) (
+    input  logic              i_clk,
+    input  logic              i_ce,
+    input  logic              i_we,
+    input  logic [ADDR_W-1:0] i_addr,
+    input  logic [ WIDTH-1:0] i_wdata,
+    output logic [ WIDTH-1:0] o_rdata
+);
+
+  logic [WIDTH-1:0] mem_r[DEPTH];
+
+  // A random word (one random 32-bit value repeated) that stands for an undefined output.
+  function automatic logic [WIDTH-1:0] scramble();
+    return WIDTH'({((WIDTH + 31) / 32) {$urandom}});
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    if (i_ce && i_we) begin
+      mem_r[i_addr] <= i_wdata;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_ce && !i_we) begin
+      o_rdata <= mem_r[i_addr];
+    end else begin
+      o_rdata <= scramble();
+    end
+  end
+
+  a_addr_in_range :
+  assert property (@(posedge i_clk) i_ce |-> (32'(i_addr) < DEPTH))
+  else $error("%m: macro access at address %0d beyond %0d", i_addr, DEPTH);
+
+endmodule

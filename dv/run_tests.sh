@@ -1,0 +1,326 @@
+#!/usr/bin/env bash
+# Test runner of `make test`: builds every testbench that dv/tests.list needs, once per
+# configuration, runs every (test, configuration, seed) in parallel, prints one result line per
+# run and a summary, and exits non-zero if a run of a test not marked known-fail fails.
+# A run passes only when the simulator exits with 0 and its last PASS/FAIL line is "PASS <name>";
+# a crash, a time-out, a missing verdict or a testbench that did not build is a FAIL. A run of a
+# known-fail test that fails prints XFAIL, one that passes XPASS (neither fails the suite); one
+# whose testbench did not build (or whose script is missing) is still a FAIL.
+# Usage: dv/run_tests.sh [name regex]   Environment: BUILD (default build), JOBS (default
+# nproc), VERILATOR, ITA_UNIT_TIMEOUT / ITA_TOP_TIMEOUT (seconds per run, default 300 / 600).
+set -uo pipefail
+
+root="$(cd "$(dirname "$0")/.." && pwd)"
+cd "$root"
+filter="${1:-}"
+build="${BUILD:-build}"
+case "$build" in /*) ;; *) build="$root/$build" ;; esac
+out="$build/tests"
+jobs="${JOBS:-$(nproc)}"
+verilator="${VERILATOR:-/usr/local/bin/verilator}"
+unit_timeout="${ITA_UNIT_TIMEOUT:-300}"
+top_timeout="${ITA_TOP_TIMEOUT:-600}"
+list="dv/tests.list"
+macro_define="+define+ITA_USE_ASAP7_MACROS -f dv/common_cells/macro_models.f"
+unit_flags="--cc --exe --main --timing --assert -O2 -Wno-fatal -Wno-lint -Wno-style"
+
+# Python checks (scapy) use the clone's virtual environment when there is one (.ci/run).
+if [ -x "$root/.venv/bin/python" ]; then
+  export PATH="$root/.venv/bin:$PATH"
+  export PYTHON="$root/.venv/bin/python"
+fi
+command -v "$verilator" > /dev/null || { echo "FAIL: verilator not found ($verilator)"; exit 1; }
+[ -f "$list" ] || { echo "FAIL: $list not found"; exit 1; }
+rm -rf "$out"
+mkdir -p "$out/builds" "$out/runs" "$out/results"
+
+# ------------------------------------------------------------------------------------------
+# Parse the list into builds and runs
+# ------------------------------------------------------------------------------------------
+
+declare -A build_id     # build key -> directory name
+build_keys=()   # in order of first use
+run_lines=()    # "name|kind|config|seed|build dir|known-fail reason|timeout|plusargs"
+parse_errors=0
+line_no=0
+
+while IFS= read -r line || [ -n "$line" ]; do
+  line_no=$((line_no + 1))
+  line="${line%%#*}"
+  read -r -a tok <<< "$line"
+  [ ${#tok[@]} -eq 0 ] && continue
+  if [ ${#tok[@]} -lt 5 ]; then
+    echo "FAIL $list:$line_no: expected <name> <kind> <configs> <seeds> <plusargs|->"
+    parse_errors=$((parse_errors + 1))
+    continue
+  fi
+  name="${tok[0]}"
+  kind="${tok[1]}"
+  configs="${tok[2]}"
+  seeds="${tok[3]}"
+  plusargs=""
+  xfail=""
+  limit=""
+  for ((i = 4; i < ${#tok[@]}; i++)); do
+    if [ "${tok[$i]}" = "known-fail" ]; then
+      xfail="${tok[*]:$((i + 1))}"
+      [ -n "$xfail" ] || xfail="(no reason given)"
+      break
+    elif [[ "${tok[$i]}" == timeout=* ]]; then
+      limit="${tok[$i]#timeout=}"
+    elif [ "${tok[$i]}" != "-" ]; then
+      plusargs+=" ${tok[$i]}"
+    fi
+  done
+  if [ -n "$filter" ] && ! [[ "$name" =~ $filter ]]; then
+    continue
+  fi
+  case "$kind" in
+    top) limit="${limit:-$top_timeout}" ;;
+    unit | script) limit="${limit:-$unit_timeout}" ;;
+    *)
+      echo "FAIL $list:$line_no: kind must be unit, top or script, not '$kind'"
+      parse_errors=$((parse_errors + 1))
+      continue
+      ;;
+  esac
+  IFS=',' read -r -a cfg_list <<< "$configs"
+  IFS=',' read -r -a seed_list <<< "$seeds"
+  for cfg in "${cfg_list[@]}"; do
+    if [ "$kind" = script ]; then
+      for seed in "${seed_list[@]}"; do
+        run_lines+=("$name|$kind|$cfg|$seed|-|$xfail|$limit|$plusargs")
+      done
+      continue
+    fi
+    if [ "$kind" = top ]; then
+      case "$cfg" in
+        edge | lab) key="top|$cfg" ;;
+        *)
+          echo "FAIL $list:$line_no: top configuration must be edge or lab, not '$cfg'"
+          parse_errors=$((parse_errors + 1))
+          continue
+          ;;
+      esac
+    else
+      mode="${cfg%%:*}"
+      case "$mode" in
+        beh | macro) ;;
+        *)
+          echo "FAIL $list:$line_no: unit configuration must start with beh or macro: '$cfg'"
+          parse_errors=$((parse_errors + 1))
+          continue
+          ;;
+      esac
+      key="unit|${name%%.*}|$cfg"
+    fi
+    if [ -z "${build_id[$key]:-}" ]; then
+      if [ "$kind" = top ]; then
+        build_id[$key]="top_$cfg"
+      else
+        build_id[$key]="${name%%.*}.${#build_keys[@]}"
+      fi
+      build_keys+=("$key")
+    fi
+    for seed in "${seed_list[@]}"; do
+      run_lines+=("$name|$kind|$cfg|$seed|${build_id[$key]}|$xfail|$limit|$plusargs")
+    done
+  done
+done < "$list"
+
+if [ ${#run_lines[@]} -eq 0 ]; then
+  echo "FAIL: no test selected"
+  exit 1
+fi
+
+# ------------------------------------------------------------------------------------------
+# Jobs
+# ------------------------------------------------------------------------------------------
+
+# Builds one testbench; writes <dir>/status (0 on success) when done.
+build_one() {
+  local key="$1" dir="$out/builds/${build_id[$1]}"
+  local kind cfg tb flist mode params
+  mkdir -p "$dir"
+  IFS='|' read -r kind tb cfg <<< "$key"
+  if [ "$kind" = top ]; then
+    cfg="$tb"
+    bash dv/top/ita_top_build.sh "$cfg" "$dir" 2 > "$dir/build.out" 2>&1
+    echo $? > "$dir/status"
+    return
+  fi
+  flist=$(find dv -name "$tb.f" | sort)
+  if [ "$(echo "$flist" | grep -c .)" -ne 1 ]; then
+    echo "file list dv/<dir>/$tb.f: found '${flist}'" > "$dir/build.log"
+    echo 1 > "$dir/status"
+    return
+  fi
+  mode="${cfg%%:*}"
+  params=""
+  [ "$cfg" != "$mode" ] && params=$(echo "${cfg#*:}" | tr ':' ' ')
+  local defs=""
+  [ "$mode" = macro ] && defs="$macro_define"
+  # shellcheck disable=SC2086
+  if ! "$verilator" $unit_flags --top-module "$tb" -f "$flist" $defs $params -Mdir "$dir" \
+    -o sim > "$dir/build.log" 2>&1; then
+    echo 1 > "$dir/status"
+    return
+  fi
+  reuse_runtime "$dir"
+  make -C "$dir" -f "V$tb.mk" > "$dir/make.log" 2>&1 && [ -x "$dir/sim" ]
+  echo $? > "$dir/status"
+}
+
+# Verilator's run-time library (verilated.o and friends) is the bulk of a small testbench's
+# compile time and does not depend on the design, only on the build options, which are the
+# same for every unit build. It is compiled once (runtime_build) and copied into each build
+# whose option variables (VM_* in V<top>_classes.mk) match; make then compiles only the design.
+runtime="$out/builds/runtime"
+runtime_build() {
+  local key tb flist
+  mkdir -p "$runtime"
+  for key in "${build_keys[@]}"; do
+    [ "${key%%|*}" = unit ] || continue
+    IFS='|' read -r _ tb _ <<< "$key"
+    flist=$(find dv -name "$tb.f" | sort | head -1)
+    [ -n "$flist" ] || continue
+    # shellcheck disable=SC2086
+    "$verilator" $unit_flags --top-module "$tb" -f "$flist" -Mdir "$runtime" -o sim \
+      > "$runtime/build.log" 2>&1 \
+      && make -C "$runtime" -f "V$tb.mk" verilated.o verilated_timing.o verilated_threads.o \
+        >> "$runtime/build.log" 2>&1 \
+      && grep -E '^VM_[A-Z0-9_]+ = ' "$runtime/V${tb}_classes.mk" > "$runtime/options"
+    break
+  done
+  touch "$runtime/done"
+}
+
+reuse_runtime() {
+  local dir="$1" classes
+  while [ ! -f "$runtime/done" ]; do sleep 1; done
+  [ -f "$runtime/options" ] || return 0
+  classes=$(ls "$dir"/V*_classes.mk 2> /dev/null | head -1)
+  [ -n "$classes" ] || return 0
+  if [ "$(grep -E '^VM_[A-Z0-9_]+ = ' "$classes")" = "$(cat "$runtime/options")" ]; then
+    cp "$runtime"/verilated*.o "$dir"/ && touch "$dir"/verilated*.o
+  fi
+}
+
+# Verdict of a unit or script run from its exit code and its last PASS/FAIL line.
+verdict_of() {
+  local name="$1" log="$2" rc="$3" limit="$4" last
+  last="$(grep -E '^(PASS|FAIL) ' "$log" | tail -1)"
+  if [ "$rc" -eq 0 ] && [ "$last" = "PASS $name" ]; then
+    echo "PASS $name"
+    return 0
+  elif [ "$rc" -eq 124 ]; then
+    echo "FAIL $name: wall-clock limit of ${limit}s"
+  elif [ -n "$last" ] && [ "${last#FAIL }" != "$last" ]; then
+    echo "$last"
+  else
+    echo "FAIL $name: no verdict (exit $rc), see $log"
+  fi
+  return 1
+}
+
+# Runs one test once its build is done; writes the result line to results/<n>.
+run_one() {
+  local n="$1" name kind cfg seed bdir xfail limit plusargs
+  IFS='|' read -r name kind cfg seed bdir xfail limit plusargs <<< "${run_lines[$n]}"
+  local dir="$out/builds/$bdir" log="$out/runs/$n.log" verdict rc start script
+  if [ "$kind" != script ]; then
+    while [ ! -f "$dir/status" ]; do sleep 1; done
+  fi
+  start=$(date +%s)
+  if [ "$kind" = script ]; then
+    script="$cfg"
+    if [ ! -f "$script" ]; then
+      verdict="FAIL $name: script $script not found"
+      rc=1
+    else
+      # shellcheck disable=SC2086
+      timeout "$limit" bash "$script" "$seed" $plusargs > "$log" 2>&1 < /dev/null
+      rc=$?
+      verdict=$(verdict_of "$name" "$log" "$rc" "$limit")
+      rc=$?
+    fi
+  elif [ "$(cat "$dir/status")" != 0 ]; then
+    verdict="FAIL $name: testbench did not build, see $dir/build.log"
+    rc=1
+  elif [ "$kind" = top ]; then
+    # shellcheck disable=SC2086
+    verdict=$(ITA_TEST_TIMEOUT="$limit" bash dv/top/ita_top_run.sh "$dir" "$name" "$seed" \
+      "$log" $plusargs)
+    rc=$?
+  else
+    # shellcheck disable=SC2086
+    timeout "$limit" "$dir/sim" +verilator+rand+reset+2 +verilator+seed+"$seed" \
+      +verilator+quiet +test_name="$name" $plusargs > "$log" 2>&1 < /dev/null
+    rc=$?
+    verdict=$(verdict_of "$name" "$log" "$rc" "$limit")
+    rc=$?
+  fi
+  local status="PASS" detail="" runnable=1
+  if [ $rc -ne 0 ] || [ "${verdict%% *}" != PASS ]; then
+    status="FAIL"
+    detail="${verdict#FAIL $name}"
+    detail="${detail#: }"
+  fi
+  # A known-fail test that cannot even start (no testbench, no script) is a plain FAIL.
+  case "$verdict" in
+    *"testbench did not build"* | *"script "*" not found"*) runnable=0 ;;
+  esac
+  if [ -n "$xfail" ] && [ $runnable -eq 1 ]; then
+    [ "$status" = PASS ] && status="XPASS" || status="XFAIL"
+  fi
+  local line
+  line=$(printf '%-5s %s [%s] seed %s (%ss)' "$status" "$name" "$cfg" "$seed" \
+    "$(($(date +%s) - start))")
+  [ -n "$detail" ] && line+=": $detail"
+  [ "$status" = XFAIL ] && line+=" (known fail: $xfail)"
+  echo "$line" > "$out/results/$n"
+  echo "$line"
+}
+
+# Runs the queued jobs with at most $jobs at a time; top builds first (the longest), then the
+# unit builds, then every run (each waits for its own build, which has started by then).
+pids=()
+throttle() {
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
+    wait -n 2> /dev/null || true
+  done
+}
+
+echo "tests: ${#build_keys[@]} builds, ${#run_lines[@]} runs, $jobs jobs, logs in $out"
+for key in "${build_keys[@]}"; do
+  [ "${key%%|*}" = top ] || continue
+  throttle
+  build_one "$key" &
+done
+throttle
+runtime_build &
+for key in "${build_keys[@]}"; do
+  [ "${key%%|*}" = unit ] || continue
+  throttle
+  build_one "$key" &
+done
+for n in "${!run_lines[@]}"; do
+  throttle
+  run_one "$n" &
+done
+wait
+
+# ------------------------------------------------------------------------------------------
+# Summary
+# ------------------------------------------------------------------------------------------
+
+cat "$out"/results/* > "$out/results.txt" 2> /dev/null
+count() { grep -c "^$1 " "$out/results.txt"; }
+pass=$(count PASS)
+fail=$(count FAIL)
+xfail=$(count XFAIL)
+xpass=$(count XPASS)
+missing=$((${#run_lines[@]} - pass - fail - xfail - xpass))
+echo "tests: $pass passed, $fail failed, $xfail known fails, $xpass known fails passed" \
+  "($missing without result, $parse_errors list errors)"
+[ "$fail" -eq 0 ] && [ "$missing" -eq 0 ] && [ "$parse_errors" -eq 0 ]

@@ -1,0 +1,204 @@
+// ita_ram_1r1w: RAM with one write port and one read port, the technology wrapper of every
+// two-port array. Each cycle may write i_wr_data at i_wr_addr and read i_rd_addr; o_rd_data
+// carries the word one read-clock cycle after i_rd_en and is undefined after a cycle without a
+// read. DUAL_CLOCK = 0: both ports run on i_clk (i_rd_clk unused) and a read of the address
+// written in the same cycle returns the OLD word: a caller that needs the new one forwards it.
+// DUAL_CLOCK = 1: the write port runs on i_clk, the read port on i_rd_clk; the caller never
+// reads a word while it may be being written.
+// Storage: flops, or with ITA_USE_ASAP7_MACROS, when ita_ram_pkg::ita_regfile_use_macros says
+// so (always over FLOP_MAX_BITS), a tiling onto the ASAP7 1R1W register files
+// (ita_ram_pkg::ita_regfile_tiling). Narrow entries are packed 2**k per row of side-by-side
+// macros and written under the per-bit mask; the read selects the entry of the row after the
+// macro output. Without the define, arrays over FLOP_MAX_BITS are a behavioural model.
+// No reset: the contents are undefined until written.
+module ita_ram_1r1w
+  import ita_ram_pkg::*;
+#(
+    parameter  int unsigned DEPTH      = 256,
+    parameter  int unsigned WIDTH      = 32,
+    parameter  bit          DUAL_CLOCK = 1'b0,
+    localparam int unsigned ADDR_W     = (DEPTH > 1) ? $clog2(DEPTH) : 1
+) (
+    input  logic              i_clk,      // write port; read port too when DUAL_CLOCK = 0
+    input  logic              i_rd_clk,   // read port when DUAL_CLOCK = 1
+    // write port
+    input  logic              i_wr_en,
+    input  logic [ADDR_W-1:0] i_wr_addr,  // below DEPTH
+    input  logic [ WIDTH-1:0] i_wr_data,
+    // read port
+    input  logic              i_rd_en,
+    input  logic [ADDR_W-1:0] i_rd_addr,  // below DEPTH
+    output logic [ WIDTH-1:0] o_rd_data   // one read-clock cycle after i_rd_en
+);
+
+`ifdef ITA_USE_ASAP7_MACROS
+  localparam bit MACROS_ENABLED = 1'b1;
+`else
+  localparam bit MACROS_ENABLED = 1'b0;
+`endif
+  localparam bit USE_MACROS = MACROS_ENABLED && ita_regfile_use_macros(DEPTH, WIDTH);
+
+  // ------------------------------------------------------------------------------------------
+  // Parameter checks
+  // ------------------------------------------------------------------------------------------
+
+  if (DEPTH < 2) begin : g_check_depth
+    $error("%m: DEPTH (%0d) must be at least 2", DEPTH);
+  end
+  if (WIDTH < 1) begin : g_check_width
+    $error("%m: WIDTH must be at least 1");
+  end
+`ifdef SYNTHESIS
+  if (!USE_MACROS && DEPTH * WIDTH > FLOP_MAX_BITS) begin : g_check_synthesis
+    $error("%m: %0d-bit array needs ITA_USE_ASAP7_MACROS in synthesis", DEPTH * WIDTH);
+  end
+`endif
+
+  // Read-port clock.
+  logic rd_clk;
+
+  if (DUAL_CLOCK) begin : g_dual_clock
+    assign rd_clk = i_rd_clk;
+  end else begin : g_single_clock
+    logic unused_rd_clk;
+    assign unused_rd_clk = i_rd_clk;
+    assign rd_clk        = i_clk;
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Storage
+  // ------------------------------------------------------------------------------------------
+
+  if (USE_MACROS) begin : g_macros
+    localparam ita_ram_tiling_t TILING = ita_regfile_tiling(DEPTH, WIDTH);
+    localparam ita_regfile_e MACRO = ita_regfile_e'(TILING.macro);
+    localparam int unsigned MACRO_DEPTH = REGFILE_MACROS[MACRO].depth;
+    localparam int unsigned MACRO_WIDTH = REGFILE_MACROS[MACRO].width;
+    localparam int unsigned MACRO_ADDR_W = $clog2(MACRO_DEPTH);
+    localparam int unsigned COLS = TILING.cols;
+    localparam int unsigned ROWS = TILING.rows;
+    localparam int unsigned PACK_LOG2 = TILING.pack_log2;
+    localparam int unsigned PACK = 1 << PACK_LOG2;
+    localparam int unsigned ROW_SEL_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+    localparam int unsigned ENTRY_SEL_W = (PACK_LOG2 > 0) ? PACK_LOG2 : 1;
+    localparam int unsigned LINE_W = MACRO_ADDR_W + ROW_SEL_W;
+    localparam int unsigned EXT_ADDR_W = PACK_LOG2 + LINE_W;
+    localparam int unsigned ROW_BITS = COLS * MACRO_WIDTH;
+
+    // Decoded write address: entry within the row, word within the macros, macro row.
+    logic [  EXT_ADDR_W-1:0]                            wr_addr_ext;
+    logic [      LINE_W-1:0]                            wr_line;
+    logic [ ENTRY_SEL_W-1:0]                            wr_entry;
+    logic [MACRO_ADDR_W-1:0]                            wr_macro_addr;
+    logic [   ROW_SEL_W-1:0]                            wr_row_sel;
+    logic [    ROW_BITS-1:0]                            wr_data_row;
+    logic [    ROW_BITS-1:0]                            wr_mask_row;
+    // Decoded read address and the selects remembered for the output multiplexer.
+    logic [  EXT_ADDR_W-1:0]                            rd_addr_ext;
+    logic [      LINE_W-1:0]                            rd_line;
+    logic [ ENTRY_SEL_W-1:0]                            rd_entry;
+    logic [MACRO_ADDR_W-1:0]                            rd_macro_addr;
+    logic [   ROW_SEL_W-1:0]                            rd_row_sel;
+    logic [ ENTRY_SEL_W-1:0]                            rd_entry_r;
+    logic [   ROW_SEL_W-1:0]                            rd_row_sel_r;
+    logic [        ROWS-1:0][COLS-1:0][MACRO_WIDTH-1:0] rd_data_tiles;
+    logic [    ROW_BITS-1:0]                            rd_data_row;
+
+    assign wr_addr_ext   = EXT_ADDR_W'(i_wr_addr);
+    assign wr_line       = LINE_W'(wr_addr_ext >> PACK_LOG2);
+    assign wr_entry      = ENTRY_SEL_W'(wr_addr_ext & EXT_ADDR_W'(PACK - 1));
+    assign wr_macro_addr = wr_line[MACRO_ADDR_W-1:0];
+    assign wr_row_sel    = wr_line[LINE_W-1:MACRO_ADDR_W];
+
+    assign rd_addr_ext   = EXT_ADDR_W'(i_rd_addr);
+    assign rd_line       = LINE_W'(rd_addr_ext >> PACK_LOG2);
+    assign rd_entry      = ENTRY_SEL_W'(rd_addr_ext & EXT_ADDR_W'(PACK - 1));
+    assign rd_macro_addr = rd_line[MACRO_ADDR_W-1:0];
+    assign rd_row_sel    = rd_line[LINE_W-1:MACRO_ADDR_W];
+
+    // The entry is replicated at every packed position; the mask writes only the addressed one.
+    always_comb begin
+      wr_data_row = '0;
+      wr_mask_row = '0;
+      for (int unsigned entry = 0; entry < PACK; entry++) begin
+        wr_data_row[entry*WIDTH+:WIDTH] = i_wr_data;
+        wr_mask_row[entry*WIDTH+:WIDTH] = {WIDTH{wr_entry == ENTRY_SEL_W'(entry)}};
+      end
+    end
+
+    for (genvar row = 0; row < ROWS; row++) begin : g_row
+      for (genvar col = 0; col < COLS; col++) begin : g_col
+        ita_ram_1r1w_macro #(
+            .MACRO(MACRO)
+        ) u_macro (
+            .i_wr_clk (i_clk),
+            .i_wr_en  (i_wr_en && (wr_row_sel == ROW_SEL_W'(row))),
+            .i_wr_addr(wr_macro_addr),
+            .i_wr_data(wr_data_row[col*MACRO_WIDTH+:MACRO_WIDTH]),
+            .i_wr_mask(wr_mask_row[col*MACRO_WIDTH+:MACRO_WIDTH]),
+            .i_rd_clk (rd_clk),
+            .i_rd_en  (i_rd_en && (rd_row_sel == ROW_SEL_W'(row))),
+            .i_rd_addr(rd_macro_addr),
+            .o_rd_data(rd_data_tiles[row][col])
+        );
+      end
+    end
+
+    always_ff @(posedge rd_clk) begin
+      if (i_rd_en) begin
+        rd_row_sel_r <= rd_row_sel;
+        rd_entry_r   <= rd_entry;
+      end
+    end
+
+    assign rd_data_row = rd_data_tiles[rd_row_sel_r];
+    assign o_rd_data   = rd_data_row[rd_entry_r*WIDTH+:WIDTH];
+  end else begin : g_flops
+    logic [WIDTH-1:0] mem_r     [DEPTH];
+    logic [WIDTH-1:0] rd_data_r;
+
+    always_ff @(posedge i_clk) begin
+      if (i_wr_en) begin
+        mem_r[i_wr_addr] <= i_wr_data;
+      end
+    end
+
+    // The read samples the array before the same edge's write lands: old data.
+    if (DUAL_CLOCK) begin : g_read_dual
+      always_ff @(posedge i_rd_clk) begin
+        if (i_rd_en) begin
+          rd_data_r <= mem_r[i_rd_addr];
+        end
+      end
+    end else begin : g_read_single
+      always_ff @(posedge i_clk) begin
+        if (i_rd_en) begin
+          rd_data_r <= mem_r[i_rd_addr];
+        end
+      end
+    end
+
+    assign o_rd_data = rd_data_r;
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Assertions
+  // ------------------------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  property p_wr_addr_in_range;
+    @(posedge i_clk) i_wr_en |-> (32'(i_wr_addr) < DEPTH);
+  endproperty
+  a_wr_addr_in_range :
+  assert property (p_wr_addr_in_range)
+  else $error("%m: write at address %0d beyond DEPTH %0d", i_wr_addr, DEPTH);
+
+  property p_rd_addr_in_range;
+    @(posedge rd_clk) i_rd_en |-> (32'(i_rd_addr) < DEPTH);
+  endproperty
+  a_rd_addr_in_range :
+  assert property (p_rd_addr_in_range)
+  else $error("%m: read at address %0d beyond DEPTH %0d", i_rd_addr, DEPTH);
+`endif
+
+endmodule
