@@ -61,7 +61,8 @@ help:
 	@echo "make perf      performance tests ($(PERF_SCRIPT))"
 	@echo "make sim       main simulation ($(SIM_SCRIPT))"
 	@echo "make clean     remove $(BUILD)/"
-	@echo "not yet implemented (exit with an error): synth pnr coverage mutants"
+	@echo "make synth     synthesis and slow-corner timing of CONFIG with the OpenROAD flow"
+	@echo "not yet implemented (exit with an error): pnr coverage mutants"
 	@echo "variables: CONFIG=$(CONFIG) (edge_switch|lab_min), BUILD=$(BUILD)"
 
 # ----------------------------------------------------------------------------------------------
@@ -225,7 +226,12 @@ sim:
 	  exit 1; }
 	@bash $(SIM_SCRIPT) $(BUILD)
 
-synth pnr coverage mutants:
+# synth: the OpenROAD flow's synthesis for ASAP7 (hierarchical), timed at the slow corner;
+# CONFIG=edge_switch (default) or lab_min. Not part of CI (about an hour for Edge-switch).
+synth: | $(BUILD)
+	@FLOW_HOME=$(FLOW_HOME) bash syn/run_synth.sh $(CONFIG) $(BUILD)/synth/$(CONFIG)
+
+pnr coverage mutants:
 	@echo "make $@: not yet implemented"; exit 1
 
 clean:

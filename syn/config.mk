@@ -1,0 +1,43 @@
+# OpenROAD flow settings of ita_switch_top on ASAP7, one file for both shipped configurations.
+# Usage: make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=<repo>/syn/config.mk ITA_CONFIG=<name>
+# with ITA_CONFIG = edge_switch (the main configuration) or lab_min (the smallest).
+# The RAM wrappers map every array over 4,096 bits to the platform's macros
+# (ITA_USE_ASAP7_MACROS); syn/macros.mk lists them for the flow.
+
+ITA_ROOT   := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+ITA_CONFIG ?= lab_min
+
+ifeq ($(ITA_CONFIG),edge_switch)
+  ITA_CONFIG_NAME := ita_pkg::ITA_CONFIG_EDGE_SWITCH
+else ifeq ($(ITA_CONFIG),lab_min)
+  ITA_CONFIG_NAME := ita_pkg::ITA_CONFIG_LAB_MIN
+else
+  $(error ITA_CONFIG must be edge_switch or lab_min, not '$(ITA_CONFIG)')
+endif
+
+export PLATFORM        = asap7
+export DESIGN_NAME     = ita_switch_top
+export DESIGN_NICKNAME = ita_$(ITA_CONFIG)
+
+export VERILOG_FILES      := $(shell bash $(ITA_ROOT)/syn/filelist.sh $(ITA_ROOT)/rtl/ita.f)
+export VERILOG_TOP_PARAMS  = CONFIG $(ITA_CONFIG_NAME)
+export VERILOG_DEFINES     = -DITA_USE_ASAP7_MACROS -DSYNTHESIS
+export SDC_FILE            = $(ITA_ROOT)/syn/ita_switch_top.sdc
+
+export SYNTH_HDL_FRONTEND = slang
+# Without -noabc the flow maps adders to slow ripple chains on this platform.
+export SYNTH_ARGS         = -noabc
+export ADDER_MAP_FILE     :=
+
+include $(ITA_ROOT)/syn/macros.mk
+export ADDITIONAL_LEFS
+export ADDITIONAL_LIBS
+
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY    = 0.55
+export MACRO_PLACE_HALO = 2 2
