@@ -1,0 +1,6 @@
+// Buffer-manager unit testbench, paths relative to the repository root.
+rtl/pkg/ita_pkg.sv
+-f rtl/common.f
+-f rtl/buffer/buffer.f
+dv/buffer/ita_bufq_tb.sv
+dv/env/ita_tb_exit.c

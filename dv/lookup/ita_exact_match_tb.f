@@ -1,0 +1,6 @@
+// Exact-match unit testbench, paths relative to the repository root.
+rtl/pkg/ita_pkg.sv
+-f rtl/common.f
+-f rtl/lookup/lookup.f
+dv/lookup/ita_exact_match_tb.sv
+dv/env/ita_tb_exit.c
