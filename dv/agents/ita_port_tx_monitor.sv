@@ -1,0 +1,48 @@
+// ita_port_tx_monitor: hands the frames the block transmits on one egress stream (a MAC port,
+// or the CPU trap stream with its ita_trap_hdr_t beat first) to the scoreboard. The interface
+// collects the beats and checks the AXI4-Stream rules on the block's side (see ita_axis_if);
+// here a trap header is checked: frame_len equals the bytes that follow, reserved bits zero.
+// poll() moves the complete frames into out and reports the interface's protocol errors.
+class ita_port_tx_monitor;
+  virtual ita_axis_if vif;
+  int unsigned        port;
+  bit                 is_cpu;
+  int unsigned        pause_slack     = 12;
+  ita_frame           out        [$];
+  longint unsigned    frames          = 0;
+  longint unsigned    bytes           = 0;
+
+  function new(virtual ita_axis_if vif, int unsigned port, bit is_cpu);
+    this.vif      = vif;
+    this.port     = port;
+    this.is_cpu   = is_cpu;
+    vif.hdr_first = is_cpu;
+  endfunction
+
+  function void poll();
+    vif.pause_slack = pause_slack;
+    while (vif.mq_len.size() > 0) begin
+      ita_frame f;
+      f = ita_port_rx_monitor::take(vif, port, is_cpu);
+      if (is_cpu) check_trap_header(f);
+      frames++;
+      bytes += f.len();
+      out.push_back(f);
+    end
+    while (vif.err_q.size() > 0) begin
+      ita_log::error($sformatf("egress %0d: %s", port, vif.err_q.pop_front()));
+    end
+  endfunction
+
+  function void check_trap_header(ita_frame f);
+    if (f.trap.frame_len != f.len()) begin
+      ita_log::error($sformatf(
+                     "CPU trap header frame_len %0d, %0d bytes followed", f.trap.frame_len, f.len()
+                     ));
+    end
+    if (f.trap.reserved_hi != 0 || f.trap.reserved_len != 0 || f.trap.reserved_b15 != 0 ||
+        f.trap.reserved_b4 != 0) begin
+      ita_log::error($sformatf("CPU trap header reserved bits set %016x", 64'(f.trap)));
+    end
+  endfunction
+endclass

@@ -1,0 +1,189 @@
+// ita_regs: register helpers over the AXI4-Lite master for the layouts of the specification
+// (interfaces chapter, "Register and table-access layouts"): plain register reads and writes
+// with response checking, the indirect table access (TBL_INDEX, TBL_WDATA*, TBL_CMD with go,
+// then TBL_STATUS, TBL_RESULT_INDEX, TBL_RDATA*), MAC table operations, counter reads and the
+// counter snapshot. A TBL_CMD write is answered only when the access has completed; its
+// response must be OKAY exactly when the status is TBL_OK, TBL_ERR_MISS or TBL_ERR_FULL.
+class ita_regs;
+  ita_axil_master m;
+
+  localparam logic [15:0] A_ID = 16'h0000;
+  localparam logic [15:0] A_VERSION = 16'h0004;
+  localparam logic [15:0] A_CFG_PORTS = 16'h0008;
+  localparam logic [15:0] A_CFG_BUFFER = 16'h000C;
+  localparam logic [15:0] A_CFG_MAC = 16'h0010;
+  localparam logic [15:0] A_CFG_ROUTES = 16'h0014;
+  localparam logic [15:0] A_CFG_TABLES = 16'h0018;
+  localparam logic [15:0] A_CFG_CAPTURE = 16'h001C;
+  localparam logic [15:0] A_SCRATCH = 16'h0020;
+  localparam logic [15:0] A_IRQ_STATUS = 16'h0100;
+  localparam logic [15:0] A_IRQ_ENABLE = 16'h0104;
+  localparam logic [15:0] A_IRQ_RAW = 16'h0108;
+  localparam logic [15:0] A_MISS_POLICY = 16'h0200;
+  localparam logic [15:0] A_FREE_CELLS = 16'h0204;
+  localparam logic [15:0] A_PORT_CELL_LIMIT = 16'h0208;
+  localparam logic [15:0] A_PORT_CTRL = 16'h0400;
+  localparam logic [15:0] A_PORT_VLAN = 16'h0404;
+  localparam logic [15:0] A_TBL_CMD = 16'h0800;
+  localparam logic [15:0] A_TBL_INDEX = 16'h0804;
+  localparam logic [15:0] A_TBL_WDATA0 = 16'h0810;
+  localparam logic [15:0] A_TBL_RDATA0 = 16'h0820;
+  localparam logic [15:0] A_TBL_STATUS = 16'h0830;
+  localparam logic [15:0] A_TBL_RESULT_INDEX = 16'h0834;
+  localparam logic [15:0] A_SNAP_CTRL = 16'h0900;
+
+  localparam logic [1:0] OKAY = 2'b00;
+  localparam logic [1:0] SLVERR = 2'b10;
+
+  // Counter index bases (TBL_COUNTER / TBL_SNAPSHOT).
+  localparam int unsigned CNT_PORT_BASE = 32'h000;
+  localparam int unsigned CNT_QUEUE_BASE = 32'h400;
+  localparam int unsigned CNT_DROP_BASE = 32'h800;
+
+  function new(ita_axil_master m);
+    this.m = m;
+  endfunction
+
+  static function logic [15:0] port_ctrl_addr(int unsigned p);
+    return A_PORT_CTRL + 16'(16 * p);
+  endfunction
+
+  static function logic [15:0] port_vlan_addr(int unsigned p);
+    return A_PORT_VLAN + 16'(16 * p);
+  endfunction
+
+  task automatic wr(input logic [15:0] addr, input logic [31:0] data,
+                    input logic [1:0] exp_resp = OKAY, input logic [3:0] strb = 4'hF);
+    logic [1:0] resp;
+    m.write(addr, data, strb, resp);
+    if (resp !== exp_resp) begin
+      ita_log::error(
+          $sformatf("write 0x%04x <= 0x%08x: response %0d, expected %0d", addr, data, resp, exp_resp
+          ));
+    end
+  endtask
+
+  task automatic rd(input logic [15:0] addr, output logic [31:0] data,
+                    input logic [1:0] exp_resp = OKAY);
+    logic [1:0] resp;
+    m.read(addr, data, resp);
+    if (resp !== exp_resp) begin
+      ita_log::error($sformatf("read 0x%04x: response %0d, expected %0d", addr, resp, exp_resp));
+    end
+  endtask
+
+  // One indirect table access. n_wdata / n_rdata: how many 32-bit data words to write before
+  // and read after (the data registers keep their values between accesses). Returns the AXI
+  // response of the TBL_CMD write and the status register's fields.
+  task automatic tbl(input ita_pkg::ita_table_e table_id, input ita_pkg::ita_tbl_op_e op,
+                     input logic [23:0] index, input logic [127:0] wdata,
+                     input int unsigned n_wdata, input int unsigned n_rdata, input bit want_index,
+                     output logic [1:0] cmd_resp, output ita_pkg::ita_tbl_status_e status,
+                     output logic [23:0] result_index, output logic [127:0] rdata);
+    logic [31:0] v;
+    logic [ 1:0] resp;
+    rdata        = '0;
+    result_index = '0;
+    wr(A_TBL_INDEX, 32'(index));
+    for (int unsigned i = 0; i < n_wdata; i++) wr(A_TBL_WDATA0 + 16'(4 * i), wdata[32*i+:32]);
+    m.write(A_TBL_CMD, {1'b1, 20'h0, 3'(op), 3'h0, 5'(table_id)}, 4'hF, cmd_resp);
+    rd(A_TBL_STATUS, v);
+    status = ita_pkg::ita_tbl_status_e'(v[4:2]);
+    if (v[0]) ita_log::error($sformatf("TBL_STATUS busy after the TBL_CMD response (%08x)", v));
+    if (!v[1]) ita_log::error($sformatf("TBL_STATUS done not set after an access (%08x)", v));
+    if ((cmd_resp == OKAY) !=
+        (status inside {ita_pkg::TBL_OK, ita_pkg::TBL_ERR_MISS, ita_pkg::TBL_ERR_FULL})) begin
+      ita_log::error(
+          $sformatf(
+          "table %0d op %0d: TBL_CMD response %0d with status %0d", table_id, op, cmd_resp, status
+          ));
+    end
+    if (want_index) begin
+      rd(A_TBL_RESULT_INDEX, v);
+      result_index = v[23:0];
+    end
+    for (int unsigned i = 0; i < n_rdata; i++) begin
+      rd(A_TBL_RDATA0 + 16'(4 * i), v);
+      rdata[32*i+:32] = v;
+    end
+  endtask
+
+  static function logic [127:0] mac_entry_bits(logic [11:0] vid, logic [47:0] mac,
+                                               int unsigned port, bit is_static);
+    ita_pkg::ita_mac_entry_t e;
+    e.valid     = 1'b1;
+    e.is_static = is_static;
+    e.key.vid   = vid;
+    e.key.mac   = mac;
+    e.port      = ita_pkg::ita_port_t'(port);
+    return 128'(e);
+  endfunction
+
+  task automatic mac_insert(input logic [11:0] vid, input logic [47:0] mac, input int unsigned port,
+                            input bit is_static, output ita_pkg::ita_tbl_status_e status,
+                            output logic [23:0] index);
+    logic [  1:0] resp;
+    logic [127:0] rdata;
+    tbl(ita_pkg::TBL_MAC, ita_pkg::TBL_OP_INSERT, 24'h0, mac_entry_bits(vid, mac, port, is_static),
+        3, 0, 1'b1, resp, status, index, rdata);
+  endtask
+
+  task automatic mac_delete(input logic [11:0] vid, input logic [47:0] mac,
+                            output ita_pkg::ita_tbl_status_e status);
+    logic [  1:0] resp;
+    logic [ 23:0] index;
+    logic [127:0] rdata;
+    tbl(ita_pkg::TBL_MAC, ita_pkg::TBL_OP_DELETE, 24'h0, mac_entry_bits(vid, mac, 0, 1'b0), 3, 0,
+        1'b0, resp, status, index, rdata);
+  endtask
+
+  task automatic mac_search(input logic [11:0] vid, input logic [47:0] mac,
+                            output ita_pkg::ita_tbl_status_e status, output logic [23:0] index,
+                            output ita_pkg::ita_mac_entry_t entry);
+    logic [  1:0] resp;
+    logic [127:0] rdata;
+    tbl(ita_pkg::TBL_MAC, ita_pkg::TBL_OP_SEARCH, 24'h0, mac_entry_bits(vid, mac, 0, 1'b0), 3, 3,
+        1'b1, resp, status, index, rdata);
+    entry = ita_pkg::ita_mac_entry_t'(rdata[65:0]);
+  endtask
+
+  // Reads one 64-bit counter (live or snapshot).
+  task automatic counter(input bit snapshot, input int unsigned index, output logic [63:0] value);
+    logic                     [  1:0] resp;
+    ita_pkg::ita_tbl_status_e         status;
+    logic                     [ 23:0] ri;
+    logic                     [127:0] rdata;
+    tbl(snapshot ? ita_pkg::TBL_SNAPSHOT : ita_pkg::TBL_COUNTER, ita_pkg::TBL_OP_READ, 24'(index),
+        '0, 0, 2, 1'b0, resp, status, ri, rdata);
+    if (resp != OKAY || status != ita_pkg::TBL_OK) begin
+      ita_log::error($sformatf("counter 0x%03x read: response %0d status %0d", index, resp, status
+                     ));
+    end
+    value = rdata[63:0];
+  endtask
+
+  // Takes a counter snapshot and waits until it is done.
+  task automatic snapshot(input bit clear_live);
+    logic        [31:0] v;
+    int unsigned        n;
+    wr(A_SNAP_CTRL, {30'h0, clear_live, 1'b1});
+    n = 0;
+    do begin
+      rd(A_SNAP_CTRL, v);
+      n++;
+    end while (v[8] && n < 1000);
+    if (v[8]) ita_log::error("SNAP_CTRL busy does not clear");
+  endtask
+
+  task automatic port_ctrl(int unsigned p, bit enable, bit learn);
+    wr(port_ctrl_addr(p), {30'h0, learn, enable});
+  endtask
+
+  task automatic port_vlan(int unsigned p, logic [11:0] vid);
+    wr(port_vlan_addr(p), {20'h0, vid});
+  endtask
+
+  task automatic miss_policy(ita_pkg::ita_miss_policy_e pol);
+    wr(A_MISS_POLICY, {30'h0, 2'(pol)});
+  endtask
+endclass

@@ -1,0 +1,529 @@
+// ita_env: the verification environment of the top level: the port agents, the CPU agent,
+// the AXI4-Lite master with its register helpers, the reference model, the scoreboard and the
+// coverage. run() starts every agent and the two data paths: ingress monitors -> model ->
+// scoreboard expectations, egress monitors -> scoreboard. The tasks give the tests the
+// operations they need: reset under traffic, table writes that keep the model in step,
+// draining with a progress watchdog, and the final counter check against the model.
+class ita_env;
+  ita_pkg::ita_cfg_t cfg;
+  int unsigned np;
+  int unsigned qpp;
+  virtual ita_tb_ctl_if ctl;
+  ita_port_agent ports[$];
+  ita_cpu_agent cpu;
+  ita_axil_master axil;
+  ita_regs regs;
+  ita_switch_model model;
+  ita_scoreboard sb;
+  ita_coverage cov;
+  ita_traffic_seq seq[$];
+  ita_station stations[$];
+  ita_expect verdicts[$];  // every ingress frame since the last reset
+  longint unsigned n_in = 0;
+  bit collect = 1'b1;  // process monitored frames
+  int unsigned reset_hold_ctrl_cycles = 16;
+  longint unsigned ingress_frames[int unsigned];
+  longint unsigned egress_frames[int unsigned];
+  logic [63:0] last_dut[int unsigned];  // counters read by the last check_counters
+
+  // The MAC port agents are added with add_port(), port 0 first.
+  function new(ita_pkg::ita_cfg_t cfg, virtual ita_tb_ctl_if ctl, virtual ita_axis_if inj_vif,
+               virtual ita_axis_if trap_vif, virtual ita_axil_if axil_vif);
+    this.cfg              = cfg;
+    this.ctl              = ctl;
+    np                    = cfg.num_ports;
+    qpp                   = cfg.queues_per_port;
+    cpu                   = new(inj_vif, trap_vif, np);
+    axil                  = new(axil_vif);
+    regs                  = new(axil);
+    model                 = new(cfg);
+    sb                    = new(np);
+    cov                   = new(np);
+    ita_probe::core_bytes = cfg.core_bytes;
+  endfunction
+
+  function void add_port(virtual ita_axis_if rx_vif, virtual ita_axis_if tx_vif);
+    ita_port_agent  a;
+    ita_traffic_seq s;
+    a = new(rx_vif, tx_vif, ports.size());
+    s = new(ports.size(), np);
+    ports.push_back(a);
+    seq.push_back(s);
+  endfunction
+
+  // One service loop for the whole environment (a wait per cycle in a class is costly in
+  // this simulator): every POLL_PS it copies the knobs into the interfaces and moves the
+  // complete frames from the monitors to the model and the scoreboard, port by port in order.
+  localparam realtime POLL_PS = 12800ps;
+
+  task automatic run();
+    axil.idle();
+    fork
+      forever begin
+        #(POLL_PS);
+        service();
+      end
+    join_none
+  endtask
+
+  function void service();
+    foreach (ports[p]) service_agent(ports[p]);
+    service_agent(cpu);
+    service_probes();
+  endfunction
+
+  // Bus and collision events of the bound parser probe into the coverage.
+  function void service_probes();
+    bit bp;
+    bp = 1'b0;
+    foreach (ports[p]) begin
+      if (ports[p].sink.ready_pct < 100 || ports[p].sink.pause_en || ports[p].sink.force_pause)
+        bp = 1'b1;
+    end
+    while (ita_probe::bus_lane_q.size() > 0) begin
+      cov.cg_bus.sample(ita_probe::bus_lane_q.pop_front(), ita_probe::bus_shared_q.pop_front(),
+                        ita_probe::bus_port_q.pop_front());
+    end
+    while (ita_probe::collision_stage_q.size() > 0) begin
+      cov.cg_collision.sample(ita_probe::collision_stage_q.pop_front(), bp);
+    end
+  endfunction
+
+  function void service_agent(ita_port_agent a);
+    a.poll();
+    while (a.rx_mon.out.size() > 0) ingress(a.rx_mon.out.pop_front());
+    while (a.tx_mon.out.size() > 0) egress(a.tx_mon.out.pop_front(), a.sink);
+  endfunction
+
+  function void ingress(ita_frame f);
+    ita_expect e;
+    if (!collect) return;
+    e = model.process(f);
+    verdicts.push_back(e);
+    n_in++;
+    cov.sample_expect(e);
+    if (e.deliver) sb.expect_frame(e);
+  endfunction
+
+  function void egress(ita_frame f, ita_port_sink sink);
+    longint unsigned n_unexp;
+    if (!collect) return;
+    cov.cg_egress.sample(f.port, sink.bp_cycles() != 0, sink.pause_cycles() != 0);
+    n_unexp = sb.n_unexpected;
+    sb.observe(f);
+    if (sb.n_unexpected != n_unexp) explain(f);
+  endfunction
+
+  // For an unexpected frame: the model's verdict on the ingress frame with the same bytes.
+  function void explain(ita_frame f);
+    for (int i = verdicts.size() - 1; i >= 0; i--) begin
+      if (verdicts[i].in.same_bytes(f)) begin
+        ita_log::info($sformatf(
+                      "  model's verdict on it: %s%s",
+                      verdicts[i].sprint(),
+                      verdicts[i].parsed ? $sformatf(
+                          " (malformed %0d cause %0d, presence %b)",
+                          verdicts[i].pr.malformed,
+                          verdicts[i].pr.malformed_cause,
+                          verdicts[i].pr.presence
+                      ) : ""
+                      ));
+        return;
+      end
+    end
+    ita_log::info("  no ingress frame with these bytes since the last reset");
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // Resets
+  // ---------------------------------------------------------------------------------------
+
+  // Asserts every reset of the block together, holds it, and releases it; the model and the
+  // scoreboard start over (frames in flight are lost with the reset).
+  // Both edges of the reset inputs are placed RESET_EDGE_OFFSET after a control-clock edge:
+  // the resets are asynchronous to every clock, and a change on any clock's edge would race
+  // that domain's synchronizer (and its assertions) in simulation. With the testbench's clock
+  // phases (ita_tb_top) every clock edge falls at a time whose residue modulo 20 ps is one of
+  // 0, 2, 3, 8, 9, 10, 11, 15, 16 or 17 ps; a control edge plus this offset is at 12 ps.
+  localparam realtime RESET_EDGE_OFFSET = 1001ps;
+
+  task automatic apply_reset();
+    @(posedge ctl.ctrl_clk);
+    #(RESET_EDGE_OFFSET);
+    ctl.core_rst_n = 1'b0;
+    ctl.ctrl_rst_n = 1'b0;
+    ctl.port_rst_n = 1'b0;
+    ctl.cpu_rst_n  = 1'b0;
+    repeat (reset_hold_ctrl_cycles) @(posedge ctl.ctrl_clk);
+    // Every frame completed before the reset is taken; the monitors' counts then start again
+    // with the block's counters (a frame cut by the reset is discarded by the interfaces).
+    service();
+    foreach (ports[p]) ports[p].clear_counts();
+    cpu.clear_counts();
+    collect = 1'b0;
+    sb.flush();
+    verdicts.delete();
+    model.reset();
+    ita_probe::clear();
+    #(RESET_EDGE_OFFSET);
+    ctl.core_rst_n = 1'b1;
+    ctl.ctrl_rst_n = 1'b1;
+    ctl.port_rst_n = 1'b1;
+    ctl.cpu_rst_n  = 1'b1;
+    repeat (4) @(posedge ctl.ctrl_clk);
+    collect = 1'b1;
+  endtask
+
+  // ---------------------------------------------------------------------------------------
+  // Configuration that keeps the model in step
+  // ---------------------------------------------------------------------------------------
+
+  task automatic mac_insert(input logic [11:0] vid, input logic [47:0] mac, input int unsigned port,
+                            input bit is_static, output ita_pkg::ita_tbl_status_e status);
+    logic [23:0] index;
+    regs.mac_insert(vid, mac, port, is_static, status, index);
+    if (status == ita_pkg::TBL_OK) model.mac.insert(vid, mac, port, is_static);
+  endtask
+
+  task automatic set_port(int unsigned p, bit enable, bit learn);
+    regs.port_ctrl(p, enable, learn);
+    model.res.port_cfg[p].enable       = enable;
+    model.res.port_cfg[p].learn_enable = learn;
+  endtask
+
+  task automatic set_port_vid(int unsigned p, logic [11:0] vid);
+    regs.port_vlan(p, vid);
+    model.res.port_cfg[p].default_vid = vid;
+    if (p < np) seq[p].default_vid = vid;
+  endtask
+
+  task automatic set_miss_policy(ita_pkg::ita_miss_policy_e pol);
+    regs.miss_policy(pol);
+    model.res.miss_policy = pol;
+  endtask
+
+  // Installs per_port stations on every MAC port in VLAN 1 and VLAN 100 (the VLAN 100 entry of
+  // a MAC points at the next port, so that the VID is part of the key), plus cpu_stations on
+  // the CPU port; hands the list to every sequence.
+  task automatic install_stations(int unsigned per_port, int unsigned cpu_stations);
+    ita_pkg::ita_tbl_status_e st;
+    stations.delete();
+    for (int unsigned p = 0; p < np; p++) begin
+      for (int unsigned i = 0; i < per_port; i++) begin
+        logic       [47:0] m;
+        ita_station        s;
+        m = 48'h02_AA_00_00_00_00 | (48'(p) << 16) | 48'(i);
+        s = new(12'd1, m, p);
+        stations.push_back(s);
+        s = new(12'd100, m, (p + 1) % np);
+        stations.push_back(s);
+      end
+    end
+    for (int unsigned i = 0; i < cpu_stations; i++) begin
+      ita_station s;
+      s = new(12'd1, 48'h02_CC_00_00_00_00 | 48'(i), np);
+      stations.push_back(s);
+    end
+    foreach (stations[i]) begin
+      mac_insert(stations[i].vid, stations[i].mac, stations[i].port, stations[i].is_static, st);
+      if (st != ita_pkg::TBL_OK) begin
+        ita_log::error($sformatf("MAC insert of station %0d failed with status %s", i, st.name()));
+      end
+    end
+    foreach (seq[p]) seq[p].stations = stations;
+  endtask
+
+  // ---------------------------------------------------------------------------------------
+  // Traffic
+  // ---------------------------------------------------------------------------------------
+
+  function void send_random(int unsigned port, int unsigned n);
+    for (int unsigned i = 0; i < n; i++) ports[port].send(seq[port].next());
+  endfunction
+
+  function int unsigned drivers_pending();
+    int unsigned n;
+    n = cpu.drv.pending();
+    foreach (ports[p]) n += ports[p].drv.pending();
+    return n;
+  endfunction
+
+  // Waits until every driver has sent its frames and every expected frame has been seen, or
+  // until nothing has been delivered for idle_limit core cycles (the watchdog: the remaining
+  // frames become missing and must be explained by the counters), or max_cycles pass.
+  // Without close_at_end the frames still expected stay expected (a pause between phases).
+  task automatic drain(input longint unsigned idle_limit = 20000,
+                       input longint unsigned max_cycles = 2000000, input bit close_at_end = 1'b1);
+    longint unsigned cyc;
+    longint unsigned idle;
+    longint unsigned last_matched;
+    cyc          = 0;
+    idle         = 0;
+    last_matched = sb.n_matched;
+    while (cyc < max_cycles) begin
+      #(100 * 1600ps);
+      cyc += 100;
+      if (drivers_pending() == 0 && sb.pending() == 0) break;
+      if (sb.n_matched != last_matched || drivers_pending() != 0) begin
+        idle         = 0;
+        last_matched = sb.n_matched;
+      end else begin
+        idle += 100;
+        if (idle >= idle_limit) begin
+          ita_log::info(
+              $sformatf(
+              "drain: no progress for %0d core cycles, %0d frames pending", idle, sb.pending()));
+          break;
+        end
+      end
+    end
+    if (cyc >= max_cycles) ita_log::error($sformatf("drain: not done after %0d cycles", cyc));
+    // Let the last frames' counter events settle.
+    #(200 * 1600ps);
+    service();
+    if (close_at_end) sb.close();
+  endtask
+
+  // ---------------------------------------------------------------------------------------
+  // Counters
+  // ---------------------------------------------------------------------------------------
+
+  // Reads every counter of the block (after a snapshot when use_snapshot) and compares it with
+  // the model's counts for the verdicts since the last reset.
+  // Strict: every counter exactly, and no frame missing. Otherwise the missing frames and the
+  // timing-dependent drop reasons (overflow, buffer full, abort on exhaustion, admission, trap
+  // overflow) are accounted: totals per port are exact, per-reason counts of deterministic
+  // reasons may only fall short by frames the block dropped for a timing reason instead, and
+  // the timing-dependent counters must account for exactly those frames.
+  task automatic check_counters(input bit strict, input bit use_snapshot);
+    ita_counter_model                 exp;
+    logic                      [63:0] dut         [int unsigned];
+    int unsigned                      idx         [$];
+    int unsigned                      nq;
+    int unsigned                      n_bad;
+    longint unsigned                  missing_n;
+    longint signed                    det_deficit;
+    longint unsigned                  timing_sum;
+    ita_pkg::ita_drop_reason_e        timing      [$];
+    timing = '{
+        ita_pkg::DROP_INGRESS_OVERFLOW,
+        ita_pkg::DROP_BUFFER_FULL,
+        ita_pkg::DROP_ADMISSION,
+        ita_pkg::DROP_ABORT_EXHAUSTED,
+        ita_pkg::DROP_TRAP_OVERFLOW
+    };
+    exp = new();
+    missing_n = 0;
+    foreach (verdicts[i]) begin
+      model.count(exp, verdicts[i], verdicts[i].missing);
+      if (verdicts[i].missing) missing_n++;
+    end
+    nq = (np + 1) * qpp;
+    for (int unsigned p = 0; p <= np; p++) begin
+      for (int unsigned k = 0; k < 6; k++) idx.push_back(ita_counter_model::port_idx(p, k));
+    end
+    for (int unsigned q = 0; q < nq; q++) begin
+      for (int unsigned k = 0; k < 6; k++) idx.push_back(ita_counter_model::queue_idx(q, k));
+    end
+    for (int unsigned r = 0; r < ita_pkg::NUM_DROP_REASONS; r++) begin
+      for (int unsigned k = 0; k < 2; k++) idx.push_back(ita_counter_model::drop_idx(r, k));
+    end
+    if (use_snapshot) regs.snapshot(1'b0);
+    foreach (idx[i]) begin
+      logic [63:0] v;
+      regs.counter(use_snapshot, idx[i], v);
+      dut[idx[i]] = v;
+    end
+    last_dut = dut;
+    n_bad    = 0;
+    // Transmitted frames and bytes per port: exactly what the egress monitors saw.
+    for (int unsigned p = 0; p <= np; p++) begin
+      longint unsigned f;
+      longint unsigned b;
+      f = (p < np) ? ports[p].tx_mon.frames : cpu.tx_mon.frames;
+      b = (p < np) ? ports[p].tx_mon.bytes : cpu.tx_mon.bytes;
+      n_bad += cmp(dut, ita_counter_model::port_idx(p, 2), f, "tx frames");
+      n_bad += cmp(dut, ita_counter_model::port_idx(p, 3), b, "tx bytes");
+    end
+    if (strict) begin
+      if (missing_n != 0) begin
+        ita_log::error($sformatf("%0d frames were not delivered (strict run)", missing_n));
+        foreach (verdicts[i]) begin
+          if (verdicts[i].missing && n_bad < 10) begin
+            ita_log::info($sformatf("  missing: %s", verdicts[i].sprint()));
+            n_bad++;
+          end
+        end
+      end
+      foreach (idx[i]) begin
+        int unsigned k;
+        k = idx[i];
+        if (k < ita_counter_model::QUEUE_BASE && (k % 8 == 2 || k % 8 == 3)) continue;
+        n_bad += cmp(dut, k, exp.get(k), "");
+      end
+    end else begin
+      // Per port: drops (frames, bytes) exact; rx short by the port's overflow drops.
+      longint unsigned ovf_sum;
+      longint unsigned ovf_bytes;
+      ovf_sum   = 0;
+      ovf_bytes = 0;
+      for (int unsigned p = 0; p <= np; p++) begin
+        longint signed d;
+        n_bad += cmp(
+            dut,
+            ita_counter_model::port_idx(
+                p, 4
+            ),
+            exp.get(
+                ita_counter_model::port_idx(p, 4)
+            ),
+            "drop frames"
+        );
+        n_bad += cmp(
+            dut,
+            ita_counter_model::port_idx(
+                p, 5
+            ),
+            exp.get(
+                ita_counter_model::port_idx(p, 5)
+            ),
+            "drop bytes"
+        );
+        d = longint'(exp.get(ita_counter_model::port_idx(p, 0))) -
+            longint'(dut[ita_counter_model::port_idx(p, 0)]);
+        if (d < 0) begin
+          ita_log::error($sformatf(
+                         "port %0d rx frames %0d above the model's %0d",
+                         p,
+                         dut[ita_counter_model::port_idx(
+                             p, 0
+                         )],
+                         exp.get(
+                             ita_counter_model::port_idx(p, 0)
+                         )
+                         ));
+          n_bad++;
+        end else begin
+          ovf_sum += d;
+        end
+        ovf_bytes += exp.get(
+            ita_counter_model::port_idx(p, 1)
+        ) - dut[ita_counter_model::port_idx(
+            p, 1
+        )];
+      end
+      n_bad += cmp(
+          dut,
+          ita_counter_model::drop_idx(
+              ita_pkg::DROP_INGRESS_OVERFLOW, 0
+          ),
+          ovf_sum,
+          "overflow frames = rx shortfall"
+      );
+      n_bad += cmp(
+          dut,
+          ita_counter_model::drop_idx(
+              ita_pkg::DROP_INGRESS_OVERFLOW, 1
+          ),
+          ovf_bytes,
+          "overflow bytes = rx shortfall"
+      );
+      // Per queue: enqueued and dequeued exact (what was delivered).
+      for (int unsigned q = 0; q < nq; q++) begin
+        for (int unsigned k = 0; k < 4; k++) begin
+          n_bad += cmp(
+              dut,
+              ita_counter_model::queue_idx(
+                  q, k
+              ),
+              exp.get(
+                  ita_counter_model::queue_idx(q, k)
+              ),
+              ""
+          );
+        end
+      end
+      // Per reason: deterministic reasons may fall short; the timing reasons make up for it.
+      det_deficit = 0;
+      timing_sum  = 0;
+      for (int unsigned r = 1; r < ita_pkg::NUM_DROP_REASONS; r++) begin
+        bit is_timing;
+        is_timing = 1'b0;
+        foreach (timing[t]) if (r == timing[t]) is_timing = 1'b1;
+        if (is_timing) begin
+          timing_sum += dut[ita_counter_model::drop_idx(r, 0)];
+        end else begin
+          longint signed d;
+          d = longint'(exp.get(ita_counter_model::drop_idx(r, 0))) -
+              longint'(dut[ita_counter_model::drop_idx(r, 0)]);
+          if (d < 0) begin
+            ita_log::error($sformatf(
+                           "drop reason %0d: %0d frames counted, model %0d",
+                           r,
+                           dut[ita_counter_model::drop_idx(
+                               r, 0
+                           )],
+                           exp.get(
+                               ita_counter_model::drop_idx(r, 0)
+                           )
+                           ));
+            n_bad++;
+          end
+          det_deficit += d;
+        end
+      end
+      if (timing_sum != missing_n + det_deficit) begin
+        ita_log::error($sformatf(
+                       {
+                         "timing-dependent drops %0d do not account for %0d missing ",
+                         "frames plus %0d re-attributed drops"
+                       },
+                       timing_sum,
+                       missing_n,
+                       det_deficit
+                       ));
+        n_bad++;
+      end
+    end
+    if (n_bad == 0) begin
+      string mode;
+      mode = "accounted";
+      if (strict) mode = "strict";
+      ita_log::info($sformatf("counters: %0d counters match the model (%s)", idx.size(), mode));
+    end
+  endtask
+
+  function int unsigned cmp(ref logic [63:0] dut[int unsigned], input int unsigned k,
+                            input longint unsigned exp_v, input string what);
+    if (!dut.exists(k)) return 0;
+    if (dut[k] !== 64'(exp_v)) begin
+      ita_log::error($sformatf("counter 0x%03x %s: block %0d, model %0d", k, what, dut[k], exp_v));
+      return 1;
+    end
+    return 0;
+  endfunction
+
+  function longint unsigned drop_count(ita_pkg::ita_drop_reason_e r);
+    longint unsigned n;
+    n = 0;
+    foreach (verdicts[i]) if (!verdicts[i].deliver && verdicts[i].drop_reason == r) n++;
+    return n;
+  endfunction
+
+  function string summary();
+    string s;
+    string tag;
+    s = "";
+    for (int unsigned p = 0; p <= np; p++) begin
+      longint unsigned ni;
+      longint unsigned no;
+      ni  = (p < np) ? ports[p].rx_mon.frames : cpu.rx_mon.frames;
+      no  = (p < np) ? ports[p].tx_mon.frames : cpu.tx_mon.frames;
+      // A string-valued ?: is padded to its longer operand by this simulator.
+      tag = "";
+      if (p == np) tag = " (CPU)";
+      s = {s, $sformatf("  port %0d%s: in %0d out %0d\n", p, tag, ni, no)};
+    end
+    return s;
+  endfunction
+endclass

@@ -1,0 +1,38 @@
+// ita_env_pkg: the class-based verification environment of the top level: transactions,
+// agents (MAC ports, CPU port, AXI4-Lite), the reference model of the whole pipeline, the
+// scoreboard, the coverage, the traffic sequences and the test base. One class per file,
+// included here in dependency order.
+`timescale 1ps / 1ps
+package ita_env_pkg;
+  import ita_pkg::*;
+
+  import "DPI-C" function void ita_tb_exit(input int code);
+
+  `include "ita_log.sv"
+  `include "ita_probe.sv"
+  // Transactions and agents.
+  `include "ita_frame.sv"
+  `include "ita_port_driver.sv"
+  `include "ita_port_rx_monitor.sv"
+  `include "ita_port_sink.sv"
+  `include "ita_port_tx_monitor.sv"
+  `include "ita_port_agent.sv"
+  `include "ita_cpu_agent.sv"
+  `include "ita_axil_master.sv"
+  `include "ita_regs.sv"
+  // Reference model.
+  `include "ita_hdr_stack.sv"
+  `include "ita_expect.sv"
+  `include "ita_mac_table_model.sv"
+  `include "ita_counter_model.sv"
+  `include "ita_parse_model.sv"
+  `include "ita_resolver_model.sv"
+  `include "ita_switch_model.sv"
+  // Environment.
+  `include "ita_station.sv"
+  `include "ita_traffic_seq.sv"
+  `include "ita_scoreboard.sv"
+  `include "ita_coverage.sv"
+  `include "ita_env.sv"
+  `include "ita_test_base.sv"
+endpackage

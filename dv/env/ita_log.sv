@@ -1,0 +1,24 @@
+// ita_log: error and message bookkeeping of one test run.
+// Every check of the environment reports through error(); the test's final line is PASS when
+// no error was reported and every required check ran, FAIL with the first error otherwise.
+// Static members only: one run per simulation.
+class ita_log;
+  static int unsigned n_errors    = 0;
+  static string       first_error = "";
+  static int unsigned verbosity   = 0;
+  static int unsigned max_printed = 20;
+
+  static function void error(string msg);
+    n_errors++;
+    if (n_errors == 1) first_error = msg;
+    if (n_errors <= max_printed) $display("[%0t] ERROR: %s", $time, msg);
+  endfunction
+
+  static function void info(string msg);
+    $display("[%0t] %s", $time, msg);
+  endfunction
+
+  static function void debug(string msg);
+    if (verbosity > 0) $display("[%0t] %s", $time, msg);
+  endfunction
+endclass

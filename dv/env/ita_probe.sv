@@ -1,0 +1,191 @@
+// ita_probe: records of the block's internal interfaces that the specification names (the
+// parser's bus input and result output, the exact-match request, the resolver's decisions),
+// filled by the bound probe modules and read by the environment. Static members: one block
+// per simulation. Times are core-cycle numbers of the testbench's core-cycle counter.
+class ita_probe;
+  // Parser input: one entry per accepted word that starts a packet.
+  static longint sop_cycles[$];
+  static longint unsigned n_bus_words = 0;
+  static longint unsigned n_bus_sops = 0;
+  static longint unsigned n_shared_words = 0;
+  static longint unsigned n_lane_sops[8];
+  // Parser output.
+  static ita_pkg::ita_parse_result_t results[$];
+  static longint result_cycles[$];
+  static longint unsigned n_results = 0;
+  static longint pending_sop[$];  // sop cycles waiting for their result
+  static longint parse_lat[$];  // sop word accepted -> result taken, per packet
+  // Exact-match requests.
+  static longint unsigned n_em_req = 0;
+  // Resolver decisions.
+  static ita_pkg::ita_decision_t decisions[$];
+  static longint unsigned n_decisions = 0;
+  // Per-cycle acceptance history (cycle numbers) for rate windows.
+  static longint accept_cycles[$];
+  static longint em_cycles[$];
+  static bit record_cycles = 1'b0;
+  static bit keep_results = 1'b0;
+  // Start word and lane of every packet waiting for its result, and the header stages of the
+  // previous result (for the same-stage collision cover point). core_bytes is set by the
+  // environment. A collision is counted when two consecutive packets have a header of the same
+  // parser stage starting in the same bus word.
+  static int unsigned core_bytes = 64;
+  static longint unsigned word_no = 0;
+  static longint unsigned sop_word[$];
+  static int unsigned sop_lane_q[$];
+  static longint prev_stage_word[9] = '{default: -1};
+  static longint unsigned n_collisions = 0;
+  static int unsigned collision_stage_q[$];  // drained by the environment into coverage
+  static int unsigned bus_lane_q[$];
+  static bit bus_shared_q[$];
+  static int unsigned bus_port_q[$];
+  // Cycles with a bus word offered but not taken (the parser stalls its input) and cycles
+  // with no word offered (the aggregator has nothing), recorded with record_cycles.
+  static longint stall_cycles[$];
+  static longint idle_cycles[$];
+  // Cycles with a parse result offered but not taken (the resolver has no credit).
+  static longint result_stall_cycles[$];
+  static bit parser_seen = 1'b0;
+  static bit em_seen = 1'b0;
+  static bit resolver_seen = 1'b0;
+
+  static function void clear();
+    sop_cycles.delete();
+    results.delete();
+    result_cycles.delete();
+    pending_sop.delete();
+    parse_lat.delete();
+    decisions.delete();
+    accept_cycles.delete();
+    em_cycles.delete();
+    n_bus_words = 0;
+    word_no     = 0;
+    sop_word.delete();
+    sop_lane_q.delete();
+    foreach (prev_stage_word[i]) prev_stage_word[i] = -1;
+    n_collisions = 0;
+    collision_stage_q.delete();
+    bus_lane_q.delete();
+    bus_shared_q.delete();
+    bus_port_q.delete();
+    n_bus_sops = 0;
+    stall_cycles.delete();
+    idle_cycles.delete();
+    result_stall_cycles.delete();
+    n_shared_words = 0;
+    n_results      = 0;
+    n_em_req       = 0;
+    n_decisions    = 0;
+    foreach (n_lane_sops[i]) n_lane_sops[i] = 0;
+  endfunction
+
+  // Called by the parser probe for every accepted bus word.
+  static function void bus_word(longint cyc, ita_pkg::ita_bus_side_t side);
+    bit shared;
+    parser_seen = 1'b1;
+    n_bus_words++;
+    if (side.sop) begin
+      n_bus_sops++;
+      n_lane_sops[side.sop_lane]++;
+      pending_sop.push_back(cyc);
+      sop_word.push_back(word_no);
+      sop_lane_q.push_back(side.sop_lane);
+      if (record_cycles) accept_cycles.push_back(cyc);
+      shared = side.eop && side.eop_byte < 8 * side.sop_lane;
+      if (shared) n_shared_words++;
+      if (bus_lane_q.size() < 4096) begin
+        bus_lane_q.push_back(side.sop_lane);
+        bus_shared_q.push_back(shared);
+        bus_port_q.push_back(side.sop_port);
+      end
+    end
+    word_no++;
+  endfunction
+
+  static function void bus_stall(longint cyc);
+    if (record_cycles) stall_cycles.push_back(cyc);
+  endfunction
+
+  static function void result_stall(longint cyc);
+    if (record_cycles) result_stall_cycles.push_back(cyc);
+  endfunction
+
+  static function void bus_idle(longint cyc);
+    if (record_cycles) idle_cycles.push_back(cyc);
+  endfunction
+
+  // Events of cyc in [from, to).
+  static function int unsigned count_in(ref longint cyc[$], input longint from, input longint to);
+    int unsigned n;
+    n = 0;
+    foreach (cyc[i]) if (cyc[i] >= from && cyc[i] < to) n++;
+    return n;
+  endfunction
+
+  // Parser stage of a presence bit: Ethernet, VLAN 0/1, MPLS 0/1, L3, extension 0/1, L4.
+  static function int unsigned stage_of(int unsigned pres);
+    case (pres)
+      ita_pkg::PRES_IPV4, ita_pkg::PRES_IPV6: return 5;
+      ita_pkg::PRES_EXT0:                     return 6;
+      ita_pkg::PRES_EXT1:                     return 7;
+      ita_pkg::PRES_TCP, ita_pkg::PRES_UDP:   return 8;
+      default:                                return pres;
+    endcase
+  endfunction
+
+  // Same-stage collision of this packet with the previous one, from the result's header
+  // offsets and the packet's start word and lane.
+  static function void collisions(ita_pkg::ita_parse_result_t r);
+    longint unsigned w0;
+    int unsigned     lane;
+    longint          cur  [9];
+    if (sop_word.size() == 0) return;
+    w0   = sop_word.pop_front();
+    lane = sop_lane_q.pop_front();
+    foreach (cur[i]) cur[i] = -1;
+    for (int unsigned b = 0; b < ita_pkg::PRES_W; b++) begin
+      if (r.presence[b]) cur[stage_of(b)] = w0 + (8 * lane + r.hdr_offset[b]) / core_bytes;
+    end
+    for (int unsigned st = 0; st < 9; st++) begin
+      if (cur[st] >= 0 && cur[st] == prev_stage_word[st]) begin
+        n_collisions++;
+        if (collision_stage_q.size() < 4096) collision_stage_q.push_back(st);
+      end
+    end
+    prev_stage_word = cur;
+  endfunction
+
+  // Called by the parser probe for every parse result taken by the resolver.
+  static function void result(longint cyc, ita_pkg::ita_parse_result_t r);
+    n_results++;
+    if (pending_sop.size() > 0) parse_lat.push_back(cyc - pending_sop.pop_front());
+    collisions(r);
+    if (record_cycles) result_cycles.push_back(cyc);
+    if (keep_results) results.push_back(r);
+  endfunction
+
+  static function void em_request(longint cyc);
+    em_seen = 1'b1;
+    n_em_req++;
+    if (record_cycles) em_cycles.push_back(cyc);
+  endfunction
+
+  static function void decision(ita_pkg::ita_decision_t d);
+    resolver_seen = 1'b1;
+    n_decisions++;
+    if (keep_results) decisions.push_back(d);
+  endfunction
+
+  // Largest number of events in any window of w consecutive cycles, divided by w.
+  static function real max_rate(ref longint cyc[$], input int unsigned w);
+    int unsigned lo;
+    int unsigned best;
+    best = 0;
+    lo   = 0;
+    for (int unsigned hi = 0; hi < cyc.size(); hi++) begin
+      while (cyc[hi] - cyc[lo] >= w) lo++;
+      if (hi - lo + 1 > best) best = hi - lo + 1;
+    end
+    return real'(best) / real'(w);
+  endfunction
+endclass

@@ -1,0 +1,72 @@
+// ita_test_base: what every top-level test shares: a name, the environment, the start-up
+// sequence (reset, agents running), a cycle watchdog that ends a test that runs past its
+// budget, and the final verdict: exactly one line "PASS <name>" or "FAIL <name>: <reason>"
+// (non-zero exit). A test derives from it and implements body(); it sets required checks that
+// must have run (a check that could not run is a failure).
+class ita_test_base;
+  string name;
+  ita_env env;
+  longint unsigned max_core_cycles = 3000000;
+  string missing_checks[$];
+  string results[$];  // "<figure> <value> <unit> target <t> <PASS|FAIL>" lines
+
+  function new(string name, ita_env env);
+    this.name = name;
+    this.env  = env;
+  endfunction
+
+  virtual task body();
+    ita_log::error("test has no body");
+  endtask
+
+  // A figure for make perf; a figure that could not be measured is passed with ok = 0 and the
+  // reason as its value text.
+  function void figure(string fig, string value, string unit_s, string target, bit ok);
+    string line;
+    line =
+        $sformatf("FIGURE %s %s %s target %s %s", fig, value, unit_s, target, ok ? "PASS" : "FAIL");
+    results.push_back(line);
+    $display("%s", line);
+    if (!ok) ita_log::error($sformatf("%s %s %s misses its target %s", fig, value, unit_s, target));
+  endfunction
+
+  // Waits n core-clock periods (a time delay: cheaper than waiting on clock edges).
+  task automatic cycles(longint unsigned n);
+    #(n * 1600ps);
+  endtask
+
+  task automatic watchdog();
+    longint unsigned n;
+    n = 0;
+    while (n < max_core_cycles) begin
+      #(1000 * 1600ps);
+      n += 1000;
+    end
+    finish($sformatf("watchdog: test still running after %0d core cycles", max_core_cycles));
+  endtask
+
+  task automatic run();
+    fork
+      watchdog();
+    join_none
+    env.ctl.core_run = 1'b1;
+    env.run();
+    env.apply_reset();
+    repeat (50) @(posedge env.ctl.ctrl_clk);
+    body();
+    finish("");
+  endtask
+
+  function void finish(string forced);
+    if (forced != "") ita_log::error(forced);
+    foreach (missing_checks[i])
+    ita_log::error($sformatf("check did not run: %s", missing_checks[i]));
+    if (ita_log::n_errors == 0) begin
+      $display("PASS %s", name);
+      $finish;
+    end else begin
+      $display("FAIL %s: %s (%0d errors)", name, ita_log::first_error, ita_log::n_errors);
+      ita_tb_exit(1);
+    end
+  endfunction
+endclass

@@ -1,0 +1,138 @@
+// ita_resolver_model: the action resolver of the reference model: builds the lookup keys,
+// looks them up in the model's MAC table and applies the priority rules of the specification
+// (action resolver chapter) to decide forward, trap or drop, the destination port and queue,
+// and exactly one drop or trap reason. Learning requests are returned to the switch model.
+class ita_resolver_model;
+  ita_pkg::ita_cfg_t                cfg;
+  ita_pkg::ita_port_cfg_t           port_cfg    [ita_pkg::MAX_PORTS + 1];
+  ita_pkg::ita_miss_policy_e        miss_policy;
+  ita_mac_table_model               mac;
+  // Keys whose entry is being rewritten: the other port a frame may also take.
+  int unsigned                      alt_port[bit                          [59:0]];
+  bit                        [59:0] cur_key;
+
+  function new(ita_pkg::ita_cfg_t cfg, ita_mac_table_model mac);
+    this.cfg = cfg;
+    this.mac = mac;
+    reset();
+  endfunction
+
+  // Reset values of the configuration registers.
+  function void reset();
+    foreach (port_cfg[p]) begin
+      port_cfg[p].enable       = 1'b1;
+      port_cfg[p].default_vid  = 12'd1;
+      port_cfg[p].learn_enable = 1'b0;
+    end
+    miss_policy = ita_pkg::MISS_TRAP;
+  endfunction
+
+  function int unsigned cpu_port();
+    return cfg.num_ports;
+  endfunction
+
+  // Lookup VLAN: the outer tag's VID, or the ingress port's default VID when untagged.
+  function logic [11:0] lookup_vid(ita_pkg::ita_parse_result_t pr, int unsigned port);
+    if (pr.presence[ita_pkg::PRES_VLAN0]) return pr.vlan[0].vid;
+    return port_cfg[port].default_vid;
+  endfunction
+
+  // Egress queue of a forward decided by the lookup: the outer tag's PCP scaled to the
+  // queues of a port (action resolver chapter, rule 6), 0 when untagged.
+  function int unsigned queue_of(ita_pkg::ita_parse_result_t pr);
+    int unsigned shift;
+    if (!pr.presence[ita_pkg::PRES_VLAN0]) return 0;
+    shift = 3 - $clog2(cfg.queues_per_port);
+    return int'(pr.vlan[0].pcp) >> shift;
+  endfunction
+
+  // A port index past the CPU port reads as a disabled port.
+  function bit port_enabled(int unsigned p);
+    if (p > cpu_port()) return 1'b0;
+    return port_cfg[p].enable;
+  endfunction
+
+  function void resolve(ita_pkg::ita_parse_result_t pr, ita_expect e);
+    int unsigned                    lport;
+    ita_pkg::ita_mac_entry_t        ent;
+    bit                             hit;
+    logic                    [11:0] vid;
+    lport      = e.logical_port;
+    e.queue_id = 0;
+    // Bypassed injections skip the lookup.
+    if (pr.inject.injected && pr.inject.bypass) begin
+      if (pr.inject.dst_port > cpu_port() || pr.inject.queue_id >= cfg.queues_per_port) begin
+        drop(e, ita_pkg::DROP_INJECT_INVALID);
+        return;
+      end
+      forward(e, pr.inject.dst_port, pr.inject.queue_id);
+      return;
+    end
+    if (!port_enabled(lport)) begin
+      drop(e, ita_pkg::DROP_PORT_DISABLED);
+      return;
+    end
+    if (pr.malformed) begin
+      drop(e, ita_pkg::DROP_MALFORMED);
+      return;
+    end
+    if (pr.smac[40] || pr.smac == 48'h0) begin
+      drop(e, ita_pkg::DROP_SMAC_INVALID);
+      return;
+    end
+    vid     = lookup_vid(pr, lport);
+    cur_key = ita_mac_table_model::key(vid, pr.dmac);
+    hit     = mac.lookup(vid, pr.dmac, ent);
+    // A miss traps under MISS_TRAP; MISS_DROP, MISS_FLOOD (until flooding exists) and the
+    // undefined value drop. A trap goes to queue 0 of the CPU port.
+    if (!hit) begin
+      if (miss_policy == ita_pkg::MISS_TRAP) trap(e, ita_pkg::TRAP_DMAC_MISS, 0);
+      else drop(e, ita_pkg::DROP_DMAC_MISS);
+      return;
+    end
+    if (ent.port == cpu_port()) begin
+      trap(e, ita_pkg::TRAP_DMAC_CPU, 0);
+      return;
+    end
+    if (ent.port == lport) begin
+      drop(e, ita_pkg::DROP_SAME_PORT);
+      return;
+    end
+    if (!port_enabled(ent.port)) begin
+      drop(e, ita_pkg::DROP_EGRESS_DISABLED);
+      return;
+    end
+    forward(e, ent.port, queue_of(pr));
+    if (alt_port.exists(cur_key) && alt_port[cur_key] != ent.port) begin
+      e.alt_dst.push_back(alt_port[cur_key]);
+    end
+  endfunction
+
+  function void drop(ita_expect e, ita_pkg::ita_drop_reason_e reason);
+    e.deliver     = 1'b0;
+    e.drop_reason = reason;
+    e.has_qid     = 1'b0;
+  endfunction
+
+  function void forward(ita_expect e, int unsigned port, int unsigned queue);
+    e.deliver     = 1'b1;
+    e.dst_port    = port;
+    e.queue_id    = queue;
+    e.qid         = port * cfg.queues_per_port + queue;
+    e.has_qid     = 1'b1;
+    // A forward to the CPU port (a bypassed injection) leaves with the trap header but no trap
+    // reason (action resolver chapter, rule 8: TRAP_NONE unless the action is a trap).
+    e.trap        = (port == cpu_port());
+    e.trap_reason = ita_pkg::TRAP_NONE;
+  endfunction
+
+  function void trap(ita_expect e, ita_pkg::ita_trap_reason_e reason, int unsigned queue);
+    e.deliver     = 1'b1;
+    e.dst_port    = cpu_port();
+    e.queue_id    = queue;
+    e.qid         = cpu_port() * cfg.queues_per_port + queue;
+    e.has_qid     = 1'b1;
+    e.trap        = 1'b1;
+    e.trap_reason = reason;
+  endfunction
+endclass

@@ -1,0 +1,51 @@
+#!/usr/bin/env bash
+# make perf: the performance targets of Edge-switch, measured by top-level tests.
+# Builds the Edge-switch testbench, runs line_rate (back-to-back 64-byte frames on all eight
+# ports, 20,000 packets), burst_accept (packets accepted per core cycle by the parser and the
+# exact-match engine, at the bound probes) and idle_latency (full-stack parse latency, last
+# ingress word to first egress word on an idle switch), prints every figure the tests measured
+# against its target and exits non-zero if a test fails, a figure misses its target or a
+# figure expected here was not measured.
+# Usage: run_perf.sh [build dir] [seed]
+set -uo pipefail
+build="${1:-build}"
+seed="${2:-1}"
+root="$(cd "$(dirname "$0")/../.." && pwd)"
+case "$build" in /*) ;; *) build="$root/$build" ;; esac
+out="$build/dv_top_edge"
+logs="$build/perf"
+mkdir -p "$logs"
+bash "$root/dv/top/ita_top_build.sh" edge "$out" 4 || { echo "FAIL perf: build"; exit 1; }
+fail=0
+# The three runs are independent: in parallel, each with its own log and verdict.
+pids=()
+for t in line_rate burst_accept idle_latency; do
+  ITA_TEST_TIMEOUT="${ITA_TEST_TIMEOUT:-1800}" \
+    bash "$root/dv/top/ita_top_run.sh" "$out" "$t" "$seed" "$logs/$t.log" &
+  pids+=($!)
+done
+for pid in "${pids[@]}"; do
+  wait "$pid" || fail=1
+done
+echo "Edge-switch performance (seed $seed; logs in $logs):"
+printf '  %-34s %-14s %-14s %-8s %s\n' figure measured unit target verdict
+for f in line_rate_64b_packets line_rate_64b_drops parser_accept_per_cycle \
+         parser_cycles_per_packet lookup_accept_per_cycle parse_latency_full_stack_cycles \
+         idle_latency_cycles; do
+  line="$(grep -h "^FIGURE $f " "$logs"/*.log 2>/dev/null | tail -1)"
+  if [ -z "$line" ]; then
+    printf '  %-34s %-14s %-14s %-8s %s\n' "$f" "-" "-" "-" "FAIL (not measured)"
+    fail=1
+    continue
+  fi
+  # FIGURE <name> <value> <unit> target <target> <PASS|FAIL>
+  read -r _ name value unit _ target verdict <<< "$line"
+  printf '  %-34s %-14s %-14s %-8s %s\n' "$name" "$value" "$unit" "$target" "$verdict"
+  [ "$verdict" = PASS ] || fail=1
+done
+grep -h "line rate:" "$logs/line_rate.log" 2>/dev/null | sed 's/^\[[0-9]*\] /  /'
+if [ $fail -ne 0 ]; then
+  echo "FAIL perf: a run failed or a target was missed"
+  exit 1
+fi
+echo "PASS perf"

@@ -1,0 +1,31 @@
+// ita_tb_binds: binds the passive probes into the units whose interfaces the specification
+// names (interfaces chapter): the parser's bus input and result output, the exact-match
+// request, the resolver's decision output. Port names as given there; the probes drive nothing.
+`timescale 1ps / 1ps
+module ita_tb_binds;
+endmodule
+
+bind ita_parser ita_parser_probe u_tb_parser_probe (
+    .clk         (i_clk),
+    .rst_n       (i_rst_n),
+    .bus_valid   (i_bus_valid),
+    .bus_ready   (o_bus_ready),
+    .bus_side    (i_bus_side),
+    .result_valid(o_result_valid),
+    .result_ready(i_result_ready),
+    .result      (o_result)
+);
+
+bind ita_exact_match ita_em_probe u_tb_em_probe (
+    .clk      (i_clk),
+    .rst_n    (i_rst_n),
+    .req_valid(i_req_valid)
+);
+
+bind ita_action_resolver ita_resolver_probe u_tb_resolver_probe (
+    .clk      (i_clk),
+    .rst_n    (i_rst_n),
+    .dec_valid(o_dec_valid),
+    .dec_ready(i_dec_ready),
+    .dec      (o_dec)
+);

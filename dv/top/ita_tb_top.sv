@@ -1,0 +1,229 @@
+// ita_tb_top: top-level testbench of ita_switch_top.
+// Generates the clocks (core 625 MHz, every MAC port and the CPU stream 390.625 MHz with
+// unrelated phases, control 200 MHz), instantiates the block (instance dut) in the
+// configuration chosen at build time (ITA_TB_CONFIG: 0 Edge-switch, 1 Lab-min), connects one
+// stream interface per link and the AXI4-Lite interface, and runs the test named by +TEST=
+// with the seed of +SEED= (the random initial state comes from +verilator+rand+reset+2 and
+// +verilator+seed). The core clock can be stopped by the test (ctl.core_run) to back up the
+// ingress FIFOs. core_cycle counts core-clock rising edges for latency figures and probes.
+`timescale 1ps / 1ps
+`ifndef ITA_TB_CONFIG
+`define ITA_TB_CONFIG 0
+`endif
+module ita_tb_top;
+  import ita_pkg::*;
+  import ita_env_pkg::*;
+  import ita_top_tests_pkg::*;
+
+  localparam ita_config_e CONFIG = ita_config_e'(`ITA_TB_CONFIG);
+  localparam ita_cfg_t CFG = ita_cfg_get(CONFIG);
+  localparam int unsigned NP = CFG.num_ports;
+  localparam realtime CORE_HALF = 800ps;
+  localparam realtime PORT_HALF = 1280ps;
+  localparam realtime CTRL_HALF = 2500ps;
+
+  logic            core_clk;
+  logic            ctrl_clk;
+  logic            cpu_clk;
+  logic   [NP-1:0] port_clk;
+  longint          core_cycle;
+
+  ita_tb_ctl_if ctl (
+      .core_clk(core_clk),
+      .ctrl_clk(ctrl_clk)
+  );
+
+  // Clocks.
+  initial begin
+    core_clk = 1'b0;
+    forever begin
+      #(CORE_HALF);
+      if (ctl.core_run === 1'b1) core_clk = ~core_clk;
+    end
+  end
+  initial begin
+    core_cycle = 0;
+    forever begin
+      @(posedge core_clk);
+      core_cycle++;
+    end
+  end
+  assign ctl.core_cycle = core_cycle;
+  initial begin
+    ctrl_clk = 1'b0;
+    #(1111ps);
+    forever #(CTRL_HALF) ctrl_clk = ~ctrl_clk;
+  end
+  initial begin
+    cpu_clk = 1'b0;
+    #(91ps);
+    forever #(PORT_HALF) cpu_clk = ~cpu_clk;
+  end
+
+  // Stream and control interfaces.
+  ita_axis_if inj_if (.clk(cpu_clk));
+  ita_axis_if trap_if (.clk(cpu_clk));
+  ita_axil_if axil_if (.clk(ctrl_clk));
+
+  virtual ita_axis_if                rx_vifs    [NP];
+  virtual ita_axis_if                tx_vifs    [NP];
+
+  logic               [NP-1:0][63:0] rx_tdata;
+  logic               [NP-1:0][ 7:0] rx_tkeep;
+  logic               [NP-1:0]       rx_tlast;
+  logic               [NP-1:0]       rx_tuser;
+  logic               [NP-1:0]       rx_tvalid;
+  logic               [NP-1:0]       rx_tready;
+  logic               [NP-1:0][63:0] tx_tdata;
+  logic               [NP-1:0][ 7:0] tx_tkeep;
+  logic               [NP-1:0]       tx_tlast;
+  logic               [NP-1:0]       tx_tvalid;
+  logic               [NP-1:0]       tx_tready;
+  logic               [NP-1:0]       tx_pause;
+  logic               [NP-1:0]       port_rst_n;
+
+  for (genvar p = 0; p < NP; p++) begin : g_port
+    logic clk;
+    initial begin
+      clk = 1'b0;
+      #(realtime'(173 * p + 37) * 1ps);
+      forever #(PORT_HALF) clk = ~clk;
+    end
+    assign port_clk[p] = clk;
+    ita_axis_if rx_if (.clk(clk));
+    ita_axis_if tx_if (.clk(clk));
+    assign rx_if.tdata   = rx_if.drv_tdata;
+    assign rx_if.tkeep   = rx_if.drv_tkeep;
+    assign rx_if.tlast   = rx_if.drv_tlast;
+    assign rx_if.tuser   = rx_if.drv_tuser;
+    assign rx_if.tvalid  = rx_if.drv_tvalid;
+    assign rx_tdata[p]   = rx_if.tdata;
+    assign rx_tkeep[p]   = rx_if.tkeep;
+    assign rx_tlast[p]   = rx_if.tlast;
+    assign rx_tuser[p]   = rx_if.tuser;
+    assign rx_tvalid[p]  = rx_if.tvalid;
+    assign rx_if.tready  = rx_tready[p];
+    assign rx_if.pause   = 1'b0;
+    assign rx_if.rst_n   = ctl.port_rst_n;
+    assign tx_if.tdata   = tx_tdata[p];
+    assign tx_if.tkeep   = tx_tkeep[p];
+    assign tx_if.tlast   = tx_tlast[p];
+    assign tx_if.tvalid  = tx_tvalid[p];
+    assign tx_if.tuser   = 1'b0;
+    assign tx_if.tready  = tx_if.drv_tready;
+    assign tx_if.pause   = tx_if.drv_pause;
+    assign tx_tready[p]  = tx_if.tready;
+    assign tx_pause[p]   = tx_if.pause;
+    assign tx_if.rst_n   = ctl.port_rst_n;
+    assign port_rst_n[p] = ctl.port_rst_n;
+    initial begin
+      rx_vifs[p] = rx_if;
+      tx_vifs[p] = tx_if;
+    end
+  end
+
+  assign inj_if.tdata   = inj_if.drv_tdata;
+  assign inj_if.tkeep   = inj_if.drv_tkeep;
+  assign inj_if.tlast   = inj_if.drv_tlast;
+  assign inj_if.tuser   = 1'b0;
+  assign inj_if.tvalid  = inj_if.drv_tvalid;
+  assign trap_if.tready = trap_if.drv_tready;
+  assign inj_if.rst_n   = ctl.cpu_rst_n;
+  assign inj_if.pause   = 1'b0;
+  assign trap_if.rst_n  = ctl.cpu_rst_n;
+  assign trap_if.tuser  = 1'b0;
+  assign trap_if.pause  = 1'b0;
+  assign axil_if.rst_n  = ctl.ctrl_rst_n;
+
+  ita_switch_top #(
+      .CONFIG(CONFIG)
+  ) dut (
+      .i_core_clk     (core_clk),
+      .i_core_rst_n   (ctl.core_rst_n),
+      .i_ctrl_clk     (ctrl_clk),
+      .i_ctrl_rst_n   (ctl.ctrl_rst_n),
+      .i_port_clk     (port_clk),
+      .i_port_rst_n   (port_rst_n),
+      .i_cpu_clk      (cpu_clk),
+      .i_cpu_rst_n    (ctl.cpu_rst_n),
+      .i_rx_tdata     (rx_tdata),
+      .i_rx_tkeep     (rx_tkeep),
+      .i_rx_tlast     (rx_tlast),
+      .i_rx_tuser     (rx_tuser),
+      .i_rx_tvalid    (rx_tvalid),
+      .o_rx_tready    (rx_tready),
+      .o_tx_tdata     (tx_tdata),
+      .o_tx_tkeep     (tx_tkeep),
+      .o_tx_tlast     (tx_tlast),
+      .o_tx_tvalid    (tx_tvalid),
+      .i_tx_tready    (tx_tready),
+      .i_tx_pause     (tx_pause),
+      .i_cpu_rx_tdata (inj_if.tdata),
+      .i_cpu_rx_tkeep (inj_if.tkeep),
+      .i_cpu_rx_tlast (inj_if.tlast),
+      .i_cpu_rx_tvalid(inj_if.tvalid),
+      .o_cpu_rx_tready(inj_if.tready),
+      .o_cpu_tx_tdata (trap_if.tdata),
+      .o_cpu_tx_tkeep (trap_if.tkeep),
+      .o_cpu_tx_tlast (trap_if.tlast),
+      .o_cpu_tx_tvalid(trap_if.tvalid),
+      .i_cpu_tx_tready(trap_if.tready),
+      .i_axil_awaddr  (axil_if.awaddr),
+      .i_axil_awprot  (axil_if.awprot),
+      .i_axil_awvalid (axil_if.awvalid),
+      .o_axil_awready (axil_if.awready),
+      .i_axil_wdata   (axil_if.wdata),
+      .i_axil_wstrb   (axil_if.wstrb),
+      .i_axil_wvalid  (axil_if.wvalid),
+      .o_axil_wready  (axil_if.wready),
+      .o_axil_bresp   (axil_if.bresp),
+      .o_axil_bvalid  (axil_if.bvalid),
+      .i_axil_bready  (axil_if.bready),
+      .i_axil_araddr  (axil_if.araddr),
+      .i_axil_arprot  (axil_if.arprot),
+      .i_axil_arvalid (axil_if.arvalid),
+      .o_axil_arready (axil_if.arready),
+      .o_axil_rdata   (axil_if.rdata),
+      .o_axil_rresp   (axil_if.rresp),
+      .o_axil_rvalid  (axil_if.rvalid),
+      .i_axil_rready  (axil_if.rready),
+      .o_irq          (axil_if.irq)
+  );
+
+  // The block's synchronized resets come out of two-flop synchronizers, so with a random initial
+  // state they are unknown for the first two edges of each clock while the reset inputs are
+  // already low: concurrent assertions are enabled once every synchronizer has passed the
+  // asserted reset on (four control-clock periods, the slowest clock), still inside the first
+  // reset.
+  initial begin
+    $assertoff;
+    #(8 * 2 * CTRL_HALF);
+    $asserton;
+  end
+
+  // Test selection and start.
+  initial begin
+    string        test_name;
+    int unsigned  seed;
+    ita_env       env;
+    ita_test_base test;
+    ctl.core_run   = 1'b1;
+    ctl.core_rst_n = 1'b0;
+    ctl.ctrl_rst_n = 1'b0;
+    ctl.port_rst_n = 1'b0;
+    ctl.cpu_rst_n  = 1'b0;
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "random_unicast";
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    #(10ps);
+    env = new(CFG, ctl, inj_if, trap_if, axil_if);
+    for (int p = 0; p < NP; p++) env.add_port(rx_vifs[p], tx_vifs[p]);
+    test = ita_make_test(test_name, env, CONFIG);
+    if (test == null) begin
+      $display("FAIL %s: no such test in configuration %s", test_name, CONFIG.name());
+      ita_tb_exit(1);
+    end
+    ita_log::info($sformatf("test %s, configuration %s, seed %0d", test_name, CONFIG.name(), seed));
+    test.run();
+  end
+endmodule

@@ -1,0 +1,16 @@
+// Top-level testbench file list, paths relative to the repository root.
+-f rtl/ita.f
++incdir+dv/env
++incdir+dv/agents
++incdir+dv/model
++incdir+dv/top
+dv/env/ita_axis_if.sv
+dv/env/ita_axil_if.sv
+dv/env/ita_tb_ctl_if.sv
+dv/env/ita_env_pkg.sv
+dv/env/ita_parser_probe.sv
+dv/env/ita_em_probe.sv
+dv/env/ita_resolver_probe.sv
+dv/top/ita_top_tests_pkg.sv
+dv/top/ita_tb_binds.sv
+dv/top/ita_tb_top.sv

@@ -1,0 +1,44 @@
+#!/usr/bin/env bash
+# Builds the top-level testbench for one configuration, once; every top-level test runs as a
+# +TEST= plusarg of this binary. A binary built from unchanged sources is kept.
+# Usage: ita_top_build.sh <edge|lab> <build dir> [jobs]
+set -euo pipefail
+cfg="${1:?configuration: edge or lab}"
+out="${2:?build directory}"
+jobs="${3:-4}"
+root="$(cd "$(dirname "$0")/../.." && pwd)"
+case "$cfg" in
+  edge) sel=0 ;;
+  lab) sel=1 ;;
+  *) echo "unknown configuration $cfg" >&2; exit 2 ;;
+esac
+# The register table generated from the register description (dv/tests/cases), when present;
+# without it the registers test reports that its table check could not run.
+table=()
+if [ -f "$root/dv/tests/cases/ita_reg_table.svh" ]; then
+  table=(+incdir+dv/tests/cases +define+ITA_REG_TABLE)
+fi
+mkdir -p "$out"
+cd "$root"
+# Nothing to do when no source changed since the last successful build started (the stamp
+# file has that build's start time and its options).
+stamp="$out/build.stamp"
+options="cfg=$sel table=${table[*]:-none}"
+if [ -x "$out/sim" ] && [ -f "$stamp" ] && [ "$(cat "$stamp")" = "$options" ] \
+   && [ -z "$(find rtl dv/env dv/agents dv/model dv/top dv/tests/cases -newer "$stamp" \
+        \( -name '*.sv' -o -name '*.svh' -o -name '*.f' -o -name '*.c' \) 2> /dev/null \
+        | head -1)" ]; then
+  exit 0
+fi
+rm -f "$stamp"
+echo "$options" > "$out/build.start"
+"${VERILATOR:-/usr/local/bin/verilator}" --binary --timing --assert --coverage-user -O2 \
+  -Wno-fatal -Wno-lint -Wno-style \
+  --top-module ita_tb_top +define+ITA_TB_CONFIG=$sel \
+  "${table[@]}" -f dv/top/ita_top.f dv/env/ita_tb_exit.c \
+  -Mdir "$out" -o sim -j "$jobs" > "$out/build.log" 2>&1 || {
+    tail -40 "$out/build.log" >&2
+    echo "FAIL build $cfg: see $out/build.log" >&2
+    exit 1
+  }
+mv "$out/build.start" "$stamp"

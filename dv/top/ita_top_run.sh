@@ -1,0 +1,34 @@
+#!/usr/bin/env bash
+# Runs one top-level test on a built testbench, from random initial state with assertions on,
+# with a wall-clock limit; the test's own last line (PASS <name> / FAIL <name>: <reason>) is
+# the verdict, and anything else (crash, timeout, no verdict) is a FAIL.
+# Usage: ita_top_run.sh <build dir> <test> <seed> <log file> [plusargs...]
+set -uo pipefail
+bin="${1:?build directory}/sim"
+test="${2:?test name}"
+seed="${3:?seed}"
+log="${4:?log file}"
+shift 4
+limit="${ITA_TEST_TIMEOUT:-900}"
+if [ ! -x "$bin" ]; then
+  echo "FAIL $test: testbench $bin not built"
+  exit 1
+fi
+mkdir -p "$(dirname "$log")"
+timeout "$limit" "$bin" +TEST="$test" +SEED="$seed" +verilator+rand+reset+2 \
+  +verilator+seed+"$seed" +verilator+quiet \
+  +verilator+coverage+file+"${log%.log}.cov.dat" "$@" > "$log" 2>&1
+rc=$?
+last="$(grep -E '^(PASS|FAIL) ' "$log" | tail -1)"
+if [ $rc -eq 0 ] && [ "$last" = "PASS $test" ]; then
+  echo "PASS $test"
+  exit 0
+fi
+if [ -n "$last" ]; then
+  echo "$last"
+elif [ $rc -eq 124 ]; then
+  echo "FAIL $test: wall-clock limit of ${limit}s"
+else
+  echo "FAIL $test: no verdict (exit $rc), see $log"
+fi
+exit 1

@@ -1,0 +1,90 @@
+// ita_top_tests_pkg: the top-level tests, one class per file, and ita_make_test, which maps
+// a +TEST= name to a test object for the configuration the testbench was built with (null
+// when the test does not exist or does not apply to the configuration).
+`timescale 1ps / 1ps
+package ita_top_tests_pkg;
+  import ita_pkg::*;
+  import ita_env_pkg::*;
+
+`ifdef ITA_REG_TABLE
+  `include "ita_reg_table.svh"
+`endif
+  `include "ita_test_registers.sv"
+  `include "ita_test_random_unicast.sv"
+  `include "ita_test_line_rate.sv"
+  `include "ita_test_burst_accept.sv"
+  `include "ita_test_idle_latency.sv"
+  `include "ita_test_cpu_write_race.sv"
+  `include "ita_test_counters.sv"
+  `include "ita_test_rx_error.sv"
+  `include "ita_test_exhaustion.sv"
+  `include "ita_test_mac_fill.sv"
+  `include "ita_test_sim.sv"
+
+  function automatic ita_test_base ita_make_test(string name, ita_env env, ita_config_e config_sel);
+    bit edge_cfg;
+    edge_cfg = (config_sel == ITA_CONFIG_EDGE_SWITCH);
+    case (name)
+      "registers": begin
+        ita_test_registers t;
+        t = new(env);
+        return t;
+      end
+      "random_unicast": begin
+        ita_test_random_unicast t;
+        t = new(env, edge_cfg ? 240 : 160);
+        return t;
+      end
+      "line_rate": begin
+        ita_test_line_rate t;
+        if (!edge_cfg) return null;
+        t = new(env, 20000);
+        return t;
+      end
+      "burst_accept": begin
+        ita_test_burst_accept t;
+        if (!edge_cfg) return null;
+        t = new(env);
+        return t;
+      end
+      "idle_latency": begin
+        ita_test_idle_latency t;
+        if (!edge_cfg) return null;
+        t = new(env);
+        return t;
+      end
+      "cpu_write_race": begin
+        ita_test_cpu_write_race t;
+        t = new(env);
+        return t;
+      end
+      "counters": begin
+        ita_test_counters t;
+        t = new(env, edge_cfg ? 60 : 60);
+        return t;
+      end
+      "rx_error": begin
+        ita_test_rx_error t;
+        t = new(env, edge_cfg ? 30 : 30);
+        return t;
+      end
+      "exhaustion": begin
+        ita_test_exhaustion t;
+        if (edge_cfg) return null;
+        t = new(env);
+        return t;
+      end
+      "mac_fill": begin
+        ita_test_mac_fill t;
+        t = new(env, 90.0);
+        return t;
+      end
+      "sim": begin
+        ita_test_sim t;
+        t = new(env);
+        return t;
+      end
+      default: return null;
+    endcase
+  endfunction
+endpackage
