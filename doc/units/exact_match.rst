@@ -1,0 +1,445 @@
+Exact-match engine
+==================
+
+The exact-match engine (``ita_exact_match``, ``rtl/lookup``) holds the MAC/VLAN table. For
+every packet it looks up a destination key and a source key, one packet per core cycle, with a
+fixed latency. Table writes (CPU accesses through ``TBL_MAC`` and ``TBL_MAC_HIT``, hardware
+learning, cuckoo moves) take the slots in which no lookup arrives, and a lookup always sees
+the table as of its read cycle (read-after-write forwarding). Its interfaces are in
+:doc:`../interfaces`, sections "Exact-match lookup" and "Table access".
+
+Files
+-----
+
+=========================  ==================================================================
+File                       Contents
+=========================  ==================================================================
+``ita_em_pkg.sv``          geometry, hash polynomials and CRC, row type, sequencer states
+``ita_em_hash.sv``         one hash: XOR matrix of a CRC over the 60-bit key
+``ita_em_buckets.sv``      bucket RAMs, pending rows, forwarding, clear sweep after reset
+``ita_em_cam.sv``          overflow CAM, two compare ports
+``ita_em_hitbits.sv``      hit bits: RAM for bucket entries, flops for CAM entries
+``ita_em_ctrl.sv``         control sequencer: table accesses, learning, insert and cuckoo
+``ita_exact_match.sv``     pipeline stages, learn queue, instances
+=========================  ==================================================================
+
+Keys, entries and indices
+-------------------------
+
+The key is ``ita_mac_key_t`` = ``{vid, mac}``, 60 bits, VID in bits 59:48. An entry is
+``ita_mac_entry_t`` (valid, static, key, port; 66 bits). The table has ``N = CFG.mac_entries``
+bucket entries in two sub-tables of ``N / 8`` buckets of 4 ways, and ``C =
+CFG.mac_cam_entries`` CAM entries.
+
+======================  ===================  ==================
+Quantity                Edge-switch          Lab-min
+======================  ===================  ==================
+Bucket entries ``N``    16384                64
+Buckets per sub-table   2048 (11-bit index)  8 (3-bit index)
+CAM entries ``C``       32                   4
+======================  ===================  ==================
+
+Entry index (``TBL_MAC`` index, ``src_index`` of a response, hit-bit index): a bucket entry is
+``{sub_table, bucket, way}`` (``sub_table * N/2 + bucket * 4 + way``), from 0 to ``N - 1``;
+CAM entry ``c`` is ``N + c``.
+
+Hash functions
+--------------
+
+Sub-table 0 is indexed by hash 0, sub-table 1 by hash 1. Both are CRCs over the 60-bit key,
+computed as follows (the reference model must use exactly this):
+
+* CRC register of 32 bits, start value ``0xFFFFFFFF``;
+* key bits shifted in from bit 59 down to bit 0; for each bit,
+  ``feedback = crc[31] ^ key[i]``, ``crc = crc << 1``, and if ``feedback`` then
+  ``crc ^= POLY``;
+* no reflection, no final inversion; the bucket index is the low bits of the register
+  (``crc[10:0]`` at Edge-switch, ``crc[2:0]`` at Lab-min).
+
+Hash 0 uses the IEEE 802.3 polynomial ``0x04C11DB7`` (CRC-32), hash 1 the Castagnoli
+polynomial ``0x1EDC6F41`` (CRC-32C). They are two different linear maps; for the bucket index
+widths of both configurations the combined 22-bit (6-bit) map has full rank, so the two bucket
+indices of random keys are independent and uniform.
+
+Since the CRC is linear, ``ita_em_hash`` computes, at elaboration, the set of key bits whose
+XOR gives each output bit (``em_crc_taps``: output bit ``j`` of the CRC of each unit key with
+a zero start) and the constant from the start value (``em_crc_invert``). Each output bit is one
+XOR tree of at most 60 inputs (about six XOR2 levels), which fits stage 0 with the key
+multiplexer in front of it.
+
+Memories
+--------
+
+Each sub-table is held twice: one copy is read by the destination lookup (and by the
+sequencer's probes), the other by the source lookup, so one packet reads four rows in one
+cycle from one-port RAMs. A row is one bucket, four entries, 264 bits, way 0 in the low bits.
+A write of a sub-table writes both its copies in the same cycle.
+
+=========================  ====================  =============  =========================
+Memory                     Depth x width         Wrapper        Macros: Edge-switch
+                           (Lab-min)                            (Lab-min)
+=========================  ====================  =============  =========================
+Bucket rows: 4 RAMs, one   2048 x 264 (8 x 264)  ita_ram_1p     7 x fakeram7_2048x39 per
+per sub-table and copy                                          RAM, 28 in all (6 x
+                                                                fakeram_32x46 per RAM, 24)
+Hit bits, bucket entries   16384 x 1 (64 x 1)    ita_ram_1r1w   4 x fakeregfile_128x64
+                                                                (flops)
+Hit bits, CAM entries      32 (4)                flops          flops
+CAM                        32 x 66 (4 x 66)      flops          flops
+CAM data snapshot          32 x 5 (4 x 5)        flops          flops (stage 2)
+Pending rows               2 x (264 + 11)        flops          flops
+                           (2 x (264 + 3))
+Learn queue                4 x 64                ita_fifo_sync  flops
+=========================  ====================  =============  =========================
+
+=============================  =============================================================
+Memory                         Accesses per cycle
+=============================  =============================================================
+Bucket RAM, destination copy   1 read (destination lookup, or a probe in a slot without a
+(sub-table 0 and 1)            request) or 1 write (drain of the sub-table's pending row)
+Bucket RAM, source copy        1 read (source lookup) or 1 write (the same drain)
+(sub-table 0 and 1)
+Hit-bit RAM                    1 write (source hit, else the maintenance register), 1 read
+                               (``TBL_MAC_HIT READ``)
+CAM                            2 compares (destination and source key), 1 write
+=============================  =============================================================
+
+Every packet reads four rows in stage 1 (its destination key in the destination copies of
+both sub-tables, its source key in the source copies), one read per one-port RAM; the
+sequencer's probes use the destination copies in cycles without a request. A drain writes the
+same row into both copies of its sub-table in one idle slot, so the copies never differ in a
+cycle in which they are read. The macro counts are those of the Yosys elaboration in macro
+mode (``make elab``): Edge-switch 28 ``fakeram7_2048x39`` (264 bits in 7 macros of 39 bits)
+and 4 ``fakeregfile_128x64``; Lab-min 24 ``fakeram_32x46`` (the wrapper takes macros for an
+array of 2,112 bits because their footprint is smaller than flops), everything else flops.
+The one-port behaviour is the same in both.
+
+The RAMs are not reset. After reset ``ita_em_buckets`` writes every row of the four RAMs to
+zero, one row per cycle (2048 cycles at Edge-switch, 8 at Lab-min), whether lookups arrive
+or not: during the sweep the lookups do not read the RAMs and every lookup misses, which is
+the true content of an empty table. The sequencer starts no operation before the sweep ends;
+table accesses and learns that arrive meanwhile wait (the control unit's table-access timeout
+is 4096 cycles). The hit-bit RAM is not swept (see "Hit bits").
+
+Pipeline
+--------
+
+A request in cycle ``t`` (stage 0) is answered in cycle ``t + EM_LATENCY``, ``EM_LATENCY =
+4``, with no exception; nothing stalls the pipeline.
+
+======  ============================================================================
+Stage   Work
+======  ============================================================================
+0       Key select: the request's keys, or in a cycle without a request the
+        sequencer's probe key. Four hashes (two keys, two polynomials); a probe by
+        index replaces the destination bucket indices. Registered.
+1       Four RAM reads (destination and source copy of both sub-tables). CAM compare
+        of both keys against all entries, a CAM write of this cycle in place of the
+        entry it replaces (match vectors registered with a snapshot of the CAM's port
+        and static fields). Forwarding compare of each read's bucket against the
+        pending row of its sub-table and against the row deposited in this cycle
+        (registered flag).
+2       Rows from the RAMs or, with the flag, from the pending register (empty rows
+        during the clear sweep). Sixteen 60-bit way compares (key and valid). CAM:
+        lowest matching entry, its port, static bit and index. Registered.
+3       First hit in the order sub-table 0 ways 0-3, sub-table 1 ways 0-3, CAM; port,
+        static bit and entry index of the source hit. Registered.
+4       ``o_rsp_valid``/``o_rsp`` from the stage-3 registers; a source hit's index
+        goes to the hit-bit memory in this cycle.
+======  ============================================================================
+
+A key present in more than one place (only possible through ``WRITE`` by index) is found at
+its lowest entry index. On a miss the response's port, static and index fields are zero.
+
+The CAM is compared in stage 1, the cycle of the RAM read, so that a CAM write and a bucket
+deposit become visible to the same requests. Its port and static fields are captured with the
+match (a write in the compare cycle included), so a CAM write in the cycle after the compare
+cannot change the port returned for the old key.
+
+Timing at 625 MHz
+~~~~~~~~~~~~~~~~~
+
+Each stage is sized for the 1.6 ns cycle of ASAP7 at the slow corner, where one 32-bit add or
+a compare with a multiplexer fills a stage. Deepest logic per stage, by construction:
+
+=======  ===================================================================================
+Stage    Deepest path
+=======  ===================================================================================
+0        request/probe key multiplexer, CRC XOR tree of at most 60 key bits (six XOR2
+         levels, the whole CRC fits one stage), probe-index multiplexer, register
+1        bucket register to the RAM address multiplexer (sweep, drain, read) and the macro
+         pins; CAM: 60-bit equality of 32 entries with the same-cycle write multiplexer,
+         register; forwarding: 11-bit equality, register
+2        macro clock-to-output (about 0.22 ns), blank and forwarding multiplexers, 60-bit
+         equality and valid (XOR and a six-level AND tree), register; CAM prefix-OR of 32
+         match bits and the port OR tree
+3        first of 8 hit bits, 8-to-1 multiplexer of the 4-bit port, index concatenation
+4        response registers; hit-bit RAM write port
+=======  ===================================================================================
+
+The sequencer's longest path is the 32-to-1 multiplexer of a CAM entry into the response
+register; the hit-bit read adds one 2-to-1 multiplexer after the register-file macro.
+
+What was run: one synthesis of this unit and the action resolver together (Edge-switch, Yosys
+with ABC mapping and buffering onto the ASAP7 slow-corner cells, RAM macros as black boxes),
+timed with OpenSTA at 1.6 ns before placement, outside any make target. Every register endpoint
+met the clock. The only failing endpoints were macro input pins fed by nets that ABC does not
+buffer because it does not see the macro loads: the bucket RAM addresses and enables (four
+gates after a register, nets to seven macros each) and the hit-bit RAM write data (one net to
+128 macro pins); placement-time buffering (``make pnr``) is expected to repair them, which has
+not been run. The drain decision is taken a cycle ahead (``drain_r``) so that the RAM enables
+and address selects leave a register; the remaining delay of those pins is the load of the
+macro pins on unsized drivers. ``make synth`` of the whole top level has not been run for this
+chapter either.
+
+Idle-slot writes and read-after-write forwarding
+------------------------------------------------
+
+A cycle whose stage 1 holds neither a request nor a probe is an idle slot: the four RAMs are
+free. The sequencer never writes a RAM itself; it *deposits* a whole new row for a sub-table in
+that sub-table's pending register (``ita_em_buckets``), only while the register is empty. The
+deposit is part of the table from its own cycle on: a read of that bucket in stage 1 in the
+deposit cycle or later is forwarded the new row in stage 2 (the register loads the row at the
+edge that ends the deposit cycle, so it holds it in stage 2). In the first idle slot after the
+deposit the pending row is written to both copies of its sub-table and the register empties;
+reads after that find the row in the RAM. Both sub-tables' pending rows can drain in the same
+idle slot. A CAM write is seen in the same way: the stage-1 compare of its cycle already
+compares against the written entry.
+
+Hazard rule: the row (or CAM entry) a lookup returns is the table as of its stage-1 cycle, the
+*read cycle*. A deposit or CAM write in cycle ``d`` is seen by every lookup whose read cycle is
+``d`` or later, that is every request presented in cycle ``d - 1`` or later, and by none
+presented before. The engine's writes of one operation are all deposited before its table
+response (see "Control sequencer"), so a lookup presented in the cycle of ``o_tbl_rsp`` or
+later sees the whole operation.
+
+A forwarded row cannot change between stage 1 and stage 2: the register takes a deposit only
+while empty, stays full from the cycle after a deposit until its drain, and the next deposit
+can land no earlier than the cycle after the drain, after every read that matched the old row
+has left stage 2. A lookup never sees half a row: the row is written in one cycle in both
+copies, or the lookup is forwarded the whole row.
+
+::
+
+  cycle              d-1      d        d+1      d+2      d+3      d+4      d+5      d+6
+  sequencer                   deposit
+                              K in B0
+  pending sub-tbl 0  -        -        B0       B0       B0       -        -        -
+  i_req              W:K      A:K      X:K      -        Y:K      -        -        -
+  stage 1 (reads)    -        W        A        X        (idle)   Y        -        -
+  row source                           same-    pending  pending  drain:   RAM
+                                       cycle                      B0 to
+                                       deposit                    both
+                                                                  copies
+  o_rsp                                         W hit    A hit    X hit    -        Y hit
+
+``W`` reads in the deposit cycle and is forwarded the deposited row; ``A`` and ``X`` read the
+pending register. The drain waits for the idle slot at ``d + 3``; ``Y`` reads the RAM after
+the drain. A second deposit into the same sub-table waits until the register is empty; the
+first lands in the RAM before it.
+
+An assertion in ``ita_em_buckets`` keeps a behavioural copy of the logical table (updated at
+every deposit) and checks every stage-2 row against it as of the read cycle (a deposit of that
+cycle included), whether the row came from the RAM or from the pending register; others check
+that a forwarded read still finds the matched bucket in the pending register, that deposits go
+only into an empty register, and that drains happen only in idle slots.
+
+Probes
+------
+
+The sequencer reads the table only through the lookup pipeline. A probe (a key, or a bucket
+index for accesses by index) enters stage 0 in a cycle without a request; stage 2 hands the
+sequencer both forwarded destination-copy rows and their bucket indices, stage 3 the key's
+hit vector (8 ways) and CAM match. Probes never delay a lookup, and a probe does not set hit
+bits or produce a response. One probe is in flight at a time.
+
+Insert algorithm
+----------------
+
+``INSERT`` (``TBL_MAC``) and learns (with the learn rules below) run these steps, and stop at
+the first that applies:
+
+1. Probe the key. If the key is in a bucket (lowest index first) or in the CAM, update that
+   entry in place: a CPU insert writes ``{valid, static, key, port}`` from ``wdata``; a learn
+   changes the port of a non-static entry whose port differs and does nothing otherwise.
+2. The first free way of the sub-table 0 bucket, then of the sub-table 1 bucket.
+3. Bounded cuckoo search, at most two moves. For each entry ``v`` of the two full buckets in
+   index order (sub-table 0 ways 0-3, then sub-table 1 ways 0-3): probe ``v``'s key and look
+   at its alternate bucket ``A`` (in the other sub-table). If ``A`` has a free way, move ``v``
+   there and put the new entry in ``v``'s place. Otherwise, for each way ``w`` of ``A`` in
+   order: probe ``w``'s key and look at its alternate bucket ``B`` (in ``v``'s sub-table); if
+   ``B`` has a free way, move ``w`` to ``B``, ``v`` to ``w``'s place, and the new entry to
+   ``v``'s place. At most 8 + 32 victim probes.
+4. The lowest free CAM entry.
+5. Otherwise ``TBL_ERR_FULL`` (for a CPU insert) and an ``o_insert_fail`` pulse (CPU insert
+   or learn). Nothing has been written.
+
+Bound: one home probe and at most 40 victim probes, one probe in flight at a time. A probe is
+a read through the lookup pipeline in an idle slot (stages 0 to 3, then one evaluation cycle),
+so the search is a sequence of pipelined reads, never a loop over a RAM; it takes about five
+cycles per probe without lookup traffic. The longest insert measured by the fill test (after
+the first one, which also waits for the clear sweep), from the request pulse to the response
+with lookups in half the cycles, is 267 to 274 cycles (``make test TESTS=ita_em_fill``, both
+configurations, seeds 1 and 7, printed as ``figure em_insert_cycles_max``), far below the
+control unit's table-access timeout of 4096 cycles.
+
+The search only reads; the moves are written after a path has been found, the last one
+first:
+
+* one move: in one deposit, ``A`` with ``v`` in its free way and ``v``'s home row with the new
+  entry in ``v``'s way (different sub-tables, visible in the same cycle);
+* two moves: first one deposit of ``B`` with ``w`` and ``A`` with ``v`` in ``w``'s way (``w`` is
+  never missing, ``v`` is now in two places), then, when sub-table ``v``'s pending register
+  is free again, ``v``'s home row with the new entry.
+
+A lookup therefore never misses an entry during a move (the new place is written before, or
+together with, the erase of the old one), and a failed insert changes nothing. ``B`` is never
+``v``'s home bucket (that one is full) and ``A`` is in the other sub-table, so no row is
+deposited from a stale copy. Entries are relocated by inserts: software finds an entry by key
+(``SEARCH``) rather than by a remembered index.
+
+Measured fill
+~~~~~~~~~~~~~
+
+``dv/lookup/ita_em_fill_tb.sv`` (in ``make test``, ``make test TESTS=ita_em_fill``) inserts
+random distinct keys through ``TBL_MAC INSERT`` into an empty table until the first
+``TBL_ERR_FULL``, with lookups in half the cycles checked against the keys answered so far. It
+then checks that the failed insert changed nothing, that a ``SEARCH`` finds every inserted key
+and that a ``READ`` of every index finds exactly the inserted entries, each once, and requires
+a fill of at least 90 % of the places (bucket plus CAM entries). Results of that target:
+
+=============  ====  ============================  ============================
+Configuration  Seed  Entries at the first failure  Fill of bucket + CAM places
+=============  ====  ============================  ============================
+Edge-switch    1     15,593                        95.0 % of 16,416
+Edge-switch    7     15,598                        95.0 % of 16,416
+Lab-min        1     67                            98.5 % of 68
+Lab-min        7     65                            95.6 % of 68
+=============  ====  ============================  ============================
+
+The keys come from a generator of their own, so a seed's figure does not depend on the lookup
+traffic (Edge-switch seed 7 gives the same 15,598 with no lookups). Lab-min's small table
+varies more from seed to seed: 62 to 68 of 68 over seeds 1 to 40 (the lowest, 91.2 %, once).
+
+Why two moves: a calculation of the same placement order on random keys (not part of the test
+suite) first fails at about 58-64 % of the Edge-switch places without moves and at 85-88 % with
+at most one move, against 94-95 % with at most two; two is the smallest bound that reaches
+90 %.
+
+CAM
+---
+
+``C`` entries in flops, valid bits reset. Two compare ports (the destination and the source key
+in stage 1). The sequencer writes one entry per cycle, seen by the compares of its own cycle
+like a deposit; it also reads the entries directly for reads by index, searches and free-entry
+selection. The CAM receives an entry only when step 3 of the insert algorithm has failed, and
+entries are never moved out of it.
+
+Hit bits
+--------
+
+One hit bit per entry (``ita_em_hitbits``): bucket entries in an ``ita_ram_1r1w`` of ``N x
+1`` (the wrapper packs the bits into rows under its per-bit mask), CAM entries in flops.
+
+* Every source hit sets its entry's bit in stage 4. Source hits own the write port: they are
+  never delayed or dropped and take no table write slot.
+* A placement (insert, update, move, ``WRITE`` of a valid entry) sets the bit of every place
+  that received an entry, after the deposit.
+* ``TBL_MAC_HIT`` ``READ`` returns the bit as of its read cycle (including a source hit in that
+  cycle) and clears it; a source hit after the read sets it again. ``TBL_MAC_HIT`` ``WRITE``
+  sets or clears it (``wdata[0]``).
+
+The sequencer's writes (placement sets, clears, ``WRITE``) go through one maintenance register
+that drains in the first cycle without a source hit; a source hit on the same entry supersedes
+it. The RAM's read of an entry written in the same cycle returns the old bit; the source hit of
+that cycle is added to the read data.
+
+The hit-bit RAM is not cleared after reset: a place's bit is defined from the first placement
+at that place on, and ``TBL_MAC_HIT`` ``READ`` reports ``hit && valid`` (it reads the bucket
+row first), so the bit of a place without a valid entry reads as zero. A source hit of a lookup
+that was in flight while its entry moved may set the old place's bit; this gives the place's
+next entry at most one extra aging period. The aging sweeper (a later unit) reads and clears
+the bits through the same port.
+
+Learn queue
+-----------
+
+``i_learn_valid`` is taken while ``o_learn_ready`` (the registered not-full flag of a 4-entry
+``ita_fifo_sync``) is high; a learn offered while it is low is ignored. The sequencer takes
+the oldest learn when no table access waits, and runs the insert algorithm with the learn
+rules: the new entry is ``{valid, not static, key, port}``; an existing static entry is never
+changed; an existing non-static entry with another port gets the new port (station move); an
+existing entry with the same port is left alone; a learn that finds no room pulses
+``o_insert_fail`` and is dropped. Learns are never answered on the table-access bus.
+
+Control sequencer
+-----------------
+
+``ita_em_ctrl`` runs one operation at a time, a waiting table access before a queued learn.
+States: ``INIT`` (waits for the clear sweep), ``IDLE``, ``PROBE`` (offers a probe), ``PROBE_WAIT``,
+``DECIDE`` (home probe), ``VICTIM`` and ``SECOND`` (cuckoo search), ``CAM_TRY``, ``COMMIT``
+(deposit once the needed pending registers are free), ``SET_BITS``, ``HIT_ACCESS``, ``HIT_WAIT``,
+``RESPOND``. A probe or a drain needs an idle slot, so an operation takes longer under heavy
+traffic; with no traffic a search answers about 7 cycles after the request pulse and an
+insert into a free way about 10. At the line rate of Edge-switch (at most 0.48 packets per
+cycle, see :doc:`../architecture`) more than half the slots are idle.
+
+Table access
+------------
+
+One access at a time. A request (``i_tbl_req.valid``) for ``TBL_MAC`` or ``TBL_MAC_HIT`` is
+latched; other table ids are ignored. Each latched access is answered with exactly one
+``o_tbl_rsp`` pulse. A request that arrives while another is still waiting to start replaces
+it (the control unit has then given up on the first one, see :doc:`../interfaces`); an access
+already started is completed and answered.
+
+``wdata``/``rdata`` bits ``[65:0]`` hold an ``ita_mac_entry_t``: ``[65]`` valid, ``[64]`` static,
+``[63:52]`` VID, ``[51:4]`` MAC, ``[3:0]`` port; the other bits are zero in ``rdata``.
+
+===========  ======  ========================  =============  ====================  ================
+Table        Op      Request                   Status         Response index        ``rdata``
+===========  ======  ========================  =============  ====================  ================
+TBL_MAC      READ    index                     OK, ERR_RANGE  request index         entry at the
+                                                                                    index
+TBL_MAC      WRITE   index, entry (valid       OK, ERR_RANGE  request index         entry written
+                     used)
+TBL_MAC      INSERT  entry (valid ignored)     OK, ERR_FULL   place used (0: full)  entry stored,
+                                                                                    valid set (0:
+                                                                                    full)
+TBL_MAC      DELETE  key                       OK, ERR_MISS   place freed (0:       entry removed
+                                                              miss)                 (0: miss)
+TBL_MAC      SEARCH  key                       OK, ERR_MISS   place (0: miss)       entry (0: miss)
+TBL_MAC      other   ``-``                     ERR_OP         request index         0
+TBL_MAC_HIT  READ    index                     OK, ERR_RANGE  request index         ``[0]`` hit bit
+                                                                                    of a valid
+                                                                                    entry; cleared
+TBL_MAC_HIT  WRITE   index, ``wdata[0]``       OK, ERR_RANGE  request index         0
+TBL_MAC_HIT  other   ``-``                     ERR_OP         request index         0
+===========  ======  ========================  =============  ====================  ================
+
+An index is in range below ``N + C``; ``ERR_RANGE`` answers carry ``rdata`` 0. ``WRITE`` is a raw
+access: it does not check for the key elsewhere and may place a key in a bucket its hashes do
+not select (lookups will not find it there). ``WRITE`` of a valid entry sets the place's hit
+bit. ``INSERT`` with an existing key (in a bucket or the CAM) updates it in place and answers
+its index. For an insert that moves other entries the answer is the new entry's place.
+
+Assertions
+----------
+
+At the end of each module: fixed latency (every response exactly ``EM_LATENCY`` cycles after
+its request), a slot never shared by a request and a probe, source index in range, CAM first
+match one-hot; forwarding correctness against the logical table as of the read cycle, a
+forwarded read finding its matched bucket in the pending register, deposits only into a free
+pending register, RAM writes only in idle slots; hit-bit accesses
+only when the port is free, source hits written in their cycle; table responses only for an
+open request and one cycle long, insert failures only on inserts, probe results only when one
+is in flight, cuckoo moves only of valid entries onto free places.
+
+Known limitations
+-----------------
+
+* Learns arriving faster than they can be inserted are dropped at the full learn queue; the
+  station's next frame asks again.
+* Under a lookup load of one request in every cycle no probe and no drain can happen: table
+  accesses then wait (and may time out in the control unit) while lookups stay correct.
+* The aging sweeper is not built; the hit bits are ready for it.

@@ -1,0 +1,817 @@
+// ita_em_ctrl: control sequencer of the exact-match engine. Runs one operation at a time: a
+// table access (TBL_MAC read, write, insert, delete, search; TBL_MAC_HIT read, write) or a
+// queued learn, the table access first. An operation reads the table only through probes,
+// which the pipeline takes in idle lookup slots and returns with the forwarded rows of both
+// sub-tables and the key's hit vector; it writes by depositing whole rows (ita_em_buckets),
+// CAM entries, and hit bits (ita_em_hitbits). Insert: update in place, else the first free
+// way of bucket 0 then bucket 1, else a bounded cuckoo search (each of the 8 entries of the
+// two buckets, then each of the 4 entries of its alternate bucket: at most 2 moves and 40
+// victim probes), else a free CAM entry, else TBL_ERR_FULL and o_insert_fail. A move writes
+// the new place before, or in the same deposit as, the erase of the old one. Every placed
+// entry gets its hit bit set.
+// Latency: operation dependent (a probe takes 4 cycles once an idle slot comes).
+// Handshakes: i_tbl_req pulse, one o_tbl_rsp pulse per TBL_MAC/TBL_MAC_HIT request; a request
+// arriving while another waits to start replaces it (the control unit has timed it out).
+module ita_em_ctrl
+  import ita_pkg::*;
+  import ita_em_pkg::*;
+#(
+    parameter ita_cfg_t CFG = ITA_CFG_EDGE_SWITCH,
+    localparam int unsigned BKT_W = em_bucket_w(CFG),
+    localparam int unsigned N_CAM = CFG.mac_cam_entries,
+    localparam int unsigned CAM_W = em_cam_w(CFG)
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    // table access
+    input ita_tbl_req_t i_tbl_req,
+    output ita_tbl_rsp_t o_tbl_rsp,
+    output logic o_insert_fail,  // pulse
+    // queued learn requests
+    input logic i_learn_valid,
+    input ita_learn_req_t i_learn,
+    output logic o_learn_pop,
+    // memory status
+    input logic i_init_done,
+    // probes into the lookup pipeline
+    output logic o_prb_valid,
+    output logic o_prb_direct,  // by bucket, not by key
+    output ita_mac_key_t o_prb_key,
+    output logic [BKT_W-1:0] o_prb_bucket,
+    input logic i_prb_take,
+    input logic i_prb_rows_valid,  // probe in stage 2
+    input em_row_t [EM_SUBS-1:0] i_prb_rows,
+    input logic [EM_SUBS-1:0][BKT_W-1:0] i_prb_bucket,
+    input logic i_prb_hits_valid,  // probe in stage 3
+    input logic [EM_CANDIDATES-1:0] i_prb_way_hit,
+    input logic i_prb_cam_hit,
+    input logic [CAM_W-1:0] i_prb_cam_index,
+    // bucket deposits
+    output logic [EM_SUBS-1:0] o_dep_valid,
+    output logic [EM_SUBS-1:0][BKT_W-1:0] o_dep_bucket,
+    output em_row_t [EM_SUBS-1:0] o_dep_row,
+    input logic [EM_SUBS-1:0] i_pend_busy,
+    // CAM
+    output logic o_cam_wr_valid,
+    output logic [CAM_W-1:0] o_cam_wr_index,
+    output ita_mac_entry_t o_cam_wr_entry,
+    input ita_mac_entry_t [N_CAM-1:0] i_cam_entries,
+    // hit bits
+    output logic o_mnt_valid,
+    output logic [MAC_INDEX_W-1:0] o_mnt_index,
+    output logic o_mnt_value,
+    output logic o_hit_rd_valid,
+    output logic [MAC_INDEX_W-1:0] o_hit_rd_index,
+    input logic i_hit_rd_valid,
+    input logic i_hit_rd_bit,
+    input logic i_hit_busy
+);
+
+  localparam int unsigned N_ENT = CFG.mac_entries;
+  localparam int unsigned ENT_W = $clog2(N_ENT);
+  localparam int unsigned LAST_VICTIM = EM_CANDIDATES - 1;
+  localparam int unsigned LAST_WAY = EM_WAYS - 1;
+
+  if (ENT_W != 1 + BKT_W + EM_WAY_W) begin : g_check_index
+    $error("%m: entry index width %0d does not match the bucket geometry", ENT_W);
+  end
+  if (N_CAM > (1 << EM_CAM_IDX_W) || CAM_W > EM_CAM_IDX_W) begin : g_check_cam
+    $error("%m: %0d CAM entries exceed the sequencer's CAM index", N_CAM);
+  end
+
+  // Entry index of a bucket place and of a CAM entry (TBL_MAC layout).
+  function automatic logic [MAC_INDEX_W-1:0] place_index(logic sub, logic [BKT_W-1:0] bucket,
+                                                         logic [EM_WAY_W-1:0] way);
+    return MAC_INDEX_W'({sub, bucket, way});
+  endfunction
+
+  function automatic logic [MAC_INDEX_W-1:0] cam_index(logic [EM_CAM_IDX_W-1:0] entry);
+    return MAC_INDEX_W'(N_ENT) + MAC_INDEX_W'(entry);
+  endfunction
+
+  function automatic logic [TBL_DATA_W-1:0] entry_data(ita_mac_entry_t entry);
+    return TBL_DATA_W'(entry);
+  endfunction
+
+  // ------------------------------------------------------------------------------------------
+  // Table request capture
+  // ------------------------------------------------------------------------------------------
+
+  em_state_e    state_r;
+  em_state_e    state_nxt;
+  logic         req_pend_r;
+  ita_tbl_req_t req_r;
+  logic         tbl_mine;
+  logic         start_tbl;
+  logic         start_learn;
+
+  assign tbl_mine = i_tbl_req.valid
+                 && ((i_tbl_req.table_id == TBL_MAC) || (i_tbl_req.table_id == TBL_MAC_HIT));
+  assign start_tbl = (state_r == EM_ST_IDLE) && req_pend_r;
+  assign start_learn = (state_r == EM_ST_IDLE) && !req_pend_r && i_learn_valid;
+  assign o_learn_pop = start_learn;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      req_pend_r <= 1'b0;
+    end else begin
+      req_pend_r <= tbl_mine || (req_pend_r && !start_tbl);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (tbl_mine) begin
+      req_r <= i_tbl_req;
+    end
+  end
+
+  logic unused_req_valid;  // the pulse is req_pend_r
+  assign unused_req_valid = req_r.valid;
+
+  // ------------------------------------------------------------------------------------------
+  // Operation registers
+  // ------------------------------------------------------------------------------------------
+
+  logic op_learn_r;  // a learn, handled as an insert with learn rules
+  logic op_hit_r;  // TBL_MAC_HIT
+  ita_tbl_op_e op_code_r;
+  logic op_direct_r;  // the home probe reads a bucket by index
+  logic [MAC_INDEX_W-1:0] op_index_r;
+  ita_mac_entry_t op_entry_r;  // entry to write, or the key searched for
+  logic op_hit_value_r;  // TBL_MAC_HIT write data
+
+  // Decode of the waiting request.
+  logic req_in_range;
+  logic req_is_cam;
+  logic req_cam_valid;  // valid bit of the CAM entry the request indexes
+  ita_mac_entry_t req_entry;
+
+  assign req_in_range = (req_r.index < TBL_INDEX_W'(N_ENT + N_CAM));
+  assign req_is_cam = (req_r.index >= TBL_INDEX_W'(N_ENT));
+  assign req_cam_valid = i_cam_entries[req_r.index[CAM_W-1:0]].valid;
+  assign req_entry = req_r.wdata[$bits(ita_mac_entry_t)-1:0];
+
+  always_ff @(posedge i_clk) begin
+    if (start_tbl) begin
+      op_learn_r     <= 1'b0;
+      op_hit_r       <= (req_r.table_id == TBL_MAC_HIT);
+      op_code_r      <= req_r.op;
+      op_direct_r    <= (req_r.op == TBL_OP_READ) || (req_r.op == TBL_OP_WRITE);
+      op_index_r     <= req_r.index[MAC_INDEX_W-1:0];
+      op_entry_r     <= req_entry;
+      op_hit_value_r <= req_r.wdata[0];
+      // An insert always places a valid entry.
+      if (req_r.op == TBL_OP_INSERT) begin
+        op_entry_r.valid <= 1'b1;
+      end
+    end else if (start_learn) begin
+      op_learn_r           <= 1'b1;
+      op_hit_r             <= 1'b0;
+      op_code_r            <= TBL_OP_INSERT;
+      op_direct_r          <= 1'b0;
+      op_index_r           <= '0;
+      op_entry_r.valid     <= 1'b1;
+      op_entry_r.is_static <= 1'b0;
+      op_entry_r.key       <= i_learn.key;
+      op_entry_r.port      <= i_learn.port;
+      op_hit_value_r       <= 1'b0;
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Probes and their results
+  // ------------------------------------------------------------------------------------------
+
+  em_probe_e                                   prb_kind_r;
+  em_probe_e                                   prb_kind_nxt;
+  logic         [    EM_CAND_W-1:0]            vic_r;  // first-level victim {sub, way}
+  logic         [    EM_CAND_W-1:0]            vic_nxt;
+  logic         [     EM_WAY_W-1:0]            sec_way_r;  // second-level victim, way of alt_row_r
+  logic         [     EM_WAY_W-1:0]            sec_way_nxt;
+  em_row_t      [      EM_SUBS-1:0]            home_row_r;
+  logic         [      EM_SUBS-1:0][BKT_W-1:0] home_bucket_r;
+  logic         [EM_CANDIDATES-1:0]            home_hit_r;
+  logic                                        home_cam_hit_r;
+  logic         [        CAM_W-1:0]            home_cam_index_r;
+  em_row_t                                     alt_row_r;  // alternate row of the first victim
+  logic         [        BKT_W-1:0]            alt_bucket_r;
+  em_row_t                                     sec_row_r;  // alternate row of the second victim
+  logic         [        BKT_W-1:0]            sec_bucket_r;
+  logic                                        vic_sub;
+  logic                                        alt_sub;
+  ita_mac_key_t                                victim_key;
+  ita_mac_key_t                                second_key;
+
+  assign vic_sub = vic_r[EM_CAND_W-1];
+  assign alt_sub = !vic_sub;
+  assign victim_key = home_row_r[vic_sub][vic_r[EM_WAY_W-1:0]].key;
+  assign second_key = alt_row_r[sec_way_r].key;
+
+  assign o_prb_valid = (state_r == EM_ST_PROBE);
+  assign o_prb_direct = (prb_kind_r == EM_PROBE_HOME) && op_direct_r;
+  assign o_prb_bucket = op_index_r[EM_WAY_W+:BKT_W];
+
+  always_comb begin
+    unique case (prb_kind_r)
+      EM_PROBE_VICTIM: o_prb_key = victim_key;
+      EM_PROBE_SECOND: o_prb_key = second_key;
+      default:         o_prb_key = op_entry_r.key;
+    endcase
+  end
+
+  // The probe in flight is the only one: its stage-2 rows and stage-3 hits are captured by
+  // what it was issued for. A victim's alternate row is in the other sub-table than its home
+  // row; a second victim's alternate row is in the first victim's home sub-table.
+  always_ff @(posedge i_clk) begin
+    if (i_prb_rows_valid) begin
+      unique case (prb_kind_r)
+        EM_PROBE_VICTIM: begin
+          alt_row_r    <= i_prb_rows[alt_sub];
+          alt_bucket_r <= i_prb_bucket[alt_sub];
+        end
+        EM_PROBE_SECOND: begin
+          sec_row_r    <= i_prb_rows[vic_sub];
+          sec_bucket_r <= i_prb_bucket[vic_sub];
+        end
+        default: begin
+          home_row_r    <= i_prb_rows;
+          home_bucket_r <= i_prb_bucket;
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_prb_hits_valid && (prb_kind_r == EM_PROBE_HOME)) begin
+      home_hit_r       <= i_prb_way_hit;
+      home_cam_hit_r   <= i_prb_cam_hit;
+      home_cam_index_r <= i_prb_cam_index;
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Evaluation of the home probe
+  // ------------------------------------------------------------------------------------------
+
+  logic                             found_way;
+  logic           [  EM_CAND_W-1:0] found_cand;
+  logic                             found_sub;
+  logic           [   EM_WAY_W-1:0] found_way_idx;
+  logic                             found;
+  ita_mac_entry_t                   found_entry;
+  logic           [MAC_INDEX_W-1:0] found_index;
+  logic           [    EM_WAYS-1:0] free0;
+  logic           [    EM_WAYS-1:0] free1;
+  logic                             direct_sub;
+  logic           [   EM_WAY_W-1:0] direct_way;
+  ita_mac_entry_t                   direct_entry;
+  ita_mac_entry_t                   learn_update;
+  logic                             learn_noop;
+
+  assign found_way = |home_hit_r;
+  assign found_cand = em_first_set(home_hit_r);
+  assign found_sub = found_cand[EM_CAND_W-1];
+  assign found_way_idx = found_cand[EM_WAY_W-1:0];
+  assign found = found_way || home_cam_hit_r;
+  assign found_entry = found_way ? home_row_r[found_sub][found_way_idx]
+                                 : i_cam_entries[home_cam_index_r];
+  assign found_index = found_way ? place_index(
+      found_sub, home_bucket_r[found_sub], found_way_idx
+  ) : cam_index(
+      EM_CAM_IDX_W'(home_cam_index_r)
+  );
+  assign free0 = em_free_ways(home_row_r[0]);
+  assign free1 = em_free_ways(home_row_r[1]);
+  assign direct_sub = op_index_r[ENT_W-1];
+  assign direct_way = op_index_r[EM_WAY_W-1:0];
+  assign direct_entry = home_row_r[direct_sub][direct_way];
+
+  // Learning never changes a static entry and leaves an entry with the same port alone.
+  always_comb begin
+    learn_update = found_entry;
+    learn_update.port = op_entry_r.port;
+  end
+  assign learn_noop = found_entry.is_static || (found_entry.port == op_entry_r.port);
+
+  // Place of the found entry as a commit plan.
+  em_plan_t found_plan;
+
+  always_comb begin
+    found_plan = '0;
+    found_plan.kind = found_way ? EM_PLAN_HOME : EM_PLAN_CAM;
+    found_plan.sub = found_sub;
+    found_plan.way = found_way_idx;
+    found_plan.cam = EM_CAM_IDX_W'(home_cam_index_r);
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Evaluation of victim probes and of the CAM
+  // ------------------------------------------------------------------------------------------
+
+  logic [     EM_WAYS-1:0] alt_free;
+  logic [     EM_WAYS-1:0] sec_free;
+  logic [       N_CAM-1:0] cam_free;
+  logic [EM_CAM_IDX_W-1:0] cam_first_free;
+  logic [ MAC_INDEX_W-1:0] victim_index;  // home place of the first victim
+
+  assign alt_free = em_free_ways(alt_row_r);
+  assign sec_free = em_free_ways(sec_row_r);
+  assign victim_index = place_index(vic_sub, home_bucket_r[vic_sub], vic_r[EM_WAY_W-1:0]);
+
+  always_comb begin
+    cam_first_free = '0;
+    for (int idx = N_CAM - 1; idx >= 0; idx--) begin
+      cam_free[idx] = !i_cam_entries[idx].valid;
+      if (cam_free[idx]) cam_first_free = EM_CAM_IDX_W'(idx);
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Commit steps
+  // ------------------------------------------------------------------------------------------
+
+  em_plan_t plan_r;
+  em_plan_t plan_nxt;
+  ita_mac_entry_t wr_entry_r;  // entry written at the home place or the CAM entry
+  ita_mac_entry_t wr_entry_nxt;
+  logic [1:0] set_count_r;  // hit bits set so far in this step
+  logic [1:0] set_total;
+  logic [MAC_INDEX_W-1:0] set_index;
+  logic commit_ready;
+  logic plan_alt_sub;
+  ita_mac_entry_t plan_victim;  // first victim, at the home place before the move
+  ita_mac_entry_t plan_second;  // second victim, in the first victim's alternate row
+
+  assign plan_alt_sub = !plan_r.sub;
+  assign plan_victim  = home_row_r[plan_r.sub][plan_r.way];
+  assign plan_second  = alt_row_r[plan_r.alt_way];
+
+  // Rows of the step. A move deposits the entry's new row and the row it leaves in the same
+  // cycle (the two rows are in different sub-tables), so a lookup sees both or neither.
+  always_comb begin
+    o_dep_valid = '0;
+    o_dep_bucket = home_bucket_r;
+    o_dep_row = home_row_r;
+    o_cam_wr_valid = 1'b0;
+    o_cam_wr_index = plan_r.cam[CAM_W-1:0];
+    o_cam_wr_entry = wr_entry_r;
+    commit_ready = 1'b0;
+    unique case (plan_r.kind)
+      EM_PLAN_MOVE1: begin
+        commit_ready = !(|i_pend_busy);
+        o_dep_bucket[plan_alt_sub] = alt_bucket_r;
+        o_dep_row[plan_alt_sub] = em_row_set(alt_row_r, plan_r.alt_way, plan_victim);
+        o_dep_row[plan_r.sub] = em_row_set(home_row_r[plan_r.sub], plan_r.way, wr_entry_r);
+        o_dep_valid = {EM_SUBS{commit_ready}};
+      end
+      EM_PLAN_MOVE2: begin
+        commit_ready = !(|i_pend_busy);
+        o_dep_bucket[plan_r.sub] = sec_bucket_r;
+        o_dep_row[plan_r.sub] = em_row_set(sec_row_r, plan_r.sec_way, plan_second);
+        o_dep_bucket[plan_alt_sub] = alt_bucket_r;
+        o_dep_row[plan_alt_sub] = em_row_set(alt_row_r, plan_r.alt_way, plan_victim);
+        o_dep_valid = {EM_SUBS{commit_ready}};
+      end
+      EM_PLAN_CAM: begin
+        commit_ready   = 1'b1;
+        o_cam_wr_valid = (state_r == EM_ST_COMMIT);
+      end
+      default: begin
+        commit_ready = !i_pend_busy[plan_r.sub];
+        o_dep_row[plan_r.sub] = em_row_set(home_row_r[plan_r.sub], plan_r.way, wr_entry_r);
+        o_dep_valid[plan_r.sub] = commit_ready;
+      end
+    endcase
+    if (state_r != EM_ST_COMMIT) begin
+      o_dep_valid = '0;
+    end
+  end
+
+  // Hit bits set after the step: the places that received an entry.
+  always_comb begin
+    set_total = {1'b0, wr_entry_r.valid};
+    set_index = place_index(plan_r.sub, home_bucket_r[plan_r.sub], plan_r.way);
+    unique case (plan_r.kind)
+      EM_PLAN_MOVE1: begin
+        set_total = 2'd2;
+        if (set_count_r == 2'd0) begin
+          set_index = place_index(plan_alt_sub, alt_bucket_r, plan_r.alt_way);
+        end
+      end
+      EM_PLAN_MOVE2: begin
+        set_total = 2'd2;
+        set_index = (set_count_r == 2'd0) ? place_index(plan_r.sub, sec_bucket_r, plan_r.sec_way) :
+            place_index(plan_alt_sub, alt_bucket_r, plan_r.alt_way);
+      end
+      EM_PLAN_CAM: set_index = cam_index(plan_r.cam);
+      default: ;
+    endcase
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Hit-bit accesses
+  // ------------------------------------------------------------------------------------------
+
+  logic set_issue;
+  logic hit_access;
+  logic hit_entry_valid_r;  // the place read by TBL_MAC_HIT holds a valid entry
+
+  assign set_issue  = (state_r == EM_ST_SET_BITS) && (set_count_r != set_total) && !i_hit_busy;
+  assign hit_access = (state_r == EM_ST_HIT_ACCESS) && !i_hit_busy;
+
+  always_comb begin
+    o_mnt_valid = set_issue || (hit_access && (op_code_r == TBL_OP_WRITE));
+    o_mnt_index = set_issue ? set_index : op_index_r;
+    o_mnt_value = set_issue || op_hit_value_r;
+  end
+
+  assign o_hit_rd_valid = hit_access && (op_code_r == TBL_OP_READ);
+  assign o_hit_rd_index = op_index_r;
+
+  always_ff @(posedge i_clk) begin
+    if (start_tbl) begin
+      hit_entry_valid_r <= req_cam_valid;
+    end else if (state_r == EM_ST_DECIDE) begin
+      hit_entry_valid_r <= direct_entry.valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      set_count_r <= '0;
+    end else if (state_r == EM_ST_COMMIT) begin
+      set_count_r <= '0;
+    end else if (set_issue) begin
+      set_count_r <= set_count_r + 1'b1;
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Sequencer
+  // ------------------------------------------------------------------------------------------
+
+  ita_tbl_rsp_t rsp_r;
+  ita_tbl_rsp_t rsp_nxt;
+  logic         fail_nxt;
+  logic         fail_r;
+
+  // First state of a table access, and its answer when it needs no probe.
+  em_state_e    tbl_first;
+  ita_tbl_rsp_t tbl_first_rsp;
+
+  always_comb begin
+    tbl_first = EM_ST_RESPOND;
+    tbl_first_rsp = '0;
+    tbl_first_rsp.status = TBL_OK;
+    tbl_first_rsp.index = req_r.index;
+    if (req_r.table_id == TBL_MAC_HIT) begin
+      if (!(req_r.op inside {TBL_OP_READ, TBL_OP_WRITE})) begin
+        tbl_first_rsp.status = TBL_ERR_OP;
+      end else if (!req_in_range) begin
+        tbl_first_rsp.status = TBL_ERR_RANGE;
+      end else if (req_r.op == TBL_OP_READ && !req_is_cam) begin
+        tbl_first = EM_ST_PROBE;
+      end else begin
+        tbl_first = EM_ST_HIT_ACCESS;
+      end
+    end else begin
+      unique case (req_r.op)
+        TBL_OP_READ, TBL_OP_WRITE: begin
+          if (!req_in_range) begin
+            tbl_first_rsp.status = TBL_ERR_RANGE;
+          end else if (!req_is_cam) begin
+            tbl_first = EM_ST_PROBE;
+          end else if (req_r.op == TBL_OP_WRITE) begin
+            tbl_first = EM_ST_COMMIT;
+            tbl_first_rsp.rdata = entry_data(req_entry);
+          end else begin
+            tbl_first_rsp.rdata = entry_data(i_cam_entries[req_r.index[CAM_W-1:0]]);
+          end
+        end
+        TBL_OP_INSERT, TBL_OP_DELETE, TBL_OP_SEARCH: tbl_first = EM_ST_PROBE;
+        default: tbl_first_rsp.status = TBL_ERR_OP;
+      endcase
+    end
+  end
+
+  // End of an operation: a table access answers, a learn goes back to idle.
+  em_state_e op_end;
+
+  assign op_end = op_learn_r ? EM_ST_IDLE : EM_ST_RESPOND;
+
+  always_comb begin
+    state_nxt = state_r;
+    prb_kind_nxt = prb_kind_r;
+    vic_nxt = vic_r;
+    sec_way_nxt = sec_way_r;
+    plan_nxt = plan_r;
+    wr_entry_nxt = wr_entry_r;
+    rsp_nxt = rsp_r;
+    rsp_nxt.valid = 1'b0;
+    fail_nxt = 1'b0;
+    unique case (state_r)
+      // Waits for both clear sweeps.
+      EM_ST_INIT: begin
+        if (i_init_done) state_nxt = EM_ST_IDLE;
+      end
+      // Waits for a table request or a queued learn.
+      EM_ST_IDLE: begin
+        prb_kind_nxt = EM_PROBE_HOME;
+        if (start_tbl) begin
+          state_nxt = tbl_first;
+          rsp_nxt = tbl_first_rsp;
+          plan_nxt = '0;
+          plan_nxt.kind = EM_PLAN_CAM;
+          plan_nxt.cam = EM_CAM_IDX_W'(req_r.index[CAM_W-1:0]);
+          wr_entry_nxt = req_entry;
+        end else if (start_learn) begin
+          state_nxt = EM_ST_PROBE;
+        end
+      end
+      // Waits for an idle lookup slot.
+      EM_ST_PROBE: begin
+        if (i_prb_take) state_nxt = EM_ST_PROBE_WAIT;
+      end
+      // Waits for the probe to reach stage 3.
+      EM_ST_PROBE_WAIT: begin
+        if (i_prb_hits_valid) begin
+          unique case (prb_kind_r)
+            EM_PROBE_VICTIM: state_nxt = EM_ST_VICTIM;
+            EM_PROBE_SECOND: state_nxt = EM_ST_SECOND;
+            default:         state_nxt = EM_ST_DECIDE;
+          endcase
+        end
+      end
+      // The operation's own key or index has been read.
+      EM_ST_DECIDE: begin
+        rsp_nxt.index  = TBL_INDEX_W'(found_index);
+        rsp_nxt.rdata  = entry_data(found_entry);
+        rsp_nxt.status = found ? TBL_OK : TBL_ERR_MISS;
+        if (op_hit_r) begin
+          state_nxt = EM_ST_HIT_ACCESS;
+          rsp_nxt.status = TBL_OK;
+          rsp_nxt.index = TBL_INDEX_W'(op_index_r);
+          rsp_nxt.rdata = '0;
+        end else begin
+          unique case (op_code_r)
+            TBL_OP_READ: begin
+              state_nxt = EM_ST_RESPOND;
+              rsp_nxt.status = TBL_OK;
+              rsp_nxt.index = TBL_INDEX_W'(op_index_r);
+              rsp_nxt.rdata = entry_data(direct_entry);
+            end
+            TBL_OP_WRITE: begin
+              state_nxt = EM_ST_COMMIT;
+              plan_nxt = '0;
+              plan_nxt.kind = EM_PLAN_HOME;
+              plan_nxt.sub = direct_sub;
+              plan_nxt.way = direct_way;
+              wr_entry_nxt = op_entry_r;
+              rsp_nxt.status = TBL_OK;
+              rsp_nxt.index = TBL_INDEX_W'(op_index_r);
+              rsp_nxt.rdata = entry_data(op_entry_r);
+            end
+            TBL_OP_SEARCH, TBL_OP_DELETE: begin
+              state_nxt = EM_ST_RESPOND;
+              if (!found) begin
+                rsp_nxt.index = '0;
+                rsp_nxt.rdata = '0;
+              end else if (op_code_r == TBL_OP_DELETE) begin
+                state_nxt = EM_ST_COMMIT;
+                plan_nxt = found_plan;
+                wr_entry_nxt = '0;
+              end
+            end
+            default: begin
+              // Insert or learn.
+              rsp_nxt.status = TBL_OK;
+              if (found) begin
+                state_nxt = (op_learn_r && learn_noop) ? EM_ST_IDLE : EM_ST_COMMIT;
+                plan_nxt = found_plan;
+                wr_entry_nxt = op_learn_r ? learn_update : op_entry_r;
+                rsp_nxt.rdata = entry_data(op_entry_r);
+              end else if (|free0 || |free1) begin
+                state_nxt = EM_ST_COMMIT;
+                plan_nxt = '0;
+                plan_nxt.kind = EM_PLAN_HOME;
+                plan_nxt.sub = !(|free0);
+                plan_nxt.way = EM_WAY_W'(em_first_set(EM_CANDIDATES'(|free0 ? free0 : free1)));
+                wr_entry_nxt = op_entry_r;
+                rsp_nxt.index = TBL_INDEX_W
+                    '(place_index(plan_nxt.sub, home_bucket_r[plan_nxt.sub], plan_nxt.way));
+                rsp_nxt.rdata = entry_data(op_entry_r);
+              end else begin
+                state_nxt = EM_ST_PROBE;
+                prb_kind_nxt = EM_PROBE_VICTIM;
+                vic_nxt = '0;
+                wr_entry_nxt = op_entry_r;
+              end
+            end
+          endcase
+        end
+      end
+      // A first victim's alternate row has been read.
+      EM_ST_VICTIM: begin
+        if (|alt_free) begin
+          state_nxt = EM_ST_COMMIT;
+          plan_nxt = '0;
+          plan_nxt.kind = EM_PLAN_MOVE1;
+          plan_nxt.sub = vic_sub;
+          plan_nxt.way = vic_r[EM_WAY_W-1:0];
+          plan_nxt.alt_way = EM_WAY_W'(em_first_set(EM_CANDIDATES'(alt_free)));
+          rsp_nxt.status = TBL_OK;
+          rsp_nxt.index = TBL_INDEX_W'(victim_index);
+          rsp_nxt.rdata = entry_data(op_entry_r);
+        end else begin
+          state_nxt = EM_ST_PROBE;
+          prb_kind_nxt = EM_PROBE_SECOND;
+          sec_way_nxt = '0;
+        end
+      end
+      // A second victim's alternate row has been read.
+      EM_ST_SECOND: begin
+        if (|sec_free) begin
+          state_nxt = EM_ST_COMMIT;
+          plan_nxt = '0;
+          plan_nxt.kind = EM_PLAN_MOVE2;
+          plan_nxt.sub = vic_sub;
+          plan_nxt.way = vic_r[EM_WAY_W-1:0];
+          plan_nxt.alt_way = sec_way_r;
+          plan_nxt.sec_way = EM_WAY_W'(em_first_set(EM_CANDIDATES'(sec_free)));
+          rsp_nxt.status = TBL_OK;
+          rsp_nxt.index = TBL_INDEX_W'(victim_index);
+          rsp_nxt.rdata = entry_data(op_entry_r);
+        end else if (sec_way_r != EM_WAY_W'(LAST_WAY)) begin
+          state_nxt   = EM_ST_PROBE;
+          sec_way_nxt = sec_way_r + 1'b1;
+        end else if (vic_r != EM_CAND_W'(LAST_VICTIM)) begin
+          state_nxt = EM_ST_PROBE;
+          prb_kind_nxt = EM_PROBE_VICTIM;
+          vic_nxt = vic_r + 1'b1;
+        end else begin
+          state_nxt = EM_ST_CAM_TRY;
+        end
+      end
+      // No bucket place within two moves.
+      EM_ST_CAM_TRY: begin
+        if (|cam_free) begin
+          state_nxt = EM_ST_COMMIT;
+          plan_nxt = '0;
+          plan_nxt.kind = EM_PLAN_CAM;
+          plan_nxt.cam = cam_first_free;
+          rsp_nxt.status = TBL_OK;
+          rsp_nxt.index = TBL_INDEX_W'(cam_index(cam_first_free));
+          rsp_nxt.rdata = entry_data(op_entry_r);
+        end else begin
+          state_nxt = op_end;
+          fail_nxt = 1'b1;
+          rsp_nxt.status = TBL_ERR_FULL;
+          rsp_nxt.index = '0;
+          rsp_nxt.rdata = '0;
+        end
+      end
+      // Waits for the pending registers the step needs.
+      EM_ST_COMMIT: begin
+        if (commit_ready) state_nxt = EM_ST_SET_BITS;
+      end
+      // Sets the hit bits of the step's places; a two-move step continues with the entry.
+      EM_ST_SET_BITS: begin
+        if (set_count_r == set_total) begin
+          if (plan_r.kind == EM_PLAN_MOVE2) begin
+            state_nxt = EM_ST_COMMIT;
+            plan_nxt.kind = EM_PLAN_HOME;
+          end else begin
+            state_nxt = op_end;
+          end
+        end
+      end
+      // Waits for the hit-bit port.
+      EM_ST_HIT_ACCESS: begin
+        if (!i_hit_busy) begin
+          state_nxt = (op_code_r == TBL_OP_READ) ? EM_ST_HIT_WAIT : EM_ST_RESPOND;
+        end
+      end
+      // Waits for the hit-bit read data.
+      EM_ST_HIT_WAIT: begin
+        if (i_hit_rd_valid) begin
+          state_nxt = EM_ST_RESPOND;
+          rsp_nxt.rdata = TBL_DATA_W'(i_hit_rd_bit && hit_entry_valid_r);
+        end
+      end
+      // Answers the access.
+      EM_ST_RESPOND: begin
+        state_nxt = EM_ST_IDLE;
+      end
+      default: state_nxt = EM_ST_INIT;
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r <= EM_ST_INIT;
+      fail_r  <= 1'b0;
+    end else begin
+      state_r <= state_nxt;
+      fail_r  <= fail_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      prb_kind_r <= EM_PROBE_HOME;
+      vic_r      <= '0;
+      sec_way_r  <= '0;
+      plan_r     <= '0;
+    end else begin
+      prb_kind_r <= prb_kind_nxt;
+      vic_r      <= vic_nxt;
+      sec_way_r  <= sec_way_nxt;
+      plan_r     <= plan_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    wr_entry_r <= wr_entry_nxt;
+    rsp_r      <= rsp_nxt;
+  end
+
+  always_comb begin
+    o_tbl_rsp = rsp_r;
+    o_tbl_rsp.valid = (state_r == EM_ST_RESPOND);
+  end
+
+  assign o_insert_fail = fail_r;
+
+  // ------------------------------------------------------------------------------------------
+  // Assertions
+  // ------------------------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  // Requests taken and not yet answered; a request replaced while waiting is never answered.
+  logic [1:0] owed_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      owed_r <= '0;
+    end else begin
+      owed_r <= owed_r + 2'(tbl_mine && !(req_pend_r && !start_tbl)) - 2'(o_tbl_rsp.valid);
+    end
+  end
+
+  property p_response_owed;
+    @(posedge i_clk) disable iff (!i_rst_n) o_tbl_rsp.valid |-> (owed_r != '0) && !op_learn_r;
+  endproperty
+  a_response_owed :
+  assert property (p_response_owed)
+  else $error("%m: table response without an open request");
+
+  property p_response_once;
+    @(posedge i_clk) disable iff (!i_rst_n) o_tbl_rsp.valid |=> !o_tbl_rsp.valid;
+  endproperty
+  a_response_once :
+  assert property (p_response_once)
+  else $error("%m: table response longer than one cycle");
+
+  property p_fail_on_insert;
+    @(posedge i_clk) disable iff (!i_rst_n) fail_nxt |-> (op_code_r == TBL_OP_INSERT) && !op_hit_r;
+  endproperty
+  a_fail_on_insert :
+  assert property (p_fail_on_insert)
+  else $error("%m: insert failure outside an insert");
+
+  property p_probe_take;
+    @(posedge i_clk) disable iff (!i_rst_n) i_prb_take |-> o_prb_valid;
+  endproperty
+  a_probe_take :
+  assert property (p_probe_take)
+  else $error("%m: probe taken while none offered");
+
+  property p_probe_result_expected;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    (i_prb_rows_valid || i_prb_hits_valid) |-> (state_r == EM_ST_PROBE_WAIT);
+  endproperty
+  a_probe_result_expected :
+  assert property (p_probe_result_expected)
+  else $error("%m: probe result while no probe is in flight");
+
+  // A cuckoo step moves valid victims onto free places only.
+  property p_move1_places;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == EM_ST_COMMIT) && (plan_r.kind == EM_PLAN_MOVE1)
+    |-> plan_victim.valid && !alt_row_r[plan_r.alt_way].valid;
+  endproperty
+  a_move1_places :
+  assert property (p_move1_places)
+  else $error("%m: one-move step onto an occupied place or of an empty victim");
+
+  property p_move2_places;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == EM_ST_COMMIT) && (plan_r.kind == EM_PLAN_MOVE2)
+    |-> plan_victim.valid && plan_second.valid && !sec_row_r[plan_r.sec_way].valid;
+  endproperty
+  a_move2_places :
+  assert property (p_move2_places)
+  else $error("%m: two-move step onto an occupied place or of an empty victim");
+`endif
+
+endmodule

@@ -1,0 +1,189 @@
+// ita_em_pkg: constants, types and constant functions of the exact-match engine.
+// Holds the bucket geometry derived from a configuration record, the two hash polynomials and
+// the CRC used to build the hash XOR matrices at elaboration, the bucket row type, the index
+// layout of TBL_MAC ({sub_table, bucket, way}, then the CAM) and the control sequencer states.
+// No logic, no latency, no handshake.
+package ita_em_pkg;
+
+  // ------------------------------------------------------------------------------------------
+  // Geometry
+  // ------------------------------------------------------------------------------------------
+
+  localparam int unsigned EM_WAYS = 4;  // entries per bucket
+  localparam int unsigned EM_WAY_W = 2;
+  localparam int unsigned EM_SUBS = 2;  // sub-tables, one per hash function
+  localparam int unsigned EM_COPIES = 2;  // copies of each sub-table
+  localparam int unsigned EM_COPY_DST = 0;  // copy read by destination lookups and probes
+  localparam int unsigned EM_COPY_SRC = 1;  // copy read by source lookups
+  localparam int unsigned EM_CANDIDATES = EM_SUBS * EM_WAYS;  // bucket places of one key
+  localparam int unsigned EM_CAND_W = 3;
+  localparam int unsigned EM_KEY_W = $bits(ita_pkg::ita_mac_key_t);
+  localparam int unsigned EM_ENTRY_W = $bits(ita_pkg::ita_mac_entry_t);
+  localparam int unsigned EM_ROW_W = EM_WAYS * EM_ENTRY_W;
+
+  // Request to response, in cycles: hash, RAM read, compare, select.
+  localparam int unsigned EM_LATENCY = 4;
+
+  // Learn requests waiting for the control sequencer.
+  localparam int unsigned EM_LEARN_DEPTH = 4;
+
+  // The functions read only the record fields and the bits they need.
+  /* verilator lint_off UNUSEDSIGNAL */
+
+  // Buckets of one sub-table.
+  function automatic int unsigned em_sub_buckets(ita_pkg::ita_cfg_t cfg);
+    return cfg.mac_entries / (EM_SUBS * EM_WAYS);
+  endfunction
+
+  // Bucket index width of one sub-table.
+  function automatic int unsigned em_bucket_w(ita_pkg::ita_cfg_t cfg);
+    return $clog2(em_sub_buckets(cfg));
+  endfunction
+
+  // CAM entry index as stored by the control sequencer (the largest legal CAM has 32).
+  localparam int unsigned EM_CAM_IDX_W = 5;
+
+  // CAM entry index width (at least one bit).
+  function automatic int unsigned em_cam_w(ita_pkg::ita_cfg_t cfg);
+    return (cfg.mac_cam_entries > 1) ? $clog2(cfg.mac_cam_entries) : 1;
+  endfunction
+
+  // ------------------------------------------------------------------------------------------
+  // Hash functions
+  // ------------------------------------------------------------------------------------------
+
+  // Hash 0 picks the bucket of sub-table 0, hash 1 that of sub-table 1.
+  localparam logic [31:0] EM_POLY_CRC32 = 32'h04C1_1DB7;  // IEEE 802.3
+  localparam logic [31:0] EM_POLY_CRC32C = 32'h1EDC_6F41;  // Castagnoli
+  localparam logic [31:0] EM_CRC_INIT = 32'hFFFF_FFFF;
+
+  // CRC register after shifting in the 60-bit key {VID, MAC}, key bit 59 first, no reflection,
+  // no final inversion. The bucket index is the low bits of the register.
+  function automatic logic [31:0] em_crc(logic [EM_KEY_W-1:0] key, logic [31:0] poly,
+                                         logic [31:0] init);
+    logic [31:0] crc;
+    logic        feedback;
+    crc = init;
+    for (int bit_idx = EM_KEY_W - 1; bit_idx >= 0; bit_idx--) begin
+      feedback = crc[31] ^ key[bit_idx];
+      crc = {crc[30:0], 1'b0};
+      if (feedback) crc = crc ^ poly;
+    end
+    return crc;
+  endfunction
+
+  // Key bits whose XOR (with em_crc_invert) gives CRC register bit out_bit: the CRC is linear
+  // in the key, so column k of the matrix is the CRC of the unit key k with a zero start.
+  function automatic logic [EM_KEY_W-1:0] em_crc_taps(logic [31:0] poly, int unsigned out_bit);
+    logic [EM_KEY_W-1:0] taps;
+    logic [        31:0] column;
+    taps = '0;
+    for (int unsigned key_bit = 0; key_bit < EM_KEY_W; key_bit++) begin
+      column = em_crc(EM_KEY_W'(1) << key_bit, poly, 32'h0);
+      taps[key_bit] = column[out_bit];
+    end
+    return taps;
+  endfunction
+
+  // Constant part of CRC register bit out_bit: the contribution of the all-ones start value.
+  function automatic logic em_crc_invert(logic [31:0] poly, int unsigned out_bit);
+    logic [31:0] offset;
+    offset = em_crc('0, poly, EM_CRC_INIT);
+    return offset[out_bit];
+  endfunction
+
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ------------------------------------------------------------------------------------------
+  // Bucket rows and entry indices
+  // ------------------------------------------------------------------------------------------
+
+  // One bucket: way 0 in the low bits.
+  typedef ita_pkg::ita_mac_entry_t [EM_WAYS-1:0] em_row_t;
+
+  // Ways of a row that hold no valid entry.
+  function automatic logic [EM_WAYS-1:0] em_free_ways(em_row_t row);
+    logic [EM_WAYS-1:0] free;
+    for (int unsigned way = 0; way < EM_WAYS; way++) begin
+      free[way] = !row[way].valid;
+    end
+    return free;
+  endfunction
+
+  // Lowest set bit of a vector of EM_WAYS or EM_CANDIDATES bits, as a binary index.
+  function automatic logic [EM_CAND_W-1:0] em_first_set(logic [EM_CANDIDATES-1:0] vector);
+    logic [EM_CAND_W-1:0] first;
+    first = '0;
+    for (int idx = EM_CANDIDATES - 1; idx >= 0; idx--) begin
+      if (vector[idx]) first = EM_CAND_W'(idx);
+    end
+    return first;
+  endfunction
+
+  // Lowest set bit of a vector, kept as a one-hot vector (prefix OR, no encoder).
+  function automatic logic [EM_CANDIDATES-1:0] em_first_onehot(logic [EM_CANDIDATES-1:0] vector);
+    logic [EM_CANDIDATES-1:0] below;
+    below[0] = 1'b0;
+    for (int unsigned idx = 1; idx < EM_CANDIDATES; idx++) begin
+      below[idx] = below[idx-1] | vector[idx-1];
+    end
+    return vector & ~below;
+  endfunction
+
+  // A row with one way replaced.
+  function automatic em_row_t em_row_set(em_row_t row, logic [EM_WAY_W-1:0] way,
+                                         ita_pkg::ita_mac_entry_t entry);
+    em_row_t result;
+    result = row;
+    result[way] = entry;
+    return result;
+  endfunction
+
+  // ------------------------------------------------------------------------------------------
+  // Control sequencer
+  // ------------------------------------------------------------------------------------------
+
+  typedef enum logic [3:0] {
+    EM_ST_INIT       = 4'd0,   // waits for the clear sweeps of the buckets and hit bits
+    EM_ST_IDLE       = 4'd1,   // waits for a table request or a queued learn
+    EM_ST_PROBE      = 4'd2,   // offers a probe; the pipeline takes it in an idle slot
+    EM_ST_PROBE_WAIT = 4'd3,   // waits for the probe's rows and hit vector
+    EM_ST_DECIDE     = 4'd4,   // evaluates the probe of the operation's own key or index
+    EM_ST_VICTIM     = 4'd5,   // evaluates a first-level victim's alternate bucket
+    EM_ST_SECOND     = 4'd6,   // evaluates a second-level victim's alternate bucket
+    EM_ST_CAM_TRY    = 4'd7,   // no bucket place: takes a free CAM entry or fails
+    EM_ST_COMMIT     = 4'd8,   // deposits the step's rows once the pending registers are free
+    EM_ST_SET_BITS   = 4'd9,   // sets the hit bits of the entries the step placed
+    EM_ST_HIT_ACCESS = 4'd10,  // reads or writes one hit bit once the hit-bit port is free
+    EM_ST_HIT_WAIT   = 4'd11,  // waits for the hit-bit read data
+    EM_ST_RESPOND    = 4'd12   // answers the table access (a learn ends without answer)
+  } em_state_e;
+
+  // What a probe's result is used for.
+  typedef enum logic [1:0] {
+    EM_PROBE_HOME   = 2'd0,  // the operation's key (or index): both home rows
+    EM_PROBE_VICTIM = 2'd1,  // a first-level victim: its alternate row
+    EM_PROBE_SECOND = 2'd2   // a second-level victim: its alternate row
+  } em_probe_e;
+
+  // Rows deposited by one commit step.
+  typedef enum logic [2:0] {
+    EM_PLAN_HOME  = 3'd0,  // home row of sub-table plan_sub, way plan_way := write entry
+    EM_PLAN_MOVE1 = 3'd1,  // victim into its alternate row, write entry into its home place
+    EM_PLAN_MOVE2 = 3'd2,  // second victim into its alternate row, first victim into its
+                           // place; followed by EM_PLAN_HOME for the write entry
+    EM_PLAN_CAM   = 3'd3   // CAM entry plan_cam := write entry
+  } em_plan_e;
+
+  // One commit step and the places it fills. The write entry's home place is (sub, way) of
+  // the bucket probed for the operation; the first victim sits there before the move.
+  typedef struct packed {
+    em_plan_e                kind;
+    logic                    sub;      // home sub-table of the write entry
+    logic [EM_WAY_W-1:0]     way;      // home way of the write entry (and the first victim)
+    logic [EM_WAY_W-1:0]     alt_way;  // way of the first victim's alternate row it takes
+    logic [EM_WAY_W-1:0]     sec_way;  // free way of the second victim's alternate row
+    logic [EM_CAM_IDX_W-1:0] cam;      // CAM entry of EM_PLAN_CAM
+  } em_plan_t;
+
+endpackage

@@ -1,0 +1,446 @@
+// ita_action_resolver: turns each parse result into one forwarding decision, in order.
+// Stage A (the accept cycle) builds the lookup keys {VID, MAC} (VID of the outer tag, or the
+// ingress port's default VID) and evaluates the rules that need no lookup: CPU inject bypass,
+// ingress port disabled, malformed, invalid source MAC. A packet that passes them issues one
+// exact-match request; every packet enters a context delay line of EM_LATENCY + 1 stages that
+// meets the response. The merge stage applies the destination-lookup rules and the miss
+// policy, assigns queue, drop reason and trap reason, issues a learn request, and writes the
+// decision into the output FIFO. Later prefix-match, next-hop and multicast merges add stages
+// between the response and the merge stage (the delay line grows with them).
+// Latency: 6 cycles from the parse-result transfer to o_dec_valid (empty FIFO): stage A,
+// EM_LATENCY, merge. One packet per cycle, no stall inside.
+// Handshakes: parse results valid/ready with o_parse_ready registered, high while a credit
+// (a free FIFO entry not claimed by a packet in flight) is left; exact match valid only;
+// o_learn_valid pulse only while i_learn_ready (a learn without room is skipped); decisions
+// valid/ready from the FIFO.
+module ita_action_resolver
+  import ita_pkg::*;
+  import ita_res_pkg::*;
+#(
+    parameter ita_cfg_t CFG = ITA_CFG_EDGE_SWITCH,
+    localparam int unsigned NA = ita_num_all_ports(CFG)
+) (
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
+    // parse results from the parser
+    input  logic                       i_parse_valid,
+    output logic                       o_parse_ready,   // registered, credit based
+    input  ita_parse_result_t          i_parse,
+    // exact-match lookup
+    output logic                       o_em_req_valid,
+    output ita_em_req_t                o_em_req,
+    input  logic                       i_em_rsp_valid,
+    input  ita_em_rsp_t                i_em_rsp,
+    output logic                       o_learn_valid,
+    output ita_learn_req_t             o_learn,
+    input  logic                       i_learn_ready,
+    // configuration (core clock, quasi-static)
+    input  ita_port_cfg_t     [NA-1:0] i_port_cfg,
+    input  ita_miss_policy_e           i_miss_policy,
+    // decisions to the queue manager
+    output logic                       o_dec_valid,
+    input  logic                       i_dec_ready,
+    output ita_decision_t              o_dec
+);
+
+  localparam int unsigned EM_LAT = RES_EM_LATENCY;
+  localparam int unsigned LAST = EM_LAT;  // delay-line stage that meets the response
+  localparam int unsigned STAGES = EM_LAT + 1;
+  localparam int unsigned CPU_PORT = ita_cpu_port(CFG);
+  localparam int unsigned QPP = CFG.queues_per_port;
+  localparam int unsigned QUEUE_SHIFT = 3 - $clog2(QPP);  // PCP is 3 bits
+  localparam int unsigned CREDIT_W = $clog2(DEC_FIFO_DEPTH + 1);
+
+  // ------------------------------------------------------------------------------------------
+  // Parameter checks
+  // ------------------------------------------------------------------------------------------
+
+  if (!ita_cfg_legal(CFG)) begin : g_check_cfg
+    $error("%m: illegal configuration record");
+  end
+  if (DEC_FIFO_DEPTH < EM_LAT + 3) begin : g_check_fifo
+    $error(
+        "%m: DEC_FIFO_DEPTH (%0d) below the credit loop of %0d cycles", DEC_FIFO_DEPTH, EM_LAT + 3
+    );
+  end
+
+  // Configuration of a port; an index past the CPU port reads as a disabled port.
+  function automatic ita_port_cfg_t port_cfg(ita_port_cfg_t [NA-1:0] cfgs, ita_port_t port);
+    return (32'(port) < NA) ? cfgs[port] : '0;
+  endfunction
+
+  // ------------------------------------------------------------------------------------------
+  // Stage A: accept, keys, rules without lookup
+  // ------------------------------------------------------------------------------------------
+
+  logic                         accept;
+  logic                         credit_available;
+  logic          [CREDIT_W-1:0] credits;
+  logic                         dec_pop;
+  ita_port_cfg_t                src_cfg;
+  logic                         outer_tagged;
+  ita_vid_t                     vid;
+  logic                         inject_invalid;
+  logic                         smac_invalid;
+  res_ctx_t                     ctx_a;
+
+  assign accept = i_parse_valid && o_parse_ready;
+  assign o_parse_ready = credit_available;
+
+  // A credit is a decision-FIFO entry: taken when a packet enters, returned when its decision
+  // leaves the FIFO, so the FIFO never overflows and the pipeline never stalls.
+  ita_credit_counter #(
+      .MAX(DEC_FIFO_DEPTH)
+  ) u_credits (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_take     (accept),
+      .i_return   (dec_pop),
+      .o_available(credit_available),
+      .o_credits  (credits)
+  );
+
+  assign src_cfg = port_cfg(i_port_cfg, i_parse.src_port);
+  assign outer_tagged = i_parse.presence[PRES_VLAN0];
+  assign vid = outer_tagged ? i_parse.vlan[0].vid : src_cfg.default_vid;
+  assign inject_invalid = (32'(i_parse.inject.dst_port) > CPU_PORT)
+                       || (32'(i_parse.inject.queue_id) >= QPP);
+  // Group bit (least significant bit of the first byte) or the all-zero address.
+  assign smac_invalid = i_parse.smac[MAC_W-8] || (i_parse.smac == '0);
+
+  // Rules in priority order: bypass, ingress port disabled, malformed, invalid source MAC.
+  always_comb begin
+    ctx_a = '0;
+    ctx_a.src_port = i_parse.src_port;
+    ctx_a.frame_len = i_parse.frame_len;
+    ctx_a.trace = i_parse.inject.trace;
+    ctx_a.bypass_port = i_parse.inject.dst_port;
+    ctx_a.bypass_queue = i_parse.inject.queue_id;
+    ctx_a.learn_key.vid = vid;
+    ctx_a.learn_key.mac = i_parse.smac;
+    ctx_a.presence = i_parse.presence;
+    ctx_a.pre = RES_PRE_DROP;
+    ctx_a.pre_drop = DROP_NONE;
+    // Inject metadata is meaningful only on a frame from the CPU port.
+    if (i_parse.inject.injected && i_parse.inject.bypass) begin
+      ctx_a.pre = inject_invalid ? RES_PRE_DROP : RES_PRE_BYPASS;
+      ctx_a.pre_drop = inject_invalid ? DROP_INJECT_INVALID : DROP_NONE;
+    end else if (!src_cfg.enable) begin
+      ctx_a.pre_drop = DROP_PORT_DISABLED;
+    end else if (i_parse.malformed) begin
+      ctx_a.pre_drop = DROP_MALFORMED;
+    end else if (smac_invalid) begin
+      ctx_a.pre_drop = DROP_SMAC_INVALID;
+    end else begin
+      ctx_a.pre = RES_PRE_LOOKUP;
+    end
+    ctx_a.learn_enable = (ctx_a.pre == RES_PRE_LOOKUP) && src_cfg.learn_enable;
+    // The configuration a packet is decided under is the one of its accept cycle.
+    ctx_a.miss_trap = (i_miss_policy == MISS_TRAP);
+    for (int unsigned port = 0; port < NA; port++) begin
+      ctx_a.egress_enable[port] = i_port_cfg[port].enable;
+    end
+    // Queue from the outer tag's PCP, scaled to the port's queues; untagged frames use 0.
+    ctx_a.vlan_queue = outer_tagged ? ita_queue_t'(i_parse.vlan[0].pcp >> QUEUE_SHIFT) : '0;
+    // Edit offsets: the L3 header, and the first byte after the Ethernet header and tags.
+    if (i_parse.presence[PRES_IPV4]) begin
+      ctx_a.off_l3 = i_parse.hdr_offset[PRES_IPV4];
+    end else if (i_parse.presence[PRES_IPV6]) begin
+      ctx_a.off_l3 = i_parse.hdr_offset[PRES_IPV6];
+    end
+    ctx_a.off_after_l2 = ita_offset_t'(ETH_HDR_BYTES)
+                       + (i_parse.presence[PRES_VLAN0] ? ita_offset_t'(VLAN_TAG_BYTES) : '0)
+                       + (i_parse.presence[PRES_VLAN1] ? ita_offset_t'(VLAN_TAG_BYTES) : '0);
+  end
+
+  // Only a packet that reaches the lookup rules looks up: a bypassed or early-dropped packet
+  // leaves the table, its hit bits and the learn queue alone.
+  logic        em_req_valid_r;
+  ita_em_req_t em_req_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      em_req_valid_r <= 1'b0;
+    end else begin
+      em_req_valid_r <= accept && (ctx_a.pre == RES_PRE_LOOKUP);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (accept) begin
+      em_req_r.dst_key.vid <= vid;
+      em_req_r.dst_key.mac <= i_parse.dmac;
+      em_req_r.src_key.vid <= vid;
+      em_req_r.src_key.mac <= i_parse.smac;
+      em_req_r.src_port    <= i_parse.src_port;
+    end
+  end
+
+  assign o_em_req_valid = em_req_valid_r;
+  assign o_em_req = em_req_r;
+
+  // ------------------------------------------------------------------------------------------
+  // Context delay line (stage 0 is in step with the request, stage LAST with the response)
+  // ------------------------------------------------------------------------------------------
+
+  logic     [STAGES-1:0] ctx_valid_r;
+  res_ctx_t [STAGES-1:0] ctx_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ctx_valid_r <= '0;
+    end else begin
+      ctx_valid_r <= {ctx_valid_r[STAGES-2:0], accept};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (accept) begin
+      ctx_r[0] <= ctx_a;
+    end
+  end
+
+  for (genvar stage = 1; stage < STAGES; stage++) begin : g_delay
+    always_ff @(posedge i_clk) begin
+      if (ctx_valid_r[stage-1]) begin
+        ctx_r[stage] <= ctx_r[stage-1];
+      end
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Merge stage: lookup rules, queue, reasons, learning
+  // ------------------------------------------------------------------------------------------
+
+  res_ctx_t      ctx_m;
+  logic          ctx_m_valid;
+  logic          dst_is_cpu;
+  logic          dst_is_src;
+  logic          dst_enabled;
+  ita_decision_t dec_m;
+
+  assign ctx_m = ctx_r[LAST];
+  assign ctx_m_valid = ctx_valid_r[LAST];
+  assign dst_is_cpu = (32'(i_em_rsp.dst_port) == CPU_PORT);
+  assign dst_is_src = (i_em_rsp.dst_port == ctx_m.src_port);
+  // A port past the CPU port reads as disabled (its enable bit is zero in the context).
+  assign dst_enabled = ctx_m.egress_enable[i_em_rsp.dst_port];
+
+  // Forward to a port and queue, trap to the CPU port's queue 0, or drop (port and queue 0).
+  function automatic ita_decision_t set_forward(ita_decision_t dec, ita_port_t port,
+                                                ita_queue_t queue);
+    ita_decision_t result;
+    result = dec;
+    result.action = ACT_FORWARD;
+    result.dst_port = port;
+    result.queue_id = queue;
+    return result;
+  endfunction
+
+  function automatic ita_decision_t set_trap(ita_decision_t dec, ita_trap_reason_e reason);
+    ita_decision_t result;
+    result = dec;
+    result.action = ACT_TRAP;
+    result.dst_port = ita_port_t'(CPU_PORT);
+    result.queue_id = '0;
+    result.trap_reason = reason;
+    return result;
+  endfunction
+
+  function automatic ita_decision_t set_drop(ita_decision_t dec, ita_drop_reason_e reason);
+    ita_decision_t result;
+    result = dec;
+    result.action = ACT_DROP;
+    result.dst_port = '0;
+    result.queue_id = '0;
+    result.drop_reason = reason;
+    return result;
+  endfunction
+
+  // Rules in priority order after the pre-lookup ones: destination hit on the CPU port, on
+  // the ingress port, on a disabled port, plain hit; miss by policy (flooding not built yet:
+  // MISS_FLOOD and any unknown value drop like MISS_DROP).
+  always_comb begin
+    dec_m = '0;
+    dec_m.action = ACT_DROP;
+    dec_m.src_port = ctx_m.src_port;
+    dec_m.frame_len = ctx_m.frame_len;
+    dec_m.drop_reason = DROP_NONE;
+    dec_m.trap_reason = TRAP_NONE;
+    dec_m.trace = ctx_m.trace;
+    dec_m.edit.vlan_op = VLAN_OP_NONE;
+    dec_m.edit.mpls_op = MPLS_OP_NONE;
+    dec_m.edit.presence = ctx_m.presence;
+    dec_m.edit.off_l3 = ctx_m.off_l3;
+    dec_m.edit.off_after_l2 = ctx_m.off_after_l2;
+    if (ctx_m.pre == RES_PRE_BYPASS) begin
+      dec_m = set_forward(dec_m, ctx_m.bypass_port, ctx_m.bypass_queue);
+    end else if (ctx_m.pre != RES_PRE_LOOKUP) begin
+      dec_m = set_drop(dec_m, ctx_m.pre_drop);
+    end else if (i_em_rsp.dst_hit) begin
+      if (dst_is_cpu) begin
+        dec_m = set_trap(dec_m, TRAP_DMAC_CPU);
+      end else if (dst_is_src) begin
+        dec_m = set_drop(dec_m, DROP_SAME_PORT);
+      end else if (!dst_enabled) begin
+        dec_m = set_drop(dec_m, DROP_EGRESS_DISABLED);
+      end else begin
+        dec_m = set_forward(dec_m, i_em_rsp.dst_port, ctx_m.vlan_queue);
+      end
+    end else if (ctx_m.miss_trap) begin
+      dec_m = set_trap(dec_m, TRAP_DMAC_MISS);
+    end else begin
+      dec_m = set_drop(dec_m, DROP_DMAC_MISS);
+    end
+  end
+
+  // Learning: a source miss, or a source hit on a non-static entry of another port.
+  logic           learn_nxt;
+  logic           learn_valid_r;
+  ita_learn_req_t learn_r;
+
+  assign learn_nxt = ctx_m_valid && ctx_m.learn_enable
+                  && (!i_em_rsp.src_hit
+                      || (!i_em_rsp.src_static && (i_em_rsp.src_port != ctx_m.src_port)));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      learn_valid_r <= 1'b0;
+    end else begin
+      learn_valid_r <= learn_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (learn_nxt) begin
+      learn_r.key  <= ctx_m.learn_key;
+      learn_r.port <= ctx_m.src_port;
+    end
+  end
+
+  // The learn queue's ready is registered: a learn offered while it is low is skipped, and
+  // the station's next frame asks again.
+  assign o_learn_valid = learn_valid_r && i_learn_ready;
+  assign o_learn = learn_r;
+
+  // The source index and the ingress port echo are for later users (aging, tracing).
+  logic unused_rsp;
+  assign unused_rsp = ^i_em_rsp.src_index;
+
+  // ------------------------------------------------------------------------------------------
+  // Decision FIFO
+  // ------------------------------------------------------------------------------------------
+
+  localparam int unsigned DEC_W = $bits(ita_decision_t);
+
+  logic                dec_full;
+  logic                dec_almost_full;
+  logic                dec_empty;
+  logic [CREDIT_W-1:0] dec_count;
+  logic [   DEC_W-1:0] dec_head;
+
+  ita_fifo_sync #(
+      .WIDTH(DEC_W),
+      .DEPTH(DEC_FIFO_DEPTH)
+  ) u_dec_fifo (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_push       (ctx_m_valid),
+      .i_data       (dec_m),
+      .o_full       (dec_full),
+      .o_almost_full(dec_almost_full),
+      .o_valid      (o_dec_valid),
+      .o_data       (dec_head),
+      .i_pop        (dec_pop),
+      .o_empty      (dec_empty),
+      .o_count      (dec_count)
+  );
+
+  assign dec_pop = o_dec_valid && i_dec_ready;
+  assign o_dec   = ita_decision_t'(dec_head);
+
+  // The credits make these flags redundant for the data path; the assertions use the count.
+  logic unused_fifo_flags;
+  assign unused_fifo_flags = dec_full ^ dec_almost_full ^ dec_empty;
+
+  // ------------------------------------------------------------------------------------------
+  // Assertions
+  // ------------------------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  // Every response meets the context of the packet that issued its request.
+  property p_response_aligned;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    i_em_rsp_valid == (ctx_m_valid && (ctx_m.pre == RES_PRE_LOOKUP));
+  endproperty
+  a_response_aligned :
+  assert property (p_response_aligned)
+  else $error("%m: lookup response out of step with the context delay line");
+
+  // One decision per parse result: packets taken and not yet popped are exactly those in the
+  // delay line and in the FIFO, and each holds one credit.
+  logic [CREDIT_W:0] in_line;
+
+  always_comb begin
+    in_line = '0;
+    for (int unsigned stage = 0; stage < STAGES; stage++) begin
+      in_line = in_line + (CREDIT_W + 1)'(ctx_valid_r[stage]);
+    end
+  end
+
+  property p_one_decision_per_packet;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    (CREDIT_W + 1)'(DEC_FIFO_DEPTH) - (CREDIT_W + 1)'(credits)
+        == in_line + (CREDIT_W + 1)'(dec_count);
+  endproperty
+  a_one_decision_per_packet :
+  assert property (p_one_decision_per_packet)
+  else $error("%m: packets in flight do not match the credits used");
+
+  property p_credit_never_negative;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    (!accept || (credits != '0)) && (32'(credits) <= DEC_FIFO_DEPTH);
+  endproperty
+  a_credit_never_negative :
+  assert property (p_credit_never_negative)
+  else $error("%m: packet accepted without a credit");
+
+  // Exactly one reason for a dropped or trapped decision, none otherwise.
+  property p_one_reason;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    ctx_m_valid |-> ((dec_m.action == ACT_DROP) == (dec_m.drop_reason != DROP_NONE))
+                 && ((dec_m.action == ACT_TRAP) == (dec_m.trap_reason != TRAP_NONE))
+                 && (dec_m.action != 2'd3);
+  endproperty
+  a_one_reason :
+  assert property (p_one_reason)
+  else $error("%m: decision with a missing or extra drop or trap reason");
+
+  property p_parse_stable;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    i_parse_valid && !o_parse_ready |=> i_parse_valid && $stable(
+        i_parse
+    );
+  endproperty
+  a_parse_stable :
+  assert property (p_parse_stable)
+  else $error("%m: parse result withdrawn or changed while stalled");
+
+  property p_dec_stable;
+    @(posedge i_clk) disable iff (!i_rst_n) o_dec_valid && !i_dec_ready |=> o_dec_valid && $stable(
+        o_dec
+    );
+  endproperty
+  a_dec_stable :
+  assert property (p_dec_stable)
+  else $error("%m: decision withdrawn or changed while stalled");
+
+  property p_src_port_range;
+    @(posedge i_clk) disable iff (!i_rst_n) accept |-> (32'(i_parse.src_port) < NA);
+  endproperty
+  a_src_port_range :
+  assert property (p_src_port_range)
+  else $error("%m: parse result from port %0d beyond the CPU port", i_parse.src_port);
+`endif
+
+endmodule

@@ -1,0 +1,2 @@
+rtl/resolver/ita_res_pkg.sv
+rtl/resolver/ita_action_resolver.sv
