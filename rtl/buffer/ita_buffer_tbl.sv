@@ -1,0 +1,309 @@
+// ita_buffer_tbl: table access to the buffer manager's memories for the control unit.
+// TBL_BUFFER_CELL: READ/WRITE of 16 bytes, index = cell * 4 + chunk (chunk c holds cell bytes
+// 16c .. 16c+15, byte 0 in bits 7:0). TBL_CELL_LINK: READ, index = cell, rdata = next cell.
+// TBL_FREE_LIST: READ, index 0 / 1 = free cells of bank 0 / 1. Other ops answer TBL_ERR_OP,
+// indices beyond the table TBL_ERR_RANGE. Other tables are not answered.
+// Slots: a bank access takes a cycle in which the egress side does not read that bank (the
+// allocator is kept off the bank from the request to the end of the access, o_hold). A bank
+// row is a whole cell, so a chunk write is a read, a merge and a write (the one-port banks
+// have no write mask), with the bank held throughout so that no cell write slips in between.
+// A link read takes copy A in a cycle without an egress read, else copy B in a cycle without a
+// walker read.
+// Latency: the response pulse comes two cycles after the slot of the last access (one cycle
+// after the request for TBL_FREE_LIST and for errors). One access at a time.
+module ita_buffer_tbl
+  import ita_pkg::*;
+  import ita_buffer_pkg::*;
+#(
+    parameter  ita_pkg::ita_cfg_t CFG        = ita_pkg::ITA_CFG_EDGE_SWITCH,
+    localparam int unsigned       CELL_IDX_W = $clog2(ita_num_cells(CFG)),
+    localparam int unsigned       ROW_W      = CELL_IDX_W - 1,
+    localparam int unsigned       CELL_BITS  = CELL_BYTES * 8,
+    localparam int unsigned       FREE_CNT_W = $clog2(ita_num_cells(CFG) / 2 + 1)
+) (
+    input  logic                          i_clk,
+    input  logic                          i_rst_n,
+    // table access
+    input  ita_tbl_req_t                  i_tbl_req,
+    output ita_tbl_rsp_t                  o_tbl_rsp,
+    // bank access
+    output logic                          o_bank_req,
+    output logic                          o_bank_sel,
+    output logic                          o_bank_we,
+    output logic         [     ROW_W-1:0] o_bank_addr,
+    output logic         [ CELL_BITS-1:0] o_bank_wdata,
+    input  logic                          i_bank_grant,
+    input  logic         [ CELL_BITS-1:0] i_bank_rdata[2],
+    output logic         [           1:0] o_hold,
+    // link memory read (copy A or B)
+    output logic                          o_link_req,
+    output logic         [CELL_IDX_W-1:0] o_link_addr,
+    input  logic         [           1:0] i_link_grant,
+    input  logic         [CELL_IDX_W-1:0] i_link_rdata[2],
+    // free cells of each bank
+    input  logic         [FREE_CNT_W-1:0] i_free_cnt  [2]
+);
+
+  localparam int unsigned NUM_CELLS = ita_num_cells(CFG);
+  localparam int unsigned CHUNK_BITS = 128;
+  localparam int unsigned CHUNKS = CELL_BITS / CHUNK_BITS;  // chunks per cell (bank row)
+
+  if (!ita_cfg_legal(CFG)) begin : g_check_cfg
+    $error("%m: illegal configuration record");
+  end
+  if (CHUNKS != 4 || TBL_DATA_W != CHUNK_BITS) begin : g_check_chunks
+    $error("%m: a cell must be four 16-byte chunks of the table data width");
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Request decode
+  // ------------------------------------------------------------------------------------------
+
+  logic                                mine;
+  logic                                busy;
+  logic               [          31:0] req_index;
+  logic               [CELL_IDX_W-1:0] req_cell;
+  logic               [           1:0] req_chunk;
+  ita_tbl_status_e                     req_status;
+  ita_buf_tbl_state_e                  req_state;
+
+  assign mine      = i_tbl_req.valid
+                  && (i_tbl_req.table_id inside {TBL_BUFFER_CELL, TBL_CELL_LINK, TBL_FREE_LIST});
+  assign req_index = 32'(i_tbl_req.index);
+  assign req_cell = CELL_IDX_W'(req_index >> 2);
+  assign req_chunk = req_index[1:0];
+
+  // Status of a request answered at once, and the state of one that needs an access.
+  always_comb begin
+    req_status = TBL_OK;
+    req_state  = TBL_ST_IDLE;
+    unique case (i_tbl_req.table_id)
+      TBL_BUFFER_CELL: begin
+        if (!(i_tbl_req.op inside {TBL_OP_READ, TBL_OP_WRITE})) begin
+          req_status = TBL_ERR_OP;
+        end else if (req_index >= 4 * NUM_CELLS) begin
+          req_status = TBL_ERR_RANGE;
+        end else begin
+          req_state = TBL_ST_CELL_RD;
+        end
+      end
+      TBL_CELL_LINK: begin
+        if (i_tbl_req.op != TBL_OP_READ) begin
+          req_status = TBL_ERR_OP;
+        end else if (req_index >= NUM_CELLS) begin
+          req_status = TBL_ERR_RANGE;
+        end else begin
+          req_state = TBL_ST_LINK_RD;
+        end
+      end
+      default: begin
+        if (i_tbl_req.op != TBL_OP_READ) begin
+          req_status = TBL_ERR_OP;
+        end else if (req_index >= 2) begin
+          req_status = TBL_ERR_RANGE;
+        end
+      end
+    endcase
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Access state
+  // ------------------------------------------------------------------------------------------
+
+  ita_buf_tbl_state_e                   st_r;
+  ita_buf_tbl_state_e                   st_nxt;
+  logic                                 op_write_r;
+  logic               [TBL_INDEX_W-1:0] index_r;
+  logic               [ TBL_DATA_W-1:0] wdata_r;
+  logic                                 bank_r;
+  logic               [      ROW_W-1:0] addr_r;
+  logic               [            1:0] slice_r;
+  logic               [ CELL_IDX_W-1:0] link_addr_r;
+  logic                                 link_sel_r;  // 1: copy B answered
+  logic               [  CELL_BITS-1:0] word_r;
+  logic               [  CELL_BITS-1:0] bank_word;
+  logic               [  CELL_BITS-1:0] merged_word;
+  logic               [ TBL_DATA_W-1:0] chunk_rdata;
+  logic                                 done;
+  ita_tbl_status_e                      done_status;
+  logic               [ TBL_DATA_W-1:0] done_rdata;
+
+  assign busy      = (st_r != TBL_ST_IDLE);
+
+  // Cell word of the addressed bank, its addressed chunk, and the word with the chunk
+  // replaced by the write data.
+  assign bank_word = i_bank_rdata[bank_r];
+
+  always_comb begin
+    chunk_rdata = bank_word[0+:CHUNK_BITS];
+    merged_word = bank_word;
+    for (int unsigned c = 0; c < CHUNKS; c++) begin
+      if (32'(slice_r) == c) begin
+        chunk_rdata                           = bank_word[c*CHUNK_BITS+:CHUNK_BITS];
+        merged_word[c*CHUNK_BITS+:CHUNK_BITS] = wdata_r;
+      end
+    end
+  end
+
+  always_comb begin
+    st_nxt      = st_r;
+    done        = 1'b0;
+    done_status = TBL_OK;
+    done_rdata  = '0;
+    unique case (st_r)
+      TBL_ST_IDLE: begin
+        if (mine) begin
+          st_nxt = req_state;
+          if (req_state == TBL_ST_IDLE) begin
+            done        = 1'b1;
+            done_status = req_status;
+            if (req_status == TBL_OK) begin
+              done_rdata = TBL_DATA_W'(i_free_cnt[req_index[0]]);
+            end
+          end
+        end
+      end
+      TBL_ST_CELL_RD: begin
+        if (i_bank_grant) begin
+          st_nxt = TBL_ST_CELL_DATA;
+        end
+      end
+      TBL_ST_CELL_DATA: begin
+        if (op_write_r) begin
+          st_nxt = TBL_ST_CELL_WR;
+        end else begin
+          st_nxt     = TBL_ST_IDLE;
+          done       = 1'b1;
+          done_rdata = chunk_rdata;
+        end
+      end
+      TBL_ST_CELL_WR: begin
+        if (i_bank_grant) begin
+          st_nxt = TBL_ST_IDLE;
+          done   = 1'b1;
+        end
+      end
+      TBL_ST_LINK_RD: begin
+        if (|i_link_grant) begin
+          st_nxt = TBL_ST_LINK_DATA;
+        end
+      end
+      TBL_ST_LINK_DATA: begin
+        st_nxt     = TBL_ST_IDLE;
+        done       = 1'b1;
+        done_rdata = TBL_DATA_W'(i_link_rdata[link_sel_r]);
+      end
+      default: begin
+        st_nxt = TBL_ST_IDLE;
+      end
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      st_r <= TBL_ST_IDLE;
+    end else begin
+      st_r <= st_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!busy && mine) begin
+      op_write_r  <= (i_tbl_req.op == TBL_OP_WRITE);
+      index_r     <= i_tbl_req.index;
+      wdata_r     <= i_tbl_req.wdata;
+      bank_r      <= req_cell[0];
+      link_addr_r <= CELL_IDX_W'(req_index);
+      slice_r     <= req_chunk;
+      addr_r      <= req_cell[CELL_IDX_W-1:1];
+    end
+    if (st_r == TBL_ST_LINK_RD) begin
+      link_sel_r <= !i_link_grant[0];
+    end
+  end
+
+  // Row to write: the row read with the chunk merged in.
+  always_ff @(posedge i_clk) begin
+    if (st_r == TBL_ST_CELL_DATA) begin
+      word_r <= merged_word;
+    end
+  end
+
+  assign o_bank_req   = (st_r == TBL_ST_CELL_RD) || (st_r == TBL_ST_CELL_WR);
+  assign o_bank_sel   = bank_r;
+  assign o_bank_we    = (st_r == TBL_ST_CELL_WR);
+  assign o_bank_addr  = addr_r;
+  assign o_bank_wdata = word_r;
+  assign o_link_req   = (st_r == TBL_ST_LINK_RD);
+  assign o_link_addr  = link_addr_r;
+
+  always_comb begin
+    o_hold = '0;
+    if (st_r inside {TBL_ST_CELL_RD, TBL_ST_CELL_DATA, TBL_ST_CELL_WR}) begin
+      o_hold[bank_r] = 1'b1;
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Response
+  // ------------------------------------------------------------------------------------------
+
+  logic                              rsp_valid_r;
+  ita_tbl_status_e                   rsp_status_r;
+  logic            [TBL_INDEX_W-1:0] rsp_index_r;
+  logic            [ TBL_DATA_W-1:0] rsp_rdata_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rsp_valid_r <= 1'b0;
+    end else begin
+      rsp_valid_r <= done;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (done) begin
+      rsp_status_r <= done_status;
+      rsp_index_r  <= busy ? index_r : i_tbl_req.index;
+      rsp_rdata_r  <= done_rdata;
+    end
+  end
+
+  // All zero outside the response cycle: the top level ORs the responses of every unit.
+  always_comb begin
+    o_tbl_rsp = '0;
+    if (rsp_valid_r) begin
+      o_tbl_rsp = '{valid: 1'b1, status: rsp_status_r, index: rsp_index_r, rdata: rsp_rdata_r};
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Assertions
+  // ------------------------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  // One access at a time: a request for these tables never arrives while one is in progress.
+  property p_one_access;
+    @(posedge i_clk) disable iff (!i_rst_n) mine |-> !busy;
+  endproperty
+  a_one_access :
+  assert property (p_one_access)
+  else $error("%m: table request while an access is in progress");
+
+  property p_link_grant_one;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    (i_link_grant != 2'b11) && (i_link_grant == '0 || o_link_req);
+  endproperty
+  a_link_grant_one :
+  assert property (p_link_grant_one)
+  else $error("%m: link grant without a request or on both copies");
+
+  property p_bank_grant_req;
+    @(posedge i_clk) disable iff (!i_rst_n) i_bank_grant |-> o_bank_req;
+  endproperty
+  a_bank_grant_req :
+  assert property (p_bank_grant_req)
+  else $error("%m: bank grant without a request");
+`endif
+
+endmodule
