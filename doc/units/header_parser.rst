@@ -1,0 +1,628 @@
+Header parser
+=============
+
+The header parser (``ita_parser``, ``rtl/parser``) finds the headers of every packet on the
+core bus from L2 to L4, extracts their fields into one ``ita_parse_result_t`` per packet, and
+passes the bus words on, unchanged and in order, to the buffer manager. It is the chain of
+per-protocol stages of the reference parser design ("Design Methodology of Configurable High
+Performance Packet Parser for FPGA", section III.B, Parser Submodules, and section III.C,
+Parser Top Level), on the packet-convey bus of its section III.A (Input Packet Interface),
+with the reduced field multiplexers of its section IV. Its interfaces are in
+:doc:`../interfaces`, sections "Core packet bus" and "Parse results".
+
+Supported stack: Ethernet; up to two VLAN tags (TPID 0x8100 or 0x88A8, in any order); up to
+two MPLS labels (0x8847, 0x8848); IPv4 (with options) or IPv6; up to two IPv6 extension
+headers (hop-by-hop options, routing, fragment, destination options); TCP or UDP. One packet
+per core cycle; constant latency for a given stage-register mask.
+
+Files
+-----
+
+=================================  ===========================================================
+File                               Contents
+=================================  ===========================================================
+``ita_parse_pkg.sv``               stage interface (``ita_parse_link_t``), slot, header byte
+                                   sets, collision ranges, depths and latency, decode helpers
+``ita_parse_in_buf.sv``            input buffer: two entries, registered ready, fall-through
+``ita_parse_issue.sv``             packet tracking, slot forming, same-stage collision hold
+``ita_parse_getbyte.sv``           field extractor of one stage (reduced multiplexers)
+``ita_parse_stage.sv``             one stage: extractor, capture register, decoders, register
+``ita_parse_eth.sv``               Ethernet decoder
+``ita_parse_vlan.sv``              VLAN tag decoder (stages VLAN0, VLAN1)
+``ita_parse_mpls.sv``              MPLS label decoder (stages MPLS0, MPLS1)
+``ita_parse_l3.sv``                IPv4 and IPv6 decoder
+``ita_parse_ext.sv``               IPv6 extension header decoder (stages EXT0, EXT1)
+``ita_parse_l4.sv``                TCP and UDP decoder
+``ita_parse_result_queue.sv``      result queue, due tokens, chain hold
+``ita_parser.sv``                  top: buffers, issue, nine stages, queue, port checks
+``parser.f``                       file list (needs ``rtl/pkg/ita_pkg.sv`` and
+                                   ``rtl/common/ita_skid_buffer.sv`` before it)
+=================================  ===========================================================
+
+Block diagram
+-------------
+
+::
+
+   i_bus  +-----------+   +-------+  slot  +-----+   +-------+       +----+   +--------+
+  ------->| input buf |-->| issue |------->| ETH |-R?| VLAN0 |-R? .. | L4 |-R?| result |--> o_result
+   ready  | (2, fall- |   |       |        +-----+   +-------+       +----+   | queue  |
+  <-------|  through) |   +---+---+   each stage: getbyte, capture register, |(tokens)|
+          +-----------+       | take      decoder a, decoder b, register R   +---+----+
+                              v           if its REG_MASK bit is set             | advance
+                         +-----------+                                           v
+                         | skid buf  |--> o_bus (pass-through)        issue and every stage
+
+Ports
+-----
+
+``module ita_parser #(parameter ita_pkg::ita_cfg_t CFG = ita_pkg::ITA_CFG_EDGE_SWITCH,
+parameter int unsigned REG_MASK = CFG.parser_reg_mask)``; ``CW = ita_core_bits(CFG)``.
+
+===================  =====  ==========================  =======================================
+Port                 Dir    Type                        Meaning
+===================  =====  ==========================  =======================================
+``i_clk``            in     logic                       core clock
+``i_rst_n``          in     logic                       synchronous active-low reset
+``i_bus_valid``      in     logic                       core bus in (from the aggregator)
+``o_bus_ready``      out    logic                       registered
+``i_bus_data``       in     ``[CW-1:0]``
+``i_bus_side``       in     ``ita_bus_side_t``
+``o_bus_valid``      out    logic                       pass-through to the buffer manager,
+                                                        registered
+``i_bus_ready``      in     logic
+``o_bus_data``       out    ``[CW-1:0]``                registered
+``o_bus_side``       out    ``ita_bus_side_t``          registered
+``o_result_valid``   out    logic                       one result per packet, bus order
+``i_result_ready``   in     logic                       registered in the resolver (credits)
+``o_result``         out    ``ita_parse_result_t``      from the queue's entry registers
+===================  =====  ==========================  =======================================
+
+``REG_MASK`` bits above bit 8 stop elaboration, as does an illegal ``CFG``.
+
+Terms
+-----
+
+Packet offset
+  Byte index within the frame; byte 0 is the first byte of the destination MAC.
+
+Lane, sop word
+  A packet starts at byte ``8 * sop_lane`` of its sop word (``ita_bus_side_t``).
+
+Word index, word's packet offset
+  The sop word has index 0, the next word of the packet index 1, and so on. The packet
+  offset of byte 0 of word ``w`` is ``w * core_bytes - 8 * lane`` (negative for the sop word
+  when ``lane > 0``).
+
+Byte position
+  ``bpos = 8 * lane + packet offset``: the byte's distance from byte 0 of the sop word. A
+  packet byte at ``bpos`` lies in word ``bpos / core_bytes`` at byte ``bpos % core_bytes``.
+
+Parse depth
+  The first ``PARSE_DEPTH_BYTES`` = 128 bytes of the frame. No header byte beyond it is read.
+  They span up to ``ita_parse_words(CFG)`` words: 3 at 64 bytes (Edge-switch, a packet
+  starting in lane 7), 9 at 16 bytes (Lab-min, lane 1).
+
+Last word of a packet
+  The word that holds packet offset ``min(frame_len, 128) - 1``. The packet's result is
+  complete when that word has passed the last stage.
+
+Fixed part of a header
+  The bytes a stage needs whatever the header's length fields say: Ethernet 14, VLAN tag 4,
+  MPLS label 4, IPv4 20, IPv6 40, IPv6 extension header 8, TCP 20, UDP 8.
+
+Stage chain and stage interface
+-------------------------------
+
+Nine stages in ``ita_parse_stage_e`` order: ``STAGE_ETH``, ``STAGE_VLAN0``, ``STAGE_VLAN1``,
+``STAGE_MPLS0``, ``STAGE_MPLS1``, ``STAGE_L3`` (IPv4 or IPv6), ``STAGE_EXT0``,
+``STAGE_EXT1``, ``STAGE_L4`` (TCP or UDP). The chain order is the order in which these
+headers follow each other in a frame, so every header is met by its stage after the stages
+of all headers before it.
+
+Every stage is an instance of ``ita_parse_stage`` with the same ports:
+
+* in: the data word (``CW`` bits) and a slot ``ita_parse_slot_t``;
+* out: the same word and the slot as updated by the stage;
+* clock, reset and ``i_advance`` (the chain moves one slot).
+
+Per packet the slot carries an ``ita_parse_link_t``, the stage interface proper:
+
+==================  ========================================================================
+Field               Meaning
+==================  ========================================================================
+``valid``           the link describes a packet in this slot
+``sop``             the packet starts in this word
+``last``            this is the packet's last word (its result is complete after this slot)
+``lane``            the packet's start lane
+``word_idx``        this word's index within the packet (saturates at 15); with ``lane`` it
+                    gives the word's packet offset
+``frame_len``       the packet length in bytes
+``hdr_type``        input: the header this stage may parse (``ita_hdr_e``); output: the next
+                    header's type. ``HDR_NONE`` ends the chain.
+``hdr_offset``      input: that header's packet offset; output: the next header's offset
+``hdr_bpos``        ``8 * lane + hdr_offset``, carried so that no stage adds the lane again
+``hdr_code``        the ethertype, MPLS version nibble or IP next-header value that announced
+                    the header (the TPID of a VLAN tag; the kind of an extension header)
+==================  ========================================================================
+
+and the slot carries the result fields built so far (``fields_a``, an ``ita_parse_result_t``):
+every stage adds its header's fields and passes all other fields unchanged.
+
+Internal bypass: a stage whose input ``hdr_type`` is not one of its types passes the link
+and the fields unchanged. Every slot crosses every stage and every enabled stage register, so
+the chain latency is the same for every packet whatever its headers.
+
+Inside a stage the protocol work is done by a decoder module (``ita_parse_eth``,
+``ita_parse_vlan``, ``ita_parse_mpls``, ``ita_parse_l3``, ``ita_parse_ext``,
+``ita_parse_l4``). All decoders have the same ports: ``i_link`` (header type, offset and the
+packet's position), ``i_hdr`` (the header's bytes as extracted, ``ita_parse_hdr_t``, 40
+bytes), ``i_fields`` (fields so far), ``o_link`` (next header type and offset), ``o_fields``.
+Adding a protocol means writing a decoder with these ports and a stage in the chain.
+
+Result rules
+------------
+
+These rules define ``ita_parse_result_t`` exactly; the reference model follows them.
+
+General
+~~~~~~~
+
+#. ``src_port``, ``frame_len`` and ``inject`` are the packet's ``sop_port``, ``sop_len`` and
+   ``sop_inject``.
+#. The chain is a sequence of headers, each announced by the one before (Ethernet is
+   always first at offset 0). Parsing stops at the first header that is not supported
+   (``HDR_NONE``), at the first header that fails a check, or after L4.
+#. A header is *parsed* when it passes all its checks. Only a parsed header sets its
+   ``presence`` bit (index ``ita_pres_e``), its ``hdr_offset`` entry (its packet offset) and
+   its fields. A header that fails a check is not parsed: its presence bit, offset and
+   fields stay zero, and ``malformed`` is set with that check's cause.
+#. Every field of a header that is not parsed is zero; so is every ``hdr_offset`` entry of
+   an absent header.
+#. ``payload_offset`` is the packet offset of the first byte after the last parsed header,
+   using that header's full length (Ethernet 14, VLAN 4, MPLS 4, IPv4 ``IHL * 4``, IPv6 40,
+   extension header its length below, TCP ``data offset * 4``, UDP 8). It may exceed
+   ``frame_len`` (for example TCP options cut by the frame end).
+#. ``malformed_cause`` is the cause of the first failing check; since parsing stops there,
+   there is exactly one. ``MAL_NONE`` and ``malformed = 0`` when no check fails. A header
+   whose parsing ends the chain without a check failing (an unsupported next header, an IPv4
+   or IPv6 non-first fragment) is not malformed.
+#. The checks of one header are made in the order listed for it; the first that fails
+   wins. Two checks come first for every header, on its fixed part of ``F`` bytes at packet
+   offset ``off``: ``off + F > frame_len`` is ``MAL_TRUNCATED``; otherwise ``off + F > 128``
+   is ``MAL_PARSE_DEPTH``.
+
+Ethernet (``STAGE_ETH``, offset 0)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Fields: ``dmac`` = bytes 0..5, ``smac`` = bytes 6..11 (byte 0 most significant),
+``ethertype`` = bytes 12..13. Next header at offset 14, by the ethertype ``T``:
+0x8100 or 0x88A8 a VLAN tag; 0x8847 or 0x8848 an MPLS label; 0x0800 IPv4; 0x86DD IPv6; any
+other ends the chain.
+
+VLAN tags (``STAGE_VLAN0`` outer, ``STAGE_VLAN1`` inner)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Fields of tag ``i`` (``vlan[i]``): ``pcp`` = byte 0 bits 7..5, ``dei`` = byte 0 bit 4, ``vid``
+= byte 0 bits 3..0 and byte 1, ``qinq`` = 1 when the TPID that announced the tag (the
+ethertype of the header before) was 0x88A8. ``ethertype`` is overwritten with the tag's
+inner type (bytes 2..3): the result's ``ethertype`` is the type after the last parsed tag.
+Next header at ``off + 4`` by the inner type, as for Ethernet. An inner type of 0x8100 or
+0x88A8 in the second tag: the second tag is parsed, then ``MAL_TOO_MANY_HDR`` and the chain
+ends (a third tag is not parsed).
+
+MPLS labels (``STAGE_MPLS0`` top, ``STAGE_MPLS1``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Fields of label ``i`` (``mpls[i]``): ``label`` = the 20 bits from byte 0, ``tc`` = byte 2
+bits 3..1, ``bos`` = byte 2 bit 0, ``ttl`` = byte 3. Next header at ``off + 4``:
+
+* ``bos = 0``: another label; after the second label: the second label is parsed, then
+  ``MAL_TOO_MANY_HDR`` and the chain ends;
+* ``bos = 1``: by the high nibble of the byte at ``off + 4``: 4 IPv4, 6 IPv6, any other
+  value ends the chain; when ``off + 5 > frame_len`` (no byte after the label) the chain
+  ends.
+
+IPv4 (``STAGE_L3``)
+~~~~~~~~~~~~~~~~~~~
+
+Checks after the fixed-part checks (``F = 20``): version (byte 0 bits 7..4) not 4:
+``MAL_IP_VERSION``; IHL (byte 0 bits 3..0) below 5: ``MAL_IPV4_IHL``; total length ``TL``
+(bytes 2..3) ``> frame_len - off`` or ``< IHL * 4``: ``MAL_IP_LENGTH``.
+
+Fields: ``ip_tos`` = byte 1, ``ip_length`` = ``TL``, ``ip_ttl`` = byte 8, ``ip_proto`` = byte
+9, ``ipv4_checksum`` = bytes 10..11, ``src_ip`` = bytes 12..15 and ``dst_ip`` = bytes 16..19
+in bits 31:0 (bits 127:32 zero), ``fragmented`` = MF (byte 6 bit 5) or fragment offset (byte 6
+bits 4..0, byte 7) not zero. Header length ``IHL * 4``. Next header at ``off + IHL * 4``: when
+the fragment offset is not zero, none (a non-first fragment carries no L4 header); else
+protocol 6 TCP, 17 UDP, any other ends the chain (also 0, 43, 44 and 60: IPv4 announces no
+IPv6 extension header).
+
+IPv6 (``STAGE_L3``)
+~~~~~~~~~~~~~~~~~~~
+
+Checks after the fixed-part checks (``F = 40``): version not 6: ``MAL_IP_VERSION``; payload
+length ``PL`` (bytes 4..5) with ``PL + 40 > frame_len - off``: ``MAL_IP_LENGTH``.
+
+Fields: ``ip_tos`` = traffic class (byte 0 bits 3..0, byte 1 bits 7..4), ``ip_length`` =
+``PL``, ``ip_proto`` = next header (byte 6), ``ip_ttl`` = hop limit (byte 7), ``src_ip`` =
+bytes 8..23, ``dst_ip`` = bytes 24..39. Next header at ``off + 40``, by the next header
+``NH``: 0, 43, 44, 60 an extension header; 6 TCP; 17 UDP; any other ends the chain.
+
+IPv6 extension headers (``STAGE_EXT0``, ``STAGE_EXT1``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The kind ``K`` is the next-header value that announced the header. Checks after the
+fixed-part checks (``F = 8``): for ``K`` other than 44, ``(HdrExtLen + 1) * 8 >
+IPV6_EXT_MAX_BYTES`` (32), that is Hdr Ext Len (byte 1) above 3: ``MAL_PARSE_DEPTH``.
+
+Length: 8 for a fragment header (``K = 44``), else ``(HdrExtLen + 1) * 8``. Fields:
+``ip_proto`` is overwritten with the header's next header (byte 0), so the result's
+``ip_proto`` is the next-header value of the last parsed IP or extension header. A fragment
+header sets ``fragmented`` (whatever its offset and M flag). Next header at ``off +
+length``: a fragment header with fragment offset (byte 2 and byte 3 bits 7..3) not zero:
+none, and no further check; else by byte 0 as for IPv6. An extension header announced by the
+second one: the second is parsed, then ``MAL_TOO_MANY_HDR`` and the chain ends.
+
+TCP and UDP (``STAGE_L4``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+TCP, checks after the fixed-part checks (``F = 20``): data offset (byte 12 bits 7..4) below
+5: ``MAL_L4_HEADER``. Fields: ``l4_src_port`` = bytes 0..1, ``l4_dst_port`` = bytes 2..3,
+``tcp_flags`` = byte 13. Length ``data offset * 4``.
+
+UDP, checks after the fixed-part checks (``F = 8``): length (bytes 4..5) below 8:
+``MAL_L4_HEADER``. Fields: the ports as for TCP (``tcp_flags`` zero). Length 8.
+
+The chain ends after L4.
+
+Fragments
+~~~~~~~~~
+
+``fragmented`` is set by a parsed IPv4 header with MF set or a non-zero fragment offset, and
+by any parsed IPv6 fragment header. A non-first fragment (fragment offset not zero) ends the
+chain after its IPv4 header or fragment header: no L4 header is parsed, ``ip_proto`` keeps
+the protocol or next-header value of that header, ``payload_offset`` is the end of that
+header.
+
+Examples
+~~~~~~~~
+
+==========================================================  ==============  ===========  =====
+Frame                                                       presence        payload off  cause
+==========================================================  ==============  ===========  =====
+Eth / IPv4 (IHL 5) / TCP (data offset 5)                    ETH IPV4 TCP    54           NONE
+Eth / VLAN / VLAN / MPLS / MPLS(BoS) / IPv6 / TCP           all but IPV4,   90           NONE
+                                                            EXT0, EXT1, UDP
+Eth / VLAN / VLAN / VLAN / IPv4                             ETH VLAN0 VLAN1 22           TOO_MANY
+Eth / IPv6 / Hop-by-hop (len 0) / Fragment (offset 1) / UDP ETH IPV6 EXT0   70           NONE
+                                                            EXT1            (frag. 1)
+Eth / IPv4 with version 5                                   ETH             14           IP_VERSION
+Eth / IPv6 / TCP in a 60-byte frame                         ETH IPV6        54           TRUNCATED
+==========================================================  ==============  ===========  =====
+
+Field extractors
+----------------
+
+Each stage extracts the header bytes it decodes (``ita_parse_byte_mask``): Ethernet 0..13,
+VLAN 0..3, MPLS 0..4 (byte 4 is the version nibble after the label), L3 0..39 (the union of
+the IPv4 and IPv6 fixed parts), extension headers 0..3, L4 0, 1, 2, 3, 4, 5, 12, 13. Header
+byte ``i`` of stage ``s`` can only occupy the word positions
+``ita_field_positions(core_bytes, ita_stage_offsets(s), i)``: the packet offsets the header
+can start at (from the header sizes that can precede it) plus ``i`` plus any start lane,
+modulo the word size. The extractor (``ita_parse_getbyte``) is an AND-OR multiplexer over
+exactly these positions, selected by ``(hdr_bpos + i) % core_bytes``; the byte belongs to the
+current word when ``(hdr_bpos + i) / core_bytes`` equals the word index. A stage with a single
+possible header offset (Ethernet 0, VLAN0 14, VLAN1 18) derives ``hdr_bpos`` from the lane
+alone.
+
+Header offsets (``ita_stage_offsets``):
+
+=========  ============================================  ======================
+Stage      Possible header offsets                       Byte range (collision)
+=========  ============================================  ======================
+ETH        0                                             0 .. 13
+VLAN0      14                                            14 .. 17
+VLAN1      18                                            18 .. 21
+MPLS0      14, 18, 22                                    14 .. 26
+MPLS1      18, 22, 26                                    18 .. 30
+L3         14, 18, 22, 26, 30                            14 .. 69
+EXT0       54, 58, 62, 66, 70                            54 .. 73
+EXT1       62 to 102 in steps of 4                       62 .. 105
+L4         34 to 126 in steps of 4                       34 .. 127
+=========  ============================================  ======================
+
+Multiplexer widths (``ita_pos_count``), the same for every byte of a stage:
+
+=========  ===========  ============================  ============================
+Stage      Bytes        Edge-switch (64-byte word)    Lab-min (16-byte word)
+=========  ===========  ============================  ============================
+ETH        14           8:1 (positions ``i + 8k``)    2:1
+VLAN0      4            8:1                           2:1
+VLAN1      4            8:1                           2:1
+MPLS0      5            16:1 (positions ``≡ i + 2``   4:1
+                        mod 4)
+MPLS1      5            16:1                          4:1
+L3         40           16:1                          4:1
+EXT0       4            16:1                          4:1
+EXT1       4            16:1                          4:1
+L4         8            16:1                          4:1
+=========  ===========  ============================  ============================
+
+A full multiplexer would be 64:1 (Edge-switch) and 16:1 (Lab-min) for every byte: the
+position sets make every extractor 4 or 8 times smaller, as the reference design's
+section IV describes for header lengths that are multiples of 4.
+
+Headers that span words
+-----------------------
+
+A header may start in one word and end in a later one (a packet's parse depth spans up to 3
+words at 64 bytes and up to 9 at 16 bytes). Every stage keeps a capture register of its
+header bytes for the last packet that passed it. In a slot, the packet's byte ``i`` is taken
+from the word when it is in the word, otherwise from the capture register, which holds it if
+an earlier word of the packet carried it. The decoders run on every slot of the packet; the
+result fields are taken from the packet's last slot, when every header byte inside the frame
+and the parse depth has passed its stage. Two facts make this exact:
+
+* the bytes that decide a header's offset and type (length and type fields of the headers
+  before it) lie at lower packet offsets, so in the same or an earlier word: when a header's
+  byte is in a word, its stage knows the header's true offset in that slot;
+* a byte captured while a header's offset was not yet known (an earlier word, decoded from
+  bytes not yet seen) is overwritten when the word that really holds it passes.
+
+Shared words and the collision hold
+-----------------------------------
+
+A word may carry the tail of packet A and the head of packet B (A ends before B's lane).
+Each stage whose header can start at several offsets has one extractor, so in one slot it
+serves one packet. (The three stages with a single header offset, ETH, VLAN0 and VLAN1,
+select by the start lane alone and have one such 8:1 extractor per packet of the slot, for
+timing; the collision rule is the same for all stages.) The issue logic compares
+A's tail (packet offsets ``[t0, frame_len_A)`` with ``t0 = word_idx_A * core_bytes - 8 *
+lane_A``) and B's head (``[0, core_bytes - 8 * lane_B)``) with each stage's byte range
+``[lo_s, hi_s)`` (table above; ``ita_parse_range_lo``/``ita_parse_range_hi``: from the lowest
+header offset to the highest header offset plus the highest extracted byte, at most 128):
+
+* A *may use* stage ``s`` in the word when its tail meets ``[lo_s, hi_s)``; B likewise with
+  its head.
+* **Collision**: some stage may be used by both. Then the word is issued twice: first with A
+  alone (the input word is not taken), in the next cycle with B alone (the word is taken and
+  forwarded). B is held one cycle, as in the reference design's section III.C; one bus
+  cycle is lost.
+* Otherwise the word is issued once with both packets (``link_a`` = A, ``link_b`` = B), and
+  ``owner_b[s]`` gives each stage's extractor to B when A may not use it.
+
+The rule depends only on the bus sideband and the open packet's start lane, length and word
+index, so the input need not wait for the chain. A stage serving A in a shared slot decodes
+B from its link alone (bypass), and the other way round; since B always continues into the
+next word (fewer than ``FRAME_MIN_BYTES`` of it fit after another packet), B's fields are
+rebuilt from the capture registers in its later slots and only its link is needed in the
+shared slot.
+
+When it holds:
+
+* Edge-switch: A's tail inside A's first 128 bytes (A shorter than about 184 bytes) while B
+  starts at lane 6 or below; for back-to-back 60-byte frames not starting at lane 0, every
+  shared word. The core bus then needs two cycles per word, 0.952 cycles per cycle at the
+  worst packet rate of 0.476 words per cycle; the ingress FIFOs absorb the variation.
+* Lab-min: never. B's head is at most 8 bytes (Ethernet only) and A's tail starts at offset
+  52 or later, beyond the Ethernet range: Lab-min's line-rate limits are those of its bus.
+
+Register mask and latency
+-------------------------
+
+Bit ``s`` of ``REG_MASK`` places a register after stage ``s`` (``CFG.parser_reg_mask`` by
+default). The register holds the data word, both links, the owners and the fields; its valid
+flags are reset, the rest has an enable and no reset.
+
+Latency from the input handshake of a packet's sop word to its ``o_result_valid``, with the
+input buffer empty, no collision hold, no stall of the packet's words and no result
+back-pressure (``ita_parse_latency``)::
+
+  latency = (ita_parse_words(CFG) - 1) + popcount(REG_MASK[8:0]) + 1
+
+``ita_parse_words - 1`` is the wait for the last word of a packet starting in the last lane
+(2 at Edge-switch, 8 at Lab-min); the last term is the result queue register. Every packet
+has this latency whatever its headers, lane and length: the result queue offers a result
+only when a token issued with its sop slot has run through a delay line of
+``ita_parse_words - 1 + popcount`` moves, and a packet whose words came back to back is
+always complete by then.
+
+==============================  ===========  ====================  ==================
+Mask                            Registers    Edge-switch latency   Lab-min latency
+==============================  ===========  ====================  ==================
+``0x000``                       0            3                     9
+``0x0F5`` (shipped, both)       6            **9**                 15
+``0x0FC``                       6            9                     15
+``0x0FF``                       8            11                    17
+``0x1FF``                       9            12                    18
+==============================  ===========  ====================  ==================
+
+Both shipped configurations use ``CFG.parser_reg_mask = 0x0F5``: a register after
+``STAGE_ETH``, ``STAGE_VLAN1``, ``STAGE_MPLS1``, ``STAGE_L3``, ``STAGE_EXT0`` and
+``STAGE_EXT1``; none after ``STAGE_VLAN0`` and ``STAGE_MPLS0`` (each pair of tag or label
+stages shares one cycle) and none after ``STAGE_L4`` (its output goes straight into the result
+queue's entry registers). The full-stack parse latency is therefore **9 core cycles at
+Edge-switch** (the requirement's limit is 10) and 15 at Lab-min, which has no latency target.
+These are the design's counts (``ita_parse_latency(CFG, CFG.parser_reg_mask)``). They are
+measured in simulation by the checking model at the end of ``ita_parser``: for every packet
+whose words were not held apart and whose result was not back-pressured, it asserts that the
+result is offered exactly ``ita_parse_latency`` cycles after the packet's sop slot was issued,
+in every simulation that includes the parser with assertions on (the unit testbench, which
+also measures the latency on an idle parser, and ``make test``).
+
+Cycle by cycle, for a slot issued in cycle ``c`` (the cycle its word is taken from the input
+buffer, or its first issue for a held word). A packet's sop slot is issued in cycle 0 and its
+last parse word at most ``ita_parse_words - 1`` cycles later (cycle 2 at Edge-switch), so its
+result is offered in cycle ``2 + 7 = 9``:
+
+=======  ========================================  ==================================
+Cycle    Logic (register at the end)               Critical path (see "Timing")
+=======  ========================================  ==================================
+c        input buffer output, issue (collision     input-buffer select -> 8:1 lane
+         rule, links), ``STAGE_ETH`` (register,    byte select -> ethertype compare
+         mask bit 0)                               -> field selects; in parallel the
+                                                   hold and valid selects
+c + 1    ``STAGE_VLAN0``, ``STAGE_VLAN1`` (bit 2)  8:1 lane byte selects -> two TPID
+                                                   and inner-type decodes in series
+c + 2    ``STAGE_MPLS0``, ``STAGE_MPLS1`` (bit 4)  header position add (9 bits) ->
+                                                   16:1 byte select -> BoS decode ->
+                                                   MPLS1 position add -> 16:1 select
+                                                   -> BoS and nibble decode
+c + 3    ``STAGE_L3`` (bit 5)                      position add -> 16:1 select ->
+                                                   IPv4 total-length check (12-bit
+                                                   subtract and compare) -> cause and
+                                                   next-type select
+c + 4    ``STAGE_EXT0`` (bit 6)                    position add -> 16:1 select ->
+                                                   header length -> next offset add
+                                                   and depth compare
+c + 5    ``STAGE_EXT1`` (bit 7)                    as EXT0
+c + 6    ``STAGE_L4``, result queue entry write    position add -> 16:1 select ->
+                                                   data offset and truncation checks
+                                                   -> entry write
+c + 7    ``o_result_valid`` (due count and entry   due compare
+         registers) for the packet's last slot
+=======  ========================================  ==================================
+
+The VLAN pair fits one cycle because both tags have a single possible offset (14, 18): their
+extractors select by the start lane alone (8:1 at Edge-switch). The MPLS pair fits because a
+label stage's logic is short (one 4-byte header, a BoS bit and a nibble): two of them in
+series stay below the L3 stage.
+
+Timing
+------
+
+The target is 625 MHz in ASAP7, where a stage holds about one 32-bit add and a few multiplexer
+levels. The parser's arithmetic is narrow: header offsets are 8 bits, byte positions 9 bits,
+length checks 12 bits (``CALC_W``); no stage has an adder wider than 12 bits. Per registered
+cycle (table above):
+
+* cycle ``c`` (issue, ETH): the open packet's collision flags are registers (computed when its
+  previous word was taken, for both ways the packet can go on), so the collision decision is
+  the incoming word's start-lane compares (3 bits against constants) and a nine-bit AND-OR,
+  which sets only the slot's valid flags and owners (the links and fields are selected by
+  registers). The data path starts at the input buffer's fall-through select (``count_r``
+  drives the select of every data and sideband bit), then the 8:1 byte selects by the start
+  lane (three levels) and the ethertype decode. The fixed-part check compares the frame
+  length with a constant.
+* VLAN0, VLAN1: lane byte selects from registers, then two 16-bit equalities and next-type
+  selects in series.
+* MPLS0, MPLS1: per label one 9-bit add (``hdr_bpos + i``; the low bits of ``i`` are
+  constants), 16:1 byte select (four levels), the capture select and the BoS decode; the
+  second label's position follows the first label's next-offset select.
+* L3: position add and 16:1 select as above, then the IPv4 total-length check
+  ``TL > frame_len - off`` (12-bit subtract and compare) and the next offset ``off + IHL * 4``
+  (8-bit add) in parallel, then the cause and next-type select. This is the longest stage.
+* EXT0, EXT1: position add, 16:1 select, ``(HdrExtLen + 1) * 8`` (a shift), next offset add
+  (8 bits) and the depth compare.
+* L4 and the result queue: position add, 16:1 select, data-offset and truncation compares,
+  ``payload_offset`` add (8 bits), then the queue entry write select (four entries).
+* Common to every stage: ``i_advance`` and the register enables fan out to every slot
+  register (``CW`` data bits, the slot record and the capture register, about 1,600 flops
+  per stage at Edge-switch) and need a buffer tree; ``advance`` is a register, so the tree
+  starts at a flop.
+
+Estimate. The parser has not been through ``make synth`` (not yet implemented). A one-off
+mapping of the Edge-switch RTL with Yosys and ABC onto the ASAP7 RVT slow-corner cells (delay
+target 1.6 ns, no wire load, ideal input drive, clock-to-out and setup not included; not a make
+target, not a sign-off figure) gives these longest combinational paths:
+
+=========================================  ===========  ====================================
+Design                                     Logic delay  Where
+=========================================  ===========  ====================================
+whole parser, mask ``0x0F5``               1.27 ns      ``STAGE_L3`` (from the MPLS1
+                                                        register)
+whole parser, mask ``0x0FC``               1.41 ns      cycle ``c`` (input buffer, issue,
+                                                        ETH, VLAN0, VLAN1)
+``STAGE_L3`` alone                         1.22 ns
+``STAGE_L4`` alone (without the queue)     1.17 ns
+``STAGE_EXT0`` alone                       0.87 ns
+``STAGE_MPLS0`` alone                      0.63 ns
+=========================================  ===========  ====================================
+
+With about 0.1 ns of clock-to-out and setup the worst cycle is at about 1.4 ns before wires,
+against 1.6 ns. A synthesis and timing run with the flow's wire models on mask ``0x0FC`` and
+the RTL before the issue-path changes below failed by 0.7 ns in cycle ``c``; the changes
+(the open packet's collision flags in registers; the slot's links and fields selected by
+registers, only its valid flags and owners waiting for the issue decision; one lane-selected
+extractor per packet in the ETH and VLAN stages) and the mask ``0x0F5`` address that path; the
+result has not been re-timed. It is listed as a known issue.
+
+Pass-through
+------------
+
+A word is pushed into the pass-through buffer (``ita_skid_buffer``: registered valid, data
+and ready) in the cycle it is taken from the input buffer, that is after its last issue; the
+buffer manager sees every bus word unchanged, in order, one cycle later. The pass-through is
+not held by the chain: ``i_bus_ready`` low stops taking input words, which the chain sees as
+a gap between a packet's words; the packets already in the chain complete and their results
+leave, so the buffer manager never waits for a result the parser holds back.
+
+Back-pressure and the result queue
+----------------------------------
+
+The chain never stalls inside: in every cycle with ``advance`` high it moves one slot, with or
+without a packet. Finished results (the packet's last slot leaving the last stage) enter a
+queue of ``ita_parse_queue_depth`` = 4 entries. A result is offered when it is finished and
+its token is due. Results finished but not yet due are at most 2 (the tokens of packets whose
+sop slots lie within ``words - 1`` slots of each other, at least ``8 / lanes`` slots apart),
+so a full queue always holds a due result. When the queue is full the registered ``advance``
+goes low: the issue and every stage hold, and the input buffer fills and drops
+``o_bus_ready``. ``i_result_ready`` low therefore stalls the parser and then the bus; nothing
+is lost. A packet whose words were held apart by a gap is finished late and offered as soon
+as it is finished.
+
+Input buffer
+------------
+
+Two entries with a registered ``o_bus_ready`` (high while at most one entry is held) and
+fall-through: an arriving word goes straight to the issue logic when the buffer is empty, so
+the buffer costs no latency; a word not taken in its cycle (collision hold, pass-through or
+queue full) is stored. The aggregator sees no combinational path from the parser.
+
+Assertions
+----------
+
+Concurrent assertions at the end of each clocked module (``ifndef SYNTHESIS``):
+
+* ``ita_parser``: input word held stable until taken (checks the aggregator); pass-through
+  and result valid held with stable payload until taken; a simulation model at the end of
+  the module checks that every forwarded word equals the taken word in order, that the n-th
+  result belongs to the n-th packet taken (port and length), that a packet neither held
+  apart nor back-pressured is finished when its token falls due, and that its result is
+  offered exactly ``ita_parse_latency`` cycles after its sop slot.
+* ``ita_parse_issue``: every word belongs to a packet; a word starting a packet while one is
+  open ends it before the start; a word holding a whole packet has its end after its start;
+  lane and byte indices inside the word; frames of at least ``FRAME_MIN_BYTES``; the held
+  word is unchanged between its two issues; no stage is shared in a single issue.
+* ``ita_parse_stage``: a header is at an offset that ``ita_stage_offsets`` lists (checked in
+  the packet's last slot, for headers whose smallest part fits the depth); a stage is only
+  owned by a present packet; the chain only moves forward; the register holds while the chain
+  stands.
+* ``ita_parse_result_queue``: no push into a full queue; due count in range; a full queue
+  holds a due result; tokens only while moving; result valid held with stable payload.
+* ``ita_parse_in_buf``: no overflow; count in range; input held; stored word held; ready
+  high with room.
+
+Elaboration checks: configuration legal, ``REG_MASK`` within nine bits, core width 16, 32 or
+64 bytes, every stage has a possible offset, token delay and queue depth in range.
+
+Verification
+------------
+
+The unit testbench (``dv/parser/ita_parser_tb.sv``, tests ``ita_parser_tb.edge`` and
+``ita_parser_tb.lab`` of ``make test``) is written from this chapter with scapy as the
+expected-value source; it is described in the test plan. It also measures the latency of
+"Register mask and latency" on an idle parser. The built-in checking model of ``ita_parser``
+(see "Assertions") runs in every simulation that includes the parser.
+
+Checks run on this RTL for both configurations: Verilator ``-Wall`` and slang with
+``ita_parser`` as the top and with the whole top level (``make lint``), Verible's format
+check, and Yosys elaboration of ``ita_parser`` and of the top level (``make elab``).
+
+Known limitations
+-----------------
+
+* The collision rule works on the stages' byte ranges, not on the headers present: it also
+  holds B when A's tail and B's head only could hold the same stage's bytes.
+* ``word_idx`` saturates at 15; no header byte is that far at any supported width.

@@ -1,0 +1,83 @@
+// ita_parse_getbyte: field extractor of one parser stage.
+// For every header byte the stage decodes (ita_parse_byte_mask), selects that byte from the
+// data word among only the word positions it can occupy: ita_field_positions of the stage's
+// possible header offsets (ita_stage_offsets) and any 8-byte start lane. Header byte i is at
+// byte position hdr_bpos + i from byte 0 of the packet's sop word; it is in the current word
+// when (hdr_bpos + i) / core_bytes equals the word index, at byte (hdr_bpos + i) % core_bytes.
+// A stage whose header has one possible offset derives the position from the lane alone.
+// Combinational; no handshake.
+module ita_parse_getbyte #(
+    parameter  ita_pkg::ita_cfg_t         CFG   = ita_pkg::ITA_CFG_EDGE_SWITCH,
+    parameter  ita_pkg::ita_parse_stage_e STAGE = ita_pkg::STAGE_ETH,
+    localparam int unsigned               CW    = ita_pkg::ita_core_bits(CFG)
+) (
+    // Data word and the position of the header in the packet's words
+    input logic [CW-1:0] i_data,  // current core word
+    input logic [ita_pkg::LANE_W-1:0] i_lane,  // packet start lane
+    input logic [ita_parse_pkg::WORD_IDX_W-1:0] i_word_idx,  // word index within the packet
+    input logic [ita_parse_pkg::BPOS_W-1:0] i_hdr_bpos,  // header byte position
+    // Extracted header bytes
+    output ita_parse_pkg::ita_parse_hdr_t o_bytes,  // header byte i (zero if unused)
+    output ita_parse_pkg::ita_parse_byte_mask_t o_present  // header byte i is in this word
+);
+
+  import ita_pkg::*;
+  import ita_parse_pkg::*;
+
+  localparam int unsigned CB = CFG.core_bytes;
+  localparam int unsigned CB_LOG2 = $clog2(CB);
+  localparam int unsigned WORD_CMP_W = BPOS_W - CB_LOG2 + 1;
+  localparam ita_offset_set_t OFFSETS = ita_stage_offsets(STAGE);
+  localparam ita_parse_byte_mask_t NEED = ita_parse_byte_mask(STAGE);
+  localparam bit SINGLE_OFFSET = ita_parse_set_count(OFFSETS) == 1;
+  localparam int unsigned FIRST_OFFSET = ita_parse_set_min(OFFSETS);
+
+  // Byte position of header byte 0. With one possible offset the header, when present, is at
+  // that offset, so the position needs no adder behind the previous stage.
+  logic [BPOS_W-1:0] base;
+
+  always_comb begin
+    if (SINGLE_OFFSET) begin
+      base = (BPOS_W'(i_lane) << 3) + BPOS_W'(FIRST_OFFSET);
+    end else begin
+      base = i_hdr_bpos;
+    end
+  end
+
+  for (genvar b = 0; b < HDR_BYTES_MAX; b++) begin : g_byte
+    if (NEED[b]) begin : g_used
+      localparam ita_pos_mask_t POSITIONS = ita_field_positions(CB, OFFSETS, b);
+      logic [ BPOS_W-1:0] bpos;
+      logic [CB_LOG2-1:0] sel;
+      logic [        7:0] value;
+
+      always_comb begin
+        bpos = base + BPOS_W'(b);
+        sel  = bpos[CB_LOG2-1:0];
+      end
+
+      // AND-OR multiplexer over the possible positions only.
+      always_comb begin
+        value = '0;
+        for (int unsigned pos = 0; pos < CB; pos++) begin
+          if (POSITIONS[pos] && (sel == CB_LOG2'(pos))) value = value | i_data[8*pos+:8];
+        end
+      end
+
+      assign o_bytes[b]   = value;
+      assign o_present[b] = (WORD_CMP_W'(bpos[BPOS_W-1:CB_LOG2]) == WORD_CMP_W'(i_word_idx));
+    end else begin : g_unused
+      assign o_bytes[b]   = '0;
+      assign o_present[b] = 1'b0;
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Elaboration checks
+  // ------------------------------------------------------------------------------------------
+
+  if (!(CB inside {16, 32, 64})) begin : g_check_width
+    $error("%m: core width of %0d bytes is not supported", CB);
+  end
+
+endmodule

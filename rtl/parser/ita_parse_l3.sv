@@ -1,0 +1,152 @@
+// ita_parse_l3: IPv4 and IPv6 header decoder of parser stage L3.
+// Takes the stage interface (link, header bytes, fields so far) and returns the link to the
+// next header and the fields with the addresses, protocol, TTL or hop limit, TOS or traffic
+// class, IPv4 checksum, length and fragment flag added. Checks, first failing one wins:
+// truncation, parse depth, version, IPv4 IHL below 5, length fields against the frame. A
+// failing header is not parsed and ends the chain. The next header is TCP (6), UDP (17), for
+// IPv6 an extension header (0, 43, 44, 60), or none; an IPv4 fragment with a non-zero offset
+// has no next header. A packet whose link type is neither HDR_IPV4 nor HDR_IPV6 passes.
+// Combinational; no latency, no handshake.
+module ita_parse_l3 #(
+    parameter ita_pkg::ita_parse_stage_e STAGE = ita_pkg::STAGE_L3
+) (
+    // Stage interface in: this header and the fields so far
+    input  ita_parse_pkg::ita_parse_link_t i_link,    // header type, offset, packet position
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  ita_parse_pkg::ita_parse_hdr_t  i_hdr,     // header bytes (IPv4 identification, DF,
+                                                      // IPv6 flow label are not read)
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  ita_pkg::ita_parse_result_t     i_fields,  // result fields of earlier stages
+    // Stage interface out: next header and fields
+    output ita_parse_pkg::ita_parse_link_t o_link,    // next header type and offset
+    output ita_pkg::ita_parse_result_t     o_fields   // fields with this header's added
+);
+
+  import ita_pkg::*;
+  import ita_parse_pkg::*;
+
+  localparam logic [3:0] IP_VERSION_4 = 4'd4;
+  localparam logic [3:0] IP_VERSION_6 = 4'd6;
+  localparam logic [3:0] IPV4_IHL_MIN = 4'(IPV4_MIN_BYTES / 4);
+  localparam int unsigned LEN_CMP_W = 17;  // a 16-bit length plus the IPv6 header size
+
+  // Frame bytes from the header's first byte on; the header is within the frame when used.
+  logic [   CALC_W-1:0] frame_len;
+  logic [LEN_CMP_W-1:0] room;
+
+  // IPv4 fields
+  logic [          3:0] version;
+  logic [          3:0] ihl;
+  logic [          7:0] v4_hdr_len;
+  logic [         15:0] v4_total_len;
+  logic                 v4_more_frags;
+  logic [         12:0] v4_frag_offset;
+  logic [          7:0] v4_proto;
+  logic                 v4_len_bad;
+
+  // IPv6 fields
+  logic [         15:0] v6_payload_len;
+  logic [          7:0] v6_next_hdr;
+  logic                 v6_len_bad;
+
+  always_comb begin
+    frame_len      = CALC_W'(i_link.frame_len);
+    room           = LEN_CMP_W'(frame_len) - LEN_CMP_W'(i_link.hdr_offset);
+    version        = i_hdr[0][7:4];
+    ihl            = i_hdr[0][3:0];
+    v4_hdr_len     = {2'b00, ihl, 2'b00};
+    v4_total_len   = 16'(ita_parse_be(i_hdr, 2, 2));
+    v4_more_frags  = i_hdr[6][5];
+    v4_frag_offset = {i_hdr[6][4:0], i_hdr[7]};
+    v4_proto       = i_hdr[9];
+    v4_len_bad     = (LEN_CMP_W'(v4_total_len) > room) || (v4_total_len < {8'd0, v4_hdr_len});
+    v6_payload_len = 16'(ita_parse_be(i_hdr, 4, 2));
+    v6_next_hdr    = i_hdr[6];
+    v6_len_bad     = (LEN_CMP_W'(v6_payload_len) + LEN_CMP_W'(IPV6_HDR_BYTES)) > room;
+  end
+
+  always_comb begin
+    o_link   = i_link;
+    o_fields = i_fields;
+    if (i_link.hdr_type == HDR_IPV4) begin
+      if (ita_parse_beyond(i_link.hdr_offset, IPV4_MIN_BYTES, frame_len)) begin
+        o_fields        = ita_parse_malformed(i_fields, MAL_TRUNCATED);
+        o_link.hdr_type = HDR_NONE;
+      end else if (ita_parse_beyond(
+              i_link.hdr_offset, IPV4_MIN_BYTES, CALC_W'(PARSE_DEPTH_BYTES)
+          )) begin
+        o_fields        = ita_parse_malformed(i_fields, MAL_PARSE_DEPTH);
+        o_link.hdr_type = HDR_NONE;
+      end else if (version != IP_VERSION_4) begin
+        o_fields        = ita_parse_malformed(i_fields, MAL_IP_VERSION);
+        o_link.hdr_type = HDR_NONE;
+      end else if (ihl < IPV4_IHL_MIN) begin
+        o_fields        = ita_parse_malformed(i_fields, MAL_IPV4_IHL);
+        o_link.hdr_type = HDR_NONE;
+      end else if (v4_len_bad) begin
+        o_fields        = ita_parse_malformed(i_fields, MAL_IP_LENGTH);
+        o_link.hdr_type = HDR_NONE;
+      end else begin
+        o_fields.presence[PRES_IPV4] = 1'b1;
+        o_fields.hdr_offset[PRES_IPV4] = i_link.hdr_offset;
+        o_fields.src_ip = {96'd0, 32'(ita_parse_be(i_hdr, 12, 4))};
+        o_fields.dst_ip = {96'd0, 32'(ita_parse_be(i_hdr, 16, 4))};
+        o_fields.ip_proto = v4_proto;
+        o_fields.ip_ttl = i_hdr[8];
+        o_fields.ip_tos = i_hdr[1];
+        o_fields.ipv4_checksum = 16'(ita_parse_be(i_hdr, 10, 2));
+        o_fields.ip_length = v4_total_len;
+        o_fields.fragmented = v4_more_frags || (v4_frag_offset != '0);
+        o_fields.payload_offset = i_link.hdr_offset + v4_hdr_len;
+        // A non-first fragment carries no L4 header.
+        o_link = ita_parse_link_next(
+          i_link,
+          (v4_frag_offset != '0) ? HDR_NONE : ita_parse_ip_next(
+            v4_proto, 1'b0
+          ),
+          v4_hdr_len,
+          {
+            8'd0, v4_proto
+          }
+        );
+      end
+    end else if (i_link.hdr_type == HDR_IPV6) begin
+      if (ita_parse_beyond(i_link.hdr_offset, IPV6_HDR_BYTES, frame_len)) begin
+        o_fields        = ita_parse_malformed(i_fields, MAL_TRUNCATED);
+        o_link.hdr_type = HDR_NONE;
+      end else if (ita_parse_beyond(
+              i_link.hdr_offset, IPV6_HDR_BYTES, CALC_W'(PARSE_DEPTH_BYTES)
+          )) begin
+        o_fields        = ita_parse_malformed(i_fields, MAL_PARSE_DEPTH);
+        o_link.hdr_type = HDR_NONE;
+      end else if (version != IP_VERSION_6) begin
+        o_fields        = ita_parse_malformed(i_fields, MAL_IP_VERSION);
+        o_link.hdr_type = HDR_NONE;
+      end else if (v6_len_bad) begin
+        o_fields        = ita_parse_malformed(i_fields, MAL_IP_LENGTH);
+        o_link.hdr_type = HDR_NONE;
+      end else begin
+        o_fields.presence[PRES_IPV6] = 1'b1;
+        o_fields.hdr_offset[PRES_IPV6] = i_link.hdr_offset;
+        o_fields.src_ip = ita_parse_be(i_hdr, 8, 16);
+        o_fields.dst_ip = ita_parse_be(i_hdr, 24, 16);
+        o_fields.ip_proto = v6_next_hdr;
+        o_fields.ip_ttl = i_hdr[7];
+        o_fields.ip_tos = {i_hdr[0][3:0], i_hdr[1][7:4]};
+        o_fields.ip_length = v6_payload_len;
+        o_fields.payload_offset = i_link.hdr_offset + 8'(IPV6_HDR_BYTES);
+        o_link = ita_parse_link_next(i_link, ita_parse_ip_next(v6_next_hdr, 1'b1),
+                                     8'(IPV6_HDR_BYTES), {8'd0, v6_next_hdr});
+      end
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Elaboration checks
+  // ------------------------------------------------------------------------------------------
+
+  if (STAGE != STAGE_L3) begin : g_check_stage
+    $error("%m: the IP decoder serves STAGE_L3 only");
+  end
+
+endmodule

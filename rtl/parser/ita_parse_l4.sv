@@ -1,0 +1,93 @@
+// ita_parse_l4: TCP and UDP header decoder of parser stage L4, the last stage.
+// Takes the stage interface (link, header bytes, fields so far) and returns the link (the
+// chain ends: HDR_NONE at the payload offset) and the fields with the ports, the TCP flags
+// and the payload offset (TCP data offset * 4, UDP 8) added. Checks, first failing one wins:
+// truncation, parse depth, TCP data offset below 5 or UDP length below 8 (MAL_L4_HEADER). A
+// failing header is not parsed. A packet whose link type is neither HDR_TCP nor HDR_UDP
+// passes unchanged.
+// Combinational; no latency, no handshake.
+module ita_parse_l4 #(
+    parameter ita_pkg::ita_parse_stage_e STAGE = ita_pkg::STAGE_L4
+) (
+    // Stage interface in: this header and the fields so far
+    input  ita_parse_pkg::ita_parse_link_t i_link,    // header type, offset, packet position
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  ita_parse_pkg::ita_parse_hdr_t  i_hdr,     // header bytes (TCP sequence numbers and
+                                                      // reserved bits are not read)
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  ita_pkg::ita_parse_result_t     i_fields,  // result fields of earlier stages
+    // Stage interface out: next header and fields
+    output ita_parse_pkg::ita_parse_link_t o_link,    // HDR_NONE after this header
+    output ita_pkg::ita_parse_result_t     o_fields   // fields with this header's added
+);
+
+  import ita_pkg::*;
+  import ita_parse_pkg::*;
+
+  localparam logic [3:0] TCP_DOFF_MIN = 4'(TCP_MIN_BYTES / 4);
+  localparam logic [15:0] UDP_LEN_MIN = 16'(UDP_HDR_BYTES);
+
+  logic [CALC_W-1:0] frame_len;
+  logic [       3:0] data_offset;
+  logic [       7:0] tcp_hdr_len;
+  logic [      15:0] udp_len;
+
+  always_comb begin
+    frame_len   = CALC_W'(i_link.frame_len);
+    data_offset = i_hdr[12][7:4];
+    tcp_hdr_len = {2'b00, data_offset, 2'b00};
+    udp_len     = 16'(ita_parse_be(i_hdr, 4, 2));
+  end
+
+  always_comb begin
+    o_link   = i_link;
+    o_fields = i_fields;
+    if (i_link.hdr_type == HDR_TCP) begin
+      o_link.hdr_type = HDR_NONE;
+      if (ita_parse_beyond(i_link.hdr_offset, TCP_MIN_BYTES, frame_len)) begin
+        o_fields = ita_parse_malformed(i_fields, MAL_TRUNCATED);
+      end else if (ita_parse_beyond(
+              i_link.hdr_offset, TCP_MIN_BYTES, CALC_W'(PARSE_DEPTH_BYTES)
+          )) begin
+        o_fields = ita_parse_malformed(i_fields, MAL_PARSE_DEPTH);
+      end else if (data_offset < TCP_DOFF_MIN) begin
+        o_fields = ita_parse_malformed(i_fields, MAL_L4_HEADER);
+      end else begin
+        o_fields.presence[PRES_TCP] = 1'b1;
+        o_fields.hdr_offset[PRES_TCP] = i_link.hdr_offset;
+        o_fields.l4_src_port = 16'(ita_parse_be(i_hdr, 0, 2));
+        o_fields.l4_dst_port = 16'(ita_parse_be(i_hdr, 2, 2));
+        o_fields.tcp_flags = i_hdr[13];
+        o_fields.payload_offset = i_link.hdr_offset + tcp_hdr_len;
+        o_link = ita_parse_link_next(i_link, HDR_NONE, tcp_hdr_len, i_link.hdr_code);
+      end
+    end else if (i_link.hdr_type == HDR_UDP) begin
+      o_link.hdr_type = HDR_NONE;
+      if (ita_parse_beyond(i_link.hdr_offset, UDP_HDR_BYTES, frame_len)) begin
+        o_fields = ita_parse_malformed(i_fields, MAL_TRUNCATED);
+      end else if (ita_parse_beyond(
+              i_link.hdr_offset, UDP_HDR_BYTES, CALC_W'(PARSE_DEPTH_BYTES)
+          )) begin
+        o_fields = ita_parse_malformed(i_fields, MAL_PARSE_DEPTH);
+      end else if (udp_len < UDP_LEN_MIN) begin
+        o_fields = ita_parse_malformed(i_fields, MAL_L4_HEADER);
+      end else begin
+        o_fields.presence[PRES_UDP] = 1'b1;
+        o_fields.hdr_offset[PRES_UDP] = i_link.hdr_offset;
+        o_fields.l4_src_port = 16'(ita_parse_be(i_hdr, 0, 2));
+        o_fields.l4_dst_port = 16'(ita_parse_be(i_hdr, 2, 2));
+        o_fields.payload_offset = i_link.hdr_offset + 8'(UDP_HDR_BYTES);
+        o_link = ita_parse_link_next(i_link, HDR_NONE, 8'(UDP_HDR_BYTES), i_link.hdr_code);
+      end
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Elaboration checks
+  // ------------------------------------------------------------------------------------------
+
+  if (STAGE != STAGE_L4) begin : g_check_stage
+    $error("%m: the L4 decoder serves STAGE_L4 only");
+  end
+
+endmodule

@@ -1,0 +1,97 @@
+// ita_parse_mpls: MPLS label decoder of parser stages MPLS0 (top label) and MPLS1.
+// Takes the stage interface (link, header bytes, fields so far) and returns the link to the
+// next header and the fields with the label (label, TC, bottom of stack, TTL) added. Without
+// bottom of stack the next header is another label; after the second label that marks the
+// packet MAL_TOO_MANY_HDR. With bottom of stack the high nibble of the byte after the label
+// selects IPv4 (4) or IPv6 (6); any other nibble, or no byte after the label, ends the chain.
+// A packet whose link type is not HDR_MPLS passes unchanged.
+// Combinational; no latency, no handshake.
+module ita_parse_mpls #(
+    parameter ita_pkg::ita_parse_stage_e STAGE = ita_pkg::STAGE_MPLS0
+) (
+    // Stage interface in: this header and the fields so far
+    input  ita_parse_pkg::ita_parse_link_t i_link,    // header type, offset, packet position
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  ita_parse_pkg::ita_parse_hdr_t  i_hdr,     // header bytes (common width: bytes past
+                                                      // this header are not read)
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  ita_pkg::ita_parse_result_t     i_fields,  // result fields of earlier stages
+    // Stage interface out: next header and fields
+    output ita_parse_pkg::ita_parse_link_t o_link,    // next header type and offset
+    output ita_pkg::ita_parse_result_t     o_fields   // fields with this header's added
+);
+
+  import ita_pkg::*;
+  import ita_parse_pkg::*;
+
+  localparam int unsigned LABEL = (STAGE == STAGE_MPLS1) ? 1 : 0;
+  localparam int unsigned PRES = (STAGE == STAGE_MPLS1) ? PRES_MPLS1 : PRES_MPLS0;
+  localparam bit LAST_LABEL = (STAGE == STAGE_MPLS1);
+  localparam logic [3:0] IP_VERSION_4 = 4'd4;
+  localparam logic [3:0] IP_VERSION_6 = 4'd6;
+
+  logic            [CALC_W-1:0] frame_len;
+  ita_mpls_label_t              label;
+  logic            [       3:0] version;
+  ita_hdr_e                     after_bos;
+
+  always_comb begin
+    frame_len   = CALC_W'(i_link.frame_len);
+    label.label = {i_hdr[0], i_hdr[1], i_hdr[2][7:4]};
+    label.tc    = i_hdr[2][3:1];
+    label.bos   = i_hdr[2][0];
+    label.ttl   = i_hdr[3];
+    version     = i_hdr[MPLS_PEEK_BYTE][7:4];
+    // The byte after a bottom-of-stack label starts the payload; its version nibble names it.
+    if (ita_parse_beyond(i_link.hdr_offset, MPLS_PEEK_BYTE + 1, frame_len)) begin
+      after_bos = HDR_NONE;
+    end else if (version == IP_VERSION_4) begin
+      after_bos = HDR_IPV4;
+    end else if (version == IP_VERSION_6) begin
+      after_bos = HDR_IPV6;
+    end else begin
+      after_bos = HDR_NONE;
+    end
+  end
+
+  always_comb begin
+    o_link   = i_link;
+    o_fields = i_fields;
+    if (i_link.hdr_type == HDR_MPLS) begin
+      if (ita_parse_beyond(i_link.hdr_offset, MPLS_LABEL_BYTES, frame_len)) begin
+        o_fields        = ita_parse_malformed(i_fields, MAL_TRUNCATED);
+        o_link.hdr_type = HDR_NONE;
+      end else if (ita_parse_beyond(
+              i_link.hdr_offset, MPLS_LABEL_BYTES, CALC_W'(PARSE_DEPTH_BYTES)
+          )) begin
+        o_fields        = ita_parse_malformed(i_fields, MAL_PARSE_DEPTH);
+        o_link.hdr_type = HDR_NONE;
+      end else begin
+        o_fields.presence[PRES]   = 1'b1;
+        o_fields.hdr_offset[PRES] = i_link.hdr_offset;
+        o_fields.mpls[LABEL]      = label;
+        o_fields.payload_offset   = i_link.hdr_offset + 8'(MPLS_LABEL_BYTES);
+        if (label.bos) begin
+          o_link = ita_parse_link_next(i_link, after_bos, 8'(MPLS_LABEL_BYTES), {12'd0, version});
+        end else begin
+          o_link = ita_parse_link_next(i_link, HDR_MPLS, 8'(MPLS_LABEL_BYTES), i_link.hdr_code);
+          // A third label is not parsed: this label is the last parsed header.
+          if (LAST_LABEL) begin
+            o_fields.malformed       = 1'b1;
+            o_fields.malformed_cause = MAL_TOO_MANY_HDR;
+            o_link.hdr_type          = HDR_NONE;
+          end
+        end
+      end
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Elaboration checks
+  // ------------------------------------------------------------------------------------------
+
+  if (!(STAGE inside {STAGE_MPLS0, STAGE_MPLS1})) begin : g_check_stage
+    $error("%m: the MPLS decoder serves STAGE_MPLS0 and STAGE_MPLS1 only");
+  end
+
+endmodule

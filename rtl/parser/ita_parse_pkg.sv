@@ -1,0 +1,250 @@
+// ita_parse_pkg: types, constants and constant functions of the header parser.
+// The stage interface (ita_parse_link_t with the data word and the result fields), the slot
+// that travels down the stage chain, the header bytes each stage extracts, the packet-offset
+// range in which a stage's bytes can lie (used for the same-stage collision hold), and the
+// derived depths and latencies. The byte positions themselves come from ita_pkg's
+// ita_stage_offsets and ita_field_positions.
+// No logic, no latency, no handshake: types, constants and constant functions only.
+package ita_parse_pkg;
+
+  import ita_pkg::*;
+
+  // ------------------------------------------------------------------------------------------
+  // Widths
+  // ------------------------------------------------------------------------------------------
+
+  localparam int unsigned HDR_BYTES_MAX = 40;  // bytes a stage can extract (IPv6 fixed header)
+  localparam int unsigned BPOS_W = 9;  // byte position from byte 0 of the sop word
+  localparam int unsigned WORD_IDX_W = 4;  // word index within a packet, saturating
+  localparam int unsigned WORD_IDX_MAX = 15;
+  localparam int unsigned CALC_W = 12;  // width of offset and length arithmetic
+
+  // Header bytes of one stage: element i is header byte i (the first byte on the wire).
+  typedef logic [HDR_BYTES_MAX-1:0][7:0] ita_parse_hdr_t;
+  typedef logic [HDR_BYTES_MAX-1:0] ita_parse_byte_mask_t;
+  typedef logic [PARSE_STAGES-1:0] ita_parse_stage_mask_t;
+
+  // ------------------------------------------------------------------------------------------
+  // Stage interface
+  // ------------------------------------------------------------------------------------------
+
+  // What a stage receives about one packet and passes to the next stage: where the packet's
+  // bytes are in the current word, and the header the next stage may parse. The word's packet
+  // offset (packet offset of word byte 0) is word_idx * core_bytes - 8 * lane. hdr_bpos is the
+  // header's byte position counted from byte 0 of the packet's sop word (8 * lane +
+  // hdr_offset), so that a stage finds header byte i in word (hdr_bpos + i) / core_bytes at
+  // byte (hdr_bpos + i) % core_bytes without adding the lane again.
+  typedef struct packed {
+    logic                  valid;       // the link describes a packet in this slot
+    logic                  sop;         // the packet starts in this word
+    logic                  last;        // the last word of the packet within the parse depth
+    logic [LANE_W-1:0]     lane;        // the packet's start lane in its sop word
+    logic [WORD_IDX_W-1:0] word_idx;    // this word's index within the packet (sop word 0)
+    ita_len_t              frame_len;   // packet length in bytes
+    ita_hdr_e              hdr_type;    // header type for the next stage (HDR_NONE: chain ended)
+    ita_offset_t           hdr_offset;  // its packet offset
+    logic [BPOS_W-1:0]     hdr_bpos;    // its byte position from the sop word
+    logic [15:0]           hdr_code;    // the ethertype, nibble or IP protocol that announced it
+  } ita_parse_link_t;
+
+  // One slot of the stage chain. A slot carries one data word (a separate port) and at most
+  // two packets: link_a for the packet whose bytes come first in the word (with the result
+  // fields being built), link_b for a packet that starts in the same word after the end of the
+  // link_a packet. owner_b[s] gives stage s's extractor to the link_b packet.
+  typedef struct packed {
+    ita_parse_stage_mask_t owner_b;
+    ita_parse_link_t       link_a;
+    ita_parse_link_t       link_b;
+    ita_parse_result_t     fields_a;
+  } ita_parse_slot_t;
+
+  // ------------------------------------------------------------------------------------------
+  // Header sizes
+  // ------------------------------------------------------------------------------------------
+
+  localparam int unsigned MPLS_PEEK_BYTE = 4;  // first byte after a label: the IP version
+  localparam int unsigned FRAG_HDR_BYTES = 8;
+
+  // Header bytes each stage extracts (bit i: header byte i).
+  function automatic ita_parse_byte_mask_t ita_parse_byte_mask(ita_parse_stage_e stage);
+    ita_parse_byte_mask_t mask;
+    mask = '0;
+    unique case (stage)
+      STAGE_ETH:                mask[ETH_HDR_BYTES-1:0] = '1;
+      STAGE_VLAN0, STAGE_VLAN1: mask[VLAN_TAG_BYTES-1:0] = '1;
+      STAGE_MPLS0, STAGE_MPLS1: mask[MPLS_PEEK_BYTE:0] = '1;
+      STAGE_L3:                 mask[IPV6_HDR_BYTES-1:0] = '1;
+      STAGE_EXT0, STAGE_EXT1:   mask[3:0] = '1;
+      default: begin  // L4: ports, UDP length, TCP data offset and flags
+        mask[5:0]   = '1;
+        mask[13:12] = '1;
+      end
+    endcase
+    return mask;
+  endfunction
+
+  // ------------------------------------------------------------------------------------------
+  // Offset sets
+  // ------------------------------------------------------------------------------------------
+
+  function automatic int unsigned ita_parse_set_min(ita_offset_set_t offsets);
+    for (int unsigned off = 0; off < PARSE_DEPTH_BYTES; off++) begin
+      if (offsets[off]) return off;
+    end
+    return 0;
+  endfunction
+
+  function automatic int unsigned ita_parse_set_max(ita_offset_set_t offsets);
+    int unsigned max_off;
+    max_off = 0;
+    for (int unsigned off = 0; off < PARSE_DEPTH_BYTES; off++) begin
+      if (offsets[off]) max_off = off;
+    end
+    return max_off;
+  endfunction
+
+  function automatic int unsigned ita_parse_set_count(ita_offset_set_t offsets);
+    int unsigned count;
+    count = 0;
+    for (int unsigned off = 0; off < PARSE_DEPTH_BYTES; off++) begin
+      if (offsets[off]) count++;
+    end
+    return count;
+  endfunction
+
+  function automatic int unsigned ita_parse_mask_max(ita_parse_byte_mask_t mask);
+    int unsigned max_byte;
+    max_byte = 0;
+    for (int unsigned b = 0; b < HDR_BYTES_MAX; b++) begin
+      if (mask[b]) max_byte = b;
+    end
+    return max_byte;
+  endfunction
+
+  // Packet-offset range [lo, hi) in which the bytes a stage extracts can lie. Two packets of
+  // one word collide when both have bytes in the range of the same stage.
+  function automatic int unsigned ita_parse_range_lo(ita_parse_stage_e stage);
+    return ita_parse_set_min(ita_stage_offsets(stage));
+  endfunction
+
+  function automatic int unsigned ita_parse_range_hi(ita_parse_stage_e stage);
+    int unsigned hi;
+    hi = ita_parse_set_max(ita_stage_offsets(stage)) +
+        ita_parse_mask_max(ita_parse_byte_mask(stage)) + 1;
+    return (hi > PARSE_DEPTH_BYTES) ? PARSE_DEPTH_BYTES : hi;
+  endfunction
+
+  // ------------------------------------------------------------------------------------------
+  // Depths and latency
+  // ------------------------------------------------------------------------------------------
+
+  // Words that the first PARSE_DEPTH_BYTES of a packet can span (start in the last lane).
+  function automatic int unsigned ita_parse_words(ita_cfg_t cfg);
+    return (LANE_BYTES * (ita_num_lanes(cfg) - 1) + PARSE_DEPTH_BYTES + cfg.core_bytes - 1) /
+        cfg.core_bytes;
+  endfunction
+
+  // Stage-boundary registers selected by a mask.
+  function automatic int unsigned ita_parse_reg_count(int unsigned reg_mask);
+    int unsigned count;
+    count = 0;
+    for (int unsigned s = 0; s < PARSE_STAGES; s++) begin
+      if (((reg_mask >> s) & 1) != 0) count++;
+    end
+    return count;
+  endfunction
+
+  // Core cycles from the input handshake of a packet's sop word (input buffer empty) to its
+  // o_result_valid, without holds or stalls: the later words of the parse depth, the stage
+  // registers and the result queue register.
+  function automatic int unsigned ita_parse_latency(ita_cfg_t cfg, int unsigned reg_mask);
+    return ita_parse_words(cfg) - 1 + ita_parse_reg_count(reg_mask) + 1;
+  endfunction
+
+  // Fewest slots between the sop slots of two packets (a frame fills at least 8 lanes).
+  function automatic int unsigned ita_parse_sop_spacing(ita_cfg_t cfg);
+    int unsigned frame_lanes;
+    frame_lanes = (FRAME_MIN_BYTES + LANE_BYTES - 1) / LANE_BYTES;
+    return (frame_lanes >= ita_num_lanes(cfg)) ? frame_lanes / ita_num_lanes(cfg) : 1;
+  endfunction
+
+  // Results complete but not yet due are at most ceil((words - 1) / spacing); two more
+  // entries keep the queue from holding the chain while the consumer is ready.
+  function automatic int unsigned ita_parse_queue_depth(ita_cfg_t cfg);
+    int unsigned spacing;
+    spacing = ita_parse_sop_spacing(cfg);
+    return (ita_parse_words(cfg) - 1 + spacing - 1) / spacing + 2;
+  endfunction
+
+  // ------------------------------------------------------------------------------------------
+  // Next-header decoding
+  // ------------------------------------------------------------------------------------------
+
+  // Header announced by an ethertype (Ethernet and VLAN tags).
+  function automatic ita_hdr_e ita_parse_l2_next(logic [15:0] etype);
+    unique case (etype)
+      ETYPE_VLAN, ETYPE_QINQ:       return HDR_VLAN;
+      ETYPE_MPLS_UC, ETYPE_MPLS_MC: return HDR_MPLS;
+      ETYPE_IPV4:                   return HDR_IPV4;
+      ETYPE_IPV6:                   return HDR_IPV6;
+      default:                      return HDR_NONE;
+    endcase
+  endfunction
+
+  // IPv6 extension headers the parser decodes.
+  function automatic logic ita_parse_is_ext(logic [7:0] proto);
+    return (proto == IPPROTO_HOPOPT) || (proto == IPPROTO_ROUTING)
+        || (proto == IPPROTO_FRAGMENT) || (proto == IPPROTO_DSTOPTS);
+  endfunction
+
+  // Header announced by an IP protocol or next-header value. IPv4 announces no extension
+  // header (ipv6 = 0): its protocol numbers 0, 43, 44 and 60 end the chain.
+  function automatic ita_hdr_e ita_parse_ip_next(logic [7:0] proto, logic ipv6);
+    if (ipv6 && ita_parse_is_ext(proto)) return HDR_IPV6_EXT;
+    if (proto == IPPROTO_TCP) return HDR_TCP;
+    if (proto == IPPROTO_UDP) return HDR_UDP;
+    return HDR_NONE;
+  endfunction
+
+  // True when the bytes [offset, offset + size) do not fit below limit (a frame length or
+  // the parse depth).
+  function automatic logic ita_parse_beyond(ita_offset_t offset, int unsigned size,
+                                            logic [CALC_W-1:0] limit);
+    return (32'(offset) + size) > 32'(limit);
+  endfunction
+
+  // Header bytes [first, first + count) as a big-endian number (first byte most significant),
+  // right-aligned in 128 bits.
+  function automatic logic [127:0] ita_parse_be(ita_parse_hdr_t hdr, int unsigned first,
+                                                int unsigned count);
+    logic [127:0] value;
+    value = '0;
+    for (int unsigned i = 0; i < count; i++) begin
+      value[8*(count-1-i)+:8] = hdr[first+i];
+    end
+    return value;
+  endfunction
+
+  // The link to the header that follows a parsed header of hdr_len bytes.
+  function automatic ita_parse_link_t ita_parse_link_next(
+      ita_parse_link_t link, ita_hdr_e next_type, logic [7:0] hdr_len, logic [15:0] code);
+    ita_parse_link_t result;
+    result            = link;
+    result.hdr_type   = next_type;
+    result.hdr_offset = link.hdr_offset + hdr_len;
+    result.hdr_bpos   = link.hdr_bpos + BPOS_W'(hdr_len);
+    result.hdr_code   = code;
+    return result;
+  endfunction
+
+  // Marks the packet malformed with its first cause.
+  function automatic ita_parse_result_t ita_parse_malformed(ita_parse_result_t fields,
+                                                            ita_malformed_e cause);
+    ita_parse_result_t result;
+    result                 = fields;
+    result.malformed       = 1'b1;
+    result.malformed_cause = cause;
+    return result;
+  endfunction
+
+endpackage
