@@ -1,0 +1,267 @@
+Egress dispatcher
+=================
+
+The egress dispatcher (``rtl/egress``, top module ``ita_egress_dispatcher``) chooses which
+queue to dequeue next, reads each dequeued frame's cells from the buffer manager, converts the
+core words to 64-bit beats, carries them into each port's clock through an asynchronous FIFO
+and sends them on the port's AXI4-Stream (``tkeep``, ``tlast``). The CPU port (index
+``NA - 1 = NP``) is one more egress port whose frames carry the trap header. For every frame
+read it reports the copy done to the buffer manager and counts it.
+
+Function
+--------
+
+* Port selection (``ita_egress_scheduler``): a port is *eligible* when it has no frame in
+  progress or pending, its egress FIFO has a credit (a free entry beyond the reads in flight),
+  its synchronized pause is low, its ``ita_port_cfg_t.enable`` is set and its FIFO is not held
+  in reset; eligibility is only ever tested for a new frame, so a frame is never cut. Among
+  eligible ports with a non-empty queue, round robin (``ita_rr_arbiter``); within the granted
+  port, strict priority, highest queue index first. The DWRR group and the shapers of the full
+  scheduler are not built; they narrow the same request and eligibility vectors. One grant per
+  cycle, registered: it is the dequeue request to the queue manager.
+* Cell reads (``ita_egress_reader``): each port holds at most one frame. Its descriptor
+  loads the port's state (and may issue the frame's first read in its arrival cycle): current cell, word within the cell, bytes
+  left. A port with a word to read and a credit requests a read; one read per cycle is issued,
+  round robin over the requesting ports, through a registered request (``o_rd_valid`` held until
+  ``i_rd_ready``). The next cell of the chain arrives with a cell's last word, so a port waits
+  for that response before it reads the next cell. An eight-entry context FIFO pairs responses
+  (in request order) with their port and word.
+* Width conversion and crossing: every response is written as one entry into the port's
+  ``ita_async_fifo`` (core clock to port clock): ``{trap-header valid, trap header}`` (CPU port
+  only), start threshold, frame-last flag, byte count minus one, the core word.
+  ``ita_egress_port_tx`` sends an entry as ``CW / 64`` beats from byte 0 up: all eight bytes on
+  every beat but the entry's last, ``tkeep`` contiguous from byte 0 on the last, ``tlast`` on
+  the frame's last beat. ``tvalid`` stays high with its beat until ``tready``.
+* CPU trap stream: before each frame, one beat with the ``ita_trap_hdr_t`` of
+  :doc:`../architecture` ("Drop and trap reasons, CPU metadata"): enqueue ``timestamp``,
+  ``frame_len`` (bytes after the header), ``trace``, ``mirror``, ``trap_reason``, ``src_port``;
+  reserved bits zero; ``tkeep = 8'hFF``.
+* Pause: ``i_tx_pause[p]`` is a level in port ``p``'s clock. It crosses into the core clock
+  through ``ita_sync_2ff`` and stops new grants for the port; in the port clock it is registered
+  once and stops a new frame from being offered. A frame whose first beat has been offered runs
+  to its end. The CPU stream has no pause (the top level ties it low).
+* Completion: when a frame's last word has been read, ``o_done_valid``/``o_done`` (head cell,
+  cell count) one cycle after the response, and ``o_evt_tx`` (egress port, frame bytes) in the
+  same cycle. The event marks the end of the frame's reads, not of its last beat on the stream.
+* Reset of a port domain: the port's FIFO then drops what is written into it; the reader
+  drops the rest of the frame that met the reset (so no frame is sent without its head), the
+  frame is still reported done, and the port takes no new frame while its FIFO is in reset.
+
+Ports
+-----
+
+``parameter ita_pkg::ita_cfg_t CFG``; localparams ``NA``, ``NQ``, ``CW``.
+
+====================  =====  ===========================  ======================================
+Port                  Dir    Type / width                 Meaning
+====================  =====  ===========================  ======================================
+``i_core_clk``        in     1                            core clock
+``i_core_rst_n``      in     1                            synchronized core reset
+``i_port_clk``        in     ``[NA-1:0]``                 port clocks (CPU clock at ``NA-1``)
+``i_port_rst_n``      in     ``[NA-1:0]``                 synchronized per port domain
+``i_q_nonempty``      in     ``[NQ-1:0]``                 from the queue manager
+``o_deq_valid``       out    1                            dequeue request (pulse, registered)
+``o_deq_qid``         out    ``ita_qid_t``                registered
+``i_deq_valid``       in     1                            descriptor, ``DEQ_LATENCY`` later
+``i_deq``             in     ``ita_deq_desc_t``           used in its arrival cycle
+``o_rd_valid``        out    1                            cell read request, registered
+``i_rd_ready``        in     1
+``o_rd_req``          out    ``ita_cell_rd_req_t``        tag = egress port
+``i_rd_rsp_valid``    in     1                            ``RD_LATENCY`` after the request
+``i_rd_rsp_data``     in     ``[CW-1:0]``
+``i_rd_rsp``          in     ``ita_cell_rd_rsp_t``        next cell on a cell's last word
+``o_done_valid``      out    1                            one copy read (pulse, registered)
+``o_done``            out    ``ita_tx_done_t``
+``o_tx_tdata``        out    ``[NA-1:0][63:0]``           port clock each
+``o_tx_tkeep``        out    ``[NA-1:0][7:0]``
+``o_tx_tlast``        out    ``[NA-1:0]``
+``o_tx_tvalid``       out    ``[NA-1:0]``
+``i_tx_tready``       in     ``[NA-1:0]``
+``i_tx_pause``        in     ``[NA-1:0]``                 port clock level
+``i_port_cfg``        in     ``ita_port_cfg_t [NA-1:0]``  ``enable`` used
+``o_evt_tx``          out    ``ita_stat_evt_t``           registered
+====================  =====  ===========================  ======================================
+
+Block diagram
+-------------
+
+::
+
+                      core clock                                   |  port clock p
+   i_q_nonempty --> ita_egress_scheduler --o_deq_*--> queue manager |
+   pause (2FF) ---> (eligible ports, RR,              |            |
+   credits, idle -> strict priority)                  v i_deq      |
+                                     ita_egress_reader              |
+                   descriptor reg -> per-port frame state           |
+                                     read RR --o_rd_*--> buffer mgr |
+                                     context FIFO <--responses--+   |
+                                           | entry                  |
+                                           v                        |
+                                     ita_async_fifo (per port) =====|==> ita_egress_port_tx
+                                     o_done, o_evt_tx               |    (start threshold,
+                                                                    |     pause, beats)
+                                                                    |     --> o_tx_* stream
+
+Files: ``ita_egress_dispatcher.sv`` (eligibility, pause crossing, FIFOs, port instances),
+``ita_egress_scheduler.sv``, ``ita_egress_reader.sv``, ``ita_egress_port_tx.sv``.
+
+FIFO sizing and the start threshold
+-----------------------------------
+
+A frame that has started on a MAC stream must not run dry: the port side offers a frame only
+once its FIFO holds the frame's first ``START_ENTRIES`` words (all of it when shorter), a
+number the reader writes into the frame's first entry; ``o_rd_count`` of the FIFO is
+conservative, so the condition is never met early. The assertion ``a_no_underrun`` of
+``ita_egress_port_tx`` checks that the FIFO is never empty inside a frame.
+
+Edge-switch (64-byte words, one word per cell), ``START_ENTRIES = 2``, ``FIFO_DEPTH = 8``:
+
+* A port with credit is read at least once every 12 core cycles: after each read it waits for
+  the next cell (request register, ``RD_LATENCY = 2``, the response releases the wait: the
+  next request 4 cycles after the last read), then the read round robin serves at most
+  ``NA - 1 = 8`` other ports first. ``o_rd_ready`` is high out of reset and the context FIFO
+  never fills (at most three reads in flight), so no other cause delays a read.
+* A full word takes 8 port-clock cycles to send, 12.8 core cycles at 390.625 MHz, longer than
+  the 12-cycle read gap. The crossing delay of an entry varies by about one port-clock cycle
+  between entries; with two words held before the start, entry ``k`` is written at most
+  ``12 (k - 1)`` core cycles after entry 1 and needed ``12.8 k`` core cycles after the start,
+  so it is always there. An elaboration check keeps ``4 + NA - 1`` below 12.8.
+* Eight entries (512 bytes) cover the credit loop: the free count seen by the core side lags
+  the port side's reads by the pointer synchronization (a few core cycles, less than one
+  entry's sending time), and one read is in flight per port.
+
+Narrower cores (Lab-min, 16-byte words, four per cell): a port sending at 25 Gb/s needs a word
+every 3.2 core cycles (0.3125 reads per cycle), more than its round-robin share when four or
+five ports read at once, so no fixed threshold short of the whole frame is safe. The FIFO holds
+the longest frame (``FIFO_DEPTH = 128`` words of 16 bytes for 96 words of 1522 bytes) and a
+frame starts when all of its words are in it (store and forward, ``START_ENTRIES = 96``).
+
+Throughput
+----------
+
+The dispatcher issues at most one cell read (one core word) per cycle, shared by all ports.
+On the wire a frame of ``L`` stream bytes takes ``L + 24`` bytes (FCS 4, preamble 8, gap 12),
+so a 25G port carries ``25e9 / 8 / (L + 24)`` frames per second. A frame needs
+``ceil(L / CB)`` reads: it starts at byte 0 of its head cell, so words are not shared between
+frames as they are on the ingress bus.
+
+Edge-switch, all eight MAC ports at 25G line rate, reads per core cycle
+``= 8 * 3.125e9 / (L + 24) * ceil(L / 64) / 625e6 = 40 * ceil(L / 64) / (L + 24)``:
+
+==========  ==========  ===============  =============  =============================
+Stream L    Wire bytes  Mpps (8 ports)   Reads / frame  Reads / core cycle
+==========  ==========  ===============  =============  =============================
+60          84          297.6            1              0.476
+64          88          284.1            1              0.455
+65          89          280.9            2              **0.899** (largest)
+128         152         164.5            2              0.526
+129         153         163.4            3              0.784
+256         280         89.3             4              0.571
+1024        1048        23.9             16             0.611
+1522        1546        16.2             24             0.621
+==========  ==========  ===============  =============  =============================
+
+For ``L = 64k + 1`` the ratio is ``40 (k + 1) / (64 k + 25)``, largest at ``k = 1``: the
+worst case is 65 bytes, 0.899 reads per cycle, within the one read per cycle. Per port, a
+frame of ``w`` words occupies the port for ``4 w`` core cycles from grant to grant when it is
+not held up by other ports (dequeue, one read every 4 cycles, idle again), 8 cycles at 65
+bytes against the 17.8 cycles between frames at line rate and 96 cycles at 1522 bytes against
+309: a single port keeps up for every size.
+
+The case noted earlier, 65-byte frames with the CPU trap stream saturated as well: the CPU
+stream has no preamble or gap, so it can take a 65-byte frame every 10 beats (header and nine
+data beats) at 390.625 MHz, 0.125 reads per cycle; with the eight MAC ports that is 1.024 reads
+per cycle, 2.4 % above the read port. The same load is above the buffer manager's write rate
+(one cell per cycle: 0.899 + 0.125 cells), so it cannot be sustained into the buffer either:
+with unicast, every cell written is read once, and over any long interval reads equal writes,
+at most one per cycle. What remains is a transient backlog: the read round robin then gives
+each of the nine ports at least one read in nine cycles (0.111 per cycle), slightly below a
+MAC port's 0.1124 at 65 bytes, so while every port, the CPU port included, is backlogged at
+once, a MAC port can lose up to 1.2 % of its line rate until the CPU port's backlog is gone.
+This is the shortfall; it does not occur with the CPU port idle or with CPU traffic below the
+0.101 reads per cycle the MAC ports leave.
+
+Sinks that take a beat every cycle (``tready`` always high, as in the top-level tests) drain
+a 65-byte frame in nine beats, faster than the wire: eight such ports would want 1.11 reads
+per cycle when their queues are backlogged, and get one per cycle. That is still faster than
+line rate (0.899), so the line-rate target is met.
+
+Lab-min (16-byte words, four MAC ports, ``20 * ceil(L / 16) / (L + 24)`` reads per cycle):
+the read port carries 80 Gb/s and, without shared words, all four ports at 25G need at most
+one read per cycle only at 60 to 64, 76 to 80 and 96 bytes; at 65 to 75 and 81 to 95 bytes they
+need more (1.124 at 65). That is below the architecture's four-port guarantee up to 96 bytes,
+which counts the core bus with shared words; the read port, not only the bus, limits Lab-min.
+From 97 bytes up four ports exceed the core in any case; three ports need at most
+``15 * ceil(L / 16) / (L + 24) < 0.94`` reads per cycle at every length. Lab-min carries no
+performance target.
+
+Latency
+-------
+
+On an idle switch, from a queue turning non-empty (visible on ``i_q_nonempty`` at cycle
+``t``) to the frame's first word in its FIFO: grant register ``t + 1`` (dequeue request),
+descriptor and first read picked ``t + 3``, read request ``t + 4``, response and FIFO write
+``t + 6``. Then the crossing (write pointer register, two port-clock
+synchronizer stages, the FIFO's output register) and the beat multiplexer; a frame of two or
+more words waits for its second word (four core cycles later in Edge-switch). The queue manager
+adds 2 cycles from its join to ``i_q_nonempty``. The architecture's cycle budget gives this
+chain 3 + 2 cycles up to the FIFO write; it takes 6 (the registered read request is the extra
+stage). The end-to-end figure is measured by the
+``idle_latency`` test of ``make test``.
+
+Timing
+------
+
+Registered at the unit's outputs: the grant, the read request, the FIFO write data (a RAM
+input), the done and event outputs; stream outputs are a beat multiplexer on the FIFO's output
+register. The descriptor input is used in its arrival cycle: it comes from the queue manager's
+descriptor RAM output (register-file clock-to-out of about 0.22 ns and the packed-row entry
+select), then the arrival select, the 9-to-1 select of the granted port's state and an 11-bit
+subtract of the bytes left into the port registers. That is the longest core-clock path of the
+unit, about one 32-bit add after the RAM output; if synthesis finds it too long, a descriptor
+register fixes it at one cycle of latency. Next are the read arbitration (a 9-way round robin
+into the same selects) and the scheduler's strict-priority select and round robin into the
+grant register. These are estimates from the stage contents; the unit has not been through
+``make synth`` or ``make pnr``.
+
+Memories
+--------
+
+=====================  =========================  ===================  =======================
+Memory                 Edge-switch                Accesses per cycle   Lab-min
+=====================  =========================  ===================  =======================
+Egress FIFO, MAC (x8)  8 x 521: 12 x regfile      1 W core, 1 R port   128 x 140: 3 x regfile
+                       32x46 each                                      128x64 each (x4)
+Egress FIFO, CPU       8 x 586: 13 x regfile      1 W core, 1 R port   128 x 205: 4 x regfile
+                       32x46                                           128x64
+Read context FIFO      8 x 107, flops             1 push, 1 pop        8 x 104, flops
+Port state             9 x 66 + 64 (trap                               5 x 66 + 64, flops
+                       header), flops
+=====================  =========================  ===================  =======================
+
+The FIFOs use ``ita_async_fifo`` storage (``ita_ram_1r1w`` with separate read and write
+clocks); tilings from ``ita_ram_pkg::ita_regfile_tiling``.
+
+Assertions
+----------
+
+Read request held until ready; every response has its context (tag = port); the read pick is
+one-hot and requested; a descriptor arrives only for a port with a dequeue pending and no frame;
+a grant is one-hot and goes to an idle, eligible port; no two grants in a row to one port; a
+dequeue names a non-empty queue; credits: reads in flight never exceed the FIFO's free
+entries, which never exceed its depth; no FIFO write while full; a next-cell response only
+while the port waits for it; in each port: stream beat held until ``tready``, ``tkeep``
+contiguous and full before ``tlast``, no frame started while paused, entries well formed, the
+start threshold within range, and no empty FIFO inside a frame.
+
+Verification status
+-------------------
+
+Lint (Verilator ``-Wall``, slang) and elaboration of the top level in both configurations;
+Verible format. There is no unit testbench of the dispatcher in the suite. It runs in every
+top-level test (``make test``: delivery order and content by the scoreboard, ``tkeep``/``tlast``
+by the port monitors, pause and back-pressure by the sinks, and the assertions above). Run at
+seed 1 with the current RTL: ``line_rate`` (Edge-switch, 20,000 60-byte frames, no drop),
+``random_unicast`` (both configurations) and ``rx_error`` pass; ``idle_latency`` fails at 42.4
+cycles against 40 (known issue). The throughput figures of this chapter are computed from the
+design, not measured, except the 60-byte line rate that ``line_rate`` measures.

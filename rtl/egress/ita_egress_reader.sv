@@ -1,0 +1,512 @@
+// ita_egress_reader: per-port packet state, cell reads and egress FIFO writes (core clock).
+// Each port holds at most one frame: a dequeued descriptor loads it, and the port issues one
+// read per core word of the frame, walking the cell chain (the next cell arrives with a cell's
+// last word, so a port waits for it before reading the next cell). Reads are interleaved round
+// robin among the ports that have a word to read and a free egress FIFO entry, one per cycle.
+// Credits: a read is issued only while the port's FIFO has more free entries than reads in
+// flight for it; each response is written into the port's FIFO as one entry {header, start
+// threshold, last, byte count, word}. The CPU port's first entry of a frame carries the trap
+// header; every frame's first entry carries the number of its words, capped at START_ENTRIES,
+// that the port side waits for before it sends the frame.
+// A port may read in the cycle its descriptor arrives (it bypasses the state). The descriptor
+// comes from the queue manager's RAM output: the path from it through the read arbitration's
+// select and the bytes-left subtract into the port registers is the longest of the unit.
+// A FIFO in reset drops its port's words: from the first word that meets the reset to the end
+// of that frame nothing more of it is written, so the port never sends a frame without its head.
+// Latency: descriptor to o_rd_valid one cycle (the request register); response to FIFO write
+// none; last response to o_done and o_evt_tx one cycle.
+// Handshakes: o_rd_valid/i_rd_ready (registered valid and request, held until ready); read
+// responses, descriptors and grants valid only; responses come in request order.
+module ita_egress_reader #(
+    parameter ita_pkg::ita_cfg_t CFG = ita_pkg::ITA_CFG_EDGE_SWITCH,
+    parameter int unsigned FIFO_DEPTH = 8,
+    parameter int unsigned START_ENTRIES = 2,  // words a port holds before starting a frame
+    localparam int unsigned NA = ita_pkg::ita_num_all_ports(CFG),
+    localparam int unsigned CW = ita_pkg::ita_core_bits(CFG),
+    localparam int unsigned NBW = $clog2(CW / 8),
+    localparam int unsigned FREE_W = $clog2(FIFO_DEPTH) + 1,
+    localparam int unsigned START_W = $clog2(START_ENTRIES + 1),
+    localparam int unsigned ENTRY_W = 1 + 64 + START_W + 1 + NBW + CW
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    // dequeue grants (scheduler) and descriptors (queue manager)
+    input logic i_grant_valid,
+    input logic [NA-1:0] i_grant_port,  // one-hot
+    input logic i_deq_valid,
+    input ita_pkg::ita_deq_desc_t i_deq,
+    // per-port state for the scheduler
+    output logic [NA-1:0] o_port_idle,  // no frame, no dequeue pending
+    output logic [NA-1:0] o_port_credit,  // a FIFO entry beyond the reads in flight
+    // cell reads from the buffer manager
+    output logic o_rd_valid,
+    input logic i_rd_ready,
+    output ita_pkg::ita_cell_rd_req_t o_rd_req,
+    input logic i_rd_rsp_valid,
+    input logic [CW-1:0] i_rd_rsp_data,
+    input ita_pkg::ita_cell_rd_rsp_t i_rd_rsp,
+    // egress FIFO write sides
+    input logic [NA-1:0][FREE_W-1:0] i_fifo_free,  // free entries, conservative
+    input logic [NA-1:0] i_fifo_ready,
+    input logic [NA-1:0] i_fifo_in_reset,  // the FIFO drops what is written
+    output logic [NA-1:0] o_fifo_write,
+    output logic [ENTRY_W-1:0] o_fifo_entry,  // {hdr valid, hdr, start, last, bytes - 1,
+                                              // word}
+    // completion
+    output logic o_done_valid,
+    output ita_pkg::ita_tx_done_t o_done,
+    output ita_pkg::ita_stat_evt_t o_evt_tx
+);
+
+  import ita_pkg::*;
+
+  localparam int unsigned CB = CW / 8;  // bytes per core word
+  localparam int unsigned CELL_WORDS = ita_cell_words(CFG);
+  localparam int unsigned QPP_LOG2 = $clog2(CFG.queues_per_port);
+  localparam int unsigned CPU = ita_cpu_port(CFG);
+  localparam int unsigned PORT_IDX_W = $clog2(NA);
+  localparam int unsigned CTX_DEPTH = 8;
+  localparam int unsigned CTX_COUNT_W = $clog2(CTX_DEPTH + 1);
+  // Read context: port, cell's last word, frame's last word, bytes - 1, frame's first word,
+  // and the frame's head cell, cell count, length and trap header.
+  localparam int unsigned CTX_W = PORT_IDX_W + 1 + 1 + NBW + 1 + CELL_PTR_W + CELL_CNT_W
+                                + LEN_W + 64;
+
+  // ------------------------------------------------------------------------------------------
+  // Parameter checks
+  // ------------------------------------------------------------------------------------------
+
+  if (!ita_is_pow2(CB) || CB < 8 || CB > CELL_BYTES) begin : g_check_width
+    $error("%m: core word of %0d bytes not supported", CB);
+  end
+  if (CELL_WORDS > 4) begin : g_check_cell_words
+    $error("%m: %0d words per cell do not fit the read request", CELL_WORDS);
+  end
+  if (NA > (1 << PORT_W)) begin : g_check_ports
+    $error("%m: %0d ports do not fit the read tag", NA);
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Per-port frame state
+  // ------------------------------------------------------------------------------------------
+
+  logic [NA-1:0] act_r;  // reads of a frame remain
+  logic [NA-1:0] wait_r;  // the next cell pointer is awaited
+  logic [NA-1:0] first_r;  // the next read is the frame's first
+  logic [NA-1:0] pend_r;  // dequeue granted, descriptor not yet here
+  ita_cell_ptr_t [NA-1:0] cell_r;
+  logic [NA-1:0][1:0] word_r;
+  ita_len_t [NA-1:0] rem_r;  // frame bytes not yet read
+  ita_cell_ptr_t [NA-1:0] head_r;
+  logic [NA-1:0][CELL_CNT_W-1:0] count_r;
+  ita_len_t [NA-1:0] len_r;
+  ita_trap_hdr_t hdr_r;  // CPU port only
+  logic [NA-1:0][FREE_W-1:0] inflight_r;  // reads issued, response not yet written
+  logic [NA-1:0] discard_r;  // the rest of the current frame is dropped
+
+  // Effective state: the stored state, or the descriptor arriving this cycle.
+  logic [NA-1:0] arrive;
+  logic [NA-1:0] eff_act;
+  logic [NA-1:0] eff_wait;
+  logic [NA-1:0] eff_first;
+  ita_cell_ptr_t [NA-1:0] eff_cell;
+  logic [NA-1:0][1:0] eff_word;
+  ita_len_t [NA-1:0] eff_rem;
+  ita_cell_ptr_t [NA-1:0] eff_head;
+  logic [NA-1:0][CELL_CNT_W-1:0] eff_count;
+  ita_len_t [NA-1:0] eff_len;
+  ita_trap_hdr_t eff_hdr;
+  ita_trap_hdr_t deq_hdr;
+  logic [PORT_W-1:0] deq_port;
+  logic [NA-1:0] rd_req;  // requests to the read arbiter
+  logic [NA-1:0] pick;  // read issued for the port this cycle
+  logic [NA-1:0] rsp_write;  // response for the port
+  logic [NA-1:0] rsp_drop;  // response for the port, not written
+  logic [NA-1:0] rsp_next;  // response carries the port's next cell
+
+  assign deq_port = PORT_W'(i_deq.qid >> QPP_LOG2);
+
+  // Trap header from the descriptor (used by the CPU port only).
+  always_comb begin
+    deq_hdr             = '0;
+    deq_hdr.timestamp   = i_deq.timestamp;
+    deq_hdr.frame_len   = i_deq.frame_len;
+    deq_hdr.trace       = i_deq.trace;
+    deq_hdr.mirror      = i_deq.mirror;
+    deq_hdr.trap_reason = 5'(i_deq.trap_reason);
+    deq_hdr.src_port    = i_deq.src_port;
+  end
+
+  for (genvar p = 0; p < NA; p++) begin : g_eff
+    assign arrive[p] = i_deq_valid && (deq_port == PORT_W'(p));
+    assign eff_act[p] = arrive[p] || act_r[p];
+    assign eff_wait[p] = !arrive[p] && wait_r[p];
+    assign eff_first[p] = arrive[p] || first_r[p];
+    assign eff_cell[p] = arrive[p] ? i_deq.head_cell : cell_r[p];
+    assign eff_word[p] = arrive[p] ? 2'd0 : word_r[p];
+    assign eff_rem[p] = arrive[p] ? i_deq.frame_len : rem_r[p];
+    assign eff_head[p] = arrive[p] ? i_deq.head_cell : head_r[p];
+    assign eff_count[p] = arrive[p] ? i_deq.cell_count : count_r[p];
+    assign eff_len[p] = arrive[p] ? i_deq.frame_len : len_r[p];
+    // While words are dropped, reads need no FIFO space.
+    assign o_port_credit[p] = i_fifo_in_reset[p] || discard_r[p]
+                           || (i_fifo_free[p] > inflight_r[p]);
+    assign rd_req[p] = eff_act[p] && !eff_wait[p] && o_port_credit[p];
+  end
+
+  assign eff_hdr = arrive[CPU] ? deq_hdr : hdr_r;
+
+  // ------------------------------------------------------------------------------------------
+  // Read arbitration and the read request register
+  // ------------------------------------------------------------------------------------------
+
+  logic [NA-1:0] arb_grant;
+  logic arb_valid;
+  logic [PORT_IDX_W-1:0] arb_idx;
+  logic arb_locked;
+  logic issue_ok;  // the request register and the context FIFO have room
+  logic accept;
+  logic rd_valid_r;
+  ita_cell_rd_req_t rd_req_r;
+  logic ctx_full;
+
+  assign issue_ok = !ctx_full && (!rd_valid_r || i_rd_ready);
+  assign accept   = arb_valid && issue_ok;
+  assign pick     = arb_grant & {NA{issue_ok}};
+
+  ita_rr_arbiter #(
+      .N              (NA),
+      .HOLD_FOR_PACKET(1'b0)
+  ) u_read_arb (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_req        (rd_req),
+      .o_grant      (arb_grant),
+      .o_grant_valid(arb_valid),
+      .o_grant_idx  (arb_idx),
+      .i_accept     (accept),
+      .i_last       (1'b1),
+      .o_locked     (arb_locked)
+  );
+
+  // The granted port's word: its byte count and whether it ends the cell or the frame.
+  ita_cell_ptr_t           sel_cell;
+  logic          [    1:0] sel_word;
+  ita_len_t                sel_rem;
+  logic                    sel_first;
+  logic                    sel_frame_last;
+  logic                    sel_cell_last;
+  logic          [NBW-1:0] sel_nbm1;
+  ita_len_t                adv_rem;
+  logic          [    1:0] adv_word;
+
+  assign sel_cell       = eff_cell[arb_idx];
+  assign sel_word       = eff_word[arb_idx];
+  assign sel_rem        = eff_rem[arb_idx];
+  assign sel_first      = eff_first[arb_idx];
+  assign sel_frame_last = (sel_rem <= LEN_W'(CB));
+  assign sel_cell_last  = sel_frame_last || (32'(sel_word) == CELL_WORDS - 1);
+  assign sel_nbm1       = sel_frame_last ? NBW'(sel_rem - 1'b1) : NBW'(CB - 1);
+  assign adv_rem        = sel_rem - LEN_W'(CB);
+  assign adv_word       = sel_cell_last ? 2'd0 : sel_word + 1'b1;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_valid_r <= 1'b0;
+    end else if (!rd_valid_r || i_rd_ready) begin
+      rd_valid_r <= accept;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (accept) begin
+      rd_req_r.cell_ptr <= sel_cell;
+      rd_req_r.word     <= sel_word;
+      rd_req_r.tag      <= PORT_W'(arb_idx);
+    end
+  end
+
+  assign o_rd_valid = rd_valid_r;
+  assign o_rd_req   = rd_req_r;
+
+  // ------------------------------------------------------------------------------------------
+  // Read context FIFO (request order = response order)
+  // ------------------------------------------------------------------------------------------
+
+  logic          [      CTX_W-1:0] ctx_push_data;
+  logic                            ctx_valid;
+  logic          [      CTX_W-1:0] ctx_data;
+  logic                            ctx_almost_full;
+  logic                            ctx_empty;
+  logic          [CTX_COUNT_W-1:0] ctx_count;
+  logic          [ PORT_IDX_W-1:0] ctx_port;
+  logic                            ctx_cell_last;
+  logic                            ctx_frame_last;
+  logic          [        NBW-1:0] ctx_nbm1;
+  logic                            ctx_first;
+  ita_cell_ptr_t                   ctx_head;
+  logic          [ CELL_CNT_W-1:0] ctx_count_cells;
+  ita_len_t                        ctx_len;
+  logic          [           63:0] ctx_hdr;
+  logic          [           63:0] sel_hdr;
+
+  // Only the CPU port's frames carry a header.
+  assign sel_hdr = (32'(arb_idx) == CPU) ? 64'(eff_hdr) : '0;
+  assign ctx_push_data = {
+    arb_idx,
+    sel_cell_last,
+    sel_frame_last,
+    sel_nbm1,
+    sel_first,
+    eff_head[arb_idx],
+    eff_count[arb_idx],
+    eff_len[arb_idx],
+    sel_hdr
+  };
+  assign {ctx_port, ctx_cell_last, ctx_frame_last, ctx_nbm1, ctx_first, ctx_head,
+          ctx_count_cells, ctx_len, ctx_hdr} = ctx_data;
+
+  ita_fifo_sync #(
+      .WIDTH(CTX_W),
+      .DEPTH(CTX_DEPTH)
+  ) u_ctx (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_push       (accept),
+      .i_data       (ctx_push_data),
+      .o_full       (ctx_full),
+      .o_almost_full(ctx_almost_full),
+      .o_valid      (ctx_valid),
+      .o_data       (ctx_data),
+      .i_pop        (i_rd_rsp_valid),
+      .o_empty      (ctx_empty),
+      .o_count      (ctx_count)
+  );
+
+  // ------------------------------------------------------------------------------------------
+  // Responses: FIFO write, next cell, completion
+  // ------------------------------------------------------------------------------------------
+
+  // Start threshold of a frame (its first entry only): its words, at most START_ENTRIES.
+  logic [  LEN_W-1:0] ctx_words;
+  logic [START_W-1:0] ctx_start;
+
+  assign ctx_words = LEN_W'((12'(ctx_len) + 12'(CB - 1)) >> NBW);
+  assign ctx_start = (32'(ctx_words) >= START_ENTRIES) ? START_W'(START_ENTRIES)
+                                                       : START_W'(ctx_words);
+
+  for (genvar p = 0; p < NA; p++) begin : g_rsp
+    assign rsp_write[p]    = i_rd_rsp_valid && (ctx_port == PORT_IDX_W'(p));
+    assign rsp_drop[p]     = rsp_write[p] && (discard_r[p] || i_fifo_in_reset[p]);
+    assign rsp_next[p]     = rsp_write[p] && ctx_cell_last && !ctx_frame_last;
+    assign o_fifo_write[p] = rsp_write[p] && !rsp_drop[p];
+  end
+
+  assign o_fifo_entry = {ctx_first, ctx_hdr, ctx_start, ctx_frame_last, ctx_nbm1, i_rd_rsp_data};
+
+  logic          done_valid_r;
+  ita_tx_done_t  done_r;
+  ita_stat_evt_t evt_tx_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      done_valid_r   <= 1'b0;
+      evt_tx_r.valid <= 1'b0;
+    end else begin
+      done_valid_r   <= i_rd_rsp_valid && ctx_frame_last;
+      evt_tx_r.valid <= i_rd_rsp_valid && ctx_frame_last;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_rd_rsp_valid && ctx_frame_last) begin
+      done_r.head_cell  <= ctx_head;
+      done_r.cell_count <= ctx_count_cells;
+      evt_tx_r.port     <= PORT_W'(ctx_port);
+      evt_tx_r.qid      <= '0;
+      evt_tx_r.has_qid  <= 1'b0;
+      evt_tx_r.reason   <= DROP_NONE;
+      evt_tx_r.bytes    <= STAT_BYTES_W'(ctx_len);
+    end
+  end
+
+  assign o_done_valid = done_valid_r;
+  assign o_done       = done_r;
+  assign o_evt_tx     = evt_tx_r;
+
+  // ------------------------------------------------------------------------------------------
+  // Per-port state registers
+  // ------------------------------------------------------------------------------------------
+
+  for (genvar p = 0; p < NA; p++) begin : g_state
+    // Control: a pick advances the frame; a descriptor loads it; a response with the next
+    // cell releases the wait (never in a cycle the port picks or loads: it is waiting).
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        act_r[p]   <= 1'b0;
+        wait_r[p]  <= 1'b0;
+        first_r[p] <= 1'b0;
+        pend_r[p]  <= 1'b0;
+      end else begin
+        if (pick[p]) begin
+          act_r[p]   <= !sel_frame_last;
+          wait_r[p]  <= sel_cell_last && !sel_frame_last;
+          first_r[p] <= 1'b0;
+        end else if (arrive[p]) begin
+          act_r[p]   <= 1'b1;
+          wait_r[p]  <= 1'b0;
+          first_r[p] <= 1'b1;
+        end else if (rsp_next[p]) begin
+          wait_r[p] <= 1'b0;
+        end
+        if (arrive[p]) begin
+          pend_r[p] <= 1'b0;
+        end else if (i_grant_valid && i_grant_port[p]) begin
+          pend_r[p] <= 1'b1;
+        end
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        discard_r[p] <= 1'b0;
+      end else if (rsp_write[p]) begin
+        discard_r[p] <= rsp_drop[p] && !ctx_frame_last;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        inflight_r[p] <= '0;
+      end else if (pick[p] && !rsp_write[p]) begin
+        inflight_r[p] <= inflight_r[p] + 1'b1;
+      end else if (rsp_write[p] && !pick[p]) begin
+        inflight_r[p] <= inflight_r[p] - 1'b1;
+      end
+    end
+
+    // Datapath.
+    always_ff @(posedge i_clk) begin
+      if (rsp_next[p]) begin
+        cell_r[p] <= i_rd_rsp.next_cell;
+      end else if (pick[p] || arrive[p]) begin
+        cell_r[p] <= eff_cell[p];
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (pick[p]) begin
+        word_r[p] <= adv_word;
+        rem_r[p]  <= adv_rem;
+      end else if (arrive[p]) begin
+        word_r[p] <= eff_word[p];
+        rem_r[p]  <= eff_rem[p];
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (arrive[p]) begin
+        head_r[p]  <= eff_head[p];
+        count_r[p] <= eff_count[p];
+        len_r[p]   <= eff_len[p];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (arrive[CPU]) begin
+      hdr_r <= deq_hdr;
+    end
+  end
+
+  for (genvar p = 0; p < NA; p++) begin : g_idle
+    assign o_port_idle[p] = !act_r[p] && !pend_r[p];
+  end
+
+  logic unused_signals;
+  assign unused_signals = ^{arb_locked, ctx_almost_full, ctx_empty, ctx_count, i_rd_rsp.tag,
+                            i_deq.edit, i_deq.action, i_fifo_ready};
+
+  // ------------------------------------------------------------------------------------------
+  // Assertions
+  // ------------------------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  property p_rd_held;
+    @(posedge i_clk) disable iff (!i_rst_n) o_rd_valid && !i_rd_ready |=> o_rd_valid && $stable(
+        o_rd_req
+    );
+  endproperty
+  a_rd_held :
+  assert property (p_rd_held)
+  else $error("%m: read request changed before i_rd_ready");
+
+  property p_rsp_expected;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    i_rd_rsp_valid |-> ctx_valid && (i_rd_rsp.tag == PORT_W'(ctx_port));
+  endproperty
+  a_rsp_expected :
+  assert property (p_rsp_expected)
+  else $error("%m: read response without a matching request (tag %0d)", i_rd_rsp.tag);
+
+  property p_pick_onehot;
+    @(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+        pick
+    ) && ((pick & ~rd_req) == '0);
+  endproperty
+  a_pick_onehot :
+  assert property (p_pick_onehot)
+  else $error("%m: read pick %b not one-hot or not requested", pick);
+
+  property p_deq_expected;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    i_deq_valid |-> (32'(deq_port) < NA) && pend_r[PORT_IDX_W'(deq_port)]
+                    && !act_r[PORT_IDX_W'(deq_port)];
+  endproperty
+  a_deq_expected :
+  assert property (p_deq_expected)
+  else $error("%m: descriptor for port %0d that has no dequeue pending", deq_port);
+
+  property p_grant_idle;
+    @(posedge i_clk) disable iff (!i_rst_n) i_grant_valid |-> $onehot(
+        i_grant_port
+    ) && ((i_grant_port & ~o_port_idle) == '0);
+  endproperty
+  a_grant_idle :
+  assert property (p_grant_idle)
+  else $error("%m: dequeue granted to a busy port (%b)", i_grant_port);
+
+  for (genvar p = 0; p < NA; p++) begin : g_port_checks
+    // Credits: reads in flight never exceed the free entries, which never exceed the depth.
+    property p_credit_range;
+      @(posedge i_clk) disable iff (!i_rst_n)
+      (i_fifo_in_reset[p] || discard_r[p] || (inflight_r[p] <= i_fifo_free[p]))
+      && (32'(i_fifo_free[p]) <= FIFO_DEPTH) && (32'(inflight_r[p]) <= CTX_DEPTH);
+    endproperty
+    a_credit_range :
+    assert property (p_credit_range)
+    else
+      $error(
+          "%m: port %0d has %0d reads in flight for %0d free entries",
+          p,
+          inflight_r[p],
+          i_fifo_free[p]
+      );
+
+    property p_write_room;
+      @(posedge i_clk) disable iff (!i_rst_n) o_fifo_write[p] |-> i_fifo_ready[p];
+    endproperty
+    a_write_room :
+    assert property (p_write_room)
+    else $error("%m: port %0d FIFO written while full", p);
+
+    property p_next_exclusive;
+      @(posedge i_clk) disable iff (!i_rst_n) rsp_next[p] |-> wait_r[p] && !pick[p] && !arrive[p];
+    endproperty
+    a_next_exclusive :
+    assert property (p_next_exclusive)
+    else $error("%m: port %0d next cell arrived while not waiting", p);
+  end
+`endif
+
+endmodule

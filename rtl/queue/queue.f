@@ -1,0 +1,5 @@
+rtl/queue/ita_queue_desc_free.sv
+rtl/queue/ita_queue_bytes.sv
+rtl/queue/ita_queue_lists.sv
+rtl/queue/ita_queue_tbl.sv
+rtl/queue/ita_queue_manager.sv
