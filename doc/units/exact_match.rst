@@ -19,7 +19,9 @@ File                       Contents
 ``ita_em_buckets.sv``      bucket RAMs, pending rows, forwarding, clear sweep after reset
 ``ita_em_cam.sv``          overflow CAM, two compare ports
 ``ita_em_hitbits.sv``      hit bits: RAM for bucket entries, flops for CAM entries
-``ita_em_ctrl.sv``         control sequencer: table accesses, learning, insert and cuckoo
+``ita_em_ctrl.sv``         control sequencer: request decode, operation states, responses
+``ita_em_place.sv``        placement datapath of the sequencer: probe rows, free places,
+                           cuckoo victims, the rows, CAM entry and hit bits a step writes
 ``ita_exact_match.sv``     pipeline stages, learn queue, instances
 =========================  ==================================================================
 
@@ -383,6 +385,17 @@ States: ``INIT`` (waits for the clear sweep), ``IDLE``, ``PROBE`` (offers a prob
 traffic; with no traffic a search answers about 7 cycles after the request pulse and an
 insert into a free way about 10. At the line rate of Edge-switch (at most 0.48 packets per
 cycle, see :doc:`../architecture`) more than half the slots are idle.
+
+The sequencer is two modules. ``ita_em_ctrl`` latches and decodes the table request, holds
+the operation registers, the state machine, the probe request (valid, direct, bucket), the
+hit-bit port and the response. Its instance ``u_place`` of ``ita_em_place`` holds the rows
+and hit vector captured from the probe in flight (home rows, first victim's alternate row,
+second victim's alternate row) and evaluates them without a register in between: the found
+entry and its index, the first free home place, the free ways of the victims' alternate
+rows, the first free CAM entry, and, from the state machine's commit plan, the deposits, the
+CAM write, whether the pending registers the step needs are free, and the places whose hit
+bits the step sets. The state machine decides on these results in the same cycle, so the
+split adds no cycle to any operation.
 
 Table access
 ------------

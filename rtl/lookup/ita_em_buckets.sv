@@ -12,8 +12,8 @@
 module ita_em_buckets
   import ita_em_pkg::*;
 #(
-    parameter ita_pkg::ita_cfg_t CFG = ita_pkg::ITA_CFG_EDGE_SWITCH,
-    localparam int unsigned BKT_W = em_bucket_w(CFG)
+    parameter  ita_pkg::ita_cfg_t CFG   = ita_pkg::ITA_CFG_EDGE_SWITCH,
+    localparam int unsigned       BKT_W = em_bucket_w(CFG)
 ) (
     input  logic                                            i_clk,
     input  logic                                            i_rst_n,
@@ -80,7 +80,7 @@ module ita_em_buckets
   // decision is taken one cycle ahead, from the read in stage 0 and the pending state of the
   // next cycle, so that the RAM enables and address selects come straight from a register.
   assign init_active_nxt = init_active_r && !init_last;
-  assign drain = drain_r;
+  assign drain           = drain_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -196,9 +196,9 @@ module ita_em_buckets
   // Logical table: a deposit is part of it from its own cycle on. A read in stage 1 must
   // return, in stage 2, the logical row of its read cycle (a deposit in that cycle included),
   // whether it came from the RAM or from the pending register.
-  em_row_t shadow_r   [EM_SUBS][SUB_BUCKETS];
-  em_row_t expected_r [EM_COPIES][EM_SUBS];
-  logic [BKT_W-1:0] rd_bucket_r [EM_COPIES][EM_SUBS];
+  em_row_t             shadow_r   [  EM_SUBS][SUB_BUCKETS];
+  em_row_t             expected_r [EM_COPIES][    EM_SUBS];
+  logic    [BKT_W-1:0] rd_bucket_r[EM_COPIES][    EM_SUBS];
 
   always_ff @(posedge i_clk) begin
     for (int unsigned sub = 0; sub < EM_SUBS; sub++) begin

@@ -9,9 +9,9 @@
 module ita_em_cam
   import ita_em_pkg::*;
 #(
-    parameter ita_pkg::ita_cfg_t CFG = ita_pkg::ITA_CFG_EDGE_SWITCH,
-    localparam int unsigned N_CAM = CFG.mac_cam_entries,
-    localparam int unsigned CAM_W = em_cam_w(CFG)
+    parameter  ita_pkg::ita_cfg_t CFG   = ita_pkg::ITA_CFG_EDGE_SWITCH,
+    localparam int unsigned       N_CAM = CFG.mac_cam_entries,
+    localparam int unsigned       CAM_W = em_cam_w(CFG)
 ) (
     input  logic                                               i_clk,
     input  logic                                               i_rst_n,

@@ -8,7 +8,8 @@
 // two buckets, then each of the 4 entries of its alternate bucket: at most 2 moves and 40
 // victim probes), else a free CAM entry, else TBL_ERR_FULL and o_insert_fail. A move writes
 // the new place before, or in the same deposit as, the erase of the old one. Every placed
-// entry gets its hit bit set.
+// entry gets its hit bit set. This module holds the request decode, the sequencer and the
+// response; ita_em_place captures the probe rows, evaluates them and forms the step's writes.
 // Latency: operation dependent (a probe takes 4 cycles once an idle slot comes).
 // Handshakes: i_tbl_req pulse, one o_tbl_rsp pulse per TBL_MAC/TBL_MAC_HIT request; a request
 // arriving while another waits to start replaces it (the control unit has timed it out).
@@ -16,7 +17,7 @@ module ita_em_ctrl
   import ita_pkg::*;
   import ita_em_pkg::*;
 #(
-    parameter ita_cfg_t CFG = ITA_CFG_EDGE_SWITCH,
+    parameter  ita_cfg_t    CFG   = ITA_CFG_EDGE_SWITCH,
     localparam int unsigned BKT_W = em_bucket_w(CFG),
     localparam int unsigned N_CAM = CFG.mac_cam_entries,
     localparam int unsigned CAM_W = em_cam_w(CFG)
@@ -79,16 +80,6 @@ module ita_em_ctrl
     $error("%m: %0d CAM entries exceed the sequencer's CAM index", N_CAM);
   end
 
-  // Entry index of a bucket place and of a CAM entry (TBL_MAC layout).
-  function automatic logic [MAC_INDEX_W-1:0] place_index(logic sub, logic [BKT_W-1:0] bucket,
-                                                         logic [EM_WAY_W-1:0] way);
-    return MAC_INDEX_W'({sub, bucket, way});
-  endfunction
-
-  function automatic logic [MAC_INDEX_W-1:0] cam_index(logic [EM_CAM_IDX_W-1:0] entry);
-    return MAC_INDEX_W'(N_ENT) + MAC_INDEX_W'(entry);
-  endfunction
-
   function automatic logic [TBL_DATA_W-1:0] entry_data(ita_mac_entry_t entry);
     return TBL_DATA_W'(entry);
   endfunction
@@ -146,10 +137,10 @@ module ita_em_ctrl
   logic req_cam_valid;  // valid bit of the CAM entry the request indexes
   ita_mac_entry_t req_entry;
 
-  assign req_in_range = (req_r.index < TBL_INDEX_W'(N_ENT + N_CAM));
-  assign req_is_cam = (req_r.index >= TBL_INDEX_W'(N_ENT));
+  assign req_in_range  = (req_r.index < TBL_INDEX_W'(N_ENT + N_CAM));
+  assign req_is_cam    = (req_r.index >= TBL_INDEX_W'(N_ENT));
   assign req_cam_valid = i_cam_entries[req_r.index[CAM_W-1:0]].valid;
-  assign req_entry = req_r.wdata[$bits(ita_mac_entry_t)-1:0];
+  assign req_entry     = req_r.wdata[$bits(ita_mac_entry_t)-1:0];
 
   always_ff @(posedge i_clk) begin
     if (start_tbl) begin
@@ -179,234 +170,120 @@ module ita_em_ctrl
   end
 
   // ------------------------------------------------------------------------------------------
-  // Probes and their results
+  // Sequencer registers and the placement datapath
   // ------------------------------------------------------------------------------------------
 
-  em_probe_e                                   prb_kind_r;
-  em_probe_e                                   prb_kind_nxt;
-  logic         [    EM_CAND_W-1:0]            vic_r;  // first-level victim {sub, way}
-  logic         [    EM_CAND_W-1:0]            vic_nxt;
-  logic         [     EM_WAY_W-1:0]            sec_way_r;  // second-level victim, way of alt_row_r
-  logic         [     EM_WAY_W-1:0]            sec_way_nxt;
-  em_row_t      [      EM_SUBS-1:0]            home_row_r;
-  logic         [      EM_SUBS-1:0][BKT_W-1:0] home_bucket_r;
-  logic         [EM_CANDIDATES-1:0]            home_hit_r;
-  logic                                        home_cam_hit_r;
-  logic         [        CAM_W-1:0]            home_cam_index_r;
-  em_row_t                                     alt_row_r;  // alternate row of the first victim
-  logic         [        BKT_W-1:0]            alt_bucket_r;
-  em_row_t                                     sec_row_r;  // alternate row of the second victim
-  logic         [        BKT_W-1:0]            sec_bucket_r;
-  logic                                        vic_sub;
-  logic                                        alt_sub;
-  ita_mac_key_t                                victim_key;
-  ita_mac_key_t                                second_key;
+  em_probe_e                      prb_kind_r;
+  em_probe_e                      prb_kind_nxt;
+  logic           [EM_CAND_W-1:0] vic_r;  // first-level victim {sub, way}
+  logic           [EM_CAND_W-1:0] vic_nxt;
+  logic           [ EM_WAY_W-1:0] sec_way_r;  // second-level victim, way of the alternate row
+  logic           [ EM_WAY_W-1:0] sec_way_nxt;
+  em_plan_t                       plan_r;
+  em_plan_t                       plan_nxt;
+  ita_mac_entry_t                 wr_entry_r;  // entry written at the home place or CAM entry
+  ita_mac_entry_t                 wr_entry_nxt;
+  logic           [          1:0] set_count_r;  // hit bits set so far in this step
+  logic                           vic_sub;
+  logic                           in_commit;  // deposits and the CAM write are offered
 
-  assign vic_sub = vic_r[EM_CAND_W-1];
-  assign alt_sub = !vic_sub;
-  assign victim_key = home_row_r[vic_sub][vic_r[EM_WAY_W-1:0]].key;
-  assign second_key = alt_row_r[sec_way_r].key;
+  assign vic_sub      = vic_r[EM_CAND_W-1];
+  assign in_commit    = (state_r == EM_ST_COMMIT);
 
-  assign o_prb_valid = (state_r == EM_ST_PROBE);
+  assign o_prb_valid  = (state_r == EM_ST_PROBE);
   assign o_prb_direct = (prb_kind_r == EM_PROBE_HOME) && op_direct_r;
   assign o_prb_bucket = op_index_r[EM_WAY_W+:BKT_W];
 
-  always_comb begin
-    unique case (prb_kind_r)
-      EM_PROBE_VICTIM: o_prb_key = victim_key;
-      EM_PROBE_SECOND: o_prb_key = second_key;
-      default:         o_prb_key = op_entry_r.key;
-    endcase
-  end
+  // Evaluations of the captured probe rows and the commit step's writes.
+  logic                              found;
+  ita_mac_entry_t                    found_entry;
+  logic           [ MAC_INDEX_W-1:0] found_index;
+  em_plan_t                          found_plan;
+  ita_mac_entry_t                    direct_entry;
+  logic                              home_free;
+  logic                              free_sub;
+  logic           [    EM_WAY_W-1:0] free_way;
+  logic           [ MAC_INDEX_W-1:0] free_index;
+  logic                              alt_free;
+  logic           [    EM_WAY_W-1:0] alt_free_way;
+  logic                              sec_free;
+  logic           [    EM_WAY_W-1:0] sec_free_way;
+  logic           [ MAC_INDEX_W-1:0] victim_index;  // home place of the first victim
+  logic                              cam_free;
+  logic           [EM_CAM_IDX_W-1:0] cam_first_free;
+  logic           [ MAC_INDEX_W-1:0] cam_free_index;
+  logic                              commit_ready;
+  logic           [             1:0] set_total;
+  logic           [ MAC_INDEX_W-1:0] set_index;
 
-  // The probe in flight is the only one: its stage-2 rows and stage-3 hits are captured by
-  // what it was issued for. A victim's alternate row is in the other sub-table than its home
-  // row; a second victim's alternate row is in the first victim's home sub-table.
-  always_ff @(posedge i_clk) begin
-    if (i_prb_rows_valid) begin
-      unique case (prb_kind_r)
-        EM_PROBE_VICTIM: begin
-          alt_row_r    <= i_prb_rows[alt_sub];
-          alt_bucket_r <= i_prb_bucket[alt_sub];
-        end
-        EM_PROBE_SECOND: begin
-          sec_row_r    <= i_prb_rows[vic_sub];
-          sec_bucket_r <= i_prb_bucket[vic_sub];
-        end
-        default: begin
-          home_row_r    <= i_prb_rows;
-          home_bucket_r <= i_prb_bucket;
-        end
-      endcase
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_prb_hits_valid && (prb_kind_r == EM_PROBE_HOME)) begin
-      home_hit_r       <= i_prb_way_hit;
-      home_cam_hit_r   <= i_prb_cam_hit;
-      home_cam_index_r <= i_prb_cam_index;
-    end
-  end
-
-  // ------------------------------------------------------------------------------------------
-  // Evaluation of the home probe
-  // ------------------------------------------------------------------------------------------
-
-  logic                             found_way;
-  logic           [  EM_CAND_W-1:0] found_cand;
-  logic                             found_sub;
-  logic           [   EM_WAY_W-1:0] found_way_idx;
-  logic                             found;
-  ita_mac_entry_t                   found_entry;
-  logic           [MAC_INDEX_W-1:0] found_index;
-  logic           [    EM_WAYS-1:0] free0;
-  logic           [    EM_WAYS-1:0] free1;
-  logic                             direct_sub;
-  logic           [   EM_WAY_W-1:0] direct_way;
-  ita_mac_entry_t                   direct_entry;
-  ita_mac_entry_t                   learn_update;
-  logic                             learn_noop;
-
-  assign found_way = |home_hit_r;
-  assign found_cand = em_first_set(home_hit_r);
-  assign found_sub = found_cand[EM_CAND_W-1];
-  assign found_way_idx = found_cand[EM_WAY_W-1:0];
-  assign found = found_way || home_cam_hit_r;
-  assign found_entry = found_way ? home_row_r[found_sub][found_way_idx]
-                                 : i_cam_entries[home_cam_index_r];
-  assign found_index = found_way ? place_index(
-      found_sub, home_bucket_r[found_sub], found_way_idx
-  ) : cam_index(
-      EM_CAM_IDX_W'(home_cam_index_r)
+  ita_em_place #(
+      .CFG(CFG)
+  ) u_place (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_prb_kind      (prb_kind_r),
+      .i_vic           (vic_r),
+      .i_sec_way       (sec_way_r),
+      .i_op_index      (op_index_r),
+      .i_op_key        (op_entry_r.key),
+      .i_commit        (in_commit),
+      .i_plan          (plan_r),
+      .i_wr_entry      (wr_entry_r),
+      .i_set_count     (set_count_r),
+      .o_prb_key       (o_prb_key),
+      .i_prb_rows_valid(i_prb_rows_valid),
+      .i_prb_rows      (i_prb_rows),
+      .i_prb_bucket    (i_prb_bucket),
+      .i_prb_hits_valid(i_prb_hits_valid),
+      .i_prb_way_hit   (i_prb_way_hit),
+      .i_prb_cam_hit   (i_prb_cam_hit),
+      .i_prb_cam_index (i_prb_cam_index),
+      .i_cam_entries   (i_cam_entries),
+      .o_found         (found),
+      .o_found_entry   (found_entry),
+      .o_found_index   (found_index),
+      .o_found_plan    (found_plan),
+      .o_direct_entry  (direct_entry),
+      .o_home_free     (home_free),
+      .o_free_sub      (free_sub),
+      .o_free_way      (free_way),
+      .o_free_index    (free_index),
+      .o_alt_free      (alt_free),
+      .o_alt_free_way  (alt_free_way),
+      .o_sec_free      (sec_free),
+      .o_sec_free_way  (sec_free_way),
+      .o_victim_index  (victim_index),
+      .o_cam_free      (cam_free),
+      .o_cam_first_free(cam_first_free),
+      .o_cam_free_index(cam_free_index),
+      .o_commit_ready  (commit_ready),
+      .o_set_total     (set_total),
+      .o_set_index     (set_index),
+      .o_dep_valid     (o_dep_valid),
+      .o_dep_bucket    (o_dep_bucket),
+      .o_dep_row       (o_dep_row),
+      .i_pend_busy     (i_pend_busy),
+      .o_cam_wr_valid  (o_cam_wr_valid),
+      .o_cam_wr_index  (o_cam_wr_index),
+      .o_cam_wr_entry  (o_cam_wr_entry)
   );
-  assign free0 = em_free_ways(home_row_r[0]);
-  assign free1 = em_free_ways(home_row_r[1]);
+
+  // Direct accesses index one place of the home rows.
+  logic                direct_sub;
+  logic [EM_WAY_W-1:0] direct_way;
+
   assign direct_sub = op_index_r[ENT_W-1];
   assign direct_way = op_index_r[EM_WAY_W-1:0];
-  assign direct_entry = home_row_r[direct_sub][direct_way];
 
   // Learning never changes a static entry and leaves an entry with the same port alone.
+  ita_mac_entry_t learn_update;
+  logic           learn_noop;
+
   always_comb begin
-    learn_update = found_entry;
+    learn_update      = found_entry;
     learn_update.port = op_entry_r.port;
   end
   assign learn_noop = found_entry.is_static || (found_entry.port == op_entry_r.port);
-
-  // Place of the found entry as a commit plan.
-  em_plan_t found_plan;
-
-  always_comb begin
-    found_plan = '0;
-    found_plan.kind = found_way ? EM_PLAN_HOME : EM_PLAN_CAM;
-    found_plan.sub = found_sub;
-    found_plan.way = found_way_idx;
-    found_plan.cam = EM_CAM_IDX_W'(home_cam_index_r);
-  end
-
-  // ------------------------------------------------------------------------------------------
-  // Evaluation of victim probes and of the CAM
-  // ------------------------------------------------------------------------------------------
-
-  logic [     EM_WAYS-1:0] alt_free;
-  logic [     EM_WAYS-1:0] sec_free;
-  logic [       N_CAM-1:0] cam_free;
-  logic [EM_CAM_IDX_W-1:0] cam_first_free;
-  logic [ MAC_INDEX_W-1:0] victim_index;  // home place of the first victim
-
-  assign alt_free = em_free_ways(alt_row_r);
-  assign sec_free = em_free_ways(sec_row_r);
-  assign victim_index = place_index(vic_sub, home_bucket_r[vic_sub], vic_r[EM_WAY_W-1:0]);
-
-  always_comb begin
-    cam_first_free = '0;
-    for (int idx = N_CAM - 1; idx >= 0; idx--) begin
-      cam_free[idx] = !i_cam_entries[idx].valid;
-      if (cam_free[idx]) cam_first_free = EM_CAM_IDX_W'(idx);
-    end
-  end
-
-  // ------------------------------------------------------------------------------------------
-  // Commit steps
-  // ------------------------------------------------------------------------------------------
-
-  em_plan_t plan_r;
-  em_plan_t plan_nxt;
-  ita_mac_entry_t wr_entry_r;  // entry written at the home place or the CAM entry
-  ita_mac_entry_t wr_entry_nxt;
-  logic [1:0] set_count_r;  // hit bits set so far in this step
-  logic [1:0] set_total;
-  logic [MAC_INDEX_W-1:0] set_index;
-  logic commit_ready;
-  logic plan_alt_sub;
-  ita_mac_entry_t plan_victim;  // first victim, at the home place before the move
-  ita_mac_entry_t plan_second;  // second victim, in the first victim's alternate row
-
-  assign plan_alt_sub = !plan_r.sub;
-  assign plan_victim  = home_row_r[plan_r.sub][plan_r.way];
-  assign plan_second  = alt_row_r[plan_r.alt_way];
-
-  // Rows of the step. A move deposits the entry's new row and the row it leaves in the same
-  // cycle (the two rows are in different sub-tables), so a lookup sees both or neither.
-  always_comb begin
-    o_dep_valid = '0;
-    o_dep_bucket = home_bucket_r;
-    o_dep_row = home_row_r;
-    o_cam_wr_valid = 1'b0;
-    o_cam_wr_index = plan_r.cam[CAM_W-1:0];
-    o_cam_wr_entry = wr_entry_r;
-    commit_ready = 1'b0;
-    unique case (plan_r.kind)
-      EM_PLAN_MOVE1: begin
-        commit_ready = !(|i_pend_busy);
-        o_dep_bucket[plan_alt_sub] = alt_bucket_r;
-        o_dep_row[plan_alt_sub] = em_row_set(alt_row_r, plan_r.alt_way, plan_victim);
-        o_dep_row[plan_r.sub] = em_row_set(home_row_r[plan_r.sub], plan_r.way, wr_entry_r);
-        o_dep_valid = {EM_SUBS{commit_ready}};
-      end
-      EM_PLAN_MOVE2: begin
-        commit_ready = !(|i_pend_busy);
-        o_dep_bucket[plan_r.sub] = sec_bucket_r;
-        o_dep_row[plan_r.sub] = em_row_set(sec_row_r, plan_r.sec_way, plan_second);
-        o_dep_bucket[plan_alt_sub] = alt_bucket_r;
-        o_dep_row[plan_alt_sub] = em_row_set(alt_row_r, plan_r.alt_way, plan_victim);
-        o_dep_valid = {EM_SUBS{commit_ready}};
-      end
-      EM_PLAN_CAM: begin
-        commit_ready   = 1'b1;
-        o_cam_wr_valid = (state_r == EM_ST_COMMIT);
-      end
-      default: begin
-        commit_ready = !i_pend_busy[plan_r.sub];
-        o_dep_row[plan_r.sub] = em_row_set(home_row_r[plan_r.sub], plan_r.way, wr_entry_r);
-        o_dep_valid[plan_r.sub] = commit_ready;
-      end
-    endcase
-    if (state_r != EM_ST_COMMIT) begin
-      o_dep_valid = '0;
-    end
-  end
-
-  // Hit bits set after the step: the places that received an entry.
-  always_comb begin
-    set_total = {1'b0, wr_entry_r.valid};
-    set_index = place_index(plan_r.sub, home_bucket_r[plan_r.sub], plan_r.way);
-    unique case (plan_r.kind)
-      EM_PLAN_MOVE1: begin
-        set_total = 2'd2;
-        if (set_count_r == 2'd0) begin
-          set_index = place_index(plan_alt_sub, alt_bucket_r, plan_r.alt_way);
-        end
-      end
-      EM_PLAN_MOVE2: begin
-        set_total = 2'd2;
-        set_index = (set_count_r == 2'd0) ? place_index(plan_r.sub, sec_bucket_r, plan_r.sec_way) :
-            place_index(plan_alt_sub, alt_bucket_r, plan_r.alt_way);
-      end
-      EM_PLAN_CAM: set_index = cam_index(plan_r.cam);
-      default: ;
-    endcase
-  end
 
   // ------------------------------------------------------------------------------------------
   // Hit-bit accesses
@@ -460,10 +337,10 @@ module ita_em_ctrl
   ita_tbl_rsp_t tbl_first_rsp;
 
   always_comb begin
-    tbl_first = EM_ST_RESPOND;
-    tbl_first_rsp = '0;
+    tbl_first            = EM_ST_RESPOND;
+    tbl_first_rsp        = '0;
     tbl_first_rsp.status = TBL_OK;
-    tbl_first_rsp.index = req_r.index;
+    tbl_first_rsp.index  = req_r.index;
     if (req_r.table_id == TBL_MAC_HIT) begin
       if (!(req_r.op inside {TBL_OP_READ, TBL_OP_WRITE})) begin
         tbl_first_rsp.status = TBL_ERR_OP;
@@ -482,14 +359,14 @@ module ita_em_ctrl
           end else if (!req_is_cam) begin
             tbl_first = EM_ST_PROBE;
           end else if (req_r.op == TBL_OP_WRITE) begin
-            tbl_first = EM_ST_COMMIT;
+            tbl_first           = EM_ST_COMMIT;
             tbl_first_rsp.rdata = entry_data(req_entry);
           end else begin
             tbl_first_rsp.rdata = entry_data(i_cam_entries[req_r.index[CAM_W-1:0]]);
           end
         end
         TBL_OP_INSERT, TBL_OP_DELETE, TBL_OP_SEARCH: tbl_first = EM_ST_PROBE;
-        default: tbl_first_rsp.status = TBL_ERR_OP;
+        default:                                     tbl_first_rsp.status = TBL_ERR_OP;
       endcase
     end
   end
@@ -500,15 +377,15 @@ module ita_em_ctrl
   assign op_end = op_learn_r ? EM_ST_IDLE : EM_ST_RESPOND;
 
   always_comb begin
-    state_nxt = state_r;
-    prb_kind_nxt = prb_kind_r;
-    vic_nxt = vic_r;
-    sec_way_nxt = sec_way_r;
-    plan_nxt = plan_r;
-    wr_entry_nxt = wr_entry_r;
-    rsp_nxt = rsp_r;
+    state_nxt     = state_r;
+    prb_kind_nxt  = prb_kind_r;
+    vic_nxt       = vic_r;
+    sec_way_nxt   = sec_way_r;
+    plan_nxt      = plan_r;
+    wr_entry_nxt  = wr_entry_r;
+    rsp_nxt       = rsp_r;
     rsp_nxt.valid = 1'b0;
-    fail_nxt = 1'b0;
+    fail_nxt      = 1'b0;
     unique case (state_r)
       // Waits for both clear sweeps.
       EM_ST_INIT: begin
@@ -518,12 +395,12 @@ module ita_em_ctrl
       EM_ST_IDLE: begin
         prb_kind_nxt = EM_PROBE_HOME;
         if (start_tbl) begin
-          state_nxt = tbl_first;
-          rsp_nxt = tbl_first_rsp;
-          plan_nxt = '0;
+          state_nxt     = tbl_first;
+          rsp_nxt       = tbl_first_rsp;
+          plan_nxt      = '0;
           plan_nxt.kind = EM_PLAN_CAM;
-          plan_nxt.cam = EM_CAM_IDX_W'(req_r.index[CAM_W-1:0]);
-          wr_entry_nxt = req_entry;
+          plan_nxt.cam  = EM_CAM_IDX_W'(req_r.index[CAM_W-1:0]);
+          wr_entry_nxt  = req_entry;
         end else if (start_learn) begin
           state_nxt = EM_ST_PROBE;
         end
@@ -548,28 +425,28 @@ module ita_em_ctrl
         rsp_nxt.rdata  = entry_data(found_entry);
         rsp_nxt.status = found ? TBL_OK : TBL_ERR_MISS;
         if (op_hit_r) begin
-          state_nxt = EM_ST_HIT_ACCESS;
+          state_nxt      = EM_ST_HIT_ACCESS;
           rsp_nxt.status = TBL_OK;
-          rsp_nxt.index = TBL_INDEX_W'(op_index_r);
-          rsp_nxt.rdata = '0;
+          rsp_nxt.index  = TBL_INDEX_W'(op_index_r);
+          rsp_nxt.rdata  = '0;
         end else begin
           unique case (op_code_r)
             TBL_OP_READ: begin
-              state_nxt = EM_ST_RESPOND;
+              state_nxt      = EM_ST_RESPOND;
               rsp_nxt.status = TBL_OK;
-              rsp_nxt.index = TBL_INDEX_W'(op_index_r);
-              rsp_nxt.rdata = entry_data(direct_entry);
+              rsp_nxt.index  = TBL_INDEX_W'(op_index_r);
+              rsp_nxt.rdata  = entry_data(direct_entry);
             end
             TBL_OP_WRITE: begin
-              state_nxt = EM_ST_COMMIT;
-              plan_nxt = '0;
-              plan_nxt.kind = EM_PLAN_HOME;
-              plan_nxt.sub = direct_sub;
-              plan_nxt.way = direct_way;
-              wr_entry_nxt = op_entry_r;
+              state_nxt      = EM_ST_COMMIT;
+              plan_nxt       = '0;
+              plan_nxt.kind  = EM_PLAN_HOME;
+              plan_nxt.sub   = direct_sub;
+              plan_nxt.way   = direct_way;
+              wr_entry_nxt   = op_entry_r;
               rsp_nxt.status = TBL_OK;
-              rsp_nxt.index = TBL_INDEX_W'(op_index_r);
-              rsp_nxt.rdata = entry_data(op_entry_r);
+              rsp_nxt.index  = TBL_INDEX_W'(op_index_r);
+              rsp_nxt.rdata  = entry_data(op_entry_r);
             end
             TBL_OP_SEARCH, TBL_OP_DELETE: begin
               state_nxt = EM_ST_RESPOND;
@@ -577,8 +454,8 @@ module ita_em_ctrl
                 rsp_nxt.index = '0;
                 rsp_nxt.rdata = '0;
               end else if (op_code_r == TBL_OP_DELETE) begin
-                state_nxt = EM_ST_COMMIT;
-                plan_nxt = found_plan;
+                state_nxt    = EM_ST_COMMIT;
+                plan_nxt     = found_plan;
                 wr_entry_nxt = '0;
               end
             end
@@ -586,24 +463,23 @@ module ita_em_ctrl
               // Insert or learn.
               rsp_nxt.status = TBL_OK;
               if (found) begin
-                state_nxt = (op_learn_r && learn_noop) ? EM_ST_IDLE : EM_ST_COMMIT;
-                plan_nxt = found_plan;
-                wr_entry_nxt = op_learn_r ? learn_update : op_entry_r;
+                state_nxt     = (op_learn_r && learn_noop) ? EM_ST_IDLE : EM_ST_COMMIT;
+                plan_nxt      = found_plan;
+                wr_entry_nxt  = op_learn_r ? learn_update : op_entry_r;
                 rsp_nxt.rdata = entry_data(op_entry_r);
-              end else if (|free0 || |free1) begin
-                state_nxt = EM_ST_COMMIT;
-                plan_nxt = '0;
+              end else if (home_free) begin
+                state_nxt     = EM_ST_COMMIT;
+                plan_nxt      = '0;
                 plan_nxt.kind = EM_PLAN_HOME;
-                plan_nxt.sub = !(|free0);
-                plan_nxt.way = EM_WAY_W'(em_first_set(EM_CANDIDATES'(|free0 ? free0 : free1)));
-                wr_entry_nxt = op_entry_r;
-                rsp_nxt.index = TBL_INDEX_W
-                    '(place_index(plan_nxt.sub, home_bucket_r[plan_nxt.sub], plan_nxt.way));
+                plan_nxt.sub  = free_sub;
+                plan_nxt.way  = free_way;
+                wr_entry_nxt  = op_entry_r;
+                rsp_nxt.index = TBL_INDEX_W'(free_index);
                 rsp_nxt.rdata = entry_data(op_entry_r);
               end else begin
-                state_nxt = EM_ST_PROBE;
+                state_nxt    = EM_ST_PROBE;
                 prb_kind_nxt = EM_PROBE_VICTIM;
-                vic_nxt = '0;
+                vic_nxt      = '0;
                 wr_entry_nxt = op_entry_r;
               end
             end
@@ -612,62 +488,62 @@ module ita_em_ctrl
       end
       // A first victim's alternate row has been read.
       EM_ST_VICTIM: begin
-        if (|alt_free) begin
-          state_nxt = EM_ST_COMMIT;
-          plan_nxt = '0;
-          plan_nxt.kind = EM_PLAN_MOVE1;
-          plan_nxt.sub = vic_sub;
-          plan_nxt.way = vic_r[EM_WAY_W-1:0];
-          plan_nxt.alt_way = EM_WAY_W'(em_first_set(EM_CANDIDATES'(alt_free)));
-          rsp_nxt.status = TBL_OK;
-          rsp_nxt.index = TBL_INDEX_W'(victim_index);
-          rsp_nxt.rdata = entry_data(op_entry_r);
+        if (alt_free) begin
+          state_nxt        = EM_ST_COMMIT;
+          plan_nxt         = '0;
+          plan_nxt.kind    = EM_PLAN_MOVE1;
+          plan_nxt.sub     = vic_sub;
+          plan_nxt.way     = vic_r[EM_WAY_W-1:0];
+          plan_nxt.alt_way = alt_free_way;
+          rsp_nxt.status   = TBL_OK;
+          rsp_nxt.index    = TBL_INDEX_W'(victim_index);
+          rsp_nxt.rdata    = entry_data(op_entry_r);
         end else begin
-          state_nxt = EM_ST_PROBE;
+          state_nxt    = EM_ST_PROBE;
           prb_kind_nxt = EM_PROBE_SECOND;
-          sec_way_nxt = '0;
+          sec_way_nxt  = '0;
         end
       end
       // A second victim's alternate row has been read.
       EM_ST_SECOND: begin
-        if (|sec_free) begin
-          state_nxt = EM_ST_COMMIT;
-          plan_nxt = '0;
-          plan_nxt.kind = EM_PLAN_MOVE2;
-          plan_nxt.sub = vic_sub;
-          plan_nxt.way = vic_r[EM_WAY_W-1:0];
+        if (sec_free) begin
+          state_nxt        = EM_ST_COMMIT;
+          plan_nxt         = '0;
+          plan_nxt.kind    = EM_PLAN_MOVE2;
+          plan_nxt.sub     = vic_sub;
+          plan_nxt.way     = vic_r[EM_WAY_W-1:0];
           plan_nxt.alt_way = sec_way_r;
-          plan_nxt.sec_way = EM_WAY_W'(em_first_set(EM_CANDIDATES'(sec_free)));
-          rsp_nxt.status = TBL_OK;
-          rsp_nxt.index = TBL_INDEX_W'(victim_index);
-          rsp_nxt.rdata = entry_data(op_entry_r);
+          plan_nxt.sec_way = sec_free_way;
+          rsp_nxt.status   = TBL_OK;
+          rsp_nxt.index    = TBL_INDEX_W'(victim_index);
+          rsp_nxt.rdata    = entry_data(op_entry_r);
         end else if (sec_way_r != EM_WAY_W'(LAST_WAY)) begin
           state_nxt   = EM_ST_PROBE;
           sec_way_nxt = sec_way_r + 1'b1;
         end else if (vic_r != EM_CAND_W'(LAST_VICTIM)) begin
-          state_nxt = EM_ST_PROBE;
+          state_nxt    = EM_ST_PROBE;
           prb_kind_nxt = EM_PROBE_VICTIM;
-          vic_nxt = vic_r + 1'b1;
+          vic_nxt      = vic_r + 1'b1;
         end else begin
           state_nxt = EM_ST_CAM_TRY;
         end
       end
       // No bucket place within two moves.
       EM_ST_CAM_TRY: begin
-        if (|cam_free) begin
-          state_nxt = EM_ST_COMMIT;
-          plan_nxt = '0;
-          plan_nxt.kind = EM_PLAN_CAM;
-          plan_nxt.cam = cam_first_free;
+        if (cam_free) begin
+          state_nxt      = EM_ST_COMMIT;
+          plan_nxt       = '0;
+          plan_nxt.kind  = EM_PLAN_CAM;
+          plan_nxt.cam   = cam_first_free;
           rsp_nxt.status = TBL_OK;
-          rsp_nxt.index = TBL_INDEX_W'(cam_index(cam_first_free));
-          rsp_nxt.rdata = entry_data(op_entry_r);
+          rsp_nxt.index  = TBL_INDEX_W'(cam_free_index);
+          rsp_nxt.rdata  = entry_data(op_entry_r);
         end else begin
-          state_nxt = op_end;
-          fail_nxt = 1'b1;
+          state_nxt      = op_end;
+          fail_nxt       = 1'b1;
           rsp_nxt.status = TBL_ERR_FULL;
-          rsp_nxt.index = '0;
-          rsp_nxt.rdata = '0;
+          rsp_nxt.index  = '0;
+          rsp_nxt.rdata  = '0;
         end
       end
       // Waits for the pending registers the step needs.
@@ -678,7 +554,7 @@ module ita_em_ctrl
       EM_ST_SET_BITS: begin
         if (set_count_r == set_total) begin
           if (plan_r.kind == EM_PLAN_MOVE2) begin
-            state_nxt = EM_ST_COMMIT;
+            state_nxt     = EM_ST_COMMIT;
             plan_nxt.kind = EM_PLAN_HOME;
           end else begin
             state_nxt = op_end;
@@ -694,7 +570,7 @@ module ita_em_ctrl
       // Waits for the hit-bit read data.
       EM_ST_HIT_WAIT: begin
         if (i_hit_rd_valid) begin
-          state_nxt = EM_ST_RESPOND;
+          state_nxt     = EM_ST_RESPOND;
           rsp_nxt.rdata = TBL_DATA_W'(i_hit_rd_bit && hit_entry_valid_r);
         end
       end
@@ -736,7 +612,7 @@ module ita_em_ctrl
   end
 
   always_comb begin
-    o_tbl_rsp = rsp_r;
+    o_tbl_rsp       = rsp_r;
     o_tbl_rsp.valid = (state_r == EM_ST_RESPOND);
   end
 
@@ -794,24 +670,6 @@ module ita_em_ctrl
   assert property (p_probe_result_expected)
   else $error("%m: probe result while no probe is in flight");
 
-  // A cuckoo step moves valid victims onto free places only.
-  property p_move1_places;
-    @(posedge i_clk) disable iff (!i_rst_n)
-    (state_r == EM_ST_COMMIT) && (plan_r.kind == EM_PLAN_MOVE1)
-    |-> plan_victim.valid && !alt_row_r[plan_r.alt_way].valid;
-  endproperty
-  a_move1_places :
-  assert property (p_move1_places)
-  else $error("%m: one-move step onto an occupied place or of an empty victim");
-
-  property p_move2_places;
-    @(posedge i_clk) disable iff (!i_rst_n)
-    (state_r == EM_ST_COMMIT) && (plan_r.kind == EM_PLAN_MOVE2)
-    |-> plan_victim.valid && plan_second.valid && !sec_row_r[plan_r.sec_way].valid;
-  endproperty
-  a_move2_places :
-  assert property (p_move2_places)
-  else $error("%m: two-move step onto an occupied place or of an empty victim");
 `endif
 
 endmodule

@@ -5,12 +5,12 @@
 // and the logic is one XOR tree per output bit (at most 60 inputs, about six XOR2 levels).
 // Latency: combinational. No handshake.
 module ita_em_hash #(
-    parameter logic [31:0] POLY = ita_em_pkg::EM_POLY_CRC32,
-    parameter int unsigned OUT_W = 11
+    parameter logic        [31:0] POLY  = ita_em_pkg::EM_POLY_CRC32,
+    parameter int unsigned        OUT_W = 11
 ) (
     // key in, bucket index out
-    input  ita_pkg::ita_mac_key_t i_key,
-    output logic [   OUT_W-1:0] o_hash
+    input  ita_pkg::ita_mac_key_t             i_key,
+    output logic                  [OUT_W-1:0] o_hash
 );
 
   if (OUT_W < 1 || OUT_W > 32) begin : g_check_out_w

@@ -65,7 +65,7 @@ module ita_em_hitbits
   logic                            rd_cam_bit_r;
 
   assign mnt_superseded = i_set_valid && (i_set_index == mnt_index_r);
-  assign mnt_write = mnt_valid_r && !i_set_valid;
+  assign mnt_write      = mnt_valid_r && !i_set_valid;
 
   always_comb begin
     mnt_valid_nxt = mnt_valid_r;

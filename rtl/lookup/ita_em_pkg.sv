@@ -66,7 +66,7 @@ package ita_em_pkg;
     crc = init;
     for (int bit_idx = EM_KEY_W - 1; bit_idx >= 0; bit_idx--) begin
       feedback = crc[31] ^ key[bit_idx];
-      crc = {crc[30:0], 1'b0};
+      crc      = {crc[30:0], 1'b0};
       if (feedback) crc = crc ^ poly;
     end
     return crc;
@@ -79,7 +79,7 @@ package ita_em_pkg;
     logic [        31:0] column;
     taps = '0;
     for (int unsigned key_bit = 0; key_bit < EM_KEY_W; key_bit++) begin
-      column = em_crc(EM_KEY_W'(1) << key_bit, poly, 32'h0);
+      column        = em_crc(EM_KEY_W'(1) << key_bit, poly, 32'h0);
       taps[key_bit] = column[out_bit];
     end
     return taps;
@@ -134,7 +134,7 @@ package ita_em_pkg;
   function automatic em_row_t em_row_set(em_row_t row, logic [EM_WAY_W-1:0] way,
                                          ita_pkg::ita_mac_entry_t entry);
     em_row_t result;
-    result = row;
+    result      = row;
     result[way] = entry;
     return result;
   endfunction

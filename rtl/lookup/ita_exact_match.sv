@@ -84,9 +84,9 @@ module ita_exact_match
   assign unused_req_port = ^i_req.src_port;
 
   // A probe enters only in a slot without a request: lookups are never delayed.
-  assign prb_take = prb_valid && !i_req_valid;
-  assign s0_key[DST] = i_req_valid ? i_req.dst_key : prb_key;
-  assign s0_key[SRC] = i_req.src_key;
+  assign prb_take        = prb_valid && !i_req_valid;
+  assign s0_key[DST]     = i_req_valid ? i_req.dst_key : prb_key;
+  assign s0_key[SRC]     = i_req.src_key;
 
   for (genvar copy = 0; copy < EM_COPIES; copy++) begin : g_hash_copy
     for (genvar sub = 0; sub < EM_SUBS; sub++) begin : g_hash_sub
@@ -251,9 +251,9 @@ module ita_exact_match
     s2_cam_static = 1'b0;
     for (int unsigned copy = 0; copy < EM_COPIES; copy++) begin
       s2_cam_onehot[copy] = cam_first(s2_cam_match_r[copy]);
-      s2_cam_hit[copy] = |s2_cam_match_r[copy];
-      s2_cam_port[copy] = '0;
-      s2_cam_index[copy] = '0;
+      s2_cam_hit[copy]    = |s2_cam_match_r[copy];
+      s2_cam_port[copy]   = '0;
+      s2_cam_index[copy]  = '0;
       for (int unsigned idx = 0; idx < N_CAM; idx++) begin
         if (s2_cam_onehot[copy][idx]) begin
           s2_cam_port[copy]  = s2_cam_port[copy] | s2_cam_port_r[idx];
@@ -365,7 +365,7 @@ module ita_exact_match
   end
 
   assign o_rsp_valid = rsp_valid_r;
-  assign o_rsp = rsp_r;
+  assign o_rsp       = rsp_r;
 
   // Hit bits.
   logic                   mnt_valid;

@@ -3,5 +3,6 @@ rtl/lookup/ita_em_hash.sv
 rtl/lookup/ita_em_buckets.sv
 rtl/lookup/ita_em_cam.sv
 rtl/lookup/ita_em_hitbits.sv
+rtl/lookup/ita_em_place.sv
 rtl/lookup/ita_em_ctrl.sv
 rtl/lookup/ita_exact_match.sv
