@@ -111,14 +111,17 @@ MAC entries / CAM       16384 / 32         64 / 4
 IPv4 / IPv6 prefixes    4096 / 1024        32 / 8
 Next hops / groups      4096 / 1024        16 / 8
 Capture entries         256                16
-Parser register mask    0xFF               0xFF
+Parser register mask    0xF5               0xF5
 ======================  =================  ==========
 
 Lab-min's four 25G ports offer up to 100 Gb/s to a 128-bit core that carries 80 Gb/s at
-625 MHz. Lab-min guarantees: every function of Edge-switch; line rate on all four ports for
-frames of at most 96 bytes (the core bus needs ``781.25e6 * L / (L + 24)`` words per second at
-stream length ``L``); for longer frames, line rate on three ports, with the excess on four
-ports dropped at the ingress FIFOs and counted as ``DROP_INGRESS_OVERFLOW``. Lab-min carries no
+625 MHz. Lab-min guarantees every function of Edge-switch and line rate on three ports at every
+frame length. On four ports the ingress bus needs ``781.25e6 * L / (L + 24)`` words per second
+at stream length ``L`` and the egress cell-read port, which reads whole 16-byte words of cells
+that each frame starts afresh, needs ``20 * ceil(L / 16) / (L + 24)`` reads per cycle; both fit
+only at 60 to 64, 76 to 80 and 96 bytes (1.124 reads per cycle at 65 bytes; derivation in
+:doc:`units/egress_dispatcher`, "Throughput"). The excess on four ports is dropped at the
+ingress FIFOs and counted as ``DROP_INGRESS_OVERFLOW``. Lab-min carries no
 performance target of its own.
 
 Clock domains and reset
@@ -131,26 +134,31 @@ Cycle budget
 ------------
 
 Edge-switch, idle switch, a 60-byte (64-byte wire) frame with the full header stack where it
-fits, in core cycles from the last ingress beat on the MAC stream to the first egress beat.
+fits, in core cycles from the last ingress beat on the MAC stream to the first egress beat. The
+budget is each unit's share of the limit; the design column is the unit's own count (from its
+chapter); the top-level test ``idle_latency`` (``make perf``) measures the whole path.
 
-=====================================================  ========  ==========================
-Segment                                                Cycles    Owner
-=====================================================  ========  ==========================
-Last beat into the ingress FIFO word, commit, pointer  5         ingress aggregator
+=====================================================  ======  =========  ======================
+Segment                                                Budget  Design     Owner
+=====================================================  ======  =========  ======================
+Last beat into the ingress FIFO, commit, pointer       5       6.7-7.5    ingress aggregator
 sync into the core clock, FIFO read
-Round robin, lane packing, bus register                3         ingress aggregator
-Parse (from the ``sop`` word, Edge-switch mask)        8 (<=10)  header parser
-Exact match and resolution                             6         exact match, resolver
-Join, admission, enqueue                               2         queue manager
-Port and queue selection, dequeue                      3         egress dispatcher, QM
-Cell read                                              2         buffer manager
-Egress FIFO write, pointer sync into the port clock,   6         egress dispatcher
+Round robin, lane packing, bus register                3       3          ingress aggregator
+Parse (from the ``sop`` word, Edge-switch mask)        9       9          header parser
+Exact match and resolution                             6       6          exact match, resolver
+Join, admission, enqueue                               2       2          queue manager
+Port and queue selection, dequeue, cell read request   7       6          egress, QM, BM
+and read
+Egress FIFO write, pointer sync into the port clock,   6       about 8    egress dispatcher
 output register
-**Total**                                              **35**    limit 40
-=====================================================  ========  ==========================
+**Total**                                              **38**  **42.4**   limit 40
+=====================================================  ======  =========  ======================
 
-The buffer manager writes the frame's cells while it is being parsed and looked up, so cell
-writes are off the critical path. The packet editor, when it lands, has the remaining 5 cycles.
+The measured total (42.4 cycles, ``idle_latency``, seed 1) misses the limit of 40; the excess is
+in the two clock-domain crossings (ingress FIFO publication, egress FIFO into the port clock)
+and is listed in :doc:`known_issues`. The buffer manager writes the frame's cells while it is
+being parsed and looked up, so cell writes are off the critical path. The packet editor, when
+it lands, adds its stages to this path.
 
 Throughput budget
 -----------------
@@ -191,7 +199,7 @@ Packet buffer (x2)     8192 x 512         1 (R or W) per bank  64 x fakeram7_256
 Free list (x2)         8192 x 13          1 push, 1 pop        16 x regfile 128x64     flops
 Cell link (x2 copies)  16384 x 14         1 W, 1 R per copy    28 x regfile 128x64     flops
 Reference counts       16384 x 4          see buffer chapter   regfile 128x64          flops
-Descriptor data        16384 x ~140       1 W (enq), 1 R (deq) regfile 128x64 tiles    regfile
+Descriptor data        16384 x 142        1 W (enq), 1 R (deq) 284 x regfile 128x64    regfile
 Descriptor next        16384 x 14         1 W, 1 R             28 x regfile 128x64     flops
 Descriptor free list   16384 x 14         1 push, 1 pop        28 x regfile 128x64     flops
 Queue state            72 x ~64           enq + deq + fwd      flops, split < 4 kbit   flops
@@ -199,7 +207,7 @@ MAC buckets (x4)       2048 x 264         1 R (lookup) or W    7 x fakeram7_2048
 MAC hit bits           16384 x 1          1 W (mask), 1 R      2 x regfile 128x64      flops
 MAC CAM                32 x 66            2 compares           flops                   flops
 Counters               see control unit   1 RMW per source     regfile banks           regfile
-Egress FIFO (x9)       8 x (512 + side)   1 W, 1 R (port)      1R1W dual-clock tiles   1R1W
+Egress FIFO (x9)       8 x (512 + side)   1 W, 1 R (port)      1R1W dual-clock tiles   128 deep
 =====================  =================  ===================  ======================  ========
 
 MAC buckets: two sub-tables (one per hash function) of 2048 buckets, each held twice, once for

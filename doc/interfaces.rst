@@ -197,9 +197,11 @@ Join and enqueue (inside the queue manager)
 The queue manager pairs the n-th decision with the n-th stored packet (both streams are in bus
 order). A pair is dropped, with the first reason in this order: the stored packet's abort
 reason; the decision's drop reason; admission (``DROP_ADMISSION``, ``DROP_BUFFER_FULL`` when no
-descriptor is free). A dropped pair sends ``ita_refset_t`` with ``copies = 0`` to the buffer
-manager, which frees the cells. A kept pair takes a packet descriptor, is linked at the tail of
-queue ``qid = dst_port * queues_per_port + queue_id`` (a trap uses the CPU port), sends
+descriptor is free). A pair dropped for the decision's reason or at admission sends
+``ita_refset_t`` with ``copies = 0`` to the buffer manager, which frees the cells; a pair whose
+stored packet was aborted sends no reference set, because the buffer manager has already
+freed an aborted packet's cells itself. A kept pair takes a packet descriptor, is linked at the
+tail of queue ``qid = dst_port * queues_per_port + queue_id`` (a trap uses the CPU port), sends
 ``ita_refset_t`` with its number of copies, and stamps the descriptor with the core cycle
 counter (``ita_timestamp_t``). Every drop here emits one drop event with its reason.
 
@@ -207,7 +209,7 @@ Reference counts (queue manager and egress dispatcher to buffer manager)
 ------------------------------------------------------------------------
 
 * ``i_refset_valid``/``o_refset_ready``/``i_refset`` (``ita_refset_t``): valid/ready, from the
-  queue manager, once per stored packet, in stored order.
+  queue manager, once per stored packet that was not aborted, in stored order.
 * ``i_done_valid``/``i_done`` (``ita_tx_done_t``): pulse from the egress dispatcher when one
   copy has read its last cell. The buffer manager must accept one per cycle.
 
@@ -303,7 +305,8 @@ Registers (byte address, access):
   Bits: 0 table-access timeout, 1 MAC insert failure, 2 ingress overflow drop, 3 buffer
   exhaustion (``DROP_BUFFER_FULL`` or ``DROP_ABORT_EXHAUSTED``), 4 counter snapshot done.
 * ``0x0200`` ``MISS_POLICY`` RW ``[1:0]`` (``ita_miss_policy_e``, reset ``MISS_TRAP``);
-  ``0x0208`` ``PORT_CELL_LIMIT`` RW (cells one ingress port may hold, reset: all cells).
+  ``0x0204`` ``FREE_CELLS`` RO ``[14:0]`` (cells on the free lists of both banks, reset: all
+  cells); ``0x0208`` ``PORT_CELL_LIMIT`` RW (cells one ingress port may hold, reset: all cells).
 * ``0x0400 + 0x10 * p`` ``PORT_CTRL[p]`` RW: ``[0]`` enable (reset 1), ``[1]`` learn enable
   (reset 0); ``0x0404 + 0x10 * p`` ``PORT_VLAN[p]`` RW ``[11:0]`` default VID (reset 1);
   ``p`` from 0 to ``NP`` (the CPU port last).

@@ -36,8 +36,8 @@ package ita_pkg;
 
   // Parser stage-boundary register masks of the shipped configurations. Bit i places a
   // register after parser stage i (stage order: see ita_parse_stage_e).
-  localparam int unsigned PARSER_REG_MASK_EDGE = 32'h0000_00FF;
-  localparam int unsigned PARSER_REG_MASK_LAB = 32'h0000_00FF;
+  localparam int unsigned PARSER_REG_MASK_EDGE = 32'h0000_00F5;
+  localparam int unsigned PARSER_REG_MASK_LAB = 32'h0000_00F5;
 
   localparam ita_cfg_t ITA_CFG_EDGE_SWITCH = '{
     num_ports:       8,
@@ -176,7 +176,8 @@ package ita_pkg;
     legal = 1'b1;
     if (cfg.num_ports < 1 || cfg.num_ports > MAX_PORTS) legal = 1'b0;
     if (!(cfg.core_bytes inside {16, 32, 64})) legal = 1'b0;
-    if (!(cfg.queues_per_port inside {1, 2, 4, 8})) legal = 1'b0;
+    if (!ita_is_pow2(cfg.queues_per_port)) legal = 1'b0;
+    if (cfg.queues_per_port > MAX_QUEUES_PER_PORT) legal = 1'b0;
     if (!ita_is_pow2(cfg.buffer_bytes)) legal = 1'b0;
     if (cfg.buffer_bytes < 16384 || cfg.buffer_bytes > 1048576) legal = 1'b0;
     if (!ita_is_pow2(cfg.mac_entries) || cfg.mac_entries < 64) legal = 1'b0;
@@ -524,7 +525,7 @@ package ita_pkg;
     ita_len_t                   frame_len;
     ita_port_t                  src_port;
     logic                       aborted;      // cells (if any) must be released, not queued
-    ita_drop_reason_e           abort_reason; // RX_ERROR, BUFFER_FULL or ABORT_EXHAUSTED
+    ita_drop_reason_e           abort_reason; // RX_ERROR, BUFFER_FULL, ABORT_EXHAUSTED, ADMISSION
   } ita_pkt_stored_t;
 
   // Sets the number of transmissions that will read a stored packet (0 frees it at once).

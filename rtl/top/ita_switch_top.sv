@@ -454,6 +454,7 @@ module ita_switch_top #(
     .o_port_cfg        (port_cfg),
     .o_miss_policy     (miss_policy),
     .o_port_cell_limit (port_cell_limit),
+    .i_free_cells      (free_cells),
     .i_insert_fail     (insert_fail),
     .i_evt_idrop       (evt_idrop),
     .i_evt_drop        (evt_drop),
@@ -486,6 +487,13 @@ module ita_switch_top #(
 
   if (!ita_cfg_legal(CFG)) begin : g_illegal_config
     $error("%m: illegal configuration record for CONFIG %0d", CONFIG);
+  end
+  // The CPU streams carry one 64-bit metadata beat ahead of each frame.
+  if ($bits(ita_inject_hdr_t) != 8 * INJECT_HDR_BYTES) begin : g_bad_inject_hdr
+    $error("%m: the inject header is not %0d bytes", INJECT_HDR_BYTES);
+  end
+  if ($bits(ita_trap_hdr_t) != 8 * TRAP_HDR_BYTES) begin : g_bad_trap_hdr
+    $error("%m: the trap header is not %0d bytes", TRAP_HDR_BYTES);
   end
 
 `ifndef SYNTHESIS
