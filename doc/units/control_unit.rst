@@ -211,12 +211,13 @@ Verification status
 -------------------
 
 Lint: Verilator ``-Wall --lint-only`` and slang on the top level in both shipped
-configurations, and Verible's format check on the unit's files. The unit has no testbench of
-its own: it is tested through the top-level testbench (``dv/top``), whose register test
-(``registers``) checks reset values, access types, strobes and SLVERR on unmapped addresses
-through the AXI4-Lite agent, and whose other tests use the table access, the counters and the
-snapshot. The register test's table of every register (``dv/tests/cases/ita_reg_table.svh``)
-is generated from the same SystemRDL description as the C header (:doc:`../registers`).
-Not covered by any test in the suite: a write and a read in flight at once (the agent issues
-one access at a time), the control-side timeout with a stopped core clock, and a core reset
+configurations, and Verible's format check on the unit's files. The unit testbench
+``dv/control/ita_ctrl_tb.sv`` (``make test``, both configurations, two seeds) drives
+``ita_ctrl`` with its own AXI4-Lite master and a table-responder model: every register's reset
+value and access type, strobes, SLVERR on unmapped addresses, the configuration outputs, the
+indirect table access with its timeout, a write and a read in flight at once in every issue
+order and response back-pressure mode, interrupts, a stopped core clock and a core reset
+during an access. The top-level register test (``registers``) checks every register against
+the table generated from the same SystemRDL description as the C header
+(``dv/tests/cases/ita_reg_table.svh``, :doc:`../registers`). Not covered: a control-clock reset
 during an access.
