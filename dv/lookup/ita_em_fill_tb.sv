@@ -13,8 +13,8 @@
 // Plusargs: +SEED=<n> (else the +verilator+seed+<n> of the run, else 7), +test_name=<name>
 // (default em_fill_edge / em_fill_lab).
 module ita_em_fill_tb #(
-    parameter int unsigned CONFIG_SEL = 0,
-    parameter int unsigned LOOKUP_PCT = 50,
+    parameter int unsigned CONFIG_SEL        = 0,
+    parameter int unsigned LOOKUP_PCT        = 50,
     parameter int unsigned FILL_MIN_PERMILLE = 900
 );
   import ita_pkg::*;
@@ -112,17 +112,17 @@ module ita_em_fill_tb #(
     ita_mac_entry_t  entry;
     longint unsigned draw;
     do begin
-      draw = insert_random();
+      draw          = insert_random();
       entry.key.mac = draw[47:0];
       entry.key.vid = VID_W'(1 + (draw[63:48] % 4094));
     end while (offered.exists(
         key_bits_t'(entry.key)
     ));
     offered[key_bits_t'(entry.key)] = 1'b1;
-    draw = insert_random();
-    entry.valid = 1'b1;
-    entry.is_static = draw[32];
-    entry.port = ita_port_t'(draw[31:0] % (CFG.num_ports + 1));
+    draw                            = insert_random();
+    entry.valid                     = 1'b1;
+    entry.is_static                 = draw[32];
+    entry.port                      = ita_port_t'(draw[31:0] % (CFG.num_ports + 1));
     return entry;
   endfunction
 
@@ -224,14 +224,14 @@ module ita_em_fill_tb #(
     req_valid = 1'b0;
     if (rst_n && traffic_on && $urandom_range(99) < LOOKUP_PCT) begin
       lookup_t lk;
-      req_valid = 1'b1;
-      req.dst_key = lookup_key();
-      req.src_key = lookup_key();
+      req_valid    = 1'b1;
+      req.dst_key  = lookup_key();
+      req.src_key  = lookup_key();
       req.src_port = ita_port_t'($urandom_range(CFG.num_ports));
-      lk.due = cycle + LATENCY;
-      lk.dst_key = req.dst_key;
+      lk.due       = cycle + LATENCY;
+      lk.dst_key   = req.dst_key;
       lk.dst_state = state_of(req.dst_key);
-      lk.src_key = req.src_key;
+      lk.src_key   = req.src_key;
       lk.src_state = state_of(req.src_key);
       lookup_q.push_back(lk);
     end
@@ -246,14 +246,14 @@ module ita_em_fill_tb #(
                             output ita_tbl_rsp_t answer);
     int unsigned waited;
     @(negedge clk);
-    tbl_req.valid = 1'b1;
+    tbl_req.valid    = 1'b1;
     tbl_req.table_id = table_id;
-    tbl_req.op = op;
-    tbl_req.index = index;
-    tbl_req.wdata = wdata;
+    tbl_req.op       = op;
+    tbl_req.index    = index;
+    tbl_req.wdata    = wdata;
     @(negedge clk);
     tbl_req.valid = 1'b0;
-    waited = 0;
+    waited        = 0;
     while (tbl_rsp.valid !== 1'b1 && waited < ACCESS_TIMEOUT) begin
       @(negedge clk);
       waited++;
@@ -292,32 +292,32 @@ module ita_em_fill_tb #(
     end
     $display("seed %0d", seed);
     void'($urandom(seed));
-    insert_rng = 64'h9E37_79B9_7F4A_7C15 ^ longint'(seed);
-    cycle = 0;
-    fail_pulses = 0;
+    insert_rng      = 64'h9E37_79B9_7F4A_7C15 ^ longint'(seed);
+    cycle           = 0;
+    fail_pulses     = 0;
     lookups_checked = 0;
-    lookup_hits = 0;
-    traffic_on = 1'b0;
-    pending_active = 1'b0;
-    rst_n = 1'b0;
-    req_valid = 1'b0;
-    req = '0;
-    tbl_req = '0;
+    lookup_hits     = 0;
+    traffic_on      = 1'b0;
+    pending_active  = 1'b0;
+    rst_n           = 1'b0;
+    req_valid       = 1'b0;
+    req             = '0;
+    tbl_req         = '0;
     repeat (4) @(negedge clk);
-    rst_n = 1'b1;
-    traffic_on = 1'b1;
+    rst_n             = 1'b1;
+    traffic_on        = 1'b1;
 
     // Fill until the first failure; every insert answers a place inside the table and the
     // entry it stored.
-    n_ok = 0;
-    n_fail = 0;
+    n_ok              = 0;
+    n_fail            = 0;
     insert_cycles_max = 0;
-    failed_key = '0;
+    failed_key        = '0;
     while (n_fail == 0 && n_ok <= CAPACITY) begin
-      entry = insert_entry();
-      pending_key = key_bits_t'(entry.key);
+      entry          = insert_entry();
+      pending_key    = key_bits_t'(entry.key);
       pending_active = 1'b1;
-      start_cycle = cycle;
+      start_cycle    = cycle;
       tbl_access(TBL_MAC, TBL_OP_INSERT, '0, entry_data(entry), answer);
       // The first insert also waits for the clear sweep after reset.
       if (n_ok != 0 && cycle - start_cycle > insert_cycles_max) begin
@@ -333,7 +333,7 @@ module ita_em_fill_tb #(
                          entry
                      )
                      ));
-        model[key_bits_t'(entry.key)] = entry;
+        model[key_bits_t'(entry.key)]          = entry;
         answered_cycle[key_bits_t'(entry.key)] = cycle;
         present_keys.push_back(key_bits_t'(entry.key));
         n_ok++;
@@ -377,7 +377,7 @@ module ita_em_fill_tb #(
 
     // Every inserted key is found by key with its entry.
     foreach (model[bits]) begin
-      entry = '0;
+      entry     = '0;
       entry.key = ita_mac_key_t'(bits);
       tbl_access(TBL_MAC, TBL_OP_SEARCH, '0, entry_data(entry), answer);
       report.check(answer.status == TBL_OK && answer.rdata == entry_data(model[bits]

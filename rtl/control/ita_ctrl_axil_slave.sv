@@ -127,23 +127,23 @@ module ita_ctrl_axil_slave
   // Protection bits are not used: every access is allowed. Address bits 1:0 are ignored: the
   // byte strobes select the bytes of the addressed word.
   logic                             unused_addr;
-  assign unused_addr = ^{i_axil_awprot, i_axil_arprot, i_axil_awaddr[1:0], i_axil_araddr[1:0]};
+  assign unused_addr    = ^{i_axil_awprot, i_axil_arprot, i_axil_awaddr[1:0], i_axil_araddr[1:0]};
 
   // ------------------------------------------------------------------------------------------
   // Channel holding registers: ready is "register empty", so no path from valid to ready
   // ------------------------------------------------------------------------------------------
 
   assign o_axil_awready = !aw_full_r;
-  assign o_axil_wready = !w_full_r;
+  assign o_axil_wready  = !w_full_r;
   assign o_axil_arready = !ar_full_r;
-  assign aw_take = i_axil_awvalid && !aw_full_r;
-  assign w_take = i_axil_wvalid && !w_full_r;
-  assign ar_take = i_axil_arvalid && !ar_full_r;
+  assign aw_take        = i_axil_awvalid && !aw_full_r;
+  assign w_take         = i_axil_wvalid && !w_full_r;
+  assign ar_take        = i_axil_arvalid && !ar_full_r;
 
   // The holding registers stay full until the response handshake, so the next access of a
   // direction is taken only after the current one has been answered.
-  assign b_done = (wr_state_r == ACC_RESP) && i_axil_bready;
-  assign r_done = (rd_state_r == ACC_RESP) && i_axil_rready;
+  assign b_done         = (wr_state_r == ACC_RESP) && i_axil_bready;
+  assign r_done         = (rd_state_r == ACC_RESP) && i_axil_rready;
 
   always_comb begin
     aw_full_nxt = aw_full_r;
@@ -202,7 +202,7 @@ module ita_ctrl_axil_slave
 
   always_comb begin
     req_valid_nxt = req_valid_r;
-    req_nxt = req_r;
+    req_nxt       = req_r;
     if (req_valid_r && (i_req_ready || i_req_flush)) req_valid_nxt = 1'b0;
     if (grant_wr) begin
       req_valid_nxt = 1'b1;
@@ -257,7 +257,7 @@ module ita_ctrl_axil_slave
 
   always_comb begin
     wr_state_nxt = wr_state_r;
-    bresp_nxt = bresp_r;
+    bresp_nxt    = bresp_r;
     unique case (wr_state_r)
       // Waits for both the address and the data of the next write.
       ACC_IDLE: begin
@@ -269,17 +269,17 @@ module ita_ctrl_axil_slave
           wr_state_nxt = ACC_WAIT;
         end else if (wr_expired) begin
           wr_state_nxt = ACC_RESP;
-          bresp_nxt = AXI_RESP_SLVERR;
+          bresp_nxt    = AXI_RESP_SLVERR;
         end
       end
       // Waits for the core side's response.
       ACC_WAIT: begin
         if (wr_rsp_match) begin
           wr_state_nxt = ACC_RESP;
-          bresp_nxt = i_rsp.slverr ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+          bresp_nxt    = i_rsp.slverr ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
         end else if (wr_expired) begin
           wr_state_nxt = ACC_RESP;
-          bresp_nxt = AXI_RESP_SLVERR;
+          bresp_nxt    = AXI_RESP_SLVERR;
         end
       end
       // Waits for bready.
@@ -314,20 +314,20 @@ module ita_ctrl_axil_slave
   end
 
   assign o_axil_bvalid = (wr_state_r == ACC_RESP);
-  assign o_axil_bresp = bresp_r;
+  assign o_axil_bresp  = bresp_r;
 
   // ------------------------------------------------------------------------------------------
   // Read access
   // ------------------------------------------------------------------------------------------
 
-  assign rd_start = (rd_state_r == ACC_IDLE) && ar_full_r;
-  assign rd_expired = (rd_timer_r == TIMER_W'(CTRL_TIMEOUT_CYCLES - 1));
+  assign rd_start      = (rd_state_r == ACC_IDLE) && ar_full_r;
+  assign rd_expired    = (rd_timer_r == TIMER_W'(CTRL_TIMEOUT_CYCLES - 1));
 
   always_comb begin
     rd_state_nxt = rd_state_r;
-    r_load = 1'b0;
-    rresp_nxt = rresp_r;
-    rdata_nxt = rdata_r;
+    r_load       = 1'b0;
+    rresp_nxt    = rresp_r;
+    rdata_nxt    = rdata_r;
     unique case (rd_state_r)
       // Waits for the address of the next read.
       ACC_IDLE: begin
@@ -339,23 +339,23 @@ module ita_ctrl_axil_slave
           rd_state_nxt = ACC_WAIT;
         end else if (rd_expired) begin
           rd_state_nxt = ACC_RESP;
-          r_load = 1'b1;
-          rresp_nxt = AXI_RESP_SLVERR;
-          rdata_nxt = '0;
+          r_load       = 1'b1;
+          rresp_nxt    = AXI_RESP_SLVERR;
+          rdata_nxt    = '0;
         end
       end
       // Waits for the core side's response.
       ACC_WAIT: begin
         if (rd_rsp_match) begin
           rd_state_nxt = ACC_RESP;
-          r_load = 1'b1;
-          rresp_nxt = i_rsp.slverr ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
-          rdata_nxt = i_rsp.slverr ? '0 : i_rsp.rdata;
+          r_load       = 1'b1;
+          rresp_nxt    = i_rsp.slverr ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+          rdata_nxt    = i_rsp.slverr ? '0 : i_rsp.rdata;
         end else if (rd_expired) begin
           rd_state_nxt = ACC_RESP;
-          r_load = 1'b1;
-          rresp_nxt = AXI_RESP_SLVERR;
-          rdata_nxt = '0;
+          r_load       = 1'b1;
+          rresp_nxt    = AXI_RESP_SLVERR;
+          rdata_nxt    = '0;
         end
       end
       // Waits for rready.

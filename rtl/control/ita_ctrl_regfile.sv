@@ -204,12 +204,12 @@ module ita_ctrl_regfile
       // Decodes the address (one cycle).
       PROC_DECODE: state_nxt = PROC_EXEC;
       // Reads or writes (one cycle); a started table access is answered by the engine.
-      PROC_EXEC: state_nxt = (cmd_go_r && !go_ignored) ? PROC_IDLE : PROC_RESP;
+      PROC_EXEC:   state_nxt = (cmd_go_r && !go_ignored) ? PROC_IDLE : PROC_RESP;
       // Waits for the response register.
       PROC_RESP: begin
         if (load_own_rsp) state_nxt = PROC_IDLE;
       end
-      default: state_nxt = PROC_IDLE;
+      default:     state_nxt = PROC_IDLE;
     endcase
   end
 
@@ -295,12 +295,12 @@ module ita_ctrl_regfile
   // The per-port configuration table belongs to this block; undefined table or operation codes
   // have no owner and end at once with an operation error instead of a timeout.
   always_comb begin
-    tbl_local_nxt = 1'b0;
+    tbl_local_nxt        = 1'b0;
     tbl_local_status_nxt = TBL_OK;
-    tbl_local_write_nxt = 1'b0;
-    tbl_local_rdata_nxt = '0;
+    tbl_local_write_nxt  = 1'b0;
+    tbl_local_rdata_nxt  = '0;
     if (cmd_table_nxt > TBL_SCHED || cmd_op_nxt > TBL_OP_SEARCH) begin
-      tbl_local_nxt = 1'b1;
+      tbl_local_nxt        = 1'b1;
       tbl_local_status_nxt = TBL_ERR_OP;
     end else if (cmd_table_nxt == TBL_PORT_CFG) begin
       tbl_local_nxt = 1'b1;
@@ -378,8 +378,8 @@ module ita_ctrl_regfile
       SEL_TBL_WDATA:        rd_value = tbl_wdata_r[word_r];
       SEL_TBL_RDATA:        rd_value = i_eng_rdata[DW*word_r+:DW];
       SEL_TBL_STATUS: begin
-        rd_value[TBL_STATUS_BUSY_BIT] = i_eng_busy;
-        rd_value[TBL_STATUS_DONE_BIT] = i_eng_done;
+        rd_value[TBL_STATUS_BUSY_BIT]                          = i_eng_busy;
+        rd_value[TBL_STATUS_DONE_BIT]                          = i_eng_done;
         rd_value[TBL_STATUS_CODE_LSB+:$bits(ita_tbl_status_e)] = i_eng_status;
       end
       SEL_TBL_RESULT_INDEX: rd_value = DW'(i_eng_result_index);
@@ -392,10 +392,10 @@ module ita_ctrl_regfile
   end
 
   always_comb begin
-    own_rsp_nxt.write = req_r.write;
-    own_rsp_nxt.tag = req_r.tag;
+    own_rsp_nxt.write  = req_r.write;
+    own_rsp_nxt.tag    = req_r.tag;
     own_rsp_nxt.slverr = (sel_r == SEL_NONE) || go_ignored;
-    own_rsp_nxt.rdata = (req_r.write || (sel_r == SEL_NONE)) ? '0 : rd_value;
+    own_rsp_nxt.rdata  = (req_r.write || (sel_r == SEL_NONE)) ? '0 : rd_value;
   end
 
   always_ff @(posedge i_clk) begin
@@ -406,9 +406,9 @@ module ita_ctrl_regfile
   // Response register: the engine's held TBL_CMD response first, then this block's
   // ------------------------------------------------------------------------------------------
 
-  assign rsp_free = !rsp_valid_r || i_rsp_ready;
-  assign load_eng_rsp = rsp_free && i_eng_rsp_valid;
-  assign load_own_rsp = rsp_free && !i_eng_rsp_valid && (state_r == PROC_RESP);
+  assign rsp_free        = !rsp_valid_r || i_rsp_ready;
+  assign load_eng_rsp    = rsp_free && i_eng_rsp_valid;
+  assign load_own_rsp    = rsp_free && !i_eng_rsp_valid && (state_r == PROC_RESP);
   assign o_eng_rsp_ready = load_eng_rsp;
 
   always_ff @(posedge i_clk) begin
@@ -431,7 +431,7 @@ module ita_ctrl_regfile
   end
 
   assign o_rsp_valid = rsp_valid_r;
-  assign o_rsp = rsp_r;
+  assign o_rsp       = rsp_r;
 
   // ------------------------------------------------------------------------------------------
   // Write data mask of the access
@@ -473,7 +473,7 @@ module ita_ctrl_regfile
     end
   end
 
-  assign o_miss_policy = ita_miss_policy_e'(miss_policy_r);
+  assign o_miss_policy     = ita_miss_policy_e'(miss_policy_r);
   assign o_port_cell_limit = cell_limit_r;
 
   // ------------------------------------------------------------------------------------------
@@ -493,7 +493,7 @@ module ita_ctrl_regfile
     for (int unsigned port = 0; port < NA; port++) begin
       if (exec_write && (32'(port_r) == port)) begin
         if (sel_r == SEL_PORT_CTRL) begin
-          port_cfg_nxt[port].enable = ctrl_merged[PORT_CTRL_ENABLE_BIT];
+          port_cfg_nxt[port].enable       = ctrl_merged[PORT_CTRL_ENABLE_BIT];
           port_cfg_nxt[port].learn_enable = ctrl_merged[PORT_CTRL_LEARN_BIT];
         end
         if (sel_r == SEL_PORT_VLAN) begin
@@ -548,18 +548,18 @@ module ita_ctrl_regfile
     end
   end
 
-  assign o_eng_start = cmd_go_r && exec && !go_ignored;
-  assign o_eng_tag = req_r.tag;
-  assign o_eng_local = tbl_local_r;
+  assign o_eng_start        = cmd_go_r && exec && !go_ignored;
+  assign o_eng_tag          = req_r.tag;
+  assign o_eng_local        = tbl_local_r;
   assign o_eng_local_status = tbl_local_status_r;
-  assign o_eng_local_rdata = tbl_local_rdata_r;
+  assign o_eng_local_rdata  = tbl_local_rdata_r;
 
   always_comb begin
-    o_eng_req = '0;
+    o_eng_req          = '0;
     o_eng_req.table_id = cmd_table_r;
-    o_eng_req.op = cmd_op_r;
-    o_eng_req.index = tbl_index_r;
-    o_eng_req.wdata = tbl_wdata_r;
+    o_eng_req.op       = cmd_op_r;
+    o_eng_req.index    = tbl_index_r;
+    o_eng_req.wdata    = tbl_wdata_r;
   end
 
   // ------------------------------------------------------------------------------------------
@@ -627,7 +627,7 @@ module ita_ctrl_regfile
     end
   end
 
-  assign o_snap_go = snap_go_r;
+  assign o_snap_go    = snap_go_r;
   assign o_snap_clear = snap_clear_r;
 
   // ------------------------------------------------------------------------------------------

@@ -121,7 +121,7 @@ module ita_ctrl_tbl_engine
   // ------------------------------------------------------------------------------------------
 
   always_comb begin
-    req_nxt = i_start_req;
+    req_nxt       = i_start_req;
     req_nxt.valid = i_start && !i_start_local && (state_r == ENG_IDLE);
   end
 
@@ -192,18 +192,18 @@ module ita_ctrl_tbl_engine
     end
   end
 
-  assign o_busy = (state_r != ENG_IDLE);
-  assign o_done = done_r;
-  assign o_status = status_r;
-  assign o_rdata = rdata_r;
+  assign o_busy         = (state_r != ENG_IDLE);
+  assign o_done         = done_r;
+  assign o_status       = status_r;
+  assign o_rdata        = rdata_r;
   assign o_result_index = index_r;
-  assign o_timeout = timeout_r;
+  assign o_timeout      = timeout_r;
 
   // OKAY when the unit did what it could (found, placed or reported a miss or a full table);
   // SLVERR on a timeout, a range error, an operation error or an undefined code.
-  assign o_rsp_valid = (state_r == ENG_RESP);
-  assign o_rsp_tag = tag_r;
-  assign o_rsp_slverr = !(status_r inside {TBL_OK, TBL_ERR_MISS, TBL_ERR_FULL});
+  assign o_rsp_valid    = (state_r == ENG_RESP);
+  assign o_rsp_tag      = tag_r;
+  assign o_rsp_slverr   = !(status_r inside {TBL_OK, TBL_ERR_MISS, TBL_ERR_FULL});
 
   // ------------------------------------------------------------------------------------------
   // Parameter checks and assertions

@@ -141,16 +141,16 @@ module ita_stats_bank
   assign cp_last = (cp_row_r == RW'(ROWS - 1));
 
   always_comb begin
-    op0_v_nxt = 1'b1;
-    op0_nxt = '0;
-    o_rd_taken = 1'b0;
-    cp_advance = 1'b0;
+    op0_v_nxt     = 1'b1;
+    op0_nxt       = '0;
+    o_rd_taken    = 1'b0;
+    cp_advance    = 1'b0;
     op0_nxt.epoch = i_epoch;
     if (i_evt_valid) begin
-      op0_nxt.op = OP_UPDATE;
-      op0_nxt.row = MAX_ROW_IDX_W'(i_evt_row);
+      op0_nxt.op         = OP_UPDATE;
+      op0_nxt.row        = MAX_ROW_IDX_W'(i_evt_row);
       op0_nxt.inc_frames = 1'b1;
-      op0_nxt.inc_bytes = i_evt_bytes;
+      op0_nxt.inc_bytes  = i_evt_bytes;
     end else if (i_rd_req) begin
       op0_nxt.op  = OP_READ;
       op0_nxt.row = MAX_ROW_IDX_W'(i_rd_row);
@@ -257,18 +257,18 @@ module ita_stats_bank
   always_comb begin
     unique case (fwd1_r)
       FWD_3: begin
-        src1 = new4_r;
-        src1_init = 1'b1;
+        src1       = new4_r;
+        src1_init  = 1'b1;
         src1_epoch = op4_r.epoch;
       end
       FWD_4: begin
-        src1 = new5_r;
-        src1_init = 1'b1;
+        src1       = new5_r;
+        src1_init  = 1'b1;
         src1_epoch = epoch5_r;
       end
       default: begin
-        src1 = ram_rd_data;
-        src1_init = init1_r;
+        src1       = ram_rd_data;
+        src1_init  = init1_r;
         src1_epoch = epoch1_r;
       end
     endcase
@@ -299,21 +299,21 @@ module ita_stats_bank
   always_comb begin
     unique case (fwd2_r)
       FWD_1: begin
-        src2_lo = lo3_r;
-        src2_hi = hi_src3_r;  // not used: the high half comes from stage 4 next cycle
-        src2_init = 1'b1;
+        src2_lo    = lo3_r;
+        src2_hi    = hi_src3_r;  // not used: the high half comes from stage 4 next cycle
+        src2_init  = 1'b1;
         src2_epoch = op3_r.epoch;
       end
       FWD_2: begin
-        src2_lo = low_half(new4_r);
-        src2_hi = high_half(new4_r);
-        src2_init = 1'b1;
+        src2_lo    = low_half(new4_r);
+        src2_hi    = high_half(new4_r);
+        src2_init  = 1'b1;
         src2_epoch = op4_r.epoch;
       end
       default: begin
-        src2_lo = low_half(src2_r);
-        src2_hi = high_half(src2_r);
-        src2_init = src2_init_r;
+        src2_lo    = low_half(src2_r);
+        src2_hi    = high_half(src2_r);
+        src2_init  = src2_init_r;
         src2_epoch = src2_epoch_r;
       end
     endcase
@@ -354,10 +354,10 @@ module ita_stats_bank
   // Stage 3: source high halves (the one just ahead forwarded from stage 4), high adds
   // ------------------------------------------------------------------------------------------
 
-  assign hi_src3 = fwd3_next_r ? high_half(new4_r) : hi_src3_r;
-  assign base3_hi = zero3_r ? '0 : hi_src3;
+  assign hi_src3        = fwd3_next_r ? high_half(new4_r) : hi_src3_r;
+  assign base3_hi       = zero3_r ? '0 : hi_src3;
   assign sum3_hi.frames = base3_hi.frames + HALF_W'(carry3_frames_r);
-  assign sum3_hi.bytes = base3_hi.bytes + HALF_W'(carry3_bytes_r);
+  assign sum3_hi.bytes  = base3_hi.bytes + HALF_W'(carry3_bytes_r);
 
   always_comb begin
     new3.frames = {sum3_hi.frames, lo3_r.frames};

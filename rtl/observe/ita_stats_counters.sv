@@ -138,12 +138,12 @@ module ita_stats_counters #(
   // ------------------------------------------------------------------------------------------
 
   always_comb begin
-    evt_in[SRC_RX] = i_evt_rx;
+    evt_in[SRC_RX]    = i_evt_rx;
     evt_in[SRC_IDROP] = i_evt_idrop;
-    evt_in[SRC_DROP] = i_evt_drop;
-    evt_in[SRC_ENQ] = i_evt_enq;
-    evt_in[SRC_DEQ] = i_evt_deq;
-    evt_in[SRC_TX] = i_evt_tx;
+    evt_in[SRC_DROP]  = i_evt_drop;
+    evt_in[SRC_ENQ]   = i_evt_enq;
+    evt_in[SRC_DEQ]   = i_evt_deq;
+    evt_in[SRC_TX]    = i_evt_tx;
   end
 
   for (genvar src = 0; src < NUM_SRCS; src++) begin : g_evt_reg
@@ -163,64 +163,64 @@ module ita_stats_counters #(
 
   // The registered events with their reset valid bits.
   always_comb begin
-    rx_r = evt_data_r[SRC_RX];
-    rx_r.valid = evt_valid_r[SRC_RX];
-    idrop_r = evt_data_r[SRC_IDROP];
+    rx_r          = evt_data_r[SRC_RX];
+    rx_r.valid    = evt_valid_r[SRC_RX];
+    idrop_r       = evt_data_r[SRC_IDROP];
     idrop_r.valid = evt_valid_r[SRC_IDROP];
-    drop_r = evt_data_r[SRC_DROP];
-    drop_r.valid = evt_valid_r[SRC_DROP];
-    enq_r = evt_data_r[SRC_ENQ];
-    enq_r.valid = evt_valid_r[SRC_ENQ];
-    deq_r = evt_data_r[SRC_DEQ];
-    deq_r.valid = evt_valid_r[SRC_DEQ];
-    tx_r = evt_data_r[SRC_TX];
-    tx_r.valid = evt_valid_r[SRC_TX];
+    drop_r        = evt_data_r[SRC_DROP];
+    drop_r.valid  = evt_valid_r[SRC_DROP];
+    enq_r         = evt_data_r[SRC_ENQ];
+    enq_r.valid   = evt_valid_r[SRC_ENQ];
+    deq_r         = evt_data_r[SRC_DEQ];
+    deq_r.valid   = evt_valid_r[SRC_DEQ];
+    tx_r          = evt_data_r[SRC_TX];
+    tx_r.valid    = evt_valid_r[SRC_TX];
   end
 
   // An event naming a port or queue that does not exist is not counted (and asserted on).
-  assign rx_port_ok = (32'(rx_r.port) < NA);
-  assign tx_port_ok = (32'(tx_r.port) < NA);
+  assign rx_port_ok    = (32'(rx_r.port) < NA);
+  assign tx_port_ok    = (32'(tx_r.port) < NA);
   assign idrop_port_ok = (32'(idrop_r.port) < NA);
-  assign drop_port_ok = (32'(drop_r.port) < NA);
-  assign drop_qid_ok = (32'(drop_r.qid) < NQ);
-  assign enq_qid_ok = (32'(enq_r.qid) < NQ);
-  assign deq_qid_ok = (32'(deq_r.qid) < NQ);
+  assign drop_port_ok  = (32'(drop_r.port) < NA);
+  assign drop_qid_ok   = (32'(drop_r.qid) < NQ);
+  assign enq_qid_ok    = (32'(enq_r.qid) < NQ);
+  assign deq_qid_ok    = (32'(deq_r.qid) < NQ);
 
   always_comb begin
-    bank_evt_valid = '0;
-    bank_evt_row = '0;
-    bank_evt_bytes = '0;
+    bank_evt_valid                 = '0;
+    bank_evt_row                   = '0;
+    bank_evt_bytes                 = '0;
     // Received and transmitted frames and bytes per port.
-    bank_evt_valid[BANK_RX] = rx_r.valid && rx_port_ok;
-    bank_evt_row[BANK_RX] = MAX_ROW_IDX_W'(rx_r.port);
-    bank_evt_bytes[BANK_RX] = rx_r.bytes;
-    bank_evt_valid[BANK_TX] = tx_r.valid && tx_port_ok;
-    bank_evt_row[BANK_TX] = MAX_ROW_IDX_W'(tx_r.port);
-    bank_evt_bytes[BANK_TX] = tx_r.bytes;
+    bank_evt_valid[BANK_RX]        = rx_r.valid && rx_port_ok;
+    bank_evt_row[BANK_RX]          = MAX_ROW_IDX_W'(rx_r.port);
+    bank_evt_bytes[BANK_RX]        = rx_r.bytes;
+    bank_evt_valid[BANK_TX]        = tx_r.valid && tx_port_ok;
+    bank_evt_row[BANK_TX]          = MAX_ROW_IDX_W'(tx_r.port);
+    bank_evt_bytes[BANK_TX]        = tx_r.bytes;
     // A drop before the bus: its ingress port and its reason.
     bank_evt_valid[BANK_PORT_IDRP] = idrop_r.valid && idrop_port_ok;
-    bank_evt_row[BANK_PORT_IDRP] = MAX_ROW_IDX_W'(idrop_r.port);
+    bank_evt_row[BANK_PORT_IDRP]   = MAX_ROW_IDX_W'(idrop_r.port);
     bank_evt_bytes[BANK_PORT_IDRP] = idrop_r.bytes;
-    bank_evt_valid[BANK_RSN_IDRP] = idrop_r.valid;
-    bank_evt_row[BANK_RSN_IDRP] = MAX_ROW_IDX_W'(idrop_r.reason);
-    bank_evt_bytes[BANK_RSN_IDRP] = idrop_r.bytes;
+    bank_evt_valid[BANK_RSN_IDRP]  = idrop_r.valid;
+    bank_evt_row[BANK_RSN_IDRP]    = MAX_ROW_IDX_W'(idrop_r.reason);
+    bank_evt_bytes[BANK_RSN_IDRP]  = idrop_r.bytes;
     // A drop at the join: its ingress port, its reason and, once chosen, its queue.
     bank_evt_valid[BANK_PORT_DROP] = drop_r.valid && drop_port_ok;
-    bank_evt_row[BANK_PORT_DROP] = MAX_ROW_IDX_W'(drop_r.port);
+    bank_evt_row[BANK_PORT_DROP]   = MAX_ROW_IDX_W'(drop_r.port);
     bank_evt_bytes[BANK_PORT_DROP] = drop_r.bytes;
-    bank_evt_valid[BANK_RSN_DROP] = drop_r.valid;
-    bank_evt_row[BANK_RSN_DROP] = MAX_ROW_IDX_W'(drop_r.reason);
-    bank_evt_bytes[BANK_RSN_DROP] = drop_r.bytes;
-    bank_evt_valid[BANK_Q_DROP] = drop_r.valid && drop_r.has_qid && drop_qid_ok;
-    bank_evt_row[BANK_Q_DROP] = MAX_ROW_IDX_W'(drop_r.qid);
-    bank_evt_bytes[BANK_Q_DROP] = drop_r.bytes;
+    bank_evt_valid[BANK_RSN_DROP]  = drop_r.valid;
+    bank_evt_row[BANK_RSN_DROP]    = MAX_ROW_IDX_W'(drop_r.reason);
+    bank_evt_bytes[BANK_RSN_DROP]  = drop_r.bytes;
+    bank_evt_valid[BANK_Q_DROP]    = drop_r.valid && drop_r.has_qid && drop_qid_ok;
+    bank_evt_row[BANK_Q_DROP]      = MAX_ROW_IDX_W'(drop_r.qid);
+    bank_evt_bytes[BANK_Q_DROP]    = drop_r.bytes;
     // Enqueued and dequeued copies per queue.
-    bank_evt_valid[BANK_Q_ENQ] = enq_r.valid && enq_qid_ok;
-    bank_evt_row[BANK_Q_ENQ] = MAX_ROW_IDX_W'(enq_r.qid);
-    bank_evt_bytes[BANK_Q_ENQ] = enq_r.bytes;
-    bank_evt_valid[BANK_Q_DEQ] = deq_r.valid && deq_qid_ok;
-    bank_evt_row[BANK_Q_DEQ] = MAX_ROW_IDX_W'(deq_r.qid);
-    bank_evt_bytes[BANK_Q_DEQ] = deq_r.bytes;
+    bank_evt_valid[BANK_Q_ENQ]     = enq_r.valid && enq_qid_ok;
+    bank_evt_row[BANK_Q_ENQ]       = MAX_ROW_IDX_W'(enq_r.qid);
+    bank_evt_bytes[BANK_Q_ENQ]     = enq_r.bytes;
+    bank_evt_valid[BANK_Q_DEQ]     = deq_r.valid && deq_qid_ok;
+    bank_evt_row[BANK_Q_DEQ]       = MAX_ROW_IDX_W'(deq_r.qid);
+    bank_evt_bytes[BANK_Q_DEQ]     = deq_r.bytes;
   end
 
   // ------------------------------------------------------------------------------------------
@@ -305,16 +305,16 @@ module ita_stats_counters #(
     logic            [             2:0] kind;
     logic            [CNT_REASON_W-1:0] reason;
     ita_cnt_region_e                    region;
-    entity = req_index_r[CNT_ENTITY_LSB+:CNT_ENTITY_W];
-    kind = req_index_r[2:0];
-    reason = req_index_r[CNT_REASON_LSB+:CNT_REASON_W];
-    region = ita_cnt_region_e'(req_index_r[CNT_REGION_LSB+:2]);
+    entity     = req_index_r[CNT_ENTITY_LSB+:CNT_ENTITY_W];
+    kind       = req_index_r[2:0];
+    reason     = req_index_r[CNT_REASON_LSB+:CNT_REASON_W];
+    region     = ita_cnt_region_e'(req_index_r[CNT_REGION_LSB+:2]);
     dec_status = TBL_OK;
     dec_bank_a = BANK_RX;
     dec_bank_b = BANK_RX;
-    dec_has_b = 1'b0;
-    dec_bytes = kind[0];
-    dec_row = MAX_ROW_IDX_W'(entity);
+    dec_has_b  = 1'b0;
+    dec_bytes  = kind[0];
+    dec_row    = MAX_ROW_IDX_W'(entity);
     if (req_op_r != TBL_OP_READ) begin
       dec_status = TBL_ERR_OP;
     end else if (req_index_r[TBL_INDEX_W-1:CNT_REGION_LSB+2] != '0) begin
@@ -336,8 +336,8 @@ module ita_stats_counters #(
         CNT_REGION_QUEUE: begin
           if (32'(entity) >= NQ || 32'(kind) >= CNT_KIND_PER_ENTITY) dec_status = TBL_ERR_RANGE;
           unique case (kind[2:1])
-            2'd0: dec_bank_a = BANK_Q_ENQ;
-            2'd1: dec_bank_a = BANK_Q_DEQ;
+            2'd0:    dec_bank_a = BANK_Q_ENQ;
+            2'd1:    dec_bank_a = BANK_Q_DEQ;
             default: dec_bank_a = BANK_Q_DROP;
           endcase
         end
@@ -348,9 +348,9 @@ module ita_stats_counters #(
           end
           dec_bank_a = BANK_RSN_IDRP;
           dec_bank_b = BANK_RSN_DROP;
-          dec_has_b = 1'b1;
-          dec_bytes = req_index_r[0];
-          dec_row = MAX_ROW_IDX_W'(reason);
+          dec_has_b  = 1'b1;
+          dec_bytes  = req_index_r[0];
+          dec_row    = MAX_ROW_IDX_W'(reason);
         end
         default: dec_status = TBL_ERR_RANGE;
       endcase
@@ -394,11 +394,11 @@ module ita_stats_counters #(
       TS_SNAP_RD: ts_nxt = TS_SNAP_CP;
       TS_SNAP_CP: ts_nxt = TS_ADD_LO;
       // Sum of the two banks' counters, low then high half.
-      TS_ADD_LO: ts_nxt = TS_ADD_HI;
-      TS_ADD_HI: ts_nxt = TS_IDLE;
+      TS_ADD_LO:  ts_nxt = TS_ADD_HI;
+      TS_ADD_HI:  ts_nxt = TS_IDLE;
       // Range or operation error: answered without data.
-      TS_ERROR: ts_nxt = TS_IDLE;
-      default: ts_nxt = TS_IDLE;
+      TS_ERROR:   ts_nxt = TS_IDLE;
+      default:    ts_nxt = TS_IDLE;
     endcase
   end
 

@@ -40,33 +40,33 @@ package ita_pkg;
   localparam int unsigned PARSER_REG_MASK_LAB = 32'h0000_00F5;
 
   localparam ita_cfg_t ITA_CFG_EDGE_SWITCH = '{
-    num_ports:       8,
-    core_bytes:      64,
-    queues_per_port: 8,
-    buffer_bytes:    1048576,
-    mac_entries:     16384,
-    mac_cam_entries: 32,
-    ipv4_prefixes:   4096,
-    ipv6_prefixes:   1024,
-    next_hops:       4096,
-    mcast_groups:    1024,
-    capture_entries: 256,
-    parser_reg_mask: PARSER_REG_MASK_EDGE
+      num_ports: 8,
+      core_bytes: 64,
+      queues_per_port: 8,
+      buffer_bytes: 1048576,
+      mac_entries: 16384,
+      mac_cam_entries: 32,
+      ipv4_prefixes: 4096,
+      ipv6_prefixes: 1024,
+      next_hops: 4096,
+      mcast_groups: 1024,
+      capture_entries: 256,
+      parser_reg_mask: PARSER_REG_MASK_EDGE
   };
 
   localparam ita_cfg_t ITA_CFG_LAB_MIN = '{
-    num_ports:       4,
-    core_bytes:      16,
-    queues_per_port: 4,
-    buffer_bytes:    16384,
-    mac_entries:     64,
-    mac_cam_entries: 4,
-    ipv4_prefixes:   32,
-    ipv6_prefixes:   8,
-    next_hops:       16,
-    mcast_groups:    8,
-    capture_entries: 16,
-    parser_reg_mask: PARSER_REG_MASK_LAB
+      num_ports: 4,
+      core_bytes: 16,
+      queues_per_port: 4,
+      buffer_bytes: 16384,
+      mac_entries: 64,
+      mac_cam_entries: 4,
+      ipv4_prefixes: 32,
+      ipv6_prefixes: 8,
+      next_hops: 16,
+      mcast_groups: 8,
+      capture_entries: 16,
+      parser_reg_mask: PARSER_REG_MASK_LAB
   };
 
   function automatic ita_cfg_t ita_cfg_get(ita_config_e sel);
@@ -77,35 +77,35 @@ package ita_pkg;
   // Fixed widths (sized for the largest shipped configuration)
   // ------------------------------------------------------------------------------------------
 
-  localparam int unsigned MAX_PORTS = 8;        // MAC ports
-  localparam int unsigned PORT_W = 4;           // MAC ports and the CPU port
+  localparam int unsigned MAX_PORTS = 8;  // MAC ports
+  localparam int unsigned PORT_W = 4;  // MAC ports and the CPU port
   localparam int unsigned MAX_QUEUES_PER_PORT = 8;
-  localparam int unsigned QUEUE_W = 3;          // queue within a port
-  localparam int unsigned QID_W = 7;            // global queue index = port * QPP + queue
-  localparam int unsigned LANE_BYTES = 8;       // packet start alignment on the core bus
+  localparam int unsigned QUEUE_W = 3;  // queue within a port
+  localparam int unsigned QID_W = 7;  // global queue index = port * QPP + queue
+  localparam int unsigned LANE_BYTES = 8;  // packet start alignment on the core bus
   localparam int unsigned MAX_CORE_BYTES = 64;
   localparam int unsigned MAX_LANES = MAX_CORE_BYTES / LANE_BYTES;
-  localparam int unsigned LANE_W = 3;           // lane index within the widest core word
-  localparam int unsigned BYTE_IDX_W = 6;       // byte index within the widest core word
-  localparam int unsigned CELL_BYTES = 64;      // packet buffer cell
-  localparam int unsigned CELL_PTR_W = 14;      // cell pointer (16384 cells in 1 MiB)
-  localparam int unsigned CELL_CNT_W = 5;       // cells of one frame (at most 24)
-  localparam int unsigned DESC_PTR_W = 14;      // packet descriptor pointer (one per cell)
-  localparam int unsigned FRAME_MIN_BYTES = 60; // stream bytes, FCS not carried
+  localparam int unsigned LANE_W = 3;  // lane index within the widest core word
+  localparam int unsigned BYTE_IDX_W = 6;  // byte index within the widest core word
+  localparam int unsigned CELL_BYTES = 64;  // packet buffer cell
+  localparam int unsigned CELL_PTR_W = 14;  // cell pointer (16384 cells in 1 MiB)
+  localparam int unsigned CELL_CNT_W = 5;  // cells of one frame (at most 24)
+  localparam int unsigned DESC_PTR_W = 14;  // packet descriptor pointer (one per cell)
+  localparam int unsigned FRAME_MIN_BYTES = 60;  // stream bytes, FCS not carried
   localparam int unsigned FRAME_MAX_BYTES = 1522;
-  localparam int unsigned LEN_W = 11;           // frame length in bytes
+  localparam int unsigned LEN_W = 11;  // frame length in bytes
   localparam int unsigned PARSE_DEPTH_BYTES = 128;
-  localparam int unsigned OFFSET_W = 8;         // header offset from the first frame byte
+  localparam int unsigned OFFSET_W = 8;  // header offset from the first frame byte
   localparam int unsigned MAC_W = 48;
   localparam int unsigned VID_W = 12;
   localparam int unsigned ETHERTYPE_W = 16;
-  localparam int unsigned IP_ADDR_W = 128;      // IPv4 addresses use bits 31:0
+  localparam int unsigned IP_ADDR_W = 128;  // IPv4 addresses use bits 31:0
   localparam int unsigned L4_PORT_W = 16;
   localparam int unsigned MPLS_LABEL_W = 20;
-  localparam int unsigned MAC_INDEX_W = 15;     // bucket entries, then CAM entries
+  localparam int unsigned MAC_INDEX_W = 15;  // bucket entries, then CAM entries
   localparam int unsigned NEXTHOP_W = 12;
   localparam int unsigned MCAST_GROUP_W = 10;
-  localparam int unsigned TIMESTAMP_W = 24;     // core-clock cycles, wraps
+  localparam int unsigned TIMESTAMP_W = 24;  // core-clock cycles, wraps
   localparam int unsigned TBL_INDEX_W = 24;
   localparam int unsigned TBL_DATA_W = 128;
   localparam int unsigned STAT_BYTES_W = LEN_W;
@@ -279,38 +279,38 @@ package ita_pkg;
 
   // Every dropped frame carries exactly one of these; one drop counter per code.
   typedef enum logic [4:0] {
-    DROP_NONE            = 5'd0,
+    DROP_NONE             = 5'd0,
     DROP_INGRESS_OVERFLOW = 5'd1,   // ingress FIFO could not take the frame
-    DROP_RUNT            = 5'd2,   // fewer than FRAME_MIN_BYTES
-    DROP_OVERSIZE        = 5'd3,   // more than FRAME_MAX_BYTES
-    DROP_RX_ERROR        = 5'd4,   // tuser error on the last beat
-    DROP_MALFORMED       = 5'd5,
-    DROP_PORT_DISABLED   = 5'd6,   // ingress port disabled
-    DROP_DMAC_MISS       = 5'd7,   // destination miss with the drop miss policy
-    DROP_SAME_PORT       = 5'd8,   // destination is the ingress port
-    DROP_TTL_EXPIRED     = 5'd9,
-    DROP_NO_ROUTE        = 5'd10,
-    DROP_BUFFER_FULL     = 5'd11,  // no free cell or descriptor at the frame's start
-    DROP_ADMISSION       = 5'd12,  // queue or port over its admission threshold
-    DROP_ABORT_EXHAUSTED = 5'd13,  // buffer exhausted in the middle of the frame
-    DROP_INJECT_INVALID  = 5'd14,  // CPU inject header names a port or queue that is absent
-    DROP_EGRESS_DISABLED = 5'd15,  // destination port disabled
-    DROP_SMAC_INVALID    = 5'd16,  // multicast or zero source MAC address
-    DROP_MCAST_EMPTY     = 5'd17,  // multicast group with no member left
-    DROP_TRAP_OVERFLOW   = 5'd18   // CPU trap queue over its threshold
+    DROP_RUNT             = 5'd2,   // fewer than FRAME_MIN_BYTES
+    DROP_OVERSIZE         = 5'd3,   // more than FRAME_MAX_BYTES
+    DROP_RX_ERROR         = 5'd4,   // tuser error on the last beat
+    DROP_MALFORMED        = 5'd5,
+    DROP_PORT_DISABLED    = 5'd6,   // ingress port disabled
+    DROP_DMAC_MISS        = 5'd7,   // destination miss with the drop miss policy
+    DROP_SAME_PORT        = 5'd8,   // destination is the ingress port
+    DROP_TTL_EXPIRED      = 5'd9,
+    DROP_NO_ROUTE         = 5'd10,
+    DROP_BUFFER_FULL      = 5'd11,  // no free cell or descriptor at the frame's start
+    DROP_ADMISSION        = 5'd12,  // queue or port over its admission threshold
+    DROP_ABORT_EXHAUSTED  = 5'd13,  // buffer exhausted in the middle of the frame
+    DROP_INJECT_INVALID   = 5'd14,  // CPU inject header names a port or queue that is absent
+    DROP_EGRESS_DISABLED  = 5'd15,  // destination port disabled
+    DROP_SMAC_INVALID     = 5'd16,  // multicast or zero source MAC address
+    DROP_MCAST_EMPTY      = 5'd17,  // multicast group with no member left
+    DROP_TRAP_OVERFLOW    = 5'd18   // CPU trap queue over its threshold
   } ita_drop_reason_e;
   localparam int unsigned NUM_DROP_REASONS = 32;
 
   typedef enum logic [3:0] {
-    TRAP_NONE        = 4'd0,
-    TRAP_DMAC_MISS   = 4'd1,  // destination miss with the trap miss policy
-    TRAP_DMAC_CPU    = 4'd2,  // destination entry names the CPU port
-    TRAP_INJECT_PIPE = 4'd3,  // reserved for a CPU-injected frame returned to the CPU
-    TRAP_TTL_EXPIRED = 4'd4,
-    TRAP_NO_ROUTE    = 4'd5,
-    TRAP_MIRROR      = 4'd6,  // mirror copy to the CPU
-    TRAP_CAPTURE     = 4'd7,  // capture-match copy to the CPU
-    TRAP_STATION_MOVE = 4'd8  // source entry moved between ports, static entry
+    TRAP_NONE         = 4'd0,
+    TRAP_DMAC_MISS    = 4'd1,  // destination miss with the trap miss policy
+    TRAP_DMAC_CPU     = 4'd2,  // destination entry names the CPU port
+    TRAP_INJECT_PIPE  = 4'd3,  // reserved for a CPU-injected frame returned to the CPU
+    TRAP_TTL_EXPIRED  = 4'd4,
+    TRAP_NO_ROUTE     = 4'd5,
+    TRAP_MIRROR       = 4'd6,  // mirror copy to the CPU
+    TRAP_CAPTURE      = 4'd7,  // capture-match copy to the CPU
+    TRAP_STATION_MOVE = 4'd8   // source entry moved between ports, static entry
   } ita_trap_reason_e;
 
   // Destination-miss policy of the action resolver.
@@ -326,17 +326,17 @@ package ita_pkg;
 
   // First 8 bytes of every frame on the CPU inject stream (byte 0 in bits 7:0).
   typedef struct packed {
-    logic [50:0] reserved;   // 63:13, zero
-    logic        trace;      // 12: record every stage's decision for this frame
-    ita_port_t   src_port;   // 11:8: logical ingress port when not bypassed
-    logic        bypass;     // 7: skip lookup, go straight to dst_port/queue
-    ita_queue_t  queue_id;      // 6:4
-    ita_port_t   dst_port;   // 3:0
+    logic [50:0] reserved;  // 63:13, zero
+    logic        trace;     // 12: record every stage's decision for this frame
+    ita_port_t   src_port;  // 11:8: logical ingress port when not bypassed
+    logic        bypass;    // 7: skip lookup, go straight to dst_port/queue
+    ita_queue_t  queue_id;  // 6:4
+    ita_port_t   dst_port;  // 3:0
   } ita_inject_hdr_t;
 
   // Inject metadata as carried with a frame through the core.
   typedef struct packed {
-    logic       injected;    // frame came from the CPU port
+    logic       injected;  // frame came from the CPU port
     logic       bypass;
     logic       trace;
     ita_port_t  dst_port;
@@ -345,16 +345,16 @@ package ita_pkg;
 
   // First 8 bytes of every frame on the CPU trap stream (byte 0 in bits 7:0).
   typedef struct packed {
-    logic [7:0]       reserved_hi;  // 63:56, zero
-    ita_timestamp_t   timestamp;    // 55:32: enqueue time in core cycles
-    logic [4:0]       reserved_len; // 31:27, zero
-    ita_len_t         frame_len;    // 26:16: frame bytes after this header
-    logic             reserved_b15; // 15
-    logic             trace;        // 14
-    logic             mirror;       // 13: a mirror copy, the frame was also forwarded
-    logic [4:0]       trap_reason;  // 12:8: ita_trap_reason_e, zero extended
-    logic [3:0]       reserved_b4;  // 7:4
-    ita_port_t        src_port;     // 3:0
+    logic [7:0]     reserved_hi;   // 63:56, zero
+    ita_timestamp_t timestamp;     // 55:32: enqueue time in core cycles
+    logic [4:0]     reserved_len;  // 31:27, zero
+    ita_len_t       frame_len;     // 26:16: frame bytes after this header
+    logic           reserved_b15;  // 15
+    logic           trace;         // 14
+    logic           mirror;        // 13: a mirror copy, the frame was also forwarded
+    logic [4:0]     trap_reason;   // 12:8: ita_trap_reason_e, zero extended
+    logic [3:0]     reserved_b4;   // 7:4
+    ita_port_t      src_port;      // 3:0
   } ita_trap_hdr_t;
 
   // ------------------------------------------------------------------------------------------
@@ -366,14 +366,14 @@ package ita_pkg;
   // word holds the tail of one packet and the head of the next; otherwise it holds one whole
   // packet. Lanes outside any packet carry no data (don't care).
   typedef struct packed {
-    logic             sop;        // a packet starts in this word
-    logic [LANE_W-1:0] sop_lane;  // its first lane (byte 8 * sop_lane)
-    ita_port_t        sop_port;   // its ingress port (CPU port for injected frames)
-    ita_len_t         sop_len;    // its length in bytes (inject header removed)
-    ita_inject_meta_t sop_inject; // its inject metadata
-    logic             eop;        // a packet ends in this word
-    logic [BYTE_IDX_W-1:0] eop_byte; // index of its last byte in the word
-    logic             eop_err;    // it ended with a tuser error: the buffer manager aborts it
+    logic                  sop;         // a packet starts in this word
+    logic [LANE_W-1:0]     sop_lane;    // its first lane (byte 8 * sop_lane)
+    ita_port_t             sop_port;    // its ingress port (CPU port for injected frames)
+    ita_len_t              sop_len;     // its length in bytes (inject header removed)
+    ita_inject_meta_t      sop_inject;  // its inject metadata
+    logic                  eop;         // a packet ends in this word
+    logic [BYTE_IDX_W-1:0] eop_byte;    // index of its last byte in the word
+    logic                  eop_err;     // it ended with a tuser error: the buffer manager aborts it
   } ita_bus_side_t;
 
   // ------------------------------------------------------------------------------------------
@@ -381,44 +381,44 @@ package ita_pkg;
   // ------------------------------------------------------------------------------------------
 
   typedef struct packed {
-    logic [2:0]  pcp;
-    logic        dei;
-    ita_vid_t    vid;
-    logic        qinq;       // TPID was 0x88A8
+    logic [2:0] pcp;
+    logic       dei;
+    ita_vid_t   vid;
+    logic       qinq;  // TPID was 0x88A8
   } ita_vlan_tag_t;
 
   typedef struct packed {
     logic [MPLS_LABEL_W-1:0] label;
-    logic [2:0]  tc;
-    logic        bos;
-    logic [7:0]  ttl;
+    logic [2:0]              tc;
+    logic                    bos;
+    logic [7:0]              ttl;
   } ita_mpls_label_t;
 
   typedef struct packed {
-    ita_port_t               src_port;
-    ita_len_t                frame_len;
-    ita_inject_meta_t        inject;
-    logic [PRES_W-1:0]       presence;     // bit ita_pres_e set when that header was parsed
-    ita_offset_t [PRES_W-1:0] hdr_offset;  // offset of each present header (0 when absent)
-    ita_offset_t             payload_offset; // first byte after the last parsed header
-    ita_mac_t                dmac;
-    ita_mac_t                smac;
-    logic [ETHERTYPE_W-1:0]  ethertype;    // type after the VLAN tags
-    ita_vlan_tag_t [1:0]     vlan;         // [0] outer
-    ita_mpls_label_t [1:0]   mpls;         // [0] top
-    ita_ip_addr_t            src_ip;
-    ita_ip_addr_t            dst_ip;
-    logic [7:0]              ip_proto;     // IPv4 protocol or last IPv6 next header
-    logic [7:0]              ip_ttl;       // IPv4 TTL or IPv6 hop limit
-    logic [7:0]              ip_tos;       // IPv4 DSCP/ECN or IPv6 traffic class
-    logic [15:0]             ipv4_checksum;
-    logic [15:0]             ip_length;    // IPv4 total length or IPv6 payload length
-    logic [L4_PORT_W-1:0]    l4_src_port;
-    logic [L4_PORT_W-1:0]    l4_dst_port;
-    logic [7:0]              tcp_flags;
-    logic                    malformed;
-    ita_malformed_e          malformed_cause;
-    logic                    fragmented;   // IPv4 MF or offset, or an IPv6 fragment header
+    ita_port_t                src_port;
+    ita_len_t                 frame_len;
+    ita_inject_meta_t         inject;
+    logic [PRES_W-1:0]        presence;         // bit ita_pres_e set when that header was parsed
+    ita_offset_t [PRES_W-1:0] hdr_offset;       // offset of each present header (0 when absent)
+    ita_offset_t              payload_offset;   // first byte after the last parsed header
+    ita_mac_t                 dmac;
+    ita_mac_t                 smac;
+    logic [ETHERTYPE_W-1:0]   ethertype;        // type after the VLAN tags
+    ita_vlan_tag_t [1:0]      vlan;             // [0] outer
+    ita_mpls_label_t [1:0]    mpls;             // [0] top
+    ita_ip_addr_t             src_ip;
+    ita_ip_addr_t             dst_ip;
+    logic [7:0]               ip_proto;         // IPv4 protocol or last IPv6 next header
+    logic [7:0]               ip_ttl;           // IPv4 TTL or IPv6 hop limit
+    logic [7:0]               ip_tos;           // IPv4 DSCP/ECN or IPv6 traffic class
+    logic [15:0]              ipv4_checksum;
+    logic [15:0]              ip_length;        // IPv4 total length or IPv6 payload length
+    logic [L4_PORT_W-1:0]     l4_src_port;
+    logic [L4_PORT_W-1:0]     l4_dst_port;
+    logic [7:0]               tcp_flags;
+    logic                     malformed;
+    ita_malformed_e           malformed_cause;
+    logic                     fragmented;       // IPv4 MF or offset, or an IPv6 fragment header
   } ita_parse_result_t;
 
   // ------------------------------------------------------------------------------------------
@@ -434,9 +434,9 @@ package ita_pkg;
   // separate hit-bit memory so that source hits never take table write slots.
   typedef struct packed {
     logic         valid;
-    logic         is_static;   // never aged, never moved by learning
+    logic         is_static;  // never aged, never moved by learning
     ita_mac_key_t key;
-    ita_port_t    port;        // destination port or the CPU port
+    ita_port_t    port;       // destination port or the CPU port
   } ita_mac_entry_t;
 
   // One request per packet: a destination and a source lookup.
@@ -450,9 +450,9 @@ package ita_pkg;
     logic                   dst_hit;
     ita_port_t              dst_port;
     logic                   src_hit;
-    ita_port_t              src_port;      // port stored in the source entry
+    ita_port_t              src_port;    // port stored in the source entry
     logic                   src_static;
-    logic [MAC_INDEX_W-1:0] src_index;     // entry index of the source hit
+    logic [MAC_INDEX_W-1:0] src_index;   // entry index of the source hit
   } ita_em_rsp_t;
 
   // Hardware learn request from the action resolver to the exact-match engine.
@@ -487,31 +487,31 @@ package ita_pkg;
 
   // Edit instructions for the packet editor, carried with the packet to egress.
   typedef struct packed {
-    logic                  l3_routed;    // MAC rewrite and TTL/hop-limit decrement
-    logic [NEXTHOP_W-1:0]  nexthop;
-    ita_vlan_op_e          vlan_op;
-    ita_vid_t              vlan_vid;
-    ita_mpls_op_e          mpls_op;
+    logic                    l3_routed;     // MAC rewrite and TTL/hop-limit decrement
+    logic [NEXTHOP_W-1:0]    nexthop;
+    ita_vlan_op_e            vlan_op;
+    ita_vid_t                vlan_vid;
+    ita_mpls_op_e            mpls_op;
     logic [MPLS_LABEL_W-1:0] mpls_label;
-    logic [PRES_W-1:0]     presence;
-    ita_offset_t           off_l3;       // offset of the IPv4/IPv6 header
-    ita_offset_t           off_after_l2; // offset of the first byte after the Ethernet/VLAN tags
+    logic [PRES_W-1:0]       presence;
+    ita_offset_t             off_l3;        // offset of the IPv4/IPv6 header
+    ita_offset_t             off_after_l2;  // offset of the first byte after the Ethernet/VLAN tags
   } ita_edit_t;
 
   typedef struct packed {
-    ita_action_e            action;
-    ita_port_t              src_port;
-    ita_len_t               frame_len;
-    ita_port_t              dst_port;      // forward: egress port; trap: the CPU port
-    ita_queue_t             queue_id;
-    logic                   mcast;         // forward to every member of mcast_group
+    ita_action_e              action;
+    ita_port_t                src_port;
+    ita_len_t                 frame_len;
+    ita_port_t                dst_port;     // forward: egress port; trap: the CPU port
+    ita_queue_t               queue_id;
+    logic                     mcast;        // forward to every member of mcast_group
     logic [MCAST_GROUP_W-1:0] mcast_group;
-    logic                   mirror;        // also send a copy to mirror_port
-    ita_port_t              mirror_port;
-    ita_drop_reason_e       drop_reason;   // DROP_NONE unless action is ACT_DROP
-    ita_trap_reason_e       trap_reason;   // TRAP_NONE unless trapped or mirrored to the CPU
-    logic                   trace;
-    ita_edit_t              edit;
+    logic                     mirror;       // also send a copy to mirror_port
+    ita_port_t                mirror_port;
+    ita_drop_reason_e         drop_reason;  // DROP_NONE unless action is ACT_DROP
+    ita_trap_reason_e         trap_reason;  // TRAP_NONE unless trapped or mirrored to the CPU
+    logic                     trace;
+    ita_edit_t                edit;
   } ita_decision_t;
 
   // ------------------------------------------------------------------------------------------
@@ -520,12 +520,12 @@ package ita_pkg;
 
   // A packet whose cells are all written (or that was aborted), in bus order.
   typedef struct packed {
-    ita_cell_ptr_t              head_cell;
-    logic [CELL_CNT_W-1:0]      cell_count;   // cells holding the frame (0 if none allocated)
-    ita_len_t                   frame_len;
-    ita_port_t                  src_port;
-    logic                       aborted;      // cells (if any) must be released, not queued
-    ita_drop_reason_e           abort_reason; // RX_ERROR, BUFFER_FULL, ABORT_EXHAUSTED, ADMISSION
+    ita_cell_ptr_t         head_cell;
+    logic [CELL_CNT_W-1:0] cell_count;    // cells holding the frame (0 if none allocated)
+    ita_len_t              frame_len;
+    ita_port_t             src_port;
+    logic                  aborted;       // cells (if any) must be released, not queued
+    ita_drop_reason_e      abort_reason;  // RX_ERROR, BUFFER_FULL, ABORT_EXHAUSTED, ADMISSION
   } ita_pkt_stored_t;
 
   // Sets the number of transmissions that will read a stored packet (0 frees it at once).
@@ -548,8 +548,8 @@ package ita_pkg;
     logic [CELL_CNT_W-1:0] cell_count;
     ita_len_t              frame_len;
     ita_port_t             src_port;
-    ita_timestamp_t        timestamp;     // enqueue time
-    ita_action_e           action;        // ACT_FORWARD or ACT_TRAP
+    ita_timestamp_t        timestamp;    // enqueue time
+    ita_action_e           action;       // ACT_FORWARD or ACT_TRAP
     ita_trap_reason_e      trap_reason;
     logic                  mirror;
     logic                  trace;
@@ -559,8 +559,8 @@ package ita_pkg;
   // Cell read request (one core word of one cell) from the egress side.
   typedef struct packed {
     ita_cell_ptr_t cell_ptr;
-    logic [1:0]    word;       // core word within the cell (0 at a 64-byte core)
-    ita_port_t     tag;        // returned with the data
+    logic [1:0]    word;      // core word within the cell (0 at a 64-byte core)
+    ita_port_t     tag;       // returned with the data
   } ita_cell_rd_req_t;
 
   typedef struct packed {
@@ -575,11 +575,11 @@ package ita_pkg;
   // One event per source per cycle at most; a source drives valid for one cycle per event.
   // Which counters an event updates depends on the source port of the counter engine.
   typedef struct packed {
-    logic             valid;
-    ita_port_t        port;     // ingress port (rx, ingress drop, drop) or egress port (tx)
-    ita_qid_t         qid;      // enqueue, dequeue, or drop after a queue was chosen
-    logic             has_qid;  // qid is meaningful
-    ita_drop_reason_e reason;   // drop events
+    logic                    valid;
+    ita_port_t               port;     // ingress port (rx, ingress drop, drop) or egress port (tx)
+    ita_qid_t                qid;      // enqueue, dequeue, or drop after a queue was chosen
+    logic                    has_qid;  // qid is meaningful
+    ita_drop_reason_e        reason;   // drop events
     logic [STAT_BYTES_W-1:0] bytes;
   } ita_stat_evt_t;
 
@@ -616,21 +616,21 @@ package ita_pkg;
   } ita_tbl_op_e;
 
   typedef enum logic [2:0] {
-    TBL_OK        = 3'd0,
-    TBL_ERR_RANGE = 3'd1,  // index outside the table
-    TBL_ERR_FULL  = 3'd2,  // insert found no free place; nothing was overwritten
-    TBL_ERR_MISS  = 3'd3,  // delete or search found no entry
-    TBL_ERR_OP    = 3'd4,  // operation not supported by the table
-    TBL_ERR_TIMEOUT = 3'd5 // set by the control unit only
+    TBL_OK          = 3'd0,
+    TBL_ERR_RANGE   = 3'd1,  // index outside the table
+    TBL_ERR_FULL    = 3'd2,  // insert found no free place; nothing was overwritten
+    TBL_ERR_MISS    = 3'd3,  // delete or search found no entry
+    TBL_ERR_OP      = 3'd4,  // operation not supported by the table
+    TBL_ERR_TIMEOUT = 3'd5   // set by the control unit only
   } ita_tbl_status_e;
 
   // One access at a time is outstanding; the addressed unit answers with exactly one response.
   typedef struct packed {
-    logic                   valid;   // one-cycle request pulse
+    logic                   valid;     // one-cycle request pulse
     ita_table_e             table_id;
     ita_tbl_op_e            op;
     logic [TBL_INDEX_W-1:0] index;
-    logic [TBL_DATA_W-1:0]  wdata;   // entry or key, table-specific layout
+    logic [TBL_DATA_W-1:0]  wdata;     // entry or key, table-specific layout
   } ita_tbl_req_t;
 
   typedef struct packed {
@@ -651,14 +651,12 @@ package ita_pkg;
   // Field positions (the reference parser design's reduced-multiplexer getbyte)
   // ------------------------------------------------------------------------------------------
 
-  typedef logic [PARSE_DEPTH_BYTES-1:0] ita_offset_set_t;   // bit k: packet offset k possible
-  typedef logic [MAX_CORE_BYTES-1:0] ita_pos_mask_t;        // bit p: word byte p possible
+  typedef logic [PARSE_DEPTH_BYTES-1:0] ita_offset_set_t;  // bit k: packet offset k possible
+  typedef logic [MAX_CORE_BYTES-1:0] ita_pos_mask_t;  // bit p: word byte p possible
 
   // Adds every size in {min_size, min_size + step, ..., max_size} to every offset in the set.
-  function automatic ita_offset_set_t ita_offsets_add(ita_offset_set_t offsets,
-                                                      int unsigned min_size,
-                                                      int unsigned max_size,
-                                                      int unsigned step);
+  function automatic ita_offset_set_t ita_offsets_add(
+      ita_offset_set_t offsets, int unsigned min_size, int unsigned max_size, int unsigned step);
     ita_offset_set_t result;
     result = '0;
     for (int unsigned off = 0; off < PARSE_DEPTH_BYTES; off++) begin
@@ -686,18 +684,16 @@ package ita_pkg;
     eth_set = ita_offset_set_t'(1);
     vlan0_set = ita_offsets_add(eth_set, ETH_HDR_BYTES, ETH_HDR_BYTES, 1);
     vlan1_set = ita_offsets_add(vlan0_set, VLAN_TAG_BYTES, VLAN_TAG_BYTES, 1);
-    mpls0_set = vlan0_set | ita_offsets_add(vlan0_set, VLAN_TAG_BYTES, 2 * VLAN_TAG_BYTES,
-                                            VLAN_TAG_BYTES);
+    mpls0_set = vlan0_set |
+        ita_offsets_add(vlan0_set, VLAN_TAG_BYTES, 2 * VLAN_TAG_BYTES, VLAN_TAG_BYTES);
     mpls1_set = ita_offsets_add(mpls0_set, MPLS_LABEL_BYTES, MPLS_LABEL_BYTES, 1);
-    l3_set = mpls0_set | ita_offsets_add(mpls0_set, MPLS_LABEL_BYTES, 2 * MPLS_LABEL_BYTES,
-                                         MPLS_LABEL_BYTES);
+    l3_set = mpls0_set |
+        ita_offsets_add(mpls0_set, MPLS_LABEL_BYTES, 2 * MPLS_LABEL_BYTES, MPLS_LABEL_BYTES);
     ext0_set = ita_offsets_add(l3_set, IPV6_HDR_BYTES, IPV6_HDR_BYTES, 1);
-    ext1_set = ita_offsets_add(ext0_set, IPV6_EXT_MIN_BYTES, IPV6_EXT_MAX_BYTES,
-                               IPV6_EXT_MIN_BYTES);
-    l4_set = ita_offsets_add(l3_set, IPV4_MIN_BYTES, IPV4_MAX_BYTES, 4) | ext0_set
-           | ext1_set
-           | ita_offsets_add(ext1_set, IPV6_EXT_MIN_BYTES, IPV6_EXT_MAX_BYTES,
-                             IPV6_EXT_MIN_BYTES);
+    ext1_set =
+        ita_offsets_add(ext0_set, IPV6_EXT_MIN_BYTES, IPV6_EXT_MAX_BYTES, IPV6_EXT_MIN_BYTES);
+    l4_set = ita_offsets_add(l3_set, IPV4_MIN_BYTES, IPV4_MAX_BYTES, 4) | ext0_set | ext1_set |
+        ita_offsets_add(ext1_set, IPV6_EXT_MIN_BYTES, IPV6_EXT_MAX_BYTES, IPV6_EXT_MIN_BYTES);
     unique case (stage)
       STAGE_ETH:   return eth_set;
       STAGE_VLAN0: return vlan0_set;
@@ -714,15 +710,14 @@ package ita_pkg;
   // Byte positions in a core word of core_bytes bytes at which the byte at field_offset of a
   // header can appear, given the header's possible packet offsets and that a packet starts on
   // any 8-byte lane. The extractor multiplexes only these positions.
-  function automatic ita_pos_mask_t ita_field_positions(int unsigned core_bytes,
-                                                        ita_offset_set_t hdr_offsets,
-                                                        int unsigned field_offset);
+  function automatic ita_pos_mask_t ita_field_positions(
+      int unsigned core_bytes, ita_offset_set_t hdr_offsets, int unsigned field_offset);
     ita_pos_mask_t mask;
     mask = '0;
     for (int unsigned off = 0; off < PARSE_DEPTH_BYTES; off++) begin
       if (hdr_offsets[off]) begin
         for (int unsigned lane = 0; lane < core_bytes / LANE_BYTES; lane++) begin
-          mask[(lane * LANE_BYTES + off + field_offset) % core_bytes] = 1'b1;
+          mask[(lane*LANE_BYTES+off+field_offset)%core_bytes] = 1'b1;
         end
       end
     end

@@ -17,8 +17,8 @@ module ita_action_resolver
   import ita_pkg::*;
   import ita_res_pkg::*;
 #(
-    parameter ita_cfg_t CFG = ITA_CFG_EDGE_SWITCH,
-    localparam int unsigned NA = ita_num_all_ports(CFG)
+    parameter  ita_cfg_t    CFG = ITA_CFG_EDGE_SWITCH,
+    localparam int unsigned NA  = ita_num_all_ports(CFG)
 ) (
     input  logic                       i_clk,
     input  logic                       i_rst_n,
@@ -84,7 +84,7 @@ module ita_action_resolver
   logic                         smac_invalid;
   res_ctx_t                     ctx_a;
 
-  assign accept = i_parse_valid && o_parse_ready;
+  assign accept        = i_parse_valid && o_parse_ready;
   assign o_parse_ready = credit_available;
 
   // A credit is a decision-FIFO entry: taken when a packet enters, returned when its decision
@@ -110,20 +110,20 @@ module ita_action_resolver
 
   // Rules in priority order: bypass, ingress port disabled, malformed, invalid source MAC.
   always_comb begin
-    ctx_a = '0;
-    ctx_a.src_port = i_parse.src_port;
-    ctx_a.frame_len = i_parse.frame_len;
-    ctx_a.trace = i_parse.inject.trace;
-    ctx_a.bypass_port = i_parse.inject.dst_port;
-    ctx_a.bypass_queue = i_parse.inject.queue_id;
+    ctx_a               = '0;
+    ctx_a.src_port      = i_parse.src_port;
+    ctx_a.frame_len     = i_parse.frame_len;
+    ctx_a.trace         = i_parse.inject.trace;
+    ctx_a.bypass_port   = i_parse.inject.dst_port;
+    ctx_a.bypass_queue  = i_parse.inject.queue_id;
     ctx_a.learn_key.vid = vid;
     ctx_a.learn_key.mac = i_parse.smac;
-    ctx_a.presence = i_parse.presence;
-    ctx_a.pre = RES_PRE_DROP;
-    ctx_a.pre_drop = DROP_NONE;
+    ctx_a.presence      = i_parse.presence;
+    ctx_a.pre           = RES_PRE_DROP;
+    ctx_a.pre_drop      = DROP_NONE;
     // Inject metadata is meaningful only on a frame from the CPU port.
     if (i_parse.inject.injected && i_parse.inject.bypass) begin
-      ctx_a.pre = inject_invalid ? RES_PRE_DROP : RES_PRE_BYPASS;
+      ctx_a.pre      = inject_invalid ? RES_PRE_DROP : RES_PRE_BYPASS;
       ctx_a.pre_drop = inject_invalid ? DROP_INJECT_INVALID : DROP_NONE;
     end else if (!src_cfg.enable) begin
       ctx_a.pre_drop = DROP_PORT_DISABLED;
@@ -136,7 +136,7 @@ module ita_action_resolver
     end
     ctx_a.learn_enable = (ctx_a.pre == RES_PRE_LOOKUP) && src_cfg.learn_enable;
     // The configuration a packet is decided under is the one of its accept cycle.
-    ctx_a.miss_trap = (i_miss_policy == MISS_TRAP);
+    ctx_a.miss_trap    = (i_miss_policy == MISS_TRAP);
     for (int unsigned port = 0; port < NA; port++) begin
       ctx_a.egress_enable[port] = i_port_cfg[port].enable;
     end
@@ -177,7 +177,7 @@ module ita_action_resolver
   end
 
   assign o_em_req_valid = em_req_valid_r;
-  assign o_em_req = em_req_r;
+  assign o_em_req       = em_req_r;
 
   // ------------------------------------------------------------------------------------------
   // Context delay line (stage 0 is in step with the request, stage LAST with the response)
@@ -219,10 +219,10 @@ module ita_action_resolver
   logic          dst_enabled;
   ita_decision_t dec_m;
 
-  assign ctx_m = ctx_r[LAST];
+  assign ctx_m       = ctx_r[LAST];
   assign ctx_m_valid = ctx_valid_r[LAST];
-  assign dst_is_cpu = (32'(i_em_rsp.dst_port) == CPU_PORT);
-  assign dst_is_src = (i_em_rsp.dst_port == ctx_m.src_port);
+  assign dst_is_cpu  = (32'(i_em_rsp.dst_port) == CPU_PORT);
+  assign dst_is_src  = (i_em_rsp.dst_port == ctx_m.src_port);
   // A port past the CPU port reads as disabled (its enable bit is zero in the context).
   assign dst_enabled = ctx_m.egress_enable[i_em_rsp.dst_port];
 
@@ -230,8 +230,8 @@ module ita_action_resolver
   function automatic ita_decision_t set_forward(ita_decision_t dec, ita_port_t port,
                                                 ita_queue_t queue);
     ita_decision_t result;
-    result = dec;
-    result.action = ACT_FORWARD;
+    result          = dec;
+    result.action   = ACT_FORWARD;
     result.dst_port = port;
     result.queue_id = queue;
     return result;
@@ -239,20 +239,20 @@ module ita_action_resolver
 
   function automatic ita_decision_t set_trap(ita_decision_t dec, ita_trap_reason_e reason);
     ita_decision_t result;
-    result = dec;
-    result.action = ACT_TRAP;
-    result.dst_port = ita_port_t'(CPU_PORT);
-    result.queue_id = '0;
+    result             = dec;
+    result.action      = ACT_TRAP;
+    result.dst_port    = ita_port_t'(CPU_PORT);
+    result.queue_id    = '0;
     result.trap_reason = reason;
     return result;
   endfunction
 
   function automatic ita_decision_t set_drop(ita_decision_t dec, ita_drop_reason_e reason);
     ita_decision_t result;
-    result = dec;
-    result.action = ACT_DROP;
-    result.dst_port = '0;
-    result.queue_id = '0;
+    result             = dec;
+    result.action      = ACT_DROP;
+    result.dst_port    = '0;
+    result.queue_id    = '0;
     result.drop_reason = reason;
     return result;
   endfunction
@@ -261,17 +261,17 @@ module ita_action_resolver
   // the ingress port, on a disabled port, plain hit; miss by policy (flooding not built yet:
   // MISS_FLOOD and any unknown value drop like MISS_DROP).
   always_comb begin
-    dec_m = '0;
-    dec_m.action = ACT_DROP;
-    dec_m.src_port = ctx_m.src_port;
-    dec_m.frame_len = ctx_m.frame_len;
-    dec_m.drop_reason = DROP_NONE;
-    dec_m.trap_reason = TRAP_NONE;
-    dec_m.trace = ctx_m.trace;
-    dec_m.edit.vlan_op = VLAN_OP_NONE;
-    dec_m.edit.mpls_op = MPLS_OP_NONE;
-    dec_m.edit.presence = ctx_m.presence;
-    dec_m.edit.off_l3 = ctx_m.off_l3;
+    dec_m                   = '0;
+    dec_m.action            = ACT_DROP;
+    dec_m.src_port          = ctx_m.src_port;
+    dec_m.frame_len         = ctx_m.frame_len;
+    dec_m.drop_reason       = DROP_NONE;
+    dec_m.trap_reason       = TRAP_NONE;
+    dec_m.trace             = ctx_m.trace;
+    dec_m.edit.vlan_op      = VLAN_OP_NONE;
+    dec_m.edit.mpls_op      = MPLS_OP_NONE;
+    dec_m.edit.presence     = ctx_m.presence;
+    dec_m.edit.off_l3       = ctx_m.off_l3;
     dec_m.edit.off_after_l2 = ctx_m.off_after_l2;
     if (ctx_m.pre == RES_PRE_BYPASS) begin
       dec_m = set_forward(dec_m, ctx_m.bypass_port, ctx_m.bypass_queue);
@@ -321,7 +321,7 @@ module ita_action_resolver
   // The learn queue's ready is registered: a learn offered while it is low is skipped, and
   // the station's next frame asks again.
   assign o_learn_valid = learn_valid_r && i_learn_ready;
-  assign o_learn = learn_r;
+  assign o_learn       = learn_r;
 
   // The source index and the ingress port echo are for later users (aging, tracing).
   logic unused_rsp;

@@ -7,73 +7,73 @@
 // and counts); CPU inject is back-pressured; egress streams honour tready and, at frame
 // boundaries, pause. Latency and throughput budgets: doc/architecture.rst.
 module ita_switch_top #(
-  parameter ita_pkg::ita_config_e CONFIG = ita_pkg::ITA_CONFIG_EDGE_SWITCH,
-  localparam ita_pkg::ita_cfg_t CFG = ita_pkg::ita_cfg_get(CONFIG),
-  localparam int unsigned NP = CFG.num_ports
+    parameter  ita_pkg::ita_config_e CONFIG = ita_pkg::ITA_CONFIG_EDGE_SWITCH,
+    localparam ita_pkg::ita_cfg_t    CFG    = ita_pkg::ita_cfg_get(CONFIG),
+    localparam int unsigned          NP     = CFG.num_ports
 ) (
-  // Clocks and resets
-  input  logic                    i_core_clk,       // core clock, 625 MHz
-  input  logic                    i_core_rst_n,     // core reset, active low
-  input  logic                    i_ctrl_clk,       // control clock, 200 MHz
-  input  logic                    i_ctrl_rst_n,     // control reset, active low
-  input  logic [NP-1:0]           i_port_clk,       // MAC port clocks, 390.625 MHz
-  input  logic [NP-1:0]           i_port_rst_n,     // MAC port resets, active low
-  input  logic                    i_cpu_clk,        // CPU stream clock
-  input  logic                    i_cpu_rst_n,      // CPU stream reset, active low
+    // Clocks and resets
+    input logic          i_core_clk,    // core clock, 625 MHz
+    input logic          i_core_rst_n,  // core reset, active low
+    input logic          i_ctrl_clk,    // control clock, 200 MHz
+    input logic          i_ctrl_rst_n,  // control reset, active low
+    input logic [NP-1:0] i_port_clk,    // MAC port clocks, 390.625 MHz
+    input logic [NP-1:0] i_port_rst_n,  // MAC port resets, active low
+    input logic          i_cpu_clk,     // CPU stream clock
+    input logic          i_cpu_rst_n,   // CPU stream reset, active low
 
-  // MAC ingress streams (port clock each)
-  input  logic [NP-1:0][63:0]     i_rx_tdata,       // frame data, byte 0 in bits 7:0
-  input  logic [NP-1:0][7:0]      i_rx_tkeep,       // byte enables, contiguous from byte 0
-  input  logic [NP-1:0]           i_rx_tlast,       // last beat of a frame
-  input  logic [NP-1:0]           i_rx_tuser,       // frame error, sampled on the last beat
-  input  logic [NP-1:0]           i_rx_tvalid,      // beat valid
-  output logic [NP-1:0]           o_rx_tready,      // high out of reset
+    // MAC ingress streams (port clock each)
+    input  logic [NP-1:0][63:0] i_rx_tdata,   // frame data, byte 0 in bits 7:0
+    input  logic [NP-1:0][ 7:0] i_rx_tkeep,   // byte enables, contiguous from byte 0
+    input  logic [NP-1:0]       i_rx_tlast,   // last beat of a frame
+    input  logic [NP-1:0]       i_rx_tuser,   // frame error, sampled on the last beat
+    input  logic [NP-1:0]       i_rx_tvalid,  // beat valid
+    output logic [NP-1:0]       o_rx_tready,  // high out of reset
 
-  // MAC egress streams (port clock each)
-  output logic [NP-1:0][63:0]     o_tx_tdata,       // frame data
-  output logic [NP-1:0][7:0]      o_tx_tkeep,       // byte enables
-  output logic [NP-1:0]           o_tx_tlast,       // last beat of a frame
-  output logic [NP-1:0]           o_tx_tvalid,      // beat valid
-  input  logic [NP-1:0]           i_tx_tready,      // MAC accepts the beat
-  input  logic [NP-1:0]           i_tx_pause,       // pause, effective at a frame boundary
+    // MAC egress streams (port clock each)
+    output logic [NP-1:0][63:0] o_tx_tdata,   // frame data
+    output logic [NP-1:0][ 7:0] o_tx_tkeep,   // byte enables
+    output logic [NP-1:0]       o_tx_tlast,   // last beat of a frame
+    output logic [NP-1:0]       o_tx_tvalid,  // beat valid
+    input  logic [NP-1:0]       i_tx_tready,  // MAC accepts the beat
+    input  logic [NP-1:0]       i_tx_pause,   // pause, effective at a frame boundary
 
-  // CPU inject stream (CPU clock); every frame starts with an ita_inject_hdr_t beat
-  input  logic [63:0]             i_cpu_rx_tdata,   // frame data
-  input  logic [7:0]              i_cpu_rx_tkeep,   // byte enables
-  input  logic                    i_cpu_rx_tlast,   // last beat of a frame
-  input  logic                    i_cpu_rx_tvalid,  // beat valid
-  output logic                    o_cpu_rx_tready,  // back-pressure to the CPU
+    // CPU inject stream (CPU clock); every frame starts with an ita_inject_hdr_t beat
+    input  logic [63:0] i_cpu_rx_tdata,   // frame data
+    input  logic [ 7:0] i_cpu_rx_tkeep,   // byte enables
+    input  logic        i_cpu_rx_tlast,   // last beat of a frame
+    input  logic        i_cpu_rx_tvalid,  // beat valid
+    output logic        o_cpu_rx_tready,  // back-pressure to the CPU
 
-  // CPU trap stream (CPU clock); every frame starts with an ita_trap_hdr_t beat
-  output logic [63:0]             o_cpu_tx_tdata,   // frame data
-  output logic [7:0]              o_cpu_tx_tkeep,   // byte enables
-  output logic                    o_cpu_tx_tlast,   // last beat of a frame
-  output logic                    o_cpu_tx_tvalid,  // beat valid
-  input  logic                    i_cpu_tx_tready,  // CPU accepts the beat
+    // CPU trap stream (CPU clock); every frame starts with an ita_trap_hdr_t beat
+    output logic [63:0] o_cpu_tx_tdata,   // frame data
+    output logic [ 7:0] o_cpu_tx_tkeep,   // byte enables
+    output logic        o_cpu_tx_tlast,   // last beat of a frame
+    output logic        o_cpu_tx_tvalid,  // beat valid
+    input  logic        i_cpu_tx_tready,  // CPU accepts the beat
 
-  // AXI4-Lite control slave (control clock)
-  input  logic [15:0]             i_axil_awaddr,    // write address
-  input  logic [2:0]              i_axil_awprot,    // write protection (ignored)
-  input  logic                    i_axil_awvalid,   // write address valid
-  output logic                    o_axil_awready,   // write address ready
-  input  logic [31:0]             i_axil_wdata,     // write data
-  input  logic [3:0]              i_axil_wstrb,     // write byte strobes
-  input  logic                    i_axil_wvalid,    // write data valid
-  output logic                    o_axil_wready,    // write data ready
-  output logic [1:0]              o_axil_bresp,     // write response
-  output logic                    o_axil_bvalid,    // write response valid
-  input  logic                    i_axil_bready,    // write response ready
-  input  logic [15:0]             i_axil_araddr,    // read address
-  input  logic [2:0]              i_axil_arprot,    // read protection (ignored)
-  input  logic                    i_axil_arvalid,   // read address valid
-  output logic                    o_axil_arready,   // read address ready
-  output logic [31:0]             o_axil_rdata,     // read data
-  output logic [1:0]              o_axil_rresp,     // read response
-  output logic                    o_axil_rvalid,    // read data valid
-  input  logic                    i_axil_rready,    // read data ready
+    // AXI4-Lite control slave (control clock)
+    input  logic [15:0] i_axil_awaddr,   // write address
+    input  logic [ 2:0] i_axil_awprot,   // write protection (ignored)
+    input  logic        i_axil_awvalid,  // write address valid
+    output logic        o_axil_awready,  // write address ready
+    input  logic [31:0] i_axil_wdata,    // write data
+    input  logic [ 3:0] i_axil_wstrb,    // write byte strobes
+    input  logic        i_axil_wvalid,   // write data valid
+    output logic        o_axil_wready,   // write data ready
+    output logic [ 1:0] o_axil_bresp,    // write response
+    output logic        o_axil_bvalid,   // write response valid
+    input  logic        i_axil_bready,   // write response ready
+    input  logic [15:0] i_axil_araddr,   // read address
+    input  logic [ 2:0] i_axil_arprot,   // read protection (ignored)
+    input  logic        i_axil_arvalid,  // read address valid
+    output logic        o_axil_arready,  // read address ready
+    output logic [31:0] o_axil_rdata,    // read data
+    output logic [ 1:0] o_axil_rresp,    // read response
+    output logic        o_axil_rvalid,   // read data valid
+    input  logic        i_axil_rready,   // read data ready
 
-  // Interrupt (control clock)
-  output logic                    o_irq             // level, any enabled status bit set
+    // Interrupt (control clock)
+    output logic o_irq  // level, any enabled status bit set
 );
 
   import ita_pkg::*;
@@ -86,32 +86,32 @@ module ita_switch_top #(
   // Resets: one synchronized reset per domain
   // ------------------------------------------------------------------------------------------
 
-  logic            core_rst_n;
-  logic            ctrl_rst_n;
-  logic [NA-1:0]   all_port_clk;
-  logic [NA-1:0]   all_port_rst_in_n;
-  logic [NA-1:0]   all_port_rst_n;
+  logic          core_rst_n;
+  logic          ctrl_rst_n;
+  logic [NA-1:0] all_port_clk;
+  logic [NA-1:0] all_port_rst_in_n;
+  logic [NA-1:0] all_port_rst_n;
 
-  assign all_port_clk = {i_cpu_clk, i_port_clk};
+  assign all_port_clk      = {i_cpu_clk, i_port_clk};
   assign all_port_rst_in_n = {i_cpu_rst_n, i_port_rst_n};
 
   ita_reset_sync u_core_reset_sync (
-    .i_clk   (i_core_clk),
-    .i_rst_n (i_core_rst_n),
-    .o_rst_n (core_rst_n)
+      .i_clk  (i_core_clk),
+      .i_rst_n(i_core_rst_n),
+      .o_rst_n(core_rst_n)
   );
 
   ita_reset_sync u_ctrl_reset_sync (
-    .i_clk   (i_ctrl_clk),
-    .i_rst_n (i_ctrl_rst_n),
-    .o_rst_n (ctrl_rst_n)
+      .i_clk  (i_ctrl_clk),
+      .i_rst_n(i_ctrl_rst_n),
+      .o_rst_n(ctrl_rst_n)
   );
 
   for (genvar port = 0; port < NA; port++) begin : g_port_reset
     ita_reset_sync u_port_reset_sync (
-      .i_clk   (all_port_clk[port]),
-      .i_rst_n (all_port_rst_in_n[port]),
-      .o_rst_n (all_port_rst_n[port])
+        .i_clk  (all_port_clk[port]),
+        .i_rst_n(all_port_rst_in_n[port]),
+        .o_rst_n(all_port_rst_n[port])
     );
   end
 
@@ -120,134 +120,134 @@ module ita_switch_top #(
   // ------------------------------------------------------------------------------------------
 
   logic [NA-1:0][63:0] rx_tdata;
-  logic [NA-1:0][7:0]  rx_tkeep;
+  logic [NA-1:0][ 7:0] rx_tkeep;
   logic [NA-1:0]       rx_tlast;
   logic [NA-1:0]       rx_tuser;
   logic [NA-1:0]       rx_tvalid;
   logic [NA-1:0]       rx_tready;
   logic [NA-1:0][63:0] tx_tdata;
-  logic [NA-1:0][7:0]  tx_tkeep;
+  logic [NA-1:0][ 7:0] tx_tkeep;
   logic [NA-1:0]       tx_tlast;
   logic [NA-1:0]       tx_tvalid;
   logic [NA-1:0]       tx_tready;
   logic [NA-1:0]       tx_pause;
 
-  assign rx_tdata = {i_cpu_rx_tdata, i_rx_tdata};
-  assign rx_tkeep = {i_cpu_rx_tkeep, i_rx_tkeep};
-  assign rx_tlast = {i_cpu_rx_tlast, i_rx_tlast};
+  assign rx_tdata        = {i_cpu_rx_tdata, i_rx_tdata};
+  assign rx_tkeep        = {i_cpu_rx_tkeep, i_rx_tkeep};
+  assign rx_tlast        = {i_cpu_rx_tlast, i_rx_tlast};
   // The CPU stream has no error bit: a frame from software is never marked bad.
-  assign rx_tuser = {1'b0, i_rx_tuser};
-  assign rx_tvalid = {i_cpu_rx_tvalid, i_rx_tvalid};
-  assign o_rx_tready = rx_tready[NP-1:0];
+  assign rx_tuser        = {1'b0, i_rx_tuser};
+  assign rx_tvalid       = {i_cpu_rx_tvalid, i_rx_tvalid};
+  assign o_rx_tready     = rx_tready[NP-1:0];
   assign o_cpu_rx_tready = rx_tready[NP];
 
-  assign o_tx_tdata = tx_tdata[NP-1:0];
-  assign o_tx_tkeep = tx_tkeep[NP-1:0];
-  assign o_tx_tlast = tx_tlast[NP-1:0];
-  assign o_tx_tvalid = tx_tvalid[NP-1:0];
-  assign o_cpu_tx_tdata = tx_tdata[NP];
-  assign o_cpu_tx_tkeep = tx_tkeep[NP];
-  assign o_cpu_tx_tlast = tx_tlast[NP];
+  assign o_tx_tdata      = tx_tdata[NP-1:0];
+  assign o_tx_tkeep      = tx_tkeep[NP-1:0];
+  assign o_tx_tlast      = tx_tlast[NP-1:0];
+  assign o_tx_tvalid     = tx_tvalid[NP-1:0];
+  assign o_cpu_tx_tdata  = tx_tdata[NP];
+  assign o_cpu_tx_tkeep  = tx_tkeep[NP];
+  assign o_cpu_tx_tlast  = tx_tlast[NP];
   assign o_cpu_tx_tvalid = tx_tvalid[NP];
-  assign tx_tready = {i_cpu_tx_tready, i_tx_tready};
+  assign tx_tready       = {i_cpu_tx_tready, i_tx_tready};
   // The CPU trap stream has no pause input: software back-pressures with tready.
-  assign tx_pause = {1'b0, i_tx_pause};
+  assign tx_pause        = {1'b0, i_tx_pause};
 
   // ------------------------------------------------------------------------------------------
   // Core-clock interconnect
   // ------------------------------------------------------------------------------------------
 
   // Core packet bus: aggregator to parser, parser pass-through to the buffer manager
-  logic                agg_bus_valid;
-  logic                agg_bus_ready;
-  logic [CW-1:0]       agg_bus_data;
-  ita_bus_side_t       agg_bus_side;
-  logic                prs_bus_valid;
-  logic                prs_bus_ready;
-  logic [CW-1:0]       prs_bus_data;
-  ita_bus_side_t       prs_bus_side;
+  logic                             agg_bus_valid;
+  logic                             agg_bus_ready;
+  logic              [      CW-1:0] agg_bus_data;
+  ita_bus_side_t                    agg_bus_side;
+  logic                             prs_bus_valid;
+  logic                             prs_bus_ready;
+  logic              [      CW-1:0] prs_bus_data;
+  ita_bus_side_t                    prs_bus_side;
 
   // Parse results, lookups, decisions
-  logic                parse_valid;
-  logic                parse_ready;
-  ita_parse_result_t   parse_result;
-  logic                em_req_valid;
-  ita_em_req_t         em_req;
-  logic                em_rsp_valid;
-  ita_em_rsp_t         em_rsp;
-  logic                learn_valid;
-  ita_learn_req_t      learn_req;
-  logic                learn_ready;
-  logic                dec_valid;
-  logic                dec_ready;
-  ita_decision_t       decision;
+  logic                             parse_valid;
+  logic                             parse_ready;
+  ita_parse_result_t                parse_result;
+  logic                             em_req_valid;
+  ita_em_req_t                      em_req;
+  logic                             em_rsp_valid;
+  ita_em_rsp_t                      em_rsp;
+  logic                             learn_valid;
+  ita_learn_req_t                   learn_req;
+  logic                             learn_ready;
+  logic                             dec_valid;
+  logic                             dec_ready;
+  ita_decision_t                    decision;
 
   // Buffer and queues
-  logic                pkt_valid;
-  logic                pkt_ready;
-  ita_pkt_stored_t     pkt_stored;
-  logic                refset_valid;
-  logic                refset_ready;
-  ita_refset_t         refset;
-  logic                done_valid;
-  ita_tx_done_t        tx_done;
-  logic                rd_valid;
-  logic                rd_ready;
-  ita_cell_rd_req_t    rd_req;
-  logic                rd_rsp_valid;
-  logic [CW-1:0]       rd_rsp_data;
-  ita_cell_rd_rsp_t    rd_rsp;
-  logic [NQ-1:0]       q_nonempty;
-  logic                deq_req_valid;
-  ita_qid_t            deq_req_qid;
-  logic                deq_valid;
-  ita_deq_desc_t       deq_desc;
-  logic [CELL_PTR_W:0] free_cells;
+  logic                             pkt_valid;
+  logic                             pkt_ready;
+  ita_pkt_stored_t                  pkt_stored;
+  logic                             refset_valid;
+  logic                             refset_ready;
+  ita_refset_t                      refset;
+  logic                             done_valid;
+  ita_tx_done_t                     tx_done;
+  logic                             rd_valid;
+  logic                             rd_ready;
+  ita_cell_rd_req_t                 rd_req;
+  logic                             rd_rsp_valid;
+  logic              [      CW-1:0] rd_rsp_data;
+  ita_cell_rd_rsp_t                 rd_rsp;
+  logic              [      NQ-1:0] q_nonempty;
+  logic                             deq_req_valid;
+  ita_qid_t                         deq_req_qid;
+  logic                             deq_valid;
+  ita_deq_desc_t                    deq_desc;
+  logic              [CELL_PTR_W:0] free_cells;
 
   // Configuration, table access, events
-  ita_port_cfg_t [NA-1:0] port_cfg;
-  ita_miss_policy_e    miss_policy;
-  logic [CELL_PTR_W:0] port_cell_limit;
-  ita_tbl_req_t        tbl_req;
-  ita_tbl_rsp_t        tbl_rsp;
-  ita_tbl_rsp_t        tbl_rsp_em;
-  ita_tbl_rsp_t        tbl_rsp_bm;
-  ita_tbl_rsp_t        tbl_rsp_qm;
-  ita_tbl_rsp_t        tbl_rsp_stats;
-  logic                insert_fail;
-  logic                snap_go;
-  logic                snap_clear;
-  logic                snap_done;
-  ita_stat_evt_t       evt_rx;
-  ita_stat_evt_t       evt_idrop;
-  ita_stat_evt_t       evt_drop;
-  ita_stat_evt_t       evt_enq;
-  ita_stat_evt_t       evt_deq;
-  ita_stat_evt_t       evt_tx;
+  ita_port_cfg_t     [      NA-1:0] port_cfg;
+  ita_miss_policy_e                 miss_policy;
+  logic              [CELL_PTR_W:0] port_cell_limit;
+  ita_tbl_req_t                     tbl_req;
+  ita_tbl_rsp_t                     tbl_rsp;
+  ita_tbl_rsp_t                     tbl_rsp_em;
+  ita_tbl_rsp_t                     tbl_rsp_bm;
+  ita_tbl_rsp_t                     tbl_rsp_qm;
+  ita_tbl_rsp_t                     tbl_rsp_stats;
+  logic                             insert_fail;
+  logic                             snap_go;
+  logic                             snap_clear;
+  logic                             snap_done;
+  ita_stat_evt_t                    evt_rx;
+  ita_stat_evt_t                    evt_idrop;
+  ita_stat_evt_t                    evt_drop;
+  ita_stat_evt_t                    evt_enq;
+  ita_stat_evt_t                    evt_deq;
+  ita_stat_evt_t                    evt_tx;
 
   // ------------------------------------------------------------------------------------------
   // Ingress aggregator
   // ------------------------------------------------------------------------------------------
 
   ita_ingress_aggregator #(
-    .CFG (CFG)
+      .CFG(CFG)
   ) u_ingress_aggregator (
-    .i_core_clk   (i_core_clk),
-    .i_core_rst_n (core_rst_n),
-    .i_port_clk   (all_port_clk),
-    .i_port_rst_n (all_port_rst_n),
-    .i_rx_tdata   (rx_tdata),
-    .i_rx_tkeep   (rx_tkeep),
-    .i_rx_tlast   (rx_tlast),
-    .i_rx_tuser   (rx_tuser),
-    .i_rx_tvalid  (rx_tvalid),
-    .o_rx_tready  (rx_tready),
-    .o_bus_valid  (agg_bus_valid),
-    .i_bus_ready  (agg_bus_ready),
-    .o_bus_data   (agg_bus_data),
-    .o_bus_side   (agg_bus_side),
-    .o_evt_rx     (evt_rx),
-    .o_evt_idrop  (evt_idrop)
+      .i_core_clk  (i_core_clk),
+      .i_core_rst_n(core_rst_n),
+      .i_port_clk  (all_port_clk),
+      .i_port_rst_n(all_port_rst_n),
+      .i_rx_tdata  (rx_tdata),
+      .i_rx_tkeep  (rx_tkeep),
+      .i_rx_tlast  (rx_tlast),
+      .i_rx_tuser  (rx_tuser),
+      .i_rx_tvalid (rx_tvalid),
+      .o_rx_tready (rx_tready),
+      .o_bus_valid (agg_bus_valid),
+      .i_bus_ready (agg_bus_ready),
+      .o_bus_data  (agg_bus_data),
+      .o_bus_side  (agg_bus_side),
+      .o_evt_rx    (evt_rx),
+      .o_evt_idrop (evt_idrop)
   );
 
   // ------------------------------------------------------------------------------------------
@@ -255,21 +255,21 @@ module ita_switch_top #(
   // ------------------------------------------------------------------------------------------
 
   ita_parser #(
-    .CFG (CFG)
+      .CFG(CFG)
   ) u_parser (
-    .i_clk          (i_core_clk),
-    .i_rst_n        (core_rst_n),
-    .i_bus_valid    (agg_bus_valid),
-    .o_bus_ready    (agg_bus_ready),
-    .i_bus_data     (agg_bus_data),
-    .i_bus_side     (agg_bus_side),
-    .o_bus_valid    (prs_bus_valid),
-    .i_bus_ready    (prs_bus_ready),
-    .o_bus_data     (prs_bus_data),
-    .o_bus_side     (prs_bus_side),
-    .o_result_valid (parse_valid),
-    .i_result_ready (parse_ready),
-    .o_result       (parse_result)
+      .i_clk         (i_core_clk),
+      .i_rst_n       (core_rst_n),
+      .i_bus_valid   (agg_bus_valid),
+      .o_bus_ready   (agg_bus_ready),
+      .i_bus_data    (agg_bus_data),
+      .i_bus_side    (agg_bus_side),
+      .o_bus_valid   (prs_bus_valid),
+      .i_bus_ready   (prs_bus_ready),
+      .o_bus_data    (prs_bus_data),
+      .o_bus_side    (prs_bus_side),
+      .o_result_valid(parse_valid),
+      .i_result_ready(parse_ready),
+      .o_result      (parse_result)
   );
 
   // ------------------------------------------------------------------------------------------
@@ -277,42 +277,42 @@ module ita_switch_top #(
   // ------------------------------------------------------------------------------------------
 
   ita_action_resolver #(
-    .CFG (CFG)
+      .CFG(CFG)
   ) u_action_resolver (
-    .i_clk          (i_core_clk),
-    .i_rst_n        (core_rst_n),
-    .i_parse_valid  (parse_valid),
-    .o_parse_ready  (parse_ready),
-    .i_parse        (parse_result),
-    .o_em_req_valid (em_req_valid),
-    .o_em_req       (em_req),
-    .i_em_rsp_valid (em_rsp_valid),
-    .i_em_rsp       (em_rsp),
-    .o_learn_valid  (learn_valid),
-    .o_learn        (learn_req),
-    .i_learn_ready  (learn_ready),
-    .i_port_cfg     (port_cfg),
-    .i_miss_policy  (miss_policy),
-    .o_dec_valid    (dec_valid),
-    .i_dec_ready    (dec_ready),
-    .o_dec          (decision)
+      .i_clk         (i_core_clk),
+      .i_rst_n       (core_rst_n),
+      .i_parse_valid (parse_valid),
+      .o_parse_ready (parse_ready),
+      .i_parse       (parse_result),
+      .o_em_req_valid(em_req_valid),
+      .o_em_req      (em_req),
+      .i_em_rsp_valid(em_rsp_valid),
+      .i_em_rsp      (em_rsp),
+      .o_learn_valid (learn_valid),
+      .o_learn       (learn_req),
+      .i_learn_ready (learn_ready),
+      .i_port_cfg    (port_cfg),
+      .i_miss_policy (miss_policy),
+      .o_dec_valid   (dec_valid),
+      .i_dec_ready   (dec_ready),
+      .o_dec         (decision)
   );
 
   ita_exact_match #(
-    .CFG (CFG)
+      .CFG(CFG)
   ) u_exact_match (
-    .i_clk         (i_core_clk),
-    .i_rst_n       (core_rst_n),
-    .i_req_valid   (em_req_valid),
-    .i_req         (em_req),
-    .o_rsp_valid   (em_rsp_valid),
-    .o_rsp         (em_rsp),
-    .i_learn_valid (learn_valid),
-    .i_learn       (learn_req),
-    .o_learn_ready (learn_ready),
-    .i_tbl_req     (tbl_req),
-    .o_tbl_rsp     (tbl_rsp_em),
-    .o_insert_fail (insert_fail)
+      .i_clk        (i_core_clk),
+      .i_rst_n      (core_rst_n),
+      .i_req_valid  (em_req_valid),
+      .i_req        (em_req),
+      .o_rsp_valid  (em_rsp_valid),
+      .o_rsp        (em_rsp),
+      .i_learn_valid(learn_valid),
+      .i_learn      (learn_req),
+      .o_learn_ready(learn_ready),
+      .i_tbl_req    (tbl_req),
+      .o_tbl_rsp    (tbl_rsp_em),
+      .o_insert_fail(insert_fail)
   );
 
   // ------------------------------------------------------------------------------------------
@@ -320,58 +320,58 @@ module ita_switch_top #(
   // ------------------------------------------------------------------------------------------
 
   ita_buffer_manager #(
-    .CFG (CFG)
+      .CFG(CFG)
   ) u_buffer_manager (
-    .i_clk             (i_core_clk),
-    .i_rst_n           (core_rst_n),
-    .i_bus_valid       (prs_bus_valid),
-    .o_bus_ready       (prs_bus_ready),
-    .i_bus_data        (prs_bus_data),
-    .i_bus_side        (prs_bus_side),
-    .o_pkt_valid       (pkt_valid),
-    .i_pkt_ready       (pkt_ready),
-    .o_pkt             (pkt_stored),
-    .i_refset_valid    (refset_valid),
-    .o_refset_ready    (refset_ready),
-    .i_refset          (refset),
-    .i_done_valid      (done_valid),
-    .i_done            (tx_done),
-    .i_rd_valid        (rd_valid),
-    .o_rd_ready        (rd_ready),
-    .i_rd_req          (rd_req),
-    .o_rd_rsp_valid    (rd_rsp_valid),
-    .o_rd_rsp_data     (rd_rsp_data),
-    .o_rd_rsp          (rd_rsp),
-    .i_port_cell_limit (port_cell_limit),
-    .o_free_cells      (free_cells),
-    .i_tbl_req         (tbl_req),
-    .o_tbl_rsp         (tbl_rsp_bm)
+      .i_clk            (i_core_clk),
+      .i_rst_n          (core_rst_n),
+      .i_bus_valid      (prs_bus_valid),
+      .o_bus_ready      (prs_bus_ready),
+      .i_bus_data       (prs_bus_data),
+      .i_bus_side       (prs_bus_side),
+      .o_pkt_valid      (pkt_valid),
+      .i_pkt_ready      (pkt_ready),
+      .o_pkt            (pkt_stored),
+      .i_refset_valid   (refset_valid),
+      .o_refset_ready   (refset_ready),
+      .i_refset         (refset),
+      .i_done_valid     (done_valid),
+      .i_done           (tx_done),
+      .i_rd_valid       (rd_valid),
+      .o_rd_ready       (rd_ready),
+      .i_rd_req         (rd_req),
+      .o_rd_rsp_valid   (rd_rsp_valid),
+      .o_rd_rsp_data    (rd_rsp_data),
+      .o_rd_rsp         (rd_rsp),
+      .i_port_cell_limit(port_cell_limit),
+      .o_free_cells     (free_cells),
+      .i_tbl_req        (tbl_req),
+      .o_tbl_rsp        (tbl_rsp_bm)
   );
 
   ita_queue_manager #(
-    .CFG (CFG)
+      .CFG(CFG)
   ) u_queue_manager (
-    .i_clk          (i_core_clk),
-    .i_rst_n        (core_rst_n),
-    .i_dec_valid    (dec_valid),
-    .o_dec_ready    (dec_ready),
-    .i_dec          (decision),
-    .i_pkt_valid    (pkt_valid),
-    .o_pkt_ready    (pkt_ready),
-    .i_pkt          (pkt_stored),
-    .o_refset_valid (refset_valid),
-    .i_refset_ready (refset_ready),
-    .o_refset       (refset),
-    .o_q_nonempty   (q_nonempty),
-    .i_deq_valid    (deq_req_valid),
-    .i_deq_qid      (deq_req_qid),
-    .o_deq_valid    (deq_valid),
-    .o_deq          (deq_desc),
-    .o_evt_drop     (evt_drop),
-    .o_evt_enq      (evt_enq),
-    .o_evt_deq      (evt_deq),
-    .i_tbl_req      (tbl_req),
-    .o_tbl_rsp      (tbl_rsp_qm)
+      .i_clk         (i_core_clk),
+      .i_rst_n       (core_rst_n),
+      .i_dec_valid   (dec_valid),
+      .o_dec_ready   (dec_ready),
+      .i_dec         (decision),
+      .i_pkt_valid   (pkt_valid),
+      .o_pkt_ready   (pkt_ready),
+      .i_pkt         (pkt_stored),
+      .o_refset_valid(refset_valid),
+      .i_refset_ready(refset_ready),
+      .o_refset      (refset),
+      .o_q_nonempty  (q_nonempty),
+      .i_deq_valid   (deq_req_valid),
+      .i_deq_qid     (deq_req_qid),
+      .o_deq_valid   (deq_valid),
+      .o_deq         (deq_desc),
+      .o_evt_drop    (evt_drop),
+      .o_evt_enq     (evt_enq),
+      .o_evt_deq     (evt_deq),
+      .i_tbl_req     (tbl_req),
+      .o_tbl_rsp     (tbl_rsp_qm)
   );
 
   // ------------------------------------------------------------------------------------------
@@ -379,33 +379,33 @@ module ita_switch_top #(
   // ------------------------------------------------------------------------------------------
 
   ita_egress_dispatcher #(
-    .CFG (CFG)
+      .CFG(CFG)
   ) u_egress_dispatcher (
-    .i_core_clk     (i_core_clk),
-    .i_core_rst_n   (core_rst_n),
-    .i_port_clk     (all_port_clk),
-    .i_port_rst_n   (all_port_rst_n),
-    .i_q_nonempty   (q_nonempty),
-    .o_deq_valid    (deq_req_valid),
-    .o_deq_qid      (deq_req_qid),
-    .i_deq_valid    (deq_valid),
-    .i_deq          (deq_desc),
-    .o_rd_valid     (rd_valid),
-    .i_rd_ready     (rd_ready),
-    .o_rd_req       (rd_req),
-    .i_rd_rsp_valid (rd_rsp_valid),
-    .i_rd_rsp_data  (rd_rsp_data),
-    .i_rd_rsp       (rd_rsp),
-    .o_done_valid   (done_valid),
-    .o_done         (tx_done),
-    .o_tx_tdata     (tx_tdata),
-    .o_tx_tkeep     (tx_tkeep),
-    .o_tx_tlast     (tx_tlast),
-    .o_tx_tvalid    (tx_tvalid),
-    .i_tx_tready    (tx_tready),
-    .i_tx_pause     (tx_pause),
-    .i_port_cfg     (port_cfg),
-    .o_evt_tx       (evt_tx)
+      .i_core_clk    (i_core_clk),
+      .i_core_rst_n  (core_rst_n),
+      .i_port_clk    (all_port_clk),
+      .i_port_rst_n  (all_port_rst_n),
+      .i_q_nonempty  (q_nonempty),
+      .o_deq_valid   (deq_req_valid),
+      .o_deq_qid     (deq_req_qid),
+      .i_deq_valid   (deq_valid),
+      .i_deq         (deq_desc),
+      .o_rd_valid    (rd_valid),
+      .i_rd_ready    (rd_ready),
+      .o_rd_req      (rd_req),
+      .i_rd_rsp_valid(rd_rsp_valid),
+      .i_rd_rsp_data (rd_rsp_data),
+      .i_rd_rsp      (rd_rsp),
+      .o_done_valid  (done_valid),
+      .o_done        (tx_done),
+      .o_tx_tdata    (tx_tdata),
+      .o_tx_tkeep    (tx_tkeep),
+      .o_tx_tlast    (tx_tlast),
+      .o_tx_tvalid   (tx_tvalid),
+      .i_tx_tready   (tx_tready),
+      .i_tx_pause    (tx_pause),
+      .i_port_cfg    (port_cfg),
+      .o_evt_tx      (evt_tx)
   );
 
   // ------------------------------------------------------------------------------------------
@@ -423,62 +423,62 @@ module ita_switch_top #(
   end
 
   ita_ctrl #(
-    .CFG (CFG)
+      .CFG(CFG)
   ) u_ctrl (
-    .i_ctrl_clk        (i_ctrl_clk),
-    .i_ctrl_rst_n      (ctrl_rst_n),
-    .i_core_clk        (i_core_clk),
-    .i_core_rst_n      (core_rst_n),
-    .i_axil_awaddr     (i_axil_awaddr),
-    .i_axil_awprot     (i_axil_awprot),
-    .i_axil_awvalid    (i_axil_awvalid),
-    .o_axil_awready    (o_axil_awready),
-    .i_axil_wdata      (i_axil_wdata),
-    .i_axil_wstrb      (i_axil_wstrb),
-    .i_axil_wvalid     (i_axil_wvalid),
-    .o_axil_wready     (o_axil_wready),
-    .o_axil_bresp      (o_axil_bresp),
-    .o_axil_bvalid     (o_axil_bvalid),
-    .i_axil_bready     (i_axil_bready),
-    .i_axil_araddr     (i_axil_araddr),
-    .i_axil_arprot     (i_axil_arprot),
-    .i_axil_arvalid    (i_axil_arvalid),
-    .o_axil_arready    (o_axil_arready),
-    .o_axil_rdata      (o_axil_rdata),
-    .o_axil_rresp      (o_axil_rresp),
-    .o_axil_rvalid     (o_axil_rvalid),
-    .i_axil_rready     (i_axil_rready),
-    .o_irq             (o_irq),
-    .o_tbl_req         (tbl_req),
-    .i_tbl_rsp         (tbl_rsp),
-    .o_port_cfg        (port_cfg),
-    .o_miss_policy     (miss_policy),
-    .o_port_cell_limit (port_cell_limit),
-    .i_free_cells      (free_cells),
-    .i_insert_fail     (insert_fail),
-    .i_evt_idrop       (evt_idrop),
-    .i_evt_drop        (evt_drop),
-    .o_snap_go         (snap_go),
-    .o_snap_clear      (snap_clear),
-    .i_snap_done       (snap_done)
+      .i_ctrl_clk       (i_ctrl_clk),
+      .i_ctrl_rst_n     (ctrl_rst_n),
+      .i_core_clk       (i_core_clk),
+      .i_core_rst_n     (core_rst_n),
+      .i_axil_awaddr    (i_axil_awaddr),
+      .i_axil_awprot    (i_axil_awprot),
+      .i_axil_awvalid   (i_axil_awvalid),
+      .o_axil_awready   (o_axil_awready),
+      .i_axil_wdata     (i_axil_wdata),
+      .i_axil_wstrb     (i_axil_wstrb),
+      .i_axil_wvalid    (i_axil_wvalid),
+      .o_axil_wready    (o_axil_wready),
+      .o_axil_bresp     (o_axil_bresp),
+      .o_axil_bvalid    (o_axil_bvalid),
+      .i_axil_bready    (i_axil_bready),
+      .i_axil_araddr    (i_axil_araddr),
+      .i_axil_arprot    (i_axil_arprot),
+      .i_axil_arvalid   (i_axil_arvalid),
+      .o_axil_arready   (o_axil_arready),
+      .o_axil_rdata     (o_axil_rdata),
+      .o_axil_rresp     (o_axil_rresp),
+      .o_axil_rvalid    (o_axil_rvalid),
+      .i_axil_rready    (i_axil_rready),
+      .o_irq            (o_irq),
+      .o_tbl_req        (tbl_req),
+      .i_tbl_rsp        (tbl_rsp),
+      .o_port_cfg       (port_cfg),
+      .o_miss_policy    (miss_policy),
+      .o_port_cell_limit(port_cell_limit),
+      .i_free_cells     (free_cells),
+      .i_insert_fail    (insert_fail),
+      .i_evt_idrop      (evt_idrop),
+      .i_evt_drop       (evt_drop),
+      .o_snap_go        (snap_go),
+      .o_snap_clear     (snap_clear),
+      .i_snap_done      (snap_done)
   );
 
   ita_stats_counters #(
-    .CFG (CFG)
+      .CFG(CFG)
   ) u_stats_counters (
-    .i_clk        (i_core_clk),
-    .i_rst_n      (core_rst_n),
-    .i_evt_rx     (evt_rx),
-    .i_evt_idrop  (evt_idrop),
-    .i_evt_drop   (evt_drop),
-    .i_evt_enq    (evt_enq),
-    .i_evt_deq    (evt_deq),
-    .i_evt_tx     (evt_tx),
-    .i_snap_go    (snap_go),
-    .i_snap_clear (snap_clear),
-    .o_snap_done  (snap_done),
-    .i_tbl_req    (tbl_req),
-    .o_tbl_rsp    (tbl_rsp_stats)
+      .i_clk       (i_core_clk),
+      .i_rst_n     (core_rst_n),
+      .i_evt_rx    (evt_rx),
+      .i_evt_idrop (evt_idrop),
+      .i_evt_drop  (evt_drop),
+      .i_evt_enq   (evt_enq),
+      .i_evt_deq   (evt_deq),
+      .i_evt_tx    (evt_tx),
+      .i_snap_go   (snap_go),
+      .i_snap_clear(snap_clear),
+      .o_snap_done (snap_done),
+      .i_tbl_req   (tbl_req),
+      .o_tbl_rsp   (tbl_rsp_stats)
   );
 
   // ------------------------------------------------------------------------------------------
@@ -498,9 +498,10 @@ module ita_switch_top #(
 
 `ifndef SYNTHESIS
   // At most one unit answers a table access in any cycle.
-  assert property (@(posedge i_core_clk) disable iff (!core_rst_n)
-    $onehot0({tbl_rsp_em.valid, tbl_rsp_bm.valid, tbl_rsp_qm.valid, tbl_rsp_stats.valid}))
-    else $error("%m: more than one unit answered a table access");
+  assert property (@(posedge i_core_clk) disable iff (!core_rst_n) $onehot0(
+      {tbl_rsp_em.valid, tbl_rsp_bm.valid, tbl_rsp_qm.valid, tbl_rsp_stats.valid}
+  ))
+  else $error("%m: more than one unit answered a table access");
 `endif
 
 endmodule
