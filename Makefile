@@ -37,6 +37,8 @@ COMMON_LINT_RUNS := \
   ita_ram_1p ita_ram_1p:-GDEPTH=8192:-GWIDTH=512:-GLATENCY=2 ita_ram_1p:-GDEPTH=300:-GWIDTH=64 \
   ita_ram_1r1w ita_ram_1r1w:-GDEPTH=16384:-GWIDTH=14 \
   ita_ram_1r1w:-GDEPTH=256:-GWIDTH=72:-GDUAL_CLOCK=1 \
+  ita_ram_1r1w:-GWR_PIPE=1 ita_ram_1r1w:-GDEPTH=16384:-GWIDTH=142:-GWR_PIPE=1 \
+  ita_ram_1r1w:-GDEPTH=256:-GWIDTH=72:-GDUAL_CLOCK=1:-GWR_PIPE=1 \
   ita_ram_1p:-GDEPTH=64:-GWIDTH=32 ita_ram_1r1w:-GDEPTH=4:-GWIDTH=512 \
   ita_fifo_sync ita_fifo_sync:-GDEPTH=6:-GWIDTH=3 ita_fifo_sync:-GDEPTH=600:-GWIDTH=20 \
   ita_fifo_sync:-GDEPTH=32:-GWIDTH=64 \

@@ -89,6 +89,46 @@ Cells
   (the macro models scramble it). No reset of the contents. See the next section for the
   storage.
 
+Registered write stage of ``ita_ram_1r1w`` (``WR_PIPE``)
+  With ``WR_PIPE = 0`` (default) the write request goes from the ports straight to the array.
+  In macro mode one address or enable bit then drives a pin of every macro (284 macros for a
+  16384 x 142 array), and the entry-select mask one pin per bit of every packed position.
+  With ``WR_PIPE = 1`` the write request is registered and reaches the array one write-clock
+  cycle later:
+
+  * Macro mode: one register copy of the request per macro row (enable, macro address, the
+    ``WIDTH`` data bits and the one-hot entry select of the packed row), loaded only by writes
+    to that row. Each copy drives ``cols`` macros with its enable and address bits, ``2**k``
+    data pins per data bit and ``WIDTH`` mask pins per entry-select bit; for 16384 x 142
+    (4 rows of 71 macros, 32 entries per row) that is 71, 32 and 142 pins. The copies differ
+    in their load enable (the row decode), so Yosys ``opt_merge`` cannot merge them; after
+    ``techmap`` and ``dfflegalize`` to enable-less flops each copy's hold multiplexer feeds back
+    its own output, which keeps them apart too. Checked with Yosys 0.69 on 16384 x 142 (``proc;
+    flatten; opt -full; opt_merge -share_all``, then ``techmap; dfflegalize``): 1,035 flop bits
+    remain, the sum of the four row copies (728), the bypass copy (157), the bypass register
+    (143) and the read selects (7). This is a manual run, not a make target. A second copy of
+    the request (full address and data) drives only the bypass compare, or the flop array when
+    the wrapper keeps the array in flops.
+  * Read semantics at the ports are those of ``WR_PIPE = 0``, same read latency. With
+    ``DUAL_CLOCK = 0`` a read of the address written in the same cycle returns the old word (the
+    array has not been written yet); a read in the next cycle, when the pending write lands at
+    the same edge as the array read, takes the pending word from a bypass register (compare on
+    the full address, so a pending write to another entry of the same packed row, masked off in
+    the macros, does not change the word read); from two cycles on the array holds the word.
+    The bypass adds one 2:1 multiplexer after the read-side entry multiplexer.
+  * ``DUAL_CLOCK = 1``: no bypass across clocks; the caller's window without reads of a word
+    being written grows by one write-clock cycle.
+  * The write-stage enables are not reset (the wrapper has no reset): before the first clock
+    edge a pending write may store an undefined word at an undefined address. Every word is
+    undefined until written and every write of the caller lands at a later edge, so this is
+    not visible at the ports.
+  * Cost: ``rows * (1 + macro address bits + WIDTH + 2**k)`` flops for the row copies plus
+    ``2 * WIDTH + ADDR_W + 2`` for the bypass. Assertions check that a read of the pending
+    word returns it and that every port write reaches the write stage.
+  * Tests: ``ita_ram_1r1w_tb.wr_pipe*`` (behavioural, flops in macro mode, 1024 x 20,
+    16384 x 14, 16384 x 142 and 256 x 72 in both clock modes), with reads 0, 1 and 2 cycles
+    after a write of the same address checked against the testbench's model.
+
 RAM macro mapping
 -----------------
 

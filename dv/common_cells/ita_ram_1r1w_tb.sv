@@ -1,6 +1,8 @@
 // ita_ram_1r1w_tb: self-checking test of ita_ram_1r1w against an associative-array model.
 // DUAL_CLOCK = 0: a write and a read may happen every cycle; one read in ten targets the
-// address written in the same cycle and must return the OLD word. DUAL_CLOCK = 1: the writer
+// address written in the same cycle and must return the OLD word, one in ten each the address
+// written one and two cycles earlier (the NEW word; with WR_PIPE = 1 the distance-1 read is
+// the bypass of the pending write). DUAL_CLOCK = 1: the writer
 // runs on WR_PERIOD_PS and the reader on RD_PERIOD_PS; neither touches an address the other
 // used within three periods of the slower clock (the wrapper's usage rule). Each read is
 // checked exactly one read-clock cycle later. EXP_MACROS and the expected tiling are checked
@@ -9,6 +11,7 @@ module ita_ram_1r1w_tb #(
     parameter int unsigned DEPTH         = 1024,
     parameter int unsigned WIDTH         = 20,
     parameter bit          DUAL_CLOCK    = 1'b0,
+    parameter bit          WR_PIPE       = 1'b0,
     parameter int unsigned WR_PERIOD_PS  = 1600,
     parameter int unsigned RD_PERIOD_PS  = 1600,
     parameter int unsigned NUM_OPS       = 20000,
@@ -45,6 +48,9 @@ module ita_ram_1r1w_tb #(
   logic [WIDTH-1:0] expect_data;
   int unsigned reads_checked;
   int unsigned same_addr_reads;
+  int unsigned raw_reads[3];  // reads issued 0, 1, 2 cycles after a write of the address
+  bit prev_wr_en[2];  // port writes of the previous two cycles, most recent first
+  logic [ADDR_W-1:0] prev_wr_addr[2];
   bit writer_done;
   bit reader_done;
 
@@ -53,7 +59,8 @@ module ita_ram_1r1w_tb #(
   ita_ram_1r1w #(
       .DEPTH     (DEPTH),
       .WIDTH     (WIDTH),
-      .DUAL_CLOCK(DUAL_CLOCK)
+      .DUAL_CLOCK(DUAL_CLOCK),
+      .WR_PIPE   (WR_PIPE)
   ) dut (
       .i_clk    (wr_clk),
       .i_rd_clk (rd_clk_port),
@@ -111,6 +118,10 @@ module ita_ram_1r1w_tb #(
   endtask
 
   task automatic write_port_edge();
+    prev_wr_en[1]   = prev_wr_en[0];
+    prev_wr_addr[1] = prev_wr_addr[0];
+    prev_wr_en[0]   = wr_en;
+    prev_wr_addr[0] = wr_addr;
     if (wr_en) begin
       if (!model.exists(32'(wr_addr))) begin
         written.push_back(32'(wr_addr));
@@ -191,8 +202,19 @@ module ita_ram_1r1w_tb #(
         if (rd_en) begin
           rd_touch[32'(rd_addr)] = $time;
         end
-      end else if (wr_en && $urandom_range(9) == 0) begin
-        rd_addr = wr_addr;
+      end else begin
+        int unsigned pick;
+        pick = $urandom_range(9);
+        if (pick == 0 && wr_en) begin
+          rd_addr = wr_addr;
+          raw_reads[0] += 32'(rd_en);
+        end else if (pick == 1 && prev_wr_en[0]) begin
+          rd_addr = prev_wr_addr[0];
+          raw_reads[1] += 32'(rd_en);
+        end else if (pick == 2 && prev_wr_en[1]) begin
+          rd_addr = prev_wr_addr[1];
+          raw_reads[2] += 32'(rd_en);
+        end
       end
     end
     if (DUAL_CLOCK) begin
@@ -209,6 +231,8 @@ module ita_ram_1r1w_tb #(
     report          = new("ita_ram_1r1w");
     reads_checked   = 0;
     same_addr_reads = 0;
+    raw_reads       = '{default: 0};
+    prev_wr_en      = '{default: 1'b0};
     expect_valid    = 1'b0;
     report.check(dut.USE_MACROS == EXP_MACROS, $sformatf(
                  "macro mapping %0d, expected %0d", dut.USE_MACROS, EXP_MACROS));
@@ -239,6 +263,10 @@ module ita_ram_1r1w_tb #(
     if (!DUAL_CLOCK) begin
       report.check(same_addr_reads > NUM_OPS / 100, $sformatf(
                    "only %0d same-address reads", same_addr_reads));
+      for (int unsigned gap = 0; gap < 3; gap++) begin
+        report.check(raw_reads[gap] > NUM_OPS / 100, $sformatf(
+                     "only %0d reads at distance %0d after a write", raw_reads[gap], gap));
+      end
     end
     report.finish();
   end

@@ -5,6 +5,10 @@
 // written in the same cycle returns the OLD word: a caller that needs the new one forwards it.
 // DUAL_CLOCK = 1: the write port runs on i_clk, the read port on i_rd_clk; the caller never
 // reads a word while it may be being written.
+// WR_PIPE = 1: the write request is registered (one copy per macro row) and reaches the array
+// one write-clock cycle later; with DUAL_CLOCK = 0 a read in the next cycle of that address
+// takes the pending word (bypass), so the port behaviour equals WR_PIPE = 0. With DUAL_CLOCK =
+// 1 there is no bypass: the caller's no-read window grows by one write-clock cycle.
 // Storage: flops, or with ITA_USE_ASAP7_MACROS, when ita_ram_pkg::ita_regfile_use_macros says
 // so (always over FLOP_MAX_BITS), a tiling onto the ASAP7 1R1W register files
 // (ita_ram_pkg::ita_regfile_tiling). Narrow entries are packed 2**k per row of side-by-side
@@ -14,10 +18,11 @@
 module ita_ram_1r1w
   import ita_ram_pkg::*;
 #(
-    parameter  int unsigned DEPTH      = 256,
-    parameter  int unsigned WIDTH      = 32,
-    parameter  bit          DUAL_CLOCK = 1'b0,
-    localparam int unsigned ADDR_W     = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter int unsigned DEPTH = 256,
+    parameter int unsigned WIDTH = 32,
+    parameter bit DUAL_CLOCK = 1'b0,
+    parameter bit WR_PIPE = 1'b0,  // registered write stage (see header)
+    localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              i_clk,      // write port; read port too when DUAL_CLOCK = 0
     input  logic              i_rd_clk,   // read port when DUAL_CLOCK = 1
@@ -37,6 +42,8 @@ module ita_ram_1r1w
   localparam bit MACROS_ENABLED = 1'b0;
 `endif
   localparam bit USE_MACROS = MACROS_ENABLED && ita_regfile_use_macros(DEPTH, WIDTH);
+  // The pending write is forwarded only when both ports share the clock.
+  localparam bit BYPASS = WR_PIPE && !DUAL_CLOCK;
 
   // ------------------------------------------------------------------------------------------
   // Parameter checks
@@ -66,6 +73,38 @@ module ita_ram_1r1w
   end
 
   // ------------------------------------------------------------------------------------------
+  // Write stage
+  // ------------------------------------------------------------------------------------------
+
+  // Write request as it reaches the flop array and the bypass compare: the ports, or with
+  // WR_PIPE their copy registered at the write clock. The macro tiling keeps its own copies,
+  // one per macro row, so that this copy drives only the flop array or the compare.
+  logic              wr_en_q;
+  logic [ADDR_W-1:0] wr_addr_q;
+  logic [ WIDTH-1:0] wr_data_q;
+  logic [ WIDTH-1:0] rd_data_mem;  // storage output, one read-clock cycle after i_rd_en
+
+  if (WR_PIPE) begin : g_wr_pipe
+    // Not reset (the wrapper has none): before the first edge the pending write may store an
+    // undefined word at an undefined address. Every word is undefined until written and every
+    // write of the caller lands at a later edge, so this is invisible at the ports.
+    always_ff @(posedge i_clk) begin
+      wr_en_q <= i_wr_en;
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (i_wr_en) begin
+        wr_addr_q <= i_wr_addr;
+        wr_data_q <= i_wr_data;
+      end
+    end
+  end else begin : g_wr_direct
+    assign wr_en_q   = i_wr_en;
+    assign wr_addr_q = i_wr_addr;
+    assign wr_data_q = i_wr_data;
+  end
+
+  // ------------------------------------------------------------------------------------------
   // Storage
   // ------------------------------------------------------------------------------------------
 
@@ -86,23 +125,32 @@ module ita_ram_1r1w
     localparam int unsigned ROW_BITS = COLS * MACRO_WIDTH;
 
     // Decoded write address: entry within the row, word within the macros, macro row.
-    logic [  EXT_ADDR_W-1:0]                            wr_addr_ext;
-    logic [      LINE_W-1:0]                            wr_line;
-    logic [ ENTRY_SEL_W-1:0]                            wr_entry;
-    logic [MACRO_ADDR_W-1:0]                            wr_macro_addr;
-    logic [   ROW_SEL_W-1:0]                            wr_row_sel;
-    logic [    ROW_BITS-1:0]                            wr_data_row;
-    logic [    ROW_BITS-1:0]                            wr_mask_row;
+    logic [  EXT_ADDR_W-1:0]                                    wr_addr_ext;
+    logic [      LINE_W-1:0]                                    wr_line;
+    logic [ ENTRY_SEL_W-1:0]                                    wr_entry;
+    logic [MACRO_ADDR_W-1:0]                                    wr_macro_addr;
+    logic [   ROW_SEL_W-1:0]                                    wr_row_sel;
+    // Write request at the pins of each macro row.
+    logic [        ROWS-1:0]                                    row_wr_en;
+    logic [        ROWS-1:0][MACRO_ADDR_W-1:0]                  row_wr_addr;
+    logic [        ROWS-1:0][    ROW_BITS-1:0]                  row_wr_data;
+    logic [        ROWS-1:0][    ROW_BITS-1:0]                  row_wr_mask;
     // Decoded read address and the selects remembered for the output multiplexer.
-    logic [  EXT_ADDR_W-1:0]                            rd_addr_ext;
-    logic [      LINE_W-1:0]                            rd_line;
-    logic [ ENTRY_SEL_W-1:0]                            rd_entry;
-    logic [MACRO_ADDR_W-1:0]                            rd_macro_addr;
-    logic [   ROW_SEL_W-1:0]                            rd_row_sel;
-    logic [ ENTRY_SEL_W-1:0]                            rd_entry_r;
-    logic [   ROW_SEL_W-1:0]                            rd_row_sel_r;
-    logic [        ROWS-1:0][COLS-1:0][MACRO_WIDTH-1:0] rd_data_tiles;
-    logic [    ROW_BITS-1:0]                            rd_data_row;
+    logic [  EXT_ADDR_W-1:0]                                    rd_addr_ext;
+    logic [      LINE_W-1:0]                                    rd_line;
+    logic [ ENTRY_SEL_W-1:0]                                    rd_entry;
+    logic [MACRO_ADDR_W-1:0]                                    rd_macro_addr;
+    logic [   ROW_SEL_W-1:0]                                    rd_row_sel;
+    logic [ ENTRY_SEL_W-1:0]                                    rd_entry_r;
+    logic [   ROW_SEL_W-1:0]                                    rd_row_sel_r;
+    logic [        ROWS-1:0][        COLS-1:0][MACRO_WIDTH-1:0] rd_data_tiles;
+    logic [    ROW_BITS-1:0]                                    rd_data_row;
+
+    // The flop-array copy of the write request is used only by the bypass compare here.
+    if (!BYPASS) begin : g_unused_wr_q
+      logic unused_wr_q;
+      assign unused_wr_q = ^{wr_en_q, wr_addr_q, wr_data_q};
+    end
 
     assign wr_addr_ext   = EXT_ADDR_W'(i_wr_addr);
     assign wr_line       = LINE_W'(wr_addr_ext >> PACK_LOG2);
@@ -116,13 +164,67 @@ module ita_ram_1r1w
     assign rd_macro_addr = rd_line[MACRO_ADDR_W-1:0];
     assign rd_row_sel    = rd_line[LINE_W-1:MACRO_ADDR_W];
 
-    // The entry is replicated at every packed position; the mask writes only the addressed one.
-    always_comb begin
-      wr_data_row = '0;
-      wr_mask_row = '0;
-      for (int unsigned entry = 0; entry < PACK; entry++) begin
-        wr_data_row[entry*WIDTH+:WIDTH] = i_wr_data;
-        wr_mask_row[entry*WIDTH+:WIDTH] = {WIDTH{wr_entry == ENTRY_SEL_W'(entry)}};
+    if (WR_PIPE) begin : g_row_pipe
+      // One register copy of the request per macro row, loaded only by writes to that row:
+      // the copies differ in their load enable, so synthesis cannot merge them into one
+      // register of the whole array's fan-out. Each copy drives COLS macros (enable,
+      // address), PACK macro data pins per data bit and WIDTH mask pins per entry select.
+      for (genvar row = 0; row < ROWS; row++) begin : g_row_wr
+        logic                    wr_hit;
+        logic                    wr_en_r;
+        logic [MACRO_ADDR_W-1:0] wr_addr_r;
+        logic [       WIDTH-1:0] wr_data_r;
+        logic [        PACK-1:0] wr_entry_r;  // one-hot entry of the row being written
+
+        assign wr_hit = i_wr_en && (wr_row_sel == ROW_SEL_W'(row));
+
+        always_ff @(posedge i_clk) begin
+          wr_en_r <= wr_hit;
+        end
+
+        always_ff @(posedge i_clk) begin
+          if (wr_hit) begin
+            wr_addr_r <= wr_macro_addr;
+            wr_data_r <= i_wr_data;
+            for (int unsigned entry = 0; entry < PACK; entry++) begin
+              wr_entry_r[entry] <= (wr_entry == ENTRY_SEL_W'(entry));
+            end
+          end
+        end
+
+        // The entry is replicated at every packed position; the mask writes only its own.
+        always_comb begin
+          row_wr_data[row] = '0;
+          row_wr_mask[row] = '0;
+          for (int unsigned entry = 0; entry < PACK; entry++) begin
+            row_wr_data[row][entry*WIDTH+:WIDTH] = wr_data_r;
+            row_wr_mask[row][entry*WIDTH+:WIDTH] = {WIDTH{wr_entry_r[entry]}};
+          end
+        end
+
+        assign row_wr_en[row]   = wr_en_r;
+        assign row_wr_addr[row] = wr_addr_r;
+      end
+    end else begin : g_row_direct
+      logic [ROW_BITS-1:0] wr_data_row;
+      logic [ROW_BITS-1:0] wr_mask_row;
+
+      // The entry is replicated at every packed position; the mask writes only the addressed
+      // one.
+      always_comb begin
+        wr_data_row = '0;
+        wr_mask_row = '0;
+        for (int unsigned entry = 0; entry < PACK; entry++) begin
+          wr_data_row[entry*WIDTH+:WIDTH] = i_wr_data;
+          wr_mask_row[entry*WIDTH+:WIDTH] = {WIDTH{wr_entry == ENTRY_SEL_W'(entry)}};
+        end
+      end
+
+      for (genvar row = 0; row < ROWS; row++) begin : g_row_wr
+        assign row_wr_en[row]   = i_wr_en && (wr_row_sel == ROW_SEL_W'(row));
+        assign row_wr_addr[row] = wr_macro_addr;
+        assign row_wr_data[row] = wr_data_row;
+        assign row_wr_mask[row] = wr_mask_row;
       end
     end
 
@@ -132,10 +234,10 @@ module ita_ram_1r1w
             .MACRO(MACRO)
         ) u_macro (
             .i_wr_clk (i_clk),
-            .i_wr_en  (i_wr_en && (wr_row_sel == ROW_SEL_W'(row))),
-            .i_wr_addr(wr_macro_addr),
-            .i_wr_data(wr_data_row[col*MACRO_WIDTH+:MACRO_WIDTH]),
-            .i_wr_mask(wr_mask_row[col*MACRO_WIDTH+:MACRO_WIDTH]),
+            .i_wr_en  (row_wr_en[row]),
+            .i_wr_addr(row_wr_addr[row]),
+            .i_wr_data(row_wr_data[row][col*MACRO_WIDTH+:MACRO_WIDTH]),
+            .i_wr_mask(row_wr_mask[row][col*MACRO_WIDTH+:MACRO_WIDTH]),
             .i_rd_clk (rd_clk),
             .i_rd_en  (i_rd_en && (rd_row_sel == ROW_SEL_W'(row))),
             .i_rd_addr(rd_macro_addr),
@@ -152,14 +254,14 @@ module ita_ram_1r1w
     end
 
     assign rd_data_row = rd_data_tiles[rd_row_sel_r];
-    assign o_rd_data   = rd_data_row[rd_entry_r*WIDTH+:WIDTH];
+    assign rd_data_mem = rd_data_row[rd_entry_r*WIDTH+:WIDTH];
   end else begin : g_flops
     logic [WIDTH-1:0] mem_r     [DEPTH];
     logic [WIDTH-1:0] rd_data_r;
 
     always_ff @(posedge i_clk) begin
-      if (i_wr_en) begin
-        mem_r[i_wr_addr] <= i_wr_data;
+      if (wr_en_q) begin
+        mem_r[wr_addr_q] <= wr_data_q;
       end
     end
 
@@ -178,7 +280,39 @@ module ita_ram_1r1w
       end
     end
 
-    assign o_rd_data = rd_data_r;
+    assign rd_data_mem = rd_data_r;
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Read bypass of the pending write
+  // ------------------------------------------------------------------------------------------
+
+  if (BYPASS) begin : g_bypass
+    logic             byp_hit;  // this read targets the word the array stores at this edge
+    logic             byp_r;
+    logic [WIDTH-1:0] byp_data_r;
+
+    // The array reads the old word at the edge where the pending write lands, so a read of
+    // that address in the cycle after the port write takes the pending word instead. The
+    // compare is on the full address: a pending write to another entry of the same packed
+    // row is masked off in the macros and does not change the word read.
+    assign byp_hit = wr_en_q && (wr_addr_q == i_rd_addr);
+
+    always_ff @(posedge i_clk) begin
+      if (i_rd_en) begin
+        byp_r <= byp_hit;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (i_rd_en && byp_hit) begin
+        byp_data_r <= wr_data_q;
+      end
+    end
+
+    assign o_rd_data = byp_r ? byp_data_r : rd_data_mem;
+  end else begin : g_no_bypass
+    assign o_rd_data = rd_data_mem;
   end
 
   // ------------------------------------------------------------------------------------------
@@ -199,6 +333,30 @@ module ita_ram_1r1w
   a_rd_addr_in_range :
   assert property (p_rd_addr_in_range)
   else $error("%m: read at address %0d beyond DEPTH %0d", i_rd_addr, DEPTH);
+
+  if (BYPASS) begin : g_assert_bypass
+    // A read of the word written in the previous cycle returns that word.
+    property p_bypass_returns_pending;
+      @(posedge i_clk) (i_rd_en && wr_en_q && (wr_addr_q == i_rd_addr)) |=> (o_rd_data == $past(
+          wr_data_q
+      ));
+    endproperty
+    a_bypass_returns_pending :
+    assert property (p_bypass_returns_pending)
+    else $error("%m: read of the pending write returned another word");
+  end
+
+  if (WR_PIPE) begin : g_assert_pipe
+    // The pending write is the port write of the previous cycle.
+    property p_pipe_follows_port;
+      @(posedge i_clk) i_wr_en |=> (wr_en_q && (wr_addr_q == $past(
+          i_wr_addr
+      )));
+    endproperty
+    a_pipe_follows_port :
+    assert property (p_pipe_follows_port)
+    else $error("%m: write stage lost the write to %0d", $past(i_wr_addr));
+  end
 `endif
 
 endmodule

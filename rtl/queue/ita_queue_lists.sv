@@ -238,7 +238,8 @@ module ita_queue_lists #(
   ita_ram_1r1w #(
       .DEPTH     (ND),
       .WIDTH     (DESC_W),
-      .DUAL_CLOCK(1'b0)
+      .DUAL_CLOCK(1'b0),
+      .WR_PIPE   (1'b1)
   ) u_desc_ram (
       .i_clk    (i_clk),
       .i_rd_clk (1'b0),
