@@ -304,8 +304,10 @@ module ita_ram_1r1w
       end
     end
 
+    // The pending word is captured at every read while a write is pending, hit or not, so
+    // that the address compare drives only byp_r and not the enables of the whole word.
     always_ff @(posedge i_clk) begin
-      if (i_rd_en && byp_hit) begin
+      if (i_rd_en && wr_en_q) begin
         byp_data_r <= wr_data_q;
       end
     end
