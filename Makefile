@@ -61,7 +61,7 @@ help:
 	@echo "make formal    SymbiYosys proofs: every task of dv/formal/*.sby"
 	@echo "make format    rewrite FILES (default: every rtl/ and dv/ .sv file) with Verible"
 	@echo "make perf      performance tests ($(PERF_SCRIPT))"
-	@echo "make sim       main simulation ($(SIM_SCRIPT))"
+	@echo "make sim       main simulation ($(SIM_SCRIPT)); PCAP=<file> [PORT=<n>] [OUT=<dir>]"
 	@echo "make clean     remove $(BUILD)/"
 	@echo "make synth     synthesis and slow-corner timing of CONFIG with the OpenROAD flow"
 	@echo "not yet implemented (exit with an error): pnr coverage mutants"

@@ -166,18 +166,18 @@ Throughput budget
 Eight 25G ports; a frame of ``L`` stream bytes takes ``L + 4 + 20`` bytes on the wire (FCS,
 preamble and inter-frame gap).
 
-==========  ==========  ==============  ============  =============  ==================
-Stream L    Wire bytes  Mpps (8 ports)  Packets/cyc.  Bus words/cyc  Cell wr (= rd)/cyc
-==========  ==========  ==============  ============  =============  ==================
-60          84          297.6           0.476         0.476          0.476
-65          89          280.9           0.449         0.506 (0.899*) 0.899
-128         152         164.5           0.263         0.526          0.526
-129         153         163.4           0.261         0.555          0.784
-256         280         89.3            0.143         0.571          0.571
-512         536         46.6            0.075         0.597          0.597
-1024        1048        23.9            0.038         0.611          0.611
-1522        1546        16.2            0.026         0.618          0.622
-==========  ==========  ==============  ============  =============  ==================
+==========  ==========  ==============  ============  ===============  ==================
+Stream L    Wire bytes  Mpps (8 ports)  Packets/cyc.  Bus words/cyc    Cell wr (= rd)/cyc
+==========  ==========  ==============  ============  ===============  ==================
+60          84          297.6           0.476         0.476            0.476
+65          89          280.9           0.449         0.506 (0.899*)   0.899
+128         152         164.5           0.263         0.526            0.526
+129         153         163.4           0.261         0.555            0.784
+256         280         89.3            0.143         0.571            0.571
+512         536         46.6            0.075         0.597            0.597
+1024        1048        23.9            0.038         0.611            0.611
+1522        1546        16.2            0.026         0.618            0.622
+==========  ==========  ==============  ============  ===============  ==================
 
 (*) without shared words. The parser and the lookups accept one packet per cycle, more than
 twice the worst packet rate, so a same-type collision hold (one cycle) is absorbed by the
@@ -187,34 +187,41 @@ within one write and one read per cycle on two one-port banks.
 Memories
 --------
 
-Every array over 4,096 bits maps onto the ASAP7 platform's macros through ``ita_ram_1p``
+Every array over 1,024 bits maps onto the ASAP7 platform's macros through ``ita_ram_1p``
 (one-port ``fakeram7_*``/``fakeram_*``) or ``ita_ram_1r1w`` (``fakeregfile_*``, per-bit write
-mask, used to pack narrow entries). Edge-switch:
+mask, used to pack narrow entries) where the macros take less area than flops, and every array
+over 4,096 bits always does (:doc:`units/common_cells`). The macros per unit, as Yosys
+elaborates the design with ``ITA_USE_ASAP7_MACROS`` (``make elab``); each unit's chapter gives
+its RAM table:
 
-=====================  =================  ===================  ======================  ========
-Memory                 Depth x width      Accesses per cycle   Macros                  Lab-min
-=====================  =================  ===================  ======================  ========
-Ingress FIFO (x9)      64 x (512 + side)  1 W (port), 1 R      1R1W dual-clock tiles   1R1W
-Packet buffer (x2)     8192 x 512         1 (R or W) per bank  64 x fakeram7_256x256   256x128
-Free list (x2)         8192 x 13          1 push, 1 pop        16 x regfile 128x64     flops
-Cell link (x2 copies)  16384 x 14         1 W, 1 R per copy    28 x regfile 128x64     flops
-Reference counts       16384 x 4          see buffer chapter   regfile 128x64          flops
-Descriptor data        16384 x 142        1 W (enq), 1 R (deq) 284 x regfile 128x64    regfile
-Descriptor next        16384 x 14         1 W, 1 R             28 x regfile 128x64     flops
-Descriptor free list   16384 x 14         1 push, 1 pop        28 x regfile 128x64     flops
-Queue state            72 x ~64           enq + deq + fwd      flops, split < 4 kbit   flops
-MAC buckets (x4)       2048 x 264         1 R (lookup) or W    7 x fakeram7_2048x39    flops
-MAC hit bits           16384 x 1          1 W (mask), 1 R      2 x regfile 128x64      flops
-MAC CAM                32 x 66            2 compares           flops                   flops
-Counters               see control unit   1 RMW per source     regfile banks           regfile
-Egress FIFO (x9)       8 x (512 + side)   1 W, 1 R (port)      1R1W dual-clock tiles   128 deep
-=====================  =================  ===================  ======================  ========
+=====================  ==================================  =======================================
+Unit                   Edge-switch                         Lab-min
+=====================  ==================================  =======================================
+Ingress aggregator     72 regfile 64x64, 1 regfile 32x46   20 regfile 128x64, 1 regfile 32x46
+                       (nine packet FIFOs and their
+                       descriptor FIFOs)
+Exact match            28 fakeram7_2048x39 (two            24 fakeram_32x46
+                       sub-tables, each held twice),
+                       4 regfile 128x64 (hit bits)
+Buffer manager         128 fakeram7_256x256 (two banks     16 fakeram7_128x64, 1 regfile 128x64,
+                       of 8192 x 512), 105 regfile 128x64  2 regfile 64x64, 1 regfile 32x46
+                       (free lists, links, counts, heads)
+Queue manager          340 regfile 128x64 (descriptor      5 regfile 128x64, 2 regfile 64x64,
+                       data 16384 x 142 in 284, links,     1 regfile 32x46
+                       descriptor free list), 1 regfile
+                       32x46
+Egress dispatcher      109 regfile 32x46 (nine port        16 regfile 128x64
+                       FIFOs)
+Statistics counters    12 regfile 128x64, 36 regfile       30 regfile 32x46
+                       32x46 (live and snapshot banks)
+**Total**              **836 macros**                      **119 macros**
+=====================  ==================================  =======================================
 
-MAC buckets: two sub-tables (one per hash function) of 2048 buckets, each held twice, once for
-destination lookups and once for source lookups, so that every packet's four bucket reads
-happen in one cycle on one-port macros; a write updates both copies of a sub-table in one idle
-slot. Later units add: trie levels, next-hop and multicast tables, replication lists, capture
-buffer and trace records (their chapters give their rows).
+MAC buckets: two sub-tables (one per hash function), each held twice, once for destination
+lookups and once for source lookups, so that every packet's four bucket reads happen in one
+cycle on one-port macros; a write updates both copies of a sub-table in one idle slot. Later
+units add: trie levels, next-hop and multicast tables, replication lists, capture buffer and
+trace records.
 
 Drop and trap reasons, CPU metadata
 -----------------------------------

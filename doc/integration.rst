@@ -46,3 +46,13 @@ After reset every port is enabled with default VLAN 1, learning off, and the des
 policy is trap to the CPU. Install forwarding entries with the indirect table access
 (``TBL_MAC``, ``INSERT``), then send traffic. Counters are read through ``TBL_COUNTER`` or, for
 a consistent set, after ``SNAP_CTRL.go`` through ``TBL_SNAPSHOT``.
+
+Tools
+-----
+
+The make targets call the standard tools, found on ``PATH`` (``.ci/run`` checks them first):
+Verilator 5 (``/usr/local/bin/verilator``, ``--binary --timing --assert``), slang, Yosys with
+the ``read_slang`` front end, SymbiYosys with Yices, Verible (``verible-verilog-format``),
+GCC for the software check, and Python 3 with ``venv``; ``.ci/run`` installs scapy 2.8.0 and
+the PeakRDL packages named in ``sw/Makefile`` into ``.venv``. ``make synth`` also needs the
+OpenROAD flow with its ASAP7 platform (``FLOW_HOME``, default ``/opt/orfs/flow``).

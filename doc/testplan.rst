@@ -95,7 +95,7 @@ Figures named here are printed as ``FIGURE`` lines by the tests and collected by
    * - Parser and lookups accept one packet per core cycle (bound probes)
      - ``burst_accept`` (Edge-switch)
      - ``parser_accept_per_cycle``, ``parser_cycles_per_packet``, ``lookup_accept_per_cycle``
-     - failing: 0.656 and 0.625 packets per cycle (known issue)
+     - passing (seed 1: 1.000 packets per cycle at the parser and at the exact-match engine)
    * - Full-stack parse latency at most 10 core cycles
      - ``idle_latency`` (Edge-switch)
      - ``parse_latency_full_stack_cycles``
@@ -103,7 +103,7 @@ Figures named here are printed as ``FIGURE`` lines by the tests and collected by
    * - Idle switch: at most 40 core cycles from the last ingress word to the first egress word
      - ``idle_latency`` (Edge-switch)
      - ``idle_latency_cycles``
-     - failing: 43.3-44.9 cycles (known issue)
+     - failing: 42.4 cycles (known issue)
    * - Registers: every register's address, reset value and access type from the table
        generated from the register description; byte strobes; SLVERR with zero data on every
        unmapped word address of 0x0000-0x0FFF and a sample above
@@ -187,23 +187,26 @@ Figure                              Measured    Target     Verdict
 ==================================  ==========  =========  =======
 line_rate_64b_packets               20000       20000      PASS
 line_rate_64b_drops                 0           0          PASS
-parser_accept_per_cycle             0.656       >= 1.0     FAIL
-parser_cycles_per_packet            1.524       <= 1.0     FAIL
-lookup_accept_per_cycle             0.625       >= 1.0     FAIL
+parser_accept_per_cycle             1.000       >= 1.0     PASS
+parser_cycles_per_packet            1.000       <= 1.0     PASS
+lookup_accept_per_cycle             1.000       >= 1.0     PASS
 parse_latency_full_stack_cycles     9           <= 10      PASS
-idle_latency_cycles                 43.3        <= 40      FAIL
+idle_latency_cycles                 42.4        <= 40      FAIL
 ==================================  ==========  =========  =======
 
 Last ``make sim`` run (``dv/sim/run_sim.sh``, Edge-switch, seed 1): 3,200 frames offered,
 2,496 delivered and matched, drops by the block's counters 29 runt, 35 oversize, 43 receive
-error, 445 malformed, 152 same port; latency 41.1 / 172.4 / 2198.5 core cycles (min, mean,
+error, 445 malformed, 152 same port; latency 41.1 / 172.1 / 2198.5 core cycles (min, mean,
 max) under random egress back-pressure.
 
 Not covered at the top level
 ----------------------------
 
-Unit testbenches (``dv/parser``, ``dv/lookup``, ``dv/buffer``) and the common-cell
-testbenches are listed in ``dv/tests.list`` and described with their units. The scapy corpus
+Unit testbenches (``dv/parser``, ``dv/lookup``, ``dv/buffer``, ``dv/control``) and the
+common-cell testbenches are listed in ``dv/tests.list`` and described with their units. The
+control unit's testbench (``ita_ctrl_tb``) covers what the top-level AXI4-Lite agent does not:
+a write and a read in flight at once in every issue order, response back-pressure, a stopped
+core clock and a core reset during an access. The scapy corpus
 (directed full, IPv4-only and simple-L2 stacks with their dissections) is used by the parser's
 unit testbench; the top-level ``sim`` test can replay it (``+PCAP=``) but no test in
 ``dv/tests.list`` does so yet.

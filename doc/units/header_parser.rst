@@ -288,18 +288,18 @@ header.
 Examples
 ~~~~~~~~
 
-==========================================================  ==============  ===========  =====
-Frame                                                       presence        payload off  cause
-==========================================================  ==============  ===========  =====
-Eth / IPv4 (IHL 5) / TCP (data offset 5)                    ETH IPV4 TCP    54           NONE
-Eth / VLAN / VLAN / MPLS / MPLS(BoS) / IPv6 / TCP           all but IPV4,   90           NONE
-                                                            EXT0, EXT1, UDP
-Eth / VLAN / VLAN / VLAN / IPv4                             ETH VLAN0 VLAN1 22           TOO_MANY
-Eth / IPv6 / Hop-by-hop (len 0) / Fragment (offset 1) / UDP ETH IPV6 EXT0   70           NONE
-                                                            EXT1            (frag. 1)
-Eth / IPv4 with version 5                                   ETH             14           IP_VERSION
-Eth / IPv6 / TCP in a 60-byte frame                         ETH IPV6        54           TRUNCATED
-==========================================================  ==============  ===========  =====
+===========================================================  ===============  ===========  ==========
+Frame                                                        presence         payload off  cause
+===========================================================  ===============  ===========  ==========
+Eth / IPv4 (IHL 5) / TCP (data offset 5)                     ETH IPV4 TCP     54           NONE
+Eth / VLAN / VLAN / MPLS / MPLS(BoS) / IPv6 / TCP            all but IPV4,    90           NONE
+                                                             EXT0, EXT1, UDP
+Eth / VLAN / VLAN / VLAN / IPv4                              ETH VLAN0 VLAN1  22           TOO_MANY
+Eth / IPv6 / Hop-by-hop (len 0) / Fragment (offset 1) / UDP  ETH IPV6 EXT0    70           NONE
+                                                             EXT1             (frag. 1)
+Eth / IPv4 with version 5                                    ETH              14           IP_VERSION
+Eth / IPv6 / TCP in a 60-byte frame                          ETH IPV6         54           TRUNCATED
+===========================================================  ===============  ===========  ==========
 
 Field extractors
 ----------------

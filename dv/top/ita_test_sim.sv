@@ -171,6 +171,16 @@ class ita_test_sim extends ita_test_base;
       string                      pres;
       string                      offs;
       string                      dec;
+      string                      line;
+      string                      s_payload;
+      string                      s_src;
+      string                      s_dst;
+      string                      s_proto;
+      string                      s_sport;
+      string                      s_dport;
+      string                      s_mal;
+      string                      s_frag;
+      string                      s_reason;
       bit                         v4;
       bit                         v6;
       bit                         l4;
@@ -190,18 +200,39 @@ class ita_test_sim extends ita_test_base;
       if (e.matched) dec = e.trap ? "trap" : $sformatf("forward:%0d", e.out_port);
       else if (e.deliver) dec = "lost";
       else dec = "drop";
-      $fdisplay(fd, {"{\"frame\": %0d, \"presence\": [%s], \"header_offsets\": [%s], ",
-                     "\"payload_offset\": %s, \"src_ip\": %s, \"dst_ip\": %s, ",
-                     "\"protocol\": %s, \"src_port\": %s, \"dst_port\": %s, ",
-                     "\"malformed\": %s, \"fragmented\": %s, \"decision\": \"%s\", ",
-                     "\"drop_reason\": %s}"}, i, pres, offs, e.parsed ? $sformatf
-                ("%0d", pr.payload_offset) : "null", (v4 || v6) ? {"\"", ip_text(pr.src_ip, v6
-                ), "\""} : "null", (v4 || v6) ? {"\"", ip_text(pr.dst_ip, v6), "\""} : "null",
-                (v4 || v6) ? $sformatf("%0d", pr.ip_proto) : "null", l4 ? $sformatf
-                ("%0d", pr.l4_src_port) : "null", l4 ? $sformatf("%0d", pr.l4_dst_port) : "null",
-                (e.parsed && pr.malformed) ? "true" : "false",
-                (e.parsed && pr.fragmented) ? "true" : "false", dec,
-                e.deliver ? "null" : {"\"", e.drop_reason.name(), "\""});
+      s_payload = e.parsed ? $sformatf("%0d", pr.payload_offset) : "null";
+      s_src = (v4 || v6) ? {"\"", ip_text(pr.src_ip, v6), "\""} : "null";
+      s_dst = (v4 || v6) ? {"\"", ip_text(pr.dst_ip, v6), "\""} : "null";
+      s_proto = (v4 || v6) ? $sformatf("%0d", pr.ip_proto) : "null";
+      s_sport = l4 ? $sformatf("%0d", pr.l4_src_port) : "null";
+      s_dport = l4 ? $sformatf("%0d", pr.l4_dst_port) : "null";
+      s_mal = (e.parsed && pr.malformed) ? "true" : "false";
+      s_frag = (e.parsed && pr.fragmented) ? "true" : "false";
+      s_reason = e.deliver ? "null" : {"\"", e.drop_reason.name(), "\""};
+      // One string variable per line part: a concatenation of literals used directly as a
+      // format would be a packed vector, not a string.
+      line = $sformatf("{\"frame\": %0d, \"presence\": [%s], \"header_offsets\": [%s], ", i, pres,
+                       offs);
+      line = {
+        line,
+        $sformatf(
+            "\"payload_offset\": %s, \"src_ip\": %s, \"dst_ip\": %s, ", s_payload, s_src, s_dst
+        )
+      };
+      line = {
+        line,
+        $sformatf(
+            "\"protocol\": %s, \"src_port\": %s, \"dst_port\": %s, ", s_proto, s_sport, s_dport
+        )
+      };
+      line = {
+        line,
+        $sformatf(
+            "\"malformed\": %s, \"fragmented\": %s, \"decision\": \"%s\", ", s_mal, s_frag, dec
+        )
+      };
+      line = {line, $sformatf("\"drop_reason\": %s}", s_reason)};
+      $fdisplay(fd, "%s", line);
     end
     $fclose(fd);
   endtask

@@ -1,0 +1,49 @@
+#!/usr/bin/env python3
+"""Converts between Ethernet pcap files and the frame files of the top-level test "sim".
+
+A frame file holds one frame per line as hex bytes (no FCS, as on the block's streams).
+  ita_pcap.py to-hex <in.pcap> <out.hex>   every frame of a pcap, in order
+  ita_pcap.py to-pcap <dir>                every <dir>/egress_port<n>.hex to egress_port<n>.pcap
+Uses scapy's pcap reader and writer (the frames are not dissected).
+"""
+
+import glob
+import os
+import sys
+
+from scapy.all import Raw, RawPcapReader, wrpcap  # pylint: disable=no-name-in-module
+
+DLT_EN10MB = 1
+
+
+def to_hex(pcap_path, hex_path):
+    count = 0
+    with open(hex_path, "w", encoding="ascii") as out:
+        for frame, _meta in RawPcapReader(pcap_path):
+            out.write(frame.hex() + "\n")
+            count += 1
+    print(f"ita_pcap: {count} frames from {pcap_path} to {hex_path}")
+
+
+def to_pcap(out_dir):
+    for hex_path in sorted(glob.glob(os.path.join(out_dir, "egress_port*.hex"))):
+        with open(hex_path, encoding="ascii") as src:
+            frames = [Raw(load=bytes.fromhex(line.strip())) for line in src if line.strip()]
+        pcap_path = hex_path[:-len(".hex")] + ".pcap"
+        wrpcap(pcap_path, frames, linktype=DLT_EN10MB)
+        print(f"ita_pcap: {len(frames)} frames to {pcap_path}")
+
+
+def main(argv):
+    if len(argv) == 4 and argv[1] == "to-hex":
+        to_hex(argv[2], argv[3])
+    elif len(argv) == 3 and argv[1] == "to-pcap":
+        to_pcap(argv[2])
+    else:
+        sys.stderr.write(__doc__)
+        return 2
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main(sys.argv))
