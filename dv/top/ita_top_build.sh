@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # Builds the top-level testbench for one configuration, once; every top-level test runs as a
-# +TEST= plusarg of this binary. A binary built from unchanged sources is kept.
+# +TEST= plusarg of this binary. A binary built from unchanged sources is kept. The software
+# driver (sw/ita_driver.c) is linked in with its DPI-C glue (dv/top/ita_sw_dpi.c).
 # Usage: ita_top_build.sh <edge|lab> <build dir> [jobs]
 set -euo pipefail
 cfg="${1:?configuration: edge or lab}"
@@ -25,8 +26,9 @@ cd "$root"
 stamp="$out/build.stamp"
 options="cfg=$sel table=${table[*]:-none}"
 if [ -x "$out/sim" ] && [ -f "$stamp" ] && [ "$(cat "$stamp")" = "$options" ] \
-   && [ -z "$(find rtl dv/env dv/agents dv/model dv/top dv/tests/cases -newer "$stamp" \
-        \( -name '*.sv' -o -name '*.svh' -o -name '*.f' -o -name '*.c' \) 2> /dev/null \
+   && [ -z "$(find rtl dv/env dv/agents dv/model dv/top dv/tests/cases sw -newer "$stamp" \
+        \( -name '*.sv' -o -name '*.svh' -o -name '*.f' -o -name '*.c' -o -name '*.h' \) \
+        2> /dev/null \
         | head -1)" ]; then
   exit 0
 fi
@@ -36,6 +38,7 @@ echo "$options" > "$out/build.start"
   -Wno-fatal -Wno-lint -Wno-style \
   --top-module ita_tb_top +define+ITA_TB_CONFIG=$sel \
   "${table[@]}" -f dv/top/ita_top.f dv/env/ita_tb_exit.c \
+  dv/top/ita_sw_dpi.c sw/ita_driver.c \
   -Mdir "$out" -o sim -j "$jobs" > "$out/build.log" 2>&1 || {
     tail -40 "$out/build.log" >&2
     echo "FAIL build $cfg: see $out/build.log" >&2

@@ -20,6 +20,7 @@ package ita_top_tests_pkg;
   `include "ita_test_exhaustion.sv"
   `include "ita_test_mac_fill.sv"
   `include "ita_test_sim.sv"
+  `include "ita_test_sw_driver.sv"
 
   function automatic ita_test_base ita_make_test(string name, ita_env env, ita_config_e config_sel);
     bit edge_cfg;
@@ -81,6 +82,12 @@ package ita_top_tests_pkg;
       end
       "sim": begin
         ita_test_sim t;
+        t = new(env);
+        return t;
+      end
+      "sw_driver": begin
+        ita_test_sw_driver t;
+        if (edge_cfg) return null;
         t = new(env);
         return t;
       end

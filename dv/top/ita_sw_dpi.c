@@ -1,0 +1,298 @@
+/*
+ * ita_sw_dpi: runs the software driver (sw/ita_driver.c) against the simulated block. The
+ * driver's register accessors must reach the AXI4-Lite master of the testbench, but this
+ * simulator does not allow timing controls in DPI-exported tasks, so a C accessor cannot call
+ * a bus access. Instead each driver call runs on a worker thread, and the accessors hand one
+ * register access at a time to the simulation through a mailbox:
+ *   ita_sw_begin()  starts one driver function on the worker thread;
+ *   ita_sw_step()   (simulation side) waits until the worker posts a register access or has
+ *                   returned; the simulation then runs the access on the AXI4-Lite master;
+ *   ita_sw_reply()  (simulation side) hands the response back and lets the worker continue.
+ * Exactly one of the two threads runs at any time (strict hand-off under one mutex), so the
+ * simulation stays deterministic and the driver code runs unchanged. ita_sw_rc(),
+ * ita_sw_out() and ita_sw_out64() give the return code and outputs of the finished call.
+ */
+#include <pthread.h>
+#include <stdint.h>
+#include <string.h>
+#include <time.h>
+
+#include "../../sw/ita_driver.h"
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/* Driver functions that ita_sw_begin() can run (the test's ITA_SW_* codes). */
+enum {
+    SW_INIT = 0,
+    SW_MAC_INSERT = 1,
+    SW_MAC_READ = 2,
+    SW_MAC_SEARCH = 3,
+    SW_MAC_WRITE = 4,
+    SW_MAC_DELETE = 5,
+    SW_SNAPSHOT = 6,
+    SW_COUNTER_READ = 7,
+    SW_IRQ_ENABLE = 8,
+    SW_IRQ_SERVICE = 9,
+    SW_FREE_CELLS = 10,
+    SW_REG_READ = 11,
+    SW_TBL_READ = 12
+};
+
+/* Mailbox states. */
+enum {
+    MB_IDLE = 0,   /* no call running */
+    MB_RUN = 1,    /* the worker runs driver code */
+    MB_READ = 2,   /* the worker waits for a register read */
+    MB_WRITE = 3,  /* the worker waits for a register write */
+    MB_DONE = 4    /* the call has returned; results valid */
+};
+
+#define SW_NUM_OUT 8
+#define SW_STEP_LIMIT_S 20
+
+static pthread_mutex_t mb_lock = PTHREAD_MUTEX_INITIALIZER;
+static pthread_cond_t mb_cond = PTHREAD_COND_INITIALIZER;
+static pthread_t mb_thread;
+static int mb_state = MB_IDLE;
+static uint16_t mb_addr;
+static uint32_t mb_data;
+static int mb_err;
+
+static ita_dev_t sw_dev;
+static int sw_fn;
+static int sw_arg[4];
+static uint64_t sw_arg64;
+static int sw_rc;
+static uint32_t sw_out[SW_NUM_OUT];
+static uint64_t sw_out64;
+
+/* Posts one access and blocks until the simulation has answered it. */
+static int mb_access(int kind, uint16_t addr, uint32_t *data)
+{
+    int err;
+    pthread_mutex_lock(&mb_lock);
+    mb_addr = addr;
+    mb_data = (kind == MB_WRITE) ? *data : 0u;
+    mb_state = kind;
+    pthread_cond_broadcast(&mb_cond);
+    while (mb_state != MB_RUN) {
+        pthread_cond_wait(&mb_cond, &mb_lock);
+    }
+    if (kind == MB_READ) {
+        *data = mb_data;
+    }
+    err = mb_err;
+    pthread_mutex_unlock(&mb_lock);
+    return err;
+}
+
+static int sw_read(void *ctx, uint16_t addr, uint32_t *data)
+{
+    (void)ctx;
+    return mb_access(MB_READ, addr, data);
+}
+
+static int sw_write(void *ctx, uint16_t addr, uint32_t data)
+{
+    (void)ctx;
+    return mb_access(MB_WRITE, addr, &data);
+}
+
+static void entry_from_args(ita_mac_entry_t *e)
+{
+    e->valid = (sw_arg[0] >> 1) & 1;
+    e->is_static = sw_arg[0] & 1;
+    e->vid = (uint16_t)sw_arg[1];
+    e->port = (uint8_t)sw_arg[2];
+    e->mac = sw_arg64;
+}
+
+static void entry_to_out(const ita_mac_entry_t *e)
+{
+    sw_out[2] = (uint32_t)e->valid;
+    sw_out[3] = (uint32_t)e->is_static;
+    sw_out[4] = e->vid;
+    sw_out[5] = e->port;
+    sw_out64 = e->mac;
+}
+
+static void *sw_worker(void *unused)
+{
+    ita_mac_entry_t e;
+    ita_tbl_status_t st = ITA_TBL_OK;
+    ita_tbl_result_t res;
+    uint32_t v = 0;
+    (void)unused;
+    memset(&e, 0, sizeof(e));
+    memset(&res, 0, sizeof(res));
+    switch (sw_fn) {
+    case SW_INIT:
+        sw_rc = ita_init(&sw_dev, sw_read, sw_write, NULL);
+        sw_out[0] = sw_dev.num_ports;
+        sw_out[1] = sw_dev.queues_per_port;
+        break;
+    case SW_MAC_INSERT:
+        entry_from_args(&e);
+        sw_rc = ita_mac_insert(&sw_dev, &e, &v, &st);
+        sw_out[0] = v;
+        sw_out[1] = (uint32_t)st;
+        break;
+    case SW_MAC_READ:
+        sw_rc = ita_mac_read(&sw_dev, (uint32_t)sw_arg[3], &e, &st);
+        sw_out[1] = (uint32_t)st;
+        entry_to_out(&e);
+        break;
+    case SW_MAC_SEARCH:
+        sw_rc = ita_mac_search(&sw_dev, (uint16_t)sw_arg[1], sw_arg64, &v, &e, &st);
+        sw_out[0] = v;
+        sw_out[1] = (uint32_t)st;
+        entry_to_out(&e);
+        break;
+    case SW_MAC_WRITE:
+        entry_from_args(&e);
+        sw_rc = ita_mac_write(&sw_dev, (uint32_t)sw_arg[3], &e, &st);
+        sw_out[1] = (uint32_t)st;
+        break;
+    case SW_MAC_DELETE:
+        sw_rc = ita_mac_delete(&sw_dev, (uint16_t)sw_arg[1], sw_arg64, &st);
+        sw_out[1] = (uint32_t)st;
+        break;
+    case SW_SNAPSHOT:
+        sw_rc = ita_counter_snapshot(&sw_dev, sw_arg[0], (unsigned)sw_arg[1]);
+        break;
+    case SW_COUNTER_READ:
+        sw_rc = ita_counter_read(&sw_dev, sw_arg[0], (uint32_t)sw_arg[1], &sw_out64);
+        break;
+    case SW_IRQ_ENABLE:
+        sw_rc = ita_irq_enable(&sw_dev, (uint32_t)sw_arg[0]);
+        break;
+    case SW_IRQ_SERVICE:
+        sw_rc = ita_irq_service(&sw_dev, &v);
+        sw_out[0] = v;
+        break;
+    case SW_FREE_CELLS:
+        sw_rc = ita_free_cells(&sw_dev, &v);
+        sw_out[0] = v;
+        break;
+    case SW_REG_READ:
+        sw_rc = ita_reg_read(&sw_dev, (uint16_t)sw_arg[0], &v);
+        sw_out[0] = v;
+        break;
+    case SW_TBL_READ:
+        sw_rc = ita_tbl_access(&sw_dev, (ita_table_t)sw_arg[0], ITA_OP_READ,
+                               (uint32_t)sw_arg[1], NULL, 0, 4, &res);
+        sw_out[0] = res.result_index;
+        sw_out[1] = (uint32_t)res.status;
+        sw_out[2] = res.rdata[0];
+        sw_out[3] = res.rdata[1];
+        sw_out[4] = res.rdata[2];
+        sw_out[5] = res.rdata[3];
+        break;
+    default:
+        sw_rc = ITA_ERR_ARG;
+        break;
+    }
+    pthread_mutex_lock(&mb_lock);
+    mb_state = MB_DONE;
+    pthread_cond_broadcast(&mb_cond);
+    pthread_mutex_unlock(&mb_lock);
+    return NULL;
+}
+
+/* Starts one driver call; 0 when started, -1 when a call is still running. Arguments of the
+ * MAC entry functions: a0 bit 1 valid, bit 0 static; a1 VID; a2 port; a3 index; a64 MAC. */
+int ita_sw_begin(int fn, int a0, int a1, int a2, int a3, long long a64)
+{
+    pthread_mutex_lock(&mb_lock);
+    if (mb_state != MB_IDLE) {
+        pthread_mutex_unlock(&mb_lock);
+        return -1;
+    }
+    sw_fn = fn;
+    sw_arg[0] = a0;
+    sw_arg[1] = a1;
+    sw_arg[2] = a2;
+    sw_arg[3] = a3;
+    sw_arg64 = (uint64_t)a64;
+    sw_rc = 0;
+    memset(sw_out, 0, sizeof(sw_out));
+    sw_out64 = 0;
+    mb_state = MB_RUN;
+    pthread_mutex_unlock(&mb_lock);
+    if (pthread_create(&mb_thread, NULL, sw_worker, NULL) != 0) {
+        pthread_mutex_lock(&mb_lock);
+        mb_state = MB_IDLE;
+        pthread_mutex_unlock(&mb_lock);
+        return -1;
+    }
+    return 0;
+}
+
+/* Waits for the worker: 1 read of *addr, 2 write of *wdata to *addr, 0 the call returned
+ * (the worker is joined), -1 no call running or the worker did not respond in time. */
+int ita_sw_step(int *addr, int *wdata)
+{
+    struct timespec limit;
+    int kind;
+    clock_gettime(CLOCK_REALTIME, &limit);
+    limit.tv_sec += SW_STEP_LIMIT_S;
+    pthread_mutex_lock(&mb_lock);
+    if (mb_state == MB_IDLE) {
+        pthread_mutex_unlock(&mb_lock);
+        return -1;
+    }
+    while (mb_state == MB_RUN) {
+        if (pthread_cond_timedwait(&mb_cond, &mb_lock, &limit) != 0 && mb_state == MB_RUN) {
+            pthread_mutex_unlock(&mb_lock);
+            return -1;
+        }
+    }
+    *addr = mb_addr;
+    *wdata = (int)mb_data;
+    kind = mb_state;
+    pthread_mutex_unlock(&mb_lock);
+    if (kind == MB_DONE) {
+        pthread_join(mb_thread, NULL);
+        pthread_mutex_lock(&mb_lock);
+        mb_state = MB_IDLE;
+        pthread_mutex_unlock(&mb_lock);
+        return 0;
+    }
+    return (kind == MB_READ) ? 1 : 2;
+}
+
+/* Answers the posted access: err non-zero for SLVERR, rdata for a read. */
+void ita_sw_reply(int err, int rdata)
+{
+    pthread_mutex_lock(&mb_lock);
+    if (mb_state == MB_READ || mb_state == MB_WRITE) {
+        if (mb_state == MB_READ) {
+            mb_data = (uint32_t)rdata;
+        }
+        mb_err = err;
+        mb_state = MB_RUN;
+        pthread_cond_broadcast(&mb_cond);
+    }
+    pthread_mutex_unlock(&mb_lock);
+}
+
+int ita_sw_rc(void)
+{
+    return sw_rc;
+}
+
+int ita_sw_out(int k)
+{
+    return (k >= 0 && k < SW_NUM_OUT) ? (int)sw_out[k] : 0;
+}
+
+long long ita_sw_out64(void)
+{
+    return (long long)sw_out64;
+}
+
+#ifdef __cplusplus
+}
+#endif

@@ -1,0 +1,312 @@
+// ita_test_sw_driver: the block driven by the software driver (sw/ita_driver.c) through DPI-C.
+// Every driver call runs on a worker thread of dv/top/ita_sw_dpi.c whose register accessors
+// hand each access to this test, which runs it on the AXI4-Lite master (random channel delays
+// and ready) and hands the response back; the driver code itself is unchanged.
+// Checked against the specification and the reference model: ita_init reads the ID and the
+// configuration record's ports and queues; MAC entries inserted through the indirect table
+// access answer distinct indices inside the table (bucket entries plus CAM), a second insert
+// of a key updates it in place, a read by index and a search by key return the entry written,
+// a write by index replaces it, a deleted key then misses; after random traffic the snapshot
+// port counters equal the model's counts (transmitted ones: the egress monitors' counts) and
+// the live counters; all cells are free when the switch is idle; an access to a table with no
+// owner ends with TBL_ERR_TIMEOUT and zero data, and inserts into the full table end with
+// TBL_ERR_FULL; the interrupt service reads exactly the pending enabled sources (snap_done,
+// tbl_timeout, insert_fail), clears them, and o_irq follows. Lab-min only: filling
+// Edge-switch's table takes too long at its simulation speed.
+
+import "DPI-C" function int ita_sw_begin(
+  input int     fn,
+  input int     a0,
+  input int     a1,
+  input int     a2,
+  input int     a3,
+  input longint a64
+);
+import "DPI-C" function int ita_sw_step(
+  output int addr,
+  output int wdata
+);
+import "DPI-C" function void ita_sw_reply(
+  input int err,
+  input int rdata
+);
+import "DPI-C" function int ita_sw_rc();
+import "DPI-C" function int ita_sw_out(input int k);
+import "DPI-C" function longint ita_sw_out64();
+
+class ita_test_sw_driver extends ita_test_base;
+  // Driver functions of ita_sw_dpi.c.
+  localparam int SW_INIT = 0;
+  localparam int SW_MAC_INSERT = 1;
+  localparam int SW_MAC_READ = 2;
+  localparam int SW_MAC_SEARCH = 3;
+  localparam int SW_MAC_WRITE = 4;
+  localparam int SW_MAC_DELETE = 5;
+  localparam int SW_SNAPSHOT = 6;
+  localparam int SW_COUNTER_READ = 7;
+  localparam int SW_IRQ_ENABLE = 8;
+  localparam int SW_IRQ_SERVICE = 9;
+  localparam int SW_FREE_CELLS = 10;
+  localparam int SW_REG_READ = 11;
+  localparam int SW_TBL_READ = 12;
+  // Driver return codes (ita_driver.h).
+  localparam int ITA_OK = 0;
+  localparam int ITA_ERR_TABLE = -3;
+  // Interrupt bits (registers chapter, "Interrupts").
+  localparam int unsigned IRQ_TBL_TIMEOUT = 32'h01;
+  localparam int unsigned IRQ_INSERT_FAIL = 32'h02;
+  localparam int unsigned IRQ_SNAP_DONE = 32'h10;
+  localparam int unsigned IRQ_DET = IRQ_TBL_TIMEOUT | IRQ_INSERT_FAIL | IRQ_SNAP_DONE;
+  localparam logic [15:0] A_IRQ_RAW = 16'h0108;
+
+  longint unsigned n_calls    = 0;
+  longint unsigned n_accesses = 0;
+
+  function new(ita_env env);
+    super.new("sw_driver", env);
+    max_core_cycles = 20000000;
+  endfunction
+
+  // Runs one driver call to completion, serving its register accesses on the AXI4-Lite
+  // master; returns the driver's return code.
+  task automatic drv(input int fn, input int a0 = 0, input int a1 = 0, input int a2 = 0,
+                     input int a3 = 0, input longint a64 = 0, output int rc);
+    int          kind;
+    int          addr;
+    int          wdata;
+    logic [31:0] rdata;
+    logic [ 1:0] resp;
+    rc = -100;
+    if (ita_sw_begin(fn, a0, a1, a2, a3, a64) != 0) begin
+      ita_log::error($sformatf("driver call %0d could not start", fn));
+      return;
+    end
+    forever begin
+      kind = ita_sw_step(addr, wdata);
+      if (kind == 0) break;
+      if (kind < 0) begin
+        ita_log::error($sformatf("driver call %0d: worker did not answer", fn));
+        return;
+      end
+      if (kind == 1) begin
+        env.axil.read(16'(addr), rdata, resp);
+        ita_sw_reply(int'(resp != ita_regs::OKAY), int'(rdata));
+      end else begin
+        env.axil.write(16'(addr), 32'(wdata), 4'hF, resp);
+        ita_sw_reply(int'(resp != ita_regs::OKAY), 0);
+      end
+      n_accesses++;
+    end
+    n_calls++;
+    rc = ita_sw_rc();
+  endtask
+
+  function void expect_eq(string what, longint got, longint exp_v);
+    if (got != exp_v)
+      ita_log::error($sformatf("%s: driver gave %0d, expected %0d", what, got, exp_v));
+  endfunction
+
+  // The entry fields of the last MAC read or search against the expected entry.
+  function void expect_entry(string what, logic [11:0] vid, logic [47:0] mac, int unsigned port,
+                             bit is_static);
+    expect_eq({what, " valid"}, ita_sw_out(2), 1);
+    expect_eq({what, " static"}, ita_sw_out(3), is_static);
+    expect_eq({what, " vid"}, ita_sw_out(4), vid);
+    expect_eq({what, " port"}, ita_sw_out(5), port);
+    expect_eq({what, " mac"}, ita_sw_out64(), mac);
+  endfunction
+
+  task automatic irq_service(string what, int unsigned exp_pending);
+    int rc;
+    drv(SW_IRQ_SERVICE, .rc(rc));
+    expect_eq({what, ": ita_irq_service rc"}, rc, ITA_OK);
+    expect_eq({what, ": pending sources"}, ita_sw_out(0), exp_pending);
+  endtask
+
+  task automatic expect_irq_line(string what, bit level);
+    // o_irq follows IRQ_STATUS within four to six control cycles.
+    repeat (8) @(posedge env.ctl.ctrl_clk);
+    if (env.axil.vif.irq !== level) begin
+      ita_log::error($sformatf("%s: o_irq %b, expected %b", what, env.axil.vif.irq, level));
+    end
+  endtask
+
+  virtual task body();
+    int                 rc;
+    int unsigned        cap;
+    int unsigned        used;
+    logic        [11:0] vids   [4];
+    logic        [47:0] macs   [4];
+    int unsigned        ports  [4];
+    bit                 statics[4];
+    int unsigned        idx    [4];
+    cap = env.cfg.mac_entries + env.cfg.mac_cam_entries;
+
+    // Initialisation: ID and configuration.
+    drv(SW_INIT, .rc(rc));
+    expect_eq("ita_init rc", rc, ITA_OK);
+    expect_eq("ita_init num_ports", ita_sw_out(0), env.cfg.num_ports);
+    expect_eq("ita_init queues_per_port", ita_sw_out(1), env.cfg.queues_per_port);
+
+    // Stations for the traffic, through the environment (the model keeps in step).
+    env.install_stations(2, 1);
+    used = 4 * env.np + 1;
+
+    // MAC entries through the driver, in VLANs the traffic does not use.
+    for (int i = 0; i < 4; i++) begin
+      vids[i]    = 12'(300 + 7 * i);
+      macs[i]    = 48'h02_5E_00_00_00_00 | 48'($urandom()) & 48'h0000_FFFF_FFFF;
+      ports[i]   = $urandom_range(env.np);
+      statics[i] = (i % 2 == 0);
+      drv(SW_MAC_INSERT, {1'b1, statics[i]}, vids[i], ports[i], 0, macs[i], rc);
+      expect_eq($sformatf("insert %0d rc", i), rc, ITA_OK);
+      expect_eq($sformatf("insert %0d status", i), ita_sw_out(1), ita_pkg::TBL_OK);
+      idx[i] = ita_sw_out(0);
+      if (idx[i] >= cap)
+        ita_log::error($sformatf("insert %0d: index %0d outside the table", i, idx[i]));
+      for (int j = 0; j < i; j++) begin
+        if (idx[j] == idx[i]) ita_log::error($sformatf("inserts %0d and %0d: same index", j, i));
+      end
+      if (rc == ITA_OK) env.model.mac.insert(vids[i], macs[i], ports[i], statics[i]);
+    end
+    used += 4;
+    // Same key again with another port: updated in place.
+    ports[1] = (ports[1] + 1) % (env.np + 1);
+    drv(SW_MAC_INSERT, {1'b1, statics[1]}, vids[1], ports[1], 0, macs[1], rc);
+    expect_eq("re-insert rc", rc, ITA_OK);
+    expect_eq("re-insert index (in place)", ita_sw_out(0), idx[1]);
+    env.model.mac.insert(vids[1], macs[1], ports[1], statics[1]);
+    // Write by index: entry 2 at its own index with another port.
+    ports[2] = (ports[2] + 2) % (env.np + 1);
+    drv(SW_MAC_WRITE, {1'b1, statics[2]}, vids[2], ports[2], idx[2], macs[2], rc);
+    expect_eq("write by index rc", rc, ITA_OK);
+    expect_eq("write by index status", ita_sw_out(1), ita_pkg::TBL_OK);
+    env.model.mac.insert(vids[2], macs[2], ports[2], statics[2]);
+    // Read back by index and by key.
+    for (int i = 0; i < 4; i++) begin
+      drv(SW_MAC_READ, .a3(idx[i]), .rc(rc));
+      expect_eq($sformatf("read %0d rc", i), rc, ITA_OK);
+      expect_eq($sformatf("read %0d status", i), ita_sw_out(1), ita_pkg::TBL_OK);
+      expect_entry($sformatf("read of entry %0d", i), vids[i], macs[i], ports[i], statics[i]);
+      drv(SW_MAC_SEARCH, .a1(vids[i]), .a64(macs[i]), .rc(rc));
+      expect_eq($sformatf("search %0d rc", i), rc, ITA_OK);
+      expect_eq($sformatf("search %0d status", i), ita_sw_out(1), ita_pkg::TBL_OK);
+      expect_eq($sformatf("search %0d index", i), ita_sw_out(0), idx[i]);
+      expect_entry($sformatf("search of entry %0d", i), vids[i], macs[i], ports[i], statics[i]);
+    end
+    // Delete one; its search then misses (the driver reports a table error).
+    drv(SW_MAC_DELETE, .a1(vids[3]), .a64(macs[3]), .rc(rc));
+    expect_eq("delete rc", rc, ITA_OK);
+    env.model.mac.remove(vids[3], macs[3]);
+    used -= 1;
+    drv(SW_MAC_SEARCH, .a1(vids[3]), .a64(macs[3]), .rc(rc));
+    expect_eq("search of deleted key rc", rc, ITA_ERR_TABLE);
+    expect_eq("search of deleted key status", ita_sw_out(1), ita_pkg::TBL_ERR_MISS);
+
+    // Traffic, then a counter snapshot through the driver against the model.
+    foreach (env.ports[p]) env.send_random(p, 25);
+    env.drain();
+    drv(SW_SNAPSHOT, 0, 200, .rc(rc));
+    expect_eq("ita_counter_snapshot rc", rc, ITA_OK);
+    check_port_counters();
+    drv(SW_FREE_CELLS, .rc(rc));
+    expect_eq("ita_free_cells rc", rc, ITA_OK);
+    expect_eq("free cells on the idle switch", ita_sw_out(0),
+              env.cfg.buffer_bytes / ita_pkg::CELL_BYTES);
+
+    // Table-access timeout: TBL_ROUTE_V4 has no owner in this build.
+    drv(SW_TBL_READ, ita_pkg::TBL_ROUTE_V4, 5, .rc(rc));
+    expect_eq("access to an unowned table rc", rc, ITA_ERR_TABLE);
+    expect_eq("access to an unowned table status", ita_sw_out(1), ita_pkg::TBL_ERR_TIMEOUT);
+    for (int k = 0; k < 4; k++) begin
+      expect_eq($sformatf("rdata%0d after a timeout", k), ita_sw_out(2 + k), 0);
+    end
+    expect_eq("result index after a timeout", ita_sw_out(0), 0);
+    // Nothing enabled: the service finds nothing, the raw sources are set.
+    irq_service("nothing enabled", 0);
+    drv(SW_REG_READ, A_IRQ_RAW, .rc(rc));
+    expect_eq("IRQ_RAW snap_done, tbl_timeout, insert_fail", ita_sw_out(0) & IRQ_DET,
+              IRQ_SNAP_DONE | IRQ_TBL_TIMEOUT);
+    expect_irq_line("nothing enabled", 1'b0);
+    drv(SW_IRQ_ENABLE, IRQ_DET, .rc(rc));
+    expect_eq("ita_irq_enable rc", rc, ITA_OK);
+    expect_irq_line("timeout pending and enabled", 1'b1);
+    irq_service("timeout and snapshot", IRQ_SNAP_DONE | IRQ_TBL_TIMEOUT);
+    expect_irq_line("after the service", 1'b0);
+    irq_service("after the service", 0);
+
+    // Insert failure: random keys until the table is full.
+    fill_table(cap, used);
+    expect_irq_line("insert failure pending", 1'b1);
+    irq_service("insert failure", IRQ_INSERT_FAIL);
+    expect_irq_line("after the insert-failure service", 1'b0);
+    drv(SW_REG_READ, A_IRQ_RAW, .rc(rc));
+    expect_eq("IRQ_RAW after the services", ita_sw_out(0) & IRQ_DET, 0);
+    ita_log::info($sformatf("%0d driver calls, %0d register accesses", n_calls, n_accesses));
+  endtask
+
+  // Reads the port counters of the last snapshot and the live ones through the driver; both
+  // must equal the model's counts for the traffic since reset (no frame may be missing).
+  task automatic check_port_counters();
+    ita_counter_model exp;
+    int               rc;
+    int unsigned      n_missing;
+    exp       = new();
+    n_missing = 0;
+    foreach (env.verdicts[i]) begin
+      env.model.count(exp, env.verdicts[i], env.verdicts[i].missing);
+      if (env.verdicts[i].missing) n_missing++;
+    end
+    if (n_missing != 0) ita_log::error($sformatf("%0d frames not delivered", n_missing));
+    for (int unsigned p = 0; p <= env.np; p++) begin
+      for (int unsigned k = 0; k < 6; k++) begin
+        int unsigned ci;
+        longint      snap_v;
+        longint      exp_v;
+        ci = ita_counter_model::port_idx(p, k);
+        // Transmitted frames and bytes: what the egress monitors saw (as ita_env does).
+        if (k == 2) exp_v = (p < env.np) ? env.ports[p].tx_mon.frames : env.cpu.tx_mon.frames;
+        else if (k == 3) exp_v = (p < env.np) ? env.ports[p].tx_mon.bytes : env.cpu.tx_mon.bytes;
+        else exp_v = exp.get(ci);
+        drv(SW_COUNTER_READ, 1, ci, .rc(rc));
+        snap_v = ita_sw_out64();
+        expect_eq($sformatf("snapshot counter 0x%03x rc", ci), rc, ITA_OK);
+        expect_eq($sformatf("snapshot counter 0x%03x (port %0d k %0d)", ci, p, k), snap_v, exp_v);
+        drv(SW_COUNTER_READ, 0, ci, .rc(rc));
+        expect_eq($sformatf("live counter 0x%03x rc", ci), rc, ITA_OK);
+        expect_eq($sformatf("live counter 0x%03x on the idle switch", ci), ita_sw_out64(), snap_v);
+      end
+    end
+    if (exp.get(ita_counter_model::port_idx(0, 0)) == 0 || env.ports[0].tx_mon.frames == 0) begin
+      ita_log::error("no frames received or sent on port 0: the counter check compared zeros");
+    end
+  endtask
+
+  task automatic fill_table(int unsigned cap, int unsigned used);
+    int          rc;
+    int unsigned n_ok;
+    bit          full;
+    n_ok = 0;
+    full = 1'b0;
+    for (int unsigned i = 0; i < cap + 1 && !full; i++) begin
+      logic [47:0] mac;
+      mac = 48'h02_77_00_00_00_00 | 48'(i);
+      drv(SW_MAC_INSERT, 2'b11, 12'd900 + 12'(i % 64), 0, 0, mac, rc);
+      if (ita_sw_out(1) == ita_pkg::TBL_ERR_FULL) begin
+        full = 1'b1;
+        expect_eq("insert into the full table rc", rc, ITA_ERR_TABLE);
+      end else begin
+        expect_eq($sformatf("fill insert %0d rc", i), rc, ITA_OK);
+        expect_eq($sformatf("fill insert %0d status", i), ita_sw_out(1), ita_pkg::TBL_OK);
+        if (ita_sw_out(0) >= cap) ita_log::error($sformatf("fill insert %0d: index outside", i));
+        n_ok++;
+      end
+    end
+    if (!full) ita_log::error($sformatf("%0d inserts and no TBL_ERR_FULL", cap + 1));
+    if (n_ok > cap - used) begin
+      ita_log::error($sformatf("%0d fill inserts succeeded, room for %0d", n_ok, cap - used));
+    end
+    ita_log::info($sformatf(
+                  "table full after %0d more inserts (%0d of %0d in use before)", n_ok, used, cap));
+  endtask
+endclass
