@@ -206,7 +206,12 @@ Unit testbenches (``dv/parser``, ``dv/lookup``, ``dv/buffer``, ``dv/control``) a
 common-cell testbenches are listed in ``dv/tests.list`` and described with their units. The
 control unit's testbench (``ita_ctrl_tb``) covers what the top-level AXI4-Lite agent does not:
 a write and a read in flight at once in every issue order, response back-pressure, a stopped
-core clock and a core reset during an access. The scapy corpus
+core clock and a core reset during an access. The top-level test ``sw_driver`` (Lab-min) runs
+the C driver of ``sw/`` unchanged through DPI-C (``dv/top/ita_sw_dpi.c``: each driver call on a
+worker thread whose register accesses are handed one at a time to the AXI4-Lite master): MAC
+inserts, reads by index and by key, deletes, a counter snapshot against the model's and the
+egress monitors' counts, and interrupt service of a table timeout, a snapshot and an insert
+failure. The scapy corpus
 (directed full, IPv4-only and simple-L2 stacks with their dissections) is used by the parser's
 unit testbench; the top-level ``sim`` test can replay it (``+PCAP=``) but no test in
 ``dv/tests.list`` does so yet.
