@@ -32,8 +32,13 @@ Missed targets and failing tests
   worst slack -231.1 ps (TNS -5,004 ps), 281 failing endpoints: 3 in the queue manager's
   descriptor-RAM bypass compare (``wr_addr_q`` to ``byp_r``, -231.1 ps) and 278 in the parser
   from the L3 stage register into the next stage (-38.3 ps); the port, CPU and control clocks
-  meet. The second Edge-switch run had not finished at this release, so Edge-switch timing of
-  the current design is not measured. No placed run (``make pnr``) exists yet.
+  meet. Second attempt, Edge-switch: core clock worst slack -6,087 ps (TNS -17,401 ns); the
+  parser now meets; 6,812 failing endpoints in the queue manager (worst: the link RAM's read
+  entry select into the descriptor RAM's read address and bypass compare in one cycle, the
+  dequeue chain walk) and 8,234 in the buffer manager (worst -3,808 ps: the reference-count
+  free job into the count write data); the port, CPU and control clocks meet. These misses
+  stand in this release; the fixes are a registered next-descriptor pointer on the dequeue path
+  and a pipelined free job in the reference-count unit. No placed run (``make pnr``) exists.
 * CI time: ``.ci/run`` (``make lint test elab formal``, 156 test runs) took 973 s on a clean
   clone with 8 cores, while two synthesis runs shared the machine; the aim is ten minutes. The longest runs are the Edge-switch top-level tests (``counters``, ``line_rate``,
   ``random_unicast``, ``sim``) and ``mac_fill`` in Lab-min.

@@ -126,7 +126,7 @@ customer's requirements for Edge-switch.
 | MAC table fill at the first failed insert, random keys | 95.0 % (Lab-min 95.6 % and 98.5 %) | at least 90 % | yes | `make perf`, `make test` (`ita_em_fill_tb`, seeds 1 and 7) |
 | Mixed random traffic, 3,200 frames, every header stack, faults, back-pressure | 2,496 delivered and matched, the rest dropped with their reasons; latency 41.1 / 172.1 / 2198.5 core cycles (min / mean / max) | checked against the model | yes | `make sim` |
 | Lab-min synthesis at 625 MHz (ASAP7, slow corner, before placement) | 319,747 cells, 65,005 um2 (with macros); core clock worst slack -231.1 ps, 281 failing endpoints; port, CPU and control clocks met | 0 ps slack | **no** | `make synth CONFIG=lab_min` |
-| Edge-switch synthesis of the current design | not finished at this release (an earlier run: 776,773 cells, 700,603 um2, worst slack -9,170 ps on a path fixed since) | 0 ps slack | not measured | `make synth` |
+| Edge-switch synthesis at 625 MHz (ASAP7, slow corner, before placement) | 638,341 cells, 683,568 um2 (with macros); core clock worst slack -6,087 ps, failing endpoints in the queue and buffer managers only; port, CPU and control clocks met | 0 ps slack | **no** | `make synth` |
 
 Not measured yet (their units are not built): 7-to-1 incast, DWRR shares within 2 %, line-rate
 1-to-8 multicast.
