@@ -275,15 +275,16 @@ mask, which it decodes from the low address bits: each of those bits of ``ce_des
 drives the mask pins of every packed position (142 pins per position), and the address and
 data fan out to every macro (5 in Lab-min, 284 in Edge-switch). Synthesis inserts no buffers, so
 timing before placement sees one flop driving hundreds (Lab-min) to thousands (Edge-switch) of
-pins: the lead's synthesis run reports the worst core-clock paths of the design there (Lab-min
--988 ps over 438 endpoints; Edge-switch -9,170 ps). Placement's design repair buffers such
-nets into trees; in Lab-min the load (154 pins, 716 fF) is one a small buffer tree closes. In
-Edge-switch it is not a matter of buffering alone: a write that reaches 284 macros spread over
-the die needs its own pipeline. The fix, not built in this release: a second write stage with
-one register copy of the write request per macro column group (kept distinct through
-synthesis) and a read-after-write bypass on the descriptor read, or descriptor data in two
-one-port SRAM banks chosen by descriptor-pointer parity (one bank written, the other read, as
-the buffer manager does with its cells), which is also a fraction of the register-file area.
+pins. The descriptor RAM therefore uses the RAM wrapper's registered write stage
+(``WR_PIPE``, :doc:`common_cells`): one copy of the write request per macro row, with a bypass
+of the word written in the cycle before, so that no register drives every macro. With it,
+``make synth`` reports Lab-min's remaining queue-manager failures in the bypass compare (3
+endpoints, -231 ps) and Edge-switch's in the dequeue chain walk from the link RAM's read data
+into the descriptor RAM's read address (-6,087 ps); a registered next-descriptor pointer on
+the dequeue path is the fix, not built in this release (:doc:`../known_issues`). Descriptor
+data in two one-port SRAM banks chosen by descriptor-pointer parity (one bank written, the
+other read, as the buffer manager does with its cells) would also take a fraction of the
+register-file area.
 
 Assertions
 ----------
