@@ -707,32 +707,7 @@ module ita_buffer_manager
   assert property (p_tbl_rsp_once)
   else $error("%m: table response without a request for this unit");
 
-  logic pkt_stall;
-
-  assign pkt_stall = o_pkt_valid && !i_pkt_ready;
-
-  // The payload of a stalled transfer, one cycle later.
-  logic            pkt_stall_q;
-  ita_pkt_stored_t pkt_q;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      pkt_stall_q <= 1'b0;
-    end else begin
-      pkt_stall_q <= pkt_stall;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    pkt_q <= o_pkt;
-  end
-
-  property p_pkt_handshake;
-    @(posedge i_clk) disable iff (!i_rst_n) pkt_stall_q |-> o_pkt_valid && (o_pkt == pkt_q);
-  endproperty
-  a_pkt_handshake :
-  assert property (p_pkt_handshake)
-  else $error("%m: stored-packet record changed or withdrawn while stalled");
+  // The stored-packet handshake is checked where the record is formed (ita_buffer_alloc).
 `endif
 
 endmodule

@@ -266,17 +266,9 @@ module ita_ram_1r1w
     end
 
     // The read samples the array before the same edge's write lands: old data.
-    if (DUAL_CLOCK) begin : g_read_dual
-      always_ff @(posedge i_rd_clk) begin
-        if (i_rd_en) begin
-          rd_data_r <= mem_r[i_rd_addr];
-        end
-      end
-    end else begin : g_read_single
-      always_ff @(posedge i_clk) begin
-        if (i_rd_en) begin
-          rd_data_r <= mem_r[i_rd_addr];
-        end
+    always_ff @(posedge rd_clk) begin
+      if (i_rd_en) begin
+        rd_data_r <= mem_r[i_rd_addr];
       end
     end
 
