@@ -6,8 +6,9 @@
 # Environment: ITA_CONFIG, ITA_NETLIST, ITA_SDC, ITA_LIBS (space-separated Liberty files),
 # ITA_LEFS (technology LEF first, then the cell and macro LEFs), ITA_REPORT (worst paths).
 # Prints: "synth <config> <clock> period_ps <p> wns_ps <w> tns_ps <t>" per clock, then
-# "synth <config> cells <n> area_um2 <a>" and "synth <config> unit <instance> cells <n>
-# area_um2 <a>" per top-level instance.
+# "synth <config> cells <n> area_um2 <a>", "synth <config> unit <instance> cells <n>
+# area_um2 <a>" per top-level instance, and "synth <config> <clock> failing_endpoints <unit>
+# <n>" per unit with failing endpoints (their worst paths go to the report file).
 
 set config $::env(ITA_CONFIG)
 foreach lef $::env(ITA_LEFS) {
@@ -31,24 +32,41 @@ if {[llength $reset_sync_cells] == 0} {
   exit 1
 }
 set_false_path -from $reset_sync_cells
+# One pass per clock over its failing endpoints (one worst path each): the worst slack, the
+# total negative slack, and the failing endpoints per unit for the report.
+set failing_lines {}
+set report_lines {}
 foreach clock [all_clocks] {
   set name [get_name $clock]
   set period [get_property $clock period]
-  set paths [find_timing_paths -path_group $name -sort_by_slack -group_path_count 1]
   set wns 0.0
-  if {[llength $paths] > 0} {
-    set slack [get_property [lindex $paths 0] slack]
-    if {$slack < 0} {
+  set tns 0.0
+  array unset unit_fail
+  array unset unit_worst
+  foreach path [find_timing_paths -path_group $name -sort_by_slack -group_path_count 200000 \
+                  -endpoint_path_count 1 -slack_max 0] {
+    set slack [get_property $path slack]
+    if {$slack < $wns} {
       set wns $slack
     }
-  }
-  set tns 0.0
-  foreach path [find_timing_paths -path_group $name -sort_by_slack -group_path_count 100000 \
-                  -slack_max 0] {
-    set tns [expr {$tns + [get_property $path slack]}]
+    set tns [expr {$tns + $slack}]
+    set pin [get_full_name [get_property $path endpoint]]
+    set unit [lindex [split $pin "/."] 0]
+    if {![info exists unit_fail($unit)]} {
+      set unit_fail($unit) 0
+      set start [get_full_name [get_property $path startpoint]]
+      set unit_worst($unit) [format "%.1f ps %s -> %s" $slack $start $pin]
+    }
+    incr unit_fail($unit)
   }
   puts [format "synth %s %s period_ps %.0f wns_ps %.1f tns_ps %.1f" $config $name $period \
     $wns $tns]
+  foreach unit [lsort [array names unit_fail]] {
+    lappend report_lines [format "failing %s %s endpoints %d worst %s" $name $unit \
+      $unit_fail($unit) $unit_worst($unit)]
+    lappend failing_lines [format "synth %s %s failing_endpoints %s %d" $config $name $unit \
+      $unit_fail($unit)]
+  }
 }
 
 # Area of every Liberty cell, by name; hierarchical instances have none and are skipped.
@@ -88,28 +106,12 @@ foreach unit [lsort [array names unit_cells]] {
     $unit_area($unit)]
 }
 
-# Failing endpoints per unit (one worst path per endpoint), for the report file.
+foreach line $failing_lines {
+  puts $line
+}
 set report [open $::env(ITA_REPORT) w]
-foreach clock [all_clocks] {
-  set name [get_name $clock]
-  array unset unit_fail
-  array unset unit_worst
-  foreach path [find_timing_paths -path_group $name -sort_by_slack -group_path_count 200000 \
-                  -endpoint_path_count 1 -slack_max 0] {
-    set pin [get_full_name [get_property $path endpoint]]
-    set start [get_full_name [get_property $path startpoint]]
-    set unit [lindex [split $pin "/."] 0]
-    if {![info exists unit_fail($unit)]} {
-      set unit_fail($unit) 0
-      set unit_worst($unit) [format "%.1f ps %s -> %s" [get_property $path slack] $start $pin]
-    }
-    incr unit_fail($unit)
-  }
-  foreach unit [lsort [array names unit_fail]] {
-    puts $report [format "failing %s %s endpoints %d worst %s" $name $unit $unit_fail($unit) \
-      $unit_worst($unit)]
-    puts [format "synth %s %s failing_endpoints %s %d" $config $name $unit $unit_fail($unit)]
-  }
+foreach line $report_lines {
+  puts $report $line
 }
 close $report
 report_checks -path_delay max -group_path_count 20 -format full -fields {fanout cap} \
