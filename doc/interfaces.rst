@@ -151,6 +151,20 @@ The parser passes the bus through unchanged, in order, to the buffer manager (it
 port). A word is forwarded only when the parser has taken it, so the buffer manager and the
 parser see the same words in the same order.
 
+Packet tags
+-----------
+
+The ingress aggregator gives every packet it places on the core bus a tag, ``sop_tag``
+(``ita_pkt_tag_t``, ``PKT_TAG_W`` bits), one more than the previous packet's and wrapping. The
+tag travels with the packet: the parser copies it into ``ita_parse_result_t.tag``, the action
+resolver into ``ita_decision_t.tag`` and the buffer manager into ``ita_pkt_stored_t.tag``. The
+queue manager's join pairs a decision with a stored packet only when their tags are equal, and
+an assertion stops the simulation on a mismatch; the tag also names the packet in trace and
+capture records and in the testbench. ``sop_err`` repeats the packet's ``eop_err`` at its start
+(the aggregator forwards only complete frames, so the error is known then); the parser copies
+it into ``ita_parse_result_t.rx_error``, which gates learning and hit bits. ``eop_err`` stays the
+buffer manager's authoritative abort mark.
+
 Parse results (parser to action resolver)
 -----------------------------------------
 
@@ -212,6 +226,12 @@ Reference counts (queue manager and egress dispatcher to buffer manager)
   queue manager, once per stored packet that was not aborted, in stored order.
 * ``i_done_valid``/``i_done`` (``ita_tx_done_t``): pulse from the egress dispatcher when one
   copy has read its last cell. The buffer manager must accept one per cycle.
+* ``i_rel_valid``/``i_rel`` (``ita_tx_done_t``): pulse from the queue manager when one reference
+  is released without a transmission (a copy refused at admission, or a queue flush). The
+  buffer manager accepts one per cycle on this port as well as one on ``i_done``.
+* A reference set taken in cycle ``t`` (valid and ready) is in force for every done or release
+  presented in cycle ``t + 1`` or later; the queue manager enqueues a copy only after its
+  packet's reference set has been taken.
 
 When the count reaches zero the buffer manager returns the packet's cells to their free lists.
 
@@ -273,7 +293,11 @@ Table access (control unit to every table)
 Core clock. The control unit broadcasts ``o_tbl_req`` (``ita_tbl_req_t``, a one-cycle pulse)
 to all units; the unit that owns ``table_id`` answers once with ``ita_tbl_rsp_t`` (pulse) on
 its own ``o_tbl_rsp``; the top level ORs the responses (exactly one unit answers; assertion).
-One access is outstanding at a time. A unit takes the access in an idle slot of its own
+One access is outstanding at a time. Every request carries a ``tag`` (``TBL_TAG_W`` bits, one
+more per access) that the owner copies into its response; the control unit takes a response
+only with the tag of the access in flight, so a late answer to an access that timed out is
+dropped. A table whose owner is absent from a configuration is answered at once with
+``TBL_ERR_OP`` by the control unit. A unit takes the access in an idle slot of its own
 pipeline and never exposes a half-written entry; the control unit ends an access that is not
 answered within ``TBL_TIMEOUT_CYCLES`` with ``TBL_ERR_TIMEOUT`` and an AXI SLVERR, and ignores
 a late response. Per-table layouts of ``index``, ``wdata`` and ``rdata`` are in the register
@@ -345,3 +369,29 @@ Table ``TBL_COUNTER`` (live) and ``TBL_SNAPSHOT`` (the last snapshot), ``READ`` 
 * drop-reason counters ``index = 0x800 + reason * 2 + k``: 0 frames, 1 bytes.
 
 Bytes are frame bytes as on the stream (no FCS, no CPU header).
+
+Register address ranges
+-----------------------
+
+Each unit's registers sit in their own range of the AXI4-Lite map, so that a unit's registers
+are added without moving another's:
+
+================  ==========================================================================
+Range             Unit
+================  ==========================================================================
+``0x0000-00FF``   identification and configuration (control unit)
+``0x0100-01FF``   interrupts (control unit; one status bit per event source)
+``0x0200-02FF``   miss policy, buffer limits and per-queue admission (buffer and queue core)
+``0x0300-03FF``   learning and aging (exact-match engine)
+``0x0400-04FF``   per-port registers, ``0x10`` bytes per port: ``+0x0`` ``PORT_CTRL``,
+                  ``+0x4`` ``PORT_VLAN``, ``+0x8`` ``PORT_LEARN_LIMIT``, ``+0xC`` ``PORT_EGRESS``
+``0x0500-05FF``   routing: router MAC, L3 controls (action resolver, prefix-match engine)
+``0x0600-06FF``   egress scheduler: time base and global shaper settings
+``0x0700-07FF``   multicast and mirroring
+``0x0800-08FF``   table access (control unit)
+``0x0900-09FF``   counter snapshot (observability unit)
+``0x0A00-0AFF``   capture, tracer, watermarks and histograms (observability unit)
+================  ==========================================================================
+
+Per-entry state (weights, shapers, routes, groups, capture records) is reached through the
+table access, not through registers.

@@ -82,6 +82,7 @@ module ita_buffer_alloc
   logic             [  CW_IDX_W-1:0] a_cw_r;  // next cell word within the current cell
   logic                              a_abort_r;
   ita_drop_reason_e                  a_reason_r;
+  ita_pkt_tag_t                      a_tag_r;
   ita_port_t                         a_port_r;
   ita_len_t                          a_len_r;
   logic             [CELL_CNT_W-1:0] a_need_r;
@@ -91,6 +92,7 @@ module ita_buffer_alloc
   logic             [  CW_IDX_W-1:0] eff_cw;
   logic                              eff_abort;
   ita_drop_reason_e                  eff_reason;
+  ita_pkt_tag_t                      eff_tag;
   ita_port_t                         eff_port;
   ita_len_t                          eff_len;
   logic             [CELL_CNT_W-1:0] eff_need;
@@ -101,6 +103,7 @@ module ita_buffer_alloc
       eff_cw     = '0;
       eff_abort  = 1'b0;
       eff_reason = DROP_NONE;
+      eff_tag    = i_wq_info.tag;
       eff_port   = i_wq_info.port;
       eff_len    = i_wq_info.len;
       eff_need   = i_wq_info.need;
@@ -109,6 +112,7 @@ module ita_buffer_alloc
       eff_cw     = a_cw_r;
       eff_abort  = a_abort_r;
       eff_reason = a_reason_r;
+      eff_tag    = a_tag_r;
       eff_port   = a_port_r;
       eff_len    = a_len_r;
       eff_need   = a_need_r;
@@ -253,6 +257,7 @@ module ita_buffer_alloc
   always_ff @(posedge i_clk) begin
     if (step && !is_rec) begin
       a_head_r <= head_after;
+      a_tag_r  <= eff_tag;
       a_port_r <= eff_port;
       a_len_r  <= eff_len;
       a_need_r <= eff_need;
@@ -306,6 +311,7 @@ module ita_buffer_alloc
   always_comb begin
     if (is_rec) begin
       rec_in = '{
+          tag: i_wq_info.tag,
           head_cell: '0,
           cell_count: '0,
           frame_len: i_wq_info.len,
@@ -315,6 +321,7 @@ module ita_buffer_alloc
       };
     end else begin
       rec_in = '{
+          tag: eff_tag,
           head_cell: (ncell_after != '0) ? CELL_PTR_W'(head_after) : '0,
           cell_count: ncell_after,
           frame_len: eff_len,

@@ -35,6 +35,7 @@ package ita_buffer_pkg;
     logic                  first;     // first cell word of an admitted packet
     logic                  last;      // last entry of the packet: closes it
     logic                  err;       // with last: the packet ended with eop_err
+    ita_pkt_tag_t          tag;       // bus packet tag of the packet
     ita_port_t             port;      // ingress port of the packet
     ita_len_t              len;       // frame length
     logic [CELL_CNT_W-1:0] need;      // cells of the frame, ceil(len / CELL_BYTES)

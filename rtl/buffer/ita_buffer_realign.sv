@@ -227,6 +227,7 @@ module ita_buffer_realign
   logic                              e_res_ph_r;  // the word's residue entry is due this cycle
   logic                              e_first_pend_r;  // the open packet has queued no entry yet
   logic             [LANE_IDX_W-1:0] e_lane_r;  // lane where the open packet started
+  ita_pkt_tag_t                      e_tag_r;
   ita_port_t                         e_port_r;
   ita_len_t                          e_len_r;
   logic             [CELL_CNT_W-1:0] e_need_r;
@@ -250,10 +251,11 @@ module ita_buffer_realign
   ita_buf_wq_info_t                  wq_in_info;
   logic             [        CW-1:0] wq_in_data;
 
-  // The inject metadata travels with the decision, not with the cells.
+  // The inject metadata travels with the decision, not with the cells; the start error mark
+  // serves the parser, while the buffer aborts on the authoritative eop_err.
   logic                              unused_inject;
 
-  assign unused_inject = ^w_side.sop_inject;
+  assign unused_inject = ^{w_side.sop_inject, w_side.sop_err};
   assign w_side        = wf_out.side;
   assign w_data        = wf_out.data;
   assign w_sop_lane    = w_side.sop_lane[LANE_IDX_W-1:0];
@@ -319,6 +321,7 @@ module ita_buffer_realign
       default:    wq_in_info.last = 1'b1;
     endcase
     wq_in_info.err  = w_side.eop_err;
+    wq_in_info.tag  = is_head_kind ? w_side.sop_tag : e_tag_r;
     wq_in_info.port = is_head_kind ? w_side.sop_port : e_port_r;
     wq_in_info.len  = is_head_kind ? w_side.sop_len : e_len_r;
     wq_in_info.need = is_head_kind ? wf_out.need : e_need_r;
@@ -362,6 +365,7 @@ module ita_buffer_realign
 
   always_ff @(posedge i_clk) begin
     if (e_go && head_open) begin
+      e_tag_r  <= w_side.sop_tag;
       e_port_r <= w_side.sop_port;
       e_len_r  <= w_side.sop_len;
       e_need_r <= wf_out.need;

@@ -108,6 +108,7 @@ package ita_pkg;
   localparam int unsigned TIMESTAMP_W = 24;  // core-clock cycles, wraps
   localparam int unsigned TBL_INDEX_W = 24;
   localparam int unsigned TBL_DATA_W = 128;
+  localparam int unsigned PKT_TAG_W = 12;  // bus packet tag, assigned by the ingress aggregator
   localparam int unsigned STAT_BYTES_W = LEN_W;
   localparam int unsigned INJECT_HDR_BYTES = 8;
   localparam int unsigned TRAP_HDR_BYTES = 8;
@@ -123,6 +124,7 @@ package ita_pkg;
   typedef logic [VID_W-1:0] ita_vid_t;
   typedef logic [IP_ADDR_W-1:0] ita_ip_addr_t;
   typedef logic [TIMESTAMP_W-1:0] ita_timestamp_t;
+  typedef logic [PKT_TAG_W-1:0] ita_pkt_tag_t;
 
   // ------------------------------------------------------------------------------------------
   // Derived values of a configuration
@@ -371,6 +373,8 @@ package ita_pkg;
     ita_port_t             sop_port;    // its ingress port (CPU port for injected frames)
     ita_len_t              sop_len;     // its length in bytes (inject header removed)
     ita_inject_meta_t      sop_inject;  // its inject metadata
+    ita_pkt_tag_t          sop_tag;     // its bus packet tag (one more per packet, wraps)
+    logic                  sop_err;     // it will end with a tuser error (known at the start)
     logic                  eop;         // a packet ends in this word
     logic [BYTE_IDX_W-1:0] eop_byte;    // index of its last byte in the word
     logic                  eop_err;     // it ended with a tuser error: the buffer manager aborts it
@@ -395,6 +399,8 @@ package ita_pkg;
   } ita_mpls_label_t;
 
   typedef struct packed {
+    ita_pkt_tag_t             tag;              // bus packet tag of the packet (sop_tag)
+    logic                     rx_error;         // the frame ended with a tuser error
     ita_port_t                src_port;
     ita_len_t                 frame_len;
     ita_inject_meta_t         inject;
@@ -499,6 +505,7 @@ package ita_pkg;
   } ita_edit_t;
 
   typedef struct packed {
+    ita_pkt_tag_t             tag;          // bus packet tag of the parse result
     ita_action_e              action;
     ita_port_t                src_port;
     ita_len_t                 frame_len;
@@ -520,6 +527,7 @@ package ita_pkg;
 
   // A packet whose cells are all written (or that was aborted), in bus order.
   typedef struct packed {
+    ita_pkt_tag_t          tag;           // bus packet tag (sop_tag); the join checks it
     ita_cell_ptr_t         head_cell;
     logic [CELL_CNT_W-1:0] cell_count;    // cells holding the frame (0 if none allocated)
     ita_len_t              frame_len;

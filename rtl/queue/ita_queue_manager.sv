@@ -545,11 +545,11 @@ module ita_queue_manager #(
   assert property (p_refset_held)
   else $error("%m: refset changed before i_refset_ready");
 
-  // The n-th decision describes the n-th stored packet.
+  // The n-th decision describes the n-th stored packet: same bus packet tag, port and length.
   property p_join_match;
     @(posedge i_clk) disable iff (!i_rst_n)
-    join_fire && !join_aborted |->
-      (dec_head.src_port == pkt_head.src_port) && (dec_head.frame_len == pkt_head.frame_len);
+    join_fire |-> (dec_head.tag == pkt_head.tag) && (join_aborted ||
+      ((dec_head.src_port == pkt_head.src_port) && (dec_head.frame_len == pkt_head.frame_len)));
   endproperty
   a_join_match :
   assert property (p_join_match)
