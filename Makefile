@@ -63,7 +63,8 @@ help:
 	@echo "make perf      performance tests ($(PERF_SCRIPT))"
 	@echo "make sim       main simulation ($(SIM_SCRIPT)); PCAP=<file> [PORT=<n>] [OUT=<dir>]"
 	@echo "make clean     remove $(BUILD)/"
-	@echo "make synth     synthesis and slow-corner timing of CONFIG with the OpenROAD flow"
+	@echo "make synth     synthesis and slow-corner timing of CONFIG with the OpenROAD flow;"
+	@echo "               UNIT=<module> times one unit alone"
 	@echo "not yet implemented (exit with an error): pnr coverage mutants"
 	@echo "variables: CONFIG=$(CONFIG) (edge_switch|lab_min), BUILD=$(BUILD)"
 
@@ -149,7 +150,7 @@ format:
 JOBS ?= $(shell nproc)
 
 test:
-	@BUILD=$(BUILD) VERILATOR=$(VERILATOR) JOBS=$(JOBS) bash dv/run_tests.sh $(TESTS)
+	@BUILD=$(BUILD) VERILATOR=$(VERILATOR) JOBS=$(JOBS) bash dv/run_tests.sh '$(TESTS)'
 
 # ----------------------------------------------------------------------------------------------
 # elab: RAM wrappers in macro mode (as synthesis sees them); the macros are black boxes read
@@ -230,8 +231,11 @@ sim:
 
 # synth: the OpenROAD flow's synthesis for ASAP7 (hierarchical), timed at the slow corner;
 # CONFIG=edge_switch (default) or lab_min. Not part of CI (about an hour for Edge-switch).
+# UNIT=<module> synthesizes and times that unit alone (its CFG from CONFIG; minutes).
+UNIT ?=
 synth: | $(BUILD)
-	@FLOW_HOME=$(FLOW_HOME) bash syn/run_synth.sh $(CONFIG) $(BUILD)/synth/$(CONFIG)
+	@FLOW_HOME=$(FLOW_HOME) bash syn/run_synth.sh $(CONFIG) \
+	  $(BUILD)/synth/$(CONFIG)$(if $(UNIT),_$(UNIT)) $(UNIT)
 
 pnr coverage mutants:
 	@echo "make $@: not yet implemented"; exit 1

@@ -242,8 +242,11 @@ Queues: dequeue (egress dispatcher to queue manager)
   not yet dequeued; updated the cycle after each enqueue or dequeue, with the dequeue's own
   effect visible in the next cycle.
 * ``i_deq_valid`` (pulse), ``i_deq_qid`` (``ita_qid_t``): dequeue the head packet of a
-  non-empty queue. One dequeue per cycle sustained, including two in a row from one queue and a
-  dequeue in the cycle a single-packet queue is enqueued.
+  non-empty queue. One dequeue per cycle sustained across queues, and a dequeue in the cycle a
+  single-packet queue is enqueued; two requests of one queue are at least ``DEQ_MIN_GAP``
+  (``ita_pkg``, 4) cycles apart, which the egress scheduler keeps and an assertion in the queue
+  manager checks, so that the queue manager can prefetch each queue's next head from its link
+  RAM with every macro pin registered.
 * ``o_deq_valid`` (pulse), ``o_deq`` (``ita_deq_desc_t``) exactly ``DEQ_LATENCY`` cycles after
   the request.
 * ``o_q_bytes[NQ]``/``o_q_pkts[NQ]``: per-queue occupancy for admission and the scheduler.

@@ -1,6 +1,8 @@
 # OpenROAD flow settings of ita_switch_top on ASAP7, one file for both shipped configurations.
 # Usage: make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=<repo>/syn/config.mk ITA_CONFIG=<name>
 # with ITA_CONFIG = edge_switch (the main configuration) or lab_min (the smallest).
+# ITA_UNIT=<module> synthesizes one unit as the top instead (its CFG parameter set to the
+# configuration record, or the parameters in ITA_UNIT_PARAMS), constrained by syn/ita_unit.sdc.
 # The RAM wrappers map every array over 4,096 bits to the platform's macros
 # (ITA_USE_ASAP7_MACROS); syn/macros.mk lists them for the flow.
 
@@ -9,20 +11,33 @@ ITA_CONFIG ?= lab_min
 
 ifeq ($(ITA_CONFIG),edge_switch)
   ITA_CONFIG_NAME := ita_pkg::ITA_CONFIG_EDGE_SWITCH
+  ITA_CFG_RECORD  := ita_pkg::ITA_CFG_EDGE_SWITCH
 else ifeq ($(ITA_CONFIG),lab_min)
   ITA_CONFIG_NAME := ita_pkg::ITA_CONFIG_LAB_MIN
+  ITA_CFG_RECORD  := ita_pkg::ITA_CFG_LAB_MIN
 else
   $(error ITA_CONFIG must be edge_switch or lab_min, not '$(ITA_CONFIG)')
 endif
 
 export PLATFORM        = asap7
-export DESIGN_NAME     = ita_switch_top
-export DESIGN_NICKNAME = ita_$(ITA_CONFIG)
+ITA_UNIT ?=
+ifeq ($(ITA_UNIT),)
+  export DESIGN_NAME     = ita_switch_top
+  export DESIGN_NICKNAME = ita_$(ITA_CONFIG)
+else
+  export DESIGN_NAME     = $(ITA_UNIT)
+  export DESIGN_NICKNAME = ita_$(ITA_CONFIG)_$(ITA_UNIT)
+endif
 
 export VERILOG_FILES      := $(shell bash $(ITA_ROOT)/syn/filelist.sh $(ITA_ROOT)/rtl/ita.f)
-export VERILOG_TOP_PARAMS  = CONFIG $(ITA_CONFIG_NAME)
+ifeq ($(ITA_UNIT),)
+  export VERILOG_TOP_PARAMS = CONFIG $(ITA_CONFIG_NAME)
+else
+  ITA_UNIT_PARAMS ?= CFG $(ITA_CFG_RECORD)
+  export VERILOG_TOP_PARAMS = $(ITA_UNIT_PARAMS)
+endif
 export VERILOG_DEFINES     = -DITA_USE_ASAP7_MACROS -DSYNTHESIS
-export SDC_FILE            = $(ITA_ROOT)/syn/ita_switch_top.sdc
+export SDC_FILE            = $(ITA_ROOT)/syn/$(if $(ITA_UNIT),ita_unit,ita_switch_top).sdc
 
 export SYNTH_HDL_FRONTEND = slang
 # Without -noabc the flow maps adders to slow ripple chains on this platform.

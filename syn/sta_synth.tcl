@@ -1,9 +1,9 @@
-# Times the synthesized netlist of ita_switch_top in OpenROAD at the slow (WC) corner, before
+# Times the synthesized netlist of ita_switch_top (or of one unit, ITA_TOP) in OpenROAD at the slow (WC) corner, before
 # placement: ideal clocks, no wire parasitics. High-fanout nets (the write enables broadcast to
 # every mask bit of a RAM macro, selects of wide multiplexers) are buffered first by
 # repair_design, as placement would; paths from the reset synchronizers are not timed (reset
 # nets are buffered only at placement).
-# Environment: ITA_CONFIG, ITA_NETLIST, ITA_SDC, ITA_LIBS (space-separated Liberty files),
+# Environment: ITA_CONFIG, ITA_TOP (default ita_switch_top), ITA_NETLIST, ITA_SDC, ITA_LIBS (space-separated Liberty files),
 # ITA_LEFS (technology LEF first, then the cell and macro LEFs), ITA_REPORT (worst paths).
 # Prints: "synth <config> <clock> period_ps <p> wns_ps <w> tns_ps <t>" per clock, then
 # "synth <config> cells <n> area_um2 <a>", "synth <config> unit <instance> cells <n>
@@ -18,7 +18,11 @@ foreach lib $::env(ITA_LIBS) {
   read_liberty $lib
 }
 read_verilog $::env(ITA_NETLIST)
-link_design ita_switch_top
+set top ita_switch_top
+if {[info exists ::env(ITA_TOP)] && $::env(ITA_TOP) ne ""} {
+  set top $::env(ITA_TOP)
+}
+link_design $top
 read_sdc $::env(ITA_SDC)
 set_max_fanout 24 [current_design]
 repair_design
@@ -26,12 +30,15 @@ repair_design
 # The synchronized resets fan out unbuffered to every register of their domain until
 # placement buffers them: paths from the reset synchronizers are excluded from this
 # pre-placement check (they are timed after placement, in make pnr).
-set reset_sync_cells [get_cells -quiet *reset_sync*]
-if {[llength $reset_sync_cells] == 0} {
-  puts "synth $config error: no reset synchronizer cells found in the netlist"
-  exit 1
+# A unit alone has no synchronizers: its reset ports are excluded by syn/ita_unit.sdc.
+if {$top eq "ita_switch_top"} {
+  set reset_sync_cells [get_cells -quiet *reset_sync*]
+  if {[llength $reset_sync_cells] == 0} {
+    puts "synth $config error: no reset synchronizer cells found in the netlist"
+    exit 1
+  }
+  set_false_path -from $reset_sync_cells
 }
-set_false_path -from $reset_sync_cells
 # One pass per clock over its failing endpoints (one worst path each): the worst slack, the
 # total negative slack, and the failing endpoints per unit for the report.
 set failing_lines {}

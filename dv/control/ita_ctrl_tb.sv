@@ -757,6 +757,7 @@ module ita_ctrl_tb #(
     bit           found;
     r       = '0;
     r.valid = 1'b1;
+    r.tag   = q.tag;
     r.index = q.index;
     found   = 1'b0;
     idx     = 0;
@@ -810,6 +811,7 @@ module ita_ctrl_tb #(
     ita_tbl_rsp_t r;
     r       = '0;
     r.valid = 1'b1;
+    r.tag   = q.tag;
     r.index = q.index;
     if (q.op != TBL_OP_READ) r.status = TBL_ERR_OP;
     else if (q.index >= 24'h000C00) r.status = TBL_ERR_RANGE;

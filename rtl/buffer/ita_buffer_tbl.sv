@@ -114,6 +114,7 @@ module ita_buffer_tbl
   ita_buf_tbl_state_e                   st_nxt;
   logic                                 op_write_r;
   logic               [TBL_INDEX_W-1:0] index_r;
+  logic               [  TBL_TAG_W-1:0] tag_r;
   logic               [ TBL_DATA_W-1:0] wdata_r;
   logic                                 bank_r;
   logic               [      ROW_W-1:0] addr_r;
@@ -211,6 +212,7 @@ module ita_buffer_tbl
     if (!busy && mine) begin
       op_write_r  <= (i_tbl_req.op == TBL_OP_WRITE);
       index_r     <= i_tbl_req.index;
+      tag_r       <= i_tbl_req.tag;
       wdata_r     <= i_tbl_req.wdata;
       bank_r      <= req_cell[0];
       link_addr_r <= CELL_IDX_W'(req_index);
@@ -252,6 +254,7 @@ module ita_buffer_tbl
   ita_tbl_status_e                   rsp_status_r;
   logic            [TBL_INDEX_W-1:0] rsp_index_r;
   logic            [ TBL_DATA_W-1:0] rsp_rdata_r;
+  logic            [  TBL_TAG_W-1:0] rsp_tag_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -265,6 +268,7 @@ module ita_buffer_tbl
     if (done) begin
       rsp_status_r <= done_status;
       rsp_index_r  <= busy ? index_r : i_tbl_req.index;
+      rsp_tag_r    <= busy ? tag_r : i_tbl_req.tag;
       rsp_rdata_r  <= done_rdata;
     end
   end
@@ -273,7 +277,13 @@ module ita_buffer_tbl
   always_comb begin
     o_tbl_rsp = '0;
     if (rsp_valid_r) begin
-      o_tbl_rsp = '{valid: 1'b1, status: rsp_status_r, index: rsp_index_r, rdata: rsp_rdata_r};
+      o_tbl_rsp = '{
+          valid: 1'b1,
+          tag: rsp_tag_r,
+          status: rsp_status_r,
+          index: rsp_index_r,
+          rdata: rsp_rdata_r
+      };
     end
   end
 

@@ -75,7 +75,8 @@ module ita_ctrl_tbl_engine
   // ------------------------------------------------------------------------------------------
 
   assign expired  = (timer_r == TIMER_W'(TBL_TIMEOUT_CYCLES - 1));
-  assign rsp_take = (state_r == ENG_WAIT) && i_tbl_rsp.valid;
+  // A response with another access's tag is a late answer to an access that timed out.
+  assign rsp_take = (state_r == ENG_WAIT) && i_tbl_rsp.valid && (i_tbl_rsp.tag == req_r.tag);
   assign finish   = (i_start && i_start_local) || rsp_take || ((state_r == ENG_WAIT) && expired);
 
   always_comb begin
@@ -123,14 +124,17 @@ module ita_ctrl_tbl_engine
   always_comb begin
     req_nxt       = i_start_req;
     req_nxt.valid = i_start && !i_start_local && (state_r == ENG_IDLE);
+    req_nxt.tag   = req_r.tag + TBL_TAG_W'(1);
   end
 
   // The valid bit is control state; the rest of the record is loaded with it.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       req_r.valid <= 1'b0;
+      req_r.tag   <= '0;
     end else begin
       req_r.valid <= req_nxt.valid;
+      if (req_nxt.valid) req_r.tag <= req_nxt.tag;
     end
   end
 

@@ -385,6 +385,7 @@ module ita_em_ctrl
     wr_entry_nxt  = wr_entry_r;
     rsp_nxt       = rsp_r;
     rsp_nxt.valid = 1'b0;
+    rsp_nxt.tag   = req_r.tag;
     fail_nxt      = 1'b0;
     unique case (state_r)
       // Waits for both clear sweeps.

@@ -127,6 +127,7 @@ module ita_stats_counters #(
   logic            [        CNT_W-1:0]                    snap_a;
   logic            [        CNT_W-1:0]                    snap_b;
   ita_tbl_rsp_t                                           rsp_r;
+  logic            [    TBL_TAG_W-1:0]                    req_tag_r;
 
   // Frame or byte counter of a row.
   function automatic logic [CNT_W-1:0] pick(ita_stats_row_t row, logic bytes);
@@ -415,6 +416,7 @@ module ita_stats_counters #(
       req_snapshot_r <= (i_tbl_req.table_id == TBL_SNAPSHOT);
       req_op_r       <= i_tbl_req.op;
       req_index_r    <= i_tbl_req.index;
+      req_tag_r      <= i_tbl_req.tag;
     end
     if (ts_r == TS_DECODE) begin
       status_r <= dec_status;
@@ -492,6 +494,7 @@ module ita_stats_counters #(
     if ((ts_r == TS_ADD_HI) || (ts_r == TS_ERROR)) begin
       rsp_r.status <= status_r;
       rsp_r.index  <= req_index_r;
+      rsp_r.tag    <= req_tag_r;
       rsp_r.rdata  <= '0;
       if (ts_r == TS_ADD_HI) begin
         rsp_r.rdata[CNT_W-1:0] <= {

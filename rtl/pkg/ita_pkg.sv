@@ -108,6 +108,11 @@ package ita_pkg;
   localparam int unsigned TIMESTAMP_W = 24;  // core-clock cycles, wraps
   localparam int unsigned TBL_INDEX_W = 24;
   localparam int unsigned TBL_DATA_W = 128;
+  // Fewest core cycles from one dequeue request of a queue to the next request of the same
+  // queue: the egress scheduler keeps this distance, and the queue manager's head prefetch
+  // relies on it (a 64-byte frame at 25G lasts about 17 core cycles, so no port needs less).
+  localparam int unsigned DEQ_MIN_GAP = 4;
+  localparam int unsigned TBL_TAG_W = 4;  // table access tag, echoed in the response
   localparam int unsigned PKT_TAG_W = 12;  // bus packet tag, assigned by the ingress aggregator
   localparam int unsigned STAT_BYTES_W = LEN_W;
   localparam int unsigned INJECT_HDR_BYTES = 8;
@@ -635,6 +640,7 @@ package ita_pkg;
   // One access at a time is outstanding; the addressed unit answers with exactly one response.
   typedef struct packed {
     logic                   valid;     // one-cycle request pulse
+    logic [TBL_TAG_W-1:0]   tag;       // one more per access, echoed in the response
     ita_table_e             table_id;
     ita_tbl_op_e            op;
     logic [TBL_INDEX_W-1:0] index;
@@ -643,6 +649,7 @@ package ita_pkg;
 
   typedef struct packed {
     logic                   valid;   // one-cycle response pulse
+    logic [TBL_TAG_W-1:0]   tag;     // the request's tag
     ita_tbl_status_e        status;
     logic [TBL_INDEX_W-1:0] index;   // index found by insert or search
     logic [TBL_DATA_W-1:0]  rdata;

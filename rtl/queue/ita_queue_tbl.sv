@@ -63,6 +63,7 @@ module ita_queue_tbl #(
   ita_tbl_status_e                   check;
   logic            [ TBL_STAGES-1:0] stage_r;  // slot taken one and two cycles ago
   ita_tbl_rsp_t                      rsp_r;
+  logic            [  TBL_TAG_W-1:0] tag_r;
   logic            [ TBL_DATA_W-1:0] rdata;
   ita_deq_desc_t                     desc_fields;
 
@@ -115,6 +116,7 @@ module ita_queue_tbl #(
       desc_r       <= (i_tbl_req.table_id == TBL_DESC);
       edit_r       <= i_tbl_req.index[TBL_DESC_EDIT_BIT];
       index_r      <= i_tbl_req.index;
+      tag_r        <= i_tbl_req.tag;
       err_status_r <= check;
     end
   end
@@ -164,6 +166,7 @@ module ita_queue_tbl #(
     if (err_r || stage_r[TBL_STAGES-1]) begin
       rsp_r.status <= err_r ? err_status_r : TBL_OK;
       rsp_r.index  <= index_r;
+      rsp_r.tag    <= tag_r;
       rsp_r.rdata  <= err_r ? '0 : rdata;
     end
   end

@@ -1,0 +1,70 @@
+# Timing constraints of one unit synthesized alone (make synth UNIT=<module>); times in
+# picoseconds, ASAP7. Every input port named like a clock gets its domain's clock: names with
+# "ctrl" the control clock (200 MHz), names with "port", "cpu", "wr" or "rd" other than the core
+# the port clock (390.625 MHz), every other clock port the core clock (625 MHz). Data ports get
+# 30 percent of the core period as input and output delay against the unit's first core clock
+# (or its first clock when it has none), as at the top level; ports of a unit's other domains
+# are thereby held to the core period, stricter than they need.
+
+set core_period 1600
+set port_period 2560
+set ctrl_period 5000
+set io_fraction 0.3
+
+set clock_ports {}
+set io_clock ""
+foreach clk_port [get_ports -quiet *clk*] {
+  set name [get_name $clk_port]
+  set clock_name [string map {[ _ ] {}} $name]
+  if {[string match *ctrl* $name]} {
+    set period $ctrl_period
+  } elseif {[regexp {port|cpu|wr_clk|rd_clk} $name]} {
+    set period $port_period
+  } else {
+    set period $core_period
+    if {$io_clock eq ""} {
+      set io_clock $clock_name
+    }
+  }
+  create_clock -name $clock_name -period $period $clk_port
+  lappend clock_ports $clk_port
+}
+if {[llength $clock_ports] == 0} {
+  error "ita_unit.sdc: the unit has no clock port"
+}
+if {$io_clock eq ""} {
+  set io_clock [get_name [lindex [all_clocks] 0]]
+}
+
+# Crossings between the unit's clocks go through the common cells, as at the top level: a max
+# delay of the smaller period, no hold check between asynchronous clocks.
+foreach from_clock [all_clocks] {
+  foreach to_clock [all_clocks] {
+    if {$from_clock eq $to_clock} {
+      continue
+    }
+    set limit [expr {min([get_property $from_clock period], [get_property $to_clock period])}]
+    set_max_delay $limit -from $from_clock -to $to_clock
+    set_false_path -hold -from $from_clock -to $to_clock
+  }
+}
+
+# Resets enter the unit already synchronized; before placement they are unbuffered.
+set reset_ports [get_ports -quiet *rst_n*]
+if {[llength $reset_ports] > 0} {
+  set_false_path -from $reset_ports
+}
+
+set delay [expr {$core_period * $io_fraction}]
+set data_inputs {}
+foreach in_port [all_inputs] {
+  if {[lsearch -exact $clock_ports $in_port] < 0 && [lsearch -exact $reset_ports $in_port] < 0} {
+    lappend data_inputs $in_port
+  }
+}
+if {[llength $data_inputs] > 0} {
+  set_input_delay $delay -clock [get_clocks $io_clock] $data_inputs
+}
+if {[llength [all_outputs]] > 0} {
+  set_output_delay $delay -clock [get_clocks $io_clock] [all_outputs]
+}
