@@ -282,13 +282,32 @@ run_one() {
   echo "$line"
 }
 
-# Runs the queued jobs with at most $jobs at a time; top builds first (the longest), then the
-# unit builds, then every run (each waits for its own build, which has started by then).
-pids=()
+# Runs the queued jobs with at most $jobs at a time: top builds first (the longest), then the
+# unit builds, then the runs. A run takes a slot only once its build is done; among the runs
+# whose builds are done, Edge-switch top-level runs go first, then Lab-min ones, then unit and
+# script runs, each group longest wall-clock limit first, so that the long runs start early and
+# the short ones fill the cores around them.
 throttle() {
   while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
     wait -n 2> /dev/null || true
   done
+}
+
+# Sort key of a run: group (0 top edge, 1 top lab, 2 other), then the limit, longest first.
+run_order() {
+  local n name kind cfg seed bdir xfail limit plusargs group
+  for n in "${!run_lines[@]}"; do
+    IFS='|' read -r name kind cfg seed bdir xfail limit plusargs <<< "${run_lines[$n]}"
+    group=2
+    [ "$kind" = top ] && { [ "$cfg" = edge ] && group=0 || group=1; }
+    printf '%d %08d %d\n' "$group" "$((99999999 - limit))" "$n"
+  done | sort -n -k1,1 -k2,2 -k3,3 | awk '{print $3}'
+}
+
+run_ready() {
+  local name kind cfg seed bdir rest
+  IFS='|' read -r name kind cfg seed bdir rest <<< "${run_lines[$1]}"
+  [ "$kind" = script ] || [ -f "$out/builds/$bdir/status" ]
 }
 
 echo "tests: ${#build_keys[@]} builds, ${#run_lines[@]} runs, $jobs jobs, logs in $out"
@@ -304,9 +323,30 @@ for key in "${build_keys[@]}"; do
   throttle
   build_one "$key" &
 done
-for n in "${!run_lines[@]}"; do
+mapfile -t pending < <(run_order)
+while [ ${#pending[@]} -gt 0 ]; do
   throttle
-  run_one "$n" &
+  picked=-1
+  for i in "${!pending[@]}"; do
+    if run_ready "${pending[$i]}"; then
+      picked=$i
+      break
+    fi
+  done
+  if [ "$picked" -lt 0 ]; then
+    # Nothing running and nothing ready: a build ended without a status; its runs fail.
+    if [ "$(jobs -rp | wc -l)" -eq 0 ]; then
+      for n in "${pending[@]}"; do
+        IFS='|' read -r _ _ _ _ bdir _ <<< "${run_lines[$n]}"
+        [ -f "$out/builds/$bdir/status" ] || echo 1 > "$out/builds/$bdir/status"
+      done
+    fi
+    sleep 1
+    continue
+  fi
+  run_one "${pending[$picked]}" &
+  unset "pending[$picked]"
+  pending=("${pending[@]}")
 done
 wait
 
