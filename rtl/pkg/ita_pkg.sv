@@ -111,7 +111,9 @@ package ita_pkg;
   // Fewest core cycles from one dequeue request of a queue to the next request of the same
   // queue: the egress scheduler keeps this distance, and the queue manager's head prefetch
   // relies on it (a 64-byte frame at 25G lasts about 17 core cycles, so no port needs less).
-  localparam int unsigned DEQ_MIN_GAP = 4;
+  /* verilator lint_off UNUSEDPARAM */
+  localparam int unsigned DEQ_MIN_GAP = 4;  // used by the queue manager and the scheduler
+  /* verilator lint_on UNUSEDPARAM */
   localparam int unsigned TBL_TAG_W = 4;  // table access tag, echoed in the response
   localparam int unsigned PKT_TAG_W = 12;  // bus packet tag, assigned by the ingress aggregator
   localparam int unsigned STAT_BYTES_W = LEN_W;
