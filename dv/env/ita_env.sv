@@ -19,6 +19,11 @@ class ita_env;
   ita_traffic_seq seq[$];
   ita_station stations[$];
   ita_expect verdicts[$];  // every ingress frame since the last reset
+  // Parsed frames of each ingress port (logical port for injections) not yet bound to a
+  // packet the parser took.
+  ita_expect awaiting_bus[int unsigned][$];
+  longint unsigned n_bus_checked = 0;  // packets whose result and decision were checked
+  longint unsigned n_bus_mismatch = 0;
   longint unsigned n_in = 0;
   bit collect = 1'b1;  // process monitored frames
   int unsigned reset_hold_ctrl_cycles = 16;
@@ -87,6 +92,74 @@ class ita_env;
     while (ita_probe::collision_stage_q.size() > 0) begin
       cov.cg_collision.sample(ita_probe::collision_stage_q.pop_front(), bp);
     end
+    forever begin
+      ita_bus_pkt pkt;
+      pkt = ita_probe::next_done();
+      if (pkt == null) break;
+      check_bus_pkt(pkt);
+    end
+  endfunction
+
+  // Binds a packet the parser took to the frame it came from (the oldest parsed frame of its
+  // port on the bus, the logical port of an injection, with the same bytes; older unbound frames of that port never reached the bus,
+  // which only an ingress overflow explains, and the scoreboard accounts for those), then
+  // compares the block's parse result and decision with the model's.
+  function void check_bus_pkt(ita_bus_pkt pkt);
+    ita_expect e;
+    string     diff;
+    int        at;
+    at = -1;
+    if (awaiting_bus.exists(pkt.port)) begin
+      foreach (awaiting_bus[pkt.port][i]) begin
+        if (pkt.same_bytes(awaiting_bus[pkt.port][i].in.data)) begin
+          at = i;
+          break;
+        end
+      end
+    end
+    if (at < 0) begin
+      string waiting;
+      waiting = "";
+      if (awaiting_bus.exists(pkt.port)) begin
+        foreach (awaiting_bus[pkt.port][i]) begin
+          if (i < 6) waiting = {waiting, $sformatf(" %0d", awaiting_bus[pkt.port][i].in.len())};
+        end
+      end
+      ita_log::info($sformatf(
+                    "  frames of the port waiting (lengths):%s; packet lane %0d err %0d",
+                    waiting,
+                    pkt.lane,
+                    pkt.err
+                    ));
+      ita_log::error($sformatf(
+                     "bus packet (port %0d, %0d bytes, tag %0d) matches no frame received on its port",
+                     pkt.port,
+                     pkt.data.size(),
+                     pkt.tag
+                     ));
+      n_bus_mismatch++;
+      return;
+    end
+    e = awaiting_bus[pkt.port][at];
+    for (int i = 0; i <= at; i++) void'(awaiting_bus[pkt.port].pop_front());
+    e.blk_seen = 1'b1;
+    e.blk_tag  = pkt.tag;
+    e.blk_pr   = pkt.result;
+    e.blk_dec  = pkt.dec;
+    n_bus_checked++;
+    diff = ita_parse_check::parse_diff(e.pr, pkt.result);
+    diff = {diff, ita_parse_check::field("tag (against the bus)", pkt.tag, pkt.result.tag)};
+    if (diff != "") begin
+      n_bus_mismatch++;
+      ita_log::error($sformatf("parse result of %s differs from the model:%s", e.in.sprint(), diff
+                     ));
+    end
+    diff = ita_parse_check::decision_diff(e, pkt.dec, np);
+    diff = {diff, ita_parse_check::field("tag (against the bus)", pkt.tag, pkt.dec.tag)};
+    if (diff != "") begin
+      n_bus_mismatch++;
+      ita_log::error($sformatf("decision on %s differs from the model:%s", e.in.sprint(), diff));
+    end
   endfunction
 
   function void service_agent(ita_port_agent a);
@@ -100,6 +173,14 @@ class ita_env;
     if (!collect) return;
     e = model.process(f);
     verdicts.push_back(e);
+    // The bus names an injected frame by its logical port (the CPU port when bypassed).
+    if (e.parsed) begin
+      if (!awaiting_bus.exists(e.logical_port)) begin
+        ita_expect none[$];
+        awaiting_bus[e.logical_port] = none;
+      end
+      awaiting_bus[e.logical_port].push_back(e);
+    end
     n_in++;
     cov.sample_expect(e);
     if (e.deliver) sb.expect_frame(e);
@@ -163,6 +244,7 @@ class ita_env;
     collect = 1'b0;
     sb.flush();
     verdicts.delete();
+    awaiting_bus.delete();
     model.reset();
     ita_probe::clear();
     #(RESET_EDGE_OFFSET);

@@ -9,6 +9,7 @@ package ita_env_pkg;
   import "DPI-C" function void ita_tb_exit(input int code);
 
   `include "ita_log.sv"
+  `include "ita_bus_pkt.sv"
   `include "ita_probe.sv"
   // Transactions and agents.
   `include "ita_frame.sv"
@@ -32,6 +33,7 @@ package ita_env_pkg;
   `include "ita_station.sv"
   `include "ita_traffic_seq.sv"
   `include "ita_scoreboard.sv"
+  `include "ita_parse_check.sv"
   `include "ita_coverage.sv"
   `include "ita_env.sv"
   `include "ita_test_base.sv"

@@ -2,6 +2,9 @@
 // parser's bus input and result output, the exact-match request, the resolver's decisions),
 // filled by the bound probe modules and read by the environment. Static members: one block
 // per simulation. Times are core-cycle numbers of the testbench's core-cycle counter.
+// Every packet the parser takes is reassembled from the bus words (bus_pkts) and given, in bus
+// order, the parse result and the decision the block produced for it; the environment takes
+// the finished ones (next_done) and checks them against the model.
 class ita_probe;
   // Parser input: one entry per accepted word that starts a packet.
   static longint sop_cycles[$];
@@ -45,6 +48,12 @@ class ita_probe;
   static longint idle_cycles[$];
   // Cycles with a parse result offered but not taken (the resolver has no credit).
   static longint result_stall_cycles[$];
+  // Packets in bus order, from their start word until the environment takes them.
+  static ita_bus_pkt bus_pkts[$];
+  static ita_bus_pkt open_pkt = null;  // the packet whose last word is still to come
+  static int unsigned n_wait_result = 0;  // bus_pkts[0 .. n_wait_result-1] have a result
+  static int unsigned n_wait_dec = 0;  // bus_pkts[0 .. n_wait_dec-1] have a decision
+  static int unsigned n_bus_errors = 0;  // words that broke the convey rules (see bus_bytes)
   static bit parser_seen = 1'b0;
   static bit em_seen = 1'b0;
   static bit resolver_seen = 1'b0;
@@ -56,6 +65,11 @@ class ita_probe;
     pending_sop.delete();
     parse_lat.delete();
     decisions.delete();
+    bus_pkts.delete();
+    open_pkt      = null;
+    n_wait_result = 0;
+    n_wait_dec    = 0;
+    n_bus_errors  = 0;
     accept_cycles.delete();
     em_cycles.delete();
     n_bus_words = 0;
@@ -100,6 +114,57 @@ class ita_probe;
       end
     end
     word_no++;
+  endfunction
+
+  // Reassembly of the packets of one accepted word: the tail of the open packet (bytes 0 to
+  // eop_byte, or the whole word), then the head of a packet that starts in it (from byte
+  // 8 * sop_lane to eop_byte when it also ends here, else to the end of the word).
+  static function void bus_bytes(ita_pkg::ita_bus_side_t side,
+                                 logic [8*ita_pkg::MAX_CORE_BYTES-1:0] data);
+    int unsigned first;
+    bit          shared;
+    shared = side.sop && side.eop && side.eop_byte < 8 * side.sop_lane;
+    if (open_pkt != null) begin
+      if (side.sop && !shared && !side.eop) n_bus_errors++;
+      for (int unsigned b = 0; b < core_bytes; b++) begin
+        if (side.eop && b > side.eop_byte) break;
+        open_pkt.data.push_back(data[8*b+:8]);
+      end
+      if (side.eop) begin
+        open_pkt.err      = side.eop_err;
+        open_pkt.complete = 1'b1;
+        open_pkt          = null;
+      end
+    end else if (side.eop && (!side.sop || shared)) begin
+      n_bus_errors++;  // an end with no open packet
+    end
+    if (side.sop) begin
+      ita_bus_pkt p;
+      p     = new(side);
+      first = 8 * side.sop_lane;
+      for (int unsigned b = first; b < core_bytes; b++) begin
+        if (side.eop && !shared && b > side.eop_byte) break;
+        p.data.push_back(data[8*b+:8]);
+      end
+      if (side.eop && !shared) begin
+        p.err      = side.eop_err;
+        p.complete = 1'b1;
+      end else begin
+        open_pkt = p;
+      end
+      bus_pkts.push_back(p);
+    end
+  endfunction
+
+  // The oldest packet with its bytes, result and decision, removed from the list; null when
+  // the oldest is not finished yet.
+  static function ita_bus_pkt next_done();
+    ita_bus_pkt p;
+    if (bus_pkts.size() == 0 || !bus_pkts[0].done()) return null;
+    p = bus_pkts.pop_front();
+    n_wait_result--;
+    n_wait_dec--;
+    return p;
   endfunction
 
   static function void bus_stall(longint cyc);
@@ -158,6 +223,14 @@ class ita_probe;
   // Called by the parser probe for every parse result taken by the resolver.
   static function void result(longint cyc, ita_pkg::ita_parse_result_t r);
     n_results++;
+    if (n_wait_result < bus_pkts.size()) begin
+      bus_pkts[n_wait_result].has_result   = 1'b1;
+      bus_pkts[n_wait_result].result       = r;
+      bus_pkts[n_wait_result].result_cycle = cyc;
+      n_wait_result++;
+    end else begin
+      n_bus_errors++;  // a result with no packet on the bus
+    end
     if (pending_sop.size() > 0) parse_lat.push_back(cyc - pending_sop.pop_front());
     collisions(r);
     if (record_cycles) result_cycles.push_back(cyc);
@@ -173,6 +246,13 @@ class ita_probe;
   static function void decision(ita_pkg::ita_decision_t d);
     resolver_seen = 1'b1;
     n_decisions++;
+    if (n_wait_dec < n_wait_result) begin
+      bus_pkts[n_wait_dec].has_dec = 1'b1;
+      bus_pkts[n_wait_dec].dec     = d;
+      n_wait_dec++;
+    end else begin
+      n_bus_errors++;  // a decision with no parse result
+    end
     if (keep_results) decisions.push_back(d);
   endfunction
 

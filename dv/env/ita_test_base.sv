@@ -61,6 +61,16 @@ class ita_test_base;
     if (forced != "") ita_log::error(forced);
     foreach (missing_checks[i])
     ita_log::error($sformatf("check did not run: %s", missing_checks[i]));
+    // Every packet the parser took is checked against the model (ita_env::check_bus_pkt).
+    if (ita_probe::n_bus_sops > 0 && env.n_bus_checked == 0) begin
+      ita_log::error("check did not run: no parse result or decision was compared with the model");
+    end
+    if (ita_probe::n_bus_errors > 0) begin
+      ita_log::error($sformatf(
+                     "%0d bus words, results or decisions out of order at the parser or resolver",
+                     ita_probe::n_bus_errors
+                     ));
+    end
     if (ita_log::n_errors == 0) begin
       $display("PASS %s", name);
       $finish;

@@ -22,6 +22,15 @@ class ita_expect;
   bit ingress_drop;  // dropped before the core bus
   bit has_qid;  // a queue was chosen (for queue drop counters)
   int unsigned stack_class;
+  // The resolver's decision as the model makes it, before the join's tuser-error override.
+  bit dec_deliver;
+  ita_pkg::ita_drop_reason_e dec_drop_reason;
+  ita_pkg::ita_trap_reason_e dec_trap_reason;
+  // The block's view of the frame (parser and resolver probes), once bound to it.
+  bit blk_seen;
+  ita_pkg::ita_pkt_tag_t blk_tag;
+  ita_pkg::ita_parse_result_t blk_pr;
+  ita_pkg::ita_decision_t blk_dec;
   // Scoreboard state.
   bit matched;
   bit missing;
@@ -30,26 +39,33 @@ class ita_expect;
   ita_frame out;
 
   function new(ita_frame in);
-    this.in      = in;
-    parsed       = 1'b0;
-    pr           = '0;
-    ingress_port = in.port;
-    logical_port = in.port;
-    deliver      = 1'b0;
-    dst_port     = 0;
-    queue_id     = 0;
-    qid          = 0;
-    trap         = 1'b0;
-    trap_reason  = ita_pkg::TRAP_NONE;
-    drop_reason  = ita_pkg::DROP_NONE;
-    ingress_drop = 1'b0;
-    has_qid      = 1'b0;
-    stack_class  = 0;
-    matched      = 1'b0;
-    missing      = 1'b0;
-    lists_left   = 0;
-    out_port     = 0;
-    out          = null;
+    this.in         = in;
+    parsed          = 1'b0;
+    pr              = '0;
+    ingress_port    = in.port;
+    logical_port    = in.port;
+    deliver         = 1'b0;
+    dst_port        = 0;
+    queue_id        = 0;
+    qid             = 0;
+    trap            = 1'b0;
+    trap_reason     = ita_pkg::TRAP_NONE;
+    drop_reason     = ita_pkg::DROP_NONE;
+    ingress_drop    = 1'b0;
+    has_qid         = 1'b0;
+    stack_class     = 0;
+    dec_deliver     = 1'b0;
+    dec_drop_reason = ita_pkg::DROP_NONE;
+    dec_trap_reason = ita_pkg::TRAP_NONE;
+    blk_seen        = 1'b0;
+    blk_tag         = '0;
+    blk_pr          = '0;
+    blk_dec         = '0;
+    matched         = 1'b0;
+    missing         = 1'b0;
+    lists_left      = 0;
+    out_port        = 0;
+    out             = null;
   endfunction
 
   function string sprint();

@@ -54,8 +54,11 @@ class ita_switch_model;
     end
     // Parser and resolver.
     e.parsed = 1'b1;
-    e.pr     = ita_parse_model::parse(f.data, e.ingress_port, meta);
+    e.pr     = ita_parse_model::parse(f.data, e.logical_port, meta);
     res.resolve(e.pr, e);
+    e.dec_deliver     = e.deliver;
+    e.dec_drop_reason = e.drop_reason;
+    e.dec_trap_reason = e.trap_reason;
     // Join: a tuser error aborts the stored packet; its reason comes first.
     if (f.err) begin
       e.deliver     = 1'b0;

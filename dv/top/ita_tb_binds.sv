@@ -5,11 +5,14 @@
 module ita_tb_binds;
 endmodule
 
-bind ita_parser ita_parser_probe u_tb_parser_probe (
+bind ita_parser ita_parser_probe #(
+    .CW(CW)
+) u_tb_parser_probe (
     .clk         (i_clk),
     .rst_n       (i_rst_n),
     .bus_valid   (i_bus_valid),
     .bus_ready   (o_bus_ready),
+    .bus_data    (i_bus_data),
     .bus_side    (i_bus_side),
     .result_valid(o_result_valid),
     .result_ready(i_result_ready),

@@ -1,0 +1,41 @@
+// ita_bus_pkt: one packet as the parser took it from the core bus, reassembled from the bus
+// words by ita_probe, with the parse result and the decision the block produced for it. Both
+// streams are in bus order, so the n-th result and the n-th decision belong to the n-th
+// packet that started on the bus. The environment binds it to the ingress frame it came from
+// (same ingress port, same bytes) and compares the block's result and decision with the
+// reference model's.
+class ita_bus_pkt;
+  int unsigned                port;  // sop_port
+  ita_pkg::ita_pkt_tag_t      tag;  // sop_tag
+  int unsigned                len;  // sop_len
+  int unsigned                lane;  // sop_lane
+  bit                         err;  // eop_err of its last word
+  byte unsigned               data                                 [$];
+  bit                         complete;  // the last word was taken
+  bit                         has_result;
+  ita_pkg::ita_parse_result_t result;
+  longint                     result_cycle;
+  bit                         has_dec;
+  ita_pkg::ita_decision_t     dec;
+
+  function new(ita_pkg::ita_bus_side_t side);
+    port       = side.sop_port;
+    tag        = side.sop_tag;
+    len        = side.sop_len;
+    lane       = side.sop_lane;
+    err        = 1'b0;
+    complete   = 1'b0;
+    has_result = 1'b0;
+    has_dec    = 1'b0;
+  endfunction
+
+  function bit done();
+    return complete && has_result && has_dec;
+  endfunction
+
+  function bit same_bytes(ref byte unsigned other[$]);
+    if (other.size() != data.size()) return 1'b0;
+    foreach (data[i]) if (data[i] != other[i]) return 1'b0;
+    return 1'b1;
+  endfunction
+endclass
