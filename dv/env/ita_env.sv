@@ -147,15 +147,17 @@ class ita_env;
     e.blk_pr   = pkt.result;
     e.blk_dec  = pkt.dec;
     n_bus_checked++;
-    diff = ita_parse_check::parse_diff(e.pr, pkt.result);
-    diff = {diff, ita_parse_check::field("tag (against the bus)", pkt.tag, pkt.result.tag)};
+    diff       = ita_parse_check::parse_diff(e.pr, pkt.result);
+    diff       = {diff, ita_parse_check::field("tag (against the bus)", pkt.tag, pkt.result.tag)};
+    e.blk_diff = diff;
     if (diff != "") begin
       n_bus_mismatch++;
       ita_log::error($sformatf("parse result of %s differs from the model:%s", e.in.sprint(), diff
                      ));
     end
-    diff = ita_parse_check::decision_diff(e, pkt.dec, np);
-    diff = {diff, ita_parse_check::field("tag (against the bus)", pkt.tag, pkt.dec.tag)};
+    diff       = ita_parse_check::decision_diff(e, pkt.dec, np);
+    diff       = {diff, ita_parse_check::field("tag (against the bus)", pkt.tag, pkt.dec.tag)};
+    e.blk_diff = {e.blk_diff, diff};
     if (diff != "") begin
       n_bus_mismatch++;
       ita_log::error($sformatf("decision on %s differs from the model:%s", e.in.sprint(), diff));

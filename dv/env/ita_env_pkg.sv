@@ -7,6 +7,7 @@ package ita_env_pkg;
   import ita_pkg::*;
 
   import "DPI-C" function void ita_tb_exit(input int code);
+  import "DPI-C" function longint ita_tb_wall_ms();
 
   `include "ita_log.sv"
   `include "ita_bus_pkt.sv"

@@ -31,6 +31,7 @@ class ita_expect;
   ita_pkg::ita_pkt_tag_t blk_tag;
   ita_pkg::ita_parse_result_t blk_pr;
   ita_pkg::ita_decision_t blk_dec;
+  string blk_diff;  // the fields in which the block and the model differ ("" if none)
   // Scoreboard state.
   bit matched;
   bit missing;
@@ -61,6 +62,7 @@ class ita_expect;
     blk_tag         = '0;
     blk_pr          = '0;
     blk_dec         = '0;
+    blk_diff        = "";
     matched         = 1'b0;
     missing         = 1'b0;
     lists_left      = 0;

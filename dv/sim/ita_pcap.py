@@ -11,32 +11,51 @@ import glob
 import os
 import sys
 
-from scapy.all import Raw, RawPcapReader, wrpcap  # pylint: disable=no-name-in-module
+from scapy.all import RawPcapReader, RawPcapWriter  # pylint: disable=no-name-in-module
+from scapy.error import Scapy_Exception
 
 DLT_EN10MB = 1
 
 
 def to_hex(pcap_path, hex_path):
+    """Writes the frames of an Ethernet pcap; any other link type or an unreadable file ends
+    the run with a message and exit status 1 (the block takes Ethernet frames only)."""
     count = 0
-    with open(hex_path, "w", encoding="ascii") as out:
-        for frame, _meta in RawPcapReader(pcap_path):
-            out.write(frame.hex() + "\n")
-            count += 1
+    try:
+        reader = RawPcapReader(pcap_path)
+    except (OSError, ValueError, Scapy_Exception) as err:
+        sys.stderr.write(f"ita_pcap: cannot read {pcap_path}: {err}\n")
+        return 1
+    with reader, open(hex_path, "w", encoding="ascii") as out:
+        if reader.linktype != DLT_EN10MB:
+            sys.stderr.write(f"ita_pcap: {pcap_path} has link type {reader.linktype}, "
+                             f"not Ethernet ({DLT_EN10MB})\n")
+            return 1
+        try:
+            for frame, _meta in reader:
+                out.write(frame.hex() + "\n")
+                count += 1
+        except (OSError, ValueError, EOFError, Scapy_Exception) as err:
+            sys.stderr.write(f"ita_pcap: {pcap_path} is damaged after {count} frames: {err}\n")
+            return 1
     print(f"ita_pcap: {count} frames from {pcap_path} to {hex_path}")
+    return 0
 
 
 def to_pcap(out_dir):
     for hex_path in sorted(glob.glob(os.path.join(out_dir, "egress_port*.hex"))):
         with open(hex_path, encoding="ascii") as src:
-            frames = [Raw(load=bytes.fromhex(line.strip())) for line in src if line.strip()]
+            frames = [bytes.fromhex(line.strip()) for line in src if line.strip()]
         pcap_path = hex_path[:-len(".hex")] + ".pcap"
-        wrpcap(pcap_path, frames, linktype=DLT_EN10MB)
+        with RawPcapWriter(pcap_path, linktype=DLT_EN10MB) as writer:
+            for frame in frames:
+                writer.write(frame)
         print(f"ita_pcap: {len(frames)} frames to {pcap_path}")
 
 
 def main(argv):
     if len(argv) == 4 and argv[1] == "to-hex":
-        to_hex(argv[2], argv[3])
+        return to_hex(argv[2], argv[3])
     elif len(argv) == 3 and argv[1] == "to-pcap":
         to_pcap(argv[2])
     else:

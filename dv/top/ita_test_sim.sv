@@ -7,13 +7,14 @@
 // PORT is absent or -1) after a forwarding entry is installed for every destination (the
 // port is chosen from the address, never the ingress port); every egress frame is written to
 // <dir>/egress_port<n>.hex and one JSON object per input frame, in input order, to
-// <dir>/decisions.jsonl (the parse fields and the decision as observed at the block's parser
-// and resolver interfaces, falling back to the model where no probe is bound).
+// <dir>/decisions.jsonl (the parse fields and the decision as the block produced them at its
+// parser and resolver interfaces, and the fields in which the model's view differs).
 class ita_test_sim extends ita_test_base;
-  string   pcap;
-  string   out_dir;
-  int      port_sel;
-  realtime t_start;
+  string    pcap;
+  string    out_dir;
+  int       port_sel;
+  realtime  t_start;
+  ita_frame pcap_frames[$];  // the input file's frames, in file order
 
   function new(ita_env env);
     super.new("sim", env);
@@ -23,7 +24,24 @@ class ita_test_sim extends ita_test_base;
     max_core_cycles = 20000000;
   endfunction
 
+  // A progress line every five seconds of wall time, checked every 20,000 core cycles.
+  task automatic progress();
+    longint last_ms;
+    last_ms = ita_tb_wall_ms();
+    forever begin
+      cycles(20000);
+      if (ita_tb_wall_ms() - last_ms >= 5000) begin
+        last_ms = ita_tb_wall_ms();
+        $display("progress: %0d frames in, %0d delivered, %0.0f core cycles", env.n_in,
+                 env.sb.n_matched, $realtime / env.sb.core_period);
+      end
+    end
+  endtask
+
   virtual task body();
+    fork
+      progress();
+    join_none
     if (pcap == "") random_run();
     else pcap_run();
     print_summary();
@@ -111,6 +129,7 @@ class ita_test_sim extends ita_test_base;
     end
     $fclose(fd);
     ita_log::info($sformatf("%0d frames read from %s", frames.size(), pcap));
+    pcap_frames = frames;
     // A forwarding entry for every destination seen.
     foreach (frames[i]) begin
       ita_pkg::ita_parse_result_t        pr;
@@ -164,78 +183,155 @@ class ita_test_sim extends ita_test_base;
       $fdisplay(fds[f.port], "%s", f.hex(100000));
     end
     foreach (fds[p]) $fclose(fds[p]);
-    fd = $fopen($sformatf("%s/decisions.jsonl", out_dir), "w");
+    write_decisions(names);
+  endtask
+
+  // One JSON record per input frame, in the order of the input file ("frame" is the frame's
+  // index there): the parse fields and the decision as the block produced them (the parser and
+  // resolver probes), the copy's egress port, queue and latency, and "model_mismatch", the
+  // fields in which the model's view differs (empty when they agree; a difference also fails
+  // the run). A frame the block took no decision on (dropped before the parser, or lost at
+  // the ingress FIFO) carries its reason and "parsed": false. The frames of one ingress port
+  // are observed in the order they were sent, which binds each input frame to its verdict.
+  task automatic write_decisions(ref string names[11]);
+    int          fd;
+    int unsigned seen   [int unsigned];
+    ita_expect   by_port[int unsigned] [$];
     foreach (env.verdicts[i]) begin
-      ita_expect                  e;
-      ita_pkg::ita_parse_result_t pr;
-      string                      pres;
-      string                      offs;
-      string                      dec;
-      string                      line;
-      string                      s_payload;
-      string                      s_src;
-      string                      s_dst;
-      string                      s_proto;
-      string                      s_sport;
-      string                      s_dport;
-      string                      s_mal;
-      string                      s_frag;
-      string                      s_reason;
-      bit                         v4;
-      bit                         v6;
-      bit                         l4;
-      e    = env.verdicts[i];
-      pr   = e.pr;
-      pres = "";
-      offs = "";
-      for (int b = 0; b < ita_pkg::PRES_W; b++) begin
-        if (e.parsed && pr.presence[b]) begin
-          pres = {pres, (pres == "") ? "" : ", ", "\"", names[b], "\""};
-          offs = {offs, (offs == "") ? "" : ", ", $sformatf("%0d", pr.hdr_offset[b])};
-        end
+      int unsigned p;
+      p = env.verdicts[i].ingress_port;
+      if (!by_port.exists(p)) begin
+        ita_expect none[$];
+        by_port[p] = none;
       end
-      v4 = e.parsed && pr.presence[ita_pkg::PRES_IPV4];
-      v6 = e.parsed && pr.presence[ita_pkg::PRES_IPV6];
-      l4 = e.parsed && (pr.presence[ita_pkg::PRES_TCP] || pr.presence[ita_pkg::PRES_UDP]);
-      if (e.matched) dec = e.trap ? "trap" : $sformatf("forward:%0d", e.out_port);
-      else if (e.deliver) dec = "lost";
-      else dec = "drop";
-      s_payload = e.parsed ? $sformatf("%0d", pr.payload_offset) : "null";
-      s_src = (v4 || v6) ? {"\"", ip_text(pr.src_ip, v6), "\""} : "null";
-      s_dst = (v4 || v6) ? {"\"", ip_text(pr.dst_ip, v6), "\""} : "null";
-      s_proto = (v4 || v6) ? $sformatf("%0d", pr.ip_proto) : "null";
-      s_sport = l4 ? $sformatf("%0d", pr.l4_src_port) : "null";
-      s_dport = l4 ? $sformatf("%0d", pr.l4_dst_port) : "null";
-      s_mal = (e.parsed && pr.malformed) ? "true" : "false";
-      s_frag = (e.parsed && pr.fragmented) ? "true" : "false";
-      s_reason = e.deliver ? "null" : {"\"", e.drop_reason.name(), "\""};
-      // One string variable per line part: a concatenation of literals used directly as a
-      // format would be a packed vector, not a string.
-      line = $sformatf("{\"frame\": %0d, \"presence\": [%s], \"header_offsets\": [%s], ", i, pres,
-                       offs);
-      line = {
-        line,
-        $sformatf(
-            "\"payload_offset\": %s, \"src_ip\": %s, \"dst_ip\": %s, ", s_payload, s_src, s_dst
-        )
-      };
-      line = {
-        line,
-        $sformatf(
-            "\"protocol\": %s, \"src_port\": %s, \"dst_port\": %s, ", s_proto, s_sport, s_dport
-        )
-      };
-      line = {
-        line,
-        $sformatf(
-            "\"malformed\": %s, \"fragmented\": %s, \"decision\": \"%s\", ", s_mal, s_frag, dec
-        )
-      };
-      line = {line, $sformatf("\"drop_reason\": %s}", s_reason)};
-      $fdisplay(fd, "%s", line);
+      by_port[p].push_back(env.verdicts[i]);
+    end
+    fd = $fopen($sformatf("%s/decisions.jsonl", out_dir), "w");
+    foreach (pcap_frames[i]) begin
+      int unsigned p;
+      int unsigned k;
+      ita_expect   e;
+      p       = pcap_frames[i].port;
+      k       = seen.exists(p) ? seen[p] : 0;
+      seen[p] = k + 1;
+      e       = (by_port.exists(p) && k < by_port[p].size()) ? by_port[p][k] : null;
+      $fdisplay(fd, "%s", record(i, pcap_frames[i], e, names));
     end
     $fclose(fd);
   endtask
+
+  function string record(int unsigned idx, ita_frame f, ita_expect e, ref string names[11]);
+    ita_pkg::ita_parse_result_t pr;
+    ita_pkg::ita_decision_t     d;
+    string                      line;
+    string                      pres;
+    string                      offs;
+    string                      s_out;
+    bit                         v4;
+    bit                         v6;
+    bit                         l4;
+    line = $sformatf("{\"frame\": %0d, \"ingress_port\": %0d, \"length\": %0d, ", idx, f.port,
+                     f.len());
+    if (e == null) return {line, "\"parsed\": false, \"reason\": \"not observed at ingress\"}"};
+    if (!e.blk_seen) begin
+      string reason;
+      reason = e.ingress_drop ? e.drop_reason.name() : "DROP_INGRESS_OVERFLOW";
+      return {line, $sformatf("\"parsed\": false, \"reason\": \"%s\"}", reason)};
+    end
+    pr   = e.blk_pr;
+    d    = e.blk_dec;
+    pres = "";
+    offs = "";
+    for (int b = 0; b < ita_pkg::PRES_W; b++) begin
+      if (pr.presence[b]) begin
+        pres = {pres, (pres == "") ? "" : ", ", "\"", names[b], "\""};
+        offs = {offs, (offs == "") ? "" : ", ", $sformatf("%0d", pr.hdr_offset[b])};
+      end
+    end
+    v4 = pr.presence[ita_pkg::PRES_IPV4];
+    v6 = pr.presence[ita_pkg::PRES_IPV6];
+    l4 = pr.presence[ita_pkg::PRES_TCP] || pr.presence[ita_pkg::PRES_UDP];
+    line = {
+      line, $sformatf("\"parsed\": true, \"tag\": %0d, \"presence\": [%s], ", e.blk_tag, pres)
+    };
+    line = {
+      line,
+      $sformatf("\"header_offsets\": [%s], \"payload_offset\": %0d, ", offs, pr.payload_offset)
+    };
+    line = {
+      line,
+      $sformatf(
+          "\"src_ip\": %s, \"dst_ip\": %s, ",
+          (v4 || v6) ? {"\"", ip_text(
+              pr.src_ip, v6
+          ), "\""} : "null",
+          (v4 || v6) ? {"\"", ip_text(
+              pr.dst_ip, v6
+          ), "\""} : "null"
+      )
+    };
+    line = {
+      line,
+      $sformatf(
+          "\"protocol\": %s, \"src_port\": %s, \"dst_port\": %s, ",
+          (v4 || v6) ? $sformatf(
+              "%0d", pr.ip_proto
+          ) : "null",
+          l4 ? $sformatf(
+              "%0d", pr.l4_src_port
+          ) : "null",
+          l4 ? $sformatf(
+              "%0d", pr.l4_dst_port
+          ) : "null"
+      )
+    };
+    line = {
+      line,
+      $sformatf(
+          "\"malformed\": %s, \"fragmented\": %s, ",
+          pr.malformed ? "true" : "false",
+          pr.fragmented ? "true" : "false"
+      )
+    };
+    line = {
+      line,
+      $sformatf(
+          "\"action\": \"%s\", \"egress_port\": %0d, \"queue\": %0d, ",
+          d.action.name(),
+          d.dst_port,
+          d.queue_id
+      )
+    };
+    line = {
+      line,
+      $sformatf(
+          "\"drop_reason\": \"%s\", \"trap_reason\": \"%s\", ",
+          d.drop_reason.name(),
+          d.trap_reason.name()
+      )
+    };
+    // What became of the copy: delivered (port, latency), dropped after the decision (the
+    // model's reason: a tuser abort, buffer or admission), or lost.
+    if (e.matched) begin
+      s_out = $sformatf(
+          "{\"egress_port\": %0d, \"latency_cycles\": %0.1f}",
+          e.out_port,
+          (e.out.t_first - e.in.t_last) / env.sb.core_period
+      );
+    end else begin
+      s_out = "null";
+    end
+    line = {
+      line,
+      $sformatf(
+          "\"copies\": [%s], \"outcome\": \"%s\", ",
+          (s_out == "null") ? "" : s_out,
+          e.matched ? "delivered" : (e.deliver ? "lost" : e.drop_reason.name())
+      )
+    };
+    line = {line, $sformatf("\"model_mismatch\": \"%s\"}", e.blk_diff)};
+    return line;
+  endfunction
 
   function void print_summary();
     string cfg_name;

@@ -37,7 +37,7 @@ echo "$options" > "$out/build.start"
 "${VERILATOR:-/usr/local/bin/verilator}" --binary --timing --assert --coverage-user -O2 \
   -Wno-fatal -Wno-lint -Wno-style \
   --top-module ita_tb_top +define+ITA_TB_CONFIG=$sel \
-  "${table[@]}" -f dv/top/ita_top.f dv/env/ita_tb_exit.c \
+  "${table[@]}" -f dv/top/ita_top.f dv/env/ita_tb_exit.c dv/env/ita_tb_wall.c \
   dv/top/ita_sw_dpi.c sw/ita_driver.c \
   -Mdir "$out" -o sim -j "$jobs" > "$out/build.log" 2>&1 || {
     tail -40 "$out/build.log" >&2
