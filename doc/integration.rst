@@ -56,3 +56,59 @@ the ``read_slang`` front end, SymbiYosys with Yices, Verible (``verible-verilog-
 GCC for the software check, and Python 3 with ``venv``; ``.ci/run`` installs scapy 2.8.0 and
 the PeakRDL packages named in ``sw/Makefile`` into ``.venv``. ``make synth`` also needs the
 OpenROAD flow with its ASAP7 platform (``FLOW_HOME``, default ``/opt/orfs/flow``).
+
+Simulation runs
+---------------
+
+``make sim`` runs the top-level test ``sim`` of Edge-switch (``CONFIG`` of ``dv/sim/run_sim.sh``
+is its third argument, ``edge`` or ``lab``) in one of three modes, and prints the frames in
+and out per port, the drops by reason from the block's counters, latency and throughput, and
+the functional coverage of the run; a line ``progress: ...`` appears every five seconds of
+wall time on a long run.
+
+* Without options: mixed random traffic on every port and the CPU port.
+* ``PCAP=<file> [PORT=<n>] [OUT=<dir>]``: the frames of an Ethernet pcap (link type 1; any other
+  link type, or a file that cannot be read, ends the run with a message and a non-zero exit)
+  go into port ``n``, or are spread over the ports; a forwarding entry is installed for every
+  destination.
+* ``SCENARIO=<file.json> [OUT=<dir>]``: a scenario sets the run up through the software driver
+  in ``sw/`` over DPI-C, as an integrator's software would, and gives the traffic. Its keys,
+  each optional (any other key is an error, so that a scenario never names a setting the
+  block does not have):
+
+  ==================  =======================================================================
+  Key                 Value
+  ==================  =======================================================================
+  ``description``     text, ignored
+  ``miss_policy``     ``"trap"``, ``"drop"`` or ``"flood"``
+  ``ports``           list of ``{"port", "enable", "learn", "default_vid"}``
+  ``mac_entries``     list of ``{"vid", "mac": "aa:bb:cc:dd:ee:ff", "port", "static"}``
+  ``egress``          list of ``{"port", "ready_pct": 1..100, "pause"}``: sink back-pressure
+                      and pause of a port
+  ``traffic``         list of ``{"port", "pcap": <file, relative to the scenario>}`` or
+                      ``{"port", "random": <frames>}`` (``"port": -1`` spreads a pcap)
+  ==================  =======================================================================
+
+  ``dv/sim/ita_scenario.py`` turns the JSON file into the command file the test reads; the
+  scenarios of the test suite are in ``dv/tests/cases/`` (``scenario_*.json`` with their
+  generated ``.cmd``). Routes, next hops, multicast groups, scheduler and admission settings
+  are not scenario keys yet.
+
+With ``PCAP`` or ``SCENARIO``, ``OUT`` (default ``build/sim/out``) receives
+``egress_port<n>.pcap`` per egress port (the CPU port last), ``decisions.jsonl`` and, for a
+scenario, ``counters.json``. ``decisions.jsonl`` has one record per input frame of the pcap
+files, in their order (``"frame"`` is the index): the parse fields and the decision as the
+block produced them (observed at its parser and resolver interfaces and bound to the frame by
+its ingress port and bytes), the copy's egress port and latency in core cycles, what became of
+it, and ``"model_mismatch"``, the fields in which the reference model's view differs (empty
+when they agree; a difference also fails the run). A frame the block took no decision on
+carries ``"parsed": false`` and its reason. ``counters.json`` lists every counter (index as in
+the register reference) read through the driver from a snapshot after the run, beside the
+model's count.
+
+Waveforms: ``make sim WAVES=1 [WAVE_FROM=<core cycle>] [WAVE_CYCLES=<n>]`` builds the testbench
+with Verilator's FST tracing (in its own build directory) and writes ``build/sim/waves.fst`` for
+the core cycles ``WAVE_FROM`` (default 0) to ``WAVE_FROM + WAVE_CYCLES`` (default 20,000). One
+test of the suite alone with waves: ``make test TESTS=<name> WAVES=1`` (top-level tests; each
+run writes ``build/tests/runs/<n>.fst``). Open the file in a waveform viewer such as GTKWave
+(``gtkwave build/sim/waves.fst``).

@@ -7,7 +7,9 @@
 # known-fail test that fails prints XFAIL, one that passes XPASS (neither fails the suite); one
 # whose testbench did not build (or whose script is missing) is still a FAIL.
 # Usage: dv/run_tests.sh [name regex]   Environment: BUILD (default build), JOBS (default
-# nproc), VERILATOR, ITA_UNIT_TIMEOUT / ITA_TOP_TIMEOUT (seconds per run, default 300 / 600).
+# nproc), VERILATOR, ITA_UNIT_TIMEOUT / ITA_TOP_TIMEOUT (seconds per run, default 300 / 600),
+# WAVES=1 (top-level tests: built with tracing, each run writes build/tests/runs/<n>.fst of the
+# core cycles WAVE_FROM to WAVE_FROM + WAVE_CYCLES, default 0 and 20,000).
 set -uo pipefail
 
 root="$(cd "$(dirname "$0")/.." && pwd)"
@@ -145,7 +147,7 @@ build_one() {
   IFS='|' read -r kind tb cfg <<< "$key"
   if [ "$kind" = top ]; then
     cfg="$tb"
-    bash dv/top/ita_top_build.sh "$cfg" "$dir" 2 > "$dir/build.out" 2>&1
+    ITA_WAVES="${WAVES:-0}" bash dv/top/ita_top_build.sh "$cfg" "$dir" 2 > "$dir/build.out" 2>&1
     echo $? > "$dir/status"
     return
   fi
@@ -248,6 +250,10 @@ run_one() {
     verdict="FAIL $name: testbench did not build, see $dir/build.log"
     rc=1
   elif [ "$kind" = top ]; then
+    if [ "${WAVES:-0}" = 1 ]; then
+      plusargs+=" +WAVES=${log%.log}.fst +WAVE_FROM=${WAVE_FROM:-0}"
+      plusargs+=" +WAVE_CYCLES=${WAVE_CYCLES:-20000}"
+    fi
     # shellcheck disable=SC2086
     verdict=$(ITA_TEST_TIMEOUT="$limit" bash dv/top/ita_top_run.sh "$dir" "$name" "$seed" \
       "$log" $plusargs)

@@ -30,6 +30,8 @@ class ita_env;
   longint unsigned ingress_frames[int unsigned];
   longint unsigned egress_frames[int unsigned];
   logic [63:0] last_dut[int unsigned];  // counters read by the last check_counters
+  ita_counter_model last_exp;  // the model's counts at the last check_counters
+  int unsigned last_idx[$];  // the counter indices it read
 
   // The MAC port agents are added with add_port(), port 0 first.
   function new(ita_pkg::ita_cfg_t cfg, virtual ita_tb_ctl_if ctl, virtual ita_axis_if inj_vif,
@@ -419,6 +421,8 @@ class ita_env;
       dut[idx[i]] = v;
     end
     last_dut = dut;
+    last_exp = exp;
+    last_idx = idx;
     n_bad    = 0;
     // Transmitted frames and bytes per port: exactly what the egress monitors saw.
     for (int unsigned p = 0; p <= np; p++) begin

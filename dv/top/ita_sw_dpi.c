@@ -37,7 +37,9 @@ enum {
     SW_IRQ_SERVICE = 9,
     SW_FREE_CELLS = 10,
     SW_REG_READ = 11,
-    SW_TBL_READ = 12
+    SW_TBL_READ = 12,
+    SW_PORT_CONFIG = 13,
+    SW_REG_WRITE = 14
 };
 
 /* Mailbox states. */
@@ -189,6 +191,15 @@ static void *sw_worker(void *unused)
         sw_out[3] = res.rdata[1];
         sw_out[4] = res.rdata[2];
         sw_out[5] = res.rdata[3];
+        break;
+    case SW_PORT_CONFIG:
+        /* a0 port, a1 enable, a2 learn, a3 default VID */
+        sw_rc = ita_port_config(&sw_dev, (unsigned)sw_arg[0], sw_arg[1], sw_arg[2],
+                                (uint16_t)sw_arg[3]);
+        break;
+    case SW_REG_WRITE:
+        /* a0 address, a1 data */
+        sw_rc = ita_reg_write(&sw_dev, (uint16_t)sw_arg[0], (uint32_t)sw_arg[1]);
         break;
     default:
         sw_rc = ITA_ERR_ARG;

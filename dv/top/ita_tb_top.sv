@@ -49,6 +49,28 @@ module ita_tb_top;
     end
   end
   assign ctl.core_cycle = core_cycle;
+
+`ifdef ITA_WAVES
+  // Waveforms of a build with tracing (make sim WAVES=1, make test WAVES=1): an FST file
+  // (+WAVES=<file>) of the core-cycle window from +WAVE_FROM (default 0) for +WAVE_CYCLES
+  // (default 20,000) cycles, so that a long run stays small.
+  initial begin
+    string  wave_file;
+    longint wave_from;
+    longint wave_cycles;
+    if (!$value$plusargs("WAVES=%s", wave_file)) wave_file = "waves.fst";
+    if (!$value$plusargs("WAVE_FROM=%d", wave_from)) wave_from = 0;
+    if (!$value$plusargs("WAVE_CYCLES=%d", wave_cycles)) wave_cycles = 20000;
+    wait (core_cycle >= wave_from);
+    $dumpfile(wave_file);
+    $dumpvars(0, ita_tb_top);
+    $display("waves: core cycles %0d to %0d into %s", wave_from, wave_from + wave_cycles,
+             wave_file);
+    wait (core_cycle >= wave_from + wave_cycles);
+    $dumpoff;
+    $dumpflush;
+  end
+`endif
   initial begin
     ctrl_clk = 1'b0;
     #(1111ps);

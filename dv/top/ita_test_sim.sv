@@ -16,10 +16,15 @@ class ita_test_sim extends ita_test_base;
   realtime  t_start;
   ita_frame pcap_frames[$];  // the input file's frames, in file order
 
-  function new(ita_env env);
-    super.new("sim", env);
+  string    scenario;
+
+  // name: "sim" (make sim), or "sim_scenario" (the suite's run of a committed scenario).
+  function new(ita_env env, string name);
+    super.new(name, env);
+    if (!$value$plusargs("SCENARIO=%s", scenario)) scenario = "";
     if (!$value$plusargs("PCAP=%s", pcap)) pcap = "";
     if (!$value$plusargs("OUT=%s", out_dir)) out_dir = ".";
+    if (out_dir != ".") void'($system($sformatf("mkdir -p '%s'", out_dir)));
     if (!$value$plusargs("PORT=%d", port_sel)) port_sel = -1;
     max_core_cycles = 20000000;
   endfunction
@@ -42,7 +47,8 @@ class ita_test_sim extends ita_test_base;
     fork
       progress();
     join_none
-    if (pcap == "") random_run();
+    if (scenario != "") scenario_run();
+    else if (pcap == "") random_run();
     else pcap_run();
     print_summary();
   endtask
@@ -98,16 +104,145 @@ class ita_test_sim extends ita_test_base;
     return s;
   endfunction
 
-  task automatic pcap_run();
-    int                              fd;
-    int                              n_frames;
-    string                           line;
-    ita_frame                        frames   [$];
-    ita_pkg::ita_tbl_status_e        st;
-    bit                       [59:0] done_keys[bit [59:0]];
-    fd = $fopen(pcap, "r");
+  // A scenario (make sim SCENARIO=<file>; dv/sim/ita_scenario.py turns the JSON file into
+  // one command per line): the set-up goes through the software driver over DPI-C, as an
+  // integrator's software would do it, and the model follows each step; then the traffic of
+  // every port is sent together, the run drains and the outputs are written as for a pcap
+  // run, with counters.json beside them.
+  //   miss_policy <value>                  port <p> <enable> <learn> <default vid>
+  //   mac <vid> <mac, 12 hex digits> <port> <static>
+  //   egress <p> <ready percent> <pause 0|1>
+  //   pcap <p, or -1 to spread> <frame file>       random <p> <frames>
+  task automatic scenario_run();
+    int       fd;
+    string    line;
+    int       line_no;
+    ita_frame frames  [$];
+    int       n_random[int unsigned];
+    fd = $fopen(scenario, "r");
     if (fd == 0) begin
-      ita_log::error($sformatf("cannot open %s", pcap));
+      ita_log::error($sformatf("cannot open the scenario %s", scenario));
+      return;
+    end
+    sw(ita_sw_port::SW_INIT, 0, 0, 0, 0, 0, "init");
+    line_no = 0;
+    while ($fgets(
+        line, fd
+    )) begin
+      string  cmd;
+      int     a;
+      int     b;
+      int     c;
+      int     d;
+      longint mac;
+      string  file;
+      line_no++;
+      if (line.len() < 2 || line.getc(0) == "#") continue;
+      void'($sscanf(line, "%s", cmd));
+      case (cmd)
+        "miss_policy": begin
+          void'($sscanf(line, "%s %d", cmd, a));
+          sw(ita_sw_port::SW_REG_WRITE, ita_regs::A_MISS_POLICY, a, 0, 0, 0, line);
+          env.model.res.miss_policy = ita_pkg::ita_miss_policy_e'(a);
+        end
+        "port": begin
+          void'($sscanf(line, "%s %d %d %d %d", cmd, a, b, c, d));
+          sw(ita_sw_port::SW_PORT_CONFIG, a, b, c, d, 0, line);
+          env.model.res.port_cfg[a].enable       = b[0];
+          env.model.res.port_cfg[a].learn_enable = c[0];
+          env.model.res.port_cfg[a].default_vid  = 12'(d);
+          if (a < int'(env.np)) env.seq[a].default_vid = 12'(d);
+        end
+        "mac": begin
+          void'($sscanf(line, "%s %d %h %d %d", cmd, a, mac, b, c));
+          sw(ita_sw_port::SW_MAC_INSERT, {1'b1, c[0]}, a, b, 0, mac, line);
+          if (ita_sw_out(1) == ita_pkg::TBL_OK) begin
+            ita_station st;
+            env.model.mac.insert(12'(a), 48'(mac), b, c[0]);
+            // The random traffic addresses the scenario's stations.
+            st = new(12'(a), 48'(mac), b);
+            env.stations.push_back(st);
+            foreach (env.seq[p]) env.seq[p].stations = env.stations;
+          end else begin
+            ita_log::error($sformatf("scenario line %0d: the insert was refused", line_no));
+          end
+        end
+        "egress": begin
+          void'($sscanf(line, "%s %d %d %d", cmd, a, b, c));
+          env.ports[a].sink.ready_pct = b;
+          env.ports[a].sink.pause_en  = c[0];
+        end
+        "pcap": begin
+          void'($sscanf(line, "%s %d %s", cmd, a, file));
+          port_sel = a;
+          read_frames(file, frames);
+        end
+        "random": begin
+          void'($sscanf(line, "%s %d %d", cmd, a, b));
+          n_random[a] = b;
+        end
+        default: ita_log::error($sformatf("scenario line %0d: unknown command '%s'", line_no, cmd));
+      endcase
+    end
+    $fclose(fd);
+    pcap_frames             = frames;
+    env.sb.keep_delivered   = 1'b1;
+    ita_probe::keep_results = 1'b1;
+    t_start                 = $realtime;
+    foreach (frames[i]) env.ports[frames[i].port].send(frames[i]);
+    foreach (n_random[p]) env.send_random(p, n_random[p]);
+    env.drain();
+    env.check_counters(1'b0, 1'b1);
+    write_outputs();
+    write_counters();
+  endtask
+
+  // One driver call of the scenario; a failing call is an error naming the scenario line.
+  task automatic sw(input int fn, input int a0, input int a1, input int a2, input int a3,
+                    input longint a64, input string what);
+    int rc;
+    ita_sw_port::call(env, fn, a0, a1, a2, a3, a64, rc);
+    if (rc != ita_sw_port::ITA_OK)
+      ita_log::error($sformatf("driver call failed (%0d): %s", rc, what));
+  endtask
+
+  // counters.json: every counter the block keeps, read through the driver from the snapshot
+  // taken at the end of the run, beside the count the model gives for it (transmitted frames
+  // and bytes: the egress monitors' counts).
+  task automatic write_counters();
+    int fd;
+    fd = $fopen($sformatf("%s/counters.json", out_dir), "w");
+    $fdisplay(fd, "[");
+    foreach (env.last_idx[i]) begin
+      int unsigned     k;
+      longint unsigned exp_v;
+      int              rc;
+      k = env.last_idx[i];
+      ita_sw_port::call(env, ita_sw_port::SW_COUNTER_READ, 1, k, 0, 0, 0, rc);
+      if (rc != ita_sw_port::ITA_OK)
+        ita_log::error($sformatf("counter %0d: driver read failed", k));
+      exp_v = env.last_exp.get(k);
+      if (k < 'h400 && (k % 8 == 2 || k % 8 == 3)) begin
+        int unsigned p;
+        p = k / 8;
+        exp_v = (k % 8 == 2) ? ((p < env.np) ? env.ports[p].tx_mon.frames : env.cpu.tx_mon.frames)
+                             : ((p < env.np) ? env.ports[p].tx_mon.bytes : env.cpu.tx_mon.bytes);
+      end
+      $fdisplay(fd, "  {\"index\": %0d, \"block\": %0d, \"model\": %0d}%s", k, ita_sw_out64(),
+                exp_v, (i + 1 < env.last_idx.size()) ? "," : "");
+    end
+    $fdisplay(fd, "]");
+    $fclose(fd);
+  endtask
+
+  // Frames of a frame file (one frame per line, hex bytes) onto port port_sel, or spread over
+  // the ports when it is negative.
+  task automatic read_frames(string file, ref ita_frame frames[$]);
+    int    fd;
+    string line;
+    fd = $fopen(file, "r");
+    if (fd == 0) begin
+      ita_log::error($sformatf("cannot open %s", file));
       return;
     end
     while ($fgets(
@@ -128,7 +263,14 @@ class ita_test_sim extends ita_test_base;
       frames.push_back(f);
     end
     $fclose(fd);
-    ita_log::info($sformatf("%0d frames read from %s", frames.size(), pcap));
+    ita_log::info($sformatf("%0d frames read from %s", frames.size(), file));
+  endtask
+
+  task automatic pcap_run();
+    ita_frame                        frames   [$];
+    ita_pkg::ita_tbl_status_e        st;
+    bit                       [59:0] done_keys[bit [59:0]];
+    read_frames(pcap, frames);
     pcap_frames = frames;
     // A forwarding entry for every destination seen.
     foreach (frames[i]) begin

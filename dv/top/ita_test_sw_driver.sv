@@ -14,43 +14,8 @@
 // tbl_timeout, insert_fail), clears them, and o_irq follows. Lab-min only: filling
 // Edge-switch's table takes too long at its simulation speed.
 
-import "DPI-C" function int ita_sw_begin(
-  input int     fn,
-  input int     a0,
-  input int     a1,
-  input int     a2,
-  input int     a3,
-  input longint a64
-);
-import "DPI-C" function int ita_sw_step(
-  output int addr,
-  output int wdata
-);
-import "DPI-C" function void ita_sw_reply(
-  input int err,
-  input int rdata
-);
-import "DPI-C" function int ita_sw_rc();
-import "DPI-C" function int ita_sw_out(input int k);
-import "DPI-C" function longint ita_sw_out64();
-
 class ita_test_sw_driver extends ita_test_base;
-  // Driver functions of ita_sw_dpi.c.
-  localparam int SW_INIT = 0;
-  localparam int SW_MAC_INSERT = 1;
-  localparam int SW_MAC_READ = 2;
-  localparam int SW_MAC_SEARCH = 3;
-  localparam int SW_MAC_WRITE = 4;
-  localparam int SW_MAC_DELETE = 5;
-  localparam int SW_SNAPSHOT = 6;
-  localparam int SW_COUNTER_READ = 7;
-  localparam int SW_IRQ_ENABLE = 8;
-  localparam int SW_IRQ_SERVICE = 9;
-  localparam int SW_FREE_CELLS = 10;
-  localparam int SW_REG_READ = 11;
-  localparam int SW_TBL_READ = 12;
   // Driver return codes (ita_driver.h).
-  localparam int ITA_OK = 0;
   localparam int ITA_ERR_TABLE = -3;
   // Interrupt bits (registers chapter, "Interrupts").
   localparam int unsigned IRQ_TBL_TIMEOUT = 32'h01;
@@ -59,46 +24,16 @@ class ita_test_sw_driver extends ita_test_base;
   localparam int unsigned IRQ_DET = IRQ_TBL_TIMEOUT | IRQ_INSERT_FAIL | IRQ_SNAP_DONE;
   localparam logic [15:0] A_IRQ_RAW = 16'h0108;
 
-  longint unsigned n_calls    = 0;
-  longint unsigned n_accesses = 0;
 
   function new(ita_env env);
     super.new("sw_driver", env);
     max_core_cycles = 20000000;
   endfunction
 
-  // Runs one driver call to completion, serving its register accesses on the AXI4-Lite
-  // master; returns the driver's return code.
+  // Runs one driver call to completion (ita_sw_port); returns the driver's return code.
   task automatic drv(input int fn, input int a0 = 0, input int a1 = 0, input int a2 = 0,
                      input int a3 = 0, input longint a64 = 0, output int rc);
-    int          kind;
-    int          addr;
-    int          wdata;
-    logic [31:0] rdata;
-    logic [ 1:0] resp;
-    rc = -100;
-    if (ita_sw_begin(fn, a0, a1, a2, a3, a64) != 0) begin
-      ita_log::error($sformatf("driver call %0d could not start", fn));
-      return;
-    end
-    forever begin
-      kind = ita_sw_step(addr, wdata);
-      if (kind == 0) break;
-      if (kind < 0) begin
-        ita_log::error($sformatf("driver call %0d: worker did not answer", fn));
-        return;
-      end
-      if (kind == 1) begin
-        env.axil.read(16'(addr), rdata, resp);
-        ita_sw_reply(int'(resp != ita_regs::OKAY), int'(rdata));
-      end else begin
-        env.axil.write(16'(addr), 32'(wdata), 4'hF, resp);
-        ita_sw_reply(int'(resp != ita_regs::OKAY), 0);
-      end
-      n_accesses++;
-    end
-    n_calls++;
-    rc = ita_sw_rc();
+    ita_sw_port::call(env, fn, a0, a1, a2, a3, a64, rc);
   endtask
 
   function void expect_eq(string what, longint got, longint exp_v);
@@ -118,8 +53,8 @@ class ita_test_sw_driver extends ita_test_base;
 
   task automatic irq_service(string what, int unsigned exp_pending);
     int rc;
-    drv(SW_IRQ_SERVICE, .rc(rc));
-    expect_eq({what, ": ita_irq_service rc"}, rc, ITA_OK);
+    drv(ita_sw_port::SW_IRQ_SERVICE, .rc(rc));
+    expect_eq({what, ": ita_irq_service rc"}, rc, ita_sw_port::ITA_OK);
     expect_eq({what, ": pending sources"}, ita_sw_out(0), exp_pending);
   endtask
 
@@ -143,8 +78,8 @@ class ita_test_sw_driver extends ita_test_base;
     cap = env.cfg.mac_entries + env.cfg.mac_cam_entries;
 
     // Initialisation: ID and configuration.
-    drv(SW_INIT, .rc(rc));
-    expect_eq("ita_init rc", rc, ITA_OK);
+    drv(ita_sw_port::SW_INIT, .rc(rc));
+    expect_eq("ita_init rc", rc, ita_sw_port::ITA_OK);
     expect_eq("ita_init num_ports", ita_sw_out(0), env.cfg.num_ports);
     expect_eq("ita_init queues_per_port", ita_sw_out(1), env.cfg.queues_per_port);
 
@@ -158,8 +93,8 @@ class ita_test_sw_driver extends ita_test_base;
       macs[i]    = 48'h02_5E_00_00_00_00 | 48'($urandom()) & 48'h0000_FFFF_FFFF;
       ports[i]   = $urandom_range(env.np);
       statics[i] = (i % 2 == 0);
-      drv(SW_MAC_INSERT, {1'b1, statics[i]}, vids[i], ports[i], 0, macs[i], rc);
-      expect_eq($sformatf("insert %0d rc", i), rc, ITA_OK);
+      drv(ita_sw_port::SW_MAC_INSERT, {1'b1, statics[i]}, vids[i], ports[i], 0, macs[i], rc);
+      expect_eq($sformatf("insert %0d rc", i), rc, ita_sw_port::ITA_OK);
       expect_eq($sformatf("insert %0d status", i), ita_sw_out(1), ita_pkg::TBL_OK);
       idx[i] = ita_sw_out(0);
       if (idx[i] >= cap)
@@ -167,55 +102,55 @@ class ita_test_sw_driver extends ita_test_base;
       for (int j = 0; j < i; j++) begin
         if (idx[j] == idx[i]) ita_log::error($sformatf("inserts %0d and %0d: same index", j, i));
       end
-      if (rc == ITA_OK) env.model.mac.insert(vids[i], macs[i], ports[i], statics[i]);
+      if (rc == ita_sw_port::ITA_OK) env.model.mac.insert(vids[i], macs[i], ports[i], statics[i]);
     end
     used += 4;
     // Same key again with another port: updated in place.
     ports[1] = (ports[1] + 1) % (env.np + 1);
-    drv(SW_MAC_INSERT, {1'b1, statics[1]}, vids[1], ports[1], 0, macs[1], rc);
-    expect_eq("re-insert rc", rc, ITA_OK);
+    drv(ita_sw_port::SW_MAC_INSERT, {1'b1, statics[1]}, vids[1], ports[1], 0, macs[1], rc);
+    expect_eq("re-insert rc", rc, ita_sw_port::ITA_OK);
     expect_eq("re-insert index (in place)", ita_sw_out(0), idx[1]);
     env.model.mac.insert(vids[1], macs[1], ports[1], statics[1]);
     // Write by index: entry 2 at its own index with another port.
     ports[2] = (ports[2] + 2) % (env.np + 1);
-    drv(SW_MAC_WRITE, {1'b1, statics[2]}, vids[2], ports[2], idx[2], macs[2], rc);
-    expect_eq("write by index rc", rc, ITA_OK);
+    drv(ita_sw_port::SW_MAC_WRITE, {1'b1, statics[2]}, vids[2], ports[2], idx[2], macs[2], rc);
+    expect_eq("write by index rc", rc, ita_sw_port::ITA_OK);
     expect_eq("write by index status", ita_sw_out(1), ita_pkg::TBL_OK);
     env.model.mac.insert(vids[2], macs[2], ports[2], statics[2]);
     // Read back by index and by key.
     for (int i = 0; i < 4; i++) begin
-      drv(SW_MAC_READ, .a3(idx[i]), .rc(rc));
-      expect_eq($sformatf("read %0d rc", i), rc, ITA_OK);
+      drv(ita_sw_port::SW_MAC_READ, .a3(idx[i]), .rc(rc));
+      expect_eq($sformatf("read %0d rc", i), rc, ita_sw_port::ITA_OK);
       expect_eq($sformatf("read %0d status", i), ita_sw_out(1), ita_pkg::TBL_OK);
       expect_entry($sformatf("read of entry %0d", i), vids[i], macs[i], ports[i], statics[i]);
-      drv(SW_MAC_SEARCH, .a1(vids[i]), .a64(macs[i]), .rc(rc));
-      expect_eq($sformatf("search %0d rc", i), rc, ITA_OK);
+      drv(ita_sw_port::SW_MAC_SEARCH, .a1(vids[i]), .a64(macs[i]), .rc(rc));
+      expect_eq($sformatf("search %0d rc", i), rc, ita_sw_port::ITA_OK);
       expect_eq($sformatf("search %0d status", i), ita_sw_out(1), ita_pkg::TBL_OK);
       expect_eq($sformatf("search %0d index", i), ita_sw_out(0), idx[i]);
       expect_entry($sformatf("search of entry %0d", i), vids[i], macs[i], ports[i], statics[i]);
     end
     // Delete one; its search then misses (the driver reports a table error).
-    drv(SW_MAC_DELETE, .a1(vids[3]), .a64(macs[3]), .rc(rc));
-    expect_eq("delete rc", rc, ITA_OK);
+    drv(ita_sw_port::SW_MAC_DELETE, .a1(vids[3]), .a64(macs[3]), .rc(rc));
+    expect_eq("delete rc", rc, ita_sw_port::ITA_OK);
     env.model.mac.remove(vids[3], macs[3]);
     used -= 1;
-    drv(SW_MAC_SEARCH, .a1(vids[3]), .a64(macs[3]), .rc(rc));
+    drv(ita_sw_port::SW_MAC_SEARCH, .a1(vids[3]), .a64(macs[3]), .rc(rc));
     expect_eq("search of deleted key rc", rc, ITA_ERR_TABLE);
     expect_eq("search of deleted key status", ita_sw_out(1), ita_pkg::TBL_ERR_MISS);
 
     // Traffic, then a counter snapshot through the driver against the model.
     foreach (env.ports[p]) env.send_random(p, 25);
     env.drain();
-    drv(SW_SNAPSHOT, 0, 200, .rc(rc));
-    expect_eq("ita_counter_snapshot rc", rc, ITA_OK);
+    drv(ita_sw_port::SW_SNAPSHOT, 0, 200, .rc(rc));
+    expect_eq("ita_counter_snapshot rc", rc, ita_sw_port::ITA_OK);
     check_port_counters();
-    drv(SW_FREE_CELLS, .rc(rc));
-    expect_eq("ita_free_cells rc", rc, ITA_OK);
+    drv(ita_sw_port::SW_FREE_CELLS, .rc(rc));
+    expect_eq("ita_free_cells rc", rc, ita_sw_port::ITA_OK);
     expect_eq("free cells on the idle switch", ita_sw_out(0),
               env.cfg.buffer_bytes / ita_pkg::CELL_BYTES);
 
     // Table-access timeout: TBL_ROUTE_V4 has no owner in this build.
-    drv(SW_TBL_READ, ita_pkg::TBL_ROUTE_V4, 5, .rc(rc));
+    drv(ita_sw_port::SW_TBL_READ, ita_pkg::TBL_ROUTE_V4, 5, .rc(rc));
     expect_eq("access to an unowned table rc", rc, ITA_ERR_TABLE);
     expect_eq("access to an unowned table status", ita_sw_out(1), ita_pkg::TBL_ERR_TIMEOUT);
     for (int k = 0; k < 4; k++) begin
@@ -224,12 +159,12 @@ class ita_test_sw_driver extends ita_test_base;
     expect_eq("result index after a timeout", ita_sw_out(0), 0);
     // Nothing enabled: the service finds nothing, the raw sources are set.
     irq_service("nothing enabled", 0);
-    drv(SW_REG_READ, A_IRQ_RAW, .rc(rc));
+    drv(ita_sw_port::SW_REG_READ, A_IRQ_RAW, .rc(rc));
     expect_eq("IRQ_RAW snap_done, tbl_timeout, insert_fail", ita_sw_out(0) & IRQ_DET,
               IRQ_SNAP_DONE | IRQ_TBL_TIMEOUT);
     expect_irq_line("nothing enabled", 1'b0);
-    drv(SW_IRQ_ENABLE, IRQ_DET, .rc(rc));
-    expect_eq("ita_irq_enable rc", rc, ITA_OK);
+    drv(ita_sw_port::SW_IRQ_ENABLE, IRQ_DET, .rc(rc));
+    expect_eq("ita_irq_enable rc", rc, ita_sw_port::ITA_OK);
     expect_irq_line("timeout pending and enabled", 1'b1);
     irq_service("timeout and snapshot", IRQ_SNAP_DONE | IRQ_TBL_TIMEOUT);
     expect_irq_line("after the service", 1'b0);
@@ -240,9 +175,11 @@ class ita_test_sw_driver extends ita_test_base;
     expect_irq_line("insert failure pending", 1'b1);
     irq_service("insert failure", IRQ_INSERT_FAIL);
     expect_irq_line("after the insert-failure service", 1'b0);
-    drv(SW_REG_READ, A_IRQ_RAW, .rc(rc));
+    drv(ita_sw_port::SW_REG_READ, A_IRQ_RAW, .rc(rc));
     expect_eq("IRQ_RAW after the services", ita_sw_out(0) & IRQ_DET, 0);
-    ita_log::info($sformatf("%0d driver calls, %0d register accesses", n_calls, n_accesses));
+    ita_log::info(
+        $sformatf(
+        "%0d driver calls, %0d register accesses", ita_sw_port::n_calls, ita_sw_port::n_accesses));
   endtask
 
   // Reads the port counters of the last snapshot and the live ones through the driver; both
@@ -268,12 +205,12 @@ class ita_test_sw_driver extends ita_test_base;
         if (k == 2) exp_v = (p < env.np) ? env.ports[p].tx_mon.frames : env.cpu.tx_mon.frames;
         else if (k == 3) exp_v = (p < env.np) ? env.ports[p].tx_mon.bytes : env.cpu.tx_mon.bytes;
         else exp_v = exp.get(ci);
-        drv(SW_COUNTER_READ, 1, ci, .rc(rc));
+        drv(ita_sw_port::SW_COUNTER_READ, 1, ci, .rc(rc));
         snap_v = ita_sw_out64();
-        expect_eq($sformatf("snapshot counter 0x%03x rc", ci), rc, ITA_OK);
+        expect_eq($sformatf("snapshot counter 0x%03x rc", ci), rc, ita_sw_port::ITA_OK);
         expect_eq($sformatf("snapshot counter 0x%03x (port %0d k %0d)", ci, p, k), snap_v, exp_v);
-        drv(SW_COUNTER_READ, 0, ci, .rc(rc));
-        expect_eq($sformatf("live counter 0x%03x rc", ci), rc, ITA_OK);
+        drv(ita_sw_port::SW_COUNTER_READ, 0, ci, .rc(rc));
+        expect_eq($sformatf("live counter 0x%03x rc", ci), rc, ita_sw_port::ITA_OK);
         expect_eq($sformatf("live counter 0x%03x on the idle switch", ci), ita_sw_out64(), snap_v);
       end
     end
@@ -291,12 +228,12 @@ class ita_test_sw_driver extends ita_test_base;
     for (int unsigned i = 0; i < cap + 1 && !full; i++) begin
       logic [47:0] mac;
       mac = 48'h02_77_00_00_00_00 | 48'(i);
-      drv(SW_MAC_INSERT, 2'b11, 12'd900 + 12'(i % 64), 0, 0, mac, rc);
+      drv(ita_sw_port::SW_MAC_INSERT, 2'b11, 12'd900 + 12'(i % 64), 0, 0, mac, rc);
       if (ita_sw_out(1) == ita_pkg::TBL_ERR_FULL) begin
         full = 1'b1;
         expect_eq("insert into the full table rc", rc, ITA_ERR_TABLE);
       end else begin
-        expect_eq($sformatf("fill insert %0d rc", i), rc, ITA_OK);
+        expect_eq($sformatf("fill insert %0d rc", i), rc, ita_sw_port::ITA_OK);
         expect_eq($sformatf("fill insert %0d status", i), ita_sw_out(1), ita_pkg::TBL_OK);
         if (ita_sw_out(0) >= cap) ita_log::error($sformatf("fill insert %0d: index outside", i));
         n_ok++;

@@ -2,7 +2,8 @@
 # Builds the top-level testbench for one configuration, once; every top-level test runs as a
 # +TEST= plusarg of this binary. A binary built from unchanged sources is kept. The software
 # driver (sw/ita_driver.c) is linked in with its DPI-C glue (dv/top/ita_sw_dpi.c).
-# Usage: ita_top_build.sh <edge|lab> <build dir> [jobs]
+# Usage: ita_top_build.sh <edge|lab> <build dir> [jobs]; ITA_WAVES=1 builds with FST tracing
+# (+define+ITA_WAVES, see ita_tb_top).
 set -euo pipefail
 cfg="${1:?configuration: edge or lab}"
 out="${2:?build directory}"
@@ -24,7 +25,9 @@ cd "$root"
 # Nothing to do when no source changed since the last successful build started (the stamp
 # file has that build's start time and its options).
 stamp="$out/build.stamp"
-options="cfg=$sel table=${table[*]:-none}"
+waves=()
+[ "${ITA_WAVES:-0}" = 1 ] && waves=(--trace-fst --trace-structs +define+ITA_WAVES)
+options="cfg=$sel table=${table[*]:-none} waves=${ITA_WAVES:-0}"
 if [ -x "$out/sim" ] && [ -f "$stamp" ] && [ "$(cat "$stamp")" = "$options" ] \
    && [ -z "$(find rtl dv/env dv/agents dv/model dv/top dv/tests/cases sw -newer "$stamp" \
         \( -name '*.sv' -o -name '*.svh' -o -name '*.f' -o -name '*.c' -o -name '*.h' \) \
@@ -36,7 +39,7 @@ rm -f "$stamp"
 echo "$options" > "$out/build.start"
 "${VERILATOR:-/usr/local/bin/verilator}" --binary --timing --assert --coverage-user -O2 \
   -Wno-fatal -Wno-lint -Wno-style \
-  --top-module ita_tb_top +define+ITA_TB_CONFIG=$sel \
+  --top-module ita_tb_top +define+ITA_TB_CONFIG=$sel "${waves[@]}" \
   "${table[@]}" -f dv/top/ita_top.f dv/env/ita_tb_exit.c dv/env/ita_tb_wall.c \
   dv/top/ita_sw_dpi.c sw/ita_driver.c \
   -Mdir "$out" -o sim -j "$jobs" > "$out/build.log" 2>&1 || {

@@ -19,6 +19,7 @@ package ita_top_tests_pkg;
   `include "ita_test_rx_error.sv"
   `include "ita_test_exhaustion.sv"
   `include "ita_test_mac_fill.sv"
+  `include "ita_sw_port.sv"
   `include "ita_test_sim.sv"
   `include "ita_test_sw_driver.sv"
 
@@ -80,9 +81,9 @@ package ita_top_tests_pkg;
         t = new(env, 90.0);
         return t;
       end
-      "sim": begin
+      "sim", "sim_scenario": begin
         ita_test_sim t;
-        t = new(env);
+        t = new(env, name);
         return t;
       end
       "sw_driver": begin

@@ -1,0 +1,83 @@
+// ita_sw_port: runs functions of the software driver (sw/ita_driver.c) against the simulated
+// block through DPI-C. Each driver call runs on a worker thread of dv/top/ita_sw_dpi.c whose
+// register accessors hand every access to call(), which runs it on the environment's
+// AXI4-Lite master and hands the response back; the driver code itself is unchanged. The
+// function codes are those of ita_sw_dpi.c; arguments and outputs are described there.
+import "DPI-C" function int ita_sw_begin(
+  input int     fn,
+  input int     a0,
+  input int     a1,
+  input int     a2,
+  input int     a3,
+  input longint a64
+);
+import "DPI-C" function int ita_sw_step(
+  output int addr,
+  output int wdata
+);
+import "DPI-C" function void ita_sw_reply(
+  input int err,
+  input int rdata
+);
+import "DPI-C" function int ita_sw_rc();
+import "DPI-C" function int ita_sw_out(input int k);
+import "DPI-C" function longint ita_sw_out64();
+
+class ita_sw_port;
+  // Driver functions of ita_sw_dpi.c.
+  localparam int SW_INIT = 0;
+  localparam int SW_MAC_INSERT = 1;
+  localparam int SW_MAC_READ = 2;
+  localparam int SW_MAC_SEARCH = 3;
+  localparam int SW_MAC_WRITE = 4;
+  localparam int SW_MAC_DELETE = 5;
+  localparam int SW_SNAPSHOT = 6;
+  localparam int SW_COUNTER_READ = 7;
+  localparam int SW_IRQ_ENABLE = 8;
+  localparam int SW_IRQ_SERVICE = 9;
+  localparam int SW_FREE_CELLS = 10;
+  localparam int SW_REG_READ = 11;
+  localparam int SW_TBL_READ = 12;
+  localparam int SW_PORT_CONFIG = 13;
+  localparam int SW_REG_WRITE = 14;
+  // Driver return code of success (ita_driver.h).
+  localparam int ITA_OK = 0;
+
+  static longint unsigned n_calls    = 0;
+  static longint unsigned n_accesses = 0;
+
+  // Runs one driver call to completion, serving its register accesses on the AXI4-Lite
+  // master; returns the driver's return code (-100 when the call could not run).
+  static task automatic call(input ita_env env, input int fn, input int a0 = 0, input int a1 = 0,
+                             input int a2 = 0, input int a3 = 0, input longint a64 = 0,
+                             output int rc);
+    int          kind;
+    int          addr;
+    int          wdata;
+    logic [31:0] rdata;
+    logic [ 1:0] resp;
+    rc = -100;
+    if (ita_sw_begin(fn, a0, a1, a2, a3, a64) != 0) begin
+      ita_log::error($sformatf("driver call %0d could not start", fn));
+      return;
+    end
+    forever begin
+      kind = ita_sw_step(addr, wdata);
+      if (kind == 0) break;
+      if (kind < 0) begin
+        ita_log::error($sformatf("driver call %0d: worker did not answer", fn));
+        return;
+      end
+      if (kind == 1) begin
+        env.axil.read(16'(addr), rdata, resp);
+        ita_sw_reply(int'(resp != ita_regs::OKAY), int'(rdata));
+      end else begin
+        env.axil.write(16'(addr), 32'(wdata), 4'hF, resp);
+        ita_sw_reply(int'(resp != ita_regs::OKAY), 0);
+      end
+      n_accesses++;
+    end
+    n_calls++;
+    rc = ita_sw_rc();
+  endtask
+endclass
