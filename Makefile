@@ -69,7 +69,8 @@ help:
 	@echo "make clean     remove $(BUILD)/"
 	@echo "make synth     synthesis and slow-corner timing of CONFIG with the OpenROAD flow;"
 	@echo "               UNIT=<module> times one unit alone"
-	@echo "not yet implemented (exit with an error): pnr coverage mutants"
+	@echo "make coverage  the suite with RTL line and branch coverage against 90 %"
+	@echo "not yet implemented (exit with an error): pnr mutants"
 	@echo "variables: CONFIG=$(CONFIG) (edge_switch|lab_min), BUILD=$(BUILD)"
 
 # ----------------------------------------------------------------------------------------------
@@ -241,7 +242,11 @@ synth: | $(BUILD)
 	@FLOW_HOME=$(FLOW_HOME) bash syn/run_synth.sh $(CONFIG) \
 	  $(BUILD)/synth/$(CONFIG)$(if $(UNIT),_$(UNIT)) $(UNIT)
 
-pnr coverage mutants:
+# coverage: the suite with line and branch coverage, merged and checked (dv/cov/run_coverage.sh).
+coverage: | $(BUILD)
+	@bash dv/cov/run_coverage.sh $(BUILD)
+
+pnr mutants:
 	@echo "make $@: not yet implemented"; exit 1
 
 clean:

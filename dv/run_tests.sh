@@ -25,6 +25,9 @@ top_timeout="${ITA_TOP_TIMEOUT:-600}"
 list="dv/tests.list"
 macro_define="+define+ITA_USE_ASAP7_MACROS -f dv/common_cells/macro_models.f"
 unit_flags="--cc --exe --main --timing --assert -O2 -Wno-fatal -Wno-lint -Wno-style"
+# ITA_COVERAGE=1 (make coverage): every testbench with line and branch coverage, every run
+# writing its data file next to its log.
+[ "${ITA_COVERAGE:-0}" = 1 ] && unit_flags+=" --coverage-line"
 
 # Python checks (scapy) use the clone's virtual environment when there is one (.ci/run).
 if [ -x "$root/.venv/bin/python" ]; then
@@ -261,7 +264,8 @@ run_one() {
   else
     # shellcheck disable=SC2086
     timeout "$limit" "$dir/sim" +verilator+rand+reset+2 +verilator+seed+"$seed" \
-      +verilator+quiet +test_name="$name" $plusargs > "$log" 2>&1 < /dev/null
+      +verilator+quiet +verilator+coverage+file+"${log%.log}.cov.dat" +test_name="$name" \
+      $plusargs > "$log" 2>&1 < /dev/null
     rc=$?
     verdict=$(verdict_of "$name" "$log" "$rc" "$limit")
     rc=$?

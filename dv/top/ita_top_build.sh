@@ -27,7 +27,9 @@ cd "$root"
 stamp="$out/build.stamp"
 waves=()
 [ "${ITA_WAVES:-0}" = 1 ] && waves=(--trace-fst --trace-structs +define+ITA_WAVES)
-options="cfg=$sel table=${table[*]:-none} waves=${ITA_WAVES:-0}"
+# ITA_COVERAGE=1 (make coverage) adds line and branch coverage of the RTL.
+[ "${ITA_COVERAGE:-0}" = 1 ] && waves+=(--coverage-line)
+options="cfg=$sel table=${table[*]:-none} waves=${ITA_WAVES:-0} cov=${ITA_COVERAGE:-0}"
 if [ -x "$out/sim" ] && [ -f "$stamp" ] && [ "$(cat "$stamp")" = "$options" ] \
    && [ -z "$(find rtl dv/env dv/agents dv/model dv/top dv/tests/cases sw -newer "$stamp" \
         \( -name '*.sv' -o -name '*.svh' -o -name '*.f' -o -name '*.c' -o -name '*.h' \) \
