@@ -5,8 +5,10 @@
 
 Counts the line (DA) and branch (BRDA) points of every file under rtl/, less the excluded
 ones, and fails (exit 1) when either figure is below the target. An exclusion line is
-"<path>[:<first>-<last>] <reason>"; a line without a reason, or one that matches no point,
-is an error. The report lists each file's figures and its uncovered lines.
+"<path>[:<first>-<last>] <reason>", or "checks-off-synthesis <reason>" for every line between
+"`ifndef SYNTHESIS" and its "`endif" (the assertions at the end of each module: checks, not
+logic, whose failure branches a passing run never takes); a line without a reason, or one that
+matches no point, is an error. The report lists each file's figures and its uncovered lines.
 """
 
 import collections
@@ -53,8 +55,44 @@ def read_exclusions(path):
     return rules
 
 
-def excluded(rules, path, line):
+def checks_regions(path):
+    """Line ranges between `ifndef SYNTHESIS and its `endif in one source file."""
+    regions = []
+    depth = 0
+    start = None
+    try:
+        with open(path, encoding="utf-8") as fin:
+            text = fin.read().splitlines()
+    except OSError:
+        return regions
+    for num, line in enumerate(text, 1):
+        word = line.strip().split()[0] if line.strip() else ""
+        if start is None:
+            if word == "`ifndef" and line.split()[1:2] == ["SYNTHESIS"]:
+                start, depth = num, 1
+            continue
+        if word in ("`ifdef", "`ifndef"):
+            depth += 1
+        elif word == "`endif":
+            depth -= 1
+            if depth == 0:
+                regions.append((start, num))
+                start = None
+    return regions
+
+
+REGIONS = {}
+
+
+def excluded(rules, path, line, source):
     for rule in rules:
+        if rule[0] == "checks-off-synthesis":
+            if source not in REGIONS:
+                REGIONS[source] = checks_regions(source)
+            if any(a <= line <= b for a, b in REGIONS[source]):
+                rule[4] += 1
+                return True
+            continue
         if path.endswith(rule[0]) and rule[1] <= line <= rule[2]:
             rule[4] += 1
             return True
@@ -77,7 +115,7 @@ def main(argv):
         f_lines = [0, 0]
         uncovered = []
         for num, count in sorted(lines[path].items()):
-            if excluded(rules, rel, num):
+            if excluded(rules, rel, num, path):
                 continue
             f_lines[1] += 1
             if count > 0:
@@ -86,7 +124,7 @@ def main(argv):
                 uncovered.append(num)
         f_br = [0, 0]
         for (num, _b, _r), count in sorted(branches[path].items()):
-            if excluded(rules, rel, num):
+            if excluded(rules, rel, num, path):
                 continue
             f_br[1] += 1
             if count > 0:
