@@ -70,7 +70,8 @@ help:
 	@echo "make synth     synthesis and slow-corner timing of CONFIG with the OpenROAD flow;"
 	@echo "               UNIT=<module> times one unit alone"
 	@echo "make coverage  the suite with RTL line and branch coverage against 90 %"
-	@echo "not yet implemented (exit with an error): pnr mutants"
+	@echo "make mutants   the deliberate test bugs of dv/mutants/mutants.tsv, each on a copy"
+	@echo "not yet implemented (exits with an error): pnr"
 	@echo "variables: CONFIG=$(CONFIG) (edge_switch|lab_min), BUILD=$(BUILD)"
 
 # ----------------------------------------------------------------------------------------------
@@ -246,7 +247,11 @@ synth: | $(BUILD)
 coverage: | $(BUILD)
 	@bash dv/cov/run_coverage.sh $(BUILD)
 
-pnr mutants:
+# mutants: the deliberate test bugs of dv/mutants/mutants.tsv, each on a copy of the tree.
+mutants: | $(BUILD)
+	@bash dv/mutants/run_mutants.sh $(BUILD)
+
+pnr:
 	@echo "make $@: not yet implemented"; exit 1
 
 clean:
