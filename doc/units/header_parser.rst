@@ -22,18 +22,19 @@ Files
 File                               Contents
 =================================  ===========================================================
 ``ita_parse_pkg.sv``               stage interface (``ita_parse_link_t``), slot, header byte
-                                   sets, collision ranges, depths and latency, decode helpers
+                                   sets, fixed parts, depths and latency, decode helpers
 ``ita_parse_in_buf.sv``            input buffer: two entries, registered ready, fall-through
-``ita_parse_issue.sv``             packet tracking, slot forming, same-stage collision hold
+``ita_parse_issue.sv``             packet tracking, slot forming
 ``ita_parse_getbyte.sv``           field extractor of one stage (reduced multiplexers)
-``ita_parse_stage.sv``             one stage: extractor, capture register, decoders, register
+``ita_parse_stage.sv``             one stage: per packet of the slot an extractor, the
+                                   fixed-part checks and a decoder; capture register; register
 ``ita_parse_eth.sv``               Ethernet decoder
 ``ita_parse_vlan.sv``              VLAN tag decoder (stages VLAN0, VLAN1)
 ``ita_parse_mpls.sv``              MPLS label decoder (stages MPLS0, MPLS1)
 ``ita_parse_l3.sv``                IPv4 and IPv6 decoder
 ``ita_parse_ext.sv``               IPv6 extension header decoder (stages EXT0, EXT1)
 ``ita_parse_l4.sv``                TCP and UDP decoder
-``ita_parse_result_queue.sv``      result queue, due tokens, chain hold
+``ita_parse_result_queue.sv``      result queue (each result offered when finished), chain hold
 ``ita_parser.sv``                  top: buffers, issue, nine stages, queue, port checks
 ``parser.f``                       file list (needs ``rtl/pkg/ita_pkg.sv`` and
                                    ``rtl/common/ita_skid_buffer.sv`` before it)
@@ -47,11 +48,12 @@ Block diagram
    i_bus  +-----------+   +-------+  slot  +-----+   +-------+       +----+   +--------+
   ------->| input buf |-->| issue |------->| ETH |-R?| VLAN0 |-R? .. | L4 |-R?| result |--> o_result
    ready  | (2, fall- |   |       |        +-----+   +-------+       +----+   | queue  |
-  <-------|  through) |   +---+---+   each stage: getbyte, capture register, |(tokens)|
-          +-----------+       | take      decoder a, decoder b, register R   +---+----+
-                              v           if its REG_MASK bit is set             | advance
-                         +-----------+                                           v
-                         | skid buf  |--> o_bus (pass-through)        issue and every stage
+  <-------|  through) |   +---+---+   each stage: per packet of the slot a    +---+----+
+          +-----------+       | take      getbyte, the fixed-part checks and     | advance
+                              v           a decoder; a capture register; the       v
+                         +-----------+    register R of its REG_MASK bit issue and
+                         | skid buf  |--> o_bus (pass-through)                 every stage
+                         +-----------+
 
 Ports
 -----
@@ -141,7 +143,10 @@ Field               Meaning
 ``hdr_type``        input: the header this stage may parse (``ita_hdr_e``); output: the next
                     header's type. ``HDR_NONE`` ends the chain.
 ``hdr_offset``      input: that header's packet offset; output: the next header's offset
-``hdr_bpos``        ``8 * lane + hdr_offset``, carried so that no stage adds the lane again
+                    (``CALC_W`` = 12 bits: an extension header of up to 2,048 bytes can
+                    place the next header far beyond the parse depth)
+``hdr_bpos``        ``8 * lane + hdr_offset`` (9 bits, meaningful while ``hdr_offset`` is
+                    within the parse depth), carried so that no stage adds the lane again
 ``hdr_code``        the ethertype, MPLS version nibble or IP next-header value that announced
                     the header (the TPID of a VLAN tag; the kind of an extension header)
 ==================  ========================================================================
@@ -150,7 +155,9 @@ and the slot carries the result fields built so far (``fields_a``, an ``ita_pars
 every stage adds its header's fields and passes all other fields unchanged.
 
 Internal bypass: a stage whose input ``hdr_type`` is not one of its types passes the link
-and the fields unchanged. Every slot crosses every stage and every enabled stage register, so
+and the fields unchanged. The two checks every header starts with (its fixed part within the
+frame, then within the parse depth; "Result rules", General) are made once, in the stage, for
+every header type: a decoder sees only headers whose fixed part is there. Every slot crosses every stage and every enabled stage register, so
 the chain latency is the same for every packet whatever its headers.
 
 Inside a stage the protocol work is done by a decoder module (``ita_parse_eth``,
@@ -168,8 +175,10 @@ These rules define ``ita_parse_result_t`` exactly; the reference model follows t
 General
 ~~~~~~~
 
-#. ``src_port``, ``frame_len`` and ``inject`` are the packet's ``sop_port``, ``sop_len`` and
-   ``sop_inject``.
+#. ``src_port``, ``frame_len``, ``inject``, ``tag`` and ``rx_error`` are the packet's
+   ``sop_port``, ``sop_len``, ``sop_inject``, ``sop_tag`` and ``sop_err``
+   (:doc:`../interfaces`, "Packet tags"). ``rx_error`` does not change the parse: an errored
+   frame is parsed like any other.
 #. The chain is a sequence of headers, each announced by the one before (Ethernet is
    always first at offset 0). Parsing stops at the first header that is not supported
    (``HDR_NONE``), at the first header that fails a check, or after L4.
@@ -182,7 +191,8 @@ General
 #. ``payload_offset`` is the packet offset of the first byte after the last parsed header,
    using that header's full length (Ethernet 14, VLAN 4, MPLS 4, IPv4 ``IHL * 4``, IPv6 40,
    extension header its length below, TCP ``data offset * 4``, UDP 8). It may exceed
-   ``frame_len`` (for example TCP options cut by the frame end).
+   ``frame_len`` (for example TCP options cut by the frame end). It saturates at 255 (the
+   field's 8 bits): 255 means 255 or more, which only a long extension header can reach.
 #. ``malformed_cause`` is the cause of the first failing check; since parsing stops there,
    there is exactly one. ``MAL_NONE`` and ``malformed = 0`` when no check fails. A header
    whose parsing ends the chain without a check failing (an unsupported next header, an IPv4
@@ -252,9 +262,12 @@ bytes 8..23, ``dst_ip`` = bytes 24..39. Next header at ``off + 40``, by the next
 IPv6 extension headers (``STAGE_EXT0``, ``STAGE_EXT1``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The kind ``K`` is the next-header value that announced the header. Checks after the
-fixed-part checks (``F = 8``): for ``K`` other than 44, ``(HdrExtLen + 1) * 8 >
-IPV6_EXT_MAX_BYTES`` (32), that is Hdr Ext Len (byte 1) above 3: ``MAL_PARSE_DEPTH``.
+The kind ``K`` is the next-header value that announced the header. Checks: the fixed-part
+checks only (``F = 8``). Every length is accepted, up to the largest the header can state
+(Hdr Ext Len 255: 2,048 bytes, ``IPV6_EXT_MAX_BYTES``): the header is parsed when its first
+8 bytes lie within the frame and the parse depth, wherever its end is; a header that follows
+it beyond the parse depth then fails its own fixed-part checks (``MAL_TRUNCATED`` when beyond
+the frame, else ``MAL_PARSE_DEPTH``).
 
 Length: 8 for a fragment header (``K = 44``), else ``(HdrExtLen + 1) * 8``. Fields:
 ``ip_proto`` is overwritten with the header's next header (byte 0), so the result's
@@ -319,7 +332,7 @@ alone.
 Header offsets (``ita_stage_offsets``):
 
 =========  ============================================  ======================
-Stage      Possible header offsets                       Byte range (collision)
+Stage      Possible header offsets                       Byte range
 =========  ============================================  ======================
 ETH        0                                             0 .. 13
 VLAN0      14                                            14 .. 17
@@ -328,7 +341,7 @@ MPLS0      14, 18, 22                                    14 .. 26
 MPLS1      18, 22, 26                                    18 .. 30
 L3         14, 18, 22, 26, 30                            14 .. 69
 EXT0       54, 58, 62, 66, 70                            54 .. 73
-EXT1       62 to 102 in steps of 4                       62 .. 105
+EXT1       62 to 126 in steps of 4                       62 .. 127
 L4         34 to 126 in steps of 4                       34 .. 127
 =========  ============================================  ======================
 
@@ -370,99 +383,84 @@ and the parse depth has passed its stage. Two facts make this exact:
 * a byte captured while a header's offset was not yet known (an earlier word, decoded from
   bytes not yet seen) is overwritten when the word that really holds it passes.
 
-Shared words and the collision hold
------------------------------------
+Shared words: one extractor per packet
+--------------------------------------
 
 A word may carry the tail of packet A and the head of packet B (A ends before B's lane).
-Each stage whose header can start at several offsets has one extractor, so in one slot it
-serves one packet. (The three stages with a single header offset, ETH, VLAN0 and VLAN1,
-select by the start lane alone and have one such 8:1 extractor per packet of the slot, for
-timing; the collision rule is the same for all stages.) The issue logic compares
-A's tail (packet offsets ``[t0, frame_len_A)`` with ``t0 = word_idx_A * core_bytes - 8 *
-lane_A``) and B's head (``[0, core_bytes - 8 * lane_B)``) with each stage's byte range
-``[lo_s, hi_s)`` (table above; ``ita_parse_range_lo``/``ita_parse_range_hi``: from the lowest
-header offset to the highest header offset plus the highest extracted byte, at most 128):
+Every stage has two extractors, decoders and fixed-part checks, one per packet of the slot
+(``link_a`` = A, ``link_b`` = B): both packets are parsed in the same slot, whatever headers
+they have, and no word is ever held. The reference design ("Design Methodology of
+Configurable High Performance Packet Parser for FPGA", section III.C) has one extractor per
+stage and holds the second packet one cycle when one word carries the same header type for
+two packets; the requirements repeat that rule. With a second extractor the condition that
+makes the hold necessary (two packets needing one extractor) cannot arise, so the parser
+accepts one word per cycle on any mix of shared words. The cost is one more extractor and
+decoder per multi-offset stage (area, see "Timing"); latency is unchanged and the two
+extractors of a stage work in parallel on the same word, so no path grows.
 
-* A *may use* stage ``s`` in the word when its tail meets ``[lo_s, hi_s)``; B likewise with
-  its head.
-* **Collision**: some stage may be used by both. Then the word is issued twice: first with A
-  alone (the input word is not taken), in the next cycle with B alone (the word is taken and
-  forwarded). B is held one cycle, as in the reference design's section III.C; one bus
-  cycle is lost.
-* Otherwise the word is issued once with both packets (``link_a`` = A, ``link_b`` = B), and
-  ``owner_b[s]`` gives each stage's extractor to B when A may not use it.
-
-The rule depends only on the bus sideband and the open packet's start lane, length and word
-index, so the input need not wait for the chain. A stage serving A in a shared slot decodes
-B from its link alone (bypass), and the other way round; since B always continues into the
-next word (fewer than ``FRAME_MIN_BYTES`` of it fit after another packet), B's fields are
-rebuilt from the capture registers in its later slots and only its link is needed in the
-shared slot.
-
-When it holds:
-
-* Edge-switch: A's tail inside A's first 128 bytes (A shorter than about 184 bytes) while B
-  starts at lane 6 or below; for back-to-back 60-byte frames not starting at lane 0, every
-  shared word. The core bus then needs two cycles per word, 0.952 cycles per cycle at the
-  worst packet rate of 0.476 words per cycle; the ingress FIFOs absorb the variation.
-* Lab-min: never. B's head is at most 8 bytes (Ethernet only) and A's tail starts at offset
-  52 or later, beyond the Ethernet range: Lab-min's line-rate limits are those of its bus.
+In the shared slot, A takes each header byte from the word where it is there and from the
+capture register otherwise (its earlier words); B takes its bytes from the word alone (the
+word is its sop word). The capture register is then loaded with B's bytes, since B always
+continues into the next word (fewer than ``FRAME_MIN_BYTES`` of it fit after another packet)
+and A has no later slot. B's result fields are rebuilt in its later slots from the capture
+registers and the new words; in the shared slot only its link (next header type and offset)
+is carried on.
 
 Register mask and latency
 -------------------------
 
 Bit ``s`` of ``REG_MASK`` places a register after stage ``s`` (``CFG.parser_reg_mask`` by
-default). The register holds the data word, both links, the owners and the fields; its valid
+default). The register holds the data word, both links and the fields; its valid
 flags are reset, the rest has an enable and no reset.
 
-Latency from the input handshake of a packet's sop word to its ``o_result_valid``, with the
-input buffer empty, no collision hold, no stall of the packet's words and no result
-back-pressure (``ita_parse_latency``)::
+A packet's result is finished when its last word (the word holding packet offset
+``min(frame_len, 128) - 1``) has passed the last stage, and it is offered then. Latency from
+the input handshake of that *last parse word* to ``o_result_valid``, with the input buffer
+empty, no stall of the chain and no result back-pressure (``ita_parse_latency``)::
 
-  latency = (ita_parse_words(CFG) - 1) + popcount(REG_MASK[8:0]) + 1
+  latency = popcount(REG_MASK[8:0]) + 1
 
-``ita_parse_words - 1`` is the wait for the last word of a packet starting in the last lane
-(2 at Edge-switch, 8 at Lab-min); the last term is the result queue register. Every packet
-has this latency whatever its headers, lane and length: the result queue offers a result
-only when a token issued with its sop slot has run through a delay line of
-``ita_parse_words - 1 + popcount`` moves, and a packet whose words came back to back is
-always complete by then.
+the stage registers and the result queue's entry register. It is the same for every packet,
+whatever its headers, lane and length (the reference design's constant latency, section
+III.C). Counted from the sop word, a packet takes ``k`` more cycles, where ``k`` is the number
+of its later words within the parse depth: 0 to ``ita_parse_words - 1`` (2 at Edge-switch, 8
+at Lab-min), so the full-stack latency from the sop word is at most
+``ita_parse_latency_sop = ita_parse_words - 1 + popcount + 1``.
 
-==============================  ===========  ====================  ==================
-Mask                            Registers    Edge-switch latency   Lab-min latency
-==============================  ===========  ====================  ==================
-``0x000``                       0            3                     9
-``0x0F5`` (shipped, both)       6            **9**                 15
-``0x0FC``                       6            9                     15
-``0x0FF``                       8            11                    17
-``0x1FF``                       9            12                    18
-==============================  ===========  ====================  ==================
+==============================  ===========  =======================  =======================
+Mask                            Registers    Edge-switch: last word,  Lab-min: last word,
+                                             sop word (at most)       sop word (at most)
+==============================  ===========  =======================  =======================
+``0x000``                       0            1, 3                     1, 9
+``0x0F5`` (shipped, both)       6            **7, 9**                 7, 15
+``0x0FC``                       6            7, 9                     7, 15
+``0x0FF``                       8            9, 11                    9, 17
+``0x1FF``                       9            10, 12                   10, 18
+==============================  ===========  =======================  =======================
 
 Both shipped configurations use ``CFG.parser_reg_mask = 0x0F5``: a register after
 ``STAGE_ETH``, ``STAGE_VLAN1``, ``STAGE_MPLS1``, ``STAGE_L3``, ``STAGE_EXT0`` and
 ``STAGE_EXT1``; none after ``STAGE_VLAN0`` and ``STAGE_MPLS0`` (each pair of tag or label
 stages shares one cycle) and none after ``STAGE_L4`` (its output goes straight into the result
-queue's entry registers). The full-stack parse latency is therefore **9 core cycles at
-Edge-switch** (the requirement's limit is 10) and 15 at Lab-min, which has no latency target.
-These are the design's counts (``ita_parse_latency(CFG, CFG.parser_reg_mask)``). They are
-measured in simulation by the checking model at the end of ``ita_parser``: for every packet
-whose words were not held apart and whose result was not back-pressured, it asserts that the
-result is offered exactly ``ita_parse_latency`` cycles after the packet's sop slot was issued,
-in every simulation that includes the parser with assertions on (the unit testbench, which
-also measures the latency on an idle parser, and ``make test``).
+queue's entry registers). The full-stack parse latency is therefore at most **9 core cycles at
+Edge-switch** from the sop word (the requirement's limit is 10), 7 from the last parse word;
+a minimum frame at lane 0 is one word and is offered 7 cycles after its sop word. These are
+the design's counts (``ita_parse_latency``). The checking model bound to every parser
+instance in simulation (``dv/parser/ita_parser_checker.sv``) asserts for every packet whose
+chain did not stand and whose result was not back-pressured after its last parse word that
+the result is offered exactly ``ita_parse_latency`` cycles after that word was taken; the unit
+testbench also measures both figures on an idle parser.
 
 Cycle by cycle, for a slot issued in cycle ``c`` (the cycle its word is taken from the input
-buffer, or its first issue for a held word). A packet's sop slot is issued in cycle 0 and its
-last parse word at most ``ita_parse_words - 1`` cycles later (cycle 2 at Edge-switch), so its
-result is offered in cycle ``2 + 7 = 9``:
+buffer). A packet's last parse word issued in cycle ``c`` has its result offered in cycle
+``c + 7``:
 
 =======  ========================================  ==================================
 Cycle    Logic (register at the end)               Critical path (see "Timing")
 =======  ========================================  ==================================
-c        input buffer output, issue (collision     input-buffer select -> 8:1 lane
-         rule, links), ``STAGE_ETH`` (register,    byte select -> ethertype compare
-         mask bit 0)                               -> field selects; in parallel the
-                                                   hold and valid selects
+c        input buffer output, issue (links),     input-buffer select -> 8:1 lane
+         ``STAGE_ETH`` (register, mask bit 0)      byte select -> ethertype compare
+                                                   -> field selects
 c + 1    ``STAGE_VLAN0``, ``STAGE_VLAN1`` (bit 2)  8:1 lane byte selects -> two TPID
                                                    and inner-type decodes in series
 c + 2    ``STAGE_MPLS0``, ``STAGE_MPLS1`` (bit 4)  header position add (9 bits) ->
@@ -480,7 +478,7 @@ c + 5    ``STAGE_EXT1`` (bit 7)                    as EXT0
 c + 6    ``STAGE_L4``, result queue entry write    position add -> 16:1 select ->
                                                    data offset and truncation checks
                                                    -> entry write
-c + 7    ``o_result_valid`` (due count and entry   due compare
+c + 7    ``o_result_valid`` (count and entry       none (registers)
          registers) for the packet's last slot
 =======  ========================================  ==================================
 
@@ -493,15 +491,12 @@ Timing
 ------
 
 The target is 625 MHz in ASAP7, where a stage holds about one 32-bit add and a few multiplexer
-levels. The parser's arithmetic is narrow: header offsets are 8 bits, byte positions 9 bits,
-length checks 12 bits (``CALC_W``); no stage has an adder wider than 12 bits. Per registered
+levels. The parser's arithmetic is narrow: header offsets and length checks are 12 bits
+(``CALC_W``), byte positions 9 bits; no stage has an adder wider than 12 bits. Per registered
 cycle (table above):
 
-* cycle ``c`` (issue, ETH): the open packet's collision flags are registers (computed when its
-  previous word was taken, for both ways the packet can go on), so the collision decision is
-  the incoming word's start-lane compares (3 bits against constants) and a nine-bit AND-OR,
-  which sets only the slot's valid flags and owners (the links and fields are selected by
-  registers). The data path starts at the input buffer's fall-through select (``count_r``
+* cycle ``c`` (issue, ETH): the slot's links and fields are selected by registers and the
+  sideband; there is no issue decision beyond valid and ready. The data path starts at the input buffer's fall-through select (``count_r``
   drives the select of every data and sideband bit), then the 8:1 byte selects by the start
   lane (three levels) and the ethertype decode. The fixed-part check compares the frame
   length with a constant.
@@ -514,39 +509,17 @@ cycle (table above):
   ``TL > frame_len - off`` (12-bit subtract and compare) and the next offset ``off + IHL * 4``
   (8-bit add) in parallel, then the cause and next-type select. This is the longest stage.
 * EXT0, EXT1: position add, 16:1 select, ``(HdrExtLen + 1) * 8`` (a shift), next offset add
-  (8 bits) and the depth compare.
+  (12 bits); the next stage's fixed-part compares.
 * L4 and the result queue: position add, 16:1 select, data-offset and truncation compares,
-  ``payload_offset`` add (8 bits), then the queue entry write select (four entries).
+  ``payload_offset`` add and saturation, then the queue entry write select.
 * Common to every stage: ``i_advance`` and the register enables fan out to every slot
   register (``CW`` data bits, the slot record and the capture register, about 1,600 flops
   per stage at Edge-switch) and need a buffer tree; ``advance`` is a register, so the tree
   starts at a flop.
 
-Estimate. The parser has not been through ``make synth`` (not yet implemented). A one-off
-mapping of the Edge-switch RTL with Yosys and ABC onto the ASAP7 RVT slow-corner cells (delay
-target 1.6 ns, no wire load, ideal input drive, clock-to-out and setup not included; not a make
-target, not a sign-off figure) gives these longest combinational paths:
-
-=========================================  ===========  ====================================
-Design                                     Logic delay  Where
-=========================================  ===========  ====================================
-whole parser, mask ``0x0F5``               1.27 ns      ``STAGE_L3`` (from the MPLS1
-                                                        register)
-whole parser, mask ``0x0FC``               1.41 ns      cycle ``c`` (input buffer, issue,
-                                                        ETH, VLAN0, VLAN1)
-``STAGE_L3`` alone                         1.22 ns
-``STAGE_L4`` alone (without the queue)     1.17 ns
-``STAGE_EXT0`` alone                       0.87 ns
-``STAGE_MPLS0`` alone                      0.63 ns
-=========================================  ===========  ====================================
-
-With about 0.1 ns of clock-to-out and setup the worst cycle is at about 1.4 ns before wires,
-against 1.6 ns. A synthesis and timing run with the flow's wire models on mask ``0x0FC`` and
-the RTL before the issue-path changes below failed by 0.7 ns in cycle ``c``; the changes
-(the open packet's collision flags in registers; the slot's links and fields selected by
-registers, only its valid flags and owners waiting for the issue decision; one lane-selected
-extractor per packet in the ETH and VLAN stages) and the mask ``0x0F5`` address that path; the
-result has not been re-timed. It is listed as a known issue.
+Synthesis and timing of the parser alone: ``make synth UNIT=ita_parser CONFIG=edge_switch``
+and ``CONFIG=lab_min`` (the OpenROAD flow's synthesis and timing at the slow corner). The
+figures of the last run are in :doc:`../known_issues` until the parser meets 625 MHz there.
 
 Pass-through
 ------------
@@ -562,22 +535,21 @@ Back-pressure and the result queue
 ----------------------------------
 
 The chain never stalls inside: in every cycle with ``advance`` high it moves one slot, with or
-without a packet. Finished results (the packet's last slot leaving the last stage) enter a
-queue of ``ita_parse_queue_depth`` = 4 entries. A result is offered when it is finished and
-its token is due. Results finished but not yet due are at most 2 (the tokens of packets whose
-sop slots lie within ``words - 1`` slots of each other, at least ``8 / lanes`` slots apart),
-so a full queue always holds a due result. When the queue is full the registered ``advance``
-goes low: the issue and every stage hold, and the input buffer fills and drops
-``o_bus_ready``. ``i_result_ready`` low therefore stalls the parser and then the bus; nothing
-is lost. A packet whose words were held apart by a gap is finished late and offered as soon
-as it is finished.
+without a packet. A finished result (the packet's last slot leaving the last stage; at most
+one per slot, since a packet's last parse word is never the shared word of a later packet's
+end) enters a queue of ``ita_parse_queue_depth`` = 4 entries and is offered from the queue's
+head in the next cycle. When the queue would be full the registered ``advance`` goes low: the
+issue and every stage hold, and the input buffer fills and drops ``o_bus_ready``.
+``i_result_ready`` low therefore stalls the parser and then the bus; nothing is lost. Results
+leave in bus order: packets end on the bus in order and a packet's last parse word is at or
+before its end.
 
 Input buffer
 ------------
 
 Two entries with a registered ``o_bus_ready`` (high while at most one entry is held) and
 fall-through: an arriving word goes straight to the issue logic when the buffer is empty, so
-the buffer costs no latency; a word not taken in its cycle (collision hold, pass-through or
+the buffer costs no latency; a word not taken in its cycle (pass-through full or
 queue full) is stored. The aggregator sees no combinational path from the parser.
 
 Assertions
@@ -586,26 +558,26 @@ Assertions
 Concurrent assertions at the end of each clocked module (``ifndef SYNTHESIS``):
 
 * ``ita_parser``: input word held stable until taken (checks the aggregator); pass-through
-  and result valid held with stable payload until taken; a simulation model at the end of
-  the module checks that every forwarded word equals the taken word in order, that the n-th
-  result belongs to the n-th packet taken (port and length), that a packet neither held
-  apart nor back-pressured is finished when its token falls due, and that its result is
-  offered exactly ``ita_parse_latency`` cycles after its sop slot.
+  and result valid held with stable payload until taken.
+* ``ita_parser_checker`` (``dv/parser``, bound into every ``ita_parser`` by the unit and the
+  top-level testbenches): every forwarded word equals the taken word, in order; the n-th
+  result belongs to the n-th packet taken (port, length and tag); every result is offered
+  exactly ``ita_parse_latency`` cycles after its last parse word was taken, unless the chain
+  stood or an older result was back-pressured in between.
 * ``ita_parse_issue``: every word belongs to a packet; a word starting a packet while one is
   open ends it before the start; a word holding a whole packet has its end after its start;
-  lane and byte indices inside the word; frames of at least ``FRAME_MIN_BYTES``; the held
-  word is unchanged between its two issues; no stage is shared in a single issue.
+  lane and byte indices inside the word; frames of at least ``FRAME_MIN_BYTES``.
 * ``ita_parse_stage``: a header is at an offset that ``ita_stage_offsets`` lists (checked in
-  the packet's last slot, for headers whose smallest part fits the depth); a stage is only
-  owned by a present packet; the chain only moves forward; the register holds while the chain
+  the packet's last slot, for headers whose smallest part fits the depth); a second packet
+  only with a first; the chain only moves forward; the register holds while the chain
   stands.
-* ``ita_parse_result_queue``: no push into a full queue; due count in range; a full queue
-  holds a due result; tokens only while moving; result valid held with stable payload.
+* ``ita_parse_result_queue``: no push into a full queue; result valid held with stable
+  payload.
 * ``ita_parse_in_buf``: no overflow; count in range; input held; stored word held; ready
   high with room.
 
 Elaboration checks: configuration legal, ``REG_MASK`` within nine bits, core width 16, 32 or
-64 bytes, every stage has a possible offset, token delay and queue depth in range.
+64 bytes, every stage has a possible offset, queue depth in range.
 
 Verification
 ------------
@@ -613,8 +585,11 @@ Verification
 The unit testbench (``dv/parser/ita_parser_tb.sv``, tests ``ita_parser_tb.edge`` and
 ``ita_parser_tb.lab`` of ``make test``) is written from this chapter with scapy as the
 expected-value source; it is described in the test plan. It also measures the latency of
-"Register mask and latency" on an idle parser. The built-in checking model of ``ita_parser``
-(see "Assertions") runs in every simulation that includes the parser.
+"Register mask and latency" on an idle parser, and in a perf variant (``ita_parser_tb.perf``,
+run by ``make perf``) the figures ``parser_holds_without_same_type_collision`` and
+``parser_accept_per_cycle_shared_words`` on a backlog of random 60 to 128-byte frames of every
+header stack packed with shared words at every lane. The checking model ``ita_parser_checker``
+(see "Assertions") is bound into the parser in the unit and the top-level testbenches.
 
 Checks run on this RTL for both configurations: Verilator ``-Wall`` and slang with
 ``ita_parser`` as the top and with the whole top level (``make lint``), Verible's format
@@ -623,6 +598,9 @@ check, and Yosys elaboration of ``ita_parser`` and of the top level (``make elab
 Known limitations
 -----------------
 
-* The collision rule works on the stages' byte ranges, not on the headers present: it also
-  holds B when A's tail and B's head only could hold the same stage's bytes.
+* The parser does not hold the second packet of a word that carries the same header type
+  for two packets, which the requirements describe: it has no need to, having one extractor
+  per packet ("Shared words: one extractor per packet"). Listed in :doc:`../known_issues` as
+  a deliberate difference.
+* ``payload_offset`` saturates at 255.
 * ``word_idx`` saturates at 15; no header byte is that far at any supported width.
