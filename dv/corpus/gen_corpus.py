@@ -45,7 +45,8 @@ SEED = 20261218
 FRAME_MIN = 60
 FRAME_MAX = 1522
 DEPTH = 128
-EXT_MAX = 32
+EXT_MAX = 2048  # (Hdr Ext Len + 1) * 8 at Hdr Ext Len 255
+OFFSET_MAX = 255  # payload_offset saturates at the field's 8 bits
 
 # ita_pres_e
 PRES = {"ETH": 0, "VLAN0": 1, "VLAN1": 2, "MPLS0": 3, "MPLS1": 4, "IPV4": 5, "IPV6": 6,
@@ -108,7 +109,7 @@ class Result:
     def line(self):
         words = ["exp", "%03x" % self.presence]
         words += ["%02x" % o for o in self.hdr_offset]
-        words += ["%02x" % self.payload_offset, "%012x" % self.dmac, "%012x" % self.smac,
+        words += ["%02x" % min(self.payload_offset, OFFSET_MAX), "%012x" % self.dmac, "%012x" % self.smac,
                   "%04x" % self.ethertype]
         for pcp, dei, vid, qinq in self.vlan:
             words += ["%x" % pcp, "%x" % dei, "%03x" % vid, "%x" % qinq]
@@ -399,8 +400,13 @@ class Builder:
             hdrlen = self.rng.randrange(4)
         pad = (hdrlen + 1) * 8 - 2
         cls = IPv6ExtHdrHopByHop if kind == 0 else IPv6ExtHdrDestOpt
-        # One PadN option fills the header.
-        return cls(nh=nh, len=hdrlen, options=[PadN(optlen=pad - 2, optdata=bytes(pad - 2))])
+        # PadN options fill the header (at most 256 bytes each, so that no byte is left over).
+        options = []
+        while pad > 0:
+            chunk = min(pad, 256)
+            options.append(PadN(optlen=chunk - 2, optdata=bytes(chunk - 2)))
+            pad -= chunk
+        return cls(nh=nh, len=hdrlen, options=options)
 
     def l4(self, kind, **kw):
         if kind == "TCP":
@@ -567,7 +573,18 @@ def build_corpus():
               b.payload(8))
     b.add("mal_udp_len7", b.l2((0x88A8,), 1, 4) / b.ipv4(17) / b.l4("UDP", len=7))
     # Malformed: parse depth (extension header length, headers past 128 bytes).
-    b.add("mal_ext_hdrlen4", b.l2((), 0, 6) / b.ipv6(0) / b.ext(0, 6, hdrlen=4) / b.l4("TCP"))
+    # Long extension headers: every length is parsed when its fixed part lies within the depth.
+    b.add("ext_hdrlen4", b.l2((), 0, 6) / b.ipv6(0) / b.ext(0, 6, hdrlen=4) / b.l4("TCP"))
+    b.add("ext_routing40", b.l2((0x8100,), 0, 6) / b.ipv6(43) / b.ext(43, 17, hdrlen=4) /
+          b.l4("UDP") / b.payload(8))
+    b.add("ext_dstopt64_udp", b.l2((), 0, 6) / b.ipv6(60) / b.ext(60, 17, hdrlen=7) /
+          b.l4("UDP"))
+    b.add("mal_depth_ext264_tcp", b.l2((), 0, 6) / b.ipv6(0) / b.ext(0, 6, hdrlen=32) /
+          b.l4("TCP") / b.payload(8))
+    b.add("mal_trunc_ext808_tcp", b.l2((), 0, 6) / b.ipv6(0, plen=200) / b.ext(0, 6, hdrlen=100) /
+          b.l4("TCP"), 300)
+    b.add("mal_trunc_ext2048_udp", b.l2((0x88A8, 0x8100), 0, 6) / b.ipv6(60, plen=1400) /
+          b.ext(60, 17, hdrlen=255) / b.l4("UDP"), FRAME_MAX)
     b.add("mal_depth_tcp", b.l2((), 0, 6) / b.ipv6(0) / b.ext(0, 60, hdrlen=3) /
           b.ext(60, 6, hdrlen=3) / b.l4("TCP") / b.payload(20))
     b.add("mal_depth_udp_full", b.l2((0x8100, 0x8100), 2, 6) / b.ipv6(43) /

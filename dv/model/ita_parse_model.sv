@@ -40,6 +40,11 @@ class ita_parse_model;
     return 1'b1;
   endfunction
 
+  // payload_offset saturates at the field's maximum (255: 255 or more).
+  static function ita_pkg::ita_offset_t end_offset(int unsigned off);
+    return (off > 255) ? ita_pkg::ita_offset_t'(255) : ita_pkg::ita_offset_t'(off);
+  endfunction
+
   static function ita_pkg::ita_parse_result_t parse(
       ref byte unsigned b[$], input int unsigned src_port, input ita_pkg::ita_inject_meta_t inj);
     ita_pkg::ita_parse_result_t        r;
@@ -67,7 +72,7 @@ class ita_parse_model;
     for (int unsigned t = 0; t < 2; t++) begin
       if (etype != ita_pkg::ETYPE_VLAN && etype != ita_pkg::ETYPE_QINQ) break;
       if (!fits(r, off, ita_pkg::VLAN_TAG_BYTES, len)) begin
-        r.payload_offset = ita_pkg::ita_offset_t'(off);
+        r.payload_offset = end_offset(off);
         return r;
       end
       r.presence[ita_pkg::PRES_VLAN0+t]   = 1'b1;
@@ -82,7 +87,7 @@ class ita_parse_model;
     r.ethertype = etype;
     if (etype == ita_pkg::ETYPE_VLAN || etype == ita_pkg::ETYPE_QINQ) begin
       set_mal(r, ita_pkg::MAL_TOO_MANY_HDR);
-      r.payload_offset = ita_pkg::ita_offset_t'(off);
+      r.payload_offset = end_offset(off);
       return r;
     end
     // MPLS labels.
@@ -92,7 +97,7 @@ class ita_parse_model;
       for (int unsigned t = 0; t < 2 && !bos; t++) begin
         logic [31:0] w;
         if (!fits(r, off, ita_pkg::MPLS_LABEL_BYTES, len)) begin
-          r.payload_offset = ita_pkg::ita_offset_t'(off);
+          r.payload_offset = end_offset(off);
           return r;
         end
         w                                   = get32(b, off);
@@ -107,7 +112,7 @@ class ita_parse_model;
       end
       if (!bos) begin
         set_mal(r, ita_pkg::MAL_TOO_MANY_HDR);
-        r.payload_offset = ita_pkg::ita_offset_t'(off);
+        r.payload_offset = end_offset(off);
         return r;
       end
       if (off < len && b[off][7:4] == 4'd4) nxt = ita_pkg::HDR_IPV4;
@@ -120,7 +125,7 @@ class ita_parse_model;
     proto            = 8'hFF;
     // L3. A header that fails a check is not parsed: presence, offset and fields stay zero and
     // the payload offset is the end of the last parsed header.
-    r.payload_offset = ita_pkg::ita_offset_t'(off);
+    r.payload_offset = end_offset(off);
     if (nxt == ita_pkg::HDR_IPV4) begin
       int unsigned        ihl;
       logic        [15:0] tl;
@@ -144,7 +149,7 @@ class ita_parse_model;
       r.src_ip                         = 128'(get32(b, off + 12));
       r.dst_ip                         = 128'(get32(b, off + 16));
       off += ihl * 4;
-      r.payload_offset = ita_pkg::ita_offset_t'(off);
+      r.payload_offset = end_offset(off);
       // A non-first fragment carries no L4 header.
       if (non_first) return r;
       proto = r.ip_proto;
@@ -167,7 +172,7 @@ class ita_parse_model;
         r.dst_ip[8*(15-i)+:8] = b[off+24+i];
       end
       off += ita_pkg::IPV6_HDR_BYTES;
-      r.payload_offset = ita_pkg::ita_offset_t'(off);
+      r.payload_offset = end_offset(off);
       // Extension headers: at most two; one announced by the second is malformed.
       for (int unsigned t = 0; t < 3; t++) begin
         int unsigned n;
@@ -180,11 +185,9 @@ class ita_parse_model;
           return r;
         end
         if (!fits(r, off, ita_pkg::IPV6_EXT_MIN_BYTES, len)) return r;
-        is_frag = (proto == ita_pkg::IPPROTO_FRAGMENT);
-        if (!is_frag && (b[off+1] + 1) * 8 > ita_pkg::IPV6_EXT_MAX_BYTES) begin
-          set_mal(r, ita_pkg::MAL_PARSE_DEPTH);
-          return r;
-        end
+        is_frag                            = (proto == ita_pkg::IPPROTO_FRAGMENT);
+        // Every length up to IPV6_EXT_MAX_BYTES is parsed; a header after it beyond the parse
+        // depth fails its own fixed-part checks.
         n                                  = is_frag ? 8 : (b[off+1] + 1) * 8;
         r.presence[ita_pkg::PRES_EXT0+t]   = 1'b1;
         r.hdr_offset[ita_pkg::PRES_EXT0+t] = ita_pkg::ita_offset_t'(off);
@@ -192,7 +195,7 @@ class ita_parse_model;
         r.ip_proto                         = proto;
         if (is_frag) r.fragmented = 1'b1;
         off += n;
-        r.payload_offset = ita_pkg::ita_offset_t'(off);
+        r.payload_offset = end_offset(off);
         // A non-first fragment ends the chain, with no further check.
         if (is_frag && {b[off-6], b[off-5][7:3]} != 0) return r;
       end
@@ -224,7 +227,7 @@ class ita_parse_model;
       r.l4_dst_port                   = get16(b, off + 2);
       off += ita_pkg::UDP_HDR_BYTES;
     end
-    r.payload_offset = ita_pkg::ita_offset_t'(off);
+    r.payload_offset = end_offset(off);
     return r;
   endfunction
 endclass

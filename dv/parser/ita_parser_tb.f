@@ -2,5 +2,7 @@
 rtl/pkg/ita_pkg.sv
 -f rtl/common.f
 -f rtl/parser/parser.f
+dv/parser/ita_parser_checker.sv
+dv/parser/ita_parser_bind.sv
 dv/parser/ita_parser_tb.sv
 dv/env/ita_tb_exit.c

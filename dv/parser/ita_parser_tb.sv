@@ -4,14 +4,18 @@
 // results) onto the core bus by the packet-convey rules: a packet starts on any 8-byte lane,
 // the next packet shares the word of the previous one's tail at its first free lane, random
 // idle cycles between packets, random garbage in lanes outside packets. Checks every parse
-// result (src_port, frame_len and inject from the bus; every other field from scapy), the
-// pass-through (every word unchanged and in order), one word (one packet at 60 bytes in
-// Edge-switch) accepted per cycle without collisions, the one-cycle hold of every shared word
-// whose two packets may use one stage (collision model of the chapter's "Shared words and the
-// collision hold"; counted without back-pressure, the same streams under pass-through and
-// result back-pressure checked for results and words), reset under traffic, and measures the
-// parse latency from the sop word's input handshake to o_result_valid on an idle parser
-// (printed; with +latency_limit=<n> a check, the requirement for Edge-switch being 10).
+// result (src_port, frame_len, inject, tag and rx_error from the bus; every other field from
+// scapy), the pass-through (every word unchanged and in order), one word (one packet at 60
+// bytes in Edge-switch) accepted per cycle on every stream, shared words included (the
+// chapter's "Shared words: one extractor per packet": no word is held; the testbench counts the
+// words that carry the same header type for two packets, where the requirements' rule would
+// allow a hold), the same streams under pass-through and result back-pressure, reset under
+// traffic, and the latency on an idle parser: from the input handshake of each packet's last
+// parse word to o_result_valid (must equal ita_parse_latency) and, for the full stacks, from
+// the sop word (printed; with +latency_limit=<n> a check, the requirement for Edge-switch
+// being 10). With +perf: a backlog of the corpus frames of 60 to 128 bytes, shared words at
+// every lane, printing the FIGURE lines parser_holds_without_same_type_collision and
+// parser_accept_per_cycle_shared_words for make perf.
 // Configuration: parameter CONFIG_SEL (0 Edge-switch, 1 Lab-min), set with -G at build time.
 // Plusargs: +SEED=<n> (else +verilator+seed+<n>), +CORPUS=<file>, +test_name=<name> (the
 // verdict line, last: PASS <name> / FAIL <name>: <reason>).
@@ -186,23 +190,27 @@ module ita_parser_tb #(
   typedef struct {
     logic [CW-1:0] data;
     ita_bus_side_t side;
-    int unsigned   gap;   // idle cycles before the word
+    int unsigned   gap;      // idle cycles before the word
+    int            last_of;  // transmission whose last parse word this is, else -1
   } bus_word_t;
 
-  bus_word_t   words                                                             [$];
-  bus_word_t   cur;
-  bit          cur_open = 1'b0;
+  bus_word_t words[$];
+  bus_word_t cur;
+  bit cur_open = 1'b0;
   int unsigned cur_pos;  // next free byte of the open word
   int unsigned pend_gap;
-  int unsigned n_collisions;  // shared words whose two packets may use one stage
+  int unsigned n_same_type;  // shared words that carry the same header type for two packets
   int unsigned n_shared;
-  // Open packet of the current word (for the collision model).
+  int unsigned shared_lanes[NL];  // shared words by the second packet's start lane
+  // Open packet of the current word (for the same-type count).
   int unsigned open_lane;
   int unsigned open_len;
+  int open_txn;
 
-  // Stage byte ranges [lo, hi) of the chapter's header offset table (collision column).
-  localparam int unsigned RANGE_LO[PARSE_STAGES] = '{0, 14, 18, 14, 18, 14, 54, 62, 34};
-  localparam int unsigned RANGE_HI[PARSE_STAGES] = '{14, 18, 22, 27, 31, 70, 74, 106, 128};
+  // Fixed part of each header (chapter "Terms") by ita_pres_e index: ETH, VLAN0, VLAN1,
+  // MPLS0, MPLS1, IPV4, IPV6, EXT0, EXT1, TCP, UDP; and its header type (one per stage kind).
+  localparam int unsigned FIXED_BYTES[PRES_W] = '{14, 4, 4, 4, 4, 20, 40, 8, 8, 20, 8};
+  localparam int unsigned HDR_KIND[PRES_W] = '{0, 1, 1, 2, 2, 3, 4, 5, 5, 6, 7};
 
   function automatic logic [CW-1:0] random_word();
     logic [CW-1:0] w;
@@ -210,26 +218,38 @@ module ita_parser_tb #(
     return w;
   endfunction
 
-  function automatic bit collides(int unsigned lane_a, int unsigned len_a, int unsigned lane_b);
+  // Header kinds of a packet with bytes of their fixed part in packet offsets [lo, hi).
+  function automatic logic [7:0] kinds_in(ita_parse_result_t e, int unsigned lo, int unsigned hi);
+    logic        [7:0] kinds;
+    int unsigned       off;
+    kinds = '0;
+    for (int h = 0; h < PRES_W; h++) begin
+      if (!e.presence[h]) continue;
+      off = e.hdr_offset[h];
+      if (off < hi && off + FIXED_BYTES[h] > lo) kinds[HDR_KIND[h]] = 1'b1;
+    end
+    return kinds;
+  endfunction
+
+  // One word carries the same header type for the open packet's tail and the new packet's
+  // head (the requirements' hold condition), from the expected results of both.
+  function automatic bit same_type(int unsigned lane_b, ita_parse_result_t e_b);
     int unsigned word_a;
     int unsigned t0;
-    int unsigned head_hi;
-    bit          a_uses;
-    bit          b_uses;
-    word_a  = (8 * lane_a + len_a - 1) / CB;
-    t0      = word_a * CB - 8 * lane_a;
-    head_hi = CB - 8 * lane_b;
-    for (int s = 0; s < PARSE_STAGES; s++) begin
-      a_uses = (t0 < RANGE_HI[s]) && (len_a > RANGE_LO[s]);
-      b_uses = (RANGE_LO[s] < head_hi);
-      if (a_uses && b_uses) return 1'b1;
-    end
-    return 1'b0;
+    word_a = (8 * open_lane + open_len - 1) / CB;
+    t0     = word_a * CB - 8 * open_lane;
+    return (kinds_in(txns[open_txn].exp, t0, open_len) & kinds_in(e_b, 0, CB - 8 * lane_b)) != 0;
   endfunction
+
+  bit cur_last_of_set = 1'b0;
+  int cur_last_of;
 
   function automatic void emit_word();
     cur.gap  = pend_gap;
     pend_gap = 0;
+    if (cur_last_of_set) cur.last_of = cur_last_of;
+    else cur.last_of = -1;
+    cur_last_of_set = 1'b0;
     words.push_back(cur);
     cur_open = 1'b0;
   endfunction
@@ -246,6 +266,7 @@ module ita_parser_tb #(
     ita_parse_result_t exp;
     string             name;
     longint            sop_cycle;
+    longint            last_cycle;  // input handshake of the last parse word
     longint            res_cycle;
   } txn_t;
   txn_t        txns                                                        [$];
@@ -257,12 +278,15 @@ module ita_parser_tb #(
   function automatic void pack(corpus_pkt p, bit share, int unsigned lane, int unsigned gap);
     int unsigned len;
     int unsigned b;
+    int unsigned last_byte;
     txn_t        t;
-    len = p.data.size();
+    len       = p.data.size();
+    last_byte = ((len < PARSE_DEPTH_BYTES) ? len : PARSE_DEPTH_BYTES) - 1;
     if (share && cur_open && ((cur_pos + 7) / 8) < NL) begin
       lane = (cur_pos + 7) / 8;
       n_shared++;
-      if (collides(open_lane, open_len, lane)) n_collisions++;
+      shared_lanes[lane]++;
+      if (same_type(lane, p.exp)) n_same_type++;
     end else begin
       if (cur_open) emit_word();
       pend_gap += gap;
@@ -279,25 +303,38 @@ module ita_parser_tb #(
       t.exp.inject.dst_port = ita_port_t'($urandom_range(CFG.num_ports - 1));
       t.exp.inject.queue_id = ita_queue_t'($urandom_range(CFG.queues_per_port - 1));
     end
-    t.name      = p.name;
-    t.sop_cycle = -1;
-    t.res_cycle = -1;
+    // Tags count up per packet from a random start; one packet in eight has a tuser error,
+    // known at its start (sop_err) and at its end (eop_err).
+    t.exp.tag      = next_tag;
+    next_tag       = next_tag + 1'b1;
+    t.exp.rx_error = 1'($urandom_range(7) == 0);
+    t.name         = p.name;
+    t.sop_cycle    = -1;
+    t.last_cycle   = -1;
+    t.res_cycle    = -1;
     txns.push_back(t);
+    open_txn            = txns.size() - 1;
     b                   = 8 * lane;
     cur.side.sop        = 1'b1;
     cur.side.sop_lane   = LANE_W'(lane);
     cur.side.sop_port   = t.exp.src_port;
     cur.side.sop_len    = ita_len_t'(len);
     cur.side.sop_inject = t.exp.inject;
+    cur.side.sop_tag    = t.exp.tag;
+    cur.side.sop_err    = t.exp.rx_error;
     open_lane           = lane;
     open_len            = len;
     for (int unsigned i = 0; i < len; i++) begin
       cur.data[8*b+:8] = p.data[i];
       b++;
+      if (i == last_byte) begin
+        cur_last_of_set = 1'b1;
+        cur_last_of     = txns.size() - 1;
+      end
       if (i == len - 1) begin
         cur.side.eop      = 1'b1;
         cur.side.eop_byte = BYTE_IDX_W'(b - 1);
-        cur.side.eop_err  = 1'($urandom_range(7) == 0);
+        cur.side.eop_err  = t.exp.rx_error;
       end
       if (b == CB) begin
         emit_word();
@@ -316,13 +353,16 @@ module ita_parser_tb #(
   // Driver, back-pressure, monitors
   // ------------------------------------------------------------------------------------------
 
-  longint      cycle = 0;
+  longint cycle = 0;
+  ita_pkt_tag_t next_tag;
+  int lastw_q[$];  // per word sent: the transmission it ends the parse of, or -1
+  longint n_offer_cycles;  // cycles with a word offered to the parser
   int unsigned bp_bus_pct = 0;  // percentage of cycles with i_bus_ready low
   int unsigned bp_res_pct = 0;  // percentage of cycles with i_result_ready low
-  longint      first_accept;
-  longint      last_accept;
+  longint first_accept;
+  longint last_accept;
   int unsigned n_accept;
-  bit          in_reset_flush = 1'b0;
+  bit in_reset_flush = 1'b0;
 
   // Expected pass-through words.
   typedef struct {
@@ -354,6 +394,7 @@ module ita_parser_tb #(
       bus_in_valid <= 1'b1;
       bus_in_data  <= w.data;
       bus_in_side  <= w.side;
+      lastw_q.push_back(w.last_of);
       watchdog = 0;
       do begin
         @(posedge clk);
@@ -370,8 +411,14 @@ module ita_parser_tb #(
 
   // Input handshakes: expected pass-through words, sop cycles.
   always @(posedge clk) begin
+    if (rst_n && bus_in_valid) n_offer_cycles++;
     if (rst_n && bus_in_valid && bus_in_ready) begin
       pt_exp.push_back('{bus_in_data, bus_in_side});
+      if (lastw_q.size() != 0) begin
+        int k;
+        k = lastw_q.pop_front();
+        if (k >= 0 && k < txns.size()) txns[k].last_cycle = cycle;
+      end
       if (n_accept == 0) first_accept = cycle;
       last_accept = cycle;
       n_accept++;
@@ -427,6 +474,8 @@ module ita_parser_tb #(
     if (got.frame_len !== e.frame_len)
       d = {d, $sformatf(" frame_len %0d/%0d", got.frame_len, e.frame_len)};
     if (got.inject !== e.inject) d = {d, $sformatf(" inject %h/%h", got.inject, e.inject)};
+    if (got.tag !== e.tag || got.rx_error !== e.rx_error)
+      d = {d, $sformatf(" tag %h/%h rx_error %0d/%0d", got.tag, e.tag, got.rx_error, e.rx_error)};
     if (got.presence !== e.presence)
       d = {d, $sformatf(" presence %h/%h", got.presence, e.presence)};
     for (int i = 0; i < PRES_W; i++)
@@ -492,36 +541,42 @@ module ita_parser_tb #(
     txns.delete();
     pt_exp.delete();
     words.delete();
-    cur_open = 1'b0;
-    txn_next = 0;
-    res_next = 0;
+    lastw_q.delete();
+    cur_open        = 1'b0;
+    cur_last_of_set = 1'b0;
+    txn_next        = 0;
+    res_next        = 0;
     rst_n <= 1'b1;
     repeat (3) @(negedge clk);
   endtask
 
   function automatic void start_phase();
     txns.delete();
-    txn_next     = 0;
-    res_next     = 0;
-    n_accept     = 0;
-    n_collisions = 0;
-    n_shared     = 0;
-    pend_gap     = 0;
+    txn_next       = 0;
+    res_next       = 0;
+    n_accept       = 0;
+    n_same_type    = 0;
+    n_shared       = 0;
+    n_offer_cycles = 0;
+    pend_gap       = 0;
+    foreach (shared_lanes[l]) shared_lanes[l] = 0;
   endfunction
 
   // ------------------------------------------------------------------------------------------
   // Phases
   // ------------------------------------------------------------------------------------------
 
-  // Every corpus packet alone on an idle parser, at a random lane: result and latency.
-  task automatic phase_isolated(output int unsigned lat_min, output int unsigned lat_max,
-                                output int unsigned lat_full);
+  // Every corpus packet alone on an idle parser, at a random lane: result and latency. The
+  // latency from the last parse word is the chapter's ita_parse_latency for every packet; the
+  // one from the sop word is reported for the full stacks (the requirement's figure).
+  task automatic phase_isolated(output int unsigned lat_last, output int unsigned lat_full);
     int unsigned lat;
+    int unsigned expect_last;
+    expect_last = ita_parse_pkg::ita_parse_latency(CFG.parser_reg_mask);
     start_phase();
     bp_bus_pct = 0;
     bp_res_pct = 0;
-    lat_min    = '1;
-    lat_max    = 0;
+    lat_last   = 0;
     lat_full   = 0;
     foreach (corpus[i]) begin
       pack(corpus[i], 1'b0, $urandom_range(NL - 1), 40);
@@ -530,14 +585,23 @@ module ita_parser_tb #(
     end
     wait_drained(2000);
     foreach (txns[k]) begin
-      if (txns[k].res_cycle < 0 || txns[k].sop_cycle < 0) continue;
-      lat = int'(txns[k].res_cycle - txns[k].sop_cycle);
-      if (lat < lat_min) lat_min = lat;
-      if (lat > lat_max) lat_max = lat;
+      if (txns[k].res_cycle < 0 || txns[k].sop_cycle < 0 || txns[k].last_cycle < 0) begin
+        fail($sformatf("packet %0d (%s): no latency measured", k, txns[k].name));
+        continue;
+      end
+      lat = int'(txns[k].res_cycle - txns[k].last_cycle);
+      if (lat != expect_last)
+        fail($sformatf(
+             "packet %0d (%s): latency %0d from its last parse word, expected %0d",
+             k,
+             txns[k].name,
+             lat,
+             expect_last
+             ));
+      lat_last = lat;
+      lat      = int'(txns[k].res_cycle - txns[k].sop_cycle);
       if (txns[k].name.substr(0, 4) == "full_" && lat > lat_full) lat_full = lat;
     end
-    if (lat_min != lat_max)
-      fail($sformatf("latency not constant on an idle parser: %0d..%0d", lat_min, lat_max));
   endtask
 
   // Back-to-back 60-byte frames at lane 0 (no shared word, no collision), no back-pressure:
@@ -580,7 +644,7 @@ module ita_parser_tb #(
   endtask
 
   // Packed stream (shared words), optional back-pressure: every result and word checked; with
-  // no back-pressure the words must be taken in words + collisions cycles.
+  // no back-pressure and no gaps the words must be taken one per cycle (no word is held).
   task automatic phase_stream(string label, int unsigned reps, bit min_frames,
                               int unsigned share_pct, int unsigned gap_pct, int unsigned bus_pct,
                               int unsigned res_pct);
@@ -607,18 +671,81 @@ module ita_parser_tb #(
     drive_words();
     wait_drained(20000);
     span = last_accept - first_accept + 1;
-    $display("%s: %0d packets, %0d words, %0d shared, %0d collisions, taken in %0d cycles", label,
-             txns.size(), n_words, n_shared, n_collisions, span);
-    if (bus_pct == 0 && res_pct == 0 && gap_pct == 0) begin
-      if (span > longint'(n_words + n_collisions + 2) || span + 2 < longint'(n_words +
-                                                                              n_collisions))
-        fail($sformatf(
-             "%s: words taken in %0d cycles, model %0d (words + collisions)",
-             label,
-             span,
-             n_words + n_collisions
-             ));
+    $display("%s: %0d packets, %0d words, %0d shared, %0d same-type, taken in %0d cycles", label,
+             txns.size(), n_words, n_shared, n_same_type, span);
+    if (bus_pct == 0 && res_pct == 0 && gap_pct == 0 && span != longint'(n_words))
+      fail($sformatf(
+           "%s: %0d words taken in %0d cycles, expected one per cycle", label, n_words, span));
+  endtask
+
+  // Directed: the requirements' corner case of a same-type header collision in one word while
+  // egress applies back-pressure. 60-byte frames starting in the last lane: each ends at byte
+  // 51 of its second word, so the next starts in the same word in the last lane, and that word
+  // carries Ethernet bytes of both packets (the first one's bytes 8..13, the second one's 0..7).
+  // Every shared word is a same-type word; the pass-through and the results are back-pressured.
+  task automatic phase_same_type_backpressure();
+    corpus_pkt sel[$];
+    start_phase();
+    bp_bus_pct = 50;
+    bp_res_pct = 30;
+    foreach (corpus[i]) if (corpus[i].data.size() == FRAME_MIN_BYTES) sel.push_back(corpus[i]);
+    sel.shuffle();
+    foreach (sel[i]) pack(sel[i], i != 0, NL - 1, 0);
+    flush_words();
+    drive_words();
+    wait_drained(20000);
+    $display("same-type collisions under back-pressure: %0d packets, %0d shared, %0d same-type",
+             txns.size(), n_shared, n_same_type);
+    if (CB == 64 && (n_shared != sel.size() - 1 || n_same_type != n_shared))
+      fail("same-type phase: not every word carried the same header type for two packets");
+    if (res_next != txns.size()) fail("same-type phase: results missing");
+  endtask
+
+  // make perf: a backlog of the corpus frames of 60 to 128 bytes (every header stack of the
+  // corpus in that range), every packet sharing the previous one's last word where it has free
+  // lanes, so shared words occur at every lane; no back-pressure, no gaps. The hold cycles
+  // that the requirements' rule cannot explain are the cycles beyond one per word less the
+  // words that carry the same header type for two packets.
+  task automatic phase_perf(int unsigned reps);
+    int unsigned n_words;
+    longint      span;
+    longint      holds;
+    longint      bad_holds;
+    real         accept;
+    corpus_pkt   sel       [$];
+    string       lanes;
+    bit          all_lanes;
+    start_phase();
+    bp_bus_pct = 0;
+    bp_res_pct = 0;
+    foreach (corpus[i]) if (corpus[i].data.size() <= 128) sel.push_back(corpus[i]);
+    for (int r = 0; r < reps; r++) begin
+      sel.shuffle();
+      foreach (sel[i]) pack(sel[i], 1'b1, 0, 0);
     end
+    flush_words();
+    n_words = words.size();
+    drive_words();
+    wait_drained(20000);
+    span      = last_accept - first_accept + 1;
+    holds     = span - longint'(n_words);
+    bad_holds = (holds > longint'(n_same_type)) ? holds - longint'(n_same_type) : 0;
+    accept    = real'(n_accept) / real'(n_offer_cycles);
+    lanes     = "";
+    all_lanes = 1'b1;
+    for (int l = 1; l < NL; l++) begin
+      lanes = {lanes, $sformatf(" %0d", shared_lanes[l])};
+      if (shared_lanes[l] == 0) all_lanes = 1'b0;
+    end
+    $display("perf backlog: %0d packets of 60..128 bytes from %0d corpus frames, %0d words, %0d",
+             txns.size(), sel.size(), n_words, n_shared);
+    $display("perf backlog: shared (by lane 1..%0d:%s), %0d same-type, %0d hold cycles", NL - 1,
+             lanes, n_same_type, holds);
+    if (!all_lanes) fail("perf backlog: a lane without a shared word");
+    $display("FIGURE parser_holds_without_same_type_collision %0d cycles target 0 %s", bad_holds,
+             (bad_holds == 0) ? "PASS" : "FAIL");
+    $display("FIGURE parser_accept_per_cycle_shared_words %0.3f words/cycle target >=0.99 %s",
+             accept, (accept >= 0.99) ? "PASS" : "FAIL");
   endtask
 
   // Reset in the middle of a packed stream under back-pressure, then a checked stream.
@@ -643,8 +770,7 @@ module ita_parser_tb #(
   initial begin
     int          seed;
     string       path;
-    int unsigned lat_min;
-    int unsigned lat_max;
+    int unsigned lat_last;
     int unsigned lat_full;
     int unsigned latency_limit;
     void'($value$plusargs("test_name=%s", test_name));
@@ -666,24 +792,32 @@ module ita_parser_tb #(
     rst_n = 1'b1;
     repeat (5) @(negedge clk);
 
-    phase_isolated(lat_min, lat_max, lat_full);
-    $display("latency: full stack %0d core cycles (all packets %0d..%0d), sop handshake to",
-             lat_full, lat_min, lat_max);
-    $display("latency: o_result_valid, idle parser; requirement (Edge-switch) <= %0d",
-             LATENCY_REQUIREMENT);
-    phase_line_rate();
-    phase_stream("collision stream", 3, 1'b1, 100, 0, 0, 0);
-    phase_stream("collision stream, back-pressure", 3, 1'b1, 100, 0, 40, 40);
-    phase_stream("packed stream", 2, 1'b0, 70, 0, 0, 0);
-    phase_stream("random stream, back-pressure", 3, 1'b0, 60, 20, 30, 30);
-    phase_stream("random stream, heavy result back-pressure", 1, 1'b0, 80, 5, 5, 90);
-    phase_reset_under_traffic();
+    next_tag = ita_pkt_tag_t'($urandom);
+    if ($test$plusargs("perf")) begin
+      phase_perf(4);
+    end else begin
+      phase_isolated(lat_last, lat_full);
+      $display("latency: %0d core cycles from the last parse word to o_result_valid (every packet)",
+               lat_last);
+      $display("latency: full stack at most %0d core cycles from the sop word; requirement",
+               lat_full);
+      $display("latency: (Edge-switch) <= %0d", LATENCY_REQUIREMENT);
+      phase_line_rate();
+      phase_stream("shared 60-byte stream", 3, 1'b1, 100, 0, 0, 0);
+      phase_stream("shared 60-byte stream, back-pressure", 3, 1'b1, 100, 0, 40, 40);
+      phase_same_type_backpressure();
+      phase_stream("packed stream", 2, 1'b0, 70, 0, 0, 0);
+      phase_stream("random stream, back-pressure", 3, 1'b0, 60, 20, 30, 30);
+      phase_stream("random stream, heavy result back-pressure", 1, 1'b0, 80, 5, 5, 90);
+      phase_reset_under_traffic();
+    end
 
     if (latency_limit != 0 && lat_full > latency_limit)
       fail($sformatf(
            "full-stack latency %0d core cycles exceeds the limit of %0d", lat_full, latency_limit));
     $display("results checked against the corpus: %0d", n_checked);
-    if (n_checked < corpus.size()) fail("fewer results checked than corpus packets");
+    if (!$test$plusargs("perf") && n_checked < corpus.size())
+      fail("fewer results checked than corpus packets");
     if (errors != 0) begin
       $display("FAIL %s: %0d errors", test_name, errors);
       ita_tb_exit(1);

@@ -12,5 +12,7 @@ dv/env/ita_parser_probe.sv
 dv/env/ita_em_probe.sv
 dv/env/ita_resolver_probe.sv
 dv/top/ita_top_tests_pkg.sv
+dv/parser/ita_parser_checker.sv
+dv/parser/ita_parser_bind.sv
 dv/top/ita_tb_binds.sv
 dv/top/ita_tb_top.sv

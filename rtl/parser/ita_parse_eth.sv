@@ -23,30 +23,21 @@ module ita_parse_eth #(
   import ita_pkg::*;
   import ita_parse_pkg::*;
 
-  logic [CALC_W-1:0] frame_len;
-  logic [      15:0] etype;
+  logic [15:0] etype;
 
   always_comb begin
-    frame_len = CALC_W'(i_link.frame_len);
-    etype     = 16'(ita_parse_be(i_hdr, 12, 2));
+    etype = 16'(ita_parse_be(i_hdr, 12, 2));
   end
 
   always_comb begin
     o_link   = i_link;
     o_fields = i_fields;
     if (i_link.hdr_type == HDR_ETH) begin
-      if (ita_parse_beyond(i_link.hdr_offset, ETH_HDR_BYTES, frame_len)) begin
-        o_fields        = ita_parse_malformed(i_fields, MAL_TRUNCATED);
-        o_link.hdr_type = HDR_NONE;
-      end else begin
-        o_fields.presence[PRES_ETH] = 1'b1;
-        o_fields.hdr_offset[PRES_ETH] = i_link.hdr_offset;
-        o_fields.dmac = MAC_W'(ita_parse_be(i_hdr, 0, 6));
-        o_fields.smac = MAC_W'(ita_parse_be(i_hdr, 6, 6));
-        o_fields.ethertype = etype;
-        o_fields.payload_offset = i_link.hdr_offset + 8'(ETH_HDR_BYTES);
-        o_link = ita_parse_link_next(i_link, ita_parse_l2_next(etype), 8'(ETH_HDR_BYTES), etype);
-      end
+      o_fields = ita_parse_mark(i_fields, PRES_ETH, i_link.hdr_offset, CALC_W'(ETH_HDR_BYTES));
+      o_fields.dmac = MAC_W'(ita_parse_be(i_hdr, 0, 6));
+      o_fields.smac = MAC_W'(ita_parse_be(i_hdr, 6, 6));
+      o_fields.ethertype = etype;
+      o_link = ita_parse_link_next(i_link, ita_parse_l2_next(etype), CALC_W'(ETH_HDR_BYTES), etype);
     end
   end
 

@@ -2,9 +2,10 @@
 // Takes the stage interface (link, header bytes, fields so far) and returns the link to the
 // next header and the fields with the next-header value (ip_proto) and, for a fragment
 // header, the fragment flag added. The header announced by next-header value 44 is a
-// fragment header of 8 bytes; 0, 43 and 60 are (Hdr Ext Len + 1) * 8 bytes, at most
-// IPV6_EXT_MAX_BYTES (longer: MAL_PARSE_DEPTH). A fragment with a non-zero offset ends the
-// chain; a third extension header marks MAL_TOO_MANY_HDR. A packet whose link type is not
+// fragment header of 8 bytes; 0, 43 and 60 are (Hdr Ext Len + 1) * 8 bytes, up to
+// IPV6_EXT_MAX_BYTES (every length: the next header's own checks find it beyond the parse
+// depth). A fragment with a non-zero offset ends the chain; a third extension header marks
+// MAL_TOO_MANY_HDR. A packet whose link type is not
 // HDR_IPV6_EXT passes unchanged.
 // Combinational; no latency, no handshake.
 module ita_parse_ext #(
@@ -27,25 +28,22 @@ module ita_parse_ext #(
 
   localparam int unsigned PRES = (STAGE == STAGE_EXT1) ? PRES_EXT1 : PRES_EXT0;
   localparam bit LAST_EXT = (STAGE == STAGE_EXT1);
-  localparam logic [7:0] EXT_LEN_MAX = 8'(IPV6_EXT_MAX_BYTES / IPV6_EXT_MIN_BYTES - 1);
 
-  logic     [CALC_W-1:0] frame_len;
   logic                  is_frag;
-  logic     [       7:0] next_hdr;
-  logic     [       7:0] ext_len;
-  logic     [      12:0] frag_offset;
-  logic     [       7:0] hdr_len;
+  logic           [ 7:0] next_hdr;
+  logic           [ 7:0] ext_len;
+  logic           [12:0] frag_offset;
+  ita_parse_off_t        hdr_len;
   ita_hdr_e              next_type;
 
   always_comb begin
-    frame_len   = CALC_W'(i_link.frame_len);
     // The previous header's next-header value names this header.
     is_frag     = (i_link.hdr_code[7:0] == IPPROTO_FRAGMENT);
     next_hdr    = i_hdr[0];
     ext_len     = i_hdr[1];
     frag_offset = {i_hdr[2], i_hdr[3][7:3]};
-    // (Hdr Ext Len + 1) * 8, used only when ext_len is at most EXT_LEN_MAX.
-    hdr_len     = is_frag ? 8'(FRAG_HDR_BYTES) : {ext_len[4:0] + 5'd1, 3'b000};
+    // (Hdr Ext Len + 1) * 8: 8 to 2,048 bytes.
+    hdr_len     = is_frag ? CALC_W'(FRAG_HDR_BYTES) : CALC_W'({ext_len, 3'b000}) + CALC_W'(8);
     if (is_frag && (frag_offset != '0)) begin
       next_type = HDR_NONE;
     end else begin
@@ -57,30 +55,14 @@ module ita_parse_ext #(
     o_link   = i_link;
     o_fields = i_fields;
     if (i_link.hdr_type == HDR_IPV6_EXT) begin
-      if (ita_parse_beyond(i_link.hdr_offset, IPV6_EXT_MIN_BYTES, frame_len)) begin
-        o_fields        = ita_parse_malformed(i_fields, MAL_TRUNCATED);
+      o_fields          = ita_parse_mark(i_fields, PRES, i_link.hdr_offset, hdr_len);
+      o_fields.ip_proto = next_hdr;
+      if (is_frag) o_fields.fragmented = 1'b1;
+      o_link = ita_parse_link_next(i_link, next_type, hdr_len, {8'd0, next_hdr});
+      // A third extension header is not parsed: this one is the last parsed header.
+      if (LAST_EXT && (next_type == HDR_IPV6_EXT)) begin
+        o_fields        = ita_parse_malformed(o_fields, MAL_TOO_MANY_HDR);
         o_link.hdr_type = HDR_NONE;
-      end else if (ita_parse_beyond(
-              i_link.hdr_offset, IPV6_EXT_MIN_BYTES, CALC_W'(PARSE_DEPTH_BYTES)
-          )) begin
-        o_fields        = ita_parse_malformed(i_fields, MAL_PARSE_DEPTH);
-        o_link.hdr_type = HDR_NONE;
-      end else if (!is_frag && (ext_len > EXT_LEN_MAX)) begin
-        o_fields        = ita_parse_malformed(i_fields, MAL_PARSE_DEPTH);
-        o_link.hdr_type = HDR_NONE;
-      end else begin
-        o_fields.presence[PRES]   = 1'b1;
-        o_fields.hdr_offset[PRES] = i_link.hdr_offset;
-        o_fields.ip_proto         = next_hdr;
-        o_fields.payload_offset   = i_link.hdr_offset + hdr_len;
-        if (is_frag) o_fields.fragmented = 1'b1;
-        o_link = ita_parse_link_next(i_link, next_type, hdr_len, {8'd0, next_hdr});
-        // A third extension header is not parsed: this one is the last parsed header.
-        if (LAST_EXT && (next_type == HDR_IPV6_EXT)) begin
-          o_fields.malformed       = 1'b1;
-          o_fields.malformed_cause = MAL_TOO_MANY_HDR;
-          o_link.hdr_type          = HDR_NONE;
-        end
       end
     end
   end

@@ -1,13 +1,12 @@
 // ita_parse_issue: forms the parser chain's slots from the core bus words.
-// Tracks the open packet (start lane, length, word index), gives each word's packets their
-// links (link_a: the packet whose bytes come first; link_b: a packet starting after it in a
-// shared word) and, for a shared word, the owner of every stage. When both packets of a
-// shared word have bytes in the offset range of one stage, the word is issued twice: first
-// for the ending packet (the input word is not taken), then for the starting packet.
+// Tracks the open packet (start lane, length, word index, sideband fields) and gives each
+// word's packets their links: link_a for the packet whose bytes come first, link_b for a
+// packet starting after it in a shared word. Every word is issued once: every stage serves
+// both packets of a slot, so no word is held.
 // Latency: none (the slot enters the first stage in the cycle the word is taken). Handshakes:
 // the input word is taken with o_in_take (valid/ready from the input buffer); it is pushed
-// into the pass-through buffer in the same cycle (i_fwd_room, registered). Slots are issued
-// only while i_advance is high; a word is issued only when the pass-through has room.
+// into the pass-through buffer in the same cycle (i_fwd_room, registered). A word is taken
+// only while i_advance is high and the pass-through has room.
 module ita_parse_issue #(
     parameter  ita_pkg::ita_cfg_t CFG = ita_pkg::ITA_CFG_EDGE_SWITCH,
     localparam int unsigned       CW  = ita_pkg::ita_core_bits(CFG)
@@ -25,8 +24,7 @@ module ita_parse_issue #(
     // Chain
     input logic i_advance,  // the chain moves one slot this cycle
     output logic [CW-1:0] o_data,  // data word of the slot
-    output ita_parse_pkg::ita_parse_slot_t o_slot,  // packets of the slot
-    output logic o_sop_issued  // a packet's sop slot was issued
+    output ita_parse_pkg::ita_parse_slot_t o_slot  // packets of the slot
 );
 
   import ita_pkg::*;
@@ -40,35 +38,26 @@ module ita_parse_issue #(
   // ------------------------------------------------------------------------------------------
 
   logic open_r;  // control: a packet is open
-  logic pass1_done_r;  // control: the held word's first issue is done
   logic [LANE_W-1:0] cur_lane_r;
   ita_len_t cur_len_r;
   logic [WORD_IDX_W-1:0] cur_idx_r;  // index of the packet's next word
   logic [WORD_IDX_W-1:0] cur_last_idx_r;  // index of its last word within the parse depth
   ita_port_t cur_port_r;
   ita_inject_meta_t cur_inject_r;
-  logic [CALC_W-1:0] tail_start_r;  // packet offset of byte 0 of its next word
-  ita_parse_stage_mask_t need_a_r;  // its next word may have bytes of stage s
+  ita_pkt_tag_t cur_tag_r;
+  logic cur_err_r;
 
   // ------------------------------------------------------------------------------------------
   // The word's packets
   // ------------------------------------------------------------------------------------------
 
   logic shared;  // tail of the open packet, then a new packet
-  logic [CALC_W-1:0] tail_new;  // packet offset of word 1 of a packet starting here
-  logic [CALC_W-1:0] tail_cont;  // packet offset of the open packet's word after this one
-  logic [CALC_W-1:0] head_bytes;  // bytes of the new packet in this word
   logic [CALC_W-1:0] new_last_bpos;  // byte position of the new packet's last parse byte
   logic [WORD_IDX_W-1:0] new_last_idx;
-  ita_parse_stage_mask_t need_a;  // the open packet may have bytes of stage s here
-  ita_parse_stage_mask_t need_b;  // the new packet may have bytes of stage s here
-  logic collide;  // both may have bytes of one stage
+  logic issue;
 
   always_comb begin
-    shared     = open_r && i_in_side.sop;
-    tail_new   = CALC_W'(CB) - (CALC_W'(i_in_side.sop_lane) << 3);
-    tail_cont  = tail_start_r + CALC_W'(CB);
-    head_bytes = CALC_W'(CB) - (CALC_W'(i_in_side.sop_lane) << 3);
+    shared = open_r && i_in_side.sop;
     // Last byte within the parse depth: min(len, PARSE_DEPTH_BYTES) - 1.
     if (CALC_W'(i_in_side.sop_len) > CALC_W'(PARSE_DEPTH_BYTES)) begin
       new_last_bpos = (CALC_W'(i_in_side.sop_lane) << 3) + CALC_W'(PARSE_DEPTH_BYTES - 1);
@@ -76,40 +65,8 @@ module ita_parse_issue #(
       new_last_bpos = (CALC_W'(i_in_side.sop_lane) << 3) + CALC_W'(i_in_side.sop_len) - 1'b1;
     end
     new_last_idx = WORD_IDX_W'(new_last_bpos >> CB_LOG2);
-  end
-
-  // Same-stage collision: the open packet's tail [tail_start, len) and the new packet's head
-  // [0, head_bytes) both meet the packet-offset range of one stage's bytes. The open packet's
-  // flags (need_a) are registers, computed when its previous word was taken for both ways the
-  // packet can go on (it starts in the taken word, or it continues), so that no subtract or
-  // wide compare lies between the input word and the collision decision.
-  ita_parse_stage_mask_t need_new;  // need_a of word 1 of a packet starting in this word
-  ita_parse_stage_mask_t need_cont;  // need_a of the open packet's word after this one
-
-  for (genvar s = 0; s < PARSE_STAGES; s++) begin : g_need
-    localparam logic [CALC_W-1:0] RANGE_LO = CALC_W'(ita_parse_range_lo(ita_parse_stage_e'(s)));
-    localparam logic [CALC_W-1:0] RANGE_HI = CALC_W'(ita_parse_range_hi(ita_parse_stage_e'(s)));
-    assign need_new[s]  = (tail_new < RANGE_HI) && (CALC_W'(i_in_side.sop_len) > RANGE_LO);
-    assign need_cont[s] = (tail_cont < RANGE_HI) && (CALC_W'(cur_len_r) > RANGE_LO);
-    assign need_b[s]    = (head_bytes > RANGE_LO);
-  end
-
-  assign need_a  = need_a_r;
-
-  assign collide = shared && ((need_a & need_b) != '0);
-
-  // ------------------------------------------------------------------------------------------
-  // Issue
-  // ------------------------------------------------------------------------------------------
-
-  logic first_pass;  // first of two issues of a colliding shared word: for the ending packet
-  logic issue;
-
-  always_comb begin
-    first_pass   = collide && !pass1_done_r;
-    issue        = i_in_valid && i_advance && (first_pass || i_fwd_room);
-    o_in_take    = issue && !first_pass;
-    o_sop_issued = o_in_take && i_in_side.sop;
+    issue        = i_in_valid && i_advance && i_fwd_room;
+    o_in_take    = issue;
   end
 
   // ------------------------------------------------------------------------------------------
@@ -151,36 +108,39 @@ module ita_parse_issue #(
     cont_fields.src_port  = cur_port_r;
     cont_fields.frame_len = cur_len_r;
     cont_fields.inject    = cur_inject_r;
+    cont_fields.tag       = cur_tag_r;
+    cont_fields.rx_error  = cur_err_r;
 
     new_fields            = '0;
     new_fields.src_port   = i_in_side.sop_port;
     new_fields.frame_len  = i_in_side.sop_len;
     new_fields.inject     = i_in_side.sop_inject;
+    new_fields.tag        = i_in_side.sop_tag;
+    new_fields.rx_error   = i_in_side.sop_err;
   end
 
+  // The links and fields are selected by registers and the sideband alone; only the valid
+  // flags depend on the handshake. A slot whose valid flags are low is ignored by every stage.
   always_comb begin
-    // The second issue of a colliding word carries the new packet alone (pass1_done_r is set
-    // only while a colliding word waits for its second issue).
-    a_is_cont           = open_r && !pass1_done_r;
+    a_is_cont           = open_r;
     o_data              = i_in_data;
-    // Only the valid flags and the owners depend on the issue decision: the links and fields
-    // are selected by registers alone, so the stages' decoders start without waiting for the
-    // collision rule. A slot whose valid flags are low is ignored by every stage.
     o_slot              = '0;
     o_slot.link_a       = a_is_cont ? cont_link : new_link;
     o_slot.fields_a     = a_is_cont ? cont_fields : new_fields;
     o_slot.link_a.valid = issue && (a_is_cont || i_in_side.sop);
     o_slot.link_b       = new_link;
-    o_slot.link_b.valid = issue && a_is_cont && shared && !collide;
-    if (issue && a_is_cont && shared && !collide) o_slot.owner_b = ~need_a;
+    o_slot.link_b.valid = issue && shared;
   end
+
+  // The end-of-packet error mark is the buffer manager's; the result carries sop_err.
+  logic unused_eop_err;
+  assign unused_eop_err = i_in_side.eop_err;
 
   // ------------------------------------------------------------------------------------------
   // Packet tracking
   // ------------------------------------------------------------------------------------------
 
   logic open_nxt;
-  logic pass1_done_nxt;
   logic start_open;  // the word starts a packet that continues into the next word
 
   always_comb begin
@@ -193,21 +153,13 @@ module ita_parse_issue #(
         open_nxt = 1'b0;
       end
     end
-    pass1_done_nxt = pass1_done_r;
-    if (o_in_take) begin
-      pass1_done_nxt = 1'b0;
-    end else if (issue && first_pass) begin
-      pass1_done_nxt = 1'b1;
-    end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      open_r       <= 1'b0;
-      pass1_done_r <= 1'b0;
+      open_r <= 1'b0;
     end else begin
-      open_r       <= open_nxt;
-      pass1_done_r <= pass1_done_nxt;
+      open_r <= open_nxt;
     end
   end
 
@@ -220,13 +172,10 @@ module ita_parse_issue #(
         cur_last_idx_r <= new_last_idx;
         cur_port_r     <= i_in_side.sop_port;
         cur_inject_r   <= i_in_side.sop_inject;
-        tail_start_r   <= tail_new;
-        need_a_r       <= need_new;
-      end else begin
-        if (cur_idx_r != WORD_IDX_W'(WORD_IDX_MAX)) cur_idx_r <= cur_idx_r + 1'b1;
-        // No wrap: the last word of a FRAME_MAX_BYTES frame at 16 bytes is below 2^CALC_W.
-        tail_start_r <= tail_cont;
-        need_a_r     <= need_cont;
+        cur_tag_r      <= i_in_side.sop_tag;
+        cur_err_r      <= i_in_side.sop_err;
+      end else if (cur_idx_r != WORD_IDX_W'(WORD_IDX_MAX)) begin
+        cur_idx_r <= cur_idx_r + 1'b1;
       end
     end
   end
@@ -273,22 +222,6 @@ module ita_parse_issue #(
     i_in_valid && i_in_side.sop |-> (32'(i_in_side.sop_len) >= FRAME_MIN_BYTES))
   else $error("%m: frame shorter than FRAME_MIN_BYTES");
 
-  // The first issue of a colliding word is followed by the second with the same word.
-  a_hold_same_word :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    issue && first_pass |=> i_in_valid && collide && pass1_done_r
-                            && $stable(
-      i_in_data
-  ) && $stable(
-      i_in_side
-  ))
-  else $error("%m: held word changed between its two issues");
-
-  // A shared word issued once has no stage both packets may use.
-  a_owner_unique :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    issue && shared && !collide |-> ((need_a & need_b) == '0))
-  else $error("%m: stage shared by two packets of one slot");
 `endif
 
 endmodule

@@ -69,15 +69,7 @@ module ita_parse_l3 #(
     o_link   = i_link;
     o_fields = i_fields;
     if (i_link.hdr_type == HDR_IPV4) begin
-      if (ita_parse_beyond(i_link.hdr_offset, IPV4_MIN_BYTES, frame_len)) begin
-        o_fields        = ita_parse_malformed(i_fields, MAL_TRUNCATED);
-        o_link.hdr_type = HDR_NONE;
-      end else if (ita_parse_beyond(
-              i_link.hdr_offset, IPV4_MIN_BYTES, CALC_W'(PARSE_DEPTH_BYTES)
-          )) begin
-        o_fields        = ita_parse_malformed(i_fields, MAL_PARSE_DEPTH);
-        o_link.hdr_type = HDR_NONE;
-      end else if (version != IP_VERSION_4) begin
+      if (version != IP_VERSION_4) begin
         o_fields        = ita_parse_malformed(i_fields, MAL_IP_VERSION);
         o_link.hdr_type = HDR_NONE;
       end else if (ihl < IPV4_IHL_MIN) begin
@@ -87,8 +79,7 @@ module ita_parse_l3 #(
         o_fields        = ita_parse_malformed(i_fields, MAL_IP_LENGTH);
         o_link.hdr_type = HDR_NONE;
       end else begin
-        o_fields.presence[PRES_IPV4] = 1'b1;
-        o_fields.hdr_offset[PRES_IPV4] = i_link.hdr_offset;
+        o_fields = ita_parse_mark(i_fields, PRES_IPV4, i_link.hdr_offset, CALC_W'(v4_hdr_len));
         o_fields.src_ip = {96'd0, 32'(ita_parse_be(i_hdr, 12, 4))};
         o_fields.dst_ip = {96'd0, 32'(ita_parse_be(i_hdr, 16, 4))};
         o_fields.ip_proto = v4_proto;
@@ -97,46 +88,35 @@ module ita_parse_l3 #(
         o_fields.ipv4_checksum = 16'(ita_parse_be(i_hdr, 10, 2));
         o_fields.ip_length = v4_total_len;
         o_fields.fragmented = v4_more_frags || (v4_frag_offset != '0);
-        o_fields.payload_offset = i_link.hdr_offset + v4_hdr_len;
         // A non-first fragment carries no L4 header.
         o_link = ita_parse_link_next(
           i_link,
           (v4_frag_offset != '0) ? HDR_NONE : ita_parse_ip_next(
             v4_proto, 1'b0
           ),
-          v4_hdr_len,
+          CALC_W'(v4_hdr_len),
           {
             8'd0, v4_proto
           }
         );
       end
     end else if (i_link.hdr_type == HDR_IPV6) begin
-      if (ita_parse_beyond(i_link.hdr_offset, IPV6_HDR_BYTES, frame_len)) begin
-        o_fields        = ita_parse_malformed(i_fields, MAL_TRUNCATED);
-        o_link.hdr_type = HDR_NONE;
-      end else if (ita_parse_beyond(
-              i_link.hdr_offset, IPV6_HDR_BYTES, CALC_W'(PARSE_DEPTH_BYTES)
-          )) begin
-        o_fields        = ita_parse_malformed(i_fields, MAL_PARSE_DEPTH);
-        o_link.hdr_type = HDR_NONE;
-      end else if (version != IP_VERSION_6) begin
+      if (version != IP_VERSION_6) begin
         o_fields        = ita_parse_malformed(i_fields, MAL_IP_VERSION);
         o_link.hdr_type = HDR_NONE;
       end else if (v6_len_bad) begin
         o_fields        = ita_parse_malformed(i_fields, MAL_IP_LENGTH);
         o_link.hdr_type = HDR_NONE;
       end else begin
-        o_fields.presence[PRES_IPV6] = 1'b1;
-        o_fields.hdr_offset[PRES_IPV6] = i_link.hdr_offset;
+        o_fields = ita_parse_mark(i_fields, PRES_IPV6, i_link.hdr_offset, CALC_W'(IPV6_HDR_BYTES));
         o_fields.src_ip = ita_parse_be(i_hdr, 8, 16);
         o_fields.dst_ip = ita_parse_be(i_hdr, 24, 16);
         o_fields.ip_proto = v6_next_hdr;
         o_fields.ip_ttl = i_hdr[7];
         o_fields.ip_tos = {i_hdr[0][3:0], i_hdr[1][7:4]};
         o_fields.ip_length = v6_payload_len;
-        o_fields.payload_offset = i_link.hdr_offset + 8'(IPV6_HDR_BYTES);
         o_link = ita_parse_link_next(i_link, ita_parse_ip_next(v6_next_hdr, 1'b1),
-                                     8'(IPV6_HDR_BYTES), {8'd0, v6_next_hdr});
+                                     CALC_W'(IPV6_HDR_BYTES), {8'd0, v6_next_hdr});
       end
     end
   end

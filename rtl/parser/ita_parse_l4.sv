@@ -27,13 +27,11 @@ module ita_parse_l4 #(
   localparam logic [3:0] TCP_DOFF_MIN = 4'(TCP_MIN_BYTES / 4);
   localparam logic [15:0] UDP_LEN_MIN = 16'(UDP_HDR_BYTES);
 
-  logic [CALC_W-1:0] frame_len;
-  logic [       3:0] data_offset;
-  logic [       7:0] tcp_hdr_len;
-  logic [      15:0] udp_len;
+  logic [ 3:0] data_offset;
+  logic [ 7:0] tcp_hdr_len;
+  logic [15:0] udp_len;
 
   always_comb begin
-    frame_len   = CALC_W'(i_link.frame_len);
     data_offset = i_hdr[12][7:4];
     tcp_hdr_len = {2'b00, data_offset, 2'b00};
     udp_len     = 16'(ita_parse_be(i_hdr, 4, 2));
@@ -44,40 +42,24 @@ module ita_parse_l4 #(
     o_fields = i_fields;
     if (i_link.hdr_type == HDR_TCP) begin
       o_link.hdr_type = HDR_NONE;
-      if (ita_parse_beyond(i_link.hdr_offset, TCP_MIN_BYTES, frame_len)) begin
-        o_fields = ita_parse_malformed(i_fields, MAL_TRUNCATED);
-      end else if (ita_parse_beyond(
-              i_link.hdr_offset, TCP_MIN_BYTES, CALC_W'(PARSE_DEPTH_BYTES)
-          )) begin
-        o_fields = ita_parse_malformed(i_fields, MAL_PARSE_DEPTH);
-      end else if (data_offset < TCP_DOFF_MIN) begin
+      if (data_offset < TCP_DOFF_MIN) begin
         o_fields = ita_parse_malformed(i_fields, MAL_L4_HEADER);
       end else begin
-        o_fields.presence[PRES_TCP] = 1'b1;
-        o_fields.hdr_offset[PRES_TCP] = i_link.hdr_offset;
+        o_fields = ita_parse_mark(i_fields, PRES_TCP, i_link.hdr_offset, CALC_W'(tcp_hdr_len));
         o_fields.l4_src_port = 16'(ita_parse_be(i_hdr, 0, 2));
         o_fields.l4_dst_port = 16'(ita_parse_be(i_hdr, 2, 2));
         o_fields.tcp_flags = i_hdr[13];
-        o_fields.payload_offset = i_link.hdr_offset + tcp_hdr_len;
-        o_link = ita_parse_link_next(i_link, HDR_NONE, tcp_hdr_len, i_link.hdr_code);
+        o_link = ita_parse_link_next(i_link, HDR_NONE, CALC_W'(tcp_hdr_len), i_link.hdr_code);
       end
     end else if (i_link.hdr_type == HDR_UDP) begin
       o_link.hdr_type = HDR_NONE;
-      if (ita_parse_beyond(i_link.hdr_offset, UDP_HDR_BYTES, frame_len)) begin
-        o_fields = ita_parse_malformed(i_fields, MAL_TRUNCATED);
-      end else if (ita_parse_beyond(
-              i_link.hdr_offset, UDP_HDR_BYTES, CALC_W'(PARSE_DEPTH_BYTES)
-          )) begin
-        o_fields = ita_parse_malformed(i_fields, MAL_PARSE_DEPTH);
-      end else if (udp_len < UDP_LEN_MIN) begin
+      if (udp_len < UDP_LEN_MIN) begin
         o_fields = ita_parse_malformed(i_fields, MAL_L4_HEADER);
       end else begin
-        o_fields.presence[PRES_UDP] = 1'b1;
-        o_fields.hdr_offset[PRES_UDP] = i_link.hdr_offset;
+        o_fields = ita_parse_mark(i_fields, PRES_UDP, i_link.hdr_offset, CALC_W'(UDP_HDR_BYTES));
         o_fields.l4_src_port = 16'(ita_parse_be(i_hdr, 0, 2));
         o_fields.l4_dst_port = 16'(ita_parse_be(i_hdr, 2, 2));
-        o_fields.payload_offset = i_link.hdr_offset + 8'(UDP_HDR_BYTES);
-        o_link = ita_parse_link_next(i_link, HDR_NONE, 8'(UDP_HDR_BYTES), i_link.hdr_code);
+        o_link = ita_parse_link_next(i_link, HDR_NONE, CALC_W'(UDP_HDR_BYTES), i_link.hdr_code);
       end
     end
   end

@@ -58,29 +58,17 @@ module ita_parse_mpls #(
     o_link   = i_link;
     o_fields = i_fields;
     if (i_link.hdr_type == HDR_MPLS) begin
-      if (ita_parse_beyond(i_link.hdr_offset, MPLS_LABEL_BYTES, frame_len)) begin
-        o_fields        = ita_parse_malformed(i_fields, MAL_TRUNCATED);
-        o_link.hdr_type = HDR_NONE;
-      end else if (ita_parse_beyond(
-              i_link.hdr_offset, MPLS_LABEL_BYTES, CALC_W'(PARSE_DEPTH_BYTES)
-          )) begin
-        o_fields        = ita_parse_malformed(i_fields, MAL_PARSE_DEPTH);
-        o_link.hdr_type = HDR_NONE;
+      o_fields = ita_parse_mark(i_fields, PRES, i_link.hdr_offset, CALC_W'(MPLS_LABEL_BYTES));
+      o_fields.mpls[LABEL] = label;
+      if (label.bos) begin
+        o_link =
+            ita_parse_link_next(i_link, after_bos, CALC_W'(MPLS_LABEL_BYTES), {12'd0, version});
       end else begin
-        o_fields.presence[PRES]   = 1'b1;
-        o_fields.hdr_offset[PRES] = i_link.hdr_offset;
-        o_fields.mpls[LABEL]      = label;
-        o_fields.payload_offset   = i_link.hdr_offset + 8'(MPLS_LABEL_BYTES);
-        if (label.bos) begin
-          o_link = ita_parse_link_next(i_link, after_bos, 8'(MPLS_LABEL_BYTES), {12'd0, version});
-        end else begin
-          o_link = ita_parse_link_next(i_link, HDR_MPLS, 8'(MPLS_LABEL_BYTES), i_link.hdr_code);
-          // A third label is not parsed: this label is the last parsed header.
-          if (LAST_LABEL) begin
-            o_fields.malformed       = 1'b1;
-            o_fields.malformed_cause = MAL_TOO_MANY_HDR;
-            o_link.hdr_type          = HDR_NONE;
-          end
+        o_link = ita_parse_link_next(i_link, HDR_MPLS, CALC_W'(MPLS_LABEL_BYTES), i_link.hdr_code);
+        // A third label is not parsed: this label is the last parsed header.
+        if (LAST_LABEL) begin
+          o_fields        = ita_parse_malformed(o_fields, MAL_TOO_MANY_HDR);
+          o_link.hdr_type = HDR_NONE;
         end
       end
     end

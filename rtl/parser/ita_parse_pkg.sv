@@ -1,8 +1,7 @@
 // ita_parse_pkg: types, constants and constant functions of the header parser.
 // The stage interface (ita_parse_link_t with the data word and the result fields), the slot
-// that travels down the stage chain, the header bytes each stage extracts, the packet-offset
-// range in which a stage's bytes can lie (used for the same-stage collision hold), and the
-// derived depths and latencies. The byte positions themselves come from ita_pkg's
+// that travels down the stage chain, the header bytes each stage extracts, the fixed part of
+// every header type (checked once per stage), and the derived depths and latencies. The byte positions themselves come from ita_pkg's
 // ita_stage_offsets and ita_field_positions.
 // No logic, no latency, no handshake: types, constants and constant functions only.
 package ita_parse_pkg;
@@ -18,6 +17,11 @@ package ita_parse_pkg;
   localparam int unsigned WORD_IDX_W = 4;  // word index within a packet, saturating
   localparam int unsigned WORD_IDX_MAX = 15;
   localparam int unsigned CALC_W = 12;  // width of offset and length arithmetic
+  localparam int unsigned PARSE_QUEUE_DEPTH = 4;  // result queue entries
+
+  // A header's packet offset inside the chain: a parsed header is below PARSE_DEPTH_BYTES and
+  // at most IPV6_EXT_MAX_BYTES long, so the next offset stays below 2^CALC_W.
+  typedef logic [CALC_W-1:0] ita_parse_off_t;
 
   // Header bytes of one stage: element i is header byte i (the first byte on the wire).
   typedef logic [HDR_BYTES_MAX-1:0][7:0] ita_parse_hdr_t;
@@ -42,7 +46,7 @@ package ita_parse_pkg;
     logic [WORD_IDX_W-1:0] word_idx;    // this word's index within the packet (sop word 0)
     ita_len_t              frame_len;   // packet length in bytes
     ita_hdr_e              hdr_type;    // header type for the next stage (HDR_NONE: chain ended)
-    ita_offset_t           hdr_offset;  // its packet offset
+    ita_parse_off_t        hdr_offset;  // its packet offset
     logic [BPOS_W-1:0]     hdr_bpos;    // its byte position from the sop word
     logic [15:0]           hdr_code;    // the ethertype, nibble or IP protocol that announced it
   } ita_parse_link_t;
@@ -50,12 +54,11 @@ package ita_parse_pkg;
   // One slot of the stage chain. A slot carries one data word (a separate port) and at most
   // two packets: link_a for the packet whose bytes come first in the word (with the result
   // fields being built), link_b for a packet that starts in the same word after the end of the
-  // link_a packet. owner_b[s] gives stage s's extractor to the link_b packet.
+  // link_a packet. Every stage serves both (one extractor and decoder per packet).
   typedef struct packed {
-    ita_parse_stage_mask_t owner_b;
-    ita_parse_link_t       link_a;
-    ita_parse_link_t       link_b;
-    ita_parse_result_t     fields_a;
+    ita_parse_link_t   link_a;
+    ita_parse_link_t   link_b;
+    ita_parse_result_t fields_a;
   } ita_parse_slot_t;
 
   // ------------------------------------------------------------------------------------------
@@ -94,15 +97,6 @@ package ita_parse_pkg;
     return 0;
   endfunction
 
-  function automatic int unsigned ita_parse_set_max(ita_offset_set_t offsets);
-    int unsigned max_off;
-    max_off = 0;
-    for (int unsigned off = 0; off < PARSE_DEPTH_BYTES; off++) begin
-      if (offsets[off]) max_off = off;
-    end
-    return max_off;
-  endfunction
-
   function automatic int unsigned ita_parse_set_count(ita_offset_set_t offsets);
     int unsigned count;
     count = 0;
@@ -112,26 +106,30 @@ package ita_parse_pkg;
     return count;
   endfunction
 
-  function automatic int unsigned ita_parse_mask_max(ita_parse_byte_mask_t mask);
-    int unsigned max_byte;
-    max_byte = 0;
-    for (int unsigned b = 0; b < HDR_BYTES_MAX; b++) begin
-      if (mask[b]) max_byte = b;
-    end
-    return max_byte;
+  // Header types a stage decodes.
+  function automatic logic ita_parse_stage_has(ita_parse_stage_e stage, ita_hdr_e hdr_type);
+    unique case (stage)
+      STAGE_ETH:                return hdr_type == HDR_ETH;
+      STAGE_VLAN0, STAGE_VLAN1: return hdr_type == HDR_VLAN;
+      STAGE_MPLS0, STAGE_MPLS1: return hdr_type == HDR_MPLS;
+      STAGE_L3:                 return hdr_type inside {HDR_IPV4, HDR_IPV6};
+      STAGE_EXT0, STAGE_EXT1:   return hdr_type == HDR_IPV6_EXT;
+      default:                  return hdr_type inside {HDR_TCP, HDR_UDP};
+    endcase
   endfunction
 
-  // Packet-offset range [lo, hi) in which the bytes a stage extracts can lie. Two packets of
-  // one word collide when both have bytes in the range of the same stage.
-  function automatic int unsigned ita_parse_range_lo(ita_parse_stage_e stage);
-    return ita_parse_set_min(ita_stage_offsets(stage));
-  endfunction
-
-  function automatic int unsigned ita_parse_range_hi(ita_parse_stage_e stage);
-    int unsigned hi;
-    hi = ita_parse_set_max(ita_stage_offsets(stage)) +
-        ita_parse_mask_max(ita_parse_byte_mask(stage)) + 1;
-    return (hi > PARSE_DEPTH_BYTES) ? PARSE_DEPTH_BYTES : hi;
+  // Fixed part of a header: the bytes its stage needs whatever its length fields say.
+  function automatic int unsigned ita_parse_fixed_bytes(ita_hdr_e hdr_type);
+    unique case (hdr_type)
+      HDR_ETH:      return ETH_HDR_BYTES;
+      HDR_VLAN:     return VLAN_TAG_BYTES;
+      HDR_MPLS:     return MPLS_LABEL_BYTES;
+      HDR_IPV4:     return IPV4_MIN_BYTES;
+      HDR_IPV6:     return IPV6_HDR_BYTES;
+      HDR_IPV6_EXT: return IPV6_EXT_MIN_BYTES;
+      HDR_TCP:      return TCP_MIN_BYTES;
+      default:      return UDP_HDR_BYTES;
+    endcase
   endfunction
 
   // ------------------------------------------------------------------------------------------
@@ -154,26 +152,15 @@ package ita_parse_pkg;
     return count;
   endfunction
 
-  // Core cycles from the input handshake of a packet's sop word (input buffer empty) to its
-  // o_result_valid, without holds or stalls: the later words of the parse depth, the stage
-  // registers and the result queue register.
-  function automatic int unsigned ita_parse_latency(ita_cfg_t cfg, int unsigned reg_mask);
-    return ita_parse_words(cfg) - 1 + ita_parse_reg_count(reg_mask) + 1;
+  // Core cycles from the input handshake of a packet's last parse word (input buffer empty) to
+  // its o_result_valid, without stalls: the stage registers and the result queue register.
+  function automatic int unsigned ita_parse_latency(int unsigned reg_mask);
+    return ita_parse_reg_count(reg_mask) + 1;
   endfunction
 
-  // Fewest slots between the sop slots of two packets (a frame fills at least 8 lanes).
-  function automatic int unsigned ita_parse_sop_spacing(ita_cfg_t cfg);
-    int unsigned frame_lanes;
-    frame_lanes = (FRAME_MIN_BYTES + LANE_BYTES - 1) / LANE_BYTES;
-    return (frame_lanes >= ita_num_lanes(cfg)) ? frame_lanes / ita_num_lanes(cfg) : 1;
-  endfunction
-
-  // Results complete but not yet due are at most ceil((words - 1) / spacing); two more
-  // entries keep the queue from holding the chain while the consumer is ready.
-  function automatic int unsigned ita_parse_queue_depth(ita_cfg_t cfg);
-    int unsigned spacing;
-    spacing = ita_parse_sop_spacing(cfg);
-    return (ita_parse_words(cfg) - 1 + spacing - 1) / spacing + 2;
+  // The same from the sop word, at most: the later words of the parse depth come first.
+  function automatic int unsigned ita_parse_latency_sop(ita_cfg_t cfg, int unsigned reg_mask);
+    return ita_parse_words(cfg) - 1 + ita_parse_latency(reg_mask);
   endfunction
 
   // ------------------------------------------------------------------------------------------
@@ -208,9 +195,29 @@ package ita_parse_pkg;
 
   // True when the bytes [offset, offset + size) do not fit below limit (a frame length or
   // the parse depth).
-  function automatic logic ita_parse_beyond(ita_offset_t offset, int unsigned size,
+  function automatic logic ita_parse_beyond(ita_parse_off_t offset, int unsigned size,
                                             logic [CALC_W-1:0] limit);
     return (32'(offset) + size) > 32'(limit);
+  endfunction
+
+  // Packet offset of the first byte after a header, saturated to the result field's width.
+  function automatic ita_offset_t ita_parse_end(ita_parse_off_t offset, ita_parse_off_t hdr_len);
+    ita_parse_off_t end_offset;
+    end_offset = offset + hdr_len;
+    return (end_offset > ita_parse_off_t'({OFFSET_W{1'b1}})) ? '1 : ita_offset_t'(end_offset);
+  endfunction
+
+  // A parsed header: its presence bit, its offset (below the parse depth) and the payload
+  // offset after it.
+  function automatic ita_parse_result_t ita_parse_mark(ita_parse_result_t fields, int unsigned pres,
+                                                       ita_parse_off_t offset,
+                                                       ita_parse_off_t hdr_len);
+    ita_parse_result_t result;
+    result                  = fields;
+    result.presence[pres]   = 1'b1;
+    result.hdr_offset[pres] = ita_offset_t'(offset);
+    result.payload_offset   = ita_parse_end(offset, hdr_len);
+    return result;
   endfunction
 
   // Header bytes [first, first + count) as a big-endian number (first byte most significant),
@@ -227,7 +234,7 @@ package ita_parse_pkg;
 
   // The link to the header that follows a parsed header of hdr_len bytes.
   function automatic ita_parse_link_t ita_parse_link_next(
-      ita_parse_link_t link, ita_hdr_e next_type, logic [7:0] hdr_len, logic [15:0] code);
+      ita_parse_link_t link, ita_hdr_e next_type, ita_parse_off_t hdr_len, logic [15:0] code);
     ita_parse_link_t result;
     result            = link;
     result.hdr_type   = next_type;

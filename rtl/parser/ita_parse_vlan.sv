@@ -27,13 +27,11 @@ module ita_parse_vlan #(
   localparam int unsigned PRES = (STAGE == STAGE_VLAN1) ? PRES_VLAN1 : PRES_VLAN0;
   localparam bit LAST_TAG = (STAGE == STAGE_VLAN1);
 
-  logic          [CALC_W-1:0] frame_len;
-  logic          [      15:0] inner_type;
-  ita_hdr_e                   next_type;
-  ita_vlan_tag_t              tag;
+  logic          [15:0] inner_type;
+  ita_hdr_e             next_type;
+  ita_vlan_tag_t        tag;
 
   always_comb begin
-    frame_len  = CALC_W'(i_link.frame_len);
     inner_type = 16'(ita_parse_be(i_hdr, 2, 2));
     next_type  = ita_parse_l2_next(inner_type);
     tag.pcp    = i_hdr[0][7:5];
@@ -46,27 +44,14 @@ module ita_parse_vlan #(
     o_link   = i_link;
     o_fields = i_fields;
     if (i_link.hdr_type == HDR_VLAN) begin
-      if (ita_parse_beyond(i_link.hdr_offset, VLAN_TAG_BYTES, frame_len)) begin
-        o_fields        = ita_parse_malformed(i_fields, MAL_TRUNCATED);
+      o_fields = ita_parse_mark(i_fields, PRES, i_link.hdr_offset, CALC_W'(VLAN_TAG_BYTES));
+      o_fields.vlan[TAG] = tag;
+      o_fields.ethertype = inner_type;
+      o_link = ita_parse_link_next(i_link, next_type, CALC_W'(VLAN_TAG_BYTES), inner_type);
+      // A third tag is not parsed: this tag is the last parsed header.
+      if (LAST_TAG && (next_type == HDR_VLAN)) begin
+        o_fields        = ita_parse_malformed(o_fields, MAL_TOO_MANY_HDR);
         o_link.hdr_type = HDR_NONE;
-      end else if (ita_parse_beyond(
-              i_link.hdr_offset, VLAN_TAG_BYTES, CALC_W'(PARSE_DEPTH_BYTES)
-          )) begin
-        o_fields        = ita_parse_malformed(i_fields, MAL_PARSE_DEPTH);
-        o_link.hdr_type = HDR_NONE;
-      end else begin
-        o_fields.presence[PRES] = 1'b1;
-        o_fields.hdr_offset[PRES] = i_link.hdr_offset;
-        o_fields.vlan[TAG] = tag;
-        o_fields.ethertype = inner_type;
-        o_fields.payload_offset = i_link.hdr_offset + 8'(VLAN_TAG_BYTES);
-        o_link = ita_parse_link_next(i_link, next_type, 8'(VLAN_TAG_BYTES), inner_type);
-        // A third tag is not parsed: this tag is the last parsed header.
-        if (LAST_TAG && (next_type == HDR_VLAN)) begin
-          o_fields.malformed       = 1'b1;
-          o_fields.malformed_cause = MAL_TOO_MANY_HDR;
-          o_link.hdr_type          = HDR_NONE;
-        end
       end
     end
   end

@@ -264,7 +264,7 @@ package ita_pkg;
   localparam int unsigned IPV4_MAX_BYTES = 60;
   localparam int unsigned IPV6_HDR_BYTES = 40;
   localparam int unsigned IPV6_EXT_MIN_BYTES = 8;
-  localparam int unsigned IPV6_EXT_MAX_BYTES = 32;  // (Hdr Ext Len + 1) * 8 for length 0..3
+  localparam int unsigned IPV6_EXT_MAX_BYTES = 2048;  // (Hdr Ext Len + 1) * 8, Hdr Ext Len 255
   localparam int unsigned TCP_MIN_BYTES = 20;
   localparam int unsigned UDP_HDR_BYTES = 8;
 
