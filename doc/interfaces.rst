@@ -170,9 +170,10 @@ Parse results (parser to action resolver)
 
 ``valid/ready``, registered ``ready`` from the resolver (credit based, see below). Signals:
 ``o_result_valid``, ``i_result_ready``, ``o_result`` (``ita_parse_result_t``). One result per
-packet, in bus order, at most one per cycle. The result's latency from the packet's ``sop``
-word is constant for a given stage-register mask (holds for same-type collisions and stalls
-excepted), whatever headers are present. ``i_result_ready`` low stalls the parser, which in
+packet, in bus order, at most one per cycle. The result's latency from the packet's last
+parse word (the word holding its byte ``min(frame_len, 128) - 1``) is constant for a given
+stage-register mask (stalls excepted), whatever headers are present; the parser never holds a
+word. ``i_result_ready`` low stalls the parser, which in
 turn stalls the bus.
 
 Exact-match lookup (action resolver to exact-match engine)

@@ -56,7 +56,11 @@ Cells
   ``PACKET_MODE = 1``: entries become readable only after ``i_wr_commit`` (a write in the same
   cycle is included); ``i_wr_drop`` rewinds the write pointer to the last commit (a write in
   the same cycle is discarded); commit and drop never come in the same cycle (assertion). The
-  committed pointer crosses as a held bus with a request/acknowledge toggle pair. Either reset
+  committed pointer crosses as a held bus with a request/acknowledge toggle pair: the hold
+  register is loaded in the commit cycle itself (later only for commits that came during a
+  transfer), and the read side uses the held bus in the cycle the synchronized toggle arrives
+  (the bus has been stable for two read-clock edges then), before its capture register; the
+  synchronizer keeps its two flops. Either reset
   input resets both sides (each crosses to the other side through ``ita_sync_2ff``); while in
   reset the write side refuses writes and the read side offers nothing. Storage is an
   ``ita_ram_1r1w`` with separate clocks.

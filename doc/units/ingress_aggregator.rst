@@ -23,7 +23,10 @@ Function
 * In the core clock: round robin over the ports that hold a complete frame (one grant per
   packet), plan every bus word, read up to two FIFOs per cycle, rotate and merge the words,
   and drive the bus with registered valid and payload. ``i_bus_ready`` low stalls the bus
-  without loss.
+  without loss. Every packet gets its tags (:doc:`../interfaces`, "Packet tags"):
+  ``sop_tag`` one more than the previous packet's (from 0 after a core reset, wrapping at
+  ``PKT_TAG_W`` bits) and ``sop_err``, the frame's error known at its start (``err`` of its
+  descriptor: only complete frames are in the FIFOs).
 * Statistics events in the core clock: ``o_evt_rx`` once per frame put on the bus,
   ``o_evt_idrop`` once per frame dropped before the bus (port, reason, bytes).
 
@@ -65,7 +68,10 @@ Block diagram
    rx stream --> ita_ingress_port --words-----> data FIFO (packet mode) ---words--+
     (tready)     (checks, word    --commit/drop-> ita_async_fifo, RAM            |
                   assembly, CPU   --descriptor-> descriptor FIFO ----heads---+   |
-                  header strip)   --drop rec.--> drop FIFO ------+           |   |
+                  header strip)   --drop rec.--> drop counts ----+           |   |
+                                                | (per reason,   |           |   |
+                                                |  crossed as    |           |   |
+                                                |  counts)       |           |   |
                                                 |                |           v   v
                                                 |   ita_ingress_drop_merge  ita_ingress_sched
                                                 |   (round robin, 1/cycle)  (round robin,
@@ -80,8 +86,9 @@ Block diagram
                                                 |                      o_bus_* <-+     +-> o_evt_rx
 
 Files: ``ita_ingress_pkg.sv`` (records and sizing functions), ``ita_ingress_port.sv``,
-``ita_ingress_sched.sv``, ``ita_ingress_pack.sv``, ``ita_ingress_drop_merge.sv``,
-``ita_ingress_aggregator.sv``; list in ``rtl/ingress/ingress.f``.
+``ita_ingress_sched.sv``, ``ita_ingress_pack.sv``, ``ita_ingress_drop_count.sv``,
+``ita_ingress_drop_merge.sv``, ``ita_ingress_aggregator.sv``; list in
+``rtl/ingress/ingress.f``.
 
 Port side (ita_ingress_port)
 ----------------------------
@@ -117,12 +124,23 @@ Checks and drop rules
   limits, ``b`` full beats before a last beat of ``k`` bytes), not a byte sum, to keep the
   input-to-commit path short. Frame bytes in the drop record saturate at 2047.
 
+Reset released inside a frame
+  After its reset the port does not know whether the stream is inside a frame. A MAC
+  delivers a frame's beats in consecutive port cycles (25 Gb/s at 390.625 MHz is one 8-byte
+  beat per cycle), so a cycle without ``tvalid`` marks a frame boundary, as does a ``tlast``
+  beat. Until one of the two is seen, every beat is discarded (not written, not counted): a
+  reset released in the middle of a frame discards the frame's tail up to its ``tlast``
+  instead of taking its next beat as a frame start. A frame that starts in the first cycle
+  ``tready`` is high after the reset, with ``tvalid`` already high in the cycle before, is
+  discarded too (the port cannot tell it from a tail).
+
 Errored frames
   A ``tuser`` error on the last beat does not drop: the frame is committed with ``err = 1``
   and its last bus word has ``eop_err = 1`` (the buffer manager aborts it). A ``tkeep`` other
   than all ones on a non-last beat (or on the inject header), or not contiguous from byte 0 on
   the last beat, is a protocol violation: the frame is handled the same way (``err = 1``) and
-  the assertions ``a_tkeep_full`` / ``a_tkeep_contiguous`` fire in simulation. A violating
+  the assertions ``a_tkeep_full`` / ``a_tkeep_contiguous`` report it in simulation as a
+  warning (the violation is the stream partner's, and the frame is handled). A violating
   last beat counts as 8 bytes, so that the frame's lanes and words stay consistent.
 
 Commit
@@ -130,7 +148,9 @@ Commit
   with its descriptor (``ita_ingress_desc_t``: length in bytes, lanes = data beats, a
   one-word flag, ``err``), pushed into the descriptor FIFO in the same cycle. The data and
   descriptor FIFOs therefore hold the same frames in the same order. A dropped frame instead
-  writes one ``ita_ingress_drop_t`` (reason, bytes) into the drop FIFO.
+  makes one ``ita_ingress_drop_t`` (reason, bytes) for the port's drop counts. A descriptor
+  is offered only while the descriptor FIFO has room (assertion ``a_desc_room``): a frame
+  that finds it full is dropped as an overflow.
 
 CPU inject port
   The first beat of every CPU frame is the ``ita_inject_hdr_t``; it is captured, not written
@@ -154,7 +174,8 @@ its ``sop_port``).
 Clock crossing
 --------------
 
-Three ``ita_async_fifo`` per port, written in the port clock and read in the core clock:
+Two ``ita_async_fifo`` per port, written in the port clock and read in the core clock, and
+the port's drop counts (``ita_ingress_drop_count``, below):
 
 =================  ============  ================================  ==============================
 FIFO               Mode          Entry                             Depth
@@ -162,7 +183,6 @@ FIFO               Mode          Entry                             Depth
 data               packet        one core word                     64 (Edge), 256 (Lab-min)
 descriptor         stream        ``ita_ingress_desc_t`` (21 bits;  32
                                  35 with the CPU metadata)
-drop               stream        ``ita_ingress_drop_t`` (16 bits)  8
 =================  ============  ================================  ==============================
 
 The packet-mode FIFO publishes its write pointer only at commits, and a commit always ends a
@@ -173,12 +193,27 @@ written in the commit cycle; it crosses by the Gray path and is usually readable
 cycles before the data. The core side therefore offers a port's frame when both the descriptor
 FIFO and the data FIFO show an entry; it never compares word counts.
 
-Drop records cross in their own FIFO to the core clock. A port produces at most one record per
-frame; at line rate of 64-byte wire frames that is one per 10.5 port cycles (16.8 core cycles)
-per port, 0.54 records per core cycle for nine ports, below the merge's one per cycle. A port's
-backlog of records stays below the FIFO's 8 entries unless drops arrive faster than one per
-core cycle over all ports for a sustained period (for example a storm of one-beat runts on
-every port); only then can a record be lost, which the assertion ``a_drop_recorded`` reports.
+Drop counts (ita_ingress_drop_count)
+  Drops are counted per port and per reason (oversize, runt, overflow) in the port clock:
+  a running count of frames (16 bits) and of bytes (27 bits) for each reason, one update per
+  dropped frame at its last beat, so no drop is ever refused whatever the drop rate (a storm
+  of one-beat runts on every port makes one drop per port cycle). The counts cross as a held
+  bus: the port side copies all six counts into a hold register and toggles a request; the
+  core side synchronizes the toggle (``ita_sync_2ff``, two flops), captures the bus, which
+  has been stable for at least two core edges, and toggles its acknowledge back; the port
+  side takes the next copy as soon as the acknowledge returns (a round trip of about four
+  port cycles). The core side computes the difference to the previous capture (modulo the
+  counter widths; a round trip sees far fewer than 2^16 drops), adds it to its pending counts
+  in the next cycle, and offers one drop record at a time to the merge, like a FIFO head:
+  the first reason with pending frames in the order oversize, runt, overflow, with at most
+  2047 bytes (a frame's bytes saturate at 2047, so the pending bytes never exceed 2047 per
+  pending frame and the frame counts and byte counts of the statistics come out exact). No
+  record is offered in the cycle a difference is added, so each pending counter has one
+  adder. The merge takes one record per cycle from all ports; a longer storm builds up in the
+  pending counts (an assertion, ``a_no_wrap``, checks they never wrap: 65,535 pending frames
+  per port and reason) and drains at one record per cycle, so every drop is counted, late
+  but exact. A reset of either side resets both sides of the counts (as in
+  ``ita_async_fifo``); drops pending at a reset are lost with it.
 
 Core side
 ---------
@@ -333,8 +368,10 @@ Descriptor FIFO
   completes one every 16.8 core cycles, so a bus stall of about 500 cycles is absorbed before
   ``DROP_INGRESS_OVERFLOW``; the data FIFO limits longer frames first.
 
-Drop FIFO
-  8 entries (see "Clock crossing").
+Drop counts
+  Per port three frame counts of 16 bits and three byte counts of 27 bits on each side, the
+  hold copy, the core side's last capture, differences and pending counts: about 1,000 flops
+  per port (see "Drop counts").
 
 Memories
 --------
@@ -350,7 +387,7 @@ Data FIFO (x NA)          64 x 512 (Edge)         1 W (port),   8 x ``fakeregfil
 Data FIFO (x NA)          256 x 128 (Lab-min)     1 W, 1 R      4 x ``fakeregfile`` 128x64 per
                                                                 port, 20 in all
 Descriptor FIFO (x NA)    32 x 21, CPU 32 x 35    1 W, 1 R      flops (672 / 1,120 bits)
-Drop FIFO (x NA)          8 x 16                  1 W, 1 R      flops
+Drop counts (x NA)        6 counts x 4 copies     port, core    flops
 Assembly register         ``NL-1`` lanes x 64     per port      flops
 Pipeline and buffer       read (2 x CW), carry,   core          flops
                           2 output entries
@@ -370,8 +407,8 @@ Assertions
 ----------
 
 ``ita_ingress_port``
-  ``a_tkeep_full``, ``a_tkeep_contiguous`` (stream rules), ``a_drop_recorded`` (no drop record
-  lost while the drop FIFO runs), ``a_mac_ready`` (a MAC port is never stalled out of reset),
+  ``a_tkeep_full``, ``a_tkeep_contiguous`` (stream rules, warnings), ``a_drop_recorded`` (no
+  drop record refused), ``a_desc_room`` (no descriptor offered without room), ``a_mac_ready`` (a MAC port is never stalled out of reset),
   ``a_cpu_ready_in_frame`` (the CPU port is held off only between frames),
   ``a_commit_xor_drop`` (a frame is committed or dropped, its descriptor goes with the commit),
   ``a_commit_length`` (committed frames are within the length limits).
@@ -385,6 +422,10 @@ Assertions
 ``ita_ingress_pack``
   ``a_masks_disjoint`` (each lane from one source), ``a_rot_range``, ``a_push_room`` and
   ``a_buffer_order`` (output buffer), ``a_bus_held`` (valid held, payload stable until taken).
+
+``ita_ingress_drop_count``
+  ``a_pop_valid`` (a record is taken only while offered), ``a_no_wrap`` (pending counts never
+  wrap), ``a_reason_counted`` (every reported reason is counted).
 
 ``ita_ingress_drop_merge``
   ``a_pop_is_event`` (every record popped becomes an event), ``a_reason_set``.
@@ -409,5 +450,8 @@ Limits
   "Pipeline and latency").
 * Lab-min line rate on four ports holds for the lengths listed under "Throughput", not for all
   lengths up to 96 bytes.
-* Drop records can be lost only when drops on all ports together exceed one per core cycle for
-  longer than the drop FIFOs absorb.
+* Drops beyond one per core cycle over all ports reach the statistics late (pending counts),
+  but every drop is counted; more than 65,535 pending drops of one port and reason would wrap
+  (assertion ``a_no_wrap``).
+* After a reset, a frame whose first beat is offered with ``tvalid`` already high before
+  ``tready`` rises is discarded (see "Reset released inside a frame").
