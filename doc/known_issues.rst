@@ -14,11 +14,6 @@ Missed targets and failing tests
   in the two clock-domain crossings: the packet-mode ingress FIFO's commit publication (6.7 to
   7.5 cycles against a budget of 5) and the egress FIFO into the port clock (about 8 against 6).
   Earlier figures of the same test: 44.9 and 43.3 cycles; not recovered in this release.
-* ``ita_async_fifo_tb.packet_wr_fast`` (common cell, ``known-fail``): in packet mode with the
-  write clock faster than the read clock, DEPTH 16 with 8-entry packets does not sustain one
-  entry per read clock (14 to 15 bubbles in 399 read cycles). DEPTH 32 sustains it
-  (``packet_wr_fast32`` passes). The design uses packet mode only with the slower write clock
-  (MAC port into the core), where DEPTH 16 passes.
 * 625 MHz not closed (``make synth``, OpenROAD flow synthesis for ASAP7, timed at the slow
   corner before placement with high-fanout nets repaired first). Two attempts. The first run
   (Edge-switch) failed in the queue manager (-9,170 ps: one register driving the write enable,
@@ -96,17 +91,24 @@ Weaknesses of the design
   done of the same packet (asserted; unicast is not affected).
 * Statistics: a live counter that is the sum of two banks (port drops, reason drops) may be read
   from the two banks in different cycles under traffic; the snapshot is exact.
-* Header parser: the same-type collision hold works on the stages' byte ranges, not on the
-  headers present, so some shared words are issued twice when they need not be (costs bus
-  cycles, never results).
+* Header parser: it never holds the second packet of a word that carries the same header
+  type for two packets, which the requirements describe (after the reference parser design's
+  section III.C); every stage has an extractor per packet of a slot instead, so the hold is
+  never needed (header parser chapter, "Shared words: one extractor per packet"). A deliberate
+  difference from the requirements' text, listed for the integrator's decision.
+* Header parser: ``payload_offset`` saturates at 255 (8 bits); only an IPv6 extension header
+  of more than about 180 bytes reaches it.
+* Ingress aggregator: after a port reset, a frame whose first beat waits with ``tvalid`` high
+  before ``tready`` rises is discarded with the tails of interrupted frames (the port cannot
+  tell the two apart); drops pending in a port's counts at a reset of either side are lost.
 * ``ita_reset_sync``: its assertions assume that an input level shorter than one clock period
   never starts exactly at a clock edge.
 
 Verification gaps
 -----------------
 
-* No unit testbench for the ingress aggregator, the action resolver, the egress dispatcher or
-  the statistics counters: they are tested through the top-level tests (and, for the control
+* No unit testbench for the action resolver, the egress dispatcher or the statistics counters
+  (the ingress aggregator has ``ita_ingress_tb``): they are tested through the top-level tests (and, for the control
   unit, ``ita_ctrl_tb``).
 * The reference model does not predict buffer admission or queue occupancy: drops whose
   occurrence depends on timing are accounted (the scoreboard marks a frame missing only in
@@ -116,9 +118,9 @@ Verification gaps
 * ``mac_fill`` runs in Lab-min only; the Edge-switch fill (16,416 places through AXI4-Lite)
   does not fit a test's time at Edge-switch simulation speed and is measured by the unit
   testbench ``ita_em_fill_tb``.
-* The same-stage header collision under egress back-pressure has no directed top-level test;
-  ``random_unicast`` reaches it by chance (Edge-switch), and the parser unit testbench checks
-  the hold count without back-pressure only.
+* The same-type header collision under egress back-pressure is a directed case of the parser
+  unit testbench (``ita_parser_tb``, 60-byte frames in the last lane under pass-through and
+  result back-pressure); at the top level ``random_unicast`` reaches it by chance only.
 * The top-level AXI4-Lite agent runs one access at a time; a write and a read in flight
   together, a stopped core clock and a core reset during an access are tested in
   ``ita_ctrl_tb`` only.

@@ -92,6 +92,29 @@ Figures named here are printed as ``FIGURE`` lines by the tests and collected by
      - ``line_rate`` (Edge-switch)
      - ``line_rate_64b_packets`` 20000, ``line_rate_64b_drops`` 0
      - passing (seed 1: 20,000 packets in 44,400 core cycles, strict counters)
+   * - Line rate with shared words: eight ports at 25G wire timing, random lengths 60 to 200
+       bytes, 20,000 packets, zero drops
+     - ``line_rate_mixed`` (Edge-switch)
+     - ``line_rate_mixed_small_drops``
+     - see the last ``make perf`` figures
+   * - Parser on shared words at every lane (a backlog of the corpus frames of 60 to 128 bytes):
+       no hold beyond the requirements' same-type rule, one word per cycle
+     - ``ita_parser_tb.perf`` (unit, Edge-switch)
+     - ``parser_holds_without_same_type_collision``, ``parser_accept_per_cycle_shared_words``
+     - passing (seed 1: 0 hold cycles, 1.000 words per cycle; 754 shared words, 77 of them
+       same-type)
+   * - Same-type header collision in one word while egress applies back-pressure (directed)
+     - ``ita_parser_tb.edge`` (unit): 60-byte frames in the last lane, every shared word
+       carrying Ethernet bytes of both packets, 50 % pass-through and 30 % result
+       back-pressure
+     - every result against scapy, every word in order
+     - passing (seeds 1, 2)
+   * - Ingress: frames of 59, 60, 1522, 1523 bytes, tuser errors, tkeep violations, full
+       descriptor and data FIFOs, a storm of one-beat runts, a port reset in the middle of a
+       frame, a core reset alone, shared words at line rate at every lane
+     - ``ita_ingress_tb`` (unit, Edge-switch and Lab-min, seeds 1, 2)
+     - every packet byte for byte with tags and error marks; drops per port and reason
+     - passing
    * - Parser and lookups accept one packet per core cycle (bound probes)
      - ``burst_accept`` (Edge-switch)
      - ``parser_accept_per_cycle``, ``parser_cycles_per_packet``, ``lookup_accept_per_cycle``
@@ -175,8 +198,9 @@ Make targets
 ------------
 
 * ``make perf`` (``dv/perf/run_perf.sh``): builds Edge-switch, runs ``line_rate``,
-  ``burst_accept`` and ``idle_latency`` and prints every figure against its target; fails if
-  a run fails or a target is missed.
+  ``line_rate_mixed``, ``burst_accept``, ``idle_latency``, ``ita_em_fill_tb`` and
+  ``ita_parser_tb.perf`` and prints every figure against its target; fails if a run fails or a
+  target is missed.
 * ``make sim`` (``dv/sim/run_sim.sh``): builds Edge-switch and runs ``sim``: frames in and out
   per port, drops by reason, throughput, latency minimum, mean and maximum.
 
@@ -202,7 +226,7 @@ max) under random egress back-pressure.
 Not covered at the top level
 ----------------------------
 
-Unit testbenches (``dv/parser``, ``dv/lookup``, ``dv/buffer``, ``dv/control``) and the
+Unit testbenches (``dv/ingress``, ``dv/parser``, ``dv/lookup``, ``dv/buffer``, ``dv/control``) and the
 common-cell testbenches are listed in ``dv/tests.list`` and described with their units. The
 control unit's testbench (``ita_ctrl_tb``) covers what the top-level AXI4-Lite agent does not:
 a write and a read in flight at once in every issue order, response back-pressure, a stopped

@@ -1,12 +1,14 @@
 #!/usr/bin/env bash
 # make perf: the performance targets of Edge-switch, measured by top-level tests.
 # Builds the Edge-switch testbench, runs line_rate (back-to-back 64-byte frames on all eight
-# ports, 20,000 packets), burst_accept (packets accepted per core cycle by the parser and the
-# exact-match engine, at the bound probes), idle_latency (full-stack parse latency, last
-# ingress word to first egress word on an idle switch) and the exact-match fill testbench (MAC
-# table fill at the first failed insert), prints every figure the tests measured
-# against its target and exits non-zero if a test fails, a figure misses its target or a
-# figure expected here was not measured.
+# ports, 20,000 packets), line_rate_mixed (random 60 to 200-byte frames at 25G wire timing on
+# all eight ports, 20,000 packets, shared words at every lane), burst_accept (packets accepted
+# per core cycle by the parser and the exact-match engine, at the bound probes), idle_latency
+# (full-stack parse latency, last ingress word to first egress word on an idle switch), the
+# exact-match fill testbench (MAC table fill at the first failed insert) and the parser's
+# shared-word backlog in its unit testbench (ita_parser_tb.perf), prints every figure the
+# tests measured against its target and exits non-zero if a test fails, a figure misses its
+# target or a figure expected here was not measured.
 # Usage: run_perf.sh [build dir] [seed]
 set -uo pipefail
 build="${1:-build}"
@@ -20,7 +22,7 @@ bash "$root/dv/top/ita_top_build.sh" edge "$out" 4 || { echo "FAIL perf: build";
 fail=0
 # The three runs are independent: in parallel, each with its own log and verdict.
 pids=()
-for t in line_rate burst_accept idle_latency; do
+for t in line_rate line_rate_mixed burst_accept idle_latency; do
   ITA_TEST_TIMEOUT="${ITA_TEST_TIMEOUT:-1800}" \
     bash "$root/dv/top/ita_top_run.sh" "$out" "$t" "$seed" "$logs/$t.log" &
   pids+=($!)
@@ -30,6 +32,13 @@ done
 # (16,384 bucket entries and 32 CAM entries = 16,416 places); the figure is the lowest seed.
 BUILD="$build/perf_fill" JOBS=4 bash "$root/dv/run_tests.sh" '^ita_em_fill_tb$' \
   > "$logs/em_fill.log" 2>&1 || fail=1
+# Front end: the parser's shared-word backlog (unit testbench, a backlog of the corpus frames of
+# 60 to 128 bytes with shared words at every lane): hold cycles the requirements' same-type
+# rule does not explain, and words accepted per cycle offered.
+BUILD="$build/perf_parser" JOBS=2 bash "$root/dv/run_tests.sh" '^ita_parser_tb\.perf$' \
+  > "$logs/parser_perf.log" 2>&1 || fail=1
+grep -h "^FIGURE parser_" "$build/perf_parser/tests/runs/"*.log > "$logs/parser_figures.log" \
+  2> /dev/null || echo "FAIL perf: no parser backlog figures" >&2
 for pid in "${pids[@]}"; do
   wait "$pid" || fail=1
 done
@@ -47,7 +56,9 @@ echo "Edge-switch performance (seed $seed; logs in $logs):"
 printf '  %-44s %-10s %-14s %-8s %s\n' figure measured unit target verdict
 for f in line_rate_64b_packets line_rate_64b_drops parser_accept_per_cycle \
          parser_cycles_per_packet lookup_accept_per_cycle parse_latency_full_stack_cycles \
-         idle_latency_cycles mac_table_fill_at_first_insert_failure_pct; do
+         idle_latency_cycles mac_table_fill_at_first_insert_failure_pct \
+         line_rate_mixed_small_drops parser_holds_without_same_type_collision \
+         parser_accept_per_cycle_shared_words; do
   line="$(grep -h "^FIGURE $f " "$logs"/*.log 2>/dev/null | tail -1)"
   if [ -z "$line" ]; then
     printf '  %-44s %-10s %-14s %-8s %s\n' "$f" "-" "-" "-" "FAIL (not measured)"

@@ -8,15 +8,16 @@
 // read-clock cycles after its write. PACKET_MODE = 1: entries become readable only after
 // i_wr_commit (with or after the last write of a packet; a write in the same cycle is included);
 // i_wr_drop rewinds to the last commit (a write in the same cycle is discarded). The committed
-// pointer may jump, so it crosses as a held bus: wr_ptr_hold_r is held while the toggle
-// wr_ptr_req_r crosses, the read side captures it in wr_ptr_rd_r and toggles wr_ptr_ack_r back;
+// pointer may jump, so it crosses as a held bus: wr_ptr_hold_r is loaded at the commit and held
+// while the toggle wr_ptr_req_r crosses; the read side uses the held bus from the cycle the
+// toggle arrives (it is stable then), captures it in wr_ptr_rd_r and toggles wr_ptr_ack_r back;
 // commits during a transfer merge into the next one. The read (pop) pointer always crosses as a
 // Gray code. Every single-bit and Gray crossing goes through ita_sync_2ff.
 // Reset: either reset input resets both sides; each input crosses to the other side through
 // ita_sync_2ff, and o_wr_in_reset / o_rd_in_reset show the internal resets. While held in
 // reset the write side refuses writes (o_wr_ready low) and the read side offers nothing.
 // Storage: ita_ram_1r1w with separate clocks (flops or macros by the rule of ita_ram_pkg).
-// Constraints: the Gray buses and wr_ptr_hold_r to wr_ptr_rd_r are max-delay paths of one
+// Constraints: the Gray buses and wr_ptr_hold_r into the read side are max-delay paths of one
 // destination-clock period.
 module ita_async_fifo #(
     parameter  int unsigned WIDTH       = 32,
@@ -157,6 +158,7 @@ module ita_async_fifo #(
   // ------------------------------------------------------------------------------------------
 
   logic [PTR_W-1:0] wr_ptr_rd_r;  // published write pointer as seen by the read side
+  logic [PTR_W-1:0] wr_ptr_pub;  // the same, with a held bus that has just arrived
   logic [PTR_W-1:0] rd_ptr_r;  // next entry to fetch from the RAM
   logic [PTR_W-1:0] pop_ptr_r;  // next entry to leave o_rd_data
   logic             rd_avail;  // the RAM holds a published entry not yet fetched
@@ -168,7 +170,7 @@ module ita_async_fifo #(
   logic             out_valid;
   logic             out_credit;
 
-  assign rd_avail = (wr_ptr_rd_r != rd_ptr_r);
+  assign rd_avail = (wr_ptr_pub != rd_ptr_r);
   assign rd_pop   = o_rd_valid && i_rd_ready;
 
   // A fetched word lands in the skid buffer one cycle later; the buffer takes a word only
@@ -269,6 +271,8 @@ module ita_async_fifo #(
       end
     end
 
+    assign wr_ptr_pub = wr_ptr_rd_r;
+
     logic unused_packet_inputs;
     assign unused_packet_inputs = i_wr_commit ^ i_wr_drop;
   end else begin : g_packet
@@ -283,7 +287,9 @@ module ita_async_fifo #(
 
     assign wr_ptr_nxt = i_wr_drop ? commit_ptr_r : wr_ptr_inc;
     assign xfer_idle  = (wr_ptr_ack_wr == wr_ptr_req_r);
-    assign xfer_start = wr_rst_n && xfer_idle && (wr_ptr_hold_r != commit_ptr_r);
+    // A transfer starts in the commit cycle itself (with the new commit pointer), or later for
+    // commits that came while the previous transfer was on its way.
+    assign xfer_start = wr_rst_n && xfer_idle && (i_wr_commit || (wr_ptr_hold_r != commit_ptr_r));
 
     always_ff @(posedge i_wr_clk) begin
       if (!wr_rst_n) begin
@@ -304,7 +310,7 @@ module ita_async_fifo #(
     // started with. After reset the toggles agree, so the value is not used until reloaded.
     always_ff @(posedge i_wr_clk) begin
       if (xfer_start) begin
-        wr_ptr_hold_r <= commit_ptr_r;
+        wr_ptr_hold_r <= i_wr_commit ? wr_ptr_inc : commit_ptr_r;
       end
     end
 
@@ -319,7 +325,9 @@ module ita_async_fifo #(
     );
 
     // wr_ptr_hold_r has been stable for at least two read-clock edges when the toggle
-    // arrives, so the whole bus is captured at once.
+    // arrives, so the whole bus is captured at once; the read-available logic uses it in that
+    // cycle already, without waiting for the capture register.
+    assign wr_ptr_pub = (wr_ptr_req_rd != wr_ptr_ack_r) ? wr_ptr_hold_r : wr_ptr_rd_r;
     always_ff @(posedge i_rd_clk) begin
       if (!rd_rst_n) begin
         wr_ptr_rd_r  <= '0;

@@ -51,7 +51,6 @@ module ita_ingress_aggregator #(
   localparam int unsigned DATA_DEPTH = ita_ingress_data_depth(CFG);
   localparam int unsigned DATA_COUNT_W = $clog2(DATA_DEPTH) + 1;
   localparam int unsigned DESC_COUNT_W = $clog2(DESC_FIFO_DEPTH) + 1;
-  localparam int unsigned DROP_COUNT_W = $clog2(DROP_FIFO_DEPTH) + 1;
   localparam int unsigned DESC_W = $bits(ita_ingress_desc_t);
   localparam int unsigned META_W = $bits(ita_ingress_meta_t);
   localparam int unsigned DROP_W = $bits(ita_ingress_drop_t);
@@ -104,12 +103,8 @@ module ita_ingress_aggregator #(
     logic              [DESC_COUNT_W-1:0] desc_wr_free;
     logic                                 desc_wr_in_reset;
     logic                                 drop_wr_valid;
-    logic                                 drop_wr_ready;
     ita_ingress_drop_t                    drop_wr;
-    logic              [DROP_COUNT_W-1:0] drop_wr_free;
     logic                                 drop_wr_in_reset;
-    logic              [DROP_COUNT_W-1:0] drop_rd_count;
-    logic                                 drop_rd_in_reset;
     logic              [DESC_COUNT_W-1:0] desc_rd_count;
 
     ita_ingress_port #(
@@ -138,7 +133,7 @@ module ita_ingress_aggregator #(
         .i_desc_free    (desc_wr_free),
         .i_desc_in_reset(desc_wr_in_reset),
         .o_drop_valid   (drop_wr_valid),
-        .i_drop_ready   (drop_wr_ready),
+        .i_drop_ready   (1'b1),
         .o_drop         (drop_wr),
         .i_drop_in_reset(drop_wr_in_reset)
     );
@@ -234,32 +229,23 @@ module ita_ingress_aggregator #(
     assign cand[port].rx_port  = ita_port_t'(port);
     assign fifo_in_reset[port] = data_rd_in_reset[port] || desc_rd_in_reset[port];
 
-    // Drop records, crossing to the core clock for the statistics.
-    ita_async_fifo #(
-        .WIDTH      (DROP_W),
-        .DEPTH      (DROP_FIFO_DEPTH),
-        .PACKET_MODE(1'b0)
-    ) u_drop_fifo (
-        .i_wr_clk     (i_port_clk[port]),
-        .i_wr_rst_n   (i_port_rst_n[port]),
-        .i_wr_valid   (drop_wr_valid),
-        .o_wr_ready   (drop_wr_ready),
-        .i_wr_data    (drop_wr),
-        .i_wr_commit  (1'b0),
-        .i_wr_drop    (1'b0),
-        .o_wr_free    (drop_wr_free),
-        .o_wr_in_reset(drop_wr_in_reset),
-        .i_rd_clk     (i_core_clk),
-        .i_rd_rst_n   (i_core_rst_n),
-        .o_rd_valid   (drop_valid[port]),
-        .i_rd_ready   (drop_pop[port]),
-        .o_rd_data    (drop_head[port]),
-        .o_rd_count   (drop_rd_count),
-        .o_rd_in_reset(drop_rd_in_reset)
+    // Drop records, counted per reason in the port clock and crossed as counts: every drop
+    // is counted, whatever the drop rate (the record stream never refuses a drop).
+    ita_ingress_drop_count u_drop_count (
+        .i_port_clk     (i_port_clk[port]),
+        .i_port_rst_n   (i_port_rst_n[port]),
+        .i_drop_valid   (drop_wr_valid),
+        .i_drop         (drop_wr),
+        .o_port_in_reset(drop_wr_in_reset),
+        .i_core_clk     (i_core_clk),
+        .i_core_rst_n   (i_core_rst_n),
+        .o_valid        (drop_valid[port]),
+        .o_drop         (drop_head[port]),
+        .i_pop          (drop_pop[port])
     );
 
     logic unused_counts;
-    assign unused_counts = ^{drop_wr_free, drop_rd_count, drop_rd_in_reset, desc_rd_count};
+    assign unused_counts = ^desc_rd_count;
   end
 
   // ------------------------------------------------------------------------------------------

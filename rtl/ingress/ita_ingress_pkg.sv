@@ -22,7 +22,11 @@ package ita_ingress_pkg;
 
   // Depth of the per-port descriptor FIFO and of the per-port drop-event FIFO.
   localparam int unsigned DESC_FIFO_DEPTH = 32;
-  localparam int unsigned DROP_FIFO_DEPTH = 8;
+  // Drop counts crossed from each port clock (ita_ingress_drop_count): the counted reasons, and
+  // running counts wide enough that one transfer never sees them wrap.
+  localparam int unsigned DROP_COUNT_REASONS = 3;
+  localparam int unsigned DROP_FRAMES_W = 16;
+  localparam int unsigned DROP_BYTES_W = DROP_FRAMES_W + STAT_BYTES_W;
 
   // Bytes a 25G port delivers per core cycle: 64 bits at 390.625 MHz over 625 MHz.
   localparam int unsigned PORT_BYTES_PER_CORE_CYCLE = 5;

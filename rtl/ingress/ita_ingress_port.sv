@@ -6,7 +6,9 @@
 // CPU inject port (IS_CPU) the first beat of every frame is the inject header: it is removed
 // and carried in the descriptor metadata, and tready holds the CPU off at frame boundaries
 // while the FIFOs lack room for a maximum frame. A MAC port is never stalled: tready is high
-// out of reset and a frame the FIFO cannot take is dropped whole.
+// out of reset and a frame the FIFO cannot take is dropped whole. After a reset the port
+// discards beats up to the first tlast unless the stream was idle (tvalid low) first: a reset
+// released in the middle of a frame never commits the frame's tail.
 // Latency: none after the stream: a word is written, and a frame committed or dropped, at the
 // clock edge that accepts its last beat.
 // Handshakes: stream tvalid/tready; FIFO writes are offered only while the FIFO is ready (the
@@ -106,6 +108,8 @@ module ita_ingress_port
   logic                  ovf_nxt;
   logic                  err_r;  // tkeep violation on an earlier beat
   logic                  err_nxt;
+  logic                  sync_r;  // the port knows where frames start (reset discards)
+  logic                  sync_nxt;
 
   logic                  beat;  // a beat is taken this cycle
   logic                  hdr_beat;  // ... and it is an inject header
@@ -115,7 +119,8 @@ module ita_ingress_port
   logic [           3:0] beat_bytes;  // frame bytes in this data beat, 1 to 8
   logic                  fifo_in_reset;  // the data or descriptor FIFO is in reset
 
-  assign beat          = i_tvalid && tready_r;
+  // Beats taken while the port does not know where frames start are discarded.
+  assign beat          = i_tvalid && tready_r && sync_r;
   assign hdr_beat      = beat && IS_CPU && hdr_next_r;
   assign data_beat     = beat && !(IS_CPU && hdr_next_r);
   assign fifo_in_reset = i_wr_in_reset || i_desc_in_reset;
@@ -259,6 +264,13 @@ module ita_ingress_port
   // Frame state
   // ------------------------------------------------------------------------------------------
 
+  // Out of reset, a MAC delivers a frame's beats in consecutive cycles (25 Gb/s is one beat per
+  // port cycle), so a cycle without tvalid is a frame boundary; so is a tlast. Until one is
+  // seen, beats belong to a frame that began before the reset and are discarded.
+  always_comb begin : p_sync
+    sync_nxt = sync_r || !i_tvalid || (i_tvalid && tready_r && i_tlast);
+  end
+
   always_comb begin : p_frame_state
     hdr_next_nxt = hdr_next_r;
     in_frame_nxt = in_frame_r;
@@ -298,7 +310,9 @@ module ita_ingress_port
       beat_idx_r <= '0;
       err_r      <= 1'b0;
       ovf_r      <= 1'b0;
+      sync_r     <= 1'b0;
     end else begin
+      sync_r     <= sync_nxt;
       hdr_next_r <= hdr_next_nxt;
       in_frame_r <= in_frame_nxt;
       beats_r    <= beats_nxt;
@@ -349,15 +363,16 @@ module ita_ingress_port
     @(posedge i_clk) disable iff (!i_rst_n)
     beat && (!i_tlast || hdr_beat) |-> (i_tkeep == 8'hFF);
   endproperty
+  // The frame is handled (err = 1): the stream partner's violation is reported, not fatal.
   a_tkeep_full : assert property (p_tkeep_full)
-  else $error("%m: tkeep %h on a beat that must be full", i_tkeep);
+  else $warning("%m: tkeep %h on a beat that must be full (frame marked errored)", i_tkeep);
 
   property p_tkeep_contiguous;
     @(posedge i_clk) disable iff (!i_rst_n)
     data_beat && i_tlast |-> keep_contig;
   endproperty
   a_tkeep_contiguous : assert property (p_tkeep_contiguous)
-  else $error("%m: tkeep %h on a last beat is not contiguous from byte 0", i_tkeep);
+  else $warning("%m: tkeep %h on a last beat is not contiguous (frame marked errored)", i_tkeep);
 
   // No drop event is lost while the drop FIFO runs.
   property p_drop_recorded;
@@ -384,6 +399,15 @@ module ita_ingress_port
     a_mac_ready : assert property (p_mac_ready)
     else $error("%m: MAC port stalled");
   end
+
+  // A descriptor is offered only while the descriptor FIFO has room (a frame that finds it
+  // full is dropped as an overflow), and a drop record only while the drop counts take it.
+  property p_desc_room;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    o_desc_valid |-> i_desc_ready;
+  endproperty
+  a_desc_room : assert property (p_desc_room)
+  else $error("%m: descriptor offered without room");
 
   // A frame is committed or dropped, never both; its descriptor goes with the commit.
   property p_commit_xor_drop;

@@ -234,6 +234,17 @@ module ita_ingress_sched
     end
   end
 
+  // Bus packet tag: one more for every packet the planner starts, wrapping.
+  ita_pkt_tag_t tag_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tag_r <= '0;
+    end else if (consume) begin
+      tag_r <= tag_r + 1'b1;
+    end
+  end
+
   always_comb begin : p_slot_side
     o_slot.rx_port = '0;
     o_slot.side    = '0;
@@ -244,6 +255,9 @@ module ita_ingress_sched
       o_slot.side.sop_port   = cand_r.meta.sop_port;
       o_slot.side.sop_len    = cand_r.desc.len;
       o_slot.side.sop_inject = cand_r.meta.inject;
+      o_slot.side.sop_tag    = tag_r;
+      // Only complete frames are in the FIFOs: the frame's tuser error is known at its start.
+      o_slot.side.sop_err    = cand_r.desc.err;
     end
     if (act_r) begin
       if (a_last_r) begin

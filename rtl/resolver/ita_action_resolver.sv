@@ -112,6 +112,7 @@ module ita_action_resolver
   always_comb begin
     ctx_a               = '0;
     ctx_a.src_port      = i_parse.src_port;
+    ctx_a.tag           = i_parse.tag;
     ctx_a.frame_len     = i_parse.frame_len;
     ctx_a.trace         = i_parse.inject.trace;
     ctx_a.bypass_port   = i_parse.inject.dst_port;
@@ -264,6 +265,7 @@ module ita_action_resolver
     dec_m                   = '0;
     dec_m.action            = ACT_DROP;
     dec_m.src_port          = ctx_m.src_port;
+    dec_m.tag               = ctx_m.tag;
     dec_m.frame_len         = ctx_m.frame_len;
     dec_m.drop_reason       = DROP_NONE;
     dec_m.trap_reason       = TRAP_NONE;

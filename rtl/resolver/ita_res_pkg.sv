@@ -39,6 +39,7 @@ package ita_res_pkg;
     logic [ita_pkg::PRES_W-1:0]        presence;
     ita_pkg::ita_offset_t              off_l3;
     ita_pkg::ita_offset_t              off_after_l2;
+    ita_pkg::ita_pkt_tag_t             tag;
   } res_ctx_t;
 
 endpackage
