@@ -20,10 +20,13 @@ every top-level test is one class, selected by ``+TEST=<name>`` in one testbench
 configuration (``dv/top/ita_top_build.sh``; ``make test`` runs the lines of ``dv/tests.list``).
 
 * Port agents (``ita_port_agent``): the ingress driver sends frames back to back or paced at
-  25G wire timing (stream bytes plus 24 bytes of preamble, FCS and gap per frame), with random
-  idle cycles between and inside frames, ``tuser`` on the last beat (an errored frame) or on an
-  earlier beat (which the block must ignore); the ingress monitor hands every transferred frame
-  to the model; the egress sink drives random ``tready`` and pause intervals; the egress
+  25G wire timing (stream bytes plus 24 bytes of preamble, FCS and gap per frame, the fraction
+  of a port cycle carried to the next frame, so that back-to-back frames average exactly
+  ``L + 24`` byte-times), with random idle cycles between and inside frames, ``tuser`` on the
+  last beat (an errored frame) or on an earlier beat (which the block must ignore); the ingress
+  monitor hands every transferred frame to the model; the egress sink drives random ``tready``
+  and pause intervals, and optionally takes frames at 25G wire timing (``tready`` low between
+  frames for the preamble, FCS and gap, with the same carry rule); the egress
   monitor checks AXI4-Stream rules (valid held, beat stable while stalled, ``tkeep`` rules,
   frames started during pause) and hands frames to the scoreboard.
 * CPU-port agent (``ita_cpu_agent``): injects frames behind an ``ita_inject_hdr_t`` beat; the
@@ -91,7 +94,8 @@ Figures named here are printed as ``FIGURE`` lines by the tests and collected by
        20,000 packets
      - ``line_rate`` (Edge-switch)
      - ``line_rate_64b_packets`` 20000, ``line_rate_64b_drops`` 0
-     - passing (seed 1: 20,000 packets in 44,400 core cycles, strict counters)
+     - passing (seed 1: 20,000 packets in 42,400 core cycles at exact 25G wire pacing, 84
+       byte-times per frame on average; strict counters)
    * - Parser and lookups accept one packet per core cycle (bound probes)
      - ``burst_accept`` (Edge-switch)
      - ``parser_accept_per_cycle``, ``parser_cycles_per_packet``, ``lookup_accept_per_cycle``

@@ -2,12 +2,16 @@
 // logic for it (module-level processes: the class agents only queue and collect frames).
 // Source side (src_en, a MAC ingress or the CPU inject stream): beats queued by the driver
 // class are sent in order; the first beat of a frame waits for the 25G wire to be free when
-// pace_wire is set (a frame of L stream bytes occupies L + 24 byte-times at 8 bytes per cycle,
-// accumulated exactly), every beat first waits its queued idle cycles; tready is honoured; a
-// reset of the link drops the rest of the frame being sent. Idle cycles carry random data.
+// pace_wire is set (a frame of L stream bytes occupies L + 24 byte-times at 8 bytes per cycle;
+// the fraction of a cycle is carried to the next frame, so back-to-back frames leave at exactly
+// L + 24 byte-times on average), every beat first waits its queued idle cycles; tready is
+// honoured; a reset of the link drops the rest of the frame being sent. Idle cycles carry
+// random data.
 // Sink side (snk_en, a MAC egress or the CPU trap stream): tready is high with probability
-// ready_pct per cycle; pause alternates random on/off intervals when pause_en, or is held by
-// force_pause. Monitor (always): every transferred beat is collected; at tlast the frame
+// ready_pct per cycle; with snk_pace_wire it is also held low after each frame until the 25G
+// wire is free again (L + 24 byte-times per frame from its first beat, the fraction of a cycle
+// carried, as on the source side); pause alternates random on/off intervals when pause_en, or
+// is held by force_pause. Monitor (always): every transferred beat is collected; at tlast the frame
 // (bytes, tuser of the last beat, first/last beat times, header beat when hdr_first) is
 // queued for the class monitor. Protocol checks of the block's side on a sink: tvalid held and
 // the beat stable until tready, tkeep all ones before the last beat and contiguous from byte 0
@@ -42,6 +46,7 @@ interface ita_axis_if (
   int unsigned ready_pct = 100;
   bit pause_en = 1'b0;
   bit force_pause = 1'b0;
+  bit snk_pace_wire = 1'b0;
   int unsigned pause_on_min = 200;
   int unsigned pause_on_max = 2000;
   int unsigned pause_off_min = 200;
@@ -79,6 +84,9 @@ interface ita_axis_if (
   string err_q[$];
 
   // Sink state.
+  longint unsigned snk_cyc = 0;
+  longint unsigned snk_wire_free = 0;  // byte-time at which the egress wire is free
+  bit snk_in_frame = 1'b0;
   bit cur_ready = 1'b1;
   bit cur_pause = 1'b0;
   int unsigned pause_left = 0;
@@ -149,8 +157,15 @@ interface ita_axis_if (
         // Next beat.
         if (!src_busy && sq_data.size() > 0 && !(hold && !in_src_frame)) begin
           if (sq_len[0] != 0 && pace_wire) begin
+            // wire_free is the byte-time at which the wire is free for the next frame. A
+            // frame that starts in the first port cycle at or after it (on time) books its
+            // L + 24 byte-times from wire_free itself, so the fraction of a port cycle left
+            // over is carried to the next frame instead of being rounded up: back-to-back
+            // frames average exactly L + 24 byte-times. A frame that starts a whole cycle or
+            // more after it (nothing was queued, or tready held the link) books from its own
+            // start.
             if (8 * cyc >= wire_free) begin
-              wire_free = ((8 * cyc > wire_free) ? 8 * cyc : wire_free) + sq_len[0] + 24;
+              wire_free = ((8 * cyc >= wire_free + 8) ? 8 * cyc : wire_free) + sq_len[0] + 24;
               src_busy  = 1'b1;
               gap_left  = sq_gap[0];
             end
@@ -183,7 +198,23 @@ interface ita_axis_if (
     if (snk_en) begin
       if (tvalid === 1'b1 && !cur_ready) bp_cycles++;
       if (tvalid === 1'b1 && cur_pause) pause_cycles++;
+      snk_cyc++;
+      // Wire pacing: a frame's first beat books L + 24 byte-times from the later of its own
+      // start and the end of the previous booking (the same carry rule as the source side);
+      // its length is added at its last beat.
+      if (rst_n !== 1'b1) begin
+        snk_in_frame = 1'b0;
+      end else if (tvalid === 1'b1 && tready === 1'b1) begin
+        if (!snk_in_frame) begin
+          snk_wire_free = (8 * snk_cyc >= snk_wire_free + 8) ? 8 * snk_cyc : snk_wire_free;
+          snk_wire_free += 24;
+          snk_in_frame = 1'b1;
+        end
+        for (int i = 0; i < 8; i++) if (tkeep[i]) snk_wire_free++;
+        if (tlast === 1'b1) snk_in_frame = 1'b0;
+      end
       cur_ready = (ready_pct >= 100) ? 1'b1 : ($urandom_range(99) < ready_pct);
+      if (snk_pace_wire && !snk_in_frame && 8 * (snk_cyc + 1) < snk_wire_free) cur_ready = 1'b0;
       if (force_pause) begin
         cur_pause = 1'b1;
       end else if (!pause_en) begin

@@ -237,6 +237,24 @@ class ita_env;
   // Traffic
   // ---------------------------------------------------------------------------------------
 
+  // Line-rate unicast set-up: IPv4/UDP frames of len stream bytes to known stations on the
+  // other ports, every driver paced at 25G wire timing without idle cycles, every sink ready.
+  function void line_rate_unicast(int unsigned len);
+    foreach (seq[p]) begin
+      seq[p].ipv4_udp  = 1'b1;
+      seq[p].fixed_len = len;
+      seq[p].w_known   = 100;
+      seq[p].w_unknown = 0;
+      seq[p].w_cpu     = 0;
+      seq[p].w_same    = 0;
+    end
+    foreach (ports[p]) begin
+      ports[p].drv.pace_wire  = 1'b1;
+      ports[p].drv.gap_pct    = 0;
+      ports[p].sink.ready_pct = 100;
+    end
+  endfunction
+
   function void send_random(int unsigned port, int unsigned n);
     for (int unsigned i = 0; i < n; i++) ports[port].send(seq[port].next());
   endfunction

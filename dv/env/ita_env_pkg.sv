@@ -10,6 +10,7 @@ package ita_env_pkg;
 
   `include "ita_log.sv"
   `include "ita_probe.sv"
+  `include "ita_queue_occ.sv"
   // Transactions and agents.
   `include "ita_frame.sv"
   `include "ita_port_driver.sv"

@@ -1,6 +1,7 @@
 // ita_tb_binds: binds the passive probes into the units whose interfaces the specification
 // names (interfaces chapter): the parser's bus input and result output, the exact-match
-// request, the resolver's decision output. Port names as given there; the probes drive nothing.
+// request, the resolver's decision output, the queue manager's non-empty flags. Port names as
+// given there; the probes drive nothing.
 `timescale 1ps / 1ps
 module ita_tb_binds;
 endmodule
@@ -28,4 +29,13 @@ bind ita_action_resolver ita_resolver_probe u_tb_resolver_probe (
     .dec_valid(o_dec_valid),
     .dec_ready(i_dec_ready),
     .dec      (o_dec)
+);
+
+bind ita_queue_manager ita_queue_probe #(
+    .NQ (ita_pkg::ita_num_queues(CFG)),
+    .QPP(CFG.queues_per_port)
+) u_tb_queue_probe (
+    .clk       (i_clk),
+    .rst_n     (i_rst_n),
+    .q_nonempty(o_q_nonempty)
 );

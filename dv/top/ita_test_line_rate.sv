@@ -18,19 +18,7 @@ class ita_test_line_rate extends ita_test_base;
     longint unsigned t0;
     longint unsigned t1;
     env.install_stations(4, 0);
-    foreach (env.seq[p]) begin
-      env.seq[p].ipv4_udp  = 1'b1;
-      env.seq[p].fixed_len = 60;
-      env.seq[p].w_known   = 100;
-      env.seq[p].w_unknown = 0;
-      env.seq[p].w_cpu     = 0;
-      env.seq[p].w_same    = 0;
-    end
-    foreach (env.ports[p]) begin
-      env.ports[p].drv.pace_wire  = 1'b1;
-      env.ports[p].drv.gap_pct    = 0;
-      env.ports[p].sink.ready_pct = 100;
-    end
+    env.line_rate_unicast(60);
     ita_probe::record_cycles = 1'b1;
     t0                       = env.ctl.core_cycle;
     foreach (env.ports[p]) env.send_random(p, total / env.np);

@@ -11,6 +11,7 @@ dv/env/ita_env_pkg.sv
 dv/env/ita_parser_probe.sv
 dv/env/ita_em_probe.sv
 dv/env/ita_resolver_probe.sv
+dv/env/ita_queue_probe.sv
 dv/top/ita_top_tests_pkg.sv
 dv/top/ita_tb_binds.sv
 dv/top/ita_tb_top.sv

@@ -21,6 +21,8 @@ package ita_top_tests_pkg;
   `include "ita_test_mac_fill.sv"
   `include "ita_test_sim.sv"
   `include "ita_test_sw_driver.sv"
+  `include "ita_test_line_rate_sweep.sv"
+  `include "ita_test_incast_7to1.sv"
 
   function automatic ita_test_base ita_make_test(string name, ita_env env, ita_config_e config_sel);
     bit edge_cfg;
@@ -89,6 +91,25 @@ package ita_top_tests_pkg;
         ita_test_sw_driver t;
         if (edge_cfg) return null;
         t = new(env);
+        return t;
+      end
+      "line_rate_sweep": begin
+        ita_test_line_rate_sweep t;
+        int unsigned             none[$];
+        if (!edge_cfg) return null;
+        t = new(env, name, "line_rate_sweep_worst_drops", "line_rate_sweep_worst_len", 2000, none);
+        return t;
+      end
+      "line_rate_65b": begin
+        ita_test_line_rate_sweep t;
+        if (!edge_cfg) return null;
+        t = new(env, name, "line_rate_65b_drops", "", 20000, '{65});
+        return t;
+      end
+      "incast_7to1": begin
+        ita_test_incast_7to1 t;
+        if (!edge_cfg) return null;
+        t = new(env, 200);
         return t;
       end
       default: return null;

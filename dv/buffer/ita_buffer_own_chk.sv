@@ -1,0 +1,96 @@
+// ita_buffer_own_chk: checker bound into ita_buffer_manager from the testbench (it drives
+// nothing). Cell ownership: a map of every cell, set when the allocator pops the cell's row
+// from its bank's free list and cleared when the cell is pushed back; a cell is allocated only
+// when free and returned only when allocated, and the allocated cells plus the two banks' free
+// counts always make the whole buffer, so no cell is lost or duplicated. Bank choice (buffer
+// manager chapter, "Bank choice rule"): in a cycle where both banks can take the write (not
+// blocked, a free row shown), the cell goes to the bank with more free rows by the comparison
+// of the two free counts registered one cycle earlier (bank 1 when its count is larger).
+// Measured for the testbench: cycles with an allocation, with both banks possible, the
+// preference checks passed, and the largest difference between the banks' free counts.
+module ita_buffer_own_chk #(
+    parameter int unsigned NUM_CELLS  = 16384,  // cells of the buffer
+    parameter int unsigned ROW_W      = 13,     // row bits of one bank
+    parameter int unsigned FREE_CNT_W = 14      // width of one bank's free count
+) (
+    input logic                  clk,          // core clock
+    input logic                  rst_n,        // synchronized core reset
+    input logic [           1:0] pop,          // free-list pop of each bank (a cell allocated)
+    input logic [     ROW_W-1:0] pop_row0,     // row shown by bank 0's free list
+    input logic [     ROW_W-1:0] pop_row1,     // row shown by bank 1's free list
+    input logic [           1:0] row_shown,    // each bank's free list shows a row
+    input logic [           1:0] blocked,      // bank read or held this cycle
+    input logic                  push,         // a cell returned to its free list
+    input logic [       ROW_W:0] push_cell,    // the returned cell (bank in bit 0)
+    input logic [FREE_CNT_W-1:0] free_count0,  // bank 0's free count (registered)
+    input logic [FREE_CNT_W-1:0] free_count1   // bank 1's free count (registered)
+);
+  localparam int unsigned CELL_W = ROW_W + 1;
+
+  bit              owned               [NUM_CELLS];
+  int unsigned     n_owned = 0;
+  longint unsigned n_alloc = 0;
+  longint unsigned n_both_possible = 0;
+  longint unsigned n_pref_checked = 0;
+  int unsigned     max_imbalance = 0;
+  int unsigned     n_errors = 0;
+  bit              pref_r = 1'b0;
+
+  function automatic void report(string msg);
+    n_errors++;
+    if (n_errors <= 20) $error("%m: %s", msg);
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n !== 1'b1) begin
+      foreach (owned[c]) owned[c] = 1'b0;
+      n_owned = 0;
+      pref_r  = 1'b0;
+    end else begin
+      int unsigned imb;
+      // Conservation, before this cycle's pops and pushes: the counts are registers that count
+      // a row from the cycle after its push or pop, like the map.
+      if (n_owned + free_count0 + free_count1 != NUM_CELLS) begin
+        report(
+            $sformatf(
+            "%0d cells owned + %0d + %0d free != %0d", n_owned, free_count0, free_count1, NUM_CELLS
+            ));
+      end
+      // Allocation and its bank.
+      if (pop == 2'b11) report("both banks popped in one cycle");
+      for (int b = 0; b < 2; b++) begin
+        if (pop[b]) begin
+          int unsigned c;
+          c = ((b == 0) ? int'(pop_row0) : int'(pop_row1)) * 2 + b;
+          if (!row_shown[b]) report($sformatf("bank %0d popped without a row shown", b));
+          if (owned[c]) report($sformatf("cell %0d allocated while owned", c));
+          owned[c] = 1'b1;
+          n_owned++;
+          n_alloc++;
+          if (row_shown == 2'b11 && blocked == 2'b00) begin
+            n_both_possible++;
+            if (b != int'(pref_r)) begin
+              report($sformatf(
+                     "cell written to bank %0d with both banks possible; free counts one cycle earlier prefer bank %0d",
+                     b,
+                     pref_r
+                     ));
+            end else begin
+              n_pref_checked++;
+            end
+          end
+          if (blocked[b]) report($sformatf("cell allocated in blocked bank %0d", b));
+        end
+      end
+      // Return.
+      if (push) begin
+        if (!owned[push_cell]) report($sformatf("cell %0d returned while free", push_cell));
+        owned[push_cell] = 1'b0;
+        n_owned--;
+      end
+      imb = (free_count0 > free_count1) ? free_count0 - free_count1 : free_count1 - free_count0;
+      if (imb > max_imbalance) max_imbalance = imb;
+      pref_r = (free_count1 > free_count0);
+    end
+  end
+endmodule

@@ -1,0 +1,286 @@
+// ita_bufq_chain_tb: unit testbench of the buffer manager and the queue manager chained as in
+// the top level, against the transaction-level model ita_bufq_model (classes and mailboxes of
+// ita_bufq_env_pkg, written from the interfaces chapter and the two units' chapters). The
+// testbench plays the parser's pass-through (bus words at any lane, shared words, gaps), the
+// action resolver (tagged decisions: forward to any queue, trap, drop) and the egress
+// dispatcher (dequeues of non-empty queues DEQ_MIN_GAP apart, cell reads of every copy
+// following the cell chain, a done per copy, up to one per cycle); the checker
+// ita_buffer_own_chk is bound into the buffer manager (cell ownership, bank choice).
+// Phases, each ending with every cell back on the free lists and no queue flagged:
+//   random: random lengths, tuser errors, decision drops and traps, random queues;
+//   error_after_cells: long frames with a tuser error on the last beat, after their cells
+//     were allocated;
+//   single_cell: single-cell frames into one queue; each is dequeued in the cycle the next
+//     one's enqueue reaches the queue lists, so that enqueue and dequeue of a queue holding
+//     one single-cell packet meet in one cycle (cover point counted, at least one required);
+//   exhaustion: egress held, the buffer filled until frames are aborted in the middle
+//     (ABORT_EXHAUSTED) or at their start (BUFFER_FULL), then released;
+//   reset: a reset of both units under traffic, then random traffic again;
+//   line_rate: back-to-back bus words with one cell read per cycle: write stalls (bus words
+//     refused), the largest free-count difference between the banks and the bank choices
+//     checked are printed.
+// Not exercised yet: more than one copy per packet and admission thresholds (the queue
+// manager sends one copy per kept packet and applies no admission in this release).
+// Configuration: CONFIG_SEL (0 Edge-switch, 1 Lab-min). Plusargs: +test_name=<name>,
+// +pkts=<n> (packets of the random phase).
+module ita_bufq_chain_tb #(
+    parameter int unsigned CONFIG_SEL = 0
+);
+  import ita_pkg::*;
+  import ita_bufq_env_pkg::*;
+
+  localparam ita_cfg_t CFG = ita_cfg_get(ita_config_e'(CONFIG_SEL));
+  localparam int unsigned CW = ita_core_bits(CFG);
+  localparam int unsigned NQ = ita_num_queues(CFG);
+  localparam int unsigned NUM_CELLS = ita_num_cells(CFG);
+
+  import "DPI-C" function void ita_tb_exit(int code);
+
+  string         test_name = "ita_bufq_chain_tb";
+  logic          clk;
+  ita_tbl_req_t  tbl_req;
+  ita_tbl_rsp_t  tbl_rsp_bm;
+  ita_tbl_rsp_t  tbl_rsp_qm;
+  ita_stat_evt_t evt_deq;
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  ita_bufq_if vif (.clk(clk));
+
+  assign tbl_req                 = '0;
+  assign vif.port_cell_limit     = (CELL_PTR_W + 1)'(NUM_CELLS);
+  assign vif.q_nonempty[71:NQ]   = '0;
+  assign vif.rd_rsp_data[511:CW] = '0;
+
+  ita_buffer_manager #(
+      .CFG(CFG)
+  ) dut_bm (
+      .i_clk            (clk),
+      .i_rst_n          (vif.rst_n),
+      .i_bus_valid      (vif.bus_valid),
+      .o_bus_ready      (vif.bus_ready),
+      .i_bus_data       (vif.bus_data[CW-1:0]),
+      .i_bus_side       (vif.bus_side),
+      .o_pkt_valid      (vif.pkt_valid),
+      .i_pkt_ready      (vif.pkt_ready),
+      .o_pkt            (vif.pkt),
+      .i_refset_valid   (vif.refset_valid),
+      .o_refset_ready   (vif.refset_ready),
+      .i_refset         (vif.refset),
+      .i_done_valid     (vif.done_valid),
+      .i_done           (vif.done),
+      .i_rd_valid       (vif.rd_valid),
+      .o_rd_ready       (vif.rd_ready),
+      .i_rd_req         (vif.rd_req),
+      .o_rd_rsp_valid   (vif.rd_rsp_valid),
+      .o_rd_rsp_data    (vif.rd_rsp_data[CW-1:0]),
+      .o_rd_rsp         (vif.rd_rsp),
+      .i_port_cell_limit(vif.port_cell_limit),
+      .o_free_cells     (vif.free_cells),
+      .i_tbl_req        (tbl_req),
+      .o_tbl_rsp        (tbl_rsp_bm)
+  );
+
+  ita_queue_manager #(
+      .CFG(CFG)
+  ) dut_qm (
+      .i_clk         (clk),
+      .i_rst_n       (vif.rst_n),
+      .i_dec_valid   (vif.dec_valid),
+      .o_dec_ready   (vif.dec_ready),
+      .i_dec         (vif.dec),
+      .i_pkt_valid   (vif.pkt_valid),
+      .o_pkt_ready   (vif.pkt_ready),
+      .i_pkt         (vif.pkt),
+      .o_refset_valid(vif.refset_valid),
+      .i_refset_ready(vif.refset_ready),
+      .o_refset      (vif.refset),
+      .o_q_nonempty  (vif.q_nonempty[NQ-1:0]),
+      .i_deq_valid   (vif.deq_req_valid),
+      .i_deq_qid     (vif.deq_req_qid),
+      .o_deq_valid   (vif.deq_valid),
+      .o_deq         (vif.deq),
+      .o_evt_drop    (vif.evt_drop),
+      .o_evt_enq     (vif.evt_enq),
+      .o_evt_deq     (vif.evt_deq),
+      .i_tbl_req     (tbl_req),
+      .o_tbl_rsp     (tbl_rsp_qm)
+  );
+
+  ita_bufq_env env;
+
+  function automatic int unsigned errors();
+    return env.model.n_errors + dut_bm.u_tb_own_chk.n_errors;
+  endfunction
+
+  task automatic reset_block(int unsigned n);
+    vif.rst_n = 1'b0;
+    repeat (n) @(posedge clk);
+    env.flush();
+    #1 vif.rst_n = 1'b1;
+    repeat (2) @(posedge clk);
+  endtask
+
+  task automatic phase_random(string label, int unsigned n, int unsigned err_pct);
+    for (int unsigned i = 0; i < n; i++) begin
+      void'(env.send(ita_bufq_env::random_len(), $urandom_range(99) < err_pct));
+      if (env.bus_mb.num() > 64) @(posedge clk);
+      while (env.bus_mb.num() > 64) @(posedge clk);
+    end
+    env.wait_quiet(label, 200000 + 400 * n);
+  endtask
+
+  task automatic phase_error_after_cells(int unsigned n);
+    longint unsigned err0;
+    err0 = env.model.n_abort_err_cells;
+    for (int unsigned i = 0; i < n; i++) begin
+      void'(env.send($urandom_range(2 * CELL_BYTES + 1, FRAME_MAX_BYTES), $urandom_range(1)));
+      while (env.bus_mb.num() > 16) @(posedge clk);
+    end
+    env.wait_quiet("error_after_cells", 100000 + 400 * n);
+    if (env.model.n_abort_err_cells == err0) begin
+      env.model.error("error_after_cells: no tuser abort after cells were allocated");
+    end
+  endtask
+
+  task automatic phase_single_cell(int unsigned n);
+    int unsigned q;
+    q                   = $urandom_range(NQ - 1);
+    env.egress.only_qid = int'(q);
+    env.egress.chase    = 1'b1;
+    for (int unsigned i = 0; i < n; i++) begin
+      void'(env.send($urandom_range(FRAME_MIN_BYTES, CELL_BYTES), 1'b0, int'(q)));
+      while (env.bus_mb.num() > 0) @(posedge clk);
+      repeat ($urandom_range(12, 4)) @(posedge clk);
+    end
+    repeat (100) @(posedge clk);
+    env.egress.chase    = 1'b0;
+    env.egress.only_qid = -1;
+    env.wait_quiet("single_cell", 20000 + 100 * n);
+    $display("single_cell: %0d dequeue requests met an enqueue of a one-packet queue (queue %0d)",
+             env.egress.n_same_cycle_single, q);
+    if (env.egress.n_same_cycle_single == 0) begin
+      env.model.error("single_cell: enqueue and dequeue of a one-packet queue never met");
+    end
+  endtask
+
+  task automatic phase_exhaustion();
+    int unsigned     n;
+    longint unsigned aborts0;
+    aborts0                 = env.model.n_abort_exhausted + env.model.n_abort_full;
+    env.egress.hold         = 1'b1;
+    env.model.exhaustion_ok = 1'b1;
+    env.drop_pct            = 0;
+    n                       = 0;
+    while (env.model.n_abort_exhausted + env.model.n_abort_full < aborts0 + 8 &&
+           n < NUM_CELLS / 8 + 64) begin
+      void'(env.send($urandom_range(FRAME_MAX_BYTES / 2, FRAME_MAX_BYTES), 1'b0));
+      n++;
+      while (env.bus_mb.num() > 8) @(posedge clk);
+    end
+    repeat (2000) @(posedge clk);
+    $display(
+        "exhaustion: %0d frames sent with the egress held, %0d aborted in the middle, %0d at the start",
+        n, env.model.n_abort_exhausted, env.model.n_abort_full);
+    if (env.model.n_abort_exhausted == 0)
+      env.model.error("exhaustion: no abort in the middle of a frame");
+    env.egress.hold = 1'b0;
+    env.wait_quiet("exhaustion", 400000);
+    env.model.exhaustion_ok = 1'b0;
+    env.drop_pct            = 10;
+  endtask
+
+  task automatic phase_reset(int unsigned n);
+    for (int unsigned i = 0; i < n; i++) begin
+      void'(env.send(ita_bufq_env::random_len(), $urandom_range(99) < 5));
+    end
+    repeat ($urandom_range(3000, 300)) @(posedge clk);
+    reset_block(8);
+    if (vif.free_cells != (CELL_PTR_W + 1)'(NUM_CELLS)) begin
+      env.model.error($sformatf(
+                      "reset: free cells %0d of %0d after reset", vif.free_cells, NUM_CELLS));
+    end
+    phase_random("after_reset", n, 5);
+  endtask
+
+  task automatic phase_line_rate(int unsigned n);
+    longint unsigned stall0;
+    longint unsigned reads0;
+    longint          t0;
+    longint          t1;
+    env.bus.gap_pct      = 0;
+    env.bus.share_pct    = 100;
+    env.egress.deq_pct   = 100;
+    env.egress.slots_max = 8;
+    env.drop_pct         = 0;
+    env.trap_pct         = 0;
+    stall0               = env.bus.n_stall;
+    reads0               = env.egress.n_reads;
+    t0                   = env.egress.cyc;
+    for (int unsigned i = 0; i < n; i++) begin
+      void'(env.send(($urandom_range(1) == 0) ? 65 : $urandom_range(FRAME_MIN_BYTES, 256), 1'b0));
+      while (env.bus_mb.num() > 32) @(posedge clk);
+    end
+    env.wait_quiet("line_rate", 200000 + 100 * n);
+    t1 = env.egress.cyc;
+    $display("FIGURE bufq_line_rate_bus_stall_cycles %0d cycles target - PASS",
+             env.bus.n_stall - stall0);
+    $display("FIGURE bufq_line_rate_reads_per_cycle %0.3f reads target - PASS",
+             real'(env.egress.n_reads - reads0) / real'(t1 - t0));
+    $display("FIGURE bufq_bank_imbalance_max %0d cells target - PASS",
+             dut_bm.u_tb_own_chk.max_imbalance);
+    $display(
+        "bank choice: %0d allocations, %0d with both banks possible, all %0d to the preferred bank",
+        dut_bm.u_tb_own_chk.n_alloc, dut_bm.u_tb_own_chk.n_both_possible,
+        dut_bm.u_tb_own_chk.n_pref_checked);
+    if (dut_bm.u_tb_own_chk.n_both_possible == 0) begin
+      env.model.error("line_rate: the bank choice with both banks possible was never checked");
+    end
+    env.bus.gap_pct      = 20;
+    env.bus.share_pct    = 60;
+    env.egress.deq_pct   = 60;
+    env.egress.slots_max = 4;
+    env.drop_pct         = 10;
+    env.trap_pct         = 5;
+  endtask
+
+  // Watchdog on simulated time.
+  initial begin
+    #(200ms);
+    $display("FAIL %s: watchdog", test_name);
+    ita_tb_exit(1);
+  end
+
+  initial begin
+    int unsigned pkts;
+    int unsigned seed;
+    void'($value$plusargs("test_name=%s", test_name));
+    if ($value$plusargs("SEED=%d", seed)) void'($urandom(seed));
+    if (!$value$plusargs("pkts=%d", pkts)) pkts = (CONFIG_SEL == 0) ? 1500 : 600;
+    env       = new(vif, CFG);
+    vif.rst_n = 1'b0;
+    env.run();
+    repeat (10) @(posedge clk);
+    #1 vif.rst_n = 1'b1;
+    repeat (4) @(posedge clk);
+    phase_random("random", pkts, 5);
+    phase_error_after_cells(CONFIG_SEL == 0 ? 200 : 60);
+    phase_single_cell(300);
+    phase_exhaustion();
+    phase_reset(CONFIG_SEL == 0 ? 300 : 100);
+    phase_line_rate(CONFIG_SEL == 0 ? 1500 : 400);
+    $display(
+        "%0d packets, %0d stored (%0d kept, %0d dropped by decision, %0d tuser aborts of which %0d after cells, %0d BUFFER_FULL, %0d ABORT_EXHAUSTED), %0d dequeued, %0d cell reads, %0d dones",
+        env.next_id, env.model.n_stored, env.model.n_kept, env.model.n_dec_drop,
+        env.model.n_abort_err, env.model.n_abort_err_cells, env.model.n_abort_full,
+        env.model.n_abort_exhausted, env.model.n_deq, env.egress.n_reads, env.egress.n_dones);
+    if (errors() == 0) begin
+      $display("PASS %s", test_name);
+      $finish;
+    end else begin
+      $display("FAIL %s: %0d errors", test_name, errors());
+      ita_tb_exit(1);
+    end
+  end
+endmodule
