@@ -127,7 +127,32 @@ Figures named here are printed as ``FIGURE`` lines by the tests and collected by
      - ``sim`` (Edge-switch, Lab-min)
      - frames per port, drops by reason, throughput, latency, coverage printed
      - passing (both configurations, seed 1)
-   * - 7-to-1 incast, DWRR shares within 2 %, 1-to-8 multicast at line rate
+   * - Line rate at every frame length: stream lengths 60 to 1518 (every length from 60 to 200
+       and 21 lengths above, at and just past cell boundaries), 2,000 packets each, all eight
+       ports at exact 25G wire pacing, uniform unicast, strict counters
+     - ``line_rate_sweep`` (Edge-switch; ``make test`` runs ``+sweep_lens=ci``: 60, 64, 65,
+       66, 128, 129, 192, 193 and 1518; ``make perf`` runs ``+sweep_lens=all`` in eight
+       parts)
+     - ``line_rate_sweep_worst_drops`` (target 0), ``line_rate_sweep_worst_len``; per length
+       the offered rate must reach 0.99 of ``40 / (L + 24)`` packets per core cycle
+     - see the figure table below
+   * - Line rate at 65 bytes (the worst cell rate, 0.899 writes and reads per cycle), 20,000
+       packets
+     - ``line_rate_65b`` (Edge-switch)
+     - ``line_rate_65b_drops`` (target 0)
+     - passing (seed 1: 20,000 delivered, offered 0.4493 packets per core cycle against a
+       line rate of 0.4494)
+   * - 7-to-1 incast of 1500-byte frames: ports 1 to 7 at line rate into port 0, port 0 at
+       line rate to ports 1 to 7, every egress MAC at 25G wire timing
+     - ``incast_7to1`` (Edge-switch)
+     - ``incast_7to1_congested_port_idle_cycles_while_queued`` (port-clock cycles of port 0's
+       egress with the MAC ready, no beat offered and a port 0 queue non-empty, from the
+       bound queue probe; target 0), ``incast_7to1_other_port_drops`` (target 0),
+       ``incast_7to1_congested_port_drops`` (informative)
+     - passing on this release's RTL without dynamic admission (seed 1: 0 idle cycles, 0
+       drops for other ports, 520 of 1,400 incast frames dropped); the admission registers
+       are not programmed by the test yet (known issue)
+   * - DWRR shares within 2 %, 1-to-8 multicast at line rate
      - not yet written (scheduler and multicast replicator not built)
      - --
      - not yet written
@@ -164,23 +189,87 @@ Corner cases
      - ``cg_fate`` bin ``DROP_RX_ERROR``; buffer capacity while paused before and after
        (Lab-min); multicast references not exercised (no multicast)
      - passing (both configurations, seed 1)
+   * - A tuser error on the last beat after cells were allocated (unit level)
+     - ``ita_bufq_chain_tb`` phase ``error_after_cells`` (both configurations)
+     - tuser aborts of records with cells counted (at least one required); every cell free
+       afterwards; copy references not exercised (one copy per packet in this release)
+     - see the chained testbench row below
    * - Enqueue and dequeue on a single-cell queue in one cycle while its shaper runs out of
        tokens
      - not yet written (no shaper)
      - --
      - not yet written
+   * - Enqueue and dequeue on a queue holding one single-cell packet in one cycle (without a
+       shaper)
+     - ``ita_bufq_chain_tb`` phase ``single_cell`` (both configurations): each packet is
+       dequeued at the edge after the next one's reference set is taken, which puts both in
+       the queue manager's L stage
+     - ``n_same_cycle_single`` (at least one required)
+     - see the chained testbench row below
    * - Buffer exhaustion in the middle of a packet
      - ``exhaustion`` (Lab-min)
      - ``DROP_ABORT_EXHAUSTED`` and ``DROP_BUFFER_FULL`` counted
      - passing (Lab-min seed 1: over two floods 49 ``DROP_BUFFER_FULL``, 4
        ``DROP_ABORT_EXHAUSTED``; nothing leaked, unpaused traffic afterwards without drop)
+   * - Buffer exhaustion in the middle of a packet (unit level)
+     - ``ita_bufq_chain_tb`` phase ``exhaustion`` (both configurations): egress held, frames
+       of 761 to 1522 bytes until aborts
+     - ``ABORT_EXHAUSTED`` records (at least one required), ``BUFFER_FULL`` records; every
+       cell free after the egress is released
+     - see the chained testbench row below
+
+Chained buffer and queue managers
+---------------------------------
+
+``ita_bufq_chain_tb`` (``dv/buffer``) instantiates ``ita_buffer_manager`` and
+``ita_queue_manager`` connected as in the top level and plays the units around them with plain
+classes and mailboxes (``ita_bufq_env_pkg``): the bus driver (the parser's pass-through: any
+start lane, shared words, gaps, tags counting up), the decision driver (the action resolver:
+tagged decisions, forward to any queue, trap, drop, offered only after the packet's first bus
+word), and the egress agent (dequeues of non-empty queues at least ``DEQ_MIN_GAP`` apart, cell
+reads of every copy along the chain, one done per copy, up to one per cycle). The reference
+model ``ita_bufq_model`` (written from the interfaces chapter and the unit chapters) predicts
+every stored record (tag, length, port, cell count, abort reason; exhaustion aborts only where
+the held cells make them possible), the join's drop order and drop events, every reference
+set, every enqueue event, and per queue the order and fields of the dequeued descriptors; the
+egress agent compares every byte read with the bytes sent and checks that no cell read for a
+live packet belongs to another. The checker ``ita_buffer_own_chk``, bound into the buffer
+manager from ``dv/``, checks cell ownership on the free-list pops and pushes (no cell
+allocated twice or returned while free; owned plus free cells equal the buffer in every
+cycle), the bank choice in every cycle in which both banks can take the write (the bank with
+more free rows by the counts registered one cycle earlier), and packet life on the unit's ports
+(a reference set only for a stored packet, a done only for a packet with copies left).
+Each phase ends with ``o_free_cells`` back at every cell and no queue flagged non-empty.
+
+==========================  ===============================================================
+Phase                       What it does
+==========================  ===============================================================
+``random``                  1,500 (Lab-min 600) packets of random length, 5 % tuser errors,
+                            10 % decision drops, 5 % traps, random queues and gaps
+``error_after_cells``       frames of 129 to 1522 bytes, half with a tuser error on the
+                            last beat
+``single_cell``             single-cell frames to one queue, dequeued in the enqueue's cycle
+``exhaustion``              egress held until frames abort, then released
+``reset``                   a reset of both units under traffic, then random traffic
+``line_rate``               back-to-back words (65 bytes and 60 to 256), a cell read per
+                            cycle: ``bufq_line_rate_bus_stall_cycles`` (bus words refused),
+                            ``bufq_line_rate_reads_per_cycle`` and
+                            ``bufq_bank_imbalance_max`` (largest difference of the banks'
+                            free counts) printed, informative
+==========================  ===============================================================
+
+Not exercised yet: more than one copy per packet, releases, the multicast copy port and the
+admission thresholds, because the queue manager of this release sends one copy per kept packet
+and applies no admission (:doc:`known_issues`).
 
 Make targets
 ------------
 
 * ``make perf`` (``dv/perf/run_perf.sh``): builds Edge-switch, runs ``line_rate``,
-  ``burst_accept`` and ``idle_latency`` and prints every figure against its target; fails if
-  a run fails or a target is missed.
+  ``burst_accept``, ``idle_latency``, ``line_rate_65b``, ``incast_7to1`` and the whole
+  ``line_rate_sweep`` (``+sweep_lens=all`` in ``SWEEP_PARTS`` = 8 parts), at most
+  ``PERF_JOBS`` = 4 simulations at a time, and prints every figure against its target; fails
+  if a run fails or a target is missed.
 * ``make sim`` (``dv/sim/run_sim.sh``): builds Edge-switch and runs ``sim``: frames in and out
   per port, drops by reason, throughput, latency minimum, mean and maximum.
 

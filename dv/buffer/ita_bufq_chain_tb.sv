@@ -149,6 +149,7 @@ module ita_bufq_chain_tb #(
     q                   = $urandom_range(NQ - 1);
     env.egress.only_qid = int'(q);
     env.egress.chase    = 1'b1;
+    env.decs.delay_pct  = 0;  // joins paced by the packets, not bunched behind decisions
     for (int unsigned i = 0; i < n; i++) begin
       void'(env.send($urandom_range(FRAME_MIN_BYTES, CELL_BYTES), 1'b0, int'(q)));
       while (env.bus_mb.num() > 0) @(posedge clk);
@@ -157,6 +158,7 @@ module ita_bufq_chain_tb #(
     repeat (100) @(posedge clk);
     env.egress.chase    = 1'b0;
     env.egress.only_qid = -1;
+    env.decs.delay_pct  = 30;
     env.wait_quiet("single_cell", 20000 + 100 * n);
     $display("single_cell: %0d dequeue requests met an enqueue of a one-packet queue (queue %0d)",
              env.egress.n_same_cycle_single, q);
@@ -165,28 +167,33 @@ module ita_bufq_chain_tb #(
     end
   endtask
 
+  // Fills the buffer with the egress held until frames are aborted, then releases it; once
+  // full, frames abort at their start, so a frame aborted in the middle needs the fill to end
+  // inside a frame: up to eight rounds until one did.
   task automatic phase_exhaustion();
     int unsigned     n;
     longint unsigned aborts0;
-    aborts0                 = env.model.n_abort_exhausted + env.model.n_abort_full;
-    env.egress.hold         = 1'b1;
     env.model.exhaustion_ok = 1'b1;
     env.drop_pct            = 0;
     n                       = 0;
-    while (env.model.n_abort_exhausted + env.model.n_abort_full < aborts0 + 8 &&
-           n < NUM_CELLS / 8 + 64) begin
-      void'(env.send($urandom_range(FRAME_MAX_BYTES / 2, FRAME_MAX_BYTES), 1'b0));
-      n++;
-      while (env.bus_mb.num() > 8) @(posedge clk);
+    for (int round = 0; round < 8 && env.model.n_abort_exhausted == 0; round++) begin
+      aborts0         = env.model.n_abort_exhausted + env.model.n_abort_full;
+      env.egress.hold = 1'b1;
+      while (env.model.n_abort_exhausted + env.model.n_abort_full < aborts0 + 4 &&
+             n < (round + 1) * (NUM_CELLS / 8 + 64)) begin
+        void'(env.send($urandom_range(FRAME_MAX_BYTES / 2, FRAME_MAX_BYTES), 1'b0));
+        n++;
+        while (env.bus_mb.num() > 8) @(posedge clk);
+      end
+      repeat (2000) @(posedge clk);
+      env.egress.hold = 1'b0;
+      env.wait_quiet("exhaustion", 400000);
     end
-    repeat (2000) @(posedge clk);
     $display(
         "exhaustion: %0d frames sent with the egress held, %0d aborted in the middle, %0d at the start",
         n, env.model.n_abort_exhausted, env.model.n_abort_full);
     if (env.model.n_abort_exhausted == 0)
       env.model.error("exhaustion: no abort in the middle of a frame");
-    env.egress.hold = 1'b0;
-    env.wait_quiet("exhaustion", 400000);
     env.model.exhaustion_ok = 1'b0;
     env.drop_pct            = 10;
   endtask

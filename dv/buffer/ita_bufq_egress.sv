@@ -187,24 +187,29 @@ class ita_bufq_egress;
     return n;
   endfunction
 
-  // Chase mode: a reference set of a kept packet for only_qid taken at this edge puts its
-  // enqueue into the queue manager's L stage in the next cycle, where the dequeue requested
-  // now also is. When the queue then holds exactly one packet not yet requested, and that
-  // packet has a single cell, this is the enqueue and dequeue of a single-cell queue in one
-  // cycle (cover point n_same_cycle_single).
+  // Chase mode (every packet sent to only_qid): a reference set of a kept packet taken at this
+  // edge puts its enqueue into the queue manager's L stage in the next cycle, where the dequeue
+  // requested now also is. When the queue then holds exactly one packet not yet requested, and
+  // that packet has a single cell, this is the enqueue and dequeue of a single-cell queue in
+  // one cycle (cover point n_same_cycle_single).
   function bit chase_now();
     int unsigned q;
     int unsigned n_pend;
+    int unsigned n_old;
     if (!chase || only_qid < 0) return 1'b0;
     q = int'(only_qid);
     if (vif.cb.refset_valid !== 1'b1 || vif.cb.refset_ready !== 1'b1) return 1'b0;
-    if (!model.qid_of_head.exists(int'(vif.cb.refset.head_cell))) return 1'b0;
-    if (model.qid_of_head[int'(vif.cb.refset.head_cell)] != q) return 1'b0;
+    // Every packet of the directed phase goes to only_qid: a kept one is for this queue.
+    if (vif.cb.refset.copies == '0) return 1'b0;
     if (vif.cb.q_nonempty[q] !== 1'b1 || cyc - last_deq[q] < ita_pkg::DEQ_MIN_GAP) return 1'b0;
+    // The model may or may not hold the joining packet yet (its record and its reference set
+    // can be taken at the same edge): count the packets not yet requested apart from it.
     n_pend = pending_of(q);
-    if (model.queue[q].size() == n_pend + 2 && model.queue[q][n_pend].need() == 1) begin
-      n_same_cycle_single++;
+    n_old  = 0;
+    for (int i = n_pend; i < model.queue[q].size(); i++) begin
+      if (model.queue[q][i].rec.head_cell != vif.cb.refset.head_cell) n_old++;
     end
+    if (n_old == 1 && model.queue[q][n_pend].need() == 1) n_same_cycle_single++;
     return 1'b1;
   endfunction
 

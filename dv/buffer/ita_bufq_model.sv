@@ -136,10 +136,9 @@ class ita_bufq_model;
       exp_copies.push_back(0);
       return;
     end
-    p.kept                           = 1'b1;
-    p.qid                            = qid_of(p.dec);
-    p.copies_left                    = 1;
-    qid_of_head[int'(rec.head_cell)] = p.qid;
+    p.kept        = 1'b1;
+    p.qid         = qid_of(p.dec);
+    p.copies_left = 1;
     held_cells += p.need();
     n_kept++;
     exp_refset.push_back(p);
@@ -297,6 +296,5 @@ class ita_bufq_model;
       last_ts[q] = -1;
     end
     held_cells = 0;
-    qid_of_head.delete();
   endfunction
 endclass

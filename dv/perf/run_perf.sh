@@ -3,10 +3,13 @@
 # Builds the Edge-switch testbench, runs line_rate (back-to-back 64-byte frames on all eight
 # ports, 20,000 packets), burst_accept (packets accepted per core cycle by the parser and the
 # exact-match engine, at the bound probes), idle_latency (full-stack parse latency, last
-# ingress word to first egress word on an idle switch) and the exact-match fill testbench (MAC
-# table fill at the first failed insert), prints every figure the tests measured
-# against its target and exits non-zero if a test fails, a figure misses its target or a
-# figure expected here was not measured.
+# ingress word to first egress word on an idle switch), line_rate_65b (65-byte frames, 20,000
+# packets), the whole line-rate length sweep (every stream length from 60 to 200 bytes and a
+# spread above up to 1518, 2,000 packets each, run as SWEEP_PARTS parallel parts; make test
+# runs a sample of the lengths only), incast_7to1 and the exact-match fill testbench (MAC
+# table fill at the first failed insert), at most PERF_JOBS simulations at a time (default 4),
+# prints every figure the tests measured against its target and exits non-zero if a test
+# fails, a figure misses its target or a figure expected here was not measured.
 # Usage: run_perf.sh [build dir] [seed]
 set -uo pipefail
 build="${1:-build}"
@@ -18,21 +21,56 @@ logs="$build/perf"
 mkdir -p "$logs"
 bash "$root/dv/top/ita_top_build.sh" edge "$out" 4 || { echo "FAIL perf: build"; exit 1; }
 fail=0
-# The three runs are independent: in parallel, each with its own log and verdict.
-pids=()
-for t in line_rate burst_accept idle_latency; do
-  ITA_TEST_TIMEOUT="${ITA_TEST_TIMEOUT:-1800}" \
-    bash "$root/dv/top/ita_top_run.sh" "$out" "$t" "$seed" "$logs/$t.log" &
-  pids+=($!)
+jobs_max="${PERF_JOBS:-4}"
+parts="${SWEEP_PARTS:-8}"
+# The runs are independent: at most jobs_max at a time, each with its own log and verdict
+# (<log name>|<test>|<plusargs>).
+runs=("line_rate|line_rate|" "burst_accept|burst_accept|" "idle_latency|idle_latency|"
+      "line_rate_65b|line_rate_65b|" "incast_7to1|incast_7to1|")
+for ((i = 0; i < parts; i++)); do
+  runs+=("sweep_$i|line_rate_sweep|+sweep_lens=all +sweep_part=$i +sweep_parts=$parts")
+done
+for r in "${runs[@]}"; do
+  IFS='|' read -r log t args <<< "$r"
+  rm -f "$logs/$log.verdict"
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs_max" ]; do wait -n; done
+  # shellcheck disable=SC2086
+  ITA_TEST_TIMEOUT="${ITA_TEST_TIMEOUT:-3600}" \
+    bash "$root/dv/top/ita_top_run.sh" "$out" "$t" "$seed" "$logs/$log.log" $args \
+    > "$logs/$log.verdict" 2>&1 &
 done
 # MAC table fill at the first failed insert: the exact-match fill testbench (random keys
 # inserted through the table access until the first TBL_ERR_FULL), Edge-switch runs only
 # (16,384 bucket entries and 32 CAM entries = 16,416 places); the figure is the lowest seed.
 BUILD="$build/perf_fill" JOBS=4 bash "$root/dv/run_tests.sh" '^ita_em_fill_tb$' \
   > "$logs/em_fill.log" 2>&1 || fail=1
-for pid in "${pids[@]}"; do
-  wait "$pid" || fail=1
+wait
+# Each run's verdict line (a run that left none failed).
+for r in "${runs[@]}"; do
+  IFS='|' read -r log t _ <<< "$r"
+  if [ "$(head -1 "$logs/$log.verdict" 2> /dev/null)" != "PASS $t" ]; then
+    echo "FAIL perf: $log: $(head -1 "$logs/$log.verdict" 2> /dev/null)" >&2
+    fail=1
+  fi
 done
+# The sweep's figure is the worst of its parts; a part without its figure leaves it unmeasured.
+sweep_worst=""
+for ((i = 0; i < parts; i++)); do
+  v="$(grep -h "^FIGURE line_rate_sweep_worst_drops " "$logs/sweep_$i.log" 2> /dev/null \
+    | awk '{print $3}' | tail -1)"
+  if [ -z "$v" ]; then
+    echo "FAIL perf: sweep part $i measured nothing (see $logs/sweep_$i.log)" >&2
+    sweep_worst=""
+    break
+  fi
+  if [ -z "$sweep_worst" ] || [ "$v" -gt "$sweep_worst" ]; then sweep_worst="$v"; fi
+done
+rm -f "$logs/sweep_figure.log"
+if [ -n "$sweep_worst" ]; then
+  verdict="$([ "$sweep_worst" -eq 0 ] && echo PASS || echo FAIL)"
+  echo "FIGURE line_rate_sweep_worst_drops $sweep_worst packets target 0 $verdict" \
+    > "$logs/sweep_figure.log"
+fi
 fill="$(grep -h "^figure em_fill_fraction .* of 16416 places" "$build/perf_fill/tests/runs/"*.log \
   2> /dev/null | awk '{print $3}' | sort -n | head -1)"
 if [ -n "$fill" ]; then
@@ -47,8 +85,12 @@ echo "Edge-switch performance (seed $seed; logs in $logs):"
 printf '  %-44s %-10s %-14s %-8s %s\n' figure measured unit target verdict
 for f in line_rate_64b_packets line_rate_64b_drops parser_accept_per_cycle \
          parser_cycles_per_packet lookup_accept_per_cycle parse_latency_full_stack_cycles \
-         idle_latency_cycles mac_table_fill_at_first_insert_failure_pct; do
-  line="$(grep -h "^FIGURE $f " "$logs"/*.log 2>/dev/null | tail -1)"
+         idle_latency_cycles mac_table_fill_at_first_insert_failure_pct line_rate_65b_drops \
+         line_rate_sweep_worst_drops incast_7to1_congested_port_idle_cycles_while_queued \
+         incast_7to1_other_port_drops; do
+  src=("$logs"/*.log)
+  [ "$f" = line_rate_sweep_worst_drops ] && src=("$logs/sweep_figure.log")
+  line="$(grep -h "^FIGURE $f " "${src[@]}" 2>/dev/null | tail -1)"
   if [ -z "$line" ]; then
     printf '  %-44s %-10s %-14s %-8s %s\n' "$f" "-" "-" "-" "FAIL (not measured)"
     fail=1
@@ -59,7 +101,8 @@ for f in line_rate_64b_packets line_rate_64b_drops parser_accept_per_cycle \
   printf '  %-44s %-10s %-14s %-8s %s\n' "$name" "$value" "$unit" "$target" "$verdict"
   [ "$verdict" = PASS ] || fail=1
 done
-grep -h "line rate:" "$logs/line_rate.log" 2>/dev/null | sed 's/^\[[0-9]*\] /  /'
+grep -h "line rate:\|incast:" "$logs/line_rate.log" "$logs/incast_7to1.log" 2>/dev/null \
+  | sed 's/^\[[0-9]*\] /  /'
 if [ $fail -ne 0 ]; then
   echo "FAIL perf: a run failed or a target was missed"
   exit 1
