@@ -208,22 +208,52 @@ buffer manager stalls its bus input when it cannot issue.
 Join and enqueue (inside the queue manager)
 -------------------------------------------
 
-The queue manager pairs the n-th decision with the n-th stored packet (both streams are in bus
-order). A pair is dropped, with the first reason in this order: the stored packet's abort
-reason; the decision's drop reason; admission (``DROP_ADMISSION``, ``DROP_BUFFER_FULL`` when no
-descriptor is free). A pair dropped for the decision's reason or at admission sends
-``ita_refset_t`` with ``copies = 0`` to the buffer manager, which frees the cells; a pair whose
-stored packet was aborted sends no reference set, because the buffer manager has already
-freed an aborted packet's cells itself. A kept pair takes a packet descriptor, is linked at the
-tail of queue ``qid = dst_port * queues_per_port + queue_id`` (a trap uses the CPU port), sends
-``ita_refset_t`` with its number of copies, and stamps the descriptor with the core cycle
-counter (``ita_timestamp_t``). Every drop here emits one drop event with its reason.
+The queue manager pairs a decision with a stored packet only when their tags are equal
+(``ita_decision_t.tag == ita_pkt_stored_t.tag``, see "Packet tags"); both streams are in bus
+order with one record per bus packet, so the heads of its two input buffers carry equal tags,
+and an assertion stops the simulation on a mismatch. A pair is dropped, with the first reason
+in this order: the stored packet's abort reason; the decision's drop reason; admission
+(``DROP_ADMISSION``, or ``DROP_TRAP_OVERFLOW`` for a CPU queue; :doc:`units/admission`). A
+unicast pair dropped for the decision's reason or at admission sends ``ita_refset_t`` with
+``copies = 0`` to the buffer manager, which frees the cells; a pair whose stored packet was
+aborted sends no reference set, because the buffer manager has already freed an aborted
+packet's cells itself. A kept unicast pair writes the packet's information (``ita_pkt_info_t``,
+indexed by its head cell), sends ``ita_refset_t`` with ``copies = 1`` and is linked at the tail
+of queue ``qid = dst_port * queues_per_port + queue_id`` (a trap uses the CPU port), stamped
+with the core cycle counter (``ita_timestamp_t``). A multicast pair (``mcast``, not dropped)
+writes the packet's information and goes to the replicator ("Multicast copies"). Every drop
+here emits one drop event with its reason.
+
+Multicast copies (queue manager and multicast replicator)
+---------------------------------------------------------
+
+* Hand-off, ``valid/ready``: ``o_rep_valid``, ``i_rep_ready``, ``o_rep`` (``ita_rep_req_t``:
+  tag, head cell, cell count, frame length, ingress port, group, trace), one per multicast pair
+  in join order, from a registered FIFO output of the queue manager. The packet's cells stay
+  allocated and uncounted until the replicator answers.
+* Copies, ``valid/ready``: ``i_cpy_valid``, ``o_cpy_ready`` (registered), ``i_cpy``
+  (``ita_copy_req_t``: head cell, cell count, frame length, ingress port, ``qid``,
+  ``edit_idx``, ``mirror``, ``first``, ``copies``), one copy per transfer. The copies of one
+  packet arrive consecutively; the first has ``first`` set and ``copies`` = N, the packet's
+  total number of copies (1 to ``MAX_COPIES``); later copies have ``first`` clear. A request
+  with ``first`` set and ``copies = 0`` (a group with no member left) frees the packet: the
+  queue manager sends ``copies = 0`` and counts one ``DROP_MCAST_EMPTY`` drop, nothing is
+  enqueued. The replicator may send copies of the next packet before all copies of this one
+  only after the N-th copy.
+* The queue manager sends the packet's reference set (``copies = N``) with the first copy,
+  admits each copy on its own queue, and enqueues it as a copy entry with its own per-copy
+  descriptor (its ``edit_idx`` and ``mirror``); a refused copy (admission, or no free copy
+  descriptor: ``DROP_BUFFER_FULL``) is released on ``i_rel`` of the buffer manager after the
+  reference set has been taken.
+* ``ita_deq_desc_t.copy`` marks a dequeued copy; its ``edit_idx`` and ``mirror`` are the copy's.
 
 Reference counts (queue manager and egress dispatcher to buffer manager)
 ------------------------------------------------------------------------
 
 * ``i_refset_valid``/``o_refset_ready``/``i_refset`` (``ita_refset_t``): valid/ready, from the
-  queue manager, once per stored packet that was not aborted, in stored order.
+  queue manager, once per stored packet that was not aborted: in stored order for unicast
+  packets, with its first copy for a multicast packet (so multicast reference sets may come
+  after those of later unicast packets; ``copies`` up to ``MAX_COPIES``).
 * ``i_done_valid``/``i_done`` (``ita_tx_done_t``): pulse from the egress dispatcher when one
   copy has read its last cell. The buffer manager must accept one per cycle.
 * ``i_rel_valid``/``i_rel`` (``ita_tx_done_t``): pulse from the queue manager when one reference
@@ -238,18 +268,26 @@ When the count reaches zero the buffer manager returns the packet's cells to the
 Queues: dequeue (egress dispatcher to queue manager)
 ----------------------------------------------------
 
-* ``o_q_nonempty[NQ-1:0]`` (``NQ = ita_num_queues(CFG)``): a queue holds at least one packet
-  not yet dequeued; updated the cycle after each enqueue or dequeue, with the dequeue's own
-  effect visible in the next cycle.
-* ``i_deq_valid`` (pulse), ``i_deq_qid`` (``ita_qid_t``): dequeue the head packet of a
+* ``o_q_nonempty[NQ-1:0]`` (``NQ = ita_num_queues(CFG)``): a queue holds at least one entry
+  not yet dequeued; registered, updated the cycle after each enqueue or dequeue, with the
+  dequeue's own effect visible in the next cycle.
+* ``i_deq_valid`` (pulse), ``i_deq_qid`` (``ita_qid_t``): dequeue the head entry of a
   non-empty queue. One dequeue per cycle sustained across queues, and a dequeue in the cycle a
-  single-packet queue is enqueued; two requests of one queue are at least ``DEQ_MIN_GAP``
-  (``ita_pkg``, 4) cycles apart, which the egress scheduler keeps and an assertion in the queue
-  manager checks, so that the queue manager can prefetch each queue's next head from its link
-  RAM with every macro pin registered.
-* ``o_deq_valid`` (pulse), ``o_deq`` (``ita_deq_desc_t``) exactly ``DEQ_LATENCY`` cycles after
-  the request.
-* ``o_q_bytes[NQ]``/``o_q_pkts[NQ]``: per-queue occupancy for admission and the scheduler.
+  queue of one single-cell packet is enqueued. Two requests of one queue are at least
+  ``DEQ_MIN_GAP`` (``ita_pkg``, 4) cycles apart: the egress scheduler keeps this distance and
+  the queue manager asserts it, because each queue's second entry is prefetched from the link
+  RAM in the three cycles after a dequeue (:doc:`units/queue_manager`, "Dequeue with a
+  prefetched second entry").
+* ``o_deq_valid`` (pulse), ``o_deq`` (``ita_deq_desc_t``, registered) exactly ``DEQ_LATENCY``
+  (``ita_pkg``, 3) cycles after the request. ``ita_deq_desc_t`` carries the queue, the head
+  cell, the cell count, the frame length, the ingress port, the enqueue timestamp, the action
+  (``ACT_FORWARD`` or ``ACT_TRAP``) and trap reason, the mirror and trace flags, ``copy``, and
+  for the packet editor ``edit_idx`` (next-hop or edit index, 0 for none) and ``hdr``
+  (``ita_hdr_sum_t``: VLAN tag count, MPLS label count, L3 kind); there is no per-packet edit
+  record. ``frame_len`` is what DWRR deficits and shaper tokens are charged with.
+* ``o_q_pkts[NQ]``, ``o_q_bytes[NQ]``, ``o_q_cells[NQ]`` (registered): packets, frame bytes
+  and cells per queue, for the scheduler, the watermarks and admission. Packets and bytes
+  count from the enqueue to the dequeue, cells from the admission to the dequeue.
 
 Cell reads (egress dispatcher to buffer manager)
 ------------------------------------------------
@@ -333,7 +371,7 @@ Registers (byte address, access):
   exhaustion (``DROP_BUFFER_FULL`` or ``DROP_ABORT_EXHAUSTED``), 4 counter snapshot done.
 * ``0x0200`` ``MISS_POLICY`` RW ``[1:0]`` (``ita_miss_policy_e``, reset ``MISS_TRAP``);
   ``0x0204`` ``FREE_CELLS`` RO ``[14:0]`` (cells on the free lists of both banks, reset: all
-  cells); ``0x0208`` ``PORT_CELL_LIMIT`` RW (cells one ingress port may hold, reset: all cells).
+  cells); ``0x0208`` to ``0x02FC``: admission (:doc:`units/admission`, "Registers").
 * ``0x0400 + 0x10 * p`` ``PORT_CTRL[p]`` RW: ``[0]`` enable (reset 1), ``[1]`` learn enable
   (reset 0); ``0x0404 + 0x10 * p`` ``PORT_VLAN[p]`` RW ``[11:0]`` default VID (reset 1);
   ``p`` from 0 to ``NP`` (the CPU port last).

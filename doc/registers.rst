@@ -53,7 +53,12 @@ Address     Register                    Type   Contents
 0x0108      ``IRQ_RAW``                 RO     pending interrupt sources
 0x0200      ``MISS_POLICY``             RW     destination-miss policy
 0x0204      ``FREE_CELLS``              RO     free buffer cells
-0x0208      ``PORT_CELL_LIMIT``         RW     cells one ingress port may hold
+0x0208      ``ADM_GLOBAL_LIMIT``        RW     cells all queues together may hold
+0x020C      ``ADM_TRAP_LIMIT``          RW     cells the CPU queues may hold
+0x0210      ``ADM_USED_CELLS``          RO     cells held by all queues
+0x0214      ``ADM_TRAP_CELLS``          RO     cells held by the CPU queues
+0x0220+4p   ``ADM_PORT_LIMIT[p]``       RW     cells egress port ``p`` may hold (MAC ports)
+0x0240+4k   ``ADM_QUEUE[k]``            RW     alpha code and guaranteed cells of queue ``k``
 0x0400+16p  ``PORT_CTRL[p]``            RW     port enable, learn enable
 0x0404+16p  ``PORT_VLAN[p]``            RW     default VID
 0x0800      ``TBL_CMD``                 RW     table, operation, go
@@ -134,9 +139,12 @@ Global control (0x0200 - 0x02FF)
   Bits 1:0 ``policy`` (``ita_miss_policy_e``): 0 trap to the CPU port (``MISS_TRAP``), 1 drop
   (``MISS_DROP``), 2 flood (``MISS_FLOOD``, reserved until multicast flooding exists), 3
   reserved. The value written is passed to the action resolver unchanged.
-``PORT_CELL_LIMIT`` (0x0208), RW, reset: all cells (16384 in Edge-switch, 256 in Lab-min)
-  Bits 14:0 ``cells``: the number of buffer cells one ingress port may hold (to the buffer
-  manager's ``i_port_cell_limit``).
+Admission (0x0208 - 0x02FC)
+  The dynamic per-queue admission of the queue manager; fields, reset values and the rule are
+  in :doc:`units/admission`, "Registers". ``ADM_PORT_LIMIT[p]`` exists for ``p < NP``,
+  ``ADM_QUEUE[k]`` for ``k < queues_per_port``; other addresses of the range are unmapped
+  (SLVERR). Reset values admit everything the buffer holds (alpha code 15, no minimum, every
+  limit all cells).
 
 ``FREE_CELLS`` (0x0204), RO, reset: all cells (16384 in Edge-switch, 256 in Lab-min)
   Bits 14:0 ``cells``: the buffer manager's count of cells on the free lists of both banks

@@ -3,125 +3,169 @@ Queue manager
 
 The queue manager (``rtl/queue``, top module ``ita_queue_manager``) pairs every forwarding
 decision of the action resolver with the buffer manager's record of the same stored packet
-(:doc:`../interfaces`, "Join and enqueue"), drops the pair or gives it a packet descriptor, and
-keeps the egress queues as linked lists of descriptors: every queue of the configuration
-(``NQ = (NP + 1) * queues_per_port``: 72 in Edge-switch, 20 in Lab-min, the CPU port's
-``queues_per_port`` queues last) with its head, tail, packet count and byte count. It sustains
-one join (and so one enqueue) and one dequeue per core cycle, with enqueue and dequeue of one
-queue in the same cycle, and stamps each descriptor with the core cycle of its join. The cells
-themselves stay in the buffer manager, which also keeps each packet's cell chain; a descriptor
-holds the head cell and the cell count.
+(:doc:`../interfaces`, "Join and enqueue"), applies admission (:doc:`admission`), and keeps the
+egress queues as linked lists: every queue of the configuration (``NQ = (NP + 1) *
+queues_per_port``: 72 in Edge-switch, 20 in Lab-min, the CPU port's ``queues_per_port`` queues
+last) with its head, its prefetched second entry, its tail and its counts of packets, bytes and
+cells. It sustains one admission and one enqueue per core cycle and one dequeue per core cycle
+across queues, with enqueue and dequeue of one queue in the same cycle (also on a queue that
+holds one single-cell packet), and stamps each packet with the core cycle of its join.
+
+The cells stay in the buffer manager, which keeps each packet's cell chain. The queue manager
+keeps no per-cell and no per-packet descriptor of its own beyond the records below; there is no
+descriptor free list for unicast packets.
+
+Queue entries
+-------------
+
+A queue links *entries*. An entry is named by ``ita_entry_t`` (``ita_pkg``): a ``copy`` bit and
+an index of ``CELL_PTR_W`` bits.
+
+* A **packet entry** (``copy = 0``) is a unicast packet; its index is the packet's head cell.
+  A stored packet occupies its head cell until its last release, so the head cell names the
+  packet uniquely while it is queued and needs no allocation.
+* A **copy entry** (``copy = 1``) is one replicated copy of a stored packet; its index names a
+  per-copy descriptor from a pool of ``NCD = ita_num_copy_descs(CFG)`` (2048 in Edge-switch,
+  32 in Lab-min), with a free list. A copy needs its own queue link (several copies of one
+  packet sit in different queues, or twice in one) and its own edit index.
+
+Per-packet information (``ita_pkt_info_t``, 64 bits, in the *info RAM* indexed by the head
+cell, ``NC`` entries), written once at the join for every packet that is kept (unicast) or
+handed to the replicator (multicast):
+
+=================  =====  ==============================================================
+Field              Bits   Meaning
+=================  =====  ==============================================================
+``frame_len``      11     frame bytes as on the stream
+``src_port``       4      ingress port
+``timestamp``      24     core cycle of the join (free-running, wraps)
+``trap``           1      ``ACT_TRAP`` (else ``ACT_FORWARD``)
+``trap_reason``    4      ``ita_trap_reason_e``
+``trace``          1      record every stage's decision
+``edit_idx``       12     next-hop or edit index for the packet editor (0: no edit)
+``hdr``            6      ``ita_hdr_sum_t``: VLAN tags (0-2), MPLS labels (0-2), L3 kind
+                          (none, IPv4, IPv6); the editor derives the L3 offset as
+                          ``14 + 4 * (vlan_tags + mpls_labels)``
+spare              1      zero
+=================  =====  ==============================================================
+
+``edit_idx`` is the decision's ``edit.nexthop`` when ``edit.l3_routed`` is set, else 0; ``hdr``
+comes from the decision's ``edit.presence``. The decision's other edit fields are not stored:
+the editor takes its instructions from its own table at ``edit_idx`` (no per-packet edit record).
+
+Per-copy descriptor (``ita_copy_info_t``, in the *copy RAM*, ``NCD`` entries): ``edit_idx``
+(12) and ``mirror`` (1). The copy's head cell and cell count travel in the queue links (below).
+
+Links: one *link word* (``ita_qlink_t``) per entry in the *link RAMs* (the cell link RAM of
+``NC`` words for packet entries, the copy link RAM of ``NCD`` words for copy entries): the next
+entry of the queue, that entry's head cell and its cell count (``1 + CELL_PTR_W + CELL_PTR_W +
+CELL_CNT_W`` = 34 bits in Edge-switch). A link word is written when the entry after it is
+enqueued and read when the entry becomes its queue's second entry.
+
+Queue state (flops, per queue): ``head`` and ``nxt`` (entry, head cell and cell count of the
+first and second entries), ``nxt_ok`` (``nxt`` holds the second entry), ``tail`` (entry), the
+packet count, and (in the admission unit) the cell count. Byte counts: ``ita_queue_bytes``.
 
 Function
 --------
 
-* Join (J stage): the n-th decision with the n-th stored packet, taken from input buffers
-  of 2 decisions and 32 stored records (ready registered: ``o_dec_ready``/``o_pkt_ready`` are
-  "buffer not full"; a word that the join takes in its arrival cycle bypasses an empty
-  buffer). A stored record is issued about four cycles after its packet's last bus word, its
-  decision only after the parse and the lookups, so at one packet per cycle the records of
-  the packets in between wait here instead of stalling the buffer manager and the bus.
-* Drop order, first reason wins: the stored packet is aborted (its ``abort_reason``:
-  ``DROP_RX_ERROR``, ``DROP_BUFFER_FULL`` or ``DROP_ABORT_EXHAUSTED``); the decision is
-  ``ACT_DROP`` (its ``drop_reason``); no free descriptor (``DROP_BUFFER_FULL``). Admission
-  thresholds (``DROP_ADMISSION``, ``DROP_TRAP_OVERFLOW``) are not built yet: no pair is dropped
-  for queue occupancy.
-* Reference sets: a kept pair sends ``ita_refset_t`` with ``copies = 1``; a pair dropped by
-  its decision or for want of a descriptor sends ``copies = 0`` (the buffer manager frees the
-  cells). An aborted record sends no reference set: the buffer manager has freed its cells
-  already. Reference sets leave through a two-entry FIFO in join order; the join waits while
-  that FIFO is full (``i_refset_ready`` low stalls the join and, through the input buffers,
-  both producers).
-* Ordering of reference set and enqueue: a kept packet's enqueue travels with its reference
-  set and enters the queue lists only in the cycle after the buffer manager has taken that
-  reference set. While the FIFO is empty, J offers its reference set directly on
-  ``o_refset`` (the valid comes from J, never from ``i_refset_ready``); one not taken in that
-  cycle enters the FIFO and is offered from there, unchanged, until taken. The buffer manager writes a packet's count when it
-  takes the reference set and expects no ``tx_done`` before that; without this ordering, a
-  reference set held back behind drops (``o_refset_ready`` low while the buffer manager frees
-  dropped packets) would let the packet be dequeued, read and reported done first.
+* Join (A and J stages): a decision is paired with a stored packet only when their tags are
+  equal (``dec.tag == pkt.tag``). Both streams are in bus order and each holds one record per
+  bus packet, so the heads of the two input buffers always carry equal tags; an assertion
+  stops the simulation on a mismatch (a lost or extra record), and the join waits rather than
+  pair records with different tags. Input buffers of 2 decisions and 32 stored records with
+  registered ready, bypassed while empty. A stored record is issued about four cycles after
+  its packet's last bus word, its decision after the parse and the lookups, so at one packet
+  per cycle the records of the packets in between wait here without stalling the buffer
+  manager.
+* Drop order, first reason wins: the stored packet is aborted (its ``abort_reason``); the
+  decision is ``ACT_DROP`` (its ``drop_reason``); admission refuses it (``DROP_ADMISSION`` for a
+  MAC port's queue, ``DROP_TRAP_OVERFLOW`` for a CPU queue; :doc:`admission`).
 * Queue index: ``qid = dst_port * queues_per_port + queue_id`` for ``ACT_FORWARD``; for
   ``ACT_TRAP`` the CPU port replaces ``dst_port`` and the decision's ``queue_id`` is kept.
-  Multicast groups and mirror copies are not expanded here (the multicast replicator's job):
-  ``mcast``, ``mcast_group`` and ``mirror_port`` are ignored; ``mirror`` and ``trace`` travel in
-  the descriptor.
-* Descriptor: everything ``ita_deq_desc_t`` carries except its ``qid`` (head cell, cell
-  count, frame length, ingress port, ``timestamp``, action, trap reason, mirror and trace
-  flags, edit instructions): 142 bits. ``timestamp`` is a free-running 24-bit counter of core
-  cycles (reset to zero, wraps) sampled in the J cycle.
-* Dequeue: ``i_deq_valid``/``i_deq_qid`` (the egress dispatcher's request for a non-empty
-  queue) returns the head descriptor on ``o_deq_valid``/``o_deq`` exactly ``DEQ_LATENCY = 2``
-  cycles later and releases the descriptor to the free list.
-* Statistics events: ``o_evt_drop`` once per dropped pair (ingress port, reason, bytes, and the
-  queue when the decision named one, that is unless the decision itself dropped),
-  ``o_evt_enq`` once per enqueue, ``o_evt_deq`` once per dequeue (queue, bytes).
-* Table access, read only, in idle slots: ``TBL_QUEUE`` (a queue's head, tail, bytes,
-  packets) and ``TBL_DESC`` (a descriptor's fields and link, or its edit record); see
-  "Table access" below.
-
-Not built yet: admission, the ``o_q_bytes``/``o_q_pkts`` occupancy ports named in
-:doc:`../interfaces` (the byte and packet counts exist inside and are readable through
-``TBL_QUEUE``; the ports arrive with admission and the full scheduler, with their top-level
-connections). Until the egress scheduler's DWRR group and shapers land, every queue is
-served by strict priority within its port (:doc:`egress_dispatcher`). All ``NQ`` queues
-exist and carry traffic: the action resolver takes the queue from the outer VLAN tag's PCP or
-from the CPU inject header, and traps go to the CPU port's queue 0.
+* Unicast (``mcast = 0``): a kept pair writes the packet's information, sends ``ita_refset_t``
+  with ``copies = 1`` and enqueues packet entry ``{0, head_cell}``. A pair dropped by its
+  decision or by admission sends ``copies = 0``. An aborted record sends nothing (the buffer
+  manager has freed its cells).
+* Multicast (``mcast = 1`` and not dropped): the pair writes the packet's information and is
+  handed to the replicator on ``o_rep`` (``ita_rep_req_t``); it sends no reference set and is
+  not admitted here. The replicator returns N copies on ``i_cpy`` (below).
+* Copies (``i_cpy``, ``ita_copy_req_t``, from the replicator): the first copy of a packet
+  (``first``) carries the packet's total ``copies`` N and sends ``ita_refset_t`` with
+  ``copies = N``; a request with ``first`` and ``copies = 0`` only frees the packet
+  (``copies = 0``, one drop event ``DROP_MCAST_EMPTY``, nothing enqueued). Every copy is
+  admitted on its own queue like a unicast packet, takes a copy descriptor (``DROP_BUFFER_FULL``
+  when the pool is empty) and is enqueued as copy entry ``{1, copy_idx}``; a refused copy
+  releases its reference on ``o_rel`` (``ita_tx_done_t``) after its packet's reference set has
+  been taken.
+* Ordering of reference set, enqueue and release: each kept copy's enqueue and each refused
+  copy's release travels through the reference-set FIFO behind (or with) its packet's
+  reference set and reaches the lists (or ``o_rel``) only in the cycle after that reference set
+  has been taken (:doc:`../interfaces`, "Reference counts"). While the FIFO is empty, J offers
+  its reference set directly on ``o_refset``; one not taken enters the FIFO. FIFO entries
+  without a reference set (second and later copies) leave as soon as they reach its head.
+* Join and copy port share J: one admission per cycle. The copy port has priority while it is
+  valid (a replicator in the middle of a packet's copies is not held behind new packets); the
+  join takes every other cycle at least while both wait (alternation), which is more than the
+  worst packet rate of 0.476 per cycle.
+* Dequeue: ``i_deq_valid``/``i_deq_qid`` returns the head entry's ``ita_deq_desc_t`` on
+  ``o_deq_valid``/``o_deq`` exactly ``DEQ_LATENCY = 3`` cycles later (``ita_pkg``); a dequeued
+  copy entry returns its descriptor to the copy free list.
+* Occupancy outputs, per queue, registered: ``o_q_pkts`` (packets, from the enqueue's L
+  stage to the dequeue's L stage), ``o_q_bytes`` (frame bytes, as ``ita_queue_bytes`` counts
+  them), ``o_q_cells`` (cells, from the admission to the dequeue's D1 stage: what admission
+  compares).
+* Statistics events: ``o_evt_drop`` once per dropped pair or refused copy (ingress port,
+  reason, bytes, and the queue when one was chosen), ``o_evt_enq`` once per enqueue,
+  ``o_evt_deq`` once per dequeue (queue, bytes).
+* Table access in idle slots: ``TBL_QUEUE`` (queue state, read) and ``TBL_DESC`` (per-packet
+  information and copy descriptors, read); see "Table access".
 
 Ports
 -----
 
-``parameter ita_pkg::ita_cfg_t CFG``; localparam ``NQ = ita_num_queues(CFG)``.
+``parameter ita_pkg::ita_cfg_t CFG``; localparams ``NQ = ita_num_queues(CFG)``, ``NA =
+ita_num_all_ports(CFG)``.
 
-====================  =====  ======================  ==========================================
-Port                  Dir    Type / width            Meaning
-====================  =====  ======================  ==========================================
-``i_clk``             in     1                       core clock
-``i_rst_n``           in     1                       synchronized core reset, active low
-``i_dec_valid``       in     1                       decision (valid/ready)
-``o_dec_ready``       out    1                       registered
-``i_dec``             in     ``ita_decision_t``
-``i_pkt_valid``       in     1                       stored packet (valid/ready)
-``o_pkt_ready``       out    1                       registered
-``i_pkt``             in     ``ita_pkt_stored_t``
-``o_refset_valid``    out    1                       reference set (valid/ready): from J or
-                                                     from the FIFO (not from ready)
-``i_refset_ready``    in     1
-``o_refset``          out    ``ita_refset_t``
-``o_q_nonempty``      out    ``[NQ-1:0]``            registered
-``i_deq_valid``       in     1                       dequeue request (pulse)
-``i_deq_qid``         in     ``ita_qid_t``           a non-empty queue (asserted)
-``o_deq_valid``       out    1                       ``DEQ_LATENCY`` after the request
-``o_deq``             out    ``ita_deq_desc_t``      from the descriptor RAM output
-``o_evt_drop``        out    ``ita_stat_evt_t``      registered
-``o_evt_enq``         out    ``ita_stat_evt_t``      from the L-stage registers
-``o_evt_deq``         out    ``ita_stat_evt_t``      registered, one cycle after ``o_deq``
-``i_tbl_req``         in     ``ita_tbl_req_t``       table access (pulse)
-``o_tbl_rsp``         out    ``ita_tbl_rsp_t``       registered
-====================  =====  ======================  ==========================================
-
-Block diagram
--------------
-
-::
-
-   i_dec --> [2-entry buffer] --+                              +--> o_refset (direct, or
-                                +--> J: join, drop order, -----+    FIFO of refset + enqueue)
-   i_pkt --> [2-entry buffer] --+    descriptor, timestamp      |--> o_evt_drop
-                                       ^ free descriptor        v enqueue when refset taken
-                                       |                        v L registers --> o_evt_enq
-                 ita_queue_desc_free --+                        |
-                 (counter, ring RAM,  <--- released (C) --+     v
-                  4-entry prefetch)                        |  ita_queue_lists
-                                                           +- L: counts, non-empty, head/tail
-   i_deq_valid/qid ----------------------------------------->   C: descriptor + link RAMs
-   ita_queue_tbl (slot) ------------------------------------>   W: head write-back --> o_deq
-                                                                |
-                                   ita_queue_bytes <--- E (L+2) and D (W) byte updates
-
-Files: ``ita_queue_manager.sv`` (input buffers, join, the reference-set and enqueue FIFO,
-events, the byte-count pipeline), ``ita_queue_lists.sv`` (queue state and the linked lists),
-``ita_queue_desc_free.sv`` (descriptor free list), ``ita_queue_bytes.sv`` (byte counts),
-``ita_queue_tbl.sv`` (table access).
+=====================  =====  ========================  =======================================
+Port                   Dir    Type / width              Meaning
+=====================  =====  ========================  =======================================
+``i_clk``, ``i_rst_n``  in    1                         core clock, synchronized reset
+``i_dec_valid``        in     1                         decision (valid/ready)
+``o_dec_ready``        out    1                         registered
+``i_dec``              in     ``ita_decision_t``
+``i_pkt_valid``        in     1                         stored packet (valid/ready)
+``o_pkt_ready``        out    1                         registered
+``i_pkt``              in     ``ita_pkt_stored_t``
+``o_refset_valid``     out    1                         reference set (valid/ready)
+``i_refset_ready``     in     1
+``o_refset``           out    ``ita_refset_t``
+``o_rel_valid``        out    1                         one reference released (pulse)
+``o_rel``              out    ``ita_tx_done_t``         registered
+``o_rep_valid``        out    1                         packet to replicate (valid/ready)
+``i_rep_ready``        in     1
+``o_rep``              out    ``ita_rep_req_t``         registered (FIFO output)
+``i_cpy_valid``        in     1                         copy to enqueue (valid/ready)
+``o_cpy_ready``        out    1                         registered
+``i_cpy``              in     ``ita_copy_req_t``
+``i_free_cells``       in     ``CELL_PTR_W + 1``        buffer manager's free cells (registered)
+``i_adm_cfg``          in     ``ita_adm_cfg_t``         admission registers (quasi-static)
+``o_adm_used``         out    ``CELL_PTR_W + 1``        cells held by all queues
+``o_adm_trap_used``    out    ``CELL_PTR_W + 1``        cells held by the CPU queues
+``o_q_nonempty``       out    ``[NQ-1:0]``              registered
+``o_q_pkts``           out    ``[NQ]``                  packets per queue, registered
+``o_q_bytes``          out    ``[NQ]``                  bytes per queue, registered
+``o_q_cells``          out    ``[NQ]``                  cells per queue, registered
+``i_deq_valid``        in     1                         dequeue request (pulse)
+``i_deq_qid``          in     ``ita_qid_t``             a non-empty queue (asserted)
+``o_deq_valid``        out    1                         ``DEQ_LATENCY`` after the request
+``o_deq``              out    ``ita_deq_desc_t``        registered
+``o_evt_drop``         out    ``ita_stat_evt_t``        registered
+``o_evt_enq``          out    ``ita_stat_evt_t``        registered
+``o_evt_deq``          out    ``ita_stat_evt_t``        registered
+``i_tbl_req``          in     ``ita_tbl_req_t``         table access (pulse)
+``o_tbl_rsp``          out    ``ita_tbl_rsp_t``         registered, tag echoed
+=====================  =====  ========================  =======================================
 
 Pipeline
 --------
@@ -129,187 +173,148 @@ Pipeline
 =======  ======================================================================================
 Stage    Work
 =======  ======================================================================================
-J        Both heads present, no queue read pending, the refset FIFO has room (or the record is
-         aborted), and a descriptor prefetched (or none left anywhere): take both, choose keep
-         or drop, take the descriptor, offer the reference set (directly past an empty FIFO,
-         else pushed with its enqueue), register the drop event. When the reference set
-         offered in this cycle (J's own or the FIFO head's) is taken, its enqueue, if kept, is
-         registered into L.
-L        ``ita_queue_lists`` stage L for the enqueue and for a dequeue request of this cycle:
-         update the packet counts and ``o_q_nonempty`` (visible the next cycle), read head and
-         tail with forwarding from C and W (below).
-C        Enqueue: write the descriptor RAM at the new descriptor; into an empty queue write the
-         head, else write the link RAM at the old tail; write the tail. Dequeue: read the
-         descriptor RAM and the link RAM at the head; release the head descriptor.
-W        Dequeue: the RAM outputs are ``o_deq`` (``o_deq_valid``); the link just read becomes
-         the queue's head unless the queue emptied.
+A        Admission read: for the J candidate of the next cycle (the copy-port head or the
+         joined pair, chosen by the arbiter), register its queue, port, cells needed, and the
+         selected counts and parameters (:doc:`admission`). The pair's input-buffer heads and
+         the copy-port head are taken (popped) here.
+J        Admission decision (with forwarding of the previous J's charge), drop order, copy
+         descriptor allocation, reference set offered (directly past an empty FIFO, else
+         pushed with its enqueue or release), the packet's information write request, the
+         replicator hand-off, the drop event. The cell counts are charged at the end of J.
+L        ``ita_queue_lists`` stage L for the enqueue (from the reference set taken) and for a
+         dequeue request of this cycle: packet counts, ``o_q_nonempty`` (next cycle), head,
+         ``nxt`` and tail next states, the link write request and the prefetch request.
+C / D1   Enqueue: link RAM write at the old tail (queues of two or more entries), copy RAM
+         write. Dequeue: info RAM read at the head cell and copy RAM read at the copy index,
+         both addresses from the D1 registers; the cells are discharged; a copy descriptor is
+         released. Prefetch F1: link RAM read at the new head.
+D2       Dequeue: RAM outputs through a 2:1 select into the output register. F2: link RAM
+         output registered.
+D3       ``o_deq`` from the output register. F3: the fetched link word becomes ``nxt``.
 =======  ======================================================================================
 
-An enqueue decided in J at cycle ``t`` has its reference set taken at ``t`` when
-``i_refset_ready`` is high (as it is outside bursts of drops), is in L at ``t + 1`` and shows in
-``o_q_nonempty`` at ``t + 2`` (later by the cycles the reference set waits); a dequeue requested
-at ``t`` clears ``o_q_nonempty`` (when it took the last packet) at ``t + 1`` and returns its
-descriptor at ``t + 2``. This is the cycle budget's "join, admission, enqueue", 2 cycles.
+A joined unicast packet that is admitted in J at cycle ``t`` has its reference set taken at
+``t`` when ``i_refset_ready`` is high, is in L at ``t + 1`` and shows in ``o_q_nonempty`` at
+``t + 2``; the pair reached A at ``t - 1``. This is the cycle budget's "join, admission,
+enqueue", 3 cycles (was 2). A dequeue requested at ``t`` clears ``o_q_nonempty`` (when it took
+the last entry) at ``t + 1`` and returns its descriptor at ``t + 3``.
 
-Hazards and forwarding
-~~~~~~~~~~~~~~~~~~~~~~
+Dequeue with a prefetched second entry
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-All are resolved in the queue state registers; no RAM is searched.
+The rule of the design is that no RAM output reaches a RAM address or a compare in the same
+cycle. A dequeue therefore never follows a link at the moment it needs it: each queue holds its
+first two entries in registers (``head``, ``nxt``), and the link word of the new head is fetched
+in the background after each dequeue.
 
-* **Enqueue and dequeue of one queue in one L cycle.** The dequeue goes first. On a queue
-  holding exactly one packet it takes that packet (``c_last``), and the enqueue sees the queue
-  empty and writes the head itself in C instead of a link; the count stays one and
-  ``o_q_nonempty`` stays set. On a longer queue the enqueue links behind the tail, which is
-  never the dequeued head, so the link write and the link read of that C cycle address
-  different descriptors (asserted).
-* **Two dequeues of one queue in consecutive cycles.** The second one's head is the link the
-  first one reads in C; it arrives on the link RAM output in the second one's C cycle, and a
-  registered select (``c_head_from_ram_r``) puts that output on the RAM read address. This is
-  the one RAM-output-to-RAM-address path of the unit.
-* **A dequeue two cycles after another of the same queue** reads the head from the link RAM
-  output while W writes the same value into the head register.
-* **An enqueue into an empty queue in C** forwards the new descriptor as the head to a
-  dequeue in L; it also wins over a W write-back to the same queue's head (that write-back
-  names a packet already dequeued).
-* **Tail**: only C writes tails; an L-stage tail read forwards the C-stage descriptor of the
-  same queue.
-* **Descriptor RAM**: a descriptor is written in its enqueue's C cycle and can be read at the
-  earliest in the next cycle (a dequeue of it needs the enqueue's L cycle to have passed), so
-  the RAM's old-data-on-collision rule never applies; a released descriptor is handed out
-  again at the earliest three cycles later.
+Let ``n`` be the queue's entry count before the L cycle and ``c = n - 1`` after a dequeue of that
+cycle (``c = n`` without one). In L, per queue:
 
-Descriptor free list
-~~~~~~~~~~~~~~~~~~~~
+* Dequeue: the output is ``head`` (entry, head cell, cell count, registered into D1 through a
+  ``NQ``:1 select). The new head is ``nxt``. When ``c >= 2`` the entry after the new head exists
+  and its link word is already in the RAM: a prefetch of ``link[nxt]`` is started (F1 address
+  from a register), ``nxt_ok`` clears, and in F3 (three cycles later) the fetched word becomes
+  ``nxt`` with ``nxt_ok`` set.
+* Enqueue of entry ``X``: ``c = 0``: ``X`` becomes the head. ``c = 1``: ``X`` becomes ``nxt``
+  directly (no link write: the only entry is the head, whose successor is ``nxt``). ``c >= 2``:
+  the link word ``X`` is written at the old tail in C. In every case ``X`` becomes the tail.
+* Dequeue first: on a queue with one entry, a dequeue and an enqueue in one L cycle give
+  ``c = 0`` for the enqueue, which writes the head itself; ``o_q_nonempty`` stays set. This is
+  the single-cell-packet case of the requirements; no forwarding path exists because both
+  operations act on the queue registers in the same cycle.
 
-``ND = ita_num_descs(CFG)`` descriptors, one per cell (16384; 256). After reset descriptors
-come from a counter, so no initialization walk is needed; released ones are written into a ring
-(``ita_ram_1r1w``) and fetched from it once the counter is exhausted. A four-entry prefetch FIFO
-(registered ``o_avail``) hides the ring's read latency and sustains one allocation per cycle
-alongside one release per cycle. When the prefetch is momentarily empty but descriptors exist
-(the ring read in flight), J waits; only when none is left anywhere does a pair drop with
-``DROP_BUFFER_FULL``. With one descriptor per cell this cannot happen while the buffer manager
-holds a free cell for the packet, so in practice a buffer-full drop comes from the buffer
-manager.
+Why a fetched link word is always valid: the word at entry ``E`` is written (in C, one cycle
+after its L) when the entry after ``E`` is enqueued while ``E`` is neither the head nor absent
+(``c >= 2`` with ``E`` the tail); a prefetch of ``link[E]`` starts only when ``E`` becomes the
+head with at least one entry behind it, at the earliest in the L cycle after that enqueue's
+L, so its F1 read comes at least one cycle after the write. In the one cycle where both happen
+(dequeue and enqueue of one queue in one L with ``c >= 2``) the write goes to the old tail and
+the read to the new head, which differ because ``c >= 2`` (asserted). While a prefetch of a
+queue is in flight, ``c >= 2`` holds until F3, because the next dequeue of that queue is at least
+``DEQ_MIN_GAP`` cycles later; so no enqueue takes the ``c = 1`` path and nothing else writes
+``nxt`` in that window (asserted).
 
-Byte counts
-~~~~~~~~~~~
+``DEQ_MIN_GAP = 4`` (``ita_pkg``) is the contract with the egress scheduler: two dequeue
+requests of one queue are at least four cycles apart, so ``nxt_ok`` is set again before the next
+one (L at ``t``, F3 writes ``nxt`` at the end of ``t + 3``, the next L at ``t + 4``). An assertion
+checks the gap and that a dequeue of a queue with two or more entries finds ``nxt_ok``. A frame
+of 60 bytes at 25G lasts about 17 core cycles, so no port needs a shorter gap.
 
-``ita_queue_bytes`` keeps one count per queue (frame bytes, as on the stream) with two updates
-per cycle: E adds an enqueued length (two cycles after the enqueue's L stage), D subtracts a
-dequeued length (in the dequeue's W stage). Each update is a two-stage read-modify-write with
-forwarding from the previous result; E and D on the same queue in one cycle are merged into one
-net write. The table read of a queue uses the E port in its W cycle, which the join keeps free.
+Table access
+~~~~~~~~~~~~
+
+``ita_queue_tbl`` checks an access (``TBL_OP_READ`` only, else ``TBL_ERR_OP``;
+``TBL_ERR_RANGE`` for an index outside the table; an error is answered two cycles after the
+request), then waits for a cycle without a dequeue request, in which it reads through the
+dequeue path (a ``TBL_QUEUE`` read also in a cycle without an enqueue, which the join leaves
+free while it waits). It sees every operation of earlier cycles and none of later ones and is
+answered four cycles after its slot. Every response copies the request's tag. Read data
+(``RDATA0`` in bits 31:0):
+
+* ``TBL_QUEUE``, index ``qid``: ``[15:0]`` head entry, ``[31:16]`` tail entry, ``[63:32]``
+  bytes, ``[79:64]`` packets, ``[95:80]`` cells, ``[111:96]`` second entry, ``[112]``
+  ``nxt_ok`` (head, tail and second entry are meaningful while packets is non-zero, resp. at
+  least two); entries as ``ita_entry_t`` (``[15]`` copy bit, low bits the index).
+* ``TBL_DESC``, index a head cell below ``NC``: the ``ita_pkt_info_t`` in bits 63:0 (meaningful
+  while the packet is stored and was kept or replicated), and the cell link word of that
+  packet entry in bits 97:64;
+* ``TBL_DESC``, index ``0x10000 + k``, ``k`` below ``NCD``: copy descriptor ``k``: the
+  ``ita_copy_info_t`` in bits 12:0 and its link word in bits 97:64.
+
+Queue pointers are not writable in this release (``TBL_OP_WRITE`` answers ``TBL_ERR_OP``); a
+stop-and-flush command per queue is not built (:doc:`../known_issues`).
 
 Memories
 --------
 
-Arrays over 4,096 bits go through ``ita_ram_1r1w`` and are tiled onto the ASAP7 register
-files under ``ITA_USE_ASAP7_MACROS`` (tiling from ``ita_ram_pkg::ita_regfile_tiling``, which
-packs narrow entries several to a row under the write mask); smaller ones are flops. Every
-RAM here needs a read and a write in the same cycle, so none can use the one-port
-``fakeram`` macros: the descriptor RAM is written by the enqueue and read by the dequeue, the
-link RAM likewise, the ring is pushed by a release while it is fetched for an allocation.
+Arrays over 4,096 bits go through ``ita_ram_1r1w`` (each is written by one stage and read by
+another in the same cycle, so none uses the one-port macros) and are tiled onto the ASAP7
+register files under ``ITA_USE_ASAP7_MACROS``; smaller ones are flops.
 
-======================  ==================  =======================  ===========================  ================
-Memory                  Edge-switch         Accesses per cycle       Edge-switch storage          Lab-min
-======================  ==================  =======================  ===========================  ================
-Descriptor data         16384 x 142         1 W (C), 1 R (C)         284 x fakeregfile_128x64     256 x 142:
-                                                                     (71 x 4, 32 entries a row)   5 x 128x64
-Descriptor link         16384 x 14          1 W (C), 1 R (C)         28 x fakeregfile_128x64      256 x 8, flops
-                                                                     (7 x 4, 32 entries a row)
-Descriptor free ring    16384 x 14          1 W, 1 R                 28 x fakeregfile_128x64      256 x 8, flops
-Head, tail              2 x 72 x 14         2 R (L), 2 W (C, W)      flops, 2016 bits             2 x 20 x 8
-Packet counts           72 x 15             2 updates                flops, 1080 bits             20 x 9
-Byte counts             72 x 21             2 read-modify-writes     flops, 1512 bits             20 x 15
-Prefetch, buffers       4 x 14; 2 x dec.,   push + pop               flops (``ita_fifo_sync``)    flops
-                        2 x pkt., 2 x
-                        (refset + enq.)
-======================  ==================  =======================  ===========================  ================
+=================  ===============  ======================  ========================  ==========
+Memory             Edge-switch      Access per cycle        Edge-switch storage       Lab-min
+=================  ===============  ======================  ========================  ==========
+Info RAM           16384 x 64       1 W (J+1), 1 R (D1)     128 x regfile 128x64      256 x 64
+Cell link RAM      16384 x 34       1 W (C), 1 R (F1)       flops or regfiles (RAM    256 x 26
+                                                            wrapper tiling)
+Copy link RAM      2048 x 34        1 W (C), 1 R (F1)       RAM wrapper tiling        32 x 26
+Copy RAM           2048 x 13        1 W (C), 1 R (D1)       RAM wrapper tiling        32 x 13
+Copy free ring     2048 x 11        1 W, 1 R                RAM wrapper tiling        flops
+Queue state        72 x 98          per queue               flops                     20 x 52
+=================  ===============  ======================  ========================  ==========
 
-The queue state (head, tail, counts) is read at a queue index chosen in the same cycle and
-written by two stages, which needs more ports than a register file has; at 72 queues it is
-2,016 + 1,080 + 1,512 bits of flops, each array below the 4,096-bit limit.
-
-Table access
-------------
-
-``ita_queue_tbl`` checks an access (only ``TBL_OP_READ``; ``TBL_ERR_OP`` otherwise;
-``TBL_ERR_RANGE`` for a queue index at or above ``NQ`` or a descriptor index at or above
-``ND``; an error is answered two cycles after the request), then waits for a slot in the lists:
-a cycle without a dequeue request and, for ``TBL_QUEUE``, without an enqueue in L (the join
-holds off while a queue read waits, so the slot comes within a cycle or two of a dequeue gap).
-The read then travels through L, C and W like a dequeue that changes nothing, so it sees every
-operation of earlier cycles and none of later ones, and is answered three cycles after its
-slot. Read data (``rdata``, 32-bit words, ``RDATA0`` in bits 31:0):
-
-* ``TBL_QUEUE``, index ``qid``: ``[31:0]`` head descriptor, ``[63:32]`` tail descriptor,
-  ``[95:64]`` bytes, ``[127:96]`` packets (head and tail are meaningful while packets is
-  non-zero);
-* ``TBL_DESC``, index a descriptor: ``[13:0]`` head cell, ``[20:16]`` cell count, ``[31:21]``
-  frame length, ``[55:32]`` timestamp, ``[59:56]`` ingress port, ``[61:60]`` action, ``[62]``
-  mirror, ``[63]`` trace, ``[67:64]`` trap reason, ``[96 +: 14]`` link (next descriptor,
-  meaningful when the descriptor is queued and not its queue's tail);
-* ``TBL_DESC`` with index bit 16 set: ``[75:0]`` the descriptor's ``ita_edit_t``.
+Compared with the previous descriptor lists (16384 x 142 descriptor data, 16384 x 14 links,
+16384 x 14 descriptor free ring: 2.79 Mbit), the lists hold 1.71 Mbit in Edge-switch.
 
 Timing
 ------
 
-Every stage is registered; the longest paths at 625 MHz are the L-stage selects (a 72-to-1
-multiplexer of a head, tail or count, then a forwarding compare and a 2-to-1 select into the C
-registers), the count updates (a 15-bit increment or decrement per queue), and the C-stage
-RAM address: link RAM output (register-file clock-to-out of about 0.22 ns, then the packed-row
-entry select), a 2-to-1 select, and the address fan-out to the descriptor and link macros. The
-dequeued descriptor leaves on the descriptor RAM output and the egress dispatcher uses it in
-the same cycle (the longest path of that unit, see :doc:`egress_dispatcher`). The reference set offered directly from J is the one unregistered output: a path
-from the input-buffer heads through the join decision (compares and selects, no adder) into
-the buffer manager's reference-set buffers. These are estimates from the stage contents; the unit has not been through
-``make synth`` or ``make pnr``.
-
-Descriptor RAM write fan-out
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-The C-stage registers ``ce_valid_r``, ``ce_desc_r`` and ``ce_data_r`` drive the descriptor RAM's
-write port directly. ``ita_ram_1r1w`` packs several descriptors into one row of side-by-side
-register files (2 in Lab-min, 32 in Edge-switch) and writes one of them under the per-bit write
-mask, which it decodes from the low address bits: each of those bits of ``ce_desc_r`` therefore
-drives the mask pins of every packed position (142 pins per position), and the address and
-data fan out to every macro (5 in Lab-min, 284 in Edge-switch). Synthesis inserts no buffers, so
-timing before placement sees one flop driving hundreds (Lab-min) to thousands (Edge-switch) of
-pins. The descriptor RAM therefore uses the RAM wrapper's registered write stage
-(``WR_PIPE``, :doc:`common_cells`): one copy of the write request per macro row, with a bypass
-of the word written in the cycle before, so that no register drives every macro. With it,
-``make synth`` reports Lab-min's remaining queue-manager failures in the bypass compare (3
-endpoints, -231 ps) and Edge-switch's in the dequeue chain walk from the link RAM's read data
-into the descriptor RAM's read address (-6,087 ps); a registered next-descriptor pointer on
-the dequeue path is the fix, not built in this release (:doc:`../known_issues`). Descriptor
-data in two one-port SRAM banks chosen by descriptor-pointer parity (one bank written, the
-other read, as the buffer manager does with its cells) would also take a fraction of the
-register-file area.
+Every stage is registered. The macro pins of the info, copy and link RAMs come from the D1, C
+and F1 registers; the info RAM uses the RAM wrapper's registered write stage (one copy of the
+write request per macro row). RAM outputs reach only a 2:1 select before a register (D2, F2).
+The longest logic is in L (a ``NQ``:1 select of head, ``nxt`` and tail by a registered enqueue
+queue or by the scheduler's request) and in J (:doc:`admission`). ``make synth
+UNIT=ita_queue_manager`` measures the unit alone; figures are in :doc:`../known_issues` and the
+README.
 
 Assertions
 ----------
 
-In the modules, under ``ifndef SYNTHESIS``: inputs held while not ready (decision, stored
-packet), the reference set held while not taken; the n-th decision and stored packet describe
-the same frame (ingress port and length) unless aborted; a kept pair names a port and queue of
-the configuration and has cells; every drop has a reason; a dequeue names a present,
-non-empty queue and is answered exactly ``DEQ_LATENCY`` later with its queue; the head
-forwarding sources are exclusive; no link read and write of one descriptor in a cycle where the
-read is used; each queue's non-empty flag equals ``count != 0`` and its count stays within
-``ND``; the free list never over-releases (total free descriptors at most ``ND``), never
-overflows its prefetch and never takes two sources in a cycle; byte counts never go below zero
-or above the buffer; one table access outstanding, read slots only in idle cycles.
+Under ``ifndef SYNTHESIS``, at the end of each module: inputs held while not ready
+(decision, stored packet, copy), outputs held while not taken (reference set, replicator
+hand-off); a joined pair carries equal tags, and port and length agree unless aborted; a kept
+pair names a queue of the configuration and has cells; every drop has a reason; a dequeue names
+a present, non-empty queue, keeps ``DEQ_MIN_GAP`` from the previous dequeue of that queue,
+finds ``nxt_ok`` when the queue holds two or more entries, and is answered exactly
+``DEQ_LATENCY`` later with its queue; a link write and a prefetch read of one cycle address
+different entries; no ``c = 1`` enqueue while a prefetch of that queue is in flight; each
+queue's non-empty flag equals ``count != 0``; the copy free list never over-releases; byte and
+cell counts stay within the buffer; one table access outstanding.
 
 Verification status
 -------------------
 
-Lint: ``make lint`` flow (Verilator ``-Wall``, slang) on the top level in both configurations
-and Verible format. Elaboration: ``lint/elab.sh`` on the top level in both configurations.
-The unit testbench is ``dv/buffer/ita_qm_tb.sv`` (``make test``, both configurations), written
-from :doc:`../interfaces`: join order, drop order and events, reference sets, enqueue order
-per queue, dequeue latency and content, back-to-back dequeues of one queue, the single-entry
-enqueue-and-dequeue case at every offset around the join, descriptor exhaustion, reset under
-traffic; its open points are in the known-issues list. The unit also runs in every top-level
-test (``make test``), whose scoreboard checks order and content of every delivered frame and
-whose counter checks compare the enqueue, dequeue and drop counts with the reference model.
-Table access (``TBL_QUEUE``, ``TBL_DESC``) is not exercised by any test yet.
+The existing unit testbench ``dv/buffer/ita_qm_tb.sv`` and the top-level tests exercise the
+unicast path. The chained buffer-and-queue testbench with its model (copies, admission,
+release) is written from this chapter and :doc:`admission` by the verification side; its
+status is in :doc:`../known_issues`.

@@ -112,6 +112,12 @@ package ita_pkg;
   // queue: the egress scheduler keeps this distance, and the queue manager's head prefetch
   // relies on it (a 64-byte frame at 25G lasts about 17 core cycles, so no port needs less).
   localparam int unsigned DEQ_MIN_GAP = 4;
+  // Core cycles from a dequeue request to its response (ita_queue_manager, registered output).
+  localparam int unsigned DEQ_LATENCY = 3;
+  // Most copies of one stored packet: every MAC port, the CPU port and a mirror copy.
+  localparam int unsigned MAX_COPIES = MAX_PORTS + 2;
+  localparam int unsigned EDIT_IDX_W = NEXTHOP_W;  // packet editor's next-hop or edit index
+  localparam int unsigned ALPHA_W = 4;  // admission alpha code, 2 ** (code - 6); 10..15 off
   localparam int unsigned TBL_TAG_W = 4;  // table access tag, echoed in the response
   localparam int unsigned PKT_TAG_W = 12;  // bus packet tag, assigned by the ingress aggregator
   localparam int unsigned STAT_BYTES_W = LEN_W;
@@ -171,6 +177,11 @@ package ita_pkg;
   // Packet descriptors: one per cell, so that a buffer full of minimum frames never runs out.
   function automatic int unsigned ita_num_descs(ita_cfg_t cfg);
     return ita_num_cells(cfg);
+  endfunction
+
+  // Per-copy descriptors of replicated copies (queue manager): one per eight cells.
+  function automatic int unsigned ita_num_copy_descs(ita_cfg_t cfg);
+    return ita_num_cells(cfg) / 8;
   endfunction
 
   function automatic bit ita_is_pow2(int unsigned value);
@@ -554,6 +565,78 @@ package ita_pkg;
     logic [CELL_CNT_W-1:0] cell_count;
   } ita_tx_done_t;
 
+  // Header summary of a stored packet for the packet editor; the L3 header starts at byte
+  // ETH_HDR_BYTES + 4 * (vlan_tags + mpls_labels).
+  typedef enum logic [1:0] {
+    L3_NONE = 2'd0,
+    L3_IPV4 = 2'd1,
+    L3_IPV6 = 2'd2
+  } ita_l3_kind_e;
+
+  typedef struct packed {
+    logic [1:0]   vlan_tags;    // 0 to 2
+    logic [1:0]   mpls_labels;  // 0 to 2
+    ita_l3_kind_e l3;
+  } ita_hdr_sum_t;
+
+  // A queue entry: a unicast packet named by its head cell, or a replicated copy named by its
+  // per-copy descriptor.
+  typedef struct packed {
+    logic          copy;   // 1: index is a copy descriptor; 0: index is the head cell
+    ita_cell_ptr_t index;
+  } ita_entry_t;
+
+  // Per-packet information, indexed by the packet's head cell (queue manager's info RAM).
+  typedef struct packed {
+    logic                  spare;        // zero
+    ita_len_t              frame_len;
+    ita_port_t             src_port;
+    ita_timestamp_t        timestamp;    // core cycle of the join
+    logic                  trap;         // ACT_TRAP, else ACT_FORWARD
+    ita_trap_reason_e      trap_reason;
+    logic                  trace;
+    logic [EDIT_IDX_W-1:0] edit_idx;     // 0: no edit
+    ita_hdr_sum_t          hdr;
+  } ita_pkt_info_t;
+
+  // Per-copy descriptor of a replicated copy.
+  typedef struct packed {
+    logic                  mirror;    // a mirror copy
+    logic [EDIT_IDX_W-1:0] edit_idx;
+  } ita_copy_info_t;
+
+  // Queue link word of an entry: the queue's next entry, with its head cell and cell count.
+  typedef struct packed {
+    ita_entry_t            next;
+    ita_cell_ptr_t         next_cell;
+    logic [CELL_CNT_W-1:0] next_cells;
+  } ita_qlink_t;
+
+  // A multicast packet handed from the join to the multicast replicator.
+  typedef struct packed {
+    ita_pkt_tag_t             tag;
+    ita_cell_ptr_t            head_cell;
+    logic [CELL_CNT_W-1:0]    cell_count;
+    ita_len_t                 frame_len;
+    ita_port_t                src_port;
+    logic [MCAST_GROUP_W-1:0] mcast_group;
+    logic                     trace;
+  } ita_rep_req_t;
+
+  // One copy of a stored packet, from the multicast replicator to the queue manager. The first
+  // copy of a packet carries the packet's number of copies (0: free the packet, no enqueue).
+  typedef struct packed {
+    ita_cell_ptr_t         head_cell;
+    logic [CELL_CNT_W-1:0] cell_count;
+    ita_len_t              frame_len;
+    ita_port_t             src_port;
+    ita_qid_t              qid;
+    logic [EDIT_IDX_W-1:0] edit_idx;
+    logic                  mirror;
+    logic                  first;
+    logic [PORT_W:0]       copies;      // with first: copies of the packet, up to MAX_COPIES
+  } ita_copy_req_t;
+
   // A packet copy as dequeued by the egress side.
   typedef struct packed {
     ita_qid_t              qid;
@@ -566,8 +649,19 @@ package ita_pkg;
     ita_trap_reason_e      trap_reason;
     logic                  mirror;
     logic                  trace;
-    ita_edit_t             edit;
+    logic                  copy;         // a replicated copy
+    logic [EDIT_IDX_W-1:0] edit_idx;     // next-hop or edit index, 0: no edit
+    ita_hdr_sum_t          hdr;
   } ita_deq_desc_t;
+
+  // Admission registers as sent by the control unit (quasi-static, core clock).
+  typedef struct packed {
+    logic [CELL_PTR_W:0]                           global_limit;
+    logic [CELL_PTR_W:0]                           trap_limit;
+    logic [MAX_PORTS-1:0][CELL_PTR_W:0]            port_limit;  // MAC ports
+    logic [MAX_QUEUES_PER_PORT-1:0][ALPHA_W-1:0]   alpha;       // per queue index in a port
+    logic [MAX_QUEUES_PER_PORT-1:0][CELL_PTR_W:0]  min_cells;   // per queue index in a port
+  } ita_adm_cfg_t;
 
   // Cell read request (one core word of one cell) from the egress side.
   typedef struct packed {

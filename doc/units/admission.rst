@@ -1,0 +1,117 @@
+Admission
+=========
+
+Admission (``rtl/queue/ita_queue_admit.sv``, inside the queue manager) decides, for every
+unicast packet and every replicated copy that the queue manager is about to enqueue, whether
+the shared buffer may hold it. It is the dynamic-threshold scheme of shared-memory switches
+(Choudhury and Hahne, "Dynamic queue length thresholds for shared-memory packet switches"):
+a queue may grow while its length is below ``alpha`` times the unused buffer, so that the
+threshold of every active queue falls as the buffer fills and some buffer always stays free
+for queues that become active. Around it: a guaranteed minimum per queue, a limit per egress
+port, a global limit and a separate limit for the CPU trap queues. The buffer manager applies
+no admission of its own; it keeps its exhaustion aborts (``DROP_BUFFER_FULL`` at a frame's
+start, ``DROP_ABORT_EXHAUSTED`` in the middle) and its free-cell count.
+
+Quantities
+----------
+
+All in 64-byte cells, counted by the admission unit:
+
+* ``Q[q]``: cells held by queue ``q``: a copy's cells are charged when it is admitted (J stage)
+  and discharged when it is dequeued (D1 stage). A packet of ``k`` copies charges ``k`` times
+  its cell count, once in each copy's queue.
+* ``P[p] = sum of Q[q]`` over the queues of egress port ``p`` (kept as its own counter).
+* ``G = sum of Q[q]`` over every queue (its own counter); readable as ``ADM_USED_CELLS``.
+* ``T = P[cpu]``: cells held by the CPU port's queues; readable as ``ADM_TRAP_CELLS``.
+* ``F``: the buffer manager's free-cell count (``o_free_cells``, cells on the free lists of
+  both banks; register ``FREE_CELLS``). It is the unused buffer of the scheme.
+
+Rule
+----
+
+A copy of ``n`` cells (``n = cell_count``) for queue ``q`` of port ``p`` is admitted when
+
+::
+
+  G + n <= GLOBAL_LIMIT
+  and ( Q[q] + n <= MIN[q]
+        or ( DYN_OK and PORT_OK ) )
+
+  DYN_OK  = (ALPHA[q] >= 10)  or  Q[q] < alpha(ALPHA[q]) * F
+  alpha(a) = 2 ** (a - 6)                 for a = 0 .. 9: 1/64, 1/32, ... 1, 2, 4, 8
+  PORT_OK = P[p] + n <= PORT_LIMIT[p]     for a MAC port p
+          = T + n    <= TRAP_LIMIT        for the CPU port
+
+``alpha * F`` is computed as ``F << (a - 6)`` for ``a >= 6`` and ``F >> (6 - a)`` for ``a < 6``
+(the right shift truncates). The comparison is strict, as in the scheme (``Q < T``), so a queue
+of zero cells is admitted whenever ``F > 0`` and alpha is at least ``1/F``. A refused copy is
+dropped with ``DROP_TRAP_OVERFLOW`` when ``q`` is a CPU queue, else ``DROP_ADMISSION``; the drop
+event carries its ingress port, its queue and its bytes, so the drop counters per port, per
+queue and per reason count it. The guaranteed minimum wins over the dynamic threshold and the
+port limits but never over the global limit.
+
+``MIN[q]`` and ``ALPHA[q]`` are per queue index within a port (``queue_id``, register
+``ADM_QUEUE[k]``): every port's queue ``k``, the CPU port's included, uses ``ADM_QUEUE[k]``.
+Codes 10 to 15 of ``ALPHA`` switch the dynamic threshold off for that queue index. Reset values
+admit everything the buffer can hold: ``ALPHA = 15`` (off), ``MIN = 0``, every limit the number
+of cells ``NC``; the top-level tests that measure admission program the registers.
+
+Timing of the values used
+-------------------------
+
+The admission of the copy in J at cycle ``t`` uses ``Q``, ``P``, ``G`` and ``T`` as registered at
+the start of cycle ``t - 1`` (the A stage selects them) plus the charge of the copy admitted in
+J at cycle ``t - 1``, so consecutive copies to one queue or port see each other's charges
+exactly; discharges of dequeues in cycle ``t - 1`` are seen one cycle late (the unit admits
+slightly less, never more). ``F`` is the buffer manager's registered count sampled in A: it
+already excludes the cells of every stored packet, including the ones still waiting at the
+join. A register write takes effect for copies whose A stage comes two cycles after the write
+reaches the core clock.
+
+Registers (0x0200 - 0x02FF)
+---------------------------
+
+=================  =========  ====  ======================================================
+Address            Name       Acc.  Fields (reset)
+=================  =========  ====  ======================================================
+``0x0200``         MISS_POLICY  RW  unchanged (action resolver)
+``0x0204``         FREE_CELLS   RO  ``[15:0]`` F (all cells)
+``0x0208``         ADM_GLOBAL_LIMIT RW ``[15:0]`` GLOBAL_LIMIT (``NC``)
+``0x020C``         ADM_TRAP_LIMIT RW ``[15:0]`` TRAP_LIMIT (``NC``)
+``0x0210``         ADM_USED_CELLS RO ``[15:0]`` G
+``0x0214``         ADM_TRAP_CELLS RO ``[15:0]`` T
+``0x0220 + 4p``    ADM_PORT_LIMIT[p] RW ``[15:0]`` PORT_LIMIT of MAC port ``p < NP`` (``NC``)
+``0x0240 + 4k``    ADM_QUEUE[k] RW ``[3:0]`` ALPHA code (15), ``[31:16]`` MIN cells (0), for
+                                    queue index ``k < queues_per_port``
+=================  =========  ====  ======================================================
+
+The former ``PORT_CELL_LIMIT`` (``0x0208``, cells one ingress port may hold, applied by the
+buffer manager) is withdrawn: its address now holds ``ADM_GLOBAL_LIMIT``. Per-queue occupancy
+(packets, bytes, cells) is read through ``TBL_QUEUE`` (:doc:`queue_manager`).
+
+The control unit holds these registers in the core clock domain and sends them as one record,
+``ita_adm_cfg_t`` (``ita_pkg``), to the queue manager.
+
+Pipeline
+--------
+
+A (select, registered): the candidate's queue ``q``, port ``p``, cells ``n``; ``Q[q]``,
+``P[p]``, ``G``, ``T``, ``MIN[k]``, ``ALPHA[k]``, ``PORT_LIMIT[p]`` (``NQ``:1 and ``NA``:1
+selects); the threshold ``alpha * F`` (a shift of the sampled ``F``); the previous J's charge
+when it names the same queue or port (``n`` or 0, selected by that J's admit, registered).
+J (decide): one 16-bit add per quantity (value plus forwarded charge plus ``n``), the
+comparisons, the rule; the charge is registered into the counters at the end of J. D1
+(discharge): the dequeued copy's cells are subtracted from its queue, port and the totals. A
+counter with a charge and a discharge in one cycle takes their difference (one add).
+
+Assertions: no counter goes below zero or above ``NC`` times the largest number of copies;
+``G`` equals the sum of the port counters (checked every cycle in simulation); a refusal has a
+reason and names the queue.
+
+Verification
+------------
+
+The formula above is the model's: the chained buffer-and-queue testbench fills queues with the
+egress stopped (no discharges), where every admission is predicted exactly from the model's
+counts and the free count, and checks each refusal's reason and counters. Its results are in
+:doc:`../known_issues`.
