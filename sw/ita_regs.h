@@ -165,11 +165,45 @@ extern "C" {
 #define ITA_REGS__FREE_CELLS__CELLS_bw 15
 #define ITA_REGS__FREE_CELLS__CELLS_reset 0x4000
 
-// reg - ita_regs.PORT_CELL_LIMIT
-#define ITA_REGS__PORT_CELL_LIMIT__CELLS_bm 0x7fff
-#define ITA_REGS__PORT_CELL_LIMIT__CELLS_bp 0
-#define ITA_REGS__PORT_CELL_LIMIT__CELLS_bw 15
-#define ITA_REGS__PORT_CELL_LIMIT__CELLS_reset 0x4000
+// reg - ita_regs.ADM_GLOBAL_LIMIT
+#define ITA_REGS__ADM_GLOBAL_LIMIT__CELLS_bm 0x7fff
+#define ITA_REGS__ADM_GLOBAL_LIMIT__CELLS_bp 0
+#define ITA_REGS__ADM_GLOBAL_LIMIT__CELLS_bw 15
+#define ITA_REGS__ADM_GLOBAL_LIMIT__CELLS_reset 0x4000
+
+// reg - ita_regs.ADM_TRAP_LIMIT
+#define ITA_REGS__ADM_TRAP_LIMIT__CELLS_bm 0x7fff
+#define ITA_REGS__ADM_TRAP_LIMIT__CELLS_bp 0
+#define ITA_REGS__ADM_TRAP_LIMIT__CELLS_bw 15
+#define ITA_REGS__ADM_TRAP_LIMIT__CELLS_reset 0x4000
+
+// reg - ita_regs.ADM_USED_CELLS
+#define ITA_REGS__ADM_USED_CELLS__CELLS_bm 0x3ffff
+#define ITA_REGS__ADM_USED_CELLS__CELLS_bp 0
+#define ITA_REGS__ADM_USED_CELLS__CELLS_bw 18
+#define ITA_REGS__ADM_USED_CELLS__CELLS_reset 0x0
+
+// reg - ita_regs.ADM_TRAP_CELLS
+#define ITA_REGS__ADM_TRAP_CELLS__CELLS_bm 0x3ffff
+#define ITA_REGS__ADM_TRAP_CELLS__CELLS_bp 0
+#define ITA_REGS__ADM_TRAP_CELLS__CELLS_bw 18
+#define ITA_REGS__ADM_TRAP_CELLS__CELLS_reset 0x0
+
+// reg - ita_regs.ADM_PORT_LIMIT[]
+#define ITA_REGS__ADM_PORT_LIMITX__CELLS_bm 0x7fff
+#define ITA_REGS__ADM_PORT_LIMITX__CELLS_bp 0
+#define ITA_REGS__ADM_PORT_LIMITX__CELLS_bw 15
+#define ITA_REGS__ADM_PORT_LIMITX__CELLS_reset 0x4000
+
+// reg - ita_regs.ADM_QUEUE[]
+#define ITA_REGS__ADM_QUEUEX__ALPHA_bm 0xf
+#define ITA_REGS__ADM_QUEUEX__ALPHA_bp 0
+#define ITA_REGS__ADM_QUEUEX__ALPHA_bw 4
+#define ITA_REGS__ADM_QUEUEX__ALPHA_reset 0xf
+#define ITA_REGS__ADM_QUEUEX__MIN_CELLS_bm 0x7fff0000
+#define ITA_REGS__ADM_QUEUEX__MIN_CELLS_bp 16
+#define ITA_REGS__ADM_QUEUEX__MIN_CELLS_bw 15
+#define ITA_REGS__ADM_QUEUEX__MIN_CELLS_reset 0x0
 
 // reg - ita_regs.PORT[].PORT_CTRL
 #define ITA_REGS__PORTX__PORT_CTRL__ENABLE_bm 0x1
@@ -278,8 +312,14 @@ typedef struct __attribute__ ((__packed__)) {
     uint8_t RESERVED_10c_1ff[0xf4];
     uint32_t MISS_POLICY;
     uint32_t FREE_CELLS;
-    uint32_t PORT_CELL_LIMIT;
-    uint8_t RESERVED_20c_3ff[0x1f4];
+    uint32_t ADM_GLOBAL_LIMIT;
+    uint32_t ADM_TRAP_LIMIT;
+    uint32_t ADM_USED_CELLS;
+    uint32_t ADM_TRAP_CELLS;
+    uint8_t RESERVED_218_21f[0x8];
+    uint32_t ADM_PORT_LIMIT[8];
+    uint32_t ADM_QUEUE[8];
+    uint8_t RESERVED_260_3ff[0x1a0];
     ita_regs__PORTx__stride10_t PORT[9];
     uint8_t RESERVED_490_7ff[0x370];
     uint32_t TBL_CMD;

@@ -148,13 +148,54 @@ addrmap ita_regs #(
         } cells[14:0] = BUFFER_BYTES / 64;
     } FREE_CELLS @ 0x0204;
 
+    // Admission of the queue manager (dynamic per-queue thresholds, limits in cells).
     reg {
-        name = "Per-port cell limit";
+        name = "Admission global limit";
         field {
             sw = rw; hw = r;
-            desc = "Cells one ingress port may hold in the buffer; reset value: all cells (buffer bytes / 64).";
+            desc = "Cells all queues together may hold (a copy counts its cells in its queue); reset: all cells.";
         } cells[14:0] = BUFFER_BYTES / 64;
-    } PORT_CELL_LIMIT @ 0x0208;
+    } ADM_GLOBAL_LIMIT @ 0x0208;
+
+    reg {
+        name = "Admission trap limit";
+        field {
+            sw = rw; hw = r;
+            desc = "Cells the CPU port's queues may hold; reset: all cells.";
+        } cells[14:0] = BUFFER_BYTES / 64;
+    } ADM_TRAP_LIMIT @ 0x020C;
+
+    reg {
+        name = "Admission used cells";
+        field { hw = w; desc = "Cells held by all queues."; } cells[17:0] = 0;
+    } ADM_USED_CELLS @ 0x0210;
+
+    reg {
+        name = "Admission trap cells";
+        field { hw = w; desc = "Cells held by the CPU port's queues."; } cells[17:0] = 0;
+    } ADM_TRAP_CELLS @ 0x0214;
+
+    reg adm_port_limit_r {
+        name = "Admission port limit";
+        field {
+            sw = rw; hw = r;
+            desc = "Cells the queues of one MAC port may hold; reset: all cells.";
+        } cells[14:0] = BUFFER_BYTES / 64;
+    };
+    adm_port_limit_r ADM_PORT_LIMIT[NUM_PORTS] @ 0x0220 += 0x4;
+
+    reg adm_queue_r {
+        name = "Admission queue parameters";
+        field {
+            sw = rw; hw = r;
+            desc = "Alpha code of queue index k of every port: alpha = 2 ** (code - 6) for 0 to 9; 10 to 15 no dynamic threshold.";
+        } alpha[3:0] = 15;
+        field {
+            sw = rw; hw = r;
+            desc = "Guaranteed cells of queue index k of every port.";
+        } min_cells[30:16] = 0;
+    };
+    adm_queue_r ADM_QUEUE[QUEUES_PER_PORT] @ 0x0240 += 0x4;
 
     // ----------------------------------------------------------------------------------------
     // Per-port configuration (0x0400 - 0x04FF), one block per 0x10 bytes, CPU port last

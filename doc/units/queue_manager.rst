@@ -252,7 +252,7 @@ answered four cycles after its slot. Every response copies the request's tag. Re
 (``RDATA0`` in bits 31:0):
 
 * ``TBL_QUEUE``, index ``qid``: ``[15:0]`` head entry, ``[31:16]`` tail entry, ``[63:32]``
-  bytes, ``[79:64]`` packets, ``[95:80]`` cells, ``[111:96]`` second entry, ``[112]``
+  bytes, ``[79:64]`` packets, ``[99:80]`` cells, ``[115:100]`` second entry, ``[116]``
   ``nxt_ok`` (head, tail and second entry are meaningful while packets is non-zero, resp. at
   least two); entries as ``ita_entry_t`` (``[15]`` copy bit, low bits the index).
 * ``TBL_DESC``, index a head cell below ``NC``: the ``ita_pkt_info_t`` in bits 63:0 (meaningful

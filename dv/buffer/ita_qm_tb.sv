@@ -5,15 +5,17 @@
 // aborted) and the egress dispatcher (dequeues of queues that o_q_nonempty shows, in any cycle,
 // two in a row from one queue included).
 // Checks: the n-th decision joins the n-th stored packet; a drop (abort reason first, then the
-// decision's drop reason, then DROP_BUFFER_FULL when every descriptor is taken) emits one drop
+// decision's drop reason) emits one drop
 // event (port, reason, bytes) and, unless the packet was aborted, a refset of 0 copies; a kept
 // pair emits a refset of 1 copy and an enqueue event and is linked at the tail of queue
-// dst_port * queues_per_port + queue_id; each dequeue is answered DEQ_LATENCY = 2 cycles later
-// with the queue's head descriptor in enqueue order (cells, length, port, action, trap
-// reason, mirror, trace, edit), non-decreasing timestamps, a dequeue event; o_q_nonempty never
-// shows a queue without a packet and shows a packet enqueued two cycles before. Directed:
-// enqueue into a queue holding one packet while that packet is dequeued, for every offset of
-// the dequeue around the join cycle, and descriptor exhaustion.
+// dst_port * queues_per_port + queue_id; each dequeue is answered DEQ_LATENCY cycles later
+// (ita_pkg) with the queue's head entry in enqueue order (head cell, cells, length, port,
+// action, trap reason, trace, the edit index and header summary of the decision), with
+// non-decreasing timestamps and a dequeue event; o_q_nonempty never shows a queue without a
+// packet and shows a packet enqueued two cycles before. Dequeues of one queue keep DEQ_MIN_GAP
+// and reach it. Head cells are unique among the packets held. Admission registers are at their
+// reset values (everything admitted). Directed: enqueue into a queue holding one packet while
+// that packet is dequeued, for every offset of the dequeue around the join cycle.
 // Configuration: parameter CONFIG_SEL (0 Edge-switch, 1 Lab-min). Plusargs: +SEED=<n> (else
 // +verilator+seed+<n>), +test_name=<name> (the verdict line: PASS <name> / FAIL <name>: ...).
 module ita_qm_tb #(
@@ -25,34 +27,53 @@ module ita_qm_tb #(
   localparam int unsigned NQ = ita_num_queues(CFG);
   localparam int unsigned NA = ita_num_all_ports(CFG);
   localparam int unsigned QPP = CFG.queues_per_port;
-  localparam int unsigned ND = ita_num_descs(CFG);
-  localparam int unsigned DEQ_LATENCY = 2;
 
   import "DPI-C" function void ita_tb_exit(int code);
 
-  string                    test_name = "ita_qm_tb";
+  string test_name = "ita_qm_tb";
 
-  logic                     clk;
-  logic                     rst_n;
-  logic                     dec_valid;
-  logic                     dec_ready;
-  ita_decision_t            dec;
-  logic                     pkt_valid;
-  logic                     pkt_ready;
-  ita_pkt_stored_t          pkt;
-  logic                     refset_valid;
-  logic                     refset_ready;
-  ita_refset_t              refset;
-  logic            [NQ-1:0] q_nonempty;
-  logic                     deq_valid;
-  ita_qid_t                 deq_qid;
-  logic                     deq_rsp_valid;
-  ita_deq_desc_t            deq_rsp;
-  ita_stat_evt_t            evt_drop;
-  ita_stat_evt_t            evt_enq;
-  ita_stat_evt_t            evt_deq;
-  ita_tbl_req_t             tbl_req;
-  ita_tbl_rsp_t             tbl_rsp;
+  logic clk;
+  logic rst_n;
+  logic dec_valid;
+  logic dec_ready;
+  ita_decision_t dec;
+  logic pkt_valid;
+  logic pkt_ready;
+  ita_pkt_stored_t pkt;
+  logic refset_valid;
+  logic refset_ready;
+  ita_refset_t refset;
+  logic [NQ-1:0] q_nonempty;
+  logic deq_valid;
+  ita_qid_t deq_qid;
+  logic deq_rsp_valid;
+  ita_deq_desc_t deq_rsp;
+  ita_stat_evt_t evt_drop;
+  ita_stat_evt_t evt_enq;
+  ita_stat_evt_t evt_deq;
+  ita_tbl_req_t tbl_req;
+  ita_tbl_rsp_t tbl_rsp;
+  logic rel_valid;
+  ita_tx_done_t rel;
+  logic rep_valid;
+  ita_rep_req_t rep;
+  logic cpy_ready;
+  ita_adm_cfg_t adm_cfg;
+  logic [CELL_PTR_W+3:0] adm_used;
+  logic [CELL_PTR_W+3:0] adm_cpu_used;
+  logic [$clog2(ita_num_cells(CFG) + ita_num_copy_descs(CFG) + 1)-1:0] q_pkts[NQ];
+  logic [$clog2(CFG.buffer_bytes + 1)-1:0] q_bytes[NQ];
+  logic [CELL_PTR_W+3:0] q_cells[NQ];
+
+  // Admission at its reset values: no dynamic threshold, every limit all cells.
+  always_comb begin
+    adm_cfg              = '0;
+    adm_cfg.global_limit = (CELL_PTR_W + 1)'(ita_num_cells(CFG));
+    adm_cfg.trap_limit   = (CELL_PTR_W + 1)'(ita_num_cells(CFG));
+    for (int p = 0; p < MAX_PORTS; p++)
+    adm_cfg.port_limit[p] = (CELL_PTR_W + 1)'(ita_num_cells(CFG));
+    for (int k = 0; k < MAX_QUEUES_PER_PORT; k++) adm_cfg.alpha[k] = '1;
+  end
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -71,7 +92,22 @@ module ita_qm_tb #(
       .o_refset_valid(refset_valid),
       .i_refset_ready(refset_ready),
       .o_refset      (refset),
+      .o_rel_valid   (rel_valid),
+      .o_rel         (rel),
+      .o_rep_valid   (rep_valid),
+      .i_rep_ready   (1'b1),
+      .o_rep         (rep),
+      .i_cpy_valid   (1'b0),
+      .o_cpy_ready   (cpy_ready),
+      .i_cpy         ('0),
+      .i_free_cells  ((CELL_PTR_W + 1)'(ita_num_cells(CFG))),
+      .i_adm_cfg     (adm_cfg),
+      .o_adm_used    (adm_used),
+      .o_adm_cpu_used(adm_cpu_used),
       .o_q_nonempty  (q_nonempty),
+      .o_q_pkts      (q_pkts),
+      .o_q_bytes     (q_bytes),
+      .o_q_cells     (q_cells),
       .i_deq_valid   (deq_valid),
       .i_deq_qid     (deq_qid),
       .o_deq_valid   (deq_rsp_valid),
@@ -132,8 +168,6 @@ module ita_qm_tb #(
     int unsigned len;
     len              = $urandom_range(FRAME_MIN_BYTES, FRAME_MAX_BYTES);
     p.pkt            = '0;
-    p.pkt.head_cell  = next_head;
-    next_head        = next_head + 1;
     p.pkt.cell_count = CELL_CNT_W'((len + CELL_BYTES - 1) / CELL_BYTES);
     p.pkt.frame_len  = ita_len_t'(len);
     p.pkt.src_port   = ita_port_t'($urandom_range(NA - 1));
@@ -175,10 +209,26 @@ module ita_qm_tb #(
   // buffer manager never stores more than the buffer holds, so the offers wait for room.
   localparam int unsigned NUM_CELLS = ita_num_cells(CFG);
   int unsigned cells_live = 0;
-  int unsigned cells_extra = 0;  // offers allowed beyond the buffer (descriptor phase only)
+  int unsigned cells_extra = 0;  // offers allowed beyond the buffer
+  bit          head_busy                                            [NUM_CELLS];
+
+  // Finds a head cell that no held packet uses, from next_head on.
+  function automatic bit head_free(output ita_cell_ptr_t head);
+    for (int unsigned k = 0; k < NUM_CELLS; k++) begin
+      int unsigned h;
+      h = (int'(next_head) + k) % NUM_CELLS;
+      if (!head_busy[h]) begin
+        head      = ita_cell_ptr_t'(h);
+        next_head = ita_cell_ptr_t'((h + 1) % NUM_CELLS);
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
 
   task automatic add_pair(pair_t p);
-    int unsigned n;
+    int unsigned   n;
+    ita_cell_ptr_t h;
     n = 0;
     while (cells_live + p.pkt.cell_count > NUM_CELLS + cells_extra) begin
       @(negedge clk);
@@ -187,6 +237,19 @@ module ita_qm_tb #(
         ita_tb_exit(1);
       end
     end
+    // A head cell names its packet while it is held: take one no held packet uses.
+    n = 0;
+    while (!head_free(
+        h
+    )) begin
+      @(negedge clk);
+      if (++n > 100000) begin
+        $display("FAIL %s: no head cell released for 100000 cycles", test_name);
+        ita_tb_exit(1);
+      end
+    end
+    p.pkt.head_cell = h;
+    if (p.pkt.cell_count != 0) head_busy[p.pkt.head_cell] = 1'b1;
     cells_live += p.pkt.cell_count;
     dec_q.push_back(p);
     pkt_q.push_back(p);
@@ -235,7 +298,6 @@ module ita_qm_tb #(
     reason = DROP_NONE;
     if (p.pkt.aborted) reason = p.pkt.abort_reason;
     else if (p.dec.action == ACT_DROP) reason = p.dec.drop_reason;
-    else if (exact_descs && descs_used >= ND) reason = DROP_BUFFER_FULL;
     if (reason != DROP_NONE) begin
       ita_stat_evt_t e;
       e        = '0;
@@ -247,6 +309,7 @@ module ita_qm_tb #(
       if (!p.pkt.aborted) refset_exp.push_back('{p.pkt.head_cell, p.pkt.cell_count, '0});
       n_drops++;
       cells_live -= p.pkt.cell_count;
+      head_busy[p.pkt.head_cell] = 1'b0;
       if (reason == DROP_BUFFER_FULL && !p.pkt.aborted) n_full++;
     end else begin
       refset_exp.push_back('{p.pkt.head_cell, p.pkt.cell_count, (PORT_W + 1)'(1)});
@@ -323,6 +386,27 @@ module ita_qm_tb #(
   bit          deq_on = 1'b1;
   int          force_q = -1;  // directed dequeue of one queue in the next cycle
   int          last_q = -1;
+  longint      last_deq_cycle                                                       [NQ];
+  initial foreach (last_deq_cycle[q]) last_deq_cycle[q] = -100;
+
+  // A queue may be dequeued DEQ_MIN_GAP cycles after its last dequeue request.
+  function automatic bit gap_ok(int q);
+    return cycle >= last_deq_cycle[q] + DEQ_MIN_GAP;
+  endfunction
+
+  // The edit index and header summary a dequeued unicast packet carries (queue manager
+  // chapter, "Queue entries").
+  function automatic logic [EDIT_IDX_W-1:0] expected_edit_idx(ita_decision_t d);
+    return d.edit.l3_routed ? EDIT_IDX_W'(d.edit.nexthop) : '0;
+  endfunction
+
+  function automatic ita_hdr_sum_t expected_hdr(ita_decision_t d);
+    ita_hdr_sum_t h;
+    h.vlan_tags = 2'(d.edit.presence[PRES_VLAN0]) + 2'(d.edit.presence[PRES_VLAN1]);
+    h.mpls_labels = 2'(d.edit.presence[PRES_MPLS0]) + 2'(d.edit.presence[PRES_MPLS1]);
+    h.l3 = d.edit.presence[PRES_IPV4] ? L3_IPV4 : (d.edit.presence[PRES_IPV6] ? L3_IPV6 : L3_NONE);
+    return h;
+  endfunction
 
   always @(negedge clk) begin
     deq_valid <= 1'b0;
@@ -346,15 +430,19 @@ module ita_qm_tb #(
           if (!q_nonempty[q]) begin
             fail("directed dequeue of an empty queue");
             q = -1;
+          end else if (!gap_ok(q)) begin
+            fail("directed dequeue closer than DEQ_MIN_GAP");
+            q = -1;
           end
         end else if (deq_on && $urandom_range(99) < deq_pct) begin
           if (last_q >= 0 && q_nonempty[last_q] && $urandom_range(99) < same_q_pct) begin
-            q = last_q;
+            // Repeat the queue at the earliest cycle the gap allows.
+            if (gap_ok(last_q)) q = last_q;
           end else begin
             int start;
             start = $urandom_range(NQ - 1);
             for (int k = 0; k < NQ; k++) begin
-              if (q_nonempty[(start+k)%NQ]) begin
+              if (q_nonempty[(start+k)%NQ] && gap_ok((start + k) % NQ)) begin
                 q = (start + k) % NQ;
                 break;
               end
@@ -362,8 +450,8 @@ module ita_qm_tb #(
           end
         end
         if (q >= 0) begin
-          if (q == last_q && deq_pending.size() != 0 && deq_pending[$].cycle == cycle - 1)
-            n_back_to_back++;
+          if (cycle == last_deq_cycle[q] + DEQ_MIN_GAP) n_back_to_back++;
+          last_deq_cycle[q] = cycle;
           deq_valid <= 1'b1;
           deq_qid   <= ita_qid_t'(q);
           deq_in_flight[q]++;
@@ -391,11 +479,17 @@ module ita_qm_tb #(
           n_deq++;
           descs_used--;
           cells_live -= p.pkt.cell_count;
+          head_busy[p.pkt.head_cell] = 1'b0;
           if (deq_rsp.qid != d.qid || deq_rsp.head_cell != p.pkt.head_cell ||
               deq_rsp.cell_count != p.pkt.cell_count || deq_rsp.frame_len != p.pkt.frame_len ||
               deq_rsp.src_port != p.pkt.src_port || deq_rsp.action != p.dec.action ||
-              deq_rsp.trap_reason != p.dec.trap_reason || deq_rsp.mirror != p.dec.mirror ||
-              deq_rsp.trace != p.dec.trace || deq_rsp.edit != p.dec.edit)
+              deq_rsp.trap_reason != p.dec.trap_reason || deq_rsp.mirror ||
+              deq_rsp.trace != p.dec.trace || deq_rsp.copy ||
+              deq_rsp.edit_idx != expected_edit_idx(
+                  p.dec
+              ) || deq_rsp.hdr != expected_hdr(
+                  p.dec
+              ))
             fail($sformatf(
                  "dequeue of queue %0d: head %0d len %0d, expected head %0d len %0d",
                  d.qid,
@@ -519,32 +613,6 @@ module ita_qm_tb #(
     $display("single-entry queue: %0d within one cycle of the enqueue event", n_same_cycle);
   endtask
 
-  // Descriptor exhaustion: no dequeues until every descriptor is taken; the next kept pair is
-  // dropped with DROP_BUFFER_FULL; then everything drains.
-  task automatic phase_descriptors();
-    deq_on = 1'b0;
-    wait_quiet("before descriptors", 2000);
-    exact_descs = 1'b1;
-    // Descriptors are as many as cells: the last 8 one-cell pairs go beyond what the buffer
-    // manager could store, so that the queue manager's own descriptor check is reached.
-    cells_extra = 8;
-    for (int unsigned i = 0; i < ND + 8; i++) begin
-      pair_t p;
-      p                = new_pair($urandom_range(NQ - 1), 0, 0);
-      // One cell each: every descriptor can be taken with the buffer's cells.
-      p.pkt.frame_len  = ita_len_t'(FRAME_MIN_BYTES);
-      p.pkt.cell_count = CELL_CNT_W'(1);
-      p.dec.frame_len  = p.pkt.frame_len;
-      add_pair(p);
-    end
-    wait_quiet("descriptors", 20 * ND + 1000);
-    exact_descs = 1'b0;
-    cells_extra = 0;
-    deq_on      = 1'b1;
-    wait_quiet("descriptor drain", 20 * ND + 1000);
-    $display("descriptors: %0d taken, %0d pairs dropped with DROP_BUFFER_FULL", ND, n_full);
-  endtask
-
   // Reset in the middle of traffic: the model forgets every pair and queue; after reset every
   // queue must be empty and the next phase runs clean.
   task automatic phase_reset_under_traffic();
@@ -571,6 +639,8 @@ module ita_qm_tb #(
     end
     descs_used = 0;
     cells_live = 0;
+    foreach (head_busy[h]) head_busy[h] = 1'b0;
+    foreach (last_deq_cycle[q]) last_deq_cycle[q] = -100;
     rst_n <= 1'b1;
     repeat (3) @(negedge clk);
     if (q_nonempty != '0) fail("a queue non-empty after reset");
@@ -582,7 +652,7 @@ module ita_qm_tb #(
     // The test list passes its seed as +verilator+seed+<n>; +SEED=<n> overrides it.
     if (!$value$plusargs("SEED=%d", seed) && !$value$plusargs("verilator+seed+%d", seed)) seed = 1;
     void'($urandom(seed));
-    $display("%s: seed %0d, %0d queues, %0d descriptors", test_name, seed, NQ, ND);
+    $display("%s: seed %0d, %0d queues, %0d cells", test_name, seed, NQ, NUM_CELLS);
     rst_n     = 1'b0;
     deq_valid = 1'b0;
     deq_qid   = '0;
@@ -599,7 +669,6 @@ module ita_qm_tb #(
     deq_pct    = 50;
     same_q_pct = 30;
     phase_single_entry();
-    phase_descriptors();
     refset_bp_pct = 70;
     phase_random("random pairs, refset back-pressure", 500, NQ);
     refset_bp_pct = 20;
@@ -608,7 +677,7 @@ module ita_qm_tb #(
     repeat (10) @(negedge clk);
     $display("pairs %0d: kept %0d, dropped %0d (%0d DROP_BUFFER_FULL); dequeues %0d,", n_pairs,
              n_kept, n_drops, n_full, n_deq);
-    $display("back-to-back dequeues of one queue %0d, dequeue events %0d", n_back_to_back,
+    $display("dequeues of one queue at DEQ_MIN_GAP %0d, dequeue events %0d", n_back_to_back,
              n_deq_evt);
     if (deq_evt_exp.size() != 0 || deq_evt_got.size() != 0)
       fail($sformatf(
@@ -616,8 +685,7 @@ module ita_qm_tb #(
            deq_evt_exp.size(),
            deq_evt_got.size()
            ));
-    if (n_full == 0) fail("descriptor exhaustion not reached");
-    if (n_back_to_back == 0) fail("no two dequeues in a row from one queue");
+    if (n_back_to_back == 0) fail("no two dequeues of one queue at the minimum gap");
     if (errors != 0) begin
       $display("FAIL %s: %0d errors", test_name, errors);
       ita_tb_exit(1);

@@ -106,7 +106,8 @@ module ita_ctrl_tb #(
   ita_tbl_rsp_t                    tbl_rsp;
   ita_port_cfg_t    [      NA-1:0] port_cfg;
   ita_miss_policy_e                miss_policy;
-  logic             [CELL_PTR_W:0] port_cell_limit;
+  ita_adm_cfg_t                    adm_cfg;
+  logic             [CELL_PTR_W:0] port_cell_limit;  // ADM_GLOBAL_LIMIT at the former address
   logic             [CELL_PTR_W:0] free_cells;
   logic                            insert_fail;
   ita_stat_evt_t                   evt_idrop;
@@ -133,42 +134,44 @@ module ita_ctrl_tb #(
   ita_ctrl #(
       .CFG(CFG)
   ) dut (
-      .i_ctrl_clk       (ctrl_clk),
-      .i_ctrl_rst_n     (ctrl_rst_n),
-      .i_core_clk       (core_clk),
-      .i_core_rst_n     (core_rst_n),
-      .i_axil_awaddr    (awaddr),
-      .i_axil_awprot    (awprot),
-      .i_axil_awvalid   (awvalid),
-      .o_axil_awready   (awready),
-      .i_axil_wdata     (wdata),
-      .i_axil_wstrb     (wstrb),
-      .i_axil_wvalid    (wvalid),
-      .o_axil_wready    (wready),
-      .o_axil_bresp     (bresp),
-      .o_axil_bvalid    (bvalid),
-      .i_axil_bready    (bready),
-      .i_axil_araddr    (araddr),
-      .i_axil_arprot    (arprot),
-      .i_axil_arvalid   (arvalid),
-      .o_axil_arready   (arready),
-      .o_axil_rdata     (rdata),
-      .o_axil_rresp     (rresp),
-      .o_axil_rvalid    (rvalid),
-      .i_axil_rready    (rready),
-      .o_irq            (irq),
-      .o_tbl_req        (tbl_req),
-      .i_tbl_rsp        (tbl_rsp),
-      .o_port_cfg       (port_cfg),
-      .o_miss_policy    (miss_policy),
-      .o_port_cell_limit(port_cell_limit),
-      .i_free_cells     (free_cells),
-      .i_insert_fail    (insert_fail),
-      .i_evt_idrop      (evt_idrop),
-      .i_evt_drop       (evt_drop),
-      .o_snap_go        (snap_go),
-      .o_snap_clear     (snap_clear),
-      .i_snap_done      (snap_done)
+      .i_ctrl_clk    (ctrl_clk),
+      .i_ctrl_rst_n  (ctrl_rst_n),
+      .i_core_clk    (core_clk),
+      .i_core_rst_n  (core_rst_n),
+      .i_axil_awaddr (awaddr),
+      .i_axil_awprot (awprot),
+      .i_axil_awvalid(awvalid),
+      .o_axil_awready(awready),
+      .i_axil_wdata  (wdata),
+      .i_axil_wstrb  (wstrb),
+      .i_axil_wvalid (wvalid),
+      .o_axil_wready (wready),
+      .o_axil_bresp  (bresp),
+      .o_axil_bvalid (bvalid),
+      .i_axil_bready (bready),
+      .i_axil_araddr (araddr),
+      .i_axil_arprot (arprot),
+      .i_axil_arvalid(arvalid),
+      .o_axil_arready(arready),
+      .o_axil_rdata  (rdata),
+      .o_axil_rresp  (rresp),
+      .o_axil_rvalid (rvalid),
+      .i_axil_rready (rready),
+      .o_irq         (irq),
+      .o_tbl_req     (tbl_req),
+      .i_tbl_rsp     (tbl_rsp),
+      .o_port_cfg    (port_cfg),
+      .o_miss_policy (miss_policy),
+      .o_adm_cfg     (adm_cfg),
+      .i_adm_used    ('0),
+      .i_adm_cpu_used('0),
+      .i_free_cells  (free_cells),
+      .i_insert_fail (insert_fail),
+      .i_evt_idrop   (evt_idrop),
+      .i_evt_drop    (evt_drop),
+      .o_snap_go     (snap_go),
+      .o_snap_clear  (snap_clear),
+      .i_snap_done   (snap_done)
   );
 
   int errors = 0;
@@ -506,6 +509,14 @@ module ita_ctrl_tb #(
     return w >= A_PORT_BASE && w < A_PORT_BASE + 16'(16 * NA) && w[3:0] inside {4'h0, 4'h4};
   endfunction
 
+  // The other admission registers (queue manager chapter "Admission"); their values are not
+  // modelled here.
+  function automatic bit is_adm_reg(logic [15:0] w);
+    if (w inside {16'h020C, 16'h0210, 16'h0214}) return 1'b1;
+    if (w >= 16'h0220 && w < 16'h0220 + 16'(4 * NP)) return 1'b1;
+    return w >= 16'h0240 && w < 16'h0240 + 16'(4 * CFG.queues_per_port);
+  endfunction
+
   function automatic bit is_mapped(logic [15:0] a);
     logic        [15:0] w;
     int unsigned        p;
@@ -513,6 +524,7 @@ module ita_ctrl_tb #(
     if (w <= A_SCRATCH) return 1'b1;
     if (w inside {A_IRQ_STATUS, A_IRQ_ENABLE, A_IRQ_RAW}) return 1'b1;
     if (w inside {A_MISS_POLICY, A_FREE_CELLS, A_PORT_CELL_LIMIT}) return 1'b1;
+    if (is_adm_reg(w)) return 1'b1;
     if (is_port_reg(w, p)) return 1'b1;
     if (w inside {A_TBL_CMD, A_TBL_INDEX, A_TBL_STATUS, A_TBL_RESULT_INDEX, A_SNAP_CTRL})
       return 1'b1;
@@ -562,7 +574,10 @@ module ita_ctrl_tb #(
         return {8'd0, m_result};
       end
       A_SNAP_CTRL: return {23'd0, m_snap_busy, 6'd0, m_snap_clear, 1'b0};
-      default: return '0;
+      default: begin
+        known = !is_adm_reg(w);
+        return '0;
+      end
     endcase
   endfunction
 
@@ -650,6 +665,7 @@ module ita_ctrl_tb #(
     end
     if (2'(miss_policy) !== m_miss)
       fail($sformatf("%s: o_miss_policy = %0d, expected %0d", where, miss_policy, m_miss));
+    port_cell_limit = adm_cfg.global_limit;
     if (port_cell_limit !== m_cell_limit)
       fail($sformatf(
            "%s: o_port_cell_limit = %0d, expected %0d", where, port_cell_limit, m_cell_limit));

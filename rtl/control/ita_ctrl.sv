@@ -49,7 +49,9 @@ module ita_ctrl #(
     // configuration, core clock
     output ita_pkg::ita_port_cfg_t [NA-1:0] o_port_cfg,  // per port, CPU port last
     output ita_pkg::ita_miss_policy_e o_miss_policy,
-    output logic [ita_pkg::CELL_PTR_W:0] o_port_cell_limit,
+    output ita_pkg::ita_adm_cfg_t o_adm_cfg,
+    input logic [ita_pkg::CELL_PTR_W+3:0] i_adm_used,
+    input logic [ita_pkg::CELL_PTR_W+3:0] i_adm_cpu_used,
     // buffer status, core clock
     input logic [ita_pkg::CELL_PTR_W:0] i_free_cells,  // free cells, both banks
     // interrupt sources, core clock
@@ -234,7 +236,9 @@ module ita_ctrl #(
       .o_rsp             (core_rsp),
       .o_port_cfg        (o_port_cfg),
       .o_miss_policy     (o_miss_policy),
-      .o_port_cell_limit (o_port_cell_limit),
+      .o_adm_cfg         (o_adm_cfg),
+      .i_adm_used        (i_adm_used),
+      .i_adm_cpu_used    (i_adm_cpu_used),
       .i_free_cells      (i_free_cells),
       .i_insert_fail     (i_insert_fail),
       .i_evt_idrop       (i_evt_idrop),

@@ -40,7 +40,6 @@ package ita_ctrl_pkg;
   localparam logic [15:0] REG_IRQ_RAW = 16'h0108;
   localparam logic [15:0] REG_MISS_POLICY = 16'h0200;
   localparam logic [15:0] REG_FREE_CELLS = 16'h0204;
-  localparam logic [15:0] REG_PORT_CELL_LIMIT = 16'h0208;
   localparam logic [15:0] REG_PORT_BASE = 16'h0400;  // PORT_CTRL[0]
   localparam logic [15:0] REG_TBL_CMD = 16'h0800;
   localparam logic [15:0] REG_TBL_INDEX = 16'h0804;
@@ -107,7 +106,7 @@ package ita_ctrl_pkg;
     SEL_IRQ_ENABLE       = 5'd11,
     SEL_IRQ_RAW          = 5'd12,
     SEL_MISS_POLICY      = 5'd13,
-    SEL_PORT_CELL_LIMIT  = 5'd14,
+    SEL_ADM              = 5'd14,  // admission registers, by address
     SEL_PORT_CTRL        = 5'd15,  // with a port index
     SEL_PORT_VLAN        = 5'd16,  // with a port index
     SEL_TBL_CMD          = 5'd17,

@@ -33,7 +33,10 @@ module ita_ctrl_regfile
     // configuration
     output ita_port_cfg_t [NA-1:0] o_port_cfg,
     output ita_miss_policy_e o_miss_policy,
-    output logic [CELL_PTR_W:0] o_port_cell_limit,
+    // admission registers of the queue manager, and its cell counts
+    output ita_adm_cfg_t o_adm_cfg,
+    input logic [CELL_PTR_W+3:0] i_adm_used,
+    input logic [CELL_PTR_W+3:0] i_adm_cpu_used,
     // buffer status
     input logic [CELL_PTR_W:0] i_free_cells,  // free cells of both banks
     // interrupt sources and the aggregated interrupt (core clock, registered)
@@ -167,7 +170,8 @@ module ita_ctrl_regfile
   logic            [         IRQ_W-1:0]         irq_clear;
   logic                                         irq_r;
   logic            [               1:0]         miss_policy_r;
-  logic            [       LIMIT_W-1:0]         cell_limit_r;
+  logic                                         adm_mapped;
+  logic            [            DW-1:0]         adm_rdata;
   logic            [       LIMIT_W-1:0]         free_cells_r;  // i_free_cells, registered
   ita_port_cfg_t   [            NA-1:0]         port_cfg_r;
   ita_port_cfg_t   [            NA-1:0]         port_cfg_nxt;
@@ -243,6 +247,9 @@ module ita_ctrl_regfile
         if (byte_addr[3:0] == PORT_OFS_CTRL) sel_nxt = SEL_PORT_CTRL;
         if (byte_addr[3:0] == PORT_OFS_VLAN) sel_nxt = SEL_PORT_VLAN;
       end
+    end else if (adm_mapped && (byte_addr[AXIL_ADDR_W-1:8] == REG_MISS_POLICY[AXIL_ADDR_W-1:8]))
+    begin
+      sel_nxt = SEL_ADM;
     end else if (word_base == REG_TBL_WDATA0) begin
       sel_nxt = SEL_TBL_WDATA;
     end else if (word_base == REG_TBL_RDATA0) begin
@@ -263,7 +270,6 @@ module ita_ctrl_regfile
         REG_IRQ_RAW:          sel_nxt = SEL_IRQ_RAW;
         REG_MISS_POLICY:      sel_nxt = SEL_MISS_POLICY;
         REG_FREE_CELLS:       sel_nxt = SEL_FREE_CELLS;
-        REG_PORT_CELL_LIMIT:  sel_nxt = SEL_PORT_CELL_LIMIT;
         REG_TBL_CMD:          sel_nxt = SEL_TBL_CMD;
         REG_TBL_INDEX:        sel_nxt = SEL_TBL_INDEX;
         REG_TBL_STATUS:       sel_nxt = SEL_TBL_STATUS;
@@ -363,7 +369,7 @@ module ita_ctrl_regfile
       SEL_IRQ_ENABLE:       rd_value = DW'(irq_enable_r);
       SEL_IRQ_RAW:          rd_value = DW'(irq_raw_r);
       SEL_MISS_POLICY:      rd_value = DW'(miss_policy_r);
-      SEL_PORT_CELL_LIMIT:  rd_value = DW'(cell_limit_r);
+      SEL_ADM:              rd_value = adm_rdata;
       SEL_FREE_CELLS:       rd_value = DW'(free_cells_r);
       SEL_PORT_CTRL: begin
         rd_value[PORT_CTRL_ENABLE_BIT] = port_sel_cfg_r.enable;
@@ -444,21 +450,17 @@ module ita_ctrl_regfile
   end
 
   // ------------------------------------------------------------------------------------------
-  // SCRATCH, MISS_POLICY, PORT_CELL_LIMIT
+  // SCRATCH, MISS_POLICY
   // ------------------------------------------------------------------------------------------
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       scratch_r     <= '0;
       miss_policy_r <= 2'(MISS_TRAP);
-      cell_limit_r  <= LIMIT_W'(NUM_CELLS);
     end else if (exec_write) begin
       if (sel_r == SEL_SCRATCH) scratch_r <= strobe_merge(scratch_r, req_r.wdata, req_r.wstrb);
       if (sel_r == SEL_MISS_POLICY) begin
         miss_policy_r <= 2'(strobe_merge(DW'(miss_policy_r), req_r.wdata, req_r.wstrb));
-      end
-      if (sel_r == SEL_PORT_CELL_LIMIT) begin
-        cell_limit_r <= LIMIT_W'(strobe_merge(DW'(cell_limit_r), req_r.wdata, req_r.wstrb));
       end
     end
   end
@@ -473,8 +475,24 @@ module ita_ctrl_regfile
     end
   end
 
-  assign o_miss_policy     = ita_miss_policy_e'(miss_policy_r);
-  assign o_port_cell_limit = cell_limit_r;
+  assign o_miss_policy = ita_miss_policy_e'(miss_policy_r);
+
+  // Admission registers (0x0208 - 0x02FC), held by the queue manager's register block.
+  ita_queue_adm_regs #(
+      .CFG(CFG)
+  ) u_adm_regs (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_addr    ({req_r.addr[5:0], 2'b00}),
+      .o_mapped  (adm_mapped),
+      .i_write   (exec_write && (sel_r == SEL_ADM)),
+      .i_wdata   (req_r.wdata),
+      .i_wstrb   (req_r.wstrb),
+      .o_rdata   (adm_rdata),
+      .i_used    (i_adm_used),
+      .i_cpu_used(i_adm_cpu_used),
+      .o_cfg     (o_adm_cfg)
+  );
 
   // ------------------------------------------------------------------------------------------
   // Per-port configuration: PORT_CTRL, PORT_VLAN and writes of the TBL_PORT_CFG table

@@ -656,11 +656,11 @@ package ita_pkg;
 
   // Admission registers as sent by the control unit (quasi-static, core clock).
   typedef struct packed {
-    logic [CELL_PTR_W:0]                           global_limit;
-    logic [CELL_PTR_W:0]                           trap_limit;
-    logic [MAX_PORTS-1:0][CELL_PTR_W:0]            port_limit;  // MAC ports
-    logic [MAX_QUEUES_PER_PORT-1:0][ALPHA_W-1:0]   alpha;       // per queue index in a port
-    logic [MAX_QUEUES_PER_PORT-1:0][CELL_PTR_W:0]  min_cells;   // per queue index in a port
+    logic [CELL_PTR_W:0]                          global_limit;
+    logic [CELL_PTR_W:0]                          trap_limit;
+    logic [MAX_PORTS-1:0][CELL_PTR_W:0]           port_limit;    // MAC ports
+    logic [MAX_QUEUES_PER_PORT-1:0][ALPHA_W-1:0]  alpha;         // per queue index in a port
+    logic [MAX_QUEUES_PER_PORT-1:0][CELL_PTR_W:0] min_cells;     // per queue index in a port
   } ita_adm_cfg_t;
 
   // Cell read request (one core word of one cell) from the egress side.

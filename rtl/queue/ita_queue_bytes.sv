@@ -3,8 +3,8 @@
 // Read-modify-write in two stages: R reads the counts of both queues (forwarded from the W
 // stage's results of the previous update) and W writes the sums. When E and D name the same
 // queue in one cycle, R forms the net change and W writes once.
-// o_e_count is the count of i_e_qid before this cycle's updates (after every earlier one); the
-// table read of the queue manager uses it with i_e_valid low.
+// o_e_count is the count of i_e_qid before this cycle's updates (after every earlier one);
+// o_count gives every queue's registered count.
 // Latency: a count updated in cycle t shows on o_e_count from cycle t + 1 on. No handshake.
 module ita_queue_bytes #(
     parameter  ita_pkg::ita_cfg_t CFG        = ita_pkg::ITA_CFG_EDGE_SWITCH,
@@ -18,11 +18,13 @@ module ita_queue_bytes #(
     input  logic                               i_e_valid,
     input  logic              [       NQW-1:0] i_e_qid,
     input  ita_pkg::ita_len_t                  i_e_len,
-    output logic              [BYTE_CNT_W-1:0] o_e_count,  // count of i_e_qid before this cycle
+    output logic              [BYTE_CNT_W-1:0] o_e_count,     // count of i_e_qid before this cycle
     // dequeued frame
     input  logic                               i_d_valid,
     input  logic              [       NQW-1:0] i_d_qid,
-    input  ita_pkg::ita_len_t                  i_d_len
+    input  ita_pkg::ita_len_t                  i_d_len,
+    // every queue's count (registered)
+    output logic              [BYTE_CNT_W-1:0] o_count  [NQ]
 );
 
   if (BYTE_CNT_W <= ita_pkg::LEN_W) begin : g_check_width
@@ -115,6 +117,7 @@ module ita_queue_bytes #(
         count_r[q] <= w_d_new;
       end
     end
+    assign o_count[q] = count_r[q];
   end
 
   // ------------------------------------------------------------------------------------------

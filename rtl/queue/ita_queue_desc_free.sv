@@ -1,4 +1,4 @@
-// ita_queue_desc_free: free list of the queue manager's packet descriptors.
+// ita_queue_desc_free: free list of the queue manager's per-copy descriptors.
 // Hands out one free descriptor per cycle (o_avail/o_desc, taken with i_alloc) and takes back one
 // released descriptor per cycle (i_free). Descriptors not used since reset come from a counter,
 // so the list needs no initialisation walk after reset; released descriptors go into a ring held
@@ -9,9 +9,8 @@
 // is low is transient (the prefetch FIFO refills within two cycles): the caller waits.
 // Latency: a descriptor released in cycle t can be handed out from cycle t + 3 on.
 module ita_queue_desc_free #(
-    parameter  ita_pkg::ita_cfg_t CFG = ita_pkg::ITA_CFG_EDGE_SWITCH,
-    localparam int unsigned       ND  = ita_pkg::ita_num_descs(CFG),
-    localparam int unsigned       DPW = $clog2(ND)
+    parameter  int unsigned ND  = 2048,       // descriptors, a power of two
+    localparam int unsigned DPW = $clog2(ND)
 ) (
     input  logic           i_clk,
     input  logic           i_rst_n,

@@ -1,327 +1,442 @@
-// ita_queue_lists: per-queue linked lists of packet descriptors (queue manager core).
-// Each queue keeps head, tail and packet count; descriptor data and the next-descriptor links
-// are in two ita_ram_1r1w. One enqueue and one dequeue per cycle in three stages:
-// L (list): counts and o_q_nonempty update at the end of the cycle; head and tail are read
-//   with forwarding from the younger stages. C (commit): enqueue writes the descriptor, its
-//   link or the head, and the tail; dequeue reads the head's data and link and releases it.
-// W (write-back): the dequeued data leaves on o_deq_*; the link read in C becomes the head.
-// Two dequeues of one queue in a row take the head straight from the link RAM's output.
-// Enqueue and dequeue of one queue in the same L cycle: the dequeue goes first, so on a
-// single-packet queue the enqueue finds it empty and writes the head itself.
-// The table read rides in the dequeue slot (a cycle without a request; a queue read also in
-// a cycle without an enqueue) and sees every operation of earlier L cycles and none later.
-// Latency: o_deq_valid and table results two cycles after the L cycle; o_free one cycle.
-// Handshakes: none (valid only); a dequeue must name a non-empty queue (checked).
+// ita_queue_lists: per-queue linked lists of entries (queue manager core).
+// An entry is a unicast packet (named by its head cell) or a replicated copy (named by its copy
+// descriptor). Each queue keeps its first two entries (head, nxt) with their head cells and cell
+// counts, its tail and its entry count in registers; the link RAMs hold, per entry, the next
+// entry with its head cell and cell count. One enqueue and one dequeue per cycle:
+// L: next states of every queue (the dequeue goes first, so an enqueue into a queue emptied in
+//   the same cycle writes the head itself), the link write and prefetch requests.
+// C/D1: link write at the old tail, copy RAM write; info and copy RAM reads of the dequeued
+//   entry; prefetch F1: link RAM read at the new head.
+// D2: RAM outputs into the output register; F2: link word registered. D3: o_deq; F3: the
+//   fetched link word becomes nxt. Needs DEQ_MIN_GAP between two dequeues of one queue.
+// A table read of the info, copy or link RAMs takes a cycle without a dequeue request.
+// Latency: o_deq_valid DEQ_LATENCY = 3 cycles after the request; o_dis one cycle after it;
+// table read data three cycles after the slot. Handshakes: none (valid only); a dequeue must
+// name a non-empty queue (checked).
 module ita_queue_lists #(
-    parameter  ita_pkg::ita_cfg_t CFG       = ita_pkg::ITA_CFG_EDGE_SWITCH,
-    localparam int unsigned       NQ        = ita_pkg::ita_num_queues(CFG),
-    localparam int unsigned       NQW       = $clog2(NQ),
-    localparam int unsigned       ND        = ita_pkg::ita_num_descs(CFG),
-    localparam int unsigned       DPW       = $clog2(ND),
-    localparam int unsigned       PKT_CNT_W = $clog2(ND + 1),
-    localparam int unsigned       DESC_W    = $bits(ita_pkg::ita_deq_desc_t) - ita_pkg::QID_W
+    parameter  ita_pkg::ita_cfg_t CFG   = ita_pkg::ITA_CFG_EDGE_SWITCH,
+    localparam int unsigned       NQ    = ita_pkg::ita_num_queues(CFG),
+    localparam int unsigned       NQW   = $clog2(NQ),
+    localparam int unsigned       NC    = ita_pkg::ita_num_cells(CFG),
+    localparam int unsigned       NCD   = ita_pkg::ita_num_copy_descs(CFG),
+    localparam int unsigned       CNT_W = $clog2(NC + NCD + 1)
 ) (
-    input  logic                 i_clk,
-    input  logic                 i_rst_n,
-    // enqueue of a kept packet, L stage
-    input  logic                 i_enq_valid,
-    input  logic [      NQW-1:0] i_enq_qid,
-    input  logic [      DPW-1:0] i_enq_desc,    // descriptor taken from the free list
-    input  logic [   DESC_W-1:0] i_enq_data,    // ita_deq_desc_t without its qid
+    input logic i_clk,
+    input logic i_rst_n,
+    // enqueue, L stage
+    input logic i_enq_valid,
+    input logic [NQW-1:0] i_enq_qid,
+    input ita_pkg::ita_entry_t i_enq_entry,
+    input ita_pkg::ita_cell_ptr_t i_enq_cell,  // head cell of the entry
+    input logic [ita_pkg::CELL_CNT_W-1:0] i_enq_cells,
+    input ita_pkg::ita_copy_info_t i_enq_copy,  // written for a copy entry
+    // per-packet information write (registered by the caller)
+    input logic i_info_wr,
+    input ita_pkg::ita_cell_ptr_t i_info_cell,
+    input ita_pkg::ita_pkt_info_t i_info,
     // dequeue request, L stage
-    input  logic                 i_deq_valid,   // requires o_q_nonempty[i_deq_qid]
-    input  logic [      NQW-1:0] i_deq_qid,
-    // table read in the dequeue slot, L stage
-    input  logic                 i_tbl_valid,   // requires !i_deq_valid
-    input  logic                 i_tbl_desc,    // 1: descriptor; 0: queue (requires !i_enq_valid)
-    input  logic [      DPW-1:0] i_tbl_index,
+    input logic i_deq_valid,  // o_q_nonempty[i_deq_qid]
+    input logic [NQW-1:0] i_deq_qid,
+    // table read of a RAM in a slot without a dequeue request
+    input logic i_tbl_valid,
+    input logic i_tbl_copy,  // copy RAMs, else cell RAMs
+    input ita_pkg::ita_cell_ptr_t i_tbl_index,
+    output ita_pkg::ita_pkt_info_t o_tbl_info,  // three cycles after slot
+    output ita_pkg::ita_copy_info_t o_tbl_copy,
+    output ita_pkg::ita_qlink_t o_tbl_link,
+    // table read of a queue's state (combinational select)
+    input logic [NQW-1:0] i_tbl_qid,
+    output ita_pkg::ita_entry_t o_tbl_head,
+    output ita_pkg::ita_entry_t o_tbl_nxt,
+    output logic o_tbl_nxt_ok,
+    output ita_pkg::ita_entry_t o_tbl_tail,
     // queue state
-    output logic [       NQ-1:0] o_q_nonempty,  // registered
-    // dequeued descriptor, W stage
-    output logic                 o_deq_valid,
-    output logic [      NQW-1:0] o_deq_qid,
-    output logic [   DESC_W-1:0] o_desc_data,   // also the table's descriptor read
-    // released descriptor, C stage
-    output logic                 o_free_valid,
-    output logic [      DPW-1:0] o_free_desc,
-    // table read results, W stage
-    output logic [      DPW-1:0] o_tbl_head,
-    output logic [      DPW-1:0] o_tbl_tail,
-    output logic [PKT_CNT_W-1:0] o_tbl_pkts,
-    output logic [      DPW-1:0] o_tbl_next     // link of the descriptor read
+    output logic [NQ-1:0] o_q_nonempty,  // registered
+    output logic [CNT_W-1:0] o_q_pkts[NQ],  // registered
+    // dequeued entry, D1 stage: cells to discharge, copy descriptor to release
+    output logic o_dis_valid,
+    output logic [NQW-1:0] o_dis_qid,
+    output logic [ita_pkg::CELL_CNT_W-1:0] o_dis_cells,
+    output logic o_dis_copy,
+    output ita_pkg::ita_cell_ptr_t o_dis_index,
+    // dequeued entry, D3 stage
+    output logic o_deq_valid,
+    output ita_pkg::ita_deq_desc_t o_deq
 );
+
+  import ita_pkg::*;
+
+  localparam int unsigned CPW = $clog2(NC);  // cell index bits in use
+  localparam int unsigned KPW = $clog2(NCD);  // copy index bits in use
+  localparam int unsigned LINK_W = $bits(ita_qlink_t);
+  localparam int unsigned INFO_W = $bits(ita_pkt_info_t);
+  localparam int unsigned COPY_W = $bits(ita_copy_info_t);
 
   // ------------------------------------------------------------------------------------------
   // Parameter checks
   // ------------------------------------------------------------------------------------------
 
-  if (NQ < 2 || NQW > ita_pkg::QID_W) begin : g_check_queues
+  if (NQ < 2 || NQW > QID_W) begin : g_check_queues
     $error("%m: %0d queues do not fit the queue index", NQ);
   end
-  if (DPW < NQW) begin : g_check_index
-    $error("%m: table index of %0d bits cannot name %0d queues", DPW, NQ);
+  if (CPW > CELL_PTR_W || KPW > CELL_PTR_W || NCD < 4) begin : g_check_entries
+    $error("%m: %0d cells or %0d copy descriptors do not fit an entry", NC, NCD);
+  end
+  if (DEQ_MIN_GAP < 4 || DEQ_LATENCY != 3) begin : g_check_gap
+    $error("%m: the head prefetch needs DEQ_MIN_GAP >= 4 and DEQ_LATENCY = 3");
   end
 
   // ------------------------------------------------------------------------------------------
   // Queue state
   // ------------------------------------------------------------------------------------------
 
-  logic [DPW-1:0] head_r[NQ];  // meaningful while the queue holds a packet
-  logic [DPW-1:0] tail_r[NQ];
-  logic [PKT_CNT_W-1:0] pkts_r[NQ];  // packets counted at L
+  // A queue position: the entry with its head cell and cell count (the link word's layout).
+  ita_qlink_t head_r[NQ];  // meaningful while the queue holds an entry
+  ita_qlink_t nxt_r[NQ];  // the second entry, meaningful while nxt_ok_r
+  logic [NQ-1:0] nxt_ok_r;
+  ita_entry_t tail_r[NQ];
+  logic [CNT_W-1:0] cnt_r[NQ];
   logic [NQ-1:0] nonempty_r;
-  logic [NQ-1:0] cnt_one;  // pkts_r == 1
   logic [NQ-1:0] enq_hit;
   logic [NQ-1:0] deq_hit;
+  logic [NQ-1:0] fetch_hit;  // the F3 link word lands in this queue
+  logic [NQ-1:0] left0;  // no entry left after this cycle's dequeue
+  logic [NQ-1:0] left1;  // one entry left
+  ita_qlink_t enq_pos;  // the enqueued entry as a queue position
+  // F3 stage of the prefetch
+  logic f3_valid_r;
+  logic [NQW-1:0] f3_qid_r;
+  ita_qlink_t f3_link_r;
 
-  // ------------------------------------------------------------------------------------------
-  // Pipeline registers
-  // ------------------------------------------------------------------------------------------
+  assign enq_pos = '{next: i_enq_entry, next_cell: i_enq_cell, next_cells: i_enq_cells};
 
-  // Dequeue slot, C stage: a dequeue, a queue read or a descriptor read.
-  logic c_deq_r;
-  logic c_tbl_queue_r;
-  logic c_tbl_desc_r;
-  logic [NQW-1:0] c_qid_r;
-  logic c_last_r;  // the dequeue takes the queue's only packet
-  logic [DPW-1:0] c_head_r;  // head as read at L
-  logic c_head_from_ram_r;  // the head arrives on the link RAM output now
-  logic [DPW-1:0] c_tbl_index_r;
-  logic [DPW-1:0] c_tbl_tail_r;
-  logic [PKT_CNT_W-1:0] c_tbl_pkts_r;
-  // Enqueue, C stage.
-  logic ce_valid_r;
-  logic [NQW-1:0] ce_qid_r;
-  logic [DPW-1:0] ce_desc_r;
-  logic [DESC_W-1:0] ce_data_r;
-  logic ce_empty_r;  // the queue is empty after the L-cycle dequeue
-  logic [DPW-1:0] ce_tail_r;  // tail as read at L
-  // W stage.
-  logic w_deq_r;
-  logic [NQW-1:0] w_qid_r;
-  logic w_last_r;
-  logic [DPW-1:0] w_tbl_head_r;
-  logic [DPW-1:0] w_tbl_tail_r;
-  logic [PKT_CNT_W-1:0] w_tbl_pkts_r;
+  for (genvar q = 0; q < NQ; q++) begin : g_queue
+    logic is0;
+    logic is1;
+    logic is2;
 
-  // ------------------------------------------------------------------------------------------
-  // L stage: counts, non-empty flags, head and tail reads
-  // ------------------------------------------------------------------------------------------
+    assign is0          = (cnt_r[q] == CNT_W'(0));
+    assign is1          = (cnt_r[q] == CNT_W'(1));
+    assign is2          = (cnt_r[q] == CNT_W'(2));
+    assign enq_hit[q]   = i_enq_valid && (i_enq_qid == NQW'(q));
+    assign deq_hit[q]   = i_deq_valid && (i_deq_qid == NQW'(q));
+    assign fetch_hit[q] = f3_valid_r && (f3_qid_r == NQW'(q));
+    // Entries left after the dequeue of this cycle, before the enqueue of this cycle.
+    assign left0[q]     = is0 || (is1 && deq_hit[q]);
+    assign left1[q]     = (is1 && !deq_hit[q]) || (is2 && deq_hit[q]);
 
-  logic deq_ok;  // the request names a non-empty queue
-  logic deq_last;
-  logic enq_empty;
-  logic [NQW-1:0] slot_qid;  // queue read in the dequeue slot
-  logic slot_c_from_ram;
-  logic slot_ce_head;
-  logic slot_w_head;
-  logic [DPW-1:0] slot_head;
-  logic [NQW-1:0] tail_qid;  // queue whose tail is read
-  logic [DPW-1:0] tail_read;
-  logic [DPW-1:0] next_rd_data;  // link RAM output (W stage)
-  logic wb_valid;  // W writes the link read in C into the head
-
-  assign deq_ok = i_deq_valid && nonempty_r[i_deq_qid];
-
-  for (genvar q = 0; q < NQ; q++) begin : g_queue_count
-    logic [PKT_CNT_W-1:0] pkts_nxt;
-
-    assign enq_hit[q] = i_enq_valid && (i_enq_qid == NQW'(q));
-    assign deq_hit[q] = deq_ok && (i_deq_qid == NQW'(q));
-    assign cnt_one[q] = (pkts_r[q] == PKT_CNT_W'(1));
-
-    always_comb begin
-      pkts_nxt = pkts_r[q];
-      if (enq_hit[q] && !deq_hit[q]) begin
-        pkts_nxt = pkts_r[q] + 1'b1;
-      end else if (deq_hit[q] && !enq_hit[q]) begin
-        pkts_nxt = pkts_r[q] - 1'b1;
-      end
-    end
-
-    // Non-empty after this cycle: an enqueue, or a packet left after the dequeue.
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
-        pkts_r[q]     <= '0;
+        cnt_r[q]      <= '0;
         nonempty_r[q] <= 1'b0;
+        nxt_ok_r[q]   <= 1'b0;
       end else begin
-        pkts_r[q]     <= pkts_nxt;
-        nonempty_r[q] <= enq_hit[q] || (nonempty_r[q] && !(deq_hit[q] && cnt_one[q]));
+        if (enq_hit[q] && !deq_hit[q]) begin
+          cnt_r[q] <= cnt_r[q] + 1'b1;
+        end else if (deq_hit[q] && !enq_hit[q]) begin
+          cnt_r[q] <= cnt_r[q] - 1'b1;
+        end
+        nonempty_r[q] <= enq_hit[q] || !left0[q];
+        // nxt is consumed by a dequeue; it is set again directly by an enqueue behind a single
+        // entry, or by the prefetch three cycles after a dequeue that left two or more.
+        if ((enq_hit[q] && left1[q]) || fetch_hit[q]) begin
+          nxt_ok_r[q] <= 1'b1;
+        end else if (deq_hit[q]) begin
+          nxt_ok_r[q] <= 1'b0;
+        end
       end
     end
+
+    // Head: the enqueued entry into a queue left empty, else the second entry on a dequeue.
+    always_ff @(posedge i_clk) begin
+      if (enq_hit[q] && left0[q]) begin
+        head_r[q] <= enq_pos;
+      end else if (deq_hit[q]) begin
+        head_r[q] <= nxt_r[q];
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (enq_hit[q] && left1[q]) begin
+        nxt_r[q] <= enq_pos;
+      end else if (fetch_hit[q]) begin
+        nxt_r[q] <= f3_link_r;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (enq_hit[q]) begin
+        tail_r[q] <= i_enq_entry;
+      end
+    end
+
+    assign o_q_pkts[q] = cnt_r[q];
   end
 
   assign o_q_nonempty = nonempty_r;
 
-  // The dequeue goes first: it takes the only packet when the count is one, and an enqueue in
-  // the same cycle to that queue then finds it empty.
-  assign deq_last = cnt_one[i_deq_qid];
-  assign enq_empty = !nonempty_r[i_enq_qid]
-                   || (cnt_one[i_enq_qid] && deq_ok && (i_deq_qid == i_enq_qid));
+  // ------------------------------------------------------------------------------------------
+  // L stage: requests of the link, info and copy RAMs (all registered)
+  // ------------------------------------------------------------------------------------------
 
-  // Head read with forwarding, youngest first: a dequeue in C that leaves packets behind gives
-  // the head on the link RAM output next cycle; an enqueue in C into an empty queue writes
-  // the head now; W writes the link RAM output into the head now.
-  assign slot_qid = i_tbl_valid ? i_tbl_index[NQW-1:0] : i_deq_qid;
-  assign slot_c_from_ram = c_deq_r && !c_last_r && (c_qid_r == slot_qid);
-  assign slot_ce_head = ce_valid_r && ce_empty_r && (ce_qid_r == slot_qid);
-  assign slot_w_head = wb_valid && (w_qid_r == slot_qid);
+  logic                            enq_link;  // the enqueue writes the link word at the old tail
+  logic                            deq_fetch;  // the dequeue prefetches the new head's link word
+  // C stage: link and copy RAM writes
+  logic                            c_link_wr_r;
+  ita_entry_t                      c_link_addr_r;
+  ita_qlink_t                      c_link_data_r;
+  logic                            c_copy_wr_r;
+  logic           [       KPW-1:0] c_copy_addr_r;
+  ita_copy_info_t                  c_copy_data_r;
+  // D1 / F1 stage: RAM reads
+  logic                            d1_deq_r;
+  logic                            d1_tbl_r;
+  logic           [       NQW-1:0] d1_qid_r;
+  ita_qlink_t                      d1_pos_r;  // the dequeued entry
+  logic                            d1_info_rd_r;
+  logic           [       CPW-1:0] d1_info_addr_r;
+  logic                            d1_copy_rd_r;
+  logic           [       KPW-1:0] d1_copy_addr_r;
+  logic                            f1_valid_r;
+  logic           [       NQW-1:0] f1_qid_r;
+  logic                            f1_cell_rd_r;  // cell link RAM read
+  logic                            f1_copy_rd_r;  // copy link RAM read
+  logic           [CELL_PTR_W-1:0] f1_addr_r;
+  logic                            f1_copy_sel_r;
 
-  always_comb begin
-    slot_head = head_r[slot_qid];
-    if (slot_ce_head) begin
-      slot_head = ce_desc_r;
-    end else if (slot_w_head) begin
-      slot_head = next_rd_data;
-    end
-  end
-
-  // Tail read: only an enqueue in C changes a tail.
-  assign tail_qid  = i_enq_valid ? i_enq_qid : i_tbl_index[NQW-1:0];
-  assign tail_read = (ce_valid_r && (ce_qid_r == tail_qid)) ? ce_desc_r : tail_r[tail_qid];
+  assign enq_link  = |(enq_hit & ~left0 & ~left1);
+  assign deq_fetch = |(deq_hit & ~left0 & ~left1);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      c_deq_r       <= 1'b0;
-      c_tbl_queue_r <= 1'b0;
-      c_tbl_desc_r  <= 1'b0;
-      ce_valid_r    <= 1'b0;
+      c_link_wr_r  <= 1'b0;
+      c_copy_wr_r  <= 1'b0;
+      d1_deq_r     <= 1'b0;
+      d1_tbl_r     <= 1'b0;
+      d1_info_rd_r <= 1'b0;
+      d1_copy_rd_r <= 1'b0;
+      f1_valid_r   <= 1'b0;
+      f1_cell_rd_r <= 1'b0;
+      f1_copy_rd_r <= 1'b0;
     end else begin
-      c_deq_r       <= deq_ok;
-      c_tbl_queue_r <= i_tbl_valid && !i_tbl_desc;
-      c_tbl_desc_r  <= i_tbl_valid && i_tbl_desc;
-      ce_valid_r    <= i_enq_valid;
+      c_link_wr_r <= enq_link;
+      c_copy_wr_r <= i_enq_valid && i_enq_entry.copy;
+      d1_deq_r <= i_deq_valid;
+      d1_tbl_r <= i_tbl_valid && !i_deq_valid;
+      d1_info_rd_r <= i_deq_valid || (i_tbl_valid && !i_tbl_copy);
+      d1_copy_rd_r <= (i_deq_valid && head_r[i_deq_qid].next.copy) || (i_tbl_valid && i_tbl_copy);
+      f1_valid_r <= deq_fetch;
+      f1_cell_rd_r <= i_deq_valid ? (deq_fetch && !nxt_r[i_deq_qid].next.copy)
+                                  : (i_tbl_valid && !i_tbl_copy);
+      f1_copy_rd_r <= i_deq_valid ? (deq_fetch && nxt_r[i_deq_qid].next.copy)
+                                  : (i_tbl_valid && i_tbl_copy);
     end
   end
 
+  // Enqueue: the link word at the old tail, the copy descriptor's data.
   always_ff @(posedge i_clk) begin
-    if (deq_ok || i_tbl_valid) begin
-      c_qid_r           <= slot_qid;
-      c_last_r          <= deq_last;
-      c_head_r          <= slot_head;
-      c_head_from_ram_r <= slot_c_from_ram;
-      c_tbl_index_r     <= i_tbl_index;
-      c_tbl_tail_r      <= tail_read;
-      c_tbl_pkts_r      <= pkts_r[slot_qid];
+    if (enq_link) begin
+      c_link_addr_r <= tail_r[i_enq_qid];
+      c_link_data_r <= enq_pos;
+    end
+    if (i_enq_valid && i_enq_entry.copy) begin
+      c_copy_addr_r <= KPW'(i_enq_entry.index);
+      c_copy_data_r <= i_enq_copy;
     end
   end
 
+  // Dequeue or table read: the RAM addresses of D1 and F1.
   always_ff @(posedge i_clk) begin
-    if (i_enq_valid) begin
-      ce_qid_r   <= i_enq_qid;
-      ce_desc_r  <= i_enq_desc;
-      ce_data_r  <= i_enq_data;
-      ce_empty_r <= enq_empty;
-      ce_tail_r  <= tail_read;
+    if (i_deq_valid) begin
+      d1_qid_r       <= i_deq_qid;
+      d1_pos_r       <= head_r[i_deq_qid];
+      d1_info_addr_r <= CPW'(head_r[i_deq_qid].next_cell);
+      d1_copy_addr_r <= KPW'(head_r[i_deq_qid].next.index);
+      f1_qid_r       <= i_deq_qid;
+      f1_addr_r      <= nxt_r[i_deq_qid].next.index;
+      f1_copy_sel_r  <= nxt_r[i_deq_qid].next.copy;
+    end else if (i_tbl_valid) begin
+      d1_info_addr_r <= CPW'(i_tbl_index);
+      d1_copy_addr_r <= KPW'(i_tbl_index);
+      f1_addr_r      <= i_tbl_index;
+      f1_copy_sel_r  <= i_tbl_copy;
     end
   end
 
   // ------------------------------------------------------------------------------------------
-  // C stage: descriptor and link RAMs, head and tail writes
+  // C / D1 / F1 stage: RAMs
   // ------------------------------------------------------------------------------------------
 
-  logic [DPW-1:0] c_head;  // head of the dequeued queue
-  logic           ram_rd_en;
-  logic [DPW-1:0] ram_rd_addr;
-  logic           link_wr_en;
+  logic [INFO_W-1:0] info_rd_data;
+  logic [COPY_W-1:0] copy_rd_data;
+  logic [LINK_W-1:0] cell_link_rd_data;
+  logic [LINK_W-1:0] copy_link_rd_data;
 
-  // Back-to-back dequeues of one queue: the link read by the older one is the head now. This
-  // is the one path from a RAM output to a RAM address; the select is a register.
-  assign c_head      = c_head_from_ram_r ? next_rd_data : c_head_r;
-  assign ram_rd_en   = c_deq_r || c_tbl_desc_r;
-  assign ram_rd_addr = c_tbl_desc_r ? c_tbl_index_r : c_head;
-  // An enqueue into a non-empty queue links behind the tail. With two or more packets left
-  // after a dequeue, the dequeued head is never that tail, so the link read never meets the
-  // link write; on a queue that empties the link read is not used.
-  assign link_wr_en  = ce_valid_r && !ce_empty_r;
-
+  // Written once per kept or replicated packet at the join, read at its copies' dequeues.
   ita_ram_1r1w #(
-      .DEPTH     (ND),
-      .WIDTH     (DESC_W),
+      .DEPTH     (NC),
+      .WIDTH     (INFO_W),
       .DUAL_CLOCK(1'b0),
       .WR_PIPE   (1'b1)
-  ) u_desc_ram (
+  ) u_info_ram (
       .i_clk    (i_clk),
       .i_rd_clk (1'b0),
-      .i_wr_en  (ce_valid_r),
-      .i_wr_addr(ce_desc_r),
-      .i_wr_data(ce_data_r),
-      .i_rd_en  (ram_rd_en),
-      .i_rd_addr(ram_rd_addr),
-      .o_rd_data(o_desc_data)
+      .i_wr_en  (i_info_wr),
+      .i_wr_addr(CPW'(i_info_cell)),
+      .i_wr_data(i_info),
+      .i_rd_en  (d1_info_rd_r),
+      .i_rd_addr(d1_info_addr_r),
+      .o_rd_data(info_rd_data)
   );
 
   ita_ram_1r1w #(
-      .DEPTH     (ND),
-      .WIDTH     (DPW),
+      .DEPTH     (NCD),
+      .WIDTH     (COPY_W),
       .DUAL_CLOCK(1'b0)
-  ) u_link_ram (
+  ) u_copy_ram (
       .i_clk    (i_clk),
       .i_rd_clk (1'b0),
-      .i_wr_en  (link_wr_en),
-      .i_wr_addr(ce_tail_r),
-      .i_wr_data(ce_desc_r),
-      .i_rd_en  (ram_rd_en),
-      .i_rd_addr(ram_rd_addr),
-      .o_rd_data(next_rd_data)
+      .i_wr_en  (c_copy_wr_r),
+      .i_wr_addr(c_copy_addr_r),
+      .i_wr_data(c_copy_data_r),
+      .i_rd_en  (d1_copy_rd_r),
+      .i_rd_addr(d1_copy_addr_r),
+      .o_rd_data(copy_rd_data)
   );
 
-  assign o_free_valid = c_deq_r;
-  assign o_free_desc  = c_head;
+  ita_ram_1r1w #(
+      .DEPTH     (NC),
+      .WIDTH     (LINK_W),
+      .DUAL_CLOCK(1'b0)
+  ) u_cell_link_ram (
+      .i_clk    (i_clk),
+      .i_rd_clk (1'b0),
+      .i_wr_en  (c_link_wr_r && !c_link_addr_r.copy),
+      .i_wr_addr(CPW'(c_link_addr_r.index)),
+      .i_wr_data(c_link_data_r),
+      .i_rd_en  (f1_cell_rd_r),
+      .i_rd_addr(CPW'(f1_addr_r)),
+      .o_rd_data(cell_link_rd_data)
+  );
+
+  ita_ram_1r1w #(
+      .DEPTH     (NCD),
+      .WIDTH     (LINK_W),
+      .DUAL_CLOCK(1'b0)
+  ) u_copy_link_ram (
+      .i_clk    (i_clk),
+      .i_rd_clk (1'b0),
+      .i_wr_en  (c_link_wr_r && c_link_addr_r.copy),
+      .i_wr_addr(KPW'(c_link_addr_r.index)),
+      .i_wr_data(c_link_data_r),
+      .i_rd_en  (f1_copy_rd_r),
+      .i_rd_addr(KPW'(f1_addr_r)),
+      .o_rd_data(copy_link_rd_data)
+  );
+
+  // Discharge and copy-descriptor release from the D1 registers.
+  assign o_dis_valid = d1_deq_r;
+  assign o_dis_qid   = d1_qid_r;
+  assign o_dis_cells = d1_pos_r.next_cells;
+  assign o_dis_copy  = d1_pos_r.next.copy;
+  assign o_dis_index = d1_pos_r.next.index;
+
+  // ------------------------------------------------------------------------------------------
+  // D2 / F2 stage: RAM outputs registered
+  // ------------------------------------------------------------------------------------------
+
+  logic                     d2_deq_r;
+  logic                     d2_tbl_r;
+  logic           [NQW-1:0] d2_qid_r;
+  ita_qlink_t               d2_pos_r;
+  logic                     f2_valid_r;
+  logic           [NQW-1:0] f2_qid_r;
+  logic                     f2_copy_sel_r;
+  ita_pkt_info_t            info_rd;
+  ita_copy_info_t           copy_rd;
+  ita_deq_desc_t            d3_desc_r;
+  logic                     d3_deq_r;
+  logic                     d3_tbl_r;
+  ita_pkt_info_t            d3_tbl_info_r;
+  ita_copy_info_t           d3_tbl_copy_r;
+  ita_qlink_t               link_rd;
+
+  assign info_rd = ita_pkt_info_t'(info_rd_data);
+  assign copy_rd = ita_copy_info_t'(copy_rd_data);
+  assign link_rd = ita_qlink_t'(f2_copy_sel_r ? copy_link_rd_data : cell_link_rd_data);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      w_deq_r <= 1'b0;
+      d2_deq_r   <= 1'b0;
+      d2_tbl_r   <= 1'b0;
+      f2_valid_r <= 1'b0;
+      d3_deq_r   <= 1'b0;
+      d3_tbl_r   <= 1'b0;
+      f3_valid_r <= 1'b0;
     end else begin
-      w_deq_r <= c_deq_r;
+      d2_deq_r   <= d1_deq_r;
+      d2_tbl_r   <= d1_tbl_r;
+      f2_valid_r <= f1_valid_r;
+      d3_deq_r   <= d2_deq_r;
+      d3_tbl_r   <= d2_tbl_r;
+      f3_valid_r <= f2_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (c_deq_r) begin
-      w_qid_r  <= c_qid_r;
-      w_last_r <= c_last_r;
+    if (d1_deq_r) begin
+      d2_qid_r <= d1_qid_r;
+      d2_pos_r <= d1_pos_r;
+    end
+    if (f1_valid_r || d1_tbl_r) begin
+      f2_qid_r      <= f1_qid_r;
+      f2_copy_sel_r <= f1_copy_sel_r;
     end
   end
 
+  // The dequeued descriptor: the entry's position from the queue registers, the packet's
+  // information, and for a copy its own edit index and mirror flag (a 2:1 select).
   always_ff @(posedge i_clk) begin
-    if (c_tbl_queue_r) begin
-      w_tbl_head_r <= c_head;
-      w_tbl_tail_r <= c_tbl_tail_r;
-      w_tbl_pkts_r <= c_tbl_pkts_r;
+    if (d2_deq_r) begin
+      d3_desc_r.qid         <= QID_W'(d2_qid_r);
+      d3_desc_r.head_cell   <= d2_pos_r.next_cell;
+      d3_desc_r.cell_count  <= d2_pos_r.next_cells;
+      d3_desc_r.frame_len   <= info_rd.frame_len;
+      d3_desc_r.src_port    <= info_rd.src_port;
+      d3_desc_r.timestamp   <= info_rd.timestamp;
+      d3_desc_r.action      <= info_rd.trap ? ACT_TRAP : ACT_FORWARD;
+      d3_desc_r.trap_reason <= info_rd.trap_reason;
+      d3_desc_r.mirror      <= d2_pos_r.next.copy && copy_rd.mirror;
+      d3_desc_r.trace       <= info_rd.trace;
+      d3_desc_r.copy        <= d2_pos_r.next.copy;
+      d3_desc_r.edit_idx    <= d2_pos_r.next.copy ? copy_rd.edit_idx : info_rd.edit_idx;
+      d3_desc_r.hdr         <= info_rd.hdr;
+    end
+    if (d2_tbl_r) begin
+      d3_tbl_info_r <= info_rd;
+      d3_tbl_copy_r <= copy_rd;
+    end
+    if (f2_valid_r || d2_tbl_r) begin
+      f3_qid_r  <= f2_qid_r;
+      f3_link_r <= link_rd;
     end
   end
 
-  // ------------------------------------------------------------------------------------------
-  // W stage: head write-back, outputs
-  // ------------------------------------------------------------------------------------------
+  assign o_deq_valid  = d3_deq_r;
+  assign o_deq        = d3_desc_r;
+  assign o_tbl_info   = d3_tbl_info_r;
+  assign o_tbl_copy   = d3_tbl_copy_r;
+  assign o_tbl_link   = f3_link_r;
 
-  assign wb_valid = w_deq_r && !w_last_r;
+  // Queue state for the table read.
+  assign o_tbl_head   = head_r[i_tbl_qid].next;
+  assign o_tbl_nxt    = nxt_r[i_tbl_qid].next;
+  assign o_tbl_nxt_ok = nxt_ok_r[i_tbl_qid];
+  assign o_tbl_tail   = tail_r[i_tbl_qid];
 
-  // Head writes: an enqueue into an empty queue (C) is younger than the write-back (W) and
-  // wins when both address one queue (the W write then names a packet already dequeued).
-  for (genvar q = 0; q < NQ; q++) begin : g_queue_ptrs
-    always_ff @(posedge i_clk) begin
-      if (ce_valid_r && ce_empty_r && (ce_qid_r == NQW'(q))) begin
-        head_r[q] <= ce_desc_r;
-      end else if (wb_valid && (w_qid_r == NQW'(q))) begin
-        head_r[q] <= next_rd_data;
-      end
-    end
-
-    always_ff @(posedge i_clk) begin
-      if (ce_valid_r && (ce_qid_r == NQW'(q))) begin
-        tail_r[q] <= ce_desc_r;
-      end
-    end
-  end
-
-  assign o_deq_valid = w_deq_r;
-  assign o_deq_qid   = w_qid_r;
-  assign o_tbl_head  = w_tbl_head_r;
-  assign o_tbl_tail  = w_tbl_tail_r;
-  assign o_tbl_pkts  = w_tbl_pkts_r;
-  assign o_tbl_next  = next_rd_data;
+  logic unused_tbl;
+  // Lab-min uses fewer index bits than the entry format carries.
+  assign unused_tbl = ^{d3_tbl_r, d1_tbl_r, i_info_cell, i_tbl_index, f1_addr_r, c_link_addr_r};
 
   // ------------------------------------------------------------------------------------------
   // Assertions
@@ -343,47 +458,63 @@ module ita_queue_lists #(
   assert property (p_deq_nonempty)
   else $error("%m: dequeue of empty queue %0d", i_deq_qid);
 
-  property p_tbl_slot;
+  // The second entry is in its register whenever a dequeue needs it (DEQ_MIN_GAP kept).
+  property p_deq_nxt_ok;
     @(posedge i_clk) disable iff (!i_rst_n)
-    i_tbl_valid |-> !i_deq_valid && (i_tbl_desc || !i_enq_valid);
+    i_deq_valid && (cnt_r[i_deq_qid] >= CNT_W'(2)) |-> nxt_ok_r[i_deq_qid];
+  endproperty
+  a_deq_nxt_ok :
+  assert property (p_deq_nxt_ok)
+  else $error("%m: dequeue of queue %0d before its second entry was prefetched", i_deq_qid);
+
+  property p_tbl_slot;
+    @(posedge i_clk) disable iff (!i_rst_n) i_tbl_valid |-> !i_deq_valid;
   endproperty
   a_tbl_slot :
   assert property (p_tbl_slot)
-  else $error("%m: table read outside an idle slot");
+  else $error("%m: table read in a dequeue cycle");
 
-  // The forwarding cases are exclusive: a dequeue in C that leaves packets behind means the
-  // enqueue of the same L cycle found the queue non-empty.
-  property p_fwd_exclusive;
-    @(posedge i_clk) disable iff (!i_rst_n) !(slot_c_from_ram && slot_ce_head);
-  endproperty
-  a_fwd_exclusive :
-  assert property (p_fwd_exclusive)
-  else $error("%m: head forwarded from two sources");
-
-  // The link written by an enqueue is never the one read in the same cycle for a dequeue
-  // that uses it.
+  // The link written by an enqueue is never the one prefetched in the same cycle.
   property p_link_no_collision;
     @(posedge i_clk) disable iff (!i_rst_n)
-    link_wr_en && c_deq_r && !c_last_r |-> (ce_tail_r != c_head);
+    c_link_wr_r && f1_valid_r |->
+      (c_link_addr_r.copy != f1_copy_sel_r) || (c_link_addr_r.index != f1_addr_r);
   endproperty
   a_link_no_collision :
   assert property (p_link_no_collision)
-  else $error("%m: link read and write of descriptor %0d in one cycle", c_head);
+  else $error("%m: link read and write of one entry in one cycle");
 
-  for (genvar q = 0; q < NQ; q++) begin : g_count_checks
+  for (genvar q = 0; q < NQ; q++) begin : g_checks
+    // While a prefetch is in flight nothing else writes nxt and the queue is not dequeued.
+    property p_fetch_alone;
+      @(posedge i_clk) disable iff (!i_rst_n)
+      fetch_hit[q] |-> !deq_hit[q] && !(enq_hit[q] && left1[q]);
+    endproperty
+    a_fetch_alone :
+    assert property (p_fetch_alone)
+    else $error("%m: queue %0d changed its second entry while it was being prefetched", q);
+
     property p_count_flag;
-      @(posedge i_clk) disable iff (!i_rst_n) nonempty_r[q] == (pkts_r[q] != '0);
+      @(posedge i_clk) disable iff (!i_rst_n) nonempty_r[q] == (cnt_r[q] != '0);
     endproperty
     a_count_flag :
     assert property (p_count_flag)
     else $error("%m: queue %0d non-empty flag disagrees with its count", q);
 
     property p_count_range;
-      @(posedge i_clk) disable iff (!i_rst_n) 32'(pkts_r[q]) <= ND;
+      @(posedge i_clk) disable iff (!i_rst_n) 32'(cnt_r[q]) <= NC + NCD;
     endproperty
     a_count_range :
     assert property (p_count_range)
-    else $error("%m: queue %0d count above the descriptor count", q);
+    else $error("%m: queue %0d count above the entry count", q);
+
+    // Two dequeue requests of one queue keep DEQ_MIN_GAP.
+    property p_deq_gap;
+      @(posedge i_clk) disable iff (!i_rst_n) deq_hit[q] |=> !deq_hit[q] [* (DEQ_MIN_GAP - 1)];
+    endproperty
+    a_deq_gap :
+    assert property (p_deq_gap)
+    else $error("%m: two dequeues of queue %0d closer than DEQ_MIN_GAP", q);
   end
 `endif
 

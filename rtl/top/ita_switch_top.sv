@@ -81,6 +81,8 @@ module ita_switch_top #(
   localparam int unsigned NA = ita_num_all_ports(CFG);
   localparam int unsigned CW = ita_core_bits(CFG);
   localparam int unsigned NQ = ita_num_queues(CFG);
+  localparam int unsigned QM_PKTS_W = $clog2(ita_num_cells(CFG) + ita_num_copy_descs(CFG) + 1);
+  localparam int unsigned QM_BYTES_W = $clog2(CFG.buffer_bytes + 1);
 
   // ------------------------------------------------------------------------------------------
   // Resets: one synchronized reset per domain
@@ -158,72 +160,74 @@ module ita_switch_top #(
   // ------------------------------------------------------------------------------------------
 
   // Core packet bus: aggregator to parser, parser pass-through to the buffer manager
-  logic                             agg_bus_valid;
-  logic                             agg_bus_ready;
-  logic              [      CW-1:0] agg_bus_data;
-  ita_bus_side_t                    agg_bus_side;
-  logic                             prs_bus_valid;
-  logic                             prs_bus_ready;
-  logic              [      CW-1:0] prs_bus_data;
-  ita_bus_side_t                    prs_bus_side;
+  logic                               agg_bus_valid;
+  logic                               agg_bus_ready;
+  logic              [        CW-1:0] agg_bus_data;
+  ita_bus_side_t                      agg_bus_side;
+  logic                               prs_bus_valid;
+  logic                               prs_bus_ready;
+  logic              [        CW-1:0] prs_bus_data;
+  ita_bus_side_t                      prs_bus_side;
 
   // Parse results, lookups, decisions
-  logic                             parse_valid;
-  logic                             parse_ready;
-  ita_parse_result_t                parse_result;
-  logic                             em_req_valid;
-  ita_em_req_t                      em_req;
-  logic                             em_rsp_valid;
-  ita_em_rsp_t                      em_rsp;
-  logic                             learn_valid;
-  ita_learn_req_t                   learn_req;
-  logic                             learn_ready;
-  logic                             dec_valid;
-  logic                             dec_ready;
-  ita_decision_t                    decision;
+  logic                               parse_valid;
+  logic                               parse_ready;
+  ita_parse_result_t                  parse_result;
+  logic                               em_req_valid;
+  ita_em_req_t                        em_req;
+  logic                               em_rsp_valid;
+  ita_em_rsp_t                        em_rsp;
+  logic                               learn_valid;
+  ita_learn_req_t                     learn_req;
+  logic                               learn_ready;
+  logic                               dec_valid;
+  logic                               dec_ready;
+  ita_decision_t                      decision;
 
   // Buffer and queues
-  logic                             pkt_valid;
-  logic                             pkt_ready;
-  ita_pkt_stored_t                  pkt_stored;
-  logic                             refset_valid;
-  logic                             refset_ready;
-  ita_refset_t                      refset;
-  logic                             done_valid;
-  ita_tx_done_t                     tx_done;
-  logic                             rd_valid;
-  logic                             rd_ready;
-  ita_cell_rd_req_t                 rd_req;
-  logic                             rd_rsp_valid;
-  logic              [      CW-1:0] rd_rsp_data;
-  ita_cell_rd_rsp_t                 rd_rsp;
-  logic              [      NQ-1:0] q_nonempty;
-  logic                             deq_req_valid;
-  ita_qid_t                         deq_req_qid;
-  logic                             deq_valid;
-  ita_deq_desc_t                    deq_desc;
-  logic              [CELL_PTR_W:0] free_cells;
+  logic                               pkt_valid;
+  logic                               pkt_ready;
+  ita_pkt_stored_t                    pkt_stored;
+  logic                               refset_valid;
+  logic                               refset_ready;
+  ita_refset_t                        refset;
+  logic                               done_valid;
+  ita_tx_done_t                       tx_done;
+  logic                               rd_valid;
+  logic                               rd_ready;
+  ita_cell_rd_req_t                   rd_req;
+  logic                               rd_rsp_valid;
+  logic              [        CW-1:0] rd_rsp_data;
+  ita_cell_rd_rsp_t                   rd_rsp;
+  logic              [        NQ-1:0] q_nonempty;
+  logic                               deq_req_valid;
+  ita_qid_t                           deq_req_qid;
+  logic                               deq_valid;
+  ita_deq_desc_t                      deq_desc;
+  logic              [  CELL_PTR_W:0] free_cells;
 
   // Configuration, table access, events
-  ita_port_cfg_t     [      NA-1:0] port_cfg;
-  ita_miss_policy_e                 miss_policy;
-  logic              [CELL_PTR_W:0] port_cell_limit;
-  ita_tbl_req_t                     tbl_req;
-  ita_tbl_rsp_t                     tbl_rsp;
-  ita_tbl_rsp_t                     tbl_rsp_em;
-  ita_tbl_rsp_t                     tbl_rsp_bm;
-  ita_tbl_rsp_t                     tbl_rsp_qm;
-  ita_tbl_rsp_t                     tbl_rsp_stats;
-  logic                             insert_fail;
-  logic                             snap_go;
-  logic                             snap_clear;
-  logic                             snap_done;
-  ita_stat_evt_t                    evt_rx;
-  ita_stat_evt_t                    evt_idrop;
-  ita_stat_evt_t                    evt_drop;
-  ita_stat_evt_t                    evt_enq;
-  ita_stat_evt_t                    evt_deq;
-  ita_stat_evt_t                    evt_tx;
+  ita_port_cfg_t     [        NA-1:0] port_cfg;
+  ita_miss_policy_e                   miss_policy;
+  ita_adm_cfg_t                       adm_cfg;
+  logic              [CELL_PTR_W+3:0] adm_used;
+  logic              [CELL_PTR_W+3:0] adm_cpu_used;
+  ita_tbl_req_t                       tbl_req;
+  ita_tbl_rsp_t                       tbl_rsp;
+  ita_tbl_rsp_t                       tbl_rsp_em;
+  ita_tbl_rsp_t                       tbl_rsp_bm;
+  ita_tbl_rsp_t                       tbl_rsp_qm;
+  ita_tbl_rsp_t                       tbl_rsp_stats;
+  logic                               insert_fail;
+  logic                               snap_go;
+  logic                               snap_clear;
+  logic                               snap_done;
+  ita_stat_evt_t                      evt_rx;
+  ita_stat_evt_t                      evt_idrop;
+  ita_stat_evt_t                      evt_drop;
+  ita_stat_evt_t                      evt_enq;
+  ita_stat_evt_t                      evt_deq;
+  ita_stat_evt_t                      evt_tx;
 
   // ------------------------------------------------------------------------------------------
   // Ingress aggregator
@@ -342,11 +346,31 @@ module ita_switch_top #(
       .o_rd_rsp_valid   (rd_rsp_valid),
       .o_rd_rsp_data    (rd_rsp_data),
       .o_rd_rsp         (rd_rsp),
-      .i_port_cell_limit(port_cell_limit),
+      // Admission belongs to the queue manager: the buffer manager's per-port limit is open.
+      .i_port_cell_limit((CELL_PTR_W + 1)'(ita_num_cells(CFG))),
       .o_free_cells     (free_cells),
       .i_tbl_req        (tbl_req),
       .o_tbl_rsp        (tbl_rsp_bm)
   );
+
+  // Queue manager. Until the multicast replicator lands no decision is multicast, so no packet
+  // is handed off and no copy arrives; o_rel (copies refused at admission) has no source of
+  // refusals without copies and waits for the buffer manager's i_rel input.
+  logic                          rel_valid;
+  logic                          cpy_ready;
+  ita_tx_done_t                  rel;
+  logic                          rep_valid;
+  ita_rep_req_t                  rep;
+  // The occupancy outputs are the egress scheduler's and the watermarks' inputs; until those
+  // units take them they are read only through TBL_QUEUE.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic         [ QM_PKTS_W-1:0] q_pkts    [NQ];
+  logic         [QM_BYTES_W-1:0] q_bytes   [NQ];
+  logic         [CELL_PTR_W+3:0] q_cells   [NQ];
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  logic                          unused_qm;
+  assign unused_qm = ^{rel_valid, rel, rep_valid, rep, cpy_ready};
 
   ita_queue_manager #(
       .CFG(CFG)
@@ -362,7 +386,22 @@ module ita_switch_top #(
       .o_refset_valid(refset_valid),
       .i_refset_ready(refset_ready),
       .o_refset      (refset),
+      .o_rel_valid   (rel_valid),
+      .o_rel         (rel),
+      .o_rep_valid   (rep_valid),
+      .i_rep_ready   (1'b1),
+      .o_rep         (rep),
+      .i_cpy_valid   (1'b0),
+      .o_cpy_ready   (cpy_ready),
+      .i_cpy         ('0),
+      .i_free_cells  (free_cells),
+      .i_adm_cfg     (adm_cfg),
+      .o_adm_used    (adm_used),
+      .o_adm_cpu_used(adm_cpu_used),
       .o_q_nonempty  (q_nonempty),
+      .o_q_pkts      (q_pkts),
+      .o_q_bytes     (q_bytes),
+      .o_q_cells     (q_cells),
       .i_deq_valid   (deq_req_valid),
       .i_deq_qid     (deq_req_qid),
       .o_deq_valid   (deq_valid),
@@ -425,42 +464,44 @@ module ita_switch_top #(
   ita_ctrl #(
       .CFG(CFG)
   ) u_ctrl (
-      .i_ctrl_clk       (i_ctrl_clk),
-      .i_ctrl_rst_n     (ctrl_rst_n),
-      .i_core_clk       (i_core_clk),
-      .i_core_rst_n     (core_rst_n),
-      .i_axil_awaddr    (i_axil_awaddr),
-      .i_axil_awprot    (i_axil_awprot),
-      .i_axil_awvalid   (i_axil_awvalid),
-      .o_axil_awready   (o_axil_awready),
-      .i_axil_wdata     (i_axil_wdata),
-      .i_axil_wstrb     (i_axil_wstrb),
-      .i_axil_wvalid    (i_axil_wvalid),
-      .o_axil_wready    (o_axil_wready),
-      .o_axil_bresp     (o_axil_bresp),
-      .o_axil_bvalid    (o_axil_bvalid),
-      .i_axil_bready    (i_axil_bready),
-      .i_axil_araddr    (i_axil_araddr),
-      .i_axil_arprot    (i_axil_arprot),
-      .i_axil_arvalid   (i_axil_arvalid),
-      .o_axil_arready   (o_axil_arready),
-      .o_axil_rdata     (o_axil_rdata),
-      .o_axil_rresp     (o_axil_rresp),
-      .o_axil_rvalid    (o_axil_rvalid),
-      .i_axil_rready    (i_axil_rready),
-      .o_irq            (o_irq),
-      .o_tbl_req        (tbl_req),
-      .i_tbl_rsp        (tbl_rsp),
-      .o_port_cfg       (port_cfg),
-      .o_miss_policy    (miss_policy),
-      .o_port_cell_limit(port_cell_limit),
-      .i_free_cells     (free_cells),
-      .i_insert_fail    (insert_fail),
-      .i_evt_idrop      (evt_idrop),
-      .i_evt_drop       (evt_drop),
-      .o_snap_go        (snap_go),
-      .o_snap_clear     (snap_clear),
-      .i_snap_done      (snap_done)
+      .i_ctrl_clk    (i_ctrl_clk),
+      .i_ctrl_rst_n  (ctrl_rst_n),
+      .i_core_clk    (i_core_clk),
+      .i_core_rst_n  (core_rst_n),
+      .i_axil_awaddr (i_axil_awaddr),
+      .i_axil_awprot (i_axil_awprot),
+      .i_axil_awvalid(i_axil_awvalid),
+      .o_axil_awready(o_axil_awready),
+      .i_axil_wdata  (i_axil_wdata),
+      .i_axil_wstrb  (i_axil_wstrb),
+      .i_axil_wvalid (i_axil_wvalid),
+      .o_axil_wready (o_axil_wready),
+      .o_axil_bresp  (o_axil_bresp),
+      .o_axil_bvalid (o_axil_bvalid),
+      .i_axil_bready (i_axil_bready),
+      .i_axil_araddr (i_axil_araddr),
+      .i_axil_arprot (i_axil_arprot),
+      .i_axil_arvalid(i_axil_arvalid),
+      .o_axil_arready(o_axil_arready),
+      .o_axil_rdata  (o_axil_rdata),
+      .o_axil_rresp  (o_axil_rresp),
+      .o_axil_rvalid (o_axil_rvalid),
+      .i_axil_rready (i_axil_rready),
+      .o_irq         (o_irq),
+      .o_tbl_req     (tbl_req),
+      .i_tbl_rsp     (tbl_rsp),
+      .o_port_cfg    (port_cfg),
+      .o_miss_policy (miss_policy),
+      .o_adm_cfg     (adm_cfg),
+      .i_adm_used    (adm_used),
+      .i_adm_cpu_used(adm_cpu_used),
+      .i_free_cells  (free_cells),
+      .i_insert_fail (insert_fail),
+      .i_evt_idrop   (evt_idrop),
+      .i_evt_drop    (evt_drop),
+      .o_snap_go     (snap_go),
+      .o_snap_clear  (snap_clear),
+      .i_snap_done   (snap_done)
   );
 
   ita_stats_counters #(

@@ -1,0 +1,283 @@
+// ita_queue_admit: dynamic per-queue admission of the queue manager (Choudhury and Hahne,
+// "Dynamic queue length thresholds for shared-memory packet switches"), with a guaranteed
+// minimum per queue, a limit per egress port, a separate limit for the CPU queues and a global
+// limit, all counted in cells.
+// A (i_a_load): the candidate's queue, port and cells; its queue, port and global counts (with
+//   the charge of the U stage forwarded), the threshold alpha * free, and the limits less the
+//   cells needed are registered. The charge of the J decision of the load cycle is registered
+//   beside them when it names the same queue, port or (always) the global count.
+// J (the cycle after a load, or later while the caller holds): o_admit from one add per count
+//   and the comparisons. i_charge (J admits and fires) registers the charge into U.
+// U: the charge reaches the counters. D (i_dis_valid): a dequeued copy's cells leave them.
+// Latency: o_admit is combinational from the A registers; counts update one cycle after i_charge
+// and after i_dis_valid. No handshake.
+module ita_queue_admit #(
+    parameter  ita_pkg::ita_cfg_t CFG   = ita_pkg::ITA_CFG_EDGE_SWITCH,
+    localparam int unsigned       NQ    = ita_pkg::ita_num_queues(CFG),
+    localparam int unsigned       NQW   = $clog2(NQ),
+    localparam int unsigned       OCC_W = ita_pkg::CELL_PTR_W + 4
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    // configuration and buffer state
+    input ita_pkg::ita_adm_cfg_t i_cfg,
+    input logic [ita_pkg::CELL_PTR_W:0] i_free_cells,
+    // A stage: candidate
+    input logic i_a_load,
+    input logic [NQW-1:0] i_a_qid,
+    input logic [ita_pkg::CELL_CNT_W-1:0] i_a_cells,
+    // J stage
+    output logic o_admit,  // from the A registers
+    output logic o_cpu,  // a CPU queue
+    input logic i_charge,  // J admitted and fired
+    // discharge of a dequeued copy
+    input logic i_dis_valid,
+    input logic [NQW-1:0] i_dis_qid,
+    input logic [ita_pkg::CELL_CNT_W-1:0] i_dis_cells,
+    // occupancy
+    output logic [OCC_W-1:0] o_q_cells[NQ],
+    output logic [OCC_W-1:0] o_used,
+    output logic [OCC_W-1:0] o_cpu_used
+);
+
+  import ita_pkg::*;
+
+  localparam int unsigned NA = ita_num_all_ports(CFG);
+  localparam int unsigned NP = CFG.num_ports;
+  localparam int unsigned QPP = CFG.queues_per_port;
+  localparam int unsigned QPP_LOG2 = $clog2(QPP);
+  localparam int unsigned NAW = $clog2(NA);
+  localparam int unsigned LIM_W = CELL_PTR_W + 1;
+  // Signed width for "limit - cells" and the compared sums.
+  localparam int unsigned CMP_W = OCC_W + 1;
+  // Alpha codes: 2 ** (code - ALPHA_ONE); codes above ALPHA_MAX switch the threshold off.
+  localparam int unsigned ALPHA_ONE = 6;
+  localparam int unsigned ALPHA_MAX = 9;
+
+  if (QPP > MAX_QUEUES_PER_PORT || NP > MAX_PORTS) begin : g_check_cfg
+    $error("%m: configuration larger than the admission registers");
+  end
+  if ((ita_num_cells(CFG) * MAX_COPIES) >= (1 << OCC_W)) begin : g_check_width
+    $error("%m: occupancy counters of %0d bits too narrow", OCC_W);
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Counters
+  // ------------------------------------------------------------------------------------------
+
+  logic [     OCC_W-1:0] q_cnt_r   [NQ];
+  logic [     OCC_W-1:0] p_cnt_r   [NA];
+  logic [     OCC_W-1:0] g_cnt_r;
+  // U stage: the charge of the last J
+  logic                  u_valid_r;
+  logic [       NQW-1:0] u_qid_r;
+  logic [       NAW-1:0] u_port_r;
+  logic [CELL_CNT_W-1:0] u_cells_r;
+  logic [       NAW-1:0] dis_port;
+
+  assign dis_port = NAW'(i_dis_qid >> QPP_LOG2);
+
+  // A counter may take a charge and a discharge in one cycle: one three-term update.
+  function automatic logic [OCC_W-1:0] updated(logic [OCC_W-1:0] count, logic add,
+                                               logic [CELL_CNT_W-1:0] add_cells, logic sub,
+                                               logic [CELL_CNT_W-1:0] sub_cells);
+    return count + (add ? OCC_W'(add_cells) : '0) - (sub ? OCC_W'(sub_cells) : '0);
+  endfunction
+
+  for (genvar q = 0; q < NQ; q++) begin : g_q_cnt
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        q_cnt_r[q] <= '0;
+      end else begin
+        q_cnt_r[q] <= updated(
+            q_cnt_r[q],
+            u_valid_r && (u_qid_r == NQW'(q)),
+            u_cells_r,
+            i_dis_valid && (i_dis_qid == NQW'(q)),
+            i_dis_cells
+        );
+      end
+    end
+    assign o_q_cells[q] = q_cnt_r[q];
+  end
+
+  for (genvar p = 0; p < NA; p++) begin : g_p_cnt
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        p_cnt_r[p] <= '0;
+      end else begin
+        p_cnt_r[p] <= updated(
+            p_cnt_r[p],
+            u_valid_r && (u_port_r == NAW'(p)),
+            u_cells_r,
+            i_dis_valid && (dis_port == NAW'(p)),
+            i_dis_cells
+        );
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      g_cnt_r <= '0;
+    end else begin
+      g_cnt_r <= updated(g_cnt_r, u_valid_r, u_cells_r, i_dis_valid, i_dis_cells);
+    end
+  end
+
+  assign o_used     = g_cnt_r;
+  assign o_cpu_used = p_cnt_r[NA-1];
+
+  // ------------------------------------------------------------------------------------------
+  // A stage: select and register
+  // ------------------------------------------------------------------------------------------
+
+  logic        [  CELL_PTR_W:0] free_r;  // the buffer manager's count, registered here
+  logic        [       NAW-1:0] a_port;
+  logic        [   QUEUE_W-1:0] a_queue;
+  logic                         a_cpu;
+  logic        [   ALPHA_W-1:0] a_alpha;
+  logic        [     OCC_W-1:0] a_thr;
+  logic        [     LIM_W-1:0] a_plimit;
+  logic        [     OCC_W-1:0] a_q_occ;
+  logic        [     OCC_W-1:0] a_p_occ;
+  logic        [     OCC_W-1:0] a_g_occ;
+  // J registers
+  logic        [       NQW-1:0] j_qid_r;
+  logic        [       NAW-1:0] j_port_r;
+  logic        [CELL_CNT_W-1:0] j_cells_r;
+  logic                         j_cpu_r;
+  logic                         j_dyn_off_r;
+  logic        [     OCC_W-1:0] j_thr_r;
+  logic        [     OCC_W-1:0] j_q_occ_r;
+  logic        [     OCC_W-1:0] j_p_occ_r;
+  logic        [     OCC_W-1:0] j_g_occ_r;
+  logic        [CELL_CNT_W-1:0] j_q_fwd_r;  // charge of the J decision of the load cycle
+  logic        [CELL_CNT_W-1:0] j_p_fwd_r;
+  logic        [CELL_CNT_W-1:0] j_g_fwd_r;
+  logic signed [     CMP_W-1:0] j_min_room_r;  // MIN - cells
+  logic signed [     CMP_W-1:0] j_p_room_r;  // port or trap limit - cells
+  logic signed [     CMP_W-1:0] j_g_room_r;  // global limit - cells
+
+  always_ff @(posedge i_clk) begin
+    free_r <= i_free_cells;
+  end
+
+  assign a_port   = NAW'(i_a_qid >> QPP_LOG2);
+  assign a_queue  = QUEUE_W'(32'(i_a_qid) & (QPP - 1));
+  assign a_cpu    = (a_port == NAW'(NA - 1));
+  assign a_alpha  = i_cfg.alpha[a_queue];
+  assign a_plimit = a_cpu ? i_cfg.trap_limit : i_cfg.port_limit[a_port[$clog2(MAX_PORTS)-1:0]];
+
+  // alpha * free: a shift left or right of the free count by the code's distance from 1.
+  always_comb begin
+    if (a_alpha >= ALPHA_W'(ALPHA_ONE)) begin
+      a_thr = OCC_W'(free_r) << (a_alpha - ALPHA_W'(ALPHA_ONE));
+    end else begin
+      a_thr = OCC_W'(free_r) >> (ALPHA_W'(ALPHA_ONE) - a_alpha);
+    end
+  end
+
+  // Counts with the charge of the U stage, which reaches the counters only at the end of this
+  // cycle.
+  assign a_q_occ = q_cnt_r[i_a_qid]
+                 + ((u_valid_r && (u_qid_r == i_a_qid)) ? OCC_W'(u_cells_r) : '0);
+  assign a_p_occ = p_cnt_r[a_port] + ((u_valid_r && (u_port_r == a_port)) ? OCC_W'(u_cells_r) : '0);
+  assign a_g_occ = g_cnt_r + (u_valid_r ? OCC_W'(u_cells_r) : '0);
+
+  always_ff @(posedge i_clk) begin
+    if (i_a_load) begin
+      j_qid_r      <= i_a_qid;
+      j_port_r     <= a_port;
+      j_cells_r    <= i_a_cells;
+      j_cpu_r      <= a_cpu;
+      j_dyn_off_r  <= (a_alpha > ALPHA_W'(ALPHA_MAX));
+      j_thr_r      <= a_thr;
+      j_q_occ_r    <= a_q_occ;
+      j_p_occ_r    <= a_p_occ;
+      j_g_occ_r    <= a_g_occ;
+      j_min_room_r <= $signed(CMP_W'(i_cfg.min_cells[a_queue])) - $signed(CMP_W'(i_a_cells));
+      j_p_room_r   <= $signed(CMP_W'(a_plimit)) - $signed(CMP_W'(i_a_cells));
+      j_g_room_r   <= $signed(CMP_W'(i_cfg.global_limit)) - $signed(CMP_W'(i_a_cells));
+      j_q_fwd_r    <= (i_charge && (j_qid_r == i_a_qid)) ? j_cells_r : '0;
+      j_p_fwd_r    <= (i_charge && (j_port_r == a_port)) ? j_cells_r : '0;
+      j_g_fwd_r    <= i_charge ? j_cells_r : '0;
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // J stage: the rule
+  // ------------------------------------------------------------------------------------------
+
+  logic [OCC_W-1:0] q_occ;
+  logic [OCC_W-1:0] p_occ;
+  logic [OCC_W-1:0] g_occ;
+  logic             global_ok;
+  logic             min_ok;
+  logic             dyn_ok;
+  logic             port_ok;
+
+  assign q_occ     = j_q_occ_r + OCC_W'(j_q_fwd_r);
+  assign p_occ     = j_p_occ_r + OCC_W'(j_p_fwd_r);
+  assign g_occ     = j_g_occ_r + OCC_W'(j_g_fwd_r);
+  assign global_ok = $signed(CMP_W'(g_occ)) <= j_g_room_r;
+  assign min_ok    = $signed(CMP_W'(q_occ)) <= j_min_room_r;
+  assign dyn_ok    = j_dyn_off_r || (q_occ < j_thr_r);
+  assign port_ok   = $signed(CMP_W'(p_occ)) <= j_p_room_r;
+  assign o_admit   = global_ok && (min_ok || (dyn_ok && port_ok));
+  assign o_cpu     = j_cpu_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      u_valid_r <= 1'b0;
+    end else begin
+      u_valid_r <= i_charge;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_charge) begin
+      u_qid_r   <= j_qid_r;
+      u_port_r  <= j_port_r;
+      u_cells_r <= j_cells_r;
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Assertions
+  // ------------------------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  // The global count is the sum of the port counts, and no count goes below zero.
+  logic [OCC_W+3:0] port_sum;
+  always_comb begin
+    port_sum = '0;
+    for (int p = 0; p < NA; p++) port_sum += (OCC_W + 4)'(p_cnt_r[p]);
+  end
+
+  property p_global_sum;
+    @(posedge i_clk) disable iff (!i_rst_n) port_sum == (OCC_W + 4)'(g_cnt_r);
+  endproperty
+  a_global_sum :
+  assert property (p_global_sum)
+  else $error("%m: global cell count %0d differs from the sum of the ports", g_cnt_r);
+
+  property p_no_underflow;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    i_dis_valid |-> (32'(q_cnt_r[i_dis_qid]) +
+                     ((u_valid_r && (u_qid_r == i_dis_qid)) ? 32'(u_cells_r) : 0))
+                    >= 32'(i_dis_cells);
+  endproperty
+  a_no_underflow :
+  assert property (p_no_underflow)
+  else $error("%m: queue %0d discharges more cells than it holds", i_dis_qid);
+
+  property p_charge_after_load;
+    @(posedge i_clk) disable iff (!i_rst_n) i_charge |-> o_admit;
+  endproperty
+  a_charge_after_load :
+  assert property (p_charge_after_load)
+  else $error("%m: charge of a refused copy");
+`endif
+
+endmodule
