@@ -183,8 +183,11 @@ destination key, the source key, the ingress port). Response: ``o_rsp_valid``, `
 (``ita_em_rsp_t``) exactly ``EM_LATENCY`` cycles later (a localparam of the engine, exported as
 ``o_latency`` is not needed: the resolver pairs responses in order with a context FIFO).
 One request per cycle sustained; table writes never delay a response. Learn requests:
-``i_learn_valid`` (pulse), ``i_learn`` (``ita_learn_req_t``), ``o_learn_ready`` (registered;
-a learn offered while not ready is not taken and the resolver retries or drops it).
+``i_learn_valid`` (pulse, from a register), ``i_learn`` (``ita_learn_req_t``); the engine takes
+every pulse and counts the learns it filters or loses (exact-match chapter, "Hardware
+learning"). Learn and age configuration: the engine reads ``i_port_cfg[NA]`` (``learn_limit``)
+and ``i_age_cfg`` (``ita_age_cfg_t``) and returns ``o_learn_stats`` (``ita_learn_stats_t``) to
+the register file, all in the core clock.
 
 The resolver builds the keys: the VLAN is the outer tag's VID, or the ingress port's default
 VID for an untagged frame.
@@ -330,13 +333,18 @@ Registers (byte address, access):
   ``CFG_CAPTURE`` RO; ``0x0020`` ``SCRATCH`` RW, byte strobes honoured.
 * ``0x0100`` ``IRQ_STATUS`` W1C, ``0x0104`` ``IRQ_ENABLE`` RW, ``0x0108`` ``IRQ_RAW`` RO.
   Bits: 0 table-access timeout, 1 MAC insert failure, 2 ingress overflow drop, 3 buffer
-  exhaustion (``DROP_BUFFER_FULL`` or ``DROP_ABORT_EXHAUSTED``), 4 counter snapshot done.
+  exhaustion (``DROP_BUFFER_FULL`` or ``DROP_ABORT_EXHAUSTED``), 4 counter snapshot done,
+  5 learn lost at the full learn queue.
 * ``0x0200`` ``MISS_POLICY`` RW ``[1:0]`` (``ita_miss_policy_e``, reset ``MISS_TRAP``);
   ``0x0204`` ``FREE_CELLS`` RO ``[14:0]`` (cells on the free lists of both banks, reset: all
   cells); ``0x0208`` ``PORT_CELL_LIMIT`` RW (cells one ingress port may hold, reset: all cells).
+* ``0x0300``-``0x032C`` learning and aging: ``AGE_CTRL``, ``AGE_TIME``, ``AGE_STATUS`` and
+  eight read-only event counters (exact-match chapter, "Learning and aging registers").
 * ``0x0400 + 0x10 * p`` ``PORT_CTRL[p]`` RW: ``[0]`` enable (reset 1), ``[1]`` learn enable
-  (reset 0); ``0x0404 + 0x10 * p`` ``PORT_VLAN[p]`` RW ``[11:0]`` default VID (reset 1);
-  ``p`` from 0 to ``NP`` (the CPU port last).
+  (reset 0), ``[2]`` station-move trap (reset 0); ``0x0404 + 0x10 * p`` ``PORT_VLAN[p]`` RW
+  ``[11:0]`` default VID (reset 1); ``0x0408 + 0x10 * p`` ``PORT_LEARN_LIMIT[p]``: ``[15:0]``
+  learn limit RW (reset 0xFFFF), ``[31:16]`` learned entries of the port RO; ``p`` from 0 to
+  ``NP`` (the CPU port last).
 * ``0x0800`` ``TBL_CMD`` RW: ``[4:0]`` table (``ita_table_e``), ``[10:8]`` op
   (``ita_tbl_op_e``), ``[31]`` go (write 1 to start; an access started while busy is ignored
   and answered SLVERR); ``0x0804`` ``TBL_INDEX`` RW ``[23:0]``; ``0x0810``-``0x081C``

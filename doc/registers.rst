@@ -54,8 +54,14 @@ Address     Register                    Type   Contents
 0x0200      ``MISS_POLICY``             RW     destination-miss policy
 0x0204      ``FREE_CELLS``              RO     free buffer cells
 0x0208      ``PORT_CELL_LIMIT``         RW     cells one ingress port may hold
-0x0400+16p  ``PORT_CTRL[p]``            RW     port enable, learn enable
+0x0300      ``AGE_CTRL``                RW     aging sweeper enable
+0x0304      ``AGE_TIME``                RW     age period, 1024 core cycles per unit
+0x0308      ``AGE_STATUS``              RO     sweep in progress
+0x0310      ``LEARN_NEW`` ..            RO     eight learn and age event counters
+            ``AGE_SWEEPS`` (0x032C)
+0x0400+16p  ``PORT_CTRL[p]``            RW     port enable, learn enable, station-move trap
 0x0404+16p  ``PORT_VLAN[p]``            RW     default VID
+0x0408+16p  ``PORT_LEARN_LIMIT[p]``     mixed  learn limit (RW), learned entries (RO)
 0x0800      ``TBL_CMD``                 RW     table, operation, go
 0x0804      ``TBL_INDEX``               RW     entry index
 0x0810      ``TBL_WDATA0..3``           RW     entry or key to write (4 words)
@@ -111,9 +117,11 @@ Bit   Field                 Source (event in the core clock)
 3     buffer_exhausted      a join drop event with reason ``DROP_BUFFER_FULL`` or
                             ``DROP_ABORT_EXHAUSTED``
 4     snap_done             a counter snapshot completed
+5     learn_lost            a learn was lost at the exact-match engine's full learn queue
+                            (``LEARN_LOST_QUEUE`` counted it)
 ====  ====================  ===================================================================
 
-Bits 31:5 are reserved (read 0).
+Bits 31:6 are reserved (read 0).
 
 ``IRQ_RAW`` (0x0108), RO, reset 0
   A bit is set by its source event whether or not it is enabled, and stays set until software
@@ -146,11 +154,35 @@ Global control (0x0200 - 0x02FF)
 
 0x020C - 0x02FF are unmapped.
 
+Learning and aging (0x0300 - 0x03FF)
+------------------------------------
+
+Served by the register file from the exact-match engine's configuration inputs and counters
+(:doc:`units/exact_match`, sections "Hardware learning" and "Aging sweeper").
+
+``AGE_CTRL`` (0x0300), RW, reset 0
+  Bit 0 ``enable``: the aging timer runs and requests a sweep every ``AGE_TIME``; 0 holds the
+  timer at zero (a sweep in progress completes).
+``AGE_TIME`` (0x0304), RW, reset 183105 (0x0002CB41)
+  Bits 31:0 ``units``: the age period in units of 1024 core cycles (1.6384 us at 625 MHz);
+  the reset value is 300 s; 0 acts as 1.
+``AGE_STATUS`` (0x0308), RO, reset 0
+  Bit 0 ``busy``: a sweep is in progress.
+Event counters (0x0310 - 0x032C), RO, reset 0, 32 bits each, wrapping
+  ``LEARN_NEW`` (0x0310) entries created by learning; ``LEARN_MOVES`` (0x0314) station moves
+  learned; ``LEARN_FILTERED`` (0x0318) learns discarded by the duplicate filter;
+  ``LEARN_LOST_QUEUE`` (0x031C) learns lost at the full learn queue; ``LEARN_LOST_LIMIT``
+  (0x0320) learns refused by the port's learn limit; ``LEARN_LOST_FULL`` (0x0324) learns that
+  found no room in the table; ``AGE_DELETED`` (0x0328) entries deleted by the aging sweeper;
+  ``AGE_SWEEPS`` (0x032C) sweeps completed.
+
+0x030C, 0x0330 - 0x03FF are unmapped.
+
 Per-port configuration (0x0400 - 0x04FF)
 ----------------------------------------
 
-One block of 16 bytes per port ``p`` (0 to ``NP``, the CPU port last); offsets 0x8 and 0xC of
-each block are unmapped. The registers drive ``o_port_cfg[p]`` (``ita_port_cfg_t``), which
+One block of 16 bytes per port ``p`` (0 to ``NP``, the CPU port last); offset 0xC of each
+block is unmapped. The registers drive ``o_port_cfg[p]`` (``ita_port_cfg_t``), which
 the indirect table ``TBL_PORT_CFG`` also reads and writes.
 
 ``PORT_CTRL[p]`` (0x0400 + 16p), RW
@@ -160,10 +192,18 @@ Bit   Field           Reset  Meaning
 ====  ==============  =====  ==================================================
 0     enable          1      ingress and egress of the port enabled
 1     learn_enable    0      hardware learning of the port's source addresses
+2     move_trap       0      trap a frame whose source address is in the table
+                             on another port with ``TRAP_STATION_MOVE``
 ====  ==============  =====  ==================================================
 
 ``PORT_VLAN[p]`` (0x0404 + 16p), RW: bits 11:0 ``default_vid``, reset 1, the VLAN of untagged
 frames received on the port.
+
+``PORT_LEARN_LIMIT[p]`` (0x0408 + 16p): bits 15:0 ``limit`` RW, reset 0xFFFF: learning adds no
+entry of port ``p`` (new or moved onto it) while the port holds ``limit`` or more valid
+non-static entries; bits 31:16 ``learned`` RO, reset 0: the number of valid non-static
+entries of port ``p`` in the MAC table (the exact-match engine's count). A write changes only
+``limit``.
 
 Indirect table access (0x0800 - 0x08FF)
 ---------------------------------------
@@ -240,9 +280,10 @@ Table data layouts
 
 ``TBL_PORT_CFG`` (0), answered by the control unit
   ``READ`` and ``WRITE``; ``index`` = port (0 to ``NP``, else ``TBL_ERR_RANGE``); other
-  operations ``TBL_ERR_OP``. Data bits 13:0 are one ``ita_port_cfg_t``: bit 13 ``enable``,
-  bits 12:1 ``default_vid``, bit 0 ``learn_enable`` (the same state as ``PORT_CTRL[p]`` and
-  ``PORT_VLAN[p]``).
+  operations ``TBL_ERR_OP``. Data bits 30:0 are one ``ita_port_cfg_t``: bits 30:15
+  ``learn_limit``, bit 14 ``move_trap``, bit 13 ``enable``, bits 12:1 ``default_vid``, bit 0
+  ``learn_enable`` (the same state as ``PORT_CTRL[p]``, ``PORT_VLAN[p]`` and
+  ``PORT_LEARN_LIMIT[p]`` bits 15:0).
 
 ``TBL_MAC`` (1) and ``TBL_MAC_HIT`` (2), answered by the exact-match engine
   As fixed in :doc:`interfaces`: data bits 65:0 are one ``ita_mac_entry_t`` (bit 65 valid, 64

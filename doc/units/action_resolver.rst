@@ -32,7 +32,7 @@ A+1     Exact-match stages 0 to 3; context delay-line stages 0 to 3 (the line ha
 to A+4  ``EM_LATENCY + 1 = 5`` stages).
 A+5     Merge: the response meets context stage 4. Rules 5 to 8, the decision is written
         into the decision FIFO; the learn request is registered.
-A+6     ``o_dec_valid`` (empty FIFO); ``o_learn_valid`` while ``i_learn_ready``.
+A+6     ``o_dec_valid`` (empty FIFO); ``o_learn_valid``.
 ======  =====================================================================================
 
 Latency: 6 cycles from the parse-result transfer to ``o_dec_valid`` when the FIFO is empty and
@@ -43,8 +43,8 @@ configuration, the VID multiplexer and the rule chain of four conditions (the wi
 48-bit zero test of the source MAC) into the request and context registers; the merge holds two
 4-bit compares, a 16-to-1 enable multiplexer and the decision multiplexer into the FIFO's
 storage. The exact-match request leaves a register and the response arrives from the engine's
-output registers; the one combinational path across the boundary is ``o_learn_valid``, a
-register gated by ``i_learn_ready``, which is itself a register in the engine. A one-off
+output registers; ``o_learn_valid`` and ``o_learn`` are registers too, so no combinational
+path crosses the boundary. A one-off
 synthesis of the resolver with the exact-match engine (Yosys and ABC onto the ASAP7 slow-corner
 cells, OpenSTA at 1.6 ns before placement, outside any make target; see the exact-match
 chapter) met the clock on every register endpoint.
@@ -84,13 +84,22 @@ port index ``CFG.num_ports``; ``QPP`` is ``CFG.queues_per_port``.
    No lookup, no learning. The inject fields of a frame that did not come from the CPU port
    are ignored.
 2. Ingress port disabled (``i_port_cfg[src_port].enable == 0``): drop, ``DROP_PORT_DISABLED``.
+
+   2a. ``rx_error`` set (the frame ended with a tuser error): drop, ``DROP_RX_ERROR``, with no
+   lookup, so that an errored frame neither learns nor sets a hit bit. The buffer manager
+   aborts the same frame and the join drops it for the abort reason first, so the decision's
+   reason is never counted (see :doc:`exact_match`, "Hardware learning").
 3. ``malformed`` set: drop, ``DROP_MALFORMED``.
 4. Source MAC invalid: its group bit (bit 40 of the 48-bit MAC, the least significant bit of
    the first byte) set, or all zero: drop, ``DROP_SMAC_INVALID``.
 5. Destination lookup (only packets that reach this rule issue a lookup):
 
-   a. hit with ``dst_port == CPU``: ``ACT_TRAP``, ``TRAP_DMAC_CPU``;
-   b. hit with ``dst_port == src_port``: drop, ``DROP_SAME_PORT``;
+   0. station move with the trap configured: the source lookup hit an entry (static or not)
+      whose port differs from ``src_port``, and ``i_port_cfg[src_port].move_trap`` is set:
+      ``ACT_TRAP``, ``TRAP_STATION_MOVE`` (the learn of rule 7 is still issued);
+   a. hit with ``dst_port == src_port``: drop, ``DROP_SAME_PORT`` (checked before the CPU
+      port, so that a frame the CPU port sends to one of its own addresses is not trapped back);
+   b. hit with ``dst_port == CPU``: ``ACT_TRAP``, ``TRAP_DMAC_CPU``;
    c. hit with a disabled egress port (``enable == 0``, or ``dst_port > CPU``): drop,
       ``DROP_EGRESS_DISABLED``;
    d. other hit: ``ACT_FORWARD`` to ``dst_port``;
@@ -121,10 +130,11 @@ Learning
 A packet that reached rule 5 (not bypassed, not dropped by rules 2 to 4, whatever rule 5
 decides), on a port with ``i_port_cfg[src_port].learn_enable`` set, asks to learn when its
 source lookup missed, or hit a non-static entry whose port differs from ``src_port``. The learn
-request is ``{key = {vid, smac}, port = src_port}``; it is offered one cycle after the merge,
-as an ``o_learn_valid`` pulse that is raised only while ``i_learn_ready`` is high. A learn that
-finds ``i_learn_ready`` low is skipped: the station's next frame asks again. The exact-match
-engine decides in place (static entries are never changed, see :doc:`exact_match`).
+request is ``{key = {vid, smac}, port = src_port}``; it is offered one cycle after the merge
+as an ``o_learn_valid`` pulse, every time: the exact-match engine takes every pulse and counts
+the learns it filters as duplicates or loses at a full queue (see :doc:`exact_match`,
+"Hardware learning"); static entries are never changed there. A frame with ``rx_error`` is
+dropped by rule 2a and never learns.
 
 Because a bypassed or early-dropped packet issues no lookup, it does not set a hit bit either.
 
@@ -159,4 +169,5 @@ Known limitations
 
 * ``MISS_FLOOD`` drops like ``MISS_DROP`` (``DROP_DMAC_MISS``) until multicast flooding exists.
 * Mirror, multicast, prefix-match and next-hop fields are zero until those units exist.
-* Learns that find the learn queue full are skipped, not retried.
+* Learns that find the learn queue full are lost (counted by the exact-match engine), not
+  retried: the station's next frame asks again.

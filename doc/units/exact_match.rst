@@ -22,7 +22,10 @@ File                       Contents
 ``ita_em_ctrl.sv``         control sequencer: request decode, operation states, responses
 ``ita_em_place.sv``        placement datapath of the sequencer: probe rows, free places,
                            cuckoo victims, the rows, CAM entry and hit bits a step writes
-``ita_exact_match.sv``     pipeline stages, learn queue, instances
+``ita_em_learn_in.sv``     learn input: duplicate filter, learn queue, loss counters
+``ita_em_age.sv``          aging timer and sweep index
+``ita_em_learn_stats.sv``  learn and age event counters, learned entries per port
+``ita_exact_match.sv``     pipeline stages, instances
 =========================  ==================================================================
 
 Keys, entries and indices
@@ -91,7 +94,8 @@ CAM                        32 x 66 (4 x 66)      flops          flops
 CAM data snapshot          32 x 5 (4 x 5)        flops          flops (stage 2)
 Pending rows               2 x (264 + 11)        flops          flops
                            (2 x (264 + 3))
-Learn queue                4 x 64                ita_fifo_sync  flops
+Learn queue                16 x 64               ita_fifo_sync  flops
+Duplicate filter           8 x (64 + 2)          flops          flops
 =========================  ====================  =============  =========================
 
 =============================  =============================================================
@@ -360,25 +364,188 @@ The hit-bit RAM is not cleared after reset: a place's bit is defined from the fi
 at that place on, and ``TBL_MAC_HIT`` ``READ`` reports ``hit && valid`` (it reads the bucket
 row first), so the bit of a place without a valid entry reads as zero. A source hit of a lookup
 that was in flight while its entry moved may set the old place's bit; this gives the place's
-next entry at most one extra aging period. The aging sweeper (a later unit) reads and clears
-the bits through the same port.
+next entry at most one extra aging period. The aging sweeper reads and clears the bits through
+the same port (see "Aging sweeper").
 
-Learn queue
------------
+Hardware learning
+-----------------
 
-``i_learn_valid`` is taken while ``o_learn_ready`` (the registered not-full flag of a 4-entry
-``ita_fifo_sync``) is high; a learn offered while it is low is ignored. The sequencer takes
-the oldest learn when no table access waits, and runs the insert algorithm with the learn
-rules: the new entry is ``{valid, not static, key, port}``; an existing static entry is never
-changed; an existing non-static entry with another port gets the new port (station move); an
-existing entry with the same port is left alone; a learn that finds no room pulses
-``o_insert_fail`` and is dropped. Learns are never answered on the table-access bus.
+Which frames learn
+~~~~~~~~~~~~~~~~~~
+
+The action resolver asks to learn (``i_learn_valid``, ``i_learn = {key, port}``) for a frame
+that reached its lookup rules on a port with ``learn_enable`` set, when the source lookup
+missed or hit a non-static entry of another port (:doc:`action_resolver`, "Learning").
+
+* **Errored frames** (``ita_parse_result_t.rx_error``, a tuser error on the frame's last beat,
+  known at the start of the packet because the aggregator forwards only complete frames) are
+  dropped by the resolver before the lookup: they issue no lookup, so they neither learn nor
+  set a hit bit. A corrupted source address must not move a station or keep a dead one alive.
+* **Frames the buffer aborts for its own reasons** (buffer exhaustion at the start or in the
+  middle of the frame, ``DROP_BUFFER_FULL``, ``DROP_ABORT_EXHAUSTED``) and frames dropped later
+  at the join (admission) do learn and set their hit bit: they arrived without error, so the
+  station is where the frame says, and the loss is the switch's congestion, not the station's.
+  (The abort is known only after the parse result has been resolved, so gating on it would also
+  need a second lookup stage.) Frames dropped before the bus (ingress FIFO overflow, runts,
+  oversize) never reach the resolver and do not learn.
+* ``PORT_CTRL[p].learn_enable`` resets to 0 (learning off) on every port: a switch that comes
+  out of reset forwards only to the entries software installed until software enables learning
+  per port. The reference model starts with learning off too.
+
+Learn input: duplicate filter and queue
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``ita_em_learn_in`` takes every ``i_learn_valid`` pulse (there is no ready: ``o_learn_ready``
+is gone) and, in the same cycle, from registers only:
+
+1. **Duplicate filter.** Eight slots of recent learns ``{key, port}``, each with a 2-bit life
+   counter. A learn equal to a live slot is discarded and counts ``LEARN_FILTERED``: a station
+   that sends a burst asks once, not once per frame, while its first learn waits. A learn that
+   is queued writes the next slot (round robin) with life 3; every 64 cycles every life counter
+   counts down by one, so a slot lives 128 to 192 cycles, longer than a learn takes in the
+   queue and the sequencer at line rate (the queue holds 16 learns of at most about 12 cycles
+   each in the busiest case), and short enough that a learn lost later (port limit, full
+   table) is asked again by the station's next frame within a quarter of a microsecond.
+2. **Queue.** A learn that passes the filter is pushed into a 16-entry ``ita_fifo_sync``. A
+   learn that finds it full is lost: ``LEARN_LOST_QUEUE`` counts it and ``IRQ_RAW.learn_lost``
+   (bit 5) is set. The filter slot is written only for a queued learn, so a lost learn is not
+   filtered when the station asks again.
+
+The filter compares the registered learn request (the resolver's output register) with eight
+registered slots: eight 64-bit equalities and an OR into the push, about nine gate levels.
+
+Learn rules in the sequencer
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The sequencer takes the oldest learn as described under "Control sequencer" and runs the insert
+algorithm with these rules:
+
+* the key is in the table (bucket or CAM):
+
+  - a static entry is never changed (the frame may have been trapped as a station move, see
+    below); nothing is counted;
+  - a non-static entry with the same port is left alone;
+  - a non-static entry with another port ``q``: a **station move**. If the new port ``p``
+    is at its learn limit (below) the learn is lost and counts ``LEARN_LOST_LIMIT``; else the
+    entry's port becomes ``p`` in place (one deposit), ``LEARN_MOVES`` counts it, the learned
+    entries of ``q`` and ``p`` are updated and the hit bit is set;
+
+* the key is not in the table: if port ``p`` is at its learn limit the learn is lost and
+  counts ``LEARN_LOST_LIMIT``; else the entry ``{valid, not static, key, p}`` is placed by the
+  insert algorithm and counts ``LEARN_NEW``; a learn that finds no room counts
+  ``LEARN_LOST_FULL`` and pulses ``o_insert_fail`` (``IRQ_RAW.insert_fail``).
+
+Learns are never answered on the table-access bus.
+
+Learned entries per port and the learn limit
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+For every port ``p`` (0 to ``NP``) the engine keeps ``learned[p]``: the number of valid,
+non-static entries of the table whose port is ``p``. Every write of the sequencer that replaces
+an entry updates it from the entry it removes and the entry it writes at that place: a learn,
+a station move, a CPU ``INSERT`` (also an update in place), ``WRITE`` by index, ``DELETE``, and
+an age deletion. Cuckoo moves relocate entries and change nothing. ``learned[p]`` reads in
+``PORT_LEARN_LIMIT[p]`` bits 31:16 and resets to 0 with the table.
+
+``PORT_LEARN_LIMIT[p]`` bits 15:0 (``ita_port_cfg_t.learn_limit``, reset 0xFFFF, no limit in
+either configuration) bound learning only: a learn that would add an entry of port ``p``
+(a new entry or a station move onto ``p``) while ``learned[p] >= limit`` is lost and counted.
+CPU writes are never refused for the limit (they may exceed it; learning then stops until
+entries are deleted or aged). The compare ``learned[p] >= limit[p]`` is registered per port
+every cycle; the sequencer uses it in its decide step, at least four cycles after the last
+update of ``learned`` (one operation at a time), so the flag is never stale.
+
+Station-move trap
+~~~~~~~~~~~~~~~~~
+
+``PORT_CTRL[p].move_trap`` (``ita_port_cfg_t.move_trap``, reset 0) makes the action resolver
+trap a frame received on ``p`` whose source lookup hit an entry of another port, static or not,
+with ``TRAP_STATION_MOVE`` instead of forwarding it (:doc:`action_resolver`, rule 5.0). The
+learn request of the frame is issued as without the trap, so a non-static entry still moves
+and counts. With ``move_trap`` 0 the move is only learned and counted.
+
+Learn and age counters
+~~~~~~~~~~~~~~~~~~~~~~
+
+``ita_em_learn_stats`` keeps eight 32-bit event counters (wrapping, reset 0, read only in
+``0x0310``-``0x032C``, see "Learning and aging registers"): ``LEARN_NEW``, ``LEARN_MOVES``,
+``LEARN_FILTERED``, ``LEARN_LOST_QUEUE``, ``LEARN_LOST_LIMIT``, ``LEARN_LOST_FULL``,
+``AGE_DELETED``, ``AGE_SWEEPS``. Each counter has one event source that pulses at most once a
+cycle, so every event counts (one 32-bit increment per counter per cycle, registered).
+
+Aging sweeper
+-------------
+
+``ita_em_age`` holds the aging timer and the sweep position; the sweep's work is an operation
+of the sequencer, so it takes idle lookup slots like every other table write and a CPU access
+never sees a half-done step.
+
+* **Timer.** With ``AGE_CTRL.enable`` set, a 10-bit prescaler counts core cycles and a 32-bit
+  period counter counts its 1024-cycle ticks. When the count reaches ``AGE_TIME`` (0 acts as 1)
+  a sweep is requested and the count restarts; with enable clear the timer holds at zero and no
+  sweep is requested (a sweep in progress completes). ``AGE_TIME`` is in units of 1024 core
+  cycles, 1.6384 us at 625 MHz: the reset value 183,105 is 300.0 s (the default aging time of
+  IEEE 802.1Q), the largest value 2^32 - 1 is 7,036 s (1 h 57 min), so the range covers seconds
+  to hours.
+* **Sweep.** A requested sweep starts when the previous one has ended (at most one waits) and
+  visits every entry index in order, ``0`` to ``N + C - 1`` (the buckets, then the CAM). At its
+  last index ``AGE_SWEEPS`` counts and ``AGE_STATUS.busy`` clears.
+* **Age step** (one index, one sequencer operation): read the entry (a probe by index for a
+  bucket entry, the CAM register for a CAM entry). An invalid or static entry ends the step.
+  Otherwise read and clear the entry's hit bit (the ``TBL_MAC_HIT READ`` path): a set bit ends
+  the step (the entry was hit since the last visit and stays); a clear bit deletes the entry
+  (one deposit of its row with the way cleared, or a CAM write of an invalid entry), counts
+  ``AGE_DELETED`` and decrements the port's ``learned`` count.
+* **Priority.** A waiting table access goes first. When both a learn and an age step wait they
+  alternate, one each, so neither starves the other: under a learn at every opportunity a
+  sweep takes at most twice its time on an idle table.
+
+Guarantee: an index is visited once per sweep, and sweeps start one ``AGE_TIME`` apart unless a
+sweep outlasts it (then back to back). An entry whose last source hit was at time ``t`` has its
+bit cleared at the first visit after ``t`` and is deleted at the next one, so it is deleted no
+earlier than ``AGE_TIME - S`` and no later than ``2 * AGE_TIME + S`` after ``t``, where ``S``
+is the duration of one sweep. A source hit that lands between the step's hit-bit read and its
+deposit is lost with the entry; the station's next frame learns it again.
+
+Sweep duration ``S``: an age step takes the probe (four cycles once an idle slot comes, plus
+the decide cycle), the hit-bit read (two cycles) and for a deletion the deposit and its hit-bit
+write, about 9 to 12 cycles on an idle table, so ``S`` is about 200,000 cycles (0.3 ms) for the
+16,416 entries of Edge-switch and under 1,000 cycles for Lab-min; at line rate (more than half
+the slots idle) and with learns alternating it stays below 1,000,000 cycles (1.6 ms), far below
+the shortest useful age time of one second. ``AGE_TIME`` below ``S`` (a test setting) gives back
+to back sweeps.
+
+Learning and aging registers
+----------------------------
+
+In the range ``0x0300``-``0x03FF`` (:doc:`../registers` gives the full reference). The per-port
+fields ``PORT_CTRL[p].move_trap`` (bit 2) and ``PORT_LEARN_LIMIT[p]`` (``0x0408 + 16p``) sit in
+the per-port blocks.
+
+==========  ====================  =====  ===========================================
+Address     Register              Type   Contents (reset)
+==========  ====================  =====  ===========================================
+0x0300      ``AGE_CTRL``          RW     ``[0]`` enable (0)
+0x0304      ``AGE_TIME``          RW     ``[31:0]`` period in 1024 core cycles (183105)
+0x0308      ``AGE_STATUS``        RO     ``[0]`` busy: a sweep is in progress (0)
+0x0310      ``LEARN_NEW``         RO     entries created by learning (0)
+0x0314      ``LEARN_MOVES``       RO     station moves learned (0)
+0x0318      ``LEARN_FILTERED``    RO     learns discarded by the duplicate filter (0)
+0x031C      ``LEARN_LOST_QUEUE``  RO     learns lost at the full learn queue (0)
+0x0320      ``LEARN_LOST_LIMIT``  RO     learns refused by the port's learn limit (0)
+0x0324      ``LEARN_LOST_FULL``   RO     learns that found no room in the table (0)
+0x0328      ``AGE_DELETED``       RO     entries deleted by the aging sweeper (0)
+0x032C      ``AGE_SWEEPS``        RO     sweeps completed (0)
+==========  ====================  =====  ===========================================
+
+The register file reads these from ``o_learn_stats`` (``ita_learn_stats_t``, registered in the
+engine) and drives ``i_age_cfg`` (``ita_age_cfg_t``); both are in the core clock domain.
 
 Control sequencer
 -----------------
 
-``ita_em_ctrl`` runs one operation at a time, a waiting table access before a queued learn.
-States: ``INIT`` (waits for the clear sweep), ``IDLE``, ``PROBE`` (offers a probe), ``PROBE_WAIT``,
+``ita_em_ctrl`` runs one operation at a time: a waiting table access first, then a queued
+learn or an age step (alternating when both wait). States: ``INIT`` (waits for the clear sweep), ``IDLE``, ``PROBE`` (offers a probe), ``PROBE_WAIT``,
 ``DECIDE`` (home probe), ``VICTIM`` and ``SECOND`` (cuckoo search), ``CAM_TRY``, ``COMMIT``
 (deposit once the needed pending registers are free), ``SET_BITS``, ``HIT_ACCESS``, ``HIT_WAIT``,
 ``RESPOND``. A probe or a drain needs an idle slot, so an operation takes longer under heavy
@@ -430,7 +597,10 @@ TBL_MAC_HIT  WRITE   index, ``wdata[0]``       OK, ERR_RANGE  request index     
 TBL_MAC_HIT  other   ``-``                     ERR_OP         request index         0
 ===========  ======  ========================  =============  ====================  ================
 
-An index is in range below ``N + C``; ``ERR_RANGE`` answers carry ``rdata`` 0. ``WRITE`` is a raw
+An index is in range below ``N + C``; ``ERR_RANGE`` answers carry ``rdata`` 0. An ``INSERT``,
+or a ``WRITE`` of a valid entry, whose port is past the CPU port (``port > NP``) is refused
+with ``ERR_RANGE`` before anything is read or written: frames to such an entry would have no
+egress. ``WRITE`` is a raw
 access: it does not check for the key elsewhere and may place a key in a bucket its hashes do
 not select (lookups will not find it there). ``WRITE`` of a valid entry sets the place's hit
 bit. ``INSERT`` with an existing key (in a bucket or the CAM) updates it in place and answers
@@ -446,13 +616,14 @@ forwarded read finding its matched bucket in the pending register, deposits only
 pending register, RAM writes only in idle slots; hit-bit accesses
 only when the port is free, source hits written in their cycle; table responses only for an
 open request and one cycle long, insert failures only on inserts, probe results only when one
-is in flight, cuckoo moves only of valid entries onto free places.
+is in flight, cuckoo moves only of valid entries onto free places; learned entries per port
+never wrap below zero or above the table; the learn filter and queue take at most one learn a
+cycle; an age deletion only of a valid, non-static entry.
 
 Known limitations
 -----------------
 
-* Learns arriving faster than they can be inserted are dropped at the full learn queue; the
-  station's next frame asks again.
+* Learns arriving faster than they can be inserted are lost at the full learn queue (counted,
+  ``IRQ_RAW.learn_lost``); the station's next frame asks again.
 * Under a lookup load of one request in every cycle no probe and no drain can happen: table
   accesses then wait (and may time out in the control unit) while lookups stay correct.
-* The aging sweeper is not built; the hit bits are ready for it.
