@@ -108,6 +108,10 @@ extern "C" {
 #define ITA_REGS__IRQ_STATUS__SNAP_DONE_bp 4
 #define ITA_REGS__IRQ_STATUS__SNAP_DONE_bw 1
 #define ITA_REGS__IRQ_STATUS__SNAP_DONE_reset 0x0
+#define ITA_REGS__IRQ_STATUS__LEARN_LOST_bm 0x20
+#define ITA_REGS__IRQ_STATUS__LEARN_LOST_bp 5
+#define ITA_REGS__IRQ_STATUS__LEARN_LOST_bw 1
+#define ITA_REGS__IRQ_STATUS__LEARN_LOST_reset 0x0
 
 // reg - ita_regs.IRQ_ENABLE
 #define ITA_REGS__IRQ_ENABLE__TBL_TIMEOUT_bm 0x1
@@ -130,6 +134,10 @@ extern "C" {
 #define ITA_REGS__IRQ_ENABLE__SNAP_DONE_bp 4
 #define ITA_REGS__IRQ_ENABLE__SNAP_DONE_bw 1
 #define ITA_REGS__IRQ_ENABLE__SNAP_DONE_reset 0x0
+#define ITA_REGS__IRQ_ENABLE__LEARN_LOST_bm 0x20
+#define ITA_REGS__IRQ_ENABLE__LEARN_LOST_bp 5
+#define ITA_REGS__IRQ_ENABLE__LEARN_LOST_bw 1
+#define ITA_REGS__IRQ_ENABLE__LEARN_LOST_reset 0x0
 
 // reg - ita_regs.IRQ_RAW
 #define ITA_REGS__IRQ_RAW__TBL_TIMEOUT_bm 0x1
@@ -152,6 +160,10 @@ extern "C" {
 #define ITA_REGS__IRQ_RAW__SNAP_DONE_bp 4
 #define ITA_REGS__IRQ_RAW__SNAP_DONE_bw 1
 #define ITA_REGS__IRQ_RAW__SNAP_DONE_reset 0x0
+#define ITA_REGS__IRQ_RAW__LEARN_LOST_bm 0x20
+#define ITA_REGS__IRQ_RAW__LEARN_LOST_bp 5
+#define ITA_REGS__IRQ_RAW__LEARN_LOST_bw 1
+#define ITA_REGS__IRQ_RAW__LEARN_LOST_reset 0x0
 
 // reg - ita_regs.MISS_POLICY
 #define ITA_REGS__MISS_POLICY__POLICY_bm 0x3
@@ -171,6 +183,72 @@ extern "C" {
 #define ITA_REGS__PORT_CELL_LIMIT__CELLS_bw 15
 #define ITA_REGS__PORT_CELL_LIMIT__CELLS_reset 0x4000
 
+// reg - ita_regs.AGE_CTRL
+#define ITA_REGS__AGE_CTRL__ENABLE_bm 0x1
+#define ITA_REGS__AGE_CTRL__ENABLE_bp 0
+#define ITA_REGS__AGE_CTRL__ENABLE_bw 1
+#define ITA_REGS__AGE_CTRL__ENABLE_reset 0x0
+
+// reg - ita_regs.AGE_TIME
+#define ITA_REGS__AGE_TIME__UNITS_bm 0xffffffff
+#define ITA_REGS__AGE_TIME__UNITS_bp 0
+#define ITA_REGS__AGE_TIME__UNITS_bw 32
+#define ITA_REGS__AGE_TIME__UNITS_reset 0x2cb41
+
+// reg - ita_regs.AGE_STATUS
+#define ITA_REGS__AGE_STATUS__BUSY_bm 0x1
+#define ITA_REGS__AGE_STATUS__BUSY_bp 0
+#define ITA_REGS__AGE_STATUS__BUSY_bw 1
+#define ITA_REGS__AGE_STATUS__BUSY_reset 0x0
+
+// reg - ita_regs.LEARN_NEW
+#define ITA_REGS__LEARN_NEW__COUNT_bm 0xffffffff
+#define ITA_REGS__LEARN_NEW__COUNT_bp 0
+#define ITA_REGS__LEARN_NEW__COUNT_bw 32
+#define ITA_REGS__LEARN_NEW__COUNT_reset 0x0
+
+// reg - ita_regs.LEARN_MOVES
+#define ITA_REGS__LEARN_MOVES__COUNT_bm 0xffffffff
+#define ITA_REGS__LEARN_MOVES__COUNT_bp 0
+#define ITA_REGS__LEARN_MOVES__COUNT_bw 32
+#define ITA_REGS__LEARN_MOVES__COUNT_reset 0x0
+
+// reg - ita_regs.LEARN_FILTERED
+#define ITA_REGS__LEARN_FILTERED__COUNT_bm 0xffffffff
+#define ITA_REGS__LEARN_FILTERED__COUNT_bp 0
+#define ITA_REGS__LEARN_FILTERED__COUNT_bw 32
+#define ITA_REGS__LEARN_FILTERED__COUNT_reset 0x0
+
+// reg - ita_regs.LEARN_LOST_QUEUE
+#define ITA_REGS__LEARN_LOST_QUEUE__COUNT_bm 0xffffffff
+#define ITA_REGS__LEARN_LOST_QUEUE__COUNT_bp 0
+#define ITA_REGS__LEARN_LOST_QUEUE__COUNT_bw 32
+#define ITA_REGS__LEARN_LOST_QUEUE__COUNT_reset 0x0
+
+// reg - ita_regs.LEARN_LOST_LIMIT
+#define ITA_REGS__LEARN_LOST_LIMIT__COUNT_bm 0xffffffff
+#define ITA_REGS__LEARN_LOST_LIMIT__COUNT_bp 0
+#define ITA_REGS__LEARN_LOST_LIMIT__COUNT_bw 32
+#define ITA_REGS__LEARN_LOST_LIMIT__COUNT_reset 0x0
+
+// reg - ita_regs.LEARN_LOST_FULL
+#define ITA_REGS__LEARN_LOST_FULL__COUNT_bm 0xffffffff
+#define ITA_REGS__LEARN_LOST_FULL__COUNT_bp 0
+#define ITA_REGS__LEARN_LOST_FULL__COUNT_bw 32
+#define ITA_REGS__LEARN_LOST_FULL__COUNT_reset 0x0
+
+// reg - ita_regs.AGE_DELETED
+#define ITA_REGS__AGE_DELETED__COUNT_bm 0xffffffff
+#define ITA_REGS__AGE_DELETED__COUNT_bp 0
+#define ITA_REGS__AGE_DELETED__COUNT_bw 32
+#define ITA_REGS__AGE_DELETED__COUNT_reset 0x0
+
+// reg - ita_regs.AGE_SWEEPS
+#define ITA_REGS__AGE_SWEEPS__COUNT_bm 0xffffffff
+#define ITA_REGS__AGE_SWEEPS__COUNT_bp 0
+#define ITA_REGS__AGE_SWEEPS__COUNT_bw 32
+#define ITA_REGS__AGE_SWEEPS__COUNT_reset 0x0
+
 // reg - ita_regs.PORT[].PORT_CTRL
 #define ITA_REGS__PORTX__PORT_CTRL__ENABLE_bm 0x1
 #define ITA_REGS__PORTX__PORT_CTRL__ENABLE_bp 0
@@ -180,6 +258,10 @@ extern "C" {
 #define ITA_REGS__PORTX__PORT_CTRL__LEARN_ENABLE_bp 1
 #define ITA_REGS__PORTX__PORT_CTRL__LEARN_ENABLE_bw 1
 #define ITA_REGS__PORTX__PORT_CTRL__LEARN_ENABLE_reset 0x0
+#define ITA_REGS__PORTX__PORT_CTRL__MOVE_TRAP_bm 0x4
+#define ITA_REGS__PORTX__PORT_CTRL__MOVE_TRAP_bp 2
+#define ITA_REGS__PORTX__PORT_CTRL__MOVE_TRAP_bw 1
+#define ITA_REGS__PORTX__PORT_CTRL__MOVE_TRAP_reset 0x0
 
 // reg - ita_regs.PORT[].PORT_VLAN
 #define ITA_REGS__PORTX__PORT_VLAN__DEFAULT_VID_bm 0xfff
@@ -187,11 +269,22 @@ extern "C" {
 #define ITA_REGS__PORTX__PORT_VLAN__DEFAULT_VID_bw 12
 #define ITA_REGS__PORTX__PORT_VLAN__DEFAULT_VID_reset 0x1
 
+// reg - ita_regs.PORT[].PORT_LEARN_LIMIT
+#define ITA_REGS__PORTX__PORT_LEARN_LIMIT__LIMIT_bm 0xffff
+#define ITA_REGS__PORTX__PORT_LEARN_LIMIT__LIMIT_bp 0
+#define ITA_REGS__PORTX__PORT_LEARN_LIMIT__LIMIT_bw 16
+#define ITA_REGS__PORTX__PORT_LEARN_LIMIT__LIMIT_reset 0xffff
+#define ITA_REGS__PORTX__PORT_LEARN_LIMIT__LEARNED_bm 0xffff0000
+#define ITA_REGS__PORTX__PORT_LEARN_LIMIT__LEARNED_bp 16
+#define ITA_REGS__PORTX__PORT_LEARN_LIMIT__LEARNED_bw 16
+#define ITA_REGS__PORTX__PORT_LEARN_LIMIT__LEARNED_reset 0x0
+
 // regfile - ita_regs.PORT[]
 typedef struct __attribute__ ((__packed__)) {
     uint32_t PORT_CTRL;
     uint32_t PORT_VLAN;
-    uint8_t RESERVED_8_f[0x8];
+    uint32_t PORT_LEARN_LIMIT;
+    uint8_t RESERVED_c_f[0x4];
 } ita_regs__PORTx__stride10_t;
 
 // reg - ita_regs.TBL_CMD
@@ -279,7 +372,20 @@ typedef struct __attribute__ ((__packed__)) {
     uint32_t MISS_POLICY;
     uint32_t FREE_CELLS;
     uint32_t PORT_CELL_LIMIT;
-    uint8_t RESERVED_20c_3ff[0x1f4];
+    uint8_t RESERVED_20c_2ff[0xf4];
+    uint32_t AGE_CTRL;
+    uint32_t AGE_TIME;
+    uint32_t AGE_STATUS;
+    uint8_t RESERVED_30c_30f[0x4];
+    uint32_t LEARN_NEW;
+    uint32_t LEARN_MOVES;
+    uint32_t LEARN_FILTERED;
+    uint32_t LEARN_LOST_QUEUE;
+    uint32_t LEARN_LOST_LIMIT;
+    uint32_t LEARN_LOST_FULL;
+    uint32_t AGE_DELETED;
+    uint32_t AGE_SWEEPS;
+    uint8_t RESERVED_330_3ff[0xd0];
     ita_regs__PORTx__stride10_t PORT[9];
     uint8_t RESERVED_490_7ff[0x370];
     uint32_t TBL_CMD;

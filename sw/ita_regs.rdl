@@ -102,6 +102,7 @@ addrmap ita_regs #(
         field { desc = "A frame was dropped for ingress FIFO overflow."; } ingress_overflow[2:2] = 0;
         field { desc = "A frame was dropped for buffer exhaustion (DROP_BUFFER_FULL or DROP_ABORT_EXHAUSTED)."; } buffer_exhausted[3:3] = 0;
         field { desc = "A counter snapshot completed."; } snap_done[4:4] = 0;
+        field { desc = "A learn was lost at the exact-match engine's full learn queue."; } learn_lost[5:5] = 0;
     } IRQ_STATUS @ 0x0100;
 
     reg {
@@ -114,6 +115,7 @@ addrmap ita_regs #(
         field { desc = "A frame was dropped for ingress FIFO overflow."; } ingress_overflow[2:2] = 0;
         field { desc = "A frame was dropped for buffer exhaustion (DROP_BUFFER_FULL or DROP_ABORT_EXHAUSTED)."; } buffer_exhausted[3:3] = 0;
         field { desc = "A counter snapshot completed."; } snap_done[4:4] = 0;
+        field { desc = "A learn was lost at the exact-match engine's full learn queue."; } learn_lost[5:5] = 0;
     } IRQ_ENABLE @ 0x0104;
 
     reg {
@@ -126,6 +128,7 @@ addrmap ita_regs #(
         field { desc = "A frame was dropped for ingress FIFO overflow."; } ingress_overflow[2:2] = 0;
         field { desc = "A frame was dropped for buffer exhaustion (DROP_BUFFER_FULL or DROP_ABORT_EXHAUSTED)."; } buffer_exhausted[3:3] = 0;
         field { desc = "A counter snapshot completed."; } snap_done[4:4] = 0;
+        field { desc = "A learn was lost at the exact-match engine's full learn queue."; } learn_lost[5:5] = 0;
     } IRQ_RAW @ 0x0108;
 
     // ----------------------------------------------------------------------------------------
@@ -157,6 +160,47 @@ addrmap ita_regs #(
     } PORT_CELL_LIMIT @ 0x0208;
 
     // ----------------------------------------------------------------------------------------
+    // Learning and aging (0x0300 - 0x03FF)
+    // ----------------------------------------------------------------------------------------
+
+    reg {
+        name = "Aging control";
+        field { sw = rw; hw = r; desc = "The aging timer runs and requests a sweep every AGE_TIME; 0 holds it at zero (a sweep in progress completes)."; } enable[0:0] = 0;
+    } AGE_CTRL @ 0x0300;
+
+    reg {
+        name = "Age time";
+        field { sw = rw; hw = r; desc = "Age period in units of 1024 core cycles (1.6384 us at 625 MHz); reset 300 s; 0 acts as 1."; } units[31:0] = 183105;
+    } AGE_TIME @ 0x0304;
+
+    reg {
+        name = "Aging status";
+        field { sw = r; hw = w; desc = "A sweep is in progress."; } busy[0:0] = 0;
+    } AGE_STATUS @ 0x0308;
+
+    reg learn_counter_r {
+        name = "Learn or age event counter";
+        field { sw = r; hw = w; desc = "Events since reset, wrapping."; } count[31:0] = 0;
+    };
+
+    learn_counter_r LEARN_NEW @ 0x0310;
+    LEARN_NEW->desc = "Entries created by learning.";
+    learn_counter_r LEARN_MOVES @ 0x0314;
+    LEARN_MOVES->desc = "Station moves learned.";
+    learn_counter_r LEARN_FILTERED @ 0x0318;
+    LEARN_FILTERED->desc = "Learns discarded by the duplicate filter.";
+    learn_counter_r LEARN_LOST_QUEUE @ 0x031C;
+    LEARN_LOST_QUEUE->desc = "Learns lost at the full learn queue.";
+    learn_counter_r LEARN_LOST_LIMIT @ 0x0320;
+    LEARN_LOST_LIMIT->desc = "Learns refused by the port's learn limit.";
+    learn_counter_r LEARN_LOST_FULL @ 0x0324;
+    LEARN_LOST_FULL->desc = "Learns that found no room in the table.";
+    learn_counter_r AGE_DELETED @ 0x0328;
+    AGE_DELETED->desc = "Entries deleted by the aging sweeper.";
+    learn_counter_r AGE_SWEEPS @ 0x032C;
+    AGE_SWEEPS->desc = "Sweeps completed.";
+
+    // ----------------------------------------------------------------------------------------
     // Per-port configuration (0x0400 - 0x04FF), one block per 0x10 bytes, CPU port last
     // ----------------------------------------------------------------------------------------
 
@@ -167,12 +211,21 @@ addrmap ita_regs #(
             field { sw = rw; hw = r; desc = "Ingress and egress enabled."; } enable[0:0] = 1;
             field { sw = rw; hw = r; desc = "Hardware learning of source addresses."; }
                 learn_enable[1:1] = 0;
+            field { sw = rw; hw = r; desc = "Trap a frame whose source address is in the MAC table on another port (TRAP_STATION_MOVE)."; }
+                move_trap[2:2] = 0;
         } PORT_CTRL @ 0x0;
         reg {
             name = "Port default VLAN";
             field { sw = rw; hw = r; desc = "VID given to untagged frames."; }
                 default_vid[11:0] = 1;
         } PORT_VLAN @ 0x4;
+        reg {
+            name = "Port learn limit";
+            field { sw = rw; hw = r; desc = "Learning adds no entry of the port while it holds this many valid non-static entries."; }
+                limit[15:0] = 0xFFFF;
+            field { sw = r; hw = w; desc = "Valid non-static entries of the port in the MAC table."; }
+                learned[31:16] = 0;
+        } PORT_LEARN_LIMIT @ 0x8;
     };
 
     port_r PORT[NUM_PORTS + 1] @ 0x0400 += 0x10;

@@ -46,30 +46,32 @@ module ita_em_fill_tb #(
     key_state_e   src_state;
   } lookup_t;
 
-  logic           clk;
-  logic           rst_n;
-  logic           req_valid;
-  ita_em_req_t    req;
-  logic           rsp_valid;
-  ita_em_rsp_t    rsp;
-  logic           learn_ready;
-  ita_tbl_req_t   tbl_req;
-  ita_tbl_rsp_t   tbl_rsp;
-  logic           insert_fail;
+  logic clk;
+  logic rst_n;
+  logic req_valid;
+  ita_em_req_t req;
+  logic rsp_valid;
+  ita_em_rsp_t rsp;
+  ita_port_cfg_t [CFG.num_ports:0] port_cfg;
+  ita_learn_stats_t learn_stats;  // unused: no learning here
+  logic learn_lost;
+  ita_tbl_req_t tbl_req;
+  ita_tbl_rsp_t tbl_rsp;
+  logic insert_fail;
 
-  ita_tb_report   report;
-  ita_mac_entry_t model           [key_bits_t];  // keys answered TBL_OK, with their entry
-  int unsigned    answered_cycle  [key_bits_t];  // cycle of that answer
-  bit             offered         [key_bits_t];  // every key offered for insertion
-  key_bits_t      present_keys    [         $];
-  key_bits_t      pending_key;
-  bit             pending_active;
-  lookup_t        lookup_q        [         $];
-  int unsigned    cycle;
-  int unsigned    fail_pulses;
-  int unsigned    lookups_checked;
-  int unsigned    lookup_hits;
-  bit             traffic_on;
+  ita_tb_report report;
+  ita_mac_entry_t model[key_bits_t];  // keys answered TBL_OK, with their entry
+  int unsigned answered_cycle[key_bits_t];  // cycle of that answer
+  bit offered[key_bits_t];  // every key offered for insertion
+  key_bits_t present_keys[$];
+  key_bits_t pending_key;
+  bit pending_active;
+  lookup_t lookup_q[$];
+  int unsigned cycle;
+  int unsigned fail_pulses;
+  int unsigned lookups_checked;
+  int unsigned lookup_hits;
+  bit traffic_on;
 
   ita_exact_match #(
       .CFG(CFG)
@@ -82,11 +84,16 @@ module ita_em_fill_tb #(
       .o_rsp        (rsp),
       .i_learn_valid(1'b0),
       .i_learn      ('0),
-      .o_learn_ready(learn_ready),
+      .i_port_cfg   (port_cfg),
+      .i_age_cfg    ('0),
+      .o_learn_stats(learn_stats),
+      .o_learn_lost (learn_lost),
       .i_tbl_req    (tbl_req),
       .o_tbl_rsp    (tbl_rsp),
       .o_insert_fail(insert_fail)
   );
+
+  assign port_cfg = '0;
 
   initial begin
     clk = 1'b0;

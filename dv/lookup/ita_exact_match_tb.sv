@@ -15,7 +15,13 @@
 // after which both buckets and the CAM are read back full and every key still hits; READ by
 // the index SEARCH returned gives the entry; out-of-range indices give TBL_ERR_RANGE; hit bits
 // (placement, source hit, read and clear, write); learning (new key, station move, static and
-// same-port learns left alone); reset under traffic empties the table.
+// same-port learns left alone) with the LEARN_NEW and LEARN_MOVES counts and the learned
+// entries per port (chapter "Hardware learning"); a port's learn limit (learns refused and
+// counted, a raised limit lets them in); a CPU insert or write naming a port past the CPU port
+// refused with TBL_ERR_RANGE; the aging sweeper (chapter "Aging sweeper") with a short age
+// time: every non-static entry deleted, in the buckets and the CAM, except one kept alive by
+// source hits, static entries kept, AGE_DELETED and AGE_SWEEPS counted; a burst of learns of
+// one station filtered to one; reset under traffic empties the table.
 // Configuration: parameter CONFIG_SEL (0 Edge-switch, 1 Lab-min). Plusargs: +SEED=<n> (else
 // +verilator+seed+<n>), +test_name=<name> (the verdict line: PASS <name> / FAIL <name>: ...).
 module ita_exact_match_tb #(
@@ -36,20 +42,25 @@ module ita_exact_match_tb #(
   import "DPI-C" function void ita_tb_exit(int code);
 
   // Name of the verdict line: +test_name=<name> from the test list, else the module name.
-  string          test_name = "ita_exact_match_tb";
+  string       test_name = "ita_exact_match_tb";
 
-  logic           clk;
-  logic           rst_n;
-  logic           req_valid;
-  ita_em_req_t    req;
-  logic           rsp_valid;
-  ita_em_rsp_t    rsp;
-  logic           learn_valid;
-  ita_learn_req_t learn;
-  logic           learn_ready;
-  ita_tbl_req_t   tbl_req;
-  ita_tbl_rsp_t   tbl_rsp;
-  logic           insert_fail;
+  logic        clk;
+  logic        rst_n;
+  logic        req_valid;
+  ita_em_req_t req;
+  logic        rsp_valid;
+  ita_em_rsp_t rsp;
+  localparam int unsigned NA = CFG.num_ports + 1;
+
+  logic                      learn_valid;
+  ita_learn_req_t            learn;
+  ita_port_cfg_t    [NA-1:0] port_cfg;
+  ita_age_cfg_t              age_cfg;
+  ita_learn_stats_t          stats;
+  logic                      learn_lost;
+  ita_tbl_req_t              tbl_req;
+  ita_tbl_rsp_t              tbl_rsp;
+  logic                      insert_fail;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -65,7 +76,10 @@ module ita_exact_match_tb #(
       .o_rsp        (rsp),
       .i_learn_valid(learn_valid),
       .i_learn      (learn),
-      .o_learn_ready(learn_ready),
+      .i_port_cfg   (port_cfg),
+      .i_age_cfg    (age_cfg),
+      .o_learn_stats(stats),
+      .o_learn_lost (learn_lost),
       .i_tbl_req    (tbl_req),
       .o_tbl_rsp    (tbl_rsp),
       .o_insert_fail(insert_fail)
@@ -673,6 +687,25 @@ module ita_exact_match_tb #(
   // closes once a lookup has returned the new entry (old until then, new from then on).
   int unsigned n_learn = 0;
   int unsigned n_learn_fail = 0;
+  int unsigned exp_new = 0;  // expected LEARN_NEW
+  int unsigned exp_moves = 0;  // expected LEARN_MOVES
+
+  // Valid non-static entries per port in the model against the engine's learned entries.
+  task automatic check_learned(string when);
+    int unsigned cnt[NA];
+    repeat (4) @(negedge clk);
+    foreach (cnt[p]) cnt[p] = 0;
+    foreach (model[k]) if (!model[k].is_static && model[k].port < NA) cnt[model[k].port]++;
+    foreach (cnt[p]) begin
+      if (32'(stats.learned[p]) != cnt[p])
+        fail($sformatf(
+             "%s: learned entries of port %0d: %0d, model %0d", when, p, stats.learned[p], cnt[p]));
+    end
+  endtask
+
+  function automatic int unsigned evt(ita_learn_evt_e e);
+    return int'(stats.events[e]);
+  endfunction
 
   task automatic learn_one(ita_mac_key_t key, ita_port_t port);
     val_t        old;
@@ -682,14 +715,6 @@ module ita_exact_match_tb #(
     bit          seen;
     old = lookup_model(key);
     nv  = old.is_static || (old.hit && old.port == port) ? old : '{1'b1, port, 1'b0};
-    n   = 0;
-    while (!learn_ready) begin
-      @(negedge clk);
-      if (++n > 1000) begin
-        fail("o_learn_ready low for 1000 cycles");
-        return;
-      end
-    end
     @(negedge clk);
     open_window(key, nv);
     learn_valid <= 1'b1;
@@ -722,6 +747,8 @@ module ita_exact_match_tb #(
       return;
     end
     if (!seen) fail($sformatf("learn of %h never seen by a lookup", key));
+    if (old.hit) exp_moves++;
+    else exp_new++;
     close_window(1'b1);
   endtask
 
@@ -739,7 +766,219 @@ module ita_exact_match_tb #(
     end
     hot_pct    = 0;
     lookup_pct = 60;
-    $display("learning: %0d learns checked, %0d dropped for want of room", n_learn, n_learn_fail);
+    repeat (20) @(negedge clk);
+    if (evt(LEARN_EVT_NEW) != exp_new || evt(LEARN_EVT_MOVE) != exp_moves)
+      fail($sformatf(
+           "LEARN_NEW %0d LEARN_MOVES %0d, expected %0d and %0d",
+           evt(
+               LEARN_EVT_NEW
+           ),
+           evt(
+               LEARN_EVT_MOVE
+           ),
+           exp_new,
+           exp_moves
+           ));
+    if (evt(LEARN_EVT_LOST_FULL) != n_learn_fail)
+      fail($sformatf("LEARN_LOST_FULL %0d, expected %0d", evt(LEARN_EVT_LOST_FULL), n_learn_fail));
+    check_learned("after learning");
+    $display("learning: %0d learns checked, %0d dropped for want of room, %0d new, %0d moves",
+             n_learn, n_learn_fail, exp_new, exp_moves);
+  endtask
+
+  // Learn limit of one port: at the limit a new station is refused and counted, nothing
+  // changes; a raised limit lets the next learn in. A burst of learns of one station while its
+  // first learn waits is filtered to one. CPU inserts and writes past the CPU port are refused.
+  task automatic phase_limit();
+    ita_mac_key_t k;
+    ita_port_t    p;
+    int unsigned  lost0;
+    int unsigned  filt0;
+    int unsigned  new0;
+    int unsigned  full0;
+    ita_tbl_rsp_t a;
+    p = ita_port_t'(1);
+    check_learned("before the limit");
+    port_cfg[p].learn_limit = stats.learned[p];
+    repeat (4) @(negedge clk);
+    lost0 = evt(LEARN_EVT_LOST_LIMIT);
+    k     = random_key();
+    @(negedge clk);
+    learn_valid <= 1'b1;
+    learn.key   <= k;
+    learn.port  <= p;
+    @(negedge clk);
+    learn_valid <= 1'b0;
+    repeat (300) @(negedge clk);
+    if (evt(LEARN_EVT_LOST_LIMIT) != lost0 + 1)
+      fail($sformatf(
+           "learn at the limit: LEARN_LOST_LIMIT %0d, expected %0d",
+           evt(
+               LEARN_EVT_LOST_LIMIT
+           ),
+           lost0 + 1
+           ));
+    // The learn was refused: the station is unknown (the filter slot expires meanwhile).
+    if (lookup_model(k).hit) fail("limit phase: random key already in the table");
+    port_cfg[p].learn_limit = '1;
+    repeat (4) @(negedge clk);
+    hot_pct = 90;
+    learn_one(k, p);
+    hot_pct = 0;
+    // Burst: the same learn in eight consecutive cycles gives one learn and seven filtered.
+    filt0   = evt(LEARN_EVT_FILTERED);
+    new0    = evt(LEARN_EVT_NEW);
+    full0   = evt(LEARN_EVT_LOST_FULL);
+    k       = random_key();
+    @(negedge clk);
+    open_window(k, '{1'b1, p, 1'b0});
+    for (int i = 0; i < 8; i++) begin
+      learn_valid <= 1'b1;
+      learn.key   <= k;
+      learn.port  <= p;
+      @(negedge clk);
+    end
+    learn_valid <= 1'b0;
+    repeat (400) @(negedge clk);
+    // In a full table (Lab-min) the one learn that passes the filter finds no room.
+    if (evt(LEARN_EVT_LOST_FULL) != full0) begin
+      close_window(1'b0);
+      n_learn_fail++;
+    end else begin
+      close_window(1'b1);
+      exp_new++;
+    end
+    if (evt(
+            LEARN_EVT_FILTERED
+        ) != filt0 + 7 || evt(
+            LEARN_EVT_NEW
+        ) + evt(
+            LEARN_EVT_LOST_FULL
+        ) != new0 + full0 + 1)
+      fail($sformatf(
+           "burst of 8 learns: %0d filtered, %0d new, %0d without room",
+           evt(
+               LEARN_EVT_FILTERED
+           ) - filt0,
+           evt(
+               LEARN_EVT_NEW
+           ) - new0,
+           evt(
+               LEARN_EVT_LOST_FULL
+           ) - full0
+           ));
+    check_learned("after the limit");
+    // Ports past the CPU port.
+    tbl_access(TBL_MAC, TBL_OP_INSERT, 0, entry_data(1'b1, 1'b0, random_key(), ita_port_t'(NA)), a);
+    if (a.status != TBL_ERR_RANGE) fail("insert with a port past the CPU port not refused");
+    tbl_access(TBL_MAC, TBL_OP_WRITE, 0, entry_data(1'b1, 1'b0, random_key(), ita_port_t'(15)), a);
+    if (a.status != TBL_ERR_RANGE) fail("write with a port past the CPU port not refused");
+    $display("learn limit, duplicate filter and port range checked");
+  endtask
+
+  // Aging with a short age time and no other lookups: one non-static key kept alive by a
+  // source hit every 200 cycles survives, every other non-static entry (buckets and CAM) is
+  // deleted and counted, static entries stay.
+  bit           ping_on = 1'b0;
+  ita_mac_key_t ping_key;
+
+  initial begin
+    forever begin
+      repeat (200) @(negedge clk);
+      if (ping_on) begin
+        one_src_key = ping_key;
+        one_lookup  = 1'b1;
+      end
+    end
+  end
+
+  task automatic phase_age();
+    int unsigned  n_dyn;
+    int unsigned  n_cam_dyn;
+    int unsigned  del0;
+    int unsigned  sweeps0;
+    int unsigned  n;
+    ita_mac_key_t dyn_keys  [$];
+    bit           have_ping;
+    ita_tbl_rsp_t a;
+    lookups_on = 1'b0;
+    repeat (20) @(negedge clk);
+    have_ping = 1'b0;
+    n_dyn     = 0;
+    foreach (model[k]) begin
+      if (!model[k].is_static) begin
+        if (!have_ping) begin
+          ping_key  = k;
+          have_ping = 1'b1;
+        end else begin
+          dyn_keys.push_back(k);
+          n_dyn++;
+        end
+      end
+    end
+    if (!have_ping || n_dyn == 0) begin
+      fail("aging: no non-static entries to age");
+      lookups_on = 1'b1;
+      return;
+    end
+    // A non-static CAM entry: written by index into a free CAM entry if the table has none.
+    for (int unsigned c = 0; c < C; c++) begin
+      ita_mac_entry_t e;
+      bit             ok;
+      cpu_read(N + c, e, ok);
+      if (ok && !e.valid) begin
+        ita_mac_key_t k;
+        k = random_key();
+        tbl_access(TBL_MAC, TBL_OP_WRITE, N + c, entry_data(1'b1, 1'b0, k, ita_port_t'(2)), a);
+        if (a.status != TBL_OK) fail("aging: CAM write by index not TBL_OK");
+        model_set(k, '{1'b1, ita_port_t'(2), 1'b0});
+        dyn_keys.push_back(k);
+        n_dyn++;
+        break;
+      end
+    end
+    // CAM entries among them (their place is found by SEARCH).
+    n_cam_dyn = 0;
+    foreach (dyn_keys[i]) begin
+      tbl_access(TBL_MAC, TBL_OP_SEARCH, 0, entry_data(1'b0, 1'b0, dyn_keys[i], '0), a);
+      if (a.status == TBL_OK && 32'(a.index) >= N) n_cam_dyn++;
+    end
+    ping_on = 1'b1;
+    repeat (1000) @(negedge clk);
+    del0               = evt(LEARN_EVT_AGE_DEL);
+    sweeps0            = evt(LEARN_EVT_AGE_SWEEP);
+    age_cfg.time_units = 2;
+    age_cfg.enable     = 1'b1;
+    n                  = 0;
+    while (evt(
+        LEARN_EVT_AGE_SWEEP
+    ) < sweeps0 + 3 && n < 2000000) begin
+      @(negedge clk);
+      n++;
+    end
+    age_cfg.enable = 1'b0;
+    ping_on        = 1'b0;
+    repeat (200) @(negedge clk);
+    if (n >= 2000000) fail("aging: three sweeps did not complete");
+    if (evt(LEARN_EVT_AGE_DEL) - del0 != n_dyn)
+      fail($sformatf(
+           "aging: %0d entries deleted, expected %0d", evt(LEARN_EVT_AGE_DEL) - del0, n_dyn));
+    foreach (dyn_keys[i]) model_set(dyn_keys[i], '0);
+    // Every key as the model has it now (the pinged key and static entries still present).
+    foreach (model[k]) begin
+      tbl_access(TBL_MAC, TBL_OP_SEARCH, 0, entry_data(1'b0, 1'b0, k, '0), a);
+      if (a.status != TBL_OK) fail($sformatf("aging: entry %h deleted, expected kept", k));
+    end
+    foreach (dyn_keys[i]) begin
+      tbl_access(TBL_MAC, TBL_OP_SEARCH, 0, entry_data(1'b0, 1'b0, dyn_keys[i], '0), a);
+      if (a.status != TBL_ERR_MISS)
+        fail($sformatf("aging: entry %h kept, expected deleted", dyn_keys[i]));
+    end
+    check_learned("after aging");
+    if (n_cam_dyn == 0) fail("aging: no non-static CAM entry was aged");
+    $display("aging: %0d entries deleted (%0d in the CAM) in %0d cycles of three sweeps", n_dyn,
+             n_cam_dyn, n);
+    lookups_on = 1'b1;
   endtask
 
   // Hit bits (TBL_MAC_HIT) with no other lookups: a placement sets the bit, a read returns and
@@ -810,6 +1049,11 @@ module ita_exact_match_tb #(
     learn_valid = 1'b0;
     learn       = '0;
     tbl_req     = '0;
+    age_cfg     = '0;
+    for (int unsigned p = 0; p < NA; p++) begin
+      port_cfg[p]             = '0;
+      port_cfg[p].learn_limit = '1;
+    end
     build_kernel();
     $display("kernel of the bucket index map: %0d key differences", kernel.size());
     repeat (10) @(negedge clk);
@@ -822,7 +1066,10 @@ module ita_exact_match_tb #(
     phase_hit_bits();
     phase_random(ops / 5);
     phase_learn(60);
+    phase_limit();
     phase_random(ops / 3);
+    check_learned("after random accesses");
+    phase_age();
     // Reset under traffic: the table is empty afterwards.
     @(negedge clk);
     rst_n = 1'b0;

@@ -50,6 +50,10 @@ module ita_ctrl #(
     output ita_pkg::ita_port_cfg_t [NA-1:0] o_port_cfg,  // per port, CPU port last
     output ita_pkg::ita_miss_policy_e o_miss_policy,
     output logic [ita_pkg::CELL_PTR_W:0] o_port_cell_limit,
+    // learning and aging, core clock
+    output ita_pkg::ita_age_cfg_t o_age_cfg,  // AGE_CTRL, AGE_TIME
+    input ita_pkg::ita_learn_stats_t i_learn_stats,  // exact-match learn and age counters
+    input logic i_learn_lost,  // pulse: a learn lost at the full learn queue
     // buffer status, core clock
     input logic [ita_pkg::CELL_PTR_W:0] i_free_cells,  // free cells, both banks
     // interrupt sources, core clock
@@ -235,6 +239,9 @@ module ita_ctrl #(
       .o_port_cfg        (o_port_cfg),
       .o_miss_policy     (o_miss_policy),
       .o_port_cell_limit (o_port_cell_limit),
+      .o_age_cfg         (o_age_cfg),
+      .i_learn_stats     (i_learn_stats),
+      .i_learn_lost      (i_learn_lost),
       .i_free_cells      (i_free_cells),
       .i_insert_fail     (i_insert_fail),
       .i_evt_idrop       (i_evt_idrop),

@@ -41,6 +41,11 @@ package ita_ctrl_pkg;
   localparam logic [15:0] REG_MISS_POLICY = 16'h0200;
   localparam logic [15:0] REG_FREE_CELLS = 16'h0204;
   localparam logic [15:0] REG_PORT_CELL_LIMIT = 16'h0208;
+  localparam logic [15:0] REG_AGE_CTRL = 16'h0300;
+  localparam logic [15:0] REG_AGE_TIME = 16'h0304;
+  localparam logic [15:0] REG_AGE_STATUS = 16'h0308;
+  localparam logic [15:0] REG_LEARN_EVT_FIRST = 16'h0310;  // LEARN_NEW, ita_learn_evt_e order
+  localparam logic [15:0] REG_LEARN_EVT_LAST = 16'h032C;  // AGE_SWEEPS
   localparam logic [15:0] REG_PORT_BASE = 16'h0400;  // PORT_CTRL[0]
   localparam logic [15:0] REG_TBL_CMD = 16'h0800;
   localparam logic [15:0] REG_TBL_INDEX = 16'h0804;
@@ -54,6 +59,7 @@ package ita_ctrl_pkg;
   localparam int unsigned PORT_STRIDE = 16;
   localparam logic [3:0] PORT_OFS_CTRL = 4'h0;
   localparam logic [3:0] PORT_OFS_VLAN = 4'h4;
+  localparam logic [3:0] PORT_OFS_LEARN_LIMIT = 4'h8;
   localparam int unsigned TBL_DATA_WORDS = 4;  // TBL_WDATA0..3, TBL_RDATA0..3
 
   // Constant register values.
@@ -66,9 +72,10 @@ package ita_ctrl_pkg;
     IRQ_INSERT_FAIL = 1,  // the exact-match engine could not place an entry
     IRQ_INGRESS_OVF = 2,  // a frame was dropped for ingress FIFO overflow
     IRQ_BUFFER_EXH  = 3,  // a frame was dropped for buffer exhaustion (start or middle)
-    IRQ_SNAP_DONE   = 4   // a counter snapshot completed
+    IRQ_SNAP_DONE   = 4,  // a counter snapshot completed
+    IRQ_LEARN_LOST  = 5   // a learn was lost at the exact-match engine's full learn queue
   } ita_irq_e;
-  localparam int unsigned IRQ_W = 5;
+  localparam int unsigned IRQ_W = 6;
 
   // TBL_CMD fields.
   localparam int unsigned TBL_CMD_TABLE_LSB = 0;  // [4:0] ita_table_e
@@ -85,11 +92,21 @@ package ita_ctrl_pkg;
   // PORT_CTRL fields.
   localparam int unsigned PORT_CTRL_ENABLE_BIT = 0;
   localparam int unsigned PORT_CTRL_LEARN_BIT = 1;
+  localparam int unsigned PORT_CTRL_MOVE_TRAP_BIT = 2;
+  // PORT_LEARN_LIMIT fields.
+  localparam int unsigned PORT_LEARNED_LSB = 16;  // [31:16] learned entries, read only
+  // AGE_CTRL and AGE_STATUS fields.
+  localparam int unsigned AGE_CTRL_ENABLE_BIT = 0;
+  localparam int unsigned AGE_STATUS_BUSY_BIT = 0;
 
   // Reset values of the per-port configuration.
   localparam logic PORT_ENABLE_RESET = 1'b1;
   localparam logic PORT_LEARN_RESET = 1'b0;
   localparam logic [11:0] PORT_VID_RESET = 12'd1;
+  localparam logic PORT_MOVE_TRAP_RESET = 1'b0;
+  localparam logic [15:0] PORT_LEARN_LIMIT_RESET = 16'hFFFF;
+  // AGE_TIME reset: 300 s in units of 1024 core cycles at 625 MHz.
+  localparam logic [31:0] AGE_TIME_RESET = 32'd183105;
 
   // Register selected by a decoded access address (core-clock register file).
   typedef enum logic [4:0] {
@@ -117,7 +134,12 @@ package ita_ctrl_pkg;
     SEL_TBL_STATUS       = 5'd21,
     SEL_TBL_RESULT_INDEX = 5'd22,
     SEL_SNAP_CTRL        = 5'd23,
-    SEL_FREE_CELLS       = 5'd24
+    SEL_FREE_CELLS       = 5'd24,
+    SEL_AGE_CTRL         = 5'd25,
+    SEL_AGE_TIME         = 5'd26,
+    SEL_AGE_STATUS       = 5'd27,
+    SEL_LEARN_EVT        = 5'd28,  // with an event index
+    SEL_PORT_LEARN_LIMIT = 5'd29   // with a port index
   } ita_reg_sel_e;
 
   // ------------------------------------------------------------------------------------------

@@ -3,7 +3,8 @@
 // or word index, merged TBL_CMD fields, the selected port's configuration), then execute (read
 // data, byte-strobed write, start of a table access or a snapshot), then the response to the
 // response FIFO. Holds SCRATCH, the interrupt raw status and enable, MISS_POLICY,
-// PORT_CELL_LIMIT, FREE_CELLS, the per-port configuration, the TBL_* registers and SNAP_CTRL,
+// PORT_CELL_LIMIT, FREE_CELLS, the per-port configuration, AGE_CTRL and AGE_TIME (and reads
+// the exact-match engine's learn and age counters), the TBL_* registers and SNAP_CTRL,
 // and resolves the table accesses it can answer itself (the per-port configuration table, and
 // undefined tables or operations, which end with TBL_ERR_OP). A TBL_CMD write with go gets no
 // response here: the table-access engine answers it when the access completes, while this
@@ -34,10 +35,14 @@ module ita_ctrl_regfile
     output ita_port_cfg_t [NA-1:0] o_port_cfg,
     output ita_miss_policy_e o_miss_policy,
     output logic [CELL_PTR_W:0] o_port_cell_limit,
+    // learning and aging
+    output ita_age_cfg_t o_age_cfg,
+    input ita_learn_stats_t i_learn_stats,
     // buffer status
     input logic [CELL_PTR_W:0] i_free_cells,  // free cells of both banks
     // interrupt sources and the aggregated interrupt (core clock, registered)
     input logic i_insert_fail,
+    input logic i_learn_lost,
     input ita_stat_evt_t i_evt_idrop,
     input ita_stat_evt_t i_evt_drop,
     output logic o_irq,
@@ -110,75 +115,88 @@ module ita_ctrl_regfile
     return value;
   endfunction
 
+  // Learned entries of one port by a (possibly out-of-range) index; zero when out of range.
+  function automatic ita_learn_count_t learned_at(ita_learn_count_t [MAX_PORTS:0] learned,
+                                                  logic [PORT_IDX_W-1:0] index);
+    ita_learn_count_t value;
+    value = '0;
+    for (int unsigned port = 0; port < NA; port++) begin
+      if (32'(index) == port) value = learned[port];
+    end
+    return value;
+  endfunction
+
   // ------------------------------------------------------------------------------------------
   // Declarations
   // ------------------------------------------------------------------------------------------
 
   // Access processing.
-  ita_proc_state_e                              state_r;
-  ita_proc_state_e                              state_nxt;
-  ita_reg_req_t                                 req_r;
-  logic                                         req_take;
+  ita_proc_state_e                               state_r;
+  ita_proc_state_e                               state_nxt;
+  ita_reg_req_t                                  req_r;
+  logic                                          req_take;
   // Decode stage results.
-  ita_reg_sel_e                                 sel_nxt;
-  ita_reg_sel_e                                 sel_r;
-  logic            [    PORT_IDX_W-1:0]         port_nxt;
-  logic            [    PORT_IDX_W-1:0]         port_r;
-  logic            [               1:0]         word_nxt;
-  logic            [               1:0]         word_r;
-  logic            [            DW-1:0]         wmask;
-  ita_port_cfg_t                                port_sel_cfg_r;  // configuration of port_nxt
-  logic            [            DW-1:0]         cmd_merged;
-  ita_table_e                                   cmd_table_nxt;
-  ita_tbl_op_e                                  cmd_op_nxt;
-  logic                                         cmd_go_nxt;
-  logic                                         tbl_local_nxt;
-  ita_tbl_status_e                              tbl_local_status_nxt;
-  logic                                         tbl_local_write_nxt;
-  logic                                         tbl_index_in_range;
-  ita_table_e                                   cmd_table_r;  // merged table of the access
-  ita_tbl_op_e                                  cmd_op_r;  // merged op of the access
-  logic                                         cmd_go_r;  // the access is a TBL_CMD go
-  logic                                         tbl_local_r;
-  ita_tbl_status_e                              tbl_local_status_r;
-  logic                                         tbl_local_write_r;
-  logic            [    TBL_DATA_W-1:0]         tbl_local_rdata_nxt;
-  logic            [    TBL_DATA_W-1:0]         tbl_local_rdata_r;
+  ita_reg_sel_e                                  sel_nxt;
+  ita_reg_sel_e                                  sel_r;
+  logic             [    PORT_IDX_W-1:0]         port_nxt;
+  logic             [    PORT_IDX_W-1:0]         port_r;
+  logic             [               1:0]         word_nxt;
+  logic             [               1:0]         word_r;
+  logic             [            DW-1:0]         wmask;
+  ita_port_cfg_t                                 port_sel_cfg_r;  // configuration of port_nxt
+  ita_learn_count_t                              port_sel_learned_r;  // learned entries of it
+  ita_age_cfg_t                                  age_cfg_r;
+  logic             [            DW-1:0]         cmd_merged;
+  ita_table_e                                    cmd_table_nxt;
+  ita_tbl_op_e                                   cmd_op_nxt;
+  logic                                          cmd_go_nxt;
+  logic                                          tbl_local_nxt;
+  ita_tbl_status_e                               tbl_local_status_nxt;
+  logic                                          tbl_local_write_nxt;
+  logic                                          tbl_index_in_range;
+  ita_table_e                                    cmd_table_r;  // merged table of the access
+  ita_tbl_op_e                                   cmd_op_r;  // merged op of the access
+  logic                                          cmd_go_r;  // the access is a TBL_CMD go
+  logic                                          tbl_local_r;
+  ita_tbl_status_e                               tbl_local_status_r;
+  logic                                          tbl_local_write_r;
+  logic             [    TBL_DATA_W-1:0]         tbl_local_rdata_nxt;
+  logic             [    TBL_DATA_W-1:0]         tbl_local_rdata_r;
   // Execute stage.
-  logic                                         exec;
-  logic                                         exec_write;
-  logic            [            DW-1:0]         rd_value;
-  logic                                         go_ignored;
-  ita_reg_rsp_t                                 own_rsp_r;
-  ita_reg_rsp_t                                 own_rsp_nxt;
+  logic                                          exec;
+  logic                                          exec_write;
+  logic             [            DW-1:0]         rd_value;
+  logic                                          go_ignored;
+  ita_reg_rsp_t                                  own_rsp_r;
+  ita_reg_rsp_t                                  own_rsp_nxt;
   // Response register.
-  logic                                         rsp_valid_r;
-  ita_reg_rsp_t                                 rsp_r;
-  logic                                         rsp_free;
-  logic                                         load_eng_rsp;
-  logic                                         load_own_rsp;
+  logic                                          rsp_valid_r;
+  ita_reg_rsp_t                                  rsp_r;
+  logic                                          rsp_free;
+  logic                                          load_eng_rsp;
+  logic                                          load_own_rsp;
 
   // Registers.
-  logic            [            DW-1:0]         scratch_r;
-  logic            [         IRQ_W-1:0]         irq_enable_r;
-  logic            [         IRQ_W-1:0]         irq_raw_r;
-  logic            [         IRQ_W-1:0]         irq_raw_nxt;
-  logic            [         IRQ_W-1:0]         irq_set;
-  logic            [         IRQ_W-1:0]         irq_clear;
-  logic                                         irq_r;
-  logic            [               1:0]         miss_policy_r;
-  logic            [       LIMIT_W-1:0]         cell_limit_r;
-  logic            [       LIMIT_W-1:0]         free_cells_r;  // i_free_cells, registered
-  ita_port_cfg_t   [            NA-1:0]         port_cfg_r;
-  ita_port_cfg_t   [            NA-1:0]         port_cfg_nxt;
-  ita_table_e                                   tbl_table_r;
-  ita_tbl_op_e                                  tbl_op_r;
-  logic            [   TBL_INDEX_W-1:0]         tbl_index_r;
-  logic            [TBL_DATA_WORDS-1:0][DW-1:0] tbl_wdata_r;
-  logic                                         snap_clear_r;
-  logic                                         snap_busy_r;
-  logic                                         snap_go_r;
-  logic                                         snap_start;
+  logic             [            DW-1:0]         scratch_r;
+  logic             [         IRQ_W-1:0]         irq_enable_r;
+  logic             [         IRQ_W-1:0]         irq_raw_r;
+  logic             [         IRQ_W-1:0]         irq_raw_nxt;
+  logic             [         IRQ_W-1:0]         irq_set;
+  logic             [         IRQ_W-1:0]         irq_clear;
+  logic                                          irq_r;
+  logic             [               1:0]         miss_policy_r;
+  logic             [       LIMIT_W-1:0]         cell_limit_r;
+  logic             [       LIMIT_W-1:0]         free_cells_r;  // i_free_cells, registered
+  ita_port_cfg_t    [            NA-1:0]         port_cfg_r;
+  ita_port_cfg_t    [            NA-1:0]         port_cfg_nxt;
+  ita_table_e                                    tbl_table_r;
+  ita_tbl_op_e                                   tbl_op_r;
+  logic             [   TBL_INDEX_W-1:0]         tbl_index_r;
+  logic             [TBL_DATA_WORDS-1:0][DW-1:0] tbl_wdata_r;
+  logic                                          snap_clear_r;
+  logic                                          snap_busy_r;
+  logic                                          snap_go_r;
+  logic                                          snap_start;
 
   // ------------------------------------------------------------------------------------------
   // Access processing: idle, decode, execute, respond
@@ -242,7 +260,11 @@ module ita_ctrl_regfile
       if (32'(port_nxt) < NA) begin
         if (byte_addr[3:0] == PORT_OFS_CTRL) sel_nxt = SEL_PORT_CTRL;
         if (byte_addr[3:0] == PORT_OFS_VLAN) sel_nxt = SEL_PORT_VLAN;
+        if (byte_addr[3:0] == PORT_OFS_LEARN_LIMIT) sel_nxt = SEL_PORT_LEARN_LIMIT;
       end
+    end else if ((byte_addr >= REG_LEARN_EVT_FIRST) && (byte_addr <= REG_LEARN_EVT_LAST)) begin
+      // Event counters: index {byte_addr[5], byte_addr[3:2]} (0x0310 is 0, 0x032C is 7).
+      sel_nxt = SEL_LEARN_EVT;
     end else if (word_base == REG_TBL_WDATA0) begin
       sel_nxt = SEL_TBL_WDATA;
     end else if (word_base == REG_TBL_RDATA0) begin
@@ -269,6 +291,9 @@ module ita_ctrl_regfile
         REG_TBL_STATUS:       sel_nxt = SEL_TBL_STATUS;
         REG_TBL_RESULT_INDEX: sel_nxt = SEL_TBL_RESULT_INDEX;
         REG_SNAP_CTRL:        sel_nxt = SEL_SNAP_CTRL;
+        REG_AGE_CTRL:         sel_nxt = SEL_AGE_CTRL;
+        REG_AGE_TIME:         sel_nxt = SEL_AGE_TIME;
+        REG_AGE_STATUS:       sel_nxt = SEL_AGE_STATUS;
         default:              sel_nxt = SEL_NONE;
       endcase
     end
@@ -323,6 +348,7 @@ module ita_ctrl_regfile
       port_r             <= port_nxt;
       word_r             <= word_nxt;
       port_sel_cfg_r     <= port_cfg_at(port_cfg_r, port_nxt);
+      port_sel_learned_r <= learned_at(i_learn_stats.learned, port_nxt);
       cmd_table_r        <= cmd_table_nxt;
       cmd_op_r           <= cmd_op_nxt;
       tbl_local_r        <= tbl_local_nxt;
@@ -366,10 +392,19 @@ module ita_ctrl_regfile
       SEL_PORT_CELL_LIMIT:  rd_value = DW'(cell_limit_r);
       SEL_FREE_CELLS:       rd_value = DW'(free_cells_r);
       SEL_PORT_CTRL: begin
-        rd_value[PORT_CTRL_ENABLE_BIT] = port_sel_cfg_r.enable;
-        rd_value[PORT_CTRL_LEARN_BIT]  = port_sel_cfg_r.learn_enable;
+        rd_value[PORT_CTRL_ENABLE_BIT]    = port_sel_cfg_r.enable;
+        rd_value[PORT_CTRL_LEARN_BIT]     = port_sel_cfg_r.learn_enable;
+        rd_value[PORT_CTRL_MOVE_TRAP_BIT] = port_sel_cfg_r.move_trap;
       end
       SEL_PORT_VLAN:        rd_value = DW'(port_sel_cfg_r.default_vid);
+      SEL_PORT_LEARN_LIMIT: begin
+        rd_value[LEARN_COUNT_W-1:0]               = port_sel_cfg_r.learn_limit;
+        rd_value[PORT_LEARNED_LSB+:LEARN_COUNT_W] = port_sel_learned_r;
+      end
+      SEL_AGE_CTRL:         rd_value[AGE_CTRL_ENABLE_BIT] = age_cfg_r.enable;
+      SEL_AGE_TIME:         rd_value = DW'(age_cfg_r.time_units);
+      SEL_AGE_STATUS:       rd_value[AGE_STATUS_BUSY_BIT] = i_learn_stats.age_busy;
+      SEL_LEARN_EVT:        rd_value = DW'(i_learn_stats.events[{port_r[1], word_r}]);
       SEL_TBL_CMD: begin
         rd_value[TBL_CMD_TABLE_LSB+:TABLE_W] = tbl_table_r;
         rd_value[TBL_CMD_OP_LSB+:OP_W]       = tbl_op_r;
@@ -481,23 +516,31 @@ module ita_ctrl_regfile
   // ------------------------------------------------------------------------------------------
 
   always_comb begin
-    logic [   DW-1:0] ctrl_image;
-    logic [   DW-1:0] ctrl_merged;
-    logic [VID_W-1:0] vlan_merged;
+    logic             [   DW-1:0] ctrl_image;
+    logic             [   DW-1:0] ctrl_merged;
+    logic             [VID_W-1:0] vlan_merged;
+    ita_learn_count_t             limit_merged;
     port_cfg_nxt = port_cfg_r;
     ctrl_image = '0;
     ctrl_image[PORT_CTRL_ENABLE_BIT] = port_sel_cfg_r.enable;
     ctrl_image[PORT_CTRL_LEARN_BIT] = port_sel_cfg_r.learn_enable;
+    ctrl_image[PORT_CTRL_MOVE_TRAP_BIT] = port_sel_cfg_r.move_trap;
     ctrl_merged = strobe_merge(ctrl_image, req_r.wdata, req_r.wstrb);
+    limit_merged =
+        LEARN_COUNT_W'(strobe_merge(DW'(port_sel_cfg_r.learn_limit), req_r.wdata, req_r.wstrb));
     vlan_merged = VID_W'(strobe_merge(DW'(port_sel_cfg_r.default_vid), req_r.wdata, req_r.wstrb));
     for (int unsigned port = 0; port < NA; port++) begin
       if (exec_write && (32'(port_r) == port)) begin
         if (sel_r == SEL_PORT_CTRL) begin
           port_cfg_nxt[port].enable       = ctrl_merged[PORT_CTRL_ENABLE_BIT];
           port_cfg_nxt[port].learn_enable = ctrl_merged[PORT_CTRL_LEARN_BIT];
+          port_cfg_nxt[port].move_trap    = ctrl_merged[PORT_CTRL_MOVE_TRAP_BIT];
         end
         if (sel_r == SEL_PORT_VLAN) begin
           port_cfg_nxt[port].default_vid = vlan_merged;
+        end
+        if (sel_r == SEL_PORT_LEARN_LIMIT) begin
+          port_cfg_nxt[port].learn_limit = limit_merged;
         end
       end
       // A started TBL_PORT_CFG write (the index was range-checked at decode).
@@ -514,6 +557,8 @@ module ita_ctrl_regfile
         port_cfg_r[port].enable       <= PORT_ENABLE_RESET;
         port_cfg_r[port].learn_enable <= PORT_LEARN_RESET;
         port_cfg_r[port].default_vid  <= PORT_VID_RESET;
+        port_cfg_r[port].move_trap    <= PORT_MOVE_TRAP_RESET;
+        port_cfg_r[port].learn_limit  <= PORT_LEARN_LIMIT_RESET;
       end
     end else begin
       port_cfg_r <= port_cfg_nxt;
@@ -521,6 +566,26 @@ module ita_ctrl_regfile
   end
 
   assign o_port_cfg = port_cfg_r;
+
+  // ------------------------------------------------------------------------------------------
+  // Learning and aging: AGE_CTRL, AGE_TIME (the counters are the exact-match engine's)
+  // ------------------------------------------------------------------------------------------
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      age_cfg_r.enable     <= 1'b0;
+      age_cfg_r.time_units <= AGE_TIME_RESET;
+    end else if (exec_write) begin
+      if ((sel_r == SEL_AGE_CTRL) && req_r.wstrb[AGE_CTRL_ENABLE_BIT/8]) begin
+        age_cfg_r.enable <= req_r.wdata[AGE_CTRL_ENABLE_BIT];
+      end
+      if (sel_r == SEL_AGE_TIME) begin
+        age_cfg_r.time_units <= strobe_merge(age_cfg_r.time_units, req_r.wdata, req_r.wstrb);
+      end
+    end
+  end
+
+  assign o_age_cfg = age_cfg_r;
 
   // ------------------------------------------------------------------------------------------
   // Table-access registers and the engine start
@@ -580,6 +645,7 @@ module ita_ctrl_regfile
     irq_set[IRQ_BUFFER_EXH] = i_evt_drop.valid
                            && (i_evt_drop.reason inside {DROP_BUFFER_FULL, DROP_ABORT_EXHAUSTED});
     irq_set[IRQ_SNAP_DONE] = i_snap_done;
+    irq_set[IRQ_LEARN_LOST] = i_learn_lost;
   end
 
   // A clear and a new event of one bit in the same cycle leave the bit set.

@@ -1,6 +1,10 @@
 // ita_em_ctrl: control sequencer of the exact-match engine. Runs one operation at a time: a
-// table access (TBL_MAC read, write, insert, delete, search; TBL_MAC_HIT read, write) or a
-// queued learn, the table access first. An operation reads the table only through probes,
+// table access (TBL_MAC read, write, insert, delete, search; TBL_MAC_HIT read, write) first,
+// then a queued learn or an age step (alternating when both wait). A learn follows the learn
+// rules (static entries untouched, station moves, the port's learn limit); an age step reads
+// an entry and its hit bit (read and clear) and deletes a valid non-static entry whose bit was
+// clear. Every entry write reports the entry it removed and the one it wrote (learned entries
+// per port) and its learn or age event. An operation reads the table only through probes,
 // which the pipeline takes in idle lookup slots and returns with the forwarded rows of both
 // sub-tables and the key's hit vector; it writes by depositing whole rows (ita_em_buckets),
 // CAM entries, and hit bits (ita_em_hitbits). Insert: update in place, else the first free
@@ -18,6 +22,7 @@ module ita_em_ctrl
   import ita_em_pkg::*;
 #(
     parameter  ita_cfg_t    CFG   = ITA_CFG_EDGE_SWITCH,
+    localparam int unsigned NA    = ita_num_all_ports(CFG),
     localparam int unsigned BKT_W = em_bucket_w(CFG),
     localparam int unsigned N_CAM = CFG.mac_cam_entries,
     localparam int unsigned CAM_W = em_cam_w(CFG)
@@ -32,6 +37,21 @@ module ita_em_ctrl
     input logic i_learn_valid,
     input ita_learn_req_t i_learn,
     output logic o_learn_pop,
+    input logic [NA-1:0] i_at_limit,  // per port: learned entries at the learn limit
+    // age steps from the sweeper
+    input logic i_age_valid,
+    input logic [MAC_INDEX_W-1:0] i_age_index,
+    output logic o_age_done,  // pulse: the step on i_age_index ended
+    // learned-entry updates and events (pulses)
+    output logic o_add_valid,  // an entry of o_add_port was written
+    output ita_port_t o_add_port,
+    output logic o_sub_valid,  // an entry of o_sub_port was removed
+    output ita_port_t o_sub_port,
+    output logic o_evt_new,  // a learn created an entry
+    output logic o_evt_move,  // a learn moved an entry to another port
+    output logic o_evt_lost_limit,  // a learn refused by the port's learn limit
+    output logic o_evt_lost_full,  // a learn that found no room
+    output logic o_evt_age_del,  // an age step deleted an entry
     // memory status
     input logic i_init_done,
     // probes into the lookup pipeline
@@ -72,6 +92,7 @@ module ita_em_ctrl
   localparam int unsigned ENT_W = $clog2(N_ENT);
   localparam int unsigned LAST_VICTIM = EM_CANDIDATES - 1;
   localparam int unsigned LAST_WAY = EM_WAYS - 1;
+  localparam int unsigned CPU_PORT = ita_cpu_port(CFG);
 
   if (ENT_W != 1 + BKT_W + EM_WAY_W) begin : g_check_index
     $error("%m: entry index width %0d does not match the bucket geometry", ENT_W);
@@ -95,12 +116,28 @@ module ita_em_ctrl
   logic         tbl_mine;
   logic         start_tbl;
   logic         start_learn;
+  logic         start_age;
+  logic         age_turn_r;  // an age step goes before a waiting learn
 
   assign tbl_mine = i_tbl_req.valid
                  && ((i_tbl_req.table_id == TBL_MAC) || (i_tbl_req.table_id == TBL_MAC_HIT));
   assign start_tbl = (state_r == EM_ST_IDLE) && req_pend_r;
-  assign start_learn = (state_r == EM_ST_IDLE) && !req_pend_r && i_learn_valid;
+  assign start_learn = (state_r == EM_ST_IDLE) && !req_pend_r && i_learn_valid
+                    && !(i_age_valid && age_turn_r);
+  assign start_age = (state_r == EM_ST_IDLE) && !req_pend_r && i_age_valid
+                  && (!i_learn_valid || age_turn_r);
   assign o_learn_pop = start_learn;
+
+  // Learns and age steps alternate while both wait.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      age_turn_r <= 1'b0;
+    end else if (start_learn) begin
+      age_turn_r <= 1'b1;
+    end else if (start_age) begin
+      age_turn_r <= 1'b0;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -124,6 +161,7 @@ module ita_em_ctrl
   // ------------------------------------------------------------------------------------------
 
   logic op_learn_r;  // a learn, handled as an insert with learn rules
+  logic op_age_r;  // an age step, handled as a TBL_MAC_HIT read and a delete
   logic op_hit_r;  // TBL_MAC_HIT
   ita_tbl_op_e op_code_r;
   logic op_direct_r;  // the home probe reads a bucket by index
@@ -134,17 +172,23 @@ module ita_em_ctrl
   // Decode of the waiting request.
   logic req_in_range;
   logic req_is_cam;
-  logic req_cam_valid;  // valid bit of the CAM entry the request indexes
+  ita_mac_entry_t req_cam_entry;  // the CAM entry the request indexes
   ita_mac_entry_t req_entry;
+  logic req_port_bad;  // an entry to place names a port past the CPU port
+  ita_mac_entry_t age_cam_entry;  // the CAM entry an age step indexes
 
-  assign req_in_range  = (req_r.index < TBL_INDEX_W'(N_ENT + N_CAM));
-  assign req_is_cam    = (req_r.index >= TBL_INDEX_W'(N_ENT));
-  assign req_cam_valid = i_cam_entries[req_r.index[CAM_W-1:0]].valid;
-  assign req_entry     = req_r.wdata[$bits(ita_mac_entry_t)-1:0];
+  assign req_in_range = (req_r.index < TBL_INDEX_W'(N_ENT + N_CAM));
+  assign req_is_cam = (req_r.index >= TBL_INDEX_W'(N_ENT));
+  assign req_cam_entry = i_cam_entries[req_r.index[CAM_W-1:0]];
+  assign req_entry = req_r.wdata[$bits(ita_mac_entry_t)-1:0];
+  assign req_port_bad  = (32'(req_entry.port) > CPU_PORT)
+                      && ((req_r.op == TBL_OP_INSERT) || (req_r.op == TBL_OP_WRITE && req_entry.valid));
+  assign age_cam_entry = i_cam_entries[i_age_index[CAM_W-1:0]];
 
   always_ff @(posedge i_clk) begin
     if (start_tbl) begin
       op_learn_r     <= 1'b0;
+      op_age_r       <= 1'b0;
       op_hit_r       <= (req_r.table_id == TBL_MAC_HIT);
       op_code_r      <= req_r.op;
       op_direct_r    <= (req_r.op == TBL_OP_READ) || (req_r.op == TBL_OP_WRITE);
@@ -157,6 +201,7 @@ module ita_em_ctrl
       end
     end else if (start_learn) begin
       op_learn_r           <= 1'b1;
+      op_age_r             <= 1'b0;
       op_hit_r             <= 1'b0;
       op_code_r            <= TBL_OP_INSERT;
       op_direct_r          <= 1'b0;
@@ -166,6 +211,15 @@ module ita_em_ctrl
       op_entry_r.key       <= i_learn.key;
       op_entry_r.port      <= i_learn.port;
       op_hit_value_r       <= 1'b0;
+    end else if (start_age) begin
+      op_learn_r     <= 1'b0;
+      op_age_r       <= 1'b1;
+      op_hit_r       <= 1'b1;
+      op_code_r      <= TBL_OP_READ;
+      op_direct_r    <= 1'b1;
+      op_index_r     <= i_age_index;
+      op_entry_r     <= '0;
+      op_hit_value_r <= 1'b0;
     end
   end
 
@@ -285,13 +339,21 @@ module ita_em_ctrl
   end
   assign learn_noop = found_entry.is_static || (found_entry.port == op_entry_r.port);
 
+  // A learn adds an entry of its port (new, or moved onto it): refused at the port's limit.
+  // A port past the CPU port never learns (the resolver sends none): padded with zeros.
+  logic                       learn_at_limit;
+  logic [(1 << PORT_W) - 1:0] at_limit_all;
+
+  assign at_limit_all   = (1 << PORT_W)'(i_at_limit);
+  assign learn_at_limit = at_limit_all[op_entry_r.port];
+
   // ------------------------------------------------------------------------------------------
   // Hit-bit accesses
   // ------------------------------------------------------------------------------------------
 
-  logic set_issue;
-  logic hit_access;
-  logic hit_entry_valid_r;  // the place read by TBL_MAC_HIT holds a valid entry
+  logic           set_issue;
+  logic           hit_access;
+  ita_mac_entry_t hit_entry_r;  // the entry at the place a TBL_MAC_HIT read or age step reads
 
   assign set_issue  = (state_r == EM_ST_SET_BITS) && (set_count_r != set_total) && !i_hit_busy;
   assign hit_access = (state_r == EM_ST_HIT_ACCESS) && !i_hit_busy;
@@ -307,11 +369,18 @@ module ita_em_ctrl
 
   always_ff @(posedge i_clk) begin
     if (start_tbl) begin
-      hit_entry_valid_r <= req_cam_valid;
+      hit_entry_r <= req_cam_entry;
+    end else if (start_age) begin
+      hit_entry_r <= age_cam_entry;
     end else if (state_r == EM_ST_DECIDE) begin
-      hit_entry_valid_r <= direct_entry.valid;
+      hit_entry_r <= direct_entry;
     end
   end
+
+  // An age step deletes a valid non-static entry whose hit bit was clear.
+  logic age_delete;
+
+  assign age_delete = hit_entry_r.valid && !hit_entry_r.is_static && !i_hit_rd_bit;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -354,7 +423,7 @@ module ita_em_ctrl
     end else begin
       unique case (req_r.op)
         TBL_OP_READ, TBL_OP_WRITE: begin
-          if (!req_in_range) begin
+          if (!req_in_range || req_port_bad) begin
             tbl_first_rsp.status = TBL_ERR_RANGE;
           end else if (!req_is_cam) begin
             tbl_first = EM_ST_PROBE;
@@ -362,31 +431,53 @@ module ita_em_ctrl
             tbl_first           = EM_ST_COMMIT;
             tbl_first_rsp.rdata = entry_data(req_entry);
           end else begin
-            tbl_first_rsp.rdata = entry_data(i_cam_entries[req_r.index[CAM_W-1:0]]);
+            tbl_first_rsp.rdata = entry_data(req_cam_entry);
           end
         end
-        TBL_OP_INSERT, TBL_OP_DELETE, TBL_OP_SEARCH: tbl_first = EM_ST_PROBE;
-        default:                                     tbl_first_rsp.status = TBL_ERR_OP;
+        TBL_OP_INSERT: begin
+          if (req_port_bad) begin
+            tbl_first_rsp.status = TBL_ERR_RANGE;
+          end else begin
+            tbl_first = EM_ST_PROBE;
+          end
+        end
+        TBL_OP_DELETE, TBL_OP_SEARCH: tbl_first = EM_ST_PROBE;
+        default:                      tbl_first_rsp.status = TBL_ERR_OP;
       endcase
     end
   end
 
-  // End of an operation: a table access answers, a learn goes back to idle.
+  // End of an operation: a table access answers, a learn or an age step goes back to idle.
   em_state_e op_end;
 
-  assign op_end = op_learn_r ? EM_ST_IDLE : EM_ST_RESPOND;
+  assign op_end = (op_learn_r || op_age_r) ? EM_ST_IDLE : EM_ST_RESPOND;
+
+  // The entry the operation's write removes from its main place (learned-entry counts), and
+  // whether a learn moves an existing entry.
+  ita_mac_entry_t op_old_r;
+  ita_mac_entry_t op_old_nxt;
+  logic           op_move_r;
+  logic           op_move_nxt;
+  logic           op_written;  // the last write step of the operation ends
+  logic           age_done;
+  logic           evt_lost_limit;
 
   always_comb begin
-    state_nxt     = state_r;
-    prb_kind_nxt  = prb_kind_r;
-    vic_nxt       = vic_r;
-    sec_way_nxt   = sec_way_r;
-    plan_nxt      = plan_r;
-    wr_entry_nxt  = wr_entry_r;
-    rsp_nxt       = rsp_r;
-    rsp_nxt.valid = 1'b0;
-    rsp_nxt.tag   = req_r.tag;
-    fail_nxt      = 1'b0;
+    state_nxt      = state_r;
+    prb_kind_nxt   = prb_kind_r;
+    vic_nxt        = vic_r;
+    sec_way_nxt    = sec_way_r;
+    plan_nxt       = plan_r;
+    wr_entry_nxt   = wr_entry_r;
+    rsp_nxt        = rsp_r;
+    rsp_nxt.valid  = 1'b0;
+    rsp_nxt.tag    = req_r.tag;
+    fail_nxt       = 1'b0;
+    op_old_nxt     = op_old_r;
+    op_move_nxt    = op_move_r;
+    op_written     = 1'b0;
+    age_done       = 1'b0;
+    evt_lost_limit = 1'b0;
     unique case (state_r)
       // Waits for both clear sweeps.
       EM_ST_INIT: begin
@@ -402,8 +493,22 @@ module ita_em_ctrl
           plan_nxt.kind = EM_PLAN_CAM;
           plan_nxt.cam  = EM_CAM_IDX_W'(req_r.index[CAM_W-1:0]);
           wr_entry_nxt  = req_entry;
+          // Only a CAM write starts with its commit; every other access finds its old entry.
+          op_old_nxt    = (tbl_first == EM_ST_COMMIT) ? req_cam_entry : '0;
+          op_move_nxt   = 1'b0;
         end else if (start_learn) begin
-          state_nxt = EM_ST_PROBE;
+          state_nxt   = EM_ST_PROBE;
+          op_old_nxt  = '0;
+          op_move_nxt = 1'b0;
+        end else if (start_age) begin
+          // A CAM entry needs no probe: its hit bit is read at once.
+          state_nxt     = (32'(i_age_index) >= N_ENT) ? EM_ST_HIT_ACCESS : EM_ST_PROBE;
+          plan_nxt      = '0;
+          plan_nxt.kind = EM_PLAN_CAM;
+          plan_nxt.cam  = EM_CAM_IDX_W'(i_age_index[CAM_W-1:0]);
+          wr_entry_nxt  = '0;
+          op_old_nxt    = age_cam_entry;
+          op_move_nxt   = 1'b0;
         end
       end
       // Waits for an idle lookup slot.
@@ -445,6 +550,7 @@ module ita_em_ctrl
               plan_nxt.sub   = direct_sub;
               plan_nxt.way   = direct_way;
               wr_entry_nxt   = op_entry_r;
+              op_old_nxt     = direct_entry;
               rsp_nxt.status = TBL_OK;
               rsp_nxt.index  = TBL_INDEX_W'(op_index_r);
               rsp_nxt.rdata  = entry_data(op_entry_r);
@@ -458,16 +564,28 @@ module ita_em_ctrl
                 state_nxt    = EM_ST_COMMIT;
                 plan_nxt     = found_plan;
                 wr_entry_nxt = '0;
+                op_old_nxt   = found_entry;
               end
             end
             default: begin
               // Insert or learn.
               rsp_nxt.status = TBL_OK;
               if (found) begin
-                state_nxt     = (op_learn_r && learn_noop) ? EM_ST_IDLE : EM_ST_COMMIT;
+                state_nxt     = EM_ST_COMMIT;
                 plan_nxt      = found_plan;
                 wr_entry_nxt  = op_learn_r ? learn_update : op_entry_r;
                 rsp_nxt.rdata = entry_data(op_entry_r);
+                op_old_nxt    = found_entry;
+                op_move_nxt   = op_learn_r;
+                if (op_learn_r && learn_noop) begin
+                  state_nxt = EM_ST_IDLE;
+                end else if (op_learn_r && learn_at_limit) begin
+                  state_nxt      = EM_ST_IDLE;
+                  evt_lost_limit = 1'b1;
+                end
+              end else if (op_learn_r && learn_at_limit) begin
+                state_nxt      = EM_ST_IDLE;
+                evt_lost_limit = 1'b1;
               end else if (home_free) begin
                 state_nxt     = EM_ST_COMMIT;
                 plan_nxt      = '0;
@@ -558,7 +676,9 @@ module ita_em_ctrl
             state_nxt     = EM_ST_COMMIT;
             plan_nxt.kind = EM_PLAN_HOME;
           end else begin
-            state_nxt = op_end;
+            state_nxt  = op_end;
+            op_written = 1'b1;
+            age_done   = op_age_r;
           end
         end
       end
@@ -572,7 +692,21 @@ module ita_em_ctrl
       EM_ST_HIT_WAIT: begin
         if (i_hit_rd_valid) begin
           state_nxt     = EM_ST_RESPOND;
-          rsp_nxt.rdata = TBL_DATA_W'(i_hit_rd_bit && hit_entry_valid_r);
+          rsp_nxt.rdata = TBL_DATA_W'(i_hit_rd_bit && hit_entry_r.valid);
+          if (op_age_r && age_delete) begin
+            // The plan was set at the start (CAM) or is the probed place (bucket).
+            state_nxt  = EM_ST_COMMIT;
+            op_old_nxt = hit_entry_r;
+            if (32'(op_index_r) < N_ENT) begin
+              plan_nxt      = '0;
+              plan_nxt.kind = EM_PLAN_HOME;
+              plan_nxt.sub  = direct_sub;
+              plan_nxt.way  = direct_way;
+            end
+          end else if (op_age_r) begin
+            state_nxt = EM_ST_IDLE;
+            age_done  = 1'b1;
+          end
         end
       end
       // Answers the access.
@@ -610,7 +744,58 @@ module ita_em_ctrl
   always_ff @(posedge i_clk) begin
     wr_entry_r <= wr_entry_nxt;
     rsp_r      <= rsp_nxt;
+    op_old_r   <= op_old_nxt;
+    op_move_r  <= op_move_nxt;
   end
+
+  // Learned-entry updates and events, registered: counted one cycle after the write step.
+  logic      add_valid_r;
+  ita_port_t add_port_r;
+  logic      sub_valid_r;
+  ita_port_t sub_port_r;
+  logic      evt_new_r;
+  logic      evt_move_r;
+  logic      evt_lost_limit_r;
+  logic      evt_lost_full_r;
+  logic      evt_age_del_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      add_valid_r      <= 1'b0;
+      sub_valid_r      <= 1'b0;
+      evt_new_r        <= 1'b0;
+      evt_move_r       <= 1'b0;
+      evt_lost_limit_r <= 1'b0;
+      evt_lost_full_r  <= 1'b0;
+      evt_age_del_r    <= 1'b0;
+    end else begin
+      add_valid_r      <= op_written && wr_entry_r.valid && !wr_entry_r.is_static;
+      sub_valid_r      <= op_written && op_old_r.valid && !op_old_r.is_static;
+      evt_new_r        <= op_written && op_learn_r && !op_move_r;
+      evt_move_r       <= op_written && op_learn_r && op_move_r;
+      evt_lost_limit_r <= evt_lost_limit;
+      evt_lost_full_r  <= fail_nxt && op_learn_r;
+      evt_age_del_r    <= op_written && op_age_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (op_written) begin
+      add_port_r <= wr_entry_r.port;
+      sub_port_r <= op_old_r.port;
+    end
+  end
+
+  assign o_add_valid      = add_valid_r;
+  assign o_add_port       = add_port_r;
+  assign o_sub_valid      = sub_valid_r;
+  assign o_sub_port       = sub_port_r;
+  assign o_evt_new        = evt_new_r;
+  assign o_evt_move       = evt_move_r;
+  assign o_evt_lost_limit = evt_lost_limit_r;
+  assign o_evt_lost_full  = evt_lost_full_r;
+  assign o_evt_age_del    = evt_age_del_r;
+  assign o_age_done       = age_done;
 
   always_comb begin
     o_tbl_rsp       = rsp_r;
@@ -636,7 +821,8 @@ module ita_em_ctrl
   end
 
   property p_response_owed;
-    @(posedge i_clk) disable iff (!i_rst_n) o_tbl_rsp.valid |-> (owed_r != '0) && !op_learn_r;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    o_tbl_rsp.valid |-> (owed_r != '0) && !op_learn_r && !op_age_r;
   endproperty
   a_response_owed :
   assert property (p_response_owed)
@@ -671,6 +857,23 @@ module ita_em_ctrl
   assert property (p_probe_result_expected)
   else $error("%m: probe result while no probe is in flight");
 
+
+  property p_age_delete_dynamic;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    op_written && op_age_r |-> op_old_r.valid && !op_old_r.is_static && !wr_entry_r.valid;
+  endproperty
+  a_age_delete_dynamic :
+  assert property (p_age_delete_dynamic)
+  else $error("%m: an age step deleted an invalid or static entry");
+
+  property p_one_start;
+    @(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+        {start_tbl, start_learn, start_age}
+    );
+  endproperty
+  a_one_start :
+  assert property (p_one_start)
+  else $error("%m: two operations started in one cycle");
 `endif
 
 endmodule

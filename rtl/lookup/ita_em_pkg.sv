@@ -25,7 +25,13 @@ package ita_em_pkg;
   localparam int unsigned EM_LATENCY = 4;
 
   // Learn requests waiting for the control sequencer.
-  localparam int unsigned EM_LEARN_DEPTH = 4;
+  localparam int unsigned EM_LEARN_DEPTH = 16;
+
+  // Duplicate filter of the learn input: recent learns, each live for 2 to 3 ticks of
+  // 2**EM_FILTER_TICK_W cycles after it was queued (128 to 192 cycles).
+  localparam int unsigned EM_FILTER_SLOTS = 8;
+  localparam int unsigned EM_FILTER_LIFE_W = 2;
+  localparam int unsigned EM_FILTER_TICK_W = 6;
 
   // The functions read only the record fields and the bits they need.
   /* verilator lint_off UNUSEDSIGNAL */

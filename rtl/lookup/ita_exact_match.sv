@@ -4,35 +4,42 @@
 // response gives the destination port, and the source entry's port, static bit and index;
 // a source hit sets the entry's hit bit. Table writes (CPU accesses, learns, cuckoo moves)
 // are sequenced by ita_em_ctrl, read through probes in idle slots and written through
-// pending rows with read-after-write forwarding (ita_em_buckets).
+// pending rows with read-after-write forwarding (ita_em_buckets). Learns pass a duplicate
+// filter into a learn queue (ita_em_learn_in); the aging sweeper (ita_em_age) offers one age
+// step per entry index; ita_em_learn_stats counts learn and age events and learned entries.
 // Pipeline: stage 0 key select and hashes; stage 1 RAM read, CAM compare, forwarding compare;
 // stage 2 way compares, CAM first match; stage 3 first hit and entry index; stage 4 response
 // and source hit-bit set.
 // Latency: EM_LATENCY = 4 cycles from i_req_valid to o_rsp_valid, one request per cycle,
-// never stalled. Handshakes: lookups valid only; i_learn_valid pulse taken while
-// o_learn_ready (registered) is high; i_tbl_req/o_tbl_rsp pulses (TBL_MAC, TBL_MAC_HIT).
+// never stalled. Handshakes: lookups valid only; i_learn_valid pulse, always taken (filtered
+// or lost learns are counted); i_tbl_req/o_tbl_rsp pulses (TBL_MAC, TBL_MAC_HIT).
 module ita_exact_match
   import ita_pkg::*;
   import ita_em_pkg::*;
 #(
-    parameter ita_cfg_t CFG = ITA_CFG_EDGE_SWITCH
+    parameter  ita_cfg_t    CFG = ITA_CFG_EDGE_SWITCH,
+    localparam int unsigned NA  = ita_num_all_ports(CFG)
 ) (
-    input  logic           i_clk,
-    input  logic           i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
     // lookups: valid only, fixed latency EM_LATENCY, one per cycle
-    input  logic           i_req_valid,
-    input  ita_em_req_t    i_req,
-    output logic           o_rsp_valid,
-    output ita_em_rsp_t    o_rsp,
+    input logic i_req_valid,
+    input ita_em_req_t i_req,
+    output logic o_rsp_valid,
+    output ita_em_rsp_t o_rsp,
     // hardware learning
-    input  logic           i_learn_valid,
-    input  ita_learn_req_t i_learn,
-    output logic           o_learn_ready,
+    input logic i_learn_valid,
+    input ita_learn_req_t i_learn,
+    // learning and aging configuration, counters (core clock)
+    input ita_port_cfg_t [NA-1:0] i_port_cfg,
+    input ita_age_cfg_t i_age_cfg,
+    output ita_learn_stats_t o_learn_stats,
+    output logic o_learn_lost,  // pulse: a learn lost at the full queue
     // table access (TBL_MAC, TBL_MAC_HIT)
-    input  ita_tbl_req_t   i_tbl_req,
-    output ita_tbl_rsp_t   o_tbl_rsp,
+    input ita_tbl_req_t i_tbl_req,
+    output ita_tbl_rsp_t o_tbl_rsp,
     // events
-    output logic           o_insert_fail   // pulse: an insert (CPU or learn) found no room
+    output logic o_insert_fail  // pulse: an insert (CPU or learn) found no room
 );
 
   localparam int unsigned EM_LATENCY_CYCLES = EM_LATENCY;
@@ -398,35 +405,73 @@ module ita_exact_match
   // Learn queue and control sequencer
   // ------------------------------------------------------------------------------------------
 
-  logic learn_full;
-  logic learn_almost_full;  // unused: o_learn_ready is the full flag
-  logic learn_empty;  // unused: the sequencer reads o_valid
-  logic [$clog2(EM_LEARN_DEPTH+1)-1:0] learn_count;  // unused
-  logic lq_valid;
+  logic           lq_valid;
   ita_learn_req_t lq_head;
-  logic lq_pop;
+  logic           lq_pop;
+  logic           evt_filtered;
+  logic           evt_lost_queue;
 
-  ita_fifo_sync #(
-      .WIDTH($bits(ita_learn_req_t)),
-      .DEPTH(EM_LEARN_DEPTH)
-  ) u_learn_queue (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_push       (i_learn_valid && !learn_full),
-      .i_data       (i_learn),
-      .o_full       (learn_full),
-      .o_almost_full(learn_almost_full),
-      .o_valid      (lq_valid),
-      .o_data       (lq_head),
-      .i_pop        (lq_pop),
-      .o_empty      (learn_empty),
-      .o_count      (learn_count)
+  ita_em_learn_in u_learn_in (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_learn_valid (i_learn_valid),
+      .i_learn       (i_learn),
+      .o_lq_valid    (lq_valid),
+      .o_lq_head     (lq_head),
+      .i_lq_pop      (lq_pop),
+      .o_evt_filtered(evt_filtered),
+      .o_evt_lost    (evt_lost_queue)
   );
 
-  assign o_learn_ready = !learn_full;
+  assign o_learn_lost = evt_lost_queue;
 
-  logic unused_learn_status;
-  assign unused_learn_status = learn_almost_full ^ learn_empty ^ (^learn_count);
+  // Aging sweeper.
+  logic                   age_valid;
+  logic [MAC_INDEX_W-1:0] age_index;
+  logic                   age_done;
+  logic                   age_busy;
+  logic                   evt_sweep;
+
+  ita_em_age #(
+      .CFG(CFG)
+  ) u_age (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_age_cfg   (i_age_cfg),
+      .o_step_valid(age_valid),
+      .o_step_index(age_index),
+      .i_step_done (age_done),
+      .o_busy      (age_busy),
+      .o_evt_sweep (evt_sweep)
+  );
+
+  // Learn and age counters, learned entries per port.
+  logic      [        NA-1:0] at_limit;
+  logic                       add_valid;
+  ita_port_t                  add_port;
+  logic                       sub_valid;
+  ita_port_t                  sub_port;
+  logic      [LEARN_EVTS-1:0] learn_evt;
+
+  ita_em_learn_stats #(
+      .CFG(CFG)
+  ) u_learn_stats (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_evt      (learn_evt),
+      .i_add_valid(add_valid),
+      .i_add_port (add_port),
+      .i_sub_valid(sub_valid),
+      .i_sub_port (sub_port),
+      .i_port_cfg (i_port_cfg),
+      .o_at_limit (at_limit),
+      .o_stats    (o_learn_stats),
+      .i_age_busy (age_busy)
+  );
+
+  assign learn_evt[LEARN_EVT_FILTERED]   = evt_filtered;
+  assign learn_evt[LEARN_EVT_LOST_QUEUE] = evt_lost_queue;
+  assign learn_evt[LEARN_EVT_AGE_SWEEP]  = evt_sweep;
 
   ita_em_ctrl #(
       .CFG(CFG)
@@ -439,6 +484,19 @@ module ita_exact_match
       .i_learn_valid   (lq_valid),
       .i_learn         (lq_head),
       .o_learn_pop     (lq_pop),
+      .i_at_limit      (at_limit),
+      .i_age_valid     (age_valid),
+      .i_age_index     (age_index),
+      .o_age_done      (age_done),
+      .o_add_valid     (add_valid),
+      .o_add_port      (add_port),
+      .o_sub_valid     (sub_valid),
+      .o_sub_port      (sub_port),
+      .o_evt_new       (learn_evt[LEARN_EVT_NEW]),
+      .o_evt_move      (learn_evt[LEARN_EVT_MOVE]),
+      .o_evt_lost_limit(learn_evt[LEARN_EVT_LOST_LIMIT]),
+      .o_evt_lost_full (learn_evt[LEARN_EVT_LOST_FULL]),
+      .o_evt_age_del   (learn_evt[LEARN_EVT_AGE_DEL]),
       .i_init_done     (init_done),
       .o_prb_valid     (prb_valid),
       .o_prb_direct    (prb_direct),

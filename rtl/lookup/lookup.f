@@ -5,4 +5,7 @@ rtl/lookup/ita_em_cam.sv
 rtl/lookup/ita_em_hitbits.sv
 rtl/lookup/ita_em_place.sv
 rtl/lookup/ita_em_ctrl.sv
+rtl/lookup/ita_em_learn_in.sv
+rtl/lookup/ita_em_age.sv
+rtl/lookup/ita_em_learn_stats.sv
 rtl/lookup/ita_exact_match.sv

@@ -466,11 +466,42 @@ package ita_pkg;
     logic [MAC_INDEX_W-1:0] src_index;   // entry index of the source hit
   } ita_em_rsp_t;
 
+  // Learned entries of one port, and the learn limit (exact-match chapter).
+  localparam int unsigned LEARN_COUNT_W = 16;
+  typedef logic [LEARN_COUNT_W-1:0] ita_learn_count_t;
+
   // Hardware learn request from the action resolver to the exact-match engine.
   typedef struct packed {
     ita_mac_key_t key;
     ita_port_t    port;
   } ita_learn_req_t;
+
+  // Aging configuration from the register file (AGE_CTRL, AGE_TIME).
+  localparam int unsigned AGE_TIME_W = 32;  // units of 2**AGE_TICK_W core cycles
+  localparam int unsigned AGE_TICK_W = 10;
+  typedef struct packed {
+    logic                  enable;
+    logic [AGE_TIME_W-1:0] time_units;
+  } ita_age_cfg_t;
+
+  // Learn and age event counters and the learned entries per port, read by the register file.
+  localparam int unsigned LEARN_EVT_W = 32;
+  typedef enum int unsigned {
+    LEARN_EVT_NEW        = 0,  // entry created by learning
+    LEARN_EVT_MOVE       = 1,  // station move learned
+    LEARN_EVT_FILTERED   = 2,  // learn discarded by the duplicate filter
+    LEARN_EVT_LOST_QUEUE = 3,  // learn lost at the full learn queue
+    LEARN_EVT_LOST_LIMIT = 4,  // learn refused by the port's learn limit
+    LEARN_EVT_LOST_FULL  = 5,  // learn that found no room in the table
+    LEARN_EVT_AGE_DEL    = 6,  // entry deleted by the aging sweeper
+    LEARN_EVT_AGE_SWEEP  = 7   // sweep completed
+  } ita_learn_evt_e;
+  localparam int unsigned LEARN_EVTS = 8;
+  typedef struct packed {
+    logic [LEARN_EVTS-1:0][LEARN_EVT_W-1:0] events;    // indexed by ita_learn_evt_e
+    ita_learn_count_t [MAX_PORTS:0]         learned;   // valid non-static entries per port
+    logic                                   age_busy;
+  } ita_learn_stats_t;
 
   // ------------------------------------------------------------------------------------------
   // Forwarding decision: one per packet, in packet order
@@ -657,9 +688,11 @@ package ita_pkg;
 
   // Per-port configuration as held in the core clock domain.
   typedef struct packed {
-    logic     enable;        // ingress and egress enabled
-    ita_vid_t default_vid;   // VLAN of untagged frames
-    logic     learn_enable;  // hardware learning on this port's source addresses
+    ita_learn_count_t learn_limit;   // learning adds no entry of the port at this count
+    logic             move_trap;     // trap a frame whose source entry is on another port
+    logic             enable;        // ingress and egress enabled
+    ita_vid_t         default_vid;   // VLAN of untagged frames
+    logic             learn_enable;  // hardware learning on this port's source addresses
   } ita_port_cfg_t;
 
   // ------------------------------------------------------------------------------------------

@@ -11,8 +11,8 @@
 // EM_LATENCY, merge. One packet per cycle, no stall inside.
 // Handshakes: parse results valid/ready with o_parse_ready registered, high while a credit
 // (a free FIFO entry not claimed by a packet in flight) is left; exact match valid only;
-// o_learn_valid pulse only while i_learn_ready (a learn without room is skipped); decisions
-// valid/ready from the FIFO.
+// o_learn_valid pulse from a register (the engine takes every learn); decisions valid/ready
+// from the FIFO.
 module ita_action_resolver
   import ita_pkg::*;
   import ita_res_pkg::*;
@@ -33,7 +33,6 @@ module ita_action_resolver
     input  ita_em_rsp_t                i_em_rsp,
     output logic                       o_learn_valid,
     output ita_learn_req_t             o_learn,
-    input  logic                       i_learn_ready,
     // configuration (core clock, quasi-static)
     input  ita_port_cfg_t     [NA-1:0] i_port_cfg,
     input  ita_miss_policy_e           i_miss_policy,
@@ -127,6 +126,9 @@ module ita_action_resolver
       ctx_a.pre_drop = inject_invalid ? DROP_INJECT_INVALID : DROP_NONE;
     end else if (!src_cfg.enable) begin
       ctx_a.pre_drop = DROP_PORT_DISABLED;
+    end else if (i_parse.rx_error) begin
+      // No lookup: an errored frame neither learns nor sets a hit bit.
+      ctx_a.pre_drop = DROP_RX_ERROR;
     end else if (i_parse.malformed) begin
       ctx_a.pre_drop = DROP_MALFORMED;
     end else if (smac_invalid) begin
@@ -135,6 +137,7 @@ module ita_action_resolver
       ctx_a.pre = RES_PRE_LOOKUP;
     end
     ctx_a.learn_enable = (ctx_a.pre == RES_PRE_LOOKUP) && src_cfg.learn_enable;
+    ctx_a.move_trap    = src_cfg.move_trap;
     // The configuration a packet is decided under is the one of its accept cycle.
     ctx_a.miss_trap    = (i_miss_policy == MISS_TRAP);
     for (int unsigned port = 0; port < NA; port++) begin
@@ -152,6 +155,10 @@ module ita_action_resolver
                        + (i_parse.presence[PRES_VLAN0] ? ita_offset_t'(VLAN_TAG_BYTES) : '0)
                        + (i_parse.presence[PRES_VLAN1] ? ita_offset_t'(VLAN_TAG_BYTES) : '0);
   end
+
+  // The learn limit is the exact-match engine's.
+  logic unused_src_cfg;
+  assign unused_src_cfg = ^src_cfg.learn_limit;
 
   // Only a packet that reaches the lookup rules looks up: a bypassed or early-dropped packet
   // leaves the table, its hit bits and the learn queue alone.
@@ -226,6 +233,11 @@ module ita_action_resolver
   // A port past the CPU port reads as disabled (its enable bit is zero in the context).
   assign dst_enabled = ctx_m.egress_enable[i_em_rsp.dst_port];
 
+  // The source address is in the table on another port (a static entry included).
+  logic station_move;
+
+  assign station_move = i_em_rsp.src_hit && (i_em_rsp.src_port != ctx_m.src_port);
+
   // Forward to a port and queue, trap to the CPU port's queue 0, or drop (port and queue 0).
   function automatic ita_decision_t set_forward(ita_decision_t dec, ita_port_t port,
                                                 ita_queue_t queue);
@@ -257,8 +269,8 @@ module ita_action_resolver
     return result;
   endfunction
 
-  // Rules in priority order after the pre-lookup ones: destination hit on the CPU port, on
-  // the ingress port, on a disabled port, plain hit; miss by policy (flooding not built yet:
+  // Rules in priority order after the pre-lookup ones: station-move trap, destination hit on
+  // the ingress port, on the CPU port, on a disabled port, plain hit; miss by policy (flooding not built yet:
   // MISS_FLOOD and any unknown value drop like MISS_DROP).
   always_comb begin
     dec_m                   = '0;
@@ -277,11 +289,14 @@ module ita_action_resolver
       dec_m = set_forward(dec_m, ctx_m.bypass_port, ctx_m.bypass_queue);
     end else if (ctx_m.pre != RES_PRE_LOOKUP) begin
       dec_m = set_drop(dec_m, ctx_m.pre_drop);
+    end else if (station_move && ctx_m.move_trap) begin
+      dec_m = set_trap(dec_m, TRAP_STATION_MOVE);
     end else if (i_em_rsp.dst_hit) begin
-      if (dst_is_cpu) begin
-        dec_m = set_trap(dec_m, TRAP_DMAC_CPU);
-      end else if (dst_is_src) begin
+      // Same port before the CPU port: a CPU frame to one of its own addresses is dropped.
+      if (dst_is_src) begin
         dec_m = set_drop(dec_m, DROP_SAME_PORT);
+      end else if (dst_is_cpu) begin
+        dec_m = set_trap(dec_m, TRAP_DMAC_CPU);
       end else if (!dst_enabled) begin
         dec_m = set_drop(dec_m, DROP_EGRESS_DISABLED);
       end else begin
@@ -294,14 +309,13 @@ module ita_action_resolver
     end
   end
 
-  // Learning: a source miss, or a source hit on a non-static entry of another port.
+  // Learning: a source miss, or a station move of a non-static entry.
   logic           learn_nxt;
   logic           learn_valid_r;
   ita_learn_req_t learn_r;
 
   assign learn_nxt = ctx_m_valid && ctx_m.learn_enable
-                  && (!i_em_rsp.src_hit
-                      || (!i_em_rsp.src_static && (i_em_rsp.src_port != ctx_m.src_port)));
+                  && (!i_em_rsp.src_hit || (station_move && !i_em_rsp.src_static));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -318,9 +332,8 @@ module ita_action_resolver
     end
   end
 
-  // The learn queue's ready is registered: a learn offered while it is low is skipped, and
-  // the station's next frame asks again.
-  assign o_learn_valid = learn_valid_r && i_learn_ready;
+  // Every learn is offered; the engine filters, queues or counts it as lost.
+  assign o_learn_valid = learn_valid_r;
   assign o_learn       = learn_r;
 
   // The source index and the ingress port echo are for later users (aging, tracing).

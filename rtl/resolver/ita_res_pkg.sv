@@ -32,6 +32,7 @@ package ita_res_pkg;
     ita_pkg::ita_queue_t               bypass_queue;
     ita_pkg::ita_queue_t               vlan_queue;     // queue from the outer tag's PCP
     logic                              learn_enable;   // looked up, and learning on for the port
+    logic                              move_trap;      // trap a station move (port configuration)
     logic                              miss_trap;      // miss policy at the accept: trap to the CPU
     logic [(1 << ita_pkg::PORT_W)-1:0] egress_enable;  // port enables at the accept (zero
                                                        // past the CPU port)

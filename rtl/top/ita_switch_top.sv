@@ -177,7 +177,9 @@ module ita_switch_top #(
   ita_em_rsp_t                      em_rsp;
   logic                             learn_valid;
   ita_learn_req_t                   learn_req;
-  logic                             learn_ready;
+  ita_age_cfg_t                     age_cfg;
+  ita_learn_stats_t                 learn_stats;
+  logic                             learn_lost;
   logic                             dec_valid;
   logic                             dec_ready;
   ita_decision_t                    decision;
@@ -290,7 +292,6 @@ module ita_switch_top #(
       .i_em_rsp      (em_rsp),
       .o_learn_valid (learn_valid),
       .o_learn       (learn_req),
-      .i_learn_ready (learn_ready),
       .i_port_cfg    (port_cfg),
       .i_miss_policy (miss_policy),
       .o_dec_valid   (dec_valid),
@@ -309,7 +310,10 @@ module ita_switch_top #(
       .o_rsp        (em_rsp),
       .i_learn_valid(learn_valid),
       .i_learn      (learn_req),
-      .o_learn_ready(learn_ready),
+      .i_port_cfg   (port_cfg),
+      .i_age_cfg    (age_cfg),
+      .o_learn_stats(learn_stats),
+      .o_learn_lost (learn_lost),
       .i_tbl_req    (tbl_req),
       .o_tbl_rsp    (tbl_rsp_em),
       .o_insert_fail(insert_fail)
@@ -454,6 +458,9 @@ module ita_switch_top #(
       .o_port_cfg       (port_cfg),
       .o_miss_policy    (miss_policy),
       .o_port_cell_limit(port_cell_limit),
+      .o_age_cfg        (age_cfg),
+      .i_learn_stats    (learn_stats),
+      .i_learn_lost     (learn_lost),
       .i_free_cells     (free_cells),
       .i_insert_fail    (insert_fail),
       .i_evt_idrop      (evt_idrop),
