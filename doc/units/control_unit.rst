@@ -16,7 +16,9 @@ File                         Contents
 ===========================  ================================================================
 ``ita_ctrl_pkg.sv``          register addresses and fields, the request and response records
                              of the crossing, timeouts, AXI response codes
-``ita_ctrl_axil_slave.sv``   AXI4-Lite channels, access tracking, control-side timeout
+``ita_ctrl_axil_slave.sv``   AXI4-Lite channels, request register, the two access trackers
+``ita_ctrl_axil_tracker.sv`` one access direction: state machine, tag, control-side timeout,
+                             B or R response register
 ``ita_ctrl_regfile.sv``      core-clock register file, per-port configuration, interrupts,
                              snapshot control, local tables
 ``ita_ctrl_tbl_engine.sv``   indirect table-access engine, table-access timeout
@@ -52,7 +54,8 @@ AXI4-Lite slave (control clock)
 Each of AW, W and AR has its own holding register whose ready is "register empty", so the
 channels are accepted independently, in any order, with no combinational path from a valid to
 a ready. A write starts when both its address and its data are held, a read when its address is
-held. The two directions have separate state machines (idle, issue, wait, respond), so one write
+held. The two directions are two instances of one tracker, ``ita_ctrl_axil_tracker`` (parameter
+``WRITE``; states idle, issue, wait, respond; its own tag and timeout), so one write
 and one read are in flight at the same time, and B and R are each held until the master's ready:
 the master may hold ``BREADY`` low until it has its read data, or ``RREADY`` low until it has
 its write response, without deadlock. The holding registers of a direction are released at its
@@ -120,11 +123,16 @@ so the four-cycle sequence is not pipelined; each step stays within one 625 MHz 
   held ``TBL_CMD`` response (which has priority), and from there to the response FIFO.
 
 Unmapped addresses answer SLVERR with zero data; read-only registers ignore writes and answer
-OKAY. The per-port configuration (``o_port_cfg[p]``, reset: enabled, learning off, VID 1), the
-miss policy (reset ``MISS_TRAP``) and the per-port cell limit (reset: all cells) are outputs of
+OKAY. The per-port configuration (``o_port_cfg[p]``, reset: enabled, learning off, station-move
+trap off, VID 1, learn limit 0xFFFF), the aging configuration (``o_age_cfg``: ``AGE_CTRL``,
+``AGE_TIME``, reset disabled and 300 s), the miss policy (reset ``MISS_TRAP``) and the per-port cell limit (reset: all cells) are outputs of
 registers, quasi-static for the units that use them. ``FREE_CELLS`` reads ``i_free_cells`` (the
 buffer manager's free-cell count, core clock) through one register that is loaded every cycle
 (reset: all cells); it is in the same clock as the register file, so it needs no crossing.
+The learning and aging counters (``0x0310``-``0x032C``), ``AGE_STATUS`` and the learned entries
+of ``PORT_LEARN_LIMIT[p]`` read the exact-match engine's ``i_learn_stats`` (registers in the
+engine, core clock): the event counter is chosen by address bits 5 and 3:2, the port's learned
+count is registered in the decode step with the port's configuration.
 
 Indirect table access
 ---------------------
@@ -137,7 +145,11 @@ when the access completes, while the register file goes on serving other accesse
 * The per-port configuration table (``TBL_PORT_CFG``) belongs to the control unit: ``READ`` and
   ``WRITE`` are done in the execute step (range check against ``NA``), other operations end with
   ``TBL_ERR_OP``. Undefined table codes (17-31) and operation codes (5-7) have no owner and end
-  at once with ``TBL_ERR_OP``. These accesses do not appear on the table-access bus.
+  at once with ``TBL_ERR_OP``, and so do the tables whose owner is absent from the design: the
+  top level passes the set of owned tables as the parameter ``TBL_OWNED`` (one bit per
+  ``ita_table_e``; in this release ``TBL_PORT_CFG``, ``TBL_MAC``, ``TBL_MAC_HIT``, the four
+  buffer and queue tables, ``TBL_COUNTER`` and ``TBL_SNAPSHOT``; a unit that adds a table adds
+  its bit where it is instantiated). These accesses do not appear on the table-access bus.
 * Any other table: ``ita_ctrl_tbl_engine`` drives one ``o_tbl_req`` pulse (table, op, index,
   wdata) to every unit and waits for ``i_tbl_rsp.valid``, the OR of every unit's response, or
   for ``TBL_TIMEOUT_CYCLES`` = 4096 core cycles. On the response it latches status, read data
@@ -152,15 +164,14 @@ for a timeout, a range error, an operation error or an undefined status. ``TBL_S
 is high from the go until that response has left the engine, ``done`` from the completion until
 the next go.
 
-``ita_tbl_req_t`` carries no tag, so a response that arrives after its access timed out and
-after the next access has started would be taken for the new access's. The timeout (4096
-cycles) is far above the latency of any owner, which takes an access in an idle slot of its own
-pipeline; the case is listed as a known limitation.
+Every request carries a tag (``ita_tbl_req_t.tag``, one more per access) that the owner copies
+into its response; the engine takes a response only with the tag of the access in flight, so a
+late answer to an access that timed out is ignored even after the next access has started.
 
 Interrupts
 ----------
 
-Five sources, each a pulse in the core clock, set bits of the pending register (``IRQ_RAW``):
+Six sources, each a pulse in the core clock, set bits of the pending register (``IRQ_RAW``):
 
 =====  ==================  ===================================================================
 Bit    Source              Condition
@@ -171,6 +182,8 @@ Bit    Source              Condition
 3      buffer_exhausted    ``i_evt_drop.valid`` with reason ``DROP_BUFFER_FULL`` or
                            ``DROP_ABORT_EXHAUSTED``
 4      snap_done           ``i_snap_done`` from the counter engine
+5      learn_lost          ``i_learn_lost`` (exact-match engine: a learn lost at the full learn
+                           queue)
 =====  ==================  ===================================================================
 
 A pending bit is set whether or not it is enabled and is cleared by writing 1 to the same bit of

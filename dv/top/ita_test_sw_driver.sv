@@ -9,9 +9,9 @@
 // a write by index replaces it, a deleted key then misses; after random traffic the snapshot
 // port counters equal the model's counts (transmitted ones: the egress monitors' counts) and
 // the live counters; all cells are free when the switch is idle; an access to a table with no
-// owner ends with TBL_ERR_TIMEOUT and zero data, and inserts into the full table end with
-// TBL_ERR_FULL; the interrupt service reads exactly the pending enabled sources (snap_done,
-// tbl_timeout, insert_fail), clears them, and o_irq follows. Lab-min only: filling
+// owner ends at once with TBL_ERR_OP and zero data (no timeout), and inserts into the full
+// table end with TBL_ERR_FULL; the interrupt service reads exactly the pending enabled sources
+// (snap_done, insert_fail; tbl_timeout stays clear), clears them, and o_irq follows. Lab-min only: filling
 // Edge-switch's table takes too long at its simulation speed.
 
 import "DPI-C" function int ita_sw_begin(
@@ -214,24 +214,23 @@ class ita_test_sw_driver extends ita_test_base;
     expect_eq("free cells on the idle switch", ita_sw_out(0),
               env.cfg.buffer_bytes / ita_pkg::CELL_BYTES);
 
-    // Table-access timeout: TBL_ROUTE_V4 has no owner in this build.
+    // A table without an owner in this build ends at once with TBL_ERR_OP.
     drv(SW_TBL_READ, ita_pkg::TBL_ROUTE_V4, 5, .rc(rc));
     expect_eq("access to an unowned table rc", rc, ITA_ERR_TABLE);
-    expect_eq("access to an unowned table status", ita_sw_out(1), ita_pkg::TBL_ERR_TIMEOUT);
+    expect_eq("access to an unowned table status", ita_sw_out(1), ita_pkg::TBL_ERR_OP);
     for (int k = 0; k < 4; k++) begin
-      expect_eq($sformatf("rdata%0d after a timeout", k), ita_sw_out(2 + k), 0);
+      expect_eq($sformatf("rdata%0d after an operation error", k), ita_sw_out(2 + k), 0);
     end
-    expect_eq("result index after a timeout", ita_sw_out(0), 0);
     // Nothing enabled: the service finds nothing, the raw sources are set.
     irq_service("nothing enabled", 0);
     drv(SW_REG_READ, A_IRQ_RAW, .rc(rc));
     expect_eq("IRQ_RAW snap_done, tbl_timeout, insert_fail", ita_sw_out(0) & IRQ_DET,
-              IRQ_SNAP_DONE | IRQ_TBL_TIMEOUT);
+              IRQ_SNAP_DONE);
     expect_irq_line("nothing enabled", 1'b0);
     drv(SW_IRQ_ENABLE, IRQ_DET, .rc(rc));
     expect_eq("ita_irq_enable rc", rc, ITA_OK);
-    expect_irq_line("timeout pending and enabled", 1'b1);
-    irq_service("timeout and snapshot", IRQ_SNAP_DONE | IRQ_TBL_TIMEOUT);
+    expect_irq_line("snapshot pending and enabled", 1'b1);
+    irq_service("snapshot", IRQ_SNAP_DONE);
     expect_irq_line("after the service", 1'b0);
     irq_service("after the service", 0);
 

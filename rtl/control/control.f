@@ -1,4 +1,5 @@
 rtl/control/ita_ctrl_pkg.sv
+rtl/control/ita_ctrl_axil_tracker.sv
 rtl/control/ita_ctrl_axil_slave.sv
 rtl/control/ita_ctrl_regfile.sv
 rtl/control/ita_ctrl_tbl_engine.sv

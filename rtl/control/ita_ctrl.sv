@@ -13,8 +13,11 @@
 // Handshakes: AXI4-Lite (B and R back-pressured by the master); table access and events are
 // pulses; o_snap_go pulse with o_snap_clear level, i_snap_done pulse.
 module ita_ctrl #(
-    parameter  ita_pkg::ita_cfg_t CFG = ita_pkg::ITA_CFG_EDGE_SWITCH,
-    localparam int unsigned       NA  = CFG.num_ports + 1
+    parameter  ita_pkg::ita_cfg_t        CFG       = ita_pkg::ITA_CFG_EDGE_SWITCH,
+    // Tables (bit per ita_table_e) whose owner is present; any other table ends at once with
+    // TBL_ERR_OP instead of waiting out the timeout.
+    parameter  logic              [31:0] TBL_OWNED = '1,
+    localparam int unsigned              NA        = CFG.num_ports + 1
 ) (
     // clocks and resets
     input logic i_ctrl_clk,  // control clock
@@ -226,7 +229,8 @@ module ita_ctrl #(
   // ------------------------------------------------------------------------------------------
 
   ita_ctrl_regfile #(
-      .CFG(CFG)
+      .CFG      (CFG),
+      .TBL_OWNED(TBL_OWNED)
   ) u_regfile (
       .i_clk             (i_core_clk),
       .i_rst_n           (i_core_rst_n),

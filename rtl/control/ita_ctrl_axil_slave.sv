@@ -4,7 +4,8 @@
 // write whose address and data are both held, and a read whose address is held, become one
 // request each, tagged with a per-direction sequence number, and leave through one request
 // register to the request FIFO (core clock). One write and one read are in flight at once,
-// each tracked by its own state machine, so B and R never wait on each other: the master may
+// each tracked by one instance of ita_ctrl_axil_tracker, so B and R never wait on each other:
+// the master may
 // hold bready low until it has its read data, or rready until it has its write response.
 // Responses come back from the response FIFO, which is always drained: a response whose tag
 // matches the waiting access goes to the B or R register, any other (late) response is dropped.
@@ -55,78 +56,51 @@ module ita_ctrl_axil_slave
     input ita_reg_rsp_t i_rsp
 );
 
-  localparam int unsigned TIMER_W = $clog2(CTRL_TIMEOUT_CYCLES);
-
-  // One access direction: wait for the channel registers, wait for the request register,
-  // wait for the response, present the response.
-  typedef enum logic [1:0] {
-    ACC_IDLE  = 2'd0,
-    ACC_ISSUE = 2'd1,
-    ACC_WAIT  = 2'd2,
-    ACC_RESP  = 2'd3
-  } ita_acc_state_e;
-
   // ------------------------------------------------------------------------------------------
   // Declarations
   // ------------------------------------------------------------------------------------------
 
   // Channel holding registers.
-  logic                             aw_full_r;
-  logic                             aw_full_nxt;
-  ita_reg_word_t                    aw_addr_r;  // word address
-  logic                             w_full_r;
-  logic                             w_full_nxt;
-  logic           [AXIL_DATA_W-1:0] w_data_r;
-  logic           [AXIL_STRB_W-1:0] w_strb_r;
-  logic                             ar_full_r;
-  logic                             ar_full_nxt;
-  ita_reg_word_t                    ar_addr_r;  // word address
-  logic                             aw_take;
-  logic                             w_take;
-  logic                             ar_take;
+  logic                            aw_full_r;
+  logic                            aw_full_nxt;
+  ita_reg_word_t                   aw_addr_r;  // word address
+  logic                            w_full_r;
+  logic                            w_full_nxt;
+  logic          [AXIL_DATA_W-1:0] w_data_r;
+  logic          [AXIL_STRB_W-1:0] w_strb_r;
+  logic                            ar_full_r;
+  logic                            ar_full_nxt;
+  ita_reg_word_t                   ar_addr_r;  // word address
+  logic                            aw_take;
+  logic                            w_take;
+  logic                            ar_take;
 
-  // Access state machines.
-  ita_acc_state_e                   wr_state_r;
-  ita_acc_state_e                   wr_state_nxt;
-  ita_acc_state_e                   rd_state_r;
-  ita_acc_state_e                   rd_state_nxt;
-  ita_reg_tag_t                     wr_tag_r;
-  ita_reg_tag_t                     rd_tag_r;
-  logic           [    TIMER_W-1:0] wr_timer_r;
-  logic           [    TIMER_W-1:0] wr_timer_nxt;
-  logic           [    TIMER_W-1:0] rd_timer_r;
-  logic           [    TIMER_W-1:0] rd_timer_nxt;
-  logic                             wr_expired;
-  logic                             rd_expired;
-  logic                             wr_start;
-  logic                             rd_start;
-  logic                             wr_rsp_match;
-  logic                             rd_rsp_match;
-  logic                             b_done;
-  logic                             r_done;
-
-  // Response registers.
-  ita_axi_resp_e                    bresp_r;
-  ita_axi_resp_e                    bresp_nxt;
-  ita_axi_resp_e                    rresp_r;
-  ita_axi_resp_e                    rresp_nxt;
-  logic           [AXIL_DATA_W-1:0] rdata_r;
-  logic           [AXIL_DATA_W-1:0] rdata_nxt;
-  logic                             r_load;
+  // Access trackers, one per direction.
+  logic                            wr_idle;
+  logic                            rd_idle;
+  logic                            wr_issue;
+  logic                            rd_issue;
+  ita_reg_tag_t                    wr_tag;
+  ita_reg_tag_t                    rd_tag;
+  logic                            wr_start;
+  logic                            rd_start;
+  logic                            b_done;
+  logic                            r_done;
+  logic          [AXIL_DATA_W-1:0] b_rdata;  // unused: the write tracker has no data
 
   // Request register and its arbitration.
-  logic                             req_valid_r;
-  logic                             req_valid_nxt;
-  ita_reg_req_t                     req_r;
-  ita_reg_req_t                     req_nxt;
-  logic                             req_free;
-  logic                             grant_wr;
-  logic                             grant_rd;
-  logic                             last_grant_rd_r;
+  logic                            req_valid_r;
+  logic                            req_valid_nxt;
+  ita_reg_req_t                    req_r;
+  ita_reg_req_t                    req_nxt;
+  logic                            req_free;
+  logic                            grant_wr;
+  logic                            grant_rd;
+  logic                            last_grant_rd_r;
 
   // Protection bits are not used: every access is allowed. Address bits 1:0 are ignored: the
   // byte strobes select the bytes of the addressed word.
-  logic                             unused_addr;
+  logic                            unused_addr;
   assign unused_addr    = ^{i_axil_awprot, i_axil_arprot, i_axil_awaddr[1:0], i_axil_araddr[1:0]};
 
   // ------------------------------------------------------------------------------------------
@@ -142,8 +116,8 @@ module ita_ctrl_axil_slave
 
   // The holding registers stay full until the response handshake, so the next access of a
   // direction is taken only after the current one has been answered.
-  assign b_done         = (wr_state_r == ACC_RESP) && i_axil_bready;
-  assign r_done         = (rd_state_r == ACC_RESP) && i_axil_rready;
+  assign b_done         = o_axil_bvalid && i_axil_bready;
+  assign r_done         = o_axil_rvalid && i_axil_rready;
 
   always_comb begin
     aw_full_nxt = aw_full_r;
@@ -190,12 +164,12 @@ module ita_ctrl_axil_slave
     grant_wr = 1'b0;
     grant_rd = 1'b0;
     if (req_free) begin
-      if ((wr_state_r == ACC_ISSUE) && (rd_state_r == ACC_ISSUE)) begin
+      if (wr_issue && rd_issue) begin
         grant_wr = last_grant_rd_r;
         grant_rd = !last_grant_rd_r;
       end else begin
-        grant_wr = (wr_state_r == ACC_ISSUE);
-        grant_rd = (rd_state_r == ACC_ISSUE);
+        grant_wr = wr_issue;
+        grant_rd = rd_issue;
       end
     end
   end
@@ -207,14 +181,14 @@ module ita_ctrl_axil_slave
     if (grant_wr) begin
       req_valid_nxt = 1'b1;
       req_nxt.write = 1'b1;
-      req_nxt.tag   = wr_tag_r;
+      req_nxt.tag   = wr_tag;
       req_nxt.addr  = aw_addr_r;
       req_nxt.wdata = w_data_r;
       req_nxt.wstrb = w_strb_r;
     end else if (grant_rd) begin
       req_valid_nxt = 1'b1;
       req_nxt.write = 1'b0;
-      req_nxt.tag   = rd_tag_r;
+      req_nxt.tag   = rd_tag;
       req_nxt.addr  = ar_addr_r;
       req_nxt.wdata = '0;
       req_nxt.wstrb = '0;
@@ -236,174 +210,58 @@ module ita_ctrl_axil_slave
   end
 
   assign o_req_valid = req_valid_r;
-  assign o_req = req_r;
+  assign o_req       = req_r;
 
   // ------------------------------------------------------------------------------------------
-  // Responses: always drained; only the one the waiting access expects is used
+  // Access trackers; responses are always drained, each tracker takes only its own
   // ------------------------------------------------------------------------------------------
 
   assign o_rsp_ready = 1'b1;
-  assign wr_rsp_match = i_rsp_valid && i_rsp.write && (wr_state_r == ACC_WAIT)
-                     && (i_rsp.tag == wr_tag_r);
-  assign rd_rsp_match = i_rsp_valid && !i_rsp.write && (rd_state_r == ACC_WAIT)
-                     && (i_rsp.tag == rd_tag_r);
+  assign wr_start    = wr_idle && aw_full_r && w_full_r;
+  assign rd_start    = rd_idle && ar_full_r;
+
+  ita_ctrl_axil_tracker #(
+      .WRITE(1'b1)
+  ) u_wr_tracker (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_start     (wr_start),
+      .o_idle      (wr_idle),
+      .o_issue     (wr_issue),
+      .i_grant     (grant_wr),
+      .o_tag       (wr_tag),
+      .i_rsp_valid (i_rsp_valid),
+      .i_rsp       (i_rsp),
+      .o_resp_valid(o_axil_bvalid),
+      .i_resp_ready(i_axil_bready),
+      .o_resp      (o_axil_bresp),
+      .o_rdata     (b_rdata)
+  );
+
+  logic unused_b_rdata;
+  assign unused_b_rdata = ^b_rdata;
+
+  ita_ctrl_axil_tracker #(
+      .WRITE(1'b0)
+  ) u_rd_tracker (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_start     (rd_start),
+      .o_idle      (rd_idle),
+      .o_issue     (rd_issue),
+      .i_grant     (grant_rd),
+      .o_tag       (rd_tag),
+      .i_rsp_valid (i_rsp_valid),
+      .i_rsp       (i_rsp),
+      .o_resp_valid(o_axil_rvalid),
+      .i_resp_ready(i_axil_rready),
+      .o_resp      (o_axil_rresp),
+      .o_rdata     (o_axil_rdata)
+  );
 
   // ------------------------------------------------------------------------------------------
-  // Write access
+  // Assertions
   // ------------------------------------------------------------------------------------------
-
-  assign wr_start = (wr_state_r == ACC_IDLE) && aw_full_r && w_full_r;
-  assign wr_expired = (wr_timer_r == TIMER_W'(CTRL_TIMEOUT_CYCLES - 1));
-
-  always_comb begin
-    wr_state_nxt = wr_state_r;
-    bresp_nxt    = bresp_r;
-    unique case (wr_state_r)
-      // Waits for both the address and the data of the next write.
-      ACC_IDLE: begin
-        if (wr_start) wr_state_nxt = ACC_ISSUE;
-      end
-      // Waits for the request register.
-      ACC_ISSUE: begin
-        if (grant_wr) begin
-          wr_state_nxt = ACC_WAIT;
-        end else if (wr_expired) begin
-          wr_state_nxt = ACC_RESP;
-          bresp_nxt    = AXI_RESP_SLVERR;
-        end
-      end
-      // Waits for the core side's response.
-      ACC_WAIT: begin
-        if (wr_rsp_match) begin
-          wr_state_nxt = ACC_RESP;
-          bresp_nxt    = i_rsp.slverr ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
-        end else if (wr_expired) begin
-          wr_state_nxt = ACC_RESP;
-          bresp_nxt    = AXI_RESP_SLVERR;
-        end
-      end
-      // Waits for bready.
-      ACC_RESP: begin
-        if (i_axil_bready) wr_state_nxt = ACC_IDLE;
-      end
-      default: wr_state_nxt = ACC_IDLE;
-    endcase
-  end
-
-  always_comb begin
-    wr_timer_nxt = wr_timer_r;
-    if (wr_start) begin
-      wr_timer_nxt = '0;
-    end else if ((wr_state_r == ACC_ISSUE) || (wr_state_r == ACC_WAIT)) begin
-      wr_timer_nxt = wr_timer_r + TIMER_W'(1);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      wr_state_r <= ACC_IDLE;
-      wr_tag_r   <= '0;
-      wr_timer_r <= '0;
-      bresp_r    <= AXI_RESP_OKAY;
-    end else begin
-      wr_state_r <= wr_state_nxt;
-      wr_timer_r <= wr_timer_nxt;
-      bresp_r    <= bresp_nxt;
-      if (wr_start) wr_tag_r <= wr_tag_r + REG_TAG_W'(1);
-    end
-  end
-
-  assign o_axil_bvalid = (wr_state_r == ACC_RESP);
-  assign o_axil_bresp  = bresp_r;
-
-  // ------------------------------------------------------------------------------------------
-  // Read access
-  // ------------------------------------------------------------------------------------------
-
-  assign rd_start      = (rd_state_r == ACC_IDLE) && ar_full_r;
-  assign rd_expired    = (rd_timer_r == TIMER_W'(CTRL_TIMEOUT_CYCLES - 1));
-
-  always_comb begin
-    rd_state_nxt = rd_state_r;
-    r_load       = 1'b0;
-    rresp_nxt    = rresp_r;
-    rdata_nxt    = rdata_r;
-    unique case (rd_state_r)
-      // Waits for the address of the next read.
-      ACC_IDLE: begin
-        if (rd_start) rd_state_nxt = ACC_ISSUE;
-      end
-      // Waits for the request register.
-      ACC_ISSUE: begin
-        if (grant_rd) begin
-          rd_state_nxt = ACC_WAIT;
-        end else if (rd_expired) begin
-          rd_state_nxt = ACC_RESP;
-          r_load       = 1'b1;
-          rresp_nxt    = AXI_RESP_SLVERR;
-          rdata_nxt    = '0;
-        end
-      end
-      // Waits for the core side's response.
-      ACC_WAIT: begin
-        if (rd_rsp_match) begin
-          rd_state_nxt = ACC_RESP;
-          r_load       = 1'b1;
-          rresp_nxt    = i_rsp.slverr ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
-          rdata_nxt    = i_rsp.slverr ? '0 : i_rsp.rdata;
-        end else if (rd_expired) begin
-          rd_state_nxt = ACC_RESP;
-          r_load       = 1'b1;
-          rresp_nxt    = AXI_RESP_SLVERR;
-          rdata_nxt    = '0;
-        end
-      end
-      // Waits for rready.
-      ACC_RESP: begin
-        if (i_axil_rready) rd_state_nxt = ACC_IDLE;
-      end
-      default: rd_state_nxt = ACC_IDLE;
-    endcase
-  end
-
-  always_comb begin
-    rd_timer_nxt = rd_timer_r;
-    if (rd_start) begin
-      rd_timer_nxt = '0;
-    end else if ((rd_state_r == ACC_ISSUE) || (rd_state_r == ACC_WAIT)) begin
-      rd_timer_nxt = rd_timer_r + TIMER_W'(1);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rd_state_r <= ACC_IDLE;
-      rd_tag_r   <= '0;
-      rd_timer_r <= '0;
-      rresp_r    <= AXI_RESP_OKAY;
-    end else begin
-      rd_state_r <= rd_state_nxt;
-      rd_timer_r <= rd_timer_nxt;
-      rresp_r    <= rresp_nxt;
-      if (rd_start) rd_tag_r <= rd_tag_r + REG_TAG_W'(1);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (r_load) rdata_r <= rdata_nxt;
-  end
-
-  assign o_axil_rvalid = (rd_state_r == ACC_RESP);
-  assign o_axil_rresp  = rresp_r;
-  assign o_axil_rdata  = rdata_r;
-
-  // ------------------------------------------------------------------------------------------
-  // Parameter checks and assertions
-  // ------------------------------------------------------------------------------------------
-
-  if (CTRL_TIMEOUT_CYCLES < 2 || !ita_pkg::ita_is_pow2(CTRL_TIMEOUT_CYCLES)) begin : g_check
-    $error("%m: CTRL_TIMEOUT_CYCLES (%0d) must be a power of two", CTRL_TIMEOUT_CYCLES);
-  end
 
 `ifndef SYNTHESIS
   // Master side of the five channels: valid held until ready, payload stable while stalled.

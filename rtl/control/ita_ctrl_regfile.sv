@@ -18,8 +18,9 @@ module ita_ctrl_regfile
   import ita_pkg::*;
   import ita_ctrl_pkg::*;
 #(
-    parameter  ita_pkg::ita_cfg_t CFG = ita_pkg::ITA_CFG_EDGE_SWITCH,
-    localparam int unsigned       NA  = CFG.num_ports + 1
+    parameter ita_pkg::ita_cfg_t CFG = ita_pkg::ITA_CFG_EDGE_SWITCH,
+    parameter logic [31:0] TBL_OWNED = '1,  // tables whose owner is present
+    localparam int unsigned NA = CFG.num_ports + 1
 ) (
     input logic i_clk,  // core clock
     input logic i_rst_n,  // core reset, synchronous, active low
@@ -318,13 +319,14 @@ module ita_ctrl_regfile
   assign tbl_index_in_range = (tbl_index_r < TBL_INDEX_W'(NA));
 
   // The per-port configuration table belongs to this block; undefined table or operation codes
-  // have no owner and end at once with an operation error instead of a timeout.
+  // and tables whose owner is absent (TBL_OWNED) end at once with an operation error instead of
+  // a timeout.
   always_comb begin
     tbl_local_nxt        = 1'b0;
     tbl_local_status_nxt = TBL_OK;
     tbl_local_write_nxt  = 1'b0;
     tbl_local_rdata_nxt  = '0;
-    if (cmd_table_nxt > TBL_SCHED || cmd_op_nxt > TBL_OP_SEARCH) begin
+    if (cmd_table_nxt > TBL_SCHED || cmd_op_nxt > TBL_OP_SEARCH || !TBL_OWNED[cmd_table_nxt]) begin
       tbl_local_nxt        = 1'b1;
       tbl_local_status_nxt = TBL_ERR_OP;
     end else if (cmd_table_nxt == TBL_PORT_CFG) begin

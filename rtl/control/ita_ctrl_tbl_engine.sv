@@ -6,10 +6,9 @@
 // or TBL_TIMEOUT_CYCLES, whichever comes first. On completion the status, read data and result
 // index are latched (TBL_STATUS, TBL_RDATA*, TBL_RESULT_INDEX) and the held write response of
 // the TBL_CMD write that started the access is offered to the response FIFO.
-// A response that arrives while no access waits (after a timeout) is ignored. The request
-// record carries no tag, so a response that arrives later than the next access's request
-// cannot be told apart from that access's own: the timeout is set far above any owner's
-// latency, and the owner answers within a bounded number of idle slots.
+// A response that arrives while no access waits (after a timeout) is ignored, and so is one
+// whose tag is not the tag of the access in flight (a late answer to an access that timed
+// out, arriving after the next access's request).
 // Latency: request pulse one cycle after i_start; write response one cycle after completion.
 // Handshakes: i_start pulse; o_tbl_req/i_tbl_rsp pulses; o_rsp_valid/i_rsp_ready valid/ready.
 module ita_ctrl_tbl_engine

@@ -426,8 +426,15 @@ module ita_switch_top #(
     if (tbl_rsp_stats.valid) tbl_rsp = tbl_rsp_stats;
   end
 
+  // Tables with an owner in this design; the control unit answers the others with TBL_ERR_OP.
+  localparam logic [31:0] TBL_OWNED = (32'd1 << TBL_PORT_CFG) | (32'd1 << TBL_MAC)
+      | (32'd1 << TBL_MAC_HIT) | (32'd1 << TBL_BUFFER_CELL) | (32'd1 << TBL_CELL_LINK)
+      | (32'd1 << TBL_FREE_LIST) | (32'd1 << TBL_QUEUE) | (32'd1 << TBL_DESC)
+      | (32'd1 << TBL_COUNTER) | (32'd1 << TBL_SNAPSHOT);
+
   ita_ctrl #(
-      .CFG(CFG)
+      .CFG      (CFG),
+      .TBL_OWNED(TBL_OWNED)
   ) u_ctrl (
       .i_ctrl_clk       (i_ctrl_clk),
       .i_ctrl_rst_n     (ctrl_rst_n),
