@@ -81,14 +81,26 @@ Throughput limits found by computation (not measured)
 Weaknesses of the design
 ------------------------
 
-* Table requests (``ita_tbl_req_t``) carry no tag: a unit's response arriving after its access
-  timed out and after the next access started would be taken for the new access's response.
-  Only the timeout's margin over every unit's latency prevents it.
-* Exact match: table accesses and learns use idle lookup slots only; under a lookup in every
-  core cycle they wait until the control unit's timeout (line rate leaves at most 0.48 lookups
-  per cycle at Edge-switch, so slots exist). Learns that find the 4-entry learn queue full are
-  skipped (the station's next frame asks again). A source hit of a lookup in flight while its
-  entry is moved may set the hit bit of the old place.
+* Exact match: table accesses, learns and age steps use idle lookup slots only; under a lookup
+  in every core cycle they wait until the control unit's timeout (line rate leaves at most 0.48
+  lookups per cycle at Edge-switch, so slots exist). Learns that find the 16-entry learn queue
+  full are lost and counted (``LEARN_LOST_QUEUE``, ``IRQ_RAW.learn_lost``); the station's next
+  frame asks again. A source hit of a lookup in flight while its entry is moved may set the hit
+  bit of the old place. A source hit between an age step's hit-bit read and its deletion is
+  lost with the entry (the station is learned again by its next frame).
+* Learning and aging, not built: the MAC table fill at the first failed insert stays at the
+  two-move cuckoo search (95.0 % for random keys at Edge-switch, target of this work 97 %: a
+  deeper breadth-first search over alternative buckets is not built); the port and reason
+  counters are still in flops, not in SRAM behind the RAM wrapper; the AXI4-Lite slave's write
+  and read trackers are not folded into one module; the snapshot read while a snapshot is in
+  progress is not refused; indirect access to the buffer and queue tables while traffic runs is
+  as before (read-only tables stay read-only); the driver still packs the MAC entry itself (the
+  register description has no table layouts). ``ita_em_ctrl`` is 879 lines, past the
+  600-line guide, because the learn rules and the age step were added to it.
+* Aging: the sweep visits every index, one probe per bucket entry, so an Edge-switch sweep
+  takes about 132,000 cycles on an idle table (``ita_exact_match_tb``: 395,870 cycles for three
+  back-to-back sweeps); probing a bucket once for its four ways would make it four times
+  shorter. Both are far below the shortest age time of use (one second).
 * Exact match, Lab-min: fill at the first failed insert is 62 to 68 of 68 places over seeds 1
   to 40 of ``ita_em_fill_tb`` (lowest 91.2 %), close to the 90 % bound; Edge-switch measures
   95.0 %.

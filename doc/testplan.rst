@@ -127,7 +127,23 @@ Figures named here are printed as ``FIGURE`` lines by the tests and collected by
      - not yet written (scheduler and multicast replicator not built)
      - --
      - not yet written
-   * - Prefix match, editing, learning and aging, trace records, capture buffer, interrupts
+   * - Hardware learning from traffic, errored frames not learned, station moves with and
+       without the trap, static entries, the per-port learn limit, one MAC under eight VLANs in
+       bucket places and CAM entries
+     - ``learning`` (Edge-switch, Lab-min)
+     - learned entries per port, ``LEARN_NEW``, ``LEARN_MOVES``, ``LEARN_LOST_LIMIT`` and a
+       ``SEARCH`` of every model entry after each phase; every frame against the model
+     - STATUS_LEARNING
+   * - Aging with a short age time: silent stations deleted, talkers and static entries kept
+     - ``aging`` (Edge-switch, Lab-min)
+     - ``AGE_SWEEPS``, ``AGE_DELETED``, ``AGE_STATUS``; table against the model
+     - STATUS_AGING
+   * - Learning at line rate, learn-queue overrun with every lost learn counted and the
+       ``learn_lost`` interrupt
+     - ``learn_rate`` (Edge-switch)
+     - ``learn_rate_mstations_per_s`` (target 50)
+     - STATUS_RATE
+   * - Prefix match, editing, trace records, capture buffer
      - not yet written at the top level
      - --
      - not yet written
@@ -150,7 +166,9 @@ Corner cases
      - reached by chance in Edge-switch (6 collisions in seed 1, 2 of 9 stages, all under
        back-pressure); not in Lab-min; no directed test (known issue)
    * - A learn or CPU write to the entry being looked up in the same cycle
-     - ``cpu_write_race`` (Edge-switch, Lab-min): a CPU write only; learning is not enabled
+     - ``cpu_write_race`` (Edge-switch, Lab-min): a CPU write; ``learning`` phase 6 (Edge-switch,
+       Lab-min): a station move learned while a stream to the station runs (frames in the
+       window may take either port)
      - race windows printed (frames that may take either port); per ingress port the switch
        from the old to the new port happens once
      - passing (Edge-switch and Lab-min, seed 1; Edge-switch: 507 frames in the race windows,

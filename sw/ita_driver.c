@@ -288,3 +288,67 @@ int ita_port_config(const ita_dev_t *dev, unsigned port, int enable, int learn, 
     return ita_reg_write(dev, REG_PORT(port, PORT_VLAN),
                          vid & ITA_REGS__PORTX__PORT_VLAN__DEFAULT_VID_bm);
 }
+
+int ita_port_learning(const ita_dev_t *dev, unsigned port, int learn, int move_trap,
+                      uint16_t limit)
+{
+    uint32_t ctrl;
+    int rc;
+    if (port > dev->num_ports) {
+        return ITA_ERR_ARG;
+    }
+    rc = ita_reg_read(dev, REG_PORT(port, PORT_CTRL), &ctrl);
+    if (rc != ITA_OK) {
+        return rc;
+    }
+    ctrl &= ~(ITA_REGS__PORTX__PORT_CTRL__LEARN_ENABLE_bm | ITA_REGS__PORTX__PORT_CTRL__MOVE_TRAP_bm);
+    ctrl |= (learn ? ITA_REGS__PORTX__PORT_CTRL__LEARN_ENABLE_bm : 0u) |
+            (move_trap ? ITA_REGS__PORTX__PORT_CTRL__MOVE_TRAP_bm : 0u);
+    rc = ita_reg_write(dev, REG_PORT(port, PORT_CTRL), ctrl);
+    if (rc != ITA_OK) {
+        return rc;
+    }
+    return ita_reg_write(dev, REG_PORT(port, PORT_LEARN_LIMIT),
+                         ((uint32_t)limit << ITA_REGS__PORTX__PORT_LEARN_LIMIT__LIMIT_bp) &
+                             ITA_REGS__PORTX__PORT_LEARN_LIMIT__LIMIT_bm);
+}
+
+int ita_port_learned(const ita_dev_t *dev, unsigned port, uint32_t *entries)
+{
+    uint32_t value;
+    int rc;
+    if (port > dev->num_ports) {
+        return ITA_ERR_ARG;
+    }
+    rc = ita_reg_read(dev, REG_PORT(port, PORT_LEARN_LIMIT), &value);
+    *entries = (value & ITA_REGS__PORTX__PORT_LEARN_LIMIT__LEARNED_bm) >>
+               ITA_REGS__PORTX__PORT_LEARN_LIMIT__LEARNED_bp;
+    return rc;
+}
+
+/* AGE_TIME units per second: 625e6 core cycles / 1024 = 610351.5625. */
+#define ITA_AGE_UNITS_PER_S_X16 9765625u /* 16 times the units per second */
+#define ITA_AGE_MAX_S 7036u
+
+int ita_aging_config(const ita_dev_t *dev, int enable, uint32_t seconds)
+{
+    uint64_t units;
+    int rc;
+    if (seconds > ITA_AGE_MAX_S) {
+        return ITA_ERR_ARG;
+    }
+    units = ((uint64_t)seconds * ITA_AGE_UNITS_PER_S_X16 + 8u) / 16u;
+    rc = ita_reg_write(dev, REG(AGE_TIME), (uint32_t)units & ITA_REGS__AGE_TIME__UNITS_bm);
+    if (rc != ITA_OK) {
+        return rc;
+    }
+    return ita_reg_write(dev, REG(AGE_CTRL), enable ? ITA_REGS__AGE_CTRL__ENABLE_bm : 0u);
+}
+
+int ita_learn_counter(const ita_dev_t *dev, ita_learn_event_t event, uint32_t *value)
+{
+    if ((unsigned)event > (unsigned)ITA_AGE_SWEEPS) {
+        return ITA_ERR_ARG;
+    }
+    return ita_reg_read(dev, (uint16_t)(REG(LEARN_NEW) + 4u * (unsigned)event), value);
+}

@@ -13,6 +13,8 @@
 
 #include <stdint.h>
 
+#include "ita_regs.h"
+
 #ifdef __cplusplus
 extern "C" {
 #endif
@@ -80,13 +82,29 @@ typedef enum {
     ITA_TBL_ERR_TIMEOUT = 5
 } ita_tbl_status_t;
 
-/* Interrupt sources: bits of IRQ_STATUS, IRQ_ENABLE and IRQ_RAW. */
-#define ITA_IRQ_TBL_TIMEOUT (1u << 0)
-#define ITA_IRQ_INSERT_FAIL (1u << 1)
-#define ITA_IRQ_INGRESS_OVERFLOW (1u << 2)
-#define ITA_IRQ_BUFFER_EXHAUSTED (1u << 3)
-#define ITA_IRQ_SNAP_DONE (1u << 4)
-#define ITA_IRQ_ALL 0x1Fu
+/* Interrupt sources: bits of IRQ_STATUS, IRQ_ENABLE and IRQ_RAW, from the register
+ * description. */
+#define ITA_IRQ_TBL_TIMEOUT ITA_REGS__IRQ_STATUS__TBL_TIMEOUT_bm
+#define ITA_IRQ_INSERT_FAIL ITA_REGS__IRQ_STATUS__INSERT_FAIL_bm
+#define ITA_IRQ_INGRESS_OVERFLOW ITA_REGS__IRQ_STATUS__INGRESS_OVERFLOW_bm
+#define ITA_IRQ_BUFFER_EXHAUSTED ITA_REGS__IRQ_STATUS__BUFFER_EXHAUSTED_bm
+#define ITA_IRQ_SNAP_DONE ITA_REGS__IRQ_STATUS__SNAP_DONE_bm
+#define ITA_IRQ_LEARN_LOST ITA_REGS__IRQ_STATUS__LEARN_LOST_bm
+#define ITA_IRQ_ALL                                                                     \
+    (ITA_IRQ_TBL_TIMEOUT | ITA_IRQ_INSERT_FAIL | ITA_IRQ_INGRESS_OVERFLOW |             \
+     ITA_IRQ_BUFFER_EXHAUSTED | ITA_IRQ_SNAP_DONE | ITA_IRQ_LEARN_LOST)
+
+/* Learn and age event counters (LEARN_NEW .. AGE_SWEEPS), the package's ita_learn_evt_e. */
+typedef enum {
+    ITA_LEARN_NEW = 0,
+    ITA_LEARN_MOVES = 1,
+    ITA_LEARN_FILTERED = 2,
+    ITA_LEARN_LOST_QUEUE = 3,
+    ITA_LEARN_LOST_LIMIT = 4,
+    ITA_LEARN_LOST_FULL = 5,
+    ITA_AGE_DELETED = 6,
+    ITA_AGE_SWEEPS = 7
+} ita_learn_event_t;
 
 /* Counter indices of TBL_COUNTER and TBL_SNAPSHOT. */
 #define ITA_CNT_PORT(port, k) ((uint32_t)(port) * 8u + (uint32_t)(k))
@@ -129,8 +147,24 @@ typedef struct {
 /* Sets up the device, checks ID and reads the configuration. */
 int ita_init(ita_dev_t *dev, ita_reg_read_fn read, ita_reg_write_fn write, void *ctx);
 
-/* Per-port configuration: port 0..num_ports (the CPU port last). */
+/* Per-port configuration: port 0..num_ports (the CPU port last). Clears the station-move
+ * trap; ita_port_learning sets learning and the trap together. */
 int ita_port_config(const ita_dev_t *dev, unsigned port, int enable, int learn, uint16_t vid);
+
+/* Learning of one port: learn enable, station-move trap, and the learn limit (entries of the
+ * port learning may reach; 0xFFFF: no limit). Keeps the port's enable. */
+int ita_port_learning(const ita_dev_t *dev, unsigned port, int learn, int move_trap,
+                      uint16_t limit);
+
+/* Valid non-static entries of one port in the MAC table. */
+int ita_port_learned(const ita_dev_t *dev, unsigned port, uint32_t *entries);
+
+/* Aging: enable and the age time in seconds at the 625 MHz core clock (rounded to units of
+ * 1024 core cycles; at most 7036 s). */
+int ita_aging_config(const ita_dev_t *dev, int enable, uint32_t seconds);
+
+/* One learn or age event counter. */
+int ita_learn_counter(const ita_dev_t *dev, ita_learn_event_t event, uint32_t *value);
 
 /* Plain register access (byte address). */
 int ita_reg_read(const ita_dev_t *dev, uint16_t addr, uint32_t *data);

@@ -22,8 +22,13 @@ class ita_regs;
   localparam logic [15:0] A_MISS_POLICY = 16'h0200;
   localparam logic [15:0] A_FREE_CELLS = 16'h0204;
   localparam logic [15:0] A_PORT_CELL_LIMIT = 16'h0208;
+  localparam logic [15:0] A_AGE_CTRL = 16'h0300;
+  localparam logic [15:0] A_AGE_TIME = 16'h0304;
+  localparam logic [15:0] A_AGE_STATUS = 16'h0308;
+  localparam logic [15:0] A_LEARN_EVT = 16'h0310;  // + 4 * ita_learn_evt_e
   localparam logic [15:0] A_PORT_CTRL = 16'h0400;
   localparam logic [15:0] A_PORT_VLAN = 16'h0404;
+  localparam logic [15:0] A_PORT_LEARN_LIMIT = 16'h0408;
   localparam logic [15:0] A_TBL_CMD = 16'h0800;
   localparam logic [15:0] A_TBL_INDEX = 16'h0804;
   localparam logic [15:0] A_TBL_WDATA0 = 16'h0810;
@@ -175,8 +180,31 @@ class ita_regs;
     if (v[8]) ita_log::error("SNAP_CTRL busy does not clear");
   endtask
 
-  task automatic port_ctrl(int unsigned p, bit enable, bit learn);
-    wr(port_ctrl_addr(p), {30'h0, learn, enable});
+  task automatic port_ctrl(int unsigned p, bit enable, bit learn, bit move_trap = 1'b0);
+    wr(port_ctrl_addr(p), {29'h0, move_trap, learn, enable});
+  endtask
+
+  // PORT_LEARN_LIMIT: the limit (write) and the learned entries of the port (read).
+  task automatic learn_limit(int unsigned p, logic [15:0] limit);
+    wr(A_PORT_LEARN_LIMIT + 16'(16 * p), {16'h0, limit});
+  endtask
+
+  task automatic learned(int unsigned p, output int unsigned n);
+    logic [31:0] v;
+    rd(A_PORT_LEARN_LIMIT + 16'(16 * p), v);
+    n = int'(v[31:16]);
+  endtask
+
+  // One learn or age event counter.
+  task automatic learn_event(ita_pkg::ita_learn_evt_e e, output int unsigned n);
+    logic [31:0] v;
+    rd(A_LEARN_EVT + 16'(4 * int'(e)), v);
+    n = int'(v);
+  endtask
+
+  task automatic set_aging(bit enable, logic [31:0] time_units);
+    wr(A_AGE_TIME, time_units);
+    wr(A_AGE_CTRL, {31'h0, enable});
   endtask
 
   task automatic port_vlan(int unsigned p, logic [11:0] vid);

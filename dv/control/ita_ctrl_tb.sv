@@ -51,6 +51,11 @@ module ita_ctrl_tb #(
   localparam logic [15:0] A_MISS_POLICY = 16'h0200;
   localparam logic [15:0] A_FREE_CELLS = 16'h0204;
   localparam logic [15:0] A_PORT_CELL_LIMIT = 16'h0208;
+  localparam logic [15:0] A_AGE_CTRL = 16'h0300;
+  localparam logic [15:0] A_AGE_TIME = 16'h0304;
+  localparam logic [15:0] A_AGE_STATUS = 16'h0308;
+  localparam logic [15:0] A_LEARN_NEW = 16'h0310;  // first of eight event counters
+  localparam logic [15:0] A_AGE_SWEEPS = 16'h032C;  // last of them
   localparam logic [15:0] A_PORT_BASE = 16'h0400;
   localparam logic [15:0] A_TBL_CMD = 16'h0800;
   localparam logic [15:0] A_TBL_INDEX = 16'h0804;
@@ -66,6 +71,7 @@ module ita_ctrl_tb #(
   localparam int unsigned IRQ_INGRESS_OVERFLOW = 2;
   localparam int unsigned IRQ_BUFFER_EXHAUSTED = 3;
   localparam int unsigned IRQ_SNAP_DONE = 4;
+  localparam int unsigned IRQ_LEARN_LOST = 5;
 
   import "DPI-C" function void ita_tb_exit(int code);
 
@@ -114,6 +120,9 @@ module ita_ctrl_tb #(
   logic                            snap_go;
   logic                            snap_clear;
   logic                            snap_done;
+  ita_age_cfg_t                    age_cfg;
+  ita_learn_stats_t                learn_stats;  // random constant values, read back
+  logic                            learn_lost;
 
   initial begin
     ctrl_clk = 1'b0;
@@ -163,6 +172,9 @@ module ita_ctrl_tb #(
       .o_miss_policy    (miss_policy),
       .o_port_cell_limit(port_cell_limit),
       .i_free_cells     (free_cells),
+      .o_age_cfg        (age_cfg),
+      .i_learn_stats    (learn_stats),
+      .i_learn_lost     (learn_lost),
       .i_insert_fail    (insert_fail),
       .i_evt_idrop      (evt_idrop),
       .i_evt_drop       (evt_drop),
@@ -448,8 +460,12 @@ module ita_ctrl_tb #(
   // ------------------------------------------------------------------------------------------
 
   logic [31:0] m_scratch;
-  logic [ 4:0] m_irq_raw;
-  logic [ 4:0] m_irq_en;
+  logic [ 5:0] m_irq_raw;
+  logic [ 5:0] m_irq_en;
+  logic        m_move                                                                          [NA];
+  logic [15:0] m_limit                                                                         [NA];
+  logic        m_age_en;
+  logic [31:0] m_age_time;
   logic [ 1:0] m_miss;
   logic [14:0] m_free;
   logic [14:0] m_cell_limit;
@@ -482,10 +498,14 @@ module ita_ctrl_tb #(
       m_en[p]    = 1'b1;
       m_learn[p] = 1'b0;
       m_vid[p]   = 12'd1;
+      m_move[p]  = 1'b0;
+      m_limit[p] = 16'hFFFF;
     end
-    m_tbl   = '0;
-    m_op    = '0;
-    m_index = '0;
+    m_age_en   = 1'b0;
+    m_age_time = 32'd183105;
+    m_tbl      = '0;
+    m_op       = '0;
+    m_index    = '0;
     for (int i = 0; i < 4; i++) begin
       m_wdata[i] = '0;
       m_rdata[i] = '0;
@@ -503,7 +523,7 @@ module ita_ctrl_tb #(
 
   function automatic bit is_port_reg(logic [15:0] w, output int unsigned p);
     p = int'(w[11:4]) - int'(A_PORT_BASE[11:4]);
-    return w >= A_PORT_BASE && w < A_PORT_BASE + 16'(16 * NA) && w[3:0] inside {4'h0, 4'h4};
+    return w >= A_PORT_BASE && w < A_PORT_BASE + 16'(16 * NA) && w[3:0] inside {4'h0, 4'h4, 4'h8};
   endfunction
 
   function automatic bit is_mapped(logic [15:0] a);
@@ -513,6 +533,8 @@ module ita_ctrl_tb #(
     if (w <= A_SCRATCH) return 1'b1;
     if (w inside {A_IRQ_STATUS, A_IRQ_ENABLE, A_IRQ_RAW}) return 1'b1;
     if (w inside {A_MISS_POLICY, A_FREE_CELLS, A_PORT_CELL_LIMIT}) return 1'b1;
+    if (w inside {A_AGE_CTRL, A_AGE_TIME, A_AGE_STATUS}) return 1'b1;
+    if (w >= A_LEARN_NEW && w <= A_AGE_SWEEPS) return 1'b1;
     if (is_port_reg(w, p)) return 1'b1;
     if (w inside {A_TBL_CMD, A_TBL_INDEX, A_TBL_STATUS, A_TBL_RESULT_INDEX, A_SNAP_CTRL})
       return 1'b1;
@@ -527,9 +549,11 @@ module ita_ctrl_tb #(
     w     = {a[15:2], 2'b00};
     known = 1'b1;
     if (is_port_reg(w, p)) begin
-      if (w[3:0] == 4'h0) return {30'd0, m_learn[p], m_en[p]};
+      if (w[3:0] == 4'h0) return {29'd0, m_move[p], m_learn[p], m_en[p]};
+      if (w[3:0] == 4'h8) return {learn_stats.learned[p], m_limit[p]};
       return {20'd0, m_vid[p]};
     end
+    if (w >= A_LEARN_NEW && w <= A_AGE_SWEEPS) return learn_stats.events[(w-A_LEARN_NEW)>>2];
     if (w >= A_TBL_WDATA0 && w < A_TBL_WDATA0 + 16'h10) return m_wdata[w[3:2]];
     if (w >= A_TBL_RDATA0 && w < A_TBL_RDATA0 + 16'h10) begin
       known = m_rdata_known;
@@ -548,9 +572,12 @@ module ita_ctrl_tb #(
         known = !m_stale_scratch;
         return m_scratch;
       end
-      A_IRQ_STATUS: return {27'd0, m_irq_raw & m_irq_en};
-      A_IRQ_ENABLE: return {27'd0, m_irq_en};
-      A_IRQ_RAW: return {27'd0, m_irq_raw};
+      A_IRQ_STATUS: return {26'd0, m_irq_raw & m_irq_en};
+      A_IRQ_ENABLE: return {26'd0, m_irq_en};
+      A_IRQ_RAW: return {26'd0, m_irq_raw};
+      A_AGE_CTRL: return {31'd0, m_age_en};
+      A_AGE_TIME: return m_age_time;
+      A_AGE_STATUS: return {31'd0, learn_stats.age_busy};
       A_MISS_POLICY: return {30'd0, m_miss};
       A_FREE_CELLS: return {17'd0, m_free};
       A_PORT_CELL_LIMIT: return {17'd0, m_cell_limit};
@@ -582,9 +609,13 @@ module ita_ctrl_tb #(
     w = {a[15:2], 2'b00};
     if (is_port_reg(w, p)) begin
       if (w[3:0] == 4'h0) begin
-        v          = merge({30'd0, m_learn[p], m_en[p]}, d, s);
+        v          = merge({29'd0, m_move[p], m_learn[p], m_en[p]}, d, s);
         m_en[p]    = v[0];
         m_learn[p] = v[1];
+        m_move[p]  = v[2];
+      end else if (w[3:0] == 4'h8) begin
+        v          = merge({16'd0, m_limit[p]}, d, s);
+        m_limit[p] = v[15:0];
       end else begin
         v        = merge({20'd0, m_vid[p]}, d, s);
         m_vid[p] = v[11:0];
@@ -602,12 +633,17 @@ module ita_ctrl_tb #(
       end
       A_IRQ_STATUS: begin
         v         = d & strb_mask(s);
-        m_irq_raw = m_irq_raw & ~v[4:0];
+        m_irq_raw = m_irq_raw & ~v[5:0];
       end
       A_IRQ_ENABLE: begin
-        v        = merge({27'd0, m_irq_en}, d, s);
-        m_irq_en = v[4:0];
+        v        = merge({26'd0, m_irq_en}, d, s);
+        m_irq_en = v[5:0];
       end
+      A_AGE_CTRL: begin
+        v        = merge({31'd0, m_age_en}, d, s);
+        m_age_en = v[0];
+      end
+      A_AGE_TIME: m_age_time = merge(m_age_time, d, s);
       A_MISS_POLICY: begin
         v      = merge({30'd0, m_miss}, d, s);
         m_miss = v[1:0];
@@ -629,7 +665,7 @@ module ita_ctrl_tb #(
         v            = merge({30'd0, m_snap_clear, 1'b0}, d, s);
         m_snap_clear = v[1];
       end
-      default: ;
+      default:    ;
     endcase
   endfunction
 
@@ -637,7 +673,7 @@ module ita_ctrl_tb #(
   // before the write response leaves the core side).
   function automatic void check_outputs(string where);
     for (int p = 0; p < NA; p++) begin
-      if (port_cfg[p] !== {m_en[p], m_vid[p], m_learn[p]})
+      if (port_cfg[p] !== {m_limit[p], m_move[p], m_en[p], m_vid[p], m_learn[p]})
         fail($sformatf(
              "%s: o_port_cfg[%0d] = %h, expected enable %0d vid %0d learn %0d",
              where,
@@ -648,6 +684,10 @@ module ita_ctrl_tb #(
              m_learn[p]
              ));
     end
+    if (age_cfg !== {m_age_en, m_age_time})
+      fail($sformatf(
+           "%s: o_age_cfg = %h, expected enable %0d time %0d", where, age_cfg, m_age_en, m_age_time
+           ));
     if (2'(miss_policy) !== m_miss)
       fail($sformatf("%s: o_miss_policy = %0d, expected %0d", where, miss_policy, m_miss));
     if (port_cell_limit !== m_cell_limit)
@@ -1042,10 +1082,14 @@ module ita_ctrl_tb #(
           m_result       = index;
           m_result_known = 1'b1;
           if (op == 3'(TBL_OP_READ)) begin
-            m_rdata          = '{default: '0};
-            m_rdata[0][13:0] = {m_en[index], m_vid[index], m_learn[index]};
-            m_rdata_known    = 1'b1;
+            m_rdata = '{default: '0};
+            m_rdata[0][30:0] = {
+              m_limit[index], m_move[index], m_en[index], m_vid[index], m_learn[index]
+            };
+            m_rdata_known = 1'b1;
           end else begin
+            m_limit[index] = data[30:15];
+            m_move[index]  = data[14];
             m_en[index]    = data[13];
             m_vid[index]   = data[12:1];
             m_learn[index] = data[0];
@@ -1125,7 +1169,19 @@ module ita_ctrl_tb #(
       wr_model(A_PORT_BASE + 16'(16 * p + 4), $urandom, 4'($urandom), "PORT_VLAN");
       rd_check(A_PORT_BASE + 16'(16 * p), "PORT_CTRL");
       rd_check(A_PORT_BASE + 16'(16 * p + 4), "PORT_VLAN");
+      wr_model(A_PORT_BASE + 16'(16 * p + 8), $urandom, 4'($urandom), "PORT_LEARN_LIMIT");
+      rd_check(A_PORT_BASE + 16'(16 * p + 8), "PORT_LEARN_LIMIT");
     end
+    // Learning and aging: AGE_CTRL, AGE_TIME with strobes, AGE_STATUS and the event counters
+    // (the engine's values, driven here).
+    for (int i = 0; i < 4; i++) begin
+      wr_model(A_AGE_CTRL, $urandom, 4'($urandom), "AGE_CTRL");
+      rd_check(A_AGE_CTRL, "AGE_CTRL");
+      wr_model(A_AGE_TIME, $urandom, 4'($urandom), "AGE_TIME");
+      rd_check(A_AGE_TIME, "AGE_TIME");
+    end
+    rd_check(A_AGE_STATUS, "AGE_STATUS");
+    for (logic [15:0] a = A_LEARN_NEW; a <= A_AGE_SWEEPS; a += 4) rd_check(a, "learn counter");
     // MISS_POLICY: every code, including the reserved one, reaches the output unchanged.
     for (int i = 0; i < 4; i++) begin
       wr_model(A_MISS_POLICY, ($urandom & ~32'h3) | 32'(i), 4'h1, "MISS_POLICY");
@@ -1399,11 +1455,18 @@ module ita_ctrl_tb #(
   task automatic phase_irq();
     ita_drop_reason_e other;
     for (int round = 0; round < 6; round++) begin
-      wr_model(A_IRQ_ENABLE, 32'($urandom_range(31)), 4'hF, "irq enable");
+      wr_model(A_IRQ_ENABLE, 32'($urandom_range(63)), 4'hF, "irq enable");
       check_irq("enable");
       case ($urandom_range(
-          3
+          4
       ))
+        4: begin
+          @(negedge core_clk);
+          learn_lost = 1'b1;
+          @(negedge core_clk);
+          learn_lost                = 1'b0;
+          m_irq_raw[IRQ_LEARN_LOST] = 1'b1;
+        end
         0: begin
           pulse_insert_fail();
           m_irq_raw[IRQ_INSERT_FAIL] = 1'b1;
@@ -1429,14 +1492,14 @@ module ita_ctrl_tb #(
       rd_check(A_IRQ_RAW, "IRQ_RAW");
       rd_check(A_IRQ_STATUS, "IRQ_STATUS");
       // A clear with the lane not strobed has no effect; then a strobed random clear.
-      wr_model(A_IRQ_STATUS, 32'h1F, 4'hE, "IRQ_STATUS clear unstrobed");
+      wr_model(A_IRQ_STATUS, 32'h3F, 4'hE, "IRQ_STATUS clear unstrobed");
       rd_check(A_IRQ_RAW, "IRQ_RAW after unstrobed clear");
-      wr_model(A_IRQ_STATUS, 32'($urandom_range(31)), 4'hF, "IRQ_STATUS clear");
+      wr_model(A_IRQ_STATUS, 32'($urandom_range(63)), 4'hF, "IRQ_STATUS clear");
       rd_check(A_IRQ_RAW, "IRQ_RAW after clear");
       rd_check(A_IRQ_STATUS, "IRQ_STATUS after clear");
       check_irq("clear");
       // Writes to IRQ_RAW are ignored.
-      wr_model(A_IRQ_RAW, 32'h1F, 4'hF, "IRQ_RAW write");
+      wr_model(A_IRQ_RAW, 32'h3F, 4'hF, "IRQ_RAW write");
       rd_check(A_IRQ_RAW, "IRQ_RAW after write");
     end
     // Both events pending and enabled, cleared one by one.
@@ -1733,26 +1796,42 @@ module ita_ctrl_tb #(
   int unsigned seed;
   initial begin
     // Every bench-driven signal gets a value before the resets are released.
-    ctrl_rst_n   = 1'b0;
-    core_rst_n   = 1'b0;
-    core_run     = 1'b1;
+    ctrl_rst_n = 1'b0;
+    core_rst_n = 1'b0;
+    core_run = 1'b1;
     core_half_ps = CORE_HALF_PS;
-    awaddr       = '0;
-    awprot       = '0;
-    awvalid      = 1'b0;
-    wdata        = '0;
-    wstrb        = '0;
-    wvalid       = 1'b0;
-    bready       = 1'b0;
-    araddr       = '0;
-    arprot       = '0;
-    arvalid      = 1'b0;
-    rready       = 1'b0;
-    free_cells   = (CELL_PTR_W + 1)'(NUM_CELLS);
-    insert_fail  = 1'b0;
-    evt_idrop    = '0;
-    evt_drop     = '0;
-    snap_done    = 1'b0;
+    awaddr = '0;
+    awprot = '0;
+    awvalid = 1'b0;
+    wdata = '0;
+    wstrb = '0;
+    wvalid = 1'b0;
+    bready = 1'b0;
+    araddr = '0;
+    arprot = '0;
+    arvalid = 1'b0;
+    rready = 1'b0;
+    free_cells = (CELL_PTR_W + 1)'(NUM_CELLS);
+    insert_fail = 1'b0;
+    learn_lost = 1'b0;
+    learn_stats = ita_learn_stats_t'({
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom
+    });
+    evt_idrop = '0;
+    evt_drop = '0;
+    snap_done = 1'b0;
     void'($value$plusargs("test_name=%s", test_name));
     if (!$value$plusargs("SEED=%d", seed) && !$value$plusargs("verilator+seed+%d", seed)) seed = 1;
     void'($urandom(seed));

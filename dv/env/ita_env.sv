@@ -185,10 +185,61 @@ class ita_env;
     if (status == ita_pkg::TBL_OK) model.mac.insert(vid, mac, port, is_static);
   endtask
 
-  task automatic set_port(int unsigned p, bit enable, bit learn);
-    regs.port_ctrl(p, enable, learn);
+  task automatic set_port(int unsigned p, bit enable, bit learn, bit move_trap = 1'b0);
+    regs.port_ctrl(p, enable, learn, move_trap);
     model.res.port_cfg[p].enable       = enable;
     model.res.port_cfg[p].learn_enable = learn;
+    model.res.port_cfg[p].move_trap    = move_trap;
+  endtask
+
+  task automatic set_learn_limit(int unsigned p, logic [15:0] limit);
+    regs.learn_limit(p, limit);
+    model.res.port_cfg[p].learn_limit = limit;
+  endtask
+
+  // Learned entries of every port and the learn counters against the model.
+  task automatic check_learning(string when);
+    int unsigned n;
+    for (int unsigned p = 0; p <= np; p++) begin
+      regs.learned(p, n);
+      if (n != model.mac.learned(p))
+        ita_log::error(
+            $sformatf(
+            "%s: port %0d holds %0d learned entries, model %0d", when, p, n, model.mac.learned(p)));
+    end
+    regs.learn_event(ita_pkg::LEARN_EVT_NEW, n);
+    if (n != model.n_learn_new)
+      ita_log::error($sformatf("%s: LEARN_NEW %0d, model %0d", when, n, model.n_learn_new));
+    regs.learn_event(ita_pkg::LEARN_EVT_MOVE, n);
+    if (n != model.n_learn_moves)
+      ita_log::error($sformatf("%s: LEARN_MOVES %0d, model %0d", when, n, model.n_learn_moves));
+    regs.learn_event(ita_pkg::LEARN_EVT_LOST_LIMIT, n);
+    if (n != model.n_learn_limit)
+      ita_log::error($sformatf("%s: LEARN_LOST_LIMIT %0d, model %0d", when, n, model.n_learn_limit
+                     ));
+  endtask
+
+  // Every entry of the model's table found by SEARCH with its port and static bit.
+  task automatic check_mac_table(string when);
+    ita_pkg::ita_tbl_status_e        st;
+    logic                     [23:0] index;
+    ita_pkg::ita_mac_entry_t         e;
+    foreach (model.mac.entries[k]) begin
+      ita_pkg::ita_mac_entry_t m;
+      m = model.mac.entries[k];
+      regs.mac_search(m.key.vid, m.key.mac, st, index, e);
+      if (st != ita_pkg::TBL_OK || e.port != m.port || e.is_static != m.is_static)
+        ita_log::error($sformatf(
+                       "%s: entry %h: %s port %0d static %0d, model port %0d static %0d",
+                       when,
+                       k,
+                       st.name(),
+                       e.port,
+                       e.is_static,
+                       m.port,
+                       m.is_static
+                       ));
+    end
   endtask
 
   task automatic set_port_vid(int unsigned p, logic [11:0] vid);

@@ -11,7 +11,10 @@
 // Expected values come from the keys the test chose, never from the design.
 // Configuration: parameter CONFIG_SEL (0 Edge-switch, 1 Lab-min), set with -G at build time.
 // Plusargs: +SEED=<n> (else the +verilator+seed+<n> of the run, else 7), +test_name=<name>
-// (default em_fill_edge / em_fill_lab).
+// (default em_fill_edge / em_fill_lab), +SEQUENTIAL=1: sequential keys instead of random
+// ones, as a vendor's stations are numbered: one OUI (drawn from the seed) and consecutive
+// station numbers from a random start, all in VLAN 1; the figure is then printed as
+// "figure em_fill_fraction_sequential".
 module ita_em_fill_tb #(
     parameter int unsigned CONFIG_SEL        = 0,
     parameter int unsigned LOOKUP_PCT        = 50,
@@ -115,13 +118,23 @@ module ita_em_fill_tb #(
     return insert_rng;
   endfunction
 
+  bit          sequential = 1'b0;
+  logic [23:0] seq_oui;
+  logic [23:0] seq_station;
+
   function automatic ita_mac_entry_t insert_entry();
     ita_mac_entry_t  entry;
     longint unsigned draw;
     do begin
-      draw          = insert_random();
-      entry.key.mac = draw[47:0];
-      entry.key.vid = VID_W'(1 + (draw[63:48] % 4094));
+      draw = insert_random();
+      if (sequential) begin
+        entry.key.mac = {seq_oui, seq_station};
+        entry.key.vid = VID_W'(1);
+        seq_station++;
+      end else begin
+        entry.key.mac = draw[47:0];
+        entry.key.vid = VID_W'(1 + (draw[63:48] % 4094));
+      end
     end while (offered.exists(
         key_bits_t'(entry.key)
     ));
@@ -299,7 +312,14 @@ module ita_em_fill_tb #(
     end
     $display("seed %0d", seed);
     void'($urandom(seed));
-    insert_rng      = 64'h9E37_79B9_7F4A_7C15 ^ longint'(seed);
+    insert_rng = 64'h9E37_79B9_7F4A_7C15 ^ longint'(seed);
+    begin
+      int unsigned seq_arg;
+      if ($value$plusargs("SEQUENTIAL=%d", seq_arg)) sequential = (seq_arg != 0);
+    end
+    // A locally administered OUI and a start that leaves room for the whole table.
+    seq_oui         = 24'h02_0000 | 24'(insert_random() & 64'h00_FFFF);
+    seq_station     = 24'(insert_random() & 64'h7F_FFFF);
     cycle           = 0;
     fail_pulses     = 0;
     lookups_checked = 0;
@@ -364,8 +384,9 @@ module ita_em_fill_tb #(
     report.check(n_fail == 1, $sformatf("table took %0d entries without a failure", n_ok));
 
     fill = real'(n_ok) / real'(CAPACITY);
-    $display("figure em_fill_fraction %0.4f (%0d of %0d places), required >= %0.3f", fill, n_ok,
-             CAPACITY, real'(FILL_MIN_PERMILLE) / 1000.0);
+    $display("figure em_fill_fraction%s %0.4f (%0d of %0d places), required >= %0.3f",
+             sequential ? "_sequential" : "", fill, n_ok, CAPACITY,
+             real'(FILL_MIN_PERMILLE) / 1000.0);
     $display(
         "figure em_insert_cycles_max %0d (request to response, longest insert after the first)",
         insert_cycles_max);

@@ -30,6 +30,39 @@ class ita_mac_table_model;
     return 1'b1;
   endfunction
 
+  // Valid non-static entries of a port (the engine's learned entries).
+  function int unsigned learned(int unsigned port);
+    int unsigned n;
+    n = 0;
+    foreach (entries[k]) if (!entries[k].is_static && entries[k].port == port) n++;
+    return n;
+  endfunction
+
+  // Hardware learning with the learn rules: a static entry is never changed, an entry with
+  // the same port is left alone, a new entry or a move onto a port at its learn limit is
+  // refused. Returns 0 nothing, 1 new entry, 2 station move, 3 refused for the limit.
+  function int unsigned learn(logic [11:0] vid, logic [47:0] mac, int unsigned port,
+                              int unsigned limit);
+    ita_pkg::ita_mac_entry_t e;
+    if (lookup(vid, mac, e) && (e.is_static || e.port == port)) return 0;
+    if (learned(port) >= limit) return 3;
+    if (e.valid) begin
+      e.port                 = ita_pkg::ita_port_t'(port);
+      entries[key(vid, mac)] = e;
+      return 2;
+    end
+    insert(vid, mac, port, 1'b0);
+    return 1;
+  endfunction
+
+  // The aging sweeper after two sweeps without a source hit: every non-static entry gone.
+  function int unsigned age_all();
+    bit [59:0] gone[$];
+    foreach (entries[k]) if (!entries[k].is_static) gone.push_back(k);
+    foreach (gone[i]) entries.delete(gone[i]);
+    return gone.size();
+  endfunction
+
   function void clear();
     entries.delete();
   endfunction

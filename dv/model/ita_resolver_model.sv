@@ -1,15 +1,25 @@
 // ita_resolver_model: the action resolver of the reference model: builds the lookup keys,
 // looks them up in the model's MAC table and applies the priority rules of the specification
 // (action resolver chapter) to decide forward, trap or drop, the destination port and queue,
-// and exactly one drop or trap reason. Learning requests are returned to the switch model.
+// and exactly one drop or trap reason. Learning requests (exact-match chapter, "Hardware
+// learning") are returned to the switch model in learn_valid/learn_vid/learn_mac/learn_port;
+// the station-move trap is decided here.
 class ita_resolver_model;
   ita_pkg::ita_cfg_t                cfg;
-  ita_pkg::ita_port_cfg_t           port_cfg    [ita_pkg::MAX_PORTS + 1];
+  ita_pkg::ita_port_cfg_t           port_cfg     [ita_pkg::MAX_PORTS + 1];
   ita_pkg::ita_miss_policy_e        miss_policy;
   ita_mac_table_model               mac;
   // Keys whose entry is being rewritten: the other port a frame may also take.
-  int unsigned                      alt_port[bit                          [59:0]];
+  int unsigned                      alt_port[bit                           [59:0]];
+  // Keys whose entry may move between ports (a learned station move in flight): a frame to
+  // the key may take any port of the set, whichever the entry names.
+  bit                        [15:0] alt_ports[bit                          [59:0]];
   bit                        [59:0] cur_key;
+  // Learn request of the last resolve().
+  bit                               learn_valid;
+  logic                      [11:0] learn_vid;
+  logic                      [47:0] learn_mac;
+  int unsigned                      learn_port;
 
   function new(ita_pkg::ita_cfg_t cfg, ita_mac_table_model mac);
     this.cfg = cfg;
@@ -23,6 +33,8 @@ class ita_resolver_model;
       port_cfg[p].enable       = 1'b1;
       port_cfg[p].default_vid  = 12'd1;
       port_cfg[p].learn_enable = 1'b0;
+      port_cfg[p].move_trap    = 1'b0;
+      port_cfg[p].learn_limit  = 16'hFFFF;
     end
     miss_policy = ita_pkg::MISS_TRAP;
   endfunction
@@ -57,8 +69,11 @@ class ita_resolver_model;
     ita_pkg::ita_mac_entry_t        ent;
     bit                             hit;
     logic                    [11:0] vid;
-    lport      = e.logical_port;
-    e.queue_id = 0;
+    ita_pkg::ita_mac_entry_t        src;
+    bit                             src_hit;
+    lport       = e.logical_port;
+    e.queue_id  = 0;
+    learn_valid = 1'b0;
     // Bypassed injections skip the lookup.
     if (pr.inject.injected && pr.inject.bypass) begin
       if (pr.inject.dst_port > cpu_port() || pr.inject.queue_id >= cfg.queues_per_port) begin
@@ -81,6 +96,19 @@ class ita_resolver_model;
       return;
     end
     vid     = lookup_vid(pr, lport);
+    // Learning: a source miss, or a non-static entry of another port (a station move).
+    src_hit = mac.lookup(vid, pr.smac, src);
+    if (port_cfg[lport].learn_enable && (!src_hit || (!src.is_static && src.port != lport))) begin
+      learn_valid = 1'b1;
+      learn_vid   = vid;
+      learn_mac   = pr.smac;
+      learn_port  = lport;
+    end
+    // Station-move trap: the source is in the table on another port, static or not.
+    if (src_hit && src.port != lport && port_cfg[lport].move_trap) begin
+      trap(e, ita_pkg::TRAP_STATION_MOVE, 0);
+      return;
+    end
     cur_key = ita_mac_table_model::key(vid, pr.dmac);
     hit     = mac.lookup(vid, pr.dmac, ent);
     // A miss traps under MISS_TRAP; MISS_DROP, MISS_FLOOD (until flooding exists) and the
@@ -90,12 +118,12 @@ class ita_resolver_model;
       else drop(e, ita_pkg::DROP_DMAC_MISS);
       return;
     end
-    if (ent.port == cpu_port()) begin
-      trap(e, ita_pkg::TRAP_DMAC_CPU, 0);
-      return;
-    end
     if (ent.port == lport) begin
       drop(e, ita_pkg::DROP_SAME_PORT);
+      return;
+    end
+    if (ent.port == cpu_port()) begin
+      trap(e, ita_pkg::TRAP_DMAC_CPU, 0);
       return;
     end
     if (!port_enabled(ent.port)) begin
@@ -105,6 +133,11 @@ class ita_resolver_model;
     forward(e, ent.port, queue_of(pr));
     if (alt_port.exists(cur_key) && alt_port[cur_key] != ent.port) begin
       e.alt_dst.push_back(alt_port[cur_key]);
+    end
+    if (alt_ports.exists(cur_key)) begin
+      for (int unsigned p = 0; p < 16; p++) begin
+        if (alt_ports[cur_key][p] && p != ent.port) e.alt_dst.push_back(p);
+      end
     end
   endfunction
 

@@ -11,6 +11,11 @@ class ita_switch_model;
   ita_resolver_model  res;
   ita_counter_model   cnt;
   int unsigned        np;
+  bit                 learning       = 1'b1;  // the model learns from the frames it processes
+  // Learn outcomes of the model since the last reset.
+  longint unsigned    n_learn_new;
+  longint unsigned    n_learn_moves;
+  longint unsigned    n_learn_limit;
 
   function new(ita_pkg::ita_cfg_t cfg);
     this.cfg = cfg;
@@ -26,6 +31,9 @@ class ita_switch_model;
     res.reset();
     mac.clear();
     cnt.clear();
+    n_learn_new   = 0;
+    n_learn_moves = 0;
+    n_learn_limit = 0;
   endfunction
 
   function ita_expect process(ita_frame f);
@@ -56,6 +64,17 @@ class ita_switch_model;
     e.parsed = 1'b1;
     e.pr     = ita_parse_model::parse(f.data, e.ingress_port, meta);
     res.resolve(e.pr, e);
+    // A frame with a tuser error is dropped before the lookup and never learns.
+    if (learning && res.learn_valid && !f.err) begin
+      case (mac.learn(
+          res.learn_vid, res.learn_mac, res.learn_port, res.port_cfg[res.learn_port].learn_limit
+      ))
+        1:       n_learn_new++;
+        2:       n_learn_moves++;
+        3:       n_learn_limit++;
+        default: ;
+      endcase
+    end
     // Join: a tuser error aborts the stored packet; its reason comes first.
     if (f.err) begin
       e.deliver     = 1'b0;

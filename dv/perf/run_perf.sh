@@ -4,7 +4,8 @@
 # ports, 20,000 packets), burst_accept (packets accepted per core cycle by the parser and the
 # exact-match engine, at the bound probes), idle_latency (full-stack parse latency, last
 # ingress word to first egress word on an idle switch) and the exact-match fill testbench (MAC
-# table fill at the first failed insert), prints every figure the tests measured
+# table fill at the first failed insert, random and sequential keys), learn_rate (stations
+# learned per second at line rate from new sources), prints every figure the tests measured
 # against its target and exits non-zero if a test fails, a figure misses its target or a
 # figure expected here was not measured.
 # Usage: run_perf.sh [build dir] [seed]
@@ -20,7 +21,7 @@ bash "$root/dv/top/ita_top_build.sh" edge "$out" 4 || { echo "FAIL perf: build";
 fail=0
 # The three runs are independent: in parallel, each with its own log and verdict.
 pids=()
-for t in line_rate burst_accept idle_latency; do
+for t in line_rate burst_accept idle_latency learn_rate; do
   ITA_TEST_TIMEOUT="${ITA_TEST_TIMEOUT:-1800}" \
     bash "$root/dv/top/ita_top_run.sh" "$out" "$t" "$seed" "$logs/$t.log" &
   pids+=($!)
@@ -28,7 +29,7 @@ done
 # MAC table fill at the first failed insert: the exact-match fill testbench (random keys
 # inserted through the table access until the first TBL_ERR_FULL), Edge-switch runs only
 # (16,384 bucket entries and 32 CAM entries = 16,416 places); the figure is the lowest seed.
-BUILD="$build/perf_fill" JOBS=4 bash "$root/dv/run_tests.sh" '^ita_em_fill_tb$' \
+BUILD="$build/perf_fill" JOBS=4 bash "$root/dv/run_tests.sh" '^ita_em_fill_tb(\.seq)?$' \
   > "$logs/em_fill.log" 2>&1 || fail=1
 for pid in "${pids[@]}"; do
   wait "$pid" || fail=1
@@ -43,11 +44,23 @@ if [ -n "$fill" ]; then
 else
   echo "FAIL perf: no Edge-switch fill figure in $build/perf_fill/tests/runs" >&2
 fi
+# The same for sequential keys (one OUI, consecutive station numbers), target as for random.
+fill="$(grep -h "^figure em_fill_fraction_sequential .* of 16416 places" \
+  "$build/perf_fill/tests/runs/"*.log 2> /dev/null | awk '{print $3}' | sort -n | head -1)"
+if [ -n "$fill" ]; then
+  pct="$(awk -v f="$fill" 'BEGIN {printf "%.1f", 100 * f}')"
+  verdict="$(awk -v f="$fill" 'BEGIN {print (f >= 0.90) ? "PASS" : "FAIL"}')"
+  echo "FIGURE mac_table_fill_sequential_pct $pct percent target >=90 $verdict" \
+    > "$logs/em_fill_seq_figure.log"
+else
+  echo "FAIL perf: no Edge-switch sequential fill figure in $build/perf_fill/tests/runs" >&2
+fi
 echo "Edge-switch performance (seed $seed; logs in $logs):"
 printf '  %-44s %-10s %-14s %-8s %s\n' figure measured unit target verdict
 for f in line_rate_64b_packets line_rate_64b_drops parser_accept_per_cycle \
          parser_cycles_per_packet lookup_accept_per_cycle parse_latency_full_stack_cycles \
-         idle_latency_cycles mac_table_fill_at_first_insert_failure_pct; do
+         idle_latency_cycles mac_table_fill_at_first_insert_failure_pct \
+         mac_table_fill_sequential_pct learn_rate_mstations_per_s; do
   line="$(grep -h "^FIGURE $f " "$logs"/*.log 2>/dev/null | tail -1)"
   if [ -z "$line" ]; then
     printf '  %-44s %-10s %-14s %-8s %s\n' "$f" "-" "-" "-" "FAIL (not measured)"

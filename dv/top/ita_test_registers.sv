@@ -207,15 +207,24 @@ class ita_test_registers extends ita_test_base;
     expect_rd(16'h0020, 32'hFFFF_FFFF, 32'hFFFF_FFFF, "SCRATCH full");
     // Interrupts.
     expect_rd(16'h0100, 32'h0, 32'hFFFF_FFFF, "IRQ_STATUS reset");
-    check_rw(16'h0104, 32'h0, 32'h0000_001F, "IRQ_ENABLE");
+    check_rw(16'h0104, 32'h0, 32'h0000_003F, "IRQ_ENABLE");
     expect_rd(16'h0108, 32'h0, 32'hFFFF_FFFF, "IRQ_RAW reset");
+    // Learning and aging.
+    check_rw(16'h0300, 32'h0, 32'h1, "AGE_CTRL");
+    check_rw(16'h0304, 32'd183105, 32'hFFFF_FFFF, "AGE_TIME");
+    for (int i = 0; i < 9; i++) begin
+      check_ro(16'h0308 + 16'(i == 0 ? 0 : 4 + 4 * i), 32'h0, "AGE_STATUS and learn counters");
+    end
     // Global control.
     check_rw(16'h0200, 32'(ita_pkg::MISS_TRAP), 32'h3, "MISS_POLICY");
     expect_rd(16'h0208, 32'(c.buffer_bytes / ita_pkg::CELL_BYTES), 32'hFFFF_FFFF,
               "PORT_CELL_LIMIT reset");
     // Per-port registers, CPU port last.
     for (int unsigned p = 0; p <= np; p++) begin
-      check_rw(ita_regs::port_ctrl_addr(p), 32'h1, 32'h3, $sformatf("PORT_CTRL[%0d]", p));
+      check_rw(ita_regs::port_ctrl_addr(p), 32'h1, 32'h7, $sformatf("PORT_CTRL[%0d]", p));
+      // Learn limit RW; the learned entries above it read 0 on the idle switch.
+      check_rw(ita_regs::A_PORT_LEARN_LIMIT + 16'(16 * p), 32'hFFFF, 32'hFFFF, $sformatf(
+               "PORT_LEARN_LIMIT[%0d]", p));
       check_rw(ita_regs::port_vlan_addr(p), 32'h1, 32'hFFF, $sformatf("PORT_VLAN[%0d]", p));
     end
     // Table access registers.
@@ -229,8 +238,10 @@ class ita_test_registers extends ita_test_base;
     check_unmapped(16'h00FC);
     check_unmapped(16'h010C);
     check_unmapped(16'h020C);
-    check_unmapped(16'h0300);
-    check_unmapped(16'h0408);
+    check_unmapped(16'h030C);
+    check_unmapped(16'h0330);
+    check_unmapped(16'h03FC);
+    check_unmapped(16'h040C);
     check_unmapped(ita_regs::port_ctrl_addr(np + 1));
     check_unmapped(ita_regs::port_vlan_addr(np + 1));
     check_unmapped(16'h0808);

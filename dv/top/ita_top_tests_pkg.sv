@@ -21,6 +21,10 @@ package ita_top_tests_pkg;
   `include "ita_test_mac_fill.sv"
   `include "ita_test_sim.sv"
   `include "ita_test_sw_driver.sv"
+  `include "ita_learn_frames.sv"
+  `include "ita_test_learning.sv"
+  `include "ita_test_aging.sv"
+  `include "ita_test_learn_rate.sv"
 
   function automatic ita_test_base ita_make_test(string name, ita_env env, ita_config_e config_sel);
     bit edge_cfg;
@@ -89,6 +93,27 @@ package ita_top_tests_pkg;
         ita_test_sw_driver t;
         if (edge_cfg) return null;
         t = new(env);
+        return t;
+      end
+      "learning": begin
+        ita_test_learning t;
+        t = new(env, edge_cfg ? 4 : 2);
+        return t;
+      end
+      "learn_rx_error": begin
+        ita_test_learning t;
+        t = new(env, edge_cfg ? 4 : 2, 1'b1);
+        return t;
+      end
+      "aging": begin
+        ita_test_aging t;
+        t = new(env, edge_cfg ? 4 : 2);
+        return t;
+      end
+      "learn_rate": begin
+        ita_test_learn_rate t;
+        if (!edge_cfg) return null;
+        t = new(env, 1200);
         return t;
       end
       default: return null;

@@ -1,0 +1,99 @@
+// ita_test_aging: the aging sweeper at the top level (exact-match chapter, "Aging sweeper").
+// Learning on; stations on every MAC port send one frame each and are learned; static
+// stations are installed. With AGE_TIME at eight units (8192 cycles; below the Edge-switch
+// sweep time, so the sweeps run back to back there) and aging enabled, half of the learned
+// stations keep sending a frame every 4000 cycles while the others stay silent. After three
+// completed sweeps (AGE_SWEEPS) aging is disabled: every silent station is gone, every talker
+// and every static entry is still in the table (SEARCH of every model entry and of every
+// silent station), AGE_DELETED counts the silent stations, the learned entries per port match
+// the model, AGE_STATUS.busy is clear, and a frame to an aged station is a destination miss
+// again (checked by the scoreboard against the model).
+class ita_test_aging extends ita_test_base;
+  int unsigned per_port;
+
+  function new(ita_env env, int unsigned per_port);
+    super.new("aging", env);
+    this.per_port = per_port;
+  endfunction
+
+  function logic [47:0] unknown_dst();
+    return {8'h06, 8'($urandom()), $urandom()};
+  endfunction
+
+  virtual task body();
+    ita_station                      talkers [$];
+    ita_station                      silent  [$];
+    int unsigned                     sweeps0;
+    int unsigned                     sweeps;
+    int unsigned                     deleted;
+    int unsigned                     n;
+    logic                     [31:0] v;
+    ita_pkg::ita_tbl_status_e        st;
+    env.set_miss_policy(ita_pkg::MISS_DROP);
+    env.install_stations(1, 0);
+    for (int unsigned p = 0; p < env.np; p++) env.set_port(p, 1'b1, 1'b1, 1'b0);
+    for (int unsigned p = 0; p < env.np; p++) begin
+      for (int unsigned i = 0; i < per_port; i++) begin
+        ita_station s;
+        s = new(12'd1, ita_learn_frames::station_mac(p, i), p, 1'b0);
+        if (i % 2 == 0) talkers.push_back(s);
+        else silent.push_back(s);
+        env.ports[p].send(ita_learn_frames::make(p, s.mac, unknown_dst(), s.vid));
+      end
+    end
+    env.drain(20000, 2000000, 1'b0);
+    cycles(500);
+    env.check_learning("learned");
+    env.regs.learn_event(ita_pkg::LEARN_EVT_AGE_SWEEP, sweeps0);
+    env.regs.set_aging(1'b1, 32'd8);
+    n = 0;
+    do begin
+      foreach (talkers[i]) begin
+        env.ports[talkers[i].port].send(ita_learn_frames::make(
+                                        talkers[i].port, talkers[i].mac, unknown_dst(), 12'd1));
+      end
+      cycles(4000);
+      env.regs.learn_event(ita_pkg::LEARN_EVT_AGE_SWEEP, sweeps);
+      n += 4000;
+    end while (sweeps < sweeps0 + 3 && n < 2000000);
+    env.regs.set_aging(1'b0, 32'd1);
+    if (sweeps < sweeps0 + 3)
+      ita_log::error($sformatf("only %0d sweeps in %0d cycles", sweeps - sweeps0, n));
+    env.drain(20000, 2000000, 1'b0);
+    cycles(2000);
+    env.regs.rd(ita_regs::A_AGE_STATUS, v);
+    if (v[0]) ita_log::error("AGE_STATUS busy after aging was disabled and the sweep ended");
+    foreach (silent[i]) env.model.mac.remove(silent[i].vid, silent[i].mac);
+    env.regs.learn_event(ita_pkg::LEARN_EVT_AGE_DEL, deleted);
+    if (deleted != silent.size())
+      ita_log::error($sformatf("AGE_DELETED %0d, expected %0d", deleted, silent.size()));
+    env.check_mac_table("after aging");
+    foreach (silent[i]) begin
+      ita_pkg::ita_mac_entry_t        e;
+      logic                    [23:0] index;
+      env.regs.mac_search(silent[i].vid, silent[i].mac, st, index, e);
+      if (st != ita_pkg::TBL_ERR_MISS)
+        ita_log::error($sformatf("silent station %h still in the table", silent[i].mac));
+    end
+    env.check_learning("after aging");
+    // Frames to the aged stations miss; the talkers are still known.
+    for (int unsigned i = 0; i < silent.size(); i++) begin
+      int unsigned src;
+      src = (silent[i].port + 1) % env.np;
+      env.ports[src].send(ita_learn_frames::make(
+                          src, ita_learn_frames::station_mac(30, src), silent[i].mac, 12'd1));
+      src = (talkers[i].port + 1) % env.np;
+      env.ports[src].send(ita_learn_frames::make(
+                          src, ita_learn_frames::station_mac(30, src), talkers[i].mac, 12'd1));
+    end
+    env.drain();
+    env.check_counters(1'b1, 1'b0);
+    ita_log::info($sformatf(
+                  "aging: %0d sweeps in %0d cycles, %0d entries aged, %0d kept",
+                  sweeps - sweeps0,
+                  n,
+                  deleted,
+                  talkers.size()
+                  ));
+  endtask
+endclass
