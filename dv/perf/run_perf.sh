@@ -8,7 +8,8 @@
 # line_rate_65b (65-byte frames, 20,000 packets), the whole line-rate length sweep (every
 # stream length from 60 to 200 bytes and a spread above up to 1518, 2,000 packets each, run as
 # SWEEP_PARTS parallel parts; make test runs a sample of the lengths only), incast_7to1, the
-# exact-match fill testbench (MAC table fill at the first failed insert) and the parser's
+# exact-match fill testbench (MAC table fill at the first failed insert, random and sequential
+# keys), learn_rate (stations learned per second at line rate from new sources) and the parser's
 # shared-word backlog in its unit testbench (ita_parser_tb.perf), at most PERF_JOBS
 # simulations at a time (default 4), prints every figure the tests measured against its target
 # and exits non-zero if a test fails, a figure misses its target or a figure expected here was
@@ -30,7 +31,7 @@ parts="${SWEEP_PARTS:-8}"
 # (<log name>|<test>|<plusargs>).
 runs=("line_rate|line_rate|" "burst_accept|burst_accept|" "idle_latency|idle_latency|"
       "line_rate_65b|line_rate_65b|" "incast_7to1|incast_7to1|"
-      "line_rate_mixed|line_rate_mixed|")
+      "line_rate_mixed|line_rate_mixed|" "learn_rate|learn_rate|")
 for ((i = 0; i < parts; i++)); do
   runs+=("sweep_$i|line_rate_sweep|+sweep_lens=all +sweep_part=$i +sweep_parts=$parts")
 done
@@ -46,7 +47,7 @@ done
 # MAC table fill at the first failed insert: the exact-match fill testbench (random keys
 # inserted through the table access until the first TBL_ERR_FULL), Edge-switch runs only
 # (16,384 bucket entries and 32 CAM entries = 16,416 places); the figure is the lowest seed.
-BUILD="$build/perf_fill" JOBS=4 bash "$root/dv/run_tests.sh" '^ita_em_fill_tb$' \
+BUILD="$build/perf_fill" JOBS=4 bash "$root/dv/run_tests.sh" '^ita_em_fill_tb(\.seq)?$' \
   > "$logs/em_fill.log" 2>&1 || fail=1
 # Front end: the parser's shared-word backlog (unit testbench, a backlog of the corpus frames of
 # 60 to 128 bytes with shared words at every lane): hold cycles the requirements' same-type
@@ -92,6 +93,17 @@ if [ -n "$fill" ]; then
 else
   echo "FAIL perf: no Edge-switch fill figure in $build/perf_fill/tests/runs" >&2
 fi
+# The same for sequential keys (one OUI, consecutive station numbers), target as for random.
+fill="$(grep -h "^figure em_fill_fraction_sequential .* of 16416 places" \
+  "$build/perf_fill/tests/runs/"*.log 2> /dev/null | awk '{print $3}' | sort -n | head -1)"
+if [ -n "$fill" ]; then
+  pct="$(awk -v f="$fill" 'BEGIN {printf "%.1f", 100 * f}')"
+  verdict="$(awk -v f="$fill" 'BEGIN {print (f >= 0.90) ? "PASS" : "FAIL"}')"
+  echo "FIGURE mac_table_fill_sequential_pct $pct percent target >=90 $verdict" \
+    > "$logs/em_fill_seq_figure.log"
+else
+  echo "FAIL perf: no Edge-switch sequential fill figure in $build/perf_fill/tests/runs" >&2
+fi
 echo "Edge-switch performance (seed $seed; logs in $logs):"
 printf '  %-44s %-10s %-14s %-8s %s\n' figure measured unit target verdict
 for f in line_rate_64b_packets line_rate_64b_drops parser_accept_per_cycle \
@@ -99,7 +111,8 @@ for f in line_rate_64b_packets line_rate_64b_drops parser_accept_per_cycle \
          idle_latency_cycles mac_table_fill_at_first_insert_failure_pct line_rate_65b_drops \
          line_rate_sweep_worst_drops incast_7to1_congested_port_idle_cycles_while_queued \
          incast_7to1_other_port_drops line_rate_mixed_small_drops \
-         parser_holds_without_same_type_collision parser_accept_per_cycle_shared_words; do
+         parser_holds_without_same_type_collision parser_accept_per_cycle_shared_words \
+         mac_table_fill_sequential_pct learn_rate_mstations_per_s; do
   src=("$logs"/*.log)
   [ "$f" = line_rate_sweep_worst_drops ] && src=("$logs/sweep_figure.log")
   line="$(grep -h "^FIGURE $f " "${src[@]}" 2>/dev/null | tail -1)"

@@ -13,8 +13,11 @@
 // Handshakes: AXI4-Lite (B and R back-pressured by the master); table access and events are
 // pulses; o_snap_go pulse with o_snap_clear level, i_snap_done pulse.
 module ita_ctrl #(
-    parameter  ita_pkg::ita_cfg_t CFG = ita_pkg::ITA_CFG_EDGE_SWITCH,
-    localparam int unsigned       NA  = CFG.num_ports + 1
+    parameter  ita_pkg::ita_cfg_t        CFG       = ita_pkg::ITA_CFG_EDGE_SWITCH,
+    // Tables (bit per ita_table_e) whose owner is present; any other table ends at once with
+    // TBL_ERR_OP instead of waiting out the timeout.
+    parameter  logic              [31:0] TBL_OWNED = '1,
+    localparam int unsigned              NA        = CFG.num_ports + 1
 ) (
     // clocks and resets
     input logic i_ctrl_clk,  // control clock
@@ -52,6 +55,10 @@ module ita_ctrl #(
     output ita_pkg::ita_adm_cfg_t o_adm_cfg,
     input logic [ita_pkg::CELL_PTR_W+3:0] i_adm_used,
     input logic [ita_pkg::CELL_PTR_W+3:0] i_adm_cpu_used,
+    // learning and aging, core clock
+    output ita_pkg::ita_age_cfg_t o_age_cfg,  // AGE_CTRL, AGE_TIME
+    input ita_pkg::ita_learn_stats_t i_learn_stats,  // exact-match learn and age counters
+    input logic i_learn_lost,  // pulse: a learn lost at the full learn queue
     // buffer status, core clock
     input logic [ita_pkg::CELL_PTR_W:0] i_free_cells,  // free cells, both banks
     // interrupt sources, core clock
@@ -224,7 +231,8 @@ module ita_ctrl #(
   // ------------------------------------------------------------------------------------------
 
   ita_ctrl_regfile #(
-      .CFG(CFG)
+      .CFG      (CFG),
+      .TBL_OWNED(TBL_OWNED)
   ) u_regfile (
       .i_clk             (i_core_clk),
       .i_rst_n           (i_core_rst_n),
@@ -239,6 +247,9 @@ module ita_ctrl #(
       .o_adm_cfg         (o_adm_cfg),
       .i_adm_used        (i_adm_used),
       .i_adm_cpu_used    (i_adm_cpu_used),
+      .o_age_cfg         (o_age_cfg),
+      .i_learn_stats     (i_learn_stats),
+      .i_learn_lost      (i_learn_lost),
       .i_free_cells      (i_free_cells),
       .i_insert_fail     (i_insert_fail),
       .i_evt_idrop       (i_evt_idrop),

@@ -179,7 +179,9 @@ module ita_switch_top #(
   ita_em_rsp_t                        em_rsp;
   logic                               learn_valid;
   ita_learn_req_t                     learn_req;
-  logic                               learn_ready;
+  ita_age_cfg_t                       age_cfg;
+  ita_learn_stats_t                   learn_stats;
+  logic                               learn_lost;
   logic                               dec_valid;
   logic                               dec_ready;
   ita_decision_t                      decision;
@@ -294,7 +296,6 @@ module ita_switch_top #(
       .i_em_rsp      (em_rsp),
       .o_learn_valid (learn_valid),
       .o_learn       (learn_req),
-      .i_learn_ready (learn_ready),
       .i_port_cfg    (port_cfg),
       .i_miss_policy (miss_policy),
       .o_dec_valid   (dec_valid),
@@ -313,7 +314,10 @@ module ita_switch_top #(
       .o_rsp        (em_rsp),
       .i_learn_valid(learn_valid),
       .i_learn      (learn_req),
-      .o_learn_ready(learn_ready),
+      .i_port_cfg   (port_cfg),
+      .i_age_cfg    (age_cfg),
+      .o_learn_stats(learn_stats),
+      .o_learn_lost (learn_lost),
       .i_tbl_req    (tbl_req),
       .o_tbl_rsp    (tbl_rsp_em),
       .o_insert_fail(insert_fail)
@@ -461,8 +465,15 @@ module ita_switch_top #(
     if (tbl_rsp_stats.valid) tbl_rsp = tbl_rsp_stats;
   end
 
+  // Tables with an owner in this design; the control unit answers the others with TBL_ERR_OP.
+  localparam logic [31:0] TBL_OWNED = (32'd1 << TBL_PORT_CFG) | (32'd1 << TBL_MAC)
+      | (32'd1 << TBL_MAC_HIT) | (32'd1 << TBL_BUFFER_CELL) | (32'd1 << TBL_CELL_LINK)
+      | (32'd1 << TBL_FREE_LIST) | (32'd1 << TBL_QUEUE) | (32'd1 << TBL_DESC)
+      | (32'd1 << TBL_COUNTER) | (32'd1 << TBL_SNAPSHOT);
+
   ita_ctrl #(
-      .CFG(CFG)
+      .CFG      (CFG),
+      .TBL_OWNED(TBL_OWNED)
   ) u_ctrl (
       .i_ctrl_clk    (i_ctrl_clk),
       .i_ctrl_rst_n  (ctrl_rst_n),
@@ -495,6 +506,9 @@ module ita_switch_top #(
       .o_adm_cfg     (adm_cfg),
       .i_adm_used    (adm_used),
       .i_adm_cpu_used(adm_cpu_used),
+      .o_age_cfg     (age_cfg),
+      .i_learn_stats (learn_stats),
+      .i_learn_lost  (learn_lost),
       .i_free_cells  (free_cells),
       .i_insert_fail (insert_fail),
       .i_evt_idrop   (evt_idrop),
