@@ -202,8 +202,12 @@ Stored packets (buffer manager to queue manager)
 ------------------------------------------------
 
 ``valid/ready``: ``o_pkt_valid``, ``i_pkt_ready``, ``o_pkt`` (``ita_pkt_stored_t``). One record
-per bus packet, in bus order, issued after its last cell is written (or at its abort). The
-buffer manager stalls its bus input when it cannot issue.
+per bus packet, in bus order, issued in the cycle its last cell is written (or at its abort),
+with the packet's bus ``sop_tag`` in ``tag``. The buffer manager stalls its bus input when it
+cannot issue. The buffer manager applies no admission: it aborts a packet only for buffer
+exhaustion (``DROP_BUFFER_FULL``, ``DROP_ABORT_EXHAUSTED``) and for an errored frame
+(``DROP_RX_ERROR``); every other drop, the per-port cell limit included, is the queue manager's
+admission. ``o_free_cells`` (registered) is the free-cell count of both banks.
 
 Join and enqueue (inside the queue manager)
 -------------------------------------------
@@ -222,16 +226,23 @@ counter (``ita_timestamp_t``). Every drop here emits one drop event with its rea
 Reference counts (queue manager and egress dispatcher to buffer manager)
 ------------------------------------------------------------------------
 
-* ``i_refset_valid``/``o_refset_ready``/``i_refset`` (``ita_refset_t``): valid/ready, from the
-  queue manager, once per stored packet that was not aborted, in stored order.
+* ``i_refset_valid``/``o_refset_ready``/``i_refset`` (``ita_refset_t``): valid/ready with
+  ``o_refset_ready`` registered, from the queue manager, once per stored packet that was not
+  aborted, in stored order. ``copies`` is the number of references, at most ``NA + 1`` (every
+  port, the CPU port and a mirror); ``copies = 0`` frees the packet's cells at once.
 * ``i_done_valid``/``i_done`` (``ita_tx_done_t``): pulse from the egress dispatcher when one
-  copy has read its last cell. The buffer manager must accept one per cycle.
-* ``i_rel_valid``/``i_rel`` (``ita_tx_done_t``): pulse from the queue manager when one reference
-  is released without a transmission (a copy refused at admission, or a queue flush). The
-  buffer manager accepts one per cycle on this port as well as one on ``i_done``.
+  copy has read its last cell. The buffer manager takes one per cycle, always.
+* ``i_rel_valid``/``o_rel_ready``/``i_rel`` (``ita_tx_done_t``): from the queue manager when
+  one reference is released without a transmission (a copy refused at admission, or a queue
+  flush). One per cycle, beside ``i_done``; ``o_rel_ready`` is registered and high while the
+  buffer manager's release queue has room, and the queue manager presents a release only
+  while it is high (a release presented while it is low is a protocol error, asserted). It
+  falls only during a burst of releases longer than eight while dones come every cycle.
 * A reference set taken in cycle ``t`` (valid and ready) is in force for every done or release
   presented in cycle ``t + 1`` or later; the queue manager enqueues a copy only after its
   packet's reference set has been taken.
+* Every copy ends with exactly one done or one release; a done or release for a packet whose
+  count is zero is a protocol error (asserted).
 
 When the count reaches zero the buffer manager returns the packet's cells to their free lists.
 
@@ -256,9 +267,12 @@ Cell reads (egress dispatcher to buffer manager)
 
 * Request: ``i_rd_valid``, ``o_rd_ready``, ``i_rd_req`` (``ita_cell_rd_req_t``: cell, word
   within the cell, a tag returned with the data). At most one core word per cycle.
+  ``o_rd_ready`` is high from the first cycle after reset. ``i_rd_valid`` and ``i_rd_req`` come
+  from registers of the egress dispatcher: the buffer manager decides the bank accesses of the
+  next cycle from them.
 * Response: ``o_rd_rsp_valid``, ``o_rd_rsp_data[CW-1:0]``, ``o_rd_rsp`` (``ita_cell_rd_rsp_t``,
-  with the packet's next cell on the cell's last word), a fixed ``RD_LATENCY`` after the
-  request, in request order.
+  with the packet's next cell on the cell's last word), all registered, exactly
+  ``RD_LATENCY = 3`` cycles after the request, in request order.
 
 Reads have priority over writes for the bank they address; the buffer's writer takes the other
 bank in that cycle (each bank is one-port).
