@@ -232,12 +232,12 @@ Reference counts (queue manager and egress dispatcher to buffer manager)
   port, the CPU port and a mirror); ``copies = 0`` frees the packet's cells at once.
 * ``i_done_valid``/``i_done`` (``ita_tx_done_t``): pulse from the egress dispatcher when one
   copy has read its last cell. The buffer manager takes one per cycle, always.
-* ``i_rel_valid``/``o_rel_ready``/``i_rel`` (``ita_tx_done_t``): from the queue manager when
-  one reference is released without a transmission (a copy refused at admission, or a queue
-  flush). One per cycle, beside ``i_done``; ``o_rel_ready`` is registered and high while the
-  buffer manager's release queue has room, and the queue manager presents a release only
-  while it is high (a release presented while it is low is a protocol error, asserted). It
-  falls only during a burst of releases longer than eight while dones come every cycle.
+* ``i_rel_valid``/``o_rel_ready``/``i_rel`` (``ita_tx_done_t``): valid/ready with
+  ``o_rel_ready`` registered, from the queue manager when one reference is released without a
+  transmission (a copy refused at admission, or a queue flush). One per cycle, beside
+  ``i_done``; ``o_rel_ready`` is high while the buffer manager's release queue has room and
+  falls only during a burst of releases longer than the queue while dones come in most
+  cycles; the queue manager holds a release (valid and payload) until it is taken.
 * A reference set taken in cycle ``t`` (valid and ready) is in force for every done or release
   presented in cycle ``t + 1`` or later; the queue manager enqueues a copy only after its
   packet's reference set has been taken.

@@ -66,7 +66,7 @@ Port                    Dir   Type / width               Meaning
 ``i_done_valid``        in    1                          pulse: one copy read its last cell
 ``i_done``              in    ``ita_tx_done_t``          head cell, cells
 ``i_rel_valid``         in    1                          release without transmission (queue
-                                                         manager); only while ``o_rel_ready``
+                                                         manager), valid/ready
 ``o_rel_ready``         out   1                          registered (release queue has room)
 ``i_rel``               in    ``ita_tx_done_t``          head cell, cells
 ``i_rd_valid``          in    1                          cell read request
@@ -250,9 +250,8 @@ Inputs
   A refset with ``copies > 0`` is taken into the two-slot write buffer (``o_refset_ready`` is
   registered: a slot is free); one with ``copies = 0`` into the four-entry zero buffer, whose
   head leaves as a free job to the walker's drop queue when that queue has room. A done is
-  taken in every cycle into the done register. A release is taken into the eight-entry release
-  queue; ``o_rel_ready`` is registered and high while the queue can take one more, and the
-  queue manager presents a release only while it is high.
+  taken in every cycle into the done register. A release is taken (valid/ready) into the eight-entry
+  release queue; ``o_rel_ready`` is registered and high while the queue can take one more.
 
 Decrement pipeline (one operation per cycle)
   ======  ================================================================================
@@ -511,8 +510,7 @@ order; record and abort-job payloads stable while stalled; at most one free-list
 only of a shown row; free-list pops only when valid, pushes only with room, counts in range;
 refset payload stable while stalled, heads in range, copies at most ``NA + 1``; **a decrement
 finds a live count** (``count >= dec``), **a write-back and a buffered refset never name one
-head cell**, no refset for a head cell whose count is live in the pipeline, releases only with
-``o_rel_ready``; done and drop queues never overflow; job sizes at most 24 cells; the two walker
+head cell**, release payload stable while stalled, the release queue never overflows; done and drop queues never overflow; job sizes at most 24 cells; the two walker
 chains never return in the same cycle; table responses only for this unit's tables, one per
 request, with the request's tag. In the manager: no cell write in a bank read or granted to a
 table access in the same cycle; a response exactly ``RD_LATENCY`` after each request and none

@@ -9,8 +9,9 @@
 // ceil(length / 64), abort reason RX_ERROR for a tuser error on the last beat, BUFFER_FULL or
 // ABORT_EXHAUSTED only while the buffer is held full), every byte read back equals the byte
 // sent (byte 0 of the frame at byte 0 of its head cell), no cell held by two live packets,
-// o_rd_ready high and each read answered RD_LATENCY = 2 cycles later with its tag, the read
-// bank's RAM reading the requested row in the cycle after the request and never writing in
+// o_rd_ready high and each read answered RD_LATENCY = 3 cycles later with its tag, the read
+// bank's RAM request (registered at its pins) reading the requested row in the cycle of the
+// request and never writing in
 // it (a write goes to the other bank), and o_free_cells back to every cell of the buffer
 // after each phase, including phases with aborts and with buffer exhaustion mid-packet.
 // The queue manager is not part of this bench (its decision join needs the resolver records).
@@ -27,38 +28,40 @@ module ita_bufq_tb #(
   localparam int unsigned NL = ita_num_lanes(CFG);
   localparam int unsigned CELL_WORDS = CELL_BYTES / CB;
   localparam int unsigned NUM_CELLS = ita_num_cells(CFG);
-  localparam int unsigned RD_LATENCY = 2;
+  localparam int unsigned RD_LATENCY = 3;
   localparam int unsigned READERS = 4;  // packets read in parallel
 
   import "DPI-C" function void ita_tb_exit(int code);
 
   // Name of the verdict line: +test_name=<name> from the test list, else the module name.
-  string                           test_name = "ita_bufq_tb";
+  string                                        test_name = "ita_bufq_tb";
 
-  logic                            clk;
-  logic                            rst_n;
-  logic                            bus_valid;
-  logic                            bus_ready;
-  logic             [      CW-1:0] bus_data;
-  ita_bus_side_t                   bus_side;
-  logic                            pkt_valid;
-  logic                            pkt_ready;
-  ita_pkt_stored_t                 pkt;
-  logic                            refset_valid;
-  logic                            refset_ready;
-  ita_refset_t                     refset;
-  logic                            done_valid;
-  ita_tx_done_t                    done;
-  logic                            rd_valid;
-  logic                            rd_ready;
-  ita_cell_rd_req_t                rd_req;
-  logic                            rd_rsp_valid;
-  logic             [      CW-1:0] rd_rsp_data;
-  ita_cell_rd_rsp_t                rd_rsp;
-  logic             [CELL_PTR_W:0] port_cell_limit;
-  logic             [CELL_PTR_W:0] free_cells;
-  ita_tbl_req_t                    tbl_req;
-  ita_tbl_rsp_t                    tbl_rsp;
+  logic                                         clk;
+  logic                                         rst_n;
+  logic                                         bus_valid;
+  logic                                         bus_ready;
+  logic             [                   CW-1:0] bus_data;
+  ita_bus_side_t                                bus_side;
+  logic                                         pkt_valid;
+  logic                                         pkt_ready;
+  ita_pkt_stored_t                              pkt;
+  logic                                         refset_valid;
+  logic                                         refset_ready;
+  ita_refset_t                                  refset;
+  logic                                         done_valid;
+  ita_tx_done_t                                 done;
+  logic                                         rd_valid;
+  logic                                         rd_ready;
+  ita_cell_rd_req_t                             rd_req;
+  logic                                         rd_rsp_valid;
+  logic             [                   CW-1:0] rd_rsp_data;
+  ita_cell_rd_rsp_t                             rd_rsp;
+  logic             [             CELL_PTR_W:0] free_cells;
+  logic             [                     31:0] wr_stalls;
+  logic             [$clog2(NUM_CELLS/2+1)-1:0] bank_free                 [2];
+  logic                                         rel_ready;
+  ita_tbl_req_t                                 tbl_req;
+  ita_tbl_rsp_t                                 tbl_rsp;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -66,30 +69,34 @@ module ita_bufq_tb #(
   ita_buffer_manager #(
       .CFG(CFG)
   ) dut (
-      .i_clk            (clk),
-      .i_rst_n          (rst_n),
-      .i_bus_valid      (bus_valid),
-      .o_bus_ready      (bus_ready),
-      .i_bus_data       (bus_data),
-      .i_bus_side       (bus_side),
-      .o_pkt_valid      (pkt_valid),
-      .i_pkt_ready      (pkt_ready),
-      .o_pkt            (pkt),
-      .i_refset_valid   (refset_valid),
-      .o_refset_ready   (refset_ready),
-      .i_refset         (refset),
-      .i_done_valid     (done_valid),
-      .i_done           (done),
-      .i_rd_valid       (rd_valid),
-      .o_rd_ready       (rd_ready),
-      .i_rd_req         (rd_req),
-      .o_rd_rsp_valid   (rd_rsp_valid),
-      .o_rd_rsp_data    (rd_rsp_data),
-      .o_rd_rsp         (rd_rsp),
-      .i_port_cell_limit(port_cell_limit),
-      .o_free_cells     (free_cells),
-      .i_tbl_req        (tbl_req),
-      .o_tbl_rsp        (tbl_rsp)
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_bus_valid   (bus_valid),
+      .o_bus_ready   (bus_ready),
+      .i_bus_data    (bus_data),
+      .i_bus_side    (bus_side),
+      .o_pkt_valid   (pkt_valid),
+      .i_pkt_ready   (pkt_ready),
+      .o_pkt         (pkt),
+      .i_refset_valid(refset_valid),
+      .o_refset_ready(refset_ready),
+      .i_refset      (refset),
+      .i_done_valid  (done_valid),
+      .i_done        (done),
+      .i_rel_valid   (1'b0),
+      .o_rel_ready   (rel_ready),
+      .i_rel         ('0),
+      .i_rd_valid    (rd_valid),
+      .o_rd_ready    (rd_ready),
+      .i_rd_req      (rd_req),
+      .o_rd_rsp_valid(rd_rsp_valid),
+      .o_rd_rsp_data (rd_rsp_data),
+      .o_rd_rsp      (rd_rsp),
+      .o_free_cells  (free_cells),
+      .o_wr_stalls   (wr_stalls),
+      .o_bank_free   (bank_free),
+      .i_tbl_req     (tbl_req),
+      .o_tbl_rsp     (tbl_rsp)
   );
 
   int errors = 0;
@@ -434,26 +441,21 @@ module ita_bufq_tb #(
     if (rst_n && rd_valid && !rd_ready) fail("o_rd_ready low: a read had to wait");
   end
 
-  // Bank check on the bank RAMs' ports: in the cycle after a read request the bank of the cell
-  // (pointer bit 0, buffer manager chapter, "Cell format") reads the cell's row
-  // and does not write; the writer uses the other bank in that cycle.
-  logic          rd_prev_valid;
-  ita_cell_ptr_t rd_prev_cell;
+  // Bank check on the bank RAMs' request ports (registered at the macro pins inside the
+  // wrapper): in the cycle of a read request the bank of the cell (pointer bit 0, buffer
+  // manager chapter, "Cell format") is requested to read the cell's row and not to write; the
+  // writer uses the other bank for that cycle.
   always @(posedge clk) begin
-    rd_prev_valid <= rst_n && rd_valid && rd_ready;
-    rd_prev_cell  <= rd_req.cell_ptr;
-  end
-  always @(posedge clk) begin
-    if (rst_n && rd_prev_valid) begin
-      if (rd_prev_cell[0] == 1'b0) begin
+    if (rst_n && rd_valid && rd_ready) begin
+      if (rd_req.cell_ptr[0] == 1'b0) begin
         if (!dut.g_bank[0].u_ram.i_en || dut.g_bank[0].u_ram.i_we ||
-            dut.g_bank[0].u_ram.i_addr != rd_prev_cell[CELL_PTR_W-1:1])
-          fail($sformatf("bank 0 not reading cell %0d in the cycle after its request", rd_prev_cell
+            dut.g_bank[0].u_ram.i_addr != rd_req.cell_ptr[CELL_PTR_W-1:1])
+          fail($sformatf("bank 0 not requested to read cell %0d with its request", rd_req.cell_ptr
                ));
       end else begin
         if (!dut.g_bank[1].u_ram.i_en || dut.g_bank[1].u_ram.i_we ||
-            dut.g_bank[1].u_ram.i_addr != rd_prev_cell[CELL_PTR_W-1:1])
-          fail($sformatf("bank 1 not reading cell %0d in the cycle after its request", rd_prev_cell
+            dut.g_bank[1].u_ram.i_addr != rd_req.cell_ptr[CELL_PTR_W-1:1])
+          fail($sformatf("bank 1 not requested to read cell %0d with its request", rd_req.cell_ptr
                ));
       end
     end
@@ -629,16 +631,15 @@ module ita_bufq_tb #(
     if (!$value$plusargs("SEED=%d", seed) && !$value$plusargs("verilator+seed+%d", seed)) seed = 1;
     void'($urandom(seed));
     $display("%s: seed %0d, %0d cells, %0d words per cell", test_name, seed, NUM_CELLS, CELL_WORDS);
-    rst_n           = 1'b0;
-    bus_valid       = 1'b0;
-    bus_data        = '0;
-    bus_side        = '0;
-    done_valid      = 1'b0;
-    done            = '0;
-    rd_valid        = 1'b0;
-    rd_req          = '0;
-    tbl_req         = '0;
-    port_cell_limit = (CELL_PTR_W + 1)'(NUM_CELLS);
+    rst_n      = 1'b0;
+    bus_valid  = 1'b0;
+    bus_data   = '0;
+    bus_side   = '0;
+    done_valid = 1'b0;
+    done       = '0;
+    rd_valid   = 1'b0;
+    rd_req     = '0;
+    tbl_req    = '0;
     foreach (slots[s]) slots[s] = '{1'b0, 1'b0, 0, 0, '0};
     repeat (10) @(negedge clk);
     rst_n = 1'b1;

@@ -1,16 +1,18 @@
 // ita_buffer_alloc: cell allocator and bank writer of the buffer manager.
-// Takes one write-queue entry per cycle. The core words of a cell are staged until the cell is
-// complete (its last word, or the packet's last entry); the complete cell is then written as
-// one bank row into a cell allocated from the free list of a bank not blocked in this cycle
-// (blocked: read by the egress side or reserved by a table access), so a cell takes one bank
-// slot whatever the core width. Links the previous cell of the packet to the new one and
-// records the head cell's ingress port. Closes each packet with its stored record, aborting it
-// when no cell can be had or when it ended with an error; the cells of an aborted packet go to
-// the free walker as an abort job.
-// Latency: the bank write happens in the cycle the cell's last word is taken; link and port
-// writes one cycle later; the record shows on o_pkt_valid the cycle after the last entry.
+// Takes one cell word per cycle from the write queue (an entry holds one or two). The core
+// words of a cell are staged until the cell is complete (its last word, or the packet's last
+// word); the complete cell is then requested as one bank row write, for the next cycle, into
+// a cell allocated from the free list of a bank not blocked in that cycle (blocked: read by
+// the egress request presented now, or held by a table access), so a cell takes one bank slot
+// whatever the core width. With both banks possible the bank with more free rows is chosen
+// (bank 0 on a tie). Links the previous cell of the packet to the new one. Closes each packet
+// with its stored record, aborting it when no cell can be had or when it ended with an error;
+// the cells of an aborted packet go to the free walker as an abort job. Counts write stalls.
+// Latency: the bank write request is presented in the cycle the cell's last word is taken (the
+// bank writes one cycle later); the link write request one cycle after it; the record shows
+// on o_pkt_valid the cycle after the packet's last word.
 // Handshakes: write queue i_wq_valid/o_wq_pop (FWFT); free lists i_fl_valid/o_fl_pop;
-// records o_pkt_valid/i_pkt_ready; abort jobs o_abort_valid/i_abort_ready. An entry waits
+// records o_pkt_valid/i_pkt_ready; abort jobs o_abort_valid/i_abort_ready. A word waits
 // (no pop) while its bank or record space is not available.
 module ita_buffer_alloc
   import ita_pkg::*;
@@ -22,43 +24,42 @@ module ita_buffer_alloc
     localparam int unsigned       ROW_W      = CELL_IDX_W - 1,
     localparam int unsigned       CELL_BITS  = CELL_BYTES * 8
 ) (
-    input  logic                              i_clk,
-    input  logic                              i_rst_n,
+    input  logic                               i_clk,
+    input  logic                               i_rst_n,
     // write queue from the realigner
-    input  logic                              i_wq_valid,
-    input  logic             [        CW-1:0] i_wq_data,
-    input  ita_buf_wq_info_t                  i_wq_info,
-    output logic                              o_wq_pop,
-    // banks that cannot be written in this cycle
-    input  logic             [           1:0] i_blocked,
+    input  logic                               i_wq_valid,
+    input  logic              [        CW-1:0] i_wq_data0,
+    input  logic              [        CW-1:0] i_wq_data1,
+    input  ita_buf_wq_info_t                   i_wq_info,
+    output logic                               o_wq_pop,
+    // banks that cannot be written in the next cycle
+    input  logic              [           1:0] i_blocked,
     // free lists of the two banks
-    input  logic             [           1:0] i_fl_valid,
-    input  logic             [     ROW_W-1:0] i_fl_row       [2],
-    output logic             [           1:0] o_fl_pop,
-    input  logic                              i_fl_zero,           // both free counts are zero
-    input  logic                              i_fl_pref,           // bank 1 has more free cells
-    input  logic                              i_frees_pending,     // cells are on their way back
-    // cell word write into one bank
-    output logic                              o_wr_valid,
-    output logic                              o_wr_bank,
-    output logic             [     ROW_W-1:0] o_wr_addr,
-    output logic             [ CELL_BITS-1:0] o_wr_data,
+    input  logic              [           1:0] i_fl_valid,
+    input  logic              [     ROW_W-1:0] i_fl_row       [2],
+    output logic              [           1:0] o_fl_pop,
+    input  logic                               i_fl_zero,           // both free counts are zero
+    input  logic                               i_fl_pref,           // bank 1 has more free cells
+    input  logic                               i_frees_pending,     // cells are on their way back
+    // cell write request into one bank, for the next cycle
+    output logic                               o_wr_valid,
+    output logic                               o_wr_bank,
+    output logic              [     ROW_W-1:0] o_wr_addr,
+    output logic              [ CELL_BITS-1:0] o_wr_data,
     // cell link write (both link copies), registered
-    output logic                              o_link_wr_valid,
-    output logic             [CELL_IDX_W-1:0] o_link_wr_addr,
-    output logic             [CELL_IDX_W-1:0] o_link_wr_data,
-    // head-cell port write, registered
-    output logic                              o_port_wr_valid,
-    output logic             [CELL_IDX_W-1:0] o_port_wr_addr,
-    output ita_port_t                         o_port_wr_data,
+    output logic                               o_link_wr_valid,
+    output logic              [CELL_IDX_W-1:0] o_link_wr_addr,
+    output logic              [CELL_IDX_W-1:0] o_link_wr_data,
     // stored packets
-    output logic                              o_pkt_valid,
-    input  logic                              i_pkt_ready,
-    output ita_pkt_stored_t                   o_pkt,
+    output logic                               o_pkt_valid,
+    input  logic                               i_pkt_ready,
+    output ita_pkt_stored_t                    o_pkt,
     // abort jobs to the free walker
-    output logic                              o_abort_valid,
-    input  logic                              i_abort_ready,
-    output ita_buf_job_t                      o_abort
+    output logic                               o_abort_valid,
+    input  logic                               i_abort_ready,
+    output ita_buf_free_job_t                  o_abort,
+    // write stall cycles since reset (wraps)
+    output logic              [          31:0] o_wr_stalls
 );
 
   localparam int unsigned CWD = ita_cell_words(CFG);
@@ -86,8 +87,20 @@ module ita_buffer_alloc
   ita_port_t                         a_port_r;
   ita_len_t                          a_len_r;
   logic             [CELL_CNT_W-1:0] a_need_r;
+  logic                              a_half_r;  // the second cell word of a two-word entry is due
 
-  // State seen by this entry: a first entry starts from a clean packet.
+  // The cell word taken in this cycle and its place in the packet.
+  logic                              w_first;
+  logic                              w_last;
+  logic                              w_exit;  // the word is the entry's last: the entry leaves
+  logic             [        CW-1:0] w_data;
+
+  assign w_first = i_wq_info.first && !a_half_r;
+  assign w_last  = i_wq_info.last && (a_half_r || !i_wq_info.two);
+  assign w_exit  = a_half_r || !i_wq_info.two;
+  assign w_data  = a_half_r ? i_wq_data1 : i_wq_data0;
+
+  // State seen by this word: a first word starts from a clean packet.
   logic             [CELL_CNT_W-1:0] eff_ncell;
   logic             [  CW_IDX_W-1:0] eff_cw;
   logic                              eff_abort;
@@ -98,7 +111,7 @@ module ita_buffer_alloc
   logic             [CELL_CNT_W-1:0] eff_need;
 
   always_comb begin
-    if (i_wq_info.first) begin
+    if (w_first) begin
       eff_ncell  = '0;
       eff_cw     = '0;
       eff_abort  = 1'b0;
@@ -124,8 +137,6 @@ module ita_buffer_alloc
   // ------------------------------------------------------------------------------------------
 
   logic                              rec_full;
-  logic                              is_rec;
-  logic                              closing;
   logic                              close_room;
   logic                              live;
   logic                              cell_done;
@@ -137,6 +148,7 @@ module ita_buffer_alloc
   logic                              step;
   logic                              do_alloc;
   logic                              abort_now;
+  logic                              stall;
   ita_drop_reason_e                  exhaust_reason;
   logic             [CELL_IDX_W-1:0] new_cell;
   logic             [CELL_CNT_W-1:0] ncell_after;
@@ -144,17 +156,17 @@ module ita_buffer_alloc
   logic                              pkt_aborted;
   ita_drop_reason_e                  pkt_reason;
 
-  assign is_rec = i_wq_info.rec_only;
-  assign closing = i_wq_info.last || is_rec;
-  // A closing entry needs room for its record and, if it may abort, for its abort job; both
+  // A closing word needs room for its record and, if it may abort, for its abort job; both
   // are asked for in every case so that the condition stays on registers.
   assign close_room = !rec_full && !o_abort_valid;
 
-  // A live entry carries data of a packet still being stored; the cell is complete with its
-  // last core word or with the packet's last entry.
-  assign live = !is_rec && !eff_abort;
-  assign cell_done = live && ((32'(eff_cw) == CWD - 1) || i_wq_info.last);
+  // A live word carries data of a packet still being stored; the cell is complete with its
+  // last core word or with the packet's last word.
+  assign live = !eff_abort;
+  assign cell_done = live && ((32'(eff_cw) == CWD - 1) || w_last);
   assign stage_only = live && !cell_done;
+  // Bank choice for the next cycle: a bank that is not blocked then and shows a free row; with
+  // both, the one with more free rows (i_fl_pref, registered).
   assign bank_ok[0] = !i_blocked[0] && i_fl_valid[0];
   assign bank_ok[1] = !i_blocked[1] && i_fl_valid[1];
   assign any_ok = |bank_ok;
@@ -166,10 +178,11 @@ module ita_buffer_alloc
   // its cells can still be had.
   assign exhaust = cell_done && !any_ok && i_fl_zero && (!i_frees_pending || eff_ncell == '0);
 
-  assign step = i_wq_valid && (!closing || close_room)
-             && (!live || stage_only || any_ok || exhaust);
+  assign step = i_wq_valid && (!w_last || close_room) && (stage_only || !live || any_ok || exhaust);
   assign do_alloc = step && cell_done && any_ok;
   assign abort_now = step && exhaust;
+  // A complete cell of a live packet that no bank can take in the next cycle.
+  assign stall = i_wq_valid && cell_done && !any_ok && !exhaust;
 
   // No head cell: the frame never got a cell at its start.
   assign exhaust_reason = (eff_ncell == '0) ? DROP_BUFFER_FULL : DROP_ABORT_EXHAUSTED;
@@ -194,7 +207,7 @@ module ita_buffer_alloc
     end
   end
 
-  assign o_wq_pop    = step;
+  assign o_wq_pop    = step && w_exit;
   assign o_fl_pop[0] = do_alloc && !bank_sel;
   assign o_fl_pop[1] = do_alloc && bank_sel;
 
@@ -213,7 +226,7 @@ module ita_buffer_alloc
 
     always_ff @(posedge i_clk) begin
       if (step && stage_only) begin
-        stage_r[eff_cw] <= i_wq_data;
+        stage_r[eff_cw] <= w_data;
       end
     end
 
@@ -222,14 +235,14 @@ module ita_buffer_alloc
         if (w < CWD - 1 && 32'(eff_cw) != w) begin
           o_wr_data[w*CW+:CW] = stage_r[w];
         end else begin
-          o_wr_data[w*CW+:CW] = i_wq_data;
+          o_wr_data[w*CW+:CW] = w_data;
         end
       end
     end
   end else begin : g_no_staging
     logic unused_eff_cw;
     assign unused_eff_cw = ^eff_cw;
-    assign o_wr_data     = i_wq_data;
+    assign o_wr_data     = w_data;
   end
 
   // ------------------------------------------------------------------------------------------
@@ -246,7 +259,7 @@ module ita_buffer_alloc
       a_cw_r     <= '0;
       a_abort_r  <= 1'b0;
       a_reason_r <= DROP_NONE;
-    end else if (step && !is_rec) begin
+    end else if (step) begin
       a_ncell_r  <= ncell_after;
       a_cw_r     <= live ? cw_nxt : '0;
       a_abort_r  <= eff_abort || abort_now;
@@ -255,7 +268,15 @@ module ita_buffer_alloc
   end
 
   always_ff @(posedge i_clk) begin
-    if (step && !is_rec) begin
+    if (!i_rst_n) begin
+      a_half_r <= 1'b0;
+    end else if (step) begin
+      a_half_r <= !w_exit;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (step) begin
       a_head_r <= head_after;
       a_tag_r  <= eff_tag;
       a_port_r <= eff_port;
@@ -271,16 +292,14 @@ module ita_buffer_alloc
   end
 
   // ------------------------------------------------------------------------------------------
-  // Link and head-port writes (registered)
+  // Link writes (registered)
   // ------------------------------------------------------------------------------------------
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_link_wr_valid <= 1'b0;
-      o_port_wr_valid <= 1'b0;
     end else begin
       o_link_wr_valid <= do_alloc && (eff_ncell != '0);
-      o_port_wr_valid <= do_alloc && (eff_ncell == '0);
     end
   end
 
@@ -288,8 +307,6 @@ module ita_buffer_alloc
     if (do_alloc) begin
       o_link_wr_addr <= a_prev_r;
       o_link_wr_data <= new_cell;
-      o_port_wr_addr <= new_cell;
-      o_port_wr_data <= eff_port;
     end
   end
 
@@ -305,31 +322,18 @@ module ita_buffer_alloc
   logic                              unused_rec_empty;
   logic            [REC_COUNT_W-1:0] unused_rec_count;
 
-  assign rec_push = step && closing;
+  assign rec_push = step && w_last;
 
-  // A packet dropped at its start by the per-port cell limit is an admission drop.
   always_comb begin
-    if (is_rec) begin
-      rec_in = '{
-          tag: i_wq_info.tag,
-          head_cell: '0,
-          cell_count: '0,
-          frame_len: i_wq_info.len,
-          src_port: i_wq_info.port,
-          aborted: 1'b1,
-          abort_reason: DROP_ADMISSION
-      };
-    end else begin
-      rec_in = '{
-          tag: eff_tag,
-          head_cell: (ncell_after != '0) ? CELL_PTR_W'(head_after) : '0,
-          cell_count: ncell_after,
-          frame_len: eff_len,
-          src_port: eff_port,
-          aborted: pkt_aborted,
-          abort_reason: pkt_reason
-      };
-    end
+    rec_in = '{
+        tag: eff_tag,
+        head_cell: (ncell_after != '0) ? CELL_PTR_W'(head_after) : '0,
+        cell_count: ncell_after,
+        frame_len: eff_len,
+        src_port: eff_port,
+        aborted: pkt_aborted,
+        abort_reason: pkt_reason
+    };
   end
 
   ita_fifo_sync #(
@@ -349,10 +353,10 @@ module ita_buffer_alloc
       .o_count      (unused_rec_count)
   );
 
-  // An aborted packet returns its allocated cells and its whole charge.
+  // An aborted packet returns its allocated cells.
   logic abort_push;
 
-  assign abort_push = step && closing && !is_rec && pkt_aborted;
+  assign abort_push = step && w_last && pkt_aborted;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -364,13 +368,19 @@ module ita_buffer_alloc
 
   always_ff @(posedge i_clk) begin
     if (abort_push) begin
-      o_abort <= '{
-          head: (ncell_after != '0) ? CELL_PTR_W'(head_after) : '0,
-          count: ncell_after,
-          port_known: 1'b1,
-          port: eff_port,
-          charge: eff_need
-      };
+      o_abort <= '{head: (ncell_after != '0) ? CELL_PTR_W'(head_after) : '0, count: ncell_after};
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Write stall count
+  // ------------------------------------------------------------------------------------------
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_wr_stalls <= '0;
+    end else if (stall) begin
+      o_wr_stalls <= o_wr_stalls + 1'b1;
     end
   end
 
@@ -387,29 +397,47 @@ module ita_buffer_alloc
   assert property (p_write_unblocked)
   else $error("%m: cell word written into a blocked bank");
 
+  // Bank preference: with both banks able to take the write it goes to the one with more free
+  // rows (bank 1 only when its count is larger); with one, to that one.
+  property p_bank_preference;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    o_wr_valid |-> ((&bank_ok) ? (o_wr_bank == i_fl_pref) : bank_ok[o_wr_bank]);
+  endproperty
+  a_bank_preference :
+  assert property (p_bank_preference)
+  else $error("%m: cell written into bank %0d against the bank preference", o_wr_bank);
+
+  // A stall is counted only while no bank can take a complete cell.
+  property p_stall_no_bank;
+    @(posedge i_clk) disable iff (!i_rst_n) stall |-> !do_alloc && (bank_ok == 2'b00);
+  endproperty
+  a_stall_no_bank :
+  assert property (p_stall_no_bank)
+  else $error("%m: write stall counted with a bank free");
+
   // A packet never holds more cells than its frame needs.
   property p_cells_within_need;
-    @(posedge i_clk) disable iff (!i_rst_n) step && !is_rec |-> ncell_after <= eff_need;
+    @(posedge i_clk) disable iff (!i_rst_n) step |-> ncell_after <= eff_need;
   endproperty
   a_cells_within_need :
   assert property (p_cells_within_need)
   else $error("%m: more cells than the frame needs");
 
-  // Entries arrive packet by packet: a first entry only outside a packet, a continuation
-  // only inside one.
+  // Words arrive packet by packet: a first word only outside a packet, a continuation only
+  // inside one; a two-word entry always closes its packet.
   logic open_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       open_r <= 1'b0;
-    end else if (step && !is_rec) begin
-      open_r <= !closing;
+    end else if (step) begin
+      open_r <= !w_last;
     end
   end
 
   property p_packet_order;
     @(posedge i_clk) disable iff (!i_rst_n)
-    i_wq_valid |-> (is_rec || i_wq_info.first) ? !open_r : open_r;
+    i_wq_valid |-> (w_first ? !open_r : open_r) && (!i_wq_info.two || i_wq_info.last);
   endproperty
   a_packet_order :
   assert property (p_packet_order)
@@ -417,8 +445,7 @@ module ita_buffer_alloc
 
   // A completed packet holds exactly the cells of its frame.
   property p_complete_cells;
-    @(posedge i_clk) disable iff (!i_rst_n)
-    rec_push && !is_rec && !pkt_aborted |-> ncell_after == eff_need;
+    @(posedge i_clk) disable iff (!i_rst_n) rec_push && !pkt_aborted |-> ncell_after == eff_need;
   endproperty
   a_complete_cells :
   assert property (p_complete_cells)
@@ -431,8 +458,8 @@ module ita_buffer_alloc
   assign pkt_stall   = o_pkt_valid && !i_pkt_ready;
 
   // The payload of a stalled transfer, one cycle later.
-  logic         abort_stall_q;
-  ita_buf_job_t abort_q;
+  logic              abort_stall_q;
+  ita_buf_free_job_t abort_q;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

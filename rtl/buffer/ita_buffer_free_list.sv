@@ -1,13 +1,20 @@
 // ita_buffer_free_list: free list of the rows of one packet-buffer bank.
 // Out of reset every row is free without any RAM initialisation: a counter hands out the rows
-// never used since reset (0, 1, ... ROWS-1) first; returned rows go into an ita_fifo_sync of
-// ROWS entries (an ita_ram_1r1w when larger than the flop limit) and are handed out after the
-// counter is exhausted.
+// never used since reset (0, 1, ... ROWS-1) first; returned rows go into a ring of ROWS
+// entries (an ita_ram_1r1w with its registered write stage) and are handed out after the
+// counter is exhausted, through a four-entry output queue that the ring prefetches into.
+// Every ring pin comes from a register: the prefetch read is decided one cycle ahead from the
+// registered fill levels, so it never depends on this cycle's pop.
+// Table read: entry k of the list counted from the next row handed out (the never-used rows
+// first, fresh + k; then the returned rows in order, read from the ring in a cycle without a
+// prefetch read). The answer is a snapshot of the list in the cycle of the request.
 // Handshakes: o_valid/o_row show the next free row (registers); i_pop (only with o_valid)
-// takes it. i_push/i_push_row return a row; the caller never returns a row that is free
-// (checked by the buffer manager's ownership assertion). One push and one pop per cycle.
-// o_count and o_zero are registered and count a row from the cycle after its push until the
-// cycle after its pop. A returned row may take up to three cycles to show on o_valid.
+// takes it. i_push/i_push_row return a row; the caller never returns a row that is free. One
+// push and one pop per cycle. o_count and o_zero are registered and count a row from the cycle
+// after its push until the cycle after its pop; a returned row takes three cycles (ring write,
+// read, output queue) to show on o_valid. i_tbl_req is a pulse (one request at a time); the
+// response pulse o_tbl_rsp_valid follows one cycle later for a never-used row, four or more
+// cycles later for a returned one.
 module ita_buffer_free_list #(
     parameter  int unsigned ROWS    = 8192,
     localparam int unsigned ROW_W   = $clog2(ROWS),
@@ -24,11 +31,21 @@ module ita_buffer_free_list #(
     input  logic               i_pop,
     // free rows of the bank
     output logic [COUNT_W-1:0] o_count,
-    output logic               o_zero
+    output logic               o_zero,
+    // table read of entry i_tbl_pos
+    input  logic               i_tbl_req,
+    input  logic [  ROW_W-1:0] i_tbl_pos,
+    output logic               o_tbl_rsp_valid,
+    output logic               o_tbl_rsp_live,   // the entry exists (position below the count)
+    output logic [  ROW_W-1:0] o_tbl_rsp_row
 );
 
-  if (ROWS < 2 || (ROWS & (ROWS - 1)) != 0) begin : g_check_rows
-    $error("%m: ROWS (%0d) must be a power of two of at least 2", ROWS);
+  localparam int unsigned OQ_DEPTH = 4;
+  localparam int unsigned OQ_PTR_W = $clog2(OQ_DEPTH);
+  localparam int unsigned OQ_CNT_W = $clog2(OQ_DEPTH + 1);
+
+  if (ROWS < 8 || (ROWS & (ROWS - 1)) != 0) begin : g_check_rows
+    $error("%m: ROWS (%0d) must be a power of two of at least 8", ROWS);
   end
 
   // ------------------------------------------------------------------------------------------
@@ -54,39 +71,92 @@ module ita_buffer_free_list #(
   end
 
   // ------------------------------------------------------------------------------------------
-  // Returned rows
+  // Ring of returned rows and output queue
   // ------------------------------------------------------------------------------------------
 
-  logic               fifo_full;
-  logic               fifo_valid;
-  logic [  ROW_W-1:0] fifo_row;
-  logic               fifo_pop;
-  logic               unused_fifo_almost_full;
-  logic               unused_fifo_empty;
-  logic [COUNT_W-1:0] unused_fifo_count;
+  // Ring: wp_r is the next slot written, rp_r the next slot prefetched; ram_cnt_r counts the
+  // slots written and not yet prefetched. A read issued in cycle c (rd_en_r) shows its word on
+  // the RAM output in c+1 (rd1_r), which enters the output queue at the end of c+1.
+  logic [ROW_W-1:0] wp_r;
+  logic [ROW_W-1:0] rp_r;
+  logic [COUNT_W-1:0] ram_cnt_r;
+  logic rd_en_r;
+  logic [ROW_W-1:0] rd_addr_r;
+  logic rd_pf_r;  // the read of this cycle is a prefetch (else a table read)
+  logic rd1_pf_r;  // a prefetched word is on the RAM output
+  logic rd1_tbl_r;  // a table word is on the RAM output
+  logic [ROW_W-1:0] ram_rdata;
+  logic [ROW_W-1:0] oq_r[OQ_DEPTH];
+  logic [OQ_PTR_W-1:0] oq_head_r;
+  logic [OQ_PTR_W-1:0] oq_tail_r;
+  logic [OQ_CNT_W-1:0] oq_cnt_r;
+  logic oq_pop;
+  logic [OQ_CNT_W-1:0] oq_cnt_nxt;
+  logic [COUNT_W-1:0] ram_cnt_nxt;
+  logic pf_nxt;  // prefetch read in the next cycle
+  logic tbl_rd_nxt;  // table read in the next cycle
 
-  assign fifo_pop = i_pop && !fresh_left_r;
-
-  ita_fifo_sync #(
-      .WIDTH(ROW_W),
-      .DEPTH(ROWS)
-  ) u_fifo (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_push       (i_push),
-      .i_data       (i_push_row),
-      .o_full       (fifo_full),
-      .o_almost_full(unused_fifo_almost_full),
-      .o_valid      (fifo_valid),
-      .o_data       (fifo_row),
-      .i_pop        (fifo_pop),
-      .o_empty      (unused_fifo_empty),
-      .o_count      (unused_fifo_count)
+  ita_ram_1r1w #(
+      .DEPTH     (ROWS),
+      .WIDTH     (ROW_W),
+      .DUAL_CLOCK(1'b0),
+      .WR_PIPE   (1'b1)
+  ) u_ring (
+      .i_clk    (i_clk),
+      .i_rd_clk (1'b0),
+      .i_wr_en  (i_push),
+      .i_wr_addr(wp_r),
+      .i_wr_data(i_push_row),
+      .i_rd_en  (rd_en_r),
+      .i_rd_addr(rd_addr_r),
+      .o_rd_data(ram_rdata)
   );
 
-  // The never-used rows go first: the FIFO output is looked at only once they are gone.
-  assign o_valid = fresh_left_r || fifo_valid;
-  assign o_row   = fresh_left_r ? fresh_r[ROW_W-1:0] : fifo_row;
+  assign oq_pop = i_pop && !fresh_left_r;
+
+  // Fill levels after this cycle. A prefetch of the next cycle must find room in the output
+  // queue even if nothing is popped: the queue, the word arriving now and the read of this
+  // cycle are all counted.
+  assign oq_cnt_nxt = oq_cnt_r + OQ_CNT_W'(rd1_pf_r) - OQ_CNT_W'(oq_pop);
+  assign ram_cnt_nxt = ram_cnt_r + COUNT_W'(i_push) - COUNT_W'(rd_en_r && rd_pf_r);
+  assign pf_nxt = (ram_cnt_nxt != '0) && (32'(oq_cnt_nxt) + 32'(rd_en_r && rd_pf_r) < OQ_DEPTH);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wp_r      <= '0;
+      rp_r      <= '0;
+      ram_cnt_r <= '0;
+      rd_en_r   <= 1'b0;
+      rd_pf_r   <= 1'b0;
+      rd1_pf_r  <= 1'b0;
+      rd1_tbl_r <= 1'b0;
+      oq_head_r <= '0;
+      oq_tail_r <= '0;
+      oq_cnt_r  <= '0;
+    end else begin
+      wp_r      <= wp_r + ROW_W'(i_push);
+      rp_r      <= rp_r + ROW_W'(rd_en_r && rd_pf_r);
+      ram_cnt_r <= ram_cnt_nxt;
+      rd_en_r   <= pf_nxt || tbl_rd_nxt;
+      rd_pf_r   <= pf_nxt;
+      rd1_pf_r  <= rd_en_r && rd_pf_r;
+      rd1_tbl_r <= rd_en_r && !rd_pf_r;
+      oq_head_r <= oq_head_r + OQ_PTR_W'(oq_pop);
+      oq_tail_r <= oq_tail_r + OQ_PTR_W'(rd1_pf_r);
+      oq_cnt_r  <= oq_cnt_nxt;
+    end
+  end
+
+  // The RAM output is registered into the output queue (no logic in between).
+  always_ff @(posedge i_clk) begin
+    if (rd1_pf_r) begin
+      oq_r[oq_tail_r] <= ram_rdata;
+    end
+  end
+
+  // The never-used rows go first: the output queue is looked at only once they are gone.
+  assign o_valid = fresh_left_r || (oq_cnt_r != '0);
+  assign o_row   = fresh_left_r ? fresh_r[ROW_W-1:0] : oq_r[oq_head_r];
 
   // ------------------------------------------------------------------------------------------
   // Free-row count
@@ -117,6 +187,62 @@ module ita_buffer_free_list #(
   assign o_count = count_r;
 
   // ------------------------------------------------------------------------------------------
+  // Table read
+  // ------------------------------------------------------------------------------------------
+
+  // In the request cycle: entry k is a never-used row when k is below their number, else
+  // returned row j = k - (never-used rows), which sits in ring slot (oldest slot + j); the
+  // oldest is the head of the output queue, then the word arriving, then the ring from rp_r.
+  // The ring keeps a slot's word until it is written again, which needs ROWS more pushes.
+  logic               tq_pend_r;  // a ring read waits for a cycle without a prefetch read
+  logic [  ROW_W-1:0] tq_slot_r;
+  logic               tq_live_r;
+  logic [  ROW_W-1:0] tq_row_r;
+  logic [COUNT_W-1:0] n_fresh;
+  logic [COUNT_W-1:0] pos;
+  logic [  ROW_W-1:0] ret_pos;
+  logic [  ROW_W-1:0] oldest_slot;
+
+  assign n_fresh     = fresh_left_r ? (COUNT_W'(ROWS) - fresh_r) : '0;
+  assign pos         = COUNT_W'(i_tbl_pos);
+  assign ret_pos     = ROW_W'(pos - n_fresh);
+  assign oldest_slot = rp_r - ROW_W'(oq_cnt_r) - ROW_W'(rd1_pf_r);
+  assign tbl_rd_nxt  = tq_pend_r && !pf_nxt;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tq_pend_r       <= 1'b0;
+      o_tbl_rsp_valid <= 1'b0;
+    end else begin
+      tq_pend_r       <= (i_tbl_req && (pos >= n_fresh)) || (tq_pend_r && pf_nxt);
+      o_tbl_rsp_valid <= (i_tbl_req && (pos < n_fresh)) || rd1_tbl_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_tbl_req) begin
+      tq_slot_r <= oldest_slot + ret_pos;
+      tq_live_r <= (pos < count_r);
+    end
+  end
+
+  // The answer: a never-used row, or the ring word registered off the RAM output.
+  always_ff @(posedge i_clk) begin
+    if (i_tbl_req && (pos < n_fresh)) begin
+      tq_row_r <= fresh_r[ROW_W-1:0] + ROW_W'(pos);
+    end else if (rd1_tbl_r) begin
+      tq_row_r <= ram_rdata;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    rd_addr_r <= pf_nxt ? (rp_r + ROW_W'(rd_en_r && rd_pf_r)) : tq_slot_r;
+  end
+
+  assign o_tbl_rsp_live = tq_live_r;
+  assign o_tbl_rsp_row  = tq_row_r;
+
+  // ------------------------------------------------------------------------------------------
   // Assertions
   // ------------------------------------------------------------------------------------------
 
@@ -129,8 +255,7 @@ module ita_buffer_free_list #(
   else $error("%m: pop of an empty free list");
 
   property p_push_room;
-    @(posedge i_clk) disable iff (!i_rst_n)
-    i_push |-> !fifo_full && (count_r != COUNT_W'(ROWS) || i_pop);
+    @(posedge i_clk) disable iff (!i_rst_n) i_push |-> (count_r != COUNT_W'(ROWS) || i_pop);
   endproperty
   a_push_room :
   assert property (p_push_room)
@@ -143,13 +268,36 @@ module ita_buffer_free_list #(
   assert property (p_count_range)
   else $error("%m: free count %0d above ROWS", count_r);
 
-  // A visible free row is counted.
+  // A visible free row is counted, and the output queue never overflows.
   property p_valid_counted;
     @(posedge i_clk) disable iff (!i_rst_n) o_valid |-> (count_r != '0);
   endproperty
   a_valid_counted :
   assert property (p_valid_counted)
   else $error("%m: free row shown with a zero count");
+
+  property p_oq_room;
+    @(posedge i_clk) disable iff (!i_rst_n) rd1_pf_r |-> (32'(oq_cnt_r) < OQ_DEPTH) || oq_pop;
+  endproperty
+  a_oq_room :
+  assert property (p_oq_room)
+  else $error("%m: free-list output queue overflow");
+
+  // Returned rows in the ring, in flight and queued add up with the never-used ones.
+  property p_levels;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    32'(count_r) == 32'(n_fresh) + 32'(ram_cnt_r) + 32'(rd1_pf_r) + 32'(oq_cnt_r);
+  endproperty
+  a_levels :
+  assert property (p_levels)
+  else $error("%m: free count %0d does not match the list's parts", count_r);
+
+  property p_one_tbl_read;
+    @(posedge i_clk) disable iff (!i_rst_n) i_tbl_req |-> !tq_pend_r;
+  endproperty
+  a_one_tbl_read :
+  assert property (p_one_tbl_read)
+  else $error("%m: free-list table read while one is waiting");
 `endif
 
 endmodule

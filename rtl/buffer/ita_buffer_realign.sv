@@ -1,15 +1,14 @@
 // ita_buffer_realign: front end of the buffer manager's writer.
-// Takes core-bus words, applies the per-port cell limit to every packet start, and turns each
-// packet (starting at any 8-byte lane, sharing words with its neighbours) into cell words that
-// start at byte 0 of the frame, queued for the allocator with the packet's marks.
-// Stages: bus register (S0, limit threshold computed on the way in); admission on S0 and push
-// into a four-entry word FIFO; realignment of the FIFO head into a two-entry write queue.
-// A word gives at most two queue entries (an ending packet's last cell word and its residue);
-// the second one holds the word for a cycle. Latency: three cycles from a bus word to its
-// first queue entry on o_wq_valid.
+// Takes core-bus words and turns each packet (starting at any 8-byte lane, sharing words with
+// its neighbours) into cell words that start at byte 0 of the frame, queued for the allocator
+// with the packet's marks.
+// Stages: bus register (S0, cells of the frame computed on the way in); push into a four-entry
+// word FIFO; realignment of the FIFO head into a two-entry write queue. One bus word per cycle
+// at every frame length and start lane: a word gives one queue entry of one or two cell words
+// (an ending packet's tail cell word and its residue). Latency: three cycles from a bus word
+// to its queue entry on o_wq_valid.
 // Handshakes: bus valid/ready with o_bus_ready registered (reserved from the FIFO fill and the
 // words in flight, so a word accepted is never lost); write queue o_wq_valid/i_wq_pop (FWFT).
-// Releases (i_rel_*) are pulses that lower a port's charge.
 module ita_buffer_realign
   import ita_pkg::*;
   import ita_buffer_pkg::*;
@@ -17,24 +16,19 @@ module ita_buffer_realign
     parameter  ita_pkg::ita_cfg_t CFG = ita_pkg::ITA_CFG_EDGE_SWITCH,
     localparam int unsigned       CW  = ita_core_bits(CFG)
 ) (
-    input  logic                              i_clk,
-    input  logic                              i_rst_n,
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
     // core packet bus
-    input  logic                              i_bus_valid,
-    output logic                              o_bus_ready,        // registered
-    input  logic             [        CW-1:0] i_bus_data,
-    input  ita_bus_side_t                     i_bus_side,
-    // configuration: cells one ingress port may hold
-    input  logic             [  CELL_PTR_W:0] i_port_cell_limit,
-    // charge release from the free walker (pulse)
-    input  logic                              i_rel_valid,
-    input  ita_port_t                         i_rel_port,
-    input  logic             [CELL_CNT_W-1:0] i_rel_amount,
+    input  logic                      i_bus_valid,
+    output logic                      o_bus_ready,  // registered
+    input  logic             [CW-1:0] i_bus_data,
+    input  ita_bus_side_t             i_bus_side,
     // write queue to the allocator
-    output logic                              o_wq_valid,
-    output logic             [        CW-1:0] o_wq_data,
-    output ita_buf_wq_info_t                  o_wq_info,
-    input  logic                              i_wq_pop
+    output logic                      o_wq_valid,
+    output logic             [CW-1:0] o_wq_data0,   // first cell word
+    output logic             [CW-1:0] o_wq_data1,   // second cell word (with two)
+    output ita_buf_wq_info_t          o_wq_info,
+    input  logic                      i_wq_pop
 );
 
   localparam int unsigned NA = ita_num_all_ports(CFG);
@@ -43,8 +37,6 @@ module ita_buffer_realign
   localparam int unsigned LANE_BITS = LANE_BYTES * 8;
   localparam int unsigned WORD_FIFO_DEPTH = 4;
   localparam int unsigned WQ_DEPTH = 2;
-  localparam int unsigned THR_W = CHARGE_W + 1;
-  localparam int unsigned PORT_IDX_W = $clog2(NA);
 
   if (!ita_cfg_legal(CFG)) begin : g_check_cfg
     $error("%m: illegal configuration record");
@@ -54,7 +46,7 @@ module ita_buffer_realign
   end
 
   // ------------------------------------------------------------------------------------------
-  // S0: bus register and limit threshold
+  // S0: bus register
   // ------------------------------------------------------------------------------------------
 
   // Frame cells: ceil(len / CELL_BYTES).
@@ -64,26 +56,13 @@ module ita_buffer_realign
 
   logic                           bus_ready_r;
   logic                           bus_accept;
-  logic          [  CELL_PTR_W:0] limit_r;
-  logic          [CELL_CNT_W-1:0] need_in;
-  logic signed   [     THR_W-1:0] thr_in;
   logic                           s0_valid_r;
   logic          [        CW-1:0] s0_data_r;
   ita_bus_side_t                  s0_side_r;
   logic          [CELL_CNT_W-1:0] s0_need_r;
-  logic signed   [     THR_W-1:0] s0_thr_r;
 
   assign o_bus_ready = bus_ready_r;
   assign bus_accept  = i_bus_valid && bus_ready_r;
-
-  // A packet is dropped when the port already holds more than limit - need cells.
-  assign need_in     = frame_cells(i_bus_side.sop_len);
-  assign thr_in      = $signed(THR_W'(limit_r)) - $signed(THR_W'(need_in));
-
-  // The limit is quasi-static: registered to cut the path from the control unit.
-  always_ff @(posedge i_clk) begin
-    limit_r <= i_port_cell_limit;
-  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -97,55 +76,7 @@ module ita_buffer_realign
     if (bus_accept) begin
       s0_data_r <= i_bus_data;
       s0_side_r <= i_bus_side;
-      s0_need_r <= need_in;
-      s0_thr_r  <= thr_in;
-    end
-  end
-
-  // ------------------------------------------------------------------------------------------
-  // Admission: per-port charge, applied in bus order
-  // ------------------------------------------------------------------------------------------
-
-  // A port's charge is the cells of its admitted packets not yet returned: the whole need is
-  // charged at the start (the cells themselves are allocated one by one later), so the next
-  // packet of the port sees the previous one in full however far its writing has got. The
-  // free walker releases a packet's charge when it takes the packet's free job.
-  logic [CHARGE_W-1:0] charge_r   [NA];
-  logic [CHARGE_W-1:0] charge_nxt [NA];
-  logic [CHARGE_W-1:0] charge_sel;
-  logic                s0_port_ok;
-  logic                adm_over;
-  logic                adm_drop;
-  logic                adm_take;
-
-  assign s0_port_ok = (32'(s0_side_r.sop_port) < NA);
-  assign charge_sel = s0_port_ok ? charge_r[s0_side_r.sop_port[PORT_IDX_W-1:0]] : '0;
-  assign adm_over   = $signed({1'b0, charge_sel}) > s0_thr_r;
-  assign adm_drop   = s0_valid_r && s0_side_r.sop && adm_over;
-  assign adm_take   = s0_valid_r && s0_side_r.sop && !adm_over;
-
-  // Both candidate next values are formed before the comparison settles; it only selects.
-  always_comb begin
-    for (int unsigned p = 0; p < NA; p++) begin
-      logic [CHARGE_W-1:0] released;
-      logic [CHARGE_W-1:0] taken;
-      released = (i_rel_valid && 32'(i_rel_port) == p) ? CHARGE_W'(i_rel_amount) : '0;
-      taken = (32'(s0_side_r.sop_port) == p) ? CHARGE_W'(s0_need_r) : '0;
-      charge_nxt[p] = (adm_take && 32'(s0_side_r.sop_port) == p)
-                    ? charge_r[p] + taken - released
-                    : charge_r[p] - released;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int unsigned p = 0; p < NA; p++) begin
-        charge_r[p] <= '0;
-      end
-    end else begin
-      for (int unsigned p = 0; p < NA; p++) begin
-        charge_r[p] <= charge_nxt[p];
-      end
+      s0_need_r <= frame_cells(i_bus_side.sop_len);
     end
   end
 
@@ -154,7 +85,6 @@ module ita_buffer_realign
   // ------------------------------------------------------------------------------------------
 
   typedef struct packed {
-    logic                  drop;  // the packet starting in this word is dropped (limit)
     logic [CELL_CNT_W-1:0] need;
     ita_bus_side_t         side;
     logic [CW-1:0]         data;
@@ -171,7 +101,7 @@ module ita_buffer_realign
   logic                         unused_wf_almost_full;
   logic                         unused_wf_empty;
 
-  assign wf_in = '{drop: adm_drop, need: s0_need_r, side: s0_side_r, data: s0_data_r};
+  assign wf_in = '{need: s0_need_r, side: s0_side_r, data: s0_data_r};
 
   ita_fifo_sync #(
       .WIDTH($bits(word_entry_t)),
@@ -223,8 +153,6 @@ module ita_buffer_realign
 
   // Packet continuing from earlier words (the tail of the word), and its state.
   logic                              e_act_r;  // a packet is open across words
-  logic                              e_drop_r;  // the open packet is being discarded (limit)
-  logic                              e_res_ph_r;  // the word's residue entry is due this cycle
   logic                              e_first_pend_r;  // the open packet has queued no entry yet
   logic             [LANE_IDX_W-1:0] e_lane_r;  // lane where the open packet started
   ita_pkt_tag_t                      e_tag_r;
@@ -242,14 +170,14 @@ module ita_buffer_realign
   logic                              tail_res;
   logic                              head;
   logic                              head_eop;
-  logic                              consume;
   ita_buf_entry_e                    kind;
   logic                              is_head_kind;
   logic                              wq_full;
   logic                              e_go;
   logic                              wq_push;
   ita_buf_wq_info_t                  wq_in_info;
-  logic             [        CW-1:0] wq_in_data;
+  logic             [        CW-1:0] wq_in_data0;
+  logic             [        CW-1:0] wq_in_data1;
 
   // The inject metadata travels with the decision, not with the cells; the start error mark
   // serves the parser, while the buffer aborts on the authoritative eop_err.
@@ -262,25 +190,18 @@ module ita_buffer_realign
   assign w_eop_lane    = LANE_IDX_W'(w_side.eop_byte >> $clog2(LANE_BYTES));
 
   // The open packet owns the word's eop if there is one (a word ends at most one packet). It
-  // needs a residue entry when it started at lane > 0 and its bytes reach past that lane.
+  // needs a residue when it started at lane > 0 and its bytes reach past that lane.
   assign tail          = e_act_r;
   assign tail_eop      = tail && w_side.eop;
-  assign tail_res      = tail_eop && !e_drop_r && (e_lane_r != '0) && (w_eop_lane >= e_lane_r);
+  assign tail_res      = tail_eop && (e_lane_r != '0) && (w_eop_lane >= e_lane_r);
   assign head          = w_side.sop;
   assign head_eop      = head && w_side.eop && !tail;
 
-  // The word leaves the FIFO unless its residue entry is still to come.
-  assign consume       = e_res_ph_r || !(tail && tail_res);
-
-  // At most one entry per cycle: a head entry (lane 0, or start and end in one word) never
-  // shares its word with an open packet, so the tail and head entries never coincide.
+  // One entry per word: a head entry (lane 0, or start and end in one word) never shares its
+  // word with an open packet, so the tail and head entries never coincide.
   always_comb begin
-    if (e_res_ph_r) begin
-      kind = ENTRY_RESIDUE;
-    end else if (tail) begin
-      kind = e_drop_r ? (tail_eop ? ENTRY_REC_TAIL : ENTRY_NONE) : ENTRY_TAIL;
-    end else if (head && wf_out.drop) begin
-      kind = head_eop ? ENTRY_REC_HEAD : ENTRY_NONE;
+    if (tail) begin
+      kind = tail_res ? ENTRY_TAIL_RES : ENTRY_TAIL;
     end else if (head && w_sop_lane == '0) begin
       kind = ENTRY_HEAD;
     end else if (head && head_eop) begin
@@ -290,36 +211,37 @@ module ita_buffer_realign
     end
   end
 
-  assign is_head_kind = (kind == ENTRY_HEAD) || (kind == ENTRY_HEAD_END)
-                     || (kind == ENTRY_REC_HEAD);
-  assign e_go = wf_valid && ((kind == ENTRY_NONE) || !wq_full);
-  assign wq_push = e_go && (kind != ENTRY_NONE);
-  assign wf_pop = e_go && consume;
+  assign is_head_kind = (kind == ENTRY_HEAD) || (kind == ENTRY_HEAD_END);
+  assign e_go         = wf_valid && ((kind == ENTRY_NONE) || !wq_full);
+  assign wq_push      = e_go && (kind != ENTRY_NONE);
+  assign wf_pop       = e_go;
 
-  // Entry data: the open packet's next cell word from the previous word and this one, its
-  // residue from this word alone, or a head cell word from this word.
+  // Entry data: the open packet's next cell word from the previous word and this one, or a
+  // head cell word from this word; the residue is this word rotated by the open packet's lane.
   always_comb begin
     logic [LANE_IDX_W-1:0] lane;
     logic [        CW-1:0] lo;
-    lane       = is_head_kind ? w_sop_lane : e_lane_r;
-    lo         = (kind == ENTRY_TAIL) ? e_prev_r : w_data;
-    wq_in_data = funnel(w_data, lo, lane);
+    lane        = is_head_kind ? w_sop_lane : e_lane_r;
+    lo          = is_head_kind ? w_data : e_prev_r;
+    wq_in_data0 = funnel(w_data, lo, lane);
+    wq_in_data1 = funnel(w_data, w_data, e_lane_r);
   end
 
   always_comb begin
-    wq_in_info.rec_only = (kind == ENTRY_REC_TAIL) || (kind == ENTRY_REC_HEAD);
     unique case (kind)
       ENTRY_TAIL:     wq_in_info.first = e_first_pend_r;
+      ENTRY_TAIL_RES: wq_in_info.first = e_first_pend_r;
       ENTRY_HEAD:     wq_in_info.first = 1'b1;
       ENTRY_HEAD_END: wq_in_info.first = 1'b1;
       default:        wq_in_info.first = 1'b0;
     endcase
     unique case (kind)
-      ENTRY_TAIL: wq_in_info.last = tail_eop && !tail_res;
+      ENTRY_TAIL: wq_in_info.last = tail_eop;
       ENTRY_HEAD: wq_in_info.last = head_eop;
       ENTRY_NONE: wq_in_info.last = 1'b0;
       default:    wq_in_info.last = 1'b1;
     endcase
+    wq_in_info.two  = (kind == ENTRY_TAIL_RES);
     wq_in_info.err  = w_side.eop_err;
     wq_in_info.tag  = is_head_kind ? w_side.sop_tag : e_tag_r;
     wq_in_info.port = is_head_kind ? w_side.sop_port : e_port_r;
@@ -328,37 +250,31 @@ module ita_buffer_realign
   end
 
   // Open-packet state. A packet opens when it starts in a word without ending there; it
-  // closes with its eop, after the residue entry when there is one.
+  // closes with its eop.
   logic tail_close;
   logic head_open;
   logic prev_load;
 
-  assign tail_close = tail && tail_eop && consume;
-  assign head_open = head && consume && !head_eop;
-  assign prev_load  = e_go && consume
-                   && ((tail && !tail_eop && !e_drop_r && e_lane_r != '0)
-                    || (head_open && !wf_out.drop && w_sop_lane != '0));
+  assign tail_close = tail && tail_eop;
+  assign head_open = head && !head_eop;
+  assign prev_load  = e_go && ((tail && !tail_eop && e_lane_r != '0)
+                            || (head_open && w_sop_lane != '0));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       e_act_r        <= 1'b0;
-      e_drop_r       <= 1'b0;
-      e_res_ph_r     <= 1'b0;
       e_first_pend_r <= 1'b0;
       e_lane_r       <= '0;
     end else if (e_go) begin
-      e_res_ph_r <= !e_res_ph_r && tail && tail_res;
-      if (kind == ENTRY_TAIL) begin
+      if (kind == ENTRY_TAIL || kind == ENTRY_TAIL_RES) begin
         e_first_pend_r <= 1'b0;
       end
       if (head_open) begin
         e_act_r        <= 1'b1;
-        e_drop_r       <= wf_out.drop;
         e_lane_r       <= w_sop_lane;
-        e_first_pend_r <= !wf_out.drop && (w_sop_lane != '0);
+        e_first_pend_r <= (w_sop_lane != '0);
       end else if (tail_close) begin
-        e_act_r  <= 1'b0;
-        e_drop_r <= 1'b0;
+        e_act_r <= 1'b0;
       end
     end
   end
@@ -384,19 +300,21 @@ module ita_buffer_realign
 
   localparam int unsigned WQ_COUNT_W = $clog2(WQ_DEPTH + 1);
 
-  logic [CW+$bits(ita_buf_wq_info_t)-1:0] wq_out;
-  logic                                   unused_wq_almost_full;
-  logic                                   unused_wq_empty;
-  logic [                 WQ_COUNT_W-1:0] unused_wq_count;
+  localparam int unsigned WQ_W = 2 * CW + $bits(ita_buf_wq_info_t);
+
+  logic [      WQ_W-1:0] wq_out;
+  logic                  unused_wq_almost_full;
+  logic                  unused_wq_empty;
+  logic [WQ_COUNT_W-1:0] unused_wq_count;
 
   ita_fifo_sync #(
-      .WIDTH(CW + $bits(ita_buf_wq_info_t)),
+      .WIDTH(WQ_W),
       .DEPTH(WQ_DEPTH)
   ) u_write_queue (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_push       (wq_push),
-      .i_data       ({wq_in_info, wq_in_data}),
+      .i_data       ({wq_in_info, wq_in_data1, wq_in_data0}),
       .o_full       (wq_full),
       .o_almost_full(unused_wq_almost_full),
       .o_valid      (o_wq_valid),
@@ -406,8 +324,9 @@ module ita_buffer_realign
       .o_count      (unused_wq_count)
   );
 
-  assign o_wq_info = ita_buf_wq_info_t'(wq_out[CW+:$bits(ita_buf_wq_info_t)]);
-  assign o_wq_data = wq_out[CW-1:0];
+  assign o_wq_info  = ita_buf_wq_info_t'(wq_out[2*CW+:$bits(ita_buf_wq_info_t)]);
+  assign o_wq_data1 = wq_out[CW+:CW];
+  assign o_wq_data0 = wq_out[CW-1:0];
 
   // ------------------------------------------------------------------------------------------
   // Assertions
@@ -484,17 +403,6 @@ module ita_buffer_realign
   a_fifo_room :
   assert property (p_fifo_room)
   else $error("%m: word FIFO overflow");
-
-  // A charge never goes below zero.
-  for (genvar p = 0; p < NA; p++) begin : g_charge_check
-    property p_charge_floor;
-      @(posedge i_clk) disable iff (!i_rst_n)
-      i_rel_valid && (32'(i_rel_port) == p) |-> charge_r[p] >= CHARGE_W'(i_rel_amount);
-    endproperty
-    a_charge_floor :
-    assert property (p_charge_floor)
-    else $error("%m: charge of port %0d released below zero", p);
-  end
 
   property p_wq_pop_valid;
     @(posedge i_clk) disable iff (!i_rst_n) i_wq_pop |-> o_wq_valid;

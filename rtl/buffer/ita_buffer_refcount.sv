@@ -1,19 +1,22 @@
 // ita_buffer_refcount: reference counts of stored packets, indexed by head cell.
-// A refset writes the number of copies (copies = 0 frees the packet at once); a done reads,
-// decrements and writes back, and frees the packet when the count reaches zero. The counts
-// live in one ita_ram_1r1w (one read, one write per cycle); it needs no initialisation since
-// every packet's count is written by its refset before any done reads it.
-// Pipeline: a refset taken in cycle t enters the two-entry write buffer (copies > 0) or the
-// four-entry zero buffer (copies = 0) and leaves it in t+1 at the earliest. Done taken in t,
-// count read in t+1, read data registered in t+2, decremented in t+3 with the writes of t+1
-// and t+2 forwarded (a read returns the old word when the same address is written in the same
-// cycle), written back or freed in t+3.
-// Write-port sharing: a done's write-back (count above one, multicast only) has the write port;
-// a buffered count waits for the next cycle without one. A refset with copies = 0 needs no
-// write and leaves its buffer when the walker's drop queue has room.
-// Handshakes: o_refset_ready is registered (neither buffer full); one done per cycle is always
-// taken. Outputs: o_zero_* (refset with copies = 0, to the walker's drop queue, only while
-// i_xq_room) and o_free_* (count reached zero, to the walker's done queue).
+// A refset writes the number of copies (copies = 0 frees the packet at once); each done (egress
+// dispatcher) and each release (queue manager) takes one reference: the count is read,
+// decremented and written back, and the packet is freed when it reaches zero. The counts live
+// in one ita_ram_1r1w with its registered write stage; no initialisation is needed since every
+// packet's count is written by its refset before any decrement reads it.
+// Pipeline, one decrement operation per cycle: D0 chooses the done (merged with a release of
+// the same packet, dec = 2) or else the oldest release, registered; D1 reads the count; D2
+// registers the macro's read data; D3 takes the newest of the two writes presented since the
+// read, the write-buffer slot of the same head cell and the read data, then frees the packet
+// (count = dec) or presents the write-back count - dec; a decrement of a packet whose refset is
+// still buffered is folded into its slot instead. A refset taken in cycle t sits in a
+// forwarded write-buffer slot from t+1 until the write port takes it, so it is in force for
+// every decrement presented from t+1.
+// Write port: the write-back when there is one, else the oldest write-buffer slot.
+// Handshakes: refsets and releases valid/ready with o_refset_ready and o_rel_ready registered;
+// a done is taken in every cycle.
+// Outputs: o_zero_* (refset with copies = 0, to the walker's drop queue, only while
+// i_xq_room) and o_free_* (registered: the count reached zero, to the walker's done queue).
 module ita_buffer_refcount
   import ita_pkg::*;
   import ita_buffer_pkg::*;
@@ -23,12 +26,17 @@ module ita_buffer_refcount
 ) (
     input  logic              i_clk,
     input  logic              i_rst_n,
-    // reference counts from the queue manager and the egress dispatcher
+    // reference sets from the queue manager (valid/ready)
     input  logic              i_refset_valid,
     output logic              o_refset_ready,  // registered
     input  ita_refset_t       i_refset,
+    // dones from the egress dispatcher (pulse)
     input  logic              i_done_valid,
     input  ita_tx_done_t      i_done,
+    // releases from the queue manager (valid/ready)
+    input  logic              i_rel_valid,
+    output logic              o_rel_ready,     // registered
+    input  ita_tx_done_t      i_rel,
     // the walker's drop queue can take a job in this cycle
     input  logic              i_xq_room,
     // packets to free
@@ -41,71 +49,114 @@ module ita_buffer_refcount
 );
 
   localparam int unsigned NUM_CELLS = ita_num_cells(CFG);
+  localparam int unsigned NA = ita_num_all_ports(CFG);
+  localparam int unsigned MAX_COPIES = NA + 1;  // every port, the CPU port and a mirror
+  localparam int unsigned WB_SLOTS = 2;
+  localparam int unsigned ZB_DEPTH = 4;
+  localparam int unsigned RQ_DEPTH = 8;
 
   if (!ita_cfg_legal(CFG)) begin : g_check_cfg
     $error("%m: illegal configuration record");
   end
+  if (WB_SLOTS != 2) begin : g_check_slots
+    $error("%m: the write buffer's fold logic is written for two slots");
+  end
+  if (MAX_COPIES >= (1 << REFCNT_W)) begin : g_check_copies
+    $error("%m: %0d copies do not fit a %0d-bit count", MAX_COPIES, REFCNT_W);
+  end
 
   // ------------------------------------------------------------------------------------------
-  // Input stage: refset buffer and done registers
+  // Refset write buffer (every slot forwarded) and zero buffer
   // ------------------------------------------------------------------------------------------
 
-  logic                    wb_full;
-  logic                    wb_valid;
-  ita_buf_count_wr_t       wb_head;
-  logic                    wb_pop;
-  logic                    zb_full;
-  logic                    zb_valid;
-  ita_buf_free_job_t       zb_head;
-  logic                    zb_pop;
-  logic                    refset_take;
-  ita_buf_count_wr_t       wb_in;
-  ita_buf_free_job_t       zb_in;
-  logic                    refset_zero;
-  logic                    unused_wb_almost_full;
-  logic                    unused_wb_empty;
-  logic              [1:0] unused_wb_count;
-  logic                    unused_zb_almost_full;
-  logic                    unused_zb_empty;
-  logic              [2:0] unused_zb_count;
-  logic                    dn_valid_r;
-  ita_tx_done_t            dn_r;
-  logic                    dnr_valid_r;
-  ita_tx_done_t            dnr_r;
-  logic                    dn2_valid_r;
-  ita_tx_done_t            dn2_r;
+  logic refset_take;
+  logic refset_zero;
+  logic wb_ready_r;
+  logic [WB_SLOTS-1:0] wb_v_r;
+  ita_buf_count_wr_t wb_e_r[WB_SLOTS];
+  logic [WB_SLOTS-1:0] wb_v_nxt;
+  ita_buf_count_wr_t wb_e_nxt[WB_SLOTS];
+  logic wb_pop;
+  logic [WB_SLOTS-1:0] wb_hit;  // the decrement in D3 names the slot
+  logic fold_lo;  // ... slot 0
+  logic fold_hi;  // ... slot 1 (and not slot 0)
+  logic do_free;  // D3: the count reaches zero
+  logic do_wbk;  // D3: the count stays above zero
+  logic port_wbk;  // D3: the write-back takes the port
+  logic [REFCNT_W-1:0] wbk_data;  // D3: the decremented count
+  logic zb_full;
+  logic zb_valid;
+  ita_buf_free_job_t zb_head;
+  logic zb_pop;
+  logic unused_zb_almost_full;
+  logic unused_zb_empty;
+  logic [$clog2(ZB_DEPTH+1)-1:0] unused_zb_count;
 
-  assign o_refset_ready = !wb_full && !zb_full;
+  ita_buf_free_job_t zb_in;
+
+  assign zb_in          = '{head: i_refset.head_cell, count: i_refset.cell_count};
+  assign o_refset_ready = wb_ready_r && !zb_full;
   assign refset_take    = i_refset_valid && o_refset_ready;
   assign refset_zero    = (i_refset.copies == '0);
-  assign wb_in          = '{head: i_refset.head_cell, copies: REFCNT_W'(i_refset.copies)};
-  assign zb_in          = '{head: i_refset.head_cell, count: i_refset.cell_count};
 
-  // Counts to write and packets without copies are buffered apart, so that a packet without
-  // copies that waits for room in the walker's drop queue never holds up the count of a later
-  // packet (whose copies may already be read). The write buffer drains in every cycle without
-  // a done write-back; with unicast traffic (no write-backs) every count is written in the
-  // cycle after its refset was taken.
-  ita_fifo_sync #(
-      .WIDTH($bits(ita_buf_count_wr_t)),
-      .DEPTH(2)
-  ) u_write_buffer (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_push       (refset_take && !refset_zero),
-      .i_data       (wb_in),
-      .o_full       (wb_full),
-      .o_almost_full(unused_wb_almost_full),
-      .o_valid      (wb_valid),
-      .o_data       (wb_head),
-      .i_pop        (wb_pop),
-      .o_empty      (unused_wb_empty),
-      .o_count      (unused_wb_count)
-  );
+  // Slot 0 is the oldest. A decrement of a packet whose refset is still buffered is folded
+  // into its slot (the slot holds the newest count): in slot 0 the result is written at once
+  // and the slot leaves, in slot 1 the slot takes the result; a result of zero frees the
+  // packet and removes the slot. Otherwise the write port takes slot 0 in a cycle without a
+  // write-back. The slots shift down and a new refset fills the first free one.
+  always_comb begin
+    logic placed;
+    wb_v_nxt = wb_v_r;
+    wb_e_nxt = wb_e_r;
+    if (fold_hi) begin
+      if (do_free) begin
+        wb_v_nxt[1] = 1'b0;
+      end else begin
+        wb_e_nxt[1].copies = wbk_data;
+      end
+    end
+    if (wb_pop) begin
+      for (int unsigned i = 0; i + 1 < WB_SLOTS; i++) begin
+        wb_v_nxt[i] = wb_v_nxt[i+1];
+        wb_e_nxt[i] = wb_e_nxt[i+1];
+      end
+      wb_v_nxt[WB_SLOTS-1] = 1'b0;
+    end
+    placed = 1'b0;
+    if (refset_take && !refset_zero) begin
+      for (int unsigned i = 0; i < WB_SLOTS; i++) begin
+        if (!placed && !wb_v_nxt[i]) begin
+          wb_v_nxt[i] = 1'b1;
+          wb_e_nxt[i] = '{head: i_refset.head_cell, copies: REFCNT_W'(i_refset.copies)};
+          placed      = 1'b1;
+        end
+      end
+    end
+  end
 
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wb_v_r     <= '0;
+      wb_ready_r <= 1'b0;
+    end else begin
+      wb_v_r     <= wb_v_nxt;
+      wb_ready_r <= !(&wb_v_nxt);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int unsigned i = 0; i < WB_SLOTS; i++) begin
+      if (wb_v_nxt[i]) begin
+        wb_e_r[i] <= wb_e_nxt[i];
+      end
+    end
+  end
+
+  // A refset without copies needs no count: it leaves as a free job when the walker's drop
+  // queue has room, and never holds up the count of a later packet.
   ita_fifo_sync #(
       .WIDTH($bits(ita_buf_free_job_t)),
-      .DEPTH(4)
+      .DEPTH(ZB_DEPTH)
   ) u_zero_buffer (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
@@ -120,15 +171,32 @@ module ita_buffer_refcount
       .o_count      (unused_zb_count)
   );
 
+  assign zb_pop       = zb_valid && i_xq_room;
+  assign o_zero_valid = zb_pop;
+  assign o_zero_job   = zb_head;
+
+  // ------------------------------------------------------------------------------------------
+  // D0: done register, release queue, operation choice
+  // ------------------------------------------------------------------------------------------
+
+  logic                                     dn_valid_r;
+  ita_tx_done_t                             dn_r;
+  logic                                     rq_valid;
+  ita_tx_done_t                             rq_head;
+  logic                                     rq_pop;
+  logic                                     rq_almost_full;
+  logic                                     unused_rq_full;
+  logic                                     rq_empty;
+  logic            [$clog2(RQ_DEPTH+1)-1:0] unused_rq_count;
+  logic                                     merge;
+  logic                                     op0_valid;
+  ita_buf_dec_op_t                          op0;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      dn_valid_r  <= 1'b0;
-      dnr_valid_r <= 1'b0;
-      dn2_valid_r <= 1'b0;
+      dn_valid_r <= 1'b0;
     end else begin
-      dn_valid_r  <= i_done_valid;
-      dnr_valid_r <= dn_valid_r;
-      dn2_valid_r <= dnr_valid_r;
+      dn_valid_r <= i_done_valid;
     end
   end
 
@@ -136,100 +204,178 @@ module ita_buffer_refcount
     if (i_done_valid) begin
       dn_r <= i_done;
     end
-    if (dn_valid_r) begin
-      dnr_r <= dn_r;
+  end
+
+  // o_rel_ready is the queue's registered almost-full flag: while it is high the queue holds
+  // at most DEPTH - 2 entries, so the release taken now always finds room.
+  ita_fifo_sync #(
+      .WIDTH      ($bits(ita_tx_done_t)),
+      .DEPTH      (RQ_DEPTH),
+      .ALMOST_FULL(RQ_DEPTH - 1)
+  ) u_release_queue (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_push       (i_rel_valid && o_rel_ready),
+      .i_data       (i_rel),
+      .o_full       (unused_rq_full),
+      .o_almost_full(rq_almost_full),
+      .o_valid      (rq_valid),
+      .o_data       (rq_head),
+      .i_pop        (rq_pop),
+      .o_empty      (rq_empty),
+      .o_count      (unused_rq_count)
+  );
+
+  logic rel_ready_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rel_ready_r <= 1'b0;
+    end else begin
+      rel_ready_r <= 1'b1;
     end
-    if (dnr_valid_r) begin
-      dn2_r <= dnr_r;
+  end
+
+  assign o_rel_ready = rel_ready_r && !rq_almost_full;
+
+  // The done never waits; the oldest release joins it when it names the same packet, else
+  // takes a cycle without a done.
+  assign merge       = dn_valid_r && rq_valid && (rq_head.head_cell == dn_r.head_cell);
+  assign rq_pop      = rq_valid && (!dn_valid_r || merge);
+  assign op0_valid   = dn_valid_r || rq_valid;
+
+  always_comb begin
+    if (dn_valid_r) begin
+      op0 = '{head: dn_r.head_cell, count: dn_r.cell_count, dec: merge ? 2'd2 : 2'd1};
+    end else begin
+      op0 = '{head: rq_head.head_cell, count: rq_head.cell_count, dec: 2'd1};
     end
   end
 
   // ------------------------------------------------------------------------------------------
-  // Count memory and forwarding
+  // D1 to D3: count memory, forwarding, update
   // ------------------------------------------------------------------------------------------
 
-  logic                  rc_wr_en;
-  logic [CELL_IDX_W-1:0] rc_wr_addr;
-  logic [  REFCNT_W-1:0] rc_wr_data;
-  logic [  REFCNT_W-1:0] rc_rd_data;
-  logic                  last_wr_valid_r;
-  logic [CELL_IDX_W-1:0] last_wr_addr_r;
-  logic [  REFCNT_W-1:0] last_wr_data_r;
-  logic                  prev_wr_valid_r;
-  logic [CELL_IDX_W-1:0] prev_wr_addr_r;
-  logic [  REFCNT_W-1:0] prev_wr_data_r;
-  logic [  REFCNT_W-1:0] rd_data_r;
-  logic [  REFCNT_W-1:0] dn2_count;
-  logic                  dn2_free;
-  logic                  dn2_write;
-  logic                  rs_write;
+  logic                             op1_valid_r;
+  ita_buf_dec_op_t                  op1_r;
+  logic                             op2_valid_r;
+  ita_buf_dec_op_t                  op2_r;
+  logic                             op3_valid_r;
+  ita_buf_dec_op_t                  op3_r;
+  logic            [  REFCNT_W-1:0] rc_rd_data;
+  logic            [  REFCNT_W-1:0] rd_data_r;
+  logic                             wr_en;
+  logic            [CELL_IDX_W-1:0] wr_addr;
+  logic            [  REFCNT_W-1:0] wr_data;
+  logic                             w1_valid_r;  // write presented in the last cycle
+  logic            [CELL_IDX_W-1:0] w1_addr_r;
+  logic            [  REFCNT_W-1:0] w1_data_r;
+  logic                             w2_valid_r;  // write presented two cycles ago
+  logic            [CELL_IDX_W-1:0] w2_addr_r;
+  logic            [  REFCNT_W-1:0] w2_data_r;
+  logic            [CELL_IDX_W-1:0] op3_head;
+  logic            [  REFCNT_W-1:0] count;
+  logic            [  REFCNT_W-1:0] dec;
 
-  ita_ram_1r1w #(
-      .DEPTH     (NUM_CELLS),
-      .WIDTH     (REFCNT_W),
-      .DUAL_CLOCK(1'b0)
-  ) u_counts (
-      .i_clk    (i_clk),
-      .i_rd_clk (1'b0),
-      .i_wr_en  (rc_wr_en),
-      .i_wr_addr(rc_wr_addr),
-      .i_wr_data(rc_wr_data),
-      .i_rd_en  (dn_valid_r),
-      .i_rd_addr(dn_r.head_cell[CELL_IDX_W-1:0]),
-      .o_rd_data(rc_rd_data)
-  );
-
-  // The macro read data is registered before any logic uses it. The count was read two cycles
-  // ago and misses the writes of that cycle and of the last one: both are forwarded, the
-  // newer first.
   always_ff @(posedge i_clk) begin
-    if (dnr_valid_r) begin
+    if (!i_rst_n) begin
+      op1_valid_r <= 1'b0;
+      op2_valid_r <= 1'b0;
+      op3_valid_r <= 1'b0;
+    end else begin
+      op1_valid_r <= op0_valid;
+      op2_valid_r <= op1_valid_r;
+      op3_valid_r <= op2_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (op0_valid) begin
+      op1_r <= op0;
+    end
+    if (op1_valid_r) begin
+      op2_r <= op1_r;
+    end
+    if (op2_valid_r) begin
+      op3_r     <= op2_r;
       rd_data_r <= rc_rd_data;
     end
   end
 
+  ita_ram_1r1w #(
+      .DEPTH     (NUM_CELLS),
+      .WIDTH     (REFCNT_W),
+      .DUAL_CLOCK(1'b0),
+      .WR_PIPE   (1'b1)
+  ) u_counts (
+      .i_clk    (i_clk),
+      .i_rd_clk (1'b0),
+      .i_wr_en  (wr_en),
+      .i_wr_addr(wr_addr),
+      .i_wr_data(wr_data),
+      .i_rd_en  (op1_valid_r),
+      .i_rd_addr(op1_r.head[CELL_IDX_W-1:0]),
+      .o_rd_data(rc_rd_data)
+  );
+
+  // The count read in D1 misses the writes presented in that cycle and in the next one (a
+  // read returns the old word when its address is written in the same cycle); a refset still
+  // in the write buffer has not been written at all. All of them are forwarded, newest first.
+  assign op3_head = op3_r.head[CELL_IDX_W-1:0];
+
   always_comb begin
-    if (last_wr_valid_r && last_wr_addr_r == dn2_r.head_cell[CELL_IDX_W-1:0]) begin
-      dn2_count = last_wr_data_r;
-    end else if (prev_wr_valid_r && prev_wr_addr_r == dn2_r.head_cell[CELL_IDX_W-1:0]) begin
-      dn2_count = prev_wr_data_r;
-    end else begin
-      dn2_count = rd_data_r;
+    count = rd_data_r;
+    for (int unsigned i = 0; i < WB_SLOTS; i++) begin
+      if (wb_v_r[i] && wb_e_r[i].head[CELL_IDX_W-1:0] == op3_head) begin
+        count = wb_e_r[i].copies;
+      end
+    end
+    if (w2_valid_r && w2_addr_r == op3_head) begin
+      count = w2_data_r;
+    end
+    if (w1_valid_r && w1_addr_r == op3_head) begin
+      count = w1_data_r;
     end
   end
-  assign dn2_free  = dn2_valid_r && (dn2_count == REFCNT_W'(1));
-  assign dn2_write = dn2_valid_r && (dn2_count > REFCNT_W'(1));
 
-  // A buffered count is written in a cycle without a write-back; a buffered packet without
-  // copies goes to the walker while its drop queue has room.
-  assign rs_write  = wb_valid && !dn2_write;
-  assign wb_pop    = rs_write;
-  assign zb_pop    = zb_valid && i_xq_room;
+  assign dec      = REFCNT_W'(op3_r.dec);
+  assign do_free  = op3_valid_r && (count == dec);
+  assign do_wbk   = op3_valid_r && (count > dec);
+  assign wbk_data = count - dec;
 
-  always_comb begin
-    rc_wr_en   = rs_write || dn2_write;
-    rc_wr_addr = rs_write ? wb_head.head[CELL_IDX_W-1:0] : dn2_r.head_cell[CELL_IDX_W-1:0];
-    rc_wr_data = rs_write ? wb_head.copies : dn2_count - 1'b1;
+  // The decrement belongs to a refset still in the write buffer (see the buffer above).
+  for (genvar i = 0; i < WB_SLOTS; i++) begin : g_wb_hit
+    assign wb_hit[i] = op3_valid_r && wb_v_r[i] && (wb_e_r[i].head[CELL_IDX_W-1:0] == op3_head);
   end
+  assign fold_lo  = wb_hit[0];
+  assign fold_hi  = wb_hit[1] && !wb_hit[0];
+
+  // The write-back has the port (also for a packet folded in slot 0, which leaves with it); a
+  // buffered refset waits (it stays forwarded).
+  assign port_wbk = do_wbk && !fold_hi;
+  assign wb_pop   = wb_v_r[0] && (fold_lo || !port_wbk);
+  assign wr_en    = port_wbk || (wb_v_r[0] && !fold_lo);
+  assign wr_addr  = port_wbk ? op3_head : wb_e_r[0].head[CELL_IDX_W-1:0];
+  assign wr_data  = port_wbk ? wbk_data : wb_e_r[0].copies;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      last_wr_valid_r <= 1'b0;
-      prev_wr_valid_r <= 1'b0;
+      w1_valid_r <= 1'b0;
+      w2_valid_r <= 1'b0;
     end else begin
-      last_wr_valid_r <= rc_wr_en;
-      prev_wr_valid_r <= last_wr_valid_r;
+      w1_valid_r <= wr_en;
+      w2_valid_r <= w1_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (rc_wr_en) begin
-      last_wr_addr_r <= rc_wr_addr;
-      last_wr_data_r <= rc_wr_data;
+    if (wr_en) begin
+      w1_addr_r <= wr_addr;
+      w1_data_r <= wr_data;
     end
-    if (last_wr_valid_r) begin
-      prev_wr_addr_r <= last_wr_addr_r;
-      prev_wr_data_r <= last_wr_data_r;
+    if (w1_valid_r) begin
+      w2_addr_r <= w1_addr_r;
+      w2_data_r <= w1_data_r;
     end
   end
 
@@ -237,37 +383,102 @@ module ita_buffer_refcount
   // Outputs
   // ------------------------------------------------------------------------------------------
 
-  assign o_zero_valid = zb_pop;
-  assign o_zero_job   = zb_head;
-  assign o_free_valid = dn2_free;
-  assign o_free_job   = '{head: dn2_r.head_cell, count: dn2_r.cell_count};
-  assign o_busy       = wb_valid || zb_valid || dn_valid_r || dnr_valid_r || dn2_valid_r;
+  // Registered: the walker's done queue may be a RAM, whose pins come from registers.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_free_valid <= 1'b0;
+    end else begin
+      o_free_valid <= do_free;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (do_free) begin
+      o_free_job <= '{head: op3_r.head, count: op3_r.count};
+    end
+  end
+
+  assign o_busy = (|wb_v_r) || zb_valid || dn_valid_r || !rq_empty || op1_valid_r
+               || op2_valid_r || op3_valid_r || o_free_valid;
 
   // ------------------------------------------------------------------------------------------
   // Assertions
   // ------------------------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  // A done never reads the count of a packet whose refset is still buffered (it would read a
-  // stale word). Unicast drains the buffer every cycle; multicast copies that keep the write
-  // port busy for longer than a packet takes from enqueue to its last cell read would need
-  // forwarding from the buffer.
-  property p_done_after_refset;
-    @(posedge i_clk) disable iff (!i_rst_n)
-    dn_valid_r && wb_valid && !rs_write |-> dn_r.head_cell != wb_head.head;
+  // A decrement finds a live count: at least the references it takes.
+  property p_dec_live;
+    @(posedge i_clk) disable iff (!i_rst_n) op3_valid_r |-> count >= dec;
   endproperty
-  a_done_after_refset :
-  assert property (p_done_after_refset)
-  else
-    $error("%m: done for head cell %0d while its refset waits for the write port", dn_r.head_cell);
+  a_dec_live :
+  assert property (p_dec_live)
+  else $error("%m: %0d references taken from head cell %0d with count %0d", dec, op3_head, count);
 
-  // A done finds a live count.
-  property p_done_live;
-    @(posedge i_clk) disable iff (!i_rst_n) dn2_valid_r |-> dn2_count != '0;
+  // A head cell has one live packet: at most one slot names the head of the decrement, and a
+  // write-back to the memory never leaves a buffered refset of its head behind.
+  property p_one_slot_hit;
+    @(posedge i_clk) disable iff (!i_rst_n) !(&wb_hit);
   endproperty
-  a_done_live :
-  assert property (p_done_live)
-  else $error("%m: done for head cell %0d whose count is zero", dn2_r.head_cell);
+  a_one_slot_hit :
+  assert property (p_one_slot_hit)
+  else $error("%m: two buffered refsets for head cell %0d", op3_head);
+
+  for (genvar i = 0; i < WB_SLOTS; i++) begin : g_wb_check
+    property p_wbk_not_buffered;
+      @(posedge i_clk) disable iff (!i_rst_n)
+      port_wbk && wb_v_nxt[i] |-> wb_e_nxt[i].head[CELL_IDX_W-1:0] != op3_head;
+    endproperty
+    a_wbk_not_buffered :
+    assert property (p_wbk_not_buffered)
+    else $error("%m: write-back and buffered refset for head cell %0d", op3_head);
+  end
+
+  // The write buffer is a queue: a valid slot only above valid slots.
+  property p_wb_packed;
+    @(posedge i_clk) disable iff (!i_rst_n) wb_v_r[1] |-> wb_v_r[0];
+  endproperty
+  a_wb_packed :
+  assert property (p_wb_packed)
+  else $error("%m: write buffer slot 1 valid without slot 0");
+
+  property p_wb_room;
+    @(posedge i_clk) disable iff (!i_rst_n) refset_take && !refset_zero |-> !(&wb_v_r) || wb_pop;
+  endproperty
+  a_wb_room :
+  assert property (p_wb_room)
+  else $error("%m: refset write buffer overflow");
+
+  logic         rel_stall;
+  logic         rel_stall_q;
+  ita_tx_done_t rel_q;
+
+  assign rel_stall = i_rel_valid && !o_rel_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rel_stall_q <= 1'b0;
+    end else begin
+      rel_stall_q <= rel_stall;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    rel_q <= i_rel;
+  end
+
+  property p_rel_stable;
+    @(posedge i_clk) disable iff (!i_rst_n) rel_stall_q |-> i_rel_valid && (i_rel == rel_q);
+  endproperty
+  a_rel_stable :
+  assert property (p_rel_stable)
+  else $error("%m: release changed or withdrawn while stalled");
+
+  property p_rq_room;
+    @(posedge i_clk) disable iff (!i_rst_n) i_rel_valid && o_rel_ready |-> !unused_rq_full;
+  endproperty
+  a_rq_room :
+  assert property (p_rq_room)
+  else $error("%m: release queue overflow");
 
   logic refset_stall;
 
@@ -300,19 +511,28 @@ module ita_buffer_refcount
   property p_head_in_range;
     @(posedge i_clk) disable iff (!i_rst_n)
     (i_refset_valid -> 32'(i_refset.head_cell) < NUM_CELLS)
-    && (i_done_valid -> 32'(i_done.head_cell) < NUM_CELLS);
+    && (i_done_valid -> 32'(i_done.head_cell) < NUM_CELLS)
+    && (i_rel_valid -> 32'(i_rel.head_cell) < NUM_CELLS);
   endproperty
   a_head_in_range :
   assert property (p_head_in_range)
-  else $error("%m: refset or done for a head cell beyond the buffer");
+  else $error("%m: refset, done or release for a head cell beyond the buffer");
 
   property p_count_nonzero;
     @(posedge i_clk) disable iff (!i_rst_n)
-    (i_refset_valid -> i_refset.cell_count != '0) && (i_done_valid -> i_done.cell_count != '0);
+    (i_refset_valid -> i_refset.cell_count != '0) && (i_done_valid -> i_done.cell_count != '0)
+    && (i_rel_valid -> i_rel.cell_count != '0);
   endproperty
   a_count_nonzero :
   assert property (p_count_nonzero)
-  else $error("%m: refset or done for a packet without cells");
+  else $error("%m: refset, done or release for a packet without cells");
+
+  property p_copies_max;
+    @(posedge i_clk) disable iff (!i_rst_n) i_refset_valid |-> 32'(i_refset.copies) <= MAX_COPIES;
+  endproperty
+  a_copies_max :
+  assert property (p_copies_max)
+  else $error("%m: refset with %0d copies, more than %0d", i_refset.copies, MAX_COPIES);
 `endif
 
 endmodule

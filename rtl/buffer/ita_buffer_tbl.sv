@@ -1,16 +1,20 @@
 // ita_buffer_tbl: table access to the buffer manager's memories for the control unit.
 // TBL_BUFFER_CELL: READ/WRITE of 16 bytes, index = cell * 4 + chunk (chunk c holds cell bytes
-// 16c .. 16c+15, byte 0 in bits 7:0). TBL_CELL_LINK: READ, index = cell, rdata = next cell.
-// TBL_FREE_LIST: READ, index 0 / 1 = free cells of bank 0 / 1. Other ops answer TBL_ERR_OP,
-// indices beyond the table TBL_ERR_RANGE. Other tables are not answered.
-// Slots: a bank access takes a cycle in which the egress side does not read that bank (the
-// allocator is kept off the bank from the request to the end of the access, o_hold). A bank
-// row is a whole cell, so a chunk write is a read, a merge and a write (the one-port banks
-// have no write mask), with the bank held throughout so that no cell write slips in between.
-// A link read takes copy A in a cycle without an egress read, else copy B in a cycle without a
-// walker read.
-// Latency: the response pulse comes two cycles after the slot of the last access (one cycle
-// after the request for TBL_FREE_LIST and for errors). One access at a time.
+// 16c .. 16c+15, byte 0 in bits 7:0). TBL_CELL_LINK: READ/WRITE, index = cell, data = next
+// cell. TBL_FREE_LIST: READ, index bank * ROWS + k = entry k of the bank's free list (rdata
+// bit 32 set when the entry exists), NUM_CELLS + 0 / 1 = free rows of bank 0 / 1, NUM_CELLS +
+// 2 = write stall count. Other ops answer TBL_ERR_OP, indices beyond the table TBL_ERR_RANGE.
+// Other tables are not answered. Every response carries the request's tag.
+// Slots: every grant is for the next cycle (the memories' pins are registers). A bank access
+// takes a cycle in which the egress side does not read that bank (the allocator is kept off
+// the bank from the request to the end of the access, o_hold). A bank row is a whole cell, so
+// a chunk write is a read, a merge and a write (the one-port banks have no write mask), with
+// the bank held throughout so that no cell write slips in between. A link read takes copy A in
+// a cycle without an egress read, else copy B in a cycle without a walker read; a link write
+// goes to both copies in a cycle without an allocator link write.
+// Latency: the response pulse comes three cycles after the grant of the last read, one cycle
+// after a write is presented, one cycle after the request for TBL_FREE_LIST and errors. One
+// access at a time.
 module ita_buffer_tbl
   import ita_pkg::*;
   import ita_buffer_pkg::*;
@@ -33,20 +37,32 @@ module ita_buffer_tbl
     output logic         [     ROW_W-1:0] o_bank_addr,
     output logic         [ CELL_BITS-1:0] o_bank_wdata,
     input  logic                          i_bank_grant,
-    input  logic         [ CELL_BITS-1:0] i_bank_rdata[2],
+    input  logic         [ CELL_BITS-1:0] i_bank_rdata   [2],
     output logic         [           1:0] o_hold,
     // link memory read (copy A or B)
     output logic                          o_link_req,
     output logic         [CELL_IDX_W-1:0] o_link_addr,
     input  logic         [           1:0] i_link_grant,
-    input  logic         [CELL_IDX_W-1:0] i_link_rdata[2],
-    // free cells of each bank
-    input  logic         [FREE_CNT_W-1:0] i_free_cnt  [2]
+    input  logic         [CELL_IDX_W-1:0] i_link_rdata   [2],
+    // link memory write (both copies)
+    output logic                          o_link_wr_req,
+    output logic         [CELL_IDX_W-1:0] o_link_wr_data,
+    input  logic                          i_link_wr_grant,
+    // free-list entry reads of each bank
+    output logic         [           1:0] o_fl_req,
+    output logic         [     ROW_W-1:0] o_fl_pos,
+    input  logic         [           1:0] i_fl_rsp_valid,
+    input  logic         [           1:0] i_fl_rsp_live,
+    input  logic         [     ROW_W-1:0] i_fl_rsp_row   [2],
+    // free cells of each bank, write stall count
+    input  logic         [FREE_CNT_W-1:0] i_free_cnt     [2],
+    input  logic         [          31:0] i_wr_stalls
 );
 
   localparam int unsigned NUM_CELLS = ita_num_cells(CFG);
   localparam int unsigned CHUNK_BITS = 128;
   localparam int unsigned CHUNKS = CELL_BITS / CHUNK_BITS;  // chunks per cell (bank row)
+  localparam int unsigned FL_STATUS_WORDS = 3;  // free rows of bank 0, bank 1, stall count
 
   if (!ita_cfg_legal(CFG)) begin : g_check_cfg
     $error("%m: illegal configuration record");
@@ -88,19 +104,21 @@ module ita_buffer_tbl
         end
       end
       TBL_CELL_LINK: begin
-        if (i_tbl_req.op != TBL_OP_READ) begin
+        if (!(i_tbl_req.op inside {TBL_OP_READ, TBL_OP_WRITE})) begin
           req_status = TBL_ERR_OP;
         end else if (req_index >= NUM_CELLS) begin
           req_status = TBL_ERR_RANGE;
         end else begin
-          req_state = TBL_ST_LINK_RD;
+          req_state = (i_tbl_req.op == TBL_OP_WRITE) ? TBL_ST_LINK_WR : TBL_ST_LINK_RD;
         end
       end
       default: begin
         if (i_tbl_req.op != TBL_OP_READ) begin
           req_status = TBL_ERR_OP;
-        end else if (req_index >= 2) begin
+        end else if (req_index >= NUM_CELLS + FL_STATUS_WORDS) begin
           req_status = TBL_ERR_RANGE;
+        end else if (req_index < NUM_CELLS) begin
+          req_state = TBL_ST_FL_WAIT;
         end
       end
     endcase
@@ -121,6 +139,8 @@ module ita_buffer_tbl
   logic               [            1:0] slice_r;
   logic               [ CELL_IDX_W-1:0] link_addr_r;
   logic                                 link_sel_r;  // 1: copy B answered
+  logic               [ TBL_DATA_W-1:0] status_word;
+  logic                                 fl_bank_r;  // bank of a free-list entry read
   logic               [  CELL_BITS-1:0] word_r;
   logic               [  CELL_BITS-1:0] bank_word;
   logic               [  CELL_BITS-1:0] merged_word;
@@ -146,6 +166,15 @@ module ita_buffer_tbl
     end
   end
 
+  // Status words of TBL_FREE_LIST.
+  always_comb begin
+    unique case (req_index - NUM_CELLS)
+      0:       status_word = TBL_DATA_W'(i_free_cnt[0]);
+      1:       status_word = TBL_DATA_W'(i_free_cnt[1]);
+      default: status_word = TBL_DATA_W'(i_wr_stalls);
+    endcase
+  end
+
   always_comb begin
     st_nxt      = st_r;
     done        = 1'b0;
@@ -159,15 +188,18 @@ module ita_buffer_tbl
             done        = 1'b1;
             done_status = req_status;
             if (req_status == TBL_OK) begin
-              done_rdata = TBL_DATA_W'(i_free_cnt[req_index[0]]);
+              done_rdata = status_word;
             end
           end
         end
       end
       TBL_ST_CELL_RD: begin
         if (i_bank_grant) begin
-          st_nxt = TBL_ST_CELL_DATA;
+          st_nxt = TBL_ST_CELL_WAIT;
         end
+      end
+      TBL_ST_CELL_WAIT: begin
+        st_nxt = TBL_ST_CELL_DATA;
       end
       TBL_ST_CELL_DATA: begin
         if (op_write_r) begin
@@ -186,7 +218,23 @@ module ita_buffer_tbl
       end
       TBL_ST_LINK_RD: begin
         if (|i_link_grant) begin
-          st_nxt = TBL_ST_LINK_DATA;
+          st_nxt = TBL_ST_LINK_WAIT;
+        end
+      end
+      TBL_ST_LINK_WAIT: begin
+        st_nxt = TBL_ST_LINK_DATA;
+      end
+      TBL_ST_LINK_WR: begin
+        if (i_link_wr_grant) begin
+          st_nxt = TBL_ST_IDLE;
+          done   = 1'b1;
+        end
+      end
+      TBL_ST_FL_WAIT: begin
+        if (i_fl_rsp_valid[fl_bank_r]) begin
+          st_nxt     = TBL_ST_IDLE;
+          done       = 1'b1;
+          done_rdata = TBL_DATA_W'({i_fl_rsp_live[fl_bank_r], 32'(i_fl_rsp_row[fl_bank_r])});
         end
       end
       TBL_ST_LINK_DATA: begin
@@ -218,8 +266,9 @@ module ita_buffer_tbl
       link_addr_r <= CELL_IDX_W'(req_index);
       slice_r     <= req_chunk;
       addr_r      <= req_cell[CELL_IDX_W-1:1];
+      fl_bank_r   <= req_index[ROW_W];
     end
-    if (st_r == TBL_ST_LINK_RD) begin
+    if (st_r == TBL_ST_LINK_RD && (|i_link_grant)) begin
       link_sel_r <= !i_link_grant[0];
     end
   end
@@ -236,12 +285,22 @@ module ita_buffer_tbl
   assign o_bank_we    = (st_r == TBL_ST_CELL_WR);
   assign o_bank_addr  = addr_r;
   assign o_bank_wdata = word_r;
-  assign o_link_req   = (st_r == TBL_ST_LINK_RD);
-  assign o_link_addr  = link_addr_r;
+  // A free-list entry read is one pulse to the bank's free list in the request cycle.
+  logic fl_go;
+
+  assign fl_go          = !busy && mine && (req_state == TBL_ST_FL_WAIT);
+  assign o_fl_req[0]    = fl_go && !req_index[ROW_W];
+  assign o_fl_req[1]    = fl_go && req_index[ROW_W];
+  assign o_fl_pos       = req_index[ROW_W-1:0];
+
+  assign o_link_req     = (st_r == TBL_ST_LINK_RD);
+  assign o_link_addr    = link_addr_r;
+  assign o_link_wr_req  = (st_r == TBL_ST_LINK_WR);
+  assign o_link_wr_data = CELL_IDX_W'(wdata_r);
 
   always_comb begin
     o_hold = '0;
-    if (st_r inside {TBL_ST_CELL_RD, TBL_ST_CELL_DATA, TBL_ST_CELL_WR}) begin
+    if (st_r inside {TBL_ST_CELL_RD, TBL_ST_CELL_WAIT, TBL_ST_CELL_DATA, TBL_ST_CELL_WR}) begin
       o_hold[bank_r] = 1'b1;
     end
   end
@@ -307,6 +366,23 @@ module ita_buffer_tbl
   a_link_grant_one :
   assert property (p_link_grant_one)
   else $error("%m: link grant without a request or on both copies");
+
+  property p_link_wr_grant_req;
+    @(posedge i_clk) disable iff (!i_rst_n) i_link_wr_grant |-> o_link_wr_req;
+  endproperty
+  a_link_wr_grant_req :
+  assert property (p_link_wr_grant_req)
+  else $error("%m: link write grant without a request");
+
+  // The response echoes the tag of the request it answers.
+  property p_rsp_tag;
+    @(posedge i_clk) disable iff (!i_rst_n) busy && done |=> o_tbl_rsp.tag == $past(
+        tag_r
+    );
+  endproperty
+  a_rsp_tag :
+  assert property (p_rsp_tag)
+  else $error("%m: table response without the tag of its request");
 
   property p_bank_grant_req;
     @(posedge i_clk) disable iff (!i_rst_n) i_bank_grant |-> o_bank_req;

@@ -1,17 +1,22 @@
 // ita_buffer_walker: free walker of the buffer manager.
-// Returns the cells of freed packets to the bank free lists, one cell per cycle, following each
-// packet's chain through its own copy of the link memory (copy B) so that egress reads, which use
-// copy A, are never slowed. Jobs come from two queues: the done queue (packets whose last copy was
-// sent; an ita_fifo_sync sized so that it cannot overflow, see the buffer chapter) and the drop
-// queue (refsets with copies = 0, which win a push over an abort job, and aborted packets), the
-// done queue first. A job starts in the cycle its predecessor's last cell is returned, so
-// single-cell packets are freed at one per cycle. A job's charge is released to the realigner's
-// port count two cycles after the job starts (the port of a reference-count job is read from the
-// head-port memory).
-// Latency: a cell is pushed into its free list one cycle after the walker reaches it.
+// Returns the cells of freed packets to the bank free lists, following each packet's chain
+// through its own copy of the link memory (copy B), so that egress reads, which use copy A, are
+// never slowed. Jobs come from two queues: the done queue (packets whose count reached zero;
+// an ita_fifo_sync sized so that it cannot overflow, see the buffer chapter) and the drop queue
+// (refsets with copies = 0, which win a push over an abort job, and aborted packets), the done
+// queue first.
+// Two chains take turns, chain 0 in one cycle and chain 1 in the next. In its turn a chain
+// returns its current cell and, when the job has more cells, reads that cell's link; the read
+// data is registered into the chain's current cell and into the link read-address register in
+// the following cycle (the other chain's turn), so a link read's data never feeds a read
+// address in the same cycle. A chain without cells left takes the next job in the cycle before
+// its turn. One cell per cycle while both chains hold a job; single-cell packets at one per
+// cycle.
+// Table reads of copy B take a cycle without a walker read, decided one cycle ahead.
+// Latency: a cell is pushed into its free list one cycle after its chain's turn.
 // Handshakes: i_free_valid and i_zero_valid (offered only with o_xq_room) are pulses that
-// always find room (checked); i_abort_valid/o_abort_ready is valid/ready. Outputs o_push_*
-// and o_rel_* are registered pulses.
+// always find room (checked); i_abort_valid/o_abort_ready is valid/ready. Link read pins and
+// o_push_* are registers.
 module ita_buffer_walker
   import ita_pkg::*;
   import ita_buffer_pkg::*;
@@ -28,35 +33,32 @@ module ita_buffer_walker
     input  ita_buf_free_job_t                  i_zero_job,
     input  logic                               i_abort_valid,   // aborted packet
     output logic                               o_abort_ready,
-    input  ita_buf_job_t                       i_abort_job,
+    input  ita_buf_free_job_t                  i_abort_job,
     output logic                               o_xq_room,       // drop queue can take a job now
-    // link memory copy B, read port
+    // table read of link copy B: granted for the next cycle
+    input  logic                               i_tbl_req,
+    input  logic              [CELL_IDX_W-1:0] i_tbl_addr,
+    output logic                               o_tbl_grant,
+    // link memory copy B, read port (registers)
     output logic                               o_link_rd_en,
     output logic              [CELL_IDX_W-1:0] o_link_rd_addr,
     input  logic              [CELL_IDX_W-1:0] i_link_rd_data,
-    // head-port memory, read port
-    output logic                               o_port_rd_en,
-    output logic              [CELL_IDX_W-1:0] o_port_rd_addr,
-    input  ita_port_t                          i_port_rd_data,
     // returned cells
     output logic                               o_push_valid,
     output logic              [CELL_IDX_W-1:0] o_push_cell,
-    // charge release
-    output logic                               o_rel_valid,
-    output ita_port_t                          o_rel_port,
-    output logic              [CELL_CNT_W-1:0] o_rel_amount,
     // cells are waiting to be returned
     output logic                               o_busy
 );
 
   localparam int unsigned NA = ita_num_all_ports(CFG);
   // Done-queue bound: the cells of the packets being read when a busy period starts (one per
-  // egress port), plus one job in service, at one cell per job at worst.
-  localparam int unsigned DQ_BOUND = (NA + 1) * FRAME_MAX_CELLS;
+  // egress port), plus the jobs in service (two chains), at one cell per job at worst.
+  localparam int unsigned DQ_BOUND = (NA + 2) * FRAME_MAX_CELLS;
   localparam int unsigned DQ_DEPTH = 1 << $clog2(DQ_BOUND);
   localparam int unsigned XQ_DEPTH = 8;
   localparam int unsigned DQ_COUNT_W = $clog2(DQ_DEPTH + 1);
   localparam int unsigned XQ_COUNT_W = $clog2(XQ_DEPTH + 1);
+  localparam int unsigned CHAINS = 2;
 
   if (!ita_cfg_legal(CFG)) begin : g_check_cfg
     $error("%m: illegal configuration record");
@@ -91,39 +93,29 @@ module ita_buffer_walker
       .o_count      (unused_dq_count)
   );
 
-  logic                          xq_full;
-  logic                          xq_empty;
-  logic                          xq_valid;
-  ita_buf_job_t                  xq_head;
-  logic                          xq_pop;
-  logic                          xq_push;
-  ita_buf_job_t                  xq_in;
-  logic                          unused_xq_almost_full;
-  logic         [XQ_COUNT_W-1:0] unused_xq_count;
+  logic                               xq_full;
+  logic                               xq_empty;
+  logic                               xq_valid;
+  ita_buf_free_job_t                  xq_head;
+  logic                               xq_pop;
+  logic                               xq_push;
+  logic                               unused_xq_almost_full;
+  logic              [XQ_COUNT_W-1:0] unused_xq_count;
 
   // A refset with copies = 0 is offered only while the queue has room (o_xq_room) and always
   // pushes; an abort job pushes in any other cycle with room.
   assign o_abort_ready = !i_zero_valid && !xq_full;
-  assign xq_push = i_zero_valid || (i_abort_valid && o_abort_ready);
-  assign xq_in = i_zero_valid ?
-      '{
-          head: i_zero_job.head,
-          count: i_zero_job.count,
-          port_known: 1'b0,
-          port: '0,
-          charge: i_zero_job.count
-      }
-      : i_abort_job;
-  assign o_xq_room = !xq_full;
+  assign xq_push       = i_zero_valid || (i_abort_valid && o_abort_ready);
+  assign o_xq_room     = !xq_full;
 
   ita_fifo_sync #(
-      .WIDTH($bits(ita_buf_job_t)),
+      .WIDTH($bits(ita_buf_free_job_t)),
       .DEPTH(XQ_DEPTH)
   ) u_drop_queue (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_push       (xq_push),
-      .i_data       (xq_in),
+      .i_data       (i_zero_valid ? i_zero_job : i_abort_job),
       .o_full       (xq_full),
       .o_almost_full(unused_xq_almost_full),
       .o_valid      (xq_valid),
@@ -134,61 +126,90 @@ module ita_buffer_walker
   );
 
   // ------------------------------------------------------------------------------------------
-  // Chain walk
+  // Chains
   // ------------------------------------------------------------------------------------------
 
-  logic                          w_act_r;  // a cell is returned in this cycle
-  logic                          w_link_r;  // that cell is the link word read in the last cycle
-  logic         [CELL_IDX_W-1:0] w_cell_r;  // otherwise it is the head of the job just started
-  logic         [CELL_CNT_W-1:0] w_rem_r;  // cells of the job left, this one included
-  logic         [CELL_IDX_W-1:0] cur;
-  logic                          more;
-  logic                          need_job;
-  logic                          take;
-  ita_buf_job_t                  job;
+  // turn_r: the chain acting in this cycle; the other one prepares for the next cycle.
+  logic turn_r;
+  logic [CHAINS-1:0] act_r;  // the chain holds cells to return
+  logic [CHAINS-1:0] pend_r;  // its last turn read a link: data now
+  logic [CELL_IDX_W-1:0] cur_r[CHAINS];  // cell it returns next
+  logic [CELL_CNT_W-1:0] rem_r[CHAINS];  // cells left, cur included
+  logic prep;  // the chain preparing (acts next cycle)
+  logic take;
+  ita_buf_free_job_t job;
+  logic link_en_nxt;
+  logic [CELL_IDX_W-1:0] link_addr_nxt;
 
-  assign cur = w_link_r ? i_link_rd_data : w_cell_r;
-  assign more = w_act_r && (w_rem_r > CELL_CNT_W'(1));
-  assign need_job = !more;
-  assign take = need_job && (dq_valid || xq_valid);
+  assign prep   = !turn_r;
+  assign take   = !act_r[prep] && (dq_valid || xq_valid);
   assign dq_pop = take && dq_valid;
   assign xq_pop = take && !dq_valid;
-  assign job = dq_valid ?
-      '{
-          head: dq_head.head,
-          count: dq_head.count,
-          port_known: 1'b0,
-          port: '0,
-          charge: dq_head.count
-      }
-      : xq_head;
+  assign job    = dq_valid ? dq_head : xq_head;
 
-  // The next cell's link is read from the cell just reached: the read data feeds the next
-  // read address directly, one cell per cycle.
-  assign o_link_rd_en = more;
-  assign o_link_rd_addr = cur;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      w_act_r  <= 1'b0;
-      w_link_r <= 1'b0;
-      w_rem_r  <= '0;
-    end else if (more) begin
-      w_link_r <= 1'b1;
-      w_rem_r  <= w_rem_r - 1'b1;
+  // Link read of the next cycle: the preparing chain's next cell (the link data read in its
+  // last turn, arriving now) when it has more cells, or the head of the job it takes; a table
+  // read in a cycle the walker leaves free.
+  always_comb begin
+    link_en_nxt   = 1'b0;
+    link_addr_nxt = i_tbl_addr;
+    o_tbl_grant   = 1'b0;
+    if (act_r[prep]) begin
+      link_en_nxt   = (rem_r[prep] > CELL_CNT_W'(1));
+      link_addr_nxt = i_link_rd_data;
     end else if (take) begin
-      w_act_r  <= (job.count != '0);
-      w_link_r <= 1'b0;
-      w_rem_r  <= job.count;
-    end else begin
-      w_act_r  <= 1'b0;
-      w_link_r <= 1'b0;
+      link_en_nxt   = (job.count > CELL_CNT_W'(1));
+      link_addr_nxt = job.head[CELL_IDX_W-1:0];
+    end
+    if (!link_en_nxt && i_tbl_req) begin
+      o_tbl_grant   = 1'b1;
+      link_addr_nxt = i_tbl_addr;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (take) begin
-      w_cell_r <= job.head[CELL_IDX_W-1:0];
+    if (!i_rst_n) begin
+      o_link_rd_en <= 1'b0;
+    end else begin
+      o_link_rd_en <= link_en_nxt || o_tbl_grant;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_link_rd_addr <= link_addr_nxt;
+  end
+
+  // Chain state: the acting chain returns its cell and steps; the preparing chain loads its
+  // next cell from the link data or takes a job.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      turn_r <= 1'b0;
+      act_r  <= '0;
+      pend_r <= '0;
+    end else begin
+      turn_r <= !turn_r;
+      if (act_r[turn_r]) begin
+        act_r[turn_r]  <= (rem_r[turn_r] > CELL_CNT_W'(1));
+        pend_r[turn_r] <= (rem_r[turn_r] > CELL_CNT_W'(1));
+      end
+      if (act_r[prep]) begin
+        pend_r[prep] <= 1'b0;
+      end else if (take) begin
+        act_r[prep]  <= (job.count != '0);
+        pend_r[prep] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (act_r[turn_r]) begin
+      rem_r[turn_r] <= rem_r[turn_r] - 1'b1;
+    end
+    if (act_r[prep]) begin
+      cur_r[prep] <= i_link_rd_data;
+    end else if (!act_r[prep] && take) begin
+      cur_r[prep] <= job.head[CELL_IDX_W-1:0];
+      rem_r[prep] <= job.count;
     end
   end
 
@@ -197,51 +218,17 @@ module ita_buffer_walker
     if (!i_rst_n) begin
       o_push_valid <= 1'b0;
     end else begin
-      o_push_valid <= w_act_r;
+      o_push_valid <= act_r[turn_r];
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (w_act_r) begin
-      o_push_cell <= cur;
+    if (act_r[turn_r]) begin
+      o_push_cell <= cur_r[turn_r];
     end
   end
 
-  // ------------------------------------------------------------------------------------------
-  // Charge release
-  // ------------------------------------------------------------------------------------------
-
-  logic                       rel1_valid_r;
-  logic                       rel1_known_r;
-  ita_port_t                  rel1_port_r;
-  logic      [CELL_CNT_W-1:0] rel1_amount_r;
-
-  assign o_port_rd_en   = take && !job.port_known;
-  assign o_port_rd_addr = job.head[CELL_IDX_W-1:0];
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rel1_valid_r <= 1'b0;
-      o_rel_valid  <= 1'b0;
-    end else begin
-      rel1_valid_r <= take && (job.charge != '0);
-      o_rel_valid  <= rel1_valid_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (take) begin
-      rel1_known_r  <= job.port_known;
-      rel1_port_r   <= job.port;
-      rel1_amount_r <= job.charge;
-    end
-    if (rel1_valid_r) begin
-      o_rel_port   <= rel1_known_r ? rel1_port_r : i_port_rd_data;
-      o_rel_amount <= rel1_amount_r;
-    end
-  end
-
-  assign o_busy = w_act_r || o_push_valid || !dq_empty || !xq_empty;
+  assign o_busy = (|act_r) || o_push_valid || !dq_empty || !xq_empty;
 
   // ------------------------------------------------------------------------------------------
   // Assertions
@@ -262,13 +249,22 @@ module ita_buffer_walker
   assert property (p_drop_queue_room)
   else $error("%m: drop queue overflow");
 
+  // A chain still holding cells when it prepares read its current cell's link in its last
+  // turn: the link data of this cycle is its next cell.
+  property p_prep_pending;
+    @(posedge i_clk) disable iff (!i_rst_n) act_r[prep] |-> pend_r[prep];
+  endproperty
+  a_prep_pending :
+  assert property (p_prep_pending)
+  else $error("%m: chain %0d holds cells without its link read", prep);
+
   logic abort_stall;
 
   assign abort_stall = i_abort_valid && !o_abort_ready;
 
   // The payload of a stalled transfer, one cycle later.
-  logic         abort_stall_q;
-  ita_buf_job_t abort_q;
+  logic              abort_stall_q;
+  ita_buf_free_job_t abort_q;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -3,6 +3,9 @@
 // o_rdata carries the word LATENCY cycles later (1: straight from the storage, 2: through an
 // output register that also cuts the macro-row multiplexer from the next stage). o_rdata is
 // undefined after a write or a cycle without a read: callers capture it in the right cycle.
+// REQ_PIPE = 1: the request (enable, write enable, address, data) is registered, one copy per
+// macro row, so that every macro pin is driven from a register; the access happens one cycle
+// after the ports and o_rdata follows LATENCY cycles after that access.
 // Storage: flops, or with ITA_USE_ASAP7_MACROS, when ita_ram_pkg::ita_sram_1p_use_macros says
 // so (always over FLOP_MAX_BITS), a tiling in depth and width onto the ASAP7 one-port SRAM
 // macro type that needs the least area (ita_ram_pkg::ita_sram_1p_tiling); the high address bits
@@ -12,10 +15,11 @@
 module ita_ram_1p
   import ita_ram_pkg::*;
 #(
-    parameter  int unsigned DEPTH   = 256,
-    parameter  int unsigned WIDTH   = 32,
-    parameter  int unsigned LATENCY = 1,
-    localparam int unsigned ADDR_W  = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter int unsigned DEPTH = 256,
+    parameter int unsigned WIDTH = 32,
+    parameter int unsigned LATENCY = 1,
+    parameter bit REQ_PIPE = 1'b0,  // registered request stage (see header)
+    localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              i_clk,
     // access port
@@ -54,6 +58,22 @@ module ita_ram_1p
 
   // Storage output, one cycle after a read.
   logic [WIDTH-1:0] storage_rdata;
+  // A read reaches the storage in this cycle: the port's read, or with REQ_PIPE its copy one
+  // cycle later. Not reset: it only decides whether undefined data is captured before the
+  // first read.
+  logic             acc_read;
+
+  if (REQ_PIPE) begin : g_acc_read_reg
+    logic acc_read_r;
+
+    always_ff @(posedge i_clk) begin
+      acc_read_r <= i_en && !i_we;
+    end
+
+    assign acc_read = acc_read_r;
+  end else begin : g_acc_read_direct
+    assign acc_read = i_en && !i_we;
+  end
 
   // ------------------------------------------------------------------------------------------
   // Storage
@@ -85,25 +105,81 @@ module ita_ram_1p
     assign row_sel    = addr_ext[EXT_ADDR_W-1:MACRO_ADDR_W];
     assign wdata_row  = ROW_BITS'(i_wdata);
 
+    logic [ROW_SEL_W-1:0] acc_row_sel;  // macro row of the read that reaches the macros
+
     for (genvar row = 0; row < ROWS; row++) begin : g_row
+      logic                    hit;
+      logic                    ce;
+      logic                    we;
+      logic [MACRO_ADDR_W-1:0] addr;
+      logic [    ROW_BITS-1:0] wdata;
+
+      assign hit = i_en && (row_sel == ROW_SEL_W'(row));
+
+      if (REQ_PIPE) begin : g_req_reg
+        // One register copy of the request per macro row, loaded only by accesses to that
+        // row: the copies differ in their load enable, so synthesis keeps them apart and each
+        // drives only the COLS macros of its row.
+        logic                    ce_r;
+        logic                    we_r;
+        logic [MACRO_ADDR_W-1:0] addr_r;
+        logic [    ROW_BITS-1:0] wdata_r;
+
+        always_ff @(posedge i_clk) begin
+          ce_r <= hit;
+        end
+
+        always_ff @(posedge i_clk) begin
+          if (hit) begin
+            we_r    <= i_we;
+            addr_r  <= macro_addr;
+            wdata_r <= wdata_row;
+          end
+        end
+
+        assign ce    = ce_r;
+        assign we    = we_r;
+        assign addr  = addr_r;
+        assign wdata = wdata_r;
+      end else begin : g_req_direct
+        assign ce    = hit;
+        assign we    = i_we;
+        assign addr  = macro_addr;
+        assign wdata = wdata_row;
+      end
+
       for (genvar col = 0; col < COLS; col++) begin : g_col
         ita_ram_1p_macro #(
             .MACRO(MACRO)
         ) u_macro (
             .i_clk  (i_clk),
-            .i_ce   (i_en && (row_sel == ROW_SEL_W'(row))),
-            .i_we   (i_we),
-            .i_addr (macro_addr),
-            .i_wdata(wdata_row[col*MACRO_WIDTH+:MACRO_WIDTH]),
+            .i_ce   (ce),
+            .i_we   (we),
+            .i_addr (addr),
+            .i_wdata(wdata[col*MACRO_WIDTH+:MACRO_WIDTH]),
             .o_rdata(rdata_tiles[row][col])
         );
       end
     end
 
-    // The macro row of a read is remembered for the output multiplexer.
+    // The macro row of a read, as it reaches the macros, for the output multiplexer.
+    if (REQ_PIPE) begin : g_acc_reg
+      logic [ROW_SEL_W-1:0] acc_row_sel_r;
+
+      always_ff @(posedge i_clk) begin
+        if (i_en && !i_we) begin
+          acc_row_sel_r <= row_sel;
+        end
+      end
+
+      assign acc_row_sel = acc_row_sel_r;
+    end else begin : g_acc_direct
+      assign acc_row_sel = row_sel;
+    end
+
     always_ff @(posedge i_clk) begin
-      if (i_en && !i_we) begin
-        rd_row_sel_r <= row_sel;
+      if (acc_read) begin
+        rd_row_sel_r <= acc_row_sel;
       end
     end
 
@@ -115,18 +191,51 @@ module ita_ram_1p
       assign unused_rdata_bits = ^rdata_row[ROW_BITS-1:WIDTH];
     end
   end else begin : g_flops
-    logic [WIDTH-1:0] mem_r   [DEPTH];
-    logic [WIDTH-1:0] rdata_r;
+    logic [ WIDTH-1:0] mem_r     [DEPTH];
+    logic [ WIDTH-1:0] rdata_r;
+    logic              acc_en;
+    logic              acc_we;
+    logic [ADDR_W-1:0] acc_addr;
+    logic [ WIDTH-1:0] acc_wdata;
+
+    if (REQ_PIPE) begin : g_req_reg
+      logic              en_r;
+      logic              we_r;
+      logic [ADDR_W-1:0] addr_r;
+      logic [ WIDTH-1:0] wdata_r;
+
+      always_ff @(posedge i_clk) begin
+        en_r <= i_en;
+      end
+
+      always_ff @(posedge i_clk) begin
+        if (i_en) begin
+          we_r    <= i_we;
+          addr_r  <= i_addr;
+          wdata_r <= i_wdata;
+        end
+      end
+
+      assign acc_en    = en_r;
+      assign acc_we    = we_r;
+      assign acc_addr  = addr_r;
+      assign acc_wdata = wdata_r;
+    end else begin : g_req_direct
+      assign acc_en    = i_en;
+      assign acc_we    = i_we;
+      assign acc_addr  = i_addr;
+      assign acc_wdata = i_wdata;
+    end
 
     always_ff @(posedge i_clk) begin
-      if (i_en && i_we) begin
-        mem_r[i_addr] <= i_wdata;
+      if (acc_en && acc_we) begin
+        mem_r[acc_addr] <= acc_wdata;
       end
     end
 
     always_ff @(posedge i_clk) begin
-      if (i_en && !i_we) begin
-        rdata_r <= mem_r[i_addr];
+      if (acc_read) begin
+        rdata_r <= mem_r[acc_addr];
       end
     end
 
@@ -138,13 +247,12 @@ module ita_ram_1p
   // ------------------------------------------------------------------------------------------
 
   if (LATENCY == 2) begin : g_out_reg
-    // A read was issued in the previous cycle: enable of the output register. Not reset: it
-    // only decides whether undefined data is captured before the first read.
+    // A read reached the storage in the previous cycle: enable of the output register.
     logic             rd_done_r;
     logic [WIDTH-1:0] rdata_r;
 
     always_ff @(posedge i_clk) begin
-      rd_done_r <= i_en && !i_we;
+      rd_done_r <= acc_read;
     end
 
     always_ff @(posedge i_clk) begin

@@ -319,33 +319,53 @@ module ita_switch_top #(
   // Buffer manager and queue manager
   // ------------------------------------------------------------------------------------------
 
+  // Releases without transmission: the queue manager's release port (copies refused at
+  // admission). The queue manager of this revision refuses no copy after its reference set,
+  // so the port is idle here. The per-port cell limit belongs to the queue manager's
+  // admission; the write-stall and per-bank figures are read through TBL_FREE_LIST.
+  logic                                              rel_valid;
+  logic                                              rel_ready;
+  ita_tx_done_t                                      rel;
+  logic         [                              31:0] bm_wr_stalls;
+  logic         [$clog2(ita_num_cells(CFG)/2+1)-1:0] bm_bank_free     [2];
+  logic                                              unused_bm_status;
+
+  assign rel_valid = 1'b0;
+  assign rel = '0;
+  assign unused_bm_status = ^{rel_ready, bm_wr_stalls, bm_bank_free[0], bm_bank_free[1],
+                              port_cell_limit};
+
   ita_buffer_manager #(
       .CFG(CFG)
   ) u_buffer_manager (
-      .i_clk            (i_core_clk),
-      .i_rst_n          (core_rst_n),
-      .i_bus_valid      (prs_bus_valid),
-      .o_bus_ready      (prs_bus_ready),
-      .i_bus_data       (prs_bus_data),
-      .i_bus_side       (prs_bus_side),
-      .o_pkt_valid      (pkt_valid),
-      .i_pkt_ready      (pkt_ready),
-      .o_pkt            (pkt_stored),
-      .i_refset_valid   (refset_valid),
-      .o_refset_ready   (refset_ready),
-      .i_refset         (refset),
-      .i_done_valid     (done_valid),
-      .i_done           (tx_done),
-      .i_rd_valid       (rd_valid),
-      .o_rd_ready       (rd_ready),
-      .i_rd_req         (rd_req),
-      .o_rd_rsp_valid   (rd_rsp_valid),
-      .o_rd_rsp_data    (rd_rsp_data),
-      .o_rd_rsp         (rd_rsp),
-      .i_port_cell_limit(port_cell_limit),
-      .o_free_cells     (free_cells),
-      .i_tbl_req        (tbl_req),
-      .o_tbl_rsp        (tbl_rsp_bm)
+      .i_clk         (i_core_clk),
+      .i_rst_n       (core_rst_n),
+      .i_bus_valid   (prs_bus_valid),
+      .o_bus_ready   (prs_bus_ready),
+      .i_bus_data    (prs_bus_data),
+      .i_bus_side    (prs_bus_side),
+      .o_pkt_valid   (pkt_valid),
+      .i_pkt_ready   (pkt_ready),
+      .o_pkt         (pkt_stored),
+      .i_refset_valid(refset_valid),
+      .o_refset_ready(refset_ready),
+      .i_refset      (refset),
+      .i_done_valid  (done_valid),
+      .i_done        (tx_done),
+      .i_rel_valid   (rel_valid),
+      .o_rel_ready   (rel_ready),
+      .i_rel         (rel),
+      .i_rd_valid    (rd_valid),
+      .o_rd_ready    (rd_ready),
+      .i_rd_req      (rd_req),
+      .o_rd_rsp_valid(rd_rsp_valid),
+      .o_rd_rsp_data (rd_rsp_data),
+      .o_rd_rsp      (rd_rsp),
+      .o_free_cells  (free_cells),
+      .o_wr_stalls   (bm_wr_stalls),
+      .o_bank_free   (bm_bank_free),
+      .i_tbl_req     (tbl_req),
+      .o_tbl_rsp     (tbl_rsp_bm)
   );
 
   ita_queue_manager #(
