@@ -92,8 +92,18 @@ Weaknesses of the design
 * Exact match, Lab-min: fill at the first failed insert is 62 to 68 of 68 places over seeds 1
   to 40 of ``ita_em_fill_tb`` (lowest 91.2 %), close to the 90 % bound; Edge-switch measures
   95.0 %.
-* Buffer manager: a reference count held behind multicast write-backs is not forwarded to a
-  done of the same packet (asserted; unicast is not affected).
+* Buffer manager: the release port (``i_rel_valid``/``o_rel_ready``/``i_rel``) is valid/ready;
+  the top level of this revision drives it idle (its queue manager has no release output yet),
+  and a queue manager that presents releases as pulses without honouring ``o_rel_ready`` loses
+  a release when the release queue is full (a done and a release every cycle for longer than
+  the queue; asserted in the buffer manager).
+* Buffer manager: the per-port cell limit left the unit with admission (queue manager);
+  ``PORT_CELL_LIMIT`` has no effect until the queue manager's admission takes it, and the
+  buffer manager no longer produces ``DROP_ADMISSION`` records.
+* Buffer manager: a ``TBL_FREE_LIST`` entry read of a returned row waits for a cycle without a
+  prefetch read of its bank's free list, a cell read for a cycle without an egress read of its
+  bank; under continuous pops or reads of one bank it ends in the control unit's timeout
+  (SLVERR). An entry read is a snapshot of a list that moves under traffic.
 * Statistics: a live counter that is the sum of two banks (port drops, reason drops) may be read
   from the two banks in different cycles under traffic; the snapshot is exact.
 * Header parser: the same-type collision hold works on the stages' byte ranges, not on the
@@ -122,12 +132,13 @@ Verification gaps
 * The top-level AXI4-Lite agent runs one access at a time; a write and a read in flight
   together, a stopped core clock and a core reset during an access are tested in
   ``ita_ctrl_tb`` only.
-* No test exercises the table access to buffer cells, cell links, free lists
-  (``TBL_BUFFER_CELL``, ``TBL_CELL_LINK``, ``TBL_FREE_LIST``), queue state and descriptors
-  (``TBL_QUEUE``, ``TBL_DESC``), nor the per-port cell limit (``PORT_CELL_LIMIT``).
-* ``ita_bufq_tb`` and ``ita_qm_tb`` test the buffer and queue managers apart, not chained; the
-  per-port cell limit, more than two copies and the buffer and queue tables are not exercised
-  there. ``ita_bufq_tb`` accepts an exhaustion abort outside its exhaustion phase within a
+* No test exercises the table access to queue state and descriptors (``TBL_QUEUE``,
+  ``TBL_DESC``), nor the per-port cell limit (``PORT_CELL_LIMIT``). The buffer tables are
+  tested by ``buffer_tables``; cell and link writes there go to free cells only.
+* ``ita_bufq_tb`` and ``ita_qm_tb`` test the buffer and queue managers apart, not chained; more
+  than two copies, releases and the buffer and queue tables are not exercised in
+  ``ita_bufq_tb`` (releases and up to ``NA + 1`` copies are, in ``ita_buffer_refcount_tb``,
+  without cells). ``ita_bufq_tb`` accepts an exhaustion abort outside its exhaustion phase within a
   72-cell margin, a weak bound in Lab-min.
 * ``ita_exact_match_tb``: a lookup between a table access's request and response may see the
   old or the new entry (only the switch order is checked); a full learn queue is not exercised.

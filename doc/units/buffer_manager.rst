@@ -521,6 +521,25 @@ free equal to ``NUM_CELLS``) and packet life (a refset only for a stored packet,
 only for a packet with copies left) are checked by a checker in ``dv/`` bound into this unit,
 not by logic inside the RTL.
 
+Verification
+------------
+
+* ``ita_bufq_tb`` (``dv/buffer``, both configurations): random frames of 60 to 1518 bytes at
+  every start lane with shared words, tuser-error aborts, exhaustion in the middle of a
+  packet, reads of 0 to 2 copies with a data check of every byte, the bank rule at the banks'
+  request ports, ``RD_LATENCY`` and the free count back to all cells after every phase.
+* ``ita_buffer_refcount_tb`` (``dv/buffer``): the reference counts alone; refsets of 0 to
+  ``NA + 1`` copies over a pool of 24 head cells (a head is set again within cycles of its
+  free), a done and a release of one packet in one cycle, a done and a release in every cycle
+  (the release queue fills), references in the cycle after their refset, a reset under
+  traffic; each packet freed exactly once, after its last reference. With the write-buffer
+  fold removed (a fault applied to a copy) it fails by its own checks, not only by the unit's
+  assertions.
+* ``buffer_tables`` (top level, both configurations): the three tables idle and under random
+  unicast traffic (see the test plan).
+* The unit assertions (above) run in every test; the top-level tests ``random_unicast``,
+  ``line_rate``, ``rx_error`` and ``exhaustion`` exercise the unit in the whole block.
+
 Known limitations
 -----------------
 

@@ -83,7 +83,10 @@ Cells
 ``ita_ram_1p`` and ``ita_ram_1r1w`` (RAM wrappers), ``ita_ram_pkg``
   ``ita_ram_1p``: one access per cycle (``i_en``, ``i_we``), read data ``LATENCY`` (1 or 2)
   cycles after the read; with ``LATENCY = 2`` an output register also cuts the macro-row
-  multiplexer from the next stage. ``ita_ram_1r1w``: one write and one read per cycle, read
+  multiplexer from the next stage; with ``REQ_PIPE = 1`` the request (enable, write enable,
+  address, data) is registered, one copy per macro row loaded only by accesses to that row, so
+  every macro pin comes from a register, and the access and its read data come one cycle
+  later. ``ita_ram_1r1w``: one write and one read per cycle, read
   data one read-clock cycle later; with ``DUAL_CLOCK = 0`` a read of the address written in
   the same cycle returns the old word. Output data is undefined after a cycle without a read
   (the macro models scramble it). No reset of the contents. See the next section for the

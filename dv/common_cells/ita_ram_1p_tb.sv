@@ -1,6 +1,7 @@
 // ita_ram_1p_tb: self-checking test of ita_ram_1p against an associative-array model.
 // Random reads, writes and idle cycles, with most reads aimed at written addresses and bursts
-// at both ends of the address range; each read is checked exactly LATENCY cycles later (the
+// at both ends of the address range; each read is checked exactly LATENCY cycles later, one
+// more with the registered request stage (REQ_PIPE = 1) (the
 // output is undefined at other times, and the macro models scramble it). EXP_MACROS states
 // whether the build must map the array onto macros; when it does, the tiling chosen by
 // ita_ram_pkg is compared with the expected macro type and grid (worked out by hand).
@@ -8,6 +9,7 @@ module ita_ram_1p_tb #(
     parameter int unsigned DEPTH      = 1024,
     parameter int unsigned WIDTH      = 40,
     parameter int unsigned LATENCY    = 1,
+    parameter bit          REQ_PIPE   = 1'b0,
     parameter int unsigned NUM_OPS    = 20000,
     parameter bit          EXP_MACROS = 1'b0,
     parameter int unsigned EXP_MACRO  = 0,
@@ -40,9 +42,10 @@ module ita_ram_1p_tb #(
   int unsigned               reads_checked;
 
   ita_ram_1p #(
-      .DEPTH  (DEPTH),
-      .WIDTH  (WIDTH),
-      .LATENCY(LATENCY)
+      .DEPTH   (DEPTH),
+      .WIDTH   (WIDTH),
+      .LATENCY (LATENCY),
+      .REQ_PIPE(REQ_PIPE)
   ) dut (
       .i_clk  (clk),
       .i_en   (en),
@@ -79,7 +82,8 @@ module ita_ram_1p_tb #(
       end
       model[32'(addr)] = wdata;
     end else if (en && model.exists(32'(addr))) begin
-      expect_q.push_back('{due: cycle + LATENCY, addr: addr, data: model[32'(addr)]});
+      expect_q.push_back('{due: cycle + LATENCY + 32'(REQ_PIPE), addr: addr,
+                         data: model[32'(addr)]});
     end
   end
 

@@ -21,6 +21,7 @@ package ita_top_tests_pkg;
   `include "ita_test_mac_fill.sv"
   `include "ita_test_sim.sv"
   `include "ita_test_sw_driver.sv"
+  `include "ita_test_buffer_tables.sv"
 
   function automatic ita_test_base ita_make_test(string name, ita_env env, ita_config_e config_sel);
     bit edge_cfg;
@@ -52,6 +53,11 @@ package ita_top_tests_pkg;
         ita_test_idle_latency t;
         if (!edge_cfg) return null;
         t = new(env);
+        return t;
+      end
+      "buffer_tables": begin
+        ita_test_buffer_tables t;
+        t = new(env, edge_cfg ? 150 : 160);
         return t;
       end
       "cpu_write_race": begin
