@@ -39,6 +39,9 @@ Missed targets and failing tests
   free job into the count write data); the port, CPU and control clocks meet. These misses
   stand in this release; the fixes are a registered next-descriptor pointer on the dequeue path
   and a pipelined free job in the reference-count unit. No placed run (``make pnr``) exists.
+  The buffer manager, redesigned since and timed alone (``make synth UNIT=ita_buffer_manager``),
+  meets 625 MHz in both configurations (worst slack +155.8 ps Edge-switch, +285.4 ps Lab-min);
+  the whole configurations have not been synthesized again with it.
 * CI time: ``.ci/run`` (``make lint test elab formal``, 158 test runs) took 988 s on a clean
   clone with 8 cores, while two synthesis runs shared the machine; the aim is ten minutes. The longest runs are the Edge-switch top-level tests (``counters``, ``line_rate``,
   ``random_unicast``, ``sim``) and ``mac_fill`` in Lab-min.

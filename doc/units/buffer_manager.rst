@@ -117,7 +117,7 @@ Rows per bank ``ROWS``             8192                 128
 Cell pointer bits used             14                   8
 Core words per cell ``CWD``        1 (512 bits)         4 (128 bits)
 Lanes per core word ``NL``         8                    2
-Done queue / drop queue entries    256 / 8              256 / 8
+Done queue / drop queue entries    512 / 8              256 / 8
 =================================  ===================  ===================
 
 Cell format
@@ -324,13 +324,14 @@ Free walker
 -----------
 
 ``ita_buffer_walker`` returns the cells of freed packets at one cell per cycle. Jobs come from
-the done queue (packets whose count reached zero; ``ita_fifo_sync`` of 256 entries) and the
-drop queue (refsets with ``copies = 0``, which win a push over an abort job, and abort jobs; 8
-entries), the done queue first. The done queue cannot overflow: the walker returns at least
-one cell per cycle while it holds jobs of more than one cell in both chains and one job per
-cycle otherwise, and the cells of the packets that finish in any window are at most the cells
-read in it plus the packets partly read at its start (one per egress port) plus the jobs in
-service, at most ``(NA + 2) * 24`` cells.
+the done queue (packets whose count reached zero; an ``ita_fifo_sync`` of ``(NA + 2) * 24``
+entries rounded up to a power of two) and the drop queue (refsets with ``copies = 0``, which
+win a push over an abort job, and abort jobs; 8 entries), the done queue first. The done queue
+cannot overflow: while it holds a job both chains hold one (a chain without cells takes the
+next job before its turn), so the walker returns one cell per cycle, and the cells of the
+packets that finish in any window are at most the cells read in it plus the packets partly
+read at its start (one per egress port) plus the jobs in service (two), at most ``(NA + 2) *
+24`` cells, each a job of at least one cell.
 
 Two chains, A and B, take turns: chain A owns the even cycles, chain B the odd ones. In its
 turn a chain returns its current cell (pushed into the cell's bank free list one cycle later)
@@ -476,7 +477,7 @@ Bank (x2)            8192 x 512  1 R or 1 W     64 x fakeram7_256x256   128 x 51
 Free-list FIFO (x2)  8192 x 13   1 W, 1 R       14 x regfile each       128 x 7, flops
 Cell link (A and B)  16384 x 14  1 W, 1 R each  28 x regfile each       256 x 8, flops
 Reference counts     16384 x 5   1 W, 1 R       12 x regfile            256 x 5, flops
-Done queue           256 x 19    1 W, 1 R       1 x regfile             same
+Done queue           512 x 19    1 W, 1 R       2 x regfile             256 x 19, 1 x regfile
 Drop queue           8 x 19      1 W, 1 R       flops                   flops
 Word FIFO            4 x 550     1 W, 1 R       flops                   4 x 166, flops
 Write queue          2 x 1060    1 W, 1 R       flops                   2 x 292, flops
@@ -520,6 +521,25 @@ Cell ownership (a cell allocated only when free, returned only when allocated, a
 free equal to ``NUM_CELLS``) and packet life (a refset only for a stored packet, a decrement
 only for a packet with copies left) are checked by a checker in ``dv/`` bound into this unit,
 not by logic inside the RTL.
+
+Timing
+------
+
+``make synth UNIT=ita_buffer_manager`` (the unit alone, OpenROAD flow synthesis for ASAP7,
+slow corner, before placement, inputs and outputs constrained at 30 % of the period):
+
+=============  =========  ==============  ==================================================
+Config         Cells      Area (um2)      Core clock at 625 MHz
+=============  =========  ==============  ==================================================
+Edge-switch    234,896    412,038         met, worst slack +155.8 ps, no failing endpoint
+Lab-min        42,179     11,961          met, worst slack +285.4 ps, no failing endpoint
+=============  =========  ==============  ==================================================
+
+The worst paths in both run from the egress read request (``i_rd_valid``, an input at 30 % of
+the period) through the bank choice and the free-list pop into the free list's count and
+never-used-row registers. The banks' request registers (one copy per macro row: 32 rows of
+two ``fakeram7_256x256`` per bank in Edge-switch) take most of the cells of the two bank
+instances (81,164 each).
 
 Verification
 ------------
