@@ -9,11 +9,13 @@ Missed targets and failing tests
 --------------------------------
 
 * ``idle_latency`` (top level, Edge-switch, ``known-fail``; ``make perf``): last ingress word to
-  first egress word on an idle switch measures 42.4 core cycles, the limit is 40. Split at the
-  parser's probe: ingress 9.9, parse 9.0, parse result to first egress beat 22.8. The excess is
+  first egress word on an idle switch measures 43.3 core cycles, the limit is 40. Split at the
+  parser's probe: ingress 9.9, parse 9.0, parse result to first egress beat 24.4 (22.8 before
+  the buffer manager registered its cell-read response, ``RD_LATENCY`` 2 to 3, and took its
+  bank accesses one cycle ahead). The excess is
   in the two clock-domain crossings: the packet-mode ingress FIFO's commit publication (6.7 to
   7.5 cycles against a budget of 5) and the egress FIFO into the port clock (about 8 against 6).
-  Earlier figures of the same test: 44.9 and 43.3 cycles; not recovered in this release.
+  Earlier figures of the same test: 44.9, 43.3 and 42.4 cycles; not recovered in this release.
 * ``ita_async_fifo_tb.packet_wr_fast`` (common cell, ``known-fail``): in packet mode with the
   write clock faster than the read clock, DEPTH 16 with 8-entry packets does not sustain one
   entry per read clock (14 to 15 bubbles in 399 read cycles). DEPTH 32 sustains it

@@ -520,7 +520,11 @@ without one; read requests within the buffer; no link read of a word being writt
 Cell ownership (a cell allocated only when free, returned only when allocated, allocated plus
 free equal to ``NUM_CELLS``) and packet life (a refset only for a stored packet, a decrement
 only for a packet with copies left) are checked by a checker in ``dv/`` bound into this unit,
-not by logic inside the RTL.
+not by logic inside the RTL. Its observation points are ports: an allocation is
+``ita_buffer_alloc.o_fl_pop[b]`` with the row ``i_fl_row[b]`` (cell ``{row, b}``), a return
+``ita_buffer_walker.o_push_valid`` with ``o_push_cell``, the free rows
+``ita_buffer_manager.o_bank_free``, and the packet events the manager's own ports
+(``o_pkt_*``, ``i_refset_*``, ``i_done_*``, ``i_rel_*``).
 
 Timing
 ------
