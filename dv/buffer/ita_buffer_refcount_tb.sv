@@ -1,9 +1,9 @@
 // ita_buffer_refcount_tb: unit testbench of the buffer manager's reference counts
 // (ita_buffer_refcount), written from the buffer manager chapter ("Reference counts") and the
 // interfaces chapter ("Reference counts"). The bench plays the queue manager (refsets of 0 to
-// NA + 1 copies with random back-pressure, releases held until o_rel_ready takes them) and the egress
-// dispatcher (dones), over a small pool of head cells so that a head cell is freed and set
-// again within a few cycles. References are taken in the cycle after their refset at the
+// NA + 1 copies with random back-pressure, releases held until o_rel_ready takes them) and
+// the egress dispatcher (dones), over a small pool of head cells so that a head cell is freed
+// and set again within a few cycles. References are taken in the cycle after their refset at the
 // earliest, a done and a release of the same packet often come in one cycle, and phases run
 // a done and a release in every cycle (the release queue fills and o_rel_ready falls).
 // Checks against the bench's own count of the references it has presented: a packet with
