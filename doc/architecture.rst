@@ -71,9 +71,11 @@ Buffer manager (``rtl/buffer``)
   and of transmitted packets, and applies buffer limits.
 
 Queue manager (``rtl/queue``)
-  Joins decisions with stored packets, applies admission, and keeps per-queue linked lists of
-  packet descriptors (eight queues per port and the CPU port's queues) with enqueue timestamps;
-  one enqueue and one dequeue per cycle, with forwarding between them on one queue.
+  Joins decisions with stored packets by tag, applies dynamic per-queue admission, and keeps
+  the queues (eight per port and the CPU port's) as linked lists of entries named by each
+  packet's head cell (or a per-copy descriptor for replicated copies), with per-packet
+  information indexed by head cell and enqueue timestamps; one enqueue and one dequeue per
+  cycle, enqueue and dequeue of one queue in the same cycle.
 
 Multicast replicator (later)
   Walks replication lists and enqueues copies by reference.
@@ -146,8 +148,8 @@ sync into the core clock, FIFO read
 Round robin, lane packing, bus register                3       3          ingress aggregator
 Parse (from the ``sop`` word, Edge-switch mask)        9       9          header parser
 Exact match and resolution                             6       6          exact match, resolver
-Join, admission, enqueue                               2       2          queue manager
-Port and queue selection, dequeue, cell read request   7       6          egress, QM, BM
+Join, admission, enqueue                               2       3          queue manager
+Port and queue selection, dequeue, cell read request   7       7          egress, QM, BM
 and read
 Egress FIFO write, pointer sync into the port clock,   6       about 8    egress dispatcher
 output register

@@ -48,13 +48,9 @@ Features not built yet
 
 * Prefix-match engine, next-hop table, multicast replicator and flooding (``MISS_FLOOD`` drops
   like ``MISS_DROP`` with ``DROP_DMAC_MISS``), packet editor, hardware learning is built but no
-  test enables it (``PORT_CTRL`` learn enable resets to 0), aging sweeper, dynamic per-queue
-  admission thresholds (``DROP_ADMISSION`` comes only from the static per-port cell limit;
-  ``DROP_TRAP_OVERFLOW`` is never raised), the three-level scheduler (egress is strict
-  priority per port and round robin over ports; no DWRR, no shapers), queue watermarks and
-  latency histograms, the capture buffer and the packet tracer. The queue manager's
-  ``o_q_bytes``/``o_q_pkts`` ports of :doc:`interfaces` do not exist yet (the counts are
-  readable through ``TBL_QUEUE``).
+  test enables it (``PORT_CTRL`` learn enable resets to 0), aging sweeper, the three-level
+  scheduler (egress is strict priority per port and round robin over ports; no DWRR, no
+  shapers), queue watermarks and latency histograms, the capture buffer and the packet tracer.
 * The decision's mirror, multicast, prefix-match and next-hop fields are zero;
   ``TRAP_STATION_MOVE`` is never raised.
 * A table access to a table whose unit is not built answers nothing and ends with
@@ -94,6 +90,29 @@ Weaknesses of the design
   95.0 %.
 * Buffer manager: a reference count held behind multicast write-backs is not forwarded to a
   done of the same packet (asserted; unicast is not affected).
+* Queue manager and admission (this block of lines belongs to them):
+
+  * Admission's ``ALPHA`` and ``MIN`` are per queue index within a port (``ADM_QUEUE[k]``
+    serves queue ``k`` of every port, the CPU port's included), not per queue: the 0x0200 page
+    holds 64 registers, fewer than the 72 queues of Edge-switch.
+  * Admission sees a dequeue's discharge one cycle late (it admits slightly less, never more);
+    charges are exact (:doc:`units/admission`, "Timing of the values used").
+  * Admission resets to "admit everything" (alpha code 15, no minimum, every limit all
+    cells); no top-level test programs it yet, so ``DROP_ADMISSION`` and
+    ``DROP_TRAP_OVERFLOW`` occur in no top-level test; the 7-to-1 incast figures of ``make
+    perf`` are not measured.
+  * The replicator ports (``o_rep``, ``i_cpy``) are built but have no partner at the top level
+    until the multicast replicator lands: the top level ties ``i_cpy_valid`` low and
+    ``i_rep_ready`` high (no decision is multicast today). ``o_rel`` is not connected until the
+    buffer manager's ``i_rel`` input is merged; without copies it never pulses.
+  * Queue pointers are not writable through ``TBL_QUEUE`` and the stop-and-flush command per
+    queue is not built; ``TBL_QUEUE`` and ``TBL_DESC`` reads are exercised by no test.
+  * The buffer manager's per-ingress-port cell limit is withdrawn (``PORT_CELL_LIMIT`` at
+    0x0208 is now ``ADM_GLOBAL_LIMIT``); until the buffer manager drops its
+    ``i_port_cell_limit`` input the top level drives it with all cells (no limit).
+  * Cycle budget: join, admission and enqueue take 3 cycles (was 2) and the dequeue latency is
+    3 cycles (was 2, with the descriptor RAM output used combinationally by the dispatcher),
+    so the idle-switch latency grows by about two cycles against a limit it already misses.
 * Statistics: a live counter that is the sum of two banks (port drops, reason drops) may be read
   from the two banks in different cycles under traffic; the snapshot is exact.
 * Header parser: the same-type collision hold works on the stages' byte ranges, not on the

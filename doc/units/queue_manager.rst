@@ -72,8 +72,8 @@ Function
 * Join (A and J stages): a decision is paired with a stored packet only when their tags are
   equal (``dec.tag == pkt.tag``). Both streams are in bus order and each holds one record per
   bus packet, so the heads of the two input buffers always carry equal tags; an assertion
-  stops the simulation on a mismatch (a lost or extra record), and the join waits rather than
-  pair records with different tags. Input buffers of 2 decisions and 32 stored records with
+  stops the simulation on a mismatch (a lost or extra record). The hardware has no recovery
+  from a mismatch: it would be a design error upstream, not a traffic condition. Input buffers of 2 decisions and 32 stored records with
   registered ready, bypassed while empty. A stored record is issued about four cycles after
   its packet's last bus word, its decision after the parse and the lookups, so at one packet
   per cycle the records of the packets in between wait here without stalling the buffer
@@ -245,11 +245,12 @@ Table access
 
 ``ita_queue_tbl`` checks an access (``TBL_OP_READ`` only, else ``TBL_ERR_OP``;
 ``TBL_ERR_RANGE`` for an index outside the table; an error is answered two cycles after the
-request), then waits for a cycle without a dequeue request, in which it reads through the
-dequeue path (a ``TBL_QUEUE`` read also in a cycle without an enqueue, which the join leaves
-free while it waits). It sees every operation of earlier cycles and none of later ones and is
-answered four cycles after its slot. Every response copies the request's tag. Read data
-(``RDATA0`` in bits 31:0):
+request). A ``TBL_QUEUE`` read selects the queue's registered state and counts in the cycle
+after the request and is answered two cycles after it. A ``TBL_DESC`` read waits for a cycle
+without a dequeue request, in which it reads the info or copy RAM and the link RAM through the
+dequeue path's D1 and F1 registers; it sees every write of earlier cycles and is answered four
+cycles after its slot. Every response copies the request's tag. Read data (``RDATA0`` in bits
+31:0):
 
 * ``TBL_QUEUE``, index ``qid``: ``[15:0]`` head entry, ``[31:16]`` tail entry, ``[63:32]``
   bytes, ``[79:64]`` packets, ``[99:80]`` cells, ``[115:100]`` second entry, ``[116]``
@@ -275,16 +276,18 @@ register files under ``ITA_USE_ASAP7_MACROS``; smaller ones are flops.
 Memory             Edge-switch      Access per cycle        Edge-switch storage       Lab-min
 =================  ===============  ======================  ========================  ==========
 Info RAM           16384 x 64       1 W (J+1), 1 R (D1)     128 x regfile 128x64      256 x 64
-Cell link RAM      16384 x 34       1 W (C), 1 R (F1)       flops or regfiles (RAM    256 x 26
-                                                            wrapper tiling)
-Copy link RAM      2048 x 34        1 W (C), 1 R (F1)       RAM wrapper tiling        32 x 26
+Cell link RAM      16384 x 34       1 W (C), 1 R (F1)       regfiles (RAM wrapper     256 x 34
+                                                            tiling)
+Copy link RAM      2048 x 34        1 W (C), 1 R (F1)       RAM wrapper tiling        32 x 34
 Copy RAM           2048 x 13        1 W (C), 1 R (D1)       RAM wrapper tiling        32 x 13
 Copy free ring     2048 x 11        1 W, 1 R                RAM wrapper tiling        flops
-Queue state        72 x 98          per queue               flops                     20 x 52
+Queue state        72 x 99          per queue               flops                     20 x 99
 =================  ===============  ======================  ========================  ==========
 
 Compared with the previous descriptor lists (16384 x 142 descriptor data, 16384 x 14 links,
-16384 x 14 descriptor free ring: 2.79 Mbit), the lists hold 1.71 Mbit in Edge-switch.
+16384 x 14 descriptor free ring: 2.79 Mbit), the lists hold 1.72 Mbit in Edge-switch.
+The widths are the package's (sized for Edge-switch); Lab-min leaves the upper index bits
+constant, and synthesis removes them.
 
 Timing
 ------

@@ -91,22 +91,24 @@ module ita_queue_lists #(
   // ------------------------------------------------------------------------------------------
 
   // A queue position: the entry with its head cell and cell count (the link word's layout).
-  ita_qlink_t head_r[NQ];  // meaningful while the queue holds an entry
-  ita_qlink_t nxt_r[NQ];  // the second entry, meaningful while nxt_ok_r
-  logic [NQ-1:0] nxt_ok_r;
-  ita_entry_t tail_r[NQ];
-  logic [CNT_W-1:0] cnt_r[NQ];
-  logic [NQ-1:0] nonempty_r;
-  logic [NQ-1:0] enq_hit;
-  logic [NQ-1:0] deq_hit;
-  logic [NQ-1:0] fetch_hit;  // the F3 link word lands in this queue
-  logic [NQ-1:0] left0;  // no entry left after this cycle's dequeue
-  logic [NQ-1:0] left1;  // one entry left
-  ita_qlink_t enq_pos;  // the enqueued entry as a queue position
+  // Packed arrays: the queue state is flops read at any index and written per queue, never a
+  // RAM (at 72 queues of 34 bits it would exceed the 4,096-bit limit on inferred memories).
+  ita_qlink_t [   NQ-1:0] head_r;  // meaningful while the queue holds an entry
+  ita_qlink_t [   NQ-1:0] nxt_r;  // the second entry, meaningful while nxt_ok_r
+  logic       [   NQ-1:0] nxt_ok_r;
+  ita_entry_t [   NQ-1:0] tail_r;
+  logic       [CNT_W-1:0] cnt_r                                                 [NQ];
+  logic       [   NQ-1:0] nonempty_r;
+  logic       [   NQ-1:0] enq_hit;
+  logic       [   NQ-1:0] deq_hit;
+  logic       [   NQ-1:0] fetch_hit;  // the F3 link word lands in this queue
+  logic       [   NQ-1:0] left0;  // no entry left after this cycle's dequeue
+  logic       [   NQ-1:0] left1;  // one entry left
+  ita_qlink_t             enq_pos;  // the enqueued entry as a queue position
   // F3 stage of the prefetch
-  logic f3_valid_r;
-  logic [NQW-1:0] f3_qid_r;
-  ita_qlink_t f3_link_r;
+  logic                   f3_valid_r;
+  logic       [  NQW-1:0] f3_qid_r;
+  ita_qlink_t             f3_link_r;
 
   assign enq_pos = '{next: i_enq_entry, next_cell: i_enq_cell, next_cells: i_enq_cells};
 
@@ -272,6 +274,9 @@ module ita_queue_lists #(
   logic [LINK_W-1:0] cell_link_rd_data;
   logic [LINK_W-1:0] copy_link_rd_data;
 
+  // Every RAM takes the wrapper's registered write stage (one copy of the write request per
+  // macro row): the packed-row write mask of a register-file tiling otherwise fans out from one
+  // flop to every macro of the array. Its bypass keeps the port behaviour of a plain 1R1W.
   // Written once per kept or replicated packet at the join, read at its copies' dequeues.
   ita_ram_1r1w #(
       .DEPTH     (NC),
@@ -292,7 +297,8 @@ module ita_queue_lists #(
   ita_ram_1r1w #(
       .DEPTH     (NCD),
       .WIDTH     (COPY_W),
-      .DUAL_CLOCK(1'b0)
+      .DUAL_CLOCK(1'b0),
+      .WR_PIPE   (1'b1)
   ) u_copy_ram (
       .i_clk    (i_clk),
       .i_rd_clk (1'b0),
@@ -307,7 +313,8 @@ module ita_queue_lists #(
   ita_ram_1r1w #(
       .DEPTH     (NC),
       .WIDTH     (LINK_W),
-      .DUAL_CLOCK(1'b0)
+      .DUAL_CLOCK(1'b0),
+      .WR_PIPE   (1'b1)
   ) u_cell_link_ram (
       .i_clk    (i_clk),
       .i_rd_clk (1'b0),
@@ -322,7 +329,8 @@ module ita_queue_lists #(
   ita_ram_1r1w #(
       .DEPTH     (NCD),
       .WIDTH     (LINK_W),
-      .DUAL_CLOCK(1'b0)
+      .DUAL_CLOCK(1'b0),
+      .WR_PIPE   (1'b1)
   ) u_copy_link_ram (
       .i_clk    (i_clk),
       .i_rd_clk (1'b0),

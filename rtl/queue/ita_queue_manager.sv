@@ -383,12 +383,16 @@ module ita_queue_manager #(
   logic             rep_full;
 
   assign j_wants_adm = j_r.copy ? !j_r.free_pkt : (!j_r.aborted && !j_r.dec_drop && !j_r.mcast);
-  assign j_desc_wait = j_r.copy && j_wants_adm && adm_admit && !cd_avail && !cd_exhausted;
+  // J's flow control (j_fire, and through it the A-stage loads) does not wait for the
+  // admission decision, whose adds and compares are the longest path of the stage: a copy
+  // waits for a prefetched descriptor whether or not it is admitted, and every copy and every
+  // unicast pair needs a reference-set FIFO slot.
+  assign j_desc_wait = j_r.copy && j_wants_adm && !cd_avail && !cd_exhausted;
   assign j_keep      = j_wants_adm && adm_admit && (!j_r.copy || cd_avail);
   assign j_refset    = j_r.copy ? j_r.first : (!j_r.aborted && !j_rep);
   assign j_enq       = j_keep;
   assign j_rel       = j_r.copy && j_wants_adm && !j_keep;
-  assign j_entry     = j_refset || j_enq || j_rel;
+  assign j_entry     = j_refset || (j_r.copy && j_wants_adm);
   assign j_rep       = !j_r.copy && !j_r.aborted && !j_r.dec_drop && j_r.mcast;
   assign j_info      = j_rep || (!j_r.copy && j_keep);
   assign j_drop      = j_r.copy ? (j_r.free_pkt || !j_keep) : (!j_rep && !j_keep);
