@@ -154,6 +154,7 @@ module ita_qm_tb #(
   int unsigned   descs_used = 0;  // kept pairs not yet dequeued
   bit            exact_descs = 1'b0;  // the descriptor count is exact (no dequeues in flight)
   ita_cell_ptr_t next_head = '0;
+  ita_pkt_tag_t  next_tag = '0;
   int unsigned   n_pairs = 0;
   int unsigned   n_kept = 0;
   int unsigned   n_drops = 0;
@@ -180,6 +181,10 @@ module ita_qm_tb #(
       end
     end
     p.dec             = ita_decision_t'({$urandom, $urandom, $urandom, $urandom});
+    // One more bus packet tag per packet (interfaces, "Packet tags"), the same on both records.
+    p.pkt.tag         = next_tag;
+    next_tag          = next_tag + 1'b1;
+    p.dec.tag         = p.pkt.tag;
     p.dec.src_port    = p.pkt.src_port;
     p.dec.frame_len   = p.pkt.frame_len;
     p.dec.mcast       = 1'b0;
