@@ -48,13 +48,9 @@ Features not built yet
 
 * Prefix-match engine, next-hop table, multicast replicator and flooding (``MISS_FLOOD`` drops
   like ``MISS_DROP`` with ``DROP_DMAC_MISS``), packet editor, hardware learning is built but no
-  test enables it (``PORT_CTRL`` learn enable resets to 0), aging sweeper, dynamic per-queue
-  admission thresholds (``DROP_ADMISSION`` comes only from the static per-port cell limit;
-  ``DROP_TRAP_OVERFLOW`` is never raised), the three-level scheduler (egress is strict
-  priority per port and round robin over ports; no DWRR, no shapers), queue watermarks and
-  latency histograms, the capture buffer and the packet tracer. The queue manager's
-  ``o_q_bytes``/``o_q_pkts`` ports of :doc:`interfaces` do not exist yet (the counts are
-  readable through ``TBL_QUEUE``).
+  test enables it (``PORT_CTRL`` learn enable resets to 0), aging sweeper, the three-level
+  scheduler (egress is strict priority per port and round robin over ports; no DWRR, no
+  shapers), queue watermarks and latency histograms, the capture buffer and the packet tracer.
 * The decision's mirror, multicast, prefix-match and next-hop fields are zero;
   ``TRAP_STATION_MOVE`` is never raised.
 * A table access to a table whose unit is not built answers nothing and ends with
@@ -104,18 +100,31 @@ Weaknesses of the design
 * Exact match, Lab-min: fill at the first failed insert is 62 to 68 of 68 places over seeds 1
   to 40 of ``ita_em_fill_tb`` (lowest 91.2 %), close to the 90 % bound; Edge-switch measures
   95.0 %.
-* Buffer manager: the release port (``i_rel_valid``/``o_rel_ready``/``i_rel``) is valid/ready;
-  the top level of this revision drives it idle (its queue manager has no release output yet),
-  and a queue manager that presents releases as pulses without honouring ``o_rel_ready`` loses
-  a release when the release queue is full (a done and a release every cycle for longer than
-  the queue; asserted in the buffer manager).
-* Buffer manager: the per-port cell limit left the unit with admission (queue manager);
-  ``PORT_CELL_LIMIT`` has no effect until the queue manager's admission takes it, and the
-  buffer manager no longer produces ``DROP_ADMISSION`` records.
+* Buffer manager and queue manager: the release port is valid/ready (``o_rel_ready``), but the
+  queue manager presents releases as pulses without looking at ``o_rel_ready``; a release
+  presented while the release queue is full would be lost (asserted in the buffer manager). No
+  release occurs today: releases come only from copies refused at admission, and no decision is
+  multicast until the replicator lands.
 * Buffer manager: a ``TBL_FREE_LIST`` entry read of a returned row waits for a cycle without a
   prefetch read of its bank's free list, a cell read for a cycle without an egress read of its
   bank; under continuous pops or reads of one bank it ends in the control unit's timeout
   (SLVERR). An entry read is a snapshot of a list that moves under traffic.
+* Queue manager and admission:
+
+  * Admission's ``ALPHA`` and ``MIN`` are per queue index within a port (``ADM_QUEUE[k]``
+    serves queue ``k`` of every port, the CPU port's included), not per queue: the 0x0200 page
+    holds 64 registers, fewer than the 72 queues of Edge-switch.
+  * Admission sees a dequeue's discharge one cycle late (it admits slightly less, never more);
+    charges are exact (:doc:`units/admission`, "Timing of the values used").
+  * Admission resets to "admit everything" (alpha code 15, no minimum, every limit all
+    cells).
+  * The replicator ports (``o_rep``, ``i_cpy``) are built but have no partner at the top level
+    until the multicast replicator lands: the top level ties ``i_cpy_valid`` low and
+    ``i_rep_ready`` high (no decision is multicast today).
+  * Queue pointers are not writable through ``TBL_QUEUE`` and the stop-and-flush command per
+    queue is not built; ``TBL_QUEUE`` and ``TBL_DESC`` reads are exercised by no test.
+  * Cycle budget: join, admission and enqueue take 3 cycles (was 2) and the dequeue latency is
+    3 cycles (was 2), so the idle-switch latency grows by about two cycles.
 * Statistics: a live counter that is the sum of two banks (port drops, reason drops) may be read
   from the two banks in different cycles under traffic; the snapshot is exact.
 * Header parser: it never holds the second packet of a word that carries the same header

@@ -50,7 +50,7 @@ module ita_buffer_refcount
 
   localparam int unsigned NUM_CELLS = ita_num_cells(CFG);
   localparam int unsigned NA = ita_num_all_ports(CFG);
-  localparam int unsigned MAX_COPIES = NA + 1;  // every port, the CPU port and a mirror
+  localparam int unsigned MAX_REFS = NA + 1;  // every port, the CPU port and a mirror
   localparam int unsigned WB_SLOTS = 2;
   localparam int unsigned ZB_DEPTH = 4;
   localparam int unsigned RQ_DEPTH = 8;
@@ -61,8 +61,8 @@ module ita_buffer_refcount
   if (WB_SLOTS != 2) begin : g_check_slots
     $error("%m: the write buffer's fold logic is written for two slots");
   end
-  if (MAX_COPIES >= (1 << REFCNT_W)) begin : g_check_copies
-    $error("%m: %0d copies do not fit a %0d-bit count", MAX_COPIES, REFCNT_W);
+  if (MAX_REFS >= (1 << REFCNT_W)) begin : g_check_copies
+    $error("%m: %0d copies do not fit a %0d-bit count", MAX_REFS, REFCNT_W);
   end
 
   // ------------------------------------------------------------------------------------------
@@ -528,11 +528,11 @@ module ita_buffer_refcount
   else $error("%m: refset, done or release for a packet without cells");
 
   property p_copies_max;
-    @(posedge i_clk) disable iff (!i_rst_n) i_refset_valid |-> 32'(i_refset.copies) <= MAX_COPIES;
+    @(posedge i_clk) disable iff (!i_rst_n) i_refset_valid |-> 32'(i_refset.copies) <= MAX_REFS;
   endproperty
   a_copies_max :
   assert property (p_copies_max)
-  else $error("%m: refset with %0d copies, more than %0d", i_refset.copies, MAX_COPIES);
+  else $error("%m: refset with %0d copies, more than %0d", i_refset.copies, MAX_REFS);
 `endif
 
 endmodule

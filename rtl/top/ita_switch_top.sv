@@ -328,9 +328,10 @@ module ita_switch_top #(
   // ------------------------------------------------------------------------------------------
 
   // Releases without transmission: the queue manager's release port (copies refused at
-  // admission). The queue manager of this revision refuses no copy after its reference set,
-  // so the port is idle here. The per-port cell limit belongs to the queue manager's
-  // admission; the write-stall and per-bank figures are read through TBL_FREE_LIST.
+  // admission) into the buffer manager. The queue manager presents a release as a pulse and
+  // releases only refused copies, which need the multicast replicator; o_rel_ready is not
+  // looked at (listed in the known issues). The write-stall and per-bank figures are read
+  // through TBL_FREE_LIST.
   logic                                              rel_valid;
   logic                                              rel_ready;
   ita_tx_done_t                                      rel;
@@ -338,10 +339,7 @@ module ita_switch_top #(
   logic         [$clog2(ita_num_cells(CFG)/2+1)-1:0] bm_bank_free     [2];
   logic                                              unused_bm_status;
 
-  assign rel_valid = 1'b0;
-  assign rel = '0;
-  assign unused_bm_status = ^{rel_ready, bm_wr_stalls, bm_bank_free[0], bm_bank_free[1],
-                              port_cell_limit};
+  assign unused_bm_status = ^{rel_ready, bm_wr_stalls, bm_bank_free[0], bm_bank_free[1]};
 
   ita_buffer_manager #(
       .CFG(CFG)
@@ -377,11 +375,8 @@ module ita_switch_top #(
   );
 
   // Queue manager. Until the multicast replicator lands no decision is multicast, so no packet
-  // is handed off and no copy arrives; o_rel (copies refused at admission) has no source of
-  // refusals without copies and waits for the buffer manager's i_rel input.
-  logic                          rel_valid;
+  // is handed off and no copy arrives (and no copy is refused, so o_rel stays idle).
   logic                          cpy_ready;
-  ita_tx_done_t                  rel;
   logic                          rep_valid;
   ita_rep_req_t                  rep;
   // The occupancy outputs are the egress scheduler's and the watermarks' inputs; until those
