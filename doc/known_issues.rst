@@ -59,7 +59,7 @@ Features not built yet
   ``TRAP_STATION_MOVE`` is never raised.
 * A table access to a table whose unit is not built answers nothing and ends with
   ``TBL_ERR_TIMEOUT`` and SLVERR after the timeout, instead of an immediate ``TBL_ERR_OP``.
-* Top-level tests not written, because their units are not built: 7-to-1 incast, DWRR shares,
+* Top-level tests not written, because their units are not built: DWRR shares,
   1-to-8 multicast, enqueue and dequeue on a single-cell queue while its shaper runs out of
   tokens, learning and aging, trace records, capture, interrupts at the top level.
 * ``make pnr``, ``make coverage`` and ``make mutants`` are not implemented (they fail with a
@@ -125,8 +125,8 @@ Verification gaps
 * No test exercises the table access to buffer cells, cell links, free lists
   (``TBL_BUFFER_CELL``, ``TBL_CELL_LINK``, ``TBL_FREE_LIST``), queue state and descriptors
   (``TBL_QUEUE``, ``TBL_DESC``), nor the per-port cell limit (``PORT_CELL_LIMIT``).
-* ``ita_bufq_tb`` and ``ita_qm_tb`` test the buffer and queue managers apart, not chained; the
-  per-port cell limit, more than two copies and the buffer and queue tables are not exercised
+* ``ita_bufq_tb`` and ``ita_qm_tb`` test the buffer and queue managers apart (chained:
+  ``ita_bufq_chain_tb``, below); the per-port cell limit, more than two copies and the buffer and queue tables are not exercised
   there. ``ita_bufq_tb`` accepts an exhaustion abort outside its exhaustion phase within a
   72-cell margin, a weak bound in Lab-min.
 * ``ita_exact_match_tb``: a lookup between a table access's request and response may see the
@@ -145,6 +145,44 @@ Verification gaps
 * ``ita_ram_1r1w`` with ``WR_PIPE``: a read of a row at the edge where a masked write to
   another entry of that row lands is assumed to return the old row (from the macro simulation
   model; the same assumption holds without ``WR_PIPE``).
+
+Buffer and queue core: tests and figures
+----------------------------------------
+
+* ``ita_bufq_chain_tb.copies`` (chained buffer and queue managers, ``known-fail``): with
+  multicast packets handed to the testbench's replicator and up to eight copies each, the
+  chained units stop after a few dozen packets (the bus, the join and the copy port no longer
+  advance; the run ends at its 4,000,000-cycle watchdog). Run in Lab-min, seed 1 only; the
+  cause is not yet found. This release's buffer manager has no release port and its reference
+  counts are not safe with several copies (the redesigned buffer manager is not merged yet), so
+  the stall is first to be rerun against the redesigned unit.
+* Queue manager, copy port: a replicator that takes no new hand-off while it sends a packet's
+  copies deadlocks with the queue manager (probe with ``+rep_one_at_a_time``, Lab-min, seed 1):
+  the join holds a multicast pair waiting for room in the hand-off FIFO, the admission stage
+  loads nothing behind it, and the copy port is never served, although the queue manager
+  chapter gives the copy port priority so that a replicator in the middle of a packet's copies
+  is not held behind new packets. The chained testbench's replicator therefore queues up to four
+  hand-offs while it sends copies (the default).
+* Not exercised by any test: releases of refused copies into the buffer manager (this release's
+  buffer manager has no release port; the bound checker's release input is tied off), copy
+  descriptor exhaustion (the testbench's replicator waits for free copy descriptors), and the
+  occupancy outputs ``o_q_pkts``, ``o_q_bytes``, ``o_q_cells``.
+* ``ita_buffer_own_chk`` (bound into ``ita_buffer_manager`` from ``dv/``) reads the manager's
+  free-list pop and push signals, its blocked banks and its per-bank free counts by their
+  internal names in this release; the bind follows the redesigned unit when it lands (its
+  ``o_bank_free`` port then replaces the internal counts).
+* ``incast_7to1`` programs the dynamic threshold with alpha = 1 on every queue index and
+  leaves the other admission registers at their reset values; other settings are measured only
+  at unit level (``ita_bufq_chain_tb`` phase ``admission``, one packet at a time with the egress
+  held). Its idle-cycle figure samples the queue manager's non-empty flags of the core clock in
+  the port clock without a synchronizer (testbench only), so a cycle at a flag change may count
+  either way.
+* ``line_rate_sweep`` in ``make test`` runs nine lengths (60, 64, 65, 66, 128, 129, 192, 193,
+  1518); the whole sweep of 162 lengths runs only in ``make perf`` (eight parts, about four
+  core-hours at this machine's simulation speed) and was not run for this release.
+* CI time: ``incast_7to1`` takes about 8 minutes of one core (the drain of port 0's queue after
+  the incast dominates), ``line_rate_65b`` about 4 and the ``line_rate_sweep`` sample about 5,
+  on a machine shared with other builds.
 
 Substitutions
 -------------

@@ -148,10 +148,9 @@ Figures named here are printed as ``FIGURE`` lines by the tests and collected by
      - ``incast_7to1_congested_port_idle_cycles_while_queued`` (port-clock cycles of port 0's
        egress with the MAC ready, no beat offered and a port 0 queue non-empty, from the
        bound queue probe; target 0), ``incast_7to1_other_port_drops`` (target 0),
-       ``incast_7to1_congested_port_drops`` (informative)
-     - passing on this release's RTL without dynamic admission (seed 1: 0 idle cycles, 0
-       drops for other ports, 520 of 1,400 incast frames dropped); the admission registers
-       are not programmed by the test yet (known issue)
+       ``incast_7to1_congested_port_drops`` (informative); admission: dynamic threshold with
+       alpha = 1 on every queue index
+     - INCAST_STATUS
    * - DWRR shares within 2 %, 1-to-8 multicast at line rate
      - not yet written (scheduler and multicast replicator not built)
      - --
@@ -256,11 +255,28 @@ Phase                       What it does
                             ``bufq_line_rate_reads_per_cycle`` and
                             ``bufq_bank_imbalance_max`` (largest difference of the banks'
                             free counts) printed, informative
+``admission``               random admission registers (alpha codes, minimums, port, trap
+                            and global limits), the egress held, one packet at a time into
+                            two MAC queues and a CPU queue: every admission and refusal
+                            (``DROP_ADMISSION``, ``DROP_TRAP_OVERFLOW``) against the rule of
+                            the admission chapter (``ita_bufq_admission``), with the free
+                            count each admission sees known exactly; at least one admission
+                            and one refusal required
+``copies``                  (variant ``ita_bufq_chain_tb.copies``) multicast packets handed
+                            to the testbench's replicator, which answers with up to eight
+                            copies each (or none) on the copy port; eight reader slots and a
+                            done in every cycle they can; reference sets of N copies, copy
+                            entries and their descriptors checked by the model
 ==========================  ===============================================================
 
-Not exercised yet: more than one copy per packet, releases, the multicast copy port and the
-admission thresholds, because the queue manager of this release sends one copy per kept packet
-and applies no admission (:doc:`known_issues`).
+Status (Lab-min, seeds 1 and 2, after merging the queue manager with admission): the default
+phases pass, the admission phase with 15 admissions and 65 refusals predicted exactly (seed 1);
+the bank choice was checked in 1,859 cycles with both banks possible (seed 1); the directed
+single-cell case met 299 times in 300 packets. ``ita_bufq_chain_tb.copies`` fails (known
+issue). A planted fault applied to a copy of the design (the bank choice inverted when both
+banks can take the write) is caught by the bound checker in the first cycles of the run.
+Not exercised: releases into the buffer manager and copy-descriptor exhaustion
+(:doc:`known_issues`).
 
 Make targets
 ------------

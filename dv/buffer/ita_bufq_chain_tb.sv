@@ -1,28 +1,17 @@
 // ita_bufq_chain_tb: unit testbench of the buffer manager and the queue manager chained as in
 // the top level, against the transaction-level model ita_bufq_model (classes and mailboxes of
-// ita_bufq_env_pkg, written from the interfaces chapter and the two units' chapters). The
-// testbench plays the parser's pass-through (bus words at any lane, shared words, gaps), the
-// action resolver (tagged decisions: forward to any queue, trap, drop) and the egress
-// dispatcher (dequeues of non-empty queues DEQ_MIN_GAP apart, cell reads of every copy
-// following the cell chain, a done per copy, up to one per cycle); the checker
-// ita_buffer_own_chk is bound into the buffer manager (cell ownership, bank choice).
-// Phases, each ending with every cell back on the free lists and no queue flagged:
-//   random: random lengths, tuser errors, decision drops and traps, random queues;
-//   error_after_cells: long frames with a tuser error on the last beat, after their cells
-//     were allocated;
-//   single_cell: single-cell frames into one queue; each is dequeued in the cycle the next
-//     one's enqueue reaches the queue lists, so that enqueue and dequeue of a queue holding
-//     one single-cell packet meet in one cycle (cover point counted, at least one required);
-//   exhaustion: egress held, the buffer filled until frames are aborted in the middle
-//     (ABORT_EXHAUSTED) or at their start (BUFFER_FULL), then released;
-//   reset: a reset of both units under traffic, then random traffic again;
-//   line_rate: back-to-back bus words with one cell read per cycle: write stalls (bus words
-//     refused), the largest free-count difference between the banks and the bank choices
-//     checked are printed.
-// Not exercised yet: more than one copy per packet and admission thresholds (the queue
-// manager sends one copy per kept packet and applies no admission in this release).
+// ita_bufq_env_pkg, written from the interfaces chapter and the units' chapters). The bench
+// plays the parser's pass-through (bus words at any lane, shared words, gaps), the action
+// resolver (tagged decisions: forward, trap, drop, multicast), the multicast replicator (copies
+// on the queue manager's copy port) and the egress dispatcher (dequeues DEQ_MIN_GAP apart, cell
+// reads along each copy's chain, a done per copy); ita_buffer_own_chk is bound into the buffer
+// manager (cell ownership, bank choice, packet life). Each phase (tasks below) ends with every
+// cell free and no queue flagged: random, error_after_cells, single_cell, exhaustion, reset,
+// line_rate, admission by default; copies with +phases=copies. Not exercised: releases into
+// the buffer manager (its release port is not in this release).
 // Configuration: CONFIG_SEL (0 Edge-switch, 1 Lab-min). Plusargs: +test_name=<name>,
-// +pkts=<n> (packets of the random phase).
+// +pkts=<n> (packets of the random phase), +phases=<comma-separated list>,
+// +rep_one_at_a_time (the replicator takes no hand-off while it sends a packet's copies).
 module ita_bufq_chain_tb #(
     parameter int unsigned CONFIG_SEL = 0
 );
@@ -36,12 +25,15 @@ module ita_bufq_chain_tb #(
 
   import "DPI-C" function void ita_tb_exit(int code);
 
-  string         test_name = "ita_bufq_chain_tb";
-  logic          clk;
-  ita_tbl_req_t  tbl_req;
-  ita_tbl_rsp_t  tbl_rsp_bm;
-  ita_tbl_rsp_t  tbl_rsp_qm;
-  ita_stat_evt_t evt_deq;
+  string test_name = "ita_bufq_chain_tb";
+  logic clk;
+  ita_tbl_req_t tbl_req;
+  ita_tbl_rsp_t tbl_rsp_bm;
+  ita_tbl_rsp_t tbl_rsp_qm;
+  logic [CELL_PTR_W+3:0] adm_cpu_used;
+  logic [$clog2(NUM_CELLS+ita_num_copy_descs(CFG)+1)-1:0] q_pkts[NQ];
+  logic [$clog2(CFG.buffer_bytes+1)-1:0] q_bytes[NQ];
+  logic [CELL_PTR_W+3:0] q_cells[NQ];
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -96,7 +88,22 @@ module ita_bufq_chain_tb #(
       .o_refset_valid(vif.refset_valid),
       .i_refset_ready(vif.refset_ready),
       .o_refset      (vif.refset),
+      .o_rel_valid   (vif.rel_valid),
+      .o_rel         (vif.rel),
+      .o_rep_valid   (vif.rep_valid),
+      .i_rep_ready   (vif.rep_ready),
+      .o_rep         (vif.rep),
+      .i_cpy_valid   (vif.cpy_valid),
+      .o_cpy_ready   (vif.cpy_ready),
+      .i_cpy         (vif.cpy),
+      .i_free_cells  (vif.free_cells),
+      .i_adm_cfg     (vif.adm_cfg),
+      .o_adm_used    (vif.adm_used),
+      .o_adm_cpu_used(adm_cpu_used),
       .o_q_nonempty  (vif.q_nonempty[NQ-1:0]),
+      .o_q_pkts      (q_pkts),
+      .o_q_bytes     (q_bytes),
+      .o_q_cells     (q_cells),
       .i_deq_valid   (vif.deq_req_valid),
       .i_deq_qid     (vif.deq_req_qid),
       .o_deq_valid   (vif.deq_valid),
@@ -122,6 +129,7 @@ module ita_bufq_chain_tb #(
     repeat (2) @(posedge clk);
   endtask
 
+  // Random lengths, tuser errors, decision drops and traps, random queues and gaps.
   task automatic phase_random(string label, int unsigned n, int unsigned err_pct);
     for (int unsigned i = 0; i < n; i++) begin
       void'(env.send(ita_bufq_env::random_len(), $urandom_range(99) < err_pct));
@@ -131,6 +139,8 @@ module ita_bufq_chain_tb #(
     env.wait_quiet(label, 200000 + 400 * n);
   endtask
 
+  // Frames of three cells or more, half with a tuser error on the last beat, after their
+  // cells were allocated (at least one such abort required).
   task automatic phase_error_after_cells(int unsigned n);
     longint unsigned err0;
     err0 = env.model.n_abort_err_cells;
@@ -144,6 +154,9 @@ module ita_bufq_chain_tb #(
     end
   endtask
 
+  // Single-cell frames into one queue; each is dequeued in the cycle the next one's enqueue
+  // reaches the queue lists (chase mode of the egress agent): enqueue and dequeue of a queue
+  // holding one single-cell packet in one cycle (at least one required).
   task automatic phase_single_cell(int unsigned n);
     int unsigned q;
     q                   = $urandom_range(NQ - 1);
@@ -198,6 +211,7 @@ module ita_bufq_chain_tb #(
     env.drop_pct            = 10;
   endtask
 
+  // A reset of both units under traffic, then random traffic again.
   task automatic phase_reset(int unsigned n);
     for (int unsigned i = 0; i < n; i++) begin
       void'(env.send(ita_bufq_env::random_len(), $urandom_range(99) < 5));
@@ -211,6 +225,9 @@ module ita_bufq_chain_tb #(
     phase_random("after_reset", n, 5);
   endtask
 
+  // Back-to-back bus words with a cell read per cycle: bus words refused (write stalls), reads
+  // per cycle and the largest difference of the banks' free counts are printed; the bank
+  // choice is checked by the bound checker in every cycle both banks can take the write.
   task automatic phase_line_rate(int unsigned n);
     longint unsigned stall0;
     longint unsigned reads0;
@@ -252,9 +269,113 @@ module ita_bufq_chain_tb #(
     env.trap_pct         = 5;
   endtask
 
-  // Watchdog on simulated time.
+  // Multicast copies through the copy port: most packets are multicast with up to eight
+  // copies each, the egress reads with eight slots and sends a done in every cycle it can.
+  task automatic phase_copies(int unsigned n);
+    longint unsigned copies0;
+    copies0              = env.model.n_copies;
+    env.mcast_pct        = 60;
+    env.egress.slots_max = 8;
+    env.egress.deq_pct   = 100;
+    for (int unsigned i = 0; i < n; i++) begin
+      void'(env.send(ita_bufq_env::random_len(), $urandom_range(99) < 5));
+      while (env.bus_mb.num() > 16) @(posedge clk);
+    end
+    env.wait_quiet("copies", 400000 + 400 * n);
+    $display(
+        "copies: %0d copies of %0d multicast packets, %0d with eight copies, %0d with none, %0d dones in all",
+        env.model.n_copies - copies0, env.model.n_mcast, env.model.n_max_copies,
+        env.model.n_mcast_empty, env.egress.n_dones);
+    if (env.model.n_max_copies == 0) env.model.error("copies: no packet with eight copies");
+    env.mcast_pct        = 0;
+    env.egress.slots_max = 4;
+    env.egress.deq_pct   = 60;
+  endtask
+
+  // Admission thresholds against the model's formula: random admission registers, the egress
+  // held (no discharges) and one packet at a time, so that the free count each admission sees
+  // is known exactly (the count before the packet minus its own cells): every admission and
+  // refusal, with its reason, is predicted by ita_bufq_admission. Packets go to three queues
+  // (one of them a CPU queue) so that queue, port, trap and global limits all come into play.
+  task automatic phase_admission(int unsigned n);
+    int unsigned       qs    [3];
+    longint unsigned   adm0;
+    longint unsigned   kept0;
+    ita_bufq_admission a;
+    a              = env.model.adm;
+    a.global_limit = $urandom_range(NUM_CELLS, NUM_CELLS / 2);
+    a.trap_limit   = $urandom_range(NUM_CELLS / 2, NUM_CELLS / 16);
+    foreach (a.port_limit[p]) a.port_limit[p] = $urandom_range(NUM_CELLS, NUM_CELLS / 8);
+    foreach (a.alpha_code[k]) begin
+      a.alpha_code[k] = ($urandom_range(5) == 0) ? 15 : $urandom_range(9);
+      a.min_cells[k]  = ($urandom_range(1) == 0) ? 0 : $urandom_range(48);
+    end
+    env.drive_adm();
+    repeat (8) @(posedge clk);
+    qs[0]                   = $urandom_range(NQ - CFG.queues_per_port - 1);
+    qs[1]                   = $urandom_range(NQ - CFG.queues_per_port - 1);
+    qs[2]                   = $urandom_range(NQ - 1, NQ - CFG.queues_per_port);
+    adm0                    = env.model.n_adm_drop;
+    kept0                   = env.model.n_kept;
+    env.egress.hold         = 1'b1;
+    env.model.exhaustion_ok = 1'b1;
+    for (int unsigned i = 0; i < n; i++) begin
+      ita_bufq_pkt p;
+      int unsigned len;
+      int unsigned waited;
+      len        = $urandom_range(FRAME_MIN_BYTES, FRAME_MAX_BYTES);
+      p          = env.send(len, 1'b0, int'(qs[$urandom_range(2)]));
+      p.adm_free = int'(vif.free_cells) - int'(p.need());
+      // Its fate, then the cells of a refused packet back on the free lists.
+      waited     = 0;
+      while (!(env.bus.idle() && env.decs.idle() && env.model.sent.size() == 0 &&
+               env.model.exp_refset.size() == 0 && env.model.exp_drop.size() == 0) &&
+             waited < 2000) begin
+        @(posedge clk);
+        waited++;
+      end
+      repeat (60) @(posedge clk);
+      if (p.rec.aborted) break;  // the buffer itself is full: the rest would abort too
+    end
+    $display("admission: %0d packets, %0d admitted, %0d refused (global %0d, trap %0d cells)", n,
+             env.model.n_kept - kept0, env.model.n_adm_drop - adm0, a.global_limit, a.trap_limit);
+    if (env.model.n_adm_drop == adm0) env.model.error("admission: no packet was refused");
+    if (env.model.n_kept == kept0) env.model.error("admission: no packet was admitted");
+    env.egress.hold = 1'b0;
+    env.wait_quiet("admission", 400000);
+    env.model.exhaustion_ok = 1'b0;
+    // Back to the reset values.
+    a.global_limit          = NUM_CELLS;
+    a.trap_limit            = NUM_CELLS;
+    foreach (a.port_limit[p]) a.port_limit[p] = NUM_CELLS;
+    foreach (a.alpha_code[k]) begin
+      a.alpha_code[k] = 15;
+      a.min_cells[k]  = 0;
+    end
+    env.drive_adm();
+    repeat (8) @(posedge clk);
+  endtask
+
+  // The phases to run: +phases=<comma-separated names>, default every unicast phase.
+  string phases = "random,error_after_cells,single_cell,exhaustion,reset,line_rate,admission";
+  function automatic bit has_phase(string name);
+    string list;
+    list = {",", phases, ","};
+    for (int i = 0; i + name.len() + 2 <= list.len(); i++) begin
+      if (list.substr(i, i + name.len() + 1) == {",", name, ","}) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Watchdog in core cycles; a run with 25 errors ends at once.
   initial begin
-    #(200ms);
+    for (int unsigned n = 0; n < 4000; n++) begin
+      repeat (1000) @(posedge clk);
+      if (env != null && errors() >= 25) begin
+        $display("FAIL %s: %0d errors (stopped)", test_name, errors());
+        ita_tb_exit(1);
+      end
+    end
     $display("FAIL %s: watchdog", test_name);
     ita_tb_exit(1);
   end
@@ -263,20 +384,25 @@ module ita_bufq_chain_tb #(
     int unsigned pkts;
     int unsigned seed;
     void'($value$plusargs("test_name=%s", test_name));
+    void'($value$plusargs("phases=%s", phases));
+    if ($test$plusargs("rep_one_at_a_time")) env.rep.queue_handoffs = 1'b0;
     if ($value$plusargs("SEED=%d", seed)) void'($urandom(seed));
     if (!$value$plusargs("pkts=%d", pkts)) pkts = (CONFIG_SEL == 0) ? 1500 : 600;
-    env       = new(vif, CFG);
+    env = new(vif, CFG);
+    env.drive_adm();
     vif.rst_n = 1'b0;
     env.run();
     repeat (10) @(posedge clk);
     #1 vif.rst_n = 1'b1;
     repeat (4) @(posedge clk);
-    phase_random("random", pkts, 5);
-    phase_error_after_cells(CONFIG_SEL == 0 ? 200 : 60);
-    phase_single_cell(300);
-    phase_exhaustion();
-    phase_reset(CONFIG_SEL == 0 ? 300 : 100);
-    phase_line_rate(CONFIG_SEL == 0 ? 1500 : 400);
+    if (has_phase("random")) phase_random("random", pkts, 5);
+    if (has_phase("error_after_cells")) phase_error_after_cells(CONFIG_SEL == 0 ? 200 : 60);
+    if (has_phase("single_cell")) phase_single_cell(300);
+    if (has_phase("exhaustion")) phase_exhaustion();
+    if (has_phase("reset")) phase_reset(CONFIG_SEL == 0 ? 300 : 100);
+    if (has_phase("line_rate")) phase_line_rate(CONFIG_SEL == 0 ? 1500 : 400);
+    if (has_phase("admission")) phase_admission(CONFIG_SEL == 0 ? 900 : 80);
+    if (has_phase("copies")) phase_copies(CONFIG_SEL == 0 ? 600 : 200);
     $display(
         "%0d packets, %0d stored (%0d kept, %0d dropped by decision, %0d tuser aborts of which %0d after cells, %0d BUFFER_FULL, %0d ABORT_EXHAUSTED), %0d dequeued, %0d cell reads, %0d dones",
         env.next_id, env.model.n_stored, env.model.n_kept, env.model.n_dec_drop,

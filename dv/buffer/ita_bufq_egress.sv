@@ -9,7 +9,7 @@
 // several finish together). The cells of a packet are learned from its first copy's reads: a
 // cell read for one live packet must not belong to another (no cell duplicated).
 class ita_bufq_egress;
-  localparam int unsigned DEQ_LATENCY = 2;
+  localparam int unsigned DEQ_LATENCY = ita_pkg::DEQ_LATENCY;
   localparam int unsigned RD_LATENCY = 2;
 
   virtual ita_bufq_if vif;
@@ -126,12 +126,14 @@ class ita_bufq_egress;
       end
     end
     if (r.word == 0 && !p.cells_known) begin
-      if (owner.exists(int'(r.ptr))) begin
+      // Copies of one packet read the same cells, possibly at once.
+      if (!owner.exists(int'(r.ptr))) begin
+        owner[int'(r.ptr)] = p.id;
+        p.cells.push_back(r.ptr);
+      end else if (owner[int'(r.ptr)] != p.id) begin
         error($sformatf(
               "cell %0d of %s also held by packet %0d", r.ptr, p.sprint(), owner[int'(r.ptr)]));
       end
-      owner[int'(r.ptr)] = p.id;
-      p.cells.push_back(r.ptr);
     end
     if (r.word == cell_words - 1) begin
       if (r.cell_idx + 1 == p.rec.cell_count) begin
@@ -206,10 +208,10 @@ class ita_bufq_egress;
     // can be taken at the same edge): count the packets not yet requested apart from it.
     n_pend = pending_of(q);
     n_old  = 0;
-    for (int i = n_pend; i < model.queue[q].size(); i++) begin
-      if (model.queue[q][i].rec.head_cell != vif.cb.refset.head_cell) n_old++;
+    for (int i = n_pend; i < model.uc_q[q].size(); i++) begin
+      if (model.uc_q[q][i].rec.head_cell != vif.cb.refset.head_cell) n_old++;
     end
-    if (n_old == 1 && model.queue[q][n_pend].need() == 1) n_same_cycle_single++;
+    if (n_old == 1 && model.uc_q[q][n_pend].need() == 1) n_same_cycle_single++;
     return 1'b1;
   endfunction
 

@@ -13,11 +13,13 @@ class ita_bufq_env;
   ita_bufq_bus_driver     bus;
   ita_bufq_dec_driver     decs;
   ita_bufq_egress         egress;
+  ita_bufq_replicator     rep;
   int unsigned            next_id       = 0;
   int unsigned            num_cells;
   // Decision mix, in percent: dropped by the decision, trapped; the rest is forwarded.
   int unsigned            drop_pct      = 10;
   int unsigned            trap_pct      = 5;
+  int unsigned            mcast_pct     = 0;
   longint unsigned        n_refsets     = 0;
   longint unsigned        n_refset_wait = 0;  // cycles a reference set was not taken
 
@@ -30,6 +32,7 @@ class ita_bufq_env;
     bus       = new(vif, cfg, bus_mb, model);
     decs      = new(vif, dec_mb);
     egress    = new(vif, cfg, model);
+    rep       = new(vif, cfg, model);
     num_cells = ita_pkg::ita_num_cells(cfg);
   endfunction
 
@@ -56,7 +59,11 @@ class ita_bufq_env;
       d.action      = ita_pkg::ACT_DROP;
       d.drop_reason = ($urandom_range(1) == 0) ? ita_pkg::DROP_DMAC_MISS : ita_pkg::DROP_SAME_PORT;
       d.dst_port    = ita_pkg::ita_port_t'($urandom_range(cfg.num_ports - 1));
-    end else if (pick < drop_pct + trap_pct) begin
+    end else if (pick < drop_pct + mcast_pct) begin
+      d.action      = ita_pkg::ACT_FORWARD;
+      d.mcast       = 1'b1;
+      d.mcast_group = ita_pkg::MCAST_GROUP_W'($urandom);
+    end else if (pick < drop_pct + mcast_pct + trap_pct) begin
       d.action      = ita_pkg::ACT_TRAP;
       d.dst_port    = ita_pkg::ita_port_t'(cfg.num_ports);
       d.queue_id    = ita_pkg::ita_queue_t'($urandom_range(cfg.queues_per_port - 1));
@@ -98,6 +105,7 @@ class ita_bufq_env;
       bus.run();
       decs.run();
       egress.run();
+      rep.run();
       monitor();
     join_none
   endtask
@@ -116,13 +124,14 @@ class ita_bufq_env;
           n_refset_wait++;
         end
       end
+      if (vif.cb.rel_valid === 1'b1) model.on_rel(vif.cb.rel);
       if (vif.cb.evt_drop.valid === 1'b1) model.on_drop(vif.cb.evt_drop);
       if (vif.cb.evt_enq.valid === 1'b1) model.on_enq(vif.cb.evt_enq);
     end
   endtask
 
   function bit quiet();
-    return bus.idle() && decs.idle() && egress.idle() && model.quiet();
+    return bus.idle() && decs.idle() && egress.idle() && rep.idle() && model.quiet();
   endfunction
 
   // Waits until everything is through, then checks the free count and the non-empty flags.
@@ -153,11 +162,28 @@ class ita_bufq_env;
     end
   endtask
 
+  // Drives the admission registers from the model's admission parameters.
+  function void drive_adm();
+    ita_pkg::ita_adm_cfg_t c;
+    c              = '0;
+    c.global_limit = (ita_pkg::CELL_PTR_W + 1)'(model.adm.global_limit);
+    c.trap_limit   = (ita_pkg::CELL_PTR_W + 1)'(model.adm.trap_limit);
+    foreach (model.adm.port_limit[p]) begin
+      c.port_limit[p] = (ita_pkg::CELL_PTR_W + 1)'(model.adm.port_limit[p]);
+    end
+    foreach (model.adm.alpha_code[k]) begin
+      c.alpha[k]     = ita_pkg::ALPHA_W'(model.adm.alpha_code[k]);
+      c.min_cells[k] = (ita_pkg::CELL_PTR_W + 1)'(model.adm.min_cells[k]);
+    end
+    vif.adm_cfg = c;
+  endfunction
+
   // After a reset of the block: nothing in flight survives.
   function void flush();
     bus.flush();
     decs.flush();
     egress.flush();
+    rep.flush();
     model.reset();
   endfunction
 endclass

@@ -16,6 +16,7 @@ class ita_bufq_pkt;
   int unsigned copies_left = 0;
   ita_pkg::ita_cell_ptr_t cells[$];  // learned while its first copy is read
   bit cells_known = 1'b0;
+  int adm_free = -1;  // free cells its admission sees, when the test knows them exactly
 
   function int unsigned len();
     return data.size();

@@ -3,8 +3,8 @@
 // 0 can send), while port 0 sends 1500-byte frames at line rate to stations on ports 1 to 7
 // (uniform), so that every egress port carries traffic while port 0's queue builds up and the
 // buffer's admission decides what is kept. Every egress MAC takes frames at 25G wire timing
-// (tready held low between frames for the preamble, FCS and gap). Frames for port 0 may be
-// dropped by admission; each such drop must be explained by the block's drop counters (the
+// (tready held low between frames for the preamble, FCS and gap). Admission runs the dynamic
+// threshold with alpha = 1 on every queue. Frames for port 0 may be dropped by admission; each such drop must be explained by the block's drop counters (the
 // counter check accounts every frame not delivered against the timing-dependent reasons).
 // Figures:
 //   incast_7to1_congested_port_idle_cycles_while_queued: port-clock cycles of port 0's egress,
@@ -56,6 +56,10 @@ class ita_test_incast_7to1 extends ita_test_base;
     env.install_stations(4, 0);
     foreach (env.stations[i])
       if (env.stations[i].port == congested) to_congested.push_back(env.stations[i]);
+    // Admission: the dynamic threshold with alpha = 1 (code 6) on every queue index; the reset
+    // values switch it off and admit whatever the buffer can hold (admission chapter,
+    // "Registers": ADM_QUEUE[k] at 0x0240 + 4 * k, alpha code in bits 3:0, minimum 0).
+    for (int unsigned k = 0; k < env.qpp; k++) env.regs.wr(16'h0240 + 16'(4 * k), 32'h6);
     env.line_rate_unicast(1500);
     foreach (env.seq[p]) if (p != congested) env.seq[p].stations = to_congested;
     foreach (env.ports[p]) env.ports[p].sink.pace_wire = 1'b1;
