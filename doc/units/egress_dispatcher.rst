@@ -11,14 +11,17 @@ read it reports the copy done to the buffer manager and counts it.
 Function
 --------
 
-* Port selection (``ita_egress_scheduler``): a port is *eligible* when it has no frame in
-  progress or pending, its egress FIFO has a credit (a free entry beyond the reads in flight),
-  its synchronized pause is low, its ``ita_port_cfg_t.enable`` is set and its FIFO is not held
-  in reset; eligibility is only ever tested for a new frame, so a frame is never cut. Among
-  eligible ports with a non-empty queue, round robin (``ita_rr_arbiter``); within the granted
-  port, strict priority, highest queue index first. The DWRR group and the shapers of the full
-  scheduler are not built; they narrow the same request and eligibility vectors. One grant per
-  cycle, registered: it is the dequeue request to the queue manager.
+* Port selection (``ita_egress_scheduler``, :doc:`egress_scheduler`): a port is *eligible*
+  (``i_port_eligible`` of the scheduler) when it has no frame in progress or pending, its
+  egress FIFO has a credit (a free entry beyond the reads in flight), its synchronized pause is
+  low, its ``ita_port_cfg_t.enable`` is set and its FIFO is not held in reset; eligibility is
+  only ever tested for a new frame, so a frame is never cut. The scheduler adds its own levels:
+  per port a strict-priority group and a DWRR group of queues with token-bucket shapers on
+  queues, groups and ports, then round robin over the ports. One grant per cycle, registered:
+  it is the dequeue request to the queue manager. The dequeue response (queue and
+  ``frame_len``) goes to the scheduler as well, which charges deficits and tokens with it, and
+  to the reader. The scheduler answers table accesses to ``TBL_SCHED``; its three registers
+  arrive from the control unit as ``i_sched_cfg``.
 * Cell reads (``ita_egress_reader``): each port holds at most one frame. Its descriptor
   loads the port's state (and may issue the frame's first read in its arrival cycle): current cell, word within the cell, bytes
   left. A port with a word to read and a credit requests a read; one read per cycle is issued,
@@ -79,6 +82,9 @@ Port                  Dir    Type / width                 Meaning
 ``i_tx_tready``       in     ``[NA-1:0]``
 ``i_tx_pause``        in     ``[NA-1:0]``                 port clock level
 ``i_port_cfg``        in     ``ita_port_cfg_t [NA-1:0]``  ``enable`` used
+``i_sched_cfg``       in     ``ita_sched_cfg_t``          scheduler registers (0x0600-0x06FF)
+``i_tbl_req``         in     ``ita_tbl_req_t``            table access (pulse)
+``o_tbl_rsp``         out    ``ita_tbl_rsp_t``            ``TBL_SCHED`` answer (pulse)
 ``o_evt_tx``          out    ``ita_stat_evt_t``           registered
 ====================  =====  ===========================  ======================================
 
@@ -89,8 +95,8 @@ Block diagram
 
                       core clock                                   |  port clock p
    i_q_nonempty --> ita_egress_scheduler --o_deq_*--> queue manager |
-   pause (2FF) ---> (eligible ports, RR,              |            |
-   credits, idle -> strict priority)                  v i_deq      |
+   pause (2FF) ---> (eligible ports, SP/DWRR,         |            |
+   credits, idle -> shapers, port RR) <-charge--------+ i_deq      |
                                      ita_egress_reader              |
                    descriptor reg -> per-port frame state           |
                                      read RR --o_rd_*--> buffer mgr |
@@ -103,7 +109,8 @@ Block diagram
                                                                     |     --> o_tx_* stream
 
 Files: ``ita_egress_dispatcher.sv`` (eligibility, pause crossing, FIFOs, port instances),
-``ita_egress_scheduler.sv``, ``ita_egress_reader.sv``, ``ita_egress_port_tx.sv``.
+``ita_egress_scheduler.sv`` and its ``ita_sched_*.sv`` parts, ``ita_egress_reader.sv``,
+``ita_egress_port_tx.sv``.
 
 FIFO sizing and the start threshold
 -----------------------------------
@@ -248,7 +255,7 @@ Assertions
 Read request held until ready; every response has its context (tag = port); the read pick is
 one-hot and requested; a descriptor arrives only for a port with a dequeue pending and no frame;
 a grant is one-hot and goes to an idle, eligible port; no two grants in a row to one port; a
-dequeue names a non-empty queue; credits: reads in flight never exceed the FIFO's free
+dequeue names a non-empty queue (the scheduler's own assertions are in its chapter); credits: reads in flight never exceed the FIFO's free
 entries, which never exceed its depth; no FIFO write while full; a next-cell response only
 while the port waits for it; in each port: stream beat held until ``tready``, ``tkeep``
 contiguous and full before ``tlast``, no frame started while paused, entries well formed, the
