@@ -50,8 +50,7 @@ Features not built yet
   like ``MISS_DROP`` with ``DROP_DMAC_MISS``), packet editor, hardware learning is built but no
   test enables it (``PORT_CTRL`` learn enable resets to 0), aging sweeper, dynamic per-queue
   admission thresholds (``DROP_ADMISSION`` comes only from the static per-port cell limit;
-  ``DROP_TRAP_OVERFLOW`` is never raised), the three-level scheduler (egress is strict
-  priority per port and round robin over ports; no DWRR, no shapers), queue watermarks and
+  ``DROP_TRAP_OVERFLOW`` is never raised), queue watermarks and
   latency histograms, the capture buffer and the packet tracer. The queue manager's
   ``o_q_bytes``/``o_q_pkts`` ports of :doc:`interfaces` do not exist yet (the counts are
   readable through ``TBL_QUEUE``).

@@ -56,6 +56,9 @@ Address     Register                    Type   Contents
 0x0208      ``PORT_CELL_LIMIT``         RW     cells one ingress port may hold
 0x0400+16p  ``PORT_CTRL[p]``            RW     port enable, learn enable
 0x0404+16p  ``PORT_VLAN[p]``            RW     default VID
+0x0600      ``SCHED_TIMEBASE``          RW     shaper refill period in core cycles
+0x0604      ``SCHED_OVERHEAD``          RW     bytes charged per frame: shapers, DWRR
+0x0608      ``SCHED_QUANTUM``           RW     DWRR quantum shift
 0x0800      ``TBL_CMD``                 RW     table, operation, go
 0x0804      ``TBL_INDEX``               RW     entry index
 0x0810      ``TBL_WDATA0..3``           RW     entry or key to write (4 words)
@@ -164,6 +167,22 @@ Bit   Field           Reset  Meaning
 
 ``PORT_VLAN[p]`` (0x0404 + 16p), RW: bits 11:0 ``default_vid``, reset 1, the VLAN of untagged
 frames received on the port.
+
+Egress scheduler (0x0600 - 0x06FF)
+----------------------------------
+
+Held by the control unit in the core clock and sent to the egress dispatcher as
+``ita_sched_cfg_t``; byte strobes honoured; bits not listed read 0. The algorithm, the rate
+formula and the per-queue, per-port and per-group settings (indirect table ``TBL_SCHED``) are
+in :doc:`units/egress_scheduler`.
+
+* ``SCHED_TIMEBASE`` (0x0600), RW: bits 9:0 ``period``, reset 128: core cycles between two
+  refills of every token bucket; values below 8 act as 8.
+* ``SCHED_OVERHEAD`` (0x0604), RW: bits 7:0 ``shaper``, reset 24: bytes added to the dequeued
+  frame's length for the token buckets (FCS, preamble, inter-frame gap); bits 15:8 ``dwrr``,
+  reset 0: bytes added for the DWRR deficits.
+* ``SCHED_QUANTUM`` (0x0608), RW: bits 2:0 ``shift``, reset 6: a DWRR queue's quantum is
+  ``max(weight, 1) << shift`` bytes.
 
 Indirect table access (0x0800 - 0x08FF)
 ---------------------------------------

@@ -288,3 +288,123 @@ int ita_port_config(const ita_dev_t *dev, unsigned port, int enable, int learn, 
     return ita_reg_write(dev, REG_PORT(port, PORT_VLAN),
                          vid & ITA_REGS__PORTX__PORT_VLAN__DEFAULT_VID_bm);
 }
+
+/* TBL_SCHED: index ranges and the entry layout (the egress scheduler chapter). */
+#define SCHED_INDEX_QUEUE 0x000u
+#define SCHED_INDEX_PORT 0x100u
+#define SCHED_INDEX_GROUP 0x200u
+#define SCHED_ENABLE_BIT 0u
+#define SCHED_WEIGHT_LSB 8u
+#define SCHED_WEIGHT_MASK 0x7Fu
+#define SCHED_DWRR_BIT 15u
+#define SCHED_LEVEL_LSB 16u
+#define SCHED_LEVEL_MASK 0xFu
+#define SCHED_RATE_MASK 0x3FFFFFFu
+#define SCHED_DEFICIT_LSB 16u   /* in word 2 */
+#define SCHED_TIMEBASE_MIN 8u
+
+int ita_sched_config(const ita_dev_t *dev, unsigned period, unsigned shaper_overhead,
+                     unsigned dwrr_overhead, unsigned quantum_shift)
+{
+    uint32_t overhead;
+    int rc;
+    rc = ita_reg_write(dev, REG(SCHED_TIMEBASE),
+                       ((uint32_t)period << ITA_REGS__SCHED_TIMEBASE__PERIOD_bp) &
+                           ITA_REGS__SCHED_TIMEBASE__PERIOD_bm);
+    if (rc != ITA_OK) {
+        return rc;
+    }
+    overhead = (((uint32_t)shaper_overhead << ITA_REGS__SCHED_OVERHEAD__SHAPER_bp) &
+                ITA_REGS__SCHED_OVERHEAD__SHAPER_bm) |
+               (((uint32_t)dwrr_overhead << ITA_REGS__SCHED_OVERHEAD__DWRR_bp) &
+                ITA_REGS__SCHED_OVERHEAD__DWRR_bm);
+    rc = ita_reg_write(dev, REG(SCHED_OVERHEAD), overhead);
+    if (rc != ITA_OK) {
+        return rc;
+    }
+    return ita_reg_write(dev, REG(SCHED_QUANTUM),
+                         ((uint32_t)quantum_shift << ITA_REGS__SCHED_QUANTUM__SHIFT_bp) &
+                             ITA_REGS__SCHED_QUANTUM__SHIFT_bm);
+}
+
+uint32_t ita_sched_rate(uint64_t rate_bps, uint64_t core_hz, unsigned period)
+{
+    /* rate_bps = rate * 8 * core_hz / (period * 2^13) */
+    uint64_t eff_period = (period < SCHED_TIMEBASE_MIN) ? SCHED_TIMEBASE_MIN : period;
+    uint64_t den = 8u * core_hz;
+    uint64_t rate;
+    if (period == 0u || core_hz == 0u) {
+        return 0u;
+    }
+    rate = (rate_bps * eff_period * 8192u + den / 2u) / den;
+    return (uint32_t)(rate > SCHED_RATE_MASK ? SCHED_RATE_MASK : rate);
+}
+
+static void shaper_pack(const ita_shaper_t *shaper, uint32_t words[4])
+{
+    if (shaper != NULL) {
+        words[0] |= shaper->enable ? (1u << SCHED_ENABLE_BIT) : 0u;
+        words[1] = shaper->rate & SCHED_RATE_MASK;
+        words[2] = shaper->burst;
+    }
+}
+
+static int sched_write(const ita_dev_t *dev, uint32_t index, const uint32_t words[4])
+{
+    ita_tbl_result_t result;
+    return ita_tbl_access(dev, ITA_TBL_SCHED, ITA_OP_WRITE, index, words, 3u, 0u, &result);
+}
+
+int ita_sched_queue(const ita_dev_t *dev, unsigned port, unsigned queue, int dwrr,
+                    unsigned weight, const ita_shaper_t *shaper)
+{
+    uint32_t words[4] = {0u, 0u, 0u, 0u};
+    if (port > dev->num_ports || queue >= dev->queues_per_port) {
+        return ITA_ERR_ARG;
+    }
+    words[0] = ((weight & SCHED_WEIGHT_MASK) << SCHED_WEIGHT_LSB) |
+               (dwrr ? (1u << SCHED_DWRR_BIT) : 0u);
+    shaper_pack(shaper, words);
+    return sched_write(dev, SCHED_INDEX_QUEUE + port * dev->queues_per_port + queue, words);
+}
+
+int ita_sched_port(const ita_dev_t *dev, unsigned port, const ita_shaper_t *shaper)
+{
+    uint32_t words[4] = {0u, 0u, 0u, 0u};
+    if (port > dev->num_ports) {
+        return ITA_ERR_ARG;
+    }
+    shaper_pack(shaper, words);
+    return sched_write(dev, SCHED_INDEX_PORT + port, words);
+}
+
+int ita_sched_group(const ita_dev_t *dev, unsigned port, unsigned level,
+                    const ita_shaper_t *shaper)
+{
+    uint32_t words[4] = {0u, 0u, 0u, 0u};
+    if (port > dev->num_ports || level > dev->queues_per_port) {
+        return ITA_ERR_ARG;
+    }
+    words[0] = (level & SCHED_LEVEL_MASK) << SCHED_LEVEL_LSB;
+    shaper_pack(shaper, words);
+    return sched_write(dev, SCHED_INDEX_GROUP + port, words);
+}
+
+int ita_sched_queue_state(const ita_dev_t *dev, unsigned port, unsigned queue,
+                          int32_t *deficit, int32_t *tokens)
+{
+    ita_tbl_result_t result;
+    int rc;
+    if (port > dev->num_ports || queue >= dev->queues_per_port) {
+        return ITA_ERR_ARG;
+    }
+    rc = ita_tbl_access(dev, ITA_TBL_SCHED, ITA_OP_READ,
+                        SCHED_INDEX_QUEUE + port * dev->queues_per_port + queue, NULL, 0u, 4u,
+                        &result);
+    if (rc != ITA_OK) {
+        return rc;
+    }
+    *deficit = (int32_t)(int16_t)(uint16_t)(result.rdata[2] >> SCHED_DEFICIT_LSB);
+    *tokens = (int32_t)result.rdata[3];
+    return ITA_OK;
+}

@@ -171,6 +171,32 @@ int ita_irq_service(const ita_dev_t *dev, uint32_t *pending);
 /* Buffer status: cells on the free lists of both banks (FREE_CELLS). */
 int ita_free_cells(const ita_dev_t *dev, uint32_t *cells);
 
+/* Egress scheduler. A token bucket's settings: rate is the refill per time-base period in
+ * units of 2^-13 byte (ita_sched_rate computes it), burst the bucket limit in bytes. */
+typedef struct {
+    int enable;
+    uint32_t rate;   /* 26 bits */
+    uint16_t burst;
+} ita_shaper_t;
+
+/* SCHED_TIMEBASE, SCHED_OVERHEAD and SCHED_QUANTUM. */
+int ita_sched_config(const ita_dev_t *dev, unsigned period, unsigned shaper_overhead,
+                     unsigned dwrr_overhead, unsigned quantum_shift);
+/* The rate field for rate_bps bit/s with the given core clock and time-base period, rounded to
+ * the nearest unit (0 when the period is 0). */
+uint32_t ita_sched_rate(uint64_t rate_bps, uint64_t core_hz, unsigned period);
+/* TBL_SCHED entries: a queue's group (dwrr 0: strict priority), DWRR weight and shaper; a
+ * port's shaper; a port's DWRR group placement among the strict priorities (level 0 to
+ * queues per port) and the group's shaper. shaper may be NULL: disabled. */
+int ita_sched_queue(const ita_dev_t *dev, unsigned port, unsigned queue, int dwrr,
+                    unsigned weight, const ita_shaper_t *shaper);
+int ita_sched_port(const ita_dev_t *dev, unsigned port, const ita_shaper_t *shaper);
+int ita_sched_group(const ita_dev_t *dev, unsigned port, unsigned level,
+                    const ita_shaper_t *shaper);
+/* Live state of a queue: its signed deficit and token count (whole bytes). */
+int ita_sched_queue_state(const ita_dev_t *dev, unsigned port, unsigned queue,
+                          int32_t *deficit, int32_t *tokens);
+
 #ifdef __cplusplus
 }
 #endif

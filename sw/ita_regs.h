@@ -194,6 +194,28 @@ typedef struct __attribute__ ((__packed__)) {
     uint8_t RESERVED_8_f[0x8];
 } ita_regs__PORTx__stride10_t;
 
+// reg - ita_regs.SCHED_TIMEBASE
+#define ITA_REGS__SCHED_TIMEBASE__PERIOD_bm 0x3ff
+#define ITA_REGS__SCHED_TIMEBASE__PERIOD_bp 0
+#define ITA_REGS__SCHED_TIMEBASE__PERIOD_bw 10
+#define ITA_REGS__SCHED_TIMEBASE__PERIOD_reset 0x80
+
+// reg - ita_regs.SCHED_OVERHEAD
+#define ITA_REGS__SCHED_OVERHEAD__SHAPER_bm 0xff
+#define ITA_REGS__SCHED_OVERHEAD__SHAPER_bp 0
+#define ITA_REGS__SCHED_OVERHEAD__SHAPER_bw 8
+#define ITA_REGS__SCHED_OVERHEAD__SHAPER_reset 0x18
+#define ITA_REGS__SCHED_OVERHEAD__DWRR_bm 0xff00
+#define ITA_REGS__SCHED_OVERHEAD__DWRR_bp 8
+#define ITA_REGS__SCHED_OVERHEAD__DWRR_bw 8
+#define ITA_REGS__SCHED_OVERHEAD__DWRR_reset 0x0
+
+// reg - ita_regs.SCHED_QUANTUM
+#define ITA_REGS__SCHED_QUANTUM__SHIFT_bm 0x7
+#define ITA_REGS__SCHED_QUANTUM__SHIFT_bp 0
+#define ITA_REGS__SCHED_QUANTUM__SHIFT_bw 3
+#define ITA_REGS__SCHED_QUANTUM__SHIFT_reset 0x6
+
 // reg - ita_regs.TBL_CMD
 #define ITA_REGS__TBL_CMD__TABLE_ID_bm 0x1f
 #define ITA_REGS__TBL_CMD__TABLE_ID_bp 0
@@ -281,7 +303,11 @@ typedef struct __attribute__ ((__packed__)) {
     uint32_t PORT_CELL_LIMIT;
     uint8_t RESERVED_20c_3ff[0x1f4];
     ita_regs__PORTx__stride10_t PORT[9];
-    uint8_t RESERVED_490_7ff[0x370];
+    uint8_t RESERVED_490_5ff[0x170];
+    uint32_t SCHED_TIMEBASE;
+    uint32_t SCHED_OVERHEAD;
+    uint32_t SCHED_QUANTUM;
+    uint8_t RESERVED_60c_7ff[0x1f4];
     uint32_t TBL_CMD;
     uint32_t TBL_INDEX;
     uint8_t RESERVED_808_80f[0x8];

@@ -178,6 +178,39 @@ addrmap ita_regs #(
     port_r PORT[NUM_PORTS + 1] @ 0x0400 += 0x10;
 
     // ----------------------------------------------------------------------------------------
+    // Egress scheduler (0x0600 - 0x06FF); per-queue, per-port and per-group settings are in
+    // the indirect table TBL_SCHED
+    // ----------------------------------------------------------------------------------------
+
+    reg {
+        name = "Scheduler time base";
+        field {
+            sw = rw; hw = r;
+            desc = "Core cycles between two refills of every token bucket; values below 8 act as 8. A bucket's rate field is its refill per period in units of 2^-13 byte.";
+        } period[9:0] = 128;
+    } SCHED_TIMEBASE @ 0x0600;
+
+    reg {
+        name = "Scheduler charged overhead";
+        field {
+            sw = rw; hw = r;
+            desc = "Bytes added to a dequeued frame's length for the token buckets (FCS 4, preamble 8, inter-frame gap 12).";
+        } shaper[7:0] = 24;
+        field {
+            sw = rw; hw = r;
+            desc = "Bytes added to a dequeued frame's length for the DWRR deficits.";
+        } dwrr[15:8] = 0;
+    } SCHED_OVERHEAD @ 0x0604;
+
+    reg {
+        name = "Scheduler DWRR quantum";
+        field {
+            sw = rw; hw = r;
+            desc = "A DWRR queue's quantum is its weight shifted left by this amount (bytes).";
+        } shift[2:0] = 6;
+    } SCHED_QUANTUM @ 0x0608;
+
+    // ----------------------------------------------------------------------------------------
     // Indirect table access (0x0800 - 0x08FF)
     // ----------------------------------------------------------------------------------------
 

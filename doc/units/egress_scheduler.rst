@@ -178,8 +178,8 @@ TBL_SCHED
 
 Owned by the scheduler; ``READ`` and ``WRITE`` by index, other operations ``TBL_ERR_OP``, an
 index outside the three ranges ``TBL_ERR_RANGE``. The response echoes the request's tag and is
-a pulse two cycles after the request. A write takes effect at the next clock edge and does not
-touch the token counts or deficits; the read fields marked RO report the live state.
+a pulse two cycles after the request. A write is in force from the cycle of its response and
+does not touch the token counts or deficits; the read fields marked RO report the live state.
 
 =================  ===============================  ==================================
 Index              Entry                            Count
@@ -280,6 +280,30 @@ comes only for a held port, and within ``HOLD_TIMEOUT``), ``a_work_conserving``,
 ``a_deficit_bound``, ``a_replenish_negative``, ``a_dwrr_grant_nonneg``, ``a_tokens_bound``
 (``-W_MAX * 2^13 <= count < (burst + rate * 2^-13 + 1) * 2^13`` for enabled buckets),
 ``a_tbl_one_outstanding``.
+
+Synthesis
+---------
+
+``make synth UNIT=ita_egress_scheduler`` (OpenROAD flow synthesis for ASAP7, timed at the slow
+corner before placement, 625 MHz, 30 % of the period as input and output delay), first attempt
+of each configuration, with the RTL of this chapter:
+
+============  ========  ==========  ============  =======================================
+Config        Cells     Area (um2)  Worst slack   Worst path
+============  ========  ==========  ============  =======================================
+Lab-min       32,185    4,080       +305.6 ps     ``i_q_nonempty`` through a port's SP and
+                                                  DWRR select to the port round robin state
+Edge-switch   92,529    11,926      +22.2 ps      ``i_q_nonempty`` through the SP and DWRR
+                                                  selects and the 9-port round robin to the
+                                                  grant's queue register
+============  ========  ==========  ============  =======================================
+
+No failing endpoint in either; the decision path is the unit's longest, and its Edge-switch
+margin (22 ps before placement, with 480 ps of input delay on ``i_q_nonempty``, which at the top
+level comes from a queue-manager register) is small: placement wires may take it. The fix, if
+``make pnr`` finds it short, is a registered per-port choice (one more cycle of dequeue latency
+on an idle switch, which the idle-latency budget cannot spare today) or a two-level port round
+robin. No placed run exists.
 
 Verification status
 -------------------

@@ -50,6 +50,7 @@ module ita_ctrl #(
     output ita_pkg::ita_port_cfg_t [NA-1:0] o_port_cfg,  // per port, CPU port last
     output ita_pkg::ita_miss_policy_e o_miss_policy,
     output logic [ita_pkg::CELL_PTR_W:0] o_port_cell_limit,
+    output ita_pkg::ita_sched_cfg_t o_sched_cfg,  // egress scheduler registers
     // buffer status, core clock
     input logic [ita_pkg::CELL_PTR_W:0] i_free_cells,  // free cells, both banks
     // interrupt sources, core clock
@@ -235,6 +236,7 @@ module ita_ctrl #(
       .o_port_cfg        (o_port_cfg),
       .o_miss_policy     (o_miss_policy),
       .o_port_cell_limit (o_port_cell_limit),
+      .o_sched_cfg       (o_sched_cfg),
       .i_free_cells      (i_free_cells),
       .i_insert_fail     (i_insert_fail),
       .i_evt_idrop       (i_evt_idrop),

@@ -49,6 +49,13 @@ package ita_ctrl_pkg;
   localparam logic [15:0] REG_TBL_STATUS = 16'h0830;
   localparam logic [15:0] REG_TBL_RESULT_INDEX = 16'h0834;
   localparam logic [15:0] REG_SNAP_CTRL = 16'h0900;
+  // Egress scheduler: SCHED_TIMEBASE, SCHED_OVERHEAD, SCHED_QUANTUM at words 0, 1, 2.
+  localparam logic [15:0] REG_SCHED_BASE = 16'h0600;
+  localparam int unsigned SCHED_REG_WORDS = 3;
+  localparam logic [9:0] SCHED_TIMEBASE_RESET = 10'd128;
+  localparam logic [7:0] SCHED_SHAPER_OVERHEAD_RESET = 8'd24;  // FCS, preamble, gap
+  localparam logic [7:0] SCHED_DWRR_OVERHEAD_RESET = 8'd0;
+  localparam logic [2:0] SCHED_QUANTUM_SHIFT_RESET = 3'd6;  // 64 bytes per unit of weight
 
   // Per-port block: PORT_CTRL at offset 0, PORT_VLAN at offset 4, one block per 0x10 bytes.
   localparam int unsigned PORT_STRIDE = 16;
@@ -117,7 +124,8 @@ package ita_ctrl_pkg;
     SEL_TBL_STATUS       = 5'd21,
     SEL_TBL_RESULT_INDEX = 5'd22,
     SEL_SNAP_CTRL        = 5'd23,
-    SEL_FREE_CELLS       = 5'd24
+    SEL_FREE_CELLS       = 5'd24,
+    SEL_SCHED            = 5'd25   // egress scheduler registers, with a word index
   } ita_reg_sel_e;
 
   // ------------------------------------------------------------------------------------------

@@ -34,6 +34,7 @@ module ita_ctrl_regfile
     output ita_port_cfg_t [NA-1:0] o_port_cfg,
     output ita_miss_policy_e o_miss_policy,
     output logic [CELL_PTR_W:0] o_port_cell_limit,
+    output ita_sched_cfg_t o_sched_cfg,  // egress scheduler registers
     // buffer status
     input logic [CELL_PTR_W:0] i_free_cells,  // free cells of both banks
     // interrupt sources and the aggregated interrupt (core clock, registered)
@@ -179,6 +180,7 @@ module ita_ctrl_regfile
   logic                                         snap_busy_r;
   logic                                         snap_go_r;
   logic                                         snap_start;
+  ita_sched_cfg_t                               sched_cfg_r;  // egress scheduler registers
 
   // ------------------------------------------------------------------------------------------
   // Access processing: idle, decode, execute, respond
@@ -247,6 +249,8 @@ module ita_ctrl_regfile
       sel_nxt = SEL_TBL_WDATA;
     end else if (word_base == REG_TBL_RDATA0) begin
       sel_nxt = SEL_TBL_RDATA;
+    end else if ((word_base == REG_SCHED_BASE) && (32'(word_nxt) < SCHED_REG_WORDS)) begin
+      sel_nxt = SEL_SCHED;
     end else begin
       unique case (byte_addr)
         REG_ID:               sel_nxt = SEL_ID;
@@ -383,6 +387,7 @@ module ita_ctrl_regfile
         rd_value[TBL_STATUS_CODE_LSB+:$bits(ita_tbl_status_e)] = i_eng_status;
       end
       SEL_TBL_RESULT_INDEX: rd_value = DW'(i_eng_result_index);
+      SEL_SCHED:            rd_value = sched_word(sched_cfg_r, word_r);
       SEL_SNAP_CTRL: begin
         rd_value[SNAP_CLEAR_BIT] = snap_clear_r;
         rd_value[SNAP_BUSY_BIT]  = snap_busy_r;
@@ -521,6 +526,51 @@ module ita_ctrl_regfile
   end
 
   assign o_port_cfg = port_cfg_r;
+
+  // ------------------------------------------------------------------------------------------
+  // Egress scheduler registers: SCHED_TIMEBASE, SCHED_OVERHEAD, SCHED_QUANTUM
+  // ------------------------------------------------------------------------------------------
+
+  // Register image of one scheduler word.
+  function automatic logic [DW-1:0] sched_word(ita_sched_cfg_t cfg, logic [1:0] word);
+    logic [DW-1:0] image;
+    image = '0;
+    unique case (word)
+      2'd0:    image = DW'(cfg.timebase);
+      2'd1:    image = DW'({cfg.dwrr_overhead, cfg.shaper_overhead});
+      2'd2:    image = DW'(cfg.quantum_shift);
+      default: image = '0;
+    endcase
+    return image;
+  endfunction
+
+  logic [2*SCHED_OVERHEAD_W-1:0] merged;
+
+  // Every field of the three words sits in bits 15:0.
+  always_comb begin
+    merged = (2 * SCHED_OVERHEAD_W)
+        '(strobe_merge(sched_word(sched_cfg_r, word_r), req_r.wdata, req_r.wstrb));
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sched_cfg_r.timebase        <= SCHED_TIMEBASE_RESET;
+      sched_cfg_r.shaper_overhead <= SCHED_SHAPER_OVERHEAD_RESET;
+      sched_cfg_r.dwrr_overhead   <= SCHED_DWRR_OVERHEAD_RESET;
+      sched_cfg_r.quantum_shift   <= SCHED_QUANTUM_SHIFT_RESET;
+    end else if (exec_write && (sel_r == SEL_SCHED)) begin
+      unique case (word_r)
+        2'd0:    sched_cfg_r.timebase <= merged[SCHED_TIMEBASE_W-1:0];
+        2'd1: begin
+          sched_cfg_r.shaper_overhead <= merged[SCHED_OVERHEAD_W-1:0];
+          sched_cfg_r.dwrr_overhead   <= merged[SCHED_OVERHEAD_W+:SCHED_OVERHEAD_W];
+        end
+        default: sched_cfg_r.quantum_shift <= merged[SCHED_QSHIFT_W-1:0];
+      endcase
+    end
+  end
+
+  assign o_sched_cfg = sched_cfg_r;
 
   // ------------------------------------------------------------------------------------------
   // Table-access registers and the engine start

@@ -1,3 +1,7 @@
+rtl/egress/ita_sched_pkg.sv
+rtl/egress/ita_sched_bucket.sv
+rtl/egress/ita_sched_port.sv
+rtl/egress/ita_sched_tbl.sv
 rtl/egress/ita_egress_scheduler.sv
 rtl/egress/ita_egress_reader.sv
 rtl/egress/ita_egress_port_tx.sv

@@ -1,7 +1,8 @@
 // ita_egress_dispatcher: egress scheduling, cell reads and the egress ports.
-// ita_egress_scheduler picks one queue per cycle among the ports that may start a frame (no
-// frame in progress or pending, an egress FIFO entry free, pause low, port enabled: all
-// sampled at frame boundaries, so a frame is never cut). The dequeued descriptor loads the
+// ita_egress_scheduler (strict-priority and DWRR groups, shapers, TBL_SCHED) picks one queue
+// per cycle among the ports that may start a frame (no frame in progress or pending, an
+// egress FIFO entry free, pause low, port enabled: all sampled at frame boundaries, so a
+// frame is never cut); the dequeue response charges its deficits and tokens. The dequeued descriptor loads the
 // port's packet state in ita_egress_reader, which reads the frame's words round robin with the
 // other active ports, writes them into the port's egress FIFO (ita_async_fifo, core clock to
 // port clock) and reports the copy done. ita_egress_port_tx sends each FIFO entry as 64-bit
@@ -49,6 +50,10 @@ module ita_egress_dispatcher #(
     input  logic                      [NA-1:0]       i_tx_pause,      // port clock level
     // configuration (core clock)
     input  ita_pkg::ita_port_cfg_t    [NA-1:0]       i_port_cfg,
+    input  ita_pkg::ita_sched_cfg_t                  i_sched_cfg,
+    // table access (TBL_SCHED, core clock)
+    input  ita_pkg::ita_tbl_req_t                    i_tbl_req,
+    output ita_pkg::ita_tbl_rsp_t                    o_tbl_rsp,
     // statistics
     output ita_pkg::ita_stat_evt_t                   o_evt_tx
 );
@@ -129,11 +134,17 @@ module ita_egress_dispatcher #(
   ) u_scheduler (
       .i_clk          (i_core_clk),
       .i_rst_n        (i_core_rst_n),
-      .i_q_request    (i_q_nonempty),
+      .i_q_nonempty   (i_q_nonempty),
       .i_port_eligible(port_eligible),
       .o_grant_valid  (grant_valid),
       .o_grant_qid    (o_deq_qid),
-      .o_grant_port   (grant_port)
+      .o_grant_port   (grant_port),
+      .i_deq_valid    (i_deq_valid),
+      .i_deq_qid      (i_deq.qid),
+      .i_deq_len      (i_deq.frame_len),
+      .i_cfg          (i_sched_cfg),
+      .i_tbl_req      (i_tbl_req),
+      .o_tbl_rsp      (o_tbl_rsp)
   );
 
   assign o_deq_valid = grant_valid;

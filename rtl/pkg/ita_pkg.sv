@@ -662,6 +662,18 @@ package ita_pkg;
     logic     learn_enable;  // hardware learning on this port's source addresses
   } ita_port_cfg_t;
 
+  // Egress scheduler registers (0x0600-0x06FF) as held in the core clock domain.
+  localparam int unsigned SCHED_TIMEBASE_W = 10;
+  localparam int unsigned SCHED_OVERHEAD_W = 8;
+  localparam int unsigned SCHED_QSHIFT_W = 3;
+
+  typedef struct packed {
+    logic [SCHED_TIMEBASE_W-1:0] timebase;         // shaper refill period in core cycles
+    logic [SCHED_OVERHEAD_W-1:0] shaper_overhead;  // bytes added to frame_len for the shapers
+    logic [SCHED_OVERHEAD_W-1:0] dwrr_overhead;    // bytes added to frame_len for DWRR
+    logic [SCHED_QSHIFT_W-1:0]   quantum_shift;    // DWRR quantum = weight << quantum_shift
+  } ita_sched_cfg_t;
+
   // ------------------------------------------------------------------------------------------
   // Field positions (the reference parser design's reduced-multiplexer getbyte)
   // ------------------------------------------------------------------------------------------

@@ -214,6 +214,8 @@ module ita_switch_top #(
   ita_tbl_rsp_t                     tbl_rsp_bm;
   ita_tbl_rsp_t                     tbl_rsp_qm;
   ita_tbl_rsp_t                     tbl_rsp_stats;
+  ita_tbl_rsp_t                     tbl_rsp_egress;
+  ita_sched_cfg_t                   sched_cfg;
   logic                             insert_fail;
   logic                             snap_go;
   logic                             snap_clear;
@@ -405,6 +407,9 @@ module ita_switch_top #(
       .i_tx_tready   (tx_tready),
       .i_tx_pause    (tx_pause),
       .i_port_cfg    (port_cfg),
+      .i_sched_cfg   (sched_cfg),
+      .i_tbl_req     (tbl_req),
+      .o_tbl_rsp     (tbl_rsp_egress),
       .o_evt_tx      (evt_tx)
   );
 
@@ -420,6 +425,7 @@ module ita_switch_top #(
     if (tbl_rsp_bm.valid) tbl_rsp = tbl_rsp_bm;
     if (tbl_rsp_qm.valid) tbl_rsp = tbl_rsp_qm;
     if (tbl_rsp_stats.valid) tbl_rsp = tbl_rsp_stats;
+    if (tbl_rsp_egress.valid) tbl_rsp = tbl_rsp_egress;
   end
 
   ita_ctrl #(
@@ -454,6 +460,7 @@ module ita_switch_top #(
       .o_port_cfg       (port_cfg),
       .o_miss_policy    (miss_policy),
       .o_port_cell_limit(port_cell_limit),
+      .o_sched_cfg      (sched_cfg),
       .i_free_cells     (free_cells),
       .i_insert_fail    (insert_fail),
       .i_evt_idrop      (evt_idrop),
@@ -499,7 +506,13 @@ module ita_switch_top #(
 `ifndef SYNTHESIS
   // At most one unit answers a table access in any cycle.
   assert property (@(posedge i_core_clk) disable iff (!core_rst_n) $onehot0(
-      {tbl_rsp_em.valid, tbl_rsp_bm.valid, tbl_rsp_qm.valid, tbl_rsp_stats.valid}
+      {
+        tbl_rsp_em.valid,
+        tbl_rsp_bm.valid,
+        tbl_rsp_qm.valid,
+        tbl_rsp_stats.valid,
+        tbl_rsp_egress.valid
+      }
   ))
   else $error("%m: more than one unit answered a table access");
 `endif

@@ -129,6 +129,15 @@ function automatic void ita_reg_table_get(input bit lab_min,
     d = '{"PORT[8].PORT_VLAN", 16'h0484, 32'h00000001, 32'h00000FFF,
          32'h00000000, 32'h00000FFF, 32'h00000000, 32'h00000000, 32'h00000000};
     regs.push_back(d);
+    d = '{"SCHED_TIMEBASE", 16'h0600, 32'h00000080, 32'h000003FF,
+         32'h00000000, 32'h000003FF, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"SCHED_OVERHEAD", 16'h0604, 32'h00000018, 32'h0000FFFF,
+         32'h00000000, 32'h0000FFFF, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"SCHED_QUANTUM", 16'h0608, 32'h00000006, 32'h00000007,
+         32'h00000000, 32'h00000007, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
     d = '{"TBL_CMD", 16'h0800, 32'h00000000, 32'h8000071F,
          32'h00000000, 32'h0000071F, 32'h00000000, 32'h80000000, 32'h00000000};
     regs.push_back(d);
@@ -243,6 +252,15 @@ function automatic void ita_reg_table_get(input bit lab_min,
     regs.push_back(d);
     d = '{"PORT[4].PORT_VLAN", 16'h0444, 32'h00000001, 32'h00000FFF,
          32'h00000000, 32'h00000FFF, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"SCHED_TIMEBASE", 16'h0600, 32'h00000080, 32'h000003FF,
+         32'h00000000, 32'h000003FF, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"SCHED_OVERHEAD", 16'h0604, 32'h00000018, 32'h0000FFFF,
+         32'h00000000, 32'h0000FFFF, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"SCHED_QUANTUM", 16'h0608, 32'h00000006, 32'h00000007,
+         32'h00000000, 32'h00000007, 32'h00000000, 32'h00000000, 32'h00000000};
     regs.push_back(d);
     d = '{"TBL_CMD", 16'h0800, 32'h00000000, 32'h8000071F,
          32'h00000000, 32'h0000071F, 32'h00000000, 32'h80000000, 32'h00000000};
