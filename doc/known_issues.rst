@@ -48,9 +48,8 @@ Features not built yet
 
 * Prefix-match engine, next-hop table, multicast replicator and flooding (``MISS_FLOOD`` drops
   like ``MISS_DROP`` with ``DROP_DMAC_MISS``), packet editor, hardware learning is built but no
-  test enables it (``PORT_CTRL`` learn enable resets to 0), aging sweeper, the three-level
-  scheduler (egress is strict priority per port and round robin over ports; no DWRR, no
-  shapers), queue watermarks and latency histograms, the capture buffer and the packet tracer.
+  test enables it (``PORT_CTRL`` learn enable resets to 0), aging sweeper, queue watermarks
+  and latency histograms, the capture buffer and the packet tracer.
 * The decision's mirror, multicast, prefix-match and next-hop fields are zero;
   ``TRAP_STATION_MOVE`` is never raised.
 * A table access to a table whose unit is not built answers nothing and ends with

@@ -67,6 +67,9 @@ Address     Register                    Type   Contents
 0x0400+16p  ``PORT_CTRL[p]``            RW     port enable, learn enable, station-move trap
 0x0404+16p  ``PORT_VLAN[p]``            RW     default VID
 0x0408+16p  ``PORT_LEARN_LIMIT[p]``     mixed  learn limit (RW), learned entries (RO)
+0x0600      ``SCHED_TIMEBASE``          RW     shaper refill period in core cycles
+0x0604      ``SCHED_OVERHEAD``          RW     bytes charged per frame: shapers, DWRR
+0x0608      ``SCHED_QUANTUM``           RW     DWRR quantum shift
 0x0800      ``TBL_CMD``                 RW     table, operation, go
 0x0804      ``TBL_INDEX``               RW     entry index
 0x0810      ``TBL_WDATA0..3``           RW     entry or key to write (4 words)
@@ -212,6 +215,22 @@ entry of port ``p`` (new or moved onto it) while the port holds ``limit`` or mor
 non-static entries; bits 31:16 ``learned`` RO, reset 0: the number of valid non-static
 entries of port ``p`` in the MAC table (the exact-match engine's count). A write changes only
 ``limit``.
+
+Egress scheduler (0x0600 - 0x06FF)
+----------------------------------
+
+Held by the control unit in the core clock and sent to the egress dispatcher as
+``ita_sched_cfg_t``; byte strobes honoured; bits not listed read 0. The algorithm, the rate
+formula and the per-queue, per-port and per-group settings (indirect table ``TBL_SCHED``) are
+in :doc:`units/egress_scheduler`.
+
+* ``SCHED_TIMEBASE`` (0x0600), RW: bits 9:0 ``period``, reset 128: core cycles between two
+  refills of every token bucket; values below 8 act as 8.
+* ``SCHED_OVERHEAD`` (0x0604), RW: bits 7:0 ``shaper``, reset 24: bytes added to the dequeued
+  frame's length for the token buckets (FCS, preamble, inter-frame gap); bits 15:8 ``dwrr``,
+  reset 0: bytes added for the DWRR deficits.
+* ``SCHED_QUANTUM`` (0x0608), RW: bits 2:0 ``shift``, reset 6: a DWRR queue's quantum is
+  ``max(weight, 1) << shift`` bytes.
 
 Indirect table access (0x0800 - 0x08FF)
 ---------------------------------------

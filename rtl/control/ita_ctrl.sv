@@ -59,6 +59,7 @@ module ita_ctrl #(
     output ita_pkg::ita_age_cfg_t o_age_cfg,  // AGE_CTRL, AGE_TIME
     input ita_pkg::ita_learn_stats_t i_learn_stats,  // exact-match learn and age counters
     input logic i_learn_lost,  // pulse: a learn lost at the full learn queue
+    output ita_pkg::ita_sched_cfg_t o_sched_cfg,  // egress scheduler registers
     // buffer status, core clock
     input logic [ita_pkg::CELL_PTR_W:0] i_free_cells,  // free cells, both banks
     // interrupt sources, core clock
@@ -250,6 +251,7 @@ module ita_ctrl #(
       .o_age_cfg         (o_age_cfg),
       .i_learn_stats     (i_learn_stats),
       .i_learn_lost      (i_learn_lost),
+      .o_sched_cfg       (o_sched_cfg),
       .i_free_cells      (i_free_cells),
       .i_insert_fail     (i_insert_fail),
       .i_evt_idrop       (i_evt_idrop),

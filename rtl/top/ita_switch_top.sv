@@ -220,6 +220,8 @@ module ita_switch_top #(
   ita_tbl_rsp_t                       tbl_rsp_bm;
   ita_tbl_rsp_t                       tbl_rsp_qm;
   ita_tbl_rsp_t                       tbl_rsp_stats;
+  ita_tbl_rsp_t                       tbl_rsp_egress;
+  ita_sched_cfg_t                     sched_cfg;
   logic                               insert_fail;
   logic                               snap_go;
   logic                               snap_clear;
@@ -462,6 +464,9 @@ module ita_switch_top #(
       .i_tx_tready   (tx_tready),
       .i_tx_pause    (tx_pause),
       .i_port_cfg    (port_cfg),
+      .i_sched_cfg   (sched_cfg),
+      .i_tbl_req     (tbl_req),
+      .o_tbl_rsp     (tbl_rsp_egress),
       .o_evt_tx      (evt_tx)
   );
 
@@ -477,6 +482,7 @@ module ita_switch_top #(
     if (tbl_rsp_bm.valid) tbl_rsp = tbl_rsp_bm;
     if (tbl_rsp_qm.valid) tbl_rsp = tbl_rsp_qm;
     if (tbl_rsp_stats.valid) tbl_rsp = tbl_rsp_stats;
+    if (tbl_rsp_egress.valid) tbl_rsp = tbl_rsp_egress;
   end
 
   // Tables with an owner in this design; the control unit answers the others with TBL_ERR_OP.
@@ -517,6 +523,7 @@ module ita_switch_top #(
       .i_tbl_rsp     (tbl_rsp),
       .o_port_cfg    (port_cfg),
       .o_miss_policy (miss_policy),
+      .o_sched_cfg   (sched_cfg),
       .o_adm_cfg     (adm_cfg),
       .i_adm_used    (adm_used),
       .i_adm_cpu_used(adm_cpu_used),
@@ -568,7 +575,13 @@ module ita_switch_top #(
 `ifndef SYNTHESIS
   // At most one unit answers a table access in any cycle.
   assert property (@(posedge i_core_clk) disable iff (!core_rst_n) $onehot0(
-      {tbl_rsp_em.valid, tbl_rsp_bm.valid, tbl_rsp_qm.valid, tbl_rsp_stats.valid}
+      {
+        tbl_rsp_em.valid,
+        tbl_rsp_bm.valid,
+        tbl_rsp_qm.valid,
+        tbl_rsp_stats.valid,
+        tbl_rsp_egress.valid
+      }
   ))
   else $error("%m: more than one unit answered a table access");
 `endif
