@@ -189,6 +189,19 @@ a learn offered while not ready is not taken and the resolver retries or drops i
 The resolver builds the keys: the VLAN is the outer tag's VID, or the ingress port's default
 VID for an untagged frame.
 
+Route lookup (action resolver to prefix-match engine)
+-----------------------------------------------------
+
+``valid only``, fixed latency. Request: ``i_lkp_valid``, ``i_lkp`` (``ita_lpm_req_t`` of
+``ita_lpm_pkg``: ``ipv6``, the 64-bit key), from the resolver's registers. Response:
+``o_rsp_valid``, ``o_rsp`` (``ita_lpm_rsp_t``: ``hit``, ``nexthop``) exactly ``LPM_LATENCY =
+ita_lpm_pkg::lpm_latency(CFG)`` cycles later (20 at Edge-switch, 18 at Lab-min), from
+registers. One request per cycle sustained; route updates never delay a response. During the
+clear sweep after reset every lookup misses. ``o_ready[1:0]`` (IPv4, IPv6) goes high when the
+sweep has finished (register ``L3_STATUS``). Drop and trap reasons added for routing:
+``DROP_NEXTHOP`` (19), ``TRAP_IP_OPTIONS`` (9), ``TRAP_ROUTER_IP`` (10), ``TRAP_NEXTHOP``
+(11); ``DROP_NO_ROUTE``, ``TRAP_NO_ROUTE`` and ``TRAP_TTL_EXPIRED`` exist already.
+
 Forwarding decisions (action resolver to queue manager)
 -------------------------------------------------------
 

@@ -56,6 +56,12 @@ Address     Register                    Type   Contents
 0x0208      ``PORT_CELL_LIMIT``         RW     cells one ingress port may hold
 0x0400+16p  ``PORT_CTRL[p]``            RW     port enable, learn enable
 0x0404+16p  ``PORT_VLAN[p]``            RW     default VID
+0x0500+8p   ``ROUTER_MAC_LO[p]``        RW     router MAC of port p, bits 31:0
+0x0504+8p   ``ROUTER_MAC_HI[p]``        RW     router MAC of port p, bits 47:32
+0x0580      ``L3_CTRL``                 RW     routing enables, trap and miss controls
+0x0584      ``ROUTER_IPV4``             RW     the router's IPv4 address
+0x0590      ``ROUTER_IPV6_0..3``        RW     the router's IPv6 address (4 words)
+0x05A0      ``L3_STATUS``               RO     route and next-hop tables ready
 0x0800      ``TBL_CMD``                 RW     table, operation, go
 0x0804      ``TBL_INDEX``               RW     entry index
 0x0810      ``TBL_WDATA0..3``           RW     entry or key to write (4 words)
@@ -164,6 +170,51 @@ Bit   Field           Reset  Meaning
 
 ``PORT_VLAN[p]`` (0x0404 + 16p), RW: bits 11:0 ``default_vid``, reset 1, the VLAN of untagged
 frames received on the port.
+
+Routing (0x0500 - 0x05FF)
+------------------------
+
+The routing registers drive the action resolver's routing configuration (``ita_l3_cfg_t`` and
+the router MACs; :doc:`units/action_resolver`, "Configuration" and rule 5). Every field resets
+to 0, so the block only bridges until software enables routing.
+
+``ROUTER_MAC_LO[p]`` (0x0500 + 8p), RW, reset 0: bits 31:0 of port ``p``'s router MAC (``p``
+from 0 to ``NP``, the CPU port last; Edge-switch 0x0500-0x0547, Lab-min 0x0500-0x0527).
+``ROUTER_MAC_HI[p]`` (0x0504 + 8p), RW, reset 0: bits 15:0 are bits 47:32 of the router MAC.
+A frame received on port ``p`` whose destination MAC equals it is a routing candidate; the
+packet editor writes the egress port's router MAC as a routed frame's source MAC.
+
+``L3_CTRL`` (0x0580), RW, reset 0
+
+====  ====================  =============================================================
+Bit   Field                 Meaning
+====  ====================  =============================================================
+0     v4_enable             route IPv4 frames sent to a router MAC
+1     v6_enable             route IPv6 frames sent to a router MAC
+2     trap_ipv4_options     trap routed IPv4 frames with options (``TRAP_IP_OPTIONS``)
+3     trap_router_ipv4      trap routed frames to ``ROUTER_IPV4`` (``TRAP_ROUTER_IP``)
+4     trap_router_ipv6      trap routed frames to ``ROUTER_IPV6`` (``TRAP_ROUTER_IP``)
+5     miss_trap             a route miss traps (``TRAP_NO_ROUTE``); 0 drops
+                            (``DROP_NO_ROUTE``)
+====  ====================  =============================================================
+
+``ROUTER_IPV4`` (0x0584), RW, reset 0: the router's IPv4 address (bit 31 the first address
+bit). ``ROUTER_IPV6_i`` (0x0590 + 4i, ``i`` 0 to 3), RW, reset 0: word ``i`` holds bits
+``32i + 31 : 32i`` of the router's IPv6 address (``ROUTER_IPV6_3`` bits 127:96, the first
+address bits).
+
+``L3_STATUS`` (0x05A0), RO: bit 0 the IPv4 route table, bit 1 the IPv6 route table, bit 2 the
+next-hop table has finished its clear sweep after reset (:doc:`units/prefix_match`, "Node
+clearing"). Software waits for all three before its first route or next-hop access.
+
+The other addresses of 0x0500 - 0x05FF are unmapped.
+
+Route and next-hop tables
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``TBL_ROUTE_V4`` (10) and ``TBL_ROUTE_V6`` (11): the layout, operations and status codes are
+in :doc:`units/prefix_match`, "Table access"; ``TBL_NEXTHOP`` (12): in
+:doc:`units/action_resolver`, "Next-hop table".
 
 Indirect table access (0x0800 - 0x08FF)
 ---------------------------------------

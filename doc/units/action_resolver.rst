@@ -3,10 +3,12 @@ Action resolver
 
 The action resolver (``ita_action_resolver``, ``rtl/resolver``) turns every parse result into
 one forwarding decision (``ita_decision_t``), in packet order, one packet per core cycle. It
-builds the exact-match keys, issues the lookup, applies the forward, trap, mirror and drop
-priority rules, assigns exactly one drop reason to a dropped frame, and issues hardware learn
+builds the exact-match keys and the route lookup key, issues both lookups, reads the next-hop
+table for routed frames, applies the forward, trap, mirror and drop priority rules, assigns
+exactly one drop or trap reason to every dropped or trapped frame, and issues hardware learn
 requests. Its interfaces are in :doc:`../interfaces`, sections "Parse results", "Exact-match
-lookup" and "Forwarding decisions".
+lookup" and "Forwarding decisions"; the route lookup is in :doc:`prefix_match`, "Lookup
+pipeline".
 
 Files
 -----
@@ -14,7 +16,13 @@ Files
 ============================  ============================================================
 File                          Contents
 ============================  ============================================================
-``ita_res_pkg.sv``            decision FIFO depth, pre-lookup outcome, context record
+``ita_res_pkg.sv``            decision FIFO depth, pre-lookup outcome, context records,
+                              next-hop entry record
+``ita_res_l3.sv``             stage-A routing checks: router MAC, family, router address,
+                              TTL, IPv4 options, route lookup key
+``ita_res_route.sv``          routed path: delay line from the bridged merge, next-hop read,
+                              routed merge, early exit of bridged frames
+``ita_nexthop_table.sv``      next-hop memory, its table access and clear sweep
 ``ita_action_resolver.sv``    key building, rules, delay line, merge, learn, FIFO, credits
 ============================  ============================================================
 
@@ -25,36 +33,52 @@ Pipeline
 Cycle   Work
 ======  =====================================================================================
 A       Accept (``i_parse_valid && o_parse_ready``); take one credit. Build the keys,
-        evaluate rules 1 to 4, the PCP queue and the edit offsets, sample the
-        configuration. Register the exact-match request (only for a packet that reaches
-        rule 5) and the context.
+        evaluate rules 1 to 4 and the routing checks of rule 5 (``ita_res_l3``), the PCP
+        queue and the edit offsets, sample the configuration. Register the exact-match
+        request (for a packet that reaches rule 5 or 6), the route lookup request (for a
+        routed frame that passed rules 5a to 5c) and the context.
 A+1     Exact-match stages 0 to 3; context delay-line stages 0 to 3 (the line has
-to A+4  ``EM_LATENCY + 1 = 5`` stages).
-A+5     Merge: the response meets context stage 4. Rules 5 to 8, the decision is written
-        into the decision FIFO; the learn request is registered.
-A+6     ``o_dec_valid`` (empty FIFO); ``o_learn_valid`` while ``i_learn_ready``.
+to A+4  ``EM_LATENCY + 1 = 5`` stages); route lookup from A+1.
+E=A+5   Bridged merge: the response meets context stage 4. Rule 6 (and the bridged fields
+        of rules 7 and 8) gives the bridged decision; the learn request is registered. The
+        decision goes into the FIFO here (early exit) when the packet is not routed and no
+        packet is in the routed path; otherwise it enters the routed path.
+A+5     Routed path (``ita_res_route``): ``LONG = LPM_LATENCY - 1`` stages carrying the
+to F-1  bridged decision and the routing context. The route response arrives at
+        A+1+``LPM_LATENCY``; its next-hop index goes to the next-hop table's address register
+        in that cycle's edge, the entry is registered two cycles later.
+F       Routed merge, F = A+4+``LPM_LATENCY`` (A+24 at Edge-switch, A+22 at Lab-min): rules
+        5d to 5g for a routed frame; a bridged frame that took the routed path keeps its
+        bridged decision. The decision goes into the FIFO.
 ======  =====================================================================================
 
-Latency: 6 cycles from the parse-result transfer to ``o_dec_valid`` when the FIFO is empty and
-``i_dec_ready`` is high. Nothing inside stalls: the only back-pressure is the credit.
+Latency: 6 cycles from the parse-result transfer to ``o_dec_valid`` (empty FIFO, ready
+consumer) for a frame that exits early: every bridged or early-dropped frame on an idle switch,
+and every such frame at line rate that no routed frame precedes by fewer than ``LONG`` cycles.
+``LPM_LATENCY + 5`` cycles (25 at Edge-switch, 23 at Lab-min) for a routed frame and for a frame
+behind one. Nothing inside stalls: the only back-pressure is the credit.
+
+Order: a frame exits early only when every routed-path stage is empty, so every older frame has
+already written its decision; the two FIFO writes (early exit at E, routed merge at F) never
+fall in the same cycle, because a valid stage F blocks the early exit.
 
 Timing at 625 MHz, by construction: cycle A holds the 9-to-1 multiplexer of the ingress port's
 configuration, the VID multiplexer and the rule chain of four conditions (the widest is the
-48-bit zero test of the source MAC) into the request and context registers; the merge holds two
-4-bit compares, a 16-to-1 enable multiplexer and the decision multiplexer into the FIFO's
-storage. The exact-match request leaves a register and the response arrives from the engine's
-output registers; the one combinational path across the boundary is ``o_learn_valid``, a
-register gated by ``i_learn_ready``, which is itself a register in the engine. A one-off
-synthesis of the resolver with the exact-match engine (Yosys and ABC onto the ASAP7 slow-corner
-cells, OpenSTA at 1.6 ns before placement, outside any make target; see the exact-match
-chapter) met the clock on every register endpoint.
+48-bit zero test of the source MAC) into the request and context registers; the routing checks
+in parallel with them hold the 9-to-1 router-MAC multiplexer and a 48-bit compare, the 128-bit
+router-address compare, an 8-bit subtraction and compare for the IPv4 header length, and the
+TTL compare. The bridged merge holds two 4-bit compares, a 16-to-1 enable multiplexer and the
+decision multiplexer; the early-exit condition is the OR of ``LONG`` valid registers. The
+routed merge holds the next-hop entry's action decode, a 4-bit compare, a 16-to-1 enable
+multiplexer and the decision multiplexer, all from registers. The exact-match and route
+requests leave registers and their responses arrive from the engines' output registers; the one
+combinational path across a boundary is ``o_learn_valid``, a register gated by
+``i_learn_ready``, which is itself a register in the engine. A one-off synthesis of the resolver
+with the exact-match engine before routing (Yosys and ABC onto the ASAP7 slow-corner cells,
+OpenSTA at 1.6 ns before placement, outside any make target; see the exact-match chapter) met
+the clock on every register endpoint.
 
-Later merges slot in between the response and the merge stage: the prefix-match lookup runs in
-parallel with the exact match from cycle A+1 (its key is built in cycle A), the next-hop and
-multicast-group reads follow it, and the context delay line is lengthened to the longest of
-them. The merge stage stays the single place where the priority rules are applied; the new
-outcomes (route, TTL expiry, next-hop rewrite, multicast group, mirror) become further
-inputs of its priority chain, and the credit check below grows with the latency.
+The multicast-group read (later) joins the routed path in the same way as the next-hop read.
 
 Keys
 ----
@@ -67,10 +91,19 @@ result's ``src_port``. All rules use the parse result's ``src_port`` as the ingr
 Configuration
 -------------
 
-``i_port_cfg`` and ``i_miss_policy`` are sampled in cycle A: a packet is decided under the
-configuration of the cycle its parse result is taken, including the egress port's enable
-and the miss policy applied at the merge. A port index past the CPU port (``NA - 1``) reads
-as a disabled port with learning off.
+``i_port_cfg``, ``i_miss_policy``, ``i_router_mac`` and ``i_l3_cfg`` are sampled in cycle A: a
+packet is decided under the configuration of the cycle its parse result is taken, including the
+egress port's enable and the miss policies applied at the merges. A port index past the CPU port
+(``NA - 1``) reads as a disabled port with learning off and router MAC zero. The next-hop entry
+is the one the table holds when the routed frame reads it (cycle F-2).
+
+Routing configuration (``ita_l3_cfg_t``, registers ``0x0500``-``0x05FF``, :doc:`../registers`):
+``v4_enable`` and ``v6_enable`` (route IPv4 or IPv6 frames), ``trap_ipv4_options``,
+``trap_router_ipv4`` and ``trap_router_ipv6`` (trap frames addressed to ``router_ipv4`` or
+``router_ipv6``), ``miss_trap`` (a route miss traps instead of dropping), ``router_ipv4``
+(32 bits), ``router_ipv6`` (128 bits), and one router MAC per port, ``i_router_mac[p]`` for
+``p`` from 0 to ``NP`` (the CPU port last). Every enable resets to 0, so the block bridges
+only until software enables routing.
 
 Priority rules
 --------------
@@ -87,7 +120,32 @@ port index ``CFG.num_ports``; ``QPP`` is ``CFG.queues_per_port``.
 3. ``malformed`` set: drop, ``DROP_MALFORMED``.
 4. Source MAC invalid: its group bit (bit 40 of the 48-bit MAC, the least significant bit of
    the first byte) set, or all zero: drop, ``DROP_SMAC_INVALID``.
-5. Destination lookup (only packets that reach this rule issue a lookup):
+5. Routed frame: ``dmac == i_router_mac[src_port]`` and either ``presence[PRES_IPV4]`` with
+   ``v4_enable``, or ``presence[PRES_IPV6]`` with ``v6_enable`` (the frame is a routed frame
+   for the rest of this rule, whatever it decides):
+
+   a. addressed to the router: IPv4 with ``trap_router_ipv4`` and ``dst_ip[31:0] ==
+      router_ipv4``, or IPv6 with ``trap_router_ipv6`` and ``dst_ip == router_ipv6``:
+      ``ACT_TRAP``, ``TRAP_ROUTER_IP``;
+   b. ``ip_ttl`` (IPv4 TTL or IPv6 hop limit) 0 or 1: ``ACT_TRAP``, ``TRAP_TTL_EXPIRED``;
+   c. IPv4 with options (header length over 20 bytes) and ``trap_ipv4_options``:
+      ``ACT_TRAP``, ``TRAP_IP_OPTIONS``. The header length is ``o - hdr_offset[PRES_IPV4]``,
+      where ``o`` is ``hdr_offset[PRES_TCP]`` or ``hdr_offset[PRES_UDP]`` when one of them is
+      present, else ``payload_offset``;
+   d. route lookup of the destination (IPv4: ``dst_ip[31:0]``; IPv6: ``dst_ip[127:64]``) in
+      the family's table (:doc:`prefix_match`; the default route is an ordinary route of
+      length 0): on a miss, ``ACT_TRAP`` with ``TRAP_NO_ROUTE`` when ``miss_trap``, else drop
+      with ``DROP_NO_ROUTE``;
+   e. the hit's next-hop entry (below) has action ``NH_DROP`` (or the undefined value 3):
+      drop, ``DROP_NEXTHOP``; action ``NH_TRAP``: ``ACT_TRAP``, ``TRAP_NEXTHOP``;
+   f. action ``NH_FORWARD`` to the CPU port: ``ACT_TRAP``, ``TRAP_NEXTHOP``; to a disabled
+      egress port (``enable == 0``, or ``port > CPU``): drop, ``DROP_EGRESS_DISABLED``;
+   g. otherwise ``ACT_FORWARD`` to the entry's port, queue as in rule 7, with the routed
+      edit fields of rule 9. The egress port may equal the ingress port (routing between
+      VLANs on one port).
+
+6. Destination lookup (every packet that reaches rule 5 issues the exact-match lookup, routed
+   or not; only a frame that is not routed is decided here):
 
    a. hit with ``dst_port == CPU``: ``ACT_TRAP``, ``TRAP_DMAC_CPU``;
    b. hit with ``dst_port == src_port``: drop, ``DROP_SAME_PORT``;
@@ -99,64 +157,115 @@ port index ``CFG.num_ports``; ``QPP`` is ``CFG.queues_per_port``.
    g. miss with ``MISS_FLOOD`` (or the undefined value 3): as ``MISS_DROP``, drop with
       ``DROP_DMAC_MISS``, until multicast flooding exists.
 
-6. Queue: a forward decided by rule 5 uses ``queue_id = vlan[0].pcp >> (3 - log2(QPP))`` when
-   the outer tag is present, else 0 (Edge-switch: the PCP; Lab-min: PCP / 2). A trap goes to
-   the CPU port, queue 0. A bypass uses ``inject.queue_id``.
-7. Learning (see below).
-8. Fields of every decision: ``src_port`` and ``frame_len`` from the parse result; ``trace =
-   inject.trace``; ``mcast = 0``, ``mcast_group = 0``, ``mirror = 0``, ``mirror_port = 0``;
-   ``edit.presence = presence``, ``edit.off_l3 = hdr_offset[PRES_IPV4]`` if IPv4 is present,
-   else ``hdr_offset[PRES_IPV6]`` if IPv6 is present, else 0; ``edit.off_after_l2 = 14 + 4 *
-   (presence[PRES_VLAN0] + presence[PRES_VLAN1])``; every other edit field 0 (``VLAN_OP_NONE``,
-   ``MPLS_OP_NONE``). ``dst_port``: the egress port of a forward, ``CPU`` for a trap, 0 for a
-   drop; ``queue_id`` 0 for a drop. ``drop_reason`` is ``DROP_NONE`` unless the action is
-   ``ACT_DROP``; ``trap_reason`` is ``TRAP_NONE`` unless the action is ``ACT_TRAP``.
+   A frame whose destination MAC is a router MAC but which is not routed (not IPv4 or IPv6,
+   or its family not enabled: ARP, for one) is bridged by this rule; software installs the
+   router MAC as a static MAC entry of the CPU port to receive such frames.
+7. Queue: a forward decided by rule 5 or 6 uses ``queue_id = vlan[0].pcp >> (3 -
+   log2(QPP))`` when the outer tag is present, else 0 (Edge-switch: the PCP; Lab-min: PCP /
+   2). A trap goes to the CPU port, queue 0. A bypass uses ``inject.queue_id``.
+8. Learning (see below), for routed and bridged frames alike.
+9. Fields of every decision: ``tag``, ``src_port`` and ``frame_len`` from the parse result;
+   ``trace = inject.trace``; ``mcast = 0``, ``mcast_group = 0``, ``mirror = 0``,
+   ``mirror_port = 0``; ``edit.presence = presence``, ``edit.off_l3 = hdr_offset[PRES_IPV4]``
+   if IPv4 is present, else ``hdr_offset[PRES_IPV6]`` if IPv6 is present, else 0;
+   ``edit.off_after_l2 = 14 + 4 * (presence[PRES_VLAN0] + presence[PRES_VLAN1])``.
+   A forward by rule 5g has ``edit.l3_routed = 1``, ``edit.nexthop`` the next-hop index,
+   ``edit.vlan_op``, ``edit.vlan_vid``, ``edit.mpls_op`` and ``edit.mpls_label`` (the first
+   label) from the next-hop entry; every other decision has ``l3_routed = 0``, ``nexthop =
+   0``, ``VLAN_OP_NONE``, ``vlan_vid = 0``, ``MPLS_OP_NONE``, ``mpls_label = 0``.
+   ``dst_port``: the egress port of a forward, ``CPU`` for a trap, 0 for a drop; ``queue_id``
+   0 for a drop. ``drop_reason`` is ``DROP_NONE`` unless the action is ``ACT_DROP``;
+   ``trap_reason`` is ``TRAP_NONE`` unless the action is ``ACT_TRAP``.
 
 Every dropped decision carries exactly one drop reason and every trapped decision exactly one
-trap reason (assertion).
+trap reason (assertion). Mirroring does not exist yet (``mirror = 0``); when it lands, a
+mirror copy is added to a decision that rules 1 to 6 made a forward, without changing its
+reason fields, and a dropped or trapped frame is never mirrored.
+
+Next-hop table
+--------------
+
+``ita_nexthop_table``: ``CFG.next_hops`` entries (4,096 at Edge-switch, 16 at Lab-min) of
+``ita_nexthop_t`` in one ``ita_ram_1p`` (448 Kbit on one-port SRAM macros at Edge-switch, flops
+at Lab-min), read once per routed frame that hit a route (address, enable and data from
+registers; the read data is registered before the routed merge). Table accesses take the cycles
+without a routed read. A clear sweep after reset writes every entry to zero (``NH_DROP``), one
+per cycle; routed reads during the sweep read a dropped entry, and a table request is answered
+after it (``L3_STATUS`` bit 2 shows the end).
+
+Entry (``TBL_NEXTHOP`` ``wdata``/``rdata`` bit positions):
+
+==============  =============  ==============================================================
+Bits            Field          Meaning
+==============  =============  ==============================================================
+``[1:0]``       ``action``     ``NH_DROP`` 0, ``NH_FORWARD`` 1, ``NH_TRAP`` 2 (3 as ``NH_DROP``)
+``[3:2]``       ``vlan_op``    ``ita_vlan_op_e`` for the egress tag
+``[7:4]``       ``port``       egress port
+``[19:8]``      ``vlan_vid``   egress VID (push or rewrite)
+``[21:20]``     ``mpls_op``    ``ita_mpls_op_e``
+``[22]``        ``mpls_two``   push two labels (``label0`` outer, ``label1`` inner)
+``[43:24]``     ``label0``     first (or swap) label
+``[63:44]``     ``label1``     second label of a two-label push
+``[111:64]``    ``dmac``       destination MAC of the routed frame
+==============  =============  ==============================================================
+
+``READ`` and ``WRITE`` by index; an index of ``CFG.next_hops`` or more is ``TBL_ERR_RANGE`` and
+any other operation ``TBL_ERR_OP``, both answered two cycles after the request; every response
+echoes the request's tag. The packet editor (later) takes the destination MAC, the second
+label and ``mpls_two`` of a routed frame from this table by ``edit.nexthop``, through a second
+read port that lands with it, and the source MAC from ``i_router_mac`` of the egress port.
+
+Keys
+----
+
+The exact-match keys are as before. The route lookup request is ``{ipv6, key}``: ``ipv6 = 0``
+and ``key = {32'd0, dst_ip[31:0]}`` for IPv4, ``ipv6 = 1`` and ``key = dst_ip[127:64]`` for IPv6.
 
 Learning
 --------
 
-A packet that reached rule 5 (not bypassed, not dropped by rules 2 to 4, whatever rule 5
-decides), on a port with ``i_port_cfg[src_port].learn_enable`` set, asks to learn when its
+A packet that reached rule 5 (not bypassed, not dropped by rules 2 to 4, whatever rules 5 and 6
+decide), on a port with ``i_port_cfg[src_port].learn_enable`` set, asks to learn when its
 source lookup missed, or hit a non-static entry whose port differs from ``src_port``. The learn
-request is ``{key = {vid, smac}, port = src_port}``; it is offered one cycle after the merge,
-as an ``o_learn_valid`` pulse that is raised only while ``i_learn_ready`` is high. A learn that
-finds ``i_learn_ready`` low is skipped: the station's next frame asks again. The exact-match
-engine decides in place (static entries are never changed, see :doc:`exact_match`).
+request is ``{key = {vid, smac}, port = src_port}``; it is offered one cycle after the bridged
+merge, as an ``o_learn_valid`` pulse that is raised only while ``i_learn_ready`` is high. A learn
+that finds ``i_learn_ready`` low is skipped: the station's next frame asks again. The
+exact-match engine decides in place (static entries are never changed, see :doc:`exact_match`).
 
 Because a bypassed or early-dropped packet issues no lookup, it does not set a hit bit either.
 
 Credits and the decision FIFO
 -----------------------------
 
-Decisions wait in an ``ita_fifo_sync`` of ``DEC_FIFO_DEPTH = 8`` entries. An
+Decisions wait in an ``ita_fifo_sync`` of ``DEC_FIFO_DEPTH = 32`` entries. An
 ``ita_credit_counter`` starts at ``DEC_FIFO_DEPTH``; a credit is taken at every accept and
 returned at every decision transfer (``o_dec_valid && i_dec_ready``). ``o_parse_ready`` is the
-counter's registered ``credits != 0``. The credits held equal the packets in the delay line
+counter's registered ``credits != 0``. The credits held equal the packets in the delay lines
 plus the decisions in the FIFO (assertion), so the FIFO never overflows and the pipeline never
-stalls. The loop from a credit taken to the same credit usable again is 7 cycles (accept, 5
-cycles to the merge, the FIFO's registered output, the pop, the counter's register), so 8
-entries sustain one packet per cycle while the queue manager is ready; more entries only add
-slack for queue-manager stalls. The parameter check requires ``DEC_FIFO_DEPTH >= EM_LATENCY +
-3``.
+stalls. The loop from a credit taken to the same credit usable again is at most ``LPM_LATENCY +
+9`` cycles for a routed frame (accept, the routed path, the FIFO's RAM path of up to three
+cycles, the pop, the counter's register): 29 at Edge-switch, so 32 entries sustain one packet
+per cycle with a ready consumer, routed or bridged. The parameter check requires
+``DEC_FIFO_DEPTH >= LPM_LATENCY + 9``.
 
 The delay line uses ``RES_EM_LATENCY = 4`` (``ita_res_pkg``), equal to the engine's
-``EM_LATENCY``; an assertion checks that every response arrives with the context of the packet
-that issued it.
+``EM_LATENCY``, and the routed path ``ita_lpm_pkg::lpm_latency(CFG)``; assertions check that
+every exact-match response arrives with the context of the packet that issued it, and every
+route response and next-hop entry with its routed frame at stage F.
 
 Assertions
 ----------
 
-Response aligned with the delay line; one decision per parse result (credits used equal
-packets in flight); credit never negative and never above the depth; exactly one reason per
-drop or trap; parse result and decision held stable while stalled; ingress port within the
+Responses aligned with the delay line and the routed path; one decision per parse result
+(credits used equal packets in flight); credit never negative and never above the depth; early
+exit and routed merge never in one cycle; exactly one reason per drop or trap; ``l3_routed``
+only on a forward; parse result and decision held stable while stalled; ingress port within the
 ports.
 
 Known limitations
 -----------------
 
 * ``MISS_FLOOD`` drops like ``MISS_DROP`` (``DROP_DMAC_MISS``) until multicast flooding exists.
-* Mirror, multicast, prefix-match and next-hop fields are zero until those units exist.
+* Mirror and multicast fields are zero until those units exist.
+* Router MACs are per port only (no per-VLAN router MAC).
 * Learns that find the learn queue full are skipped, not retried.

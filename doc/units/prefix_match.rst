@@ -1,0 +1,356 @@
+Prefix-match engine
+===================
+
+The prefix-match engine (``ita_lpm``, ``rtl/lookup``) holds the IPv4 and IPv6 route tables and
+answers one longest-prefix lookup per core cycle, with a fixed latency, in parallel with the
+exact-match lookups. Each family is a pipelined multibit trie with one SRAM per level. A route
+update is done by the engine's own update sequencer, which builds new nodes in free node memory
+while lookups continue and makes a change visible with one write of an entry (a pointer swap);
+node memory is reclaimed only after every lookup that could still read it has left the pipeline.
+The routes are reached through the table access (``TBL_ROUTE_V4``, ``TBL_ROUTE_V6``) and the
+driver in ``sw/``. The next-hop table the lookup result points to is part of the action resolver
+(:doc:`action_resolver`).
+
+Files
+-----
+
+===========================  ===============================================================
+File                         Contents
+===========================  ===============================================================
+``ita_lpm_pkg.sv``           level plans of both configurations, entry record, lookup
+                             request and response, constant functions of the geometry
+``ita_lpm_level.sv``         one trie level: node memory, port multiplexer between lookup
+                             and sequencer, the level's part of the lookup (result and leaf
+                             compare), the clear sweep after reset
+``ita_lpm_update.sv``        update sequencer of one family: request decode, walk, node
+                             allocation and clearing, slot and count memories, reclamation
+``ita_lpm_trie.sv``          one family: short table, levels, default route, sequencer
+``ita_lpm.sv``               both families, latency alignment, table-access routing
+===========================  ===============================================================
+
+Keys and prefixes
+-----------------
+
+The key of a family is ``W`` bits: the IPv4 destination address (``W = 32``), or the first 64
+bits of the IPv6 destination address (``W = 64``, address bits 127:64). Key position ``p`` (from
+0) is key bit ``W - 1 - p``: position 0 is the first address bit on the wire. A prefix is a pair
+``(v, L)`` of a key and a length ``0 <= L <= W``; the bits of ``v`` at positions ``L`` and
+beyond are ignored everywhere (the engine clears them). IPv6 prefixes longer than /64 are
+refused (``TBL_ERR_RANGE``). The default route is the prefix of length 0.
+
+A lookup of key ``k`` returns the next-hop index of the longest installed prefix that matches
+``k`` (``v`` and ``k`` agree at positions ``0 .. L-1``), or a miss when none does (no default
+route installed). The reference model's routing is exactly this definition, a plain search over
+the installed prefixes; it needs no knowledge of the trie.
+
+Data structure
+--------------
+
+Each family is a multibit trie of ``K`` levels. Level ``k`` consumes the key positions
+``[b_k, e_k)`` (``s_k = e_k - b_k`` bits, its stride; ``b_0 = 0``, ``b_(k+1) = e_k``,
+``e_(K-1) = W``, so the levels cover the whole key). A node of level ``k`` is an array of
+``2^s_k`` entries, indexed by the node's chunk of the key, ``key[b_k .. e_k)``. Level 0 has one
+node, the root, indexed directly by the first ``e_0`` key positions. A short table of
+``2^S`` entries (``S`` = ``SHORT_BITS``), indexed by the first ``S`` key positions, is read in
+the same cycle as the root.
+
+Every prefix of length ``L >= 1`` is held in exactly one place:
+
+* **Short prefix** (``L <= S``): in the short table, expanded (below).
+* **Internal prefix** of a node at level ``k``: ``lo_k < L <= e_k`` (``lo_0 = S``,
+  ``lo_k = b_k`` for ``k >= 1``), in the node its first ``b_k`` positions lead to.
+  It is recorded in the node's slot (below) and expanded into the result fields of the
+  ``2^(e_k - L)`` entries whose chunk starts with the prefix's positions ``[b_k, L)``.
+  Each such entry holds the longest internal prefix of its node that covers it (prefix
+  expansion, without leaf pushing: a node's results never copy the results of a level above).
+* **Leaf**: a prefix with ``L > e_k`` that is alone below entry ``e`` of a node at level ``k``
+  is held in that entry's link as a leaf: its length, its next hop and its key positions
+  ``[e_0, W)`` (the tail). A lookup that reaches a leaf compares the key with the tail at the
+  positions ``[e_k, L)``. An entry holds either a child pointer or a leaf, never both.
+
+Placement of a new prefix ``(v, L)``, from the root: at level ``k``, if ``L <= e_k`` the prefix
+is internal to this node. Otherwise the entry ``e`` of ``v``'s chunk is read: a child pointer is
+followed; an empty link takes the prefix as a leaf; a leaf ``Q`` of another prefix is pushed
+down one level (a new node at level ``k + 1`` is built holding ``Q``, internal or as a leaf, and
+``e``'s link is rewritten from leaf ``Q`` to a pointer to the new node), and the placement
+continues in the new node. Since every level ``k < K - 1`` has ``e_k < W``, and a leaf below
+the last level would need ``L > W``, the placement always ends; it fails only when a level has
+no free node (``TBL_ERR_FULL``).
+
+Lookup: the result starts as the default route (a register); at stage 0 the short table's entry
+and then the root entry's result replace it when valid; at each level ``k`` the entry's result
+replaces it when valid, a matching leaf replaces it and ends the walk, a child pointer continues
+it, an empty link ends it. Every later result is longer than every earlier one (short < root
+internal < ... ; a leaf at level ``k`` is longer than ``e_k``), so the last valid one is the
+longest match.
+
+Entry record (``ita_lpm_entry_t`` of a family, most significant field first; ``LEN_W = 7``,
+``NH_W = NEXTHOP_W = 12``, ``TAIL_W = W - e_0``, ``PTR_W = 10``):
+
+================  ==========  ================================================================
+Field             Bits        Meaning
+================  ==========  ================================================================
+``res_valid``     1           an internal prefix of this node covers the entry
+``res_len``       ``LEN_W``   its length (absolute)
+``res_nh``        ``NH_W``    its next hop
+``link``          2           ``LINK_EMPTY`` 0, ``LINK_CHILD`` 1, ``LINK_LEAF`` 2
+``leaf_len``      ``LEN_W``   leaf: length
+``leaf_nh``       ``NH_W``    leaf: next hop
+``leaf_tail``     ``TAIL_W``  leaf: key positions ``[e_0, W)``, position ``e_0`` first; child:
+                              the low ``PTR_W`` bits are the child node's index
+================  ==========  ================================================================
+
+Width: 60 bits (IPv4) and 93 bits (IPv6) at Edge-switch, 65 and 97 at Lab-min. One width per
+family keeps one level module; the deeper levels carry unused tail bits (about 15 % of the
+entry memory).
+
+A short-table entry is ``{res_valid, res_len, res_nh}``.
+
+Slots and counts
+----------------
+
+Lookups read only the entries. For updates each level also keeps, in memories that lookups never
+read:
+
+* **Slots**: one per possible internal prefix of each node, ``{valid, nh}``: the internal prefix
+  ``(v, L)`` of a node at level ``k`` is slot ``2^(L - b_k) + v[b_k .. L)`` of the node's
+  ``2^(s_k + 1)`` slots (address ``{node, slot}``). A delete finds the prefix that takes over
+  the deleted one's entries here (the longest valid slot of a shorter length that covers it),
+  and a search by prefix reads it. The short table has slots in the same form (``b = 0``,
+  ``s = S``).
+* **Counts** (levels 1 and up): per node, the number of valid slots plus the number of entries
+  with a non-empty link. A node whose count falls to zero holds nothing and is reclaimed.
+
+Level plans
+-----------
+
+=====================  ========  ====================================  =============================
+Family, configuration  Short S   Strides ``s_0 .. s_(K-1)``            Nodes per level
+=====================  ========  ====================================  =============================
+IPv4 Edge-switch       8         13, 3, 4, 4, 8 (K = 5)                1, 1024, 256, 64, 16
+IPv6 Edge-switch       8         12, 4, 4, 4, 8, 8, 8, 8, 8 (K = 9)    1, 256, 64, 32, 8, 8, 8, 8, 8
+IPv4 Lab-min           4         8, 4, 4, 8, 8 (K = 5)                 1, 16, 8, 2, 2
+IPv6 Lab-min           4         8, 8, 8, 8, 8, 8, 8, 8 (K = 8)        1, 4, 2, 2, 2, 2, 2, 2
+=====================  ========  ====================================  =============================
+
+Why these strides:
+
+* **Capacity.** With leaves, a prefix costs a node only where two prefixes share an entry. A
+  root of ``2^e_0`` entries takes ``N`` random prefixes with about ``N^2 / 2^(e_0+1)`` shared
+  entries. A model of the placement rule above (one of the designer's, outside the project),
+  with the realistic mix (IPv4: 60 % /24, 36 % /16 to /23, 4 % /8 to /15; IPv6: 40 % /48,
+  15 % /56, 20 % /64, 25 % /32 to /44) and random addresses, used at the full counts of 4,096
+  IPv4 and 1,024 IPv6 prefixes, over three seeds: IPv4 682 to 709 level-1 nodes (of 1,024), 47
+  to 54 level-2 nodes (of 256), at most 3 level-3 nodes (of 64); IPv6 108 to 121 level-1 nodes
+  (of 256), at most 10 level-2 nodes (of 64), at most 2 level-3 nodes. Those are the designer's
+  estimates, not the figures; the figures are measured by the prefix-match testbench (see
+  "Figures").
+* **Adversarial sets.** The levels cover every key position, so nested prefixes of every
+  length (/0 to /32, /0 to /64) fit: each is internal to the node of its level. The deep
+  levels (stride 8) hold few nodes, enough for a few full nested chains; a set that needs
+  more nodes at a level than it has fails with ``TBL_ERR_FULL``.
+* **Update time.** An internal prefix expands into at most ``2^(s_k - 1)`` entries (128 at a
+  stride-8 level, 16 in the IPv4 root for a /9, 128 in the short table for a /1); the short
+  table keeps the short prefixes out of the large root, so every update finishes well within
+  the control unit's table-access timeout (4,096 cycles, "Cycle budget").
+* **Latency.** Two core cycles per level; the IPv6 trie's nine levels set the latency of both
+  families.
+
+Memories
+--------
+
+Every memory is an ``ita_ram_1p`` (one-port; ``LATENCY = 1``, the level registers its read data
+itself), so every array over 4,096 bits is tiled onto the platform's one-port SRAM macros; a
+small one stays in flops. Entries at Edge-switch:
+
+=========================  =====================  ================  ========================
+Memory (Edge-switch)       Entries x bits         Bits              Read by
+=========================  =====================  ================  ========================
+IPv4 levels 0 .. 4         8192, 8192, 4096,      1,536,000         lookups and sequencer
+                           1024, 4096 x 60
+IPv6 levels 0 .. 8         4096, 4096, 1024, 512, 1,857,024         lookups and sequencer
+                           5 x 2048 x 93
+IPv4 / IPv6 short tables   256 x 20 each          10,240            lookups and sequencer
+IPv4 slots                 16384, 16384, 8192,    665,600           sequencer only
+                           2048, 8192 x 13
+IPv6 slots                 8192, 8192, 2048,      519,168           sequencer only
+                           1024, 5 x 4096 x 13
+Short-table slots          512 x 13 each          13,312            sequencer only
+Counts (levels 1 and up)   1752 nodes x 10        17,520            sequencer only
+**Total**                                         **4.62 Mbit**
+=========================  =====================  ================  ========================
+
+The total is of the order of the packet buffer (8.4 Mbit) and about twice the MAC table; about
+a quarter of it is the update-only slot memory. A compressed node format (tree bitmap: a child
+bitmap and an internal bitmap with base pointers, children allocated contiguously) would hold
+the same prefixes in roughly a third of the entry bits, at the cost of a popcount and an add per
+level and of variable-size block allocation in the sequencer; it is the known way to shrink
+this budget and is not built. Lab-min's memories: IPv4 levels 1,664 entries x 65, IPv6 levels
+4,352 entries x 97, with the slots about 0.69 Mbit.
+
+Lookups use the read side of every level memory in every cycle a lookup is at that level; the
+sequencer takes the cycles in which no lookup is at the level (line rate at Edge-switch leaves
+at least half of the cycles free, "Throughput budget" of :doc:`../architecture`).
+
+Lookup pipeline
+---------------
+
+``valid only``, one lookup per cycle, fixed latency ``LPM_LATENCY = 2 * K_MAX + 2`` core cycles
+(``K_MAX``: the deeper family's level count; 20 at Edge-switch, 18 at Lab-min), from the request
+(``i_lkp_valid``, ``i_lkp`` = ``{ipv6, key}``, driven from the action resolver's registers) to
+the response (``o_rsp_valid``, ``o_rsp`` = ``{hit, nexthop}``, from registers). Both tries see
+every request; only the family of ``i_lkp.ipv6`` is valid; the shallower trie's response is
+delayed to the common latency. The request cycle is cycle 0:
+
+========  =================================================================================
+Cycle     Work (level ``k`` from 0 to ``K - 1``)
+========  =================================================================================
+0         Root and short-table addresses (key positions) into the level-0 address register,
+          multiplexed with the sequencer's request
+2k + 1    Level ``k`` address register at the memory (address, enable and write data all
+          from registers)
+2k + 2    Level ``k`` read data (macro output through the macro-row multiplexer) into the
+          entry register; at the same edge the child index field of the read data, joined
+          with the registered key chunk of level ``k + 1`` and multiplexed with the
+          sequencer's request (a 2-to-1 multiplexer), into the level-``k + 1`` address register
+2k + 3    Level ``k`` evaluation from the entry register: result replace, leaf tail compare
+          (XOR and mask of at most 56 bits, the mask decoded from the 7-bit length), link
+          decode; into the carried best-result and walk-alive registers
+2K + 2    Response register
+========  =================================================================================
+
+Every macro pin is driven by a register and every macro output goes into a register through at
+most the macro-row multiplexer and one 2-to-1 multiplexer. The next-level address is read for
+every lookup whatever the link type (the node counts are powers of two, so any index is a legal
+address); the walk-alive bit, evaluated one cycle later, discards what a lookup reads past the
+end of its walk.
+
+Update sequencer
+----------------
+
+One update at a time per family (updates are control-plane operations; the table access has one
+access outstanding). The sequencer reaches the memories through one operation port: a read or
+write of a level's entry memory (granted in a cycle in which no lookup is at that level), of a
+level's slot or count memory, or of the short table. A read's data returns two cycles after its
+grant. Every sequencer access leaves a register.
+
+``INSERT (v, L, nh)``:
+
+1. ``L > W`` or ``nh >= next_hops``: ``TBL_ERR_RANGE`` at once. ``L = 0``: the default-route
+   register takes ``nh``.
+2. Walk from the root as in "Placement". At a leaf of another prefix ``Q``: allocate a node of
+   level ``k + 1`` (none free: ``TBL_ERR_FULL``), write its ``2^s`` entries (each empty, except
+   ``Q``'s: its leaf entry, or its internal expansion), write ``Q``'s slot if it is internal to
+   the new node, set the node's count to 1, and then write entry ``e`` with the pointer to the
+   new node, keeping ``e``'s result fields. The new node becomes visible with that one write;
+   a lookup before it reads leaf ``Q`` in ``e``, a lookup after it reads ``Q`` in the new node.
+3. Internal prefix of a node: write the slot ``{1, nh}`` (the node's count grows by one if the
+   slot was empty); then for each of the ``2^(e_k - L)`` entries of the range, read it and, if
+   its result is empty or its ``res_len <= L``, write it back with ``{1, L, nh}``.
+4. Empty link: write the leaf into the entry (keeping its result fields); the node's count
+   grows by one. A leaf of the same prefix: rewrite its next hop.
+
+``DELETE (v, L)``:
+
+1. ``L > W``: ``TBL_ERR_RANGE``. ``L = 0``: clear the default route (``TBL_ERR_MISS`` when none).
+2. Internal prefix: read its slot (empty: ``TBL_ERR_MISS``); clear it; read the slots of lengths
+   ``L - 1`` down to ``lo_k + 1`` that cover it, and take the first valid one as the
+   replacement (none: an empty result); for each entry of the range whose ``res_len == L``,
+   write the replacement result. The node's count falls by one.
+3. Leaf of the same prefix: write the entry's link empty; the node's count falls by one.
+   Anything else: ``TBL_ERR_MISS``.
+4. Reclamation: a node of level ``k >= 1`` whose count is zero is unlinked by writing its
+   parent entry's link empty (one write; the parent entry's result fields kept), and its
+   parent's count falls by one, which may unlink the parent in turn (up to level 1). The
+   unlinked nodes go to their levels' free lists only after ``LPM_LATENCY + 2`` cycles
+   (the sequencer waits), so that every lookup that read a pointer to them before the unlink
+   has left the pipeline before a node is cleared and reused.
+
+``SEARCH (v, L)``: the exact prefix: the default-route register, the slot of an internal prefix,
+or a leaf of the same prefix; ``TBL_OK`` with its next hop, or ``TBL_ERR_MISS``.
+
+Consistency: every write the sequencer makes leaves a trie that holds either the route set
+before the update or the one after it (a pushed-down leaf is the same route in a new place; an
+internal prefix's range entries are written one by one, each of them already or still correct
+for the set before or after). A lookup therefore returns the result of the set before or after
+each update in progress; which one, for an entry written in the cycle of its read, is not
+specified.
+
+Node allocation: per level, a counter of never-used nodes and a FIFO of freed ones; a node is
+taken from the FIFO when it holds one, else from the counter. Level 0 is never allocated.
+
+Node clearing: a free node is always empty (a node is freed only when its count is zero, and
+the sweep after reset empties every node), so its slots need no clearing; the sequencer still
+writes all ``2^s`` entries of a node it allocates (each empty, or holding the pushed-down
+prefix), so the entries never depend on that invariant.
+
+Clear sweep after reset: every level's entry, slot and count memory and the short table write
+empty words to every address, one per cycle, all memories in parallel; the longest is the IPv4
+root's slot memory at Edge-switch, 16,384 cycles (``LPM_INIT_CYCLES`` is the largest memory
+depth of the configuration). Lookups during the sweep miss; a table request during the sweep is
+answered after it. ``L3_STATUS`` (:doc:`../registers`) shows when each family is ready;
+software waits for it after a reset before its first route access (the driver's
+``ita_route_init`` does), since an access held longer than the control unit's timeout ends with
+SLVERR.
+
+Table access
+------------
+
+``TBL_ROUTE_V4`` and ``TBL_ROUTE_V6`` (``wdata``/``rdata`` bit positions; the key of
+"Keys and prefixes"):
+
+==============  ====================================================================
+Bits            Field
+==============  ====================================================================
+``[63:0]``      key: IPv4 address in ``[31:0]``; IPv6 address bits 127:64 in ``[63:0]``
+``[70:64]``     prefix length
+``[91:80]``     next-hop index (``INSERT``; returned by ``SEARCH``)
+==============  ====================================================================
+
+=========  ===================================================  ======================================
+Operation  Result                                               Status
+=========  ===================================================  ======================================
+INSERT     route added, or its next hop replaced                ``OK``, ``ERR_FULL``, ``ERR_RANGE``
+DELETE     route removed                                        ``OK``, ``ERR_MISS``, ``ERR_RANGE``
+SEARCH     ``rdata`` as the request with the next hop           ``OK``, ``ERR_MISS``, ``ERR_RANGE``
+READ       ``rdata``: the raw entry (``index[23:20]`` level,    ``OK``, ``ERR_RANGE``
+           15 the short table; ``index[19:0]`` address)
+WRITE      none                                                 ``ERR_OP``
+=========  ===================================================  ======================================
+
+``TBL_RESULT_INDEX`` (the response's ``index``) of ``INSERT``, ``DELETE`` and ``SEARCH`` is the
+number of prefixes of the family installed after the operation (the default route counted),
+so a capacity test reads the count at its first ``TBL_ERR_FULL``. ``TBL_ERR_RANGE`` and
+``TBL_ERR_OP`` are answered two cycles after the request, without a walk; every response echoes
+``i_tbl_req.tag``. An ``ERR_FULL`` insert leaves the route set unchanged (a leaf it pushed down is
+the same route).
+
+Cycle budget
+------------
+
+Lookup: ``LPM_LATENCY`` = 20 core cycles at Edge-switch (18 at Lab-min), plus two cycles of the
+next-hop read in the resolver. Bridged frames do not wait for it unless a routed frame is ahead
+of them (:doc:`action_resolver`, "Pipeline").
+
+Update, on an idle switch (every sequencer access granted at once): a read takes 3 cycles to
+its data and a write 1. An insert that walks ``d`` levels and pushes ``q`` leaves down costs
+about ``4d + q * (2^s + 6)`` cycles, plus ``4 * 2^(e_k - L)`` for an internal prefix; the worst
+case (a /9 at the IPv6 root after a walk, or a full stride-8 range of 128 entries) stays under
+700 cycles, against the control unit's 4,096-cycle timeout. Under lookups in every cycle a
+sequencer access at a busy level waits, so an update can time out (SLVERR) while the switch
+accepts one packet per cycle; line rate leaves free cycles.
+
+Figures
+-------
+
+Measured by the prefix-match testbench (its owner's make target): ``lpm_lookup_accept_per_cycle``
+(target 1.0), ``lpm_v4_prefixes_at_first_insert_failure`` (target 4,096) and
+``lpm_v6_prefixes_at_first_insert_failure`` (target 1,024), Edge-switch, realistic mix.
+
+Assertions
+----------
+
+A sequencer access granted only at a level without a lookup; the level-0 request and the
+response one ``LPM_LATENCY`` apart; one family valid per request; node indices below the level's
+node count; a leaf never at the last level; a count never below zero; a freed node not handed out
+before its wait has passed; one table response per request.
