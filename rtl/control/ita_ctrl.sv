@@ -50,6 +50,9 @@ module ita_ctrl #(
     output ita_pkg::ita_port_cfg_t [NA-1:0] o_port_cfg,  // per port, CPU port last
     output ita_pkg::ita_miss_policy_e o_miss_policy,
     output logic [ita_pkg::CELL_PTR_W:0] o_port_cell_limit,
+    output ita_pkg::ita_mac_t [NA-1:0] o_router_mac,  // per port, CPU port last
+    output ita_pkg::ita_l3_cfg_t o_l3_cfg,
+    input logic [2:0] i_l3_ready,  // route and next-hop tables swept
     // buffer status, core clock
     input logic [ita_pkg::CELL_PTR_W:0] i_free_cells,  // free cells, both banks
     // interrupt sources, core clock
@@ -235,6 +238,9 @@ module ita_ctrl #(
       .o_port_cfg        (o_port_cfg),
       .o_miss_policy     (o_miss_policy),
       .o_port_cell_limit (o_port_cell_limit),
+      .o_router_mac      (o_router_mac),
+      .o_l3_cfg          (o_l3_cfg),
+      .i_l3_ready        (i_l3_ready),
       .i_free_cells      (i_free_cells),
       .i_insert_fail     (i_insert_fail),
       .i_evt_idrop       (i_evt_idrop),

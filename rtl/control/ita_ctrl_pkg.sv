@@ -42,6 +42,7 @@ package ita_ctrl_pkg;
   localparam logic [15:0] REG_FREE_CELLS = 16'h0204;
   localparam logic [15:0] REG_PORT_CELL_LIMIT = 16'h0208;
   localparam logic [15:0] REG_PORT_BASE = 16'h0400;  // PORT_CTRL[0]
+  localparam logic [15:0] REG_L3_BASE = 16'h0500;  // routing registers
   localparam logic [15:0] REG_TBL_CMD = 16'h0800;
   localparam logic [15:0] REG_TBL_INDEX = 16'h0804;
   localparam logic [15:0] REG_TBL_WDATA0 = 16'h0810;
@@ -117,7 +118,8 @@ package ita_ctrl_pkg;
     SEL_TBL_STATUS       = 5'd21,
     SEL_TBL_RESULT_INDEX = 5'd22,
     SEL_SNAP_CTRL        = 5'd23,
-    SEL_FREE_CELLS       = 5'd24
+    SEL_FREE_CELLS       = 5'd24,
+    SEL_L3               = 5'd25   // routing registers, 0x0500 - 0x05FF (ita_ctrl_l3_regs)
   } ita_reg_sel_e;
 
   // ------------------------------------------------------------------------------------------

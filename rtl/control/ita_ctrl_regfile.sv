@@ -34,6 +34,9 @@ module ita_ctrl_regfile
     output ita_port_cfg_t [NA-1:0] o_port_cfg,
     output ita_miss_policy_e o_miss_policy,
     output logic [CELL_PTR_W:0] o_port_cell_limit,
+    output ita_mac_t [NA-1:0] o_router_mac,
+    output ita_l3_cfg_t o_l3_cfg,
+    input logic [2:0] i_l3_ready,  // route and next-hop tables swept: IPv4, IPv6, next hops
     // buffer status
     input logic [CELL_PTR_W:0] i_free_cells,  // free cells of both banks
     // interrupt sources and the aggregated interrupt (core clock, registered)
@@ -179,6 +182,8 @@ module ita_ctrl_regfile
   logic                                         snap_busy_r;
   logic                                         snap_go_r;
   logic                                         snap_start;
+  logic                                         l3_mapped;  // routing register decode
+  logic            [            DW-1:0]         l3_rdata;
 
   // ------------------------------------------------------------------------------------------
   // Access processing: idle, decode, execute, respond
@@ -243,6 +248,8 @@ module ita_ctrl_regfile
         if (byte_addr[3:0] == PORT_OFS_CTRL) sel_nxt = SEL_PORT_CTRL;
         if (byte_addr[3:0] == PORT_OFS_VLAN) sel_nxt = SEL_PORT_VLAN;
       end
+    end else if (byte_addr[AXIL_ADDR_W-1:8] == REG_L3_BASE[AXIL_ADDR_W-1:8]) begin
+      sel_nxt = SEL_L3;
     end else if (word_base == REG_TBL_WDATA0) begin
       sel_nxt = SEL_TBL_WDATA;
     end else if (word_base == REG_TBL_RDATA0) begin
@@ -383,6 +390,7 @@ module ita_ctrl_regfile
         rd_value[TBL_STATUS_CODE_LSB+:$bits(ita_tbl_status_e)] = i_eng_status;
       end
       SEL_TBL_RESULT_INDEX: rd_value = DW'(i_eng_result_index);
+      SEL_L3:               rd_value = l3_rdata;
       SEL_SNAP_CTRL: begin
         rd_value[SNAP_CLEAR_BIT] = snap_clear_r;
         rd_value[SNAP_BUSY_BIT]  = snap_busy_r;
@@ -394,13 +402,30 @@ module ita_ctrl_regfile
   always_comb begin
     own_rsp_nxt.write  = req_r.write;
     own_rsp_nxt.tag    = req_r.tag;
-    own_rsp_nxt.slverr = (sel_r == SEL_NONE) || go_ignored;
-    own_rsp_nxt.rdata  = (req_r.write || (sel_r == SEL_NONE)) ? '0 : rd_value;
+    own_rsp_nxt.slverr = (sel_r == SEL_NONE) || ((sel_r == SEL_L3) && !l3_mapped) || go_ignored;
+    own_rsp_nxt.rdata  = (req_r.write || own_rsp_nxt.slverr) ? '0 : rd_value;
   end
 
   always_ff @(posedge i_clk) begin
     if (exec) own_rsp_r <= own_rsp_nxt;
   end
+
+  // Routing registers (0x0500 - 0x05FF), decoded and held in their own block.
+  ita_ctrl_l3_regs #(
+      .CFG(CFG)
+  ) u_l3_regs (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_addr      (8'({req_r.addr, 2'b00})),
+      .i_write     (exec_write && (sel_r == SEL_L3)),
+      .i_wdata     (req_r.wdata),
+      .i_wstrb     (req_r.wstrb),
+      .o_mapped    (l3_mapped),
+      .o_rdata     (l3_rdata),
+      .o_router_mac(o_router_mac),
+      .o_l3_cfg    (o_l3_cfg),
+      .i_ready     (i_l3_ready)
+  );
 
   // ------------------------------------------------------------------------------------------
   // Response register: the engine's held TBL_CMD response first, then this block's

@@ -6,3 +6,9 @@ rtl/lookup/ita_em_hitbits.sv
 rtl/lookup/ita_em_place.sv
 rtl/lookup/ita_em_ctrl.sv
 rtl/lookup/ita_exact_match.sv
+rtl/lookup/ita_lpm_pkg.sv
+rtl/lookup/ita_lpm_level.sv
+rtl/lookup/ita_lpm_alloc.sv
+rtl/lookup/ita_lpm_update.sv
+rtl/lookup/ita_lpm_trie.sv
+rtl/lookup/ita_lpm.sv

@@ -304,20 +304,24 @@ package ita_pkg;
     DROP_EGRESS_DISABLED  = 5'd15,  // destination port disabled
     DROP_SMAC_INVALID     = 5'd16,  // multicast or zero source MAC address
     DROP_MCAST_EMPTY      = 5'd17,  // multicast group with no member left
-    DROP_TRAP_OVERFLOW    = 5'd18   // CPU trap queue over its threshold
+    DROP_TRAP_OVERFLOW    = 5'd18,  // CPU trap queue over its threshold
+    DROP_NEXTHOP          = 5'd19   // routed to a next hop whose action is drop
   } ita_drop_reason_e;
   localparam int unsigned NUM_DROP_REASONS = 32;
 
   typedef enum logic [3:0] {
     TRAP_NONE         = 4'd0,
-    TRAP_DMAC_MISS    = 4'd1,  // destination miss with the trap miss policy
-    TRAP_DMAC_CPU     = 4'd2,  // destination entry names the CPU port
-    TRAP_INJECT_PIPE  = 4'd3,  // reserved for a CPU-injected frame returned to the CPU
+    TRAP_DMAC_MISS    = 4'd1,   // destination miss with the trap miss policy
+    TRAP_DMAC_CPU     = 4'd2,   // destination entry names the CPU port
+    TRAP_INJECT_PIPE  = 4'd3,   // reserved for a CPU-injected frame returned to the CPU
     TRAP_TTL_EXPIRED  = 4'd4,
     TRAP_NO_ROUTE     = 4'd5,
-    TRAP_MIRROR       = 4'd6,  // mirror copy to the CPU
-    TRAP_CAPTURE      = 4'd7,  // capture-match copy to the CPU
-    TRAP_STATION_MOVE = 4'd8   // source entry moved between ports, static entry
+    TRAP_MIRROR       = 4'd6,   // mirror copy to the CPU
+    TRAP_CAPTURE      = 4'd7,   // capture-match copy to the CPU
+    TRAP_STATION_MOVE = 4'd8,   // source entry moved between ports, static entry
+    TRAP_IP_OPTIONS   = 4'd9,   // routed IPv4 frame with options
+    TRAP_ROUTER_IP    = 4'd10,  // routed frame addressed to the router's own IP address
+    TRAP_NEXTHOP      = 4'd11   // routed to a next hop whose action is trap, or to the CPU
   } ita_trap_reason_e;
 
   // Destination-miss policy of the action resolver.
@@ -654,6 +658,18 @@ package ita_pkg;
     logic [TBL_INDEX_W-1:0] index;   // index found by insert or search
     logic [TBL_DATA_W-1:0]  rdata;
   } ita_tbl_rsp_t;
+
+  // Routing configuration of the action resolver (registers 0x0500 - 0x05FF).
+  typedef struct packed {
+    logic                 v4_enable;          // route IPv4 frames sent to a router MAC
+    logic                 v6_enable;          // route IPv6 frames sent to a router MAC
+    logic                 trap_ipv4_options;  // trap routed IPv4 frames with options
+    logic                 trap_router_ipv4;   // trap routed frames to router_ipv4
+    logic                 trap_router_ipv6;   // trap routed frames to router_ipv6
+    logic                 miss_trap;          // a route miss traps (else drops)
+    logic [31:0]          router_ipv4;
+    logic [IP_ADDR_W-1:0] router_ipv6;
+  } ita_l3_cfg_t;
 
   // Per-port configuration as held in the core clock domain.
   typedef struct packed {

@@ -1,20 +1,22 @@
 // ita_action_resolver: turns each parse result into one forwarding decision, in order.
-// Stage A (the accept cycle) builds the lookup keys {VID, MAC} (VID of the outer tag, or the
-// ingress port's default VID) and evaluates the rules that need no lookup: CPU inject bypass,
-// ingress port disabled, malformed, invalid source MAC. A packet that passes them issues one
-// exact-match request; every packet enters a context delay line of EM_LATENCY + 1 stages that
-// meets the response. The merge stage applies the destination-lookup rules and the miss
-// policy, assigns queue, drop reason and trap reason, issues a learn request, and writes the
-// decision into the output FIFO. Later prefix-match, next-hop and multicast merges add stages
-// between the response and the merge stage (the delay line grows with them).
-// Latency: 6 cycles from the parse-result transfer to o_dec_valid (empty FIFO): stage A,
-// EM_LATENCY, merge. One packet per cycle, no stall inside.
+// Stage A (the accept cycle) builds the exact-match keys {VID, MAC} (VID of the outer tag, or
+// the ingress port's default VID) and the route lookup key, and evaluates the rules that need
+// no lookup: CPU inject bypass, ingress port disabled, malformed, invalid source MAC, and the
+// routing checks (ita_res_l3). A packet that passes the first four issues one exact-match
+// request, a routed frame that passes the routing checks one route lookup; every packet enters
+// a context delay line of EM_LATENCY + 1 stages that meets the exact-match response. The
+// bridged merge applies the destination-lookup rules and the miss policy and issues a learn
+// request; the routed path (ita_res_route) meets the route response and the next-hop entry.
+// Latency: 6 cycles from the parse-result transfer to o_dec_valid (empty FIFO) for a packet
+// that exits at the bridged merge, LPM_LATENCY + 5 for a routed frame and for any packet behind
+// one in the routed path. One packet per cycle, no stall inside.
 // Handshakes: parse results valid/ready with o_parse_ready registered, high while a credit
-// (a free FIFO entry not claimed by a packet in flight) is left; exact match valid only;
-// o_learn_valid pulse only while i_learn_ready (a learn without room is skipped); decisions
-// valid/ready from the FIFO.
+// (a free FIFO entry not claimed by a packet in flight) is left; exact match and route lookup
+// valid only; o_learn_valid pulse only while i_learn_ready (a learn without room is skipped);
+// decisions valid/ready from the FIFO; next-hop table access pulses.
 module ita_action_resolver
   import ita_pkg::*;
+  import ita_lpm_pkg::*;
   import ita_res_pkg::*;
 #(
     parameter  ita_cfg_t    CFG = ITA_CFG_EDGE_SWITCH,
@@ -24,7 +26,7 @@ module ita_action_resolver
     input  logic                       i_rst_n,
     // parse results from the parser
     input  logic                       i_parse_valid,
-    output logic                       o_parse_ready,   // registered, credit based
+    output logic                       o_parse_ready,    // registered, credit based
     input  ita_parse_result_t          i_parse,
     // exact-match lookup
     output logic                       o_em_req_valid,
@@ -34,9 +36,20 @@ module ita_action_resolver
     output logic                       o_learn_valid,
     output ita_learn_req_t             o_learn,
     input  logic                       i_learn_ready,
+    // route lookup
+    output logic                       o_lpm_req_valid,
+    output ita_lpm_req_t               o_lpm_req,
+    input  logic                       i_lpm_rsp_valid,
+    input  ita_lpm_rsp_t               i_lpm_rsp,
     // configuration (core clock, quasi-static)
     input  ita_port_cfg_t     [NA-1:0] i_port_cfg,
     input  ita_miss_policy_e           i_miss_policy,
+    input  ita_mac_t          [NA-1:0] i_router_mac,
+    input  ita_l3_cfg_t                i_l3_cfg,
+    // next-hop table access
+    input  ita_tbl_req_t               i_tbl_req,
+    output ita_tbl_rsp_t               o_tbl_rsp,
+    output logic                       o_nh_ready,
     // decisions to the queue manager
     output logic                       o_dec_valid,
     input  logic                       i_dec_ready,
@@ -58,9 +71,13 @@ module ita_action_resolver
   if (!ita_cfg_legal(CFG)) begin : g_check_cfg
     $error("%m: illegal configuration record");
   end
-  if (DEC_FIFO_DEPTH < EM_LAT + 3) begin : g_check_fifo
+  if (DEC_FIFO_DEPTH < lpm_latency(CFG) + 9) begin : g_check_fifo
     $error(
-        "%m: DEC_FIFO_DEPTH (%0d) below the credit loop of %0d cycles", DEC_FIFO_DEPTH, EM_LAT + 3
+        "%m: DEC_FIFO_DEPTH (%0d) below the routed credit loop of %0d cycles",
+        DEC_FIFO_DEPTH,
+        lpm_latency(
+            CFG
+        ) + 9
     );
   end
 
@@ -73,16 +90,19 @@ module ita_action_resolver
   // Stage A: accept, keys, rules without lookup
   // ------------------------------------------------------------------------------------------
 
-  logic                         accept;
-  logic                         credit_available;
-  logic          [CREDIT_W-1:0] credits;
-  logic                         dec_pop;
-  ita_port_cfg_t                src_cfg;
-  logic                         outer_tagged;
-  ita_vid_t                     vid;
-  logic                         inject_invalid;
-  logic                         smac_invalid;
-  res_ctx_t                     ctx_a;
+  logic                          accept;
+  logic                          credit_available;
+  logic           [CREDIT_W-1:0] credits;
+  logic                          dec_pop;
+  ita_port_cfg_t                 src_cfg;
+  logic                          outer_tagged;
+  ita_vid_t                      vid;
+  logic                          inject_invalid;
+  logic                          smac_invalid;
+  res_ctx_t                      ctx_a;
+  res_route_ctx_t                route_a;
+  logic                          lpm_lookup_a;
+  ita_lpm_req_t                  lpm_req_a;
 
   assign accept        = i_parse_valid && o_parse_ready;
   assign o_parse_ready = credit_available;
@@ -134,6 +154,8 @@ module ita_action_resolver
     end else begin
       ctx_a.pre = RES_PRE_LOOKUP;
     end
+    ctx_a.tag          = i_parse.tag;
+    ctx_a.route        = route_a;
     ctx_a.learn_enable = (ctx_a.pre == RES_PRE_LOOKUP) && src_cfg.learn_enable;
     // The configuration a packet is decided under is the one of its accept cycle.
     ctx_a.miss_trap    = (i_miss_policy == MISS_TRAP);
@@ -152,6 +174,40 @@ module ita_action_resolver
                        + (i_parse.presence[PRES_VLAN0] ? ita_offset_t'(VLAN_TAG_BYTES) : '0)
                        + (i_parse.presence[PRES_VLAN1] ? ita_offset_t'(VLAN_TAG_BYTES) : '0);
   end
+
+  // Routing checks of rule 5 (router MAC, family, router address, TTL, IPv4 options).
+  ita_res_l3 #(
+      .CFG(CFG)
+  ) u_l3 (
+      .i_parse     (i_parse),
+      .i_lookup    (ctx_a.pre == RES_PRE_LOOKUP),
+      .i_router_mac(i_router_mac),
+      .i_l3_cfg    (i_l3_cfg),
+      .o_route     (route_a),
+      .o_lkp_valid (lpm_lookup_a),
+      .o_lkp       (lpm_req_a)
+  );
+
+  // The route lookup request of a routed frame that passed rules 5a to 5c.
+  logic         lpm_req_valid_r;
+  ita_lpm_req_t lpm_req_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lpm_req_valid_r <= 1'b0;
+    end else begin
+      lpm_req_valid_r <= accept && lpm_lookup_a;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (accept && lpm_lookup_a) begin
+      lpm_req_r <= lpm_req_a;
+    end
+  end
+
+  assign o_lpm_req_valid = lpm_req_valid_r;
+  assign o_lpm_req       = lpm_req_r;
 
   // Only a packet that reaches the lookup rules looks up: a bypassed or early-dropped packet
   // leaves the table, its hit bits and the learn queue alone.
@@ -229,32 +285,15 @@ module ita_action_resolver
   // Forward to a port and queue, trap to the CPU port's queue 0, or drop (port and queue 0).
   function automatic ita_decision_t set_forward(ita_decision_t dec, ita_port_t port,
                                                 ita_queue_t queue);
-    ita_decision_t result;
-    result          = dec;
-    result.action   = ACT_FORWARD;
-    result.dst_port = port;
-    result.queue_id = queue;
-    return result;
+    return res_forward(dec, port, queue);
   endfunction
 
   function automatic ita_decision_t set_trap(ita_decision_t dec, ita_trap_reason_e reason);
-    ita_decision_t result;
-    result             = dec;
-    result.action      = ACT_TRAP;
-    result.dst_port    = ita_port_t'(CPU_PORT);
-    result.queue_id    = '0;
-    result.trap_reason = reason;
-    return result;
+    return res_trap(dec, reason, ita_port_t'(CPU_PORT));
   endfunction
 
   function automatic ita_decision_t set_drop(ita_decision_t dec, ita_drop_reason_e reason);
-    ita_decision_t result;
-    result             = dec;
-    result.action      = ACT_DROP;
-    result.dst_port    = '0;
-    result.queue_id    = '0;
-    result.drop_reason = reason;
-    return result;
+    return res_drop(dec, reason);
   endfunction
 
   // Rules in priority order after the pre-lookup ones: destination hit on the CPU port, on
@@ -262,6 +301,7 @@ module ita_action_resolver
   // MISS_FLOOD and any unknown value drop like MISS_DROP).
   always_comb begin
     dec_m                   = '0;
+    dec_m.tag               = ctx_m.tag;
     dec_m.action            = ACT_DROP;
     dec_m.src_port          = ctx_m.src_port;
     dec_m.frame_len         = ctx_m.frame_len;
@@ -332,6 +372,33 @@ module ita_action_resolver
   // ------------------------------------------------------------------------------------------
 
   localparam int unsigned DEC_W = $bits(ita_decision_t);
+  localparam int unsigned LONG = lpm_latency(CFG) - 1;
+
+  // Routed path: routed frames, and bridged ones behind them, take their decision at stage F;
+  // others go into the FIFO from the bridged merge.
+  logic                     dec_push;
+  ita_decision_t            dec_push_data;
+  logic          [LONG-1:0] route_stage_valid;
+
+  ita_res_route #(
+      .CFG(CFG)
+  ) u_route (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_valid        (ctx_m_valid),
+      .i_dec          (dec_m),
+      .i_route        (ctx_m.route),
+      .i_vlan_queue   (ctx_m.vlan_queue),
+      .i_egress_enable(ctx_m.egress_enable),
+      .i_lpm_rsp_valid(i_lpm_rsp_valid),
+      .i_lpm_rsp      (i_lpm_rsp),
+      .o_push         (dec_push),
+      .o_dec          (dec_push_data),
+      .o_stage_valid  (route_stage_valid),
+      .i_tbl_req      (i_tbl_req),
+      .o_tbl_rsp      (o_tbl_rsp),
+      .o_nh_ready     (o_nh_ready)
+  );
 
   logic                dec_full;
   logic                dec_almost_full;
@@ -345,8 +412,8 @@ module ita_action_resolver
   ) u_dec_fifo (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
-      .i_push       (ctx_m_valid),
-      .i_data       (dec_m),
+      .i_push       (dec_push),
+      .i_data       (dec_push_data),
       .o_full       (dec_full),
       .o_almost_full(dec_almost_full),
       .o_valid      (o_dec_valid),
@@ -386,6 +453,9 @@ module ita_action_resolver
     for (int unsigned stage = 0; stage < STAGES; stage++) begin
       in_line = in_line + (CREDIT_W + 1)'(ctx_valid_r[stage]);
     end
+    for (int unsigned stage = 0; stage < LONG; stage++) begin
+      in_line = in_line + (CREDIT_W + 1)'(route_stage_valid[stage]);
+    end
   end
 
   property p_one_decision_per_packet;
@@ -408,9 +478,9 @@ module ita_action_resolver
   // Exactly one reason for a dropped or trapped decision, none otherwise.
   property p_one_reason;
     @(posedge i_clk) disable iff (!i_rst_n)
-    ctx_m_valid |-> ((dec_m.action == ACT_DROP) == (dec_m.drop_reason != DROP_NONE))
-                 && ((dec_m.action == ACT_TRAP) == (dec_m.trap_reason != TRAP_NONE))
-                 && (dec_m.action != 2'd3);
+    dec_push |-> ((dec_push_data.action == ACT_DROP) == (dec_push_data.drop_reason != DROP_NONE))
+              && ((dec_push_data.action == ACT_TRAP) == (dec_push_data.trap_reason != TRAP_NONE))
+              && (dec_push_data.action != 2'd3);
   endproperty
   a_one_reason :
   assert property (p_one_reason)

@@ -10,9 +10,30 @@ package ita_res_pkg;
   // every response against the context delay line.
   localparam int unsigned RES_EM_LATENCY = 4;
 
-  // Decision FIFO entries. The credit loop (accept, six pipeline cycles, pop, credit back)
-  // is seven cycles, so eight entries sustain one packet per cycle with a ready consumer.
-  localparam int unsigned DEC_FIFO_DEPTH = 8;
+  // Decision FIFO entries. The credit loop of a routed frame (accept, the routed path, the
+  // FIFO's RAM path, pop, credit back) is at most LPM_LATENCY + 9 cycles, 30 at Edge-switch,
+  // so 32 entries sustain one packet per cycle with a ready consumer.
+  localparam int unsigned DEC_FIFO_DEPTH = 32;
+
+  // Next-hop entry (TBL_NEXTHOP data bits 111:0, action in the low bits).
+  typedef enum logic [1:0] {
+    NH_DROP    = 2'd0,  // drop with DROP_NEXTHOP (the value after reset; 3 also drops)
+    NH_FORWARD = 2'd1,  // route to port
+    NH_TRAP    = 2'd2   // trap to the CPU with TRAP_NEXTHOP
+  } ita_nh_action_e;
+
+  typedef struct packed {
+    ita_pkg::ita_mac_t                dmac;      // 111:64 destination MAC of the routed frame
+    logic [ita_pkg::MPLS_LABEL_W-1:0] label1;    // 63:44 second label of a two-label push
+    logic [ita_pkg::MPLS_LABEL_W-1:0] label0;    // 43:24 first (or swap) label
+    logic                             reserved;  // 23
+    logic                             mpls_two;  // 22 push two labels
+    ita_pkg::ita_mpls_op_e            mpls_op;   // 21:20
+    ita_pkg::ita_vid_t                vlan_vid;  // 19:8
+    ita_pkg::ita_port_t               port;      // 7:4 egress port
+    ita_pkg::ita_vlan_op_e            vlan_op;   // 3:2
+    ita_nh_action_e                   action;    // 1:0
+  } ita_nexthop_t;
 
   // Outcome of the rules evaluated before the lookup.
   typedef enum logic [1:0] {
@@ -20,6 +41,13 @@ package ita_res_pkg;
     RES_PRE_BYPASS = 2'd1,  // CPU inject bypass: forward to the header's port and queue
     RES_PRE_DROP   = 2'd2   // dropped before the lookup with pre_drop
   } res_pre_e;
+
+  // Routing outcome of stage A for a routed frame.
+  typedef struct packed {
+    logic                      routed;     // rule 5 decides this frame
+    ita_pkg::ita_trap_reason_e trap;       // rules 5a to 5c (TRAP_NONE: look the route up)
+    logic                      miss_trap;  // a route miss traps (L3 configuration)
+  } res_route_ctx_t;
 
   // What the merge stage needs of a parse result.
   typedef struct packed {
@@ -39,6 +67,46 @@ package ita_res_pkg;
     logic [ita_pkg::PRES_W-1:0]        presence;
     ita_pkg::ita_offset_t              off_l3;
     ita_pkg::ita_offset_t              off_after_l2;
+    ita_pkg::ita_pkt_tag_t             tag;
+    res_route_ctx_t                    route;
   } res_ctx_t;
+
+  // Decision builders: forward to a port and queue, trap to the CPU port's queue 0, or drop
+  // (port and queue 0); each sets its own reason and clears the other.
+  function automatic ita_pkg::ita_decision_t res_forward(
+      ita_pkg::ita_decision_t dec, ita_pkg::ita_port_t port, ita_pkg::ita_queue_t queue);
+    ita_pkg::ita_decision_t result;
+    result             = dec;
+    result.action      = ita_pkg::ACT_FORWARD;
+    result.dst_port    = port;
+    result.queue_id    = queue;
+    result.drop_reason = ita_pkg::DROP_NONE;
+    result.trap_reason = ita_pkg::TRAP_NONE;
+    return result;
+  endfunction
+
+  function automatic ita_pkg::ita_decision_t res_trap(
+      ita_pkg::ita_decision_t dec, ita_pkg::ita_trap_reason_e reason, ita_pkg::ita_port_t cpu);
+    ita_pkg::ita_decision_t result;
+    result             = dec;
+    result.action      = ita_pkg::ACT_TRAP;
+    result.dst_port    = cpu;
+    result.queue_id    = '0;
+    result.drop_reason = ita_pkg::DROP_NONE;
+    result.trap_reason = reason;
+    return result;
+  endfunction
+
+  function automatic ita_pkg::ita_decision_t res_drop(ita_pkg::ita_decision_t dec,
+                                                      ita_pkg::ita_drop_reason_e reason);
+    ita_pkg::ita_decision_t result;
+    result             = dec;
+    result.action      = ita_pkg::ACT_DROP;
+    result.dst_port    = '0;
+    result.queue_id    = '0;
+    result.drop_reason = reason;
+    result.trap_reason = ita_pkg::TRAP_NONE;
+    return result;
+  endfunction
 
 endpackage

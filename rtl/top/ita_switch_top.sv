@@ -158,72 +158,81 @@ module ita_switch_top #(
   // ------------------------------------------------------------------------------------------
 
   // Core packet bus: aggregator to parser, parser pass-through to the buffer manager
-  logic                             agg_bus_valid;
-  logic                             agg_bus_ready;
-  logic              [      CW-1:0] agg_bus_data;
-  ita_bus_side_t                    agg_bus_side;
-  logic                             prs_bus_valid;
-  logic                             prs_bus_ready;
-  logic              [      CW-1:0] prs_bus_data;
-  ita_bus_side_t                    prs_bus_side;
+  logic                                     agg_bus_valid;
+  logic                                     agg_bus_ready;
+  logic                      [      CW-1:0] agg_bus_data;
+  ita_bus_side_t                            agg_bus_side;
+  logic                                     prs_bus_valid;
+  logic                                     prs_bus_ready;
+  logic                      [      CW-1:0] prs_bus_data;
+  ita_bus_side_t                            prs_bus_side;
 
   // Parse results, lookups, decisions
-  logic                             parse_valid;
-  logic                             parse_ready;
-  ita_parse_result_t                parse_result;
-  logic                             em_req_valid;
-  ita_em_req_t                      em_req;
-  logic                             em_rsp_valid;
-  ita_em_rsp_t                      em_rsp;
-  logic                             learn_valid;
-  ita_learn_req_t                   learn_req;
-  logic                             learn_ready;
-  logic                             dec_valid;
-  logic                             dec_ready;
-  ita_decision_t                    decision;
+  logic                                     parse_valid;
+  logic                                     parse_ready;
+  ita_parse_result_t                        parse_result;
+  logic                                     em_req_valid;
+  ita_em_req_t                              em_req;
+  logic                                     em_rsp_valid;
+  ita_em_rsp_t                              em_rsp;
+  logic                                     learn_valid;
+  ita_learn_req_t                           learn_req;
+  logic                                     learn_ready;
+  logic                                     dec_valid;
+  logic                                     dec_ready;
+  ita_decision_t                            decision;
 
   // Buffer and queues
-  logic                             pkt_valid;
-  logic                             pkt_ready;
-  ita_pkt_stored_t                  pkt_stored;
-  logic                             refset_valid;
-  logic                             refset_ready;
-  ita_refset_t                      refset;
-  logic                             done_valid;
-  ita_tx_done_t                     tx_done;
-  logic                             rd_valid;
-  logic                             rd_ready;
-  ita_cell_rd_req_t                 rd_req;
-  logic                             rd_rsp_valid;
-  logic              [      CW-1:0] rd_rsp_data;
-  ita_cell_rd_rsp_t                 rd_rsp;
-  logic              [      NQ-1:0] q_nonempty;
-  logic                             deq_req_valid;
-  ita_qid_t                         deq_req_qid;
-  logic                             deq_valid;
-  ita_deq_desc_t                    deq_desc;
-  logic              [CELL_PTR_W:0] free_cells;
+  logic                                     pkt_valid;
+  logic                                     pkt_ready;
+  ita_pkt_stored_t                          pkt_stored;
+  logic                                     refset_valid;
+  logic                                     refset_ready;
+  ita_refset_t                              refset;
+  logic                                     done_valid;
+  ita_tx_done_t                             tx_done;
+  logic                                     rd_valid;
+  logic                                     rd_ready;
+  ita_cell_rd_req_t                         rd_req;
+  logic                                     rd_rsp_valid;
+  logic                      [      CW-1:0] rd_rsp_data;
+  ita_cell_rd_rsp_t                         rd_rsp;
+  logic                      [      NQ-1:0] q_nonempty;
+  logic                                     deq_req_valid;
+  ita_qid_t                                 deq_req_qid;
+  logic                                     deq_valid;
+  ita_deq_desc_t                            deq_desc;
+  logic                      [CELL_PTR_W:0] free_cells;
 
   // Configuration, table access, events
-  ita_port_cfg_t     [      NA-1:0] port_cfg;
-  ita_miss_policy_e                 miss_policy;
-  logic              [CELL_PTR_W:0] port_cell_limit;
-  ita_tbl_req_t                     tbl_req;
-  ita_tbl_rsp_t                     tbl_rsp;
-  ita_tbl_rsp_t                     tbl_rsp_em;
-  ita_tbl_rsp_t                     tbl_rsp_bm;
-  ita_tbl_rsp_t                     tbl_rsp_qm;
-  ita_tbl_rsp_t                     tbl_rsp_stats;
-  logic                             insert_fail;
-  logic                             snap_go;
-  logic                             snap_clear;
-  logic                             snap_done;
-  ita_stat_evt_t                    evt_rx;
-  ita_stat_evt_t                    evt_idrop;
-  ita_stat_evt_t                    evt_drop;
-  ita_stat_evt_t                    evt_enq;
-  ita_stat_evt_t                    evt_deq;
-  ita_stat_evt_t                    evt_tx;
+  ita_port_cfg_t             [      NA-1:0] port_cfg;
+  ita_miss_policy_e                         miss_policy;
+  logic                      [CELL_PTR_W:0] port_cell_limit;
+  ita_tbl_req_t                             tbl_req;
+  ita_tbl_rsp_t                             tbl_rsp;
+  ita_tbl_rsp_t                             tbl_rsp_em;
+  ita_tbl_rsp_t                             tbl_rsp_bm;
+  ita_tbl_rsp_t                             tbl_rsp_qm;
+  ita_tbl_rsp_t                             tbl_rsp_stats;
+  ita_tbl_rsp_t                             tbl_rsp_lpm;
+  ita_tbl_rsp_t                             tbl_rsp_nh;
+  ita_mac_t                  [      NA-1:0] router_mac;
+  ita_l3_cfg_t                              l3_cfg;
+  logic                      [         2:0] l3_ready;
+  logic                                     lpm_req_valid;
+  ita_lpm_pkg::ita_lpm_req_t                lpm_req;
+  logic                                     lpm_rsp_valid;
+  ita_lpm_pkg::ita_lpm_rsp_t                lpm_rsp;
+  logic                                     insert_fail;
+  logic                                     snap_go;
+  logic                                     snap_clear;
+  logic                                     snap_done;
+  ita_stat_evt_t                            evt_rx;
+  ita_stat_evt_t                            evt_idrop;
+  ita_stat_evt_t                            evt_drop;
+  ita_stat_evt_t                            evt_enq;
+  ita_stat_evt_t                            evt_deq;
+  ita_stat_evt_t                            evt_tx;
 
   // ------------------------------------------------------------------------------------------
   // Ingress aggregator
@@ -279,23 +288,32 @@ module ita_switch_top #(
   ita_action_resolver #(
       .CFG(CFG)
   ) u_action_resolver (
-      .i_clk         (i_core_clk),
-      .i_rst_n       (core_rst_n),
-      .i_parse_valid (parse_valid),
-      .o_parse_ready (parse_ready),
-      .i_parse       (parse_result),
-      .o_em_req_valid(em_req_valid),
-      .o_em_req      (em_req),
-      .i_em_rsp_valid(em_rsp_valid),
-      .i_em_rsp      (em_rsp),
-      .o_learn_valid (learn_valid),
-      .o_learn       (learn_req),
-      .i_learn_ready (learn_ready),
-      .i_port_cfg    (port_cfg),
-      .i_miss_policy (miss_policy),
-      .o_dec_valid   (dec_valid),
-      .i_dec_ready   (dec_ready),
-      .o_dec         (decision)
+      .i_clk          (i_core_clk),
+      .i_rst_n        (core_rst_n),
+      .i_parse_valid  (parse_valid),
+      .o_parse_ready  (parse_ready),
+      .i_parse        (parse_result),
+      .o_em_req_valid (em_req_valid),
+      .o_em_req       (em_req),
+      .i_em_rsp_valid (em_rsp_valid),
+      .i_em_rsp       (em_rsp),
+      .o_learn_valid  (learn_valid),
+      .o_learn        (learn_req),
+      .i_learn_ready  (learn_ready),
+      .o_lpm_req_valid(lpm_req_valid),
+      .o_lpm_req      (lpm_req),
+      .i_lpm_rsp_valid(lpm_rsp_valid),
+      .i_lpm_rsp      (lpm_rsp),
+      .i_port_cfg     (port_cfg),
+      .i_miss_policy  (miss_policy),
+      .i_router_mac   (router_mac),
+      .i_l3_cfg       (l3_cfg),
+      .i_tbl_req      (tbl_req),
+      .o_tbl_rsp      (tbl_rsp_nh),
+      .o_nh_ready     (l3_ready[2]),
+      .o_dec_valid    (dec_valid),
+      .i_dec_ready    (dec_ready),
+      .o_dec          (decision)
   );
 
   ita_exact_match #(
@@ -313,6 +331,20 @@ module ita_switch_top #(
       .i_tbl_req    (tbl_req),
       .o_tbl_rsp    (tbl_rsp_em),
       .o_insert_fail(insert_fail)
+  );
+
+  ita_lpm #(
+      .CFG(CFG)
+  ) u_lpm (
+      .i_clk      (i_core_clk),
+      .i_rst_n    (core_rst_n),
+      .i_lkp_valid(lpm_req_valid),
+      .i_lkp      (lpm_req),
+      .o_rsp_valid(lpm_rsp_valid),
+      .o_rsp      (lpm_rsp),
+      .i_tbl_req  (tbl_req),
+      .o_tbl_rsp  (tbl_rsp_lpm),
+      .o_ready    (l3_ready[1:0])
   );
 
   // ------------------------------------------------------------------------------------------
@@ -420,6 +452,8 @@ module ita_switch_top #(
     if (tbl_rsp_bm.valid) tbl_rsp = tbl_rsp_bm;
     if (tbl_rsp_qm.valid) tbl_rsp = tbl_rsp_qm;
     if (tbl_rsp_stats.valid) tbl_rsp = tbl_rsp_stats;
+    if (tbl_rsp_lpm.valid) tbl_rsp = tbl_rsp_lpm;
+    if (tbl_rsp_nh.valid) tbl_rsp = tbl_rsp_nh;
   end
 
   ita_ctrl #(
@@ -454,6 +488,9 @@ module ita_switch_top #(
       .o_port_cfg       (port_cfg),
       .o_miss_policy    (miss_policy),
       .o_port_cell_limit(port_cell_limit),
+      .o_router_mac     (router_mac),
+      .o_l3_cfg         (l3_cfg),
+      .i_l3_ready       (l3_ready),
       .i_free_cells     (free_cells),
       .i_insert_fail    (insert_fail),
       .i_evt_idrop      (evt_idrop),
@@ -499,7 +536,14 @@ module ita_switch_top #(
 `ifndef SYNTHESIS
   // At most one unit answers a table access in any cycle.
   assert property (@(posedge i_core_clk) disable iff (!core_rst_n) $onehot0(
-      {tbl_rsp_em.valid, tbl_rsp_bm.valid, tbl_rsp_qm.valid, tbl_rsp_stats.valid}
+      {
+        tbl_rsp_em.valid,
+        tbl_rsp_bm.valid,
+        tbl_rsp_qm.valid,
+        tbl_rsp_stats.valid,
+        tbl_rsp_lpm.valid,
+        tbl_rsp_nh.valid
+      }
   ))
   else $error("%m: more than one unit answered a table access");
 `endif

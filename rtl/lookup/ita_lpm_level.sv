@@ -1,0 +1,380 @@
+// ita_lpm_level: one level of a prefix-match trie (or, with LEVEL = LPM_LEVEL_SHORT, the short
+// table): the entry memory read by lookups and by the update sequencer, the slot and count
+// memories of the sequencer, the clear sweep after reset, and the level's step of a lookup.
+// Entry memory port, one access per cycle in this order of priority: the clear sweep, a lookup
+// (i_lkp_valid: its address enters the address register at this edge), the sequencer's access
+// (o_seq_grant at the edge it is taken). The slot and count memories serve the sequencer alone.
+// Latency: a lookup's address register drives the memory in the next cycle; o_rdata (macro
+// output through the row multiplexer) follows one cycle later and enters o_entry at that edge;
+// eval (combinational, from o_entry) is the lookup step of the cycle after. A sequencer read
+// granted at edge g returns on o_seq_rdata with the o_seq_rvalid pulse in cycle g + 3.
+// Handshakes: lookups valid only; sequencer request held until o_seq_grant.
+module ita_lpm_level
+  import ita_pkg::*;
+  import ita_lpm_pkg::*;
+#(
+    parameter ita_cfg_t CFG = ITA_CFG_EDGE_SWITCH,
+    parameter bit V6 = 1'b0,
+    parameter int unsigned LEVEL = 0,  // or LPM_LEVEL_SHORT
+    localparam bit IS_SHORT = (LEVEL == LPM_LEVEL_SHORT),
+    localparam int unsigned STRIDE = IS_SHORT ? lpm_short_bits(CFG) : lpm_stride(CFG, V6, LEVEL),
+    localparam int unsigned NODE_LOG2 = IS_SHORT ? 0 : lpm_node_log2(CFG, V6, LEVEL),
+    localparam int unsigned ENTRY_AW = NODE_LOG2 + STRIDE
+) (
+    input  logic                           i_clk,
+    input  logic                           i_rst_n,
+    // lookup
+    input  logic                           i_lkp_valid,   // a lookup reads this level
+    input  logic            [ENTRY_AW-1:0] i_lkp_addr,    // {node, chunk}
+    output ita_lpm_entry_t                 o_rdata,       // memory output, unregistered
+    output ita_lpm_entry_t                 o_entry,       // registered read data
+    input  ita_lpm_state_t                 i_eval,        // lookup state before this level
+    output ita_lpm_state_t                 o_eval,        // and after it
+    // update sequencer
+    input  logic                           i_seq_valid,   // i_seq_op is for this level
+    input  ita_lpm_mem_op_t                i_seq_op,
+    output logic                           o_seq_grant,   // i_seq_op taken at this edge
+    output logic                           o_seq_rvalid,  // pulse: a granted read's data
+    output ita_lpm_entry_t                 o_seq_rdata,
+    // clear sweep
+    output logic                           o_init_done
+);
+
+  localparam int unsigned W = lpm_width(V6);
+  localparam int unsigned ENTRY_W = IS_SHORT ? LPM_RES_W : lpm_entry_w(CFG, V6);
+  localparam int unsigned E0 = lpm_stride(CFG, V6, 0);
+  localparam int unsigned BEGIN = IS_SHORT ? 0 : lpm_begin(CFG, V6, LEVEL);
+  localparam int unsigned END = BEGIN + STRIDE;
+  localparam int unsigned TAIL_W = lpm_tail_w(CFG, V6);
+  localparam bit HAS_COUNT = !IS_SHORT && (LEVEL != 0);
+  localparam int unsigned SLOT_AW = ENTRY_AW + 1;
+  localparam int unsigned COUNT_AW = (NODE_LOG2 > 0) ? NODE_LOG2 : 1;
+  localparam int unsigned SWEEP_W = SLOT_AW + 1;
+
+  // ------------------------------------------------------------------------------------------
+  // Parameter checks
+  // ------------------------------------------------------------------------------------------
+
+  if (!IS_SHORT && LEVEL >= lpm_levels(CFG, V6)) begin : g_check_level
+    $error("%m: level %0d beyond the plan's %0d levels", LEVEL, lpm_levels(CFG, V6));
+  end
+  if (STRIDE < 1 || ENTRY_AW > LPM_ADDR_W || SLOT_AW > LPM_ADDR_W) begin : g_check_geometry
+    $error("%m: stride %0d and %0d node bits do not fit the sequencer address", STRIDE, NODE_LOG2);
+  end
+  if (TAIL_W > LPM_TAIL_MAX) begin : g_check_tail
+    $error("%m: leaf tail of %0d bits above LPM_TAIL_MAX", TAIL_W);
+  end
+  if (HAS_COUNT && NODE_LOG2 < 1) begin : g_check_count
+    $error("%m: a level with counts needs at least two nodes");
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Clear sweep: every memory written empty once after reset, all in parallel
+  // ------------------------------------------------------------------------------------------
+
+  logic [SWEEP_W-1:0] sweep_r;
+  logic               sweeping;
+
+  assign sweeping    = !sweep_r[SWEEP_W-1];
+  assign o_init_done = !sweeping;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sweep_r <= '0;
+    end else if (sweeping) begin
+      sweep_r <= sweep_r + SWEEP_W'(1);
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Entry memory port: sweep, lookup, sequencer
+  // ------------------------------------------------------------------------------------------
+
+  logic                          seq_entry;
+  logic                          seq_side;  // slot or count access
+  logic                          grant_entry;
+  logic                          grant_side;
+  logic                          ent_en_r;
+  logic                          ent_we_r;
+  logic           [ENTRY_AW-1:0] ent_addr_r;
+  logic           [ ENTRY_W-1:0] ent_wdata_r;
+  logic           [ ENTRY_W-1:0] ent_rdata;
+  logic                          ent_rd_r;  // the entry memory was read in the previous cycle
+  ita_lpm_entry_t                entry_r;
+
+  assign seq_entry   = i_seq_valid && (i_seq_op.space == SPACE_ENTRY);
+  assign seq_side    = i_seq_valid && (i_seq_op.space != SPACE_ENTRY);
+  assign grant_entry = seq_entry && !sweeping && !i_lkp_valid;
+  assign grant_side  = seq_side && !sweeping;
+  assign o_seq_grant = grant_entry || grant_side;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ent_en_r <= 1'b0;
+      ent_we_r <= 1'b0;
+    end else begin
+      ent_en_r <= sweeping ? !sweep_r[SWEEP_W-2] : (i_lkp_valid || grant_entry);
+      ent_we_r <= sweeping || (!i_lkp_valid && grant_entry && i_seq_op.we);
+    end
+  end
+
+  // The sweep covers the entry memory in the first half of its count.
+  always_ff @(posedge i_clk) begin
+    if (sweeping) begin
+      ent_addr_r  <= sweep_r[ENTRY_AW-1:0];
+      ent_wdata_r <= '0;
+    end else if (i_lkp_valid) begin
+      ent_addr_r <= i_lkp_addr;
+    end else if (grant_entry) begin
+      ent_addr_r  <= i_seq_op.addr[ENTRY_AW-1:0];
+      ent_wdata_r <= i_seq_op.wdata[LPM_ENTRY_MAX_W-1-:ENTRY_W];
+    end
+  end
+
+  ita_ram_1p #(
+      .DEPTH  (1 << ENTRY_AW),
+      .WIDTH  (ENTRY_W),
+      .LATENCY(1)
+  ) u_entries (
+      .i_clk  (i_clk),
+      .i_en   (ent_en_r),
+      .i_we   (ent_we_r),
+      .i_addr (ent_addr_r),
+      .i_wdata(ent_wdata_r),
+      .o_rdata(ent_rdata)
+  );
+
+  assign o_rdata = ita_lpm_entry_t'(LPM_ENTRY_MAX_W'(ent_rdata) << (LPM_ENTRY_MAX_W - ENTRY_W));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ent_rd_r <= 1'b0;
+    end else begin
+      ent_rd_r <= ent_en_r && !ent_we_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (ent_rd_r) begin
+      entry_r <= o_rdata;
+    end
+  end
+
+  assign o_entry = entry_r;
+
+  // ------------------------------------------------------------------------------------------
+  // Slot and count memories (sequencer only)
+  // ------------------------------------------------------------------------------------------
+
+  logic                            slot_en_r;
+  logic                            count_en_r;
+  logic                            side_we_r;
+  logic           [   SLOT_AW-1:0] side_addr_r;
+  ita_lpm_entry_t                  side_wdata_r;
+  logic           [LPM_SLOT_W-1:0] slot_rdata;
+  logic           [ LPM_CNT_W-1:0] count_rdata;
+  logic           [LPM_SLOT_W-1:0] slot_q_r;
+  logic           [ LPM_CNT_W-1:0] count_q_r;
+  logic                            count_sweep;
+
+  // The sweep covers the count memory in its first 2^COUNT_AW steps.
+  assign count_sweep = sweeping && (sweep_r[SWEEP_W-2:COUNT_AW] == '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slot_en_r  <= 1'b0;
+      count_en_r <= 1'b0;
+      side_we_r  <= 1'b0;
+    end else begin
+      slot_en_r  <= sweeping || (grant_side && (i_seq_op.space == SPACE_SLOT));
+      count_en_r <= HAS_COUNT && (count_sweep || (grant_side && (i_seq_op.space == SPACE_COUNT)));
+      side_we_r  <= sweeping || (grant_side && i_seq_op.we);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (sweeping) begin
+      side_addr_r  <= sweep_r[SLOT_AW-1:0];
+      side_wdata_r <= '0;
+    end else if (grant_side) begin
+      side_addr_r  <= i_seq_op.addr[SLOT_AW-1:0];
+      side_wdata_r <= i_seq_op.wdata;
+    end
+  end
+
+  ita_ram_1p #(
+      .DEPTH  (1 << SLOT_AW),
+      .WIDTH  (LPM_SLOT_W),
+      .LATENCY(1)
+  ) u_slots (
+      .i_clk  (i_clk),
+      .i_en   (slot_en_r),
+      .i_we   (side_we_r),
+      .i_addr (side_addr_r),
+      .i_wdata(side_wdata_r[LPM_SLOT_W-1:0]),
+      .o_rdata(slot_rdata)
+  );
+
+  if (HAS_COUNT) begin : g_counts
+    ita_ram_1p #(
+        .DEPTH  (1 << COUNT_AW),
+        .WIDTH  (LPM_CNT_W),
+        .LATENCY(1)
+    ) u_counts (
+        .i_clk  (i_clk),
+        .i_en   (count_en_r),
+        .i_we   (side_we_r),
+        .i_addr (side_addr_r[COUNT_AW-1:0]),
+        .i_wdata(side_wdata_r[LPM_CNT_W-1:0]),
+        .o_rdata(count_rdata)
+    );
+  end else begin : g_no_counts
+    logic unused_count_en;
+    assign count_rdata     = '0;
+    assign unused_count_en = count_en_r;
+  end
+
+  // Slot and count words use the low bits of the entry container.
+  logic unused_side_wdata;
+  assign unused_side_wdata = ^side_wdata_r[LPM_ENTRY_MAX_W-1:LPM_SLOT_W];
+
+  // ------------------------------------------------------------------------------------------
+  // Sequencer read return: data registered from the memory, then offered for one cycle
+  // ------------------------------------------------------------------------------------------
+
+  logic           [1:0] seq_rd_r;  // a granted read: [0] at the memory, [1] data out
+  ita_lpm_space_e       seq_rd_space_r;
+  ita_lpm_space_e       seq_rd_space_q_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      seq_rd_r <= '0;
+    end else begin
+      seq_rd_r <= {seq_rd_r[0], o_seq_grant && !i_seq_op.we};
+    end
+  end
+
+  // The read data leaves the memory in cycle g + 2 and is registered here (the entry register
+  // of the lookup path is overwritten by the next lookup, so the sequencer keeps its own copy);
+  // the sequencer samples it in cycle g + 3.
+  ita_lpm_entry_t seq_entry_q_r;
+  logic           seq_rvalid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (o_seq_grant && !i_seq_op.we) begin
+      seq_rd_space_r <= i_seq_op.space;
+    end
+    if (seq_rd_r[1]) begin
+      seq_rd_space_q_r <= seq_rd_space_r;
+      seq_entry_q_r    <= o_rdata;
+      slot_q_r         <= slot_rdata;
+      count_q_r        <= count_rdata;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      seq_rvalid_r <= 1'b0;
+    end else begin
+      seq_rvalid_r <= seq_rd_r[1];
+    end
+  end
+
+  always_comb begin
+    o_seq_rdata = '0;
+    unique case (seq_rd_space_q_r)
+      SPACE_ENTRY: o_seq_rdata = seq_entry_q_r;
+      SPACE_SLOT:  o_seq_rdata[LPM_SLOT_W-1:0] = slot_q_r;
+      default:     o_seq_rdata[LPM_CNT_W-1:0] = count_q_r;
+    endcase
+  end
+
+  assign o_seq_rvalid = seq_rvalid_r;
+
+  // ------------------------------------------------------------------------------------------
+  // Lookup step: result, leaf compare, link
+  // ------------------------------------------------------------------------------------------
+
+  // Leaf tail of the key: positions [E0, W), left-aligned.
+  logic [LPM_TAIL_MAX-1:0] key_tail;
+  logic [LPM_TAIL_MAX-1:0] tail_mask;
+  logic                    leaf_match;
+
+  assign key_tail = LPM_TAIL_MAX'(i_eval.key[TAIL_W-1:0]) << (LPM_TAIL_MAX - TAIL_W);
+
+  // Tail bit j (key position E0 + j) counts when it lies in [END, leaf length).
+  always_comb begin
+    tail_mask = '0;
+    for (int unsigned j = 0; j < TAIL_W; j++) begin
+      if (E0 + j >= END) begin
+        tail_mask[LPM_TAIL_MAX-1-j] = (LPM_LEN_W'(E0 + j) < entry_r.link_len);
+      end
+    end
+  end
+
+  assign leaf_match = ((key_tail ^ entry_r.link_tail) & tail_mask) == '0;
+
+  always_comb begin
+    o_eval = i_eval;
+    if (i_eval.valid && i_eval.alive && entry_r.res_valid) begin
+      o_eval.best_valid = 1'b1;
+      o_eval.best_nh    = entry_r.res_nh;
+    end
+    if (!IS_SHORT) begin
+      o_eval.alive = i_eval.alive && (entry_r.link == LINK_CHILD);
+      if (i_eval.valid && i_eval.alive && (entry_r.link == LINK_LEAF) && leaf_match) begin
+        o_eval.best_valid = 1'b1;
+        o_eval.best_nh    = entry_r.link_ref;
+      end
+    end
+  end
+
+  // Bits the plan never reads: key bits above the family's width, tail bits of the short table.
+  logic unused_key;
+  assign unused_key = ^{i_eval.key[LPM_KEY_W-1:TAIL_W], BEGIN[0], W[0]};
+
+  // ------------------------------------------------------------------------------------------
+  // Assertions
+  // ------------------------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  // A sequencer access to the entry memory is never taken over a lookup.
+  property p_grant_no_lookup;
+    @(posedge i_clk) disable iff (!i_rst_n) grant_entry |-> !i_lkp_valid && !sweeping;
+  endproperty
+  a_grant_no_lookup :
+  assert property (p_grant_no_lookup)
+  else $error("%m: sequencer access granted over a lookup");
+
+  // The sequencer holds its request until it is granted.
+  property p_seq_held;
+    @(posedge i_clk) disable iff (!i_rst_n) i_seq_valid && !o_seq_grant |=> i_seq_valid && $stable(
+        i_seq_op
+    );
+  endproperty
+  a_seq_held :
+  assert property (p_seq_held)
+  else $error("%m: sequencer request withdrawn or changed before its grant");
+
+  // A leaf never sits in the last level: its length would exceed the key width.
+  if (!IS_SHORT && (LEVEL == lpm_levels(CFG, V6) - 1)) begin : g_last_level
+    property p_no_leaf_at_last;
+      @(posedge i_clk) disable iff (!i_rst_n) ent_rd_r |=> entry_r.link != LINK_LEAF;
+    endproperty
+    a_no_leaf_at_last :
+    assert property (p_no_leaf_at_last)
+    else $error("%m: leaf read at the last level");
+  end
+
+  // A leaf is longer than the level's end.
+  property p_leaf_length;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    (i_eval.valid && i_eval.alive && !IS_SHORT && entry_r.link == LINK_LEAF) |->
+        (32'(entry_r.link_len) > END) && (32'(entry_r.link_len) <= W);
+  endproperty
+  a_leaf_length :
+  assert property (p_leaf_length)
+  else $error("%m: leaf of length %0d at a level ending at %0d", entry_r.link_len, END);
+`endif
+
+endmodule

@@ -1,0 +1,345 @@
+// ita_lpm_pkg: constants, types and constant functions of the prefix-match engine.
+// Holds the level plans of the two trie families (strides, node counts, short-table size) for
+// both shipped configurations, the trie entry record, the route lookup request and response,
+// the sequencer's memory-operation record and the table-access layout of the route tables.
+// Key convention: a family's key is W bits (IPv4 32, IPv6 64: address bits 127:64); key position
+// p (from 0, the first address bit) is key bit W - 1 - p.
+// No logic, no latency, no handshake.
+package ita_lpm_pkg;
+
+  // ------------------------------------------------------------------------------------------
+  // Widths
+  // ------------------------------------------------------------------------------------------
+
+  localparam int unsigned LPM_MAX_LEVELS = 9;
+  localparam int unsigned LPM_KEY_W = 64;  // key container; IPv4 uses bits 31:0
+  localparam int unsigned LPM_LEN_W = 7;  // prefix length 0..64
+  localparam int unsigned LPM_NH_W = ita_pkg::NEXTHOP_W;
+  localparam int unsigned LPM_PTR_W = 10;  // node index within a level
+  localparam int unsigned LPM_TAIL_MAX = 56;  // leaf tail bits of the widest plan
+  localparam int unsigned LPM_CNT_W = 10;  // per-node count: entries plus slots, at most 766
+  localparam int unsigned LPM_ADDR_W = 20;  // sequencer address of any level memory
+  localparam int unsigned LPM_LEVEL_W = 4;  // level index, LPM_LEVEL_SHORT for the short table
+  localparam int unsigned LPM_LEVEL_SHORT = 15;
+  localparam int unsigned LPM_IDX_W = 14;  // entry index within a node (stride up to 13)
+
+  // Link of a trie entry.
+  typedef enum logic [1:0] {
+    LINK_EMPTY = 2'd0,
+    LINK_CHILD = 2'd1,  // link_ref holds the child node's index at the next level
+    LINK_LEAF  = 2'd2   // link_len, link_ref (next hop) and link_tail hold one prefix
+  } ita_lpm_link_e;
+
+  // Trie entry, most significant field first. A level's memory stores the top entry-width bits
+  // (ita_lpm_entry_w); the tail is left-aligned (tail bit LPM_TAIL_MAX - 1 - j is key position
+  // e_0 + j), so the bits a narrower plan does not store are the low ones, read back as zero.
+  // A short-table entry is the result part alone (the top LPM_RES_W bits).
+  typedef struct packed {
+    logic                    res_valid;  // an internal prefix of the node covers the entry
+    logic [LPM_LEN_W-1:0]    res_len;    // its length
+    logic [LPM_NH_W-1:0]     res_nh;     // its next hop
+    ita_lpm_link_e           link;
+    logic [LPM_LEN_W-1:0]    link_len;   // leaf: length
+    logic [LPM_NH_W-1:0]     link_ref;   // leaf: next hop; child: node index (low bits)
+    logic [LPM_TAIL_MAX-1:0] link_tail;  // leaf: key positions [e_0, W), left-aligned
+  } ita_lpm_entry_t;
+
+  localparam int unsigned LPM_ENTRY_MAX_W = $bits(ita_lpm_entry_t);
+  localparam int unsigned LPM_RES_W = 1 + LPM_LEN_W + LPM_NH_W;
+  localparam int unsigned LPM_FIXED_W = LPM_ENTRY_MAX_W - LPM_TAIL_MAX;
+
+  // Slot of an internal prefix (sequencer only).
+  typedef struct packed {
+    logic                valid;
+    logic [LPM_NH_W-1:0] nh;
+  } ita_lpm_slot_t;
+
+  localparam int unsigned LPM_SLOT_W = $bits(ita_lpm_slot_t);
+
+  // ------------------------------------------------------------------------------------------
+  // Route lookup (action resolver to prefix-match engine)
+  // ------------------------------------------------------------------------------------------
+
+  typedef struct packed {
+    logic                 ipv6;  // key is IPv6 address bits 127:64, else IPv4 in bits 31:0
+    logic [LPM_KEY_W-1:0] key;
+  } ita_lpm_req_t;
+
+  typedef struct packed {
+    logic                hit;
+    logic [LPM_NH_W-1:0] nexthop;
+  } ita_lpm_rsp_t;
+
+  // A lookup as it moves down the pipeline: the walk is alive while every entry on its path so
+  // far had a child link; best is the longest match found so far.
+  typedef struct packed {
+    logic                 valid;
+    logic                 alive;
+    logic                 best_valid;
+    logic [LPM_NH_W-1:0]  best_nh;
+    logic [LPM_KEY_W-1:0] key;
+  } ita_lpm_state_t;
+
+  // ------------------------------------------------------------------------------------------
+  // Sequencer memory operations
+  // ------------------------------------------------------------------------------------------
+
+  typedef enum logic [1:0] {
+    SPACE_ENTRY = 2'd0,  // a level's entry memory (or the short table), shared with lookups
+    SPACE_SLOT  = 2'd1,  // a level's slot memory (or the short table's)
+    SPACE_COUNT = 2'd2   // a level's count memory (levels 1 and up)
+  } ita_lpm_space_e;
+
+  // One access of the sequencer; data is an entry, a slot (low bits) or a count (low bits).
+  typedef struct packed {
+    ita_lpm_space_e         space;
+    logic [LPM_LEVEL_W-1:0] level;
+    logic                   we;
+    logic [LPM_ADDR_W-1:0]  addr;
+    ita_lpm_entry_t         wdata;
+  } ita_lpm_mem_op_t;
+
+  // One memory operation of the sequencer.
+  function automatic ita_lpm_mem_op_t lpm_mem_op(ita_lpm_space_e space, logic [LPM_LEVEL_W-1:0] lvl,
+                                                 logic we, logic [LPM_ADDR_W-1:0] addr,
+                                                 ita_lpm_entry_t wdata);
+    ita_lpm_mem_op_t result;
+    result.space = space;
+    result.level = lvl;
+    result.we    = we;
+    result.addr  = addr;
+    result.wdata = wdata;
+    return result;
+  endfunction
+
+  // A slot or a count in the low bits of the operation's data.
+  function automatic ita_lpm_entry_t lpm_slot_word(logic valid, logic [LPM_NH_W-1:0] nh);
+    ita_lpm_entry_t result;
+    result                           = '0;
+    result.link_tail[LPM_SLOT_W-1:0] = {valid, nh};
+    return result;
+  endfunction
+
+  function automatic ita_lpm_entry_t lpm_count_word(logic [LPM_CNT_W-1:0] count);
+    ita_lpm_entry_t result;
+    result                          = '0;
+    result.link_tail[LPM_CNT_W-1:0] = count;
+    return result;
+  endfunction
+
+  // The entry with its link emptied (result fields kept).
+  function automatic ita_lpm_entry_t lpm_unlinked(ita_lpm_entry_t word);
+    ita_lpm_entry_t result;
+    result           = word;
+    result.link      = LINK_EMPTY;
+    result.link_len  = '0;
+    result.link_ref  = '0;
+    result.link_tail = '0;
+    return result;
+  endfunction
+
+  // ------------------------------------------------------------------------------------------
+  // Table access layout of TBL_ROUTE_V4 and TBL_ROUTE_V6 (wdata and rdata bit positions)
+  // ------------------------------------------------------------------------------------------
+
+  localparam int unsigned TBL_ROUTE_KEY_LSB = 0;  // [63:0] key
+  localparam int unsigned TBL_ROUTE_LEN_LSB = 64;  // [70:64] length
+  localparam int unsigned TBL_ROUTE_NH_LSB = 80;  // [91:80] next hop
+  localparam int unsigned TBL_ROUTE_LEVEL_LSB = 20;  // READ index [23:20] level
+  localparam int unsigned TBL_ROUTE_LEVEL_W = 4;
+
+  // ------------------------------------------------------------------------------------------
+  // Level plans
+  // ------------------------------------------------------------------------------------------
+
+  // The functions read only the record fields they need.
+  /* verilator lint_off UNUSEDSIGNAL */
+
+  // The small plan serves up to 256 IPv4 and 64 IPv6 prefixes (Lab-min), the large plan up to
+  // 4,096 and 1,024 (Edge-switch).
+  function automatic bit lpm_small(ita_pkg::ita_cfg_t cfg);
+    return (cfg.ipv4_prefixes <= 256) && (cfg.ipv6_prefixes <= 64);
+  endfunction
+
+  function automatic bit lpm_cfg_legal(ita_pkg::ita_cfg_t cfg);
+    return (cfg.ipv4_prefixes <= 4096) && (cfg.ipv6_prefixes <= 1024);
+  endfunction
+
+  function automatic int unsigned lpm_width(bit v6);
+    return v6 ? 64 : 32;
+  endfunction
+
+  function automatic int unsigned lpm_short_bits(ita_pkg::ita_cfg_t cfg);
+    return lpm_small(cfg) ? 4 : 8;
+  endfunction
+
+  function automatic int unsigned lpm_levels(ita_pkg::ita_cfg_t cfg, bit v6);
+    if (v6) return lpm_small(cfg) ? 8 : 9;
+    return 5;
+  endfunction
+
+  // Stride of level k (0 beyond the last level).
+  function automatic int unsigned lpm_stride(ita_pkg::ita_cfg_t cfg, bit v6, int unsigned k);
+    int unsigned edge_v4[LPM_MAX_LEVELS] = '{13, 3, 4, 4, 8, 0, 0, 0, 0};
+    int unsigned edge_v6[LPM_MAX_LEVELS] = '{12, 4, 4, 4, 8, 8, 8, 8, 8};
+    int unsigned lab_v4 [LPM_MAX_LEVELS] = '{8, 4, 4, 8, 8, 0, 0, 0, 0};
+    int unsigned lab_v6 [LPM_MAX_LEVELS] = '{8, 8, 8, 8, 8, 8, 8, 8, 0};
+    if (k >= LPM_MAX_LEVELS) return 0;
+    if (lpm_small(cfg)) return v6 ? lab_v6[k] : lab_v4[k];
+    return v6 ? edge_v6[k] : edge_v4[k];
+  endfunction
+
+  // log2 of the node count of level k (level 0 is the root alone).
+  function automatic int unsigned lpm_node_log2(ita_pkg::ita_cfg_t cfg, bit v6, int unsigned k);
+    int unsigned edge_v4[LPM_MAX_LEVELS] = '{0, 10, 8, 6, 4, 0, 0, 0, 0};
+    int unsigned edge_v6[LPM_MAX_LEVELS] = '{0, 8, 6, 5, 3, 3, 3, 3, 3};
+    int unsigned lab_v4 [LPM_MAX_LEVELS] = '{0, 4, 3, 1, 1, 0, 0, 0, 0};
+    int unsigned lab_v6 [LPM_MAX_LEVELS] = '{0, 2, 1, 1, 1, 1, 1, 1, 0};
+    if (k >= LPM_MAX_LEVELS) return 0;
+    if (lpm_small(cfg)) return v6 ? lab_v6[k] : lab_v4[k];
+    return v6 ? edge_v6[k] : edge_v4[k];
+  endfunction
+
+  // First key position of level k (b_k); the end is lpm_begin(k) + lpm_stride(k).
+  function automatic int unsigned lpm_begin(ita_pkg::ita_cfg_t cfg, bit v6, int unsigned k);
+    int unsigned begin_pos;
+    begin_pos = 0;
+    for (int unsigned j = 0; j < k && j < LPM_MAX_LEVELS; j++) begin
+      begin_pos += lpm_stride(cfg, v6, j);
+    end
+    return begin_pos;
+  endfunction
+
+  // Lowest internal length of level k, exclusive (lo_k): the short table takes the root's.
+  function automatic int unsigned lpm_low(ita_pkg::ita_cfg_t cfg, bit v6, int unsigned k);
+    return (k == 0) ? lpm_short_bits(cfg) : lpm_begin(cfg, v6, k);
+  endfunction
+
+  function automatic int unsigned lpm_tail_w(ita_pkg::ita_cfg_t cfg, bit v6);
+    return lpm_width(v6) - lpm_stride(cfg, v6, 0);
+  endfunction
+
+  // Stored bits of one entry of the family.
+  function automatic int unsigned lpm_entry_w(ita_pkg::ita_cfg_t cfg, bit v6);
+    return LPM_FIXED_W + lpm_tail_w(cfg, v6);
+  endfunction
+
+  function automatic int unsigned lpm_max_levels(ita_pkg::ita_cfg_t cfg);
+    return (lpm_levels(cfg, 1'b1) > lpm_levels(cfg, 1'b0)) ? lpm_levels(cfg, 1'b1) :
+        lpm_levels(cfg, 1'b0);
+  endfunction
+
+  // Request to response of a lookup, in core cycles: two per level, the root's address
+  // register, the last step's register and the output register.
+  function automatic int unsigned lpm_latency(ita_pkg::ita_cfg_t cfg);
+    return 2 * lpm_max_levels(cfg) + 3;
+  endfunction
+
+  // Cycles of the clear sweep after reset: the deepest memory of the family (a level's slot
+  // memory has twice the entries of its entry memory).
+  function automatic int unsigned lpm_init_cycles(ita_pkg::ita_cfg_t cfg, bit v6);
+    int unsigned cycles;
+    cycles = 1 << (lpm_short_bits(cfg) + 1);
+    for (int unsigned k = 0; k < lpm_levels(cfg, v6); k++) begin
+      if ((1 << (lpm_node_log2(cfg, v6, k) + lpm_stride(cfg, v6, k) + 1)) > cycles) begin
+        cycles = 1 << (lpm_node_log2(cfg, v6, k) + lpm_stride(cfg, v6, k) + 1);
+      end
+    end
+    return cycles;
+  endfunction
+
+  // ------------------------------------------------------------------------------------------
+  // Geometry of a level as the update sequencer sees it (level LPM_LEVEL_SHORT is the short
+  // table, key positions [0, short bits)); the level is a signal, the plan constant
+  // ------------------------------------------------------------------------------------------
+
+  function automatic bit lpm_is_short(ita_pkg::ita_cfg_t cfg, bit v6, logic [LPM_LEVEL_W-1:0] lvl);
+    return 32'(lvl) == LPM_LEVEL_SHORT;
+  endfunction
+
+  function automatic int unsigned lpm_lvl_begin(ita_pkg::ita_cfg_t cfg, bit v6,
+                                                logic [LPM_LEVEL_W-1:0] lvl);
+    return lpm_is_short(cfg, v6, lvl) ? 0 : lpm_begin(cfg, v6, 32'(lvl));
+  endfunction
+
+  function automatic int unsigned lpm_lvl_stride(ita_pkg::ita_cfg_t cfg, bit v6,
+                                                 logic [LPM_LEVEL_W-1:0] lvl);
+    return lpm_is_short(cfg, v6, lvl) ? lpm_short_bits(cfg) : lpm_stride(cfg, v6, 32'(lvl));
+  endfunction
+
+  function automatic int unsigned lpm_lvl_end(ita_pkg::ita_cfg_t cfg, bit v6,
+                                              logic [LPM_LEVEL_W-1:0] lvl);
+    return lpm_lvl_begin(cfg, v6, lvl) + lpm_lvl_stride(cfg, v6, lvl);
+  endfunction
+
+  // Lowest internal length, exclusive.
+  function automatic int unsigned lpm_lvl_low(ita_pkg::ita_cfg_t cfg, bit v6,
+                                              logic [LPM_LEVEL_W-1:0] lvl);
+    return lpm_is_short(cfg, v6, lvl) ? 0 : lpm_low(cfg, v6, 32'(lvl));
+  endfunction
+
+  // Chunk of the key at a level: a multiplexer of the levels' constant slices.
+  function automatic logic [LPM_IDX_W-1:0] lpm_key_chunk(
+      ita_pkg::ita_cfg_t cfg, bit v6, logic [LPM_KEY_W-1:0] key, logic [LPM_LEVEL_W-1:0] lvl);
+    logic        [LPM_IDX_W-1:0] result;
+    int unsigned                 w;
+    w = lpm_width(v6);
+    result =
+        LPM_IDX_W'((key >> (w - lpm_short_bits(cfg))) & ((64'd1 << lpm_short_bits(cfg)) - 64'd1));
+    for (int unsigned k = 0; k < lpm_levels(cfg, v6); k++) begin
+      if (32'(lvl) == k) begin
+        result = LPM_IDX_W'((key >> (w - lpm_begin(cfg, v6, k) - lpm_stride(cfg, v6, k))) &
+                            ((64'd1 << lpm_stride(cfg, v6, k)) - 64'd1));
+      end
+    end
+    return result;
+  endfunction
+
+  // Entry address {node, index}.
+  function automatic logic [LPM_ADDR_W-1:0] lpm_entry_addr(
+      ita_pkg::ita_cfg_t cfg, bit v6, logic [LPM_LEVEL_W-1:0] lvl, logic [LPM_PTR_W-1:0] node,
+      logic [LPM_IDX_W-1:0] idx);
+    logic [LPM_ADDR_W-1:0] result;
+    result = LPM_ADDR_W'(idx);
+    for (int unsigned k = 0; k < lpm_levels(cfg, v6); k++) begin
+      if (32'(lvl) == k) begin
+        result = (LPM_ADDR_W'(node) << lpm_stride(cfg, v6, k)) | LPM_ADDR_W'(idx);
+      end
+    end
+    return result;
+  endfunction
+
+  // Slot {node, 2^(len - b) + key positions [b, len)} of the internal prefix of length len on
+  // the key's path.
+  function automatic logic [LPM_ADDR_W-1:0] lpm_slot_addr(
+      ita_pkg::ita_cfg_t cfg, bit v6, logic [LPM_LEVEL_W-1:0] lvl, logic [LPM_PTR_W-1:0] node,
+      logic [LPM_KEY_W-1:0] key, logic [LPM_LEN_W-1:0] len);
+    int unsigned               rel;
+    logic        [LPM_IDX_W:0] slot;
+    rel = 32'(len) - lpm_lvl_begin(cfg, v6, lvl);
+    slot = (LPM_IDX_W + 1)'((1 << rel) | (32'(lpm_key_chunk(cfg, v6, key, lvl)) >>
+                                          (lpm_lvl_end(cfg, v6, lvl) - 32'(len))));
+    return (lpm_entry_addr(cfg, v6, lvl, node, '0) << 1) | LPM_ADDR_W'(slot);
+  endfunction
+
+  // Key with the positions from len on cleared.
+  function automatic logic [LPM_KEY_W-1:0] lpm_key_mask(
+      ita_pkg::ita_cfg_t cfg, bit v6, logic [LPM_KEY_W-1:0] key, logic [LPM_LEN_W-1:0] len);
+    logic [LPM_KEY_W-1:0] mask;
+    mask = '0;
+    for (int unsigned p = 0; p < lpm_width(v6); p++) begin
+      mask[lpm_width(v6)-1-p] = (p < 32'(len));
+    end
+    return key & mask;
+  endfunction
+
+  // Leaf tail of a key: positions [e_0, W), left-aligned.
+  function automatic logic [LPM_TAIL_MAX-1:0] lpm_key_tail(ita_pkg::ita_cfg_t cfg, bit v6,
+                                                           logic [LPM_KEY_W-1:0] key);
+    return LPM_TAIL_MAX'(key & ((64'd1 << lpm_tail_w(cfg, v6)) - 64'd1)) <<
+        (LPM_TAIL_MAX - lpm_tail_w(cfg, v6));
+  endfunction
+
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endpackage

@@ -1,0 +1,234 @@
+// ita_res_route: the routed path of the action resolver. Takes every packet at the bridged merge
+// (stage E) with its bridged decision and routing context. A packet that is not routed leaves
+// at once (early exit) when no packet is in the routed path; otherwise it enters the path,
+// LONG = LPM_LATENCY - 1 stages that meet the route response and then the next-hop entry, and
+// leaves at stage F with the routed decision (rules 5a to 5g) or its bridged one. The next-hop
+// table lives here; its table access (TBL_NEXTHOP) passes through.
+// Order: a packet exits early only when every stage of the path is empty, so all older packets
+// have left; the two exits never fall in one cycle (a valid stage F blocks the early exit).
+// Latency: the early exit is combinational from stage E into the decision FIFO's push; stage F
+// is LONG cycles after E. Handshakes: valid only, never stalled (the resolver's credits).
+module ita_res_route
+  import ita_pkg::*;
+  import ita_lpm_pkg::*;
+  import ita_res_pkg::*;
+#(
+    parameter  ita_cfg_t    CFG  = ITA_CFG_EDGE_SWITCH,
+    localparam int unsigned LONG = lpm_latency(CFG) - 1
+) (
+    input  logic                               i_clk,
+    input  logic                               i_rst_n,
+    // stage E: the bridged merge
+    input  logic                               i_valid,
+    input  ita_decision_t                      i_dec,            // bridged decision
+    input  res_route_ctx_t                     i_route,
+    input  ita_queue_t                         i_vlan_queue,
+    input  logic           [(1 << PORT_W)-1:0] i_egress_enable,
+    // route lookup response (LPM_LATENCY after the request of stage A)
+    input  logic                               i_lpm_rsp_valid,
+    input  ita_lpm_rsp_t                       i_lpm_rsp,
+    // decisions into the FIFO
+    output logic                               o_push,
+    output ita_decision_t                      o_dec,
+    output logic           [         LONG-1:0] o_stage_valid,    // packets in the path
+    // next-hop table access
+    input  ita_tbl_req_t                       i_tbl_req,
+    output ita_tbl_rsp_t                       o_tbl_rsp,
+    output logic                               o_nh_ready
+);
+
+  localparam int unsigned CPU_PORT = ita_cpu_port(CFG);
+  // Stage of the path in the cycle the route response arrives: stage E is four cycles after
+  // the request, the path's stage j is j + 1 cycles after E.
+  localparam int unsigned RSP_STAGE = lpm_latency(CFG) - 5;
+
+  if (RSP_STAGE + 3 != LONG - 1) begin : g_check_align
+    $error("%m: the next-hop entry does not meet stage F");
+  end
+
+  typedef struct packed {
+    ita_decision_t            dec;
+    res_route_ctx_t           route;
+    ita_queue_t               vlan_queue;
+    logic [(1 << PORT_W)-1:0] egress_enable;
+  } res_long_t;
+
+  // ------------------------------------------------------------------------------------------
+  // Path stages
+  // ------------------------------------------------------------------------------------------
+
+  logic                 early_exit;
+  logic                 enter;
+  logic      [LONG-1:0] valid_r;
+  res_long_t [LONG-1:0] stage_r;
+  res_long_t            stage_in;
+
+  assign early_exit = i_valid && !i_route.routed && !(|valid_r);
+  assign enter      = i_valid && !early_exit;
+
+  always_comb begin
+    stage_in               = '0;
+    stage_in.dec           = i_dec;
+    stage_in.route         = i_route;
+    stage_in.vlan_queue    = i_vlan_queue;
+    stage_in.egress_enable = i_egress_enable;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r <= '0;
+    end else begin
+      valid_r <= {valid_r[LONG-2:0], enter};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (enter) begin
+      stage_r[0] <= stage_in;
+    end
+    for (int unsigned j = 1; j < LONG; j++) begin
+      if (valid_r[j-1]) begin
+        stage_r[j] <= stage_r[j-1];
+      end
+    end
+  end
+
+  assign o_stage_valid = valid_r;
+
+  // ------------------------------------------------------------------------------------------
+  // Route response and next-hop read
+  // ------------------------------------------------------------------------------------------
+
+  // The response's hit and index travel three cycles to stage F with the next-hop read.
+  logic         [2:0] rsp_valid_r;
+  ita_lpm_rsp_t [2:0] rsp_r;
+  ita_nexthop_t       nh_entry;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rsp_valid_r <= '0;
+    end else begin
+      rsp_valid_r <= {rsp_valid_r[1:0], i_lpm_rsp_valid};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_lpm_rsp_valid) rsp_r[0] <= i_lpm_rsp;
+    if (rsp_valid_r[0]) rsp_r[1] <= rsp_r[0];
+    if (rsp_valid_r[1]) rsp_r[2] <= rsp_r[1];
+  end
+
+  ita_nexthop_table #(
+      .CFG(CFG)
+  ) u_nexthops (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_rd_valid(i_lpm_rsp_valid && i_lpm_rsp.hit),
+      .i_rd_index(i_lpm_rsp.nexthop),
+      .o_entry   (nh_entry),
+      .i_tbl_req (i_tbl_req),
+      .o_tbl_rsp (o_tbl_rsp),
+      .o_ready   (o_nh_ready)
+  );
+
+  // ------------------------------------------------------------------------------------------
+  // Stage F: routed merge (rules 5a to 5g), or the bridged decision
+  // ------------------------------------------------------------------------------------------
+
+  res_long_t     last;
+  ita_decision_t dec_f;
+  ita_decision_t routed_base;
+  logic          nh_port_enabled;
+
+  assign last            = stage_r[LONG-1];
+  assign nh_port_enabled = last.egress_enable[nh_entry.port];
+
+  // A routed decision starts from the bridged one's packet fields, with no reason and no edit.
+  always_comb begin
+    routed_base                 = last.dec;
+    routed_base.drop_reason     = DROP_NONE;
+    routed_base.trap_reason     = TRAP_NONE;
+    routed_base.edit.l3_routed  = 1'b0;
+    routed_base.edit.nexthop    = '0;
+    routed_base.edit.vlan_op    = VLAN_OP_NONE;
+    routed_base.edit.vlan_vid   = '0;
+    routed_base.edit.mpls_op    = MPLS_OP_NONE;
+    routed_base.edit.mpls_label = '0;
+  end
+
+  always_comb begin
+    dec_f = last.dec;
+    if (last.route.routed) begin
+      if (last.route.trap != TRAP_NONE) begin
+        dec_f = res_trap(routed_base, last.route.trap, ita_port_t'(CPU_PORT));
+      end else if (!rsp_r[2].hit) begin
+        dec_f = last.route.miss_trap ? res_trap(routed_base, TRAP_NO_ROUTE, ita_port_t'(CPU_PORT)) :
+            res_drop(routed_base, DROP_NO_ROUTE);
+      end else if (nh_entry.action == NH_TRAP) begin
+        dec_f = res_trap(routed_base, TRAP_NEXTHOP, ita_port_t'(CPU_PORT));
+      end else if (nh_entry.action != NH_FORWARD) begin
+        dec_f = res_drop(routed_base, DROP_NEXTHOP);
+      end else if (32'(nh_entry.port) == CPU_PORT) begin
+        dec_f = res_trap(routed_base, TRAP_NEXTHOP, ita_port_t'(CPU_PORT));
+      end else if (!nh_port_enabled) begin
+        // A port past the CPU port reads as disabled (its enable bit is zero).
+        dec_f = res_drop(routed_base, DROP_EGRESS_DISABLED);
+      end else begin
+        dec_f                 = res_forward(routed_base, nh_entry.port, last.vlan_queue);
+        dec_f.edit.l3_routed  = 1'b1;
+        dec_f.edit.nexthop    = rsp_r[2].nexthop;
+        dec_f.edit.vlan_op    = nh_entry.vlan_op;
+        dec_f.edit.vlan_vid   = nh_entry.vlan_vid;
+        dec_f.edit.mpls_op    = nh_entry.mpls_op;
+        dec_f.edit.mpls_label = nh_entry.label0;
+      end
+    end
+  end
+
+  assign o_push = early_exit || valid_r[LONG-1];
+  assign o_dec  = early_exit ? i_dec : dec_f;
+
+  // The packet editor reads the MAC, the second label and mpls_two by the next-hop index.
+  logic unused_nh;
+  assign unused_nh = ^{nh_entry.dmac, nh_entry.label1, nh_entry.mpls_two, nh_entry.reserved};
+
+  // ------------------------------------------------------------------------------------------
+  // Assertions
+  // ------------------------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  // The route response arrives exactly for the routed frames that looked their route up.
+  property p_rsp_aligned;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    i_lpm_rsp_valid == (valid_r[RSP_STAGE] && stage_r[RSP_STAGE].route.routed
+                        && (stage_r[RSP_STAGE].route.trap == TRAP_NONE));
+  endproperty
+  a_rsp_aligned :
+  assert property (p_rsp_aligned)
+  else $error("%m: route response out of step with the routed path");
+
+  property p_rsp_at_f;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    valid_r[LONG-1] && last.route.routed && (last.route.trap == TRAP_NONE) |-> rsp_valid_r[2];
+  endproperty
+  a_rsp_at_f :
+  assert property (p_rsp_at_f)
+  else $error("%m: routed frame at stage F without its route response");
+
+  property p_one_exit;
+    @(posedge i_clk) disable iff (!i_rst_n) !(early_exit && valid_r[LONG-1]);
+  endproperty
+  a_one_exit :
+  assert property (p_one_exit)
+  else $error("%m: early exit and routed merge in one cycle");
+
+  property p_routed_forward;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    o_push && o_dec.edit.l3_routed |-> (o_dec.action == ACT_FORWARD);
+  endproperty
+  a_routed_forward :
+  assert property (p_routed_forward)
+  else $error("%m: l3_routed on a decision that is not a forward");
+`endif
+
+endmodule
