@@ -145,7 +145,7 @@ Last beat into the ingress FIFO, commit, pointer       5       6.7-7.5    ingres
 sync into the core clock, FIFO read
 Round robin, lane packing, bus register                3       3          ingress aggregator
 Parse (from the ``sop`` word, Edge-switch mask)        9       9          header parser
-Exact match and resolution                             6       6          exact match, resolver
+Exact match and resolution (bridged; routed: 27)       6       7          exact match, resolver
 Join, admission, enqueue                               2       2          queue manager
 Port and queue selection, dequeue, cell read request   7       6          egress, QM, BM
 and read

@@ -46,7 +46,7 @@ Missed targets and failing tests
 Features not built yet
 ----------------------
 
-* Prefix-match engine, next-hop table, multicast replicator and flooding (``MISS_FLOOD`` drops
+* Multicast replicator and flooding (``MISS_FLOOD`` drops
   like ``MISS_DROP`` with ``DROP_DMAC_MISS``), packet editor, hardware learning is built but no
   test enables it (``PORT_CTRL`` learn enable resets to 0), aging sweeper, dynamic per-queue
   admission thresholds (``DROP_ADMISSION`` comes only from the static per-port cell limit;
@@ -55,7 +55,7 @@ Features not built yet
   latency histograms, the capture buffer and the packet tracer. The queue manager's
   ``o_q_bytes``/``o_q_pkts`` ports of :doc:`interfaces` do not exist yet (the counts are
   readable through ``TBL_QUEUE``).
-* The decision's mirror, multicast, prefix-match and next-hop fields are zero;
+* The decision's mirror and multicast fields are zero;
   ``TRAP_STATION_MOVE`` is never raised.
 * A table access to a table whose unit is not built answers nothing and ends with
   ``TBL_ERR_TIMEOUT`` and SLVERR after the timeout, instead of an immediate ``TBL_ERR_OP``.
@@ -64,6 +64,37 @@ Features not built yet
   tokens, learning and aging, trace records, capture, interrupts at the top level.
 * ``make pnr``, ``make coverage`` and ``make mutants`` are not implemented (they fail with a
   message).
+
+Routing (prefix-match engine, next-hop table, routed forwarding)
+----------------------------------------------------------------
+
+* Routed frames leave unedited until the packet editor exists: the decision carries
+  ``l3_routed``, the next-hop index and the next hop's VLAN and MPLS fields, but no MAC rewrite,
+  TTL or hop-limit decrement or checksum update is applied yet. The editor's second read port of
+  the next-hop table (destination MAC, second label) is not built.
+* Router MACs are per port only; no per-VLAN router MAC.
+* Memory budget: the two tries take 4.62 Mbit at Edge-switch (a quarter of it update-only slot
+  memory), of the order of the packet buffer. A compressed node format (tree bitmap) would need
+  about a third of the entry bits; not built.
+* Route updates use the cycles in which no lookup is at a level; under a lookup in every core
+  cycle an update waits and can end with the control unit's timeout (line rate leaves at least
+  half of the cycles free). A route or next-hop access within ``LPM_INIT_CYCLES`` of the core
+  reset (16,384 core cycles at Edge-switch) is held until the clear sweep ends and can time out
+  the same way; software waits for ``L3_STATUS`` (``ita_l3_wait_ready``).
+* Reclamation frees a node only when it is empty; a node left holding one leaf after deletes is
+  not merged back into its parent, so a table after many deletes can fail an insert earlier
+  than a freshly filled one.
+* Latency: a bridged frame is decided in 7 cycles (6 before the decision register in front of
+  the decision FIFO's RAM was added), a routed frame, and any frame behind one in the routed
+  path, in 27 at Edge-switch; ``idle_latency`` was not rerun with either.
+* Capacity figures (``lpm_v4_prefixes_at_first_insert_failure``,
+  ``lpm_v6_prefixes_at_first_insert_failure``) and ``lpm_lookup_accept_per_cycle`` come from the
+  prefix-match testbench, which is not part of this change; only the designer's smoke check
+  (outside the repository) inserted 4,096 IPv4 and 1,024 IPv6 prefixes of a realistic mix at
+  Edge-switch and 32 and 8 at Lab-min without a failed insert, with lookups checked against a
+  plain search.
+* ``ita_lpm_update`` has about 700 lines of logic, over the 600-line guideline; its geometry,
+  word builders and node allocation are already in ``ita_lpm_pkg`` and ``ita_lpm_alloc``.
 
 Throughput limits found by computation (not measured)
 ------------------------------------------------------
@@ -134,8 +165,8 @@ Verification gaps
 * ``ita_fifo_sync``: the proof (``make formal``) covers flop storage only; RAM-backed storage and
   ``ita_async_fifo`` are checked by simulation.
 * ``sw_driver`` (top level) runs in Lab-min only; it provokes the table-access timeout with
-  ``TBL_ROUTE_V4``, which has no owner in this release (the test must change table when the
-  prefix-match engine answers it); insert indices are checked for range, uniqueness and
+  ``TBL_TRACE``, which has no owner in this release (the test must change table when the
+  tracer answers it); insert indices are checked for range, uniqueness and
   consistency only (the model does not predict the hash placement).
 * ``parser_corpus_check`` fails where its Python has no scapy (a check that cannot run fails);
   ``.ci/run`` installs scapy 2.8.0, the version the committed corpus was generated with.

@@ -288,3 +288,168 @@ int ita_port_config(const ita_dev_t *dev, unsigned port, int enable, int learn, 
     return ita_reg_write(dev, REG_PORT(port, PORT_VLAN),
                          vid & ITA_REGS__PORTX__PORT_VLAN__DEFAULT_VID_bm);
 }
+
+/* ---------------------------------------------------------------------------------------- */
+/* Routing                                                                                   */
+/* ---------------------------------------------------------------------------------------- */
+
+#define ITA_L3_READY_ALL 0x7u
+/* TBL_ROUTE_* data layout: [63:0] key, [70:64] length, [91:80] next hop. */
+#define ROUTE_LEN_MAX 127u
+
+int ita_l3_wait_ready(const ita_dev_t *dev, unsigned max_polls)
+{
+    uint32_t value = 0;
+    int rc;
+    for (unsigned poll = 0; poll < max_polls; poll++) {
+        rc = ita_reg_read(dev, REG(L3_STATUS), &value);
+        if (rc != ITA_OK) {
+            return rc;
+        }
+        if ((value & ITA_L3_READY_ALL) == ITA_L3_READY_ALL) {
+            return ITA_OK;
+        }
+    }
+    return ITA_ERR_BUSY;
+}
+
+int ita_router_mac_set(const ita_dev_t *dev, unsigned port, uint64_t mac)
+{
+    uint16_t base;
+    int rc;
+    if (port > dev->num_ports) {
+        return ITA_ERR_ARG;
+    }
+    base = (uint16_t)(offsetof(ita_regs_t, ROUTER_MAC) +
+                      (size_t)port * sizeof(ita_regs__ROUTER_MACx_t));
+    rc = ita_reg_write(dev, base + (uint16_t)offsetof(ita_regs__ROUTER_MACx_t, ROUTER_MAC_LO),
+                       (uint32_t)mac);
+    if (rc != ITA_OK) {
+        return rc;
+    }
+    return ita_reg_write(dev, base + (uint16_t)offsetof(ita_regs__ROUTER_MACx_t, ROUTER_MAC_HI),
+                         (uint32_t)(mac >> 32) & 0xFFFFu);
+}
+
+int ita_l3_config(const ita_dev_t *dev, uint32_t l3_ctrl, uint32_t router_ipv4,
+                  const uint32_t router_ipv6[4])
+{
+    int rc;
+    rc = ita_reg_write(dev, REG(ROUTER_IPV4), router_ipv4);
+    for (unsigned word = 0; word < 4 && rc == ITA_OK; word++) {
+        rc = ita_reg_write(dev, (uint16_t)(REG(ROUTER_IPV6) + 4u * word),
+                           router_ipv6 != NULL ? router_ipv6[word] : 0u);
+    }
+    if (rc != ITA_OK) {
+        return rc;
+    }
+    return ita_reg_write(dev, REG(L3_CTRL), l3_ctrl);
+}
+
+/* One route access; *installed receives the family's prefix count and *nexthop the next hop
+ * of a search (either may be NULL). */
+static int route_access(const ita_dev_t *dev, ita_tbl_op_t op, int ipv6, uint64_t key,
+                        unsigned len, uint16_t nexthop_in, uint32_t *installed,
+                        uint16_t *nexthop, ita_tbl_status_t *status)
+{
+    ita_tbl_result_t result = {ITA_TBL_OK, 0, {0, 0, 0, 0}};
+    uint32_t words[4];
+    int rc;
+    if (len > ROUTE_LEN_MAX) {
+        return ITA_ERR_ARG;
+    }
+    words[0] = (uint32_t)key;
+    words[1] = (uint32_t)(key >> 32);
+    words[2] = (uint32_t)len | ((uint32_t)(nexthop_in & 0xFFFu) << 16);
+    words[3] = 0;
+    rc = ita_tbl_access(dev, ipv6 ? ITA_TBL_ROUTE_V6 : ITA_TBL_ROUTE_V4, op, 0, words, 3, 3,
+                        &result);
+    if (status != NULL) {
+        *status = result.status;
+    }
+    if (installed != NULL) {
+        *installed = result.result_index;
+    }
+    if (nexthop != NULL) {
+        *nexthop = (uint16_t)((result.rdata[2] >> 16) & 0xFFFu);
+    }
+    return rc;
+}
+
+int ita_route_add(const ita_dev_t *dev, const ita_route_t *route, uint32_t *installed,
+                  ita_tbl_status_t *status)
+{
+    return route_access(dev, ITA_OP_INSERT, route->ipv6, route->key, route->len, route->nexthop,
+                        installed, NULL, status);
+}
+
+int ita_route_delete(const ita_dev_t *dev, int ipv6, uint64_t key, unsigned len,
+                     uint32_t *installed, ita_tbl_status_t *status)
+{
+    return route_access(dev, ITA_OP_DELETE, ipv6, key, len, 0, installed, NULL, status);
+}
+
+int ita_route_lookup(const ita_dev_t *dev, int ipv6, uint64_t key, unsigned len,
+                     uint16_t *nexthop, ita_tbl_status_t *status)
+{
+    return route_access(dev, ITA_OP_SEARCH, ipv6, key, len, 0, NULL, nexthop, status);
+}
+
+/* TBL_NEXTHOP layout: [1:0] action, [3:2] VLAN op, [7:4] port, [19:8] VID, [21:20] MPLS op,
+ * [22] two labels, [43:24] label 0, [63:44] label 1, [111:64] destination MAC. */
+static void nexthop_pack(const ita_nexthop_t *nh, uint32_t words[4])
+{
+    uint64_t low;
+    low = (uint64_t)(nh->action & 0x3u) | ((uint64_t)(nh->vlan_op & 0x3u) << 2) |
+          ((uint64_t)(nh->port & 0xFu) << 4) | ((uint64_t)(nh->vid & 0xFFFu) << 8) |
+          ((uint64_t)(nh->mpls_op & 0x3u) << 20) | ((uint64_t)(nh->mpls_two ? 1u : 0u) << 22) |
+          ((uint64_t)(nh->label0 & 0xFFFFFu) << 24) | ((uint64_t)(nh->label1 & 0xFFFFFu) << 44);
+    words[0] = (uint32_t)low;
+    words[1] = (uint32_t)(low >> 32);
+    words[2] = (uint32_t)nh->dmac;
+    words[3] = (uint32_t)(nh->dmac >> 32) & 0xFFFFu;
+}
+
+static void nexthop_unpack(const uint32_t words[4], ita_nexthop_t *nh)
+{
+    uint64_t low;
+    low = (uint64_t)words[0] | ((uint64_t)words[1] << 32);
+    nh->action = (unsigned)(low & 0x3u);
+    nh->vlan_op = (unsigned)((low >> 2) & 0x3u);
+    nh->port = (unsigned)((low >> 4) & 0xFu);
+    nh->vid = (uint16_t)((low >> 8) & 0xFFFu);
+    nh->mpls_op = (unsigned)((low >> 20) & 0x3u);
+    nh->mpls_two = (int)((low >> 22) & 0x1u);
+    nh->label0 = (uint32_t)((low >> 24) & 0xFFFFFu);
+    nh->label1 = (uint32_t)((low >> 44) & 0xFFFFFu);
+    nh->dmac = (uint64_t)words[2] | ((uint64_t)(words[3] & 0xFFFFu) << 32);
+}
+
+int ita_nexthop_write(const ita_dev_t *dev, uint32_t index, const ita_nexthop_t *nh,
+                      ita_tbl_status_t *status)
+{
+    ita_tbl_result_t result = {ITA_TBL_OK, 0, {0, 0, 0, 0}};
+    uint32_t words[4];
+    int rc;
+    nexthop_pack(nh, words);
+    rc = ita_tbl_access(dev, ITA_TBL_NEXTHOP, ITA_OP_WRITE, index, words, 4, 0, &result);
+    if (status != NULL) {
+        *status = result.status;
+    }
+    return rc;
+}
+
+int ita_nexthop_read(const ita_dev_t *dev, uint32_t index, ita_nexthop_t *nh,
+                     ita_tbl_status_t *status)
+{
+    ita_tbl_result_t result = {ITA_TBL_OK, 0, {0, 0, 0, 0}};
+    int rc;
+    rc = ita_tbl_access(dev, ITA_TBL_NEXTHOP, ITA_OP_READ, index, NULL, 0, 4, &result);
+    if (status != NULL) {
+        *status = result.status;
+    }
+    if (nh != NULL) {
+        nexthop_unpack(result.rdata, nh);
+    }
+    return rc;
+}

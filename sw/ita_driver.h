@@ -171,6 +171,65 @@ int ita_irq_service(const ita_dev_t *dev, uint32_t *pending);
 /* Buffer status: cells on the free lists of both banks (FREE_CELLS). */
 int ita_free_cells(const ita_dev_t *dev, uint32_t *cells);
 
+/* Routing. Routes of one family: IPv4 (key = the address in bits 31:0) or IPv6 (key =
+ * address bits 127:64); the bits of key past len are ignored. The result index of a route
+ * access is the family's number of installed prefixes after it. */
+typedef struct {
+    int ipv6;
+    uint64_t key;
+    unsigned len;      /* 0 (default route) to 32 or 64; longer ones end with TBL_ERR_RANGE */
+    uint16_t nexthop;  /* next-hop index, below CFG_TABLES.next_hops */
+} ita_route_t;
+
+/* Next-hop actions and entry (TBL_NEXTHOP). */
+#define ITA_NH_DROP 0u
+#define ITA_NH_FORWARD 1u
+#define ITA_NH_TRAP 2u
+typedef struct {
+    unsigned action;   /* ITA_NH_* */
+    unsigned port;     /* egress port */
+    unsigned vlan_op;  /* 0 none, 1 push, 2 pop, 3 rewrite */
+    uint16_t vid;
+    unsigned mpls_op;  /* 0 none, 1 push, 2 pop, 3 swap */
+    int mpls_two;      /* push two labels */
+    uint32_t label0;
+    uint32_t label1;
+    uint64_t dmac;     /* 48 bits, first transmitted byte most significant */
+} ita_nexthop_t;
+
+/* L3_CTRL bits. */
+#define ITA_L3_V4_ENABLE (1u << 0)
+#define ITA_L3_V6_ENABLE (1u << 1)
+#define ITA_L3_TRAP_IPV4_OPTIONS (1u << 2)
+#define ITA_L3_TRAP_ROUTER_IPV4 (1u << 3)
+#define ITA_L3_TRAP_ROUTER_IPV6 (1u << 4)
+#define ITA_L3_MISS_TRAP (1u << 5)
+
+/* Polls L3_STATUS at most max_polls times until both route tables and the next-hop table have
+ * finished their clear sweep after reset (ITA_ERR_BUSY if not). */
+int ita_l3_wait_ready(const ita_dev_t *dev, unsigned max_polls);
+/* Router MAC of a port (0..num_ports, the CPU port last), L3_CTRL, router addresses
+ * (ipv6[0] holds address bits 31:0). */
+int ita_router_mac_set(const ita_dev_t *dev, unsigned port, uint64_t mac);
+int ita_l3_config(const ita_dev_t *dev, uint32_t l3_ctrl, uint32_t router_ipv4,
+                  const uint32_t router_ipv6[4]);
+
+/* Route add (a route of the same prefix gets the new next hop), delete, and lookup by prefix
+ * (the exact prefix: *nexthop receives its next hop). *installed receives the family's
+ * prefix count (may be NULL), *status the table status (may be NULL). */
+int ita_route_add(const ita_dev_t *dev, const ita_route_t *route, uint32_t *installed,
+                  ita_tbl_status_t *status);
+int ita_route_delete(const ita_dev_t *dev, int ipv6, uint64_t key, unsigned len,
+                     uint32_t *installed, ita_tbl_status_t *status);
+int ita_route_lookup(const ita_dev_t *dev, int ipv6, uint64_t key, unsigned len,
+                     uint16_t *nexthop, ita_tbl_status_t *status);
+
+/* Next-hop table by index. */
+int ita_nexthop_write(const ita_dev_t *dev, uint32_t index, const ita_nexthop_t *nh,
+                      ita_tbl_status_t *status);
+int ita_nexthop_read(const ita_dev_t *dev, uint32_t index, ita_nexthop_t *nh,
+                     ita_tbl_status_t *status);
+
 #ifdef __cplusplus
 }
 #endif

@@ -194,6 +194,73 @@ typedef struct __attribute__ ((__packed__)) {
     uint8_t RESERVED_8_f[0x8];
 } ita_regs__PORTx__stride10_t;
 
+// reg - ita_regs.ROUTER_MAC[].ROUTER_MAC_LO
+#define ITA_REGS__ROUTER_MACX__ROUTER_MAC_LO__MAC_LO_bm 0xffffffff
+#define ITA_REGS__ROUTER_MACX__ROUTER_MAC_LO__MAC_LO_bp 0
+#define ITA_REGS__ROUTER_MACX__ROUTER_MAC_LO__MAC_LO_bw 32
+#define ITA_REGS__ROUTER_MACX__ROUTER_MAC_LO__MAC_LO_reset 0x0
+
+// reg - ita_regs.ROUTER_MAC[].ROUTER_MAC_HI
+#define ITA_REGS__ROUTER_MACX__ROUTER_MAC_HI__MAC_HI_bm 0xffff
+#define ITA_REGS__ROUTER_MACX__ROUTER_MAC_HI__MAC_HI_bp 0
+#define ITA_REGS__ROUTER_MACX__ROUTER_MAC_HI__MAC_HI_bw 16
+#define ITA_REGS__ROUTER_MACX__ROUTER_MAC_HI__MAC_HI_reset 0x0
+
+// regfile - ita_regs.ROUTER_MAC[]
+typedef struct __attribute__ ((__packed__)) {
+    uint32_t ROUTER_MAC_LO;
+    uint32_t ROUTER_MAC_HI;
+} ita_regs__ROUTER_MACx_t;
+
+// reg - ita_regs.L3_CTRL
+#define ITA_REGS__L3_CTRL__V4_ENABLE_bm 0x1
+#define ITA_REGS__L3_CTRL__V4_ENABLE_bp 0
+#define ITA_REGS__L3_CTRL__V4_ENABLE_bw 1
+#define ITA_REGS__L3_CTRL__V4_ENABLE_reset 0x0
+#define ITA_REGS__L3_CTRL__V6_ENABLE_bm 0x2
+#define ITA_REGS__L3_CTRL__V6_ENABLE_bp 1
+#define ITA_REGS__L3_CTRL__V6_ENABLE_bw 1
+#define ITA_REGS__L3_CTRL__V6_ENABLE_reset 0x0
+#define ITA_REGS__L3_CTRL__TRAP_IPV4_OPTIONS_bm 0x4
+#define ITA_REGS__L3_CTRL__TRAP_IPV4_OPTIONS_bp 2
+#define ITA_REGS__L3_CTRL__TRAP_IPV4_OPTIONS_bw 1
+#define ITA_REGS__L3_CTRL__TRAP_IPV4_OPTIONS_reset 0x0
+#define ITA_REGS__L3_CTRL__TRAP_ROUTER_IPV4_bm 0x8
+#define ITA_REGS__L3_CTRL__TRAP_ROUTER_IPV4_bp 3
+#define ITA_REGS__L3_CTRL__TRAP_ROUTER_IPV4_bw 1
+#define ITA_REGS__L3_CTRL__TRAP_ROUTER_IPV4_reset 0x0
+#define ITA_REGS__L3_CTRL__TRAP_ROUTER_IPV6_bm 0x10
+#define ITA_REGS__L3_CTRL__TRAP_ROUTER_IPV6_bp 4
+#define ITA_REGS__L3_CTRL__TRAP_ROUTER_IPV6_bw 1
+#define ITA_REGS__L3_CTRL__TRAP_ROUTER_IPV6_reset 0x0
+#define ITA_REGS__L3_CTRL__MISS_TRAP_bm 0x20
+#define ITA_REGS__L3_CTRL__MISS_TRAP_bp 5
+#define ITA_REGS__L3_CTRL__MISS_TRAP_bw 1
+#define ITA_REGS__L3_CTRL__MISS_TRAP_reset 0x0
+
+// reg - ita_regs.ROUTER_IPV4
+#define ITA_REGS__ROUTER_IPV4__ADDR_bm 0xffffffff
+#define ITA_REGS__ROUTER_IPV4__ADDR_bp 0
+#define ITA_REGS__ROUTER_IPV4__ADDR_bw 32
+#define ITA_REGS__ROUTER_IPV4__ADDR_reset 0x0
+
+// reg - ita_regs.ROUTER_IPV6[]
+#define ITA_REGS__ROUTER_IPV6X__ADDR_bm 0xffffffff
+#define ITA_REGS__ROUTER_IPV6X__ADDR_bp 0
+#define ITA_REGS__ROUTER_IPV6X__ADDR_bw 32
+#define ITA_REGS__ROUTER_IPV6X__ADDR_reset 0x0
+
+// reg - ita_regs.L3_STATUS
+#define ITA_REGS__L3_STATUS__V4_READY_bm 0x1
+#define ITA_REGS__L3_STATUS__V4_READY_bp 0
+#define ITA_REGS__L3_STATUS__V4_READY_bw 1
+#define ITA_REGS__L3_STATUS__V6_READY_bm 0x2
+#define ITA_REGS__L3_STATUS__V6_READY_bp 1
+#define ITA_REGS__L3_STATUS__V6_READY_bw 1
+#define ITA_REGS__L3_STATUS__NH_READY_bm 0x4
+#define ITA_REGS__L3_STATUS__NH_READY_bp 2
+#define ITA_REGS__L3_STATUS__NH_READY_bw 1
+
 // reg - ita_regs.TBL_CMD
 #define ITA_REGS__TBL_CMD__TABLE_ID_bm 0x1f
 #define ITA_REGS__TBL_CMD__TABLE_ID_bp 0
@@ -281,7 +348,15 @@ typedef struct __attribute__ ((__packed__)) {
     uint32_t PORT_CELL_LIMIT;
     uint8_t RESERVED_20c_3ff[0x1f4];
     ita_regs__PORTx__stride10_t PORT[9];
-    uint8_t RESERVED_490_7ff[0x370];
+    uint8_t RESERVED_490_4ff[0x70];
+    ita_regs__ROUTER_MACx_t ROUTER_MAC[9];
+    uint8_t RESERVED_548_57f[0x38];
+    uint32_t L3_CTRL;
+    uint32_t ROUTER_IPV4;
+    uint8_t RESERVED_588_58f[0x8];
+    uint32_t ROUTER_IPV6[4];
+    uint32_t L3_STATUS;
+    uint8_t RESERVED_5a4_7ff[0x25c];
     uint32_t TBL_CMD;
     uint32_t TBL_INDEX;
     uint8_t RESERVED_808_80f[0x8];

@@ -178,6 +178,59 @@ addrmap ita_regs #(
     port_r PORT[NUM_PORTS + 1] @ 0x0400 += 0x10;
 
     // ----------------------------------------------------------------------------------------
+    // Routing (0x0500 - 0x05FF): router MACs per port (CPU port last), L3 controls
+    // ----------------------------------------------------------------------------------------
+
+    regfile router_mac_r {
+        name = "Router MAC";
+        reg {
+            name = "Router MAC, low word";
+            field { sw = rw; hw = r; desc = "Bits 31:0 of the port's router MAC."; } mac_lo[31:0] = 0;
+        } ROUTER_MAC_LO @ 0x0;
+        reg {
+            name = "Router MAC, high word";
+            field { sw = rw; hw = r; desc = "Bits 47:32 of the port's router MAC."; } mac_hi[15:0] = 0;
+        } ROUTER_MAC_HI @ 0x4;
+    };
+
+    router_mac_r ROUTER_MAC[NUM_PORTS + 1] @ 0x0500 += 0x8;
+
+    reg {
+        name = "L3 control";
+        desc = "Routing enables and controls of the action resolver; every bit resets to 0, so the block bridges until software enables routing.";
+        field { sw = rw; hw = r; desc = "Route IPv4 frames sent to a router MAC."; } v4_enable[0:0] = 0;
+        field { sw = rw; hw = r; desc = "Route IPv6 frames sent to a router MAC."; } v6_enable[1:1] = 0;
+        field { sw = rw; hw = r; desc = "Trap routed IPv4 frames with options (TRAP_IP_OPTIONS)."; }
+            trap_ipv4_options[2:2] = 0;
+        field { sw = rw; hw = r; desc = "Trap routed frames to ROUTER_IPV4 (TRAP_ROUTER_IP)."; }
+            trap_router_ipv4[3:3] = 0;
+        field { sw = rw; hw = r; desc = "Trap routed frames to ROUTER_IPV6 (TRAP_ROUTER_IP)."; }
+            trap_router_ipv6[4:4] = 0;
+        field { sw = rw; hw = r; desc = "A route miss traps (TRAP_NO_ROUTE); 0 drops (DROP_NO_ROUTE)."; }
+            miss_trap[5:5] = 0;
+    } L3_CTRL @ 0x0580;
+
+    reg {
+        name = "Router IPv4 address";
+        field { sw = rw; hw = r; desc = "The router's IPv4 address, bit 31 the first address bit."; }
+            addr[31:0] = 0;
+    } ROUTER_IPV4 @ 0x0584;
+
+    reg {
+        name = "Router IPv6 address";
+        desc = "Word n holds bits 32n+31:32n of the router's IPv6 address (word 3 the first address bits).";
+        field { sw = rw; hw = r; desc = "32 bits of the address."; } addr[31:0] = 0;
+    } ROUTER_IPV6[4] @ 0x0590 += 0x4;
+
+    reg {
+        name = "L3 status";
+        desc = "The clear sweeps after reset have finished; software waits for all three bits before its first route or next-hop access.";
+        field { sw = r; hw = w; desc = "IPv4 route table ready."; } v4_ready[0:0];
+        field { sw = r; hw = w; desc = "IPv6 route table ready."; } v6_ready[1:1];
+        field { sw = r; hw = w; desc = "Next-hop table ready."; } nh_ready[2:2];
+    } L3_STATUS @ 0x05A0;
+
+    // ----------------------------------------------------------------------------------------
     // Indirect table access (0x0800 - 0x08FF)
     // ----------------------------------------------------------------------------------------
 

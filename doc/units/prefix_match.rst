@@ -22,8 +22,9 @@ File                         Contents
 ``ita_lpm_level.sv``         one trie level: node memory, port multiplexer between lookup
                              and sequencer, the level's part of the lookup (result and leaf
                              compare), the clear sweep after reset
-``ita_lpm_update.sv``        update sequencer of one family: request decode, walk, node
-                             allocation and clearing, slot and count memories, reclamation
+``ita_lpm_update.sv``        update sequencer of one family: request decode, walk, pushed-down
+                             leaves and new nodes, slots, counts, reclamation
+``ita_lpm_alloc.sv``         node allocation of one family: never-used counts and free FIFOs
 ``ita_lpm_trie.sv``          one family: short table, levels, default route, sequencer
 ``ita_lpm.sv``               both families, latency alignment, table-access routing
 ===========================  ===============================================================
@@ -84,8 +85,9 @@ it, an empty link ends it. Every later result is longer than every earlier one (
 internal < ... ; a leaf at level ``k`` is longer than ``e_k``), so the last valid one is the
 longest match.
 
-Entry record (``ita_lpm_entry_t`` of a family, most significant field first; ``LEN_W = 7``,
-``NH_W = NEXTHOP_W = 12``, ``TAIL_W = W - e_0``, ``PTR_W = 10``):
+Entry record (``ita_lpm_entry_t`` of ``ita_lpm_pkg``, most significant field first;
+``LEN_W = 7``, ``NH_W = NEXTHOP_W = 12``, ``TAIL_W = W - e_0``; the record's tail field has the
+widest plan's 56 bits, of which a family stores the first ``TAIL_W``):
 
 ================  ==========  ================================================================
 Field             Bits        Meaning
@@ -94,10 +96,9 @@ Field             Bits        Meaning
 ``res_len``       ``LEN_W``   its length (absolute)
 ``res_nh``        ``NH_W``    its next hop
 ``link``          2           ``LINK_EMPTY`` 0, ``LINK_CHILD`` 1, ``LINK_LEAF`` 2
-``leaf_len``      ``LEN_W``   leaf: length
-``leaf_nh``       ``NH_W``    leaf: next hop
-``leaf_tail``     ``TAIL_W``  leaf: key positions ``[e_0, W)``, position ``e_0`` first; child:
-                              the low ``PTR_W`` bits are the child node's index
+``link_len``      ``LEN_W``   leaf: length
+``link_ref``      ``NH_W``    leaf: next hop; child: the child node's index (low bits)
+``link_tail``     ``TAIL_W``  leaf: key positions ``[e_0, W)``, position ``e_0`` first
 ================  ==========  ================================================================
 
 Width: 60 bits (IPv4) and 93 bits (IPv6) at Edge-switch, 65 and 97 at Lab-min. One width per
@@ -195,8 +196,8 @@ at least half of the cycles free, "Throughput budget" of :doc:`../architecture`)
 Lookup pipeline
 ---------------
 
-``valid only``, one lookup per cycle, fixed latency ``LPM_LATENCY = 2 * K_MAX + 2`` core cycles
-(``K_MAX``: the deeper family's level count; 20 at Edge-switch, 18 at Lab-min), from the request
+``valid only``, one lookup per cycle, fixed latency ``LPM_LATENCY = 2 * K_MAX + 3`` core cycles
+(``K_MAX``: the deeper family's level count; 21 at Edge-switch, 19 at Lab-min), from the request
 (``i_lkp_valid``, ``i_lkp`` = ``{ipv6, key}``, driven from the action resolver's registers) to
 the response (``o_rsp_valid``, ``o_rsp`` = ``{hit, nexthop}``, from registers). Both tries see
 every request; only the family of ``i_lkp.ipv6`` is valid; the shallower trie's response is
@@ -216,7 +217,9 @@ Cycle     Work (level ``k`` from 0 to ``K - 1``)
 2k + 3    Level ``k`` evaluation from the entry register: result replace, leaf tail compare
           (XOR and mask of at most 56 bits, the mask decoded from the 7-bit length), link
           decode; into the carried best-result and walk-alive registers
-2K + 2    Response register
+2K + 2    The family's last stage register (a shallower family carries its result through
+          plain stages to this cycle)
+2K + 3    Response register of ``ita_lpm``: the valid family's last stage
 ========  =================================================================================
 
 Every macro pin is driven by a register and every macro output goes into a register through at
@@ -321,14 +324,14 @@ WRITE      none                                                 ``ERR_OP``
 ``TBL_RESULT_INDEX`` (the response's ``index``) of ``INSERT``, ``DELETE`` and ``SEARCH`` is the
 number of prefixes of the family installed after the operation (the default route counted),
 so a capacity test reads the count at its first ``TBL_ERR_FULL``. ``TBL_ERR_RANGE`` and
-``TBL_ERR_OP`` are answered two cycles after the request, without a walk; every response echoes
+``TBL_ERR_OP`` are answered four cycles after the request, without a walk; every response echoes
 ``i_tbl_req.tag``. An ``ERR_FULL`` insert leaves the route set unchanged (a leaf it pushed down is
 the same route).
 
 Cycle budget
 ------------
 
-Lookup: ``LPM_LATENCY`` = 20 core cycles at Edge-switch (18 at Lab-min), plus two cycles of the
+Lookup: ``LPM_LATENCY`` = 21 core cycles at Edge-switch (19 at Lab-min), plus three cycles of the
 next-hop read in the resolver. Bridged frames do not wait for it unless a routed frame is ahead
 of them (:doc:`action_resolver`, "Pipeline").
 

@@ -69,7 +69,9 @@ class ita_test_registers extends ita_test_base;
             $sformatf(
             "%s (0x%04x): unimplemented bits read 0x%08x", t[i].name, t[i].addr, v & ~t[i].impl));
       end
-      if ((v & t[i].impl) !== (t[i].reset & t[i].impl)) begin
+      // Status bits that the hardware sets on its own after reset (FREE_CELLS, L3_STATUS) are
+      // checked by the directed part.
+      if ((v & t[i].impl & ~t[i].hw) !== (t[i].reset & t[i].impl & ~t[i].hw)) begin
         ita_log::error($sformatf(
                        "%s (0x%04x): reset value 0x%08x, table 0x%08x",
                        t[i].name,
@@ -213,6 +215,22 @@ class ita_test_registers extends ita_test_base;
     check_rw(16'h0200, 32'(ita_pkg::MISS_TRAP), 32'h3, "MISS_POLICY");
     expect_rd(16'h0208, 32'(c.buffer_bytes / ita_pkg::CELL_BYTES), 32'hFFFF_FFFF,
               "PORT_CELL_LIMIT reset");
+    expect_rd(16'h0204, 32'(c.buffer_bytes / ita_pkg::CELL_BYTES), 32'hFFFF_FFFF,
+              "FREE_CELLS reset");
+    // Routing: the route and next-hop tables finish their clear sweep after reset.
+    begin
+      logic        [31:0] l3_status;
+      int unsigned        polls;
+      polls = 0;
+      do begin
+        env.regs.rd(16'h05A0, l3_status);
+        polls++;
+      end while (l3_status[2:0] != 3'b111 && polls < 2000);
+      if (l3_status !== 32'h7) begin
+        ita_log::error($sformatf("L3_STATUS 0x%08x after %0d reads, expected 0x7", l3_status, polls
+                       ));
+      end
+    end
     // Per-port registers, CPU port last.
     for (int unsigned p = 0; p <= np; p++) begin
       check_rw(ita_regs::port_ctrl_addr(p), 32'h1, 32'h3, $sformatf("PORT_CTRL[%0d]", p));

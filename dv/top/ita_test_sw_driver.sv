@@ -214,8 +214,8 @@ class ita_test_sw_driver extends ita_test_base;
     expect_eq("free cells on the idle switch", ita_sw_out(0),
               env.cfg.buffer_bytes / ita_pkg::CELL_BYTES);
 
-    // Table-access timeout: TBL_ROUTE_V4 has no owner in this build.
-    drv(SW_TBL_READ, ita_pkg::TBL_ROUTE_V4, 5, .rc(rc));
+    // Table-access timeout: TBL_TRACE has no owner in this build.
+    drv(SW_TBL_READ, ita_pkg::TBL_TRACE, 5, .rc(rc));
     expect_eq("access to an unowned table rc", rc, ITA_ERR_TABLE);
     expect_eq("access to an unowned table status", ita_sw_out(1), ita_pkg::TBL_ERR_TIMEOUT);
     for (int k = 0; k < 4; k++) begin

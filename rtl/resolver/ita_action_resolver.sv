@@ -7,9 +7,9 @@
 // a context delay line of EM_LATENCY + 1 stages that meets the exact-match response. The
 // bridged merge applies the destination-lookup rules and the miss policy and issues a learn
 // request; the routed path (ita_res_route) meets the route response and the next-hop entry.
-// Latency: 6 cycles from the parse-result transfer to o_dec_valid (empty FIFO) for a packet
-// that exits at the bridged merge, LPM_LATENCY + 5 for a routed frame and for any packet behind
-// one in the routed path. One packet per cycle, no stall inside.
+// Latency: 7 cycles from the parse-result transfer to o_dec_valid (empty FIFO) for a packet
+// that exits at the bridged merge, LPM_LATENCY + 6 for a routed frame and for any packet behind
+// one in the routed path (the decision is registered before the FIFO). One packet per cycle.
 // Handshakes: parse results valid/ready with o_parse_ready registered, high while a credit
 // (a free FIFO entry not claimed by a packet in flight) is left; exact match and route lookup
 // valid only; o_learn_valid pulse only while i_learn_ready (a learn without room is skipped);
@@ -63,6 +63,9 @@ module ita_action_resolver
   localparam int unsigned QPP = CFG.queues_per_port;
   localparam int unsigned QUEUE_SHIFT = 3 - $clog2(QPP);  // PCP is 3 bits
   localparam int unsigned CREDIT_W = $clog2(DEC_FIFO_DEPTH + 1);
+  // Accept to the same credit usable again, routed frame: the routed path, the push register,
+  // the FIFO's RAM path, the pop and the counter's register.
+  localparam int unsigned CREDIT_LOOP = lpm_latency(CFG) + 10;
 
   // ------------------------------------------------------------------------------------------
   // Parameter checks
@@ -71,13 +74,9 @@ module ita_action_resolver
   if (!ita_cfg_legal(CFG)) begin : g_check_cfg
     $error("%m: illegal configuration record");
   end
-  if (DEC_FIFO_DEPTH < lpm_latency(CFG) + 9) begin : g_check_fifo
+  if (DEC_FIFO_DEPTH < CREDIT_LOOP) begin : g_check_fifo
     $error(
-        "%m: DEC_FIFO_DEPTH (%0d) below the routed credit loop of %0d cycles",
-        DEC_FIFO_DEPTH,
-        lpm_latency(
-            CFG
-        ) + 9
+        "%m: DEC_FIFO_DEPTH (%0d) below the credit loop of %0d cycles", DEC_FIFO_DEPTH, CREDIT_LOOP
     );
   end
 
@@ -380,6 +379,25 @@ module ita_action_resolver
   ita_decision_t            dec_push_data;
   logic          [LONG-1:0] route_stage_valid;
 
+  // The decision is registered before the FIFO, whose storage is a RAM: every macro pin from a
+  // register.
+  logic                     dec_push_r;
+  ita_decision_t            dec_push_data_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      dec_push_r <= 1'b0;
+    end else begin
+      dec_push_r <= dec_push;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (dec_push) begin
+      dec_push_data_r <= dec_push_data;
+    end
+  end
+
   ita_res_route #(
       .CFG(CFG)
   ) u_route (
@@ -412,8 +430,8 @@ module ita_action_resolver
   ) u_dec_fifo (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
-      .i_push       (dec_push),
-      .i_data       (dec_push_data),
+      .i_push       (dec_push_r),
+      .i_data       (dec_push_data_r),
       .o_full       (dec_full),
       .o_almost_full(dec_almost_full),
       .o_valid      (o_dec_valid),
@@ -456,6 +474,7 @@ module ita_action_resolver
     for (int unsigned stage = 0; stage < LONG; stage++) begin
       in_line = in_line + (CREDIT_W + 1)'(route_stage_valid[stage]);
     end
+    in_line = in_line + (CREDIT_W + 1)'(dec_push_r);
   end
 
   property p_one_decision_per_packet;

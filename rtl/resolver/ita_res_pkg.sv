@@ -10,9 +10,9 @@ package ita_res_pkg;
   // every response against the context delay line.
   localparam int unsigned RES_EM_LATENCY = 4;
 
-  // Decision FIFO entries. The credit loop of a routed frame (accept, the routed path, the
-  // FIFO's RAM path, pop, credit back) is at most LPM_LATENCY + 9 cycles, 30 at Edge-switch,
-  // so 32 entries sustain one packet per cycle with a ready consumer.
+  // Decision FIFO entries. The credit loop of a routed frame (accept, the routed path, the push
+  // register, the FIFO's RAM path, pop, credit back) is at most LPM_LATENCY + 10 cycles, 31 at
+  // Edge-switch, so 32 entries sustain one packet per cycle with a ready consumer.
   localparam int unsigned DEC_FIFO_DEPTH = 32;
 
   // Next-hop entry (TBL_NEXTHOP data bits 111:0, action in the low bits).
