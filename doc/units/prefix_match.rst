@@ -350,6 +350,18 @@ Measured by the prefix-match testbench (its owner's make target): ``lpm_lookup_a
 (target 1.0), ``lpm_v4_prefixes_at_first_insert_failure`` (target 4,096) and
 ``lpm_v6_prefixes_at_first_insert_failure`` (target 1,024), Edge-switch, realistic mix.
 
+Synthesis
+~~~~~~~~~
+
+``make synth UNIT=ita_lpm CONFIG=edge_switch`` (OpenROAD flow synthesis for ASAP7, slow corner,
+before placement): 86,790 cells, 241,651 um2 with the macros (529 macros: 27
+``fakeram7_2048x39``, 18 ``fakeram7_256x32``, 100 ``fakeram_256x64``, 364 ``fakeram_512x8``, 16
+``fakeram_64x20``, 4 register files), the 1.6 ns clock met with a worst slack of +515 ps (the
+sequencer's free-list count). The 364 small macros hold the 13-bit slot memories; packing two or
+three slots per word onto wider macros would cut the macro count, not done.
+``make synth UNIT=ita_lpm CONFIG=lab_min``: 61,045 cells, 40,130 um2 with the macros (119
+macros), the clock met with a worst slack of +660 ps.
+
 Assertions
 ----------
 
