@@ -373,6 +373,20 @@ and answer the index; ``READ``/``WRITE`` take an index: bucket entries are
 ``mac_entries``. Table ``TBL_MAC_HIT``: index as above, ``rdata[0]`` the hit bit (a read
 clears it).
 
+Routing registers: ``0x0500 + 8 * p`` ``ROUTER_MAC_LO[p]`` and ``0x0504 + 8 * p``
+``ROUTER_MAC_HI[p]`` RW (``p`` from 0 to ``NP``), ``0x0580`` ``L3_CTRL`` RW (``[0]`` IPv4 and
+``[1]`` IPv6 routing enable, ``[2]`` trap IPv4 options, ``[3]``/``[4]`` trap frames to the router's
+IPv4/IPv6 address, ``[5]`` route miss traps), ``0x0584`` ``ROUTER_IPV4``, ``0x0590``-``0x059C``
+``ROUTER_IPV6_0..3`` RW, ``0x05A0`` ``L3_STATUS`` RO (``[0]`` IPv4, ``[1]`` IPv6, ``[2]`` next-hop
+table swept after reset); all reset to 0.
+
+Tables ``TBL_ROUTE_V4`` and ``TBL_ROUTE_V6``: ``wdata``/``rdata`` ``[63:0]`` key (IPv4 address in
+``[31:0]``, IPv6 address bits 127:64), ``[70:64]`` prefix length, ``[91:80]`` next hop;
+``INSERT``, ``DELETE``, ``SEARCH`` by prefix, ``READ`` of a raw trie entry, result index the
+family's installed prefix count (:doc:`units/prefix_match`, "Table access"). Table
+``TBL_NEXTHOP``: ``READ``/``WRITE`` by index of ``ita_nexthop_t`` in ``[111:0]``
+(:doc:`units/action_resolver`, "Next-hop table").
+
 Table ``TBL_COUNTER`` (live) and ``TBL_SNAPSHOT`` (the last snapshot), ``READ`` only,
 ``rdata[63:0]`` one 64-bit counter, counting from zero and wrapping modulo 2^64:
 
