@@ -193,6 +193,19 @@ the register file, all in the core clock.
 The resolver builds the keys: the VLAN is the outer tag's VID, or the ingress port's default
 VID for an untagged frame.
 
+Route lookup (action resolver to prefix-match engine)
+-----------------------------------------------------
+
+``valid only``, fixed latency. Request: ``i_lkp_valid``, ``i_lkp`` (``ita_lpm_req_t`` of
+``ita_lpm_pkg``: ``ipv6``, the 64-bit key), from the resolver's registers. Response:
+``o_rsp_valid``, ``o_rsp`` (``ita_lpm_rsp_t``: ``hit``, ``nexthop``) exactly ``LPM_LATENCY =
+ita_lpm_pkg::lpm_latency(CFG)`` cycles later (21 at Edge-switch, 19 at Lab-min), from
+registers. One request per cycle sustained; route updates never delay a response. During the
+clear sweep after reset every lookup misses. ``o_ready[1:0]`` (IPv4, IPv6) goes high when the
+sweep has finished (register ``L3_STATUS``). Drop and trap reasons added for routing:
+``DROP_NEXTHOP`` (19), ``TRAP_IP_OPTIONS`` (9), ``TRAP_ROUTER_IP`` (10), ``TRAP_NEXTHOP``
+(11); ``DROP_NO_ROUTE``, ``TRAP_NO_ROUTE`` and ``TRAP_TTL_EXPIRED`` exist already.
+
 Forwarding decisions (action resolver to queue manager)
 -------------------------------------------------------
 
@@ -420,6 +433,20 @@ and answer the index; ``READ``/``WRITE`` take an index: bucket entries are
 ``{sub_table, bucket, way}`` from 0 to ``mac_entries - 1``, CAM entries follow from
 ``mac_entries``. Table ``TBL_MAC_HIT``: index as above, ``rdata[0]`` the hit bit (a read
 clears it).
+
+Routing registers: ``0x0500 + 8 * p`` ``ROUTER_MAC_LO[p]`` and ``0x0504 + 8 * p``
+``ROUTER_MAC_HI[p]`` RW (``p`` from 0 to ``NP``), ``0x0580`` ``L3_CTRL`` RW (``[0]`` IPv4 and
+``[1]`` IPv6 routing enable, ``[2]`` trap IPv4 options, ``[3]``/``[4]`` trap frames to the router's
+IPv4/IPv6 address, ``[5]`` route miss traps), ``0x0584`` ``ROUTER_IPV4``, ``0x0590``-``0x059C``
+``ROUTER_IPV6_0..3`` RW, ``0x05A0`` ``L3_STATUS`` RO (``[0]`` IPv4, ``[1]`` IPv6, ``[2]`` next-hop
+table swept after reset); all reset to 0.
+
+Tables ``TBL_ROUTE_V4`` and ``TBL_ROUTE_V6``: ``wdata``/``rdata`` ``[63:0]`` key (IPv4 address in
+``[31:0]``, IPv6 address bits 127:64), ``[70:64]`` prefix length, ``[91:80]`` next hop;
+``INSERT``, ``DELETE``, ``SEARCH`` by prefix, ``READ`` of a raw trie entry, result index the
+family's installed prefix count (:doc:`units/prefix_match`, "Table access"). Table
+``TBL_NEXTHOP``: ``READ``/``WRITE`` by index of ``ita_nexthop_t`` in ``[111:0]``
+(:doc:`units/action_resolver`, "Next-hop table").
 
 Table ``TBL_COUNTER`` (live) and ``TBL_SNAPSHOT`` (the last snapshot), ``READ`` only,
 ``rdata[63:0]`` one 64-bit counter, counting from zero and wrapping modulo 2^64:

@@ -60,6 +60,9 @@ module ita_ctrl #(
     input ita_pkg::ita_learn_stats_t i_learn_stats,  // exact-match learn and age counters
     input logic i_learn_lost,  // pulse: a learn lost at the full learn queue
     output ita_pkg::ita_sched_cfg_t o_sched_cfg,  // egress scheduler registers
+    output ita_pkg::ita_mac_t [NA-1:0] o_router_mac,  // per port, CPU port last
+    output ita_pkg::ita_l3_cfg_t o_l3_cfg,
+    input logic [2:0] i_l3_ready,  // route and next-hop tables swept
     // buffer status, core clock
     input logic [ita_pkg::CELL_PTR_W:0] i_free_cells,  // free cells, both banks
     // interrupt sources, core clock
@@ -252,6 +255,9 @@ module ita_ctrl #(
       .i_learn_stats     (i_learn_stats),
       .i_learn_lost      (i_learn_lost),
       .o_sched_cfg       (o_sched_cfg),
+      .o_router_mac      (o_router_mac),
+      .o_l3_cfg          (o_l3_cfg),
+      .i_l3_ready        (i_l3_ready),
       .i_free_cells      (i_free_cells),
       .i_insert_fail     (i_insert_fail),
       .i_evt_idrop       (i_evt_idrop),

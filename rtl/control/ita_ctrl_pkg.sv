@@ -46,6 +46,7 @@ package ita_ctrl_pkg;
   localparam logic [15:0] REG_LEARN_EVT_FIRST = 16'h0310;  // LEARN_NEW, ita_learn_evt_e order
   localparam logic [15:0] REG_LEARN_EVT_LAST = 16'h032C;  // AGE_SWEEPS
   localparam logic [15:0] REG_PORT_BASE = 16'h0400;  // PORT_CTRL[0]
+  localparam logic [15:0] REG_L3_BASE = 16'h0500;  // routing registers
   localparam logic [15:0] REG_TBL_CMD = 16'h0800;
   localparam logic [15:0] REG_TBL_INDEX = 16'h0804;
   localparam logic [15:0] REG_TBL_WDATA0 = 16'h0810;
@@ -146,7 +147,8 @@ package ita_ctrl_pkg;
     SEL_AGE_STATUS       = 5'd27,
     SEL_LEARN_EVT        = 5'd28,  // with an event index
     SEL_PORT_LEARN_LIMIT = 5'd29,  // with a port index
-    SEL_SCHED            = 5'd30   // egress scheduler registers, with a word index
+    SEL_SCHED            = 5'd30,  // egress scheduler registers, with a word index
+    SEL_L3               = 5'd31   // routing registers, 0x0500 - 0x05FF (ita_ctrl_l3_regs)
   } ita_reg_sel_e;
 
   // ------------------------------------------------------------------------------------------

@@ -9,3 +9,9 @@ rtl/lookup/ita_em_learn_in.sv
 rtl/lookup/ita_em_age.sv
 rtl/lookup/ita_em_learn_stats.sv
 rtl/lookup/ita_exact_match.sv
+rtl/lookup/ita_lpm_pkg.sv
+rtl/lookup/ita_lpm_level.sv
+rtl/lookup/ita_lpm_alloc.sv
+rtl/lookup/ita_lpm_update.sv
+rtl/lookup/ita_lpm_trie.sv
+rtl/lookup/ita_lpm.sv
