@@ -2,15 +2,18 @@
 // or the CPU trap stream with its ita_trap_hdr_t beat first) to the scoreboard. The interface
 // collects the beats and checks the AXI4-Stream rules on the block's side (see ita_axis_if);
 // here a trap header is checked: frame_len equals the bytes that follow, reserved bits zero.
+// Pause (egress dispatcher chapter, "Pause"): the port registers its pause input once, so no
+// frame may be newly offered once pause has been high for more than pause_lag = 1 cycle; the
+// interface checks every first beat and reports a violation as an error.
 // poll() moves the complete frames into out and reports the interface's protocol errors.
 class ita_port_tx_monitor;
   virtual ita_axis_if vif;
   int unsigned        port;
   bit                 is_cpu;
-  int unsigned        pause_slack     = 12;
-  ita_frame           out        [$];
-  longint unsigned    frames          = 0;
-  longint unsigned    bytes           = 0;
+  int unsigned        pause_lag     = 1;
+  ita_frame           out      [$];
+  longint unsigned    frames        = 0;
+  longint unsigned    bytes         = 0;
 
   function new(virtual ita_axis_if vif, int unsigned port, bit is_cpu);
     this.vif      = vif;
@@ -20,7 +23,7 @@ class ita_port_tx_monitor;
   endfunction
 
   function void poll();
-    vif.pause_slack = pause_slack;
+    vif.pause_lag = pause_lag;
     while (vif.mq_len.size() > 0) begin
       ita_frame f;
       f = ita_port_rx_monitor::take(vif, port, is_cpu);

@@ -11,8 +11,9 @@
 // (bytes, tuser of the last beat, first/last beat times, header beat when hdr_first) is
 // queued for the class monitor. Protocol checks of the block's side on a sink: tvalid held and
 // the beat stable until tready, tkeep all ones before the last beat and contiguous from byte 0
-// on it, at most pause_slack frames started within one pause interval; violations are queued
-// as messages in err_q.
+// on it, and no frame newly offered (its first beat's tvalid) once pause has been high for
+// more than pause_lag cycles (the cycles the port may take to see pause); violations are
+// queued as messages in err_q.
 `timescale 1ps / 1ps
 interface ita_axis_if (
     input logic clk  // the link's clock
@@ -46,7 +47,7 @@ interface ita_axis_if (
   int unsigned pause_on_max = 2000;
   int unsigned pause_off_min = 200;
   int unsigned pause_off_max = 4000;
-  int unsigned pause_slack = 12;
+  int unsigned pause_lag = 1;
   bit hold = 1'b0;
 
   // Source queue: one entry per beat.
@@ -203,16 +204,17 @@ interface ita_axis_if (
   // ---------------------------------------------------------------------------------------
   // Monitor
   // ---------------------------------------------------------------------------------------
-  bit                 m_in_frame = 1'b0;
-  bit                 m_hdr_next = 1'b1;
-  int unsigned        m_len = 0;
-  bit                 m_stalled = 1'b0;
-  logic        [63:0] m_s_data;
-  logic        [ 7:0] m_s_keep;
-  logic               m_s_last;
-  int unsigned        m_pause_run = 0;
-  int unsigned        m_starts_in_pause = 0;
-  realtime            m_t_first;
+  bit                     m_in_frame = 1'b0;
+  bit                     m_hdr_next = 1'b1;
+  int unsigned            m_len = 0;
+  bit                     m_stalled = 1'b0;
+  logic            [63:0] m_s_data;
+  logic            [ 7:0] m_s_keep;
+  logic                   m_s_last;
+  int unsigned            m_pause_run = 0;
+  bit                     m_first_offered = 1'b0;  // a frame's first beat is offered, not taken
+  longint unsigned        m_pause_starts = 0;
+  realtime                m_t_first;
 
   function automatic void proto_error(string msg);
     if (err_q.size() < 64) err_q.push_back(msg);
@@ -226,18 +228,26 @@ interface ita_axis_if (
         // The header beat of the cut frame was queued already.
         if (hdr_first && !m_hdr_next) void'(mq_hdr.pop_back());
       end
-      m_in_frame = 1'b0;
-      m_hdr_next = 1'b1;
-      m_len      = 0;
-      m_stalled  = 1'b0;
+      m_in_frame      = 1'b0;
+      m_hdr_next      = 1'b1;
+      m_len           = 0;
+      m_stalled       = 1'b0;
+      m_first_offered = 1'b0;
     end else begin
       if (snk_en) begin
-        if (pause === 1'b1) begin
-          m_pause_run++;
-        end else begin
-          m_pause_run       = 0;
-          m_starts_in_pause = 0;
+        // Pause is a level; the port sees it pause_lag cycles late (its input register), so a
+        // frame whose first beat is first offered after pause has been high for longer
+        // started while paused. A first beat offered earlier and held by tready is not new.
+        if (pause === 1'b1) m_pause_run++;
+        else m_pause_run = 0;
+        if (tvalid === 1'b1 && !m_in_frame && !m_first_offered) begin
+          if (m_pause_run > pause_lag) begin
+            m_pause_starts++;
+            proto_error($sformatf(
+                        "frame offered after pause had been high for %0d cycles", m_pause_run));
+          end
         end
+        m_first_offered = (tvalid === 1'b1) && (tready !== 1'b1) && !m_in_frame;
         if (m_stalled) begin
           if (tvalid !== 1'b1) proto_error("tvalid withdrawn before tready");
           else if (tdata !== m_s_data || tkeep !== m_s_keep || tlast !== m_s_last)
@@ -254,11 +264,6 @@ interface ita_axis_if (
           m_in_frame = 1'b1;
           m_len      = 0;
           m_t_first  = $realtime;
-          if (snk_en && m_pause_run > 0) begin
-            m_starts_in_pause++;
-            if (m_starts_in_pause == pause_slack + 1)
-              proto_error($sformatf("%0d frames started during one pause", m_starts_in_pause));
-          end
         end
         if (hdr_first && m_hdr_next) begin
           mq_hdr.push_back(tdata);
