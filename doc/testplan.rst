@@ -24,8 +24,9 @@ configuration (``dv/top/ita_top_build.sh``; ``make test`` runs the lines of ``dv
   idle cycles between and inside frames, ``tuser`` on the last beat (an errored frame) or on an
   earlier beat (which the block must ignore); the ingress monitor hands every transferred frame
   to the model; the egress sink drives random ``tready`` and pause intervals; the egress
-  monitor checks AXI4-Stream rules (valid held, beat stable while stalled, ``tkeep`` rules,
-  frames started during pause) and hands frames to the scoreboard.
+  monitor checks AXI4-Stream rules (valid held, beat stable while stalled, ``tkeep`` rules)
+  and that no frame's first beat is newly offered once pause has been high for more than the
+  one cycle the port's input register takes to see it, and hands frames to the scoreboard.
 * CPU-port agent (``ita_cpu_agent``): injects frames behind an ``ita_inject_hdr_t`` beat; the
   trap monitor checks the ``ita_trap_hdr_t`` beat (length, reserved bits) and the scoreboard
   checks its source port, trap reason, mirror and trace bits and the timestamp steps.
@@ -123,11 +124,53 @@ Figures named here are printed as ``FIGURE`` lines by the tests and collected by
      - ``sim`` (Edge-switch, Lab-min)
      - frames per port, drops by reason, throughput, latency, coverage printed
      - passing (both configurations, seed 1)
-   * - 7-to-1 incast, DWRR shares within 2 %, 1-to-8 multicast at line rate
-     - not yet written (scheduler and multicast replicator not built)
+   * - 7-to-1 incast, 1-to-8 multicast at line rate
+     - not yet written (multicast replicator not built)
      - --
      - not yet written
-   * - Prefix match, editing, learning and aging, trace records, capture buffer, interrupts
+   * - Egress scheduler (unit): strict priority, DWRR group at its level, queue, group and port
+       shapers, holds and the dequeue gap; random weights, groups, levels, rates, bursts,
+       overheads, quantum shift and time base; queues that empty and refill, pause intervals,
+       back-pressure dips, dequeue latency 1 to 6; every decision against the eligible set of
+       ``ita_sched_model``, work conservation, the tick period, ``TBL_SCHED`` read-back of
+       deficits and token counts, the DWRR fairness bound of the chapter
+     - ``ita_sched_tb`` (unit, ``dv/egress``; Edge-switch and Lab-min)
+     - every grant checked; the corner case counted (below)
+     - RESULT_SCHED_UNIT
+   * - DWRR shares within 2 % of the weights over 20,000 mixed-size packets; shaper rates
+     - ``ita_sched_tb`` with ``PERF=1`` (Edge-switch, ``make perf``)
+     - ``dwrr_share_max_error_pct`` (target 2), ``shaper_rate_max_error_pct`` (target 1)
+     - RESULT_SCHED_FIG
+   * - Mixed-size traffic into one port's queues with mixed groups and weights (top level)
+     - not yet written
+     - --
+     - not yet written (scheduler RTL not on this branch when the tests were written)
+   * - Prefix match (unit): route sets of every length mix (realistic, nested, /0 with host
+       lengths, every length) at random sizes up to the configured count, the realistic mix at
+       the full count; random and targeted lookups at one per cycle and during inserts and
+       deletes, each equal to the plain longest-prefix model for the set before or after the
+       update in progress; table-access statuses and result counts; deletes of every route
+       (reclamation) and refill; reset under lookups
+     - ``ita_lpm_tb`` (unit, ``dv/lookup``; Lab-min behavioural and macro, Edge-switch)
+     - lookups checked, hits, lookups in an update's window whose two sets differ (printed)
+     - RESULT_LPM_UNIT
+   * - Prefix-match figures: one lookup per cycle, capacity with the realistic mix
+     - ``ita_lpm_tb`` with ``PERF=1`` (Edge-switch, ``make perf``)
+     - ``lpm_lookup_accept_per_cycle`` (target 1.0),
+       ``lpm_v4_prefixes_at_first_insert_failure`` (target 4096),
+       ``lpm_v6_prefixes_at_first_insert_failure`` (target 1024)
+     - RESULT_LPM_FIG
+   * - Routed IPv4 and IPv6 traffic on all ports mixed with bridged traffic; TTL 0 and 1
+       traps, router-address and IPv4-options traps, route miss (drop, then trap), default
+       routes, next hops of every action; route updates under traffic
+     - ``routing`` (top level, Lab-min and Edge-switch)
+     - every frame and counter against the model (``ita_l3_model``)
+     - RESULT_ROUTING
+   * - Routes through the C driver over DPI-C
+     - not yet written (``sw_driver`` exercises the MAC table only)
+     - --
+     - not yet written
+   * - Learning and aging, trace records, capture buffer, interrupts, editing
      - not yet written at the top level
      - --
      - not yet written
@@ -162,9 +205,12 @@ Corner cases
      - passing (both configurations, seed 1)
    * - Enqueue and dequeue on a single-cell queue in one cycle while its shaper runs out of
        tokens
-     - not yet written (no shaper)
-     - --
-     - not yet written
+     - ``ita_sched_tb`` (unit): the highest SP queue of a port holds one packet, is refilled in
+       the cycle of its dequeue request, and its shaper goes negative with the frame; lower
+       queues stay backlogged, so an early grant would be seen. The queue manager's side of
+       the same cycle is in ``ita_qm_tb``; no top-level test
+     - occurrences counted (at least 5 required)
+     - RESULT_CORNER
    * - Buffer exhaustion in the middle of a packet
      - ``exhaustion`` (Lab-min)
      - ``DROP_ABORT_EXHAUSTED`` and ``DROP_BUFFER_FULL`` counted

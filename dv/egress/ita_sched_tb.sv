@@ -813,7 +813,7 @@ module ita_sched_tb #(
     if (n_ticks == 0) fail("no time-base tick seen");
     if (errors == 0) begin
       $display("PASS %s", test_name);
-      $finish;
+      ita_tb_exit(0);
     end
     $display("FAIL %s: %0d errors", test_name, errors);
     ita_tb_exit(1);

@@ -26,6 +26,9 @@ package ita_env_pkg;
   `include "ita_mac_table_model.sv"
   `include "ita_counter_model.sv"
   `include "ita_parse_model.sv"
+  `include "ita_route_model.sv"
+  `include "ita_route_gen.sv"
+  `include "ita_l3_model.sv"
   `include "ita_resolver_model.sv"
   `include "ita_switch_model.sv"
   // Environment.

@@ -21,6 +21,9 @@ class ita_expect;
   ita_pkg::ita_drop_reason_e drop_reason;
   bit ingress_drop;  // dropped before the core bus
   bit has_qid;  // a queue was chosen (for queue drop counters)
+  bit routed;  // a routed frame (rule 5 decided it)
+  bit l3_forward;  // forwarded by a route (l3_routed in the decision)
+  int unsigned nexthop;  // the route's next hop, when one was found
   int unsigned stack_class;
   // Scoreboard state.
   bit matched;
@@ -44,6 +47,9 @@ class ita_expect;
     drop_reason  = ita_pkg::DROP_NONE;
     ingress_drop = 1'b0;
     has_qid      = 1'b0;
+    routed       = 1'b0;
+    l3_forward   = 1'b0;
+    nexthop      = 0;
     stack_class  = 0;
     matched      = 1'b0;
     missing      = 1'b0;

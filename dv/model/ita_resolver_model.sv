@@ -3,13 +3,14 @@
 // (action resolver chapter) to decide forward, trap or drop, the destination port and queue,
 // and exactly one drop or trap reason. Learning requests are returned to the switch model.
 class ita_resolver_model;
-  ita_pkg::ita_cfg_t                cfg;
-  ita_pkg::ita_port_cfg_t           port_cfg    [ita_pkg::MAX_PORTS + 1];
-  ita_pkg::ita_miss_policy_e        miss_policy;
-  ita_mac_table_model               mac;
+  ita_pkg::ita_cfg_t cfg;
+  ita_pkg::ita_port_cfg_t port_cfg[ita_pkg::MAX_PORTS + 1];
+  ita_pkg::ita_miss_policy_e miss_policy;
+  ita_mac_table_model mac;
+  ita_l3_model l3;  // routing (rule 5); null: every frame bridged
   // Keys whose entry is being rewritten: the other port a frame may also take.
-  int unsigned                      alt_port[bit                          [59:0]];
-  bit                        [59:0] cur_key;
+  int unsigned alt_port[bit [59:0]];
+  bit [59:0] cur_key;
 
   function new(ita_pkg::ita_cfg_t cfg, ita_mac_table_model mac);
     this.cfg = cfg;
@@ -80,6 +81,7 @@ class ita_resolver_model;
       drop(e, ita_pkg::DROP_SMAC_INVALID);
       return;
     end
+    if (l3 != null && l3.route(pr, lport, this, e)) return;
     vid     = lookup_vid(pr, lport);
     cur_key = ita_mac_table_model::key(vid, pr.dmac);
     hit     = mac.lookup(vid, pr.dmac, ent);

@@ -10,6 +10,7 @@ class ita_switch_model;
   ita_mac_table_model mac;
   ita_resolver_model  res;
   ita_counter_model   cnt;
+  ita_l3_model        l3;
   int unsigned        np;
 
   function new(ita_pkg::ita_cfg_t cfg);
@@ -17,6 +18,8 @@ class ita_switch_model;
     np       = cfg.num_ports;
     mac      = new();
     res      = new(cfg, mac);
+    l3       = new(cfg);
+    res.l3   = l3;
     cnt      = new();
   endfunction
 
@@ -24,6 +27,7 @@ class ita_switch_model;
   // counters.
   function void reset();
     res.reset();
+    l3.reset();
     mac.clear();
     cnt.clear();
   endfunction

@@ -4,7 +4,8 @@
 # ports, 20,000 packets), burst_accept (packets accepted per core cycle by the parser and the
 # exact-match engine, at the bound probes), idle_latency (full-stack parse latency, last
 # ingress word to first egress word on an idle switch) and the exact-match fill testbench (MAC
-# table fill at the first failed insert), prints every figure the tests measured
+# table fill at the first failed insert), the prefix-match and scheduler unit testbenches (route
+# capacity and lookup rate; DWRR shares and shaper rates), prints every figure the tests measured
 # against its target and exits non-zero if a test fails, a figure misses its target or a
 # figure expected here was not measured.
 # Usage: run_perf.sh [build dir] [seed]
@@ -30,6 +31,24 @@ done
 # (16,384 bucket entries and 32 CAM entries = 16,416 places); the figure is the lowest seed.
 BUILD="$build/perf_fill" JOBS=4 bash "$root/dv/run_tests.sh" '^ita_em_fill_tb$' \
   > "$logs/em_fill.log" 2>&1 || fail=1
+# Prefix-match and scheduler figures: their unit testbenches at Edge-switch with PERF=1
+# (prefix match: realistic route mix inserted until the first TBL_ERR_FULL, then back-to-back
+# lookups; scheduler: one port's DWRR group over 20,000 frames of 60 to 1522 bytes, queue and
+# port shapers at several rates). Each prints its FIGURE lines.
+for tb in ita_lpm_tb:lookup ita_sched_tb:egress; do
+  name="${tb%%:*}"
+  dir="${tb##*:}"
+  (
+    cd "$root" || exit 1
+    mkdir -p "$build/perf_$name"
+    "${VERILATOR:-/usr/local/bin/verilator}" --binary --timing --assert -O2 -Wno-fatal \
+      -Wno-lint -Wno-style --top-module "$name" -f "dv/$dir/$name.f" -GCONFIG_SEL=0 -GPERF=1 \
+      -Mdir "$build/perf_$name" -o sim -j 2 > "$build/perf_$name/build.log" 2>&1 \
+      && timeout "${ITA_TEST_TIMEOUT:-1800}" "$build/perf_$name/sim" +verilator+seed+"$seed" \
+        +test_name="$name.perf" > "$logs/$name.log" 2>&1
+  ) &
+  pids+=($!)
+done
 for pid in "${pids[@]}"; do
   wait "$pid" || fail=1
 done
@@ -47,7 +66,10 @@ echo "Edge-switch performance (seed $seed; logs in $logs):"
 printf '  %-44s %-10s %-14s %-8s %s\n' figure measured unit target verdict
 for f in line_rate_64b_packets line_rate_64b_drops parser_accept_per_cycle \
          parser_cycles_per_packet lookup_accept_per_cycle parse_latency_full_stack_cycles \
-         idle_latency_cycles mac_table_fill_at_first_insert_failure_pct; do
+         idle_latency_cycles mac_table_fill_at_first_insert_failure_pct \
+         lpm_lookup_accept_per_cycle lpm_v4_prefixes_at_first_insert_failure \
+         lpm_v6_prefixes_at_first_insert_failure dwrr_share_max_error_pct \
+         shaper_rate_max_error_pct; do
   line="$(grep -h "^FIGURE $f " "$logs"/*.log 2>/dev/null | tail -1)"
   if [ -z "$line" ]; then
     printf '  %-44s %-10s %-14s %-8s %s\n' "$f" "-" "-" "-" "FAIL (not measured)"

@@ -37,7 +37,10 @@ enum {
     SW_IRQ_SERVICE = 9,
     SW_FREE_CELLS = 10,
     SW_REG_READ = 11,
-    SW_TBL_READ = 12
+    SW_TBL_READ = 12,
+    SW_ROUTE_ADD = 13,
+    SW_ROUTE_DELETE = 14,
+    SW_ROUTE_LOOKUP = 15
 };
 
 /* Mailbox states. */
@@ -190,6 +193,31 @@ static void *sw_worker(void *unused)
         sw_out[4] = res.rdata[2];
         sw_out[5] = res.rdata[3];
         break;
+    /* Routes: a0 IPv6, a1 length, a2 next hop, a64 key; out0 the family's route count (the
+     * next hop for a lookup), out1 the status. */
+    case SW_ROUTE_ADD: {
+        ita_route_t r;
+        r.ipv6 = sw_arg[0];
+        r.key = sw_arg64;
+        r.len = (unsigned)sw_arg[1];
+        r.nexthop = (uint16_t)sw_arg[2];
+        sw_rc = ita_route_add(&sw_dev, &r, &v, &st);
+        sw_out[0] = v;
+        sw_out[1] = (uint32_t)st;
+        break;
+    }
+    case SW_ROUTE_DELETE:
+        sw_rc = ita_route_delete(&sw_dev, sw_arg[0], sw_arg64, (unsigned)sw_arg[1], &v, &st);
+        sw_out[0] = v;
+        sw_out[1] = (uint32_t)st;
+        break;
+    case SW_ROUTE_LOOKUP: {
+        uint16_t nh = 0;
+        sw_rc = ita_route_lookup(&sw_dev, sw_arg[0], sw_arg64, (unsigned)sw_arg[1], &nh, &st);
+        sw_out[0] = nh;
+        sw_out[1] = (uint32_t)st;
+        break;
+    }
     default:
         sw_rc = ITA_ERR_ARG;
         break;

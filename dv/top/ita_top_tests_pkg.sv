@@ -21,6 +21,7 @@ package ita_top_tests_pkg;
   `include "ita_test_mac_fill.sv"
   `include "ita_test_sim.sv"
   `include "ita_test_sw_driver.sv"
+  `include "ita_test_routing.sv"
 
   function automatic ita_test_base ita_make_test(string name, ita_env env, ita_config_e config_sel);
     bit edge_cfg;
@@ -89,6 +90,11 @@ package ita_top_tests_pkg;
         ita_test_sw_driver t;
         if (edge_cfg) return null;
         t = new(env);
+        return t;
+      end
+      "routing": begin
+        ita_test_routing t;
+        t = new(env, edge_cfg ? 60 : 60);
         return t;
       end
       default: return null;

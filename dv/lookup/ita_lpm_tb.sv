@@ -1,0 +1,557 @@
+// ita_lpm_tb: unit testbench of the prefix-match engine (ita_lpm), written from the
+// prefix-match chapter ("Keys and prefixes", "Lookup pipeline", "Update sequencer", "Table
+// access"). Expected results come from ita_route_model, a plain longest-prefix search over the
+// installed prefixes; route sets come from ita_route_gen.
+// Lookups: random and targeted keys (inside an installed route, with a random suffix, so that
+// nested routes compete; random unicast; any key) of both families, at one per cycle while no
+// update runs and at a random rate while one does; every response must come exactly LATENCY
+// cycles after its request and equal the model's result for the route set before or after the
+// update whose request-to-response window overlaps the lookup's (the testbench starts the
+// next update only after the previous one's lookups have left the pipeline).
+// Table access: INSERT (the route count returned in the result index, TBL_ERR_FULL leaves the
+// set unchanged), DELETE and SEARCH of installed and absent routes, the range errors (length
+// past /32 or /64, next hop past the table), WRITE answered TBL_ERR_OP, every response with the
+// request's tag.
+// Route sets: every length mix of ita_route_gen (realistic, nested, /0 with host lengths, every
+// length) at random sizes up to the configured count, filled, looked up, deleted in random
+// order (node reclamation: the next set must fit again), with a reset of the engine under
+// traffic once. PERF = 1 measures the figures: lpm_lookup_accept_per_cycle (correct responses
+// per cycle over a window of back-to-back lookups), lpm_v4_prefixes_at_first_insert_failure and
+// lpm_v6_prefixes_at_first_insert_failure (routes installed at the first TBL_ERR_FULL with the
+// realistic mix, inserted up to twice the configured count).
+// Parameters: CONFIG_SEL (0 Edge-switch, 1 Lab-min), PERF. Plusargs: +test_name=<name>.
+module ita_lpm_tb #(
+    parameter int unsigned CONFIG_SEL = 0,
+    parameter bit          PERF       = 1'b0
+);
+  import ita_pkg::*;
+  import ita_lpm_pkg::*;
+
+  localparam ita_cfg_t CFG = ita_cfg_get(ita_config_e'(CONFIG_SEL));
+  localparam int unsigned LATENCY = lpm_latency(CFG);
+  localparam int unsigned TBL_WAIT = 60000;  // cycles an access may take under lookups
+
+  import "DPI-C" function void ita_tb_exit(int code);
+
+  `include "ita_route_model.sv"
+  `include "ita_route_gen.sv"
+
+  string              test_name = "ita_lpm_tb";
+
+  logic               clk;
+  logic               rst_n;
+  logic               lkp_valid;
+  ita_lpm_req_t       lkp;
+  logic               rsp_valid;
+  ita_lpm_rsp_t       rsp;
+  ita_tbl_req_t       tbl_req;
+  ita_tbl_rsp_t       tbl_rsp;
+  logic         [1:0] ready;
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  ita_lpm #(
+      .CFG(CFG)
+  ) dut (
+      .i_clk      (clk),
+      .i_rst_n    (rst_n),
+      .i_lkp_valid(lkp_valid),
+      .i_lkp      (lkp),
+      .o_rsp_valid(rsp_valid),
+      .o_rsp      (rsp),
+      .i_tbl_req  (tbl_req),
+      .o_tbl_rsp  (tbl_rsp),
+      .o_ready    (ready)
+  );
+
+  int errors = 0;
+  function automatic void fail(string msg);
+    errors++;
+    if (errors <= 25) $display("ERROR cycle %0d: %s", cycle, msg);
+  endfunction
+
+  longint         cycle = 0;
+  ita_route_model model;
+
+  // ------------------------------------------------------------------------------------------
+  // The update in progress or last done, for the before-or-after check
+  // ------------------------------------------------------------------------------------------
+
+  // The model takes an update when its request is issued; undo puts back the set before it.
+  typedef struct {
+    bit          valid;
+    bit          v6;
+    bit [63:0]   prefix;
+    int unsigned len;
+    bit          had;        // the route was installed before, with old_nh
+    int unsigned old_nh;
+    bit          is_insert;
+    int unsigned new_nh;
+    longint      start;
+    longint      stop;       // cycle of the response; -1 while in flight
+  } update_t;
+  update_t upd = '{valid: 1'b0, default: 0};
+
+  function automatic void model_apply(update_t u);
+    if (u.is_insert) model.add(u.v6, u.prefix, u.len, u.new_nh);
+    else model.remove(u.v6, u.prefix, u.len);
+  endfunction
+
+  function automatic void model_undo(update_t u);
+    if (u.had) model.add(u.v6, u.prefix, u.len, u.old_nh);
+    else model.remove(u.v6, u.prefix, u.len);
+  endfunction
+
+  // ------------------------------------------------------------------------------------------
+  // Lookups
+  // ------------------------------------------------------------------------------------------
+
+  typedef struct {
+    longint    cycle;
+    bit        v6;
+    bit [63:0] key;
+    bit        window;  // issued in the measuring window of the accept figure
+  } lkp_t;
+  lkp_t                   lkp_q                                                             [$];
+  int unsigned            lkp_pct = 100;  // chance of a lookup in a cycle
+  bit                     lkp_on = 1'b0;
+  longint unsigned        n_lookups = 0;
+  longint unsigned        n_checked = 0;
+  longint unsigned        n_hits = 0;
+  longint unsigned        n_either = 0;  // responses where the sets before and after differ
+  longint unsigned        n_correct = 0;
+  bit                     in_window = 1'b0;
+  longint unsigned        n_window = 0;  // lookups issued in the window
+  longint unsigned        n_window_correct = 0;  // their correct responses
+  // Installed routes, for targeted keys (kept in step with the model).
+  bit              [63:0] inst_prefix                                                       [2] [$];
+  int unsigned            inst_len                                                          [2] [$];
+
+  function automatic bit [63:0] pick_key(bit v6);
+    int unsigned r;
+    r = $urandom_range(99);
+    if (r < 55 && inst_prefix[v6].size() > 0) begin
+      int unsigned i;
+      i = $urandom_range(inst_prefix[v6].size() - 1);
+      return ita_route_gen::target_addr(v6, inst_prefix[v6][i], inst_len[v6][i]);
+    end
+    if (r < 80) return ita_route_gen::random_unicast(v6);
+    return v6 ? {$urandom(), $urandom()} : {32'h0, $urandom()};
+  endfunction
+
+  function automatic string result_s(bit hit, int unsigned nh);
+    return hit ? $sformatf("hit nh %0d", nh) : "miss";
+  endfunction
+
+  // The response of a lookup against the model: the set now, or the set before the update
+  // whose window [start, stop] overlaps the lookup's [cycle, cycle + LATENCY].
+  function automatic void check_response(lkp_t l, bit hit, int unsigned nh);
+    bit          h_a;
+    bit          h_b;
+    int unsigned len_a;
+    int unsigned nh_a;
+    int unsigned len_b;
+    int unsigned nh_b;
+    bit          overlap;
+    h_a = model.lookup(l.v6, l.key, len_a, nh_a);
+    h_b = h_a;
+    nh_b = nh_a;
+    overlap = upd.valid && upd.start <= l.cycle + longint'(LATENCY) &&
+        (upd.stop < 0 || upd.stop >= l.cycle);
+    if (overlap) begin
+      model_undo(upd);
+      h_b = model.lookup(l.v6, l.key, len_b, nh_b);
+      model_apply(upd);
+      if (h_b != h_a || nh_b != nh_a) n_either++;
+    end
+    n_checked++;
+    if (hit) n_hits++;
+    if ((hit == h_a && (!hit || nh == nh_a)) || (hit == h_b && (!hit || nh == nh_b))) begin
+      n_correct++;
+      if (l.window) n_window_correct++;
+      return;
+    end
+    fail($sformatf(
+         "%s lookup of %016x (cycle %0d): %s, model %s%s",
+         l.v6 ? "IPv6" : "IPv4",
+         l.key,
+         l.cycle,
+         result_s(
+             hit, nh
+         ),
+         result_s(
+             h_a, nh_a
+         ),
+         overlap ? $sformatf(
+             " or (before the update) %s", result_s(h_b, nh_b)
+         ) : ""
+         ));
+  endfunction
+
+  // Issue and response check, at every falling edge: the response of the lookup issued
+  // LATENCY cycles ago must be there, and nothing else.
+  always @(negedge clk) begin
+    if (rst_n === 1'b1) begin
+      cycle++;
+      if (rsp_valid === 1'b1) begin
+        if (lkp_q.size() == 0 || lkp_q[0].cycle + longint'(LATENCY) != cycle) begin
+          fail("response without a lookup LATENCY cycles before");
+        end else begin
+          check_response(lkp_q.pop_front(), rsp.hit, int'(rsp.nexthop));
+        end
+      end else if (lkp_q.size() > 0 && lkp_q[0].cycle + longint'(LATENCY) <= cycle) begin
+        fail($sformatf(
+             "no response LATENCY = %0d cycles after the lookup of cycle %0d",
+             LATENCY,
+             lkp_q[0].cycle
+             ));
+        void'(lkp_q.pop_front());
+      end
+      lkp_valid <= 1'b0;
+      if (lkp_on && $urandom_range(99) < lkp_pct) begin
+        lkp_t l;
+        l.cycle  = cycle;
+        l.v6     = $urandom_range(1);
+        l.key    = pick_key(l.v6);
+        l.window = in_window;
+        if (in_window) n_window++;
+        lkp_q.push_back(l);
+        n_lookups++;
+        lkp_valid <= 1'b1;
+        lkp.ipv6  <= l.v6;
+        lkp.key   <= l.key;
+      end
+    end else begin
+      lkp_q.delete();
+      lkp_valid <= 1'b0;
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Table access
+  // ------------------------------------------------------------------------------------------
+
+  logic [TBL_TAG_W-1:0] tag = '0;
+
+  task automatic tbl(input ita_table_e table_id, input ita_tbl_op_e op, input logic [127:0] wdata,
+                     output ita_tbl_status_e status, output int unsigned index,
+                     output logic [127:0] rdata);
+    int unsigned waited;
+    tag = tag + 1'b1;
+    @(negedge clk);
+    tbl_req.valid    <= 1'b1;
+    tbl_req.tag      <= tag;
+    tbl_req.table_id <= table_id;
+    tbl_req.op       <= op;
+    tbl_req.index    <= '0;
+    tbl_req.wdata    <= wdata;
+    @(negedge clk);
+    tbl_req.valid <= 1'b0;
+    waited = 0;
+    while (!(tbl_rsp.valid === 1'b1)) begin
+      @(negedge clk);
+      if (++waited > TBL_WAIT) begin
+        fail($sformatf("%s %s: no response in %0d cycles", table_id.name(), op.name(), TBL_WAIT));
+        status = TBL_ERR_TIMEOUT;
+        index  = 0;
+        rdata  = '0;
+        return;
+      end
+    end
+    if (tbl_rsp.tag !== tag) fail($sformatf("response tag %0d, request %0d", tbl_rsp.tag, tag));
+    status = tbl_rsp.status;
+    index  = int'(tbl_rsp.index);
+    rdata  = tbl_rsp.rdata;
+  endtask
+
+  function automatic logic [127:0] route_bits(bit [63:0] key, int unsigned len, int unsigned nh);
+    logic [127:0] w;
+    w        = '0;
+    w[63:0]  = key;
+    w[70:64] = 7'(len);
+    w[91:80] = 12'(nh);
+    return w;
+  endfunction
+
+  function automatic ita_table_e table_of(bit v6);
+    return v6 ? TBL_ROUTE_V6 : TBL_ROUTE_V4;
+  endfunction
+
+  // Waits until the lookups issued during the last update have left the pipeline, so that
+  // each lookup overlaps at most one update.
+  task automatic settle();
+    repeat (LATENCY + 2) @(negedge clk);
+  endtask
+
+  // Inserts a route: the model takes it at the request; TBL_OK keeps it, TBL_ERR_FULL puts
+  // the set back. Returns the status; the result index must be the family's route count.
+  task automatic insert(input ita_route_gen::route_t r, output ita_tbl_status_e st);
+    int unsigned         idx;
+    logic        [127:0] rd;
+    int unsigned         old_nh;
+    int unsigned         l;
+    update_t             u;
+    u.valid     = 1'b1;
+    u.v6        = r.v6;
+    u.prefix    = r.prefix;
+    u.len       = r.len;
+    u.had       = model.exists(r.v6, r.prefix, r.len);
+    u.old_nh    = 0;
+    u.is_insert = 1'b1;
+    u.new_nh    = r.nexthop;
+    if (u.had) u.old_nh = model.routes[r.v6][r.len][ita_route_model::mask(r.v6, r.prefix, r.len)];
+    u.start = cycle + 1;
+    u.stop  = -1;
+    upd     = u;
+    model_apply(u);
+    tbl(table_of(r.v6), TBL_OP_INSERT, route_bits(r.prefix, r.len, r.nexthop), st, idx, rd);
+    upd.stop = cycle;
+    if (st == TBL_OK) begin
+      if (!u.had) begin
+        inst_prefix[r.v6].push_back(r.prefix);
+        inst_len[r.v6].push_back(r.len);
+      end
+      if (idx != model.size(r.v6))
+        fail($sformatf("insert: result index %0d, %0d routes installed", idx, model.size(r.v6)));
+    end else begin
+      model_undo(u);
+      upd.valid = 1'b0;
+      if (st != TBL_ERR_FULL)
+        fail($sformatf("insert /%0d of %s: status %s", r.len, r.v6 ? "IPv6" : "IPv4", st.name()));
+    end
+    settle();
+  endtask
+
+  // Deletes installed route i of a family (its place in inst_*).
+  task automatic delete_route(bit v6, int unsigned i);
+    ita_tbl_status_e         st;
+    int unsigned             idx;
+    logic            [127:0] rd;
+    update_t                 u;
+    u.valid     = 1'b1;
+    u.v6        = v6;
+    u.prefix    = inst_prefix[v6][i];
+    u.len       = inst_len[v6][i];
+    u.had       = 1'b1;
+    u.old_nh    = model.routes[v6][u.len][u.prefix];
+    u.is_insert = 1'b0;
+    u.new_nh    = 0;
+    u.start     = cycle + 1;
+    u.stop      = -1;
+    upd         = u;
+    model_apply(u);
+    tbl(table_of(v6), TBL_OP_DELETE, route_bits(u.prefix, u.len, 0), st, idx, rd);
+    upd.stop = cycle;
+    if (st != TBL_OK) begin
+      fail($sformatf("delete of installed /%0d %016x: status %s", u.len, u.prefix, st.name()));
+      model_undo(u);
+      upd.valid = 1'b0;
+    end else begin
+      inst_prefix[v6].delete(i);
+      inst_len[v6].delete(i);
+      if (idx != model.size(v6))
+        fail($sformatf("delete: result index %0d, %0d routes installed", idx, model.size(v6)));
+    end
+    settle();
+  endtask
+
+  // SEARCH of an installed route (its next hop) and of an absent one (TBL_ERR_MISS); DELETE
+  // of an absent one (TBL_ERR_MISS); the range and operation errors.
+  task automatic probe_access(bit v6);
+    ita_tbl_status_e         st;
+    int unsigned             idx;
+    logic            [127:0] rd;
+    bit              [ 63:0] a;
+    int unsigned             l;
+    int unsigned             nh;
+    int unsigned             w;
+    w = ita_route_model::max_len(v6);
+    if (inst_prefix[v6].size() > 0) begin
+      int unsigned i;
+      i = $urandom_range(inst_prefix[v6].size() - 1);
+      tbl(table_of(v6), TBL_OP_SEARCH, route_bits(inst_prefix[v6][i], inst_len[v6][i], 0), st, idx,
+          rd);
+      nh = model.routes[v6][inst_len[v6][i]][inst_prefix[v6][i]];
+      if (st != TBL_OK || int'(rd[91:80]) != nh)
+        fail($sformatf(
+             "search of an installed route: %s, next hop %0d, model %0d", st.name(), rd[91:80], nh
+             ));
+    end
+    // An absent route: a random prefix not installed.
+    do begin
+      l = $urandom_range(w);
+      a = ita_route_model::mask(v6, ita_route_gen::random_unicast(v6), l);
+    end while (model.exists(
+        v6, a, l
+    ));
+    tbl(table_of(v6), TBL_OP_SEARCH, route_bits(a, l, 0), st, idx, rd);
+    if (st != TBL_ERR_MISS) fail($sformatf("search of an absent route: %s", st.name()));
+    tbl(table_of(v6), TBL_OP_DELETE, route_bits(a, l, 0), st, idx, rd);
+    if (st != TBL_ERR_MISS) fail($sformatf("delete of an absent route: %s", st.name()));
+    tbl(table_of(v6), TBL_OP_INSERT, route_bits(a, w + 1 + $urandom_range(20), 0), st, idx, rd);
+    if (st != TBL_ERR_RANGE) fail($sformatf("insert of /%0d: %s", w + 1, st.name()));
+    // A next hop past the table, where the 12-bit field can name one.
+    if (CFG.next_hops < (1 << NEXTHOP_W)) begin
+      tbl(table_of(v6), TBL_OP_INSERT, route_bits(
+          a, l, CFG.next_hops + $urandom_range((1 << NEXTHOP_W) - 1 - CFG.next_hops)), st, idx, rd);
+      if (st != TBL_ERR_RANGE)
+        fail($sformatf("insert with next hop past the table: %s", st.name()));
+    end
+    tbl(table_of(v6), TBL_OP_WRITE, '0, st, idx, rd);
+    if (st != TBL_ERR_OP) fail($sformatf("write: %s", st.name()));
+    settle();
+  endtask
+
+  // ------------------------------------------------------------------------------------------
+  // Route sets
+  // ------------------------------------------------------------------------------------------
+
+  // Fills a family with up to n routes of a mix; stops at the first TBL_ERR_FULL when
+  // stop_full. Returns the routes installed at the first TBL_ERR_FULL (or -1 when none).
+  task automatic fill(bit v6, ita_route_gen::mix_e mix, int unsigned n, bit stop_full,
+                      output int first_full);
+    ita_route_gen g;
+    g          = new(mix, CFG.next_hops);
+    first_full = -1;
+    for (int unsigned i = 0; i < n; i++) begin
+      ita_route_gen::route_t r;
+      ita_tbl_status_e       st;
+      if (!g.next(v6, r)) break;
+      // A few repeats of installed routes: the next hop is replaced.
+      if (inst_prefix[v6].size() > 0 && $urandom_range(99) < 3) begin
+        int unsigned k;
+        k        = $urandom_range(inst_prefix[v6].size() - 1);
+        r.prefix = inst_prefix[v6][k];
+        r.len    = inst_len[v6][k];
+      end
+      insert(r, st);
+      if (st == TBL_ERR_FULL && first_full < 0) begin
+        first_full = model.size(v6);
+        if (stop_full) break;
+      end
+      if ($urandom_range(99) < 2) probe_access(v6);
+    end
+  endtask
+
+  // Deletes every installed route of a family in random order.
+  task automatic empty_family(bit v6);
+    while (inst_prefix[v6].size() > 0) delete_route(v6, $urandom_range(inst_prefix[v6].size() - 1));
+    if (model.size(v6) != 0) fail("model not empty after deleting every route");
+  endtask
+
+  // Lookups only, back to back, for n cycles.
+  task automatic lookup_burst(int unsigned n);
+    lkp_pct = 100;
+    repeat (n) @(negedge clk);
+  endtask
+
+  task automatic do_reset(int unsigned hold);
+    rst_n <= 1'b0;
+    repeat (hold) @(negedge clk);
+    rst_n <= 1'b1;
+    model.clear();
+    foreach (inst_prefix[f]) begin
+      inst_prefix[f].delete();
+      inst_len[f].delete();
+    end
+    upd.valid = 1'b0;
+    // The clear sweep: lookups miss meanwhile (the model is empty); then both tables ready.
+    for (int i = 0; i < 40000 && ready !== 2'b11; i++) @(negedge clk);
+    if (ready !== 2'b11) fail("tables not ready 40,000 cycles after reset");
+  endtask
+
+  // ------------------------------------------------------------------------------------------
+  // Main
+  // ------------------------------------------------------------------------------------------
+
+  initial begin
+    int first_full;
+    void'($value$plusargs("test_name=%s", test_name));
+    model     = new();
+    lkp_valid = 1'b0;
+    lkp       = '0;
+    tbl_req   = '0;
+    rst_n     = 1'b0;
+    repeat (4) @(negedge clk);
+    lkp_on = 1'b1;
+    do_reset(2);
+    if (!PERF) begin
+      ita_route_gen::mix_e mixes[$];
+      mixes = '{
+          ita_route_gen::MIX_REALISTIC,
+          ita_route_gen::MIX_NESTED,
+          ita_route_gen::MIX_EXTREMES,
+          ita_route_gen::MIX_EVERY_LEN
+      };
+      // Every mix in both families, at a random size up to the configured count (the
+      // realistic mix at the full count once), with lookups meanwhile and back to back.
+      foreach (mixes[k]) begin
+        for (int f = 0; f < 2; f++) begin
+          int unsigned cap;
+          int unsigned n;
+          cap = f ? CFG.ipv6_prefixes : CFG.ipv4_prefixes;
+          n   = (k == 0) ? cap : $urandom_range(cap, 1);
+          if (CONFIG_SEL == 0 && k != 0) n = $urandom_range(cap / 4, 1);
+          lkp_pct = $urandom_range(60, 10);
+          fill(f, mixes[k], n, 1'b0, first_full);
+          $display("%s %s: %0d routes installed of %0d asked%s", f ? "IPv6" : "IPv4",
+                   mixes[k].name(), model.size(f), n, (first_full >= 0) ? $sformatf
+                   (", first TBL_ERR_FULL at %0d", first_full) : "");
+          if (k == 0 && first_full >= 0 && first_full < int'(cap))
+            fail($sformatf(
+                 "realistic mix: TBL_ERR_FULL at %0d routes, capacity %0d", first_full, cap));
+          lookup_burst(3000);
+          probe_access(f);
+          lkp_pct = $urandom_range(60, 10);
+          // The next set must fit again after every route is deleted.
+          if (!(k == 1 && f == 1)) empty_family(f);
+        end
+        if (k == 1) begin
+          // Reset under lookups with routes installed: every route is gone after it.
+          do_reset(3);
+          lookup_burst(500);
+        end
+      end
+    end else begin
+      int unsigned v4_full;
+      int unsigned v6_full;
+      real         accept;
+      // IPv4 then IPv6, realistic mix, up to twice the configured count.
+      lkp_pct = 20;
+      fill(1'b0, ita_route_gen::MIX_REALISTIC, 2 * CFG.ipv4_prefixes, 1'b1, first_full);
+      v4_full = (first_full < 0) ? model.size(0) : first_full;
+      fill(1'b1, ita_route_gen::MIX_REALISTIC, 2 * CFG.ipv6_prefixes, 1'b1, first_full);
+      v6_full = (first_full < 0) ? model.size(1) : first_full;
+      settle();
+      // Back-to-back lookups over the full tables: correct responses of the window's lookups
+      // per cycle of the window.
+      in_window = 1'b1;
+      lookup_burst(20000);
+      in_window = 1'b0;
+      lkp_on    = 1'b0;
+      settle();
+      accept = real'(n_window_correct) / 20000.0;
+      $display("accept window: 20000 cycles, %0d lookups issued, %0d correct responses", n_window,
+               n_window_correct);
+      $display("FIGURE lpm_lookup_accept_per_cycle %0.3f lookups/cycle target >=1.0 %s", accept,
+               (accept >= 1.0) ? "PASS" : "FAIL");
+      $display("FIGURE lpm_v4_prefixes_at_first_insert_failure %0d prefixes target >=%0d %s",
+               v4_full, CFG.ipv4_prefixes, (v4_full >= CFG.ipv4_prefixes) ? "PASS" : "FAIL");
+      $display("FIGURE lpm_v6_prefixes_at_first_insert_failure %0d prefixes target >=%0d %s",
+               v6_full, CFG.ipv6_prefixes, (v6_full >= CFG.ipv6_prefixes) ? "PASS" : "FAIL");
+    end
+    lkp_on = 1'b0;
+    settle();
+    $display(
+        "%0d cycles, %0d lookups checked (%0d hits, %0d in an update's window where the sets differ)",
+        cycle, n_checked, n_hits, n_either);
+    if (n_checked == 0) fail("no lookup checked");
+    if (errors == 0) begin
+      $display("PASS %s", test_name);
+      ita_tb_exit(0);
+    end
+    $display("FAIL %s: %0d errors", test_name, errors);
+    ita_tb_exit(1);
+  end
+endmodule

@@ -1,0 +1,177 @@
+// ita_l3_model: routing in the reference model (action resolver chapter, rule 5, "Next-hop
+// table"; prefix-match chapter, "Keys and prefixes"): the router MAC of each port, the routing
+// controls of L3_CTRL and the router addresses, the route tables (ita_route_model) and the
+// next-hop table, and the routed decision of a frame. route() returns 0 for a frame that is not
+// routed (bridged by the exact-match rules); for a routed frame it decides forward, trap or
+// drop with its reason and the next hop, through the resolver model's forward/trap/drop.
+typedef class ita_resolver_model;
+
+class ita_l3_model;
+  localparam int unsigned NH_DROP = 0;
+  localparam int unsigned NH_FORWARD = 1;
+  localparam int unsigned NH_TRAP = 2;
+
+  typedef struct {
+    int unsigned action;  // NH_DROP, NH_FORWARD, NH_TRAP (3 acts as NH_DROP)
+    int unsigned port;
+    logic [47:0] dmac;
+  } nexthop_t;
+
+  ita_pkg::ita_cfg_t cfg;
+  ita_route_model routes;
+  nexthop_t nh[int unsigned];  // written entries; an entry never written is NH_DROP
+  logic [47:0] router_mac[ita_pkg::MAX_PORTS + 1];
+  bit v4_enable;
+  bit v6_enable;
+  bit trap_ipv4_options;
+  bit trap_router_ipv4;
+  bit trap_router_ipv6;
+  bit miss_trap;
+  logic [31:0] router_ipv4;
+  logic [127:0] router_ipv6;
+  // A route whose next hop is being changed while frames run: its other next hop, whose
+  // forward a frame may also take (e.alt_dst).
+  bit alt_valid;
+  bit alt_v6;
+  bit [63:0] alt_prefix;
+  int unsigned alt_len;
+  int unsigned alt_nh;
+
+  function new(ita_pkg::ita_cfg_t cfg);
+    this.cfg = cfg;
+    routes   = new();
+    reset();
+  endfunction
+
+  // Reset values: routing off, router MACs and addresses zero, tables empty (the next-hop
+  // table's clear sweep writes NH_DROP everywhere).
+  function void reset();
+    routes.clear();
+    nh.delete();
+    foreach (router_mac[p]) router_mac[p] = '0;
+    v4_enable         = 1'b0;
+    v6_enable         = 1'b0;
+    trap_ipv4_options = 1'b0;
+    trap_router_ipv4  = 1'b0;
+    trap_router_ipv6  = 1'b0;
+    miss_trap         = 1'b0;
+    router_ipv4       = '0;
+    router_ipv6       = '0;
+    alt_valid         = 1'b0;
+  endfunction
+
+  function void alt_route(bit v6, bit [63:0] prefix, int unsigned len, int unsigned nh);
+    alt_valid  = 1'b1;
+    alt_v6     = v6;
+    alt_prefix = ita_route_model::mask(v6, prefix, len);
+    alt_len    = len;
+    alt_nh     = nh;
+  endfunction
+
+  function void alt_clear();
+    alt_valid = 1'b0;
+  endfunction
+
+  // L3_CTRL as written by a test.
+  function void set_ctrl(logic [31:0] v);
+    v4_enable         = v[0];
+    v6_enable         = v[1];
+    trap_ipv4_options = v[2];
+    trap_router_ipv4  = v[3];
+    trap_router_ipv6  = v[4];
+    miss_trap         = v[5];
+  endfunction
+
+  function nexthop_t entry(int unsigned i);
+    nexthop_t e;
+    if (nh.exists(i)) return nh[i];
+    e.action = NH_DROP;
+    e.port   = 0;
+    e.dmac   = '0;
+    return e;
+  endfunction
+
+  // The IPv4 header length: from the L3 offset to the L4 header, or to the payload.
+  static function int unsigned ipv4_hdr_len(ita_pkg::ita_parse_result_t pr);
+    int unsigned o;
+    if (pr.presence[ita_pkg::PRES_TCP]) o = pr.hdr_offset[ita_pkg::PRES_TCP];
+    else if (pr.presence[ita_pkg::PRES_UDP]) o = pr.hdr_offset[ita_pkg::PRES_UDP];
+    else o = pr.payload_offset;
+    return o - pr.hdr_offset[ita_pkg::PRES_IPV4];
+  endfunction
+
+  // Rule 5 for a frame of logical port lport that passed rules 1 to 4. Returns 1 when the
+  // frame is routed (and e holds the decision), 0 when the exact-match rules decide it.
+  function bit route(ita_pkg::ita_parse_result_t pr, int unsigned lport, ita_resolver_model res,
+                     ita_expect e);
+    bit                 v4;
+    bit                 v6;
+    bit                 hit;
+    int unsigned        len;
+    int unsigned        nhi;
+    bit          [63:0] key;
+    nexthop_t           n;
+    v4 = pr.presence[ita_pkg::PRES_IPV4] && v4_enable;
+    v6 = pr.presence[ita_pkg::PRES_IPV6] && v6_enable;
+    if (lport > cfg.num_ports || pr.dmac != router_mac[lport] || !(v4 || v6)) return 1'b0;
+    e.routed = 1'b1;
+    // a. addressed to the router
+    if ((v4 && trap_router_ipv4 && pr.dst_ip[31:0] == router_ipv4) ||
+        (v6 && trap_router_ipv6 && pr.dst_ip == router_ipv6)) begin
+      res.trap(e, ita_pkg::TRAP_ROUTER_IP, 0);
+      return 1'b1;
+    end
+    // b. TTL or hop limit expired
+    if (pr.ip_ttl <= 8'd1) begin
+      res.trap(e, ita_pkg::TRAP_TTL_EXPIRED, 0);
+      return 1'b1;
+    end
+    // c. IPv4 options
+    if (v4 && trap_ipv4_options && ipv4_hdr_len(pr) > 20) begin
+      res.trap(e, ita_pkg::TRAP_IP_OPTIONS, 0);
+      return 1'b1;
+    end
+    // d. route lookup
+    key = v4 ? {32'h0, pr.dst_ip[31:0]} : pr.dst_ip[127:64];
+    hit = routes.lookup(v6, key, len, nhi);
+    if (!hit) begin
+      if (miss_trap) res.trap(e, ita_pkg::TRAP_NO_ROUTE, 0);
+      else res.drop(e, ita_pkg::DROP_NO_ROUTE);
+      return 1'b1;
+    end
+    e.nexthop = nhi;
+    n         = entry(nhi);
+    // e. next-hop action
+    if (n.action == NH_TRAP) begin
+      res.trap(e, ita_pkg::TRAP_NEXTHOP, 0);
+      return 1'b1;
+    end
+    if (n.action != NH_FORWARD) begin
+      res.drop(e, ita_pkg::DROP_NEXTHOP);
+      return 1'b1;
+    end
+    // f. forward to the CPU port or a disabled port
+    if (n.port == cfg.num_ports) begin
+      res.trap(e, ita_pkg::TRAP_NEXTHOP, 0);
+      return 1'b1;
+    end
+    if (!res.port_enabled(n.port)) begin
+      res.drop(e, ita_pkg::DROP_EGRESS_DISABLED);
+      return 1'b1;
+    end
+    // g. forward; the egress port may be the ingress port
+    res.forward(e, n.port, res.queue_of(pr));
+    e.l3_forward = 1'b1;
+    if (alt_valid && alt_v6 == v6 && alt_len == len && alt_prefix == ita_route_model::mask(
+            v6, key, len
+        )) begin
+      nexthop_t a;
+      a = entry(alt_nh);
+      if (a.action == NH_FORWARD && a.port < cfg.num_ports && a.port != n.port && res.port_enabled(
+              a.port
+          ))
+        e.alt_dst.push_back(a.port);
+    end
+    return 1'b1;
+  endfunction
+endclass
