@@ -21,6 +21,9 @@ class ita_expect;
   ita_pkg::ita_drop_reason_e drop_reason;
   bit ingress_drop;  // dropped before the core bus
   bit has_qid;  // a queue was chosen (for queue drop counters)
+  bit routed;  // a routed frame (rule 5 decided it)
+  bit l3_forward;  // forwarded by a route (l3_routed in the decision)
+  int unsigned nexthop;  // the route's next hop, when one was found
   int unsigned stack_class;
   // The resolver's decision as the model makes it, before the join's tuser-error override.
   bit dec_deliver;
@@ -54,6 +57,9 @@ class ita_expect;
     drop_reason     = ita_pkg::DROP_NONE;
     ingress_drop    = 1'b0;
     has_qid         = 1'b0;
+    routed          = 1'b0;
+    l3_forward      = 1'b0;
+    nexthop         = 0;
     stack_class     = 0;
     dec_deliver     = 1'b0;
     dec_drop_reason = ita_pkg::DROP_NONE;

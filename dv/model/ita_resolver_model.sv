@@ -5,21 +5,22 @@
 // learning") are returned to the switch model in learn_valid/learn_vid/learn_mac/learn_port;
 // the station-move trap is decided here.
 class ita_resolver_model;
-  ita_pkg::ita_cfg_t                cfg;
-  ita_pkg::ita_port_cfg_t           port_cfg     [ita_pkg::MAX_PORTS + 1];
-  ita_pkg::ita_miss_policy_e        miss_policy;
-  ita_mac_table_model               mac;
+  ita_pkg::ita_cfg_t cfg;
+  ita_pkg::ita_port_cfg_t port_cfg[ita_pkg::MAX_PORTS + 1];
+  ita_pkg::ita_miss_policy_e miss_policy;
+  ita_mac_table_model mac;
+  ita_l3_model l3;  // routing (rule 5); null: every frame bridged
   // Keys whose entry is being rewritten: the other port a frame may also take.
-  int unsigned                      alt_port[bit                           [59:0]];
+  int unsigned alt_port[bit [59:0]];
   // Keys whose entry may move between ports (a learned station move in flight): a frame to
   // the key may take any port of the set, whichever the entry names.
-  bit                        [15:0] alt_ports[bit                          [59:0]];
-  bit                        [59:0] cur_key;
+  bit [15:0] alt_ports[bit [59:0]];
+  bit [59:0] cur_key;
   // Learn request of the last resolve().
-  bit                               learn_valid;
-  logic                      [11:0] learn_vid;
-  logic                      [47:0] learn_mac;
-  int unsigned                      learn_port;
+  bit learn_valid;
+  logic [11:0] learn_vid;
+  logic [47:0] learn_mac;
+  int unsigned learn_port;
 
   function new(ita_pkg::ita_cfg_t cfg, ita_mac_table_model mac);
     this.cfg = cfg;
@@ -95,6 +96,7 @@ class ita_resolver_model;
       drop(e, ita_pkg::DROP_SMAC_INVALID);
       return;
     end
+    if (l3 != null && l3.route(pr, lport, this, e)) return;
     vid     = lookup_vid(pr, lport);
     // Learning: a source miss, or a non-static entry of another port (a station move).
     src_hit = mac.lookup(vid, pr.smac, src);

@@ -10,7 +10,9 @@
 # SWEEP_PARTS parallel parts; make test runs a sample of the lengths only), incast_7to1, the
 # exact-match fill testbench (MAC table fill at the first failed insert, random and sequential
 # keys), learn_rate (stations learned per second at line rate from new sources) and the parser's
-# shared-word backlog in its unit testbench (ita_parser_tb.perf), at most PERF_JOBS
+# shared-word backlog in its unit testbench (ita_parser_tb.perf), the prefix-match and
+# scheduler unit testbenches (route capacity and lookup rate; DWRR shares and shaper rates), at
+# most PERF_JOBS
 # simulations at a time (default 4), prints every figure the tests measured against its target
 # and exits non-zero if a test fails, a figure misses its target or a figure expected here was
 # not measured.
@@ -65,6 +67,28 @@ for r in "${runs[@]}"; do
     fail=1
   fi
 done
+pids=()
+# Prefix-match and scheduler figures: their unit testbenches at Edge-switch with PERF=1
+# (prefix match: realistic route mix inserted until the first TBL_ERR_FULL, then back-to-back
+# lookups; scheduler: one port's DWRR group over 20,000 frames of 60 to 1522 bytes, queue and
+# port shapers at several rates). Each prints its FIGURE lines.
+for tb in ita_lpm_tb:lookup ita_sched_tb:egress; do
+  name="${tb%%:*}"
+  dir="${tb##*:}"
+  (
+    cd "$root" || exit 1
+    mkdir -p "$build/perf_$name"
+    "${VERILATOR:-/usr/local/bin/verilator}" --binary --timing --assert -O2 -Wno-fatal \
+      -Wno-lint -Wno-style --top-module "$name" -f "dv/$dir/$name.f" -GCONFIG_SEL=0 -GPERF=1 \
+      -Mdir "$build/perf_$name" -o sim -j 2 > "$build/perf_$name/build.log" 2>&1 \
+      && timeout "${ITA_TEST_TIMEOUT:-1800}" "$build/perf_$name/sim" +verilator+seed+"$seed" \
+        +test_name="$name.perf" > "$logs/$name.log" 2>&1
+  ) &
+  pids+=($!)
+done
+for pid in "${pids[@]}"; do
+  wait "$pid" || fail=1
+done
 # The sweep's figure is the worst of its parts; a part without its figure leaves it unmeasured.
 sweep_worst=""
 for ((i = 0; i < parts; i++)); do
@@ -112,7 +136,10 @@ for f in line_rate_64b_packets line_rate_64b_drops parser_accept_per_cycle \
          line_rate_sweep_worst_drops incast_7to1_congested_port_idle_cycles_while_queued \
          incast_7to1_other_port_drops line_rate_mixed_small_drops \
          parser_holds_without_same_type_collision parser_accept_per_cycle_shared_words \
-         mac_table_fill_sequential_pct learn_rate_mstations_per_s; do
+         mac_table_fill_sequential_pct learn_rate_mstations_per_s \
+         lpm_lookup_accept_per_cycle lpm_v4_prefixes_at_first_insert_failure \
+         lpm_v6_prefixes_at_first_insert_failure dwrr_share_max_error_pct \
+         shaper_rate_max_error_pct; do
   src=("$logs"/*.log)
   [ "$f" = line_rate_sweep_worst_drops ] && src=("$logs/sweep_figure.log")
   line="$(grep -h "^FIGURE $f " "${src[@]}" 2>/dev/null | tail -1)"

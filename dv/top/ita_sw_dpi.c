@@ -39,7 +39,10 @@ enum {
     SW_REG_READ = 11,
     SW_TBL_READ = 12,
     SW_PORT_CONFIG = 13,
-    SW_REG_WRITE = 14
+    SW_REG_WRITE = 14,
+    SW_ROUTE_ADD = 15,
+    SW_ROUTE_DELETE = 16,
+    SW_ROUTE_LOOKUP = 17
 };
 
 /* Mailbox states. */
@@ -201,6 +204,31 @@ static void *sw_worker(void *unused)
         /* a0 address, a1 data */
         sw_rc = ita_reg_write(&sw_dev, (uint16_t)sw_arg[0], (uint32_t)sw_arg[1]);
         break;
+    /* Routes: a0 IPv6, a1 length, a2 next hop, a64 key; out0 the family's route count (the
+     * next hop for a lookup), out1 the status. */
+    case SW_ROUTE_ADD: {
+        ita_route_t r;
+        r.ipv6 = sw_arg[0];
+        r.key = sw_arg64;
+        r.len = (unsigned)sw_arg[1];
+        r.nexthop = (uint16_t)sw_arg[2];
+        sw_rc = ita_route_add(&sw_dev, &r, &v, &st);
+        sw_out[0] = v;
+        sw_out[1] = (uint32_t)st;
+        break;
+    }
+    case SW_ROUTE_DELETE:
+        sw_rc = ita_route_delete(&sw_dev, sw_arg[0], sw_arg64, (unsigned)sw_arg[1], &v, &st);
+        sw_out[0] = v;
+        sw_out[1] = (uint32_t)st;
+        break;
+    case SW_ROUTE_LOOKUP: {
+        uint16_t nh = 0;
+        sw_rc = ita_route_lookup(&sw_dev, sw_arg[0], sw_arg64, (unsigned)sw_arg[1], &nh, &st);
+        sw_out[0] = nh;
+        sw_out[1] = (uint32_t)st;
+        break;
+    }
     default:
         sw_rc = ITA_ERR_ARG;
         break;

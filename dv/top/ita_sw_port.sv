@@ -40,6 +40,9 @@ class ita_sw_port;
   localparam int SW_TBL_READ = 12;
   localparam int SW_PORT_CONFIG = 13;
   localparam int SW_REG_WRITE = 14;
+  localparam int SW_ROUTE_ADD = 15;
+  localparam int SW_ROUTE_DELETE = 16;
+  localparam int SW_ROUTE_LOOKUP = 17;
   // Driver return code of success (ita_driver.h).
   localparam int ITA_OK = 0;
 

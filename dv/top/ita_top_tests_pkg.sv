@@ -29,6 +29,7 @@ package ita_top_tests_pkg;
   `include "ita_test_aging.sv"
   `include "ita_test_learn_rate.sv"
   `include "ita_test_buffer_tables.sv"
+  `include "ita_test_routing.sv"
 
   function automatic ita_test_base ita_make_test(string name, ita_env env, ita_config_e config_sel);
     bit edge_cfg;
@@ -148,6 +149,11 @@ package ita_top_tests_pkg;
         ita_test_learn_rate t;
         if (!edge_cfg) return null;
         t = new(env, 1200);
+        return t;
+      end
+      "routing": begin
+        ita_test_routing t;
+        t = new(env, edge_cfg ? 60 : 60);
         return t;
       end
       default: return null;
