@@ -12,6 +12,7 @@ class ita_parse_check;
   static function string parse_diff(ita_pkg::ita_parse_result_t m, ita_pkg::ita_parse_result_t b);
     string s;
     s = "";
+    s = {s, field("rx_error", m.rx_error, b.rx_error)};
     s = {s, field("src_port", m.src_port, b.src_port)};
     s = {s, field("frame_len", m.frame_len, b.frame_len)};
     s = {s, field("inject", m.inject, b.inject)};

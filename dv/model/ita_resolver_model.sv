@@ -88,6 +88,11 @@ class ita_resolver_model;
       drop(e, ita_pkg::DROP_PORT_DISABLED);
       return;
     end
+    // Rule 2a: a frame that ended with a tuser error is dropped without a lookup.
+    if (pr.rx_error) begin
+      drop(e, ita_pkg::DROP_RX_ERROR);
+      return;
+    end
     if (pr.malformed) begin
       drop(e, ita_pkg::DROP_MALFORMED);
       return;

@@ -65,8 +65,10 @@ class ita_switch_model;
       return e;
     end
     // Parser and resolver.
-    e.parsed = 1'b1;
-    e.pr     = ita_parse_model::parse(f.data, e.logical_port, meta);
+    e.parsed      = 1'b1;
+    e.pr          = ita_parse_model::parse(f.data, e.logical_port, meta);
+    // The aggregator marks the frame's tuser error at its start (the parser carries it).
+    e.pr.rx_error = f.err;
     res.resolve(e.pr, e);
     e.dec_deliver     = e.deliver;
     e.dec_drop_reason = e.drop_reason;
