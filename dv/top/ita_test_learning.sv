@@ -22,8 +22,15 @@ class ita_test_learning extends ita_test_base;
   int unsigned per_port;
   bit          rx_error_only;  // learn_rx_error: phases 1 and 2 with errored frames only
 
+  // The test's name (a function: a conditional of two string literals as the argument of
+  // super.new is compiled wrongly by this simulator).
+  static function string test_name(bit rx_error_only);
+    if (rx_error_only) return "learn_rx_error";
+    return "learning";
+  endfunction
+
   function new(ita_env env, int unsigned per_port, bit rx_error_only = 1'b0);
-    super.new(rx_error_only ? "learn_rx_error" : "learning", env);
+    super.new(test_name(rx_error_only), env);
     this.per_port      = per_port;
     this.rx_error_only = rx_error_only;
   endfunction

@@ -13,8 +13,15 @@ class ita_test_line_rate extends ita_test_base;
   int unsigned total;
   bit          mixed;
 
+  // The test's name (a function: a conditional of two string literals as the argument of
+  // super.new is compiled wrongly by this simulator).
+  static function string test_name(bit mixed);
+    if (mixed) return "line_rate_mixed";
+    return "line_rate";
+  endfunction
+
   function new(ita_env env, int unsigned total, bit mixed);
-    super.new(mixed ? "line_rate_mixed" : "line_rate", env);
+    super.new(test_name(mixed), env);
     this.total      = total;
     this.mixed      = mixed;
     max_core_cycles = mixed ? 6000000 : 4000000;
