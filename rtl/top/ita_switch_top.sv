@@ -77,6 +77,8 @@ module ita_switch_top #(
 );
 
   import ita_pkg::*;
+  import ita_lpm_pkg::ita_lpm_req_t;
+  import ita_lpm_pkg::ita_lpm_rsp_t;
 
   localparam int unsigned NA = ita_num_all_ports(CFG);
   localparam int unsigned CW = ita_core_bits(CFG);
@@ -158,81 +160,81 @@ module ita_switch_top #(
   // ------------------------------------------------------------------------------------------
 
   // Core packet bus: aggregator to parser, parser pass-through to the buffer manager
-  logic                                     agg_bus_valid;
-  logic                                     agg_bus_ready;
-  logic                      [      CW-1:0] agg_bus_data;
-  ita_bus_side_t                            agg_bus_side;
-  logic                                     prs_bus_valid;
-  logic                                     prs_bus_ready;
-  logic                      [      CW-1:0] prs_bus_data;
-  ita_bus_side_t                            prs_bus_side;
+  logic                             agg_bus_valid;
+  logic                             agg_bus_ready;
+  logic              [      CW-1:0] agg_bus_data;
+  ita_bus_side_t                    agg_bus_side;
+  logic                             prs_bus_valid;
+  logic                             prs_bus_ready;
+  logic              [      CW-1:0] prs_bus_data;
+  ita_bus_side_t                    prs_bus_side;
 
   // Parse results, lookups, decisions
-  logic                                     parse_valid;
-  logic                                     parse_ready;
-  ita_parse_result_t                        parse_result;
-  logic                                     em_req_valid;
-  ita_em_req_t                              em_req;
-  logic                                     em_rsp_valid;
-  ita_em_rsp_t                              em_rsp;
-  logic                                     learn_valid;
-  ita_learn_req_t                           learn_req;
-  logic                                     learn_ready;
-  logic                                     dec_valid;
-  logic                                     dec_ready;
-  ita_decision_t                            decision;
+  logic                             parse_valid;
+  logic                             parse_ready;
+  ita_parse_result_t                parse_result;
+  logic                             em_req_valid;
+  ita_em_req_t                      em_req;
+  logic                             em_rsp_valid;
+  ita_em_rsp_t                      em_rsp;
+  logic                             learn_valid;
+  ita_learn_req_t                   learn_req;
+  logic                             learn_ready;
+  logic                             dec_valid;
+  logic                             dec_ready;
+  ita_decision_t                    decision;
 
   // Buffer and queues
-  logic                                     pkt_valid;
-  logic                                     pkt_ready;
-  ita_pkt_stored_t                          pkt_stored;
-  logic                                     refset_valid;
-  logic                                     refset_ready;
-  ita_refset_t                              refset;
-  logic                                     done_valid;
-  ita_tx_done_t                             tx_done;
-  logic                                     rd_valid;
-  logic                                     rd_ready;
-  ita_cell_rd_req_t                         rd_req;
-  logic                                     rd_rsp_valid;
-  logic                      [      CW-1:0] rd_rsp_data;
-  ita_cell_rd_rsp_t                         rd_rsp;
-  logic                      [      NQ-1:0] q_nonempty;
-  logic                                     deq_req_valid;
-  ita_qid_t                                 deq_req_qid;
-  logic                                     deq_valid;
-  ita_deq_desc_t                            deq_desc;
-  logic                      [CELL_PTR_W:0] free_cells;
+  logic                             pkt_valid;
+  logic                             pkt_ready;
+  ita_pkt_stored_t                  pkt_stored;
+  logic                             refset_valid;
+  logic                             refset_ready;
+  ita_refset_t                      refset;
+  logic                             done_valid;
+  ita_tx_done_t                     tx_done;
+  logic                             rd_valid;
+  logic                             rd_ready;
+  ita_cell_rd_req_t                 rd_req;
+  logic                             rd_rsp_valid;
+  logic              [      CW-1:0] rd_rsp_data;
+  ita_cell_rd_rsp_t                 rd_rsp;
+  logic              [      NQ-1:0] q_nonempty;
+  logic                             deq_req_valid;
+  ita_qid_t                         deq_req_qid;
+  logic                             deq_valid;
+  ita_deq_desc_t                    deq_desc;
+  logic              [CELL_PTR_W:0] free_cells;
 
   // Configuration, table access, events
-  ita_port_cfg_t             [      NA-1:0] port_cfg;
-  ita_miss_policy_e                         miss_policy;
-  logic                      [CELL_PTR_W:0] port_cell_limit;
-  ita_tbl_req_t                             tbl_req;
-  ita_tbl_rsp_t                             tbl_rsp;
-  ita_tbl_rsp_t                             tbl_rsp_em;
-  ita_tbl_rsp_t                             tbl_rsp_bm;
-  ita_tbl_rsp_t                             tbl_rsp_qm;
-  ita_tbl_rsp_t                             tbl_rsp_stats;
-  ita_tbl_rsp_t                             tbl_rsp_lpm;
-  ita_tbl_rsp_t                             tbl_rsp_nh;
-  ita_mac_t                  [      NA-1:0] router_mac;
-  ita_l3_cfg_t                              l3_cfg;
-  logic                      [         2:0] l3_ready;
-  logic                                     lpm_req_valid;
-  ita_lpm_pkg::ita_lpm_req_t                lpm_req;
-  logic                                     lpm_rsp_valid;
-  ita_lpm_pkg::ita_lpm_rsp_t                lpm_rsp;
-  logic                                     insert_fail;
-  logic                                     snap_go;
-  logic                                     snap_clear;
-  logic                                     snap_done;
-  ita_stat_evt_t                            evt_rx;
-  ita_stat_evt_t                            evt_idrop;
-  ita_stat_evt_t                            evt_drop;
-  ita_stat_evt_t                            evt_enq;
-  ita_stat_evt_t                            evt_deq;
-  ita_stat_evt_t                            evt_tx;
+  ita_port_cfg_t     [      NA-1:0] port_cfg;
+  ita_miss_policy_e                 miss_policy;
+  logic              [CELL_PTR_W:0] port_cell_limit;
+  ita_tbl_req_t                     tbl_req;
+  ita_tbl_rsp_t                     tbl_rsp;
+  ita_tbl_rsp_t                     tbl_rsp_em;
+  ita_tbl_rsp_t                     tbl_rsp_bm;
+  ita_tbl_rsp_t                     tbl_rsp_qm;
+  ita_tbl_rsp_t                     tbl_rsp_stats;
+  ita_tbl_rsp_t                     tbl_rsp_lpm;
+  ita_tbl_rsp_t                     tbl_rsp_nh;
+  ita_mac_t          [      NA-1:0] router_mac;
+  ita_l3_cfg_t                      l3_cfg;
+  logic              [         2:0] l3_ready;
+  logic                             lpm_req_valid;
+  ita_lpm_req_t                     lpm_req;
+  logic                             lpm_rsp_valid;
+  ita_lpm_rsp_t                     lpm_rsp;
+  logic                             insert_fail;
+  logic                             snap_go;
+  logic                             snap_clear;
+  logic                             snap_done;
+  ita_stat_evt_t                    evt_rx;
+  ita_stat_evt_t                    evt_idrop;
+  ita_stat_evt_t                    evt_drop;
+  ita_stat_evt_t                    evt_enq;
+  ita_stat_evt_t                    evt_deq;
+  ita_stat_evt_t                    evt_tx;
 
   // ------------------------------------------------------------------------------------------
   // Ingress aggregator
