@@ -89,10 +89,12 @@ Routing (prefix-match engine, next-hop table, routed forwarding)
   path, in 27 at Edge-switch; ``idle_latency`` was not rerun with either.
 * Capacity figures (``lpm_v4_prefixes_at_first_insert_failure``,
   ``lpm_v6_prefixes_at_first_insert_failure``) and ``lpm_lookup_accept_per_cycle`` come from the
-  prefix-match testbench, which is not part of this change; only the designer's smoke check
-  (outside the repository) inserted 4,096 IPv4 and 1,024 IPv6 prefixes of a realistic mix at
-  Edge-switch and 32 and 8 at Lab-min without a failed insert, with lookups checked against a
-  plain search.
+  prefix-match testbench, which is not part of this change. The designer's smoke checks
+  (outside the repository, no make target, not figures of the project) inserted 4,096 IPv4 and
+  1,024 IPv6 prefixes of a realistic mix at Edge-switch and 32 and 8 at Lab-min without a
+  failed insert, checked lookups against a plain search after inserts, deletes and 300 updates
+  under lookups in every other cycle (each result equal to the set before or after the update),
+  and checked the routed rules of the resolver on directed frames with a stand-in exact match.
 * ``ita_lpm_update`` has about 700 lines of logic, over the 600-line guideline; its geometry,
   word builders and node allocation are already in ``ita_lpm_pkg`` and ``ita_lpm_alloc``.
 
