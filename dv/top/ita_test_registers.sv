@@ -255,7 +255,7 @@ class ita_test_registers extends ita_test_base;
     check_unmapped(16'h0024);
     check_unmapped(16'h00FC);
     check_unmapped(16'h010C);
-    check_unmapped(16'h020C);
+    check_unmapped(16'h02FC);
     check_unmapped(16'h030C);
     check_unmapped(16'h0330);
     check_unmapped(16'h03FC);

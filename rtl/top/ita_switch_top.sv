@@ -525,7 +525,8 @@ module ita_switch_top #(
   localparam logic [31:0] TBL_OWNED = (32'd1 << TBL_PORT_CFG) | (32'd1 << TBL_MAC)
       | (32'd1 << TBL_MAC_HIT) | (32'd1 << TBL_BUFFER_CELL) | (32'd1 << TBL_CELL_LINK)
       | (32'd1 << TBL_FREE_LIST) | (32'd1 << TBL_QUEUE) | (32'd1 << TBL_DESC)
-      | (32'd1 << TBL_COUNTER) | (32'd1 << TBL_SNAPSHOT);
+      | (32'd1 << TBL_COUNTER) | (32'd1 << TBL_SNAPSHOT) | (32'd1 << TBL_ROUTE_V4)
+      | (32'd1 << TBL_ROUTE_V6) | (32'd1 << TBL_NEXTHOP) | (32'd1 << TBL_SCHED);
 
   ita_ctrl #(
       .CFG      (CFG),
