@@ -116,16 +116,18 @@ conservative, so the condition is never met early. The assertion ``a_no_underrun
 
 Edge-switch (64-byte words, one word per cell), ``START_ENTRIES = 2``, ``FIFO_DEPTH = 8``:
 
-* A port with credit is read at least once every 12 core cycles: after each read it waits for
-  the next cell (request register, ``RD_LATENCY = 2``, the response releases the wait: the
-  next request 4 cycles after the last read), then the read round robin serves at most
+* A port with credit is read at least once every 13 core cycles: after each read it waits for
+  the next cell (request register, ``RD_LATENCY = 3``, the response releases the wait: the
+  next request 5 cycles after the last read), then the read round robin serves at most
   ``NA - 1 = 8`` other ports first. ``o_rd_ready`` is high out of reset and the context FIFO
-  never fills (at most three reads in flight), so no other cause delays a read.
-* A full word takes 8 port-clock cycles to send, 12.8 core cycles at 390.625 MHz, longer than
-  the 12-cycle read gap. The crossing delay of an entry varies by about one port-clock cycle
-  between entries; with two words held before the start, entry ``k`` is written at most
-  ``12 (k - 1)`` core cycles after entry 1 and needed ``12.8 k`` core cycles after the start,
-  so it is always there. An elaboration check keeps ``4 + NA - 1`` below 12.8.
+  never fills (at most four reads in flight), so no other cause delays a read.
+* A full word takes 8 port-clock cycles to send, 12.8 core cycles at 390.625 MHz, just below
+  the 13-cycle read gap. The crossing delay of an entry varies by about one port-clock cycle
+  (1.6 core cycles) between entries; with two words held before the start, entry ``k`` is
+  written at most ``13 (k - 1)`` core cycles after entry 1 and needed ``12.8 k`` core cycles
+  after the start, a margin of ``13 - 0.2 k`` cycles: 8.2 cycles for the longest frame (24
+  words), so it is always there. An elaboration check keeps the margin of the longest frame
+  above the jitter.
 * Eight entries (512 bytes) cover the credit loop: the free count seen by the core side lags
   the port side's reads by the pointer synchronization (a few core cycles, less than one
   entry's sending time), and one read is in flight per port.

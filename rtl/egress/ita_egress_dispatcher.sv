@@ -60,9 +60,10 @@ module ita_egress_dispatcher #(
   // Core words of the longest frame.
   localparam int unsigned MAX_FRAME_WORDS = (FRAME_MAX_BYTES + CB - 1) / CB;
   // Where one core word is one cell (64-byte core), every port is read at least once per
-  // 4 + NA - 1 cycles while it has credit (next-cell wait, then at most NA - 1 other grants),
-  // faster than the 12.8 core cycles a port takes to send a full word: two words in the FIFO
-  // cover the crossing's jitter and a frame starts with its first two words (or its only one).
+  // 5 + NA - 1 cycles while it has credit (next-cell wait with the buffer's RD_LATENCY of 3,
+  // then at most NA - 1 other grants), close to the 12.8 core cycles a port takes to send a
+  // full word: over the longest frame the reads fall behind by less than the two words a frame
+  // starts with (or its only one), which also cover the crossing's jitter.
   // With narrower words a port may need more reads than its round-robin share, so a frame
   // starts only when all of it is in the FIFO (store and forward), and the FIFO holds the
   // longest frame. doc/units/egress_dispatcher.rst derives both.
@@ -77,9 +78,12 @@ module ita_egress_dispatcher #(
   if (!ita_cfg_legal(CFG)) begin : g_check_cfg
     $error("%m: illegal configuration record");
   end
-  // The read-gap bound behind START_ENTRIES = 2: 4 + NA - 1 cycles below the 12.8 core
-  // cycles (8 beats at 390.625 MHz) of a full word.
-  if (WORD_IS_CELL && (4 + NA - 1) * 10 >= 128) begin : g_check_read_gap
+  // The read-gap bound behind START_ENTRIES = 2, in tenths of a core cycle: word k of a frame
+  // is written at most (5 + NA - 1) (k - 1) cycles after its first and needed 12.8 k cycles
+  // after the start (8 beats at 390.625 MHz per word); up to the longest frame the margin
+  // stays above the crossing's jitter of one port-clock cycle (1.6 core cycles).
+  if (WORD_IS_CELL && 128 * MAX_FRAME_WORDS < (5 + NA - 1) * 10 * (MAX_FRAME_WORDS - 1) + 16)
+  begin : g_check_read_gap
     $error("%m: %0d ports exceed the read-gap bound of the two-word start", NA);
   end
   if (START_ENTRIES > FIFO_DEPTH) begin : g_check_start
