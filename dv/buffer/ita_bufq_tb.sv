@@ -34,34 +34,37 @@ module ita_bufq_tb #(
   import "DPI-C" function void ita_tb_exit(int code);
 
   // Name of the verdict line: +test_name=<name> from the test list, else the module name.
-  string                                        test_name = "ita_bufq_tb";
+  string                           test_name = "ita_bufq_tb";
 
-  logic                                         clk;
-  logic                                         rst_n;
-  logic                                         bus_valid;
-  logic                                         bus_ready;
-  logic             [                   CW-1:0] bus_data;
-  ita_bus_side_t                                bus_side;
-  logic                                         pkt_valid;
-  logic                                         pkt_ready;
-  ita_pkt_stored_t                              pkt;
-  logic                                         refset_valid;
-  logic                                         refset_ready;
-  ita_refset_t                                  refset;
-  logic                                         done_valid;
-  ita_tx_done_t                                 done;
-  logic                                         rd_valid;
-  logic                                         rd_ready;
-  ita_cell_rd_req_t                             rd_req;
-  logic                                         rd_rsp_valid;
-  logic             [                   CW-1:0] rd_rsp_data;
-  ita_cell_rd_rsp_t                             rd_rsp;
-  logic             [             CELL_PTR_W:0] free_cells;
-  logic             [                     31:0] wr_stalls;
-  logic             [$clog2(NUM_CELLS/2+1)-1:0] bank_free                 [2];
-  logic                                         rel_ready;
-  ita_tbl_req_t                                 tbl_req;
-  ita_tbl_rsp_t                                 tbl_rsp;
+  logic                            clk;
+  logic                            rst_n;
+  logic                            bus_valid;
+  logic                            bus_ready;
+  logic             [      CW-1:0] bus_data;
+  ita_bus_side_t                   bus_side;
+  logic                            pkt_valid;
+  logic                            pkt_ready;
+  ita_pkt_stored_t                 pkt;
+  logic                            refset_valid;
+  logic                            refset_ready;
+  ita_refset_t                     refset;
+  logic                            done_valid;
+  ita_tx_done_t                    done;
+  logic                            rd_valid;
+  logic                            rd_ready;
+  ita_cell_rd_req_t                rd_req;
+  logic                            rd_rsp_valid;
+  logic             [      CW-1:0] rd_rsp_data;
+  ita_cell_rd_rsp_t                rd_rsp;
+  logic             [CELL_PTR_W:0] free_cells;
+  ita_tbl_req_t                    tbl_req;
+  ita_tbl_rsp_t                    tbl_rsp;
+
+  // Status outputs of the unit; this bench does not check them.
+  localparam int unsigned FREE_CNT_W = $clog2(NUM_CELLS / 2 + 1);
+  logic [          31:0] wr_stalls;
+  logic [FREE_CNT_W-1:0] bank_free [2];
+  logic                  rel_ready;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
