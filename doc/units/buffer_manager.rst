@@ -221,12 +221,17 @@ Free lists
 
 Each bank has its own free list of rows (``ita_buffer_free_list``), which needs no RAM
 initialisation: out of reset a counter hands out rows 0, 1, ... ``ROWS-1`` (never used since
-reset) first; returned rows go into an ``ita_fifo_sync`` of ``ROWS`` entries and are handed out
-once the counter is exhausted. ``o_valid``/``o_row`` show the next free row (the counter, or
-the FIFO's output: its output register in Edge-switch, its flop array through a multiplexer in
-Lab-min); one pop and one push per cycle. The free count of the bank is a register that counts
-a row from the cycle after its push to the cycle after its pop; a returned row takes one cycle
-(flop FIFO, Lab-min) to three cycles (RAM FIFO, Edge-switch) to show on ``o_valid``.
+reset) first; returned rows are written into a ring of ``ROWS`` entries (an ``ita_ram_1r1w``
+with its registered write stage; flops in Lab-min) and handed out, once the counter is
+exhausted, through a four-entry output queue that the ring prefetches into. The prefetch read
+is decided one cycle ahead from the registered fill levels (never from the pop of the cycle),
+so the ring's pins all come from registers and one pop per cycle is sustained.
+``o_valid``/``o_row`` show the next free row (the counter, or the head of the output queue, both
+registers); one pop and one push per cycle. The free count of the bank is a register that
+counts a row from the cycle after its push to the cycle after its pop; a returned row takes
+three cycles (ring write, ring read, output queue) to show on ``o_valid``. The ring keeps a
+slot's word after the prefetch until it is written again, which is what the table reads of
+free-list entries use (below).
 ``o_free_cells`` is the registered sum of the two counts (reset: all cells), read by software as
 the ``FREE_CELLS`` register.
 
@@ -250,8 +255,9 @@ Inputs
   A refset with ``copies > 0`` is taken into the two-slot write buffer (``o_refset_ready`` is
   registered: a slot is free); one with ``copies = 0`` into the four-entry zero buffer, whose
   head leaves as a free job to the walker's drop queue when that queue has room. A done is
-  taken in every cycle into the done register. A release is taken (valid/ready) into the eight-entry
-  release queue; ``o_rel_ready`` is registered and high while the queue can take one more.
+  taken in every cycle into the done register. A release is taken (valid/ready)
+  into the eight-entry release queue; ``o_rel_ready`` is registered and high while the queue
+  can take one more.
 
 Decrement pipeline (one operation per cycle)
   ======  ================================================================================
@@ -272,8 +278,14 @@ Decrement pipeline (one operation per cycle)
   Every write-buffer slot is compared with the head cell in D3 (no slot is left
   unforwarded), and the two writes presented since the read are forwarded from registers: a
   read returns the old word when its address is written in the same cycle, and a write
-  presented after the read is not seen by it. A head cell has one live packet at a time, so a
-  write-back and a buffered refset never name the same head cell (asserted).
+  presented after the read is not seen by it.
+
+  A decrement may meet its own packet's refset still waiting in a slot (write-backs of other
+  packets held the port). It is folded into the slot, so that the slot, written later, never
+  brings back the old count: in slot 0 the result is written at once and the slot leaves; in
+  slot 1 the slot takes the result; a result of zero frees the packet and removes the slot. A
+  head cell has one live packet at a time, so at most one slot matches, and a write-back to
+  the memory never leaves a slot of its head cell behind (both asserted).
 
   With the contract above: a refset taken in ``t`` is in a write-buffer slot from ``t + 1``
   until it is written; a decrement presented in ``t + 1`` reaches D3 in ``t + 5`` at the
@@ -505,17 +517,22 @@ Assertions
 At the end of each module (``ifndef SYNTHESIS``): bus payload stable while stalled, lane and byte
 fields within the word, a valid start port and non-zero length; every word inside a packet and
 shared words well formed; word FIFO never overflows; write-queue pops only when valid; no write
-into a blocked bank; **with both banks possible the write goes to the preferred bank**; a packet
-never takes more cells than it needs and a complete one exactly ``need``; entries in packet
-order; record and abort-job payloads stable while stalled; at most one free-list pop per cycle,
-only of a shown row; free-list pops only when valid, pushes only with room, counts in range;
+into a blocked bank; **with both banks possible the write goes to the preferred bank**; a write
+stall only with no bank able to take the cell; a packet never takes more cells than it needs and
+a complete one exactly ``need``; words in packet order; record and abort-job payloads stable
+while stalled; at most one free-list pop per cycle, only of a shown row; free-list pops only
+when valid, pushes only with room, counts in range, the output queue never overflows and the
+never-used rows, the ring, the word in flight and the output queue add up to the free count;
 refset payload stable while stalled, heads in range, copies at most ``NA + 1``; **a decrement
-finds a live count** (``count >= dec``), **a write-back and a buffered refset never name one
-head cell**, release payload stable while stalled, the release queue never overflows; done and drop queues never overflow; job sizes at most 24 cells; the two walker
-chains never return in the same cycle; table responses only for this unit's tables, one per
-request, with the request's tag. In the manager: no cell write in a bank read or granted to a
-table access in the same cycle; a response exactly ``RD_LATENCY`` after each request and none
-without one; read requests within the buffer; no link read of a word being written.
+finds a live count** (``count >= dec``), **at most one write-buffer slot matches a decrement
+and a write-back to the memory never leaves a slot of its head cell behind**, the write buffer
+packed and never overflowing, release payload stable while stalled, the release queue never
+overflows; done and drop queues never overflow; job sizes at most 24 cells; a walker chain
+that holds cells when it prepares has read its link; table responses only for this unit's
+tables, one per request, with the request's tag. In the manager: no cell write in a bank read
+or granted to a table access in the same cycle; a response exactly ``RD_LATENCY`` after each
+request and none without one; read requests within the buffer; no link read of a word being
+written.
 
 Cell ownership (a cell allocated only when free, returned only when allocated, allocated plus
 free equal to ``NUM_CELLS``) and packet life (a refset only for a stored packet, a decrement
