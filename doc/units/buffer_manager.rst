@@ -486,7 +486,7 @@ Memory               Edge-sw.    Per cycle      Edge-switch macros      Lab-min
 ===================  ==========  =============  ======================  ====================
 Bank (x2)            8192 x 512  1 R or 1 W     64 x fakeram7_256x256   128 x 512: 8 x
                                                 each (2 wide, 32 deep)  fakeram7_128x64 each
-Free-list FIFO (x2)  8192 x 13   1 W, 1 R       14 x regfile each       128 x 7, flops
+Free-list ring (x2)  8192 x 13   1 W, 1 R       14 x regfile each       128 x 7, flops
 Cell link (A and B)  16384 x 14  1 W, 1 R each  28 x regfile each       256 x 8, flops
 Reference counts     16384 x 5   1 W, 1 R       12 x regfile            256 x 5, flops
 Done queue           512 x 19    1 W, 1 R       2 x regfile             256 x 19, 1 x regfile
