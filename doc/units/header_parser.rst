@@ -517,9 +517,13 @@ cycle (table above):
   per stage at Edge-switch) and need a buffer tree; ``advance`` is a register, so the tree
   starts at a flop.
 
-Synthesis and timing of the parser alone: ``make synth UNIT=ita_parser CONFIG=edge_switch``
-and ``CONFIG=lab_min`` (the OpenROAD flow's synthesis and timing at the slow corner). The
-figures of the last run are in :doc:`../known_issues` until the parser meets 625 MHz there.
+Synthesis and timing of the parser alone (``make synth UNIT=ita_parser CONFIG=edge_switch``,
+the OpenROAD flow's synthesis for ASAP7, timed before placement at the slow corner, 1,600 ps):
+153,392 cells, 18,488 um^2, worst slack +48.3 ps (met; from the ETH stage register through the
+two VLAN stages into the VLAN1 register), no failing endpoint. The stages with several
+header offsets take 14,800 to 21,500 cells each with their two extractors (L3 the largest),
+the result queue 14,700, the input and pass-through buffers 6,200 and 4,900. Lab-min: see
+:doc:`../known_issues` for the last run's figures.
 
 Pass-through
 ------------

@@ -293,23 +293,27 @@ Pipeline and latency
   ==============================================================  ===========  ==============
   last word written and frame committed at the accepting edge     port side    0
   descriptor readable at its FIFO output (Gray path)              FIFO         about 4.3
-  commit published (held bus, toggle sync, capture), RAM read,    FIFO         6.7 to 7.5
-  first word at the data FIFO output
+  commit published (hold register loaded at the commit, toggle    FIFO         4.1 to 4.9
+  sync, held bus used on arrival), RAM read, first word at the
+  data FIFO output
   round robin grant into the candidate register                   sched        +1
   plan, FIFO read, read registers                                 sched, pack  +1
-  rotate and merge into the bus register: ``o_bus_valid``         pack         +1 (9.7 to 10.5)
-  first word taken by the bus                                                  10.7 to 11.5
+  rotate and merge into the bus register: ``o_bus_valid``         pack         +1 (7.1 to 7.9)
+  first word taken by the bus                                                  8.1 to 8.9
   ==============================================================  ===========  ==============
 
-  These are the design's cycle counts; the spread is the phase of the port clock against the
-  core clock (390.625 and 625 MHz). They are the same in both configurations up to the sop
-  word, and each further word of the frame follows one cycle later. The architecture's cycle
-  budget allows 5 cycles up to the FIFO read and 3 for round robin, packing and bus register,
-  8 in all: the aggregator takes up to 2.5 more, all of it in the FIFO's packet-mode
-  publication (6.7 to 7.5 cycles of its own); the core side's three stages (round robin,
-  read, rotate and merge into the bus register) are the budget's 3 cycles. The end-to-end
-  figure from the last ingress beat to the first egress beat is measured by the top-level test
-  ``idle_latency`` (``make test``).
+  These are the design's cycle counts, derived from the registers on the path (not measured
+  separately); the spread is the phase of the port clock against the core clock (390.625 and
+  625 MHz). They are the same in both configurations up to the sop word, and each further
+  word of the frame follows one cycle later. The packet-mode publication has lost the two
+  registers that could go: the hold register is loaded in the commit cycle (before, one port
+  cycle later, from the registered commit pointer: 1.6 core cycles), and the read side's
+  available-entry compare takes the held bus in the cycle the synchronized toggle arrives
+  (before, one core cycle later, from the capture register); the synchronizer keeps its two
+  flops. The architecture's cycle budget allows 5 cycles up to the FIFO read and 3 for round
+  robin, packing and bus register, 8 in all; the core side's three stages are the budget's 3.
+  The end-to-end figure from the last ingress beat to the first egress beat is measured by
+  the top-level test ``idle_latency`` (``make perf``).
 
 Timing
   Critical path of each core-clock stage (625 MHz, ASAP7; a stage holds about one 32-bit add):
@@ -446,8 +450,6 @@ The common cells add their own: ``ita_async_fifo`` (held writes, pointer order, 
 Limits
 ------
 
-* Latency up to 2.5 cycles above the architecture's budget, in the FIFO crossing (see
-  "Pipeline and latency").
 * Lab-min line rate on four ports holds for the lengths listed under "Throughput", not for all
   lengths up to 96 bytes.
 * Drops beyond one per core cycle over all ports reach the statistics late (pending counts),

@@ -13,8 +13,8 @@ class ita_test_line_rate extends ita_test_base;
   int unsigned total;
   bit          mixed;
 
-  function new(ita_env env, int unsigned total, bit mixed);
-    super.new(mixed ? "line_rate_mixed" : "line_rate", env);
+  function new(ita_env env, string name, int unsigned total, bit mixed);
+    super.new(name, env);
     this.total      = total;
     this.mixed      = mixed;
     max_core_cycles = mixed ? 6000000 : 4000000;

@@ -41,13 +41,13 @@ package ita_top_tests_pkg;
       "line_rate": begin
         ita_test_line_rate t;
         if (!edge_cfg) return null;
-        t = new(env, 20000, 1'b0);
+        t = new(env, name, 20000, 1'b0);
         return t;
       end
       "line_rate_mixed": begin
         ita_test_line_rate t;
         if (!edge_cfg) return null;
-        t = new(env, 20000, 1'b1);
+        t = new(env, name, 20000, 1'b1);
         return t;
       end
       "burst_accept": begin

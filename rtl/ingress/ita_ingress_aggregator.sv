@@ -53,7 +53,6 @@ module ita_ingress_aggregator #(
   localparam int unsigned DESC_COUNT_W = $clog2(DESC_FIFO_DEPTH) + 1;
   localparam int unsigned DESC_W = $bits(ita_ingress_desc_t);
   localparam int unsigned META_W = $bits(ita_ingress_meta_t);
-  localparam int unsigned DROP_W = $bits(ita_ingress_drop_t);
 
   // ------------------------------------------------------------------------------------------
   // Parameter checks
