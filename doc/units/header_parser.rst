@@ -522,8 +522,11 @@ the OpenROAD flow's synthesis for ASAP7, timed before placement at the slow corn
 153,392 cells, 18,488 um^2, worst slack +48.3 ps (met; from the ETH stage register through the
 two VLAN stages into the VLAN1 register), no failing endpoint. The stages with several
 header offsets take 14,800 to 21,500 cells each with their two extractors (L3 the largest),
-the result queue 14,700, the input and pass-through buffers 6,200 and 4,900. Lab-min: see
-:doc:`../known_issues` for the last run's figures.
+the result queue 14,700, the input and pass-through buffers 6,200 and 4,900. Lab-min
+(``CONFIG=lab_min``): 99,786 cells, 12,305 um^2, worst slack +58.5 ps (met; from the VLAN1
+stage register through the two MPLS stages), no failing endpoint. Both runs are of the parser
+alone, with ideal input and output timing of the unit's SDC; wires and placement are not
+included.
 
 Pass-through
 ------------
