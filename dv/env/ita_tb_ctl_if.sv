@@ -10,7 +10,6 @@ interface ita_tb_ctl_if (
     input logic ctrl_clk   // control clock
 );
   logic   core_run;
-  logic   bus_hold;  // hold the core bus between the aggregator and the parser (ita_tb_top)
   logic   core_rst_n;
   logic   ctrl_rst_n;
   logic   port_rst_n;

@@ -49,24 +49,6 @@ module ita_tb_top;
     end
   end
   assign ctl.core_cycle = core_cycle;
-
-  // Bus hold (burst_accept): while ctl.bus_hold is set, the words from the aggregator to the
-  // parser are held back, the aggregator seeing i_bus_ready low and the parser no valid word,
-  // so complete frames back up in the ingress FIFOs while every clock runs. The hold starts
-  // between packets (a cycle without a bus word), as the aggregator sends a packet's words in
-  // consecutive cycles.
-  initial begin
-    forever begin
-      @(posedge ctl.bus_hold);
-      do @(negedge core_clk); while (dut.agg_bus_valid === 1'b1);
-      force dut.agg_bus_valid = 1'b0;
-      force dut.agg_bus_ready = 1'b0;
-      @(negedge ctl.bus_hold);
-      @(negedge core_clk);
-      release dut.agg_bus_valid;
-      release dut.agg_bus_ready;
-    end
-  end
   initial begin
     ctrl_clk = 1'b0;
     #(1111ps);
@@ -226,7 +208,6 @@ module ita_tb_top;
     ita_env       env;
     ita_test_base test;
     ctl.core_run   = 1'b1;
-    ctl.bus_hold   = 1'b0;
     ctl.core_rst_n = 1'b0;
     ctl.ctrl_rst_n = 1'b0;
     ctl.port_rst_n = 1'b0;

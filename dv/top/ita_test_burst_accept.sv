@@ -1,8 +1,7 @@
 // ita_test_burst_accept: the parser's and the exact-match engine's acceptance rate when
 // packets are waiting. All eight ports send 60-byte frames at 25G wire timing; after a steady
-// start the testbench holds the core bus between the aggregator and the parser for
-// hold_port_cycles port-clock cycles (every clock keeps running, the egress side too), so the
-// ingress FIFOs fill with complete frames (well below their depth), then releases it.
+// start the testbench stops the core clock for stop_port_cycles port-clock cycles, so the
+// ingress FIFOs fill with complete frames (well below their depth), then restarts it.
 // Measured (bound probes, core-cycle numbers): the largest number of packet starts accepted
 // at the parser's bus input, of parse results taken by the resolver, and of exact-match
 // requests, in any window of WINDOW consecutive core cycles after the restart, divided by
@@ -12,12 +11,12 @@ class ita_test_burst_accept extends ita_test_base;
   localparam int unsigned WINDOW = 32;
   localparam int unsigned BACKLOG_CYCLES = 100;
   int unsigned per_port;
-  int unsigned hold_port_cycles;
+  int unsigned stop_port_cycles;
 
   function new(ita_env env);
     super.new("burst_accept", env);
     per_port         = 300;
-    hold_port_cycles = 160;
+    stop_port_cycles = 160;
   endfunction
 
   function real rate_after(ref longint cyc[$], input longint from);
@@ -43,9 +42,9 @@ class ita_test_burst_accept extends ita_test_base;
     ita_probe::record_cycles = 1'b1;
     foreach (env.ports[p]) env.send_random(p, per_port);
     cycles(3000);
-    env.ctl.bus_hold = 1'b1;
-    repeat (hold_port_cycles) @(posedge env.ports[0].drv.vif.clk);
-    env.ctl.bus_hold = 1'b0;
+    env.ctl.core_run = 1'b0;
+    repeat (stop_port_cycles) @(posedge env.ports[0].drv.vif.clk);
+    env.ctl.core_run = 1'b1;
     restart          = env.ctl.core_cycle;
     env.drain(20000, 3000000);
     env.check_counters(1'b1, 1'b0);
