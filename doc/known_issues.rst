@@ -9,11 +9,16 @@ Missed targets and failing tests
 --------------------------------
 
 * ``idle_latency`` (top level, Edge-switch, ``known-fail``; ``make perf``): last ingress word to
-  first egress word on an idle switch measures 42.4 core cycles, the limit is 40. Split at the
-  parser's probe: ingress 9.9, parse 9.0, parse result to first egress beat 22.8. The excess is
-  in the two clock-domain crossings: the packet-mode ingress FIFO's commit publication (6.7 to
-  7.5 cycles against a budget of 5) and the egress FIFO into the port clock (about 8 against 6).
-  Earlier figures of the same test: 44.9 and 43.3 cycles; not recovered in this release.
+  first egress word on an idle switch measures 40.8 core cycles (seed 1, ``make test
+  TESTS=^idle_latency$`` on the front-end branch merged with the exact wire pacing and the
+  reworked queue manager), the limit is 40. Split at the parser's probe for the first frames:
+  ingress 8.3 to 8.9, parse 7.0, parse result to first egress beat 24.2 to 24.8. Before the
+  front-end changes (parse results offered when finished, the packet-mode FIFO's two removed
+  registers) the split was ingress 9.9, parse 9.0, out 22.8 (42.4 in all); the front end now
+  takes 3.3 cycles less, and the part after the parser grew by about 1.7 cycles with the
+  merged queue manager. Not recovered in the front end: its remaining cycles are the crossing's
+  two synchronizer flops and the aggregator's three core stages, which the architecture's
+  budget allows.
 * 625 MHz not closed (``make synth``, OpenROAD flow synthesis for ASAP7, timed at the slow
   corner before placement with high-fanout nets repaired first). Two attempts. The first run
   (Edge-switch) failed in the queue manager (-9,170 ps: one register driving the write enable,
@@ -118,6 +123,11 @@ Verification gaps
 * ``mac_fill`` runs in Lab-min only; the Edge-switch fill (16,416 places through AXI4-Lite)
   does not fit a test's time at Edge-switch simulation speed and is measured by the unit
   testbench ``ita_em_fill_tb``.
+* ``burst_accept`` still builds its backlog by stopping the core clock, so its figures can be
+  measured with frames of one cell only (a longer frame's egress port starves in the middle of
+  the frame). A hold of the aggregator-to-parser handshake by forcing the two nets was tried
+  and tripped the parser input buffer's ready check (the forced ready is seen inside the
+  parser too); a hold inside the aggregator's RTL for the test is not wanted in the product.
 * The same-type header collision under egress back-pressure is a directed case of the parser
   unit testbench (``ita_parser_tb``, 60-byte frames in the last lane under pass-through and
   result back-pressure); at the top level ``random_unicast`` reaches it by chance only.

@@ -100,7 +100,8 @@ Figures named here are printed as ``FIGURE`` lines by the tests and collected by
        bytes, 20,000 packets, zero drops
      - ``line_rate_mixed`` (Edge-switch)
      - ``line_rate_mixed_small_drops``
-     - see the last ``make perf`` figures
+     - passing (seed 1: 0 drops, 20,000 packets in 78,000 core cycles, exact wire pacing,
+       strict counters)
    * - Parser on shared words at every lane (a backlog of the corpus frames of 60 to 128 bytes):
        no hold beyond the requirements' same-type rule, one word per cycle
      - ``ita_parser_tb.perf`` (unit, Edge-switch)
@@ -126,11 +127,12 @@ Figures named here are printed as ``FIGURE`` lines by the tests and collected by
    * - Full-stack parse latency at most 10 core cycles
      - ``idle_latency`` (Edge-switch)
      - ``parse_latency_full_stack_cycles``
-     - figure passes: 9 cycles, the same for every stack
+     - figure passes: at most 8 cycles from the sop word on the idle switch (7 from the last
+       parse word for every stack, asserted by ``ita_parser_checker``)
    * - Idle switch: at most 40 core cycles from the last ingress word to the first egress word
      - ``idle_latency`` (Edge-switch)
      - ``idle_latency_cycles``
-     - failing: 42.4 cycles (known issue)
+     - failing: 40.8 cycles (known issue)
    * - Registers: every register's address, reset value and access type from the table
        generated from the register description; byte strobes; SLVERR with zero data on every
        unmapped word address of 0x0000-0x0FFF and a sample above
