@@ -32,14 +32,16 @@ class ita_test_aging extends ita_test_base;
     env.set_miss_policy(ita_pkg::MISS_DROP);
     env.install_stations(1, 0);
     for (int unsigned p = 0; p < env.np; p++) env.set_port(p, 1'b1, 1'b1, 1'b0);
-    for (int unsigned p = 0; p < env.np; p++) begin
-      for (int unsigned i = 0; i < per_port; i++) begin
+    // One new station per port at a time, then a pause (the learn queue must not overflow).
+    for (int unsigned i = 0; i < per_port; i++) begin
+      for (int unsigned p = 0; p < env.np; p++) begin
         ita_station s;
         s = new(12'd1, ita_learn_frames::station_mac(p, i), p, 1'b0);
         if (i % 2 == 0) talkers.push_back(s);
         else silent.push_back(s);
         env.ports[p].send(ita_learn_frames::make(p, s.mac, unknown_dst(), s.vid));
       end
+      cycles(400);
     end
     env.drain(20000, 2000000, 1'b0);
     cycles(500);
@@ -60,9 +62,14 @@ class ita_test_aging extends ita_test_base;
     if (sweeps < sweeps0 + 3)
       ita_log::error($sformatf("only %0d sweeps in %0d cycles", sweeps - sweeps0, n));
     env.drain(20000, 2000000, 1'b0);
-    cycles(2000);
-    env.regs.rd(ita_regs::A_AGE_STATUS, v);
-    if (v[0]) ita_log::error("AGE_STATUS busy after aging was disabled and the sweep ended");
+    // The sweep in progress completes after the disable (Edge-switch: about 132,000 cycles).
+    n = 0;
+    do begin
+      cycles(2000);
+      env.regs.rd(ita_regs::A_AGE_STATUS, v);
+      n += 2000;
+    end while (v[0] && n < 400000);
+    if (v[0]) ita_log::error("AGE_STATUS busy 400,000 cycles after aging was disabled");
     foreach (silent[i]) env.model.mac.remove(silent[i].vid, silent[i].mac);
     env.regs.learn_event(ita_pkg::LEARN_EVT_AGE_DEL, deleted);
     if (deleted != silent.size())

@@ -23,7 +23,8 @@ class ita_test_learning extends ita_test_base;
   bit          rx_error_only;  // learn_rx_error: phases 1 and 2 with errored frames only
 
   function new(ita_env env, int unsigned per_port, bit rx_error_only = 1'b0);
-    super.new(rx_error_only ? "learn_rx_error" : "learning", env);
+    super.new("learning", env);
+    if (rx_error_only) name = "learn_rx_error";
     this.per_port      = per_port;
     this.rx_error_only = rx_error_only;
   endfunction
@@ -87,8 +88,10 @@ class ita_test_learning extends ita_test_base;
     vlans_everywhere();
     // Phase 2: learning from traffic.
     for (int unsigned p = 0; p < env.np; p++) env.set_port(p, 1'b1, 1'b1, 1'b0);
-    for (int unsigned p = 0; p < env.np; p++) begin
-      for (int unsigned i = 0; i < per_port; i++) begin
+    // One new station per port at a time, then a pause: a burst of more new stations than the
+    // learn queue holds loses learns, which learn_rate measures and this test must not see.
+    for (int unsigned i = 0; i < per_port; i++) begin
+      for (int unsigned p = 0; p < env.np; p++) begin
         ita_station        s;
         logic       [11:0] vid;
         vid = (i % 2 == 0) ? 12'd1 : 12'd100;
@@ -101,6 +104,7 @@ class ita_test_learning extends ita_test_base;
                             p, ita_learn_frames::station_mac(p + 16, i), unknown_dst(), vid, 1'b1));
         end
       end
+      cycles(400);
     end
     settle("learning from traffic");
     for (int unsigned p = 0; p < env.np && rx_error_only; p++) begin
@@ -138,6 +142,7 @@ class ita_test_learning extends ita_test_base;
       q = (st_list[i].port + 1 + $urandom_range(env.np - 2)) % env.np;
       env.ports[q].send(ita_learn_frames::make(q, st_list[i].mac, unknown_dst(), st_list[i].vid));
       st_list[i].port = q;
+      cycles(100);
     end
     settle("station moves");
     // Phase 4: a static station is never moved.
