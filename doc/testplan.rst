@@ -133,16 +133,18 @@ Figures named here are printed as ``FIGURE`` lines by the tests and collected by
      - ``learning`` (Edge-switch, Lab-min)
      - learned entries per port, ``LEARN_NEW``, ``LEARN_MOVES``, ``LEARN_LOST_LIMIT`` and a
        ``SEARCH`` of every model entry after each phase; every frame against the model
-     - STATUS_LEARNING
+     - passing in Lab-min (seed 1); Edge-switch: see the known-issues list for the last run;
+       ``learn_rx_error`` (both): known-fail until the parser drives ``rx_error``
    * - Aging with a short age time: silent stations deleted, talkers and static entries kept
      - ``aging`` (Edge-switch, Lab-min)
      - ``AGE_SWEEPS``, ``AGE_DELETED``, ``AGE_STATUS``; table against the model
-     - STATUS_AGING
+     - passing in Lab-min (seed 1); Edge-switch: see the known-issues list for the last run
    * - Learning at line rate, learn-queue overrun with every lost learn counted and the
        ``learn_lost`` interrupt
      - ``learn_rate`` (Edge-switch)
      - ``learn_rate_mstations_per_s`` (target 50)
-     - STATUS_RATE
+     - passing (seed 1: 56.7 million stations per second; 9,600 new sources, 1,809 learned,
+       7,791 lost at the full queue and counted, ``learn_lost`` set)
    * - Prefix match, editing, trace records, capture buffer
      - not yet written at the top level
      - --

@@ -186,7 +186,13 @@ Stage    Deepest path
 The sequencer's longest path is the 32-to-1 multiplexer of a CAM entry into the response
 register; the hit-bit read adds one 2-to-1 multiplexer after the register-file macro.
 
-What was run: one synthesis of this unit and the action resolver together (Edge-switch, Yosys
+Measured with the learning and aging blocks in: ``make synth UNIT=ita_exact_match
+CONFIG=edge_switch`` (OpenROAD flow synthesis for ASAP7, timed at the slow corner before
+placement) gives 64,369 cells (103,278 um2 with the bucket and hit-bit macros) and no failing
+endpoint at 1,600 ps; the worst register path has +207.4 ps of slack. The sequencer is 25,665
+cells, the learn input (filter and queue) 8,168, the counters 2,945, the aging timer 526.
+
+Earlier, before learning and aging: one synthesis of this unit and the action resolver together (Edge-switch, Yosys
 with ABC mapping and buffering onto the ASAP7 slow-corner cells, RAM macros as black boxes),
 timed with OpenSTA at 1.6 ns before placement, outside any make target. Every register endpoint
 met the clock. The only failing endpoints were macro input pins fed by nets that ABC does not
@@ -326,6 +332,11 @@ Lab-min        7     65                            95.6 % of 68
 The keys come from a generator of their own, so a seed's figure does not depend on the lookup
 traffic (Edge-switch seed 7 gives the same 15,598 with no lookups). Lab-min's small table
 varies more from seed to seed: 62 to 68 of 68 over seeds 1 to 40 (the lowest, 91.2 %, once).
+
+Sequential keys (one OUI, consecutive station numbers from a random start, VLAN 1;
+``ita_em_fill_tb.seq``, ``+SEQUENTIAL=1``) fill further, because consecutive keys differ in the
+low key bits, which both CRCs spread over the bucket indices without collisions: Edge-switch
+16,416 of 16,416 places (seed 1) and 16,366 (99.7 %, seed 7), Lab-min 68 of 68 (seeds 1 and 7).
 
 Why two moves: a calculation of the same placement order on random keys (not part of the test
 suite) first fails at about 58-64 % of the Edge-switch places without moves and at 85-88 % with
