@@ -133,8 +133,8 @@ Figures named here are printed as ``FIGURE`` lines by the tests and collected by
      - ``learning`` (Edge-switch, Lab-min)
      - learned entries per port, ``LEARN_NEW``, ``LEARN_MOVES``, ``LEARN_LOST_LIMIT`` and a
        ``SEARCH`` of every model entry after each phase; every frame against the model
-     - passing in Lab-min (seed 1); Edge-switch: see the known-issues list for the last run;
-       ``learn_rx_error`` (both): known-fail until the parser drives ``rx_error``
+     - passing (Edge-switch and Lab-min, seed 1); ``learn_rx_error`` (both): known-fail until
+       the parser drives ``rx_error``
    * - Aging with a short age time: silent stations deleted, talkers and static entries kept
      - ``aging`` (Edge-switch, Lab-min)
      - ``AGE_SWEEPS``, ``AGE_DELETED``, ``AGE_STATUS``; table against the model
