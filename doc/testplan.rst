@@ -138,7 +138,8 @@ Figures named here are printed as ``FIGURE`` lines by the tests and collected by
    * - Aging with a short age time: silent stations deleted, talkers and static entries kept
      - ``aging`` (Edge-switch, Lab-min)
      - ``AGE_SWEEPS``, ``AGE_DELETED``, ``AGE_STATUS``; table against the model
-     - passing in Lab-min (seed 1); Edge-switch: see the known-issues list for the last run
+     - passing (Edge-switch and Lab-min, seed 1; Edge-switch: 16 stations aged, 16 talkers and
+       the static entries kept)
    * - Learning at line rate, learn-queue overrun with every lost learn counted and the
        ``learn_lost`` interrupt
      - ``learn_rate`` (Edge-switch)
