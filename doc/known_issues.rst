@@ -102,7 +102,8 @@ Weaknesses of the design
   progress is not refused; indirect access to the buffer and queue tables while traffic runs is
   as before (read-only tables stay read-only); the driver still packs the MAC entry itself (the
   register description has no table layouts). ``ita_em_ctrl`` is 879 lines, past the
-  600-line guide, because the learn rules and the age step were added to it.
+  600-line guide, because the learn rules and the age step were added to it; the control
+  unit's ``ita_ctrl_regfile`` is 744 lines for the same reason (learning and aging registers).
 * Aging: the sweep visits every index, one probe per bucket entry, so an Edge-switch sweep
   takes about 132,000 cycles on an idle table (``ita_exact_match_tb``: 395,870 cycles for three
   back-to-back sweeps); probing a bucket once for its four ways would make it four times
