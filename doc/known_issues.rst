@@ -8,6 +8,12 @@ tests, probes or reasoning, a line and a reason each. A test marked ``known-fail
 Missed targets and failing tests
 --------------------------------
 
+* ``learn_rx_error`` (top level, Edge-switch and Lab-min, ``known-fail``): the parser of this
+  branch does not yet copy the start-of-packet error mark into ``ita_parse_result_t.rx_error``
+  (front-end work), so the resolver's rule 2a never fires and frames with a tuser error are
+  looked up and learned. The gating itself (resolver and engine) is in place; the test passes
+  once the parser drives the field.
+
 * ``idle_latency`` (top level, Edge-switch, ``known-fail``; ``make perf``): last ingress word to
   first egress word on an idle switch measures 40.8 core cycles (seed 1, ``make test
   TESTS=^idle_latency$`` on the front-end branch merged with the exact wire pacing and the
@@ -127,7 +133,8 @@ Weaknesses of the design
   progress is not refused; indirect access to the buffer and queue tables while traffic runs is
   as before (read-only tables stay read-only); the driver still packs the MAC entry itself (the
   register description has no table layouts). ``ita_em_ctrl`` is 879 lines, past the
-  600-line guide, because the learn rules and the age step were added to it.
+  600-line guide, because the learn rules and the age step were added to it; the control
+  unit's ``ita_ctrl_regfile`` is 744 lines for the same reason (learning and aging registers).
 * Aging: the sweep visits every index, one probe per bucket entry, so an Edge-switch sweep
   takes about 132,000 cycles on an idle table (``ita_exact_match_tb``: 395,870 cycles for three
   back-to-back sweeps); probing a bucket once for its four ways would make it four times

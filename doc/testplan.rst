@@ -187,16 +187,19 @@ Figures named here are printed as ``FIGURE`` lines by the tests and collected by
      - ``learning`` (Edge-switch, Lab-min)
      - learned entries per port, ``LEARN_NEW``, ``LEARN_MOVES``, ``LEARN_LOST_LIMIT`` and a
        ``SEARCH`` of every model entry after each phase; every frame against the model
-     - STATUS_LEARNING
+     - passing (Edge-switch and Lab-min, seed 1); ``learn_rx_error`` (both): known-fail until
+       the parser drives ``rx_error``
    * - Aging with a short age time: silent stations deleted, talkers and static entries kept
      - ``aging`` (Edge-switch, Lab-min)
      - ``AGE_SWEEPS``, ``AGE_DELETED``, ``AGE_STATUS``; table against the model
-     - STATUS_AGING
+     - passing (Edge-switch and Lab-min, seed 1; Edge-switch: 16 stations aged, 16 talkers and
+       the static entries kept)
    * - Learning at line rate, learn-queue overrun with every lost learn counted and the
        ``learn_lost`` interrupt
      - ``learn_rate`` (Edge-switch)
      - ``learn_rate_mstations_per_s`` (target 50)
-     - STATUS_RATE
+     - passing (seed 1: 56.7 million stations per second; 9,600 new sources, 1,809 learned,
+       7,791 lost at the full queue and counted, ``learn_lost`` set)
    * - Egress scheduler (unit): strict priority, DWRR group at its level, queue, group and port
        shapers, holds and the dequeue gap; random weights, groups, levels, rates, bursts,
        overheads, quantum shift and time base; queues that empty and refill, pause intervals,
