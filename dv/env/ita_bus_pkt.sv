@@ -5,12 +5,13 @@
 // (same ingress port, same bytes) and compares the block's result and decision with the
 // reference model's.
 class ita_bus_pkt;
-  int unsigned                port;  // sop_port
+  int unsigned                port;  // sop_port: ingress port, logical port of an injection
+  bit                         injected;  // sop_inject.injected: the frame came from the CPU
   ita_pkg::ita_pkt_tag_t      tag;  // sop_tag
   int unsigned                len;  // sop_len
   int unsigned                lane;  // sop_lane
   bit                         err;  // eop_err of its last word
-  byte unsigned               data                                 [$];
+  byte unsigned               data                                                          [$];
   bit                         complete;  // the last word was taken
   bit                         has_result;
   ita_pkg::ita_parse_result_t result;
@@ -20,6 +21,7 @@ class ita_bus_pkt;
 
   function new(ita_pkg::ita_bus_side_t side);
     port       = side.sop_port;
+    injected   = side.sop_inject.injected;
     tag        = side.sop_tag;
     len        = side.sop_len;
     lane       = side.sop_lane;

@@ -19,8 +19,7 @@ class ita_env;
   ita_traffic_seq seq[$];
   ita_station stations[$];
   ita_expect verdicts[$];  // every ingress frame since the last reset
-  // Parsed frames of each ingress port (logical port for injections) not yet bound to a
-  // packet the parser took.
+  // Parsed frames of each physical ingress port not yet bound to a packet the parser took.
   ita_expect awaiting_bus[int unsigned][$];
   longint unsigned n_bus_checked = 0;  // packets whose result and decision were checked
   longint unsigned n_bus_mismatch = 0;
@@ -103,17 +102,21 @@ class ita_env;
   endfunction
 
   // Binds a packet the parser took to the frame it came from (the oldest parsed frame of its
-  // port on the bus, the logical port of an injection, with the same bytes; older unbound frames of that port never reached the bus,
-  // which only an ingress overflow explains, and the scoreboard accounts for those), then
-  // compares the block's parse result and decision with the model's.
+  // physical ingress port with the same bytes; older unbound frames of that port never reached
+  // the bus, which only an ingress overflow explains, and the scoreboard accounts for those),
+  // then compares the block's parse result and decision with the model's.
   function void check_bus_pkt(ita_bus_pkt pkt);
-    ita_expect e;
-    string     diff;
-    int        at;
-    at = -1;
-    if (awaiting_bus.exists(pkt.port)) begin
-      foreach (awaiting_bus[pkt.port][i]) begin
-        if (pkt.same_bytes(awaiting_bus[pkt.port][i].in.data)) begin
+    ita_expect   e;
+    string       diff;
+    int          at;
+    int unsigned src;
+    // The physical ingress port: the CPU port for an injected frame, whose bus port is its
+    // logical port.
+    src = pkt.injected ? np : pkt.port;
+    at  = -1;
+    if (awaiting_bus.exists(src)) begin
+      foreach (awaiting_bus[src][i]) begin
+        if (pkt.same_bytes(awaiting_bus[src][i].in.data)) begin
           at = i;
           break;
         end
@@ -122,9 +125,9 @@ class ita_env;
     if (at < 0) begin
       string waiting;
       waiting = "";
-      if (awaiting_bus.exists(pkt.port)) begin
-        foreach (awaiting_bus[pkt.port][i]) begin
-          if (i < 6) waiting = {waiting, $sformatf(" %0d", awaiting_bus[pkt.port][i].in.len())};
+      if (awaiting_bus.exists(src)) begin
+        foreach (awaiting_bus[src][i]) begin
+          if (i < 6) waiting = {waiting, $sformatf(" %0d", awaiting_bus[src][i].in.len())};
         end
       end
       ita_log::info($sformatf(
@@ -142,8 +145,8 @@ class ita_env;
       n_bus_mismatch++;
       return;
     end
-    e = awaiting_bus[pkt.port][at];
-    for (int i = 0; i <= at; i++) void'(awaiting_bus[pkt.port].pop_front());
+    e = awaiting_bus[src][at];
+    for (int i = 0; i <= at; i++) void'(awaiting_bus[src].pop_front());
     e.blk_seen = 1'b1;
     e.blk_tag  = pkt.tag;
     e.blk_pr   = pkt.result;
@@ -177,13 +180,13 @@ class ita_env;
     if (!collect) return;
     e = model.process(f);
     verdicts.push_back(e);
-    // The bus names an injected frame by its logical port (the CPU port when bypassed).
+    // Kept per physical ingress port, whose frames reach the bus in the order they arrived.
     if (e.parsed) begin
-      if (!awaiting_bus.exists(e.logical_port)) begin
+      if (!awaiting_bus.exists(e.ingress_port)) begin
         ita_expect none[$];
-        awaiting_bus[e.logical_port] = none;
+        awaiting_bus[e.ingress_port] = none;
       end
-      awaiting_bus[e.logical_port].push_back(e);
+      awaiting_bus[e.ingress_port].push_back(e);
     end
     n_in++;
     cov.sample_expect(e);
