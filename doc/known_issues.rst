@@ -8,12 +8,6 @@ tests, probes or reasoning, a line and a reason each. A test marked ``known-fail
 Missed targets and failing tests
 --------------------------------
 
-* ``learn_rx_error`` (top level, Edge-switch and Lab-min, ``known-fail``): the parser of this
-  branch does not yet copy the start-of-packet error mark into ``ita_parse_result_t.rx_error``
-  (front-end work), so the resolver's rule 2a never fires and frames with a tuser error are
-  looked up and learned. The gating itself (resolver and engine) is in place; the test passes
-  once the parser drives the field.
-
 * ``idle_latency`` (top level, Edge-switch, ``known-fail``; ``make perf``): last ingress word to
   first egress word on an idle switch measures 40.8 core cycles (seed 1, ``make test
   TESTS=^idle_latency$`` on the front-end branch merged with the exact wire pacing and the
