@@ -96,6 +96,47 @@ Routing (prefix-match engine, next-hop table, routed forwarding)
 * ``ita_lpm_update`` has about 700 lines of logic, over the 600-line guideline; its geometry,
   word builders and node allocation are already in ``ita_lpm_pkg`` and ``ita_lpm_alloc``.
 
+Prefix-match, routing and scheduler verification
+------------------------------------------------
+
+* ``lpm_v6_prefixes_at_first_insert_failure`` misses its target (``make perf``, prefix-match
+  testbench ``ita_lpm_tb`` with ``PERF=1``, Edge-switch): the first ``TBL_ERR_FULL`` comes at 873
+  to 914 IPv6 prefixes (seeds 1 to 4), target 1,024. The testbench's realistic mix draws the
+  lengths of the requirements (mostly /48, /56, /64, some /32 to /44) with addresses uniform over
+  2000::/3: the first three key bits are fixed, so the 12-bit root has 512 usable entries, and
+  1,024 prefixes in 512 entries need about 300 level-1 nodes, more than the plan's 256. The
+  designer's estimate drew addresses over the whole key. IPv4 passes (4,821 to 4,906 of 4,096)
+  and ``lpm_lookup_accept_per_cycle`` is 1.000.
+* ``ita_lpm_tb.init`` (``known-fail``): from random initial state (``+verilator+rand+reset+2``),
+  seed 1 stops at the assertion ``a_leaf_length`` of ``ita_lpm_level`` during the clear sweep
+  after reset (a lookup reads a level entry that the sweep has not cleared yet, "leaf of length 7
+  at a level ending at 16"). Seeds 2 and 3 pass. The assertion, not the lookup result, fails: the
+  chapter says lookups during the sweep miss.
+* The scheduler testbench (``ita_sched_tb``) was run on a copy of the scheduler branch only: the
+  prefix-match and scheduler branches conflict in the control unit, the register description
+  and the register table, so this branch does not hold the scheduler RTL and the testbench does
+  not build here. Result on that copy: SCHED_RESULT
+* ``dwrr_share_max_error_pct`` and ``shaper_rate_max_error_pct`` come from ``ita_sched_tb`` with
+  ``PERF=1`` in ``make perf``; on this branch they are not measured (the testbench does not build
+  without the scheduler RTL), which ``make perf`` reports as FAIL.
+* The scheduler model takes the refill tick of each cycle from the design's time-base register
+  (``tick_r``, a hierarchical probe): the chapter fixes the period, not the phase. The testbench
+  checks the period between ticks after the first interval following a reset or a change of P.
+* The scheduler testbench checks each grant against the legal set (the highest ``sp_ok`` queue,
+  or any ``dwrr_ok`` queue when the DWRR group wins); the DWRR round robin's order is not
+  checked, only the long-run shares against the chapter's fairness bound.
+* No top-level scheduling test (mixed-size traffic into one port's queues with mixed groups and
+  weights) and no top-level test of the single-cell corner case; the corner case is exercised in
+  ``ita_sched_tb`` only.
+* ``routing`` (top level): route updates under traffic change routes of address ranges that the
+  traffic avoids and the next hop of one route between two forwarding next hops (its frames may
+  take either port); a route change that turns a frame in flight from forward to drop or trap is
+  checked only at the engine, by ``ita_lpm_tb``. Routed frames are compared unedited (the packet
+  editor is not built). The C driver sets the default routes and a few others through DPI-C.
+* The egress monitor's pause check allows one port-clock cycle from pause to the last frame
+  start (the port's input register); a deliberate fault that ignores pause in
+  ``ita_egress_port_tx`` is caught by ``random_unicast`` at Lab-min seed 2, not seed 1.
+
 Throughput limits found by computation (not measured)
 ------------------------------------------------------
 

@@ -123,11 +123,14 @@ module ita_sched_tb #(
   longint unsigned wire_bytes[NQ];  // frame_len + shaper overhead
   longint first_grant_cycle[NQ];
   longint last_grant_cycle[NQ];
-  longint unsigned wire_after_first[NQ];  // wire bytes of grants after the first
-  longint unsigned port_wire_after_first[NA];
+  longint unsigned wire_sum[NQ];  // wire bytes of every grant of the queue
+  longint unsigned last_wire[NQ];  // wire bytes of its last grant
+  longint unsigned port_wire_sum[NA];
+  longint unsigned port_last_wire[NA];
   longint port_first_grant[NA];
   longint port_last_grant[NA];
   longint last_tick = -1;
+  int unsigned ticks_since_set = 0;  // ticks since the last reset or change of P, less one
   longint unsigned n_ticks = 0;
   longint unsigned corner_hits = 0;  // single-packet dequeue and enqueue, shaper ran out
   int corner_qid = -1;  // the queue of the corner case
@@ -155,12 +158,14 @@ module ita_sched_tb #(
       wire_bytes[q]        = 0;
       first_grant_cycle[q] = -1;
       last_grant_cycle[q]  = -1;
-      wire_after_first[q]  = 0;
+      wire_sum[q]          = 0;
+      last_wire[q]         = 0;
     end
     foreach (port_first_grant[p]) begin
-      port_first_grant[p]      = -1;
-      port_last_grant[p]       = -1;
-      port_wire_after_first[p] = 0;
+      port_first_grant[p] = -1;
+      port_last_grant[p]  = -1;
+      port_wire_sum[p]    = 0;
+      port_last_wire[p]   = 0;
     end
     n_grants = 0;
   endfunction
@@ -267,7 +272,10 @@ module ita_sched_tb #(
   // The three registers of the target configuration, into the design and the model (with
   // the ports idle; a change of P restarts the tick period check).
   function automatic void set_regs();
-    if (tgt.timebase != m.timebase) last_tick = -1;
+    if (tgt.timebase != m.timebase) begin
+      last_tick       = -1;
+      ticks_since_set = 0;
+    end
     sched_cfg                 = '0;
     sched_cfg.timebase        = 10'(tgt.timebase);
     sched_cfg.shaper_overhead = 8'(tgt.shaper_ovh);
@@ -392,8 +400,11 @@ module ita_sched_tb #(
     if (tick_now) begin
       int unsigned period;
       period = (m.timebase < 8) ? 8 : m.timebase;
-      if (last_tick >= 0 && cycle - last_tick != longint'(period))
+      // The first interval after a reset or a change of P is the design's choice (the
+      // chapter fixes the period, not the phase).
+      if (last_tick >= 0 && ticks_since_set > 0 && cycle - last_tick != longint'(period))
         fail($sformatf("time-base ticks %0d cycles apart, P = %0d", cycle - last_tick, period));
+      if (last_tick >= 0) ticks_since_set++;
       last_tick = cycle;
       n_ticks++;
     end
@@ -416,7 +427,7 @@ module ita_sched_tb #(
         end
       end
     end else if (m.any_request()) begin
-      fail("no grant in a cycle with a requesting port");
+      fail($sformatf("no grant in a cycle with a requesting port: %s", m.requests_s()));
     end
     m.end_cycle(g, gq, resp_now, resp_cur.qid, resp_cur.len, tick_now);
     tick_prev = tick_now;
@@ -433,11 +444,13 @@ module ita_sched_tb #(
       grants[gq]++;
       charged_bytes[gq] += len + m.dwrr_ovh;
       wire_bytes[gq] += len + m.shaper_ovh;
-      if (first_grant_cycle[gq] >= 0) wire_after_first[gq] += len + m.shaper_ovh;
-      else first_grant_cycle[gq] = cycle;
+      wire_sum[gq] += len + m.shaper_ovh;
+      last_wire[gq] = len + m.shaper_ovh;
+      if (first_grant_cycle[gq] < 0) first_grant_cycle[gq] = cycle;
       last_grant_cycle[gq] = cycle;
-      if (port_first_grant[p] >= 0) port_wire_after_first[p] += len + m.shaper_ovh;
-      else port_first_grant[p] = cycle;
+      port_wire_sum[p] += len + m.shaper_ovh;
+      port_last_wire[p] = len + m.shaper_ovh;
+      if (port_first_grant[p] < 0) port_first_grant[p] = cycle;
       port_last_grant[p] = cycle;
       // The corner case: a single-packet queue refilled in the cycle of its dequeue request,
       // with a shaper whose tokens this frame takes negative.
@@ -529,9 +542,10 @@ module ita_sched_tb #(
     rst_n = 1'b1;
     m.reset();
     tgt.reset();
-    resp_now  = 1'b0;
-    tick_prev = 1'b0;
-    last_tick = -1;
+    resp_now        = 1'b0;
+    tick_prev       = 1'b0;
+    last_tick       = -1;
+    ticks_since_set = 0;
     clear_stats();
     m.begin_cycle(nonempty_b, eligible_b);
   endtask
@@ -697,8 +711,11 @@ module ita_sched_tb #(
     int  kind    [$];  // 0 queue shaper, 1 port shaper
     real max_err;
     do_reset();
-    rates = '{1.0e6, 100.0e6, 1.0e9, 5.0e9, 25.0e9, 2.0e9, 20.0e9, 10.0e9, 500.0e6};
+    // From 10 Mb/s (a few frames in the run) to 25 Gb/s.
+    rates = '{10.0e6, 100.0e6, 1.0e9, 5.0e9, 25.0e9, 2.0e9, 20.0e9, 10.0e9, 500.0e6};
     kind  = '{0, 0, 0, 0, 0, 1, 1, 1, 0};
+    // The functional run is too short for the lowest rate to grant twice.
+    if (!figure) rates[0] = 100.0e6;
     if (NA < 9) kind = '{0, 0, 1, 0, 1};
     for (int unsigned p = 0; p < NA && p < rates.size(); p++) begin
       int unsigned b;
@@ -723,11 +740,13 @@ module ita_sched_tb #(
       real             err;
       int unsigned     b;
       b = (kind[p] == 0) ? p * QPP : m.port_bucket(p);
+      // The tokens of the grants before the last were refilled between the first grant (at
+      // a count of 0 or just above) and the last (at a count just at or above 0).
       if (kind[p] == 0) begin
-        bytes = wire_after_first[p*QPP];
+        bytes = wire_sum[p*QPP] - last_wire[p*QPP];
         span  = last_grant_cycle[p*QPP] - first_grant_cycle[p*QPP];
       end else begin
-        bytes = port_wire_after_first[p];
+        bytes = port_wire_sum[p] - port_last_wire[p];
         span  = port_last_grant[p] - port_first_grant[p];
       end
       if (span <= 0) begin

@@ -29,13 +29,13 @@ class ita_l3_model;
   bit miss_trap;
   logic [31:0] router_ipv4;
   logic [127:0] router_ipv6;
-  // A route whose next hop is being changed while frames run: its other next hop, whose
-  // forward a frame may also take (e.alt_dst).
+  // A route whose next hop moves between two next hops while frames run: a frame it forwards
+  // may take the forward of either (e.alt_dst).
   bit alt_valid;
   bit alt_v6;
   bit [63:0] alt_prefix;
   int unsigned alt_len;
-  int unsigned alt_nh;
+  int unsigned alt_nh[2];
 
   function new(ita_pkg::ita_cfg_t cfg);
     this.cfg = cfg;
@@ -60,12 +60,14 @@ class ita_l3_model;
     alt_valid         = 1'b0;
   endfunction
 
-  function void alt_route(bit v6, bit [63:0] prefix, int unsigned len, int unsigned nh);
+  function void alt_route(bit v6, bit [63:0] prefix, int unsigned len, int unsigned nh0,
+                          int unsigned nh1);
     alt_valid  = 1'b1;
     alt_v6     = v6;
     alt_prefix = ita_route_model::mask(v6, prefix, len);
     alt_len    = len;
-    alt_nh     = nh;
+    alt_nh[0]  = nh0;
+    alt_nh[1]  = nh1;
   endfunction
 
   function void alt_clear();
@@ -165,12 +167,15 @@ class ita_l3_model;
     if (alt_valid && alt_v6 == v6 && alt_len == len && alt_prefix == ita_route_model::mask(
             v6, key, len
         )) begin
-      nexthop_t a;
-      a = entry(alt_nh);
-      if (a.action == NH_FORWARD && a.port < cfg.num_ports && a.port != n.port && res.port_enabled(
-              a.port
-          ))
-        e.alt_dst.push_back(a.port);
+      foreach (alt_nh[k]) begin
+        nexthop_t a;
+        a = entry(alt_nh[k]);
+        if (a.action == NH_FORWARD && a.port < cfg.num_ports && a.port != n.port &&
+            res.port_enabled(
+                a.port
+            ))
+          e.alt_dst.push_back(a.port);
+      end
     end
     return 1'b1;
   endfunction

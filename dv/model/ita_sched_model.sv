@@ -167,6 +167,24 @@ class ita_sched_model;
     end
   endfunction
 
+  // The requesting ports and their eligible queues, for messages.
+  function string requests_s();
+    string r;
+    r = "";
+    for (int unsigned p = 0; p < na; p++) begin
+      if (!port_req[p]) continue;
+      r = {r, $sformatf("port %0d (level %0d):", p, eff_level(p))};
+      for (int unsigned k = 0; k < qpp; k++) begin
+        int unsigned q;
+        q = p * qpp + k;
+        if (sp_ok[q]) r = {r, $sformatf(" q%0d sp", k)};
+        if (dwrr_ok[q]) r = {r, $sformatf(" q%0d dwrr deficit %0d", k, deficit[q])};
+      end
+      r = {r, "; "};
+    end
+    return r;
+  endfunction
+
   function bit any_request();
     for (int unsigned p = 0; p < na; p++) if (port_req[p]) return 1'b1;
     return 1'b0;

@@ -377,7 +377,7 @@ class ita_test_routing extends ita_test_base;
     hot_nh[0]  = 0;
     hot_nh[1]  = 1;
     route_insert(hot_v6, hot_prefix, hot_len, hot_nh[0], 1'b0);
-    env.model.l3.alt_route(hot_v6, hot_prefix, hot_len, hot_nh[1]);
+    env.model.l3.alt_route(hot_v6, hot_prefix, hot_len, hot_nh[0], hot_nh[1]);
     traffic(per_port, 70);
     for (int i = 0; i < 8; i++) begin
       bit          [63:0] k4;
