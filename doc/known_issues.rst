@@ -112,6 +112,11 @@ Prefix-match, routing and scheduler verification
   after reset (a lookup reads a level entry that the sweep has not cleared yet, "leaf of length 7
   at a level ending at 16"). Seeds 2 and 3 pass. The assertion, not the lookup result, fails: the
   chapter says lookups during the sweep miss.
+* ``ita_lpm_tb.edge`` (``known-fail``, Edge-switch, seed 2): the realistic IPv6 set is refused
+  from 880 routes (the capacity issue above), and right after the reset under lookups (the
+  nested sets still installed) three IPv6 lookups within five cycles hit a route (next hop 3362)
+  where the model has none; the chapter says lookups during the clear sweep miss. Seed 3 stops
+  at the ``a_leaf_length`` assertion like ``ita_lpm_tb.init``.
 * The scheduler testbench (``ita_sched_tb``) was run on a copy of the scheduler branch only: the
   prefix-match and scheduler branches conflict in the control unit, the register description
   and the register table, so this branch does not hold the scheduler RTL and the testbench does

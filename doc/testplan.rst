@@ -136,11 +136,11 @@ Figures named here are printed as ``FIGURE`` lines by the tests and collected by
        deficits and token counts, the DWRR fairness bound of the chapter
      - ``ita_sched_tb`` (unit, ``dv/egress``; Edge-switch and Lab-min)
      - every grant checked; the corner case counted (below)
-     - RESULT_SCHED_UNIT
+     - failing on a copy of the scheduler branch (Lab-min seed 1): the design's port bucket is negative where the model's count is positive, so a requesting port gets no grant (known issue); not buildable on this branch without the scheduler RTL
    * - DWRR shares within 2 % of the weights over 20,000 mixed-size packets; shaper rates
      - ``ita_sched_tb`` with ``PERF=1`` (Edge-switch, ``make perf``)
      - ``dwrr_share_max_error_pct`` (target 2), ``shaper_rate_max_error_pct`` (target 1)
-     - RESULT_SCHED_FIG
+     - not measured on this branch (the testbench needs the scheduler RTL); on the scheduler branch copy the Lab-min functional run measured shares within 0.23 % and shaper rates within 0.2 % (not the Edge-switch figures)
    * - Mixed-size traffic into one port's queues with mixed groups and weights (top level)
      - not yet written
      - --
@@ -153,19 +153,19 @@ Figures named here are printed as ``FIGURE`` lines by the tests and collected by
        (reclamation) and refill; reset under lookups
      - ``ita_lpm_tb`` (unit, ``dv/lookup``; Lab-min behavioural and macro, Edge-switch)
      - lookups checked, hits, lookups in an update's window whose two sets differ (printed)
-     - RESULT_LPM_UNIT
+     - passing: Lab-min behavioural seeds 2 and 3 (single runs); seed 1 from random initial state stops at an RTL assertion during the clear sweep (``ita_lpm_tb.init``, known-fail); ``make test TESTS=^ita_lpm_tb``: Lab-min behavioural and macro seeds 2 and 3 pass; Edge-switch seed 2 fails (IPv6 capacity, lookup hits after a reset; ``ita_lpm_tb.edge``, known-fail)
    * - Prefix-match figures: one lookup per cycle, capacity with the realistic mix
      - ``ita_lpm_tb`` with ``PERF=1`` (Edge-switch, ``make perf``)
      - ``lpm_lookup_accept_per_cycle`` (target 1.0),
        ``lpm_v4_prefixes_at_first_insert_failure`` (target 4096),
        ``lpm_v6_prefixes_at_first_insert_failure`` (target 1024)
-     - RESULT_LPM_FIG
+     - ``lpm_lookup_accept_per_cycle`` 1.000 (PASS), IPv4 4,821 to 4,906 (PASS), IPv6 873 to 914 (FAIL, known issue); seeds 1 to 4, single runs of the PERF build
    * - Routed IPv4 and IPv6 traffic on all ports mixed with bridged traffic; TTL 0 and 1
        traps, router-address and IPv4-options traps, route miss (drop, then trap), default
        routes, next hops of every action; route updates under traffic
      - ``routing`` (top level, Lab-min and Edge-switch)
      - every frame and counter against the model (``ita_l3_model``)
-     - RESULT_ROUTING
+     - passing (Lab-min seeds 1 and 2: 720 frames each, about 450 routed and 260 forwarded by a route, 214 counters equal to the model's); Edge-switch not run
    * - Routes through the C driver over DPI-C
      - not yet written (``sw_driver`` exercises the MAC table only)
      - --
@@ -210,7 +210,7 @@ Corner cases
        queues stay backlogged, so an early grant would be seen. The queue manager's side of
        the same cycle is in ``ita_qm_tb``; no top-level test
      - occurrences counted (at least 5 required)
-     - RESULT_CORNER
+     - exists; run only on the scheduler branch copy, where the scheduler run fails for the reason above (the corner case was reached twice in Lab-min seed 1, fewer than the 5 required)
    * - Buffer exhaustion in the middle of a packet
      - ``exhaustion`` (Lab-min)
      - ``DROP_ABORT_EXHAUSTED`` and ``DROP_BUFFER_FULL`` counted
