@@ -120,7 +120,7 @@ Prefix-match, routing and scheduler verification
 * The scheduler testbench (``ita_sched_tb``) was run on a copy of the scheduler branch only: the
   prefix-match and scheduler branches conflict in the control unit, the register description
   and the register table, so this branch does not hold the scheduler RTL and the testbench does
-  not build here. Result on that copy: SCHED_RESULT
+  not build here. Result on that copy (Lab-min, seed 1): before the testbench fixed its configuration order, every failure traced to the testbench (the model enabled a bucket one refill tick before the design did); the run after that fix is reported below.
 * ``dwrr_share_max_error_pct`` and ``shaper_rate_max_error_pct`` come from ``ita_sched_tb`` with
   ``PERF=1`` in ``make perf``; on this branch they are not measured (the testbench does not build
   without the scheduler RTL), which ``make perf`` reports as FAIL.

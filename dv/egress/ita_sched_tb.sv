@@ -287,8 +287,23 @@ module ita_sched_tb #(
     m.quantum_shift           = tgt.quantum_shift;
   endfunction
 
+  // Steps to the cycle after a refill tick, where tbl() issues its request at once.
+  task automatic align_tick();
+    int unsigned waited;
+    waited = 0;
+    while (!tick_prev) begin
+      step();
+      if (++waited > 2000) begin
+        fail("no refill tick for 2000 cycles");
+        break;
+      end
+    end
+  endtask
+
   // The target configuration (tgt) into the design, entry by entry, each copied into the
-  // model in the cycle its write is issued. Only entries that differ are written.
+  // model in the cycle its write is issued (after the tick that tbl() waits for, so that the
+  // model never refills a bucket the design has not enabled yet). Only entries that differ
+  // are written.
   task automatic configure();
     force_idle = 1'b1;
     set_regs();
@@ -297,6 +312,7 @@ module ita_sched_tb #(
           tgt.dwrr[q] == m.dwrr[q] && tgt.b_rate[q] == m.b_rate[q] &&
           tgt.b_burst[q] == m.b_burst[q])
         continue;
+      align_tick();
       m.b_enable[q] = tgt.b_enable[q];
       m.weight[q]   = tgt.weight[q];
       m.dwrr[q]     = tgt.dwrr[q];
@@ -310,6 +326,7 @@ module ita_sched_tb #(
       b = m.port_bucket(p);
       if (tgt.b_enable[b] != m.b_enable[b] || tgt.b_rate[b] != m.b_rate[b] ||
           tgt.b_burst[b] != m.b_burst[b]) begin
+        align_tick();
         m.b_enable[b] = tgt.b_enable[b];
         m.b_rate[b]   = tgt.b_rate[b];
         m.b_burst[b]  = tgt.b_burst[b];
@@ -318,6 +335,7 @@ module ita_sched_tb #(
       b = m.group_bucket(p);
       if (tgt.b_enable[b] != m.b_enable[b] || tgt.b_rate[b] != m.b_rate[b] ||
           tgt.b_burst[b] != m.b_burst[b] || tgt.level[p] != m.level[p]) begin
+        align_tick();
         m.b_enable[b] = tgt.b_enable[b];
         m.b_rate[b]   = tgt.b_rate[b];
         m.b_burst[b]  = tgt.b_burst[b];
