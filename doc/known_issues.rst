@@ -120,7 +120,10 @@ Prefix-match, routing and scheduler verification
 * The scheduler testbench (``ita_sched_tb``) was run on a copy of the scheduler branch only: the
   prefix-match and scheduler branches conflict in the control unit, the register description
   and the register table, so this branch does not hold the scheduler RTL and the testbench does
-  not build here. Result on that copy (Lab-min, seed 1): before the testbench fixed its configuration order, every failure traced to the testbench (the model enabled a bucket one refill tick before the design did); the run after that fix is reported below.
+  not build here until both are merged. On that copy, Lab-min seeds 1 and 2 pass (every grant
+  in the model's legal set, 401,136 and 410,926 cycles, the corner case reached 11 and 28
+  times, DWRR shares within the fairness bound, functional shaper rates within 0.3 %); the
+  Edge-switch functional run was not made.
 * ``dwrr_share_max_error_pct`` and ``shaper_rate_max_error_pct`` come from ``ita_sched_tb`` with
   ``PERF=1`` in ``make perf``; on this branch they are not measured (the testbench does not build
   without the scheduler RTL), which ``make perf`` reports as FAIL.

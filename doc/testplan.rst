@@ -136,7 +136,7 @@ Figures named here are printed as ``FIGURE`` lines by the tests and collected by
        deficits and token counts, the DWRR fairness bound of the chapter
      - ``ita_sched_tb`` (unit, ``dv/egress``; Edge-switch and Lab-min)
      - every grant checked; the corner case counted (below)
-     - failing on a copy of the scheduler branch (Lab-min seed 1): the design's port bucket is negative where the model's count is positive, so a requesting port gets no grant (known issue); not buildable on this branch without the scheduler RTL
+     - passing on a copy of the scheduler branch (Lab-min seeds 1 and 2); Edge-switch not run; does not build on this branch without the scheduler RTL (known issue)
    * - DWRR shares within 2 % of the weights over 20,000 mixed-size packets; shaper rates
      - ``ita_sched_tb`` with ``PERF=1`` (Edge-switch, ``make perf``)
      - ``dwrr_share_max_error_pct`` (target 2), ``shaper_rate_max_error_pct`` (target 1)
@@ -210,7 +210,7 @@ Corner cases
        queues stay backlogged, so an early grant would be seen. The queue manager's side of
        the same cycle is in ``ita_qm_tb``; no top-level test
      - occurrences counted (at least 5 required)
-     - exists; run only on the scheduler branch copy, where the scheduler run fails for the reason above (the corner case was reached twice in Lab-min seed 1, fewer than the 5 required)
+     - passing on the scheduler branch copy (Lab-min: reached 11 times at seed 1, 28 at seed 2)
    * - Buffer exhaustion in the middle of a packet
      - ``exhaustion`` (Lab-min)
      - ``DROP_ABORT_EXHAUSTED`` and ``DROP_BUFFER_FULL`` counted
