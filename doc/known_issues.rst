@@ -125,8 +125,11 @@ Prefix-match, routing and scheduler verification
   times, DWRR shares within the fairness bound, functional shaper rates within 0.3 %); the
   Edge-switch functional run was not made.
 * ``dwrr_share_max_error_pct`` and ``shaper_rate_max_error_pct`` come from ``ita_sched_tb`` with
-  ``PERF=1`` in ``make perf``; on this branch they are not measured (the testbench does not build
-  without the scheduler RTL), which ``make perf`` reports as FAIL.
+  ``PERF=1`` in ``make perf``. On this branch they are not measured (the testbench does not build
+  without the scheduler RTL), which ``make perf`` reports as FAIL. On the scheduler branch copy,
+  Edge-switch, seed 1, the same build and run measured 0.555 % (target 2; weights 1, 2, 5, 10,
+  20, 40, 80 and 127, 20,000 frames of 60 to 1522 bytes, error relative to each weight share)
+  and 0.112 % (target 1; queue shapers 10 Mb/s to 25 Gb/s and port shapers 2, 10 and 20 Gb/s).
 * The scheduler model takes the refill tick of each cycle from the design's time-base register
   (``tick_r``, a hierarchical probe): the chapter fixes the period, not the phase. The testbench
   checks the period between ticks after the first interval following a reset or a change of P.

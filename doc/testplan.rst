@@ -140,7 +140,7 @@ Figures named here are printed as ``FIGURE`` lines by the tests and collected by
    * - DWRR shares within 2 % of the weights over 20,000 mixed-size packets; shaper rates
      - ``ita_sched_tb`` with ``PERF=1`` (Edge-switch, ``make perf``)
      - ``dwrr_share_max_error_pct`` (target 2), ``shaper_rate_max_error_pct`` (target 1)
-     - not measured on this branch (the testbench needs the scheduler RTL); on the scheduler branch copy the Lab-min functional runs (seeds 1 and 2) kept the DWRR shares within the fairness bound and the shaper rates within 0.3 % (not the Edge-switch figures)
+     - on the scheduler branch copy, Edge-switch seed 1: ``dwrr_share_max_error_pct`` 0.555 (PASS), ``shaper_rate_max_error_pct`` 0.112 (PASS); not measurable on this branch (the testbench needs the scheduler RTL); also on that copy the Lab-min functional runs (seeds 1 and 2) kept the DWRR shares within the fairness bound and the shaper rates within 0.3 % (not the Edge-switch figures)
    * - Mixed-size traffic into one port's queues with mixed groups and weights (top level)
      - not yet written
      - --
