@@ -165,28 +165,24 @@ Verification gaps
 Buffer and queue core: tests and figures
 ----------------------------------------
 
-* ``ita_bufq_chain_tb.copies`` (chained buffer and queue managers, ``known-fail``): with
-  multicast packets handed to the testbench's replicator and up to eight copies each, the
-  chained units stop after a few dozen packets (the bus, the join and the copy port no longer
-  advance; the run ends at its 4,000,000-cycle watchdog). Run in Lab-min, seed 1 only; the
-  cause is not yet found. This release's buffer manager has no release port and its reference
-  counts are not safe with several copies (the redesigned buffer manager is not merged yet), so
-  the stall is first to be rerun against the redesigned unit.
-* Queue manager, copy port: a replicator that takes no new hand-off while it sends a packet's
-  copies deadlocks with the queue manager (probe with ``+rep_one_at_a_time``, Lab-min, seed 1):
-  the join holds a multicast pair waiting for room in the hand-off FIFO, the admission stage
-  loads nothing behind it, and the copy port is never served, although the queue manager
-  chapter gives the copy port priority so that a replicator in the middle of a packet's copies
-  is not held behind new packets. The chained testbench's replicator therefore queues up to four
-  hand-offs while it sends copies (the default).
-* Not exercised by any test: releases of refused copies into the buffer manager (this release's
-  buffer manager has no release port; the bound checker's release input is tied off), copy
-  descriptor exhaustion (the testbench's replicator waits for free copy descriptors), and the
-  occupancy outputs ``o_q_pkts``, ``o_q_bytes``, ``o_q_cells``.
-* ``ita_buffer_own_chk`` (bound into ``ita_buffer_manager`` from ``dv/``) reads the manager's
-  free-list pop and push signals, its blocked banks and its per-bank free counts by their
-  internal names in this release; the bind follows the redesigned unit when it lands (its
-  ``o_bank_free`` port then replaces the internal counts).
+* ``ita_bufq_chain_tb.copies`` (chained buffer and queue managers with multicast copies,
+  ``known-fail``): the queue manager stops serving its copy port while the join holds a
+  multicast pair that waits for room in the hand-off FIFO (``o_rep``): the admission stage loads
+  nothing behind the held pair, so the copies of earlier packets are never taken, the
+  testbench's replicator (which queues up to four hand-offs while it sends copies) fills its
+  queue and stops taking hand-offs, and the chained units deadlock after about 130 packets
+  (Lab-min, seed 1, with both redesigned units merged; the run ends at its watchdog). The queue
+  manager chapter gives the copy port priority so that a replicator in the middle of a
+  packet's copies is not held behind new packets; a replicator with a bounded queue needs that
+  to hold whatever the hand-off FIFO's state. Edge-switch not run.
+* Not exercised by a passing test: releases of refused copies into the buffer manager (only in
+  the failing copies variant), copy-descriptor exhaustion (the testbench's replicator waits
+  for free copy descriptors), and the occupancy outputs ``o_q_pkts``, ``o_q_bytes``,
+  ``o_q_cells``.
+* Interface mismatch: the buffer manager's release port has ``o_rel_ready`` and takes a release
+  only while it is high; the queue manager has no input for it and presents releases freely
+  (the top level leaves ``o_rel_ready`` unconnected). A burst of releases longer than the
+  buffer manager's eight-entry release queue would be lost.
 * ``incast_7to1`` programs the dynamic threshold with alpha = 1 on every queue index and
   leaves the other admission registers at their reset values; other settings are measured only
   at unit level (``ita_bufq_chain_tb`` phase ``admission``, one packet at a time with the egress

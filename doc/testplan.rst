@@ -150,7 +150,9 @@ Figures named here are printed as ``FIGURE`` lines by the tests and collected by
        bound queue probe; target 0), ``incast_7to1_other_port_drops`` (target 0),
        ``incast_7to1_congested_port_drops`` (informative); admission: dynamic threshold with
        alpha = 1 on every queue index
-     - INCAST_STATUS
+     - passing (seed 1, queue manager with admission and this release's earlier buffer manager:
+       0 idle cycles, 0 drops for other ports, 860 of 1,400 incast frames dropped by
+       ``DROP_ADMISSION``); rerun on both redesigned units: see the known issues
    * - DWRR shares within 2 %, 1-to-8 multicast at line rate
      - not yet written (scheduler and multicast replicator not built)
      - --
@@ -269,14 +271,15 @@ Phase                       What it does
                             entries and their descriptors checked by the model
 ==========================  ===============================================================
 
-Status (Lab-min, seeds 1 and 2, after merging the queue manager with admission): the default
-phases pass, the admission phase with 15 admissions and 65 refusals predicted exactly (seed 1);
-the bank choice was checked in 1,859 cycles with both banks possible (seed 1); the directed
-single-cell case met 299 times in 300 packets. ``ita_bufq_chain_tb.copies`` fails (known
-issue). A planted fault applied to a copy of the design (the bank choice inverted when both
-banks can take the write) is caught by the bound checker in the first cycles of the run.
-Not exercised: releases into the buffer manager and copy-descriptor exhaustion
-(:doc:`known_issues`).
+Status (Lab-min, seeds 1 and 2, with the redesigned buffer manager and the queue manager with
+admission merged): the default phases pass; the admission phase predicted every decision
+exactly (seed 1: 10 admitted, 70 refused; seed 2: 17 and 63); the bank choice was checked in
+1,768 and 2,542 cycles with both banks possible; the directed single-cell case met 299 times in
+300 packets. Edge-switch was run on seeds 1 and 2 before the buffer manager's merge (pass) and
+not since. ``ita_bufq_chain_tb.copies`` fails (known issue). A planted fault applied to a copy
+of the earlier buffer manager (the bank choice inverted when both banks can take the write) was
+caught by the bound checker in the first cycles of the run. Not exercised by a passing test:
+releases into the buffer manager and copy-descriptor exhaustion (:doc:`known_issues`).
 
 Make targets
 ------------

@@ -1,8 +1,9 @@
-// ita_buffer_own_chk_bind: binds the cell-ownership and bank-choice checker into every
-// ita_buffer_manager of the simulation, on the manager's free-list pop and push signals, its
-// blocked banks and its per-bank free counts (buffer manager chapter, "Free lists" and "Bank
-// choice rule"), and on its record, reference-set and done ports for packet life. The
-// manager of this release has no release port: that input is tied off here.
+// ita_buffer_own_chk_bind: binds the cell-ownership, bank-choice and packet-life checker into
+// every ita_buffer_manager of the simulation, on the observation points the buffer manager
+// chapter names ("Assertions"): an allocation is ita_buffer_alloc's o_fl_pop[b] with the row
+// i_fl_row[b], a return ita_buffer_walker's o_push_valid with o_push_cell, the free rows the
+// manager's o_bank_free, and the packet events the manager's own ports; the bank choice also
+// reads the allocator's i_blocked and i_fl_valid.
 module ita_buffer_own_chk_bind;
 endmodule
 
@@ -13,21 +14,21 @@ bind ita_buffer_manager ita_buffer_own_chk #(
 ) u_tb_own_chk (
     .clk        (i_clk),
     .rst_n      (i_rst_n),
-    .pop        (fl_pop),
-    .pop_row0   (fl_row[0]),
-    .pop_row1   (fl_row[1]),
-    .row_shown  (fl_valid),
-    .blocked    (blocked),
-    .push       (push_valid),
-    .push_cell  (push_cell),
-    .free_count0(fl_count[0]),
-    .free_count1(fl_count[1]),
+    .pop        (u_alloc.o_fl_pop),
+    .pop_row0   (u_alloc.i_fl_row[0]),
+    .pop_row1   (u_alloc.i_fl_row[1]),
+    .row_shown  (u_alloc.i_fl_valid),
+    .blocked    (u_alloc.i_blocked),
+    .push       (u_walker.o_push_valid),
+    .push_cell  (u_walker.o_push_cell),
+    .free_count0(o_bank_free[0]),
+    .free_count1(o_bank_free[1]),
     .stored     (o_pkt_valid && i_pkt_ready),
     .pkt        (o_pkt),
     .refset_take(i_refset_valid && o_refset_ready),
     .refset     (i_refset),
     .done       (i_done_valid),
     .done_pkt   (i_done),
-    .rel        (1'b0),
-    .rel_pkt    ('0)
+    .rel        (i_rel_valid),
+    .rel_pkt    (i_rel)
 );

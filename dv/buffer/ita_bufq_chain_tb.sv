@@ -31,6 +31,7 @@ module ita_bufq_chain_tb #(
   ita_tbl_rsp_t tbl_rsp_bm;
   ita_tbl_rsp_t tbl_rsp_qm;
   logic [CELL_PTR_W+3:0] adm_cpu_used;
+  logic [$clog2(NUM_CELLS/2+1)-1:0] bank_free[2];
   logic [$clog2(NUM_CELLS+ita_num_copy_descs(CFG)+1)-1:0] q_pkts[NQ];
   logic [$clog2(CFG.buffer_bytes+1)-1:0] q_bytes[NQ];
   logic [CELL_PTR_W+3:0] q_cells[NQ];
@@ -41,37 +42,40 @@ module ita_bufq_chain_tb #(
   ita_bufq_if vif (.clk(clk));
 
   assign tbl_req                 = '0;
-  assign vif.port_cell_limit     = (CELL_PTR_W + 1)'(NUM_CELLS);
   assign vif.q_nonempty[71:NQ]   = '0;
   assign vif.rd_rsp_data[511:CW] = '0;
 
   ita_buffer_manager #(
       .CFG(CFG)
   ) dut_bm (
-      .i_clk            (clk),
-      .i_rst_n          (vif.rst_n),
-      .i_bus_valid      (vif.bus_valid),
-      .o_bus_ready      (vif.bus_ready),
-      .i_bus_data       (vif.bus_data[CW-1:0]),
-      .i_bus_side       (vif.bus_side),
-      .o_pkt_valid      (vif.pkt_valid),
-      .i_pkt_ready      (vif.pkt_ready),
-      .o_pkt            (vif.pkt),
-      .i_refset_valid   (vif.refset_valid),
-      .o_refset_ready   (vif.refset_ready),
-      .i_refset         (vif.refset),
-      .i_done_valid     (vif.done_valid),
-      .i_done           (vif.done),
-      .i_rd_valid       (vif.rd_valid),
-      .o_rd_ready       (vif.rd_ready),
-      .i_rd_req         (vif.rd_req),
-      .o_rd_rsp_valid   (vif.rd_rsp_valid),
-      .o_rd_rsp_data    (vif.rd_rsp_data[CW-1:0]),
-      .o_rd_rsp         (vif.rd_rsp),
-      .i_port_cell_limit(vif.port_cell_limit),
-      .o_free_cells     (vif.free_cells),
-      .i_tbl_req        (tbl_req),
-      .o_tbl_rsp        (tbl_rsp_bm)
+      .i_clk         (clk),
+      .i_rst_n       (vif.rst_n),
+      .i_bus_valid   (vif.bus_valid),
+      .o_bus_ready   (vif.bus_ready),
+      .i_bus_data    (vif.bus_data[CW-1:0]),
+      .i_bus_side    (vif.bus_side),
+      .o_pkt_valid   (vif.pkt_valid),
+      .i_pkt_ready   (vif.pkt_ready),
+      .o_pkt         (vif.pkt),
+      .i_refset_valid(vif.refset_valid),
+      .o_refset_ready(vif.refset_ready),
+      .i_refset      (vif.refset),
+      .i_done_valid  (vif.done_valid),
+      .i_done        (vif.done),
+      .i_rel_valid   (vif.rel_valid),
+      .o_rel_ready   (vif.rel_ready),
+      .i_rel         (vif.rel),
+      .i_rd_valid    (vif.rd_valid),
+      .o_rd_ready    (vif.rd_ready),
+      .i_rd_req      (vif.rd_req),
+      .o_rd_rsp_valid(vif.rd_rsp_valid),
+      .o_rd_rsp_data (vif.rd_rsp_data[CW-1:0]),
+      .o_rd_rsp      (vif.rd_rsp),
+      .o_free_cells  (vif.free_cells),
+      .o_wr_stalls   (vif.wr_stalls),
+      .o_bank_free   (bank_free),
+      .i_tbl_req     (tbl_req),
+      .o_tbl_rsp     (tbl_rsp_bm)
   );
 
   ita_queue_manager #(
@@ -283,10 +287,10 @@ module ita_bufq_chain_tb #(
     end
     env.wait_quiet("copies", 400000 + 400 * n);
     $display(
-        "copies: %0d copies of %0d multicast packets, %0d with eight copies, %0d with none, %0d dones in all",
+        "copies: %0d copies of %0d multicast packets, %0d with the most copies, %0d with none, %0d dones in all",
         env.model.n_copies - copies0, env.model.n_mcast, env.model.n_max_copies,
         env.model.n_mcast_empty, env.egress.n_dones);
-    if (env.model.n_max_copies == 0) env.model.error("copies: no packet with eight copies");
+    if (env.model.n_max_copies == 0) env.model.error("copies: no packet with the most copies");
     env.mcast_pct        = 0;
     env.egress.slots_max = 4;
     env.egress.deq_pct   = 60;

@@ -10,7 +10,7 @@
 // cell read for one live packet must not belong to another (no cell duplicated).
 class ita_bufq_egress;
   localparam int unsigned DEQ_LATENCY = ita_pkg::DEQ_LATENCY;
-  localparam int unsigned RD_LATENCY = 2;
+  localparam int unsigned RD_LATENCY = 3;  // buffer manager chapter, "Cell reads"
 
   virtual ita_bufq_if vif;
   ita_pkg::ita_cfg_t cfg;

@@ -28,6 +28,7 @@ interface ita_bufq_if (
   logic                              refset_ready;
   ita_refset_t                       refset;
   logic                              rel_valid;
+  logic                              rel_ready;
   ita_tx_done_t                      rel;
   // Multicast replicator ports of the queue manager (the testbench plays the replicator).
   logic                              rep_valid;
@@ -56,7 +57,7 @@ interface ita_bufq_if (
   ita_tx_done_t                      done;
   // Status and events.
   logic             [  CELL_PTR_W:0] free_cells;
-  logic             [  CELL_PTR_W:0] port_cell_limit;
+  logic             [          31:0] wr_stalls;
   ita_stat_evt_t                     evt_drop;
   ita_stat_evt_t                     evt_enq;
   ita_stat_evt_t                     evt_deq;
@@ -67,7 +68,7 @@ interface ita_bufq_if (
     input rst_n, bus_ready, dec_ready, pkt_valid, pkt_ready, pkt, refset_valid, refset_ready;
     input refset, q_nonempty, deq_valid, deq, rd_ready, rd_rsp_valid, rd_rsp_data, rd_rsp;
     input free_cells, evt_drop, evt_enq, evt_deq, rel_valid, rel, rep_valid, rep, cpy_ready;
-    input adm_used;
+    input adm_used, rel_ready, wr_stalls;
     output bus_valid, bus_data, bus_side, dec_valid, dec, deq_req_valid, deq_req_qid;
     output rd_valid, rd_req, done_valid, done, rep_ready, cpy_valid, cpy;
   endclocking

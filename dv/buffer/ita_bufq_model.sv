@@ -237,7 +237,7 @@ class ita_bufq_model;
       exp_refset[h] = c.copies;
       p.copies_left = c.copies;
       live[h]       = p;
-      if (c.copies == 8) n_max_copies++;
+      if (c.copies == ((cfg.num_ports + 2 < 8) ? cfg.num_ports + 2 : 8)) n_max_copies++;
     end
     n_copies++;
     if (!admit(p, c.qid)) begin

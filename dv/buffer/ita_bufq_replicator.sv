@@ -2,7 +2,8 @@
 // (interfaces chapter, "Multicast copies"), before the replicator unit exists. It takes each
 // hand-off (o_rep, valid/ready; the model checks it) and answers with the packet's copies on
 // i_cpy, one per transfer, valid held until taken: N copies (1 to max_copies, or none with
-// empty_pct: a group with no member left), the first with first set and copies = N, each to a
+// empty_pct: a group with no member left; max_copies is eight, or the configuration's ports
+// plus two where that is less), the first with first set and copies = N, each to a
 // random queue with a random edit index and mirror flag. It starts a packet's copies only when
 // the copy descriptors in use leave room for max_copies more. With queue_handoffs it keeps
 // taking hand-offs (up to four waiting) while it sends copies; without, it takes the next
@@ -27,6 +28,9 @@ class ita_bufq_replicator;
     this.cfg   = cfg;
     this.model = model;
     nq         = ita_pkg::ita_num_queues(cfg);
+    // Eight copies, or as many as the configuration has references for (every port, the CPU
+    // port and a mirror: six in Lab-min).
+    if (cfg.num_ports + 2 < max_copies) max_copies = cfg.num_ports + 2;
   endfunction
 
   function void flush();
