@@ -277,8 +277,9 @@ exactly (seed 1: 10 admitted, 70 refused; seed 2: 17 and 63); the bank choice wa
 1,768 and 2,542 cycles with both banks possible; the directed single-cell case met 299 times in
 300 packets. Edge-switch was run on seeds 1 and 2 before the buffer manager's merge (pass) and
 not since. ``ita_bufq_chain_tb.copies`` fails (known issue). A planted fault applied to a copy
-of the earlier buffer manager (the bank choice inverted when both banks can take the write) was
-caught by the bound checker in the first cycles of the run. Not exercised by a passing test:
+of the redesigned buffer manager (the bank choice inverted when both banks can take the write,
+the unit's own preference assertion disabled in the copy) is caught by the bound checker about
+20 cycles into the run (Lab-min, seed 1). Not exercised by a passing test:
 releases into the buffer manager and copy-descriptor exhaustion (:doc:`known_issues`).
 
 Make targets
