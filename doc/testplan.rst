@@ -135,7 +135,8 @@ Figures named here are printed as ``FIGURE`` lines by the tests and collected by
        parts)
      - ``line_rate_sweep_worst_drops`` (target 0), ``line_rate_sweep_worst_len``; per length
        the offered rate must reach 0.99 of ``40 / (L + 24)`` packets per core cycle
-     - see the figure table below
+     - passing for the ``make test`` sample (seed 1: 0 drops at every sampled length, each
+       offered at 0.996 of line rate or more); the whole sweep (``make perf``) not run
    * - Line rate at 65 bytes (the worst cell rate, 0.899 writes and reads per cycle), 20,000
        packets
      - ``line_rate_65b`` (Edge-switch)
@@ -150,9 +151,9 @@ Figures named here are printed as ``FIGURE`` lines by the tests and collected by
        bound queue probe; target 0), ``incast_7to1_other_port_drops`` (target 0),
        ``incast_7to1_congested_port_drops`` (informative); admission: dynamic threshold with
        alpha = 1 on every queue index
-     - passing (seed 1, queue manager with admission and this release's earlier buffer manager:
-       0 idle cycles, 0 drops for other ports, 860 of 1,400 incast frames dropped by
-       ``DROP_ADMISSION``); rerun on both redesigned units: see the known issues
+     - passing (seed 1, with the redesigned buffer manager and the queue manager with
+       admission: 0 idle cycles, 0 drops for other ports, 860 of 1,400 incast frames dropped
+       by ``DROP_ADMISSION``)
    * - DWRR shares within 2 %, 1-to-8 multicast at line rate
      - not yet written (scheduler and multicast replicator not built)
      - --
