@@ -171,10 +171,12 @@ Buffer and queue core: tests and figures
   nothing behind the held pair, so the copies of earlier packets are never taken, the
   testbench's replicator (which queues up to four hand-offs while it sends copies) fills its
   queue and stops taking hand-offs, and the chained units deadlock after about 130 packets
-  (Lab-min, seed 1, with both redesigned units merged; the run ends at its watchdog). The queue
-  manager chapter gives the copy port priority so that a replicator in the middle of a
-  packet's copies is not held behind new packets; a replicator with a bounded queue needs that
-  to hold whatever the hand-off FIFO's state. Edge-switch not run.
+  (``ita_bufq_chain_tb.copies_lab``: Lab-min, seed 1, with both redesigned units merged; the
+  run ends at its watchdog). The queue manager chapter gives the copy port priority so that a
+  replicator in the middle of a packet's copies is not held behind new packets; a replicator
+  with a bounded queue needs that to hold whatever the hand-off FIFO's state. In Edge-switch
+  (``ita_bufq_chain_tb.copies``, seed 1) the same phase passes: 1,498 copies of 344 multicast
+  packets, 43 of them with eight copies, every cell free afterwards.
 * Not exercised by a passing test: releases of refused copies into the buffer manager (only in
   the failing copies variant), copy-descriptor exhaustion (the testbench's replicator waits
   for free copy descriptors), and the occupancy outputs ``o_q_pkts``, ``o_q_bytes``,

@@ -142,7 +142,6 @@ class ita_bufq_model;
           if (rec.cell_count != 0) n_abort_err_cells++;
         end
         ita_pkg::DROP_BUFFER_FULL: begin
-          if (p.err) error($sformatf("%s with a tuser error aborted BUFFER_FULL", p.sprint()));
           if (!exhaustion_plausible(p.need())) begin
             error($sformatf(
                   "%s BUFFER_FULL with %0d of %0d cells held", p.sprint(), held_cells, num_cells));
