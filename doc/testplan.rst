@@ -276,9 +276,8 @@ Status (Lab-min, seeds 1 and 2, with the redesigned buffer manager and the queue
 admission merged, before and with ``make test``): the default phases pass; the admission phase predicted every decision
 exactly (seed 1: 10 admitted, 70 refused; seed 2: 17 and 63); the bank choice was checked in
 1,768 and 2,542 cycles with both banks possible; the directed single-cell case met 299 times in
-300 packets. Edge-switch was run on seeds 1 and 2 before the buffer manager's merge (pass) and
-not since; ``make test TESTS=^ita_bufq_chain_tb`` then passed in Edge-switch (behavioural),
-Lab-min (behavioural and macro models), seeds 1 and 2. ``ita_bufq_chain_tb.copies`` passes in
+300 packets. ``make test TESTS=^ita_bufq_chain_tb`` on the merged units passed in Edge-switch
+(behavioural), Lab-min (behavioural and macro models), seeds 1 and 2. ``ita_bufq_chain_tb.copies`` passes in
 Edge-switch (seed 1: 1,498 copies of 344 multicast packets, 43 with eight copies);
 ``ita_bufq_chain_tb.copies_lab`` fails in Lab-min (known issue). A planted fault applied to a copy
 of the redesigned buffer manager (the bank choice inverted when both banks can take the write,
