@@ -161,7 +161,8 @@ Figures named here are printed as ``FIGURE`` lines by the tests and collected by
        parts)
      - ``line_rate_sweep_worst_drops`` (target 0), ``line_rate_sweep_worst_len``; per length
        the offered rate must reach 0.99 of ``40 / (L + 24)`` packets per core cycle
-     - see the figure table below
+     - passing for the ``make test`` sample (seed 1: 0 drops at every sampled length, each
+       offered at 0.996 of line rate or more); the whole sweep (``make perf``) not run
    * - Line rate at 65 bytes (the worst cell rate, 0.899 writes and reads per cycle), 20,000
        packets
      - ``line_rate_65b`` (Edge-switch)
@@ -176,7 +177,9 @@ Figures named here are printed as ``FIGURE`` lines by the tests and collected by
        bound queue probe; target 0), ``incast_7to1_other_port_drops`` (target 0),
        ``incast_7to1_congested_port_drops`` (informative); admission: dynamic threshold with
        alpha = 1 on every queue index
-     - INCAST_STATUS
+     - passing (seed 1, with the redesigned buffer manager and the queue manager with
+       admission: 0 idle cycles, 0 drops for other ports, 860 of 1,400 incast frames dropped
+       by ``DROP_ADMISSION``)
    * - 1-to-8 multicast at line rate
      - not yet written (multicast replicator not built)
      - --
@@ -361,14 +364,18 @@ Phase                       What it does
                             entries and their descriptors checked by the model
 ==========================  ===============================================================
 
-Status (Lab-min, seeds 1 and 2, after merging the queue manager with admission): the default
-phases pass, the admission phase with 15 admissions and 65 refusals predicted exactly (seed 1);
-the bank choice was checked in 1,859 cycles with both banks possible (seed 1); the directed
-single-cell case met 299 times in 300 packets. ``ita_bufq_chain_tb.copies`` fails (known
-issue). A planted fault applied to a copy of the design (the bank choice inverted when both
-banks can take the write) is caught by the bound checker in the first cycles of the run.
-Not exercised: releases into the buffer manager and copy-descriptor exhaustion
-(:doc:`known_issues`).
+Status (Lab-min, seeds 1 and 2, with the redesigned buffer manager and the queue manager with
+admission merged, before and with ``make test``): the default phases pass; the admission phase predicted every decision
+exactly (seed 1: 10 admitted, 70 refused; seed 2: 17 and 63); the bank choice was checked in
+1,768 and 2,542 cycles with both banks possible; the directed single-cell case met 299 times in
+300 packets. ``make test TESTS=^ita_bufq_chain_tb`` on the merged units passed in Edge-switch
+(behavioural), Lab-min (behavioural and macro models), seeds 1 and 2. ``ita_bufq_chain_tb.copies`` passes in
+Edge-switch (seed 1: 1,498 copies of 344 multicast packets, 43 with eight copies);
+``ita_bufq_chain_tb.copies_lab`` fails in Lab-min (known issue). A planted fault applied to a copy
+of the redesigned buffer manager (the bank choice inverted when both banks can take the write,
+the unit's own preference assertion disabled in the copy) is caught by the bound checker about
+20 cycles into the run (Lab-min, seed 1). Not exercised by a passing test:
+releases into the buffer manager and copy-descriptor exhaustion (:doc:`known_issues`).
 
 Make targets
 ------------

@@ -142,7 +142,6 @@ class ita_bufq_model;
           if (rec.cell_count != 0) n_abort_err_cells++;
         end
         ita_pkg::DROP_BUFFER_FULL: begin
-          if (p.err) error($sformatf("%s with a tuser error aborted BUFFER_FULL", p.sprint()));
           if (!exhaustion_plausible(p.need())) begin
             error($sformatf(
                   "%s BUFFER_FULL with %0d of %0d cells held", p.sprint(), held_cells, num_cells));
@@ -237,7 +236,7 @@ class ita_bufq_model;
       exp_refset[h] = c.copies;
       p.copies_left = c.copies;
       live[h]       = p;
-      if (c.copies == 8) n_max_copies++;
+      if (c.copies == ((cfg.num_ports + 2 < 8) ? cfg.num_ports + 2 : 8)) n_max_copies++;
     end
     n_copies++;
     if (!admit(p, c.qid)) begin

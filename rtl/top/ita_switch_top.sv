@@ -424,7 +424,7 @@ module ita_switch_top #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   logic                          unused_qm;
-  assign unused_qm = ^{rel_valid, rel, rep_valid, rep, cpy_ready};
+  assign unused_qm = ^{rep_valid, rep, cpy_ready};
 
   ita_queue_manager #(
       .CFG(CFG)
