@@ -74,7 +74,7 @@ module ita_egress_scheduler
   logic                 [              NB-1:0]                bucket_charge;
   logic                 [              NQ-1:0][DEFICIT_W-1:0] deficit;
   // Time base
-  logic                 [SCHED_TIMEBASE_W-1:0]                period_r;
+  logic                 [SCHED_TIMEBASE_W-1:0]                period;
   logic                 [SCHED_TIMEBASE_W-1:0]                tb_count_r;
   logic                                                       tick_r;
   // Charge pipeline
@@ -126,17 +126,19 @@ module ita_egress_scheduler
   // Time base: one refill tick every max(timebase, TIMEBASE_MIN) core cycles
   // ------------------------------------------------------------------------------------------
 
+  // The period is reloaded from the register at every tick, so the first interval after reset
+  // and every later one is the configured period.
+  assign period = (i_cfg.timebase < SCHED_TIMEBASE_W'(TIMEBASE_MIN))
+                ? SCHED_TIMEBASE_W'(TIMEBASE_MIN) : i_cfg.timebase;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      period_r   <= SCHED_TIMEBASE_W'(TIMEBASE_MIN);
       tb_count_r <= '0;
       tick_r     <= 1'b0;
     end else begin
-      period_r <= (i_cfg.timebase < SCHED_TIMEBASE_W'(TIMEBASE_MIN))
-                ? SCHED_TIMEBASE_W'(TIMEBASE_MIN) : i_cfg.timebase;
       tick_r <= (tb_count_r == '0);
       if (tb_count_r == '0) begin
-        tb_count_r <= period_r - 1'b1;
+        tb_count_r <= period - 1'b1;
       end else begin
         tb_count_r <= tb_count_r - 1'b1;
       end
