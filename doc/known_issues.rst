@@ -100,6 +100,17 @@ Weaknesses of the design
   cycles, never results).
 * ``ita_reset_sync``: its assertions assume that an input level shorter than one clock period
   never starts exactly at a clock edge.
+* Egress scheduler (:doc:`units/egress_scheduler`), found by synthesis and by reasoning: the
+  one-cycle decision (``i_q_nonempty`` through the SP and DWRR selects and the 9-port round
+  robin into the grant register) meets 625 MHz at Edge-switch by only 22 ps before placement
+  (``make synth UNIT=ita_egress_scheduler CONFIG=edge_switch``); no placed run exists. A
+  port is held from its grant until its frame's charge is written (5 cycles at
+  ``DEQ_LATENCY = 2``). With quanta smaller than a frame, a DWRR group whose candidates are
+  all in debt spends up to ``ceil(C_MAX / Q_min)`` cycles replenishing (28 at weight 1 and the
+  reset unit of 64 bytes) before it is served again; the SP group is served meanwhile. The
+  deficit bound ``deficit < Q`` holds only while weights and the quantum shift are unchanged
+  (a lowered weight leaves a deficit above its new quantum until it is spent); the assertion
+  checks the bound of the largest quantum.
 
 Verification gaps
 -----------------

@@ -308,6 +308,14 @@ robin. No placed run exists.
 Verification status
 -------------------
 
-Specification only at this commit; the RTL follows. The scheduler testbench, the reference
-model of the eligible set, DWRR and shapers, and the figures are written from this chapter by
-someone other than the designer.
+What was run with the RTL of this chapter: lint (Verilator ``-Wall``, slang) and Yosys
+elaboration of the top level in both configurations, Verible format; the top-level tests of
+``make test`` with the reset configuration (strict priority, no shaping): ``registers``
+(including the three scheduler registers from the register description), ``random_unicast``
+(both configurations, seeds 1 and 2), ``line_rate``, ``burst_accept``, ``cpu_write_race``,
+``counters``, ``rx_error``, ``exhaustion``, ``mac_fill``, ``sim``, ``sw_driver``: all pass;
+``idle_latency`` stays at 42.4 cycles (its known failure, unchanged). No top-level test
+enables a DWRR group or a shaper yet. The scheduler testbench and the reference model of the
+eligible set, DWRR and shapers are written from this chapter by someone other than the
+designer (``dv/egress``); its results and the figures ``dwrr_share_max_error_pct`` and
+``shaper_rate_max_error_pct`` are reported with it, not here.
