@@ -14,6 +14,14 @@ Missed targets and failing tests
   in the two clock-domain crossings: the packet-mode ingress FIFO's commit publication (6.7 to
   7.5 cycles against a budget of 5) and the egress FIFO into the port clock (about 8 against 6).
   Earlier figures of the same test: 44.9 and 43.3 cycles; not recovered in this release.
+* ``ita_qm_tb`` (queue manager unit testbench, all three configurations, ``known-fail``): after
+  its rework for the entry-based queues (tags equal on both records, head cells unique among
+  held packets, dequeues ``DEQ_MIN_GAP`` apart, ``DEQ_LATENCY`` from the package, the
+  descriptor-exhaustion phase removed because unicast packets take no descriptor) its first
+  random phase ends with "no cells released for 100000 cycles" and no other error: no pair
+  completes in the testbench, while the same queue manager passes the top-level tests. The
+  cause (testbench or design) is not found yet. At the base of this work the testbench never
+  set the packet tags that the join's assertion compares.
 * ``ita_async_fifo_tb.packet_wr_fast`` (common cell, ``known-fail``): in packet mode with the
   write clock faster than the read clock, DEPTH 16 with 8-entry packets does not sustain one
   entry per read clock (14 to 15 bubbles in 399 read cycles). DEPTH 32 sustains it
@@ -110,6 +118,16 @@ Weaknesses of the design
   * The buffer manager's per-ingress-port cell limit is withdrawn (``PORT_CELL_LIMIT`` at
     0x0208 is now ``ADM_GLOBAL_LIMIT``); until the buffer manager drops its
     ``i_port_cell_limit`` input the top level drives it with all cells (no limit).
+  * ``make synth UNIT=ita_queue_manager`` (ASAP7, slow corner, before placement, 625 MHz):
+    Lab-min meets timing (39,242 cells, worst slack +134.7 ps, from the copy-port input to the
+    admission registers). Edge-switch, first attempt: worst slack -949.6 ps, 2,281 failing
+    endpoints, all in the lists (164,372 cells): the cell link RAM's packed-row write mask,
+    decoded from one address register, drives 136 macro pins. Second attempt, with the link and
+    copy RAMs on the RAM wrapper's registered write stage: 165,899 cells, worst slack -48.9 ps,
+    one failing endpoint: the info RAM's read address register (fan-out 130 macro pins) into
+    the wrapper's write-bypass compare. The info RAM is never read within a cycle of its
+    write reaching the array, so the fix is a read-address copy for the compare (or no bypass
+    for this RAM); not done in this release.
   * Cycle budget: join, admission and enqueue take 3 cycles (was 2) and the dequeue latency is
     3 cycles (was 2, with the descriptor RAM output used combinationally by the dispatcher),
     so the idle-switch latency grows by about two cycles against a limit it already misses.

@@ -228,7 +228,7 @@ class ita_test_registers extends ita_test_base;
     check_unmapped(16'h0024);
     check_unmapped(16'h00FC);
     check_unmapped(16'h010C);
-    check_unmapped(16'h020C);
+    check_unmapped(16'h0218);
     check_unmapped(16'h0300);
     check_unmapped(16'h0408);
     check_unmapped(ita_regs::port_ctrl_addr(np + 1));
