@@ -19,6 +19,14 @@ Missed targets and failing tests
   merged queue manager. Not recovered in the front end: its remaining cycles are the crossing's
   two synchronizer flops and the aggregator's three core stages, which the architecture's
   budget allows.
+* ``ita_qm_tb`` (queue manager unit testbench, all three configurations, ``known-fail``): after
+  its rework for the entry-based queues (tags equal on both records, head cells unique among
+  held packets, dequeues ``DEQ_MIN_GAP`` apart, ``DEQ_LATENCY`` from the package, the
+  descriptor-exhaustion phase removed because unicast packets take no descriptor) its first
+  random phase ends with "no cells released for 100000 cycles" and no other error: no pair
+  completes in the testbench, while the same queue manager passes the top-level tests. The
+  cause (testbench or design) is not found yet. At the base of this work the testbench never
+  set the packet tags that the join's assertion compares.
 * 625 MHz not closed (``make synth``, OpenROAD flow synthesis for ASAP7, timed at the slow
   corner before placement with high-fanout nets repaired first). Two attempts. The first run
   (Edge-switch) failed in the queue manager (-9,170 ps: one register driving the write enable,
@@ -211,6 +219,16 @@ Weaknesses of the design
     ``i_rep_ready`` high (no decision is multicast today).
   * Queue pointers are not writable through ``TBL_QUEUE`` and the stop-and-flush command per
     queue is not built; ``TBL_QUEUE`` and ``TBL_DESC`` reads are exercised by no test.
+  * ``make synth UNIT=ita_queue_manager`` (ASAP7, slow corner, before placement, 625 MHz):
+    Lab-min meets timing (39,242 cells, worst slack +134.7 ps, from the copy-port input to the
+    admission registers). Edge-switch, first attempt: worst slack -949.6 ps, 2,281 failing
+    endpoints, all in the lists (164,372 cells): the cell link RAM's packed-row write mask,
+    decoded from one address register, drives 136 macro pins. Second attempt, with the link and
+    copy RAMs on the RAM wrapper's registered write stage: 165,899 cells, worst slack -48.9 ps,
+    one failing endpoint: the info RAM's read address register (fan-out 130 macro pins) into
+    the wrapper's write-bypass compare. The info RAM is never read within a cycle of its
+    write reaching the array, so the fix is a read-address copy for the compare (or no bypass
+    for this RAM); not done in this release.
   * Cycle budget: join, admission and enqueue take 3 cycles (was 2) and the dequeue latency is
     3 cycles (was 2), so the idle-switch latency grows by about two cycles.
 * Statistics: a live counter that is the sum of two banks (port drops, reason drops) may be read

@@ -260,6 +260,7 @@ class ita_test_registers extends ita_test_base;
     check_unmapped(16'h0330);
     check_unmapped(16'h03FC);
     check_unmapped(16'h040C);
+    check_unmapped(16'h0218);
     check_unmapped(ita_regs::port_ctrl_addr(np + 1));
     check_unmapped(ita_regs::port_vlan_addr(np + 1));
     check_unmapped(16'h0808);
