@@ -27,49 +27,40 @@ Missed targets and failing tests
   completes in the testbench, while the same queue manager passes the top-level tests. The
   cause (testbench or design) is not found yet. At the base of this work the testbench never
   set the packet tags that the join's assertion compares.
-* 625 MHz not closed (``make synth``, OpenROAD flow synthesis for ASAP7, timed at the slow
-  corner before placement with high-fanout nets repaired first). Two attempts. The first run
-  (Edge-switch) failed in the queue manager (-9,170 ps: one register driving the write enable,
-  address and mask pins of the 284 macros of the descriptor RAM), the buffer manager (-3,903
-  ps: reference-count macro read data straight into the update logic) and the parser (-725 ps:
-  the first stage cycle); the first Lab-min run failed in the queue manager only (-988 ps, the
-  same net). Fixed in the RTL since: a registered write stage with one request copy per macro
-  row in the RAM wrapper (``WR_PIPE``) on the descriptor RAM, the count RAM's read data
-  registered before its update, the parser's register mask 0xF5 with the issue decision
-  registered, and more RAMs in macros instead of flops. Second attempt, Lab-min: core clock
-  worst slack -231.1 ps (TNS -5,004 ps), 281 failing endpoints: 3 in the queue manager's
-  descriptor-RAM bypass compare (``wr_addr_q`` to ``byp_r``, -231.1 ps) and 278 in the parser
-  from the L3 stage register into the next stage (-38.3 ps); the port, CPU and control clocks
-  meet. Second attempt, Edge-switch: core clock worst slack -6,087 ps (TNS -17,401 ns); the
-  parser now meets; 6,812 failing endpoints in the queue manager (worst: the link RAM's read
-  entry select into the descriptor RAM's read address and bypass compare in one cycle, the
-  dequeue chain walk) and 8,234 in the buffer manager (worst -3,808 ps: the reference-count
-  free job into the count write data); the port, CPU and control clocks meet. These misses
-  stand in this release; the fixes are a registered next-descriptor pointer on the dequeue path
-  and a pipelined free job in the reference-count unit. No placed run (``make pnr``) exists.
-  The buffer manager, redesigned since and timed alone (``make synth UNIT=ita_buffer_manager``),
-  meets 625 MHz in both configurations (worst slack +155.8 ps Edge-switch, +285.4 ps Lab-min);
-  the whole configurations have not been synthesized again with it.
-* CI time: ``.ci/run`` (``make lint test elab formal``, 158 test runs) took 988 s on a clean
-  clone with 8 cores, while two synthesis runs shared the machine; the aim is ten minutes. The longest runs are the Edge-switch top-level tests (``counters``, ``line_rate``,
-  ``random_unicast``, ``sim``) and ``mac_fill`` in Lab-min.
+* 625 MHz (``make synth UNIT=<module>``, OpenROAD flow synthesis for ASAP7, slow corner,
+  before placement): every unit redesigned in this release was timed alone, and all meet the
+  clock but one: the queue manager in Edge-switch misses by -48.9 ps on one endpoint (the info
+  RAM's read-address register, fan-out 130 macro pins, into the RAM wrapper's write-bypass
+  compare; second attempt, see "Queue manager and admission" below). Figures: buffer manager
+  +155.8 ps (Edge-switch) and +285.4 ps (Lab-min), queue manager +134.7 ps (Lab-min), header
+  parser +48.3 ps and +58.5 ps, exact-match engine +207.4 ps (Edge-switch), prefix-match engine
+  +515 ps and +660 ps, egress scheduler +22.2 ps and +305.6 ps. Units not timed alone in this
+  release: the ingress aggregator, the action resolver, the egress dispatcher around the
+  scheduler, the control unit and the statistics counters. WHOLE_SYNTH No placed run (``make
+  pnr``) exists.
+* CI time: CI_TIME
 
 Features not built yet
 ----------------------
 
-* Multicast replicator and flooding (``MISS_FLOOD`` drops
-  like ``MISS_DROP`` with ``DROP_DMAC_MISS``), packet editor, hardware learning is built but no
-  test enables it (``PORT_CTRL`` learn enable resets to 0), aging sweeper, queue watermarks
-  and latency histograms, the capture buffer and the packet tracer.
-* The decision's mirror and multicast fields are zero;
-  ``TRAP_STATION_MOVE`` is never raised.
-* A table access to a table whose unit is not built answers nothing and ends with
-  ``TBL_ERR_TIMEOUT`` and SLVERR after the timeout, instead of an immediate ``TBL_ERR_OP``.
-* Top-level tests not written, because their units are not built: DWRR shares,
-  1-to-8 multicast, enqueue and dequeue on a single-cell queue while its shaper runs out of
-  tokens, learning and aging, trace records, capture, interrupts at the top level.
-* ``make pnr``, ``make coverage`` and ``make mutants`` are not implemented (they fail with a
-  message).
+* Multicast replicator, multicast groups and flooding (``MISS_FLOOD`` drops like ``MISS_DROP``
+  with ``DROP_DMAC_MISS``), mirroring; the decision's mirror and multicast fields are zero. The
+  queue manager's replicator ports are tied off at the top level.
+* Packet editor: routed frames leave with their received MACs, TTL and checksum.
+* Observability beyond the counters: queue watermarks, latency histograms, the capture buffer,
+  the packet tracer and their interrupts.
+* Port and reason counters in SRAM (they are in flops), a deeper cuckoo search for a 97 % MAC
+  table fill, snapshot refusal while a snapshot runs, queue-pointer writes and a per-queue
+  stop-and-flush command.
+* ``make pnr`` is not implemented (it fails with a message); ``make mutants`` runs, but its
+  table of deliberate test bugs (``dv/mutants/mutants.tsv``) is empty in this release, so it
+  fails; ``make coverage`` is implemented and was run on a part of the suite only (89.6 % of
+  the RTL's lines, 90.8 % of its branches, from ``random_unicast`` and two unit tests); it is
+  not part of ``.ci/run``.
+* ``make sim SCENARIO=`` takes ports, MAC entries, the miss policy, egress back-pressure and
+  pause, and traffic; routes, next hops, scheduler and admission settings are not scenario keys
+  yet. The control testbench is one 1,800-line file, and the unit testbenches repeat their
+  clock, reset and watchdog harness (no shared unit-bench package yet).
 
 Routing (prefix-match engine, next-hop table, routed forwarding)
 ----------------------------------------------------------------
@@ -95,8 +86,8 @@ Routing (prefix-match engine, next-hop table, routed forwarding)
   path, in 27 at Edge-switch; ``idle_latency`` was not rerun with either.
 * Capacity figures (``lpm_v4_prefixes_at_first_insert_failure``,
   ``lpm_v6_prefixes_at_first_insert_failure``) and ``lpm_lookup_accept_per_cycle`` come from the
-  prefix-match testbench, which is not part of this change. The designer's smoke checks
-  (outside the repository, no make target, not figures of the project) inserted 4,096 IPv4 and
+  prefix-match testbench (``ita_lpm_tb`` with ``PERF=1``). Earlier smoke checks (outside the
+  repository, no make target, not figures of the project) inserted 4,096 IPv4 and
   1,024 IPv6 prefixes of a realistic mix at Edge-switch and 32 and 8 at Lab-min without a
   failed insert, checked lookups against a plain search after inserts, deletes and 300 updates
   under lookups in every other cycle (each result equal to the set before or after the update),
@@ -113,7 +104,7 @@ Prefix-match, routing and scheduler verification
   lengths of the requirements (mostly /48, /56, /64, some /32 to /44) with addresses uniform over
   2000::/3: the first three key bits are fixed, so the 12-bit root has 512 usable entries, and
   1,024 prefixes in 512 entries need about 300 level-1 nodes, more than the plan's 256. The
-  designer's estimate drew addresses over the whole key. IPv4 passes (4,821 to 4,906 of 4,096)
+  chapter's estimate drew addresses over the whole key. IPv4 passes (4,821 to 4,906 of 4,096)
   and ``lpm_lookup_accept_per_cycle`` is 1.000.
 * ``ita_lpm_tb.init`` (``known-fail``): from random initial state (``+verilator+rand+reset+2``),
   seed 1 stops at the assertion ``a_leaf_length`` of ``ita_lpm_level`` during the clear sweep
@@ -125,19 +116,11 @@ Prefix-match, routing and scheduler verification
   nested sets still installed) three IPv6 lookups within five cycles hit a route (next hop 3362)
   where the model has none; the chapter says lookups during the clear sweep miss. Seed 3 stops
   at the ``a_leaf_length`` assertion like ``ita_lpm_tb.init``.
-* The scheduler testbench (``ita_sched_tb``) was run on a copy of the scheduler branch only: the
-  prefix-match and scheduler branches conflict in the control unit, the register description
-  and the register table, so this branch does not hold the scheduler RTL and the testbench does
-  not build here until both are merged. On that copy, Lab-min seeds 1 and 2 pass (every grant
-  in the model's legal set, 401,136 and 410,926 cycles, the corner case reached 11 and 28
-  times, DWRR shares within the fairness bound, functional shaper rates within 0.3 %); the
-  Edge-switch functional run was not made.
 * ``dwrr_share_max_error_pct`` and ``shaper_rate_max_error_pct`` come from ``ita_sched_tb`` with
-  ``PERF=1`` in ``make perf``. On this branch they are not measured (the testbench does not build
-  without the scheduler RTL), which ``make perf`` reports as FAIL. On the scheduler branch copy,
-  Edge-switch, seed 1, the same build and run measured 0.555 % (target 2; weights 1, 2, 5, 10,
-  20, 40, 80 and 127, 20,000 frames of 60 to 1522 bytes, error relative to each weight share)
-  and 0.112 % (target 1; queue shapers 10 Mb/s to 25 Gb/s and port shapers 2, 10 and 20 Gb/s).
+  ``PERF=1`` in ``make perf`` (Edge-switch, seed 1: 0.555 %, target 2, weights 1, 2, 5, 10, 20,
+  40, 80 and 127 over 20,000 frames of 60 to 1522 bytes; 0.112 %, target 1, queue shapers 10
+  Mb/s to 25 Gb/s and port shapers 2, 10 and 20 Gb/s). These figures were measured on the
+  scheduler RTL before the other units were merged, and not again on the merged design.
 * The scheduler model takes the refill tick of each cycle from the design's time-base register
   (``tick_r``, a hierarchical probe): the chapter fixes the period, not the phase. The testbench
   checks the period between ticks after the first interval following a reset or a change of P.
@@ -172,6 +155,11 @@ Throughput limits found by computation (not measured)
 Weaknesses of the design
 ------------------------
 
+* Coding standard: modules past its guide of about 600 lines of logic (counted without comments
+  and blank lines, assertions included): ``ita_queue_manager`` 740, ``ita_em_ctrl`` 736,
+  ``ita_ctrl_regfile`` 663; they are to be split by function. The shared package ``ita_pkg``
+  (698 lines) holds types and constant functions only.
+
 * Exact match: table accesses, learns and age steps use idle lookup slots only; under a lookup
   in every core cycle they wait until the control unit's timeout (line rate leaves at most 0.48
   lookups per cycle at Edge-switch, so slots exist). Learns that find the 16-entry learn queue
@@ -179,16 +167,12 @@ Weaknesses of the design
   frame asks again. A source hit of a lookup in flight while its entry is moved may set the hit
   bit of the old place. A source hit between an age step's hit-bit read and its deletion is
   lost with the entry (the station is learned again by its next frame).
-* Learning and aging, not built: the MAC table fill at the first failed insert stays at the
-  two-move cuckoo search (95.0 % for random keys at Edge-switch, target of this work 97 %: a
-  deeper breadth-first search over alternative buckets is not built); the port and reason
-  counters are still in flops, not in SRAM behind the RAM wrapper; the AXI4-Lite slave's write
-  and read trackers are not folded into one module; the snapshot read while a snapshot is in
-  progress is not refused; indirect access to the buffer and queue tables while traffic runs is
-  as before (read-only tables stay read-only); the driver still packs the MAC entry itself (the
-  register description has no table layouts). ``ita_em_ctrl`` is 879 lines, past the
-  600-line guide, because the learn rules and the age step were added to it; the control
-  unit's ``ita_ctrl_regfile`` is 744 lines for the same reason (learning and aging registers).
+* Exact match: the MAC table fill at the first failed insert stays at the two-move cuckoo
+  search (95.0 % for random keys at Edge-switch, above the requirements' 90 % but below the 97 %
+  asked of this work: a deeper breadth-first search is not built). ``ita_em_ctrl`` is 879 lines
+  and the control unit's ``ita_ctrl_regfile`` 744, past the 600-line guide of the coding
+  standard (learn rules, age step, and every unit's registers); the driver still packs the MAC
+  entry itself.
 * Aging: the sweep visits every index, one probe per bucket entry, so an Edge-switch sweep
   takes about 132,000 cycles on an idle table (``ita_exact_match_tb``: 395,870 cycles for three
   back-to-back sweeps); probing a bucket once for its four ways would make it four times

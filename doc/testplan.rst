@@ -211,15 +211,16 @@ Figures named here are printed as ``FIGURE`` lines by the tests and collected by
        deficits and token counts, the DWRR fairness bound of the chapter
      - ``ita_sched_tb`` (unit, ``dv/egress``; Edge-switch and Lab-min)
      - every grant checked; the corner case counted (below)
-     - passing on a copy of the scheduler branch (Lab-min seeds 1 and 2); Edge-switch not run; does not build on this branch without the scheduler RTL (known issue)
+     - SCHED_TB_STATUS
    * - DWRR shares within 2 % of the weights over 20,000 mixed-size packets; shaper rates
      - ``ita_sched_tb`` with ``PERF=1`` (Edge-switch, ``make perf``)
      - ``dwrr_share_max_error_pct`` (target 2), ``shaper_rate_max_error_pct`` (target 1)
-     - on the scheduler branch copy, Edge-switch seed 1: ``dwrr_share_max_error_pct`` 0.555 (PASS), ``shaper_rate_max_error_pct`` 0.112 (PASS); not measurable on this branch (the testbench needs the scheduler RTL); also on that copy the Lab-min functional runs (seeds 1 and 2) kept the DWRR shares within the fairness bound and the shaper rates within 0.3 % (not the Edge-switch figures)
+     - Edge-switch seed 1, measured on the scheduler RTL before the other units were merged:
+       ``dwrr_share_max_error_pct`` 0.555 (PASS), ``shaper_rate_max_error_pct`` 0.112 (PASS)
    * - Mixed-size traffic into one port's queues with mixed groups and weights (top level)
      - not yet written
      - --
-     - not yet written (scheduler RTL not on this branch when the tests were written)
+     - not yet written
    * - Prefix match (unit): route sets of every length mix (realistic, nested, /0 with host
        lengths, every length) at random sizes up to the configured count, the realistic mix at
        the full count; random and targeted lookups at one per cycle and during inserts and

@@ -316,6 +316,6 @@ elaboration of the top level in both configurations, Verible format; the top-lev
 ``counters``, ``rx_error``, ``exhaustion``, ``mac_fill``, ``sim``, ``sw_driver``: all pass;
 ``idle_latency`` stays at 42.4 cycles (its known failure, unchanged). No top-level test
 enables a DWRR group or a shaper yet. The scheduler testbench and the reference model of the
-eligible set, DWRR and shapers are written from this chapter by someone other than the
-designer (``dv/egress``); its results and the figures ``dwrr_share_max_error_pct`` and
+eligible set, DWRR and shapers are written from this chapter apart from the RTL
+(``dv/egress``); its results and the figures ``dwrr_share_max_error_pct`` and
 ``shaper_rate_max_error_pct`` are reported with it, not here.

@@ -138,12 +138,12 @@ Why these strides:
 
 * **Capacity.** With leaves, a prefix costs a node only where two prefixes share an entry. A
   root of ``2^e_0`` entries takes ``N`` random prefixes with about ``N^2 / 2^(e_0+1)`` shared
-  entries. A model of the placement rule above (one of the designer's, outside the project),
+  entries. A model of the placement rule above (a script outside the project),
   with the realistic mix (IPv4: 60 % /24, 36 % /16 to /23, 4 % /8 to /15; IPv6: 40 % /48,
   15 % /56, 20 % /64, 25 % /32 to /44) and random addresses, used at the full counts of 4,096
   IPv4 and 1,024 IPv6 prefixes, over three seeds: IPv4 682 to 709 level-1 nodes (of 1,024), 47
   to 54 level-2 nodes (of 256), at most 3 level-3 nodes (of 64); IPv6 108 to 121 level-1 nodes
-  (of 256), at most 10 level-2 nodes (of 64), at most 2 level-3 nodes. Those are the designer's
+  (of 256), at most 10 level-2 nodes (of 64), at most 2 level-3 nodes. Those are
   estimates, not the figures; the figures are measured by the prefix-match testbench (see
   "Figures").
 * **Adversarial sets.** The levels cover every key position, so nested prefixes of every

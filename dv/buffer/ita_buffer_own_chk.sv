@@ -77,10 +77,19 @@ module ita_buffer_own_chk #(
     if (life_left[h] == 0) life.delete(h);
   endfunction
 
+  // The checks start after the first reset: from a random initial state the synchronized reset
+  // may read high for the first edges, before the asserted reset input has passed the
+  // synchronizer.
+  bit reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n === 1'b0) reset_seen <= 1'b1;
+  end
+
   // Packet life at each edge: decrements first (they must find a reference set of an earlier
   // cycle), then the record, then a reference set (which may come with its record).
   always @(posedge clk) begin
-    if (rst_n !== 1'b1) begin
+    if (rst_n !== 1'b1 || !reset_seen) begin
       life.delete();
     end else begin
       if (done === 1'b1) decrement(done_pkt, "done");
@@ -116,7 +125,7 @@ module ita_buffer_own_chk #(
   end
 
   always @(posedge clk) begin
-    if (rst_n !== 1'b1) begin
+    if (rst_n !== 1'b1 || !reset_seen) begin
       foreach (owned[c]) owned[c] = 1'b0;
       n_owned = 0;
       pref_r  = 1'b0;

@@ -2,9 +2,11 @@
 
 An eight-port, 200 Gb/s shared-buffer Ethernet switch pipeline in SystemVerilog, for SmartNIC
 embedded switches and enterprise switch ASICs: eight 25G MAC-client ports and a CPU port into a
-512-bit core at 625 MHz, a line-rate L2-L4 header parser, exact-match MAC/VLAN forwarding, a
-shared packet buffer of 64-byte cells, per-port queues and an egress dispatcher, with an
-AXI4-Lite control slave for registers, tables and counters. The specification is in `doc/`
+512-bit core at 625 MHz, a line-rate L2-L4 header parser, exact-match MAC/VLAN forwarding with
+hardware learning and aging, IPv4/IPv6 longest-prefix routing with a next-hop table, a shared
+packet buffer of 64-byte cells with dynamic per-queue admission, cell-linked queues, a
+three-level egress scheduler per port (strict priority, DWRR, token-bucket shapers) and an
+egress dispatcher, with an AXI4-Lite control slave for registers, tables and counters. The specification is in `doc/`
 (reStructuredText, start at `doc/index.rst`).
 
 ```
@@ -15,10 +17,13 @@ AXI4-Lite control slave for registers, tables and counters. The specification is
  | CPU inj|-->| async FIFOs|   +---+----+   | 2 banks  |   | join,     |   | cell rd, |--> CPU trap
  +--------+   | RR, packing|       |        | of cells |   | queues    |   | 64-bit,  |
               +------------+       v        +----------+   +-----^-----+   | FIFOs    |
-                            +-------------+   +-------------+     |         +----------+
-                            | action      |<->| exact-match |-----+ decisions
-                            | resolver    |   | engine      |
-                            +-------------+   +-------------+
+                            +-------------+   +-------------+     |    SP/DWRR, shapers
+                            | action      |<->| exact-match |     | decisions  +----------+
+                            | resolver,   |   | engine,     |-----+
+                            | next hops   |<->| learn, age  |   +-------------+
+                            +-------------+   +-------------+   | prefix match|
+                                   ^--------------------------->| IPv4 / IPv6 |
+                                                                +-------------+
             control clock (200 MHz): AXI4-Lite slave, registers, indirect table access,
             interrupt; 64-bit statistics counters with atomic snapshot (core clock)
 ```
@@ -30,15 +35,18 @@ read_slang, SymbiYosys, Verible, Python 3 with venv; the OpenROAD flow for `make
 
     make sim            # the main job: Edge-switch on mixed random traffic, prints what it measured
     .ci/run             # the tests: installs the Python packages into .venv, then
-                        # make lint test elab formal
+                        # make lint test elab formal, and prints the time of each stage
 
-`make sim PCAP=<file> [PORT=<n>] [OUT=<dir>]` replays an Ethernet pcap through the block
-(scapy from `.venv`, made by `.ci/run`, or `PYTHON=<python with scapy>`) and writes each egress
-port's frames to `<dir>/egress_port<n>.pcap` and one JSON decision record per input frame to
-`<dir>/decisions.jsonl`. `make perf` runs the performance tests, `make synth` synthesizes and
-times a configuration (`CONFIG=edge_switch` or `lab_min`) with the OpenROAD flow.
-
-`make help` lists every target.
+`make sim PCAP=<file> [PORT=<n>] [OUT=<dir>]` replays an Ethernet pcap through the block;
+`make sim SCENARIO=<file.json>` sets a run up through the C driver over DPI-C (ports, MAC
+entries, miss policy, egress back-pressure and pause, traffic; schema in the integration
+chapter). Both write each egress port's frames to `<dir>/egress_port<n>.pcap` and one JSON
+record per input frame, in input order and taken from the block's own parse result and
+decision, to `<dir>/decisions.jsonl`; a scenario also writes `counters.json`. `WAVES=1` writes
+an FST waveform of a window of core cycles (also `make test TESTS=<one test> WAVES=1`). `make
+perf` runs the performance tests, `make synth` synthesizes and times a configuration
+(`CONFIG=edge_switch` or `lab_min`) or one unit alone (`UNIT=<module>`), `make coverage` runs
+the suite with line and branch coverage. `make help` lists every target.
 
 ## Configurations
 
@@ -54,92 +62,109 @@ times a configuration (`CONFIG=edge_switch` or `lab_min`) with the OpenROAD flow
 | Capture entries      | 256                | 16                 |
 
 Top module `ita_switch_top`, parameter `CONFIG` = `ita_pkg::ITA_CONFIG_EDGE_SWITCH` or
-`ita_pkg::ITA_CONFIG_LAB_MIN`; file list `rtl/ita.f`. The prefix-match, next-hop, multicast and
-capture sizes are fixed in the configuration records; the units that use them are not built
-yet (see "Not built yet").
+`ita_pkg::ITA_CONFIG_LAB_MIN`; file list `rtl/ita.f`. The multicast-group and capture sizes are
+fixed in the configuration records; the units that use them are not built yet.
 
 ## Features that work today
 
 Each item is exercised by the tests of `make test` (see `doc/testplan.rst` for the test of each
-feature).
+feature); every top-level test also checks the block's parse result and decision of every
+packet against the reference model.
 
 - **Ports**: eight (four) 64-bit AXI4-Stream MAC-client ports each way with tkeep, tlast, a tuser
   error bit on ingress and a pause input on egress, each in its own clock; a 64-bit CPU inject
   and trap stream pair with 8-byte metadata headers; a 32-bit AXI4-Lite slave; one level
   interrupt.
 - **Ingress aggregator**: a packet-mode asynchronous FIFO per port, packet-level round robin,
-  packing at the first free 8-byte lane with shared words, whole-packet drops with their
-  reasons on overflow, runts and oversize frames, tuser errors carried to the buffer for abort.
+  packing at the first free 8-byte lane with shared words, a packet tag and the tuser error at
+  the start of each packet, drops per reason counted in the port clock (overflow, runts,
+  oversize), tkeep violations handled as errored frames, discard after a reset released in the
+  middle of a frame.
 - **Header parser**: the chain of per-protocol stages of the reference parser design (Ethernet,
-  two VLAN tags of either TPID, two MPLS labels, IPv4 or IPv6, two IPv6 extension headers, TCP
-  or UDP), one shared stage interface, internal bypass for a constant latency, stage registers
-  chosen by a mask, extractors that multiplex only the positions a field can occupy, and the
-  one-cycle hold of a same-type collision. Output: presence vector, header offsets, payload
-  offset, 5-tuple, malformed and fragmented flags. Checked against scapy's dissection of a
-  corpus of 344 frames.
+  two VLAN tags of either TPID, two MPLS labels, IPv4 or IPv6, two IPv6 extension headers of any
+  length, TCP or UDP), one shared stage interface, internal bypass for a constant latency from
+  the last parse word, stage registers chosen by a mask, extractors that multiplex only the
+  positions a field can occupy, one extractor per packet of a shared word (so no word is held;
+  see the known issues for this difference from the requirements' hold). Output: presence
+  vector, header offsets, payload offset, 5-tuple, malformed and fragmented flags. Checked
+  against scapy's dissection of a corpus of frames.
 - **Exact-match engine**: 16K MAC/VLAN entries (64 in Lab-min) in 4-way buckets chosen by
   CRC-32 and CRC-32C, a 32-entry (4-entry) overflow CAM, a destination and a source lookup per
-  packet per cycle on one-port RAMs, hit bits in their own memory, table writes in idle slots
-  with read-after-write forwarding, inserts with bounded moves between the two buckets.
-- **Action resolver**: CPU inject bypass, port enable, malformed and invalid-source drops,
-  forward on a destination hit, same-port and disabled-port drops, trap to the CPU for entries
-  of the CPU port, destination-miss policy (drop or trap), drop and trap reason codes.
+  packet per cycle, table writes in idle slots with read-after-write forwarding; hardware
+  learning through a duplicate filter and a 16-entry learn queue (losses counted, interrupt),
+  per-port learn enable and limit, static entries, station moves with an optional trap, and an
+  aging sweeper with a configurable age time.
+- **Prefix-match engine**: a pipelined multibit trie per family with one SRAM per level (IPv4,
+  IPv6 up to /64), one lookup per core cycle with a fixed latency, a default route, updates by a
+  hardware sequencer that commit by one pointer write, node reclamation after the pipeline
+  drains; a next-hop table (port, destination MAC, VLAN and MPLS actions, drop or trap).
+- **Action resolver**: CPU inject bypass, port enable, tuser-error, malformed and invalid-source
+  drops, bridged forwarding on a destination hit, routing of frames to a router MAC (TTL and
+  hop-limit traps, router-address and IPv4-options traps, route miss drop or trap, next-hop
+  actions), same-port and disabled-port drops, traps to the CPU, destination-miss policy, one
+  drop or trap reason per frame.
 - **Buffer manager**: 1 MiB (16 KiB) of 64-byte cells in two single-port banks with their own
-  free lists (a write always goes to the bank that is not being read), per-packet reference
-  counts, aborts that return every cell of a packet ended by an error, an overflow or buffer
-  exhaustion, free-cell status.
-- **Queue manager**: eight (four) queues per port plus the CPU trap queue as linked descriptor
-  lists with head, tail and length, forwarding of same-cycle enqueue and dequeue (also on a
-  queue of one packet), an enqueue timestamp on every packet, one enqueue and one dequeue per
-  cycle.
-- **Egress dispatcher**: port selection by egress FIFO credits and pause (pause at a frame
-  boundary), strict priority over a port's queues, cell reads, conversion to 64 bits, an
-  asynchronous FIFO into each port clock that never runs dry inside a frame, the trap stream
-  with its metadata.
-- **Control and observability**: registers (identification, configuration, per-port enable and
-  default VLAN, miss policy, limits, interrupt status/enable/raw), indirect read and write of
-  the MAC table (insert, delete, search, read and write by index), hit bits, port
-  configuration and counters while traffic runs, a timeout that ends an access with SLVERR;
-  64-bit frame and byte counters per port, per queue and per drop reason with atomic snapshot. `sw/` has the register header generated from the
-  SystemRDL description and a small C driver, which the top-level test `sw_driver` runs
-  against the simulated block through DPI-C.
-- **Technology**: every RAM behind a wrapper that maps it onto the ASAP7 macros (836 macros in
-  Edge-switch, 119 in Lab-min), clock gates and synchronizers behind common cells; both
-  configurations lint clean (Verilator -Wall, slang), elaborate in Yosys without latches,
-  loops or undriven nets, and pass their tests.
-
-Built, but not yet exercised by a test of the suite: the per-port cell limit, the table access
-to buffer cells, cell links, free lists, queue state and descriptors, and hardware learning
-(tested in the exact-match unit testbench only).
+  free lists, the bank chosen one cycle ahead with every macro pin from a register (a write
+  never goes to the bank being read), one bus word per cycle at every length, reference counts
+  for copies by reference with a release port, two interleaved free chains, aborts that return
+  every cell of a packet ended by an error or buffer exhaustion.
+- **Queue manager and admission**: eight (four) queues per port plus the CPU trap queues as
+  cell-linked lists with per-packet information by head cell, a pool of per-copy descriptors
+  and a copy-enqueue port for a replicator, a prefetched second entry per queue, join of
+  decisions and stored packets by tag, same-cycle enqueue and dequeue (also on a queue of one
+  single-cell packet), enqueue timestamps; dynamic per-queue admission thresholds (alpha from
+  1/64 to 8, guaranteed minimum, per-port, global and CPU trap limits) with their own drop
+  reasons.
+- **Egress scheduler and dispatcher**: per port a strict-priority group and a DWRR group
+  (quantum per queue, signed deficits charged with the dequeued length, the group's place
+  among the priorities configurable), token-bucket shapers on every queue, the DWRR group and
+  every port; port selection by egress FIFO credits and pause at a frame boundary; cell reads,
+  conversion to 64 bits, an asynchronous FIFO into each port clock, the trap stream.
+- **Control and observability**: registers (identification, configuration, per-port enable,
+  default VLAN and learning, miss policy, admission, learning and aging, routing, scheduler,
+  interrupt status/enable/raw), tagged indirect read and write of the MAC, route, next-hop,
+  scheduler, buffer (cells, links, free lists) and queue tables while traffic runs, an
+  immediate error for a table with no owner and SLVERR on a timeout; 64-bit frame and byte
+  counters per port, per queue and per drop reason with atomic snapshot. `sw/` has the
+  register header generated from the SystemRDL description and a small C driver (MAC table,
+  routes and next hops, learning and aging, scheduler, counters, interrupts), which the
+  top-level tests run against the simulated block through DPI-C.
+- **Technology**: every RAM behind a wrapper that maps it onto the ASAP7 macros, clock gates and
+  synchronizers behind common cells; both configurations lint clean (Verilator -Wall, slang),
+  elaborate in Yosys without latches, loops or undriven nets, and pass their tests.
 
 ## Measured results
 
 Figures measured on this design, each with the make target that measured it. Targets are the
-customer's requirements for Edge-switch.
+customer's requirements for Edge-switch. Line-rate figures use exact 25G wire pacing
+(L + 24 byte-times per frame on average).
 
-| Figure (Edge-switch unless noted) | Measured | Target | Target met | Measured by |
+| Figure (Edge-switch unless noted) | Measured | Target | Met | Measured by |
 |---|---|---|---|---|
-| Back-to-back 64-byte frames, 8 ports, uniform unicast | 20,000 packets, 0 drops | 20,000, 0 drops | yes | `make perf` (`line_rate`) |
+| Back-to-back 64-byte frames, 8 ports, uniform unicast | 20,000 packets, 0 drops, in 42,400 core cycles | 20,000, 0 drops | yes | `make perf` (`line_rate`) |
+| Back-to-back 65-byte frames (the worst cell rate), 8 ports | 20,000 packets, 0 drops | 0 drops | yes | `make perf` (`line_rate_65b`) |
+| Every frame length 60 to 1518 bytes, 8 ports | 0 drops at the nine lengths of the suite's sample (60, 64, 65, 66, 128, 129, 192, 193, 1518); the full sweep of `make perf` was not run | 0 drops | sample only | `make test` (`line_rate_sweep`) |
+| Random 60 to 200-byte frames with shared words, 8 ports | 20,000 packets, 0 drops | 0 drops | yes | `make perf` (`line_rate_mixed`) |
+| Parser on a shared-word backlog: holds without a same-type collision / words taken per word offered | 0 / 1.000 | 0 / 0.99 | yes | `make perf` (`ita_parser_tb.perf`) |
 | Packets accepted per core cycle from a backlog, parser / exact match | 1.000 / 1.000 | 1 | yes | `make perf` (`burst_accept`) |
-| Full-stack parse latency | 9 core cycles | at most 10 | yes | `make perf` (`idle_latency`) |
-| Idle switch, last ingress word to first egress word | 42.4 core cycles | at most 40 | **no** | `make perf` (`idle_latency`) |
-| MAC table fill at the first failed insert, random keys | 95.0 % (Lab-min 95.6 % and 98.5 %) | at least 90 % | yes | `make perf`, `make test` (`ita_em_fill_tb`, seeds 1 and 7) |
-| Mixed random traffic, 3,200 frames, every header stack, faults, back-pressure | 2,496 delivered and matched, the rest dropped with their reasons; latency 41.1 / 172.1 / 2198.5 core cycles (min / mean / max) | checked against the model | yes | `make sim` |
-| Lab-min synthesis at 625 MHz (ASAP7, slow corner, before placement) | 319,747 cells, 65,005 um2 (with macros); core clock worst slack -231.1 ps, 281 failing endpoints; port, CPU and control clocks met | 0 ps slack | **no** | `make synth CONFIG=lab_min` |
-| Edge-switch synthesis at 625 MHz (ASAP7, slow corner, before placement) | 638,341 cells, 683,568 um2 (with macros); core clock worst slack -6,087 ps, failing endpoints in the queue and buffer managers only; port, CPU and control clocks met | 0 ps slack | **no** | `make synth` |
-
-Not measured yet (their units are not built): 7-to-1 incast, DWRR shares within 2 %, line-rate
-1-to-8 multicast.
+| Full-stack parse latency | 8 core cycles | at most 10 | yes | `make perf` (`idle_latency`) |
+| Idle switch, last ingress word to first egress word | IDLE_LAT core cycles | at most 40 | **no** | `make perf` (`idle_latency`) |
+| 7-to-1 incast of 1500-byte frames: congested port idle while its queues hold data / other ports' drops | 0 cycles / 0 packets | 0 / 0 | yes | `make perf` (`incast_7to1`) |
+| DWRR byte shares against the weights, 20,000 mixed-size packets / shaper rates | 0.555 % / 0.112 % largest error (measured on the scheduler before the other units were merged) | 2 % / 1 % | yes | `make perf` (`ita_sched_tb` with `PERF=1`) |
+| Prefix match: lookups per cycle / IPv4 / IPv6 prefixes at the first failed insert, realistic mix | 1.000 / 4,821 to 4,906 / 873 to 914 | 1 / 4,096 / 1,024 | IPv6 **no** | `make perf` (`ita_lpm_tb` with `PERF=1`, seeds 1 to 4) |
+| MAC table fill at the first failed insert, random / sequential keys | 95.0 % / 99.7 % | at least 90 % | yes | `make perf` (`ita_em_fill_tb`, `ita_em_fill_tb.seq`) |
+| Hardware learning from new sources at line rate | 56.7 million stations per second, every lost learn counted | 50 | yes | `make perf` (`learn_rate`) |
+| 1-to-8 multicast of 256-byte frames at line rate | not measured: the replicator is not built | 0 ingress drops | **no** | -- |
+| Units timed alone at 625 MHz (ASAP7, slow corner, before placement): buffer manager, queue manager, parser, exact match, prefix match, scheduler | worst slack +155.8 / -48.9 (one endpoint) / +48.3 / +207.4 / +515 / +22.2 ps in Edge-switch | 0 ps | queue manager **no** | `make synth UNIT=<module>` |
+WHOLE_SYNTH_ROW
 
 ## Not built yet
 
-Prefix-match engine, next-hop table, multicast replicator and flooding, packet editor, aging
-sweeper (hardware learning is built and tested in the exact-match unit testbench, not yet
-enabled by a top-level test), dynamic admission thresholds, the three-level scheduler (DWRR
-and shapers), queue watermarks and latency histograms, capture buffer and packet tracer. The
-performance targets that depend on them (7-to-1 incast, DWRR shares, 1-to-8 multicast) are not
-measured. `make pnr`, `make coverage` and `make mutants` are not implemented yet and fail with
-a message.
+Multicast replicator, multicast groups, flooding and mirroring; the packet editor (routed frames
+leave with their received headers); queue watermarks, latency histograms, the capture buffer,
+the packet tracer and the observability interrupts; the 1-to-8 multicast figure; `make pnr`
+(fails with a message). `make mutants` runs its table of deliberate test bugs, which is empty
+in this release, so it fails.
 
 ## Known issues
 
