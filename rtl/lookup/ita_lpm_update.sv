@@ -5,7 +5,10 @@
 // recorded in slots and expanded into their entries' results, node counts, and reclamation of
 // empty nodes, whose return to the free lists waits until every lookup that could still read
 // them has left the pipeline. Each memory access is one operation on o_mem_op, held until
-// i_mem_grant; a read's data comes with the i_mem_rvalid pulse.
+// i_mem_grant; a read's data comes with the i_mem_rvalid pulse. This module is the walk's
+// state machine; request capture (ita_lpm_update_req), the memory port (ita_lpm_update_mem),
+// the push-down and entry words (ita_lpm_update_node) and the drain (ita_lpm_update_reclaim)
+// are its submodules.
 // Latency: malformed requests are answered two cycles after the request; others after their
 // walk (at least a few tens of cycles, see the chapter's cycle budget).
 // Handshakes: i_tbl_req/o_tbl_rsp pulses, one access outstanding; o_mem_valid/i_mem_grant
@@ -34,14 +37,10 @@ module ita_lpm_update
     output logic            [LPM_NH_W-1:0] o_default_nh
 );
 
-  localparam ita_table_e TABLE = V6 ? TBL_ROUTE_V6 : TBL_ROUTE_V4;
   localparam int unsigned K = lpm_levels(CFG, V6);
   localparam int unsigned W = lpm_width(V6);
   localparam int unsigned SHORT = lpm_short_bits(CFG);
-  localparam int unsigned TAIL_W = lpm_tail_w(CFG, V6);
   localparam int unsigned NEXT_HOPS = CFG.next_hops;
-  localparam int unsigned DRAIN_CYCLES = lpm_latency(CFG) + 2;
-  localparam int unsigned DRAIN_W = $clog2(DRAIN_CYCLES + 1);
   localparam int unsigned COUNT_W = 16;  // prefixes installed, answered as the result index
   localparam int unsigned IDX_W = LPM_IDX_W;
 
@@ -61,30 +60,6 @@ module ita_lpm_update
   end
 
   // ------------------------------------------------------------------------------------------
-  // Request capture (held while busy or sweeping)
-  // ------------------------------------------------------------------------------------------
-
-  logic         pend_r;
-  ita_tbl_req_t req_r;
-  logic         take;  // the sequencer starts the pending request this cycle
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      pend_r <= 1'b0;
-    end else if (i_tbl_req.valid && (i_tbl_req.table_id == TABLE)) begin
-      pend_r <= 1'b1;
-    end else if (take) begin
-      pend_r <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_tbl_req.valid && (i_tbl_req.table_id == TABLE)) begin
-      req_r <= i_tbl_req;
-    end
-  end
-
-  // ------------------------------------------------------------------------------------------
   // Node allocation: per level a count of never-used nodes and a FIFO of freed ones
   // ------------------------------------------------------------------------------------------
 
@@ -93,11 +68,6 @@ module ita_lpm_update
   node_t [K-1:0] alloc_node;
   logic  [K-1:0] free_push;
   node_t [K-1:0] free_node;
-
-  // The request's valid and table are decoded at its capture; the rest of wdata is reserved.
-  // Level 0 (the root) is never allocated or freed.
-  logic          unused_req;
-  assign unused_req = ^{req_r.valid, req_r.table_id, alloc_take[0], free_node[0]};
 
   ita_lpm_alloc #(
       .CFG(CFG),
@@ -180,9 +150,8 @@ module ita_lpm_update
   logic [LPM_NH_W-1:0] rep_nh_r;
 
   // Reclamation: at most one node per level waits for the drain.
-  logic [K-1:0] pend_free_r;
-  node_t pend_node_r[K];
-  logic [DRAIN_W-1:0] drain_r;
+  logic pend_any;  // an unlinked node waits for the drain
+  logic drain_done;
 
   // Result.
   ita_tbl_status_e status_r;
@@ -191,13 +160,9 @@ module ita_lpm_update
   logic default_valid_r;
   logic [LPM_NH_W-1:0] default_nh_r;
 
-  // Memory operation register.
-  logic mem_valid_r;
-  ita_lpm_mem_op_t mem_op_r;
-  logic mem_wait_rd_r;  // the operation is a read still to return
+  // Memory port.
+  logic mem_idle;  // no operation in flight
 
-  assign o_mem_valid     = mem_valid_r;
-  assign o_mem_op        = mem_op_r;
   assign o_default_valid = default_valid_r;
   assign o_default_nh    = default_nh_r;
 
@@ -221,7 +186,7 @@ module ita_lpm_update
   logic            [   COUNT_W-1:0] installed_nxt;
   logic                             default_valid_nxt;
   logic            [  LPM_NH_W-1:0] default_nh_nxt;
-  logic                             q_load;
+  logic                             push_load;  // take a node for the leaf pushed down
   logic            [     IDX_W-1:0] rng_base_nxt;
   logic            [     IDX_W-1:0] rng_idx_nxt;
   logic            [     IDX_W-1:0] rng_last_nxt;
@@ -229,15 +194,13 @@ module ita_lpm_update
   len_t                             rep_len_nxt;
   logic                             rep_valid_nxt;
   logic            [  LPM_NH_W-1:0] rep_nh_nxt;
-  logic                             new_node_load;
   logic            [         K-1:0] pend_set;
-  logic            [   DRAIN_W-1:0] drain_nxt;
-  logic                             drain_done;
+  logic                             release_nodes;  // the drain has ended: free the nodes
+  logic                             take;  // the sequencer starts the pending request
 
   // Decoded request and the walk's current view.
-  key_t                             req_key;
-  len_t                             req_len;
-  logic            [  LPM_NH_W-1:0] req_nh;
+  logic                             pend;  // a request waits
+  logic            [TBL_DATA_W-1:0] req_wdata;
   level_t                           read_level;
   logic            [LPM_ADDR_W-1:0] read_addr;
   logic                             read_ok;
@@ -246,8 +209,6 @@ module ita_lpm_update
   logic                             leaf_same;  // the entry read holds this prefix as a leaf
   logic                             q_internal;  // the pushed-down prefix is internal to the
                                                  // new node
-  logic            [     IDX_W-1:0] q_chunk;
-  logic            [     IDX_W-1:0] fill_shift;
   level_t                           child_lvl;
   ita_lpm_entry_t                   fill_word;
   ita_lpm_entry_t                   leaf_word;
@@ -256,78 +217,15 @@ module ita_lpm_update
   logic                             range_last;
   st_e                              finish;  // state after an internal prefix's range
 
-  assign req_key = key_t'(req_r.wdata[TBL_ROUTE_KEY_LSB+:LPM_KEY_W]) & key_t'((65'd1 << W) - 1);
-  assign req_len = req_r.wdata[TBL_ROUTE_LEN_LSB+:LPM_LEN_W];
-  assign req_nh = req_r.wdata[TBL_ROUTE_NH_LSB+:LPM_NH_W];
-  assign read_level = level_t'(req_r.index[TBL_ROUTE_LEVEL_LSB+:TBL_ROUTE_LEVEL_W]);
-  assign read_addr = req_r.index[LPM_ADDR_W-1:0];
   assign internal = lpm_is_short(CFG, V6, lvl_r) || (32'(len_r) <= lpm_lvl_end(CFG, V6, lvl_r));
   assign has_count = !lpm_is_short(CFG, V6, lvl_r) && (lvl_r != '0);
   assign leaf_same = (word_r.link_len == len_r) && (word_r.link_tail == lpm_key_tail(
       CFG, V6, key_r
   ));
   assign child_lvl = lvl_r + 1'b1;
-  assign q_internal = 32'(q_len_r) <= lpm_lvl_end(CFG, V6, child_lvl);
-  assign q_chunk = lpm_key_chunk(CFG, V6, q_key_r, child_lvl);
-  assign fill_shift = IDX_W'(lpm_lvl_end(CFG, V6, child_lvl) - 32'(q_len_r));
-  assign drain_done = (drain_r == '0);
-
-  // A raw READ names an existing level and address.
-  always_comb begin
-    read_ok = lpm_is_short(CFG, V6, read_level) && (32'(read_addr) < (1 << SHORT));
-    for (int unsigned k = 0; k < K; k++) begin
-      if (32'(read_level) == k) begin
-        read_ok = 32'(read_addr) < (1 << (lpm_node_log2(CFG, V6, k) + lpm_stride(CFG, V6, k)));
-      end
-    end
-  end
-
-  // Entry of the new node at index rng_idx_r: the pushed-down prefix's result (internal) or
-  // its leaf; everything else empty.
-  always_comb begin
-    fill_word = '0;
-    if (q_internal) begin
-      if ((rng_idx_r >> fill_shift) == (q_chunk >> fill_shift)) begin
-        fill_word.res_valid = 1'b1;
-        fill_word.res_len   = q_len_r;
-        fill_word.res_nh    = q_nh_r;
-      end
-    end else if (rng_idx_r == q_chunk) begin
-      fill_word.link      = LINK_LEAF;
-      fill_word.link_len  = q_len_r;
-      fill_word.link_ref  = q_nh_r;
-      fill_word.link_tail = lpm_key_tail(CFG, V6, q_key_r);
-    end
-  end
-
-  // The entry read with this prefix as its leaf (result fields kept).
-  always_comb begin
-    leaf_word           = word_r;
-    leaf_word.link      = LINK_LEAF;
-    leaf_word.link_len  = len_r;
-    leaf_word.link_ref  = nh_r;
-    leaf_word.link_tail = lpm_key_tail(CFG, V6, key_r);
-  end
-
-  // A range entry takes the inserted prefix when nothing longer covers it; a delete hands the
-  // deleted prefix's entries to the replacement.
-  always_comb begin
-    range_word = word_r;
-    if (op_r == TBL_OP_INSERT) begin
-      range_update         = !word_r.res_valid || (word_r.res_len <= len_r);
-      range_word.res_valid = 1'b1;
-      range_word.res_len   = len_r;
-      range_word.res_nh    = nh_r;
-    end else begin
-      range_update         = word_r.res_valid && (word_r.res_len == len_r);
-      range_word.res_valid = rep_valid_r;
-      range_word.res_len   = rep_valid_r ? rep_len_r : '0;
-      range_word.res_nh    = rep_valid_r ? rep_nh_r : '0;
-    end
-  end
 
   assign range_last = (rng_idx_r == rng_last_r);
-  assign finish     = (op_r == TBL_OP_DELETE) ? ST_RECLAIM : ST_RESP;
+  assign finish = (op_r == TBL_OP_DELETE) ? ST_RECLAIM : ST_RESP;
 
   always_comb begin
     state_nxt         = state_r;
@@ -339,7 +237,7 @@ module ita_lpm_update
     par_we            = 1'b0;
     par_word_nxt      = word_r;
     mem_issue         = 1'b0;
-    mem_op_nxt        = mem_op_r;
+    mem_op_nxt        = o_mem_op;
     take              = 1'b0;
     resp              = 1'b0;
     status_nxt        = status_r;
@@ -347,8 +245,7 @@ module ita_lpm_update
     installed_nxt     = installed_r;
     default_valid_nxt = default_valid_r;
     default_nh_nxt    = default_nh_r;
-    q_load            = 1'b0;
-    new_node_load     = 1'b0;
+    push_load         = 1'b0;
     alloc_take        = '0;
     rng_base_nxt      = rng_base_r;
     rng_idx_nxt       = rng_idx_r;
@@ -358,8 +255,7 @@ module ita_lpm_update
     rep_valid_nxt     = rep_valid_r;
     rep_nh_nxt        = rep_nh_r;
     pend_set          = '0;
-    free_push         = '0;
-    drain_nxt         = drain_done ? drain_r : drain_r - 1'b1;
+    release_nodes     = 1'b0;
 
     unique case (state_r)
       // Waits for the clear sweep of every memory.
@@ -369,7 +265,7 @@ module ita_lpm_update
 
       // Waits for a request of this table.
       ST_IDLE: begin
-        if (pend_r) begin
+        if (pend) begin
           take      = 1'b1;
           state_nxt = ST_DECODE;
         end
@@ -377,7 +273,7 @@ module ita_lpm_update
 
       // Malformed requests and the default route are answered here; others start the walk.
       ST_DECODE: begin
-        rdata_nxt = req_r.wdata;
+        rdata_nxt = req_wdata;
         state_nxt = ST_RESP;
         if (op_r == TBL_OP_READ) begin
           status_nxt = read_ok ? TBL_OK : TBL_ERR_RANGE;
@@ -434,7 +330,7 @@ module ita_lpm_update
 
       // Waits for the memory operation; a read's data is captured at its return.
       ST_MEM: begin
-        if (!mem_valid_r && !mem_wait_rd_r) state_nxt = ret_r;
+        if (mem_idle) state_nxt = ret_r;
       end
 
       // The walk's entry: follow a child, place or find a leaf, or push a leaf down.
@@ -462,8 +358,7 @@ module ita_lpm_update
           status_nxt = TBL_ERR_FULL;
           if (alloc_avail[lvl_idx_t'(child_lvl)]) begin
             alloc_take[lvl_idx_t'(child_lvl)] = 1'b1;
-            new_node_load = 1'b1;
-            q_load = 1'b1;
+            push_load = 1'b1;
             rng_idx_nxt = '0;
             rng_last_nxt = IDX_W'((1 << lpm_lvl_stride(CFG, V6, child_lvl)) - 1);
             state_nxt = ST_NODE_FILL;
@@ -666,10 +561,9 @@ module ita_lpm_update
       // An empty node below the root is unlinked from its parent entry; the parent's count
       // falls by one and may empty it in turn.
       ST_RECLAIM: begin
-        state_nxt = (|pend_free_r) ? ST_DRAIN : ST_RESP;
+        state_nxt = pend_any ? ST_DRAIN : ST_RESP;
         if (has_count && count_r == '0) begin
           pend_set[lvl_idx_t'(lvl_r)] = 1'b1;
-          drain_nxt = DRAIN_W'(DRAIN_CYCLES);
           mem_issue = 1'b1;
           mem_op_nxt = lpm_mem_op(
             SPACE_ENTRY,
@@ -692,8 +586,8 @@ module ita_lpm_update
       // node returns to its free list.
       ST_DRAIN: begin
         if (drain_done) begin
-          free_push = pend_free_r;
-          state_nxt = ST_RESP;
+          release_nodes = 1'b1;
+          state_nxt     = ST_RESP;
         end
       end
 
@@ -713,26 +607,13 @@ module ita_lpm_update
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r         <= ST_INIT;
-      mem_valid_r     <= 1'b0;
-      mem_wait_rd_r   <= 1'b0;
       installed_r     <= '0;
       default_valid_r <= 1'b0;
-      pend_free_r     <= '0;
-      drain_r         <= '0;
       o_tbl_rsp       <= '0;
     end else begin
       state_r         <= state_nxt;
       installed_r     <= installed_nxt;
       default_valid_r <= default_valid_nxt;
-      drain_r         <= drain_nxt;
-      pend_free_r     <= (pend_free_r & ~free_push) | pend_set;
-      if (mem_issue) begin
-        mem_valid_r   <= 1'b1;
-        mem_wait_rd_r <= !mem_op_nxt.we;
-      end else begin
-        if (i_mem_grant) mem_valid_r <= 1'b0;
-        if (i_mem_rvalid) mem_wait_rd_r <= 1'b0;
-      end
       o_tbl_rsp.valid <= resp;
       if (resp) begin
         o_tbl_rsp.tag <= tag_r;
@@ -760,42 +641,99 @@ module ita_lpm_update
     rep_len_r     <= rep_len_nxt;
     rep_valid_r   <= rep_valid_nxt;
     rep_nh_r      <= rep_nh_nxt;
-    if (mem_issue) mem_op_r <= mem_op_nxt;
-    if (take) begin
-      op_r    <= req_r.op;
-      tag_r   <= req_r.tag;
-      key_r   <= lpm_key_mask(CFG, V6, req_key, req_len);
-      len_r   <= req_len;
-      nh_r    <= req_nh;
-      index_r <= req_r.index;
-    end
-    if (i_mem_rvalid) begin
-      word_r     <= i_mem_rdata;
-      slot_r     <= ita_lpm_slot_t'(i_mem_rdata.link_tail[LPM_SLOT_W-1:0]);
-      count_rd_r <= i_mem_rdata.link_tail[LPM_CNT_W-1:0];
-    end
     if (state_r == ST_COUNT_WR) begin
       count_r <= count_up_r ? count_rd_r + 1'b1 : count_rd_r - 1'b1;
     end
-    if (q_load) begin
-      q_key_r <= {key_r[LPM_KEY_W-1:TAIL_W], word_r.link_tail[LPM_TAIL_MAX-1-:TAIL_W]};
-      q_len_r <= word_r.link_len;
-      q_nh_r  <= word_r.link_ref;
-    end
-    if (new_node_load) new_node_r <= alloc_node[lvl_idx_t'(child_lvl)];
     if (par_we) begin
       par_node_r[lvl_idx_t'(lvl_nxt)] <= node_r;
       par_addr_r[lvl_idx_t'(lvl_nxt)] <= cur_addr_r;
       par_word_r[lvl_idx_t'(lvl_nxt)] <= par_word_nxt;
     end
-    for (int unsigned k = 0; k < K; k++) begin
-      if (pend_set[k]) pend_node_r[k] <= node_r;
-    end
   end
 
-  for (genvar k = 0; k < K; k++) begin : g_free_node
-    assign free_node[k] = pend_node_r[k];
-  end
+  // ------------------------------------------------------------------------------------------
+  // Request capture, memory port, push-down and entry words, reclamation
+  // ------------------------------------------------------------------------------------------
+
+  ita_lpm_update_req #(
+      .CFG(CFG),
+      .V6 (V6)
+  ) u_req (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_tbl_req   (i_tbl_req),
+      .o_pend      (pend),
+      .i_take      (take),
+      .o_wdata     (req_wdata),
+      .o_read_level(read_level),
+      .o_read_addr (read_addr),
+      .o_read_ok   (read_ok),
+      .o_op        (op_r),
+      .o_tag       (tag_r),
+      .o_key       (key_r),
+      .o_len       (len_r),
+      .o_nh        (nh_r),
+      .o_index     (index_r)
+  );
+
+  ita_lpm_update_mem u_mem (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_issue     (mem_issue),
+      .i_op        (mem_op_nxt),
+      .o_idle      (mem_idle),
+      .o_mem_valid (o_mem_valid),
+      .o_mem_op    (o_mem_op),
+      .i_mem_grant (i_mem_grant),
+      .i_mem_rvalid(i_mem_rvalid),
+      .i_mem_rdata (i_mem_rdata),
+      .o_word      (word_r),
+      .o_slot      (slot_r),
+      .o_count     (count_rd_r)
+  );
+
+  ita_lpm_update_node #(
+      .CFG(CFG),
+      .V6 (V6)
+  ) u_node (
+      .i_clk         (i_clk),
+      .i_op          (op_r),
+      .i_key         (key_r),
+      .i_len         (len_r),
+      .i_nh          (nh_r),
+      .i_child_lvl   (child_lvl),
+      .i_word        (word_r),
+      .i_load        (push_load),
+      .i_alloc_node  (alloc_node[lvl_idx_t'(child_lvl)]),
+      .o_q_key       (q_key_r),
+      .o_q_len       (q_len_r),
+      .o_q_nh        (q_nh_r),
+      .o_new_node    (new_node_r),
+      .o_q_internal  (q_internal),
+      .i_idx         (rng_idx_r),
+      .o_fill_word   (fill_word),
+      .o_leaf_word   (leaf_word),
+      .i_rep_valid   (rep_valid_r),
+      .i_rep_len     (rep_len_r),
+      .i_rep_nh      (rep_nh_r),
+      .o_range_update(range_update),
+      .o_range_word  (range_word)
+  );
+
+  ita_lpm_update_reclaim #(
+      .CFG(CFG),
+      .V6 (V6)
+  ) u_reclaim (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_pend_set  (pend_set),
+      .i_node      (node_r),
+      .i_release   (release_nodes),
+      .o_pending   (pend_any),
+      .o_drain_done(drain_done),
+      .o_free_push (free_push),
+      .o_free_node (free_node)
+  );
 
   // ------------------------------------------------------------------------------------------
   // Assertions
@@ -819,22 +757,6 @@ module ita_lpm_update
   a_count_positive :
   assert property (p_count_positive)
   else $error("%m: node count below zero");
-
-  // One operation at a time on the memory port.
-  property p_one_op;
-    @(posedge i_clk) disable iff (!i_rst_n) mem_issue |-> !mem_valid_r && !mem_wait_rd_r;
-  endproperty
-  a_one_op :
-  assert property (p_one_op)
-  else $error("%m: memory operation issued while one is in flight");
-
-  // A free node is handed out only after its drain.
-  property p_free_after_drain;
-    @(posedge i_clk) disable iff (!i_rst_n) (|free_push) |-> drain_done;
-  endproperty
-  a_free_after_drain :
-  assert property (p_free_after_drain)
-  else $error("%m: node freed before the lookups that could read it have left");
 `endif
 
 endmodule

@@ -12,6 +12,10 @@ rtl/lookup/ita_exact_match.sv
 rtl/lookup/ita_lpm_pkg.sv
 rtl/lookup/ita_lpm_level.sv
 rtl/lookup/ita_lpm_alloc.sv
+rtl/lookup/ita_lpm_update_req.sv
+rtl/lookup/ita_lpm_update_mem.sv
+rtl/lookup/ita_lpm_update_node.sv
+rtl/lookup/ita_lpm_update_reclaim.sv
 rtl/lookup/ita_lpm_update.sv
 rtl/lookup/ita_lpm_trie.sv
 rtl/lookup/ita_lpm.sv

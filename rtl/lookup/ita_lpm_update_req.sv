@@ -1,0 +1,109 @@
+// ita_lpm_update_req: request capture and decode of the route-table update sequencer
+// (ita_lpm_update). A table access of this module's table is held in a register until the
+// sequencer takes it; at the take its operation, tag, masked key, length, next hop and index
+// are copied into the fields the walk uses for the rest of the access. The raw READ's level and
+// address, and whether they name an existing entry, are decoded from the held request.
+// Latency: o_pend rises the cycle after the request; the fields change the cycle after i_take.
+// Handshakes: i_tbl_req is a pulse, one access outstanding; i_take only while o_pend.
+module ita_lpm_update_req
+  import ita_pkg::*;
+  import ita_lpm_pkg::*;
+#(
+    parameter ita_cfg_t CFG = ITA_CFG_EDGE_SWITCH,
+    parameter bit       V6  = 1'b0
+) (
+    input  logic                           i_clk,
+    input  logic                           i_rst_n,
+    // table access
+    input  ita_tbl_req_t                   i_tbl_req,
+    output logic                           o_pend,        // a request waits for the take
+    input  logic                           i_take,        // the sequencer starts it
+    // the held request, decoded
+    output logic         [ TBL_DATA_W-1:0] o_wdata,       // its raw data word
+    output logic         [LPM_LEVEL_W-1:0] o_read_level,  // a READ's level
+    output logic         [ LPM_ADDR_W-1:0] o_read_addr,   // a READ's address
+    output logic                           o_read_ok,     // the READ names an entry
+    // the fields taken at i_take
+    output ita_tbl_op_e                    o_op,
+    output logic         [  TBL_TAG_W-1:0] o_tag,
+    output logic         [  LPM_KEY_W-1:0] o_key,         // masked to o_len
+    output logic         [  LPM_LEN_W-1:0] o_len,
+    output logic         [   LPM_NH_W-1:0] o_nh,
+    output logic         [TBL_INDEX_W-1:0] o_index
+);
+
+  localparam ita_table_e TABLE = V6 ? TBL_ROUTE_V6 : TBL_ROUTE_V4;
+  localparam int unsigned K = lpm_levels(CFG, V6);
+  localparam int unsigned W = lpm_width(V6);
+  localparam int unsigned SHORT = lpm_short_bits(CFG);
+
+  typedef logic [LPM_KEY_W-1:0] key_t;
+  typedef logic [LPM_LEN_W-1:0] len_t;
+
+  logic         pend_r;
+  ita_tbl_req_t req_r;
+  logic         req_hit;  // a request of this table
+  key_t         req_key;
+  len_t         req_len;
+
+  // The request's valid and table are decoded at its capture; the rest of wdata is reserved.
+  logic         unused_req;
+  assign unused_req = ^{req_r.valid, req_r.table_id};
+
+  assign req_hit = i_tbl_req.valid && (i_tbl_req.table_id == TABLE);
+  assign req_key = key_t'(req_r.wdata[TBL_ROUTE_KEY_LSB+:LPM_KEY_W]) & key_t'((65'd1 << W) - 1);
+  assign req_len = req_r.wdata[TBL_ROUTE_LEN_LSB+:LPM_LEN_W];
+  assign o_pend = pend_r;
+  assign o_wdata = req_r.wdata;
+  assign o_read_level = LPM_LEVEL_W'(req_r.index[TBL_ROUTE_LEVEL_LSB+:TBL_ROUTE_LEVEL_W]);
+  assign o_read_addr = req_r.index[LPM_ADDR_W-1:0];
+
+  // A raw READ names an existing level and address.
+  always_comb begin
+    o_read_ok = lpm_is_short(CFG, V6, o_read_level) && (32'(o_read_addr) < (1 << SHORT));
+    for (int unsigned k = 0; k < K; k++) begin
+      if (32'(o_read_level) == k) begin
+        o_read_ok = 32'(o_read_addr) < (1 << (lpm_node_log2(CFG, V6, k) + lpm_stride(CFG, V6, k)));
+      end
+    end
+  end
+
+  // Held while the sequencer is busy or the clear sweep runs.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pend_r <= 1'b0;
+    end else if (req_hit) begin
+      pend_r <= 1'b1;
+    end else if (i_take) begin
+      pend_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (req_hit) begin
+      req_r <= i_tbl_req;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_take) begin
+      o_op    <= req_r.op;
+      o_tag   <= req_r.tag;
+      o_key   <= lpm_key_mask(CFG, V6, req_key, req_len);
+      o_len   <= req_len;
+      o_nh    <= req_r.wdata[TBL_ROUTE_NH_LSB+:LPM_NH_W];
+      o_index <= req_r.index;
+    end
+  end
+
+`ifndef SYNTHESIS
+  // The sequencer takes only a held request.
+  property p_take_pending;
+    @(posedge i_clk) disable iff (!i_rst_n) i_take |-> pend_r;
+  endproperty
+  a_take_pending :
+  assert property (p_take_pending)
+  else $error("%m: request taken with none held");
+`endif
+
+endmodule
