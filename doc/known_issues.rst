@@ -90,8 +90,11 @@ Routing (prefix-match engine, next-hop table, routed forwarding)
   failed insert, checked lookups against a plain search after inserts, deletes and 300 updates
   under lookups in every other cycle (each result equal to the set before or after the update),
   and checked the routed rules of the resolver on directed frames with a stand-in exact match.
-* ``ita_lpm_update`` has about 700 lines of logic, over the 600-line guideline; its geometry,
-  word builders and node allocation are already in ``ita_lpm_pkg`` and ``ita_lpm_alloc``.
+* ``ita_lpm_update``, the update sequencer's state machine, still has about 550 lines of logic
+  and 90 of submodule connections after request capture, the memory port, the push-down words
+  and reclamation moved into their own modules; its next-state block is one case over all
+  twenty states. ``ita_lpm_update_node`` has no assertion of its own (combinational words and
+  datapath registers only).
 
 Throughput limits found by computation (not measured)
 ------------------------------------------------------

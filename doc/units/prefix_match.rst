@@ -14,20 +14,26 @@ driver in ``sw/``. The next-hop table the lookup result points to is part of the
 Files
 -----
 
-===========================  ===============================================================
-File                         Contents
-===========================  ===============================================================
-``ita_lpm_pkg.sv``           level plans of both configurations, entry record, lookup
-                             request and response, constant functions of the geometry
-``ita_lpm_level.sv``         one trie level: node memory, port multiplexer between lookup
-                             and sequencer, the level's part of the lookup (result and leaf
-                             compare), the clear sweep after reset
-``ita_lpm_update.sv``        update sequencer of one family: request decode, walk, pushed-down
-                             leaves and new nodes, slots, counts, reclamation
-``ita_lpm_alloc.sv``         node allocation of one family: never-used counts and free FIFOs
-``ita_lpm_trie.sv``          one family: short table, levels, default route, sequencer
-``ita_lpm.sv``               both families, latency alignment, table-access routing
-===========================  ===============================================================
+===============================  ===============================================================
+File                             Contents
+===============================  ===============================================================
+``ita_lpm_pkg.sv``               level plans of both configurations, entry record, lookup
+                                 request and response, constant functions of the geometry
+``ita_lpm_level.sv``             one trie level: node memory, port multiplexer between lookup
+                                 and sequencer, the level's part of the lookup (result and leaf
+                                 compare), the clear sweep after reset
+``ita_lpm_update.sv``            update sequencer of one family: the walk's state machine (decode,
+                                 walk, node build, slots, ranges, counts, unlinking), response
+``ita_lpm_update_req.sv``        sequencer's request capture and decode, the request's fields
+``ita_lpm_update_mem.sv``        sequencer's memory-operation port and read-data capture
+``ita_lpm_update_node.sv``       pushed-down leaf and new node, the entry words the sequencer
+                                 writes (new node's entries, leaf, range entries)
+``ita_lpm_update_reclaim.sv``    unlinked nodes awaiting their drain, drain count, release to the
+                                 free lists
+``ita_lpm_alloc.sv``             node allocation of one family: never-used counts and free FIFOs
+``ita_lpm_trie.sv``              one family: short table, levels, default route, sequencer
+``ita_lpm.sv``                   both families, latency alignment, table-access routing
+===============================  ===============================================================
 
 Keys and prefixes
 -----------------
