@@ -20,7 +20,7 @@ module ita_lpm_update_node
     input  logic           [  LPM_KEY_W-1:0] i_key,           // masked to i_len
     input  logic           [  LPM_LEN_W-1:0] i_len,
     input  logic           [   LPM_NH_W-1:0] i_nh,
-    input  logic           [LPM_LEVEL_W-1:0] i_child_lvl,     // level below the walk's
+    input  logic           [LPM_LEVEL_W-1:0] i_child_lvl,     // level of a new node
     input  ita_lpm_entry_t                   i_word,          // the last entry read
     // push-down: the leaf of i_word moves into the new node i_alloc_node
     input  logic                             i_load,
@@ -46,12 +46,15 @@ module ita_lpm_update_node
   localparam int unsigned TAIL_W = lpm_tail_w(CFG, V6);
   localparam int unsigned IDX_W = LPM_IDX_W;
 
-  logic [IDX_W-1:0] q_chunk;
-  logic [IDX_W-1:0] fill_shift;
+  logic [LPM_LEVEL_W-1:0] q_lvl_r;  // the new node's level
+  logic [      IDX_W-1:0] q_chunk;
+  logic [      IDX_W-1:0] fill_shift;
 
-  assign o_q_internal = 32'(o_q_len) <= lpm_lvl_end(CFG, V6, i_child_lvl);
-  assign q_chunk      = lpm_key_chunk(CFG, V6, o_q_key, i_child_lvl);
-  assign fill_shift   = IDX_W'(lpm_lvl_end(CFG, V6, i_child_lvl) - 32'(o_q_len));
+  // The new node's level is the walk's child level from the push-down until the pointer swap,
+  // the span in which these are used; its own copy keeps the walk's level off the fill path.
+  assign o_q_internal = 32'(o_q_len) <= lpm_lvl_end(CFG, V6, q_lvl_r);
+  assign q_chunk      = lpm_key_chunk(CFG, V6, o_q_key, q_lvl_r);
+  assign fill_shift   = IDX_W'(lpm_lvl_end(CFG, V6, q_lvl_r) - 32'(o_q_len));
 
   // The pushed-down leaf keeps the key positions above the tail from the request's key, which
   // shares them, and takes the rest from the leaf's tail.
@@ -61,6 +64,7 @@ module ita_lpm_update_node
       o_q_len    <= i_word.link_len;
       o_q_nh     <= i_word.link_ref;
       o_new_node <= i_alloc_node;
+      q_lvl_r    <= i_child_lvl;
     end
   end
 
