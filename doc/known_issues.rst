@@ -95,6 +95,13 @@ Routing (prefix-match engine, next-hop table, routed forwarding)
   and reclamation moved into their own modules; its next-state block is one case over all
   twenty states. ``ita_lpm_update_node`` has no assertion of its own (combinational words and
   datapath registers only).
+* ``make test TESTS='^(ita_lpm_tb|routing|random_unicast)'`` fails in 7 of 10 runs, with the
+  same logs before and after the update sequencer's split: ``ita_lpm_tb`` behavioural Lab-min
+  seed 1 and Edge-switch seed 1 stop in the first 130 cycles on ``a_leaf_length`` (a leaf length
+  beyond the key width, as from an entry not yet cleared; cause not traced), and Edge-switch
+  seed 2 refuses an IPv6 insert at 880 of 1,024 routes and reports three IPv6 lookups that hit
+  where the model misses; ``random_unicast`` fails in all four runs (seed 2 on the buffer's
+  ownership check at cycle 800, seed 1 on a bus packet that matches no received frame).
 
 Throughput limits found by computation (not measured)
 ------------------------------------------------------
