@@ -92,8 +92,18 @@ Routing (prefix-match engine, next-hop table, routed forwarding)
   failed insert, checked lookups against a plain search after inserts, deletes and 300 updates
   under lookups in every other cycle (each result equal to the set before or after the update),
   and checked the routed rules of the resolver on directed frames with a stand-in exact match.
-* ``ita_lpm_update`` has about 700 lines of logic, over the 600-line guideline; its geometry,
-  word builders and node allocation are already in ``ita_lpm_pkg`` and ``ita_lpm_alloc``.
+* ``ita_lpm_update``, the update sequencer's state machine, still has about 550 lines of logic
+  and 90 of submodule connections after request capture, the memory port, the push-down words
+  and reclamation moved into their own modules; its next-state block is one case over all
+  twenty states. ``ita_lpm_update_node`` has no assertion of its own (combinational words and
+  datapath registers only).
+* ``make test TESTS='^(ita_lpm_tb|routing|random_unicast)'`` fails in 7 of 10 runs, with the
+  same logs before and after the update sequencer's split: ``ita_lpm_tb`` behavioural Lab-min
+  seed 1 and Edge-switch seed 1 stop in the first 130 cycles on ``a_leaf_length`` (a leaf length
+  beyond the key width, as from an entry not yet cleared; cause not traced), and Edge-switch
+  seed 2 refuses an IPv6 insert at 880 of 1,024 routes and reports three IPv6 lookups that hit
+  where the model misses; ``random_unicast`` fails in all four runs (seed 2 on the buffer's
+  ownership check at cycle 800, seed 1 on a bus packet that matches no received frame).
 
 Prefix-match, routing and scheduler verification
 ------------------------------------------------
