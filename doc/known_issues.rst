@@ -9,16 +9,16 @@ Missed targets and failing tests
 --------------------------------
 
 * ``idle_latency`` (top level, Edge-switch, ``known-fail``; ``make perf``): last ingress word to
-  first egress word on an idle switch measures 40.8 core cycles (seed 1, ``make test
-  TESTS=^idle_latency$`` on the front-end branch merged with the exact wire pacing and the
-  reworked queue manager), the limit is 40. Split at the parser's probe for the first frames:
-  ingress 8.3 to 8.9, parse 7.0, parse result to first egress beat 24.2 to 24.8. Before the
-  front-end changes (parse results offered when finished, the packet-mode FIFO's two removed
-  registers) the split was ingress 9.9, parse 9.0, out 22.8 (42.4 in all); the front end now
-  takes 3.3 cycles less, and the part after the parser grew by about 1.7 cycles with the
-  merged queue manager. Not recovered in the front end: its remaining cycles are the crossing's
-  two synchronizer flops and the aggregator's three core stages, which the architecture's
-  budget allows.
+  first egress word on an idle switch measures 41.7 to 43.3 core cycles on the merged design
+  (worst 43.3; seed 1, ``make test TESTS=^idle_latency$``), the limit is 40. Split at the
+  parser's probe: ingress 8.0 to 9.0, parse 7.0, parse result to first egress beat 26.1 to 27.6.
+  The front end takes 3.3 cycles less than before this release (ingress 9.9 and parse 9.0
+  before: parse results are offered when finished and the packet-mode FIFO lost two
+  registers), and the part after the parser grew by about four cycles: the resolver's decision
+  register in front of its RAM-backed FIFO, the queue manager's three-cycle join and dequeue,
+  and the buffer manager's registered cell-read response (``RD_LATENCY`` 3), each added for the
+  625 MHz timing rule. Earlier figures of this test: 44.9, 43.3, 42.4 and, on the front end
+  alone, 40.8 cycles; the target is not reached in this release.
 * ``ita_qm_tb`` (queue manager unit testbench, all three configurations, ``known-fail``): after
   its rework for the entry-based queues (tags equal on both records, head cells unique among
   held packets, dequeues ``DEQ_MIN_GAP`` apart, ``DEQ_LATENCY`` from the package, the
@@ -39,6 +39,20 @@ Missed targets and failing tests
   scheduler, the control unit and the statistics counters. WHOLE_SYNTH No placed run (``make
   pnr``) exists.
 * CI time: CI_TIME
+
+* ``learn_rate`` (top level, Edge-switch, ``known-fail``; ``make perf``): 48.3 million stations
+  per second (seed 1, ``make test``), target 50, on the merged design; the exact-match engine
+  measured 56.7 before the other units were merged (fewer lookups per cycle reach the engine's
+  idle slots behind the merged resolver and front end; not analysed further).
+* ``ita_sched_tb.cover`` and ``ita_sched_tb.edge1`` (scheduler unit testbench, ``known-fail``):
+  every grant is in the model's legal set, but the requirements' corner case (enqueue and
+  dequeue of a single-cell queue in one cycle while its shaper runs out of tokens) is reached 2
+  or 3 times where the testbench requires 5 (Lab-min seed 2, Edge-switch seeds 1 and 2);
+  Lab-min seed 1 reaches it and passes.
+* ``ita_bufq_chain_tb.copies_lab`` (``known-fail``): the queue manager's copy port deadlocks in
+  Lab-min while a multicast pair waits for room in the hand-off to the replicator (see "Buffer
+  and queue core" below). A known hang of the copy path: multicast is not used until the
+  replicator lands, but it must be fixed first.
 
 Features not built yet
 ----------------------
@@ -97,13 +111,10 @@ Routing (prefix-match engine, next-hop table, routed forwarding)
   and reclamation moved into their own modules; its next-state block is one case over all
   twenty states. ``ita_lpm_update_node`` has no assertion of its own (combinational words and
   datapath registers only).
-* ``make test TESTS='^(ita_lpm_tb|routing|random_unicast)'`` fails in 7 of 10 runs, with the
-  same logs before and after the update sequencer's split: ``ita_lpm_tb`` behavioural Lab-min
-  seed 1 and Edge-switch seed 1 stop in the first 130 cycles on ``a_leaf_length`` (a leaf length
-  beyond the key width, as from an entry not yet cleared; cause not traced), and Edge-switch
-  seed 2 refuses an IPv6 insert at 880 of 1,024 routes and reports three IPv6 lookups that hit
-  where the model misses; ``random_unicast`` fails in all four runs (seed 2 on the buffer's
-  ownership check at cycle 800, seed 1 on a bus packet that matches no received frame).
+* ``ita_lpm_tb`` from random initial state stops in the first 130 cycles on ``a_leaf_length``
+  in Lab-min seed 1 and Edge-switch seed 1 (a leaf length beyond the key width, as from an
+  entry not yet cleared; cause not traced), the same before and after the update sequencer's
+  split; see ``ita_lpm_tb.init`` below.
 
 Prefix-match, routing and scheduler verification
 ------------------------------------------------

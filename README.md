@@ -148,12 +148,12 @@ customer's requirements for Edge-switch. Line-rate figures use exact 25G wire pa
 | Parser on a shared-word backlog: holds without a same-type collision / words taken per word offered | 0 / 1.000 | 0 / 0.99 | yes | `make perf` (`ita_parser_tb.perf`) |
 | Packets accepted per core cycle from a backlog, parser / exact match | 1.000 / 1.000 | 1 | yes | `make perf` (`burst_accept`) |
 | Full-stack parse latency | 8 core cycles | at most 10 | yes | `make perf` (`idle_latency`) |
-| Idle switch, last ingress word to first egress word | IDLE_LAT core cycles | at most 40 | **no** | `make perf` (`idle_latency`) |
+| Idle switch, last ingress word to first egress word | 41.7 to 43.3 core cycles | at most 40 | **no** | `make perf` (`idle_latency`) |
 | 7-to-1 incast of 1500-byte frames: congested port idle while its queues hold data / other ports' drops | 0 cycles / 0 packets | 0 / 0 | yes | `make perf` (`incast_7to1`) |
 | DWRR byte shares against the weights, 20,000 mixed-size packets / shaper rates | 0.555 % / 0.112 % largest error (measured on the scheduler before the other units were merged) | 2 % / 1 % | yes | `make perf` (`ita_sched_tb` with `PERF=1`) |
-| Prefix match: lookups per cycle / IPv4 / IPv6 prefixes at the first failed insert, realistic mix | 1.000 / 4,821 to 4,906 / 873 to 914 | 1 / 4,096 / 1,024 | IPv6 **no** | `make perf` (`ita_lpm_tb` with `PERF=1`, seeds 1 to 4) |
-| MAC table fill at the first failed insert, random / sequential keys | 95.0 % / 99.7 % | at least 90 % | yes | `make perf` (`ita_em_fill_tb`, `ita_em_fill_tb.seq`) |
-| Hardware learning from new sources at line rate | 56.7 million stations per second, every lost learn counted | 50 | yes | `make perf` (`learn_rate`) |
+| Prefix match: lookups per cycle / IPv4 / IPv6 prefixes at the first failed insert, realistic mix | 1.000 / 4,821 to 4,906 / 873 to 914 (measured before the merge) | 1 / 4,096 / 1,024 | IPv6 **no** | `make perf` (`ita_lpm_tb` with `PERF=1`, seeds 1 to 4) |
+| MAC table fill at the first failed insert, random / sequential keys | 95.0 % / 99.7 % (measured before the merge) | at least 90 % | yes | `make perf` (`ita_em_fill_tb`, `ita_em_fill_tb.seq`) |
+| Hardware learning from new sources at line rate | 48.3 million stations per second, every lost learn counted (56.7 on the exact-match engine before the merge) | 50 | **no** | `make perf` (`learn_rate`) |
 | 1-to-8 multicast of 256-byte frames at line rate | not measured: the replicator is not built | 0 ingress drops | **no** | -- |
 | Units timed alone at 625 MHz (ASAP7, slow corner, before placement): buffer manager, queue manager, parser, exact match, prefix match, scheduler | worst slack +155.8 / -48.9 (one endpoint) / +48.3 / +207.4 / +515 / +22.2 ps in Edge-switch | 0 ps | queue manager **no** | `make synth UNIT=<module>` |
 WHOLE_SYNTH_ROW
