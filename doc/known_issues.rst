@@ -38,7 +38,11 @@ Missed targets and failing tests
   release: the ingress aggregator, the action resolver, the egress dispatcher around the
   scheduler, the control unit and the statistics counters. WHOLE_SYNTH No placed run (``make
   pnr``) exists.
-* CI time: CI_TIME
+* CI time: ``make test`` (209 runs of 84 testbench builds) took about 30 minutes on 8 cores in
+  the last run of this release (with other jobs on the machine); ``.ci/run`` runs lint, elab
+  and formal beside it (about 9 minutes of one core together). The aim of ten minutes is
+  missed: building the 84 testbenches takes about two thirds of the time, and the Edge-switch
+  top-level runs take 1.5 to 5 minutes each. CI_RUN
 
 * ``learn_rate`` (top level, Edge-switch, ``known-fail``; ``make perf``): 48.3 million stations
   per second (seed 1, ``make test``), target 50, on the merged design; the exact-match engine
