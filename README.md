@@ -123,12 +123,14 @@ packet against the reference model.
 - **Control and observability**: registers (identification, configuration, per-port enable,
   default VLAN and learning, miss policy, admission, learning and aging, routing, scheduler,
   interrupt status/enable/raw), tagged indirect read and write of the MAC, route, next-hop,
-  scheduler, buffer (cells, links, free lists) and queue tables while traffic runs, an
-  immediate error for a table with no owner and SLVERR on a timeout; 64-bit frame and byte
-  counters per port, per queue and per drop reason with atomic snapshot. `sw/` has the
-  register header generated from the SystemRDL description and a small C driver (MAC table,
-  routes and next hops, learning and aging, scheduler, counters, interrupts), which the
-  top-level tests run against the simulated block through DPI-C.
+  scheduler and buffer tables (cells, links, free lists) while traffic runs (the queue tables
+  are readable too, but no test reads them yet), an immediate error for a table with no owner
+  and SLVERR on a timeout; 64-bit frame and byte counters per port, per queue and per drop
+  reason with atomic snapshot. `sw/` has the register header generated from the SystemRDL
+  description and a small C driver (MAC table, routes and next hops, learning and aging,
+  scheduler, counters, interrupts); the top-level tests `sw_driver`, `routing` and
+  `sim_scenario` run its MAC, route, port, counter and interrupt calls against the simulated
+  block through DPI-C (its scheduler and learning calls are not yet run by a test).
 - **Technology**: every RAM behind a wrapper that maps it onto the ASAP7 macros, clock gates and
   synchronizers behind common cells; both configurations lint clean (Verilator -Wall, slang),
   elaborate in Yosys without latches, loops or undriven nets, and pass their tests.
