@@ -211,7 +211,9 @@ Figures named here are printed as ``FIGURE`` lines by the tests and collected by
        deficits and token counts, the DWRR fairness bound of the chapter
      - ``ita_sched_tb`` (unit, ``dv/egress``; Edge-switch and Lab-min)
      - every grant checked; the corner case counted (below)
-     - SCHED_TB_STATUS
+     - on the merged design every grant is in the legal set in every run; Lab-min seed 1
+       passes; Lab-min seed 2 and Edge-switch seeds 1 and 2 reach the corner case below fewer
+       times than required (``ita_sched_tb.cover``, ``ita_sched_tb.edge1``, known-fail)
    * - DWRR shares within 2 % of the weights over 20,000 mixed-size packets; shaper rates
      - ``ita_sched_tb`` with ``PERF=1`` (Edge-switch, ``make perf``)
      - ``dwrr_share_max_error_pct`` (target 2), ``shaper_rate_max_error_pct`` (target 1)
@@ -293,7 +295,8 @@ Corner cases
        queues stay backlogged, so an early grant would be seen. The queue manager's side of
        the same cycle is in ``ita_qm_tb``; no top-level test
      - occurrences counted (at least 5 required)
-     - passing on the scheduler branch copy (Lab-min: reached 11 times at seed 1, 28 at seed 2)
+     - before the merge: Lab-min reached 11 times at seed 1, 28 at seed 2; on the merged design
+       2 to 3 times at Lab-min seed 2 and Edge-switch seeds 1 and 2 (known-fail, below 5)
    * - Enqueue and dequeue on a queue holding one single-cell packet in one cycle (without a
        shaper)
      - ``ita_bufq_chain_tb`` phase ``single_cell`` (both configurations): each packet is
