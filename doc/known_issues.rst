@@ -36,8 +36,10 @@ Missed targets and failing tests
   parser +48.3 ps and +58.5 ps, exact-match engine +207.4 ps (Edge-switch), prefix-match engine
   +515 ps and +660 ps, egress scheduler +22.2 ps and +305.6 ps. Units not timed alone in this
   release: the ingress aggregator, the action resolver, the egress dispatcher around the
-  scheduler, the control unit and the statistics counters. WHOLE_SYNTH No placed run (``make
-  pnr``) exists.
+  scheduler, the control unit and the statistics counters. The whole configurations were not
+  synthesized and timed again in this release: the last whole figures (-231 ps Lab-min, -6,087
+  ps Edge-switch, ``make synth``) were of the previous buffer and queue core and no longer
+  describe the design. No placed run (``make pnr``) exists.
 * CI time: ``make test`` (209 runs of 84 testbench builds) took about 30 minutes on 8 cores in
   the last run of this release (with other jobs on the machine); ``.ci/run`` runs lint, elab
   and formal beside it (about 9 minutes of one core together). The aim of ten minutes is
