@@ -139,23 +139,25 @@ packet against the reference model.
 
 Figures measured on this design, each with the make target that measured it. Targets are the
 customer's requirements for Edge-switch. Line-rate figures use exact 25G wire pacing
-(L + 24 byte-times per frame on average).
+(L + 24 byte-times per frame on average). `make perf` as a whole was not run in this release:
+each figure names the run that measured it (the runs of `make test` are on the merged design;
+the unit-testbench figures marked so were measured before the units were merged).
 
 | Figure (Edge-switch unless noted) | Measured | Target | Met | Measured by |
 |---|---|---|---|---|
-| Back-to-back 64-byte frames, 8 ports, uniform unicast | 20,000 packets, 0 drops, in 42,400 core cycles | 20,000, 0 drops | yes | `make perf` (`line_rate`) |
-| Back-to-back 65-byte frames (the worst cell rate), 8 ports | 20,000 packets, 0 drops | 0 drops | yes | `make perf` (`line_rate_65b`) |
+| Back-to-back 64-byte frames, 8 ports, uniform unicast | 20,000 packets, 0 drops, in 42,400 core cycles | 20,000, 0 drops | yes | `make test` (`line_rate`, also in `make perf`) |
+| Back-to-back 65-byte frames (the worst cell rate), 8 ports | 20,000 packets, 0 drops | 0 drops | yes | `make test` (`line_rate_65b`, also in `make perf`) |
 | Every frame length 60 to 1518 bytes, 8 ports | 0 drops at the nine lengths of the suite's sample (60, 64, 65, 66, 128, 129, 192, 193, 1518); the full sweep of `make perf` was not run | 0 drops | sample only | `make test` (`line_rate_sweep`) |
-| Random 60 to 200-byte frames with shared words, 8 ports | 20,000 packets, 0 drops | 0 drops | yes | `make perf` (`line_rate_mixed`) |
-| Parser on a shared-word backlog: holds without a same-type collision / words taken per word offered | 0 / 1.000 | 0 / 0.99 | yes | `make perf` (`ita_parser_tb.perf`) |
-| Packets accepted per core cycle from a backlog, parser / exact match | 1.000 / 1.000 | 1 | yes | `make perf` (`burst_accept`) |
-| Full-stack parse latency | 8 core cycles | at most 10 | yes | `make perf` (`idle_latency`) |
-| Idle switch, last ingress word to first egress word | 41.7 to 43.3 core cycles | at most 40 | **no** | `make perf` (`idle_latency`) |
-| 7-to-1 incast of 1500-byte frames: congested port idle while its queues hold data / other ports' drops | 0 cycles / 0 packets | 0 / 0 | yes | `make perf` (`incast_7to1`) |
-| DWRR byte shares against the weights, 20,000 mixed-size packets / shaper rates | 0.555 % / 0.112 % largest error (measured on the scheduler before the other units were merged) | 2 % / 1 % | yes | `make perf` (`ita_sched_tb` with `PERF=1`) |
-| Prefix match: lookups per cycle / IPv4 / IPv6 prefixes at the first failed insert, realistic mix | 1.000 / 4,821 to 4,906 / 873 to 914 (measured before the merge) | 1 / 4,096 / 1,024 | IPv6 **no** | `make perf` (`ita_lpm_tb` with `PERF=1`, seeds 1 to 4) |
-| MAC table fill at the first failed insert, random / sequential keys | 95.0 % / 99.7 % (measured before the merge) | at least 90 % | yes | `make perf` (`ita_em_fill_tb`, `ita_em_fill_tb.seq`) |
-| Hardware learning from new sources at line rate | 48.3 million stations per second, every lost learn counted (56.7 on the exact-match engine before the merge) | 50 | **no** | `make perf` (`learn_rate`) |
+| Random 60 to 200-byte frames with shared words, 8 ports | 20,000 packets, 0 drops | 0 drops | yes | `make test` (`line_rate_mixed`, also in `make perf`) |
+| Parser on a shared-word backlog: holds without a same-type collision / words taken per word offered | 0 / 1.000 | 0 / 0.99 | yes | `ita_parser_tb.perf` (run by `make perf`) |
+| Packets accepted per core cycle from a backlog, parser / exact match | 1.000 / 1.000 | 1 | yes | `make test` (`burst_accept`, also in `make perf`) |
+| Full-stack parse latency | 8 core cycles | at most 10 | yes | `make test` (`idle_latency`, also in `make perf`) |
+| Idle switch, last ingress word to first egress word | 41.7 to 43.3 core cycles | at most 40 | **no** | `make test` (`idle_latency`, also in `make perf`) |
+| 7-to-1 incast of 1500-byte frames: congested port idle while its queues hold data / other ports' drops | 0 cycles / 0 packets | 0 / 0 | yes | `make test` (`incast_7to1`, also in `make perf`) |
+| DWRR byte shares against the weights, 20,000 mixed-size packets / shaper rates | 0.555 % / 0.112 % largest error (measured on the scheduler before the other units were merged) | 2 % / 1 % | yes | `ita_sched_tb` built with `PERF=1` as `make perf` builds it |
+| Prefix match: lookups per cycle / IPv4 / IPv6 prefixes at the first failed insert, realistic mix | 1.000 / 4,821 to 4,906 / 873 to 914 (measured before the merge) | 1 / 4,096 / 1,024 | IPv6 **no** | `ita_lpm_tb` built with `PERF=1` as `make perf` builds it, seeds 1 to 4 |
+| MAC table fill at the first failed insert, random / sequential keys | 95.0 % / 99.7 % (measured before the merge) | at least 90 % | yes | `ita_em_fill_tb`, `ita_em_fill_tb.seq` (run by `make perf`) |
+| Hardware learning from new sources at line rate | 48.3 million stations per second, every lost learn counted (56.7 on the exact-match engine before the merge) | 50 | **no** | `make test` (`learn_rate`, also in `make perf`) |
 | 1-to-8 multicast of 256-byte frames at line rate | not measured: the replicator is not built | 0 ingress drops | **no** | -- |
 | Mixed random traffic, 3,200 frames, every header stack, faults, back-pressure | 2,496 delivered and matched, the rest dropped with their reasons; every parse result and decision equal to the model's; latency 41.2 / 182.1 / 2171.3 core cycles (min / mean / max) | checked against the model | yes | `make sim` |
 | Units timed alone at 625 MHz (ASAP7, slow corner, before placement): buffer manager, queue manager, parser, exact match, prefix match, scheduler | worst slack +155.8 / -48.9 (one endpoint) / +48.3 / +207.4 / +515 / +22.2 ps in Edge-switch | 0 ps | queue manager **no** | `make synth UNIT=<module>` |
