@@ -44,7 +44,10 @@ Missed targets and failing tests
   the last run of this release (with other jobs on the machine); ``.ci/run`` runs lint, elab
   and formal beside it (about 9 minutes of one core together). The aim of ten minutes is
   missed: building the 84 testbenches takes about two thirds of the time, and the Edge-switch
-  top-level runs take 1.5 to 5 minutes each. CI_RUN
+  top-level runs take 1.5 to 5 minutes each. ``.ci/run`` on a clean clone took 1,887 s (test
+  1,869 s, lint 180 s, elab 232 s and formal 13 s beside it) on 8 cores shared with a synthesis
+  run; the control-unit testbench's build (``ita_ctrl_tb``, one 1,800-line file) ends last, so
+  building the slowest testbenches first and splitting that file would shorten it.
 
 * ``learn_rate`` (top level, Edge-switch, ``known-fail``; ``make perf``): 48.3 million stations
   per second (seed 1, ``make test``), target 50, on the merged design; the exact-match engine

@@ -537,6 +537,17 @@ module ita_ctrl_tb #(
     return w >= 16'h0240 && w < 16'h0240 + 16'(4 * CFG.queues_per_port);
   endfunction
 
+  // The routing (0x0500 - 0x05A0) and egress scheduler (0x0600 - 0x0608) registers of the
+  // register reference; their values are not modelled here (the top-level registers test checks
+  // their reset values and access types).
+  function automatic bit is_unit_reg(logic [15:0] w);
+    if (w >= 16'h0500 && w < 16'h0500 + 16'(8 * NA)) return 1'b1;
+    if (w inside {16'h0580, 16'h0584, 16'h0590, 16'h0594, 16'h0598, 16'h059C, 16'h05A0})
+      return 1'b1;
+    if (w inside {16'h0600, 16'h0604, 16'h0608}) return 1'b1;
+    return 1'b0;
+  endfunction
+
   function automatic bit is_mapped(logic [15:0] a);
     logic        [15:0] w;
     int unsigned        p;
@@ -545,6 +556,7 @@ module ita_ctrl_tb #(
     if (w inside {A_IRQ_STATUS, A_IRQ_ENABLE, A_IRQ_RAW}) return 1'b1;
     if (w inside {A_MISS_POLICY, A_FREE_CELLS, A_PORT_CELL_LIMIT}) return 1'b1;
     if (is_adm_reg(w)) return 1'b1;
+    if (is_unit_reg(w)) return 1'b1;
     if (w inside {A_AGE_CTRL, A_AGE_TIME, A_AGE_STATUS}) return 1'b1;
     if (w >= A_LEARN_NEW && w <= A_AGE_SWEEPS) return 1'b1;
     if (is_port_reg(w, p)) return 1'b1;
@@ -602,7 +614,7 @@ module ita_ctrl_tb #(
       end
       A_SNAP_CTRL: return {23'd0, m_snap_busy, 6'd0, m_snap_clear, 1'b0};
       default: begin
-        known = !is_adm_reg(w);
+        known = !is_adm_reg(w) && !is_unit_reg(w);
         return '0;
       end
     endcase
