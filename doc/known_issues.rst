@@ -46,8 +46,12 @@ Missed targets and failing tests
   missed: building the 84 testbenches takes about two thirds of the time, and the Edge-switch
   top-level runs take 1.5 to 5 minutes each. ``.ci/run`` on a clean clone took 1,887 s (test
   1,869 s, lint 180 s, elab 232 s and formal 13 s beside it) on 8 cores shared with a synthesis
-  run; the control-unit testbench's build (``ita_ctrl_tb``, one 1,800-line file) ends last, so
-  building the slowest testbenches first and splitting that file would shorten it.
+  run; the control-unit testbench's build (``ita_ctrl_tb``, one 1,800-line file) ends last:
+  Verilator's front end alone takes about 20 minutes of one core on it, so splitting that file
+  (and building the slowest testbenches first) would shorten the run most. In that run the
+  four ``ita_ctrl_tb`` runs failed on the routing and scheduler registers, which the testbench
+  did not yet count as mapped; with that corrected they pass (``make test
+  TESTS=^ita_ctrl_tb$``, both configurations, seeds 1 and 2), but ``.ci/run`` was not run again.
 
 * ``learn_rate`` (top level, Edge-switch, ``known-fail``; ``make perf``): 48.3 million stations
   per second (seed 1, ``make test``), target 50, on the merged design; the exact-match engine
