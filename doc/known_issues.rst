@@ -124,10 +124,6 @@ Routing (prefix-match engine, next-hop table, routed forwarding)
   and reclamation moved into their own modules; its next-state block is one case over all
   twenty states. ``ita_lpm_update_node`` has no assertion of its own (combinational words and
   datapath registers only).
-* ``ita_lpm_tb`` from random initial state stops in the first 130 cycles on ``a_leaf_length``
-  in Lab-min seed 1 and Edge-switch seed 1 (a leaf length beyond the key width, as from an
-  entry not yet cleared; cause not traced), the same before and after the update sequencer's
-  split; see ``ita_lpm_tb.init`` below.
 
 Prefix-match, routing and scheduler verification
 ------------------------------------------------
@@ -140,16 +136,8 @@ Prefix-match, routing and scheduler verification
   1,024 prefixes in 512 entries need about 300 level-1 nodes, more than the plan's 256. The
   chapter's estimate drew addresses over the whole key. IPv4 passes (4,821 to 4,906 of 4,096)
   and ``lpm_lookup_accept_per_cycle`` is 1.000.
-* ``ita_lpm_tb.init`` (``known-fail``): from random initial state (``+verilator+rand+reset+2``),
-  seed 1 stops at the assertion ``a_leaf_length`` of ``ita_lpm_level`` during the clear sweep
-  after reset (a lookup reads a level entry that the sweep has not cleared yet, "leaf of length 7
-  at a level ending at 16"). Seeds 2 and 3 pass. The assertion, not the lookup result, fails: the
-  chapter says lookups during the sweep miss.
 * ``ita_lpm_tb.edge`` (``known-fail``, Edge-switch, seed 2): the realistic IPv6 set is refused
-  from 880 routes (the capacity issue above), and right after the reset under lookups (the
-  nested sets still installed) three IPv6 lookups within five cycles hit a route (next hop 3362)
-  where the model has none; the chapter says lookups during the clear sweep miss. Seed 3 stops
-  at the ``a_leaf_length`` assertion like ``ita_lpm_tb.init``.
+  from 880 routes (the capacity issue above); seed 3 from 873. No other error in either seed.
 * ``dwrr_share_max_error_pct`` and ``shaper_rate_max_error_pct`` come from ``ita_sched_tb`` with
   ``PERF=1`` in ``make perf`` (Edge-switch, seed 1: 0.555 %, target 2, weights 1, 2, 5, 10, 20,
   40, 80 and 127 over 20,000 frames of 60 to 1522 bytes; 0.112 %, target 1, queue shapers 10

@@ -296,8 +296,13 @@ prefix), so the entries never depend on that invariant.
 Clear sweep after reset: every level's entry, slot and count memory and the short table write
 empty words to every address, one per cycle, all memories in parallel; the longest is the IPv4
 root's slot memory at Edge-switch, 16,384 cycles (``LPM_INIT_CYCLES`` is the largest memory
-depth of the configuration). Lookups during the sweep miss; a table request during the sweep is
-answered after it. ``L3_STATUS`` (:doc:`../registers`) shows when each family is ready;
+depth of the configuration). Lookups during the sweep miss: a lookup accepted before the family
+is ready (``o_ready``, the registered AND of every level's sweep-done) starts with its walk ended
+and no result, so no level's step acts on an entry for it. While a level sweeps, its memory port
+writes and a lookup's read is not performed, so its entry register still holds a word read
+before the reset (or a random one); masking the hit only at the response would let a lookup
+accepted in the sweep's last ``LPM_LATENCY`` cycles return such a word's route after ``o_ready``
+rises. A table request during the sweep is answered after it. ``L3_STATUS`` (:doc:`../registers`) shows when each family is ready;
 software waits for it after a reset before its first route access (the driver's
 ``ita_route_init`` does), since an access held longer than the control unit's timeout ends with
 SLVERR.

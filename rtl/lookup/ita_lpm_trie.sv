@@ -5,8 +5,8 @@
 // reads in cycle 2k + 1, its data is registered at the end of cycle 2k + 2 (when the next
 // level's address is loaded from it), and its step is evaluated in cycle 2k + 3. The response
 // leaves a register in cycle lpm_latency(CFG) - 1, the same for both families; the
-// shallower family carries its result through plain stages to that cycle. Lookups miss until
-// the clear sweep after reset has finished (o_ready).
+// shallower family carries its result through plain stages to that cycle. A lookup accepted
+// before the clear sweep after reset has finished (o_ready) walks nothing and misses.
 // Handshakes: lookups valid only, one per cycle; table access request and response pulses.
 module ita_lpm_trie
   import ita_pkg::*;
@@ -60,11 +60,17 @@ module ita_lpm_trie
   logic                          default_valid;
   logic           [LPM_NH_W-1:0] default_nh;
 
+  logic ready_r;  // every level's clear sweep has finished
+
+  // A lookup accepted before the clear sweep has finished starts with its walk ended and no
+  // result: during the sweep a level's memory port writes, its entry register keeps a word
+  // read before the reset (or a random one), and a lookup's address is not read, so no step
+  // of such a lookup may act on it. It misses at the response, whenever that comes.
   always_comb begin
     st_start            = '0;
     st_start.valid      = i_lkp_valid;
-    st_start.alive      = 1'b1;
-    st_start.best_valid = default_valid;
+    st_start.alive      = ready_r;
+    st_start.best_valid = default_valid && ready_r;
     st_start.best_nh    = default_nh;
     st_start.key        = i_lkp_key;
   end
@@ -199,7 +205,6 @@ module ita_lpm_trie
   logic           mem_grant;
   logic           mem_rvalid;
   ita_lpm_entry_t mem_rdata;
-  logic           ready_r;
 
   assign mem_grant  = |seq_grant;
   assign mem_rvalid = |seq_rvalid;
@@ -238,11 +243,11 @@ module ita_lpm_trie
   );
 
   // ------------------------------------------------------------------------------------------
-  // Response: every lookup misses until the sweep has finished
+  // Response
   // ------------------------------------------------------------------------------------------
 
   assign o_rsp_valid   = st_r[LAT].valid;
-  assign o_rsp.hit     = st_r[LAT].best_valid && ready_r;
+  assign o_rsp.hit     = st_r[LAT].best_valid;
   assign o_rsp.nexthop = st_r[LAT].best_nh;
   assign o_ready       = ready_r;
 
@@ -269,6 +274,15 @@ module ita_lpm_trie
   a_level_exists :
   assert property (p_level_exists)
   else $error("%m: sequencer access to level %0d, which does not exist", mem_op.level);
+
+  // A walk starts only when every level has finished its clear sweep, and a level's step acts
+  // on its entry only for a walk that is still alive.
+  property p_walk_after_sweep;
+    @(posedge i_clk) disable iff (!i_rst_n) st_start.valid && st_start.alive |-> (&level_done);
+  endproperty
+  a_walk_after_sweep :
+  assert property (p_walk_after_sweep)
+  else $error("%m: lookup walk started during the clear sweep");
 `endif
 
 endmodule
