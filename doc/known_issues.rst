@@ -97,8 +97,8 @@ Routing (prefix-match engine, next-hop table, routed forwarding)
   TTL or hop-limit decrement or checksum update is applied yet. The editor's second read port of
   the next-hop table (destination MAC, second label) is not built.
 * Router MACs are per port only; no per-VLAN router MAC.
-* Memory budget: the two tries take 4.62 Mbit at Edge-switch (a quarter of it update-only slot
-  memory), of the order of the packet buffer. A compressed node format (tree bitmap) would need
+* Memory budget: the two tries take 4.67 Mbit at Edge-switch (over a quarter of it update-only
+  slot memory), of the order of the packet buffer. A compressed node format (tree bitmap) would need
   about a third of the entry bits; not built.
 * Route updates use the cycles in which no lookup is at a level; under a lookup in every core
   cycle an update waits and can end with the control unit's timeout (line rate leaves at least
@@ -128,16 +128,6 @@ Routing (prefix-match engine, next-hop table, routed forwarding)
 Prefix-match, routing and scheduler verification
 ------------------------------------------------
 
-* ``lpm_v6_prefixes_at_first_insert_failure`` misses its target (``make perf``, prefix-match
-  testbench ``ita_lpm_tb`` with ``PERF=1``, Edge-switch): the first ``TBL_ERR_FULL`` comes at 873
-  to 914 IPv6 prefixes (seeds 1 to 4), target 1,024. The testbench's realistic mix draws the
-  lengths of the requirements (mostly /48, /56, /64, some /32 to /44) with addresses uniform over
-  2000::/3: the first three key bits are fixed, so the 12-bit root has 512 usable entries, and
-  1,024 prefixes in 512 entries need about 300 level-1 nodes, more than the plan's 256. The
-  chapter's estimate drew addresses over the whole key. IPv4 passes (4,821 to 4,906 of 4,096)
-  and ``lpm_lookup_accept_per_cycle`` is 1.000.
-* ``ita_lpm_tb.edge`` (``known-fail``, Edge-switch, seed 2): the realistic IPv6 set is refused
-  from 880 routes (the capacity issue above); seed 3 from 873. No other error in either seed.
 * ``dwrr_share_max_error_pct`` and ``shaper_rate_max_error_pct`` come from ``ita_sched_tb`` with
   ``PERF=1`` in ``make perf`` (Edge-switch, seed 1: 0.555 %, target 2, weights 1, 2, 5, 10, 20,
   40, 80 and 127 over 20,000 frames of 60 to 1522 bytes; 0.112 %, target 1, queue shapers 10

@@ -72,8 +72,9 @@ Every prefix of length ``L >= 1`` is held in exactly one place:
   expansion, without leaf pushing: a node's results never copy the results of a level above).
 * **Leaf**: a prefix with ``L > e_k`` that is alone below entry ``e`` of a node at level ``k``
   is held in that entry's link as a leaf: its length, its next hop and its key positions
-  ``[e_0, W)`` (the tail). A lookup that reaches a leaf compares the key with the tail at the
-  positions ``[e_k, L)``. An entry holds either a child pointer or a leaf, never both.
+  ``[e_k, W)`` (the tail; the positions before ``e_k`` are the path to the entry). A lookup
+  that reaches a leaf compares the key with the tail at the positions ``[e_k, L)``. An entry
+  holds either a child pointer or a leaf, never both.
 
 Placement of a new prefix ``(v, L)``, from the root: at level ``k``, if ``L <= e_k`` the prefix
 is internal to this node. Otherwise the entry ``e`` of ``v``'s chunk is read: a child pointer is
@@ -92,8 +93,9 @@ internal < ... ; a leaf at level ``k`` is longer than ``e_k``), so the last vali
 longest match.
 
 Entry record (``ita_lpm_entry_t`` of ``ita_lpm_pkg``, most significant field first;
-``LEN_W = 7``, ``NH_W = NEXTHOP_W = 12``, ``TAIL_W = W - e_0``; the record's tail field has the
-widest plan's 56 bits, of which a family stores the first ``TAIL_W``):
+``LEN_W = 7``, ``NH_W = NEXTHOP_W = 12``, ``TAIL_W_k = W - e_k`` at level ``k``; the record's
+tail field has the widest plan's 56 bits, right-aligned, of which level ``k`` stores the low
+``TAIL_W_k``):
 
 ================  ==========  ================================================================
 Field             Bits        Meaning
@@ -104,12 +106,15 @@ Field             Bits        Meaning
 ``link``          2           ``LINK_EMPTY`` 0, ``LINK_CHILD`` 1, ``LINK_LEAF`` 2
 ``link_len``      ``LEN_W``   leaf: length
 ``link_ref``      ``NH_W``    leaf: next hop; child: the child node's index (low bits)
-``link_tail``     ``TAIL_W``  leaf: key positions ``[e_0, W)``, position ``e_0`` first
+``link_tail``     56          leaf: key positions ``[e_k, W)``: tail bit ``j`` is key bit ``j``
+                              (position ``W - 1 - j``); level ``k`` stores ``TAIL_W_k`` bits
 ================  ==========  ================================================================
 
-Width: 60 bits (IPv4) and 93 bits (IPv6) at Edge-switch, 65 and 97 at Lab-min. One width per
-family keeps one level module; the deeper levels carry unused tail bits (about 15 % of the
-entry memory).
+Stored width of level ``k``: the 41 bits above the tail and ``TAIL_W_k``. Edge-switch: IPv4 60,
+57, 53, 49, 41 bits (levels 0 to 4), IPv6 93, 89, 85, 81, 73, 65, 57, 49, 41 (levels 0 to 8);
+Lab-min: IPv4 65, 61, 57, 49, 41, IPv6 97, 89, 81, 73, 65, 57, 49, 41. The last level holds no
+leaf and stores no tail. The sequencer passes the full record; a level keeps its own bits, and
+the bits it does not store read back as zero.
 
 A short-table entry is ``{res_valid, res_len, res_nh}``.
 
@@ -135,23 +140,41 @@ Level plans
 Family, configuration  Short S   Strides ``s_0 .. s_(K-1)``            Nodes per level
 =====================  ========  ====================================  =============================
 IPv4 Edge-switch       8         13, 3, 4, 4, 8 (K = 5)                1, 1024, 256, 64, 16
-IPv6 Edge-switch       8         12, 4, 4, 4, 8, 8, 8, 8, 8 (K = 9)    1, 256, 64, 32, 8, 8, 8, 8, 8
+IPv6 Edge-switch       8         12, 4, 4, 4, 8, 8, 8, 8, 8 (K = 9)    1, 512, 128, 32, 8, 8, 8, 8, 8
 IPv4 Lab-min           4         8, 4, 4, 8, 8 (K = 5)                 1, 16, 8, 2, 2
 IPv6 Lab-min           4         8, 8, 8, 8, 8, 8, 8, 8 (K = 8)        1, 4, 2, 2, 2, 2, 2, 2
 =====================  ========  ====================================  =============================
 
 Why these strides:
 
-* **Capacity.** With leaves, a prefix costs a node only where two prefixes share an entry. A
-  root of ``2^e_0`` entries takes ``N`` random prefixes with about ``N^2 / 2^(e_0+1)`` shared
-  entries. A model of the placement rule above (a script outside the project),
-  with the realistic mix (IPv4: 60 % /24, 36 % /16 to /23, 4 % /8 to /15; IPv6: 40 % /48,
-  15 % /56, 20 % /64, 25 % /32 to /44) and random addresses, used at the full counts of 4,096
-  IPv4 and 1,024 IPv6 prefixes, over three seeds: IPv4 682 to 709 level-1 nodes (of 1,024), 47
-  to 54 level-2 nodes (of 256), at most 3 level-3 nodes (of 64); IPv6 108 to 121 level-1 nodes
-  (of 256), at most 10 level-2 nodes (of 64), at most 2 level-3 nodes. Those are
-  estimates, not the figures; the figures are measured by the prefix-match testbench (see
-  "Figures").
+* **Capacity.** With leaves, a prefix costs a node only where two prefixes share an entry: a
+  node of level ``k + 1`` is needed for each entry of level ``k`` that two or more prefixes
+  longer than ``e_k`` reach. Realistic routes are not spread over the whole key: IPv4 unicast
+  destinations have a first byte of 1 to 223, and every realistic IPv6 route lies in 2000::/3,
+  so its first three key positions are the same and only ``2^9 = 512`` of the 4,096 IPv6 root
+  entries are reached. With ``N`` prefixes uniform over ``E`` reachable entries, an entry
+  receives a Poisson number of mean ``m = N / E`` and needs a node with probability
+  ``1 - e^-m (1 + m)``. IPv6 at Edge-switch: ``m = 1024 / 512 = 2`` gives ``0.594 x 512 = 304``
+  level-1 nodes, more than a level of 256 holds, so level 1 has 512; level 2 takes the pairs
+  that also share positions 12 to 15, about ``C(1024, 2) / 2^13 = 64``, so level 2 has 128;
+  level 3 (pairs sharing the first 20 positions) about 4 of 32. IPv4 at Edge-switch: 4,096
+  prefixes of which about 97 % are longer than /13 over the 7,136 reachable root entries, about
+  780 level-1 nodes of 1,024 and 124 level-2 nodes of 256. A model of the placement rule above
+  (a script outside the project) with the testbench's realistic mix (IPv4: 58 % /24, 37 % /16
+  to /23, 3 % /8 to /15; IPv6: 45 % /48, 12 % /56, 15 % /64, 10 % /32, 18 % /33 to /44) and
+  addresses uniform over those spaces, at the full counts over 30 seeds: IPv6 level 1 305 nodes
+  on average (at most 324 of 512, standard deviation 6.5), level 2 59 (at most 68 of 128),
+  level 3 at most 7; IPv4 level 1 780 (at most 808 of 1,024), level 2 124 (at most 145 of 256),
+  level 3 at most 12 of 64. Its first failed insert comes at 1,467 to 1,668 IPv6 prefixes (20
+  seeds; 817 to 889 with 256 and 64 nodes at levels 1 and 2) and 4,779 to 4,956 IPv4 prefixes
+  (10 seeds). Those are estimates, not the figures; the figures are measured by the
+  prefix-match testbench (see "Figures"). The root stays indexed by the first 12 positions: it
+  serves every address the table accepts (unique local fc00::/7, link-local, any route outside
+  2000::/3), so the capacity for the realistic mix comes from the levels below it.
+* **RAM budget.** Storing only the tail a level compares (positions ``[e_k, W)``) narrows the
+  deeper levels (the IPv6 levels 4 to 8 by 20 to 52 bits an entry); that pays for the doubled
+  IPv6 levels 1 and 2, and the total stays within about 1 % of the plan with 256 and 64 nodes
+  and full-width entries (4.67 against 4.62 Mbit at Edge-switch, "Memories").
 * **Adversarial sets.** The levels cover every key position, so nested prefixes of every
   length (/0 to /32, /0 to /64) fit: each is internal to the node of its level. The deep
   levels (stride 8) hold few nodes, enough for a few full nested chains; a set that needs
@@ -173,18 +196,21 @@ small one stays in flops. Entries at Edge-switch:
 =========================  =====================  ================  ========================
 Memory (Edge-switch)       Entries x bits         Bits              Read by
 =========================  =====================  ================  ========================
-IPv4 levels 0 .. 4         8192, 8192, 4096,      1,536,000         lookups and sequencer
-                           1024, 4096 x 60
-IPv6 levels 0 .. 8         4096, 4096, 1024, 512, 1,857,024         lookups and sequencer
-                           5 x 2048 x 93
+IPv4 levels 0 .. 4         8192 x 60, 8192 x 57,  1,393,664         lookups and sequencer
+                           4096 x 53, 1024 x 49,
+                           4096 x 41
+IPv6 levels 0 .. 8         4096 x 93, 8192 x 89,  1,909,248         lookups and sequencer
+                           2048 x 85, 512 x 81,
+                           2048 x 73, 65, 57, 49,
+                           41
 IPv4 / IPv6 short tables   256 x 20 each          10,240            lookups and sequencer
 IPv4 slots                 16384, 16384, 8192,    665,600           sequencer only
                            2048, 8192 x 13
-IPv6 slots                 8192, 8192, 2048,      519,168           sequencer only
+IPv6 slots                 8192, 16384, 4096,     652,288           sequencer only
                            1024, 5 x 4096 x 13
 Short-table slots          512 x 13 each          13,312            sequencer only
-Counts (levels 1 and up)   1752 nodes x 10        17,520            sequencer only
-**Total**                                         **4.62 Mbit**
+Counts (levels 1 and up)   2072 nodes x 10        20,720            sequencer only
+**Total**                                         **4.67 Mbit**
 =========================  =====================  ================  ========================
 
 The total is of the order of the packet buffer (8.4 Mbit) and about twice the MAC table; about
@@ -192,8 +218,8 @@ a quarter of it is the update-only slot memory. A compressed node format (tree b
 bitmap and an internal bitmap with base pointers, children allocated contiguously) would hold
 the same prefixes in roughly a third of the entry bits, at the cost of a popcount and an add per
 level and of variable-size block allocation in the sequencer; it is the known way to shrink
-this budget and is not built. Lab-min's memories: IPv4 levels 1,664 entries x 65, IPv6 levels
-4,352 entries x 97, with the slots about 0.69 Mbit.
+this budget and is not built. Lab-min's memories: IPv4 levels 1,664 entries (85,632 bits),
+IPv6 levels 4,352 entries (303,360 bits), with the slots and counts 0.55 Mbit.
 
 Lookups use the read side of every level memory in every cycle a lookup is at that level; the
 sequencer takes the cycles in which no lookup is at the level (line rate at Edge-switch leaves
@@ -357,9 +383,12 @@ accepts one packet per cycle; line rate leaves free cycles.
 Figures
 -------
 
-Measured by the prefix-match testbench (its owner's make target): ``lpm_lookup_accept_per_cycle``
-(target 1.0), ``lpm_v4_prefixes_at_first_insert_failure`` (target 4,096) and
-``lpm_v6_prefixes_at_first_insert_failure`` (target 1,024), Edge-switch, realistic mix.
+Measured by the prefix-match testbench with ``PERF=1`` at Edge-switch (``make perf``, its
+``ita_lpm_tb`` part; the realistic mix with addresses uniform over 1.0.0.0 to
+223.255.255.255 and 2000::/3, inserted until the first ``TBL_ERR_FULL``), seeds 1 to 4:
+``lpm_lookup_accept_per_cycle`` 1.000 (target 1.0), ``lpm_v4_prefixes_at_first_insert_failure``
+4,821 to 4,906 (target 4,096) and ``lpm_v6_prefixes_at_first_insert_failure`` 1,521 to 1,604
+(target 1,024; 873 to 914 with 256 and 64 IPv6 nodes at levels 1 and 2).
 
 Synthesis
 ~~~~~~~~~

@@ -41,11 +41,13 @@ module ita_lpm_level
 );
 
   localparam int unsigned W = lpm_width(V6);
-  localparam int unsigned ENTRY_W = IS_SHORT ? LPM_RES_W : lpm_entry_w(CFG, V6);
-  localparam int unsigned E0 = lpm_stride(CFG, V6, 0);
   localparam int unsigned BEGIN = IS_SHORT ? 0 : lpm_begin(CFG, V6, LEVEL);
   localparam int unsigned END = BEGIN + STRIDE;
-  localparam int unsigned TAIL_W = lpm_tail_w(CFG, V6);
+  // Stored entry: the fields above the tail (the result alone in the short table) and the
+  // tail's low TAIL_W bits, key positions [END, W).
+  localparam int unsigned TAIL_W = IS_SHORT ? 0 : lpm_tail_w(CFG, V6, LEVEL);
+  localparam int unsigned TOP_W = IS_SHORT ? LPM_RES_W : LPM_FIXED_W;
+  localparam int unsigned ENTRY_W = TOP_W + TAIL_W;
   localparam bit HAS_COUNT = !IS_SHORT && (LEVEL != 0);
   localparam int unsigned SLOT_AW = ENTRY_AW + 1;
   localparam int unsigned COUNT_AW = (NODE_LOG2 > 0) ? NODE_LOG2 : 1;
@@ -61,8 +63,8 @@ module ita_lpm_level
   if (STRIDE < 1 || ENTRY_AW > LPM_ADDR_W || SLOT_AW > LPM_ADDR_W) begin : g_check_geometry
     $error("%m: stride %0d and %0d node bits do not fit the sequencer address", STRIDE, NODE_LOG2);
   end
-  if (TAIL_W > LPM_TAIL_MAX) begin : g_check_tail
-    $error("%m: leaf tail of %0d bits above LPM_TAIL_MAX", TAIL_W);
+  if (TAIL_W > LPM_TAIL_MAX || TAIL_W + END != (IS_SHORT ? END : W)) begin : g_check_tail
+    $error("%m: leaf tail of %0d bits does not fit LPM_TAIL_MAX or the key", TAIL_W);
   end
   if (HAS_COUNT && NODE_LOG2 < 1) begin : g_check_count
     $error("%m: a level with counts needs at least two nodes");
@@ -101,6 +103,19 @@ module ita_lpm_level
   logic           [ ENTRY_W-1:0] ent_rdata;
   logic                          ent_rd_r;  // the entry memory was read in the previous cycle
   ita_lpm_entry_t                entry_r;
+  logic           [ ENTRY_W-1:0] seq_wdata;  // the sequencer's entry as stored
+
+  if (TAIL_W > 0) begin : g_store_tail
+    assign seq_wdata = {
+      i_seq_op.wdata[LPM_ENTRY_MAX_W-1-:TOP_W], i_seq_op.wdata.link_tail[TAIL_W-1:0]
+    };
+    assign o_rdata = ita_lpm_entry_t'({
+      ent_rdata[ENTRY_W-1-:TOP_W], (LPM_ENTRY_MAX_W - TOP_W)'(ent_rdata[TAIL_W-1:0])
+    });
+  end else begin : g_store_top
+    assign seq_wdata = i_seq_op.wdata[LPM_ENTRY_MAX_W-1-:TOP_W];
+    assign o_rdata   = ita_lpm_entry_t'(LPM_ENTRY_MAX_W'(ent_rdata) << (LPM_ENTRY_MAX_W - TOP_W));
+  end
 
   assign seq_entry   = i_seq_valid && (i_seq_op.space == SPACE_ENTRY);
   assign seq_side    = i_seq_valid && (i_seq_op.space != SPACE_ENTRY);
@@ -127,7 +142,7 @@ module ita_lpm_level
       ent_addr_r <= i_lkp_addr;
     end else if (grant_entry) begin
       ent_addr_r  <= i_seq_op.addr[ENTRY_AW-1:0];
-      ent_wdata_r <= i_seq_op.wdata[LPM_ENTRY_MAX_W-1-:ENTRY_W];
+      ent_wdata_r <= seq_wdata;
     end
   end
 
@@ -143,8 +158,6 @@ module ita_lpm_level
       .i_wdata(ent_wdata_r),
       .o_rdata(ent_rdata)
   );
-
-  assign o_rdata = ita_lpm_entry_t'(LPM_ENTRY_MAX_W'(ent_rdata) << (LPM_ENTRY_MAX_W - ENTRY_W));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -295,24 +308,19 @@ module ita_lpm_level
   // Lookup step: result, leaf compare, link
   // ------------------------------------------------------------------------------------------
 
-  // Leaf tail of the key: positions [E0, W), left-aligned.
-  logic [LPM_TAIL_MAX-1:0] key_tail;
+  // Leaf compare: tail bit j (key position W - 1 - j, at or after END) counts when the position
+  // lies before the leaf's length.
   logic [LPM_TAIL_MAX-1:0] tail_mask;
   logic                    leaf_match;
 
-  assign key_tail = LPM_TAIL_MAX'(i_eval.key[TAIL_W-1:0]) << (LPM_TAIL_MAX - TAIL_W);
-
-  // Tail bit j (key position E0 + j) counts when it lies in [END, leaf length).
   always_comb begin
     tail_mask = '0;
     for (int unsigned j = 0; j < TAIL_W; j++) begin
-      if (E0 + j >= END) begin
-        tail_mask[LPM_TAIL_MAX-1-j] = (LPM_LEN_W'(E0 + j) < entry_r.link_len);
-      end
+      tail_mask[j] = (LPM_LEN_W'(W - 1 - j) < entry_r.link_len);
     end
   end
 
-  assign leaf_match = ((key_tail ^ entry_r.link_tail) & tail_mask) == '0;
+  assign leaf_match = ((LPM_TAIL_MAX'(i_eval.key) ^ entry_r.link_tail) & tail_mask) == '0;
 
   always_comb begin
     o_eval = i_eval;
@@ -329,9 +337,10 @@ module ita_lpm_level
     end
   end
 
-  // Bits the plan never reads: key bits above the family's width, tail bits of the short table.
+  // Bits the level never reads: key bits above the tail (the path and the family's width),
+  // the unstored part of the sequencer's entry.
   logic unused_key;
-  assign unused_key = ^{i_eval.key[LPM_KEY_W-1:TAIL_W], BEGIN[0], W[0]};
+  assign unused_key = ^{i_eval.key[LPM_KEY_W-1:LPM_TAIL_MAX], i_seq_op.wdata.link_tail, BEGIN[0]};
 
   // ------------------------------------------------------------------------------------------
   // Assertions

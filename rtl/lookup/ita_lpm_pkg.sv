@@ -30,10 +30,11 @@ package ita_lpm_pkg;
     LINK_LEAF  = 2'd2   // link_len, link_ref (next hop) and link_tail hold one prefix
   } ita_lpm_link_e;
 
-  // Trie entry, most significant field first. A level's memory stores the top entry-width bits
-  // (ita_lpm_entry_w); the tail is left-aligned (tail bit LPM_TAIL_MAX - 1 - j is key position
-  // e_0 + j), so the bits a narrower plan does not store are the low ones, read back as zero.
-  // A short-table entry is the result part alone (the top LPM_RES_W bits).
+  // Trie entry, most significant field first. The tail is right-aligned: tail bit j is key bit
+  // j (key position W - 1 - j). A level k stores the fields above the tail and the low
+  // lpm_tail_w(k) = W - e_k tail bits (the positions a leaf there compares; the positions before
+  // e_k are the path to the entry); the bits it does not store read back as zero. A short-table
+  // entry is the result part alone (the top LPM_RES_W bits).
   typedef struct packed {
     logic                    res_valid;  // an internal prefix of the node covers the entry
     logic [LPM_LEN_W-1:0]    res_len;    // its length
@@ -41,7 +42,7 @@ package ita_lpm_pkg;
     ita_lpm_link_e           link;
     logic [LPM_LEN_W-1:0]    link_len;   // leaf: length
     logic [LPM_NH_W-1:0]     link_ref;   // leaf: next hop; child: node index (low bits)
-    logic [LPM_TAIL_MAX-1:0] link_tail;  // leaf: key positions [e_0, W), left-aligned
+    logic [LPM_TAIL_MAX-1:0] link_tail;  // leaf: key bits below position e_k, right-aligned
   } ita_lpm_entry_t;
 
   localparam int unsigned LPM_ENTRY_MAX_W = $bits(ita_lpm_entry_t);
@@ -192,7 +193,7 @@ package ita_lpm_pkg;
   // log2 of the node count of level k (level 0 is the root alone).
   function automatic int unsigned lpm_node_log2(ita_pkg::ita_cfg_t cfg, bit v6, int unsigned k);
     int unsigned edge_v4[LPM_MAX_LEVELS] = '{0, 10, 8, 6, 4, 0, 0, 0, 0};
-    int unsigned edge_v6[LPM_MAX_LEVELS] = '{0, 8, 6, 5, 3, 3, 3, 3, 3};
+    int unsigned edge_v6[LPM_MAX_LEVELS] = '{0, 9, 7, 5, 3, 3, 3, 3, 3};
     int unsigned lab_v4 [LPM_MAX_LEVELS] = '{0, 4, 3, 1, 1, 0, 0, 0, 0};
     int unsigned lab_v6 [LPM_MAX_LEVELS] = '{0, 2, 1, 1, 1, 1, 1, 1, 0};
     if (k >= LPM_MAX_LEVELS) return 0;
@@ -215,13 +216,14 @@ package ita_lpm_pkg;
     return (k == 0) ? lpm_short_bits(cfg) : lpm_begin(cfg, v6, k);
   endfunction
 
-  function automatic int unsigned lpm_tail_w(ita_pkg::ita_cfg_t cfg, bit v6);
-    return lpm_width(v6) - lpm_stride(cfg, v6, 0);
+  // Leaf tail bits stored at level k: the key positions [e_k, W) (none at the last level).
+  function automatic int unsigned lpm_tail_w(ita_pkg::ita_cfg_t cfg, bit v6, int unsigned k);
+    return lpm_width(v6) - lpm_begin(cfg, v6, k) - lpm_stride(cfg, v6, k);
   endfunction
 
-  // Stored bits of one entry of the family.
-  function automatic int unsigned lpm_entry_w(ita_pkg::ita_cfg_t cfg, bit v6);
-    return LPM_FIXED_W + lpm_tail_w(cfg, v6);
+  // Stored bits of one entry of level k.
+  function automatic int unsigned lpm_entry_w(ita_pkg::ita_cfg_t cfg, bit v6, int unsigned k);
+    return LPM_FIXED_W + lpm_tail_w(cfg, v6, k);
   endfunction
 
   function automatic int unsigned lpm_max_levels(ita_pkg::ita_cfg_t cfg);
@@ -333,11 +335,21 @@ package ita_lpm_pkg;
     return key & mask;
   endfunction
 
-  // Leaf tail of a key: positions [e_0, W), left-aligned.
-  function automatic logic [LPM_TAIL_MAX-1:0] lpm_key_tail(ita_pkg::ita_cfg_t cfg, bit v6,
-                                                           logic [LPM_KEY_W-1:0] key);
-    return LPM_TAIL_MAX'(key & ((64'd1 << lpm_tail_w(cfg, v6)) - 64'd1)) <<
-        (LPM_TAIL_MAX - lpm_tail_w(cfg, v6));
+  // Mask of the tail bits a leaf stores at a level (the key bits below position e_k).
+  function automatic logic [LPM_KEY_W-1:0] lpm_tail_mask(ita_pkg::ita_cfg_t cfg, bit v6,
+                                                         logic [LPM_LEVEL_W-1:0] lvl);
+    logic [LPM_KEY_W-1:0] result;
+    result = '0;
+    for (int unsigned k = 0; k < lpm_levels(cfg, v6); k++) begin
+      if (32'(lvl) == k) result = (64'd1 << lpm_tail_w(cfg, v6, k)) - 64'd1;
+    end
+    return result;
+  endfunction
+
+  // Leaf tail of a key at a level: key bits below position e_k, right-aligned.
+  function automatic logic [LPM_TAIL_MAX-1:0] lpm_key_tail(
+      ita_pkg::ita_cfg_t cfg, bit v6, logic [LPM_KEY_W-1:0] key, logic [LPM_LEVEL_W-1:0] lvl);
+    return LPM_TAIL_MAX'(key & lpm_tail_mask(cfg, v6, lvl));
   endfunction
 
   /* verilator lint_on UNUSEDSIGNAL */

@@ -60,7 +60,7 @@ module ita_lpm_trie
   logic                          default_valid;
   logic           [LPM_NH_W-1:0] default_nh;
 
-  logic ready_r;  // every level's clear sweep has finished
+  logic                          ready_r;  // every level's clear sweep has finished
 
   // A lookup accepted before the clear sweep has finished starts with its walk ended and no
   // result: during the sweep a level's memory port writes, its entry register keeps a word

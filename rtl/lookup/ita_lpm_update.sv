@@ -220,7 +220,7 @@ module ita_lpm_update
   assign internal = lpm_is_short(CFG, V6, lvl_r) || (32'(len_r) <= lpm_lvl_end(CFG, V6, lvl_r));
   assign has_count = !lpm_is_short(CFG, V6, lvl_r) && (lvl_r != '0);
   assign leaf_same = (word_r.link_len == len_r) && (word_r.link_tail == lpm_key_tail(
-      CFG, V6, key_r
+      CFG, V6, key_r, lvl_r
   ));
   assign child_lvl = lvl_r + 1'b1;
 
@@ -701,6 +701,7 @@ module ita_lpm_update
       .i_key         (key_r),
       .i_len         (len_r),
       .i_nh          (nh_r),
+      .i_lvl         (lvl_r),
       .i_child_lvl   (child_lvl),
       .i_word        (word_r),
       .i_load        (push_load),

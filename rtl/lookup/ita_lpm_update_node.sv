@@ -20,6 +20,7 @@ module ita_lpm_update_node
     input  logic           [  LPM_KEY_W-1:0] i_key,           // masked to i_len
     input  logic           [  LPM_LEN_W-1:0] i_len,
     input  logic           [   LPM_NH_W-1:0] i_nh,
+    input  logic           [LPM_LEVEL_W-1:0] i_lvl,           // level of the walk's entry
     input  logic           [LPM_LEVEL_W-1:0] i_child_lvl,     // level of a new node
     input  ita_lpm_entry_t                   i_word,          // the last entry read
     // push-down: the leaf of i_word moves into the new node i_alloc_node
@@ -43,7 +44,6 @@ module ita_lpm_update_node
     output ita_lpm_entry_t                   o_range_word
 );
 
-  localparam int unsigned TAIL_W = lpm_tail_w(CFG, V6);
   localparam int unsigned IDX_W = LPM_IDX_W;
 
   logic [LPM_LEVEL_W-1:0] q_lvl_r;  // the new node's level
@@ -56,11 +56,15 @@ module ita_lpm_update_node
   assign q_chunk      = lpm_key_chunk(CFG, V6, o_q_key, q_lvl_r);
   assign fill_shift   = IDX_W'(lpm_lvl_end(CFG, V6, q_lvl_r) - 32'(o_q_len));
 
-  // The pushed-down leaf keeps the key positions above the tail from the request's key, which
-  // shares them, and takes the rest from the leaf's tail.
+  // The pushed-down leaf takes the key positions before the walk's level end from the
+  // request's key, which reached the same entry, and the rest from the leaf's tail.
+  logic [LPM_KEY_W-1:0] walk_tail_mask;
+
+  assign walk_tail_mask = lpm_tail_mask(CFG, V6, i_lvl);
+
   always_ff @(posedge i_clk) begin
     if (i_load) begin
-      o_q_key    <= {i_key[LPM_KEY_W-1:TAIL_W], i_word.link_tail[LPM_TAIL_MAX-1-:TAIL_W]};
+      o_q_key    <= (i_key & ~walk_tail_mask) | (LPM_KEY_W'(i_word.link_tail) & walk_tail_mask);
       o_q_len    <= i_word.link_len;
       o_q_nh     <= i_word.link_ref;
       o_new_node <= i_alloc_node;
@@ -82,7 +86,7 @@ module ita_lpm_update_node
       o_fill_word.link      = LINK_LEAF;
       o_fill_word.link_len  = o_q_len;
       o_fill_word.link_ref  = o_q_nh;
-      o_fill_word.link_tail = lpm_key_tail(CFG, V6, o_q_key);
+      o_fill_word.link_tail = lpm_key_tail(CFG, V6, o_q_key, q_lvl_r);
     end
   end
 
@@ -92,7 +96,7 @@ module ita_lpm_update_node
     o_leaf_word.link      = LINK_LEAF;
     o_leaf_word.link_len  = i_len;
     o_leaf_word.link_ref  = i_nh;
-    o_leaf_word.link_tail = lpm_key_tail(CFG, V6, i_key);
+    o_leaf_word.link_tail = lpm_key_tail(CFG, V6, i_key, i_lvl);
   end
 
   // A range entry takes the inserted prefix when nothing longer covers it; a delete hands the
