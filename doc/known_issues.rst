@@ -97,7 +97,7 @@ Routing (prefix-match engine, next-hop table, routed forwarding)
   TTL or hop-limit decrement or checksum update is applied yet. The editor's second read port of
   the next-hop table (destination MAC, second label) is not built.
 * Router MACs are per port only; no per-VLAN router MAC.
-* Memory budget: the two tries take 4.67 Mbit at Edge-switch (over a quarter of it update-only
+* Memory budget: the two tries take 4.74 Mbit at Edge-switch (over a quarter of it update-only
   slot memory), of the order of the packet buffer. A compressed node format (tree bitmap) would need
   about a third of the entry bits; not built.
 * Route updates use the cycles in which no lookup is at a level; under a lookup in every core
@@ -105,9 +105,6 @@ Routing (prefix-match engine, next-hop table, routed forwarding)
   half of the cycles free). A route or next-hop access within ``LPM_INIT_CYCLES`` of the core
   reset (16,384 core cycles at Edge-switch) is held until the clear sweep ends and can time out
   the same way; software waits for ``L3_STATUS`` (``ita_l3_wait_ready``).
-* Reclamation frees a node only when it is empty; a node left holding one leaf after deletes is
-  not merged back into its parent, so a table after many deletes can fail an insert earlier
-  than a freshly filled one.
 * Latency: a bridged frame is decided in 7 cycles (6 before the decision register in front of
   the decision FIFO's RAM was added), a routed frame, and any frame behind one in the routed
   path, in 27 at Edge-switch; ``idle_latency`` was not rerun with either.
@@ -119,11 +116,6 @@ Routing (prefix-match engine, next-hop table, routed forwarding)
   failed insert, checked lookups against a plain search after inserts, deletes and 300 updates
   under lookups in every other cycle (each result equal to the set before or after the update),
   and checked the routed rules of the resolver on directed frames with a stand-in exact match.
-* ``ita_lpm_update``, the update sequencer's state machine, still has about 550 lines of logic
-  and 90 of submodule connections after request capture, the memory port, the push-down words
-  and reclamation moved into their own modules; its next-state block is one case over all
-  twenty states. ``ita_lpm_update_node`` has no assertion of its own (combinational words and
-  datapath registers only).
 
 Prefix-match, routing and scheduler verification
 ------------------------------------------------

@@ -228,10 +228,13 @@ Figures named here are printed as ``FIGURE`` lines by the tests and collected by
        the full count; random and targeted lookups at one per cycle and during inserts and
        deletes, each equal to the plain longest-prefix model for the set before or after the
        update in progress; table-access statuses and result counts; deletes of every route
-       (reclamation) and refill; reset under lookups
+       (reclamation) and refill; reset under lookups; node merge: each family filled to its
+       configured count, 90 % deleted and filled to the count again, and chains of host-route
+       pairs up to the deepest levels' node count, one more refused, one route of each pair
+       deleted and as many chains again
      - ``ita_lpm_tb`` (unit, ``dv/lookup``; Lab-min behavioural and macro, Edge-switch)
      - lookups checked, hits, lookups in an update's window whose two sets differ (printed)
-     - passing: Lab-min behavioural seeds 2 and 3 (single runs); seed 1 from random initial state stops at an RTL assertion during the clear sweep (``ita_lpm_tb.init``, known-fail); ``make test TESTS=^ita_lpm_tb``: Lab-min behavioural and macro seeds 2 and 3 pass; Edge-switch seed 2 fails (IPv6 capacity, lookup hits after a reset; ``ita_lpm_tb.edge``, known-fail)
+     - passing: ``make test TESTS=^ita_lpm_tb``: Lab-min behavioural and macro seeds 2 and 3, Lab-min from random initial state seed 1 (``ita_lpm_tb.init``), Edge-switch seed 2 (``ita_lpm_tb.edge``); single runs of the same builds: Lab-min seeds 1 to 3, Edge-switch seeds 2 and 3 (IPv4 refill to 4,096 after deleting down to 409, 16 pair chains; IPv6 refill to 1,024 after deleting down to 102, 8 pair chains)
    * - Prefix-match figures: one lookup per cycle, capacity with the realistic mix
      - ``ita_lpm_tb`` with ``PERF=1`` (Edge-switch, ``make perf``)
      - ``lpm_lookup_accept_per_cycle`` (target 1.0),

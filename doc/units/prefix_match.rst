@@ -6,7 +6,9 @@ answers one longest-prefix lookup per core cycle, with a fixed latency, in paral
 exact-match lookups. Each family is a pipelined multibit trie with one SRAM per level. A route
 update is done by the engine's own update sequencer, which builds new nodes in free node memory
 while lookups continue and makes a change visible with one write of an entry (a pointer swap);
-node memory is reclaimed only after every lookup that could still read it has left the pipeline.
+a node that deletes leave with one prefix is merged back into its parent entry (one write
+again), and its memory is reclaimed only after every lookup that could still read it has left
+the pipeline.
 The routes are reached through the table access (``TBL_ROUTE_V4``, ``TBL_ROUTE_V6``) and the
 driver in ``sw/``. The next-hop table the lookup result points to is part of the action resolver
 (:doc:`action_resolver`).
@@ -17,18 +19,25 @@ Files
 ===============================  ===============================================================
 File                             Contents
 ===============================  ===============================================================
-``ita_lpm_pkg.sv``               level plans of both configurations, entry record, lookup
-                                 request and response, constant functions of the geometry
+``ita_lpm_pkg.sv``               level plans of both configurations, entry record, contents
+                                 record of a node, lookup request and response, sequencer states,
+                                 constant functions of the geometry
 ``ita_lpm_level.sv``             one trie level: node memory, port multiplexer between lookup
                                  and sequencer, the level's part of the lookup (result and leaf
                                  compare), the clear sweep after reset
-``ita_lpm_update.sv``            update sequencer of one family: the walk's state machine (decode,
-                                 walk, node build, slots, ranges, counts, unlinking), response
+``ita_lpm_update.sv``            update sequencer of one family: the walk's state machine, its
+                                 next state split by function (sequence of states, memory
+                                 operation, walk position, contents changes and allocation)
 ``ita_lpm_update_req.sv``        sequencer's request capture and decode, the request's fields
 ``ita_lpm_update_mem.sv``        sequencer's memory-operation port and read-data capture
+``ita_lpm_update_result.sv``     status, result data, installed-prefix count, default route,
+                                 table-access response
+``ita_lpm_update_range.sv``      range of a new node's or an internal prefix's entries, a
+                                 delete's replacement probe, the range entry words
 ``ita_lpm_update_node.sv``       pushed-down leaf and new node, the entry words the sequencer
-                                 writes (new node's entries, leaf, range entries)
-``ita_lpm_update_reclaim.sv``    unlinked nodes awaiting their drain, drain count, release to the
+                                 writes (new node's entries and contents record, leaf, merged
+                                 prefix in the parent entry)
+``ita_lpm_update_reclaim.sv``    merged nodes awaiting their drain, drain count, release to the
                                  free lists
 ``ita_lpm_alloc.sv``             node allocation of one family: never-used counts and free FIFOs
 ``ita_lpm_trie.sv``              one family: short table, levels, default route, sequencer
@@ -118,8 +127,8 @@ the bits it does not store read back as zero.
 
 A short-table entry is ``{res_valid, res_len, res_nh}``.
 
-Slots and counts
-----------------
+Slots and contents records
+--------------------------
 
 Lookups read only the entries. For updates each level also keeps, in memories that lookups never
 read:
@@ -130,8 +139,31 @@ read:
   the deleted one's entries here (the longest valid slot of a shorter length that covers it),
   and a search by prefix reads it. The short table has slots in the same form (``b = 0``,
   ``s = S``).
-* **Counts** (levels 1 and up): per node, the number of valid slots plus the number of entries
-  with a non-empty link. A node whose count falls to zero holds nothing and is reclaimed.
+* **Contents records** (levels 1 and up, ``ita_lpm_count_t``, 44 bits): per node, the number
+  of valid slots (9 bits), the XOR of their slot indices (9), the number of child links (9),
+  the number of leaf links (9) and the XOR of the leaf entries' indices (8). While a node
+  holds one slot or one leaf and nothing else, the XOR is that prefix's index, so the
+  sequencer reads it without searching the node.
+
+Node merge. A node of level ``k >= 1`` that holds one prefix alone (one valid slot, or one leaf,
+and no child link) is merged into its parent entry: the prefix becomes the parent entry's leaf
+(a leaf keeps its length, next hop and tail and gains the node's chunk, its entry index, as the
+tail positions ``[b_k, e_k)``; the slot ``2^r + v`` is the prefix of length ``b_k + r`` whose
+chunk starts with the ``r`` bits of ``v``), its length is above ``e_(k-1) = b_k``, so it is a
+legal leaf there. The parent's record changes from a child to a leaf, which may leave the parent
+with one leaf alone and merge it in turn, up to level 1. Invariant: every node below the root
+holds at least two prefixes in its subtree (a node exists exactly where two or more prefixes
+longer than ``e_(k-1)`` share its parent entry), so no node ever becomes empty.
+
+Capacity after deletes. With the merge, the set of nodes after any sequence of inserts and
+deletes is the set a fresh fill of the installed routes builds: an insert creates the node
+below an entry when a second prefix longer than the entry's level reaches it, and a delete that
+leaves one prefix below the entry merges the node back. The first failed insert of a refill
+therefore comes at the same point as for a fresh fill of the same routes; the prefix-match
+testbench fills each family to its configured count, deletes 90 % of the routes, and fills it to
+the count again, and builds chains of node-hungry host-route pairs to the deepest levels'
+node count, deletes one route of each pair and builds as many chains again (a table without
+merge refuses the second round).
 
 Level plans
 -----------
@@ -173,8 +205,10 @@ Why these strides:
   2000::/3), so the capacity for the realistic mix comes from the levels below it.
 * **RAM budget.** Storing only the tail a level compares (positions ``[e_k, W)``) narrows the
   deeper levels (the IPv6 levels 4 to 8 by 20 to 52 bits an entry); that pays for the doubled
-  IPv6 levels 1 and 2, and the total stays within about 1 % of the plan with 256 and 64 nodes
-  and full-width entries (4.67 against 4.62 Mbit at Edge-switch, "Memories").
+  IPv6 levels 1 and 2: with them the entry, slot and short-table memories take 4.64 Mbit at
+  Edge-switch against 4.60 for the plan with 256 and 64 nodes and full-width entries; the
+  contents records of the node merge take 0.09 Mbit (the plain counts they replace took 0.02),
+  4.74 Mbit in all against 4.62 ("Memories").
 * **Adversarial sets.** The levels cover every key position, so nested prefixes of every
   length (/0 to /32, /0 to /64) fit: each is internal to the node of its level. The deep
   levels (stride 8) hold few nodes, enough for a few full nested chains; a set that needs
@@ -209,8 +243,8 @@ IPv4 slots                 16384, 16384, 8192,    665,600           sequencer on
 IPv6 slots                 8192, 16384, 4096,     652,288           sequencer only
                            1024, 5 x 4096 x 13
 Short-table slots          512 x 13 each          13,312            sequencer only
-Counts (levels 1 and up)   2072 nodes x 10        20,720            sequencer only
-**Total**                                         **4.67 Mbit**
+Records (levels 1 and up)  2072 nodes x 44        91,168            sequencer only
+**Total**                                         **4.74 Mbit**
 =========================  =====================  ================  ========================
 
 The total is of the order of the packet buffer (8.4 Mbit) and about twice the MAC table; about
@@ -219,7 +253,7 @@ bitmap and an internal bitmap with base pointers, children allocated contiguousl
 the same prefixes in roughly a third of the entry bits, at the cost of a popcount and an add per
 level and of variable-size block allocation in the sequencer; it is the known way to shrink
 this budget and is not built. Lab-min's memories: IPv4 levels 1,664 entries (85,632 bits),
-IPv6 levels 4,352 entries (303,360 bits), with the slots and counts 0.55 Mbit.
+IPv6 levels 4,352 entries (303,360 bits), with the slots and records 0.55 Mbit.
 
 Lookups use the read side of every level memory in every cycle a lookup is at that level; the
 sequencer takes the cycles in which no lookup is at the level (line rate at Edge-switch leaves
@@ -276,14 +310,18 @@ grant. Every sequencer access leaves a register.
 2. Walk from the root as in "Placement". At a leaf of another prefix ``Q``: allocate a node of
    level ``k + 1`` (none free: ``TBL_ERR_FULL``), write its ``2^s`` entries (each empty, except
    ``Q``'s: its leaf entry, or its internal expansion), write ``Q``'s slot if it is internal to
-   the new node, set the node's count to 1, and then write entry ``e`` with the pointer to the
-   new node, keeping ``e``'s result fields. The new node becomes visible with that one write;
-   a lookup before it reads leaf ``Q`` in ``e``, a lookup after it reads ``Q`` in the new node.
-3. Internal prefix of a node: write the slot ``{1, nh}`` (the node's count grows by one if the
-   slot was empty); then for each of the ``2^(e_k - L)`` entries of the range, read it and, if
+   the new node, write the new node's record (one slot or one leaf), and then write entry ``e``
+   with the pointer to the new node, keeping ``e``'s result fields; the record of ``e``'s node
+   (level ``k >= 1``) changes from a leaf to a child. The new node becomes visible with that one
+   write; a lookup before it reads leaf ``Q`` in ``e``, a lookup after it reads ``Q`` in the new
+   node. An insert that finds no free node after pushing leaves down answers ``TBL_ERR_FULL``
+   and merges the nodes it built back, from the node it stopped in upward, so the table is as
+   before the insert.
+3. Internal prefix of a node: write the slot ``{1, nh}`` (the node's record gains the slot if it
+   was empty); then for each of the ``2^(e_k - L)`` entries of the range, read it and, if
    its result is empty or its ``res_len <= L``, write it back with ``{1, L, nh}``.
-4. Empty link: write the leaf into the entry (keeping its result fields); the node's count
-   grows by one. A leaf of the same prefix: rewrite its next hop.
+4. Empty link: write the leaf into the entry (keeping its result fields); the node's record
+   gains the leaf. A leaf of the same prefix: rewrite its next hop.
 
 ``DELETE (v, L)``:
 
@@ -291,15 +329,18 @@ grant. Every sequencer access leaves a register.
 2. Internal prefix: read its slot (empty: ``TBL_ERR_MISS``); clear it; read the slots of lengths
    ``L - 1`` down to ``lo_k + 1`` that cover it, and take the first valid one as the
    replacement (none: an empty result); for each entry of the range whose ``res_len == L``,
-   write the replacement result. The node's count falls by one.
-3. Leaf of the same prefix: write the entry's link empty; the node's count falls by one.
+   write the replacement result. The node's record loses the slot.
+3. Leaf of the same prefix: write the entry's link empty; the node's record loses the leaf.
    Anything else: ``TBL_ERR_MISS``.
-4. Reclamation: a node of level ``k >= 1`` whose count is zero is unlinked by writing its
-   parent entry's link empty (one write; the parent entry's result fields kept), and its
-   parent's count falls by one, which may unlink the parent in turn (up to level 1). The
-   unlinked nodes go to their levels' free lists only after ``LPM_LATENCY + 2`` cycles
-   (the sequencer waits), so that every lookup that read a pointer to them before the unlink
-   has left the pipeline before a node is cleared and reused.
+4. Merge ("Node merge"): a node of level ``k >= 1`` left with one slot or one leaf alone: read
+   that slot or leaf entry (its index is the record's XOR), write the parent entry with it as
+   a leaf (the parent's result fields kept), clear a merged slot in the node, and change the
+   parent's record from a child to a leaf; repeat for the parent. Before that write a lookup
+   reads the prefix in the node (whose other entries carry no result, as the node has no other
+   slot), after it in the parent entry: the same route set. The merged nodes go to their
+   levels' free lists only ``LPM_LATENCY + 2`` cycles after the grant of their parent entry's
+   write (the sequencer waits), so that every lookup that read a pointer to them before the
+   merge has left the pipeline before a node is rewritten and reused.
 
 ``SEARCH (v, L)``: the exact prefix: the default-route register, the slot of an internal prefix,
 or a leaf of the same prefix; ``TBL_OK`` with its next hop, or ``TBL_ERR_MISS``.
@@ -314,12 +355,12 @@ specified.
 Node allocation: per level, a counter of never-used nodes and a FIFO of freed ones; a node is
 taken from the FIFO when it holds one, else from the counter. Level 0 is never allocated.
 
-Node clearing: a free node is always empty (a node is freed only when its count is zero, and
-the sweep after reset empties every node), so its slots need no clearing; the sequencer still
-writes all ``2^s`` entries of a node it allocates (each empty, or holding the pushed-down
-prefix), so the entries never depend on that invariant.
+Node clearing: a free node has no valid slot (a merge clears the one it moves; the sweep after
+reset empties every node), so its slots need no clearing; its entries may still hold the merged
+leaf or the merged slot's results, and the sequencer writes all ``2^s`` entries and the record
+of a node it allocates (each entry empty, or holding the pushed-down prefix).
 
-Clear sweep after reset: every level's entry, slot and count memory and the short table write
+Clear sweep after reset: every level's entry, slot and record memory and the short table write
 empty words to every address, one per cycle, all memories in parallel; the longest is the IPv4
 root's slot memory at Edge-switch, 16,384 cycles (``LPM_INIT_CYCLES`` is the largest memory
 depth of the configuration). Lookups during the sweep miss: a lookup accepted before the family
@@ -374,9 +415,11 @@ of them (:doc:`action_resolver`, "Pipeline").
 
 Update, on an idle switch (every sequencer access granted at once): a read takes 3 cycles to
 its data and a write 1. An insert that walks ``d`` levels and pushes ``q`` leaves down costs
-about ``4d + q * (2^s + 6)`` cycles, plus ``4 * 2^(e_k - L)`` for an internal prefix; the worst
+about ``4d + q * (2^s + 14)`` cycles, plus ``4 * 2^(e_k - L)`` for an internal prefix; the worst
 case (a /9 at the IPv6 root after a walk, or a full stride-8 range of 128 entries) stays under
-700 cycles, against the control unit's 4,096-cycle timeout. Under lookups in every cycle a
+700 cycles. A delete adds about 12 cycles per merged node and the drain of ``LPM_LATENCY + 2``
+cycles; an insert refused after ``q`` push-downs merges them back (about ``12 q`` cycles and
+the drain). All stay well below the control unit's 4,096-cycle timeout. Under lookups in every cycle a
 sequencer access at a busy level waits, so an update can time out (SLVERR) while the switch
 accepts one packet per cycle; line rate leaves free cycles.
 
@@ -407,5 +450,9 @@ Assertions
 
 A sequencer access granted only at a level without a lookup; the level-0 request and the
 response one ``LPM_LATENCY`` apart; one family valid per request; node indices below the level's
-node count; a leaf never at the last level; a count never below zero; a freed node not handed out
-before its wait has passed; one table response per request.
+node count; a leaf never at the last level; a lookup's walk starts only after the clear sweep;
+no number of a node's record below zero; a node below the root never empty; a merge moves the
+leaf or the valid slot its record names, of a length above the parent level; only a leaf pushed
+down; a range index never past its range's last; a delete's replacement shorter than the deleted
+prefix; an unknown operation answered ``TBL_ERR_OP``; a freed node not handed out before its
+wait has passed; one table response per request.

@@ -15,8 +15,13 @@
 // Route sets: every length mix of ita_route_gen (realistic, nested, /0 with host lengths, every
 // length) at random sizes up to the configured count, filled, looked up, deleted in random
 // order (node reclamation: the next set must fit again), with a reset of the engine under
-// traffic once. PERF = 1 measures the figures: lpm_lookup_accept_per_cycle (correct responses
-// per cycle over a window of back-to-back lookups), lpm_v4_prefixes_at_first_insert_failure and
+// traffic once. Node merge: each family filled to its configured count with the realistic
+// mix, 90 % of it deleted, and filled to the count again without TBL_ERR_FULL; then chains of
+// host-route pairs (siblings or nested, one node at every level below the root) up to the
+// deepest levels' node count, one more pair refused with TBL_ERR_FULL, one route of every pair
+// deleted and as many new pairs installed again. PERF = 1 measures the figures:
+// lpm_lookup_accept_per_cycle (correct responses per cycle over a window of back-to-back
+// lookups), lpm_v4_prefixes_at_first_insert_failure and
 // lpm_v6_prefixes_at_first_insert_failure (routes installed at the first TBL_ERR_FULL with the
 // realistic mix, inserted up to twice the configured count).
 // Parameters: CONFIG_SEL (0 Edge-switch, 1 Lab-min), PERF. Plusargs: +test_name=<name>.
@@ -440,6 +445,122 @@ module ita_lpm_tb #(
     if (model.size(v6) != 0) fail("model not empty after deleting every route");
   endtask
 
+  // Fills a family to its configured count with the realistic mix, deletes 90 % of the routes
+  // in random order, and fills it to the count again: a table after deletes holds as many
+  // routes as a fresh one (the chapter's node merge).
+  task automatic refill(bit v6);
+    ita_route_gen          g;
+    int unsigned           cap;
+    int                    first_full;
+    ita_route_gen::route_t r;
+    ita_tbl_status_e       st;
+    cap = v6 ? CFG.ipv6_prefixes : CFG.ipv4_prefixes;
+    fill(v6, ita_route_gen::MIX_REALISTIC, cap, 1'b0, first_full);
+    if (first_full >= 0) fail($sformatf("refill: first fill refused at %0d routes", first_full));
+    while (inst_prefix[v6].size() > cap / 10) begin
+      delete_route(v6, $urandom_range(inst_prefix[v6].size() - 1));
+    end
+    g = new(ita_route_gen::MIX_REALISTIC, CFG.next_hops);
+    while (model.size(
+        v6
+    ) < cap) begin
+      if (!g.next(v6, r)) break;
+      insert(r, st);
+      if (st != TBL_OK) begin
+        fail($sformatf(
+             "refill: %s at %0d routes after deletes, configured count %0d",
+             st.name(),
+             model.size(
+                 v6
+             ),
+             cap
+             ));
+        break;
+      end
+    end
+    $display("%s refill: %0d routes installed again after deleting down to %0d",
+             v6 ? "IPv6" : "IPv4", model.size(v6), cap / 10);
+    empty_family(v6);
+  endtask
+
+  // A host route (or, for nested, the one a bit shorter) of a random address whose root entry
+  // (the first lpm_stride(0) key positions) no earlier call gave.
+  bit used_root[2][bit [63:0]];
+
+  function automatic bit [63:0] fresh_host(bit v6);
+    int unsigned        w;
+    int unsigned        e0;
+    bit          [63:0] a;
+    w  = ita_route_model::max_len(v6);
+    e0 = lpm_stride(CFG, v6, 0);
+    do a = ita_route_gen::random_unicast(v6); while (used_root[v6].exists(a >> (w - e0)));
+    used_root[v6][a>>(w-e0)] = 1'b1;
+    return a;
+  endfunction
+
+  // One pair sharing every key position but the last: (a, /W) with (a ^ 1, /W) or (a, /W-1).
+  // The pair needs one node at every level below the root. Returns both statuses.
+  task automatic insert_pair(bit v6, bit [63:0] a, output ita_route_gen::route_t r[2],
+                             output ita_tbl_status_e st[2]);
+    int unsigned w;
+    w = ita_route_model::max_len(v6);
+    foreach (r[m]) begin
+      r[m].v6      = v6;
+      r[m].len     = w;
+      r[m].prefix  = a;
+      r[m].nexthop = $urandom_range(CFG.next_hops - 1);
+    end
+    if ($urandom_range(1)) r[1].prefix = a ^ 64'd1;
+    else r[1].len = w - 1;
+    r[1].prefix = ita_route_model::mask(v6, r[1].prefix, r[1].len);
+    foreach (r[m]) insert(r[m], st[m]);
+  endtask
+
+  // Chains of pairs up to the deepest levels' node count, one pair more refused, one route of
+  // each pair deleted, as many new pairs again.
+  task automatic pair_chains(bit v6);
+    int unsigned           n;
+    ita_route_gen::route_t r   [2];
+    ita_tbl_status_e       st  [2];
+    ita_route_gen::route_t kept[$];
+    n = 1 << lpm_node_log2(CFG, v6, 1);
+    for (int unsigned k = 2; k < lpm_levels(CFG, v6); k++) begin
+      if ((1 << lpm_node_log2(CFG, v6, k)) < n) n = 1 << lpm_node_log2(CFG, v6, k);
+    end
+    for (int unsigned p = 0; p < n; p++) begin
+      insert_pair(v6, fresh_host(v6), r, st);
+      if (st[0] != TBL_OK || st[1] != TBL_OK)
+        fail($sformatf("pair %0d of %0d: %s, %s", p, n, st[0].name(), st[1].name()));
+      kept.push_back(r[$urandom_range(1)]);
+    end
+    insert_pair(v6, fresh_host(v6), r, st);
+    if (st[0] != TBL_OK || st[1] != TBL_ERR_FULL)
+      fail($sformatf(
+           "pair beyond the deepest levels' %0d nodes: %s, %s (expected OK, ERR_FULL)",
+           n,
+           st[0].name(),
+           st[1].name()
+           ));
+    // One route of each pair: the other goes, its chain of nodes is merged up to the root.
+    foreach (kept[p]) begin
+      foreach (inst_prefix[v6][i]) begin
+        if (inst_len[v6][i] == kept[p].len && inst_prefix[v6][i] == kept[p].prefix) begin
+          delete_route(v6, i);
+          break;
+        end
+      end
+    end
+    for (int unsigned p = 0; p < n; p++) begin
+      insert_pair(v6, fresh_host(v6), r, st);
+      if (st[0] != TBL_OK || st[1] != TBL_OK)
+        fail($sformatf("pair %0d of %0d after the deletes: %s, %s", p, n, st[0].name(), st[1].name()
+             ));
+    end
+    $display("%s pair chains: %0d pairs, one more refused, %0d again after the deletes",
+             v6 ? "IPv6" : "IPv4", n, n);
+    empty_family(v6);
+  endtask
+
   // Lookups only, back to back, for n cycles.
   task automatic lookup_burst(int unsigned n);
     lkp_pct = 100;
@@ -512,6 +633,12 @@ module ita_lpm_tb #(
           do_reset(3);
           lookup_burst(500);
         end
+      end
+      // Node merge after deletes, with lookups meanwhile.
+      for (int f = 0; f < 2; f++) begin
+        lkp_pct = $urandom_range(60, 10);
+        refill(f);
+        pair_chains(f);
       end
     end else begin
       int unsigned v4_full;

@@ -66,8 +66,11 @@ module ita_lpm_level
   if (TAIL_W > LPM_TAIL_MAX || TAIL_W + END != (IS_SHORT ? END : W)) begin : g_check_tail
     $error("%m: leaf tail of %0d bits does not fit LPM_TAIL_MAX or the key", TAIL_W);
   end
-  if (HAS_COUNT && NODE_LOG2 < 1) begin : g_check_count
-    $error("%m: a level with counts needs at least two nodes");
+  if (HAS_COUNT && (NODE_LOG2 < 1 || STRIDE > LPM_NODE_IDX_W)) begin : g_check_count
+    $error(
+        "%m: a level with contents records needs two nodes or more and a stride of at most %0d",
+        LPM_NODE_IDX_W
+    );
   end
 
   // ------------------------------------------------------------------------------------------
@@ -313,11 +316,15 @@ module ita_lpm_level
   logic [LPM_TAIL_MAX-1:0] tail_mask;
   logic                    leaf_match;
 
-  always_comb begin
-    tail_mask = '0;
-    for (int unsigned j = 0; j < TAIL_W; j++) begin
-      tail_mask[j] = (LPM_LEN_W'(W - 1 - j) < entry_r.link_len);
+  if (TAIL_W > 0) begin : g_tail_mask
+    always_comb begin
+      tail_mask = '0;
+      for (int unsigned j = 0; j < TAIL_W; j++) begin
+        tail_mask[j] = (LPM_LEN_W'(W - 1 - j) < entry_r.link_len);
+      end
     end
+  end else begin : g_no_tail
+    assign tail_mask = '0;
   end
 
   assign leaf_match = ((LPM_TAIL_MAX'(i_eval.key) ^ entry_r.link_tail) & tail_mask) == '0;

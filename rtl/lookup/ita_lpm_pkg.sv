@@ -17,7 +17,9 @@ package ita_lpm_pkg;
   localparam int unsigned LPM_NH_W = ita_pkg::NEXTHOP_W;
   localparam int unsigned LPM_PTR_W = 10;  // node index within a level
   localparam int unsigned LPM_TAIL_MAX = 56;  // leaf tail bits of the widest plan
-  localparam int unsigned LPM_CNT_W = 10;  // per-node count: entries plus slots, at most 766
+  localparam int unsigned LPM_NODE_IDX_W = 8;  // entry index in a node below the root (stride 8)
+  localparam int unsigned LPM_SLOT_IDX_W = LPM_NODE_IDX_W + 1;  // slot index in such a node
+  localparam int unsigned LPM_NUM_W = 9;  // slots (at most 510), children or leaves of a node
   localparam int unsigned LPM_ADDR_W = 20;  // sequencer address of any level memory
   localparam int unsigned LPM_LEVEL_W = 4;  // level index, LPM_LEVEL_SHORT for the short table
   localparam int unsigned LPM_LEVEL_SHORT = 15;
@@ -57,6 +59,67 @@ package ita_lpm_pkg;
 
   localparam int unsigned LPM_SLOT_W = $bits(ita_lpm_slot_t);
 
+  // Contents of a node below the root (sequencer only): how many valid slots, child links and
+  // leaf links it holds, and the XOR of the indices of its valid slots and of its leaf
+  // entries. While a node holds one slot or one leaf alone, the XOR is that one's index: the
+  // sequencer finds the prefix to merge into the parent entry without a search.
+  typedef struct packed {
+    logic [LPM_NUM_W-1:0]      slots;
+    logic [LPM_SLOT_IDX_W-1:0] slot_xor;
+    logic [LPM_NUM_W-1:0]      children;
+    logic [LPM_NUM_W-1:0]      leaves;
+    logic [LPM_NODE_IDX_W-1:0] leaf_xor;
+  } ita_lpm_count_t;
+
+  localparam int unsigned LPM_CNT_W = $bits(ita_lpm_count_t);
+
+  // One change of a node's contents: each of slots, children and leaves kept, or one more or
+  // one fewer; idx is the slot's or the leaf entry's index.
+  typedef enum logic [1:0] {
+    CNT_KEEP = 2'd0,
+    CNT_INC  = 2'd1,
+    CNT_DEC  = 2'd2
+  } ita_lpm_cnt_chg_e;
+
+  typedef struct packed {
+    ita_lpm_cnt_chg_e          slot;
+    ita_lpm_cnt_chg_e          child;
+    ita_lpm_cnt_chg_e          leaf;
+    logic [LPM_SLOT_IDX_W-1:0] idx;
+  } ita_lpm_cnt_op_t;
+
+  function automatic logic [LPM_NUM_W-1:0] lpm_num_step(logic [LPM_NUM_W-1:0] n,
+                                                        ita_lpm_cnt_chg_e chg);
+    unique case (chg)
+      CNT_INC: return n + 1'b1;
+      CNT_DEC: return n - 1'b1;
+      default: return n;
+    endcase
+  endfunction
+
+  function automatic ita_lpm_cnt_op_t lpm_cnt_op(ita_lpm_cnt_chg_e slot, ita_lpm_cnt_chg_e child,
+                                                 ita_lpm_cnt_chg_e leaf,
+                                                 logic [LPM_SLOT_IDX_W-1:0] idx);
+    ita_lpm_cnt_op_t result;
+    result.slot  = slot;
+    result.child = child;
+    result.leaf  = leaf;
+    result.idx   = idx;
+    return result;
+  endfunction
+
+  // A node's contents after one change.
+  function automatic ita_lpm_count_t lpm_count_apply(ita_lpm_count_t count, ita_lpm_cnt_op_t op);
+    ita_lpm_count_t result;
+    result          = count;
+    result.slots    = lpm_num_step(count.slots, op.slot);
+    result.children = lpm_num_step(count.children, op.child);
+    result.leaves   = lpm_num_step(count.leaves, op.leaf);
+    if (op.slot != CNT_KEEP) result.slot_xor = count.slot_xor ^ op.idx;
+    if (op.leaf != CNT_KEEP) result.leaf_xor = count.leaf_xor ^ op.idx[LPM_NODE_IDX_W-1:0];
+    return result;
+  endfunction
+
   // ------------------------------------------------------------------------------------------
   // Route lookup (action resolver to prefix-match engine)
   // ------------------------------------------------------------------------------------------
@@ -80,6 +143,36 @@ package ita_lpm_pkg;
     logic [LPM_NH_W-1:0]  best_nh;
     logic [LPM_KEY_W-1:0] key;
   } ita_lpm_state_t;
+
+  // ------------------------------------------------------------------------------------------
+  // Update sequencer states (ita_lpm_update and its submodules)
+  // ------------------------------------------------------------------------------------------
+
+  typedef enum logic [4:0] {
+    ST_INIT       = 5'd0,   // waits for the clear sweep
+    ST_IDLE       = 5'd1,   // waits for a request
+    ST_DECODE     = 5'd2,   // checks the request, answers malformed ones
+    ST_STEP       = 5'd3,   // reads the walk's next entry or the target slot
+    ST_MEM        = 5'd4,   // waits for the memory operation, then goes to ret_r
+    ST_ENTRY      = 5'd5,   // the walk's entry word has been read
+    ST_NODE_FILL  = 5'd6,   // writes the entries of a new node
+    ST_NODE_SLOT  = 5'd7,   // writes the pushed-down prefix's slot in the new node
+    ST_NODE_COUNT = 5'd8,   // writes the new node's contents record
+    ST_NODE_LINK  = 5'd9,   // writes the parent entry's pointer to the new node
+    ST_SLOT       = 5'd10,  // the target slot has been read
+    ST_REPLACE    = 5'd11,  // reads the next shorter slot for a delete's replacement
+    ST_REPLACE_RD = 5'd12,  // a shorter slot has been read
+    ST_RANGE_RD   = 5'd13,  // reads the next entry of an internal prefix's range
+    ST_RANGE_WR   = 5'd14,  // updates that entry's result
+    ST_COUNT_RD   = 5'd15,  // reads a node's contents record
+    ST_COUNT_WR   = 5'd16,  // writes it back with one change
+    ST_CHECK      = 5'd17,  // a node left with one slot or one leaf alone: read that prefix
+    ST_MERGE      = 5'd18,  // writes the prefix as the leaf of the node's parent entry
+    ST_MERGE_CLR  = 5'd19,  // clears the merged slot in the node
+    ST_MERGE_UP   = 5'd20,  // the node waits for the drain; the walk goes up to the parent
+    ST_DRAIN      = 5'd21,  // waits for the lookups that may still read merged nodes
+    ST_RESP       = 5'd22   // answers the request
+  } ita_lpm_seq_st_e;
 
   // ------------------------------------------------------------------------------------------
   // Sequencer memory operations
@@ -121,7 +214,7 @@ package ita_lpm_pkg;
     return result;
   endfunction
 
-  function automatic ita_lpm_entry_t lpm_count_word(logic [LPM_CNT_W-1:0] count);
+  function automatic ita_lpm_entry_t lpm_count_word(ita_lpm_count_t count);
     ita_lpm_entry_t result;
     result                          = '0;
     result.link_tail[LPM_CNT_W-1:0] = count;
@@ -311,17 +404,26 @@ package ita_lpm_pkg;
     return result;
   endfunction
 
-  // Slot {node, 2^(len - b) + key positions [b, len)} of the internal prefix of length len on
+  // Slot index 2^(len - b) + key positions [b, len) of the internal prefix of length len on
   // the key's path.
+  function automatic logic [LPM_IDX_W:0] lpm_slot_idx(
+      ita_pkg::ita_cfg_t cfg, bit v6, logic [LPM_LEVEL_W-1:0] lvl, logic [LPM_KEY_W-1:0] key,
+      logic [LPM_LEN_W-1:0] len);
+    int unsigned rel;
+    rel = 32'(len) - lpm_lvl_begin(cfg, v6, lvl);
+    return (LPM_IDX_W + 1)'((1 << rel) | (32'(lpm_key_chunk(
+        cfg, v6, key, lvl
+    )) >> (lpm_lvl_end(
+        cfg, v6, lvl
+    ) - 32'(len))));
+  endfunction
+
+  // Slot {node, slot index} of that prefix.
   function automatic logic [LPM_ADDR_W-1:0] lpm_slot_addr(
       ita_pkg::ita_cfg_t cfg, bit v6, logic [LPM_LEVEL_W-1:0] lvl, logic [LPM_PTR_W-1:0] node,
       logic [LPM_KEY_W-1:0] key, logic [LPM_LEN_W-1:0] len);
-    int unsigned               rel;
-    logic        [LPM_IDX_W:0] slot;
-    rel = 32'(len) - lpm_lvl_begin(cfg, v6, lvl);
-    slot = (LPM_IDX_W + 1)'((1 << rel) | (32'(lpm_key_chunk(cfg, v6, key, lvl)) >>
-                                          (lpm_lvl_end(cfg, v6, lvl) - 32'(len))));
-    return (lpm_entry_addr(cfg, v6, lvl, node, '0) << 1) | LPM_ADDR_W'(slot);
+    return (lpm_entry_addr(cfg, v6, lvl, node, '0) << 1) |
+        LPM_ADDR_W'(lpm_slot_idx(cfg, v6, lvl, key, len));
   endfunction
 
   // Key with the positions from len on cleared.
@@ -342,6 +444,17 @@ package ita_lpm_pkg;
     result = '0;
     for (int unsigned k = 0; k < lpm_levels(cfg, v6); k++) begin
       if (32'(lvl) == k) result = (64'd1 << lpm_tail_w(cfg, v6, k)) - 64'd1;
+    end
+    return result;
+  endfunction
+
+  // Tail bits a leaf stores at a level.
+  function automatic int unsigned lpm_lvl_tail_w(ita_pkg::ita_cfg_t cfg, bit v6,
+                                                 logic [LPM_LEVEL_W-1:0] lvl);
+    int unsigned result;
+    result = 0;
+    for (int unsigned k = 0; k < lpm_levels(cfg, v6); k++) begin
+      if (32'(lvl) == k) result = lpm_tail_w(cfg, v6, k);
     end
     return result;
   endfunction

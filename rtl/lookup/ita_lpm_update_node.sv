@@ -1,9 +1,9 @@
-// ita_lpm_update_node: leaf push-down and entry words of the route-table update sequencer
-// (ita_lpm_update). Holds the leaf being pushed down (key, length, next hop) and the new node
-// taken for it, and builds the entry words the sequencer writes: the new node's entry at the
-// fill index (the pushed-down prefix's result or leaf, else empty), the walk's entry with the
-// request's prefix as its leaf, and a range entry of an internal prefix as an insert or a
-// delete (with its replacement) leaves it.
+// ita_lpm_update_node: leaf push-down, merge and entry words of the route-table update
+// sequencer (ita_lpm_update). Holds the leaf being pushed down (key, length, next hop) and the
+// new node taken for it, and builds the words the sequencer writes: the new node's entry at the
+// fill index (the pushed-down prefix's result or leaf, else empty) and its contents record, the
+// walk's entry with the request's prefix as its leaf, and the parent entry that takes the one
+// prefix of a node merged into it (a leaf, or a slot's prefix as a leaf).
 // Latency: the leaf and node registers load at the edge of i_load; the words are
 // combinational from the sequencer's registers.
 // Handshakes: none; i_load only with the child level's node available.
@@ -14,34 +14,36 @@ module ita_lpm_update_node
     parameter ita_cfg_t CFG = ITA_CFG_EDGE_SWITCH,
     parameter bit       V6  = 1'b0
 ) (
-    input  logic                             i_clk,
+    input  logic                                i_clk,
     // the request and the walk
-    input  ita_tbl_op_e                      i_op,
-    input  logic           [  LPM_KEY_W-1:0] i_key,           // masked to i_len
-    input  logic           [  LPM_LEN_W-1:0] i_len,
-    input  logic           [   LPM_NH_W-1:0] i_nh,
-    input  logic           [LPM_LEVEL_W-1:0] i_lvl,           // level of the walk's entry
-    input  logic           [LPM_LEVEL_W-1:0] i_child_lvl,     // level of a new node
-    input  ita_lpm_entry_t                   i_word,          // the last entry read
+    input  logic           [     LPM_KEY_W-1:0] i_key,         // masked to i_len
+    input  logic           [     LPM_LEN_W-1:0] i_len,
+    input  logic           [      LPM_NH_W-1:0] i_nh,
+    input  logic           [   LPM_LEVEL_W-1:0] i_lvl,         // level of the walk's entry
+    input  logic           [   LPM_LEVEL_W-1:0] i_child_lvl,   // level of a new node
+    input  ita_lpm_entry_t                      i_word,        // the last entry read
     // push-down: the leaf of i_word moves into the new node i_alloc_node
-    input  logic                             i_load,
-    input  logic           [  LPM_PTR_W-1:0] i_alloc_node,
-    output logic           [  LPM_KEY_W-1:0] o_q_key,
-    output logic           [  LPM_LEN_W-1:0] o_q_len,
-    output logic           [   LPM_NH_W-1:0] o_q_nh,
-    output logic           [  LPM_PTR_W-1:0] o_new_node,
-    output logic                             o_q_internal,    // internal to the new node
+    input  logic                                i_load,
+    input  logic           [     LPM_PTR_W-1:0] i_alloc_node,
+    output logic           [     LPM_KEY_W-1:0] o_q_key,
+    output logic           [     LPM_LEN_W-1:0] o_q_len,
+    output logic           [      LPM_NH_W-1:0] o_q_nh,
+    output logic           [     LPM_PTR_W-1:0] o_new_node,
+    output logic                                o_q_internal,  // internal to the new node
     // new node's entry at i_idx
-    input  logic           [  LPM_IDX_W-1:0] i_idx,
-    output ita_lpm_entry_t                   o_fill_word,
+    input  logic           [     LPM_IDX_W-1:0] i_idx,
+    output ita_lpm_entry_t                      o_fill_word,
     // the walk's entry with the request's prefix as its leaf
-    output ita_lpm_entry_t                   o_leaf_word,
-    // range entry of an internal prefix; a delete's replacement
-    input  logic                             i_rep_valid,
-    input  logic           [  LPM_LEN_W-1:0] i_rep_len,
-    input  logic           [   LPM_NH_W-1:0] i_rep_nh,
-    output logic                             o_range_update,  // i_word changes
-    output ita_lpm_entry_t                   o_range_word
+    output ita_lpm_entry_t                      o_leaf_word,
+    // the new node's contents record
+    output ita_lpm_count_t                      o_new_count,
+    // merge of the node of level i_lvl into its parent entry i_par_word
+    input  logic                                i_merge,       // o_merge_word written now
+    input  logic                                i_merge_slot,  // the prefix is slot i_slot
+    input  logic           [LPM_SLOT_IDX_W-1:0] i_merge_idx,   // its slot or entry index
+    input  ita_lpm_slot_t                       i_slot,
+    input  ita_lpm_entry_t                      i_par_word,
+    output ita_lpm_entry_t                      o_merge_word
 );
 
   localparam int unsigned IDX_W = LPM_IDX_W;
@@ -90,6 +92,22 @@ module ita_lpm_update_node
     end
   end
 
+  // Contents of the new node: the pushed-down prefix, as a slot or as a leaf.
+  logic [LPM_SLOT_IDX_W-1:0] q_slot;  // a new node is below the root: its slots have 9 bits
+
+  assign q_slot = LPM_SLOT_IDX_W'(lpm_slot_idx(CFG, V6, q_lvl_r, o_q_key, o_q_len));
+
+  always_comb begin
+    o_new_count = '0;
+    if (o_q_internal) begin
+      o_new_count.slots    = LPM_NUM_W'(1);
+      o_new_count.slot_xor = q_slot;
+    end else begin
+      o_new_count.leaves   = LPM_NUM_W'(1);
+      o_new_count.leaf_xor = q_chunk[LPM_NODE_IDX_W-1:0];
+    end
+  end
+
   // The entry read with this prefix as its leaf (result fields kept).
   always_comb begin
     o_leaf_word           = i_word;
@@ -99,21 +117,75 @@ module ita_lpm_update_node
     o_leaf_word.link_tail = lpm_key_tail(CFG, V6, i_key, i_lvl);
   end
 
-  // A range entry takes the inserted prefix when nothing longer covers it; a delete hands the
-  // deleted prefix's entries to the replacement.
+  // Merge: the node's one prefix becomes the leaf of its parent entry (result fields kept). A
+  // leaf keeps its length, next hop and tail, and gains the key positions of the node's chunk
+  // (its entry index); a slot 2^r + v of the node is the prefix of length b + r whose chunk
+  // starts with the r bits of v.
+  logic        [LPM_LEN_W-1:0] merge_rel;
+  logic        [LPM_IDX_W-1:0] merge_chunk;
+  int unsigned                 merge_stride;
+
+  assign merge_stride = lpm_lvl_stride(CFG, V6, i_lvl);
+
   always_comb begin
-    o_range_word = i_word;
-    if (i_op == TBL_OP_INSERT) begin
-      o_range_update         = !i_word.res_valid || (i_word.res_len <= i_len);
-      o_range_word.res_valid = 1'b1;
-      o_range_word.res_len   = i_len;
-      o_range_word.res_nh    = i_nh;
-    end else begin
-      o_range_update         = i_word.res_valid && (i_word.res_len == i_len);
-      o_range_word.res_valid = i_rep_valid;
-      o_range_word.res_len   = i_rep_valid ? i_rep_len : '0;
-      o_range_word.res_nh    = i_rep_valid ? i_rep_nh : '0;
+    merge_rel = '0;
+    for (int unsigned r = 1; r < LPM_SLOT_IDX_W; r++) begin
+      if (i_merge_idx[r]) merge_rel = LPM_LEN_W'(r);
     end
   end
+
+  always_comb begin
+    o_merge_word      = i_par_word;
+    o_merge_word.link = LINK_LEAF;
+    if (i_merge_slot) begin
+      merge_chunk           = LPM_IDX_W'((32'(i_merge_idx) ^ (1 << merge_rel)) <<
+                                         (merge_stride - 32'(merge_rel)));
+      o_merge_word.link_len = LPM_LEN_W'(lpm_lvl_begin(CFG, V6, i_lvl)) + merge_rel;
+      o_merge_word.link_ref = i_slot.nh;
+      o_merge_word.link_tail = LPM_TAIL_MAX'(merge_chunk) << lpm_lvl_tail_w(CFG, V6, i_lvl);
+    end else begin
+      merge_chunk = LPM_IDX_W'(i_merge_idx);
+      o_merge_word.link_len = i_word.link_len;
+      o_merge_word.link_ref = i_word.link_ref;
+      o_merge_word.link_tail = i_word.link_tail |
+          (LPM_TAIL_MAX'(merge_chunk) << lpm_lvl_tail_w(CFG, V6, i_lvl));
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Assertions
+  // ------------------------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  // Only a leaf is pushed down.
+  property p_push_leaf;
+    @(posedge i_clk) i_load |-> (i_word.link == LINK_LEAF);
+  endproperty
+  a_push_leaf :
+  assert property (p_push_leaf)
+  else $error("%m: push-down of an entry that holds no leaf");
+
+  // A merge moves a leaf or a valid slot, and the prefix is longer than the parent level ends.
+  property p_merge_prefix;
+    @(posedge i_clk) i_merge |->
+        (i_merge_slot ? (i_slot.valid && merge_rel != '0) : (i_word.link == LINK_LEAF)) &&
+        (32'(o_merge_word.link_len) > lpm_lvl_begin(
+        CFG, V6, i_lvl
+    ));
+  endproperty
+  a_merge_prefix :
+  assert property (p_merge_prefix)
+  else $error("%m: merge of no prefix, or of one not longer than the parent level");
+
+  // The pushed-down prefix is longer than the parent level ends.
+  property p_push_length;
+    @(posedge i_clk) i_load |=> (32'(o_q_len) > lpm_lvl_begin(
+        CFG, V6, q_lvl_r
+    ));
+  endproperty
+  a_push_length :
+  assert property (p_push_length)
+  else $error("%m: pushed-down prefix of length %0d not below its new node", o_q_len);
+`endif
 
 endmodule

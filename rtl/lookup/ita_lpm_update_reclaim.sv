@@ -1,11 +1,12 @@
 // ita_lpm_update_reclaim: reclamation of the route-table update sequencer (ita_lpm_update).
-// A node that a delete unlinks from its parent entry is recorded here, at most one per level,
-// and a drain count starts; the nodes return to their levels' free lists (ita_lpm_alloc) only
-// when the sequencer releases them after the drain, by which time every lookup that could
-// still have read a pointer to one of them has left the pipeline.
+// A node that the sequencer has merged into its parent entry (the write of that entry granted)
+// is recorded here, at most one per level, and a drain count starts; the nodes return to their
+// levels' free lists (ita_lpm_alloc) only when the sequencer releases them after the drain, by
+// which time every lookup that could still have read a pointer to one of them has left the
+// pipeline.
 // Latency: the drain counts lpm_latency + 2 cycles from the last i_pend_set; o_free_push is
 // combinational from i_release.
-// Handshakes: i_release only with o_drain_done; i_pend_set once per unlinked node.
+// Handshakes: i_release only with o_drain_done; i_pend_set once per merged node.
 module ita_lpm_update_reclaim
   import ita_pkg::*;
   import ita_lpm_pkg::*;
@@ -17,7 +18,7 @@ module ita_lpm_update_reclaim
     input logic i_clk,
     input logic i_rst_n,
     // from the sequencer
-    input logic [K-1:0] i_pend_set,  // node i_node of the level is unlinked
+    input logic [K-1:0] i_pend_set,  // node i_node of the level is merged into its parent
     input logic [LPM_PTR_W-1:0] i_node,
     input logic i_release,  // free the pending nodes
     output logic o_pending,  // a node waits for its drain
@@ -27,7 +28,7 @@ module ita_lpm_update_reclaim
     output logic [K-1:0][LPM_PTR_W-1:0] o_free_node
 );
 
-  // Cycles after the last unlink by which every lookup then in flight has left the pipeline.
+  // Cycles after the last merge by which every lookup then in flight has left the pipeline.
   localparam int unsigned DRAIN_CYCLES = lpm_latency(CFG) + 2;
   localparam int unsigned DRAIN_W = $clog2(DRAIN_CYCLES + 1);
 
@@ -73,7 +74,7 @@ module ita_lpm_update_reclaim
   endproperty
   a_one_per_level :
   assert property (p_one_per_level)
-  else $error("%m: a second node of one level unlinked before the first was freed");
+  else $error("%m: a second node of one level merged before the first was freed");
 `endif
 
 endmodule

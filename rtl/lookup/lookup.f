@@ -15,6 +15,8 @@ rtl/lookup/ita_lpm_alloc.sv
 rtl/lookup/ita_lpm_update_req.sv
 rtl/lookup/ita_lpm_update_mem.sv
 rtl/lookup/ita_lpm_update_node.sv
+rtl/lookup/ita_lpm_update_range.sv
+rtl/lookup/ita_lpm_update_result.sv
 rtl/lookup/ita_lpm_update_reclaim.sv
 rtl/lookup/ita_lpm_update.sv
 rtl/lookup/ita_lpm_trie.sv
