@@ -34,17 +34,18 @@ Missed targets and failing tests
   compare; second attempt, see "Queue manager and admission" below). Figures: buffer manager
   +155.8 ps (Edge-switch) and +285.4 ps (Lab-min), queue manager +134.7 ps (Lab-min), header
   parser +48.3 ps and +58.5 ps, exact-match engine +207.4 ps (Edge-switch), prefix-match engine
-  +515 ps and +660 ps, egress scheduler +22.2 ps and +305.6 ps. Units not timed alone in this
-  release: the ingress aggregator, the action resolver, the egress dispatcher around the
-  scheduler, the control unit and the statistics counters. The whole configurations were not
-  synthesized and timed again in this release: the last whole figures (-231 ps Lab-min, -6,087
-  ps Edge-switch, ``make synth``) were of the previous buffer and queue core and no longer
-  describe the design. No placed run (``make pnr``) exists.
+  +314.5 ps and +373.5 ps (after its node merge), egress scheduler +22.2 ps and +305.6 ps.
+  Units not timed alone in this release: the ingress aggregator, the action resolver, the
+  egress dispatcher around the scheduler, the control unit and the statistics counters. The
+  whole configurations were not synthesized and timed again in this release: the last whole
+  figures (-231 ps Lab-min, -6,087 ps Edge-switch, ``make synth``) were of the previous buffer
+  and queue core and no longer describe the design. No placed run (``make pnr``) exists.
 * CI time: ``make test`` (209 runs of 84 testbench builds) took about 30 minutes on 8 cores in
   the last run of this release (with other jobs on the machine); ``.ci/run`` runs lint, elab
   and formal beside it (about 9 minutes of one core together). The aim of ten minutes is
   missed: building the 84 testbenches takes about two thirds of the time, and the Edge-switch
-  top-level runs take 1.5 to 5 minutes each. ``.ci/run`` on a clean clone took 1,887 s (test
+  top-level runs take 1.5 to 5 minutes each (``routing``, now also run at Edge-switch, adds two
+  runs of 3.5 to 7 minutes). ``.ci/run`` on a clean clone took 1,887 s (test
   1,869 s, lint 180 s, elab 232 s and formal 13 s beside it) on 8 cores shared with a synthesis
   run; the control-unit testbench's build (``ita_ctrl_tb``, one 1,800-line file) ends last:
   Verilator's front end alone takes about 20 minutes of one core on it, so splitting that file
@@ -134,11 +135,12 @@ Prefix-match, routing and scheduler verification
 * No top-level scheduling test (mixed-size traffic into one port's queues with mixed groups and
   weights) and no top-level test of the single-cell corner case; the corner case is exercised in
   ``ita_sched_tb`` only.
-* ``routing`` (top level): route updates under traffic change routes of address ranges that the
-  traffic avoids and the next hop of one route between two forwarding next hops (its frames may
-  take either port); a route change that turns a frame in flight from forward to drop or trap is
-  checked only at the engine, by ``ita_lpm_tb``. Routed frames are compared unedited (the packet
-  editor is not built). The C driver sets the default routes and a few others through DPI-C.
+* ``routing`` (top level; runs and passes in Lab-min and Edge-switch, seeds 1 and 2): route
+  updates under traffic change routes of address ranges that the traffic avoids and the next
+  hop of one route between two forwarding next hops (its frames may take either port); a route
+  change that turns a frame in flight from forward to drop or trap is checked only at the
+  engine, by ``ita_lpm_tb``. Routed frames are compared unedited (the packet editor is not
+  built). The C driver sets the default routes and a few others through DPI-C.
 * The egress monitor's pause check allows one port-clock cycle from pause to the last frame
   start (the port's input register); a deliberate fault that ignores pause in
   ``ita_egress_port_tx`` is caught by ``random_unicast`` at Lab-min seed 2, not seed 1.

@@ -246,7 +246,7 @@ Figures named here are printed as ``FIGURE`` lines by the tests and collected by
        routes, next hops of every action; route updates under traffic
      - ``routing`` (top level, Lab-min and Edge-switch)
      - every frame and counter against the model (``ita_l3_model``)
-     - passing (Lab-min seeds 1 and 2: 720 frames each, about 450 routed and 260 forwarded by a route, 214 counters equal to the model's); Edge-switch not run
+     - passing (``make test TESTS=^routing$``: Lab-min seeds 1 and 2, 720 frames each, 461 and 429 routed, 232 and 235 forwarded by a route, 214 counters equal to the model's; Edge-switch seeds 1 and 2, 1,440 frames each, 887 and 913 routed, 537 and 490 forwarded by a route, 550 counters equal to the model's)
    * - Routes through the C driver over DPI-C
      - not yet written (``sw_driver`` exercises the MAC table only)
      - --

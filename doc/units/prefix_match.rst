@@ -158,12 +158,13 @@ longer than ``e_(k-1)`` share its parent entry), so no node ever becomes empty.
 Capacity after deletes. With the merge, the set of nodes after any sequence of inserts and
 deletes is the set a fresh fill of the installed routes builds: an insert creates the node
 below an entry when a second prefix longer than the entry's level reaches it, and a delete that
-leaves one prefix below the entry merges the node back. The first failed insert of a refill
-therefore comes at the same point as for a fresh fill of the same routes; the prefix-match
-testbench fills each family to its configured count, deletes 90 % of the routes, and fills it to
-the count again, and builds chains of node-hungry host-route pairs to the deepest levels'
-node count, deletes one route of each pair and builds as many chains again (a table without
-merge refuses the second round).
+leaves one prefix below the entry merges the node back. A table after deletes therefore needs
+no more nodes than a fresh fill of the routes it holds. The prefix-match testbench fills each
+family to its configured count, deletes 90 % of the routes, and fills it to the count again,
+and builds chains of node-hungry host-route pairs to the deepest levels' node count, deletes one
+route of each pair and builds as many chains again. Without the merge the kept routes' chains
+would hold every node of the deepest levels and the second round would be refused; a run with
+the merge disabled stops earlier, at the assertion that no node becomes empty.
 
 Level plans
 -----------
@@ -437,13 +438,16 @@ Synthesis
 ~~~~~~~~~
 
 ``make synth UNIT=ita_lpm CONFIG=edge_switch`` (OpenROAD flow synthesis for ASAP7, slow corner,
-before placement): 86,790 cells, 241,651 um2 with the macros (529 macros: 27
-``fakeram7_2048x39``, 18 ``fakeram7_256x32``, 100 ``fakeram_256x64``, 364 ``fakeram_512x8``, 16
-``fakeram_64x20``, 4 register files), the 1.6 ns clock met with a worst slack of +515 ps (the
-sequencer's free-list count). The 364 small macros hold the 13-bit slot memories; packing two or
-three slots per word onto wider macros would cut the macro count, not done.
-``make synth UNIT=ita_lpm CONFIG=lab_min``: 61,045 cells, 40,130 um2 with the macros (119
-macros), the clock met with a worst slack of +660 ps.
+before placement): 105,355 cells, 260,744 um2 with the macros (578 macros: 25
+``fakeram7_2048x39``, 6 ``fakeram7_256x32``, 1 ``fakeram7_128x64``, 131 ``fakeram_256x64``, 400
+``fakeram_512x8``, 8 ``fakeram_64x20``, 2 ``fakeram_64x22``, 1 ``fakeram_32x46``, 4 register
+files), the 1.6 ns clock met with a worst slack of +314.5 ps (the IPv6 sequencer: the walk's
+level register through the merged-leaf word into the memory-operation register). The 400 small
+macros hold the 13-bit slot memories; packing two or three slots per word onto wider macros
+would cut the macro count, not done. ``make synth UNIT=ita_lpm CONFIG=lab_min``: 79,028 cells,
+38,666 um2 with the macros (95 macros), the clock met with a worst slack of +373.5 ps (the same
+path). Before this release's node merge and narrower deep levels: 86,790 cells, +515 ps
+(Edge-switch), 61,045 cells, +660 ps (Lab-min).
 
 Assertions
 ----------
