@@ -240,7 +240,7 @@ Figures named here are printed as ``FIGURE`` lines by the tests and collected by
      - ``lpm_lookup_accept_per_cycle`` (target 1.0),
        ``lpm_v4_prefixes_at_first_insert_failure`` (target 4096),
        ``lpm_v6_prefixes_at_first_insert_failure`` (target 1024)
-     - ``lpm_lookup_accept_per_cycle`` 1.000 (PASS), IPv4 4,821 to 4,906 (PASS), IPv6 1,521 to 1,604 (PASS); seeds 1 to 4, single runs of the PERF build
+     - ``lpm_lookup_accept_per_cycle`` 1.000 (PASS), IPv4 4,844 to 4,901 (PASS), IPv6 1,464 to 1,601 (PASS); seeds 1 to 4, single runs of the PERF build
    * - Routed IPv4 and IPv6 traffic on all ports mixed with bridged traffic; TTL 0 and 1
        traps, router-address and IPv4-options traps, route miss (drop, then trap), default
        routes, next hops of every action; route updates under traffic

@@ -431,8 +431,11 @@ Measured by the prefix-match testbench with ``PERF=1`` at Edge-switch (``make pe
 ``ita_lpm_tb`` part; the realistic mix with addresses uniform over 1.0.0.0 to
 223.255.255.255 and 2000::/3, inserted until the first ``TBL_ERR_FULL``), seeds 1 to 4:
 ``lpm_lookup_accept_per_cycle`` 1.000 (target 1.0), ``lpm_v4_prefixes_at_first_insert_failure``
-4,821 to 4,906 (target 4,096) and ``lpm_v6_prefixes_at_first_insert_failure`` 1,521 to 1,604
-(target 1,024; 873 to 914 with 256 and 64 IPv6 nodes at levels 1 and 2).
+4,844 to 4,901 (target 4,096) and ``lpm_v6_prefixes_at_first_insert_failure`` 1,464 to 1,601
+(target 1,024). Before this release's plan change the IPv6 figure was 873 to 914 (256 and 64
+IPv6 nodes at levels 1 and 2); with the new plan and before the node merge, 1,521 to 1,604 (the
+merge changes the update timing and so the testbench's random draws, not the placement of an
+insert-only fill).
 
 Synthesis
 ~~~~~~~~~
