@@ -6,9 +6,10 @@
 // the merge of a node left with one prefix into its parent entry (one write again), whose
 // return to the free list waits until every lookup that could still read it has left the
 // pipeline. Each memory access is one operation on o_mem_op, held until i_mem_grant; a read's
-// data comes with the i_mem_rvalid pulse. This module is the walk's state machine; request
-// capture (ita_lpm_update_req), the memory port (ita_lpm_update_mem), the push-down, merge and
-// entry words (ita_lpm_update_node) and the drain (ita_lpm_update_reclaim) are its submodules.
+// data comes with the i_mem_rvalid pulse. This module is the walk's state machine; its
+// submodules are the request capture (ita_lpm_update_req), the memory port (ita_lpm_update_mem),
+// status and response (ita_lpm_update_result), entry ranges (ita_lpm_update_range), push-down
+// and merge words (ita_lpm_update_node) and the drain (ita_lpm_update_reclaim).
 // Latency: malformed requests are answered two cycles after the request; others after their
 // walk (at least a few tens of cycles, see the chapter's cycle budget).
 // Handshakes: i_tbl_req/o_tbl_rsp pulses, one access outstanding; o_mem_valid/i_mem_grant
