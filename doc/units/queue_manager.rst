@@ -108,6 +108,14 @@ Function
   valid (a replicator in the middle of a packet's copies is not held behind new packets); the
   join takes every other cycle at least while both wait (alternation), which is more than the
   worst packet rate of 0.476 per cycle.
+* Hand-off slots: the hand-off FIFO (``o_rep``) has ``REP_DEPTH = 4`` entries. A pair that goes
+  to the replicator (not aborted, not dropped by its decision, ``mcast``) is loaded into J only
+  while the FIFO's fill plus the hand-off that J holds is below ``REP_DEPTH``; otherwise it waits
+  in the input buffers. J therefore never waits for ``i_rep_ready``, and the copy port (the
+  copies of packets handed off earlier) is served whatever the FIFO's state: a replicator that
+  stops taking hand-offs while it sends copies cannot deadlock the join (asserted: no hand-off
+  without a slot). Four slots sustain one multicast pair per cycle while the replicator takes
+  one hand-off per cycle.
 * Dequeue: ``i_deq_valid``/``i_deq_qid`` returns the head entry's ``ita_deq_desc_t`` on
   ``o_deq_valid``/``o_deq`` exactly ``DEQ_LATENCY = 3`` cycles later (``ita_pkg``); a dequeued
   copy entry returns its descriptor to the copy free list.

@@ -89,6 +89,10 @@ module ita_queue_manager #(
   // manager (and through it the bus).
   localparam int unsigned PKT_BUF_DEPTH = 32;
   localparam int unsigned RS_DEPTH = 4;
+  // Hand-off FIFO: four slots sustain one multicast pair per cycle with the slot reservation of
+  // the A stage (fill plus the hand-off in J).
+  localparam int unsigned REP_DEPTH = 4;
+  localparam int unsigned REP_CNT_W = $clog2(REP_DEPTH + 1) + 1;
 
   // ------------------------------------------------------------------------------------------
   // Parameter checks
@@ -220,19 +224,23 @@ module ita_queue_manager #(
     logic [MCAST_GROUP_W-1:0] group;
   } j_rec_t;
 
-  logic           j_valid_r;
-  j_rec_t         j_r;
-  logic           j_fire;
-  logic           last_copy_r;  // the last A pick was a copy
-  logic           pair_avail;
-  logic           pick_copy;
-  logic           a_load;
-  j_rec_t         a_pair;
-  j_rec_t         a_copy;
-  ita_port_t      pair_dst_port;
-  ita_timestamp_t timestamp_r;
+  logic                           j_valid_r;
+  j_rec_t                         j_r;
+  logic                           j_fire;
+  logic                           last_copy_r;  // the last A pick was a copy
+  logic                           pair_avail;  // a joined pair can be loaded
+  logic                           pair_to_rep;  // the pair at the heads goes to the replicator
+  logic           [REP_CNT_W-1:0] rep_reserved;
+  logic                           rep_room;
+  logic                           pick_copy;
+  logic                           a_load;
+  j_rec_t                         a_pair;
+  j_rec_t                         a_copy;
+  ita_port_t                      pair_dst_port;
+  ita_timestamp_t                 timestamp_r;
 
-  assign pair_avail = dec_avail && pkt_avail;
+  // pair_avail needs a reserved hand-off slot for a pair that goes to the replicator (below).
+  assign pair_avail = dec_avail && pkt_avail && (!pair_to_rep || rep_room);
   assign pick_copy = cpy_avail && !(pair_avail && last_copy_r);
   assign a_load = (!j_valid_r || j_fire) && (pair_avail || cpy_avail);
   assign pair_take = a_load && !pick_copy;
@@ -396,7 +404,7 @@ module ita_queue_manager #(
   assign j_rep       = !j_r.copy && !j_r.aborted && !j_r.dec_drop && j_r.mcast;
   assign j_info      = j_rep || (!j_r.copy && j_keep);
   assign j_drop      = j_r.copy ? (j_r.free_pkt || !j_keep) : (!j_rep && !j_keep);
-  assign j_fire      = j_valid_r && !j_desc_wait && !(j_entry && rs_full) && !(j_rep && rep_full);
+  assign j_fire      = j_valid_r && !j_desc_wait && !(j_entry && rs_full);
   assign adm_charge  = j_fire && j_keep;
 
   // Drop order: abort, decision drop, empty group; then admission, then no copy descriptor.
@@ -535,11 +543,11 @@ module ita_queue_manager #(
   // Replicator hand-off, packet information, drop event
   // ------------------------------------------------------------------------------------------
 
-  ita_rep_req_t             rep_new;
-  logic         [REP_W-1:0] rep_data;
-  logic                     rep_almost_full;
-  logic                     rep_empty;
-  logic         [      1:0] rep_count;
+  ita_rep_req_t                           rep_new;
+  logic         [              REP_W-1:0] rep_data;
+  logic                                   rep_almost_full;
+  logic                                   rep_empty;
+  logic         [$clog2(REP_DEPTH+1)-1:0] rep_count;
 
   always_comb begin
     rep_new             = '0;
@@ -554,7 +562,7 @@ module ita_queue_manager #(
 
   ita_fifo_sync #(
       .WIDTH(REP_W),
-      .DEPTH(2)
+      .DEPTH(REP_DEPTH)
   ) u_rep_fifo (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
@@ -569,7 +577,15 @@ module ita_queue_manager #(
       .o_count      (rep_count)
   );
 
-  assign o_rep = ita_rep_req_t'(rep_data);
+  assign o_rep        = ita_rep_req_t'(rep_data);
+
+  // A pair that goes to the replicator is loaded only with a hand-off FIFO slot reserved for it
+  // (the FIFO's fill plus the hand-off J holds), so J never waits for the replicator and the
+  // copy port, which returns the copies of earlier hand-offs, is served whatever the FIFO's
+  // state; a held pair waits in the input buffers instead.
+  assign pair_to_rep  = !pkt_head.aborted && !a_pair.dec_drop && dec_head.mcast;
+  assign rep_reserved = REP_CNT_W'(rep_count) + REP_CNT_W'(j_valid_r && j_rep);
+  assign rep_room     = (rep_reserved < REP_CNT_W'(REP_DEPTH));
 
   logic          info_wr_r;
   ita_cell_ptr_t info_cell_r;
@@ -782,7 +798,7 @@ module ita_queue_manager #(
   assign unused_fifo_status = ^{dec_buf_almost_full, dec_buf_count, pkt_buf_almost_full,
                                 pkt_buf_count, cpy_buf_almost_full, cpy_buf_count,
                                 rs_almost_full, rs_empty, rs_count, rep_almost_full, rep_empty,
-                                rep_count, enq_l_r.has_refset, enq_l_r.refset, enq_l_r.enq,
+                                rep_count, rep_full, enq_l_r.has_refset, enq_l_r.refset, enq_l_r.enq,
                                 enq_l_r.rel};
 
   // ------------------------------------------------------------------------------------------
@@ -876,6 +892,14 @@ module ita_queue_manager #(
   a_copy_queue :
   assert property (p_copy_queue)
   else $error("%m: copy names queue %0d or %0d copies", cpy_head.qid, cpy_head.copies);
+
+  // The A stage reserved a hand-off slot for every pair that J hands to the replicator.
+  property p_rep_reserved;
+    @(posedge i_clk) disable iff (!i_rst_n) j_fire && j_rep |-> !rep_full;
+  endproperty
+  a_rep_reserved :
+  assert property (p_rep_reserved)
+  else $error("%m: hand-off to the replicator without a reserved slot");
 
   property p_drop_has_reason;
     @(posedge i_clk) disable iff (!i_rst_n) j_fire && j_drop |-> (j_reason != DROP_NONE);
