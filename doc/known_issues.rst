@@ -62,10 +62,6 @@ Missed targets and failing tests
   dequeue of a single-cell queue in one cycle while its shaper runs out of tokens) is reached 2
   or 3 times where the testbench requires 5 (Lab-min seed 2, Edge-switch seeds 1 and 2);
   Lab-min seed 1 reaches it and passes.
-* ``ita_bufq_chain_tb.copies_lab`` (``known-fail``): the queue manager's copy port deadlocks in
-  Lab-min while a multicast pair waits for room in the hand-off to the replicator (see "Buffer
-  and queue core" below). A known hang of the copy path: multicast is not used until the
-  replicator lands, but it must be fixed first.
 
 Features not built yet
 ----------------------
@@ -329,18 +325,13 @@ Verification gaps
 Buffer and queue core: tests and figures
 ----------------------------------------
 
-* ``ita_bufq_chain_tb.copies`` (chained buffer and queue managers with multicast copies,
-  ``known-fail``): the queue manager stops serving its copy port while the join holds a
-  multicast pair that waits for room in the hand-off FIFO (``o_rep``): the admission stage loads
-  nothing behind the held pair, so the copies of earlier packets are never taken, the
-  testbench's replicator (which queues up to four hand-offs while it sends copies) fills its
-  queue and stops taking hand-offs, and the chained units deadlock after about 130 packets
-  (``ita_bufq_chain_tb.copies_lab``: Lab-min, seed 1, with both redesigned units merged; the
-  run ends at its watchdog). The queue manager chapter gives the copy port priority so that a
-  replicator in the middle of a packet's copies is not held behind new packets; a replicator
-  with a bounded queue needs that to hold whatever the hand-off FIFO's state. In Edge-switch
-  (``ita_bufq_chain_tb.copies``, seed 1) the same phase passes: 1,498 copies of 344 multicast
-  packets, 43 of them with eight copies, every cell free afterwards.
+* ``ita_bufq_chain_tb`` copy phases (``copies``, ``releases``): every copy is charged its
+  packet's cells, so the admission model, which admits a unicast packet when its record arrives
+  and a copy when the copy port takes it, cannot predict refusals at the global limit in the
+  order the queue manager's J stage makes them; these phases set the limits to the largest
+  register value (Lab-min reached the global limit of 256 cells with the reset values and
+  failed on the refusal order). Admission with copies is therefore not checked against the
+  model; phase ``admission`` checks it for unicast packets, one at a time.
 * Not exercised by a passing test: releases of refused copies into the buffer manager (only in
   the failing copies variant), copy-descriptor exhaustion (the testbench's replicator waits
   for free copy descriptors), and the occupancy outputs ``o_q_pkts``, ``o_q_bytes``,

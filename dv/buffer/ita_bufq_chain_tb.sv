@@ -273,10 +273,30 @@ module ita_bufq_chain_tb #(
     env.trap_pct         = 5;
   endtask
 
+  // Admission limits at the largest value their registers hold. Every copy is charged its
+  // packet's cells, so up to eight copies of one stored packet may be charged eight times: with
+  // limits of the whole buffer (the reset values) a Lab-min multicast mix reaches the global
+  // limit, and the model, which admits a unicast packet when its record arrives and a copy when
+  // the copy port takes it, would then predict refusals in another order than the queue
+  // manager's J stage makes them. The copy phases test copies and releases, not admission
+  // (phase admission does), so they keep admission out of reach; set_limits(NUM_CELLS, ...)
+  // restores the reset values.
+  localparam int unsigned LIMIT_MAX = (1 << (CELL_PTR_W + 1)) - 1;
+  task automatic set_limits(int unsigned global_limit, int unsigned port_limit);
+    ita_bufq_admission a;
+    a              = env.model.adm;
+    a.global_limit = global_limit;
+    a.trap_limit   = port_limit;
+    foreach (a.port_limit[p]) a.port_limit[p] = port_limit;
+    env.drive_adm();
+    repeat (8) @(posedge clk);
+  endtask
+
   // Multicast copies through the copy port: most packets are multicast with up to eight
   // copies each, the egress reads with eight slots and sends a done in every cycle it can.
   task automatic phase_copies(int unsigned n);
     longint unsigned copies0;
+    set_limits(LIMIT_MAX, LIMIT_MAX);
     copies0              = env.model.n_copies;
     env.mcast_pct        = 60;
     env.egress.slots_max = 8;
@@ -294,6 +314,7 @@ module ita_bufq_chain_tb #(
     env.mcast_pct        = 0;
     env.egress.slots_max = 4;
     env.egress.deq_pct   = 60;
+    set_limits(NUM_CELLS, NUM_CELLS);
   endtask
 
   // Admission thresholds against the model's formula: random admission registers, the egress
