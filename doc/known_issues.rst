@@ -210,11 +210,6 @@ Weaknesses of the design
 * Exact match, Lab-min: fill at the first failed insert is 62 to 68 of 68 places over seeds 1
   to 40 of ``ita_em_fill_tb`` (lowest 91.2 %), close to the 90 % bound; Edge-switch measures
   95.0 %.
-* Buffer manager and queue manager: the release port is valid/ready (``o_rel_ready``), but the
-  queue manager presents releases as pulses without looking at ``o_rel_ready``; a release
-  presented while the release queue is full would be lost (asserted in the buffer manager). No
-  release occurs today: releases come only from copies refused at admission, and no decision is
-  multicast until the replicator lands.
 * Buffer manager: a ``TBL_FREE_LIST`` entry read of a returned row waits for a cycle without a
   prefetch read of its bank's free list, a cell read for a cycle without an egress read of its
   bank; under continuous pops or reads of one bank it ends in the control unit's timeout
@@ -332,14 +327,13 @@ Buffer and queue core: tests and figures
   register value (Lab-min reached the global limit of 256 cells with the reset values and
   failed on the refusal order). Admission with copies is therefore not checked against the
   model; phase ``admission`` checks it for unicast packets, one at a time.
-* Not exercised by a passing test: releases of refused copies into the buffer manager (only in
-  the failing copies variant), copy-descriptor exhaustion (the testbench's replicator waits
+* ``ita_bufq_chain_tb.releases`` provokes the release back-pressure only briefly in Lab-min
+  (a done at most every fourth cycle there, one core word per cell read of four): 1 cycle with
+  a release waiting for ``o_rel_ready`` in 250 releases (seeds 1 and 2); the test requires at
+  least one.
+* Not exercised by a passing test: copy-descriptor exhaustion (the testbench's replicator waits
   for free copy descriptors), and the occupancy outputs ``o_q_pkts``, ``o_q_bytes``,
   ``o_q_cells``.
-* Interface mismatch: the buffer manager's release port has ``o_rel_ready`` and takes a release
-  only while it is high; the queue manager has no input for it and presents releases freely
-  (the top level leaves ``o_rel_ready`` unconnected). A burst of releases longer than the
-  buffer manager's eight-entry release queue would be lost.
 * ``incast_7to1`` programs the dynamic threshold with alpha = 1 on every queue index and
   leaves the other admission registers at their reset values; other settings are measured only
   at unit level (``ita_bufq_chain_tb`` phase ``admission``, one packet at a time with the egress

@@ -104,6 +104,14 @@ Function
   has been taken (:doc:`../interfaces`, "Reference counts"). While the FIFO is empty, J offers
   its reference set directly on ``o_refset``; one not taken enters the FIFO. FIFO entries
   without a reference set (second and later copies) leave as soon as they reach its head.
+* Releases (``o_rel``, valid/ready with the buffer manager's ``o_rel_ready``): an executed
+  entry with a release pushes it into a two-entry release FIFO whose output is ``o_rel``; the
+  entry executes (and its reference set, if it carries one, is offered) only while that FIFO
+  is not full (a register), so the offer of ``o_refset`` never depends on ``i_rel_ready``.
+  While the buffer manager's release queue is full, releases wait in this FIFO, then in the
+  reference-set FIFO and in J: nothing is lost, and J stops only while a release or a
+  reference set is held (asserted: a release is held until taken and never pushed into a full
+  FIFO).
 * Join and copy port share J: one admission per cycle. The copy port has priority while it is
   valid (a replicator in the middle of a packet's copies is not held behind new packets); the
   join takes every other cycle at least while both wait (alternation), which is more than the
@@ -148,8 +156,9 @@ Port                   Dir    Type / width              Meaning
 ``o_refset_valid``     out    1                         reference set (valid/ready)
 ``i_refset_ready``     in     1
 ``o_refset``           out    ``ita_refset_t``
-``o_rel_valid``        out    1                         one reference released (pulse)
-``o_rel``              out    ``ita_tx_done_t``         registered
+``o_rel_valid``        out    1                         one reference released (valid/ready)
+``i_rel_ready``        in     1                         buffer manager's ``o_rel_ready``
+``o_rel``              out    ``ita_tx_done_t``         release FIFO output
 ``o_rep_valid``        out    1                         packet to replicate (valid/ready)
 ``i_rep_ready``        in     1
 ``o_rep``              out    ``ita_rep_req_t``         registered (FIFO output)

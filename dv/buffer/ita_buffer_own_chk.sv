@@ -34,7 +34,7 @@ module ita_buffer_own_chk #(
     input ita_pkg::ita_refset_t refset,  // the reference set
     input logic done,  // one copy read its last cell
     input ita_pkg::ita_tx_done_t done_pkt,  // its packet
-    input logic rel,  // one reference released without transmission
+    input logic rel,  // one reference released without transmission (taken)
     input ita_pkg::ita_tx_done_t rel_pkt  // its packet
 );
   bit              owned               [NUM_CELLS];

@@ -29,6 +29,6 @@ bind ita_buffer_manager ita_buffer_own_chk #(
     .refset     (i_refset),
     .done       (i_done_valid),
     .done_pkt   (i_done),
-    .rel        (i_rel_valid),
+    .rel        (i_rel_valid && o_rel_ready),
     .rel_pkt    (i_rel)
 );

@@ -7,8 +7,7 @@
 // reads along each copy's chain, a done per copy); ita_buffer_own_chk is bound into the buffer
 // manager (cell ownership, bank choice, packet life). Each phase (tasks below) ends with every
 // cell free and no queue flagged: random, error_after_cells, single_cell, exhaustion, reset,
-// line_rate, admission by default; copies with +phases=copies. Not exercised: releases into
-// the buffer manager (its release port is not in this release).
+// line_rate, admission by default; copies and releases with +phases=copies,releases.
 // Configuration: CONFIG_SEL (0 Edge-switch, 1 Lab-min). Plusargs: +test_name=<name>,
 // +pkts=<n> (packets of the random phase), +phases=<comma-separated list>,
 // +rep_one_at_a_time (the replicator takes no hand-off while it sends a packet's copies).
@@ -93,6 +92,7 @@ module ita_bufq_chain_tb #(
       .i_refset_ready(vif.refset_ready),
       .o_refset      (vif.refset),
       .o_rel_valid   (vif.rel_valid),
+      .i_rel_ready   (vif.rel_ready),
       .o_rel         (vif.rel),
       .o_rep_valid   (vif.rep_valid),
       .i_rep_ready   (vif.rep_ready),
@@ -381,6 +381,53 @@ module ita_bufq_chain_tb #(
     repeat (8) @(posedge clk);
   endtask
 
+  // A burst of releases against a done in every cycle: every MAC port but port 0 and the CPU
+  // port refuse everything (limit 0), a backlog of single-cell packets is built on port 0's
+  // queues with the egress held, then the egress drains it (a done per cycle) while multicast
+  // packets arrive whose copies are mostly refused. The buffer manager serves releases only in
+  // cycles without a done, so its release queue fills and lowers o_rel_ready; every release
+  // must still arrive once (the model), and the back-pressure must have happened.
+  task automatic phase_releases(int unsigned n_backlog, int unsigned n_mcast);
+    ita_bufq_admission a;
+    longint unsigned   rel0;
+    longint unsigned   wait0;
+    a              = env.model.adm;
+    rel0           = env.model.n_rel;
+    wait0          = env.n_rel_wait;
+    a.global_limit = LIMIT_MAX;
+    foreach (a.port_limit[p]) a.port_limit[p] = (p == 0) ? LIMIT_MAX : 0;
+    a.trap_limit = 0;
+    env.drive_adm();
+    repeat (8) @(posedge clk);
+    env.drop_pct         = 0;
+    env.trap_pct         = 0;
+    env.egress.hold      = 1'b1;
+    env.egress.slots_max = 8;
+    env.egress.deq_pct   = 100;
+    for (int unsigned i = 0; i < n_backlog; i++) begin
+      void'(env.send(FRAME_MIN_BYTES, 1'b0, int'($urandom_range(CFG.queues_per_port - 1))));
+      while (env.bus_mb.num() > 16) @(posedge clk);
+    end
+    while (!(env.bus.idle() && env.decs.idle() && env.model.sent.size() == 0)) @(posedge clk);
+    repeat (20) @(posedge clk);
+    env.egress.hold = 1'b0;
+    env.mcast_pct   = 100;
+    for (int unsigned i = 0; i < n_mcast; i++) begin
+      void'(env.send(FRAME_MIN_BYTES, 1'b0));
+      while (env.bus_mb.num() > 16) @(posedge clk);
+    end
+    env.wait_quiet("releases", 400000);
+    $display("releases: %0d releases, %0d cycles with a release waiting for o_rel_ready",
+             env.model.n_rel - rel0, env.n_rel_wait - wait0);
+    if (env.n_rel_wait == wait0) env.model.error("releases: o_rel_ready never held a release");
+    env.mcast_pct        = 0;
+    env.drop_pct         = 10;
+    env.trap_pct         = 5;
+    env.egress.slots_max = 4;
+    env.egress.deq_pct   = 60;
+    set_limits(NUM_CELLS, NUM_CELLS);
+  endtask
+
   // The phases to run: +phases=<comma-separated names>, default every unicast phase.
   string phases = "random,error_after_cells,single_cell,exhaustion,reset,line_rate,admission";
   function automatic bit has_phase(string name);
@@ -428,6 +475,9 @@ module ita_bufq_chain_tb #(
     if (has_phase("line_rate")) phase_line_rate(CONFIG_SEL == 0 ? 1500 : 400);
     if (has_phase("admission")) phase_admission(CONFIG_SEL == 0 ? 900 : 80);
     if (has_phase("copies")) phase_copies(CONFIG_SEL == 0 ? 600 : 200);
+    if (has_phase("releases")) begin
+      phase_releases(CONFIG_SEL == 0 ? 1500 : 150, CONFIG_SEL == 0 ? 400 : 100);
+    end
     $display(
         "%0d packets, %0d stored (%0d kept, %0d dropped by decision, %0d tuser aborts of which %0d after cells, %0d BUFFER_FULL, %0d ABORT_EXHAUSTED), %0d dequeued, %0d cell reads, %0d dones",
         env.next_id, env.model.n_stored, env.model.n_kept, env.model.n_dec_drop,

@@ -22,6 +22,7 @@ class ita_bufq_env;
   int unsigned            mcast_pct     = 0;
   longint unsigned        n_refsets     = 0;
   longint unsigned        n_refset_wait = 0;  // cycles a reference set was not taken
+  longint unsigned        n_rel_wait    = 0;  // cycles a release was not taken
 
   function new(virtual ita_bufq_if vif, ita_pkg::ita_cfg_t cfg);
     this.vif  = vif;
@@ -124,7 +125,10 @@ class ita_bufq_env;
           n_refset_wait++;
         end
       end
-      if (vif.cb.rel_valid === 1'b1) model.on_rel(vif.cb.rel);
+      if (vif.cb.rel_valid === 1'b1) begin
+        if (vif.cb.rel_ready === 1'b1) model.on_rel(vif.cb.rel);
+        else n_rel_wait++;
+      end
       if (vif.cb.evt_drop.valid === 1'b1) model.on_drop(vif.cb.evt_drop);
       if (vif.cb.evt_enq.valid === 1'b1) model.on_enq(vif.cb.evt_enq);
     end

@@ -40,6 +40,7 @@ class ita_bufq_model;
   drop_t exp_drop[$];
   enq_t exp_enq[$];
   int unsigned exp_rel[int unsigned];  // head cell -> releases due
+  longint unsigned n_rel = 0;  // releases taken by the buffer manager
   ita_bufq_pkt live[int unsigned];  // referenced packets by head cell
   ita_bufq_pkt uc_q[$][$];  // per queue: unicast entries
   ita_bufq_copy cp_q[$][$];  // per queue: copy entries
@@ -280,6 +281,7 @@ class ita_bufq_model;
   function void on_rel(ita_pkg::ita_tx_done_t r);
     int unsigned h;
     h = int'(r.head_cell);
+    n_rel++;
     if (!exp_rel.exists(h)) begin
       error($sformatf("release of head cell %0d not expected", h));
       return;

@@ -93,6 +93,7 @@ module ita_qm_tb #(
       .i_refset_ready(refset_ready),
       .o_refset      (refset),
       .o_rel_valid   (rel_valid),
+      .i_rel_ready   (1'b1),
       .o_rel         (rel),
       .o_rep_valid   (rep_valid),
       .i_rep_ready   (1'b1),

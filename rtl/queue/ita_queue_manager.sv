@@ -13,8 +13,8 @@
 // one cycle later. Dequeue: o_deq_valid DEQ_LATENCY = 3 cycles after i_deq_valid.
 // Handshakes: decisions, stored packets and copies valid/ready with registered ready (input
 // buffers, bypassed when empty); refsets and replicator hand-offs valid/ready, the valid never
-// depending on the ready; releases, dequeue requests and responses valid only. Table access
-// (TBL_QUEUE, TBL_DESC, read only) through ita_queue_tbl.
+// depending on the ready; releases valid/ready; dequeue requests and responses valid only.
+// Table access (TBL_QUEUE, TBL_DESC, read only) through ita_queue_tbl.
 module ita_queue_manager #(
     parameter ita_pkg::ita_cfg_t CFG = ita_pkg::ITA_CFG_EDGE_SWITCH,
     localparam int unsigned NQ = ita_pkg::ita_num_queues(CFG),
@@ -38,7 +38,8 @@ module ita_queue_manager #(
     output logic o_refset_valid,
     input logic i_refset_ready,
     output ita_pkg::ita_refset_t o_refset,
-    output logic o_rel_valid,  // one reference released
+    output logic o_rel_valid,  // one reference released (valid/ready)
+    input logic i_rel_ready,
     output ita_pkg::ita_tx_done_t o_rel,
     // multicast replicator: packets to replicate, copies to enqueue
     output logic o_rep_valid,
@@ -460,6 +461,9 @@ module ita_queue_manager #(
   logic      [        RS_ENTRY_W-1:0] rs_data;
   logic                               rs_fifo_valid;
   logic                               rs_direct;  // J offers its entry past the empty FIFO
+  logic                               rs_direct_ok;  // ... and it can execute (release slot)
+  logic                               rs_head_ok;  // the FIFO head can execute (release slot)
+  logic                               rel_full;  // release FIFO full (registered)
   logic                               rs_direct_take;
   logic                               rs_head_take;
   logic                               rs_push;
@@ -483,15 +487,21 @@ module ita_queue_manager #(
     rs_new.frame_len  = j_r.frame_len;
   end
 
-  assign rs_head        = rs_entry_t'(rs_data);
-  assign rs_direct      = !rs_fifo_valid && j_fire && j_entry;
-  assign rs_direct_take = rs_direct && (!j_refset || i_refset_ready);
-  assign rs_head_take   = rs_fifo_valid && (!rs_head.has_refset || i_refset_ready);
-  assign rs_push        = j_fire && j_entry && !rs_direct_take;
-  assign rs_take        = rs_direct_take || rs_head_take;
-  assign rs_taken       = rs_fifo_valid ? rs_head : rs_new;
-  assign o_refset_valid = rs_fifo_valid ? rs_head.has_refset : (rs_direct && j_refset);
-  assign o_refset       = rs_fifo_valid ? rs_head.refset : j_refset_data;
+  // An entry with a release executes only with a release FIFO slot free (a register), and its
+  // reference set is offered only then, so the offer never depends on i_rel_ready and a set
+  // once offered stays offered: only this entry can push a release.
+  assign rs_head = rs_entry_t'(rs_data);
+  assign rs_direct = !rs_fifo_valid && j_fire && j_entry;
+  assign rs_direct_ok = rs_direct && (!j_rel || !rel_full);
+  assign rs_head_ok = rs_fifo_valid && (!rs_head.rel || !rel_full);
+  assign rs_direct_take = rs_direct_ok && (!j_refset || i_refset_ready);
+  assign rs_head_take = rs_head_ok && (!rs_head.has_refset || i_refset_ready);
+  assign rs_push = j_fire && j_entry && !rs_direct_take;
+  assign rs_take = rs_direct_take || rs_head_take;
+  assign rs_taken = rs_fifo_valid ? rs_head : rs_new;
+  assign o_refset_valid = rs_fifo_valid ? (rs_head_ok && rs_head.has_refset)
+                                        : (rs_direct_ok && j_refset);
+  assign o_refset = rs_fifo_valid ? rs_head.refset : j_refset_data;
 
   ita_fifo_sync #(
       .WIDTH(RS_ENTRY_W),
@@ -510,19 +520,15 @@ module ita_queue_manager #(
       .o_count      (rs_count)
   );
 
-  // The enqueue (L stage input) and the release, from the entry taken.
-  logic         enq_l_valid_r;
-  rs_entry_t    enq_l_r;
-  logic         rel_valid_r;
-  ita_tx_done_t rel_r;
+  // The enqueue (L stage input), from the entry taken.
+  logic      enq_l_valid_r;
+  rs_entry_t enq_l_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       enq_l_valid_r <= 1'b0;
-      rel_valid_r   <= 1'b0;
     end else begin
       enq_l_valid_r <= rs_take && rs_taken.enq;
-      rel_valid_r   <= rs_take && rs_taken.rel;
     end
   end
 
@@ -530,14 +536,44 @@ module ita_queue_manager #(
     if (rs_take && rs_taken.enq) begin
       enq_l_r <= rs_taken;
     end
-    if (rs_take && rs_taken.rel) begin
-      rel_r.head_cell  <= rs_taken.head_cell;
-      rel_r.cell_count <= rs_taken.cells;
-    end
   end
 
-  assign o_rel_valid = rel_valid_r;
-  assign o_rel       = rel_r;
+  // Releases to the buffer manager (valid/ready): a FIFO whose full flag holds back the entry
+  // that would release, so a release burst longer than the buffer manager's release queue
+  // waits in the reference-set FIFO and, behind it, in J; none is lost.
+  localparam int unsigned REL_DEPTH = 2;
+  localparam int unsigned REL_W = $bits(ita_tx_done_t);
+
+  ita_tx_done_t                           rel_new;
+  logic         [              REL_W-1:0] rel_data;
+  logic                                   rel_almost_full;
+  logic                                   rel_empty;
+  logic         [$clog2(REL_DEPTH+1)-1:0] rel_count;
+
+  always_comb begin
+    rel_new            = '0;
+    rel_new.head_cell  = rs_taken.head_cell;
+    rel_new.cell_count = rs_taken.cells;
+  end
+
+  ita_fifo_sync #(
+      .WIDTH(REL_W),
+      .DEPTH(REL_DEPTH)
+  ) u_rel_fifo (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_push       (rs_take && rs_taken.rel),
+      .i_data       (rel_new),
+      .o_full       (rel_full),
+      .o_almost_full(rel_almost_full),
+      .o_valid      (o_rel_valid),
+      .o_data       (rel_data),
+      .i_pop        (o_rel_valid && i_rel_ready),
+      .o_empty      (rel_empty),
+      .o_count      (rel_count)
+  );
+
+  assign o_rel = ita_tx_done_t'(rel_data);
 
   // ------------------------------------------------------------------------------------------
   // Replicator hand-off, packet information, drop event
@@ -798,7 +834,8 @@ module ita_queue_manager #(
   assign unused_fifo_status = ^{dec_buf_almost_full, dec_buf_count, pkt_buf_almost_full,
                                 pkt_buf_count, cpy_buf_almost_full, cpy_buf_count,
                                 rs_almost_full, rs_empty, rs_count, rep_almost_full, rep_empty,
-                                rep_count, rep_full, enq_l_r.has_refset, enq_l_r.refset, enq_l_r.enq,
+                                rep_count, rep_full, rel_almost_full, rel_empty, rel_count,
+                                enq_l_r.has_refset, enq_l_r.refset, enq_l_r.enq,
                                 enq_l_r.rel};
 
   // ------------------------------------------------------------------------------------------
@@ -843,6 +880,23 @@ module ita_queue_manager #(
   a_refset_held :
   assert property (p_refset_held)
   else $error("%m: refset changed before i_refset_ready");
+
+  property p_rel_held;
+    @(posedge i_clk) disable iff (!i_rst_n) o_rel_valid && !i_rel_ready |=> o_rel_valid && $stable(
+        o_rel
+    );
+  endproperty
+  a_rel_held :
+  assert property (p_rel_held)
+  else $error("%m: release changed before i_rel_ready");
+
+  // A release is pushed only with a slot free (the entry waits otherwise).
+  property p_rel_room;
+    @(posedge i_clk) disable iff (!i_rst_n) rs_take && rs_taken.rel |-> !rel_full;
+  endproperty
+  a_rel_room :
+  assert property (p_rel_room)
+  else $error("%m: release pushed into a full release FIFO");
 
   property p_rep_held;
     @(posedge i_clk) disable iff (!i_rst_n) o_rep_valid && !i_rep_ready |=> o_rep_valid && $stable(

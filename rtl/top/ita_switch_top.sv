@@ -364,10 +364,8 @@ module ita_switch_top #(
   // ------------------------------------------------------------------------------------------
 
   // Releases without transmission: the queue manager's release port (copies refused at
-  // admission) into the buffer manager. The queue manager presents a release as a pulse and
-  // releases only refused copies, which need the multicast replicator; o_rel_ready is not
-  // looked at (listed in the known issues). The write-stall and per-bank figures are read
-  // through TBL_FREE_LIST.
+  // admission) into the buffer manager, valid/ready. The write-stall and per-bank figures are
+  // read through TBL_FREE_LIST.
   logic                                              rel_valid;
   logic                                              rel_ready;
   ita_tx_done_t                                      rel;
@@ -375,7 +373,7 @@ module ita_switch_top #(
   logic         [$clog2(ita_num_cells(CFG)/2+1)-1:0] bm_bank_free     [2];
   logic                                              unused_bm_status;
 
-  assign unused_bm_status = ^{rel_ready, bm_wr_stalls, bm_bank_free[0], bm_bank_free[1]};
+  assign unused_bm_status = ^{bm_wr_stalls, bm_bank_free[0], bm_bank_free[1]};
 
   ita_buffer_manager #(
       .CFG(CFG)
@@ -441,6 +439,7 @@ module ita_switch_top #(
       .i_refset_ready(refset_ready),
       .o_refset      (refset),
       .o_rel_valid   (rel_valid),
+      .i_rel_ready   (rel_ready),
       .o_rel         (rel),
       .o_rep_valid   (rep_valid),
       .i_rep_ready   (1'b1),
