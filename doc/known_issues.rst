@@ -19,14 +19,6 @@ Missed targets and failing tests
   and the buffer manager's registered cell-read response (``RD_LATENCY`` 3), each added for the
   625 MHz timing rule. Earlier figures of this test: 44.9, 43.3, 42.4 and, on the front end
   alone, 40.8 cycles; the target is not reached in this release.
-* ``ita_qm_tb`` (queue manager unit testbench, all three configurations, ``known-fail``): after
-  its rework for the entry-based queues (tags equal on both records, head cells unique among
-  held packets, dequeues ``DEQ_MIN_GAP`` apart, ``DEQ_LATENCY`` from the package, the
-  descriptor-exhaustion phase removed because unicast packets take no descriptor) its first
-  random phase ends with "no cells released for 100000 cycles" and no other error: no pair
-  completes in the testbench, while the same queue manager passes the top-level tests. The
-  cause (testbench or design) is not found yet. At the base of this work the testbench never
-  set the packet tags that the join's assertion compares.
 * 625 MHz (``make synth UNIT=<module>``, OpenROAD flow synthesis for ASAP7, slow corner,
   before placement): every unit redesigned in this release was timed alone, and all meet the
   clock but one: the queue manager in Edge-switch misses by -48.9 ps on one endpoint (the info

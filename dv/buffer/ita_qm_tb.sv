@@ -239,7 +239,9 @@ module ita_qm_tb #(
     while (cells_live + p.pkt.cell_count > NUM_CELLS + cells_extra) begin
       @(negedge clk);
       if (++n > 100000) begin
-        $display("FAIL %s: no cells released for 100000 cycles", test_name);
+        $display("FAIL %s: no cells released for 100000 cycles (%0d cells held, %0d pairs, %0d kept, %0d dropped, %0d dequeued; %0d decisions and %0d records to send, %0d enqueues and %0d refsets expected)",
+                 test_name, cells_live, n_pairs, n_kept, n_drops, n_deq, dec_q.size(),
+                 pkt_q.size(), enq_exp.size(), refset_exp.size());
         ita_tb_exit(1);
       end
     end
@@ -315,7 +317,8 @@ module ita_qm_tb #(
       if (!p.pkt.aborted) refset_exp.push_back('{p.pkt.head_cell, p.pkt.cell_count, '0});
       n_drops++;
       cells_live -= p.pkt.cell_count;
-      head_busy[p.pkt.head_cell] = 1'b0;
+      // A record without cells never marked its head cell (another packet may hold it).
+      if (p.pkt.cell_count != 0) head_busy[p.pkt.head_cell] = 1'b0;
       if (reason == DROP_BUFFER_FULL && !p.pkt.aborted) n_full++;
     end else begin
       refset_exp.push_back('{p.pkt.head_cell, p.pkt.cell_count, (PORT_W + 1)'(1)});
@@ -395,9 +398,12 @@ module ita_qm_tb #(
   longint      last_deq_cycle                                                       [NQ];
   initial foreach (last_deq_cycle[q]) last_deq_cycle[q] = -100;
 
-  // A queue may be dequeued DEQ_MIN_GAP cycles after its last dequeue request.
+  // A queue may be dequeued DEQ_MIN_GAP cycles after its last dequeue request. The package's
+  // constants are unsigned: cast them, or the sum with the initial -100 is unsigned and huge.
+  localparam longint MIN_GAP = longint'(DEQ_MIN_GAP);
+  localparam longint LATENCY = longint'(DEQ_LATENCY);
   function automatic bit gap_ok(int q);
-    return cycle >= last_deq_cycle[q] + DEQ_MIN_GAP;
+    return cycle >= last_deq_cycle[q] + MIN_GAP;
   endfunction
 
   // The edit index and header summary a dequeued unicast packet carries (queue manager
@@ -456,7 +462,7 @@ module ita_qm_tb #(
           end
         end
         if (q >= 0) begin
-          if (cycle == last_deq_cycle[q] + DEQ_MIN_GAP) n_back_to_back++;
+          if (cycle == last_deq_cycle[q] + MIN_GAP) n_back_to_back++;
           last_deq_cycle[q] = cycle;
           deq_valid <= 1'b1;
           deq_qid   <= ita_qid_t'(q);
@@ -476,7 +482,7 @@ module ita_qm_tb #(
         pair_t p;
         d = deq_pending.pop_front();
         // The request was set up in the cycle whose counter value d.cycle holds at its edge.
-        if (cycle != d.cycle + DEQ_LATENCY)
+        if (cycle != d.cycle + LATENCY)
           fail($sformatf("dequeue answered %0d cycles after the request", cycle - d.cycle));
         deq_in_flight[d.qid]--;
         if (qfifo[d.qid].size() == 0) fail($sformatf("dequeue of queue %0d: no packet", d.qid));
