@@ -21,10 +21,9 @@ Missed targets and failing tests
   alone, 40.8 cycles; the target is not reached in this release.
 * 625 MHz (``make synth UNIT=<module>``, OpenROAD flow synthesis for ASAP7, slow corner,
   before placement): every unit redesigned in this release was timed alone, and all meet the
-  clock but one: the queue manager in Edge-switch misses by -48.9 ps on one endpoint (the info
-  RAM's read-address register, fan-out 130 macro pins, into the RAM wrapper's write-bypass
-  compare; second attempt, see "Queue manager and admission" below). Figures: buffer manager
-  +155.8 ps (Edge-switch) and +285.4 ps (Lab-min), queue manager +134.7 ps (Lab-min), header
+  clock. Figures: buffer manager
+  +155.8 ps (Edge-switch) and +285.4 ps (Lab-min), queue manager +21.2 ps (Edge-switch, with
+  the info RAM read without a write bypass) and +134.7 ps (Lab-min, before that change), header
   parser +48.3 ps and +58.5 ps, exact-match engine +207.4 ps (Edge-switch), prefix-match engine
   +515 ps and +660 ps, egress scheduler +22.2 ps and +305.6 ps. Units not timed alone in this
   release: the ingress aggregator, the action resolver, the egress dispatcher around the
@@ -220,16 +219,11 @@ Weaknesses of the design
     ``i_rep_ready`` high (no decision is multicast today).
   * Queue pointers are not writable through ``TBL_QUEUE`` and the stop-and-flush command per
     queue is not built; ``TBL_QUEUE`` and ``TBL_DESC`` reads are exercised by no test.
-  * ``make synth UNIT=ita_queue_manager`` (ASAP7, slow corner, before placement, 625 MHz):
-    Lab-min meets timing (39,242 cells, worst slack +134.7 ps, from the copy-port input to the
-    admission registers). Edge-switch, first attempt: worst slack -949.6 ps, 2,281 failing
-    endpoints, all in the lists (164,372 cells): the cell link RAM's packed-row write mask,
-    decoded from one address register, drives 136 macro pins. Second attempt, with the link and
-    copy RAMs on the RAM wrapper's registered write stage: 165,899 cells, worst slack -48.9 ps,
-    one failing endpoint: the info RAM's read address register (fan-out 130 macro pins) into
-    the wrapper's write-bypass compare. The info RAM is never read within a cycle of its
-    write reaching the array, so the fix is a read-address copy for the compare (or no bypass
-    for this RAM); not done in this release.
+  * ``make synth UNIT=ita_queue_manager CONFIG=edge_switch`` (ASAP7, slow corner, before
+    placement, 625 MHz): worst slack +21.2 ps (167,714 cells), from the decision input through
+    the A-stage pick into the admission registers; the margin is thin. The info RAM has no
+    write bypass (``RD_BYPASS = 0`` of the RAM wrapper, its reads never meet a pending write,
+    asserted), so its read-address register drives only the macro pins.
   * Cycle budget: join, admission and enqueue take 3 cycles (was 2) and the dequeue latency is
     3 cycles (was 2), so the idle-switch latency grows by about two cycles.
 * Statistics: a live counter that is the sum of two banks (port drops, reason drops) may be read

@@ -313,11 +313,14 @@ Every stage is registered. The macro pins of the info, copy and link RAMs come f
 and F1 registers; the info RAM uses the RAM wrapper's registered write stage (one copy of the
 write request per macro row). RAM outputs reach only a 2:1 select before a register (D2, F2).
 The longest logic is in L (a ``NQ``:1 select of head, ``nxt`` and tail by a registered enqueue
-queue or by the scheduler's request) and in J (:doc:`admission`). Measured with ``make synth
-UNIT=ita_queue_manager`` (ASAP7, slow corner, before placement, 625 MHz): Lab-min meets
-timing (worst slack +134.7 ps, 39,242 cells); Edge-switch misses by 48.9 ps on one endpoint
-(165,899 cells): the info RAM's read-address register, which fans out to 130 macro pins, also
-feeds the RAM wrapper's write-bypass compare (:doc:`../known_issues`).
+queue or by the scheduler's request) and in A and J (:doc:`admission`). The info RAM has no
+write bypass (``RD_BYPASS = 0`` of ``ita_ram_1r1w``): a packet's information is written in
+``J + 1`` and first read by a dequeue's D1 in ``J + 3`` or later, and a table access takes a
+slot without an info write in the cycle before, so no read meets the pending write (asserted)
+and the read-address register, which fans out to every macro of the array, drives no compare.
+Measured with ``make synth UNIT=ita_queue_manager CONFIG=edge_switch`` (ASAP7, slow corner,
+before placement, 625 MHz): worst slack +21.2 ps, 167,714 cells, from the decision input
+through the A-stage pick into the admission registers.
 
 Assertions
 ----------

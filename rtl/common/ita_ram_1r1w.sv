@@ -9,6 +9,9 @@
 // one write-clock cycle later; with DUAL_CLOCK = 0 a read in the next cycle of that address
 // takes the pending word (bypass), so the port behaviour equals WR_PIPE = 0. With DUAL_CLOCK =
 // 1 there is no bypass: the caller's no-read window grows by one write-clock cycle.
+// RD_BYPASS = 0 (with WR_PIPE = 1, DUAL_CLOCK = 0): no bypass either, so the read address
+// drives only the macro pins (no compare); the caller never reads an address in the cycle
+// after its port write (asserted).
 // Storage: flops, or with ITA_USE_ASAP7_MACROS, when ita_ram_pkg::ita_regfile_use_macros says
 // so (always over FLOP_MAX_BITS), a tiling onto the ASAP7 1R1W register files
 // (ita_ram_pkg::ita_regfile_tiling). Narrow entries are packed 2**k per row of side-by-side
@@ -22,6 +25,7 @@ module ita_ram_1r1w
     parameter int unsigned WIDTH = 32,
     parameter bit DUAL_CLOCK = 1'b0,
     parameter bit WR_PIPE = 1'b0,  // registered write stage (see header)
+    parameter bit RD_BYPASS = 1'b1,  // with WR_PIPE: forward the pending write (see header)
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              i_clk,      // write port; read port too when DUAL_CLOCK = 0
@@ -43,7 +47,7 @@ module ita_ram_1r1w
 `endif
   localparam bit USE_MACROS = MACROS_ENABLED && ita_regfile_use_macros(DEPTH, WIDTH);
   // The pending write is forwarded only when both ports share the clock.
-  localparam bit BYPASS = WR_PIPE && !DUAL_CLOCK;
+  localparam bit BYPASS = WR_PIPE && !DUAL_CLOCK && RD_BYPASS;
 
   // ------------------------------------------------------------------------------------------
   // Parameter checks
@@ -338,6 +342,16 @@ module ita_ram_1r1w
     a_bypass_returns_pending :
     assert property (p_bypass_returns_pending)
     else $error("%m: read of the pending write returned another word");
+  end
+
+  if (WR_PIPE && !DUAL_CLOCK && !RD_BYPASS) begin : g_assert_no_bypass
+    // Without the bypass the array would return the old word: the caller keeps off it.
+    property p_no_read_of_pending;
+      @(posedge i_clk) i_rd_en && wr_en_q |-> (wr_addr_q != i_rd_addr);
+    endproperty
+    a_no_read_of_pending :
+    assert property (p_no_read_of_pending)
+    else $error("%m: read of address %0d in the cycle after its write (no bypass)", i_rd_addr);
   end
 
   if (WR_PIPE) begin : g_assert_pipe

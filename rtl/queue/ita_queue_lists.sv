@@ -277,12 +277,17 @@ module ita_queue_lists #(
   // Every RAM takes the wrapper's registered write stage (one copy of the write request per
   // macro row): the packed-row write mask of a register-file tiling otherwise fans out from one
   // flop to every macro of the array. Its bypass keeps the port behaviour of a plain 1R1W.
-  // Written once per kept or replicated packet at the join, read at its copies' dequeues.
+  // The info RAM is written once per kept or replicated packet at the join (i_info_wr in J + 1)
+  // and read at its copies' dequeues, at the earliest in J + 3 (the enqueue's L in J + 1, the
+  // flag in J + 2, D1 one cycle after the request), so no read meets its pending write and the
+  // RAM has no bypass: its read address (D1, fan-out to every macro) feeds no compare. The
+  // caller gives a table read a slot without an info write in the cycle before (i_info_wr).
   ita_ram_1r1w #(
       .DEPTH     (NC),
       .WIDTH     (INFO_W),
       .DUAL_CLOCK(1'b0),
-      .WR_PIPE   (1'b1)
+      .WR_PIPE   (1'b1),
+      .RD_BYPASS (1'b0)
   ) u_info_ram (
       .i_clk    (i_clk),
       .i_rd_clk (1'b0),
@@ -491,6 +496,22 @@ module ita_queue_lists #(
   a_link_no_collision :
   assert property (p_link_no_collision)
   else $error("%m: link read and write of one entry in one cycle");
+
+  // No dequeue reads the info RAM at the address written in the previous cycle (the info RAM
+  // has no bypass): a packet's information is written two cycles before its enqueue's L stage.
+  logic           info_wr_q;
+  logic [CPW-1:0] info_wr_addr_q;
+  always_ff @(posedge i_clk) begin
+    info_wr_q      <= i_info_wr;
+    info_wr_addr_q <= CPW'(i_info_cell);
+  end
+  property p_info_no_pending_read;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    d1_info_rd_r && info_wr_q |-> (d1_info_addr_r != info_wr_addr_q);
+  endproperty
+  a_info_no_pending_read :
+  assert property (p_info_no_pending_read)
+  else $error("%m: info RAM read of address %0d in the cycle after its write", d1_info_addr_r);
 
   for (genvar q = 0; q < NQ; q++) begin : g_checks
     // While a prefetch is in flight nothing else writes nxt and the queue is not dequeued.

@@ -804,7 +804,7 @@ module ita_queue_manager #(
       .i_rst_n    (i_rst_n),
       .i_tbl_req  (i_tbl_req),
       .o_tbl_rsp  (o_tbl_rsp),
-      .i_deq_valid(i_deq_valid),
+      .i_slot_busy(i_deq_valid || info_wr_r),
       .o_go       (tbl_go),
       .o_go_copy  (tbl_go_copy),
       .o_go_index (tbl_go_index),

@@ -1,9 +1,9 @@
 // ita_queue_tbl: table access of the queue manager (TBL_QUEUE, TBL_DESC; read only).
 // Checks a new access (op READ, index in range; anything else is answered with its error).
 // TBL_QUEUE reads the queue's registered state and counts in the cycle after the request.
-// TBL_DESC waits for a cycle without a dequeue request (o_go) and reads the info RAM (head
-// cell index) or the copy RAM (index 0x10000 + copy descriptor) with the entry's link word
-// through the dequeue path of the lists; their data arrives three cycles after the slot.
+// TBL_DESC waits for a slot (o_go: a cycle without a dequeue request or an info write) and
+// reads the info RAM (head cell index) or the copy RAM (index 0x10000 + copy descriptor) with
+// the entry's link word through the dequeue path of the lists; data three cycles after it.
 // Latency: an error or a queue read is answered two cycles after the request; a descriptor
 // read four cycles after its slot. Handshakes: i_tbl_req and o_tbl_rsp are pulses, one access
 // outstanding (checked); the response copies the request's tag.
@@ -23,7 +23,7 @@ module ita_queue_tbl #(
     input  ita_pkg::ita_tbl_req_t                 i_tbl_req,
     output ita_pkg::ita_tbl_rsp_t                 o_tbl_rsp,
     // descriptor read slot
-    input  logic                                  i_deq_valid,  // dequeue request this cycle
+    input  logic                                  i_slot_busy,  // dequeue request or info write
     output logic                                  o_go,         // RAM read in the lists now
     output logic                                  o_go_copy,    // 1: copy descriptor
     output ita_pkg::ita_cell_ptr_t                o_go_index,
@@ -96,7 +96,7 @@ module ita_queue_tbl #(
     end
   end
 
-  assign o_go       = pend_r && !i_deq_valid;
+  assign o_go       = pend_r && !i_slot_busy;
   assign o_go_copy  = copy_r;
   assign o_go_index = CELL_PTR_W'(index_r);
   assign o_qid      = NQW'(index_r);
@@ -191,11 +191,11 @@ module ita_queue_tbl #(
   else $error("%m: table access while another is outstanding");
 
   property p_slot_idle;
-    @(posedge i_clk) disable iff (!i_rst_n) o_go |-> !i_deq_valid;
+    @(posedge i_clk) disable iff (!i_rst_n) o_go |-> !i_slot_busy;
   endproperty
   a_slot_idle :
   assert property (p_slot_idle)
-  else $error("%m: table read in a dequeue cycle");
+  else $error("%m: table read in a busy slot");
 `endif
 
 endmodule
