@@ -38,6 +38,7 @@ COMMON_LINT_RUNS := \
   ita_ram_1r1w ita_ram_1r1w:-GDEPTH=16384:-GWIDTH=14 \
   ita_ram_1r1w:-GDEPTH=256:-GWIDTH=72:-GDUAL_CLOCK=1 \
   ita_ram_1r1w:-GWR_PIPE=1 ita_ram_1r1w:-GDEPTH=16384:-GWIDTH=142:-GWR_PIPE=1 \
+  ita_ram_1r1w:-GDEPTH=16384:-GWIDTH=64:-GWR_PIPE=1:-GRD_BYPASS=0 \
   ita_ram_1r1w:-GDEPTH=256:-GWIDTH=72:-GDUAL_CLOCK=1:-GWR_PIPE=1 \
   ita_ram_1p:-GDEPTH=64:-GWIDTH=32 ita_ram_1r1w:-GDEPTH=4:-GWIDTH=512 \
   ita_fifo_sync ita_fifo_sync:-GDEPTH=6:-GWIDTH=3 ita_fifo_sync:-GDEPTH=600:-GWIDTH=20 \

@@ -482,6 +482,7 @@ Range             Unit
 ``0x0800-08FF``   table access (control unit)
 ``0x0900-09FF``   counter snapshot (observability unit)
 ``0x0A00-0AFF``   capture, tracer, watermarks and histograms (observability unit)
+``0x0D00-0DFF``   queue stop and flush (queue manager; registers in ``ita_ctrl_qm_regs``)
 ================  ==========================================================================
 
 Per-entry state (weights, shapers, routes, groups, capture records) is reached through the

@@ -64,8 +64,7 @@ Features not built yet
 * Observability beyond the counters: queue watermarks, latency histograms, the capture buffer,
   the packet tracer and their interrupts.
 * Port and reason counters in SRAM (they are in flops), a deeper cuckoo search for a 97 % MAC
-  table fill, snapshot refusal while a snapshot runs, queue-pointer writes and a per-queue
-  stop-and-flush command.
+  table fill, snapshot refusal while a snapshot runs.
 * ``make pnr`` is not implemented (it fails with a message); ``make mutants`` runs, but its
   table of deliberate test bugs (``dv/mutants/mutants.tsv``) is empty in this release, so it
   fails; ``make coverage`` is implemented and was run on a part of the suite only (89.6 % of
@@ -177,8 +176,10 @@ Weaknesses of the design
 ------------------------
 
 * Coding standard: modules past its guide of about 600 lines of logic (counted without comments
-  and blank lines, assertions included): ``ita_queue_manager`` 740, ``ita_em_ctrl`` 736,
-  ``ita_ctrl_regfile`` 663; they are to be split by function. The shared package ``ita_pkg``
+  and blank lines, assertions included): ``ita_em_ctrl`` 736, ``ita_ctrl_regfile`` 697 (with
+  the decode of the queue registers, which live in their own block ``ita_ctrl_qm_regs``); they
+  are to be split by function (``ita_queue_manager`` was split into ``ita_queue_join``,
+  ``ita_queue_refset``, ``ita_queue_flush`` and a 554-line top). The shared package ``ita_pkg``
   (698 lines) holds types and constant functions only.
 
 * Exact match: table accesses, learns and age steps use idle lookup slots only; under a lookup
@@ -217,8 +218,17 @@ Weaknesses of the design
   * The replicator ports (``o_rep``, ``i_cpy``) are built but have no partner at the top level
     until the multicast replicator lands: the top level ties ``i_cpy_valid`` low and
     ``i_rep_ready`` high (no decision is multicast today).
-  * Queue pointers are not writable through ``TBL_QUEUE`` and the stop-and-flush command per
-    queue is not built; ``TBL_QUEUE`` and ``TBL_DESC`` reads are exercised by no test.
+  * Table access to the queues takes slots without a dequeue, an enqueue or an info write;
+    under dequeues and enqueues in most cycles an access can wait until the control unit's
+    timeout (SLVERR). A ``TBL_QUEUE`` pointer write replaces the pointers only (the counts are
+    not writable) and relies on software to keep the list consistent with the link words
+    (queue manager chapter, "Table access"); the hardware checks only that the queue is
+    stopped and not being flushed.
+  * Stop and flush: a flush releases one entry about every five core cycles (one dequeue in
+    flight, ``DEQ_MIN_GAP`` apart); its settle time of eight cycles assumes that the egress
+    scheduler issues no dequeue of a queue later than eight cycles after the queue's flag
+    fell (asserted: no scheduler dequeue of a queue being flushed). The flush is tested at the
+    top level by ``queue_tables`` only; the unit testbenches tie it off.
   * ``make synth UNIT=ita_queue_manager CONFIG=edge_switch`` (ASAP7, slow corner, before
     placement, 625 MHz): worst slack +21.2 ps (167,714 cells), from the decision input through
     the A-stage pick into the admission registers; the margin is thin. The info RAM has no
@@ -277,9 +287,11 @@ Verification gaps
 * The top-level AXI4-Lite agent runs one access at a time; a write and a read in flight
   together, a stopped core clock and a core reset during an access are tested in
   ``ita_ctrl_tb`` only.
-* No test exercises the table access to queue state and descriptors (``TBL_QUEUE``,
-  ``TBL_DESC``). The buffer tables are tested by ``buffer_tables``; cell and link writes there
-  go to free cells only.
+* The buffer tables are tested by ``buffer_tables``; cell and link writes there go to free
+  cells only. The queue tables are tested by ``queue_tables`` (queue, pointer view and
+  descriptor reads against the model, a pointer and a link write that swap two queued
+  packets, flushes); copy descriptors (``TBL_DESC`` index ``0x10000 + k``) are read by no test
+  because no copy exists until the replicator lands.
 * ``ita_bufq_tb`` and ``ita_qm_tb`` test the buffer and queue managers apart (chained:
   ``ita_bufq_chain_tb``, below); more than two copies, releases and the buffer and queue tables
   are not exercised in ``ita_bufq_tb`` (releases and up to ``NA + 1`` copies are, in

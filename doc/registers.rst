@@ -133,9 +133,10 @@ Bit   Field                 Source (event in the core clock)
 4     snap_done             a counter snapshot completed
 5     learn_lost            a learn was lost at the exact-match engine's full learn queue
                             (``LEARN_LOST_QUEUE`` counted it)
+10    queue_flush           a queue's stop-and-flush command completed (``FLUSH_STATUS``)
 ====  ====================  ===================================================================
 
-Bits 31:6 are reserved (read 0).
+Bits 31:11 and 9:6 are reserved (read 0, writes ignored).
 
 ``IRQ_RAW`` (0x0108), RO, reset 0
   A bit is set by its source event whether or not it is enabled, and stays set until software
@@ -253,6 +254,20 @@ next-hop table has finished its clear sweep after reset (:doc:`units/prefix_matc
 clearing"). Software waits for all three before its first route or next-hop access.
 
 The other addresses of 0x0500 - 0x05FF are unmapped.
+
+Queue stop and flush (0x0D00 - 0x0DFF)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``QUEUE_STOP[n]`` (0x0D00 + 4n, n = 0 to 2), RW, reset 0: bit ``b`` stops queue ``32n + b``
+(queue index ``port * queues_per_port + queue``, the CPU port's queues last; bits past the
+configuration's queues are storage only). A stopped queue shows empty to the egress scheduler
+and is no longer dequeued; enqueues continue. ``FLUSH_CTRL`` (0x0D10): ``queue`` (bits 6:0, RW)
+and ``go`` (bit 31, write 1 to start, reads 0; a go while a flush runs is ignored).
+``FLUSH_STATUS`` (0x0D14), RO: ``busy`` (bit 0), ``done`` (bit 1, the last command completed;
+cleared by the next go), ``refused`` (bit 2, the queue was not stopped), ``packets`` (bits
+31:16, entries released by the last command). Completion sets ``IRQ_RAW.queue_flush``. The
+command and the queue-pointer writes are specified in :doc:`units/queue_manager`, "Stop and
+flush" and "Table access". The other addresses of 0x0D00 - 0x0DFF are unmapped.
 
 Route and next-hop tables
 ~~~~~~~~~~~~~~~~~~~~~~~~~

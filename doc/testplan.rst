@@ -149,6 +149,15 @@ Figures named here are printed as ``FIGURE`` lines by the tests and collected by
      - ``mac_fill`` (Lab-min)
      - ``mac_table_fill_at_first_insert_failure_pct`` (target 90 %)
      - passing (100 % at seeds 1 and 2); Edge-switch not run at the top level (known issue)
+   * - Indirect access to queue state, queue pointers and descriptors while traffic runs;
+       stop-and-flush per queue
+     - ``queue_tables`` (Edge-switch, Lab-min)
+     - stopped queues' packets, bytes and cells and a walk of the busiest queue (pointer view,
+       link words, per-packet information) against the model; a pointer and a link write
+       that swap two queued packets (the scoreboard checks the new order); flushes with the
+       model's count, ``IRQ_RAW.queue_flush``; reads under traffic; counters with
+       ``DROP_QUEUE_FLUSH``
+     - see "Make targets" below for the runs
    * - Mixed random traffic summary (``make sim``)
      - ``sim`` (Edge-switch, Lab-min)
      - frames per port, drops by reason, throughput, latency, coverage printed
@@ -361,11 +370,19 @@ Phase                       What it does
                             the admission chapter (``ita_bufq_admission``), with the free
                             count each admission sees known exactly; at least one admission
                             and one refusal required
-``copies``                  (variant ``ita_bufq_chain_tb.copies``) multicast packets handed
-                            to the testbench's replicator, which answers with up to eight
-                            copies each (or none) on the copy port; eight reader slots and a
-                            done in every cycle they can; reference sets of N copies, copy
-                            entries and their descriptors checked by the model
+``copies``                  (variants ``ita_bufq_chain_tb.copies``, ``.copies_lab``) multicast
+                            packets handed to the testbench's replicator, which answers with
+                            up to eight copies each (or none) on the copy port and keeps up
+                            to four hand-offs waiting; eight reader slots and a done in every
+                            cycle they can; reference sets of N copies, copy entries and
+                            their descriptors checked by the model; admission limits at
+                            their largest value (the model cannot order refusals of copies)
+``releases``                (variant ``ita_bufq_chain_tb.releases``) every port but port 0
+                            refuses (limit 0); a backlog of single-cell packets on port 0 is
+                            drained (a done per cycle where the core word is a cell) while
+                            multicast packets arrive whose copies are mostly refused: every
+                            release reaches the buffer manager once, and at least one cycle
+                            with a release held by ``o_rel_ready`` is required
 ==========================  ===============================================================
 
 Status (Lab-min, seeds 1 and 2, with the redesigned buffer manager and the queue manager with
@@ -375,11 +392,15 @@ exactly (seed 1: 10 admitted, 70 refused; seed 2: 17 and 63); the bank choice wa
 300 packets. ``make test TESTS=^ita_bufq_chain_tb`` on the merged units passed in Edge-switch
 (behavioural), Lab-min (behavioural and macro models), seeds 1 and 2. ``ita_bufq_chain_tb.copies`` passes in
 Edge-switch (seed 1: 1,498 copies of 344 multicast packets, 43 with eight copies);
-``ita_bufq_chain_tb.copies_lab`` fails in Lab-min (known issue). A planted fault applied to a copy
+``ita_bufq_chain_tb.copies_lab`` passes in Lab-min since the hand-off slot reservation (seed 1:
+263 copies of 81 multicast packets); ``ita_bufq_chain_tb.releases`` passes in both
+configurations, seeds 1 and 2 (Edge-switch 1,527 and 1,493 releases with 1,487 and 1,491 cycles
+of a release held by ``o_rel_ready``; Lab-min 250 and 257 releases with one such cycle each).
+A planted fault applied to a copy
 of the redesigned buffer manager (the bank choice inverted when both banks can take the write,
 the unit's own preference assertion disabled in the copy) is caught by the bound checker about
-20 cycles into the run (Lab-min, seed 1). Not exercised by a passing test:
-releases into the buffer manager and copy-descriptor exhaustion (:doc:`known_issues`).
+20 cycles into the run (Lab-min, seed 1). Not exercised by a passing test: copy-descriptor
+exhaustion (:doc:`known_issues`).
 
 Make targets
 ------------

@@ -243,6 +243,65 @@ int ita_counter_read(const ita_dev_t *dev, int snapshot, uint32_t index, uint64_
     return rc;
 }
 
+int ita_queue_stop(const ita_dev_t *dev, unsigned qid, int stop)
+{
+    uint16_t addr;
+    uint32_t word;
+    uint32_t bit;
+    int rc;
+    addr = (uint16_t)(REG(QUEUE_STOP) + 4u * (qid / 32u));
+    bit = 1u << (qid % 32u);
+    rc = ita_reg_read(dev, addr, &word);
+    if (rc != ITA_OK) {
+        return rc;
+    }
+    word = stop ? (word | bit) : (word & ~bit);
+    return ita_reg_write(dev, addr, word);
+}
+
+int ita_queue_flush(const ita_dev_t *dev, unsigned qid, unsigned max_polls, uint32_t *released)
+{
+    uint32_t st;
+    unsigned polls;
+    int rc;
+    rc = ita_reg_write(dev, REG(FLUSH_CTRL),
+                       ITA_REGS__FLUSH_CTRL__GO_bm | (qid & ITA_REGS__FLUSH_CTRL__QUEUE_bm));
+    if (rc != ITA_OK) {
+        return rc;
+    }
+    for (polls = 0; polls < max_polls; polls++) {
+        rc = ita_reg_read(dev, REG(FLUSH_STATUS), &st);
+        if (rc != ITA_OK) {
+            return rc;
+        }
+        if ((st & ITA_REGS__FLUSH_STATUS__DONE_bm) != 0) {
+            if (released != NULL) {
+                *released = (st & ITA_REGS__FLUSH_STATUS__PACKETS_bm) >>
+                            ITA_REGS__FLUSH_STATUS__PACKETS_bp;
+            }
+            return (st & ITA_REGS__FLUSH_STATUS__REFUSED_bm) ? ITA_ERR_TABLE : ITA_OK;
+        }
+    }
+    return ITA_ERR_BUSY;
+}
+
+int ita_queue_state(const ita_dev_t *dev, unsigned qid, ita_queue_state_t *state,
+                    ita_tbl_status_t *status)
+{
+    ita_tbl_result_t result;
+    int rc;
+    rc = ita_tbl_access(dev, ITA_TBL_QUEUE, ITA_OP_READ, qid, NULL, 0, 4, &result);
+    if (status != NULL) {
+        *status = result.status;
+    }
+    state->head = (uint16_t)(result.rdata[0] & 0xFFFFu);
+    state->tail = (uint16_t)(result.rdata[0] >> 16);
+    state->bytes = result.rdata[1];
+    state->packets = (uint16_t)(result.rdata[2] & 0xFFFFu);
+    state->cells = ((result.rdata[2] >> 16) | (result.rdata[3] << 16)) & 0xFFFFFu;
+    return rc;
+}
+
 int ita_irq_enable(const ita_dev_t *dev, uint32_t mask)
 {
     return ita_reg_write(dev, REG(IRQ_ENABLE), mask & ITA_IRQ_ALL);

@@ -90,9 +90,10 @@ typedef enum {
 #define ITA_IRQ_BUFFER_EXHAUSTED ITA_REGS__IRQ_STATUS__BUFFER_EXHAUSTED_bm
 #define ITA_IRQ_SNAP_DONE ITA_REGS__IRQ_STATUS__SNAP_DONE_bm
 #define ITA_IRQ_LEARN_LOST ITA_REGS__IRQ_STATUS__LEARN_LOST_bm
+#define ITA_IRQ_QUEUE_FLUSH ITA_REGS__IRQ_STATUS__QUEUE_FLUSH_bm
 #define ITA_IRQ_ALL                                                                     \
     (ITA_IRQ_TBL_TIMEOUT | ITA_IRQ_INSERT_FAIL | ITA_IRQ_INGRESS_OVERFLOW |             \
-     ITA_IRQ_BUFFER_EXHAUSTED | ITA_IRQ_SNAP_DONE | ITA_IRQ_LEARN_LOST)
+     ITA_IRQ_BUFFER_EXHAUSTED | ITA_IRQ_SNAP_DONE | ITA_IRQ_LEARN_LOST | ITA_IRQ_QUEUE_FLUSH)
 
 /* Learn and age event counters (LEARN_NEW .. AGE_SWEEPS), the package's ita_learn_evt_e. */
 typedef enum {
@@ -283,6 +284,26 @@ int ita_route_delete(const ita_dev_t *dev, int ipv6, uint64_t key, unsigned len,
                      uint32_t *installed, ita_tbl_status_t *status);
 int ita_route_lookup(const ita_dev_t *dev, int ipv6, uint64_t key, unsigned len,
                      uint16_t *nexthop, ita_tbl_status_t *status);
+
+/* Queues: the queue index is port * queues_per_port + queue (the CPU port's queues last).
+ * ita_queue_stop sets or clears a queue's stop bit (QUEUE_STOP): a stopped queue is not
+ * dequeued by the scheduler. ita_queue_flush releases every entry of a stopped queue through
+ * the buffer's release path (counted as DROP_QUEUE_FLUSH drops) and polls FLUSH_STATUS at
+ * most max_polls times; *released receives the entries released (may be NULL). It returns
+ * ITA_ERR_TABLE when the queue is not stopped, ITA_ERR_BUSY when the flush did not end. */
+int ita_queue_stop(const ita_dev_t *dev, unsigned qid, int stop);
+int ita_queue_flush(const ita_dev_t *dev, unsigned qid, unsigned max_polls, uint32_t *released);
+
+/* Queue state (TBL_QUEUE index qid): head and tail entries, bytes, packets and cells. */
+typedef struct {
+    uint16_t head;     /* entry: bit 15 copy, low bits the head cell or copy descriptor */
+    uint16_t tail;
+    uint32_t bytes;
+    uint16_t packets;
+    uint32_t cells;
+} ita_queue_state_t;
+int ita_queue_state(const ita_dev_t *dev, unsigned qid, ita_queue_state_t *state,
+                    ita_tbl_status_t *status);
 
 /* Next-hop table by index. */
 int ita_nexthop_write(const ita_dev_t *dev, uint32_t index, const ita_nexthop_t *nh,

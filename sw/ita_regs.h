@@ -112,6 +112,10 @@ extern "C" {
 #define ITA_REGS__IRQ_STATUS__LEARN_LOST_bp 5
 #define ITA_REGS__IRQ_STATUS__LEARN_LOST_bw 1
 #define ITA_REGS__IRQ_STATUS__LEARN_LOST_reset 0x0
+#define ITA_REGS__IRQ_STATUS__QUEUE_FLUSH_bm 0x400
+#define ITA_REGS__IRQ_STATUS__QUEUE_FLUSH_bp 10
+#define ITA_REGS__IRQ_STATUS__QUEUE_FLUSH_bw 1
+#define ITA_REGS__IRQ_STATUS__QUEUE_FLUSH_reset 0x0
 
 // reg - ita_regs.IRQ_ENABLE
 #define ITA_REGS__IRQ_ENABLE__TBL_TIMEOUT_bm 0x1
@@ -138,6 +142,10 @@ extern "C" {
 #define ITA_REGS__IRQ_ENABLE__LEARN_LOST_bp 5
 #define ITA_REGS__IRQ_ENABLE__LEARN_LOST_bw 1
 #define ITA_REGS__IRQ_ENABLE__LEARN_LOST_reset 0x0
+#define ITA_REGS__IRQ_ENABLE__QUEUE_FLUSH_bm 0x400
+#define ITA_REGS__IRQ_ENABLE__QUEUE_FLUSH_bp 10
+#define ITA_REGS__IRQ_ENABLE__QUEUE_FLUSH_bw 1
+#define ITA_REGS__IRQ_ENABLE__QUEUE_FLUSH_reset 0x0
 
 // reg - ita_regs.IRQ_RAW
 #define ITA_REGS__IRQ_RAW__TBL_TIMEOUT_bm 0x1
@@ -164,6 +172,10 @@ extern "C" {
 #define ITA_REGS__IRQ_RAW__LEARN_LOST_bp 5
 #define ITA_REGS__IRQ_RAW__LEARN_LOST_bw 1
 #define ITA_REGS__IRQ_RAW__LEARN_LOST_reset 0x0
+#define ITA_REGS__IRQ_RAW__QUEUE_FLUSH_bm 0x400
+#define ITA_REGS__IRQ_RAW__QUEUE_FLUSH_bp 10
+#define ITA_REGS__IRQ_RAW__QUEUE_FLUSH_bw 1
+#define ITA_REGS__IRQ_RAW__QUEUE_FLUSH_reset 0x0
 
 // reg - ita_regs.MISS_POLICY
 #define ITA_REGS__MISS_POLICY__POLICY_bm 0x3
@@ -476,6 +488,40 @@ typedef struct __attribute__ ((__packed__)) {
 #define ITA_REGS__SNAP_CTRL__BUSY_bw 1
 #define ITA_REGS__SNAP_CTRL__BUSY_reset 0x0
 
+// reg - ita_regs.QUEUE_STOP[]
+#define ITA_REGS__QUEUE_STOPX__STOP_bm 0xffffffff
+#define ITA_REGS__QUEUE_STOPX__STOP_bp 0
+#define ITA_REGS__QUEUE_STOPX__STOP_bw 32
+#define ITA_REGS__QUEUE_STOPX__STOP_reset 0x0
+
+// reg - ita_regs.FLUSH_CTRL
+#define ITA_REGS__FLUSH_CTRL__QUEUE_bm 0x7f
+#define ITA_REGS__FLUSH_CTRL__QUEUE_bp 0
+#define ITA_REGS__FLUSH_CTRL__QUEUE_bw 7
+#define ITA_REGS__FLUSH_CTRL__QUEUE_reset 0x0
+#define ITA_REGS__FLUSH_CTRL__GO_bm 0x80000000
+#define ITA_REGS__FLUSH_CTRL__GO_bp 31
+#define ITA_REGS__FLUSH_CTRL__GO_bw 1
+#define ITA_REGS__FLUSH_CTRL__GO_reset 0x0
+
+// reg - ita_regs.FLUSH_STATUS
+#define ITA_REGS__FLUSH_STATUS__BUSY_bm 0x1
+#define ITA_REGS__FLUSH_STATUS__BUSY_bp 0
+#define ITA_REGS__FLUSH_STATUS__BUSY_bw 1
+#define ITA_REGS__FLUSH_STATUS__BUSY_reset 0x0
+#define ITA_REGS__FLUSH_STATUS__DONE_bm 0x2
+#define ITA_REGS__FLUSH_STATUS__DONE_bp 1
+#define ITA_REGS__FLUSH_STATUS__DONE_bw 1
+#define ITA_REGS__FLUSH_STATUS__DONE_reset 0x0
+#define ITA_REGS__FLUSH_STATUS__REFUSED_bm 0x4
+#define ITA_REGS__FLUSH_STATUS__REFUSED_bp 2
+#define ITA_REGS__FLUSH_STATUS__REFUSED_bw 1
+#define ITA_REGS__FLUSH_STATUS__REFUSED_reset 0x0
+#define ITA_REGS__FLUSH_STATUS__PACKETS_bm 0xffff0000
+#define ITA_REGS__FLUSH_STATUS__PACKETS_bp 16
+#define ITA_REGS__FLUSH_STATUS__PACKETS_bw 16
+#define ITA_REGS__FLUSH_STATUS__PACKETS_reset 0x0
+
 // addrmap - ita_regs
 typedef struct __attribute__ ((__packed__)) {
     uint32_t ID;
@@ -538,10 +584,15 @@ typedef struct __attribute__ ((__packed__)) {
     uint32_t TBL_RESULT_INDEX;
     uint8_t RESERVED_838_8ff[0xc8];
     uint32_t SNAP_CTRL;
+    uint8_t RESERVED_904_cff[0x3fc];
+    uint32_t QUEUE_STOP[3];
+    uint8_t RESERVED_d0c_d0f[0x4];
+    uint32_t FLUSH_CTRL;
+    uint32_t FLUSH_STATUS;
 } ita_regs_t;
 
 
-static_assert(sizeof(ita_regs_t) == 0x904, "Packing error");
+static_assert(sizeof(ita_regs_t) == 0xd18, "Packing error");
 
 #ifdef __cplusplus
 }

@@ -103,6 +103,7 @@ addrmap ita_regs #(
         field { desc = "A frame was dropped for buffer exhaustion (DROP_BUFFER_FULL or DROP_ABORT_EXHAUSTED)."; } buffer_exhausted[3:3] = 0;
         field { desc = "A counter snapshot completed."; } snap_done[4:4] = 0;
         field { desc = "A learn was lost at the exact-match engine's full learn queue."; } learn_lost[5:5] = 0;
+        field { desc = "A queue's stop-and-flush command completed (FLUSH_STATUS)."; } queue_flush[10:10] = 0;
     } IRQ_STATUS @ 0x0100;
 
     reg {
@@ -116,6 +117,7 @@ addrmap ita_regs #(
         field { desc = "A frame was dropped for buffer exhaustion (DROP_BUFFER_FULL or DROP_ABORT_EXHAUSTED)."; } buffer_exhausted[3:3] = 0;
         field { desc = "A counter snapshot completed."; } snap_done[4:4] = 0;
         field { desc = "A learn was lost at the exact-match engine's full learn queue."; } learn_lost[5:5] = 0;
+        field { desc = "A queue's stop-and-flush command completed (FLUSH_STATUS)."; } queue_flush[10:10] = 0;
     } IRQ_ENABLE @ 0x0104;
 
     reg {
@@ -129,6 +131,7 @@ addrmap ita_regs #(
         field { desc = "A frame was dropped for buffer exhaustion (DROP_BUFFER_FULL or DROP_ABORT_EXHAUSTED)."; } buffer_exhausted[3:3] = 0;
         field { desc = "A counter snapshot completed."; } snap_done[4:4] = 0;
         field { desc = "A learn was lost at the exact-match engine's full learn queue."; } learn_lost[5:5] = 0;
+        field { desc = "A queue's stop-and-flush command completed (FLUSH_STATUS)."; } queue_flush[10:10] = 0;
     } IRQ_RAW @ 0x0108;
 
     // ----------------------------------------------------------------------------------------
@@ -413,4 +416,29 @@ addrmap ita_regs #(
             clear[1:1] = 0;
         field { hw = w; desc = "A snapshot is being copied."; } busy[8:8] = 0;
     } SNAP_CTRL @ 0x0900;
+
+    // ----------------------------------------------------------------------------------------
+    // Queue stop and flush (0x0D00 - 0x0DFF)
+    // ----------------------------------------------------------------------------------------
+
+    reg {
+        name = "Queue stop";
+        desc = "Bit b of word n stops queue 32n + b (port * queues per port + queue; the CPU port's queues last): the egress scheduler no longer sees the queue non-empty and no longer dequeues it; enqueues continue. Bits past the configuration's queues are storage only. A stopped queue's pointers are writable through TBL_QUEUE and it can be flushed (FLUSH_CTRL).";
+        field { sw = rw; hw = r; desc = "Stop bits."; } stop[31:0] = 0;
+    } QUEUE_STOP[3] @ 0x0D00 += 4;
+
+    reg {
+        name = "Queue flush control";
+        desc = "A write with go set (byte lane 3 strobed) flushes the stopped queue named by queue: every entry the queue holds when the command starts (after eight core cycles that let dequeues already requested finish) is dequeued and released, its cells returned through the buffer manager's release path, and counted as a drop with reason DROP_QUEUE_FLUSH; entries enqueued later stay. A queue that is not stopped is refused (FLUSH_STATUS.refused). A go while a flush is busy is ignored. Completion sets FLUSH_STATUS.done and IRQ_RAW.queue_flush.";
+        field { sw = rw; hw = r; desc = "Queue index."; } queue[6:0] = 0;
+        field { sw = rw; hw = r; singlepulse; desc = "Write 1 to start; reads 0."; } go[31:31] = 0;
+    } FLUSH_CTRL @ 0x0D10;
+
+    reg {
+        name = "Queue flush status";
+        field { hw = w; desc = "A flush is running."; } busy[0:0] = 0;
+        field { hw = w; desc = "The last command completed (cleared by the next go)."; } done[1:1] = 0;
+        field { hw = w; desc = "The last command was refused: the queue was not stopped."; } refused[2:2] = 0;
+        field { hw = w; desc = "Entries the last command released."; } packets[31:16] = 0;
+    } FLUSH_STATUS @ 0x0D14;
 };

@@ -184,7 +184,15 @@ Bit    Source              Condition
 4      snap_done           ``i_snap_done`` from the counter engine
 5      learn_lost          ``i_learn_lost`` (exact-match engine: a learn lost at the full learn
                            queue)
+10     queue_flush         ``i_flush_done`` (queue manager: a stop-and-flush command completed)
 =====  ==================  ===================================================================
+
+Bits 6 to 9 are not defined (``IRQ_IMPL`` of ``ita_ctrl_pkg``: they read 0 and ignore writes).
+The queue registers (0x0D00 - 0x0DFF: ``QUEUE_STOP``, ``FLUSH_CTRL``, ``FLUSH_STATUS``) are
+decoded by the register file and held in ``ita_ctrl_qm_regs``, like the routing registers in
+``ita_ctrl_l3_regs``; their outputs (``o_q_stop``, ``o_flush_go``, ``o_flush_qid``) and the
+queue manager's flush status (``i_flush_busy``, ``i_flush_done``, ``i_flush_reject``,
+``i_flush_pkts``) are core-clock ports of ``ita_ctrl``.
 
 A pending bit is set whether or not it is enabled and is cleared by writing 1 to the same bit of
 ``IRQ_STATUS``, which reads ``IRQ_RAW & IRQ_ENABLE``; a set and a clear in the same cycle leave

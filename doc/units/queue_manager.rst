@@ -15,6 +15,29 @@ The cells stay in the buffer manager, which keeps each packet's cell chain. The 
 keeps no per-cell and no per-packet descriptor of its own beyond the records below; there is no
 descriptor free list for unicast packets.
 
+Files
+-----
+
+===========================  ===============================================================
+File                         Contents
+===========================  ===============================================================
+``ita_queue_pkg.sv``         J record, reference-set FIFO entry, TBL_QUEUE pointer view
+``ita_queue_join.sv``        input buffers, A stage (pairing, copy-port arbitration, hand-off
+                             slot reservation), J register, enqueue timestamp
+``ita_queue_manager.sv``     J outcome (drop order, refset, hand-off), hand-off FIFO, packet
+                             information write, drop-event merge, events, byte-count
+                             pipeline, the unit's assertions
+``ita_queue_refset.sv``      reference-set FIFO and direct offer, enqueue register, release
+                             FIFO and the merge with the flush releases
+``ita_queue_lists.sv``       queue registers, link, info and copy RAMs, dequeue pipeline
+``ita_queue_flush.sv``       stop-and-flush command
+``ita_queue_admit.sv``       admission (:doc:`admission`), ``ita_queue_adm_regs.sv`` its
+                             registers
+``ita_queue_desc_free.sv``   copy descriptor free list
+``ita_queue_bytes.sv``       byte count per queue
+``ita_queue_tbl.sv``         table access ``TBL_QUEUE``, ``TBL_DESC``
+===========================  ===============================================================
+
 Queue entries
 -------------
 
@@ -134,8 +157,12 @@ Function
 * Statistics events: ``o_evt_drop`` once per dropped pair or refused copy (ingress port,
   reason, bytes, and the queue when one was chosen), ``o_evt_enq`` once per enqueue,
   ``o_evt_deq`` once per dequeue (queue, bytes).
-* Table access in idle slots: ``TBL_QUEUE`` (queue state, read) and ``TBL_DESC`` (per-packet
-  information and copy descriptors, read); see "Table access".
+* Table access in idle slots: ``TBL_QUEUE`` (queue state, read; pointers, read and write
+  while the queue is stopped) and ``TBL_DESC`` (per-packet information and copy descriptors
+  with their link words, read and write); see "Table access".
+* Stop and flush: a stopped queue is not dequeued by the scheduler; a flush releases every
+  entry it holds through ``o_rel`` with one ``DROP_QUEUE_FLUSH`` drop event each; see "Stop and
+  flush".
 
 Ports
 -----
@@ -169,7 +196,7 @@ Port                   Dir    Type / width              Meaning
 ``i_adm_cfg``          in     ``ita_adm_cfg_t``         admission registers (quasi-static)
 ``o_adm_used``         out    ``CELL_PTR_W + 1``        cells held by all queues
 ``o_adm_trap_used``    out    ``CELL_PTR_W + 1``        cells held by the CPU queues
-``o_q_nonempty``       out    ``[NQ-1:0]``              registered
+``o_q_nonempty``       out    ``[NQ-1:0]``              registered flags, stopped queues masked
 ``o_q_pkts``           out    ``[NQ]``                  packets per queue, registered
 ``o_q_bytes``          out    ``[NQ]``                  bytes per queue, registered
 ``o_q_cells``          out    ``[NQ]``                  cells per queue, registered
@@ -180,6 +207,13 @@ Port                   Dir    Type / width              Meaning
 ``o_evt_drop``         out    ``ita_stat_evt_t``        registered
 ``o_evt_enq``          out    ``ita_stat_evt_t``        registered
 ``o_evt_deq``          out    ``ita_stat_evt_t``        registered
+``i_q_stop``           in     ``[NQ-1:0]``              stop bit per queue (``QUEUE_STOP``)
+``i_flush_go``         in     1                         flush command (pulse)
+``i_flush_qid``        in     ``ita_qid_t``             queue to flush
+``o_flush_busy``       out    1                         a flush runs
+``o_flush_done``       out    1                         pulse: the command completed
+``o_flush_reject``    out    1                         with done: the queue was not stopped
+``o_flush_pkts``       out    16                        with done: entries released
 ``i_tbl_req``          in     ``ita_tbl_req_t``         table access (pulse)
 ``o_tbl_rsp``          out    ``ita_tbl_rsp_t``         registered, tag echoed
 =====================  =====  ========================  =======================================
@@ -260,27 +294,75 @@ of 60 bytes at 25G lasts about 17 core cycles, so no port needs a shorter gap.
 Table access
 ~~~~~~~~~~~~
 
-``ita_queue_tbl`` checks an access (``TBL_OP_READ`` only, else ``TBL_ERR_OP``;
-``TBL_ERR_RANGE`` for an index outside the table; an error is answered two cycles after the
-request). A ``TBL_QUEUE`` read selects the queue's registered state and counts in the cycle
-after the request and is answered two cycles after it. A ``TBL_DESC`` read waits for a cycle
-without a dequeue request, in which it reads the info or copy RAM and the link RAM through the
-dequeue path's D1 and F1 registers; it sees every write of earlier cycles and is answered four
-cycles after its slot. Every response copies the request's tag. Read data (``RDATA0`` in bits
-31:0):
+``ita_queue_tbl`` checks an access (an error is answered two cycles after the request:
+``TBL_ERR_RANGE`` for an index outside the table, ``TBL_ERR_OP`` for another operation than
+read or write, a write of the queue view, or a pointer write of a queue that is not stopped or
+is being flushed). A *slot* is a cycle without a dequeue request (the scheduler's or a
+flush's), an enqueue in L or an info write; every RAM access and every pointer write takes
+one, so it never meets the traffic's accesses of the same RAM port or queue registers and the
+info RAM is never read in the cycle after its write. Every response copies the request's tag.
+Read data (``RDATA0`` in bits 31:0), and the write data of the same layout:
 
-* ``TBL_QUEUE``, index ``qid``: ``[15:0]`` head entry, ``[31:16]`` tail entry, ``[63:32]``
-  bytes, ``[79:64]`` packets, ``[99:80]`` cells, ``[115:100]`` second entry, ``[116]``
-  ``nxt_ok`` (head, tail and second entry are meaningful while packets is non-zero, resp. at
-  least two); entries as ``ita_entry_t`` (``[15]`` copy bit, low bits the index).
+* ``TBL_QUEUE``, index ``qid`` (read only): ``[15:0]`` head entry, ``[31:16]`` tail entry,
+  ``[63:32]`` bytes, ``[79:64]`` packets, ``[99:80]`` cells, ``[115:100]`` second entry,
+  ``[116]`` ``nxt_ok`` (head, tail and second entry are meaningful while packets is non-zero,
+  resp. at least two); entries as ``ita_entry_t`` (``[15]`` copy bit, low bits the index).
+  Selected from the registers in the cycle after the request, answered two cycles after it.
+* ``TBL_QUEUE``, index ``256 + qid``: the *pointer view* (``ita_qm_qptr_t`` of
+  ``ita_queue_pkg``): ``[33:0]`` head position and ``[67:34]`` second position (each an
+  ``ita_qlink_t``: entry, head cell, cell count), ``[68]`` ``nxt_ok``, ``[83:69]`` tail entry.
+  Read like the queue view. A write (only while the queue is stopped and no flush runs on it)
+  replaces the four registers in a slot and is answered four cycles after it; the packet,
+  byte and cell counts are not writable (they follow the enqueues and dequeues). Software
+  keeps the list consistent: the positions it writes name entries the queue holds, the link
+  word of every entry but the last two names the next one (``TBL_DESC`` writes), and
+  ``nxt_ok`` is 1 when the queue holds two entries or more. Enqueues into the stopped queue
+  continue and link at the tail register, so a rewritten tail takes the next one.
 * ``TBL_DESC``, index a head cell below ``NC``: the ``ita_pkt_info_t`` in bits 63:0 (meaningful
   while the packet is stored and was kept or replicated), and the cell link word of that
-  packet entry in bits 97:64;
+  packet entry in bits 97:64 (meaningful for an entry with at least two entries behind it);
 * ``TBL_DESC``, index ``0x10000 + k``, ``k`` below ``NCD``: copy descriptor ``k``: the
   ``ita_copy_info_t`` in bits 12:0 and its link word in bits 97:64.
+* A ``TBL_DESC`` read reads the info or copy RAM and the link RAM through the dequeue path's
+  D1 and F1 registers in its slot and is answered four cycles after it; a write writes both
+  words of the entry (info or copy RAM, and link RAM through the C-stage registers) in its
+  slot. A write to the entry of a queued packet changes that packet (the debug use); to keep
+  a dequeue from seeing a half-written list, write the entries of a stopped queue.
 
-Queue pointers are not writable in this release (``TBL_OP_WRITE`` answers ``TBL_ERR_OP``); a
-stop-and-flush command per queue is not built (:doc:`../known_issues`).
+Stop and flush
+~~~~~~~~~~~~~~
+
+``i_q_stop`` (``QUEUE_STOP`` registers, one bit per queue) masks a queue's flag on
+``o_q_nonempty``: the scheduler sees the queue empty and stops dequeuing it (a dequeue it
+requested before it saw the stop still completes: the lists' own flag is what the dequeue
+assertion checks); enqueues, admission and the counts continue.
+
+``ita_queue_flush`` runs one command at a time (``i_flush_go`` with ``i_flush_qid``; a go while
+busy is ignored by the registers):
+
+* A queue that is not stopped is refused at once: ``o_flush_done`` with ``o_flush_reject``
+  and no entry.
+* Settle: eight cycles (more than ``DEQ_MIN_GAP + DEQ_LATENCY``) in which dequeues the
+  scheduler requested before it saw the stop reach the lists. Then the command takes the
+  queue's packet count ``n``: it flushes the ``n`` entries queued at that point; entries
+  enqueued later stay.
+* Run: ``n`` dequeues through the lists' dequeue port, each in a cycle without a scheduler
+  request, ``DEQ_MIN_GAP`` apart, one in flight at a time and only with a free slot in the
+  two-entry output FIFO. A flushed entry is marked through D1 to D3: it discharges its cells
+  from admission, returns a copy descriptor and leaves the byte count like any dequeue, but
+  it does not appear on ``o_deq`` and sends no dequeue event.
+* Each flushed entry leaves the output FIFO as one release (``ita_tx_done_t`` of its head cell
+  and cell count) merged onto ``o_rel`` with the releases of refused copies (an offer is held
+  until taken), and one drop event (``DROP_QUEUE_FLUSH``, ingress port, queue, bytes) merged
+  onto ``o_evt_drop`` in a cycle without a drop of J. The buffer manager frees the cells when
+  the last reference of the packet is gone (a unicast packet at once).
+* ``o_flush_done`` pulses when the last entry has left, with ``o_flush_pkts`` (entries
+  released); the registers keep it in ``FLUSH_STATUS`` and set ``IRQ_RAW.queue_flush``.
+
+A flush of ``n`` entries takes about ``8 + 4 n`` core cycles on an idle queue port. Assertions:
+a flushed entry belongs to the queue being flushed, every flush dequeue returns its entry
+``DEQ_LATENCY`` later, the queue stays stopped while it is flushed and the scheduler never
+dequeues it meanwhile.
 
 Memories
 --------

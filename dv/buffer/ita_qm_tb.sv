@@ -113,6 +113,13 @@ module ita_qm_tb #(
       .i_deq_qid     (deq_qid),
       .o_deq_valid   (deq_rsp_valid),
       .o_deq         (deq_rsp),
+      .i_q_stop      ('0),
+      .i_flush_go    (1'b0),
+      .i_flush_qid   ('0),
+      .o_flush_busy  (),
+      .o_flush_done  (),
+      .o_flush_reject(),
+      .o_flush_pkts  (),
       .o_evt_drop    (evt_drop),
       .o_evt_enq     (evt_enq),
       .o_evt_deq     (evt_deq),
@@ -239,9 +246,10 @@ module ita_qm_tb #(
     while (cells_live + p.pkt.cell_count > NUM_CELLS + cells_extra) begin
       @(negedge clk);
       if (++n > 100000) begin
-        $display("FAIL %s: no cells released for 100000 cycles (%0d cells held, %0d pairs, %0d kept, %0d dropped, %0d dequeued; %0d decisions and %0d records to send, %0d enqueues and %0d refsets expected)",
-                 test_name, cells_live, n_pairs, n_kept, n_drops, n_deq, dec_q.size(),
-                 pkt_q.size(), enq_exp.size(), refset_exp.size());
+        $display(
+            "FAIL %s: no cells released for 100000 cycles (%0d cells held, %0d pairs, %0d kept, %0d dropped, %0d dequeued; %0d decisions and %0d records to send, %0d enqueues and %0d refsets expected)",
+            test_name, cells_live, n_pairs, n_kept, n_drops, n_deq, dec_q.size(), pkt_q.size(),
+            enq_exp.size(), refset_exp.size());
         ita_tb_exit(1);
       end
     end

@@ -72,6 +72,8 @@ module ita_ctrl_tb #(
   localparam int unsigned IRQ_BUFFER_EXHAUSTED = 3;
   localparam int unsigned IRQ_SNAP_DONE = 4;
   localparam int unsigned IRQ_LEARN_LOST = 5;
+  // The interrupt bits of the register reference (bits 6 to 9 are not defined).
+  localparam logic [10:0] IRQ_BITS = 11'b100_0011_1111;
 
   import "DPI-C" function void ita_tb_exit(int code);
 
@@ -175,6 +177,13 @@ module ita_ctrl_tb #(
       .i_adm_used    ('0),
       .i_adm_cpu_used('0),
       .i_free_cells  (free_cells),
+      .o_q_stop      (),
+      .o_flush_go    (),
+      .o_flush_qid   (),
+      .i_flush_busy  (1'b0),
+      .i_flush_done  (1'b0),
+      .i_flush_reject(1'b0),
+      .i_flush_pkts  (16'd0),
       .o_age_cfg     (age_cfg),
       .i_learn_stats (learn_stats),
       .i_learn_lost  (learn_lost),
@@ -463,8 +472,8 @@ module ita_ctrl_tb #(
   // ------------------------------------------------------------------------------------------
 
   logic [31:0] m_scratch;
-  logic [ 5:0] m_irq_raw;
-  logic [ 5:0] m_irq_en;
+  logic [10:0] m_irq_raw;
+  logic [10:0] m_irq_en;
   logic        m_move                                                                          [NA];
   logic [15:0] m_limit                                                                         [NA];
   logic        m_age_en;
@@ -537,14 +546,16 @@ module ita_ctrl_tb #(
     return w >= 16'h0240 && w < 16'h0240 + 16'(4 * CFG.queues_per_port);
   endfunction
 
-  // The routing (0x0500 - 0x05A0) and egress scheduler (0x0600 - 0x0608) registers of the
-  // register reference; their values are not modelled here (the top-level registers test checks
+  // The routing (0x0500 - 0x05A0), egress scheduler (0x0600 - 0x0608) and queue (0x0D00 -
+  // 0x0D14) registers of the register reference; their values are not modelled here (the top-level registers test checks
   // their reset values and access types).
   function automatic bit is_unit_reg(logic [15:0] w);
     if (w >= 16'h0500 && w < 16'h0500 + 16'(8 * NA)) return 1'b1;
     if (w inside {16'h0580, 16'h0584, 16'h0590, 16'h0594, 16'h0598, 16'h059C, 16'h05A0})
       return 1'b1;
     if (w inside {16'h0600, 16'h0604, 16'h0608}) return 1'b1;
+    // Queue stop and flush registers (0x0D00 - 0x0D14).
+    if (w inside {16'h0D00, 16'h0D04, 16'h0D08, 16'h0D10, 16'h0D14}) return 1'b1;
     return 1'b0;
   endfunction
 
@@ -596,9 +607,9 @@ module ita_ctrl_tb #(
         known = !m_stale_scratch;
         return m_scratch;
       end
-      A_IRQ_STATUS: return {26'd0, m_irq_raw & m_irq_en};
-      A_IRQ_ENABLE: return {26'd0, m_irq_en};
-      A_IRQ_RAW: return {26'd0, m_irq_raw};
+      A_IRQ_STATUS: return {21'd0, m_irq_raw & m_irq_en};
+      A_IRQ_ENABLE: return {21'd0, m_irq_en};
+      A_IRQ_RAW: return {21'd0, m_irq_raw};
       A_AGE_CTRL: return {31'd0, m_age_en};
       A_AGE_TIME: return m_age_time;
       A_AGE_STATUS: return {31'd0, learn_stats.age_busy};
@@ -660,11 +671,11 @@ module ita_ctrl_tb #(
       end
       A_IRQ_STATUS: begin
         v         = d & strb_mask(s);
-        m_irq_raw = m_irq_raw & ~v[5:0];
+        m_irq_raw = m_irq_raw & ~v[10:0];
       end
       A_IRQ_ENABLE: begin
-        v        = merge({26'd0, m_irq_en}, d, s);
-        m_irq_en = v[5:0];
+        v        = merge({21'd0, m_irq_en}, d, s);
+        m_irq_en = v[10:0] & IRQ_BITS;
       end
       A_AGE_CTRL: begin
         v        = merge({31'd0, m_age_en}, d, s);

@@ -35,6 +35,9 @@ class ita_expect;
   ita_pkg::ita_parse_result_t blk_pr;
   ita_pkg::ita_decision_t blk_dec;
   string blk_diff;  // the fields in which the block and the model differ ("" if none)
+  // Released by a queue's stop-and-flush command while queued (set by the test that flushes):
+  // counted as enqueued and dropped with DROP_QUEUE_FLUSH on its queue, never delivered.
+  bit flushed = 1'b0;
   // Scoreboard state.
   bit matched;
   bit missing;

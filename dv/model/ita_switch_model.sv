@@ -112,6 +112,11 @@ class ita_switch_model;
       return;
     end
     cnt.rx(e.ingress_port, len);
+    if (e.flushed) begin
+      cnt.enq(e.qid, len);
+      cnt.drop(e.logical_port, ita_pkg::DROP_QUEUE_FLUSH, e.qid, len);
+      return;
+    end
     if (e.deliver && !missing) begin
       int unsigned qid;
       // A frame allowed on another port (a table entry rewritten in flight) counts on the

@@ -207,9 +207,9 @@ class ita_test_registers extends ita_test_base;
     expect_rd(16'h0020, 32'h55B2_00D4, 32'hFFFF_FFFF, "SCRATCH strobes 1000");
     env.regs.wr(16'h0020, 32'hFFFF_FFFF);
     expect_rd(16'h0020, 32'hFFFF_FFFF, 32'hFFFF_FFFF, "SCRATCH full");
-    // Interrupts.
+    // Interrupts: bits 0 to 5 and bit 10 (queue_flush) exist.
     expect_rd(16'h0100, 32'h0, 32'hFFFF_FFFF, "IRQ_STATUS reset");
-    check_rw(16'h0104, 32'h0, 32'h0000_003F, "IRQ_ENABLE");
+    check_rw(16'h0104, 32'h0, 32'h0000_043F, "IRQ_ENABLE");
     expect_rd(16'h0108, 32'h0, 32'hFFFF_FFFF, "IRQ_RAW reset");
     // Learning and aging.
     check_rw(16'h0300, 32'h0, 32'h1, "AGE_CTRL");
@@ -237,6 +237,18 @@ class ita_test_registers extends ita_test_base;
                        ));
       end
     end
+    // Queue stop and flush (registers chapter, "Queue stop and flush"): QUEUE_STOP RW; the
+    // queue field of FLUSH_CTRL RW through byte lane 0 (go, in lane 3, is never written here);
+    // FLUSH_STATUS reads 0 after reset.
+    expect_rd(16'h0D14, 32'h0, 32'hFFFF_FFFF, "FLUSH_STATUS reset");
+    for (int i = 0; i < 3; i++) begin
+      check_rw(16'h0D00 + 16'(4 * i), 32'h0, 32'hFFFF_FFFF, "QUEUE_STOP");
+      env.regs.wr(16'h0D00 + 16'(4 * i), 32'h0);
+    end
+    expect_rd(16'h0D10, 32'h0, 32'hFFFF_FFFF, "FLUSH_CTRL reset");
+    env.regs.wr(16'h0D10, 32'hFFFF_FFDA, ita_regs::OKAY, 4'b0001);
+    expect_rd(16'h0D10, 32'h0000_005A, 32'hFFFF_FFFF, "FLUSH_CTRL queue");
+    env.regs.wr(16'h0D10, 32'h0, ita_regs::OKAY, 4'b0001);
     // Per-port registers, CPU port last.
     for (int unsigned p = 0; p <= np; p++) begin
       check_rw(ita_regs::port_ctrl_addr(p), 32'h1, 32'h7, $sformatf("PORT_CTRL[%0d]", p));

@@ -29,6 +29,7 @@ package ita_top_tests_pkg;
   `include "ita_test_aging.sv"
   `include "ita_test_learn_rate.sv"
   `include "ita_test_buffer_tables.sv"
+  `include "ita_test_queue_tables.sv"
   `include "ita_test_routing.sv"
 
   function automatic ita_test_base ita_make_test(string name, ita_env env, ita_config_e config_sel);
@@ -72,6 +73,11 @@ package ita_top_tests_pkg;
       "buffer_tables": begin
         ita_test_buffer_tables t;
         t = new(env, edge_cfg ? 150 : 160);
+        return t;
+      end
+      "queue_tables": begin
+        ita_test_queue_tables t;
+        t = new(env, edge_cfg ? 40 : 24, edge_cfg ? 100 : 120);
         return t;
       end
       "cpu_write_race": begin

@@ -65,6 +65,14 @@ module ita_ctrl #(
     input logic [2:0] i_l3_ready,  // route and next-hop tables swept
     // buffer status, core clock
     input logic [ita_pkg::CELL_PTR_W:0] i_free_cells,  // free cells, both banks
+    // queue stop and flush, core clock
+    output logic [ita_pkg::ita_num_queues(CFG)-1:0] o_q_stop,  // level per queue
+    output logic o_flush_go,  // pulse
+    output logic [ita_pkg::QID_W-1:0] o_flush_qid,
+    input logic i_flush_busy,
+    input logic i_flush_done,  // pulse
+    input logic i_flush_reject,  // with done
+    input logic [15:0] i_flush_pkts,  // with done
     // interrupt sources, core clock
     input logic i_insert_fail,  // exact-match insert fail
     input ita_pkg::ita_stat_evt_t i_evt_idrop,  // ingress drop events
@@ -259,6 +267,13 @@ module ita_ctrl #(
       .o_l3_cfg          (o_l3_cfg),
       .i_l3_ready        (i_l3_ready),
       .i_free_cells      (i_free_cells),
+      .o_q_stop          (o_q_stop),
+      .o_flush_go        (o_flush_go),
+      .o_flush_qid       (o_flush_qid),
+      .i_flush_busy      (i_flush_busy),
+      .i_flush_done      (i_flush_done),
+      .i_flush_reject    (i_flush_reject),
+      .i_flush_pkts      (i_flush_pkts),
       .i_insert_fail     (i_insert_fail),
       .i_evt_idrop       (i_evt_idrop),
       .i_evt_drop        (i_evt_drop),

@@ -39,15 +39,6 @@ module ita_ctrl_l3_regs
     $error("%m: %0d ports do not fit the router-MAC block", NA);
   end
 
-  function automatic logic [31:0] strobe_merge(logic [31:0] old_value, logic [31:0] wdata,
-                                               logic [3:0] wstrb);
-    logic [31:0] merged;
-    for (int unsigned lane = 0; lane < 4; lane++) begin
-      merged[8*lane+:8] = wstrb[lane] ? wdata[8*lane+:8] : old_value[8*lane+:8];
-    end
-    return merged;
-  endfunction
-
   ita_mac_t    [        NA-1:0] mac_r;
   ita_l3_cfg_t                  cfg_r;
   logic                         is_mac;
@@ -101,7 +92,7 @@ module ita_ctrl_l3_regs
 
   logic [L3_CTRL_W-1:0] ctrl_merged;
 
-  assign ctrl_merged = L3_CTRL_W'(strobe_merge(o_rdata, i_wdata, i_wstrb));
+  assign ctrl_merged = L3_CTRL_W'(ita_ctrl_pkg::ita_strobe_merge(o_rdata, i_wdata, i_wstrb));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -112,19 +103,20 @@ module ita_ctrl_l3_regs
         for (int unsigned p = 0; p < NA; p++) begin
           if (32'(port) == p) begin
             if (i_addr[2]) begin
-              mac_r[p][47:32] <= 16'(strobe_merge(o_rdata, i_wdata, i_wstrb));
+              mac_r[p][47:32] <= 16'(ita_ctrl_pkg::ita_strobe_merge(o_rdata, i_wdata, i_wstrb));
             end else begin
-              mac_r[p][31:0] <= strobe_merge(o_rdata, i_wdata, i_wstrb);
+              mac_r[p][31:0] <= ita_ctrl_pkg::ita_strobe_merge(o_rdata, i_wdata, i_wstrb);
             end
           end
         end
       end else if (is_ipv6) begin
-        cfg_r.router_ipv6[32*ipv6_word+:32] <= strobe_merge(o_rdata, i_wdata, i_wstrb);
+        cfg_r.router_ipv6[32*ipv6_word+:32] <=
+            ita_ctrl_pkg::ita_strobe_merge(o_rdata, i_wdata, i_wstrb);
       end else if (i_addr == OFS_L3_CTRL) begin
         {cfg_r.miss_trap, cfg_r.trap_router_ipv6, cfg_r.trap_router_ipv4,
          cfg_r.trap_ipv4_options, cfg_r.v6_enable, cfg_r.v4_enable} <= ctrl_merged;
       end else if (i_addr == OFS_ROUTER_IPV4) begin
-        cfg_r.router_ipv4 <= strobe_merge(o_rdata, i_wdata, i_wstrb);
+        cfg_r.router_ipv4 <= ita_ctrl_pkg::ita_strobe_merge(o_rdata, i_wdata, i_wstrb);
       end
     end
   end

@@ -50,6 +50,14 @@ module ita_ctrl_regfile
     input logic [2:0] i_l3_ready,  // route and next-hop tables swept: IPv4, IPv6, next hops
     // buffer status
     input logic [CELL_PTR_W:0] i_free_cells,  // free cells of both banks
+    // queue stop and flush (ita_ctrl_qm_regs)
+    output logic [ita_num_queues(CFG)-1:0] o_q_stop,
+    output logic o_flush_go,  // pulse
+    output logic [QID_W-1:0] o_flush_qid,
+    input logic i_flush_busy,
+    input logic i_flush_done,  // pulse
+    input logic i_flush_reject,
+    input logic [15:0] i_flush_pkts,
     // interrupt sources and the aggregated interrupt (core clock, registered)
     input logic i_insert_fail,
     input logic i_learn_lost,
@@ -209,6 +217,8 @@ module ita_ctrl_regfile
   logic                                          snap_go_r;
   logic                                          snap_start;
   ita_sched_cfg_t                                sched_cfg_r;  // egress scheduler registers
+  logic                                          qm_mapped;  // queue register decode
+  logic             [            DW-1:0]         qm_rdata;
   logic                                          l3_mapped;  // routing register decode
   logic             [            DW-1:0]         l3_rdata;
 
@@ -284,6 +294,8 @@ module ita_ctrl_regfile
       sel_nxt = SEL_ADM;
     end else if (byte_addr[AXIL_ADDR_W-1:8] == REG_L3_BASE[AXIL_ADDR_W-1:8]) begin
       sel_nxt = SEL_L3;
+    end else if (byte_addr[AXIL_ADDR_W-1:8] == REG_QM_BASE[AXIL_ADDR_W-1:8]) begin
+      sel_nxt = SEL_QM;
     end else if (word_base == REG_TBL_WDATA0) begin
       sel_nxt = SEL_TBL_WDATA;
     end else if (word_base == REG_TBL_RDATA0) begin
@@ -441,6 +453,7 @@ module ita_ctrl_regfile
       SEL_TBL_RESULT_INDEX: rd_value = DW'(i_eng_result_index);
       SEL_SCHED:            rd_value = sched_word(sched_cfg_r, word_r);
       SEL_L3:               rd_value = l3_rdata;
+      SEL_QM:               rd_value = qm_rdata;
       SEL_SNAP_CTRL: begin
         rd_value[SNAP_CLEAR_BIT] = snap_clear_r;
         rd_value[SNAP_BUSY_BIT]  = snap_busy_r;
@@ -450,10 +463,11 @@ module ita_ctrl_regfile
   end
 
   always_comb begin
-    own_rsp_nxt.write  = req_r.write;
-    own_rsp_nxt.tag    = req_r.tag;
-    own_rsp_nxt.slverr = (sel_r == SEL_NONE) || ((sel_r == SEL_L3) && !l3_mapped) || go_ignored;
-    own_rsp_nxt.rdata  = (req_r.write || own_rsp_nxt.slverr) ? '0 : rd_value;
+    own_rsp_nxt.write = req_r.write;
+    own_rsp_nxt.tag = req_r.tag;
+    own_rsp_nxt.slverr = (sel_r == SEL_NONE) || ((sel_r == SEL_L3) && !l3_mapped)
+                      || ((sel_r == SEL_QM) && !qm_mapped) || go_ignored;
+    own_rsp_nxt.rdata = (req_r.write || own_rsp_nxt.slverr) ? '0 : rd_value;
   end
 
   always_ff @(posedge i_clk) begin
@@ -724,6 +738,27 @@ module ita_ctrl_regfile
     o_eng_req.wdata    = tbl_wdata_r;
   end
 
+  // Queue stop and flush registers (0x0D00 - 0x0DFF), decoded and held in their own block.
+  ita_ctrl_qm_regs #(
+      .CFG(CFG)
+  ) u_qm_regs (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_addr        (8'({req_r.addr, 2'b00})),
+      .i_write       (exec_write && (sel_r == SEL_QM)),
+      .i_wdata       (req_r.wdata),
+      .i_wstrb       (req_r.wstrb),
+      .o_mapped      (qm_mapped),
+      .o_rdata       (qm_rdata),
+      .o_q_stop      (o_q_stop),
+      .o_flush_go    (o_flush_go),
+      .o_flush_qid   (o_flush_qid),
+      .i_flush_busy  (i_flush_busy),
+      .i_flush_done  (i_flush_done),
+      .i_flush_reject(i_flush_reject),
+      .i_flush_pkts  (i_flush_pkts)
+  );
+
   // ------------------------------------------------------------------------------------------
   // Interrupts: raw status set by events, cleared by writing 1 to IRQ_STATUS
   // ------------------------------------------------------------------------------------------
@@ -743,6 +778,7 @@ module ita_ctrl_regfile
                            && (i_evt_drop.reason inside {DROP_BUFFER_FULL, DROP_ABORT_EXHAUSTED});
     irq_set[IRQ_SNAP_DONE] = i_snap_done;
     irq_set[IRQ_LEARN_LOST] = i_learn_lost;
+    irq_set[IRQ_QUEUE_FLUSH] = i_flush_done;
   end
 
   // A clear and a new event of one bit in the same cycle leave the bit set.
@@ -761,7 +797,8 @@ module ita_ctrl_regfile
       irq_raw_r <= irq_raw_nxt;
       irq_r     <= |(irq_raw_r & irq_enable_r);
       if (exec_write && (sel_r == SEL_IRQ_ENABLE)) begin
-        irq_enable_r <= IRQ_W'(strobe_merge(DW'(irq_enable_r), req_r.wdata, req_r.wstrb));
+        irq_enable_r <= IRQ_W'(strobe_merge(DW'(irq_enable_r), req_r.wdata, req_r.wstrb)) &
+            IRQ_IMPL;
       end
     end
   end

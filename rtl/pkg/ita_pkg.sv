@@ -316,7 +316,8 @@ package ita_pkg;
     DROP_SMAC_INVALID     = 5'd16,  // multicast or zero source MAC address
     DROP_MCAST_EMPTY      = 5'd17,  // multicast group with no member left
     DROP_TRAP_OVERFLOW    = 5'd18,  // CPU trap queue over its threshold
-    DROP_NEXTHOP          = 5'd19   // routed to a next hop whose action is drop
+    DROP_NEXTHOP          = 5'd19,  // routed to a next hop whose action is drop
+    DROP_QUEUE_FLUSH      = 5'd20   // released by a queue's stop-and-flush command
   } ita_drop_reason_e;
   localparam int unsigned NUM_DROP_REASONS = 32;
 

@@ -9,7 +9,8 @@
 //   entry; prefetch F1: link RAM read at the new head.
 // D2: RAM outputs into the output register; F2: link word registered. D3: o_deq; F3: the
 //   fetched link word becomes nxt. Needs DEQ_MIN_GAP between two dequeues of one queue.
-// A table read of the info, copy or link RAMs takes a cycle without a dequeue request.
+// A table read or write of the info, copy or link RAMs takes a cycle without a dequeue request,
+// an enqueue or an info write (the caller's slot); a queue-pointer write takes such a cycle too.
 // Latency: o_deq_valid DEQ_LATENCY = 3 cycles after the request; o_dis one cycle after it;
 // table read data three cycles after the slot. Handshakes: none (valid only); a dequeue must
 // name a non-empty queue (checked).
@@ -44,12 +45,22 @@ module ita_queue_lists #(
     output ita_pkg::ita_pkt_info_t o_tbl_info,  // three cycles after slot
     output ita_pkg::ita_copy_info_t o_tbl_copy,
     output ita_pkg::ita_qlink_t o_tbl_link,
+    // table write of a RAM entry (info and link word, or copy descriptor and link word)
+    input logic i_tbl_wr,
+    input ita_pkg::ita_pkt_info_t i_tbl_wr_info,
+    input ita_pkg::ita_copy_info_t i_tbl_wr_copy_info,
+    input ita_pkg::ita_qlink_t i_tbl_wr_link,
+    // table write of a queue's pointers (a stopped queue, in the slot above)
+    input logic i_qptr_wr,
+    input ita_queue_pkg::ita_qm_qptr_t i_qptr,
     // table read of a queue's state (combinational select)
     input logic [NQW-1:0] i_tbl_qid,
     output ita_pkg::ita_entry_t o_tbl_head,
     output ita_pkg::ita_entry_t o_tbl_nxt,
     output logic o_tbl_nxt_ok,
     output ita_pkg::ita_entry_t o_tbl_tail,
+    output ita_pkg::ita_qlink_t o_tbl_head_pos,
+    output ita_pkg::ita_qlink_t o_tbl_nxt_pos,
     // queue state
     output logic [NQ-1:0] o_q_nonempty,  // registered
     output logic [CNT_W-1:0] o_q_pkts[NQ],  // registered
@@ -112,6 +123,9 @@ module ita_queue_lists #(
 
   assign enq_pos = '{next: i_enq_entry, next_cell: i_enq_cell, next_cells: i_enq_cells};
 
+  // A pointer write names the queue of the table access (i_tbl_qid).
+  logic [NQ-1:0] qptr_hit;
+
   for (genvar q = 0; q < NQ; q++) begin : g_queue
     logic is0;
     logic is1;
@@ -123,6 +137,7 @@ module ita_queue_lists #(
     assign enq_hit[q]   = i_enq_valid && (i_enq_qid == NQW'(q));
     assign deq_hit[q]   = i_deq_valid && (i_deq_qid == NQW'(q));
     assign fetch_hit[q] = f3_valid_r && (f3_qid_r == NQW'(q));
+    assign qptr_hit[q]  = i_qptr_wr && (i_tbl_qid == NQW'(q));
     // Entries left after the dequeue of this cycle, before the enqueue of this cycle.
     assign left0[q]     = is0 || (is1 && deq_hit[q]);
     assign left1[q]     = (is1 && !deq_hit[q]) || (is2 && deq_hit[q]);
@@ -141,7 +156,9 @@ module ita_queue_lists #(
         nonempty_r[q] <= enq_hit[q] || !left0[q];
         // nxt is consumed by a dequeue; it is set again directly by an enqueue behind a single
         // entry, or by the prefetch three cycles after a dequeue that left two or more.
-        if ((enq_hit[q] && left1[q]) || fetch_hit[q]) begin
+        if (qptr_hit[q]) begin
+          nxt_ok_r[q] <= i_qptr.nxt_ok;
+        end else if ((enq_hit[q] && left1[q]) || fetch_hit[q]) begin
           nxt_ok_r[q] <= 1'b1;
         end else if (deq_hit[q]) begin
           nxt_ok_r[q] <= 1'b0;
@@ -151,7 +168,9 @@ module ita_queue_lists #(
 
     // Head: the enqueued entry into a queue left empty, else the second entry on a dequeue.
     always_ff @(posedge i_clk) begin
-      if (enq_hit[q] && left0[q]) begin
+      if (qptr_hit[q]) begin
+        head_r[q] <= i_qptr.head;
+      end else if (enq_hit[q] && left0[q]) begin
         head_r[q] <= enq_pos;
       end else if (deq_hit[q]) begin
         head_r[q] <= nxt_r[q];
@@ -159,7 +178,9 @@ module ita_queue_lists #(
     end
 
     always_ff @(posedge i_clk) begin
-      if (enq_hit[q] && left1[q]) begin
+      if (qptr_hit[q]) begin
+        nxt_r[q] <= i_qptr.nxt;
+      end else if (enq_hit[q] && left1[q]) begin
         nxt_r[q] <= enq_pos;
       end else if (fetch_hit[q]) begin
         nxt_r[q] <= f3_link_r;
@@ -167,7 +188,9 @@ module ita_queue_lists #(
     end
 
     always_ff @(posedge i_clk) begin
-      if (enq_hit[q]) begin
+      if (qptr_hit[q]) begin
+        tail_r[q] <= i_qptr.tail;
+      end else if (enq_hit[q]) begin
         tail_r[q] <= i_enq_entry;
       end
     end
@@ -221,8 +244,8 @@ module ita_queue_lists #(
       f1_cell_rd_r <= 1'b0;
       f1_copy_rd_r <= 1'b0;
     end else begin
-      c_link_wr_r <= enq_link;
-      c_copy_wr_r <= i_enq_valid && i_enq_entry.copy;
+      c_link_wr_r <= enq_link || i_tbl_wr;
+      c_copy_wr_r <= (i_enq_valid && i_enq_entry.copy) || (i_tbl_wr && i_tbl_copy);
       d1_deq_r <= i_deq_valid;
       d1_tbl_r <= i_tbl_valid && !i_deq_valid;
       d1_info_rd_r <= i_deq_valid || (i_tbl_valid && !i_tbl_copy);
@@ -236,16 +259,32 @@ module ita_queue_lists #(
   end
 
   // Enqueue: the link word at the old tail, the copy descriptor's data.
+  // A table write takes a slot without an enqueue, so it never meets an enqueue's write here.
   always_ff @(posedge i_clk) begin
     if (enq_link) begin
       c_link_addr_r <= tail_r[i_enq_qid];
       c_link_data_r <= enq_pos;
+    end else if (i_tbl_wr) begin
+      c_link_addr_r <= '{copy: i_tbl_copy, index: i_tbl_index};
+      c_link_data_r <= i_tbl_wr_link;
     end
     if (i_enq_valid && i_enq_entry.copy) begin
       c_copy_addr_r <= KPW'(i_enq_entry.index);
       c_copy_data_r <= i_enq_copy;
+    end else if (i_tbl_wr) begin
+      c_copy_addr_r <= KPW'(i_tbl_index);
+      c_copy_data_r <= i_tbl_wr_copy_info;
     end
   end
+
+  // The info RAM's write port: the caller's write, or a table write in its slot.
+  logic                    info_wr_en;
+  logic          [CPW-1:0] info_wr_addr;
+  ita_pkt_info_t           info_wr_data;
+
+  assign info_wr_en   = i_info_wr || (i_tbl_wr && !i_tbl_copy);
+  assign info_wr_addr = i_info_wr ? CPW'(i_info_cell) : CPW'(i_tbl_index);
+  assign info_wr_data = i_info_wr ? i_info : i_tbl_wr_info;
 
   // Dequeue or table read: the RAM addresses of D1 and F1.
   always_ff @(posedge i_clk) begin
@@ -291,9 +330,9 @@ module ita_queue_lists #(
   ) u_info_ram (
       .i_clk    (i_clk),
       .i_rd_clk (1'b0),
-      .i_wr_en  (i_info_wr),
-      .i_wr_addr(CPW'(i_info_cell)),
-      .i_wr_data(i_info),
+      .i_wr_en  (info_wr_en),
+      .i_wr_addr(info_wr_addr),
+      .i_wr_data(info_wr_data),
       .i_rd_en  (d1_info_rd_r),
       .i_rd_addr(d1_info_addr_r),
       .o_rd_data(info_rd_data)
@@ -435,17 +474,19 @@ module ita_queue_lists #(
     end
   end
 
-  assign o_deq_valid  = d3_deq_r;
-  assign o_deq        = d3_desc_r;
-  assign o_tbl_info   = d3_tbl_info_r;
-  assign o_tbl_copy   = d3_tbl_copy_r;
-  assign o_tbl_link   = f3_link_r;
+  assign o_deq_valid    = d3_deq_r;
+  assign o_deq          = d3_desc_r;
+  assign o_tbl_info     = d3_tbl_info_r;
+  assign o_tbl_copy     = d3_tbl_copy_r;
+  assign o_tbl_link     = f3_link_r;
 
   // Queue state for the table read.
-  assign o_tbl_head   = head_r[i_tbl_qid].next;
-  assign o_tbl_nxt    = nxt_r[i_tbl_qid].next;
-  assign o_tbl_nxt_ok = nxt_ok_r[i_tbl_qid];
-  assign o_tbl_tail   = tail_r[i_tbl_qid];
+  assign o_tbl_head     = head_r[i_tbl_qid].next;
+  assign o_tbl_nxt      = nxt_r[i_tbl_qid].next;
+  assign o_tbl_nxt_ok   = nxt_ok_r[i_tbl_qid];
+  assign o_tbl_tail     = tail_r[i_tbl_qid];
+  assign o_tbl_head_pos = head_r[i_tbl_qid];
+  assign o_tbl_nxt_pos  = nxt_r[i_tbl_qid];
 
   logic unused_tbl;
   // Lab-min uses fewer index bits than the entry format carries.
@@ -481,7 +522,8 @@ module ita_queue_lists #(
   else $error("%m: dequeue of queue %0d before its second entry was prefetched", i_deq_qid);
 
   property p_tbl_slot;
-    @(posedge i_clk) disable iff (!i_rst_n) i_tbl_valid |-> !i_deq_valid;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    (i_tbl_valid || i_tbl_wr || i_qptr_wr) |-> !i_deq_valid && !i_enq_valid && !i_info_wr;
   endproperty
   a_tbl_slot :
   assert property (p_tbl_slot)
@@ -502,8 +544,8 @@ module ita_queue_lists #(
   logic           info_wr_q;
   logic [CPW-1:0] info_wr_addr_q;
   always_ff @(posedge i_clk) begin
-    info_wr_q      <= i_info_wr;
-    info_wr_addr_q <= CPW'(i_info_cell);
+    info_wr_q      <= info_wr_en;
+    info_wr_addr_q <= info_wr_addr;
   end
   property p_info_no_pending_read;
     @(posedge i_clk) disable iff (!i_rst_n)
@@ -514,6 +556,16 @@ module ita_queue_lists #(
   else $error("%m: info RAM read of address %0d in the cycle after its write", d1_info_addr_r);
 
   for (genvar q = 0; q < NQ; q++) begin : g_checks
+    // A pointer write finds no prefetch of its queue in flight.
+    property p_qptr_alone;
+      @(posedge i_clk) disable iff (!i_rst_n)
+      qptr_hit[q] |-> !fetch_hit[q] && !(f1_valid_r && (f1_qid_r == NQW'(q)))
+                      && !(f2_valid_r && (f2_qid_r == NQW'(q)));
+    endproperty
+    a_qptr_alone :
+    assert property (p_qptr_alone)
+    else $error("%m: pointer write of queue %0d while its second entry is fetched", q);
+
     // While a prefetch is in flight nothing else writes nxt and the queue is not dequeued.
     property p_fetch_alone;
       @(posedge i_clk) disable iff (!i_rst_n)

@@ -1,11 +1,14 @@
-// ita_queue_tbl: table access of the queue manager (TBL_QUEUE, TBL_DESC; read only).
-// Checks a new access (op READ, index in range; anything else is answered with its error).
-// TBL_QUEUE reads the queue's registered state and counts in the cycle after the request.
-// TBL_DESC waits for a slot (o_go: a cycle without a dequeue request or an info write) and
-// reads the info RAM (head cell index) or the copy RAM (index 0x10000 + copy descriptor) with
-// the entry's link word through the dequeue path of the lists; data three cycles after it.
-// Latency: an error or a queue read is answered two cycles after the request; a descriptor
-// read four cycles after its slot. Handshakes: i_tbl_req and o_tbl_rsp are pulses, one access
+// ita_queue_tbl: table access of the queue manager (TBL_QUEUE, TBL_DESC).
+// Checks a new access (op and index; anything else is answered with its error). TBL_QUEUE
+// index q reads the queue's registered state and counts in the cycle after the request; index
+// QPTR_INDEX_BASE + q reads the pointer view at once and writes it (only while the queue is
+// stopped and no flush runs on it, else TBL_ERR_OP) in a slot. TBL_DESC writes like it reads.
+// A slot is a cycle without a dequeue request, an enqueue or an info write (i_slot_busy low):
+// TBL_DESC reads the info RAM (head cell index) or the copy RAM (index 0x10000 + copy
+// descriptor) with the entry's link word through the dequeue path of the lists (data three
+// cycles after it), or writes them (o_wr).
+// Latency: an error or a queue read is answered two cycles after the request; a slot access
+// four cycles after its slot. Handshakes: i_tbl_req and o_tbl_rsp are pulses, one access
 // outstanding (checked); the response copies the request's tag.
 module ita_queue_tbl #(
     parameter ita_pkg::ita_cfg_t CFG = ita_pkg::ITA_CFG_EDGE_SWITCH,
@@ -17,32 +20,45 @@ module ita_queue_tbl #(
     ),
     localparam int unsigned BYTES_W = $clog2(CFG.buffer_bytes + 1)
 ) (
-    input  logic                                  i_clk,
-    input  logic                                  i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
     // access from the control unit
-    input  ita_pkg::ita_tbl_req_t                 i_tbl_req,
-    output ita_pkg::ita_tbl_rsp_t                 o_tbl_rsp,
+    input ita_pkg::ita_tbl_req_t i_tbl_req,
+    output ita_pkg::ita_tbl_rsp_t o_tbl_rsp,
     // descriptor read slot
-    input  logic                                  i_slot_busy,  // dequeue request or info write
-    output logic                                  o_go,         // RAM read in the lists now
-    output logic                                  o_go_copy,    // 1: copy descriptor
-    output ita_pkg::ita_cell_ptr_t                o_go_index,
+    input logic i_slot_busy,  // dequeue, enqueue or info write
+    output logic o_go,  // RAM read in the lists now
+    output logic o_wr,  // RAM write in the lists now
+    output logic o_qptr_wr,  // pointer write of o_qid now
+    output ita_pkg::ita_pkt_info_t o_wr_info,
+    output ita_pkg::ita_copy_info_t o_wr_copy_info,
+    output ita_pkg::ita_qlink_t o_wr_link,
+    output ita_queue_pkg::ita_qm_qptr_t o_qptr,
+    // queue state for the pointer-write check
+    input logic [NQ-1:0] i_q_stop,
+    input logic i_flush_busy,
+    input logic [NQW-1:0] i_flush_qid,
+    output logic o_go_copy,  // 1: copy descriptor
+    output ita_pkg::ita_cell_ptr_t o_go_index,
     // queue state of o_qid (combinational from registers)
-    output logic                    [    NQW-1:0] o_qid,
-    input  ita_pkg::ita_entry_t                   i_head,
-    input  ita_pkg::ita_entry_t                   i_nxt,
-    input  logic                                  i_nxt_ok,
-    input  ita_pkg::ita_entry_t                   i_tail,
-    input  logic                    [ PKTS_W-1:0] i_pkts,
-    input  logic                    [BYTES_W-1:0] i_bytes,
-    input  logic                    [  OCC_W-1:0] i_cells,
+    output logic [NQW-1:0] o_qid,
+    input ita_pkg::ita_entry_t i_head,
+    input ita_pkg::ita_entry_t i_nxt,
+    input logic i_nxt_ok,
+    input ita_pkg::ita_entry_t i_tail,
+    input ita_pkg::ita_qlink_t i_head_pos,
+    input ita_pkg::ita_qlink_t i_nxt_pos,
+    input logic [PKTS_W-1:0] i_pkts,
+    input logic [BYTES_W-1:0] i_bytes,
+    input logic [OCC_W-1:0] i_cells,
     // descriptor read results, three cycles after o_go
-    input  ita_pkg::ita_pkt_info_t                i_info,
-    input  ita_pkg::ita_copy_info_t               i_copy,
-    input  ita_pkg::ita_qlink_t                   i_link
+    input ita_pkg::ita_pkt_info_t i_info,
+    input ita_pkg::ita_copy_info_t i_copy,
+    input ita_pkg::ita_qlink_t i_link
 );
 
   import ita_pkg::*;
+  import ita_queue_pkg::*;
 
   localparam int unsigned NC = ita_num_cells(CFG);
   localparam int unsigned NCD = ita_num_copy_descs(CFG);
@@ -59,8 +75,15 @@ module ita_queue_tbl #(
   end
 
   logic                              tbl_mine;
-  logic                              pend_r;  // a descriptor read waits for its slot
+  logic                              pend_r;  // a slot access waits for its slot
   logic                              queue_r;  // a queue read is answered next cycle
+  logic                              qptr_r;  // a pointer-view read is answered next cycle
+  logic                              write_r;  // the slot access writes
+  logic                              desc_r;  // the slot access is TBL_DESC (else pointers)
+  logic            [ TBL_DATA_W-1:0] wdata_r;
+  logic                              is_qptr;  // TBL_QUEUE pointer view
+  logic            [        NQW-1:0] qptr_qid;
+  logic                              qptr_sel_r;  // the access names the pointer view
   logic                              copy_r;
   logic            [TBL_INDEX_W-1:0] index_r;
   logic                              err_r;
@@ -79,13 +102,22 @@ module ita_queue_tbl #(
   // Request check and slot
   // ------------------------------------------------------------------------------------------
 
+  assign is_qptr = (i_tbl_req.table_id == TBL_QUEUE) && (32'(i_tbl_req.index) >= QPTR_INDEX_BASE);
+  assign qptr_qid = NQW'(32'(i_tbl_req.index) - QPTR_INDEX_BASE);
+
+  // A pointer write needs a stopped queue that is not being flushed (no dequeue walks it).
   always_comb begin
     check = TBL_OK;
-    if (i_tbl_req.op != TBL_OP_READ) begin
+    if ((i_tbl_req.op != TBL_OP_READ) && (i_tbl_req.op != TBL_OP_WRITE)) begin
       check = TBL_ERR_OP;
     end else if (i_tbl_req.table_id == TBL_QUEUE) begin
-      if (32'(i_tbl_req.index) >= NQ) begin
+      if (is_qptr ? (32'(i_tbl_req.index) >= QPTR_INDEX_BASE + NQ) : (32'(i_tbl_req.index) >= NQ))
+      begin
         check = TBL_ERR_RANGE;
+      end else if ((i_tbl_req.op == TBL_OP_WRITE) &&
+                   (!is_qptr || !i_q_stop[qptr_qid] || (i_flush_busy && (i_flush_qid == qptr_qid))))
+      begin
+        check = TBL_ERR_OP;
       end
     end else if (i_tbl_req.index[TBL_DESC_COPY_BIT]) begin
       if ((32'(i_tbl_req.index) & ~(32'(1) << TBL_DESC_COPY_BIT)) >= NCD) begin
@@ -96,10 +128,16 @@ module ita_queue_tbl #(
     end
   end
 
-  assign o_go       = pend_r && !i_slot_busy;
-  assign o_go_copy  = copy_r;
-  assign o_go_index = CELL_PTR_W'(index_r);
-  assign o_qid      = NQW'(index_r);
+  assign o_go           = pend_r && !i_slot_busy && desc_r && !write_r;
+  assign o_wr           = pend_r && !i_slot_busy && desc_r && write_r;
+  assign o_qptr_wr      = pend_r && !i_slot_busy && !desc_r;
+  assign o_go_copy      = copy_r;
+  assign o_go_index     = CELL_PTR_W'(index_r);
+  assign o_qid          = qptr_sel_r ? NQW'(32'(index_r) - QPTR_INDEX_BASE) : NQW'(index_r);
+  assign o_wr_info      = ita_pkt_info_t'(wdata_r[63:0]);
+  assign o_wr_copy_info = ita_copy_info_t'(wdata_r[$bits(ita_copy_info_t)-1:0]);
+  assign o_wr_link      = ita_qlink_t'(wdata_r[64+:$bits(ita_qlink_t)]);
+  assign o_qptr         = ita_qm_qptr_t'(wdata_r[$bits(ita_qm_qptr_t)-1:0]);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -109,19 +147,25 @@ module ita_queue_tbl #(
       stage_r <= '0;
     end else begin
       if (tbl_mine) begin
-        pend_r <= (check == TBL_OK) && (i_tbl_req.table_id == TBL_DESC);
-      end else if (o_go) begin
+        pend_r <= (check == TBL_OK)
+               && ((i_tbl_req.table_id == TBL_DESC) || (i_tbl_req.op == TBL_OP_WRITE));
+      end else if (o_go || o_wr || o_qptr_wr) begin
         pend_r <= 1'b0;
       end
-      queue_r <= tbl_mine && (check == TBL_OK) && (i_tbl_req.table_id == TBL_QUEUE);
+      queue_r <= tbl_mine && (check == TBL_OK) && (i_tbl_req.table_id == TBL_QUEUE) && !is_qptr;
+      qptr_r  <= tbl_mine && (check == TBL_OK) && is_qptr && (i_tbl_req.op == TBL_OP_READ);
       err_r   <= tbl_mine && (check != TBL_OK);
-      stage_r <= {stage_r[TBL_STAGES-2:0], o_go};
+      stage_r <= {stage_r[TBL_STAGES-2:0], o_go || o_wr || o_qptr_wr};
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (tbl_mine) begin
       copy_r       <= i_tbl_req.index[TBL_DESC_COPY_BIT];
+      write_r      <= (i_tbl_req.op == TBL_OP_WRITE);
+      desc_r       <= (i_tbl_req.table_id == TBL_DESC);
+      wdata_r      <= i_tbl_req.wdata;
+      qptr_sel_r   <= is_qptr;
       index_r      <= i_tbl_req.index;
       tag_r        <= i_tbl_req.tag;
       err_status_r <= check;
@@ -132,10 +176,18 @@ module ita_queue_tbl #(
   // Read data and response
   // ------------------------------------------------------------------------------------------
 
+  ita_qm_qptr_t qptr_rd;
+
+  assign qptr_rd = '{tail: i_tail, nxt_ok: i_nxt_ok, nxt: i_nxt_pos, head: i_head_pos};
+
   // Layouts (RDATA0 in bits 31:0): see the queue manager chapter, "Table access".
   always_comb begin
     rdata = '0;
-    if (queue_r) begin
+    if (write_r) begin
+      rdata = '0;
+    end else if (qptr_r) begin
+      rdata[$bits(ita_qm_qptr_t)-1:0] = qptr_rd;
+    end else if (queue_r) begin
       rdata[15:0]    = 16'(i_head);
       rdata[31:16]   = 16'(i_tail);
       rdata[63:32]   = 32'(i_bytes);
@@ -152,7 +204,7 @@ module ita_queue_tbl #(
     end
   end
 
-  assign answer = err_r || queue_r || stage_r[TBL_STAGES-1];
+  assign answer = err_r || queue_r || qptr_r || stage_r[TBL_STAGES-1];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -173,8 +225,8 @@ module ita_queue_tbl #(
 
   assign o_tbl_rsp = rsp_r;
 
-  logic unused_inputs;
-  assign unused_inputs = ^{i_tbl_req.wdata};
+  logic unused_wdata;
+  assign unused_wdata = ^{wdata_r};
 
   // ------------------------------------------------------------------------------------------
   // Assertions
@@ -184,14 +236,14 @@ module ita_queue_tbl #(
   // One access outstanding: a new one arrives only after the last was answered.
   property p_one_outstanding;
     @(posedge i_clk) disable iff (!i_rst_n)
-    tbl_mine |-> !pend_r && !queue_r && (stage_r == '0) && !err_r;
+    tbl_mine |-> !pend_r && !queue_r && !qptr_r && (stage_r == '0) && !err_r;
   endproperty
   a_one_outstanding :
   assert property (p_one_outstanding)
   else $error("%m: table access while another is outstanding");
 
   property p_slot_idle;
-    @(posedge i_clk) disable iff (!i_rst_n) o_go |-> !i_slot_busy;
+    @(posedge i_clk) disable iff (!i_rst_n) (o_go || o_wr || o_qptr_wr) |-> !i_slot_busy;
   endproperty
   a_slot_idle :
   assert property (p_slot_idle)

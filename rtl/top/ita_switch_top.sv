@@ -424,6 +424,15 @@ module ita_switch_top #(
   logic                          unused_qm;
   assign unused_qm = ^{rep_valid, rep, cpy_ready};
 
+  // Queue stop and flush: the control unit's queue registers (0x0D00 - 0x0DFF).
+  logic     [NQ-1:0] q_stop;
+  logic              flush_go;
+  ita_qid_t          flush_qid;
+  logic              flush_busy;
+  logic              flush_done;
+  logic              flush_reject;
+  logic     [  15:0] flush_pkts;
+
   ita_queue_manager #(
       .CFG(CFG)
   ) u_queue_manager (
@@ -459,6 +468,13 @@ module ita_switch_top #(
       .i_deq_qid     (deq_req_qid),
       .o_deq_valid   (deq_valid),
       .o_deq         (deq_desc),
+      .i_q_stop      (q_stop),
+      .i_flush_go    (flush_go),
+      .i_flush_qid   (flush_qid),
+      .o_flush_busy  (flush_busy),
+      .o_flush_done  (flush_done),
+      .o_flush_reject(flush_reject),
+      .o_flush_pkts  (flush_pkts),
       .o_evt_drop    (evt_drop),
       .o_evt_enq     (evt_enq),
       .o_evt_deq     (evt_deq),
@@ -570,6 +586,13 @@ module ita_switch_top #(
       .o_l3_cfg      (l3_cfg),
       .i_l3_ready    (l3_ready),
       .i_free_cells  (free_cells),
+      .o_q_stop      (q_stop),
+      .o_flush_go    (flush_go),
+      .o_flush_qid   (flush_qid),
+      .i_flush_busy  (flush_busy),
+      .i_flush_done  (flush_done),
+      .i_flush_reject(flush_reject),
+      .i_flush_pkts  (flush_pkts),
       .i_insert_fail (insert_fail),
       .i_evt_idrop   (evt_idrop),
       .i_evt_drop    (evt_drop),

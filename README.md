@@ -114,7 +114,10 @@ packet against the reference model.
   decisions and stored packets by tag, same-cycle enqueue and dequeue (also on a queue of one
   single-cell packet), enqueue timestamps; dynamic per-queue admission thresholds (alpha from
   1/64 to 8, guaranteed minimum, per-port, global and CPU trap limits) with their own drop
-  reasons.
+  reasons; per-queue stop and a stop-and-flush command (entries released through the buffer's
+  release path, counted as `DROP_QUEUE_FLUSH`, interrupt on completion); queue state, queue
+  pointers (writable while stopped), per-packet information, copy descriptors and their links
+  through the table access.
 - **Egress scheduler and dispatcher**: per port a strict-priority group and a DWRR group
   (quantum per queue, signed deficits charged with the dequeued length, the group's place
   among the priorities configurable), token-bucket shapers on every queue, the DWRR group and
