@@ -22,8 +22,8 @@ Missed targets and failing tests
 * 625 MHz (``make synth UNIT=<module>``, OpenROAD flow synthesis for ASAP7, slow corner,
   before placement): every unit redesigned in this release was timed alone, and all meet the
   clock. Figures: buffer manager
-  +155.8 ps (Edge-switch) and +285.4 ps (Lab-min), queue manager +21.2 ps (Edge-switch, with
-  the info RAM read without a write bypass) and +134.7 ps (Lab-min, before that change), header
+  +155.8 ps (Edge-switch) and +285.4 ps (Lab-min), queue manager +19.5 ps (Edge-switch) and
+  +88.3 ps (Lab-min), header
   parser +48.3 ps and +58.5 ps, exact-match engine +207.4 ps (Edge-switch), prefix-match engine
   +515 ps and +660 ps, egress scheduler +22.2 ps and +305.6 ps. Units not timed alone in this
   release: the ingress aggregator, the action resolver, the egress dispatcher around the
@@ -179,7 +179,7 @@ Weaknesses of the design
   and blank lines, assertions included): ``ita_em_ctrl`` 736, ``ita_ctrl_regfile`` 697 (with
   the decode of the queue registers, which live in their own block ``ita_ctrl_qm_regs``); they
   are to be split by function (``ita_queue_manager`` was split into ``ita_queue_join``,
-  ``ita_queue_refset``, ``ita_queue_flush`` and a 554-line top). The shared package ``ita_pkg``
+  ``ita_queue_refset``, ``ita_queue_flush`` and a 557-line top). The shared package ``ita_pkg``
   (698 lines) holds types and constant functions only.
 
 * Exact match: table accesses, learns and age steps use idle lookup slots only; under a lookup
@@ -229,9 +229,10 @@ Weaknesses of the design
     scheduler issues no dequeue of a queue later than eight cycles after the queue's flag
     fell (asserted: no scheduler dequeue of a queue being flushed). The flush is tested at the
     top level by ``queue_tables`` only; the unit testbenches tie it off.
-  * ``make synth UNIT=ita_queue_manager CONFIG=edge_switch`` (ASAP7, slow corner, before
-    placement, 625 MHz): worst slack +21.2 ps (167,714 cells), from the decision input through
-    the A-stage pick into the admission registers; the margin is thin. The info RAM has no
+  * ``make synth UNIT=ita_queue_manager`` (ASAP7, slow corner, before placement, 625 MHz):
+    Edge-switch worst slack +19.5 ps (182,902 cells), Lab-min +88.3 ps (45,412 cells), from the
+    decision input through the A-stage pick (which now also checks the hand-off slot) into the
+    admission registers; the Edge-switch margin is thin. The info RAM has no
     write bypass (``RD_BYPASS = 0`` of the RAM wrapper, its reads never meet a pending write,
     asserted), so its read-address register drives only the macro pins.
   * Cycle budget: join, admission and enqueue take 3 cycles (was 2) and the dequeue latency is
@@ -327,8 +328,9 @@ Buffer and queue core: tests and figures
   model; phase ``admission`` checks it for unicast packets, one at a time.
 * ``ita_bufq_chain_tb.releases`` provokes the release back-pressure only briefly in Lab-min
   (a done at most every fourth cycle there, one core word per cell read of four): 1 cycle with
-  a release waiting for ``o_rel_ready`` in 250 releases (seeds 1 and 2); the test requires at
-  least one.
+  a release waiting for ``o_rel_ready`` in 250 and 257 releases (seeds 1 and 2); the test
+  requires at least one. Edge-switch holds a release in 1,487 and 1,491 cycles of 1,527 and
+  1,493 releases.
 * Not exercised by a passing test: copy-descriptor exhaustion (the testbench's replicator waits
   for free copy descriptors), and the occupancy outputs ``o_q_pkts``, ``o_q_bytes``,
   ``o_q_cells``.

@@ -400,9 +400,11 @@ write bypass (``RD_BYPASS = 0`` of ``ita_ram_1r1w``): a packet's information is 
 ``J + 1`` and first read by a dequeue's D1 in ``J + 3`` or later, and a table access takes a
 slot without an info write in the cycle before, so no read meets the pending write (asserted)
 and the read-address register, which fans out to every macro of the array, drives no compare.
-Measured with ``make synth UNIT=ita_queue_manager CONFIG=edge_switch`` (ASAP7, slow corner,
-before placement, 625 MHz): worst slack +21.2 ps, 167,714 cells, from the decision input
-through the A-stage pick into the admission registers.
+Measured with ``make synth UNIT=ita_queue_manager`` (ASAP7, slow corner, before placement,
+625 MHz), with the stop-and-flush and the table writes: Edge-switch worst slack +19.5 ps
+(182,902 cells), Lab-min +88.3 ps (45,412 cells), both from the decision input through the
+A-stage pick into the admission registers. Before the info RAM lost its bypass Edge-switch
+missed by 48.9 ps on its read-address register.
 
 Assertions
 ----------

@@ -163,7 +163,7 @@ the unit-testbench figures marked so were measured before the units were merged)
 | Hardware learning from new sources at line rate | 48.3 million stations per second, every lost learn counted (56.7 on the exact-match engine before the merge) | 50 | **no** | `make test` (`learn_rate`, also in `make perf`) |
 | 1-to-8 multicast of 256-byte frames at line rate | not measured: the replicator is not built | 0 ingress drops | **no** | -- |
 | Mixed random traffic, 3,200 frames, every header stack, faults, back-pressure | 2,496 delivered and matched, the rest dropped with their reasons; every parse result and decision equal to the model's; latency 41.2 / 182.1 / 2171.3 core cycles (min / mean / max) | checked against the model | yes | `make sim` |
-| Units timed alone at 625 MHz (ASAP7, slow corner, before placement): buffer manager, queue manager, parser, exact match, prefix match, scheduler | worst slack +155.8 / +21.2 / +48.3 / +207.4 / +515 / +22.2 ps in Edge-switch | 0 ps | yes | `make synth UNIT=<module>` |
+| Units timed alone at 625 MHz (ASAP7, slow corner, before placement): buffer manager, queue manager, parser, exact match, prefix match, scheduler | worst slack +155.8 / +19.5 / +48.3 / +207.4 / +515 / +22.2 ps in Edge-switch | 0 ps | yes | `make synth UNIT=<module>` |
 
 The whole configurations were not synthesized again in this release (`make synth`); the units
 above were timed alone. No placed run exists (`make pnr` is not implemented).
