@@ -423,7 +423,10 @@ cell counts stay within the buffer; one table access outstanding.
 Verification status
 -------------------
 
-The existing unit testbench ``dv/buffer/ita_qm_tb.sv`` and the top-level tests exercise the
-unicast path. The chained buffer-and-queue testbench with its model (copies, admission,
-release) is written from this chapter and :doc:`admission` by the verification side; its
-status is in :doc:`../known_issues`.
+``ita_qm_tb`` (the queue manager alone: pairs, drops, refsets, dequeues in enqueue order, the
+single-entry case at every offset, reset under traffic) and ``ita_bufq_chain_tb`` (chained with
+the buffer manager against its model; phases ``copies`` and ``releases`` for the replicator
+ports and the release back-pressure) pass in both configurations (:doc:`../testplan`). The
+top-level test ``queue_tables`` checks the table access, the queue-pointer and descriptor
+writes and the stop-and-flush against the reference model; the replicator ports have no
+partner at the top level yet (:doc:`../known_issues`).
