@@ -77,8 +77,11 @@ Queue manager (``rtl/queue``)
   information indexed by head cell and enqueue timestamps; one enqueue and one dequeue per
   cycle, enqueue and dequeue of one queue in the same cycle.
 
-Multicast replicator (later)
-  Walks replication lists and enqueues copies by reference.
+Multicast replicator (``rtl/replicator``)
+  Holds the multicast groups and their replication lists, walks a group's list one node per
+  cycle, and hands the queue manager every copy of a replicated packet (group members, floods,
+  a mirror copy) by reference, with the packet's copy count on the first copy, in packet order
+  per port.
 
 Egress scheduler (``rtl/egress``)
   Per port a strict-priority group and a DWRR group with token-bucket shapers (later); port

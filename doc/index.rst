@@ -15,6 +15,7 @@ Eight-port, 200 Gb/s shared-buffer Ethernet switch pipeline.
    units/action_resolver
    units/buffer_manager
    units/queue_manager
+   units/multicast_replicator
    units/egress_scheduler
    units/egress_dispatcher
    units/control_unit

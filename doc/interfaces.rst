@@ -241,16 +241,21 @@ aborted sends no reference set, because the buffer manager has already freed an 
 packet's cells itself. A kept unicast pair writes the packet's information (``ita_pkt_info_t``,
 indexed by its head cell), sends ``ita_refset_t`` with ``copies = 1`` and is linked at the tail
 of queue ``qid = dst_port * queues_per_port + queue_id`` (a trap uses the CPU port), stamped
-with the core cycle counter (``ita_timestamp_t``). A multicast pair (``mcast``, not dropped)
-writes the packet's information and goes to the replicator ("Multicast copies"). Every drop
+with the core cycle counter (``ita_timestamp_t``). A pair whose decision has ``mcast``,
+``flood`` or ``mirror`` set (not dropped) writes the packet's information and goes to the
+replicator ("Multicast copies"). Every drop
 here emits one drop event with its reason.
 
 Multicast copies (queue manager and multicast replicator)
 ---------------------------------------------------------
 
 * Hand-off, ``valid/ready``: ``o_rep_valid``, ``i_rep_ready``, ``o_rep`` (``ita_rep_req_t``:
-  tag, head cell, cell count, frame length, ingress port, group, trace), one per multicast pair
-  in join order, from a registered FIFO output of the queue manager. The packet's cells stay
+  tag, head cell, cell count, frame length, ingress port, ``mcast`` and group, ``flood``,
+  ``qid`` and ``edit_idx`` of the forwarded copy, ``mirror`` and ``mirror_port``, trace), one
+  per replicated pair in join order, from a registered FIFO output of the queue manager. The
+  queue manager fills ``qid`` as for a unicast pair (``dst_port * queues_per_port + queue_id``)
+  and ``edit_idx`` as the packet's information; :doc:`units/multicast_replicator` gives the
+  copies each request makes. The packet's cells stay
   allocated and uncounted until the replicator answers.
 * Copies, ``valid/ready``: ``i_cpy_valid``, ``o_cpy_ready`` (registered), ``i_cpy``
   (``ita_copy_req_t``: head cell, cell count, frame length, ingress port, ``qid``,
@@ -424,9 +429,11 @@ Registers (byte address, access):
   snapshot (RW), ``[8]`` busy (RO).
 * Every other address: SLVERR, read data zero.
 
-Table ``TBL_MAC`` (exact-match): ``wdata``/``rdata`` bits ``[65:0]`` are an
-``ita_mac_entry_t`` (``[65]`` valid, ``[64]`` static, ``[63:52]`` VID, ``[51:4]`` MAC,
-``[3:0]`` port). ``INSERT`` takes the entry (its valid bit is ignored) and answers the index
+Table ``TBL_MAC`` (exact-match): ``wdata``/``rdata`` bits ``[77:0]`` are an
+``ita_mac_entry_t`` (``[77]`` mirror, ``[76:67]`` group, ``[66]`` mcast: the entry names group
+``group`` instead of ``port``, ``[65]`` valid, ``[64]`` static, ``[63:52]`` VID, ``[51:4]``
+MAC, ``[3:0]`` port). Learning creates entries with ``mcast``, ``group`` and ``mirror`` zero
+and changes only the port of an entry it moves. ``INSERT`` takes the entry (its valid bit is ignored) and answers the index
 it used (``TBL_ERR_FULL`` when neither bucket nor the CAM has room; an existing entry with the
 same key is updated in place); ``DELETE`` and ``SEARCH`` take the key in the same bit positions
 and answer the index; ``READ``/``WRITE`` take an index: bucket entries are
@@ -447,6 +454,18 @@ Tables ``TBL_ROUTE_V4`` and ``TBL_ROUTE_V6``: ``wdata``/``rdata`` ``[63:0]`` key
 family's installed prefix count (:doc:`units/prefix_match`, "Table access"). Table
 ``TBL_NEXTHOP``: ``READ``/``WRITE`` by index of ``ita_nexthop_t`` in ``[111:0]``
 (:doc:`units/action_resolver`, "Next-hop table").
+
+Multicast registers (``0x0700``-``0x07FF``, :doc:`registers`): ``0x0700`` ``FLOOD_CTRL``
+(``[1:0]`` mode, ``[4]`` broadcast floods), ``0x0704`` ``MIRROR_CTRL`` (``[3:0]`` port,
+``[6:4]`` queue, ``[8]`` enable), ``0x0708`` ``MIRROR_INGRESS`` (bit ``p`` per port),
+``0x070C`` ``MCAST_STATUS`` (RO, ``[0]`` tables ready), ``0x0710`` ``MCAST_INFO`` (RO,
+``[15:0]`` list nodes, ``[19:16]`` nodes per group), ``0x0740 + 4 * p`` ``FLOOD_GROUP[p]``
+(``[9:0]`` group, ``[16]`` enable).
+
+Tables ``TBL_MCAST`` (13, groups) and ``TBL_MCAST_LIST`` (17, replication-list nodes):
+``READ``/``WRITE`` by index; layouts in :doc:`units/multicast_replicator`. ``TBL_MCAST``:
+``[11:0]`` base node, ``[15:12]`` node count, ``[16]`` prune the ingress port.
+``TBL_MCAST_LIST``: ``[3:0]`` port, ``[6:4]`` queue, ``[18:7]`` edit index.
 
 Table ``TBL_COUNTER`` (live) and ``TBL_SNAPSHOT`` (the last snapshot), ``READ`` only,
 ``rdata[63:0]`` one 64-bit counter, counting from zero and wrapping modulo 2^64:

@@ -76,6 +76,12 @@ Address     Register                    Type   Contents
 0x0600      ``SCHED_TIMEBASE``          RW     shaper refill period in core cycles
 0x0604      ``SCHED_OVERHEAD``          RW     bytes charged per frame: shapers, DWRR
 0x0608      ``SCHED_QUANTUM``           RW     DWRR quantum shift
+0x0700      ``FLOOD_CTRL``              RW     flood mode, broadcast flooding
+0x0704      ``MIRROR_CTRL``             RW     mirror destination port and queue, enable
+0x0708      ``MIRROR_INGRESS``          RW     ingress mirroring, one bit per port
+0x070C      ``MCAST_STATUS``            RO     group and list tables ready
+0x0710      ``MCAST_INFO``              RO     list nodes, nodes per group
+0x0740+4p   ``FLOOD_GROUP[p]``          RW     flood group of ingress port p, enable
 0x0800      ``TBL_CMD``                 RW     table, operation, go
 0x0804      ``TBL_INDEX``               RW     entry index
 0x0810      ``TBL_WDATA0..3``           RW     entry or key to write (4 words)
@@ -154,8 +160,8 @@ Global control (0x0200 - 0x02FF)
 
 ``MISS_POLICY`` (0x0200), RW, reset 0
   Bits 1:0 ``policy`` (``ita_miss_policy_e``): 0 trap to the CPU port (``MISS_TRAP``), 1 drop
-  (``MISS_DROP``), 2 flood (``MISS_FLOOD``, reserved until multicast flooding exists), 3
-  reserved. The value written is passed to the action resolver unchanged.
+  (``MISS_DROP``), 2 flood (``MISS_FLOOD``, as ``FLOOD_CTRL`` says), 3 reserved (drops like
+  ``MISS_DROP``). The value written is passed to the action resolver unchanged.
 Admission (0x0208 - 0x02FC)
   The dynamic per-queue admission of the queue manager; fields, reset values and the rule are
   in :doc:`units/admission`, "Registers". ``ADM_PORT_LIMIT[p]`` exists for ``p < NP``,
@@ -283,6 +289,31 @@ in :doc:`units/egress_scheduler`.
 * ``SCHED_QUANTUM`` (0x0608), RW: bits 2:0 ``shift``, reset 6: a DWRR queue's quantum is
   ``max(weight, 1) << shift`` bytes.
 
+Multicast, flooding and mirroring (0x0700 - 0x07FF)
+---------------------------------------------------
+
+Held by the control unit in the core clock and sent to the action resolver and the multicast
+replicator as ``ita_mcast_cfg_t`` (:doc:`units/action_resolver`, rules 6 and 10;
+:doc:`units/multicast_replicator`); byte strobes honoured; bits not listed read 0; every RW
+field resets to 0. Addresses 0x0700 - 0x07FF not listed are unmapped (SLVERR).
+
+* ``FLOOD_CTRL`` (0x0700), RW: bits 1:0 ``mode`` (``ita_flood_mode_e``): 0 ``FLOOD_ALL``,
+  every enabled MAC port but the ingress port; 1 ``FLOOD_PORT``, the ingress port's
+  ``FLOOD_GROUP`` when enabled, else as 0; 2 ``FLOOD_VLAN``, group ``vid mod G``; 3 as 0.
+  Bit 4 ``bcast_flood``: a frame to the broadcast address that misses the MAC table floods
+  whatever the miss policy (0: it follows ``MISS_POLICY``).
+* ``MIRROR_CTRL`` (0x0704), RW: bits 3:0 ``port`` (the mirror destination, a MAC port or the
+  CPU port ``NP``), bits 6:4 ``queue`` (its queue; the low bits are used when
+  ``queues_per_port`` is below 8), bit 8 ``enable``.
+* ``MIRROR_INGRESS`` (0x0708), RW: bit ``p`` (0 to ``NP``) mirrors the frames received on port
+  ``p`` that are forwarded.
+* ``MCAST_STATUS`` (0x070C), RO: bit 0 ``ready``, the clear sweep of the group and list tables
+  after reset has finished.
+* ``MCAST_INFO`` (0x0710), RO: bits 15:0 ``list_nodes`` (``NL``: 4096 in Edge-switch, 64 in
+  Lab-min), bits 19:16 ``max_nodes`` (nodes per group, ``NA``: 9 and 5).
+* ``FLOOD_GROUP[p]`` (0x0740 + 4p, ``p`` = 0 to ``NP``), RW: bits 9:0 ``group``, bit 16
+  ``enable``.
+
 Indirect table access (0x0800 - 0x08FF)
 ---------------------------------------
 
@@ -400,7 +431,7 @@ Table data layouts
 Other tables
   The layouts of ``TBL_BUFFER_CELL``, ``TBL_CELL_LINK``, ``TBL_FREE_LIST``, ``TBL_QUEUE``,
   ``TBL_DESC``, ``TBL_ROUTE_V4``, ``TBL_ROUTE_V6``, ``TBL_NEXTHOP``, ``TBL_MCAST``,
-  ``TBL_CAPTURE``, ``TBL_TRACE`` and ``TBL_SCHED`` are given in the chapter of the unit that
+  ``TBL_MCAST_LIST``, ``TBL_CAPTURE``, ``TBL_TRACE`` and ``TBL_SCHED`` are given in the chapter of the unit that
   owns the table. An access to a table whose unit is not built answers no response and ends
   with ``TBL_ERR_TIMEOUT`` and SLVERR after ``TBL_TIMEOUT_CYCLES``.
 

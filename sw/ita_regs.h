@@ -410,6 +410,61 @@ typedef struct __attribute__ ((__packed__)) {
 #define ITA_REGS__SCHED_QUANTUM__SHIFT_bw 3
 #define ITA_REGS__SCHED_QUANTUM__SHIFT_reset 0x6
 
+// reg - ita_regs.FLOOD_CTRL
+#define ITA_REGS__FLOOD_CTRL__MODE_bm 0x3
+#define ITA_REGS__FLOOD_CTRL__MODE_bp 0
+#define ITA_REGS__FLOOD_CTRL__MODE_bw 2
+#define ITA_REGS__FLOOD_CTRL__MODE_reset 0x0
+#define ITA_REGS__FLOOD_CTRL__BCAST_FLOOD_bm 0x10
+#define ITA_REGS__FLOOD_CTRL__BCAST_FLOOD_bp 4
+#define ITA_REGS__FLOOD_CTRL__BCAST_FLOOD_bw 1
+#define ITA_REGS__FLOOD_CTRL__BCAST_FLOOD_reset 0x0
+
+// reg - ita_regs.MIRROR_CTRL
+#define ITA_REGS__MIRROR_CTRL__PORT_bm 0xf
+#define ITA_REGS__MIRROR_CTRL__PORT_bp 0
+#define ITA_REGS__MIRROR_CTRL__PORT_bw 4
+#define ITA_REGS__MIRROR_CTRL__PORT_reset 0x0
+#define ITA_REGS__MIRROR_CTRL__QUEUE_bm 0x70
+#define ITA_REGS__MIRROR_CTRL__QUEUE_bp 4
+#define ITA_REGS__MIRROR_CTRL__QUEUE_bw 3
+#define ITA_REGS__MIRROR_CTRL__QUEUE_reset 0x0
+#define ITA_REGS__MIRROR_CTRL__ENABLE_bm 0x100
+#define ITA_REGS__MIRROR_CTRL__ENABLE_bp 8
+#define ITA_REGS__MIRROR_CTRL__ENABLE_bw 1
+#define ITA_REGS__MIRROR_CTRL__ENABLE_reset 0x0
+
+// reg - ita_regs.MIRROR_INGRESS
+#define ITA_REGS__MIRROR_INGRESS__PORTS_bm 0x1ff
+#define ITA_REGS__MIRROR_INGRESS__PORTS_bp 0
+#define ITA_REGS__MIRROR_INGRESS__PORTS_bw 9
+#define ITA_REGS__MIRROR_INGRESS__PORTS_reset 0x0
+
+// reg - ita_regs.MCAST_STATUS
+#define ITA_REGS__MCAST_STATUS__READY_bm 0x1
+#define ITA_REGS__MCAST_STATUS__READY_bp 0
+#define ITA_REGS__MCAST_STATUS__READY_bw 1
+
+// reg - ita_regs.MCAST_INFO
+#define ITA_REGS__MCAST_INFO__LIST_NODES_bm 0xffff
+#define ITA_REGS__MCAST_INFO__LIST_NODES_bp 0
+#define ITA_REGS__MCAST_INFO__LIST_NODES_bw 16
+#define ITA_REGS__MCAST_INFO__LIST_NODES_reset 0x1000
+#define ITA_REGS__MCAST_INFO__MAX_NODES_bm 0xf0000
+#define ITA_REGS__MCAST_INFO__MAX_NODES_bp 16
+#define ITA_REGS__MCAST_INFO__MAX_NODES_bw 4
+#define ITA_REGS__MCAST_INFO__MAX_NODES_reset 0x9
+
+// reg - ita_regs.FLOOD_GROUP[]
+#define ITA_REGS__FLOOD_GROUPX__GROUP_bm 0x3ff
+#define ITA_REGS__FLOOD_GROUPX__GROUP_bp 0
+#define ITA_REGS__FLOOD_GROUPX__GROUP_bw 10
+#define ITA_REGS__FLOOD_GROUPX__GROUP_reset 0x0
+#define ITA_REGS__FLOOD_GROUPX__ENABLE_bm 0x10000
+#define ITA_REGS__FLOOD_GROUPX__ENABLE_bp 16
+#define ITA_REGS__FLOOD_GROUPX__ENABLE_bw 1
+#define ITA_REGS__FLOOD_GROUPX__ENABLE_reset 0x0
+
 // reg - ita_regs.TBL_CMD
 #define ITA_REGS__TBL_CMD__TABLE_ID_bm 0x1f
 #define ITA_REGS__TBL_CMD__TABLE_ID_bp 0
@@ -528,7 +583,15 @@ typedef struct __attribute__ ((__packed__)) {
     uint32_t SCHED_TIMEBASE;
     uint32_t SCHED_OVERHEAD;
     uint32_t SCHED_QUANTUM;
-    uint8_t RESERVED_60c_7ff[0x1f4];
+    uint8_t RESERVED_60c_6ff[0xf4];
+    uint32_t FLOOD_CTRL;
+    uint32_t MIRROR_CTRL;
+    uint32_t MIRROR_INGRESS;
+    uint32_t MCAST_STATUS;
+    uint32_t MCAST_INFO;
+    uint8_t RESERVED_714_73f[0x2c];
+    uint32_t FLOOD_GROUP[9];
+    uint8_t RESERVED_764_7ff[0x9c];
     uint32_t TBL_CMD;
     uint32_t TBL_INDEX;
     uint8_t RESERVED_808_80f[0x8];

@@ -358,6 +358,64 @@ addrmap ita_regs #(
     } SCHED_QUANTUM @ 0x0608;
 
     // ----------------------------------------------------------------------------------------
+    // Multicast, flooding and mirroring (0x0700 - 0x07FF); groups and replication lists are the
+    // indirect tables TBL_MCAST and TBL_MCAST_LIST
+    // ----------------------------------------------------------------------------------------
+
+    reg {
+        name = "Flood control";
+        desc = "Where broadcast and unknown-destination frames are flooded (ita_flood_mode_e).";
+        field {
+            sw = rw; hw = r;
+            desc = "0 every enabled MAC port but the ingress port; 1 the ingress port's FLOOD_GROUP when enabled, else as 0; 2 group VID mod the number of groups; 3 as 0.";
+        } mode[1:0] = 0;
+        field {
+            sw = rw; hw = r;
+            desc = "A broadcast frame that misses the MAC table floods whatever the miss policy; 0: it follows MISS_POLICY.";
+        } bcast_flood[4:4] = 0;
+    } FLOOD_CTRL @ 0x0700;
+
+    reg {
+        name = "Mirror control";
+        desc = "The one mirror destination of ingress mirroring and of the mirror actions of MAC and next-hop entries.";
+        field { sw = rw; hw = r; desc = "Mirror destination port (a MAC port or the CPU port)."; } port[3:0] = 0;
+        field { sw = rw; hw = r; desc = "Queue of the mirror copies in that port (low bits used)."; } queue[6:4] = 0;
+        field { sw = rw; hw = r; desc = "Mirroring enabled."; } enable[8:8] = 0;
+    } MIRROR_CTRL @ 0x0704;
+
+    reg {
+        name = "Ingress mirroring";
+        field {
+            sw = rw; hw = r;
+            desc = "Bit p mirrors the forwarded frames received on port p (the CPU port last).";
+        } ports[NUM_PORTS:0] = 0;
+    } MIRROR_INGRESS @ 0x0708;
+
+    reg {
+        name = "Multicast status";
+        field {
+            sw = r; hw = w;
+            desc = "The clear sweep of the group and list tables after reset has finished.";
+        } ready[0:0];
+    } MCAST_STATUS @ 0x070C;
+
+    reg {
+        name = "Multicast table sizes";
+        field { desc = "Replication-list nodes (TBL_MCAST_LIST entries)."; }
+            list_nodes[15:0] = (4 * MCAST_GROUPS > 64) ? 4 * MCAST_GROUPS : 64;
+        field { desc = "Most nodes of one group (one per port, CPU port included)."; }
+            max_nodes[19:16] = NUM_PORTS + 1;
+    } MCAST_INFO @ 0x0710;
+
+    reg {
+        name = "Flood group";
+        desc = "Flood group of ingress port p, used with FLOOD_CTRL.mode 1.";
+        field { sw = rw; hw = r; desc = "Group index."; } group[9:0] = 0;
+        field { sw = rw; hw = r; desc = "Flood through the group; 0: flood every enabled MAC port but the ingress port."; }
+            enable[16:16] = 0;
+    } FLOOD_GROUP[NUM_PORTS + 1] @ 0x0740 += 0x4;
+
+    // ----------------------------------------------------------------------------------------
     // Indirect table access (0x0800 - 0x08FF)
     // ----------------------------------------------------------------------------------------
 

@@ -80,7 +80,10 @@ with the exact-match engine before routing (Yosys and ABC onto the ASAP7 slow-co
 OpenSTA at 1.6 ns before placement, outside any make target; see the exact-match chapter) met
 the clock on every register endpoint.
 
-The multicast-group read (later) joins the routed path in the same way as the next-hop read.
+Groups, floods and mirrors need no memory read in the resolver: a group is named by the
+destination entry at the bridged merge or by the next-hop entry at the routed merge, the flood
+group and the mirror settings are registers sampled in cycle A, and the multicast replicator
+reads the group itself (:doc:`multicast_replicator`).
 
 Keys
 ----
@@ -93,11 +96,23 @@ result's ``src_port``. All rules use the parse result's ``src_port`` as the ingr
 Configuration
 -------------
 
-``i_port_cfg``, ``i_miss_policy``, ``i_router_mac`` and ``i_l3_cfg`` are sampled in cycle A: a
+``i_port_cfg``, ``i_miss_policy``, ``i_mcast_cfg``, ``i_router_mac`` and ``i_l3_cfg`` are
+sampled in cycle A: a
 packet is decided under the configuration of the cycle its parse result is taken, including the
 egress port's enable and the miss policies applied at the merges. A port index past the CPU port
 (``NA - 1``) reads as a disabled port with learning off and router MAC zero. The next-hop entry
 is the one the table holds when the routed frame reads it (cycle F-2).
+
+Multicast configuration (``ita_mcast_cfg_t``, registers ``0x0700``-``0x07FF``,
+:doc:`../registers`): ``flood_mode`` and ``bcast_flood`` (``FLOOD_CTRL``), ``flood_group[p]``
+(``FLOOD_GROUP[p]``: enable and group, ``p`` from 0 to ``NP``), ``mirror_ingress`` (one bit per
+port, ``MIRROR_INGRESS``), ``mirror_enable``, ``mirror_port`` and ``mirror_queue``
+(``MIRROR_CTRL``; the queue is the replicator's). Every field resets to 0: no flooding, no
+mirroring, broadcast follows the miss policy.
+
+Destination entries (``ita_mac_entry_t``, :doc:`exact_match`) carry ``mcast`` and ``group``
+(the entry names a group instead of a port) and ``mirror``; the exact-match response returns
+them for the destination key (``dst_mcast``, ``dst_group``, ``dst_mirror``).
 
 Routing configuration (``ita_l3_cfg_t``, registers ``0x0500``-``0x05FF``, :doc:`../registers`):
 ``v4_enable`` and ``v6_enable`` (route IPv4 or IPv6 frames), ``trap_ipv4_options``,
@@ -143,8 +158,11 @@ port index ``CFG.num_ports``; ``QPP`` is ``CFG.queues_per_port``.
       the family's table (:doc:`prefix_match`; the default route is an ordinary route of
       length 0): on a miss, ``ACT_TRAP`` with ``TRAP_NO_ROUTE`` when ``miss_trap``, else drop
       with ``DROP_NO_ROUTE``;
-   e. the hit's next-hop entry (below) has action ``NH_DROP`` (or the undefined value 3):
-      drop, ``DROP_NEXTHOP``; action ``NH_TRAP``: ``ACT_TRAP``, ``TRAP_NEXTHOP``;
+   e. the hit's next-hop entry (below) has action ``NH_DROP``: drop, ``DROP_NEXTHOP``; action
+      ``NH_TRAP``: ``ACT_TRAP``, ``TRAP_NEXTHOP``; action ``NH_GROUP``: ``ACT_FORWARD`` with
+      ``mcast = 1`` and ``mcast_group`` the entry's ``group`` (the copies' ports, queues and
+      edits come from the group's list; no egress-port check), queue as in rule 7, with the
+      routed edit fields of rule 9;
    f. action ``NH_FORWARD`` to the CPU port: ``ACT_TRAP``, ``TRAP_NEXTHOP``; to a disabled
       egress port (``enable == 0``, or ``port > CPU``): drop, ``DROP_EGRESS_DISABLED``;
    g. otherwise ``ACT_FORWARD`` to the entry's port, queue as in rule 7, with the routed
@@ -157,47 +175,85 @@ port index ``CFG.num_ports``; ``QPP`` is ``CFG.queues_per_port``.
    0. station move with the trap configured: the source lookup hit an entry (static or not)
       whose port differs from ``src_port``, and ``i_port_cfg[src_port].move_trap`` is set:
       ``ACT_TRAP``, ``TRAP_STATION_MOVE`` (the learn of rule 7 is still issued);
+   g0. hit on a group entry (``mcast`` set in the entry): ``ACT_FORWARD`` with ``mcast = 1``
+      and ``mcast_group`` the entry's ``group``, ``dst_port = 0``, queue as in rule 7. No
+      same-port or egress-port check: the group's list and its ``prune_ingress`` flag decide
+      the ports (:doc:`multicast_replicator`);
    a. hit with ``dst_port == src_port``: drop, ``DROP_SAME_PORT`` (checked before the CPU
       port, so that a frame the CPU port sends to one of its own addresses is not trapped back);
    b. hit with ``dst_port == CPU``: ``ACT_TRAP``, ``TRAP_DMAC_CPU``;
    c. hit with a disabled egress port (``enable == 0``, or ``dst_port > CPU``): drop,
       ``DROP_EGRESS_DISABLED``;
    d. other hit: ``ACT_FORWARD`` to ``dst_port``;
+   b0. miss of the broadcast address (``dmac`` all ones) with ``FLOOD_CTRL.bcast_flood`` set:
+      flood (below), whatever the miss policy;
    e. miss with ``MISS_TRAP``: ``ACT_TRAP``, ``TRAP_DMAC_MISS``;
-   f. miss with ``MISS_DROP``: drop, ``DROP_DMAC_MISS``;
-   g. miss with ``MISS_FLOOD`` (or the undefined value 3): as ``MISS_DROP``, drop with
-      ``DROP_DMAC_MISS``, until multicast flooding exists.
+   f. miss with ``MISS_DROP`` (or the undefined value 3): drop, ``DROP_DMAC_MISS``;
+   g. miss with ``MISS_FLOOD``: flood.
+
+   Flood, by ``FLOOD_CTRL.mode`` (``ita_flood_mode_e``): ``FLOOD_ALL`` (0, and the undefined
+   value 3): ``ACT_FORWARD`` with ``flood = 1``, ``dst_port = 0``: the replicator copies the
+   frame to every enabled MAC port but the ingress port. ``FLOOD_PORT`` (1): when
+   ``FLOOD_GROUP[src_port].enable`` is set, ``ACT_FORWARD`` with ``mcast = 1`` and
+   ``mcast_group = FLOOD_GROUP[src_port].group``; otherwise as ``FLOOD_ALL``. ``FLOOD_VLAN``
+   (2): ``ACT_FORWARD`` with ``mcast = 1`` and ``mcast_group = vid mod G`` (``G`` =
+   ``CFG.mcast_groups``, a power of two: the VID's low bits), the frame's ``vid`` as in "Keys".
+   A flood's queue is as in rule 7. A multicast destination address (group bit set) that
+   misses is an unknown destination like any other and follows the miss policy.
 
    A frame whose destination MAC is a router MAC but which is not routed (not IPv4 or IPv6,
    or its family not enabled: ARP, for one) is bridged by this rule; software installs the
    router MAC as a static MAC entry of the CPU port to receive such frames.
-7. Queue: a forward decided by rule 5 or 6 uses ``queue_id = vlan[0].pcp >> (3 -
+7. Queue: a forward decided by rule 5 or 6 (a group or a flood too) uses ``queue_id = vlan[0].pcp >> (3 -
    log2(QPP))`` when the outer tag is present, else 0 (Edge-switch: the PCP; Lab-min: PCP /
    2). A trap goes to the CPU port, queue 0. A bypass uses ``inject.queue_id``.
 8. Learning (see below), for routed and bridged frames alike.
 9. Fields of every decision: ``tag``, ``src_port`` and ``frame_len`` from the parse result;
-   ``trace = inject.trace``; ``mcast = 0``, ``mcast_group = 0``, ``mirror = 0``,
-   ``mirror_port = 0``; ``edit.presence = presence``, ``edit.off_l3 = hdr_offset[PRES_IPV4]``
+   ``trace = inject.trace``; ``mcast``, ``mcast_group`` and ``flood`` as rules 5e and 6 set
+   them, else 0; ``mirror`` and ``mirror_port`` as rule 10 sets them, else 0;
+   ``edit.presence = presence``, ``edit.off_l3 = hdr_offset[PRES_IPV4]``
    if IPv4 is present, else ``hdr_offset[PRES_IPV6]`` if IPv6 is present, else 0;
    ``edit.off_after_l2 = 14 + 4 * (presence[PRES_VLAN0] + presence[PRES_VLAN1])``.
-   A forward by rule 5g has ``edit.l3_routed = 1``, ``edit.nexthop`` the next-hop index,
+   A forward by rule 5g or by ``NH_GROUP`` (rule 5e) has ``edit.l3_routed = 1``,
+   ``edit.nexthop`` the next-hop index,
    ``edit.vlan_op``, ``edit.vlan_vid``, ``edit.mpls_op`` and ``edit.mpls_label`` (the first
    label) from the next-hop entry; every other decision has ``l3_routed = 0``, ``nexthop =
    0``, ``VLAN_OP_NONE``, ``vlan_vid = 0``, ``MPLS_OP_NONE``, ``mpls_label = 0``.
-   ``dst_port``: the egress port of a forward, ``CPU`` for a trap, 0 for a drop; ``queue_id``
-   0 for a drop. ``drop_reason`` is ``DROP_NONE`` unless the action is ``ACT_DROP``;
-   ``trap_reason`` is ``TRAP_NONE`` unless the action is ``ACT_TRAP``.
+   ``dst_port``: the egress port of a unicast forward, 0 for a group or a flood, ``CPU`` for a
+   trap, 0 for a drop; ``queue_id`` 0 for a drop. ``drop_reason`` is ``DROP_NONE`` unless the
+   action is ``ACT_DROP``; ``trap_reason`` is ``TRAP_NONE`` unless the action is ``ACT_TRAP``,
+   or ``TRAP_MIRROR`` on a forward that rule 10 mirrors to the CPU port.
+10. Mirror: a decision that rule 5 or 6 made ``ACT_FORWARD`` (unicast, group or flood) gets
+    ``mirror = 1`` and ``mirror_port = MIRROR_CTRL.port`` when ``MIRROR_CTRL.enable`` is set,
+    the mirror port is enabled (``i_port_cfg[MIRROR_CTRL.port].enable``, and
+    ``MIRROR_CTRL.port <= CPU``), and one of these holds: ``MIRROR_INGRESS[src_port]`` is set
+    (ingress mirroring); a bridged forward (rule 6d or 6g0) hit a destination entry with its
+    ``mirror`` bit set; a routed forward (rule 5g or ``NH_GROUP``) used a next-hop entry with its
+    ``mirror`` bit set. When ``mirror_port`` is the CPU port, the decision's ``trap_reason`` is
+    ``TRAP_MIRROR`` (its action stays ``ACT_FORWARD``): the mirror copy reaches the CPU with the
+    trap header's ``mirror`` flag set and trap reason ``TRAP_MIRROR``. The mirror destination
+    may be the ingress port.
+
+Priority of forward, trap, mirror and drop: rules 1 to 6 choose exactly one of forward, trap
+and drop, the first rule that applies deciding; mirroring (rule 10) only adds one copy to a
+forward. A trapped frame is not mirrored (its trap copy already reaches the CPU), and a dropped
+frame is not mirrored: it is counted once, under its drop reason. A bypassed frame (rule 1) is
+never mirrored. The queue manager hands every forward with ``mcast``, ``flood`` or ``mirror``
+to the multicast replicator, which makes the copies; each copy is then counted on its own: an
+enqueued copy (the mirror copy included) as an enqueue of its queue and a transmission of its
+port, a copy refused at admission as one drop of the ingress port under its own reason
+(``DROP_ADMISSION``, ``DROP_TRAP_OVERFLOW`` or ``DROP_BUFFER_FULL``) with its queue, and a
+packet left with no copy as one ``DROP_MCAST_EMPTY`` drop.
 
 Every dropped decision carries exactly one drop reason and every trapped decision exactly one
-trap reason (assertion). Mirroring does not exist yet (``mirror = 0``); when it lands, a
-mirror copy is added to a decision that rules 1 to 6 made a forward, without changing its
-reason fields, and a dropped or trapped frame is never mirrored.
+trap reason; a forward carries no reason but ``TRAP_MIRROR`` with a mirror to the CPU
+(assertion).
 
 Next-hop table
 --------------
 
 ``ita_nexthop_table``: ``CFG.next_hops`` entries (4,096 at Edge-switch, 16 at Lab-min) of
-``ita_nexthop_t`` in one ``ita_ram_1p`` (448 Kbit on one-port SRAM macros at Edge-switch, flops
+``ita_nexthop_t`` in one ``ita_ram_1p`` (492 Kbit on one-port SRAM macros at Edge-switch, flops
 at Lab-min), read once per routed frame that hit a route (address, enable and data from
 registers; the read data is registered before the routed merge). Table accesses take the cycles
 without a routed read. A clear sweep after reset writes every entry to zero (``NH_DROP``), one
@@ -209,7 +265,7 @@ Entry (``TBL_NEXTHOP`` ``wdata``/``rdata`` bit positions):
 ==============  =============  ==============================================================
 Bits            Field          Meaning
 ==============  =============  ==============================================================
-``[1:0]``       ``action``     ``NH_DROP`` 0, ``NH_FORWARD`` 1, ``NH_TRAP`` 2 (3 as ``NH_DROP``)
+``[1:0]``       ``action``     ``NH_DROP`` 0, ``NH_FORWARD`` 1, ``NH_TRAP`` 2, ``NH_GROUP`` 3
 ``[3:2]``       ``vlan_op``    ``ita_vlan_op_e`` for the egress tag
 ``[7:4]``       ``port``       egress port
 ``[19:8]``      ``vlan_vid``   egress VID (push or rewrite)
@@ -218,6 +274,8 @@ Bits            Field          Meaning
 ``[43:24]``     ``label0``     first (or swap) label
 ``[63:44]``     ``label1``     second label of a two-label push
 ``[111:64]``    ``dmac``       destination MAC of the routed frame
+``[121:112]``   ``group``      ``NH_GROUP``: the multicast group
+``[122]``       ``mirror``     mirror the frames routed to this next hop (rule 10)
 ==============  =============  ==============================================================
 
 ``READ`` and ``WRITE`` by index; an index of ``CFG.next_hops`` or more is ``TBL_ERR_RANGE`` and
@@ -278,8 +336,10 @@ ports.
 Known limitations
 -----------------
 
-* ``MISS_FLOOD`` drops like ``MISS_DROP`` (``DROP_DMAC_MISS``) until multicast flooding exists.
-* Mirror and multicast fields are zero until those units exist.
+* Per-VLAN flooding maps VLAN ``v`` to group ``v mod G``: VLANs that differ by a multiple of
+  ``G`` share a flood group (there is no per-VLAN table).
+* Only ingress mirroring and mirror actions of entries; no egress mirroring, one mirror
+  destination.
 * Router MACs are per port only (no per-VLAN router MAC).
 * Learns that find the learn queue full are lost (counted by the exact-match engine), not
   retried: the station's next frame asks again.

@@ -144,7 +144,7 @@ when the access completes, while the register file goes on serving other accesse
 
 * The per-port configuration table (``TBL_PORT_CFG``) belongs to the control unit: ``READ`` and
   ``WRITE`` are done in the execute step (range check against ``NA``), other operations end with
-  ``TBL_ERR_OP``. Undefined table codes (17-31) and operation codes (5-7) have no owner and end
+  ``TBL_ERR_OP``. Undefined table codes (18-31) and operation codes (5-7) have no owner and end
   at once with ``TBL_ERR_OP``, and so do the tables whose owner is absent from the design: the
   top level passes the set of owned tables as the parameter ``TBL_OWNED`` (one bit per
   ``ita_table_e``; in this release ``TBL_PORT_CFG``, ``TBL_MAC``, ``TBL_MAC_HIT``, the four

@@ -32,7 +32,12 @@ Keys, entries and indices
 -------------------------
 
 The key is ``ita_mac_key_t`` = ``{vid, mac}``, 60 bits, VID in bits 59:48. An entry is
-``ita_mac_entry_t`` (valid, static, key, port; 66 bits). The table has ``N = CFG.mac_entries``
+``ita_mac_entry_t`` (mirror, group, mcast, valid, static, key, port; 78 bits). ``mcast``,
+``group`` and ``mirror`` are the destination actions of the action resolver (the entry names a
+multicast group instead of a port, and mirrors the frames it forwards); the engine returns them
+for the destination key (``dst_mcast``, ``dst_group``, ``dst_mirror`` of ``ita_em_rsp_t``) and
+otherwise only stores them: learning creates entries with the three zero, and a learn that
+moves an entry changes its port only. The table has ``N = CFG.mac_entries``
 bucket entries in two sub-tables of ``N / 8`` buckets of 4 ways, and ``C =
 CFG.mac_cam_entries`` CAM entries.
 
@@ -272,7 +277,7 @@ Insert algorithm
 the first that applies:
 
 1. Probe the key. If the key is in a bucket (lowest index first) or in the CAM, update that
-   entry in place: a CPU insert writes ``{valid, static, key, port}`` from ``wdata``; a learn
+   entry in place: a CPU insert writes the whole entry from ``wdata``; a learn
    changes the port of a non-static entry whose port differs and does nothing otherwise.
 2. The first free way of the sub-table 0 bucket, then of the sub-table 1 bucket.
 3. Bounded cuckoo search, at most two moves. For each entry ``v`` of the two full buckets in

@@ -339,8 +339,31 @@ package ita_pkg;
   typedef enum logic [1:0] {
     MISS_TRAP  = 2'd0,
     MISS_DROP  = 2'd1,
-    MISS_FLOOD = 2'd2   // reserved: flooding arrives with multicast
+    MISS_FLOOD = 2'd2   // flood as FLOOD_CTRL says (3 drops like MISS_DROP)
   } ita_miss_policy_e;
+
+  // Flood target of a broadcast or an unknown destination (FLOOD_CTRL.mode).
+  typedef enum logic [1:0] {
+    FLOOD_ALL  = 2'd0,  // every enabled MAC port but the ingress port (3 acts the same)
+    FLOOD_PORT = 2'd1,  // the ingress port's flood group when enabled, else FLOOD_ALL
+    FLOOD_VLAN = 2'd2   // group vid mod mcast_groups
+  } ita_flood_mode_e;
+
+  typedef struct packed {
+    logic                     enable;
+    logic [MCAST_GROUP_W-1:0] group;
+  } ita_flood_group_t;
+
+  // Multicast, flooding and mirroring registers (0x0700 - 0x07FF) as held in the core clock.
+  typedef struct packed {
+    ita_flood_mode_e                    flood_mode;
+    logic                               bcast_flood;     // broadcast floods on a miss
+    ita_flood_group_t [MAX_PORTS:0]     flood_group;     // per ingress port, CPU port last
+    logic [MAX_PORTS:0]                 mirror_ingress;  // mirror forwards received on port p
+    logic                               mirror_enable;
+    logic [PORT_W-1:0]                  mirror_port;     // mirror destination
+    logic [QUEUE_W-1:0]                 mirror_queue;    // its queue (replicator)
+  } ita_mcast_cfg_t;
 
   // ------------------------------------------------------------------------------------------
   // CPU port metadata
@@ -459,10 +482,13 @@ package ita_pkg;
   // One MAC table entry as stored in a bucket way or a CAM entry. The age state lives in a
   // separate hit-bit memory so that source hits never take table write slots.
   typedef struct packed {
-    logic         valid;
-    logic         is_static;  // never aged, never moved by learning
-    ita_mac_key_t key;
-    ita_port_t    port;       // destination port or the CPU port
+    logic                     mirror;     // mirror the frames forwarded by this entry
+    logic [MCAST_GROUP_W-1:0] group;      // with mcast: the destination group
+    logic                     mcast;      // the entry names group, not port (destination)
+    logic                     valid;
+    logic                     is_static;  // never aged, never moved by learning
+    ita_mac_key_t             key;
+    ita_port_t                port;       // destination port or the CPU port
   } ita_mac_entry_t;
 
   // One request per packet: a destination and a source lookup.
@@ -473,12 +499,15 @@ package ita_pkg;
   } ita_em_req_t;
 
   typedef struct packed {
-    logic                   dst_hit;
-    ita_port_t              dst_port;
-    logic                   src_hit;
-    ita_port_t              src_port;    // port stored in the source entry
-    logic                   src_static;
-    logic [MAC_INDEX_W-1:0] src_index;   // entry index of the source hit
+    logic                     dst_hit;
+    ita_port_t                dst_port;
+    logic                     dst_mcast;   // the destination entry names a group
+    logic [MCAST_GROUP_W-1:0] dst_group;
+    logic                     dst_mirror;  // the destination entry mirrors
+    logic                     src_hit;
+    ita_port_t                src_port;    // port stored in the source entry
+    logic                     src_static;
+    logic [MAC_INDEX_W-1:0]   src_index;   // entry index of the source hit
   } ita_em_rsp_t;
 
   // Learned entries of one port, and the learn limit (exact-match chapter).
@@ -564,6 +593,7 @@ package ita_pkg;
     ita_queue_t               queue_id;
     logic                     mcast;        // forward to every member of mcast_group
     logic [MCAST_GROUP_W-1:0] mcast_group;
+    logic                     flood;        // forward to every enabled MAC port but src_port
     logic                     mirror;       // also send a copy to mirror_port
     ita_port_t                mirror_port;
     ita_drop_reason_e         drop_reason;  // DROP_NONE unless action is ACT_DROP
@@ -647,14 +677,21 @@ package ita_pkg;
     logic [CELL_CNT_W-1:0] next_cells;
   } ita_qlink_t;
 
-  // A multicast packet handed from the join to the multicast replicator.
+  // A replicated packet (group, flood or mirror) handed from the join to the multicast
+  // replicator.
   typedef struct packed {
     ita_pkt_tag_t             tag;
     ita_cell_ptr_t            head_cell;
     logic [CELL_CNT_W-1:0]    cell_count;
     ita_len_t                 frame_len;
     ita_port_t                src_port;
+    logic                     mcast;        // copies to the nodes of mcast_group
     logic [MCAST_GROUP_W-1:0] mcast_group;
+    logic                     flood;        // copies to every enabled MAC port but src_port
+    ita_qid_t                 qid;          // unicast copy's queue; flood: queue in low bits
+    logic [EDIT_IDX_W-1:0]    edit_idx;     // unicast copy's edit index
+    logic                     mirror;       // one more copy to mirror_port
+    ita_port_t                mirror_port;
     logic                     trace;
   } ita_rep_req_t;
 
@@ -743,10 +780,11 @@ package ita_pkg;
     TBL_ROUTE_V4    = 5'd10,  // prefix-match, IPv4
     TBL_ROUTE_V6    = 5'd11,  // prefix-match, IPv6
     TBL_NEXTHOP     = 5'd12,
-    TBL_MCAST       = 5'd13,
+    TBL_MCAST       = 5'd13,  // multicast groups
     TBL_CAPTURE     = 5'd14,
     TBL_TRACE       = 5'd15,
-    TBL_SCHED       = 5'd16   // scheduler weights, priorities and shapers
+    TBL_SCHED       = 5'd16,  // scheduler weights, priorities and shapers
+    TBL_MCAST_LIST  = 5'd17   // multicast replication-list nodes
   } ita_table_e;
 
   typedef enum logic [2:0] {

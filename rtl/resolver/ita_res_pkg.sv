@@ -15,14 +15,17 @@ package ita_res_pkg;
   // Edge-switch, so 32 entries sustain one packet per cycle with a ready consumer.
   localparam int unsigned DEC_FIFO_DEPTH = 32;
 
-  // Next-hop entry (TBL_NEXTHOP data bits 111:0, action in the low bits).
+  // Next-hop entry (TBL_NEXTHOP data bits 122:0, action in the low bits).
   typedef enum logic [1:0] {
-    NH_DROP    = 2'd0,  // drop with DROP_NEXTHOP (the value after reset; 3 also drops)
+    NH_DROP    = 2'd0,  // drop with DROP_NEXTHOP (the value after reset)
     NH_FORWARD = 2'd1,  // route to port
-    NH_TRAP    = 2'd2   // trap to the CPU with TRAP_NEXTHOP
+    NH_TRAP    = 2'd2,  // trap to the CPU with TRAP_NEXTHOP
+    NH_GROUP   = 2'd3   // route to the members of multicast group `group`
   } ita_nh_action_e;
 
   typedef struct packed {
+    logic                              mirror;    // 122 mirror the frames routed here
+    logic [ita_pkg::MCAST_GROUP_W-1:0] group;     // 121:112 NH_GROUP: the group
     ita_pkg::ita_mac_t                dmac;      // 111:64 destination MAC of the routed frame
     logic [ita_pkg::MPLS_LABEL_W-1:0] label1;    // 63:44 second label of a two-label push
     logic [ita_pkg::MPLS_LABEL_W-1:0] label0;    // 43:24 first (or swap) label
