@@ -16,6 +16,7 @@ class ita_env;
   ita_switch_model model;
   ita_scoreboard sb;
   ita_coverage cov;
+  ita_rep_check rep;  // the replicator's hand-offs and copy counts against the model
   ita_traffic_seq seq[$];
   ita_station stations[$];
   ita_expect verdicts[$];  // every ingress frame since the last reset
@@ -45,6 +46,7 @@ class ita_env;
     model                 = new(cfg);
     sb                    = new(np);
     cov                   = new(np);
+    rep                   = new();
     ita_probe::core_bytes = cfg.core_bytes;
   endfunction
 
@@ -99,6 +101,7 @@ class ita_env;
       if (pkt == null) break;
       check_bus_pkt(pkt);
     end
+    rep.service();
   endfunction
 
   // Binds a packet the parser took to the frame it came from (the oldest parsed frame of its
@@ -151,6 +154,7 @@ class ita_env;
     e.blk_tag  = pkt.tag;
     e.blk_pr   = pkt.result;
     e.blk_dec  = pkt.dec;
+    rep.bound(e);
     n_bus_checked++;
     diff       = ita_parse_check::parse_diff(e.pr, pkt.result);
     diff       = {diff, ita_parse_check::field("tag (against the bus)", pkt.tag, pkt.result.tag)};
@@ -254,6 +258,7 @@ class ita_env;
     awaiting_bus.delete();
     model.reset();
     ita_probe::clear();
+    rep.clear();
     #(RESET_EDGE_OFFSET);
     ctl.core_rst_n = 1'b1;
     ctl.ctrl_rst_n = 1'b1;
@@ -471,10 +476,11 @@ class ita_env;
         ita_pkg::DROP_TRAP_OVERFLOW
     };
     exp = new();
+    rep.settle();
     missing_n = 0;
     foreach (verdicts[i]) begin
       model.count(exp, verdicts[i], verdicts[i].missing);
-      if (verdicts[i].missing) missing_n++;
+      missing_n += model.n_missing(verdicts[i]);
     end
     nq = (np + 1) * qpp;
     for (int unsigned p = 0; p <= np; p++) begin
@@ -509,7 +515,7 @@ class ita_env;
       if (missing_n != 0) begin
         ita_log::error($sformatf("%0d frames were not delivered (strict run)", missing_n));
         foreach (verdicts[i]) begin
-          if (verdicts[i].missing && n_bad < 10) begin
+          if (model.n_missing(verdicts[i]) != 0 && n_bad < 10) begin
             ita_log::info($sformatf("  missing: %s", verdicts[i].sprint()));
             n_bad++;
           end

@@ -13,6 +13,7 @@ package ita_env_pkg;
   `include "ita_bus_pkt.sv"
   `include "ita_probe.sv"
   `include "ita_queue_occ.sv"
+  `include "ita_rep_obs.sv"
   // Transactions and agents.
   `include "ita_frame.sv"
   `include "ita_port_driver.sv"
@@ -31,6 +32,7 @@ package ita_env_pkg;
   `include "ita_parse_model.sv"
   `include "ita_route_model.sv"
   `include "ita_route_gen.sv"
+  `include "ita_mcast_model.sv"
   `include "ita_l3_model.sv"
   `include "ita_resolver_model.sv"
   `include "ita_switch_model.sv"
@@ -39,6 +41,7 @@ package ita_env_pkg;
   `include "ita_traffic_seq.sv"
   `include "ita_scoreboard.sv"
   `include "ita_parse_check.sv"
+  `include "ita_rep_check.sv"
   `include "ita_coverage.sv"
   `include "ita_env.sv"
   `include "ita_test_base.sv"

@@ -47,7 +47,8 @@ class ita_parse_check;
   // The resolver's decision against the model's (before the join's tuser-error override):
   // the action, its reason, the destination and queue of a forward or trap, the source port
   // and the length. A forward may take another port the model allows (an entry rewritten
-  // while the frame was in flight).
+  // while the frame was in flight). A forward's group, flood and mirror fields and its trap
+  // reason (TRAP_MIRROR for a mirror to the CPU port) are the model's.
   static function string decision_diff(ita_expect e, ita_pkg::ita_decision_t d,
                                        int unsigned cpu_port);
     string s;
@@ -60,7 +61,7 @@ class ita_parse_check;
       s = {s, field("drop_reason", e.dec_drop_reason, d.drop_reason)};
       return s;
     end
-    if (e.dec_trap_reason != ita_pkg::TRAP_NONE) begin
+    if (e.dec_trap_reason != ita_pkg::TRAP_NONE && e.dec_trap_reason != ita_pkg::TRAP_MIRROR) begin
       s = {s, field("action", ita_pkg::ACT_TRAP, d.action)};
       s = {s, field("trap_reason", e.dec_trap_reason, d.trap_reason)};
       s = {s, field("dst_port", cpu_port, d.dst_port)};
@@ -72,6 +73,12 @@ class ita_parse_check;
     if (!port_ok) s = {s, field("dst_port", e.dst_port, d.dst_port)};
     s = {s, field("queue_id", e.queue_id, d.queue_id)};
     s = {s, field("drop_reason", ita_pkg::DROP_NONE, d.drop_reason)};
+    s = {s, field("trap_reason", e.dec_trap_reason, d.trap_reason)};
+    s = {s, field("mcast", e.mcast, d.mcast)};
+    if (e.mcast) s = {s, field("mcast_group", e.mcast_group, d.mcast_group)};
+    s = {s, field("flood", e.flood, d.flood)};
+    s = {s, field("mirror", e.mirror, d.mirror)};
+    if (e.mirror) s = {s, field("mirror_port", e.mirror_port, d.mirror_port)};
     return s;
   endfunction
 endclass

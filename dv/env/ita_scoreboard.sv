@@ -1,6 +1,11 @@
 // ita_scoreboard: compares every frame the block transmits with the reference model's
 // expectations, byte for byte, on every MAC port and on the CPU trap port (frame bytes and the
 // trap header's source port, reason, length, mirror and trace fields).
+// A replicated packet (multicast replicator chapter) is expected as its copies, each in a FIFO of
+// replicated copies per (egress port, ingress port, queue): copies keep the order of their
+// packets per queue, but a unicast frame may pass the copies of an older packet, so the two
+// kinds are ordered apart. An optional copy (a group changed in flight) that is passed over is
+// not missing.
 // Expectations are kept in one FIFO per (egress port, ingress port, queue); a transmitted frame
 // must match the head of one of its port's FIFOs. A match further down a FIFO means the frames
 // before it were not delivered: they are set aside as missing and must later be explained by
@@ -50,9 +55,26 @@ class ita_scoreboard;
     end
   endfunction
 
-  // Registers a frame the model expects to be transmitted.
+  // FIFO key of the replicated copies of (dst, src, qid).
+  static function int unsigned copy_key(int unsigned dst, int unsigned src, int unsigned qid);
+    return key(dst, src, qid) | (1 << 24);
+  endfunction
+
+  // Registers a frame the model expects to be transmitted (every copy of a replicated one).
   function void expect_frame(ita_expect e);
     int unsigned k;
+    if (e.replicated) begin
+      foreach (e.copies[i]) begin
+        ita_expect c;
+        c = e.copies[i];
+        n_expected++;
+        k = copy_key(c.dst_port, c.ingress_port, c.qid);
+        add_key(c.dst_port, k);
+        fifo[k].push_back(c);
+        c.lists_left = 1;
+      end
+      return;
+    end
     n_expected++;
     k = key(e.dst_port, e.ingress_port, e.qid);
     add_key(e.dst_port, k);
@@ -69,7 +91,7 @@ class ita_scoreboard;
   function bit trap_fields_match(ita_expect e, ita_frame f);
     if (!e.trap) return 1'b1;
     return f.trap.src_port == ita_pkg::ita_port_t'(e.logical_port) &&
-           f.trap.trap_reason == 5'(e.trap_reason) && f.trap.mirror == 1'b0 &&
+           f.trap.trap_reason == 5'(e.trap_reason) && f.trap.mirror == e.mirror_copy &&
            f.trap.trace == e.in.inj.trace;
   endfunction
 
@@ -199,7 +221,7 @@ class ita_scoreboard;
     if (e.lists_left > 0) e.lists_left--;
     if (e.lists_left == 0) begin
       e.missing = 1'b1;
-      missing.push_back(e);
+      if (!e.optional) missing.push_back(e);
     end
   endfunction
 
@@ -207,7 +229,9 @@ class ita_scoreboard;
     longint unsigned n;
     n = 0;
     foreach (fifo[k]) begin
-      foreach (fifo[k][i]) if (!fifo[k][i].matched && !fifo[k][i].missing) n++;
+      foreach (fifo[k][i]) begin
+        if (!fifo[k][i].matched && !fifo[k][i].missing && !fifo[k][i].optional) n++;
+      end
     end
     return n;
   endfunction

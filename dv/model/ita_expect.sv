@@ -25,6 +25,26 @@ class ita_expect;
   bit l3_forward;  // forwarded by a route (l3_routed in the decision)
   int unsigned nexthop;  // the route's next hop, when one was found
   int unsigned stack_class;
+  // Replication (multicast replicator chapter): the decision's group, flood and mirror
+  // fields; a replicated decision's copies (each an expectation of its own, in slot order).
+  // A copy names its packet (parent), its mirror flag, and whether it may also not come
+  // (optional: a group changed while the frame was in flight). rep_handoff: the block handed
+  // the packet to the replicator (1), did not (0), or no probe saw it (-1).
+  bit mcast;
+  int unsigned mcast_group;
+  bit flood;
+  bit mirror;
+  int unsigned mirror_port;
+  bit replicated;
+  ita_expect copies[$];
+  bit is_copy;
+  bit mirror_copy;
+  bit optional;
+  ita_expect parent;
+  int rep_handoff;
+  int unsigned rep_copies;  // N of the block's first copy, when rep_handoff is 1
+  int unsigned ver_mask;  // a copy of a group in change: the versions that make it
+  int unsigned ver_all;  // a packet of a group in change: one bit per version
   // The resolver's decision as the model makes it, before the join's tuser-error override.
   bit dec_deliver;
   ita_pkg::ita_drop_reason_e dec_drop_reason;
@@ -61,6 +81,20 @@ class ita_expect;
     l3_forward      = 1'b0;
     nexthop         = 0;
     stack_class     = 0;
+    mcast           = 1'b0;
+    mcast_group     = 0;
+    flood           = 1'b0;
+    mirror          = 1'b0;
+    mirror_port     = 0;
+    replicated      = 1'b0;
+    is_copy         = 1'b0;
+    mirror_copy     = 1'b0;
+    optional        = 1'b0;
+    parent          = null;
+    rep_handoff     = -1;
+    rep_copies      = 0;
+    ver_mask        = 0;
+    ver_all         = 0;
     dec_deliver     = 1'b0;
     dec_drop_reason = ita_pkg::DROP_NONE;
     dec_trap_reason = ita_pkg::TRAP_NONE;
@@ -77,6 +111,23 @@ class ita_expect;
   endfunction
 
   function string sprint();
+    if (replicated) begin
+      string s;
+      s = "";
+      // A string-valued ?: is padded to its longer operand by this simulator.
+      foreach (copies[i]) begin
+        s = {s, $sformatf(" %0d/%0d", copies[i].dst_port, copies[i].queue_id)};
+        if (copies[i].mirror_copy) s = {s, "m"};
+        if (copies[i].optional) s = {s, "?"};
+      end
+      return $sformatf("%s -> %0d copies:%s", in.sprint(), copies.size(), s);
+    end
+    if (is_copy) begin
+      string m;
+      m = "";
+      if (mirror_copy) m = " (mirror)";
+      return $sformatf("%s -> copy port %0d queue %0d%s", in.sprint(), dst_port, queue_id, m);
+    end
     if (deliver) begin
       return $sformatf(
           "%s -> port %0d queue %0d%s",

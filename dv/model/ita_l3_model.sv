@@ -10,11 +10,14 @@ class ita_l3_model;
   localparam int unsigned NH_DROP = 0;
   localparam int unsigned NH_FORWARD = 1;
   localparam int unsigned NH_TRAP = 2;
+  localparam int unsigned NH_GROUP = 3;
 
   typedef struct {
-    int unsigned action;  // NH_DROP, NH_FORWARD, NH_TRAP (3 acts as NH_DROP)
+    int unsigned action;  // NH_DROP, NH_FORWARD, NH_TRAP, NH_GROUP
     int unsigned port;
     logic [47:0] dmac;
+    int unsigned group;  // NH_GROUP: the multicast group
+    bit mirror;  // mirror the frames routed here (rule 10)
   } nexthop_t;
 
   ita_pkg::ita_cfg_t cfg;
@@ -90,6 +93,8 @@ class ita_l3_model;
     e.action = NH_DROP;
     e.port   = 0;
     e.dmac   = '0;
+    e.group  = 0;
+    e.mirror = 1'b0;
     return e;
   endfunction
 
@@ -148,6 +153,13 @@ class ita_l3_model;
       res.trap(e, ita_pkg::TRAP_NEXTHOP, 0);
       return 1'b1;
     end
+    // NH_GROUP: the group's list decides the ports (no egress-port check); rule 10 may mirror.
+    if (n.action == NH_GROUP && res.mc != null) begin
+      res.mc.set_group(e, n.group, res.queue_of(pr));
+      e.l3_forward = 1'b1;
+      res.mc.mirror_rule(e, lport, n.mirror, res);
+      return 1'b1;
+    end
     if (n.action != NH_FORWARD) begin
       res.drop(e, ita_pkg::DROP_NEXTHOP);
       return 1'b1;
@@ -164,6 +176,7 @@ class ita_l3_model;
     // g. forward; the egress port may be the ingress port
     res.forward(e, n.port, res.queue_of(pr));
     e.l3_forward = 1'b1;
+    if (res.mc != null) res.mc.mirror_rule(e, lport, n.mirror, res);
     if (alt_valid && alt_v6 == v6 && alt_len == len && alt_prefix == ita_route_model::mask(
             v6, key, len
         )) begin

@@ -3,13 +3,15 @@
 // (action resolver chapter) to decide forward, trap or drop, the destination port and queue,
 // and exactly one drop or trap reason. Learning requests (exact-match chapter, "Hardware
 // learning") are returned to the switch model in learn_valid/learn_vid/learn_mac/learn_port;
-// the station-move trap is decided here.
+// the station-move trap is decided here. Group entries, floods and mirrors (rules 6g0, 6b0,
+// 6g and 10) are decided with the multicast model (mc; null: none of them).
 class ita_resolver_model;
   ita_pkg::ita_cfg_t cfg;
   ita_pkg::ita_port_cfg_t port_cfg[ita_pkg::MAX_PORTS + 1];
   ita_pkg::ita_miss_policy_e miss_policy;
   ita_mac_table_model mac;
   ita_l3_model l3;  // routing (rule 5); null: every frame bridged
+  ita_mcast_model mc;  // groups, floods and mirrors; null: none
   // Keys whose entry is being rewritten: the other port a frame may also take.
   int unsigned alt_port[bit [59:0]];
   // Keys whose entry may move between ports (a learned station move in flight): a frame to
@@ -118,11 +120,27 @@ class ita_resolver_model;
     end
     cur_key = ita_mac_table_model::key(vid, pr.dmac);
     hit     = mac.lookup(vid, pr.dmac, ent);
-    // A miss traps under MISS_TRAP; MISS_DROP, MISS_FLOOD (until flooding exists) and the
-    // undefined value drop. A trap goes to queue 0 of the CPU port.
+    // Rule 6g0: a group entry forwards to its group, before the same-port and egress checks.
+    if (hit && mc != null && ent.mcast) begin
+      mc.set_group(e, ent.group, queue_of(pr));
+      mc.mirror_rule(e, lport, ent.mirror, this);
+      return;
+    end
+    // A miss: the broadcast address floods with bcast_flood (rule 6b0); otherwise MISS_TRAP
+    // traps (queue 0 of the CPU port), MISS_FLOOD floods, MISS_DROP and the undefined value
+    // drop.
     if (!hit) begin
-      if (miss_policy == ita_pkg::MISS_TRAP) trap(e, ita_pkg::TRAP_DMAC_MISS, 0);
-      else drop(e, ita_pkg::DROP_DMAC_MISS);
+      if (mc != null && pr.dmac == 48'hFFFF_FFFF_FFFF && mc.bcast_flood) begin
+        mc.flood(e, vid, lport, queue_of(pr));
+        mc.mirror_rule(e, lport, 1'b0, this);
+      end else if (miss_policy == ita_pkg::MISS_TRAP) begin
+        trap(e, ita_pkg::TRAP_DMAC_MISS, 0);
+      end else if (miss_policy == ita_pkg::MISS_FLOOD && mc != null) begin
+        mc.flood(e, vid, lport, queue_of(pr));
+        mc.mirror_rule(e, lport, 1'b0, this);
+      end else begin
+        drop(e, ita_pkg::DROP_DMAC_MISS);
+      end
       return;
     end
     if (ent.port == lport) begin
@@ -138,6 +156,7 @@ class ita_resolver_model;
       return;
     end
     forward(e, ent.port, queue_of(pr));
+    if (mc != null) mc.mirror_rule(e, lport, ent.mirror, this);
     if (alt_port.exists(cur_key) && alt_port[cur_key] != ent.port) begin
       e.alt_dst.push_back(alt_port[cur_key]);
     end

@@ -4,13 +4,16 @@
 // by the scoreboard), the parse (ita_parse_model), the resolver's decision
 // (ita_resolver_model over the model's MAC table and configuration), the join's order of drop
 // reasons (the stored packet's abort reason, here a tuser error, before the decision's), the
-// queue (qid = dst_port * queues_per_port + queue_id) and the counters it implies.
+// queue (qid = dst_port * queues_per_port + queue_id) and the counters it implies. A kept
+// decision with a group, a flood or a mirror is replicated (ita_mcast_model): its copies are
+// the expectations, and each copy is counted on its own.
 class ita_switch_model;
   ita_pkg::ita_cfg_t  cfg;
   ita_mac_table_model mac;
   ita_resolver_model  res;
   ita_counter_model   cnt;
   ita_l3_model        l3;
+  ita_mcast_model     mc;
   int unsigned        np;
   bit                 learning       = 1'b1;  // the model learns from the frames it processes
   // Learn outcomes of the model since the last reset.
@@ -25,6 +28,8 @@ class ita_switch_model;
     res      = new(cfg, mac);
     l3       = new(cfg);
     res.l3   = l3;
+    mc       = new(cfg);
+    res.mc   = mc;
     cnt      = new();
   endfunction
 
@@ -33,6 +38,7 @@ class ita_switch_model;
   function void reset();
     res.reset();
     l3.reset();
+    mc.reset();
     mac.clear();
     cnt.clear();
     n_learn_new   = 0;
@@ -89,6 +95,9 @@ class ita_switch_model;
       e.deliver     = 1'b0;
       e.drop_reason = ita_pkg::DROP_RX_ERROR;
     end
+    // The queue manager hands every kept forward with a group, a flood or a mirror to the
+    // replicator.
+    if (e.deliver && (e.mcast || e.flood || e.mirror)) mc.replicate(e, res);
     return e;
   endfunction
 
@@ -112,6 +121,10 @@ class ita_switch_model;
       return;
     end
     cnt.rx(e.ingress_port, len);
+    if (e.replicated) begin
+      count_copies(cnt, e, len);
+      return;
+    end
     if (e.deliver && !missing) begin
       int unsigned qid;
       // A frame allowed on another port (a table entry rewritten in flight) counts on the
@@ -126,5 +139,56 @@ class ita_switch_model;
     end else begin
       cnt.drop(e.logical_port, e.drop_reason, e.has_qid ? int'(e.qid) : -1, len);
     end
+  endfunction
+
+  // A replicated packet that never reached the replicator (lost before the bus, or dropped at
+  // the join for a timing reason): every copy missing, one drop. The scoreboard marks the
+  // copies; the replicator probe, where bound, tells whether the packet was handed off.
+  function bit rep_lost(ita_expect e);
+    if (e.rep_handoff == 0) return 1'b1;
+    if (e.rep_handoff == 1) return 1'b0;
+    if (!e.blk_seen) begin
+      foreach (e.copies[i]) if (e.copies[i].matched) return 1'b0;
+      return e.copies.size() > 0;
+    end
+    return 1'b0;
+  endfunction
+
+  // Counters of a replicated packet (action resolver chapter, the priority paragraph): an
+  // enqueued copy as an enqueue and a dequeue of its queue, a missing copy as one drop of the
+  // ingress port with its queue (its timing-dependent reason is accounted by the caller), a
+  // packet without copies as one DROP_MCAST_EMPTY drop; an optional copy that did not come
+  // counts nothing.
+  function void count_copies(ita_counter_model cnt, ita_expect e, int unsigned len);
+    bit any;
+    if (rep_lost(e)) begin
+      cnt.drop(e.logical_port, ita_pkg::DROP_NONE, int'(e.qid), len);
+      return;
+    end
+    any = 1'b0;
+    foreach (e.copies[i]) begin
+      ita_expect c;
+      c = e.copies[i];
+      if (c.matched) begin
+        cnt.enq(c.qid, len);
+        cnt.deq(c.qid, len);
+        any = 1'b1;
+      end else if (!c.optional) begin
+        cnt.drop(e.logical_port, ita_pkg::DROP_NONE, int'(c.qid), len);
+        any = 1'b1;
+      end
+    end
+    if (!any) cnt.drop(e.logical_port, ita_pkg::DROP_MCAST_EMPTY, -1, len);
+  endfunction
+
+  // Frames or copies of one verdict that the block did not deliver (each one timing-dependent
+  // drop of the block).
+  function int unsigned n_missing(ita_expect e);
+    int unsigned n;
+    if (!e.replicated) return e.missing ? 1 : 0;
+    if (rep_lost(e)) return 1;
+    n = 0;
+    foreach (e.copies[i]) if (!e.copies[i].matched && !e.copies[i].optional) n++;
+    return n;
   endfunction
 endclass

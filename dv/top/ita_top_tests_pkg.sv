@@ -30,6 +30,9 @@ package ita_top_tests_pkg;
   `include "ita_test_learn_rate.sv"
   `include "ita_test_buffer_tables.sv"
   `include "ita_test_routing.sv"
+  // Multicast, flooding and mirroring.
+  `include "ita_mcast_cfg.sv"
+  `include "ita_test_multicast.sv"
 
   function automatic ita_test_base ita_make_test(string name, ita_env env, ita_config_e config_sel);
     bit edge_cfg;
@@ -154,6 +157,11 @@ package ita_top_tests_pkg;
       "routing": begin
         ita_test_routing t;
         t = new(env, edge_cfg ? 60 : 60);
+        return t;
+      end
+      "multicast": begin
+        ita_test_multicast t;
+        t = new(env, edge_cfg ? 40 : 60);
         return t;
       end
       default: return null;
