@@ -33,6 +33,8 @@ package ita_top_tests_pkg;
   // Multicast, flooding and mirroring.
   `include "ita_mcast_cfg.sv"
   `include "ita_test_multicast.sv"
+  `include "ita_test_mcast_rate.sv"
+  `include "ita_test_mcast_exhaustion.sv"
 
   function automatic ita_test_base ita_make_test(string name, ita_env env, ita_config_e config_sel);
     bit edge_cfg;
@@ -162,6 +164,18 @@ package ita_top_tests_pkg;
       "multicast": begin
         ita_test_multicast t;
         t = new(env, edge_cfg ? 40 : 60);
+        return t;
+      end
+      "mcast_rate": begin
+        ita_test_mcast_rate t;
+        if (!edge_cfg) return null;
+        t = new(env, 4000);
+        return t;
+      end
+      "mcast_exhaustion": begin
+        ita_test_mcast_exhaustion t;
+        if (edge_cfg) return null;
+        t = new(env);
         return t;
       end
       default: return null;
