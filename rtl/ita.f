@@ -6,6 +6,7 @@ rtl/pkg/ita_pkg.sv
 -f rtl/resolver/resolver.f
 -f rtl/buffer/buffer.f
 -f rtl/queue/queue.f
+-f rtl/replicator/replicator.f
 -f rtl/egress/egress.f
 -f rtl/control/control.f
 -f rtl/observe/observe.f

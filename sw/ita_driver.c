@@ -580,7 +580,8 @@ int ita_route_lookup(const ita_dev_t *dev, int ipv6, uint64_t key, unsigned len,
 }
 
 /* TBL_NEXTHOP layout: [1:0] action, [3:2] VLAN op, [7:4] port, [19:8] VID, [21:20] MPLS op,
- * [22] two labels, [43:24] label 0, [63:44] label 1, [111:64] destination MAC. */
+ * [22] two labels, [43:24] label 0, [63:44] label 1, [111:64] destination MAC, [121:112]
+ * group, [122] mirror. */
 static void nexthop_pack(const ita_nexthop_t *nh, uint32_t words[4])
 {
     uint64_t low;
@@ -591,7 +592,8 @@ static void nexthop_pack(const ita_nexthop_t *nh, uint32_t words[4])
     words[0] = (uint32_t)low;
     words[1] = (uint32_t)(low >> 32);
     words[2] = (uint32_t)nh->dmac;
-    words[3] = (uint32_t)(nh->dmac >> 32) & 0xFFFFu;
+    words[3] = ((uint32_t)(nh->dmac >> 32) & 0xFFFFu) | ((nh->group & 0x3FFu) << 16) |
+               (nh->mirror ? (1u << 26) : 0u);
 }
 
 static void nexthop_unpack(const uint32_t words[4], ita_nexthop_t *nh)
@@ -607,6 +609,8 @@ static void nexthop_unpack(const uint32_t words[4], ita_nexthop_t *nh)
     nh->label0 = (uint32_t)((low >> 24) & 0xFFFFFu);
     nh->label1 = (uint32_t)((low >> 44) & 0xFFFFFu);
     nh->dmac = (uint64_t)words[2] | ((uint64_t)(words[3] & 0xFFFFu) << 32);
+    nh->group = (words[3] >> 16) & 0x3FFu;
+    nh->mirror = (int)((words[3] >> 26) & 1u);
 }
 
 int ita_nexthop_write(const ita_dev_t *dev, uint32_t index, const ita_nexthop_t *nh,
@@ -636,4 +640,323 @@ int ita_nexthop_read(const ita_dev_t *dev, uint32_t index, ita_nexthop_t *nh,
         nexthop_unpack(result.rdata, nh);
     }
     return rc;
+}
+
+/* ------------------------------------------------------------------------------------------ */
+/* Multicast groups, flooding and mirroring                                                   */
+/* ------------------------------------------------------------------------------------------ */
+
+/* TBL_MAC destination actions: [66] mcast, [76:67] group, [77] mirror (TBL_WDATA2 bits 2,
+ * 12:3, 13). */
+int ita_mac_insert_action(const ita_dev_t *dev, const ita_mac_entry_t *entry,
+                          const ita_mac_action_t *action, uint32_t *index,
+                          ita_tbl_status_t *status)
+{
+    ita_tbl_result_t result = {ITA_TBL_OK, 0, {0, 0, 0, 0}};
+    uint32_t words[4] = {0, 0, 0, 0};
+    int rc;
+    mac_entry_pack(entry, words);
+    if (action != NULL) {
+        words[2] |= (action->mcast ? (1u << 2) : 0u) | ((action->group & 0x3FFu) << 3) |
+                    (action->mirror ? (1u << 13) : 0u);
+    }
+    rc = ita_tbl_access(dev, ITA_TBL_MAC, ITA_OP_INSERT, 0, words, 3, 0, &result);
+    if (status != NULL) {
+        *status = result.status;
+    }
+    if (index != NULL) {
+        *index = result.result_index;
+    }
+    return rc;
+}
+
+/* TBL_MCAST entry: [11:0] base node, [15:12] node count, [16] prune the ingress port.
+ * TBL_MCAST_LIST node: [3:0] port, [6:4] queue, [18:7] edit index. */
+#define MCAST_COUNT_SHIFT 12u
+#define MCAST_PRUNE_BIT 16u
+#define MCAST_NODE_QUEUE_SHIFT 4u
+#define MCAST_NODE_EDIT_SHIFT 7u
+
+static int mcast_group_write(const ita_dev_t *dev, unsigned group, uint32_t base, uint32_t count,
+                             int prune_ingress)
+{
+    ita_tbl_result_t result = {ITA_TBL_OK, 0, {0, 0, 0, 0}};
+    uint32_t words[4] = {0, 0, 0, 0};
+    words[0] = (base & 0xFFFu) | ((count & 0xFu) << MCAST_COUNT_SHIFT) |
+               (prune_ingress ? (1u << MCAST_PRUNE_BIT) : 0u);
+    return ita_tbl_access(dev, ITA_TBL_MCAST, ITA_OP_WRITE, group, words, 1, 0, &result);
+}
+
+static int mcast_group_get(const ita_dev_t *dev, unsigned group, uint32_t *base, uint32_t *count,
+                           int *prune_ingress)
+{
+    ita_tbl_result_t result = {ITA_TBL_OK, 0, {0, 0, 0, 0}};
+    int rc;
+    rc = ita_tbl_access(dev, ITA_TBL_MCAST, ITA_OP_READ, group, NULL, 0, 1, &result);
+    *base = result.rdata[0] & 0xFFFu;
+    *count = (result.rdata[0] >> MCAST_COUNT_SHIFT) & 0xFu;
+    *prune_ingress = (int)((result.rdata[0] >> MCAST_PRUNE_BIT) & 1u);
+    return rc;
+}
+
+static int mcast_node_write(const ita_dev_t *dev, uint32_t node, const ita_mcast_member_t *m)
+{
+    ita_tbl_result_t result = {ITA_TBL_OK, 0, {0, 0, 0, 0}};
+    uint32_t words[4] = {0, 0, 0, 0};
+    words[0] = (m->port & 0xFu) | ((m->queue & 0x7u) << MCAST_NODE_QUEUE_SHIFT) |
+               ((uint32_t)(m->edit_idx & 0xFFFu) << MCAST_NODE_EDIT_SHIFT);
+    return ita_tbl_access(dev, ITA_TBL_MCAST_LIST, ITA_OP_WRITE, node, words, 1, 0, &result);
+}
+
+static int mcast_node_read(const ita_dev_t *dev, uint32_t node, ita_mcast_member_t *m)
+{
+    ita_tbl_result_t result = {ITA_TBL_OK, 0, {0, 0, 0, 0}};
+    int rc;
+    rc = ita_tbl_access(dev, ITA_TBL_MCAST_LIST, ITA_OP_READ, node, NULL, 0, 1, &result);
+    m->port = result.rdata[0] & 0xFu;
+    m->queue = (result.rdata[0] >> MCAST_NODE_QUEUE_SHIFT) & 0x7u;
+    m->edit_idx = (uint16_t)((result.rdata[0] >> MCAST_NODE_EDIT_SHIFT) & 0xFFFu);
+    return rc;
+}
+
+static int node_used(const ita_mcast_state_t *state, uint32_t node)
+{
+    return (int)((state->used[node / 32u] >> (node % 32u)) & 1u);
+}
+
+static void nodes_mark(ita_mcast_state_t *state, uint32_t base, uint32_t count, int used)
+{
+    for (uint32_t node = base; node < base + count; node++) {
+        if (used) {
+            state->used[node / 32u] |= 1u << (node % 32u);
+        } else {
+            state->used[node / 32u] &= ~(1u << (node % 32u));
+        }
+    }
+}
+
+/* First run of count free nodes; returns 0 and *base, or ITA_ERR_BUSY. */
+static int nodes_alloc(ita_mcast_state_t *state, uint32_t count, uint32_t *base)
+{
+    uint32_t run = 0;
+    for (uint32_t node = 0; node < state->list_nodes; node++) {
+        run = node_used(state, node) ? 0u : run + 1u;
+        if (run == count) {
+            *base = node + 1u - count;
+            nodes_mark(state, *base, count, 1);
+            return ITA_OK;
+        }
+    }
+    return ITA_ERR_BUSY;
+}
+
+/* Writes the members into a new run of nodes, switches the group to it and frees the old run
+ * (the group write is answered once no walk reads the old run). */
+static int mcast_group_replace(const ita_dev_t *dev, ita_mcast_state_t *state, unsigned group,
+                               const ita_mcast_member_t *members, uint32_t count,
+                               int prune_ingress, uint32_t old_base, uint32_t old_count)
+{
+    uint32_t base = 0;
+    int rc = ITA_OK;
+    if (count != 0u) {
+        rc = nodes_alloc(state, count, &base);
+    }
+    for (uint32_t k = 0; k < count && rc == ITA_OK; k++) {
+        rc = mcast_node_write(dev, base + k, &members[k]);
+    }
+    if (rc == ITA_OK) {
+        rc = mcast_group_write(dev, group, base, count, prune_ingress);
+    }
+    if (rc != ITA_OK) {
+        if (count != 0u) {
+            nodes_mark(state, base, count, 0);
+        }
+        return rc;
+    }
+    nodes_mark(state, old_base, old_count, 0);
+    return ITA_OK;
+}
+
+int ita_mcast_init(const ita_dev_t *dev, ita_mcast_state_t *state, unsigned max_polls)
+{
+    uint32_t value = 0;
+    int rc = ITA_ERR_BUSY;
+    for (unsigned poll = 0; poll < max_polls; poll++) {
+        rc = ita_reg_read(dev, REG(MCAST_STATUS), &value);
+        if (rc != ITA_OK) {
+            return rc;
+        }
+        if ((value & ITA_REGS__MCAST_STATUS__READY_bm) != 0u) {
+            break;
+        }
+        rc = ITA_ERR_BUSY;
+    }
+    if (rc != ITA_OK) {
+        return rc;
+    }
+    rc = ita_reg_read(dev, REG(CFG_TABLES), &value);
+    if (rc != ITA_OK) {
+        return rc;
+    }
+    state->groups = (value & ITA_REGS__CFG_TABLES__GROUPS_bm) >> ITA_REGS__CFG_TABLES__GROUPS_bp;
+    rc = ita_reg_read(dev, REG(MCAST_INFO), &value);
+    if (rc != ITA_OK) {
+        return rc;
+    }
+    state->list_nodes = (value & ITA_REGS__MCAST_INFO__LIST_NODES_bm) >>
+                        ITA_REGS__MCAST_INFO__LIST_NODES_bp;
+    state->max_members = (value & ITA_REGS__MCAST_INFO__MAX_NODES_bm) >>
+                         ITA_REGS__MCAST_INFO__MAX_NODES_bp;
+    if (state->list_nodes > ITA_MCAST_MAX_NODES) {
+        return ITA_ERR_ARG;
+    }
+    for (unsigned word = 0; word < ITA_MCAST_MAX_NODES / 32u; word++) {
+        state->used[word] = 0;
+    }
+    return ITA_OK;
+}
+
+/* Empties a group: its entry names no node and its old nodes are freed. */
+static int mcast_group_empty(const ita_dev_t *dev, ita_mcast_state_t *state, unsigned group,
+                             int prune_ingress)
+{
+    uint32_t base;
+    uint32_t count;
+    int prune;
+    int rc;
+    if (group >= state->groups) {
+        return ITA_ERR_ARG;
+    }
+    rc = mcast_group_get(dev, group, &base, &count, &prune);
+    if (rc != ITA_OK) {
+        return rc;
+    }
+    return mcast_group_replace(dev, state, group, NULL, 0, prune_ingress, base, count);
+}
+
+int ita_mcast_group_create(const ita_dev_t *dev, ita_mcast_state_t *state, unsigned group,
+                           int prune_ingress)
+{
+    return mcast_group_empty(dev, state, group, prune_ingress);
+}
+
+int ita_mcast_group_read(const ita_dev_t *dev, unsigned group, ita_mcast_member_t *members,
+                         unsigned max, unsigned *count, int *prune_ingress)
+{
+    uint32_t base;
+    uint32_t nodes;
+    int rc;
+    rc = mcast_group_get(dev, group, &base, &nodes, prune_ingress);
+    *count = 0;
+    for (uint32_t k = 0; k < nodes && rc == ITA_OK; k++) {
+        if (k < max) {
+            rc = mcast_node_read(dev, base + k, &members[k]);
+            *count = k + 1u;
+        }
+    }
+    return rc;
+}
+
+int ita_mcast_member_add(const ita_dev_t *dev, ita_mcast_state_t *state, unsigned group,
+                         const ita_mcast_member_t *member)
+{
+    ita_mcast_member_t members[16];
+    unsigned count = 0;
+    uint32_t base;
+    uint32_t nodes;
+    int prune;
+    int rc;
+    if (group >= state->groups || member->port > dev->num_ports ||
+        member->queue >= dev->queues_per_port) {
+        return ITA_ERR_ARG;
+    }
+    rc = mcast_group_get(dev, group, &base, &nodes, &prune);
+    if (rc == ITA_OK && nodes >= state->max_members) {
+        return ITA_ERR_ARG;
+    }
+    if (rc == ITA_OK) {
+        rc = ita_mcast_group_read(dev, group, members, 16, &count, &prune);
+    }
+    if (rc != ITA_OK) {
+        return rc;
+    }
+    members[count] = *member;
+    return mcast_group_replace(dev, state, group, members, count + 1u, prune, base, nodes);
+}
+
+int ita_mcast_member_remove(const ita_dev_t *dev, ita_mcast_state_t *state, unsigned group,
+                            unsigned port, unsigned queue)
+{
+    ita_mcast_member_t members[16];
+    unsigned count = 0;
+    unsigned kept = 0;
+    int found = 0;
+    uint32_t base;
+    uint32_t nodes;
+    int prune;
+    int rc;
+    if (group >= state->groups) {
+        return ITA_ERR_ARG;
+    }
+    rc = mcast_group_get(dev, group, &base, &nodes, &prune);
+    if (rc == ITA_OK) {
+        rc = ita_mcast_group_read(dev, group, members, 16, &count, &prune);
+    }
+    if (rc != ITA_OK) {
+        return rc;
+    }
+    for (unsigned k = 0; k < count; k++) {
+        if (!found && members[k].port == port && members[k].queue == queue) {
+            found = 1;
+        } else {
+            members[kept++] = members[k];
+        }
+    }
+    if (!found) {
+        return ITA_ERR_ARG;
+    }
+    return mcast_group_replace(dev, state, group, members, kept, prune, base, nodes);
+}
+
+int ita_mcast_group_delete(const ita_dev_t *dev, ita_mcast_state_t *state, unsigned group)
+{
+    return mcast_group_empty(dev, state, group, 0);
+}
+
+int ita_flood_config(const ita_dev_t *dev, unsigned mode, int bcast_flood)
+{
+    if (mode > ITA_FLOOD_VLAN) {
+        return ITA_ERR_ARG;
+    }
+    return ita_reg_write(dev, REG(FLOOD_CTRL),
+                         (mode << ITA_REGS__FLOOD_CTRL__MODE_bp) |
+                             (bcast_flood ? ITA_REGS__FLOOD_CTRL__BCAST_FLOOD_bm : 0u));
+}
+
+int ita_flood_group_set(const ita_dev_t *dev, unsigned port, int enable, unsigned group)
+{
+    if (port > dev->num_ports) {
+        return ITA_ERR_ARG;
+    }
+    return ita_reg_write(dev, (uint16_t)(REG(FLOOD_GROUP) + 4u * port),
+                         ((group << ITA_REGS__FLOOD_GROUPX__GROUP_bp) &
+                          ITA_REGS__FLOOD_GROUPX__GROUP_bm) |
+                             (enable ? ITA_REGS__FLOOD_GROUPX__ENABLE_bm : 0u));
+}
+
+int ita_mirror_config(const ita_dev_t *dev, int enable, unsigned port, unsigned queue,
+                      uint32_t ingress_ports)
+{
+    int rc;
+    if (port > dev->num_ports || queue >= dev->queues_per_port) {
+        return ITA_ERR_ARG;
+    }
+    rc = ita_reg_write(dev, REG(MIRROR_INGRESS), ingress_ports & ((2u << dev->num_ports) - 1u));
+    if (rc != ITA_OK) {
+        return rc;
+    }
+    return ita_reg_write(dev, REG(MIRROR_CTRL),
+                         (port << ITA_REGS__MIRROR_CTRL__PORT_bp) |
+                             (queue << ITA_REGS__MIRROR_CTRL__QUEUE_bp) |
+                             (enable ? ITA_REGS__MIRROR_CTRL__ENABLE_bm : 0u));
 }

@@ -60,7 +60,8 @@ typedef enum {
     ITA_TBL_MCAST = 13,
     ITA_TBL_CAPTURE = 14,
     ITA_TBL_TRACE = 15,
-    ITA_TBL_SCHED = 16
+    ITA_TBL_SCHED = 16,
+    ITA_TBL_MCAST_LIST = 17
 } ita_table_t;
 
 /* Table operations (the package's ita_tbl_op_e). */
@@ -245,6 +246,7 @@ typedef struct {
 #define ITA_NH_DROP 0u
 #define ITA_NH_FORWARD 1u
 #define ITA_NH_TRAP 2u
+#define ITA_NH_GROUP 3u
 typedef struct {
     unsigned action;   /* ITA_NH_* */
     unsigned port;     /* egress port */
@@ -255,6 +257,8 @@ typedef struct {
     uint32_t label0;
     uint32_t label1;
     uint64_t dmac;     /* 48 bits, first transmitted byte most significant */
+    unsigned group;    /* ITA_NH_GROUP: the multicast group */
+    int mirror;        /* mirror the frames routed to this next hop */
 } ita_nexthop_t;
 
 /* L3_CTRL bits. */
@@ -289,6 +293,75 @@ int ita_nexthop_write(const ita_dev_t *dev, uint32_t index, const ita_nexthop_t 
                       ita_tbl_status_t *status);
 int ita_nexthop_read(const ita_dev_t *dev, uint32_t index, ita_nexthop_t *nh,
                      ita_tbl_status_t *status);
+
+/* Multicast groups, flooding and mirroring. */
+
+/* Destination actions of a MAC entry beside its port: the entry names a group instead of a
+ * port (mcast), and mirrors the frames it forwards. */
+typedef struct {
+    int mcast;
+    unsigned group;
+    int mirror;
+} ita_mac_action_t;
+
+/* Insert (or update in place) a MAC entry with its destination actions; as ita_mac_insert. */
+int ita_mac_insert_action(const ita_dev_t *dev, const ita_mac_entry_t *entry,
+                          const ita_mac_action_t *action, uint32_t *index,
+                          ita_tbl_status_t *status);
+
+/* One member of a group: the copy's egress port (the CPU port included), queue within the
+ * port, and edit index for the packet editor (0: no edit). */
+typedef struct {
+    unsigned port;
+    unsigned queue;
+    uint16_t edit_idx;
+} ita_mcast_member_t;
+
+#define ITA_MCAST_MAX_NODES 4096u  /* largest list memory of a shipped configuration */
+
+/* Software state of the replication-list memory: which nodes a group's list holds. Every
+ * change of a group writes its new list into free nodes, switches the group entry to it (the
+ * hardware answers that write once no walk uses the old list), then frees the old nodes. */
+typedef struct {
+    uint32_t groups;       /* from CFG_TABLES */
+    uint32_t list_nodes;   /* from MCAST_INFO */
+    uint32_t max_members;  /* from MCAST_INFO: nodes per group */
+    uint32_t used[ITA_MCAST_MAX_NODES / 32u];
+} ita_mcast_state_t;
+
+/* Waits (at most max_polls reads of MCAST_STATUS) for the clear sweep after reset, reads the
+ * table sizes and marks every node free. Call before any other group function. */
+int ita_mcast_init(const ita_dev_t *dev, ita_mcast_state_t *state, unsigned max_polls);
+/* Creates (or empties) a group: no member; prune_ingress: no copy to the frame's ingress
+ * port. */
+int ita_mcast_group_create(const ita_dev_t *dev, ita_mcast_state_t *state, unsigned group,
+                           int prune_ingress);
+/* Adds a member at the end of the group's list (ITA_ERR_ARG when the group is full or the
+ * member is out of range, ITA_ERR_BUSY when no free run of nodes is left). */
+int ita_mcast_member_add(const ita_dev_t *dev, ita_mcast_state_t *state, unsigned group,
+                         const ita_mcast_member_t *member);
+/* Removes the first member with this port and queue (ITA_ERR_ARG when there is none). */
+int ita_mcast_member_remove(const ita_dev_t *dev, ita_mcast_state_t *state, unsigned group,
+                            unsigned port, unsigned queue);
+/* Deletes a group: it becomes empty and its nodes are freed. */
+int ita_mcast_group_delete(const ita_dev_t *dev, ita_mcast_state_t *state, unsigned group);
+/* Reads a group's members (at most max, *count receives the number) and its prune flag. */
+int ita_mcast_group_read(const ita_dev_t *dev, unsigned group, ita_mcast_member_t *members,
+                         unsigned max, unsigned *count, int *prune_ingress);
+
+/* Flooding (FLOOD_CTRL): mode 0 every enabled MAC port but the ingress port, 1 the ingress
+ * port's flood group, 2 group VID mod the group count; bcast_flood: a broadcast miss floods
+ * whatever the miss policy. */
+#define ITA_FLOOD_ALL 0u
+#define ITA_FLOOD_PORT 1u
+#define ITA_FLOOD_VLAN 2u
+int ita_flood_config(const ita_dev_t *dev, unsigned mode, int bcast_flood);
+/* FLOOD_GROUP of an ingress port (0..num_ports, the CPU port last). */
+int ita_flood_group_set(const ita_dev_t *dev, unsigned port, int enable, unsigned group);
+/* Mirroring: the mirror destination (a port or the CPU port) and its queue, the enable, and
+ * ingress mirroring (bit p: port p, the CPU port last). */
+int ita_mirror_config(const ita_dev_t *dev, int enable, unsigned port, unsigned queue,
+                      uint32_t ingress_ports);
 
 #ifdef __cplusplus
 }

@@ -69,7 +69,7 @@ One node per index ``n`` (``0`` to ``NL - 1``), ``ita_rep_node_t``, 19 bits:
 Bits       Field         Meaning
 =========  ============  ===============================================================
 ``3:0``    ``port``      egress port of the copy, 0 to ``NP`` (``NP``: the CPU port)
-``6:4``    ``queue``     queue within the port, below ``queues_per_port``
+``6:4``    ``queue_id``  queue within the port, below ``queues_per_port``
 ``18:7``   ``edit_idx``  the copy's edit index for the packet editor (0: no edit)
 =========  ============  ===============================================================
 
@@ -78,7 +78,7 @@ Read data bits above 18 are zero.
 Table access rules (both tables): ``TBL_OP_READ`` and ``TBL_OP_WRITE`` by index; any other
 operation is ``TBL_ERR_OP``; an index outside the table is ``TBL_ERR_RANGE``. A ``TBL_MCAST``
 write with ``count > NA`` or ``base + count > NL``, and a ``TBL_MCAST_LIST`` write with
-``port > NP`` or ``queue >= queues_per_port``, is ``TBL_ERR_RANGE`` and writes nothing. Every
+``port > NP`` or ``queue_id >= queues_per_port``, is ``TBL_ERR_RANGE`` and writes nothing. Every
 response echoes the request's tag. Errors are answered two cycles after the request; a
 well-formed access takes the table's RAM port at the latest in the second cycle after the
 request (it has priority over the walk) and is answered four cycles after that, except:
@@ -125,7 +125,7 @@ The copies, in this order (the *slot order*):
 1. ``mcast``: one copy per node of the group, in list order, skipping a node when its port is
    disabled (``i_port_enable[port] == 0``, sampled when the node is checked) or when the
    group's ``prune_ingress`` is set and the node's port equals ``src_port``. Copy fields:
-   queue ``node.port * queues_per_port + node.queue``, ``edit_idx = node.edit_idx``,
+   queue ``node.port * queues_per_port + node.queue_id``, ``edit_idx = node.edit_idx``,
    ``mirror = 0``. A group index of ``G`` or more is an empty group.
 2. ``flood``: one copy per enabled MAC port ``p`` (0 to ``NP - 1``) with ``p != src_port``, in
    ascending port order; queue ``p * queues_per_port + (qid mod queues_per_port)``,

@@ -63,6 +63,9 @@ module ita_ctrl #(
     output ita_pkg::ita_mac_t [NA-1:0] o_router_mac,  // per port, CPU port last
     output ita_pkg::ita_l3_cfg_t o_l3_cfg,
     input logic [2:0] i_l3_ready,  // route and next-hop tables swept
+    // multicast, flooding and mirroring (core clock)
+    output ita_pkg::ita_mcast_cfg_t o_mcast_cfg,
+    input logic i_mcast_ready,  // group and list tables swept
     // buffer status, core clock
     input logic [ita_pkg::CELL_PTR_W:0] i_free_cells,  // free cells, both banks
     // interrupt sources, core clock
@@ -258,6 +261,8 @@ module ita_ctrl #(
       .o_router_mac      (o_router_mac),
       .o_l3_cfg          (o_l3_cfg),
       .i_l3_ready        (i_l3_ready),
+      .o_mcast_cfg       (o_mcast_cfg),
+      .i_mcast_ready     (i_mcast_ready),
       .i_free_cells      (i_free_cells),
       .i_insert_fail     (i_insert_fail),
       .i_evt_idrop       (i_evt_idrop),

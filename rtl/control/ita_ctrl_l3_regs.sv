@@ -7,6 +7,7 @@
 // Latency: none for reads, one edge for writes. Handshakes: none.
 module ita_ctrl_l3_regs
   import ita_pkg::*;
+  import ita_ctrl_pkg::strobe_merge;
 #(
     parameter  ita_cfg_t    CFG = ITA_CFG_EDGE_SWITCH,
     localparam int unsigned NA  = ita_num_all_ports(CFG)
@@ -38,15 +39,6 @@ module ita_ctrl_l3_regs
   if (NA > 16) begin : g_check_ports
     $error("%m: %0d ports do not fit the router-MAC block", NA);
   end
-
-  function automatic logic [31:0] strobe_merge(logic [31:0] old_value, logic [31:0] wdata,
-                                               logic [3:0] wstrb);
-    logic [31:0] merged;
-    for (int unsigned lane = 0; lane < 4; lane++) begin
-      merged[8*lane+:8] = wstrb[lane] ? wdata[8*lane+:8] : old_value[8*lane+:8];
-    end
-    return merged;
-  endfunction
 
   ita_mac_t    [        NA-1:0] mac_r;
   ita_l3_cfg_t                  cfg_r;

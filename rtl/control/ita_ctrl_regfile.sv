@@ -48,6 +48,9 @@ module ita_ctrl_regfile
     output ita_mac_t [NA-1:0] o_router_mac,
     output ita_l3_cfg_t o_l3_cfg,
     input logic [2:0] i_l3_ready,  // route and next-hop tables swept: IPv4, IPv6, next hops
+    // multicast, flooding and mirroring
+    output ita_mcast_cfg_t o_mcast_cfg,
+    input logic i_mcast_ready,  // group and list tables swept
     // buffer status
     input logic [CELL_PTR_W:0] i_free_cells,  // free cells of both banks
     // interrupt sources and the aggregated interrupt (core clock, registered)
@@ -211,6 +214,8 @@ module ita_ctrl_regfile
   ita_sched_cfg_t                                sched_cfg_r;  // egress scheduler registers
   logic                                          l3_mapped;  // routing register decode
   logic             [            DW-1:0]         l3_rdata;
+  logic                                          mcast_mapped;  // multicast register decode
+  logic             [            DW-1:0]         mcast_rdata;
 
   // ------------------------------------------------------------------------------------------
   // Access processing: idle, decode, execute, respond
@@ -284,6 +289,8 @@ module ita_ctrl_regfile
       sel_nxt = SEL_ADM;
     end else if (byte_addr[AXIL_ADDR_W-1:8] == REG_L3_BASE[AXIL_ADDR_W-1:8]) begin
       sel_nxt = SEL_L3;
+    end else if (byte_addr[AXIL_ADDR_W-1:8] == REG_MCAST_BASE[AXIL_ADDR_W-1:8]) begin
+      sel_nxt = SEL_MCAST;
     end else if (word_base == REG_TBL_WDATA0) begin
       sel_nxt = SEL_TBL_WDATA;
     end else if (word_base == REG_TBL_RDATA0) begin
@@ -345,7 +352,7 @@ module ita_ctrl_regfile
     tbl_local_status_nxt = TBL_OK;
     tbl_local_write_nxt  = 1'b0;
     tbl_local_rdata_nxt  = '0;
-    if (cmd_table_nxt > TBL_SCHED || cmd_op_nxt > TBL_OP_SEARCH || !TBL_OWNED[cmd_table_nxt]) begin
+    if (cmd_table_nxt > TBL_MCAST_LIST || cmd_op_nxt > TBL_OP_SEARCH || !TBL_OWNED[cmd_table_nxt]) begin
       tbl_local_nxt        = 1'b1;
       tbl_local_status_nxt = TBL_ERR_OP;
     end else if (cmd_table_nxt == TBL_PORT_CFG) begin
@@ -441,6 +448,7 @@ module ita_ctrl_regfile
       SEL_TBL_RESULT_INDEX: rd_value = DW'(i_eng_result_index);
       SEL_SCHED:            rd_value = sched_word(sched_cfg_r, word_r);
       SEL_L3:               rd_value = l3_rdata;
+      SEL_MCAST:            rd_value = mcast_rdata;
       SEL_SNAP_CTRL: begin
         rd_value[SNAP_CLEAR_BIT] = snap_clear_r;
         rd_value[SNAP_BUSY_BIT]  = snap_busy_r;
@@ -450,10 +458,11 @@ module ita_ctrl_regfile
   end
 
   always_comb begin
-    own_rsp_nxt.write  = req_r.write;
-    own_rsp_nxt.tag    = req_r.tag;
-    own_rsp_nxt.slverr = (sel_r == SEL_NONE) || ((sel_r == SEL_L3) && !l3_mapped) || go_ignored;
-    own_rsp_nxt.rdata  = (req_r.write || own_rsp_nxt.slverr) ? '0 : rd_value;
+    own_rsp_nxt.write = req_r.write;
+    own_rsp_nxt.tag = req_r.tag;
+    own_rsp_nxt.slverr = (sel_r == SEL_NONE) || ((sel_r == SEL_L3) && !l3_mapped)
+                      || ((sel_r == SEL_MCAST) && !mcast_mapped) || go_ignored;
+    own_rsp_nxt.rdata = (req_r.write || own_rsp_nxt.slverr) ? '0 : rd_value;
   end
 
   always_ff @(posedge i_clk) begin
@@ -475,6 +484,22 @@ module ita_ctrl_regfile
       .o_router_mac(o_router_mac),
       .o_l3_cfg    (o_l3_cfg),
       .i_ready     (i_l3_ready)
+  );
+
+  // Multicast, flooding and mirroring registers (0x0700 - 0x07FF), in their own block.
+  ita_ctrl_mcast_regs #(
+      .CFG(CFG)
+  ) u_mcast_regs (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_addr     (8'({req_r.addr, 2'b00})),
+      .i_write    (exec_write && (sel_r == SEL_MCAST)),
+      .i_wdata    (req_r.wdata),
+      .i_wstrb    (req_r.wstrb),
+      .o_mapped   (mcast_mapped),
+      .o_rdata    (mcast_rdata),
+      .o_mcast_cfg(o_mcast_cfg),
+      .i_ready    (i_mcast_ready)
   );
 
   // ------------------------------------------------------------------------------------------

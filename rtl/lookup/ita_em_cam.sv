@@ -50,6 +50,9 @@ module ita_em_cam
         entry_r[idx].is_static <= i_wr_entry.is_static;
         entry_r[idx].key       <= i_wr_entry.key;
         entry_r[idx].port      <= i_wr_entry.port;
+        entry_r[idx].mcast     <= i_wr_entry.mcast;
+        entry_r[idx].group     <= i_wr_entry.group;
+        entry_r[idx].mirror    <= i_wr_entry.mirror;
       end
     end
 

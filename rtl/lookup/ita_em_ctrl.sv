@@ -210,6 +210,9 @@ module ita_em_ctrl
       op_entry_r.is_static <= 1'b0;
       op_entry_r.key       <= i_learn.key;
       op_entry_r.port      <= i_learn.port;
+      op_entry_r.mcast     <= 1'b0;
+      op_entry_r.group     <= '0;
+      op_entry_r.mirror    <= 1'b0;
       op_hit_value_r       <= 1'b0;
     end else if (start_age) begin
       op_learn_r     <= 1'b0;

@@ -107,6 +107,19 @@ package ita_em_pkg;
   // One bucket: way 0 in the low bits.
   typedef ita_pkg::ita_mac_entry_t [EM_WAYS-1:0] em_row_t;
 
+  // Destination actions of an entry, returned for the destination key only.
+  typedef struct packed {
+    logic                              mirror;
+    logic [ita_pkg::MCAST_GROUP_W-1:0] group;
+    logic                              mcast;
+  } em_dact_t;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic em_dact_t em_dact(ita_pkg::ita_mac_entry_t entry);
+    return '{mirror: entry.mirror, group: entry.group, mcast: entry.mcast};
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Ways of a row that hold no valid entry.
   function automatic logic [EM_WAYS-1:0] em_free_ways(em_row_t row);
     logic [EM_WAYS-1:0] free;

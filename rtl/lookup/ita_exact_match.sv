@@ -198,6 +198,7 @@ module ita_exact_match
   // included): a CAM write right after the compare must not change the port returned.
   ita_port_t    [    N_CAM-1:0]                         s2_cam_port_r;
   logic         [    N_CAM-1:0]                         s2_cam_static_r;
+  em_dact_t     [    N_CAM-1:0]                         s2_cam_dact_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -218,9 +219,11 @@ module ita_exact_match
         if (cam_wr_valid && (cam_wr_index == CAM_W'(idx))) begin
           s2_cam_port_r[idx]   <= cam_wr_entry.port;
           s2_cam_static_r[idx] <= cam_wr_entry.is_static;
+          s2_cam_dact_r[idx]   <= em_dact(cam_wr_entry);
         end else begin
           s2_cam_port_r[idx]   <= cam_entries[idx].port;
           s2_cam_static_r[idx] <= cam_entries[idx].is_static;
+          s2_cam_dact_r[idx]   <= em_dact(cam_entries[idx]);
         end
       end
     end
@@ -229,6 +232,8 @@ module ita_exact_match
   logic      [    EM_COPIES-1:0][EM_CANDIDATES-1:0] s2_way_hit;
   ita_port_t [    EM_COPIES-1:0][EM_CANDIDATES-1:0] s2_way_port;
   logic      [EM_CANDIDATES-1:0]                    s2_way_static;
+  em_dact_t  [EM_CANDIDATES-1:0]                    s2_way_dact;  // destination key only
+  em_dact_t                                         s2_cam_dact;
   logic      [    EM_COPIES-1:0][        N_CAM-1:0] s2_cam_onehot;
   logic      [    EM_COPIES-1:0]                    s2_cam_hit;
   ita_port_t [    EM_COPIES-1:0]                    s2_cam_port;
@@ -248,6 +253,11 @@ module ita_exact_match
     end
     for (int unsigned sub = 0; sub < EM_SUBS; sub++) begin
       for (int unsigned way = 0; way < EM_WAYS; way++) begin
+        s2_way_dact[sub*EM_WAYS+way] = em_dact(s2_row[DST][sub][way]);
+      end
+    end
+    for (int unsigned sub = 0; sub < EM_SUBS; sub++) begin
+      for (int unsigned way = 0; way < EM_WAYS; way++) begin
         s2_way_static[sub*EM_WAYS+way] = s2_row[SRC][sub][way].is_static;
       end
     end
@@ -256,6 +266,7 @@ module ita_exact_match
   // The CAM match with the lowest index wins (duplicates only arise from writes by index).
   always_comb begin
     s2_cam_static = 1'b0;
+    s2_cam_dact   = '0;
     for (int unsigned copy = 0; copy < EM_COPIES; copy++) begin
       s2_cam_onehot[copy] = cam_first(s2_cam_match_r[copy]);
       s2_cam_hit[copy]    = |s2_cam_match_r[copy];
@@ -266,6 +277,7 @@ module ita_exact_match
           s2_cam_port[copy]  = s2_cam_port[copy] | s2_cam_port_r[idx];
           s2_cam_index[copy] = s2_cam_index[copy] | CAM_W'(idx);
           if (copy == SRC) s2_cam_static = s2_cam_static | s2_cam_static_r[idx];
+          if (copy == DST) s2_cam_dact = s2_cam_dact | s2_cam_dact_r[idx];
         end
       end
     end
@@ -283,6 +295,8 @@ module ita_exact_match
   logic      [    EM_COPIES-1:0]                               s3_cam_hit_r;
   ita_port_t [    EM_COPIES-1:0]                               s3_cam_port_r;
   logic                                                        s3_cam_static_r;
+  em_dact_t  [EM_CANDIDATES-1:0]                               s3_way_dact_r;
+  em_dact_t                                                    s3_cam_dact_r;
   logic      [    EM_COPIES-1:0][        CAM_W-1:0]            s3_cam_index_r;
   logic      [    EM_COPIES-1:0][      EM_SUBS-1:0][BKT_W-1:0] s3_bucket_r;
 
@@ -304,6 +318,8 @@ module ita_exact_match
       s3_cam_hit_r    <= s2_cam_hit;
       s3_cam_port_r   <= s2_cam_port;
       s3_cam_static_r <= s2_cam_static;
+      s3_way_dact_r   <= s2_way_dact;
+      s3_cam_dact_r   <= s2_cam_dact;
       s3_cam_index_r  <= s2_cam_index;
       s3_bucket_r     <= s2_bucket_r;
     end
@@ -316,6 +332,7 @@ module ita_exact_match
   logic      [MAC_INDEX_W-1:0]                s3_src_index;
   logic                                       s3_src_static;
   logic                                       s3_first_sub;
+  em_dact_t                                   s3_dst_dact;
 
   // Bucket ways before the CAM, lowest candidate first.
   always_comb begin
@@ -327,6 +344,8 @@ module ita_exact_match
                     : (s3_cam_hit_r[copy] ? s3_cam_port_r[copy] : '0);
     end
     s3_first_sub = s3_way_first[SRC][EM_CAND_W-1];
+    s3_dst_dact = s3_way_any[DST] ? s3_way_dact_r[s3_way_first[DST]]
+                : (s3_cam_hit_r[DST] ? s3_cam_dact_r : '0);
     s3_src_static = s3_way_any[SRC] ? s3_way_static_r[s3_way_first[SRC]]
                   : (s3_cam_hit_r[SRC] && s3_cam_static_r);
     if (s3_way_any[SRC]) begin
@@ -363,6 +382,9 @@ module ita_exact_match
     if (s3_req_r) begin
       rsp_r.dst_hit    <= s3_hit[DST];
       rsp_r.dst_port   <= s3_port[DST];
+      rsp_r.dst_mcast  <= s3_dst_dact.mcast;
+      rsp_r.dst_group  <= s3_dst_dact.group;
+      rsp_r.dst_mirror <= s3_dst_dact.mirror;
       rsp_r.src_hit    <= s3_hit[SRC];
       rsp_r.src_port   <= s3_port[SRC];
       rsp_r.src_static <= s3_src_static;

@@ -356,13 +356,13 @@ package ita_pkg;
 
   // Multicast, flooding and mirroring registers (0x0700 - 0x07FF) as held in the core clock.
   typedef struct packed {
-    ita_flood_mode_e                    flood_mode;
-    logic                               bcast_flood;     // broadcast floods on a miss
-    ita_flood_group_t [MAX_PORTS:0]     flood_group;     // per ingress port, CPU port last
-    logic [MAX_PORTS:0]                 mirror_ingress;  // mirror forwards received on port p
-    logic                               mirror_enable;
-    logic [PORT_W-1:0]                  mirror_port;     // mirror destination
-    logic [QUEUE_W-1:0]                 mirror_queue;    // its queue (replicator)
+    ita_flood_mode_e                flood_mode;
+    logic                           bcast_flood;     // broadcast floods on a miss
+    ita_flood_group_t [MAX_PORTS:0] flood_group;     // per ingress port, CPU port last
+    logic [MAX_PORTS:0]             mirror_ingress;  // mirror forwards received on port p
+    logic                           mirror_enable;
+    logic [PORT_W-1:0]              mirror_port;     // mirror destination
+    logic [QUEUE_W-1:0]             mirror_queue;    // its queue (replicator)
   } ita_mcast_cfg_t;
 
   // ------------------------------------------------------------------------------------------

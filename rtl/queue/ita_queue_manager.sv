@@ -200,23 +200,27 @@ module ita_queue_manager #(
 
   // The J record: one pair or one copy, with what J needs of it.
   typedef struct packed {
-    logic                     copy;       // a copy from the replicator (else a pair)
-    ita_pkt_tag_t             tag;        // pair: the bus packet tag
-    logic                     aborted;    // pair: the stored packet was aborted
-    logic                     dec_drop;   // pair: the decision drops it
-    logic                     mcast;      // pair: hand it to the replicator
-    logic                     free_pkt;   // copy: first request with no copy, frees the packet
-    logic                     first;      // copy: carries the packet's reference set
-    logic [PORT_W:0]          copies;
-    logic                     has_qid;    // a queue was chosen (counted in drop events)
-    logic [NQW-1:0]           qid;
-    ita_cell_ptr_t            head_cell;
-    logic [CELL_CNT_W-1:0]    cells;
-    ita_len_t                 frame_len;
-    ita_port_t                src_port;
-    ita_drop_reason_e         reason;     // abort or decision drop reason
-    ita_pkt_info_t            info;
-    ita_copy_info_t           copy_info;
+    logic copy;  // a copy from the replicator (else a pair)
+    ita_pkt_tag_t tag;  // pair: the bus packet tag
+    logic aborted;  // pair: the stored packet was aborted
+    logic dec_drop;  // pair: the decision drops it
+    logic mcast;  // pair: hand it to the replicator
+    logic rep_group;  // pair: the hand-off names a group
+    logic rep_flood;  // pair: the hand-off floods
+    logic rep_mirror;  // pair: the hand-off adds a mirror copy
+    ita_port_t rep_mirror_port;
+    logic free_pkt;  // copy: first request with no copy, frees the packet
+    logic first;  // copy: carries the packet's reference set
+    logic [PORT_W:0] copies;
+    logic has_qid;  // a queue was chosen (counted in drop events)
+    logic [NQW-1:0] qid;
+    ita_cell_ptr_t head_cell;
+    logic [CELL_CNT_W-1:0] cells;
+    ita_len_t frame_len;
+    ita_port_t src_port;
+    ita_drop_reason_e reason;  // abort or decision drop reason
+    ita_pkt_info_t info;
+    ita_copy_info_t copy_info;
     logic [MCAST_GROUP_W-1:0] group;
   } j_rec_t;
 
@@ -248,7 +252,11 @@ module ita_queue_manager #(
     a_pair.tag = pkt_head.tag;
     a_pair.aborted = pkt_head.aborted;
     a_pair.dec_drop = (dec_head.action != ACT_FORWARD) && (dec_head.action != ACT_TRAP);
-    a_pair.mcast = dec_head.mcast;
+    a_pair.mcast = dec_head.mcast || dec_head.flood || dec_head.mirror;
+    a_pair.rep_group = dec_head.mcast;
+    a_pair.rep_flood = dec_head.flood;
+    a_pair.rep_mirror = dec_head.mirror;
+    a_pair.rep_mirror_port = dec_head.mirror_port;
     a_pair.has_qid = !a_pair.dec_drop;
     a_pair.qid = NQW'((32'(pair_dst_port) << QPP_LOG2) | (32'(dec_head.queue_id) & (QPP - 1)));
     a_pair.head_cell = pkt_head.head_cell;
@@ -548,7 +556,13 @@ module ita_queue_manager #(
     rep_new.cell_count  = j_r.cells;
     rep_new.frame_len   = j_r.frame_len;
     rep_new.src_port    = j_r.src_port;
+    rep_new.mcast       = j_r.rep_group;
     rep_new.mcast_group = j_r.group;
+    rep_new.flood       = j_r.rep_flood;
+    rep_new.qid         = ita_qid_t'(j_r.qid);
+    rep_new.edit_idx    = j_r.info.edit_idx;
+    rep_new.mirror      = j_r.rep_mirror;
+    rep_new.mirror_port = j_r.rep_mirror_port;
     rep_new.trace       = j_r.info.trace;
   end
 
@@ -773,10 +787,9 @@ module ita_queue_manager #(
   // Unused signals
   // ------------------------------------------------------------------------------------------
 
-  // The decision's mirror port is the replicator's (mirror copies arrive as copies).
+  // The decision's mirror port goes to the replicator (mirror copies arrive as copies).
   logic unused_inputs;
-  assign unused_inputs = ^{i_dec.mirror, i_dec.mirror_port, dec_head.mirror, dec_head.mirror_port,
-                           dec_head.src_port, dec_head.frame_len, dec_head.edit, bytes_e_count,
+  assign unused_inputs = ^{dec_head.src_port, dec_head.frame_len, dec_head.edit, bytes_e_count,
                            dis_index};
   logic unused_fifo_status;
   assign unused_fifo_status = ^{dec_buf_almost_full, dec_buf_count, pkt_buf_almost_full,

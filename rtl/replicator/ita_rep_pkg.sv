@@ -17,7 +17,7 @@ package ita_rep_pkg;
   // Replication-list node (TBL_MCAST_LIST data bits 18:0).
   typedef struct packed {
     logic [ita_pkg::EDIT_IDX_W-1:0] edit_idx;  // 18:7 the copy's edit index
-    ita_pkg::ita_queue_t            queue;     // 6:4 queue within the port
+    ita_pkg::ita_queue_t            queue_id;  // 6:4 queue within the port
     ita_pkg::ita_port_t             port;      // 3:0 egress port, CPU port included
   } ita_rep_node_t;
 

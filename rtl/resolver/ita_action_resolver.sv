@@ -5,8 +5,10 @@
 // routing checks (ita_res_l3). A packet that passes the first four issues one exact-match
 // request, a routed frame that passes the routing checks one route lookup; every packet enters
 // a context delay line of EM_LATENCY + 1 stages that meets the exact-match response. The
-// bridged merge applies the destination-lookup rules and the miss policy and issues a learn
-// request; the routed path (ita_res_route) meets the route response and the next-hop entry.
+// bridged merge applies the destination-lookup rules (a group entry, flooding by the miss
+// policy) and issues a learn request; the routed path (ita_res_route) meets the route response
+// and the next-hop entry. A forward of rule 5 or 6 gets a mirror copy (rule 10) at the merge
+// that decides it.
 // Latency: 7 cycles from the parse-result transfer to o_dec_valid (empty FIFO) for a packet
 // that exits at the bridged merge, LPM_LATENCY + 6 for a routed frame and for any packet behind
 // one in the routed path (the decision is registered before the FIFO). One packet per cycle.
@@ -43,6 +45,7 @@ module ita_action_resolver
     // configuration (core clock, quasi-static)
     input  ita_port_cfg_t     [NA-1:0] i_port_cfg,
     input  ita_miss_policy_e           i_miss_policy,
+    input  ita_mcast_cfg_t             i_mcast_cfg,
     input  ita_mac_t          [NA-1:0] i_router_mac,
     input  ita_l3_cfg_t                i_l3_cfg,
     // next-hop table access
@@ -61,6 +64,8 @@ module ita_action_resolver
   localparam int unsigned CPU_PORT = ita_cpu_port(CFG);
   localparam int unsigned QPP = CFG.queues_per_port;
   localparam int unsigned QUEUE_SHIFT = 3 - $clog2(QPP);  // PCP is 3 bits
+  localparam int unsigned G = CFG.mcast_groups;
+  localparam int unsigned GROUP_LOG2 = $clog2(G > 1 ? G : 2);
   localparam int unsigned CREDIT_W = $clog2(DEC_FIFO_DEPTH + 1);
   // Accept to the same credit usable again, routed frame: the routed path, the push register,
   // the FIFO's RAM path, the pop and the counter's register.
@@ -72,6 +77,9 @@ module ita_action_resolver
 
   if (!ita_cfg_legal(CFG)) begin : g_check_cfg
     $error("%m: illegal configuration record");
+  end
+  if (!ita_is_pow2(G)) begin : g_check_groups
+    $error("%m: %0d multicast groups: a power of two is required (VLAN flooding)", G);
   end
   if (DEC_FIFO_DEPTH < CREDIT_LOOP) begin : g_check_fifo
     $error(
@@ -88,19 +96,23 @@ module ita_action_resolver
   // Stage A: accept, keys, rules without lookup
   // ------------------------------------------------------------------------------------------
 
-  logic                          accept;
-  logic                          credit_available;
-  logic           [CREDIT_W-1:0] credits;
-  logic                          dec_pop;
-  ita_port_cfg_t                 src_cfg;
-  logic                          outer_tagged;
-  ita_vid_t                      vid;
-  logic                          inject_invalid;
-  logic                          smac_invalid;
-  res_ctx_t                      ctx_a;
-  res_route_ctx_t                route_a;
-  logic                          lpm_lookup_a;
-  ita_lpm_req_t                  lpm_req_a;
+  logic                            accept;
+  logic                            credit_available;
+  logic             [CREDIT_W-1:0] credits;
+  logic                            dec_pop;
+  ita_port_cfg_t                   src_cfg;
+  logic                            outer_tagged;
+  ita_vid_t                        vid;
+  logic                            inject_invalid;
+  logic                            smac_invalid;
+  res_ctx_t                        ctx_a;
+  res_route_ctx_t                  route_a;
+  logic                            lpm_lookup_a;
+  ita_lpm_req_t                    lpm_req_a;
+  res_flood_ctx_t                  flood_a;
+  res_mirror_ctx_t                 mirror_a;
+  ita_flood_group_t                src_flood_group;
+  logic                            mirror_port_enabled;
 
   assign accept        = i_parse_valid && o_parse_ready;
   assign o_parse_ready = credit_available;
@@ -125,6 +137,35 @@ module ita_action_resolver
                        || (32'(i_parse.inject.queue_id) >= QPP);
   // Group bit (least significant bit of the first byte) or the all-zero address.
   assign smac_invalid = i_parse.smac[MAC_W-8] || (i_parse.smac == '0);
+
+  // Flood target and mirror settings under the configuration of the accept cycle.
+  assign src_flood_group = (32'(i_parse.src_port) < NA) ? i_mcast_cfg.flood_group[i_parse.src_port]
+                         : '0;
+  assign mirror_port_enabled = (32'(i_mcast_cfg.mirror_port) < NA)
+                            && i_port_cfg[i_mcast_cfg.mirror_port].enable;
+
+  always_comb begin
+    flood_a = '0;
+    flood_a.miss_flood = (i_miss_policy == MISS_FLOOD)
+                      || (i_mcast_cfg.bcast_flood && (i_parse.dmac == '1));
+    unique case (i_mcast_cfg.flood_mode)
+      FLOOD_PORT: begin
+        flood_a.mcast = src_flood_group.enable;
+        flood_a.group = src_flood_group.group;
+      end
+      FLOOD_VLAN: begin
+        flood_a.mcast = 1'b1;
+        flood_a.group = MCAST_GROUP_W'(vid[GROUP_LOG2-1:0]);
+      end
+      default: begin
+        flood_a.mcast = 1'b0;
+      end
+    endcase
+    mirror_a = '0;
+    mirror_a.ok = i_mcast_cfg.mirror_enable && mirror_port_enabled;
+    mirror_a.ingress = (32'(i_parse.src_port) < NA) && i_mcast_cfg.mirror_ingress[i_parse.src_port];
+    mirror_a.port = i_mcast_cfg.mirror_port;
+  end
 
   // Rules in priority order: bypass, ingress port disabled, malformed, invalid source MAC.
   always_comb begin
@@ -158,6 +199,8 @@ module ita_action_resolver
     end
     ctx_a.tag          = i_parse.tag;
     ctx_a.route        = route_a;
+    ctx_a.flood        = flood_a;
+    ctx_a.mirror       = mirror_a;
     ctx_a.learn_enable = (ctx_a.pre == RES_PRE_LOOKUP) && src_cfg.learn_enable;
     ctx_a.move_trap    = src_cfg.move_trap;
     // The configuration a packet is decided under is the one of its accept cycle.
@@ -179,8 +222,9 @@ module ita_action_resolver
   end
 
   // The learn limit is the exact-match engine's.
+  // The mirror queue is the replicator's.
   logic unused_src_cfg;
-  assign unused_src_cfg = ^src_cfg.learn_limit;
+  assign unused_src_cfg = ^{src_cfg.learn_limit, i_mcast_cfg.mirror_queue};
 
   // Routing checks of rule 5 (router MAC, family, router address, TTL, IPv4 options).
   ita_res_l3 #(
@@ -308,45 +352,58 @@ module ita_action_resolver
     return res_drop(dec, reason);
   endfunction
 
-  // Rules in priority order after the pre-lookup ones: station-move trap, destination hit on
-  // the ingress port, on the CPU port, on a disabled port, plain hit; miss by policy (flooding not built yet:
-  // MISS_FLOOD and any unknown value drop like MISS_DROP).
+  // Rules in priority order after the pre-lookup ones: station-move trap, destination hit on a
+  // group entry, on the ingress port, on the CPU port, on a disabled port, plain hit; a miss
+  // floods (broadcast with bcast_flood, or MISS_FLOOD), traps (MISS_TRAP) or drops (MISS_DROP
+  // and the undefined value). Then rule 10: the mirror copy of a forward.
+  ita_decision_t dec_rules;
+  logic          mirror_want;
+
+  assign mirror_want = (ctx_m.pre == RES_PRE_LOOKUP)
+                    && (ctx_m.mirror.ingress || (i_em_rsp.dst_hit && i_em_rsp.dst_mirror));
+  assign dec_m = res_mirror(dec_rules, mirror_want, ctx_m.mirror, ita_port_t'(CPU_PORT));
+
   always_comb begin
-    dec_m                   = '0;
-    dec_m.tag               = ctx_m.tag;
-    dec_m.action            = ACT_DROP;
-    dec_m.src_port          = ctx_m.src_port;
-    dec_m.tag               = ctx_m.tag;
-    dec_m.frame_len         = ctx_m.frame_len;
-    dec_m.drop_reason       = DROP_NONE;
-    dec_m.trap_reason       = TRAP_NONE;
-    dec_m.trace             = ctx_m.trace;
-    dec_m.edit.vlan_op      = VLAN_OP_NONE;
-    dec_m.edit.mpls_op      = MPLS_OP_NONE;
-    dec_m.edit.presence     = ctx_m.presence;
-    dec_m.edit.off_l3       = ctx_m.off_l3;
-    dec_m.edit.off_after_l2 = ctx_m.off_after_l2;
+    dec_rules                   = '0;
+    dec_rules.tag               = ctx_m.tag;
+    dec_rules.action            = ACT_DROP;
+    dec_rules.src_port          = ctx_m.src_port;
+    dec_rules.tag               = ctx_m.tag;
+    dec_rules.frame_len         = ctx_m.frame_len;
+    dec_rules.drop_reason       = DROP_NONE;
+    dec_rules.trap_reason       = TRAP_NONE;
+    dec_rules.trace             = ctx_m.trace;
+    dec_rules.edit.vlan_op      = VLAN_OP_NONE;
+    dec_rules.edit.mpls_op      = MPLS_OP_NONE;
+    dec_rules.edit.presence     = ctx_m.presence;
+    dec_rules.edit.off_l3       = ctx_m.off_l3;
+    dec_rules.edit.off_after_l2 = ctx_m.off_after_l2;
     if (ctx_m.pre == RES_PRE_BYPASS) begin
-      dec_m = set_forward(dec_m, ctx_m.bypass_port, ctx_m.bypass_queue);
+      dec_rules = set_forward(dec_rules, ctx_m.bypass_port, ctx_m.bypass_queue);
     end else if (ctx_m.pre != RES_PRE_LOOKUP) begin
-      dec_m = set_drop(dec_m, ctx_m.pre_drop);
+      dec_rules = set_drop(dec_rules, ctx_m.pre_drop);
     end else if (station_move && ctx_m.move_trap) begin
-      dec_m = set_trap(dec_m, TRAP_STATION_MOVE);
+      dec_rules = set_trap(dec_rules, TRAP_STATION_MOVE);
+    end else if (i_em_rsp.dst_hit && i_em_rsp.dst_mcast) begin
+      // A group entry: the group's list and its prune flag decide the ports.
+      dec_rules = res_group(dec_rules, i_em_rsp.dst_group, ctx_m.vlan_queue);
     end else if (i_em_rsp.dst_hit) begin
       // Same port before the CPU port: a CPU frame to one of its own addresses is dropped.
       if (dst_is_src) begin
-        dec_m = set_drop(dec_m, DROP_SAME_PORT);
+        dec_rules = set_drop(dec_rules, DROP_SAME_PORT);
       end else if (dst_is_cpu) begin
-        dec_m = set_trap(dec_m, TRAP_DMAC_CPU);
+        dec_rules = set_trap(dec_rules, TRAP_DMAC_CPU);
       end else if (!dst_enabled) begin
-        dec_m = set_drop(dec_m, DROP_EGRESS_DISABLED);
+        dec_rules = set_drop(dec_rules, DROP_EGRESS_DISABLED);
       end else begin
-        dec_m = set_forward(dec_m, i_em_rsp.dst_port, ctx_m.vlan_queue);
+        dec_rules = set_forward(dec_rules, i_em_rsp.dst_port, ctx_m.vlan_queue);
       end
+    end else if (ctx_m.flood.miss_flood) begin
+      dec_rules = res_flood(dec_rules, ctx_m.flood, ctx_m.vlan_queue);
     end else if (ctx_m.miss_trap) begin
-      dec_m = set_trap(dec_m, TRAP_DMAC_MISS);
+      dec_rules = set_trap(dec_rules, TRAP_DMAC_MISS);
     end else begin
-      dec_m = set_drop(dec_m, DROP_DMAC_MISS);
+      dec_rules = set_drop(dec_rules, DROP_DMAC_MISS);
     end
   end
 
@@ -423,6 +480,7 @@ module ita_action_resolver
       .i_route        (ctx_m.route),
       .i_vlan_queue   (ctx_m.vlan_queue),
       .i_egress_enable(ctx_m.egress_enable),
+      .i_mirror       (ctx_m.mirror),
       .i_lpm_rsp_valid(i_lpm_rsp_valid),
       .i_lpm_rsp      (i_lpm_rsp),
       .o_push         (dec_push),
@@ -509,11 +567,22 @@ module ita_action_resolver
   assert property (p_credit_never_negative)
   else $error("%m: packet accepted without a credit");
 
-  // Exactly one reason for a dropped or trapped decision, none otherwise.
+  // Exactly one reason for a dropped or trapped decision, none otherwise (but TRAP_MIRROR on a
+  // forward mirrored to the CPU port); a group and a flood never together; mirrors on forwards.
+  logic push_cpu_mirror;
+
+  assign push_cpu_mirror = (dec_push_data.action == ACT_FORWARD) && dec_push_data.mirror
+                        && (32'(dec_push_data.mirror_port) == CPU_PORT);
+
   property p_one_reason;
     @(posedge i_clk) disable iff (!i_rst_n)
     dec_push |-> ((dec_push_data.action == ACT_DROP) == (dec_push_data.drop_reason != DROP_NONE))
-              && ((dec_push_data.action == ACT_TRAP) == (dec_push_data.trap_reason != TRAP_NONE))
+              && (((dec_push_data.action == ACT_TRAP) || push_cpu_mirror)
+                  == (dec_push_data.trap_reason != TRAP_NONE))
+              && (!push_cpu_mirror || (dec_push_data.trap_reason == TRAP_MIRROR))
+              && !(dec_push_data.mcast && dec_push_data.flood)
+              && (!(dec_push_data.mcast || dec_push_data.flood || dec_push_data.mirror)
+                  || (dec_push_data.action == ACT_FORWARD))
               && (dec_push_data.action != 2'd3);
   endproperty
   a_one_reason :

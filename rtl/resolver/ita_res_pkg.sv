@@ -26,16 +26,16 @@ package ita_res_pkg;
   typedef struct packed {
     logic                              mirror;    // 122 mirror the frames routed here
     logic [ita_pkg::MCAST_GROUP_W-1:0] group;     // 121:112 NH_GROUP: the group
-    ita_pkg::ita_mac_t                dmac;      // 111:64 destination MAC of the routed frame
-    logic [ita_pkg::MPLS_LABEL_W-1:0] label1;    // 63:44 second label of a two-label push
-    logic [ita_pkg::MPLS_LABEL_W-1:0] label0;    // 43:24 first (or swap) label
-    logic                             reserved;  // 23
-    logic                             mpls_two;  // 22 push two labels
-    ita_pkg::ita_mpls_op_e            mpls_op;   // 21:20
-    ita_pkg::ita_vid_t                vlan_vid;  // 19:8
-    ita_pkg::ita_port_t               port;      // 7:4 egress port
-    ita_pkg::ita_vlan_op_e            vlan_op;   // 3:2
-    ita_nh_action_e                   action;    // 1:0
+    ita_pkg::ita_mac_t                 dmac;      // 111:64 destination MAC of the routed frame
+    logic [ita_pkg::MPLS_LABEL_W-1:0]  label1;    // 63:44 second label of a two-label push
+    logic [ita_pkg::MPLS_LABEL_W-1:0]  label0;    // 43:24 first (or swap) label
+    logic                              reserved;  // 23
+    logic                              mpls_two;  // 22 push two labels
+    ita_pkg::ita_mpls_op_e             mpls_op;   // 21:20
+    ita_pkg::ita_vid_t                 vlan_vid;  // 19:8
+    ita_pkg::ita_port_t                port;      // 7:4 egress port
+    ita_pkg::ita_vlan_op_e             vlan_op;   // 3:2
+    ita_nh_action_e                    action;    // 1:0
   } ita_nexthop_t;
 
   // Outcome of the rules evaluated before the lookup.
@@ -51,6 +51,20 @@ package ita_res_pkg;
     ita_pkg::ita_trap_reason_e trap;       // rules 5a to 5c (TRAP_NONE: look the route up)
     logic                      miss_trap;  // a route miss traps (L3 configuration)
   } res_route_ctx_t;
+
+  // Mirror settings of a packet, sampled at its accept (rule 10).
+  typedef struct packed {
+    logic               ok;       // mirroring enabled and the mirror port enabled
+    logic               ingress;  // ingress mirroring of the packet's port
+    ita_pkg::ita_port_t port;     // mirror destination
+  } res_mirror_ctx_t;
+
+  // Flood target of a packet (broadcast or unknown destination), sampled at its accept.
+  typedef struct packed {
+    logic                              miss_flood;  // a miss floods (policy, or broadcast)
+    logic                              mcast;       // through group `group`, else every port
+    logic [ita_pkg::MCAST_GROUP_W-1:0] group;
+  } res_flood_ctx_t;
 
   // What the merge stage needs of a parse result.
   typedef struct packed {
@@ -73,6 +87,8 @@ package ita_res_pkg;
     ita_pkg::ita_offset_t              off_after_l2;
     ita_pkg::ita_pkt_tag_t             tag;
     res_route_ctx_t                    route;
+    res_flood_ctx_t                    flood;
+    res_mirror_ctx_t                   mirror;
   } res_ctx_t;
 
   // Decision builders: forward to a port and queue, trap to the CPU port's queue 0, or drop
@@ -100,6 +116,47 @@ package ita_res_pkg;
     result.trap_reason = reason;
     return result;
   endfunction
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Forward to the members of a group (dst_port 0; the replicator finds the ports).
+  function automatic ita_pkg::ita_decision_t res_group(ita_pkg::ita_decision_t dec,
+                                                       logic [ita_pkg::MCAST_GROUP_W-1:0] group,
+                                                       ita_pkg::ita_queue_t queue);
+    ita_pkg::ita_decision_t result;
+    result             = res_forward(dec, '0, queue);
+    result.mcast       = 1'b1;
+    result.mcast_group = group;
+    return result;
+  endfunction
+
+  // Flood: through the packet's flood group, or to every enabled MAC port but the ingress port.
+  function automatic ita_pkg::ita_decision_t res_flood(
+      ita_pkg::ita_decision_t dec, res_flood_ctx_t flood, ita_pkg::ita_queue_t queue);
+    ita_pkg::ita_decision_t result;
+    if (flood.mcast) begin
+      result = res_group(dec, flood.group, queue);
+    end else begin
+      result       = res_forward(dec, '0, queue);
+      result.flood = 1'b1;
+    end
+    return result;
+  endfunction
+
+  // Rule 10: one mirror copy added to a forward; a mirror to the CPU port carries TRAP_MIRROR.
+  function automatic ita_pkg::ita_decision_t res_mirror(
+      ita_pkg::ita_decision_t dec, logic want, res_mirror_ctx_t mirror, ita_pkg::ita_port_t cpu);
+    ita_pkg::ita_decision_t result;
+    result = dec;
+    if (want && mirror.ok && (dec.action == ita_pkg::ACT_FORWARD)) begin
+      result.mirror      = 1'b1;
+      result.mirror_port = mirror.port;
+      if (mirror.port == cpu) begin
+        result.trap_reason = ita_pkg::TRAP_MIRROR;
+      end
+    end
+    return result;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic ita_pkg::ita_decision_t res_drop(ita_pkg::ita_decision_t dec,
                                                       ita_pkg::ita_drop_reason_e reason);

@@ -16,25 +16,26 @@ module ita_res_route
     parameter  ita_cfg_t    CFG  = ITA_CFG_EDGE_SWITCH,
     localparam int unsigned LONG = lpm_latency(CFG) - 1
 ) (
-    input  logic                               i_clk,
-    input  logic                               i_rst_n,
+    input  logic                                i_clk,
+    input  logic                                i_rst_n,
     // stage E: the bridged merge
-    input  logic                               i_valid,
-    input  ita_decision_t                      i_dec,            // bridged decision
-    input  res_route_ctx_t                     i_route,
-    input  ita_queue_t                         i_vlan_queue,
-    input  logic           [(1 << PORT_W)-1:0] i_egress_enable,
+    input  logic                                i_valid,
+    input  ita_decision_t                       i_dec,            // bridged decision
+    input  res_route_ctx_t                      i_route,
+    input  ita_queue_t                          i_vlan_queue,
+    input  logic            [(1 << PORT_W)-1:0] i_egress_enable,
+    input  res_mirror_ctx_t                     i_mirror,
     // route lookup response (LPM_LATENCY after the request of stage A)
-    input  logic                               i_lpm_rsp_valid,
-    input  ita_lpm_rsp_t                       i_lpm_rsp,
+    input  logic                                i_lpm_rsp_valid,
+    input  ita_lpm_rsp_t                        i_lpm_rsp,
     // decisions into the FIFO
-    output logic                               o_push,
-    output ita_decision_t                      o_dec,
-    output logic           [         LONG-1:0] o_stage_valid,    // packets in the path
+    output logic                                o_push,
+    output ita_decision_t                       o_dec,
+    output logic            [         LONG-1:0] o_stage_valid,    // packets in the path
     // next-hop table access
-    input  ita_tbl_req_t                       i_tbl_req,
-    output ita_tbl_rsp_t                       o_tbl_rsp,
-    output logic                               o_nh_ready
+    input  ita_tbl_req_t                        i_tbl_req,
+    output ita_tbl_rsp_t                        o_tbl_rsp,
+    output logic                                o_nh_ready
 );
 
   localparam int unsigned CPU_PORT = ita_cpu_port(CFG);
@@ -51,6 +52,7 @@ module ita_res_route
     res_route_ctx_t           route;
     ita_queue_t               vlan_queue;
     logic [(1 << PORT_W)-1:0] egress_enable;
+    res_mirror_ctx_t          mirror;
   } res_long_t;
 
   // ------------------------------------------------------------------------------------------
@@ -72,6 +74,7 @@ module ita_res_route
     stage_in.route         = i_route;
     stage_in.vlan_queue    = i_vlan_queue;
     stage_in.egress_enable = i_egress_enable;
+    stage_in.mirror        = i_mirror;
   end
 
   always_ff @(posedge i_clk) begin
@@ -143,9 +146,15 @@ module ita_res_route
   assign last            = stage_r[LONG-1];
   assign nh_port_enabled = last.egress_enable[nh_entry.port];
 
-  // A routed decision starts from the bridged one's packet fields, with no reason and no edit.
+  // A routed decision starts from the bridged one's packet fields, with no reason, no edit, no
+  // group and no mirror.
   always_comb begin
     routed_base                 = last.dec;
+    routed_base.mcast           = 1'b0;
+    routed_base.mcast_group     = '0;
+    routed_base.flood           = 1'b0;
+    routed_base.mirror          = 1'b0;
+    routed_base.mirror_port     = '0;
     routed_base.drop_reason     = DROP_NONE;
     routed_base.trap_reason     = TRAP_NONE;
     routed_base.edit.l3_routed  = 1'b0;
@@ -156,31 +165,47 @@ module ita_res_route
     routed_base.edit.mpls_label = '0;
   end
 
+  ita_decision_t dec_rules;
+
+  // Rule 10 for a routed forward: ingress mirroring, or the next hop's mirror action.
+  assign dec_f = last.route.routed ? res_mirror(
+      dec_rules, last.mirror.ingress || nh_entry.mirror, last.mirror, ita_port_t'(CPU_PORT)
+  ) : last.dec;
+
   always_comb begin
-    dec_f = last.dec;
+    dec_rules = routed_base;
     if (last.route.routed) begin
       if (last.route.trap != TRAP_NONE) begin
-        dec_f = res_trap(routed_base, last.route.trap, ita_port_t'(CPU_PORT));
+        dec_rules = res_trap(routed_base, last.route.trap, ita_port_t'(CPU_PORT));
       end else if (!rsp_r[2].hit) begin
-        dec_f = last.route.miss_trap ? res_trap(routed_base, TRAP_NO_ROUTE, ita_port_t'(CPU_PORT)) :
-            res_drop(routed_base, DROP_NO_ROUTE);
+        dec_rules = last.route.miss_trap ? res_trap(routed_base, TRAP_NO_ROUTE, ita_port_t'(CPU_PORT
+                                                    )) : res_drop(routed_base, DROP_NO_ROUTE);
       end else if (nh_entry.action == NH_TRAP) begin
-        dec_f = res_trap(routed_base, TRAP_NEXTHOP, ita_port_t'(CPU_PORT));
+        dec_rules = res_trap(routed_base, TRAP_NEXTHOP, ita_port_t'(CPU_PORT));
+      end else if (nh_entry.action == NH_GROUP) begin
+        // The group's list gives the ports, queues and edits of the copies.
+        dec_rules                 = res_group(routed_base, nh_entry.group, last.vlan_queue);
+        dec_rules.edit.l3_routed  = 1'b1;
+        dec_rules.edit.nexthop    = rsp_r[2].nexthop;
+        dec_rules.edit.vlan_op    = nh_entry.vlan_op;
+        dec_rules.edit.vlan_vid   = nh_entry.vlan_vid;
+        dec_rules.edit.mpls_op    = nh_entry.mpls_op;
+        dec_rules.edit.mpls_label = nh_entry.label0;
       end else if (nh_entry.action != NH_FORWARD) begin
-        dec_f = res_drop(routed_base, DROP_NEXTHOP);
+        dec_rules = res_drop(routed_base, DROP_NEXTHOP);
       end else if (32'(nh_entry.port) == CPU_PORT) begin
-        dec_f = res_trap(routed_base, TRAP_NEXTHOP, ita_port_t'(CPU_PORT));
+        dec_rules = res_trap(routed_base, TRAP_NEXTHOP, ita_port_t'(CPU_PORT));
       end else if (!nh_port_enabled) begin
         // A port past the CPU port reads as disabled (its enable bit is zero).
-        dec_f = res_drop(routed_base, DROP_EGRESS_DISABLED);
+        dec_rules = res_drop(routed_base, DROP_EGRESS_DISABLED);
       end else begin
-        dec_f                 = res_forward(routed_base, nh_entry.port, last.vlan_queue);
-        dec_f.edit.l3_routed  = 1'b1;
-        dec_f.edit.nexthop    = rsp_r[2].nexthop;
-        dec_f.edit.vlan_op    = nh_entry.vlan_op;
-        dec_f.edit.vlan_vid   = nh_entry.vlan_vid;
-        dec_f.edit.mpls_op    = nh_entry.mpls_op;
-        dec_f.edit.mpls_label = nh_entry.label0;
+        dec_rules                 = res_forward(routed_base, nh_entry.port, last.vlan_queue);
+        dec_rules.edit.l3_routed  = 1'b1;
+        dec_rules.edit.nexthop    = rsp_r[2].nexthop;
+        dec_rules.edit.vlan_op    = nh_entry.vlan_op;
+        dec_rules.edit.vlan_vid   = nh_entry.vlan_vid;
+        dec_rules.edit.mpls_op    = nh_entry.mpls_op;
+        dec_rules.edit.mpls_label = nh_entry.label0;
       end
     end
   end

@@ -225,6 +225,9 @@ module ita_switch_top #(
   ita_tbl_rsp_t                       tbl_rsp_egress;
   ita_tbl_rsp_t                       tbl_rsp_lpm;
   ita_tbl_rsp_t                       tbl_rsp_nh;
+  ita_tbl_rsp_t                       tbl_rsp_rep;
+  ita_mcast_cfg_t                     mcast_cfg;
+  logic                               mcast_ready;
   ita_mac_t          [        NA-1:0] router_mac;
   ita_l3_cfg_t                        l3_cfg;
   logic              [           2:0] l3_ready;
@@ -315,6 +318,7 @@ module ita_switch_top #(
       .i_lpm_rsp      (lpm_rsp),
       .i_port_cfg     (port_cfg),
       .i_miss_policy  (miss_policy),
+      .i_mcast_cfg    (mcast_cfg),
       .i_router_mac   (router_mac),
       .i_l3_cfg       (l3_cfg),
       .i_tbl_req      (tbl_req),
@@ -410,21 +414,25 @@ module ita_switch_top #(
       .o_tbl_rsp     (tbl_rsp_bm)
   );
 
-  // Queue manager. Until the multicast replicator lands no decision is multicast, so no packet
-  // is handed off and no copy arrives (and no copy is refused, so o_rel stays idle).
-  logic                          cpy_ready;
-  logic                          rep_valid;
-  ita_rep_req_t                  rep;
+  // Queue manager, and the multicast replicator on its hand-off and copy ports.
+  logic                           cpy_valid;
+  logic                           cpy_ready;
+  ita_copy_req_t                  cpy;
+  logic                           rep_valid;
+  logic                           rep_ready;
+  ita_rep_req_t                   rep;
+  logic          [        NA-1:0] port_enable;
   // The occupancy outputs are the egress scheduler's and the watermarks' inputs; until those
   // units take them they are read only through TBL_QUEUE.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic         [ QM_PKTS_W-1:0] q_pkts    [NQ];
-  logic         [QM_BYTES_W-1:0] q_bytes   [NQ];
-  logic         [CELL_PTR_W+3:0] q_cells   [NQ];
+  logic          [ QM_PKTS_W-1:0] q_pkts      [NQ];
+  logic          [QM_BYTES_W-1:0] q_bytes     [NQ];
+  logic          [CELL_PTR_W+3:0] q_cells     [NQ];
   /* verilator lint_on UNUSEDSIGNAL */
 
-  logic                          unused_qm;
-  assign unused_qm = ^{rep_valid, rep, cpy_ready};
+  for (genvar p = 0; p < NA; p++) begin : g_port_enable
+    assign port_enable[p] = port_cfg[p].enable;
+  end
 
   ita_queue_manager #(
       .CFG(CFG)
@@ -443,11 +451,11 @@ module ita_switch_top #(
       .o_rel_valid   (rel_valid),
       .o_rel         (rel),
       .o_rep_valid   (rep_valid),
-      .i_rep_ready   (1'b1),
+      .i_rep_ready   (rep_ready),
       .o_rep         (rep),
-      .i_cpy_valid   (1'b0),
+      .i_cpy_valid   (cpy_valid),
       .o_cpy_ready   (cpy_ready),
-      .i_cpy         ('0),
+      .i_cpy         (cpy),
       .i_free_cells  (free_cells),
       .i_adm_cfg     (adm_cfg),
       .o_adm_used    (adm_used),
@@ -504,6 +512,24 @@ module ita_switch_top #(
       .o_evt_tx      (evt_tx)
   );
 
+  ita_replicator #(
+      .CFG(CFG)
+  ) u_replicator (
+      .i_clk         (i_core_clk),
+      .i_rst_n       (core_rst_n),
+      .i_rep_valid   (rep_valid),
+      .o_rep_ready   (rep_ready),
+      .i_rep         (rep),
+      .o_cpy_valid   (cpy_valid),
+      .i_cpy_ready   (cpy_ready),
+      .o_cpy         (cpy),
+      .i_port_enable (port_enable),
+      .i_mirror_queue(mcast_cfg.mirror_queue),
+      .o_ready       (mcast_ready),
+      .i_tbl_req     (tbl_req),
+      .o_tbl_rsp     (tbl_rsp_rep)
+  );
+
   // ------------------------------------------------------------------------------------------
   // Control unit and statistics counters
   // ------------------------------------------------------------------------------------------
@@ -519,6 +545,7 @@ module ita_switch_top #(
     if (tbl_rsp_egress.valid) tbl_rsp = tbl_rsp_egress;
     if (tbl_rsp_lpm.valid) tbl_rsp = tbl_rsp_lpm;
     if (tbl_rsp_nh.valid) tbl_rsp = tbl_rsp_nh;
+    if (tbl_rsp_rep.valid) tbl_rsp = tbl_rsp_rep;
   end
 
   // Tables with an owner in this design; the control unit answers the others with TBL_ERR_OP.
@@ -526,7 +553,8 @@ module ita_switch_top #(
       | (32'd1 << TBL_MAC_HIT) | (32'd1 << TBL_BUFFER_CELL) | (32'd1 << TBL_CELL_LINK)
       | (32'd1 << TBL_FREE_LIST) | (32'd1 << TBL_QUEUE) | (32'd1 << TBL_DESC)
       | (32'd1 << TBL_COUNTER) | (32'd1 << TBL_SNAPSHOT) | (32'd1 << TBL_ROUTE_V4)
-      | (32'd1 << TBL_ROUTE_V6) | (32'd1 << TBL_NEXTHOP) | (32'd1 << TBL_SCHED);
+      | (32'd1 << TBL_ROUTE_V6) | (32'd1 << TBL_NEXTHOP) | (32'd1 << TBL_SCHED)
+      | (32'd1 << TBL_MCAST) | (32'd1 << TBL_MCAST_LIST);
 
   ita_ctrl #(
       .CFG      (CFG),
@@ -570,6 +598,8 @@ module ita_switch_top #(
       .o_router_mac  (router_mac),
       .o_l3_cfg      (l3_cfg),
       .i_l3_ready    (l3_ready),
+      .o_mcast_cfg   (mcast_cfg),
+      .i_mcast_ready (mcast_ready),
       .i_free_cells  (free_cells),
       .i_insert_fail (insert_fail),
       .i_evt_idrop   (evt_idrop),
@@ -622,7 +652,8 @@ module ita_switch_top #(
         tbl_rsp_stats.valid,
         tbl_rsp_egress.valid,
         tbl_rsp_lpm.valid,
-        tbl_rsp_nh.valid
+        tbl_rsp_nh.valid,
+        tbl_rsp_rep.valid
       }
   ))
   else $error("%m: more than one unit answered a table access");
