@@ -27,6 +27,7 @@ class ita_scoreboard;
   longint unsigned n_unexpected                                                    = 0;
   longint unsigned n_out_port[int unsigned];
   longint unsigned n_flushed                                                       = 0;
+  longint unsigned n_copy_skips                                                    = 0;
   realtime         last_match_time                                                 = 0;
   real             lat_min                                                         = 1.0e30;
   real             lat_max                                                         = 0.0;
@@ -145,6 +146,9 @@ class ita_scoreboard;
       ita_expect e;
       e = fifo[best_k][0];
       void'(fifo[best_k].pop_front());
+      if (e.is_copy && !e.optional && n_copy_skips++ < 10) begin
+        ita_log::info($sformatf("  passed over: %s, by %s", e.sprint(), f.sprint()));
+      end
       skipped(e);
     end
     begin

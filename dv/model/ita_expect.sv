@@ -119,6 +119,7 @@ class ita_expect;
         s = {s, $sformatf(" %0d/%0d", copies[i].dst_port, copies[i].queue_id)};
         if (copies[i].mirror_copy) s = {s, "m"};
         if (copies[i].optional) s = {s, "?"};
+        if (copies[i].matched) s = {s, "+"};
       end
       return $sformatf("%s -> %0d copies:%s", in.sprint(), copies.size(), s);
     end

@@ -185,25 +185,58 @@ class ita_mcast_model;
     versions.delete(g);
   endfunction
 
-  // Every packet of a group in change took exactly one version: its delivered copies are the
-  // copies of a version v (each copy whose ver_mask has v delivered, and no other). Run after
-  // a drain with every sink ready (no copy refused). Returns the number of violations.
-  function int unsigned check_versions();
+  // Every packet of a group in change took exactly one version: the block's copy count N
+  // (the replicator probe) is that version's number of copies, and the ports of the delivered
+  // copies are ports of that version's copies, as often at most as it names them (a copy may
+  // have been refused). Ports, not queues: copies of one packet on one port carry the same
+  // bytes, so the scoreboard may have bound a copy to another queue's entry of its packet. The
+  // first version that fits is taken and the packet's copies are bound to it again: on each
+  // port its first copies are the delivered ones, its other copies are drops, the copies of
+  // other versions were never made. Run after the frames of the change have drained. Returns
+  // the number of packets that fit no version.
+  function int unsigned check_versions(ita_resolver_model res);
     int unsigned bad;
     bad = 0;
     foreach (ver_pkts[i]) begin
       ita_expect   e;
-      int unsigned cand;
-      e    = ver_pkts[i];
-      cand = e.ver_all;
+      int          pick;
+      int unsigned got[int unsigned];
+      e = ver_pkts[i];
       foreach (e.copies[j]) begin
-        if (e.copies[j].matched) cand &= e.copies[j].ver_mask;
-        else cand &= ~e.copies[j].ver_mask;
+        if (!e.copies[j].matched) continue;
+        if (!got.exists(e.copies[j].dst_port)) got[e.copies[j].dst_port] = 0;
+        got[e.copies[j].dst_port]++;
       end
-      if (cand == 0) begin
+      pick = -1;
+      for (int v = 0; v < 32 && (e.ver_all >> v) != 0; v++) begin
+        copy_t       c   [$];
+        int unsigned have[int unsigned];
+        bit          fits;
+        slot_copies(e, res, v, c);
+        fits = (e.rep_handoff != 1 || e.rep_copies == c.size());
+        foreach (c[k]) have[c[k].port] = have.exists(c[k].port) ? have[c[k].port] + 1 : 1;
+        foreach (got[p]) if (!have.exists(p) || have[p] < got[p]) fits = 1'b0;
+        if (fits) begin
+          pick = v;
+          break;
+        end
+      end
+      if (pick < 0) begin
         bad++;
         if (bad <= 5) begin
-          ita_log::error($sformatf("copies of %s are of no single version", e.sprint()));
+          ita_log::error($sformatf("copies of %s are of no single version (block: %0d copies)",
+                                   e.sprint(), e.rep_copies));
+        end
+        continue;
+      end
+      foreach (e.copies[j]) begin
+        ita_expect c;
+        c          = e.copies[j];
+        c.optional = !c.ver_mask[pick];
+        c.matched  = 1'b0;
+        if (!c.optional && got.exists(c.dst_port) && got[c.dst_port] > 0) begin
+          c.matched = 1'b1;
+          got[c.dst_port]--;
         end
       end
     end

@@ -169,6 +169,13 @@ class ita_mcast_cfg;
       for (int i = 0; i < ports.size(); i++) nodes.push_back(free_nodes[at+i]);
       for (int i = 0; i < ports.size(); i++) free_nodes.delete(at);
     end
+    begin
+      string m;
+      m = "";
+      foreach (ports[i]) m = {m, $sformatf(" %0d/%0d", ports[i], queues[i])};
+      ita_log::info($sformatf("group %0d: nodes from %0d, prune %0d, members%s", g,
+                              (nodes.size() > 0) ? nodes[0] : 0, prune, m));
+    end
     foreach (ports[i]) write_node(nodes[i], ports[i], queues[i], $urandom_range(4095));
     write_group(g, (nodes.size() > 0) ? nodes[0] : 0, ports.size(), prune);
     if (group_nodes.exists(g)) begin

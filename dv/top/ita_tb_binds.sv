@@ -1,6 +1,7 @@
 // ita_tb_binds: binds the passive probes into the units whose interfaces the specification
 // names (interfaces chapter): the parser's bus input and result output, the exact-match
-// request, the resolver's decision output, the queue manager's non-empty flags. Port names as
+// request, the resolver's decision output, the queue manager's non-empty flags, the
+// replicator's hand-off and copy ports. Port names as
 // given there; the probes drive nothing.
 `timescale 1ps / 1ps
 module ita_tb_binds;
@@ -41,4 +42,16 @@ bind ita_queue_manager ita_queue_probe #(
     .clk       (i_clk),
     .rst_n     (i_rst_n),
     .q_nonempty(o_q_nonempty)
+);
+
+// Multicast replicator: hand-offs and copies (multicast replicator chapter, "Ports").
+bind ita_replicator ita_rep_probe u_tb_rep_probe (
+    .clk      (i_clk),
+    .rst_n    (i_rst_n),
+    .rep_valid(i_rep_valid),
+    .rep_ready(o_rep_ready),
+    .rep      (i_rep),
+    .cpy_valid(o_cpy_valid),
+    .cpy_ready(i_cpy_ready),
+    .cpy      (o_cpy)
 );

@@ -65,16 +65,22 @@ class ita_test_multicast extends ita_test_base;
     foreach (env.ports[p]) for (int unsigned i = 0; i < n; i++) env.ports[p].send(next(p));
   endfunction
 
-  // Random members: 1 to NA nodes on random ports (the CPU port among them now and then).
-  function void random_members(ref int unsigned ports[$], ref int unsigned queues[$]);
+  // Random members: 1 to NA nodes on distinct random ports (the CPU port among them now and
+  // then), random queues. Two copies of one packet on one port in different queues carry the
+  // same bytes, so the scoreboard could not tell which queue a copy came from: the random
+  // phases keep one copy per port and packet, the directed phase runs them one at a time.
+  function void random_members(ref int unsigned ports[$], ref int unsigned queues[$],
+                               input int unsigned avoid = 99);
     int unsigned n;
+    int unsigned all[$];
     ports.delete();
     queues.delete();
-    n = $urandom_range(mcfg.mc.max_nodes, 1);
+    for (int unsigned p = 0; p < env.np; p++) if (p != avoid) all.push_back(p);
+    if ($urandom_range(2) == 0) all.push_back(env.np);
+    all.shuffle();
+    n = $urandom_range(all.size(), 1);
     for (int unsigned i = 0; i < n; i++) begin
-      int unsigned p;
-      p = ($urandom_range(9) == 0) ? env.np : $urandom_range(env.np - 1);
-      ports.push_back(p);
+      ports.push_back(all[i]);
       queues.push_back($urandom_range(env.qpp - 1));
     end
   endfunction
@@ -89,8 +95,9 @@ class ita_test_multicast extends ita_test_base;
     ng = mcfg.mc.n_groups;
     // Groups 0 .. ng-3 random (group ng-2 stays empty); a group MAC entry per group, and one
     // for group ng (past the table: an empty group). Legal and illegal writes are both checked.
+    // Group 1 (its MAC entry mirrors) has no member on port 1, the mirror port of phase 1.
     for (int unsigned g = 0; g + 2 < ng && g < 12; g++) begin
-      random_members(ports, queues);
+      random_members(ports, queues, (g == 1) ? 1 : 99);
       mcfg.set_group(g, ports, queues, $urandom_range(1));
     end
     mcfg.write_group(ng - 1, 0, mcfg.mc.max_nodes + 1, 1'b0);  // too many nodes: refused
@@ -183,12 +190,38 @@ class ita_test_multicast extends ita_test_base;
     end
     while (env.drivers_pending() > 0) cycles(200);
     env.drain(20000, 4000000, 1'b0);
+    if (mcfg.mc.check_versions(env.model.res) != 0) begin
+      ita_log::error("group change: mixed copy lists");
+    end
     mcfg.mc.versions_close(0);
-    if (mcfg.mc.check_versions() != 0) ita_log::error("group change: mixed copy lists");
     w_unicast = 40;
     w_group   = 30;
     w_bcast   = 15;
     w_unknown = 15;
+  endtask
+
+  // Directed: copies of one packet on one port in several queues (a group with two nodes on
+  // port 2 in queues 0 and 1 and one on port 0; a mirrored station on port 2 mirrored to port
+  // 2), one frame at a time so that the copies cannot be confused; then the same with two
+  // nodes on port 2 in one queue.
+  task automatic same_port_copies();
+    int unsigned g;
+    g = 0;
+    mcfg.set_group(g, '{2, 2, 0}, '{0, 1, 0}, 1'b0);
+    mcfg.set_mirror(1'b1, 2, env.qpp - 1);
+    for (int unsigned k = 0; k < 8; k++) begin
+      ita_frame f;
+      logic [47:0] da;
+      f  = env.seq[1].next();
+      da = (k % 2 == 0) ? group_mac[0] : 48'h02_BB_00_00_00_02;
+      for (int unsigned b = 0; b < 6; b++) f.data[b] = da[47-8*b-:8];
+      f.err = 1'b0;
+      env.ports[1].send(f);
+      env.drain(5000, 200000, 1'b0);
+      if (k == 3) mcfg.set_group(g, '{2, 2, 0}, '{1, 1, 0}, 1'b0);
+    end
+    mcfg.set_mirror(1'b0, 0, 0);
+    if (env.sb.pending() != 0) ita_log::error("directed same-port copies: not all delivered");
   endtask
 
   task automatic check_free(string when);
@@ -206,9 +239,11 @@ class ita_test_multicast extends ita_test_base;
     int unsigned ng;
     setup();
     ng = mcfg.mc.n_groups;
-    // 1. FLOOD_ALL with broadcast flooding; port 1 mirrored to the last MAC port, queue 1.
+    same_port_copies();
+    // 1. FLOOD_ALL with broadcast flooding; port 1 mirrored to itself (a flood never copies to
+    // the ingress port, and group 1 and the mirrored station have no member there), queue 1.
     mcfg.set_flood(ita_pkg::FLOOD_ALL, 1'b1);
-    mcfg.set_mirror(1'b1, env.np - 1, 1);
+    mcfg.set_mirror(1'b1, 1, 1);
     mcfg.set_mirror_ingress(1 << 1);
     run_phase("flood all, ingress mirror to a MAC port", frames_per_phase);
     // 2. FLOOD_PORT: ports 0 and 2 flood to groups; mirror of port 0 and of entries to the CPU.
@@ -227,10 +262,8 @@ class ita_test_multicast extends ita_test_base;
     run_phase("flood per VLAN", frames_per_phase);
     env.set_port_vid(1, 12'd1);
     env.set_port_vid(3, 12'd1);
-    // 4. Group changes under traffic, mirror of port 2 to a MAC port.
+    // 4. Group changes under traffic (no mirror).
     mcfg.set_flood(ita_pkg::FLOOD_ALL, 1'b1);
-    mcfg.set_mirror(1'b1, 0, 0);
-    mcfg.set_mirror_ingress(1 << 2);
     ita_log::info("phase group changes under traffic");
     group_changes(frames_per_phase);
     // 5. A port disabled while frames run to groups and floods, then enabled again.
@@ -249,6 +282,18 @@ class ita_test_multicast extends ita_test_base;
                   "%0d frames or copies delivered, %0d missing; hand-offs %0d, join drops %0d",
                   env.sb.n_matched, env.sb.missing.size(), env.rep.n_handed,
                   env.rep.n_join_drops));
+    begin
+      string d;
+      d = "";
+      for (int unsigned r = 1; r < ita_pkg::NUM_DROP_REASONS; r++) begin
+        if (env.last_dut.exists(ita_counter_model::drop_idx(r, 0)) &&
+            env.last_dut[ita_counter_model::drop_idx(r, 0)] != 0) begin
+          d = {d, $sformatf(" %s %0d", ita_pkg::ita_drop_reason_e'(r),
+                            env.last_dut[ita_counter_model::drop_idx(r, 0)])};
+        end
+      end
+      ita_log::info($sformatf("block drops:%s", d));
+    end
     if (mcfg.mc.n_copies == 0 || mcfg.mc.n_flooded == 0 || mcfg.mc.n_mirrored == 0) begin
       ita_log::error("check did not run: no copy, flood or mirror was made");
     end
