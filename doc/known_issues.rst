@@ -326,6 +326,35 @@ Verification gaps
   another entry of that row lands is assumed to return the old row (from the macro simulation
   model; the same assumption holds without ``WR_PIPE``).
 
+Multicast, flooding and mirroring: verification
+-----------------------------------------------
+
+* Two copies of one packet on one MAC port in different queues (two group nodes on one port, a
+  flood or group copy and the mirror copy to the same port) carry the same bytes, and a MAC
+  port frame carries no queue: the scoreboard can bind such a copy to the other queue's entry
+  of its packet and then report it unexpected or missing. The random phases of ``multicast``
+  therefore keep one copy per port and packet (groups of distinct ports, mirror destinations
+  apart from the other copies, copies to the CPU port told apart by the trap header's mirror
+  flag); several copies on one port run one frame at a time (its directed phase); the
+  group-change check binds copies by port and count. Per-queue order between two such copies
+  is not checked.
+* A group changed under traffic is checked only when the test gives the model every version
+  beforehand (``ita_mcast_model::add_version``): each packet must fit one version by the
+  block's copy count and the ports of its delivered copies; node-by-node rewrites of a named
+  list (which the chapter allows, copies changing node by node) are not tested.
+* Lab-min's copy-descriptor pool (32 descriptors) refuses many copies under back-pressure
+  (``multicast``, Lab-min seed 1: 541 of 1,515 copies dropped with ``DROP_BUFFER_FULL``): in
+  Lab-min the random phases check refusals more than deliveries.
+* The requirements' corner case of a tuser error on the last beat after multicast references
+  were allocated: references are set only after the join, which follows the frame's last beat,
+  so an errored frame is aborted before any reference exists; ``mcast_exhaustion`` and
+  ``multicast`` check that errored group and flood frames make no hand-off and no copy and that
+  every cell is free afterwards.
+* Copies are compared unedited: the copies' edit indices are not checked (the packet editor
+  does not take them in this release).
+* No unit testbench of the multicast replicator (random groups, lists edited under traffic
+  against the model at the unit's ports): the replicator is tested at the top level only.
+
 Buffer and queue core: tests and figures
 ----------------------------------------
 

@@ -181,9 +181,10 @@ Figures named here are printed as ``FIGURE`` lines by the tests and collected by
        admission: 0 idle cycles, 0 drops for other ports, 860 of 1,400 incast frames dropped
        by ``DROP_ADMISSION``)
    * - 1-to-8 multicast at line rate
-     - not yet written (multicast replicator not built)
-     - --
-     - not yet written
+     - ``mcast_rate`` (Edge-switch), see "Multicast, flooding and mirroring"
+     - ``multicast_1to8_256b_ingress_drops`` (target 0),
+       ``multicast_1to8_256b_copies_per_packet`` (target 8)
+     - not run on the final sources yet
    * - Hardware learning from traffic, errored frames not learned, station moves with and
        without the trap, static entries, the per-port learn limit, one MAC under eight VLANs in
        bucket places and CAM entries
@@ -281,7 +282,8 @@ Corner cases
    * - A tuser error on the last beat after cells were allocated
      - ``rx_error`` (Edge-switch, Lab-min): 129..1522-byte frames, a third errored
      - ``cg_fate`` bin ``DROP_RX_ERROR``; buffer capacity while paused before and after
-       (Lab-min); multicast references not exercised (no multicast)
+       (Lab-min); multicast references: ``mcast_exhaustion`` and ``multicast`` (errored group
+       and flood frames make no hand-off and no copy)
      - passing (both configurations, seed 1)
    * - A tuser error on the last beat after cells were allocated (unit level)
      - ``ita_bufq_chain_tb`` phase ``error_after_cells`` (both configurations)
@@ -380,6 +382,83 @@ of the redesigned buffer manager (the bank choice inverted when both banks can t
 the unit's own preference assertion disabled in the copy) is caught by the bound checker about
 20 cycles into the run (Lab-min, seed 1). Not exercised by a passing test:
 releases into the buffer manager and copy-descriptor exhaustion (:doc:`known_issues`).
+
+Multicast, flooding and mirroring
+---------------------------------
+
+The reference model's part (``dv/model/ita_mcast_model.sv``, written from the multicast
+replicator and action resolver chapters) holds the group table, the list nodes and the
+``0x0700`` registers as the tests wrote them, decides the group, flood and mirror fields of
+every decision (rules 6g0, 6b0, 6g, 5e ``NH_GROUP`` and 10), and turns a replicated decision
+into its copies in slot order: group nodes in list order (disabled ports and a pruned ingress
+port skipped), or the enabled MAC ports but the ingress port in ascending order, or the one
+forwarded copy, then the mirror copy (``MIRROR_CTRL`` port and queue, mirror flag). Each copy is
+an expectation of its own; the scoreboard orders copies per (egress port, ingress port, queue)
+apart from unicast frames, which the chapter allows to pass the copies of an older packet. A
+copy to the CPU port is checked with its trap header (source port, the packet's trap reason,
+``TRAP_MIRROR`` when its mirror goes to the CPU, the copy's mirror flag, trace). The
+resolver's decision of every packet is compared at the resolver probe, now with ``mcast``,
+``mcast_group``, ``flood``, ``mirror``, ``mirror_port`` and the forward's trap reason. A bound
+probe of the replicator's ports (``ita_rep_probe``, ``ita_rep_check``) binds every hand-off
+(bus tag, join order) to the model's replicated packet and compares the copy count ``N`` of
+its first copy with the model's; a replicated packet without a hand-off was dropped at the
+join (buffer full, abort on exhaustion) and is counted once. Counters: an enqueued copy as an
+enqueue and a dequeue of its queue, a missing copy as one timing-dependent drop of the ingress
+port (``DROP_BUFFER_FULL`` for an empty copy-descriptor pool, ``DROP_ADMISSION``,
+``DROP_TRAP_OVERFLOW``), a packet without copies as one ``DROP_MCAST_EMPTY``.
+
+Readings taken where the chapters leave a choice: a copy to the CPU port carries the packet's
+trap reason (``TRAP_NONE``, or ``TRAP_MIRROR`` for every CPU copy of a packet mirrored to the
+CPU port, its group copies included) and its own mirror flag; the ``DROP_MCAST_EMPTY`` drop
+has no queue; ``ita_mcast_group_delete`` leaves the prune flag open (not checked).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 46 30
+
+   * - Test
+     - What it does
+     - Status
+   * - ``multicast`` (Lab-min, Edge-switch)
+     - Groups of random members (distinct ports, the CPU port among them, random queues, with
+       and without pruning, one empty group, a group index past the table), illegal group and
+       node writes (``TBL_ERR_RANGE``), group MAC entries (one mirrored), a mirrored unicast
+       station; a directed phase of several copies of one packet on one port in two queues
+       and in one queue (one frame at a time); random mixes of unicast, group, broadcast and
+       unknown-unicast frames with ``MISS_FLOOD`` under back-pressure, pause, tuser errors on
+       the last and on earlier beats and runts, through ``FLOOD_ALL`` with ingress mirroring
+       to a MAC port, ``FLOOD_PORT`` with mirroring to the CPU port, ``FLOOD_VLAN`` with
+       several port VLANs, a group rewritten six times under traffic (each packet must take
+       exactly one version: the block's copy count and the ports of its delivered copies), and
+       a disabled port; tables read back, counters against the model, free count at its reset
+       value
+     - passing (Lab-min, seed 1: 1,088 frames, 618 replicated, 1,515 copies, 247 floods,
+       105 mirrors, 72 empty; 541 copies refused with ``DROP_BUFFER_FULL`` by the 32-entry
+       copy-descriptor pool)
+   * - ``mcast_driver`` (Lab-min)
+     - The same through the software driver over DPI-C: ``ita_mcast_init``,
+       ``ita_mcast_group_create``, ``ita_mcast_member_add``, ``ita_mcast_member_remove`` and
+       ``ita_mcast_group_delete`` checked after every change through the table access and
+       ``ita_mcast_group_read``; ``ita_mac_insert_action``, ``ita_flood_config``,
+       ``ita_flood_group_set``, ``ita_mirror_config``; members removed and added under
+       traffic; a deleted group's frames end as ``DROP_MCAST_EMPTY``
+     - not run on the final sources yet
+   * - ``mcast_exhaustion`` (Lab-min)
+     - Every egress port paused, long frames from every port, four in ten to a group of every
+       port and the CPU port, one in ten with a tuser error on its last beat: the buffer runs
+       out (``DROP_BUFFER_FULL`` and ``DROP_ABORT_EXHAUSTED`` required, and group frames
+       dropped at the join); errored group frames make no hand-off and no copy; two rounds,
+       free count at its reset value after each; unpaused group traffic afterwards without loss
+     - passing (Lab-min, seed 1: 12 ``DROP_BUFFER_FULL``, 12 ``DROP_ABORT_EXHAUSTED``, 6
+       group frames dropped at the join)
+   * - ``mcast_rate`` (Edge-switch; ``make perf``)
+     - 4,000 frames of 256 bytes from port 0 at exact 25G wire pacing to a group of eight
+       nodes, one per MAC port; strict counters. Figures
+       ``multicast_1to8_256b_ingress_drops`` (target 0) and
+       ``multicast_1to8_256b_copies_per_packet`` (target 8)
+     - not run on the final sources yet
+
+Tests shown to fail on a fault: not run yet.
 
 Make targets
 ------------

@@ -7,13 +7,13 @@
 // between the model's certain copies and all its possible copies (the optional ones of a group
 // in change). The switch model counts a verdict by what was found here (rep_handoff).
 class ita_rep_check;
-  ita_expect       waiting[$];  // replicated, bound to a bus packet, no hand-off seen yet
-  ita_expect       handed [$];  // handed off, copy count not seen yet
-  longint unsigned n_bound = 0;
-  longint unsigned n_handed = 0;
-  longint unsigned n_join_drops = 0;
-  longint unsigned n_counted = 0;
-  longint unsigned n_errors = 0;
+  ita_expect       waiting     [$];  // replicated, bound to a bus packet, no hand-off seen yet
+  ita_expect       handed      [$];  // handed off, copy count not seen yet
+  longint unsigned n_bound                                                                      = 0;
+  longint unsigned n_handed                                                                     = 0;
+  longint unsigned n_join_drops                                                                 = 0;
+  longint unsigned n_counted                                                                    = 0;
+  longint unsigned n_errors                                                                     = 0;
 
   function void bound(ita_expect e);
     if (!e.replicated) return;
@@ -60,13 +60,13 @@ class ita_rep_check;
       certain = 0;
       foreach (e.copies[i]) if (!e.copies[i].optional) certain++;
       if (n < certain || n > e.copies.size()) begin
-        error($sformatf("%0d copies of %s (model: %0d to %0d)", n, e.sprint(), certain,
-                        e.copies.size()));
+        error($sformatf(
+              "%0d copies of %s (model: %0d to %0d)", n, e.sprint(), certain, e.copies.size()));
       end
     end
     if (ita_rep_obs::n_order_errors != 0) begin
-      error($sformatf("%0d copy transfers with the first flag out of place",
-                      ita_rep_obs::n_order_errors));
+      error($sformatf(
+            "%0d copy transfers with the first flag out of place", ita_rep_obs::n_order_errors));
       ita_rep_obs::n_order_errors = 0;
     end
   endfunction

@@ -16,8 +16,8 @@ class ita_l3_model;
     int unsigned action;  // NH_DROP, NH_FORWARD, NH_TRAP, NH_GROUP
     int unsigned port;
     logic [47:0] dmac;
-    int unsigned group;  // NH_GROUP: the multicast group
-    bit mirror;  // mirror the frames routed here (rule 10)
+    int unsigned group;   // NH_GROUP: the multicast group
+    bit          mirror;  // mirror the frames routed here (rule 10)
   } nexthop_t;
 
   ita_pkg::ita_cfg_t cfg;

@@ -36,13 +36,13 @@ class ita_mcast_model;
   } copy_t;
 
   ita_pkg::ita_cfg_t cfg;
-  int unsigned np;
-  int unsigned qpp;
-  int unsigned n_groups;
-  int unsigned n_nodes;
-  int unsigned max_nodes;
-  group_t groups[int unsigned];  // written entries; every other group is empty
-  node_t nodes[int unsigned];  // written nodes; every other node is port 0, queue 0
+  int unsigned       np;
+  int unsigned       qpp;
+  int unsigned       n_groups;
+  int unsigned       n_nodes;
+  int unsigned       max_nodes;
+  group_t            groups[int unsigned];  // written entries; every other group is empty
+  node_t             nodes[int unsigned];  // written nodes; every other node is port 0, queue 0
   // Versions of a group in change (entry and members), while versions_on[g] is set.
   typedef struct {
     bit          prune;
@@ -200,7 +200,7 @@ class ita_mcast_model;
     foreach (ver_pkts[i]) begin
       ita_expect   e;
       int          pick;
-      int unsigned got[int unsigned];
+      int unsigned got  [int unsigned];
       e = ver_pkts[i];
       foreach (e.copies[j]) begin
         if (!e.copies[j].matched) continue;
@@ -209,8 +209,8 @@ class ita_mcast_model;
       end
       pick = -1;
       for (int v = 0; v < 32 && (e.ver_all >> v) != 0; v++) begin
-        copy_t       c   [$];
-        int unsigned have[int unsigned];
+        copy_t       c    [$];
+        int unsigned have [int unsigned];
         bit          fits;
         slot_copies(e, res, v, c);
         fits = (e.rep_handoff != 1 || e.rep_copies == c.size());
@@ -224,8 +224,10 @@ class ita_mcast_model;
       if (pick < 0) begin
         bad++;
         if (bad <= 5) begin
-          ita_log::error($sformatf("copies of %s are of no single version (block: %0d copies)",
-                                   e.sprint(), e.rep_copies));
+          ita_log::error(
+              $sformatf(
+              "copies of %s are of no single version (block: %0d copies)", e.sprint(), e.rep_copies
+              ));
         end
         continue;
       end
@@ -393,9 +395,10 @@ class ita_mcast_model;
           int at;
           at = -1;
           foreach (e.copies[j]) begin
-            if (!used.exists(j) && e.copies[j].dst_port == cur[i].port &&
-                e.copies[j].queue_id == cur[i].queue && e.copies[j].mirror_copy == cur[i].mirror)
-            begin
+            if (!used.exists(
+                    j
+                ) && e.copies[j].dst_port == cur[i].port && e.copies[j].queue_id == cur[i].queue &&
+                    e.copies[j].mirror_copy == cur[i].mirror) begin
               at = j;
               break;
             end

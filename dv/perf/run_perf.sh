@@ -11,8 +11,9 @@
 # exact-match fill testbench (MAC table fill at the first failed insert, random and sequential
 # keys), learn_rate (stations learned per second at line rate from new sources) and the parser's
 # shared-word backlog in its unit testbench (ita_parser_tb.perf), the prefix-match and
-# scheduler unit testbenches (route capacity and lookup rate; DWRR shares and shaper rates), at
-# most PERF_JOBS
+# scheduler unit testbenches (route capacity and lookup rate; DWRR shares and shaper rates),
+# mcast_rate (line-rate 1-to-8 multicast of 256-byte frames from one port: ingress drops and
+# copies per packet), at most PERF_JOBS
 # simulations at a time (default 4), prints every figure the tests measured against its target
 # and exits non-zero if a test fails, a figure misses its target or a figure expected here was
 # not measured.
@@ -34,6 +35,8 @@ parts="${SWEEP_PARTS:-8}"
 runs=("line_rate|line_rate|" "burst_accept|burst_accept|" "idle_latency|idle_latency|"
       "line_rate_65b|line_rate_65b|" "incast_7to1|incast_7to1|"
       "line_rate_mixed|line_rate_mixed|" "learn_rate|learn_rate|")
+# Line-rate 1-to-8 multicast of 256-byte frames from one port (ita_test_mcast_rate).
+runs+=("mcast_rate|mcast_rate|")
 for ((i = 0; i < parts; i++)); do
   runs+=("sweep_$i|line_rate_sweep|+sweep_lens=all +sweep_part=$i +sweep_parts=$parts")
 done
@@ -139,7 +142,8 @@ for f in line_rate_64b_packets line_rate_64b_drops parser_accept_per_cycle \
          mac_table_fill_sequential_pct learn_rate_mstations_per_s \
          lpm_lookup_accept_per_cycle lpm_v4_prefixes_at_first_insert_failure \
          lpm_v6_prefixes_at_first_insert_failure dwrr_share_max_error_pct \
-         shaper_rate_max_error_pct; do
+         shaper_rate_max_error_pct \
+         multicast_1to8_256b_ingress_drops multicast_1to8_256b_copies_per_packet; do
   src=("$logs"/*.log)
   [ "$f" = line_rate_sweep_worst_drops ] && src=("$logs/sweep_figure.log")
   line="$(grep -h "^FIGURE $f " "${src[@]}" 2>/dev/null | tail -1)"

@@ -16,8 +16,8 @@ class ita_mcast_cfg;
 
   ita_env         env;
   ita_mcast_model mc;
-  int unsigned    free_nodes[$];
-  int unsigned    group_nodes[int unsigned][$];  // nodes held by each group built here
+  int unsigned    free_nodes               [$];
+  int unsigned    group_nodes[int unsigned]    [$];  // nodes held by each group built here
 
   function new(ita_env env);
     this.env = env;
@@ -42,8 +42,9 @@ class ita_mcast_cfg;
     if (!v[0]) ita_log::error("MCAST_STATUS.ready never set after reset");
     env.regs.rd(A_MCAST_INFO, v);
     if (v[15:0] != mc.n_nodes || v[19:16] != mc.max_nodes) begin
-      ita_log::error($sformatf("MCAST_INFO %08x, expected %0d nodes, %0d per group", v,
-                               mc.n_nodes, mc.max_nodes));
+      ita_log::error(
+          $sformatf(
+          "MCAST_INFO %08x, expected %0d nodes, %0d per group", v, mc.n_nodes, mc.max_nodes));
     end
   endtask
 
@@ -79,8 +80,8 @@ class ita_mcast_cfg;
   // Tables
   // ---------------------------------------------------------------------------------------
 
-  task automatic tbl_write(ita_pkg::ita_table_e t, int unsigned index, logic [127:0] w,
-                           bit legal, output bit ok);
+  task automatic tbl_write(ita_pkg::ita_table_e t, int unsigned index, logic [127:0] w, bit legal,
+                           output bit ok);
     logic                     [  1:0] resp;
     ita_pkg::ita_tbl_status_e         st;
     logic                     [ 23:0] idx;
@@ -88,8 +89,14 @@ class ita_mcast_cfg;
     env.regs.tbl(t, ita_pkg::TBL_OP_WRITE, 24'(index), w, 4, 0, 1'b0, resp, st, idx, rd);
     ok = (st == ita_pkg::TBL_OK);
     if (st != (legal ? ita_pkg::TBL_OK : ita_pkg::TBL_ERR_RANGE)) begin
-      ita_log::error($sformatf("%s write of %0d (data %05x): status %s, expected %s", t.name(),
-                               index, w[31:0], st.name(), legal ? "TBL_OK" : "TBL_ERR_RANGE"));
+      ita_log::error($sformatf(
+                     "%s write of %0d (data %05x): status %s, expected %s",
+                     t.name(),
+                     index,
+                     w[31:0],
+                     st.name(),
+                     legal ? "TBL_OK" : "TBL_ERR_RANGE"
+                     ));
     end
   endtask
 
@@ -104,8 +111,8 @@ class ita_mcast_cfg;
 
   task automatic write_group(int unsigned g, int unsigned base, int unsigned count, bit prune);
     bit ok;
-    tbl_write(ita_pkg::TBL_MCAST, g, {111'h0, prune, 4'(count), 12'(base)},
-              mc.group_legal(g, base, count), ok);
+    tbl_write(ita_pkg::TBL_MCAST, g, {111'h0, prune, 4'(count), 12'(base)}, mc.group_legal(
+              g, base, count), ok);
     if (ok) mc.write_group(g, base, count, prune);
   endtask
 
@@ -173,8 +180,13 @@ class ita_mcast_cfg;
       string m;
       m = "";
       foreach (ports[i]) m = {m, $sformatf(" %0d/%0d", ports[i], queues[i])};
-      ita_log::info($sformatf("group %0d: nodes from %0d, prune %0d, members%s", g,
-                              (nodes.size() > 0) ? nodes[0] : 0, prune, m));
+      ita_log::info($sformatf(
+                    "group %0d: nodes from %0d, prune %0d, members%s",
+                    g,
+                    (nodes.size() > 0) ? nodes[0] : 0,
+                    prune,
+                    m
+                    ));
     end
     foreach (ports[i]) write_node(nodes[i], ports[i], queues[i], $urandom_range(4095));
     write_group(g, (nodes.size() > 0) ? nodes[0] : 0, ports.size(), prune);
@@ -203,12 +215,36 @@ class ita_mcast_cfg;
     e.key.mac   = mac;
     e.port      = ita_pkg::ita_port_t'(port);
     w           = 128'(e);
-    env.regs.tbl(ita_pkg::TBL_MAC, ita_pkg::TBL_OP_INSERT, 24'h0, w, 4, 0, 1'b1, resp, st, idx,
-                 rd);
+    env.regs.tbl(ita_pkg::TBL_MAC, ita_pkg::TBL_OP_INSERT, 24'h0, w, 4, 0, 1'b1, resp, st, idx, rd);
     if (st != ita_pkg::TBL_OK) begin
       ita_log::error($sformatf("MAC insert of %h/%0d: %s", mac, vid, st.name()));
       return;
     end
     env.model.mac.entries[ita_mac_table_model::key(vid, mac)] = e;
   endtask
+
+  // The block's drop counters of the last counter check, by reason (a log line).
+  function string drop_summary();
+    string d;
+    d = "";
+    for (int unsigned r = 1; r < ita_pkg::NUM_DROP_REASONS; r++) begin
+      if (env.last_dut.exists(
+              ita_counter_model::drop_idx(r, 0)
+          ) && env.last_dut[ita_counter_model::drop_idx(
+              r, 0
+          )] != 0) begin
+        d = {
+          d,
+          $sformatf(
+              " %s %0d",
+              ita_pkg::ita_drop_reason_e'(r),
+              env.last_dut[ita_counter_model::drop_idx(
+                  r, 0
+              )]
+          )
+        };
+      end
+    end
+    return d;
+  endfunction
 endclass

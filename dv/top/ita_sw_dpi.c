@@ -42,7 +42,18 @@ enum {
     SW_REG_WRITE = 14,
     SW_ROUTE_ADD = 15,
     SW_ROUTE_DELETE = 16,
-    SW_ROUTE_LOOKUP = 17
+    SW_ROUTE_LOOKUP = 17,
+    /* Multicast groups, flooding and mirroring (from 40). */
+    SW_MCAST_INIT = 40,
+    SW_MCAST_GROUP_CREATE = 41,
+    SW_MCAST_MEMBER_ADD = 42,
+    SW_MCAST_MEMBER_REMOVE = 43,
+    SW_MCAST_GROUP_DELETE = 44,
+    SW_MCAST_GROUP_READ = 45,
+    SW_FLOOD_CONFIG = 46,
+    SW_FLOOD_GROUP = 47,
+    SW_MIRROR_CONFIG = 48,
+    SW_MAC_INSERT_ACTION = 49
 };
 
 /* Mailbox states. */
@@ -66,6 +77,7 @@ static uint32_t mb_data;
 static int mb_err;
 
 static ita_dev_t sw_dev;
+static ita_mcast_state_t sw_mcast;
 static int sw_fn;
 static int sw_arg[4];
 static uint64_t sw_arg64;
@@ -121,6 +133,81 @@ static void entry_to_out(const ita_mac_entry_t *e)
     sw_out[4] = e->vid;
     sw_out[5] = e->port;
     sw_out64 = e->mac;
+}
+
+/* The multicast driver functions. Arguments: SW_MCAST_INIT a0 polls (out0 groups, out1 list
+ * nodes, out2 members per group); GROUP_CREATE a0 group, a1 prune; MEMBER_ADD a0 group, a1
+ * port, a2 queue, a3 edit index; MEMBER_REMOVE a0 group, a1 port, a2 queue; GROUP_DELETE a0
+ * group; GROUP_READ a0 group (out0 count, out1 prune, out2.. members, four a word, a byte each:
+ * port in bits 3:0, queue in bits 6:4); FLOOD_CONFIG a0 mode, a1 broadcast; FLOOD_GROUP a0
+ * port, a1 enable, a2 group; MIRROR_CONFIG a0 enable, a1 port, a2 queue, a3 ingress ports;
+ * MAC_INSERT_ACTION the MAC entry arguments with a3 bit 0 mcast, bit 1 mirror, bits 25:16
+ * group (out0 index, out1 status). Any other code is ITA_ERR_ARG. */
+static void sw_mcast_call(void)
+{
+    ita_mcast_member_t m[16];
+    ita_mac_entry_t e;
+    ita_mac_action_t a;
+    ita_tbl_status_t st = ITA_TBL_OK;
+    uint32_t v = 0;
+    unsigned n = 0;
+    int prune = 0;
+    memset(m, 0, sizeof(m));
+    memset(&e, 0, sizeof(e));
+    switch (sw_fn) {
+    case SW_MCAST_INIT:
+        sw_rc = ita_mcast_init(&sw_dev, &sw_mcast, (unsigned)sw_arg[0]);
+        sw_out[0] = sw_mcast.groups;
+        sw_out[1] = sw_mcast.list_nodes;
+        sw_out[2] = sw_mcast.max_members;
+        break;
+    case SW_MCAST_GROUP_CREATE:
+        sw_rc = ita_mcast_group_create(&sw_dev, &sw_mcast, (unsigned)sw_arg[0], sw_arg[1]);
+        break;
+    case SW_MCAST_MEMBER_ADD:
+        m[0].port = (unsigned)sw_arg[1];
+        m[0].queue = (unsigned)sw_arg[2];
+        m[0].edit_idx = (uint16_t)sw_arg[3];
+        sw_rc = ita_mcast_member_add(&sw_dev, &sw_mcast, (unsigned)sw_arg[0], &m[0]);
+        break;
+    case SW_MCAST_MEMBER_REMOVE:
+        sw_rc = ita_mcast_member_remove(&sw_dev, &sw_mcast, (unsigned)sw_arg[0],
+                                        (unsigned)sw_arg[1], (unsigned)sw_arg[2]);
+        break;
+    case SW_MCAST_GROUP_DELETE:
+        sw_rc = ita_mcast_group_delete(&sw_dev, &sw_mcast, (unsigned)sw_arg[0]);
+        break;
+    case SW_MCAST_GROUP_READ:
+        sw_rc = ita_mcast_group_read(&sw_dev, (unsigned)sw_arg[0], m, 16, &n, &prune);
+        sw_out[0] = n;
+        sw_out[1] = (uint32_t)prune;
+        for (unsigned i = 0; i < n && i < 4 * (SW_NUM_OUT - 2); i++) {
+            sw_out[2 + i / 4] |= ((m[i].port & 0xFu) | ((m[i].queue & 0x7u) << 4)) << (8 * (i % 4));
+        }
+        break;
+    case SW_FLOOD_CONFIG:
+        sw_rc = ita_flood_config(&sw_dev, (unsigned)sw_arg[0], sw_arg[1]);
+        break;
+    case SW_FLOOD_GROUP:
+        sw_rc = ita_flood_group_set(&sw_dev, (unsigned)sw_arg[0], sw_arg[1], (unsigned)sw_arg[2]);
+        break;
+    case SW_MIRROR_CONFIG:
+        sw_rc = ita_mirror_config(&sw_dev, sw_arg[0], (unsigned)sw_arg[1], (unsigned)sw_arg[2],
+                                  (uint32_t)sw_arg[3]);
+        break;
+    case SW_MAC_INSERT_ACTION:
+        entry_from_args(&e);
+        a.mcast = sw_arg[3] & 1;
+        a.mirror = (sw_arg[3] >> 1) & 1;
+        a.group = ((unsigned)sw_arg[3] >> 16) & 0x3FFu;
+        sw_rc = ita_mac_insert_action(&sw_dev, &e, &a, &v, &st);
+        sw_out[0] = v;
+        sw_out[1] = (uint32_t)st;
+        break;
+    default:
+        sw_rc = ITA_ERR_ARG;
+        break;
+    }
 }
 
 static void *sw_worker(void *unused)
@@ -230,7 +317,7 @@ static void *sw_worker(void *unused)
         break;
     }
     default:
-        sw_rc = ITA_ERR_ARG;
+        sw_mcast_call();
         break;
     }
     pthread_mutex_lock(&mb_lock);

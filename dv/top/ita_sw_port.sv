@@ -43,6 +43,17 @@ class ita_sw_port;
   localparam int SW_ROUTE_ADD = 15;
   localparam int SW_ROUTE_DELETE = 16;
   localparam int SW_ROUTE_LOOKUP = 17;
+  // Multicast groups, flooding and mirroring.
+  localparam int SW_MCAST_INIT = 40;
+  localparam int SW_MCAST_GROUP_CREATE = 41;
+  localparam int SW_MCAST_MEMBER_ADD = 42;
+  localparam int SW_MCAST_MEMBER_REMOVE = 43;
+  localparam int SW_MCAST_GROUP_DELETE = 44;
+  localparam int SW_MCAST_GROUP_READ = 45;
+  localparam int SW_FLOOD_CONFIG = 46;
+  localparam int SW_FLOOD_GROUP = 47;
+  localparam int SW_MIRROR_CONFIG = 48;
+  localparam int SW_MAC_INSERT_ACTION = 49;
   // Driver return code of success (ita_driver.h).
   localparam int ITA_OK = 0;
 

@@ -1,10 +1,11 @@
 // ita_test_mcast_exhaustion: buffer exhaustion in the middle of multicast frames, and tuser
 // errors on the last beat of multicast frames (Lab-min, 256 cells). A group names every MAC
 // port and the CPU port (ingress pruned); every egress port is paused and every port sends long
-// frames to the group (one in ten with a tuser error on its last beat, some unicast among
-// them), so the buffer runs out: frames that find no free cell at their start are dropped as
-// DROP_BUFFER_FULL, frames that run out in the middle as DROP_ABORT_EXHAUSTED (both must occur
-// over the two rounds), copies the admission refuses are dropped alone. An errored frame is
+// frames, four in ten to the group and the others to unicast stations (one in ten with a tuser
+// error on its last beat), so the buffer runs out: frames that find no free cell at their
+// start are dropped as DROP_BUFFER_FULL, frames that run out in the middle as
+// DROP_ABORT_EXHAUSTED (both must occur over the two rounds), copies the admission refuses are
+// dropped alone. An errored frame is
 // aborted by the buffer manager once its cells are allocated: it must make no copy and no
 // hand-off. When pause is released every copy of every packet the block kept is delivered in
 // order; the replicator's hand-offs show which group frames the join dropped (ita_rep_check),
@@ -24,8 +25,9 @@ class ita_test_mcast_exhaustion extends ita_test_base;
     logic [31:0] v;
     env.regs.rd(ita_regs::A_FREE_CELLS, v);
     if (v != ita_pkg::ita_num_cells(env.cfg)) begin
-      ita_log::error($sformatf("%s: %0d cells free, reset value %0d", when, v,
-                               ita_pkg::ita_num_cells(env.cfg)));
+      ita_log::error($sformatf(
+                     "%s: %0d cells free, reset value %0d", when, v, ita_pkg::ita_num_cells(env.cfg)
+                     ));
     end
   endtask
 
@@ -33,7 +35,9 @@ class ita_test_mcast_exhaustion extends ita_test_base;
     ita_frame f;
     env.seq[p].fixed_len = len;
     f                    = env.seq[p].next();
-    if ($urandom_range(4) != 0) begin
+    // Four in ten to the group; the unicast frames hold cells but no copy descriptor, so the
+    // buffer (not the copy-descriptor pool) runs out.
+    if ($urandom_range(9) < 4) begin
       for (int unsigned b = 0; b < 6; b++) f.data[b] = GROUP_MAC[47-8*b-:8];
     end
     f.err = err;
@@ -46,21 +50,21 @@ class ita_test_mcast_exhaustion extends ita_test_base;
     cycles(200);
     foreach (env.ports[p]) begin
       for (int unsigned i = 0; i < n; i++) begin
-        env.ports[p].send(group_frame(p, $urandom_range(ita_pkg::FRAME_MAX_BYTES, 700),
-                                      $urandom_range(9) == 0));
+        env.ports[p].send(
+            group_frame(p, $urandom_range(ita_pkg::FRAME_MAX_BYTES, 700), $urandom_range(9) == 0));
       end
     end
     while (env.drivers_pending() > 0) cycles(100);
     cycles(3000);
     foreach (env.ports[p]) env.ports[p].sink.force_pause = 1'b0;
     env.cpu.sink.ready_pct = 100;
-    env.drain(20000, 2000000, 1'b0);
+    env.drain(20000, 2000000, 1'b1);
   endtask
 
   virtual task body();
     ita_mcast_cfg    mcfg;
-    int unsigned     ports [$];
-    int unsigned     queues[$];
+    int unsigned     ports      [$];
+    int unsigned     queues     [$];
     longint unsigned full;
     longint unsigned abort;
     longint unsigned rx_err;
@@ -87,14 +91,25 @@ class ita_test_mcast_exhaustion extends ita_test_base;
     for (int k = 0; k < 2; k++) begin
       round(n);
       env.check_counters(1'b0, 1'b1);
+      ita_log::info($sformatf(
+                    "round %0d: %0d copies missing; block drops:%s",
+                    k + 1,
+                    env.sb.missing.size(),
+                    mcfg.drop_summary()
+                    ));
       check_free($sformatf("after round %0d", k + 1));
     end
     full   = env.last_dut[ita_counter_model::drop_idx(ita_pkg::DROP_BUFFER_FULL, 0)];
     abort  = env.last_dut[ita_counter_model::drop_idx(ita_pkg::DROP_ABORT_EXHAUSTED, 0)];
     rx_err = env.last_dut[ita_counter_model::drop_idx(ita_pkg::DROP_RX_ERROR, 0)];
-    ita_log::info($sformatf("two rounds: %0d buffer-full, %0d aborted, %0d tuser errors, %0d %s",
-                            full, abort, rx_err, env.rep.n_join_drops,
-                            "group frames dropped at the join"));
+    ita_log::info($sformatf(
+                  "two rounds: %0d buffer-full, %0d aborted, %0d tuser errors, %0d %s",
+                  full,
+                  abort,
+                  rx_err,
+                  env.rep.n_join_drops,
+                  "group frames dropped at the join"
+                  ));
     if (abort == 0) ita_log::error("no frame hit exhaustion in its middle (corner not reached)");
     if (full == 0) ita_log::error("no frame found the buffer full at its start");
     if (env.rep.n_join_drops == 0) ita_log::error("no group frame was dropped at the join");

@@ -20,8 +20,8 @@ class ita_test_mcast_rate extends ita_test_base;
 
   virtual task body();
     ita_mcast_cfg    mcfg;
-    int unsigned     ports     [$];
-    int unsigned     queues    [$];
+    int unsigned     ports      [$];
+    int unsigned     queues     [$];
     longint unsigned drops;
     longint unsigned t0;
     longint unsigned t1;
@@ -55,14 +55,19 @@ class ita_test_mcast_rate extends ita_test_base;
     per_packet = real'(copies) / real'(total);
     figure("multicast_1to8_256b_ingress_drops", $sformatf("%0d", drops), "packets", "0",
            drops == 0);
-    figure("multicast_1to8_256b_copies_per_packet", $sformatf("%0.3f", per_packet), "copies",
-           "8", copies == 8 * total && env.sb.n_matched == 8 * total);
+    figure("multicast_1to8_256b_copies_per_packet", $sformatf("%0.3f", per_packet), "copies", "8",
+           copies == 8 * total && env.sb.n_matched == 8 * total);
     ita_log::info($sformatf(
                   "multicast rate: %0d frames, %0d copies in %0d core cycles; %0d copy counts seen",
-                  total, copies, t1 - t0, env.rep.n_counted));
+                  total,
+                  copies,
+                  t1 - t0,
+                  env.rep.n_counted
+                  ));
     if (env.rep.n_counted != total) begin
-      ita_log::error($sformatf("%0d copy counts seen at the replicator for %0d frames",
-                               env.rep.n_counted, total));
+      ita_log::error(
+          $sformatf(
+          "%0d copy counts seen at the replicator for %0d frames", env.rep.n_counted, total));
     end
     ita_log::info(env.sb.latency_summary());
   endtask

@@ -21,18 +21,18 @@
 // model's counts (timing-dependent drops accounted), the tables read back as written and the
 // buffer's free count is back at its reset value.
 class ita_test_multicast extends ita_test_base;
-  int unsigned  frames_per_phase;
+  int unsigned frames_per_phase;
   ita_mcast_cfg mcfg;
-  logic [47:0]  group_mac[$];  // a group MAC entry per installed group (VLAN 1)
-  int unsigned  group_of_mac[$];
-  int unsigned  w_unicast = 40;
-  int unsigned  w_group = 30;
-  int unsigned  w_bcast = 15;
-  int unsigned  w_unknown = 15;
-  logic [11:0]  vlans[$];  // VIDs the frames of phase 3 use
+  logic [47:0] group_mac[$];  // a group MAC entry per installed group (VLAN 1)
+  int unsigned group_of_mac[$];
+  int unsigned w_unicast = 40;
+  int unsigned w_group = 30;
+  int unsigned w_bcast = 15;
+  int unsigned w_unknown = 15;
+  logic [11:0] vlans[$];  // VIDs the frames of phase 3 use
 
-  function new(ita_env env, int unsigned frames_per_phase);
-    super.new("multicast", env);
+  function new(ita_env env, int unsigned frames_per_phase, string name = "multicast");
+    super.new(name, env);
     this.frames_per_phase = frames_per_phase;
     max_core_cycles       = 20000000;
   endfunction
@@ -41,9 +41,9 @@ class ita_test_multicast extends ita_test_base;
   // to a group MAC, to the broadcast address or to an unknown unicast address. The
   // destination MAC is written over the frame's first six bytes (no checksum covers it).
   function ita_frame next(int unsigned p);
-    ita_frame    f;
-    int unsigned cat;
-    logic [47:0] da;
+    ita_frame           f;
+    int unsigned        cat;
+    logic        [47:0] da;
     cat = ita_hdr_stack::pick('{w_unicast, w_group, w_bcast, w_unknown});
     f   = env.seq[p].next();
     if (cat == 0 || f.len() < 6) return f;
@@ -161,15 +161,15 @@ class ita_test_multicast extends ita_test_base;
     while (env.drivers_pending() > 0) cycles(200);
     traffic_knobs(1'b0);
     env.drain(20000, 4000000, 1'b0);
-    ita_log::info($sformatf("phase %s: %0d frames or copies delivered", what,
-                            env.sb.n_matched - m0));
+    ita_log::info($sformatf("phase %s: %0d frames or copies delivered", what, env.sb.n_matched - m0
+                  ));
   endtask
 
   // Phase 4: group 0 rewritten while frames to it run. The versions are drawn first and given
   // to the model; afterwards every packet to the group must have taken exactly one of them.
   task automatic group_changes(int unsigned n);
-    int unsigned ports [6][$];
-    int unsigned queues[6][$];
+    int unsigned ports [6] [$];
+    int unsigned queues[6] [$];
     bit          prune [6];
     w_unicast = 10;
     w_group   = 80;
@@ -210,8 +210,8 @@ class ita_test_multicast extends ita_test_base;
     mcfg.set_group(g, '{2, 2, 0}, '{0, 1, 0}, 1'b0);
     mcfg.set_mirror(1'b1, 2, env.qpp - 1);
     for (int unsigned k = 0; k < 8; k++) begin
-      ita_frame f;
-      logic [47:0] da;
+      ita_frame        f;
+      logic     [47:0] da;
       f  = env.seq[1].next();
       da = (k % 2 == 0) ? group_mac[0] : 48'h02_BB_00_00_00_02;
       for (int unsigned b = 0; b < 6; b++) f.data[b] = da[47-8*b-:8];
@@ -228,8 +228,9 @@ class ita_test_multicast extends ita_test_base;
     logic [31:0] v;
     env.regs.rd(ita_regs::A_FREE_CELLS, v);
     if (v != ita_pkg::ita_num_cells(env.cfg)) begin
-      ita_log::error($sformatf("%s: %0d cells free, reset value %0d", when, v,
-                               ita_pkg::ita_num_cells(env.cfg)));
+      ita_log::error($sformatf(
+                     "%s: %0d cells free, reset value %0d", when, v, ita_pkg::ita_num_cells(env.cfg)
+                     ));
     end else begin
       ita_log::info($sformatf("%s: all %0d cells free", when, v));
     end
@@ -276,24 +277,21 @@ class ita_test_multicast extends ita_test_base;
     check_free("at the end");
     ita_log::info($sformatf(
                   "%0d frames in, %0d replicated (%0d copies, %0d floods, %0d mirrors, %0d empty)",
-                  env.n_in, mcfg.mc.n_replicated, mcfg.mc.n_copies, mcfg.mc.n_flooded,
-                  mcfg.mc.n_mirrored, mcfg.mc.n_empty));
+                  env.n_in,
+                  mcfg.mc.n_replicated,
+                  mcfg.mc.n_copies,
+                  mcfg.mc.n_flooded,
+                  mcfg.mc.n_mirrored,
+                  mcfg.mc.n_empty
+                  ));
     ita_log::info($sformatf(
                   "%0d frames or copies delivered, %0d missing; hand-offs %0d, join drops %0d",
-                  env.sb.n_matched, env.sb.missing.size(), env.rep.n_handed,
-                  env.rep.n_join_drops));
-    begin
-      string d;
-      d = "";
-      for (int unsigned r = 1; r < ita_pkg::NUM_DROP_REASONS; r++) begin
-        if (env.last_dut.exists(ita_counter_model::drop_idx(r, 0)) &&
-            env.last_dut[ita_counter_model::drop_idx(r, 0)] != 0) begin
-          d = {d, $sformatf(" %s %0d", ita_pkg::ita_drop_reason_e'(r),
-                            env.last_dut[ita_counter_model::drop_idx(r, 0)])};
-        end
-      end
-      ita_log::info($sformatf("block drops:%s", d));
-    end
+                  env.sb.n_matched,
+                  env.sb.missing.size(),
+                  env.rep.n_handed,
+                  env.rep.n_join_drops
+                  ));
+    ita_log::info($sformatf("block drops:%s", mcfg.drop_summary()));
     if (mcfg.mc.n_copies == 0 || mcfg.mc.n_flooded == 0 || mcfg.mc.n_mirrored == 0) begin
       ita_log::error("check did not run: no copy, flood or mirror was made");
     end

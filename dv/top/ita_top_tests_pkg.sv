@@ -35,6 +35,7 @@ package ita_top_tests_pkg;
   `include "ita_test_multicast.sv"
   `include "ita_test_mcast_rate.sv"
   `include "ita_test_mcast_exhaustion.sv"
+  `include "ita_test_mcast_driver.sv"
 
   function automatic ita_test_base ita_make_test(string name, ita_env env, ita_config_e config_sel);
     bit edge_cfg;
@@ -170,6 +171,12 @@ package ita_top_tests_pkg;
         ita_test_mcast_rate t;
         if (!edge_cfg) return null;
         t = new(env, 4000);
+        return t;
+      end
+      "mcast_driver": begin
+        ita_test_mcast_driver t;
+        if (edge_cfg) return null;
+        t = new(env, 40);
         return t;
       end
       "mcast_exhaustion": begin
