@@ -70,9 +70,6 @@ Missed targets and failing tests
 Features not built yet
 ----------------------
 
-* Multicast replicator, multicast groups and flooding (``MISS_FLOOD`` drops like ``MISS_DROP``
-  with ``DROP_DMAC_MISS``), mirroring; the decision's mirror and multicast fields are zero. The
-  queue manager's replicator ports are tied off at the top level.
 * Packet editor: routed frames leave with their received MACs, TTL and checksum.
 * Observability beyond the counters: queue watermarks, latency histograms, the capture buffer,
   the packet tracer and their interrupts.
@@ -216,9 +213,9 @@ Weaknesses of the design
   95.0 %.
 * Buffer manager and queue manager: the release port is valid/ready (``o_rel_ready``), but the
   queue manager presents releases as pulses without looking at ``o_rel_ready``; a release
-  presented while the release queue is full would be lost (asserted in the buffer manager). No
-  release occurs today: releases come only from copies refused at admission, and no decision is
-  multicast until the replicator lands.
+  presented while the release queue is full would be lost (asserted in the buffer manager). Releases
+  come from copies refused at admission, which the multicast replicator now makes possible at
+  the top level.
 * Buffer manager: a ``TBL_FREE_LIST`` entry read of a returned row waits for a cycle without a
   prefetch read of its bank's free list, a cell read for a cycle without an egress read of its
   bank; under continuous pops or reads of one bank it ends in the control unit's timeout
@@ -232,9 +229,6 @@ Weaknesses of the design
     charges are exact (:doc:`units/admission`, "Timing of the values used").
   * Admission resets to "admit everything" (alpha code 15, no minimum, every limit all
     cells).
-  * The replicator ports (``o_rep``, ``i_cpy``) are built but have no partner at the top level
-    until the multicast replicator lands: the top level ties ``i_cpy_valid`` low and
-    ``i_rep_ready`` high (no decision is multicast today).
   * Queue pointers are not writable through ``TBL_QUEUE`` and the stop-and-flush command per
     queue is not built; ``TBL_QUEUE`` and ``TBL_DESC`` reads are exercised by no test.
   * ``make synth UNIT=ita_queue_manager`` (ASAP7, slow corner, before placement, 625 MHz):
@@ -361,6 +355,31 @@ Buffer and queue core: tests and figures
 * CI time: ``incast_7to1`` takes about 8 minutes of one core (the drain of port 0's queue after
   the incast dominates), ``line_rate_65b`` about 4 and the ``line_rate_sweep`` sample about 5,
   on a machine shared with other builds.
+
+Multicast, flooding and mirroring
+---------------------------------
+
+* Per-VLAN flooding (``FLOOD_CTRL.mode`` 2) maps VLAN ``v`` to group ``v mod G``: VLANs that
+  differ by a multiple of the group count (1,024 in Edge-switch, 8 in Lab-min) share a flood
+  group. There is no per-VLAN flood table.
+* One mirror destination, ingress mirroring only (no egress mirroring); a dropped or trapped
+  frame is never mirrored (the resolver chapter's rule 10).
+* A unicast packet can be enqueued before the copies of a replicated packet joined ahead of it
+  on the same ingress port (by at most the replicator's latency, ``max(nodes, 1) + 8`` cycles
+  plus its queue); frames of one flow keep their order while the flow stays unicast or stays
+  replicated, not when mirroring of a flow is switched on or off.
+* The replicator's bound on how long a unicast pair waits behind a multicast pair holds only
+  while the queue manager serves its copy port with a multicast pair held in its join; see
+  "Buffer and queue core" below for the copy-port deadlock of this release's queue manager.
+* A ``TBL_MCAST`` write waits until no walk uses the old list; if the queue manager stopped
+  taking copies for longer than the table-access timeout (4,096 core cycles) the write would end
+  with ``TBL_ERR_TIMEOUT`` after it has landed.
+* The queue manager's file carries the hand-off of flood and mirror decisions and the new
+  ``ita_rep_req_t`` fields (a few lines in the A and J stages, no port change).
+* Not run: the replicator has no unit testbench and no top-level test with multicast traffic in
+  this branch; the model and those tests are written from the specification by the
+  verification side. Only the existing tests were run against the changed design (see the test
+  plan).
 
 Substitutions
 -------------

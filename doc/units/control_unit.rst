@@ -21,6 +21,9 @@ File                         Contents
                              B or R response register
 ``ita_ctrl_regfile.sv``      core-clock register file, per-port configuration, interrupts,
                              snapshot control, local tables
+``ita_ctrl_l3_regs.sv``      routing registers (0x0500 - 0x05FF)
+``ita_ctrl_mcast_regs.sv``   multicast, flooding and mirroring registers (0x0700 - 0x07FF),
+                             ``ita_mcast_cfg_t`` to the action resolver and the replicator
 ``ita_ctrl_tbl_engine.sv``   indirect table-access engine, table-access timeout
 ``ita_ctrl.sv``              the two FIFOs, the interrupt synchronizer, instances
 ===========================  ================================================================
@@ -148,7 +151,8 @@ when the access completes, while the register file goes on serving other accesse
   at once with ``TBL_ERR_OP``, and so do the tables whose owner is absent from the design: the
   top level passes the set of owned tables as the parameter ``TBL_OWNED`` (one bit per
   ``ita_table_e``; in this release ``TBL_PORT_CFG``, ``TBL_MAC``, ``TBL_MAC_HIT``, the four
-  buffer and queue tables, ``TBL_COUNTER`` and ``TBL_SNAPSHOT``; a unit that adds a table adds
+  buffer and queue tables, ``TBL_COUNTER``, ``TBL_SNAPSHOT``, the routing tables, ``TBL_SCHED``,
+  ``TBL_MCAST`` and ``TBL_MCAST_LIST``; a unit that adds a table adds
   its bit where it is instantiated). These accesses do not appear on the table-access bus.
 * Any other table: ``ita_ctrl_tbl_engine`` drives one ``o_tbl_req`` pulse (table, op, index,
   wdata) to every unit and waits for ``i_tbl_rsp.valid``, the OR of every unit's response, or

@@ -87,9 +87,10 @@ Function
   with ``copies = 1`` and enqueues packet entry ``{0, head_cell}``. A pair dropped by its
   decision or by admission sends ``copies = 0``. An aborted record sends nothing (the buffer
   manager has freed its cells).
-* Multicast (``mcast = 1`` and not dropped): the pair writes the packet's information and is
-  handed to the replicator on ``o_rep`` (``ita_rep_req_t``); it sends no reference set and is
-  not admitted here. The replicator returns N copies on ``i_cpy`` (below).
+* Replicated (``mcast``, ``flood`` or ``mirror`` set, and not dropped): the pair writes the
+  packet's information and is handed to the replicator on ``o_rep`` (``ita_rep_req_t``, with
+  the decision's group, flood and mirror fields, its queue as ``qid`` and the packet's
+  ``edit_idx``); it sends no reference set and is not admitted here. The replicator returns N copies on ``i_cpy`` (below).
 * Copies (``i_cpy``, ``ita_copy_req_t``, from the replicator): the first copy of a packet
   (``first``) carries the packet's total ``copies`` N and sends ``ita_refset_t`` with
   ``copies = N``; a request with ``first`` and ``copies = 0`` only frees the packet
