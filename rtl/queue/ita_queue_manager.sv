@@ -13,8 +13,8 @@
 // one cycle later. Dequeue: o_deq_valid DEQ_LATENCY = 3 cycles after i_deq_valid.
 // Handshakes: decisions, stored packets and copies valid/ready with registered ready (input
 // buffers, bypassed when empty); refsets and replicator hand-offs valid/ready, the valid never
-// depending on the ready; releases, dequeue requests and responses valid only. Table access
-// (TBL_QUEUE, TBL_DESC, read only) through ita_queue_tbl.
+// depending on the ready; releases valid/ready; dequeue requests and responses valid only.
+// Table access (TBL_QUEUE, TBL_DESC, read only) through ita_queue_tbl.
 module ita_queue_manager #(
     parameter ita_pkg::ita_cfg_t CFG = ita_pkg::ITA_CFG_EDGE_SWITCH,
     localparam int unsigned NQ = ita_pkg::ita_num_queues(CFG),
@@ -38,7 +38,8 @@ module ita_queue_manager #(
     output logic o_refset_valid,
     input logic i_refset_ready,
     output ita_pkg::ita_refset_t o_refset,
-    output logic o_rel_valid,  // one reference released
+    output logic o_rel_valid,  // one reference released (valid/ready)
+    input logic i_rel_ready,
     output ita_pkg::ita_tx_done_t o_rel,
     // multicast replicator: packets to replicate, copies to enqueue
     output logic o_rep_valid,
@@ -89,6 +90,10 @@ module ita_queue_manager #(
   // manager (and through it the bus).
   localparam int unsigned PKT_BUF_DEPTH = 32;
   localparam int unsigned RS_DEPTH = 4;
+  // Hand-off FIFO: four slots sustain one multicast pair per cycle with the slot reservation of
+  // the A stage (fill plus the hand-off in J).
+  localparam int unsigned REP_DEPTH = 4;
+  localparam int unsigned REP_CNT_W = $clog2(REP_DEPTH + 1) + 1;
 
   // ------------------------------------------------------------------------------------------
   // Parameter checks
@@ -224,19 +229,23 @@ module ita_queue_manager #(
     logic [MCAST_GROUP_W-1:0] group;
   } j_rec_t;
 
-  logic           j_valid_r;
-  j_rec_t         j_r;
-  logic           j_fire;
-  logic           last_copy_r;  // the last A pick was a copy
-  logic           pair_avail;
-  logic           pick_copy;
-  logic           a_load;
-  j_rec_t         a_pair;
-  j_rec_t         a_copy;
-  ita_port_t      pair_dst_port;
-  ita_timestamp_t timestamp_r;
+  logic                           j_valid_r;
+  j_rec_t                         j_r;
+  logic                           j_fire;
+  logic                           last_copy_r;  // the last A pick was a copy
+  logic                           pair_avail;  // a joined pair can be loaded
+  logic                           pair_to_rep;  // the pair at the heads goes to the replicator
+  logic           [REP_CNT_W-1:0] rep_reserved;
+  logic                           rep_room;
+  logic                           pick_copy;
+  logic                           a_load;
+  j_rec_t                         a_pair;
+  j_rec_t                         a_copy;
+  ita_port_t                      pair_dst_port;
+  ita_timestamp_t                 timestamp_r;
 
-  assign pair_avail = dec_avail && pkt_avail;
+  // pair_avail needs a reserved hand-off slot for a pair that goes to the replicator (below).
+  assign pair_avail = dec_avail && pkt_avail && (!pair_to_rep || rep_room);
   assign pick_copy = cpy_avail && !(pair_avail && last_copy_r);
   assign a_load = (!j_valid_r || j_fire) && (pair_avail || cpy_avail);
   assign pair_take = a_load && !pick_copy;
@@ -404,7 +413,7 @@ module ita_queue_manager #(
   assign j_rep       = !j_r.copy && !j_r.aborted && !j_r.dec_drop && j_r.mcast;
   assign j_info      = j_rep || (!j_r.copy && j_keep);
   assign j_drop      = j_r.copy ? (j_r.free_pkt || !j_keep) : (!j_rep && !j_keep);
-  assign j_fire      = j_valid_r && !j_desc_wait && !(j_entry && rs_full) && !(j_rep && rep_full);
+  assign j_fire      = j_valid_r && !j_desc_wait && !(j_entry && rs_full);
   assign adm_charge  = j_fire && j_keep;
 
   // Drop order: abort, decision drop, empty group; then admission, then no copy descriptor.
@@ -460,6 +469,9 @@ module ita_queue_manager #(
   logic      [        RS_ENTRY_W-1:0] rs_data;
   logic                               rs_fifo_valid;
   logic                               rs_direct;  // J offers its entry past the empty FIFO
+  logic                               rs_direct_ok;  // ... and it can execute (release slot)
+  logic                               rs_head_ok;  // the FIFO head can execute (release slot)
+  logic                               rel_full;  // release FIFO full (registered)
   logic                               rs_direct_take;
   logic                               rs_head_take;
   logic                               rs_push;
@@ -483,15 +495,21 @@ module ita_queue_manager #(
     rs_new.frame_len  = j_r.frame_len;
   end
 
-  assign rs_head        = rs_entry_t'(rs_data);
-  assign rs_direct      = !rs_fifo_valid && j_fire && j_entry;
-  assign rs_direct_take = rs_direct && (!j_refset || i_refset_ready);
-  assign rs_head_take   = rs_fifo_valid && (!rs_head.has_refset || i_refset_ready);
-  assign rs_push        = j_fire && j_entry && !rs_direct_take;
-  assign rs_take        = rs_direct_take || rs_head_take;
-  assign rs_taken       = rs_fifo_valid ? rs_head : rs_new;
-  assign o_refset_valid = rs_fifo_valid ? rs_head.has_refset : (rs_direct && j_refset);
-  assign o_refset       = rs_fifo_valid ? rs_head.refset : j_refset_data;
+  // An entry with a release executes only with a release FIFO slot free (a register), and its
+  // reference set is offered only then, so the offer never depends on i_rel_ready and a set
+  // once offered stays offered: only this entry can push a release.
+  assign rs_head = rs_entry_t'(rs_data);
+  assign rs_direct = !rs_fifo_valid && j_fire && j_entry;
+  assign rs_direct_ok = rs_direct && (!j_rel || !rel_full);
+  assign rs_head_ok = rs_fifo_valid && (!rs_head.rel || !rel_full);
+  assign rs_direct_take = rs_direct_ok && (!j_refset || i_refset_ready);
+  assign rs_head_take = rs_head_ok && (!rs_head.has_refset || i_refset_ready);
+  assign rs_push = j_fire && j_entry && !rs_direct_take;
+  assign rs_take = rs_direct_take || rs_head_take;
+  assign rs_taken = rs_fifo_valid ? rs_head : rs_new;
+  assign o_refset_valid = rs_fifo_valid ? (rs_head_ok && rs_head.has_refset)
+                                        : (rs_direct_ok && j_refset);
+  assign o_refset = rs_fifo_valid ? rs_head.refset : j_refset_data;
 
   ita_fifo_sync #(
       .WIDTH(RS_ENTRY_W),
@@ -510,19 +528,15 @@ module ita_queue_manager #(
       .o_count      (rs_count)
   );
 
-  // The enqueue (L stage input) and the release, from the entry taken.
-  logic         enq_l_valid_r;
-  rs_entry_t    enq_l_r;
-  logic         rel_valid_r;
-  ita_tx_done_t rel_r;
+  // The enqueue (L stage input), from the entry taken.
+  logic      enq_l_valid_r;
+  rs_entry_t enq_l_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       enq_l_valid_r <= 1'b0;
-      rel_valid_r   <= 1'b0;
     end else begin
       enq_l_valid_r <= rs_take && rs_taken.enq;
-      rel_valid_r   <= rs_take && rs_taken.rel;
     end
   end
 
@@ -530,24 +544,54 @@ module ita_queue_manager #(
     if (rs_take && rs_taken.enq) begin
       enq_l_r <= rs_taken;
     end
-    if (rs_take && rs_taken.rel) begin
-      rel_r.head_cell  <= rs_taken.head_cell;
-      rel_r.cell_count <= rs_taken.cells;
-    end
   end
 
-  assign o_rel_valid = rel_valid_r;
-  assign o_rel       = rel_r;
+  // Releases to the buffer manager (valid/ready): a FIFO whose full flag holds back the entry
+  // that would release, so a release burst longer than the buffer manager's release queue
+  // waits in the reference-set FIFO and, behind it, in J; none is lost.
+  localparam int unsigned REL_DEPTH = 2;
+  localparam int unsigned REL_W = $bits(ita_tx_done_t);
+
+  ita_tx_done_t                           rel_new;
+  logic         [              REL_W-1:0] rel_data;
+  logic                                   rel_almost_full;
+  logic                                   rel_empty;
+  logic         [$clog2(REL_DEPTH+1)-1:0] rel_count;
+
+  always_comb begin
+    rel_new            = '0;
+    rel_new.head_cell  = rs_taken.head_cell;
+    rel_new.cell_count = rs_taken.cells;
+  end
+
+  ita_fifo_sync #(
+      .WIDTH(REL_W),
+      .DEPTH(REL_DEPTH)
+  ) u_rel_fifo (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_push       (rs_take && rs_taken.rel),
+      .i_data       (rel_new),
+      .o_full       (rel_full),
+      .o_almost_full(rel_almost_full),
+      .o_valid      (o_rel_valid),
+      .o_data       (rel_data),
+      .i_pop        (o_rel_valid && i_rel_ready),
+      .o_empty      (rel_empty),
+      .o_count      (rel_count)
+  );
+
+  assign o_rel = ita_tx_done_t'(rel_data);
 
   // ------------------------------------------------------------------------------------------
   // Replicator hand-off, packet information, drop event
   // ------------------------------------------------------------------------------------------
 
-  ita_rep_req_t             rep_new;
-  logic         [REP_W-1:0] rep_data;
-  logic                     rep_almost_full;
-  logic                     rep_empty;
-  logic         [      1:0] rep_count;
+  ita_rep_req_t                           rep_new;
+  logic         [              REP_W-1:0] rep_data;
+  logic                                   rep_almost_full;
+  logic                                   rep_empty;
+  logic         [$clog2(REP_DEPTH+1)-1:0] rep_count;
 
   always_comb begin
     rep_new             = '0;
@@ -568,7 +612,7 @@ module ita_queue_manager #(
 
   ita_fifo_sync #(
       .WIDTH(REP_W),
-      .DEPTH(2)
+      .DEPTH(REP_DEPTH)
   ) u_rep_fifo (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
@@ -583,7 +627,15 @@ module ita_queue_manager #(
       .o_count      (rep_count)
   );
 
-  assign o_rep = ita_rep_req_t'(rep_data);
+  assign o_rep        = ita_rep_req_t'(rep_data);
+
+  // A pair that goes to the replicator is loaded only with a hand-off FIFO slot reserved for it
+  // (the FIFO's fill plus the hand-off J holds), so J never waits for the replicator and the
+  // copy port, which returns the copies of earlier hand-offs, is served whatever the FIFO's
+  // state; a held pair waits in the input buffers instead.
+  assign pair_to_rep  = !pkt_head.aborted && !a_pair.dec_drop && a_pair.mcast;
+  assign rep_reserved = REP_CNT_W'(rep_count) + REP_CNT_W'(j_valid_r && j_rep);
+  assign rep_room     = (rep_reserved < REP_CNT_W'(REP_DEPTH));
 
   logic          info_wr_r;
   ita_cell_ptr_t info_cell_r;
@@ -795,7 +847,8 @@ module ita_queue_manager #(
   assign unused_fifo_status = ^{dec_buf_almost_full, dec_buf_count, pkt_buf_almost_full,
                                 pkt_buf_count, cpy_buf_almost_full, cpy_buf_count,
                                 rs_almost_full, rs_empty, rs_count, rep_almost_full, rep_empty,
-                                rep_count, enq_l_r.has_refset, enq_l_r.refset, enq_l_r.enq,
+                                rep_count, rep_full, rel_almost_full, rel_empty, rel_count,
+                                enq_l_r.has_refset, enq_l_r.refset, enq_l_r.enq,
                                 enq_l_r.rel};
 
   // ------------------------------------------------------------------------------------------
@@ -840,6 +893,23 @@ module ita_queue_manager #(
   a_refset_held :
   assert property (p_refset_held)
   else $error("%m: refset changed before i_refset_ready");
+
+  property p_rel_held;
+    @(posedge i_clk) disable iff (!i_rst_n) o_rel_valid && !i_rel_ready |=> o_rel_valid && $stable(
+        o_rel
+    );
+  endproperty
+  a_rel_held :
+  assert property (p_rel_held)
+  else $error("%m: release changed before i_rel_ready");
+
+  // A release is pushed only with a slot free (the entry waits otherwise).
+  property p_rel_room;
+    @(posedge i_clk) disable iff (!i_rst_n) rs_take && rs_taken.rel |-> !rel_full;
+  endproperty
+  a_rel_room :
+  assert property (p_rel_room)
+  else $error("%m: release pushed into a full release FIFO");
 
   property p_rep_held;
     @(posedge i_clk) disable iff (!i_rst_n) o_rep_valid && !i_rep_ready |=> o_rep_valid && $stable(
@@ -889,6 +959,14 @@ module ita_queue_manager #(
   a_copy_queue :
   assert property (p_copy_queue)
   else $error("%m: copy names queue %0d or %0d copies", cpy_head.qid, cpy_head.copies);
+
+  // The A stage reserved a hand-off slot for every pair that J hands to the replicator.
+  property p_rep_reserved;
+    @(posedge i_clk) disable iff (!i_rst_n) j_fire && j_rep |-> !rep_full;
+  endproperty
+  a_rep_reserved :
+  assert property (p_rep_reserved)
+  else $error("%m: hand-off to the replicator without a reserved slot");
 
   property p_drop_has_reason;
     @(posedge i_clk) disable iff (!i_rst_n) j_fire && j_drop |-> (j_reason != DROP_NONE);
