@@ -345,9 +345,8 @@ Multicast, flooding and mirroring
   on the same ingress port (by at most the replicator's latency, ``max(nodes, 1) + 8`` cycles
   plus its queue); frames of one flow keep their order while the flow stays unicast or stays
   replicated, not when mirroring of a flow is switched on or off.
-* The replicator's bound on how long a unicast pair waits behind a multicast pair holds only
-  while the queue manager serves its copy port with a multicast pair held in its join; see
-  "Buffer and queue core" below for the copy-port deadlock of this release's queue manager.
+* The bound on how long a unicast pair waits behind a replicated pair (the replicator
+  chapter's cycle budget) is computed, not measured.
 * A ``TBL_MCAST`` write waits until no walk uses the old list; if the queue manager stopped
   taking copies for longer than the table-access timeout (4,096 core cycles) the write would end
   with ``TBL_ERR_TIMEOUT`` after it has landed.

@@ -208,15 +208,15 @@ Cycle budget
   cycles. Eight copies need at most 9 walk cycles (a flood group of nine nodes with the
   ingress port pruned) and at most 16 cycles of the queue manager's copy port: one packet every
   16 cycles is sustained, 3.4 times the required rate.
-* Bound on unicast behind a long list: a unicast pair waits at the queue manager's join only
-  while the pair ahead of it is a multicast pair and the hand-off FIFO (2 entries) is full. The
+* Bound on unicast behind a long list: a unicast pair waits in the queue manager's input
+  buffers only while the pair ahead of it is a replicated pair that finds no free slot of the
+  hand-off FIFO (4 entries; the queue manager reserves the slot before the pair enters its
+  join, so its copy port is served meanwhile). The
   hand-off FIFO drains one request whenever the replicator's input buffer has room, which is
   at least once per packet the emitter finishes: at most ``2 * (NA + 1) + 2`` cycles (22 in
   Edge-switch, 14 in Lab-min) while the queue manager keeps taking copies at its slowest rate.
   So a unicast pair waits at most ``2 * (NA + 1) + 2`` cycles per multicast pair ahead of it at
-  the join, and not at all behind multicast packets that have already been handed off. This
-  bound holds only while the queue manager serves its copy port with a multicast pair waiting
-  at its join (:doc:`../known_issues`, "Buffer and queue core").
+  the join, and not at all behind multicast packets that have already been handed off.
 
 Errors
 ------
