@@ -272,6 +272,12 @@ into the list RAM's request register), K (two 4-bit compares and a ``NA``:1 enab
 multiplexer into the slot registers), H (a 10-bit popcount), and the emitter (a find-first-set
 over at most 10 bits and the slot multiplexer into the output register).
 
+Measured with ``make synth UNIT=ita_replicator`` (ASAP7, slow corner, before placement, 625 MHz,
+30 % of the period as input and output delay): Edge-switch meets timing with a worst slack of
++740.1 ps (8,021 cells; the group and list RAMs on macros), Lab-min with +765.7 ps (6,972
+cells). The worst paths start at input ports (the port enables into the gather buffers' valid
+bits, the table request into its capture register).
+
 Assertions
 ----------
 

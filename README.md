@@ -5,8 +5,8 @@ embedded switches and enterprise switch ASICs: eight 25G MAC-client ports and a 
 512-bit core at 625 MHz, a line-rate L2-L4 header parser, exact-match MAC/VLAN forwarding with
 hardware learning and aging, IPv4/IPv6 longest-prefix routing with a next-hop table, a shared
 packet buffer of 64-byte cells with dynamic per-queue admission, cell-linked queues, a
-three-level egress scheduler per port (strict priority, DWRR, token-bucket shapers) and an
-egress dispatcher, with an AXI4-Lite control slave for registers, tables and counters. The specification is in `doc/`
+three-level egress scheduler per port (strict priority, DWRR, token-bucket shapers), a
+multicast replicator with flooding and mirroring, and an egress dispatcher, with an AXI4-Lite control slave for registers, tables and counters. The specification is in `doc/`
 (reStructuredText, start at `doc/index.rst`).
 
 ```
@@ -20,10 +20,13 @@ egress dispatcher, with an AXI4-Lite control slave for registers, tables and cou
                             +-------------+   +-------------+     |    SP/DWRR, shapers
                             | action      |<->| exact-match |     | decisions  +----------+
                             | resolver,   |   | engine,     |-----+
-                            | next hops   |<->| learn, age  |   +-------------+
-                            +-------------+   +-------------+   | prefix match|
-                                   ^--------------------------->| IPv4 / IPv6 |
-                                                                +-------------+
+                            | next hops   |<->| learn, age  |   +-------------+  +------------+
+                            +-------------+   +-------------+   | prefix match|  | multicast  |
+                                   ^--------------------------->| IPv4 / IPv6 |  | replicator |
+                                                                +-------------+  | groups,    |
+                                                                                 | lists      |
+                                                                                 +------------+
+                                       (hand-offs from and copies to the queue manager)
             control clock (200 MHz): AXI4-Lite slave, registers, indirect table access,
             interrupt; 64-bit statistics counters with atomic snapshot (core clock)
 ```
@@ -97,12 +100,20 @@ packet against the reference model.
 - **Prefix-match engine**: a pipelined multibit trie per family with one SRAM per level (IPv4,
   IPv6 up to /64), one lookup per core cycle with a fixed latency, a default route, updates by a
   hardware sequencer that commit by one pointer write, node reclamation after the pipeline
-  drains; a next-hop table (port, destination MAC, VLAN and MPLS actions, drop or trap).
+  drains; a next-hop table (port, destination MAC, VLAN and MPLS actions, drop, trap or a
+  multicast group, mirror action).
 - **Action resolver**: CPU inject bypass, port enable, tuser-error, malformed and invalid-source
   drops, bridged forwarding on a destination hit, routing of frames to a router MAC (TTL and
   hop-limit traps, router-address and IPv4-options traps, route miss drop or trap, next-hop
   actions), same-port and disabled-port drops, traps to the CPU, destination-miss policy, one
-  drop or trap reason per frame.
+  drop or trap reason per frame; multicast groups named by a MAC entry or a next hop, flooding
+  of broadcast and unknown destinations (every enabled port but the ingress port, a flood group
+  per ingress port, or per VLAN), ingress mirroring and mirror actions of MAC and next-hop
+  entries to one mirror port or the CPU.
+- **Multicast replicator**: 1,024 (8) groups and 4,096 (64) replication-list nodes (port,
+  queue, edit index), one node read per cycle, copies by reference (one stored packet, its copy
+  count on the first copy, a per-copy descriptor each), all copies of a packet before the next
+  packet's, ingress-port pruning per group, group changes under traffic by one entry write.
 - **Buffer manager**: 1 MiB (16 KiB) of 64-byte cells in two single-port banks with their own
   free lists, the bank chosen one cycle ahead with every macro pin from a register (a write
   never goes to the bank being read), one bus word per cycle at every length, reference counts
@@ -167,9 +178,8 @@ above were timed alone. No placed run exists (`make pnr` is not implemented).
 
 ## Not built yet
 
-Multicast replicator, multicast groups, flooding and mirroring; the packet editor (routed frames
-leave with their received headers); queue watermarks, latency histograms, the capture buffer,
-the packet tracer and the observability interrupts; the 1-to-8 multicast figure; `make pnr`
+The packet editor (routed frames leave with their received headers); queue watermarks, latency
+histograms, the capture buffer, the packet tracer and the observability interrupts; `make pnr`
 (fails with a message). `make mutants` runs its table of deliberate test bugs, which is empty
 in this release, so it fails.
 
