@@ -78,7 +78,11 @@ requests leave registers and their responses arrive from the engines' output reg
 boundary. A one-off synthesis of the resolver
 with the exact-match engine before routing (Yosys and ABC onto the ASAP7 slow-corner cells,
 OpenSTA at 1.6 ns before placement, outside any make target; see the exact-match chapter) met
-the clock on every register endpoint.
+the clock on every register endpoint. With groups, flooding and mirroring, ``make synth
+UNIT=ita_action_resolver`` (the OpenROAD flow's synthesis, ASAP7 slow corner, before placement,
+625 MHz, 30 % of the period as input and output delay) meets timing: worst slack +409.0 ps in
+Edge-switch (25,248 cells, the next-hop table on macros) and +270.1 ps in Lab-min (19,490
+cells), both on the path from the parse result into the route lookup request.
 
 Groups, floods and mirrors need no memory read in the resolver: a group is named by the
 destination entry at the bridged merge or by the next-hop entry at the routed merge, the flood
