@@ -116,6 +116,7 @@ class ita_regs;
   static function logic [127:0] mac_entry_bits(logic [11:0] vid, logic [47:0] mac,
                                                int unsigned port, bit is_static);
     ita_pkg::ita_mac_entry_t e;
+    e           = '0;
     e.valid     = 1'b1;
     e.is_static = is_static;
     e.key.vid   = vid;

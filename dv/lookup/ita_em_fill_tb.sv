@@ -400,7 +400,8 @@ module ita_em_fill_tb #(
     report.check(fail_pulses == n_fail, $sformatf(
                  "%0d insert-failure pulses for %0d failed inserts", fail_pulses, n_fail));
     tbl_access(TBL_MAC, TBL_OP_SEARCH, '0, entry_data(
-               '{valid: 1'b0, is_static: 1'b0, key: failed_key, port: '0}), answer);
+               '{valid: 1'b0, is_static: 1'b0, key: failed_key, port: '0, default: '0}),
+               answer);
     report.check(answer.status == TBL_ERR_MISS, "the key of the failed insert was stored");
 
     // Every inserted key is found by key with its entry.

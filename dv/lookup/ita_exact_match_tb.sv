@@ -313,6 +313,7 @@ module ita_exact_match_tb #(
   function automatic logic [TBL_DATA_W-1:0] entry_data(logic valid, logic st, ita_mac_key_t key,
                                                        ita_port_t port);
     ita_mac_entry_t e;
+    e           = '0;
     e.valid     = valid;
     e.is_static = st;
     e.key       = key;
