@@ -172,6 +172,7 @@ the unit-testbench figures marked so were measured before the units were merged)
 | 1-to-8 multicast of 256-byte frames at line rate | not measured: the replicator is not built | 0 ingress drops | **no** | -- |
 | Mixed random traffic, 3,200 frames, every header stack, faults, back-pressure | 2,496 delivered and matched, the rest dropped with their reasons; every parse result and decision equal to the model's; latency 41.2 / 182.1 / 2171.3 core cycles (min / mean / max) | checked against the model | yes | `make sim` |
 | Units timed alone at 625 MHz (ASAP7, slow corner, before placement): buffer manager, queue manager, parser, exact match, prefix match, scheduler | worst slack +155.8 / -48.9 (one endpoint) / +48.3 / +207.4 / +515 / +22.2 ps in Edge-switch | 0 ps | queue manager **no** | `make synth UNIT=<module>` |
+| Multicast replicator and action resolver timed alone at 625 MHz (ASAP7, slow corner, before placement) | worst slack +740.1 / +409.0 ps in Edge-switch, +765.7 / +270.1 ps in Lab-min | 0 ps | yes | `make synth UNIT=ita_replicator`, `UNIT=ita_action_resolver` |
 
 The whole configurations were not synthesized again in this release (`make synth`); the units
 above were timed alone. No placed run exists (`make pnr` is not implemented).
