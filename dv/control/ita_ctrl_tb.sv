@@ -537,14 +537,17 @@ module ita_ctrl_tb #(
     return w >= 16'h0240 && w < 16'h0240 + 16'(4 * CFG.queues_per_port);
   endfunction
 
-  // The routing (0x0500 - 0x05A0) and egress scheduler (0x0600 - 0x0608) registers of the
-  // register reference; their values are not modelled here (the top-level registers test checks
-  // their reset values and access types).
+  // The routing (0x0500 - 0x05A0), egress scheduler (0x0600 - 0x0608) and multicast (0x0700 -
+  // 0x0710, FLOOD_GROUP at 0x0740 + 4p) registers of the register reference; their values are
+  // not modelled here (the top-level registers test checks their reset values and access
+  // types).
   function automatic bit is_unit_reg(logic [15:0] w);
     if (w >= 16'h0500 && w < 16'h0500 + 16'(8 * NA)) return 1'b1;
     if (w inside {16'h0580, 16'h0584, 16'h0590, 16'h0594, 16'h0598, 16'h059C, 16'h05A0})
       return 1'b1;
     if (w inside {16'h0600, 16'h0604, 16'h0608}) return 1'b1;
+    if (w inside {16'h0700, 16'h0704, 16'h0708, 16'h070C, 16'h0710}) return 1'b1;
+    if (w >= 16'h0740 && w < 16'h0740 + 16'(4 * NA)) return 1'b1;
     return 1'b0;
   endfunction
 
@@ -1286,7 +1289,7 @@ module ita_ctrl_tb #(
     tbl_access(TBL_PORT_CFG, TBL_OP_INSERT, 24'd0, rand128(), TBL_ERR_OP, "PORT_CFG op");
     // Undefined table and operation codes.
     for (int i = 0; i < 4; i++)
-      tbl_access(5'($urandom_range(17, 31)), 3'($urandom_range(4)), 24'($urandom), rand128(),
+      tbl_access(5'($urandom_range(18, 31)), 3'($urandom_range(4)), 24'($urandom), rand128(),
                  TBL_ERR_OP, "undefined table");
     for (int op = 5; op < 8; op++)
       tbl_access(TBL_MAC, 3'(op), 24'($urandom), rand128(), TBL_ERR_OP, "undefined op");

@@ -474,8 +474,8 @@ module ita_exact_match_tb #(
         fail($sformatf("read of index %0d beyond the table: %s", index, r.status.name()));
     end else if (!ok) begin
       fail($sformatf("read of index %0d: %s", index, r.status.name()));
-    end else if (r.rdata[TBL_DATA_W-1:66] != '0) begin
-      fail("read with non-zero rdata above bit 65");
+    end else if (r.rdata[TBL_DATA_W-1:$bits(ita_mac_entry_t)] != '0) begin
+      fail($sformatf("read with non-zero rdata above bit %0d", $bits(ita_mac_entry_t) - 1));
     end else if (e.valid && !(model.exists(
             e.key
         ) && model[e.key].port == e.port && model[e.key].is_static == e.is_static)) begin
