@@ -19,14 +19,6 @@ Missed targets and failing tests
   and the buffer manager's registered cell-read response (``RD_LATENCY`` 3), each added for the
   625 MHz timing rule. Earlier figures of this test: 44.9, 43.3, 42.4 and, on the front end
   alone, 40.8 cycles; the target is not reached in this release.
-* ``ita_qm_tb`` (queue manager unit testbench, all three configurations, ``known-fail``): after
-  its rework for the entry-based queues (tags equal on both records, head cells unique among
-  held packets, dequeues ``DEQ_MIN_GAP`` apart, ``DEQ_LATENCY`` from the package, the
-  descriptor-exhaustion phase removed because unicast packets take no descriptor) its first
-  random phase ends with "no cells released for 100000 cycles" and no other error: no pair
-  completes in the testbench, while the same queue manager passes the top-level tests. The
-  cause (testbench or design) is not found yet. At the base of this work the testbench never
-  set the packet tags that the join's assertion compares.
 * 625 MHz (``make synth UNIT=<module>``, OpenROAD flow synthesis for ASAP7, slow corner,
   before placement): every unit redesigned in this release was timed alone, and all meet the
   clock but one: the queue manager in Edge-switch misses by -48.9 ps on one endpoint (the info
@@ -62,17 +54,10 @@ Missed targets and failing tests
   dequeue of a single-cell queue in one cycle while its shaper runs out of tokens) is reached 2
   or 3 times where the testbench requires 5 (Lab-min seed 2, Edge-switch seeds 1 and 2);
   Lab-min seed 1 reaches it and passes.
-* ``ita_bufq_chain_tb.copies_lab`` (``known-fail``): the queue manager's copy port deadlocks in
-  Lab-min while a multicast pair waits for room in the hand-off to the replicator (see "Buffer
-  and queue core" below). A known hang of the copy path: multicast is not used until the
-  replicator lands, but it must be fixed first.
 
 Features not built yet
 ----------------------
 
-* Multicast replicator, multicast groups and flooding (``MISS_FLOOD`` drops like ``MISS_DROP``
-  with ``DROP_DMAC_MISS``), mirroring; the decision's mirror and multicast fields are zero. The
-  queue manager's replicator ports are tied off at the top level.
 * Packet editor: routed frames leave with their received MACs, TTL and checksum.
 * Observability beyond the counters: queue watermarks, latency histograms, the capture buffer,
   the packet tracer and their interrupts.
@@ -214,11 +199,6 @@ Weaknesses of the design
 * Exact match, Lab-min: fill at the first failed insert is 62 to 68 of 68 places over seeds 1
   to 40 of ``ita_em_fill_tb`` (lowest 91.2 %), close to the 90 % bound; Edge-switch measures
   95.0 %.
-* Buffer manager and queue manager: the release port is valid/ready (``o_rel_ready``), but the
-  queue manager presents releases as pulses without looking at ``o_rel_ready``; a release
-  presented while the release queue is full would be lost (asserted in the buffer manager). No
-  release occurs today: releases come only from copies refused at admission, and no decision is
-  multicast until the replicator lands.
 * Buffer manager: a ``TBL_FREE_LIST`` entry read of a returned row waits for a cycle without a
   prefetch read of its bank's free list, a cell read for a cycle without an egress read of its
   bank; under continuous pops or reads of one bank it ends in the control unit's timeout
@@ -232,9 +212,6 @@ Weaknesses of the design
     charges are exact (:doc:`units/admission`, "Timing of the values used").
   * Admission resets to "admit everything" (alpha code 15, no minimum, every limit all
     cells).
-  * The replicator ports (``o_rep``, ``i_cpy``) are built but have no partner at the top level
-    until the multicast replicator lands: the top level ties ``i_cpy_valid`` low and
-    ``i_rep_ready`` high (no decision is multicast today).
   * Queue pointers are not writable through ``TBL_QUEUE`` and the stop-and-flush command per
     queue is not built; ``TBL_QUEUE`` and ``TBL_DESC`` reads are exercised by no test.
   * ``make synth UNIT=ita_queue_manager`` (ASAP7, slow corner, before placement, 625 MHz):
@@ -358,26 +335,20 @@ Multicast, flooding and mirroring: verification
 Buffer and queue core: tests and figures
 ----------------------------------------
 
-* ``ita_bufq_chain_tb.copies`` (chained buffer and queue managers with multicast copies,
-  ``known-fail``): the queue manager stops serving its copy port while the join holds a
-  multicast pair that waits for room in the hand-off FIFO (``o_rep``): the admission stage loads
-  nothing behind the held pair, so the copies of earlier packets are never taken, the
-  testbench's replicator (which queues up to four hand-offs while it sends copies) fills its
-  queue and stops taking hand-offs, and the chained units deadlock after about 130 packets
-  (``ita_bufq_chain_tb.copies_lab``: Lab-min, seed 1, with both redesigned units merged; the
-  run ends at its watchdog). The queue manager chapter gives the copy port priority so that a
-  replicator in the middle of a packet's copies is not held behind new packets; a replicator
-  with a bounded queue needs that to hold whatever the hand-off FIFO's state. In Edge-switch
-  (``ita_bufq_chain_tb.copies``, seed 1) the same phase passes: 1,498 copies of 344 multicast
-  packets, 43 of them with eight copies, every cell free afterwards.
-* Not exercised by a passing test: releases of refused copies into the buffer manager (only in
-  the failing copies variant), copy-descriptor exhaustion (the testbench's replicator waits
+* ``ita_bufq_chain_tb`` copy phases (``copies``, ``releases``): every copy is charged its
+  packet's cells, so the admission model, which admits a unicast packet when its record arrives
+  and a copy when the copy port takes it, cannot predict refusals at the global limit in the
+  order the queue manager's J stage makes them; these phases set the limits to the largest
+  register value (Lab-min reached the global limit of 256 cells with the reset values and
+  failed on the refusal order). Admission with copies is therefore not checked against the
+  model; phase ``admission`` checks it for unicast packets, one at a time.
+* ``ita_bufq_chain_tb.releases`` provokes the release back-pressure only briefly in Lab-min
+  (a done at most every fourth cycle there, one core word per cell read of four): 1 cycle with
+  a release waiting for ``o_rel_ready`` in 250 releases (seeds 1 and 2); the test requires at
+  least one.
+* Not exercised by a passing test: copy-descriptor exhaustion (the testbench's replicator waits
   for free copy descriptors), and the occupancy outputs ``o_q_pkts``, ``o_q_bytes``,
   ``o_q_cells``.
-* Interface mismatch: the buffer manager's release port has ``o_rel_ready`` and takes a release
-  only while it is high; the queue manager has no input for it and presents releases freely
-  (the top level leaves ``o_rel_ready`` unconnected). A burst of releases longer than the
-  buffer manager's eight-entry release queue would be lost.
 * ``incast_7to1`` programs the dynamic threshold with alpha = 1 on every queue index and
   leaves the other admission registers at their reset values; other settings are measured only
   at unit level (``ita_bufq_chain_tb`` phase ``admission``, one packet at a time with the egress
@@ -390,6 +361,40 @@ Buffer and queue core: tests and figures
 * CI time: ``incast_7to1`` takes about 8 minutes of one core (the drain of port 0's queue after
   the incast dominates), ``line_rate_65b`` about 4 and the ``line_rate_sweep`` sample about 5,
   on a machine shared with other builds.
+
+Multicast, flooding and mirroring
+---------------------------------
+
+* Per-VLAN flooding (``FLOOD_CTRL.mode`` 2) maps VLAN ``v`` to group ``v mod G``: VLANs that
+  differ by a multiple of the group count (1,024 in Edge-switch, 8 in Lab-min) share a flood
+  group. There is no per-VLAN flood table.
+* One mirror destination, ingress mirroring only (no egress mirroring); a dropped or trapped
+  frame is never mirrored (the resolver chapter's rule 10).
+* A unicast packet can be enqueued before the copies of a replicated packet joined ahead of it
+  on the same ingress port (by at most the replicator's latency, ``max(nodes, 1) + 8`` cycles
+  plus its queue); frames of one flow keep their order while the flow stays unicast or stays
+  replicated, not when mirroring of a flow is switched on or off.
+* The bound on how long a unicast pair waits behind a replicated pair (the replicator
+  chapter's cycle budget) is computed, not measured.
+* A ``TBL_MCAST`` write waits until no walk uses the old list; if the queue manager stopped
+  taking copies for longer than the table-access timeout (4,096 core cycles) the write would end
+  with ``TBL_ERR_TIMEOUT`` after it has landed.
+* The queue manager's file carries the hand-off of flood and mirror decisions and the new
+  ``ita_rep_req_t`` fields (a few lines in the A and J stages, no port change).
+* The replicator has no unit testbench of its own. The verification side's top-level tests
+  (``multicast``, ``mcast_exhaustion``, ``mcast_rate``; not yet in ``dv/tests.list``) were run
+  on this branch: ``multicast`` and ``mcast_exhaustion`` fail in Lab-min, seed 1 (86 and 138
+  errors). A traced run of ``multicast`` showed the replicated decisions, the hand-offs and each
+  packet's copies equal to the model's verdicts; the reported errors are frames with two copies
+  on one MAC port (a group or flood copy and the mirror copy) and counter differences under
+  paused ports (copies refused at admission, copy-descriptor exhaustion in Lab-min's pool of 32).
+  Their analysis is open. ``mcast_rate`` (Edge-switch, seed 1) measures
+  ``multicast_1to8_256b_ingress_drops`` 0 (target 0) and
+  ``multicast_1to8_256b_copies_per_packet`` 8.000 (target 8), all 32,000 copies matched, and
+  fails on the counters: the model counts the copy to the group's explicitly named ingress port
+  as a drop of port 0 instead of an enqueue on its queue.
+* ``duplicates``: the replicator's table-request capture and memory port repeat the next-hop
+  table's shape (the same access protocol); not factored into a shared cell.
 
 Substitutions
 -------------

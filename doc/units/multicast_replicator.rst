@@ -208,15 +208,15 @@ Cycle budget
   cycles. Eight copies need at most 9 walk cycles (a flood group of nine nodes with the
   ingress port pruned) and at most 16 cycles of the queue manager's copy port: one packet every
   16 cycles is sustained, 3.4 times the required rate.
-* Bound on unicast behind a long list: a unicast pair waits at the queue manager's join only
-  while the pair ahead of it is a multicast pair and the hand-off FIFO (2 entries) is full. The
+* Bound on unicast behind a long list: a unicast pair waits in the queue manager's input
+  buffers only while the pair ahead of it is a replicated pair that finds no free slot of the
+  hand-off FIFO (4 entries; the queue manager reserves the slot before the pair enters its
+  join, so its copy port is served meanwhile). The
   hand-off FIFO drains one request whenever the replicator's input buffer has room, which is
   at least once per packet the emitter finishes: at most ``2 * (NA + 1) + 2`` cycles (22 in
   Edge-switch, 14 in Lab-min) while the queue manager keeps taking copies at its slowest rate.
   So a unicast pair waits at most ``2 * (NA + 1) + 2`` cycles per multicast pair ahead of it at
-  the join, and not at all behind multicast packets that have already been handed off. This
-  bound holds only while the queue manager serves its copy port with a multicast pair waiting
-  at its join (:doc:`../known_issues`, "Buffer and queue core").
+  the join, and not at all behind multicast packets that have already been handed off.
 
 Errors
 ------
@@ -272,6 +272,12 @@ into the list RAM's request register), K (two 4-bit compares and a ``NA``:1 enab
 multiplexer into the slot registers), H (a 10-bit popcount), and the emitter (a find-first-set
 over at most 10 bits and the slot multiplexer into the output register).
 
+Measured with ``make synth UNIT=ita_replicator`` (ASAP7, slow corner, before placement, 625 MHz,
+30 % of the period as input and output delay): Edge-switch meets timing with a worst slack of
++740.1 ps (8,021 cells; the group and list RAMs on macros), Lab-min with +765.7 ps (6,972
+cells). The worst paths start at input ports (the port enables into the gather buffers' valid
+bits, the table request into its capture register).
+
 Assertions
 ----------
 
@@ -283,5 +289,8 @@ present queue; one table access outstanding; the walk never reads past ``NL``.
 Verification status
 -------------------
 
-Written before the RTL; the unit testbench and the top-level tests are written from this
-chapter by the verification side.
+Written before the RTL; the model and the top-level tests (``multicast``, ``mcast_rate``,
+``mcast_exhaustion``) are written from this chapter by the verification side, and there is no
+unit testbench. ``mcast_rate`` (Edge-switch, seed 1) measured 0 ingress drops and 8.000 copies
+per packet for 1-to-8 multicast of 256-byte frames at 25G wire rate; the state of the other
+runs is in :doc:`../known_issues`.

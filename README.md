@@ -5,8 +5,8 @@ embedded switches and enterprise switch ASICs: eight 25G MAC-client ports and a 
 512-bit core at 625 MHz, a line-rate L2-L4 header parser, exact-match MAC/VLAN forwarding with
 hardware learning and aging, IPv4/IPv6 longest-prefix routing with a next-hop table, a shared
 packet buffer of 64-byte cells with dynamic per-queue admission, cell-linked queues, a
-three-level egress scheduler per port (strict priority, DWRR, token-bucket shapers) and an
-egress dispatcher, with an AXI4-Lite control slave for registers, tables and counters. The specification is in `doc/`
+three-level egress scheduler per port (strict priority, DWRR, token-bucket shapers), a
+multicast replicator with flooding and mirroring, and an egress dispatcher, with an AXI4-Lite control slave for registers, tables and counters. The specification is in `doc/`
 (reStructuredText, start at `doc/index.rst`).
 
 ```
@@ -20,10 +20,13 @@ egress dispatcher, with an AXI4-Lite control slave for registers, tables and cou
                             +-------------+   +-------------+     |    SP/DWRR, shapers
                             | action      |<->| exact-match |     | decisions  +----------+
                             | resolver,   |   | engine,     |-----+
-                            | next hops   |<->| learn, age  |   +-------------+
-                            +-------------+   +-------------+   | prefix match|
-                                   ^--------------------------->| IPv4 / IPv6 |
-                                                                +-------------+
+                            | next hops   |<->| learn, age  |   +-------------+  +------------+
+                            +-------------+   +-------------+   | prefix match|  | multicast  |
+                                   ^--------------------------->| IPv4 / IPv6 |  | replicator |
+                                                                +-------------+  | groups,    |
+                                                                                 | lists      |
+                                                                                 +------------+
+                                       (hand-offs from and copies to the queue manager)
             control clock (200 MHz): AXI4-Lite slave, registers, indirect table access,
             interrupt; 64-bit statistics counters with atomic snapshot (core clock)
 ```
@@ -97,12 +100,20 @@ packet against the reference model.
 - **Prefix-match engine**: a pipelined multibit trie per family with one SRAM per level (IPv4,
   IPv6 up to /64), one lookup per core cycle with a fixed latency, a default route, updates by a
   hardware sequencer that commit by one pointer write, node reclamation after the pipeline
-  drains; a next-hop table (port, destination MAC, VLAN and MPLS actions, drop or trap).
+  drains; a next-hop table (port, destination MAC, VLAN and MPLS actions, drop, trap or a
+  multicast group, mirror action).
 - **Action resolver**: CPU inject bypass, port enable, tuser-error, malformed and invalid-source
   drops, bridged forwarding on a destination hit, routing of frames to a router MAC (TTL and
   hop-limit traps, router-address and IPv4-options traps, route miss drop or trap, next-hop
   actions), same-port and disabled-port drops, traps to the CPU, destination-miss policy, one
-  drop or trap reason per frame.
+  drop or trap reason per frame; multicast groups named by a MAC entry or a next hop, flooding
+  of broadcast and unknown destinations (every enabled port but the ingress port, a flood group
+  per ingress port, or per VLAN), ingress mirroring and mirror actions of MAC and next-hop
+  entries to one mirror port or the CPU.
+- **Multicast replicator**: 1,024 (8) groups and 4,096 (64) replication-list nodes (port,
+  queue, edit index), one node read per cycle, copies by reference (one stored packet, its copy
+  count on the first copy, a per-copy descriptor each), all copies of a packet before the next
+  packet's, ingress-port pruning per group, group changes under traffic by one entry write.
 - **Buffer manager**: 1 MiB (16 KiB) of 64-byte cells in two single-port banks with their own
   free lists, the bank chosen one cycle ahead with every macro pin from a register (a write
   never goes to the bank being read), one bus word per cycle at every length, reference counts
@@ -158,18 +169,18 @@ the unit-testbench figures marked so were measured before the units were merged)
 | Prefix match: lookups per cycle / IPv4 / IPv6 prefixes at the first failed insert, realistic mix | 1.000 / 4,821 to 4,906 / 873 to 914 (measured before the merge) | 1 / 4,096 / 1,024 | IPv6 **no** | `ita_lpm_tb` built with `PERF=1` as `make perf` builds it, seeds 1 to 4 |
 | MAC table fill at the first failed insert, random / sequential keys | 95.0 % / 99.7 % (measured before the merge) | at least 90 % | yes | `ita_em_fill_tb`, `ita_em_fill_tb.seq` (run by `make perf`) |
 | Hardware learning from new sources at line rate | 48.3 million stations per second, every lost learn counted (56.7 on the exact-match engine before the merge) | 50 | **no** | `make test` (`learn_rate`, also in `make perf`) |
-| 1-to-8 multicast of 256-byte frames at line rate | not measured: the replicator is not built | 0 ingress drops | **no** | -- |
+| 1-to-8 multicast of 256-byte frames at line rate from one 25G port (Edge-switch, 4,000 frames) | 0 ingress drops, 8.000 copies per packet, every copy delivered in order; the run itself fails on the model's counter expectation for the copy on the ingress port (known issues) | 0 drops, 8 copies | yes (figures) | `mcast_rate` (top-level test, seed 1) |
 | Mixed random traffic, 3,200 frames, every header stack, faults, back-pressure | 2,496 delivered and matched, the rest dropped with their reasons; every parse result and decision equal to the model's; latency 41.2 / 182.1 / 2171.3 core cycles (min / mean / max) | checked against the model | yes | `make sim` |
 | Units timed alone at 625 MHz (ASAP7, slow corner, before placement): buffer manager, queue manager, parser, exact match, prefix match, scheduler | worst slack +155.8 / -48.9 (one endpoint) / +48.3 / +207.4 / +515 / +22.2 ps in Edge-switch | 0 ps | queue manager **no** | `make synth UNIT=<module>` |
+| Multicast replicator and action resolver timed alone at 625 MHz (ASAP7, slow corner, before placement) | worst slack +740.1 / +409.0 ps in Edge-switch, +765.7 / +270.1 ps in Lab-min | 0 ps | yes | `make synth UNIT=ita_replicator`, `UNIT=ita_action_resolver` |
 
 The whole configurations were not synthesized again in this release (`make synth`); the units
 above were timed alone. No placed run exists (`make pnr` is not implemented).
 
 ## Not built yet
 
-Multicast replicator, multicast groups, flooding and mirroring; the packet editor (routed frames
-leave with their received headers); queue watermarks, latency histograms, the capture buffer,
-the packet tracer and the observability interrupts; the 1-to-8 multicast figure; `make pnr`
+The packet editor (routed frames leave with their received headers); queue watermarks, latency
+histograms, the capture buffer, the packet tracer and the observability interrupts; `make pnr`
 (fails with a message). `make mutants` runs its table of deliberate test bugs, which is empty
 in this release, so it fails.
 
