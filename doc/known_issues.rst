@@ -381,18 +381,15 @@ Multicast, flooding and mirroring
   with ``TBL_ERR_TIMEOUT`` after it has landed.
 * The queue manager's file carries the hand-off of flood and mirror decisions and the new
   ``ita_rep_req_t`` fields (a few lines in the A and J stages, no port change).
-* The replicator has no unit testbench of its own. The verification side's top-level tests
-  (``multicast``, ``mcast_exhaustion``, ``mcast_rate``; not yet in ``dv/tests.list``) were run
-  on this branch: ``multicast`` and ``mcast_exhaustion`` fail in Lab-min, seed 1 (86 and 138
-  errors). A traced run of ``multicast`` showed the replicated decisions, the hand-offs and each
-  packet's copies equal to the model's verdicts; the reported errors are frames with two copies
-  on one MAC port (a group or flood copy and the mirror copy) and counter differences under
-  paused ports (copies refused at admission, copy-descriptor exhaustion in Lab-min's pool of 32).
-  Their analysis is open. ``mcast_rate`` (Edge-switch, seed 1) measures
-  ``multicast_1to8_256b_ingress_drops`` 0 (target 0) and
-  ``multicast_1to8_256b_copies_per_packet`` 8.000 (target 8), all 32,000 copies matched, and
-  fails on the counters: the model counts the copy to the group's explicitly named ingress port
-  as a drop of port 0 instead of an enqueue on its queue.
+* The replicator is tested at the top level only (``multicast``, ``mcast_driver``,
+  ``mcast_exhaustion``, ``mcast_rate``; see the test plan and "Multicast, flooding and
+  mirroring: verification" above).
+* ``ita_ctrl_tb`` (control-unit testbench) was not rerun after the register map gained the
+  0x0700 block and table code 17: its register model was extended (those addresses mapped,
+  their values not modelled, as for the routing and scheduler registers; undefined table codes
+  from 18), but its build did not complete in time for this change. The top-level
+  ``registers`` test, which checks every register's reset value and access type from the
+  register description, passes in both configurations.
 * ``duplicates``: the replicator's table-request capture and memory port repeat the next-hop
   table's shape (the same access protocol); not factored into a shared cell.
 
