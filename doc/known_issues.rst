@@ -391,7 +391,8 @@ Multicast, flooding and mirroring
   ``registers`` test, which checks every register's reset value and access type from the
   register description, passes in both configurations.
 * ``duplicates``: the replicator's table-request capture and memory port repeat the next-hop
-  table's shape (the same access protocol); not factored into a shared cell.
+  table's shape (the same access protocol), and its two RAM ports (group and list) repeat one
+  shape; not factored into a shared cell.
 
 Substitutions
 -------------
