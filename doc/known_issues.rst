@@ -58,9 +58,6 @@ Missed targets and failing tests
 Features not built yet
 ----------------------
 
-* Multicast replicator, multicast groups and flooding (``MISS_FLOOD`` drops like ``MISS_DROP``
-  with ``DROP_DMAC_MISS``), mirroring; the decision's mirror and multicast fields are zero. The
-  queue manager's replicator ports are tied off at the top level.
 * Packet editor: routed frames leave with their received MACs, TTL and checksum.
 * Observability beyond the counters: queue watermarks, latency histograms, the capture buffer,
   the packet tracer and their interrupts.
@@ -187,9 +184,6 @@ Weaknesses of the design
     charges are exact (:doc:`units/admission`, "Timing of the values used").
   * Admission resets to "admit everything" (alpha code 15, no minimum, every limit all
     cells).
-  * The replicator ports (``o_rep``, ``i_cpy``) are built but have no partner at the top level
-    until the multicast replicator lands: the top level ties ``i_cpy_valid`` low and
-    ``i_rep_ready`` high (no decision is multicast today).
   * Table access to the queues takes slots without a dequeue, an enqueue or an info write;
     under dequeues and enqueues in most cycles an access can wait until the control unit's
     timeout (SLVERR). A ``TBL_QUEUE`` pointer write replaces the pointers only (the counts are
@@ -288,6 +282,35 @@ Verification gaps
   another entry of that row lands is assumed to return the old row (from the macro simulation
   model; the same assumption holds without ``WR_PIPE``).
 
+Multicast, flooding and mirroring: verification
+-----------------------------------------------
+
+* Two copies of one packet on one MAC port in different queues (two group nodes on one port, a
+  flood or group copy and the mirror copy to the same port) carry the same bytes, and a MAC
+  port frame carries no queue: the scoreboard can bind such a copy to the other queue's entry
+  of its packet and then report it unexpected or missing. The random phases of ``multicast``
+  therefore keep one copy per port and packet (groups of distinct ports, mirror destinations
+  apart from the other copies, copies to the CPU port told apart by the trap header's mirror
+  flag); several copies on one port run one frame at a time (its directed phase); the
+  group-change check binds copies by port and count. Per-queue order between two such copies
+  is not checked.
+* A group changed under traffic is checked only when the test gives the model every version
+  beforehand (``ita_mcast_model::add_version``): each packet must fit one version by the
+  block's copy count and the ports of its delivered copies; node-by-node rewrites of a named
+  list (which the chapter allows, copies changing node by node) are not tested.
+* Lab-min's copy-descriptor pool (32 descriptors) refuses many copies under back-pressure
+  (``multicast``, Lab-min seed 1: 541 of 1,515 copies dropped with ``DROP_BUFFER_FULL``): in
+  Lab-min the random phases check refusals more than deliveries.
+* The requirements' corner case of a tuser error on the last beat after multicast references
+  were allocated: references are set only after the join, which follows the frame's last beat,
+  so an errored frame is aborted before any reference exists; ``mcast_exhaustion`` and
+  ``multicast`` check that errored group and flood frames make no hand-off and no copy and that
+  every cell is free afterwards.
+* Copies are compared unedited: the copies' edit indices are not checked (the packet editor
+  does not take them in this release).
+* No unit testbench of the multicast replicator (random groups, lists edited under traffic
+  against the model at the unit's ports): the replicator is tested at the top level only.
+
 Buffer and queue core: tests and figures
 ----------------------------------------
 
@@ -318,6 +341,38 @@ Buffer and queue core: tests and figures
 * CI time: ``incast_7to1`` takes about 8 minutes of one core (the drain of port 0's queue after
   the incast dominates), ``line_rate_65b`` about 4 and the ``line_rate_sweep`` sample about 5,
   on a machine shared with other builds.
+
+Multicast, flooding and mirroring
+---------------------------------
+
+* Per-VLAN flooding (``FLOOD_CTRL.mode`` 2) maps VLAN ``v`` to group ``v mod G``: VLANs that
+  differ by a multiple of the group count (1,024 in Edge-switch, 8 in Lab-min) share a flood
+  group. There is no per-VLAN flood table.
+* One mirror destination, ingress mirroring only (no egress mirroring); a dropped or trapped
+  frame is never mirrored (the resolver chapter's rule 10).
+* A unicast packet can be enqueued before the copies of a replicated packet joined ahead of it
+  on the same ingress port (by at most the replicator's latency, ``max(nodes, 1) + 8`` cycles
+  plus its queue); frames of one flow keep their order while the flow stays unicast or stays
+  replicated, not when mirroring of a flow is switched on or off.
+* The bound on how long a unicast pair waits behind a replicated pair (the replicator
+  chapter's cycle budget) is computed, not measured.
+* A ``TBL_MCAST`` write waits until no walk uses the old list; if the queue manager stopped
+  taking copies for longer than the table-access timeout (4,096 core cycles) the write would end
+  with ``TBL_ERR_TIMEOUT`` after it has landed.
+* The queue manager's file carries the hand-off of flood and mirror decisions and the new
+  ``ita_rep_req_t`` fields (a few lines in the A and J stages, no port change).
+* The replicator is tested at the top level only (``multicast``, ``mcast_driver``,
+  ``mcast_exhaustion``, ``mcast_rate``; see the test plan and "Multicast, flooding and
+  mirroring: verification" above).
+* ``ita_ctrl_tb`` (control-unit testbench) was not rerun after the register map gained the
+  0x0700 block and table code 17: its register model was extended (those addresses mapped,
+  their values not modelled, as for the routing and scheduler registers; undefined table codes
+  from 18), but its build did not complete in time for this change. The top-level
+  ``registers`` test, which checks every register's reset value and access type from the
+  register description, passes in both configurations.
+* ``duplicates``: the replicator's table-request capture and memory port repeat the next-hop
+  table's shape (the same access protocol), and its two RAM ports (group and list) repeat one
+  shape; not factored into a shared cell.
 
 Substitutions
 -------------

@@ -31,6 +31,12 @@ package ita_top_tests_pkg;
   `include "ita_test_buffer_tables.sv"
   `include "ita_test_queue_tables.sv"
   `include "ita_test_routing.sv"
+  // Multicast, flooding and mirroring.
+  `include "ita_mcast_cfg.sv"
+  `include "ita_test_multicast.sv"
+  `include "ita_test_mcast_rate.sv"
+  `include "ita_test_mcast_exhaustion.sv"
+  `include "ita_test_mcast_driver.sv"
 
   function automatic ita_test_base ita_make_test(string name, ita_env env, ita_config_e config_sel);
     bit edge_cfg;
@@ -160,6 +166,29 @@ package ita_top_tests_pkg;
       "routing": begin
         ita_test_routing t;
         t = new(env, edge_cfg ? 60 : 60);
+        return t;
+      end
+      "multicast": begin
+        ita_test_multicast t;
+        t = new(env, edge_cfg ? 40 : 60);
+        return t;
+      end
+      "mcast_rate": begin
+        ita_test_mcast_rate t;
+        if (!edge_cfg) return null;
+        t = new(env, 4000);
+        return t;
+      end
+      "mcast_driver": begin
+        ita_test_mcast_driver t;
+        if (edge_cfg) return null;
+        t = new(env, 40);
+        return t;
+      end
+      "mcast_exhaustion": begin
+        ita_test_mcast_exhaustion t;
+        if (edge_cfg) return null;
+        t = new(env);
         return t;
       end
       default: return null;

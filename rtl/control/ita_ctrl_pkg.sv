@@ -47,6 +47,7 @@ package ita_ctrl_pkg;
   localparam logic [15:0] REG_LEARN_EVT_LAST = 16'h032C;  // AGE_SWEEPS
   localparam logic [15:0] REG_PORT_BASE = 16'h0400;  // PORT_CTRL[0]
   localparam logic [15:0] REG_L3_BASE = 16'h0500;  // routing registers
+  localparam logic [15:0] REG_MCAST_BASE = 16'h0700;  // multicast and mirroring registers
   localparam logic [15:0] REG_TBL_CMD = 16'h0800;
   localparam logic [15:0] REG_TBL_INDEX = 16'h0804;
   localparam logic [15:0] REG_TBL_WDATA0 = 16'h0810;
@@ -153,7 +154,8 @@ package ita_ctrl_pkg;
     SEL_PORT_LEARN_LIMIT = 6'd29,  // with a port index
     SEL_SCHED            = 6'd30,  // egress scheduler registers, with a word index
     SEL_L3               = 6'd31,  // routing registers, 0x0500 - 0x05FF (ita_ctrl_l3_regs)
-    SEL_QM               = 6'd32   // queue registers, 0x0D00 - 0x0DFF (ita_ctrl_qm_regs)
+    SEL_QM               = 6'd32,  // queue registers, 0x0D00 - 0x0DFF (ita_ctrl_qm_regs)
+    SEL_MCAST            = 6'd33   // multicast registers, 0x0700 - 0x07FF (ita_ctrl_mcast_regs)
   } ita_reg_sel_e;
 
   // ------------------------------------------------------------------------------------------

@@ -174,7 +174,7 @@ module ita_queue_join #(
   // (the FIFO's fill plus the hand-off J holds, i_rep_room), so J never waits for the
   // replicator and the copy port, which returns the copies of earlier hand-offs, is served
   // whatever the FIFO's state; a held pair waits in the input buffers instead.
-  assign pair_to_rep = !pkt_head.aborted && !a_pair.dec_drop && dec_head.mcast;
+  assign pair_to_rep = !pkt_head.aborted && !a_pair.dec_drop && a_pair.mcast;
   assign pair_avail = dec_avail && pkt_avail && (!pair_to_rep || i_rep_room);
   assign pick_copy = cpy_avail && !(pair_avail && last_copy_r);
   assign a_load = (!j_valid_r || i_j_fire) && (pair_avail || cpy_avail);
@@ -191,7 +191,11 @@ module ita_queue_join #(
     a_pair.tag = pkt_head.tag;
     a_pair.aborted = pkt_head.aborted;
     a_pair.dec_drop = (dec_head.action != ACT_FORWARD) && (dec_head.action != ACT_TRAP);
-    a_pair.mcast = dec_head.mcast;
+    a_pair.mcast = dec_head.mcast || dec_head.flood || dec_head.mirror;
+    a_pair.rep_group = dec_head.mcast;
+    a_pair.rep_flood = dec_head.flood;
+    a_pair.rep_mirror = dec_head.mirror;
+    a_pair.rep_mirror_port = dec_head.mirror_port;
     a_pair.has_qid = !a_pair.dec_drop;
     a_pair.qid = QID_W'((32'(pair_dst_port) << QPP_LOG2) | (32'(dec_head.queue_id) & (QPP - 1)));
     a_pair.head_cell = pkt_head.head_cell;
@@ -261,10 +265,9 @@ module ita_queue_join #(
   assign o_j_valid = j_valid_r;
   assign o_j       = j_r;
 
-  // The decision's mirror fields are the replicator's (mirror copies arrive as copies).
+  // The decision's mirror port goes to the replicator (mirror copies arrive as copies).
   logic unused_inputs;
-  assign unused_inputs = ^{i_dec.mirror, i_dec.mirror_port, dec_head.mirror, dec_head.mirror_port,
-                           dec_head.src_port, dec_head.frame_len, dec_head.edit};
+  assign unused_inputs = ^{dec_head.src_port, dec_head.frame_len, dec_head.edit};
   logic unused_fifo_status;
   assign unused_fifo_status = ^{dec_buf_almost_full, dec_buf_count, pkt_buf_almost_full,
                                 pkt_buf_count, cpy_buf_almost_full, cpy_buf_count};

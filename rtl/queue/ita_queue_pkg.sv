@@ -6,23 +6,27 @@ package ita_queue_pkg;
 
   // The J record: one joined pair or one copy from the replicator, with what J needs of it.
   typedef struct packed {
-    logic                     copy;       // a copy from the replicator (else a pair)
-    ita_pkt_tag_t             tag;        // pair: the bus packet tag
-    logic                     aborted;    // pair: the stored packet was aborted
-    logic                     dec_drop;   // pair: the decision drops it
-    logic                     mcast;      // pair: hand it to the replicator
-    logic                     free_pkt;   // copy: first request with no copy, frees the packet
-    logic                     first;      // copy: carries the packet's reference set
-    logic [PORT_W:0]          copies;
-    logic                     has_qid;    // a queue was chosen (counted in drop events)
-    ita_qid_t                 qid;
-    ita_cell_ptr_t            head_cell;
-    logic [CELL_CNT_W-1:0]    cells;
-    ita_len_t                 frame_len;
-    ita_port_t                src_port;
-    ita_drop_reason_e         reason;     // abort or decision drop reason
-    ita_pkt_info_t            info;
-    ita_copy_info_t           copy_info;
+    logic copy;  // a copy from the replicator (else a pair)
+    ita_pkt_tag_t tag;  // pair: the bus packet tag
+    logic aborted;  // pair: the stored packet was aborted
+    logic dec_drop;  // pair: the decision drops it
+    logic mcast;  // pair: hand it to the replicator
+    logic rep_group;  // pair: the hand-off names a group
+    logic rep_flood;  // pair: the hand-off floods
+    logic rep_mirror;  // pair: the hand-off adds a mirror copy
+    ita_port_t rep_mirror_port;
+    logic free_pkt;  // copy: first request with no copy, frees the packet
+    logic first;  // copy: carries the packet's reference set
+    logic [PORT_W:0] copies;
+    logic has_qid;  // a queue was chosen (counted in drop events)
+    ita_qid_t qid;
+    ita_cell_ptr_t head_cell;
+    logic [CELL_CNT_W-1:0] cells;
+    ita_len_t frame_len;
+    ita_port_t src_port;
+    ita_drop_reason_e reason;  // abort or decision drop reason
+    ita_pkt_info_t info;
+    ita_copy_info_t copy_info;
     logic [MCAST_GROUP_W-1:0] group;
   } ita_qm_jrec_t;
 
