@@ -85,8 +85,10 @@ Egress scheduler (``rtl/egress``)
   selection by egress FIFO credits and pause.
 
 Packet editor and dispatcher (``rtl/egress``)
-  Cell reads, header edits (later), realignment, conversion to 64 bits per port, the crossing
-  into each port clock and the AXI4-Stream egress; the CPU trap port with its trap header.
+  Cell reads, header edits (:doc:`units/packet_editor`: MAC rewrite, VLAN and MPLS operations,
+  TTL and hop limit, incremental IPv4 checksum) with realignment through a multi-stage shifter,
+  conversion to 64 bits per port, the crossing into each port clock and the AXI4-Stream egress;
+  the CPU trap port with its trap header.
 
 Observability unit (``rtl/observe``)
   64-bit counters in SRAM per port, per queue and per drop reason with atomic snapshot;
@@ -159,8 +161,9 @@ output register
 The measured total (42.4 cycles, ``idle_latency``, seed 1) misses the limit of 40; the excess is
 in the two clock-domain crossings (ingress FIFO publication, egress FIFO into the port clock)
 and is listed in :doc:`known_issues`. The buffer manager writes the frame's cells while it is
-being parsed and looked up, so cell writes are off the critical path. The packet editor, when
-it lands, adds its stages to this path.
+being parsed and looked up, so cell writes are off the critical path. The packet editor adds two
+stages (read response to FIFO write) to the egress segment (:doc:`units/packet_editor`, "Cycle
+budget and latency").
 
 Throughput budget
 -----------------
@@ -250,5 +253,6 @@ Range             Contents
 0x0400 - 0x04FF   per-port configuration, 0x10 per port
 0x0800 - 0x08FF   indirect table access: command, index, data, status
 0x0900 - 0x09FF   counter snapshot control
+0x0A00 - 0x0AFF   packet editor: per-port egress settings
 0x1000 - 0xFFFF   reserved for later units; unmapped reads SLVERR
 ================  ===================================================

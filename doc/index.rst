@@ -17,6 +17,7 @@ Eight-port, 200 Gb/s shared-buffer Ethernet switch pipeline.
    units/queue_manager
    units/egress_scheduler
    units/egress_dispatcher
+   units/packet_editor
    units/control_unit
    units/statistics
    registers

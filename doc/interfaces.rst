@@ -332,6 +332,20 @@ Cell reads (egress dispatcher to buffer manager)
 Reads have priority over writes for the bank they address; the buffer's writer takes the other
 bank in that cycle (each bank is one-port).
 
+Next-hop entries for the packet editor (action resolver to egress dispatcher)
+---------------------------------------------------------------------------
+
+* ``i_ed_rd_valid`` (pulse) and ``i_ed_rd_index`` (``NEXTHOP_W`` bits): the dequeue
+  descriptor's ``edit_idx`` in the cycle the descriptor reaches the dispatcher (``o_deq_valid``
+  of the queue manager, a register); the next-hop table loads its editor copy's address register
+  with it at that edge.
+* ``o_ed_entry`` (``ita_nexthop_t``, registered): the entry, three cycles later. Never stalled;
+  a read during the clear sweep returns the zero entry.
+* The dispatcher also takes ``i_router_mac[NA]`` (the routing block's router MACs, the source
+  MAC of a routed copy) and ``i_edit_cfg`` (``ita_edit_cfg_t``: ``EDIT_PORT[p]`` of every port)
+  from the control unit, sampled when a copy's edit record is built (three cycles after its
+  descriptor).
+
 Egress ports (egress dispatcher, core to port clock)
 ----------------------------------------------------
 
@@ -445,7 +459,7 @@ Tables ``TBL_ROUTE_V4`` and ``TBL_ROUTE_V6``: ``wdata``/``rdata`` ``[63:0]`` key
 ``[31:0]``, IPv6 address bits 127:64), ``[70:64]`` prefix length, ``[91:80]`` next hop;
 ``INSERT``, ``DELETE``, ``SEARCH`` by prefix, ``READ`` of a raw trie entry, result index the
 family's installed prefix count (:doc:`units/prefix_match`, "Table access"). Table
-``TBL_NEXTHOP``: ``READ``/``WRITE`` by index of ``ita_nexthop_t`` in ``[111:0]``
+``TBL_NEXTHOP``: ``READ``/``WRITE`` by index of ``ita_nexthop_t`` in ``[127:0]``
 (:doc:`units/action_resolver`, "Next-hop table").
 
 Table ``TBL_COUNTER`` (live) and ``TBL_SNAPSHOT`` (the last snapshot), ``READ`` only,
@@ -481,7 +495,8 @@ Range             Unit
 ``0x0700-07FF``   multicast and mirroring
 ``0x0800-08FF``   table access (control unit)
 ``0x0900-09FF``   counter snapshot (observability unit)
-``0x0A00-0AFF``   capture, tracer, watermarks and histograms (observability unit)
+``0x0A00-0AFF``   packet editor: per-port egress settings (egress dispatcher)
+``0x0B00-0CFF``   capture, tracer, watermarks and histograms (observability unit)
 ================  ==========================================================================
 
 Per-entry state (weights, shapers, routes, groups, capture records) is reached through the

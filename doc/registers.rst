@@ -83,6 +83,7 @@ Address     Register                    Type   Contents
 0x0830      ``TBL_STATUS``              RO     busy, done, status
 0x0834      ``TBL_RESULT_INDEX``        RO     index used or found
 0x0900      ``SNAP_CTRL``               mixed  counter snapshot go, clear, busy
+0x0A00+4p   ``EDIT_PORT[p]``            RW     packet editor: default VLAN sent untagged
 ==========  ==========================  =====  ========================================
 
 ``p`` runs from 0 to ``NP`` (the number of MAC ports); block ``NP`` is the CPU port. Edge-switch
@@ -349,6 +350,25 @@ Bit   Field   Type   Reset  Meaning
 8     busy    RO     0      a snapshot is being copied; clears when the copy completes (and
                             ``IRQ_RAW.snap_done`` sets)
 ====  ======  =====  =====  ==================================================================
+
+Packet editor (0x0A00 - 0x0AFF)
+-------------------------------
+
+``EDIT_PORT[p]`` (0x0A00 + 4p, ``p`` from 0 to ``NP``, the CPU port last; Edge-switch
+0x0A00-0x0A20, Lab-min 0x0A00-0x0A10), RW, reset 0:
+
+====  =================  =================================================================
+Bit   Field              Meaning
+====  =================  =================================================================
+0     untag_default      send the port's default VLAN (``PORT_VLAN[p].default_vid``)
+                         untagged: the outer tag of a frame leaving the port is removed when
+                         its VID equals the default VID (after the next hop's VLAN
+                         operation, unless that was a pop)
+====  =================  =================================================================
+
+The edits of a routed or replicated copy are fields of its next-hop entry (``TBL_NEXTHOP``,
+:doc:`units/packet_editor`, "Edit index and next-hop entry"). The other addresses of
+0x0A00 - 0x0AFF are unmapped.
 
 Table data layouts
 ------------------

@@ -476,6 +476,12 @@ typedef struct __attribute__ ((__packed__)) {
 #define ITA_REGS__SNAP_CTRL__BUSY_bw 1
 #define ITA_REGS__SNAP_CTRL__BUSY_reset 0x0
 
+// reg - ita_regs.EDIT_PORT[]
+#define ITA_REGS__EDIT_PORTX__UNTAG_DEFAULT_bm 0x1
+#define ITA_REGS__EDIT_PORTX__UNTAG_DEFAULT_bp 0
+#define ITA_REGS__EDIT_PORTX__UNTAG_DEFAULT_bw 1
+#define ITA_REGS__EDIT_PORTX__UNTAG_DEFAULT_reset 0x0
+
 // addrmap - ita_regs
 typedef struct __attribute__ ((__packed__)) {
     uint32_t ID;
@@ -538,10 +544,12 @@ typedef struct __attribute__ ((__packed__)) {
     uint32_t TBL_RESULT_INDEX;
     uint8_t RESERVED_838_8ff[0xc8];
     uint32_t SNAP_CTRL;
+    uint8_t RESERVED_904_9ff[0xfc];
+    uint32_t EDIT_PORT[9];
 } ita_regs_t;
 
 
-static_assert(sizeof(ita_regs_t) == 0x904, "Packing error");
+static_assert(sizeof(ita_regs_t) == 0xa24, "Packing error");
 
 #ifdef __cplusplus
 }

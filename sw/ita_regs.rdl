@@ -358,6 +358,21 @@ addrmap ita_regs #(
     } SCHED_QUANTUM @ 0x0608;
 
     // ----------------------------------------------------------------------------------------
+    // Packet editor (0x0A00 - 0x0AFF); the edits of a routed or replicated copy are fields of
+    // its next-hop entry (TBL_NEXTHOP)
+    // ----------------------------------------------------------------------------------------
+
+    reg edit_port_r {
+        name = "Packet editor port settings";
+        desc = "Egress editing of port p (the CPU port last).";
+        field {
+            sw = rw; hw = r;
+            desc = "Send the port's default VLAN (PORT_VLAN.default_vid) untagged: the outer tag of a frame leaving the port is removed when its VID equals the default VID (after the next hop's VLAN operation, unless that was a pop).";
+        } untag_default[0:0] = 0;
+    };
+    edit_port_r EDIT_PORT[NUM_PORTS + 1] @ 0x0A00 += 0x4;
+
+    // ----------------------------------------------------------------------------------------
     // Indirect table access (0x0800 - 0x08FF)
     // ----------------------------------------------------------------------------------------
 

@@ -197,12 +197,17 @@ Next-hop table
 --------------
 
 ``ita_nexthop_table``: ``CFG.next_hops`` entries (4,096 at Edge-switch, 16 at Lab-min) of
-``ita_nexthop_t`` in one ``ita_ram_1p`` (448 Kbit on one-port SRAM macros at Edge-switch, flops
-at Lab-min), read once per routed frame that hit a route (address, enable and data from
-registers; the read data is registered before the routed merge). Table accesses take the cycles
-without a routed read. A clear sweep after reset writes every entry to zero (``NH_DROP``), one
-per cycle; routed reads during the sweep read a dropped entry, and a table request is answered
-after it (``L3_STATUS`` bit 2 shows the end).
+``ita_nexthop_t`` (128 bits), held twice: one ``ita_ram_1p`` copy for the routed read (one read
+per routed frame that hit a route) and one for the packet editor's read (one per dequeued copy,
+:doc:`packet_editor`), each 512 Kbit on one-port SRAM macros at Edge-switch and flops at
+Lab-min. Address, enable and data come from registers; the read data is registered. The clear
+sweep after reset and every table write update both copies in one cycle, taken when neither
+copy is read; a table read returns the routed copy. A clear sweep after reset writes every entry
+to zero (``NH_DROP``), one per cycle; routed and editor reads during the sweep read a dropped
+entry, and a table request is answered after it (``L3_STATUS`` bit 2 shows the end). Editor
+read: ``i_ed_rd_valid`` and ``i_ed_rd_index`` in cycle ``X`` (the dequeue descriptor as it
+arrives) load the editor copy's address register at that edge; ``o_ed_entry`` holds the entry
+in cycle ``X + 3``.
 
 Entry (``TBL_NEXTHOP`` ``wdata``/``rdata`` bit positions):
 
@@ -215,17 +220,23 @@ Bits            Field          Meaning
 ``[19:8]``      ``vlan_vid``   egress VID (push or rewrite)
 ``[21:20]``     ``mpls_op``    ``ita_mpls_op_e``
 ``[22]``        ``mpls_two``   push two labels (``label0`` outer, ``label1`` inner)
+``[23]``        ``vlan_tpid``  TPID of a pushed tag: 0 ``0x8100``, 1 ``0x88A8``
 ``[43:24]``     ``label0``     first (or swap) label
 ``[63:44]``     ``label1``     second label of a two-label push
 ``[111:64]``    ``dmac``       destination MAC of the routed frame
+``[114:112]``   ``vlan_pcp``   PCP of a pushed tag or of a rewrite
+``[115]``       ``vlan_dei``   DEI of a pushed tag
+``[118:116]``   ``mpls_tc``    TC of pushed labels
+``[119]``       ``mpls_ttl_set`` pushed labels take ``mpls_ttl`` (else the IP TTL)
+``[127:120]``   ``mpls_ttl``   TTL of pushed labels with ``mpls_ttl_set``
 ==============  =============  ==============================================================
 
 ``READ`` and ``WRITE`` by index; an index of ``CFG.next_hops`` or more is ``TBL_ERR_RANGE`` and
 any other operation ``TBL_ERR_OP``, both answered two cycles after the request (a well-formed
 access three cycles after the cycle it gets the memory port); every response
-echoes the request's tag. The packet editor (later) takes the destination MAC, the second
-label and ``mpls_two`` of a routed frame from this table by ``edit.nexthop``, through a second
-read port that lands with it, and the source MAC from ``i_router_mac`` of the egress port.
+echoes the request's tag. The packet editor takes every edit field of a copy from this table by the copy's
+``edit_idx`` through the editor copy, and the source MAC from ``i_router_mac`` of the egress
+port (:doc:`packet_editor`).
 
 Keys
 ----

@@ -29,7 +29,14 @@ Function
   ``i_rd_ready``). The next cell of the chain arrives with a cell's last word, so a port waits
   for that response before it reads the next cell. An eight-entry context FIFO pairs responses
   (in request order) with their port and word.
-* Width conversion and crossing: every response is written as one entry into the port's
+* Packet editor (``ita_editor``, :doc:`packet_editor`): every read response, and every extra
+  slot with no buffer read behind it, passes through the editor, which rewrites the headers,
+  realigns the words through its multi-stage shifter with a carry register per port, and writes
+  the edited words into the port's FIFO two cycles after the response. The reader adds the
+  frame's extra slots (0 to 2, from the edit record) after its last read; each slot takes one
+  FIFO credit and writes at most one entry. The start threshold, the trap header's
+  ``frame_len`` and ``o_evt_tx.bytes`` use the edited length.
+* Width conversion and crossing: every edited word is written as one entry into the port's
   ``ita_async_fifo`` (core clock to port clock): ``{trap-header valid, trap header}`` (CPU port
   only), start threshold, frame-last flag, byte count minus one, the core word.
   ``ita_egress_port_tx`` sends an entry as ``CW / 64`` beats from byte 0 up: all eight bytes on
@@ -43,9 +50,9 @@ Function
   through ``ita_sync_2ff`` and stops new grants for the port; in the port clock it is registered
   once and stops a new frame from being offered. A frame whose first beat has been offered runs
   to its end. The CPU stream has no pause (the top level ties it low).
-* Completion: when a frame's last word has been read, ``o_done_valid``/``o_done`` (head cell,
-  cell count) one cycle after the response, and ``o_evt_tx`` (egress port, frame bytes) in the
-  same cycle. The event marks the end of the frame's reads, not of its last beat on the stream.
+* Completion: when a frame's last slot (its last read, or its last extra slot) leaves the
+  editor's first stage, ``o_done_valid``/``o_done`` (head cell, cell count) and ``o_evt_tx``
+  (egress port, edited frame bytes), registered. The event marks the end of the frame's reads, not of its last beat on the stream.
 * Reset of a port domain: the port's FIFO then drops what is written into it; the reader
   drops the rest of the frame that met the reset (so no frame is sent without its head), the
   frame is still reported done, and the port takes no new frame while its FIFO is in reset.
@@ -81,11 +88,16 @@ Port                  Dir    Type / width                 Meaning
 ``o_tx_tvalid``       out    ``[NA-1:0]``
 ``i_tx_tready``       in     ``[NA-1:0]``
 ``i_tx_pause``        in     ``[NA-1:0]``                 port clock level
-``i_port_cfg``        in     ``ita_port_cfg_t [NA-1:0]``  ``enable`` used
+``i_port_cfg``        in     ``ita_port_cfg_t [NA-1:0]``  ``enable``, ``default_vid`` used
 ``i_sched_cfg``       in     ``ita_sched_cfg_t``          scheduler registers (0x0600-0x06FF)
 ``i_tbl_req``         in     ``ita_tbl_req_t``            table access (pulse)
 ``o_tbl_rsp``         out    ``ita_tbl_rsp_t``            ``TBL_SCHED`` answer (pulse)
 ``o_evt_tx``          out    ``ita_stat_evt_t``           registered
+``o_ed_rd_valid``     out    1                            next-hop read for the editor
+``o_ed_rd_index``     out    ``[NEXTHOP_W-1:0]``          the descriptor's ``edit_idx``
+``i_ed_entry``        in     ``ita_nexthop_t``            three cycles later
+``i_router_mac``      in     ``ita_mac_t [NA-1:0]``       source MAC of routed copies
+``i_edit_cfg``        in     ``ita_edit_cfg_t``           ``EDIT_PORT`` registers
 ====================  =====  ===========================  ======================================
 
 Block diagram
@@ -101,6 +113,10 @@ Block diagram
                    descriptor reg -> per-port frame state           |
                                      read RR --o_rd_*--> buffer mgr |
                                      context FIFO <--responses--+   |
+                                           | + extra slots          |
+                                     ita_editor (record from the    |
+                                     next hop, E1 in-place edits,   |
+                                     E2 rotate, carry, overlay)     |
                                            | entry                  |
                                            v                        |
                                      ita_async_fifo (per port) =====|==> ita_egress_port_tx
@@ -110,6 +126,7 @@ Block diagram
 
 Files: ``ita_egress_dispatcher.sv`` (eligibility, pause crossing, FIFOs, port instances),
 ``ita_egress_scheduler.sv`` and its ``ita_sched_*.sv`` parts, ``ita_egress_reader.sv``,
+the editor's ``ita_edit*.sv`` and ``ita_editor.sv`` (:doc:`packet_editor`),
 ``ita_egress_port_tx.sv``.
 
 FIFO sizing and the start threshold
@@ -209,8 +226,8 @@ Latency
 
 On an idle switch, from a queue turning non-empty (visible on ``i_q_nonempty`` at cycle
 ``t``) to the frame's first word in its FIFO: grant register ``t + 1`` (dequeue request),
-descriptor and first read picked ``t + 3``, read request ``t + 4``, response and FIFO write
-``t + 6``. Then the crossing (write pointer register, two port-clock
+descriptor and first read picked ``t + 3``, read request ``t + 4``, response ``t + 6``, FIFO
+write ``t + 8`` (the editor's two stages). Then the crossing (write pointer register, two port-clock
 synchronizer stages, the FIFO's output register) and the beat multiplexer; a frame of two or
 more words waits for its second word (four core cycles later in Edge-switch). The queue manager
 adds 2 cycles from its join to ``i_q_nonempty``. The architecture's cycle budget gives this

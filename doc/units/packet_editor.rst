@@ -1,0 +1,311 @@
+Packet editor
+=============
+
+The packet editor (``rtl/egress``, top module ``ita_editor``) rewrites the headers of every
+frame copy on its way out: MAC rewrite, VLAN push, pop and rewrite, per-port egress untagging,
+MPLS push, swap and pop, TTL and hop-limit decrement, the incremental IPv4 header checksum and
+the padding of a shortened frame. It sits in the egress dispatcher (:doc:`egress_dispatcher`)
+between the buffer manager's cell-read responses and the egress FIFO writes, in the core
+clock. Its inputs are the copy's dequeue descriptor (``ita_deq_desc_t``: edit index, header
+summary, frame length), the next-hop entry that the edit index names, read through the
+next-hop table's editor port, the egress port's router MAC and its editor settings.
+
+Edit index and next-hop entry
+-----------------------------
+
+Every dequeued copy carries ``edit_idx`` (``EDIT_IDX_W = 12`` bits). ``edit_idx = 0``: the copy
+gets no next-hop edit. ``edit_idx = i > 0``: the copy is edited as a routed copy of next-hop
+entry ``i`` (index below ``CFG.next_hops``; the upper index bits are ignored, so an index past
+the table reads entry ``i mod next_hops``). A routed frame carries its next hop as its edit
+index (queue manager); a multicast copy carries the index of its replication-list node. The
+next-hop entry 0 therefore never edits: software that routes through entry 0 gets the frame
+forwarded unedited, and normally keeps entry 0 as a drop. There is no separate edit table
+(``TBL_EDIT`` is not used): the next-hop entry holds every field, and the ``action`` and
+``port`` fields are not used by the editor.
+
+Next-hop entry (``TBL_NEXTHOP`` ``wdata``/``rdata``, ``ita_nexthop_t`` of ``ita_res_pkg``,
+128 bits); the fields the editor uses:
+
+==============  =================  ========================================================
+Bits            Field              Meaning
+==============  =================  ========================================================
+``[3:2]``       ``vlan_op``        ``VLAN_OP_NONE`` 0, ``PUSH`` 1, ``POP`` 2, ``REWRITE`` 3
+``[19:8]``      ``vlan_vid``       VID of a pushed tag, new VID of a rewrite
+``[21:20]``     ``mpls_op``        ``MPLS_OP_NONE`` 0, ``PUSH`` 1, ``POP`` 2, ``SWAP`` 3
+``[22]``        ``mpls_two``       a push adds two labels (``label0`` outer, ``label1`` inner)
+``[23]``        ``vlan_tpid``      TPID of a pushed tag: 0 ``0x8100``, 1 ``0x88A8``
+``[43:24]``     ``label0``         first pushed label, or the new label of a swap
+``[63:44]``     ``label1``         second pushed label
+``[111:64]``    ``dmac``           destination MAC
+``[114:112]``   ``vlan_pcp``       PCP of a pushed tag, new PCP of a rewrite
+``[115]``       ``vlan_dei``       DEI of a pushed tag
+``[118:116]``   ``mpls_tc``        TC of every pushed label
+``[119]``       ``mpls_ttl_set``   0: pushed labels take the IP TTL; 1: they take ``mpls_ttl``
+``[127:120]``   ``mpls_ttl``       TTL of pushed labels when ``mpls_ttl_set``
+==============  =================  ========================================================
+
+The entry used is the one the table holds when the copy is dequeued (read three cycles after the
+descriptor, :doc:`action_resolver`, "Next-hop table"), not the one of the routing decision.
+
+Per-port settings
+-----------------
+
+``EDIT_PORT[p]`` (0x0A00 + 4p, ``p`` from 0 to ``NP``, the CPU port last; :doc:`../registers`):
+bit 0 ``untag_default``, reset 0. With ``untag_default`` set, port ``p`` sends its default VLAN
+(``PORT_VLAN[p].default_vid``) untagged (rule 3 below). The source MAC of a routed copy is the
+egress port's router MAC (``ROUTER_MAC_LO/HI[p]``).
+
+Input stack
+-----------
+
+The editor does not parse: the descriptor's header summary ``hdr`` (``ita_hdr_sum_t``, written by
+the queue manager from the parse result) gives ``v`` (VLAN tags, 0 to 2), ``m`` (MPLS labels,
+0 to 2) and the L3 kind (none, IPv4, IPv6). With ``L`` the frame length in stream bytes, the
+input frame is
+
+* bytes 0-5 destination MAC, 6-11 source MAC;
+* bytes ``12 + 4i`` to ``15 + 4i``: VLAN tag ``i`` (``i < v``, tag 0 outer): TPID, then TCI
+  (PCP 3 bits, DEI 1 bit, VID 12 bits);
+* bytes ``12 + 4v``, ``13 + 4v``: the ethertype;
+* bytes ``14 + 4v + 4i`` to ``17 + 4v + 4i``: MPLS label ``i`` (``i < m``, label 0 on top): label
+  20 bits, TC 3, S 1, TTL 8;
+* ``H = 14 + 4v + 4m``: the L3 header (IPv4: TTL at ``H + 8``, protocol at ``H + 9``, checksum
+  at ``H + 10``; IPv6: hop limit at ``H + 7``), then the rest of the frame.
+
+All of it lies in the first 42 bytes, so in Edge-switch every edited field is in the frame's
+first core word; in Lab-min (16-byte words) the header spans words 0 and 1 and the TTL and
+checksum lie in word 1 or 2.
+
+Edit semantics
+--------------
+
+Rules 1 to 6 are applied in this order to produce the output frame. A *routed copy* is one
+with ``edit_idx > 0``; ``nh`` is its next-hop entry. Rules 1, 2, 4 and 5 apply to routed
+copies only; rules 3 and 6 to every copy (bridged, routed, trapped, mirrored).
+
+1. **MAC rewrite.** Destination MAC := ``nh.dmac``; source MAC := the egress port's router MAC.
+2. **VLAN operation** (``nh.vlan_op``):
+
+   * ``PUSH``: a new outer tag {TPID ``0x8100`` or ``0x88A8`` by ``vlan_tpid``, PCP
+     ``vlan_pcp``, DEI ``vlan_dei``, VID ``vlan_vid``} is inserted at byte 12, before the
+     received tags (a frame may leave with three tags);
+   * ``POP``: the outer tag (bytes 12-15) is removed; no-op when ``v = 0``;
+   * ``REWRITE``: the outer tag's VID := ``vlan_vid`` and PCP := ``vlan_pcp``; its TPID and DEI
+     are kept; no-op when ``v = 0``.
+
+3. **Egress untagging** (``EDIT_PORT[p].untag_default`` of the egress port ``p``): after rule 2,
+   the frame's outer tag is removed when it exists, rule 2 was not a ``POP``, and its VID equals
+   ``PORT_VLAN[p].default_vid``. The outer tag is then the pushed tag (VID ``vlan_vid``: the
+   push is cancelled and the frame keeps its received tags), the rewritten tag (VID
+   ``vlan_vid``) or the received outer tag (its VID from bytes 14-15). At most one tag is removed
+   by rules 2 and 3 together.
+4. **MPLS operation** (``nh.mpls_op``):
+
+   * ``PUSH``: ``label0`` (and, with ``mpls_two``, ``label1`` below it) is inserted right after
+     the ethertype, above the received labels; every pushed label has TC ``mpls_tc`` and TTL
+     ``mpls_ttl`` when ``mpls_ttl_set``, else the IP TTL or hop limit as sent (after rule 5);
+     the S bit is 1 on the innermost pushed label when ``m = 0``, else 0; when ``m = 0`` the
+     ethertype becomes ``0x8847``, otherwise it is kept;
+   * ``SWAP``: the top label's label field := ``label0``, its TC and S are kept and its TTL is
+     decremented (a TTL of 0 stays 0); no-op when ``m = 0``;
+   * ``POP``: the top label is removed. With ``m = 2`` the ethertype is kept; with ``m = 1`` it
+     becomes ``0x0800`` (IPv4) or ``0x86DD`` (IPv6) as the summary's L3 kind says; no-op when
+     ``m = 0``, or when ``m = 1`` and no IP header follows.
+
+5. **TTL.** The IPv4 TTL or the IPv6 hop limit is decremented (a value of 0 stays 0, with the
+   checksum unchanged). The IPv4 header checksum ``HC`` is updated incrementally as in RFC
+   1624 ("Computation of the Internet Checksum via Incremental Update"), equation 3:
+   ``HC' = ~(~HC + ~m + m')`` in one's-complement arithmetic, with ``m`` the 16-bit word
+   {TTL, protocol} before and ``m'`` after. Because ``m' = m - 0x0100``, ``~m + m'`` is the
+   constant ``0xFEFF``, and the editor computes ``HC' = ~(~HC +' 0xFEFF)`` (``+'``: 16-bit
+   add with end-around carry). The header is never summed again; options do not matter. A
+   frame without an IP header (possible for a multicast copy) is not changed by this rule.
+6. **Padding.** An output shorter than 60 stream bytes is padded with zero bytes to 60.
+
+Length change: ``D = 4 (push_v - del_v) + 4 (n_push - pop_m)``, with ``push_v`` 1 for a push
+that rule 3 did not cancel, ``del_v`` 1 when rule 2 or 3 removed a tag, ``n_push`` the labels
+pushed (0, 1, 2) and ``pop_m`` 1 for a pop that took place; ``D`` is -8 to +12. The output
+length is ``L' = max(L + D, 60)``, at most 1534 bytes.
+
+Precedence and corner cases, in short: one VLAN operation and one MPLS operation per copy (the
+encodings exclude two); untagging never removes a second tag and undoes a push rather than
+removing a received tag; the IP TTL is decremented on every routed copy whatever the MPLS
+operation, and a swap decrements the label TTL as well. TTL 0 and 1: the action resolver traps
+a routed frame whose TTL or hop limit is 0 or 1 (:doc:`action_resolver`, rule 5b), so a routed
+frame reaches the editor with 2 or more and leaves with 1 or more; a multicast copy with an edit
+index, or a swapped label, may carry 0 or 1: 1 becomes 0, 0 stays 0, and the editor sends the
+frame (it drops nothing).
+
+Bridged frames (``edit_idx = 0``) are changed by rule 3 only, and then by rule 6.
+
+Trap header, counters, credits: the trap header's ``frame_len`` on the CPU port, the transmit
+byte counters (``o_evt_tx.bytes``), the egress FIFO credits and the FIFO start threshold use the
+edited length ``L'``. The egress scheduler's DWRR deficits and shaper tokens are charged at the
+dequeue, with the stored length ``L`` (the edit is not known then).
+
+Microarchitecture
+-----------------
+
+Files (``rtl/egress``):
+
+===========================  =================================================================
+File                         Contents
+===========================  =================================================================
+``ita_edit_pkg.sv``          per-port edit record, slot and step records, position functions
+``ita_edit_rec.sv``          edit record: next-hop read request, record build, per-port records
+``ita_edit_inplace.sv``      same-position edits of one word: MACs, TCI, label swap, ethertype,
+                             TTL, checksum, zeroing past the frame end
+``ita_edit_shift.sv``        the multi-stage byte rotator (log2 stages of 4-byte multiples)
+``ita_edit_overlay.sv``      output header assembly (pushed tag and labels, moved tags)
+``ita_editor.sv``            slot pipeline: steps, untag decision, carry, merge, FIFO entries
+===========================  =================================================================
+
+**Record.** When a descriptor arrives (cycle ``t``, the reader's arrival cycle), its edit index
+goes to the next-hop table's editor port (address register in the table at ``t``, entry
+registered at ``t + 3``); the descriptor's header summary, length and port are registered. At
+``t + 3`` the record for the egress port is built (the entry's fields, the router MAC and
+settings of the port, the byte positions of the edits from ``v`` and ``m``) and written into the
+port's record register, ready at ``t + 4``, the earliest cycle of the frame's first read
+response (pick at ``t``, request register ``t + 1``, ``RD_LATENCY = 3``).
+
+**Slots.** The reader issues one slot per core word of the stored frame (a cell read) and then
+``X`` extra slots with no buffer read behind them: ``X = 2`` in configurations whose core word
+is narrower than 32 bytes (Lab-min: one slot for the one-word look-ahead below, one for the end
+step), else ``X = 1`` when the copy may change length (a VLAN or MPLS operation that inserts or
+removes bytes, or a port with ``untag_default`` and a frame that may carry its default VID),
+else 0. The record gives ``X`` to the reader at ``t + 3``; a port issues its extra slots after its
+last read and is idle only when they are issued. An extra slot goes through the read request
+register like a read, without ``o_rd_valid``; a delay line of ``RD_LATENCY`` cycles returns it in
+the read-response stream, in the hole that its missing read leaves, so responses and extra slots
+stay in request order and share the read context FIFO. Each slot writes at most one FIFO entry:
+every slot takes one egress-FIFO credit, returned when its entry is written or when the slot
+ends without one, so the credit rule of the dispatcher is unchanged.
+
+**Steps.** A *step* processes one input word ``k`` of the frame (``k = 0`` to ``N - 1``,
+``N = ceil(L / CB)``, ``CB`` bytes per word) and, as step ``N``, an all-zero word. In Edge-switch
+step ``k`` is slot ``k``. In Lab-min the editor holds each slot's word one slot per port (the
+*look-ahead*): step ``k`` is slot ``k + 1`` and sees words ``k`` and ``k + 1``, so that the whole
+header (bytes 0 to 31) is known at step 0.
+
+Stage E1 (from the response register or the extra slot; one step per cycle, shared by all ports):
+
+* same-position edits of the step's word (``ita_edit_inplace``; in Lab-min also of the
+  look-ahead word, for the header copy): MACs (rule 1), outer TCI (rewrite), top label (swap,
+  TTL), ethertype (push onto ``m = 0``, pop of the last label), TTL or hop limit and checksum
+  (rule 5), and bytes at or past ``L`` set to zero;
+* at step 0: the untag decision (rule 3: a 12-bit compare of the received VID or of
+  ``vlan_vid`` with the default VID), then ``D``, ``L'``, the output word count
+  ``N' = ceil(L' / CB)``, the rotation ``r = D mod CB`` and the *shrink* flag ``D < 0``; the
+  header (the edited bytes 0 to 31) and these values go into the port's step registers; the
+  IP TTL as sent is kept for rule 4's TTL copy;
+* done and transmit event on the frame's last slot (``o_done``, ``o_evt_tx`` with ``L'``).
+
+Stage E2 (one step per cycle):
+
+* ``ita_edit_shift`` rotates the word by ``r`` bytes towards higher positions (stages of 4, 8,
+  16 and 32 bytes as the word width needs, one 2-to-1 multiplexer level each);
+* the merge with the port's *carry register* (the previous step's rotated word, one per port,
+  since responses of different ports interleave): output bytes below ``r`` from the carry, the
+  others from the rotated word; then carry := rotated word. A step ``k`` yields output word
+  ``w = k`` when the frame grows or keeps its length, ``w = k - 1`` when it shrinks; it writes
+  an entry when ``0 <= w < N'``. A growing frame may need step ``N`` (an extra slot) for its
+  last output word, a shrinking frame always needs it (Edge-switch) for its last word;
+* the header overlay (``ita_edit_overlay``), for a frame that inserts or removes bytes, on
+  output bytes below ``14 + 4v' + 4 n_push`` (``v'`` the tags sent, at most 34 bytes): bytes
+  0-11 from the header copy
+  at their own position, the pushed tag at byte 12, the kept tags and the ethertype from the
+  header copy moved by the VLAN change (``-4``, 0 or ``+4`` bytes), the pushed labels (with the
+  copied TTL), and from there on the merged stream, which already holds the remaining labels and
+  the L3 header moved by ``D``;
+* the FIFO entry: ``{trap header (CPU port, frame_len = L'), start threshold
+  min(N', START_ENTRIES), last, bytes - 1, word}`` into the output register.
+
+The output register drives the egress FIFO's write port (a RAM input) in the next cycle.
+Padding needs no stage of its own: the bytes past ``L`` are zero after E1, and the end step
+rotates zeros into the rest of the last output word.
+
+A frame that keeps its stack layout (``D = 0`` and nothing inserted or removed, e.g. a routed
+frame with MAC rewrite, TTL, checksum, VLAN rewrite or label swap) rotates by 0 and is written
+one entry per slot with no extra slot in Edge-switch; this is the line-rate case.
+
+Port reset: an entry for a port whose FIFO is in reset is dropped by the FIFO; from that entry
+to the end of the frame the editor writes nothing more of the frame (as the reader did before),
+so no frame is sent without its head.
+
+Cycle budget and latency
+------------------------
+
+In core cycles, from the read response (``t_r``) of a frame's word:
+
+=================================================  ==============  =========================
+Step                                               Edge-switch     Lab-min
+=================================================  ==============  =========================
+Response register (buffer manager)                 ``t_r``         ``t_r``
+E1: in-place edits, untag, lengths (register)      ``t_r + 1``     next slot of the port
+E2: rotate, merge, overlay, entry (register)       ``t_r + 2``     + 1
+FIFO write                                         ``t_r + 2``     + 1
+=================================================  ==============  =========================
+
+The editor adds two cycles between the read response and the FIFO write (0 before it). Each
+edit's place: MAC rewrite, TCI rewrite, swap, ethertype, TTL and checksum in E1; VLAN push and
+pop, untag and MPLS push and pop in E2 (rotation, merge, overlay); the length and count updates
+in E1. A frame with an extra slot writes its last entry ``RD_LATENCY + 3`` cycles after the
+slot is issued: a one-word frame that shrinks (Edge-switch) is written about six cycles later
+than one that keeps its length, because the extra slot waits for the record (``t + 4``).
+The idle latency with the editor in the path is measured by ``idle_latency`` (bridged) and
+``idle_latency_routed`` (``make perf``); both keep the limit of 40 cycles as their target.
+
+Throughput
+----------
+
+One step per cycle: the editor takes every read response and every extra slot at the read
+port's rate. Frames that keep their length use no extra slot in Edge-switch, so the cell-read
+budget of :doc:`egress_dispatcher` ("Throughput") stands for them
+(``line_rate_64b_edited_drops``, ``make perf``). A frame that may change length takes one more
+read-port slot (Edge-switch): at 64 bytes on eight ports that is 0.91 slots per cycle against
+0.455 reads; lengths with a frame spread near 65 bytes exceed the read port and are not a
+line-rate case. Lab-min uses two extra slots per frame (it has no throughput target).
+
+Timing
+------
+
+All stage inputs are registers: the response data (the buffer manager's output register), the
+context FIFO, the per-port record and step registers. E1 holds the 9-to-1 port select of the
+record, the byte-position multiplexers of the in-place edits (five checksum positions, ten TTL
+positions), one 16-bit one's-complement add with its end-around increment, and the untag
+compare followed by small adds (``D``, ``L + D``, the 60-byte maximum). E2 holds the 9-to-1
+select of the carry register, four 2-to-1 levels of the rotator, the merge multiplexer and the
+overlay multiplexer (at most a 6-to-1 select per byte). The next-hop table's editor copy follows
+the timing rule of the buffer core: address, enable and data from registers, the read data
+registered before the record logic. ``make synth UNIT=ita_editor`` times the unit alone.
+
+Memories
+--------
+
+==========================  ===============================  ================================
+Memory                      Edge-switch                      Lab-min
+==========================  ===============================  ================================
+Next-hop table, editor copy 4096 x 128 in ``ita_ram_1p``     16 x 128, flops
+                            (one-port macros)
+Per-port records            9 x about 250 bits, flops        5 x about 250 bits, flops
+Carry and header registers  9 x (512 + 256) bits, flops      5 x (128 + 256 + 128), flops
+==========================  ===============================  ================================
+
+The next-hop table (:doc:`action_resolver`) holds two copies of its entries: the routed read
+uses the first, the editor the second; the clear sweep and every table write update both in
+one cycle, taken when neither copy is read (reads have priority; a table access waits). A
+table read returns the first copy.
+
+Assertions
+----------
+
+An extra slot never meets a read response in the same cycle; every slot has its context; a step
+for a port whose record is not loaded never happens; at most one entry per slot; the carry is
+used only inside a frame; the output length lies in 60 .. 1534; the number of entries written
+for a frame is ``N'`` (unless the FIFO is in reset); the FIFO is never written while full.
+
+Verification status
+-------------------
+
+This chapter is the specification from which the reference model's editor and the tests are
+written; the expected frames come from scapy. See :doc:`../testplan` for what has been run.
