@@ -587,11 +587,15 @@ static void nexthop_pack(const ita_nexthop_t *nh, uint32_t words[4])
     low = (uint64_t)(nh->action & 0x3u) | ((uint64_t)(nh->vlan_op & 0x3u) << 2) |
           ((uint64_t)(nh->port & 0xFu) << 4) | ((uint64_t)(nh->vid & 0xFFFu) << 8) |
           ((uint64_t)(nh->mpls_op & 0x3u) << 20) | ((uint64_t)(nh->mpls_two ? 1u : 0u) << 22) |
+          ((uint64_t)(nh->vlan_qinq ? 1u : 0u) << 23) |
           ((uint64_t)(nh->label0 & 0xFFFFFu) << 24) | ((uint64_t)(nh->label1 & 0xFFFFFu) << 44);
     words[0] = (uint32_t)low;
     words[1] = (uint32_t)(low >> 32);
     words[2] = (uint32_t)nh->dmac;
-    words[3] = (uint32_t)(nh->dmac >> 32) & 0xFFFFu;
+    /* Bits 127:112: PCP, DEI, TC, TTL-set, TTL. */
+    words[3] = ((uint32_t)(nh->dmac >> 32) & 0xFFFFu) | ((nh->vlan_pcp & 0x7u) << 16) |
+               ((nh->vlan_dei ? 1u : 0u) << 19) | ((nh->mpls_tc & 0x7u) << 20) |
+               ((nh->mpls_ttl_set ? 1u : 0u) << 23) | ((nh->mpls_ttl & 0xFFu) << 24);
 }
 
 static void nexthop_unpack(const uint32_t words[4], ita_nexthop_t *nh)
@@ -606,7 +610,36 @@ static void nexthop_unpack(const uint32_t words[4], ita_nexthop_t *nh)
     nh->mpls_two = (int)((low >> 22) & 0x1u);
     nh->label0 = (uint32_t)((low >> 24) & 0xFFFFFu);
     nh->label1 = (uint32_t)((low >> 44) & 0xFFFFFu);
+    nh->vlan_qinq = (int)((low >> 23) & 0x1u);
     nh->dmac = (uint64_t)words[2] | ((uint64_t)(words[3] & 0xFFFFu) << 32);
+    nh->vlan_pcp = (words[3] >> 16) & 0x7u;
+    nh->vlan_dei = (int)((words[3] >> 19) & 0x1u);
+    nh->mpls_tc = (words[3] >> 20) & 0x7u;
+    nh->mpls_ttl_set = (int)((words[3] >> 23) & 0x1u);
+    nh->mpls_ttl = (words[3] >> 24) & 0xFFu;
+}
+
+int ita_edit_port_set(const ita_dev_t *dev, unsigned port, int untag_default)
+{
+    if (port > dev->num_ports) {
+        return ITA_ERR_ARG;
+    }
+    return ita_reg_write(dev,
+                         (uint16_t)(offsetof(ita_regs_t, EDIT_PORT) + (size_t)port * 4u),
+                         untag_default ? ITA_REGS__EDIT_PORTX__UNTAG_DEFAULT_bm : 0u);
+}
+
+int ita_edit_port_get(const ita_dev_t *dev, unsigned port, int *untag_default)
+{
+    uint32_t value = 0;
+    int rc;
+    if (port > dev->num_ports || untag_default == NULL) {
+        return ITA_ERR_ARG;
+    }
+    rc = ita_reg_read(dev, (uint16_t)(offsetof(ita_regs_t, EDIT_PORT) + (size_t)port * 4u),
+                      &value);
+    *untag_default = (int)((value & ITA_REGS__EDIT_PORTX__UNTAG_DEFAULT_bm) != 0u);
+    return rc;
 }
 
 int ita_nexthop_write(const ita_dev_t *dev, uint32_t index, const ita_nexthop_t *nh,

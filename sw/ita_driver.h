@@ -241,20 +241,35 @@ typedef struct {
     uint16_t nexthop;  /* next-hop index, below CFG_TABLES.next_hops */
 } ita_route_t;
 
-/* Next-hop actions and entry (TBL_NEXTHOP). */
+/* Next-hop actions and entry (TBL_NEXTHOP). The VLAN, MPLS and MAC fields are the packet
+ * editor's edits of every copy whose edit index names the entry (a routed frame's next hop). */
 #define ITA_NH_DROP 0u
 #define ITA_NH_FORWARD 1u
 #define ITA_NH_TRAP 2u
+#define ITA_VLAN_OP_NONE 0u
+#define ITA_VLAN_OP_PUSH 1u
+#define ITA_VLAN_OP_POP 2u
+#define ITA_VLAN_OP_REWRITE 3u
+#define ITA_MPLS_OP_NONE 0u
+#define ITA_MPLS_OP_PUSH 1u
+#define ITA_MPLS_OP_POP 2u
+#define ITA_MPLS_OP_SWAP 3u
 typedef struct {
     unsigned action;   /* ITA_NH_* */
     unsigned port;     /* egress port */
-    unsigned vlan_op;  /* 0 none, 1 push, 2 pop, 3 rewrite */
-    uint16_t vid;
-    unsigned mpls_op;  /* 0 none, 1 push, 2 pop, 3 swap */
+    unsigned vlan_op;  /* ITA_VLAN_OP_* */
+    uint16_t vid;      /* VID of a pushed tag or of a rewrite */
+    unsigned mpls_op;  /* ITA_MPLS_OP_* */
     int mpls_two;      /* push two labels */
-    uint32_t label0;
-    uint32_t label1;
+    uint32_t label0;   /* first pushed label, or the new label of a swap */
+    uint32_t label1;   /* second pushed label */
     uint64_t dmac;     /* 48 bits, first transmitted byte most significant */
+    int vlan_qinq;     /* pushed TPID 0x88A8 (else 0x8100) */
+    unsigned vlan_pcp; /* PCP of a pushed tag or of a rewrite */
+    int vlan_dei;      /* DEI of a pushed tag */
+    unsigned mpls_tc;  /* TC of pushed labels */
+    int mpls_ttl_set;  /* pushed labels take mpls_ttl (else the IP TTL as sent) */
+    unsigned mpls_ttl;
 } ita_nexthop_t;
 
 /* L3_CTRL bits. */
@@ -283,6 +298,11 @@ int ita_route_delete(const ita_dev_t *dev, int ipv6, uint64_t key, unsigned len,
                      uint32_t *installed, ita_tbl_status_t *status);
 int ita_route_lookup(const ita_dev_t *dev, int ipv6, uint64_t key, unsigned len,
                      uint16_t *nexthop, ita_tbl_status_t *status);
+
+/* Packet editor: port (0..num_ports, the CPU port last) sends its default VLAN untagged
+ * (EDIT_PORT.untag_default), or reads the setting back. */
+int ita_edit_port_set(const ita_dev_t *dev, unsigned port, int untag_default);
+int ita_edit_port_get(const ita_dev_t *dev, unsigned port, int *untag_default);
 
 /* Next-hop table by index. */
 int ita_nexthop_write(const ita_dev_t *dev, uint32_t index, const ita_nexthop_t *nh,

@@ -170,7 +170,7 @@ response (pick at ``t``, request register ``t + 1``, ``RD_LATENCY = 3``).
 
 **Slots.** The reader issues one slot per core word of the stored frame (a cell read) and then
 ``X`` extra slots with no buffer read behind them: ``X = 2`` in configurations whose core word
-is narrower than 32 bytes (Lab-min: one slot for the one-word look-ahead below, one for the end
+is narrower than a cell (Lab-min: one slot for the one-word look-ahead below, one for the end
 step), else ``X = 1`` when the copy may change length (a VLAN or MPLS operation that inserts or
 removes bytes, or a port with ``untag_default`` and a frame that may carry its default VID),
 else 0. The record gives ``X`` to the reader at ``t + 3``; a port issues its extra slots after its

@@ -61,6 +61,7 @@ module ita_ctrl #(
     input logic i_learn_lost,  // pulse: a learn lost at the full learn queue
     output ita_pkg::ita_sched_cfg_t o_sched_cfg,  // egress scheduler registers
     output ita_pkg::ita_mac_t [NA-1:0] o_router_mac,  // per port, CPU port last
+    output ita_pkg::ita_edit_cfg_t o_edit_cfg,  // packet editor registers
     output ita_pkg::ita_l3_cfg_t o_l3_cfg,
     input logic [2:0] i_l3_ready,  // route and next-hop tables swept
     // buffer status, core clock
@@ -256,6 +257,7 @@ module ita_ctrl #(
       .i_learn_lost      (i_learn_lost),
       .o_sched_cfg       (o_sched_cfg),
       .o_router_mac      (o_router_mac),
+      .o_edit_cfg        (o_edit_cfg),
       .o_l3_cfg          (o_l3_cfg),
       .i_l3_ready        (i_l3_ready),
       .i_free_cells      (i_free_cells),

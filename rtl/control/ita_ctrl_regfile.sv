@@ -48,6 +48,8 @@ module ita_ctrl_regfile
     output ita_mac_t [NA-1:0] o_router_mac,
     output ita_l3_cfg_t o_l3_cfg,
     input logic [2:0] i_l3_ready,  // route and next-hop tables swept: IPv4, IPv6, next hops
+    // packet editor
+    output ita_edit_cfg_t o_edit_cfg,
     // buffer status
     input logic [CELL_PTR_W:0] i_free_cells,  // free cells of both banks
     // interrupt sources and the aggregated interrupt (core clock, registered)
@@ -211,6 +213,8 @@ module ita_ctrl_regfile
   ita_sched_cfg_t                                sched_cfg_r;  // egress scheduler registers
   logic                                          l3_mapped;  // routing register decode
   logic             [            DW-1:0]         l3_rdata;
+  logic                                          edit_mapped;  // editor register decode
+  logic             [            DW-1:0]         edit_rdata;
 
   // ------------------------------------------------------------------------------------------
   // Access processing: idle, decode, execute, respond
@@ -284,6 +288,8 @@ module ita_ctrl_regfile
       sel_nxt = SEL_ADM;
     end else if (byte_addr[AXIL_ADDR_W-1:8] == REG_L3_BASE[AXIL_ADDR_W-1:8]) begin
       sel_nxt = SEL_L3;
+    end else if (byte_addr[AXIL_ADDR_W-1:8] == REG_EDIT_BASE[AXIL_ADDR_W-1:8]) begin
+      sel_nxt = SEL_EDIT;
     end else if (word_base == REG_TBL_WDATA0) begin
       sel_nxt = SEL_TBL_WDATA;
     end else if (word_base == REG_TBL_RDATA0) begin
@@ -441,6 +447,7 @@ module ita_ctrl_regfile
       SEL_TBL_RESULT_INDEX: rd_value = DW'(i_eng_result_index);
       SEL_SCHED:            rd_value = sched_word(sched_cfg_r, word_r);
       SEL_L3:               rd_value = l3_rdata;
+      SEL_EDIT:             rd_value = edit_rdata;
       SEL_SNAP_CTRL: begin
         rd_value[SNAP_CLEAR_BIT] = snap_clear_r;
         rd_value[SNAP_BUSY_BIT]  = snap_busy_r;
@@ -450,10 +457,11 @@ module ita_ctrl_regfile
   end
 
   always_comb begin
-    own_rsp_nxt.write  = req_r.write;
-    own_rsp_nxt.tag    = req_r.tag;
-    own_rsp_nxt.slverr = (sel_r == SEL_NONE) || ((sel_r == SEL_L3) && !l3_mapped) || go_ignored;
-    own_rsp_nxt.rdata  = (req_r.write || own_rsp_nxt.slverr) ? '0 : rd_value;
+    own_rsp_nxt.write = req_r.write;
+    own_rsp_nxt.tag = req_r.tag;
+    own_rsp_nxt.slverr = (sel_r == SEL_NONE) || ((sel_r == SEL_L3) && !l3_mapped)
+                      || ((sel_r == SEL_EDIT) && !edit_mapped) || go_ignored;
+    own_rsp_nxt.rdata = (req_r.write || own_rsp_nxt.slverr) ? '0 : rd_value;
   end
 
   always_ff @(posedge i_clk) begin
@@ -475,6 +483,21 @@ module ita_ctrl_regfile
       .o_router_mac(o_router_mac),
       .o_l3_cfg    (o_l3_cfg),
       .i_ready     (i_l3_ready)
+  );
+
+  // Packet editor registers (0x0A00 - 0x0AFF), decoded and held in their own block.
+  ita_ctrl_edit_regs #(
+      .CFG(CFG)
+  ) u_edit_regs (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_addr    (8'({req_r.addr, 2'b00})),
+      .i_write   (exec_write && (sel_r == SEL_EDIT)),
+      .i_wdata   (req_r.wdata),
+      .i_wstrb   (req_r.wstrb),
+      .o_mapped  (edit_mapped),
+      .o_rdata   (edit_rdata),
+      .o_edit_cfg(o_edit_cfg)
   );
 
   // ------------------------------------------------------------------------------------------

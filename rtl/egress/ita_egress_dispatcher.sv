@@ -1,18 +1,20 @@
-// ita_egress_dispatcher: egress scheduling, cell reads and the egress ports.
+// ita_egress_dispatcher: egress scheduling, cell reads, the packet editor and the egress ports.
 // ita_egress_scheduler (strict-priority and DWRR groups, shapers, TBL_SCHED) picks one queue
-// per cycle among the ports that may start a frame (no frame in progress or pending, an
-// egress FIFO entry free, pause low, port enabled: all sampled at frame boundaries, so a
-// frame is never cut); the dequeue response charges its deficits and tokens. The dequeued descriptor loads the
-// port's packet state in ita_egress_reader, which reads the frame's words round robin with the
-// other active ports, writes them into the port's egress FIFO (ita_async_fifo, core clock to
-// port clock) and reports the copy done. ita_egress_port_tx sends each FIFO entry as 64-bit
-// beats; the CPU port (index NA - 1) sends the trap header beat before each frame.
-// A disabled port keeps its frames queued; pause crosses into the core clock (ita_sync_2ff)
-// for the scheduler and is applied again in the port clock at the frame boundary.
-// A port sends a frame once its FIFO holds the frame's first START_ENTRIES words (all of it at
-// a core narrower than a cell), so a started frame never runs dry.
+// per cycle among the ports that may start a frame (no frame in progress or pending, an egress
+// FIFO entry free, pause low, port enabled: sampled at frame boundaries, so a frame is never
+// cut); the dequeue response charges its deficits and tokens. The descriptor loads the port's
+// state in ita_egress_reader, which reads the frame's words round robin with the other ports,
+// then adds the extra slots of a frame that changes length. The packet editor (ita_edit_rec,
+// ita_editor) edits each copy from its next-hop entry and the egress port's settings, writes
+// the words into the port's egress FIFO (ita_async_fifo, core to port clock) and reports the
+// copy done. ita_egress_port_tx sends each entry as 64-bit beats; the CPU port (index NA - 1)
+// sends the trap header beat before each frame. Pause crosses into the core clock
+// (ita_sync_2ff) for the scheduler and is applied again in the port clock at the frame
+// boundary. A port sends a frame once its FIFO holds the frame's first START_ENTRIES words
+// (all of it at a core narrower than a cell), so a started frame never runs dry.
 // Latency (idle switch): queue non-empty to dequeue request 1 cycle; descriptor to read
-// request 1; read response to FIFO write 0; then the FIFO crossing and the output register.
+// request 1; read response to FIFO write 2 (the editor); then the FIFO crossing and the output
+// register.
 // Handshakes: dequeue request and descriptor valid only (one frame per port outstanding);
 // cell reads valid/ready, responses valid only in request order; streams AXI4-Stream.
 module ita_egress_dispatcher #(
@@ -22,40 +24,46 @@ module ita_egress_dispatcher #(
     localparam int unsigned       CW  = ita_pkg::ita_core_bits(CFG)
 ) (
     // clocks and resets (synchronized per domain; CPU port at index NA - 1)
-    input  logic                                     i_core_clk,
-    input  logic                                     i_core_rst_n,
-    input  logic                      [NA-1:0]       i_port_clk,
-    input  logic                      [NA-1:0]       i_port_rst_n,
+    input logic i_core_clk,
+    input logic i_core_rst_n,
+    input logic [NA-1:0] i_port_clk,
+    input logic [NA-1:0] i_port_rst_n,
     // queues
-    input  logic                      [NQ-1:0]       i_q_nonempty,
-    output logic                                     o_deq_valid,
-    output ita_pkg::ita_qid_t                        o_deq_qid,
-    input  logic                                     i_deq_valid,
-    input  ita_pkg::ita_deq_desc_t                   i_deq,
+    input logic [NQ-1:0] i_q_nonempty,
+    output logic o_deq_valid,
+    output ita_pkg::ita_qid_t o_deq_qid,
+    input logic i_deq_valid,
+    input ita_pkg::ita_deq_desc_t i_deq,
     // cell reads from the buffer manager
-    output logic                                     o_rd_valid,
-    input  logic                                     i_rd_ready,
-    output ita_pkg::ita_cell_rd_req_t                o_rd_req,
-    input  logic                                     i_rd_rsp_valid,
-    input  logic                      [CW-1:0]       i_rd_rsp_data,
-    input  ita_pkg::ita_cell_rd_rsp_t                i_rd_rsp,
-    output logic                                     o_done_valid,
-    output ita_pkg::ita_tx_done_t                    o_done,
+    output logic o_rd_valid,
+    input logic i_rd_ready,
+    output ita_pkg::ita_cell_rd_req_t o_rd_req,
+    input logic i_rd_rsp_valid,
+    input logic [CW-1:0] i_rd_rsp_data,
+    input ita_pkg::ita_cell_rd_rsp_t i_rd_rsp,
+    output logic o_done_valid,
+    output ita_pkg::ita_tx_done_t o_done,
     // egress streams, port clock each (index NA - 1: CPU trap stream with the trap header)
-    output logic                      [NA-1:0][63:0] o_tx_tdata,
-    output logic                      [NA-1:0][ 7:0] o_tx_tkeep,
-    output logic                      [NA-1:0]       o_tx_tlast,
-    output logic                      [NA-1:0]       o_tx_tvalid,
-    input  logic                      [NA-1:0]       i_tx_tready,
-    input  logic                      [NA-1:0]       i_tx_pause,      // port clock level
+    output logic [NA-1:0][63:0] o_tx_tdata,
+    output logic [NA-1:0][7:0] o_tx_tkeep,
+    output logic [NA-1:0] o_tx_tlast,
+    output logic [NA-1:0] o_tx_tvalid,
+    input logic [NA-1:0] i_tx_tready,
+    input logic [NA-1:0] i_tx_pause,  // port clock level
+    // next-hop entries for the packet editor (entry three cycles after the request)
+    output logic o_ed_rd_valid,
+    output logic [ita_pkg::NEXTHOP_W-1:0] o_ed_rd_index,
+    input ita_res_pkg::ita_nexthop_t i_ed_entry,
     // configuration (core clock)
-    input  ita_pkg::ita_port_cfg_t    [NA-1:0]       i_port_cfg,
-    input  ita_pkg::ita_sched_cfg_t                  i_sched_cfg,
+    input ita_pkg::ita_port_cfg_t [NA-1:0] i_port_cfg,
+    input ita_pkg::ita_mac_t [NA-1:0] i_router_mac,
+    input ita_pkg::ita_edit_cfg_t i_edit_cfg,
+    input ita_pkg::ita_sched_cfg_t i_sched_cfg,
     // table access (TBL_SCHED, core clock)
-    input  ita_pkg::ita_tbl_req_t                    i_tbl_req,
-    output ita_pkg::ita_tbl_rsp_t                    o_tbl_rsp,
+    input ita_pkg::ita_tbl_req_t i_tbl_req,
+    output ita_pkg::ita_tbl_rsp_t o_tbl_rsp,
     // statistics
-    output ita_pkg::ita_stat_evt_t                   o_evt_tx
+    output ita_pkg::ita_stat_evt_t o_evt_tx
 );
 
   import ita_pkg::*;
@@ -63,7 +71,8 @@ module ita_egress_dispatcher #(
   localparam int unsigned CB = CW / 8;
   localparam int unsigned NBW = $clog2(CB);
   // Core words of the longest frame.
-  localparam int unsigned MAX_FRAME_WORDS = (FRAME_MAX_BYTES + CB - 1) / CB;
+  // Core words of the longest frame as edited (a push adds up to 12 bytes).
+  localparam int unsigned MAX_FRAME_WORDS = (FRAME_MAX_BYTES + 12 + CB - 1) / CB;
   // Where one core word is one cell (64-byte core), every port is read at least once per
   // 5 + NA - 1 cycles while it has credit (next-cell wait with the buffer's RD_LATENCY of 3,
   // then at most NA - 1 other grants), close to the 12.8 core cycles a port takes to send a
@@ -154,13 +163,39 @@ module ita_egress_dispatcher #(
   assign o_deq_valid = grant_valid;
 
   // ------------------------------------------------------------------------------------------
-  // Cell reads and FIFO writes
+  // Cell reads, edit records, the packet editor and the FIFO writes
   // ------------------------------------------------------------------------------------------
 
+  ita_edit_pkg::edit_rec_t  [NA-1:0] edit_rec;
+  logic                     [NA-1:0] rec_load;
+  logic                     [   1:0] rec_extra;
+  logic                              slot_valid;
+  ita_edit_pkg::edit_slot_t          slot;
+  logic                     [CW-1:0] slot_data;
+  logic                     [NA-1:0] slot_done;
+  logic                     [NA-1:0] discard;
+
+  ita_edit_rec #(
+      .CFG(CFG)
+  ) u_edit_rec (
+      .i_clk        (i_core_clk),
+      .i_rst_n      (i_core_rst_n),
+      .i_deq_valid  (i_deq_valid),
+      .i_deq        (i_deq),
+      .o_nh_rd_valid(o_ed_rd_valid),
+      .o_nh_rd_index(o_ed_rd_index),
+      .i_nh_entry   (i_ed_entry),
+      .i_router_mac (i_router_mac),
+      .i_port_cfg   (i_port_cfg),
+      .i_edit_cfg   (i_edit_cfg),
+      .o_rec        (edit_rec),
+      .o_rec_load   (rec_load),
+      .o_rec_extra  (rec_extra)
+  );
+
   ita_egress_reader #(
-      .CFG          (CFG),
-      .FIFO_DEPTH   (FIFO_DEPTH),
-      .START_ENTRIES(START_ENTRIES)
+      .CFG       (CFG),
+      .FIFO_DEPTH(FIFO_DEPTH)
   ) u_reader (
       .i_clk          (i_core_clk),
       .i_rst_n        (i_core_rst_n),
@@ -176,11 +211,33 @@ module ita_egress_dispatcher #(
       .i_rd_rsp_valid (i_rd_rsp_valid),
       .i_rd_rsp_data  (i_rd_rsp_data),
       .i_rd_rsp       (i_rd_rsp),
+      .i_rec_load     (rec_load),
+      .i_rec_extra    (rec_extra),
+      .o_slot_valid   (slot_valid),
+      .o_slot         (slot),
+      .o_slot_data    (slot_data),
+      .i_slot_done    (slot_done),
+      .i_discard      (discard),
       .i_fifo_free    (fifo_free),
+      .i_fifo_in_reset(fifo_in_reset)
+  );
+
+  ita_editor #(
+      .CFG          (CFG),
+      .START_ENTRIES(START_ENTRIES)
+  ) u_editor (
+      .i_clk          (i_core_clk),
+      .i_rst_n        (i_core_rst_n),
+      .i_slot_valid   (slot_valid),
+      .i_slot         (slot),
+      .i_slot_data    (slot_data),
+      .i_rec          (edit_rec),
       .i_fifo_ready   (fifo_ready),
       .i_fifo_in_reset(fifo_in_reset),
       .o_fifo_write   (fifo_write),
       .o_fifo_entry   (fifo_entry),
+      .o_slot_done    (slot_done),
+      .o_discard      (discard),
       .o_done_valid   (o_done_valid),
       .o_done         (o_done),
       .o_evt_tx       (o_evt_tx)

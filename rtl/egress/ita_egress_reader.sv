@@ -1,32 +1,28 @@
-// ita_egress_reader: per-port packet state, cell reads and egress FIFO writes (core clock).
-// Each port holds at most one frame: a dequeued descriptor loads it, and the port issues one
-// read per core word of the frame, walking the cell chain (the next cell arrives with a cell's
-// last word, so a port waits for it before reading the next cell). Reads are interleaved round
-// robin among the ports that have a word to read and a free egress FIFO entry, one per cycle.
-// Credits: a read is issued only while the port's FIFO has more free entries than reads in
-// flight for it; each response is written into the port's FIFO as one entry {header, start
-// threshold, last, byte count, word}. The CPU port's first entry of a frame carries the trap
-// header; every frame's first entry carries the number of its words, capped at START_ENTRIES,
-// that the port side waits for before it sends the frame.
+// ita_egress_reader: per-port packet state, cell reads and the packet editor's slots (core
+// clock). Each port holds at most one frame: a dequeued descriptor loads it, and the port issues
+// one read per core word of the frame, walking the cell chain (the next cell arrives with a
+// cell's last word, so a port waits for it before reading the next cell), then the extra slots
+// that the frame's edit record asks for (0 to 2, known three cycles after the descriptor). An
+// extra slot takes the read request register like a read but sends no o_rd_valid; a delay line
+// of RD_LATENCY returns it into the hole its missing read leaves in the response stream, so
+// reads and extra slots share the context FIFO in request order. Reads and extra slots are
+// interleaved round robin among the ports that have one to issue and a free egress FIFO entry,
+// one per cycle. Credits: a slot is issued only while the port's FIFO has more free entries
+// than slots in flight for it; the editor ends each slot with at most one FIFO entry and
+// returns its credit (i_slot_done).
 // A port may read in the cycle its descriptor arrives (it bypasses the state). The descriptor
 // comes from the queue manager's RAM output: the path from it through the read arbitration's
 // select and the bytes-left subtract into the port registers is the longest of the unit.
-// A FIFO in reset drops its port's words: from the first word that meets the reset to the end
-// of that frame nothing more of it is written, so the port never sends a frame without its head.
-// Latency: descriptor to o_rd_valid one cycle (the request register); response to FIFO write
-// none; last response to o_done and o_evt_tx one cycle.
+// Latency: descriptor to o_rd_valid one cycle (the request register); response to slot none.
 // Handshakes: o_rd_valid/i_rd_ready (registered valid and request, held until ready); read
-// responses, descriptors and grants valid only; responses come in request order.
+// responses, descriptors, grants and slots valid only; responses come in request order.
 module ita_egress_reader #(
     parameter ita_pkg::ita_cfg_t CFG = ita_pkg::ITA_CFG_EDGE_SWITCH,
     parameter int unsigned FIFO_DEPTH = 8,
-    parameter int unsigned START_ENTRIES = 2,  // words a port holds before starting a frame
+    parameter int unsigned RD_LATENCY = 3,  // the buffer manager's read latency
     localparam int unsigned NA = ita_pkg::ita_num_all_ports(CFG),
     localparam int unsigned CW = ita_pkg::ita_core_bits(CFG),
-    localparam int unsigned NBW = $clog2(CW / 8),
-    localparam int unsigned FREE_W = $clog2(FIFO_DEPTH) + 1,
-    localparam int unsigned START_W = $clog2(START_ENTRIES + 1),
-    localparam int unsigned ENTRY_W = 1 + 64 + START_W + 1 + NBW + CW
+    localparam int unsigned FREE_W = $clog2(FIFO_DEPTH) + 1
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -45,17 +41,18 @@ module ita_egress_reader #(
     input logic i_rd_rsp_valid,
     input logic [CW-1:0] i_rd_rsp_data,
     input ita_pkg::ita_cell_rd_rsp_t i_rd_rsp,
+    // edit records: loaded three cycles after the descriptor, with the frame's extra slots
+    input logic [NA-1:0] i_rec_load,
+    input logic [1:0] i_rec_extra,
+    // slots to the packet editor (response word, zero for an extra slot)
+    output logic o_slot_valid,
+    output ita_edit_pkg::edit_slot_t o_slot,
+    output logic [CW-1:0] o_slot_data,
+    input logic [NA-1:0] i_slot_done,  // a slot of the port has ended: its credit is back
+    input logic [NA-1:0] i_discard,  // the editor drops the rest of the port's frame
     // egress FIFO write sides
     input logic [NA-1:0][FREE_W-1:0] i_fifo_free,  // free entries, conservative
-    input logic [NA-1:0] i_fifo_ready,
-    input logic [NA-1:0] i_fifo_in_reset,  // the FIFO drops what is written
-    output logic [NA-1:0] o_fifo_write,
-    output logic [ENTRY_W-1:0] o_fifo_entry,  // {hdr valid, hdr, start, last, bytes - 1,
-                                              // word}
-    // completion
-    output logic o_done_valid,
-    output ita_pkg::ita_tx_done_t o_done,
-    output ita_pkg::ita_stat_evt_t o_evt_tx
+    input logic [NA-1:0] i_fifo_in_reset  // the FIFO drops what is written
 );
 
   import ita_pkg::*;
@@ -67,10 +64,9 @@ module ita_egress_reader #(
   localparam int unsigned PORT_IDX_W = $clog2(NA);
   localparam int unsigned CTX_DEPTH = 8;
   localparam int unsigned CTX_COUNT_W = $clog2(CTX_DEPTH + 1);
-  // Read context: port, cell's last word, frame's last word, bytes - 1, frame's first word,
-  // and the frame's head cell, cell count, length and trap header.
-  localparam int unsigned CTX_W = PORT_IDX_W + 1 + 1 + NBW + 1 + CELL_PTR_W + CELL_CNT_W
-                                + LEN_W + 64;
+  // Read context: cell's last word, frame's last word, and the editor's slot record (port,
+  // extra slot, frame's first slot, head cell, cell count, trap header).
+  localparam int unsigned CTX_W = 1 + 1 + $bits(ita_edit_pkg::edit_slot_t);
 
   // ------------------------------------------------------------------------------------------
   // Parameter checks
@@ -84,6 +80,9 @@ module ita_egress_reader #(
   end
   if (NA > (1 << PORT_W)) begin : g_check_ports
     $error("%m: %0d ports do not fit the read tag", NA);
+  end
+  if (RD_LATENCY < 1) begin : g_check_latency
+    $error("%m: read latency of %0d cycles not supported", RD_LATENCY);
   end
 
   // ------------------------------------------------------------------------------------------
@@ -101,8 +100,9 @@ module ita_egress_reader #(
   logic [NA-1:0][CELL_CNT_W-1:0] count_r;
   ita_len_t [NA-1:0] len_r;
   ita_trap_hdr_t hdr_r;  // CPU port only
-  logic [NA-1:0][FREE_W-1:0] inflight_r;  // reads issued, response not yet written
-  logic [NA-1:0] discard_r;  // the rest of the current frame is dropped
+  logic [NA-1:0][FREE_W-1:0] inflight_r;  // slots issued, not yet ended by the editor
+  logic [NA-1:0] rec_wait_r;  // the frame's edit record is not yet loaded
+  logic [NA-1:0][1:0] extra_r;  // extra slots still to issue
 
   // Effective state: the stored state, or the descriptor arriving this cycle.
   logic [NA-1:0] arrive;
@@ -120,9 +120,9 @@ module ita_egress_reader #(
   logic [PORT_W-1:0] deq_port;
   logic [NA-1:0] rd_req;  // requests to the read arbiter
   logic [NA-1:0] pick;  // read issued for the port this cycle
-  logic [NA-1:0] rsp_write;  // response for the port
-  logic [NA-1:0] rsp_drop;  // response for the port, not written
+  logic [NA-1:0] rsp_here;  // read response for the port
   logic [NA-1:0] rsp_next;  // response carries the port's next cell
+  logic [NA-1:0] extra_req;  // an extra slot to issue
 
   assign deq_port = PORT_W'(i_deq.qid >> QPP_LOG2);
 
@@ -149,9 +149,11 @@ module ita_egress_reader #(
     assign eff_count[p] = arrive[p] ? i_deq.cell_count : count_r[p];
     assign eff_len[p] = arrive[p] ? i_deq.frame_len : len_r[p];
     // While words are dropped, reads need no FIFO space.
-    assign o_port_credit[p] = i_fifo_in_reset[p] || discard_r[p]
+    assign o_port_credit[p] = i_fifo_in_reset[p] || i_discard[p]
                            || (i_fifo_free[p] > inflight_r[p]);
-    assign rd_req[p] = eff_act[p] && !eff_wait[p] && o_port_credit[p];
+    // Extra slots follow the frame's last read, once the record has given their number.
+    assign extra_req[p] = !eff_act[p] && !rec_wait_r[p] && (extra_r[p] != 2'd0);
+    assign rd_req[p] = ((eff_act[p] && !eff_wait[p]) || extra_req[p]) && o_port_credit[p];
   end
 
   assign eff_hdr = arrive[CPU] ? deq_hdr : hdr_r;
@@ -167,8 +169,10 @@ module ita_egress_reader #(
   logic issue_ok;  // the request register and the context FIFO have room
   logic accept;
   logic rd_valid_r;
+  logic rd_extra_r;  // the request register holds an extra slot
   ita_cell_rd_req_t rd_req_r;
   logic ctx_full;
+  logic sel_extra;
 
   assign issue_ok = !ctx_full && (!rd_valid_r || i_rd_ready);
   assign accept   = arb_valid && issue_ok;
@@ -190,23 +194,22 @@ module ita_egress_reader #(
   );
 
   // The granted port's word: its byte count and whether it ends the cell or the frame.
-  ita_cell_ptr_t           sel_cell;
-  logic          [    1:0] sel_word;
-  ita_len_t                sel_rem;
-  logic                    sel_first;
-  logic                    sel_frame_last;
-  logic                    sel_cell_last;
-  logic          [NBW-1:0] sel_nbm1;
-  ita_len_t                adv_rem;
-  logic          [    1:0] adv_word;
+  ita_cell_ptr_t       sel_cell;
+  logic          [1:0] sel_word;
+  ita_len_t            sel_rem;
+  logic                sel_first;
+  logic                sel_frame_last;
+  logic                sel_cell_last;
+  ita_len_t            adv_rem;
+  logic          [1:0] adv_word;
 
+  assign sel_extra      = !eff_act[arb_idx];
   assign sel_cell       = eff_cell[arb_idx];
   assign sel_word       = eff_word[arb_idx];
   assign sel_rem        = eff_rem[arb_idx];
   assign sel_first      = eff_first[arb_idx];
   assign sel_frame_last = (sel_rem <= LEN_W'(CB));
   assign sel_cell_last  = sel_frame_last || (32'(sel_word) == CELL_WORDS - 1);
-  assign sel_nbm1       = sel_frame_last ? NBW'(sel_rem - 1'b1) : NBW'(CB - 1);
   assign adv_rem        = sel_rem - LEN_W'(CB);
   assign adv_word       = sel_cell_last ? 2'd0 : sel_word + 1'b1;
 
@@ -220,51 +223,63 @@ module ita_egress_reader #(
 
   always_ff @(posedge i_clk) begin
     if (accept) begin
+      rd_extra_r        <= sel_extra;
       rd_req_r.cell_ptr <= sel_cell;
       rd_req_r.word     <= sel_word;
       rd_req_r.tag      <= PORT_W'(arb_idx);
     end
   end
 
-  assign o_rd_valid = rd_valid_r;
+  assign o_rd_valid = rd_valid_r && !rd_extra_r;
   assign o_rd_req   = rd_req_r;
+
+  // An extra slot leaves the request register as a read would and comes back RD_LATENCY
+  // cycles later, where no read response can be (no read was sent in its cycle).
+  logic [RD_LATENCY-1:0] extra_dly_r;
+  logic                  extra_rsp;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      extra_dly_r <= '0;
+    end else begin
+      extra_dly_r <= RD_LATENCY'({extra_dly_r, rd_valid_r && rd_extra_r && i_rd_ready});
+    end
+  end
+
+  assign extra_rsp = extra_dly_r[RD_LATENCY-1];
 
   // ------------------------------------------------------------------------------------------
   // Read context FIFO (request order = response order)
   // ------------------------------------------------------------------------------------------
 
-  logic          [      CTX_W-1:0] ctx_push_data;
-  logic                            ctx_valid;
-  logic          [      CTX_W-1:0] ctx_data;
-  logic                            ctx_almost_full;
-  logic                            ctx_empty;
-  logic          [CTX_COUNT_W-1:0] ctx_count;
-  logic          [ PORT_IDX_W-1:0] ctx_port;
-  logic                            ctx_cell_last;
-  logic                            ctx_frame_last;
-  logic          [        NBW-1:0] ctx_nbm1;
-  logic                            ctx_first;
-  ita_cell_ptr_t                   ctx_head;
-  logic          [ CELL_CNT_W-1:0] ctx_count_cells;
-  ita_len_t                        ctx_len;
-  logic          [           63:0] ctx_hdr;
-  logic          [           63:0] sel_hdr;
+  logic                     [      CTX_W-1:0] ctx_push_data;
+  logic                                       ctx_valid;
+  logic                     [      CTX_W-1:0] ctx_data;
+  logic                                       ctx_almost_full;
+  logic                                       ctx_empty;
+  logic                     [CTX_COUNT_W-1:0] ctx_count;
+  logic                     [ PORT_IDX_W-1:0] ctx_port;
+  logic                                       ctx_cell_last;
+  logic                                       ctx_frame_last;
+  ita_edit_pkg::edit_slot_t                   ctx_slot;
+  ita_edit_pkg::edit_slot_t                   sel_slot;
+  logic                                       ctx_pop;
 
-  // Only the CPU port's frames carry a header.
-  assign sel_hdr = (32'(arb_idx) == CPU) ? 64'(eff_hdr) : '0;
-  assign ctx_push_data = {
-    arb_idx,
-    sel_cell_last,
-    sel_frame_last,
-    sel_nbm1,
-    sel_first,
-    eff_head[arb_idx],
-    eff_count[arb_idx],
-    eff_len[arb_idx],
-    sel_hdr
-  };
-  assign {ctx_port, ctx_cell_last, ctx_frame_last, ctx_nbm1, ctx_first, ctx_head,
-          ctx_count_cells, ctx_len, ctx_hdr} = ctx_data;
+  // Only the CPU port's frames carry a header. An extra slot walks no cell chain.
+  always_comb begin
+    sel_slot            = '0;
+    sel_slot.port       = PORT_W'(arb_idx);
+    sel_slot.phantom    = sel_extra;
+    sel_slot.first      = sel_first && !sel_extra;
+    sel_slot.head_cell  = eff_head[arb_idx];
+    sel_slot.cell_count = eff_count[arb_idx];
+    sel_slot.trap_hdr   = (32'(arb_idx) == CPU) ? 64'(eff_hdr) : '0;
+  end
+
+  assign ctx_push_data = {sel_cell_last && !sel_extra, sel_frame_last && !sel_extra, sel_slot};
+  assign {ctx_cell_last, ctx_frame_last, ctx_slot} = ctx_data;
+  assign ctx_port = PORT_IDX_W'(ctx_slot.port);
+  assign ctx_pop = i_rd_rsp_valid || extra_rsp;
 
   ita_fifo_sync #(
       .WIDTH(CTX_W),
@@ -278,61 +293,23 @@ module ita_egress_reader #(
       .o_almost_full(ctx_almost_full),
       .o_valid      (ctx_valid),
       .o_data       (ctx_data),
-      .i_pop        (i_rd_rsp_valid),
+      .i_pop        (ctx_pop),
       .o_empty      (ctx_empty),
       .o_count      (ctx_count)
   );
 
   // ------------------------------------------------------------------------------------------
-  // Responses: FIFO write, next cell, completion
+  // Responses and extra slots: the editor's slots, the next cell
   // ------------------------------------------------------------------------------------------
 
-  // Start threshold of a frame (its first entry only): its words, at most START_ENTRIES.
-  logic [  LEN_W-1:0] ctx_words;
-  logic [START_W-1:0] ctx_start;
-
-  assign ctx_words = LEN_W'((12'(ctx_len) + 12'(CB - 1)) >> NBW);
-  assign ctx_start = (32'(ctx_words) >= START_ENTRIES) ? START_W'(START_ENTRIES)
-                                                       : START_W'(ctx_words);
-
   for (genvar p = 0; p < NA; p++) begin : g_rsp
-    assign rsp_write[p]    = i_rd_rsp_valid && (ctx_port == PORT_IDX_W'(p));
-    assign rsp_drop[p]     = rsp_write[p] && (discard_r[p] || i_fifo_in_reset[p]);
-    assign rsp_next[p]     = rsp_write[p] && ctx_cell_last && !ctx_frame_last;
-    assign o_fifo_write[p] = rsp_write[p] && !rsp_drop[p];
+    assign rsp_here[p] = i_rd_rsp_valid && (ctx_port == PORT_IDX_W'(p));
+    assign rsp_next[p] = rsp_here[p] && ctx_cell_last && !ctx_frame_last;
   end
 
-  assign o_fifo_entry = {ctx_first, ctx_hdr, ctx_start, ctx_frame_last, ctx_nbm1, i_rd_rsp_data};
-
-  logic          done_valid_r;
-  ita_tx_done_t  done_r;
-  ita_stat_evt_t evt_tx_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      done_valid_r   <= 1'b0;
-      evt_tx_r.valid <= 1'b0;
-    end else begin
-      done_valid_r   <= i_rd_rsp_valid && ctx_frame_last;
-      evt_tx_r.valid <= i_rd_rsp_valid && ctx_frame_last;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_rd_rsp_valid && ctx_frame_last) begin
-      done_r.head_cell  <= ctx_head;
-      done_r.cell_count <= ctx_count_cells;
-      evt_tx_r.port     <= PORT_W'(ctx_port);
-      evt_tx_r.qid      <= '0;
-      evt_tx_r.has_qid  <= 1'b0;
-      evt_tx_r.reason   <= DROP_NONE;
-      evt_tx_r.bytes    <= STAT_BYTES_W'(ctx_len);
-    end
-  end
-
-  assign o_done_valid = done_valid_r;
-  assign o_done       = done_r;
-  assign o_evt_tx     = evt_tx_r;
+  assign o_slot_valid = ctx_pop;
+  assign o_slot       = ctx_slot;
+  assign o_slot_data  = i_rd_rsp_data;
 
   // ------------------------------------------------------------------------------------------
   // Per-port state registers
@@ -348,7 +325,7 @@ module ita_egress_reader #(
         first_r[p] <= 1'b0;
         pend_r[p]  <= 1'b0;
       end else begin
-        if (pick[p]) begin
+        if (pick[p] && !sel_extra) begin
           act_r[p]   <= !sel_frame_last;
           wait_r[p]  <= sel_cell_last && !sel_frame_last;
           first_r[p] <= 1'b0;
@@ -367,20 +344,31 @@ module ita_egress_reader #(
       end
     end
 
+    // Edit record: awaited from the descriptor on; it gives the extra slots.
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
-        discard_r[p] <= 1'b0;
-      end else if (rsp_write[p]) begin
-        discard_r[p] <= rsp_drop[p] && !ctx_frame_last;
+        rec_wait_r[p] <= 1'b0;
+        extra_r[p]    <= '0;
+      end else begin
+        if (i_rec_load[p]) begin
+          rec_wait_r[p] <= 1'b0;
+        end else if (arrive[p]) begin
+          rec_wait_r[p] <= 1'b1;
+        end
+        if (i_rec_load[p]) begin
+          extra_r[p] <= i_rec_extra;
+        end else if (pick[p] && sel_extra) begin
+          extra_r[p] <= extra_r[p] - 1'b1;
+        end
       end
     end
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         inflight_r[p] <= '0;
-      end else if (pick[p] && !rsp_write[p]) begin
+      end else if (pick[p] && !i_slot_done[p]) begin
         inflight_r[p] <= inflight_r[p] + 1'b1;
-      end else if (rsp_write[p] && !pick[p]) begin
+      end else if (i_slot_done[p] && !pick[p]) begin
         inflight_r[p] <= inflight_r[p] - 1'b1;
       end
     end
@@ -389,13 +377,13 @@ module ita_egress_reader #(
     always_ff @(posedge i_clk) begin
       if (rsp_next[p]) begin
         cell_r[p] <= i_rd_rsp.next_cell;
-      end else if (pick[p] || arrive[p]) begin
+      end else if ((pick[p] && !sel_extra) || arrive[p]) begin
         cell_r[p] <= eff_cell[p];
       end
     end
 
     always_ff @(posedge i_clk) begin
-      if (pick[p]) begin
+      if (pick[p] && !sel_extra) begin
         word_r[p] <= adv_word;
         rem_r[p]  <= adv_rem;
       end else if (arrive[p]) begin
@@ -420,12 +408,12 @@ module ita_egress_reader #(
   end
 
   for (genvar p = 0; p < NA; p++) begin : g_idle
-    assign o_port_idle[p] = !act_r[p] && !pend_r[p];
+    assign o_port_idle[p] = !act_r[p] && !pend_r[p] && !rec_wait_r[p] && (extra_r[p] == 2'd0);
   end
 
   logic unused_signals;
   assign unused_signals = ^{arb_locked, ctx_almost_full, ctx_empty, ctx_count, i_rd_rsp.tag,
-                            i_deq.edit_idx, i_deq.hdr, i_deq.copy, i_deq.action, i_fifo_ready};
+                            i_deq.edit_idx, i_deq.hdr, i_deq.copy, i_deq.action, len_r};
 
   // ------------------------------------------------------------------------------------------
   // Assertions
@@ -448,6 +436,29 @@ module ita_egress_reader #(
   a_rsp_expected :
   assert property (p_rsp_expected)
   else $error("%m: read response without a matching request (tag %0d)", i_rd_rsp.tag);
+
+  property p_extra_hole;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    extra_rsp |-> !i_rd_rsp_valid && ctx_valid && ctx_slot.phantom;
+  endproperty
+  a_extra_hole :
+  assert property (p_extra_hole)
+  else $error("%m: extra slot returned with a read response or out of order");
+
+  property p_rsp_real;
+    @(posedge i_clk) disable iff (!i_rst_n) i_rd_rsp_valid |-> !ctx_slot.phantom;
+  endproperty
+  a_rsp_real :
+  assert property (p_rsp_real)
+  else $error("%m: read response paired with an extra slot's context");
+
+  // The edit record is loaded before the frame's first slot reaches the editor.
+  property p_rec_before_slot;
+    @(posedge i_clk) disable iff (!i_rst_n) ctx_pop |-> !rec_wait_r[ctx_port];
+  endproperty
+  a_rec_before_slot :
+  assert property (p_rec_before_slot)
+  else $error("%m: port %0d slot before its edit record", ctx_port);
 
   property p_pick_onehot;
     @(posedge i_clk) disable iff (!i_rst_n) $onehot0(
@@ -480,7 +491,7 @@ module ita_egress_reader #(
     // Credits: reads in flight never exceed the free entries, which never exceed the depth.
     property p_credit_range;
       @(posedge i_clk) disable iff (!i_rst_n)
-      (i_fifo_in_reset[p] || discard_r[p] || (inflight_r[p] <= i_fifo_free[p]))
+      (i_fifo_in_reset[p] || i_discard[p] || (inflight_r[p] <= i_fifo_free[p]))
       && (32'(i_fifo_free[p]) <= FIFO_DEPTH) && (32'(inflight_r[p]) <= CTX_DEPTH);
     endproperty
     a_credit_range :
@@ -492,13 +503,6 @@ module ita_egress_reader #(
           inflight_r[p],
           i_fifo_free[p]
       );
-
-    property p_write_room;
-      @(posedge i_clk) disable iff (!i_rst_n) o_fifo_write[p] |-> i_fifo_ready[p];
-    endproperty
-    a_write_room :
-    assert property (p_write_room)
-    else $error("%m: port %0d FIFO written while full", p);
 
     property p_next_exclusive;
       @(posedge i_clk) disable iff (!i_rst_n) rsp_next[p] |-> wait_r[p] && !pick[p] && !arrive[p];

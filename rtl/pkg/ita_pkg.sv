@@ -817,6 +817,11 @@ package ita_pkg;
     logic [SCHED_QSHIFT_W-1:0]   quantum_shift;    // DWRR quantum = weight << quantum_shift
   } ita_sched_cfg_t;
 
+  // Packet editor registers (0x0A00-0x0AFF, EDIT_PORT[p]) as held in the core clock domain.
+  typedef struct packed {
+    logic [MAX_PORTS:0] untag_default;  // port p sends its default VLAN untagged
+  } ita_edit_cfg_t;
+
   // ------------------------------------------------------------------------------------------
   // Field positions (the reference parser design's reduced-multiplexer getbyte)
   // ------------------------------------------------------------------------------------------

@@ -22,37 +22,41 @@ module ita_action_resolver
     parameter  ita_cfg_t    CFG = ITA_CFG_EDGE_SWITCH,
     localparam int unsigned NA  = ita_num_all_ports(CFG)
 ) (
-    input  logic                       i_clk,
-    input  logic                       i_rst_n,
+    input  logic                              i_clk,
+    input  logic                              i_rst_n,
     // parse results from the parser
-    input  logic                       i_parse_valid,
-    output logic                       o_parse_ready,    // registered, credit based
-    input  ita_parse_result_t          i_parse,
+    input  logic                              i_parse_valid,
+    output logic                              o_parse_ready,    // registered, credit based
+    input  ita_parse_result_t                 i_parse,
     // exact-match lookup
-    output logic                       o_em_req_valid,
-    output ita_em_req_t                o_em_req,
-    input  logic                       i_em_rsp_valid,
-    input  ita_em_rsp_t                i_em_rsp,
-    output logic                       o_learn_valid,
-    output ita_learn_req_t             o_learn,
+    output logic                              o_em_req_valid,
+    output ita_em_req_t                       o_em_req,
+    input  logic                              i_em_rsp_valid,
+    input  ita_em_rsp_t                       i_em_rsp,
+    output logic                              o_learn_valid,
+    output ita_learn_req_t                    o_learn,
     // route lookup
-    output logic                       o_lpm_req_valid,
-    output ita_lpm_req_t               o_lpm_req,
-    input  logic                       i_lpm_rsp_valid,
-    input  ita_lpm_rsp_t               i_lpm_rsp,
+    output logic                              o_lpm_req_valid,
+    output ita_lpm_req_t                      o_lpm_req,
+    input  logic                              i_lpm_rsp_valid,
+    input  ita_lpm_rsp_t                      i_lpm_rsp,
     // configuration (core clock, quasi-static)
-    input  ita_port_cfg_t     [NA-1:0] i_port_cfg,
-    input  ita_miss_policy_e           i_miss_policy,
-    input  ita_mac_t          [NA-1:0] i_router_mac,
-    input  ita_l3_cfg_t                i_l3_cfg,
+    input  ita_port_cfg_t     [       NA-1:0] i_port_cfg,
+    input  ita_miss_policy_e                  i_miss_policy,
+    input  ita_mac_t          [       NA-1:0] i_router_mac,
+    input  ita_l3_cfg_t                       i_l3_cfg,
     // next-hop table access
-    input  ita_tbl_req_t               i_tbl_req,
-    output ita_tbl_rsp_t               o_tbl_rsp,
-    output logic                       o_nh_ready,
+    input  ita_tbl_req_t                      i_tbl_req,
+    output ita_tbl_rsp_t                      o_tbl_rsp,
+    output logic                              o_nh_ready,
+    // next-hop reads of the packet editor (entry three cycles after the request)
+    input  logic                              i_ed_rd_valid,
+    input  logic              [NEXTHOP_W-1:0] i_ed_rd_index,
+    output ita_nexthop_t                      o_ed_entry,
     // decisions to the queue manager
-    output logic                       o_dec_valid,
-    input  logic                       i_dec_ready,
-    output ita_decision_t              o_dec
+    output logic                              o_dec_valid,
+    input  logic                              i_dec_ready,
+    output ita_decision_t                     o_dec
 );
 
   localparam int unsigned EM_LAT = RES_EM_LATENCY;
@@ -428,6 +432,9 @@ module ita_action_resolver
       .o_push         (dec_push),
       .o_dec          (dec_push_data),
       .o_stage_valid  (route_stage_valid),
+      .i_ed_rd_valid  (i_ed_rd_valid),
+      .i_ed_rd_index  (i_ed_rd_index),
+      .o_ed_entry     (o_ed_entry),
       .i_tbl_req      (i_tbl_req),
       .o_tbl_rsp      (o_tbl_rsp),
       .o_nh_ready     (o_nh_ready)

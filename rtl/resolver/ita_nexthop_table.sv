@@ -1,12 +1,14 @@
-// ita_nexthop_table: the next-hop table of routed frames (CFG.next_hops entries of
-// ita_nexthop_t in one one-port RAM), read once per routed frame that hit a route, and its
-// table access (TBL_NEXTHOP: READ and WRITE by index) in the cycles without a routed read.
-// A clear sweep after reset writes every entry to zero (NH_DROP); until it has finished every
-// routed read returns the zero entry and table requests wait (o_ready).
-// Latency: i_rd_valid in cycle X (its index from a register) loads the address register at
-// that edge; o_entry holds the entry in cycle X + 3 (the macro output registered). A table
-// access is answered three cycles after it is granted; a malformed one (index out of range,
-// unsupported operation) two cycles after its request.
+// ita_nexthop_table: the next-hop table (CFG.next_hops entries of ita_nexthop_t), held in two
+// one-port RAMs with the same contents: the routed copy, read once per routed frame that hit a
+// route, and the editor copy, read once per dequeued frame copy for the packet editor. Table
+// access (TBL_NEXTHOP: READ and WRITE by index) takes a cycle in which neither copy is read;
+// a write updates both copies in that cycle, a read returns the routed copy.
+// A clear sweep after reset writes every entry of both copies to zero (NH_DROP); until it has
+// finished every read returns the zero entry and table requests wait (o_ready).
+// Latency: i_rd_valid (i_ed_rd_valid) in cycle X loads the copy's address register at that
+// edge; o_entry (o_ed_entry) holds the entry in cycle X + 3 (the macro output registered). A
+// table access is answered three cycles after it is granted; a malformed one (index out of
+// range, unsupported operation) two cycles after its request.
 // Handshakes: reads valid only, never stalled; table request and response pulses.
 module ita_nexthop_table
   import ita_pkg::*;
@@ -20,8 +22,12 @@ module ita_nexthop_table
     input  logic                         i_rst_n,
     // routed reads
     input  logic                         i_rd_valid,
-    input  logic         [NEXTHOP_W-1:0] i_rd_index,  // below ENTRIES (the route table's check)
-    output ita_nexthop_t                 o_entry,     // in cycle X + 3
+    input  logic         [NEXTHOP_W-1:0] i_rd_index,     // below ENTRIES (the route table's check)
+    output ita_nexthop_t                 o_entry,        // in cycle X + 3
+    // packet editor reads (index below 2 ** NEXTHOP_W; the upper bits past ADDR_W are ignored)
+    input  logic                         i_ed_rd_valid,
+    input  logic         [NEXTHOP_W-1:0] i_ed_rd_index,
+    output ita_nexthop_t                 o_ed_entry,     // in cycle X + 3
     // table access
     input  ita_tbl_req_t                 i_tbl_req,
     output ita_tbl_rsp_t                 o_tbl_rsp,
@@ -34,8 +40,8 @@ module ita_nexthop_table
   if (ENTRIES < 2 || ENTRIES > (1 << NEXTHOP_W)) begin : g_check_entries
     $error("%m: %0d next hops outside 2..%0d", ENTRIES, 1 << NEXTHOP_W);
   end
-  if (ENTRY_W > TBL_DATA_W) begin : g_check_width
-    $error("%m: next-hop entry wider than the table data");
+  if (ENTRY_W != TBL_DATA_W) begin : g_check_width
+    $error("%m: next-hop entry does not fill the table data");
   end
 
   // ------------------------------------------------------------------------------------------
@@ -70,7 +76,7 @@ module ita_nexthop_table
   assign req_take = i_tbl_req.valid && (i_tbl_req.table_id == TBL_NEXTHOP);
   assign req_ok   = (i_tbl_req.op inside {TBL_OP_READ, TBL_OP_WRITE})
                  && (32'(i_tbl_req.index) < ENTRIES);
-  assign grant = req_pend_r && !sweeping && !i_rd_valid;
+  assign grant = req_pend_r && !sweeping && !i_rd_valid && !i_ed_rd_valid;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -92,27 +98,29 @@ module ita_nexthop_table
   // Memory port: sweep, routed read, table access
   // ------------------------------------------------------------------------------------------
 
-  logic                       mem_en_r;
-  logic                       mem_we_r;
-  logic         [ ADDR_W-1:0] mem_addr_r;
-  logic         [ENTRY_W-1:0] mem_wdata_r;
-  logic         [ENTRY_W-1:0] mem_rdata;
-  logic         [        1:0] rd_r;  // a routed read: [0] at the memory, [1] data out
-  logic         [        1:0] acc_r;  // a granted table access, same steps
-  logic                       ready_r;
-  ita_nexthop_t               entry_r;
+  // Copy 0 is read by routed frames and by table reads, copy 1 by the packet editor; the sweep
+  // and every table write go to both in one cycle.
+  localparam int unsigned COPIES = 2;
+
+  logic                                    mem_we_r;
+  logic         [ENTRY_W-1:0]              mem_wdata_r;
+  logic         [        1:0]              acc_r;  // a granted table access: memory, data out
+  logic                                    ready_r;
+  logic         [ COPIES-1:0]              rd_valid;  // a read of each copy this cycle
+  logic         [ COPIES-1:0][ ADDR_W-1:0] rd_index;
+  logic         [ COPIES-1:0][ENTRY_W-1:0] mem_rdata;
+  ita_nexthop_t [ COPIES-1:0]              entry_r;
+
+  assign rd_valid = {i_ed_rd_valid, i_rd_valid};
+  assign rd_index = {ADDR_W'(i_ed_rd_index), ADDR_W'(i_rd_index)};
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      mem_en_r <= 1'b0;
       mem_we_r <= 1'b0;
-      rd_r     <= '0;
       acc_r    <= '0;
       ready_r  <= 1'b0;
     end else begin
-      mem_en_r <= sweeping || i_rd_valid || grant;
       mem_we_r <= sweeping || (grant && (req_r.op == TBL_OP_WRITE));
-      rd_r     <= {rd_r[0], i_rd_valid && !sweeping};
       acc_r    <= {acc_r[0], grant};
       ready_r  <= !sweeping;
     end
@@ -120,37 +128,64 @@ module ita_nexthop_table
 
   always_ff @(posedge i_clk) begin
     if (sweeping) begin
-      mem_addr_r  <= sweep_r[ADDR_W-1:0];
       mem_wdata_r <= '0;
-    end else if (i_rd_valid) begin
-      mem_addr_r <= ADDR_W'(i_rd_index);
     end else if (grant) begin
-      mem_addr_r  <= ADDR_W'(req_r.index);
       mem_wdata_r <= req_r.wdata[ENTRY_W-1:0];
     end
   end
 
-  ita_ram_1p #(
-      .DEPTH  (ENTRIES),
-      .WIDTH  (ENTRY_W),
-      .LATENCY(1)
-  ) u_entries (
-      .i_clk  (i_clk),
-      .i_en   (mem_en_r),
-      .i_we   (mem_we_r),
-      .i_addr (mem_addr_r),
-      .i_wdata(mem_wdata_r),
-      .o_rdata(mem_rdata)
-  );
+  for (genvar c = 0; c < COPIES; c++) begin : g_copy
+    logic              en_r;
+    logic [ADDR_W-1:0] addr_r;
+    logic [       1:0] rd_r;  // a read of this copy: [0] at the memory, [1] data out
+    logic              acc_en;  // this copy takes the granted table access
 
-  // A routed read during the sweep returns the zero entry (NH_DROP).
-  always_ff @(posedge i_clk) begin
-    if (rd_r[1] || !ready_r) begin
-      entry_r <= ready_r ? ita_nexthop_t'(mem_rdata) : '0;
+    // Copy 0 takes every granted access (a read returns it), copy 1 only the writes.
+    assign acc_en = grant && ((c == 0) || (req_r.op == TBL_OP_WRITE));
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        en_r <= 1'b0;
+        rd_r <= '0;
+      end else begin
+        en_r <= sweeping || rd_valid[c] || acc_en;
+        rd_r <= {rd_r[0], rd_valid[c] && !sweeping};
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (sweeping) begin
+        addr_r <= sweep_r[ADDR_W-1:0];
+      end else if (rd_valid[c]) begin
+        addr_r <= rd_index[c];
+      end else if (grant) begin
+        addr_r <= ADDR_W'(req_r.index);
+      end
+    end
+
+    ita_ram_1p #(
+        .DEPTH  (ENTRIES),
+        .WIDTH  (ENTRY_W),
+        .LATENCY(1)
+    ) u_entries (
+        .i_clk  (i_clk),
+        .i_en   (en_r),
+        .i_we   (mem_we_r),
+        .i_addr (addr_r),
+        .i_wdata(mem_wdata_r),
+        .o_rdata(mem_rdata[c])
+    );
+
+    // A read during the sweep returns the zero entry (NH_DROP).
+    always_ff @(posedge i_clk) begin
+      if (rd_r[1] || !ready_r) begin
+        entry_r[c] <= ready_r ? ita_nexthop_t'(mem_rdata[c]) : '0;
+      end
     end
   end
 
-  assign o_entry = entry_r;
+  assign o_entry    = entry_r[0];
+  assign o_ed_entry = entry_r[1];
 
   // ------------------------------------------------------------------------------------------
   // Table response
@@ -166,15 +201,15 @@ module ita_nexthop_table
         o_tbl_rsp.index <= req_r.index;
         o_tbl_rsp.status <= !req_err_r ? TBL_OK :
             ((req_r.op inside {TBL_OP_READ, TBL_OP_WRITE}) ? TBL_ERR_RANGE : TBL_ERR_OP);
-        o_tbl_rsp.rdata <= (acc_r[1] && req_r.op == TBL_OP_READ) ? TBL_DATA_W'(mem_rdata) : '0;
+        o_tbl_rsp.rdata <= (acc_r[1] && req_r.op == TBL_OP_READ) ? TBL_DATA_W'(mem_rdata[0]) : '0;
       end
     end
   end
 
-  // The request's valid and table are decoded at its capture; the upper data bits are reserved.
+  // The request's valid and table are decoded at its capture; the entry fills the table data.
   logic unused_req;
-  assign unused_req = ^{req_r.valid, req_r.table_id, req_r.wdata[TBL_DATA_W-1:ENTRY_W],
-                        req_r.index[TBL_INDEX_W-1:ADDR_W], i_rd_index};
+  assign unused_req = ^{req_r.valid, req_r.table_id, req_r.index[TBL_INDEX_W-1:ADDR_W],
+                        i_rd_index, i_ed_rd_index};
 
   // ------------------------------------------------------------------------------------------
   // Assertions

@@ -15,7 +15,8 @@ package ita_res_pkg;
   // Edge-switch, so 32 entries sustain one packet per cycle with a ready consumer.
   localparam int unsigned DEC_FIFO_DEPTH = 32;
 
-  // Next-hop entry (TBL_NEXTHOP data bits 111:0, action in the low bits).
+  // Next-hop entry (TBL_NEXTHOP data bits 127:0, action in the low bits). The routing rules
+  // use action and port; the packet editor uses the VLAN, MPLS and MAC fields.
   typedef enum logic [1:0] {
     NH_DROP    = 2'd0,  // drop with DROP_NEXTHOP (the value after reset; 3 also drops)
     NH_FORWARD = 2'd1,  // route to port
@@ -23,16 +24,21 @@ package ita_res_pkg;
   } ita_nh_action_e;
 
   typedef struct packed {
-    ita_pkg::ita_mac_t                dmac;      // 111:64 destination MAC of the routed frame
-    logic [ita_pkg::MPLS_LABEL_W-1:0] label1;    // 63:44 second label of a two-label push
-    logic [ita_pkg::MPLS_LABEL_W-1:0] label0;    // 43:24 first (or swap) label
-    logic                             reserved;  // 23
-    logic                             mpls_two;  // 22 push two labels
-    ita_pkg::ita_mpls_op_e            mpls_op;   // 21:20
-    ita_pkg::ita_vid_t                vlan_vid;  // 19:8
-    ita_pkg::ita_port_t               port;      // 7:4 egress port
-    ita_pkg::ita_vlan_op_e            vlan_op;   // 3:2
-    ita_nh_action_e                   action;    // 1:0
+    logic [7:0]                       mpls_ttl;      // 127:120 TTL of pushed labels (ttl_set)
+    logic                             mpls_ttl_set;  // 119 pushed labels take mpls_ttl
+    logic [2:0]                       mpls_tc;       // 118:116 TC of pushed labels
+    logic                             vlan_dei;      // 115 DEI of a pushed tag
+    logic [2:0]                       vlan_pcp;      // 114:112 PCP of a push or rewrite
+    ita_pkg::ita_mac_t                dmac;          // 111:64 destination MAC of the routed frame
+    logic [ita_pkg::MPLS_LABEL_W-1:0] label1;        // 63:44 second label of a two-label push
+    logic [ita_pkg::MPLS_LABEL_W-1:0] label0;        // 43:24 first (or swap) label
+    logic                             vlan_tpid;     // 23 TPID of a push: 0 0x8100, 1 0x88A8
+    logic                             mpls_two;      // 22 push two labels
+    ita_pkg::ita_mpls_op_e            mpls_op;       // 21:20
+    ita_pkg::ita_vid_t                vlan_vid;      // 19:8
+    ita_pkg::ita_port_t               port;          // 7:4 egress port
+    ita_pkg::ita_vlan_op_e            vlan_op;       // 3:2
+    ita_nh_action_e                   action;        // 1:0
   } ita_nexthop_t;
 
   // Outcome of the rules evaluated before the lookup.

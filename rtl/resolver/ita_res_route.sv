@@ -31,6 +31,10 @@ module ita_res_route
     output logic                               o_push,
     output ita_decision_t                      o_dec,
     output logic           [         LONG-1:0] o_stage_valid,    // packets in the path
+    // next-hop reads of the packet editor (entry three cycles after the request)
+    input  logic                               i_ed_rd_valid,
+    input  logic           [    NEXTHOP_W-1:0] i_ed_rd_index,
+    output ita_nexthop_t                       o_ed_entry,
     // next-hop table access
     input  ita_tbl_req_t                       i_tbl_req,
     output ita_tbl_rsp_t                       o_tbl_rsp,
@@ -121,14 +125,17 @@ module ita_res_route
   ita_nexthop_table #(
       .CFG(CFG)
   ) u_nexthops (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_rd_valid(i_lpm_rsp_valid && i_lpm_rsp.hit),
-      .i_rd_index(i_lpm_rsp.nexthop),
-      .o_entry   (nh_entry),
-      .i_tbl_req (i_tbl_req),
-      .o_tbl_rsp (o_tbl_rsp),
-      .o_ready   (o_nh_ready)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_rd_valid   (i_lpm_rsp_valid && i_lpm_rsp.hit),
+      .i_rd_index   (i_lpm_rsp.nexthop),
+      .o_entry      (nh_entry),
+      .i_ed_rd_valid(i_ed_rd_valid),
+      .i_ed_rd_index(i_ed_rd_index),
+      .o_ed_entry   (o_ed_entry),
+      .i_tbl_req    (i_tbl_req),
+      .o_tbl_rsp    (o_tbl_rsp),
+      .o_ready      (o_nh_ready)
   );
 
   // ------------------------------------------------------------------------------------------
@@ -190,7 +197,9 @@ module ita_res_route
 
   // The packet editor reads the MAC, the second label and mpls_two by the next-hop index.
   logic unused_nh;
-  assign unused_nh = ^{nh_entry.dmac, nh_entry.label1, nh_entry.mpls_two, nh_entry.reserved};
+  assign unused_nh = ^{nh_entry.dmac, nh_entry.label1, nh_entry.mpls_two, nh_entry.vlan_tpid,
+                      nh_entry.vlan_pcp, nh_entry.vlan_dei, nh_entry.mpls_tc,
+                      nh_entry.mpls_ttl_set, nh_entry.mpls_ttl};
 
   // ------------------------------------------------------------------------------------------
   // Assertions

@@ -162,87 +162,91 @@ module ita_switch_top #(
   // ------------------------------------------------------------------------------------------
 
   // Core packet bus: aggregator to parser, parser pass-through to the buffer manager
-  logic                               agg_bus_valid;
-  logic                               agg_bus_ready;
-  logic              [        CW-1:0] agg_bus_data;
-  ita_bus_side_t                      agg_bus_side;
-  logic                               prs_bus_valid;
-  logic                               prs_bus_ready;
-  logic              [        CW-1:0] prs_bus_data;
-  ita_bus_side_t                      prs_bus_side;
+  logic                                       agg_bus_valid;
+  logic                                       agg_bus_ready;
+  logic                      [        CW-1:0] agg_bus_data;
+  ita_bus_side_t                              agg_bus_side;
+  logic                                       prs_bus_valid;
+  logic                                       prs_bus_ready;
+  logic                      [        CW-1:0] prs_bus_data;
+  ita_bus_side_t                              prs_bus_side;
 
   // Parse results, lookups, decisions
-  logic                               parse_valid;
-  logic                               parse_ready;
-  ita_parse_result_t                  parse_result;
-  logic                               em_req_valid;
-  ita_em_req_t                        em_req;
-  logic                               em_rsp_valid;
-  ita_em_rsp_t                        em_rsp;
-  logic                               learn_valid;
-  ita_learn_req_t                     learn_req;
-  ita_age_cfg_t                       age_cfg;
-  ita_learn_stats_t                   learn_stats;
-  logic                               learn_lost;
-  logic                               dec_valid;
-  logic                               dec_ready;
-  ita_decision_t                      decision;
+  logic                                       parse_valid;
+  logic                                       parse_ready;
+  ita_parse_result_t                          parse_result;
+  logic                                       em_req_valid;
+  ita_em_req_t                                em_req;
+  logic                                       em_rsp_valid;
+  ita_em_rsp_t                                em_rsp;
+  logic                                       learn_valid;
+  ita_learn_req_t                             learn_req;
+  ita_age_cfg_t                               age_cfg;
+  ita_learn_stats_t                           learn_stats;
+  logic                                       learn_lost;
+  logic                                       dec_valid;
+  logic                                       dec_ready;
+  ita_decision_t                              decision;
 
   // Buffer and queues
-  logic                               pkt_valid;
-  logic                               pkt_ready;
-  ita_pkt_stored_t                    pkt_stored;
-  logic                               refset_valid;
-  logic                               refset_ready;
-  ita_refset_t                        refset;
-  logic                               done_valid;
-  ita_tx_done_t                       tx_done;
-  logic                               rd_valid;
-  logic                               rd_ready;
-  ita_cell_rd_req_t                   rd_req;
-  logic                               rd_rsp_valid;
-  logic              [        CW-1:0] rd_rsp_data;
-  ita_cell_rd_rsp_t                   rd_rsp;
-  logic              [        NQ-1:0] q_nonempty;
-  logic                               deq_req_valid;
-  ita_qid_t                           deq_req_qid;
-  logic                               deq_valid;
-  ita_deq_desc_t                      deq_desc;
-  logic              [  CELL_PTR_W:0] free_cells;
+  logic                                       pkt_valid;
+  logic                                       pkt_ready;
+  ita_pkt_stored_t                            pkt_stored;
+  logic                                       refset_valid;
+  logic                                       refset_ready;
+  ita_refset_t                                refset;
+  logic                                       done_valid;
+  ita_tx_done_t                               tx_done;
+  logic                                       rd_valid;
+  logic                                       rd_ready;
+  ita_cell_rd_req_t                           rd_req;
+  logic                                       rd_rsp_valid;
+  logic                      [        CW-1:0] rd_rsp_data;
+  ita_cell_rd_rsp_t                           rd_rsp;
+  logic                      [        NQ-1:0] q_nonempty;
+  logic                                       deq_req_valid;
+  ita_qid_t                                   deq_req_qid;
+  logic                                       deq_valid;
+  ita_deq_desc_t                              deq_desc;
+  logic                      [  CELL_PTR_W:0] free_cells;
 
   // Configuration, table access, events
-  ita_port_cfg_t     [        NA-1:0] port_cfg;
-  ita_miss_policy_e                   miss_policy;
-  ita_adm_cfg_t                       adm_cfg;
-  logic              [CELL_PTR_W+3:0] adm_used;
-  logic              [CELL_PTR_W+3:0] adm_cpu_used;
-  ita_tbl_req_t                       tbl_req;
-  ita_tbl_rsp_t                       tbl_rsp;
-  ita_tbl_rsp_t                       tbl_rsp_em;
-  ita_tbl_rsp_t                       tbl_rsp_bm;
-  ita_tbl_rsp_t                       tbl_rsp_qm;
-  ita_tbl_rsp_t                       tbl_rsp_stats;
-  ita_tbl_rsp_t                       tbl_rsp_egress;
-  ita_tbl_rsp_t                       tbl_rsp_lpm;
-  ita_tbl_rsp_t                       tbl_rsp_nh;
-  ita_mac_t          [        NA-1:0] router_mac;
-  ita_l3_cfg_t                        l3_cfg;
-  logic              [           2:0] l3_ready;
-  logic                               lpm_req_valid;
-  ita_lpm_req_t                       lpm_req;
-  logic                               lpm_rsp_valid;
-  ita_lpm_rsp_t                       lpm_rsp;
-  ita_sched_cfg_t                     sched_cfg;
-  logic                               insert_fail;
-  logic                               snap_go;
-  logic                               snap_clear;
-  logic                               snap_done;
-  ita_stat_evt_t                      evt_rx;
-  ita_stat_evt_t                      evt_idrop;
-  ita_stat_evt_t                      evt_drop;
-  ita_stat_evt_t                      evt_enq;
-  ita_stat_evt_t                      evt_deq;
-  ita_stat_evt_t                      evt_tx;
+  ita_port_cfg_t             [        NA-1:0] port_cfg;
+  ita_miss_policy_e                           miss_policy;
+  ita_adm_cfg_t                               adm_cfg;
+  logic                      [CELL_PTR_W+3:0] adm_used;
+  logic                      [CELL_PTR_W+3:0] adm_cpu_used;
+  ita_tbl_req_t                               tbl_req;
+  ita_tbl_rsp_t                               tbl_rsp;
+  ita_tbl_rsp_t                               tbl_rsp_em;
+  ita_tbl_rsp_t                               tbl_rsp_bm;
+  ita_tbl_rsp_t                               tbl_rsp_qm;
+  ita_tbl_rsp_t                               tbl_rsp_stats;
+  ita_tbl_rsp_t                               tbl_rsp_egress;
+  ita_tbl_rsp_t                               tbl_rsp_lpm;
+  ita_tbl_rsp_t                               tbl_rsp_nh;
+  ita_mac_t                  [        NA-1:0] router_mac;
+  ita_l3_cfg_t                                l3_cfg;
+  logic                      [           2:0] l3_ready;
+  logic                                       lpm_req_valid;
+  ita_lpm_req_t                               lpm_req;
+  logic                                       lpm_rsp_valid;
+  ita_lpm_rsp_t                               lpm_rsp;
+  ita_sched_cfg_t                             sched_cfg;
+  ita_edit_cfg_t                              edit_cfg;
+  logic                                       ed_rd_valid;  // next-hop reads of the packet editor
+  logic                      [ NEXTHOP_W-1:0] ed_rd_index;
+  ita_res_pkg::ita_nexthop_t                  ed_entry;
+  logic                                       insert_fail;
+  logic                                       snap_go;
+  logic                                       snap_clear;
+  logic                                       snap_done;
+  ita_stat_evt_t                              evt_rx;
+  ita_stat_evt_t                              evt_idrop;
+  ita_stat_evt_t                              evt_drop;
+  ita_stat_evt_t                              evt_enq;
+  ita_stat_evt_t                              evt_deq;
+  ita_stat_evt_t                              evt_tx;
 
   // ------------------------------------------------------------------------------------------
   // Ingress aggregator
@@ -320,6 +324,9 @@ module ita_switch_top #(
       .i_tbl_req      (tbl_req),
       .o_tbl_rsp      (tbl_rsp_nh),
       .o_nh_ready     (l3_ready[2]),
+      .i_ed_rd_valid  (ed_rd_valid),
+      .i_ed_rd_index  (ed_rd_index),
+      .o_ed_entry     (ed_entry),
       .o_dec_valid    (dec_valid),
       .i_dec_ready    (dec_ready),
       .o_dec          (decision)
@@ -497,7 +504,12 @@ module ita_switch_top #(
       .o_tx_tvalid   (tx_tvalid),
       .i_tx_tready   (tx_tready),
       .i_tx_pause    (tx_pause),
+      .o_ed_rd_valid (ed_rd_valid),
+      .o_ed_rd_index (ed_rd_index),
+      .i_ed_entry    (ed_entry),
       .i_port_cfg    (port_cfg),
+      .i_router_mac  (router_mac),
+      .i_edit_cfg    (edit_cfg),
       .i_sched_cfg   (sched_cfg),
       .i_tbl_req     (tbl_req),
       .o_tbl_rsp     (tbl_rsp_egress),
@@ -568,6 +580,7 @@ module ita_switch_top #(
       .i_learn_stats (learn_stats),
       .i_learn_lost  (learn_lost),
       .o_router_mac  (router_mac),
+      .o_edit_cfg    (edit_cfg),
       .o_l3_cfg      (l3_cfg),
       .i_l3_ready    (l3_ready),
       .i_free_cells  (free_cells),

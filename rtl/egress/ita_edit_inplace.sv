@@ -1,0 +1,188 @@
+// ita_edit_inplace: the packet editor's same-position edits of one core word of a frame.
+// i_word is word i_word_idx of the stored frame (stream bytes i_word_idx * CB and up; byte 0 in
+// bits 7:0). The edits of the record that fall into the word are applied at their stream
+// positions: MAC rewrite (bytes 0-11), outer TCI rewrite (14-15), swap of the top label
+// (label field, TTL decrement), the ethertype of an MPLS push onto an unlabelled frame or of
+// the pop of the last label, the IPv4 TTL or IPv6 hop-limit decrement and the IPv4 checksum
+// update (RFC 1624 equation 3); bytes at or past the frame's length are set to zero. The
+// moves of inserted and removed bytes are not done here (rotator and overlay).
+// The IPv4 checksum follows its TTL by two bytes; when the TTL lies in the previous word, its
+// zero test comes from i_ttl_zero (kept by the caller from that word's o_ttl_zero).
+// Latency: combinational. Handshakes: none.
+module ita_edit_inplace
+  import ita_pkg::*;
+  import ita_edit_pkg::*;
+#(
+    parameter  ita_cfg_t    CFG = ITA_CFG_EDGE_SWITCH,
+    localparam int unsigned CW  = ita_core_bits(CFG)
+) (
+    input  logic      [CW-1:0] i_word,
+    input  ita_len_t           i_word_idx,
+    input  edit_rec_t          i_rec,
+    input  logic               i_ttl_zero,  // the IP TTL, in an earlier word, was 0
+    output logic      [CW-1:0] o_word,
+    output logic               o_ttl_seen,  // the IP TTL or hop limit is in this word
+    output logic      [   7:0] o_ttl_sent,  // its value as sent
+    output logic               o_ttl_zero   // its received value was 0
+);
+
+  localparam int unsigned CB = CW / 8;
+  localparam int unsigned NBW = $clog2(CB);
+  localparam int unsigned POS_W = SPAN_POS_W + 1;
+
+  if (CB < 16 || CB > EDIT_SPAN_BYTES) begin : g_check_width
+    $error("%m: core word of %0d bytes not supported (MACs and TCI must lie in word 0)", CB);
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Positions of the edits in this word
+  // ------------------------------------------------------------------------------------------
+
+  logic [POS_W-1:0] l3p;
+  logic [POS_W-1:0] lblp;
+  logic [POS_W-1:0] etp;
+  logic [POS_W-1:0] ttlp;
+  logic [POS_W-1:0] ckp;
+  logic             word0;
+
+  assign l3p   = l3_pos(i_rec.vlan_tags, i_rec.mpls_labels);
+  assign lblp  = label_pos(i_rec.vlan_tags);
+  assign etp   = etype_pos(i_rec.vlan_tags);
+  assign ttlp  = (i_rec.l3 == L3_IPV6) ? l3p + POS_W'(7) : l3p + POS_W'(8);
+  assign ckp   = l3p + POS_W'(10);
+  assign word0 = (i_word_idx == '0);
+
+  // A stream position inside this word, and its byte index in the word.
+  function automatic logic in_word(logic [POS_W-1:0] pos, ita_len_t idx);
+    return (LEN_W'(pos >> NBW) == idx);
+  endfunction
+
+  // The word index bits of pos are in_word's business.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [NBW-1:0] local_idx(logic [POS_W-1:0] pos);
+    return pos[NBW-1:0];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ------------------------------------------------------------------------------------------
+  // Values
+  // ------------------------------------------------------------------------------------------
+
+  logic     [ CB-1:0][7:0] in_b;
+  logic     [   15:0]      new_etype;
+  logic                    etype_edit;
+  logic                    swap;
+  logic     [    7:0]      ttl_orig;
+  logic                    ttl_here;
+  logic     [   15:0]      ck_orig;
+  logic                    ck_here;
+  logic                    ck_ttl_zero;
+  logic     [    7:0]      ck_ttl;
+  logic     [    7:0]      lttl_orig;  // swapped label's TTL
+  logic                    lttl_here;
+  ita_len_t                last_idx;  // index of the frame's last stored word
+  logic     [NBW-1:0]      last_byte;  // its last byte
+
+  assign in_b = i_word;
+  assign swap = (i_rec.mpls_op == MPLS_OP_SWAP);
+
+  always_comb begin
+    etype_edit = 1'b0;
+    new_etype  = ETYPE_PUSH_MPLS;
+    if ((i_rec.mpls_op == MPLS_OP_PUSH) && (i_rec.mpls_labels == 2'd0)) begin
+      etype_edit = 1'b1;
+    end else if ((i_rec.mpls_op == MPLS_OP_POP) && (i_rec.mpls_labels == 2'd1)) begin
+      etype_edit = 1'b1;
+      new_etype  = (i_rec.l3 == L3_IPV6) ? ETYPE_IPV6 : ETYPE_IPV4;
+    end
+  end
+
+  assign ttl_here    = i_rec.ttl_edit && in_word(ttlp, i_word_idx);
+  assign ttl_orig    = in_b[local_idx(ttlp)];
+  assign lttl_here   = swap && in_word(lblp + POS_W'(3), i_word_idx);
+  assign lttl_orig   = in_b[local_idx(lblp+POS_W'(3))];
+  assign ck_here     = i_rec.ttl_edit && (i_rec.l3 == L3_IPV4) && in_word(ckp, i_word_idx);
+  assign ck_orig     = {in_b[local_idx(ckp)], in_b[local_idx(ckp+POS_W'(1))]};
+  // The checksum is even and the TTL two bytes before it: same word unless ckp is word-aligned.
+  assign ck_ttl      = in_b[local_idx(ckp-POS_W'(2))];
+  assign ck_ttl_zero = (local_idx(ckp) == '0) ? i_ttl_zero : (ck_ttl == 8'd0);
+
+  assign last_idx    = LEN_W'((i_rec.frame_len - 1'b1) >> NBW);
+  assign last_byte   = NBW'(i_rec.frame_len - 1'b1);
+
+  assign o_ttl_seen  = ttl_here;
+  assign o_ttl_sent  = ttl_dec(ttl_orig);
+  assign o_ttl_zero  = (ttl_orig == 8'd0);
+
+  // ------------------------------------------------------------------------------------------
+  // Byte multiplexers
+  // ------------------------------------------------------------------------------------------
+
+  logic [CB-1:0][7:0] out_b;
+  logic [  15:0]      ck_new;
+
+  assign ck_new = ck_ttl_zero ? ck_orig : cksum_ttl_dec(ck_orig);
+
+  always_comb begin
+    for (int b = 0; b < CB; b++) begin
+      out_b[b] = in_b[b];
+      // MAC rewrite: word 0 only (the word holds at least 16 bytes).
+      if (word0 && i_rec.routed && (b < 6)) out_b[b] = i_rec.dmac[47-8*b-:8];
+      if (word0 && i_rec.routed && (b >= 6) && (b < 12)) out_b[b] = i_rec.smac[47-8*(b-6)-:8];
+      // Outer TCI rewrite: PCP and VID, DEI kept.
+      if (word0 && (i_rec.vlan_op == VLAN_OP_REWRITE) && (b == 14)) begin
+        out_b[b] = {i_rec.vlan_pcp, in_b[b][4], i_rec.vlan_vid[11:8]};
+      end
+      if (word0 && (i_rec.vlan_op == VLAN_OP_REWRITE) && (b == 15)) begin
+        out_b[b] = i_rec.vlan_vid[7:0];
+      end
+      // Ethertype after the tags.
+      if (etype_edit && in_word(etp, i_word_idx) && (NBW'(b) == local_idx(etp))) begin
+        out_b[b] = new_etype[15:8];
+      end
+      if (etype_edit && in_word(
+              etp + POS_W'(1), i_word_idx
+          ) && (NBW'(b) == local_idx(
+              etp + POS_W'(1)
+          ))) begin
+        out_b[b] = new_etype[7:0];
+      end
+      // Top label swap: label field, TC and S kept, TTL decremented.
+      if (swap && in_word(lblp, i_word_idx) && (NBW'(b) == local_idx(lblp))) begin
+        out_b[b] = i_rec.label0[19:12];
+      end
+      if (swap && in_word(
+              lblp + POS_W'(1), i_word_idx
+          ) && (NBW'(b) == local_idx(
+              lblp + POS_W'(1)
+          ))) begin
+        out_b[b] = i_rec.label0[11:4];
+      end
+      if (swap && in_word(
+              lblp + POS_W'(2), i_word_idx
+          ) && (NBW'(b) == local_idx(
+              lblp + POS_W'(2)
+          ))) begin
+        out_b[b] = {i_rec.label0[3:0], in_b[b][3:0]};
+      end
+      if (lttl_here && (NBW'(b) == local_idx(lblp + POS_W'(3)))) out_b[b] = ttl_dec(lttl_orig);
+      // IP TTL or hop limit, IPv4 checksum.
+      if (ttl_here && (NBW'(b) == local_idx(ttlp))) out_b[b] = ttl_dec(ttl_orig);
+      if (ck_here && (NBW'(b) == local_idx(ckp))) out_b[b] = ck_new[15:8];
+      if (ck_here && (NBW'(b) == local_idx(ckp + POS_W'(1)))) out_b[b] = ck_new[7:0];
+      // Bytes at or past the frame's end are zero (padding comes from them).
+      if ((i_word_idx > last_idx) || ((i_word_idx == last_idx) && (NBW'(b) > last_byte))) begin
+        out_b[b] = 8'd0;
+      end
+    end
+  end
+
+  assign o_word = out_b;
+
+  // Push, untag and slot fields are the overlay's and the reader's.
+  logic unused_rec;
+  assign unused_rec = ^{i_rec.vlan_tpid, i_rec.vlan_dei, i_rec.mpls_two, i_rec.label1,
+                        i_rec.mpls_tc, i_rec.mpls_ttl_set, i_rec.mpls_ttl, i_rec.untag_en,
+                        i_rec.default_vid, i_rec.extra};
+
+endmodule

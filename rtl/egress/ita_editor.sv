@@ -1,0 +1,532 @@
+// ita_editor: the packet editor's slot pipeline, between the cell-read responses and the
+// egress FIFO writes (doc/units/packet_editor.rst). Every slot (a read response, or an extra
+// slot of the reader with no buffer read behind it) of any port enters stage E1; responses of
+// different ports interleave, so every frame state is kept per port.
+// E1: the slot's step (a core narrower than a cell holds one word of look-ahead per port, so
+// there step k is slot k + 1); same-position edits of the step's word (ita_edit_inplace); at
+// step 0 the untag decision, the length change, the edited length and the rotation, and the
+// header copy; the frame's last slot reports done and the transmit event.
+// E2: the rotation (ita_edit_shift), the merge with the port's carry register, the header
+// overlay (ita_edit_overlay) and the FIFO entry of the output word, if the step yields one.
+// Output register: the FIFO write (a RAM input), one entry at most per slot, and the slot's
+// credit back to the reader.
+// Latency: slot to FIFO write 2 cycles; last slot to o_done_valid/o_evt_tx 1 cycle.
+// Handshakes: slots valid only, one per cycle; FIFO writes only where the reader reserved a
+// credit for the slot.
+module ita_editor
+  import ita_pkg::*;
+  import ita_edit_pkg::*;
+#(
+    parameter  ita_cfg_t    CFG           = ITA_CFG_EDGE_SWITCH,
+    parameter  int unsigned START_ENTRIES = 2,
+    localparam int unsigned NA            = ita_num_all_ports(CFG),
+    localparam int unsigned CW            = ita_core_bits(CFG),
+    localparam int unsigned NBW           = $clog2(CW / 8),
+    localparam int unsigned START_W       = $clog2(START_ENTRIES + 1),
+    localparam int unsigned ENTRY_W       = 1 + 64 + START_W + 1 + NBW + CW
+) (
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    // slots from the reader's read context, with the response word (zero for an extra slot)
+    input  logic                        i_slot_valid,
+    input  edit_slot_t                  i_slot,
+    input  logic          [     CW-1:0] i_slot_data,
+    // edit records (ita_edit_rec), loaded before the frame's first slot
+    input  edit_rec_t     [     NA-1:0] i_rec,
+    // egress FIFO write sides
+    input  logic          [     NA-1:0] i_fifo_ready,
+    input  logic          [     NA-1:0] i_fifo_in_reset,
+    output logic          [     NA-1:0] o_fifo_write,
+    output logic          [ENTRY_W-1:0] o_fifo_entry,     // {hdr valid, hdr, start, last,
+                                                          // bytes - 1, word}
+    output logic          [     NA-1:0] o_slot_done,      // a slot of the port has ended
+    output logic          [     NA-1:0] o_discard,        // the rest of the frame is dropped
+    // completion
+    output logic                        o_done_valid,
+    output ita_tx_done_t                o_done,
+    output ita_stat_evt_t               o_evt_tx
+);
+
+  localparam int unsigned CB = CW / 8;
+  localparam int unsigned PORT_IDX_W = $clog2(NA);
+  localparam bit LOOK = (CB < CELL_BYTES);
+  localparam int unsigned MAX_LEN_OUT = FRAME_MAX_BYTES + 12;
+  localparam int unsigned HDR_W = HDR_BYTES * 8;
+
+  if (CB < 16 || !ita_is_pow2(CB) || CB > CELL_BYTES) begin : g_check_width
+    $error("%m: core word of %0d bytes not supported", CB);
+  end
+  if (NA > (1 << PORT_W)) begin : g_check_ports
+    $error("%m: %0d ports do not fit the slot's port field", NA);
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // E1: slot and step
+  // ------------------------------------------------------------------------------------------
+
+  logic        [PORT_IDX_W-1:0]            port;
+  edit_rec_t                               rec;
+  ita_len_t                                slot_idx;  // slot of the frame
+  ita_len_t                                last_in;  // index of the frame's last stored word
+  logic                                    final_slot;
+  logic                                    step_valid;
+  ita_len_t                                step_idx;  // word of the frame that this step processes
+  logic                                    step0;
+  logic        [        CW-1:0]            data;
+  logic        [        CW-1:0]            cur_raw;
+  logic        [        CW-1:0]            nxt_raw;
+
+  ita_len_t    [        NA-1:0]            slot_cnt_r;
+  edit_frame_t [        NA-1:0]            frm_r;
+  logic        [        NA-1:0][HDR_W-1:0] hdr_r;
+  logic        [        NA-1:0][      7:0] ttl_r;  // IP TTL as sent
+  logic        [        NA-1:0]            ttl_zero_r;  // its received value was 0
+
+  assign port       = PORT_IDX_W'(i_slot.port);
+  assign rec        = i_rec[port];
+  assign slot_idx   = i_slot.first ? '0 : slot_cnt_r[port];
+  assign last_in    = LEN_W'((rec.frame_len - 1'b1) >> NBW);
+  assign final_slot = (slot_idx == last_in + LEN_W'(rec.extra));
+  assign data       = i_slot.phantom ? '0 : i_slot_data;
+
+  if (LOOK) begin : g_look
+    logic [NA-1:0][CW-1:0] hold_r;  // look-ahead word of each port
+
+    assign step_valid = (slot_idx != '0);
+    assign step_idx   = slot_idx - 1'b1;
+    assign cur_raw    = hold_r[port];
+    assign nxt_raw    = data;
+
+    for (genvar p = 0; p < NA; p++) begin : g_hold
+      always_ff @(posedge i_clk) begin
+        if (i_slot_valid && (port == PORT_IDX_W'(p))) hold_r[p] <= data;
+      end
+    end
+  end else begin : g_no_look
+    assign step_valid = 1'b1;
+    assign step_idx   = slot_idx;
+    assign cur_raw    = data;
+    assign nxt_raw    = '0;
+  end
+
+  assign step0 = i_slot_valid && step_valid && (step_idx == '0);
+
+  // Same-position edits of the step's word, and of the look-ahead word for the header copy
+  // and the IP TTL.
+  logic [CW-1:0] cur_ed;
+  logic [CW-1:0] nxt_ed;
+  logic          cur_ttl_seen;
+  logic [   7:0] cur_ttl_sent;
+  logic          cur_ttl_zero;
+  logic          nxt_ttl_seen;
+  logic [   7:0] nxt_ttl_sent;
+  logic          nxt_ttl_zero;
+
+  ita_edit_inplace #(
+      .CFG(CFG)
+  ) u_inplace_cur (
+      .i_word    (cur_raw),
+      .i_word_idx(step_idx),
+      .i_rec     (rec),
+      .i_ttl_zero(ttl_zero_r[port]),
+      .o_word    (cur_ed),
+      .o_ttl_seen(cur_ttl_seen),
+      .o_ttl_sent(cur_ttl_sent),
+      .o_ttl_zero(cur_ttl_zero)
+  );
+
+  if (LOOK) begin : g_inplace_next
+    ita_edit_inplace #(
+        .CFG(CFG)
+    ) u_inplace_next (
+        .i_word    (nxt_raw),
+        .i_word_idx(step_idx + 1'b1),
+        .i_rec     (rec),
+        .i_ttl_zero(cur_ttl_seen ? cur_ttl_zero : ttl_zero_r[port]),
+        .o_word    (nxt_ed),
+        .o_ttl_seen(nxt_ttl_seen),
+        .o_ttl_sent(nxt_ttl_sent),
+        .o_ttl_zero(nxt_ttl_zero)
+    );
+  end else begin : g_no_inplace_next
+    assign nxt_ed       = '0;
+    assign nxt_ttl_seen = 1'b0;
+    assign nxt_ttl_sent = '0;
+    assign nxt_ttl_zero = 1'b0;
+
+    logic unused_next;
+    assign unused_next = ^nxt_raw;
+  end
+
+  // The IP TTL as sent, for the pushed labels: 0 until the frame's TTL has been seen (a copy
+  // without an IP header keeps 0).
+  logic       ttl_seen;
+  logic       ttl_first;  // the frame's first step
+  logic [7:0] ttl_prev;
+  logic       ttl_zero_prev;
+  logic [7:0] ttl_eff;
+  logic       ttl_zero_eff;
+
+  assign ttl_first     = step_valid && (step_idx == '0);
+  assign ttl_prev      = ttl_first ? 8'd0 : ttl_r[port];
+  assign ttl_zero_prev = ttl_first ? 1'b0 : ttl_zero_r[port];
+  assign ttl_seen      = step_valid && (cur_ttl_seen || nxt_ttl_seen);
+  assign ttl_eff       = !ttl_seen ? ttl_prev : (cur_ttl_seen ? cur_ttl_sent : nxt_ttl_sent);
+  assign ttl_zero_eff  = !ttl_seen ? ttl_zero_prev : (cur_ttl_seen ? cur_ttl_zero : nxt_ttl_zero);
+
+  // ------------------------------------------------------------------------------------------
+  // E1: frame values at step 0 (untag decision, length change, rotation)
+  // ------------------------------------------------------------------------------------------
+
+  edit_frame_t                    frm_new;
+  edit_frame_t                    frm_eff;
+  logic        [       HDR_W-1:0] hdr_new;
+  logic        [       HDR_W-1:0] hdr_eff;
+  logic                           has_tag;  // an outer tag after the VLAN operation
+  ita_vid_t                       vid_after;  // its VID
+  logic                           untag;
+  logic                           push;
+  logic                           pop_m;
+  logic signed [LEN_CHANGE_W-1:0] delta;
+  logic        [         LEN_W:0] len_sum;
+
+  assign push = (rec.vlan_op == VLAN_OP_PUSH);
+  assign pop_m = (rec.mpls_op == MPLS_OP_POP);
+  assign has_tag = push || (rec.vlan_op == VLAN_OP_REWRITE)
+                || ((rec.vlan_op == VLAN_OP_NONE) && (rec.vlan_tags != 2'd0));
+  // The received outer VID: stream bytes 14 and 15 (word 0, which holds at least 16 bytes).
+  assign vid_after = (rec.vlan_op == VLAN_OP_NONE) ? {cur_raw[115:112], cur_raw[127:120]}
+                                                   : rec.vlan_vid;
+  assign untag = rec.untag_en && has_tag && (vid_after == rec.default_vid);
+
+  always_comb begin
+    frm_new.push_v = push && !untag;
+    frm_new.del_v = (rec.vlan_op == VLAN_OP_POP) || (untag && !push);
+    frm_new.n_push = (rec.mpls_op != MPLS_OP_PUSH) ? 2'd0 : (rec.mpls_two ? 2'd2 : 2'd1);
+    frm_new.v_out = rec.vlan_tags + 2'(frm_new.push_v) - 2'(frm_new.del_v);
+    frm_new.moved = frm_new.push_v || frm_new.del_v || (frm_new.n_push != 2'd0) || pop_m;
+    delta = LEN_CHANGE_W'({frm_new.push_v, 2'b00}) - LEN_CHANGE_W'({frm_new.del_v, 2'b00})
+          + LEN_CHANGE_W'({frm_new.n_push, 2'b00}) - LEN_CHANGE_W'({pop_m, 2'b00});
+    frm_new.shrink = delta[LEN_CHANGE_W-1];
+    frm_new.rot = BYTE_IDX_W'(NBW'(delta));
+    len_sum = {1'b0, rec.frame_len} + {{(LEN_W + 1 - LEN_CHANGE_W) {delta[LEN_CHANGE_W-1]}}, delta};
+    frm_new.len_out = (len_sum < (LEN_W + 1)'(FRAME_MIN_BYTES)) ? LEN_W'(FRAME_MIN_BYTES)
+                                                                 : LEN_W'(len_sum);
+    frm_new.last_out = LEN_W'((frm_new.len_out - 1'b1) >> NBW);
+  end
+
+  // Header copy: the edited stream bytes 0 .. HDR_BYTES - 1 (step word and look-ahead word).
+  assign hdr_new = HDR_W'({nxt_ed, cur_ed});
+  assign frm_eff = step0 ? frm_new : frm_r[port];
+  assign hdr_eff = step0 ? hdr_new : hdr_r[port];
+
+  // Pushed tag and labels.
+  edit_push_t push_new;
+
+  always_comb begin
+    push_new.tag = {
+      rec.vlan_tpid ? ETYPE_QINQ : ETYPE_VLAN, rec.vlan_pcp, rec.vlan_dei, rec.vlan_vid
+    };
+    // S bit: on the innermost pushed label when nothing was below.
+    push_new.label[0] = {rec.label0, rec.mpls_tc, !rec.mpls_two && (rec.mpls_labels == 2'd0)};
+    push_new.label[1] = {rec.label1, rec.mpls_tc, rec.mpls_labels == 2'd0};
+    push_new.ttl_set = rec.mpls_ttl_set;
+    push_new.ttl = rec.mpls_ttl;
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // E1: per-port registers
+  // ------------------------------------------------------------------------------------------
+
+  for (genvar p = 0; p < NA; p++) begin : g_e1_state
+    logic slot_here;
+    assign slot_here = i_slot_valid && (port == PORT_IDX_W'(p));
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        slot_cnt_r[p] <= '0;
+      end else if (slot_here) begin
+        slot_cnt_r[p] <= slot_idx + 1'b1;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (slot_here && step0) begin
+        frm_r[p] <= frm_new;
+        hdr_r[p] <= hdr_new;
+      end
+      if (slot_here && (ttl_seen || ttl_first)) begin
+        ttl_r[p]      <= ttl_eff;
+        ttl_zero_r[p] <= ttl_zero_eff;
+      end
+    end
+  end
+
+  // Completion: the frame's last slot.
+  logic          done_valid_r;
+  ita_tx_done_t  done_r;
+  ita_stat_evt_t evt_tx_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      done_valid_r   <= 1'b0;
+      evt_tx_r.valid <= 1'b0;
+    end else begin
+      done_valid_r   <= i_slot_valid && final_slot;
+      evt_tx_r.valid <= i_slot_valid && final_slot;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_slot_valid && final_slot) begin
+      done_r.head_cell  <= i_slot.head_cell;
+      done_r.cell_count <= i_slot.cell_count;
+      evt_tx_r.port     <= i_slot.port;
+      evt_tx_r.qid      <= '0;
+      evt_tx_r.has_qid  <= 1'b0;
+      evt_tx_r.reason   <= DROP_NONE;
+      evt_tx_r.bytes    <= STAT_BYTES_W'(frm_eff.len_out);
+    end
+  end
+
+  assign o_done_valid = done_valid_r;
+  assign o_done       = done_r;
+  assign o_evt_tx     = evt_tx_r;
+
+  // ------------------------------------------------------------------------------------------
+  // E1 to E2 register
+  // ------------------------------------------------------------------------------------------
+
+  typedef struct packed {
+    logic [PORT_IDX_W-1:0] port;
+    logic                  step_valid;
+    ita_len_t              step_idx;
+    logic                  final_slot;
+    edit_frame_t           frm;
+    edit_push_t            push;
+    logic [7:0]            ttl;
+    logic [63:0]           trap_hdr;
+    logic [HDR_W-1:0]      hdr;
+    logic [CW-1:0]         word;
+  } e2_t;
+
+  logic e2_valid_r;
+  e2_t  e2_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      e2_valid_r <= 1'b0;
+    end else begin
+      e2_valid_r <= i_slot_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_slot_valid) begin
+      e2_r.port       <= port;
+      e2_r.step_valid <= step_valid;
+      e2_r.step_idx   <= step_idx;
+      e2_r.final_slot <= final_slot;
+      e2_r.frm        <= frm_eff;
+      e2_r.push       <= push_new;
+      e2_r.ttl        <= ttl_eff;
+      e2_r.trap_hdr   <= i_slot.trap_hdr;
+      e2_r.hdr        <= hdr_eff;
+      e2_r.word       <= cur_ed;
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // E2: rotation, carry merge, overlay, FIFO entry
+  // ------------------------------------------------------------------------------------------
+
+  logic          [     CW-1:0]         rotated;
+  logic          [     CW-1:0]         merged;
+  logic          [     CW-1:0]         edited;
+  logic          [     NA-1:0][CW-1:0] carry_r;  // previous step's rotated word, per port
+  logic          [     CW-1:0]         carry;
+  ita_len_t                            out_idx;  // output word of this step
+  logic                                emit;
+  logic                                out_first;
+  logic                                out_last;
+  logic          [    NBW-1:0]         out_nbm1;
+  logic          [START_W-1:0]         out_start;
+  ita_trap_hdr_t                       trap_hdr;
+
+  ita_edit_shift #(
+      .BYTES(CB),
+      .STEP (4)
+  ) u_shift (
+      .i_word  (e2_r.word),
+      .i_amount(NBW'(e2_r.frm.rot)),
+      .o_word  (rotated)
+  );
+
+  assign carry = carry_r[e2_r.port];
+
+  // Output bytes below the rotation come from the previous word of the port.
+  always_comb begin
+    for (int b = 0; b < CB; b++) begin
+      merged[8*b+:8] = (NBW'(b) < NBW'(e2_r.frm.rot)) ? carry[8*b+:8] : rotated[8*b+:8];
+    end
+  end
+
+  for (genvar p = 0; p < NA; p++) begin : g_carry
+    always_ff @(posedge i_clk) begin
+      if (e2_valid_r && e2_r.step_valid && (e2_r.port == PORT_IDX_W'(p))) begin
+        carry_r[p] <= rotated;
+      end
+    end
+  end
+
+  // A growing or same-length frame writes output word k at step k, a shrinking one word k - 1.
+  assign out_idx = e2_r.step_idx - LEN_W'(e2_r.frm.shrink);
+  assign emit = e2_valid_r && e2_r.step_valid && (e2_r.step_idx >= LEN_W'(e2_r.frm.shrink))
+             && (out_idx <= e2_r.frm.last_out);
+
+  ita_edit_overlay #(
+      .CFG(CFG)
+  ) u_overlay (
+      .i_word    (merged),
+      .i_word_idx(out_idx),
+      .i_hdr     (e2_r.hdr),
+      .i_frm     (e2_r.frm),
+      .i_push    (e2_r.push),
+      .i_ttl_sent(e2_r.ttl),
+      .o_word    (edited)
+  );
+
+  assign out_first = (out_idx == '0);
+  assign out_last = (out_idx == e2_r.frm.last_out);
+  assign out_nbm1 = out_last ? NBW'(e2_r.frm.len_out - 1'b1) : NBW'(CB - 1);
+  // Start threshold: the frame's output words, at most START_ENTRIES.
+  assign out_start = (32'(e2_r.frm.last_out) + 1 >= START_ENTRIES)
+      ? START_W'(START_ENTRIES) : START_W'(e2_r.frm.last_out + 1'b1);
+
+  // The CPU port's trap header gives the edited length.
+  always_comb begin
+    trap_hdr           = ita_trap_hdr_t'(e2_r.trap_hdr);
+    trap_hdr.frame_len = e2_r.frm.len_out;
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Output register: the FIFO write
+  // ------------------------------------------------------------------------------------------
+
+  logic                  out_valid_r;
+  logic                  out_emit_r;
+  logic                  out_final_r;
+  logic [PORT_IDX_W-1:0] out_port_r;
+  logic [   ENTRY_W-1:0] out_entry_r;
+  logic [        NA-1:0] disc_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_valid_r <= 1'b0;
+      out_emit_r  <= 1'b0;
+    end else begin
+      out_valid_r <= e2_valid_r;
+      out_emit_r  <= emit;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (e2_valid_r) begin
+      out_port_r  <= e2_r.port;
+      out_final_r <= e2_r.final_slot;
+      out_entry_r <= {out_first, 64'(trap_hdr), out_start, out_last, out_nbm1, edited};
+    end
+  end
+
+  for (genvar p = 0; p < NA; p++) begin : g_out
+    logic here;
+    logic drop;
+    assign here            = out_valid_r && (out_port_r == PORT_IDX_W'(p));
+    assign drop            = disc_r[p] || i_fifo_in_reset[p];
+    assign o_fifo_write[p] = here && out_emit_r && !drop;
+    assign o_slot_done[p]  = here;
+
+    // From the first entry that meets a FIFO reset to the frame's end nothing more is written.
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        disc_r[p] <= 1'b0;
+      end else if (here) begin
+        disc_r[p] <= drop && !out_final_r;
+      end
+    end
+  end
+
+  assign o_fifo_entry = out_entry_r;
+  assign o_discard    = disc_r;
+
+  // ------------------------------------------------------------------------------------------
+  // Assertions
+  // ------------------------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  property p_len_range;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    step0 |-> (32'(frm_new.len_out) >= FRAME_MIN_BYTES) && (32'(frm_new.len_out) <= MAX_LEN_OUT);
+  endproperty
+  a_len_range :
+  assert property (p_len_range)
+  else $error("%m: edited length %0d outside 60 .. %0d", frm_new.len_out, MAX_LEN_OUT);
+
+  property p_slot_port;
+    @(posedge i_clk) disable iff (!i_rst_n) i_slot_valid |-> (32'(i_slot.port) < NA);
+  endproperty
+  a_slot_port :
+  assert property (p_slot_port)
+  else $error("%m: slot for port %0d beyond the ports", i_slot.port);
+
+  // Slots of a frame: its words and its extra slots, no more.
+  property p_slot_count;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    i_slot_valid |-> (slot_idx <= last_in + LEN_W'(rec.extra));
+  endproperty
+  a_slot_count :
+  assert property (p_slot_count)
+  else $error("%m: port %0d slot %0d past the frame's last slot", port, slot_idx);
+
+  // Entries of a frame: exactly its output words (unless its FIFO was reset).
+  ita_len_t [NA-1:0] emitted_r;
+  logic     [NA-1:0] reset_seen_r;
+  ita_len_t          out_last_out_r;
+
+  always_ff @(posedge i_clk) begin
+    if (e2_valid_r) out_last_out_r <= e2_r.frm.last_out;
+  end
+
+  for (genvar p = 0; p < NA; p++) begin : g_count_checks
+    logic here;
+    assign here = out_valid_r && (out_port_r == PORT_IDX_W'(p));
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        emitted_r[p]    <= '0;
+        reset_seen_r[p] <= 1'b0;
+      end else if (here) begin
+        emitted_r[p]    <= out_final_r ? '0 : emitted_r[p] + LEN_W'(out_emit_r);
+        reset_seen_r[p] <= !out_final_r && (reset_seen_r[p] || i_fifo_in_reset[p]);
+      end
+    end
+
+    property p_write_room;
+      @(posedge i_clk) disable iff (!i_rst_n) o_fifo_write[p] |-> i_fifo_ready[p];
+    endproperty
+    a_write_room :
+    assert property (p_write_room)
+    else $error("%m: port %0d FIFO written while full", p);
+
+    // The out entry of the last word carries its last flag; count checked at the final slot.
+    property p_entry_count;
+      @(posedge i_clk) disable iff (!i_rst_n)
+      here && out_final_r && !reset_seen_r[p] && !i_fifo_in_reset[p] |->
+        (emitted_r[p] + LEN_W'(out_emit_r) == out_last_out_r + 1'b1);
+    endproperty
+    a_entry_count :
+    assert property (p_entry_count)
+    else $error("%m: port %0d frame written with %0d entries", p, emitted_r[p] + out_emit_r);
+  end
+`endif
+
+endmodule
