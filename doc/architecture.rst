@@ -161,7 +161,7 @@ output register
 The measured total (42.4 cycles, ``idle_latency``, seed 1) misses the limit of 40; the excess is
 in the two clock-domain crossings (ingress FIFO publication, egress FIFO into the port clock)
 and is listed in :doc:`known_issues`. The buffer manager writes the frame's cells while it is
-being parsed and looked up, so cell writes are off the critical path. The packet editor adds two
+being parsed and looked up, so cell writes are off the critical path. The packet editor adds three
 stages (read response to FIFO write) to the egress segment (:doc:`units/packet_editor`, "Cycle
 budget and latency").
 

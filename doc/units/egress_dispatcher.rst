@@ -32,7 +32,7 @@ Function
 * Packet editor (``ita_editor``, :doc:`packet_editor`): every read response, and every extra
   slot with no buffer read behind it, passes through the editor, which rewrites the headers,
   realigns the words through its multi-stage shifter with a carry register per port, and writes
-  the edited words into the port's FIFO two cycles after the response. The reader adds the
+  the edited words into the port's FIFO three cycles after the response. The reader adds the
   frame's extra slots (0 to 2, from the edit record) after its last read; each slot takes one
   FIFO credit and writes at most one entry. The start threshold, the trap header's
   ``frame_len`` and ``o_evt_tx.bytes`` use the edited length.
@@ -51,7 +51,7 @@ Function
   once and stops a new frame from being offered. A frame whose first beat has been offered runs
   to its end. The CPU stream has no pause (the top level ties it low).
 * Completion: when a frame's last slot (its last read, or its last extra slot) leaves the
-  editor's first stage, ``o_done_valid``/``o_done`` (head cell, cell count) and ``o_evt_tx``
+  editor's stage E1, ``o_done_valid``/``o_done`` (head cell, cell count) and ``o_evt_tx``
   (egress port, edited frame bytes), registered. The event marks the end of the frame's reads, not of its last beat on the stream.
 * Reset of a port domain: the port's FIFO then drops what is written into it; the reader
   drops the rest of the frame that met the reset (so no frame is sent without its head), the
@@ -227,7 +227,7 @@ Latency
 On an idle switch, from a queue turning non-empty (visible on ``i_q_nonempty`` at cycle
 ``t``) to the frame's first word in its FIFO: grant register ``t + 1`` (dequeue request),
 descriptor and first read picked ``t + 3``, read request ``t + 4``, response ``t + 6``, FIFO
-write ``t + 8`` (the editor's two stages). Then the crossing (write pointer register, two port-clock
+write ``t + 9`` (the editor's three stages). Then the crossing (write pointer register, two port-clock
 synchronizer stages, the FIFO's output register) and the beat multiplexer; a frame of two or
 more words waits for its second word (four core cycles later in Edge-switch). The queue manager
 adds 2 cycles from its join to ``i_q_nonempty``. The architecture's cycle budget gives this

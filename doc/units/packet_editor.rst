@@ -187,7 +187,11 @@ step ``k`` is slot ``k``. In Lab-min the editor holds each slot's word one slot 
 *look-ahead*): step ``k`` is slot ``k + 1`` and sees words ``k`` and ``k + 1``, so that the whole
 header (bytes 0 to 31) is known at step 0.
 
-Stage E1 (from the response register or the extra slot; one step per cycle, shared by all ports):
+Stage E0 registers the slot (the read response or the extra slot, with its context) and the
+edit record of its port, selected there: the record is static for the frame, and the wide port
+multiplexer stays out of E1.
+
+Stage E1 (one step per cycle, shared by all ports):
 
 * same-position edits of the step's word (``ita_edit_inplace``; in Lab-min also of the
   look-ahead word, for the header copy): MACs (rule 1), outer TCI (rewrite), top label (swap,
@@ -241,15 +245,17 @@ In core cycles, from the read response (``t_r``) of a frame's word:
 Step                                               Edge-switch     Lab-min
 =================================================  ==============  =========================
 Response register (buffer manager)                 ``t_r``         ``t_r``
-E1: in-place edits, untag, lengths (register)      ``t_r + 1``     next slot of the port
+E0: slot and record register                       ``t_r``         ``t_r``
+E1: in-place edits, untag, lengths (register)      ``t_r + 1``     ``t_r + 1`` of the next
+                                                                   slot of the port
 E2: rotate, merge, overlay, entry (register)       ``t_r + 2``     + 1
-FIFO write                                         ``t_r + 2``     + 1
+FIFO write                                         ``t_r + 3``     + 1
 =================================================  ==============  =========================
 
-The editor adds two cycles between the read response and the FIFO write (0 before it). Each
+The editor adds three cycles between the read response and the FIFO write (0 before it). Each
 edit's place: MAC rewrite, TCI rewrite, swap, ethertype, TTL and checksum in E1; VLAN push and
 pop, untag and MPLS push and pop in E2 (rotation, merge, overlay); the length and count updates
-in E1. A frame with an extra slot writes its last entry ``RD_LATENCY + 3`` cycles after the
+in E1. A frame with an extra slot writes its last entry ``RD_LATENCY + 4`` cycles after the
 slot is issued: a one-word frame that shrinks (Edge-switch) is written about six cycles later
 than one that keeps its length, because the extra slot waits for the record (``t + 4``).
 The idle latency with the editor in the path is measured by ``idle_latency`` (bridged) and
@@ -270,11 +276,12 @@ Timing
 ------
 
 All stage inputs are registers: the response data (the buffer manager's output register), the
-context FIFO, the per-port record and step registers. E1 holds the 9-to-1 port select of the
-record, the byte-position multiplexers of the in-place edits (five checksum positions, ten TTL
+context FIFO, the per-port record and step registers. E0 holds the 9-to-1 port select of the
+record. E1 holds the narrow per-port selects (slot count, frame values, TTL), the byte-position
+multiplexers of the in-place edits (five checksum positions, ten TTL
 positions), one 16-bit one's-complement add with its end-around increment, and the untag
 compare followed by small adds (``D``, ``L + D``, the 60-byte maximum). E2 holds the 9-to-1
-select of the carry register, four 2-to-1 levels of the rotator, the merge multiplexer and the
+selects of the carry register and of the header copy, four 2-to-1 levels of the rotator, the merge multiplexer and the
 overlay multiplexer (at most a 6-to-1 select per byte). The next-hop table's editor copy follows
 the timing rule of the buffer core: address, enable and data from registers, the read data
 registered before the record logic. ``make synth UNIT=ita_editor`` times the unit alone.

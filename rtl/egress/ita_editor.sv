@@ -8,9 +8,9 @@
 // header copy; the frame's last slot reports done and the transmit event.
 // E2: the rotation (ita_edit_shift), the merge with the port's carry register, the header
 // overlay (ita_edit_overlay) and the FIFO entry of the output word, if the step yields one.
-// Output register: the FIFO write (a RAM input), one entry at most per slot, and the slot's
-// credit back to the reader.
-// Latency: slot to FIFO write 2 cycles; last slot to o_done_valid/o_evt_tx 1 cycle.
+// E0 registers the slot with its port's edit record. Output register: the FIFO write (a RAM
+// input), one entry at most per slot, and the slot's credit back to the reader.
+// Latency: slot to FIFO write 3 cycles; last slot to o_done_valid/o_evt_tx 2 cycles.
 // Handshakes: slots valid only, one per cycle; FIFO writes only where the reader reserved a
 // credit for the slot.
 module ita_editor
@@ -61,6 +61,33 @@ module ita_editor
   end
 
   // ------------------------------------------------------------------------------------------
+  // E0: slot register, with the port's edit record selected
+  // ------------------------------------------------------------------------------------------
+
+  // The record is static for the frame (loaded before its first slot), so it is selected here
+  // and the wide port multiplexer stays out of E1.
+  logic                e1_valid_r;
+  edit_slot_t          e1_slot_r;
+  logic       [CW-1:0] e1_data_r;
+  edit_rec_t           e1_rec_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      e1_valid_r <= 1'b0;
+    end else begin
+      e1_valid_r <= i_slot_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_slot_valid) begin
+      e1_slot_r <= i_slot;
+      e1_data_r <= i_slot_data;
+      e1_rec_r  <= i_rec[PORT_IDX_W'(i_slot.port)];
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
   // E1: slot and step
   // ------------------------------------------------------------------------------------------
 
@@ -82,12 +109,12 @@ module ita_editor
   logic        [        NA-1:0][      7:0] ttl_r;  // IP TTL as sent
   logic        [        NA-1:0]            ttl_zero_r;  // its received value was 0
 
-  assign port       = PORT_IDX_W'(i_slot.port);
-  assign rec        = i_rec[port];
-  assign slot_idx   = i_slot.first ? '0 : slot_cnt_r[port];
+  assign port       = PORT_IDX_W'(e1_slot_r.port);
+  assign rec        = e1_rec_r;
+  assign slot_idx   = e1_slot_r.first ? '0 : slot_cnt_r[port];
   assign last_in    = LEN_W'((rec.frame_len - 1'b1) >> NBW);
   assign final_slot = (slot_idx == last_in + LEN_W'(rec.extra));
-  assign data       = i_slot.phantom ? '0 : i_slot_data;
+  assign data       = e1_slot_r.phantom ? '0 : e1_data_r;
 
   if (LOOK) begin : g_look
     logic [NA-1:0][CW-1:0] hold_r;  // look-ahead word of each port
@@ -99,7 +126,7 @@ module ita_editor
 
     for (genvar p = 0; p < NA; p++) begin : g_hold
       always_ff @(posedge i_clk) begin
-        if (i_slot_valid && (port == PORT_IDX_W'(p))) hold_r[p] <= data;
+        if (e1_valid_r && (port == PORT_IDX_W'(p))) hold_r[p] <= data;
       end
     end
   end else begin : g_no_look
@@ -109,7 +136,7 @@ module ita_editor
     assign nxt_raw    = '0;
   end
 
-  assign step0 = i_slot_valid && step_valid && (step_idx == '0);
+  assign step0 = e1_valid_r && step_valid && (step_idx == '0);
 
   // Same-position edits of the step's word, and of the look-ahead word for the header copy
   // and the IP TTL.
@@ -181,7 +208,6 @@ module ita_editor
   edit_frame_t                    frm_new;
   edit_frame_t                    frm_eff;
   logic        [       HDR_W-1:0] hdr_new;
-  logic        [       HDR_W-1:0] hdr_eff;
   logic                           has_tag;  // an outer tag after the VLAN operation
   ita_vid_t                       vid_after;  // its VID
   logic                           untag;
@@ -218,7 +244,6 @@ module ita_editor
   // Header copy: the edited stream bytes 0 .. HDR_BYTES - 1 (step word and look-ahead word).
   assign hdr_new = HDR_W'({nxt_ed, cur_ed});
   assign frm_eff = step0 ? frm_new : frm_r[port];
-  assign hdr_eff = step0 ? hdr_new : hdr_r[port];
 
   // Pushed tag and labels.
   edit_push_t push_new;
@@ -240,7 +265,7 @@ module ita_editor
 
   for (genvar p = 0; p < NA; p++) begin : g_e1_state
     logic slot_here;
-    assign slot_here = i_slot_valid && (port == PORT_IDX_W'(p));
+    assign slot_here = e1_valid_r && (port == PORT_IDX_W'(p));
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
@@ -272,16 +297,16 @@ module ita_editor
       done_valid_r   <= 1'b0;
       evt_tx_r.valid <= 1'b0;
     end else begin
-      done_valid_r   <= i_slot_valid && final_slot;
-      evt_tx_r.valid <= i_slot_valid && final_slot;
+      done_valid_r   <= e1_valid_r && final_slot;
+      evt_tx_r.valid <= e1_valid_r && final_slot;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_slot_valid && final_slot) begin
-      done_r.head_cell  <= i_slot.head_cell;
-      done_r.cell_count <= i_slot.cell_count;
-      evt_tx_r.port     <= i_slot.port;
+    if (e1_valid_r && final_slot) begin
+      done_r.head_cell  <= e1_slot_r.head_cell;
+      done_r.cell_count <= e1_slot_r.cell_count;
+      evt_tx_r.port     <= e1_slot_r.port;
       evt_tx_r.qid      <= '0;
       evt_tx_r.has_qid  <= 1'b0;
       evt_tx_r.reason   <= DROP_NONE;
@@ -306,6 +331,7 @@ module ita_editor
     edit_push_t            push;
     logic [7:0]            ttl;
     logic [63:0]           trap_hdr;
+    logic                  step0;       // hdr holds the header copy (later steps: hdr_r)
     logic [HDR_W-1:0]      hdr;
     logic [CW-1:0]         word;
   } e2_t;
@@ -317,12 +343,12 @@ module ita_editor
     if (!i_rst_n) begin
       e2_valid_r <= 1'b0;
     end else begin
-      e2_valid_r <= i_slot_valid;
+      e2_valid_r <= e1_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_slot_valid) begin
+    if (e1_valid_r) begin
       e2_r.port       <= port;
       e2_r.step_valid <= step_valid;
       e2_r.step_idx   <= step_idx;
@@ -330,8 +356,9 @@ module ita_editor
       e2_r.frm        <= frm_eff;
       e2_r.push       <= push_new;
       e2_r.ttl        <= ttl_eff;
-      e2_r.trap_hdr   <= i_slot.trap_hdr;
-      e2_r.hdr        <= hdr_eff;
+      e2_r.trap_hdr   <= e1_slot_r.trap_hdr;
+      e2_r.hdr        <= hdr_new;
+      e2_r.step0      <= step0;
       e2_r.word       <= cur_ed;
     end
   end
@@ -364,6 +391,10 @@ module ita_editor
 
   assign carry = carry_r[e2_r.port];
 
+  // Header copy: made at step 0, kept per port for the later output words.
+  logic [HDR_W-1:0] hdr_e2;
+  assign hdr_e2 = e2_r.step0 ? e2_r.hdr : hdr_r[e2_r.port];
+
   // Output bytes below the rotation come from the previous word of the port.
   always_comb begin
     for (int b = 0; b < CB; b++) begin
@@ -389,7 +420,7 @@ module ita_editor
   ) u_overlay (
       .i_word    (merged),
       .i_word_idx(out_idx),
-      .i_hdr     (e2_r.hdr),
+      .i_hdr     (hdr_e2),
       .i_frm     (e2_r.frm),
       .i_push    (e2_r.push),
       .i_ttl_sent(e2_r.ttl),
@@ -482,7 +513,7 @@ module ita_editor
   // Slots of a frame: its words and its extra slots, no more.
   property p_slot_count;
     @(posedge i_clk) disable iff (!i_rst_n)
-    i_slot_valid |-> (slot_idx <= last_in + LEN_W'(rec.extra));
+    e1_valid_r |-> (slot_idx <= last_in + LEN_W'(rec.extra));
   endproperty
   a_slot_count :
   assert property (p_slot_count)

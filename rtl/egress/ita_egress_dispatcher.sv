@@ -13,7 +13,7 @@
 // boundary. A port sends a frame once its FIFO holds the frame's first START_ENTRIES words
 // (all of it at a core narrower than a cell), so a started frame never runs dry.
 // Latency (idle switch): queue non-empty to dequeue request 1 cycle; descriptor to read
-// request 1; read response to FIFO write 2 (the editor); then the FIFO crossing and the output
+// request 1; read response to FIFO write 3 (the editor); then the FIFO crossing and the output
 // register.
 // Handshakes: dequeue request and descriptor valid only (one frame per port outstanding);
 // cell reads valid/ready, responses valid only in request order; streams AXI4-Stream.
