@@ -73,7 +73,6 @@ Features not built yet
 * Multicast replicator, multicast groups and flooding (``MISS_FLOOD`` drops like ``MISS_DROP``
   with ``DROP_DMAC_MISS``), mirroring; the decision's mirror and multicast fields are zero. The
   queue manager's replicator ports are tied off at the top level.
-* Packet editor: routed frames leave with their received MACs, TTL and checksum.
 * Observability beyond the counters: queue watermarks, latency histograms, the capture buffer,
   the packet tracer and their interrupts.
 * Port and reason counters in SRAM (they are in flops), a deeper cuckoo search for a 97 % MAC
@@ -89,13 +88,35 @@ Features not built yet
   yet. The control testbench is one 1,800-line file, and the unit testbenches repeat their
   clock, reset and watchdog harness (no shared unit-bench package yet).
 
+Packet editor
+-------------
+
+* Next-hop entry 0 never edits: the edit index 0 means "no edit", so a route through next hop 0
+  forwards its frames unedited (no MAC rewrite, no TTL decrement). Software keeps entry 0 as a
+  drop.
+* A copy with a non-zero edit index is always edited as a routed copy (MAC rewrite, TTL
+  decrement): a multicast copy cannot get a VLAN or MPLS operation alone.
+* The editor drops nothing: a swapped label whose TTL is 0 or 1 leaves with TTL 0, and a
+  multicast copy with an edit index and an IP TTL of 0 or 1 leaves with 0 (routed frames with
+  TTL 0 or 1 are trapped by the action resolver).
+* Extra read-port slots (Edge-switch): a frame that may change length (VLAN push or pop, MPLS
+  push or pop, or a tagged frame to a port with ``untag_default``, whose VID is only known from
+  the frame) takes one more slot of the one-read-per-cycle port; such edits at line rate fit at
+  64 bytes on eight ports (0.91 slots per cycle) but not at lengths just above a word (65 bytes:
+  1.35). Lab-min takes two extra slots for every frame (no throughput target there). Not
+  measured; ``line_rate_64b_edited_drops`` keeps the length.
+* The egress scheduler charges DWRR deficits and shaper tokens with the stored length, not the
+  edited one (the edit is not known at the dequeue).
+* A next-hop table write waits for a cycle in which neither copy is read (routed read or the
+  editor's read at every dequeue); under a read in every cycle it can end with the control
+  unit's timeout (SLVERR). Line rate leaves free cycles; not measured.
+* Latency: the editor adds three cycles between the cell-read response and the egress FIFO
+  write (stages E0, E1, E2), and a frame that shrinks, or grows past a word, writes its last
+  word from an extra slot (about six cycles later for a one-word frame in Edge-switch).
+
 Routing (prefix-match engine, next-hop table, routed forwarding)
 ----------------------------------------------------------------
 
-* Routed frames leave unedited until the packet editor exists: the decision carries
-  ``l3_routed``, the next-hop index and the next hop's VLAN and MPLS fields, but no MAC rewrite,
-  TTL or hop-limit decrement or checksum update is applied yet. The editor's second read port of
-  the next-hop table (destination MAC, second label) is not built.
 * Router MACs are per port only; no per-VLAN router MAC.
 * Memory budget: the two tries take 4.62 Mbit at Edge-switch (a quarter of it update-only slot
   memory), of the order of the packet buffer. A compressed node format (tree bitmap) would need

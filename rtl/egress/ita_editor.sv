@@ -139,7 +139,8 @@ module ita_editor
   assign step0 = e1_valid_r && step_valid && (step_idx == '0);
 
   // Same-position edits of the step's word, and of the look-ahead word for the header copy
-  // and the IP TTL.
+  // and the IP TTL. The look-ahead word's checksum bytes lie past the header bytes the overlay
+  // reads, so its TTL-zero input need not wait for the step word's TTL.
   logic [CW-1:0] cur_ed;
   logic [CW-1:0] nxt_ed;
   logic          cur_ttl_seen;
@@ -169,7 +170,7 @@ module ita_editor
         .i_word    (nxt_raw),
         .i_word_idx(step_idx + 1'b1),
         .i_rec     (rec),
-        .i_ttl_zero(cur_ttl_seen ? cur_ttl_zero : ttl_zero_r[port]),
+        .i_ttl_zero(ttl_zero_r[port]),
         .o_word    (nxt_ed),
         .o_ttl_seen(nxt_ttl_seen),
         .o_ttl_sent(nxt_ttl_sent),

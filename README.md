@@ -120,9 +120,15 @@ packet against the reference model.
   among the priorities configurable), token-bucket shapers on every queue, the DWRR group and
   every port; port selection by egress FIFO credits and pause at a frame boundary; cell reads,
   conversion to 64 bits, an asynchronous FIFO into each port clock, the trap stream.
+- **Packet editor**: per copy from its next-hop entry (edit index): MAC rewrite with the egress
+  port's router MAC, VLAN push (TPID 0x8100 or 0x88A8, PCP, DEI, VID), pop and VID/PCP
+  rewrite, MPLS push of one or two labels (TC, TTL copied or set), swap and pop, IPv4 TTL and
+  IPv6 hop-limit decrement with the RFC 1624 incremental checksum, padding to 60 bytes; per
+  port, the default VLAN sent untagged. A multi-stage byte rotator with a carry register per
+  port realigns the words; a frame that grows or shrinks takes an extra read-port slot.
 - **Control and observability**: registers (identification, configuration, per-port enable,
   default VLAN and learning, miss policy, admission, learning and aging, routing, scheduler,
-  interrupt status/enable/raw), tagged indirect read and write of the MAC, route, next-hop,
+  packet editor, interrupt status/enable/raw), tagged indirect read and write of the MAC, route, next-hop,
   scheduler and buffer tables (cells, links, free lists) while traffic runs (the queue tables
   are readable too, but no test reads them yet), an immediate error for a table with no owner
   and SLVERR on a timeout; 64-bit frame and byte counters per port, per queue and per drop
@@ -167,8 +173,7 @@ above were timed alone. No placed run exists (`make pnr` is not implemented).
 
 ## Not built yet
 
-Multicast replicator, multicast groups, flooding and mirroring; the packet editor (routed frames
-leave with their received headers); queue watermarks, latency histograms, the capture buffer,
+Multicast replicator, multicast groups, flooding and mirroring; queue watermarks, latency histograms, the capture buffer,
 the packet tracer and the observability interrupts; the 1-to-8 multicast figure; `make pnr`
 (fails with a message). `make mutants` runs its table of deliberate test bugs, which is empty
 in this release, so it fails.
