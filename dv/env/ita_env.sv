@@ -337,6 +337,12 @@ class ita_env;
     if (p < np) seq[p].default_vid = vid;
   endtask
 
+  // EDIT_PORT[p] (packet editor chapter, "Per-port settings"): untag_default.
+  task automatic set_edit_port(int unsigned p, bit untag_default);
+    regs.wr(16'h0A00 + 16'(4 * p), {31'h0, untag_default});
+    model.edit.untag_default[p] = untag_default;
+  endtask
+
   task automatic set_miss_policy(ita_pkg::ita_miss_policy_e pol);
     regs.miss_policy(pol);
     model.res.miss_policy = pol;
@@ -397,6 +403,51 @@ class ita_env;
 
   function void send_random(int unsigned port, int unsigned n);
     for (int unsigned i = 0; i < n; i++) ports[port].send(seq[port].next());
+  endfunction
+
+  // Routed traffic: a frame of port p's sequence with a well-formed IPv4 or IPv6 header and a
+  // valid source (pr: its parse), or null when 200 draws found none.
+  function ita_frame next_ip_frame(int unsigned p, output ita_pkg::ita_parse_result_t pr);
+    for (int t = 0; t < 200; t++) begin
+      ita_frame f;
+      f = seq[p].next();
+      if (f.err || f.len() < ita_pkg::FRAME_MIN_BYTES || f.len() > ita_pkg::FRAME_MAX_BYTES)
+        continue;
+      pr = ita_parse_model::parse(f.data, p, '0);
+      if (pr.malformed || pr.smac[40] || pr.smac == 48'h0) continue;
+      if (pr.presence[ita_pkg::PRES_IPV4] || pr.presence[ita_pkg::PRES_IPV6]) return f;
+    end
+    return null;
+  endfunction
+
+  // Makes an IP frame of ingress port p routed: the port's router MAC (the model's) as its
+  // destination MAC, destination address dst (IPv4: bits 31:0), TTL or hop limit ttl, and the
+  // IPv4 header checksum rewritten.
+  function void route_frame(ita_frame f, ita_pkg::ita_parse_result_t pr, int unsigned p,
+                            logic [127:0] dst, byte unsigned ttl);
+    int unsigned        off;
+    logic        [47:0] rm;
+    rm = model.l3.router_mac[p];
+    for (int i = 0; i < 6; i++) f.data[i] = rm[8*(5-i)+:8];
+    if (pr.presence[ita_pkg::PRES_IPV6]) begin
+      off           = pr.hdr_offset[ita_pkg::PRES_IPV6];
+      f.data[off+7] = ttl;
+      for (int i = 0; i < 16; i++) f.data[off+24+i] = dst[8*(15-i)+:8];
+      f.desc = {f.desc, " routed-v6"};
+    end else begin
+      logic        [15:0] ck;
+      int unsigned        ihl;
+      off           = pr.hdr_offset[ita_pkg::PRES_IPV4];
+      f.data[off+8] = ttl;
+      for (int i = 0; i < 4; i++) f.data[off+16+i] = dst[8*(3-i)+:8];
+      ihl            = f.data[off] & 8'h0F;
+      f.data[off+10] = 8'h00;
+      f.data[off+11] = 8'h00;
+      ck             = ita_hdr_stack::ipv4_checksum(f.data, off, ihl * 4);
+      f.data[off+10] = ck[15:8];
+      f.data[off+11] = ck[7:0];
+      f.desc         = {f.desc, " routed-v4"};
+    end
   endfunction
 
   function int unsigned drivers_pending();

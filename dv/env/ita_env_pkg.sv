@@ -33,6 +33,8 @@ package ita_env_pkg;
   `include "ita_route_gen.sv"
   `include "ita_l3_model.sv"
   `include "ita_resolver_model.sv"
+  `include "ita_edit_model.sv"
+  `include "ita_edit_case.sv"
   `include "ita_switch_model.sv"
   // Environment.
   `include "ita_station.sv"

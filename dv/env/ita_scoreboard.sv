@@ -1,5 +1,5 @@
 // ita_scoreboard: compares every frame the block transmits with the reference model's
-// expectations, byte for byte, on every MAC port and on the CPU trap port (frame bytes and the
+// expectations (the edited frames of the model), byte for byte, on every MAC port and on the CPU trap port (frame bytes and the
 // trap header's source port, reason, length, mirror and trace fields).
 // Expectations are kept in one FIFO per (egress port, ingress port, queue); a transmitted frame
 // must match the head of one of its port's FIFOs. A match further down a FIFO means the frames
@@ -98,7 +98,7 @@ class ita_scoreboard;
           e = fifo[k][d];
           if (best_depth >= 0 && d >= best_depth) break;
           if (e.matched || e.missing) continue;
-          if (e.in.len() == f.len() && e.in.same_bytes(f) && trap_fields_match(e, f)) begin
+          if (e.out_matches(f) && trap_fields_match(e, f)) begin
             best_depth = d;
             best_k     = k;
             break;
@@ -156,7 +156,9 @@ class ita_scoreboard;
                       (k >> 8) & 8'hFF,
                       k & 8'hFF,
                       fifo[k][0].sprint(),
-                      fifo[k][0].in.first_diff(
+                      fifo[k][0].out_for(
+                          f.port
+                      ).first_diff(
                           f
                       )
                       ));

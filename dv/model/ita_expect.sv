@@ -16,6 +16,10 @@ class ita_expect;
   int unsigned queue_id;
   int unsigned qid;
   int unsigned alt_dst[$];
+  int unsigned alt_nh[$];  // next hop of each alt_dst of a routed frame
+  // The frame the copy must leave with on each egress port it may take (the packet editor's
+  // output, ita_edit_model); a port without an entry expects the ingress bytes.
+  ita_frame exp_out[int unsigned];
   bit trap;
   ita_pkg::ita_trap_reason_e trap_reason;
   ita_pkg::ita_drop_reason_e drop_reason;
@@ -74,6 +78,17 @@ class ita_expect;
     lists_left      = 0;
     out_port        = 0;
     out             = null;
+  endfunction
+
+  function ita_frame out_for(int unsigned port);
+    if (exp_out.exists(port)) return exp_out[port];
+    return in;
+  endfunction
+
+  function bit out_matches(ita_frame f);
+    ita_frame x;
+    x = out_for(f.port);
+    return x.same_bytes(f);
   endfunction
 
   function string sprint();

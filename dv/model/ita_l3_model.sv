@@ -173,8 +173,10 @@ class ita_l3_model;
         if (a.action == NH_FORWARD && a.port < cfg.num_ports && a.port != n.port &&
             res.port_enabled(
                 a.port
-            ))
+            )) begin
           e.alt_dst.push_back(a.port);
+          e.alt_nh.push_back(alt_nh[k]);
+        end
       end
     end
     return 1'b1;

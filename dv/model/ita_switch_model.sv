@@ -4,13 +4,15 @@
 // by the scoreboard), the parse (ita_parse_model), the resolver's decision
 // (ita_resolver_model over the model's MAC table and configuration), the join's order of drop
 // reasons (the stored packet's abort reason, here a tuser error, before the decision's), the
-// queue (qid = dst_port * queues_per_port + queue_id) and the counters it implies.
+// queue (qid = dst_port * queues_per_port + queue_id), the counters it implies, and the edited
+// frame of a delivered copy on each port it may take (ita_edit_model).
 class ita_switch_model;
   ita_pkg::ita_cfg_t  cfg;
   ita_mac_table_model mac;
   ita_resolver_model  res;
   ita_counter_model   cnt;
   ita_l3_model        l3;
+  ita_edit_model      edit;
   int unsigned        np;
   bit                 learning       = 1'b1;  // the model learns from the frames it processes
   // Learn outcomes of the model since the last reset.
@@ -26,6 +28,7 @@ class ita_switch_model;
     l3       = new(cfg);
     res.l3   = l3;
     cnt      = new();
+    edit     = new(cfg);
   endfunction
 
   // State after a reset of the block: registers at their reset values, empty table, zero
@@ -35,6 +38,7 @@ class ita_switch_model;
     l3.reset();
     mac.clear();
     cnt.clear();
+    edit.reset();
     n_learn_new   = 0;
     n_learn_moves = 0;
     n_learn_limit = 0;
@@ -89,7 +93,24 @@ class ita_switch_model;
       e.deliver     = 1'b0;
       e.drop_reason = ita_pkg::DROP_RX_ERROR;
     end
+    if (e.deliver) expect_edits(e);
     return e;
+  endfunction
+
+  // The packet editor's output on the copy's egress port and on each alternative port: a
+  // frame forwarded by a route is edited through its next hop (the edit index), every other
+  // copy only by the egress port's untagging.
+  function void expect_edits(ita_expect e);
+    e.exp_out[e.dst_port] = edit_on(e, e.dst_port, e.l3_forward ? e.nexthop : 0);
+    foreach (e.alt_dst[i]) begin
+      int unsigned idx;
+      idx = (e.l3_forward && i < e.alt_nh.size()) ? e.alt_nh[i] : 0;
+      e.exp_out[e.alt_dst[i]] = edit_on(e, e.alt_dst[i], idx);
+    end
+  endfunction
+
+  function ita_frame edit_on(ita_expect e, int unsigned p, int unsigned idx);
+    return edit.edited(e, p, idx, l3.router_mac[p], res.port_cfg[p].default_vid);
   endfunction
 
   function void ingress_drop(ita_expect e, ita_pkg::ita_drop_reason_e reason);

@@ -1,0 +1,210 @@
+// ita_edit_model: the packet editor of the reference model (packet editor chapter, "Edit
+// semantics", rules 1 to 6), on frame bytes. It holds what the editor reads besides the frame:
+// the next-hop entries as written through TBL_NEXTHOP (raw 128-bit table layout; an entry never
+// written, or cleared by a reset, is zero) and EDIT_PORT[p].untag_default of every port; the
+// router MACs and default VIDs come from the routing and resolver models. edit() turns one
+// frame copy into the frame the egress port must send: MAC rewrite, VLAN push, pop and rewrite,
+// egress untagging, MPLS push, swap and pop, TTL and hop-limit decrement with the IPv4 header
+// checksum updated by RFC 1624 ("Computation of the Internet Checksum via Incremental Update")
+// equation 3, and padding to 60 bytes. The header positions follow the chapter's "Input stack":
+// v tags, the ethertype, m labels, the L3 header at 14 + 4v + 4m. One reading of the chapter is
+// taken where it says nothing: a label pushed with its TTL copied from the IP header onto a copy
+// without an IP header gets TTL 0.
+class ita_edit_model;
+  localparam int unsigned NH_VLAN_OP = 2;
+  localparam int unsigned NH_VID = 8;
+  localparam int unsigned NH_MPLS_OP = 20;
+  localparam int unsigned NH_MPLS_TWO = 22;
+  localparam int unsigned NH_VLAN_TPID = 23;
+  localparam int unsigned NH_LABEL0 = 24;
+  localparam int unsigned NH_LABEL1 = 44;
+  localparam int unsigned NH_DMAC = 64;
+  localparam int unsigned NH_PCP = 112;
+  localparam int unsigned NH_DEI = 115;
+  localparam int unsigned NH_MPLS_TC = 116;
+  localparam int unsigned NH_MPLS_TTL_SET = 119;
+  localparam int unsigned NH_MPLS_TTL = 120;
+
+  int unsigned  next_hops;
+  logic [127:0] entry         [int unsigned];  // written next-hop entries
+  bit           untag_default [ita_pkg::MAX_PORTS + 1];
+  // Copies edited since the last reset, by kind (for the tests' coverage checks).
+  int unsigned  n_routed;
+  int unsigned  n_untagged;
+  int unsigned  n_changed_len;
+
+  function new(ita_pkg::ita_cfg_t cfg);
+    next_hops = cfg.next_hops;
+    reset();
+  endfunction
+
+  // Reset: EDIT_PORT at 0, and the next-hop table's clear sweep zeroes every entry.
+  function void reset();
+    entry.delete();
+    foreach (untag_default[p]) untag_default[p] = 1'b0;
+    n_routed      = 0;
+    n_untagged    = 0;
+    n_changed_len = 0;
+  endfunction
+
+  // The entry an edit index reads (the upper index bits are ignored).
+  function logic [127:0] entry_of(int unsigned edit_idx);
+    int unsigned i;
+    i = edit_idx % next_hops;
+    if (entry.exists(i)) return entry[i];
+    return '0;
+  endfunction
+
+  // The header summary the queue manager stores for the editor, from the parse result.
+  static function void hdr_of(ita_pkg::ita_parse_result_t pr, output int unsigned v,
+                              output int unsigned m, output int unsigned l3);
+    v  = int'(pr.presence[ita_pkg::PRES_VLAN0]) + int'(pr.presence[ita_pkg::PRES_VLAN1]);
+    m  = int'(pr.presence[ita_pkg::PRES_MPLS0]) + int'(pr.presence[ita_pkg::PRES_MPLS1]);
+    l3 = pr.presence[ita_pkg::PRES_IPV4] ? ita_pkg::L3_IPV4 :
+        (pr.presence[ita_pkg::PRES_IPV6] ? ita_pkg::L3_IPV6 : ita_pkg::L3_NONE);
+  endfunction
+
+  static function logic [31:0] get32(ref byte unsigned b[$], input int unsigned at);
+    return {b[at], b[at+1], b[at+2], b[at+3]};
+  endfunction
+
+  static function void put32(ref byte unsigned b[$], input logic [31:0] w);
+    for (int i = 3; i >= 0; i--) b.push_back(w[8*i+:8]);
+  endfunction
+
+  // One's-complement 16-bit add with the end-around carry.
+  static function logic [15:0] ones_add(logic [15:0] a, logic [15:0] b);
+    logic [16:0] s;
+    s = {1'b0, a} + {1'b0, b};
+    return s[15:0] + 16'(s[16]);
+  endfunction
+
+  // The output frame of one copy. edit_idx > 0: a routed copy of next-hop entry nh; rmac,
+  // untag and default_vid are the egress port's. v, m, l3: the stored header summary.
+  static function void edit(ref byte unsigned in[$], input int unsigned edit_idx,
+                            input logic [127:0] nh, input logic [47:0] rmac, input bit untag,
+                            input logic [11:0] default_vid, input int unsigned v,
+                            input int unsigned m, input int unsigned l3,
+                            ref byte unsigned out[$]);
+    bit                 routed;
+    int unsigned        h;
+    int unsigned        vlan_op;
+    int unsigned        mpls_op;
+    logic        [31:0] tags      [$];
+    logic        [31:0] labels    [$];
+    logic        [15:0] etype;
+    logic        [ 7:0] ip_ttl;
+    byte unsigned       rest      [$];
+    routed  = (edit_idx != 0);
+    vlan_op = routed ? int'(nh[NH_VLAN_OP+:2]) : ita_pkg::VLAN_OP_NONE;
+    mpls_op = routed ? int'(nh[NH_MPLS_OP+:2]) : ita_pkg::MPLS_OP_NONE;
+    h       = 14 + 4 * (v + m);
+    out.delete();
+    for (int unsigned i = 0; i < v; i++) tags.push_back(get32(in, 12 + 4 * i));
+    etype = {in[12+4*v], in[13+4*v]};
+    for (int unsigned i = 0; i < m; i++) labels.push_back(get32(in, 14 + 4 * v + 4 * i));
+    for (int unsigned i = h; i < in.size(); i++) rest.push_back(in[i]);
+    // Rule 1: MAC rewrite.
+    if (routed) begin
+      for (int i = 0; i < 6; i++) out.push_back(nh[NH_DMAC+8*(5-i)+:8]);
+      for (int i = 0; i < 6; i++) out.push_back(rmac[8*(5-i)+:8]);
+    end else begin
+      for (int i = 0; i < 12; i++) out.push_back(in[i]);
+    end
+    // Rule 2: VLAN operation.
+    case (vlan_op)
+      ita_pkg::VLAN_OP_PUSH: begin
+        tags.push_front({
+          nh[NH_VLAN_TPID] ? ita_pkg::ETYPE_QINQ : ita_pkg::ETYPE_VLAN,
+          nh[NH_PCP+:3],
+          nh[NH_DEI],
+          nh[NH_VID+:12]
+        });
+      end
+      ita_pkg::VLAN_OP_POP: if (tags.size() > 0) void'(tags.pop_front());
+      ita_pkg::VLAN_OP_REWRITE: begin
+        if (tags.size() > 0) tags[0] = {tags[0][31:16], nh[NH_PCP+:3], tags[0][12], nh[NH_VID+:12]};
+      end
+      default: ;
+    endcase
+    // Rule 3: egress untagging, never after a pop.
+    if (untag && vlan_op != ita_pkg::VLAN_OP_POP && tags.size() > 0 &&
+        tags[0][11:0] == default_vid)
+      void'(tags.pop_front());
+    // Rule 5 (before rule 4, whose TTL copy takes the TTL as sent).
+    ip_ttl = 8'd0;
+    if (routed && l3 == ita_pkg::L3_IPV4 && rest.size() >= 12) begin
+      ip_ttl = rest[8];
+      if (rest[8] != 0) begin
+        logic [15:0] hc;
+        ip_ttl   = rest[8] - 8'd1;
+        rest[8]  = ip_ttl;
+        hc       = ~ones_add(~{rest[10], rest[11]}, 16'hFEFF);
+        rest[10] = hc[15:8];
+        rest[11] = hc[7:0];
+      end
+    end else if (routed && l3 == ita_pkg::L3_IPV6 && rest.size() >= 8) begin
+      if (rest[7] != 0) rest[7] = rest[7] - 8'd1;
+      ip_ttl = rest[7];
+    end
+    // Rule 4: MPLS operation.
+    case (mpls_op)
+      ita_pkg::MPLS_OP_PUSH: begin
+        logic [ 7:0] ttl;
+        logic [31:0] inner;
+        ttl   = nh[NH_MPLS_TTL_SET] ? nh[NH_MPLS_TTL+:8] : ip_ttl;
+        inner = {nh[NH_LABEL1+:20], nh[NH_MPLS_TC+:3], 1'b0, ttl};
+        if (nh[NH_MPLS_TWO]) begin
+          inner[8] = (m == 0);
+          labels.push_front(inner);
+          labels.push_front({nh[NH_LABEL0+:20], nh[NH_MPLS_TC+:3], 1'b0, ttl});
+        end else begin
+          labels.push_front({nh[NH_LABEL0+:20], nh[NH_MPLS_TC+:3], m == 0, ttl});
+        end
+        if (m == 0) etype = ita_pkg::ETYPE_MPLS_UC;
+      end
+      ita_pkg::MPLS_OP_SWAP: begin
+        if (m > 0) begin
+          labels[0][31:12] = nh[NH_LABEL0+:20];
+          if (labels[0][7:0] != 0) labels[0][7:0] = labels[0][7:0] - 8'd1;
+        end
+      end
+      ita_pkg::MPLS_OP_POP: begin
+        if (m == 2) begin
+          void'(labels.pop_front());
+        end else if (m == 1 && l3 != ita_pkg::L3_NONE) begin
+          void'(labels.pop_front());
+          etype = (l3 == ita_pkg::L3_IPV4) ? ita_pkg::ETYPE_IPV4 : ita_pkg::ETYPE_IPV6;
+        end
+      end
+      default: ;
+    endcase
+    foreach (tags[i]) put32(out, tags[i]);
+    out.push_back(etype[15:8]);
+    out.push_back(etype[7:0]);
+    foreach (labels[i]) put32(out, labels[i]);
+    foreach (rest[i]) out.push_back(rest[i]);
+    // Rule 6: padding.
+    while (out.size() < ita_pkg::FRAME_MIN_BYTES) out.push_back(8'h00);
+  endfunction
+
+  // The frame a delivered copy must leave with on egress port p, through next-hop entry
+  // edit_idx (0: not routed). The resolver and routing models give the port's default VID and
+  // router MAC.
+  function ita_frame edited(ita_expect e, int unsigned p, int unsigned edit_idx,
+                            logic [47:0] rmac, logic [11:0] default_vid);
+    ita_frame    f;
+    int unsigned v;
+    int unsigned m;
+    int unsigned l3;
+    f = e.in.copy();
+    hdr_of(e.pr, v, m, l3);
+    edit(e.in.data, edit_idx, entry_of(edit_idx), rmac, untag_default[p], default_vid, v, m, l3,
+         f.data);
+    f.port = p;
+    if (edit_idx != 0) n_routed++;
+    if (f.len() != e.in.len()) n_changed_len++;
+    if (untag_default[p] && v > 0 && f.len() < e.in.len() && edit_idx == 0) n_untagged++;
+    return f;
+  endfunction
+endclass
