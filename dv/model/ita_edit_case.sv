@@ -20,8 +20,8 @@ class ita_edit_case;
   int unsigned          v;
   int unsigned          m;
   int unsigned          l3;
-  byte unsigned         in         [$];
-  byte unsigned         out        [$];
+  byte unsigned         in                                                             [$];
+  byte unsigned         out                                                            [$];
   int                   count;
 
   static function bit read_bytes(int fd, int unsigned n, ref byte unsigned b[$]);
@@ -62,7 +62,8 @@ class ita_edit_case;
     if (tok == "end") return ($fscanf(fd, "%d", count) == 1) ? READ_END : READ_ERROR;
     if (tok != "case" || $fscanf(fd, "%d %s %d %d", index, name, t, slot) != 4) return READ_ERROR;
     top = (t != 0);
-    if ($fscanf(fd, "%s %h %h %h %h %h %h %h %h", tok, edit_idx, nh, rmac, u, default_vid, v, m, l3
+    if ($fscanf(
+            fd, "%s %h %h %h %h %h %h %h %h", tok, edit_idx, nh, rmac, u, default_vid, v, m, l3
         ) != 9 || tok != "cfg")
       return READ_ERROR;
     untag = (u != 0);

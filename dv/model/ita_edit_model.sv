@@ -25,13 +25,13 @@ class ita_edit_model;
   localparam int unsigned NH_MPLS_TTL_SET = 119;
   localparam int unsigned NH_MPLS_TTL = 120;
 
-  int unsigned  next_hops;
-  logic [127:0] entry         [int unsigned];  // written next-hop entries
-  bit           untag_default [ita_pkg::MAX_PORTS + 1];
+  int unsigned         next_hops;
+  logic        [127:0] entry[int unsigned];  // written next-hop entries
+  bit                  untag_default                                    [ita_pkg::MAX_PORTS + 1];
   // Copies edited since the last reset, by kind (for the tests' coverage checks).
-  int unsigned  n_routed;
-  int unsigned  n_untagged;
-  int unsigned  n_changed_len;
+  int unsigned         n_routed;
+  int unsigned         n_untagged;
+  int unsigned         n_changed_len;
 
   function new(ita_pkg::ita_cfg_t cfg);
     next_hops = cfg.next_hops;
@@ -58,8 +58,8 @@ class ita_edit_model;
   // The header summary the queue manager stores for the editor, from the parse result.
   static function void hdr_of(ita_pkg::ita_parse_result_t pr, output int unsigned v,
                               output int unsigned m, output int unsigned l3);
-    v  = int'(pr.presence[ita_pkg::PRES_VLAN0]) + int'(pr.presence[ita_pkg::PRES_VLAN1]);
-    m  = int'(pr.presence[ita_pkg::PRES_MPLS0]) + int'(pr.presence[ita_pkg::PRES_MPLS1]);
+    v = int'(pr.presence[ita_pkg::PRES_VLAN0]) + int'(pr.presence[ita_pkg::PRES_VLAN1]);
+    m = int'(pr.presence[ita_pkg::PRES_MPLS0]) + int'(pr.presence[ita_pkg::PRES_MPLS1]);
     l3 = pr.presence[ita_pkg::PRES_IPV4] ? ita_pkg::L3_IPV4 :
         (pr.presence[ita_pkg::PRES_IPV6] ? ita_pkg::L3_IPV6 : ita_pkg::L3_NONE);
   endfunction
@@ -84,17 +84,16 @@ class ita_edit_model;
   static function void edit(ref byte unsigned in[$], input int unsigned edit_idx,
                             input logic [127:0] nh, input logic [47:0] rmac, input bit untag,
                             input logic [11:0] default_vid, input int unsigned v,
-                            input int unsigned m, input int unsigned l3,
-                            ref byte unsigned out[$]);
-    bit                 routed;
-    int unsigned        h;
-    int unsigned        vlan_op;
-    int unsigned        mpls_op;
-    logic        [31:0] tags      [$];
-    logic        [31:0] labels    [$];
-    logic        [15:0] etype;
-    logic        [ 7:0] ip_ttl;
-    byte unsigned       rest      [$];
+                            input int unsigned m, input int unsigned l3, ref byte unsigned out[$]);
+    bit                  routed;
+    int unsigned         h;
+    int unsigned         vlan_op;
+    int unsigned         mpls_op;
+    logic         [31:0] tags    [$];
+    logic         [31:0] labels  [$];
+    logic         [15:0] etype;
+    logic         [ 7:0] ip_ttl;
+    byte unsigned        rest    [$];
     routed  = (edit_idx != 0);
     vlan_op = routed ? int'(nh[NH_VLAN_OP+:2]) : ita_pkg::VLAN_OP_NONE;
     mpls_op = routed ? int'(nh[NH_MPLS_OP+:2]) : ita_pkg::MPLS_OP_NONE;
@@ -115,21 +114,20 @@ class ita_edit_model;
     case (vlan_op)
       ita_pkg::VLAN_OP_PUSH: begin
         tags.push_front({
-          nh[NH_VLAN_TPID] ? ita_pkg::ETYPE_QINQ : ita_pkg::ETYPE_VLAN,
-          nh[NH_PCP+:3],
-          nh[NH_DEI],
-          nh[NH_VID+:12]
-        });
+                        nh[NH_VLAN_TPID] ? ita_pkg::ETYPE_QINQ : ita_pkg::ETYPE_VLAN,
+                        nh[NH_PCP+:3],
+                        nh[NH_DEI],
+                        nh[NH_VID+:12]
+                        });
       end
       ita_pkg::VLAN_OP_POP: if (tags.size() > 0) void'(tags.pop_front());
       ita_pkg::VLAN_OP_REWRITE: begin
         if (tags.size() > 0) tags[0] = {tags[0][31:16], nh[NH_PCP+:3], tags[0][12], nh[NH_VID+:12]};
       end
-      default: ;
+      default:              ;
     endcase
     // Rule 3: egress untagging, never after a pop.
-    if (untag && vlan_op != ita_pkg::VLAN_OP_POP && tags.size() > 0 &&
-        tags[0][11:0] == default_vid)
+    if (untag && vlan_op != ita_pkg::VLAN_OP_POP && tags.size() > 0 && tags[0][11:0] == default_vid)
       void'(tags.pop_front());
     // Rule 5 (before rule 4, whose TTL copy takes the TTL as sent).
     ip_ttl = 8'd0;
@@ -191,8 +189,8 @@ class ita_edit_model;
   // The frame a delivered copy must leave with on egress port p, through next-hop entry
   // edit_idx (0: not routed). The resolver and routing models give the port's default VID and
   // router MAC.
-  function ita_frame edited(ita_expect e, int unsigned p, int unsigned edit_idx,
-                            logic [47:0] rmac, logic [11:0] default_vid);
+  function ita_frame edited(ita_expect e, int unsigned p, int unsigned edit_idx, logic [47:0] rmac,
+                            logic [11:0] default_vid);
     ita_frame    f;
     int unsigned v;
     int unsigned m;

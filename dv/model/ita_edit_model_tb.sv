@@ -18,7 +18,7 @@ module ita_edit_model_tb;
 
   // One case: the header summary and the edited frame against the corpus.
   function automatic void check_case(ita_edit_case c);
-    byte unsigned               got[$];
+    byte unsigned               got [$];
     ita_pkg::ita_parse_result_t pr;
     int unsigned                pv;
     int unsigned                pm;
@@ -47,7 +47,7 @@ module ita_edit_model_tb;
   endfunction
 
   initial begin
-    ita_edit_case cases[$];
+    ita_edit_case cases [$];
     string        msg;
     int           count;
     if (!$value$plusargs("test_name=%s", test_name)) test_name = "ita_edit_model_tb";
@@ -63,8 +63,8 @@ module ita_edit_model_tb;
       ita_tb_exit(1);
     end
     foreach (cases[i]) check_case(cases[i]);
-    $display("%0d cases (%0d for the top level), %0d frames differ, %0d summaries differ",
-             n_cases, n_top, n_bad, n_hdr_bad);
+    $display("%0d cases (%0d for the top level), %0d frames differ, %0d summaries differ", n_cases,
+             n_top, n_bad, n_hdr_bad);
     if (count < 1 || count != int'(n_cases)) begin
       $display("FAIL %s: %0d cases read, the corpus ends with %0d", test_name, n_cases, count);
       ita_tb_exit(1);

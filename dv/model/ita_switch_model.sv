@@ -104,7 +104,7 @@ class ita_switch_model;
     e.exp_out[e.dst_port] = edit_on(e, e.dst_port, e.l3_forward ? e.nexthop : 0);
     foreach (e.alt_dst[i]) begin
       int unsigned idx;
-      idx = (e.l3_forward && i < e.alt_nh.size()) ? e.alt_nh[i] : 0;
+      idx                     = (e.l3_forward && i < e.alt_nh.size()) ? e.alt_nh[i] : 0;
       e.exp_out[e.alt_dst[i]] = edit_on(e, e.alt_dst[i], idx);
     end
   endfunction

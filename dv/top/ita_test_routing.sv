@@ -9,7 +9,9 @@
 // IPv4 options in some; bridged frames from the usual sequence. Route updates under traffic:
 // while frames run, routes of an address range the traffic does not use are inserted and
 // deleted, and one route that the traffic uses moves between two forwarding next hops (its
-// frames may take either port). Routed frames leave unedited (the packet editor is not built).
+// frames may take either port). A frame forwarded by a route leaves with its MAC rewrite and TTL
+// or hop-limit decrement (next hops with no VLAN or MPLS operation), as the model's editor
+// predicts; one forwarded through next hop 0 leaves unedited.
 class ita_test_routing extends ita_test_base;
   int unsigned        per_port;
   logic        [47:0] rmac       [$];
@@ -54,10 +56,11 @@ class ita_test_routing extends ita_test_base;
     env.regs.tbl(ita_pkg::TBL_NEXTHOP, ita_pkg::TBL_OP_WRITE, 24'(i), w, 4, 0, 1'b0, resp, st, idx,
                  rd);
     if (st != ita_pkg::TBL_OK) ita_log::error($sformatf("next hop %0d write: %s", i, st.name()));
-    n.action           = action;
-    n.port             = port;
-    n.dmac             = dmac;
-    env.model.l3.nh[i] = n;
+    n.action                = action;
+    n.port                  = port;
+    n.dmac                  = dmac;
+    env.model.l3.nh[i]      = n;
+    env.model.edit.entry[i] = w;
   endtask
 
   static function logic [127:0] route_bits(bit [63:0] key, int unsigned len, int unsigned nh);
@@ -196,45 +199,15 @@ class ita_test_routing extends ita_test_base;
   // the ingress port's router MAC, a chosen destination address and TTL (IPv4 checksum
   // rewritten). Frames the model finds malformed or of another stack are drawn again.
   function automatic ita_frame routed_frame(int unsigned p);
-    for (int t = 0; t < 200; t++) begin
-      ita_frame                           f;
-      ita_pkg::ita_parse_result_t         pr;
-      ita_pkg::ita_inject_meta_t          meta;
-      int unsigned                        off;
-      bit                                 v6;
-      logic                       [127:0] dst;
-      byte unsigned                       ttl;
-      f = env.seq[p].next();
-      if (f.err || f.len() < ita_pkg::FRAME_MIN_BYTES || f.len() > ita_pkg::FRAME_MAX_BYTES)
-        continue;
-      meta = '0;
-      pr   = ita_parse_model::parse(f.data, p, meta);
-      if (pr.malformed || pr.smac[40] || pr.smac == 48'h0) continue;
-      if (!pr.presence[ita_pkg::PRES_IPV4] && !pr.presence[ita_pkg::PRES_IPV6]) continue;
-      v6  = pr.presence[ita_pkg::PRES_IPV6];
-      off = v6 ? pr.hdr_offset[ita_pkg::PRES_IPV6] : pr.hdr_offset[ita_pkg::PRES_IPV4];
-      for (int i = 0; i < 6; i++) f.data[i] = rmac[p][8*(5-i)+:8];
-      dst = pick_dst(v6);
-      ttl = byte'(($urandom_range(99) < 12) ? $urandom_range(1) : $urandom_range(255, 2));
-      if (v6) begin
-        f.data[off+7] = ttl;
-        for (int i = 0; i < 16; i++) f.data[off+24+i] = dst[8*(15-i)+:8];
-      end else begin
-        logic        [15:0] ck;
-        int unsigned        ihl;
-        f.data[off+8] = ttl;
-        for (int i = 0; i < 4; i++) f.data[off+16+i] = dst[8*(3-i)+:8];
-        ihl            = f.data[off] & 8'h0F;
-        f.data[off+10] = 8'h00;
-        f.data[off+11] = 8'h00;
-        ck             = ita_hdr_stack::ipv4_checksum(f.data, off, ihl * 4);
-        f.data[off+10] = ck[15:8];
-        f.data[off+11] = ck[7:0];
-      end
-      f.desc = {f.desc, v6 ? " routed-v6" : " routed-v4"};
-      return f;
-    end
-    return null;
+    ita_frame                   f;
+    ita_pkg::ita_parse_result_t pr;
+    bit                         v6;
+    f = env.next_ip_frame(p, pr);
+    if (f == null) return null;
+    v6 = pr.presence[ita_pkg::PRES_IPV6];
+    env.route_frame(f, pr, p, pick_dst(v6), byte'(($urandom_range(99) < 12) ? $urandom_range(1
+                    ) : $urandom_range(255, 2)));
+    return f;
   endfunction
 
   // n frames per port, a share of them routed.

@@ -30,6 +30,8 @@ package ita_top_tests_pkg;
   `include "ita_test_learn_rate.sv"
   `include "ita_test_buffer_tables.sv"
   `include "ita_test_routing.sv"
+  `include "ita_test_edit.sv"
+  `include "ita_test_line_rate_edited.sv"
 
   function automatic ita_test_base ita_make_test(string name, ita_env env, ita_config_e config_sel);
     bit edge_cfg;
@@ -154,6 +156,17 @@ package ita_top_tests_pkg;
       "routing": begin
         ita_test_routing t;
         t = new(env, edge_cfg ? 60 : 60);
+        return t;
+      end
+      "edit": begin
+        ita_test_edit t;
+        t = new(env, edge_cfg ? 60 : 80);
+        return t;
+      end
+      "line_rate_edited": begin
+        ita_test_line_rate_edited t;
+        if (!edge_cfg) return null;
+        t = new(env, 20000);
         return t;
       end
       default: return null;

@@ -1,0 +1,361 @@
+// ita_test_edit: the packet editor at the top level (packet editor chapter).
+// Phase 1, the scapy corpus (dv/tests/cases/edit_corpus.hex, cases marked for the top level):
+// in batches of up to four cases, one per egress port 0 to 3 (the case's slot), the test writes
+// the case's next-hop entry at index slot + 1, the egress port's EDIT_PORT and PORT_VLAN, and
+// for a bridged case the station entry; it sends the input frame on port (slot + 1) mod 4 and
+// compares the frame the block sends with the scapy frame byte for byte (the scoreboard checks
+// it against the reference model as well). Routes 10.0.s.0/24 and 2001:db8:0:s::/64 lead to
+// next hop s + 1; the router MAC of port p is 02:52:00:00:00:1p (the corpus's conventions).
+// Phase 2, random: next hops 1 to 15 with random VLAN and MPLS operations and fields, random
+// untag_default and default VIDs on every port (the CPU port too), routed IPv4 and IPv6 frames
+// (a few with TTL 0 or 1, trapped unedited) mixed with bridged traffic, frames that grow and
+// shrink, egress back-pressure on some ports and pause on one; then new entries and settings,
+// and a second round. Every frame against the model, the counters at the end.
+class ita_test_edit extends ita_test_base;
+  localparam int unsigned SLOTS = 4;
+  localparam logic [47:0] ROUTER_MAC_BASE = 48'h02_52_00_00_00_10;
+  localparam logic [15:0] A_ROUTER_MAC = 16'h0500;
+  localparam logic [15:0] A_L3_CTRL = 16'h0580;
+  localparam logic [15:0] A_L3_STATUS = 16'h05A0;
+
+  int unsigned per_port;
+  string corpus;
+  int unsigned n_v4;  // routes 10.0.k.0/24 -> next hop k + 1, k < n_v4
+  int unsigned n_v6;  // routes 2001:db8:0:k::/64 -> next hop k + 1, k < n_v6
+  ita_edit_case batch[SLOTS];  // the batch of corpus cases, by slot (or null)
+  bit [59:0] stations[$];  // MAC keys installed for bridged cases
+  int unsigned n_corpus;  // corpus cases sent
+  int unsigned n_corpus_ok;  // corpus cases sent and matched to the scapy frame
+  int unsigned n_corpus_cnt;  // top-level cases the corpus holds
+  int unsigned n_route_timeouts;  // route inserts that ended with TBL_ERR_TIMEOUT
+
+  function new(ita_env env, int unsigned per_port);
+    super.new("edit", env);
+    this.per_port    = per_port;
+    n_route_timeouts = 0;
+    max_core_cycles  = 12000000;
+    if (!$value$plusargs("EDIT_CORPUS=%s", corpus)) corpus = "dv/tests/cases/edit_corpus.hex";
+  endfunction
+
+  // ------------------------------------------------------------------------------------------
+  // Configuration, kept in step with the model
+  // ------------------------------------------------------------------------------------------
+
+  task automatic nh_write(int unsigned i, logic [127:0] w);
+    logic                     [  1:0] resp;
+    ita_pkg::ita_tbl_status_e         st;
+    logic                     [ 23:0] idx;
+    logic                     [127:0] rd;
+    ita_l3_model::nexthop_t           n;
+    env.regs.tbl(ita_pkg::TBL_NEXTHOP, ita_pkg::TBL_OP_WRITE, 24'(i), w, 4, 0, 1'b0, resp, st, idx,
+                 rd);
+    if (st != ita_pkg::TBL_OK) ita_log::error($sformatf("next hop %0d write: %s", i, st.name()));
+    n.action                = w[1:0];
+    n.port                  = w[7:4];
+    n.dmac                  = w[111:64];
+    env.model.l3.nh[i]      = n;
+    env.model.edit.entry[i] = w;
+  endtask
+
+  task automatic route_insert(bit v6, bit [63:0] key, int unsigned len, int unsigned nh);
+    logic                     [  1:0] resp;
+    ita_pkg::ita_tbl_status_e         st;
+    logic                     [ 23:0] idx;
+    logic                     [127:0] rd;
+    logic                     [127:0] w;
+    w        = '0;
+    w[63:0]  = key;
+    w[70:64] = 7'(len);
+    w[91:80] = 12'(nh);
+    env.regs.tbl(v6 ? ita_pkg::TBL_ROUTE_V6 : ita_pkg::TBL_ROUTE_V4, ita_pkg::TBL_OP_INSERT, 24'(0),
+                 w, 3, 0, 1'b1, resp, st, idx, rd);
+    // An insert that ends with the control unit's timeout may still complete in the engine:
+    // the route's presence is then read back by SEARCH (a weakness of the prefix-match engine
+    // seen here, listed in the known issues).
+    if (st == ita_pkg::TBL_ERR_TIMEOUT) begin
+      cycles(5000);
+      env.regs.tbl(v6 ? ita_pkg::TBL_ROUTE_V6 : ita_pkg::TBL_ROUTE_V4, ita_pkg::TBL_OP_SEARCH,
+                   24'(0), w, 3, 4, 1'b0, resp, st, idx, rd);
+      ita_log::info($sformatf(
+                    "route insert %0d %h/%0d timed out; SEARCH then answers %s, next hop %0d",
+                    v6,
+                    key,
+                    len,
+                    st.name(),
+                    rd[91:80]
+                    ));
+      n_route_timeouts++;
+      if (st == ita_pkg::TBL_OK && rd[91:80] != 12'(nh)) st = ita_pkg::TBL_ERR_MISS;
+    end
+    if (st != ita_pkg::TBL_OK) ita_log::error($sformatf("route insert /%0d: %s", len, st.name()));
+    else env.model.l3.routes.add(v6, key, len, nh);
+  endtask
+
+  static function bit [63:0] v4_key(int unsigned k);
+    return {32'h0, 8'd10, 8'd0, 8'(k), 8'd0};
+  endfunction
+
+  static function bit [63:0] v6_key(int unsigned k);
+    return {16'h2001, 16'h0db8, 16'h0000, 16'(k)};
+  endfunction
+
+  task automatic setup_routing();
+    logic [31:0] v;
+    for (int i = 0; i < 200; i++) begin
+      env.regs.rd(A_L3_STATUS, v);
+      if (v[2:0] == 3'b111) break;
+      cycles(500);
+    end
+    if (v[2:0] != 3'b111) ita_log::error($sformatf("L3_STATUS %0x: tables not ready", v));
+    for (int unsigned p = 0; p <= env.np; p++) begin
+      logic [47:0] m;
+      m = ROUTER_MAC_BASE + 48'(p);
+      env.regs.wr(A_ROUTER_MAC + 16'(8 * p), m[31:0]);
+      env.regs.wr(A_ROUTER_MAC + 16'(8 * p + 4), {16'h0, m[47:32]});
+      env.model.l3.router_mac[p] = m;
+    end
+    // Both families, no router-address or options trap, a route miss drops.
+    env.regs.wr(A_L3_CTRL, 32'h3);
+    env.model.l3.set_ctrl(32'h3);
+    n_v4 = env.cfg.next_hops - 1;
+    if (n_v4 > 15) n_v4 = 15;
+    if (n_v4 > env.cfg.ipv4_prefixes) n_v4 = env.cfg.ipv4_prefixes;
+    n_v6 = n_v4;
+    if (n_v6 > env.cfg.ipv6_prefixes - 1) n_v6 = env.cfg.ipv6_prefixes - 1;
+    for (int unsigned k = 0; k < n_v4; k++) route_insert(1'b0, v4_key(k), 24, k + 1);
+    for (int unsigned k = 0; k < n_v6; k++) route_insert(1'b1, v6_key(k), 64, k + 1);
+  endtask
+
+  // ------------------------------------------------------------------------------------------
+  // Phase 1: the scapy corpus
+  // ------------------------------------------------------------------------------------------
+
+  task automatic run_batch();
+    int unsigned n0;
+    bit          seen[SLOTS];
+    for (int unsigned s = 0; s < SLOTS; s++) begin
+      ita_edit_case c;
+      c = batch[s];
+      if (c == null) continue;
+      if (env.model.res.port_cfg[s].default_vid != c.default_vid)
+        env.set_port_vid(s, c.default_vid);
+      if (env.model.edit.untag_default[s] != c.untag) env.set_edit_port(s, c.untag);
+      if (c.edit_idx != 0) nh_write(c.edit_idx, c.nh);
+    end
+    // Station entries of bridged cases, in the VLAN the ingress port looks them up in.
+    for (int unsigned s = 0; s < SLOTS; s++) begin
+      ita_pkg::ita_parse_result_t        pr;
+      logic                       [11:0] vid;
+      bit                         [59:0] k;
+      bit                                found;
+      ita_pkg::ita_tbl_status_e          st;
+      if (batch[s] == null || batch[s].edit_idx != 0) continue;
+      pr    = ita_parse_model::parse(batch[s].in, (s + 1) % SLOTS, '0);
+      vid   = env.model.res.lookup_vid(pr, (s + 1) % SLOTS);
+      k     = ita_mac_table_model::key(vid, pr.dmac);
+      found = 1'b0;
+      foreach (stations[i]) if (stations[i] == k) found = 1'b1;
+      if (found) continue;
+      env.mac_insert(vid, pr.dmac, s, 1'b1, st);
+      if (st != ita_pkg::TBL_OK) ita_log::error($sformatf("station insert: %s", st.name()));
+      stations.push_back(k);
+    end
+    n0 = env.verdicts.size();
+    for (int unsigned s = 0; s < SLOTS; s++) begin
+      ita_frame f;
+      seen[s] = 1'b0;
+      if (batch[s] == null) continue;
+      f      = new();
+      f.data = batch[s].in;
+      f.port = (s + 1) % SLOTS;
+      f.desc = batch[s].name;
+      env.ports[f.port].send(f);
+      n_corpus++;
+    end
+    env.drain(20000, 400000, 1'b0);
+    for (int unsigned i = n0; i < env.verdicts.size(); i++) begin
+      ita_expect e;
+      e = env.verdicts[i];
+      for (int unsigned s = 0; s < SLOTS; s++) begin
+        ita_edit_case c;
+        c = batch[s];
+        if (c == null || seen[s] || e.in.port != (s + 1) % SLOTS || !ita_edit_case::same(
+                e.in.data, c.in
+            ))
+          continue;
+        seen[s] = 1'b1;
+        if (!e.matched || e.out == null) begin
+          ita_log::error($sformatf("corpus case %s: no frame matched the model", c.name));
+        end else if (e.out.port != s || !ita_edit_case::same(e.out.data, c.out)) begin
+          ita_log::error($sformatf(
+                         "corpus case %s: port %0d sent %s, scapy expects port %0d %s",
+                         c.name,
+                         e.out.port,
+                         ita_edit_case::hex(
+                             e.out.data
+                         ),
+                         s,
+                         ita_edit_case::hex(
+                             c.out
+                         )
+                         ));
+        end else begin
+          n_corpus_ok++;
+        end
+      end
+    end
+    for (int unsigned s = 0; s < SLOTS; s++) begin
+      if (batch[s] != null && !seen[s])
+        ita_log::error($sformatf("corpus case %s: no verdict", batch[s].name));
+      batch[s] = null;
+    end
+  endtask
+
+  task automatic run_corpus();
+    ita_edit_case cases [$];
+    string        msg;
+    int           count;
+    n_corpus_cnt = 0;
+    foreach (batch[s]) batch[s] = null;
+    count = ita_edit_case::load(corpus, cases, msg);
+    if (count < 0) ita_log::error(msg);
+    else if (count != cases.size())
+      ita_log::error($sformatf(
+                     "editor corpus: %0d cases, its end line says %0d", cases.size(), count));
+    foreach (cases[i]) begin
+      ita_edit_case c;
+      c = cases[i];
+      if (!c.top) continue;
+      n_corpus_cnt++;
+      if (c.slot >= SLOTS || (c.edit_idx != 0 && (c.edit_idx != c.slot + 1 ||
+                                                 c.rmac != ROUTER_MAC_BASE + 48'(c.slot))))
+        ita_log::error($sformatf("corpus case %s breaks the slot conventions", c.name));
+      if (batch[c.slot] != null) run_batch();
+      batch[c.slot] = c;
+    end
+    run_batch();
+    ita_log::info($sformatf(
+                  "corpus: %0d top-level cases, %0d sent, %0d equal to scapy's frame",
+                  n_corpus_cnt,
+                  n_corpus,
+                  n_corpus_ok
+                  ));
+    if (n_corpus_cnt == 0 || n_corpus_ok != n_corpus_cnt)
+      ita_log::error("not every top-level corpus case matched its scapy frame");
+    // The corpus's station entries go, the traffic phase installs its own.
+    foreach (stations[i]) begin
+      ita_pkg::ita_tbl_status_e st;
+      env.regs.mac_delete(stations[i][59:48], stations[i][47:0], st);
+      if (st == ita_pkg::TBL_OK) env.model.mac.remove(stations[i][59:48], stations[i][47:0]);
+      else ita_log::error($sformatf("station delete: %s", st.name()));
+    end
+  endtask
+
+  // ------------------------------------------------------------------------------------------
+  // Phase 2: random edits under traffic
+  // ------------------------------------------------------------------------------------------
+
+  // A random next-hop entry forwarding to a MAC port: every VLAN and MPLS operation, fields at
+  // random, the VID sometimes a default VID (a push that untagging cancels).
+  function automatic logic [127:0] random_entry();
+    logic [127:0] w;
+    w         = {$urandom(), $urandom(), $urandom(), $urandom()};
+    w[1:0]    = 2'(ita_l3_model::NH_FORWARD);
+    w[7:4]    = 4'($urandom_range(env.np - 1));
+    w[111:64] = {8'h0a, 8'($urandom()), $urandom()};
+    if ($urandom_range(3) == 0) w[19:8] = ($urandom_range(1) == 0) ? 12'd1 : 12'd100;
+    return w;
+  endfunction
+
+  task automatic random_settings();
+    for (int unsigned i = 1; i <= n_v4; i++) nh_write(i, random_entry());
+    for (int unsigned p = 0; p <= env.np; p++) begin
+      int unsigned r;
+      r = $urandom_range(2);
+      env.set_port_vid(p, (r == 0) ? 12'd1 : ((r == 1) ? 12'd100 : 12'($urandom_range(4094, 2))));
+      env.set_edit_port(p, $urandom_range(2) != 0);
+    end
+  endtask
+
+  // A frame of the port's sequence with an IP header, routed into one of the routes, with a
+  // TTL of 2 or more (of 0 or 1 in a few: trapped).
+  function automatic ita_frame routed_frame(int unsigned p);
+    ita_frame                           f;
+    ita_pkg::ita_parse_result_t         pr;
+    logic                       [127:0] dst;
+    f = env.next_ip_frame(p, pr);
+    if (f == null) return null;
+    dst = {$urandom(), $urandom(), $urandom(), $urandom()};
+    if (pr.presence[ita_pkg::PRES_IPV6]) dst[127:64] = v6_key($urandom_range(n_v6 - 1));
+    else dst[31:8] = v4_key($urandom_range(n_v4 - 1)) >> 8;
+    env.route_frame(f, pr, p, dst, byte'(($urandom_range(99) < 5) ? $urandom_range(1
+                    ) : $urandom_range(255, 2)));
+    return f;
+  endfunction
+
+  function automatic void traffic(int unsigned n, int unsigned pct_routed);
+    foreach (env.ports[p]) begin
+      for (int unsigned i = 0; i < n; i++) begin
+        ita_frame f;
+        f = null;
+        if ($urandom_range(99) < pct_routed) f = routed_frame(p);
+        if (f == null) f = env.seq[p].next();
+        env.ports[p].send(f);
+      end
+    end
+  endfunction
+
+  virtual task body();
+    int unsigned n_fwd;
+    int unsigned n_grow;
+    int unsigned n_shrink;
+    setup_routing();
+    if (n_v4 < SLOTS || n_v6 < SLOTS) begin
+      ita_log::error("the configuration has too few next hops or routes for the corpus");
+      return;
+    end
+    run_corpus();
+    // Phase 2.
+    env.install_stations(3, 1);
+    foreach (env.seq[p]) begin
+      env.seq[p].pct_err      = 2;
+      env.seq[p].pct_runt     = 1;
+      env.seq[p].pct_smac_bad = 1;
+    end
+    random_settings();
+    env.ports[0].sink.ready_pct       = 60;
+    env.ports[1].sink.ready_pct       = 85;
+    env.ports[env.np-1].sink.pause_en = 1'b1;
+    traffic(per_port, 60);
+    env.drain(40000, 3000000, 1'b0);
+    random_settings();
+    env.ports[0].sink.ready_pct = 100;
+    env.ports[1].sink.pause_en  = 1'b1;
+    env.ports[2].sink.ready_pct = 50;
+    traffic(per_port, 70);
+    env.drain(40000, 3000000, 1'b1);
+    env.check_counters(1'b0, 1'b1);
+    n_fwd    = 0;
+    n_grow   = 0;
+    n_shrink = 0;
+    foreach (env.verdicts[i]) begin
+      ita_expect e;
+      e = env.verdicts[i];
+      if (!e.l3_forward || !e.matched || e.out == null) continue;
+      n_fwd++;
+      if (e.out.len() > e.in.len()) n_grow++;
+      if (e.out.len() < e.in.len()) n_shrink++;
+    end
+    ita_log::info($sformatf(
+                  "%0d frames, %0d routed copies sent (%0d grew, %0d shrank), %0d untagged; %s",
+                  env.verdicts.size(),
+                  n_fwd,
+                  n_grow,
+                  n_shrink,
+                  env.model.edit.n_untagged,
+                  env.summary()
+                  ));
+    if (n_fwd == 0 || n_grow == 0 || n_shrink == 0 || env.model.edit.n_untagged == 0)
+      ita_log::error("the random phase did not edit frames of every kind");
+  endtask
+endclass
