@@ -333,7 +333,7 @@ Reads have priority over writes for the bank they address; the buffer's writer t
 bank in that cycle (each bank is one-port).
 
 Next-hop entries for the packet editor (action resolver to egress dispatcher)
----------------------------------------------------------------------------
+-----------------------------------------------------------------------------
 
 * ``i_ed_rd_valid`` (pulse) and ``i_ed_rd_index`` (``NEXTHOP_W`` bits): the dequeue
   descriptor's ``edit_idx`` in the cycle the descriptor reaches the dispatcher (``o_deq_valid``

@@ -211,30 +211,30 @@ in cycle ``X + 3``.
 
 Entry (``TBL_NEXTHOP`` ``wdata``/``rdata`` bit positions):
 
-==============  =============  ==============================================================
-Bits            Field          Meaning
-==============  =============  ==============================================================
-``[1:0]``       ``action``     ``NH_DROP`` 0, ``NH_FORWARD`` 1, ``NH_TRAP`` 2 (3 as ``NH_DROP``)
-``[3:2]``       ``vlan_op``    ``ita_vlan_op_e`` for the egress tag
-``[7:4]``       ``port``       egress port
-``[19:8]``      ``vlan_vid``   egress VID (push or rewrite)
-``[21:20]``     ``mpls_op``    ``ita_mpls_op_e``
-``[22]``        ``mpls_two``   push two labels (``label0`` outer, ``label1`` inner)
-``[23]``        ``vlan_tpid``  TPID of a pushed tag: 0 ``0x8100``, 1 ``0x88A8``
-``[43:24]``     ``label0``     first (or swap) label
-``[63:44]``     ``label1``     second label of a two-label push
-``[111:64]``    ``dmac``       destination MAC of the routed frame
-``[114:112]``   ``vlan_pcp``   PCP of a pushed tag or of a rewrite
-``[115]``       ``vlan_dei``   DEI of a pushed tag
-``[118:116]``   ``mpls_tc``    TC of pushed labels
-``[119]``       ``mpls_ttl_set`` pushed labels take ``mpls_ttl`` (else the IP TTL)
-``[127:120]``   ``mpls_ttl``   TTL of pushed labels with ``mpls_ttl_set``
-==============  =============  ==============================================================
+==============  ================  ===========================================================
+Bits            Field             Meaning
+==============  ================  ===========================================================
+``[1:0]``       ``action``        ``NH_DROP`` 0, ``NH_FORWARD`` 1, ``NH_TRAP`` 2 (3 as ``NH_DROP``)
+``[3:2]``       ``vlan_op``       ``ita_vlan_op_e`` for the egress tag
+``[7:4]``       ``port``          egress port
+``[19:8]``      ``vlan_vid``      egress VID (push or rewrite)
+``[21:20]``     ``mpls_op``       ``ita_mpls_op_e``
+``[22]``        ``mpls_two``      push two labels (``label0`` outer, ``label1`` inner)
+``[23]``        ``vlan_tpid``     TPID of a pushed tag: 0 ``0x8100``, 1 ``0x88A8``
+``[43:24]``     ``label0``        first (or swap) label
+``[63:44]``     ``label1``        second label of a two-label push
+``[111:64]``    ``dmac``          destination MAC of the routed frame
+``[114:112]``   ``vlan_pcp``      PCP of a pushed tag or of a rewrite
+``[115]``       ``vlan_dei``      DEI of a pushed tag
+``[118:116]``   ``mpls_tc``       TC of pushed labels
+``[119]``       ``mpls_ttl_set``  pushed labels take ``mpls_ttl`` (else the IP TTL)
+``[127:120]``   ``mpls_ttl``      TTL of pushed labels with ``mpls_ttl_set``
+==============  ================  ===========================================================
 
 ``READ`` and ``WRITE`` by index; an index of ``CFG.next_hops`` or more is ``TBL_ERR_RANGE`` and
 any other operation ``TBL_ERR_OP``, both answered two cycles after the request (a well-formed
-access three cycles after the cycle it gets the memory port); every response
-echoes the request's tag. The packet editor takes every edit field of a copy from this table by the copy's
+access three cycles after the cycle it gets the memory port); every response echoes the
+request's tag. The packet editor takes every edit field of a copy from this table by the copy's
 ``edit_idx`` through the editor copy, and the source MAC from ``i_router_mac`` of the egress
 port (:doc:`packet_editor`).
 

@@ -278,25 +278,43 @@ Timing
 All stage inputs are registers: the response data (the buffer manager's output register), the
 context FIFO, the per-port record and step registers. E0 holds the 9-to-1 port select of the
 record. E1 holds the narrow per-port selects (slot count, frame values, TTL), the byte-position
-multiplexers of the in-place edits (five checksum positions, ten TTL
-positions), one 16-bit one's-complement add with its end-around increment, and the untag
-compare followed by small adds (``D``, ``L + D``, the 60-byte maximum). E2 holds the 9-to-1
-selects of the carry register and of the header copy, four 2-to-1 levels of the rotator, the merge multiplexer and the
-overlay multiplexer (at most a 6-to-1 select per byte). The next-hop table's editor copy follows
-the timing rule of the buffer core: address, enable and data from registers, the read data
-registered before the record logic. ``make synth UNIT=ita_editor`` times the unit alone.
+multiplexers of the in-place edits (five checksum positions, ten TTL positions), one 16-bit
+one's-complement add with its end-around increment, and the untag compare followed by small adds
+(``D``, ``L + D``, the 60-byte maximum). E2 holds the 9-to-1 selects of the carry register and
+of the header copy, four 2-to-1 levels of the rotator, the merge multiplexer and the overlay
+multiplexer (at most a 6-to-1 select per byte). The next-hop table's editor copy follows the
+timing rule of the buffer core: address, enable and data from registers, the read data
+registered before the record logic.
+
+Timed alone (``make synth UNIT=<module> CONFIG=<configuration>``, OpenROAD flow synthesis for
+ASAP7, slow corner, 1,600 ps, before placement), worst slack:
+
+=======================  ==========================  ==========================
+Module                   Edge-switch                 Lab-min
+=======================  ==========================  ==========================
+``ita_editor``           +415.9 ps (59,755 cells)    +300.4 ps (25,424 cells)
+``ita_edit_rec``         +238.8 ps                   +618.6 ps
+``ita_egress_reader``    +122.2 ps                   +310.4 ps
+``ita_nexthop_table``    +880.9 ps (2 x 16           not run
+                         ``fakeram_256x128``)
+=======================  ==========================  ==========================
+
+The first version of ``ita_editor`` selected the record by the slot's port in E1 and missed by
+-598 ps (the port's fan-out buffer chain into the record multiplexer); the E0 record register
+fixed it. Lab-min missed by -11 ps until the look-ahead word's TTL-zero input stopped waiting
+for the step word's TTL.
 
 Memories
 --------
 
-==========================  ===============================  ================================
-Memory                      Edge-switch                      Lab-min
-==========================  ===============================  ================================
-Next-hop table, editor copy 4096 x 128 in ``ita_ram_1p``     16 x 128, flops
-                            (one-port macros)
-Per-port records            9 x about 250 bits, flops        5 x about 250 bits, flops
-Carry and header registers  9 x (512 + 256) bits, flops      5 x (128 + 256 + 128), flops
-==========================  ===============================  ================================
+============================  ===============================  ================================
+Memory                        Edge-switch                      Lab-min
+============================  ===============================  ================================
+Next-hop table, editor copy   4096 x 128 in ``ita_ram_1p``     16 x 128, flops
+                              (16 ``fakeram_256x128``)
+Per-port records              9 x about 300 bits, flops        5 x about 300 bits, flops
+Carry and header registers    9 x (512 + 256) bits, flops      5 x (128 + 256 + 128), flops
+============================  ===============================  ================================
 
 The next-hop table (:doc:`action_resolver`) holds two copies of its entries: the routed read
 uses the first, the editor the second; the clear sweep and every table write update both in

@@ -128,13 +128,13 @@ packet against the reference model.
   port realigns the words; a frame that grows or shrinks takes an extra read-port slot.
 - **Control and observability**: registers (identification, configuration, per-port enable,
   default VLAN and learning, miss policy, admission, learning and aging, routing, scheduler,
-  packet editor, interrupt status/enable/raw), tagged indirect read and write of the MAC, route, next-hop,
-  scheduler and buffer tables (cells, links, free lists) while traffic runs (the queue tables
-  are readable too, but no test reads them yet), an immediate error for a table with no owner
-  and SLVERR on a timeout; 64-bit frame and byte counters per port, per queue and per drop
+  packet editor, interrupt status/enable/raw), tagged indirect read and write of the MAC,
+  route, next-hop, scheduler and buffer tables (cells, links, free lists) while traffic runs
+  (the queue tables are readable too, but no test reads them yet), an immediate error for a
+  table with no owner and SLVERR on a timeout; 64-bit frame and byte counters per port, per queue and per drop
   reason with atomic snapshot. `sw/` has the register header generated from the SystemRDL
-  description and a small C driver (MAC table, routes and next hops, learning and aging,
-  scheduler, counters, interrupts); the top-level tests `sw_driver`, `routing` and
+  description and a small C driver (MAC table, routes and next hops with their edit fields,
+  the editor's port settings, learning and aging, scheduler, counters, interrupts); the top-level tests `sw_driver`, `routing` and
   `sim_scenario` run its MAC, route, port, counter and interrupt calls against the simulated
   block through DPI-C (its scheduler and learning calls are not yet run by a test).
 - **Technology**: every RAM behind a wrapper that maps it onto the ASAP7 macros, clock gates and
