@@ -9,8 +9,11 @@ Missed targets and failing tests
 --------------------------------
 
 * ``idle_latency`` (top level, Edge-switch, ``known-fail``; ``make perf``): last ingress word to
-  first egress word on an idle switch measures 41.7 to 43.3 core cycles on the merged design
-  (worst 43.3; seed 1, ``make test TESTS=^idle_latency$``), the limit is 40. Split at the
+  first egress word on an idle switch measures 45.6 core cycles with the packet editor in the
+  path (seed 1, ``make test TESTS=^idle_latency$``; 41.7 to 43.3 before it), the limit is 40.
+  The editor's three stages between the cell-read response and the egress FIFO write (slot and
+  record register, in-place edits, rotation and overlay; the FIFO's write data from a register)
+  account for the difference. Split at the
   parser's probe: ingress 8.0 to 9.0, parse 7.0, parse result to first egress beat 26.1 to 27.6.
   The front end takes 3.3 cycles less than before this release (ingress 9.9 and parse 9.0
   before: parse results are offered when finished and the packet-mode FIFO lost two
