@@ -130,6 +130,20 @@ class ita_test_edit extends ita_test_base;
   // Phase 1: the scapy corpus
   // ------------------------------------------------------------------------------------------
 
+  // The drop counters that are not zero (for a corpus frame that was not delivered).
+  task automatic report_drops();
+    string msg;
+    msg = "  drop counters:";
+    for (int unsigned r = 1; r < ita_pkg::NUM_DROP_REASONS; r++) begin
+      logic                      [63:0] v;
+      ita_pkg::ita_drop_reason_e        dr;
+      dr = ita_pkg::ita_drop_reason_e'(r);
+      env.regs.counter(1'b0, ita_counter_model::drop_idx(r, 0), v);
+      if (v != 0) msg = {msg, $sformatf(" %s %0d", dr.name(), v)};
+    end
+    ita_log::info(msg);
+  endtask
+
   task automatic run_batch();
     int unsigned n0;
     bit          seen[SLOTS];
@@ -186,6 +200,7 @@ class ita_test_edit extends ita_test_base;
         seen[s] = 1'b1;
         if (!e.matched || e.out == null) begin
           ita_log::error($sformatf("corpus case %s: no frame matched the model", c.name));
+          report_drops();
         end else if (e.out.port != s || !ita_edit_case::same(e.out.data, c.out)) begin
           ita_log::error($sformatf(
                          "corpus case %s: port %0d sent %s, scapy expects port %0d %s",
@@ -335,6 +350,20 @@ class ita_test_edit extends ita_test_base;
     traffic(per_port, 70);
     env.drain(40000, 3000000, 1'b1);
     env.check_counters(1'b0, 1'b1);
+    begin
+      int unsigned n_missing;
+      n_missing = 0;
+      foreach (env.verdicts[i]) begin
+        if (!env.verdicts[i].missing) continue;
+        n_missing++;
+        if (n_missing <= 10)
+          ita_log::info($sformatf("  not delivered: %s", env.verdicts[i].sprint()));
+      end
+      if (n_missing != 0) begin
+        ita_log::info($sformatf("%0d frames not delivered (timing-dependent drops)", n_missing));
+        report_drops();
+      end
+    end
     n_fwd    = 0;
     n_grow   = 0;
     n_shrink = 0;
