@@ -381,6 +381,57 @@ the unit's own preference assertion disabled in the copy) is caught by the bound
 20 cycles into the run (Lab-min, seed 1). Not exercised by a passing test:
 releases into the buffer manager and copy-descriptor exhaustion (:doc:`known_issues`).
 
+Packet editor
+-------------
+
+The packet editor (:doc:`units/packet_editor`) is checked three ways, each against expectations
+that do not come from the design:
+
+* ``edit_corpus_check`` (script): ``dv/corpus/gen_edit_corpus.py`` builds the directed corpus
+  ``dv/tests/cases/edit_corpus.hex`` with scapy and the check fails when the committed file
+  differs from a new run. 899 cases: each of 16 edits (MAC rewrite alone, VLAN push with TPID
+  0x8100 and 0x88A8, pop, VID/PCP rewrite, MPLS push of one and two labels with the TTL copied
+  or set, swap, pop, and five combinations such as VLAN push with a two-label push) over ten
+  stacks (the reference parser design's full IPv6 and IPv4, IPv4-only and simple-L2 stacks, and
+  one- and two-tag, one- and two-label stacks over IPv4 with options, IPv6 with extension
+  headers) at three lengths; every length from 60 to 200 bytes and a spread to 1522 for a
+  frame that grows by 12 bytes and one that shrinks by 8; pops to 56 or 52 bytes (padding to 60);
+  the swapped label's TTL at 2, 1, 0 and 255; the IPv4 TTL at 2, 3, 64 and 255 and eight header
+  checksums at the end-around carry of the update (0x0000, 0x0001, 0x00FF, 0x0100, 0xFEFE,
+  0xFEFF, 0xFF00, 0xFFFE); the IPv6 hop limit; egress untagging of bridged copies (outer VID
+  equal to the default VID or not, two tags, no tag, untag_default clear) and of routed copies
+  after each VLAN operation (a push cancelled, a rewrite to the default VID, a pop that leaves
+  a second default-VID tag in place); and, for the model only, an edited copy with IP TTL 1 or
+  0 and MPLS pops over a non-IP payload. The expected frame is built by scapy from the edited
+  header list, the IPv4 checksum computed by scapy over the whole header.
+* ``ita_edit_model_tb`` (unit, no RTL): the reference model's editor (``ita_edit_model``,
+  written from the chapter, the checksum by RFC 1624 equation 3) on every corpus case, and the
+  model's parser on every input frame (the header summary the editor is given).
+* ``edit`` (top level, Lab-min): phase 1 sends every corpus case the switch can produce (893:
+  routed with TTL 2 or more, or bridged) through the switch, four at a time, one per egress port,
+  with the case's next-hop entry, ``EDIT_PORT`` and ``PORT_VLAN``, and compares each
+  transmitted frame with scapy's byte for byte (and with the model through the scoreboard);
+  phase 2 runs random next-hop edits (every VLAN and MPLS operation, random fields, pushes of a
+  default VID), random ``untag_default`` and default VIDs on every port, routed IPv4 and IPv6
+  frames (some over MPLS labels, a few with TTL 0 or 1, trapped) mixed with bridged traffic,
+  tuser errors, runts and invalid sources, egress back-pressure on three ports and pause on two,
+  in two rounds with new settings, every frame against the model and the counters at the end.
+  The test fails unless routed copies grew, shrank and kept their length and a bridged copy was
+  untagged.
+* ``routing`` and ``sw_driver`` compare against the model, which now expects edited frames:
+  ``routing``'s next hops (no VLAN or MPLS operation) give every frame forwarded by a route a
+  MAC rewrite and a TTL or hop-limit decrement.
+* ``line_rate_edited`` (top level, Edge-switch): 20,000 routed 60-byte frames at 25G wire timing
+  on all eight ports, each with a MAC rewrite, a TTL decrement and a checksum update; figure
+  ``line_rate_64b_edited_drops`` (target 0).
+
+Readings of the chapter taken by the model and the corpus: a label pushed with its TTL copied
+from the IP header onto a copy with no IP header (only a multicast copy can be one) gets TTL 0
+in the model; the corpus has no such case. Rule 3 (untagging) is skipped whenever the next
+hop's VLAN operation is a pop, even one that had no tag to remove.
+
+Status: see the end of this section.
+
 Make targets
 ------------
 

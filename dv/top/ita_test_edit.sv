@@ -28,6 +28,8 @@ class ita_test_edit extends ita_test_base;
   int unsigned n_corpus_ok;  // corpus cases sent and matched to the scapy frame
   int unsigned n_corpus_cnt;  // top-level cases the corpus holds
   int unsigned n_route_timeouts;  // route inserts that ended with TBL_ERR_TIMEOUT
+  ita_expect late[$];  // corpus frames not delivered within their batch
+  ita_edit_case late_case[$];
 
   function new(ita_env env, int unsigned per_port);
     super.new("edit", env);
@@ -201,6 +203,8 @@ class ita_test_edit extends ita_test_base;
         if (!e.matched || e.out == null) begin
           ita_log::error($sformatf("corpus case %s: no frame matched the model", c.name));
           report_drops();
+          late.push_back(e);
+          late_case.push_back(c);
         end else if (e.out.port != s || !ita_edit_case::same(e.out.data, c.out)) begin
           ita_log::error($sformatf(
                          "corpus case %s: port %0d sent %s, scapy expects port %0d %s",
@@ -257,6 +261,23 @@ class ita_test_edit extends ita_test_base;
                   ));
     if (n_corpus_cnt == 0 || n_corpus_ok != n_corpus_cnt)
       ita_log::error("not every top-level corpus case matched its scapy frame");
+    // Frames of the corpus that left after their batch: when, and whether as scapy's frame.
+    foreach (late[i]) begin
+      ita_expect e;
+      e = late[i];
+      if (!e.matched || e.out == null) begin
+        ita_log::info($sformatf("  %s: still not sent after the corpus", late_case[i].name));
+      end else begin
+        ita_log::info($sformatf(
+                      "  %s: sent late, %0.1f core cycles after its last ingress beat, %s",
+                      late_case[i].name,
+                      (e.out.t_first - e.in.t_last) / env.sb.core_period,
+                      ita_edit_case::same(
+                          e.out.data, late_case[i].out
+                      ) ? "as scapy's frame" : "not as scapy's frame"
+                      ));
+      end
+    end
     // The corpus's station entries go, the traffic phase installs its own.
     foreach (stations[i]) begin
       ita_pkg::ita_tbl_status_e st;
