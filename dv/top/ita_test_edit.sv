@@ -148,7 +148,8 @@ class ita_test_edit extends ita_test_base;
 
   task automatic run_batch();
     int unsigned n0;
-    bit          seen[SLOTS];
+    int unsigned n_sent;
+    bit          seen   [SLOTS];
     for (int unsigned s = 0; s < SLOTS; s++) begin
       ita_edit_case c;
       c = batch[s];
@@ -176,7 +177,8 @@ class ita_test_edit extends ita_test_base;
       if (st != ita_pkg::TBL_OK) ita_log::error($sformatf("station insert: %s", st.name()));
       stations.push_back(k);
     end
-    n0 = env.verdicts.size();
+    n0     = env.verdicts.size();
+    n_sent = 0;
     for (int unsigned s = 0; s < SLOTS; s++) begin
       ita_frame f;
       seen[s] = 1'b0;
@@ -187,7 +189,12 @@ class ita_test_edit extends ita_test_base;
       f.desc = batch[s].name;
       env.ports[f.port].send(f);
       n_corpus++;
+      n_sent++;
     end
+    // The drain ends when nothing is queued and nothing expected is left: wait until the
+    // ingress monitors hold every frame of the batch first (a long frame is still arriving
+    // when the short ones of its batch have left).
+    for (int t = 0; t < 4000 && env.verdicts.size() < n0 + n_sent; t++) cycles(10);
     env.drain(20000, 400000, 1'b0);
     for (int unsigned i = n0; i < env.verdicts.size(); i++) begin
       ita_expect e;
