@@ -386,17 +386,12 @@ Buffer and queue core: tests and figures
 Packet editor verification
 --------------------------
 
-* ``edit`` (top level): three corpus frames (Lab-min: cases 38, 74 and 374 of
-  ``dv/tests/cases/edit_corpus.hex``; Edge-switch: 38 and 374), all from port 3 to port 2, are
-  not sent within 20,000 idle core cycles of their batch and no drop counter moves; every other
-  corpus case (890 of 893 in Lab-min, 891 in Edge-switch, seed 1) leaves as scapy's frame, and
-  the random phase passes against the model. Not yet explained; see the test's log.
 * The packet editor has no unit testbench of its own: ``ita_editor``'s ports carry the
   dispatcher's internal slot and edit-record types, which the chapter does not specify, so a
   testbench would have to be written from the RTL. Its corpus (every edit, stack and length of
   ``edit_corpus.hex``) runs at the top level instead (``edit``, phase 1), where the start lane of
-  every egress frame is byte 0 of its cell; interleaving of frames of different ports is
-  exercised by the random phase, not by a directed pattern.
+  every egress frame is byte 0 of its cell; frames of different ports interleave in every
+  corpus batch (four egress ports at once) and in the random phase.
 * ``edit`` sees one IPv6 route insert (the second ``/64`` into an IPv6 trie that
   holds one, Lab-min and Edge-switch, seed 1) end with ``TBL_ERR_TIMEOUT`` although the route is
   then installed (``SEARCH`` answers it with its next hop): the prefix-match engine takes longer

@@ -405,6 +405,57 @@ class ita_env;
     for (int unsigned i = 0; i < n; i++) ports[port].send(seq[port].next());
   endfunction
 
+  // Routed traffic to every MAC port, kept in step with the model: router MAC
+  // 02:52:00:00:00:10 + p on every port, IPv4 routing on, next hop d + 1 forwarding to port d
+  // with no VLAN or MPLS operation (MAC rewrite, TTL decrement and checksum update only) and the
+  // route 10.0.d.0/24 to it.
+  task automatic route_to_ports();
+    logic                     [ 31:0] v;
+    logic                     [  1:0] resp;
+    ita_pkg::ita_tbl_status_e         st;
+    logic                     [ 23:0] ridx;
+    logic                     [127:0] rd;
+    for (int i = 0; i < 200; i++) begin
+      regs.rd(16'h05A0, v);
+      if (v[2:0] == 3'b111) break;
+      #(500 * 1600ps);
+    end
+    for (int unsigned p = 0; p <= np; p++) begin
+      logic [47:0] m;
+      m = 48'h02_52_00_00_00_10 + 48'(p);
+      regs.wr(16'h0500 + 16'(8 * p), m[31:0]);
+      regs.wr(16'h0500 + 16'(8 * p + 4), {16'h0, m[47:32]});
+      model.l3.router_mac[p] = m;
+    end
+    regs.wr(16'h0580, 32'h1);
+    model.l3.set_ctrl(32'h1);
+    for (int unsigned d = 0; d < np; d++) begin
+      logic                   [127:0] w;
+      ita_l3_model::nexthop_t         n;
+      w         = '0;
+      w[1:0]    = 2'(ita_l3_model::NH_FORWARD);
+      w[7:4]    = 4'(d);
+      w[111:64] = 48'h0a_00_00_00_00_00 | 48'(d);
+      regs.tbl(ita_pkg::TBL_NEXTHOP, ita_pkg::TBL_OP_WRITE, 24'(d + 1), w, 4, 0, 1'b0, resp, st,
+               ridx, rd);
+      if (st != ita_pkg::TBL_OK)
+        ita_log::error($sformatf("next hop %0d write: %s", d + 1, st.name()));
+      n.action              = ita_l3_model::NH_FORWARD;
+      n.port                = d;
+      n.dmac                = w[111:64];
+      model.l3.nh[d+1]      = n;
+      model.edit.entry[d+1] = w;
+      w                     = '0;
+      w[31:0]               = {8'd10, 8'd0, 8'(d), 8'd0};
+      w[70:64]              = 7'd24;
+      w[91:80]              = 12'(d + 1);
+      regs.tbl(ita_pkg::TBL_ROUTE_V4, ita_pkg::TBL_OP_INSERT, 24'(0), w, 3, 0, 1'b0, resp, st, ridx,
+               rd);
+      if (st != ita_pkg::TBL_OK) ita_log::error($sformatf("route insert: %s", st.name()));
+      else model.l3.routes.add(1'b0, {32'h0, w[31:0]}, 24, d + 1);
+    end
+  endtask
+
   // Routed traffic: a frame of port p's sequence with a well-formed IPv4 or IPv6 header and a
   // valid source (pr: its parse), or null when 200 draws found none.
   function ita_frame next_ip_frame(int unsigned p, output ita_pkg::ita_parse_result_t pr);

@@ -37,7 +37,7 @@ runs=("line_rate|line_rate|" "burst_accept|burst_accept|" "idle_latency|idle_lat
       "line_rate_mixed|line_rate_mixed|" "learn_rate|learn_rate|")
 # Packet editor: routed 64-byte frames, each with a MAC rewrite, a TTL decrement and a checksum
 # update (same length), at line rate on all eight ports.
-runs+=("line_rate_edited|line_rate_edited|")
+runs+=("line_rate_edited|line_rate_edited|" "idle_latency_routed|idle_latency_routed|")
 for ((i = 0; i < parts; i++)); do
   runs+=("sweep_$i|line_rate_sweep|+sweep_lens=all +sweep_part=$i +sweep_parts=$parts")
 done
@@ -143,7 +143,7 @@ for f in line_rate_64b_packets line_rate_64b_drops parser_accept_per_cycle \
          mac_table_fill_sequential_pct learn_rate_mstations_per_s \
          lpm_lookup_accept_per_cycle lpm_v4_prefixes_at_first_insert_failure \
          lpm_v6_prefixes_at_first_insert_failure dwrr_share_max_error_pct \
-         shaper_rate_max_error_pct line_rate_64b_edited_drops; do
+         shaper_rate_max_error_pct line_rate_64b_edited_drops idle_latency_routed_cycles; do
   src=("$logs"/*.log)
   [ "$f" = line_rate_sweep_worst_drops ] && src=("$logs/sweep_figure.log")
   line="$(grep -h "^FIGURE $f " "${src[@]}" 2>/dev/null | tail -1)"

@@ -8,9 +8,15 @@
 // accepted sop word to the parse result at the parser's interface (bound probe, limit 10). It
 // depends on the packet's words within the parse depth; the constant latency from the last
 // parse word is asserted by the parser's bound checking model (ita_parser_checker).
+// idle_latency_routed: the same with every IPv4 frame routed to the next port through the packet
+// editor (MAC rewrite, TTL decrement, checksum update; ita_env::route_to_ports); figure
+// idle_latency_routed_cycles (limit 40). The IPv6 full stacks stay bridged.
 class ita_test_idle_latency extends ita_test_base;
-  function new(ita_env env);
-    super.new("idle_latency", env);
+  bit routed;
+
+  function new(ita_env env, string name = "idle_latency", bit routed = 1'b0);
+    super.new(name, env);
+    this.routed = routed;
   endfunction
 
   function ita_frame make(int unsigned p, int unsigned kind, ita_station st);
@@ -44,6 +50,11 @@ class ita_test_idle_latency extends ita_test_base;
     f.data = b;
     f.desc = h.sprint();
     f.port = p;
+    if (routed && kind != 2) begin
+      ita_pkg::ita_parse_result_t pr;
+      pr = ita_parse_model::parse(f.data, p, '0);
+      env.route_frame(f, pr, p, {96'h0, 8'd10, 8'd0, 8'((p + 1) % env.np), 8'd1}, 8'd64);
+    end
     return f;
   endfunction
 
@@ -52,6 +63,7 @@ class ita_test_idle_latency extends ita_test_base;
     longint unsigned pmin;
     longint unsigned pmax;
     int unsigned     n60;
+    if (routed) env.route_to_ports();
     env.install_stations(1, 0);
     env.sb.keep_delivered    = 1'b1;
     ita_probe::keep_results  = 1'b1;
@@ -107,10 +119,11 @@ class ita_test_idle_latency extends ita_test_base;
       end
     end
     if (n60 == 0) begin
-      figure("idle_latency_cycles", "not-measured(no-frame-delivered)", "cycles", "<=40", 1'b0);
+      figure(routed ? "idle_latency_routed_cycles" : "idle_latency_cycles",
+             "not-measured(no-frame-delivered)", "cycles", "<=40", 1'b0);
     end else begin
-      figure("idle_latency_cycles", $sformatf("%0.1f", lat60_max), "cycles", "<=40",
-             lat60_max <= 40.0);
+      figure(routed ? "idle_latency_routed_cycles" : "idle_latency_cycles", $sformatf(
+             "%0.1f", lat60_max), "cycles", "<=40", lat60_max <= 40.0);
     end
     if (!ita_probe::parser_seen || ita_probe::parse_lat.size() == 0) begin
       figure("parse_latency_full_stack_cycles", "not-measured(no-parser-probe)", "cycles", "<=10",

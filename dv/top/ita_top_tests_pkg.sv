@@ -71,6 +71,12 @@ package ita_top_tests_pkg;
         t = new(env);
         return t;
       end
+      "idle_latency_routed": begin
+        ita_test_idle_latency t;
+        if (!edge_cfg) return null;
+        t = new(env, name, 1'b1);
+        return t;
+      end
       "buffer_tables": begin
         ita_test_buffer_tables t;
         t = new(env, edge_cfg ? 150 : 160);
