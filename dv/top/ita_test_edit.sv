@@ -28,6 +28,8 @@ class ita_test_edit extends ita_test_base;
   int unsigned n_corpus_ok;  // corpus cases sent and matched to the scapy frame
   int unsigned n_corpus_cnt;  // top-level cases the corpus holds
   int unsigned n_route_timeouts;  // route inserts that ended with TBL_ERR_TIMEOUT
+  ita_expect late[$];  // corpus frames not delivered within their batch
+  ita_edit_case late_case[$];
 
   function new(ita_env env, int unsigned per_port);
     super.new("edit", env);
@@ -130,9 +132,24 @@ class ita_test_edit extends ita_test_base;
   // Phase 1: the scapy corpus
   // ------------------------------------------------------------------------------------------
 
+  // The drop counters that are not zero (for a corpus frame that was not delivered).
+  task automatic report_drops();
+    string msg;
+    msg = "  drop counters:";
+    for (int unsigned r = 1; r < ita_pkg::NUM_DROP_REASONS; r++) begin
+      logic                      [63:0] v;
+      ita_pkg::ita_drop_reason_e        dr;
+      dr = ita_pkg::ita_drop_reason_e'(r);
+      env.regs.counter(1'b0, ita_counter_model::drop_idx(r, 0), v);
+      if (v != 0) msg = {msg, $sformatf(" %s %0d", dr.name(), v)};
+    end
+    ita_log::info(msg);
+  endtask
+
   task automatic run_batch();
     int unsigned n0;
-    bit          seen[SLOTS];
+    int unsigned n_sent;
+    bit          seen   [SLOTS];
     for (int unsigned s = 0; s < SLOTS; s++) begin
       ita_edit_case c;
       c = batch[s];
@@ -160,7 +177,8 @@ class ita_test_edit extends ita_test_base;
       if (st != ita_pkg::TBL_OK) ita_log::error($sformatf("station insert: %s", st.name()));
       stations.push_back(k);
     end
-    n0 = env.verdicts.size();
+    n0     = env.verdicts.size();
+    n_sent = 0;
     for (int unsigned s = 0; s < SLOTS; s++) begin
       ita_frame f;
       seen[s] = 1'b0;
@@ -171,7 +189,12 @@ class ita_test_edit extends ita_test_base;
       f.desc = batch[s].name;
       env.ports[f.port].send(f);
       n_corpus++;
+      n_sent++;
     end
+    // The drain ends when nothing is queued and nothing expected is left: wait until the
+    // ingress monitors hold every frame of the batch first (a long frame is still arriving
+    // when the short ones of its batch have left).
+    for (int t = 0; t < 4000 && env.verdicts.size() < n0 + n_sent; t++) cycles(10);
     env.drain(20000, 400000, 1'b0);
     for (int unsigned i = n0; i < env.verdicts.size(); i++) begin
       ita_expect e;
@@ -186,6 +209,9 @@ class ita_test_edit extends ita_test_base;
         seen[s] = 1'b1;
         if (!e.matched || e.out == null) begin
           ita_log::error($sformatf("corpus case %s: no frame matched the model", c.name));
+          report_drops();
+          late.push_back(e);
+          late_case.push_back(c);
         end else if (e.out.port != s || !ita_edit_case::same(e.out.data, c.out)) begin
           ita_log::error($sformatf(
                          "corpus case %s: port %0d sent %s, scapy expects port %0d %s",
@@ -242,6 +268,23 @@ class ita_test_edit extends ita_test_base;
                   ));
     if (n_corpus_cnt == 0 || n_corpus_ok != n_corpus_cnt)
       ita_log::error("not every top-level corpus case matched its scapy frame");
+    // Frames of the corpus that left after their batch: when, and whether as scapy's frame.
+    foreach (late[i]) begin
+      ita_expect e;
+      e = late[i];
+      if (!e.matched || e.out == null) begin
+        ita_log::info($sformatf("  %s: still not sent after the corpus", late_case[i].name));
+      end else begin
+        ita_log::info($sformatf(
+                      "  %s: sent late, %0.1f core cycles after its last ingress beat, %s",
+                      late_case[i].name,
+                      (e.out.t_first - e.in.t_last) / env.sb.core_period,
+                      ita_edit_case::same(
+                          e.out.data, late_case[i].out
+                      ) ? "as scapy's frame" : "not as scapy's frame"
+                      ));
+      end
+    end
     // The corpus's station entries go, the traffic phase installs its own.
     foreach (stations[i]) begin
       ita_pkg::ita_tbl_status_e st;
@@ -335,6 +378,20 @@ class ita_test_edit extends ita_test_base;
     traffic(per_port, 70);
     env.drain(40000, 3000000, 1'b1);
     env.check_counters(1'b0, 1'b1);
+    begin
+      int unsigned n_missing;
+      n_missing = 0;
+      foreach (env.verdicts[i]) begin
+        if (!env.verdicts[i].missing) continue;
+        n_missing++;
+        if (n_missing <= 10)
+          ita_log::info($sformatf("  not delivered: %s", env.verdicts[i].sprint()));
+      end
+      if (n_missing != 0) begin
+        ita_log::info($sformatf("%0d frames not delivered (timing-dependent drops)", n_missing));
+        report_drops();
+      end
+    end
     n_fwd    = 0;
     n_grow   = 0;
     n_shrink = 0;
