@@ -287,7 +287,11 @@ Lint (Verilator ``-Wall``, slang) and elaboration of the top level in both confi
 Verible format. There is no unit testbench of the dispatcher in the suite. It runs in every
 top-level test (``make test``: delivery order and content by the scoreboard, ``tkeep``/``tlast``
 by the port monitors, pause and back-pressure by the sinks, and the assertions above). Run at
-seed 1 with the current RTL: ``line_rate`` (Edge-switch, 20,000 60-byte frames, no drop),
-``random_unicast`` (both configurations) and ``rx_error`` pass; ``idle_latency`` fails at 42.4
-cycles against 40 (known issue). The throughput figures of this chapter are computed from the
-design, not measured, except the 60-byte line rate that ``line_rate`` measures.
+seed 1 with the packet editor in the path: ``line_rate`` (Edge-switch, 20,000 60-byte frames,
+no drop), ``random_unicast`` (both configurations, seeds 1 and 2 in Lab-min), ``registers``,
+``counters``, ``rx_error`` and ``cpu_write_race`` (both configurations) pass; ``idle_latency``
+fails at 45.6 cycles against 40 (known issue). The editor's own tests are listed in
+:doc:`packet_editor`. The throughput figures of this chapter are computed from the design, not
+measured, except the 60-byte line rate that ``line_rate`` measures. ``ita_egress_reader`` was
+timed alone (``make synth UNIT=ita_egress_reader``): +122.2 ps (Edge-switch), +310.4 ps
+(Lab-min).
