@@ -295,8 +295,10 @@ Module                   Edge-switch                 Lab-min
 ``ita_editor``           +415.9 ps (59,755 cells)    +300.4 ps (25,424 cells)
 ``ita_edit_rec``         +238.8 ps                   +618.6 ps
 ``ita_egress_reader``    +122.2 ps                   +310.4 ps
-``ita_nexthop_table``    +880.9 ps (2 x 16           not run
+``ita_nexthop_table``    +880.9 ps (2 x 16           +870.4 ps (flops)
                          ``fakeram_256x128``)
+``ita_ctrl_edit_regs``   +467.6 ps                   not run (the same logic)
+``ita_ctrl_regfile``     +572.0 ps                   not run
 =======================  ==========================  ==========================
 
 The first version of ``ita_editor`` selected the record by the slot's port in E1 and missed by
