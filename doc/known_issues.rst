@@ -116,6 +116,10 @@ Packet editor
 * Latency: the editor adds three cycles between the cell-read response and the egress FIFO
   write (stages E0, E1, E2), and a frame that shrinks, or grows past a word, writes its last
   word from an extra slot (about six cycles later for a one-word frame in Edge-switch).
+* Timing: the editor's modules, the egress reader, the next-hop table and the editor's control
+  registers were timed alone and meet 625 MHz before placement (figures in the packet editor
+  chapter, "Timing"); the whole egress dispatcher and the whole configurations were not
+  synthesized with the editor, and nothing was placed.
 
 Routing (prefix-match engine, next-hop table, routed forwarding)
 ----------------------------------------------------------------
