@@ -116,6 +116,12 @@ Packet editor
 * Latency: the editor adds three cycles between the cell-read response and the egress FIFO
   write (stages E0, E1, E2), and a frame that shrinks, or grows past a word, writes its last
   word from an extra slot (about six cycles later for a one-word frame in Edge-switch).
+* ``ita_ctrl_tb`` (control-unit testbench) was not rerun after the ``EDIT_PORT`` registers
+  were added: its build did not finish within the time of this change (stopped after 35
+  minutes). The top-level ``registers`` test checks the new registers (reset values, access,
+  SLVERR past the CPU port) against the generated table and passes in both configurations.
+  ``make elab`` was not run on the design with the editor; lint (Verilator ``-Wall``, slang) of
+  the top level in both configurations was.
 * Timing: the editor's modules, the egress reader, the next-hop table and the editor's control
   registers were timed alone and meet 625 MHz before placement (figures in the packet editor
   chapter, "Timing"); the whole egress dispatcher and the whole configurations were not
