@@ -118,8 +118,8 @@ Packet editor
   word from an extra slot (about six cycles later for a one-word frame in Edge-switch).
 * ``ita_ctrl_tb`` (control-unit testbench) was not rerun after the ``EDIT_PORT`` registers
   were added: its build did not finish within the time of this change (stopped after 35
-  minutes). The top-level ``registers`` test checks the new registers (reset values, access,
-  SLVERR past the CPU port) against the generated table and passes in both configurations.
+  minutes). The top-level ``registers`` test checks the new registers against the generated
+  register table and passes in both configurations.
   ``make elab`` was not run on the design with the editor; lint (Verilator ``-Wall``, slang) of
   the top level in both configurations was.
 * Timing: the editor's modules, the egress reader, the next-hop table and the editor's control
