@@ -335,12 +335,12 @@ Verification status
 -------------------
 
 This chapter is the specification from which the reference model's editor and the tests are
-written; the expected frames come from scapy (see :doc:`../testplan`). Run on this design
+written; the expected frames come from scapy (see :doc:`../testplan`). Run on the final RTL
 (``make test TESTS=...``, Lab-min): ``edit`` seeds 1 and 2 (the scapy corpus at the top level,
 then random next-hop edits, untagging and routed IPv4, IPv6 and MPLS traffic under
 back-pressure and pause, against the model), ``routing`` and ``sw_driver`` seeds 1 and 2,
-``edit_corpus_check`` and ``ita_edit_model_tb``: all pass. Both configurations: ``registers``
-(the ``EDIT_PORT`` registers), ``random_unicast``, ``counters``, ``rx_error`` and
-``cpu_write_race`` pass; Edge-switch ``line_rate`` passes and ``idle_latency`` measures 45.6
-cycles (known issue). The private trace of one corpus frame used while debugging is not part of
-the project.
+``edit_corpus_check`` and ``ita_edit_model_tb``: all pass. Run on the RTL before its last
+timing change (the E0 stage and the look-ahead TTL input), both configurations: ``counters``,
+``rx_error`` and ``cpu_write_race`` pass, Edge-switch ``line_rate`` passes and ``idle_latency``
+measures 45.6 cycles (known issue); on the first RTL version ``registers`` (the ``EDIT_PORT``
+registers) and ``random_unicast`` pass in both configurations.
