@@ -339,8 +339,8 @@ written; the expected frames come from scapy (see :doc:`../testplan`). Run on th
 (``make test TESTS=...``, Lab-min): ``edit`` seeds 1 and 2 (the scapy corpus at the top level,
 then random next-hop edits, untagging and routed IPv4, IPv6 and MPLS traffic under
 back-pressure and pause, against the model), ``routing`` and ``sw_driver`` seeds 1 and 2,
-``edit_corpus_check`` and ``ita_edit_model_tb``: all pass. Run on the RTL before its last
-timing change (the E0 stage and the look-ahead TTL input), both configurations: ``counters``,
+``edit_corpus_check`` and ``ita_edit_model_tb``: all pass; both configurations ``counters``,
 ``rx_error`` and ``cpu_write_race`` pass, Edge-switch ``line_rate`` passes and ``idle_latency``
-measures 45.6 cycles (known issue); on the first RTL version ``registers`` (the ``EDIT_PORT``
-registers) and ``random_unicast`` pass in both configurations.
+measures 45.6 cycles (known issue). On the first RTL version (before the E0 stage)
+``registers`` (the ``EDIT_PORT`` registers) and ``random_unicast`` passed in both
+configurations.
