@@ -18,6 +18,7 @@ Eight-port, 200 Gb/s shared-buffer Ethernet switch pipeline.
    units/multicast_replicator
    units/egress_scheduler
    units/egress_dispatcher
+   units/packet_editor
    units/control_unit
    units/statistics
    registers

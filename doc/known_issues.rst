@@ -9,8 +9,11 @@ Missed targets and failing tests
 --------------------------------
 
 * ``idle_latency`` (top level, Edge-switch, ``known-fail``; ``make perf``): last ingress word to
-  first egress word on an idle switch measures 41.7 to 43.3 core cycles on the merged design
-  (worst 43.3; seed 1, ``make test TESTS=^idle_latency$``), the limit is 40. Split at the
+  first egress word on an idle switch measures 45.6 core cycles with the packet editor in the
+  path (seed 1, ``make test TESTS=^idle_latency$``; 41.7 to 43.3 before it), the limit is 40.
+  The editor's three stages between the cell-read response and the egress FIFO write (slot and
+  record register, in-place edits, rotation and overlay; the FIFO's write data from a register)
+  account for the difference. Split at the
   parser's probe: ingress 8.0 to 9.0, parse 7.0, parse result to first egress beat 26.1 to 27.6.
   The front end takes 3.3 cycles less than before this release (ingress 9.9 and parse 9.0
   before: parse results are offered when finished and the packet-mode FIFO lost two
@@ -58,7 +61,6 @@ Missed targets and failing tests
 Features not built yet
 ----------------------
 
-* Packet editor: routed frames leave with their received MACs, TTL and checksum.
 * Observability beyond the counters: queue watermarks, latency histograms, the capture buffer,
   the packet tracer and their interrupts.
 * Port and reason counters in SRAM (they are in flops), a deeper cuckoo search for a 97 % MAC
@@ -73,13 +75,45 @@ Features not built yet
   yet. The control testbench is one 1,800-line file, and the unit testbenches repeat their
   clock, reset and watchdog harness (no shared unit-bench package yet).
 
+Packet editor
+-------------
+
+* Next-hop entry 0 never edits: the edit index 0 means "no edit", so a route through next hop 0
+  forwards its frames unedited (no MAC rewrite, no TTL decrement). Software keeps entry 0 as a
+  drop.
+* A copy with a non-zero edit index is always edited as a routed copy (MAC rewrite, TTL
+  decrement): a multicast copy cannot get a VLAN or MPLS operation alone.
+* The editor drops nothing: a swapped label whose TTL is 0 or 1 leaves with TTL 0, and a
+  multicast copy with an edit index and an IP TTL of 0 or 1 leaves with 0 (routed frames with
+  TTL 0 or 1 are trapped by the action resolver).
+* Extra read-port slots (Edge-switch): a frame that may change length (VLAN push or pop, MPLS
+  push or pop, or a tagged frame to a port with ``untag_default``, whose VID is only known from
+  the frame) takes one more slot of the one-read-per-cycle port; such edits at line rate fit at
+  64 bytes on eight ports (0.91 slots per cycle) but not at lengths just above a word (65 bytes:
+  1.35). Lab-min takes two extra slots for every frame (no throughput target there). Not
+  measured; ``line_rate_64b_edited_drops`` keeps the length.
+* The egress scheduler charges DWRR deficits and shaper tokens with the stored length, not the
+  edited one (the edit is not known at the dequeue).
+* A next-hop table write waits for a cycle in which neither copy is read (routed read or the
+  editor's read at every dequeue); under a read in every cycle it can end with the control
+  unit's timeout (SLVERR). Line rate leaves free cycles; not measured.
+* Latency: the editor adds three cycles between the cell-read response and the egress FIFO
+  write (stages E0, E1, E2), and a frame that shrinks, or grows past a word, writes its last
+  word from an extra slot (about six cycles later for a one-word frame in Edge-switch).
+* ``ita_ctrl_tb`` (control-unit testbench) was not rerun after the ``EDIT_PORT`` registers
+  were added: its build did not finish within the time of this change (stopped after 35
+  minutes). The top-level ``registers`` test checks the new registers against the generated
+  register table and passes in both configurations.
+  ``make elab`` was not run on the design with the editor; lint (Verilator ``-Wall``, slang) of
+  the top level in both configurations was.
+* Timing: the editor's modules, the egress reader, the next-hop table and the editor's control
+  registers were timed alone and meet 625 MHz before placement (figures in the packet editor
+  chapter, "Timing"); the whole egress dispatcher and the whole configurations were not
+  synthesized with the editor, and nothing was placed.
+
 Routing (prefix-match engine, next-hop table, routed forwarding)
 ----------------------------------------------------------------
 
-* Routed frames leave unedited until the packet editor exists: the decision carries
-  ``l3_routed``, the next-hop index and the next hop's VLAN and MPLS fields, but no MAC rewrite,
-  TTL or hop-limit decrement or checksum update is applied yet. The editor's second read port of
-  the next-hop table (destination MAC, second label) is not built.
 * Router MACs are per port only; no per-VLAN router MAC.
 * Memory budget: the two tries take 4.74 Mbit at Edge-switch (over a quarter of it update-only
   slot memory), of the order of the packet buffer. A compressed node format (tree bitmap) would need
@@ -306,8 +340,11 @@ Multicast, flooding and mirroring: verification
   so an errored frame is aborted before any reference exists; ``mcast_exhaustion`` and
   ``multicast`` check that errored group and flood frames make no hand-off and no copy and that
   every cell is free afterwards.
-* Copies are compared unedited: the copies' edit indices are not checked (the packet editor
-  does not take them in this release).
+* Each copy is expected edited through its own edit index (a group node's, the forwarded
+  copy's next hop, 0 for flood and mirror copies) by the editor model; the multicast tests give
+  their nodes random edit indices but leave the next-hop entries at their reset value, so a
+  group copy's edit is a MAC rewrite to zero addresses with the TTL or hop-limit decrement, and
+  no test sets a next-hop VLAN or MPLS edit on a group copy.
 * No unit testbench of the multicast replicator (random groups, lists edited under traffic
   against the model at the unit's ports): the replicator is tested at the top level only.
 
@@ -373,6 +410,30 @@ Multicast, flooding and mirroring
 * ``duplicates``: the replicator's table-request capture and memory port repeat the next-hop
   table's shape (the same access protocol), and its two RAM ports (group and list) repeat one
   shape; not factored into a shared cell.
+* A next-hop entry has no mirror action (its 128 bits hold the forwarding and editing
+  fields; an ``NH_GROUP`` entry names its group in the destination-MAC field): routed frames
+  are mirrored by ingress mirroring only. Routed multicast (``NH_GROUP``) is exercised by no
+  top-level test.
+
+Packet editor verification
+--------------------------
+
+* The packet editor has no unit testbench of its own: ``ita_editor``'s ports carry the
+  dispatcher's internal slot and edit-record types, which the chapter does not specify, so a
+  testbench would have to be written from the RTL. Its corpus (every edit, stack and length of
+  ``edit_corpus.hex``) runs at the top level instead (``edit``, phase 1), where the start lane of
+  every egress frame is byte 0 of its cell; frames of different ports interleave in every
+  corpus batch (four egress ports at once) and in the random phase.
+* ``edit`` sees one IPv6 route insert (the second ``/64`` into an IPv6 trie that
+  holds one, Lab-min and Edge-switch, seed 1) end with ``TBL_ERR_TIMEOUT`` although the route is
+  then installed (``SEARCH`` answers it with its next hop): the prefix-match engine takes longer
+  than the control unit's timeout for it. ``edit`` reads the route back and goes on; the cause
+  is not investigated.
+* Reading taken by the model where the chapter is silent: a label pushed with its TTL copied
+  from the IP header onto a copy without an IP header gets TTL 0; no test produces such a copy
+  (only a multicast copy could be one).
+* Not run: ``edit`` on seed 2, ``idle_latency_routed`` (the routed idle-latency figure of the
+  chapter) is not written.
 
 Substitutions
 -------------

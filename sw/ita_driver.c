@@ -639,20 +639,27 @@ int ita_route_lookup(const ita_dev_t *dev, int ipv6, uint64_t key, unsigned len,
 }
 
 /* TBL_NEXTHOP layout: [1:0] action, [3:2] VLAN op, [7:4] port, [19:8] VID, [21:20] MPLS op,
- * [22] two labels, [43:24] label 0, [63:44] label 1, [111:64] destination MAC, [121:112]
- * group, [122] mirror. */
+ * [22] two labels, [23] pushed TPID 0x88A8, [43:24] label 0, [63:44] label 1, [111:64]
+ * destination MAC (ITA_NH_GROUP: the group in bits 73:64), [114:112] PCP, [115] DEI,
+ * [118:116] TC, [119] TTL set, [127:120] TTL. */
 static void nexthop_pack(const ita_nexthop_t *nh, uint32_t words[4])
 {
     uint64_t low;
     low = (uint64_t)(nh->action & 0x3u) | ((uint64_t)(nh->vlan_op & 0x3u) << 2) |
           ((uint64_t)(nh->port & 0xFu) << 4) | ((uint64_t)(nh->vid & 0xFFFu) << 8) |
           ((uint64_t)(nh->mpls_op & 0x3u) << 20) | ((uint64_t)(nh->mpls_two ? 1u : 0u) << 22) |
+          ((uint64_t)(nh->vlan_qinq ? 1u : 0u) << 23) |
           ((uint64_t)(nh->label0 & 0xFFFFFu) << 24) | ((uint64_t)(nh->label1 & 0xFFFFFu) << 44);
     words[0] = (uint32_t)low;
     words[1] = (uint32_t)(low >> 32);
     words[2] = (uint32_t)nh->dmac;
-    words[3] = ((uint32_t)(nh->dmac >> 32) & 0xFFFFu) | ((nh->group & 0x3FFu) << 16) |
-               (nh->mirror ? (1u << 26) : 0u);
+    if (nh->action == ITA_NH_GROUP) {
+        words[2] = (words[2] & ~0x3FFu) | (nh->group & 0x3FFu);
+    }
+    /* Bits 127:112: PCP, DEI, TC, TTL-set, TTL. */
+    words[3] = ((uint32_t)(nh->dmac >> 32) & 0xFFFFu) | ((nh->vlan_pcp & 0x7u) << 16) |
+               ((nh->vlan_dei ? 1u : 0u) << 19) | ((nh->mpls_tc & 0x7u) << 20) |
+               ((nh->mpls_ttl_set ? 1u : 0u) << 23) | ((nh->mpls_ttl & 0xFFu) << 24);
 }
 
 static void nexthop_unpack(const uint32_t words[4], ita_nexthop_t *nh)
@@ -667,9 +674,37 @@ static void nexthop_unpack(const uint32_t words[4], ita_nexthop_t *nh)
     nh->mpls_two = (int)((low >> 22) & 0x1u);
     nh->label0 = (uint32_t)((low >> 24) & 0xFFFFFu);
     nh->label1 = (uint32_t)((low >> 44) & 0xFFFFFu);
+    nh->vlan_qinq = (int)((low >> 23) & 0x1u);
     nh->dmac = (uint64_t)words[2] | ((uint64_t)(words[3] & 0xFFFFu) << 32);
-    nh->group = (words[3] >> 16) & 0x3FFu;
-    nh->mirror = (int)((words[3] >> 26) & 1u);
+    nh->group = (nh->action == ITA_NH_GROUP) ? (words[2] & 0x3FFu) : 0u;
+    nh->vlan_pcp = (words[3] >> 16) & 0x7u;
+    nh->vlan_dei = (int)((words[3] >> 19) & 0x1u);
+    nh->mpls_tc = (words[3] >> 20) & 0x7u;
+    nh->mpls_ttl_set = (int)((words[3] >> 23) & 0x1u);
+    nh->mpls_ttl = (words[3] >> 24) & 0xFFu;
+}
+
+int ita_edit_port_set(const ita_dev_t *dev, unsigned port, int untag_default)
+{
+    if (port > dev->num_ports) {
+        return ITA_ERR_ARG;
+    }
+    return ita_reg_write(dev,
+                         (uint16_t)(offsetof(ita_regs_t, EDIT_PORT) + (size_t)port * 4u),
+                         untag_default ? ITA_REGS__EDIT_PORTX__UNTAG_DEFAULT_bm : 0u);
+}
+
+int ita_edit_port_get(const ita_dev_t *dev, unsigned port, int *untag_default)
+{
+    uint32_t value = 0;
+    int rc;
+    if (port > dev->num_ports || untag_default == NULL) {
+        return ITA_ERR_ARG;
+    }
+    rc = ita_reg_read(dev, (uint16_t)(offsetof(ita_regs_t, EDIT_PORT) + (size_t)port * 4u),
+                      &value);
+    *untag_default = (int)((value & ITA_REGS__EDIT_PORTX__UNTAG_DEFAULT_bm) != 0u);
+    return rc;
 }
 
 int ita_nexthop_write(const ita_dev_t *dev, uint32_t index, const ita_nexthop_t *nh,

@@ -543,6 +543,12 @@ typedef struct __attribute__ ((__packed__)) {
 #define ITA_REGS__SNAP_CTRL__BUSY_bw 1
 #define ITA_REGS__SNAP_CTRL__BUSY_reset 0x0
 
+// reg - ita_regs.EDIT_PORT[]
+#define ITA_REGS__EDIT_PORTX__UNTAG_DEFAULT_bm 0x1
+#define ITA_REGS__EDIT_PORTX__UNTAG_DEFAULT_bp 0
+#define ITA_REGS__EDIT_PORTX__UNTAG_DEFAULT_bw 1
+#define ITA_REGS__EDIT_PORTX__UNTAG_DEFAULT_reset 0x0
+
 // reg - ita_regs.QUEUE_STOP[]
 #define ITA_REGS__QUEUE_STOPX__STOP_bm 0xffffffff
 #define ITA_REGS__QUEUE_STOPX__STOP_bp 0
@@ -647,7 +653,9 @@ typedef struct __attribute__ ((__packed__)) {
     uint32_t TBL_RESULT_INDEX;
     uint8_t RESERVED_838_8ff[0xc8];
     uint32_t SNAP_CTRL;
-    uint8_t RESERVED_904_cff[0x3fc];
+    uint8_t RESERVED_904_9ff[0xfc];
+    uint32_t EDIT_PORT[9];
+    uint8_t RESERVED_a24_cff[0x2dc];
     uint32_t QUEUE_STOP[3];
     uint8_t RESERVED_d0c_d0f[0x4];
     uint32_t FLUSH_CTRL;

@@ -380,7 +380,7 @@ addrmap ita_regs #(
 
     reg {
         name = "Mirror control";
-        desc = "The one mirror destination of ingress mirroring and of the mirror actions of MAC and next-hop entries.";
+        desc = "The one mirror destination of ingress mirroring and of the mirror action of MAC entries.";
         field { sw = rw; hw = r; desc = "Mirror destination port (a MAC port or the CPU port)."; } port[3:0] = 0;
         field { sw = rw; hw = r; desc = "Queue of the mirror copies in that port (low bits used)."; } queue[6:4] = 0;
         field { sw = rw; hw = r; desc = "Mirroring enabled."; } enable[8:8] = 0;
@@ -417,6 +417,21 @@ addrmap ita_regs #(
         field { sw = rw; hw = r; desc = "Flood through the group; 0: flood every enabled MAC port but the ingress port."; }
             enable[16:16] = 0;
     } FLOOD_GROUP[NUM_PORTS + 1] @ 0x0740 += 0x4;
+
+    // ----------------------------------------------------------------------------------------
+    // Packet editor (0x0A00 - 0x0AFF); the edits of a routed or replicated copy are fields of
+    // its next-hop entry (TBL_NEXTHOP)
+    // ----------------------------------------------------------------------------------------
+
+    reg edit_port_r {
+        name = "Packet editor port settings";
+        desc = "Egress editing of port p (the CPU port last).";
+        field {
+            sw = rw; hw = r;
+            desc = "Send the port's default VLAN (PORT_VLAN.default_vid) untagged: the outer tag of a frame leaving the port is removed when its VID equals the default VID (after the next hop's VLAN operation, unless that was a pop).";
+        } untag_default[0:0] = 0;
+    };
+    edit_port_r EDIT_PORT[NUM_PORTS + 1] @ 0x0A00 += 0x4;
 
     // ----------------------------------------------------------------------------------------
     // Indirect table access (0x0800 - 0x08FF)

@@ -232,8 +232,8 @@ port index ``CFG.num_ports``; ``QPP`` is ``CFG.queues_per_port``.
     the mirror port is enabled (``i_port_cfg[MIRROR_CTRL.port].enable``, and
     ``MIRROR_CTRL.port <= CPU``), and one of these holds: ``MIRROR_INGRESS[src_port]`` is set
     (ingress mirroring); a bridged forward (rule 6d or 6g0) hit a destination entry with its
-    ``mirror`` bit set; a routed forward (rule 5g or ``NH_GROUP``) used a next-hop entry with its
-    ``mirror`` bit set. When ``mirror_port`` is the CPU port, the decision's ``trap_reason`` is
+    ``mirror`` bit set. A next-hop entry has no mirror action: its 128 bits are taken by the
+    forwarding and editing fields, so routed frames are mirrored by ingress mirroring only. When ``mirror_port`` is the CPU port, the decision's ``trap_reason`` is
     ``TRAP_MIRROR`` (its action stays ``ACT_FORWARD``): the mirror copy reaches the CPU with the
     trap header's ``mirror`` flag set and trap reason ``TRAP_MIRROR``. The mirror destination
     may be the ingress port.
@@ -257,37 +257,48 @@ Next-hop table
 --------------
 
 ``ita_nexthop_table``: ``CFG.next_hops`` entries (4,096 at Edge-switch, 16 at Lab-min) of
-``ita_nexthop_t`` in one ``ita_ram_1p`` (492 Kbit on one-port SRAM macros at Edge-switch, flops
-at Lab-min), read once per routed frame that hit a route (address, enable and data from
-registers; the read data is registered before the routed merge). Table accesses take the cycles
-without a routed read. A clear sweep after reset writes every entry to zero (``NH_DROP``), one
-per cycle; routed reads during the sweep read a dropped entry, and a table request is answered
-after it (``L3_STATUS`` bit 2 shows the end).
+``ita_nexthop_t`` (128 bits), held twice: one ``ita_ram_1p`` copy for the routed read (one read
+per routed frame that hit a route) and one for the packet editor's read (one per dequeued copy,
+:doc:`packet_editor`), each 512 Kbit on one-port SRAM macros at Edge-switch and flops at
+Lab-min. Address, enable and data come from registers; the read data is registered. The clear
+sweep after reset and every table write update both copies in one cycle, taken when neither
+copy is read; a table read returns the routed copy. A clear sweep after reset writes every entry
+to zero (``NH_DROP``), one per cycle; routed and editor reads during the sweep read a dropped
+entry, and a table request is answered after it (``L3_STATUS`` bit 2 shows the end). Editor
+read: ``i_ed_rd_valid`` and ``i_ed_rd_index`` in cycle ``X`` (the dequeue descriptor as it
+arrives) load the editor copy's address register at that edge; ``o_ed_entry`` holds the entry
+in cycle ``X + 3``.
 
 Entry (``TBL_NEXTHOP`` ``wdata``/``rdata`` bit positions):
 
-==============  =============  ==============================================================
-Bits            Field          Meaning
-==============  =============  ==============================================================
-``[1:0]``       ``action``     ``NH_DROP`` 0, ``NH_FORWARD`` 1, ``NH_TRAP`` 2, ``NH_GROUP`` 3
-``[3:2]``       ``vlan_op``    ``ita_vlan_op_e`` for the egress tag
-``[7:4]``       ``port``       egress port
-``[19:8]``      ``vlan_vid``   egress VID (push or rewrite)
-``[21:20]``     ``mpls_op``    ``ita_mpls_op_e``
-``[22]``        ``mpls_two``   push two labels (``label0`` outer, ``label1`` inner)
-``[43:24]``     ``label0``     first (or swap) label
-``[63:44]``     ``label1``     second label of a two-label push
-``[111:64]``    ``dmac``       destination MAC of the routed frame
-``[121:112]``   ``group``      ``NH_GROUP``: the multicast group
-``[122]``       ``mirror``     mirror the frames routed to this next hop (rule 10)
-==============  =============  ==============================================================
+==============  ================  ===========================================================
+Bits            Field             Meaning
+==============  ================  ===========================================================
+``[1:0]``       ``action``        ``NH_DROP`` 0, ``NH_FORWARD`` 1, ``NH_TRAP`` 2, ``NH_GROUP`` 3
+``[3:2]``       ``vlan_op``       ``ita_vlan_op_e`` for the egress tag
+``[7:4]``       ``port``          egress port
+``[19:8]``      ``vlan_vid``      egress VID (push or rewrite)
+``[21:20]``     ``mpls_op``       ``ita_mpls_op_e``
+``[22]``        ``mpls_two``      push two labels (``label0`` outer, ``label1`` inner)
+``[23]``        ``vlan_tpid``     TPID of a pushed tag: 0 ``0x8100``, 1 ``0x88A8``
+``[43:24]``     ``label0``        first (or swap) label
+``[63:44]``     ``label1``        second label of a two-label push
+``[111:64]``    ``dmac``          destination MAC of the routed frame; with ``NH_GROUP``
+                                  bits ``[73:64]`` name the multicast group (the copies
+                                  of a group take their edits from its list nodes)
+``[114:112]``   ``vlan_pcp``      PCP of a pushed tag or of a rewrite
+``[115]``       ``vlan_dei``      DEI of a pushed tag
+``[118:116]``   ``mpls_tc``       TC of pushed labels
+``[119]``       ``mpls_ttl_set``  pushed labels take ``mpls_ttl`` (else the IP TTL)
+``[127:120]``   ``mpls_ttl``      TTL of pushed labels with ``mpls_ttl_set``
+==============  ================  ===========================================================
 
 ``READ`` and ``WRITE`` by index; an index of ``CFG.next_hops`` or more is ``TBL_ERR_RANGE`` and
 any other operation ``TBL_ERR_OP``, both answered two cycles after the request (a well-formed
-access three cycles after the cycle it gets the memory port); every response
-echoes the request's tag. The packet editor (later) takes the destination MAC, the second
-label and ``mpls_two`` of a routed frame from this table by ``edit.nexthop``, through a second
-read port that lands with it, and the source MAC from ``i_router_mac`` of the egress port.
+access three cycles after the cycle it gets the memory port); every response echoes the
+request's tag. The packet editor takes every edit field of a copy from this table by the copy's
+``edit_idx`` through the editor copy, and the source MAC from ``i_router_mac`` of the egress
+port (:doc:`packet_editor`).
 
 Keys
 ----

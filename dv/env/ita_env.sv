@@ -342,6 +342,12 @@ class ita_env;
     if (p < np) seq[p].default_vid = vid;
   endtask
 
+  // EDIT_PORT[p] (packet editor chapter, "Per-port settings"): untag_default.
+  task automatic set_edit_port(int unsigned p, bit untag_default);
+    regs.wr(16'h0A00 + 16'(4 * p), {31'h0, untag_default});
+    model.edit.untag_default[p] = untag_default;
+  endtask
+
   task automatic set_miss_policy(ita_pkg::ita_miss_policy_e pol);
     regs.miss_policy(pol);
     model.res.miss_policy = pol;
@@ -402,6 +408,102 @@ class ita_env;
 
   function void send_random(int unsigned port, int unsigned n);
     for (int unsigned i = 0; i < n; i++) ports[port].send(seq[port].next());
+  endfunction
+
+  // Routed traffic to every MAC port, kept in step with the model: router MAC
+  // 02:52:00:00:00:10 + p on every port, IPv4 routing on, next hop d + 1 forwarding to port d
+  // with no VLAN or MPLS operation (MAC rewrite, TTL decrement and checksum update only) and the
+  // route 10.0.d.0/24 to it.
+  task automatic route_to_ports();
+    logic                     [ 31:0] v;
+    logic                     [  1:0] resp;
+    ita_pkg::ita_tbl_status_e         st;
+    logic                     [ 23:0] ridx;
+    logic                     [127:0] rd;
+    for (int i = 0; i < 200; i++) begin
+      regs.rd(16'h05A0, v);
+      if (v[2:0] == 3'b111) break;
+      #(500 * 1600ps);
+    end
+    for (int unsigned p = 0; p <= np; p++) begin
+      logic [47:0] m;
+      m = 48'h02_52_00_00_00_10 + 48'(p);
+      regs.wr(16'h0500 + 16'(8 * p), m[31:0]);
+      regs.wr(16'h0500 + 16'(8 * p + 4), {16'h0, m[47:32]});
+      model.l3.router_mac[p] = m;
+    end
+    regs.wr(16'h0580, 32'h1);
+    model.l3.set_ctrl(32'h1);
+    for (int unsigned d = 0; d < np; d++) begin
+      logic                   [127:0] w;
+      ita_l3_model::nexthop_t         n;
+      w         = '0;
+      w[1:0]    = 2'(ita_l3_model::NH_FORWARD);
+      w[7:4]    = 4'(d);
+      w[111:64] = 48'h0a_00_00_00_00_00 | 48'(d);
+      regs.tbl(ita_pkg::TBL_NEXTHOP, ita_pkg::TBL_OP_WRITE, 24'(d + 1), w, 4, 0, 1'b0, resp, st,
+               ridx, rd);
+      if (st != ita_pkg::TBL_OK)
+        ita_log::error($sformatf("next hop %0d write: %s", d + 1, st.name()));
+      n.action              = ita_l3_model::NH_FORWARD;
+      n.port                = d;
+      n.dmac                = w[111:64];
+      model.l3.nh[d+1]      = n;
+      model.edit.entry[d+1] = w;
+      w                     = '0;
+      w[31:0]               = {8'd10, 8'd0, 8'(d), 8'd0};
+      w[70:64]              = 7'd24;
+      w[91:80]              = 12'(d + 1);
+      regs.tbl(ita_pkg::TBL_ROUTE_V4, ita_pkg::TBL_OP_INSERT, 24'(0), w, 3, 0, 1'b0, resp, st, ridx,
+               rd);
+      if (st != ita_pkg::TBL_OK) ita_log::error($sformatf("route insert: %s", st.name()));
+      else model.l3.routes.add(1'b0, {32'h0, w[31:0]}, 24, d + 1);
+    end
+  endtask
+
+  // Routed traffic: a frame of port p's sequence with a well-formed IPv4 or IPv6 header and a
+  // valid source (pr: its parse), or null when 200 draws found none.
+  function ita_frame next_ip_frame(int unsigned p, output ita_pkg::ita_parse_result_t pr);
+    for (int t = 0; t < 200; t++) begin
+      ita_frame f;
+      f = seq[p].next();
+      if (f.err || f.len() < ita_pkg::FRAME_MIN_BYTES || f.len() > ita_pkg::FRAME_MAX_BYTES)
+        continue;
+      pr = ita_parse_model::parse(f.data, p, '0);
+      if (pr.malformed || pr.smac[40] || pr.smac == 48'h0) continue;
+      if (pr.presence[ita_pkg::PRES_IPV4] || pr.presence[ita_pkg::PRES_IPV6]) return f;
+    end
+    return null;
+  endfunction
+
+  // Makes an IP frame of ingress port p routed: the port's router MAC (the model's) as its
+  // destination MAC, destination address dst (IPv4: bits 31:0), TTL or hop limit ttl, and the
+  // IPv4 header checksum rewritten.
+  function void route_frame(ita_frame f, ita_pkg::ita_parse_result_t pr, int unsigned p,
+                            logic [127:0] dst, byte unsigned ttl);
+    int unsigned        off;
+    logic        [47:0] rm;
+    rm = model.l3.router_mac[p];
+    for (int i = 0; i < 6; i++) f.data[i] = rm[8*(5-i)+:8];
+    if (pr.presence[ita_pkg::PRES_IPV6]) begin
+      off           = pr.hdr_offset[ita_pkg::PRES_IPV6];
+      f.data[off+7] = ttl;
+      for (int i = 0; i < 16; i++) f.data[off+24+i] = dst[8*(15-i)+:8];
+      f.desc = {f.desc, " routed-v6"};
+    end else begin
+      logic        [15:0] ck;
+      int unsigned        ihl;
+      off           = pr.hdr_offset[ita_pkg::PRES_IPV4];
+      f.data[off+8] = ttl;
+      for (int i = 0; i < 4; i++) f.data[off+16+i] = dst[8*(3-i)+:8];
+      ihl            = f.data[off] & 8'h0F;
+      f.data[off+10] = 8'h00;
+      f.data[off+11] = 8'h00;
+      ck             = ita_hdr_stack::ipv4_checksum(f.data, off, ihl * 4);
+      f.data[off+10] = ck[15:8];
+      f.data[off+11] = ck[7:0];
+      f.desc         = {f.desc, " routed-v4"};
+    end
   endfunction
 
   function int unsigned drivers_pending();

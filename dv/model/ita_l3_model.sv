@@ -17,7 +17,6 @@ class ita_l3_model;
     int unsigned port;
     logic [47:0] dmac;
     int unsigned group;   // NH_GROUP: the multicast group
-    bit          mirror;  // mirror the frames routed here (rule 10)
   } nexthop_t;
 
   ita_pkg::ita_cfg_t cfg;
@@ -94,7 +93,6 @@ class ita_l3_model;
     e.port   = 0;
     e.dmac   = '0;
     e.group  = 0;
-    e.mirror = 1'b0;
     return e;
   endfunction
 
@@ -153,11 +151,12 @@ class ita_l3_model;
       res.trap(e, ita_pkg::TRAP_NEXTHOP, 0);
       return 1'b1;
     end
-    // NH_GROUP: the group's list decides the ports (no egress-port check); rule 10 may mirror.
+    // NH_GROUP: the group's list decides the ports (no egress-port check); rule 10 may mirror
+    // (ingress mirroring only: a next-hop entry has no mirror action).
     if (n.action == NH_GROUP && res.mc != null) begin
       res.mc.set_group(e, n.group, res.queue_of(pr));
       e.l3_forward = 1'b1;
-      res.mc.mirror_rule(e, lport, n.mirror, res);
+      res.mc.mirror_rule(e, lport, 1'b0, res);
       return 1'b1;
     end
     if (n.action != NH_FORWARD) begin
@@ -176,7 +175,7 @@ class ita_l3_model;
     // g. forward; the egress port may be the ingress port
     res.forward(e, n.port, res.queue_of(pr));
     e.l3_forward = 1'b1;
-    if (res.mc != null) res.mc.mirror_rule(e, lport, n.mirror, res);
+    if (res.mc != null) res.mc.mirror_rule(e, lport, 1'b0, res);
     if (alt_valid && alt_v6 == v6 && alt_len == len && alt_prefix == ita_route_model::mask(
             v6, key, len
         )) begin
@@ -186,8 +185,10 @@ class ita_l3_model;
         if (a.action == NH_FORWARD && a.port < cfg.num_ports && a.port != n.port &&
             res.port_enabled(
                 a.port
-            ))
+            )) begin
           e.alt_dst.push_back(a.port);
+          e.alt_nh.push_back(alt_nh[k]);
+        end
       end
     end
     return 1'b1;

@@ -33,6 +33,7 @@ class ita_mcast_model;
     int unsigned port;
     int unsigned queue;
     bit          mirror;
+    int unsigned edit_idx;  // the copy's edit index for the packet editor (0: no edit)
   } copy_t;
 
   ita_pkg::ita_cfg_t cfg;
@@ -315,9 +316,10 @@ class ita_mcast_model;
       n = (ver >= 0) ? versions[g][ver].n[i] : node(gr.base + i);
       if (!res.port_enabled(n.port)) continue;
       if (gr.prune && n.port == src) continue;
-      k.port   = n.port;
-      k.queue  = n.queue;
-      k.mirror = 1'b0;
+      k.port     = n.port;
+      k.queue    = n.queue;
+      k.mirror   = 1'b0;
+      k.edit_idx = n.edit_idx;
       c.push_back(k);
     end
   endfunction
@@ -331,21 +333,24 @@ class ita_mcast_model;
     end else if (e.flood) begin
       for (int unsigned p = 0; p < np; p++) begin
         if (p == e.logical_port || !res.port_enabled(p)) continue;
-        k.port   = p;
-        k.queue  = e.queue_id % qpp;
-        k.mirror = 1'b0;
+        k.port     = p;
+        k.queue    = e.queue_id % qpp;
+        k.mirror   = 1'b0;
+        k.edit_idx = 0;
         c.push_back(k);
       end
     end else begin
-      k.port   = e.dst_port;
-      k.queue  = e.queue_id;
-      k.mirror = 1'b0;
+      k.port     = e.dst_port;
+      k.queue    = e.queue_id;
+      k.mirror   = 1'b0;
+      k.edit_idx = e.l3_forward ? e.nexthop : 0;
       c.push_back(k);
     end
     if (e.mirror) begin
-      k.port   = e.mirror_port;
-      k.queue  = mirror_queue % qpp;
-      k.mirror = 1'b1;
+      k.port     = e.mirror_port;
+      k.queue    = mirror_queue % qpp;
+      k.mirror   = 1'b1;
+      k.edit_idx = 0;
       c.push_back(k);
     end
   endfunction
@@ -372,6 +377,9 @@ class ita_mcast_model;
     c.trap_reason  = e.trap_reason;
     c.mirror_copy  = k.mirror;
     c.is_copy      = 1'b1;
+    // The packet editor edits the copy through its own edit index (ita_switch_model).
+    c.l3_forward   = (k.edit_idx != 0);
+    c.nexthop      = k.edit_idx;
     c.optional     = optional;
     c.parent       = e;
     return c;

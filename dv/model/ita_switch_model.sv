@@ -4,9 +4,10 @@
 // by the scoreboard), the parse (ita_parse_model), the resolver's decision
 // (ita_resolver_model over the model's MAC table and configuration), the join's order of drop
 // reasons (the stored packet's abort reason, here a tuser error, before the decision's), the
-// queue (qid = dst_port * queues_per_port + queue_id) and the counters it implies. A kept
-// decision with a group, a flood or a mirror is replicated (ita_mcast_model): its copies are
-// the expectations, and each copy is counted on its own.
+// queue (qid = dst_port * queues_per_port + queue_id), the counters it implies, and the edited
+// frame of a delivered copy on each port it may take (ita_edit_model). A kept decision with a
+// group, a flood or a mirror is replicated (ita_mcast_model): its copies are the expectations,
+// each counted on its own and edited through its own edit index.
 class ita_switch_model;
   ita_pkg::ita_cfg_t  cfg;
   ita_mac_table_model mac;
@@ -14,6 +15,7 @@ class ita_switch_model;
   ita_counter_model   cnt;
   ita_l3_model        l3;
   ita_mcast_model     mc;
+  ita_edit_model      edit;
   int unsigned        np;
   bit                 learning       = 1'b1;  // the model learns from the frames it processes
   // Learn outcomes of the model since the last reset.
@@ -31,6 +33,7 @@ class ita_switch_model;
     mc       = new(cfg);
     res.mc   = mc;
     cnt      = new();
+    edit     = new(cfg);
   endfunction
 
   // State after a reset of the block: registers at their reset values, empty table, zero
@@ -41,6 +44,7 @@ class ita_switch_model;
     mc.reset();
     mac.clear();
     cnt.clear();
+    edit.reset();
     n_learn_new   = 0;
     n_learn_moves = 0;
     n_learn_limit = 0;
@@ -97,8 +101,33 @@ class ita_switch_model;
     end
     // The queue manager hands every kept forward with a group, a flood or a mirror to the
     // replicator.
-    if (e.deliver && (e.mcast || e.flood || e.mirror)) mc.replicate(e, res);
+    if (e.deliver && (e.mcast || e.flood || e.mirror)) begin
+      mc.replicate(e, res);
+      foreach (e.copies[i]) begin
+        ita_expect c;
+        c                     = e.copies[i];
+        c.exp_out[c.dst_port] = edit_on(c, c.dst_port, c.nexthop);
+      end
+    end else if (e.deliver) begin
+      expect_edits(e);
+    end
     return e;
+  endfunction
+
+  // The packet editor's output on the copy's egress port and on each alternative port: a
+  // frame forwarded by a route is edited through its next hop (the edit index), every other
+  // copy only by the egress port's untagging.
+  function void expect_edits(ita_expect e);
+    e.exp_out[e.dst_port] = edit_on(e, e.dst_port, e.l3_forward ? e.nexthop : 0);
+    foreach (e.alt_dst[i]) begin
+      int unsigned idx;
+      idx                     = (e.l3_forward && i < e.alt_nh.size()) ? e.alt_nh[i] : 0;
+      e.exp_out[e.alt_dst[i]] = edit_on(e, e.alt_dst[i], idx);
+    end
+  endfunction
+
+  function ita_frame edit_on(ita_expect e, int unsigned p, int unsigned idx);
+    return edit.edited(e, p, idx, l3.router_mac[p], res.port_cfg[p].default_vid);
   endfunction
 
   function void ingress_drop(ita_expect e, ita_pkg::ita_drop_reason_e reason);

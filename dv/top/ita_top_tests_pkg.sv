@@ -37,6 +37,8 @@ package ita_top_tests_pkg;
   `include "ita_test_mcast_rate.sv"
   `include "ita_test_mcast_exhaustion.sv"
   `include "ita_test_mcast_driver.sv"
+  `include "ita_test_edit.sv"
+  `include "ita_test_line_rate_edited.sv"
 
   function automatic ita_test_base ita_make_test(string name, ita_env env, ita_config_e config_sel);
     bit edge_cfg;
@@ -74,6 +76,12 @@ package ita_top_tests_pkg;
         ita_test_idle_latency t;
         if (!edge_cfg) return null;
         t = new(env);
+        return t;
+      end
+      "idle_latency_routed": begin
+        ita_test_idle_latency t;
+        if (!edge_cfg) return null;
+        t = new(env, name, 1'b1);
         return t;
       end
       "buffer_tables": begin
@@ -189,6 +197,17 @@ package ita_top_tests_pkg;
         ita_test_mcast_exhaustion t;
         if (edge_cfg) return null;
         t = new(env);
+        return t;
+      end
+      "edit": begin
+        ita_test_edit t;
+        t = new(env, edge_cfg ? 60 : 80);
+        return t;
+      end
+      "line_rate_edited": begin
+        ita_test_line_rate_edited t;
+        if (!edge_cfg) return null;
+        t = new(env, 20000);
         return t;
       end
       default: return null;

@@ -4,6 +4,7 @@ rtl/control/ita_ctrl_axil_slave.sv
 rtl/control/ita_ctrl_l3_regs.sv
 rtl/control/ita_ctrl_qm_regs.sv
 rtl/control/ita_ctrl_mcast_regs.sv
+rtl/control/ita_ctrl_edit_regs.sv
 rtl/control/ita_ctrl_regfile.sv
 rtl/control/ita_ctrl_tbl_engine.sv
 rtl/control/ita_ctrl.sv

@@ -51,6 +51,8 @@ module ita_ctrl_regfile
     // multicast, flooding and mirroring
     output ita_mcast_cfg_t o_mcast_cfg,
     input logic i_mcast_ready,  // group and list tables swept
+    // packet editor
+    output ita_edit_cfg_t o_edit_cfg,
     // buffer status
     input logic [CELL_PTR_W:0] i_free_cells,  // free cells of both banks
     // queue stop and flush (ita_ctrl_qm_regs)
@@ -226,6 +228,8 @@ module ita_ctrl_regfile
   logic             [            DW-1:0]         l3_rdata;
   logic                                          mcast_mapped;  // multicast register decode
   logic             [            DW-1:0]         mcast_rdata;
+  logic                                          edit_mapped;  // editor register decode
+  logic             [            DW-1:0]         edit_rdata;
 
   // ------------------------------------------------------------------------------------------
   // Access processing: idle, decode, execute, respond
@@ -303,6 +307,8 @@ module ita_ctrl_regfile
       sel_nxt = SEL_QM;
     end else if (byte_addr[AXIL_ADDR_W-1:8] == REG_MCAST_BASE[AXIL_ADDR_W-1:8]) begin
       sel_nxt = SEL_MCAST;
+    end else if (byte_addr[AXIL_ADDR_W-1:8] == REG_EDIT_BASE[AXIL_ADDR_W-1:8]) begin
+      sel_nxt = SEL_EDIT;
     end else if (word_base == REG_TBL_WDATA0) begin
       sel_nxt = SEL_TBL_WDATA;
     end else if (word_base == REG_TBL_RDATA0) begin
@@ -462,6 +468,7 @@ module ita_ctrl_regfile
       SEL_L3:               rd_value = l3_rdata;
       SEL_QM:               rd_value = qm_rdata;
       SEL_MCAST:            rd_value = mcast_rdata;
+      SEL_EDIT:             rd_value = edit_rdata;
       SEL_SNAP_CTRL: begin
         rd_value[SNAP_CLEAR_BIT] = snap_clear_r;
         rd_value[SNAP_BUSY_BIT]  = snap_busy_r;
@@ -475,7 +482,8 @@ module ita_ctrl_regfile
     own_rsp_nxt.tag = req_r.tag;
     own_rsp_nxt.slverr = (sel_r == SEL_NONE) || ((sel_r == SEL_L3) && !l3_mapped)
                       || ((sel_r == SEL_QM) && !qm_mapped)
-                      || ((sel_r == SEL_MCAST) && !mcast_mapped) || go_ignored;
+                      || ((sel_r == SEL_MCAST) && !mcast_mapped)
+                      || ((sel_r == SEL_EDIT) && !edit_mapped) || go_ignored;
     own_rsp_nxt.rdata = (req_r.write || own_rsp_nxt.slverr) ? '0 : rd_value;
   end
 
@@ -514,6 +522,21 @@ module ita_ctrl_regfile
       .o_rdata    (mcast_rdata),
       .o_mcast_cfg(o_mcast_cfg),
       .i_ready    (i_mcast_ready)
+  );
+
+  // Packet editor registers (0x0A00 - 0x0AFF), decoded and held in their own block.
+  ita_ctrl_edit_regs #(
+      .CFG(CFG)
+  ) u_edit_regs (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_addr    (8'({req_r.addr, 2'b00})),
+      .i_write   (exec_write && (sel_r == SEL_EDIT)),
+      .i_wdata   (req_r.wdata),
+      .i_wstrb   (req_r.wstrb),
+      .o_mapped  (edit_mapped),
+      .o_rdata   (edit_rdata),
+      .o_edit_cfg(o_edit_cfg)
   );
 
   // ------------------------------------------------------------------------------------------

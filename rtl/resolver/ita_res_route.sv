@@ -32,6 +32,10 @@ module ita_res_route
     output logic                                o_push,
     output ita_decision_t                       o_dec,
     output logic            [         LONG-1:0] o_stage_valid,    // packets in the path
+    // next-hop reads of the packet editor (entry three cycles after the request)
+    input  logic                                i_ed_rd_valid,
+    input  logic            [    NEXTHOP_W-1:0] i_ed_rd_index,
+    output ita_nexthop_t                        o_ed_entry,
     // next-hop table access
     input  ita_tbl_req_t                        i_tbl_req,
     output ita_tbl_rsp_t                        o_tbl_rsp,
@@ -124,14 +128,17 @@ module ita_res_route
   ita_nexthop_table #(
       .CFG(CFG)
   ) u_nexthops (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_rd_valid(i_lpm_rsp_valid && i_lpm_rsp.hit),
-      .i_rd_index(i_lpm_rsp.nexthop),
-      .o_entry   (nh_entry),
-      .i_tbl_req (i_tbl_req),
-      .o_tbl_rsp (o_tbl_rsp),
-      .o_ready   (o_nh_ready)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_rd_valid   (i_lpm_rsp_valid && i_lpm_rsp.hit),
+      .i_rd_index   (i_lpm_rsp.nexthop),
+      .o_entry      (nh_entry),
+      .i_ed_rd_valid(i_ed_rd_valid),
+      .i_ed_rd_index(i_ed_rd_index),
+      .o_ed_entry   (o_ed_entry),
+      .i_tbl_req    (i_tbl_req),
+      .o_tbl_rsp    (o_tbl_rsp),
+      .o_ready      (o_nh_ready)
   );
 
   // ------------------------------------------------------------------------------------------
@@ -167,9 +174,9 @@ module ita_res_route
 
   ita_decision_t dec_rules;
 
-  // Rule 10 for a routed forward: ingress mirroring, or the next hop's mirror action.
+  // Rule 10 for a routed forward: ingress mirroring (a next-hop entry has no mirror action).
   assign dec_f = last.route.routed ? res_mirror(
-      dec_rules, last.mirror.ingress || nh_entry.mirror, last.mirror, ita_port_t'(CPU_PORT)
+      dec_rules, last.mirror.ingress, last.mirror, ita_port_t'(CPU_PORT)
   ) : last.dec;
 
   always_comb begin
@@ -183,13 +190,14 @@ module ita_res_route
       end else if (nh_entry.action == NH_TRAP) begin
         dec_rules = res_trap(routed_base, TRAP_NEXTHOP, ita_port_t'(CPU_PORT));
       end else if (nh_entry.action == NH_GROUP) begin
-        // The group's list gives the ports, queues and edits of the copies.
-        dec_rules                 = res_group(routed_base, nh_entry.group, last.vlan_queue);
-        dec_rules.edit.l3_routed  = 1'b1;
-        dec_rules.edit.nexthop    = rsp_r[2].nexthop;
-        dec_rules.edit.vlan_op    = nh_entry.vlan_op;
-        dec_rules.edit.vlan_vid   = nh_entry.vlan_vid;
-        dec_rules.edit.mpls_op    = nh_entry.mpls_op;
+        // The group's list gives the ports, queues and edits of the copies; an NH_GROUP entry
+        // names its group in the low bits of its destination-MAC field.
+        dec_rules = res_group(routed_base, nh_entry.dmac[MCAST_GROUP_W-1:0], last.vlan_queue);
+        dec_rules.edit.l3_routed = 1'b1;
+        dec_rules.edit.nexthop = rsp_r[2].nexthop;
+        dec_rules.edit.vlan_op = nh_entry.vlan_op;
+        dec_rules.edit.vlan_vid = nh_entry.vlan_vid;
+        dec_rules.edit.mpls_op = nh_entry.mpls_op;
         dec_rules.edit.mpls_label = nh_entry.label0;
       end else if (nh_entry.action != NH_FORWARD) begin
         dec_rules = res_drop(routed_base, DROP_NEXTHOP);
@@ -215,7 +223,9 @@ module ita_res_route
 
   // The packet editor reads the MAC, the second label and mpls_two by the next-hop index.
   logic unused_nh;
-  assign unused_nh = ^{nh_entry.dmac, nh_entry.label1, nh_entry.mpls_two, nh_entry.reserved};
+  assign unused_nh = ^{nh_entry.dmac, nh_entry.label1, nh_entry.mpls_two, nh_entry.vlan_tpid,
+                      nh_entry.vlan_pcp, nh_entry.vlan_dei, nh_entry.mpls_tc,
+                      nh_entry.mpls_ttl_set, nh_entry.mpls_ttl};
 
   // ------------------------------------------------------------------------------------------
   // Assertions
