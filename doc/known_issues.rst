@@ -224,6 +224,12 @@ Weaknesses of the design
     not writable) and relies on software to keep the list consistent with the link words
     (queue manager chapter, "Table access"); the hardware checks only that the queue is
     stopped and not being flushed.
+  * ``ita_ctrl_tb`` was not rerun after the queue registers (0x0D00 - 0x0D14) and interrupt bit
+    10 were added: its model was updated (the block counted as mapped and not modelled, the
+    interrupt registers eleven bits wide), but its build did not complete within this work's
+    run (the Verilator front end took over 40 minutes on a loaded machine). The top-level
+    ``registers`` test, which checks the new registers from the register description and
+    independently, passes in both configurations.
   * Stop and flush: a flush releases one entry about every five core cycles (one dequeue in
     flight, ``DEQ_MIN_GAP`` apart); its settle time of eight cycles assumes that the egress
     scheduler issues no dequeue of a queue later than eight cycles after the queue's flag
