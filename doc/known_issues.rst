@@ -384,6 +384,12 @@ Multicast, flooding and mirroring
 * The replicator is tested at the top level only (``multicast``, ``mcast_driver``,
   ``mcast_exhaustion``, ``mcast_rate``; see the test plan and "Multicast, flooding and
   mirroring: verification" above).
+* ``mcast_rate`` (Edge-switch, seed 1) was run on this design with an earlier version of the
+  test and the model: ``multicast_1to8_256b_ingress_drops`` 0 (target 0),
+  ``multicast_1to8_256b_copies_per_packet`` 8.000 (target 8), all 32,000 copies delivered in
+  order, latency 68.8 / 73.0 / 76.0 core cycles (min / mean / max); that run failed on the
+  model's counters (the copy to the group's explicitly named ingress port counted as a drop).
+  The current version of the test was not run on this branch.
 * ``ita_ctrl_tb`` (control-unit testbench) was not rerun after the register map gained the
   0x0700 block and table code 17: its register model was extended (those addresses mapped,
   their values not modelled, as for the routing and scheduler registers; undefined table codes
