@@ -102,11 +102,13 @@ Packet editor
 * The editor drops nothing: a swapped label whose TTL is 0 or 1 leaves with TTL 0, and a
   multicast copy with an edit index and an IP TTL of 0 or 1 leaves with 0 (routed frames with
   TTL 0 or 1 are trapped by the action resolver).
-* ``line_rate_edited`` (``line_rate_64b_edited_drops``) and ``idle_latency_routed``
-  (``idle_latency_routed_cycles``), Edge-switch, ``make perf``: not measured on this design yet
-  (the Edge-switch testbench build with the editor's tests did not finish in the time of this
-  change). The routed path of the action resolver alone takes 20 cycles more than the bridged
-  one (27 against 7), so ``idle_latency_routed`` is expected to miss its target of 40.
+* ``idle_latency_routed`` (top level, Edge-switch, ``known-fail``; ``make perf``): a routed
+  frame with a MAC rewrite, TTL decrement and checksum update, last ingress word to first
+  egress word on an idle switch, measures 65.7 core cycles (seed 1), the limit is 40. The
+  action resolver's routed path takes 20 cycles more than the bridged one (27 against 7: the
+  route lookup and the next-hop read), the editor the same three cycles as for a bridged frame.
+  ``line_rate_edited`` (every frame routed and edited, same length) passes:
+  ``line_rate_64b_edited_drops`` 0 of 20,000 (seed 1).
 * Extra read-port slots (Edge-switch): a frame that may change length (VLAN push or pop, MPLS
   push or pop, or a tagged frame to a port with ``untag_default``, whose VID is only known from
   the frame) takes one more slot of the one-read-per-cycle port; such edits at line rate fit at
