@@ -341,6 +341,8 @@ then random next-hop edits, untagging and routed IPv4, IPv6 and MPLS traffic und
 back-pressure and pause, against the model), ``routing`` and ``sw_driver`` seeds 1 and 2,
 ``edit_corpus_check`` and ``ita_edit_model_tb``: all pass; both configurations ``counters``,
 ``rx_error`` and ``cpu_write_race`` pass, Edge-switch ``line_rate`` passes and ``idle_latency``
-measures 45.6 cycles (known issue). On the first RTL version (before the E0 stage)
+measures 45.6 cycles (known issue); Edge-switch ``line_rate_edited`` passes
+(``line_rate_64b_edited_drops`` 0 of 20,000) and ``idle_latency_routed`` measures 65.7 cycles
+against 40 (known issue). On the first RTL version (before the E0 stage)
 ``registers`` (the ``EDIT_PORT`` registers) and ``random_unicast`` passed in both
 configurations.

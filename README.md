@@ -158,7 +158,9 @@ the unit-testbench figures marked so were measured before the units were merged)
 | Parser on a shared-word backlog: holds without a same-type collision / words taken per word offered | 0 / 1.000 | 0 / 0.99 | yes | `ita_parser_tb.perf` (run by `make perf`) |
 | Packets accepted per core cycle from a backlog, parser / exact match | 1.000 / 1.000 | 1 | yes | `make test` (`burst_accept`, also in `make perf`) |
 | Full-stack parse latency | 8 core cycles | at most 10 | yes | `make test` (`idle_latency`, also in `make perf`) |
-| Idle switch, last ingress word to first egress word | 41.7 to 43.3 core cycles | at most 40 | **no** | `make test` (`idle_latency`, also in `make perf`) |
+| Idle switch, last ingress word to first egress word | 45.6 core cycles (with the packet editor) | at most 40 | **no** | `make test` (`idle_latency`, also in `make perf`) |
+| Idle switch, routed and edited frame | 65.7 core cycles | at most 40 | **no** | `make test` (`idle_latency_routed`, also in `make perf`) |
+| Line rate, 64-byte routed frames with MAC rewrite, TTL and checksum | 0 drops of 20,000 | 0 | yes | `make test` (`line_rate_edited`, also in `make perf`) |
 | 7-to-1 incast of 1500-byte frames: congested port idle while its queues hold data / other ports' drops | 0 cycles / 0 packets | 0 / 0 | yes | `make test` (`incast_7to1`, also in `make perf`) |
 | DWRR byte shares against the weights, 20,000 mixed-size packets / shaper rates | 0.555 % / 0.112 % largest error (measured on the scheduler before the other units were merged) | 2 % / 1 % | yes | `ita_sched_tb` built with `PERF=1` as `make perf` builds it |
 | Prefix match: lookups per cycle / IPv4 / IPv6 prefixes at the first failed insert, realistic mix | 1.000 / 4,821 to 4,906 / 873 to 914 (measured before the merge) | 1 / 4,096 / 1,024 | IPv6 **no** | `ita_lpm_tb` built with `PERF=1` as `make perf` builds it, seeds 1 to 4 |
