@@ -400,8 +400,14 @@ Packet editor verification
 * Reading taken by the model where the chapter is silent: a label pushed with its TTL copied
   from the IP header onto a copy without an IP header gets TTL 0; no test produces such a copy
   (only a multicast copy could be one).
-* Not run: ``edit`` on seed 2, ``idle_latency_routed`` (the routed idle-latency figure of the
-  chapter) is not written.
+* ``idle_latency_routed`` (top level, Edge-switch, ``known-fail``; ``make perf``): a routed
+  60-byte frame (MAC rewrite, TTL and checksum edit) measures 64.8 to 65.7 core cycles from its
+  last ingress beat to its first egress beat (seed 1), the limit is 40. Split at the parser's
+  probe: ingress 8.1 to 8.7, parse 7.0, parse result to first egress beat 49.7 to 50.5, against
+  31.2 to 32.3 for the bridged full stacks of the same run (editor in the path for both): the
+  route lookup (prefix-match engine, ``LPM_LATENCY`` 21 cycles) before the decision makes the
+  difference, not the editor.
+* Not run: ``edit`` in Edge-switch on seed 2, ``routing`` in Edge-switch.
 
 Substitutions
 -------------

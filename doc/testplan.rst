@@ -248,7 +248,14 @@ Figures named here are printed as ``FIGURE`` lines by the tests and collected by
      - not yet written (``sw_driver`` exercises the MAC table only)
      - --
      - not yet written
-   * - Editing, trace records, capture buffer, interrupts
+   * - Packet editor: every edit over the full, IPv4-only and simple-L2 stacks against scapy,
+       routed and bridged copies with edits, untagging, frames that grow and shrink
+     - ``edit`` (Lab-min), ``edit_corpus_check``, ``ita_edit_model_tb``, ``routing``,
+       ``line_rate_edited`` (Edge-switch)
+     - every corpus frame against scapy's; every frame and counter against the model;
+       ``line_rate_64b_edited_drops``
+     - see "Packet editor" below
+   * - Trace records, capture buffer, interrupts
      - not yet written at the top level
      - --
      - not yet written
@@ -430,7 +437,20 @@ from the IP header onto a copy with no IP header (only a multicast copy can be o
 in the model; the corpus has no such case. Rule 3 (untagging) is skipped whenever the next
 hop's VLAN operation is a pop, even one that had no tag to remove.
 
-Status: see the end of this section.
+Status (runs of ``dv/top/ita_top_run.sh`` and of ``make test``'s unit and script lines on this
+branch with the editor RTL merged): ``edit_corpus_check`` and ``ita_edit_model_tb`` pass (899
+cases, no difference; with the model's checksum constant changed from ``0xFEFF`` to ``0xFEFE``
+in a copy, ``ita_edit_model_tb`` fails on every routed IPv4 case). ``edit`` passes in Lab-min,
+seeds 1 and 2: all 893 top-level corpus cases leave as scapy's frames; random phase seed 1:
+1,533 frames, 1,242 routed copies sent (583 grown, 324 shrunk), 44 bridged copies untagged,
+214 counters equal to the model's (seed 2: 1,249 routed copies, 560 grown, 338 shrunk, 34
+untagged). With the swapped label's TTL decrement removed from the RTL in a copy
+(``ita_edit_inplace``, the swap's ``ttl_dec``), ``edit`` fails at its first swap case (first
+difference at the label's TTL byte). ``routing`` passes in Lab-min with edited frames (seed 1:
+720 frames, 234 forwarded by a route) and ``sw_driver`` in Lab-min (seed 1), both on the
+editor's first RTL commit. ``line_rate_edited`` passes in Edge-switch on the editor's first RTL
+commit: 20,000 routed and edited 60-byte frames in 42,300 core cycles,
+``line_rate_64b_edited_drops`` 0 (target 0).
 
 Make targets
 ------------
