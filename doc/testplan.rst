@@ -441,16 +441,19 @@ Status (runs of ``dv/top/ita_top_run.sh`` and of ``make test``'s unit and script
 branch with the editor RTL merged): ``edit_corpus_check`` and ``ita_edit_model_tb`` pass (899
 cases, no difference; with the model's checksum constant changed from ``0xFEFF`` to ``0xFEFE``
 in a copy, ``ita_edit_model_tb`` fails on every routed IPv4 case). ``edit`` passes in Lab-min,
-seeds 1 and 2: all 893 top-level corpus cases leave as scapy's frames; random phase seed 1:
-1,533 frames, 1,242 routed copies sent (583 grown, 324 shrunk), 44 bridged copies untagged,
-214 counters equal to the model's (seed 2: 1,249 routed copies, 560 grown, 338 shrunk, 34
-untagged). With the swapped label's TTL decrement removed from the RTL in a copy
-(``ita_edit_inplace``, the swap's ``ttl_dec``), ``edit`` fails at its first swap case (first
-difference at the label's TTL byte). ``routing`` passes in Lab-min with edited frames (seed 1:
-720 frames, 234 forwarded by a route) and ``sw_driver`` in Lab-min (seed 1), both on the
-editor's first RTL commit. ``line_rate_edited`` passes in Edge-switch on the editor's first RTL
-commit: 20,000 routed and edited 60-byte frames in 42,300 core cycles,
-``line_rate_64b_edited_drops`` 0 (target 0).
+seeds 1 and 2, and in Edge-switch, seed 1: all 893 top-level corpus cases leave as scapy's
+frames; random phase, Lab-min seed 1: 1,533 frames, 1,242 routed copies sent (583 grown, 324
+shrunk), 44 bridged copies untagged, 214 counters equal to the model's (seed 2: 1,249 routed
+copies, 560 grown, 338 shrunk, 34 untagged); Edge-switch seed 1: 1,853 frames, 1,488 routed
+copies (589 grown, 407 shrunk), 49 untagged, 550 counters. With the swapped label's TTL
+decrement removed from the RTL in a copy (``ita_edit_inplace``, the swap's ``ttl_dec``),
+``edit`` fails at its first swap case (first difference at the label's TTL byte). ``routing``
+passes in Lab-min with edited frames, seeds 1 and 2 (seed 2: 720 frames, 245 forwarded by a
+route, each edited); ``sw_driver`` passes in Lab-min, seed 1. ``line_rate_edited`` passes in
+Edge-switch: 20,000 routed and edited 60-byte frames in 42,300 core cycles,
+``line_rate_64b_edited_drops`` 0 (target 0). ``idle_latency_routed`` measures 65.7 core cycles
+(target 40, known issue). Not run: ``edit`` in Edge-switch on seed 2, ``routing`` in
+Edge-switch, the whole ``make test`` and ``make perf``.
 
 Make targets
 ------------
