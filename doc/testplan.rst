@@ -423,8 +423,8 @@ that do not come from the design:
   frames (some over MPLS labels, a few with TTL 0 or 1, trapped) mixed with bridged traffic,
   tuser errors, runts and invalid sources, egress back-pressure on three ports and pause on two,
   in two rounds with new settings, every frame against the model and the counters at the end.
-  The test fails unless routed copies grew, shrank and kept their length and a bridged copy was
-  untagged.
+  The test fails unless routed copies were sent, some of them grown and some shrunk, and a
+  bridged copy was untagged.
 * ``routing`` and ``sw_driver`` compare against the model, which now expects edited frames:
   ``routing``'s next hops (no VLAN or MPLS operation) give every frame forwarded by a route a
   MAC rewrite and a TTL or hop-limit decrement.
