@@ -184,7 +184,8 @@ Figures named here are printed as ``FIGURE`` lines by the tests and collected by
      - ``mcast_rate`` (Edge-switch), see "Multicast, flooding and mirroring"
      - ``multicast_1to8_256b_ingress_drops`` (target 0),
        ``multicast_1to8_256b_copies_per_packet`` (target 8)
-     - not run on the final sources yet
+     - passing (Edge-switch, seed 1, design before the queue manager's last merge: 0 drops,
+       8.000 copies per packet, 32,000 copies of 4,000 frames in 224,400 core cycles)
    * - Hardware learning from traffic, errored frames not learned, station moves with and
        without the trap, static entries, the per-port learn limit, one MAC under eight VLANs in
        bucket places and CAM entries
@@ -432,9 +433,12 @@ has no queue; ``ita_mcast_group_delete`` leaves the prune flag open (not checked
        exactly one version: the block's copy count and the ports of its delivered copies), and
        a disabled port; tables read back, counters against the model, free count at its reset
        value
-     - passing (Lab-min, seed 1: 1,088 frames, 618 replicated, 1,515 copies, 247 floods,
-       105 mirrors, 72 empty; 541 copies refused with ``DROP_BUFFER_FULL`` by the 32-entry
-       copy-descriptor pool)
+     - passing in Lab-min, seed 1, on the merged design (1,088 frames, 618 replicated, 1,515
+       copies, 247 floods, 105 mirrors, 72 empty; 541 copies refused with
+       ``DROP_BUFFER_FULL`` by the 32-entry copy-descriptor pool); seed 2 failed (a hand-off
+       seen before the first reset; a group copy beside the mirror copy on mirrored port 1),
+       both fixed in the test afterwards and not run again; Edge-switch not run
+       (:doc:`known_issues`)
    * - ``mcast_driver`` (Lab-min)
      - The same through the software driver over DPI-C: ``ita_mcast_init``,
        ``ita_mcast_group_create``, ``ita_mcast_member_add``, ``ita_mcast_member_remove`` and
@@ -442,23 +446,27 @@ has no queue; ``ita_mcast_group_delete`` leaves the prune flag open (not checked
        ``ita_mcast_group_read``; ``ita_mac_insert_action``, ``ita_flood_config``,
        ``ita_flood_group_set``, ``ita_mirror_config``; members removed and added under
        traffic; a deleted group's frames end as ``DROP_MCAST_EMPTY``
-     - not run on the final sources yet
+     - passing (Lab-min, seed 1, merged design: 24 driver calls, 453 register accesses, 252
+       replicated, 5 empty)
    * - ``mcast_exhaustion`` (Lab-min)
      - Every egress port paused, long frames from every port, four in ten to a group of every
        port and the CPU port, one in ten with a tuser error on its last beat: the buffer runs
        out (``DROP_BUFFER_FULL`` and ``DROP_ABORT_EXHAUSTED`` required, and group frames
        dropped at the join); errored group frames make no hand-off and no copy; two rounds,
        free count at its reset value after each; unpaused group traffic afterwards without loss
-     - passing (Lab-min, seed 1: 12 ``DROP_BUFFER_FULL``, 12 ``DROP_ABORT_EXHAUSTED``, 6
-       group frames dropped at the join)
+     - passing (Lab-min, seed 1, merged design: 12 ``DROP_BUFFER_FULL``, 12
+       ``DROP_ABORT_EXHAUSTED``, 6 group frames dropped at the join)
    * - ``mcast_rate`` (Edge-switch; ``make perf``)
      - 4,000 frames of 256 bytes from port 0 at exact 25G wire pacing to a group of eight
        nodes, one per MAC port; strict counters. Figures
        ``multicast_1to8_256b_ingress_drops`` (target 0) and
        ``multicast_1to8_256b_copies_per_packet`` (target 8)
-     - not run on the final sources yet
+     - passing (Edge-switch, seed 1, design before the queue manager's last merge: 0 drops,
+       8.000 copies per packet, 32,000 copies of 4,000 frames in 224,400 core cycles)
 
-Tests shown to fail on a fault: not run yet.
+Tests shown to fail on a fault: no one-line fault was run against these tests (not done, in
+:doc:`known_issues`); ``multicast`` failed with 1,097 errors on the design before the
+replicator existed (decisions without group, flood and mirror fields, no copies).
 
 Make targets
 ------------

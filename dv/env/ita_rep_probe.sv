@@ -12,12 +12,16 @@ module ita_rep_probe (
     input logic                   cpy_ready,  // copy taken
     input ita_pkg::ita_copy_req_t cpy         // copy
 );
+  // From random initial state the units run before the first reset: only what follows it is
+  // reported.
+  bit reset_seen = 1'b0;
   initial ita_env_pkg::ita_rep_obs::bound = 1'b1;
   always @(posedge clk) begin
-    if (rst_n === 1'b1 && rep_valid === 1'b1 && rep_ready === 1'b1) begin
+    if (rst_n === 1'b0) reset_seen <= 1'b1;
+    if (reset_seen && rst_n === 1'b1 && rep_valid === 1'b1 && rep_ready === 1'b1) begin
       ita_env_pkg::ita_rep_obs::handoff(rep.tag);
     end
-    if (rst_n === 1'b1 && cpy_valid === 1'b1 && cpy_ready === 1'b1) begin
+    if (reset_seen && rst_n === 1'b1 && cpy_valid === 1'b1 && cpy_ready === 1'b1) begin
       ita_env_pkg::ita_rep_obs::copy(cpy.first, int'(cpy.copies));
     end
   end

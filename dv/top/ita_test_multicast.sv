@@ -95,10 +95,12 @@ class ita_test_multicast extends ita_test_base;
     ng = mcfg.mc.n_groups;
     // Groups 0 .. ng-3 random (group ng-2 stays empty); a group MAC entry per group, and one
     // for group ng (past the table: an empty group). Legal and illegal writes are both checked.
-    // Group 1 (its MAC entry mirrors) has no member on port 1, the mirror port of phase 1.
+    // Group 1 (its MAC entry mirrors) has no member on port 1, the mirror port of phase 1; the
+    // groups prune the ingress port, so that a frame of mirrored port 1 has no group copy on
+    // port 1 beside its mirror copy (the group-change phase draws pruning at random).
     for (int unsigned g = 0; g + 2 < ng && g < 12; g++) begin
       random_members(ports, queues, (g == 1) ? 1 : 99);
-      mcfg.set_group(g, ports, queues, $urandom_range(1));
+      mcfg.set_group(g, ports, queues, 1'b1);
     end
     mcfg.write_group(ng - 1, 0, mcfg.mc.max_nodes + 1, 1'b0);  // too many nodes: refused
     mcfg.write_group(ng - 1, mcfg.mc.n_nodes - 1, 2, 1'b0);  // past the list: refused
