@@ -19,6 +19,7 @@ Eight-port, 200 Gb/s shared-buffer Ethernet switch pipeline.
    units/egress_dispatcher
    units/control_unit
    units/statistics
+   units/observability
    registers
    integration
    testplan

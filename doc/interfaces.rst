@@ -400,7 +400,8 @@ Registers (byte address, access):
 * ``0x0100`` ``IRQ_STATUS`` W1C, ``0x0104`` ``IRQ_ENABLE`` RW, ``0x0108`` ``IRQ_RAW`` RO.
   Bits: 0 table-access timeout, 1 MAC insert failure, 2 ingress overflow drop, 3 buffer
   exhaustion (``DROP_BUFFER_FULL`` or ``DROP_ABORT_EXHAUSTED``), 4 counter snapshot done,
-  5 learn lost at the full learn queue.
+  5 learn lost at the full learn queue, 6 capture trigger, 7 capture done, 8 trace done
+  (:doc:`units/observability`, "Interrupts").
 * ``0x0200`` ``MISS_POLICY`` RW ``[1:0]`` (``ita_miss_policy_e``, reset ``MISS_TRAP``);
   ``0x0204`` ``FREE_CELLS`` RO ``[14:0]`` (cells on the free lists of both banks, reset: all
   cells); ``0x0208`` to ``0x02FC``: admission (:doc:`units/admission`, "Registers").
@@ -481,7 +482,9 @@ Range             Unit
 ``0x0700-07FF``   multicast and mirroring
 ``0x0800-08FF``   table access (control unit)
 ``0x0900-09FF``   counter snapshot (observability unit)
-``0x0A00-0AFF``   capture, tracer, watermarks and histograms (observability unit)
+``0x0A00-0AFF``   packet editor
+``0x0B00-0CFF``   freeze, histogram, capture and tracer (observability unit,
+                  :doc:`units/observability`)
 ================  ==========================================================================
 
 Per-entry state (weights, shapers, routes, groups, capture records) is reached through the

@@ -83,6 +83,8 @@ Address     Register                    Type   Contents
 0x0830      ``TBL_STATUS``              RO     busy, done, status
 0x0834      ``TBL_RESULT_INDEX``        RO     index used or found
 0x0900      ``SNAP_CTRL``               mixed  counter snapshot go, clear, busy
+0x0B00      ``FREEZE`` ..               mixed  counter freeze, histogram bins, capture and
+            ``TRACE_TIMEOUT`` (0x0C08)         tracer (observability chapter, "Registers")
 ==========  ==========================  =====  ========================================
 
 ``p`` runs from 0 to ``NP`` (the number of MAC ports); block ``NP`` is the CPU port. Edge-switch
@@ -133,9 +135,13 @@ Bit   Field                 Source (event in the core clock)
 4     snap_done             a counter snapshot completed
 5     learn_lost            a learn was lost at the exact-match engine's full learn queue
                             (``LEARN_LOST_QUEUE`` counted it)
+6     capture_trigger       the capture trigger frame was recorded
+7     capture_done          capture recording stopped (buffer full, or the frames after the
+                            trigger recorded in ring mode)
+8     trace_done            a packet-trace record was written
 ====  ====================  ===================================================================
 
-Bits 31:6 are reserved (read 0).
+Bits 31:9 are reserved (read 0).
 
 ``IRQ_RAW`` (0x0108), RO, reset 0
   A bit is set by its source event whether or not it is enabled, and stays set until software
@@ -301,7 +307,8 @@ A write with go set starts one access with the table and operation of the same w
 with the register under the strobes), ``TBL_INDEX`` and ``TBL_WDATA0..3``. The write is
 answered on the AXI bus only when the access has completed: OKAY when the status is
 ``TBL_OK``, ``TBL_ERR_MISS`` or ``TBL_ERR_FULL`` (software reads ``TBL_STATUS``), SLVERR on
-``TBL_ERR_TIMEOUT``, ``TBL_ERR_RANGE``, ``TBL_ERR_OP`` or an undefined status. A write with go
+``TBL_ERR_TIMEOUT``, ``TBL_ERR_RANGE``, ``TBL_ERR_OP``, ``TBL_ERR_BUSY`` or an undefined
+status. A write with go
 set while an access is busy is ignored as a whole (the table and op fields keep their values)
 and answered SLVERR; since the write that started the running access is itself answered only
 at its completion, this happens only after that write was answered by the control side's
@@ -327,7 +334,8 @@ Bits  Field   Meaning
 1     done    an access has completed since the last go
 4:2   status  ``ita_tbl_status_e`` of the last access: 0 ``TBL_OK``, 1 ``TBL_ERR_RANGE``,
               2 ``TBL_ERR_FULL``, 3 ``TBL_ERR_MISS``, 4 ``TBL_ERR_OP``,
-              5 ``TBL_ERR_TIMEOUT``
+              5 ``TBL_ERR_TIMEOUT``, 6 ``TBL_ERR_BUSY`` (a snapshot read while a
+              snapshot is being taken; answered SLVERR)
 ====  ======  ===================================================================
 
 ``TBL_RESULT_INDEX`` (0x0834), RO, reset 0: bits 23:0, the index answered by the last access
@@ -342,7 +350,9 @@ Counter snapshot (0x0900 - 0x09FF)
 ====  ======  =====  =====  ==================================================================
 Bit   Field   Type   Reset  Meaning
 ====  ======  =====  =====  ==================================================================
-0     go      WO1    0      take a snapshot of every counter (ignored while busy); reads 0
+0     go      WO1    0      take a snapshot of every counter and histogram bin; refused
+                            while busy (the snapshot is not restarted and the write
+                            answers SLVERR); reads 0
 1     clear   RW     0      the snapshot restarts the live counters from zero at the
                             snapshot point (sampled with go; a write of go and clear together
                             uses the new clear)
@@ -393,14 +403,13 @@ Table data layouts
 
   ``TBL_ERR_RANGE`` for ``k`` = 6 or 7, a port or queue past the configuration's last, index
   bits 9:6 non-zero in the reason region, index 0xC00 - 0xFFF, or any of bits 23:12 set.
-  ``TBL_SNAPSHOT`` reads zero until the first snapshot has completed, and while a snapshot is
-  being copied a counter may read from the previous or the new snapshot; read it after
-  ``SNAP_CTRL.busy`` clears. Bytes are frame bytes as on the stream (no FCS, no CPU header).
+  ``TBL_SNAPSHOT`` reads zero until the first snapshot has completed; a read while a snapshot
+  is being copied (``SNAP_CTRL.busy``) answers ``TBL_ERR_BUSY`` and SLVERR. Bytes are frame bytes as on the stream (no FCS, no CPU header).
 
 Other tables
   The layouts of ``TBL_BUFFER_CELL``, ``TBL_CELL_LINK``, ``TBL_FREE_LIST``, ``TBL_QUEUE``,
   ``TBL_DESC``, ``TBL_ROUTE_V4``, ``TBL_ROUTE_V6``, ``TBL_NEXTHOP``, ``TBL_MCAST``,
-  ``TBL_CAPTURE``, ``TBL_TRACE`` and ``TBL_SCHED`` are given in the chapter of the unit that
+  ``TBL_CAPTURE``, ``TBL_TRACE``, ``TBL_WATERMARK``, ``TBL_HIST`` and ``TBL_SCHED`` are given in the chapter of the unit that
   owns the table. An access to a table whose unit is not built answers no response and ends
   with ``TBL_ERR_TIMEOUT`` and SLVERR after ``TBL_TIMEOUT_CYCLES``.
 

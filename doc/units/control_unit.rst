@@ -134,6 +134,16 @@ of ``PORT_LEARN_LIMIT[p]`` read the exact-match engine's ``i_learn_stats`` (regi
 engine, core clock): the event counter is chosen by address bits 5 and 3:2, the port's learned
 count is registered in the decode step with the port's configuration.
 
+Observability registers
+-----------------------
+
+Addresses ``0x0B00``-``0x0CFF`` are decoded to one select; the register file passes the word
+offset within the range, the write data and the strobes to the observability unit's register
+block (``o_obs_addr``, ``o_obs_wr`` pulse in the execute step, ``o_obs_wdata``,
+``o_obs_wstrb``) and takes its read data and its mapped flag (``i_obs_rdata``,
+``i_obs_mapped``, combinational from the registered offset) in the same step; an unmapped
+offset answers SLVERR (:doc:`observability`, "Registers").
+
 Indirect table access
 ---------------------
 
@@ -171,7 +181,7 @@ late answer to an access that timed out is ignored even after the next access ha
 Interrupts
 ----------
 
-Six sources, each a pulse in the core clock, set bits of the pending register (``IRQ_RAW``):
+Nine sources, each a pulse in the core clock, set bits of the pending register (``IRQ_RAW``):
 
 =====  ==================  ===================================================================
 Bit    Source              Condition
@@ -184,6 +194,9 @@ Bit    Source              Condition
 4      snap_done           ``i_snap_done`` from the counter engine
 5      learn_lost          ``i_learn_lost`` (exact-match engine: a learn lost at the full learn
                            queue)
+6      capture_trigger     ``i_obs_irq[0]`` (observability unit: capture trigger)
+7      capture_done        ``i_obs_irq[1]`` (observability unit: capture stopped)
+8      trace_done          ``i_obs_irq[2]`` (observability unit: trace record written)
 =====  ==================  ===================================================================
 
 A pending bit is set whether or not it is enabled and is cleared by writing 1 to the same bit of
@@ -194,7 +207,7 @@ synchronized into the control clock (two to three control edges).
 Counter snapshot control
 ------------------------
 
-``SNAP_CTRL.go`` (ignored while ``busy``) sends one ``o_snap_go`` pulse to the counter engine
+``SNAP_CTRL.go`` (refused while ``busy``: the write answers SLVERR) sends one ``o_snap_go`` pulse to the counter engine
 with ``o_snap_clear`` = ``SNAP_CTRL.clear`` (a level, written in the same access); ``busy`` is
 set with the pulse and cleared by ``i_snap_done``, which also sets interrupt source 4. The
 snapshot itself is described in :doc:`statistics`.

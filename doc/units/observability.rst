@@ -1,0 +1,469 @@
+Observability unit
+==================
+
+The observability unit (``ita_observe``, ``rtl/observe``) is what a bring-up engineer uses to
+see inside the block. Besides the 64-bit counters with their atomic snapshot (chapter
+:doc:`statistics`) it holds:
+
+* queue, port and buffer **watermarks** (highest occupancy since the last read);
+* a **latency histogram** of eight bins per queue, in the snapshot;
+* a **capture buffer** with a match-and-mask trigger on the parsed fields and the decision,
+  two modes, and a **counter freeze**;
+* a **packet tracer** that records every stage's decision for a frame injected with the trace
+  flag (or for the capture trigger frame);
+* three interrupt sources of the control unit's interrupt aggregation.
+
+It takes every input from interfaces that exist between the other units at the top level
+(core bus, parse results, decisions, stored packets, queue occupancy, dequeues, statistics
+events); no other unit carries logic for it. Registers are ``0x0B00``-``0x0CFF``
+(:doc:`../registers`), tables ``TBL_CAPTURE`` (14), ``TBL_TRACE`` (15), ``TBL_WATERMARK`` (18)
+and ``TBL_HIST`` (19), interrupt bits 6, 7 and 8.
+
+Files
+-----
+
+===========================  ================================================================
+File                         Contents
+===========================  ================================================================
+``ita_obs_pkg.sv``           trigger key, capture metadata and trace record layouts, register
+                             offsets, histogram and capture parameters
+``ita_observe.sv``           the unit: freeze and event gating, time base, table response
+                             merge, instances
+``ita_obs_regs.sv``          registers 0x0B00-0x0CFF, interrupt pulses
+``ita_obs_watermark.sv``     queue, port and buffer watermarks, ``TBL_WATERMARK``
+``ita_obs_hist.sv``          latency binning, histogram bank, ``TBL_HIST``
+``ita_obs_cap_stage.sv``     header-byte staging of every frame on the core bus
+``ita_obs_cap_match.sv``     trigger key, match and mask of the parsed fields and the decision
+``ita_obs_capture.sv``       capture modes, capture memory, ``TBL_CAPTURE``
+``ita_obs_tracer.sv``        trace record assembly and store, ``TBL_TRACE``
+``ita_stats_*.sv``           counters and snapshot (:doc:`statistics`)
+===========================  ================================================================
+
+Time base
+---------
+
+``now`` is the number of core cycles since the core reset left, modulo 2^24
+(``ita_timestamp_t``), counted exactly as the queue manager counts the enqueue timestamp it
+writes into every packet's information (a counter reset to zero that adds one every cycle).
+Every cycle value in a capture or trace record is ``now`` of the cycle named.
+
+Counter freeze
+--------------
+
+``frozen`` is one register. While it is set, no event is taken by the statistics counters,
+the histogram bank or the watermarks: their event inputs are gated in the cycle they arrive,
+all with the same register, so every counter stops at one cycle boundary and no counter sees
+an event that another one missed. Events presented while frozen are not counted and not kept.
+Table reads, snapshots and read-and-clear of watermarks work while frozen (a read-and-clear
+restarts the watermark at the current occupancy, which it then keeps until the release).
+
+* Set by the capture trigger when ``CAP_CTRL.freeze`` is set (in the cycle after the trigger
+  frame's match is evaluated), or by software (``FREEZE.freeze``).
+* Cleared only by software (``FREEZE.release``); a release and a set in the same cycle leave it
+  set. Counting resumes with the events presented in the cycle after the release.
+* ``FREEZE.frozen`` reads it. A freeze raises no interrupt of its own: a freeze by the trigger
+  comes with the capture-trigger interrupt (bit 6).
+
+Queue watermarks
+----------------
+
+Inputs: the queue manager's registered occupancy outputs ``o_q_cells[NQ]`` (cells, from the
+admission to the dequeue) and ``o_q_bytes[NQ]`` (frame bytes, from the enqueue to the dequeue),
+sampled every cycle.
+
+* Queue ``q``: the highest ``q_cells[q]`` and the highest ``q_bytes[q]`` of any cycle since the
+  last read of that watermark (cells and bytes are two maxima, reached possibly in different
+  cycles).
+* Port ``p`` (egress port, 0 to ``NP``): the highest sum over the port's queues
+  (``p * queues_per_port`` to ``p * queues_per_port + queues_per_port - 1``) of the same cycle,
+  separately for cells and bytes.
+* Buffer: the highest sum over every queue of the same cycle, cells and bytes.
+
+Exact at the full rate: every cycle's occupancy is compared, whatever the number of queues that
+change in that cycle. The sums are formed by a pipelined adder tree (one add per stage) from
+the same cycle's values, so a port or buffer maximum is that of one real cycle; it reaches its
+register a fixed number of cycles after the occupancy (three for a port, three more for the
+buffer at Edge-switch), which only delays it.
+
+Widths: cells 18 bits, bytes 21 bits (the queue manager's counter widths), zero extended to 32.
+Reset: all watermarks zero. A read of a watermark (``TBL_WATERMARK``, ``READ``) returns the
+maximum including the cycle of the read and restarts that watermark (cells and bytes) from the
+occupancy of the cycle of the read, so no peak is lost between two reads. While frozen the
+watermarks do not change except by a read.
+
+``TBL_WATERMARK`` (18), ``READ`` only (else ``TBL_ERR_OP``):
+
+====================  ===========================================================
+Index                 Watermark
+====================  ===========================================================
+``qid``               queue ``qid``, 0 to ``NQ - 1``
+``0x100 + p``         egress port ``p``, 0 to ``NP`` (``NP`` is the CPU port)
+``0x200``             the whole buffer (every queue)
+====================  ===========================================================
+
+``rdata[31:0]`` the highest cells, ``rdata[63:32]`` the highest bytes, the rest zero. Any other
+index answers ``TBL_ERR_RANGE``. Latency: about four cycles; a read is served in any cycle.
+
+Latency histogram
+-----------------
+
+Input: every dequeue response of the queue manager (``o_deq_valid``, ``o_deq``). The queueing
+delay of the dequeued copy is ``d = (now - o_deq.timestamp) mod 2^24`` in core cycles, ``now``
+of the cycle of ``o_deq_valid``: the time from the join (the enqueue timestamp) to the dequeue
+response. Bin, from ``HIST_CFG`` (``base`` B, 24 bits, and ``shift`` S, 0 to 23):
+
+========  ==========================================================
+Bin       Delay ``d`` (core cycles)
+========  ==========================================================
+0         ``d < B``
+k, 1-6    ``B + (k - 1) * 2^S <= d < B + k * 2^S``
+7         ``d >= B + 6 * 2^S``
+========  ==========================================================
+
+That is ``k = min(7, 1 + ((d - B) >> S))`` for ``d >= B``. Reset: B = 64, S = 6. A change of
+``HIST_CFG`` applies to dequeues from the cycle after the write; software clears the bins by a
+snapshot with clear after a change if it wants bins of one setting only.
+
+Each bin of each queue is one counter row of 128 bits (``[63:0]`` dequeued copies in the bin,
+``[127:64]`` their frame bytes), counting from zero after reset, wrapping modulo 2^64, in a
+bank of the counter engine's kind (``ita_stats_bank``: live and snapshot RAMs through the RAM
+wrappers, read-modify-write pipeline with forwarding, one event per cycle sustained,
+back-to-back events on one row included). Row ``qid * 8 + bin``, ``NQ * 8`` rows (576 at
+Edge-switch, 80 at Lab-min).
+
+Snapshot: the histogram bank is part of the counter snapshot (:doc:`statistics`, "Snapshot
+algorithm"): it takes the same epoch toggle, clear flag and copy start as the counter banks,
+and ``o_snap_done`` waits for its copier too, so a snapshot holds the counters and every bin as
+of the same cycle, and ``SNAP_CTRL.clear`` restarts the bins with the counters.
+
+``TBL_HIST`` (19), ``READ`` only (else ``TBL_ERR_OP``): ``index[9:0] = qid * 8 + bin``,
+``index[12]`` = 0 live bin, 1 the bin in the last snapshot; every other index bit zero and
+``qid < NQ``, else ``TBL_ERR_RANGE``. ``rdata[63:0]`` copies, ``rdata[127:64]`` bytes. A
+snapshot read before the first snapshot has completed returns zero; a snapshot read while a
+snapshot is being taken answers ``TBL_ERR_BUSY`` (as ``TBL_SNAPSHOT`` does, below). A live read
+takes an idle slot of the bank (a cycle without a dequeue).
+
+Snapshot reads while busy
+-------------------------
+
+A read of ``TBL_SNAPSHOT`` or of a snapshot bin of ``TBL_HIST`` while a snapshot is being taken
+(``SNAP_CTRL.busy``) would return a mix of old and new rows; it is refused with the table
+status ``TBL_ERR_BUSY`` (6; the write of ``TBL_CMD`` answers SLVERR). A ``SNAP_CTRL`` write
+with ``go`` while busy is refused visibly too: the snapshot is not restarted and the write
+answers SLVERR.
+
+Capture buffer
+--------------
+
+The capture buffer records frames as they pass the action resolver's output: for each frame,
+its first 128 bytes as they arrived on the core bus and a metadata record. Capacity
+``CAP_ENTRIES`` = ``capture_entries`` of the configuration (256 at Edge-switch, 16 at
+Lab-min).
+
+Trigger key and match
+~~~~~~~~~~~~~~~~~~~~~
+
+For every decision (``o_dec_valid`` and ``i_dec_ready`` of the resolver), the unit forms a
+512-bit trigger key from the frame's parse result (taken at the parse-result handshake, kept in
+order in a FIFO and paired with the decision by the packet tag) and from the decision. The
+frame matches when ``((key ^ CAP_MATCH) & CAP_MASK) == 0``; a mask of zero matches every frame.
+``CAP_MATCH[i]`` and ``CAP_MASK[i]`` hold key bits ``32i + 31 : 32i``.
+
+===========  ====================  =========================================================
+Key bits     Field                 Source
+===========  ====================  =========================================================
+47:0         dmac                  ``parse.dmac``
+95:48        smac                  ``parse.smac``
+107:96       vid                   outer tag's VID (``parse.vlan[0].vid``), 0 when untagged
+123:108      ethertype             ``parse.ethertype`` (after the VLAN tags)
+127:124      ingress port          ``parse.src_port``
+255:128      src_ip                ``parse.src_ip`` (IPv4 in 159:128)
+383:256      dst_ip                ``parse.dst_ip`` (IPv4 in 287:256)
+391:384      ip_proto              ``parse.ip_proto``
+407:392      l4_src_port           ``parse.l4_src_port``
+423:408      l4_dst_port           ``parse.l4_dst_port``
+434:424      presence              ``parse.presence`` (``ita_pres_e`` bit order)
+435          malformed             ``parse.malformed``
+436          fragmented            ``parse.fragmented``
+447:437      reserved              zero
+449:448      action                ``dec.action`` (``ita_action_e``)
+454:450      reason                ``dec.drop_reason`` when the action is drop, else
+                                   ``dec.trap_reason`` zero extended
+458:455      egress port           ``dec.dst_port``
+461:459      queue                 ``dec.queue_id``
+462          mcast                 ``dec.mcast``
+463          mirror                ``dec.mirror``
+511:464      reserved              zero
+===========  ====================  =========================================================
+
+Fields of a header that is absent are those of the parse result (zero). Reserved key bits are
+zero, so a mask bit set there makes a frame match only if the match bit is zero too.
+
+Modes
+~~~~~
+
+``CAP_CTRL.arm`` (write 1) empties the buffer (count, write index, trigger state) and starts
+recording in the mode of ``CAP_CTRL.mode``; ``CAP_CTRL.stop`` (write 1) stops it. The first
+recorded frame after arm is entry 0.
+
+* **Until full** (mode 0): every matching frame is recorded at the next entry. The first
+  match is the trigger. When the buffer holds ``CAP_ENTRIES`` records, recording stops
+  (``done``) and interrupt bit 7 is raised.
+* **Ring** (mode 1): every frame is recorded, the oldest entry being overwritten once the
+  buffer has wrapped. The first matching frame is the trigger and is recorded; then ``N`` =
+  ``CAP_POST`` more frames are recorded (``N`` at most ``CAP_ENTRIES - 1``; larger values act as
+  ``CAP_ENTRIES - 1``), and recording stops (``done``, interrupt bit 7). The buffer then holds
+  the trigger frame, the ``N`` frames after it and up to ``CAP_ENTRIES - N - 1`` frames before it,
+  oldest first from ``CAP_WR_INDEX`` when ``wrapped``, else from entry 0.
+
+At the trigger (both modes): ``triggered`` is set, ``CAP_TRIGGER_INDEX`` takes the trigger
+frame's entry, interrupt bit 6 is raised, the counters freeze when ``CAP_CTRL.freeze`` is set,
+and the tracer follows the trigger frame when ``CAP_CTRL.trace`` is set (section "Packet
+tracer"). ``CAP_MATCHES`` counts the matching frames since arm while recording (32 bits,
+wrapping). One frame is recorded per decision, so the buffer keeps up with any decision rate.
+
+Header bytes
+~~~~~~~~~~~~
+
+Every frame's first 128 bytes are written, as they pass on the core bus from the ingress
+aggregator to the parser, into a staging memory of ``CAP_STAGE_ROWS`` rows (128 at
+Edge-switch, 64 at Lab-min) indexed by the low bits of the packet tag, 16 columns of one
+8-byte lane each, with the tag. A recorded frame's row is read when its decision arrives and
+written with the metadata into the capture memory. The staging rows cover every frame between
+the core bus and the decision (the resolver holds at most ``DEC_FIFO_DEPTH`` frames, the
+parser fewer than ten); should a row have been overwritten by a later frame (its tag differs),
+the record is kept with ``hdr_lost`` set and undefined bytes. Bytes past the frame's length
+are undefined; ``hdr_bytes`` gives how many are the frame's.
+
+``TBL_CAPTURE`` (14)
+~~~~~~~~~~~~~~~~~~~~
+
+``READ`` only (else ``TBL_ERR_OP``). ``index = entry * 16 + w``, entry below ``CAP_ENTRIES``,
+``w`` 0 to 8, else ``TBL_ERR_RANGE``. ``w`` = 0..7: ``rdata`` byte ``i`` (bits ``8i+7:8i``) is
+frame byte ``16w + i``. ``w`` = 8: the metadata record below. Entries not written since arm
+read undefined data (``CAP_COUNT`` says which are written). Reads are served while recording
+runs, in a cycle without a capture write (capture writes come at most one per decision, so a
+read waits a few cycles at most at line rate).
+
+Metadata record (``w`` = 8):
+
+=========  ===============  ==========================================================
+Bits       Field            Meaning
+=========  ===============  ==========================================================
+11:0       tag              packet tag
+15:12      src_port         ingress port
+26:16      frame_len        frame bytes
+31:27      reserved         zero
+55:32      cycle            ``now`` when the decision was taken by the capture unit
+63:56      hdr_bytes        ``min(frame_len, 128)``
+74:64      presence         parse presence vector
+75         malformed        parse result
+79:76      malformed_cause  ``ita_malformed_e``
+80         fragmented       parse result
+81         rx_error         the frame ended with a tuser error
+82         injected         the frame came from the CPU port
+83         hdr_lost         the staging row was overwritten; bytes undefined
+85:84      action           ``ita_action_e``
+89:86      dst_port         decision's egress port (CPU port for a trap)
+92:90      queue            decision's queue
+93         mcast            multicast decision
+103:94     mcast_group      group
+104        mirror           mirror copy requested
+109:105    drop_reason      ``ita_drop_reason_e``
+113:110    trap_reason      ``ita_trap_reason_e``
+114        trigger          this record is the trigger frame
+115        match            the frame matched the trigger key
+127:116    reserved         zero
+=========  ===============  ==========================================================
+
+Packet tracer
+-------------
+
+A frame is traced when it enters the core bus with its inject metadata's ``trace`` bit (bit 12
+of the CPU inject header, ``ita_inject_hdr_t.trace``) and ``TRACE_CTRL.enable`` is set, or
+when it is the capture trigger frame and ``CAP_CTRL.trace`` is set. One frame is followed at a
+time: a traced frame that arrives while a trace is in progress is not followed and counted in
+``TRACE_STATUS.missed``. The record is assembled from what the frame's stages present at the
+top-level interfaces, each identified by the packet tag, or after the buffer by the frame's
+head cell:
+
+===================  ========================================================================
+Stage                Taken from
+===================  ========================================================================
+aggregator           the core-bus word that starts the frame: port, lane, cycle, length
+parser               the parse result with the tag: presence, offsets, 5-tuple, cause
+exact match          reserved (the lookup result carries no tag; recorded when it does)
+prefix match         reserved (as exact match)
+resolver             the decision with the tag: action, ports, queue, reasons, group, edit
+buffer               the stored-packet record with the tag: head cell, cells, abort
+admission, enqueue   the dequeue descriptor (queue, enqueue timestamp); occupancy,
+                     threshold and verdict reserved
+dequeue              the first dequeue response with the trace flag and the head cell
+replication          reserved (until the multicast replicator reports copies)
+editor               reserved
+egress               the dequeued queue's port
+===================  ========================================================================
+
+A trace completes, and its record is written and interrupt bit 8 raised, when:
+
+* the decision is a drop and the stored record has been seen (verdict 2), or the stored record
+  is aborted and the decision has been seen (verdict 3);
+* else at the dequeue (verdict 1);
+* else ``TRACE_TIMEOUT`` core cycles after both the decision and the stored record were seen
+  (verdict 4: not dequeued within the time, for example dropped at admission).
+
+For a capture-trigger trace the aggregator and parser stages come from the capture's copy
+(port, length, presence, malformed flags) and their other fields are zero, and the dequeue is
+matched by head cell, ingress port and length, since the frame carries no trace flag.
+
+Record store: ``TRACE_RECORDS`` = 4 records in a ring; trace number ``n`` (counted from 0 after
+reset or ``TRACE_CTRL.clear``) is record ``n mod 4``. ``TRACE_STATUS.done_count`` is the number
+of traces completed (8 bits, wrapping).
+
+``TBL_TRACE`` (15), ``READ`` only (else ``TBL_ERR_OP``): ``index = record * 8 + w``, record 0 to
+3, ``w`` 0 to 7, else ``TBL_ERR_RANGE``. Record layout (128-bit words; fields not listed and
+reserved fields are zero):
+
+====  ========  ===================  ======================================================
+w     Bits      Field                Meaning
+====  ========  ===================  ======================================================
+0     11:0      tag                  packet tag
+0     19:12     seq                  trace number, modulo 256
+0     30:20     stages               bit per stage recorded: 0 aggregator, 1 parser, 2 exact
+                                     match, 3 prefix match, 4 resolver, 5 buffer, 6
+                                     enqueue, 7 dequeue, 8 replication, 9 editor, 10 egress
+0     31        by_trigger           traced as the capture trigger frame
+0     34:32     verdict              1 dequeued, 2 dropped by the resolver, 3 aborted by the
+                                     buffer, 4 not dequeued within ``TRACE_TIMEOUT``
+0     38:35     agg_port             ingress port
+0     41:39     agg_lane             start lane on the core bus
+0     65:42     agg_cycle            cycle of the starting word
+0     76:66     frame_len            frame bytes
+1     10:0      presence             parse presence vector
+1     11        malformed
+1     15:12     malformed_cause
+1     16        fragmented
+1     24:17     payload_offset
+1     112:25    hdr_offset           11 offsets of 8 bits, ``ita_pres_e`` order from bit 25
+1     120:113   ip_proto
+2     127:0     src_ip
+3     127:0     dst_ip
+4     15:0      l4_src_port
+4     31:16     l4_dst_port
+4     55:32     parse_cycle          cycle of the parse result
+4     56        em_dst_hit           reserved (exact match)
+4     60:57     em_dst_port          reserved
+4     61        em_src_hit           reserved
+4     65:62     em_src_port          reserved
+4     80:66     em_src_index         reserved
+4     81        lpm_hit              reserved (prefix match)
+4     93:82     lpm_nexthop          reserved
+5     1:0       action               ``ita_action_e``
+5     5:2       dst_port
+5     8:6       queue
+5     9         mcast
+5     19:10     mcast_group
+5     20        mirror
+5     24:21     mirror_port
+5     29:25     drop_reason
+5     33:30     trap_reason
+5     34        l3_routed
+5     46:35     nexthop              edit next hop
+5     70:47     dec_cycle            cycle of the decision
+5     84:71     head_cell            stored packet
+5     89:85     cells
+5     90        aborted
+5     95:91     abort_reason
+5     119:96    stored_cycle
+6     6:0       qid                  queue of the dequeued copy
+6     30:7      enq_cycle            enqueue timestamp (join)
+6     63:32     admission            reserved (occupancy, threshold, verdict)
+6     87:64     deq_cycle            cycle of the dequeue response
+6     111:88    latency              ``deq_cycle - enq_cycle`` modulo 2^24
+6     112       copy                 a replicated copy
+6     113       deq_mirror           a mirror copy
+6     119:114   copies               reserved (replication)
+7     3:0       egress_port          ``qid / queues_per_port``
+7     127:4     edits                reserved (editor)
+====  ========  ===================  ======================================================
+
+Interrupts
+----------
+
+Three sources of the control unit's interrupt registers, each a one-cycle pulse:
+
+=====  ==================  ==========================================================
+Bit    Source              Condition
+=====  ==================  ==========================================================
+6      capture_trigger     the capture trigger frame was recorded (and the counters
+                           froze if ``CAP_CTRL.freeze``)
+7      capture_done        recording stopped: the buffer is full (until full), or the
+                           ``N`` frames after the trigger are recorded (ring)
+8      trace_done          a trace record was written
+=====  ==================  ==========================================================
+
+Registers (0x0B00 - 0x0CFF)
+---------------------------
+
+Served by ``ita_obs_regs`` through the control unit's register file (which decodes the range
+and passes the word offset, the write data and the strobes); every other address of the range
+is unmapped (SLVERR). Byte strobes are honoured; a WO1 bit acts only with its lane strobed.
+
+=========  =====================  =====  =================================================
+Address    Register               Type   Fields
+=========  =====================  =====  =================================================
+0x0B00     ``FREEZE``             mixed  [0] frozen (RO); [1] release (WO1); [2] freeze
+                                         (WO1)
+0x0B04     ``HIST_CFG``           RW     [23:0] base (reset 64); [28:24] shift (reset 6;
+                                         values above 23 act as 23)
+0x0B10     ``CAP_CTRL``           mixed  [0] arm (WO1); [1] stop (WO1); [4] mode (RW: 0
+                                         until full, 1 ring); [5] freeze (RW); [6] trace
+                                         (RW); reset 0
+0x0B14     ``CAP_POST``           RW     [8:0] frames recorded after the trigger in ring
+                                         mode (reset 0)
+0x0B18     ``CAP_STATUS``         RO     [0] running; [1] triggered; [2] done; [3] wrapped;
+                                         [24:16] count (records held, 0 to
+                                         ``CAP_ENTRIES``)
+0x0B1C     ``CAP_INDEX``          RO     [8:0] write index (next entry); [24:16] trigger
+                                         index
+0x0B20     ``CAP_MATCHES``        RO     [31:0] matching frames since arm, wrapping
+0x0B40+4i  ``CAP_MATCH[i]``       RW     key bits 32i+31:32i, i = 0 to 15 (reset 0)
+0x0B80+4i  ``CAP_MASK[i]``        RW     mask of the same bits (reset 0)
+0x0C00     ``TRACE_CTRL``         mixed  [0] enable (RW, reset 1); [1] clear (WO1: forget
+                                         the records and the trace in progress, zero the
+                                         counts)
+0x0C04     ``TRACE_STATUS``       RO     [0] busy (a trace in progress); [7:4] records held
+                                         (0 to 4); [15:8] done_count; [31:16] missed
+                                         (saturating)
+0x0C08     ``TRACE_TIMEOUT``      RW     [23:0] core cycles (reset 0x100000)
+=========  =====================  =====  =================================================
+
+Reset values are those after the core reset. ``CAP_STATUS`` after reset: all zero (not
+running). Writing ``arm`` while running restarts the capture. ``stop`` sets ``done`` without
+an interrupt.
+
+Pipelines and timing
+--------------------
+
+Every memory follows the timing rule (address, data and enables from registers; read data
+registered before logic). Trigger match: the 512-bit compare is split into 16 word compares in
+one stage and their reduction in the next; the parse part is compared before the FIFO. Header
+staging: the bus word is registered, the per-column lane select, row and enable are computed
+into registers, then written. Capture: decision registered; FIFO head and staging read; match
+combined; recording decision and write index; memory write. Histogram: delay subtract, base
+subtract, shift and clamp, one stage each, then the bank. Watermarks: compare and update in one
+stage per queue; adder trees one add per stage.
+
+Parameters and checks
+---------------------
+
+``CFG`` sets ``NA``, ``NQ``, ``CAP_ENTRIES`` (a power of two, at most 512) and the staging
+depth. Elaboration checks: capture entries a power of two and at most 512, the histogram rows
+within the bank's index width. Assertions: one table response per request, the tag of a
+decision equal to the tag at the head of the parse-key FIFO, no FIFO overflow, capture writes
+at most one per cycle, no read of the staging row in flight.
+
+Verification status
+-------------------
+
+Written before the RTL. Tests come from the reference model written from this chapter.
