@@ -74,10 +74,7 @@ Features not built yet
   with ``DROP_DMAC_MISS``), mirroring; the decision's mirror and multicast fields are zero. The
   queue manager's replicator ports are tied off at the top level.
 * Packet editor: routed frames leave with their received MACs, TTL and checksum.
-* Observability beyond the counters: queue watermarks, latency histograms, the capture buffer,
-  the packet tracer and their interrupts.
-* Port and reason counters in SRAM (they are in flops), a deeper cuckoo search for a 97 % MAC
-  table fill, snapshot refusal while a snapshot runs, queue-pointer writes and a per-queue
+* A deeper cuckoo search for a 97 % MAC table fill, queue-pointer writes and a per-queue
   stop-and-flush command.
 * ``make pnr`` is not implemented (it fails with a message); ``make mutants`` runs, but its
   table of deliberate test bugs (``dv/mutants/mutants.tsv``) is empty in this release, so it
@@ -369,3 +366,24 @@ Substitutions
   (``dv/tests/cases/ita_reg_table.svh``) are written by ``sw/ita_reg_gen.py`` through the
   systemrdl-compiler API, because PeakRDL has no reStructuredText or SystemVerilog-table
   exporter on PyPI; the C header comes from the PeakRDL-cheader exporter.
+
+Observability unit
+------------------
+
+* The packet tracer records no exact-match, prefix-match, admission (occupancy, threshold,
+  verdict), replication or editor fields: the interfaces it observes carry no packet tag for
+  them (the lookup responses, the statistics events). The record reserves the fields and its
+  stage mask leaves their bits clear.
+* A frame dropped at admission leaves its trace open until ``TRACE_TIMEOUT`` (verdict 4,
+  "not dequeued within the timeout"): no observed interface reports the admission verdict
+  with a tag. While a trace waits, every other traced frame is counted as missed.
+* A trace of the capture trigger frame whose stored record passed before the trigger
+  recognises its dequeue by queue, ingress port and frame length only; another frame with the
+  same three dequeued first is taken for it.
+* The capture records frames at the resolver's output; drops decided later (admission, buffer
+  exhaustion, aborts) are not in the capture record's decision fields.
+* The header staging has 128 rows (Edge-switch) and 64 (Lab-min) indexed by the packet tag;
+  should more frames than that be between the core bus and the decision, the record is kept
+  with ``hdr_lost`` set (reasoned bound: the resolver holds at most 32 frames and the parser
+  fewer than ten; not measured).
+

@@ -637,3 +637,213 @@ int ita_nexthop_read(const ita_dev_t *dev, uint32_t index, ita_nexthop_t *nh,
     }
     return rc;
 }
+
+/* ---------------------------------------------------------------------------------------- */
+/* Observability                                                                            */
+/* ---------------------------------------------------------------------------------------- */
+
+/* Field of a register value, by its generated mask and position. */
+#define FIELD(value, name) (((value) & name##_bm) >> name##_bp)
+
+int ita_freeze(const ita_dev_t *dev, int set)
+{
+    return ita_reg_write(dev, REG(FREEZE),
+                         set ? ITA_REGS__FREEZE__FREEZE_bm : ITA_REGS__FREEZE__RELEASE_bm);
+}
+
+int ita_frozen(const ita_dev_t *dev, int *frozen)
+{
+    uint32_t value = 0;
+    int rc;
+    rc = ita_reg_read(dev, REG(FREEZE), &value);
+    *frozen = (int)FIELD(value, ITA_REGS__FREEZE__FROZEN);
+    return rc;
+}
+
+int ita_watermark_read(const ita_dev_t *dev, uint32_t index, uint32_t *cells, uint32_t *bytes)
+{
+    ita_tbl_result_t result;
+    int rc;
+    rc = ita_tbl_access(dev, ITA_TBL_WATERMARK, ITA_OP_READ, index, NULL, 0, 2, &result);
+    *cells = result.rdata[0];
+    *bytes = result.rdata[1];
+    return rc;
+}
+
+int ita_hist_config(const ita_dev_t *dev, uint32_t base, unsigned shift)
+{
+    uint32_t value;
+    if (base > (ITA_REGS__HIST_CFG__BASE_bm >> ITA_REGS__HIST_CFG__BASE_bp) || shift > 23u) {
+        return ITA_ERR_ARG;
+    }
+    value = (base << ITA_REGS__HIST_CFG__BASE_bp) |
+            ((uint32_t)shift << ITA_REGS__HIST_CFG__SHIFT_bp);
+    return ita_reg_write(dev, REG(HIST_CFG), value);
+}
+
+int ita_hist_read(const ita_dev_t *dev, int snapshot, unsigned qid, unsigned bin,
+                  uint64_t *frames, uint64_t *bytes)
+{
+    ita_tbl_result_t result;
+    uint32_t index;
+    int rc;
+    if (bin >= ITA_HIST_BINS || qid >= (dev->num_ports + 1u) * dev->queues_per_port) {
+        return ITA_ERR_ARG;
+    }
+    index = (uint32_t)qid * ITA_HIST_BINS + bin + (snapshot ? (1u << 12) : 0u);
+    rc = ita_tbl_access(dev, ITA_TBL_HIST, ITA_OP_READ, index, NULL, 0, 4, &result);
+    *frames = ((uint64_t)result.rdata[1] << 32) | result.rdata[0];
+    *bytes = ((uint64_t)result.rdata[3] << 32) | result.rdata[2];
+    return rc;
+}
+
+int ita_capture_trigger(const ita_dev_t *dev, const uint32_t match[ITA_CAP_KEY_WORDS],
+                        const uint32_t mask[ITA_CAP_KEY_WORDS])
+{
+    unsigned word;
+    int rc = ITA_OK;
+    for (word = 0; word < ITA_CAP_KEY_WORDS && rc == ITA_OK; word++) {
+        rc = ita_reg_write(dev, (uint16_t)(REG(CAP_MATCH) + 4u * word), match[word]);
+        if (rc == ITA_OK) {
+            rc = ita_reg_write(dev, (uint16_t)(REG(CAP_MASK) + 4u * word), mask[word]);
+        }
+    }
+    return rc;
+}
+
+int ita_capture_arm(const ita_dev_t *dev, unsigned mode, int freeze, int trace, unsigned post)
+{
+    uint32_t ctrl;
+    int rc;
+    if (mode > ITA_CAP_MODE_RING) {
+        return ITA_ERR_ARG;
+    }
+    rc = ita_reg_write(dev, REG(CAP_POST), post << ITA_REGS__CAP_POST__POST_bp);
+    if (rc != ITA_OK) {
+        return rc;
+    }
+    ctrl = ITA_REGS__CAP_CTRL__ARM_bm | ((uint32_t)mode << ITA_REGS__CAP_CTRL__MODE_bp) |
+           (freeze ? ITA_REGS__CAP_CTRL__FREEZE_bm : 0u) |
+           (trace ? ITA_REGS__CAP_CTRL__TRACE_bm : 0u);
+    return ita_reg_write(dev, REG(CAP_CTRL), ctrl);
+}
+
+int ita_capture_stop(const ita_dev_t *dev)
+{
+    uint32_t ctrl = 0;
+    int rc;
+    /* Keeps mode, freeze and trace. */
+    rc = ita_reg_read(dev, REG(CAP_CTRL), &ctrl);
+    if (rc != ITA_OK) {
+        return rc;
+    }
+    return ita_reg_write(dev, REG(CAP_CTRL), ctrl | ITA_REGS__CAP_CTRL__STOP_bm);
+}
+
+int ita_capture_status(const ita_dev_t *dev, ita_cap_status_t *status)
+{
+    uint32_t value = 0;
+    uint32_t index = 0;
+    uint32_t matches = 0;
+    int rc;
+    rc = ita_reg_read(dev, REG(CAP_STATUS), &value);
+    if (rc == ITA_OK) {
+        rc = ita_reg_read(dev, REG(CAP_INDEX), &index);
+    }
+    if (rc == ITA_OK) {
+        rc = ita_reg_read(dev, REG(CAP_MATCHES), &matches);
+    }
+    status->running = (int)FIELD(value, ITA_REGS__CAP_STATUS__RUNNING);
+    status->triggered = (int)FIELD(value, ITA_REGS__CAP_STATUS__TRIGGERED);
+    status->done = (int)FIELD(value, ITA_REGS__CAP_STATUS__DONE);
+    status->wrapped = (int)FIELD(value, ITA_REGS__CAP_STATUS__WRAPPED);
+    status->count = FIELD(value, ITA_REGS__CAP_STATUS__COUNT);
+    status->wr_index = FIELD(index, ITA_REGS__CAP_INDEX__WR_INDEX);
+    status->trigger_index = FIELD(index, ITA_REGS__CAP_INDEX__TRIGGER_INDEX);
+    status->matches = matches;
+    return rc;
+}
+
+int ita_capture_read(const ita_dev_t *dev, unsigned entry, uint8_t hdr[ITA_CAP_HDR_BYTES],
+                     uint32_t meta[4])
+{
+    ita_tbl_result_t result;
+    unsigned word;
+    unsigned byte;
+    int rc;
+    /* index = entry * 16 + w: w 0 to 7 header bytes 16w to 16w + 15, w 8 the metadata. */
+    for (word = 0; hdr != NULL && word < ITA_CAP_HDR_BYTES / 16u; word++) {
+        rc = ita_tbl_access(dev, ITA_TBL_CAPTURE, ITA_OP_READ, entry * 16u + word, NULL, 0, 4,
+                            &result);
+        if (rc != ITA_OK) {
+            return rc;
+        }
+        for (byte = 0; byte < 16u; byte++) {
+            hdr[16u * word + byte] = (uint8_t)(result.rdata[byte / 4u] >> (8u * (byte % 4u)));
+        }
+    }
+    rc = ita_tbl_access(dev, ITA_TBL_CAPTURE, ITA_OP_READ, entry * 16u + 8u, NULL, 0, 4,
+                        &result);
+    for (word = 0; word < 4u; word++) {
+        meta[word] = result.rdata[word];
+    }
+    return rc;
+}
+
+int ita_trace_config(const ita_dev_t *dev, int enable, uint32_t timeout)
+{
+    int rc;
+    if (timeout > (ITA_REGS__TRACE_TIMEOUT__CYCLES_bm >> ITA_REGS__TRACE_TIMEOUT__CYCLES_bp)) {
+        return ITA_ERR_ARG;
+    }
+    rc = ita_reg_write(dev, REG(TRACE_TIMEOUT), timeout << ITA_REGS__TRACE_TIMEOUT__CYCLES_bp);
+    if (rc != ITA_OK) {
+        return rc;
+    }
+    return ita_reg_write(dev, REG(TRACE_CTRL), enable ? ITA_REGS__TRACE_CTRL__ENABLE_bm : 0u);
+}
+
+int ita_trace_clear(const ita_dev_t *dev)
+{
+    uint32_t ctrl = 0;
+    int rc;
+    rc = ita_reg_read(dev, REG(TRACE_CTRL), &ctrl);
+    if (rc != ITA_OK) {
+        return rc;
+    }
+    return ita_reg_write(dev, REG(TRACE_CTRL), ctrl | ITA_REGS__TRACE_CTRL__CLEAR_bm);
+}
+
+int ita_trace_status(const ita_dev_t *dev, ita_trace_status_t *status)
+{
+    uint32_t value = 0;
+    int rc;
+    rc = ita_reg_read(dev, REG(TRACE_STATUS), &value);
+    status->busy = (int)FIELD(value, ITA_REGS__TRACE_STATUS__BUSY);
+    status->held = FIELD(value, ITA_REGS__TRACE_STATUS__HELD);
+    status->done_count = FIELD(value, ITA_REGS__TRACE_STATUS__DONE_COUNT);
+    status->missed = FIELD(value, ITA_REGS__TRACE_STATUS__MISSED);
+    return rc;
+}
+
+int ita_trace_read(const ita_dev_t *dev, unsigned record, uint32_t words[4 * ITA_TRACE_WORDS])
+{
+    ita_tbl_result_t result;
+    unsigned word;
+    unsigned part;
+    int rc;
+    if (record >= ITA_TRACE_RECORDS) {
+        return ITA_ERR_ARG;
+    }
+    for (word = 0; word < ITA_TRACE_WORDS; word++) {
+        rc = ita_tbl_access(dev, ITA_TBL_TRACE, ITA_OP_READ, record * ITA_TRACE_WORDS + word,
+                            NULL, 0, 4, &result);
+        if (rc != ITA_OK) {
+            return rc;
+        }
+        for (part = 0; part < 4u; part++) {
+            words[4u * word + part] = result.rdata[part];
+        }
+    }
+    return ITA_OK;
+}

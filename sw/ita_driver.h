@@ -60,7 +60,9 @@ typedef enum {
     ITA_TBL_MCAST = 13,
     ITA_TBL_CAPTURE = 14,
     ITA_TBL_TRACE = 15,
-    ITA_TBL_SCHED = 16
+    ITA_TBL_SCHED = 16,
+    ITA_TBL_WATERMARK = 18,
+    ITA_TBL_HIST = 19
 } ita_table_t;
 
 /* Table operations (the package's ita_tbl_op_e). */
@@ -79,7 +81,8 @@ typedef enum {
     ITA_TBL_ERR_FULL = 2,
     ITA_TBL_ERR_MISS = 3,
     ITA_TBL_ERR_OP = 4,
-    ITA_TBL_ERR_TIMEOUT = 5
+    ITA_TBL_ERR_TIMEOUT = 5,
+    ITA_TBL_ERR_BUSY = 6      /* a snapshot read while a snapshot is being taken */
 } ita_tbl_status_t;
 
 /* Interrupt sources: bits of IRQ_STATUS, IRQ_ENABLE and IRQ_RAW, from the register
@@ -90,9 +93,13 @@ typedef enum {
 #define ITA_IRQ_BUFFER_EXHAUSTED ITA_REGS__IRQ_STATUS__BUFFER_EXHAUSTED_bm
 #define ITA_IRQ_SNAP_DONE ITA_REGS__IRQ_STATUS__SNAP_DONE_bm
 #define ITA_IRQ_LEARN_LOST ITA_REGS__IRQ_STATUS__LEARN_LOST_bm
+#define ITA_IRQ_CAPTURE_TRIGGER ITA_REGS__IRQ_STATUS__CAPTURE_TRIGGER_bm
+#define ITA_IRQ_CAPTURE_DONE ITA_REGS__IRQ_STATUS__CAPTURE_DONE_bm
+#define ITA_IRQ_TRACE_DONE ITA_REGS__IRQ_STATUS__TRACE_DONE_bm
 #define ITA_IRQ_ALL                                                                     \
     (ITA_IRQ_TBL_TIMEOUT | ITA_IRQ_INSERT_FAIL | ITA_IRQ_INGRESS_OVERFLOW |             \
-     ITA_IRQ_BUFFER_EXHAUSTED | ITA_IRQ_SNAP_DONE | ITA_IRQ_LEARN_LOST)
+     ITA_IRQ_BUFFER_EXHAUSTED | ITA_IRQ_SNAP_DONE | ITA_IRQ_LEARN_LOST |                \
+     ITA_IRQ_CAPTURE_TRIGGER | ITA_IRQ_CAPTURE_DONE | ITA_IRQ_TRACE_DONE)
 
 /* Learn and age event counters (LEARN_NEW .. AGE_SWEEPS), the package's ita_learn_evt_e. */
 typedef enum {
@@ -289,6 +296,70 @@ int ita_nexthop_write(const ita_dev_t *dev, uint32_t index, const ita_nexthop_t 
                       ita_tbl_status_t *status);
 int ita_nexthop_read(const ita_dev_t *dev, uint32_t index, ita_nexthop_t *nh,
                      ita_tbl_status_t *status);
+
+/* Observability: counter freeze (every counter, histogram bin and watermark stops at one cycle
+ * boundary; set 1 freezes now, 0 releases). */
+int ita_freeze(const ita_dev_t *dev, int set);
+int ita_frozen(const ita_dev_t *dev, int *frozen);
+
+/* Watermarks (TBL_WATERMARK): the highest cells and bytes since the last read, which restarts
+ * them from the current occupancy. */
+#define ITA_WM_QUEUE(qid) ((uint32_t)(qid))
+#define ITA_WM_PORT(port) (0x100u + (uint32_t)(port))
+#define ITA_WM_BUFFER 0x200u
+int ita_watermark_read(const ita_dev_t *dev, uint32_t index, uint32_t *cells, uint32_t *bytes);
+
+/* Latency histogram: bin edges (bin 0 below base, bins 1 to 6 of width 2^shift from base, bin
+ * 7 the rest; core cycles), and one bin of a queue, live or from the last snapshot. */
+#define ITA_HIST_BINS 8u
+int ita_hist_config(const ita_dev_t *dev, uint32_t base, unsigned shift);
+int ita_hist_read(const ita_dev_t *dev, int snapshot, unsigned qid, unsigned bin,
+                  uint64_t *frames, uint64_t *bytes);
+
+/* Capture buffer. The trigger key is 512 bits in 16 words (layout in the observability
+ * chapter); a frame matches when (key ^ match) & mask is zero. */
+#define ITA_CAP_KEY_WORDS 16u
+#define ITA_CAP_HDR_BYTES 128u
+#define ITA_CAP_MODE_UNTIL_FULL 0u
+#define ITA_CAP_MODE_RING 1u
+typedef struct {
+    int running;
+    int triggered;
+    int done;
+    int wrapped;
+    uint32_t count;          /* records held */
+    uint32_t wr_index;       /* next entry (the oldest once wrapped) */
+    uint32_t trigger_index;  /* entry of the trigger frame */
+    uint32_t matches;        /* matching frames since arm */
+} ita_cap_status_t;
+int ita_capture_trigger(const ita_dev_t *dev, const uint32_t match[ITA_CAP_KEY_WORDS],
+                        const uint32_t mask[ITA_CAP_KEY_WORDS]);
+/* Empties the buffer and starts recording in the mode (ring: post frames after the trigger);
+ * freeze: the trigger freezes the counters; trace: the trigger frame is traced. */
+int ita_capture_arm(const ita_dev_t *dev, unsigned mode, int freeze, int trace, unsigned post);
+int ita_capture_stop(const ita_dev_t *dev);
+int ita_capture_status(const ita_dev_t *dev, ita_cap_status_t *status);
+/* One record: the frame's first 128 bytes (hdr may be NULL) and the metadata word (meta[0]
+ * holds bits 31:0). */
+int ita_capture_read(const ita_dev_t *dev, unsigned entry, uint8_t hdr[ITA_CAP_HDR_BYTES],
+                     uint32_t meta[4]);
+
+/* Packet tracer: enable (frames injected with the trace bit) and the dequeue timeout in core
+ * cycles; status; one record of 8 words of 128 bits (words[4 * w] holds bits 31:0 of word w),
+ * record 0 to 3 (trace n is record n mod 4). */
+#define ITA_TRACE_RECORDS 4u
+#define ITA_TRACE_WORDS 8u
+typedef struct {
+    int busy;
+    unsigned held;        /* records held, 0 to 4 */
+    unsigned done_count;  /* traces completed, modulo 256 */
+    unsigned missed;      /* traced frames not followed */
+} ita_trace_status_t;
+int ita_trace_config(const ita_dev_t *dev, int enable, uint32_t timeout);
+int ita_trace_clear(const ita_dev_t *dev);
+int ita_trace_status(const ita_dev_t *dev, ita_trace_status_t *status);
+int ita_trace_read(const ita_dev_t *dev, unsigned record,
+                   uint32_t words[4 * ITA_TRACE_WORDS]);
 
 #ifdef __cplusplus
 }

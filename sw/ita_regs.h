@@ -112,6 +112,18 @@ extern "C" {
 #define ITA_REGS__IRQ_STATUS__LEARN_LOST_bp 5
 #define ITA_REGS__IRQ_STATUS__LEARN_LOST_bw 1
 #define ITA_REGS__IRQ_STATUS__LEARN_LOST_reset 0x0
+#define ITA_REGS__IRQ_STATUS__CAPTURE_TRIGGER_bm 0x40
+#define ITA_REGS__IRQ_STATUS__CAPTURE_TRIGGER_bp 6
+#define ITA_REGS__IRQ_STATUS__CAPTURE_TRIGGER_bw 1
+#define ITA_REGS__IRQ_STATUS__CAPTURE_TRIGGER_reset 0x0
+#define ITA_REGS__IRQ_STATUS__CAPTURE_DONE_bm 0x80
+#define ITA_REGS__IRQ_STATUS__CAPTURE_DONE_bp 7
+#define ITA_REGS__IRQ_STATUS__CAPTURE_DONE_bw 1
+#define ITA_REGS__IRQ_STATUS__CAPTURE_DONE_reset 0x0
+#define ITA_REGS__IRQ_STATUS__TRACE_DONE_bm 0x100
+#define ITA_REGS__IRQ_STATUS__TRACE_DONE_bp 8
+#define ITA_REGS__IRQ_STATUS__TRACE_DONE_bw 1
+#define ITA_REGS__IRQ_STATUS__TRACE_DONE_reset 0x0
 
 // reg - ita_regs.IRQ_ENABLE
 #define ITA_REGS__IRQ_ENABLE__TBL_TIMEOUT_bm 0x1
@@ -138,6 +150,18 @@ extern "C" {
 #define ITA_REGS__IRQ_ENABLE__LEARN_LOST_bp 5
 #define ITA_REGS__IRQ_ENABLE__LEARN_LOST_bw 1
 #define ITA_REGS__IRQ_ENABLE__LEARN_LOST_reset 0x0
+#define ITA_REGS__IRQ_ENABLE__CAPTURE_TRIGGER_bm 0x40
+#define ITA_REGS__IRQ_ENABLE__CAPTURE_TRIGGER_bp 6
+#define ITA_REGS__IRQ_ENABLE__CAPTURE_TRIGGER_bw 1
+#define ITA_REGS__IRQ_ENABLE__CAPTURE_TRIGGER_reset 0x0
+#define ITA_REGS__IRQ_ENABLE__CAPTURE_DONE_bm 0x80
+#define ITA_REGS__IRQ_ENABLE__CAPTURE_DONE_bp 7
+#define ITA_REGS__IRQ_ENABLE__CAPTURE_DONE_bw 1
+#define ITA_REGS__IRQ_ENABLE__CAPTURE_DONE_reset 0x0
+#define ITA_REGS__IRQ_ENABLE__TRACE_DONE_bm 0x100
+#define ITA_REGS__IRQ_ENABLE__TRACE_DONE_bp 8
+#define ITA_REGS__IRQ_ENABLE__TRACE_DONE_bw 1
+#define ITA_REGS__IRQ_ENABLE__TRACE_DONE_reset 0x0
 
 // reg - ita_regs.IRQ_RAW
 #define ITA_REGS__IRQ_RAW__TBL_TIMEOUT_bm 0x1
@@ -164,6 +188,18 @@ extern "C" {
 #define ITA_REGS__IRQ_RAW__LEARN_LOST_bp 5
 #define ITA_REGS__IRQ_RAW__LEARN_LOST_bw 1
 #define ITA_REGS__IRQ_RAW__LEARN_LOST_reset 0x0
+#define ITA_REGS__IRQ_RAW__CAPTURE_TRIGGER_bm 0x40
+#define ITA_REGS__IRQ_RAW__CAPTURE_TRIGGER_bp 6
+#define ITA_REGS__IRQ_RAW__CAPTURE_TRIGGER_bw 1
+#define ITA_REGS__IRQ_RAW__CAPTURE_TRIGGER_reset 0x0
+#define ITA_REGS__IRQ_RAW__CAPTURE_DONE_bm 0x80
+#define ITA_REGS__IRQ_RAW__CAPTURE_DONE_bp 7
+#define ITA_REGS__IRQ_RAW__CAPTURE_DONE_bw 1
+#define ITA_REGS__IRQ_RAW__CAPTURE_DONE_reset 0x0
+#define ITA_REGS__IRQ_RAW__TRACE_DONE_bm 0x100
+#define ITA_REGS__IRQ_RAW__TRACE_DONE_bp 8
+#define ITA_REGS__IRQ_RAW__TRACE_DONE_bw 1
+#define ITA_REGS__IRQ_RAW__TRACE_DONE_reset 0x0
 
 // reg - ita_regs.MISS_POLICY
 #define ITA_REGS__MISS_POLICY__POLICY_bm 0x3
@@ -476,6 +512,142 @@ typedef struct __attribute__ ((__packed__)) {
 #define ITA_REGS__SNAP_CTRL__BUSY_bw 1
 #define ITA_REGS__SNAP_CTRL__BUSY_reset 0x0
 
+// reg - ita_regs.FREEZE
+#define ITA_REGS__FREEZE__FROZEN_bm 0x1
+#define ITA_REGS__FREEZE__FROZEN_bp 0
+#define ITA_REGS__FREEZE__FROZEN_bw 1
+#define ITA_REGS__FREEZE__FROZEN_reset 0x0
+#define ITA_REGS__FREEZE__RELEASE_bm 0x2
+#define ITA_REGS__FREEZE__RELEASE_bp 1
+#define ITA_REGS__FREEZE__RELEASE_bw 1
+#define ITA_REGS__FREEZE__RELEASE_reset 0x0
+#define ITA_REGS__FREEZE__FREEZE_bm 0x4
+#define ITA_REGS__FREEZE__FREEZE_bp 2
+#define ITA_REGS__FREEZE__FREEZE_bw 1
+#define ITA_REGS__FREEZE__FREEZE_reset 0x0
+
+// reg - ita_regs.HIST_CFG
+#define ITA_REGS__HIST_CFG__BASE_bm 0xffffff
+#define ITA_REGS__HIST_CFG__BASE_bp 0
+#define ITA_REGS__HIST_CFG__BASE_bw 24
+#define ITA_REGS__HIST_CFG__BASE_reset 0x40
+#define ITA_REGS__HIST_CFG__SHIFT_bm 0x1f000000
+#define ITA_REGS__HIST_CFG__SHIFT_bp 24
+#define ITA_REGS__HIST_CFG__SHIFT_bw 5
+#define ITA_REGS__HIST_CFG__SHIFT_reset 0x6
+
+// reg - ita_regs.CAP_CTRL
+#define ITA_REGS__CAP_CTRL__ARM_bm 0x1
+#define ITA_REGS__CAP_CTRL__ARM_bp 0
+#define ITA_REGS__CAP_CTRL__ARM_bw 1
+#define ITA_REGS__CAP_CTRL__ARM_reset 0x0
+#define ITA_REGS__CAP_CTRL__STOP_bm 0x2
+#define ITA_REGS__CAP_CTRL__STOP_bp 1
+#define ITA_REGS__CAP_CTRL__STOP_bw 1
+#define ITA_REGS__CAP_CTRL__STOP_reset 0x0
+#define ITA_REGS__CAP_CTRL__MODE_bm 0x10
+#define ITA_REGS__CAP_CTRL__MODE_bp 4
+#define ITA_REGS__CAP_CTRL__MODE_bw 1
+#define ITA_REGS__CAP_CTRL__MODE_reset 0x0
+#define ITA_REGS__CAP_CTRL__FREEZE_bm 0x20
+#define ITA_REGS__CAP_CTRL__FREEZE_bp 5
+#define ITA_REGS__CAP_CTRL__FREEZE_bw 1
+#define ITA_REGS__CAP_CTRL__FREEZE_reset 0x0
+#define ITA_REGS__CAP_CTRL__TRACE_bm 0x40
+#define ITA_REGS__CAP_CTRL__TRACE_bp 6
+#define ITA_REGS__CAP_CTRL__TRACE_bw 1
+#define ITA_REGS__CAP_CTRL__TRACE_reset 0x0
+
+// reg - ita_regs.CAP_POST
+#define ITA_REGS__CAP_POST__POST_bm 0x1ff
+#define ITA_REGS__CAP_POST__POST_bp 0
+#define ITA_REGS__CAP_POST__POST_bw 9
+#define ITA_REGS__CAP_POST__POST_reset 0x0
+
+// reg - ita_regs.CAP_STATUS
+#define ITA_REGS__CAP_STATUS__RUNNING_bm 0x1
+#define ITA_REGS__CAP_STATUS__RUNNING_bp 0
+#define ITA_REGS__CAP_STATUS__RUNNING_bw 1
+#define ITA_REGS__CAP_STATUS__RUNNING_reset 0x0
+#define ITA_REGS__CAP_STATUS__TRIGGERED_bm 0x2
+#define ITA_REGS__CAP_STATUS__TRIGGERED_bp 1
+#define ITA_REGS__CAP_STATUS__TRIGGERED_bw 1
+#define ITA_REGS__CAP_STATUS__TRIGGERED_reset 0x0
+#define ITA_REGS__CAP_STATUS__DONE_bm 0x4
+#define ITA_REGS__CAP_STATUS__DONE_bp 2
+#define ITA_REGS__CAP_STATUS__DONE_bw 1
+#define ITA_REGS__CAP_STATUS__DONE_reset 0x0
+#define ITA_REGS__CAP_STATUS__WRAPPED_bm 0x8
+#define ITA_REGS__CAP_STATUS__WRAPPED_bp 3
+#define ITA_REGS__CAP_STATUS__WRAPPED_bw 1
+#define ITA_REGS__CAP_STATUS__WRAPPED_reset 0x0
+#define ITA_REGS__CAP_STATUS__COUNT_bm 0x3ff0000
+#define ITA_REGS__CAP_STATUS__COUNT_bp 16
+#define ITA_REGS__CAP_STATUS__COUNT_bw 10
+#define ITA_REGS__CAP_STATUS__COUNT_reset 0x0
+
+// reg - ita_regs.CAP_INDEX
+#define ITA_REGS__CAP_INDEX__WR_INDEX_bm 0x1ff
+#define ITA_REGS__CAP_INDEX__WR_INDEX_bp 0
+#define ITA_REGS__CAP_INDEX__WR_INDEX_bw 9
+#define ITA_REGS__CAP_INDEX__WR_INDEX_reset 0x0
+#define ITA_REGS__CAP_INDEX__TRIGGER_INDEX_bm 0x1ff0000
+#define ITA_REGS__CAP_INDEX__TRIGGER_INDEX_bp 16
+#define ITA_REGS__CAP_INDEX__TRIGGER_INDEX_bw 9
+#define ITA_REGS__CAP_INDEX__TRIGGER_INDEX_reset 0x0
+
+// reg - ita_regs.CAP_MATCHES
+#define ITA_REGS__CAP_MATCHES__COUNT_bm 0xffffffff
+#define ITA_REGS__CAP_MATCHES__COUNT_bp 0
+#define ITA_REGS__CAP_MATCHES__COUNT_bw 32
+#define ITA_REGS__CAP_MATCHES__COUNT_reset 0x0
+
+// reg - ita_regs.CAP_MATCH[]
+#define ITA_REGS__CAP_MATCHX__VALUE_bm 0xffffffff
+#define ITA_REGS__CAP_MATCHX__VALUE_bp 0
+#define ITA_REGS__CAP_MATCHX__VALUE_bw 32
+#define ITA_REGS__CAP_MATCHX__VALUE_reset 0x0
+
+// reg - ita_regs.CAP_MASK[]
+#define ITA_REGS__CAP_MASKX__VALUE_bm 0xffffffff
+#define ITA_REGS__CAP_MASKX__VALUE_bp 0
+#define ITA_REGS__CAP_MASKX__VALUE_bw 32
+#define ITA_REGS__CAP_MASKX__VALUE_reset 0x0
+
+// reg - ita_regs.TRACE_CTRL
+#define ITA_REGS__TRACE_CTRL__ENABLE_bm 0x1
+#define ITA_REGS__TRACE_CTRL__ENABLE_bp 0
+#define ITA_REGS__TRACE_CTRL__ENABLE_bw 1
+#define ITA_REGS__TRACE_CTRL__ENABLE_reset 0x1
+#define ITA_REGS__TRACE_CTRL__CLEAR_bm 0x2
+#define ITA_REGS__TRACE_CTRL__CLEAR_bp 1
+#define ITA_REGS__TRACE_CTRL__CLEAR_bw 1
+#define ITA_REGS__TRACE_CTRL__CLEAR_reset 0x0
+
+// reg - ita_regs.TRACE_STATUS
+#define ITA_REGS__TRACE_STATUS__BUSY_bm 0x1
+#define ITA_REGS__TRACE_STATUS__BUSY_bp 0
+#define ITA_REGS__TRACE_STATUS__BUSY_bw 1
+#define ITA_REGS__TRACE_STATUS__BUSY_reset 0x0
+#define ITA_REGS__TRACE_STATUS__HELD_bm 0x70
+#define ITA_REGS__TRACE_STATUS__HELD_bp 4
+#define ITA_REGS__TRACE_STATUS__HELD_bw 3
+#define ITA_REGS__TRACE_STATUS__HELD_reset 0x0
+#define ITA_REGS__TRACE_STATUS__DONE_COUNT_bm 0xff00
+#define ITA_REGS__TRACE_STATUS__DONE_COUNT_bp 8
+#define ITA_REGS__TRACE_STATUS__DONE_COUNT_bw 8
+#define ITA_REGS__TRACE_STATUS__DONE_COUNT_reset 0x0
+#define ITA_REGS__TRACE_STATUS__MISSED_bm 0xffff0000
+#define ITA_REGS__TRACE_STATUS__MISSED_bp 16
+#define ITA_REGS__TRACE_STATUS__MISSED_bw 16
+#define ITA_REGS__TRACE_STATUS__MISSED_reset 0x0
+
+// reg - ita_regs.TRACE_TIMEOUT
+#define ITA_REGS__TRACE_TIMEOUT__CYCLES_bm 0xffffff
+#define ITA_REGS__TRACE_TIMEOUT__CYCLES_bp 0
+#define ITA_REGS__TRACE_TIMEOUT__CYCLES_bw 24
+#define ITA_REGS__TRACE_TIMEOUT__CYCLES_reset 0x100000
+
 // addrmap - ita_regs
 typedef struct __attribute__ ((__packed__)) {
     uint32_t ID;
@@ -538,10 +710,26 @@ typedef struct __attribute__ ((__packed__)) {
     uint32_t TBL_RESULT_INDEX;
     uint8_t RESERVED_838_8ff[0xc8];
     uint32_t SNAP_CTRL;
+    uint8_t RESERVED_904_aff[0x1fc];
+    uint32_t FREEZE;
+    uint32_t HIST_CFG;
+    uint8_t RESERVED_b08_b0f[0x8];
+    uint32_t CAP_CTRL;
+    uint32_t CAP_POST;
+    uint32_t CAP_STATUS;
+    uint32_t CAP_INDEX;
+    uint32_t CAP_MATCHES;
+    uint8_t RESERVED_b24_b3f[0x1c];
+    uint32_t CAP_MATCH[16];
+    uint32_t CAP_MASK[16];
+    uint8_t RESERVED_bc0_bff[0x40];
+    uint32_t TRACE_CTRL;
+    uint32_t TRACE_STATUS;
+    uint32_t TRACE_TIMEOUT;
 } ita_regs_t;
 
 
-static_assert(sizeof(ita_regs_t) == 0x904, "Packing error");
+static_assert(sizeof(ita_regs_t) == 0xc0c, "Packing error");
 
 #ifdef __cplusplus
 }

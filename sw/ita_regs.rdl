@@ -103,6 +103,9 @@ addrmap ita_regs #(
         field { desc = "A frame was dropped for buffer exhaustion (DROP_BUFFER_FULL or DROP_ABORT_EXHAUSTED)."; } buffer_exhausted[3:3] = 0;
         field { desc = "A counter snapshot completed."; } snap_done[4:4] = 0;
         field { desc = "A learn was lost at the exact-match engine's full learn queue."; } learn_lost[5:5] = 0;
+        field { desc = "The capture trigger frame was recorded."; } capture_trigger[6:6] = 0;
+        field { desc = "Capture recording stopped: buffer full, or the frames after the trigger recorded in ring mode."; } capture_done[7:7] = 0;
+        field { desc = "A packet-trace record was written."; } trace_done[8:8] = 0;
     } IRQ_STATUS @ 0x0100;
 
     reg {
@@ -116,6 +119,9 @@ addrmap ita_regs #(
         field { desc = "A frame was dropped for buffer exhaustion (DROP_BUFFER_FULL or DROP_ABORT_EXHAUSTED)."; } buffer_exhausted[3:3] = 0;
         field { desc = "A counter snapshot completed."; } snap_done[4:4] = 0;
         field { desc = "A learn was lost at the exact-match engine's full learn queue."; } learn_lost[5:5] = 0;
+        field { desc = "The capture trigger frame was recorded."; } capture_trigger[6:6] = 0;
+        field { desc = "Capture recording stopped: buffer full, or the frames after the trigger recorded in ring mode."; } capture_done[7:7] = 0;
+        field { desc = "A packet-trace record was written."; } trace_done[8:8] = 0;
     } IRQ_ENABLE @ 0x0104;
 
     reg {
@@ -129,6 +135,9 @@ addrmap ita_regs #(
         field { desc = "A frame was dropped for buffer exhaustion (DROP_BUFFER_FULL or DROP_ABORT_EXHAUSTED)."; } buffer_exhausted[3:3] = 0;
         field { desc = "A counter snapshot completed."; } snap_done[4:4] = 0;
         field { desc = "A learn was lost at the exact-match engine's full learn queue."; } learn_lost[5:5] = 0;
+        field { desc = "The capture trigger frame was recorded."; } capture_trigger[6:6] = 0;
+        field { desc = "Capture recording stopped: buffer full, or the frames after the trigger recorded in ring mode."; } capture_done[7:7] = 0;
+        field { desc = "A packet-trace record was written."; } trace_done[8:8] = 0;
     } IRQ_RAW @ 0x0108;
 
     // ----------------------------------------------------------------------------------------
@@ -391,7 +400,7 @@ addrmap ita_regs #(
         name = "Table status";
         field { hw = w; desc = "An access is in progress."; } busy[0:0] = 0;
         field { hw = w; desc = "An access completed since the last go."; } done[1:1] = 0;
-        field { hw = w; desc = "Status of the last access (ita_tbl_status_e): 0 OK, 1 range, 2 full, 3 miss, 4 operation, 5 timeout."; }
+        field { hw = w; desc = "Status of the last access (ita_tbl_status_e): 0 OK, 1 range, 2 full, 3 miss, 4 operation, 5 timeout, 6 busy (a snapshot read while a snapshot is taken)."; }
             status[4:2] = 0;
     } TBL_STATUS @ 0x0830;
 
@@ -407,10 +416,96 @@ addrmap ita_regs #(
 
     reg {
         name = "Counter snapshot control";
-        field { sw = rw; hw = r; singlepulse; desc = "Write 1 to take a snapshot of every counter (ignored while busy); reads 0."; }
+        field { sw = rw; hw = r; singlepulse; desc = "Write 1 to take a snapshot of every counter and histogram bin; refused while busy (the write answers SLVERR); reads 0."; }
             go[0:0] = 0;
         field { sw = rw; hw = r; desc = "Restart the live counters from zero at the snapshot point."; }
             clear[1:1] = 0;
         field { hw = w; desc = "A snapshot is being copied."; } busy[8:8] = 0;
     } SNAP_CTRL @ 0x0900;
+
+    // ----------------------------------------------------------------------------------------
+    // Observability: counter freeze, histogram, capture, tracer (0x0B00 - 0x0CFF)
+    // ----------------------------------------------------------------------------------------
+
+    reg {
+        name = "Counter freeze";
+        desc = "While frozen no counter, histogram bin or watermark takes an event; all stop at one cycle boundary.";
+        field { hw = w; desc = "The counters are frozen (by the capture trigger or by software)."; } frozen[0:0] = 0;
+        field { sw = rw; hw = r; singlepulse; desc = "Write 1 to release the freeze; reads 0."; } release[1:1] = 0;
+        field { sw = rw; hw = r; singlepulse; desc = "Write 1 to freeze the counters now; reads 0."; } freeze[2:2] = 0;
+    } FREEZE @ 0x0B00;
+
+    reg {
+        name = "Latency histogram bin edges";
+        desc = "Bin 0: delay below base; bin k (1 to 6): base + (k-1) * 2^shift up to base + k * 2^shift; bin 7: the rest. Delays in core cycles.";
+        field { sw = rw; hw = r; desc = "Base B in core cycles."; } base[23:0] = 64;
+        field { sw = rw; hw = r; desc = "Bin width 2^shift; values above 23 act as 23."; } shift[28:24] = 6;
+    } HIST_CFG @ 0x0B04;
+
+    reg {
+        name = "Capture control";
+        field { sw = rw; hw = r; singlepulse; desc = "Write 1 to empty the buffer and start recording; reads 0."; } arm[0:0] = 0;
+        field { sw = rw; hw = r; singlepulse; desc = "Write 1 to stop recording; reads 0."; } stop[1:1] = 0;
+        field { sw = rw; hw = r; desc = "0: record every matching frame until full; 1: ring of every frame, stopping CAP_POST frames after the trigger."; } mode[4:4] = 0;
+        field { sw = rw; hw = r; desc = "The trigger freezes the counters."; } freeze[5:5] = 0;
+        field { sw = rw; hw = r; desc = "The trigger frame is traced."; } trace[6:6] = 0;
+    } CAP_CTRL @ 0x0B10;
+
+    reg {
+        name = "Capture frames after the trigger";
+        field { sw = rw; hw = r; desc = "Ring mode: frames recorded after the trigger (at most CAP_ENTRIES - 1)."; } post[8:0] = 0;
+    } CAP_POST @ 0x0B14;
+
+    reg {
+        name = "Capture status";
+        default hw = w;
+        field { desc = "Recording."; } running[0:0] = 0;
+        field { desc = "The trigger frame has been recorded."; } triggered[1:1] = 0;
+        field { desc = "Recording stopped (full, post-trigger frames recorded, or stop)."; } done[2:2] = 0;
+        field { desc = "The write index has wrapped."; } wrapped[3:3] = 0;
+        field { desc = "Records held, 0 to CAP_ENTRIES."; } count[25:16] = 0;
+    } CAP_STATUS @ 0x0B18;
+
+    reg {
+        name = "Capture indices";
+        default hw = w;
+        field { desc = "Next entry written (the oldest record once wrapped)."; } wr_index[8:0] = 0;
+        field { desc = "Entry of the trigger frame."; } trigger_index[24:16] = 0;
+    } CAP_INDEX @ 0x0B1C;
+
+    reg {
+        name = "Capture matching frames";
+        field { hw = w; desc = "Frames that matched the trigger key since arm, while recording; wraps."; } count[31:0] = 0;
+    } CAP_MATCHES @ 0x0B20;
+
+    reg {
+        name = "Capture trigger match value";
+        field { sw = rw; hw = r; desc = "Trigger key bits 32i+31:32i (layout in the observability chapter)."; } value[31:0] = 0;
+    } CAP_MATCH[16] @ 0x0B40 += 4;
+
+    reg {
+        name = "Capture trigger mask";
+        field { sw = rw; hw = r; desc = "1: the key bit must equal CAP_MATCH; 0: ignored."; } value[31:0] = 0;
+    } CAP_MASK[16] @ 0x0B80 += 4;
+
+    reg {
+        name = "Tracer control";
+        field { sw = rw; hw = r; desc = "Trace frames injected with the trace bit."; } enable[0:0] = 1;
+        field { sw = rw; hw = r; singlepulse; desc = "Write 1 to forget the records and the trace in progress and zero the counts; reads 0."; } clear[1:1] = 0;
+    } TRACE_CTRL @ 0x0C00;
+
+    reg {
+        name = "Tracer status";
+        default hw = w;
+        field { desc = "A trace is in progress or being written."; } busy[0:0] = 0;
+        field { desc = "Records held, 0 to 4."; } held[6:4] = 0;
+        field { desc = "Traces completed, modulo 256; trace n is record n mod 4."; } done_count[15:8] = 0;
+        field { desc = "Traced frames not followed (a trace was in progress); saturating."; } missed[31:16] = 0;
+    } TRACE_STATUS @ 0x0C04;
+
+    reg {
+        name = "Tracer timeout";
+        field { sw = rw; hw = r; desc = "Core cycles a trace waits for the dequeue after its decision and stored record."; } cycles[23:0] = 0x100000;
+    } TRACE_TIMEOUT @ 0x0C08;
 };
+

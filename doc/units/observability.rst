@@ -31,6 +31,7 @@ File                         Contents
                              merge, instances
 ``ita_obs_regs.sv``          registers 0x0B00-0x0CFF, interrupt pulses
 ``ita_obs_watermark.sv``     queue, port and buffer watermarks, ``TBL_WATERMARK``
+``ita_obs_sum_tree.sv``      pipelined adder tree of the port and buffer occupancy sums
 ``ita_obs_hist.sv``          latency binning, histogram bank, ``TBL_HIST``
 ``ita_obs_cap_stage.sv``     header-byte staging of every frame on the core bus
 ``ita_obs_cap_match.sv``     trigger key, match and mask of the parsed fields and the decision
@@ -45,7 +46,8 @@ Time base
 ``now`` is the number of core cycles since the core reset left, modulo 2^24
 (``ita_timestamp_t``), counted exactly as the queue manager counts the enqueue timestamp it
 writes into every packet's information (a counter reset to zero that adds one every cycle).
-Every cycle value in a capture or trace record is ``now`` of the cycle named.
+Every cycle value in a capture or trace record is ``now`` of the cycle named: the cycle of
+the handshake (bus word, parse result, decision, stored packet) or of the dequeue response.
 
 Counter freeze
 --------------
@@ -57,8 +59,10 @@ an event that another one missed. Events presented while frozen are not counted 
 Table reads, snapshots and read-and-clear of watermarks work while frozen (a read-and-clear
 restarts the watermark at the current occupancy, which it then keeps until the release).
 
-* Set by the capture trigger when ``CAP_CTRL.freeze`` is set (in the cycle after the trigger
-  frame's match is evaluated), or by software (``FREEZE.freeze``).
+* Set by the capture trigger when ``CAP_CTRL.freeze`` is set, or by software
+  (``FREEZE.freeze``). For the trigger: when the trigger frame's decision handshake is in cycle
+  ``t``, events presented to the unit in cycle ``t + 3`` and before are counted, those from
+  ``t + 4`` on are not (decision registered, match, capture decision, freeze register).
 * Cleared only by software (``FREEZE.release``); a release and a set in the same cycle leave it
   set. Counting resumes with the events presented in the cycle after the release.
 * ``FREEZE.frozen`` reads it. A freeze raises no interrupt of its own: a freeze by the trigger
@@ -208,7 +212,8 @@ recorded frame after arm is entry 0.
 
 * **Until full** (mode 0): every matching frame is recorded at the next entry. The first
   match is the trigger. When the buffer holds ``CAP_ENTRIES`` records, recording stops
-  (``done``) and interrupt bit 7 is raised.
+  (``done``) and interrupt bit 7 is raised; the write index has then wrapped to 0 (and
+  ``wrapped`` is set).
 * **Ring** (mode 1): every frame is recorded, the oldest entry being overwritten once the
   buffer has wrapped. The first matching frame is the trigger and is recorded; then ``N`` =
   ``CAP_POST`` more frames are recorded (``N`` at most ``CAP_ENTRIES - 1``; larger values act as
@@ -254,7 +259,7 @@ Bits       Field            Meaning
 15:12      src_port         ingress port
 26:16      frame_len        frame bytes
 31:27      reserved         zero
-55:32      cycle            ``now`` when the decision was taken by the capture unit
+55:32      cycle            ``now`` of the decision handshake
 63:56      hdr_bytes        ``min(frame_len, 128)``
 74:64      presence         parse presence vector
 75         malformed        parse result
@@ -312,9 +317,18 @@ A trace completes, and its record is written and interrupt bit 8 raised, when:
 * else ``TRACE_TIMEOUT`` core cycles after both the decision and the stored record were seen
   (verdict 4: not dequeued within the time, for example dropped at admission).
 
-For a capture-trigger trace the aggregator and parser stages come from the capture's copy
-(port, length, presence, malformed flags) and their other fields are zero, and the dequeue is
-matched by head cell, ingress port and length, since the frame carries no trace flag.
+When several apply in one cycle the first in the order dequeue, resolver drop (2), buffer
+abort (3), timeout (4) gives the verdict; a frame with a drop decision and an aborted stored
+record therefore ends with verdict 2.
+
+The dequeue is recognised by the stored head cell (unique while the packet is in the
+buffer), the ingress port and the frame length; the trace flag of the dequeue descriptor is
+not needed. For a capture-trigger trace the aggregator, parser and resolver stages come from
+the capture's metadata (port, length, presence, malformed flags, decision) and their other
+fields are zero; its stored record may have passed before the trigger, in which case the
+dequeue is recognised by queue, ingress port and length, which another frame of the same port,
+length and queue dequeued first can also match (listed in the known issues). A trigger trace
+of a drop ends at once (verdict 2).
 
 Record store: ``TRACE_RECORDS`` = 4 records in a ring; trace number ``n`` (counted from 0 after
 reset or ``TRACE_CTRL.clear``) is record ``n mod 4``. ``TRACE_STATUS.done_count`` is the number
@@ -422,7 +436,7 @@ Address    Register               Type   Fields
 0x0B14     ``CAP_POST``           RW     [8:0] frames recorded after the trigger in ring
                                          mode (reset 0)
 0x0B18     ``CAP_STATUS``         RO     [0] running; [1] triggered; [2] done; [3] wrapped;
-                                         [24:16] count (records held, 0 to
+                                         [25:16] count (records held, 0 to
                                          ``CAP_ENTRIES``)
 0x0B1C     ``CAP_INDEX``          RO     [8:0] write index (next entry); [24:16] trigger
                                          index
@@ -466,4 +480,8 @@ at most one per cycle, no read of the staging row in flight.
 Verification status
 -------------------
 
-Written before the RTL. Tests come from the reference model written from this chapter.
+Lint: Verilator ``-Wall --lint-only`` and slang on the top level in both shipped
+configurations, behavioural and with the macro models, and Verible's format check on the
+unit's files. The unit has no testbench of its own; its tests are top-level tests with the
+reference model, written from this chapter (test plan). What was run is listed in the test
+plan and the known issues.

@@ -46,8 +46,9 @@ Bank                 Rows           Updated by             Edge-switch         L
 A port's dropped frames and bytes and a reason's counters have two sources (drops before the bus
 and drops at the join), which may hit the same port or reason in the same cycle; they are kept
 in two banks each and added when read. Every bank has a live RAM and a snapshot RAM of the same
-shape (``ita_ram_1r1w``, one write and one read port). At Edge-switch the queue banks (9216 bits
-each) map onto register-file macros, the others stay in flops (at most 4096 bits each).
+shape (``ita_ram_1r1w``, one write and one read port). Every bank's RAMs map onto the platform's
+register-file macros (the RAM wrapper's ``FORCE_MACROS``, since most banks are smaller than the
+wrapper's flop limit of 4,096 bits), so every counter is in SRAM, none in flops.
 
 Event rates and how they fit
 ----------------------------
@@ -143,7 +144,8 @@ carries the global epoch of the cycle in which it entered stage 0.
 3. The copier walks every row with copy operations in the bank's idle slots. A row already
    touched since the snapshot point needs no copy (same epoch); every other row is copied by its
    copy operation.
-4. ``o_snap_done`` pulses one cycle after the last bank has written its last copy. Every
+4. ``o_snap_done`` pulses one cycle after the last bank, the histogram bank included, has
+   written its last copy. Every
    operation that had to copy a row entered its bank before the copy operation of that row, so
    the snapshot RAMs are complete at that point.
 
@@ -163,7 +165,8 @@ data), then
   taken in a different cycle; both parts only grow, so the sum lies between the counter's value
   at the first and at the second read;
 * snapshot: both snapshot RAMs are read through their own read ports at once; zero until the
-  first snapshot has completed;
+  first snapshot has completed; refused with ``TBL_ERR_BUSY`` while a snapshot is being copied
+  (it would mix old and new rows);
 
 then the two parts are added in two 32-bit stages. Latency from the request pulse to the
 response pulse, counted from the RTL stages: about 10 cycles for a live read when the bank has
@@ -179,8 +182,9 @@ Parameters and checks
 ---------------------
 
 ``CFG`` sets ``NA`` (port rows) and ``NQ`` (queue rows). Elaboration checks: ports and queues fit
-the 7-bit entity field of the index layout, bank rows between 2 and 128. Assertions: event ports
-and queues in range, table requests only while idle, one-cycle responses, live rows returned
+the 7-bit entity field of the index layout, bank rows between 2 and 1024 (the latency
+histogram's bank, chapter :doc:`observability`, is an ``ita_stats_bank`` of eight rows per
+queue). Assertions: event ports and queues in range, table requests only while idle, one-cycle responses, live rows returned
 only for a read, read requests held until taken, a copy start only while no copy runs, and the
 forwarding source holding the same row.
 

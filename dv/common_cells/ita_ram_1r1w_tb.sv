@@ -6,12 +6,14 @@
 // runs on WR_PERIOD_PS and the reader on RD_PERIOD_PS; neither touches an address the other
 // used within three periods of the slower clock (the wrapper's usage rule). Each read is
 // checked exactly one read-clock cycle later. EXP_MACROS and the expected tiling are checked
-// as in ita_ram_1p_tb, including the number of entries packed per macro row.
+// as in ita_ram_1p_tb, including the number of entries packed per macro row; FORCE_MACROS
+// maps an array of any size onto the macros.
 module ita_ram_1r1w_tb #(
     parameter int unsigned DEPTH         = 1024,
     parameter int unsigned WIDTH         = 20,
     parameter bit          DUAL_CLOCK    = 1'b0,
     parameter bit          WR_PIPE       = 1'b0,
+    parameter bit          FORCE_MACROS  = 1'b0,
     parameter int unsigned WR_PERIOD_PS  = 1600,
     parameter int unsigned RD_PERIOD_PS  = 1600,
     parameter int unsigned NUM_OPS       = 20000,
@@ -57,10 +59,11 @@ module ita_ram_1r1w_tb #(
   assign rd_clk_port = DUAL_CLOCK ? rd_clk : 1'b0;
 
   ita_ram_1r1w #(
-      .DEPTH     (DEPTH),
-      .WIDTH     (WIDTH),
-      .DUAL_CLOCK(DUAL_CLOCK),
-      .WR_PIPE   (WR_PIPE)
+      .DEPTH       (DEPTH),
+      .WIDTH       (WIDTH),
+      .DUAL_CLOCK  (DUAL_CLOCK),
+      .WR_PIPE     (WR_PIPE),
+      .FORCE_MACROS(FORCE_MACROS)
   ) dut (
       .i_clk    (wr_clk),
       .i_rd_clk (rd_clk_port),

@@ -64,6 +64,8 @@ module ita_ctrl_tb #(
   localparam logic [15:0] A_TBL_STATUS = 16'h0830;
   localparam logic [15:0] A_TBL_RESULT_INDEX = 16'h0834;
   localparam logic [15:0] A_SNAP_CTRL = 16'h0900;
+  localparam logic [15:0] A_OBS_FIRST = 16'h0B00;  // observability stand-in block, 4 words
+  localparam logic [15:0] A_OBS_LAST = 16'h0B0C;
   localparam logic [31:0] ID_VALUE = 32'h4954_4153;
   localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
   localparam int unsigned IRQ_TIMEOUT = 0;
@@ -124,6 +126,16 @@ module ita_ctrl_tb #(
   ita_age_cfg_t                    age_cfg;
   ita_learn_stats_t                learn_stats;  // random constant values, read back
   logic                            learn_lost;
+  // Observability register port: a four-word register block at 0x0B00 - 0x0B0C stands for the
+  // unit; every other offset of 0x0B00 - 0x0CFF is unmapped. Interrupt sources 6 to 8.
+  logic             [         2:0] obs_irq;
+  logic             [         6:0] obs_addr;
+  logic                            obs_wr;
+  logic             [        31:0] obs_wdata;
+  logic             [         3:0] obs_wstrb;
+  logic             [        31:0] obs_rdata;
+  logic                            obs_mapped;
+  logic             [        31:0] obs_regs                                                   [4];
 
   initial begin
     ctrl_clk = 1'b0;
@@ -181,10 +193,32 @@ module ita_ctrl_tb #(
       .i_insert_fail (insert_fail),
       .i_evt_idrop   (evt_idrop),
       .i_evt_drop    (evt_drop),
+      .i_obs_irq     (obs_irq),
       .o_snap_go     (snap_go),
       .o_snap_clear  (snap_clear),
-      .i_snap_done   (snap_done)
+      .i_snap_done   (snap_done),
+      .o_obs_addr    (obs_addr),
+      .o_obs_wr      (obs_wr),
+      .o_obs_wdata   (obs_wdata),
+      .o_obs_wstrb   (obs_wstrb),
+      .i_obs_rdata   (obs_rdata),
+      .i_obs_mapped  (obs_mapped)
   );
+
+  // The observability register block stand-in: read data and decode of the offset in the same
+  // cycle, writes merged under the strobes.
+  assign obs_mapped = (obs_addr < 7'd4);
+  assign obs_rdata  = obs_mapped ? obs_regs[obs_addr[1:0]] : 32'h0;
+
+  always_ff @(posedge core_clk) begin
+    if (!core_rst_n) begin
+      foreach (obs_regs[k]) obs_regs[k] <= '0;
+    end else if (obs_wr && obs_mapped) begin
+      for (int lane = 0; lane < 4; lane++) begin
+        if (obs_wstrb[lane]) obs_regs[obs_addr[1:0]][8*lane+:8] <= obs_wdata[8*lane+:8];
+      end
+    end
+  end
 
   int errors = 0;
   function automatic void fail(string msg);
@@ -463,8 +497,9 @@ module ita_ctrl_tb #(
   // ------------------------------------------------------------------------------------------
 
   logic [31:0] m_scratch;
-  logic [ 5:0] m_irq_raw;
-  logic [ 5:0] m_irq_en;
+  logic [ 8:0] m_irq_raw;
+  logic [ 8:0] m_irq_en;
+  logic [31:0] m_obs                                                                           [ 4];
   logic        m_move                                                                          [NA];
   logic [15:0] m_limit                                                                         [NA];
   logic        m_age_en;
@@ -492,9 +527,10 @@ module ita_ctrl_tb #(
   logic [31:0] m_scratch_alt;
 
   task automatic model_reset();
-    m_scratch    = '0;
-    m_irq_raw    = '0;
-    m_irq_en     = '0;
+    m_scratch = '0;
+    m_irq_raw = '0;
+    m_irq_en  = '0;
+    foreach (m_obs[k]) m_obs[k] = '0;
     m_miss       = 2'd0;
     m_cell_limit = 15'(NUM_CELLS);
     for (int p = 0; p < NA; p++) begin
@@ -563,6 +599,7 @@ module ita_ctrl_tb #(
     if (w inside {A_TBL_CMD, A_TBL_INDEX, A_TBL_STATUS, A_TBL_RESULT_INDEX, A_SNAP_CTRL})
       return 1'b1;
     if (w >= A_TBL_WDATA0 && w <= A_TBL_RDATA0 + 16'hC) return 1'b1;
+    if (w >= A_OBS_FIRST && w <= A_OBS_LAST) return 1'b1;
     return 1'b0;
   endfunction
 
@@ -579,6 +616,7 @@ module ita_ctrl_tb #(
     end
     if (w >= A_LEARN_NEW && w <= A_AGE_SWEEPS) return learn_stats.events[(w-A_LEARN_NEW)>>2];
     if (w >= A_TBL_WDATA0 && w < A_TBL_WDATA0 + 16'h10) return m_wdata[w[3:2]];
+    if (w >= A_OBS_FIRST && w <= A_OBS_LAST) return m_obs[w[3:2]];
     if (w >= A_TBL_RDATA0 && w < A_TBL_RDATA0 + 16'h10) begin
       known = m_rdata_known;
       return m_rdata[w[3:2]];
@@ -596,9 +634,9 @@ module ita_ctrl_tb #(
         known = !m_stale_scratch;
         return m_scratch;
       end
-      A_IRQ_STATUS: return {26'd0, m_irq_raw & m_irq_en};
-      A_IRQ_ENABLE: return {26'd0, m_irq_en};
-      A_IRQ_RAW: return {26'd0, m_irq_raw};
+      A_IRQ_STATUS: return {23'd0, m_irq_raw & m_irq_en};
+      A_IRQ_ENABLE: return {23'd0, m_irq_en};
+      A_IRQ_RAW: return {23'd0, m_irq_raw};
       A_AGE_CTRL: return {31'd0, m_age_en};
       A_AGE_TIME: return m_age_time;
       A_AGE_STATUS: return {31'd0, learn_stats.age_busy};
@@ -653,6 +691,10 @@ module ita_ctrl_tb #(
       m_wdata[w[3:2]] = merge(m_wdata[w[3:2]], d, s);
       return;
     end
+    if (w >= A_OBS_FIRST && w <= A_OBS_LAST) begin
+      m_obs[w[3:2]] = merge(m_obs[w[3:2]], d, s);
+      return;
+    end
     case (w)
       A_SCRATCH: begin
         m_scratch       = merge(m_scratch, d, s);
@@ -660,11 +702,11 @@ module ita_ctrl_tb #(
       end
       A_IRQ_STATUS: begin
         v         = d & strb_mask(s);
-        m_irq_raw = m_irq_raw & ~v[5:0];
+        m_irq_raw = m_irq_raw & ~v[8:0];
       end
       A_IRQ_ENABLE: begin
-        v        = merge({26'd0, m_irq_en}, d, s);
-        m_irq_en = v[5:0];
+        v        = merge({23'd0, m_irq_en}, d, s);
+        m_irq_en = v[8:0];
       end
       A_AGE_CTRL: begin
         v        = merge({31'd0, m_age_en}, d, s);
@@ -783,7 +825,7 @@ module ita_ctrl_tb #(
   logic [15:0] mapped_list[$];
   function automatic void build_mapped_list();
     mapped_list.delete();
-    for (int unsigned a = 0; a < 16'h0A00; a += 4)
+    for (int unsigned a = 0; a < 16'h0D00; a += 4)
     if (is_mapped(16'(a))) mapped_list.push_back(16'(a));
   endfunction
 
@@ -1421,7 +1463,7 @@ module ita_ctrl_tb #(
       case (mode)
         0:       ra = wa;
         1:       ra = mapped_list[$urandom_range(mapped_list.size()-1)];
-        2:       ra = 16'h0A00 + 16'(4 * $urandom_range(255));  // unmapped
+        2:       ra = 16'h0E00 + 16'(4 * $urandom_range(127));  // unmapped
         default: ra = A_ID;
       endcase
       wd      = $urandom;
@@ -1483,11 +1525,21 @@ module ita_ctrl_tb #(
   task automatic phase_irq();
     ita_drop_reason_e other;
     for (int round = 0; round < 6; round++) begin
-      wr_model(A_IRQ_ENABLE, 32'($urandom_range(63)), 4'hF, "irq enable");
+      wr_model(A_IRQ_ENABLE, 32'($urandom_range(511)), 4'hF, "irq enable");
       check_irq("enable");
       case ($urandom_range(
-          4
+          5
       ))
+        5: begin
+          // One of the observability unit's sources (bits 6 to 8).
+          int unsigned src;
+          src = $urandom_range(2);
+          @(negedge core_clk);
+          obs_irq[src] = 1'b1;
+          @(negedge core_clk);
+          obs_irq          = '0;
+          m_irq_raw[6+src] = 1'b1;
+        end
         4: begin
           @(negedge core_clk);
           learn_lost = 1'b1;
@@ -1520,14 +1572,14 @@ module ita_ctrl_tb #(
       rd_check(A_IRQ_RAW, "IRQ_RAW");
       rd_check(A_IRQ_STATUS, "IRQ_STATUS");
       // A clear with the lane not strobed has no effect; then a strobed random clear.
-      wr_model(A_IRQ_STATUS, 32'h3F, 4'hE, "IRQ_STATUS clear unstrobed");
+      wr_model(A_IRQ_STATUS, 32'h1FF, 4'hC, "IRQ_STATUS clear unstrobed");
       rd_check(A_IRQ_RAW, "IRQ_RAW after unstrobed clear");
-      wr_model(A_IRQ_STATUS, 32'($urandom_range(63)), 4'hF, "IRQ_STATUS clear");
+      wr_model(A_IRQ_STATUS, 32'($urandom_range(511)), 4'hF, "IRQ_STATUS clear");
       rd_check(A_IRQ_RAW, "IRQ_RAW after clear");
       rd_check(A_IRQ_STATUS, "IRQ_STATUS after clear");
       check_irq("clear");
       // Writes to IRQ_RAW are ignored.
-      wr_model(A_IRQ_RAW, 32'h3F, 4'hF, "IRQ_RAW write");
+      wr_model(A_IRQ_RAW, 32'h1FF, 4'hF, "IRQ_RAW write");
       rd_check(A_IRQ_RAW, "IRQ_RAW after write");
     end
     // Both events pending and enabled, cleared one by one.
@@ -1559,8 +1611,8 @@ module ita_ctrl_tb #(
       else if (last_snap_clear !== clr)
         fail($sformatf("snapshot go: o_snap_clear %b, expected %b", last_snap_clear, clr));
       rd_check(A_SNAP_CTRL, "SNAP_CTRL busy");
-      // A go while busy is ignored.
-      wr(A_SNAP_CTRL, {30'd0, clr, 1'b1}, 4'h1, OKAY, "snapshot go while busy");
+      // A go while busy is refused: SLVERR and no pulse.
+      wr(A_SNAP_CTRL, {30'd0, clr, 1'b1}, 4'h1, SLVERR, "snapshot go while busy");
       repeat (4) @(negedge ctrl_clk);
       if (n_snap_go != n0 + 1) fail("snapshot go while busy sent a pulse");
       repeat ($urandom_range(20)) @(negedge core_clk);
@@ -1842,6 +1894,7 @@ module ita_ctrl_tb #(
     free_cells = (CELL_PTR_W + 1)'(NUM_CELLS);
     insert_fail = 1'b0;
     learn_lost = 1'b0;
+    obs_irq = '0;
     learn_stats = ita_learn_stats_t'({
       $urandom,
       $urandom,

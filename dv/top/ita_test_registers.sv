@@ -209,7 +209,7 @@ class ita_test_registers extends ita_test_base;
     expect_rd(16'h0020, 32'hFFFF_FFFF, 32'hFFFF_FFFF, "SCRATCH full");
     // Interrupts.
     expect_rd(16'h0100, 32'h0, 32'hFFFF_FFFF, "IRQ_STATUS reset");
-    check_rw(16'h0104, 32'h0, 32'h0000_003F, "IRQ_ENABLE");
+    check_rw(16'h0104, 32'h0, 32'h0000_01FF, "IRQ_ENABLE");
     expect_rd(16'h0108, 32'h0, 32'hFFFF_FFFF, "IRQ_RAW reset");
     // Learning and aging.
     check_rw(16'h0300, 32'h0, 32'h1, "AGE_CTRL");

@@ -149,8 +149,8 @@ class ita_test_sw_driver extends ita_test_base;
     expect_eq("free cells on the idle switch", ita_sw_out(0),
               env.cfg.buffer_bytes / ita_pkg::CELL_BYTES);
 
-    // A table without an owner in this build (TBL_TRACE) ends at once with TBL_ERR_OP.
-    drv(ita_sw_port::SW_TBL_READ, ita_pkg::TBL_TRACE, 5, .rc(rc));
+    // A table code without an owner (31, undefined) ends at once with TBL_ERR_OP.
+    drv(ita_sw_port::SW_TBL_READ, 31, 5, .rc(rc));
     expect_eq("access to an unowned table rc", rc, ITA_ERR_TABLE);
     expect_eq("access to an unowned table status", ita_sw_out(1), ita_pkg::TBL_ERR_OP);
     for (int k = 0; k < 4; k++) begin

@@ -10,8 +10,8 @@
 // takes the pending word (bypass), so the port behaviour equals WR_PIPE = 0. With DUAL_CLOCK =
 // 1 there is no bypass: the caller's no-read window grows by one write-clock cycle.
 // Storage: flops, or with ITA_USE_ASAP7_MACROS, when ita_ram_pkg::ita_regfile_use_macros says
-// so (always over FLOP_MAX_BITS), a tiling onto the ASAP7 1R1W register files
-// (ita_ram_pkg::ita_regfile_tiling). Narrow entries are packed 2**k per row of side-by-side
+// so (always over FLOP_MAX_BITS) or FORCE_MACROS is set, a tiling onto the ASAP7 1R1W register
+// files (ita_ram_pkg::ita_regfile_tiling). Narrow entries are packed 2**k per row of side-by-side
 // macros and written under the per-bit mask; the read selects the entry of the row after the
 // macro output. Without the define, arrays over FLOP_MAX_BITS are a behavioural model.
 // No reset: the contents are undefined until written.
@@ -22,6 +22,7 @@ module ita_ram_1r1w
     parameter int unsigned WIDTH = 32,
     parameter bit DUAL_CLOCK = 1'b0,
     parameter bit WR_PIPE = 1'b0,  // registered write stage (see header)
+    parameter bit FORCE_MACROS = 1'b0,  // with the macros enabled, use them at any size
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              i_clk,      // write port; read port too when DUAL_CLOCK = 0
@@ -41,7 +42,8 @@ module ita_ram_1r1w
 `else
   localparam bit MACROS_ENABLED = 1'b0;
 `endif
-  localparam bit USE_MACROS = MACROS_ENABLED && ita_regfile_use_macros(DEPTH, WIDTH);
+  localparam bit SIZE_MACROS = ita_regfile_use_macros(DEPTH, WIDTH);
+  localparam bit USE_MACROS = MACROS_ENABLED && (FORCE_MACROS || SIZE_MACROS);
   // The pending write is forwarded only when both ports share the clock.
   localparam bit BYPASS = WR_PIPE && !DUAL_CLOCK;
 

@@ -69,10 +69,18 @@ module ita_ctrl #(
     input logic i_insert_fail,  // exact-match insert fail
     input ita_pkg::ita_stat_evt_t i_evt_idrop,  // ingress drop events
     input ita_pkg::ita_stat_evt_t i_evt_drop,  // join drop events
+    input logic [ita_ctrl_pkg::OBS_IRQ_W-1:0] i_obs_irq,  // observability unit's sources
     // counter snapshot, core clock
     output logic o_snap_go,  // pulse
     output logic o_snap_clear,  // clear live on snapshot
-    input logic i_snap_done  // pulse
+    input logic i_snap_done,  // pulse
+    // observability registers (0x0B00 - 0x0CFF), core clock
+    output logic [ita_ctrl_pkg::OBS_ADDR_W-1:0] o_obs_addr,  // word offset in the range
+    output logic o_obs_wr,  // write pulse
+    output logic [31:0] o_obs_wdata,
+    output logic [3:0] o_obs_wstrb,
+    input logic [31:0] i_obs_rdata,  // of o_obs_addr, same cycle
+    input logic i_obs_mapped  // o_obs_addr is a register
 );
 
   import ita_pkg::*;
@@ -262,10 +270,17 @@ module ita_ctrl #(
       .i_insert_fail     (i_insert_fail),
       .i_evt_idrop       (i_evt_idrop),
       .i_evt_drop        (i_evt_drop),
+      .i_obs_irq         (i_obs_irq),
       .o_irq             (core_irq),
       .o_snap_go         (o_snap_go),
       .o_snap_clear      (o_snap_clear),
       .i_snap_done       (i_snap_done),
+      .o_obs_addr        (o_obs_addr),
+      .o_obs_wr          (o_obs_wr),
+      .o_obs_wdata       (o_obs_wdata),
+      .o_obs_wstrb       (o_obs_wstrb),
+      .i_obs_rdata       (i_obs_rdata),
+      .i_obs_mapped      (i_obs_mapped),
       .o_eng_start       (eng_start),
       .o_eng_tag         (eng_tag),
       .o_eng_req         (eng_req),

@@ -54,6 +54,10 @@ package ita_ctrl_pkg;
   localparam logic [15:0] REG_TBL_STATUS = 16'h0830;
   localparam logic [15:0] REG_TBL_RESULT_INDEX = 16'h0834;
   localparam logic [15:0] REG_SNAP_CTRL = 16'h0900;
+  // Observability registers, served by the observability unit: 128 words from 0x0B00.
+  localparam logic [15:0] REG_OBS_BASE = 16'h0B00;
+  localparam logic [15:0] REG_OBS_LAST = 16'h0CFC;
+  localparam int unsigned OBS_ADDR_W = 7;  // word offset within the range
   // Egress scheduler: SCHED_TIMEBASE, SCHED_OVERHEAD, SCHED_QUANTUM at words 0, 1, 2.
   localparam logic [15:0] REG_SCHED_BASE = 16'h0600;
   localparam int unsigned SCHED_REG_WORDS = 3;
@@ -80,9 +84,14 @@ package ita_ctrl_pkg;
     IRQ_INGRESS_OVF = 2,  // a frame was dropped for ingress FIFO overflow
     IRQ_BUFFER_EXH  = 3,  // a frame was dropped for buffer exhaustion (start or middle)
     IRQ_SNAP_DONE   = 4,  // a counter snapshot completed
-    IRQ_LEARN_LOST  = 5   // a learn was lost at the exact-match engine's full learn queue
+    IRQ_LEARN_LOST  = 5,  // a learn was lost at the exact-match engine's full learn queue
+    IRQ_CAP_TRIGGER = 6,  // the capture trigger frame was recorded
+    IRQ_CAP_DONE    = 7,  // capture recording stopped (full, or the frames after the trigger)
+    IRQ_TRACE_DONE  = 8   // a packet-trace record was written
   } ita_irq_e;
-  localparam int unsigned IRQ_W = 6;
+  localparam int unsigned IRQ_W = 9;
+  localparam int unsigned OBS_IRQ_W = 3;  // sources of the observability unit, from bit 6
+  localparam int unsigned OBS_IRQ_LSB = IRQ_CAP_TRIGGER;
 
   // TBL_CMD fields.
   localparam int unsigned TBL_CMD_TABLE_LSB = 0;  // [4:0] ita_table_e
@@ -116,39 +125,40 @@ package ita_ctrl_pkg;
   localparam logic [31:0] AGE_TIME_RESET = 32'd183105;
 
   // Register selected by a decoded access address (core-clock register file).
-  typedef enum logic [4:0] {
-    SEL_NONE             = 5'd0,   // unmapped: SLVERR
-    SEL_ID               = 5'd1,
-    SEL_VERSION          = 5'd2,
-    SEL_CFG_PORTS        = 5'd3,
-    SEL_CFG_BUFFER       = 5'd4,
-    SEL_CFG_MAC          = 5'd5,
-    SEL_CFG_ROUTES       = 5'd6,
-    SEL_CFG_TABLES       = 5'd7,
-    SEL_CFG_CAPTURE      = 5'd8,
-    SEL_SCRATCH          = 5'd9,
-    SEL_IRQ_STATUS       = 5'd10,
-    SEL_IRQ_ENABLE       = 5'd11,
-    SEL_IRQ_RAW          = 5'd12,
-    SEL_MISS_POLICY      = 5'd13,
-    SEL_ADM              = 5'd14,  // admission registers, by address
-    SEL_PORT_CTRL        = 5'd15,  // with a port index
-    SEL_PORT_VLAN        = 5'd16,  // with a port index
-    SEL_TBL_CMD          = 5'd17,
-    SEL_TBL_INDEX        = 5'd18,
-    SEL_TBL_WDATA        = 5'd19,  // with a word index
-    SEL_TBL_RDATA        = 5'd20,  // with a word index
-    SEL_TBL_STATUS       = 5'd21,
-    SEL_TBL_RESULT_INDEX = 5'd22,
-    SEL_SNAP_CTRL        = 5'd23,
-    SEL_FREE_CELLS       = 5'd24,
-    SEL_AGE_CTRL         = 5'd25,
-    SEL_AGE_TIME         = 5'd26,
-    SEL_AGE_STATUS       = 5'd27,
-    SEL_LEARN_EVT        = 5'd28,  // with an event index
-    SEL_PORT_LEARN_LIMIT = 5'd29,  // with a port index
-    SEL_SCHED            = 5'd30,  // egress scheduler registers, with a word index
-    SEL_L3               = 5'd31   // routing registers, 0x0500 - 0x05FF (ita_ctrl_l3_regs)
+  typedef enum logic [5:0] {
+    SEL_NONE             = 6'd0,   // unmapped: SLVERR
+    SEL_ID               = 6'd1,
+    SEL_VERSION          = 6'd2,
+    SEL_CFG_PORTS        = 6'd3,
+    SEL_CFG_BUFFER       = 6'd4,
+    SEL_CFG_MAC          = 6'd5,
+    SEL_CFG_ROUTES       = 6'd6,
+    SEL_CFG_TABLES       = 6'd7,
+    SEL_CFG_CAPTURE      = 6'd8,
+    SEL_SCRATCH          = 6'd9,
+    SEL_IRQ_STATUS       = 6'd10,
+    SEL_IRQ_ENABLE       = 6'd11,
+    SEL_IRQ_RAW          = 6'd12,
+    SEL_MISS_POLICY      = 6'd13,
+    SEL_ADM              = 6'd14,  // admission registers, by address
+    SEL_PORT_CTRL        = 6'd15,  // with a port index
+    SEL_PORT_VLAN        = 6'd16,  // with a port index
+    SEL_TBL_CMD          = 6'd17,
+    SEL_TBL_INDEX        = 6'd18,
+    SEL_TBL_WDATA        = 6'd19,  // with a word index
+    SEL_TBL_RDATA        = 6'd20,  // with a word index
+    SEL_TBL_STATUS       = 6'd21,
+    SEL_TBL_RESULT_INDEX = 6'd22,
+    SEL_SNAP_CTRL        = 6'd23,
+    SEL_FREE_CELLS       = 6'd24,
+    SEL_AGE_CTRL         = 6'd25,
+    SEL_AGE_TIME         = 6'd26,
+    SEL_AGE_STATUS       = 6'd27,
+    SEL_LEARN_EVT        = 6'd28,  // with an event index
+    SEL_PORT_LEARN_LIMIT = 6'd29,  // with a port index
+    SEL_SCHED            = 6'd30,  // egress scheduler registers, with a word index
+    SEL_L3               = 6'd31,  // routing registers, 0x0500 - 0x05FF (ita_ctrl_l3_regs)
+    SEL_OBS              = 6'd32   // observability registers, 0x0B00 - 0x0CFF, by word offset
   } ita_reg_sel_e;
 
   // ------------------------------------------------------------------------------------------

@@ -53,6 +53,7 @@ module ita_ctrl_regfile
     // interrupt sources and the aggregated interrupt (core clock, registered)
     input logic i_insert_fail,
     input logic i_learn_lost,
+    input logic [OBS_IRQ_W-1:0] i_obs_irq,  // pulses: capture trigger, capture done, trace done
     input ita_stat_evt_t i_evt_idrop,
     input ita_stat_evt_t i_evt_drop,
     output logic o_irq,
@@ -60,6 +61,13 @@ module ita_ctrl_regfile
     output logic o_snap_go,  // pulse
     output logic o_snap_clear,  // level, sampled with o_snap_go
     input logic i_snap_done,  // pulse
+    // observability registers (0x0B00 - 0x0CFF): word offset, write pulse, read data
+    output logic [OBS_ADDR_W-1:0] o_obs_addr,
+    output logic o_obs_wr,
+    output logic [AXIL_DATA_W-1:0] o_obs_wdata,
+    output logic [AXIL_STRB_W-1:0] o_obs_wstrb,
+    input logic [AXIL_DATA_W-1:0] i_obs_rdata,  // of o_obs_addr, same cycle
+    input logic i_obs_mapped,  // o_obs_addr is a register
     // table-access engine
     output logic o_eng_start,  // pulse
     output ita_reg_tag_t o_eng_tag,
@@ -177,6 +185,8 @@ module ita_ctrl_regfile
   logic                                          exec_write;
   logic             [            DW-1:0]         rd_value;
   logic                                          go_ignored;
+  logic                                          snap_refused;  // go while busy
+  logic                                          refused;  // answered SLVERR
   ita_reg_rsp_t                                  own_rsp_r;
   ita_reg_rsp_t                                  own_rsp_nxt;
   // Response register.
@@ -225,6 +235,10 @@ module ita_ctrl_regfile
   assign snap_start = exec_write && (sel_r == SEL_SNAP_CTRL) && req_r.wstrb[0]
                    && req_r.wdata[SNAP_GO_BIT] && !snap_busy_r;
   assign go_ignored = cmd_go_r && i_eng_busy;
+  assign snap_refused = exec_write && (sel_r == SEL_SNAP_CTRL) && req_r.wstrb[0]
+                     && req_r.wdata[SNAP_GO_BIT] && snap_busy_r;
+  // Refused accesses: a go while busy, an observability offset without a register.
+  assign refused = go_ignored || snap_refused || ((sel_r == SEL_OBS) && !i_obs_mapped);
 
   always_comb begin
     state_nxt = state_r;
@@ -284,6 +298,8 @@ module ita_ctrl_regfile
       sel_nxt = SEL_ADM;
     end else if (byte_addr[AXIL_ADDR_W-1:8] == REG_L3_BASE[AXIL_ADDR_W-1:8]) begin
       sel_nxt = SEL_L3;
+    end else if ((byte_addr >= REG_OBS_BASE) && (byte_addr <= REG_OBS_LAST)) begin
+      sel_nxt = SEL_OBS;
     end else if (word_base == REG_TBL_WDATA0) begin
       sel_nxt = SEL_TBL_WDATA;
     end else if (word_base == REG_TBL_RDATA0) begin
@@ -441,6 +457,7 @@ module ita_ctrl_regfile
       SEL_TBL_RESULT_INDEX: rd_value = DW'(i_eng_result_index);
       SEL_SCHED:            rd_value = sched_word(sched_cfg_r, word_r);
       SEL_L3:               rd_value = l3_rdata;
+      SEL_OBS:              rd_value = i_obs_rdata;
       SEL_SNAP_CTRL: begin
         rd_value[SNAP_CLEAR_BIT] = snap_clear_r;
         rd_value[SNAP_BUSY_BIT]  = snap_busy_r;
@@ -452,7 +469,7 @@ module ita_ctrl_regfile
   always_comb begin
     own_rsp_nxt.write  = req_r.write;
     own_rsp_nxt.tag    = req_r.tag;
-    own_rsp_nxt.slverr = (sel_r == SEL_NONE) || ((sel_r == SEL_L3) && !l3_mapped) || go_ignored;
+    own_rsp_nxt.slverr = (sel_r == SEL_NONE) || ((sel_r == SEL_L3) && !l3_mapped) || refused;
     own_rsp_nxt.rdata  = (req_r.write || own_rsp_nxt.slverr) ? '0 : rd_value;
   end
 
@@ -476,6 +493,13 @@ module ita_ctrl_regfile
       .o_l3_cfg    (o_l3_cfg),
       .i_ready     (i_l3_ready)
   );
+
+  // Observability registers (0x0B00 - 0x0CFF): served by the observability unit from the
+  // registered word offset; its read data and decode return in the execute step.
+  assign o_obs_addr      = OBS_ADDR_W'(req_r.addr - REG_OBS_BASE[AXIL_ADDR_W-1:2]);
+  assign o_obs_wr        = exec_write && (sel_r == SEL_OBS);
+  assign o_obs_wdata     = req_r.wdata;
+  assign o_obs_wstrb     = req_r.wstrb;
 
   // ------------------------------------------------------------------------------------------
   // Response register: the engine's held TBL_CMD response first, then this block's
@@ -743,6 +767,7 @@ module ita_ctrl_regfile
                            && (i_evt_drop.reason inside {DROP_BUFFER_FULL, DROP_ABORT_EXHAUSTED});
     irq_set[IRQ_SNAP_DONE] = i_snap_done;
     irq_set[IRQ_LEARN_LOST] = i_learn_lost;
+    irq_set[OBS_IRQ_LSB+:OBS_IRQ_W] = i_obs_irq;
   end
 
   // A clear and a new event of one bit in the same cycle leave the bit set.

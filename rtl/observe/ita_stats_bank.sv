@@ -218,10 +218,12 @@ module ita_stats_bank
   assign snap_rd_en = i_snap_rd_en && i_rst_n;
   assign snap_wr_en = op4_v_r && first4_r && i_rst_n;
 
+  // Counters live in register-file macros at every size (a small bank would otherwise be flops).
   ita_ram_1r1w #(
-      .DEPTH     (ROWS),
-      .WIDTH     (ROW_W),
-      .DUAL_CLOCK(1'b0)
+      .DEPTH       (ROWS),
+      .WIDTH       (ROW_W),
+      .DUAL_CLOCK  (1'b0),
+      .FORCE_MACROS(1'b1)
   ) u_live_ram (
       .i_clk    (i_clk),
       .i_rd_clk (i_clk),
@@ -403,9 +405,10 @@ module ita_stats_bank
   end
 
   ita_ram_1r1w #(
-      .DEPTH     (ROWS),
-      .WIDTH     (ROW_W),
-      .DUAL_CLOCK(1'b0)
+      .DEPTH       (ROWS),
+      .WIDTH       (ROW_W),
+      .DUAL_CLOCK  (1'b0),
+      .FORCE_MACROS(1'b1)
   ) u_snap_ram (
       .i_clk    (i_clk),
       .i_rd_clk (i_clk),

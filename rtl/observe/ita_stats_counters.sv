@@ -12,7 +12,9 @@
 // Snapshot: i_snap_go (ignored while one runs) toggles the epoch, so that every event taken
 // from the next cycle on belongs to the new interval, and starts the copiers; o_snap_done
 // pulses when every bank has copied every row. i_snap_clear (sampled with go) restarts the
-// live counters from zero at the snapshot point.
+// live counters from zero at the snapshot point. The histogram bank outside this module takes
+// part through o_snap_epoch, o_snap_clr, o_copy_start and i_copy_done. A TBL_SNAPSHOT read
+// while a snapshot is being copied answers TBL_ERR_BUSY.
 // Latency: events reach the banks one cycle after the input; a response pulse follows the
 // request by 10 cycles (live, bank idle) or 6 (snapshot). Handshakes: all pulses.
 module ita_stats_counters #(
@@ -31,6 +33,13 @@ module ita_stats_counters #(
     input  logic                   i_snap_go,     // pulse
     input  logic                   i_snap_clear,  // sampled with i_snap_go
     output logic                   o_snap_done,   // pulse
+    // snapshot of the histogram bank, which copies with the counter banks
+    output logic                   o_snap_epoch,  // current snapshot epoch
+    output logic                   o_snap_clr,    // the current snapshot clears live rows
+    output logic                   o_copy_start,  // pulse: start the copier
+    input  logic                   i_copy_done,   // pulse: its last row is copied
+    output logic                   o_snap_busy,   // a snapshot is being copied
+    output logic                   o_snap_valid,  // a snapshot has completed
     // table access (TBL_COUNTER, TBL_SNAPSHOT)
     input  ita_pkg::ita_tbl_req_t  i_tbl_req,
     output ita_pkg::ita_tbl_rsp_t  o_tbl_rsp
@@ -94,6 +103,7 @@ module ita_stats_counters #(
   logic                                                   clear_r;
   logic                                                   copy_start_r;
   logic            [    NUM_BANKS-1:0]                    copy_seen_r;
+  logic                                                   ext_seen_r;  // histogram bank copied
   logic                                                   snap_start;
   logic                                                   snap_finish;
   logic                                                   snap_done_r;
@@ -266,7 +276,7 @@ module ita_stats_counters #(
   // ------------------------------------------------------------------------------------------
 
   assign snap_start  = i_snap_go && !snap_busy_r;
-  assign snap_finish = snap_busy_r && (&copy_seen_r) && !copy_start_r;
+  assign snap_finish = snap_busy_r && (&copy_seen_r) && ext_seen_r && !copy_start_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -276,6 +286,7 @@ module ita_stats_counters #(
       clear_r      <= 1'b0;
       copy_start_r <= 1'b0;
       copy_seen_r  <= '0;
+      ext_seen_r   <= 1'b0;
       snap_done_r  <= 1'b0;
     end else begin
       copy_start_r <= snap_start;
@@ -285,8 +296,10 @@ module ita_stats_counters #(
         epoch_r     <= !epoch_r;
         clear_r     <= i_snap_clear;
         copy_seen_r <= '0;
+        ext_seen_r  <= 1'b0;
       end else begin
         copy_seen_r <= copy_seen_r | bank_copy_done;
+        ext_seen_r  <= ext_seen_r | i_copy_done;
         if (snap_finish) begin
           snap_busy_r  <= 1'b0;
           snap_valid_r <= 1'b1;
@@ -295,7 +308,12 @@ module ita_stats_counters #(
     end
   end
 
-  assign o_snap_done = snap_done_r;
+  assign o_snap_done  = snap_done_r;
+  assign o_snap_epoch = epoch_r;
+  assign o_snap_clr   = clear_r;
+  assign o_copy_start = copy_start_r;
+  assign o_snap_busy  = snap_busy_r;
+  assign o_snap_valid = snap_valid_r;
 
   // ------------------------------------------------------------------------------------------
   // Table read: decode the counter index
@@ -355,6 +373,8 @@ module ita_stats_counters #(
         end
         default: dec_status = TBL_ERR_RANGE;
       endcase
+      // A snapshot read while the copy runs would mix old and new rows.
+      if ((dec_status == TBL_OK) && req_snapshot_r && snap_busy_r) dec_status = TBL_ERR_BUSY;
     end
   end
 

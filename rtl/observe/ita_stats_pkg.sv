@@ -44,7 +44,8 @@ package ita_stats_pkg;
     BANK_Q_DROP    = 4'd8   // per queue: dropped after the queue was chosen (drop events)
   } ita_stats_bank_e;
   localparam int unsigned NUM_BANKS = 9;
-  localparam int unsigned MAX_ROW_IDX_W = QID_W;  // widest row index (queues)
+  // Widest row index: the latency histogram's bank (eight rows per queue) shares the bank.
+  localparam int unsigned MAX_ROW_IDX_W = QID_W + 3;
 
   // Rows of a bank in a configuration (banks are ordered: ports, reasons, queues).
   function automatic int unsigned ita_stats_bank_rows(ita_cfg_t cfg, int unsigned bank);

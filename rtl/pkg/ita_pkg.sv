@@ -746,7 +746,9 @@ package ita_pkg;
     TBL_MCAST       = 5'd13,
     TBL_CAPTURE     = 5'd14,
     TBL_TRACE       = 5'd15,
-    TBL_SCHED       = 5'd16   // scheduler weights, priorities and shapers
+    TBL_SCHED       = 5'd16,  // scheduler weights, priorities and shapers
+    TBL_WATERMARK   = 5'd18,  // queue, port and buffer watermarks (read and clear)
+    TBL_HIST        = 5'd19   // latency histogram bins per queue
   } ita_table_e;
 
   typedef enum logic [2:0] {
@@ -763,7 +765,8 @@ package ita_pkg;
     TBL_ERR_FULL    = 3'd2,  // insert found no free place; nothing was overwritten
     TBL_ERR_MISS    = 3'd3,  // delete or search found no entry
     TBL_ERR_OP      = 3'd4,  // operation not supported by the table
-    TBL_ERR_TIMEOUT = 3'd5   // set by the control unit only
+    TBL_ERR_TIMEOUT = 3'd5,  // set by the control unit only
+    TBL_ERR_BUSY    = 3'd6   // a snapshot read while a snapshot is being taken
   } ita_tbl_status_e;
 
   // One access at a time is outstanding; the addressed unit answers with exactly one response.

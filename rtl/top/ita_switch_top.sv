@@ -221,7 +221,7 @@ module ita_switch_top #(
   ita_tbl_rsp_t                       tbl_rsp_em;
   ita_tbl_rsp_t                       tbl_rsp_bm;
   ita_tbl_rsp_t                       tbl_rsp_qm;
-  ita_tbl_rsp_t                       tbl_rsp_stats;
+  ita_tbl_rsp_t                       tbl_rsp_stats;  // observability unit
   ita_tbl_rsp_t                       tbl_rsp_egress;
   ita_tbl_rsp_t                       tbl_rsp_lpm;
   ita_tbl_rsp_t                       tbl_rsp_nh;
@@ -415,13 +415,13 @@ module ita_switch_top #(
   logic                          cpy_ready;
   logic                          rep_valid;
   ita_rep_req_t                  rep;
-  // The occupancy outputs are the egress scheduler's and the watermarks' inputs; until those
-  // units take them they are read only through TBL_QUEUE.
+  // The packet counts are the egress scheduler's input; until it takes them they are read
+  // only through TBL_QUEUE. Cells and bytes feed the watermarks.
   /* verilator lint_off UNUSEDSIGNAL */
   logic         [ QM_PKTS_W-1:0] q_pkts    [NQ];
+  /* verilator lint_on UNUSEDSIGNAL */
   logic         [QM_BYTES_W-1:0] q_bytes   [NQ];
   logic         [CELL_PTR_W+3:0] q_cells   [NQ];
-  /* verilator lint_on UNUSEDSIGNAL */
 
   logic                          unused_qm;
   assign unused_qm = ^{rep_valid, rep, cpy_ready};
@@ -508,6 +508,18 @@ module ita_switch_top #(
   // Control unit and statistics counters
   // ------------------------------------------------------------------------------------------
 
+  // Observability registers (0x0B00 - 0x0CFF) and interrupt sources.
+  localparam int unsigned OBS_AW = ita_ctrl_pkg::OBS_ADDR_W;
+  localparam int unsigned OBS_IRQS = ita_ctrl_pkg::OBS_IRQ_W;
+
+  logic [  OBS_AW-1:0] obs_reg_addr;
+  logic                obs_reg_wr;
+  logic [        31:0] obs_reg_wdata;
+  logic [         3:0] obs_reg_wstrb;
+  logic [        31:0] obs_reg_rdata;
+  logic                obs_reg_mapped;
+  logic [OBS_IRQS-1:0] obs_irq;
+
   // Exactly one unit answers a table access (asserted below); the response is taken from the
   // unit whose valid is set, so a unit's idle response payload does not matter.
   always_comb begin : p_tbl_rsp_select
@@ -526,7 +538,9 @@ module ita_switch_top #(
       | (32'd1 << TBL_MAC_HIT) | (32'd1 << TBL_BUFFER_CELL) | (32'd1 << TBL_CELL_LINK)
       | (32'd1 << TBL_FREE_LIST) | (32'd1 << TBL_QUEUE) | (32'd1 << TBL_DESC)
       | (32'd1 << TBL_COUNTER) | (32'd1 << TBL_SNAPSHOT) | (32'd1 << TBL_ROUTE_V4)
-      | (32'd1 << TBL_ROUTE_V6) | (32'd1 << TBL_NEXTHOP) | (32'd1 << TBL_SCHED);
+      | (32'd1 << TBL_ROUTE_V6) | (32'd1 << TBL_NEXTHOP) | (32'd1 << TBL_SCHED)
+      | (32'd1 << TBL_CAPTURE) | (32'd1 << TBL_TRACE) | (32'd1 << TBL_WATERMARK)
+      | (32'd1 << TBL_HIST);
 
   ita_ctrl #(
       .CFG      (CFG),
@@ -574,27 +588,60 @@ module ita_switch_top #(
       .i_insert_fail (insert_fail),
       .i_evt_idrop   (evt_idrop),
       .i_evt_drop    (evt_drop),
+      .i_obs_irq     (obs_irq),
       .o_snap_go     (snap_go),
       .o_snap_clear  (snap_clear),
-      .i_snap_done   (snap_done)
+      .i_snap_done   (snap_done),
+      .o_obs_addr    (obs_reg_addr),
+      .o_obs_wr      (obs_reg_wr),
+      .o_obs_wdata   (obs_reg_wdata),
+      .o_obs_wstrb   (obs_reg_wstrb),
+      .i_obs_rdata   (obs_reg_rdata),
+      .i_obs_mapped  (obs_reg_mapped)
   );
 
-  ita_stats_counters #(
+  // Observability unit: counters, snapshot, histograms, watermarks, capture and tracer. It
+  // observes the interfaces between the other units; none of them carries logic for it.
+  ita_observe #(
       .CFG(CFG)
-  ) u_stats_counters (
-      .i_clk       (i_core_clk),
-      .i_rst_n     (core_rst_n),
-      .i_evt_rx    (evt_rx),
-      .i_evt_idrop (evt_idrop),
-      .i_evt_drop  (evt_drop),
-      .i_evt_enq   (evt_enq),
-      .i_evt_deq   (evt_deq),
-      .i_evt_tx    (evt_tx),
-      .i_snap_go   (snap_go),
-      .i_snap_clear(snap_clear),
-      .o_snap_done (snap_done),
-      .i_tbl_req   (tbl_req),
-      .o_tbl_rsp   (tbl_rsp_stats)
+  ) u_observe (
+      .i_clk        (i_core_clk),
+      .i_rst_n      (core_rst_n),
+      .i_evt_rx     (evt_rx),
+      .i_evt_idrop  (evt_idrop),
+      .i_evt_drop   (evt_drop),
+      .i_evt_enq    (evt_enq),
+      .i_evt_deq    (evt_deq),
+      .i_evt_tx     (evt_tx),
+      .i_snap_go    (snap_go),
+      .i_snap_clear (snap_clear),
+      .o_snap_done  (snap_done),
+      .i_bus_valid  (agg_bus_valid),
+      .i_bus_ready  (agg_bus_ready),
+      .i_bus_data   (agg_bus_data),
+      .i_bus_side   (agg_bus_side),
+      .i_parse_valid(parse_valid),
+      .i_parse_ready(parse_ready),
+      .i_parse      (parse_result),
+      .i_dec_valid  (dec_valid),
+      .i_dec_ready  (dec_ready),
+      .i_dec        (decision),
+      .i_pkt_valid  (pkt_valid),
+      .i_pkt_ready  (pkt_ready),
+      .i_pkt        (pkt_stored),
+      .i_q_cells    (q_cells),
+      .i_q_bytes    (q_bytes),
+      .i_deq_valid  (deq_valid),
+      .i_deq        (deq_desc),
+      .i_reg_addr   (obs_reg_addr),
+      .i_reg_wr     (obs_reg_wr),
+      .i_reg_wdata  (obs_reg_wdata),
+      .i_reg_wstrb  (obs_reg_wstrb),
+      .o_reg_rdata  (obs_reg_rdata),
+      .o_reg_mapped (obs_reg_mapped),
+      .o_irq        (obs_irq),
+      .i_tbl_req    (tbl_req),
+      .o_tbl_rsp    (tbl_rsp_stats)
   );
 
   // ------------------------------------------------------------------------------------------

@@ -57,14 +57,14 @@ function automatic void ita_reg_table_get(input bit lab_min,
     d = '{"SCRATCH", 16'h0020, 32'h00000000, 32'hFFFFFFFF,
          32'h00000000, 32'hFFFFFFFF, 32'h00000000, 32'h00000000, 32'h00000000};
     regs.push_back(d);
-    d = '{"IRQ_STATUS", 16'h0100, 32'h00000000, 32'h0000003F,
-         32'h00000000, 32'h00000000, 32'h0000003F, 32'h00000000, 32'h0000003F};
+    d = '{"IRQ_STATUS", 16'h0100, 32'h00000000, 32'h000001FF,
+         32'h00000000, 32'h00000000, 32'h000001FF, 32'h00000000, 32'h000001FF};
     regs.push_back(d);
-    d = '{"IRQ_ENABLE", 16'h0104, 32'h00000000, 32'h0000003F,
-         32'h00000000, 32'h0000003F, 32'h00000000, 32'h00000000, 32'h00000000};
+    d = '{"IRQ_ENABLE", 16'h0104, 32'h00000000, 32'h000001FF,
+         32'h00000000, 32'h000001FF, 32'h00000000, 32'h00000000, 32'h00000000};
     regs.push_back(d);
-    d = '{"IRQ_RAW", 16'h0108, 32'h00000000, 32'h0000003F,
-         32'h0000003F, 32'h00000000, 32'h00000000, 32'h00000000, 32'h0000003F};
+    d = '{"IRQ_RAW", 16'h0108, 32'h00000000, 32'h000001FF,
+         32'h000001FF, 32'h00000000, 32'h00000000, 32'h00000000, 32'h000001FF};
     regs.push_back(d);
     d = '{"MISS_POLICY", 16'h0200, 32'h00000000, 32'h00000003,
          32'h00000000, 32'h00000003, 32'h00000000, 32'h00000000, 32'h00000000};
@@ -369,6 +369,132 @@ function automatic void ita_reg_table_get(input bit lab_min,
     d = '{"SNAP_CTRL", 16'h0900, 32'h00000000, 32'h00000103,
          32'h00000100, 32'h00000002, 32'h00000000, 32'h00000001, 32'h00000100};
     regs.push_back(d);
+    d = '{"FREEZE", 16'h0B00, 32'h00000000, 32'h00000007,
+         32'h00000001, 32'h00000000, 32'h00000000, 32'h00000006, 32'h00000001};
+    regs.push_back(d);
+    d = '{"HIST_CFG", 16'h0B04, 32'h06000040, 32'h1FFFFFFF,
+         32'h00000000, 32'h1FFFFFFF, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"CAP_CTRL", 16'h0B10, 32'h00000000, 32'h00000073,
+         32'h00000000, 32'h00000070, 32'h00000000, 32'h00000003, 32'h00000000};
+    regs.push_back(d);
+    d = '{"CAP_POST", 16'h0B14, 32'h00000000, 32'h000001FF,
+         32'h00000000, 32'h000001FF, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"CAP_STATUS", 16'h0B18, 32'h00000000, 32'h03FF000F,
+         32'h03FF000F, 32'h00000000, 32'h00000000, 32'h00000000, 32'h03FF000F};
+    regs.push_back(d);
+    d = '{"CAP_INDEX", 16'h0B1C, 32'h00000000, 32'h01FF01FF,
+         32'h01FF01FF, 32'h00000000, 32'h00000000, 32'h00000000, 32'h01FF01FF};
+    regs.push_back(d);
+    d = '{"CAP_MATCHES", 16'h0B20, 32'h00000000, 32'hFFFFFFFF,
+         32'hFFFFFFFF, 32'h00000000, 32'h00000000, 32'h00000000, 32'hFFFFFFFF};
+    regs.push_back(d);
+    d = '{"CAP_MATCH[0]", 16'h0B40, 32'h00000000, 32'hFFFFFFFF,
+         32'h00000000, 32'hFFFFFFFF, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"CAP_MATCH[1]", 16'h0B44, 32'h00000000, 32'hFFFFFFFF,
+         32'h00000000, 32'hFFFFFFFF, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"CAP_MATCH[2]", 16'h0B48, 32'h00000000, 32'hFFFFFFFF,
+         32'h00000000, 32'hFFFFFFFF, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"CAP_MATCH[3]", 16'h0B4C, 32'h00000000, 32'hFFFFFFFF,
+         32'h00000000, 32'hFFFFFFFF, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"CAP_MATCH[4]", 16'h0B50, 32'h00000000, 32'hFFFFFFFF,
+         32'h00000000, 32'hFFFFFFFF, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"CAP_MATCH[5]", 16'h0B54, 32'h00000000, 32'hFFFFFFFF,
+         32'h00000000, 32'hFFFFFFFF, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"CAP_MATCH[6]", 16'h0B58, 32'h00000000, 32'hFFFFFFFF,
+         32'h00000000, 32'hFFFFFFFF, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"CAP_MATCH[7]", 16'h0B5C, 32'h00000000, 32'hFFFFFFFF,
+         32'h00000000, 32'hFFFFFFFF, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"CAP_MATCH[8]", 16'h0B60, 32'h00000000, 32'hFFFFFFFF,
+         32'h00000000, 32'hFFFFFFFF, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"CAP_MATCH[9]", 16'h0B64, 32'h00000000, 32'hFFFFFFFF,
+         32'h00000000, 32'hFFFFFFFF, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"CAP_MATCH[10]", 16'h0B68, 32'h00000000, 32'hFFFFFFFF,
+         32'h00000000, 32'hFFFFFFFF, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"CAP_MATCH[11]", 16'h0B6C, 32'h00000000, 32'hFFFFFFFF,
+         32'h00000000, 32'hFFFFFFFF, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"CAP_MATCH[12]", 16'h0B70, 32'h00000000, 32'hFFFFFFFF,
+         32'h00000000, 32'hFFFFFFFF, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"CAP_MATCH[13]", 16'h0B74, 32'h00000000, 32'hFFFFFFFF,
+         32'h00000000, 32'hFFFFFFFF, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"CAP_MATCH[14]", 16'h0B78, 32'h00000000, 32'hFFFFFFFF,
+         32'h00000000, 32'hFFFFFFFF, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"CAP_MATCH[15]", 16'h0B7C, 32'h00000000, 32'hFFFFFFFF,
+         32'h00000000, 32'hFFFFFFFF, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"CAP_MASK[0]", 16'h0B80, 32'h00000000, 32'hFFFFFFFF,
+         32'h00000000, 32'hFFFFFFFF, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"CAP_MASK[1]", 16'h0B84, 32'h00000000, 32'hFFFFFFFF,
+         32'h00000000, 32'hFFFFFFFF, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"CAP_MASK[2]", 16'h0B88, 32'h00000000, 32'hFFFFFFFF,
+         32'h00000000, 32'hFFFFFFFF, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"CAP_MASK[3]", 16'h0B8C, 32'h00000000, 32'hFFFFFFFF,
+         32'h00000000, 32'hFFFFFFFF, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"CAP_MASK[4]", 16'h0B90, 32'h00000000, 32'hFFFFFFFF,
+         32'h00000000, 32'hFFFFFFFF, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"CAP_MASK[5]", 16'h0B94, 32'h00000000, 32'hFFFFFFFF,
+         32'h00000000, 32'hFFFFFFFF, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"CAP_MASK[6]", 16'h0B98, 32'h00000000, 32'hFFFFFFFF,
+         32'h00000000, 32'hFFFFFFFF, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"CAP_MASK[7]", 16'h0B9C, 32'h00000000, 32'hFFFFFFFF,
+         32'h00000000, 32'hFFFFFFFF, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"CAP_MASK[8]", 16'h0BA0, 32'h00000000, 32'hFFFFFFFF,
+         32'h00000000, 32'hFFFFFFFF, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"CAP_MASK[9]", 16'h0BA4, 32'h00000000, 32'hFFFFFFFF,
+         32'h00000000, 32'hFFFFFFFF, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"CAP_MASK[10]", 16'h0BA8, 32'h00000000, 32'hFFFFFFFF,
+         32'h00000000, 32'hFFFFFFFF, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"CAP_MASK[11]", 16'h0BAC, 32'h00000000, 32'hFFFFFFFF,
+         32'h00000000, 32'hFFFFFFFF, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"CAP_MASK[12]", 16'h0BB0, 32'h00000000, 32'hFFFFFFFF,
+         32'h00000000, 32'hFFFFFFFF, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"CAP_MASK[13]", 16'h0BB4, 32'h00000000, 32'hFFFFFFFF,
+         32'h00000000, 32'hFFFFFFFF, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"CAP_MASK[14]", 16'h0BB8, 32'h00000000, 32'hFFFFFFFF,
+         32'h00000000, 32'hFFFFFFFF, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"CAP_MASK[15]", 16'h0BBC, 32'h00000000, 32'hFFFFFFFF,
+         32'h00000000, 32'hFFFFFFFF, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"TRACE_CTRL", 16'h0C00, 32'h00000001, 32'h00000003,
+         32'h00000000, 32'h00000001, 32'h00000000, 32'h00000002, 32'h00000000};
+    regs.push_back(d);
+    d = '{"TRACE_STATUS", 16'h0C04, 32'h00000000, 32'hFFFFFF71,
+         32'hFFFFFF71, 32'h00000000, 32'h00000000, 32'h00000000, 32'hFFFFFF71};
+    regs.push_back(d);
+    d = '{"TRACE_TIMEOUT", 16'h0C08, 32'h00100000, 32'h00FFFFFF,
+         32'h00000000, 32'h00FFFFFF, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
   end else if (lab_min) begin  // Lab-min
     d = '{"ID", 16'h0000, 32'h49544153, 32'hFFFFFFFF,
          32'hFFFFFFFF, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000};
@@ -397,14 +523,14 @@ function automatic void ita_reg_table_get(input bit lab_min,
     d = '{"SCRATCH", 16'h0020, 32'h00000000, 32'hFFFFFFFF,
          32'h00000000, 32'hFFFFFFFF, 32'h00000000, 32'h00000000, 32'h00000000};
     regs.push_back(d);
-    d = '{"IRQ_STATUS", 16'h0100, 32'h00000000, 32'h0000003F,
-         32'h00000000, 32'h00000000, 32'h0000003F, 32'h00000000, 32'h0000003F};
+    d = '{"IRQ_STATUS", 16'h0100, 32'h00000000, 32'h000001FF,
+         32'h00000000, 32'h00000000, 32'h000001FF, 32'h00000000, 32'h000001FF};
     regs.push_back(d);
-    d = '{"IRQ_ENABLE", 16'h0104, 32'h00000000, 32'h0000003F,
-         32'h00000000, 32'h0000003F, 32'h00000000, 32'h00000000, 32'h00000000};
+    d = '{"IRQ_ENABLE", 16'h0104, 32'h00000000, 32'h000001FF,
+         32'h00000000, 32'h000001FF, 32'h00000000, 32'h00000000, 32'h00000000};
     regs.push_back(d);
-    d = '{"IRQ_RAW", 16'h0108, 32'h00000000, 32'h0000003F,
-         32'h0000003F, 32'h00000000, 32'h00000000, 32'h00000000, 32'h0000003F};
+    d = '{"IRQ_RAW", 16'h0108, 32'h00000000, 32'h000001FF,
+         32'h000001FF, 32'h00000000, 32'h00000000, 32'h00000000, 32'h000001FF};
     regs.push_back(d);
     d = '{"MISS_POLICY", 16'h0200, 32'h00000000, 32'h00000003,
          32'h00000000, 32'h00000003, 32'h00000000, 32'h00000000, 32'h00000000};
@@ -624,6 +750,132 @@ function automatic void ita_reg_table_get(input bit lab_min,
     regs.push_back(d);
     d = '{"SNAP_CTRL", 16'h0900, 32'h00000000, 32'h00000103,
          32'h00000100, 32'h00000002, 32'h00000000, 32'h00000001, 32'h00000100};
+    regs.push_back(d);
+    d = '{"FREEZE", 16'h0B00, 32'h00000000, 32'h00000007,
+         32'h00000001, 32'h00000000, 32'h00000000, 32'h00000006, 32'h00000001};
+    regs.push_back(d);
+    d = '{"HIST_CFG", 16'h0B04, 32'h06000040, 32'h1FFFFFFF,
+         32'h00000000, 32'h1FFFFFFF, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"CAP_CTRL", 16'h0B10, 32'h00000000, 32'h00000073,
+         32'h00000000, 32'h00000070, 32'h00000000, 32'h00000003, 32'h00000000};
+    regs.push_back(d);
+    d = '{"CAP_POST", 16'h0B14, 32'h00000000, 32'h000001FF,
+         32'h00000000, 32'h000001FF, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"CAP_STATUS", 16'h0B18, 32'h00000000, 32'h03FF000F,
+         32'h03FF000F, 32'h00000000, 32'h00000000, 32'h00000000, 32'h03FF000F};
+    regs.push_back(d);
+    d = '{"CAP_INDEX", 16'h0B1C, 32'h00000000, 32'h01FF01FF,
+         32'h01FF01FF, 32'h00000000, 32'h00000000, 32'h00000000, 32'h01FF01FF};
+    regs.push_back(d);
+    d = '{"CAP_MATCHES", 16'h0B20, 32'h00000000, 32'hFFFFFFFF,
+         32'hFFFFFFFF, 32'h00000000, 32'h00000000, 32'h00000000, 32'hFFFFFFFF};
+    regs.push_back(d);
+    d = '{"CAP_MATCH[0]", 16'h0B40, 32'h00000000, 32'hFFFFFFFF,
+         32'h00000000, 32'hFFFFFFFF, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"CAP_MATCH[1]", 16'h0B44, 32'h00000000, 32'hFFFFFFFF,
+         32'h00000000, 32'hFFFFFFFF, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"CAP_MATCH[2]", 16'h0B48, 32'h00000000, 32'hFFFFFFFF,
+         32'h00000000, 32'hFFFFFFFF, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"CAP_MATCH[3]", 16'h0B4C, 32'h00000000, 32'hFFFFFFFF,
+         32'h00000000, 32'hFFFFFFFF, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"CAP_MATCH[4]", 16'h0B50, 32'h00000000, 32'hFFFFFFFF,
+         32'h00000000, 32'hFFFFFFFF, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"CAP_MATCH[5]", 16'h0B54, 32'h00000000, 32'hFFFFFFFF,
+         32'h00000000, 32'hFFFFFFFF, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"CAP_MATCH[6]", 16'h0B58, 32'h00000000, 32'hFFFFFFFF,
+         32'h00000000, 32'hFFFFFFFF, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"CAP_MATCH[7]", 16'h0B5C, 32'h00000000, 32'hFFFFFFFF,
+         32'h00000000, 32'hFFFFFFFF, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"CAP_MATCH[8]", 16'h0B60, 32'h00000000, 32'hFFFFFFFF,
+         32'h00000000, 32'hFFFFFFFF, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"CAP_MATCH[9]", 16'h0B64, 32'h00000000, 32'hFFFFFFFF,
+         32'h00000000, 32'hFFFFFFFF, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"CAP_MATCH[10]", 16'h0B68, 32'h00000000, 32'hFFFFFFFF,
+         32'h00000000, 32'hFFFFFFFF, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"CAP_MATCH[11]", 16'h0B6C, 32'h00000000, 32'hFFFFFFFF,
+         32'h00000000, 32'hFFFFFFFF, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"CAP_MATCH[12]", 16'h0B70, 32'h00000000, 32'hFFFFFFFF,
+         32'h00000000, 32'hFFFFFFFF, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"CAP_MATCH[13]", 16'h0B74, 32'h00000000, 32'hFFFFFFFF,
+         32'h00000000, 32'hFFFFFFFF, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"CAP_MATCH[14]", 16'h0B78, 32'h00000000, 32'hFFFFFFFF,
+         32'h00000000, 32'hFFFFFFFF, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"CAP_MATCH[15]", 16'h0B7C, 32'h00000000, 32'hFFFFFFFF,
+         32'h00000000, 32'hFFFFFFFF, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"CAP_MASK[0]", 16'h0B80, 32'h00000000, 32'hFFFFFFFF,
+         32'h00000000, 32'hFFFFFFFF, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"CAP_MASK[1]", 16'h0B84, 32'h00000000, 32'hFFFFFFFF,
+         32'h00000000, 32'hFFFFFFFF, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"CAP_MASK[2]", 16'h0B88, 32'h00000000, 32'hFFFFFFFF,
+         32'h00000000, 32'hFFFFFFFF, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"CAP_MASK[3]", 16'h0B8C, 32'h00000000, 32'hFFFFFFFF,
+         32'h00000000, 32'hFFFFFFFF, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"CAP_MASK[4]", 16'h0B90, 32'h00000000, 32'hFFFFFFFF,
+         32'h00000000, 32'hFFFFFFFF, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"CAP_MASK[5]", 16'h0B94, 32'h00000000, 32'hFFFFFFFF,
+         32'h00000000, 32'hFFFFFFFF, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"CAP_MASK[6]", 16'h0B98, 32'h00000000, 32'hFFFFFFFF,
+         32'h00000000, 32'hFFFFFFFF, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"CAP_MASK[7]", 16'h0B9C, 32'h00000000, 32'hFFFFFFFF,
+         32'h00000000, 32'hFFFFFFFF, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"CAP_MASK[8]", 16'h0BA0, 32'h00000000, 32'hFFFFFFFF,
+         32'h00000000, 32'hFFFFFFFF, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"CAP_MASK[9]", 16'h0BA4, 32'h00000000, 32'hFFFFFFFF,
+         32'h00000000, 32'hFFFFFFFF, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"CAP_MASK[10]", 16'h0BA8, 32'h00000000, 32'hFFFFFFFF,
+         32'h00000000, 32'hFFFFFFFF, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"CAP_MASK[11]", 16'h0BAC, 32'h00000000, 32'hFFFFFFFF,
+         32'h00000000, 32'hFFFFFFFF, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"CAP_MASK[12]", 16'h0BB0, 32'h00000000, 32'hFFFFFFFF,
+         32'h00000000, 32'hFFFFFFFF, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"CAP_MASK[13]", 16'h0BB4, 32'h00000000, 32'hFFFFFFFF,
+         32'h00000000, 32'hFFFFFFFF, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"CAP_MASK[14]", 16'h0BB8, 32'h00000000, 32'hFFFFFFFF,
+         32'h00000000, 32'hFFFFFFFF, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"CAP_MASK[15]", 16'h0BBC, 32'h00000000, 32'hFFFFFFFF,
+         32'h00000000, 32'hFFFFFFFF, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"TRACE_CTRL", 16'h0C00, 32'h00000001, 32'h00000003,
+         32'h00000000, 32'h00000001, 32'h00000000, 32'h00000002, 32'h00000000};
+    regs.push_back(d);
+    d = '{"TRACE_STATUS", 16'h0C04, 32'h00000000, 32'hFFFFFF71,
+         32'hFFFFFF71, 32'h00000000, 32'h00000000, 32'h00000000, 32'hFFFFFF71};
+    regs.push_back(d);
+    d = '{"TRACE_TIMEOUT", 16'h0C08, 32'h00100000, 32'h00FFFFFF,
+         32'h00000000, 32'h00FFFFFF, 32'h00000000, 32'h00000000, 32'h00000000};
     regs.push_back(d);
   end
 endfunction

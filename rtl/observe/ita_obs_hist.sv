@@ -1,0 +1,324 @@
+// ita_obs_hist: latency histogram of the observability unit, core clock.
+// Every dequeue response of the queue manager counts one copy (and its frame bytes) in one of
+// eight bins of its queue, by its queueing delay d = now - enqueue timestamp (modulo 2**24):
+// bin 0 below the base B, bin k (1..6) from B + (k-1) * 2**S up to B + k * 2**S, bin 7 from
+// B + 6 * 2**S. Pipeline: delay subtract, base subtract, shift and clamp, one stage each; the
+// bin counts are rows qid * 8 + bin of a counter bank (ita_stats_bank: live and snapshot
+// RAMs, read-modify-write with forwarding, one event per cycle), which takes part in the
+// counter snapshot through the counter engine's epoch, clear and copy start.
+// Table access (TBL_HIST, READ only): index[9:0] row, index[12] snapshot; rdata[63:0] copies,
+// [127:64] bytes. A snapshot read while a snapshot runs answers TBL_ERR_BUSY; one before the
+// first snapshot reads zero. While i_freeze is high no dequeue is counted.
+// Latency: dequeue to bank four cycles; table response about nine cycles (live, bank idle)
+// or five (snapshot). Handshakes: pulses; the bank's live read is held until taken.
+module ita_obs_hist #(
+    parameter ita_pkg::ita_cfg_t CFG = ita_pkg::ITA_CFG_EDGE_SWITCH
+) (
+    input  logic                       i_clk,         // core clock
+    input  logic                       i_rst_n,       // core reset, synchronous, active low
+    // dequeue responses (queue manager)
+    input  logic                       i_deq_valid,
+    input  ita_pkg::ita_deq_desc_t     i_deq,
+    input  ita_pkg::ita_timestamp_t    i_now,         // core cycles since reset
+    input  ita_obs_pkg::ita_hist_cfg_t i_cfg,         // HIST_CFG
+    input  logic                       i_freeze,
+    // counter snapshot (counter engine)
+    input  logic                       i_epoch,
+    input  logic                       i_clear,
+    input  logic                       i_copy_start,  // pulse
+    output logic                       o_copy_done,   // pulse
+    input  logic                       i_snap_busy,
+    input  logic                       i_snap_valid,  // a snapshot has completed
+    // table access (TBL_HIST)
+    input  ita_pkg::ita_tbl_req_t      i_tbl_req,
+    output ita_pkg::ita_tbl_rsp_t      o_tbl_rsp
+);
+
+  import ita_pkg::*;
+  import ita_stats_pkg::*;
+  import ita_obs_pkg::*;
+
+  localparam int unsigned NQ = ita_num_queues(CFG);
+  localparam int unsigned ROWS = NQ * HIST_BINS;
+  localparam int unsigned RW = $clog2(ROWS);
+  localparam int unsigned ROW_IDX_W = QID_W + HIST_BIN_W;  // index[9:0]
+  localparam int unsigned SNAP_IDX_BIT = 12;
+  localparam logic [HIST_BIN_W-1:0] LAST_BIN = HIST_BIN_W'(HIST_BINS - 1);
+
+  typedef enum logic [2:0] {
+    HS_IDLE    = 3'd0,
+    HS_DECODE  = 3'd1,
+    HS_LIVE    = 3'd2,
+    HS_SNAP_RD = 3'd3,
+    HS_SNAP_CP = 3'd4,
+    HS_RESP    = 3'd5
+  } ita_hist_state_e;
+
+  // ------------------------------------------------------------------------------------------
+  // Declarations
+  // ------------------------------------------------------------------------------------------
+
+  // Binning pipeline (valid bits reset, fields loaded with their valid).
+  logic                               h1_v_r;
+  ita_qid_t                           h1_qid_r;
+  ita_len_t                           h1_len_r;
+  ita_timestamp_t                     h1_delay_r;
+  logic                               h2_v_r;
+  ita_qid_t                           h2_qid_r;
+  ita_len_t                           h2_len_r;
+  logic                               h2_below_r;  // delay below the base
+  ita_timestamp_t                     h2_excess_r;  // delay - base
+  logic                               h3_v_r;
+  ita_qid_t                           h3_qid_r;
+  ita_len_t                           h3_len_r;
+  logic            [  HIST_BIN_W-1:0] h3_bin_r;
+  logic            [   TIMESTAMP_W:0] excess2;
+  logic            [HIST_SHIFT_W-1:0] shift2;
+  ita_timestamp_t                     steps2;
+  logic            [  HIST_BIN_W-1:0] bin2;
+  logic            [   ROW_IDX_W-1:0] evt_row;
+  // Bank.
+  logic                               rd_req_r;
+  logic                               rd_taken;
+  logic                               rd_valid;
+  ita_stats_row_t                     rd_data;
+  logic                               snap_rd_en;
+  ita_stats_row_t                     snap_rd_data;
+  // Table read.
+  ita_hist_state_e                    hs_r;
+  ita_hist_state_e                    hs_nxt;
+  logic                               req_take;
+  ita_tbl_op_e                        req_op_r;
+  logic            [ TBL_INDEX_W-1:0] req_index_r;
+  logic            [   TBL_TAG_W-1:0] req_tag_r;
+  logic                               req_snap;
+  logic            [   ROW_IDX_W-1:0] req_row;
+  ita_tbl_status_e                    dec_status;
+  ita_tbl_status_e                    status_r;
+  ita_stats_row_t                     value_r;
+  ita_tbl_rsp_t                       rsp_r;
+
+  // ------------------------------------------------------------------------------------------
+  // Binning: delay, excess over the base, bin
+  // ------------------------------------------------------------------------------------------
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      h1_v_r <= 1'b0;
+      h2_v_r <= 1'b0;
+      h3_v_r <= 1'b0;
+    end else begin
+      h1_v_r <= i_deq_valid && !i_freeze;
+      h2_v_r <= h1_v_r;
+      h3_v_r <= h2_v_r;
+    end
+  end
+
+  // Stage 1: the queueing delay (modulo 2**24, the timestamp's wrap).
+  always_ff @(posedge i_clk) begin
+    if (i_deq_valid) begin
+      h1_qid_r   <= i_deq.qid;
+      h1_len_r   <= i_deq.frame_len;
+      h1_delay_r <= i_now - i_deq.timestamp;
+    end
+  end
+
+  // Stage 2: the delay's excess over the base, and whether it is below it.
+  assign excess2 = {1'b0, h1_delay_r} - {1'b0, i_cfg.base};
+
+  always_ff @(posedge i_clk) begin
+    if (h1_v_r) begin
+      h2_qid_r    <= h1_qid_r;
+      h2_len_r    <= h1_len_r;
+      h2_below_r  <= excess2[TIMESTAMP_W];
+      h2_excess_r <= excess2[TIMESTAMP_W-1:0];
+    end
+  end
+
+  // Stage 3: steps of 2**S above the base, clamped to the last bin.
+  assign shift2 = (i_cfg.shift > HIST_SHIFT_W'(HIST_SHIFT_MAX)) ? HIST_SHIFT_W'(HIST_SHIFT_MAX)
+                                                                 : i_cfg.shift;
+  assign steps2 = h2_excess_r >> shift2;
+
+  always_comb begin
+    if (h2_below_r) begin
+      bin2 = '0;
+    end else if (steps2 >= TIMESTAMP_W'(HIST_BINS - 2)) begin
+      bin2 = LAST_BIN;
+    end else begin
+      bin2 = HIST_BIN_W'(steps2) + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (h2_v_r) begin
+      h3_qid_r <= h2_qid_r;
+      h3_len_r <= h2_len_r;
+      h3_bin_r <= bin2;
+    end
+  end
+
+  assign evt_row = {h3_qid_r, h3_bin_r};
+
+  // ------------------------------------------------------------------------------------------
+  // Bin counters
+  // ------------------------------------------------------------------------------------------
+
+  ita_stats_bank #(
+      .ROWS(ROWS)
+  ) u_bank (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_evt_valid   (h3_v_r),
+      .i_evt_row     (evt_row[RW-1:0]),
+      .i_evt_bytes   (STAT_BYTES_W'(h3_len_r)),
+      .i_rd_req      (rd_req_r),
+      .i_rd_row      (req_row[RW-1:0]),
+      .o_rd_taken    (rd_taken),
+      .o_rd_valid    (rd_valid),
+      .o_rd_data     (rd_data),
+      .i_epoch       (i_epoch),
+      .i_clear       (i_clear),
+      .i_copy_start  (i_copy_start),
+      .o_copy_done   (o_copy_done),
+      .i_snap_rd_en  (snap_rd_en),
+      .i_snap_rd_row (req_row[RW-1:0]),
+      .o_snap_rd_data(snap_rd_data)
+  );
+
+  // ------------------------------------------------------------------------------------------
+  // Table read
+  // ------------------------------------------------------------------------------------------
+
+  assign req_take = i_tbl_req.valid && (i_tbl_req.table_id == TBL_HIST) && (hs_r == HS_IDLE);
+  assign req_snap = req_index_r[SNAP_IDX_BIT];
+  assign req_row  = req_index_r[ROW_IDX_W-1:0];
+
+  always_comb begin
+    logic [TBL_INDEX_W-1:0] other_bits;
+    other_bits                = req_index_r;
+    other_bits[SNAP_IDX_BIT]  = 1'b0;
+    other_bits[ROW_IDX_W-1:0] = '0;
+    dec_status                = TBL_OK;
+    if (req_op_r != TBL_OP_READ) begin
+      dec_status = TBL_ERR_OP;
+    end else if ((other_bits != '0) || (32'(req_row) >= ROWS)) begin
+      dec_status = TBL_ERR_RANGE;
+    end else if (req_snap && i_snap_busy) begin
+      dec_status = TBL_ERR_BUSY;
+    end
+  end
+
+  always_comb begin
+    hs_nxt = hs_r;
+    unique case (hs_r)
+      HS_IDLE:    if (req_take) hs_nxt = HS_DECODE;
+      HS_DECODE: begin
+        if (dec_status != TBL_OK) begin
+          hs_nxt = HS_RESP;
+        end else if (req_snap) begin
+          hs_nxt = HS_SNAP_RD;
+        end else begin
+          hs_nxt = HS_LIVE;
+        end
+      end
+      HS_LIVE:    if (rd_valid) hs_nxt = HS_RESP;
+      HS_SNAP_RD: hs_nxt = HS_SNAP_CP;
+      HS_SNAP_CP: hs_nxt = HS_RESP;
+      HS_RESP:    hs_nxt = HS_IDLE;
+      default:    hs_nxt = HS_IDLE;
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hs_r     <= HS_IDLE;
+      rd_req_r <= 1'b0;
+    end else begin
+      hs_r <= hs_nxt;
+      if (rd_taken) begin
+        rd_req_r <= 1'b0;
+      end else if ((hs_r == HS_DECODE) && (dec_status == TBL_OK) && !req_snap) begin
+        rd_req_r <= 1'b1;
+      end
+    end
+  end
+
+  assign snap_rd_en = (hs_r == HS_SNAP_RD);
+
+  always_ff @(posedge i_clk) begin
+    if (req_take) begin
+      req_op_r    <= i_tbl_req.op;
+      req_index_r <= i_tbl_req.index;
+      req_tag_r   <= i_tbl_req.tag;
+    end
+    if (hs_r == HS_DECODE) begin
+      status_r <= dec_status;
+      value_r  <= '0;
+    end
+    if ((hs_r == HS_LIVE) && rd_valid) value_r <= rd_data;
+    if (hs_r == HS_SNAP_CP) value_r <= i_snap_valid ? snap_rd_data : '0;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rsp_r.valid <= 1'b0;
+    end else begin
+      rsp_r.valid <= (hs_r == HS_RESP);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (hs_r == HS_RESP) begin
+      rsp_r.tag    <= req_tag_r;
+      rsp_r.status <= status_r;
+      rsp_r.index  <= req_index_r;
+      rsp_r.rdata  <= (status_r == TBL_OK) ? TBL_DATA_W'(value_r) : '0;
+    end
+  end
+
+  // The top level ORs every unit's response: all fields are zero outside the pulse.
+  assign o_tbl_rsp = rsp_r.valid ? rsp_r : '0;
+
+  // ------------------------------------------------------------------------------------------
+  // Parameter checks and assertions
+  // ------------------------------------------------------------------------------------------
+
+  if (ROWS > (1 << ROW_IDX_W)) begin : g_check_rows
+    $error("%m: %0d histogram rows exceed the TBL_HIST index", ROWS);
+  end
+  if ($bits(ita_stats_row_t) > TBL_DATA_W) begin : g_check_row
+    $error("%m: a histogram row does not fit the table data");
+  end
+
+  // Dequeue fields the histogram does not use; row bits above the bank's index.
+  logic unused_deq;
+  assign unused_deq = ^{i_deq.head_cell, i_deq.cell_count, i_deq.src_port, i_deq.action,
+                        i_deq.trap_reason, i_deq.mirror, i_deq.trace, i_deq.copy,
+                        i_deq.edit_idx, i_deq.hdr, i_tbl_req.wdata, evt_row, req_row};
+
+`ifndef SYNTHESIS
+  property p_req_when_idle;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      i_tbl_req.valid && (i_tbl_req.table_id == TBL_HIST) |-> (hs_r == HS_IDLE);
+  endproperty
+  a_req_when_idle :
+  assert property (p_req_when_idle)
+  else $error("%m: histogram request while one is outstanding");
+
+  property p_rsp_pulse;
+    @(posedge i_clk) disable iff (!i_rst_n) o_tbl_rsp.valid |=> !o_tbl_rsp.valid;
+  endproperty
+  a_rsp_pulse :
+  assert property (p_rsp_pulse)
+  else $error("%m: table response longer than one cycle");
+
+  property p_qid_range;
+    @(posedge i_clk) disable iff (!i_rst_n) h1_v_r |-> (32'(h1_qid_r) < NQ);
+  endproperty
+  a_qid_range :
+  assert property (p_qid_range)
+  else $error("%m: dequeue of a queue that does not exist");
+`endif
+
+endmodule
