@@ -106,17 +106,15 @@ module ita_obs_capture #(
   // Table read.
   ita_cap_tbl_state_e                   cs_r;
   ita_cap_tbl_state_e                   cs_nxt;
-  logic                                 req_take;
-  ita_tbl_op_e                          req_op_r;
-  logic               [TBL_INDEX_W-1:0] req_index_r;
-  logic               [  TBL_TAG_W-1:0] req_tag_r;
+  logic                                 port_start;  // a table request taken
+  ita_tbl_op_e                          req_op;
+  logic               [TBL_INDEX_W-1:0] req_index;
   logic               [      IDX_W-1:0] req_entry;
   logic               [ WORD_IDX_W-1:0] req_word;
   ita_tbl_status_e                      dec_status;
   ita_tbl_status_e                      status_r;
   logic               [ CAP_WORD_W-1:0] rd_word_r;
   logic                                 rd_issue;
-  ita_tbl_rsp_t                         rsp_r;
 
   // ------------------------------------------------------------------------------------------
   // Stage 0: record or not, trigger, end of the capture
@@ -277,15 +275,14 @@ module ita_obs_capture #(
   // Table read
   // ------------------------------------------------------------------------------------------
 
-  assign req_take  = i_tbl_req.valid && (i_tbl_req.table_id == TBL_CAPTURE) && (cs_r == CS_IDLE);
-  assign req_entry = req_index_r[WORD_IDX_W+:IDX_W];
-  assign req_word  = req_index_r[WORD_IDX_W-1:0];
+  assign req_entry = req_index[WORD_IDX_W+:IDX_W];
+  assign req_word  = req_index[WORD_IDX_W-1:0];
 
   always_comb begin
     dec_status = TBL_OK;
-    if (req_op_r != TBL_OP_READ) begin
+    if (req_op != TBL_OP_READ) begin
       dec_status = TBL_ERR_OP;
-    end else if ((req_index_r >> (WORD_IDX_W + IDX_W)) != '0 || (32'(req_word) >= WORDS)) begin
+    end else if ((req_index >> (WORD_IDX_W + IDX_W)) != '0 || (32'(req_word) >= WORDS)) begin
       dec_status = TBL_ERR_RANGE;
     end
   end
@@ -293,7 +290,7 @@ module ita_obs_capture #(
   always_comb begin
     cs_nxt = cs_r;
     unique case (cs_r)
-      CS_IDLE:   if (req_take) cs_nxt = CS_DECODE;
+      CS_IDLE:   if (port_start) cs_nxt = CS_DECODE;
       CS_DECODE: cs_nxt = (dec_status == TBL_OK) ? CS_WAIT : CS_RESP;
       CS_WAIT:   if (rd_issue) cs_nxt = CS_ACCESS;
       CS_ACCESS: cs_nxt = CS_LAT;
@@ -313,11 +310,6 @@ module ita_obs_capture #(
   end
 
   always_ff @(posedge i_clk) begin
-    if (req_take) begin
-      req_op_r    <= i_tbl_req.op;
-      req_index_r <= i_tbl_req.index;
-      req_tag_r   <= i_tbl_req.tag;
-    end
     if (cs_r == CS_DECODE) begin
       status_r  <= dec_status;
       rd_word_r <= '0;
@@ -325,25 +317,20 @@ module ita_obs_capture #(
     if (cs_r == CS_DATA) rd_word_r <= mem_rdata[CAP_WORD_W*req_word+:CAP_WORD_W];
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rsp_r.valid <= 1'b0;
-    end else begin
-      rsp_r.valid <= (cs_r == CS_RESP);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (cs_r == CS_RESP) begin
-      rsp_r.tag    <= req_tag_r;
-      rsp_r.status <= status_r;
-      rsp_r.index  <= req_index_r;
-      rsp_r.rdata  <= (status_r == TBL_OK) ? TBL_DATA_W'(rd_word_r) : '0;
-    end
-  end
-
-  // The top level ORs every unit's response: all fields are zero outside the pulse.
-  assign o_tbl_rsp = rsp_r.valid ? rsp_r : '0;
+  ita_obs_tbl_port #(
+      .TABLE(TBL_CAPTURE)
+  ) u_tbl_port (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_tbl_req(i_tbl_req),
+      .o_tbl_rsp(o_tbl_rsp),
+      .o_start  (port_start),
+      .o_op     (req_op),
+      .o_index  (req_index),
+      .i_done   (cs_r == CS_RESP),
+      .i_status (status_r),
+      .i_rdata  (TBL_DATA_W'(rd_word_r))
+  );
 
   // ------------------------------------------------------------------------------------------
   // Outputs
@@ -376,23 +363,9 @@ module ita_obs_capture #(
   end
 
   logic unused_req;
-  assign unused_req = ^{i_tbl_req.wdata, idx2_r, i_ev_meta.reserved_hi};
+  assign unused_req = ^{idx2_r, i_ev_meta.reserved_hi};
 
 `ifndef SYNTHESIS
-  property p_req_when_idle;
-    @(posedge i_clk) disable iff (!i_rst_n)
-      i_tbl_req.valid && (i_tbl_req.table_id == TBL_CAPTURE) |-> (cs_r == CS_IDLE);
-  endproperty
-  a_req_when_idle :
-  assert property (p_req_when_idle)
-  else $error("%m: capture request while one is outstanding");
-
-  property p_rsp_pulse;
-    @(posedge i_clk) disable iff (!i_rst_n) o_tbl_rsp.valid |=> !o_tbl_rsp.valid;
-  endproperty
-  a_rsp_pulse :
-  assert property (p_rsp_pulse)
-  else $error("%m: table response longer than one cycle");
 
   property p_count_bound;
     @(posedge i_clk) disable iff (!i_rst_n) 32'(count_r) <= ENTRIES;

@@ -87,16 +87,14 @@ module ita_obs_hist #(
   // Table read.
   ita_hist_state_e                    hs_r;
   ita_hist_state_e                    hs_nxt;
-  logic                               req_take;
-  ita_tbl_op_e                        req_op_r;
-  logic            [ TBL_INDEX_W-1:0] req_index_r;
-  logic            [   TBL_TAG_W-1:0] req_tag_r;
+  logic                               port_start;  // a table request taken
+  ita_tbl_op_e                        req_op;
+  logic            [ TBL_INDEX_W-1:0] req_index;
   logic                               req_snap;
   logic            [   ROW_IDX_W-1:0] req_row;
   ita_tbl_status_e                    dec_status;
   ita_tbl_status_e                    status_r;
   ita_stats_row_t                     value_r;
-  ita_tbl_rsp_t                       rsp_r;
 
   // ------------------------------------------------------------------------------------------
   // Binning: delay, excess over the base, bin
@@ -190,17 +188,15 @@ module ita_obs_hist #(
   // Table read
   // ------------------------------------------------------------------------------------------
 
-  assign req_take = i_tbl_req.valid && (i_tbl_req.table_id == TBL_HIST) && (hs_r == HS_IDLE);
-  assign req_snap = req_index_r[SNAP_IDX_BIT];
-  assign req_row  = req_index_r[ROW_IDX_W-1:0];
+  assign req_snap = req_index[SNAP_IDX_BIT];
+  assign req_row  = req_index[ROW_IDX_W-1:0];
 
   always_comb begin
     logic [TBL_INDEX_W-1:0] other_bits;
-    other_bits                = req_index_r;
     other_bits[SNAP_IDX_BIT]  = 1'b0;
     other_bits[ROW_IDX_W-1:0] = '0;
     dec_status                = TBL_OK;
-    if (req_op_r != TBL_OP_READ) begin
+    if (req_op != TBL_OP_READ) begin
       dec_status = TBL_ERR_OP;
     end else if ((other_bits != '0) || (32'(req_row) >= ROWS)) begin
       dec_status = TBL_ERR_RANGE;
@@ -212,7 +208,7 @@ module ita_obs_hist #(
   always_comb begin
     hs_nxt = hs_r;
     unique case (hs_r)
-      HS_IDLE:    if (req_take) hs_nxt = HS_DECODE;
+      HS_IDLE:    if (port_start) hs_nxt = HS_DECODE;
       HS_DECODE: begin
         if (dec_status != TBL_OK) begin
           hs_nxt = HS_RESP;
@@ -247,11 +243,6 @@ module ita_obs_hist #(
   assign snap_rd_en = (hs_r == HS_SNAP_RD);
 
   always_ff @(posedge i_clk) begin
-    if (req_take) begin
-      req_op_r    <= i_tbl_req.op;
-      req_index_r <= i_tbl_req.index;
-      req_tag_r   <= i_tbl_req.tag;
-    end
     if (hs_r == HS_DECODE) begin
       status_r <= dec_status;
       value_r  <= '0;
@@ -260,25 +251,20 @@ module ita_obs_hist #(
     if (hs_r == HS_SNAP_CP) value_r <= i_snap_valid ? snap_rd_data : '0;
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rsp_r.valid <= 1'b0;
-    end else begin
-      rsp_r.valid <= (hs_r == HS_RESP);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (hs_r == HS_RESP) begin
-      rsp_r.tag    <= req_tag_r;
-      rsp_r.status <= status_r;
-      rsp_r.index  <= req_index_r;
-      rsp_r.rdata  <= (status_r == TBL_OK) ? TBL_DATA_W'(value_r) : '0;
-    end
-  end
-
-  // The top level ORs every unit's response: all fields are zero outside the pulse.
-  assign o_tbl_rsp = rsp_r.valid ? rsp_r : '0;
+  ita_obs_tbl_port #(
+      .TABLE(TBL_HIST)
+  ) u_tbl_port (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_tbl_req(i_tbl_req),
+      .o_tbl_rsp(o_tbl_rsp),
+      .o_start  (port_start),
+      .o_op     (req_op),
+      .o_index  (req_index),
+      .i_done   (hs_r == HS_RESP),
+      .i_status (status_r),
+      .i_rdata  (TBL_DATA_W'(value_r))
+  );
 
   // ------------------------------------------------------------------------------------------
   // Parameter checks and assertions
@@ -295,23 +281,9 @@ module ita_obs_hist #(
   logic unused_deq;
   assign unused_deq = ^{i_deq.head_cell, i_deq.cell_count, i_deq.src_port, i_deq.action,
                         i_deq.trap_reason, i_deq.mirror, i_deq.trace, i_deq.copy,
-                        i_deq.edit_idx, i_deq.hdr, i_tbl_req.wdata, evt_row, req_row};
+                        i_deq.edit_idx, i_deq.hdr, evt_row, req_row};
 
 `ifndef SYNTHESIS
-  property p_req_when_idle;
-    @(posedge i_clk) disable iff (!i_rst_n)
-      i_tbl_req.valid && (i_tbl_req.table_id == TBL_HIST) |-> (hs_r == HS_IDLE);
-  endproperty
-  a_req_when_idle :
-  assert property (p_req_when_idle)
-  else $error("%m: histogram request while one is outstanding");
-
-  property p_rsp_pulse;
-    @(posedge i_clk) disable iff (!i_rst_n) o_tbl_rsp.valid |=> !o_tbl_rsp.valid;
-  endproperty
-  a_rsp_pulse :
-  assert property (p_rsp_pulse)
-  else $error("%m: table response longer than one cycle");
 
   property p_qid_range;
     @(posedge i_clk) disable iff (!i_rst_n) h1_v_r |-> (32'(h1_qid_r) < NQ);

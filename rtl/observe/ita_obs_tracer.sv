@@ -133,15 +133,13 @@ module ita_obs_tracer #(
   logic [CAP_WORD_W-1:0] mem_rdata;
   ita_trace_tbl_state_e tt_r;
   ita_trace_tbl_state_e tt_nxt;
-  logic req_take;
-  ita_tbl_op_e req_op_r;
-  logic [TBL_INDEX_W-1:0] req_index_r;
-  logic [TBL_TAG_W-1:0] req_tag_r;
+  logic port_start;  // a table request taken
+  ita_tbl_op_e req_op;
+  logic [TBL_INDEX_W-1:0] req_index;
   ita_tbl_status_e dec_status;
   ita_tbl_status_e status_r;
   logic rd_issue;
   logic [CAP_WORD_W-1:0] rd_word_r;
-  ita_tbl_rsp_t rsp_r;
 
   // ------------------------------------------------------------------------------------------
   // Observed interfaces, registered with the cycle of their transfer
@@ -417,7 +415,7 @@ module ita_obs_tracer #(
       mem_addr_r  <= {done_count_r[SLOT_W-1:0], wr_word_r};
       mem_wdata_r <= rec_words[wr_word_r];
     end else if (rd_issue) begin
-      mem_addr_r <= req_index_r[MEM_ADDR_W-1:0];
+      mem_addr_r <= req_index[MEM_ADDR_W-1:0];
     end
   end
 
@@ -434,13 +432,12 @@ module ita_obs_tracer #(
       .o_rdata(mem_rdata)
   );
 
-  assign req_take = i_tbl_req.valid && (i_tbl_req.table_id == TBL_TRACE) && (tt_r == TT_IDLE);
 
   always_comb begin
     dec_status = TBL_OK;
-    if (req_op_r != TBL_OP_READ) begin
+    if (req_op != TBL_OP_READ) begin
       dec_status = TBL_ERR_OP;
-    end else if ((req_index_r >> MEM_ADDR_W) != '0) begin
+    end else if ((req_index >> MEM_ADDR_W) != '0) begin
       dec_status = TBL_ERR_RANGE;
     end
   end
@@ -448,7 +445,7 @@ module ita_obs_tracer #(
   always_comb begin
     tt_nxt = tt_r;
     unique case (tt_r)
-      TT_IDLE:   if (req_take) tt_nxt = TT_DECODE;
+      TT_IDLE:   if (port_start) tt_nxt = TT_DECODE;
       TT_DECODE: tt_nxt = (dec_status == TBL_OK) ? TT_WAIT : TT_RESP;
       TT_WAIT:   if (rd_issue) tt_nxt = TT_ACCESS;
       TT_ACCESS: tt_nxt = TT_DATA;
@@ -467,11 +464,6 @@ module ita_obs_tracer #(
   end
 
   always_ff @(posedge i_clk) begin
-    if (req_take) begin
-      req_op_r    <= i_tbl_req.op;
-      req_index_r <= i_tbl_req.index;
-      req_tag_r   <= i_tbl_req.tag;
-    end
     if (tt_r == TT_DECODE) begin
       status_r  <= dec_status;
       rd_word_r <= '0;
@@ -479,25 +471,20 @@ module ita_obs_tracer #(
     if (tt_r == TT_DATA) rd_word_r <= mem_rdata;
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rsp_r.valid <= 1'b0;
-    end else begin
-      rsp_r.valid <= (tt_r == TT_RESP);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (tt_r == TT_RESP) begin
-      rsp_r.tag    <= req_tag_r;
-      rsp_r.status <= status_r;
-      rsp_r.index  <= req_index_r;
-      rsp_r.rdata  <= (status_r == TBL_OK) ? rd_word_r : '0;
-    end
-  end
-
-  // The top level ORs every unit's response: all fields are zero outside the pulse.
-  assign o_tbl_rsp = rsp_r.valid ? rsp_r : '0;
+  ita_obs_tbl_port #(
+      .TABLE(TBL_TRACE)
+  ) u_tbl_port (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_tbl_req(i_tbl_req),
+      .o_tbl_rsp(o_tbl_rsp),
+      .o_start  (port_start),
+      .o_op     (req_op),
+      .o_index  (req_index),
+      .i_done   (tt_r == TT_RESP),
+      .i_status (status_r),
+      .i_rdata  (rd_word_r)
+  );
 
   always_comb begin
     o_status            = '0;
@@ -534,23 +521,9 @@ module ita_obs_tracer #(
 
   // Fields of the observed records that the trace record does not hold.
   logic unused_fields;
-  assign unused_fields = ^{bus_r, parse_r, dec_r, pkt_r, deq_r, trig_r, i_tbl_req.wdata};
+  assign unused_fields = ^{bus_r, parse_r, dec_r, pkt_r, deq_r, trig_r};
 
 `ifndef SYNTHESIS
-  property p_req_when_idle;
-    @(posedge i_clk) disable iff (!i_rst_n)
-      i_tbl_req.valid && (i_tbl_req.table_id == TBL_TRACE) |-> (tt_r == TT_IDLE);
-  endproperty
-  a_req_when_idle :
-  assert property (p_req_when_idle)
-  else $error("%m: trace request while one is outstanding");
-
-  property p_rsp_pulse;
-    @(posedge i_clk) disable iff (!i_rst_n) o_tbl_rsp.valid |=> !o_tbl_rsp.valid;
-  endproperty
-  a_rsp_pulse :
-  assert property (p_rsp_pulse)
-  else $error("%m: table response longer than one cycle");
 
   property p_one_start;
     @(posedge i_clk) disable iff (!i_rst_n) !(start_inj && start_trig);

@@ -65,17 +65,15 @@ module ita_obs_watermark #(
   // Table read.
   ita_wm_state_e                             ws_r;
   ita_wm_state_e                             ws_nxt;
-  logic                                      req_take;
-  ita_tbl_op_e                               req_op_r;
-  logic            [TBL_INDEX_W-1:0]         req_index_r;
-  logic            [  TBL_TAG_W-1:0]         req_tag_r;
+  logic                                      port_start;  // a table request taken
+  ita_tbl_op_e                               req_op;
+  logic            [TBL_INDEX_W-1:0]         req_index;
   ita_tbl_status_e                           dec_status;
   logic            [        E_W-1:0]         dec_entity;
   ita_tbl_status_e                           status_r;
   logic            [        E_W-1:0]         entity_r;
   logic            [         CW-1:0]         rd_cells_r;
   logic            [         BW-1:0]         rd_bytes_r;
-  ita_tbl_rsp_t                              rsp_r;
 
   // ------------------------------------------------------------------------------------------
   // Occupancy: registered queue values, port and buffer sums
@@ -178,19 +176,18 @@ module ita_obs_watermark #(
   // Table read: take, decode, read and restart, respond
   // ------------------------------------------------------------------------------------------
 
-  assign req_take = i_tbl_req.valid && (i_tbl_req.table_id == TBL_WATERMARK) && (ws_r == WS_IDLE);
 
   always_comb begin
     dec_status = TBL_OK;
     dec_entity = '0;
-    if (req_op_r != TBL_OP_READ) begin
+    if (req_op != TBL_OP_READ) begin
       dec_status = TBL_ERR_OP;
-    end else if (req_index_r == IDX_BUFFER) begin
+    end else if (req_index == IDX_BUFFER) begin
       dec_entity = E_W'(NE - 1);
-    end else if ((req_index_r >= IDX_PORT) && (req_index_r < IDX_PORT + TBL_INDEX_W'(NA))) begin
-      dec_entity = E_W'(NQ) + E_W'(req_index_r - IDX_PORT);
-    end else if (req_index_r < TBL_INDEX_W'(NQ)) begin
-      dec_entity = E_W'(req_index_r);
+    end else if ((req_index >= IDX_PORT) && (req_index < IDX_PORT + TBL_INDEX_W'(NA))) begin
+      dec_entity = E_W'(NQ) + E_W'(req_index - IDX_PORT);
+    end else if (req_index < TBL_INDEX_W'(NQ)) begin
+      dec_entity = E_W'(req_index);
     end else begin
       dec_status = TBL_ERR_RANGE;
     end
@@ -199,7 +196,7 @@ module ita_obs_watermark #(
   always_comb begin
     ws_nxt = ws_r;
     unique case (ws_r)
-      WS_IDLE:   if (req_take) ws_nxt = WS_DECODE;
+      WS_IDLE:   if (port_start) ws_nxt = WS_DECODE;
       WS_DECODE: ws_nxt = WS_READ;
       WS_READ:   ws_nxt = WS_RESP;
       WS_RESP:   ws_nxt = WS_IDLE;
@@ -216,11 +213,6 @@ module ita_obs_watermark #(
   end
 
   always_ff @(posedge i_clk) begin
-    if (req_take) begin
-      req_op_r    <= i_tbl_req.op;
-      req_index_r <= i_tbl_req.index;
-      req_tag_r   <= i_tbl_req.tag;
-    end
     if (ws_r == WS_DECODE) begin
       status_r <= dec_status;
       entity_r <= dec_entity;
@@ -231,29 +223,20 @@ module ita_obs_watermark #(
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rsp_r.valid <= 1'b0;
-    end else begin
-      rsp_r.valid <= (ws_r == WS_RESP);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (ws_r == WS_RESP) begin
-      rsp_r.tag    <= req_tag_r;
-      rsp_r.status <= status_r;
-      rsp_r.index  <= req_index_r;
-      rsp_r.rdata  <= '0;
-      if (status_r == TBL_OK) begin
-        rsp_r.rdata[31:0]  <= 32'(rd_cells_r);
-        rsp_r.rdata[63:32] <= 32'(rd_bytes_r);
-      end
-    end
-  end
-
-  // The top level ORs every unit's response: all fields are zero outside the pulse.
-  assign o_tbl_rsp = rsp_r.valid ? rsp_r : '0;
+  ita_obs_tbl_port #(
+      .TABLE(TBL_WATERMARK)
+  ) u_tbl_port (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_tbl_req(i_tbl_req),
+      .o_tbl_rsp(o_tbl_rsp),
+      .o_start  (port_start),
+      .o_op     (req_op),
+      .o_index  (req_index),
+      .i_done   (ws_r == WS_RESP),
+      .i_status (status_r),
+      .i_rdata  ({64'd0, 32'(rd_bytes_r), 32'(rd_cells_r)})
+  );
 
   // ------------------------------------------------------------------------------------------
   // Parameter checks and assertions
@@ -266,24 +249,6 @@ module ita_obs_watermark #(
     $error("%m: occupancy wider than the 32-bit fields of TBL_WATERMARK");
   end
 
-  logic unused_req;
-  assign unused_req = ^{i_tbl_req.wdata};
 
-`ifndef SYNTHESIS
-  property p_req_when_idle;
-    @(posedge i_clk) disable iff (!i_rst_n)
-      i_tbl_req.valid && (i_tbl_req.table_id == TBL_WATERMARK) |-> (ws_r == WS_IDLE);
-  endproperty
-  a_req_when_idle :
-  assert property (p_req_when_idle)
-  else $error("%m: watermark request while one is outstanding");
-
-  property p_rsp_pulse;
-    @(posedge i_clk) disable iff (!i_rst_n) o_tbl_rsp.valid |=> !o_tbl_rsp.valid;
-  endproperty
-  a_rsp_pulse :
-  assert property (p_rsp_pulse)
-  else $error("%m: table response longer than one cycle");
-`endif
 
 endmodule

@@ -2,6 +2,7 @@ rtl/observe/ita_stats_pkg.sv
 rtl/observe/ita_obs_pkg.sv
 rtl/observe/ita_stats_bank.sv
 rtl/observe/ita_stats_counters.sv
+rtl/observe/ita_obs_tbl_port.sv
 rtl/observe/ita_obs_sum_tree.sv
 rtl/observe/ita_obs_watermark.sv
 rtl/observe/ita_obs_hist.sv
