@@ -381,6 +381,76 @@ the unit's own preference assertion disabled in the copy) is caught by the bound
 20 cycles into the run (Lab-min, seed 1). Not exercised by a passing test:
 releases into the buffer manager and copy-descriptor exhaustion (:doc:`known_issues`).
 
+Observability unit
+------------------
+
+The model of the unit (``dv/model/ita_obs_model.sv`` with ``ita_obs_wm_model``,
+``ita_obs_hist_model``, ``ita_obs_cap_model`` and ``ita_obs_trace_model``) is written from the
+observability chapter. Its inputs are the interfaces the chapter names as the unit's inputs, seen
+by passive probes (``dv/env/ita_obs_qm_probe.sv`` bound into the queue manager,
+``dv/env/ita_obs_bus_probe.sv`` into the parser, collected in ``ita_obs_probe``):
+
+* watermarks: the queue manager's ``o_q_cells`` and ``o_q_bytes`` of every cycle; the model forms
+  the port and buffer sums of each cycle and the maxima. A read's cycle is known only to lie
+  within its table access, so each read is checked against a range (the maximum since the end
+  of the previous read up to the maximum since its start); while the occupancy is constant
+  around the reads the range is one value and the check is exact;
+* histogram: the queueing delay of every dequeued copy, from the dequeue response's enqueue
+  timestamp and the cycle of the response (the chapter's definition), with the time base kept
+  by the probe as the queue manager counts its timestamp (zero in reset, one more per cycle);
+  the binning, the freeze gating and the snapshot are the model's; configuration changes,
+  freezes, releases and snapshots are placed at quiet moments (no dequeue near them);
+* capture and tracer: the parse result and the decision as the block presented them at the
+  resolver's and queue manager's interfaces (both checked against the switch model by the
+  environment for every frame), the frame's bytes, the packet tag of the core bus, the
+  stored-packet record and the dequeue responses. Decisions in trace records are compared with
+  the switch model's verdict; cycle fields (start word, parse result, decision, stored record)
+  within four cycles of the probes' cycles, the enqueue and dequeue cycles exactly.
+
+Readings of the chapter taken by the model: in until-full mode, a full buffer's write index may
+read as ``CAP_ENTRIES`` or 0; a capture-trigger freeze is checked by bounds (the frozen value of
+every counter between the model's counts before and after the traffic that held the trigger)
+and exactly after its release, since the testbench cannot place the trigger's cycle exactly.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 22 26 22
+
+   * - Requirement
+     - Test (``+TEST=``)
+     - Check
+     - Status
+   * - Queue, port and buffer watermarks, cells and bytes, read-and-clear
+     - ``obs_watermark`` (Lab-min, Edge-switch)
+     - reads under traffic within range; every watermark exact after the drain and zero on the
+       second read; held queues of a paused port read twice; range and operation refusals
+     - not run on the unit's RTL yet
+   * - Latency histogram with set bin edges under a congested port, snapshot with clear
+     - ``obs_hist`` (Lab-min, seeds 1, 2)
+     - every live and snapshot bin of every queue; bins per queue add up to the dequeue
+       counters; at least three bins of the congested port used; refusals
+     - not run on the unit's RTL yet
+   * - Capture triggers on each field class with masks, both modes, read while traffic runs,
+       interrupts on trigger and done
+     - ``obs_capture`` (Lab-min)
+     - CAP_STATUS, CAP_INDEX, CAP_MATCHES, every written entry's bytes and metadata, IRQ_RAW
+       bits 6 and 7
+     - not run on the unit's RTL yet
+   * - Counter freeze and release, by software and by the capture trigger
+     - ``obs_freeze`` (Lab-min)
+     - every counter at the software freeze and after release exactly; bins while frozen;
+       trigger freeze: no counter moves, bounds, exact after release
+     - not run on the unit's RTL yet
+   * - Traced injected frames: bridged, routed, trapped, dropped, bypass; missed; disabled; clear
+     - ``obs_trace`` (Lab-min, Edge-switch)
+     - every record against the model; TRACE_STATUS; IRQ_RAW bit 8
+     - not run on the unit's RTL yet
+   * - Every counter, histogram bin and watermark after a random run, through the C driver
+     - ``obs_counters`` (Lab-min, seeds 1, 2)
+     - the environment's counter check; ``ita_counter_snapshot``/``ita_counter_read`` of every
+       counter; ``ita_tbl_access`` of every bin and watermark; ring capture state and entries
+     - not run on the unit's RTL yet
+
 Make targets
 ------------
 

@@ -13,6 +13,8 @@ package ita_env_pkg;
   `include "ita_bus_pkt.sv"
   `include "ita_probe.sv"
   `include "ita_queue_occ.sv"
+  // Observability unit inputs.
+  `include "ita_obs_probe.sv"
   // Transactions and agents.
   `include "ita_frame.sv"
   `include "ita_port_driver.sv"
@@ -23,6 +25,7 @@ package ita_env_pkg;
   `include "ita_cpu_agent.sv"
   `include "ita_axil_master.sv"
   `include "ita_regs.sv"
+  `include "ita_obs_regs.sv"
   // Reference model.
   `include "ita_hdr_stack.sv"
   `include "ita_expect.sv"
@@ -33,6 +36,12 @@ package ita_env_pkg;
   `include "ita_route_gen.sv"
   `include "ita_l3_model.sv"
   `include "ita_resolver_model.sv"
+  // Observability unit.
+  `include "ita_obs_wm_model.sv"
+  `include "ita_obs_hist_model.sv"
+  `include "ita_obs_cap_model.sv"
+  `include "ita_obs_trace_model.sv"
+  `include "ita_obs_model.sv"
   `include "ita_switch_model.sv"
   // Environment.
   `include "ita_station.sv"

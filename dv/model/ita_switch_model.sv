@@ -11,6 +11,7 @@ class ita_switch_model;
   ita_resolver_model  res;
   ita_counter_model   cnt;
   ita_l3_model        l3;
+  ita_obs_model       obs;  // observability unit
   int unsigned        np;
   bit                 learning       = 1'b1;  // the model learns from the frames it processes
   // Learn outcomes of the model since the last reset.
@@ -26,6 +27,7 @@ class ita_switch_model;
     l3       = new(cfg);
     res.l3   = l3;
     cnt      = new();
+    obs      = new(cfg);
   endfunction
 
   // State after a reset of the block: registers at their reset values, empty table, zero
@@ -35,6 +37,7 @@ class ita_switch_model;
     l3.reset();
     mac.clear();
     cnt.clear();
+    obs.reset();
     n_learn_new   = 0;
     n_learn_moves = 0;
     n_learn_limit = 0;

@@ -42,3 +42,32 @@ bind ita_queue_manager ita_queue_probe #(
     .rst_n     (i_rst_n),
     .q_nonempty(o_q_nonempty)
 );
+
+// Observability unit inputs (observability chapter): the queue manager's decision, stored-packet,
+// occupancy and dequeue ports, and the start words on the core bus.
+bind ita_queue_manager ita_obs_qm_probe #(
+    .NQ     (NQ),
+    .OCC_W  (OCC_W),
+    .BYTES_W(BYTES_W)
+) u_tb_obs_qm_probe (
+    .clk      (i_clk),
+    .rst_n    (i_rst_n),
+    .q_cells  (o_q_cells),
+    .q_bytes  (o_q_bytes),
+    .deq_valid(o_deq_valid),
+    .deq      (o_deq),
+    .dec_valid(i_dec_valid),
+    .dec_ready(o_dec_ready),
+    .dec      (i_dec),
+    .pkt_valid(i_pkt_valid),
+    .pkt_ready(o_pkt_ready),
+    .pkt      (i_pkt)
+);
+
+bind ita_parser ita_obs_bus_probe u_tb_obs_bus_probe (
+    .clk      (i_clk),
+    .rst_n    (i_rst_n),
+    .bus_valid(i_bus_valid),
+    .bus_ready(o_bus_ready),
+    .bus_side (i_bus_side)
+);

@@ -30,6 +30,14 @@ package ita_top_tests_pkg;
   `include "ita_test_learn_rate.sv"
   `include "ita_test_buffer_tables.sv"
   `include "ita_test_routing.sv"
+  // Observability unit.
+  `include "ita_test_obs_base.sv"
+  `include "ita_test_obs_watermark.sv"
+  `include "ita_test_obs_hist.sv"
+  `include "ita_test_obs_capture.sv"
+  `include "ita_test_obs_freeze.sv"
+  `include "ita_test_obs_trace.sv"
+  `include "ita_test_obs_counters.sv"
 
   function automatic ita_test_base ita_make_test(string name, ita_env env, ita_config_e config_sel);
     bit edge_cfg;
@@ -154,6 +162,37 @@ package ita_top_tests_pkg;
       "routing": begin
         ita_test_routing t;
         t = new(env, edge_cfg ? 60 : 60);
+        return t;
+      end
+      // Observability unit.
+      "obs_watermark": begin
+        ita_test_obs_watermark t;
+        t = new(env, edge_cfg ? 40 : 60);
+        return t;
+      end
+      "obs_hist": begin
+        ita_test_obs_hist t;
+        t = new(env, edge_cfg ? 40 : 60);
+        return t;
+      end
+      "obs_capture": begin
+        ita_test_obs_capture t;
+        t = new(env, edge_cfg ? 30 : 40);
+        return t;
+      end
+      "obs_freeze": begin
+        ita_test_obs_freeze t;
+        t = new(env, edge_cfg ? 30 : 40);
+        return t;
+      end
+      "obs_trace": begin
+        ita_test_obs_trace t;
+        t = new(env);
+        return t;
+      end
+      "obs_counters": begin
+        ita_test_obs_counters t;
+        t = new(env, edge_cfg ? 60 : 120);
         return t;
       end
       default: return null;

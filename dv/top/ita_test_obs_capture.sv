@@ -1,0 +1,119 @@
+// ita_test_obs_capture: the capture buffer against the observability model (trigger key of the
+// parse result and decision at their interfaces, match and mask, both modes, every entry's
+// header bytes and metadata, CAP_STATUS, CAP_INDEX, CAP_MATCHES, interrupts 6 and 7).
+// Until-full captures with triggers on each field class, each with its mask: destination MAC,
+// source MAC, VID, ethertype, ingress port, an IP address bit, protocol, an L4 port bit,
+// presence bit, malformed flag, action with reason, egress port and queue, and an empty mask
+// (every frame). Random traffic with errors, malformed stacks and every kind of destination
+// runs while the entries already written are read and compared. Ring captures with N = 5 frames
+// after a trigger and with N past the buffer (acts as CAP_ENTRIES - 1); arm then stop (done
+// without interrupt). Every capture ends quiet with the state registers, every written entry and
+// the interrupt bits against the model. At the end every counter against the model.
+class ita_test_obs_capture extends ita_test_obs_base;
+  int unsigned per_port;
+
+  function new(ita_env env, int unsigned per_port);
+    super.new("obs_capture", env);
+    this.per_port = per_port;
+  endfunction
+
+  static function logic [511:0] field(int unsigned lsb, int unsigned width, logic [127:0] v);
+    logic [511:0] k;
+    k = '0;
+    for (int unsigned i = 0; i < width; i++) k[lsb+i] = v[i];
+    return k;
+  endfunction
+
+  static function logic [511:0] ones(int unsigned lsb, int unsigned width);
+    return field(lsb, width, '1);
+  endfunction
+
+  // Random traffic on every port; entries already written are read while it runs.
+  task automatic traffic_and_reads(int unsigned n, string when);
+    foreach (env.ports[p]) env.send_random(p, n);
+    while (env.drivers_pending() > 0) begin
+      logic [31:0] st;
+      int unsigned k;
+      cycles(400);
+      orr.rd(ita_obs_regs::A_CAP_STATUS, st);
+      k = st[24:16];
+      // Entries 0 .. k - 1 are written (until full: never written again while armed).
+      if (!om.cap.mode_ring && k > 0) begin
+        int unsigned i;
+        i = $urandom_range(k - 1);
+        if (i < om.cap.count) cap_check_entry(i, {when, ", read under traffic"});
+      end
+    end
+    env.drain(20000, 2000000, 1'b0);
+    quiet();
+  endtask
+
+  task automatic one_capture(string when, logic [511:0] match, logic [511:0] mask, bit ring,
+                             int unsigned post, int unsigned n);
+    int unsigned trig0;
+    int unsigned done0;
+    cap_set_key(match, mask);
+    cap_arm(ring, 1'b0, 1'b0, post);
+    trig0 = om.cap.n_irq_trigger;
+    done0 = om.cap.n_irq_done;
+    traffic_and_reads(n, when);
+    cap_check_status(when);
+    cap_check_entries(when);
+    irq_expect(when, om.cap.n_irq_trigger != trig0, om.cap.n_irq_done != done0, 1'b0);
+    ita_log::info($sformatf("%s: %0d matches, %0d entries, triggered %0d, done %0d", when,
+                            om.cap.n_matches, om.cap.count, om.cap.triggered, om.cap.done));
+  endtask
+
+  virtual task body();
+    logic [47:0] sta;
+    logic [47:0] stb;
+    int unsigned n_trig;
+    env.install_stations(3, 1);
+    mixed_traffic(2, 70, 1'b0);
+    sta = env.stations[2].mac;
+    stb = env.seq[1].own_mac;
+    // After reset: idle, nothing held.
+    cap_check_status("after reset");
+    // Until full, one field class at a time.
+    one_capture("dmac", field(0, 48, sta), ones(0, 48), 1'b0, 0, per_port);
+    one_capture("smac", field(48, 48, stb), ones(48, 48), 1'b0, 0, per_port);
+    one_capture("vid 100", field(96, 12, 100), ones(96, 12), 1'b0, 0, per_port);
+    one_capture("ethertype IPv6", field(108, 16, 16'h86DD), ones(108, 16), 1'b0, 0, per_port);
+    one_capture("ingress port 2", field(124, 4, 2), ones(124, 4), 1'b0, 0, per_port);
+    one_capture("src_ip bit 0 and dst_ip bit 1", field(128, 1, 1) | field(257, 1, 1),
+                field(128, 1, 1) | field(257, 1, 1), 1'b0, 0, per_port);
+    one_capture("ip_proto TCP", field(384, 8, 6), ones(384, 8), 1'b0, 0, per_port);
+    one_capture("l4_dst_port bit 0 clear", field(408, 1, 0), ones(408, 1), 1'b0, 0, per_port);
+    one_capture("presence VLAN0", field(424 + ita_pkg::PRES_VLAN0, 1, 1),
+                ones(424 + ita_pkg::PRES_VLAN0, 1), 1'b0, 0, per_port);
+    one_capture("malformed", field(435, 1, 1), ones(435, 1), 1'b0, 0, per_port);
+    one_capture("fragmented or not", field(436, 1, 0), field(437, 11, 0), 1'b0, 0, per_port / 2);
+    one_capture("trap on DMAC miss", field(448, 2, ita_pkg::ACT_TRAP) |
+                field(450, 5, ita_pkg::TRAP_DMAC_MISS), ones(448, 7), 1'b0, 0, per_port);
+    one_capture("drop reason SMAC invalid", field(448, 2, ita_pkg::ACT_DROP) |
+                field(450, 5, ita_pkg::DROP_SMAC_INVALID), ones(448, 7), 1'b0, 0, per_port);
+    one_capture("egress port 1 queue 0", field(448, 2, ita_pkg::ACT_FORWARD) | field(455, 4, 1) |
+                field(459, 3, 0), ones(448, 2) | ones(455, 7), 1'b0, 0, per_port);
+    one_capture("every frame", '0, '0, 1'b0, 0, per_port / 2);
+    // A reserved key bit set in the mask and in the match: nothing matches.
+    one_capture("reserved bit", field(500, 1, 1), ones(500, 1), 1'b0, 0, per_port / 2);
+    if (om.cap.n_matches != 0) ita_log::error("a frame matched a reserved key bit of 1");
+    // Ring mode.
+    one_capture("ring, 5 after an IPv4 trigger", field(424 + ita_pkg::PRES_IPV4, 1, 1),
+                ones(424 + ita_pkg::PRES_IPV4, 1), 1'b1, 5, per_port);
+    one_capture("ring, 300 after (acts as entries - 1)", field(124, 4, 3), ones(124, 4), 1'b1, 300,
+                per_port);
+    one_capture("ring, trigger on the first frame", '0, '0, 1'b1, 0, per_port / 4 + 1);
+    // Arm, then stop: done without an interrupt.
+    cap_set_key(field(0, 48, 48'h0F_0F_0F_0F_0F_0F), ones(0, 48));
+    cap_arm(1'b0, 1'b0, 1'b0, 0);
+    orr.cap_stop(1'b0, 1'b0, 1'b0);
+    om.cap.stop();
+    cap_check_status("stopped");
+    irq_expect("stopped", 1'b0, 1'b0, 1'b0);
+    env.drain(20000, 2000000, 1'b1);
+    env.check_counters(1'b0, 1'b1);
+    ita_log::info($sformatf("%0d capture entries checked", n_cap_entries_checked));
+    if (n_cap_entries_checked == 0) ita_log::error("no capture entry was checked");
+  endtask
+endclass
