@@ -30,7 +30,8 @@ Block diagram
                               +--v-------+--+    +---------------------------------------+
                               | exact-match |    | control unit (AXI4-Lite, 200 MHz)     |
                               | engine      |    | registers, table access, interrupts,  |
-                              +-------------+    | statistics counters (observability)   |
+                              +-------------+    | observability unit (counters, capture,|
+                                                 | tracer, watermarks, histograms)       |
                                                  +---------------------------------------+
 
 Units
@@ -89,8 +90,11 @@ Packet editor and dispatcher (``rtl/egress``)
   into each port clock and the AXI4-Stream egress; the CPU trap port with its trap header.
 
 Observability unit (``rtl/observe``)
-  64-bit counters in SRAM per port, per queue and per drop reason with atomic snapshot;
-  watermarks, latency histograms, capture buffer and packet tracer (later).
+  64-bit counters in SRAM per port, per queue and per drop reason with atomic snapshot; queue,
+  port and buffer watermarks; an eight-bin latency histogram per queue in the same snapshot; a
+  capture buffer with a match-and-mask trigger on the parsed fields and the decision, two modes
+  and a counter freeze; a packet tracer for injected frames with the trace flag. It observes
+  the interfaces between the other units at the top level (:doc:`units/observability`).
 
 Control unit (``rtl/control``)
   AXI4-Lite slave in the control clock; every register access crosses into the core clock

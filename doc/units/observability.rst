@@ -133,7 +133,7 @@ Each bin of each queue is one counter row of 128 bits (``[63:0]`` dequeued copie
 bank of the counter engine's kind (``ita_stats_bank``: live and snapshot RAMs through the RAM
 wrappers, read-modify-write pipeline with forwarding, one event per cycle sustained,
 back-to-back events on one row included). Row ``qid * 8 + bin``, ``NQ * 8`` rows (576 at
-Edge-switch, 80 at Lab-min).
+Edge-switch, 160 at Lab-min).
 
 Snapshot: the histogram bank is part of the counter snapshot (:doc:`statistics`, "Snapshot
 algorithm"): it takes the same epoch toggle, clear flag and copy start as the counter banks,

@@ -1326,9 +1326,9 @@ module ita_ctrl_tb #(
     tbl_access(TBL_PORT_CFG, TBL_OP_WRITE, 24'($urandom_range(NA, 24'hFFFFFF)), rand128(),
                TBL_ERR_RANGE, "PORT_CFG range");
     tbl_access(TBL_PORT_CFG, TBL_OP_INSERT, 24'd0, rand128(), TBL_ERR_OP, "PORT_CFG op");
-    // Undefined table and operation codes.
+    // Undefined table and operation codes (17 to 20 are allocated to units being added).
     for (int i = 0; i < 4; i++)
-      tbl_access(5'($urandom_range(17, 31)), 3'($urandom_range(4)), 24'($urandom), rand128(),
+      tbl_access(5'($urandom_range(21, 31)), 3'($urandom_range(4)), 24'($urandom), rand128(),
                  TBL_ERR_OP, "undefined table");
     for (int op = 5; op < 8; op++)
       tbl_access(TBL_MAC, 3'(op), 24'($urandom), rand128(), TBL_ERR_OP, "undefined op");

@@ -93,6 +93,12 @@ package ita_ctrl_pkg;
   localparam int unsigned OBS_IRQ_W = 3;  // sources of the observability unit, from bit 6
   localparam int unsigned OBS_IRQ_LSB = IRQ_CAP_TRIGGER;
 
+  // Table codes that ita_table_e defines; any other code ends at once with TBL_ERR_OP.
+  function automatic bit tbl_defined(ita_pkg::ita_table_e table_id);
+    return (table_id <= ita_pkg::TBL_SCHED)
+        || (table_id inside {ita_pkg::TBL_WATERMARK, ita_pkg::TBL_HIST});
+  endfunction
+
   // TBL_CMD fields.
   localparam int unsigned TBL_CMD_TABLE_LSB = 0;  // [4:0] ita_table_e
   localparam int unsigned TBL_CMD_OP_LSB = 8;  // [10:8] ita_tbl_op_e

@@ -187,6 +187,7 @@ module ita_ctrl_regfile
   logic                                          go_ignored;
   logic                                          snap_refused;  // go while busy
   logic                                          refused;  // answered SLVERR
+  logic                                          tbl_known;  // a defined table code
   ita_reg_rsp_t                                  own_rsp_r;
   ita_reg_rsp_t                                  own_rsp_nxt;
   // Response register.
@@ -237,6 +238,7 @@ module ita_ctrl_regfile
   assign go_ignored = cmd_go_r && i_eng_busy;
   assign snap_refused = exec_write && (sel_r == SEL_SNAP_CTRL) && req_r.wstrb[0]
                      && req_r.wdata[SNAP_GO_BIT] && snap_busy_r;
+  assign tbl_known = tbl_defined(cmd_table_nxt);
   // Refused accesses: a go while busy, an observability offset without a register.
   assign refused = go_ignored || snap_refused || ((sel_r == SEL_OBS) && !i_obs_mapped);
 
@@ -361,7 +363,7 @@ module ita_ctrl_regfile
     tbl_local_status_nxt = TBL_OK;
     tbl_local_write_nxt  = 1'b0;
     tbl_local_rdata_nxt  = '0;
-    if (cmd_table_nxt > TBL_SCHED || cmd_op_nxt > TBL_OP_SEARCH || !TBL_OWNED[cmd_table_nxt]) begin
+    if (!tbl_known || cmd_op_nxt > TBL_OP_SEARCH || !TBL_OWNED[cmd_table_nxt]) begin
       tbl_local_nxt        = 1'b1;
       tbl_local_status_nxt = TBL_ERR_OP;
     end else if (cmd_table_nxt == TBL_PORT_CFG) begin

@@ -126,7 +126,10 @@ packet against the reference model.
   scheduler and buffer tables (cells, links, free lists) while traffic runs (the queue tables
   are readable too, but no test reads them yet), an immediate error for a table with no owner
   and SLVERR on a timeout; 64-bit frame and byte counters per port, per queue and per drop
-  reason with atomic snapshot. `sw/` has the register header generated from the SystemRDL
+  reason with atomic snapshot; queue, port and buffer watermarks, latency histograms per queue
+  in the snapshot, a capture buffer (match-and-mask trigger, until-full and ring modes, counter
+  freeze) and a packet tracer for injected frames, with interrupts (observability chapter).
+  `sw/` has the register header generated from the SystemRDL
   description and a small C driver (MAC table, routes and next hops, learning and aging,
   scheduler, counters, interrupts); the top-level tests `sw_driver`, `routing` and
   `sim_scenario` run its MAC, route, port, counter and interrupt calls against the simulated
@@ -168,8 +171,8 @@ above were timed alone. No placed run exists (`make pnr` is not implemented).
 ## Not built yet
 
 Multicast replicator, multicast groups, flooding and mirroring; the packet editor (routed frames
-leave with their received headers); queue watermarks, latency histograms, the capture buffer,
-the packet tracer and the observability interrupts; the 1-to-8 multicast figure; `make pnr`
+leave with their received headers); the packet tracer's lookup, admission, replication and
+editor fields; the 1-to-8 multicast figure; `make pnr`
 (fails with a message). `make mutants` runs its table of deliberate test bugs, which is empty
 in this release, so it fails.
 
