@@ -462,7 +462,7 @@ addrmap ita_regs #(
         field { desc = "Recording."; } running[0:0] = 0;
         field { desc = "The trigger frame has been recorded."; } triggered[1:1] = 0;
         field { desc = "Recording stopped (full, post-trigger frames recorded, or stop)."; } done[2:2] = 0;
-        field { desc = "The write index has wrapped."; } wrapped[3:3] = 0;
+        field { desc = "Ring mode: the write index has wrapped (entries were overwritten)."; } wrapped[3:3] = 0;
         field { desc = "Records held, 0 to CAP_ENTRIES."; } count[25:16] = 0;
     } CAP_STATUS @ 0x0B18;
 

@@ -212,8 +212,8 @@ recorded frame after arm is entry 0.
 
 * **Until full** (mode 0): every matching frame is recorded at the next entry. The first
   match is the trigger. When the buffer holds ``CAP_ENTRIES`` records, recording stops
-  (``done``) and interrupt bit 7 is raised; the write index has then wrapped to 0 (and
-  ``wrapped`` is set).
+  (``done``) and interrupt bit 7 is raised; the write index is then 0 and ``wrapped`` stays
+  clear (it is set only by a ring that has written its last entry).
 * **Ring** (mode 1): every frame is recorded, the oldest entry being overwritten once the
   buffer has wrapped. The first matching frame is the trigger and is recorded; then ``N`` =
   ``CAP_POST`` more frames are recorded (``N`` at most ``CAP_ENTRIES - 1``; larger values act as

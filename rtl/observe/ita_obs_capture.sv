@@ -175,7 +175,8 @@ module ita_obs_capture #(
         if (i_ev_valid && running_r && i_ev_match) match_count_r <= match_count_r + 1'b1;
         if (rec0) begin
           wr_idx_r <= (wr_idx_r == LAST_IDX) ? '0 : wr_idx_r + 1'b1;
-          if (wr_idx_r == LAST_IDX) wrapped_r <= 1'b1;
+          // Only a ring wraps: until full, the index returns to 0 as the buffer fills.
+          if ((wr_idx_r == LAST_IDX) && (i_cfg.mode == CAP_MODE_RING)) wrapped_r <= 1'b1;
           if (count_r != (CAP_IDX_W + 1)'(ENTRIES)) count_r <= count_r + 1'b1;
           if (triggered_r && (post_left_r != '0)) post_left_r <= post_left_r - 1'b1;
         end
