@@ -386,4 +386,8 @@ Observability unit
   should more frames than that be between the core bus and the decision, the record is kept
   with ``hdr_lost`` set (reasoned bound: the resolver holds at most 32 frames and the parser
   fewer than ten; not measured).
-
+* Memory macros of the unit (``make synth UNIT=ita_observe CONFIG=lab_min``): 108 at Lab-min,
+  of which 26 ``fakeram_32x46`` hold the 16-entry capture memory (one 1,152-bit record written
+  per cycle needs the full width), 16 ``fakeregfile_64x64`` the header staging and 54 the
+  counter banks (every bank in SRAM). A narrower capture memory written over several cycles
+  would need fewer macros but could not record a frame per decision.

@@ -435,7 +435,8 @@ Address    Register               Type   Fields
                                          (RW); reset 0
 0x0B14     ``CAP_POST``           RW     [8:0] frames recorded after the trigger in ring
                                          mode (reset 0)
-0x0B18     ``CAP_STATUS``         RO     [0] running; [1] triggered; [2] done; [3] wrapped;
+0x0B18     ``CAP_STATUS``         RO     [0] running; [1] triggered; [2] done; [3] wrapped (ring
+                                         mode only);
                                          [25:16] count (records held, 0 to
                                          ``CAP_ENTRIES``)
 0x0B1C     ``CAP_INDEX``          RO     [8:0] write index (next entry); [24:16] trigger

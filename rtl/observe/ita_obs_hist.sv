@@ -193,6 +193,7 @@ module ita_obs_hist #(
 
   always_comb begin
     logic [TBL_INDEX_W-1:0] other_bits;
+    other_bits                = req_index;
     other_bits[SNAP_IDX_BIT]  = 1'b0;
     other_bits[ROW_IDX_W-1:0] = '0;
     dec_status                = TBL_OK;
