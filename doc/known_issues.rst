@@ -391,3 +391,9 @@ Observability unit
   per cycle needs the full width), 16 ``fakeregfile_64x64`` the header staging and 54 the
   counter banks (every bank in SRAM). A narrower capture memory written over several cycles
   would need fewer macros but could not record a frame per decision.
+* Timing of the unit alone (``make synth UNIT=ita_observe``, slow corner, before placement):
+  Lab-min meets 625 MHz with +271.9 ps worst slack (119,590 cells); Edge-switch missed by
+  -240.1 ps (2 endpoints, 190,092 cells) on the histogram bank's per-row snapshot state, read
+  through a 576-way priority chain that the loop-based select synthesized into. The select is
+  now one indexed multiplexer (``ita_stats_bank``); its re-timing is stated in the
+  observability chapter's verification status.

@@ -190,52 +190,66 @@ Arrays of the design mapped to macros, as Yosys elaborates the top level with
 ``ITA_USE_ASAP7_MACROS`` (``read_slang ... -G CONFIG=...; select -list t:fakeram*
 t:fakeregfile*``, the front end of ``make elab``; grid is rows x columns of the RAM instance):
 
-=========================================================  ======================  ===========
-Instance (under ``ita_switch_top``), Lab-min               Macro                   Grid
-=========================================================  ======================  ===========
-``u_buffer_manager.g_bank[0..1]``                          ``fakeram7_128x64``     1 x 8
-``u_buffer_manager.u_link_a``                              ``fakeregfile_64x64``   1 x 1
-``u_buffer_manager.u_link_b``                              ``fakeregfile_64x64``   1 x 1
-``u_buffer_manager.u_refcount.u_counts``                   ``fakeregfile_32x46``   1 x 1
-``u_buffer_manager.u_walker.u_done_queue``                 ``fakeregfile_128x64``  1 x 1
-``u_egress_dispatcher.g_port[0..3].u_fifo``                ``fakeregfile_128x64``  1 x 3
-``u_egress_dispatcher.g_port[4].u_fifo``                   ``fakeregfile_128x64``  1 x 4
-``u_exact_match.u_buckets.g_copy[0..1].g_sub[0..1]``       ``fakeram_32x46``       1 x 6
-``u_ingress_aggregator.g_port[0..4].u_data_fifo``          ``fakeregfile_128x64``  2 x 2
-``u_ingress_aggregator.g_port[4].g_cpu_desc.u_desc_fifo``  ``fakeregfile_32x46``   1 x 1
-``u_queue_manager.u_desc_free.u_ring``                     ``fakeregfile_64x64``   1 x 1
-``u_queue_manager.u_lists.u_desc_ram``                     ``fakeregfile_128x64``  1 x 5
-``u_queue_manager.u_lists.u_link_ram``                     ``fakeregfile_64x64``   1 x 1
-``u_stats_counters.g_bank[4..8].u_bank.u_live_ram``        ``fakeregfile_32x46``   1 x 3
-``u_stats_counters.g_bank[4..8].u_bank.u_snap_ram``        ``fakeregfile_32x46``   1 x 3
-=========================================================  ======================  ===========
+===============================================================  ======================  ===========
+Instance (under ``ita_switch_top``), Lab-min                     Macro                   Grid
+===============================================================  ======================  ===========
+``u_buffer_manager.g_bank[0..1]``                                ``fakeram7_128x64``     1 x 8
+``u_buffer_manager.u_link_a``                                    ``fakeregfile_64x64``   1 x 1
+``u_buffer_manager.u_link_b``                                    ``fakeregfile_64x64``   1 x 1
+``u_buffer_manager.u_refcount.u_counts``                         ``fakeregfile_32x46``   1 x 1
+``u_buffer_manager.u_walker.u_done_queue``                       ``fakeregfile_128x64``  1 x 1
+``u_egress_dispatcher.g_port[0..3].u_fifo``                      ``fakeregfile_128x64``  1 x 3
+``u_egress_dispatcher.g_port[4].u_fifo``                         ``fakeregfile_128x64``  1 x 4
+``u_exact_match.u_buckets.g_copy[0..1].g_sub[0..1]``             ``fakeram_32x46``       1 x 6
+``u_ingress_aggregator.g_port[0..4].u_data_fifo``                ``fakeregfile_128x64``  2 x 2
+``u_ingress_aggregator.g_port[4].g_cpu_desc.u_desc_fifo``        ``fakeregfile_32x46``   1 x 1
+``u_observe.u_cap_match.u_parse_fifo.g_ram.u_ram``               ``fakeregfile_64x64``   1 x 1
+``u_observe.u_cap_stage.g_col[0..15].u_ram``                     ``fakeregfile_64x64``   1 x 1
+``u_observe.u_capture.u_mem``                                    ``fakeram_32x46``       1 x 26
+``u_observe.u_hist.u_bank.u_live_ram``                           ``fakeregfile_128x64``  2 x 2
+``u_observe.u_hist.u_bank.u_snap_ram``                           ``fakeregfile_128x64``  2 x 2
+``u_observe.u_stats_counters.g_bank[0..8].u_bank.u_live_ram``    ``fakeregfile_32x46``   1 x 3
+``u_observe.u_stats_counters.g_bank[0..8].u_bank.u_snap_ram``    ``fakeregfile_32x46``   1 x 3
+``u_observe.u_tracer.u_mem``                                     ``fakeram_32x46``       1 x 3
+``u_queue_manager.u_desc_free.u_ring``                           ``fakeregfile_64x64``   1 x 1
+``u_queue_manager.u_lists.u_desc_ram``                           ``fakeregfile_128x64``  1 x 5
+``u_queue_manager.u_lists.u_link_ram``                           ``fakeregfile_64x64``   1 x 1
+===============================================================  ======================  ===========
 
-=========================================================  ======================  ===========
-Instance (under ``ita_switch_top``), Edge-switch           Macro                   Grid
-=========================================================  ======================  ===========
-``u_buffer_manager.g_bank[0..1]``                          ``fakeram7_256x256``    32 x 2
-``u_buffer_manager.g_free_list[0..1].u_free_list.u_fifo``  ``fakeregfile_128x64``  2 x 7
-``u_buffer_manager.u_head_port``                           ``fakeregfile_128x64``  8 x 1
-``u_buffer_manager.u_link_a``                              ``fakeregfile_128x64``  4 x 7
-``u_buffer_manager.u_link_b``                              ``fakeregfile_128x64``  4 x 7
-``u_buffer_manager.u_refcount.u_counts``                   ``fakeregfile_128x64``  4 x 3
-``u_buffer_manager.u_walker.u_done_queue``                 ``fakeregfile_128x64``  1 x 1
-``u_egress_dispatcher.g_port[0..7].u_fifo``                ``fakeregfile_32x46``   1 x 12
-``u_egress_dispatcher.g_port[8].u_fifo``                   ``fakeregfile_32x46``   1 x 13
-``u_exact_match.u_buckets.g_copy[0..1].g_sub[0..1]``       ``fakeram7_2048x39``    1 x 7
-``u_exact_match.u_hitbits``                                ``fakeregfile_128x64``  4 x 1
-``u_ingress_aggregator.g_port[0..8].u_data_fifo``          ``fakeregfile_64x64``   1 x 8
-``u_ingress_aggregator.g_port[8].g_cpu_desc.u_desc_fifo``  ``fakeregfile_32x46``   1 x 1
-``u_queue_manager.u_desc_free.u_ring``                     ``fakeregfile_128x64``  4 x 7
-``u_queue_manager.u_lists.u_desc_ram``                     ``fakeregfile_128x64``  4 x 71
-``u_queue_manager.u_lists.u_link_ram``                     ``fakeregfile_128x64``  4 x 7
-``u_stats_counters.g_bank[0..5].u_bank.u_live_ram``        ``fakeregfile_32x46``   1 x 3
-``u_stats_counters.g_bank[0..5].u_bank.u_snap_ram``        ``fakeregfile_32x46``   1 x 3
-``u_stats_counters.g_bank[6..8].u_bank.u_live_ram``        ``fakeregfile_128x64``  1 x 2
-``u_stats_counters.g_bank[6..8].u_bank.u_snap_ram``        ``fakeregfile_128x64``  1 x 2
-=========================================================  ======================  ===========
+===============================================================  ======================  ===========
+Instance (under ``ita_switch_top``), Edge-switch                 Macro                   Grid
+===============================================================  ======================  ===========
+``u_buffer_manager.g_bank[0..1]``                                ``fakeram7_256x256``    32 x 2
+``u_buffer_manager.g_free_list[0..1].u_free_list.u_fifo``        ``fakeregfile_128x64``  2 x 7
+``u_buffer_manager.u_head_port``                                 ``fakeregfile_128x64``  8 x 1
+``u_buffer_manager.u_link_a``                                    ``fakeregfile_128x64``  4 x 7
+``u_buffer_manager.u_link_b``                                    ``fakeregfile_128x64``  4 x 7
+``u_buffer_manager.u_refcount.u_counts``                         ``fakeregfile_128x64``  4 x 3
+``u_buffer_manager.u_walker.u_done_queue``                       ``fakeregfile_128x64``  1 x 1
+``u_egress_dispatcher.g_port[0..7].u_fifo``                      ``fakeregfile_32x46``   1 x 12
+``u_egress_dispatcher.g_port[8].u_fifo``                         ``fakeregfile_32x46``   1 x 13
+``u_exact_match.u_buckets.g_copy[0..1].g_sub[0..1]``             ``fakeram7_2048x39``    1 x 7
+``u_exact_match.u_hitbits``                                      ``fakeregfile_128x64``  4 x 1
+``u_ingress_aggregator.g_port[0..8].u_data_fifo``                ``fakeregfile_64x64``   1 x 8
+``u_ingress_aggregator.g_port[8].g_cpu_desc.u_desc_fifo``        ``fakeregfile_32x46``   1 x 1
+``u_observe.u_cap_match.u_parse_fifo.g_ram.u_ram``               ``fakeregfile_64x64``   1 x 1
+``u_observe.u_cap_stage.g_col[0..15].u_ram``                     ``fakeregfile_128x64``  1 x 1
+``u_observe.u_cap_stage.u_tag_ram``                              ``fakeregfile_64x64``   1 x 1
+``u_observe.u_capture.u_mem``                                    ``fakeram7_256x256``    1 x 5
+``u_observe.u_hist.u_bank.u_live_ram``                           ``fakeregfile_128x64``  5 x 2
+``u_observe.u_hist.u_bank.u_snap_ram``                           ``fakeregfile_128x64``  5 x 2
+``u_observe.u_stats_counters.g_bank[0..5].u_bank.u_live_ram``    ``fakeregfile_32x46``   1 x 3
+``u_observe.u_stats_counters.g_bank[0..5].u_bank.u_snap_ram``    ``fakeregfile_32x46``   1 x 3
+``u_observe.u_stats_counters.g_bank[6..8].u_bank.u_live_ram``    ``fakeregfile_128x64``  1 x 2
+``u_observe.u_stats_counters.g_bank[6..8].u_bank.u_snap_ram``    ``fakeregfile_128x64``  1 x 2
+``u_observe.u_tracer.u_mem``                                     ``fakeram_32x46``       1 x 3
+``u_queue_manager.u_desc_free.u_ring``                           ``fakeregfile_128x64``  4 x 7
+``u_queue_manager.u_lists.u_desc_ram``                           ``fakeregfile_128x64``  4 x 71
+``u_queue_manager.u_lists.u_link_ram``                           ``fakeregfile_128x64``  4 x 7
+===============================================================  ======================  ===========
 
-This listing was taken once from the tree as it stood; the units' arrays change with their
+The ``u_observe`` rows come from the netlists of ``make synth UNIT=ita_observe`` in both
+configurations. This listing was taken once from the tree as it stood; the units' arrays change with their
 RTL, so it is a snapshot, not a check. ``syn/macros.mk`` lists every macro type the wrappers
 may instantiate for the flow (LEF and Liberty files).
 

@@ -21,8 +21,9 @@ module ita_stats_bank
   import ita_pkg::*;
   import ita_stats_pkg::*;
 #(
-    parameter  int unsigned ROWS = 9,
-    localparam int unsigned RW   = (ROWS > 1) ? $clog2(ROWS) : 1
+    parameter  int unsigned ROWS    = 9,
+    localparam int unsigned RW      = (ROWS > 1) ? $clog2(ROWS) : 1,
+    localparam int unsigned ROWS_P2 = 1 << RW
 ) (
     input logic i_clk,  // core clock
     input logic i_rst_n,  // core reset, synchronous, active low
@@ -52,79 +53,81 @@ module ita_stats_bank
   // ------------------------------------------------------------------------------------------
 
   // Background copier.
-  logic                          cp_active_r;
-  logic               [  RW-1:0] cp_row_r;
-  logic                          cp_advance;
-  logic                          cp_last;
+  logic                             cp_active_r;
+  logic               [     RW-1:0] cp_row_r;
+  logic                             cp_advance;
+  logic                             cp_last;
   // Memory enables.
-  logic                          live_rd_en;
-  logic                          live_wr_en;
-  logic                          snap_rd_en;
-  logic                          snap_wr_en;
+  logic                             live_rd_en;
+  logic                             live_wr_en;
+  logic                             snap_rd_en;
+  logic                             snap_wr_en;
   // Per-row state: written since reset, epoch of the last write.
-  logic               [ROWS-1:0] init_r;
-  logic               [ROWS-1:0] epoch_r;
+  logic               [   ROWS-1:0] init_r;
+  logic               [   ROWS-1:0] epoch_r;
+  logic               [ROWS_P2-1:0] init_pad;
+  logic               [ROWS_P2-1:0] epoch_pad;
   // Stage 0: arbitration, memory read, forwarding compare.
-  logic                          op0_v_r;
-  logic                          op0_v_nxt;
-  ita_stats_bank_op_t            op0_r;
-  ita_stats_bank_op_t            op0_nxt;
-  ita_stats_fwd_e                fwd0;
-  logic                          init0;
-  logic                          epoch0;
+  logic                             op0_v_r;
+  logic                             op0_v_nxt;
+  ita_stats_bank_op_t               op0_r;
+  ita_stats_bank_op_t               op0_nxt;
+  ita_stats_fwd_e                   fwd0;
+  logic                             init0;
+  logic                             epoch0;
   // Stage 1: memory data, far forwarding.
-  logic                          op1_v_r;
-  ita_stats_bank_op_t            op1_r;
-  ita_stats_fwd_e                fwd1_r;
-  logic                          init1_r;
-  logic                          epoch1_r;
-  ita_stats_row_t                ram_rd_data;
-  ita_stats_row_t                src1;
-  logic                          src1_init;
-  logic                          src1_epoch;
+  logic                             op1_v_r;
+  ita_stats_bank_op_t               op1_r;
+  ita_stats_fwd_e                   fwd1_r;
+  logic                             init1_r;
+  logic                             epoch1_r;
+  ita_stats_row_t                   ram_rd_data;
+  ita_stats_row_t                   src1;
+  logic                             src1_init;
+  logic                             src1_epoch;
   // Stage 2: low halves.
-  logic                          op2_v_r;
-  ita_stats_bank_op_t            op2_r;
-  ita_stats_fwd_e                fwd2_r;
-  ita_stats_row_t                src2_r;
-  logic                          src2_init_r;
-  logic                          src2_epoch_r;
-  ita_stats_half_t               src2_lo;
-  ita_stats_half_t               src2_hi;
-  logic                          src2_init;
-  logic                          src2_epoch;
-  logic                          first2;  // first operation since the snapshot
-  logic                          zero2;  // continue from zero
-  ita_stats_half_t               base2_lo;
-  ita_stats_half_t               sum2_lo;
-  logic                          carry2_frames;
-  logic                          carry2_bytes;
+  logic                             op2_v_r;
+  ita_stats_bank_op_t               op2_r;
+  ita_stats_fwd_e                   fwd2_r;
+  ita_stats_row_t                   src2_r;
+  logic                             src2_init_r;
+  logic                             src2_epoch_r;
+  ita_stats_half_t                  src2_lo;
+  ita_stats_half_t                  src2_hi;
+  logic                             src2_init;
+  logic                             src2_epoch;
+  logic                             first2;  // first operation since the snapshot
+  logic                             zero2;  // continue from zero
+  ita_stats_half_t                  base2_lo;
+  ita_stats_half_t                  sum2_lo;
+  logic                             carry2_frames;
+  logic                             carry2_bytes;
   // Stage 3: high halves.
-  logic                          op3_v_r;
-  ita_stats_bank_op_t            op3_r;
-  logic                          fwd3_next_r;  // source is the operation just ahead
-  ita_stats_half_t               lo3_r;
-  logic                          carry3_frames_r;
-  logic                          carry3_bytes_r;
-  ita_stats_half_t               hi_src3_r;
-  logic                          zero3_r;
-  logic                          first3_r;
-  logic                          init3_r;
-  ita_stats_half_t               old_lo3_r;
-  ita_stats_half_t               hi_src3;
-  ita_stats_half_t               base3_hi;
-  ita_stats_half_t               sum3_hi;
-  ita_stats_row_t                new3;
-  ita_stats_row_t                old3;
+  logic                             op3_v_r;
+  ita_stats_bank_op_t               op3_r;
+  logic                             fwd3_next_r;  // source is the operation just ahead
+  ita_stats_half_t                  lo3_r;
+  logic                             carry3_frames_r;
+  logic                             carry3_bytes_r;
+  ita_stats_half_t                  hi_src3_r;
+  logic                             zero3_r;
+  logic                             first3_r;
+  logic                             init3_r;
+  ita_stats_half_t                  old_lo3_r;
+  ita_stats_half_t                  hi_src3;
+  ita_stats_half_t                  base3_hi;
+  ita_stats_half_t                  sum3_hi;
+  ita_stats_row_t                   new3;
+  ita_stats_row_t                   old3;
   // Stage 4: write back.
-  logic                          op4_v_r;
-  ita_stats_bank_op_t            op4_r;
-  ita_stats_row_t                new4_r;
-  ita_stats_row_t                old4_r;
-  logic                          first4_r;
+  logic                             op4_v_r;
+  ita_stats_bank_op_t               op4_r;
+  ita_stats_row_t                   new4_r;
+  ita_stats_row_t                   old4_r;
+  logic                             first4_r;
   // Stage 5: write history (only read through the forwarding distance, so no valid bit).
-  logic                          epoch5_r;
-  ita_stats_row_t                new5_r;
+  logic                             epoch5_r;
+  ita_stats_row_t                   new5_r;
 
   function automatic ita_stats_half_t low_half(ita_stats_row_t row);
     return '{bytes: row.bytes[HALF_W-1:0], frames: row.frames[HALF_W-1:0]};
@@ -200,17 +203,13 @@ module ita_stats_bank
   end
 
   // The per-row state is read and written with the memory's timing (read in stage 0, written
-  // in stage 4), so it is forwarded with the row's value.
-  always_comb begin
-    init0  = 1'b0;
-    epoch0 = 1'b0;
-    for (int unsigned row = 0; row < ROWS; row++) begin
-      if (32'(op0_r.row) == row) begin
-        init0  = init_r[row];
-        epoch0 = epoch_r[row];
-      end
-    end
-  end
+  // in stage 4), so it is forwarded with the row's value. The read is one indexed select (a
+  // balanced multiplexer of log2(ROWS) levels) over the state padded to a power of two; rows
+  // past ROWS never occur (the callers' range checks) and read zero.
+  assign init_pad   = ROWS_P2'(init_r);
+  assign epoch_pad  = ROWS_P2'(epoch_r);
+  assign init0      = init_pad[op0_r.row[RW-1:0]];
+  assign epoch0     = epoch_pad[op0_r.row[RW-1:0]];
 
   // Memory enables are held off during reset, when the stage valid bits are not yet cleared.
   assign live_rd_en = op0_v_r && i_rst_n;
