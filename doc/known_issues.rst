@@ -395,5 +395,12 @@ Observability unit
   Lab-min meets 625 MHz with +271.9 ps worst slack (119,590 cells); Edge-switch missed by
   -240.1 ps (2 endpoints, 190,092 cells) on the histogram bank's per-row snapshot state, read
   through a 576-way priority chain that the loop-based select synthesized into. The select is
-  now one indexed multiplexer (``ita_stats_bank``); its re-timing is stated in the
-  observability chapter's verification status.
+  now one indexed multiplexer (``ita_stats_bank``): ``make synth UNIT=ita_obs_hist
+  CONFIG=edge_switch`` then meets the clock with +595.6 ps (15,587 cells); the whole unit was
+  not synthesized again at Edge-switch after that change, and the top-level tests of this
+  release ran on the bank before it (same function, lint clean).
+* ``obs_watermark`` (Lab-min, seed 1) fails with "after phase 1: the buffer watermark is
+  zero": every watermark read of the run agrees with the reference model (no mismatch), so the
+  buffer's occupancy had been zero since the test's last read of it under traffic; the test's
+  expectation, not the design, is in question. Not marked known-fail here: the test list
+  entry belongs to the verification branch.
