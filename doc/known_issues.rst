@@ -399,8 +399,8 @@ Observability unit
   CONFIG=edge_switch`` then meets the clock with +595.6 ps (15,587 cells); the whole unit was
   not synthesized again at Edge-switch after that change, and the top-level tests of this
   release ran on the bank before it (same function, lint clean).
-* ``obs_watermark`` (Lab-min, seed 1) fails with "after phase 1: the buffer watermark is
-  zero": every watermark read of the run agrees with the reference model (no mismatch), so the
+* ``obs_watermark`` (Lab-min and Edge-switch, seed 1) fails with "after phase 1: the buffer
+  watermark is zero": every watermark read of the run agrees with the reference model (no mismatch), so the
   buffer's occupancy had been zero since the test's last read of it under traffic; the test's
   expectation, not the design, is in question. Not marked known-fail here: the test list
   entry belongs to the verification branch.

@@ -485,12 +485,13 @@ Lint: Verilator ``-Wall --lint-only`` and slang on the top level in both shipped
 configurations, behavioural and with the macro models, and Verible's format check on the
 unit's files. The unit has no testbench of its own; its tests are top-level tests with the
 reference model, written from this chapter (test plan, ``obs_*`` in ``dv/tests.list``).
-Run on this design (one run each, Lab-min, before the counter bank's last multiplexer change,
-which has no functional effect): ``obs_capture``, ``obs_counters`` (seeds 1 and 2),
-``obs_hist`` (seed 1) and ``counters`` pass; ``obs_watermark`` fails on its own expectation of
-a non-zero buffer watermark after its first phase, with the design and the model agreeing on
-every read (known issues). The Edge-switch runs and the remaining Lab-min runs had not
-completed when this was written.
+Run on this design (before the counter bank's last multiplexer change, which has no
+functional effect): Lab-min ``obs_capture``, ``obs_counters`` (seeds 1 and 2), ``obs_hist``
+(seed 1) and ``counters`` pass; Edge-switch ``obs_trace``, ``registers`` and ``counters``
+pass; ``obs_watermark`` fails in both configurations on its own expectation of a non-zero
+buffer watermark after its first phase, with the design and the model agreeing on every read
+(known issues). The other runs of the suite's observability, register, driver and random
+tests had not completed when this was written.
 
 Timing (``make synth UNIT=...``, slow corner, before placement): ``ita_observe`` at Lab-min
 +271.9 ps (119,590 cells); at Edge-switch -240.1 ps on two endpoints of the histogram bank
