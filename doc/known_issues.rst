@@ -404,3 +404,6 @@ Observability unit
   buffer's occupancy had been zero since the test's last read of it under traffic; the test's
   expectation, not the design, is in question. Not marked known-fail here: the test list
   entry belongs to the verification branch.
+* The control-unit testbench (``ita_ctrl_tb``) was updated for the observability register port,
+  interrupt bits 6 to 8 and the refused snapshot go, but its build had not completed by the end
+  of this work, so it was not run on this design.
