@@ -488,7 +488,7 @@ reference model, written from this chapter (test plan, ``obs_*`` in ``dv/tests.l
 Run on this design (before the counter bank's last multiplexer change, which has no
 functional effect): Lab-min ``obs_capture``, ``obs_counters`` (seeds 1 and 2), ``obs_hist``
 (seed 1) and ``counters`` pass; Edge-switch ``obs_trace``, ``registers``, ``counters`` and
-``random_unicast`` (seed 1) pass; ``obs_watermark`` fails in both configurations on its own expectation of a non-zero
+``random_unicast`` (seeds 1 and 2) pass; ``obs_watermark`` fails in both configurations on its own expectation of a non-zero
 buffer watermark after its first phase, with the design and the model agreeing on every read
 (known issues). The other runs of the suite's observability, register, driver and random
 tests had not completed when this was written.
