@@ -21,6 +21,7 @@ Eight-port, 200 Gb/s shared-buffer Ethernet switch pipeline.
    units/packet_editor
    units/control_unit
    units/statistics
+   units/observability
    registers
    integration
    testplan

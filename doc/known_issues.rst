@@ -61,10 +61,7 @@ Missed targets and failing tests
 Features not built yet
 ----------------------
 
-* Observability beyond the counters: queue watermarks, latency histograms, the capture buffer,
-  the packet tracer and their interrupts.
-* Port and reason counters in SRAM (they are in flops), a deeper cuckoo search for a 97 % MAC
-  table fill, snapshot refusal while a snapshot runs.
+* A deeper cuckoo search for a 97 % MAC table fill.
 * ``make pnr`` is not implemented (it fails with a message); ``make mutants`` runs, but its
   table of deliberate test bugs (``dv/mutants/mutants.tsv``) is empty in this release, so it
   fails; ``make coverage`` is implemented and was run on a part of the suite only (89.6 % of
@@ -476,3 +473,44 @@ Substitutions
   (``dv/tests/cases/ita_reg_table.svh``) are written by ``sw/ita_reg_gen.py`` through the
   systemrdl-compiler API, because PeakRDL has no reStructuredText or SystemVerilog-table
   exporter on PyPI; the C header comes from the PeakRDL-cheader exporter.
+
+Observability unit
+------------------
+
+* The packet tracer records no exact-match, prefix-match, admission (occupancy, threshold,
+  verdict), replication or editor fields: the interfaces it observes carry no packet tag for
+  them (the lookup responses, the statistics events). The record reserves the fields and its
+  stage mask leaves their bits clear.
+* A frame dropped at admission leaves its trace open until ``TRACE_TIMEOUT`` (verdict 4,
+  "not dequeued within the timeout"): no observed interface reports the admission verdict
+  with a tag. While a trace waits, every other traced frame is counted as missed.
+* A trace of the capture trigger frame whose stored record passed before the trigger
+  recognises its dequeue by queue, ingress port and frame length only; another frame with the
+  same three dequeued first is taken for it.
+* The capture records frames at the resolver's output; drops decided later (admission, buffer
+  exhaustion, aborts) are not in the capture record's decision fields.
+* The header staging has 128 rows (Edge-switch) and 64 (Lab-min) indexed by the packet tag;
+  should more frames than that be between the core bus and the decision, the record is kept
+  with ``hdr_lost`` set (reasoned bound: the resolver holds at most 32 frames and the parser
+  fewer than ten; not measured).
+* Memory macros of the unit (``make synth UNIT=ita_observe CONFIG=lab_min``): 108 at Lab-min,
+  of which 26 ``fakeram_32x46`` hold the 16-entry capture memory (one 1,152-bit record written
+  per cycle needs the full width), 16 ``fakeregfile_64x64`` the header staging and 54 the
+  counter banks (every bank in SRAM). A narrower capture memory written over several cycles
+  would need fewer macros but could not record a frame per decision.
+* Timing of the unit alone (``make synth UNIT=ita_observe``, slow corner, before placement):
+  Lab-min meets 625 MHz with +271.9 ps worst slack (119,590 cells); Edge-switch missed by
+  -240.1 ps (2 endpoints, 190,092 cells) on the histogram bank's per-row snapshot state, read
+  through a 576-way priority chain that the loop-based select synthesized into. The select is
+  now one indexed multiplexer (``ita_stats_bank``): ``make synth UNIT=ita_obs_hist
+  CONFIG=edge_switch`` then meets the clock with +595.6 ps (15,587 cells); the whole unit was
+  not synthesized again at Edge-switch after that change, and the top-level tests of this
+  release ran on the bank before it (same function, lint clean).
+* ``obs_watermark`` (Lab-min and Edge-switch, seed 1) fails with "after phase 1: the buffer
+  watermark is zero": every watermark read of the run agrees with the reference model (no mismatch), so the
+  buffer's occupancy had been zero since the test's last read of it under traffic; the test's
+  expectation, not the design, is in question. Not marked known-fail here: the test list
+  entry belongs to the verification branch.
+* The control-unit testbench (``ita_ctrl_tb``) was updated for the observability register port,
+  interrupt bits 6 to 8 and the refused snapshot go, but its build had not completed by the end
+  of this work, so it was not run on this design.

@@ -9,19 +9,20 @@
 // group, a flood or a mirror is replicated (ita_mcast_model): its copies are the expectations,
 // each counted on its own and edited through its own edit index.
 class ita_switch_model;
-  ita_pkg::ita_cfg_t  cfg;
+  ita_pkg::ita_cfg_t cfg;
   ita_mac_table_model mac;
-  ita_resolver_model  res;
-  ita_counter_model   cnt;
-  ita_l3_model        l3;
-  ita_mcast_model     mc;
-  ita_edit_model      edit;
-  int unsigned        np;
-  bit                 learning       = 1'b1;  // the model learns from the frames it processes
+  ita_resolver_model res;
+  ita_counter_model cnt;
+  ita_l3_model l3;
+  ita_mcast_model mc;
+  ita_edit_model edit;
+  ita_obs_model obs;  // observability unit
+  int unsigned np;
+  bit learning = 1'b1;  // the model learns from the frames it processes
   // Learn outcomes of the model since the last reset.
-  longint unsigned    n_learn_new;
-  longint unsigned    n_learn_moves;
-  longint unsigned    n_learn_limit;
+  longint unsigned n_learn_new;
+  longint unsigned n_learn_moves;
+  longint unsigned n_learn_limit;
 
   function new(ita_pkg::ita_cfg_t cfg);
     this.cfg = cfg;
@@ -34,6 +35,7 @@ class ita_switch_model;
     res.mc   = mc;
     cnt      = new();
     edit     = new(cfg);
+    obs      = new(cfg);
   endfunction
 
   // State after a reset of the block: registers at their reset values, empty table, zero
@@ -45,6 +47,7 @@ class ita_switch_model;
     mac.clear();
     cnt.clear();
     edit.reset();
+    obs.reset();
     n_learn_new   = 0;
     n_learn_moves = 0;
     n_learn_limit = 0;

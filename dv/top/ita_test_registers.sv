@@ -209,7 +209,7 @@ class ita_test_registers extends ita_test_base;
     expect_rd(16'h0020, 32'hFFFF_FFFF, 32'hFFFF_FFFF, "SCRATCH full");
     // Interrupts: bits 0 to 5 and bit 10 (queue_flush) exist.
     expect_rd(16'h0100, 32'h0, 32'hFFFF_FFFF, "IRQ_STATUS reset");
-    check_rw(16'h0104, 32'h0, 32'h0000_043F, "IRQ_ENABLE");
+    check_rw(16'h0104, 32'h0, 32'h0000_05FF, "IRQ_ENABLE");
     expect_rd(16'h0108, 32'h0, 32'hFFFF_FFFF, "IRQ_RAW reset");
     // Learning and aging.
     check_rw(16'h0300, 32'h0, 32'h1, "AGE_CTRL");

@@ -57,6 +57,10 @@ package ita_ctrl_pkg;
   localparam logic [15:0] REG_TBL_RESULT_INDEX = 16'h0834;
   localparam logic [15:0] REG_SNAP_CTRL = 16'h0900;
   localparam logic [15:0] REG_QM_BASE = 16'h0D00;  // queue stop and flush registers
+  // Observability registers, served by the observability unit: 128 words from 0x0B00.
+  localparam logic [15:0] REG_OBS_BASE = 16'h0B00;
+  localparam logic [15:0] REG_OBS_LAST = 16'h0CFC;
+  localparam int unsigned OBS_ADDR_W = 7;  // word offset within the range
   // Egress scheduler: SCHED_TIMEBASE, SCHED_OVERHEAD, SCHED_QUANTUM at words 0, 1, 2.
   localparam logic [15:0] REG_SCHED_BASE = 16'h0600;
   localparam int unsigned SCHED_REG_WORDS = 3;
@@ -84,11 +88,21 @@ package ita_ctrl_pkg;
     IRQ_BUFFER_EXH  = 3,  // a frame was dropped for buffer exhaustion (start or middle)
     IRQ_SNAP_DONE   = 4,  // a counter snapshot completed
     IRQ_LEARN_LOST  = 5,  // a learn was lost at the exact-match engine's full learn queue
+    IRQ_CAP_TRIGGER = 6,  // the capture trigger frame was recorded
+    IRQ_CAP_DONE    = 7,  // capture recording stopped (full, or the frames after the trigger)
+    IRQ_TRACE_DONE  = 8,  // a packet-trace record was written
     IRQ_QUEUE_FLUSH = 10  // a queue's stop-and-flush command completed
   } ita_irq_e;
   localparam int unsigned IRQ_W = 11;
   // The bits of IRQ_STATUS, IRQ_ENABLE and IRQ_RAW that exist (the rest read 0, ignore writes).
-  localparam logic [IRQ_W-1:0] IRQ_IMPL = 11'b100_0011_1111;
+  localparam logic [IRQ_W-1:0] IRQ_IMPL = 11'b100_1111_1111;
+  localparam int unsigned OBS_IRQ_W = 3;  // sources of the observability unit, from bit 6
+  localparam int unsigned OBS_IRQ_LSB = IRQ_CAP_TRIGGER;
+
+  // Table codes that ita_table_e defines; any other code ends at once with TBL_ERR_OP.
+  function automatic bit tbl_defined(ita_pkg::ita_table_e table_id);
+    return table_id <= ita_pkg::TBL_HIST;
+  endfunction
 
   // TBL_CMD fields.
   localparam int unsigned TBL_CMD_TABLE_LSB = 0;  // [4:0] ita_table_e
@@ -157,7 +171,8 @@ package ita_ctrl_pkg;
     SEL_L3               = 6'd31,  // routing registers, 0x0500 - 0x05FF (ita_ctrl_l3_regs)
     SEL_QM               = 6'd32,  // queue registers, 0x0D00 - 0x0DFF (ita_ctrl_qm_regs)
     SEL_MCAST            = 6'd33,  // multicast registers, 0x0700 - 0x07FF (ita_ctrl_mcast_regs)
-    SEL_EDIT             = 6'd34   // packet editor registers, 0x0A00 - 0x0AFF
+    SEL_EDIT             = 6'd34,  // packet editor registers, 0x0A00 - 0x0AFF
+    SEL_OBS              = 6'd35   // observability registers, 0x0B00 - 0x0CFF, by word offset
   } ita_reg_sel_e;
 
   // ------------------------------------------------------------------------------------------
