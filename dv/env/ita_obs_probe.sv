@@ -2,7 +2,8 @@
 // bound probe modules at the interfaces the observability chapter names as the unit's inputs:
 // the queue manager's occupancy outputs (o_q_cells, o_q_bytes), its dequeue responses (o_deq),
 // its decision and stored-packet inputs (the resolver's decisions and the buffer manager's
-// stored-packet records), and the start word of every packet on the core bus. Every time is
+// stored-packet records), the start word of every packet on the core bus and the statistics
+// events at the observability unit's inputs (before its freeze gating). Every time is
 // "now" of the chapter's time base: core cycles since the core reset left, as the queue
 // manager's enqueue timestamp counts them; the queue-manager probe keeps that counter and the
 // offset to the testbench's core-cycle number, so the other probes convert. Static members:
@@ -18,6 +19,20 @@ class ita_obs_probe;
     longint                   now;
     ita_pkg::ita_pkt_stored_t p;
   } stored_rec_t;
+  // Statistics event sources at the observability unit's inputs.
+  typedef enum int unsigned {
+    EVT_RX,
+    EVT_IDROP,
+    EVT_DROP,
+    EVT_ENQ,
+    EVT_DEQ,
+    EVT_TX
+  } evt_src_e;
+  typedef struct {
+    longint                 now;
+    evt_src_e               src;
+    ita_pkg::ita_stat_evt_t e;
+  } evt_rec_t;
 
   static bit                  seen           = 1'b0;
   static longint              now            = 0;
@@ -27,6 +42,8 @@ class ita_obs_probe;
   static longint              dec_now[int unsigned];  // packet tag -> now of its decision
   static stored_rec_t         stored[int unsigned];  // packet tag -> stored-packet record
   static longint              sop_now[int unsigned];  // packet tag -> now of its start word
+  static bit                  log_evts       = 1'b0;  // keep evts (set by the tests)
+  static evt_rec_t            evts[$];  // statistics events since clear(), while log_evts
   static longint unsigned     n_deq          = 0;
   static longint unsigned     n_dec          = 0;
   static longint unsigned     n_stored       = 0;
@@ -36,6 +53,7 @@ class ita_obs_probe;
     dec_now.delete();
     stored.delete();
     sop_now.delete();
+    evts.delete();
     n_deq    = 0;
     n_dec    = 0;
     n_stored = 0;
@@ -79,6 +97,15 @@ class ita_obs_probe;
     r.p                = p;
     stored[int'(p.tag)] = r;
     n_stored++;
+  endfunction
+
+  static function void evt(longint tb_cycle, evt_src_e src, ita_pkg::ita_stat_evt_t e);
+    evt_rec_t r;
+    if (!log_evts) return;
+    r.now = to_now(tb_cycle);
+    r.src = src;
+    r.e   = e;
+    evts.push_back(r);
   endfunction
 
   static function void bus_sop(longint tb_cycle, ita_pkg::ita_pkt_tag_t tag);

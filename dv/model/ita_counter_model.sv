@@ -70,4 +70,17 @@ class ita_counter_model;
     add(port_idx(p, 2), 1);
     add(port_idx(p, 3), bytes);
   endfunction
+
+  // One statistics event as the counter engine takes it (statistics chapter, "Event-to-counter
+  // map"), for the observability unit's freeze checks.
+  function void stat_event(ita_obs_probe::evt_rec_t r);
+    case (r.src)
+      ita_obs_probe::EVT_RX:    rx(r.e.port, r.e.bytes);
+      ita_obs_probe::EVT_IDROP: idrop(r.e.port, r.e.reason, r.e.bytes);
+      ita_obs_probe::EVT_DROP:  drop(r.e.port, r.e.reason, r.e.has_qid ? int'(r.e.qid) : -1, r.e.bytes);
+      ita_obs_probe::EVT_ENQ:   enq(r.e.qid, r.e.bytes);
+      ita_obs_probe::EVT_DEQ:   deq(r.e.qid, r.e.bytes);
+      default:                  tx(r.e.port, r.e.bytes);
+    endcase
+  endfunction
 endclass

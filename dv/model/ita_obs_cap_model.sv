@@ -5,7 +5,7 @@
 // record of every entry (frame bytes and metadata). It is given every frame in the order of its
 // decisions (decision()), with the parse result and decision the block presented at those
 // interfaces (which the environment checks against the switch model) and the frame's bytes.
-// Cycle fields are checked against a window around the decision's cycle.
+// An entry's cycle is that of the decision handshake.
 class ita_obs_cap_model;
   localparam int unsigned KEY_W = 512;
   localparam int unsigned HDR_BYTES = 128;
@@ -214,7 +214,7 @@ class ita_obs_cap_model;
     v[1]     = triggered;
     v[2]     = done;
     v[3]     = wrapped;
-    v[24:16] = 9'(count);
+    v[25:16] = 10'(count);
     return v;
   endfunction
 

@@ -5,11 +5,12 @@
 // the queue come from the switch model's verdict on the frame; the packet tag, start lane and
 // the head cell come from the interfaces where the block assigns them (core bus, stored-packet
 // record), the enqueue timestamp and the dequeue cycle from the dequeue response; other cycle
-// fields are checked within CYCLE_TOL of the cycle the probes saw at the same interface.
+// fields are checked against the cycle of the handshake the probes saw at the same interface
+// (CYCLE_TOL cycles either side).
 class ita_obs_trace_model;
   localparam int unsigned RECORDS = 4;
   localparam int unsigned WORDS = 8;
-  localparam int CYCLE_TOL = 4;
+  localparam int CYCLE_TOL = 0;
   localparam longint unsigned TS_MASK = (64'd1 << ita_pkg::TIMESTAMP_W) - 1;
   // Stage bits of word 0.
   localparam int unsigned ST_AGG = 0;

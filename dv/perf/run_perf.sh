@@ -11,7 +11,9 @@
 # exact-match fill testbench (MAC table fill at the first failed insert, random and sequential
 # keys), learn_rate (stations learned per second at line rate from new sources) and the parser's
 # shared-word backlog in its unit testbench (ita_parser_tb.perf), the prefix-match and
-# scheduler unit testbenches (route capacity and lookup rate; DWRR shares and shaper rates), at
+# scheduler unit testbenches (route capacity and lookup rate; DWRR shares and shaper rates), the
+# observability tests obs_trace and obs_counters (trace records and every counter, histogram bin
+# and watermark after a random run against the model), at
 # most PERF_JOBS
 # simulations at a time (default 4), prints every figure the tests measured against its target
 # and exits non-zero if a test fails, a figure misses its target or a figure expected here was
@@ -34,6 +36,8 @@ parts="${SWEEP_PARTS:-8}"
 runs=("line_rate|line_rate|" "burst_accept|burst_accept|" "idle_latency|idle_latency|"
       "line_rate_65b|line_rate_65b|" "incast_7to1|incast_7to1|"
       "line_rate_mixed|line_rate_mixed|" "learn_rate|learn_rate|")
+# Observability: trace records and every counter after a random run against the model.
+runs+=("obs_trace|obs_trace|" "obs_counters|obs_counters|")
 for ((i = 0; i < parts; i++)); do
   runs+=("sweep_$i|line_rate_sweep|+sweep_lens=all +sweep_part=$i +sweep_parts=$parts")
 done
@@ -139,7 +143,8 @@ for f in line_rate_64b_packets line_rate_64b_drops parser_accept_per_cycle \
          mac_table_fill_sequential_pct learn_rate_mstations_per_s \
          lpm_lookup_accept_per_cycle lpm_v4_prefixes_at_first_insert_failure \
          lpm_v6_prefixes_at_first_insert_failure dwrr_share_max_error_pct \
-         shaper_rate_max_error_pct; do
+         shaper_rate_max_error_pct trace_record_mismatches \
+         counter_mismatches_after_random_run; do
   src=("$logs"/*.log)
   [ "$f" = line_rate_sweep_worst_drops ] && src=("$logs/sweep_figure.log")
   line="$(grep -h "^FIGURE $f " "${src[@]}" 2>/dev/null | tail -1)"

@@ -71,3 +71,14 @@ bind ita_parser ita_obs_bus_probe u_tb_obs_bus_probe (
     .bus_ready(o_bus_ready),
     .bus_side (i_bus_side)
 );
+
+bind ita_observe ita_obs_evt_probe u_tb_obs_evt_probe (
+    .clk      (i_clk),
+    .rst_n    (i_rst_n),
+    .evt_rx   (i_evt_rx),
+    .evt_idrop(i_evt_idrop),
+    .evt_drop (i_evt_drop),
+    .evt_enq  (i_evt_enq),
+    .evt_deq  (i_evt_deq),
+    .evt_tx   (i_evt_tx)
+);

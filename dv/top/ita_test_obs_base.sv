@@ -225,8 +225,8 @@ class ita_test_obs_base extends ita_test_base;
       ita_log::error($sformatf("%s: CAP_MATCHES %0d, model %0d", when, m, om.cap.n_matches));
   endtask
 
-  // One entry: the header bytes the frame has (hdr_bytes) and the metadata; cycle within a
-  // window after the decision's cycle at the capture unit's input.
+  // One entry: the header bytes the frame has (hdr_bytes) and the metadata, its cycle that of
+  // the decision handshake.
   task automatic cap_check_entry(int unsigned i, string when);
     ita_obs_cap_model::entry_t  e;
     ita_pkg::ita_tbl_status_e   st;
@@ -260,9 +260,9 @@ class ita_test_obs_base extends ita_test_base;
     end
     cyc = longint'(d[55:32]);
     dc  = (cyc - e.dec_now) & ((longint'(1) << 24) - 1);
-    if (dc > 8) begin
-      ita_log::error($sformatf("%s: entry %0d cycle %0d, decision at the unit's input at %0d", when,
-                               i, cyc, e.dec_now & ((longint'(1) << 24) - 1)));
+    if (dc != 0) begin
+      ita_log::error($sformatf("%s: entry %0d cycle %0d, decision handshake at %0d", when, i, cyc,
+                               e.dec_now & ((longint'(1) << 24) - 1)));
     end
     n_cap_entries_checked++;
   endtask

@@ -36,7 +36,7 @@ class ita_test_obs_capture extends ita_test_obs_base;
       int unsigned k;
       cycles(400);
       orr.rd(ita_obs_regs::A_CAP_STATUS, st);
-      k = st[24:16];
+      k = st[25:16];
       // Entries 0 .. k - 1 are written (until full: never written again while armed).
       if (!om.cap.mode_ring && k > 0) begin
         int unsigned i;

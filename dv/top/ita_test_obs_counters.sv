@@ -43,6 +43,7 @@ class ita_test_obs_counters extends ita_test_obs_base;
     int                rc;
     int unsigned       nq;
     int unsigned       n_bad;
+    int unsigned       err0;
     ita_counter_model  exp;
     longint unsigned   hn[];
     longint unsigned   hb[];
@@ -72,6 +73,8 @@ class ita_test_obs_counters extends ita_test_obs_base;
     env.drain();
     quiet();
     // The environment's check (snapshot and live), then the driver's reads of the snapshot.
+    // Every error from here on is a counter, bin or watermark that differs from the model.
+    err0 = ita_log::n_errors;
     env.check_counters(1'b0, 1'b1);
     om.hist.mark_snapshot(now(), 1'b0);
     drv(ita_sw_port::SW_SNAPSHOT, 0, 1000, .rc(rc));
@@ -143,6 +146,8 @@ class ita_test_obs_counters extends ita_test_obs_base;
       ita_log::info($sformatf("driver: %0d watermarks read, %0d differ, %0d non-zero", ids.size(), bad,
                               n_wm_nonzero));
     end
+    figure("counter_mismatches_after_random_run", $sformatf("%0d", ita_log::n_errors - err0),
+           "counters", "0", ita_log::n_errors == err0);
     // The ring capture of every frame.
     cap_check_status("ring capture of the run");
     cap_check_entries("ring capture of the run");

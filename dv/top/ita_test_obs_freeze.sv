@@ -5,8 +5,10 @@
 // counter equals the model's count of the frames outside the frozen interval). Freeze by the
 // capture trigger under traffic: FREEZE.frozen set with interrupt 6, two reads of every
 // counter with traffic in between are equal, each frozen counter lies between the model's
-// counts before and after the traffic that held the trigger, and after the release every
-// counter equals its frozen value plus the model's count of the later traffic. A release and
+// counts before and after the traffic that held the trigger, all counters and histogram bins
+// stopped at one cycle (the one cycle, a few after the trigger's decision, at which every
+// frozen counter equals the statistics events presented to the unit before it), and after the
+// release every counter equals its frozen value plus the model's count of the later traffic. A release and
 // a freeze in one write leave it frozen.
 class ita_test_obs_freeze extends ita_test_obs_base;
   int unsigned per_port;
@@ -99,6 +101,41 @@ class ita_test_obs_freeze extends ita_test_obs_base;
     return n_bad;
   endfunction
 
+  // Counts of the statistics events at the unit's inputs with now before cut, leaving out
+  // those in [excl_from, excl_to).
+  function ita_counter_model evt_counts(longint cut, longint excl_from, longint excl_to);
+    ita_counter_model c;
+    c = new();
+    foreach (ita_obs_probe::evts[i]) begin
+      longint t;
+      t = ita_obs_probe::evts[i].now;
+      if (t >= cut) break;
+      if (t >= excl_from && t < excl_to) continue;
+      c.stat_event(ita_obs_probe::evts[i]);
+    end
+    return c;
+  endfunction
+
+  // The freeze point: the first cycle F in [lo, hi] at which every frozen counter v equals the
+  // events before F (the software interval excluded); -1 if there is none.
+  function longint find_cut(logic [63:0] v[int unsigned], longint lo, longint hi,
+                            longint excl_from, longint excl_to);
+    for (longint f = lo; f <= hi; f++) begin
+      ita_counter_model c;
+      bit               ok;
+      c  = evt_counts(f, excl_from, excl_to);
+      ok = 1'b1;
+      foreach (v[k]) begin
+        if (v[k] != 64'(c.get(k))) begin
+          ok = 1'b0;
+          break;
+        end
+      end
+      if (ok) return f;
+    end
+    return -1;
+  endfunction
+
   task automatic batch(int unsigned n);
     foreach (env.ports[p]) env.send_random(p, n);
     while (env.drivers_pending() > 0) cycles(200);
@@ -136,7 +173,10 @@ class ita_test_obs_freeze extends ita_test_obs_base;
     int unsigned      n4;
     ita_counter_model exp;
     longint unsigned  c;
+    longint           f1;
+    longint           r1;
     make_index_list();
+    ita_obs_probe::log_evts = 1'b1;
     om.watch_occupancy(1'b1);
     env.install_stations(3, 1);
     mixed_traffic(2, 100, 1'b0);
@@ -146,7 +186,8 @@ class ita_test_obs_freeze extends ita_test_obs_base;
     tx_counts(tf1, tb1);
     expect_frozen("before the freeze", 1'b0);
     orr.freeze();
-    om.hist.mark_freeze(now());
+    f1 = now();
+    om.hist.mark_freeze(f1);
     om.wm.frozen = 1'b1;
     om.frozen    = 1'b1;
     expect_frozen("after FREEZE.freeze", 1'b1);
@@ -164,6 +205,7 @@ class ita_test_obs_freeze extends ita_test_obs_base;
     // Release and freeze in one write: stays frozen.
     orr.wr(ita_obs_regs::A_FREEZE, 32'h6);
     expect_frozen("release and freeze together", 1'b1);
+    r1 = now();
     do_release();
     expect_frozen("after FREEZE.release", 1'b0);
     batch(per_port);
@@ -193,6 +235,24 @@ class ita_test_obs_freeze extends ita_test_obs_base;
       expect_frozen("after the capture trigger", 1'b1);
       irq_expect("freeze by trigger", 1'b1, om.cap.done, 1'b0);
       read_live(vf);
+      // One freeze cycle for every counter: the events at the unit's inputs before it.
+      begin
+        longint cut;
+        cut = find_cut(vf, om.trigger_freeze_now - 2, om.trigger_freeze_now + 16, f1, r1);
+        if (cut < 0) begin
+          ita_log::error($sformatf(
+                         "frozen by trigger: no cycle near the trigger decision (%0d) at which every counter equals the events before it",
+                         om.trigger_freeze_now));
+        end else begin
+          ita_log::info($sformatf("frozen by trigger: every counter stopped at cycle %0d, %0d after the trigger's decision",
+                                  cut, cut - om.trigger_freeze_now));
+          if (cut - om.trigger_freeze_now < 1 || cut - om.trigger_freeze_now > 8)
+            ita_log::error($sformatf("frozen by trigger: freeze %0d cycles after the trigger's decision",
+                                     cut - om.trigger_freeze_now));
+          om.hist.mark_freeze(cut);
+          hist_check(1'b0, "frozen by the trigger");
+        end
+      end
       batch(per_port / 2);
       read_live(vg);
       n_bad = 0;

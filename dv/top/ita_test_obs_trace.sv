@@ -6,14 +6,15 @@
 // and interrupt bit 8, then the record (ring of four, number modulo four) against the model's
 // expectation (ita_obs_trace_model: decisions, parse fields, verdict and stages from the switch
 // model's verdict; tag, lane, head cell and the dequeue's times from the interfaces; other
-// cycle fields within a few cycles of the probes). Then: two traced frames back to back (the
-// second is missed while the first is followed), TRACE_CTRL.enable clear (no record), and
+// cycle fields at the probes' handshake cycles). Then: a traced frame held in a paused port's
+// queue while a second one arrives (missed), TRACE_CTRL.enable clear (no record), and
 // TRACE_CTRL.clear (records and counts zero). Routing set-up through the helpers of the routing
 // test. At the end every counter against the model.
 class ita_test_obs_trace extends ita_test_routing;
   ita_obs_model om;
   ita_obs_regs  orr;
   int unsigned  n_checked;
+  int unsigned  n_mismatch;  // records that differ from the model, or missing
   int unsigned  n_kind[string];
 
   localparam logic [31:0] RT_FWD = 32'h0A010000;  // 10.1.0.0/16 -> next hop 0 (forward)
@@ -25,7 +26,8 @@ class ita_test_obs_trace extends ita_test_routing;
     name      = "obs_trace";
     om        = env.model.obs;
     orr       = env.obs_regs;
-    n_checked = 0;
+    n_checked  = 0;
+    n_mismatch = 0;
   endfunction
 
   // A valid IPv4/UDP frame of the port's sequence to a known station (not the ingress port).
@@ -130,6 +132,7 @@ class ita_test_obs_trace extends ita_test_routing;
     wait_done((om.trace.n_traces + 1) % 256, 100, ok);
     if (!ok) begin
       ita_log::error($sformatf("%s: no trace completed for %s", kind, f.sprint()));
+      n_mismatch++;
       return;
     end
     if (om.traced.size() != n0 + 1) begin
@@ -161,7 +164,10 @@ class ita_test_obs_trace extends ita_test_routing;
     r = om.trace.expect_record(e, pkt, verdict, dq, have_st, st);
     trace_read(om.trace.n_traces % ita_obs_trace_model::RECORDS, w);
     s = ita_obs_trace_model::diff(r, w);
-    if (s != "") ita_log::error($sformatf("%s: trace record of %s:%s", kind, r.what, s));
+    if (s != "") begin
+      ita_log::error($sformatf("%s: trace record of %s:%s", kind, r.what, s));
+      n_mismatch++;
+    end
     om.trace.n_traces++;
     trace_status(v);
     if (v[0] != 1'b0 || v[7:4] != 4'((om.trace.n_traces < 4) ? om.trace.n_traces : 4) ||
@@ -238,21 +244,31 @@ class ita_test_obs_trace extends ita_test_routing;
       end
       traced_one("bypass", plain_frame(s), hdr(s, 1'b1, (s + 1) % np, env.qpp - 1));
     end
-    // Two traced frames back to back: the second arrives while the first is followed.
+    // Two traced frames: the first held in the queue of a paused port, so the second arrives
+    // while the first is followed and is missed; the first completes after the pause.
     begin
-      bit ok;
       int unsigned n0;
       n0 = om.trace.n_traces;
-      env.cpu.inject(plain_frame(1), hdr(1, 1'b0, 0, 0));
-      env.cpu.inject(plain_frame(1), hdr(1, 1'b0, 0, 0));
+      env.ports[1].sink.force_pause = 1'b1;
+      env.cpu.inject(plain_frame(0), hdr(0, 1'b1, 1, 0));
+      cycles(1000);
+      env.cpu.inject(plain_frame(2 % np), hdr(2 % np, 1'b1, 0, 0));
+      cycles(2000);
+      trace_status(v);
+      if (v[0] != 1'b1 || v[15:8] != 8'(n0) || v[31:16] != 16'(om.trace.n_missed + 1))
+        ita_log::error($sformatf(
+                       "second traced frame while the first is held: TRACE_STATUS %08x, expected busy, %0d done, %0d missed",
+                       v, n0, om.trace.n_missed + 1));
+      env.ports[1].sink.force_pause = 1'b0;
       env.drain(20000, 2000000, 1'b0);
       cycles(2000);
       trace_status(v);
-      if (v[15:8] != 8'(n0 + 1) || v[31:16] != 16'(om.trace.n_missed + 1))
-        ita_log::error($sformatf("two traced frames back to back: TRACE_STATUS %08x, expected %0d done and %0d missed",
-                                 v, n0 + 1, om.trace.n_missed + 1));
+      if (v[0] != 1'b0 || v[15:8] != 8'(n0 + 1))
+        ita_log::error($sformatf("after the pause: TRACE_STATUS %08x, expected idle and %0d done", v,
+                                 n0 + 1));
       om.trace.n_traces++;
       om.trace.n_missed++;
+      orr.irq_clear(32'h1 << ita_obs_regs::IRQ_TRACE_DONE);
     end
     // Tracing disabled: no record.
     orr.wr(ita_obs_regs::A_TRACE_CTRL, 32'h0);
@@ -273,5 +289,6 @@ class ita_test_obs_trace extends ita_test_routing;
     env.check_counters(1'b0, 1'b1);
     foreach (n_kind[k]) ita_log::info($sformatf("trace records checked: %0d %s", n_kind[k], k));
     if (n_checked < 10) ita_log::error($sformatf("only %0d trace records were checked", n_checked));
+    figure("trace_record_mismatches", $sformatf("%0d", n_mismatch), "records", "0", n_mismatch == 0);
   endtask
 endclass
