@@ -42,7 +42,15 @@ enum {
     SW_REG_WRITE = 14,
     SW_ROUTE_ADD = 15,
     SW_ROUTE_DELETE = 16,
-    SW_ROUTE_LOOKUP = 17
+    SW_ROUTE_LOOKUP = 17,
+    /* Observability unit (40 and up). */
+    SW_WM_READ = 40,
+    SW_HIST_READ = 41,
+    SW_HIST_CONFIG = 42,
+    SW_FREEZE = 43,
+    SW_FROZEN = 44,
+    SW_CAP_STATUS = 45,
+    SW_TRACE_STATUS = 46
 };
 
 /* Mailbox states. */
@@ -227,6 +235,58 @@ static void *sw_worker(void *unused)
         sw_rc = ita_route_lookup(&sw_dev, sw_arg[0], sw_arg64, (unsigned)sw_arg[1], &nh, &st);
         sw_out[0] = nh;
         sw_out[1] = (uint32_t)st;
+        break;
+    }
+    /* Observability: a0 index -> out0 cells, out1 bytes; a0 snapshot, a1 qid, a2 bin -> out0/1
+     * copies (low, high), out2/3 bytes; a0 base, a1 shift; a0 set; out0 frozen; capture
+     * status out0 flags (running, triggered, done, wrapped from bit 0), out1 count, out2 write
+     * index, out3 trigger index, out4 matches; trace status out0 busy, out1 held, out2 done
+     * count, out3 missed. */
+    case SW_WM_READ:
+        sw_rc = ita_watermark_read(&sw_dev, (uint32_t)sw_arg[0], &sw_out[0], &sw_out[1]);
+        break;
+    case SW_HIST_READ: {
+        uint64_t n = 0;
+        uint64_t b = 0;
+        sw_rc = ita_hist_read(&sw_dev, sw_arg[0], (unsigned)sw_arg[1], (unsigned)sw_arg[2], &n, &b);
+        sw_out[0] = (uint32_t)n;
+        sw_out[1] = (uint32_t)(n >> 32);
+        sw_out[2] = (uint32_t)b;
+        sw_out[3] = (uint32_t)(b >> 32);
+        break;
+    }
+    case SW_HIST_CONFIG:
+        sw_rc = ita_hist_config(&sw_dev, (uint32_t)sw_arg[0], (unsigned)sw_arg[1]);
+        break;
+    case SW_FREEZE:
+        sw_rc = ita_freeze(&sw_dev, sw_arg[0]);
+        break;
+    case SW_FROZEN: {
+        int f = 0;
+        sw_rc = ita_frozen(&sw_dev, &f);
+        sw_out[0] = (uint32_t)f;
+        break;
+    }
+    case SW_CAP_STATUS: {
+        ita_cap_status_t cs;
+        memset(&cs, 0, sizeof(cs));
+        sw_rc = ita_capture_status(&sw_dev, &cs);
+        sw_out[0] = (uint32_t)((cs.running ? 1 : 0) | (cs.triggered ? 2 : 0) | (cs.done ? 4 : 0) |
+                               (cs.wrapped ? 8 : 0));
+        sw_out[1] = cs.count;
+        sw_out[2] = cs.wr_index;
+        sw_out[3] = cs.trigger_index;
+        sw_out[4] = cs.matches;
+        break;
+    }
+    case SW_TRACE_STATUS: {
+        ita_trace_status_t ts;
+        memset(&ts, 0, sizeof(ts));
+        sw_rc = ita_trace_status(&sw_dev, &ts);
+        sw_out[0] = (uint32_t)ts.busy;
+        sw_out[1] = ts.held;
+        sw_out[2] = ts.done_count;
+        sw_out[3] = ts.missed;
         break;
     }
     default:

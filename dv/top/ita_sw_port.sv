@@ -43,6 +43,14 @@ class ita_sw_port;
   localparam int SW_ROUTE_ADD = 15;
   localparam int SW_ROUTE_DELETE = 16;
   localparam int SW_ROUTE_LOOKUP = 17;
+  // Observability unit.
+  localparam int SW_WM_READ = 40;
+  localparam int SW_HIST_READ = 41;
+  localparam int SW_HIST_CONFIG = 42;
+  localparam int SW_FREEZE = 43;
+  localparam int SW_FROZEN = 44;
+  localparam int SW_CAP_STATUS = 45;
+  localparam int SW_TRACE_STATUS = 46;
   // Driver return code of success (ita_driver.h).
   localparam int ITA_OK = 0;
 

@@ -2,11 +2,13 @@
 // same-port destinations, tuser errors, runts, oversize frames, invalid sources, CPU injections
 // through the pipeline and bypassing it, egress back-pressure and pause), every counter of the
 // block (each port's, each queue's, each drop reason's) equals the model's count, and so does
-// every histogram bin and every watermark, read through the software driver (ita_init,
-// ita_counter_snapshot, ita_counter_read and ita_tbl_access over DPI-C) and compared with the
-// model (ita_counter_model, ita_obs_hist_model, ita_obs_wm_model); the environment's own counter
-// check runs too. A ring capture with a key no frame matches records every frame during the run;
-// its state and entries (the last frames) are checked at the end. Lab-min (the driver's DPI-C glue runs in both configurations).
+// every histogram bin and every watermark, read through the software driver over DPI-C
+// (ita_init, ita_hist_config, ita_counter_snapshot, ita_counter_read, ita_hist_read,
+// ita_watermark_read, ita_capture_status) and compared with the model (ita_counter_model,
+// ita_obs_hist_model, ita_obs_wm_model); the environment's own counter check runs too. A ring
+// capture with a key no frame matches records every frame during the run; its state and entries
+// (the last frames) are checked at the end. Figure counter_mismatches_after_random_run (make
+// perf, Edge-switch).
 class ita_test_obs_counters extends ita_test_obs_base;
   int unsigned per_port;
 
@@ -57,7 +59,9 @@ class ita_test_obs_counters extends ita_test_obs_base;
       env.seq[p].pct_err_mid  = 2;
       env.seq[p].pct_oversize = 1;
     end
-    set_hist_cfg(24, 4);
+    drv(ita_sw_port::SW_HIST_CONFIG, 24, 4, .rc(rc));
+    if (rc != ita_sw_port::ITA_OK) ita_log::error($sformatf("ita_hist_config: rc %0d", rc));
+    om.hist.mark_cfg(now(), 24, 4);
     // A key no frame matches (a reserved bit of 1): the ring records every frame and wraps.
     begin
       logic [511:0] k;
@@ -107,9 +111,9 @@ class ita_test_obs_counters extends ita_test_obs_base;
       for (int unsigned i = 0; i < nq * 8; i++) begin
         longint unsigned n;
         longint unsigned b;
-        drv(ita_sw_port::SW_TBL_READ, ita_obs_regs::TBL_HIST, int'(i | (snap << 12)), .rc(rc));
-        n = {32'(ita_sw_out(3)), 32'(ita_sw_out(2))};
-        b = {32'(ita_sw_out(5)), 32'(ita_sw_out(4))};
+        drv(ita_sw_port::SW_HIST_READ, snap, int'(i / 8), int'(i % 8), .rc(rc));
+        n = {32'(ita_sw_out(1)), 32'(ita_sw_out(0))};
+        b = {32'(ita_sw_out(3)), 32'(ita_sw_out(2))};
         n_bin_reads++;
         if (n != 0) n_bin_nonzero++;
         if (rc != ita_sw_port::ITA_OK || n != hn[i] || b != hb[i]) begin
@@ -134,10 +138,10 @@ class ita_test_obs_counters extends ita_test_obs_base;
         string s;
         w = om.wm.widx(ids[i]);
         om.wm.read_begin(w);
-        drv(ita_sw_port::SW_TBL_READ, ita_obs_regs::TBL_WATERMARK, int'(ids[i]), .rc(rc));
-        s = om.wm.read_end(w, 32'(ita_sw_out(2)), 32'(ita_sw_out(3)));
+        drv(ita_sw_port::SW_WM_READ, int'(ids[i]), .rc(rc));
+        s = om.wm.read_end(w, 32'(ita_sw_out(0)), 32'(ita_sw_out(1)));
         n_wm_reads++;
-        if (ita_sw_out(2) != 0) n_wm_nonzero++;
+        if (ita_sw_out(0) != 0) n_wm_nonzero++;
         if (rc != ita_sw_port::ITA_OK || s != "") begin
           bad++;
           if (bad <= 10) ita_log::error($sformatf("driver: watermark 0x%0x: rc %0d%s", ids[i], rc, s));
@@ -148,7 +152,17 @@ class ita_test_obs_counters extends ita_test_obs_base;
     end
     figure("counter_mismatches_after_random_run", $sformatf("%0d", ita_log::n_errors - err0),
            "counters", "0", ita_log::n_errors == err0);
-    // The ring capture of every frame.
+    // The ring capture of every frame: its state through the driver, then the registers and
+    // entries.
+    drv(ita_sw_port::SW_CAP_STATUS, .rc(rc));
+    if (rc != ita_sw_port::ITA_OK || ita_sw_out(0) != int'(om.cap.status_word() & 32'hF) ||
+        ita_sw_out(1) != int'(om.cap.count) || ita_sw_out(2) != int'(om.cap.wr_index) ||
+        ita_sw_out(4) != int'(om.cap.n_matches))
+      ita_log::error($sformatf(
+                     "ita_capture_status: rc %0d flags %0x count %0d index %0d matches %0d, model %0x %0d %0d %0d",
+                     rc, ita_sw_out(0), ita_sw_out(1), ita_sw_out(2), ita_sw_out(4),
+                     om.cap.status_word() & 32'hF, om.cap.count, om.cap.wr_index,
+                     om.cap.n_matches));
     cap_check_status("ring capture of the run");
     cap_check_entries("ring capture of the run");
     if (n_bin_nonzero == 0) ita_log::error("no histogram bin was above zero");
