@@ -217,12 +217,9 @@ class ita_test_obs_base extends ita_test_base;
     ex_st = om.cap.status_word();
     ex_ix = om.cap.index_word();
     // Until full, a full buffer's write index may read as CAP_ENTRIES or as 0 (the chapter
-    // names the next entry; there is none); with 0, wrapped may read 1 (the index wrapped,
-    // though no entry was overwritten).
-    if (!om.cap.mode_ring && om.cap.count == om.cap.entries) begin
-      if (ix[8:0] == 9'(om.cap.entries)) ex_ix[8:0] = ix[8:0];
-      if (ix[8:0] == 9'd0) ex_st[3] = st[3];
-    end
+    // names the next entry; there is none). wrapped is set in ring mode only.
+    if (!om.cap.mode_ring && om.cap.count == om.cap.entries && ix[8:0] == 9'(om.cap.entries))
+      ex_ix[8:0] = ix[8:0];
     if (st != ex_st) ita_log::error($sformatf("%s: CAP_STATUS %08x, model %08x", when, st, ex_st));
     if (ix != ex_ix) ita_log::error($sformatf("%s: CAP_INDEX %08x, model %08x", when, ix, ex_ix));
     if (m != 32'(om.cap.n_matches))
