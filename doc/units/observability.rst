@@ -133,7 +133,7 @@ Each bin of each queue is one counter row of 128 bits (``[63:0]`` dequeued copie
 bank of the counter engine's kind (``ita_stats_bank``: live and snapshot RAMs through the RAM
 wrappers, read-modify-write pipeline with forwarding, one event per cycle sustained,
 back-to-back events on one row included). Row ``qid * 8 + bin``, ``NQ * 8`` rows (576 at
-Edge-switch, 80 at Lab-min).
+Edge-switch, 160 at Lab-min).
 
 Snapshot: the histogram bank is part of the counter snapshot (:doc:`statistics`, "Snapshot
 algorithm"): it takes the same epoch toggle, clear flag and copy start as the counter banks,
@@ -212,8 +212,8 @@ recorded frame after arm is entry 0.
 
 * **Until full** (mode 0): every matching frame is recorded at the next entry. The first
   match is the trigger. When the buffer holds ``CAP_ENTRIES`` records, recording stops
-  (``done``) and interrupt bit 7 is raised; the write index has then wrapped to 0 (and
-  ``wrapped`` is set).
+  (``done``) and interrupt bit 7 is raised; the write index is then 0 and ``wrapped`` stays
+  clear (it is set only by a ring that has written its last entry).
 * **Ring** (mode 1): every frame is recorded, the oldest entry being overwritten once the
   buffer has wrapped. The first matching frame is the trigger and is recorded; then ``N`` =
   ``CAP_POST`` more frames are recorded (``N`` at most ``CAP_ENTRIES - 1``; larger values act as
