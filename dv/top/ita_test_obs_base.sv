@@ -169,7 +169,8 @@ class ita_test_obs_base extends ita_test_base;
   // Interrupts
   // ---------------------------------------------------------------------------------------
 
-  // IRQ_RAW bits 8:6 against the expected ones; then cleared.
+  // IRQ_RAW bits 8:6 against the expected ones; IRQ_STATUS and o_irq with bit 7 masked (bits 6
+  // and 8 enabled); then cleared, and o_irq low again.
   task automatic irq_expect(string when, bit trig, bit done, bit trace_done);
     logic [31:0] v;
     logic [2:0]  exp_v;
@@ -179,9 +180,20 @@ class ita_test_obs_base extends ita_test_base;
       ita_log::error($sformatf("%s: IRQ_RAW[8:6] %b, expected %b (trace done, capture done, trigger)",
                                when, v[8:6], exp_v));
     end
+    orr.wr(ita_obs_regs::A_IRQ_ENABLE, 32'h140);
+    orr.rd(ita_obs_regs::A_IRQ_STATUS, v);
+    if (v[8:6] != (exp_v & 3'b101))
+      ita_log::error($sformatf("%s: IRQ_STATUS[8:6] %b with bit 7 masked, expected %b", when, v[8:6],
+                               exp_v & 3'b101));
+    repeat (8) @(posedge env.ctl.ctrl_clk);
+    if (env.axil.vif.irq !== |(exp_v & 3'b101))
+      ita_log::error($sformatf("%s: o_irq %b, expected %b", when, env.axil.vif.irq, |(exp_v & 3'b101)));
     orr.irq_clear(32'h1C0);
     orr.irq_raw(v);
     if (v[8:6] != 3'b000) ita_log::error($sformatf("%s: IRQ_RAW[8:6] %b after clearing", when, v[8:6]));
+    repeat (8) @(posedge env.ctl.ctrl_clk);
+    if (env.axil.vif.irq !== 1'b0) ita_log::error($sformatf("%s: o_irq high after clearing", when));
+    orr.wr(ita_obs_regs::A_IRQ_ENABLE, 32'h0);
   endtask
 
   // ---------------------------------------------------------------------------------------

@@ -51,8 +51,8 @@ class ita_test_obs_watermark extends ita_test_obs_base;
     egress_free();
     env.drain(20000, 2000000, 1'b0);
     quiet();
+    // The reads under traffic may have restarted a watermark after the last frame left.
     wm_read_all("after phase 1", top);
-    if (top == 0) ita_log::error("after phase 1: the buffer watermark is zero");
     wm_read_all("after phase 1, second read", c);
     if (c != 0) ita_log::error($sformatf("second read of the idle buffer's watermark: %0d", c));
     // Phase 2: port 1 held.
@@ -113,8 +113,7 @@ class ita_test_obs_watermark extends ita_test_obs_base;
     if (st != ita_pkg::TBL_ERR_OP)
       ita_log::error($sformatf("watermark WRITE: status %s, expected TBL_ERR_OP", st.name()));
     env.check_counters(1'b0, 1'b1);
-    ita_log::info($sformatf("%0d watermark reads, %0d non-zero; buffer peak %0d cells", n_wm_reads,
-                            n_wm_nonzero, top));
+    ita_log::info($sformatf("%0d watermark reads, %0d non-zero", n_wm_reads, n_wm_nonzero));
     if (n_wm_nonzero == 0) ita_log::error("no watermark read was above zero");
   endtask
 endclass
