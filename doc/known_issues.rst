@@ -391,3 +391,21 @@ Observability unit
   per cycle needs the full width), 16 ``fakeregfile_64x64`` the header staging and 54 the
   counter banks (every bank in SRAM). A narrower capture memory written over several cycles
   would need fewer macros but could not record a frame per decision.
+
+Observability verification
+--------------------------
+
+* Not exercised by a test: ``TBL_ERR_BUSY`` for a snapshot read (``TBL_SNAPSHOT``, snapshot bins
+  of ``TBL_HIST``) and the SLVERR of ``SNAP_CTRL.go`` while a snapshot runs (the window is a few
+  hundred core cycles and the AXI4-Lite agent cannot place an access in it reliably); the
+  capture-trigger trace (``CAP_CTRL.trace``); trace verdicts 3 (aborted by the buffer) and 4
+  (not dequeued within ``TRACE_TIMEOUT``); ``hdr_lost``; multicast and mirror fields of capture
+  and trace records (no multicast in the design these tests ran on).
+* During a freeze by the capture trigger the watermarks are not checked: the model follows the
+  occupancy cycle by cycle and cannot place the freeze cycle until the counters are read. The
+  counters and histogram bins of that freeze are checked exactly (the one freeze cycle), the
+  watermarks only under the software freeze.
+* In until-full mode the tests accept a write index of ``CAP_ENTRIES`` or 0 once the buffer is
+  full (the chapter names "the next entry", which does not exist then).
+* Edge-switch runs ``obs_watermark`` and ``obs_trace`` in ``make test`` and ``obs_trace`` and
+  ``obs_counters`` in ``make perf``; the other observability tests run in Lab-min only.

@@ -6,7 +6,8 @@
 // the read restarted it from the empty queues). Phase 2: port 1's egress paused while the
 // other ports send to it; once quiet, its queues', its port's and the buffer's watermarks are
 // read (the peak), then again (the read restarted them from the occupancy of the read, which
-// is still held); then the pause ends and after the drain the next read is that held value.
+// is still held), and twice more under a software freeze (the restart value is kept while
+// frozen); then the pause ends and after the drain the next read is that held value.
 // Refusals: indices outside the table (TBL_ERR_RANGE), an operation other than READ
 // (TBL_ERR_OP). At the end every counter against the model.
 class ita_test_obs_watermark extends ita_test_obs_base;
@@ -93,6 +94,15 @@ class ita_test_obs_watermark extends ita_test_obs_base;
     wm_read(32'h101, "port 1 held, second read", c, b);
     if (c == 0) ita_log::error("port 1 held, second read: zero, the queues still hold frames");
     wm_read(32'h200, "port 1 held, second read", c, b);
+    // Frozen while held: a read restarts the watermark at the occupancy of the read, which it
+    // then keeps (no compare while frozen), so the next read gives the held occupancy again.
+    orr.freeze();
+    om.wm.frozen = 1'b1;
+    wm_read(32'h101, "port 1 held, frozen", c, b);
+    wm_read(32'h101, "port 1 held, frozen, second read", c, b);
+    if (c == 0) ita_log::error("port 1 held, frozen, second read: zero");
+    orr.release_freeze();
+    om.wm.frozen = 1'b0;
     env.ports[1].sink.force_pause = 1'b0;
     env.drain(20000, 2000000, 1'b1);
     quiet();
