@@ -423,33 +423,40 @@ and exactly after its release, since the testbench cannot place the trigger's cy
    * - Queue, port and buffer watermarks, cells and bytes, read-and-clear
      - ``obs_watermark`` (Lab-min, Edge-switch)
      - reads under traffic within range; every watermark exact after the drain and zero on the
-       second read; held queues of a paused port read twice; range and operation refusals
-     - not run on the unit's RTL yet
+       second read; held queues of a paused port read twice, and twice more frozen; range and
+       operation refusals
+     - passing (Lab-min, seed 1: 136 reads, 50 above zero; Edge-switch: see below)
    * - Latency histogram with set bin edges under a congested port, snapshot with clear
      - ``obs_hist`` (Lab-min, seeds 1, 2)
      - every live and snapshot bin of every queue; bins per queue add up to the dequeue
        counters; at least three bins of the congested port used; refusals
-     - not run on the unit's RTL yet
+     - passing (Lab-min, seed 1: every bin in 12 checks of 160 bins; the congested port used
+       all 8 bins over 425 dequeues)
    * - Capture triggers on each field class with masks, both modes, read while traffic runs,
        interrupts on trigger and done
      - ``obs_capture`` (Lab-min)
      - CAP_STATUS, CAP_INDEX, CAP_MATCHES, every written entry's bytes and metadata, IRQ_RAW
-       bits 6 and 7
-     - not run on the unit's RTL yet
+       bits 6 and 7, IRQ_STATUS and ``o_irq`` with bit 7 masked
+     - passing (Lab-min, seed 1: 19 captures, 251 entries checked)
    * - Counter freeze and release, by software and by the capture trigger
      - ``obs_freeze`` (Lab-min)
      - every counter at the software freeze and after release exactly; bins while frozen;
-       trigger freeze: no counter moves, bounds, exact after release
-     - not run on the unit's RTL yet
+       trigger freeze: no counter moves, one freeze cycle for every counter and bin, bounds,
+       exact after release
+     - passing (Lab-min, seed 1: every counter stopped at one cycle, 3 after the trigger's
+       decision)
    * - Traced injected frames: bridged, routed, trapped, dropped, bypass; missed; disabled; clear
      - ``obs_trace`` (Lab-min, Edge-switch)
-     - every record against the model; TRACE_STATUS; IRQ_RAW bit 8
-     - not run on the unit's RTL yet
+     - every record against the model; TRACE_STATUS; IRQ_RAW bit 8; figure
+       ``trace_record_mismatches``
+     - passing (Lab-min, seed 1: 17 records, every field equal)
    * - Every counter, histogram bin and watermark after a random run, through the C driver
      - ``obs_counters`` (Lab-min, seeds 1, 2)
      - the environment's counter check; ``ita_counter_snapshot``/``ita_counter_read`` of every
-       counter; ``ita_tbl_access`` of every bin and watermark; ring capture state and entries
-     - not run on the unit's RTL yet
+       counter; ``ita_hist_read`` and ``ita_watermark_read`` of every bin and watermark;
+       ``ita_capture_status``; ring capture entries; figure
+       ``counter_mismatches_after_random_run``
+     - passing (Lab-min, seed 1: 214 counters, 320 bins, 26 watermarks, 0 mismatches)
 
 Make targets
 ------------
