@@ -413,5 +413,7 @@ Observability verification
   watermarks only under the software freeze.
 * In until-full mode the tests accept a write index of ``CAP_ENTRIES`` or 0 once the buffer is
   full (the chapter names "the next entry", which does not exist then).
-* Edge-switch runs ``obs_watermark`` and ``obs_trace`` in ``make test`` and ``obs_trace`` and
-  ``obs_counters`` in ``make perf``; the other observability tests run in Lab-min only.
+* Edge-switch runs ``obs_trace`` in ``make test`` and ``obs_trace`` and ``obs_counters`` in
+  ``make perf``; the other observability tests run in Lab-min only (the watermark model's
+  per-cycle work over 72 queues was not timed at Edge-switch's simulation speed). ``make perf``
+  was not run with the two new figures.

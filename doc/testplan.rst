@@ -421,11 +421,11 @@ and exactly after its release, since the testbench cannot place the trigger's cy
      - Check
      - Status
    * - Queue, port and buffer watermarks, cells and bytes, read-and-clear
-     - ``obs_watermark`` (Lab-min, Edge-switch)
+     - ``obs_watermark`` (Lab-min)
      - reads under traffic within range; every watermark exact after the drain and zero on the
        second read; held queues of a paused port read twice, and twice more frozen; range and
        operation refusals
-     - passing (Lab-min, seed 1: 136 reads, 50 above zero; Edge-switch: see below)
+     - passing (Lab-min, seed 1: 136 reads, 50 above zero)
    * - Latency histogram with set bin edges under a congested port, snapshot with clear
      - ``obs_hist`` (Lab-min, seeds 1, 2)
      - every live and snapshot bin of every queue; bins per queue add up to the dequeue
