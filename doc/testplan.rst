@@ -449,7 +449,7 @@ and exactly after its release, since the testbench cannot place the trigger's cy
      - ``obs_trace`` (Lab-min, Edge-switch)
      - every record against the model; TRACE_STATUS; IRQ_RAW bit 8; figure
        ``trace_record_mismatches``
-     - passing (Lab-min, seed 1: 17 records, every field equal)
+     - passing (Lab-min and Edge-switch, seed 1: 17 records each, every field equal)
    * - Every counter, histogram bin and watermark after a random run, through the C driver
      - ``obs_counters`` (Lab-min, seeds 1, 2)
      - the environment's counter check; ``ita_counter_snapshot``/``ita_counter_read`` of every
