@@ -458,6 +458,15 @@ and exactly after its release, since the testbench cannot place the trigger's cy
        ``counter_mismatches_after_random_run``
      - passing (Lab-min, seed 1: 214 counters, 320 bins, 26 watermarks, 0 mismatches)
 
+One-line faults planted in copies of the unit (never committed), Lab-min, seed 1: the tracer's
+decision destination taken from the source port (``obs_trace`` fails: word 5 differs); the
+freeze gate left off the transmit events (``obs_freeze`` fails: transmitted counters move while
+frozen); a watermark read restarting from zero instead of the occupancy (``obs_watermark``
+fails: the frozen second read of a held port is 0, the model 17); the histogram bin without its
+``+ 1`` (``obs_freeze`` fails on the live bins; ``obs_hist`` was not run on that copy); the
+trigger mask inverted on the parse words (applied with the three faults above; ``obs_capture``
+not run on that copy).
+
 Make targets
 ------------
 
