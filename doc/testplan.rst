@@ -463,7 +463,8 @@ decision destination taken from the source port (``obs_trace`` fails: word 5 dif
 freeze gate left off the transmit events (``obs_freeze`` fails: transmitted counters move while
 frozen); a watermark read restarting from zero instead of the occupancy (``obs_watermark``
 fails: the frozen second read of a held port is 0, the model 17); the histogram bin without its
-``+ 1`` (``obs_freeze`` fails on the live bins; ``obs_hist`` was not run on that copy); the
+``+ 1`` (``obs_hist`` fails: bin 2 of queue 0 holds a copy the model puts in bin 1; ``obs_freeze``
+fails on the live bins too); the
 trigger mask inverted on the parse words (applied with the three faults above; ``obs_capture``
 not run on that copy).
 
