@@ -51,8 +51,8 @@ class ita_obs_regs;
   // One READ of an observability table; status and 128 bits of data.
   task automatic tbl_read(input int unsigned table_id, input int unsigned index,
                           output ita_pkg::ita_tbl_status_e status, output logic [127:0] data);
-    logic [  1:0] resp;
-    logic [ 23:0] ridx;
+    logic [ 1:0] resp;
+    logic [23:0] ridx;
     r.tbl(ita_pkg::ita_table_e'(table_id), ita_pkg::TBL_OP_READ, 24'(index), '0, 0, 4, 1'b0, resp,
           status, ridx, data);
   endtask
@@ -95,17 +95,19 @@ class ita_obs_regs;
 
   task automatic cap_config(bit ring, bit freeze_en, bit trace_en, int unsigned post);
     wr(A_CAP_POST, 32'(post));
-    wr(A_CAP_CTRL, (32'(ring) << CAP_MODE) | (32'(freeze_en) << CAP_FREEZE) |
-       (32'(trace_en) << CAP_TRACE));
+    wr(A_CAP_CTRL,
+       (32'(ring) << CAP_MODE) | (32'(freeze_en) << CAP_FREEZE) | (32'(trace_en) << CAP_TRACE));
   endtask
 
   task automatic cap_arm(bit ring, bit freeze_en, bit trace_en);
-    wr(A_CAP_CTRL, (32'(ring) << CAP_MODE) | (32'(freeze_en) << CAP_FREEZE) |
+    wr(A_CAP_CTRL,
+       (32'(ring) << CAP_MODE) | (32'(freeze_en) << CAP_FREEZE) |
        (32'(trace_en) << CAP_TRACE) | (32'd1 << CAP_ARM));
   endtask
 
   task automatic cap_stop(bit ring, bit freeze_en, bit trace_en);
-    wr(A_CAP_CTRL, (32'(ring) << CAP_MODE) | (32'(freeze_en) << CAP_FREEZE) |
+    wr(A_CAP_CTRL,
+       (32'(ring) << CAP_MODE) | (32'(freeze_en) << CAP_FREEZE) |
        (32'(trace_en) << CAP_TRACE) | (32'd1 << CAP_STOP));
   endtask
 

@@ -10,18 +10,18 @@ module ita_obs_qm_probe #(
     parameter int unsigned OCC_W   = 18,  // cell occupancy width
     parameter int unsigned BYTES_W = 21   // byte occupancy width
 ) (
-    input logic                                   clk,        // core clock
-    input logic                                   rst_n,      // core reset, synchronized
-    input logic                     [OCC_W-1:0]   q_cells[NQ],  // cells per queue
-    input logic                     [BYTES_W-1:0] q_bytes[NQ],  // frame bytes per queue
-    input logic                                   deq_valid,  // dequeue response
-    input ita_pkg::ita_deq_desc_t                 deq,        // dequeued copy
-    input logic                                   dec_valid,  // decision valid
-    input logic                                   dec_ready,  // decision taken
-    input ita_pkg::ita_decision_t                 dec,        // decision
-    input logic                                   pkt_valid,  // stored packet valid
-    input logic                                   pkt_ready,  // stored packet taken
-    input ita_pkg::ita_pkt_stored_t               pkt         // stored packet
+    input logic                                   clk,            // core clock
+    input logic                                   rst_n,          // core reset, synchronized
+    input logic                     [  OCC_W-1:0] q_cells  [NQ],  // cells per queue
+    input logic                     [BYTES_W-1:0] q_bytes  [NQ],  // frame bytes per queue
+    input logic                                   deq_valid,      // dequeue response
+    input ita_pkg::ita_deq_desc_t                 deq,            // dequeued copy
+    input logic                                   dec_valid,      // decision valid
+    input logic                                   dec_ready,      // decision taken
+    input ita_pkg::ita_decision_t                 dec,            // decision
+    input logic                                   pkt_valid,      // stored packet valid
+    input logic                                   pkt_ready,      // stored packet taken
+    input ita_pkg::ita_pkt_stored_t               pkt             // stored packet
 );
   longint now_r;
 

@@ -5,43 +5,43 @@
 // record of every entry (frame bytes and metadata). It is given every frame in the order of its
 // decisions (decision()), with the parse result and decision the block presented at those
 // interfaces (which the environment checks against the switch model) and the frame's bytes.
-// Cycle fields are checked against a window around the decision's cycle.
+// An entry's cycle is that of the decision handshake.
 class ita_obs_cap_model;
   localparam int unsigned KEY_W = 512;
   localparam int unsigned HDR_BYTES = 128;
 
   typedef struct {
-    byte unsigned   hdr[$];  // the first min(len, 128) frame bytes
-    logic   [127:0] meta;  // expected metadata record, cycle field zero
-    longint         dec_now;  // now of the decision at the capture unit's input
-    int unsigned    frame_no;  // decision number since arm
+    byte unsigned hdr[$];    // the first min(len, 128) frame bytes
+    logic [127:0] meta;      // expected metadata record, cycle field zero
+    longint       dec_now;   // now of the decision at the capture unit's input
+    int unsigned  frame_no;  // decision number since arm
   } entry_t;
 
-  int unsigned        entries;
-  logic [KEY_W-1:0]   match;
-  logic [KEY_W-1:0]   mask;
-  bit                 mode_ring;
-  bit                 freeze_en;
-  bit                 trace_en;
-  int unsigned        post;
+  int unsigned entries;
+  logic [KEY_W-1:0] match;
+  logic [KEY_W-1:0] mask;
+  bit mode_ring;
+  bit freeze_en;
+  bit trace_en;
+  int unsigned post;
   // State.
-  bit                 running;
-  bit                 triggered;
-  bit                 done;
-  bit                 wrapped;
-  int unsigned        count;
-  int unsigned        wr_index;
-  int unsigned        trig_index;
-  longint unsigned    n_matches;
-  int unsigned        post_left;
-  int unsigned        n_frames;  // decisions seen while recording
-  entry_t             ent[];
+  bit running;
+  bit triggered;
+  bit done;
+  bit wrapped;
+  int unsigned count;
+  int unsigned wr_index;
+  int unsigned trig_index;
+  longint unsigned n_matches;
+  int unsigned post_left;
+  int unsigned n_frames;  // decisions seen while recording
+  entry_t ent[];
   // Events.
-  int unsigned        n_irq_trigger;
-  int unsigned        n_irq_done;
-  longint             trigger_now;  // now of the trigger frame's decision, -1 if none
+  int unsigned n_irq_trigger;
+  int unsigned n_irq_done;
+  longint trigger_now;  // now of the trigger frame's decision, -1 if none
   ita_pkg::ita_pkt_tag_t trigger_tag;
-  int unsigned        trigger_frame_len;
+  int unsigned trigger_frame_len;
 
   function new(int unsigned entries);
     this.entries = entries;
@@ -84,8 +84,7 @@ class ita_obs_cap_model;
   endfunction
 
   // The trigger key of the chapter's table "Trigger key and match".
-  static function logic [KEY_W-1:0] key(ita_pkg::ita_parse_result_t pr,
-                                         ita_pkg::ita_decision_t d);
+  static function logic [KEY_W-1:0] key(ita_pkg::ita_parse_result_t pr, ita_pkg::ita_decision_t d);
     logic [KEY_W-1:0] k;
     k          = '0;
     k[47:0]    = pr.dmac;
@@ -115,10 +114,9 @@ class ita_obs_cap_model;
   endfunction
 
   // Metadata record of an entry (cycle field 55:32 left zero).
-  static function logic [127:0] meta_of(ita_pkg::ita_parse_result_t pr,
-                                         ita_pkg::ita_decision_t d, ita_pkg::ita_pkt_tag_t tag,
-                                         int unsigned len, bit rx_error, bit injected,
-                                         bit is_trigger, bit is_match);
+  static function logic [127:0] meta_of(ita_pkg::ita_parse_result_t pr, ita_pkg::ita_decision_t d,
+                                        ita_pkg::ita_pkt_tag_t tag, int unsigned len, bit rx_error,
+                                        bit injected, bit is_trigger, bit is_match);
     logic [127:0] m;
     m          = '0;
     m[11:0]    = tag;
@@ -148,10 +146,10 @@ class ita_obs_cap_model;
   function void record(ref byte unsigned data[$], logic [127:0] meta, longint dec_now);
     entry_t e;
     for (int unsigned i = 0; i < data.size() && i < HDR_BYTES; i++) e.hdr.push_back(data[i]);
-    e.meta           = meta;
-    e.dec_now        = dec_now;
-    e.frame_no       = n_frames;
-    ent[wr_index]    = e;
+    e.meta        = meta;
+    e.dec_now     = dec_now;
+    e.frame_no    = n_frames;
+    ent[wr_index] = e;
     wr_index++;
     if (wr_index == entries) begin
       wr_index = 0;
@@ -214,7 +212,7 @@ class ita_obs_cap_model;
     v[1]     = triggered;
     v[2]     = done;
     v[3]     = wrapped;
-    v[24:16] = 9'(count);
+    v[25:16] = 10'(count);
     return v;
   endfunction
 

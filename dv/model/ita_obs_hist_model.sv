@@ -11,18 +11,18 @@ class ita_obs_hist_model;
   localparam longint unsigned TS_MOD = 64'd1 << ita_pkg::TIMESTAMP_W;
 
   typedef struct {
-    longint      from;
-    int unsigned base;
-    int unsigned shift;
+    longint from;
+    int unsigned  base;
+    int unsigned  shift;
   } cfg_rec_t;
   typedef struct {
     longint from;
-    longint to;  // -1 while frozen
+    longint       to;  // -1 while frozen
   } frz_rec_t;
 
   int unsigned nq;
-  cfg_rec_t    cfgs    [$];
-  frz_rec_t    freezes [$];
+  cfg_rec_t    cfgs                                                                     [$];
+  frz_rec_t    freezes                                                                  [$];
   longint      live_from;  // last clear point (snapshot with clear, or reset)
   longint      snap_from;  // the live_from in force at the last snapshot
   longint      snap_at;  // the last snapshot point, -1 before the first
@@ -103,7 +103,7 @@ class ita_obs_hist_model;
   // Bins (copies and bytes) of every queue for dequeues with now in [from, to) (to < 0: up to
   // the last one seen), not frozen. Index qid * 8 + bin.
   function void count_bins(longint from, longint to, output longint unsigned n[],
-                     output longint unsigned bytes[]);
+                           output longint unsigned bytes[]);
     n     = new[nq * BINS];
     bytes = new[nq * BINS];
     foreach (n[i]) begin

@@ -13,12 +13,12 @@ class ita_obs_model;
   ita_obs_trace_model trace;
   bit                 frozen;
   // Frames injected with the trace flag, and the matching bus packets, in decision order.
-  ita_expect          traced[$];
-  ita_bus_pkt         traced_pkt[$];
+  ita_expect          traced             [$];
+  ita_bus_pkt         traced_pkt         [$];
   // Every frame in decision order since reset (for the trigger-trace and capture tests).
-  ita_expect          by_decision[$];
-  ita_bus_pkt         by_decision_pkt[$];
-  bit                 keep_decisions = 1'b0;
+  ita_expect          by_decision        [$];
+  ita_bus_pkt         by_decision_pkt    [$];
+  bit                 keep_decisions          = 1'b0;
   // now of the decision of the last capture trigger frame that froze the counters (-1: none).
   longint             trigger_freeze_now;
 

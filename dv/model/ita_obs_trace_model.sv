@@ -5,11 +5,12 @@
 // the queue come from the switch model's verdict on the frame; the packet tag, start lane and
 // the head cell come from the interfaces where the block assigns them (core bus, stored-packet
 // record), the enqueue timestamp and the dequeue cycle from the dequeue response; other cycle
-// fields are checked within CYCLE_TOL of the cycle the probes saw at the same interface.
+// fields are checked against the cycle of the handshake the probes saw at the same interface
+// (CYCLE_TOL cycles either side).
 class ita_obs_trace_model;
   localparam int unsigned RECORDS = 4;
   localparam int unsigned WORDS = 8;
-  localparam int CYCLE_TOL = 4;
+  localparam int CYCLE_TOL = 0;
   localparam longint unsigned TS_MASK = (64'd1 << ita_pkg::TIMESTAMP_W) - 1;
   // Stage bits of word 0.
   localparam int unsigned ST_AGG = 0;
@@ -26,18 +27,18 @@ class ita_obs_trace_model;
   localparam int unsigned V_TIMEOUT = 4;
 
   typedef struct {
-    logic   [127:0] w       [WORDS];
-    logic   [127:0] care    [WORDS];
+    logic [127:0] w[WORDS];
+    logic [127:0] care[WORDS];
     // Cycle fields checked within CYCLE_TOL: word, low bit, expected now (-1: not checked).
-    int unsigned    cyc_word[4];
-    int unsigned    cyc_lsb [4];
-    longint         cyc_exp [4];
-    string          what;
+    int unsigned  cyc_word[4];
+    int unsigned  cyc_lsb[4];
+    longint       cyc_exp[4];
+    string        what;
   } rec_t;
 
-  int unsigned np;
-  int unsigned qpp;
-  int unsigned n_traces;  // traces completed since reset or clear
+  int unsigned     np;
+  int unsigned     qpp;
+  int unsigned     n_traces;  // traces completed since reset or clear
   longint unsigned n_missed;
 
   function new(int unsigned np, int unsigned qpp);
@@ -64,27 +65,27 @@ class ita_obs_trace_model;
   function rec_t expect_record(ita_expect e, ita_bus_pkt pkt, int unsigned verdict,
                                ita_obs_probe::deq_rec_t deq, bit have_stored,
                                ita_obs_probe::stored_rec_t st);
-    rec_t                       r;
-    logic        [10:0]         stages;
-    ita_pkg::ita_parse_result_t pr;
-    ita_pkg::ita_decision_t     bd;
-    int unsigned                action;
-    int unsigned                dst;
-    int unsigned                queue;
-    int unsigned                cells;
-    longint                     t_sop;
+    rec_t                              r;
+    logic                       [10:0] stages;
+    ita_pkg::ita_parse_result_t        pr;
+    ita_pkg::ita_decision_t            bd;
+    int unsigned                       action;
+    int unsigned                       dst;
+    int unsigned                       queue;
+    int unsigned                       cells;
+    longint                            t_sop;
     pr = e.pr;
     bd = pkt.dec;
     for (int i = 0; i < WORDS; i++) begin
       r.w[i]    = '0;
       r.care[i] = '1;
     end
-    r.what = e.in.sprint();
-    stages = '0;
-    stages[ST_AGG] = 1'b1;
-    stages[ST_PARSER] = 1'b1;
+    r.what              = e.in.sprint();
+    stages              = '0;
+    stages[ST_AGG]      = 1'b1;
+    stages[ST_PARSER]   = 1'b1;
     stages[ST_RESOLVER] = 1'b1;
-    stages[ST_BUFFER] = 1'b1;
+    stages[ST_BUFFER]   = 1'b1;
     if (verdict == V_DEQUEUED) begin
       stages[ST_ENQUEUE] = 1'b1;
       stages[ST_DEQUEUE] = 1'b1;
@@ -99,11 +100,12 @@ class ita_obs_trace_model;
     r.w[0] = setf(r.w[0], 35, 4, 128'(pkt.port));
     r.w[0] = setf(r.w[0], 39, 3, 128'(pkt.lane));
     r.w[0] = setf(r.w[0], 66, 11, 128'(e.in.len()));
-    t_sop = ita_obs_probe::sop_now.exists(int'(pkt.tag)) ? ita_obs_probe::sop_now[int'(pkt.tag)] : -1;
+    t_sop = ita_obs_probe::sop_now.exists(int'(pkt.tag)) ? ita_obs_probe::sop_now[int'(pkt.tag)] :
+        -1;
     r.care[0][65:42] = '0;
-    r.cyc_word[0]    = 0;
-    r.cyc_lsb[0]     = 42;
-    r.cyc_exp[0]     = t_sop;
+    r.cyc_word[0] = 0;
+    r.cyc_lsb[0] = 42;
+    r.cyc_exp[0] = t_sop;
     // Words 1 to 4: parse result.
     r.w[1] = setf(r.w[1], 0, 11, 128'(pr.presence));
     r.w[1] = setf(r.w[1], 11, 1, 128'(pr.malformed));
@@ -113,11 +115,11 @@ class ita_obs_trace_model;
     for (int unsigned i = 0; i < ita_pkg::PRES_W; i++) begin
       r.w[1] = setf(r.w[1], 25 + 8 * i, 8, 128'(pr.hdr_offset[i]));
     end
-    r.w[1] = setf(r.w[1], 113, 8, 128'(pr.ip_proto));
-    r.w[2] = pr.src_ip;
-    r.w[3] = pr.dst_ip;
-    r.w[4] = setf(r.w[4], 0, 16, 128'(pr.l4_src_port));
-    r.w[4] = setf(r.w[4], 16, 16, 128'(pr.l4_dst_port));
+    r.w[1]           = setf(r.w[1], 113, 8, 128'(pr.ip_proto));
+    r.w[2]           = pr.src_ip;
+    r.w[3]           = pr.dst_ip;
+    r.w[4]           = setf(r.w[4], 0, 16, 128'(pr.l4_src_port));
+    r.w[4]           = setf(r.w[4], 16, 16, 128'(pr.l4_dst_port));
     r.care[4][55:32] = '0;
     r.cyc_word[1]    = 4;
     r.cyc_lsb[1]     = 32;
@@ -148,24 +150,23 @@ class ita_obs_trace_model;
     r.w[5] = setf(r.w[5], 34, 1, 128'(e.l3_forward));
     r.w[5] = setf(r.w[5], 35, 12, 128'(e.l3_forward ? e.nexthop : bd.edit.nexthop));
     r.care[5][70:47] = '0;
-    r.cyc_word[2]    = 5;
-    r.cyc_lsb[2]     = 47;
-    r.cyc_exp[2]     = ita_obs_probe::dec_now.exists(
-        int'(pkt.tag)
-    ) ? ita_obs_probe::dec_now[int'(pkt.tag)] : -1;
-    cells            = (e.in.len() + ita_pkg::CELL_BYTES - 1) / ita_pkg::CELL_BYTES;
+    r.cyc_word[2] = 5;
+    r.cyc_lsb[2] = 47;
+    r.cyc_exp[2] = ita_obs_probe::dec_now.exists(int'(pkt.tag)) ?
+        ita_obs_probe::dec_now[int'(pkt.tag)] : -1;
+    cells = (e.in.len() + ita_pkg::CELL_BYTES - 1) / ita_pkg::CELL_BYTES;
     r.w[5] = setf(r.w[5], 71, 14, have_stored ? 128'(st.p.head_cell) : 128'(0));
     r.w[5] = setf(r.w[5], 85, 5, 128'(cells));
     r.w[5] = setf(r.w[5], 90, 1, 128'(e.in.err));
     r.w[5] = setf(r.w[5], 91, 5, 128'(e.in.err ? ita_pkg::DROP_RX_ERROR : ita_pkg::DROP_NONE));
     r.care[5][119:96] = '0;
-    r.cyc_word[3]     = 5;
-    r.cyc_lsb[3]      = 96;
-    r.cyc_exp[3]      = have_stored ? st.now : -1;
+    r.cyc_word[3] = 5;
+    r.cyc_lsb[3] = 96;
+    r.cyc_exp[3] = have_stored ? st.now : -1;
     // Words 6 and 7: dequeue and egress (zero unless dequeued).
     if (verdict == V_DEQUEUED) begin
       longint unsigned lat;
-      lat = (longint'(deq.now) - longint'(deq.d.timestamp)) & TS_MASK;
+      lat    = (longint'(deq.now) - longint'(deq.d.timestamp)) & TS_MASK;
       r.w[6] = setf(r.w[6], 0, 7, 128'(e.qid));
       r.w[6] = setf(r.w[6], 7, 24, 128'(deq.d.timestamp));
       r.w[6] = setf(r.w[6], 64, 24, 128'(longint'(deq.now) & TS_MASK));
@@ -195,10 +196,19 @@ class ita_obs_trace_model;
         continue;
       end
       d = (g - r.cyc_exp[i]) & longint'(TS_MASK);
-      if (d >= (longint'(1) << (ita_pkg::TIMESTAMP_W - 1))) d -= longint'(1) << ita_pkg::TIMESTAMP_W;
+      if (d >= (longint'(1) << (ita_pkg::TIMESTAMP_W - 1)))
+        d -= longint'(1) << ita_pkg::TIMESTAMP_W;
       if (d < -CYCLE_TOL || d > CYCLE_TOL) begin
-        s = {s, $sformatf(" cycle field w%0d[%0d]: %0d, probe %0d;", r.cyc_word[i], r.cyc_lsb[i],
-                          g, r.cyc_exp[i] & longint'(TS_MASK))};
+        s = {
+          s,
+          $sformatf(
+              " cycle field w%0d[%0d]: %0d, probe %0d;",
+              r.cyc_word[i],
+              r.cyc_lsb[i],
+              g,
+              r.cyc_exp[i] & longint'(TS_MASK)
+          )
+        };
       end
     end
     return s;

@@ -16,17 +16,17 @@ class ita_obs_wm_model;
   int unsigned     qpp;
   int unsigned     nw;
   bit              frozen;
-  longint unsigned cur_c [];
-  longint unsigned cur_b [];
-  longint unsigned def_c [];
-  longint unsigned def_b [];
-  longint unsigned pos_c [];
-  longint unsigned pos_b [];
-  longint unsigned nxt_c [];
-  longint unsigned nxt_b [];
-  bit              reading[];
-  longint unsigned lo_c  [];  // def at read_begin
-  longint unsigned lo_b  [];
+  longint unsigned cur_c                                       [];
+  longint unsigned cur_b                                       [];
+  longint unsigned def_c                                       [];
+  longint unsigned def_b                                       [];
+  longint unsigned pos_c                                       [];
+  longint unsigned pos_b                                       [];
+  longint unsigned nxt_c                                       [];
+  longint unsigned nxt_b                                       [];
+  bit              reading                                     [];
+  longint unsigned lo_c                                        [];  // def at read_begin
+  longint unsigned lo_b                                        [];
   longint unsigned n_cycles;
 
   function new(int unsigned np, int unsigned qpp);

@@ -14,7 +14,9 @@
 # shared-word backlog in its unit testbench (ita_parser_tb.perf), the prefix-match and
 # scheduler unit testbenches (route capacity and lookup rate; DWRR shares and shaper rates),
 # mcast_rate (line-rate 1-to-8 multicast of 256-byte frames from one port: ingress drops and
-# copies per packet), at most PERF_JOBS
+# copies per packet), the observability tests obs_trace and obs_counters (trace records and
+# every counter, histogram bin and watermark after a random run against the model), at
+# most PERF_JOBS
 # simulations at a time (default 4), prints every figure the tests measured against its target
 # and exits non-zero if a test fails, a figure misses its target or a figure expected here was
 # not measured.
@@ -41,6 +43,8 @@ runs+=("mcast_rate|mcast_rate|")
 # Packet editor: routed 64-byte frames, each with a MAC rewrite, a TTL decrement and a checksum
 # update (same length), at line rate on all eight ports.
 runs+=("line_rate_edited|line_rate_edited|" "idle_latency_routed|idle_latency_routed|")
+# Observability: trace records and every counter after a random run against the model.
+runs+=("obs_trace|obs_trace|" "obs_counters|obs_counters|")
 for ((i = 0; i < parts; i++)); do
   runs+=("sweep_$i|line_rate_sweep|+sweep_lens=all +sweep_part=$i +sweep_parts=$parts")
 done
@@ -148,7 +152,8 @@ for f in line_rate_64b_packets line_rate_64b_drops parser_accept_per_cycle \
          lpm_v6_prefixes_at_first_insert_failure dwrr_share_max_error_pct \
          shaper_rate_max_error_pct \
          multicast_1to8_256b_ingress_drops multicast_1to8_256b_copies_per_packet \
-         line_rate_64b_edited_drops idle_latency_routed_cycles; do
+         line_rate_64b_edited_drops idle_latency_routed_cycles trace_record_mismatches \
+         counter_mismatches_after_random_run; do
   src=("$logs"/*.log)
   [ "$f" = line_rate_sweep_worst_drops ] && src=("$logs/sweep_figure.log")
   line="$(grep -h "^FIGURE $f " "${src[@]}" 2>/dev/null | tail -1)"

@@ -54,6 +54,14 @@ class ita_sw_port;
   localparam int SW_FLOOD_GROUP = 47;
   localparam int SW_MIRROR_CONFIG = 48;
   localparam int SW_MAC_INSERT_ACTION = 49;
+  // Observability unit.
+  localparam int SW_WM_READ = 50;
+  localparam int SW_HIST_READ = 51;
+  localparam int SW_HIST_CONFIG = 52;
+  localparam int SW_FREEZE = 53;
+  localparam int SW_FROZEN = 54;
+  localparam int SW_CAP_STATUS = 55;
+  localparam int SW_TRACE_STATUS = 56;
   // Driver return code of success (ita_driver.h).
   localparam int ITA_OK = 0;
 

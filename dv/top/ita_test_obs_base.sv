@@ -178,7 +178,8 @@ class ita_test_obs_base extends ita_test_base;
   // Interrupts
   // ---------------------------------------------------------------------------------------
 
-  // IRQ_RAW bits 8:6 against the expected ones; then cleared.
+  // IRQ_RAW bits 8:6 against the expected ones; IRQ_STATUS and o_irq with bit 7 masked (bits 6
+  // and 8 enabled); then cleared, and o_irq low again.
   task automatic irq_expect(string when, bit trig, bit done, bit trace_done);
     logic [31:0] v;
     logic [ 2:0] exp_v;
@@ -192,10 +193,23 @@ class ita_test_obs_base extends ita_test_base;
                      exp_v
                      ));
     end
+    orr.wr(ita_obs_regs::A_IRQ_ENABLE, 32'h140);
+    orr.rd(ita_obs_regs::A_IRQ_STATUS, v);
+    if (v[8:6] != (exp_v & 3'b101))
+      ita_log::error(
+          $sformatf(
+          "%s: IRQ_STATUS[8:6] %b with bit 7 masked, expected %b", when, v[8:6], exp_v & 3'b101));
+    repeat (8) @(posedge env.ctl.ctrl_clk);
+    if (env.axil.vif.irq !== |(exp_v & 3'b101))
+      ita_log::error($sformatf(
+                     "%s: o_irq %b, expected %b", when, env.axil.vif.irq, |(exp_v & 3'b101)));
     orr.irq_clear(32'h1C0);
     orr.irq_raw(v);
     if (v[8:6] != 3'b000)
       ita_log::error($sformatf("%s: IRQ_RAW[8:6] %b after clearing", when, v[8:6]));
+    repeat (8) @(posedge env.ctl.ctrl_clk);
+    if (env.axil.vif.irq !== 1'b0) ita_log::error($sformatf("%s: o_irq high after clearing", when));
+    orr.wr(ita_obs_regs::A_IRQ_ENABLE, 32'h0);
   endtask
 
   // ---------------------------------------------------------------------------------------
@@ -224,23 +238,24 @@ class ita_test_obs_base extends ita_test_base;
     logic [31:0] ix;
     logic [31:0] m;
     logic [31:0] ex_ix;
+    logic [31:0] ex_st;
     orr.rd(ita_obs_regs::A_CAP_STATUS, st);
     orr.rd(ita_obs_regs::A_CAP_INDEX, ix);
     orr.rd(ita_obs_regs::A_CAP_MATCHES, m);
-    if (st != om.cap.status_word())
-      ita_log::error($sformatf("%s: CAP_STATUS %08x, model %08x", when, st, om.cap.status_word()));
+    ex_st = om.cap.status_word();
     ex_ix = om.cap.index_word();
     // Until full, a full buffer's write index may read as CAP_ENTRIES or as 0 (the chapter
-    // names the next entry; there is none).
+    // names the next entry; there is none). wrapped is set in ring mode only.
     if (!om.cap.mode_ring && om.cap.count == om.cap.entries && ix[8:0] == 9'(om.cap.entries))
       ex_ix[8:0] = ix[8:0];
+    if (st != ex_st) ita_log::error($sformatf("%s: CAP_STATUS %08x, model %08x", when, st, ex_st));
     if (ix != ex_ix) ita_log::error($sformatf("%s: CAP_INDEX %08x, model %08x", when, ix, ex_ix));
     if (m != 32'(om.cap.n_matches))
       ita_log::error($sformatf("%s: CAP_MATCHES %0d, model %0d", when, m, om.cap.n_matches));
   endtask
 
-  // One entry: the header bytes the frame has (hdr_bytes) and the metadata; cycle within a
-  // window after the decision's cycle at the capture unit's input.
+  // One entry: the header bytes the frame has (hdr_bytes) and the metadata, its cycle that of
+  // the decision handshake.
   task automatic cap_check_entry(int unsigned i, string when);
     ita_obs_cap_model::entry_t         e;
     ita_pkg::ita_tbl_status_e          st;
@@ -290,9 +305,9 @@ class ita_test_obs_base extends ita_test_base;
     end
     cyc = longint'(d[55:32]);
     dc  = (cyc - e.dec_now) & ((longint'(1) << 24) - 1);
-    if (dc > 8) begin
+    if (dc != 0) begin
       ita_log::error($sformatf(
-                     "%s: entry %0d cycle %0d, decision at the unit's input at %0d",
+                     "%s: entry %0d cycle %0d, decision handshake at %0d",
                      when,
                      i,
                      cyc,

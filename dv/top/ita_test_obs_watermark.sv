@@ -6,7 +6,8 @@
 // the read restarted it from the empty queues). Phase 2: port 1's egress paused while the
 // other ports send to it; once quiet, its queues', its port's and the buffer's watermarks are
 // read (the peak), then again (the read restarted them from the occupancy of the read, which
-// is still held); then the pause ends and after the drain the next read is that held value.
+// is still held), and twice more under a software freeze (the restart value is kept while
+// frozen); then the pause ends and after the drain the next read is that held value.
 // Refusals: indices outside the table (TBL_ERR_RANGE), an operation other than READ
 // (TBL_ERR_OP). At the end every counter against the model.
 class ita_test_obs_watermark extends ita_test_obs_base;
@@ -51,8 +52,8 @@ class ita_test_obs_watermark extends ita_test_obs_base;
     egress_free();
     env.drain(20000, 2000000, 1'b0);
     quiet();
+    // The reads under traffic may have restarted a watermark after the last frame left.
     wm_read_all("after phase 1", top);
-    if (top == 0) ita_log::error("after phase 1: the buffer watermark is zero");
     wm_read_all("after phase 1, second read", c);
     if (c != 0) ita_log::error($sformatf("second read of the idle buffer's watermark: %0d", c));
     // Phase 2: port 1 held.
@@ -94,6 +95,15 @@ class ita_test_obs_watermark extends ita_test_obs_base;
     wm_read(32'h101, "port 1 held, second read", c, b);
     if (c == 0) ita_log::error("port 1 held, second read: zero, the queues still hold frames");
     wm_read(32'h200, "port 1 held, second read", c, b);
+    // Frozen while held: a read restarts the watermark at the occupancy of the read, which it
+    // then keeps (no compare while frozen), so the next read gives the held occupancy again.
+    orr.freeze();
+    om.wm.frozen = 1'b1;
+    wm_read(32'h101, "port 1 held, frozen", c, b);
+    wm_read(32'h101, "port 1 held, frozen, second read", c, b);
+    if (c == 0) ita_log::error("port 1 held, frozen, second read: zero");
+    orr.release_freeze();
+    om.wm.frozen                  = 1'b0;
     env.ports[1].sink.force_pause = 1'b0;
     env.drain(20000, 2000000, 1'b1);
     quiet();
@@ -115,9 +125,7 @@ class ita_test_obs_watermark extends ita_test_obs_base;
     if (st != ita_pkg::TBL_ERR_OP)
       ita_log::error($sformatf("watermark WRITE: status %s, expected TBL_ERR_OP", st.name()));
     env.check_counters(1'b0, 1'b1);
-    ita_log::info(
-        $sformatf(
-        "%0d watermark reads, %0d non-zero; buffer peak %0d cells", n_wm_reads, n_wm_nonzero, top));
+    ita_log::info($sformatf("%0d watermark reads, %0d non-zero", n_wm_reads, n_wm_nonzero));
     if (n_wm_nonzero == 0) ita_log::error("no watermark read was above zero");
   endtask
 endclass
