@@ -19,20 +19,11 @@ Missed targets and failing tests
   and the buffer manager's registered cell-read response (``RD_LATENCY`` 3), each added for the
   625 MHz timing rule. Earlier figures of this test: 44.9, 43.3, 42.4 and, on the front end
   alone, 40.8 cycles; the target is not reached in this release.
-* ``ita_qm_tb`` (queue manager unit testbench, all three configurations, ``known-fail``): after
-  its rework for the entry-based queues (tags equal on both records, head cells unique among
-  held packets, dequeues ``DEQ_MIN_GAP`` apart, ``DEQ_LATENCY`` from the package, the
-  descriptor-exhaustion phase removed because unicast packets take no descriptor) its first
-  random phase ends with "no cells released for 100000 cycles" and no other error: no pair
-  completes in the testbench, while the same queue manager passes the top-level tests. The
-  cause (testbench or design) is not found yet. At the base of this work the testbench never
-  set the packet tags that the join's assertion compares.
 * 625 MHz (``make synth UNIT=<module>``, OpenROAD flow synthesis for ASAP7, slow corner,
   before placement): every unit redesigned in this release was timed alone, and all meet the
-  clock but one: the queue manager in Edge-switch misses by -48.9 ps on one endpoint (the info
-  RAM's read-address register, fan-out 130 macro pins, into the RAM wrapper's write-bypass
-  compare; second attempt, see "Queue manager and admission" below). Figures: buffer manager
-  +155.8 ps (Edge-switch) and +285.4 ps (Lab-min), queue manager +134.7 ps (Lab-min), header
+  clock. Figures: buffer manager
+  +155.8 ps (Edge-switch) and +285.4 ps (Lab-min), queue manager +19.5 ps (Edge-switch) and
+  +88.3 ps (Lab-min), header
   parser +48.3 ps and +58.5 ps, exact-match engine +207.4 ps (Edge-switch), prefix-match engine
   +314.5 ps and +373.5 ps (after its node merge), egress scheduler +22.2 ps and +305.6 ps.
   Units not timed alone in this release: the ingress aggregator, the action resolver, the
@@ -63,10 +54,6 @@ Missed targets and failing tests
   dequeue of a single-cell queue in one cycle while its shaper runs out of tokens) is reached 2
   or 3 times where the testbench requires 5 (Lab-min seed 2, Edge-switch seeds 1 and 2);
   Lab-min seed 1 reaches it and passes.
-* ``ita_bufq_chain_tb.copies_lab`` (``known-fail``): the queue manager's copy port deadlocks in
-  Lab-min while a multicast pair waits for room in the hand-off to the replicator (see "Buffer
-  and queue core" below). A known hang of the copy path: multicast is not used until the
-  replicator lands, but it must be fixed first.
 
 Features not built yet
 ----------------------
@@ -78,8 +65,7 @@ Features not built yet
 * Observability beyond the counters: queue watermarks, latency histograms, the capture buffer,
   the packet tracer and their interrupts.
 * Port and reason counters in SRAM (they are in flops), a deeper cuckoo search for a 97 % MAC
-  table fill, snapshot refusal while a snapshot runs, queue-pointer writes and a per-queue
-  stop-and-flush command.
+  table fill, snapshot refusal while a snapshot runs.
 * ``make pnr`` is not implemented (it fails with a message); ``make mutants`` runs, but its
   table of deliberate test bugs (``dv/mutants/mutants.tsv``) is empty in this release, so it
   fails; ``make coverage`` is implemented and was run on a part of the suite only (89.6 % of
@@ -162,8 +148,10 @@ Weaknesses of the design
 ------------------------
 
 * Coding standard: modules past its guide of about 600 lines of logic (counted without comments
-  and blank lines, assertions included): ``ita_queue_manager`` 740, ``ita_em_ctrl`` 736,
-  ``ita_ctrl_regfile`` 663; they are to be split by function. The shared package ``ita_pkg``
+  and blank lines, assertions included): ``ita_em_ctrl`` 736, ``ita_ctrl_regfile`` 697 (with
+  the decode of the queue registers, which live in their own block ``ita_ctrl_qm_regs``); they
+  are to be split by function (``ita_queue_manager`` was split into ``ita_queue_join``,
+  ``ita_queue_refset``, ``ita_queue_flush`` and a 557-line top). The shared package ``ita_pkg``
   (698 lines) holds types and constant functions only.
 
 * Exact match: table accesses, learns and age steps use idle lookup slots only; under a lookup
@@ -186,11 +174,6 @@ Weaknesses of the design
 * Exact match, Lab-min: fill at the first failed insert is 62 to 68 of 68 places over seeds 1
   to 40 of ``ita_em_fill_tb`` (lowest 91.2 %), close to the 90 % bound; Edge-switch measures
   95.0 %.
-* Buffer manager and queue manager: the release port is valid/ready (``o_rel_ready``), but the
-  queue manager presents releases as pulses without looking at ``o_rel_ready``; a release
-  presented while the release queue is full would be lost (asserted in the buffer manager). No
-  release occurs today: releases come only from copies refused at admission, and no decision is
-  multicast until the replicator lands.
 * Buffer manager: a ``TBL_FREE_LIST`` entry read of a returned row waits for a cycle without a
   prefetch read of its bank's free list, a cell read for a cycle without an egress read of its
   bank; under continuous pops or reads of one bank it ends in the control unit's timeout
@@ -207,18 +190,23 @@ Weaknesses of the design
   * The replicator ports (``o_rep``, ``i_cpy``) are built but have no partner at the top level
     until the multicast replicator lands: the top level ties ``i_cpy_valid`` low and
     ``i_rep_ready`` high (no decision is multicast today).
-  * Queue pointers are not writable through ``TBL_QUEUE`` and the stop-and-flush command per
-    queue is not built; ``TBL_QUEUE`` and ``TBL_DESC`` reads are exercised by no test.
+  * Table access to the queues takes slots without a dequeue, an enqueue or an info write;
+    under dequeues and enqueues in most cycles an access can wait until the control unit's
+    timeout (SLVERR). A ``TBL_QUEUE`` pointer write replaces the pointers only (the counts are
+    not writable) and relies on software to keep the list consistent with the link words
+    (queue manager chapter, "Table access"); the hardware checks only that the queue is
+    stopped and not being flushed.
+  * Stop and flush: a flush releases one entry about every five core cycles (one dequeue in
+    flight, ``DEQ_MIN_GAP`` apart); its settle time of eight cycles assumes that the egress
+    scheduler issues no dequeue of a queue later than eight cycles after the queue's flag
+    fell (asserted: no scheduler dequeue of a queue being flushed). The flush is tested at the
+    top level by ``queue_tables`` only; the unit testbenches tie it off.
   * ``make synth UNIT=ita_queue_manager`` (ASAP7, slow corner, before placement, 625 MHz):
-    Lab-min meets timing (39,242 cells, worst slack +134.7 ps, from the copy-port input to the
-    admission registers). Edge-switch, first attempt: worst slack -949.6 ps, 2,281 failing
-    endpoints, all in the lists (164,372 cells): the cell link RAM's packed-row write mask,
-    decoded from one address register, drives 136 macro pins. Second attempt, with the link and
-    copy RAMs on the RAM wrapper's registered write stage: 165,899 cells, worst slack -48.9 ps,
-    one failing endpoint: the info RAM's read address register (fan-out 130 macro pins) into
-    the wrapper's write-bypass compare. The info RAM is never read within a cycle of its
-    write reaching the array, so the fix is a read-address copy for the compare (or no bypass
-    for this RAM); not done in this release.
+    Edge-switch worst slack +19.5 ps (182,902 cells), Lab-min +88.3 ps (45,412 cells), from the
+    decision input through the A-stage pick (which now also checks the hand-off slot) into the
+    admission registers; the Edge-switch margin is thin. The info RAM has no
+    write bypass (``RD_BYPASS = 0`` of the RAM wrapper, its reads never meet a pending write,
+    asserted), so its read-address register drives only the macro pins.
   * Cycle budget: join, admission and enqueue take 3 cycles (was 2) and the dequeue latency is
     3 cycles (was 2), so the idle-switch latency grows by about two cycles.
 * Statistics: a live counter that is the sum of two banks (port drops, reason drops) may be read
@@ -272,9 +260,11 @@ Verification gaps
 * The top-level AXI4-Lite agent runs one access at a time; a write and a read in flight
   together, a stopped core clock and a core reset during an access are tested in
   ``ita_ctrl_tb`` only.
-* No test exercises the table access to queue state and descriptors (``TBL_QUEUE``,
-  ``TBL_DESC``). The buffer tables are tested by ``buffer_tables``; cell and link writes there
-  go to free cells only.
+* The buffer tables are tested by ``buffer_tables``; cell and link writes there go to free
+  cells only. The queue tables are tested by ``queue_tables`` (queue, pointer view and
+  descriptor reads against the model, a pointer and a link write that swap two queued
+  packets, flushes); copy descriptors (``TBL_DESC`` index ``0x10000 + k``) are read by no test
+  because no copy exists until the replicator lands.
 * ``ita_bufq_tb`` and ``ita_qm_tb`` test the buffer and queue managers apart (chained:
   ``ita_bufq_chain_tb``, below); more than two copies, releases and the buffer and queue tables
   are not exercised in ``ita_bufq_tb`` (releases and up to ``NA + 1`` copies are, in
@@ -301,26 +291,21 @@ Verification gaps
 Buffer and queue core: tests and figures
 ----------------------------------------
 
-* ``ita_bufq_chain_tb.copies`` (chained buffer and queue managers with multicast copies,
-  ``known-fail``): the queue manager stops serving its copy port while the join holds a
-  multicast pair that waits for room in the hand-off FIFO (``o_rep``): the admission stage loads
-  nothing behind the held pair, so the copies of earlier packets are never taken, the
-  testbench's replicator (which queues up to four hand-offs while it sends copies) fills its
-  queue and stops taking hand-offs, and the chained units deadlock after about 130 packets
-  (``ita_bufq_chain_tb.copies_lab``: Lab-min, seed 1, with both redesigned units merged; the
-  run ends at its watchdog). The queue manager chapter gives the copy port priority so that a
-  replicator in the middle of a packet's copies is not held behind new packets; a replicator
-  with a bounded queue needs that to hold whatever the hand-off FIFO's state. In Edge-switch
-  (``ita_bufq_chain_tb.copies``, seed 1) the same phase passes: 1,498 copies of 344 multicast
-  packets, 43 of them with eight copies, every cell free afterwards.
-* Not exercised by a passing test: releases of refused copies into the buffer manager (only in
-  the failing copies variant), copy-descriptor exhaustion (the testbench's replicator waits
+* ``ita_bufq_chain_tb`` copy phases (``copies``, ``releases``): every copy is charged its
+  packet's cells, so the admission model, which admits a unicast packet when its record arrives
+  and a copy when the copy port takes it, cannot predict refusals at the global limit in the
+  order the queue manager's J stage makes them; these phases set the limits to the largest
+  register value (Lab-min reached the global limit of 256 cells with the reset values and
+  failed on the refusal order). Admission with copies is therefore not checked against the
+  model; phase ``admission`` checks it for unicast packets, one at a time.
+* ``ita_bufq_chain_tb.releases`` provokes the release back-pressure only briefly in Lab-min
+  (a done at most every fourth cycle there, one core word per cell read of four): 1 cycle with
+  a release waiting for ``o_rel_ready`` in 250 and 257 releases (seeds 1 and 2); the test
+  requires at least one. Edge-switch holds a release in 1,487 and 1,491 cycles of 1,527 and
+  1,493 releases.
+* Not exercised by a passing test: copy-descriptor exhaustion (the testbench's replicator waits
   for free copy descriptors), and the occupancy outputs ``o_q_pkts``, ``o_q_bytes``,
   ``o_q_cells``.
-* Interface mismatch: the buffer manager's release port has ``o_rel_ready`` and takes a release
-  only while it is high; the queue manager has no input for it and presents releases freely
-  (the top level leaves ``o_rel_ready`` unconnected). A burst of releases longer than the
-  buffer manager's eight-entry release queue would be lost.
 * ``incast_7to1`` programs the dynamic threshold with alpha = 1 on every queue index and
   leaves the other admission registers at their reset values; other settings are measured only
   at unit level (``ita_bufq_chain_tb`` phase ``admission``, one packet at a time with the egress
