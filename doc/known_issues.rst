@@ -38,9 +38,12 @@ Missed targets and failing tests
   top-level runs take 1.5 to 5 minutes each (``routing``, now also run at Edge-switch, adds two
   runs of 3.5 to 7 minutes). ``.ci/run`` on a clean clone took 1,887 s (test
   1,869 s, lint 180 s, elab 232 s and formal 13 s beside it) on 8 cores shared with a synthesis
-  run; the control-unit testbench's build (``ita_ctrl_tb``, one 1,800-line file) ends last:
-  Verilator's front end alone takes about 20 minutes of one core on it, so splitting that file
-  (and building the slowest testbenches first) would shorten the run most. In that run the
+  run; the control-unit testbench's build (``ita_ctrl_tb``, then one 1,800-line module of
+  tasks) ended last: Verilator's front end alone took about 20 minutes of one core on it. The
+  testbench is now class-based (one class per file): one configuration builds in about a
+  minute (Verilator 3.6 s, C++ compile 57 s on one core of the loaded machine, with the
+  Verilator run-time library), and ``make test TESTS=^ita_ctrl_tb$`` (2 builds, 4 runs, JOBS=2)
+  took 98 s. In that run the
   four ``ita_ctrl_tb`` runs failed on the routing and scheduler registers, which the testbench
   did not yet count as mapped; with that corrected they pass (``make test
   TESTS=^ita_ctrl_tb$``, both configurations, seeds 1 and 2), but ``.ci/run`` was not run again.
@@ -73,8 +76,8 @@ Features not built yet
   not part of ``.ci/run``.
 * ``make sim SCENARIO=`` takes ports, MAC entries, the miss policy, egress back-pressure and
   pause, and traffic; routes, next hops, scheduler and admission settings are not scenario keys
-  yet. The control testbench is one 1,800-line file, and the unit testbenches repeat their
-  clock, reset and watchdog harness (no shared unit-bench package yet).
+  yet. The unit testbenches repeat their clock, reset and watchdog harness (no shared
+  unit-bench package yet).
 
 Routing (prefix-match engine, next-hop table, routed forwarding)
 ----------------------------------------------------------------

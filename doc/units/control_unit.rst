@@ -233,12 +233,19 @@ Verification status
 
 Lint: Verilator ``-Wall --lint-only`` and slang on the top level in both shipped
 configurations, and Verible's format check on the unit's files. The unit testbench
-``dv/control/ita_ctrl_tb.sv`` (``make test``, both configurations, two seeds) drives
-``ita_ctrl`` with its own AXI4-Lite master and a table-responder model: every register's reset
-value and access type, strobes, SLVERR on unmapped addresses, the configuration outputs, the
-indirect table access with its timeout, a write and a read in flight at once in every issue
-order and response back-pressure mode, interrupts, a stopped core clock and a core reset
-during an access. The top-level register test (``registers``) checks every register against
+``ita_ctrl_tb`` (``dv/control``, ``make test``, both configurations, two seeds) is class-based:
+an interface for the unit's ports (``ita_ctrl_if``), its own AXI4-Lite master
+(``ita_ctrl_axil_drv``; the top-level master runs one access at a time), a table-responder
+model (``ita_ctrl_tbl_resp``), a register model (``ita_ctrl_reg_model``) and one class per
+phase (``ita_ctrl_phase_*``, run in order by ``ita_ctrl_test``). Which addresses are mapped,
+the defined interrupt bits, the go bits and the reset values of the other units' registers come
+from the generated register table (``dv/tests/cases/ita_reg_table.svh``), so that a register
+added to the SystemRDL description needs no edit of the bench; the register model checks at
+start that the table holds each register it models at the address it models it. The phases:
+every register's reset value and access type, strobes, SLVERR on unmapped addresses, the
+configuration outputs, the indirect table access with its timeout, a write and a read in flight
+at once in every issue order and response back-pressure mode, interrupts, a stopped core clock
+and a core reset during an access. The top-level register test (``registers``) checks every register against
 the table generated from the same SystemRDL description as the C header
 (``dv/tests/cases/ita_reg_table.svh``, :doc:`../registers`). Not covered: a control-clock reset
 during an access.

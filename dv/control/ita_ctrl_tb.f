@@ -1,7 +1,11 @@
 // Control unit testbench, paths relative to the repository root.
++incdir+dv/control
++incdir+dv/tests/cases
 rtl/pkg/ita_pkg.sv
 -f rtl/common.f
 -f rtl/control/control.f
 dv/env/ita_tb_exit.c
 rtl/queue/ita_queue_adm_regs.sv
+dv/control/ita_ctrl_if.sv
+dv/control/ita_ctrl_tb_pkg.sv
 dv/control/ita_ctrl_tb.sv

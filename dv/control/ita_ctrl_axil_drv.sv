@@ -1,0 +1,169 @@
+// ita_ctrl_axil_drv: AXI4-Lite master of the control testbench. One write and one read may
+// run at once (write() and read() in a fork). Every signal is driven just after a falling edge
+// of the control clock and ready/valid are looked at 1 ps later, so a handshake seen there
+// happens at the next rising edge. Knobs of the next access: delays before AWVALID, WVALID and
+// ARVALID, the chance of BREADY/RREADY high in a cycle, BREADY held low until the read data has
+// arrived (RREADY until the write response), AR issued only once BVALID is up (AW and W only
+// once RVALID is up). Records the cycles from the address to the response. Protocol checks of
+// the slave's side are the assertions of the bench top; this class fails a run whose access
+// hangs for four watchdog periods.
+class ita_ctrl_axil_drv;
+  virtual ita_ctrl_if vif;
+
+  // Knobs of the next write and read (one write and one read may run at once).
+  int unsigned k_aw_delay = 0;  // falling edges before AWVALID
+  int unsigned k_w_delay = 0;  // falling edges before WVALID
+  int unsigned k_ar_delay = 0;
+  int unsigned k_bready_pct = 100;  // chance of BREADY high in a cycle
+  int unsigned k_rready_pct = 100;
+  bit k_b_wait_read = 1'b0;  // hold BREADY low until the read data has arrived
+  bit k_r_wait_write = 1'b0;  // hold RREADY low until the write response has arrived
+  bit k_ar_after_bvalid = 1'b0;  // issue AR only once BVALID is up
+  bit k_wr_after_rvalid = 1'b0;  // issue AW and W only once RVALID is up
+  bit read_done_flag = 1'b0;
+  bit write_done_flag = 1'b0;
+  // Results of the last write and read.
+  longint unsigned last_b_valid_time = 0;  // $time at which BVALID was first seen
+  longint unsigned last_b_cycles = 0;  // control cycles from the later of AW/W to BVALID
+  longint unsigned last_r_cycles = 0;  // control cycles from AR to RVALID
+
+  task automatic send_aw(input logic [15:0] addr, output longint unsigned hs_cyc);
+    repeat (k_aw_delay) @(negedge vif.ctrl_clk);
+    while (k_wr_after_rvalid && !vif.rvalid) @(negedge vif.ctrl_clk);
+    vif.awaddr  = addr;
+    vif.awprot  = 3'($urandom);
+    vif.awvalid = 1'b1;
+    #1;
+    while (!vif.awready) begin
+      @(negedge vif.ctrl_clk);
+      #1;
+    end
+    hs_cyc = vif.ctrl_cyc;
+    @(negedge vif.ctrl_clk);
+    vif.awvalid = 1'b0;
+    vif.awaddr  = 16'($urandom);
+  endtask
+
+  task automatic send_w(input logic [31:0] data, input logic [3:0] strb,
+                        output longint unsigned hs_cyc);
+    repeat (k_w_delay) @(negedge vif.ctrl_clk);
+    while (k_wr_after_rvalid && !vif.rvalid) @(negedge vif.ctrl_clk);
+    vif.wdata  = data;
+    vif.wstrb  = strb;
+    vif.wvalid = 1'b1;
+    #1;
+    while (!vif.wready) begin
+      @(negedge vif.ctrl_clk);
+      #1;
+    end
+    hs_cyc = vif.ctrl_cyc;
+    @(negedge vif.ctrl_clk);
+    vif.wvalid = 1'b0;
+    vif.wdata  = $urandom;
+  endtask
+
+  // One write; it ends just after a falling edge of the control clock.
+  task automatic write(input logic [15:0] addr, input logic [31:0] data, input logic [3:0] strb,
+                       output logic [1:0] resp);
+    longint unsigned aw_cyc;
+    longint unsigned w_cyc;
+    longint unsigned start_cyc;
+    bit              seen;
+    bit              hold_for_read;
+    int unsigned     pct;
+    // Every signal changes just after a falling edge (the caller may come at any time).
+    @(negedge vif.ctrl_clk);
+    hold_for_read   = k_b_wait_read;
+    pct             = k_bready_pct;
+    write_done_flag = 1'b0;
+    start_cyc       = vif.ctrl_cyc;
+    vif.bready      = (!hold_for_read && $urandom_range(99) < pct);
+    fork
+      send_aw(addr, aw_cyc);
+      send_w(data, strb, w_cyc);
+    join
+    seen = 1'b0;
+    // Now just after a falling edge: offer BREADY per the knobs until the handshake.
+    forever begin
+      #1;
+      if (vif.bvalid && !seen) begin
+        seen              = 1'b1;
+        last_b_valid_time = $time;
+        last_b_cycles     = vif.ctrl_cyc - ((aw_cyc > w_cyc) ? aw_cyc : w_cyc);
+      end
+      if (vif.bvalid && vif.bready) break;
+      if (vif.ctrl_cyc - start_cyc > 4 * WATCHDOG_CYCLES)
+        ita_ctrl_log::finish_fail("write task hangs");
+      @(negedge vif.ctrl_clk);
+      vif.bready = (!(hold_for_read && !read_done_flag) && $urandom_range(99) < pct);
+    end
+    resp            = vif.bresp;
+    write_done_flag = 1'b1;
+    @(negedge vif.ctrl_clk);
+    vif.bready = ($urandom_range(99) < 50);
+  endtask
+
+  task automatic read(input logic [15:0] addr, output logic [31:0] data, output logic [1:0] resp);
+    longint unsigned ar_cyc;
+    longint unsigned start_cyc;
+    bit              seen;
+    bit              hold_for_write;
+    int unsigned     pct;
+    @(negedge vif.ctrl_clk);
+    hold_for_write = k_r_wait_write;
+    pct            = k_rready_pct;
+    read_done_flag = 1'b0;
+    start_cyc      = vif.ctrl_cyc;
+    vif.rready     = (!hold_for_write && $urandom_range(99) < pct);
+    repeat (k_ar_delay) @(negedge vif.ctrl_clk);
+    while (k_ar_after_bvalid && !vif.bvalid) @(negedge vif.ctrl_clk);
+    vif.araddr  = addr;
+    vif.arprot  = 3'($urandom);
+    vif.arvalid = 1'b1;
+    #1;
+    while (!vif.arready) begin
+      @(negedge vif.ctrl_clk);
+      #1;
+    end
+    ar_cyc = vif.ctrl_cyc;
+    @(negedge vif.ctrl_clk);
+    vif.arvalid = 1'b0;
+    vif.araddr  = 16'($urandom);
+    vif.rready  = (!(hold_for_write && !write_done_flag) && $urandom_range(99) < pct);
+    seen        = 1'b0;
+    forever begin
+      #1;
+      if (vif.rvalid && !seen) begin
+        seen          = 1'b1;
+        last_r_cycles = vif.ctrl_cyc - ar_cyc;
+      end
+      if (vif.rvalid && vif.rready) break;
+      if (vif.ctrl_cyc - start_cyc > 4 * WATCHDOG_CYCLES)
+        ita_ctrl_log::finish_fail("read task hangs");
+      @(negedge vif.ctrl_clk);
+      vif.rready = (!(hold_for_write && !write_done_flag) && $urandom_range(99) < pct);
+    end
+    data           = vif.rdata;
+    resp           = vif.rresp;
+    read_done_flag = 1'b1;
+    @(negedge vif.ctrl_clk);
+    vif.rready = ($urandom_range(99) < 50);
+  endtask
+
+  // Random knobs for one access of each direction (no holds that wait for each other).
+  function automatic void random_knobs();
+    k_aw_delay        = ($urandom_range(3) == 0) ? $urandom_range(6) : 0;
+    k_w_delay         = ($urandom_range(3) == 0) ? $urandom_range(6) : 0;
+    k_ar_delay        = $urandom_range(2);
+    k_bready_pct      = ($urandom_range(1) == 0) ? 100 : 10 + $urandom_range(80);
+    k_rready_pct      = ($urandom_range(1) == 0) ? 100 : 10 + $urandom_range(80);
+    k_b_wait_read     = 1'b0;
+    k_r_wait_write    = 1'b0;
+    k_ar_after_bvalid = 1'b0;
+    k_wr_after_rvalid = 1'b0;
+  endfunction
+
+  function new(virtual ita_ctrl_if vif);
+    this.vif = vif;
+  endfunction
+endclass

@@ -1,0 +1,378 @@
+// ita_ctrl_env: the environment of the control testbench: the AXI4-Lite driver, the register
+// model and the table responder on one ita_ctrl_if, and the accesses the phases are made of:
+// register writes and reads checked against the model, a table access through the registers
+// (its bus request, write response, status, data and result index checked against the
+// responder or the model), the event pulses of the core side, the o_irq check and a core
+// reset. start() drives every input to its idle value, seeds the random generator, starts the
+// responder and releases the resets in a random order.
+class ita_ctrl_env;
+  virtual ita_ctrl_if vif;
+  ita_cfg_t           cfg;
+  int unsigned        np;
+  int unsigned        na;
+  int unsigned        num_cells;
+  int unsigned        mac_places;
+  ita_ctrl_axil_drv   drv;
+  ita_ctrl_reg_model  m;
+  ita_ctrl_tbl_resp   rsp;
+  int unsigned        n_b_held    = 0;  // write/read pairs with BREADY held until the read data
+  int unsigned        n_r_held    = 0;  // and with RREADY held until the write response
+
+  function new(virtual ita_ctrl_if vif, ita_cfg_t cfg);
+    this.vif   = vif;
+    this.cfg   = cfg;
+    np         = cfg.num_ports;
+    na         = np + 1;
+    num_cells  = cfg.buffer_bytes / 64;
+    mac_places = cfg.mac_entries + cfg.mac_cam_entries;
+    drv        = new(vif);
+    m          = new(vif, cfg);
+    rsp        = new(vif, mac_places);
+  endfunction
+
+  // Every bench-driven signal gets a value before the resets are released; then the seed
+  // (+SEED=<n>, else +verilator+seed+<n>), the responder and the resets in a random order.
+  task automatic start();
+    int unsigned seed;
+    vif.ctrl_rst_n = 1'b0;
+    vif.core_rst_n = 1'b0;
+    vif.core_run = 1'b1;
+    vif.core_half_ps = CORE_HALF_PS;
+    vif.awaddr = '0;
+    vif.awprot = '0;
+    vif.awvalid = 1'b0;
+    vif.wdata = '0;
+    vif.wstrb = '0;
+    vif.wvalid = 1'b0;
+    vif.bready = 1'b0;
+    vif.araddr = '0;
+    vif.arprot = '0;
+    vif.arvalid = 1'b0;
+    vif.rready = 1'b0;
+    vif.free_cells = (CELL_PTR_W + 1)'(num_cells);
+    vif.insert_fail = 1'b0;
+    vif.learn_lost = 1'b0;
+    vif.learn_stats = ita_learn_stats_t'({
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom
+    });
+    vif.evt_idrop = '0;
+    vif.evt_drop = '0;
+    vif.snap_done = 1'b0;
+    if (!$value$plusargs("SEED=%d", seed) && !$value$plusargs("verilator+seed+%d", seed)) seed = 1;
+    void'($urandom(seed));
+    $display("%s: seed %0d, %0d ports + CPU port, %0d cells", ita_ctrl_log::test_name, seed, np,
+             num_cells);
+    fork
+      rsp.run();
+    join_none
+    repeat (20) @(negedge vif.ctrl_clk);
+    // Release the resets in a random order.
+    if ($urandom_range(1) == 0) begin
+      @(negedge vif.core_clk);
+      vif.core_rst_n = 1'b1;
+      repeat ($urandom_range(5)) @(negedge vif.ctrl_clk);
+      vif.ctrl_rst_n = 1'b1;
+    end else begin
+      @(negedge vif.ctrl_clk);
+      vif.ctrl_rst_n = 1'b1;
+      repeat ($urandom_range(15)) @(negedge vif.core_clk);
+      vif.core_rst_n = 1'b1;
+    end
+    repeat (20) @(negedge vif.ctrl_clk);
+  endtask
+
+  task automatic wr(input logic [15:0] a, input logic [31:0] d, input logic [3:0] s,
+                    input logic [1:0] exp_resp, input string what);
+    logic [1:0] resp;
+    drv.random_knobs();
+    drv.write(a, d, s, resp);
+    if (resp !== exp_resp)
+      ita_ctrl_log::fail(
+          $sformatf(
+          "%s: write %04h = %08h strb %b: response %0d, expected %0d", what, a, d, s, resp, exp_resp
+          ));
+  endtask
+
+  task automatic rd(input logic [15:0] a, output logic [31:0] d, output logic [1:0] resp);
+    drv.random_knobs();
+    drv.read(a, d, resp);
+  endtask
+
+  // Reads a register and compares it with the model.
+  task automatic rd_check(input logic [15:0] a, input string what);
+    logic [31:0] d;
+    logic [ 1:0] resp;
+    logic [31:0] exp;
+    bit          known;
+    rd(a, d, resp);
+    if (!m.is_mapped(a)) begin
+      if (resp !== SLVERR || d !== '0)
+        ita_ctrl_log::fail(
+            $sformatf(
+            "%s: unmapped read %04h: response %0d data %08h, expected SLVERR, 0", what, a, resp, d
+            ));
+      return;
+    end
+    exp = m.exp_value(a, known);
+    if (resp !== OKAY) ita_ctrl_log::fail($sformatf("%s: read %04h: response %0d", what, a, resp));
+    else if (known && d !== exp)
+      ita_ctrl_log::fail($sformatf("%s: read %04h = %08h, expected %08h", what, a, d, exp));
+    else if (a == A_SCRATCH && m.m_stale_scratch) begin
+      if (d !== m.m_scratch && d !== m.m_scratch_alt)
+        ita_ctrl_log::fail(
+            $sformatf(
+            "%s: SCRATCH = %08h, expected %08h or %08h", what, d, m.m_scratch, m.m_scratch_alt));
+      m.m_scratch       = d;
+      m.m_stale_scratch = 1'b0;
+    end
+  endtask
+
+  // A write that is modelled by model_write (no go bits).
+  task automatic wr_model(input logic [15:0] a, input logic [31:0] d, input logic [3:0] s,
+                          input string what);
+    wr(a, d, s, m.is_mapped(a) ? OKAY : SLVERR, what);
+    if (m.is_mapped(a)) m.write(a, d, s);
+    m.check_outputs(what);
+  endtask
+
+  task automatic check_all(input string what);
+    logic [15:0] order[$];
+    order = m.mapped_list;
+    order.shuffle();
+    foreach (order[i]) rd_check(order[i], what);
+  endtask
+
+  task automatic pulse_insert_fail();
+    @(negedge vif.core_clk);
+    vif.insert_fail = 1'b1;
+    @(negedge vif.core_clk);
+    vif.insert_fail = 1'b0;
+  endtask
+
+  task automatic pulse_evt(input bit join_drop, input ita_drop_reason_e reason);
+    ita_stat_evt_t e;
+    e        = '0;
+    e.valid  = 1'b1;
+    e.port   = ita_port_t'($urandom_range(np));
+    e.reason = reason;
+    e.bytes  = ita_len_t'(60 + $urandom_range(1000));
+    @(negedge vif.core_clk);
+    if (join_drop) vif.evt_drop = e;
+    else vif.evt_idrop = e;
+    @(negedge vif.core_clk);
+    vif.evt_drop  = '0;
+    vif.evt_idrop = '0;
+  endtask
+
+  task automatic pulse_snap_done();
+    @(negedge vif.core_clk);
+    vif.snap_done = 1'b1;
+    @(negedge vif.core_clk);
+    vif.snap_done = 1'b0;
+  endtask
+
+  // o_irq follows IRQ_STATUS four to six control cycles later; checked after ten.
+  task automatic check_irq(input string what);
+    repeat (10) @(negedge vif.ctrl_clk);
+    if (vif.irq !== |(m.m_irq_raw & m.m_irq_en))
+      ita_ctrl_log::fail($sformatf(
+                         "%s: o_irq = %b, expected %b (raw %b enable %b)",
+                         what,
+                         vif.irq,
+                         |(m.m_irq_raw & m.m_irq_en),
+                         m.m_irq_raw,
+                         m.m_irq_en
+                         ));
+  endtask
+
+  function automatic logic [1:0] status_resp(logic [2:0] st);
+    return (st inside {TBL_OK, TBL_ERR_MISS, TBL_ERR_FULL}) ? OKAY : SLVERR;
+  endfunction
+
+  function automatic logic [31:0] cmd_word(logic [4:0] t, logic [2:0] op, bit go);
+    return {go, 20'd0, op, 3'd0, t};
+  endfunction
+
+  // Loads TBL_INDEX and TBL_WDATA0..3 (in random order) and starts the access with a go write.
+  // Checks the bus request, the write response, TBL_STATUS, TBL_RDATA and TBL_RESULT_INDEX.
+  // exp_status < 0: the status is the responder's; else the status the caller expects.
+  task automatic tbl_access(input logic [4:0] t, input logic [2:0] op, input logic [23:0] index,
+                            input logic [127:0] data, input int exp_status, input string what);
+    int unsigned        order      [$];
+    int unsigned        n_before;
+    logic         [1:0] resp;
+    logic         [1:0] exp_resp;
+    ita_tbl_req_t       q;
+    bit                 on_bus;
+    bit                 local_port;
+    for (int i = 0; i < 5; i++) order.push_back(i);
+    order.shuffle();
+    foreach (order[i]) begin
+      if (order[i] == 4) wr_model(A_TBL_INDEX, {8'($urandom), index}, 4'hF, what);
+      else wr_model(A_TBL_WDATA0 + 16'(4 * order[i]), data[32*order[i]+:32], 4'hF, what);
+    end
+    local_port = (t == 5'(TBL_PORT_CFG));
+    on_bus     = (t >= 5'd1 && t <= 5'd16 && op <= 3'd4);
+    n_before   = rsp.req_log.size();
+    drv.random_knobs();
+    drv.write(A_TBL_CMD, cmd_word(t, op, 1'b1) | {1'b0, 20'($urandom), 3'd0, 3'($urandom), 5'd0},
+              4'hF, resp);
+    m.m_tbl          = t;
+    m.m_op           = op;
+    m.m_busy         = 1'b0;
+    m.m_done         = 1'b1;
+    m.m_rdata_known  = 1'b1;
+    m.m_result_known = 1'b1;
+    // Expected status and data.
+    if (on_bus) begin
+      if (rsp.req_log.size() != n_before + 1) begin
+        ita_ctrl_log::fail(
+            $sformatf(
+            "%s: %0d bus requests for one access, expected 1", what, rsp.req_log.size() - n_before
+            ));
+        m.m_rdata_known  = 1'b0;
+        m.m_result_known = 1'b0;
+        m.m_status       = 3'(exp_status);
+      end else begin
+        q = rsp.req_log[$];
+        if (q.table_id !== ita_table_e'(t) || q.op !== ita_tbl_op_e'(op) || q.index !== index
+            || q.wdata !== data)
+          ita_ctrl_log::fail($sformatf(
+                             "%s: bus request table %0d op %0d index %h wdata %h, expected %0d %s",
+                             what,
+                             q.table_id,
+                             q.op,
+                             q.index,
+                             q.wdata,
+                             t,
+                             $sformatf(
+                                 "%0d %h %h", op, index, data
+                             )
+                             ));
+        if (t == 5'(SILENT_TABLE)) begin
+          m.m_status               = TBL_ERR_TIMEOUT;
+          m.m_rdata                = '{default: '0};
+          m.m_result               = '0;
+          m.m_irq_raw[IRQ_TIMEOUT] = 1'b1;
+          if (drv.last_b_valid_time < rsp.req_time + 64'(TBL_TIMEOUT * 2 * CORE_HALF_PS))
+            ita_ctrl_log::fail($sformatf(
+                               "%s: timeout answered %0d ps after the request, before %0d cycles",
+                               what,
+                               drv.last_b_valid_time - rsp.req_time,
+                               TBL_TIMEOUT
+                               ));
+          if (drv.last_b_valid_time > rsp.req_time + 64'((TBL_TIMEOUT + 200) * 2 * CORE_HALF_PS))
+            ita_ctrl_log::fail($sformatf(
+                               "%s: timeout answered %0d ps after the request, expected %0d cycles",
+                               what,
+                               drv.last_b_valid_time - rsp.req_time,
+                               TBL_TIMEOUT
+                               ));
+        end else if (!rsp.rsp_sent) begin
+          ita_ctrl_log::fail($sformatf("%s: write response before the table answered", what));
+          m.m_status       = TBL_OK;
+          m.m_rdata_known  = 1'b0;
+          m.m_result_known = 1'b0;
+        end else begin
+          if (rsp.rsp_time >= drv.last_b_valid_time)
+            ita_ctrl_log::fail($sformatf(
+                               "%s: BVALID at %0d, table response at %0d",
+                               what,
+                               drv.last_b_valid_time,
+                               rsp.rsp_time
+                               ));
+          m.m_status = rsp.last_rsp.status;
+          for (int i = 0; i < 4; i++) m.m_rdata[i] = rsp.last_rsp.rdata[32*i+:32];
+          m.m_result = rsp.last_rsp.index;
+        end
+      end
+      if (exp_status >= 0 && m.m_status !== 3'(exp_status))
+        ita_ctrl_log::fail($sformatf("%s: status %0d, expected %0d", what, m.m_status, exp_status));
+    end else begin
+      if (rsp.req_log.size() != n_before)
+        ita_ctrl_log::fail($sformatf(
+                           "%s: a local or undefined access appeared on the table bus", what));
+      m.m_result_known = 1'b0;
+      m.m_rdata_known  = 1'b0;
+      if (local_port && op inside {3'(TBL_OP_READ), 3'(TBL_OP_WRITE)}) begin
+        if (index >= na) m.m_status = TBL_ERR_RANGE;
+        else begin
+          m.m_status       = TBL_OK;
+          m.m_result       = index;
+          m.m_result_known = 1'b1;
+          if (op == 3'(TBL_OP_READ)) begin
+            m.m_rdata = '{default: '0};
+            m.m_rdata[0][30:0] = {
+              m.m_limit[index], m.m_move[index], m.m_en[index], m.m_vid[index], m.m_learn[index]
+            };
+            m.m_rdata_known = 1'b1;
+          end else begin
+            m.m_limit[index] = data[30:15];
+            m.m_move[index]  = data[14];
+            m.m_en[index]    = data[13];
+            m.m_vid[index]   = data[12:1];
+            m.m_learn[index] = data[0];
+          end
+        end
+      end else m.m_status = TBL_ERR_OP;
+      if (exp_status >= 0 && m.m_status !== 3'(exp_status))
+        ita_ctrl_log::fail($sformatf(
+                           "%s: model status %0d, expected %0d", what, m.m_status, exp_status));
+    end
+    exp_resp = status_resp(m.m_status);
+    if (resp !== exp_resp)
+      ita_ctrl_log::fail($sformatf(
+                         "%s: go write (table %0d op %0d index %h) response %0d, expected %0d"
+                         , what,
+                         t,
+                         op,
+                         index,
+                         resp,
+                         exp_resp
+                         ));
+    m.check_outputs(what);
+    rd_check(A_TBL_STATUS, what);
+    rd_check(A_TBL_RESULT_INDEX, what);
+    for (int i = 0; i < 4; i++) rd_check(A_TBL_RDATA0 + 16'(4 * i), what);
+    rd_check(A_TBL_CMD, what);
+  endtask
+
+  task automatic core_reset(input int unsigned cycles);
+    @(negedge vif.core_clk);
+    vif.core_rst_n = 1'b0;
+    repeat (cycles) @(negedge vif.core_clk);
+    vif.core_rst_n = 1'b1;
+  endtask
+
+  function automatic logic [127:0] rand128();
+    return {$urandom, $urandom, $urandom, $urandom};
+  endfunction
+
+  function automatic logic [127:0] mac_entry(bit stat, logic [11:0] vid, logic [47:0] mac,
+                                             logic [3:0] port);
+    return {62'($urandom), 1'b1, stat, vid, mac, port};
+  endfunction
+
+  // TBL_STATUS while an access runs: busy, not done (the status field is left open).
+  task automatic check_busy(input string what);
+    logic [31:0] d;
+    logic [ 1:0] resp;
+    rd(A_TBL_STATUS, d, resp);
+    if (resp !== OKAY || d[1:0] !== 2'b01)
+      ita_ctrl_log::fail(
+          $sformatf(
+          "%s: TBL_STATUS = %08h (response %0d), expected busy and not done", what, d, resp));
+  endtask
+endclass

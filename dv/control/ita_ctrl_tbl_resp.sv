@@ -1,0 +1,157 @@
+// ita_ctrl_tbl_resp: the table owners of the control testbench, in the core clock. Answers
+// TBL_MAC from a small MAC table model (read and write by index, insert into at most
+// MODEL_MAC_CAP places, search, delete) and TBL_COUNTER (reads of a pseudo-random counter
+// value) after a random latency of k_lat_min to k_lat_max core cycles, and never answers
+// SILENT_TABLE. Looks at the request after each falling edge of the core clock and drives a
+// response for one cycle; a core reset loses a pending answer. Logs every request; fails on a
+// request pulse longer than one cycle, a request while one is unanswered, or a request for a
+// table the bench never starts.
+class ita_ctrl_tbl_resp;
+  virtual ita_ctrl_if vif;
+  int unsigned mac_places;
+  logic [65:0] mac_mem[int unsigned];  // the MAC table model, by place
+  longint unsigned cnt_base = 64'h0123_4567_89AB_CDEF;
+  int unsigned k_lat_min = 0;
+  int unsigned k_lat_max = 30;
+  ita_tbl_req_t req_log[$];  // every request seen on the bus
+  ita_tbl_rsp_t last_rsp;  // last response driven
+  bit rsp_pending = 1'b0;
+  bit rsp_sent = 1'b0;  // the response of the last request has been driven
+  longint unsigned rsp_time = 0;  // $time at which it was driven
+  longint unsigned req_core_cyc = 0;  // core cycle of the last request
+  longint unsigned req_time = 0;  // $time of the last request
+  int unsigned n_req = 0;
+  int unsigned n_rsp = 0;
+  bit prev_req_valid = 1'b0;
+
+  function new(virtual ita_ctrl_if vif, int unsigned mac_places);
+    this.vif        = vif;
+    this.mac_places = mac_places;
+  endfunction
+
+  function automatic bit mac_key_match(logic [65:0] e, logic [127:0] key);
+    return e[65] && e[63:4] == key[63:4];
+  endfunction
+
+  function automatic ita_tbl_rsp_t mac_answer(ita_tbl_req_t q);
+    ita_tbl_rsp_t r;
+    int unsigned  idx;
+    bit           found;
+    r       = '0;
+    r.valid = 1'b1;
+    r.tag   = q.tag;
+    r.index = q.index;
+    found   = 1'b0;
+    idx     = 0;
+    if (q.op inside {TBL_OP_INSERT, TBL_OP_DELETE, TBL_OP_SEARCH}) begin
+      foreach (mac_mem[i]) begin
+        if (!found && mac_key_match(mac_mem[i], q.wdata)) begin
+          found = 1'b1;
+          idx   = i;
+        end
+      end
+    end
+    case (q.op)
+      TBL_OP_READ, TBL_OP_WRITE: begin
+        if (q.index >= mac_places) r.status = TBL_ERR_RANGE;
+        else if (q.op == TBL_OP_WRITE) mac_mem[q.index] = q.wdata[65:0];
+        else if (mac_mem.exists(q.index)) r.rdata = {62'd0, mac_mem[q.index]};
+      end
+      TBL_OP_INSERT: begin
+        if (!found) begin
+          for (int unsigned i = 0; i < MODEL_MAC_CAP; i++) begin
+            if (!found && !(mac_mem.exists(i) && mac_mem[i][65])) begin
+              found = 1'b1;
+              idx   = i;
+            end
+          end
+        end
+        if (found) begin
+          mac_mem[idx] = {1'b1, q.wdata[64:0]};
+          r.index      = 24'(idx);
+        end else begin
+          r.status = TBL_ERR_FULL;
+          r.index  = '0;
+        end
+      end
+      TBL_OP_DELETE, TBL_OP_SEARCH: begin
+        if (!found) begin
+          r.status = TBL_ERR_MISS;
+          r.index  = '0;
+        end else begin
+          r.index = 24'(idx);
+          if (q.op == TBL_OP_SEARCH) r.rdata = {62'd0, mac_mem[idx]};
+          else mac_mem[idx] = '0;
+        end
+      end
+      default: r.status = TBL_ERR_OP;
+    endcase
+    return r;
+  endfunction
+
+  function automatic ita_tbl_rsp_t counter_answer(ita_tbl_req_t q);
+    ita_tbl_rsp_t r;
+    r       = '0;
+    r.valid = 1'b1;
+    r.tag   = q.tag;
+    r.index = q.index;
+    if (q.op != TBL_OP_READ) r.status = TBL_ERR_OP;
+    else if (q.index >= 24'h000C00) r.status = TBL_ERR_RANGE;
+    else begin
+      cnt_base = cnt_base * 64'd6364136223846793005 + 64'd1442695040888963407;
+      r.rdata  = {64'd0, cnt_base ^ {40'd0, q.index}};
+    end
+    return r;
+  endfunction
+
+  task automatic run();
+    ita_tbl_rsp_t pend;
+    int unsigned  wait_cycles;
+    pend        = '0;
+    wait_cycles = 0;
+    vif.tbl_rsp = '0;
+    last_rsp    = '0;
+    forever begin
+      @(negedge vif.core_clk);
+      vif.tbl_rsp = '0;
+      if (!vif.core_rst_n) begin
+        // The owners are reset with the core: a pending answer is lost.
+        rsp_pending    = 1'b0;
+        prev_req_valid = 1'b0;
+        continue;
+      end
+      if (rsp_pending) begin
+        if (wait_cycles == 0) begin
+          vif.tbl_rsp = pend;
+          last_rsp    = pend;
+          rsp_pending = 1'b0;
+          rsp_sent    = 1'b1;
+          rsp_time    = $time;
+          n_rsp++;
+        end else wait_cycles--;
+      end
+      if (vif.tbl_req.valid) begin
+        if (prev_req_valid) ita_ctrl_log::fail("table request pulse longer than one core cycle");
+        if (rsp_pending) ita_ctrl_log::fail("table request while the previous one is unanswered");
+        req_log.push_back(vif.tbl_req);
+        req_core_cyc = vif.core_cyc;
+        req_time     = $time;
+        rsp_sent     = 1'b0;
+        n_req++;
+        if (vif.tbl_req.table_id == TBL_MAC) begin
+          pend        = mac_answer(vif.tbl_req);
+          rsp_pending = 1'b1;
+        end else if (vif.tbl_req.table_id == TBL_COUNTER) begin
+          pend        = counter_answer(vif.tbl_req);
+          rsp_pending = 1'b1;
+        end else if (vif.tbl_req.table_id != SILENT_TABLE) begin
+          ita_ctrl_log::fail(
+              $sformatf(
+              "table request for table %0d, which this bench never starts", vif.tbl_req.table_id));
+        end
+        wait_cycles = k_lat_min + $urandom_range(k_lat_max - k_lat_min);
+      end
+      prev_req_valid = vif.tbl_req.valid;
+    end
+  endtask
+endclass
