@@ -32,21 +32,24 @@ Missed targets and failing tests
   figures (-231 ps Lab-min, -6,087 ps Edge-switch, ``make synth``) were of the previous buffer
   and queue core and no longer describe the design. No placed run (``make pnr``) exists.
 * CI time: ``make test`` (209 runs of 84 testbench builds) took about 30 minutes on 8 cores in
-  the last run of this release (with other jobs on the machine); ``.ci/run`` runs lint, elab
-  and formal beside it (about 9 minutes of one core together). The aim of ten minutes is
-  missed: building the 84 testbenches takes about two thirds of the time, and the Edge-switch
-  top-level runs take 1.5 to 5 minutes each (``routing``, now also run at Edge-switch, adds two
-  runs of 3.5 to 7 minutes). ``.ci/run`` on a clean clone took 1,887 s (test
-  1,869 s, lint 180 s, elab 232 s and formal 13 s beside it) on 8 cores shared with a synthesis
-  run; the control-unit testbench's build (``ita_ctrl_tb``, then one 1,800-line module of
-  tasks) ended last: Verilator's front end alone took about 20 minutes of one core on it. The
+  an earlier run of this release (with other jobs on the machine); ``.ci/run`` runs lint, elab
+  and formal beside it (about 9 minutes of one core together). ``.ci/run`` on a clean clone
+  took 1,887 s (test 1,869 s, lint 180 s, elab 232 s and formal 13 s beside it) on 8 cores
+  shared with a synthesis run. The aim of ten minutes is missed in every measured run. The
+  control-unit testbench's build (``ita_ctrl_tb``, then one 1,800-line module of tasks) ended
+  last in that run: Verilator's front end alone took about 20 minutes of one core on it. That
   testbench is now class-based (one class per file): one configuration builds in about a
-  minute (Verilator 3.6 s, C++ compile 57 s on one core of the loaded machine, with the
-  Verilator run-time library), and ``make test TESTS=^ita_ctrl_tb$`` (2 builds, 4 runs, JOBS=2)
-  took 98 s. In that run the
-  four ``ita_ctrl_tb`` runs failed on the routing and scheduler registers, which the testbench
-  did not yet count as mapped; with that corrected they pass (``make test
-  TESTS=^ita_ctrl_tb$``, both configurations, seeds 1 and 2), but ``.ci/run`` was not run again.
+  minute (Verilator 3.6 s, C++ compile 57 s on one core of a machine with a load of 18 on 8
+  cores, with the Verilator run-time library); ``make test TESTS=^ita_ctrl_tb$`` (2 builds, 4
+  runs, JOBS=2) took 98 s, all 4 runs pass. The test runner now starts a run as soon as its
+  build is done and a slot is free (long runs before the remaining builds) and orders the
+  builds by cost (top level first, then the unit builds by the size of their sources); it was
+  run on a subset only (15 runs of 6 builds, JOBS=2, 136 s, all pass). Neither the whole
+  ``make test`` nor ``.ci/run`` was run after these changes (the machine was shared, at most
+  two jobs), so the whole-suite time is not measured: the remaining long pole is expected to
+  be the Edge-switch top-level build (3 to 6 minutes of one core) followed by its longest runs
+  (``line_rate_mixed``, ``routing``: up to 7 minutes each). Not done: moving functional
+  top-level runs from Edge-switch to Lab-min, and faster Verilator options for long runs.
 
 * ``learn_rate`` (top level, Edge-switch, ``known-fail``; ``make perf``): 48.3 million stations
   per second (seed 1, ``make test``), target 50, on the merged design; the exact-match engine

@@ -292,11 +292,15 @@ run_one() {
   echo "$line"
 }
 
-# Runs the queued jobs with at most $jobs at a time: top builds first (the longest), then the
-# unit builds, then the runs. A run takes a slot only once its build is done; among the runs
-# whose builds are done, Edge-switch top-level runs go first, then Lab-min ones, then unit and
-# script runs, each group longest wall-clock limit first, so that the long runs start early and
-# the short ones fill the cores around them.
+# Runs the queued jobs with at most $jobs at a time, one scheduling decision per free slot:
+#   1. a long run (top level, or a unit run with a wall-clock limit above the default) whose
+#      build is done, Edge-switch first, longest limit first;
+#   2. else the next build, in order of cost: the top-level builds first (the longest), then
+#      Verilator's run-time library, then the unit builds by the size of their sources,
+#      largest first;
+#   3. else any other run whose build is done, in the order of 1.
+# So a run starts as soon as its build is done and a slot is free, the long runs start
+# early and the short ones fill the cores around them.
 throttle() {
   while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
     wait -n 2> /dev/null || true
@@ -314,35 +318,86 @@ run_order() {
   done | sort -n -k1,1 -k2,2 -k3,3 | awk '{print $3}'
 }
 
+# A long run: top level, or a wall-clock limit above the default of a unit run.
+run_long() {
+  local name kind cfg seed bdir xfail limit rest
+  IFS='|' read -r name kind cfg seed bdir xfail limit rest <<< "${run_lines[$1]}"
+  [ "$kind" = top ] || [ "$limit" -gt "$unit_timeout" ]
+}
+
 run_ready() {
   local name kind cfg seed bdir rest
   IFS='|' read -r name kind cfg seed bdir rest <<< "${run_lines[$1]}"
   [ "$kind" = script ] || [ -f "$out/builds/$bdir/status" ]
 }
 
-echo "tests: ${#build_keys[@]} builds, ${#run_lines[@]} runs, $jobs jobs, logs in $out"
-for key in "${build_keys[@]}"; do
-  [ "${key%%|*}" = top ] || continue
-  throttle
-  build_one "$key" &
-done
-throttle
-runtime_build &
-for key in "${build_keys[@]}"; do
-  [ "${key%%|*}" = unit ] || continue
-  throttle
-  build_one "$key" &
-done
-mapfile -t pending < <(run_order)
-while [ ${#pending[@]} -gt 0 ]; do
-  throttle
-  picked=-1
+# Bytes of the source files of a file list (nested -f lists included): the cost estimate of a
+# unit build.
+flist_bytes() {
+  local f="$1" line sum=0 n
+  while IFS= read -r line || [ -n "$line" ]; do
+    line="${line%%//*}"
+    read -r -a tok <<< "$line"
+    [ ${#tok[@]} -eq 0 ] && continue
+    if [ "${tok[0]}" = -f ] && [ -f "${tok[1]:-}" ]; then
+      n=$(flist_bytes "${tok[1]}")
+    elif [ -f "${tok[0]}" ]; then
+      n=$(stat -c %s "${tok[0]}")
+    else
+      n=0
+    fi
+    sum=$((sum + n))
+  done < "$f"
+  echo "$sum"
+}
+
+# Build queue: top builds (Edge-switch first), "runtime", then unit builds, largest first.
+build_order() {
+  local key tb flist
+  for key in "${build_keys[@]}"; do
+    [ "$key" = "top|edge" ] && echo "$key"
+  done
+  for key in "${build_keys[@]}"; do
+    [ "${key%%|*}" = top ] && [ "$key" != "top|edge" ] && echo "$key"
+  done
+  echo runtime
+  for key in "${build_keys[@]}"; do
+    [ "${key%%|*}" = unit ] || continue
+    IFS='|' read -r _ tb _ <<< "$key"
+    flist=$(find dv -name "$tb.f" | sort | head -1)
+    printf '%012d %s\n' "$([ -n "$flist" ] && flist_bytes "$flist" || echo 0)" "$key"
+  done | sort -r -k1,1 | awk '{print $2}'
+}
+
+# Index of the first pending run that is ready (and long, with "long"), or -1.
+pick_run() {
+  local i
   for i in "${!pending[@]}"; do
-    if run_ready "${pending[$i]}"; then
-      picked=$i
-      break
+    if run_ready "${pending[$i]}" && { [ "$1" != long ] || run_long "${pending[$i]}"; }; then
+      echo "$i"
+      return
     fi
   done
+  echo -1
+}
+
+echo "tests: ${#build_keys[@]} builds, ${#run_lines[@]} runs, $jobs jobs, logs in $out"
+mapfile -t build_queue < <(build_order)
+mapfile -t pending < <(run_order)
+while [ ${#pending[@]} -gt 0 ] || [ ${#build_queue[@]} -gt 0 ]; do
+  throttle
+  picked=$(pick_run long)
+  if [ "$picked" -lt 0 ] && [ ${#build_queue[@]} -gt 0 ]; then
+    key="${build_queue[0]}"
+    build_queue=("${build_queue[@]:1}")
+    if [ "$key" = runtime ]; then
+      runtime_build &
+    else
+      build_one "$key" &
+    fi
+    continue
+  fi
+  [ "$picked" -lt 0 ] && picked=$(pick_run any)
   if [ "$picked" -lt 0 ]; then
     # Nothing running and nothing ready: a build ended without a status; its runs fail.
     if [ "$(jobs -rp | wc -l)" -eq 0 ]; then
