@@ -79,8 +79,10 @@ Features not built yet
   not part of ``.ci/run``.
 * ``make sim SCENARIO=`` takes ports, MAC entries, the miss policy, egress back-pressure and
   pause, and traffic; routes, next hops, scheduler and admission settings are not scenario keys
-  yet. The unit testbenches repeat their clock, reset and watchdog harness (no shared
-  unit-bench package yet).
+  yet. The unit-bench package (``ita_ub_pkg``: verdict, errors, seed, time limit, clock)
+  serves the buffer, queue, parser and control benches only; their resets and stall watchdogs
+  stay in each bench, and the other unit benches (common cells, ingress, exact match, prefix match,
+  scheduler, buffer reference count and chain) keep their own harness.
 
 Routing (prefix-match engine, next-hop table, routed forwarding)
 ----------------------------------------------------------------

@@ -63,6 +63,15 @@ configuration (``dv/top/ita_top_build.sh``; ``make test`` runs the lines of ``dv
   interfaces chapter names: the parser's bus input and result output, the exact-match request
   and the resolver's decision output, for rates and latencies in core cycles.
 
+The unit testbenches are one per unit under ``dv/<unit>``. The buffer, queue, parser and
+control benches share the unit-bench package ``ita_ub_pkg`` (``dv/common``): the verdict line
+that ``dv/run_tests.sh`` reads (``PASS <name>`` / ``FAIL <name>: <reason>`` with the exit
+code), the error count, the seed (``+SEED=<n>``, else ``+verilator+seed+<n>``) and the
+simulation time limit, and the clock generator ``ita_ub_clock``; their resets and their
+stall watchdogs are their own. The control bench is class-based like the top-level
+environment (interface, AXI4-Lite driver, register model, table responder, one class per
+phase).
+
 Features and targets
 --------------------
 

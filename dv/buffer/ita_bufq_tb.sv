@@ -31,7 +31,7 @@ module ita_bufq_tb #(
   localparam int unsigned RD_LATENCY = 3;
   localparam int unsigned READERS = 4;  // packets read in parallel
 
-  import "DPI-C" function void ita_tb_exit(int code);
+  import ita_ub_pkg::*;  // ita_tb_exit, ita_ub (errors, seed, verdict, time limit)
 
   // Name of the verdict line: +test_name=<name> from the test list, else the module name.
   string                           test_name = "ita_bufq_tb";
@@ -66,8 +66,7 @@ module ita_bufq_tb #(
   logic [FREE_CNT_W-1:0] bank_free [2];
   logic                  rel_ready;
 
-  initial clk = 1'b0;
-  always #5 clk = ~clk;
+  ita_ub_clock #(.HALF_PS(5)) u_clk (.o_clk(clk));
 
   ita_buffer_manager #(
       .CFG(CFG)
@@ -102,10 +101,8 @@ module ita_bufq_tb #(
       .o_tbl_rsp     (tbl_rsp)
   );
 
-  int errors = 0;
   function automatic void fail(string msg);
-    errors++;
-    if (errors <= 25) $display("ERROR %0t: %s", $time, msg);
+    ita_ub::fail(msg);
   endfunction
 
   longint cycle = 0;
@@ -629,10 +626,9 @@ module ita_bufq_tb #(
 
   initial begin
     int seed;
-    void'($value$plusargs("test_name=%s", test_name));
-    // The test list passes its seed as +verilator+seed+<n>; +SEED=<n> overrides it.
-    if (!$value$plusargs("SEED=%d", seed) && !$value$plusargs("verilator+seed+%d", seed)) seed = 1;
-    void'($urandom(seed));
+    // +test_name=<name> and the seed (+verilator+seed+<n> from the test list, +SEED=<n>).
+    seed      = int'(ita_ub::start(test_name));
+    test_name = ita_ub::test_name;
     $display("%s: seed %0d, %0d cells, %0d words per cell", test_name, seed, NUM_CELLS, CELL_WORDS);
     rst_n      = 1'b0;
     bus_valid  = 1'b0;
@@ -667,18 +663,9 @@ module ita_bufq_tb #(
     if (n_err_abort_cells == 0) fail("no tuser-error abort after cells were allocated");
     if (n_exhaust_abort == 0) fail("no abort by buffer exhaustion in the middle of a packet");
     if (n_rw_cycles == 0) fail("never a read and a write in the same cycle");
-    if (errors != 0) begin
-      $display("FAIL %s: %0d errors", test_name, errors);
-      ita_tb_exit(1);
-    end
-    $display("PASS %s", test_name);
-    ita_tb_exit(0);
+    ita_ub::verdict();
   end
 
-  initial begin
-    #100ms;
-    $display("FAIL %s: simulation time limit", test_name);
-    ita_tb_exit(1);
-  end
+  initial ita_ub::time_limit(100ms);
 
 endmodule

@@ -28,7 +28,7 @@ module ita_qm_tb #(
   localparam int unsigned NA = ita_num_all_ports(CFG);
   localparam int unsigned QPP = CFG.queues_per_port;
 
-  import "DPI-C" function void ita_tb_exit(int code);
+  import ita_ub_pkg::*;  // ita_tb_exit, ita_ub (errors, seed, verdict, time limit)
 
   string test_name = "ita_qm_tb";
 
@@ -75,8 +75,7 @@ module ita_qm_tb #(
     for (int k = 0; k < MAX_QUEUES_PER_PORT; k++) adm_cfg.alpha[k] = '1;
   end
 
-  initial clk = 1'b0;
-  always #5 clk = ~clk;
+  ita_ub_clock #(.HALF_PS(5)) u_clk (.o_clk(clk));
 
   ita_queue_manager #(
       .CFG(CFG)
@@ -127,10 +126,8 @@ module ita_qm_tb #(
       .o_tbl_rsp     (tbl_rsp)
   );
 
-  int errors = 0;
   function automatic void fail(string msg);
-    errors++;
-    if (errors <= 25) $display("ERROR %0t: %s", $time, msg);
+    ita_ub::fail(msg);
   endfunction
 
   longint cycle = 0;
@@ -668,10 +665,9 @@ module ita_qm_tb #(
 
   initial begin
     int seed;
-    void'($value$plusargs("test_name=%s", test_name));
-    // The test list passes its seed as +verilator+seed+<n>; +SEED=<n> overrides it.
-    if (!$value$plusargs("SEED=%d", seed) && !$value$plusargs("verilator+seed+%d", seed)) seed = 1;
-    void'($urandom(seed));
+    // +test_name=<name> and the seed (+verilator+seed+<n> from the test list, +SEED=<n>).
+    seed      = int'(ita_ub::start(test_name));
+    test_name = ita_ub::test_name;
     $display("%s: seed %0d, %0d queues, %0d cells", test_name, seed, NQ, NUM_CELLS);
     rst_n     = 1'b0;
     deq_valid = 1'b0;
@@ -706,18 +702,9 @@ module ita_qm_tb #(
            deq_evt_got.size()
            ));
     if (n_back_to_back == 0) fail("no two dequeues of one queue at the minimum gap");
-    if (errors != 0) begin
-      $display("FAIL %s: %0d errors", test_name, errors);
-      ita_tb_exit(1);
-    end
-    $display("PASS %s", test_name);
-    ita_tb_exit(0);
+    ita_ub::verdict();
   end
 
-  initial begin
-    #100ms;
-    $display("FAIL %s: simulation time limit", test_name);
-    ita_tb_exit(1);
-  end
+  initial ita_ub::time_limit(100ms);
 
 endmodule

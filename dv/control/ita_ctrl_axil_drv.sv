@@ -92,8 +92,7 @@ class ita_ctrl_axil_drv;
         last_b_cycles     = vif.ctrl_cyc - ((aw_cyc > w_cyc) ? aw_cyc : w_cyc);
       end
       if (vif.bvalid && vif.bready) break;
-      if (vif.ctrl_cyc - start_cyc > 4 * WATCHDOG_CYCLES)
-        ita_ctrl_log::finish_fail("write task hangs");
+      if (vif.ctrl_cyc - start_cyc > 4 * WATCHDOG_CYCLES) ita_ub::finish_fail("write task hangs");
       @(negedge vif.ctrl_clk);
       vif.bready = (!(hold_for_read && !read_done_flag) && $urandom_range(99) < pct);
     end
@@ -138,8 +137,7 @@ class ita_ctrl_axil_drv;
         last_r_cycles = vif.ctrl_cyc - ar_cyc;
       end
       if (vif.rvalid && vif.rready) break;
-      if (vif.ctrl_cyc - start_cyc > 4 * WATCHDOG_CYCLES)
-        ita_ctrl_log::finish_fail("read task hangs");
+      if (vif.ctrl_cyc - start_cyc > 4 * WATCHDOG_CYCLES) ita_ub::finish_fail("read task hangs");
       @(negedge vif.ctrl_clk);
       vif.rready = (!(hold_for_write && !write_done_flag) && $urandom_range(99) < pct);
     end

@@ -31,7 +31,8 @@ class ita_ctrl_env;
   endfunction
 
   // Every bench-driven signal gets a value before the resets are released; then the seed
-  // (+SEED=<n>, else +verilator+seed+<n>), the responder and the resets in a random order.
+  // (ita_ub::start: +SEED=<n>, else +verilator+seed+<n>), the responder and the resets in a
+  // random order.
   task automatic start();
     int unsigned seed;
     vif.ctrl_rst_n = 1'b0;
@@ -70,9 +71,8 @@ class ita_ctrl_env;
     vif.evt_idrop = '0;
     vif.evt_drop = '0;
     vif.snap_done = 1'b0;
-    if (!$value$plusargs("SEED=%d", seed) && !$value$plusargs("verilator+seed+%d", seed)) seed = 1;
-    void'($urandom(seed));
-    $display("%s: seed %0d, %0d ports + CPU port, %0d cells", ita_ctrl_log::test_name, seed, np,
+    seed = ita_ub::start("ita_ctrl_tb");
+    $display("%s: seed %0d, %0d ports + CPU port, %0d cells", ita_ub::test_name, seed, np,
              num_cells);
     fork
       rsp.run();
@@ -99,7 +99,7 @@ class ita_ctrl_env;
     drv.random_knobs();
     drv.write(a, d, s, resp);
     if (resp !== exp_resp)
-      ita_ctrl_log::fail(
+      ita_ub::fail(
           $sformatf(
           "%s: write %04h = %08h strb %b: response %0d, expected %0d", what, a, d, s, resp, exp_resp
           ));
@@ -119,19 +119,19 @@ class ita_ctrl_env;
     rd(a, d, resp);
     if (!m.is_mapped(a)) begin
       if (resp !== SLVERR || d !== '0)
-        ita_ctrl_log::fail(
+        ita_ub::fail(
             $sformatf(
             "%s: unmapped read %04h: response %0d data %08h, expected SLVERR, 0", what, a, resp, d
             ));
       return;
     end
     exp = m.exp_value(a, known);
-    if (resp !== OKAY) ita_ctrl_log::fail($sformatf("%s: read %04h: response %0d", what, a, resp));
+    if (resp !== OKAY) ita_ub::fail($sformatf("%s: read %04h: response %0d", what, a, resp));
     else if (known && d !== exp)
-      ita_ctrl_log::fail($sformatf("%s: read %04h = %08h, expected %08h", what, a, d, exp));
+      ita_ub::fail($sformatf("%s: read %04h = %08h, expected %08h", what, a, d, exp));
     else if (a == A_SCRATCH && m.m_stale_scratch) begin
       if (d !== m.m_scratch && d !== m.m_scratch_alt)
-        ita_ctrl_log::fail(
+        ita_ub::fail(
             $sformatf(
             "%s: SCRATCH = %08h, expected %08h or %08h", what, d, m.m_scratch, m.m_scratch_alt));
       m.m_scratch       = d;
@@ -187,14 +187,14 @@ class ita_ctrl_env;
   task automatic check_irq(input string what);
     repeat (10) @(negedge vif.ctrl_clk);
     if (vif.irq !== |(m.m_irq_raw & m.m_irq_en))
-      ita_ctrl_log::fail($sformatf(
-                         "%s: o_irq = %b, expected %b (raw %b enable %b)",
-                         what,
-                         vif.irq,
-                         |(m.m_irq_raw & m.m_irq_en),
-                         m.m_irq_raw,
-                         m.m_irq_en
-                         ));
+      ita_ub::fail($sformatf(
+                   "%s: o_irq = %b, expected %b (raw %b enable %b)",
+                   what,
+                   vif.irq,
+                   |(m.m_irq_raw & m.m_irq_en),
+                   m.m_irq_raw,
+                   m.m_irq_en
+                   ));
   endtask
 
   function automatic logic [1:0] status_resp(logic [2:0] st);
@@ -238,7 +238,7 @@ class ita_ctrl_env;
     // Expected status and data.
     if (on_bus) begin
       if (rsp.req_log.size() != n_before + 1) begin
-        ita_ctrl_log::fail(
+        ita_ub::fail(
             $sformatf(
             "%s: %0d bus requests for one access, expected 1", what, rsp.req_log.size() - n_before
             ));
@@ -249,61 +249,60 @@ class ita_ctrl_env;
         q = rsp.req_log[$];
         if (q.table_id !== ita_table_e'(t) || q.op !== ita_tbl_op_e'(op) || q.index !== index
             || q.wdata !== data)
-          ita_ctrl_log::fail($sformatf(
-                             "%s: bus request table %0d op %0d index %h wdata %h, expected %0d %s",
-                             what,
-                             q.table_id,
-                             q.op,
-                             q.index,
-                             q.wdata,
-                             t,
-                             $sformatf(
-                                 "%0d %h %h", op, index, data
-                             )
-                             ));
+          ita_ub::fail($sformatf(
+                       "%s: bus request table %0d op %0d index %h wdata %h, expected %0d %s",
+                       what,
+                       q.table_id,
+                       q.op,
+                       q.index,
+                       q.wdata,
+                       t,
+                       $sformatf(
+                           "%0d %h %h", op, index, data
+                       )
+                       ));
         if (t == 5'(SILENT_TABLE)) begin
           m.m_status               = TBL_ERR_TIMEOUT;
           m.m_rdata                = '{default: '0};
           m.m_result               = '0;
           m.m_irq_raw[IRQ_TIMEOUT] = 1'b1;
           if (drv.last_b_valid_time < rsp.req_time + 64'(TBL_TIMEOUT * 2 * CORE_HALF_PS))
-            ita_ctrl_log::fail($sformatf(
-                               "%s: timeout answered %0d ps after the request, before %0d cycles",
-                               what,
-                               drv.last_b_valid_time - rsp.req_time,
-                               TBL_TIMEOUT
-                               ));
+            ita_ub::fail($sformatf(
+                         "%s: timeout answered %0d ps after the request, before %0d cycles",
+                         what,
+                         drv.last_b_valid_time - rsp.req_time,
+                         TBL_TIMEOUT
+                         ));
           if (drv.last_b_valid_time > rsp.req_time + 64'((TBL_TIMEOUT + 200) * 2 * CORE_HALF_PS))
-            ita_ctrl_log::fail($sformatf(
-                               "%s: timeout answered %0d ps after the request, expected %0d cycles",
-                               what,
-                               drv.last_b_valid_time - rsp.req_time,
-                               TBL_TIMEOUT
-                               ));
+            ita_ub::fail($sformatf(
+                         "%s: timeout answered %0d ps after the request, expected %0d cycles",
+                         what,
+                         drv.last_b_valid_time - rsp.req_time,
+                         TBL_TIMEOUT
+                         ));
         end else if (!rsp.rsp_sent) begin
-          ita_ctrl_log::fail($sformatf("%s: write response before the table answered", what));
+          ita_ub::fail($sformatf("%s: write response before the table answered", what));
           m.m_status       = TBL_OK;
           m.m_rdata_known  = 1'b0;
           m.m_result_known = 1'b0;
         end else begin
           if (rsp.rsp_time >= drv.last_b_valid_time)
-            ita_ctrl_log::fail($sformatf(
-                               "%s: BVALID at %0d, table response at %0d",
-                               what,
-                               drv.last_b_valid_time,
-                               rsp.rsp_time
-                               ));
+            ita_ub::fail($sformatf(
+                         "%s: BVALID at %0d, table response at %0d",
+                         what,
+                         drv.last_b_valid_time,
+                         rsp.rsp_time
+                         ));
           m.m_status = rsp.last_rsp.status;
           for (int i = 0; i < 4; i++) m.m_rdata[i] = rsp.last_rsp.rdata[32*i+:32];
           m.m_result = rsp.last_rsp.index;
         end
       end
       if (exp_status >= 0 && m.m_status !== 3'(exp_status))
-        ita_ctrl_log::fail($sformatf("%s: status %0d, expected %0d", what, m.m_status, exp_status));
+        ita_ub::fail($sformatf("%s: status %0d, expected %0d", what, m.m_status, exp_status));
     end else begin
       if (rsp.req_log.size() != n_before)
-        ita_ctrl_log::fail($sformatf(
-                           "%s: a local or undefined access appeared on the table bus", what));
+        ita_ub::fail($sformatf("%s: a local or undefined access appeared on the table bus", what));
       m.m_result_known = 1'b0;
       m.m_rdata_known  = 1'b0;
       if (local_port && op inside {3'(TBL_OP_READ), 3'(TBL_OP_WRITE)}) begin
@@ -328,20 +327,19 @@ class ita_ctrl_env;
         end
       end else m.m_status = TBL_ERR_OP;
       if (exp_status >= 0 && m.m_status !== 3'(exp_status))
-        ita_ctrl_log::fail($sformatf(
-                           "%s: model status %0d, expected %0d", what, m.m_status, exp_status));
+        ita_ub::fail($sformatf("%s: model status %0d, expected %0d", what, m.m_status, exp_status));
     end
     exp_resp = status_resp(m.m_status);
     if (resp !== exp_resp)
-      ita_ctrl_log::fail($sformatf(
-                         "%s: go write (table %0d op %0d index %h) response %0d, expected %0d"
-                         , what,
-                         t,
-                         op,
-                         index,
-                         resp,
-                         exp_resp
-                         ));
+      ita_ub::fail($sformatf(
+                   "%s: go write (table %0d op %0d index %h) response %0d, expected %0d"
+                   , what,
+                   t,
+                   op,
+                   index,
+                   resp,
+                   exp_resp
+                   ));
     m.check_outputs(what);
     rd_check(A_TBL_STATUS, what);
     rd_check(A_TBL_RESULT_INDEX, what);
@@ -371,8 +369,8 @@ class ita_ctrl_env;
     logic [ 1:0] resp;
     rd(A_TBL_STATUS, d, resp);
     if (resp !== OKAY || d[1:0] !== 2'b01)
-      ita_ctrl_log::fail(
-          $sformatf(
-          "%s: TBL_STATUS = %08h (response %0d), expected busy and not done", what, d, resp));
+      ita_ub::fail($sformatf(
+                   "%s: TBL_STATUS = %08h (response %0d), expected busy and not done", what, d, resp
+                   ));
   endtask
 endclass

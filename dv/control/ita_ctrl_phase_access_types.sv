@@ -61,8 +61,7 @@ class ita_ctrl_phase_access_types extends ita_ctrl_phase;
     env.rd_check(A_PORT_CELL_LIMIT, "PORT_CELL_LIMIT");
     // No write above started a table access or a snapshot.
     if (rsp.req_log.size() != 0)
-      ita_ctrl_log::fail("a write without a strobed go bit started a table access");
-    if (vif.n_snap_go != 0)
-      ita_ctrl_log::fail("a write without a strobed go bit started a snapshot");
+      ita_ub::fail("a write without a strobed go bit started a table access");
+    if (vif.n_snap_go != 0) ita_ub::fail("a write without a strobed go bit started a snapshot");
   endtask
 endclass

@@ -24,20 +24,19 @@ class ita_ctrl_phase_busy_status extends ita_ctrl_phase;
         while (rsp.req_log.size() == n_before) @(negedge vif.ctrl_clk);
         drv.read(A_TBL_STATUS, d, resp);
         if (resp !== OKAY || d[1:0] !== 2'b01)
-          ita_ctrl_log::fail(
-              $sformatf("TBL_STATUS during an access = %08h (response %0d), expected busy", d, resp
-              ));
+          ita_ub::fail($sformatf(
+                       "TBL_STATUS during an access = %08h (response %0d), expected busy", d, resp
+                       ));
         if (rsp.rsp_sent)
-          ita_ctrl_log::fail("busy status: the table answered before the status read (latency)");
+          ita_ub::fail("busy status: the table answered before the status read (latency)");
         drv.read(A_SCRATCH, d, resp);
         if (resp !== OKAY || (d !== m.m_scratch && !m.m_stale_scratch))
-          ita_ctrl_log::fail($sformatf(
-                             "SCRATCH during an access = %08h, expected %08h", d, m.m_scratch));
+          ita_ub::fail($sformatf("SCRATCH during an access = %08h, expected %08h", d, m.m_scratch));
       end
     join
-    if (wresp !== OKAY) ita_ctrl_log::fail($sformatf("busy status: go response %0d", wresp));
+    if (wresp !== OKAY) ita_ub::fail($sformatf("busy status: go response %0d", wresp));
     if (!rsp.rsp_sent || rsp.rsp_time >= drv.last_b_valid_time)
-      ita_ctrl_log::fail("busy status: write response before the table answered");
+      ita_ub::fail("busy status: write response before the table answered");
     m.table_answered(TBL_COUNTER, TBL_OP_READ, rsp.last_rsp);
     env.rd_check(A_TBL_STATUS, "busy status after");
     env.rd_check(A_TBL_RDATA0, "busy status after");

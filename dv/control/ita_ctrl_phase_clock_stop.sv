@@ -29,16 +29,16 @@ class ita_ctrl_phase_clock_stop extends ita_ctrl_phase;
       end
     join
     if (wresp !== SLVERR)
-      ita_ctrl_log::fail($sformatf("clock stop: write response %0d, expected SLVERR", wresp));
+      ita_ub::fail($sformatf("clock stop: write response %0d, expected SLVERR", wresp));
     if (rresp_v !== SLVERR || d !== '0)
-      ita_ctrl_log::fail(
-          $sformatf("clock stop: read response %0d data %08h, expected SLVERR, 0", rresp_v, d));
+      ita_ub::fail($sformatf(
+                   "clock stop: read response %0d data %08h, expected SLVERR, 0", rresp_v, d));
     if (drv.last_r_cycles + 8 < CTRL_TIMEOUT || drv.last_r_cycles > CTRL_TIMEOUT + 64)
-      ita_ctrl_log::fail($sformatf(
-                         "clock stop: read answered after %0d control cycles, timeout %0d",
-                         drv.last_r_cycles,
-                         CTRL_TIMEOUT
-                         ));
+      ita_ub::fail($sformatf(
+                   "clock stop: read answered after %0d control cycles, timeout %0d",
+                   drv.last_r_cycles,
+                   CTRL_TIMEOUT
+                   ));
     // The write may still take effect when the clock runs again.
     m.m_scratch_alt   = new_scratch;
     m.m_stale_scratch = 1'b1;
@@ -52,11 +52,10 @@ class ita_ctrl_phase_clock_stop extends ita_ctrl_phase;
       drv.write(A_PORT_BASE + 16'(16 * env.na), $urandom, 4'hF, wresp);
     join
     if (rresp_v !== OKAY || d !== env.cfg.buffer_bytes)
-      ita_ctrl_log::fail($sformatf("after clock stop: CFG_BUFFER read %08h response %0d", d, rresp_v
-                         ));
+      ita_ub::fail($sformatf("after clock stop: CFG_BUFFER read %08h response %0d", d, rresp_v));
     if (wresp !== SLVERR)
-      ita_ctrl_log::fail($sformatf(
-                         "after clock stop: unmapped write response %0d, expected SLVERR", wresp));
+      ita_ub::fail($sformatf("after clock stop: unmapped write response %0d, expected SLVERR", wresp
+                   ));
     repeat (50) @(negedge vif.ctrl_clk);
     env.rd_check(A_ID, "after clock stop");
     env.rd_check(A_SCRATCH, "after clock stop");
@@ -76,8 +75,7 @@ class ita_ctrl_phase_clock_stop extends ita_ctrl_phase;
       end
     join
     if (wresp !== SLVERR)
-      ita_ctrl_log::fail($sformatf(
-                         "clock stop in a table access: response %0d, expected SLVERR", wresp));
+      ita_ub::fail($sformatf("clock stop in a table access: response %0d, expected SLVERR", wresp));
     vif.core_run = 1'b1;
     // The engine completes with the owner's answer once the clock runs; that response is late.
     while (!rsp.rsp_sent) @(negedge vif.ctrl_clk);

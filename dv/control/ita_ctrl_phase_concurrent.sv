@@ -75,25 +75,25 @@ class ita_ctrl_phase_concurrent extends ita_ctrl_phase;
         drv.read(ra, rdv, rresp_v);
       join
       if (wresp !== (m.is_mapped(wa) ? OKAY : SLVERR))
-        ita_ctrl_log::fail($sformatf("concurrent: write %04h response %0d", wa, wresp));
+        ita_ub::fail($sformatf("concurrent: write %04h response %0d", wa, wresp));
       if (m.is_mapped(wa)) m.write(wa, wd, ws);
       m.check_outputs("concurrent");
       new_exp = m.exp_value(ra, known);
       if (!m.is_mapped(ra)) begin
         if (rresp_v !== SLVERR || rdv !== '0)
-          ita_ctrl_log::fail(
-              $sformatf("concurrent: unmapped read %04h response %0d data %08h", ra, rresp_v, rdv));
+          ita_ub::fail($sformatf(
+                       "concurrent: unmapped read %04h response %0d data %08h", ra, rresp_v, rdv));
       end else if (rresp_v !== OKAY) begin
-        ita_ctrl_log::fail($sformatf("concurrent: read %04h response %0d", ra, rresp_v));
+        ita_ub::fail($sformatf("concurrent: read %04h response %0d", ra, rresp_v));
       end else if (known && rdv !== old_exp && rdv !== new_exp) begin
-        ita_ctrl_log::fail($sformatf(
-                           "concurrent: read %04h = %08h, expected %08h or %08h (write %04h)",
-                           ra,
-                           rdv,
-                           old_exp,
-                           new_exp,
-                           wa
-                           ));
+        ita_ub::fail($sformatf(
+                     "concurrent: read %04h = %08h, expected %08h or %08h (write %04h)",
+                     ra,
+                     rdv,
+                     old_exp,
+                     new_exp,
+                     wa
+                     ));
       end
     end
     env.check_all("after concurrent accesses");

@@ -30,8 +30,7 @@ class ita_ctrl_phase_core_reset extends ita_ctrl_phase;
       end
     join
     if (wresp !== SLVERR)
-      ita_ctrl_log::fail($sformatf(
-                         "core reset in a table access: response %0d, expected SLVERR", wresp));
+      ita_ub::fail($sformatf("core reset in a table access: response %0d, expected SLVERR", wresp));
     m.reset();
     m.m_free      = vif.free_cells[14:0];
     rsp.k_lat_min = 0;
@@ -49,10 +48,10 @@ class ita_ctrl_phase_core_reset extends ita_ctrl_phase;
       end
     join
     if (rresp_v !== SLVERR || d !== '0)
-      ita_ctrl_log::fail(
-          $sformatf("read in core reset: response %0d data %08h, expected SLVERR, 0", rresp_v, d));
+      ita_ub::fail($sformatf(
+                   "read in core reset: response %0d data %08h, expected SLVERR, 0", rresp_v, d));
     if (wresp !== SLVERR)
-      ita_ctrl_log::fail($sformatf("write in core reset: response %0d, expected SLVERR", wresp));
+      ita_ub::fail($sformatf("write in core reset: response %0d, expected SLVERR", wresp));
     repeat (50) @(negedge vif.ctrl_clk);
     env.check_all("after core reset");
     env.tbl_access(TBL_COUNTER, TBL_OP_READ, 24'h3, env.rand128(), TBL_OK, "after core reset");

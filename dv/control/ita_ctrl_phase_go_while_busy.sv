@@ -21,14 +21,14 @@ class ita_ctrl_phase_go_while_busy extends ita_ctrl_phase;
     drv.random_knobs();
     drv.write(A_TBL_CMD, env.cmd_word(SILENT_TABLE, TBL_OP_READ, 1'b1), 4'hF, wresp);
     if (wresp !== SLVERR)
-      ita_ctrl_log::fail($sformatf("slow core: go response %0d, expected SLVERR", wresp));
+      ita_ub::fail($sformatf("slow core: go response %0d, expected SLVERR", wresp));
     if (drv.last_b_cycles + 8 < CTRL_TIMEOUT || drv.last_b_cycles > CTRL_TIMEOUT + 64)
-      ita_ctrl_log::fail($sformatf(
-                         "slow core: go answered after %0d control cycles, control timeout %0d",
-                         drv.last_b_cycles,
-                         CTRL_TIMEOUT
-                         ));
-    if (rsp.req_log.size() != n_before + 1) ita_ctrl_log::fail("slow core: no table request");
+      ita_ub::fail($sformatf(
+                   "slow core: go answered after %0d control cycles, control timeout %0d",
+                   drv.last_b_cycles,
+                   CTRL_TIMEOUT
+                   ));
+    if (rsp.req_log.size() != n_before + 1) ita_ub::fail("slow core: no table request");
     m.m_tbl          = SILENT_TABLE;
     m.m_op           = TBL_OP_READ;
     m.m_busy         = 1'b1;
@@ -42,7 +42,7 @@ class ita_ctrl_phase_go_while_busy extends ita_ctrl_phase;
     env.wr(A_TBL_CMD, env.cmd_word(TBL_MAC, TBL_OP_WRITE, 1'b1), 4'hF, SLVERR, "go while busy");
     env.rd_check(A_TBL_CMD, "go while busy: command kept");
     env.check_busy("go while busy: still busy");
-    if (rsp.req_log.size() != n_before) ita_ctrl_log::fail("go while busy reached the table bus");
+    if (rsp.req_log.size() != n_before) ita_ub::fail("go while busy reached the table bus");
     // Wait for the engine's own timeout.
     polls = 0;
     do begin

@@ -16,9 +16,9 @@ class ita_ctrl_phase_late_response extends ita_ctrl_phase;
     drv.random_knobs();
     drv.write(A_TBL_CMD, env.cmd_word(TBL_MAC, TBL_OP_READ, 1'b1), 4'hF, wresp);
     if (wresp !== SLVERR)
-      ita_ctrl_log::fail($sformatf("late response: go response %0d, expected SLVERR", wresp));
+      ita_ub::fail($sformatf("late response: go response %0d, expected SLVERR", wresp));
     if (rsp.rsp_sent)
-      ita_ctrl_log::fail("late response: the owner answered before the timeout (bench latency)");
+      ita_ub::fail("late response: the owner answered before the timeout (bench latency)");
     m.table_timed_out(TBL_MAC, TBL_OP_READ);
     while (!rsp.rsp_sent) @(negedge vif.ctrl_clk);
     repeat (50) @(negedge vif.ctrl_clk);

@@ -28,15 +28,15 @@ class ita_ctrl_phase_reset_values extends ita_ctrl_phase;
       care = ~m.regs[i].hw;
       env.rd(m.regs[i].addr, d, resp);
       if (resp !== OKAY || (d & care) !== (m.regs[i].reset & m.regs[i].impl & care))
-        ita_ctrl_log::fail($sformatf(
-                           "reset value: %s (%04h) = %08h response %0d, table reset %08h hw %08h",
-                           m.regs[i].name,
-                           m.regs[i].addr,
-                           d,
-                           resp,
-                           m.regs[i].reset,
-                           m.regs[i].hw
-                           ));
+        ita_ub::fail($sformatf(
+                     "reset value: %s (%04h) = %08h response %0d, table reset %08h hw %08h",
+                     m.regs[i].name,
+                     m.regs[i].addr,
+                     d,
+                     resp,
+                     m.regs[i].reset,
+                     m.regs[i].hw
+                     ));
     end
   endtask
 endclass

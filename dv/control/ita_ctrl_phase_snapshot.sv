@@ -18,15 +18,15 @@ class ita_ctrl_phase_snapshot extends ita_ctrl_phase;
       m.m_snap_busy  = 1'b1;
       repeat (4) @(negedge vif.ctrl_clk);
       if (vif.n_snap_go != n0 + 1)
-        ita_ctrl_log::fail($sformatf("snapshot go: %0d o_snap_go pulses", vif.n_snap_go - n0));
+        ita_ub::fail($sformatf("snapshot go: %0d o_snap_go pulses", vif.n_snap_go - n0));
       else if (vif.last_snap_clear !== clr)
-        ita_ctrl_log::fail($sformatf(
-                           "snapshot go: o_snap_clear %b, expected %b", vif.last_snap_clear, clr));
+        ita_ub::fail($sformatf("snapshot go: o_snap_clear %b, expected %b", vif.last_snap_clear, clr
+                     ));
       env.rd_check(A_SNAP_CTRL, "SNAP_CTRL busy");
       // A go while busy is ignored.
       env.wr(A_SNAP_CTRL, {30'd0, clr, 1'b1}, 4'h1, OKAY, "snapshot go while busy");
       repeat (4) @(negedge vif.ctrl_clk);
-      if (vif.n_snap_go != n0 + 1) ita_ctrl_log::fail("snapshot go while busy sent a pulse");
+      if (vif.n_snap_go != n0 + 1) ita_ub::fail("snapshot go while busy sent a pulse");
       repeat ($urandom_range(20)) @(negedge vif.core_clk);
       env.pulse_snap_done();
       m.m_snap_busy              = 1'b0;

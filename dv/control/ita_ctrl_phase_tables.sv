@@ -47,7 +47,7 @@ class ita_ctrl_phase_tables extends ita_ctrl_phase;
     idx = m.m_result;
     env.tbl_access(TBL_MAC, TBL_OP_READ, idx, env.rand128(), TBL_OK, "MAC read by index");
     if ({m.m_rdata[2][1:0], m.m_rdata[1], m.m_rdata[0]} !== {1'b1, keys[2][64:0]})
-      ita_ctrl_log::fail("MAC read by index: entry differs from the inserted key");
+      ita_ub::fail("MAC read by index: entry differs from the inserted key");
     env.tbl_access(TBL_MAC, TBL_OP_DELETE, 24'($urandom), keys[2], TBL_OK, "MAC delete");
     env.tbl_access(TBL_MAC, TBL_OP_DELETE, 24'($urandom), keys[2], TBL_ERR_MISS, "MAC delete miss");
     env.tbl_access(TBL_MAC, TBL_OP_SEARCH, 24'($urandom), keys[2], TBL_ERR_MISS, "MAC search miss");
@@ -60,7 +60,7 @@ class ita_ctrl_phase_tables extends ita_ctrl_phase;
       env.tbl_access(TBL_MAC, TBL_OP_WRITE, idx, e, TBL_OK, "MAC write by index");
       env.tbl_access(TBL_MAC, TBL_OP_READ, idx, env.rand128(), TBL_OK, "MAC read by index");
       if ({m.m_rdata[2][1:0], m.m_rdata[1], m.m_rdata[0]} !== e[65:0])
-        ita_ctrl_log::fail("MAC write/read by index: entry differs");
+        ita_ub::fail("MAC write/read by index: entry differs");
     end
     rsp.k_lat_max = 30;
     env.tbl_access(TBL_MAC, TBL_OP_READ, 24'(env.mac_places), env.rand128(), TBL_ERR_RANGE,

@@ -107,18 +107,17 @@ class ita_ctrl_reg_model;
     foreach (regs[i]) begin
       if (regs[i].addr inside {A_IRQ_STATUS, A_IRQ_ENABLE, A_IRQ_RAW}
           && regs[i].impl[31:IRQ_W] != 0)
-        ita_ctrl_log::fail($sformatf(
-                           "register table: %s has bits above %0d", regs[i].name, IRQ_W - 1));
+        ita_ub::fail($sformatf("register table: %s has bits above %0d", regs[i].name, IRQ_W - 1));
     end
     if (!is_mapped(A_LEARN_NEW + 16'h4) || !is_mapped(A_AGE_SWEEPS - 16'h4))
-      ita_ctrl_log::fail("register table: learn and age counters not contiguous");
+      ita_ub::fail("register table: learn and age counters not contiguous");
   endfunction
 
   function automatic void expect_reg(logic [15:0] at[string], string name, logic [15:0] a);
-    if (!at.exists(name)) ita_ctrl_log::fail($sformatf("register table: no register %s", name));
+    if (!at.exists(name)) ita_ub::fail($sformatf("register table: no register %s", name));
     else if (at[name] !== a)
-      ita_ctrl_log::fail(
-          $sformatf("register table: %s at %04h, the bench models it at %04h", name, at[name], a));
+      ita_ub::fail($sformatf(
+                   "register table: %s at %04h, the bench models it at %04h", name, at[name], a));
   endfunction
 
   function automatic bit is_mapped(logic [15:0] a);
@@ -304,34 +303,34 @@ class ita_ctrl_reg_model;
   function automatic void check_outputs(string where);
     for (int p = 0; p < na; p++) begin
       if (vif.port_cfg[p] !== {m_limit[p], m_move[p], m_en[p], m_vid[p], m_learn[p]})
-        ita_ctrl_log::fail($sformatf(
-                           "%s: o_port_cfg[%0d] = %h, expected enable %0d vid %0d learn %0d",
-                           where,
-                           p,
-                           vif.port_cfg[p],
-                           m_en[p],
-                           m_vid[p],
-                           m_learn[p]
-                           ));
+        ita_ub::fail($sformatf(
+                     "%s: o_port_cfg[%0d] = %h, expected enable %0d vid %0d learn %0d",
+                     where,
+                     p,
+                     vif.port_cfg[p],
+                     m_en[p],
+                     m_vid[p],
+                     m_learn[p]
+                     ));
     end
     if (vif.age_cfg !== {m_age_en, m_age_time})
-      ita_ctrl_log::fail($sformatf(
-                         "%s: o_age_cfg = %h, expected enable %0d time %0d",
-                         where,
-                         vif.age_cfg,
-                         m_age_en,
-                         m_age_time
-                         ));
+      ita_ub::fail($sformatf(
+                   "%s: o_age_cfg = %h, expected enable %0d time %0d",
+                   where,
+                   vif.age_cfg,
+                   m_age_en,
+                   m_age_time
+                   ));
     if (2'(vif.miss_policy) !== m_miss)
-      ita_ctrl_log::fail($sformatf(
-                         "%s: o_miss_policy = %0d, expected %0d", where, vif.miss_policy, m_miss));
+      ita_ub::fail($sformatf("%s: o_miss_policy = %0d, expected %0d", where, vif.miss_policy, m_miss
+                   ));
     if (vif.adm_cfg.global_limit !== m_cell_limit)
-      ita_ctrl_log::fail($sformatf(
-                         "%s: o_adm_cfg.global_limit = %0d, expected %0d",
-                         where,
-                         vif.adm_cfg.global_limit,
-                         m_cell_limit
-                         ));
+      ita_ub::fail($sformatf(
+                   "%s: o_adm_cfg.global_limit = %0d, expected %0d",
+                   where,
+                   vif.adm_cfg.global_limit,
+                   m_cell_limit
+                   ));
   endfunction
 
   // A table access (table t, operation op) that ended with the owner's response r.

@@ -6,6 +6,7 @@ rtl/pkg/ita_pkg.sv
 -f rtl/control/control.f
 dv/env/ita_tb_exit.c
 rtl/queue/ita_queue_adm_regs.sv
+dv/common/ita_ub_pkg.sv
 dv/control/ita_ctrl_if.sv
 dv/control/ita_ctrl_tb_pkg.sv
 dv/control/ita_ctrl_tb.sv

@@ -15,6 +15,7 @@ module ita_ctrl_tb #(
     parameter int unsigned CONFIG_SEL = 0
 );
   import ita_pkg::*;
+  import ita_ub_pkg::*;
   import ita_ctrl_tb_pkg::*;
 
   localparam ita_cfg_t CFG = ita_cfg_get(ita_config_e'(CONFIG_SEL));
@@ -102,7 +103,7 @@ module ita_ctrl_tb #(
 
   always @(posedge ctrl_clk) begin
     if (cif.idle_cycles > WATCHDOG_CYCLES)
-      ita_ctrl_log::finish_fail(
+      ita_ub::finish_fail(
           $sformatf("watchdog: no AXI response for %0d control cycles (deadlock)", cif.idle_cycles
           ));
   end
@@ -114,10 +115,10 @@ module ita_ctrl_tb #(
   endproperty
   a_aw_hold :
   assert property (p_hold_addr(cif.awvalid, cif.awready, cif.awaddr))
-  else ita_ctrl_log::fail("AW: valid or address changed while stalled");
+  else ita_ub::fail("AW: valid or address changed while stalled");
   a_ar_hold :
   assert property (p_hold_addr(cif.arvalid, cif.arready, cif.araddr))
-  else ita_ctrl_log::fail("AR: valid or address changed while stalled");
+  else ita_ub::fail("AR: valid or address changed while stalled");
   a_w_hold :
   assert property (@(posedge ctrl_clk) disable iff (!cif.ctrl_rst_n)
       cif.wvalid && !cif.wready |=> cif.wvalid && $stable(
@@ -125,13 +126,13 @@ module ita_ctrl_tb #(
   ) && $stable(
       cif.wstrb
   ))
-  else ita_ctrl_log::fail("W: valid or data changed while stalled");
+  else ita_ub::fail("W: valid or data changed while stalled");
   a_b_hold :
   assert property (@(posedge ctrl_clk) disable iff (!cif.ctrl_rst_n)
       cif.bvalid && !cif.bready |=> cif.bvalid && $stable(
       cif.bresp
   ))
-  else ita_ctrl_log::fail("B: valid or response changed while stalled");
+  else ita_ub::fail("B: valid or response changed while stalled");
   a_r_hold :
   assert property (@(posedge ctrl_clk) disable iff (!cif.ctrl_rst_n)
       cif.rvalid && !cif.rready |=> cif.rvalid && $stable(
@@ -139,36 +140,36 @@ module ita_ctrl_tb #(
   ) && $stable(
       cif.rresp
   ))
-  else ita_ctrl_log::fail("R: valid, data or response changed while stalled");
+  else ita_ub::fail("R: valid, data or response changed while stalled");
   a_b_after_aw_w :
   assert property (@(posedge ctrl_clk) disable iff (!cif.ctrl_rst_n)
       cif.bvalid |-> (cif.n_aw > cif.n_b) && (cif.n_w > cif.n_b))
-  else ita_ctrl_log::fail("B: write response without its address and data");
+  else ita_ub::fail("B: write response without its address and data");
   a_r_after_ar :
   assert property (@(posedge ctrl_clk) disable iff (!cif.ctrl_rst_n)
       cif.rvalid |-> cif.n_ar > cif.n_r)
-  else ita_ctrl_log::fail("R: read response without its address");
+  else ita_ub::fail("R: read response without its address");
   a_bresp_code :
   assert property (@(posedge ctrl_clk) disable iff (!cif.ctrl_rst_n)
       cif.bvalid |-> cif.bresp inside {OKAY, SLVERR})
-  else ita_ctrl_log::fail("B: response code neither OKAY nor SLVERR");
+  else ita_ub::fail("B: response code neither OKAY nor SLVERR");
   a_rresp_code :
   assert property (@(posedge ctrl_clk) disable iff (!cif.ctrl_rst_n)
       cif.rvalid |-> cif.rresp inside {OKAY, SLVERR})
-  else ita_ctrl_log::fail("R: response code neither OKAY nor SLVERR");
+  else ita_ub::fail("R: response code neither OKAY nor SLVERR");
   a_slave_known :
   assert property (@(posedge ctrl_clk) disable iff (!cif.ctrl_rst_n) !$isunknown(
       {cif.awready, cif.wready, cif.arready, cif.bvalid, cif.rvalid, cif.irq}
   ))
-  else ita_ctrl_log::fail("AXI ready/valid or o_irq unknown out of reset");
+  else ita_ub::fail("AXI ready/valid or o_irq unknown out of reset");
   a_rdata_known :
   assert property (@(posedge ctrl_clk) disable iff (!cif.ctrl_rst_n) cif.rvalid |-> !$isunknown(
       cif.rdata
   ))
-  else ita_ctrl_log::fail("R: read data unknown");
+  else ita_ub::fail("R: read data unknown");
   a_tbl_req_known :
   assert property (@(posedge core_clk) disable iff (!cif.core_rst_n) !$isunknown(cif.tbl_req.valid))
-  else ita_ctrl_log::fail("table request valid unknown out of reset");
+  else ita_ub::fail("table request valid unknown out of reset");
 
   // ------------------------------------------------------------------------------------------
   // Main
@@ -177,16 +178,12 @@ module ita_ctrl_tb #(
   initial begin
     ita_ctrl_env  env;
     ita_ctrl_test test;
-    void'($value$plusargs("test_name=%s", ita_ctrl_log::test_name));
-    env  = new(cif, CFG);
-    test = new(env);
+    ita_ub::max_print = 40;
+    env               = new(cif, CFG);
+    test              = new(env);
     test.run();
   end
 
-  initial begin
-    #50ms;
-    $display("FAIL %s: simulation time limit", ita_ctrl_log::test_name);
-    ita_tb_exit(1);
-  end
+  initial ita_ub::time_limit(50ms);
 
 endmodule

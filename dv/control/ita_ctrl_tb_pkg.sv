@@ -1,8 +1,10 @@
 // ita_ctrl_tb_pkg: the classes of the control testbench (ita_ctrl_tb), one per file, included
 // in dependency order, with the constants of the register reference and the control unit
-// chapter that they share, and the generated register table (ita_reg_table.svh).
+// chapter that they share, and the generated register table (ita_reg_table.svh). Errors and
+// the verdict: ita_ub of the unit-bench package (ita_ub_pkg).
 package ita_ctrl_tb_pkg;
   import ita_pkg::*;
+  import ita_ub_pkg::*;
 
   import "DPI-C" function void ita_tb_exit(int code);
 
@@ -58,7 +60,6 @@ package ita_ctrl_tb_pkg;
 
 
   `include "ita_reg_table.svh"
-  `include "ita_ctrl_log.sv"
   `include "ita_ctrl_axil_drv.sv"
   `include "ita_ctrl_reg_model.sv"
   `include "ita_ctrl_tbl_resp.sv"

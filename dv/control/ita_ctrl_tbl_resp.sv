@@ -131,8 +131,8 @@ class ita_ctrl_tbl_resp;
         end else wait_cycles--;
       end
       if (vif.tbl_req.valid) begin
-        if (prev_req_valid) ita_ctrl_log::fail("table request pulse longer than one core cycle");
-        if (rsp_pending) ita_ctrl_log::fail("table request while the previous one is unanswered");
+        if (prev_req_valid) ita_ub::fail("table request pulse longer than one core cycle");
+        if (rsp_pending) ita_ub::fail("table request while the previous one is unanswered");
         req_log.push_back(vif.tbl_req);
         req_core_cyc = vif.core_cyc;
         req_time     = $time;
@@ -145,7 +145,7 @@ class ita_ctrl_tbl_resp;
           pend        = counter_answer(vif.tbl_req);
           rsp_pending = 1'b1;
         end else if (vif.tbl_req.table_id != SILENT_TABLE) begin
-          ita_ctrl_log::fail(
+          ita_ub::fail(
               $sformatf(
               "table request for table %0d, which this bench never starts", vif.tbl_req.table_id));
         end

@@ -60,10 +60,9 @@ class ita_ctrl_test;
              env.rsp.n_rsp, env.vif.n_b, env.vif.n_r);
     $display("pairs with BREADY held until the read data %0d, RREADY held until B %0d",
              env.n_b_held, env.n_r_held);
-    if (env.n_b_held == 0 || env.n_r_held == 0)
-      ita_ctrl_log::fail("a held-ready mode was not reached");
+    if (env.n_b_held == 0 || env.n_r_held == 0) ita_ub::fail("a held-ready mode was not reached");
     if (env.vif.n_snap_go == 0 || env.rsp.n_rsp == 0)
-      ita_ctrl_log::fail("no snapshot or no table response in the run");
-    ita_ctrl_log::verdict();
+      ita_ub::fail("no snapshot or no table response in the run");
+    ita_ub::verdict();
   endtask
 endclass

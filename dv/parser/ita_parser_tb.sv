@@ -30,7 +30,7 @@ module ita_parser_tb #(
   localparam int unsigned NL = ita_num_lanes(CFG);
   localparam int unsigned LATENCY_REQUIREMENT = 10;  // full-stack latency, Edge-switch
 
-  import "DPI-C" function void ita_tb_exit(int code);
+  import ita_ub_pkg::*;  // ita_tb_exit, ita_ub (errors, seed, verdict, time limit)
 
   // Name of the verdict line: +test_name=<name> from the test list, else the module name.
   string                      test_name = "ita_parser_tb";
@@ -53,8 +53,7 @@ module ita_parser_tb #(
   logic                       result_ready;
   ita_parse_result_t          result;
 
-  initial clk = 1'b0;
-  always #5 clk = ~clk;
+  ita_ub_clock #(.HALF_PS(5)) u_clk (.o_clk(clk));
 
   ita_parser #(
       .CFG(CFG)
@@ -85,12 +84,10 @@ module ita_parser_tb #(
   endclass
 
   corpus_pkt   corpus                                             [$];
-  int          errors = 0;
   int unsigned n_checked = 0;  // results compared with the corpus
 
   function automatic void fail(string msg);
-    errors++;
-    if (errors <= 20) $display("ERROR %0t: %s", $time, msg);
+    ita_ub::fail(msg);
   endfunction
 
   task automatic load_corpus(string path);
@@ -773,10 +770,10 @@ module ita_parser_tb #(
     int unsigned lat_last;
     int unsigned lat_full;
     int unsigned latency_limit;
-    void'($value$plusargs("test_name=%s", test_name));
-    // The test list passes its seed as +verilator+seed+<n>; +SEED=<n> overrides it.
-    if (!$value$plusargs("SEED=%d", seed) && !$value$plusargs("verilator+seed+%d", seed)) seed = 1;
-    void'($urandom(seed));
+    // +test_name=<name> and the seed (+verilator+seed+<n> from the test list, +SEED=<n>).
+    seed              = int'(ita_ub::start(test_name));
+    test_name         = ita_ub::test_name;
+    ita_ub::max_print = 20;
     if (!$value$plusargs("CORPUS=%s", path)) path = "dv/tests/cases/parser_corpus.hex";
     // +latency_limit=<cycles> turns the printed full-stack latency into a check.
     if (!$value$plusargs("latency_limit=%d", latency_limit)) latency_limit = 0;
@@ -818,18 +815,9 @@ module ita_parser_tb #(
     $display("results checked against the corpus: %0d", n_checked);
     if (!$test$plusargs("perf") && n_checked < corpus.size())
       fail("fewer results checked than corpus packets");
-    if (errors != 0) begin
-      $display("FAIL %s: %0d errors", test_name, errors);
-      ita_tb_exit(1);
-    end
-    $display("PASS %s", test_name);
-    ita_tb_exit(0);
+    ita_ub::verdict();
   end
 
-  initial begin
-    #50ms;
-    $display("FAIL %s: simulation time limit", test_name);
-    ita_tb_exit(1);
-  end
+  initial ita_ub::time_limit(50ms);
 
 endmodule
