@@ -44,10 +44,14 @@ Missed targets and failing tests
   runs, JOBS=2) took 98 s, all 4 runs pass. The test runner now starts a run as soon as its
   build is done and a slot is free (long runs before the remaining builds) and orders the
   builds by cost (top level first, then the unit builds by the size of their sources); it was
-  run on a subset only (15 runs of 6 builds, JOBS=2, 136 s, all pass). Neither the whole
+  run on subsets only: 15 unit and script runs of 6 builds (JOBS=2, 136 s, all pass), and the
+  top-level ``registers`` test in both configurations with ``ita_sync_2ff_tb`` (JOBS=2, all 5
+  runs pass; the two top-level builds took about 20 minutes (Lab-min) and 32 minutes
+  (Edge-switch) on a machine with a load of about 20 on 8 cores, the runs 55 s and 87 s; the
+  Lab-min run started as soon as its build was done, before the unit builds). Neither the whole
   ``make test`` nor ``.ci/run`` was run after these changes (the machine was shared, at most
   two jobs), so the whole-suite time is not measured: the remaining long pole is expected to
-  be the Edge-switch top-level build (3 to 6 minutes of one core) followed by its longest runs
+  be the Edge-switch top-level build (3 to 6 minutes of one idle core) followed by its longest runs
   (``line_rate_mixed``, ``routing``: up to 7 minutes each). Not done: moving functional
   top-level runs from Edge-switch to Lab-min, and faster Verilator options for long runs.
 
