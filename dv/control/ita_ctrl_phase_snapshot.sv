@@ -1,5 +1,6 @@
 // ita_ctrl_phase_snapshot: phase "snapshot" of the control testbench.
-// SNAP_CTRL go: one o_snap_go pulse with o_snap_clear, busy until i_snap_done, source 4.
+// SNAP_CTRL go: one o_snap_go pulse with o_snap_clear, busy until i_snap_done, source 4; a go
+// while busy answers SLVERR and sends no pulse.
 class ita_ctrl_phase_snapshot extends ita_ctrl_phase;
 
   function new(ita_ctrl_env env);
@@ -23,8 +24,8 @@ class ita_ctrl_phase_snapshot extends ita_ctrl_phase;
         ita_ub::fail($sformatf("snapshot go: o_snap_clear %b, expected %b", vif.last_snap_clear, clr
                      ));
       env.rd_check(A_SNAP_CTRL, "SNAP_CTRL busy");
-      // A go while busy is ignored.
-      env.wr(A_SNAP_CTRL, {30'd0, clr, 1'b1}, 4'h1, OKAY, "snapshot go while busy");
+      // A go while busy is refused with SLVERR and starts nothing (observability chapter).
+      env.wr(A_SNAP_CTRL, {30'd0, clr, 1'b1}, 4'h1, SLVERR, "snapshot go while busy");
       repeat (4) @(negedge vif.ctrl_clk);
       if (vif.n_snap_go != n0 + 1) ita_ub::fail("snapshot go while busy sent a pulse");
       repeat ($urandom_range(20)) @(negedge vif.core_clk);

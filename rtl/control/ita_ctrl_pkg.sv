@@ -95,7 +95,7 @@ package ita_ctrl_pkg;
   } ita_irq_e;
   localparam int unsigned IRQ_W = 11;
   // The bits of IRQ_STATUS, IRQ_ENABLE and IRQ_RAW that exist (the rest read 0, ignore writes).
-  localparam logic [IRQ_W-1:0] IRQ_IMPL = 11'b100_1111_1111;
+  localparam logic [IRQ_W-1:0] IRQ_IMPL = 11'b101_1111_1111;
   localparam int unsigned OBS_IRQ_W = 3;  // sources of the observability unit, from bit 6
   localparam int unsigned OBS_IRQ_LSB = IRQ_CAP_TRIGGER;
 
