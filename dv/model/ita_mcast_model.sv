@@ -152,16 +152,27 @@ class ita_mcast_model;
 
   // A version of group g from its members.
   function void add_version(int unsigned g, bit prune, int unsigned ports[$],
-                            int unsigned queues[$]);
+                            int unsigned queues[$], int unsigned edits[$]);
     version_t v;
     v.prune = prune;
     v.count = ports.size();
     foreach (ports[i]) begin
       v.n[i].port     = ports[i];
       v.n[i].queue    = queues[i];
-      v.n[i].edit_idx = 0;
+      v.n[i].edit_idx = edits[i];
     end
     versions[g].push_back(v);
+  endfunction
+
+  // The edit index of the first node of group g with this port and queue (0 if none).
+  function int unsigned member_edit(int unsigned g, int unsigned port, int unsigned queue);
+    group_t gr;
+    gr = group(g);
+    for (int unsigned i = 0; i < gr.count; i++) begin
+      if (node(gr.base + i).port == port && node(gr.base + i).queue == queue)
+        return node(gr.base + i).edit_idx;
+    end
+    return 0;
   endfunction
 
   // The group's present version (the table as written), as a version.
@@ -169,12 +180,14 @@ class ita_mcast_model;
     group_t      gr;
     int unsigned ports [$];
     int unsigned queues[$];
+    int unsigned edits [$];
     gr = group(g);
     for (int unsigned i = 0; i < gr.count; i++) begin
       ports.push_back(node(gr.base + i).port);
       queues.push_back(node(gr.base + i).queue);
+      edits.push_back(node(gr.base + i).edit_idx);
     end
-    add_version(g, gr.prune, ports, queues);
+    add_version(g, gr.prune, ports, queues, edits);
   endfunction
 
   function void versions_open(int unsigned g);

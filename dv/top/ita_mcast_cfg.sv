@@ -14,10 +14,11 @@ class ita_mcast_cfg;
   localparam logic [15:0] A_MCAST_INFO = 16'h0710;
   localparam logic [15:0] A_FLOOD_GROUP = 16'h0740;
 
-  ita_env         env;
+  ita_env env;
   ita_mcast_model mc;
-  int unsigned    free_nodes               [$];
-  int unsigned    group_nodes[int unsigned]    [$];  // nodes held by each group built here
+  int unsigned free_nodes[$];
+  int unsigned group_nodes[int unsigned][$];  // nodes held by each group built here
+  int unsigned next_edits[$];  // edit indices of the next set_group's nodes
 
   function new(ita_env env);
     this.env = env;
@@ -188,7 +189,13 @@ class ita_mcast_cfg;
                     m
                     ));
     end
-    foreach (ports[i]) write_node(nodes[i], ports[i], queues[i], $urandom_range(4095));
+    // The nodes' edit indices: next_edits when the test has drawn them (a group in change,
+    // whose versions the model holds), else random.
+    foreach (ports[i]) begin
+      write_node(nodes[i], ports[i], queues[i],
+                 (i < next_edits.size()) ? next_edits[i] : $urandom_range(4095));
+    end
+    next_edits.delete();
     write_group(g, (nodes.size() > 0) ? nodes[0] : 0, ports.size(), prune);
     if (group_nodes.exists(g)) begin
       foreach (group_nodes[g][i]) free_nodes.push_back(group_nodes[g][i]);

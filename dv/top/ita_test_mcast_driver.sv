@@ -85,9 +85,9 @@ class ita_test_mcast_driver extends ita_test_multicast;
     exp_prune[g] = prune;
   endtask
 
-  task automatic add(int unsigned g, int unsigned port, int unsigned queue);
-    drv(ita_sw_port::SW_MCAST_MEMBER_ADD, g, port, queue, $urandom_range(4095),
-        .what("member add"));
+  task automatic add(int unsigned g, int unsigned port, int unsigned queue, int edit_idx = -1);
+    drv(ita_sw_port::SW_MCAST_MEMBER_ADD, g, port, queue, (edit_idx < 0) ? $urandom_range(4095
+        ) : edit_idx, .what("member add"));
     exp_ports[g].push_back(port);
     exp_queues[g].push_back(queue);
   endtask
@@ -128,6 +128,7 @@ class ita_test_mcast_driver extends ita_test_multicast;
   endtask
 
   virtual task body();
+    int unsigned new_edit;
     mcfg = new(env);
     drv(ita_sw_port::SW_INIT, .what("init"));
     drv(ita_sw_port::SW_MCAST_INIT, 1000, .what("mcast init"));
@@ -181,9 +182,23 @@ class ita_test_mcast_driver extends ita_test_multicast;
     // Members removed from group 1 and added to group 2 while frames run.
     mcfg.mc.add_version_current(1);
     mcfg.mc.add_version_current(2);
-    mcfg.mc.add_version(1, 1'b1, '{0, env.np, 3}, '{1, 0, env.qpp - 1});
-    mcfg.mc.add_version(1, 1'b1, '{0, env.np}, '{1, 0});
-    mcfg.mc.add_version(2, 1'b0, '{1, 3, 0}, '{2 % env.qpp, 3 % env.qpp, 0});
+    // Each version with the edit indices its nodes will hold: the present members keep theirs,
+    // the member added to group 2 gets new_edit.
+    new_edit = $urandom_range(4095);
+    mcfg.mc.add_version(1, 1'b1, '{0, env.np, 3}, '{1, 0, env.qpp - 1},
+                        '{
+                            mcfg.mc.member_edit(1, 0, 1),
+                            mcfg.mc.member_edit(1, env.np, 0),
+                            mcfg.mc.member_edit(1, 3, env.qpp - 1)
+                        });
+    mcfg.mc.add_version(1, 1'b1, '{0, env.np}, '{1, 0},
+                        '{mcfg.mc.member_edit(1, 0, 1), mcfg.mc.member_edit(1, env.np, 0)});
+    mcfg.mc.add_version(2, 1'b0, '{1, 3, 0}, '{2 % env.qpp, 3 % env.qpp, 0},
+                        '{
+                            mcfg.mc.member_edit(2, 1, 2 % env.qpp),
+                            mcfg.mc.member_edit(2, 3, 3 % env.qpp),
+                            new_edit
+                        });
     mcfg.mc.versions_open(1);
     mcfg.mc.versions_open(2);
     traffic_knobs(1'b0);
@@ -195,7 +210,7 @@ class ita_test_mcast_driver extends ita_test_multicast;
     cycles(1500);
     remove(1, 3, env.qpp - 1);
     cycles(1500);
-    add(2, 0, 0);
+    add(2, 0, 0, new_edit);
     while (env.drivers_pending() > 0) cycles(200);
     env.drain(20000, 4000000, 1'b0);
     if (mcfg.mc.check_versions(env.model.res) != 0) ita_log::error("member changes: mixed lists");

@@ -172,6 +172,7 @@ class ita_test_multicast extends ita_test_base;
   task automatic group_changes(int unsigned n);
     int unsigned ports [6] [$];
     int unsigned queues[6] [$];
+    int unsigned edits [6] [$];
     bit          prune [6];
     w_unicast = 10;
     w_group   = 80;
@@ -181,13 +182,15 @@ class ita_test_multicast extends ita_test_base;
     foreach (ports[k]) begin
       random_members(ports[k], queues[k]);
       prune[k] = $urandom_range(1);
-      mcfg.mc.add_version(0, prune[k], ports[k], queues[k]);
+      foreach (ports[k][i]) edits[k].push_back($urandom_range(4095));
+      mcfg.mc.add_version(0, prune[k], ports[k], queues[k], edits[k]);
     end
     mcfg.mc.versions_open(0);
     traffic_knobs(1'b0);
     send_mix(n);
     foreach (ports[k]) begin
       cycles(1500);
+      mcfg.next_edits = edits[k];
       mcfg.set_group(0, ports[k], queues[k], prune[k]);
     end
     while (env.drivers_pending() > 0) cycles(200);
