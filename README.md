@@ -65,8 +65,7 @@ the suite with line and branch coverage. `make help` lists every target.
 | Capture entries      | 256                | 16                 |
 
 Top module `ita_switch_top`, parameter `CONFIG` = `ita_pkg::ITA_CONFIG_EDGE_SWITCH` or
-`ita_pkg::ITA_CONFIG_LAB_MIN`; file list `rtl/ita.f`. The multicast-group and capture sizes are
-fixed in the configuration records; the units that use them are not built yet.
+`ita_pkg::ITA_CONFIG_LAB_MIN`; file list `rtl/ita.f`.
 
 ## Features that work today
 
@@ -101,15 +100,15 @@ packet against the reference model.
   IPv6 up to /64), one lookup per core cycle with a fixed latency, a default route, updates by a
   hardware sequencer that commit by one pointer write, node reclamation after the pipeline
   drains; a next-hop table (port, destination MAC, VLAN and MPLS actions, drop, trap or a
-  multicast group, mirror action).
+  multicast group).
 - **Action resolver**: CPU inject bypass, port enable, tuser-error, malformed and invalid-source
   drops, bridged forwarding on a destination hit, routing of frames to a router MAC (TTL and
   hop-limit traps, router-address and IPv4-options traps, route miss drop or trap, next-hop
   actions), same-port and disabled-port drops, traps to the CPU, destination-miss policy, one
   drop or trap reason per frame; multicast groups named by a MAC entry or a next hop, flooding
   of broadcast and unknown destinations (every enabled port but the ingress port, a flood group
-  per ingress port, or per VLAN), ingress mirroring and mirror actions of MAC and next-hop
-  entries to one mirror port or the CPU.
+  per ingress port, or per VLAN), ingress mirroring and the mirror action of MAC entries to one
+  mirror port or the CPU.
 - **Multicast replicator**: 1,024 (8) groups and 4,096 (64) replication-list nodes (port,
   queue, edit index), one node read per cycle, copies by reference (one stored packet, its copy
   count on the first copy, a per-copy descriptor each), all copies of a packet before the next
@@ -143,9 +142,9 @@ packet against the reference model.
 - **Control and observability**: registers (identification, configuration, per-port enable,
   default VLAN and learning, miss policy, admission, learning and aging, routing, scheduler,
   packet editor, interrupt status/enable/raw), tagged indirect read and write of the MAC,
-  route, next-hop, scheduler and buffer tables (cells, links, free lists) while traffic runs
-  (the queue tables are readable too, but no test reads them yet), an immediate error for a
-  table with no owner and SLVERR on a timeout; 64-bit frame and byte counters per port, per queue and per drop
+  route, next-hop, scheduler, multicast, buffer and queue tables (cells, links, free lists,
+  queue state and pointers, descriptors) while traffic runs, an immediate error for a table
+  with no owner and SLVERR on a timeout; 64-bit frame and byte counters per port, per queue and per drop
   reason with atomic snapshot; queue, port and buffer watermarks, latency histograms per queue
   in the snapshot, a capture buffer (match-and-mask trigger, until-full and ring modes, counter
   freeze) and a packet tracer for injected frames, with interrupts (observability chapter).
@@ -187,6 +186,8 @@ the unit-testbench figures marked so were measured before the units were merged)
 | Mixed random traffic, 3,200 frames, every header stack, faults, back-pressure | 2,496 delivered and matched, the rest dropped with their reasons; every parse result and decision equal to the model's; latency 41.2 / 182.1 / 2171.3 core cycles (min / mean / max) | checked against the model | yes | `make sim` |
 | Units timed alone at 625 MHz (ASAP7, slow corner, before placement): buffer manager, queue manager, parser, exact match, prefix match, scheduler | worst slack +155.8 / +19.5 / +48.3 / +207.4 / +314.5 / +22.2 ps in Edge-switch | 0 ps | yes | `make synth UNIT=<module>` |
 | Multicast replicator and action resolver timed alone at 625 MHz (ASAP7, slow corner, before placement) | worst slack +740.1 / +409.0 ps in Edge-switch, +765.7 / +270.1 ps in Lab-min | 0 ps | yes | `make synth UNIT=ita_replicator`, `UNIT=ita_action_resolver` |
+| Packet editor and observability unit timed alone at 625 MHz (ASAP7, slow corner, before placement) | editor +415.9 ps (Edge-switch) / +300.4 ps (Lab-min); observability unit +271.9 ps (Lab-min), -240.1 ps on 2 endpoints in Edge-switch before a fix of the histogram bank's row select, after which the histogram block alone meets +595.6 ps; the whole unit was not timed again in Edge-switch | 0 ps | editor yes, observability Edge-switch not shown | `make synth UNIT=ita_editor`, `UNIT=ita_observe`, `UNIT=ita_obs_hist` |
+| Counters, histogram bins and watermarks equal to the model after a random run, through the C driver / trace records of injected frames equal to the model's decisions (Lab-min) | 0 mismatches (214 counters, 320 bins, 26 watermarks) / 0 mismatches (17 records) | 0 / 0 | yes | `make test` (`obs_counters`, `obs_trace`; both in `make perf` at Edge-switch, not run there) |
 
 The whole configurations were not synthesized again in this release (`make synth`); the units
 above were timed alone. No placed run exists (`make pnr` is not implemented).
