@@ -13,6 +13,7 @@ package ita_env_pkg;
   `include "ita_bus_pkt.sv"
   `include "ita_probe.sv"
   `include "ita_queue_occ.sv"
+  `include "ita_sched_log.sv"
   // Transactions and agents.
   `include "ita_frame.sv"
   `include "ita_port_driver.sv"

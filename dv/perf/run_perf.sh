@@ -9,7 +9,8 @@
 # stream length from 60 to 200 bytes and a spread above up to 1518, 2,000 packets each, run as
 # SWEEP_PARTS parallel parts; make test runs a sample of the lengths only), incast_7to1, the
 # exact-match fill testbench (MAC table fill at the first failed insert, random and sequential
-# keys), learn_rate (stations learned per second at line rate from new sources) and the parser's
+# keys), learn_rate (stations learned per second at line rate from new sources), sched_top_perf
+# (DWRR shares and shapers at the top level over 20,000 frames) and the parser's
 # shared-word backlog in its unit testbench (ita_parser_tb.perf), the prefix-match and
 # scheduler unit testbenches (route capacity and lookup rate; DWRR shares and shaper rates), at
 # most PERF_JOBS
@@ -33,7 +34,8 @@ parts="${SWEEP_PARTS:-8}"
 # (<log name>|<test>|<plusargs>).
 runs=("line_rate|line_rate|" "burst_accept|burst_accept|" "idle_latency|idle_latency|"
       "line_rate_65b|line_rate_65b|" "incast_7to1|incast_7to1|"
-      "line_rate_mixed|line_rate_mixed|" "learn_rate|learn_rate|")
+      "line_rate_mixed|line_rate_mixed|" "learn_rate|learn_rate|"
+      "sched_top_perf|sched_top_perf|")
 for ((i = 0; i < parts; i++)); do
   runs+=("sweep_$i|line_rate_sweep|+sweep_lens=all +sweep_part=$i +sweep_parts=$parts")
 done
@@ -139,7 +141,7 @@ for f in line_rate_64b_packets line_rate_64b_drops parser_accept_per_cycle \
          mac_table_fill_sequential_pct learn_rate_mstations_per_s \
          lpm_lookup_accept_per_cycle lpm_v4_prefixes_at_first_insert_failure \
          lpm_v6_prefixes_at_first_insert_failure dwrr_share_max_error_pct \
-         shaper_rate_max_error_pct; do
+         shaper_rate_max_error_pct dwrr_share_max_error_pct_top shaper_rate_max_error_pct_top; do
   src=("$logs"/*.log)
   [ "$f" = line_rate_sweep_worst_drops ] && src=("$logs/sweep_figure.log")
   line="$(grep -h "^FIGURE $f " "${src[@]}" 2>/dev/null | tail -1)"

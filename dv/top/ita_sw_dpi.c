@@ -42,7 +42,13 @@ enum {
     SW_REG_WRITE = 14,
     SW_ROUTE_ADD = 15,
     SW_ROUTE_DELETE = 16,
-    SW_ROUTE_LOOKUP = 17
+    SW_ROUTE_LOOKUP = 17,
+    SW_SCHED_CONFIG = 18,
+    SW_SCHED_RATE = 19,
+    SW_SCHED_QUEUE = 20,
+    SW_SCHED_PORT = 21,
+    SW_SCHED_GROUP = 22,
+    SW_SCHED_QUEUE_STATE = 23
 };
 
 /* Mailbox states. */
@@ -227,6 +233,50 @@ static void *sw_worker(void *unused)
         sw_rc = ita_route_lookup(&sw_dev, sw_arg[0], sw_arg64, (unsigned)sw_arg[1], &nh, &st);
         sw_out[0] = nh;
         sw_out[1] = (uint32_t)st;
+        break;
+    }
+    /* Egress scheduler. Config: a0 period, a1 shaper overhead, a2 DWRR overhead, a3 quantum
+     * shift. Rate: a0 period, a64 rate in bit/s, a1 core clock in kHz; out0 the rate field.
+     * Queue, port, group: a0 bits 7:0 port, 15:8 queue, bit 16 DWRR member, bit 17 shaper
+     * enable, bit 18 shaper given (else NULL), bits 27:24 level; a1 weight; a2 shaper rate;
+     * a3 shaper burst. Queue state: a0 port, a1 queue; out0 deficit, out1 tokens. */
+    case SW_SCHED_CONFIG:
+        sw_rc = ita_sched_config(&sw_dev, (unsigned)sw_arg[0], (unsigned)sw_arg[1],
+                                 (unsigned)sw_arg[2], (unsigned)sw_arg[3]);
+        break;
+    case SW_SCHED_RATE:
+        sw_out[0] = ita_sched_rate(sw_arg64, (uint64_t)(uint32_t)sw_arg[1] * 1000u,
+                                   (unsigned)sw_arg[0]);
+        sw_rc = ITA_OK;
+        break;
+    case SW_SCHED_QUEUE:
+    case SW_SCHED_PORT:
+    case SW_SCHED_GROUP: {
+        ita_shaper_t sh;
+        unsigned port = (unsigned)sw_arg[0] & 0xFFu;
+        unsigned queue = ((unsigned)sw_arg[0] >> 8) & 0xFFu;
+        unsigned level = ((unsigned)sw_arg[0] >> 24) & 0xFu;
+        const ita_shaper_t *shp = (((unsigned)sw_arg[0] >> 18) & 1u) ? &sh : NULL;
+        sh.enable = ((unsigned)sw_arg[0] >> 17) & 1u;
+        sh.rate = (uint32_t)sw_arg[2];
+        sh.burst = (uint16_t)sw_arg[3];
+        if (sw_fn == SW_SCHED_QUEUE) {
+            sw_rc = ita_sched_queue(&sw_dev, port, queue, ((unsigned)sw_arg[0] >> 16) & 1u,
+                                    (unsigned)sw_arg[1], shp);
+        } else if (sw_fn == SW_SCHED_PORT) {
+            sw_rc = ita_sched_port(&sw_dev, port, shp);
+        } else {
+            sw_rc = ita_sched_group(&sw_dev, port, level, shp);
+        }
+        break;
+    }
+    case SW_SCHED_QUEUE_STATE: {
+        int32_t deficit = 0;
+        int32_t tokens = 0;
+        sw_rc = ita_sched_queue_state(&sw_dev, (unsigned)sw_arg[0], (unsigned)sw_arg[1],
+                                      &deficit, &tokens);
+        sw_out[0] = (uint32_t)deficit;
+        sw_out[1] = (uint32_t)tokens;
         break;
     }
     default:

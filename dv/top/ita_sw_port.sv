@@ -43,6 +43,12 @@ class ita_sw_port;
   localparam int SW_ROUTE_ADD = 15;
   localparam int SW_ROUTE_DELETE = 16;
   localparam int SW_ROUTE_LOOKUP = 17;
+  localparam int SW_SCHED_CONFIG = 18;
+  localparam int SW_SCHED_RATE = 19;
+  localparam int SW_SCHED_QUEUE = 20;
+  localparam int SW_SCHED_PORT = 21;
+  localparam int SW_SCHED_GROUP = 22;
+  localparam int SW_SCHED_QUEUE_STATE = 23;
   // Driver return code of success (ita_driver.h).
   localparam int ITA_OK = 0;
 

@@ -1,7 +1,7 @@
 // ita_tb_binds: binds the passive probes into the units whose interfaces the specification
 // names (interfaces chapter): the parser's bus input and result output, the exact-match
-// request, the resolver's decision output, the queue manager's non-empty flags. Port names as
-// given there; the probes drive nothing.
+// request, the resolver's decision output, the queue manager's non-empty flags, cell counts,
+// enqueue events and dequeue interface. Port names as given there; the probes drive nothing.
 `timescale 1ps / 1ps
 module ita_tb_binds;
 endmodule
@@ -41,4 +41,19 @@ bind ita_queue_manager ita_queue_probe #(
     .clk       (i_clk),
     .rst_n     (i_rst_n),
     .q_nonempty(o_q_nonempty)
+);
+
+bind ita_queue_manager ita_sched_probe #(
+    .NQ   (ita_pkg::ita_num_queues(CFG)),
+    .OCC_W(OCC_W)
+) u_tb_sched_probe (
+    .clk         (i_clk),
+    .rst_n       (i_rst_n),
+    .q_nonempty  (o_q_nonempty),
+    .q_cells     (o_q_cells),
+    .deq_req     (i_deq_valid),
+    .deq_req_qid (i_deq_qid),
+    .deq_rsp     (o_deq_valid),
+    .deq_rsp_desc(o_deq),
+    .evt_enq     (o_evt_enq)
 );

@@ -12,6 +12,7 @@ dv/env/ita_parser_probe.sv
 dv/env/ita_em_probe.sv
 dv/env/ita_resolver_probe.sv
 dv/env/ita_queue_probe.sv
+dv/env/ita_sched_probe.sv
 dv/buffer/ita_buffer_own_chk.sv
 dv/buffer/ita_buffer_own_chk_bind.sv
 dv/top/ita_top_tests_pkg.sv

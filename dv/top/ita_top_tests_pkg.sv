@@ -30,6 +30,7 @@ package ita_top_tests_pkg;
   `include "ita_test_learn_rate.sv"
   `include "ita_test_buffer_tables.sv"
   `include "ita_test_routing.sv"
+  `include "ita_test_sched.sv"
 
   function automatic ita_test_base ita_make_test(string name, ita_env env, ita_config_e config_sel);
     bit edge_cfg;
@@ -154,6 +155,20 @@ package ita_top_tests_pkg;
       "routing": begin
         ita_test_routing t;
         t = new(env, edge_cfg ? 60 : 60);
+        return t;
+      end
+      // Scheduler at the top level: Lab-min functional (weights 16 and 127), Edge-switch the
+      // figure (weights 8 to 127 over six DWRR queues).
+      "sched_top": begin
+        ita_test_sched t;
+        if (edge_cfg) return null;
+        t = new(env, name, 700, 1, '{16, 127}, 1'b0);
+        return t;
+      end
+      "sched_top_perf": begin
+        ita_test_sched t;
+        if (!edge_cfg) return null;
+        t = new(env, name, 5000, 1, '{8, 16, 32, 64, 100, 127}, 1'b1);
         return t;
       end
       default: return null;
