@@ -132,9 +132,20 @@ Prefix-match, routing and scheduler verification
 * The scheduler testbench checks each grant against the legal set (the highest ``sp_ok`` queue,
   or any ``dwrr_ok`` queue when the DWRR group wins); the DWRR round robin's order is not
   checked, only the long-run shares against the chapter's fairness bound.
-* No top-level scheduling test (mixed-size traffic into one port's queues with mixed groups and
-  weights) and no top-level test of the single-cell corner case; the corner case is exercised in
-  ``ita_sched_tb`` only.
+* ``sched_top`` (top level, Lab-min, seed 1, passes) checks the chapter's bounds per interval
+  in which every DWRR queue is backlogged. Lab-min's 16 KiB buffer holds a few frames per queue,
+  so these intervals are short (62 intervals, about 14 frames each, in seed 1) and the byte
+  shares taken over them are far from the weights (``dwrr_share_error_pct_lab_min`` 41.9 %,
+  weights 16 and 127; informative, not a target): each interval starts with the deficits left
+  by the one before, which one frame per queue can skew. The requirements' 2 % is measured in
+  Edge-switch only (``sched_top_perf``, ``dwrr_share_max_error_pct_top``, ``make perf``, weights
+  8 to 127 over six DWRR queues; weight 1 is left out of that figure because 20,000 frames give
+  a weight-1 queue about 60 frames, so one frame is 1.7 % of its share). ``sched_top_perf`` has
+  not been run yet: its figure is not measured.
+* ``sched_top`` measures work conservation only while the port shaper is disabled (phase 1):
+  with the port shaper enabled the port's token count is not observable at the top level.
+  Strict priority above the group is checked through the top queue's shaped rate (a group
+  placed above it would take that rate), not per decision.
 * ``routing`` (top level; runs and passes in Lab-min and Edge-switch, seeds 1 and 2): route
   updates under traffic change routes of address ranges that the traffic avoids and the next
   hop of one route between two forwarding next hops (its frames may take either port); a route

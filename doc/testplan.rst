@@ -219,10 +219,23 @@ Figures named here are printed as ``FIGURE`` lines by the tests and collected by
      - ``dwrr_share_max_error_pct`` (target 2), ``shaper_rate_max_error_pct`` (target 1)
      - Edge-switch seed 1, measured on the scheduler RTL before the other units were merged:
        ``dwrr_share_max_error_pct`` 0.555 (PASS), ``shaper_rate_max_error_pct`` 0.112 (PASS)
-   * - Mixed-size traffic into one port's queues with mixed groups and weights (top level)
-     - not yet written
-     - --
-     - not yet written
+   * - Mixed-size traffic into one port's queues with mixed groups and weights (top level):
+       frames of 60 to 1522 bytes from every other port into port 0, the queue from the PCP;
+       the scheduler set up through the driver's ``ita_sched_*`` calls over DPI-C (each result
+       read back and checked against the chapter); top queue strict priority above the DWRR
+       group and shaped (2 Gb/s), queues below the group's level strict priority below it,
+       port shaper (20 Gb/s) enabled under traffic; dequeues seen at the queue manager's
+       interface by a bound probe
+     - ``sched_top`` (Lab-min, ``make test``); ``sched_top_perf`` (Edge-switch, ``make perf``)
+     - the chapter's DWRR fairness bound in every interval with all DWRR queues backlogged;
+       frames below the group at most the replenish rounds of the interval; top-queue and
+       port wire bytes within the chapter's shaper bound; no idle egress cycle while an
+       unshaped queue is backlogged (port unshaped); every frame against the scoreboard and
+       the counters; ``dwrr_share_max_error_pct_top`` (target 2, Edge-switch)
+     - ``sched_top`` Lab-min seed 1 passes (1,199 frames out of port 0, 62 backlogged
+       intervals, no frame below the group in any, top-queue shaper 0.69 % off its rate, 0
+       idle cycles); its share figure (41.9 %, informative) is taken over intervals of about
+       14 frames, see the known issues; ``sched_top_perf`` not run yet
    * - Prefix match (unit): route sets of every length mix (realistic, nested, /0 with host
        lengths, every length) at random sizes up to the configured count, the realistic mix at
        the full count; random and targeted lookups at one per cycle and during inserts and

@@ -314,8 +314,11 @@ elaboration of the top level in both configurations, Verible format; the top-lev
 (including the three scheduler registers from the register description), ``random_unicast``
 (both configurations, seeds 1 and 2), ``line_rate``, ``burst_accept``, ``cpu_write_race``,
 ``counters``, ``rx_error``, ``exhaustion``, ``mac_fill``, ``sim``, ``sw_driver``: all pass;
-``idle_latency`` stays at 42.4 cycles (its known failure, unchanged). No top-level test
-enables a DWRR group or a shaper yet. The scheduler testbench and the reference model of the
+``idle_latency`` stays at 42.4 cycles (its known failure, unchanged). At the top level,
+``sched_top`` (Lab-min, ``make test``) and ``sched_top_perf`` (Edge-switch, ``make perf``) set
+up a DWRR group between strict-priority queues, a queue shaper and a port shaper through the
+driver, and check the bounds of this chapter on the dequeues seen at the queue manager's
+interface (see the test plan for what was run). The scheduler testbench and the reference model of the
 eligible set, DWRR and shapers are written from this chapter apart from the RTL
 (``dv/egress``); its results and the figures ``dwrr_share_max_error_pct`` and
 ``shaper_rate_max_error_pct`` are reported with it, not here.
