@@ -58,11 +58,6 @@ Missed targets and failing tests
   per second (seed 1, ``make test``), target 50, on the merged design; the exact-match engine
   measured 56.7 before the other units were merged (fewer lookups per cycle reach the engine's
   idle slots behind the merged resolver and front end; not analysed further).
-* ``ita_sched_tb.cover`` and ``ita_sched_tb.edge1`` (scheduler unit testbench, ``known-fail``):
-  every grant is in the model's legal set, but the requirements' corner case (enqueue and
-  dequeue of a single-cell queue in one cycle while its shaper runs out of tokens) is reached 2
-  or 3 times where the testbench requires 5 (Lab-min seed 2, Edge-switch seeds 1 and 2);
-  Lab-min seed 1 reaches it and passes.
 * ``ita_bufq_chain_tb.copies_lab`` (``known-fail``): the queue manager's copy port deadlocks in
   Lab-min while a multicast pair waits for room in the hand-off to the replicator (see "Buffer
   and queue core" below). A known hang of the copy path: multicast is not used until the

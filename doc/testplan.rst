@@ -211,9 +211,10 @@ Figures named here are printed as ``FIGURE`` lines by the tests and collected by
        deficits and token counts, the DWRR fairness bound of the chapter
      - ``ita_sched_tb`` (unit, ``dv/egress``; Edge-switch and Lab-min)
      - every grant checked; the corner case counted (below)
-     - on the merged design every grant is in the legal set in every run; Lab-min seed 1
-       passes; Lab-min seed 2 and Edge-switch seeds 1 and 2 reach the corner case below fewer
-       times than required (``ita_sched_tb.cover``, ``ita_sched_tb.edge1``, known-fail)
+     - on the merged design every grant is in the legal set in every run; with the corner
+       queue refilled at each of its dequeues (not only at those that run its shaper out),
+       ``ita_sched_tb.cover`` (Lab-min and Edge-switch, seed 2) and ``ita_sched_tb.edge1``
+       (seed 1) pass, reaching the corner case 29, 29 and 26 times (5 required)
    * - DWRR shares within 2 % of the weights over 20,000 mixed-size packets; shaper rates
      - ``ita_sched_tb`` with ``PERF=1`` (Edge-switch, ``make perf``)
      - ``dwrr_share_max_error_pct`` (target 2), ``shaper_rate_max_error_pct`` (target 1)
@@ -309,10 +310,17 @@ Corner cases
      - ``ita_sched_tb`` (unit): the highest SP queue of a port holds one packet, is refilled in
        the cycle of its dequeue request, and its shaper goes negative with the frame; lower
        queues stay backlogged, so an early grant would be seen. The queue manager's side of
-       the same cycle is in ``ita_qm_tb``; no top-level test
-     - occurrences counted (at least 5 required)
-     - before the merge: Lab-min reached 11 times at seed 1, 28 at seed 2; on the merged design
-       2 to 3 times at Lab-min seed 2 and Edge-switch seeds 1 and 2 (known-fail, below 5)
+       the same cycle is in ``ita_qm_tb``. Top level: ``sched_corner`` (both configurations):
+       single-cell frames into one shaped queue of port 1 at about its rate, at most two cells
+       held for the port (``ADM_PORT_LIMIT``), a burst so small that every frame takes the
+       bucket negative; a probe bound into the queue manager counts the cycles with the
+       queue's one cell, its enqueue (``o_evt_enq``) and its dequeue request (``i_deq_valid``);
+       each next request of the queue after the refills the chapter requires, its rate within
+       the shaper bound, every frame against the scoreboard and the counters
+     - occurrences counted (at least 5 required in ``ita_sched_tb``, 10 in ``sched_corner``)
+     - ``sched_corner`` Lab-min seed 1 passes: 73 occurrences in 2,638 dequeues, 226,872 wire
+       bytes in 113,539 cycles at 10 Gb/s (227,078 expected); ``ita_sched_tb``: see the row
+       of the scheduler testbench
    * - Enqueue and dequeue on a queue holding one single-cell packet in one cycle (without a
        shaper)
      - ``ita_bufq_chain_tb`` phase ``single_cell`` (both configurations): each packet is

@@ -470,12 +470,14 @@ module ita_sched_tb #(
       port_last_wire[p] = len + m.shaper_ovh;
       if (port_first_grant[p] < 0) port_first_grant[p] = cycle;
       port_last_grant[p] = cycle;
-      // The corner case: a single-packet queue refilled in the cycle of its dequeue request,
-      // with a shaper whose tokens this frame takes negative.
-      if (int'(gq) == corner_qid && single && m.b_enable[gq] &&
-          m.tokens[gq] - (longint'(len + m.shaper_ovh) <<< 13) < 0) begin
+      // The corner case: the single-packet queue is refilled in the cycle of each dequeue
+      // request, so it never empties and every one of its grants is a candidate; a hit is a
+      // grant whose frame takes the shaper's tokens negative.
+      if (int'(gq) == corner_qid && single) begin
+        if (m.b_enable[gq] && m.tokens[gq] - (longint'(len + m.shaper_ovh) <<< 13) < 0) begin
+          corner_hits++;
+        end
         pkts[gq].push_back(rand_len());
-        corner_hits++;
       end
       lat     = $urandom_range(lat_max, 1);
       r.cycle = cycle + lat;
@@ -789,8 +791,9 @@ module ita_sched_tb #(
   endtask
 
   // The requirements' corner case: queue cq, the highest SP queue of its port, holds one
-  // packet; in the cycle of its dequeue request a new packet is enqueued (so the queue stays
-  // backlogged) and the dequeued frame takes its shaper negative. The model then refuses any
+  // packet; in the cycle of each of its dequeue requests a new packet is enqueued (so the queue
+  // stays backlogged with one packet), and the hits are the dequeues whose frame takes its
+  // shaper negative. The model then refuses any
   // grant of the queue until a refill makes the count non-negative; the lower queues of the
   // port stay backlogged, so a shaper that missed the charge would let cq win at once.
   task automatic phase_corner();

@@ -232,7 +232,23 @@ class ita_test_sched extends ita_test_base;
     end
   endtask
 
-  // One frame to a station of port CONGESTED in VLAN 100 (tagged), of len bytes, queue q.
+  // Points the probe's log at egress port p (DWRR queues in mask), installs the stations and
+  // returns those of port p in VLAN 100 (reached with a tagged frame, whose PCP picks the queue).
+  task automatic watch_port_stations(input int unsigned p, input longint unsigned mask,
+                                     output ita_station to_p[$]);
+    ita_sched_log::port      = p;
+    ita_sched_log::qpp       = env.qpp;
+    ita_sched_log::dwrr_mask = mask;
+    ita_sched_log::clear();
+    env.install_stations(4, 0);
+    to_p.delete();
+    foreach (env.stations[i]) begin
+      if (env.stations[i].port == p && env.stations[i].vid == 12'd100)
+        to_p.push_back(env.stations[i]);
+    end
+  endtask
+
+  // One frame from port p to a station of its sequence (VLAN 100, tagged), len bytes, queue q.
   function automatic ita_frame make_frame(int unsigned p, int unsigned q, int unsigned len);
     ita_frame    f;
     int unsigned shift;
@@ -456,6 +472,7 @@ class ita_test_sched extends ita_test_base;
     longint unsigned run_e       [$];
     longint unsigned send_start;
     longint unsigned c1_start;
+    longint unsigned mask;
     int unsigned     n;
     if (!$value$plusargs("sched_frames=%d", n)) n = frames_per_port;
     void'($value$plusargs("sched_level=%d", level));
@@ -469,16 +486,9 @@ class ita_test_sched extends ita_test_base;
     driver_setup();
     ita_log::info($sformatf("driver set-up: %0d calls, %0d results checked", n_calls, n_checked));
     if (ita_log::n_errors != 0) return;
-    ita_sched_log::port      = CONGESTED;
-    ita_sched_log::qpp       = env.qpp;
-    ita_sched_log::dwrr_mask = 0;
-    foreach (dwrr_q[i]) ita_sched_log::dwrr_mask |= longint'(1) << dwrr_q[i];
-    ita_sched_log::clear();
-    env.install_stations(4, 0);
-    foreach (env.stations[i]) begin
-      if (env.stations[i].port == CONGESTED && env.stations[i].vid == 12'd100)
-        to_congested.push_back(env.stations[i]);
-    end
+    mask = 0;
+    foreach (dwrr_q[i]) mask |= longint'(1) << dwrr_q[i];
+    watch_port_stations(CONGESTED, mask, to_congested);
     // Admission: alpha = 1 on every queue index (admission chapter, "Registers").
     for (int unsigned k = 0; k < env.qpp; k++) env.regs.wr(16'h0240 + 16'(4 * k), 32'h6);
     env.line_rate_unicast(60);

@@ -31,6 +31,7 @@ package ita_top_tests_pkg;
   `include "ita_test_buffer_tables.sv"
   `include "ita_test_routing.sv"
   `include "ita_test_sched.sv"
+  `include "ita_test_sched_corner.sv"
 
   function automatic ita_test_base ita_make_test(string name, ita_env env, ita_config_e config_sel);
     bit edge_cfg;
@@ -169,6 +170,11 @@ package ita_top_tests_pkg;
         ita_test_sched t;
         if (!edge_cfg) return null;
         t = new(env, name, 5000, 1, '{8, 16, 32, 64, 100, 127}, 1'b1);
+        return t;
+      end
+      "sched_corner": begin
+        ita_test_sched_corner t;
+        t = new(env, 3000);
         return t;
       end
       default: return null;
