@@ -128,9 +128,10 @@ packet against the reference model.
   and SLVERR on a timeout; 64-bit frame and byte counters per port, per queue and per drop
   reason with atomic snapshot. `sw/` has the register header generated from the SystemRDL
   description and a small C driver (MAC table, routes and next hops, learning and aging,
-  scheduler, counters, interrupts); the top-level tests `sw_driver`, `routing` and
-  `sim_scenario` run its MAC, route, port, counter and interrupt calls against the simulated
-  block through DPI-C (its scheduler and learning calls are not yet run by a test).
+  scheduler, counters, interrupts); the top-level tests `sw_driver`, `routing`,
+  `sim_scenario`, `sched_top` and `sched_corner` run its MAC, route, port, counter, interrupt
+  and scheduler calls against the simulated block through DPI-C (its learning calls are not
+  yet run by a test).
 - **Technology**: every RAM behind a wrapper that maps it onto the ASAP7 macros, clock gates and
   synchronizers behind common cells; both configurations lint clean (Verilator -Wall, slang),
   elaborate in Yosys without latches, loops or undriven nets, and pass their tests.
