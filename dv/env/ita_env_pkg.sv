@@ -16,6 +16,7 @@ package ita_env_pkg;
   `include "ita_rep_obs.sv"
   // Observability unit inputs.
   `include "ita_obs_probe.sv"
+  `include "ita_sched_log.sv"
   // Transactions and agents.
   `include "ita_frame.sv"
   `include "ita_port_driver.sv"

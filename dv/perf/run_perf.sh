@@ -10,7 +10,8 @@
 # SWEEP_PARTS parallel parts; make test runs a sample of the lengths only), incast_7to1, the
 # exact-match fill testbench (MAC table fill at the first failed insert, random and sequential
 # keys), learn_rate (stations learned per second at line rate from new sources), line_rate_edited
-# (routed 64-byte frames, each edited, 20,000 packets) and the parser's
+# (routed 64-byte frames, each edited, 20,000 packets), sched_top_perf (DWRR shares and shapers
+# at the top level over 20,000 frames) and the parser's
 # shared-word backlog in its unit testbench (ita_parser_tb.perf), the prefix-match and
 # scheduler unit testbenches (route capacity and lookup rate; DWRR shares and shaper rates),
 # mcast_rate (line-rate 1-to-8 multicast of 256-byte frames from one port: ingress drops and
@@ -37,7 +38,8 @@ parts="${SWEEP_PARTS:-8}"
 # (<log name>|<test>|<plusargs>).
 runs=("line_rate|line_rate|" "burst_accept|burst_accept|" "idle_latency|idle_latency|"
       "line_rate_65b|line_rate_65b|" "incast_7to1|incast_7to1|"
-      "line_rate_mixed|line_rate_mixed|" "learn_rate|learn_rate|")
+      "line_rate_mixed|line_rate_mixed|" "learn_rate|learn_rate|"
+      "sched_top_perf|sched_top_perf|")
 # Line-rate 1-to-8 multicast of 256-byte frames from one port (ita_test_mcast_rate).
 runs+=("mcast_rate|mcast_rate|")
 # Packet editor: routed 64-byte frames, each with a MAC rewrite, a TTL decrement and a checksum
@@ -153,7 +155,8 @@ for f in line_rate_64b_packets line_rate_64b_drops parser_accept_per_cycle \
          shaper_rate_max_error_pct \
          multicast_1to8_256b_ingress_drops multicast_1to8_256b_copies_per_packet \
          line_rate_64b_edited_drops idle_latency_routed_cycles trace_record_mismatches \
-         counter_mismatches_after_random_run; do
+         counter_mismatches_after_random_run dwrr_share_max_error_pct_top \
+         shaper_rate_max_error_pct_top; do
   src=("$logs"/*.log)
   [ "$f" = line_rate_sweep_worst_drops ] && src=("$logs/sweep_figure.log")
   line="$(grep -h "^FIGURE $f " "${src[@]}" 2>/dev/null | tail -1)"

@@ -62,6 +62,12 @@ class ita_sw_port;
   localparam int SW_FROZEN = 54;
   localparam int SW_CAP_STATUS = 55;
   localparam int SW_TRACE_STATUS = 56;
+  localparam int SW_SCHED_CONFIG = 18;
+  localparam int SW_SCHED_RATE = 19;
+  localparam int SW_SCHED_QUEUE = 20;
+  localparam int SW_SCHED_PORT = 21;
+  localparam int SW_SCHED_GROUP = 22;
+  localparam int SW_SCHED_QUEUE_STATE = 23;
   // Driver return code of success (ita_driver.h).
   localparam int ITA_OK = 0;
 

@@ -1,7 +1,7 @@
 // ita_tb_binds: binds the passive probes into the units whose interfaces the specification
 // names (interfaces chapter): the parser's bus input and result output, the exact-match
-// request, the resolver's decision output, the queue manager's non-empty flags, the
-// replicator's hand-off and copy ports. Port names as
+// request, the resolver's decision output, the queue manager's non-empty flags, cell counts,
+// enqueue events and dequeue interface, the replicator's hand-off and copy ports. Port names as
 // given there; the probes drive nothing.
 `timescale 1ps / 1ps
 module ita_tb_binds;
@@ -94,4 +94,19 @@ bind ita_observe ita_obs_evt_probe u_tb_obs_evt_probe (
     .evt_enq  (i_evt_enq),
     .evt_deq  (i_evt_deq),
     .evt_tx   (i_evt_tx)
+);
+
+bind ita_queue_manager ita_sched_probe #(
+    .NQ   (ita_pkg::ita_num_queues(CFG)),
+    .OCC_W(OCC_W)
+) u_tb_sched_probe (
+    .clk         (i_clk),
+    .rst_n       (i_rst_n),
+    .q_nonempty  (o_q_nonempty),
+    .q_cells     (o_q_cells),
+    .deq_req     (i_deq_valid),
+    .deq_req_qid (i_deq_qid),
+    .deq_rsp     (o_deq_valid),
+    .deq_rsp_desc(o_deq),
+    .evt_enq     (o_evt_enq)
 );

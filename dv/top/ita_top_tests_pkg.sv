@@ -47,6 +47,8 @@ package ita_top_tests_pkg;
   `include "ita_test_obs_freeze.sv"
   `include "ita_test_obs_trace.sv"
   `include "ita_test_obs_counters.sv"
+  `include "ita_test_sched.sv"
+  `include "ita_test_sched_corner.sv"
 
   function automatic ita_test_base ita_make_test(string name, ita_env env, ita_config_e config_sel);
     bit edge_cfg;
@@ -247,6 +249,25 @@ package ita_top_tests_pkg;
       "obs_counters": begin
         ita_test_obs_counters t;
         t = new(env, edge_cfg ? 60 : 120);
+        return t;
+      end
+      // Scheduler at the top level: Lab-min functional (weights 16 and 127), Edge-switch the
+      // figure (weights 8 to 127 over six DWRR queues).
+      "sched_top": begin
+        ita_test_sched t;
+        if (edge_cfg) return null;
+        t = new(env, name, 700, 1, '{16, 127}, 1'b0);
+        return t;
+      end
+      "sched_top_perf": begin
+        ita_test_sched t;
+        if (!edge_cfg) return null;
+        t = new(env, name, 5000, 1, '{8, 16, 32, 64, 100, 127}, 1'b1);
+        return t;
+      end
+      "sched_corner": begin
+        ita_test_sched_corner t;
+        t = new(env, 3000);
         return t;
       end
       default: return null;

@@ -150,9 +150,11 @@ packet against the reference model.
   freeze) and a packet tracer for injected frames, with interrupts (observability chapter).
   `sw/` has the register header generated from the SystemRDL
   description and a small C driver (MAC table, routes and next hops with their edit fields,
-  the editor's port settings, learning and aging, scheduler, counters, interrupts); the top-level tests `sw_driver`, `routing` and
-  `sim_scenario` run its MAC, route, port, counter and interrupt calls against the simulated
-  block through DPI-C (its scheduler and learning calls are not yet run by a test).
+  the editor's port settings, learning and aging, scheduler, counters, interrupts); the top-level tests `sw_driver`, `routing`,
+  `sim_scenario`, `sched_top`, `sched_corner`, `mcast_driver`, `queue_tables` and `obs_counters`
+  run its MAC, route, port, counter, interrupt, scheduler, multicast, queue and observability
+  calls against the simulated block through DPI-C (its learning calls are not yet run by a
+  test).
 - **Technology**: every RAM behind a wrapper that maps it onto the ASAP7 macros, clock gates and
   synchronizers behind common cells; both configurations lint clean (Verilator -Wall, slang),
   elaborate in Yosys without latches, loops or undriven nets, and pass their tests.
