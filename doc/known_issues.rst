@@ -111,10 +111,6 @@ Packet editor
 * Latency: the editor adds three cycles between the cell-read response and the egress FIFO
   write (stages E0, E1, E2), and a frame that shrinks, or grows past a word, writes its last
   word from an extra slot (about six cycles later for a one-word frame in Edge-switch).
-* ``ita_ctrl_tb`` (control-unit testbench) was not rerun after the ``EDIT_PORT`` registers
-  were added: its build did not finish within the time of this change (stopped after 35
-  minutes). The top-level ``registers`` test checks the new registers against the generated
-  register table and passes in both configurations.
   ``make elab`` was not run on the design with the editor; lint (Verilator ``-Wall``, slang) of
   the top level in both configurations was.
 * Timing: the editor's modules, the egress reader, the next-hop table and the editor's control
@@ -250,12 +246,6 @@ Weaknesses of the design
     not writable) and relies on software to keep the list consistent with the link words
     (queue manager chapter, "Table access"); the hardware checks only that the queue is
     stopped and not being flushed.
-  * ``ita_ctrl_tb`` was not rerun after the queue registers (0x0D00 - 0x0D14) and interrupt bit
-    10 were added: its model was updated (the block counted as mapped and not modelled, the
-    interrupt registers eleven bits wide), but its build did not complete within this work's
-    run (the Verilator front end took over 40 minutes on a loaded machine). The top-level
-    ``registers`` test, which checks the new registers from the register description and
-    independently, passes in both configurations.
   * Stop and flush: a flush releases one entry about every five core cycles (one dequeue in
     flight, ``DEQ_MIN_GAP`` apart); its settle time of eight cycles assumes that the egress
     scheduler issues no dequeue of a queue later than eight cycles after the queue's flag
@@ -448,12 +438,6 @@ Multicast, flooding and mirroring
   order, latency 68.8 / 73.0 / 76.0 core cycles (min / mean / max); that run failed on the
   model's counters (the copy to the group's explicitly named ingress port counted as a drop).
   The current version of the test was not run on this branch.
-* ``ita_ctrl_tb`` (control-unit testbench) was not rerun after the register map gained the
-  0x0700 block and table code 17: its register model was extended (those addresses mapped,
-  their values not modelled, as for the routing and scheduler registers; undefined table codes
-  from 18), but its build did not complete in time for this change. The top-level
-  ``registers`` test, which checks every register's reset value and access type from the
-  register description, passes in both configurations.
 * ``duplicates``: the replicator's table-request capture and memory port repeat the next-hop
   table's shape (the same access protocol), and its two RAM ports (group and list) repeat one
   shape; not factored into a shared cell.
@@ -526,9 +510,6 @@ Observability unit
   through a 576-way priority chain that the loop-based select synthesized into. The select is
   now one indexed multiplexer (``ita_stats_bank``); its re-timing is stated in the
   observability chapter's verification status.
-* The control-unit testbench (``ita_ctrl_tb``) was updated for the observability register port,
-  interrupt bits 6 to 8 and the refused snapshot go, but its build had not completed by the end
-  of this work, so it was not run on this design.
 
 Observability verification
 --------------------------
