@@ -121,10 +121,11 @@ Prefix-match, routing and scheduler verification
   40, 80 and 127 over 20,000 frames of 60 to 1522 bytes; 0.112 %, target 1, queue shapers 10
   Mb/s to 25 Gb/s and port shapers 2, 10 and 20 Gb/s). These figures were measured on the
   scheduler RTL before the other units were merged, and not again on the merged design.
-* ``sched_corner`` is listed for both configurations but has run in Lab-min only (seed 1,
-  passes, 73 occurrences); its Edge-switch run and ``sched_top_perf`` were not run, and the
-  unit figures ``dwrr_share_max_error_pct`` and ``shaper_rate_max_error_pct`` were not measured
-  again on the merged design.
+* ``sched_top_perf`` (Edge-switch, ``make perf``) was not run, so
+  ``dwrr_share_max_error_pct_top`` is not measured; the unit figures
+  ``dwrr_share_max_error_pct`` and ``shaper_rate_max_error_pct`` were not measured again on the
+  merged design. ``sched_corner`` ran in both configurations (seed 1: Lab-min 73 occurrences,
+  Edge-switch 56; both pass).
 * The scheduler model takes the refill tick of each cycle from the design's time-base register
   (``tick_r``, a hierarchical probe): the chapter fixes the period, not the phase. The testbench
   checks the period between ticks after the first interval following a reset or a change of P.

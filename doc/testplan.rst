@@ -318,9 +318,9 @@ Corner cases
        each next request of the queue after the refills the chapter requires, its rate within
        the shaper bound, every frame against the scoreboard and the counters
      - occurrences counted (at least 5 required in ``ita_sched_tb``, 10 in ``sched_corner``)
-     - ``sched_corner`` Lab-min seed 1 passes: 73 occurrences in 2,638 dequeues, 226,872 wire
-       bytes in 113,539 cycles at 10 Gb/s (227,078 expected); ``ita_sched_tb``: see the row
-       of the scheduler testbench
+     - ``sched_corner`` seed 1 passes in both configurations: Lab-min 73 occurrences in 2,638
+       dequeues (226,872 wire bytes in 113,539 cycles at 10 Gb/s, 227,078 expected),
+       Edge-switch 56 in 2,643; ``ita_sched_tb``: see the row of the scheduler testbench
    * - Enqueue and dequeue on a queue holding one single-cell packet in one cycle (without a
        shaper)
      - ``ita_bufq_chain_tb`` phase ``single_cell`` (both configurations): each packet is
