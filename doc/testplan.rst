@@ -236,7 +236,8 @@ Figures named here are printed as ``FIGURE`` lines by the tests and collected by
      - on the merged design every grant is in the legal set in every run; with the corner
        queue refilled at each of its dequeues (not only at those that run its shaper out),
        ``ita_sched_tb.cover`` (Lab-min and Edge-switch, seed 2) and ``ita_sched_tb.edge1``
-       (seed 1) pass, reaching the corner case 29, 29 and 26 times (5 required)
+       (seed 1) pass, reaching the corner case 29, 29 and 26 times (5 required);
+       ``ita_sched_tb`` (Lab-min, seed 1) passes
    * - DWRR shares within 2 % of the weights over 20,000 mixed-size packets; shaper rates
      - ``ita_sched_tb`` with ``PERF=1`` (Edge-switch, ``make perf``)
      - ``dwrr_share_max_error_pct`` (target 2), ``shaper_rate_max_error_pct`` (target 1)
@@ -348,9 +349,9 @@ Corner cases
        each next request of the queue after the refills the chapter requires, its rate within
        the shaper bound, every frame against the scoreboard and the counters
      - occurrences counted (at least 5 required in ``ita_sched_tb``, 10 in ``sched_corner``)
-     - ``sched_corner`` Lab-min seed 1 passes: 73 occurrences in 2,638 dequeues, 226,872 wire
-       bytes in 113,539 cycles at 10 Gb/s (227,078 expected); ``ita_sched_tb``: see the row
-       of the scheduler testbench
+     - ``sched_corner`` seed 1 passes in both configurations: Lab-min 73 occurrences in 2,638
+       dequeues (226,872 wire bytes in 113,539 cycles at 10 Gb/s, 227,078 expected),
+       Edge-switch 56 in 2,643; ``ita_sched_tb``: see the row of the scheduler testbench
    * - Enqueue and dequeue on a queue holding one single-cell packet in one cycle (without a
        shaper)
      - ``ita_bufq_chain_tb`` phase ``single_cell`` (both configurations): each packet is
