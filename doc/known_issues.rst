@@ -63,6 +63,14 @@ Missed targets and failing tests
   measured 56.7 before the other units were merged (fewer lookups per cycle reach the engine's
   idle slots behind the merged resolver and front end; not analysed further).
 
+* ``mcast_driver`` (top level, Lab-min, ``known-fail``): after the group members are changed
+  through the C driver while frames run, the end-of-run counter check finds one copy (an
+  82-byte frame) counted on another queue than the model's (queue frame and byte counters off
+  by one frame on two queues, seed 1). It passed before the packet editor was merged; since
+  then every copy is edited through its node's edit index, and the test's versions of a group
+  in change carry those indices. The cause (the test's binding of a copy to a group version,
+  or the design) is not analysed.
+
 Features not built yet
 ----------------------
 
