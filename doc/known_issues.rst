@@ -517,8 +517,9 @@ Observability unit
   Lab-min meets 625 MHz with +271.9 ps worst slack (119,590 cells); Edge-switch missed by
   -240.1 ps (2 endpoints, 190,092 cells) on the histogram bank's per-row snapshot state, read
   through a 576-way priority chain that the loop-based select synthesized into. The select is
-  now one indexed multiplexer (``ita_stats_bank``); its re-timing is stated in the
-  observability chapter's verification status.
+  now one indexed multiplexer (``ita_stats_bank``): with it ``make synth UNIT=ita_observe
+  CONFIG=edge_switch`` reports no failing endpoint at 625 MHz (188,899 cells, worst negative
+  slack 0.0 ps). Lab-min was not timed again after the change.
 
 Observability verification
 --------------------------
