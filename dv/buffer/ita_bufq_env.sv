@@ -44,7 +44,9 @@ class ita_bufq_env;
     d           = '0;
     d.src_port  = p.port;
     d.frame_len = ita_pkg::ita_len_t'(p.len());
-    d.mirror    = 1'($urandom);
+    // A mirror or flood decision is handed to the replicator like a group (queue manager
+    // chapter); this mix names replication by mcast only.
+    d.mirror    = 1'b0;
     d.trace     = 1'($urandom);
     d.edit      = ita_pkg::ita_edit_t'({$urandom, $urandom, $urandom});
     pick        = $urandom_range(99);
