@@ -34,30 +34,20 @@ Missed targets and failing tests
   whole configurations were not synthesized and timed again in this release: the last whole
   figures (-231 ps Lab-min, -6,087 ps Edge-switch, ``make synth``) were of the previous buffer
   and queue core and no longer describe the design. No placed run (``make pnr``) exists.
-* CI time: ``make test`` (209 runs of 84 testbench builds) took about 30 minutes on 8 cores in
-  an earlier run of this release (with other jobs on the machine); ``.ci/run`` runs lint, elab
-  and formal beside it (about 9 minutes of one core together). ``.ci/run`` on a clean clone
-  took 1,887 s (test 1,869 s, lint 180 s, elab 232 s and formal 13 s beside it) on 8 cores
-  shared with a synthesis run. The aim of ten minutes is missed in every measured run. The
-  control-unit testbench's build (``ita_ctrl_tb``, then one 1,800-line module of tasks) ended
-  last in that run: Verilator's front end alone took about 20 minutes of one core on it. That
-  testbench is now class-based (one class per file): one configuration builds in about a
-  minute (Verilator 3.6 s, C++ compile 57 s on one core of a machine with a load of 18 on 8
-  cores, with the Verilator run-time library); ``make test TESTS=^ita_ctrl_tb$`` (2 builds, 4
-  runs, JOBS=2) took 98 s, all 4 runs pass. The test runner now starts a run as soon as its
-  build is done and a slot is free (long runs before the remaining builds) and orders the
-  builds by cost (top level first, then the unit builds by the size of their sources); it was
-  run on subsets only: 15 unit and script runs of 6 builds (JOBS=2, 136 s, all pass), and the
-  top-level ``registers`` test in both configurations with ``ita_sync_2ff_tb`` (JOBS=2, all 5
-  runs pass; the two top-level builds took about 20 minutes (Lab-min) and 32 minutes
-  (Edge-switch) on a machine with a load of about 20 on 8 cores, the runs 55 s and 87 s; the
-  Lab-min run started as soon as its build was done, before the unit builds). Neither the whole
-  ``make test`` nor ``.ci/run`` was run after these changes (the machine was shared, at most
-  two jobs), so the whole-suite time is not measured: the remaining long pole is expected to
-  be the Edge-switch top-level build (3 to 6 minutes of one idle core) followed by its longest runs
-  (``line_rate_mixed``, ``routing``: up to 7 minutes each). Not done: moving functional
-  top-level runs from Edge-switch to Lab-min, and faster Verilator options for long runs.
-
+* CI time: the aim of ten minutes is missed. ``.ci/run`` on a clean clone of this release (86
+  testbench builds, 244 runs, 8 cores, with a few other jobs on the machine for part of it) took
+  1,842 s: test 1,817 s, with lint 188 s, elab 222 s and formal 11 s beside it; lint, elab and
+  formal passed, and ``make test`` had 234 passes, 4 known fails and 6 failures, all of them
+  ``ita_qm_tb`` (its random decisions set the new ``flood`` bit, which hands the packet to a
+  replicator that the bench does not model). That bench was corrected after the run and its six
+  runs pass (``make test TESTS=^ita_qm_tb$``); ``.ci/run`` was not run again. The earlier long
+  pole, the control-unit testbench's build (a 1,800-line module of tasks that Verilator
+  inlined at every call, about 20 minutes of front end), is gone: the bench is class-based and
+  builds in about a minute. The test runner starts a run as soon as its build is done and
+  builds the costly testbenches first. What remains long: the two top-level builds (about 10
+  minutes each on the loaded machine) and the Edge-switch top-level runs (up to about 7
+  minutes each). Not done: moving functional top-level runs from Edge-switch to Lab-min, and
+  faster Verilator options for long runs.
 * ``learn_rate`` (top level, Edge-switch, ``known-fail``; ``make perf``): 48.3 million stations
   per second (seed 1, ``make test``), target 50, on the merged design; the exact-match engine
   measured 56.7 before the other units were merged (fewer lookups per cycle reach the engine's

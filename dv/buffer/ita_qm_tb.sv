@@ -196,6 +196,8 @@ module ita_qm_tb #(
     p.dec.mcast_group = '0;
     p.dec.mirror      = 1'b0;
     p.dec.mirror_port = '0;
+    // A flood decision is handed to the replicator, which this bench does not model.
+    p.dec.flood       = 1'b0;
     p.dec.dst_port    = ita_port_t'(qid / QPP);
     p.dec.queue_id    = ita_queue_t'(qid % QPP);
     if (qid / QPP == NA - 1) begin
