@@ -40,7 +40,8 @@ done < "$table"
 [ ${#rows[@]} -gt 0 ] || { echo "mutants: FAIL no mutant in the table"; exit 1; }
 
 # Schemata: writes <out>/<id>.result "invalid <why>" for a row that cannot be applied.
-printf '%s\n' "${rows[@]}" | python3 - "$src" "$out" << 'PY'
+printf '%s\n' "${rows[@]}" > "$out/rows.tsv"
+applied="$(python3 - "$src" "$out" << 'PY'
 import os, re, sys
 src, out = sys.argv[1], sys.argv[2]
 ON = "ita_mut_pkg::ita_mut_on({})"
@@ -48,7 +49,8 @@ ASSIGN = re.compile(r"^(\s*)assign\s+([^=]+?)\s*=(?!=)\s*(.*;)$")
 LABEL = re.compile(r"^(\s*)((?:default|[\w']+(?:\s*,\s*[\w']+)*))\s*:(?!:)\s*(\S.*;)$")
 STMT = re.compile(r"^(\s*)(\S.*;)$")
 files = {}
-for row in sys.stdin.read().splitlines():
+applied = 0
+for row in open(os.path.join(out, "rows.tsv")).read().splitlines():
     num, mid, path, line, old, new = row.split("\t")[:6]
     def invalid(why):
         open(os.path.join(out, mid + ".result"), "w").write("invalid " + why + "\n")
@@ -79,9 +81,18 @@ for row in sys.stdin.read().splitlines():
         invalid(f"line {line} of {path} is not one whole statement")
         continue
     lines[k] = schema
+    applied += 1
 for path, lines in files.items():
     open(os.path.join(src, path), "w", encoding="utf-8").write("\n".join(lines))
+print(applied)
 PY
+)"
+found="$(grep -rho 'ita_mut_pkg::ita_mut_on(' "$src/rtl" | wc -l)"
+invalid_rows="$(ls "$out"/*.result 2> /dev/null | wc -l)"
+if [ "$applied" != "$found" ] || [ $((applied + invalid_rows)) -ne ${#rows[@]} ]; then
+  echo "mutants: FAIL schemata: $applied applied, $found found in the copy, $invalid_rows invalid"
+  exit 1
+fi
 
 # The copy's test list: the baseline of each test and configuration, then one line per mutant
 # with +MUTANT=<row>; each on the first seed. Run i of dv/run_tests.sh is line i of this list.

@@ -16,8 +16,9 @@
 // 5. the learn limit of one port: two of four new stations learned, two refused and counted;
 // 6. a learn to the entry being looked up in the same cycle: a continuous stream to one
 //    station while it moves between two ports; frames in the window may take either port.
-// After every phase: learned entries per port, LEARN_NEW, LEARN_MOVES, LEARN_LOST_LIMIT and a
-// SEARCH of every model entry; the scoreboard checks every frame; strict counters at the end.
+// After every phase: learned entries per port, LEARN_NEW, LEARN_MOVES, LEARN_LOST_LIMIT, no
+// learn lost (IRQ_RAW) and a SEARCH of every model entry; the scoreboard checks every frame;
+// strict counters at the end.
 class ita_test_learning extends ita_test_base;
   int unsigned per_port;
   bit          rx_error_only;  // learn_rx_error: phases 1 and 2 with errored frames only
@@ -34,10 +35,15 @@ class ita_test_learning extends ita_test_base;
   endfunction
 
   task automatic settle(string phase);
+    logic [31:0] raw;
     env.drain(20000, 2000000, 1'b0);
     cycles(500);
     env.check_learning(phase);
     env.check_mac_table(phase);
+    // No phase offers more new stations than the learn queue holds, so no learn is lost.
+    env.regs.rd(ita_regs::A_IRQ_RAW, raw);
+    if (raw[ita_ctrl_pkg::IRQ_LEARN_LOST])
+      ita_log::error($sformatf("%s: IRQ_RAW.learn_lost set, a learn was lost", phase));
   endtask
 
   // Phase 1: one MAC in eight VLANs, six in buckets, two in the CAM.
