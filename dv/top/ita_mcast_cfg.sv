@@ -125,6 +125,29 @@ class ita_mcast_cfg;
     if (ok) mc.write_node(n, port, queue, edit_idx);
   endtask
 
+  // The clear sweep after reset (multicast replicator chapter): every group entry and every
+  // list node reads zero. All of them in Lab-min; past 256 entries the first and the last 64
+  // of each table, where a sweep that starts or stops early leaves an entry behind.
+  task automatic check_clear(string when);
+    logic                     [31:0] v;
+    ita_pkg::ita_tbl_status_e        st;
+    for (int unsigned t = 0; t < 2; t++) begin
+      ita_pkg::ita_table_e table_id;
+      int unsigned         n;
+      table_id = (t == 0) ? ita_pkg::TBL_MCAST : ita_pkg::TBL_MCAST_LIST;
+      n        = (t == 0) ? mc.n_groups : mc.n_nodes;
+      for (int unsigned i = 0; i < n; i++) begin
+        if (n > 256 && i >= 64 && i + 64 < n) continue;
+        tbl_read(table_id, i, v, st);
+        if (st != ita_pkg::TBL_OK || v != 0) begin
+          ita_log::error($sformatf(
+                         "%s: %s entry %0d reads %08x (%s)", when, table_id.name(), i, v, st.name()
+                         ));
+        end
+      end
+    end
+  endtask
+
   // Every group and node the model holds, read back through the table access.
   task automatic check_tables(string when);
     logic                     [31:0] v;

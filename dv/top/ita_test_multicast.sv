@@ -1,12 +1,13 @@
 // ita_test_multicast: multicast groups, flooding and mirroring at the top level against the
-// reference model (ita_mcast_model). Groups of random members (MAC ports and the CPU port,
-// random queues, with and without ingress pruning, one empty group, one group index past the
-// table) are set up through the table access and read back; group MAC entries, a mirrored
-// group entry and a mirrored unicast station are installed. Random mixes of unicast, group,
-// broadcast and unknown-unicast frames run on every MAC port with MISS_FLOOD and broadcast
-// flooding, under egress back-pressure and pause, with tuser errors on the last beat (group
-// and flood frames among them: the buffer manager aborts them after their cells were
-// allocated, and no copy may leave) and on earlier beats, through these phases:
+// reference model (ita_mcast_model). After reset every group entry and list node must read
+// zero (the clear sweep; all of them in Lab-min). Groups of random members (MAC ports and the
+// CPU port, random queues, with and without ingress pruning, one empty group, one group index
+// past the table) are set up through the table access and read back; group MAC entries, a
+// mirrored group entry and a mirrored unicast station are installed. Random mixes of unicast,
+// group, broadcast and unknown-unicast frames run on every MAC port with MISS_FLOOD and broadcast
+// flooding, under egress back-pressure and pause, with tuser errors on the last beat (group and
+// flood frames among them: the buffer manager aborts them after their cells were allocated, and no
+// copy may leave) and on earlier beats, through these phases:
 //   1. FLOOD_ALL, ingress mirroring of port 1 to a MAC port;
 //   2. FLOOD_PORT (flood groups on some ports, the others flood all), mirror to the CPU port
 //      (trap header mirror flag, TRAP_MIRROR);
@@ -91,6 +92,7 @@ class ita_test_multicast extends ita_test_base;
     int unsigned ng;
     mcfg = new(env);
     mcfg.wait_ready();
+    mcfg.check_clear("after reset");
     env.install_stations(3, 1);
     ng = mcfg.mc.n_groups;
     // Groups 0 .. ng-3 random (group ng-2 stays empty); a group MAC entry per group, and one
