@@ -717,6 +717,39 @@ Last ``make sim`` run (``dv/sim/run_sim.sh``, Edge-switch, seed 1): 3,200 frames
 error, 445 malformed, 152 same port; latency 41.1 / 172.1 / 2198.5 core cycles (min, mean,
 max) under random egress back-pressure.
 
+Mutants
+-------
+
+``make mutants`` (``dv/mutants/run_mutants.sh``) runs the 30 deliberate test bugs of
+``dv/mutants/mutants.tsv``: one-line faults of the RTL, each with its old and new text and the
+test that must catch it, in the smallest configuration that has the line (a unit testbench
+where one holds the line, else a Lab-min top-level test), on the first seed of that test's
+``dv/tests.list`` line.
+
+Pool and draw. The pool is every logic line of ``rtl/*/*.sv`` at the commit named in the
+table's header (``dv/mutants/pool.sh``: statements and expressions; no comments, declarations,
+ports, instance connections, loop headers, elaboration checks or assertions): 6,390 lines of
+every unit, the common cells and their technology wrappers included. One fixed permutation
+(``shuf`` with an ``openssl`` key stream as its random source; the command is in the table's
+header) was walked from the top, each line classed control (state machines, handshakes,
+arbiters, counters, pointers, flags) or data. Its first 30 lines held 13 control and 17 data
+lines; the draw went on down the same permutation for control lines only, dropping the data
+lines past the fifteenth, so the table holds 15 of each (permutation lines 1-25, 27-29, 33 and
+36). Each line got one fault of the usual kinds: an operator, a constant, an inverted
+condition, a wrong index or operand.
+
+How it runs. The runner copies the repository and never touches the product. In the copy each
+table line holds both texts, selected at run time (a mutant schema: the old text, or the new
+one when the run has ``+MUTANT=<row>``; ``dv/mutants/ita_mut_pkg.sv``, listed first in the
+copy's file lists only); a row whose line no longer holds its old text, or is not one whole
+statement, is reported invalid. The copy's test list holds every named test once without
+``+MUTANT`` (its baseline, which must pass) and once per mutant, and ``dv/run_tests.sh`` runs it,
+so each testbench and configuration is built once: seven unit testbenches and the Lab-min top
+level. A mutant is killed when its test fails with a verdict of its own (a check, an RTL
+assertion, the cycle watchdog); a build error, a wall-clock time-out, a crash without an error
+message or a failing baseline is no kill. The target passes when every mutant is killed but
+at most two survivors that the table waives with a reason.
+
 Not covered at the top level
 ----------------------------
 

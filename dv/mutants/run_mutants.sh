@@ -10,7 +10,8 @@
 # a wall-clock time-out, a crash without an error message, a line that no longer holds the
 # table's old text, or a failing baseline is no kill and is reported as invalid. Passes when
 # every mutant is killed, apart from at most two survivors that the table waives with a reason.
-# Usage: run_mutants.sh <build dir>   Environment: JOBS (default 2), MUTANTS (id regex).
+# Usage: run_mutants.sh <build dir>   Environment: JOBS (default 2), MUTANTS (id regex),
+# MUTANTS_CHECK=1 (only check that every row applies to the tree).
 set -uo pipefail
 root="$(cd "$(dirname "$0")/../.." && pwd)"
 build="${1:-build}"
@@ -67,7 +68,8 @@ for row in open(os.path.join(out, "rows.tsv")).read().splitlines():
     a, b = ASSIGN.match(text), ASSIGN.match(mutated)
     la, lb = LABEL.match(text), LABEL.match(mutated)
     if a and b and a.group(2) == b.group(2):
-        schema = f"{a.group(1)}assign {a.group(2)} = {on} ? ({b.group(3)[:-1]}) : ({a.group(3)[:-1]});"
+        rhs_new, rhs_old = b.group(3)[:-1], a.group(3)[:-1]
+        schema = f"{a.group(1)}assign {a.group(2)} = {on} ? ({rhs_new}) : ({rhs_old});"
     elif text.lstrip().startswith("assign"):
         invalid("an assign whose left-hand side changes has no schema")
         continue
@@ -92,6 +94,15 @@ invalid_rows="$(ls "$out"/*.result 2> /dev/null | wc -l)"
 if [ "$applied" != "$found" ] || [ $((applied + invalid_rows)) -ne ${#rows[@]} ]; then
   echo "mutants: FAIL schemata: $applied applied, $found found in the copy, $invalid_rows invalid"
   exit 1
+fi
+
+if [ "${MUTANTS_CHECK:-0}" = 1 ]; then
+  for f in "$out"/*.result; do
+    [ -f "$f" ] && echo "INVALID  $(basename "$f" .result): $(cat "$f")"
+  done
+  echo "mutants: $applied of ${#rows[@]} rows apply to the tree (nothing run: MUTANTS_CHECK=1)"
+  [ "$applied" -eq ${#rows[@]} ]
+  exit
 fi
 
 # The copy's test list: the baseline of each test and configuration, then one line per mutant
