@@ -61,15 +61,58 @@ Missed targets and failing tests
   in change carry those indices. The cause (the test's binding of a copy to a group version,
   or the design) is not analysed.
 
+Deliberate test bugs (``make mutants``)
+---------------------------------------
+
+The 30 one-line faults of ``dv/mutants/mutants.tsv`` and their results are in the test plan
+(Mutants). Not killed, or not run as listed:
+
+* ``m02`` (``ita_ctrl_l3_regs``, ``L3_STATUS`` read as the inverse of the prefix engine's
+  ready input) survived ``ita_ctrl_tb`` (Lab-min, seed 1): the testbench's register model does
+  not predict the bits that hardware sets in the other units' registers.
+* ``m13`` (``ita_parse_issue``, a new packet's tag taken from the packet before) survived
+  ``ita_parser_tb.lab`` (seed 1); not analysed.
+* ``m15`` (``ita_rep_walk``, the copy-slot index of a list node one too high) survived
+  ``multicast`` (Lab-min, seed 1): node copies keep their order in the slots, and only a packet
+  that fills every copy slot (a group of every MAC port and the CPU port, plus a mirror copy)
+  loses a copy, which the test's random groups did not draw. A group of that size with
+  mirrored frames to it is the missing test; it was not written in this release.
+* ``m16`` (``ita_stats_bank``, the forwarded value of the operation three ahead taken as a row
+  never written) survived ``counters`` (Lab-min, seed 1): the count of a row is lost only when
+  the same row is updated by operations exactly three cycles apart with other rows between,
+  which random traffic at the top level did not produce. No test drives that forwarding case;
+  the statistics bank has no testbench of its own.
+* ``m30`` (``ita_stats_counters``, the snapshot-valid flag forced on) survived ``obs_hist``
+  (Lab-min, seed 1): the test's read of every snapshot bin after reset, which the observability
+  chapter requires to be zero before the first snapshot, still reads zero with the fault, so
+  those reads do not depend on the flag. A case where they would (a snapshot read after a core
+  reset that follows a snapshot) is not tested; not analysed further.
+* ``m28`` (``ita_buffer_walker``, its busy flag without the drop queue) survived
+  ``ita_bufq_chain_tb`` (Lab-min, seed 1) and is waived: with the fault, exhaustion of a later
+  cell is declared in the one or two cycles in which a drop-queue job waits for an idle walker,
+  which the buffer manager chapter forbids (an avoidable abort). No test aims at that window;
+  the chained testbench's model accepts any exhaustion abort that the held cells make possible.
+* ``m22`` (``ita_parse_stage``, the link_b packet's input fields) is waived as harmless by
+  reasoning: the value reaches only that packet's decoder fields, which the stage drops, and no
+  decoder reads its input fields for its link. An eqy proof of one stage (``STAGE_ETH``,
+  Lab-min) did not finish its partitioning in 20 minutes and was stopped; no proof is in the
+  repository.
+* ``m09`` (``ita_ctrl_axil_tracker``, the access tag one too high) and ``m29``
+  (``ita_ctrl_regfile``, the table command's go flag always set) make ``ita_ctrl_tb`` hang: its
+  simulation time limit (50 ms) comes after the 300 s wall-clock limit of the run, which is no
+  kill, so both rows are reported invalid.
+* ``make mutants`` therefore fails in this release (5 survivors and 2 invalid rows besides the
+  two waived). Each mutant ran on the first seed of its test only, on the RTL of this release;
+  the rows were last checked to apply with ``MUTANTS_CHECK=1``. The learning and multicast
+  checks added for the table ran in Lab-min only (seed 1), not in Edge-switch.
+
 Features not built yet
 ----------------------
 
 * A deeper cuckoo search for a 97 % MAC table fill.
-* ``make pnr`` is not implemented (it fails with a message); ``make mutants`` runs, but its
-  table of deliberate test bugs (``dv/mutants/mutants.tsv``) is empty in this release, so it
-  fails; ``make coverage`` is implemented and was run on a part of the suite only (89.6 % of
-  the RTL's lines, 90.8 % of its branches, from ``random_unicast`` and two unit tests); it is
-  not part of ``.ci/run``.
+* ``make pnr`` is not implemented (it fails with a message); ``make coverage`` is implemented
+  and was run on a part of the suite only (89.6 % of the RTL's lines, 90.8 % of its branches,
+  from ``random_unicast`` and two unit tests); it is not part of ``.ci/run``.
 * ``make sim SCENARIO=`` takes ports, MAC entries, the miss policy, egress back-pressure and
   pause, and traffic; routes, next hops, scheduler and admission settings are not scenario keys
   yet. The unit-bench package (``ita_ub_pkg``: verdict, errors, seed, time limit, clock)

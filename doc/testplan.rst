@@ -750,6 +750,65 @@ assertion, the cycle watchdog); a build error, a wall-clock time-out, a crash wi
 message or a failing baseline is no kill. The target passes when every mutant is killed but
 at most two survivors that the table waives with a reason.
 
+Results (``make mutants`` with ``JOBS=2``, seed 1 of each test, on the RTL of this release): 21
+killed, 5 survived, 2 waived survivors, 2 invalid, of 30; the target fails. The run took 63
+minutes on a machine shared with other jobs (load about 30 on 8 cores): one Lab-min top-level
+build (23 minutes), seven unit-testbench builds and 45 runs (15 baselines, 30 mutants), the
+last two the control testbench's hangs of ``m09`` and ``m29`` up to the 300 s wall-clock limit.
+Checks added so that the table's faults are caught: ``learning`` reads ``IRQ_RAW.learn_lost``
+after every phase (no phase may lose a learn; ``m12`` was caught before that by the learn
+queue's assertion); ``multicast`` reads every group entry and list node after reset (the clear
+sweep), which caught ``m17`` (a sweep that starts at entry 1), since the test's own set-up
+writes entry 0 before any use; the control testbench's register model now predicts the RW bits
+of the other units' registers (routing, scheduler, observability, multicast, queue manager and
+editor blocks) from their reset values and writes, where it read them unchecked before, which
+caught ``m01`` and ``m14`` (the seven control-unit rows were run again with it, 577 s).
+Not killed (each in the known-issues list): ``m02`` (``L3_STATUS`` from the prefix engine's
+ready input: hardware-set bits are not predicted), ``m13`` (the parser's new-packet tag taken
+from the packet before: not analysed), ``m15`` (a full group with a mirror copy is never
+drawn), ``m16`` (no test updates one statistics row three cycles apart), ``m30`` (the
+snapshot-valid flag forced on: the snapshot bins that ``obs_hist`` reads after reset still read
+zero, so those reads do not depend on it; not analysed further); waived: ``m22`` (harmless: the
+link_b packet's input fields reach only fields the stage drops) and ``m28`` (the walker's busy
+flag without its drop queue: no test reaches the one- or two-cycle window); invalid: ``m09``
+and ``m29`` (the control testbench hangs; its 50 ms simulation limit comes after the 300 s
+wall-clock limit, which is no kill).
+
+===  =============================  =======  ============================================  ========
+Id   Module, line                   Kind     Test (configuration)                          Result
+===  =============================  =======  ============================================  ========
+m01  ``ita_ctrl_regfile`` 765       data     ``ita_ctrl_tb`` (Lab-min)                     killed
+m02  ``ita_ctrl_l3_regs`` 83        data     ``ita_ctrl_tb`` (Lab-min)                     survived
+m03  ``ita_stats_bank`` 366         data     ``counters`` (Lab-min)                        killed
+m04  ``ita_fifo_sync`` 194          control  ``ita_fifo_sync_tb.ram_beh`` (depth 16, RAM)  killed
+m05  ``ita_lpm_update_mem`` 48      control  ``ita_lpm_tb`` (Lab-min)                      killed
+m06  ``ita_action_resolver`` 310    data     ``random_unicast`` (Lab-min)                  killed
+m07  ``ita_em_ctrl`` 749            data     ``ita_exact_match_tb`` (Lab-min)              killed
+m08  ``ita_buffer_manager`` 149     control  ``ita_bufq_tb`` (Lab-min)                     killed
+m09  ``ita_ctrl_axil_tracker`` 143  control  ``ita_ctrl_tb`` (Lab-min)                     invalid
+m10  ``ita_egress_port_tx`` 76      data     ``random_unicast`` (Lab-min)                  killed
+m11  ``ita_obs_regs`` 183           control  ``obs_freeze`` (Lab-min)                      killed
+m12  ``ita_em_learn_in`` 60         control  ``learning`` (Lab-min)                        killed
+m13  ``ita_parse_issue`` 118        data     ``ita_parser_tb.lab`` (Lab-min)               survived
+m14  ``ita_obs_regs`` 159           data     ``ita_ctrl_tb`` (Lab-min)                     killed
+m15  ``ita_rep_walk`` 319           data     ``multicast`` (Lab-min)                       survived
+m16  ``ita_stats_bank`` 262         control  ``counters`` (Lab-min)                        survived
+m17  ``ita_rep_tables`` 68          control  ``multicast`` (Lab-min)                       killed
+m18  ``ita_ctrl_l3_regs`` 64        control  ``ita_ctrl_tb`` (Lab-min)                     killed
+m19  ``ita_action_resolver`` 184    data     ``learning`` (Lab-min)                        killed
+m20  ``ita_action_resolver`` 143    control  ``random_unicast`` (Lab-min)                  killed
+m21  ``ita_em_hitbits`` 140         data     ``aging`` (Lab-min)                           killed
+m22  ``ita_parse_stage`` 51         data     ``ita_parser_tb.lab`` (Lab-min)               waived
+m23  ``ita_lpm_pkg`` 105            data     ``ita_lpm_tb`` (Lab-min)                      killed
+m24  ``ita_egress_reader`` 234      data     ``random_unicast`` (Lab-min)                  killed
+m25  ``ita_res_pkg`` 121            data     ``routing`` (Lab-min)                         killed
+m26  ``ita_parse_result_queue`` 54  control  ``ita_parser_tb.lab`` (Lab-min)               killed
+m27  ``ita_ctrl_regfile`` 340       control  ``ita_ctrl_tb`` (Lab-min)                     killed
+m28  ``ita_buffer_walker`` 231      control  ``ita_bufq_chain_tb`` (Lab-min)               waived
+m29  ``ita_ctrl_regfile`` 430       control  ``ita_ctrl_tb`` (Lab-min)                     invalid
+m30  ``ita_stats_counters`` 316     control  ``obs_hist`` (Lab-min)                        survived
+===  =============================  =======  ============================================  ========
+
 Not covered at the top level
 ----------------------------
 

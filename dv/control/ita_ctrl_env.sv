@@ -127,7 +127,7 @@ class ita_ctrl_env;
     end
     exp = m.exp_value(a, known);
     if (resp !== OKAY) ita_ub::fail($sformatf("%s: read %04h: response %0d", what, a, resp));
-    else if (known && d !== exp)
+    else if (known && ((d ^ exp) & m.cmp_mask(a)) != '0)
       ita_ub::fail($sformatf("%s: read %04h = %08h, expected %08h", what, a, d, exp));
     else if (a == A_SCRATCH && m.m_stale_scratch) begin
       if (d !== m.m_scratch && d !== m.m_scratch_alt)

@@ -85,7 +85,11 @@ class ita_ctrl_phase_concurrent extends ita_ctrl_phase;
                        "concurrent: unmapped read %04h response %0d data %08h", ra, rresp_v, rdv));
       end else if (rresp_v !== OKAY) begin
         ita_ub::fail($sformatf("concurrent: read %04h response %0d", ra, rresp_v));
-      end else if (known && rdv !== old_exp && rdv !== new_exp) begin
+      end else if (known && (((rdv ^ old_exp) & m.cmp_mask(
+              ra
+          )) != '0) && (((rdv ^ new_exp) & m.cmp_mask(
+              ra
+          )) != '0)) begin
         ita_ub::fail($sformatf(
                      "concurrent: read %04h = %08h, expected %08h or %08h (write %04h)",
                      ra,

@@ -24,7 +24,7 @@ class ita_ctrl_phase_reset_values extends ita_ctrl_phase;
       logic [ 1:0] resp;
       logic [31:0] care;
       void'(m.exp_value(m.regs[i].addr, known));
-      if (known) continue;
+      if (known && (m.cmp_mask(m.regs[i].addr) == '1)) continue;
       care = ~m.regs[i].hw;
       env.rd(m.regs[i].addr, d, resp);
       if (resp !== OKAY || (d & care) !== (m.regs[i].reset & m.regs[i].impl & care))

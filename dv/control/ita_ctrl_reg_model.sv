@@ -46,6 +46,7 @@ class ita_ctrl_reg_model;
   bit m_snap_busy;
   bit m_stale_scratch;  // a write answered by the control-side timeout may land later
   logic [31:0] m_scratch_alt;
+  logic [31:0] m_other[logic [15:0]];  // RW bits of the other units' registers
 
   function new(virtual ita_ctrl_if vif, ita_cfg_t cfg);
     ita_reg_desc_t irq_desc;
@@ -130,6 +131,7 @@ class ita_ctrl_reg_model;
   endfunction
 
   function automatic void reset();
+    m_other.delete();
     m_scratch    = '0;
     m_irq_raw    = '0;
     m_irq_en     = '0;
@@ -214,11 +216,41 @@ class ita_ctrl_reg_model;
         return {8'd0, m_result};
       end
       A_SNAP_CTRL: return {23'd0, m_snap_busy, 6'd0, m_snap_clear, 1'b0};
-      // Registers of the other units: mapped (register table), value not modelled here.
+      // Registers of the other units (register table): their RW bits that hardware does not
+      // change, from the reset value and the writes (cmp_mask); unmapped: zero.
       default: begin
-        known = !is_mapped(w);
-        return '0;
+        known = !is_mapped(w) || (other_mask(w) != '0);
+        return is_mapped(w) ? other_value(w) : '0;
       end
+    endcase
+  endfunction
+
+  function automatic logic [31:0] other_mask(logic [15:0] w);
+    ita_reg_desc_t d;
+    d = desc(w);
+    return d.rw & ~d.hw & ~d.wo1 & ~d.w1c;
+  endfunction
+
+  function automatic logic [31:0] other_value(logic [15:0] w);
+    return m_other.exists(w) ? m_other[w] : (desc(w).reset & other_mask(w));
+  endfunction
+
+  // Bits of a read that exp_value predicts: all of them, but the RW bits alone of the
+  // registers of the other units.
+  function automatic logic [31:0] cmp_mask(logic [15:0] a);
+    logic        [15:0] w;
+    int unsigned        p;
+    w = {a[15:2], 2'b00};
+    if (!is_mapped(w) || is_port_reg(w, p)) return '1;
+    if (w >= A_LEARN_NEW && w <= A_AGE_SWEEPS) return '1;
+    if (w >= A_TBL_WDATA0 && w < A_TBL_RDATA0 + 16'h10) return '1;
+    case (w)
+      A_ID, A_VERSION, A_CFG_PORTS, A_CFG_BUFFER, A_CFG_MAC, A_CFG_ROUTES, A_CFG_TABLES,
+          A_CFG_CAPTURE, A_SCRATCH, A_IRQ_STATUS, A_IRQ_ENABLE, A_IRQ_RAW, A_AGE_CTRL,
+          A_AGE_TIME, A_AGE_STATUS, A_MISS_POLICY, A_FREE_CELLS, A_PORT_CELL_LIMIT, A_TBL_CMD,
+          A_TBL_INDEX, A_TBL_STATUS, A_TBL_RESULT_INDEX, A_SNAP_CTRL:
+      return '1;
+      default: return other_mask(w);
     endcase
   endfunction
 
@@ -294,7 +326,7 @@ class ita_ctrl_reg_model;
         v            = merge({30'd0, m_snap_clear, 1'b0}, d, s);
         m_snap_clear = v[1];
       end
-      default:    ;
+      default:    if (is_mapped(w)) m_other[w] = merge(other_value(w), d, s) & other_mask(w);
     endcase
   endfunction
 

@@ -197,8 +197,10 @@ above were timed alone. No placed run exists (`make pnr` is not implemented).
 ## Not built yet
 
 The packet tracer's lookup, admission, replication and editor fields; `make pnr`
-(fails with a message). `make mutants` runs its table of deliberate test bugs, which is empty
-in this release, so it fails.
+(fails with a message). `make mutants` runs its 30 deliberate test bugs (one-line RTL faults
+drawn with `shuf` across the units, half in control logic, `dv/mutants/mutants.tsv`): 21 are
+killed, 5 survive, 2 survivors are waived and 2 rows make the control testbench hang, so the
+target fails (test plan, known issues).
 
 ## Known issues
 
