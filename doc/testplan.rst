@@ -762,7 +762,8 @@ sweep), which caught ``m17`` (a sweep that starts at entry 1), since the test's 
 writes entry 0 before any use; the control testbench's register model now predicts the RW bits
 of the other units' registers (routing, scheduler, observability, multicast, queue manager and
 editor blocks) from their reset values and writes, where it read them unchecked before, which
-caught ``m01`` and ``m14`` (the seven control-unit rows were run again with it, 577 s).
+caught ``m01`` and ``m14`` (the seven control-unit rows were run again with it, 577 s;
+``ita_ctrl_tb`` passes with it in both configurations on seeds 1 and 2).
 Not killed (each in the known-issues list): ``m02`` (``L3_STATUS`` from the prefix engine's
 ready input: hardware-set bits are not predicted), ``m13`` (the parser's new-packet tag taken
 from the packet before: not analysed), ``m15`` (a full group with a mirror copy is never
