@@ -1,13 +1,21 @@
 #!/usr/bin/env bash
-# Regenerates the header-parser corpus with scapy and fails when the committed
-# dv/tests/cases/parser_corpus.hex differs. Python without scapy is a FAIL, never a skip.
-# Usage: check_corpus.sh [seed, ignored]   (PYTHON selects the interpreter, default python3)
+# Regenerates a scapy corpus and fails when the committed file differs: the header-parser
+# corpus dv/tests/cases/parser_corpus.hex (parser, the default) or the packet-editor corpus
+# dv/tests/cases/edit_corpus.hex (edit). Python without scapy is a FAIL, never a skip.
+# Usage: check_corpus.sh [seed, ignored] [parser|edit]   (PYTHON selects the interpreter,
+# default python3)
 set -uo pipefail
 root="$(cd "$(dirname "$0")/../.." && pwd)"
 py="${PYTHON:-python3}"
+case "${2:-parser}" in
+  parser) gen=gen_corpus.py ;;
+  edit) gen=gen_edit_corpus.py ;;
+  *) echo "FAIL corpus_check: unknown corpus '$2'"; exit 1 ;;
+esac
+name="${2:-parser}_corpus_check"
 cd "$root"
 if ! "$py" -c 'import scapy' > /dev/null 2>&1; then
-  echo "FAIL parser_corpus_check: $py cannot import scapy"
+  echo "FAIL $name: $py cannot import scapy"
   exit 1
 fi
-"$py" dv/corpus/gen_corpus.py --check dv/tests/cases/parser_corpus.hex
+"$py" "dv/corpus/$gen" --check

@@ -18,7 +18,7 @@ Usage: gen_corpus.py [--out FILE]   write the corpus
        gen_corpus.py --check [FILE]  regenerate and fail (exit 1) if FILE differs
 """
 
-import argparse
+import os
 import random
 import sys
 
@@ -26,6 +26,9 @@ from scapy.all import (  # pylint: disable=no-name-in-module
     IP, TCP, UDP, Dot1AD, Dot1Q, Ether, IPv6, IPv6ExtHdrDestOpt, IPv6ExtHdrFragment,
     IPOption_NOP, IPv6ExtHdrHopByHop, IPv6ExtHdrRouting, PadN, Raw, bind_layers, conf,
     load_contrib)
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import ita_corpus_file  # noqa: E402  pylint: disable=wrong-import-position
 
 load_contrib("mpls")
 from scapy.contrib.mpls import MPLS  # noqa: E402  pylint: disable=wrong-import-position
@@ -613,38 +616,16 @@ def render(packets, command):
     for index, (name, frame) in enumerate(packets):
         res = dissect(frame)
         lines.append("pkt %d %s %d" % (index, name, len(frame)))
-        for pos in range(0, len(frame), 32):
-            lines.append(" ".join("%02x" % x for x in frame[pos:pos + 32]))
+        lines += ita_corpus_file.hex_lines(frame)
         lines.append(res.line())
     lines.append("end %d" % len(packets))
     return "\n".join(lines) + "\n"
 
 
 def main():
-    parser = argparse.ArgumentParser(description=__doc__.split("\n")[0])
-    parser.add_argument("--out", default=DEFAULT_OUT)
-    parser.add_argument("--check", nargs="?", const=DEFAULT_OUT, default=None)
-    args = parser.parse_args()
-    text = render(build_corpus(), "python3 dv/corpus/gen_corpus.py --out " + DEFAULT_OUT)
-    if args.check is not None:
-        try:
-            with open(args.check, encoding="ascii") as handle:
-                committed = handle.read()
-        except OSError as err:
-            print("FAIL parser_corpus_check: %s" % err)
-            return 1
-        if committed != text:
-            print("FAIL parser_corpus_check: %s differs from the generator's output"
-                  % args.check)
-            return 1
-        print("%s matches the generator's output (%d packets)"
-              % (args.check, text.count("\npkt ")))
-        print("PASS parser_corpus_check")
-        return 0
-    with open(args.out, "w", encoding="ascii") as handle:
-        handle.write(text)
-    print("wrote %s (%d packets)" % (args.out, text.count("\npkt ")))
-    return 0
+    return ita_corpus_file.main(
+        __doc__, "dv/corpus/gen_corpus.py", DEFAULT_OUT, lambda command: render(build_corpus(), command),
+        "parser_corpus_check", "pkt", "packets")
 
 
 if __name__ == "__main__":
