@@ -1264,3 +1264,40 @@ int ita_trace_read(const ita_dev_t *dev, unsigned record, uint32_t words[4 * ITA
     }
     return ITA_OK;
 }
+
+/* ------------------------------------------------------------------------------------------ */
+/* Admission                                                                                  */
+/* ------------------------------------------------------------------------------------------ */
+
+int ita_adm_limits(const ita_dev_t *dev, uint32_t global_cells, uint32_t trap_cells)
+{
+    int rc;
+    if (global_cells > ITA_REGS__ADM_GLOBAL_LIMIT__CELLS_bm ||
+        trap_cells > ITA_REGS__ADM_TRAP_LIMIT__CELLS_bm) {
+        return ITA_ERR_ARG;
+    }
+    rc = ita_reg_write(dev, REG(ADM_GLOBAL_LIMIT), global_cells);
+    if (rc != ITA_OK) {
+        return rc;
+    }
+    return ita_reg_write(dev, REG(ADM_TRAP_LIMIT), trap_cells);
+}
+
+int ita_adm_port_limit(const ita_dev_t *dev, unsigned port, uint32_t cells)
+{
+    if (port >= dev->num_ports || cells > ITA_REGS__ADM_PORT_LIMITX__CELLS_bm) {
+        return ITA_ERR_ARG;
+    }
+    return ita_reg_write(dev, (uint16_t)(REG(ADM_PORT_LIMIT) + 4u * port), cells);
+}
+
+int ita_adm_queue(const ita_dev_t *dev, unsigned queue, unsigned alpha_code, uint32_t min_cells)
+{
+    if (queue >= dev->queues_per_port || alpha_code > ITA_REGS__ADM_QUEUEX__ALPHA_bm ||
+        min_cells > (ITA_REGS__ADM_QUEUEX__MIN_CELLS_bm >> ITA_REGS__ADM_QUEUEX__MIN_CELLS_bp)) {
+        return ITA_ERR_ARG;
+    }
+    return ita_reg_write(dev, (uint16_t)(REG(ADM_QUEUE) + 4u * queue),
+                         ((uint32_t)alpha_code << ITA_REGS__ADM_QUEUEX__ALPHA_bp) |
+                             (min_cells << ITA_REGS__ADM_QUEUEX__MIN_CELLS_bp));
+}

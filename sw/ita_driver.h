@@ -474,6 +474,15 @@ int ita_trace_status(const ita_dev_t *dev, ita_trace_status_t *status);
 int ita_trace_read(const ita_dev_t *dev, unsigned record,
                    uint32_t words[4 * ITA_TRACE_WORDS]);
 
+/* Admission of the queue manager (registers ADM_GLOBAL_LIMIT, ADM_TRAP_LIMIT, ADM_PORT_LIMIT
+ * and ADM_QUEUE; limits in 64-byte cells). ita_adm_limits sets the limit of all queues
+ * together and that of the CPU port's queues; ita_adm_port_limit that of one MAC port's
+ * queues; ita_adm_queue the dynamic threshold of queue index queue of every port: alpha code
+ * 0 to 9 (alpha = 2^(code - 6)), 10 to 15 no dynamic threshold, and its guaranteed cells. */
+int ita_adm_limits(const ita_dev_t *dev, uint32_t global_cells, uint32_t trap_cells);
+int ita_adm_port_limit(const ita_dev_t *dev, unsigned port, uint32_t cells);
+int ita_adm_queue(const ita_dev_t *dev, unsigned queue, unsigned alpha_code, uint32_t min_cells);
+
 #ifdef __cplusplus
 }
 #endif

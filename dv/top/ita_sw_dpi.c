@@ -67,7 +67,18 @@ enum {
     SW_FREEZE = 53,
     SW_FROZEN = 54,
     SW_CAP_STATUS = 55,
-    SW_TRACE_STATUS = 56
+    SW_TRACE_STATUS = 56,
+    /* Scenario set-up (make sim SCENARIO=) */
+    SW_NEXTHOP_WRITE = 60,
+    SW_ROUTER_MAC = 61,
+    SW_L3_CONFIG = 62,
+    SW_L3_WAIT = 63,
+    SW_PORT_LEARNING = 64,
+    SW_AGING_CONFIG = 65,
+    SW_EDIT_PORT = 66,
+    SW_ADM_LIMITS = 67,
+    SW_ADM_PORT = 68,
+    SW_ADM_QUEUE = 69
 };
 
 /* Mailbox states. */
@@ -217,6 +228,82 @@ static void sw_mcast_call(void)
         sw_rc = ita_mac_insert_action(&sw_dev, &e, &a, &v, &st);
         sw_out[0] = v;
         sw_out[1] = (uint32_t)st;
+        break;
+    default:
+        sw_rc = ITA_ERR_ARG;
+        break;
+    }
+}
+
+/* The scenario set-up functions. Arguments: NEXTHOP_WRITE a0 index, a1 bits 1:0 action, 5:2
+ * port, 7:6 VLAN op, 9:8 MPLS op, bit 10 two labels, bit 11 QinQ TPID, 14:12 PCP, bit 15 DEI,
+ * 18:16 MPLS TC, bit 19 MPLS TTL given, 27:20 MPLS TTL; a2 bits 11:0 VID, 31:12 label 0; a3
+ * label 1; a64 destination MAC (a group entry: the group) (out1 status). ROUTER_MAC a0 port,
+ * a64 MAC. L3_CONFIG a0 L3_CTRL, a1 router IPv4 address, a64 router IPv6 address bits 127:64,
+ * a2 its bits 63:32, a3 its bits 31:0. L3_WAIT a0 polls. PORT_LEARNING a0 port, a1 learn,
+ * a2 move trap, a3 limit. AGING_CONFIG a0 enable, a1 seconds. EDIT_PORT a0 port, a1 untag_default.
+ * ADM_LIMITS a0 global cells, a1 trap cells; ADM_PORT a0 port, a1 cells; ADM_QUEUE a0 queue,
+ * a1 alpha code, a2 guaranteed cells. */
+static void sw_scenario_call(void)
+{
+    ita_nexthop_t nh;
+    ita_tbl_status_t st = ITA_TBL_OK;
+    uint32_t v6[4];
+    uint32_t f = (uint32_t)sw_arg[1];
+    switch (sw_fn) {
+    case SW_NEXTHOP_WRITE:
+        memset(&nh, 0, sizeof(nh));
+        nh.action = f & 0x3u;
+        nh.port = (f >> 2) & 0xFu;
+        nh.vlan_op = (f >> 6) & 0x3u;
+        nh.mpls_op = (f >> 8) & 0x3u;
+        nh.mpls_two = (int)((f >> 10) & 0x1u);
+        nh.vlan_qinq = (int)((f >> 11) & 0x1u);
+        nh.vlan_pcp = (f >> 12) & 0x7u;
+        nh.vlan_dei = (int)((f >> 15) & 0x1u);
+        nh.mpls_tc = (f >> 16) & 0x7u;
+        nh.mpls_ttl_set = (int)((f >> 19) & 0x1u);
+        nh.mpls_ttl = (f >> 20) & 0xFFu;
+        nh.vid = (uint16_t)((uint32_t)sw_arg[2] & 0xFFFu);
+        nh.label0 = ((uint32_t)sw_arg[2] >> 12) & 0xFFFFFu;
+        nh.label1 = (uint32_t)sw_arg[3] & 0xFFFFFu;
+        nh.dmac = sw_arg64 & 0xFFFFFFFFFFFFull;
+        nh.group = (unsigned)(sw_arg64 & 0x3FFu);
+        sw_rc = ita_nexthop_write(&sw_dev, (uint32_t)sw_arg[0], &nh, &st);
+        sw_out[1] = (uint32_t)st;
+        break;
+    case SW_ROUTER_MAC:
+        sw_rc = ita_router_mac_set(&sw_dev, (unsigned)sw_arg[0], sw_arg64);
+        break;
+    case SW_L3_CONFIG:
+        v6[0] = (uint32_t)sw_arg[3];
+        v6[1] = (uint32_t)sw_arg[2];
+        v6[2] = (uint32_t)sw_arg64;
+        v6[3] = (uint32_t)(sw_arg64 >> 32);
+        sw_rc = ita_l3_config(&sw_dev, (uint32_t)sw_arg[0], (uint32_t)sw_arg[1], v6);
+        break;
+    case SW_L3_WAIT:
+        sw_rc = ita_l3_wait_ready(&sw_dev, (unsigned)sw_arg[0]);
+        break;
+    case SW_PORT_LEARNING:
+        sw_rc = ita_port_learning(&sw_dev, (unsigned)sw_arg[0], sw_arg[1], sw_arg[2],
+                                  (uint16_t)sw_arg[3]);
+        break;
+    case SW_AGING_CONFIG:
+        sw_rc = ita_aging_config(&sw_dev, sw_arg[0], (uint32_t)sw_arg[1]);
+        break;
+    case SW_EDIT_PORT:
+        sw_rc = ita_edit_port_set(&sw_dev, (unsigned)sw_arg[0], sw_arg[1]);
+        break;
+    case SW_ADM_LIMITS:
+        sw_rc = ita_adm_limits(&sw_dev, (uint32_t)sw_arg[0], (uint32_t)sw_arg[1]);
+        break;
+    case SW_ADM_PORT:
+        sw_rc = ita_adm_port_limit(&sw_dev, (unsigned)sw_arg[0], (uint32_t)sw_arg[1]);
+        break;
+    case SW_ADM_QUEUE:
+        sw_rc = ita_adm_queue(&sw_dev, (unsigned)sw_arg[0], (unsigned)sw_arg[1],
+                              (uint32_t)sw_arg[2]);
         break;
     default:
         sw_rc = ITA_ERR_ARG;
@@ -427,7 +514,11 @@ static void *sw_worker(void *unused)
         break;
     }
     default:
-        sw_mcast_call();
+        if (sw_fn >= SW_NEXTHOP_WRITE) {
+            sw_scenario_call();
+        } else {
+            sw_mcast_call();
+        }
         break;
     }
     pthread_mutex_lock(&mb_lock);

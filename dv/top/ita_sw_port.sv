@@ -68,6 +68,17 @@ class ita_sw_port;
   localparam int SW_SCHED_PORT = 21;
   localparam int SW_SCHED_GROUP = 22;
   localparam int SW_SCHED_QUEUE_STATE = 23;
+  // Scenario set-up (make sim SCENARIO=).
+  localparam int SW_NEXTHOP_WRITE = 60;
+  localparam int SW_ROUTER_MAC = 61;
+  localparam int SW_L3_CONFIG = 62;
+  localparam int SW_L3_WAIT = 63;
+  localparam int SW_PORT_LEARNING = 64;
+  localparam int SW_AGING_CONFIG = 65;
+  localparam int SW_EDIT_PORT = 66;
+  localparam int SW_ADM_LIMITS = 67;
+  localparam int SW_ADM_PORT = 68;
+  localparam int SW_ADM_QUEUE = 69;
   // Driver return code of success (ita_driver.h).
   localparam int ITA_OK = 0;
 
