@@ -64,7 +64,7 @@ help:
 	@echo "make perf      performance tests ($(PERF_SCRIPT))"
 	@echo "make sim       main simulation ($(SIM_SCRIPT)); PCAP=<file> [PORT=<n>] [OUT=<dir>]"
 	@echo "               or SCENARIO=<file.json> (set-up through the driver, see the"
-	@echo "               integration chapter)"
+	@echo "               integration chapter); CONFIG=lab_min runs Lab-min"
 	@echo "               WAVES=1 [WAVE_FROM=<cycle>] [WAVE_CYCLES=<n>] writes an FST waveform"
 	@echo "               (also on make test TESTS=<one top-level test>)"
 	@echo "make clean     remove $(BUILD)/"
@@ -234,7 +234,7 @@ perf:
 sim:
 	@[ -f $(SIM_SCRIPT) ] || { echo "make sim: not yet implemented ($(SIM_SCRIPT) missing)"; \
 	  exit 1; }
-	@bash $(SIM_SCRIPT) $(BUILD)
+	@bash $(SIM_SCRIPT) $(BUILD) 1 $(if $(filter lab_min,$(CONFIG)),lab,edge)
 
 # synth: the OpenROAD flow's synthesis for ASAP7 (hierarchical), timed at the slow corner;
 # CONFIG=edge_switch (default) or lab_min. Not part of CI (about an hour for Edge-switch).

@@ -64,6 +64,7 @@ class ita_mcast_model;
   int unsigned mirror_queue;
   // Statistics of the model's decisions since the last reset.
   longint unsigned n_replicated;
+  longint unsigned n_rebound;
   longint unsigned n_copies;
   longint unsigned n_mirrored;
   longint unsigned n_flooded;
@@ -97,6 +98,7 @@ class ita_mcast_model;
       mirror_ingress[p] = 1'b0;
     end
     n_replicated = 0;
+    n_rebound    = 0;
     n_copies     = 0;
     n_mirrored   = 0;
     n_flooded    = 0;
@@ -202,12 +204,15 @@ class ita_mcast_model;
   // Every packet of a group in change took exactly one version: the block's copy count N
   // (the replicator probe) is that version's number of copies, and the ports of the delivered
   // copies are ports of that version's copies, as often at most as it names them (a copy may
-  // have been refused). Ports, not queues: copies of one packet on one port carry the same
-  // bytes, so the scoreboard may have bound a copy to another queue's entry of its packet. The
-  // first version that fits is taken and the packet's copies are bound to it again: on each
-  // port its first copies are the delivered ones, its other copies are drops, the copies of
-  // other versions were never made. Run after the frames of the change have drained. Returns
-  // the number of packets that fit no version.
+  // have been refused). Ports, not queues: copies of one packet on one port may carry the same
+  // bytes, so the scoreboard may have bound a copy to another version's entry of its packet.
+  // The first version that fits is taken: the copies of it that the scoreboard bound keep
+  // their binding (copies of one port differ in queue and may differ in bytes: a member's
+  // edit, a mirror's trap header), a delivered copy bound to another version's copy goes to
+  // the first unbound copy of the picked version on its port (n_rebound counts them), the
+  // version's other copies are drops, and the copies of other versions were never made. Run
+  // after the frames of the change have drained. Returns the number of packets that fit no
+  // version.
   function int unsigned check_versions(ita_resolver_model res);
     int unsigned bad;
     bad = 0;
@@ -245,14 +250,24 @@ class ita_mcast_model;
         end
         continue;
       end
+      // The scoreboard's binding stands where it bound a copy of the picked version (copies of
+      // one port may differ in bytes: a member's edit, a mirror's trap header); the delivered
+      // copies it bound to copies of other versions go to the version's unbound copies of
+      // their port, in slot order.
       foreach (e.copies[j]) begin
         ita_expect c;
         c          = e.copies[j];
         c.optional = !c.ver_mask[pick];
-        c.matched  = 1'b0;
-        if (!c.optional && got.exists(c.dst_port) && got[c.dst_port] > 0) begin
+        if (c.matched && !c.optional) got[c.dst_port]--;
+        else c.matched = 1'b0;
+      end
+      foreach (e.copies[j]) begin
+        ita_expect c;
+        c = e.copies[j];
+        if (!c.optional && !c.matched && got.exists(c.dst_port) && got[c.dst_port] > 0) begin
           c.matched = 1'b1;
           got[c.dst_port]--;
+          n_rebound++;
         end
       end
     end

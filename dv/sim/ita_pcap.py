@@ -18,8 +18,10 @@ DLT_EN10MB = 1
 
 
 def to_hex(pcap_path, hex_path):
-    """Writes the frames of an Ethernet pcap; any other link type or an unreadable file ends
-    the run with a message and exit status 1 (the block takes Ethernet frames only)."""
+    """Writes the frames of a pcap. The block takes Ethernet frames only: the frames of a pcap
+    of another link type are written as "link <type> <hex>" lines, which the test records with
+    that reason and does not send. A file that cannot be read ends the run with a message and
+    exit status 1."""
     count = 0
     try:
         reader = RawPcapReader(pcap_path)
@@ -27,13 +29,14 @@ def to_hex(pcap_path, hex_path):
         sys.stderr.write(f"ita_pcap: cannot read {pcap_path}: {err}\n")
         return 1
     with reader, open(hex_path, "w", encoding="ascii") as out:
+        prefix = ""
         if reader.linktype != DLT_EN10MB:
             sys.stderr.write(f"ita_pcap: {pcap_path} has link type {reader.linktype}, "
-                             f"not Ethernet ({DLT_EN10MB})\n")
-            return 1
+                             f"not Ethernet ({DLT_EN10MB}): its frames are not sent\n")
+            prefix = f"link {reader.linktype} "
         try:
             for frame, _meta in reader:
-                out.write(frame.hex() + "\n")
+                out.write(prefix + frame.hex() + "\n")
                 count += 1
         except (OSError, ValueError, EOFError, Scapy_Exception) as err:
             sys.stderr.write(f"ita_pcap: {pcap_path} is damaged after {count} frames: {err}\n")

@@ -125,6 +125,36 @@ class ita_mcast_cfg;
     if (ok) mc.write_node(n, port, queue, edit_idx);
   endtask
 
+  // Group g as the software driver wrote it (the driver picks the list nodes), checked through
+  // the table access against the members it was given, in list order (port, queue and, where
+  // edits is not empty, edit index) and the prune flag, then taken into the model.
+  task automatic load_checked(int unsigned g, int unsigned ports[$], int unsigned queues[$],
+                              int unsigned edits[$], bit prune);
+    logic                     [31:0] v;
+    ita_pkg::ita_tbl_status_e        st;
+    int unsigned                     base;
+    int unsigned                     count;
+    tbl_read(ita_pkg::TBL_MCAST, g, v, st);
+    base  = v[11:0];
+    count = v[15:12];
+    if (st != ita_pkg::TBL_OK || count != ports.size() || v[16] != prune) begin
+      ita_log::error($sformatf("group %0d entry %08x (%s): expected %0d members, prune %0d", g, v,
+                               st.name(), ports.size(), prune));
+      return;
+    end
+    mc.write_group(g, base, count, v[16]);
+    for (int unsigned i = 0; i < count; i++) begin
+      tbl_read(ita_pkg::TBL_MCAST_LIST, base + i, v, st);
+      if (st != ita_pkg::TBL_OK || v[3:0] != ports[i] || v[6:4] != queues[i] ||
+          (edits.size() > i && v[18:7] != edits[i])) begin
+        ita_log::error($sformatf(
+                       "group %0d node %0d (index %0d) %08x: expected port %0d queue %0d edit %0d",
+                       g, i, base + i, v, ports[i], queues[i], (edits.size() > i) ? edits[i] : 0));
+      end
+      mc.write_node(base + i, v[3:0], v[6:4], v[18:7]);
+    end
+  endtask
+
   // Every group and node the model holds, read back through the table access.
   task automatic check_tables(string when);
     logic                     [31:0] v;

@@ -11,12 +11,9 @@
 // (a few with TTL 0 or 1, trapped unedited) mixed with bridged traffic, frames that grow and
 // shrink, egress back-pressure on some ports and pause on one; then new entries and settings,
 // and a second round. Every frame against the model, the counters at the end.
-class ita_test_edit extends ita_test_base;
+class ita_test_edit extends ita_test_l3_base;
   localparam int unsigned SLOTS = 4;
   localparam logic [47:0] ROUTER_MAC_BASE = 48'h02_52_00_00_00_10;
-  localparam logic [15:0] A_ROUTER_MAC = 16'h0500;
-  localparam logic [15:0] A_L3_CTRL = 16'h0580;
-  localparam logic [15:0] A_L3_STATUS = 16'h05A0;
 
   int unsigned per_port;
   string corpus;
@@ -27,14 +24,13 @@ class ita_test_edit extends ita_test_base;
   int unsigned n_corpus;  // corpus cases sent
   int unsigned n_corpus_ok;  // corpus cases sent and matched to the scapy frame
   int unsigned n_corpus_cnt;  // top-level cases the corpus holds
-  int unsigned n_route_timeouts;  // route inserts that ended with TBL_ERR_TIMEOUT
   ita_expect late[$];  // corpus frames not delivered within their batch
   ita_edit_case late_case[$];
 
   function new(ita_env env, int unsigned per_port);
     super.new("edit", env);
     this.per_port    = per_port;
-    n_route_timeouts = 0;
+    timeout_read_back = 1'b1;
     max_core_cycles  = 12000000;
     if (!$value$plusargs("EDIT_CORPUS=%s", corpus)) corpus = "dv/tests/cases/edit_corpus.hex";
   endfunction
@@ -43,54 +39,10 @@ class ita_test_edit extends ita_test_base;
   // Configuration, kept in step with the model
   // ------------------------------------------------------------------------------------------
 
-  task automatic nh_write(int unsigned i, logic [127:0] w);
-    logic                     [  1:0] resp;
-    ita_pkg::ita_tbl_status_e         st;
-    logic                     [ 23:0] idx;
-    logic                     [127:0] rd;
-    ita_l3_model::nexthop_t           n;
-    env.regs.tbl(ita_pkg::TBL_NEXTHOP, ita_pkg::TBL_OP_WRITE, 24'(i), w, 4, 0, 1'b0, resp, st, idx,
-                 rd);
-    if (st != ita_pkg::TBL_OK) ita_log::error($sformatf("next hop %0d write: %s", i, st.name()));
-    n.action                = w[1:0];
-    n.port                  = w[7:4];
-    n.dmac                  = w[111:64];
-    env.model.l3.nh[i]      = n;
-    env.model.edit.entry[i] = w;
-  endtask
-
-  task automatic route_insert(bit v6, bit [63:0] key, int unsigned len, int unsigned nh);
-    logic                     [  1:0] resp;
-    ita_pkg::ita_tbl_status_e         st;
-    logic                     [ 23:0] idx;
-    logic                     [127:0] rd;
-    logic                     [127:0] w;
-    w        = '0;
-    w[63:0]  = key;
-    w[70:64] = 7'(len);
-    w[91:80] = 12'(nh);
-    env.regs.tbl(v6 ? ita_pkg::TBL_ROUTE_V6 : ita_pkg::TBL_ROUTE_V4, ita_pkg::TBL_OP_INSERT, 24'(0),
-                 w, 3, 0, 1'b1, resp, st, idx, rd);
-    // An insert that ends with the control unit's timeout may still complete in the engine:
-    // the route's presence is then read back by SEARCH (a weakness of the prefix-match engine
-    // seen here, listed in the known issues).
-    if (st == ita_pkg::TBL_ERR_TIMEOUT) begin
-      cycles(5000);
-      env.regs.tbl(v6 ? ita_pkg::TBL_ROUTE_V6 : ita_pkg::TBL_ROUTE_V4, ita_pkg::TBL_OP_SEARCH,
-                   24'(0), w, 3, 4, 1'b0, resp, st, idx, rd);
-      ita_log::info($sformatf(
-                    "route insert %0d %h/%0d timed out; SEARCH then answers %s, next hop %0d",
-                    v6,
-                    key,
-                    len,
-                    st.name(),
-                    rd[91:80]
-                    ));
-      n_route_timeouts++;
-      if (st == ita_pkg::TBL_OK && rd[91:80] != 12'(nh)) st = ita_pkg::TBL_ERR_MISS;
-    end
-    if (st != ita_pkg::TBL_OK) ita_log::error($sformatf("route insert /%0d: %s", len, st.name()));
-    else env.model.l3.routes.add(v6, key, len, nh);
+  task automatic add_route(bit v6, bit [63:0] key, int unsigned len, int unsigned nh);
+    bit          ok;
+    int unsigned count;
+    insert_route(v6, key, len, nh, ok, count);
   endtask
 
   static function bit [63:0] v4_key(int unsigned k);
@@ -102,30 +54,17 @@ class ita_test_edit extends ita_test_base;
   endfunction
 
   task automatic setup_routing();
-    logic [31:0] v;
-    for (int i = 0; i < 200; i++) begin
-      env.regs.rd(A_L3_STATUS, v);
-      if (v[2:0] == 3'b111) break;
-      cycles(500);
-    end
-    if (v[2:0] != 3'b111) ita_log::error($sformatf("L3_STATUS %0x: tables not ready", v));
-    for (int unsigned p = 0; p <= env.np; p++) begin
-      logic [47:0] m;
-      m = ROUTER_MAC_BASE + 48'(p);
-      env.regs.wr(A_ROUTER_MAC + 16'(8 * p), m[31:0]);
-      env.regs.wr(A_ROUTER_MAC + 16'(8 * p + 4), {16'h0, m[47:32]});
-      env.model.l3.router_mac[p] = m;
-    end
+    wait_l3_ready();
+    for (int unsigned p = 0; p <= env.np; p++) set_router_mac(p, ROUTER_MAC_BASE + 48'(p));
     // Both families, no router-address or options trap, a route miss drops.
-    env.regs.wr(A_L3_CTRL, 32'h3);
-    env.model.l3.set_ctrl(32'h3);
+    configure(32'h3);
     n_v4 = env.cfg.next_hops - 1;
     if (n_v4 > 15) n_v4 = 15;
     if (n_v4 > env.cfg.ipv4_prefixes) n_v4 = env.cfg.ipv4_prefixes;
     n_v6 = n_v4;
     if (n_v6 > env.cfg.ipv6_prefixes - 1) n_v6 = env.cfg.ipv6_prefixes - 1;
-    for (int unsigned k = 0; k < n_v4; k++) route_insert(1'b0, v4_key(k), 24, k + 1);
-    for (int unsigned k = 0; k < n_v6; k++) route_insert(1'b1, v6_key(k), 64, k + 1);
+    for (int unsigned k = 0; k < n_v4; k++) add_route(1'b0, v4_key(k), 24, k + 1);
+    for (int unsigned k = 0; k < n_v6; k++) add_route(1'b1, v6_key(k), 64, k + 1);
   endtask
 
   // ------------------------------------------------------------------------------------------
@@ -322,7 +261,7 @@ class ita_test_edit extends ita_test_base;
 
   // A frame of the port's sequence with an IP header, routed into one of the routes, with a
   // TTL of 2 or more (of 0 or 1 in a few: trapped).
-  function automatic ita_frame routed_frame(int unsigned p);
+  virtual function ita_frame routed_frame(int unsigned p);
     ita_frame                           f;
     ita_pkg::ita_parse_result_t         pr;
     logic                       [127:0] dst;
@@ -334,18 +273,6 @@ class ita_test_edit extends ita_test_base;
     env.route_frame(f, pr, p, dst, byte'(($urandom_range(99) < 5) ? $urandom_range(1
                     ) : $urandom_range(255, 2)));
     return f;
-  endfunction
-
-  function automatic void traffic(int unsigned n, int unsigned pct_routed);
-    foreach (env.ports[p]) begin
-      for (int unsigned i = 0; i < n; i++) begin
-        ita_frame f;
-        f = null;
-        if ($urandom_range(99) < pct_routed) f = routed_frame(p);
-        if (f == null) f = env.seq[p].next();
-        env.ports[p].send(f);
-      end
-    end
   endfunction
 
   virtual task body();

@@ -13,6 +13,7 @@
 class ita_test_mcast_driver extends ita_test_multicast;
   int unsigned exp_ports[int unsigned] [$];  // members per group, as the driver keeps them
   int unsigned exp_queues[int unsigned][$];
+  int unsigned exp_edits[int unsigned] [$];
   bit          exp_prune[int unsigned];
 
   function new(ita_env env, int unsigned frames_per_phase);
@@ -28,40 +29,9 @@ class ita_test_mcast_driver extends ita_test_multicast;
 
   // The block's group g against the expected members, then into the model.
   task automatic load_group(int unsigned g);
-    logic                     [31:0] v;
-    ita_pkg::ita_tbl_status_e        st;
-    int unsigned                     base;
-    int unsigned                     count;
-    mcfg.tbl_read(ita_pkg::TBL_MCAST, g, v, st);
-    base  = v[11:0];
-    count = v[15:12];
-    if (st != ita_pkg::TBL_OK || count != exp_ports[g].size() || v[16] != exp_prune[g]) begin
-      ita_log::error($sformatf(
-                     "group %0d entry %08x (%s): expected %0d members, prune %0d",
-                     g,
-                     v,
-                     st.name(),
-                     exp_ports[g].size(),
-                     exp_prune[g]
-                     ));
-      return;
-    end
-    mcfg.mc.write_group(g, base, count, v[16]);
-    for (int unsigned i = 0; i < count; i++) begin
-      mcfg.tbl_read(ita_pkg::TBL_MCAST_LIST, base + i, v, st);
-      if (v[3:0] != exp_ports[g][i] || v[6:4] != exp_queues[g][i]) begin
-        ita_log::error($sformatf(
-                       "group %0d node %0d (index %0d) %08x: expected port %0d queue %0d",
-                       g,
-                       i,
-                       base + i,
-                       v,
-                       exp_ports[g][i],
-                       exp_queues[g][i]
-                       ));
-      end
-      mcfg.mc.write_node(base + i, v[3:0], v[6:4], v[18:7]);
-    end
+    int unsigned count;
+    mcfg.load_checked(g, exp_ports[g], exp_queues[g], exp_edits[g], exp_prune[g]);
+    count = exp_ports[g].size();
     // The driver's own read-back.
     drv(ita_sw_port::SW_MCAST_GROUP_READ, g, .what("group read"));
     if (ita_sw_out(0) != count || ita_sw_out(1) != exp_prune[g]) begin
@@ -82,14 +52,17 @@ class ita_test_mcast_driver extends ita_test_multicast;
     drv(ita_sw_port::SW_MCAST_GROUP_CREATE, g, prune, .what("group create"));
     exp_ports[g].delete();
     exp_queues[g].delete();
+    exp_edits[g].delete();
     exp_prune[g] = prune;
   endtask
 
   task automatic add(int unsigned g, int unsigned port, int unsigned queue, int edit_idx = -1);
-    drv(ita_sw_port::SW_MCAST_MEMBER_ADD, g, port, queue, (edit_idx < 0) ? $urandom_range(4095
-        ) : edit_idx, .what("member add"));
+    int unsigned e;
+    e = (edit_idx < 0) ? $urandom_range(4095) : edit_idx;
+    drv(ita_sw_port::SW_MCAST_MEMBER_ADD, g, port, queue, e, .what("member add"));
     exp_ports[g].push_back(port);
     exp_queues[g].push_back(queue);
+    exp_edits[g].push_back(e);
   endtask
 
   // Removes the first member with this port and queue.
@@ -99,6 +72,7 @@ class ita_test_mcast_driver extends ita_test_multicast;
       if (exp_ports[g][i] == port && exp_queues[g][i] == queue) begin
         exp_ports[g].delete(i);
         exp_queues[g].delete(i);
+        exp_edits[g].delete(i);
         break;
       end
     end
@@ -222,6 +196,7 @@ class ita_test_mcast_driver extends ita_test_multicast;
     drv(ita_sw_port::SW_MCAST_GROUP_DELETE, 2, .what("group delete"));
     exp_ports[2].delete();
     exp_queues[2].delete();
+    exp_edits[2].delete();
     begin
       logic                     [31:0] v;
       ita_pkg::ita_tbl_status_e        st;
@@ -234,11 +209,12 @@ class ita_test_mcast_driver extends ita_test_multicast;
     env.check_counters(1'b0, 1'b1);
     check_free("at the end");
     ita_log::info($sformatf(
-                  "%0d driver calls, %0d register accesses; %0d replicated, %0d empty",
+                  "%0d driver calls, %0d register accesses; %0d replicated, %0d empty, %0d rebound",
                   ita_sw_port::n_calls,
                   ita_sw_port::n_accesses,
                   mcfg.mc.n_replicated,
-                  mcfg.mc.n_empty
+                  mcfg.mc.n_empty,
+                  mcfg.mc.n_rebound
                   ));
     ita_log::info($sformatf("block drops:%s", mcfg.drop_summary()));
     if (mcfg.mc.n_replicated == 0 || mcfg.mc.n_empty == 0 || mcfg.mc.n_mirrored == 0) begin

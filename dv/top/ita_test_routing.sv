@@ -12,7 +12,7 @@
 // frames may take either port). A frame forwarded by a route leaves with its MAC rewrite and TTL
 // or hop-limit decrement (next hops with no VLAN or MPLS operation), as the model's editor
 // predicts; one forwarded through next hop 0 leaves unedited.
-class ita_test_routing extends ita_test_base;
+class ita_test_routing extends ita_test_l3_base;
   int unsigned        per_port;
   logic        [47:0] rmac       [$];
   int unsigned        n_nh;
@@ -26,12 +26,6 @@ class ita_test_routing extends ita_test_base;
   int unsigned        hot_nh     [2];
 
 
-  localparam logic [15:0] A_ROUTER_MAC = 16'h0500;
-  localparam logic [15:0] A_L3_CTRL = 16'h0580;
-  localparam logic [15:0] A_ROUTER_IPV4 = 16'h0584;
-  localparam logic [15:0] A_ROUTER_IPV6 = 16'h0590;
-  localparam logic [15:0] A_L3_STATUS = 16'h05A0;
-
   function new(ita_env env, int unsigned per_port);
     super.new("routing", env);
     this.per_port = per_port;
@@ -43,59 +37,33 @@ class ita_test_routing extends ita_test_base;
 
   task automatic nexthop_write(int unsigned i, int unsigned action, int unsigned port,
                                logic [47:0] dmac);
-    logic                     [127:0] w;
-    logic                     [  1:0] resp;
-    ita_pkg::ita_tbl_status_e         st;
-    logic                     [ 23:0] idx;
-    logic                     [127:0] rd;
-    ita_l3_model::nexthop_t           n;
+    logic [127:0] w;
     w         = '0;
     w[1:0]    = 2'(action);
     w[7:4]    = 4'(port);
     w[111:64] = dmac;
-    env.regs.tbl(ita_pkg::TBL_NEXTHOP, ita_pkg::TBL_OP_WRITE, 24'(i), w, 4, 0, 1'b0, resp, st, idx,
-                 rd);
-    if (st != ita_pkg::TBL_OK) ita_log::error($sformatf("next hop %0d write: %s", i, st.name()));
-    n.action                = action;
-    n.port                  = port;
-    n.dmac                  = dmac;
-    env.model.l3.nh[i]      = n;
-    env.model.edit.entry[i] = w;
+    nh_write(i, w);
   endtask
-
-  static function logic [127:0] route_bits(bit [63:0] key, int unsigned len, int unsigned nh);
-    logic [127:0] w;
-    w        = '0;
-    w[63:0]  = key;
-    w[70:64] = 7'(len);
-    w[91:80] = 12'(nh);
-    return w;
-  endfunction
 
   // An insert is applied to the model only when the block answers TBL_OK (the engine decides
   // what fits); frames that can meet the update in flight must not use the route.
   task automatic route_insert(bit v6, bit [63:0] prefix, int unsigned len, int unsigned nh,
                               bit track);
-    logic                     [  1:0] resp;
-    ita_pkg::ita_tbl_status_e         st;
-    logic                     [ 23:0] idx;
-    logic                     [127:0] rd;
+    bit          ok;
+    bit          known;
+    int unsigned count;
     prefix = ita_route_model::mask(v6, prefix, len);
-    env.regs.tbl(v6 ? ita_pkg::TBL_ROUTE_V6 : ita_pkg::TBL_ROUTE_V4, ita_pkg::TBL_OP_INSERT, 24'(0),
-                 route_bits(prefix, len, nh), 3, 0, 1'b1, resp, st, idx, rd);
-    if (st != ita_pkg::TBL_OK) begin
-      ita_log::error($sformatf("route insert /%0d: %s", len, st.name()));
-      return;
-    end
-    if (track && !env.model.l3.routes.exists(v6, prefix, len)) begin
+    known  = env.model.l3.routes.exists(v6, prefix, len);
+    insert_route(v6, prefix, len, nh, ok, count);
+    if (!ok) return;
+    if (track && !known) begin
       r_prefix[v6].push_back(prefix);
       r_len[v6].push_back(len);
     end
-    env.model.l3.routes.add(v6, prefix, len, nh);
-    if (idx != 24'(env.model.l3.routes.size(v6)))
+    if (count != env.model.l3.routes.size(v6))
       ita_log::error(
-          $sformatf(
-          "route insert: %0d routes reported, model %0d", idx, env.model.l3.routes.size(v6)));
+          $sformatf("route insert: %0d routes reported, model %0d", count,
+                    env.model.l3.routes.size(v6)));
   endtask
 
   // The same through the C driver (ita_route_add over DPI-C), and a lookup by prefix.
@@ -147,17 +115,6 @@ class ita_test_routing extends ita_test_base;
       ita_log::error($sformatf("driver lookup of an absent route: status %0d", ita_sw_out(1)));
   endtask
 
-  task automatic route_delete(bit v6, bit [63:0] prefix, int unsigned len);
-    logic                     [  1:0] resp;
-    ita_pkg::ita_tbl_status_e         st;
-    logic                     [ 23:0] idx;
-    logic                     [127:0] rd;
-    env.regs.tbl(v6 ? ita_pkg::TBL_ROUTE_V6 : ita_pkg::TBL_ROUTE_V4, ita_pkg::TBL_OP_DELETE, 24'(0),
-                 route_bits(prefix, len, 0), 3, 0, 1'b1, resp, st, idx, rd);
-    if (st != ita_pkg::TBL_OK) ita_log::error($sformatf("route delete /%0d: %s", len, st.name()));
-    else env.model.l3.routes.remove(v6, prefix, len);
-  endtask
-
   // ------------------------------------------------------------------------------------------
   // Routed frames
   // ------------------------------------------------------------------------------------------
@@ -198,7 +155,7 @@ class ita_test_routing extends ita_test_base;
   // A frame of the port's sequence with an IPv4 or IPv6 header, turned into a routed frame:
   // the ingress port's router MAC, a chosen destination address and TTL (IPv4 checksum
   // rewritten). Frames the model finds malformed or of another stack are drawn again.
-  function automatic ita_frame routed_frame(int unsigned p);
+  virtual function ita_frame routed_frame(int unsigned p);
     ita_frame                   f;
     ita_pkg::ita_parse_result_t pr;
     bit                         v6;
@@ -210,37 +167,9 @@ class ita_test_routing extends ita_test_base;
     return f;
   endfunction
 
-  // n frames per port, a share of them routed.
-  function automatic void traffic(int unsigned n, int unsigned pct_routed);
-    foreach (env.ports[p]) begin
-      for (int unsigned i = 0; i < n; i++) begin
-        ita_frame f;
-        f = null;
-        if ($urandom_range(99) < pct_routed) f = routed_frame(p);
-        if (f == null) f = env.seq[p].next();
-        env.ports[p].send(f);
-      end
-    end
-  endfunction
-
   // ------------------------------------------------------------------------------------------
   // Body
   // ------------------------------------------------------------------------------------------
-
-  task automatic wait_l3_ready();
-    logic [31:0] v;
-    for (int i = 0; i < 200; i++) begin
-      env.regs.rd(A_L3_STATUS, v);
-      if (v[2:0] == 3'b111) return;
-      cycles(500);
-    end
-    ita_log::error($sformatf("L3_STATUS %0x: tables not ready", v));
-  endtask
-
-  task automatic configure(logic [31:0] ctrl);
-    env.regs.wr(A_L3_CTRL, ctrl);
-    env.model.l3.set_ctrl(ctrl);
-  endtask
 
   virtual task body();
     logic        [ 31:0] ctrl;
@@ -260,16 +189,11 @@ class ita_test_routing extends ita_test_base;
       logic [47:0] m;
       m = 48'h02_52_00_00_00_00 | 48'(p + 1) | (48'($urandom_range(255)) << 16);
       rmac.push_back(m);
-      env.regs.wr(A_ROUTER_MAC + 16'(8 * p), m[31:0]);
-      env.regs.wr(A_ROUTER_MAC + 16'(8 * p + 4), {16'h0, m[47:32]});
-      env.model.l3.router_mac[p] = m;
+      set_router_mac(p, m);
     end
     rip4 = {8'd10, 8'($urandom()), 16'($urandom())};
     rip6 = {16'h2001, 16'h0db8, $urandom(), $urandom(), $urandom()};
-    env.regs.wr(A_ROUTER_IPV4, rip4);
-    for (int i = 0; i < 4; i++) env.regs.wr(A_ROUTER_IPV6 + 16'(4 * i), rip6[32*i+:32]);
-    env.model.l3.router_ipv4 = rip4;
-    env.model.l3.router_ipv6 = rip6;
+    set_router_addresses(rip4, rip6);
     // Next hops: forwards to every MAC port and to the ingress port's kind of loop, then one
     // each of forward to the CPU port, forward to a disabled port (past the CPU port), trap,
     // drop.

@@ -3,22 +3,27 @@
 // back-pressure, checked against the scoreboard and the counters, followed by a summary:
 // frames in and out per port, drops by reason (block counters), latency min/mean/max.
 // With +PCAP=<hex file> [+PORT=<n>] [+OUT=<dir>]: the frames of the file (one frame per line,
-// hex bytes, from a pcap by ita_pcap.py) go into port n (or are spread over the ports when
-// PORT is absent or -1) after a forwarding entry is installed for every destination (the
-// port is chosen from the address, never the ingress port); every egress frame is written to
+// hex bytes, from a pcap by ita_pcap.py; a frame of a pcap of another link type is recorded
+// and not sent) go into port n (or are spread over the ports when PORT is absent or -1) after
+// a forwarding entry is installed for every destination (the port is chosen from the
+// address, never the ingress port); every egress frame is written to
 // <dir>/egress_port<n>.hex and one JSON object per input frame, in input order, to
 // <dir>/decisions.jsonl (the parse fields and the decision as the block produced them at its
-// parser and resolver interfaces, and the fields in which the model's view differs).
+// parser and resolver interfaces, the copies, and the fields in which the model's view
+// differs). With +SCENARIO=<command file>: a scenario (scenario_run).
+// name: "sim" (make sim), "sim_scenario" or "scenario_<area>" (the suite's runs of the
+// committed scenarios).
 class ita_test_sim extends ita_test_base;
   string    pcap;
   string    out_dir;
   int       port_sel;
   realtime  t_start;
   ita_frame pcap_frames[$];  // the input file's frames, in file order
+  // Input frames not sent (by index in pcap_frames): why the block cannot take them.
+  string    rejected   [int unsigned];
 
   string    scenario;
 
-  // name: "sim" (make sim), or "sim_scenario" (the suite's run of a committed scenario).
   function new(ita_env env, string name);
     super.new(name, env);
     if (!$value$plusargs("SCENARIO=%s", scenario)) scenario = "";
@@ -106,24 +111,32 @@ class ita_test_sim extends ita_test_base;
 
   // A scenario (make sim SCENARIO=<file>; dv/sim/ita_scenario.py turns the JSON file into
   // one command per line): the set-up goes through the software driver over DPI-C, as an
-  // integrator's software would do it, and the model follows each step; then the traffic of
-  // every port is sent together, the run drains and the outputs are written as for a pcap
-  // run, with counters.json beside them.
+  // integrator's software would do it, and the model follows each step (ita_scenario_cfg
+  // applies the routing, multicast, scheduler, admission and learning commands); then the
+  // traffic of every port is sent together, the run drains and the outputs are written as for
+  // a pcap run, with counters.json beside them, and both files are read back and checked:
+  // one record per input frame, none with a model mismatch, and (check exact) every counter
+  // equal to the model's.
   //   miss_policy <value>                  port <p> <enable> <learn> <default vid>
   //   mac <vid> <mac, 12 hex digits> <port> <static>
-  //   egress <p> <ready percent> <pause 0|1>
-  //   pcap <p, or -1 to spread> <frame file>       random <p> <frames>
+  //   egress <p> <ready percent> <pause 0|1>          check <exact 0|1>
+  //   pcap <p, or -1 to spread> <frame file>   random <p> <frames>   routed <p> <frames>
   task automatic scenario_run();
-    int       fd;
-    string    line;
-    int       line_no;
-    ita_frame frames  [$];
-    int       n_random[int unsigned];
+    int              fd;
+    string           line;
+    int              line_no;
+    ita_frame        frames  [$];
+    int              n_random[int unsigned];
+    int              n_routed[int unsigned];
+    bit              exact;
+    ita_scenario_cfg scfg;
     fd = $fopen(scenario, "r");
     if (fd == 0) begin
       ita_log::error($sformatf("cannot open the scenario %s", scenario));
       return;
     end
+    scfg  = new(env);
+    exact = 1'b0;
     sw(ita_sw_port::SW_INIT, 0, 0, 0, 0, 0, "init");
     line_no = 0;
     while ($fgets(
@@ -136,6 +149,7 @@ class ita_test_sim extends ita_test_base;
       int     d;
       longint mac;
       string  file;
+      bit     known;
       line_no++;
       if (line.len() < 2 || line.getc(0) == "#") continue;
       void'($sscanf(line, "%s", cmd));
@@ -150,6 +164,7 @@ class ita_test_sim extends ita_test_base;
           sw(ita_sw_port::SW_PORT_CONFIG, a, b, c, d, 0, line);
           env.model.res.port_cfg[a].enable       = b[0];
           env.model.res.port_cfg[a].learn_enable = c[0];
+          env.model.res.port_cfg[a].move_trap    = 1'b0;
           env.model.res.port_cfg[a].default_vid  = 12'(d);
           if (a < int'(env.np)) env.seq[a].default_vid = 12'(d);
         end
@@ -162,15 +177,22 @@ class ita_test_sim extends ita_test_base;
             // The random traffic addresses the scenario's stations.
             st = new(12'(a), 48'(mac), b);
             env.stations.push_back(st);
-            foreach (env.seq[p]) env.seq[p].stations = env.stations;
           end else begin
             ita_log::error($sformatf("scenario line %0d: the insert was refused", line_no));
           end
         end
         "egress": begin
           void'($sscanf(line, "%s %d %d %d", cmd, a, b, c));
-          env.ports[a].sink.ready_pct = b;
-          env.ports[a].sink.pause_en  = c[0];
+          if (a < int'(env.np)) begin
+            env.ports[a].sink.ready_pct = b;
+            env.ports[a].sink.pause_en  = c[0];
+          end else begin
+            env.cpu.sink.ready_pct = b;
+          end
+        end
+        "check": begin
+          void'($sscanf(line, "%s %d", cmd, a));
+          exact = a[0];
         end
         "pcap": begin
           void'($sscanf(line, "%s %d %s", cmd, a, file));
@@ -181,21 +203,147 @@ class ita_test_sim extends ita_test_base;
           void'($sscanf(line, "%s %d %d", cmd, a, b));
           n_random[a] = b;
         end
-        default: ita_log::error($sformatf("scenario line %0d: unknown command '%s'", line_no, cmd));
+        "routed": begin
+          void'($sscanf(line, "%s %d %d", cmd, a, b));
+          n_routed[a] = b;
+        end
+        default: begin
+          scfg.apply(line, known);
+          if (!known)
+            ita_log::error($sformatf("scenario line %0d: unknown command '%s'", line_no, cmd));
+        end
       endcase
     end
     $fclose(fd);
+    foreach (scfg.group_stations[i]) env.stations.push_back(scfg.group_stations[i]);
+    foreach (env.seq[p]) env.seq[p].stations = env.stations;
+    // Routed frames are drawn from the port's sequence and made routed; they go first.
+    foreach (n_routed[p]) scfg.routed_frames(p, n_routed[p], frames);
     pcap_frames             = frames;
     env.sb.keep_delivered   = 1'b1;
     ita_probe::keep_results = 1'b1;
     t_start                 = $realtime;
-    foreach (frames[i]) env.ports[frames[i].port].send(frames[i]);
-    foreach (n_random[p]) env.send_random(p, n_random[p]);
+    foreach (frames[i]) if (!rejected.exists(i)) env.ports[frames[i].port].send(frames[i]);
+    foreach (n_random[p]) begin
+      for (int unsigned i = 0; i < n_random[p]; i++) begin
+        ita_frame f;
+        f = env.seq[p].next();
+        f.port = p;
+        pcap_frames.push_back(f);
+        env.ports[p].send(f);
+      end
+    end
     env.drain();
-    env.check_counters(1'b0, 1'b1);
+    env.check_counters(exact, 1'b1);
+    // With learning on a port: the learned entries and the learn counters against the model.
+    foreach (env.model.res.port_cfg[p]) begin
+      if (p <= env.np && env.model.res.port_cfg[p].learn_enable) begin
+        cycles(500);
+        env.check_learning("end of the scenario");
+        env.check_mac_table("end of the scenario");
+        break;
+      end
+    end
     write_outputs();
     write_counters();
+    check_outputs(exact);
   endtask
+
+  // decisions.jsonl and counters.json as written, read back: one record per input frame, in
+  // input order, and no record with a model mismatch; with exact, every counter in
+  // counters.json equal to the model's count.
+  task automatic check_outputs(bit exact);
+    int          fd;
+    string       line;
+    int unsigned n;
+    int unsigned n_bad;
+    fd    = $fopen($sformatf("%s/decisions.jsonl", out_dir), "r");
+    n     = 0;
+    n_bad = 0;
+    if (fd == 0) begin
+      ita_log::error("decisions.jsonl cannot be read back");
+      return;
+    end
+    while ($fgets(
+        line, fd
+    )) begin
+      longint v[$];
+      if (line.len() < 2) continue;
+      numbers(line, v);
+      if (!has(line, "{\"frame\": ") || v.size() == 0 || v[0] != longint'(n)) begin
+        ita_log::error($sformatf("decisions.jsonl line %0d: not the record of frame %0d", n + 1,
+                                 n));
+        n_bad++;
+      end
+      // A frame the block took no decision on has a reason instead (the frame's verdict was
+      // checked against the model's when it was dropped).
+      if (has(line, "\"parsed\": false") ? !has(line, "\"reason\": ") :
+          !has(line, "\"model_mismatch\": \"\"}")) begin
+        if (n_bad < 5) ita_log::error($sformatf("decisions.jsonl: model mismatch: %s", line));
+        n_bad++;
+      end
+      n++;
+    end
+    $fclose(fd);
+    if (n != pcap_frames.size())
+      ita_log::error($sformatf("decisions.jsonl: %0d records for %0d frames", n,
+                               pcap_frames.size()));
+    fd = $fopen($sformatf("%s/counters.json", out_dir), "r");
+    if (fd == 0) begin
+      ita_log::error("counters.json cannot be read back");
+      return;
+    end
+    n = 0;
+    while ($fgets(
+        line, fd
+    )) begin
+      longint v[$];
+      if (!has(line, "\"index\": ")) continue;
+      numbers(line, v);
+      if (v.size() != 3) begin
+        ita_log::error($sformatf("counters.json: unreadable line %s", line));
+        continue;
+      end
+      n++;
+      if (exact && v[1] != v[2]) begin
+        ita_log::error($sformatf("counters.json: counter %0d block %0d, model %0d", v[0], v[1],
+                                 v[2]));
+      end
+    end
+    $fclose(fd);
+    if (n != env.last_idx.size())
+      ita_log::error($sformatf("counters.json: %0d counters, %0d read", n, env.last_idx.size()));
+    ita_log::info($sformatf("outputs checked: %0d records, %0d counters%s", pcap_frames.size(),
+                            n, exact ? ", every counter equal to the model's" : ""));
+  endtask
+
+  // The whole numbers in a line, in order.
+  static function void numbers(string s, ref longint v[$]);
+    longint cur;
+    bit     in_num;
+    v.delete();
+    in_num = 1'b0;
+    cur    = 0;
+    for (int i = 0; i <= s.len(); i++) begin
+      byte c;
+      c = (i < s.len()) ? s.getc(i) : 8'h20;
+      if (c >= "0" && c <= "9") begin
+        cur    = cur * 10 + longint'(c - "0");
+        in_num = 1'b1;
+      end else if (in_num) begin
+        v.push_back(cur);
+        cur    = 0;
+        in_num = 1'b0;
+      end
+    end
+  endfunction
+
+  static function bit has(string s, string sub);
+    for (int i = 0; i + sub.len() <= s.len(); i++) begin
+      if (s.substr(i, i + sub.len() - 1) == sub) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
 
   // One driver call of the scenario; a failing call is an error naming the scenario line.
   task automatic sw(input int fn, input int a0, input int a1, input int a2, input int a3,
@@ -250,9 +398,20 @@ class ita_test_sim extends ita_test_base;
     )) begin
       ita_frame    f;
       int unsigned v;
+      int          at;
       if (line.len() < 2) continue;
-      f = new();
-      for (int i = 0; i + 1 < line.len(); i += 2) begin
+      f  = new();
+      at = 0;
+      // A frame of a pcap of another link type than Ethernet: recorded, never sent.
+      if (line.substr(0, 4) == "link ") begin
+        int lt;
+        void'($sscanf(line, "link %d", lt));
+        rejected[frames.size()] = $sformatf("not an Ethernet frame (pcap link type %0d)", lt);
+        at = 5;
+        while (at < line.len() && line.getc(at) != " ") at++;
+        at++;
+      end
+      for (int i = at; i + 1 < line.len(); i += 2) begin
         string h;
         h = line.substr(i, i + 1);
         if (h == "\n" || h[0] == "\n") break;
@@ -278,7 +437,7 @@ class ita_test_sim extends ita_test_base;
       logic                       [11:0] vid;
       bit                         [59:0] k;
       int unsigned                       dst;
-      if (frames[i].len() < 14) continue;
+      if (frames[i].len() < 14 || rejected.exists(i)) continue;
       pr = ita_parse_model::parse(frames[i].data, frames[i].port, '0);
       if (pr.dmac[40]) continue;
       vid = env.model.res.lookup_vid(pr, frames[i].port);
@@ -292,7 +451,7 @@ class ita_test_sim extends ita_test_base;
     env.sb.keep_delivered   = 1'b1;
     ita_probe::keep_results = 1'b1;
     t_start                 = $realtime;
-    foreach (frames[i]) env.ports[frames[i].port].send(frames[i]);
+    foreach (frames[i]) if (!rejected.exists(i)) env.ports[frames[i].port].send(frames[i]);
     env.drain();
     env.check_counters(1'b0, 1'b1);
     write_outputs();
@@ -353,6 +512,11 @@ class ita_test_sim extends ita_test_base;
       int unsigned p;
       int unsigned k;
       ita_expect   e;
+      if (rejected.exists(i)) begin
+        $fdisplay(fd, "{\"frame\": %0d, \"ingress_port\": null, \"length\": %0d, %s%s\"}", i,
+                  pcap_frames[i].len(), "\"parsed\": false, \"reason\": \"", rejected[i]);
+        continue;
+      end
       p       = pcap_frames[i].port;
       k       = seen.exists(p) ? seen[p] : 0;
       seen[p] = k + 1;
@@ -452,27 +616,69 @@ class ita_test_sim extends ita_test_base;
           d.trap_reason.name()
       )
     };
-    // What became of the copy: delivered (port, latency), dropped after the decision (the
-    // model's reason: a tuser abort, buffer or admission), or lost.
-    if (e.matched) begin
-      s_out = $sformatf(
-          "{\"egress_port\": %0d, \"latency_cycles\": %0.1f}",
-          e.out_port,
-          (e.out.t_first - e.in.t_last) / env.sb.core_period
-      );
-    end else begin
-      s_out = "null";
-    end
+    // Replication and edits of the decision: the group, flood and mirror fields, and the
+    // next hop with its edit instructions of a routed frame.
     line = {
       line,
       $sformatf(
-          "\"copies\": [%s], \"outcome\": \"%s\", ",
-          (s_out == "null") ? "" : s_out,
-          e.matched ? "delivered" : (e.deliver ? "lost" : e.drop_reason.name())
+          "\"mcast_group\": %s, \"flood\": %s, \"mirror_port\": %s, ",
+          d.mcast ? $sformatf("%0d", d.mcast_group) : "null",
+          d.flood ? "true" : "false",
+          d.mirror ? $sformatf("%0d", d.mirror_port) : "null"
       )
     };
+    if (d.edit.l3_routed) begin
+      line = {
+        line,
+        $sformatf(
+            "\"next_hop\": %0d, \"edit\": {\"vlan_op\": \"%s\", \"vid\": %0d, ",
+            d.edit.nexthop,
+            d.edit.vlan_op.name(),
+            d.edit.vlan_vid
+        ),
+        $sformatf(
+            "\"mpls_op\": \"%s\", \"label\": %0d}, ", d.edit.mpls_op.name(), d.edit.mpls_label
+        )
+      };
+    end else begin
+      line = {line, "\"next_hop\": null, \"edit\": null, "};
+    end
+    // What became of each copy (one for a unicast decision, the replicator's copies of a
+    // group, flood or mirror decision): its egress port and queue, edit index, and the egress
+    // port and latency where it was delivered, else the reason it was not.
+    s_out = "";
+    if (e.replicated) begin
+      foreach (e.copies[i]) begin
+        if (e.copies[i].optional && !e.copies[i].matched) continue;
+        s_out = {s_out, (s_out == "") ? "" : ", ", copy_text(e.copies[i])};
+      end
+    end else if (e.deliver || e.matched) begin
+      s_out = copy_text(e);
+    end
+    line = {line, $sformatf("\"copies\": [%s], \"outcome\": \"%s\", ", s_out, outcome(e))};
     line = {line, $sformatf("\"model_mismatch\": \"%s\"}", e.blk_diff)};
     return line;
+  endfunction
+
+  // One copy: the queue and edit index the model gives it, and where and when it left.
+  function string copy_text(ita_expect c);
+    string t;
+    t = $sformatf("{\"port\": %0d, \"queue\": %0d, \"edit_index\": %0d, ", c.dst_port,
+                  c.queue_id, c.l3_forward ? c.nexthop : 0);
+    if (c.matched) begin
+      return {t, $sformatf("\"egress_port\": %0d, \"latency_cycles\": %0.1f}", c.out_port,
+                           (c.out.t_first - c.in.t_last) / env.sb.core_period)};
+    end
+    return {t, $sformatf("\"egress_port\": null, \"outcome\": \"%s\"}", outcome(c))};
+  endfunction
+
+  function string outcome(ita_expect e);
+    if (e.matched) return "delivered";
+    if (e.replicated) begin
+      foreach (e.copies[i]) if (e.copies[i].matched) return "delivered";
+    end
+    if (e.deliver) return "lost";
+    return e.drop_reason.name();
   endfunction
 
   function void print_summary();

@@ -20,7 +20,6 @@ package ita_top_tests_pkg;
   `include "ita_test_exhaustion.sv"
   `include "ita_test_mac_fill.sv"
   `include "ita_sw_port.sv"
-  `include "ita_test_sim.sv"
   `include "ita_test_sw_driver.sv"
   `include "ita_test_line_rate_sweep.sv"
   `include "ita_test_incast_7to1.sv"
@@ -30,6 +29,7 @@ package ita_top_tests_pkg;
   `include "ita_test_learn_rate.sv"
   `include "ita_test_buffer_tables.sv"
   `include "ita_test_queue_tables.sv"
+  `include "ita_test_l3_base.sv"
   `include "ita_test_routing.sv"
   // Multicast, flooding and mirroring.
   `include "ita_mcast_cfg.sv"
@@ -49,6 +49,9 @@ package ita_top_tests_pkg;
   `include "ita_test_obs_counters.sv"
   `include "ita_test_sched.sv"
   `include "ita_test_sched_corner.sv"
+  // Simulation runs (make sim): pcap files and scenarios.
+  `include "ita_scenario_cfg.sv"
+  `include "ita_test_sim.sv"
 
   function automatic ita_test_base ita_make_test(string name, ita_env env, ita_config_e config_sel);
     bit edge_cfg;
@@ -130,7 +133,8 @@ package ita_top_tests_pkg;
         t = new(env, 90.0);
         return t;
       end
-      "sim", "sim_scenario": begin
+      "sim", "sim_scenario", "scenario_routing", "scenario_mcast", "scenario_sched",
+      "scenario_learn": begin
         ita_test_sim t;
         t = new(env, name);
         return t;
