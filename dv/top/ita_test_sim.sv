@@ -314,7 +314,7 @@ class ita_test_sim extends ita_test_base;
     if (n != env.last_idx.size())
       ita_log::error($sformatf("counters.json: %0d counters, %0d read", n, env.last_idx.size()));
     ita_log::info($sformatf("outputs checked: %0d records, %0d counters%s", pcap_frames.size(),
-                            n, exact ? ", every counter equal to the model's" : ""));
+                            n, sep(exact, ", every counter equal to the model's")));
   endtask
 
   // The whole numbers in a line, in order.
@@ -377,7 +377,7 @@ class ita_test_sim extends ita_test_base;
                              : ((p < env.np) ? env.ports[p].tx_mon.bytes : env.cpu.tx_mon.bytes);
       end
       $fdisplay(fd, "  {\"index\": %0d, \"block\": %0d, \"model\": %0d}%s", k, ita_sw_out64(),
-                exp_v, (i + 1 < env.last_idx.size()) ? "," : "");
+                exp_v, sep(i + 1 < env.last_idx.size(), ","));
     end
     $fdisplay(fd, "]");
     $fclose(fd);
@@ -550,8 +550,8 @@ class ita_test_sim extends ita_test_base;
     offs = "";
     for (int b = 0; b < ita_pkg::PRES_W; b++) begin
       if (pr.presence[b]) begin
-        pres = {pres, (pres == "") ? "" : ", ", "\"", names[b], "\""};
-        offs = {offs, (offs == "") ? "" : ", ", $sformatf("%0d", pr.hdr_offset[b])};
+        pres = {pres, sep(pres != "", ", "), "\"", names[b], "\""};
+        offs = {offs, sep(offs != "", ", "), $sformatf("%0d", pr.hdr_offset[b])};
       end
     end
     v4 = pr.presence[ita_pkg::PRES_IPV4];
@@ -595,8 +595,8 @@ class ita_test_sim extends ita_test_base;
       line,
       $sformatf(
           "\"malformed\": %s, \"fragmented\": %s, ",
-          pr.malformed ? "true" : "false",
-          pr.fragmented ? "true" : "false"
+          jbool(pr.malformed),
+          jbool(pr.fragmented)
       )
     };
     line = {
@@ -623,7 +623,7 @@ class ita_test_sim extends ita_test_base;
       $sformatf(
           "\"mcast_group\": %s, \"flood\": %s, \"mirror_port\": %s, ",
           d.mcast ? $sformatf("%0d", d.mcast_group) : "null",
-          d.flood ? "true" : "false",
+          jbool(d.flood),
           d.mirror ? $sformatf("%0d", d.mirror_port) : "null"
       )
     };
@@ -650,7 +650,7 @@ class ita_test_sim extends ita_test_base;
     if (e.replicated) begin
       foreach (e.copies[i]) begin
         if (e.copies[i].optional && !e.copies[i].matched) continue;
-        s_out = {s_out, (s_out == "") ? "" : ", ", copy_text(e.copies[i])};
+        s_out = {s_out, sep(s_out != "", ", "), copy_text(e.copies[i])};
       end
     end else if (e.deliver || e.matched) begin
       s_out = copy_text(e);
@@ -658,6 +658,18 @@ class ita_test_sim extends ita_test_base;
     line = {line, $sformatf("\"copies\": [%s], \"outcome\": \"%s\", ", s_out, outcome(e))};
     line = {line, $sformatf("\"model_mismatch\": \"%s\"}", e.blk_diff)};
     return line;
+  endfunction
+
+  // A JSON truth value, and a separator s where put is set, else nothing (functions: this
+  // simulator pads the shorter of two string literals in a conditional).
+  static function string jbool(bit b);
+    if (b) return "true";
+    return "false";
+  endfunction
+
+  static function string sep(bit put, string s);
+    if (put) return s;
+    return "";
   endfunction
 
   // One copy: the queue and edit index the model gives it, and where and when it left.

@@ -9,10 +9,10 @@ sched_queue 1 1 1 10 0 0 0
 sched_queue 1 2 1 40 1 5000000000 4000
 sched_port 2 1 10000000000 3000
 sched_group 1 1 0 0 0
-adm_limits 240 64
-adm_port 0 128
-adm_queue 0 6 8
-adm_queue 1 4 4
+adm_limits 96 32
+adm_port 1 24
+adm_queue 0 3 2
+adm_queue 1 2 2
 egress 1 60 0
 egress 3 100 1
 random 0 60
