@@ -60,8 +60,9 @@ OpenROAD flow with its ASAP7 platform (``FLOW_HOME``, default ``/opt/orfs/flow``
 Simulation runs
 ---------------
 
-``make sim`` runs the top-level test ``sim`` of Edge-switch (``CONFIG`` of ``dv/sim/run_sim.sh``
-is its third argument, ``edge`` or ``lab``) in one of three modes, and prints the frames in
+``make sim`` runs the top-level test ``sim`` of Edge-switch (of Lab-min with
+``CONFIG=lab_min``; the configuration is the third argument of ``dv/sim/run_sim.sh``, ``edge``
+or ``lab``) in one of three modes, and prints the frames in
 and out per port, the drops by reason from the block's counters, latency and throughput, and
 the functional coverage of the run; a line ``progress: ...`` appears every five seconds of
 wall time on a long run.
@@ -72,39 +73,115 @@ wall time on a long run.
   go into port ``n``, or are spread over the ports; a forwarding entry is installed for every
   destination.
 * ``SCENARIO=<file.json> [OUT=<dir>]``: a scenario sets the run up through the software driver
-  in ``sw/`` over DPI-C, as an integrator's software would, and gives the traffic. Its keys,
-  each optional (any other key is an error, so that a scenario never names a setting the
-  block does not have):
+  in ``sw/`` over DPI-C, as an integrator's software would, and gives the traffic. The test
+  applies the keys in the order of the table below, each through the driver function named
+  (a refused call fails the run and names the scenario line), and keeps the reference model in
+  step with every call that succeeded; then the traffic of every port starts together. Each
+  key is optional; any other key, or a value of the wrong kind or out of its range, is an
+  error, so that a scenario never names a setting the block does not have. Ports are numbered
+  from 0, the CPU port is the number of MAC ports (4 in Lab-min, 8 in Edge-switch); queues
+  from 0 within a port. A field given a default below may be left out.
 
   ==================  =======================================================================
-  Key                 Value
+  Key                 Value (driver function)
   ==================  =======================================================================
   ``description``     text, ignored
-  ``miss_policy``     ``"trap"``, ``"drop"`` or ``"flood"``
-  ``ports``           list of ``{"port", "enable", "learn", "default_vid"}``
+  ``check``           ``"exact"``: every counter must equal the model's (no timing-dependent
+                      drop expected); ``"accounted"`` (default): timing-dependent drops
+                      (ingress overflow, buffer full, admission, trap overflow) are accounted
+                      as in the test suite's non-strict check
+  ``miss_policy``     ``"trap"``, ``"drop"`` or ``"flood"`` (``ita_reg_write`` of
+                      ``MISS_POLICY``)
+  ``ports``           list of ``{"port", "enable", "learn", "default_vid", "untag_default"}``
+                      (``ita_port_config``; ``untag_default``, optional, sends the default VLAN
+                      untagged: ``ita_edit_port_set``)
+  ``learning``        list of ``{"port", "learn", "move_trap", "limit"}`` (``ita_port_learning``;
+                      ``move_trap`` default false, ``limit`` in learned entries, default
+                      65,535: no limit)
+  ``aging``           ``{"enable", "seconds"}`` (``ita_aging_config``; 0 to 7,036 s). A
+                      simulated run lasts far less than a second, so no entry ages in one
   ``mac_entries``     list of ``{"vid", "mac": "aa:bb:cc:dd:ee:ff", "port", "static"}``
+                      (``ita_mac_insert``; ``static`` default true); with ``"group": g`` the
+                      entry forwards to multicast group ``g`` instead of a port, with
+                      ``"mirror": true`` it mirrors what it forwards
+                      (``ita_mac_insert_action``)
+  ``l3``              ``{"ipv4", "ipv6", "trap_ipv4_options", "trap_router_ipv4",
+                      "trap_router_ipv6", "miss_trap"}``: the ``L3_CTRL`` bits, each default
+                      false; ``"router_ipv4"``, ``"router_ipv6"``: the router addresses;
+                      ``"router_macs"``: list of ``{"port", "mac"}`` (``ita_l3_wait_ready``,
+                      ``ita_router_mac_set``, ``ita_l3_config``)
+  ``next_hops``       list of ``{"index", "action": "forward" | "drop" | "trap" | "group",
+                      "port", "dmac", "group", "vlan", "mpls"}`` (``ita_nexthop_write``):
+                      ``port`` and ``dmac`` of a forward, ``group`` of a group entry;
+                      ``"vlan": {"op": "push" | "pop" | "rewrite", "vid", "pcp", "dei",
+                      "qinq"}`` and ``"mpls": {"op": "push" | "pop" | "swap", "labels": [one
+                      or two], "tc", "ttl"}`` are the edits of the packet editor chapter (a
+                      ``ttl`` sets the pushed labels' TTL, else they copy the IP TTL)
+  ``routes``          list of ``{"prefix": "10.1.0.0/16" | "2001:db8::/48", "next_hop"}``
+                      (``ita_route_add``; IPv6 prefixes up to /64; ``/0`` is the default
+                      route of the family)
+  ``mcast_groups``    list of ``{"group", "prune", "members": [{"port", "queue", "edit"}]}``
+                      (``ita_mcast_init`` once, ``ita_mcast_group_create``,
+                      ``ita_mcast_member_add`` per member; ``prune`` default true, ``edit``
+                      the member's edit index, default 0: no edit). The group the driver
+                      built is read back through the table access and checked against the
+                      members in order before the model takes it
+  ``flooding``        ``{"mode": "all" | "port" | "vlan", "broadcast", "ports": [{"port",
+                      "enable", "group"}]}`` (``ita_flood_config``, ``ita_flood_group_set``;
+                      ``mode`` default ``"all"``, ``broadcast`` default true)
+  ``mirror``          ``{"enable", "port", "queue", "ingress_ports": [ports]}``
+                      (``ita_mirror_config``; ``enable`` default true, ``queue`` default 0)
+  ``scheduler``       ``{"period", "shaper_overhead", "dwrr_overhead", "quantum_shift",
+                      "queues", "ports", "groups"}``, defaults the registers' reset values
+                      (``ita_sched_config``); ``queues``: list of ``{"port", "queue",
+                      "dwrr", "weight", "shaper"}`` (``ita_sched_queue``), ``ports``: list of
+                      ``{"port", "shaper"}`` (``ita_sched_port``), ``groups``: list of
+                      ``{"port", "level", "shaper"}``, the DWRR group's place among the strict
+                      priorities (``ita_sched_group``); a ``shaper`` is ``{"rate_bps",
+                      "burst"}`` (rate field by ``ita_sched_rate`` at 625 MHz)
+  ``admission``       ``{"global_cells", "trap_cells", "ports": [{"port", "cells"}],
+                      "queues": [{"queue", "alpha", "min_cells"}]}`` (``ita_adm_limits``,
+                      ``ita_adm_port_limit``, ``ita_adm_queue``; ``alpha`` the code 0 to 9,
+                      10 to 15 no dynamic threshold; a limit left out keeps its value)
   ``egress``          list of ``{"port", "ready_pct": 1..100, "pause"}``: sink back-pressure
-                      and pause of a port
-  ``traffic``         list of ``{"port", "pcap": <file, relative to the scenario>}`` or
-                      ``{"port", "random": <frames>}`` (``"port": -1`` spreads a pcap)
+                      and pause of a port (the testbench's MAC models)
+  ``traffic``         list of ``{"port", "pcap": <file, relative to the scenario>}``,
+                      ``{"port", "random": <frames>}`` or ``{"port", "routed": <frames>}``
+                      (``"port": -1`` spreads a pcap); ``random`` draws the test's mixes (every
+                      header stack, the scenario's stations and groups as destinations),
+                      ``routed`` IP frames of the mix sent to the port's router MAC with a
+                      destination inside one of the scenario's routes of the frame's family
   ==================  =======================================================================
 
-  ``dv/sim/ita_scenario.py`` turns the JSON file into the command file the test reads; the
-  scenarios of the test suite are in ``dv/tests/cases/`` (``scenario_*.json`` with their
-  generated ``.cmd``). Routes, next hops, multicast groups, scheduler and admission settings
-  are not scenario keys yet.
+  The model follows the set-up of every key. The scheduler and admission settings change
+  timing and admission drops, which it does not predict frame by frame: such runs are
+  checked as ``"accounted"``, and the scheduler's grant order is not checked by a scenario
+  (``sched_top`` does that). ``dv/sim/ita_scenario.py`` turns the JSON file into the command
+  file the test reads (its lines are listed in ``dv/top/ita_scenario_cfg.sv``). The scenarios
+  of the test suite are in ``dv/tests/cases/`` (``scenario_*.json`` with their generated
+  ``.cmd``; ``scenario_check`` regenerates them), one per feature area, each run in Lab-min by
+  the test of its name: ``scenario_routing`` (router MACs, IPv4 and IPv6 routes, next hops
+  with VLAN and MPLS edits), ``scenario_mcast`` (groups, flooding, mirroring),
+  ``scenario_sched`` (scheduler and admission), ``scenario_learn`` (learning and aging) and
+  ``scenario_lab`` (ports, stations, back-pressure and pause; test ``sim_scenario``).
 
 With ``PCAP`` or ``SCENARIO``, ``OUT`` (default ``build/sim/out``) receives
 ``egress_port<n>.pcap`` per egress port (the CPU port last), ``decisions.jsonl`` and, for a
 scenario, ``counters.json``. ``decisions.jsonl`` has one record per input frame of the pcap
 files, in their order (``"frame"`` is the index): the parse fields and the decision as the
 block produced them (observed at its parser and resolver interfaces and bound to the frame by
-its ingress port and bytes), the copy's egress port and latency in core cycles, what became of
-it, and ``"model_mismatch"``, the fields in which the reference model's view differs (empty
-when they agree; a difference also fails the run). A frame the block took no decision on
-carries ``"parsed": false`` and its reason. ``counters.json`` lists every counter (index as in
-the register reference) read through the driver from a snapshot after the run, beside the
-model's count.
+its ingress port, bytes and packet tag), with the group, flood and mirror fields and, for a
+routed frame, the next hop and its edit instructions; ``"copies"``, one entry per copy (one
+for a unicast decision, the replicator's copies of a group, flood or mirror decision) with its
+port, queue and edit index, and the egress port and latency in core cycles where it was
+delivered (else why not); what became of the frame; and ``"model_mismatch"``, the fields in
+which the reference model's view differs (empty when they agree; a difference also fails the
+run). A frame the block took no decision on carries ``"parsed": false`` and its reason. With a
+scenario, the random and routed frames have records too (after the pcap frames, in the order
+they were drawn). ``counters.json`` lists every counter (index as in the register reference)
+read through the driver from a snapshot after the run, beside the model's count. A scenario run
+reads both files back and fails unless there is one record per input frame, in order, none
+with a model mismatch, and (``"check": "exact"``) every counter equal to the model's.
 
 Waveforms: ``make sim WAVES=1 [WAVE_FROM=<core cycle>] [WAVE_CYCLES=<n>]`` builds the testbench
 with Verilator's FST tracing (in its own build directory) and writes ``build/sim/waves.fst`` for

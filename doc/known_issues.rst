@@ -53,13 +53,31 @@ Missed targets and failing tests
   measured 56.7 before the other units were merged (fewer lookups per cycle reach the engine's
   idle slots behind the merged resolver and front end; not analysed further).
 
-* ``mcast_driver`` (top level, Lab-min, ``known-fail``): after the group members are changed
-  through the C driver while frames run, the end-of-run counter check finds one copy (an
-  82-byte frame) counted on another queue than the model's (queue frame and byte counters off
-  by one frame on two queues, seed 1). It passed before the packet editor was merged; since
-  then every copy is edited through its node's edit index, and the test's versions of a group
-  in change carry those indices. The cause (the test's binding of a copy to a group version,
-  or the design) is not analysed.
+Simulation runs (make sim)
+--------------------------
+
+* A scenario's scheduler and admission settings (``scheduler``, ``admission``) go through the
+  driver, but the reference model does not predict their effect frame by frame: admission
+  drops are accounted as timing-dependent drops (``"check": "accounted"``), and the grant
+  order and shaped rates are not checked by a scenario run (``sched_top`` and ``ita_sched_tb``
+  check the scheduler).
+* ``aging`` takes the age time in seconds (the driver's unit); a simulated run lasts far less
+  than one second, so no entry ages during a scenario and the model does not age entries.
+* The ``"queue"`` and ``"edit_index"`` of a copy in ``decisions.jsonl`` are those of the
+  model's copy that the scoreboard bound the delivered frame to (matched by egress port and
+  bytes); the egress port and latency are observed. The block's own queue of each copy is
+  checked through the per-queue counters at the end of the run, not per record.
+* The committed scenarios run in Lab-min only (``scenario_routing``, ``scenario_mcast``,
+  ``scenario_sched``, ``scenario_learn``, ``sim_scenario``); a scenario names ports and table
+  indices of one configuration.
+* Routed traffic of a scenario (``"routed"``) draws IP frames of the test's mixes with TTL 64;
+  TTL traps and router-address traps are not drawn (the ``routing`` test covers them).
+* ``make sim WAVES=1`` and ``make test WAVES=1`` (FST tracing over a window of core cycles)
+  were not run in this release: their build with tracing was not made, so the waveform
+  window is not checked.
+* ``dv/sim/run_sim.sh`` builds the testbench before it converts the pcap or the scenario: an
+  unreadable pcap or a faulty scenario ends the run with its message after the build, not
+  before it.
 
 Features not built yet
 ----------------------
@@ -70,9 +88,7 @@ Features not built yet
   fails; ``make coverage`` is implemented and was run on a part of the suite only (89.6 % of
   the RTL's lines, 90.8 % of its branches, from ``random_unicast`` and two unit tests); it is
   not part of ``.ci/run``.
-* ``make sim SCENARIO=`` takes ports, MAC entries, the miss policy, egress back-pressure and
-  pause, and traffic; routes, next hops, scheduler and admission settings are not scenario keys
-  yet. The unit-bench package (``ita_ub_pkg``: verdict, errors, seed, time limit, clock)
+* The unit-bench package (``ita_ub_pkg``: verdict, errors, seed, time limit, clock)
   serves the buffer, queue, parser and control benches only; their resets and stall watchdogs
   stay in each bench, and the other unit benches (common cells, ingress, exact match, prefix match,
   scheduler, buffer reference count and chain) keep their own harness.
@@ -347,8 +363,9 @@ Multicast, flooding and mirroring: verification
   therefore keep one copy per port and packet (groups of distinct ports, mirror destinations
   apart from the other copies, copies to the CPU port told apart by the trap header's mirror
   flag); several copies on one port run one frame at a time (its directed phase); the
-  group-change check binds copies by port and count. Per-queue order between two such copies
-  is not checked.
+  group-change check keeps the scoreboard's binding of the copies of the version it picks and
+  binds by port alone only a copy that the scoreboard bound to another version's entry.
+  Per-queue order between two such copies is not checked.
 * A group changed under traffic is checked only when the test gives the model every version
   beforehand (``ita_mcast_model::add_version``): each packet must fit one version by the
   block's copy count and the ports of its delivered copies; node-by-node rewrites of a named
@@ -364,17 +381,18 @@ Multicast, flooding and mirroring: verification
 * Each copy is expected edited through its own edit index (a group node's, the forwarded
   copy's next hop, 0 for flood and mirror copies) by the editor model; the multicast tests give
   their nodes random edit indices but leave the next-hop entries at their reset value, so a
-  group copy's edit is a MAC rewrite to zero addresses with the TTL or hop-limit decrement, and
-  no test sets a next-hop VLAN or MPLS edit on a group copy.
+  group copy's edit is a MAC rewrite to zero addresses with the TTL or hop-limit decrement.
+  ``scenario_mcast`` gives one group member a next hop with a MAC rewrite and a VLAN push (23
+  such copies in Lab-min, seed 1, on IP and non-IP frames); no test sets an MPLS edit on a
+  group copy.
 * No unit testbench of the multicast replicator (random groups, lists edited under traffic
   against the model at the unit's ports): the replicator is tested at the top level only.
 * ``multicast`` ran in Lab-min seed 1 only (passing); seed 2 failed on two defects of the test
   (the replicator probe reported a hand-off from random initial state before the first reset;
   a frame of mirrored port 1 to a group with a node on port 1 made two copies on port 1), both
-  fixed afterwards and not run again; ``dv/tests.list`` runs seed 1. The Edge-switch run of
-  ``multicast`` was not made (the Edge-switch testbench build did not finish in time on the
-  loaded machine); ``mcast_rate`` ran on the Edge-switch design before the queue manager's last
-  merge.
+  fixed afterwards and not run again; ``dv/tests.list`` runs seed 1. ``multicast`` passes in
+  Edge-switch, seed 1 (with the group-change check's present binding); ``mcast_rate`` ran on
+  the Edge-switch design before the queue manager's last merge.
 * No deliberate one-line fault of the design was run against the multicast tests, so that they
   can fail is shown only by ``multicast`` failing on the design before the replicator.
 
@@ -469,7 +487,8 @@ Packet editor verification
   31.2 to 32.3 for the bridged full stacks of the same run (editor in the path for both): the
   route lookup (prefix-match engine, ``LPM_LATENCY`` 21 cycles) before the decision makes the
   difference, not the editor.
-* Not run: ``edit`` in Edge-switch on seed 2, ``routing`` in Edge-switch.
+* ``routing`` passes in Edge-switch, seed 1 (with its set-up in the shared routing base
+  class); ``edit`` runs in Lab-min only (``dv/tests.list``).
 
 Substitutions
 -------------

@@ -173,6 +173,30 @@ Figures named here are printed as ``FIGURE`` lines by the tests and collected by
      - ``sim`` (Edge-switch, Lab-min)
      - frames per port, drops by reason, throughput, latency, coverage printed
      - passing (both configurations, seed 1)
+   * - Scenario runs through the software driver (``make sim SCENARIO=``), one committed
+       scenario per feature area: routing (router MACs, IPv4 and IPv6 routes with default
+       routes, next hops that forward with VLAN and MPLS edits, trap and drop, egress
+       untagging), multicast (driver-built groups with an edited member, group MAC entries,
+       per-port flooding, ingress mirroring), scheduler and admission (a DWRR group with a
+       shaped queue placed under a strict-priority queue, a port shaper, global, trap, port and
+       queue admission limits, back-pressure and pause), learning and aging (learning, the
+       station-move trap and a learn limit, aging on), and ports and stations
+     - ``scenario_routing``, ``scenario_mcast``, ``scenario_sched``, ``scenario_learn``,
+       ``sim_scenario`` (Lab-min); ``scenario_check`` (each ``.cmd`` is the generator's output)
+     - every set-up call through the C driver over DPI-C must succeed and the model follows
+       it; a multicast group as the driver built it is read back and checked against the
+       scenario's members; every frame's parse result and decision against the model;
+       ``decisions.jsonl`` and ``counters.json`` read back: one record per input frame in
+       order, none with a model mismatch, every counter equal to the model's (``exact``:
+       routing, learning) or accounted (multicast, scheduler); learned entries and learn
+       counters against the model where learning is on
+     - passing (Lab-min, seed 1; the scheduler scenario with the admission limits of the
+       committed file): ``scenario_routing`` 240 frames, 119 forwarded by a next hop (31 with a
+       VLAN push, 50 with an MPLS push), every counter equal to the model's;
+       ``scenario_mcast`` 200 frames, 120 replicated into 332 copies, 23 copies edited by a
+       member's next hop; ``scenario_sched`` 240 frames, 8 admission and 2 trap-overflow drops;
+       ``scenario_learn`` 160 frames, every counter equal to the model's; ``sim_scenario`` 240
+       frames. Not run in Edge-switch (the scenarios name Lab-min ports and table sizes)
    * - Line rate at every frame length: stream lengths 60 to 1518 (every length from 60 to 200
        and 21 lengths above, at and just past cell boundaries), 2,000 packets each, all eight
        ports at exact 25G wire pacing, uniform unicast, strict counters
@@ -501,8 +525,7 @@ has no queue; ``ita_mcast_group_delete`` leaves the prune flag open (not checked
        copies, 247 floods, 105 mirrors, 72 empty; 541 copies refused with
        ``DROP_BUFFER_FULL`` by the 32-entry copy-descriptor pool); seed 2 failed (a hand-off
        seen before the first reset; a group copy beside the mirror copy on mirrored port 1),
-       both fixed in the test afterwards and not run again; Edge-switch not run
-       (:doc:`known_issues`)
+       both fixed in the test afterwards and not run again; Edge-switch, seed 1: passing
    * - ``mcast_driver`` (Lab-min)
      - The same through the software driver over DPI-C: ``ita_mcast_init``,
        ``ita_mcast_group_create``, ``ita_mcast_member_add``, ``ita_mcast_member_remove`` and
@@ -510,8 +533,11 @@ has no queue; ``ita_mcast_group_delete`` leaves the prune flag open (not checked
        ``ita_mcast_group_read``; ``ita_mac_insert_action``, ``ita_flood_config``,
        ``ita_flood_group_set``, ``ita_mirror_config``; members removed and added under
        traffic; a deleted group's frames end as ``DROP_MCAST_EMPTY``
-     - passing (Lab-min, seed 1, merged design: 24 driver calls, 453 register accesses, 252
-       replicated, 5 empty)
+     - passing (Lab-min, seed 1: 24 driver calls, 453 register accesses, 260 replicated, 10
+       empty). It had failed since the packet editor was merged: a group's member copy to the
+       CPU port was refused (``DROP_BUFFER_FULL``) and its mirror copy delivered, and the
+       group-change check bound the delivered copy by port alone to the member's queue; the
+       check now keeps the scoreboard's binding (the test's fault, not the design's)
    * - ``mcast_exhaustion`` (Lab-min)
      - Every egress port paused, long frames from every port, four in ten to a group of every
        port and the CPU port, one in ten with a tuser error on its last beat: the buffer runs
@@ -596,8 +622,10 @@ passes in Lab-min with edited frames, seeds 1 and 2 (seed 2: 720 frames, 245 for
 route, each edited); ``sw_driver`` passes in Lab-min, seed 1. ``line_rate_edited`` passes in
 Edge-switch: 20,000 routed and edited 60-byte frames in 42,300 core cycles,
 ``line_rate_64b_edited_drops`` 0 (target 0). ``idle_latency_routed`` measures 65.7 core cycles
-(target 40, known issue). Not run: ``edit`` in Edge-switch on seed 2, ``routing`` in
-Edge-switch, the whole ``make test`` and ``make perf``.
+(target 40, known issue). After the routing set-up of ``routing`` and ``edit`` moved into one
+base class (``ita_test_l3_base``): ``routing`` passes in Lab-min (seeds 1 and 2) and
+Edge-switch (seed 1), ``edit`` in Lab-min (seeds 1 and 2). Not run: ``edit`` in Edge-switch,
+the whole ``make test`` and ``make perf``.
 
 Observability unit
 ------------------
@@ -695,8 +723,10 @@ Make targets
   ``ita_em_fill_tb`` and ``ita_parser_tb.perf``, at most ``PERF_JOBS`` = 4 simulations at a
   time, and prints every figure against its target; fails if a run fails or a target is
   missed.
-* ``make sim`` (``dv/sim/run_sim.sh``): builds Edge-switch and runs ``sim``: frames in and out
-  per port, drops by reason, throughput, latency minimum, mean and maximum.
+* ``make sim`` (``dv/sim/run_sim.sh``): builds Edge-switch (Lab-min with ``CONFIG=lab_min``)
+  and runs ``sim``: frames in and out per port, drops by reason, throughput, latency minimum,
+  mean and maximum; with ``PCAP=`` or ``SCENARIO=`` also the egress pcaps, ``decisions.jsonl``
+  and (scenario) ``counters.json`` (integration chapter, "Simulation runs").
 
 Last ``make perf`` figures (``dv/perf/run_perf.sh``, Edge-switch, seed 1):
 

@@ -41,15 +41,20 @@ read_slang, SymbiYosys, Verible, Python 3 with venv; the OpenROAD flow for `make
                         # make lint test elab formal, and prints the time of each stage
 
 `make sim PCAP=<file> [PORT=<n>] [OUT=<dir>]` replays an Ethernet pcap through the block;
-`make sim SCENARIO=<file.json>` sets a run up through the C driver over DPI-C (ports, MAC
-entries, miss policy, egress back-pressure and pause, traffic; schema in the integration
-chapter). Both write each egress port's frames to `<dir>/egress_port<n>.pcap` and one JSON
-record per input frame, in input order and taken from the block's own parse result and
-decision, to `<dir>/decisions.jsonl`; a scenario also writes `counters.json`. `WAVES=1` writes
-an FST waveform of a window of core cycles (also `make test TESTS=<one test> WAVES=1`). `make
-perf` runs the performance tests, `make synth` synthesizes and times a configuration
-(`CONFIG=edge_switch` or `lab_min`) or one unit alone (`UNIT=<module>`), `make coverage` runs
-the suite with line and branch coverage. `make help` lists every target.
+`make sim SCENARIO=<file.json>` sets a run up through the C driver over DPI-C (ports, learning,
+aging, MAC entries with groups and mirroring, routes, next hops with their edits, multicast
+groups, flooding, mirroring, scheduler and admission settings, the miss policy, egress
+back-pressure and pause, and traffic from pcap files or generated mixes, routed or bridged;
+schema in the integration chapter, a scenario per feature area in `dv/tests/cases/`, which are
+Lab-min scenarios: `make sim CONFIG=lab_min SCENARIO=dv/tests/cases/scenario_routing.json`).
+Both write each egress port's frames to `<dir>/egress_port<n>.pcap` and one JSON record per
+input frame, in input order and taken from the block's own parse result and decision (with
+every copy's port, queue and latency), to `<dir>/decisions.jsonl`; a scenario also writes
+`counters.json`, the block's counters beside the model's. `WAVES=1` writes an FST waveform of a
+window of core cycles (also `make test TESTS=<one test> WAVES=1`; see the integration chapter,
+"Simulation runs"). `make perf` runs the performance tests, `make synth` synthesizes and
+times a configuration (`CONFIG=edge_switch` or `lab_min`) or one unit alone (`UNIT=<module>`),
+`make coverage` runs the suite with line and branch coverage. `make help` lists every target.
 
 ## Configurations
 
