@@ -75,9 +75,6 @@ Simulation runs (make sim)
 * ``make sim WAVES=1`` and ``make test WAVES=1`` (FST tracing over a window of core cycles)
   were not run in this release: their build with tracing was not made, so the waveform
   window is not checked.
-* ``dv/sim/run_sim.sh`` builds the testbench before it converts the pcap or the scenario: an
-  unreadable pcap or a faulty scenario ends the run with its message after the build, not
-  before it.
 
 Features not built yet
 ----------------------

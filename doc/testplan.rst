@@ -744,8 +744,14 @@ idle_latency_cycles                 42.4        <= 40      FAIL
 
 Last ``make sim`` run (``dv/sim/run_sim.sh``, Edge-switch, seed 1): 3,200 frames offered,
 2,496 delivered and matched, drops by the block's counters 29 runt, 35 oversize, 43 receive
-error, 445 malformed, 152 same port; latency 41.1 / 172.1 / 2198.5 core cycles (min, mean,
-max) under random egress back-pressure.
+error, 445 malformed, 152 same port; latency 44.4 / 185.3 / 2172.9 core cycles (min, mean,
+max) under random egress back-pressure. ``make sim PCAP=`` of a 50-frame pcap of mixed
+lengths (60 to 1,514 bytes, a runt and an oversize frame among them) spread over the ports,
+in Edge-switch and Lab-min: 50 records in pcap order, the runt and the oversize frame with
+their drop reasons; a pcap of another link type: its frame recorded with that reason, none
+sent; an unreadable pcap and a scenario with an unknown key: the run ends with a message and a
+non-zero exit before the build. ``make sim SCENARIO=`` of ``scenario_lab.json`` in
+Edge-switch and ``make sim CONFIG=lab_min SCENARIO=`` of ``scenario_routing.json``: passing.
 
 Not covered at the top level
 ----------------------------

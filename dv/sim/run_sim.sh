@@ -1,7 +1,8 @@
 #!/usr/bin/env bash
-# make sim: the top-level simulation of Edge-switch on mixed random traffic (test "sim":
-# every header stack, every kind of destination, a few faulty frames, mild egress
-# back-pressure, checked against the reference model by the scoreboard and the counters).
+# make sim: the top-level simulation of Edge-switch (Lab-min: make sim CONFIG=lab_min, the third
+# argument) on mixed random traffic (test "sim": every header stack, every kind of destination,
+# a few faulty frames, mild egress back-pressure, checked against the reference model by the
+# scoreboard and the counters).
 # Prints what the run measured: frames in and out per port, drops by reason (the block's
 # counters), throughput, latency min/mean/max and the functional coverage of the run. Exits
 # non-zero when the test fails.
@@ -27,8 +28,6 @@ out="$build/dv_top_$cfg"
 [ "${WAVES:-0}" = 1 ] && out="$build/dv_top_${cfg}_waves"
 log="$build/sim/sim_${cfg}_seed$seed.log"
 mkdir -p "$build/sim"
-ITA_WAVES="${WAVES:-0}" bash "$root/dv/top/ita_top_build.sh" "$cfg" "$out" 4 \
-  || { echo "FAIL sim: build"; exit 1; }
 python="${PYTHON:-}"
 [ -n "$python" ] || { [ -x "$root/.venv/bin/python" ] && python="$root/.venv/bin/python"; }
 [ -n "$python" ] || python=python3
@@ -51,6 +50,10 @@ elif [ -n "${PCAP:-}" ]; then
     || { echo "FAIL sim: cannot read $PCAP"; exit 1; }
   plusargs+=("+PCAP=$pcap_out/input.hex" "+OUT=$pcap_out" "+PORT=${PORT:--1}")
 fi
+# The inputs are converted first, so that an unreadable pcap or a faulty scenario ends the run
+# before the build.
+ITA_WAVES="${WAVES:-0}" bash "$root/dv/top/ita_top_build.sh" "$cfg" "$out" 4 \
+  || { echo "FAIL sim: build"; exit 1; }
 ITA_TEST_TIMEOUT="${ITA_TEST_TIMEOUT:-1800}" bash "$root/dv/top/ita_top_run.sh" "$out" sim \
   "$seed" "$log" "${plusargs[@]}"
 rc=$?
@@ -59,7 +62,7 @@ if [ -n "${PCAP:-}${SCENARIO:-}" ]; then
   echo "egress frames, decisions.jsonl${SCENARIO:+ and counters.json} in $pcap_out"
 fi
 sed -n '/^SUMMARY/,$p' "$log" | grep -v '^\(PASS\|FAIL\) \|^- ' || true
-grep -h "ERROR:" "$log" | head -5
+grep -h "\] ERROR:" "$log" | head -5
 if [ -f "${log%.log}.cov.dat" ]; then
   echo "functional coverage of this run:"
   bash "$root/dv/sim/cov_summary.sh" "${log%.log}.cov.dat"

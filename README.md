@@ -190,7 +190,7 @@ the unit-testbench figures marked so were measured before the units were merged)
 | MAC table fill at the first failed insert, random / sequential keys | 95.0 % / 99.7 % (measured before the merge) | at least 90 % | yes | `ita_em_fill_tb`, `ita_em_fill_tb.seq` (run by `make perf`) |
 | Hardware learning from new sources at line rate | 48.3 million stations per second, every lost learn counted (56.7 on the exact-match engine before the merge) | 50 | **no** | `make test` (`learn_rate`, also in `make perf`) |
 | 1-to-8 multicast of 256-byte frames at line rate from one 25G port (Edge-switch, 4,000 frames) | 0 ingress drops, 8.000 copies per packet, every copy delivered and counted | 0 drops, 8 copies | yes | `mcast_rate` (top-level test, seed 1, in `make test` and `make perf`) |
-| Mixed random traffic, 3,200 frames, every header stack, faults, back-pressure | 2,496 delivered and matched, the rest dropped with their reasons; every parse result and decision equal to the model's; latency 41.2 / 182.1 / 2171.3 core cycles (min / mean / max) | checked against the model | yes | `make sim` |
+| Mixed random traffic, 3,200 frames, every header stack, faults, back-pressure | 2,496 delivered and matched, the rest dropped with their reasons; every parse result and decision equal to the model's; latency 44.4 / 185.3 / 2172.9 core cycles (min / mean / max) | checked against the model | yes | `make sim` |
 | Units timed alone at 625 MHz (ASAP7, slow corner, before placement): buffer manager, queue manager, parser, exact match, prefix match, scheduler | worst slack +155.8 / +19.5 / +48.3 / +207.4 / +314.5 / +22.2 ps in Edge-switch | 0 ps | yes | `make synth UNIT=<module>` |
 | Multicast replicator and action resolver timed alone at 625 MHz (ASAP7, slow corner, before placement) | worst slack +740.1 / +409.0 ps in Edge-switch, +765.7 / +270.1 ps in Lab-min | 0 ps | yes | `make synth UNIT=ita_replicator`, `UNIT=ita_action_resolver` |
 | Packet editor and observability unit timed alone at 625 MHz (ASAP7, slow corner, before placement) | editor +415.9 ps (Edge-switch) / +300.4 ps (Lab-min); observability unit: no failing endpoint in Edge-switch (188,899 cells, after a fix of the histogram bank's row select), +271.9 ps in Lab-min (before that fix) | 0 ps | yes | `make synth UNIT=ita_editor`, `UNIT=ita_observe` |
