@@ -138,8 +138,14 @@ class ita_mcast_cfg;
     base  = v[11:0];
     count = v[15:12];
     if (st != ita_pkg::TBL_OK || count != ports.size() || v[16] != prune) begin
-      ita_log::error($sformatf("group %0d entry %08x (%s): expected %0d members, prune %0d", g, v,
-                               st.name(), ports.size(), prune));
+      ita_log::error($sformatf(
+                     "group %0d entry %08x (%s): expected %0d members, prune %0d",
+                     g,
+                     v,
+                     st.name(),
+                     ports.size(),
+                     prune
+                     ));
       return;
     end
     mc.write_group(g, base, count, v[16]);
@@ -149,7 +155,14 @@ class ita_mcast_cfg;
           (edits.size() > i && v[18:7] != edits[i])) begin
         ita_log::error($sformatf(
                        "group %0d node %0d (index %0d) %08x: expected port %0d queue %0d edit %0d",
-                       g, i, base + i, v, ports[i], queues[i], (edits.size() > i) ? edits[i] : 0));
+                       g,
+                       i,
+                       base + i,
+                       v,
+                       ports[i],
+                       queues[i],
+                       (edits.size() > i) ? edits[i] : 0
+                       ));
       end
       mc.write_node(base + i, v[3:0], v[6:4], v[18:7]);
     end

@@ -91,10 +91,10 @@ class ita_scenario_cfg;
         sw(ita_sw_port::SW_ROUTER_MAC, num(1), 0, 0, 0, longint'(hex(2)), line, ok);
         if (ok) env.model.l3.router_mac[num(1)] = 48'(hex(2));
       end
-      "l3":           l3(line);
-      "nexthop":      nexthop(line);
-      "route":        route(line);
-      "mac_action":   mac_action(line);
+      "l3": l3(line);
+      "nexthop": nexthop(line);
+      "route": route(line);
+      "mac_action": mac_action(line);
       "mcast_group": begin
         mcast_init();
         sw(ita_sw_port::SW_MCAST_GROUP_CREATE, num(1), num(2), 0, 0, 0, line, ok);
@@ -112,8 +112,8 @@ class ita_scenario_cfg;
       end
       // The group as the driver built it, against the scenario's members, into the model.
       "mcast_load":
-      mcfg.load_checked(num(1), m_ports[num(1)], m_queues[num(1)], m_edits[num(1)],
-                        m_prune[num(1)]);
+      mcfg.load_checked(num(1), m_ports[num(1)], m_queues[num(1)], m_edits[num(1)], m_prune[num(1
+                        )]);
       "flood": begin
         sw(ita_sw_port::SW_FLOOD_CONFIG, num(1), num(2), 0, 0, 0, line, ok);
         if (!ok) return;
@@ -138,8 +138,8 @@ class ita_scenario_cfg;
         sw(ita_sw_port::SW_SCHED_CONFIG, num(1), num(2), num(3), num(4), 0, line, ok);
         if (ok) sched_period = num(1);
       end
-      "sched_queue": sched_node(ita_sw_port::SW_SCHED_QUEUE, num(1), num(2), num(3), num(4), 0, 5,
-                                line);
+      "sched_queue":
+      sched_node(ita_sw_port::SW_SCHED_QUEUE, num(1), num(2), num(3), num(4), 0, 5, line);
       "sched_port": sched_node(ita_sw_port::SW_SCHED_PORT, num(1), 0, 0, 0, 0, 2, line);
       "sched_group": sched_node(ita_sw_port::SW_SCHED_GROUP, num(1), 0, 0, 0, num(2), 3, line);
       "adm_limits": begin
@@ -225,12 +225,12 @@ class ita_scenario_cfg;
     int                             flags;
     ita_l3_model::nexthop_t         n;
     bit                             ok;
-    mac   = 48'(hex(16));
+    mac = 48'(hex(16));
     flags = int'(num(2) | (num(3) << 2) | (num(4) << 6) | (num(9) << 8) | (num(10) << 10) |
                  (num(8) << 11) | (num(6) << 12) | (num(7) << 15) | (num(13) << 16) |
                  (num(14) << 19) | (num(15) << 20));
-    sw_table(ita_sw_port::SW_NEXTHOP_WRITE, num(1), flags, int'(num(5) | (num(11) << 12)),
-             num(12), longint'(mac), line, ok);
+    sw_table(ita_sw_port::SW_NEXTHOP_WRITE, num(1), flags, int'(num(5) | (num(11) << 12)), num(12),
+             longint'(mac), line, ok);
     if (!ok) return;
     w                                  = '0;
     w[1:0]                             = 2'(num(2));
@@ -280,16 +280,16 @@ class ita_scenario_cfg;
     ita_pkg::ita_mac_entry_t        e;
     ita_station                     s;
     mac = 48'(hex(2));
-    sw_table(ita_sw_port::SW_MAC_INSERT_ACTION, int'(2 | num(4)), num(1), num(3),
-             int'(num(5) | (num(7) << 1) | (num(6) << 16)), longint'(mac), line, ok);
+    sw_table(ita_sw_port::SW_MAC_INSERT_ACTION, int'(2 | num(4)), num(1), num(3), int'(num(5
+             ) | (num(7) << 1) | (num(6) << 16)), longint'(mac), line, ok);
     if (!ok) return;
     k = ita_mac_table_model::key(12'(num(1)), mac);
     env.model.mac.insert(12'(num(1)), mac, num(3), num(4) != 0);
-    e                         = env.model.mac.entries[k];
-    e.mcast                   = num(5) != 0;
-    e.group                   = 10'(num(6));
-    e.mirror                  = num(7) != 0;
-    env.model.mac.entries[k]  = e;
+    e = env.model.mac.entries[k];
+    e.mcast = num(5) != 0;
+    e.group = 10'(num(6));
+    e.mirror = num(7) != 0;
+    env.model.mac.entries[k] = e;
     // A group entry is a known destination on no single port (np + 1 keeps it off the
     // sequences' same-port and CPU choices).
     s = new(12'(num(1)), mac, (num(5) != 0) ? env.np + 1 : num(3), num(4) != 0);
@@ -334,11 +334,11 @@ class ita_scenario_cfg;
   // a route of the frame's family, or any address of it when the scenario has none; TTL 64).
   function void routed_frames(int unsigned p, int unsigned n, ref ita_frame frames[$]);
     for (int unsigned i = 0; i < n; i++) begin
-      ita_frame                          f;
-      ita_pkg::ita_parse_result_t        pr;
-      bit                                v6;
+      ita_frame                           f;
+      ita_pkg::ita_parse_result_t         pr;
+      bit                                 v6;
       logic                       [127:0] dst;
-      int unsigned                       pick [$];
+      int unsigned                        pick[$];
       f = env.next_ip_frame(p, pr);
       if (f == null) begin
         ita_log::error($sformatf("port %0d: no IP frame for routed traffic", p));
@@ -351,7 +351,7 @@ class ita_scenario_cfg;
       if (pick.size() > 0) begin
         int unsigned        k;
         bit          [63:0] a;
-        k = pick[$urandom_range(pick.size() - 1)];
+        k = pick[$urandom_range(pick.size()-1)];
         a = ita_route_gen::target_addr(v6, r_key[k], r_len[k]);
         if (v6) dst[127:64] = a;
         else dst[31:0] = a[31:0];

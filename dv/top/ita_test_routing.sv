@@ -62,8 +62,8 @@ class ita_test_routing extends ita_test_l3_base;
     end
     if (count != env.model.l3.routes.size(v6))
       ita_log::error(
-          $sformatf("route insert: %0d routes reported, model %0d", count,
-                    env.model.l3.routes.size(v6)));
+          $sformatf(
+          "route insert: %0d routes reported, model %0d", count, env.model.l3.routes.size(v6)));
   endtask
 
   // The same through the C driver (ita_route_add over DPI-C), and a lookup by prefix.

@@ -18,9 +18,9 @@ class ita_test_sim extends ita_test_base;
   string    out_dir;
   int       port_sel;
   realtime  t_start;
-  ita_frame pcap_frames[$];  // the input file's frames, in file order
+  ita_frame pcap_frames            [$];  // the input file's frames, in file order
   // Input frames not sent (by index in pcap_frames): why the block cannot take them.
-  string    rejected   [int unsigned];
+  string    rejected[int unsigned];
 
   string    scenario;
 
@@ -227,7 +227,7 @@ class ita_test_sim extends ita_test_base;
     foreach (n_random[p]) begin
       for (int unsigned i = 0; i < n_random[p]; i++) begin
         ita_frame f;
-        f = env.seq[p].next();
+        f      = env.seq[p].next();
         f.port = p;
         pcap_frames.push_back(f);
         env.ports[p].send(f);
@@ -271,14 +271,19 @@ class ita_test_sim extends ita_test_base;
       if (line.len() < 2) continue;
       numbers(line, v);
       if (!has(line, "{\"frame\": ") || v.size() == 0 || v[0] != longint'(n)) begin
-        ita_log::error($sformatf("decisions.jsonl line %0d: not the record of frame %0d", n + 1,
-                                 n));
+        ita_log::error($sformatf("decisions.jsonl line %0d: not the record of frame %0d", n + 1, n
+                       ));
         n_bad++;
       end
       // A frame the block took no decision on has a reason instead (the frame's verdict was
       // checked against the model's when it was dropped).
-      if (has(line, "\"parsed\": false") ? !has(line, "\"reason\": ") :
-          !has(line, "\"model_mismatch\": \"\"}")) begin
+      if (has(
+              line, "\"parsed\": false"
+          ) ? !has(
+              line, "\"reason\": "
+          ) : !has(
+              line, "\"model_mismatch\": \"\"}"
+          )) begin
         if (n_bad < 5) ita_log::error($sformatf("decisions.jsonl: model mismatch: %s", line));
         n_bad++;
       end
@@ -286,8 +291,8 @@ class ita_test_sim extends ita_test_base;
     end
     $fclose(fd);
     if (n != pcap_frames.size())
-      ita_log::error($sformatf("decisions.jsonl: %0d records for %0d frames", n,
-                               pcap_frames.size()));
+      ita_log::error($sformatf("decisions.jsonl: %0d records for %0d frames", n, pcap_frames.size()
+                     ));
     fd = $fopen($sformatf("%s/counters.json", out_dir), "r");
     if (fd == 0) begin
       ita_log::error("counters.json cannot be read back");
@@ -306,15 +311,21 @@ class ita_test_sim extends ita_test_base;
       end
       n++;
       if (exact && v[1] != v[2]) begin
-        ita_log::error($sformatf("counters.json: counter %0d block %0d, model %0d", v[0], v[1],
-                                 v[2]));
+        ita_log::error($sformatf("counters.json: counter %0d block %0d, model %0d", v[0], v[1], v[2]
+                       ));
       end
     end
     $fclose(fd);
     if (n != env.last_idx.size())
       ita_log::error($sformatf("counters.json: %0d counters, %0d read", n, env.last_idx.size()));
-    ita_log::info($sformatf("outputs checked: %0d records, %0d counters%s", pcap_frames.size(),
-                            n, sep(exact, ", every counter equal to the model's")));
+    ita_log::info($sformatf(
+                  "outputs checked: %0d records, %0d counters%s",
+                  pcap_frames.size(),
+                  n,
+                  sep(
+                      exact, ", every counter equal to the model's"
+                  )
+                  ));
   endtask
 
   // The whole numbers in a line, in order.
@@ -407,7 +418,7 @@ class ita_test_sim extends ita_test_base;
         int lt;
         void'($sscanf(line, "link %d", lt));
         rejected[frames.size()] = $sformatf("not an Ethernet frame (pcap link type %0d)", lt);
-        at = 5;
+        at                      = 5;
         while (at < line.len() && line.getc(at) != " ") at++;
         at++;
       end
@@ -594,9 +605,7 @@ class ita_test_sim extends ita_test_base;
     line = {
       line,
       $sformatf(
-          "\"malformed\": %s, \"fragmented\": %s, ",
-          jbool(pr.malformed),
-          jbool(pr.fragmented)
+          "\"malformed\": %s, \"fragmented\": %s, ", jbool(pr.malformed), jbool(pr.fragmented)
       )
     };
     line = {
@@ -622,9 +631,15 @@ class ita_test_sim extends ita_test_base;
       line,
       $sformatf(
           "\"mcast_group\": %s, \"flood\": %s, \"mirror_port\": %s, ",
-          d.mcast ? $sformatf("%0d", d.mcast_group) : "null",
-          jbool(d.flood),
-          d.mirror ? $sformatf("%0d", d.mirror_port) : "null"
+          d.mcast ? $sformatf(
+              "%0d", d.mcast_group
+          ) : "null",
+          jbool(
+              d.flood
+          ),
+          d.mirror ? $sformatf(
+              "%0d", d.mirror_port
+          ) : "null"
       )
     };
     if (d.edit.l3_routed) begin
@@ -675,11 +690,21 @@ class ita_test_sim extends ita_test_base;
   // One copy: the queue and edit index the model gives it, and where and when it left.
   function string copy_text(ita_expect c);
     string t;
-    t = $sformatf("{\"port\": %0d, \"queue\": %0d, \"edit_index\": %0d, ", c.dst_port,
-                  c.queue_id, c.l3_forward ? c.nexthop : 0);
+    t = $sformatf(
+        "{\"port\": %0d, \"queue\": %0d, \"edit_index\": %0d, ",
+        c.dst_port,
+        c.queue_id,
+        c.l3_forward ? c.nexthop : 0
+    );
     if (c.matched) begin
-      return {t, $sformatf("\"egress_port\": %0d, \"latency_cycles\": %0.1f}", c.out_port,
-                           (c.out.t_first - c.in.t_last) / env.sb.core_period)};
+      return {
+        t,
+        $sformatf(
+            "\"egress_port\": %0d, \"latency_cycles\": %0.1f}",
+            c.out_port,
+            (c.out.t_first - c.in.t_last) / env.sb.core_period
+        )
+      };
     end
     return {t, $sformatf("\"egress_port\": null, \"outcome\": \"%s\"}", outcome(c))};
   endfunction
