@@ -484,7 +484,7 @@ Packet editor verification
   31.2 to 32.3 for the bridged full stacks of the same run (editor in the path for both): the
   route lookup (prefix-match engine, ``LPM_LATENCY`` 21 cycles) before the decision makes the
   difference, not the editor.
-* ``routing`` passes in Edge-switch, seed 1 (with its set-up in the shared routing base
+* ``routing`` passes in Edge-switch, seeds 1 and 2 (with its set-up in the shared routing base
   class); ``edit`` runs in Lab-min only (``dv/tests.list``).
 
 Substitutions

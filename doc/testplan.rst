@@ -623,8 +623,8 @@ route, each edited); ``sw_driver`` passes in Lab-min, seed 1. ``line_rate_edited
 Edge-switch: 20,000 routed and edited 60-byte frames in 42,300 core cycles,
 ``line_rate_64b_edited_drops`` 0 (target 0). ``idle_latency_routed`` measures 65.7 core cycles
 (target 40, known issue). After the routing set-up of ``routing`` and ``edit`` moved into one
-base class (``ita_test_l3_base``): ``routing`` passes in Lab-min (seeds 1 and 2) and
-Edge-switch (seed 1), ``edit`` in Lab-min (seeds 1 and 2). Not run: ``edit`` in Edge-switch,
+base class (``ita_test_l3_base``): ``routing`` passes in Lab-min and Edge-switch (seeds 1 and
+2 each), ``edit`` in Lab-min (seeds 1 and 2). Not run: ``edit`` in Edge-switch,
 the whole ``make test`` and ``make perf``.
 
 Observability unit
