@@ -41,15 +41,20 @@ read_slang, SymbiYosys, Verible, Python 3 with venv; the OpenROAD flow for `make
                         # make lint test elab formal, and prints the time of each stage
 
 `make sim PCAP=<file> [PORT=<n>] [OUT=<dir>]` replays an Ethernet pcap through the block;
-`make sim SCENARIO=<file.json>` sets a run up through the C driver over DPI-C (ports, MAC
-entries, miss policy, egress back-pressure and pause, traffic; schema in the integration
-chapter). Both write each egress port's frames to `<dir>/egress_port<n>.pcap` and one JSON
-record per input frame, in input order and taken from the block's own parse result and
-decision, to `<dir>/decisions.jsonl`; a scenario also writes `counters.json`. `WAVES=1` writes
-an FST waveform of a window of core cycles (also `make test TESTS=<one test> WAVES=1`). `make
-perf` runs the performance tests, `make synth` synthesizes and times a configuration
-(`CONFIG=edge_switch` or `lab_min`) or one unit alone (`UNIT=<module>`), `make coverage` runs
-the suite with line and branch coverage. `make help` lists every target.
+`make sim SCENARIO=<file.json>` sets a run up through the C driver over DPI-C (ports, learning,
+aging, MAC entries with groups and mirroring, routes, next hops with their edits, multicast
+groups, flooding, mirroring, scheduler and admission settings, the miss policy, egress
+back-pressure and pause, and traffic from pcap files or generated mixes, routed or bridged;
+schema in the integration chapter, a scenario per feature area in `dv/tests/cases/`, which are
+Lab-min scenarios: `make sim CONFIG=lab_min SCENARIO=dv/tests/cases/scenario_routing.json`).
+Both write each egress port's frames to `<dir>/egress_port<n>.pcap` and one JSON record per
+input frame, in input order and taken from the block's own parse result and decision (with
+every copy's port, queue and latency), to `<dir>/decisions.jsonl`; a scenario also writes
+`counters.json`, the block's counters beside the model's. `WAVES=1` writes an FST waveform of a
+window of core cycles (also `make test TESTS=<one test> WAVES=1`; see the integration chapter,
+"Simulation runs"). `make perf` runs the performance tests, `make synth` synthesizes and
+times a configuration (`CONFIG=edge_switch` or `lab_min`) or one unit alone (`UNIT=<module>`),
+`make coverage` runs the suite with line and branch coverage. `make help` lists every target.
 
 ## Configurations
 
@@ -185,7 +190,7 @@ the unit-testbench figures marked so were measured before the units were merged)
 | MAC table fill at the first failed insert, random / sequential keys | 95.0 % / 99.7 % (measured before the merge) | at least 90 % | yes | `ita_em_fill_tb`, `ita_em_fill_tb.seq` (run by `make perf`) |
 | Hardware learning from new sources at line rate | 48.3 million stations per second, every lost learn counted (56.7 on the exact-match engine before the merge) | 50 | **no** | `make test` (`learn_rate`, also in `make perf`) |
 | 1-to-8 multicast of 256-byte frames at line rate from one 25G port (Edge-switch, 4,000 frames) | 0 ingress drops, 8.000 copies per packet, every copy delivered and counted | 0 drops, 8 copies | yes | `mcast_rate` (top-level test, seed 1, in `make test` and `make perf`) |
-| Mixed random traffic, 3,200 frames, every header stack, faults, back-pressure | 2,496 delivered and matched, the rest dropped with their reasons; every parse result and decision equal to the model's; latency 41.2 / 182.1 / 2171.3 core cycles (min / mean / max) | checked against the model | yes | `make sim` |
+| Mixed random traffic, 3,200 frames, every header stack, faults, back-pressure | 2,496 delivered and matched, the rest dropped with their reasons; every parse result and decision equal to the model's; latency 44.4 / 185.3 / 2172.9 core cycles (min / mean / max) | checked against the model | yes | `make sim` |
 | Units timed alone at 625 MHz (ASAP7, slow corner, before placement): buffer manager, queue manager, parser, exact match, prefix match, scheduler | worst slack +155.8 / +19.5 / +48.3 / +207.4 / +314.5 / +22.2 ps in Edge-switch | 0 ps | yes | `make synth UNIT=<module>` |
 | Multicast replicator and action resolver timed alone at 625 MHz (ASAP7, slow corner, before placement) | worst slack +740.1 / +409.0 ps in Edge-switch, +765.7 / +270.1 ps in Lab-min | 0 ps | yes | `make synth UNIT=ita_replicator`, `UNIT=ita_action_resolver` |
 | Packet editor and observability unit timed alone at 625 MHz (ASAP7, slow corner, before placement) | editor +415.9 ps (Edge-switch) / +300.4 ps (Lab-min); observability unit: no failing endpoint in Edge-switch (188,899 cells, after a fix of the histogram bank's row select), +271.9 ps in Lab-min (before that fix) | 0 ps | yes | `make synth UNIT=ita_editor`, `UNIT=ita_observe` |
