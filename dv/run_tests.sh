@@ -9,7 +9,11 @@
 # Usage: dv/run_tests.sh [name regex]   Environment: BUILD (default build), JOBS (default
 # nproc), VERILATOR, ITA_UNIT_TIMEOUT / ITA_TOP_TIMEOUT (seconds per run, default 300 / 600),
 # WAVES=1 (top-level tests: built with tracing, each run writes build/tests/runs/<n>.fst of the
-# core cycles WAVE_FROM to WAVE_FROM + WAVE_CYCLES, default 0 and 20,000).
+# core cycles WAVE_FROM to WAVE_FROM + WAVE_CYCLES, default 0 and 20,000), ITA_UNIT_OPT /
+# ITA_TOP_OPT (C++ optimization of the fast-path code of the unit and top-level testbenches,
+# default -O1).
+# Every build and run is timed (wall clock and CPU) in <build>/tests/times.txt; the summary
+# prints the sums and the longest chain of a build and a run of its testbench.
 set -uo pipefail
 
 root="$(cd "$(dirname "$0")/.." && pwd)"
@@ -24,7 +28,11 @@ unit_timeout="${ITA_UNIT_TIMEOUT:-300}"
 top_timeout="${ITA_TOP_TIMEOUT:-600}"
 list="dv/tests.list"
 macro_define="+define+ITA_USE_ASAP7_MACROS -f dv/common_cells/macro_models.f"
+# Model functions are split at 1,000 statements: the compiler's time grows faster than the
+# size of a function, and one sequential block of the top level made a function of 20,000 lines.
 unit_flags="--cc --exe --main --timing --assert -O2 -Wno-fatal -Wno-lint -Wno-style"
+unit_flags+=" --output-split-cfuncs 1000"
+unit_opt="${ITA_UNIT_OPT:--O1}"
 # ITA_COVERAGE=1 (make coverage): every testbench with line and branch coverage, every run
 # writing its data file next to its log.
 [ "${ITA_COVERAGE:-0}" = 1 ] && unit_flags+=" --coverage-line"
@@ -37,7 +45,7 @@ fi
 command -v "$verilator" > /dev/null || { echo "FAIL: verilator not found ($verilator)"; exit 1; }
 [ -f "$list" ] || { echo "FAIL: $list not found"; exit 1; }
 rm -rf "$out"
-mkdir -p "$out/builds" "$out/runs" "$out/results"
+mkdir -p "$out/builds" "$out/runs" "$out/results" "$out/times"
 
 # ------------------------------------------------------------------------------------------
 # Parse the list into builds and runs
@@ -150,7 +158,8 @@ build_one() {
   IFS='|' read -r kind tb cfg <<< "$key"
   if [ "$kind" = top ]; then
     cfg="$tb"
-    ITA_WAVES="${WAVES:-0}" bash dv/top/ita_top_build.sh "$cfg" "$dir" 2 > "$dir/build.out" 2>&1
+    ITA_WAVES="${WAVES:-0}" bash dv/top/ita_top_build.sh "$cfg" "$dir" "$jobs" \
+      > "$dir/build.out" 2>&1
     echo $? > "$dir/status"
     return
   fi
@@ -172,7 +181,7 @@ build_one() {
     return
   fi
   reuse_runtime "$dir"
-  make -C "$dir" -f "V$tb.mk" > "$dir/make.log" 2>&1 && [ -x "$dir/sim" ]
+  make -C "$dir" -f "V$tb.mk" OPT_FAST="$unit_opt" > "$dir/make.log" 2>&1 && [ -x "$dir/sim" ]
   echo $? > "$dir/status"
 }
 
@@ -301,10 +310,49 @@ run_one() {
 #   3. else any other run whose build is done, in the order of 1.
 # So a run starts as soon as its build is done and a slot is free, the long runs start
 # early and the short ones fill the cores around them.
-throttle() {
-  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
-    wait -n 2> /dev/null || true
+# The slots are the tokens of a GNU make jobserver (a named pipe), shared with the make of
+# every build: a job takes a token when it starts and gives it back when it ends, and a
+# build's make compiles in parallel on the tokens that are free. While a top-level testbench
+# compiles (the longest chain: its runs are the longest), the loop keeps jobs / 2 tokens free
+# for it by starting at most the other half of the jobs itself.
+js_fifo="$out/jobserver"
+mkfifo "$js_fifo" || { echo "FAIL: cannot make the jobserver pipe $js_fifo"; exit 1; }
+exec 3<> "$js_fifo"
+for ((i = 0; i < jobs; i++)); do printf '+' >&3; done
+export MAKEFLAGS="-j$jobs --jobserver-auth=fifo:$js_fifo"
+top_reserve=$((jobs / 2))
+
+# True while a top-level testbench's C++ is being compiled (Verilator's make file is written,
+# the build has no status yet).
+top_compiling() {
+  local key dir
+  for key in "${build_keys[@]}"; do
+    [ "${key%%|*}" = top ] || continue
+    dir="$out/builds/${build_id[$key]}"
+    [ -f "$dir/Vita_tb_top.mk" ] && [ ! -f "$dir/status" ] && return 0
   done
+  return 1
+}
+
+throttle() {
+  local cap="$jobs"
+  top_compiling && [ $((jobs - top_reserve)) -ge 2 ] && cap=$((jobs - top_reserve))
+  while [ "$(jobs -rp | wc -l)" -ge "$cap" ]; do
+    wait -n 2> /dev/null || true
+    cap="$jobs"
+    top_compiling && [ $((jobs - top_reserve)) -ge 2 ] && cap=$((jobs - top_reserve))
+  done
+  read -r -n 1 -u 3 _
+}
+
+# Runs a job ("<kind> <name>" for the record, then the command), appends its wall-clock and CPU
+# seconds (its processes included) to times/, and gives its token back.
+timed() {
+  local kind="$1" name="$2"
+  shift 2
+  local TIMEFORMAT="$kind $name %R %U %S"
+  { time "$@" 2>&4; } 4>&2 2>> "$out/times/$kind.$BASHPID"
+  printf '+' >&3
 }
 
 # Sort key of a run: group (0 top edge, 1 top lab, 2 other), then the limit, longest first.
@@ -391,14 +439,15 @@ while [ ${#pending[@]} -gt 0 ] || [ ${#build_queue[@]} -gt 0 ]; do
     key="${build_queue[0]}"
     build_queue=("${build_queue[@]:1}")
     if [ "$key" = runtime ]; then
-      runtime_build &
+      timed build runtime runtime_build &
     else
-      build_one "$key" &
+      timed build "${build_id[$key]}" build_one "$key" &
     fi
     continue
   fi
   [ "$picked" -lt 0 ] && picked=$(pick_run any)
   if [ "$picked" -lt 0 ]; then
+    printf '+' >&3
     # Nothing running and nothing ready: a build ended without a status; its runs fail.
     if [ "$(jobs -rp | wc -l)" -eq 0 ]; then
       for n in "${pending[@]}"; do
@@ -409,7 +458,7 @@ while [ ${#pending[@]} -gt 0 ] || [ ${#build_queue[@]} -gt 0 ]; do
     sleep 1
     continue
   fi
-  run_one "${pending[$picked]}" &
+  timed run "${pending[$picked]}" run_one "${pending[$picked]}" &
   unset "pending[$picked]"
   pending=("${pending[@]}")
 done
@@ -428,4 +477,30 @@ xpass=$(count XPASS)
 missing=$((${#run_lines[@]} - pass - fail - xfail - xpass))
 echo "tests: $pass passed, $fail failed, $xfail known fails, $xpass known fails passed" \
   "($missing without result, $parse_errors list errors)"
+
+# Times: sums of wall-clock and CPU seconds of the builds and of the runs, the longest of each,
+# and the longest chain (a testbench's build followed by one of its runs).
+cat "$out"/times/* > "$out/times.txt" 2> /dev/null
+for n in "${!run_lines[@]}"; do
+  IFS='|' read -r name _ cfg seed bdir _ <<< "${run_lines[$n]}"
+  echo "map $n $bdir $name[$cfg]/$seed"
+done | awk '
+  $1 == "map" { bdir[$2] = $3; label[$2] = $4; next }
+  { wall[$1] += $3; cpu[$1] += $4 + $5; count[$1]++ }
+  $1 == "build" { bw[$2] = $3; if ($3 > maxw["build"]) { maxw["build"] = $3; maxn["build"] = $2 } }
+  $1 == "run" {
+    rw[$2] = $3
+    if ($3 > maxw["run"]) { maxw["run"] = $3; maxn["run"] = label[$2] }
+  }
+  END {
+    for (n in rw) {
+      c = rw[n] + ((bdir[n] in bw) ? bw[bdir[n]] : 0)
+      if (c > chain) { chain = c; chain_n = n }
+    }
+    printf "tests: %d builds %.0f s (CPU %.0f s), longest %s %.0f s; %d runs %.0f s (CPU %.0f s), " \
+      "longest %s %.0f s\n", count["build"], wall["build"], cpu["build"], maxn["build"],
+      maxw["build"], count["run"], wall["run"], cpu["run"], maxn["run"], maxw["run"]
+    printf "tests: longest chain %.0f s: build %s %.0f s, then %s %.0f s\n", chain,
+      bdir[chain_n], bw[bdir[chain_n]], label[chain_n], rw[chain_n]
+  }' - "$out/times.txt"
 [ "$fail" -eq 0 ] && [ "$missing" -eq 0 ] && [ "$parse_errors" -eq 0 ]

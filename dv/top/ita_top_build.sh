@@ -4,6 +4,12 @@
 # driver (sw/ita_driver.c) is linked in with its DPI-C glue (dv/top/ita_sw_dpi.c).
 # Usage: ita_top_build.sh <edge|lab> <build dir> [jobs]; ITA_WAVES=1 builds with FST tracing
 # (+define+ITA_WAVES, see ita_tb_top).
+# The generated C++ is split into <jobs> groups (--output-groups), its functions at 1,000
+# statements (the compiler's time grows faster than a function's size), and compiled by make
+# with <jobs> jobs, or, when MAKEFLAGS names a jobserver (dv/run_tests.sh), with the
+# jobserver's free slots. ITA_TOP_OPT sets the C++ optimization of the fast-path code (default
+# -O1: on the Lab-min testbench it compiled in 13 % less CPU time than Verilator's -Os and ran
+# random_unicast in 10 to 20 % less).
 set -euo pipefail
 cfg="${1:?configuration: edge or lab}"
 out="${2:?build directory}"
@@ -29,7 +35,8 @@ waves=()
 [ "${ITA_WAVES:-0}" = 1 ] && waves=(--trace-fst --trace-structs +define+ITA_WAVES)
 # ITA_COVERAGE=1 (make coverage) adds line and branch coverage of the RTL.
 [ "${ITA_COVERAGE:-0}" = 1 ] && waves+=(--coverage-line)
-options="cfg=$sel table=${table[*]:-none} waves=${ITA_WAVES:-0} cov=${ITA_COVERAGE:-0}"
+opt="${ITA_TOP_OPT:--O1}"
+options="cfg=$sel table=${table[*]:-none} waves=${ITA_WAVES:-0} cov=${ITA_COVERAGE:-0} opt=$opt"
 if [ -x "$out/sim" ] && [ -f "$stamp" ] && [ "$(cat "$stamp")" = "$options" ] \
    && [ -z "$(find rtl dv/env dv/agents dv/model dv/top dv/tests/cases sw -newer "$stamp" \
         \( -name '*.sv' -o -name '*.svh' -o -name '*.f' -o -name '*.c' -o -name '*.h' \) \
@@ -39,12 +46,19 @@ if [ -x "$out/sim" ] && [ -f "$stamp" ] && [ "$(cat "$stamp")" = "$options" ] \
 fi
 rm -f "$stamp"
 echo "$options" > "$out/build.start"
-"${VERILATOR:-/usr/local/bin/verilator}" --binary --timing --assert --coverage-user -O2 \
-  -Wno-fatal -Wno-lint -Wno-style \
+"${VERILATOR:-/usr/local/bin/verilator}" --cc --exe --main --timing --assert --coverage-user -O2 \
+  -Wno-fatal -Wno-lint -Wno-style --output-groups "$jobs" --output-split-cfuncs 1000 \
   --top-module ita_tb_top +define+ITA_TB_CONFIG=$sel "${waves[@]}" \
   "${table[@]}" -f dv/top/ita_top.f dv/env/ita_tb_exit.c dv/env/ita_tb_wall.c \
   dv/top/ita_sw_dpi.c sw/ita_driver.c \
-  -Mdir "$out" -o sim -j "$jobs" > "$out/build.log" 2>&1 || {
+  -Mdir "$out" -o sim > "$out/build.log" 2>&1 || {
+    tail -40 "$out/build.log" >&2
+    echo "FAIL build $cfg: see $out/build.log" >&2
+    exit 1
+  }
+make_jobs=(-j "$jobs")
+[[ "${MAKEFLAGS:-}" == *jobserver-auth* ]] && make_jobs=()
+make -C "$out" -f Vita_tb_top.mk "${make_jobs[@]}" OPT_FAST="$opt" >> "$out/build.log" 2>&1 || {
     tail -40 "$out/build.log" >&2
     echo "FAIL build $cfg: see $out/build.log" >&2
     exit 1
