@@ -689,6 +689,19 @@ not run on that copy).
 Make targets
 ------------
 
+* ``make test`` (``dv/run_tests.sh``, every line of ``dv/tests.list``): each testbench is built
+  once per configuration and every run starts as soon as its build is done, the longest first.
+  Configurations: the functional top-level tests run in Lab-min, the tests of the
+  requirements' figures in Edge-switch; ``registers`` (every register against each
+  configuration record) and ``random_unicast`` (the eight start lanes and their shared words
+  exist only on the 512-bit bus) run in both. These tests ran in both configurations before and
+  run in Lab-min only in ``make test`` now, with their seeds: ``cpu_write_race``,
+  ``counters``, ``rx_error``, ``buffer_tables``, ``queue_tables``, ``sim``, ``learning``,
+  ``aging``, ``learn_rx_error``, ``sched_corner``, ``routing`` (seeds 1 and 2), ``multicast``
+  (seeds 1 and 2; it ran on seed 1 before) and ``obs_trace``; the Edge-switch results named in
+  the tables above are of single runs made before the move. ``incast_7to1`` sends 100 frames
+  per port in ``make test`` (``+incast_frames=100``, the same checks and figures) and 200 in
+  ``make perf``.
 * ``make perf`` (``dv/perf/run_perf.sh``): builds Edge-switch, runs ``line_rate``,
   ``line_rate_mixed``, ``burst_accept``, ``idle_latency``, ``line_rate_65b``, ``incast_7to1``,
   the whole ``line_rate_sweep`` (``+sweep_lens=all`` in ``SWEEP_PARTS`` = 8 parts),

@@ -32,6 +32,9 @@ macro_define="+define+ITA_USE_ASAP7_MACROS -f dv/common_cells/macro_models.f"
 # size of a function, and one sequential block of the top level made a function of 20,000 lines.
 unit_flags="--cc --exe --main --timing --assert -O2 -Wno-fatal -Wno-lint -Wno-style"
 unit_flags+=" --output-split-cfuncs 1000"
+# The C++ of a unit testbench in one file (and one of its cold code): most of a small bench's
+# compile time is the headers of each file (ita_bufq_chain_tb: 87 s of CPU instead of 122 s).
+unit_flags+=" --output-groups 1"
 unit_opt="${ITA_UNIT_OPT:--O1}"
 # ITA_COVERAGE=1 (make coverage): every testbench with line and branch coverage, every run
 # writing its data file next to its log.
@@ -181,7 +184,7 @@ build_one() {
     return
   fi
   reuse_runtime "$dir"
-  make -C "$dir" -f "V$tb.mk" OPT_FAST="$unit_opt" > "$dir/make.log" 2>&1 && [ -x "$dir/sim" ]
+  make -C "$dir" -f "V$tb.mk" -j1 OPT_FAST="$unit_opt" > "$dir/make.log" 2>&1 && [ -x "$dir/sim" ]
   echo $? > "$dir/status"
 }
 
@@ -312,9 +315,10 @@ run_one() {
 # early and the short ones fill the cores around them.
 # The slots are the tokens of a GNU make jobserver (a named pipe), shared with the make of
 # every build: a job takes a token when it starts and gives it back when it ends, and a
-# build's make compiles in parallel on the tokens that are free. While a top-level testbench
-# compiles (the longest chain: its runs are the longest), the loop keeps jobs / 2 tokens free
-# for it by starting at most the other half of the jobs itself.
+# top-level build's make compiles in parallel on the tokens that are free (a unit build's make
+# compiles one file at a time). Until the top-level testbenches are built (the longest chain:
+# their runs are the longest), the loop keeps jobs / 2 tokens free for their compiles by
+# starting at most the other half of the jobs itself.
 js_fifo="$out/jobserver"
 mkfifo "$js_fifo" || { echo "FAIL: cannot make the jobserver pipe $js_fifo"; exit 1; }
 exec 3<> "$js_fifo"
@@ -322,25 +326,22 @@ for ((i = 0; i < jobs; i++)); do printf '+' >&3; done
 export MAKEFLAGS="-j$jobs --jobserver-auth=fifo:$js_fifo"
 top_reserve=$((jobs / 2))
 
-# True while a top-level testbench's C++ is being compiled (Verilator's make file is written,
-# the build has no status yet).
-top_compiling() {
-  local key dir
+# True while a top-level testbench is not built yet.
+top_pending() {
+  local key
   for key in "${build_keys[@]}"; do
-    [ "${key%%|*}" = top ] || continue
-    dir="$out/builds/${build_id[$key]}"
-    [ -f "$dir/Vita_tb_top.mk" ] && [ ! -f "$dir/status" ] && return 0
+    [ "${key%%|*}" = top ] && [ ! -f "$out/builds/${build_id[$key]}/status" ] && return 0
   done
   return 1
 }
 
 throttle() {
   local cap="$jobs"
-  top_compiling && [ $((jobs - top_reserve)) -ge 2 ] && cap=$((jobs - top_reserve))
+  top_pending && [ $((jobs - top_reserve)) -ge 2 ] && cap=$((jobs - top_reserve))
   while [ "$(jobs -rp | wc -l)" -ge "$cap" ]; do
     wait -n 2> /dev/null || true
     cap="$jobs"
-    top_compiling && [ $((jobs - top_reserve)) -ge 2 ] && cap=$((jobs - top_reserve))
+    top_pending && [ $((jobs - top_reserve)) -ge 2 ] && cap=$((jobs - top_reserve))
   done
   read -r -n 1 -u 3 _
 }
