@@ -368,13 +368,11 @@ Multicast, flooding and mirroring: verification
   no test sets a next-hop VLAN or MPLS edit on a group copy.
 * No unit testbench of the multicast replicator (random groups, lists edited under traffic
   against the model at the unit's ports): the replicator is tested at the top level only.
-* ``multicast`` ran in Lab-min seed 1 only (passing); seed 2 failed on two defects of the test
-  (the replicator probe reported a hand-off from random initial state before the first reset;
-  a frame of mirrored port 1 to a group with a node on port 1 made two copies on port 1), both
-  fixed afterwards and not run again; ``dv/tests.list`` runs seed 1. The Edge-switch run of
-  ``multicast`` was not made (the Edge-switch testbench build did not finish in time on the
-  loaded machine); ``mcast_rate`` ran on the Edge-switch design before the queue manager's last
-  merge.
+* ``multicast`` passes in Lab-min, seeds 1 and 2 (``make test``; seed 2 after two fixes of the
+  test: the replicator probe reported a hand-off from random initial state before the first
+  reset; a frame of mirrored port 1 to a group with a node on port 1 made two copies on port
+  1). ``make test`` runs it in Lab-min only; an Edge-switch run of ``multicast`` was never
+  made. ``mcast_rate`` ran on the Edge-switch design before the queue manager's last merge.
 * No deliberate one-line fault of the design was run against the multicast tests, so that they
   can fail is shown only by ``multicast`` failing on the design before the replicator.
 

@@ -484,7 +484,7 @@ has no queue; ``ita_mcast_group_delete`` leaves the prune flag open (not checked
    * - Test
      - What it does
      - Status
-   * - ``multicast`` (Lab-min, Edge-switch)
+   * - ``multicast`` (Lab-min)
      - Groups of random members (distinct ports, the CPU port among them, random queues, with
        and without pruning, one empty group, a group index past the table), illegal group and
        node writes (``TBL_ERR_RANGE``), group MAC entries (one mirrored), a mirrored unicast
@@ -499,10 +499,9 @@ has no queue; ``ita_mcast_group_delete`` leaves the prune flag open (not checked
        value
      - passing in Lab-min, seed 1, on the merged design (1,088 frames, 618 replicated, 1,515
        copies, 247 floods, 105 mirrors, 72 empty; 541 copies refused with
-       ``DROP_BUFFER_FULL`` by the 32-entry copy-descriptor pool); seed 2 failed (a hand-off
-       seen before the first reset; a group copy beside the mirror copy on mirrored port 1),
-       both fixed in the test afterwards and not run again; Edge-switch not run
-       (:doc:`known_issues`)
+       ``DROP_BUFFER_FULL`` by the 32-entry copy-descriptor pool); seeds 1 and 2 pass in
+       ``make test`` after two test fixes (a hand-off seen before the first reset; a group copy
+       beside the mirror copy on mirrored port 1); Edge-switch not run (:doc:`known_issues`)
    * - ``mcast_driver`` (Lab-min)
      - The same through the software driver over DPI-C: ``ita_mcast_init``,
        ``ita_mcast_group_create``, ``ita_mcast_member_add``, ``ita_mcast_member_remove`` and

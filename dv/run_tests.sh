@@ -485,7 +485,7 @@ cat "$out"/times/* > "$out/times.txt" 2> /dev/null
 for n in "${!run_lines[@]}"; do
   IFS='|' read -r name _ cfg seed bdir _ <<< "${run_lines[$n]}"
   echo "map $n $bdir $name[$cfg]/$seed"
-done | awk '
+done | tee "$out/times.map" | awk '
   $1 == "map" { bdir[$2] = $3; label[$2] = $4; next }
   { wall[$1] += $3; cpu[$1] += $4 + $5; count[$1]++ }
   $1 == "build" { bw[$2] = $3; if ($3 > maxw["build"]) { maxw["build"] = $3; maxn["build"] = $2 } }

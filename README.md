@@ -179,7 +179,7 @@ the unit-testbench figures marked so were measured before the units were merged)
 | Idle switch, last ingress word to first egress word | 45.6 core cycles (with the packet editor) | at most 40 | **no** | `make test` (`idle_latency`, also in `make perf`) |
 | Idle switch, routed and edited frame | 65.7 core cycles | at most 40 | **no** | `make test` (`idle_latency_routed`, also in `make perf`) |
 | Line rate, 64-byte routed frames with MAC rewrite, TTL and checksum | 0 drops of 20,000 | 0 | yes | `make test` (`line_rate_edited`, also in `make perf`) |
-| 7-to-1 incast of 1500-byte frames: congested port idle while its queues hold data / other ports' drops | 0 cycles / 0 packets | 0 / 0 | yes | `make test` (`incast_7to1`, also in `make perf`) |
+| 7-to-1 incast of 1500-byte frames: congested port idle while its queues hold data / other ports' drops | 0 cycles / 0 packets | 0 / 0 | yes | `incast_7to1` at 200 frames per port, as `make perf` runs it (`make test` sends 100) |
 | DWRR byte shares against the weights, 20,000 mixed-size packets / shaper rates | 0.555 % / 0.112 % largest error (measured on the scheduler before the other units were merged) | 2 % / 1 % | yes | `ita_sched_tb` built with `PERF=1` as `make perf` builds it |
 | Prefix match: lookups per cycle / IPv4 / IPv6 prefixes at the first failed insert, realistic mix | 1.000 / 4,844 to 4,901 / 1,464 to 1,601 | 1 / 4,096 / 1,024 | yes | `ita_lpm_tb` built with `PERF=1` as `make perf` builds it, seeds 1 to 4 |
 | MAC table fill at the first failed insert, random / sequential keys | 95.0 % / 99.7 % (measured before the merge) | at least 90 % | yes | `ita_em_fill_tb`, `ita_em_fill_tb.seq` (run by `make perf`) |
