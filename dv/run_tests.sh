@@ -7,7 +7,8 @@
 # known-fail test that fails prints XFAIL, one that passes XPASS (neither fails the suite); one
 # whose testbench did not build (or whose script is missing) is still a FAIL.
 # Usage: dv/run_tests.sh [name regex]   Environment: BUILD (default build), JOBS (default
-# nproc), VERILATOR, ITA_UNIT_TIMEOUT / ITA_TOP_TIMEOUT (seconds per run, default 300 / 600),
+# nproc), VERILATOR, ITA_UNIT_TIMEOUT / ITA_TOP_TIMEOUT (limit of a run, default 300 / 600 s:
+# CPU seconds of each of its processes, and four times as many of wall-clock time),
 # WAVES=1 (top-level tests: built with tracing, each run writes build/tests/runs/<n>.fst of the
 # core cycles WAVE_FROM to WAVE_FROM + WAVE_CYCLES, default 0 and 20,000), ITA_UNIT_OPT /
 # ITA_TOP_OPT (C++ optimization of the fast-path code of the unit and top-level testbenches,
@@ -223,6 +224,20 @@ reuse_runtime() {
   fi
 }
 
+# Runs a command under a run's limit (seconds): that much CPU time per process (a simulation
+# that never ends) and four times as much wall-clock time (one that waits forever), so that a
+# loaded machine does not fail a run that is slow only for want of a core. Exit 152 (SIGXCPU)
+# or 124 when a limit is reached.
+limited() {
+  local limit="$1"
+  shift
+  (
+    ulimit -c 0
+    ulimit -S -t "$limit"
+    exec timeout "$((limit * 4))" "$@"
+  )
+}
+
 # Verdict of a unit or script run from its exit code and its last PASS/FAIL line.
 verdict_of() {
   local name="$1" log="$2" rc="$3" limit="$4" last
@@ -231,7 +246,9 @@ verdict_of() {
     echo "PASS $name"
     return 0
   elif [ "$rc" -eq 124 ]; then
-    echo "FAIL $name: wall-clock limit of ${limit}s"
+    echo "FAIL $name: wall-clock limit of $((limit * 4))s reached (CPU-time limit ${limit}s)"
+  elif [ "$rc" -eq 152 ]; then
+    echo "FAIL $name: CPU-time limit of ${limit}s reached (wall-clock limit $((limit * 4))s)"
   elif [ -n "$last" ] && [ "${last#FAIL }" != "$last" ]; then
     echo "$last"
   else
@@ -256,7 +273,7 @@ run_one() {
       rc=1
     else
       # shellcheck disable=SC2086
-      timeout "$limit" bash "$script" "$seed" $plusargs > "$log" 2>&1 < /dev/null
+      limited "$limit" bash "$script" "$seed" $plusargs > "$log" 2>&1 < /dev/null
       rc=$?
       verdict=$(verdict_of "$name" "$log" "$rc" "$limit")
       rc=$?
@@ -275,7 +292,7 @@ run_one() {
     rc=$?
   else
     # shellcheck disable=SC2086
-    timeout "$limit" "$dir/sim" +verilator+rand+reset+2 +verilator+seed+"$seed" \
+    limited "$limit" "$dir/sim" +verilator+rand+reset+2 +verilator+seed+"$seed" \
       +verilator+quiet +verilator+coverage+file+"${log%.log}.cov.dat" +test_name="$name" \
       $plusargs > "$log" 2>&1 < /dev/null
     rc=$?
@@ -305,7 +322,7 @@ run_one() {
 }
 
 # Runs the queued jobs with at most $jobs at a time, one scheduling decision per free slot:
-#   1. a long run (top level, or a unit run with a wall-clock limit above the default) whose
+#   1. a long run (top level, or a unit run with a limit above the default) whose
 #      build is done, Edge-switch first, longest limit first;
 #   2. else the next build, in order of cost: the top-level builds first (the longest), then
 #      Verilator's run-time library, then the unit builds by the size of their sources,
@@ -367,7 +384,7 @@ run_order() {
   done | sort -n -k1,1 -k2,2 -k3,3 | awk '{print $3}'
 }
 
-# A long run: top level, or a wall-clock limit above the default of a unit run.
+# A long run: top level, or a limit above the default of a unit run.
 run_long() {
   local name kind cfg seed bdir xfail limit rest
   IFS='|' read -r name kind cfg seed bdir xfail limit rest <<< "${run_lines[$1]}"
@@ -498,8 +515,9 @@ done | tee "$out/times.map" | awk '
       c = rw[n] + ((bdir[n] in bw) ? bw[bdir[n]] : 0)
       if (c > chain) { chain = c; chain_n = n }
     }
-    printf "tests: %d builds %.0f s (CPU %.0f s), longest %s %.0f s; %d runs %.0f s (CPU %.0f s), " \
-      "longest %s %.0f s\n", count["build"], wall["build"], cpu["build"], maxn["build"],
+    printf "tests: %d builds %.0f s (CPU %.0f s), longest %s %.0f s; " \
+      "%d runs %.0f s (CPU %.0f s), longest %s %.0f s\n", count["build"], wall["build"],
+      cpu["build"], maxn["build"],
       maxw["build"], count["run"], wall["run"], cpu["run"], maxn["run"], maxw["run"]
     printf "tests: longest chain %.0f s: build %s %.0f s, then %s %.0f s\n", chain,
       bdir[chain_n], bw[bdir[chain_n]], label[chain_n], rw[chain_n]

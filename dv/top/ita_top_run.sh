@@ -1,7 +1,8 @@
 #!/usr/bin/env bash
 # Runs one top-level test on a built testbench, from random initial state with assertions on,
-# with a wall-clock limit; the test's own last line (PASS <name> / FAIL <name>: <reason>) is
-# the verdict, and anything else (crash, timeout, no verdict) is a FAIL.
+# with a limit (ITA_TEST_TIMEOUT seconds of CPU time, four times as many of wall-clock time);
+# the test's own last line (PASS <name> / FAIL <name>: <reason>) is the verdict, and anything
+# else (crash, limit reached, no verdict) is a FAIL.
 # Usage: ita_top_run.sh <build dir> <test> <seed> <log file> [plusargs...]
 set -uo pipefail
 bin="${1:?build directory}/sim"
@@ -15,9 +16,15 @@ if [ ! -x "$bin" ]; then
   exit 1
 fi
 mkdir -p "$(dirname "$log")"
-timeout "$limit" "$bin" +TEST="$test" +SEED="$seed" +verilator+rand+reset+2 \
-  +verilator+seed+"$seed" +verilator+quiet \
-  +verilator+coverage+file+"${log%.log}.cov.dat" "$@" > "$log" 2>&1
+{
+  (
+    ulimit -c 0
+    ulimit -S -t "$limit"
+    exec timeout "$((limit * 4))" "$bin" +TEST="$test" +SEED="$seed" +verilator+rand+reset+2 \
+      +verilator+seed+"$seed" +verilator+quiet \
+      +verilator+coverage+file+"${log%.log}.cov.dat" "$@"
+  )
+} > "$log" 2>&1
 rc=$?
 last="$(grep -E '^(PASS|FAIL) ' "$log" | tail -1)"
 if [ $rc -eq 0 ] && [ "$last" = "PASS $test" ]; then
@@ -27,7 +34,9 @@ fi
 if [ -n "$last" ]; then
   echo "$last"
 elif [ $rc -eq 124 ]; then
-  echo "FAIL $test: wall-clock limit of ${limit}s"
+  echo "FAIL $test: wall-clock limit of $((limit * 4))s reached (CPU-time limit ${limit}s)"
+elif [ $rc -eq 152 ]; then
+  echo "FAIL $test: CPU-time limit of ${limit}s reached (wall-clock limit $((limit * 4))s)"
 else
   echo "FAIL $test: no verdict (exit $rc), see $log"
 fi
