@@ -34,20 +34,39 @@ Missed targets and failing tests
   whole configurations were not synthesized and timed again in this release: the last whole
   figures (-231 ps Lab-min, -6,087 ps Edge-switch, ``make synth``) were of the previous buffer
   and queue core and no longer describe the design. No placed run (``make pnr``) exists.
-* CI time: the aim of ten minutes is missed. ``.ci/run`` on a clean clone of this release (86
-  testbench builds, 244 runs, 8 cores, with a few other jobs on the machine for part of it) took
-  1,842 s: test 1,817 s, with lint 188 s, elab 222 s and formal 11 s beside it; lint, elab and
-  formal passed, and ``make test`` had 234 passes, 4 known fails and 6 failures, all of them
-  ``ita_qm_tb`` (its random decisions set the new ``flood`` bit, which hands the packet to a
-  replicator that the bench does not model). That bench was corrected after the run and its six
-  runs pass (``make test TESTS=^ita_qm_tb$``); ``.ci/run`` was not run again. The earlier long
-  pole, the control-unit testbench's build (a 1,800-line module of tasks that Verilator
-  inlined at every call, about 20 minutes of front end), is gone: the bench is class-based and
-  builds in about a minute. The test runner starts a run as soon as its build is done and
-  builds the costly testbenches first. What remains long: the two top-level builds (about 10
-  minutes each on the loaded machine) and the Edge-switch top-level runs (up to about 7
-  minutes each). Not done: moving functional top-level runs from Edge-switch to Lab-min, and
-  faster Verilator options for long runs.
+* CI time: the aim of ten minutes on eight cores is missed, after two attempts. First: one
+  jobserver for the builds and the runs (a top-level build compiles its C++ in eight groups on
+  the free slots, and gets half of the slots until both top-level testbenches are built), model
+  functions split at 1,000 statements (one sequential block of the top level had made a
+  function of 20,000 lines that took the compiler most of 20 minutes), ``-O1`` for the C++ of
+  every testbench (the Lab-min testbench: 375 s of CPU to compile against 431 s with
+  Verilator's ``-Os``, ``random_unicast`` 20 to 23 s against 25 s), the functional top-level
+  tests in Lab-min only (the test plan's "Make targets" names them) and ``incast_7to1`` at 100
+  frames per port. Second: each unit testbench compiled as one C++ file (``ita_bufq_chain_tb``:
+  87 s of CPU against 122 s), and a run's limit counted in CPU time with four times as much
+  wall-clock time. One ``.ci/run`` was made, on a clean clone with the first attempt's
+  scheduling and the second's unit builds (8 jobs, on a machine shared with seven other
+  sessions, load average 26 to 46 on eight cores, so that a process got a tenth to a quarter
+  of a core); it had not ended when this release was cut (after some 90 minutes: both
+  top-level builds, 4 of the 84 unit builds, every Edge-switch run and a few Lab-min runs
+  done). Its Edge-switch runs passed (the known fails failing as listed), except
+  ``incast_7to1``, ``line_rate_sweep`` and ``mcast_rate``, stopped at their wall-clock limits
+  with less than 170 s of CPU each (hence the CPU-time limit); ``incast_7to1`` (100 frames per port) and
+  ``mcast_rate`` then passed on its testbench with the CPU-time limit (156 s and 188 s of
+  CPU). CPU times measured in that run: top-level builds 451 s (Lab-min) and 588 s
+  (Edge-switch); a large unit testbench 108 to 125 s (``ita_bufq_chain_tb``,
+  ``ita_exact_match_tb``); the 14 Edge-switch runs about 1,900 s together, 90 to 200 s each;
+  Lab-min runs 22 to 62 s (``learn_rx_error`` to ``multicast``). Every Edge-switch run is long
+  whatever its traffic: ``idle_latency`` (a few dozen frames) ends 269 us of simulated time
+  after its start with 93 s of CPU, ``line_rate`` (20,000 frames) at 349 us with 117 s; what
+  takes the time is not analysed. Estimated from these figures, the
+  test stage needs about 8,500 s of CPU (builds about 4,800 s: 30 unit-testbench builds of
+  about 110 s, 54 common-cell builds, the two top-level builds; 231 runs about 3,700 s), so on
+  eight idle cores it cannot end in less than about 1,100 s; the rest of ``.ci/run`` (lint
+  188 s, elab 222 s, formal 11 s in the last complete run) runs beside it. ``make test`` now
+  prints the sums of its build and run times and its longest chain. Not done: fewer unit
+  builds (the unit and common-cell testbenches are built once per parameter set, 84 builds),
+  a compiler cache across builds, a shorter start of the Edge-switch runs.
 * ``learn_rate`` (top level, Edge-switch, ``known-fail``; ``make perf``): 48.3 million stations
   per second (seed 1, ``make test``), target 50, on the merged design; the exact-match engine
   measured 56.7 before the other units were merged (fewer lookups per cycle reach the engine's
@@ -69,7 +88,14 @@ Features not built yet
   table of deliberate test bugs (``dv/mutants/mutants.tsv``) is empty in this release, so it
   fails; ``make coverage`` is implemented and was run on a part of the suite only (89.6 % of
   the RTL's lines, 90.8 % of its branches, from ``random_unicast`` and two unit tests); it is
-  not part of ``.ci/run``.
+  not part of ``.ci/run``. Its cost, measured on the Lab-min top-level testbench: line and
+  branch coverage add 43 % to the compile (537 s of CPU against 375 s) and about 10 % to a run
+  (``random_unicast``: 23.7 s against 20 to 23 s); run in place of ``make test`` (the same runs,
+  the same verdicts) it would add roughly 2,400 s of CPU to the test stage (about 0.43 of the
+  builds' 4,800 s and 0.1 of the runs' 3,700 s) plus the merge of the runs' data: about
+  10,900 s, some 1,400 s on eight idle cores, inside the half-hour aim; as a second pass beside
+  ``make test`` about 19,400 s, some 2,400 s, outside it. These are estimates from the figures
+  under "CI time"; ``make coverage`` was not run in ``.ci/run``.
 * ``make sim SCENARIO=`` takes ports, MAC entries, the miss policy, egress back-pressure and
   pause, and traffic; routes, next hops, scheduler and admission settings are not scenario keys
   yet. The unit-bench package (``ita_ub_pkg``: verdict, errors, seed, time limit, clock)
@@ -403,9 +429,9 @@ Buffer and queue core: tests and figures
 * ``line_rate_sweep`` in ``make test`` runs nine lengths (60, 64, 65, 66, 128, 129, 192, 193,
   1518); the whole sweep of 162 lengths runs only in ``make perf`` (eight parts, about four
   core-hours at this machine's simulation speed) and was not run for this release.
-* CI time: ``incast_7to1`` takes about 8 minutes of one core (the drain of port 0's queue after
-  the incast dominates), ``line_rate_65b`` about 4 and the ``line_rate_sweep`` sample about 5,
-  on a machine shared with other builds.
+* CI time: ``incast_7to1`` took about 8 minutes of one core at 200 frames per port (the drain
+  of port 0's queue after the incast dominates); ``make test`` sends 100 frames per port, with
+  the same checks and figures, and ``make perf`` 200.
 
 Multicast, flooding and mirroring
 ---------------------------------

@@ -199,7 +199,9 @@ Figures named here are printed as ``FIGURE`` lines by the tests and collected by
        alpha = 1 on every queue index
      - passing (seed 1, with the redesigned buffer manager and the queue manager with
        admission: 0 idle cycles, 0 drops for other ports, 860 of 1,400 incast frames dropped
-       by ``DROP_ADMISSION``)
+       by ``DROP_ADMISSION``); ``make test``'s sample of 100 frames per port passes too (seed
+       1, ``dv/top/ita_top_run.sh`` on the testbench of a ``.ci/run``: 0 idle cycles, 0 drops
+       for other ports, 260 of 700 incast frames dropped)
    * - 1-to-8 multicast at line rate
      - ``mcast_rate`` (Edge-switch), see "Multicast, flooding and mirroring"
      - ``multicast_1to8_256b_ingress_drops`` (target 0),
