@@ -51,22 +51,24 @@ Missed targets and failing tests
   top-level builds, 4 of the 84 unit builds, every Edge-switch run and a few Lab-min runs
   done). Its Edge-switch runs passed (the known fails failing as listed), except
   ``incast_7to1``, ``line_rate_sweep`` and ``mcast_rate``, stopped at their wall-clock limits
-  with less than 170 s of CPU each (hence the CPU-time limit); ``incast_7to1`` (100 frames per port) and
-  ``mcast_rate`` then passed on its testbench with the CPU-time limit (156 s and 188 s of
-  CPU). CPU times measured in that run: top-level builds 451 s (Lab-min) and 588 s
+  with less than 170 s of CPU each (hence the CPU-time limit); all three then passed on its
+  Edge-switch testbench with the CPU-time limit (``dv/top/ita_top_run.sh``: ``incast_7to1`` at
+  100 frames per port 156 s of CPU, ``line_rate_sweep`` 157 s, ``mcast_rate`` 188 s). CPU
+  times measured in that run: top-level builds 451 s (Lab-min) and 588 s
   (Edge-switch); a large unit testbench 108 to 125 s (``ita_bufq_chain_tb``,
   ``ita_exact_match_tb``); the 14 Edge-switch runs about 1,900 s together, 90 to 200 s each;
   Lab-min runs 22 to 62 s (``learn_rx_error`` to ``multicast``). Every Edge-switch run is long
   whatever its traffic: ``idle_latency`` (a few dozen frames) ends 269 us of simulated time
   after its start with 93 s of CPU, ``line_rate`` (20,000 frames) at 349 us with 117 s; what
-  takes the time is not analysed. Estimated from these figures, the
-  test stage needs about 8,500 s of CPU (builds about 4,800 s: 30 unit-testbench builds of
+  takes the time is not analysed. Estimated from these figures, the test stage needs about
+  8,500 s of CPU (builds about 4,800 s: 30 unit-testbench builds of
   about 110 s, 54 common-cell builds, the two top-level builds; 231 runs about 3,700 s), so on
-  eight idle cores it cannot end in less than about 1,100 s; the rest of ``.ci/run`` (lint
-  188 s, elab 222 s, formal 11 s in the last complete run) runs beside it. ``make test`` now
+  eight idle cores it cannot end in less than about 1,100 s; the rest of ``.ci/run`` runs
+  beside it (lint 188 s, elab 222 s, formal 11 s in the last complete run; in this one, on the
+  loaded machine, 1,515 s, 1,277 s and 82 s, all three passing). ``make test`` now
   prints the sums of its build and run times and its longest chain. Not done: fewer unit
   builds (the unit and common-cell testbenches are built once per parameter set, 84 builds),
-  a compiler cache across builds, a shorter start of the Edge-switch runs.
+  a compiler cache across builds, finding what makes every Edge-switch run long.
 * ``learn_rate`` (top level, Edge-switch, ``known-fail``; ``make perf``): 48.3 million stations
   per second (seed 1, ``make test``), target 50, on the merged design; the exact-match engine
   measured 56.7 before the other units were merged (fewer lookups per cycle reach the engine's
