@@ -48,8 +48,8 @@ Missed targets and failing tests
   scheduling and the second's unit builds (8 jobs, on a machine shared with seven other
   sessions, load average 26 to 46 on eight cores, so that a process got a tenth to a quarter
   of a core); it had not ended when this release was cut (after some 90 minutes: both
-  top-level builds, 4 of the 84 unit builds, every Edge-switch run and a few Lab-min runs
-  done). Its Edge-switch runs passed (the known fails failing as listed), except
+  top-level builds, 4 of the 84 unit builds, the 14 Edge-switch runs and 22 of the 36 Lab-min
+  runs done, all passing but the three below and the known fails). Its Edge-switch runs passed (the known fails failing as listed), except
   ``incast_7to1``, ``line_rate_sweep`` and ``mcast_rate``, stopped at their wall-clock limits
   with less than 170 s of CPU each (hence the CPU-time limit); all three then passed on its
   Edge-switch testbench with the CPU-time limit (``dv/top/ita_top_run.sh``: ``incast_7to1`` at
@@ -57,12 +57,12 @@ Missed targets and failing tests
   times measured in that run: top-level builds 451 s (Lab-min) and 588 s
   (Edge-switch); a large unit testbench 108 to 125 s (``ita_bufq_chain_tb``,
   ``ita_exact_match_tb``); the 14 Edge-switch runs about 1,900 s together, 90 to 200 s each;
-  Lab-min runs 22 to 62 s (``learn_rx_error`` to ``multicast``). Every Edge-switch run is long
+  the 22 Lab-min runs 1,215 s, 22 to 89 s each (``learn_rx_error`` to ``obs_counters``). Every Edge-switch run is long
   whatever its traffic: ``idle_latency`` (a few dozen frames) ends 269 us of simulated time
   after its start with 93 s of CPU, ``line_rate`` (20,000 frames) at 349 us with 117 s; what
   takes the time is not analysed. Estimated from these figures, the test stage needs about
-  8,500 s of CPU (builds about 4,800 s: 30 unit-testbench builds of
-  about 110 s, 54 common-cell builds, the two top-level builds; 231 runs about 3,700 s), so on
+  8,800 s of CPU (builds about 4,800 s: 30 unit-testbench builds of about 110 s, 54
+  common-cell builds, the two top-level builds; 231 runs about 4,000 s), so on
   eight idle cores it cannot end in less than about 1,100 s; the rest of ``.ci/run`` runs
   beside it (lint 188 s, elab 222 s, formal 11 s in the last complete run; in this one, on the
   loaded machine, 1,515 s, 1,277 s and 82 s, all three passing). ``make test`` now
@@ -93,10 +93,10 @@ Features not built yet
   not part of ``.ci/run``. Its cost, measured on the Lab-min top-level testbench: line and
   branch coverage add 43 % to the compile (537 s of CPU against 375 s) and about 10 % to a run
   (``random_unicast``: 23.7 s against 20 to 23 s); run in place of ``make test`` (the same runs,
-  the same verdicts) it would add roughly 2,400 s of CPU to the test stage (about 0.43 of the
-  builds' 4,800 s and 0.1 of the runs' 3,700 s) plus the merge of the runs' data: about
-  10,900 s, some 1,400 s on eight idle cores, inside the half-hour aim; as a second pass beside
-  ``make test`` about 19,400 s, some 2,400 s, outside it. These are estimates from the figures
+  the same verdicts) it would add roughly 2,500 s of CPU to the test stage (about 0.43 of the
+  builds' 4,800 s and 0.1 of the runs' 4,000 s) plus the merge of the runs' data: about
+  11,300 s, some 1,400 s on eight idle cores, inside the half-hour aim; as a second pass beside
+  ``make test`` about 20,100 s, some 2,500 s, outside it. These are estimates from the figures
   under "CI time"; ``make coverage`` was not run in ``.ci/run``.
 * ``make sim SCENARIO=`` takes ports, MAC entries, the miss policy, egress back-pressure and
   pause, and traffic; routes, next hops, scheduler and admission settings are not scenario keys
