@@ -47,11 +47,11 @@ Missed targets and failing tests
   wall-clock time. One ``.ci/run`` was made, on a clean clone with the first attempt's
   scheduling and the second's unit builds (8 jobs, on a machine shared with seven other
   sessions, load average 26 to 46 on eight cores, so that a process got a tenth to a quarter
-  of a core); it had not ended when this release was cut (after some 90 minutes: both
+  of a core); it had not ended when this release was cut (after some 100 minutes: both
   top-level builds, 4 of the 84 unit builds, the 14 Edge-switch runs and 22 of the 36 Lab-min
-  runs done, all passing but the three below and the known fails). Its Edge-switch runs passed (the known fails failing as listed), except
-  ``incast_7to1``, ``line_rate_sweep`` and ``mcast_rate``, stopped at their wall-clock limits
-  with less than 170 s of CPU each (hence the CPU-time limit); all three then passed on its
+  runs done, all passing but the known fails and three Edge-switch runs): ``incast_7to1``,
+  ``line_rate_sweep`` and ``mcast_rate`` stopped at their wall-clock limits with less than
+  170 s of CPU each (hence the CPU-time limit); all three then passed on its
   Edge-switch testbench with the CPU-time limit (``dv/top/ita_top_run.sh``: ``incast_7to1`` at
   100 frames per port 156 s of CPU, ``line_rate_sweep`` 157 s, ``mcast_rate`` 188 s). CPU
   times measured in that run: top-level builds 451 s (Lab-min) and 588 s
