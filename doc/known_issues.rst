@@ -57,8 +57,8 @@ Missed targets and failing tests
   times measured in that run: top-level builds 451 s (Lab-min) and 588 s
   (Edge-switch); a large unit testbench 108 to 125 s (``ita_bufq_chain_tb``,
   ``ita_exact_match_tb``); the 14 Edge-switch runs about 1,900 s together, 90 to 200 s each;
-  the 22 Lab-min runs 1,215 s, 22 to 89 s each (``learn_rx_error`` to ``obs_counters``). Every Edge-switch run is long
-  whatever its traffic: ``idle_latency`` (a few dozen frames) ends 269 us of simulated time
+  the 22 Lab-min runs 1,215 s, 22 to 89 s each (``learn_rx_error`` to ``obs_counters``).
+  Every Edge-switch run is long whatever its traffic: ``idle_latency`` (a few dozen frames) ends 269 us of simulated time
   after its start with 93 s of CPU, ``line_rate`` (20,000 frames) at 349 us with 117 s; what
   takes the time is not analysed. Estimated from these figures, the test stage needs about
   8,800 s of CPU (builds about 4,800 s: 30 unit-testbench builds of about 110 s, 54
