@@ -223,7 +223,9 @@ Figures named here are printed as ``FIGURE`` lines by the tests and collected by
        alpha = 1 on every queue index
      - passing (seed 1, with the redesigned buffer manager and the queue manager with
        admission: 0 idle cycles, 0 drops for other ports, 860 of 1,400 incast frames dropped
-       by ``DROP_ADMISSION``)
+       by ``DROP_ADMISSION``); ``make test``'s sample of 100 frames per port passes too (seed
+       1, ``dv/top/ita_top_run.sh`` on the testbench of a ``.ci/run``: 0 idle cycles, 0 drops
+       for other ports, 260 of 700 incast frames dropped)
    * - 1-to-8 multicast at line rate
      - ``mcast_rate`` (Edge-switch), see "Multicast, flooding and mirroring"
      - ``multicast_1to8_256b_ingress_drops`` (target 0),
@@ -508,7 +510,7 @@ has no queue; ``ita_mcast_group_delete`` leaves the prune flag open (not checked
    * - Test
      - What it does
      - Status
-   * - ``multicast`` (Lab-min, Edge-switch)
+   * - ``multicast`` (Lab-min)
      - Groups of random members (distinct ports, the CPU port among them, random queues, with
        and without pruning, one empty group, a group index past the table), illegal group and
        node writes (``TBL_ERR_RANGE``), group MAC entries (one mirrored), a mirrored unicast
@@ -523,9 +525,10 @@ has no queue; ``ita_mcast_group_delete`` leaves the prune flag open (not checked
        value
      - passing in Lab-min, seed 1, on the merged design (1,088 frames, 618 replicated, 1,515
        copies, 247 floods, 105 mirrors, 72 empty; 541 copies refused with
-       ``DROP_BUFFER_FULL`` by the 32-entry copy-descriptor pool); seed 2 failed (a hand-off
-       seen before the first reset; a group copy beside the mirror copy on mirrored port 1),
-       both fixed in the test afterwards and not run again; Edge-switch, seed 1: passing
+       ``DROP_BUFFER_FULL`` by the 32-entry copy-descriptor pool); seeds 1 and 2 pass in
+       ``make test`` after two test fixes (a hand-off seen before the first reset; a group copy
+       beside the mirror copy on mirrored port 1); Edge-switch, seed 1: passing (run alone,
+       ``make test`` runs Lab-min only)
    * - ``mcast_driver`` (Lab-min)
      - The same through the software driver over DPI-C: ``ita_mcast_init``,
        ``ita_mcast_group_create``, ``ita_mcast_member_add``, ``ita_mcast_member_remove`` and
@@ -717,6 +720,19 @@ not run on that copy).
 Make targets
 ------------
 
+* ``make test`` (``dv/run_tests.sh``, every line of ``dv/tests.list``): each testbench is built
+  once per configuration and every run starts as soon as its build is done, the longest first.
+  Configurations: the functional top-level tests run in Lab-min, the tests of the
+  requirements' figures in Edge-switch; ``registers`` (every register against each
+  configuration record) and ``random_unicast`` (the eight start lanes and their shared words
+  exist only on the 512-bit bus) run in both. These tests ran in both configurations before and
+  run in Lab-min only in ``make test`` now, with their seeds: ``cpu_write_race``,
+  ``counters``, ``rx_error``, ``buffer_tables``, ``queue_tables``, ``sim``, ``learning``,
+  ``aging``, ``learn_rx_error``, ``sched_corner``, ``routing`` (seeds 1 and 2), ``multicast``
+  (seeds 1 and 2; it ran on seed 1 before) and ``obs_trace``; the Edge-switch results named in
+  the tables above are of single runs made before the move. ``incast_7to1`` sends 100 frames
+  per port in ``make test`` (``+incast_frames=100``, the same checks and figures) and 200 in
+  ``make perf``.
 * ``make perf`` (``dv/perf/run_perf.sh``): builds Edge-switch, runs ``line_rate``,
   ``line_rate_mixed``, ``burst_accept``, ``idle_latency``, ``line_rate_65b``, ``incast_7to1``,
   the whole ``line_rate_sweep`` (``+sweep_lens=all`` in ``SWEEP_PARTS`` = 8 parts),

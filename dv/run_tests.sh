@@ -7,9 +7,14 @@
 # known-fail test that fails prints XFAIL, one that passes XPASS (neither fails the suite); one
 # whose testbench did not build (or whose script is missing) is still a FAIL.
 # Usage: dv/run_tests.sh [name regex]   Environment: BUILD (default build), JOBS (default
-# nproc), VERILATOR, ITA_UNIT_TIMEOUT / ITA_TOP_TIMEOUT (seconds per run, default 300 / 600),
+# nproc), VERILATOR, ITA_UNIT_TIMEOUT / ITA_TOP_TIMEOUT (limit of a run, default 300 / 600 s:
+# CPU seconds of each of its processes, and four times as many of wall-clock time),
 # WAVES=1 (top-level tests: built with tracing, each run writes build/tests/runs/<n>.fst of the
-# core cycles WAVE_FROM to WAVE_FROM + WAVE_CYCLES, default 0 and 20,000).
+# core cycles WAVE_FROM to WAVE_FROM + WAVE_CYCLES, default 0 and 20,000), ITA_UNIT_OPT /
+# ITA_TOP_OPT (C++ optimization of the fast-path code of the unit and top-level testbenches,
+# default -O1).
+# Every build and run is timed (wall clock and CPU) in <build>/tests/times.txt; the summary
+# prints the sums and the longest chain of a build and a run of its testbench.
 set -uo pipefail
 
 root="$(cd "$(dirname "$0")/.." && pwd)"
@@ -24,7 +29,14 @@ unit_timeout="${ITA_UNIT_TIMEOUT:-300}"
 top_timeout="${ITA_TOP_TIMEOUT:-600}"
 list="dv/tests.list"
 macro_define="+define+ITA_USE_ASAP7_MACROS -f dv/common_cells/macro_models.f"
+# Model functions are split at 1,000 statements: the compiler's time grows faster than the
+# size of a function, and one sequential block of the top level made a function of 20,000 lines.
 unit_flags="--cc --exe --main --timing --assert -O2 -Wno-fatal -Wno-lint -Wno-style"
+unit_flags+=" --output-split-cfuncs 1000"
+# The C++ of a unit testbench in one file (and one of its cold code): most of a small bench's
+# compile time is the headers of each file (ita_bufq_chain_tb: 87 s of CPU instead of 122 s).
+unit_flags+=" --output-groups 1"
+unit_opt="${ITA_UNIT_OPT:--O1}"
 # ITA_COVERAGE=1 (make coverage): every testbench with line and branch coverage, every run
 # writing its data file next to its log.
 [ "${ITA_COVERAGE:-0}" = 1 ] && unit_flags+=" --coverage-line"
@@ -37,7 +49,7 @@ fi
 command -v "$verilator" > /dev/null || { echo "FAIL: verilator not found ($verilator)"; exit 1; }
 [ -f "$list" ] || { echo "FAIL: $list not found"; exit 1; }
 rm -rf "$out"
-mkdir -p "$out/builds" "$out/runs" "$out/results"
+mkdir -p "$out/builds" "$out/runs" "$out/results" "$out/times"
 
 # ------------------------------------------------------------------------------------------
 # Parse the list into builds and runs
@@ -150,7 +162,8 @@ build_one() {
   IFS='|' read -r kind tb cfg <<< "$key"
   if [ "$kind" = top ]; then
     cfg="$tb"
-    ITA_WAVES="${WAVES:-0}" bash dv/top/ita_top_build.sh "$cfg" "$dir" 2 > "$dir/build.out" 2>&1
+    ITA_WAVES="${WAVES:-0}" bash dv/top/ita_top_build.sh "$cfg" "$dir" "$jobs" \
+      > "$dir/build.out" 2>&1
     echo $? > "$dir/status"
     return
   fi
@@ -172,7 +185,7 @@ build_one() {
     return
   fi
   reuse_runtime "$dir"
-  make -C "$dir" -f "V$tb.mk" > "$dir/make.log" 2>&1 && [ -x "$dir/sim" ]
+  make -C "$dir" -f "V$tb.mk" -j1 OPT_FAST="$unit_opt" > "$dir/make.log" 2>&1 && [ -x "$dir/sim" ]
   echo $? > "$dir/status"
 }
 
@@ -211,6 +224,20 @@ reuse_runtime() {
   fi
 }
 
+# Runs a command under a run's limit (seconds): that much CPU time per process (a simulation
+# that never ends) and four times as much wall-clock time (one that waits forever), so that a
+# loaded machine does not fail a run that is slow only for want of a core. Exit 152 (SIGXCPU)
+# or 124 when a limit is reached.
+limited() {
+  local limit="$1"
+  shift
+  (
+    ulimit -c 0
+    ulimit -S -t "$limit"
+    exec timeout "$((limit * 4))" "$@"
+  )
+}
+
 # Verdict of a unit or script run from its exit code and its last PASS/FAIL line.
 verdict_of() {
   local name="$1" log="$2" rc="$3" limit="$4" last
@@ -219,7 +246,9 @@ verdict_of() {
     echo "PASS $name"
     return 0
   elif [ "$rc" -eq 124 ]; then
-    echo "FAIL $name: wall-clock limit of ${limit}s"
+    echo "FAIL $name: wall-clock limit of $((limit * 4))s reached (CPU-time limit ${limit}s)"
+  elif [ "$rc" -eq 152 ]; then
+    echo "FAIL $name: CPU-time limit of ${limit}s reached (wall-clock limit $((limit * 4))s)"
   elif [ -n "$last" ] && [ "${last#FAIL }" != "$last" ]; then
     echo "$last"
   else
@@ -244,7 +273,7 @@ run_one() {
       rc=1
     else
       # shellcheck disable=SC2086
-      timeout "$limit" bash "$script" "$seed" $plusargs > "$log" 2>&1 < /dev/null
+      limited "$limit" bash "$script" "$seed" $plusargs > "$log" 2>&1 < /dev/null
       rc=$?
       verdict=$(verdict_of "$name" "$log" "$rc" "$limit")
       rc=$?
@@ -263,7 +292,7 @@ run_one() {
     rc=$?
   else
     # shellcheck disable=SC2086
-    timeout "$limit" "$dir/sim" +verilator+rand+reset+2 +verilator+seed+"$seed" \
+    limited "$limit" "$dir/sim" +verilator+rand+reset+2 +verilator+seed+"$seed" \
       +verilator+quiet +verilator+coverage+file+"${log%.log}.cov.dat" +test_name="$name" \
       $plusargs > "$log" 2>&1 < /dev/null
     rc=$?
@@ -293,7 +322,7 @@ run_one() {
 }
 
 # Runs the queued jobs with at most $jobs at a time, one scheduling decision per free slot:
-#   1. a long run (top level, or a unit run with a wall-clock limit above the default) whose
+#   1. a long run (top level, or a unit run with a limit above the default) whose
 #      build is done, Edge-switch first, longest limit first;
 #   2. else the next build, in order of cost: the top-level builds first (the longest), then
 #      Verilator's run-time library, then the unit builds by the size of their sources,
@@ -301,10 +330,47 @@ run_one() {
 #   3. else any other run whose build is done, in the order of 1.
 # So a run starts as soon as its build is done and a slot is free, the long runs start
 # early and the short ones fill the cores around them.
-throttle() {
-  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
-    wait -n 2> /dev/null || true
+# The slots are the tokens of a GNU make jobserver (a named pipe), shared with the make of
+# every build: a job takes a token when it starts and gives it back when it ends, and a
+# top-level build's make compiles in parallel on the tokens that are free (a unit build's make
+# compiles one file at a time). Until the top-level testbenches are built (the longest chain:
+# their runs are the longest), the loop keeps jobs / 2 tokens free for their compiles by
+# starting at most the other half of the jobs itself.
+js_fifo="$out/jobserver"
+mkfifo "$js_fifo" || { echo "FAIL: cannot make the jobserver pipe $js_fifo"; exit 1; }
+exec 3<> "$js_fifo"
+for ((i = 0; i < jobs; i++)); do printf '+' >&3; done
+export MAKEFLAGS="-j$jobs --jobserver-auth=fifo:$js_fifo"
+top_reserve=$((jobs / 2))
+
+# True while a top-level testbench is not built yet.
+top_pending() {
+  local key
+  for key in "${build_keys[@]}"; do
+    [ "${key%%|*}" = top ] && [ ! -f "$out/builds/${build_id[$key]}/status" ] && return 0
   done
+  return 1
+}
+
+throttle() {
+  local cap="$jobs"
+  top_pending && [ $((jobs - top_reserve)) -ge 2 ] && cap=$((jobs - top_reserve))
+  while [ "$(jobs -rp | wc -l)" -ge "$cap" ]; do
+    wait -n 2> /dev/null || true
+    cap="$jobs"
+    top_pending && [ $((jobs - top_reserve)) -ge 2 ] && cap=$((jobs - top_reserve))
+  done
+  read -r -n 1 -u 3 _
+}
+
+# Runs a job ("<kind> <name>" for the record, then the command), appends its wall-clock and CPU
+# seconds (its processes included) to times/, and gives its token back.
+timed() {
+  local kind="$1" name="$2"
+  shift 2
+  local TIMEFORMAT="$kind $name %R %U %S"
+  { time "$@" 2>&4; } 4>&2 2>> "$out/times/$kind.$BASHPID"
+  printf '+' >&3
 }
 
 # Sort key of a run: group (0 top edge, 1 top lab, 2 other), then the limit, longest first.
@@ -318,7 +384,7 @@ run_order() {
   done | sort -n -k1,1 -k2,2 -k3,3 | awk '{print $3}'
 }
 
-# A long run: top level, or a wall-clock limit above the default of a unit run.
+# A long run: top level, or a limit above the default of a unit run.
 run_long() {
   local name kind cfg seed bdir xfail limit rest
   IFS='|' read -r name kind cfg seed bdir xfail limit rest <<< "${run_lines[$1]}"
@@ -391,14 +457,15 @@ while [ ${#pending[@]} -gt 0 ] || [ ${#build_queue[@]} -gt 0 ]; do
     key="${build_queue[0]}"
     build_queue=("${build_queue[@]:1}")
     if [ "$key" = runtime ]; then
-      runtime_build &
+      timed build runtime runtime_build &
     else
-      build_one "$key" &
+      timed build "${build_id[$key]}" build_one "$key" &
     fi
     continue
   fi
   [ "$picked" -lt 0 ] && picked=$(pick_run any)
   if [ "$picked" -lt 0 ]; then
+    printf '+' >&3
     # Nothing running and nothing ready: a build ended without a status; its runs fail.
     if [ "$(jobs -rp | wc -l)" -eq 0 ]; then
       for n in "${pending[@]}"; do
@@ -409,7 +476,7 @@ while [ ${#pending[@]} -gt 0 ] || [ ${#build_queue[@]} -gt 0 ]; do
     sleep 1
     continue
   fi
-  run_one "${pending[$picked]}" &
+  timed run "${pending[$picked]}" run_one "${pending[$picked]}" &
   unset "pending[$picked]"
   pending=("${pending[@]}")
 done
@@ -428,4 +495,31 @@ xpass=$(count XPASS)
 missing=$((${#run_lines[@]} - pass - fail - xfail - xpass))
 echo "tests: $pass passed, $fail failed, $xfail known fails, $xpass known fails passed" \
   "($missing without result, $parse_errors list errors)"
+
+# Times: sums of wall-clock and CPU seconds of the builds and of the runs, the longest of each,
+# and the longest chain (a testbench's build followed by one of its runs).
+cat "$out"/times/* > "$out/times.txt" 2> /dev/null
+for n in "${!run_lines[@]}"; do
+  IFS='|' read -r name _ cfg seed bdir _ <<< "${run_lines[$n]}"
+  echo "map $n $bdir $name[$cfg]/$seed"
+done | tee "$out/times.map" | awk '
+  $1 == "map" { bdir[$2] = $3; label[$2] = $4; next }
+  { wall[$1] += $3; cpu[$1] += $4 + $5; count[$1]++ }
+  $1 == "build" { bw[$2] = $3; if ($3 > maxw["build"]) { maxw["build"] = $3; maxn["build"] = $2 } }
+  $1 == "run" {
+    rw[$2] = $3
+    if ($3 > maxw["run"]) { maxw["run"] = $3; maxn["run"] = label[$2] }
+  }
+  END {
+    for (n in rw) {
+      c = rw[n] + ((bdir[n] in bw) ? bw[bdir[n]] : 0)
+      if (c > chain) { chain = c; chain_n = n }
+    }
+    printf "tests: %d builds %.0f s (CPU %.0f s), longest %s %.0f s; " \
+      "%d runs %.0f s (CPU %.0f s), longest %s %.0f s\n", count["build"], wall["build"],
+      cpu["build"], maxn["build"],
+      maxw["build"], count["run"], wall["run"], cpu["run"], maxn["run"], maxw["run"]
+    printf "tests: longest chain %.0f s: build %s %.0f s, then %s %.0f s\n", chain,
+      bdir[chain_n], bw[bdir[chain_n]], label[chain_n], rw[chain_n]
+  }' - "$out/times.txt"
 [ "$fail" -eq 0 ] && [ "$missing" -eq 0 ] && [ "$parse_errors" -eq 0 ]
