@@ -475,9 +475,19 @@ Table data layouts
 Other tables
   The layouts of ``TBL_BUFFER_CELL``, ``TBL_CELL_LINK``, ``TBL_FREE_LIST``, ``TBL_QUEUE``,
   ``TBL_DESC``, ``TBL_ROUTE_V4``, ``TBL_ROUTE_V6``, ``TBL_NEXTHOP``, ``TBL_MCAST``,
-  ``TBL_MCAST_LIST``, ``TBL_CAPTURE``, ``TBL_TRACE``, ``TBL_WATERMARK``, ``TBL_HIST`` and ``TBL_SCHED`` are given in the chapter of the unit that
-  owns the table. An access to a table whose unit is not built answers no response and ends
-  with ``TBL_ERR_TIMEOUT`` and SLVERR after ``TBL_TIMEOUT_CYCLES``.
+  ``TBL_MCAST_LIST``, ``TBL_CAPTURE``, ``TBL_TRACE``, ``TBL_WATERMARK``, ``TBL_HIST`` and
+  ``TBL_SCHED`` are given in the chapter of the unit that owns the table. An access to an
+  undefined table code (20 to 31), with an undefined operation code (5 to 7), or to a table
+  whose unit is not in the design ends at once with ``TBL_ERR_OP`` and SLVERR (the control
+  unit answers it; no owner is waited for). An owner that does not answer within
+  ``TBL_TIMEOUT_CYCLES`` (4,096 core cycles) ends the access with ``TBL_ERR_TIMEOUT`` and
+  SLVERR; an answer after that is ignored, also when the next access has started (every
+  request carries a tag that its response must return).
+
+The word layouts of ``TBL_PORT_CFG``, ``TBL_MAC``, ``TBL_MAC_HIT`` and ``TBL_QUEUE`` (state
+view) are also part of the SystemRDL description (``addrmap ita_tables``): the generated
+tables at the end of this chapter and the ``ITA_TABLES__*`` macros of ``sw/ita_regs.h`` come
+from it.
 
 Software header and driver
 --------------------------
@@ -490,9 +500,13 @@ PeakRDL-cheader exporter (hierarchical type names, the Edge-switch port count): 
 ``_bw`` and ``_reset`` macros for every field. The same RDL describes Lab-min with
 ``-P NUM_PORTS=4`` and the Lab-min configuration values; only the size of the ``PORT`` array
 and the reset values of the configuration registers differ, so one header serves both (the
-driver reads ``CFG_PORTS``). ``sw/ita_driver.c`` uses it for register access through caller
-supplied accessors, the table access, the MAC table, counters, interrupts and the free-cell
-count; ``make -C sw check`` builds it with ``gcc -Wall -Wextra -Werror -std=c11``.
+driver reads ``CFG_PORTS``). The header also holds the table data layouts of
+``addrmap ita_tables`` (``ITA_TABLES__<table>__W<n>__<field>_bm``, ``_bp``, ``_bw``: word
+``n`` of the entry), exported by the same exporter and inserted before the header's closing
+lines. ``sw/ita_driver.c`` uses it for register access through caller supplied accessors, the
+table access, the MAC table (entry packing from ``ITA_TABLES__MAC``), the queue state (from
+``ITA_TABLES__QUEUE``), counters, interrupts (bits from the ``IRQ_STATUS`` fields) and the
+free-cell count; ``make -C sw check`` builds it with ``gcc -Wall -Wextra -Werror -std=c11``.
 
 The same script writes the field tables below (PeakRDL has no reStructuredText exporter, so the
 script walks the compiled description itself) and ``dv/tests/cases/ita_reg_table.svh``: one

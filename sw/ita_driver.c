@@ -15,30 +15,34 @@
                 (size_t)(port) * sizeof(ita_regs__PORTx__stride10_t) +        \
                 offsetof(ita_regs__PORTx__stride10_t, name)))
 
-#define ITA_ID_VALUE 0x49544153u
+#define ITA_ID_VALUE ITA_REGS__ID__VALUE_reset
 
-/* TBL_MAC entry layout in the table data words: [65] valid, [64] static, [63:52] VID,
- * [51:4] MAC, [3:0] port. */
+/* A field of a register or table data word, by the generated name prefix (..._bm, ..._bp). */
+#define FIELD_PUT(name, value) ((((uint32_t)(value)) << name##_bp) & name##_bm)
+#define FIELD_GET(name, word) ((((uint32_t)(word)) & name##_bm) >> name##_bp)
+
+/* TBL_MAC entry in the table data words (layout ITA_TABLES__MAC of the register header). */
 static void mac_entry_pack(const ita_mac_entry_t *entry, uint32_t words[4])
 {
-    uint64_t low;
-    low = ((uint64_t)(entry->vid & 0xFFFu) << 52) |
-          ((entry->mac & 0xFFFFFFFFFFFFull) << 4) | (uint64_t)(entry->port & 0xFu);
-    words[0] = (uint32_t)low;
-    words[1] = (uint32_t)(low >> 32);
-    words[2] = (entry->valid ? 2u : 0u) | (entry->is_static ? 1u : 0u);
+    uint64_t mac_hi = entry->mac >> ITA_TABLES__MAC__W0__MAC_LO_bw;
+    words[0] = FIELD_PUT(ITA_TABLES__MAC__W0__PORT, entry->port) |
+               FIELD_PUT(ITA_TABLES__MAC__W0__MAC_LO, entry->mac);
+    words[1] = FIELD_PUT(ITA_TABLES__MAC__W1__MAC_HI, mac_hi) |
+               FIELD_PUT(ITA_TABLES__MAC__W1__VID, entry->vid);
+    words[2] = FIELD_PUT(ITA_TABLES__MAC__W2__VALID, entry->valid ? 1u : 0u) |
+               FIELD_PUT(ITA_TABLES__MAC__W2__IS_STATIC, entry->is_static ? 1u : 0u);
     words[3] = 0;
 }
 
 static void mac_entry_unpack(const uint32_t words[4], ita_mac_entry_t *entry)
 {
-    uint64_t low;
-    low = ((uint64_t)words[1] << 32) | words[0];
-    entry->port = (uint8_t)(low & 0xFu);
-    entry->mac = (low >> 4) & 0xFFFFFFFFFFFFull;
-    entry->vid = (uint16_t)((low >> 52) & 0xFFFu);
-    entry->is_static = (int)(words[2] & 1u);
-    entry->valid = (int)((words[2] >> 1) & 1u);
+    uint64_t mac_hi = FIELD_GET(ITA_TABLES__MAC__W1__MAC_HI, words[1]);
+    entry->port = (uint8_t)FIELD_GET(ITA_TABLES__MAC__W0__PORT, words[0]);
+    entry->mac = (mac_hi << ITA_TABLES__MAC__W0__MAC_LO_bw) |
+                 FIELD_GET(ITA_TABLES__MAC__W0__MAC_LO, words[0]);
+    entry->vid = (uint16_t)FIELD_GET(ITA_TABLES__MAC__W1__VID, words[1]);
+    entry->is_static = (int)FIELD_GET(ITA_TABLES__MAC__W2__IS_STATIC, words[2]);
+    entry->valid = (int)FIELD_GET(ITA_TABLES__MAC__W2__VALID, words[2]);
 }
 
 int ita_reg_read(const ita_dev_t *dev, uint16_t addr, uint32_t *data)
@@ -249,6 +253,9 @@ int ita_queue_stop(const ita_dev_t *dev, unsigned qid, int stop)
     uint32_t word;
     uint32_t bit;
     int rc;
+    if (qid >= (dev->num_ports + 1u) * dev->queues_per_port) {
+        return ITA_ERR_ARG;
+    }
     addr = (uint16_t)(REG(QUEUE_STOP) + 4u * (qid / 32u));
     bit = 1u << (qid % 32u);
     rc = ita_reg_read(dev, addr, &word);
@@ -264,6 +271,9 @@ int ita_queue_flush(const ita_dev_t *dev, unsigned qid, unsigned max_polls, uint
     uint32_t st;
     unsigned polls;
     int rc;
+    if (qid >= (dev->num_ports + 1u) * dev->queues_per_port) {
+        return ITA_ERR_ARG;
+    }
     rc = ita_reg_write(dev, REG(FLUSH_CTRL),
                        ITA_REGS__FLUSH_CTRL__GO_bm | (qid & ITA_REGS__FLUSH_CTRL__QUEUE_bm));
     if (rc != ITA_OK) {
@@ -294,11 +304,13 @@ int ita_queue_state(const ita_dev_t *dev, unsigned qid, ita_queue_state_t *state
     if (status != NULL) {
         *status = result.status;
     }
-    state->head = (uint16_t)(result.rdata[0] & 0xFFFFu);
-    state->tail = (uint16_t)(result.rdata[0] >> 16);
-    state->bytes = result.rdata[1];
-    state->packets = (uint16_t)(result.rdata[2] & 0xFFFFu);
-    state->cells = ((result.rdata[2] >> 16) | (result.rdata[3] << 16)) & 0xFFFFFu;
+    state->head = (uint16_t)FIELD_GET(ITA_TABLES__QUEUE__W0__HEAD, result.rdata[0]);
+    state->tail = (uint16_t)FIELD_GET(ITA_TABLES__QUEUE__W0__TAIL, result.rdata[0]);
+    state->bytes = FIELD_GET(ITA_TABLES__QUEUE__W1__BYTES, result.rdata[1]);
+    state->packets = (uint16_t)FIELD_GET(ITA_TABLES__QUEUE__W2__PACKETS, result.rdata[2]);
+    state->cells = FIELD_GET(ITA_TABLES__QUEUE__W2__CELLS_LO, result.rdata[2]) |
+                   (FIELD_GET(ITA_TABLES__QUEUE__W3__CELLS_HI, result.rdata[3])
+                    << ITA_TABLES__QUEUE__W2__CELLS_LO_bw);
     return rc;
 }
 
@@ -740,8 +752,7 @@ int ita_nexthop_read(const ita_dev_t *dev, uint32_t index, ita_nexthop_t *nh,
 /* Multicast groups, flooding and mirroring                                                   */
 /* ------------------------------------------------------------------------------------------ */
 
-/* TBL_MAC destination actions: [66] mcast, [76:67] group, [77] mirror (TBL_WDATA2 bits 2,
- * 12:3, 13). */
+/* TBL_MAC destination actions: mcast, group and mirror of word 2 (ITA_TABLES__MAC__W2). */
 int ita_mac_insert_action(const ita_dev_t *dev, const ita_mac_entry_t *entry,
                           const ita_mac_action_t *action, uint32_t *index,
                           ita_tbl_status_t *status)
@@ -751,8 +762,9 @@ int ita_mac_insert_action(const ita_dev_t *dev, const ita_mac_entry_t *entry,
     int rc;
     mac_entry_pack(entry, words);
     if (action != NULL) {
-        words[2] |= (action->mcast ? (1u << 2) : 0u) | ((action->group & 0x3FFu) << 3) |
-                    (action->mirror ? (1u << 13) : 0u);
+        words[2] |= FIELD_PUT(ITA_TABLES__MAC__W2__MCAST, action->mcast ? 1u : 0u) |
+                    FIELD_PUT(ITA_TABLES__MAC__W2__GROUP, action->group) |
+                    FIELD_PUT(ITA_TABLES__MAC__W2__MIRROR, action->mirror ? 1u : 0u);
     }
     rc = ita_tbl_access(dev, ITA_TBL_MAC, ITA_OP_INSERT, 0, words, 3, 0, &result);
     if (status != NULL) {

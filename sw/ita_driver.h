@@ -316,7 +316,8 @@ int ita_route_lookup(const ita_dev_t *dev, int ipv6, uint64_t key, unsigned len,
  * dequeued by the scheduler. ita_queue_flush releases every entry of a stopped queue through
  * the buffer's release path (counted as DROP_QUEUE_FLUSH drops) and polls FLUSH_STATUS at
  * most max_polls times; *released receives the entries released (may be NULL). It returns
- * ITA_ERR_TABLE when the queue is not stopped, ITA_ERR_BUSY when the flush did not end. */
+ * ITA_ERR_TABLE when the queue is not stopped, ITA_ERR_BUSY when the flush did not end;
+ * a qid past the last queue is ITA_ERR_ARG. */
 int ita_queue_stop(const ita_dev_t *dev, unsigned qid, int stop);
 int ita_queue_flush(const ita_dev_t *dev, unsigned qid, unsigned max_polls, uint32_t *released);
 

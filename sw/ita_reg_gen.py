@@ -2,9 +2,11 @@
 """Generates the register views of Itasca-ESW from the SystemRDL description ita_regs.rdl.
 
 Outputs (paths relative to the repository root):
-  sw/ita_regs.h                    C header, PeakRDL-cheader exporter, Edge-switch parameters
-  doc/register_map.inc             register and field tables of both configurations (rst),
-                                   included by doc/registers.rst
+  sw/ita_regs.h                    C header, PeakRDL-cheader exporter, Edge-switch parameters:
+                                   the register map (addrmap ita_regs) and the table data
+                                   layouts (addrmap ita_tables)
+  doc/register_map.inc             register and field tables of both configurations and the
+                                   table data layouts (rst), included by doc/registers.rst
   dv/tests/cases/ita_reg_table.svh SystemVerilog table of every register of both
                                    configurations (address, reset value, access masks), read
                                    by the top-level register test
@@ -48,10 +50,10 @@ CONFIGS = [
 ]
 
 
-def elaborate(params):
+def elaborate(params, top="ita_regs"):
     rdlc = RDLCompiler()
     rdlc.compile_file(RDL)
-    return rdlc.elaborate(top_def_name="ita_regs", parameters=params)
+    return rdlc.elaborate(top_def_name=top, parameters=params)
 
 
 def field_mask(field):
@@ -101,13 +103,29 @@ def reg_rows(root):
 # ------------------------------------------------------------------------------------------------
 
 
-def gen_header(root):
+def export_cheader(node):
     with tempfile.TemporaryDirectory() as tmp:
         path = os.path.join(tmp, "ita_regs.h")
-        CHeaderExporter().export(root.top, path, reuse_typedefs=False)
+        CHeaderExporter().export(node, path, reuse_typedefs=False)
         with open(path, encoding="utf-8") as handle:
-            body = handle.read()
-    head = ("// ita_regs.h: Itasca-ESW register layout (Edge-switch configuration).\n"
+            return handle.read()
+
+
+HEADER_TAIL = "#ifdef __cplusplus\n}\n#endif\n\n#endif /* ITA_REGS_H */\n"
+
+
+def gen_header(root, tables):
+    """The register map's header with the table layouts' definitions inserted before its
+    closing lines (one include guard, one extern "C" block)."""
+    body = export_cheader(root.top)
+    layouts = export_cheader(tables.top)
+    start = layouts.index("#include <assert.h>\n") + len("#include <assert.h>\n")
+    end = layouts.rindex("#ifdef __cplusplus")
+    assert body.endswith(HEADER_TAIL), "unexpected end of the PeakRDL-cheader output"
+    body = (body[:-len(HEADER_TAIL)] + "// Table data layouts (addrmap ita_tables)\n"
+            + layouts[start:end] + HEADER_TAIL)
+    head = ("// ita_regs.h: Itasca-ESW register layout (Edge-switch configuration) and the\n"
+            "// table data layouts of the indirect table access.\n"
             "// Generated from ita_regs.rdl by " + COMMAND + " with the\n"
             "// PeakRDL-cheader exporter (hierarchical type names); do not edit.\n")
     return head + body
@@ -128,7 +146,7 @@ def rst_table(header, rows):
     return out
 
 
-def gen_rst(tables):
+def gen_rst(tables, layouts):
     lines = [
         ".. Generated from sw/ita_regs.rdl by " + COMMAND + "; do not edit.",
         "",
@@ -143,6 +161,17 @@ def gen_rst(tables):
                              f"0x{reset:X}"])
         lines += rst_table(["Address", "Register", "Bits", "Field", "Access", "Reset"], body)
         lines.append("")
+    title = "Table data layouts"
+    lines += [title, "~" * len(title), "",
+              "Word n of an entry is ``TBL_WDATAn`` / ``TBL_RDATAn`` (entry bits 32n+31:32n).", ""]
+    body = []
+    for rec in layouts:
+        table, word = rec["name"].split(".")
+        for msb, lsb, name, _, _, desc in rec["fields"]:
+            bits = f"{msb}" if msb == lsb else f"{msb}:{lsb}"
+            body.append([f"``TBL_{table}``", word, bits, name, desc])
+    lines += rst_table(["Table", "Word", "Bits", "Field", "Meaning"], body)
+    lines.append("")
     return "\n".join(lines)
 
 
@@ -208,12 +237,14 @@ def main():
 
     tables = []
     header = None
+    layouts = elaborate({}, top="ita_tables")
     for key, title, params in CONFIGS:
         root = elaborate(params)
         tables.append((key, title, reg_rows(root)))
         if key == "edge_switch":
-            header = gen_header(root)
-    outputs = {OUT_HEADER: header, OUT_RST: gen_rst(tables), OUT_SVH: gen_svh(tables)}
+            header = gen_header(root, layouts)
+    outputs = {OUT_HEADER: header, OUT_RST: gen_rst(tables, reg_rows(layouts)),
+               OUT_SVH: gen_svh(tables)}
 
     stale = []
     for path, text in outputs.items():

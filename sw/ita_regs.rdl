@@ -610,3 +610,89 @@ addrmap ita_regs #(
     } TRACE_TIMEOUT @ 0x0C08;
 };
 
+
+// --------------------------------------------------------------------------------------------
+// Table data layouts: the TBL_WDATA0..3 / TBL_RDATA0..3 words of the indirect table access,
+// one regfile per table entry, word n at offset 4n (word n holds entry bits 32n+31:32n). Not
+// registers of the AXI4-Lite map: ita_reg_gen.py exports them into the C header (ITA_TABLES__*
+// macros) and the register reference, and leaves them out of the register test's table.
+// --------------------------------------------------------------------------------------------
+
+addrmap ita_tables {
+    name = "Itasca-ESW table data layouts";
+    desc = "Entry layouts of the indirect table access (TBL_WDATA and TBL_RDATA words).";
+    default regwidth = 32;
+    default accesswidth = 32;
+    default sw = rw;
+    default hw = na;
+
+    regfile {
+        name = "TBL_PORT_CFG entry";
+        desc = "One port's configuration (ita_port_cfg_t), index the port (CPU port last).";
+        reg {
+            name = "Word 0";
+            field { desc = "Hardware learning of source addresses (PORT_CTRL.learn_enable)."; } learn_enable[0:0] = 0;
+            field { desc = "VID given to untagged frames (PORT_VLAN.default_vid)."; } default_vid[12:1] = 0;
+            field { desc = "Ingress and egress enabled (PORT_CTRL.enable)."; } enable[13:13] = 0;
+            field { desc = "Station-move trap (PORT_CTRL.move_trap)."; } move_trap[14:14] = 0;
+            field { desc = "Learn limit (PORT_LEARN_LIMIT.limit)."; } learn_limit[30:15] = 0;
+        } W0 @ 0x0;
+    } PORT_CFG @ 0x000;
+
+    regfile {
+        name = "TBL_MAC entry";
+        desc = "One MAC/VLAN entry (ita_mac_entry_t); INSERT, DELETE and SEARCH take the key (VID and MAC) in the same positions.";
+        reg {
+            name = "Word 0";
+            field { desc = "Destination port (the CPU port is NUM_PORTS)."; } port[3:0] = 0;
+            field { desc = "MAC address bits 27:0 (entry bits 31:4)."; } mac_lo[31:4] = 0;
+        } W0 @ 0x0;
+        reg {
+            name = "Word 1";
+            field { desc = "MAC address bits 47:28 (entry bits 51:32)."; } mac_hi[19:0] = 0;
+            field { desc = "VID (entry bits 63:52)."; } vid[31:20] = 0;
+        } W1 @ 0x4;
+        reg {
+            name = "Word 2";
+            field { desc = "Static: never aged, never moved by learning (entry bit 64)."; } is_static[0:0] = 0;
+            field { desc = "Valid (entry bit 65; ignored by INSERT)."; } valid[1:1] = 0;
+            field { desc = "The entry names a multicast group instead of a port (entry bit 66)."; } mcast[2:2] = 0;
+            field { desc = "Destination group with mcast (entry bits 76:67)."; } group[12:3] = 0;
+            field { desc = "Mirror the frames forwarded by this entry (entry bit 77)."; } mirror[13:13] = 0;
+        } W2 @ 0x8;
+    } MAC @ 0x010;
+
+    regfile {
+        name = "TBL_MAC_HIT entry";
+        desc = "The hit bit of a MAC entry, same index as TBL_MAC; a read clears it.";
+        reg {
+            name = "Word 0";
+            field { desc = "The entry was hit since the last read or age step."; } hit[0:0] = 0;
+        } W0 @ 0x0;
+    } MAC_HIT @ 0x020;
+
+    regfile {
+        name = "TBL_QUEUE state";
+        desc = "Queue state, index qid (read only; the pointer view at 256 + qid is described in the queue manager chapter).";
+        reg {
+            name = "Word 0";
+            field { desc = "Head entry (entry bits 15:0)."; } head[15:0] = 0;
+            field { desc = "Tail entry (entry bits 31:16)."; } tail[31:16] = 0;
+        } W0 @ 0x0;
+        reg {
+            name = "Word 1";
+            field { desc = "Bytes queued (entry bits 63:32)."; } bytes[31:0] = 0;
+        } W1 @ 0x4;
+        reg {
+            name = "Word 2";
+            field { desc = "Packets queued (entry bits 79:64)."; } packets[15:0] = 0;
+            field { desc = "Cells queued, bits 15:0 (entry bits 95:80)."; } cells_lo[31:16] = 0;
+        } W2 @ 0x8;
+        reg {
+            name = "Word 3";
+            field { desc = "Cells queued, bits 19:16 (entry bits 99:96)."; } cells_hi[3:0] = 0;
+            field { desc = "Second entry (entry bits 115:100)."; } second[19:4] = 0;
+            field { desc = "The second entry is meaningful (entry bit 116)."; } nxt_ok[20:20] = 0;
+        } W3 @ 0xC;
+    } QUEUE @ 0x030;
+};

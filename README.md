@@ -149,7 +149,7 @@ packet against the reference model.
   in the snapshot, a capture buffer (match-and-mask trigger, until-full and ring modes, counter
   freeze) and a packet tracer for injected frames, with interrupts (observability chapter).
   `sw/` has the register header generated from the SystemRDL
-  description and a small C driver (MAC table, routes and next hops with their edit fields,
+  description (registers and the MAC, port, hit-bit and queue-state table layouts) and a small C driver (MAC table, routes and next hops with their edit fields,
   the editor's port settings, learning and aging, scheduler, counters, interrupts); the top-level tests `sw_driver`, `routing`,
   `sim_scenario`, `sched_top`, `sched_corner`, `mcast_driver`, `queue_tables` and `obs_counters`
   run its MAC, route, port, counter, interrupt, scheduler, multicast, queue and observability
