@@ -7,39 +7,6 @@
 class ita_regs;
   ita_axil_master m;
 
-  localparam logic [15:0] A_ID = 16'h0000;
-  localparam logic [15:0] A_VERSION = 16'h0004;
-  localparam logic [15:0] A_CFG_PORTS = 16'h0008;
-  localparam logic [15:0] A_CFG_BUFFER = 16'h000C;
-  localparam logic [15:0] A_CFG_MAC = 16'h0010;
-  localparam logic [15:0] A_CFG_ROUTES = 16'h0014;
-  localparam logic [15:0] A_CFG_TABLES = 16'h0018;
-  localparam logic [15:0] A_CFG_CAPTURE = 16'h001C;
-  localparam logic [15:0] A_SCRATCH = 16'h0020;
-  localparam logic [15:0] A_IRQ_STATUS = 16'h0100;
-  localparam logic [15:0] A_IRQ_ENABLE = 16'h0104;
-  localparam logic [15:0] A_IRQ_RAW = 16'h0108;
-  localparam logic [15:0] A_MISS_POLICY = 16'h0200;
-  localparam logic [15:0] A_FREE_CELLS = 16'h0204;
-  localparam logic [15:0] A_PORT_CELL_LIMIT = 16'h0208;
-  localparam logic [15:0] A_AGE_CTRL = 16'h0300;
-  localparam logic [15:0] A_AGE_TIME = 16'h0304;
-  localparam logic [15:0] A_AGE_STATUS = 16'h0308;
-  localparam logic [15:0] A_LEARN_EVT = 16'h0310;  // + 4 * ita_learn_evt_e
-  localparam logic [15:0] A_PORT_CTRL = 16'h0400;
-  localparam logic [15:0] A_PORT_VLAN = 16'h0404;
-  localparam logic [15:0] A_PORT_LEARN_LIMIT = 16'h0408;
-  localparam logic [15:0] A_TBL_CMD = 16'h0800;
-  localparam logic [15:0] A_TBL_INDEX = 16'h0804;
-  localparam logic [15:0] A_TBL_WDATA0 = 16'h0810;
-  localparam logic [15:0] A_TBL_RDATA0 = 16'h0820;
-  localparam logic [15:0] A_TBL_STATUS = 16'h0830;
-  localparam logic [15:0] A_TBL_RESULT_INDEX = 16'h0834;
-  localparam logic [15:0] A_SNAP_CTRL = 16'h0900;
-
-  localparam logic [1:0] OKAY = 2'b00;
-  localparam logic [1:0] SLVERR = 2'b10;
-
   // Counter index bases (TBL_COUNTER / TBL_SNAPSHOT).
   localparam int unsigned CNT_PORT_BASE = 32'h000;
   localparam int unsigned CNT_QUEUE_BASE = 32'h400;

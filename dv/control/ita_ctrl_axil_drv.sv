@@ -8,7 +8,7 @@
 // the slave's side are the assertions of the bench top; this class fails a run whose access
 // hangs for four watchdog periods.
 class ita_ctrl_axil_drv;
-  virtual ita_ctrl_if vif;
+  virtual ita_axil_if vif;
 
   // Knobs of the next write and read (one write and one read may run at once).
   int unsigned k_aw_delay = 0;  // falling edges before AWVALID
@@ -28,36 +28,36 @@ class ita_ctrl_axil_drv;
   longint unsigned last_r_cycles = 0;  // control cycles from AR to RVALID
 
   task automatic send_aw(input logic [15:0] addr, output longint unsigned hs_cyc);
-    repeat (k_aw_delay) @(negedge vif.ctrl_clk);
-    while (k_wr_after_rvalid && !vif.rvalid) @(negedge vif.ctrl_clk);
+    repeat (k_aw_delay) @(negedge vif.clk);
+    while (k_wr_after_rvalid && !vif.rvalid) @(negedge vif.clk);
     vif.awaddr  = addr;
     vif.awprot  = 3'($urandom);
     vif.awvalid = 1'b1;
     #1;
     while (!vif.awready) begin
-      @(negedge vif.ctrl_clk);
+      @(negedge vif.clk);
       #1;
     end
-    hs_cyc = vif.ctrl_cyc;
-    @(negedge vif.ctrl_clk);
+    hs_cyc = vif.cyc;
+    @(negedge vif.clk);
     vif.awvalid = 1'b0;
     vif.awaddr  = 16'($urandom);
   endtask
 
   task automatic send_w(input logic [31:0] data, input logic [3:0] strb,
                         output longint unsigned hs_cyc);
-    repeat (k_w_delay) @(negedge vif.ctrl_clk);
-    while (k_wr_after_rvalid && !vif.rvalid) @(negedge vif.ctrl_clk);
+    repeat (k_w_delay) @(negedge vif.clk);
+    while (k_wr_after_rvalid && !vif.rvalid) @(negedge vif.clk);
     vif.wdata  = data;
     vif.wstrb  = strb;
     vif.wvalid = 1'b1;
     #1;
     while (!vif.wready) begin
-      @(negedge vif.ctrl_clk);
+      @(negedge vif.clk);
       #1;
     end
-    hs_cyc = vif.ctrl_cyc;
-    @(negedge vif.ctrl_clk);
+    hs_cyc = vif.cyc;
+    @(negedge vif.clk);
     vif.wvalid = 1'b0;
     vif.wdata  = $urandom;
   endtask
@@ -72,11 +72,11 @@ class ita_ctrl_axil_drv;
     bit              hold_for_read;
     int unsigned     pct;
     // Every signal changes just after a falling edge (the caller may come at any time).
-    @(negedge vif.ctrl_clk);
+    @(negedge vif.clk);
     hold_for_read   = k_b_wait_read;
     pct             = k_bready_pct;
     write_done_flag = 1'b0;
-    start_cyc       = vif.ctrl_cyc;
+    start_cyc       = vif.cyc;
     vif.bready      = (!hold_for_read && $urandom_range(99) < pct);
     fork
       send_aw(addr, aw_cyc);
@@ -89,16 +89,16 @@ class ita_ctrl_axil_drv;
       if (vif.bvalid && !seen) begin
         seen              = 1'b1;
         last_b_valid_time = $time;
-        last_b_cycles     = vif.ctrl_cyc - ((aw_cyc > w_cyc) ? aw_cyc : w_cyc);
+        last_b_cycles     = vif.cyc - ((aw_cyc > w_cyc) ? aw_cyc : w_cyc);
       end
       if (vif.bvalid && vif.bready) break;
-      if (vif.ctrl_cyc - start_cyc > 4 * WATCHDOG_CYCLES) ita_ub::finish_fail("write task hangs");
-      @(negedge vif.ctrl_clk);
+      if (vif.cyc - start_cyc > 4 * WATCHDOG_CYCLES) ita_ub::finish_fail("write task hangs");
+      @(negedge vif.clk);
       vif.bready = (!(hold_for_read && !read_done_flag) && $urandom_range(99) < pct);
     end
     resp            = vif.bresp;
     write_done_flag = 1'b1;
-    @(negedge vif.ctrl_clk);
+    @(negedge vif.clk);
     vif.bready = ($urandom_range(99) < 50);
   endtask
 
@@ -108,24 +108,24 @@ class ita_ctrl_axil_drv;
     bit              seen;
     bit              hold_for_write;
     int unsigned     pct;
-    @(negedge vif.ctrl_clk);
+    @(negedge vif.clk);
     hold_for_write = k_r_wait_write;
     pct            = k_rready_pct;
     read_done_flag = 1'b0;
-    start_cyc      = vif.ctrl_cyc;
+    start_cyc      = vif.cyc;
     vif.rready     = (!hold_for_write && $urandom_range(99) < pct);
-    repeat (k_ar_delay) @(negedge vif.ctrl_clk);
-    while (k_ar_after_bvalid && !vif.bvalid) @(negedge vif.ctrl_clk);
+    repeat (k_ar_delay) @(negedge vif.clk);
+    while (k_ar_after_bvalid && !vif.bvalid) @(negedge vif.clk);
     vif.araddr  = addr;
     vif.arprot  = 3'($urandom);
     vif.arvalid = 1'b1;
     #1;
     while (!vif.arready) begin
-      @(negedge vif.ctrl_clk);
+      @(negedge vif.clk);
       #1;
     end
-    ar_cyc = vif.ctrl_cyc;
-    @(negedge vif.ctrl_clk);
+    ar_cyc = vif.cyc;
+    @(negedge vif.clk);
     vif.arvalid = 1'b0;
     vif.araddr  = 16'($urandom);
     vif.rready  = (!(hold_for_write && !write_done_flag) && $urandom_range(99) < pct);
@@ -134,17 +134,17 @@ class ita_ctrl_axil_drv;
       #1;
       if (vif.rvalid && !seen) begin
         seen          = 1'b1;
-        last_r_cycles = vif.ctrl_cyc - ar_cyc;
+        last_r_cycles = vif.cyc - ar_cyc;
       end
       if (vif.rvalid && vif.rready) break;
-      if (vif.ctrl_cyc - start_cyc > 4 * WATCHDOG_CYCLES) ita_ub::finish_fail("read task hangs");
-      @(negedge vif.ctrl_clk);
+      if (vif.cyc - start_cyc > 4 * WATCHDOG_CYCLES) ita_ub::finish_fail("read task hangs");
+      @(negedge vif.clk);
       vif.rready = (!(hold_for_write && !write_done_flag) && $urandom_range(99) < pct);
     end
     data           = vif.rdata;
     resp           = vif.rresp;
     read_done_flag = 1'b1;
-    @(negedge vif.ctrl_clk);
+    @(negedge vif.clk);
     vif.rready = ($urandom_range(99) < 50);
   endtask
 
@@ -161,7 +161,7 @@ class ita_ctrl_axil_drv;
     k_wr_after_rvalid = 1'b0;
   endfunction
 
-  function new(virtual ita_ctrl_if vif);
+  function new(virtual ita_axil_if vif);
     this.vif = vif;
   endfunction
 endclass

@@ -7,6 +7,7 @@
 // responder and releases the resets in a random order.
 class ita_ctrl_env;
   virtual ita_ctrl_if vif;
+  virtual ita_axil_if axil;
   ita_cfg_t           cfg;
   int unsigned        np;
   int unsigned        na;
@@ -18,14 +19,15 @@ class ita_ctrl_env;
   int unsigned        n_b_held    = 0;  // write/read pairs with BREADY held until the read data
   int unsigned        n_r_held    = 0;  // and with RREADY held until the write response
 
-  function new(virtual ita_ctrl_if vif, ita_cfg_t cfg);
+  function new(virtual ita_ctrl_if vif, virtual ita_axil_if axil, ita_cfg_t cfg);
     this.vif   = vif;
+    this.axil  = axil;
     this.cfg   = cfg;
     np         = cfg.num_ports;
     na         = np + 1;
     num_cells  = cfg.buffer_bytes / 64;
     mac_places = cfg.mac_entries + cfg.mac_cam_entries;
-    drv        = new(vif);
+    drv        = new(axil);
     m          = new(vif, cfg);
     rsp        = new(vif, mac_places);
   endfunction
@@ -39,17 +41,17 @@ class ita_ctrl_env;
     vif.core_rst_n = 1'b0;
     vif.core_run = 1'b1;
     vif.core_half_ps = CORE_HALF_PS;
-    vif.awaddr = '0;
-    vif.awprot = '0;
-    vif.awvalid = 1'b0;
-    vif.wdata = '0;
-    vif.wstrb = '0;
-    vif.wvalid = 1'b0;
-    vif.bready = 1'b0;
-    vif.araddr = '0;
-    vif.arprot = '0;
-    vif.arvalid = 1'b0;
-    vif.rready = 1'b0;
+    axil.awaddr = '0;
+    axil.awprot = '0;
+    axil.awvalid = 1'b0;
+    axil.wdata = '0;
+    axil.wstrb = '0;
+    axil.wvalid = 1'b0;
+    axil.bready = 1'b0;
+    axil.araddr = '0;
+    axil.arprot = '0;
+    axil.arvalid = 1'b0;
+    axil.rready = 1'b0;
     vif.free_cells = (CELL_PTR_W + 1)'(num_cells);
     vif.insert_fail = 1'b0;
     vif.learn_lost = 1'b0;
@@ -186,11 +188,11 @@ class ita_ctrl_env;
   // o_irq follows IRQ_STATUS four to six control cycles later; checked after ten.
   task automatic check_irq(input string what);
     repeat (10) @(negedge vif.ctrl_clk);
-    if (vif.irq !== |(m.m_irq_raw & m.m_irq_en))
+    if (axil.irq !== |(m.m_irq_raw & m.m_irq_en))
       ita_ub::fail($sformatf(
                    "%s: o_irq = %b, expected %b (raw %b enable %b)",
                    what,
-                   vif.irq,
+                   axil.irq,
                    |(m.m_irq_raw & m.m_irq_en),
                    m.m_irq_raw,
                    m.m_irq_en

@@ -1,9 +1,8 @@
-// ita_ctrl_if: every port of the control unit (ita_ctrl) as the control testbench sees it:
-// the AXI4-Lite link and o_irq (control clock), the table bus, the configuration outputs and
-// the event inputs (core clock), the resets and the core clock's run/period controls. The
-// bench drives its signals with blocking assignments just after a falling clock edge.
-// Also counts the cycles of both clocks, the AXI4-Lite handshakes (for the protocol
-// assertions and the watchdog of the bench top) and the o_snap_go pulses.
+// ita_ctrl_if: the ports of the control unit (ita_ctrl) as the control testbench sees them,
+// apart from the AXI4-Lite link and o_irq (the shared ita_axil_if): the table bus, the
+// configuration outputs and the event inputs (core clock), the resets and the core clock's
+// run/period controls. The bench drives its signals with blocking assignments just after a
+// falling clock edge. Also counts the cycles of both clocks and the o_snap_go pulses.
 // port_cfg is sized for the largest configuration; the bench connects NP + 1 entries.
 interface ita_ctrl_if (
     input logic ctrl_clk,
@@ -16,26 +15,6 @@ interface ita_ctrl_if (
   bit                              core_run;  // the core clock stops low when cleared
   int unsigned                     core_half_ps;  // half period of the core clock
 
-  logic             [        15:0] awaddr;
-  logic             [         2:0] awprot;
-  logic                            awvalid;
-  logic                            awready;
-  logic             [        31:0] wdata;
-  logic             [         3:0] wstrb;
-  logic                            wvalid;
-  logic                            wready;
-  logic             [         1:0] bresp;
-  logic                            bvalid;
-  logic                            bready;
-  logic             [        15:0] araddr;
-  logic             [         2:0] arprot;
-  logic                            arvalid;
-  logic                            arready;
-  logic             [        31:0] rdata;
-  logic             [         1:0] rresp;
-  logic                            rvalid;
-  logic                            rready;
-  logic                            irq;
   ita_tbl_req_t                    tbl_req;
   ita_tbl_rsp_t                    tbl_rsp;
   ita_port_cfg_t    [ MAX_PORTS:0] port_cfg;
@@ -56,35 +35,6 @@ interface ita_ctrl_if (
   longint unsigned                 core_cyc = 0;
   always @(posedge ctrl_clk) ctrl_cyc <= ctrl_cyc + 1;
   always @(posedge core_clk) core_cyc <= core_cyc + 1;
-
-  // AXI4-Lite handshakes since the control reset, and control cycles without a response
-  // while an access is outstanding.
-  int unsigned n_aw = 0;
-  int unsigned n_w = 0;
-  int unsigned n_b = 0;
-  int unsigned n_ar = 0;
-  int unsigned n_r = 0;
-  int unsigned idle_cycles = 0;
-
-  always @(posedge ctrl_clk) begin
-    if (!ctrl_rst_n) begin
-      n_aw        <= 0;
-      n_w         <= 0;
-      n_b         <= 0;
-      n_ar        <= 0;
-      n_r         <= 0;
-      idle_cycles <= 0;
-    end else begin
-      if (awvalid && awready) n_aw <= n_aw + 1;
-      if (wvalid && wready) n_w <= n_w + 1;
-      if (bvalid && bready) n_b <= n_b + 1;
-      if (arvalid && arready) n_ar <= n_ar + 1;
-      if (rvalid && rready) n_r <= n_r + 1;
-      if ((bvalid && bready) || (rvalid && rready) || (n_aw == n_b && n_w == n_b && n_ar == n_r))
-        idle_cycles <= 0;
-      else idle_cycles <= idle_cycles + 1;
-    end
-  end
 
   // Snapshot go monitor (core clock).
   int unsigned n_snap_go = 0;

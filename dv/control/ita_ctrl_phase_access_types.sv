@@ -35,12 +35,12 @@ class ita_ctrl_phase_access_types extends ita_ctrl_phase;
     end
     // Every port, CPU port included: PORT_CTRL/PORT_VLAN and o_port_cfg.
     for (int p = 0; p < env.na; p++) begin
-      env.wr_model(A_PORT_BASE + 16'(16 * p), $urandom, 4'hF, "PORT_CTRL");
-      env.wr_model(A_PORT_BASE + 16'(16 * p + 4), $urandom, 4'($urandom), "PORT_VLAN");
-      env.rd_check(A_PORT_BASE + 16'(16 * p), "PORT_CTRL");
-      env.rd_check(A_PORT_BASE + 16'(16 * p + 4), "PORT_VLAN");
-      env.wr_model(A_PORT_BASE + 16'(16 * p + 8), $urandom, 4'($urandom), "PORT_LEARN_LIMIT");
-      env.rd_check(A_PORT_BASE + 16'(16 * p + 8), "PORT_LEARN_LIMIT");
+      env.wr_model(A_PORT_CTRL + 16'(16 * p), $urandom, 4'hF, "PORT_CTRL");
+      env.wr_model(A_PORT_CTRL + 16'(16 * p + 4), $urandom, 4'($urandom), "PORT_VLAN");
+      env.rd_check(A_PORT_CTRL + 16'(16 * p), "PORT_CTRL");
+      env.rd_check(A_PORT_CTRL + 16'(16 * p + 4), "PORT_VLAN");
+      env.wr_model(A_PORT_CTRL + 16'(16 * p + 8), $urandom, 4'($urandom), "PORT_LEARN_LIMIT");
+      env.rd_check(A_PORT_CTRL + 16'(16 * p + 8), "PORT_LEARN_LIMIT");
     end
     // Learning and aging: AGE_CTRL, AGE_TIME with strobes, AGE_STATUS and the event counters
     // (the engine's values, driven here).
@@ -51,14 +51,15 @@ class ita_ctrl_phase_access_types extends ita_ctrl_phase;
       env.rd_check(A_AGE_TIME, "AGE_TIME");
     end
     env.rd_check(A_AGE_STATUS, "AGE_STATUS");
-    for (logic [15:0] a = A_LEARN_NEW; a <= A_AGE_SWEEPS; a += 4) env.rd_check(a, "learn counter");
+    for (logic [15:0] a = A_LEARN_EVT; a <= A_LEARN_EVT_LAST; a += 4)
+      env.rd_check(a, "learn counter");
     // MISS_POLICY: every code, including the reserved one, reaches the output unchanged.
     for (int i = 0; i < 4; i++) begin
       env.wr_model(A_MISS_POLICY, ($urandom & ~32'h3) | 32'(i), 4'h1, "MISS_POLICY");
       env.rd_check(A_MISS_POLICY, "MISS_POLICY");
     end
-    env.wr_model(A_PORT_CELL_LIMIT, $urandom, 4'hF, "PORT_CELL_LIMIT");
-    env.rd_check(A_PORT_CELL_LIMIT, "PORT_CELL_LIMIT");
+    env.wr_model(A_ADM_GLOBAL_LIMIT, $urandom, 4'hF, "PORT_CELL_LIMIT");
+    env.rd_check(A_ADM_GLOBAL_LIMIT, "PORT_CELL_LIMIT");
     // No write above started a table access or a snapshot.
     if (rsp.req_log.size() != 0)
       ita_ub::fail("a write without a strobed go bit started a table access");

@@ -49,7 +49,7 @@ class ita_ctrl_phase_clock_stop extends ita_ctrl_phase;
     drv.random_knobs();
     fork
       drv.read(A_CFG_BUFFER, d, rresp_v);
-      drv.write(A_PORT_BASE + 16'(16 * env.na), $urandom, 4'hF, wresp);
+      drv.write(A_PORT_CTRL + 16'(16 * env.na), $urandom, 4'hF, wresp);
     join
     if (rresp_v !== OKAY || d !== env.cfg.buffer_bytes)
       ita_ub::fail($sformatf("after clock stop: CFG_BUFFER read %08h response %0d", d, rresp_v));

@@ -27,12 +27,12 @@ class ita_ctrl_phase_concurrent extends ita_ctrl_phase;
         A_SCRATCH,
         A_IRQ_ENABLE,
         A_MISS_POLICY,
-        A_PORT_CELL_LIMIT,
+        A_ADM_GLOBAL_LIMIT,
         A_TBL_INDEX,
         A_TBL_WDATA0,
         A_TBL_WDATA0 + 16'hC,
-        A_PORT_BASE,
-        A_PORT_BASE + 16'(16 * env.np + 4)
+        A_PORT_CTRL,
+        A_PORT_CTRL + 16'(16 * env.np + 4)
     };
     for (int unsigned i = 0; i < pairs; i++) begin
       wa = rw_regs[$urandom_range(rw_regs.size()-1)];

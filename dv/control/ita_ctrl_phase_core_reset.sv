@@ -15,7 +15,7 @@ class ita_ctrl_phase_core_reset extends ita_ctrl_phase;
     int unsigned        n_before;
     // Non-reset values first, so that the reset is visible.
     env.wr_model(A_SCRATCH, $urandom, 4'hF, "before core reset");
-    env.wr_model(A_PORT_BASE, 32'h2, 4'hF, "before core reset");
+    env.wr_model(A_PORT_CTRL, 32'h2, 4'hF, "before core reset");
     env.wr_model(A_MISS_POLICY, 32'h1, 4'hF, "before core reset");
     rsp.k_lat_min = 300;
     rsp.k_lat_max = 400;

@@ -19,8 +19,8 @@ class ita_ctrl_phase_tables extends ita_ctrl_phase;
     for (int p = 0; p < env.na; p++) begin
       env.tbl_access(TBL_PORT_CFG, TBL_OP_READ, 24'(p), env.rand128(), TBL_OK, "PORT_CFG read");
       env.tbl_access(TBL_PORT_CFG, TBL_OP_WRITE, 24'(p), env.rand128(), TBL_OK, "PORT_CFG write");
-      env.rd_check(A_PORT_BASE + 16'(16 * p), "PORT_CTRL after PORT_CFG write");
-      env.rd_check(A_PORT_BASE + 16'(16 * p + 4), "PORT_VLAN after PORT_CFG write");
+      env.rd_check(A_PORT_CTRL + 16'(16 * p), "PORT_CTRL after PORT_CFG write");
+      env.rd_check(A_PORT_CTRL + 16'(16 * p + 4), "PORT_VLAN after PORT_CFG write");
       env.tbl_access(TBL_PORT_CFG, TBL_OP_READ, 24'(p), env.rand128(), TBL_OK,
                      "PORT_CFG read back");
     end

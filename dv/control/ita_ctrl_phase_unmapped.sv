@@ -25,7 +25,7 @@ class ita_ctrl_phase_unmapped extends ita_ctrl_phase;
     // Holes of every port block and the blocks past the CPU port.
     for (int p = 0; p < 16; p++) begin
       for (int o = 0; o < 16; o += 4) begin
-        a = A_PORT_BASE + 16'(16 * p + o);
+        a = A_PORT_CTRL + 16'(16 * p + o);
         if (m.is_mapped(a)) continue;
         env.rd_check(a, "port block");
         env.wr_model(a, $urandom, 4'hF, "port block write");

@@ -84,16 +84,16 @@ class ita_ctrl_reg_model;
     expect_reg(at, "IRQ_RAW", A_IRQ_RAW);
     expect_reg(at, "MISS_POLICY", A_MISS_POLICY);
     expect_reg(at, "FREE_CELLS", A_FREE_CELLS);
-    expect_reg(at, "ADM_GLOBAL_LIMIT", A_PORT_CELL_LIMIT);
+    expect_reg(at, "ADM_GLOBAL_LIMIT", A_ADM_GLOBAL_LIMIT);
     expect_reg(at, "AGE_CTRL", A_AGE_CTRL);
     expect_reg(at, "AGE_TIME", A_AGE_TIME);
     expect_reg(at, "AGE_STATUS", A_AGE_STATUS);
-    expect_reg(at, "LEARN_NEW", A_LEARN_NEW);
-    expect_reg(at, "AGE_SWEEPS", A_AGE_SWEEPS);
+    expect_reg(at, "LEARN_NEW", A_LEARN_EVT);
+    expect_reg(at, "AGE_SWEEPS", A_LEARN_EVT_LAST);
     for (int p = 0; p < na; p++) begin
-      expect_reg(at, $sformatf("PORT[%0d].PORT_CTRL", p), A_PORT_BASE + 16'(16 * p));
-      expect_reg(at, $sformatf("PORT[%0d].PORT_VLAN", p), A_PORT_BASE + 16'(16 * p + 4));
-      expect_reg(at, $sformatf("PORT[%0d].PORT_LEARN_LIMIT", p), A_PORT_BASE + 16'(16 * p + 8));
+      expect_reg(at, $sformatf("PORT[%0d].PORT_CTRL", p), A_PORT_CTRL + 16'(16 * p));
+      expect_reg(at, $sformatf("PORT[%0d].PORT_VLAN", p), A_PORT_CTRL + 16'(16 * p + 4));
+      expect_reg(at, $sformatf("PORT[%0d].PORT_LEARN_LIMIT", p), A_PORT_CTRL + 16'(16 * p + 8));
     end
     expect_reg(at, "TBL_CMD", A_TBL_CMD);
     expect_reg(at, "TBL_INDEX", A_TBL_INDEX);
@@ -109,7 +109,7 @@ class ita_ctrl_reg_model;
           && regs[i].impl[31:IRQ_W] != 0)
         ita_ub::fail($sformatf("register table: %s has bits above %0d", regs[i].name, IRQ_W - 1));
     end
-    if (!is_mapped(A_LEARN_NEW + 16'h4) || !is_mapped(A_AGE_SWEEPS - 16'h4))
+    if (!is_mapped(A_LEARN_EVT + 16'h4) || !is_mapped(A_LEARN_EVT_LAST - 16'h4))
       ita_ub::fail("register table: learn and age counters not contiguous");
   endfunction
 
@@ -163,8 +163,8 @@ class ita_ctrl_reg_model;
   endfunction
 
   function automatic bit is_port_reg(logic [15:0] w, output int unsigned p);
-    p = int'(w[11:4]) - int'(A_PORT_BASE[11:4]);
-    return w >= A_PORT_BASE && w < A_PORT_BASE + 16'(16 * na) && w[3:0] inside {4'h0, 4'h4, 4'h8};
+    p = int'(w[11:4]) - int'(A_PORT_CTRL[11:4]);
+    return w >= A_PORT_CTRL && w < A_PORT_CTRL + 16'(16 * na) && w[3:0] inside {4'h0, 4'h4, 4'h8};
   endfunction
 
   // Expected read value; known = 0 where the specification leaves the value open.
@@ -178,7 +178,8 @@ class ita_ctrl_reg_model;
       if (w[3:0] == 4'h8) return {vif.learn_stats.learned[p], m_limit[p]};
       return {20'd0, m_vid[p]};
     end
-    if (w >= A_LEARN_NEW && w <= A_AGE_SWEEPS) return vif.learn_stats.events[(w-A_LEARN_NEW)>>2];
+    if (w >= A_LEARN_EVT && w <= A_LEARN_EVT_LAST)
+      return vif.learn_stats.events[(w-A_LEARN_EVT)>>2];
     if (w >= A_TBL_WDATA0 && w < A_TBL_WDATA0 + 16'h10) return m_wdata[w[3:2]];
     if (w >= A_TBL_RDATA0 && w < A_TBL_RDATA0 + 16'h10) begin
       known = m_rdata_known;
@@ -205,7 +206,7 @@ class ita_ctrl_reg_model;
       A_AGE_STATUS: return {31'd0, vif.learn_stats.age_busy};
       A_MISS_POLICY: return {30'd0, m_miss};
       A_FREE_CELLS: return {17'd0, m_free};
-      A_PORT_CELL_LIMIT: return {17'd0, m_cell_limit};
+      A_ADM_GLOBAL_LIMIT: return {17'd0, m_cell_limit};
       A_TBL_CMD: return {21'd0, m_op, 3'd0, m_tbl};
       A_TBL_INDEX: return {8'd0, m_index};
       A_TBL_STATUS: return {27'd0, m_status, m_done, m_busy};
@@ -277,7 +278,7 @@ class ita_ctrl_reg_model;
         v      = merge({30'd0, m_miss}, d, s);
         m_miss = v[1:0];
       end
-      A_PORT_CELL_LIMIT: begin
+      A_ADM_GLOBAL_LIMIT: begin
         v            = merge({17'd0, m_cell_limit}, d, s);
         m_cell_limit = v[14:0];
       end

@@ -9,6 +9,8 @@ rtl/queue/ita_queue_adm_regs.sv
 rtl/observe/ita_obs_pkg.sv
 rtl/observe/ita_obs_regs.sv
 dv/common/ita_ub_pkg.sv
+dv/agents/ita_reg_addr_pkg.sv
+dv/env/ita_axil_if.sv
 dv/control/ita_ctrl_if.sv
 dv/control/ita_ctrl_tb_pkg.sv
 dv/control/ita_ctrl_tb.sv

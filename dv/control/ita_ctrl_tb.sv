@@ -2,13 +2,14 @@
 // chapter ("Clocks and resets", "Table access", "Configuration", "Register and table-access
 // layouts"), the register reference and the control unit chapter. Control clock 200 MHz, core
 // clock 625 MHz with an unrelated phase (the core clock can be stopped and slowed). The
-// classes of ita_ctrl_tb_pkg drive the DUT through ita_ctrl_if: an AXI4-Lite master that
-// issues AW and W in any order or in one cycle, AR alongside a write, and holds BREADY or RREADY
-// low at random; a table responder (TBL_MAC, TBL_COUNTER, a silent table); the register model;
-// one class per phase (ita_ctrl_test lists them). Expected values come from the register model
-// of this bench, the register table and the responder, never from the design. This module
-// holds the clocks, the DUT, the AXI4-Lite protocol assertions, the cycle watchdog (an
-// outstanding access without a response fails the test) and a simulation time limit.
+// classes of ita_ctrl_tb_pkg drive the DUT through ita_ctrl_if and ita_axil_if: an AXI4-Lite
+// master that issues AW and W in any order or in one cycle, AR alongside a write, and holds
+// BREADY or RREADY low at random; a table responder (TBL_MAC, TBL_COUNTER, a silent table); the
+// register model; one class per phase (ita_ctrl_test lists them). Expected values come from
+// the register model of this bench, the register table and the responder, never from the
+// design. This module holds the clocks, the DUT, the AXI4-Lite protocol assertions, the cycle
+// watchdog (an outstanding access without a response fails the test) and a simulation time
+// limit.
 // Configuration: parameter CONFIG_SEL (0 Edge-switch, 1 Lab-min). Plusargs: +SEED=<n> (else
 // +verilator+seed+<n>), +test_name=<name> (the verdict line: PASS <name> / FAIL <name>: ...).
 module ita_ctrl_tb #(
@@ -16,6 +17,7 @@ module ita_ctrl_tb #(
 );
   import ita_pkg::*;
   import ita_ub_pkg::*;
+  import ita_reg_addr_pkg::*;
   import ita_ctrl_tb_pkg::*;
 
   localparam ita_cfg_t CFG = ita_cfg_get(ita_config_e'(CONFIG_SEL));
@@ -28,6 +30,9 @@ module ita_ctrl_tb #(
       .ctrl_clk(ctrl_clk),
       .core_clk(core_clk)
   );
+
+  ita_axil_if axil (.clk(ctrl_clk));
+  assign axil.rst_n = cif.ctrl_rst_n;
 
   initial begin
     ctrl_clk = 1'b0;
@@ -51,26 +56,26 @@ module ita_ctrl_tb #(
       .i_ctrl_rst_n  (cif.ctrl_rst_n),
       .i_core_clk    (core_clk),
       .i_core_rst_n  (cif.core_rst_n),
-      .i_axil_awaddr (cif.awaddr),
-      .i_axil_awprot (cif.awprot),
-      .i_axil_awvalid(cif.awvalid),
-      .o_axil_awready(cif.awready),
-      .i_axil_wdata  (cif.wdata),
-      .i_axil_wstrb  (cif.wstrb),
-      .i_axil_wvalid (cif.wvalid),
-      .o_axil_wready (cif.wready),
-      .o_axil_bresp  (cif.bresp),
-      .o_axil_bvalid (cif.bvalid),
-      .i_axil_bready (cif.bready),
-      .i_axil_araddr (cif.araddr),
-      .i_axil_arprot (cif.arprot),
-      .i_axil_arvalid(cif.arvalid),
-      .o_axil_arready(cif.arready),
-      .o_axil_rdata  (cif.rdata),
-      .o_axil_rresp  (cif.rresp),
-      .o_axil_rvalid (cif.rvalid),
-      .i_axil_rready (cif.rready),
-      .o_irq         (cif.irq),
+      .i_axil_awaddr (axil.awaddr),
+      .i_axil_awprot (axil.awprot),
+      .i_axil_awvalid(axil.awvalid),
+      .o_axil_awready(axil.awready),
+      .i_axil_wdata  (axil.wdata),
+      .i_axil_wstrb  (axil.wstrb),
+      .i_axil_wvalid (axil.wvalid),
+      .o_axil_wready (axil.wready),
+      .o_axil_bresp  (axil.bresp),
+      .o_axil_bvalid (axil.bvalid),
+      .i_axil_bready (axil.bready),
+      .i_axil_araddr (axil.araddr),
+      .i_axil_arprot (axil.arprot),
+      .i_axil_arvalid(axil.arvalid),
+      .o_axil_arready(axil.arready),
+      .o_axil_rdata  (axil.rdata),
+      .o_axil_rresp  (axil.rresp),
+      .o_axil_rvalid (axil.rvalid),
+      .i_axil_rready (axil.rready),
+      .o_irq         (axil.irq),
       .o_tbl_req     (cif.tbl_req),
       .i_tbl_rsp     (cif.tbl_rsp),
       .o_port_cfg    (cif.port_cfg[NA-1:0]),
@@ -149,9 +154,9 @@ module ita_ctrl_tb #(
   // ------------------------------------------------------------------------------------------
 
   always @(posedge ctrl_clk) begin
-    if (cif.idle_cycles > WATCHDOG_CYCLES)
+    if (axil.idle_cycles > WATCHDOG_CYCLES)
       ita_ub::finish_fail(
-          $sformatf("watchdog: no AXI response for %0d control cycles (deadlock)", cif.idle_cycles
+          $sformatf("watchdog: no AXI response for %0d control cycles (deadlock)", axil.idle_cycles
           ));
   end
 
@@ -161,57 +166,57 @@ module ita_ctrl_tb #(
     );
   endproperty
   a_aw_hold :
-  assert property (p_hold_addr(cif.awvalid, cif.awready, cif.awaddr))
+  assert property (p_hold_addr(axil.awvalid, axil.awready, axil.awaddr))
   else ita_ub::fail("AW: valid or address changed while stalled");
   a_ar_hold :
-  assert property (p_hold_addr(cif.arvalid, cif.arready, cif.araddr))
+  assert property (p_hold_addr(axil.arvalid, axil.arready, axil.araddr))
   else ita_ub::fail("AR: valid or address changed while stalled");
   a_w_hold :
   assert property (@(posedge ctrl_clk) disable iff (!cif.ctrl_rst_n)
-      cif.wvalid && !cif.wready |=> cif.wvalid && $stable(
-      cif.wdata
+      axil.wvalid && !axil.wready |=> axil.wvalid && $stable(
+      axil.wdata
   ) && $stable(
-      cif.wstrb
+      axil.wstrb
   ))
   else ita_ub::fail("W: valid or data changed while stalled");
   a_b_hold :
   assert property (@(posedge ctrl_clk) disable iff (!cif.ctrl_rst_n)
-      cif.bvalid && !cif.bready |=> cif.bvalid && $stable(
-      cif.bresp
+      axil.bvalid && !axil.bready |=> axil.bvalid && $stable(
+      axil.bresp
   ))
   else ita_ub::fail("B: valid or response changed while stalled");
   a_r_hold :
   assert property (@(posedge ctrl_clk) disable iff (!cif.ctrl_rst_n)
-      cif.rvalid && !cif.rready |=> cif.rvalid && $stable(
-      cif.rdata
+      axil.rvalid && !axil.rready |=> axil.rvalid && $stable(
+      axil.rdata
   ) && $stable(
-      cif.rresp
+      axil.rresp
   ))
   else ita_ub::fail("R: valid, data or response changed while stalled");
   a_b_after_aw_w :
   assert property (@(posedge ctrl_clk) disable iff (!cif.ctrl_rst_n)
-      cif.bvalid |-> (cif.n_aw > cif.n_b) && (cif.n_w > cif.n_b))
+      axil.bvalid |-> (axil.n_aw > axil.n_b) && (axil.n_w > axil.n_b))
   else ita_ub::fail("B: write response without its address and data");
   a_r_after_ar :
   assert property (@(posedge ctrl_clk) disable iff (!cif.ctrl_rst_n)
-      cif.rvalid |-> cif.n_ar > cif.n_r)
+      axil.rvalid |-> axil.n_ar > axil.n_r)
   else ita_ub::fail("R: read response without its address");
   a_bresp_code :
   assert property (@(posedge ctrl_clk) disable iff (!cif.ctrl_rst_n)
-      cif.bvalid |-> cif.bresp inside {OKAY, SLVERR})
+      axil.bvalid |-> axil.bresp inside {OKAY, SLVERR})
   else ita_ub::fail("B: response code neither OKAY nor SLVERR");
   a_rresp_code :
   assert property (@(posedge ctrl_clk) disable iff (!cif.ctrl_rst_n)
-      cif.rvalid |-> cif.rresp inside {OKAY, SLVERR})
+      axil.rvalid |-> axil.rresp inside {OKAY, SLVERR})
   else ita_ub::fail("R: response code neither OKAY nor SLVERR");
   a_slave_known :
   assert property (@(posedge ctrl_clk) disable iff (!cif.ctrl_rst_n) !$isunknown(
-      {cif.awready, cif.wready, cif.arready, cif.bvalid, cif.rvalid, cif.irq}
+      {axil.awready, axil.wready, axil.arready, axil.bvalid, axil.rvalid, axil.irq}
   ))
   else ita_ub::fail("AXI ready/valid or o_irq unknown out of reset");
   a_rdata_known :
-  assert property (@(posedge ctrl_clk) disable iff (!cif.ctrl_rst_n) cif.rvalid |-> !$isunknown(
-      cif.rdata
+  assert property (@(posedge ctrl_clk) disable iff (!cif.ctrl_rst_n) axil.rvalid |-> !$isunknown(
+      axil.rdata
   ))
   else ita_ub::fail("R: read data unknown");
   a_tbl_req_known :
@@ -226,7 +231,7 @@ module ita_ctrl_tb #(
     ita_ctrl_env  env;
     ita_ctrl_test test;
     ita_ub::max_print = 40;
-    env               = new(cif, CFG);
+    env               = new(cif, axil, CFG);
     test              = new(env);
     test.run();
   end

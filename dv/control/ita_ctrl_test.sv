@@ -57,7 +57,7 @@ class ita_ctrl_test;
       phases[i].run();
     end
     $display("table requests %0d, responses %0d, AXI writes %0d, reads %0d", env.rsp.n_req,
-             env.rsp.n_rsp, env.vif.n_b, env.vif.n_r);
+             env.rsp.n_rsp, env.axil.n_b, env.axil.n_r);
     $display("pairs with BREADY held until the read data %0d, RREADY held until B %0d",
              env.n_b_held, env.n_r_held);
     if (env.n_b_held == 0 || env.n_r_held == 0) ita_ub::fail("a held-ready mode was not reached");

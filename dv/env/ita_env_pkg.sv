@@ -5,6 +5,7 @@
 `timescale 1ps / 1ps
 package ita_env_pkg;
   import ita_pkg::*;
+  import ita_reg_addr_pkg::*;
 
   import "DPI-C" function void ita_tb_exit(input int code);
   import "DPI-C" function longint ita_tb_wall_ms();

@@ -6,6 +6,7 @@ rtl/pkg/ita_pkg.sv
 dv/env/ita_axis_if.sv
 dv/env/ita_axil_if.sv
 dv/env/ita_tb_ctl_if.sv
+dv/agents/ita_reg_addr_pkg.sv
 dv/env/ita_env_pkg.sv
 dv/model/ita_edit_model_tb.sv
 dv/env/ita_tb_exit.c

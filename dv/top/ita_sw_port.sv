@@ -98,10 +98,10 @@ class ita_sw_port;
       end
       if (kind == 1) begin
         env.axil.read(16'(addr), rdata, resp);
-        ita_sw_reply(int'(resp != ita_regs::OKAY), int'(rdata));
+        ita_sw_reply(int'(resp != ita_reg_addr_pkg::OKAY), int'(rdata));
       end else begin
         env.axil.write(16'(addr), 32'(wdata), 4'hF, resp);
-        ita_sw_reply(int'(resp != ita_regs::OKAY), 0);
+        ita_sw_reply(int'(resp != ita_reg_addr_pkg::OKAY), 0);
       end
       n_accesses++;
     end

@@ -66,7 +66,7 @@ class ita_test_aging extends ita_test_base;
     n = 0;
     do begin
       cycles(2000);
-      env.regs.rd(ita_regs::A_AGE_STATUS, v);
+      env.regs.rd(ita_reg_addr_pkg::A_AGE_STATUS, v);
       n += 2000;
     end while (v[0] && n < 400000);
     if (v[0]) ita_log::error("AGE_STATUS busy 400,000 cycles after aging was disabled");

@@ -97,7 +97,7 @@ class ita_test_learn_rate extends ita_test_base;
       end
     end
     if (found == 0) ita_log::error("no sampled station was learned");
-    env.regs.rd(ita_regs::A_IRQ_RAW, v);
+    env.regs.rd(ita_reg_addr_pkg::A_IRQ_RAW, v);
     if (v[5] != (n_lostq != 0))
       ita_log::error($sformatf(
                      "IRQ_RAW.learn_lost %0d with %0d learns lost at the queue", v[5], n_lostq));

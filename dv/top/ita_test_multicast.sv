@@ -231,7 +231,7 @@ class ita_test_multicast extends ita_test_base;
 
   task automatic check_free(string when);
     logic [31:0] v;
-    env.regs.rd(ita_regs::A_FREE_CELLS, v);
+    env.regs.rd(ita_reg_addr_pkg::A_FREE_CELLS, v);
     if (v != ita_pkg::ita_num_cells(env.cfg)) begin
       ita_log::error($sformatf(
                      "%s: %0d cells free, reset value %0d", when, v, ita_pkg::ita_num_cells(env.cfg)

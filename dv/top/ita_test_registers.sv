@@ -45,11 +45,11 @@ class ita_test_registers extends ita_test_base;
     logic [31:0] v;
     logic [ 1:0] resp;
     env.axil.read(addr, v, resp);
-    if (resp !== ita_regs::SLVERR || v !== 32'h0) begin
+    if (resp !== ita_reg_addr_pkg::SLVERR || v !== 32'h0) begin
       ita_log::error($sformatf("unmapped read 0x%04x: response %0d data 0x%08x", addr, resp, v));
     end
     env.axil.write(addr, $urandom(), 4'hF, resp);
-    if (resp !== ita_regs::SLVERR) begin
+    if (resp !== ita_reg_addr_pkg::SLVERR) begin
       ita_log::error($sformatf("unmapped write 0x%04x: response %0d", addr, resp));
     end
   endtask
@@ -61,7 +61,7 @@ class ita_test_registers extends ita_test_base;
       logic [31:0] v;
       logic [ 1:0] resp;
       env.axil.read(t[i].addr, v, resp);
-      if (resp !== ita_regs::OKAY) begin
+      if (resp !== ita_reg_addr_pkg::OKAY) begin
         ita_log::error($sformatf("%s (0x%04x): read response %0d", t[i].name, t[i].addr, resp));
       end
       if ((v & ~t[i].impl) !== 32'h0) begin
@@ -102,7 +102,7 @@ class ita_test_registers extends ita_test_base;
       pat = (k == 0) ? 32'hFFFF_FFFF : ((k == 1) ? 32'h0 : $urandom());
       pat &= ~d.wo1;
       env.axil.write(d.addr, pat, 4'hF, resp);
-      if (resp !== ita_regs::OKAY) begin
+      if (resp !== ita_reg_addr_pkg::OKAY) begin
         ita_log::error($sformatf("%s (0x%04x): write response %0d", d.name, d.addr, resp));
       end
       env.regs.rd(d.addr, v);
@@ -128,7 +128,7 @@ class ita_test_registers extends ita_test_base;
       env.regs.wr(d.addr, d.rw & ~d.wo1);
       strb      = 4'($urandom_range(14, 1));
       strb_mask = {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
-      env.regs.wr(d.addr, 32'h0, ita_regs::OKAY, strb);
+      env.regs.wr(d.addr, 32'h0, ita_reg_addr_pkg::OKAY, strb);
       env.regs.rd(d.addr, v);
       expv = d.rw & ~strb_mask;
       if ((v & d.rw & ~d.hw) !== (expv & ~d.hw)) begin
@@ -201,9 +201,9 @@ class ita_test_registers extends ita_test_base;
     check_ro(16'h001C, c.capture_entries, "CFG_CAPTURE");
     // SCRATCH: RW with byte strobes.
     env.regs.wr(16'h0020, 32'h0);
-    env.regs.wr(16'h0020, 32'hA1B2_C3D4, ita_regs::OKAY, 4'b0101);
+    env.regs.wr(16'h0020, 32'hA1B2_C3D4, ita_reg_addr_pkg::OKAY, 4'b0101);
     expect_rd(16'h0020, 32'h00B2_00D4, 32'hFFFF_FFFF, "SCRATCH strobes 0101");
-    env.regs.wr(16'h0020, 32'h5566_7788, ita_regs::OKAY, 4'b1000);
+    env.regs.wr(16'h0020, 32'h5566_7788, ita_reg_addr_pkg::OKAY, 4'b1000);
     expect_rd(16'h0020, 32'h55B2_00D4, 32'hFFFF_FFFF, "SCRATCH strobes 1000");
     env.regs.wr(16'h0020, 32'hFFFF_FFFF);
     expect_rd(16'h0020, 32'hFFFF_FFFF, 32'hFFFF_FFFF, "SCRATCH full");
@@ -246,14 +246,14 @@ class ita_test_registers extends ita_test_base;
       env.regs.wr(16'h0D00 + 16'(4 * i), 32'h0);
     end
     expect_rd(16'h0D10, 32'h0, 32'hFFFF_FFFF, "FLUSH_CTRL reset");
-    env.regs.wr(16'h0D10, 32'hFFFF_FFDA, ita_regs::OKAY, 4'b0001);
+    env.regs.wr(16'h0D10, 32'hFFFF_FFDA, ita_reg_addr_pkg::OKAY, 4'b0001);
     expect_rd(16'h0D10, 32'h0000_005A, 32'hFFFF_FFFF, "FLUSH_CTRL queue");
-    env.regs.wr(16'h0D10, 32'h0, ita_regs::OKAY, 4'b0001);
+    env.regs.wr(16'h0D10, 32'h0, ita_reg_addr_pkg::OKAY, 4'b0001);
     // Per-port registers, CPU port last.
     for (int unsigned p = 0; p <= np; p++) begin
       check_rw(ita_regs::port_ctrl_addr(p), 32'h1, 32'h7, $sformatf("PORT_CTRL[%0d]", p));
       // Learn limit RW; the learned entries above it read 0 on the idle switch.
-      check_rw(ita_regs::A_PORT_LEARN_LIMIT + 16'(16 * p), 32'hFFFF, 32'hFFFF, $sformatf(
+      check_rw(ita_reg_addr_pkg::A_PORT_LEARN_LIMIT + 16'(16 * p), 32'hFFFF, 32'hFFFF, $sformatf(
                "PORT_LEARN_LIMIT[%0d]", p));
       check_rw(ita_regs::port_vlan_addr(p), 32'h1, 32'hFFF, $sformatf("PORT_VLAN[%0d]", p));
     end

@@ -142,7 +142,7 @@ class ita_test_sim extends ita_test_base;
       case (cmd)
         "miss_policy": begin
           void'($sscanf(line, "%s %d", cmd, a));
-          sw(ita_sw_port::SW_REG_WRITE, ita_regs::A_MISS_POLICY, a, 0, 0, 0, line);
+          sw(ita_sw_port::SW_REG_WRITE, ita_reg_addr_pkg::A_MISS_POLICY, a, 0, 0, 0, line);
           env.model.res.miss_policy = ita_pkg::ita_miss_policy_e'(a);
         end
         "port": begin

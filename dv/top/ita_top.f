@@ -7,6 +7,7 @@
 dv/env/ita_axis_if.sv
 dv/env/ita_axil_if.sv
 dv/env/ita_tb_ctl_if.sv
+dv/agents/ita_reg_addr_pkg.sv
 dv/env/ita_env_pkg.sv
 dv/env/ita_parser_probe.sv
 dv/env/ita_em_probe.sv
