@@ -44,6 +44,7 @@ class ita_obs_probe;
   static longint sop_now[int unsigned];  // packet tag -> now of its start word
   static bit log_evts = 1'b0;  // keep evts (set by the tests)
   static evt_rec_t evts[$];  // statistics events since clear(), while log_evts
+  static longint snap_now[$];  // now of every snapshot go since clear(), while log_evts
   static longint unsigned n_deq = 0;
   static longint unsigned n_dec = 0;
   static longint unsigned n_stored = 0;
@@ -54,6 +55,7 @@ class ita_obs_probe;
     stored.delete();
     sop_now.delete();
     evts.delete();
+    snap_now.delete();
     n_deq    = 0;
     n_dec    = 0;
     n_stored = 0;
@@ -106,6 +108,10 @@ class ita_obs_probe;
     r.src = src;
     r.e   = e;
     evts.push_back(r);
+  endfunction
+
+  static function void snap(longint tb_cycle);
+    if (log_evts) snap_now.push_back(to_now(tb_cycle));
   endfunction
 
   static function void bus_sop(longint tb_cycle, ita_pkg::ita_pkt_tag_t tag);

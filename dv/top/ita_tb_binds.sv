@@ -93,7 +93,8 @@ bind ita_observe ita_obs_evt_probe u_tb_obs_evt_probe (
     .evt_drop (i_evt_drop),
     .evt_enq  (i_evt_enq),
     .evt_deq  (i_evt_deq),
-    .evt_tx   (i_evt_tx)
+    .evt_tx   (i_evt_tx),
+    .snap_go  (i_snap_go)
 );
 
 bind ita_queue_manager ita_sched_probe #(

@@ -30,6 +30,8 @@ package ita_top_tests_pkg;
   `include "ita_test_learn_rate.sv"
   `include "ita_test_buffer_tables.sv"
   `include "ita_test_queue_tables.sv"
+  `include "ita_test_snapshot_live.sv"
+  `include "ita_test_table_access_live.sv"
   `include "ita_test_routing.sv"
   // Multicast, flooding and mirroring.
   `include "ita_mcast_cfg.sv"
@@ -102,6 +104,16 @@ package ita_top_tests_pkg;
       "queue_tables": begin
         ita_test_queue_tables t;
         t = new(env, edge_cfg ? 40 : 24, edge_cfg ? 100 : 120);
+        return t;
+      end
+      "snapshot_live": begin
+        ita_test_snapshot_live t;
+        t = new(env, 16, edge_cfg ? 400 : 250);
+        return t;
+      end
+      "table_access_live": begin
+        ita_test_table_access_live t;
+        t = new(env, 3, edge_cfg ? 400 : 250, edge_cfg ? 100 : 70);
         return t;
       end
       "cpu_write_race": begin
