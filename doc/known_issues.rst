@@ -29,8 +29,13 @@ Missed targets and failing tests
   +88.3 ps (Lab-min), header
   parser +48.3 ps and +58.5 ps, exact-match engine +207.4 ps (Edge-switch), prefix-match engine
   +314.5 ps and +373.5 ps (after its node merge), egress scheduler +22.2 ps and +305.6 ps.
+  Control unit (``make synth UNIT=ita_ctrl``, core clock 625 MHz and control clock 200 MHz):
+  +748.0 ps (Lab-min) and +749.9 ps (Edge-switch), worst path an input of the register file
+  into its response register; its queue and multicast register blocks alone
+  (``UNIT=ita_ctrl_qm_regs``, ``UNIT=ita_ctrl_mcast_regs``, core clock): +381.5 ps and
+  +387.2 ps, +359.5 ps and +341.4 ps (Lab-min, Edge-switch).
   Units not timed alone in this release: the ingress aggregator, the action resolver, the
-  egress dispatcher around the scheduler, the control unit and the statistics counters. The
+  egress dispatcher around the scheduler and the statistics counters. The
   whole configurations were not synthesized and timed again in this release: the last whole
   figures (-231 ps Lab-min, -6,087 ps Edge-switch, ``make synth``) were of the previous buffer
   and queue core and no longer describe the design. No placed run (``make pnr``) exists.
@@ -200,9 +205,9 @@ Weaknesses of the design
 ------------------------
 
 * Coding standard: modules past its guide of about 600 lines of logic (counted without comments
-  and blank lines, assertions included): ``ita_em_ctrl`` 736, ``ita_ctrl_regfile`` 697 (with
-  the decode of the queue registers, which live in their own block ``ita_ctrl_qm_regs``); they
-  are to be split by function (``ita_queue_manager`` was split into ``ita_queue_join``,
+  and blank lines, assertions included): ``ita_em_ctrl`` 736; it is to be split by function
+  (``ita_ctrl_regfile`` was split into the file, 532 lines, and ``ita_ctrl_port_regs``,
+  ``ita_ctrl_tbl_regs`` and ``ita_ctrl_irq_regs``; ``ita_queue_manager`` into ``ita_queue_join``,
   ``ita_queue_refset``, ``ita_queue_flush`` and a 557-line top). The shared package ``ita_pkg``
   (698 lines) holds types and constant functions only.
 
@@ -215,10 +220,8 @@ Weaknesses of the design
   lost with the entry (the station is learned again by its next frame).
 * Exact match: the MAC table fill at the first failed insert stays at the two-move cuckoo
   search (95.0 % for random keys at Edge-switch, above the requirements' 90 % but below the 97 %
-  asked of this work: a deeper breadth-first search is not built). ``ita_em_ctrl`` is 879 lines
-  and the control unit's ``ita_ctrl_regfile`` 744, past the 600-line guide of the coding
-  standard (learn rules, age step, and every unit's registers); the driver still packs the MAC
-  entry itself.
+  asked of this work: a deeper breadth-first search is not built). ``ita_em_ctrl`` is 879 lines,
+  past the 600-line guide of the coding standard (learn rules, age step).
 * Aging: the sweep visits every index, one probe per bucket entry, so an Edge-switch sweep
   takes about 132,000 cycles on an idle table (``ita_exact_match_tb``: 395,870 cycles for three
   back-to-back sweeps); probing a bucket once for its four ways would make it four times
@@ -324,10 +327,32 @@ Verification gaps
   old or the new entry (only the switch order is checked); a full learn queue is not exercised.
 * ``ita_fifo_sync``: the proof (``make formal``) covers flop storage only; RAM-backed storage and
   ``ita_async_fifo`` are checked by simulation.
-* ``sw_driver`` (top level) runs in Lab-min only; it provokes the table-access timeout with
-  ``TBL_TRACE``, which has no owner in this release (the test must change table when the
-  tracer answers it); insert indices are checked for range, uniqueness and
-  consistency only (the model does not predict the hash placement).
+* ``sw_driver`` (top level) runs in Lab-min only; insert indices are checked for range,
+  uniqueness and consistency only (the model does not predict the hash placement).
+* Table-access timeout and tag at the top level: every defined table has an owner in the
+  design, so no top-level test provokes a timeout or a late response (``sw_driver`` and
+  ``table_access_live`` check the immediate ``TBL_ERR_OP`` of undefined codes and that the
+  timeout interrupt stays clear); the timeout and the tag that keeps a late response from being
+  taken for the next access's are tested in ``ita_ctrl_tb`` only.
+* ``snapshot_live`` (seed 1) placed miss-drop updates within four cycles on both sides of 11 of
+  its 16 snapshot points in Lab-min and 3 in Edge-switch, and on both adjacent cycles (the
+  cycle before the snapshot point and its own) in Edge-switch only, once (a 60-byte frame
+  takes four words of Lab-min's 128-bit bus, so its drops at the join come at least four
+  cycles apart); the snapshot points fall where the AXI4-Lite accesses put them, so these
+  numbers change with the seed. No deliberate fault (a snapshot that is not atomic) was run
+  against it.
+* Lab-min at line rate: four ports of 60-byte frames at 25G wire timing, each to the next
+  port's stations, with the table accesses of ``table_access_live`` running, filled the buffer
+  (seed 1: 1,814 frames dropped with ``DROP_BUFFER_FULL``); the test therefore sends 30 % of
+  Lab-min's frames to unknown destinations. Not analysed (Lab-min has no throughput target).
+* ``ita_queue_state`` and ``ita_mac_insert_action`` of the driver (whose layouts now come from
+  the generated header) are run by no passing test: the DPI-C glue has no call for the first,
+  and the second runs only in ``mcast_driver`` (``known-fail``).
+* The driver takes the MAC entry, ``TBL_PORT_CFG``, ``TBL_MAC_HIT`` and ``TBL_QUEUE`` state
+  layouts and the interrupt bits from the generated header; the layouts of the other tables
+  (``TBL_SCHED``, routes, next hops, multicast groups and nodes, capture and trace records)
+  are still typed in the driver from their chapters, not generated from the register
+  description.
 * ``parser_corpus_check`` fails where its Python has no scapy (a check that cannot run fails);
   ``.ci/run`` installs scapy 2.8.0, the version the committed corpus was generated with.
 * ``ita_ctrl_tb``: the table responder serves ``TBL_MAC`` and ``TBL_COUNTER`` and leaves one
@@ -514,10 +539,9 @@ Observability unit
 Observability verification
 --------------------------
 
-* Not exercised by a test: ``TBL_ERR_BUSY`` for a snapshot read (``TBL_SNAPSHOT``, snapshot bins
-  of ``TBL_HIST``) and the SLVERR of ``SNAP_CTRL.go`` while a snapshot runs (the window is a few
-  hundred core cycles and the AXI4-Lite agent cannot place an access in it reliably); the
-  capture-trigger trace (``CAP_CTRL.trace``); trace verdicts 3 (aborted by the buffer) and 4
+* Not exercised by a test: ``TBL_ERR_BUSY`` for a read of the snapshot bins of ``TBL_HIST``
+  (``snapshot_live`` exercises it for ``TBL_SNAPSHOT``, and the SLVERR of ``SNAP_CTRL.go``
+  while a snapshot runs); the capture-trigger trace (``CAP_CTRL.trace``); trace verdicts 3 (aborted by the buffer) and 4
   (not dequeued within ``TRACE_TIMEOUT``); ``hdr_lost``; multicast and mirror fields of capture
   and trace records (no multicast in the design these tests ran on).
 * During a freeze by the capture trigger the watermarks are not checked: the model follows the

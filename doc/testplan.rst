@@ -169,6 +169,36 @@ Figures named here are printed as ``FIGURE`` lines by the tests and collected by
      - passing (seed 1; Edge-switch: 37 frames to the stopped port, the busiest queue of 7
        entries walked and swapped, 30 entries flushed, 550 counters against the model;
        Lab-min: 23 frames, 12 entries walked and swapped, 11 flushed, 214 counters)
+   * - Counter snapshots under line-rate traffic: miss drops of every port on one counter row
+       in cycles close together across the snapshot point; ``SNAP_CTRL.go`` while a snapshot
+       runs (SLVERR, no second start) and a ``TBL_SNAPSHOT`` read while it is copied
+       (``TBL_ERR_BUSY``); snapshot counters read under traffic
+     - ``snapshot_live`` (Edge-switch, Lab-min)
+     - at every snapshot the miss-drop, port receive and transmit and port 0's queue enqueue
+       counters equal the statistics events before the snapshot point (the cycle of the
+       accepted go, from the bound probe); at least one snapshot point with miss-drop updates
+       in the two cycles on each side; every counter against the model at the end
+     - passing in Lab-min (seed 1: 16 snapshots under traffic, every checked counter equal to
+       the events before its snapshot point; 11 with miss-drop updates in the four cycles on
+       each side, none in the two adjacent cycles, since a 60-byte frame takes four words of
+       the 128-bit bus; 16 go and 16 snapshot reads refused while busy; 214 counters against
+       the model, live and snapshot); passing in Edge-switch (seed 1: 16 snapshots, 3 with
+       updates on both sides, 1 with updates in the cycle before the snapshot point and in
+       its cycle; 16 go and 16 reads refused; 550 counters against the model)
+   * - Indirect access to every table at line rate: a read of entry 0 of each defined table,
+       undefined table and operation codes, ``TBL_PORT_CFG`` against the per-port registers
+       and a write of it, MAC ``SEARCH`` of every station, ``TBL_MAC_HIT`` with its clear on
+       read
+     - ``table_access_live`` (Edge-switch, Lab-min)
+     - ``TBL_OK`` for every table (never a timeout) with the owner latency printed;
+       ``TBL_ERR_OP`` without waiting for undefined codes; ``TBL_ERR_RANGE`` past the CPU
+       port; hit bits set under traffic, clear on a second read and on an entry that is never
+       a source; every frame and counter against the model
+     - passing (seed 1; Edge-switch at full line rate: every table ``TBL_OK`` in three rounds,
+       owner latency at most 5 control cycles beyond a plain write, 550 counters against the
+       model; Lab-min with 30 % of the frames to unknown destinations: at most 4 control
+       cycles, 214 counters). The Edge-switch run used the test's previous revision, the same
+       for Edge-switch but for the destination selection moved into the environment
    * - Mixed random traffic summary (``make sim``)
      - ``sim`` (Edge-switch, Lab-min)
      - frames per port, drops by reason, throughput, latency, coverage printed
@@ -728,8 +758,12 @@ core clock and a core reset during an access. The top-level test ``sw_driver`` (
 the C driver of ``sw/`` unchanged through DPI-C (``dv/top/ita_sw_dpi.c``: each driver call on a
 worker thread whose register accesses are handed one at a time to the AXI4-Lite master): MAC
 inserts, reads by index and by key, deletes, a counter snapshot against the model's and the
-egress monitors' counts, and interrupt service of a table timeout, a snapshot and an insert
-failure. The scapy corpus
+egress monitors' counts, an access to an undefined table code (``TBL_ERR_OP`` at once, the
+timeout interrupt stays clear), and interrupt service of a snapshot and an insert failure. No
+top-level test provokes a table-access timeout or a late response (every defined table has an
+owner that answers in time); both, and the tag that keeps a late response from being taken
+for the next access's, are tested in ``ita_ctrl_tb`` (phases ``tables`` and
+``late_response``). The scapy corpus
 (directed full, IPv4-only and simple-L2 stacks with their dissections) is used by the parser's
 unit testbench; the top-level ``sim`` test can replay it (``+PCAP=``) but no test in
 ``dv/tests.list`` does so yet.

@@ -19,8 +19,18 @@ File                         Contents
 ``ita_ctrl_axil_slave.sv``   AXI4-Lite channels, request register, the two access trackers
 ``ita_ctrl_axil_tracker.sv`` one access direction: state machine, tag, control-side timeout,
                              B or R response register
-``ita_ctrl_regfile.sv``      core-clock register file, per-port configuration, interrupts,
-                             snapshot control, local tables
+``ita_ctrl_regfile.sv``      core-clock register file: access sequence, address decode, read
+                             data multiplexer, response register; identification,
+                             configuration, ``SCRATCH``, ``MISS_POLICY``, ``FREE_CELLS``,
+                             scheduler registers
+``ita_ctrl_port_regs.sv``    per-port configuration (``PORT_CTRL``, ``PORT_VLAN``,
+                             ``PORT_LEARN_LIMIT``, ``TBL_PORT_CFG`` writes), ``AGE_CTRL``,
+                             ``AGE_TIME`` and the read views of the learn and age counters
+``ita_ctrl_tbl_regs.sv``     ``TBL_CMD``, ``TBL_INDEX``, ``TBL_WDATA0..3``, the read views of
+                             the engine's status, data and result index, the decision which
+                             accesses the control unit answers itself, the engine start
+``ita_ctrl_irq_regs.sv``     interrupt pending and enable bits, ``o_irq``, ``SNAP_CTRL`` and
+                             the snapshot go
 ``ita_ctrl_l3_regs.sv``      routing registers (0x0500 - 0x05FF)
 ``ita_ctrl_mcast_regs.sv``   multicast, flooding and mirroring registers (0x0700 - 0x07FF),
                              ``ita_mcast_cfg_t`` to the action resolver and the replicator
@@ -113,13 +123,20 @@ Register file (core clock)
 
 ``ita_ctrl_regfile`` serves one access at a time: idle (take a request from the FIFO), decode,
 execute, respond. Register accesses have no throughput target (a few per microsecond at most),
-so the four-cycle sequence is not pipelined; each step stays within one 625 MHz stage:
+so the four-cycle sequence is not pipelined; each step stays within one 625 MHz stage. The
+registers sit in blocks by function, connected by name to the file's decoded access (select,
+port and word fields, the execute-step write pulse, data and strobes) and returning their read
+data for their selects: ``ita_ctrl_port_regs`` (per-port, learning and aging),
+``ita_ctrl_tbl_regs`` (table access), ``ita_ctrl_irq_regs`` (interrupts and snapshot), and the
+address-decoded blocks of the other units' registers (admission, routing, queue, multicast,
+editor; observability through its own port). The steps:
 
 * decode: the word address is compared with the map and reduced to a register select
   (``ita_reg_sel_e``), a port index (address bits 7:4 in the per-port range, checked against
-  ``NA``) or a word index (``TBL_WDATA``/``TBL_RDATA``); the selected port's configuration,
-  the ``TBL_CMD`` fields merged with the write data under the strobes, and the decision whether
-  a started table access is answered locally are registered;
+  ``NA``) or a word index (``TBL_WDATA``/``TBL_RDATA``); the selected port's configuration
+  (``ita_ctrl_port_regs``), the ``TBL_CMD`` fields merged with the write data under the
+  strobes, and the decision whether a started table access is answered locally
+  (``ita_ctrl_tbl_regs``) are registered;
 * execute: the read data multiplexer over the select (25 inputs), or the write: every
   writable register merges the write data under the byte strobes;
 * respond: the response goes to a single response register, shared with the table engine's
@@ -157,13 +174,12 @@ when the access completes, while the register file goes on serving other accesse
 
 * The per-port configuration table (``TBL_PORT_CFG``) belongs to the control unit: ``READ`` and
   ``WRITE`` are done in the execute step (range check against ``NA``), other operations end with
-  ``TBL_ERR_OP``. Undefined table codes (18-31) and operation codes (5-7) have no owner and end
+  ``TBL_ERR_OP``. Undefined table codes (20-31) and operation codes (5-7) have no owner and end
   at once with ``TBL_ERR_OP``, and so do the tables whose owner is absent from the design: the
   top level passes the set of owned tables as the parameter ``TBL_OWNED`` (one bit per
-  ``ita_table_e``; in this release ``TBL_PORT_CFG``, ``TBL_MAC``, ``TBL_MAC_HIT``, the four
-  buffer and queue tables, ``TBL_COUNTER``, ``TBL_SNAPSHOT``, the routing tables, ``TBL_SCHED``,
-  ``TBL_MCAST`` and ``TBL_MCAST_LIST``; a unit that adds a table adds
-  its bit where it is instantiated). These accesses do not appear on the table-access bus.
+  ``ita_table_e``; in this release every defined table, 0 to 19, has its owner in the design;
+  a unit that adds a table adds its bit where it is instantiated, and a configuration without
+  a unit clears its bits). These accesses do not appear on the table-access bus.
 * Any other table: ``ita_ctrl_tbl_engine`` drives one ``o_tbl_req`` pulse (table, op, index,
   wdata) to every unit and waits for ``i_tbl_rsp.valid``, the OR of every unit's response, or
   for ``TBL_TIMEOUT_CYCLES`` = 4096 core cycles. On the response it latches status, read data
@@ -204,7 +220,7 @@ Bit    Source              Condition
 10     queue_flush         ``i_flush_done`` (queue manager: a stop-and-flush command completed)
 =====  ==================  ===================================================================
 
-Bits 6 to 9 are not defined (``IRQ_IMPL`` of ``ita_ctrl_pkg``: they read 0 and ignore writes).
+Bit 9 is not defined (``IRQ_IMPL`` of ``ita_ctrl_pkg``: it reads 0 and ignores writes).
 The queue registers (0x0D00 - 0x0DFF: ``QUEUE_STOP``, ``FLUSH_CTRL``, ``FLUSH_STATUS``) are
 decoded by the register file and held in ``ita_ctrl_qm_regs``, like the routing registers in
 ``ita_ctrl_l3_regs``; their outputs (``o_q_stop``, ``o_flush_go``, ``o_flush_qid``) and the
@@ -245,13 +261,39 @@ word; both timeouts powers of two; the tag wide enough for the accesses in fligh
 held responses stable until taken; a table response pulse lasts one cycle; an engine start
 only while idle; a snapshot done only while a snapshot runs.
 
+Timing
+------
+
+The AXI4-Lite slave and the write sides of the FIFOs run on the control clock (200 MHz), the
+register file, its register blocks, the table engine and the FIFOs' read sides on the core
+clock (625 MHz); ``syn/ita_unit.sdc`` gives each its clock by port name. ``make synth
+UNIT=<module>`` (OpenROAD flow synthesis for ASAP7, slow corner, before placement):
+
+========================  =============  =============  ======================================
+Unit                      Lab-min        Edge-switch    Worst path
+========================  =============  =============  ======================================
+``ita_ctrl``              +748.0 ps,     +749.9 ps,     an input (``i_adm_used``) through the
+                          16,922 cells   20,142 cells   read multiplexer into the response
+                                                        register
+``ita_ctrl_qm_regs``      +381.5 ps,     +387.2 ps,     address input to read data output
+                          904 cells      890 cells      (held to 30 % of the period each way)
+``ita_ctrl_mcast_regs``   +359.5 ps,     +341.4 ps,     address input to read data output
+                          491 cells      784 cells
+========================  =============  =============  ======================================
+
+No path fails at either clock. The worst path ending in the control clock has +952.2 ps in
+both configurations (an AXI4-Lite input into the slave's holding registers; the unit's
+constraints hold every port to the core period, stricter than the control clock needs).
+
 Verification status
 -------------------
 
 Lint: Verilator ``-Wall --lint-only`` and slang on the top level in both shipped
 configurations, and Verible's format check on the unit's files. The unit testbench
 ``ita_ctrl_tb`` (``dv/control``, ``make test``, both configurations, two seeds) is class-based:
-an interface for the unit's ports (``ita_ctrl_if``), its own AXI4-Lite master
+the AXI4-Lite link of the top-level environment (``ita_axil_if``, with its handshake
+counters), an interface for the unit's other ports (``ita_ctrl_if``), the register addresses
+of the top-level environment (``ita_reg_addr_pkg``), its own AXI4-Lite master
 (``ita_ctrl_axil_drv``; the top-level master runs one access at a time), a table-responder
 model (``ita_ctrl_tbl_resp``), a register model (``ita_ctrl_reg_model``) and one class per
 phase (``ita_ctrl_phase_*``, run in order by ``ita_ctrl_test``). Which addresses are mapped,
@@ -264,5 +306,11 @@ configuration outputs, the indirect table access with its timeout, a write and a
 at once in every issue order and response back-pressure mode, interrupts, a stopped core clock
 and a core reset during an access. The top-level register test (``registers``) checks every register against
 the table generated from the same SystemRDL description as the C header
-(``dv/tests/cases/ita_reg_table.svh``, :doc:`../registers`). Not covered: a control-clock reset
-during an access.
+(``dv/tests/cases/ita_reg_table.svh``, :doc:`../registers`). Under traffic at the top level:
+``snapshot_live`` (snapshots with line-rate traffic across the snapshot point, ``SNAP_CTRL.go``
+refused while busy, ``TBL_ERR_BUSY`` of a snapshot read during the copy) and
+``table_access_live`` (a read of every table at line rate, the undefined codes' immediate
+``TBL_ERR_OP``, ``TBL_PORT_CFG`` against the per-port registers, the MAC hit bits); results in
+:doc:`../testplan`. Not covered: a control-clock reset during an access; a table-access timeout
+and a late response at the top level (every defined table has an owner that answers in time:
+``ita_ctrl_tb`` only).

@@ -409,6 +409,17 @@ class ita_env;
     end
   endfunction
 
+  // Known destinations of port p: the stations of port p + 1 only, so that no egress port is
+  // oversubscribed at line rate.
+  function void next_port_destinations();
+    foreach (seq[p]) begin
+      seq[p].stations.delete();
+      foreach (stations[i]) begin
+        if (stations[i].port == (p + 1) % np) seq[p].stations.push_back(stations[i]);
+      end
+    end
+  endfunction
+
   function void send_random(int unsigned port, int unsigned n);
     for (int unsigned i = 0; i < n; i++) ports[port].send(seq[port].next());
   endfunction

@@ -74,14 +74,10 @@ class ita_test_snapshot_live extends ita_test_base;
     env.install_stations(2, 1);
     env.set_miss_policy(ita_pkg::MISS_DROP);
     env.line_rate_unicast(60);
+    env.next_port_destinations();
     foreach (env.seq[p]) begin
       env.seq[p].w_known   = 20;
       env.seq[p].w_unknown = 80;
-      env.seq[p].stations.delete();
-      foreach (env.stations[i]) begin
-        if (env.stations[i].port == (p + 1) % env.np)
-          env.seq[p].stations.push_back(env.stations[i]);
-      end
     end
     foreach (env.ports[p]) env.send_random(p, top_up);
     cycles(2000);

@@ -191,17 +191,6 @@ class ita_test_table_access_live extends ita_test_base;
     end
   endtask
 
-  // Port p sends to the stations of port p + 1 only: no egress port is oversubscribed.
-  function void next_port_destinations();
-    foreach (env.seq[p]) begin
-      env.seq[p].stations.delete();
-      foreach (env.stations[i]) begin
-        if (env.stations[i].port == (p + 1) % env.np)
-          env.seq[p].stations.push_back(env.stations[i]);
-      end
-    end
-  endfunction
-
   virtual task body();
     logic                     [23:0] index       [$];
     logic                     [23:0] src_index   [$];
@@ -235,7 +224,7 @@ class ita_test_table_access_live extends ita_test_base;
     hit_bits(silent_index, n_set, hit);
     if (n_set != 1) ita_log::error("hit bit of the silent entry clear after its insert");
     env.line_rate_unicast(60);
-    next_port_destinations();
+    env.next_port_destinations();
     if (known_pct < 100) begin
       env.set_miss_policy(ita_pkg::MISS_DROP);
       foreach (env.seq[p]) begin
