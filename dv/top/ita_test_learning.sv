@@ -41,7 +41,7 @@ class ita_test_learning extends ita_test_base;
     env.check_learning(phase);
     env.check_mac_table(phase);
     // No phase offers more new stations than the learn queue holds, so no learn is lost.
-    env.regs.rd(ita_regs::A_IRQ_RAW, raw);
+    env.regs.rd(ita_reg_addr_pkg::A_IRQ_RAW, raw);
     if (raw[ita_ctrl_pkg::IRQ_LEARN_LOST])
       ita_log::error($sformatf("%s: IRQ_RAW.learn_lost set, a learn was lost", phase));
   endtask
