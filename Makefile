@@ -72,7 +72,8 @@ help:
 	@echo "               UNIT=<module> times one unit alone"
 	@echo "make coverage  the suite with RTL line and branch coverage against 90 %"
 	@echo "make mutants   the deliberate test bugs of dv/mutants/mutants.tsv, each on a copy"
-	@echo "not yet implemented (exits with an error): pnr"
+	@echo "make pnr       OpenROAD flow to a routed layout of lab_min (CONFIG=...), UNIT=<module>"
+	@echo "               for one unit alone; routed nets, DRC, WC and BC setup and hold slack"
 	@echo "variables: CONFIG=$(CONFIG) (edge_switch|lab_min), BUILD=$(BUILD)"
 
 # ----------------------------------------------------------------------------------------------
@@ -252,8 +253,14 @@ coverage: | $(BUILD)
 mutants: | $(BUILD)
 	@bash dv/mutants/run_mutants.sh $(BUILD)
 
-pnr:
-	@echo "make $@: not yet implemented"; exit 1
+# pnr: the stock OpenROAD flow to a routed layout of the smallest configuration (lab_min unless
+# CONFIG is given), checked by syn/run_pnr.sh: every net routed, no router DRC violation, no
+# negative setup or hold slack at the WC and BC corners. UNIT=<module> places one unit alone
+# (syn/ita_unit.sdc). Not part of CI (about an hour per 30,000 cells).
+PNR_CONFIG := $(if $(filter command line environment,$(origin CONFIG)),$(CONFIG),lab_min)
+pnr: | $(BUILD)
+	@FLOW_HOME=$(FLOW_HOME) bash syn/run_pnr.sh $(PNR_CONFIG) \
+	  $(BUILD)/pnr/$(PNR_CONFIG)$(if $(UNIT),_$(UNIT)) $(UNIT)
 
 clean:
 	rm -rf $(BUILD)

@@ -49,16 +49,20 @@ foreach from_clock [all_clocks] {
   }
 }
 
-# Resets enter the unit already synchronized; before placement they are unbuffered.
+# Resets enter the unit already synchronized. Before placement (make synth) they are unbuffered
+# and not timed; after placement (make pnr, which sets ITA_PNR) they get the input delay of the
+# data ports.
 set reset_ports [get_ports -quiet *rst_n*]
-if {[llength $reset_ports] > 0} {
+set time_resets [info exists ::env(ITA_PNR)]
+if {[llength $reset_ports] > 0 && !$time_resets} {
   set_false_path -from $reset_ports
 }
 
 set delay [expr {$core_period * $io_fraction}]
 set data_inputs {}
 foreach in_port [all_inputs] {
-  if {[lsearch -exact $clock_ports $in_port] < 0 && [lsearch -exact $reset_ports $in_port] < 0} {
+  if {[lsearch -exact $clock_ports $in_port] < 0
+      && ($time_resets || [lsearch -exact $reset_ports $in_port] < 0)} {
     lappend data_inputs $in_port
   }
 }
