@@ -1,8 +1,9 @@
 // ita_tb_binds: binds the passive probes into the units whose interfaces the specification
 // names (interfaces chapter): the parser's bus input and result output, the exact-match
 // request, the resolver's decision output, the queue manager's non-empty flags, cell counts,
-// enqueue events and dequeue interface, the replicator's hand-off and copy ports. Port names as
-// given there; the probes drive nothing.
+// enqueue events and dequeue interface, the replicator's hand-off and copy ports, the egress
+// dispatcher's pause inputs and dequeue requests. Port names as given there; the probes drive
+// nothing.
 `timescale 1ps / 1ps
 module ita_tb_binds;
 endmodule
@@ -109,4 +110,16 @@ bind ita_queue_manager ita_sched_probe #(
     .deq_rsp     (o_deq_valid),
     .deq_rsp_desc(o_deq),
     .evt_enq     (o_evt_enq)
+);
+
+// Pause at the dequeue: no dequeue request for a port paused longer than the crossing's lag.
+bind ita_egress_dispatcher ita_pause_probe #(
+    .NA (NA),
+    .QPP(CFG.queues_per_port)
+) u_tb_pause_probe (
+    .clk      (i_core_clk),
+    .rst_n    (i_core_rst_n),
+    .pause    (i_tx_pause),
+    .deq_valid(o_deq_valid),
+    .deq_qid  (o_deq_qid)
 );

@@ -17,6 +17,7 @@ dv/env/ita_obs_qm_probe.sv
 dv/env/ita_obs_bus_probe.sv
 dv/env/ita_obs_evt_probe.sv
 dv/env/ita_sched_probe.sv
+dv/env/ita_pause_probe.sv
 dv/buffer/ita_buffer_own_chk.sv
 dv/buffer/ita_buffer_own_chk_bind.sv
 dv/top/ita_top_tests_pkg.sv
