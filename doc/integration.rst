@@ -54,8 +54,67 @@ The make targets call the standard tools, found on ``PATH`` (``.ci/run`` checks 
 Verilator 5 (``/usr/local/bin/verilator``, ``--binary --timing --assert``), slang, Yosys with
 the ``read_slang`` front end, SymbiYosys with Yices, Verible (``verible-verilog-format``),
 GCC for the software check, and Python 3 with ``venv``; ``.ci/run`` installs scapy 2.8.0 and
-the PeakRDL packages named in ``sw/Makefile`` into ``.venv``. ``make synth`` also needs the
-OpenROAD flow with its ASAP7 platform (``FLOW_HOME``, default ``/opt/orfs/flow``).
+the PeakRDL packages named in ``sw/Makefile`` into ``.venv``. ``make synth`` and ``make pnr``
+also need the OpenROAD flow with its ASAP7 platform (``FLOW_HOME``, default ``/opt/orfs/flow``).
+
+Sign-off: place and route
+-------------------------
+
+``make pnr`` (``syn/run_pnr.sh``, ``syn/pnr_check.tcl``) runs the stock OpenROAD flow for ASAP7
+(``FLOW_HOME``) on Lab-min, the smallest configuration (``CONFIG=`` selects another):
+synthesis, floorplan, placement, clock tree, global and detailed routing and parasitic
+extraction, with the settings of ``syn/config.mk`` (slow corner ``WC`` for optimization,
+``CORNERS = WC BC``) and the SDC of ``syn/``. ``UNIT=<module>`` places one unit alone with
+``syn/ita_unit.sdc`` (its clocks at the stated frequencies, 30 % of the core period as input and
+output delay on every port, the reset ports included after placement); without it the whole
+``ita_switch_top`` with ``syn/ita_switch_top.sdc``. The script writes the flow's
+``config.mk`` into ``build/pnr/<config>[_<unit>]``, runs the flow there, and checks: the router's
+DRC count (its metrics) is zero, every signal net with two or more pins has a wire, and the
+worst setup and hold slack at ``WC`` and at ``BC`` (the final database with its extracted
+parasitics, propagated clocks) is not negative. A missing report fails the run.
+
+Lab-min is past 40,000 cells (the units timed alone below add up to well over that), so it is
+placed unit by unit, smallest first, one layout at a time (``NUM_CORES=2``). Results of
+``make pnr UNIT=<unit>`` (Lab-min; cells after placement, without fill and tap cells; run time
+of the whole flow on the shared, loaded machine):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 12 8 16 16 16
+
+   * - Unit (``make pnr UNIT=...``)
+     - Cells
+     - Routed / DRC
+     - Result
+     - WC setup / hold slack
+     - BC setup / hold slack
+     - Run time
+   * - ``ita_replicator``
+     - 7,061 (after clock-tree synthesis)
+     - not finished
+     - not finished
+     - +709.1 / +3.9 ps worst of both corners after global routing (flow metrics)
+     - see WC
+     - over 100 min, detailed routing not finished
+   * - ``ita_rr_arbiter`` (common cell, ``ITA_UNIT_PARAMS="N 4"``: a check of the flow and the
+       script end to end, not a unit of the top level)
+     - 88
+     - all nets / 0
+     - PASS
+     - +325.0 / +134.0 ps
+     - +498.9 / +64.7 ps
+     - 49 min
+
+Order of the remaining units by their synthesized cell count in Lab-min (unit chapters,
+``make synth UNIT=<module> CONFIG=lab_min``): ``ita_action_resolver`` 19,490,
+``ita_buffer_manager`` 42,179, ``ita_queue_manager`` 45,412, ``ita_lpm`` 79,028,
+``ita_parser`` 99,786; not synthesized alone in Lab-min: ``ita_ingress_aggregator``,
+``ita_exact_match``, ``ita_egress_dispatcher`` (its scheduler alone 32,185), ``ita_ctrl`` and
+``ita_observe``. The run times were taken on a shared machine with a load average of about 40
+on 8 cores; most of the arbiter's 49 minutes went to reading the Liberty files (12 to 20 s
+each, both corners, at every step of the flow).
+
+Units not placed in this release are listed in :doc:`known_issues`.
 
 Simulation runs
 ---------------

@@ -23,17 +23,33 @@ Missed targets and failing tests
   625 MHz timing rule. Earlier figures of this test: 44.9, 43.3, 42.4 and, on the front end
   alone, 40.8 cycles; the target is not reached in this release.
 * 625 MHz (``make synth UNIT=<module>``, OpenROAD flow synthesis for ASAP7, slow corner,
-  before placement): every unit redesigned in this release was timed alone, and all meet the
-  clock. Figures: buffer manager
+  before placement): every unit redesigned in this release was timed alone, and all met the
+  clock when timed. Figures: buffer manager
   +155.8 ps (Edge-switch) and +285.4 ps (Lab-min), queue manager +19.5 ps (Edge-switch) and
   +88.3 ps (Lab-min), header
   parser +48.3 ps and +58.5 ps, exact-match engine +207.4 ps (Edge-switch), prefix-match engine
   +314.5 ps and +373.5 ps (after its node merge), egress scheduler +22.2 ps and +305.6 ps.
-  Units not timed alone in this release: the ingress aggregator, the action resolver, the
-  egress dispatcher around the scheduler, the control unit and the statistics counters. The
+  Timed again on the merged design, the egress scheduler misses the clock in Edge-switch:
+  **-9.5 ps**, one failing endpoint (a port-index bit of the grant's queue register, through
+  the 9-port round robin and its index encoding; ``make synth UNIT=ita_egress_scheduler
+  CONFIG=edge_switch``, first attempt, the fix planned in the egress scheduler chapter,
+  "Synthesis", not made); Lab-min was not timed again. The whole egress dispatcher
+  (``make synth UNIT=ita_egress_dispatcher``) was not timed alone in either configuration: the
+  runs did not fit this release's time on the shared machine (the scheduler's alone took 56
+  minutes). Units not timed alone in this release either: the ingress aggregator, the action
+  resolver, the control unit and the statistics counters. The
   whole configurations were not synthesized and timed again in this release: the last whole
   figures (-231 ps Lab-min, -6,087 ps Edge-switch, ``make synth``) were of the previous buffer
-  and queue core and no longer describe the design. No placed run (``make pnr``) exists.
+  and queue core and no longer describe the design.
+* ``make pnr`` (Lab-min, unit by unit): no unit of the top level has a checked layout in this
+  release. ``ita_replicator``, the smallest, was started first and had not finished detailed
+  routing (setup +709.1 ps and hold +3.9 ps, the worst of both corners, after global routing).
+  Not run: ``ita_action_resolver``, ``ita_buffer_manager``, ``ita_queue_manager``, ``ita_lpm``,
+  ``ita_parser``, ``ita_ingress_aggregator``, ``ita_exact_match``, ``ita_egress_dispatcher``,
+  ``ita_ctrl`` and ``ita_observe`` (integration chapter, "Sign-off: place and route"; about
+  30,000 cells route in an hour, one layout at a time). Not done: the gate-level part of the
+  sign-off (the synthesized Lab-min netlist in one top-level test, and out of reset from X in
+  Icarus with every control output known).
 * CI time: the aim of ten minutes is missed. ``.ci/run`` on a clean clone of this release (86
   testbench builds, 244 runs, 8 cores, with a few other jobs on the machine for part of it) took
   1,842 s: test 1,817 s, with lint 188 s, elab 222 s and formal 11 s beside it; lint, elab and
@@ -144,15 +160,26 @@ Prefix-match, routing and scheduler verification
 ------------------------------------------------
 
 * ``dwrr_share_max_error_pct`` and ``shaper_rate_max_error_pct`` come from ``ita_sched_tb`` with
-  ``PERF=1`` in ``make perf`` (Edge-switch, seed 1: 0.555 %, target 2, weights 1, 2, 5, 10, 20,
-  40, 80 and 127 over 20,000 frames of 60 to 1522 bytes; 0.112 %, target 1, queue shapers 10
-  Mb/s to 25 Gb/s and port shapers 2, 10 and 20 Gb/s). These figures were measured on the
-  scheduler RTL before the other units were merged, and not again on the merged design.
-* ``sched_top_perf`` (Edge-switch, ``make perf``) was not run, so
-  ``dwrr_share_max_error_pct_top`` is not measured; the unit figures
-  ``dwrr_share_max_error_pct`` and ``shaper_rate_max_error_pct`` were not measured again on the
-  merged design. ``sched_corner`` ran in both configurations (seed 1: Lab-min 73 occurrences,
-  Edge-switch 56; both pass).
+  ``PERF=1`` in ``make perf`` (Edge-switch, seed 1, on the merged design: 0.607 %, target 2,
+  weights 1, 2, 5, 10, 20, 40, 80 and 127 over 20,000 frames of 60 to 1522 bytes; 0.106 %,
+  target 1, queue shapers 10 Mb/s to 25 Gb/s and port shapers 2, 10 and 20 Gb/s). They were
+  measured with the build and run commands of ``dv/perf/run_perf.sh``; the whole of
+  ``make perf`` was not run.
+* ``sched_top_perf`` (Edge-switch, ``make perf``, ``dwrr_share_max_error_pct_top``, target 2) was
+  started on the merged design and had not finished by the end of this release's work (the
+  Edge-switch testbench took two hours to build on the shared machine): the figure is not
+  measured.
+* A planted DWRR fault (deficits never charged: a round robin of frames) passes ``sched_top`` in
+  Lab-min: the per-interval fairness bound is loose for intervals of a few frames, which is all
+  Lab-min's buffer gives. ``ita_sched_tb`` catches it (test plan, "Egress scheduler and pause:
+  planted faults"); ``sched_top_perf`` was not run against it.
+* ``sched_top`` runs in Lab-min only. Its Edge-switch run is ``sched_top_perf`` (the same test
+  class with every check, weights 8 to 127 over six DWRR queues and 5,000 frames per source
+  port), in ``make perf``; a second Edge-switch run of the class in ``make test`` would add the
+  cost of a long Edge-switch top-level run for no check that ``sched_top_perf`` lacks.
+* ``ita_pause_probe`` (no dequeue of a port paused longer than six core cycles) ran in Lab-min
+  only (``random_unicast`` seed 1, passes; it catches the planted fault in the scheduler's port
+  selection); the Edge-switch testbench was not rebuilt with it.
 * The scheduler model takes the refill tick of each cycle from the design's time-base register
   (``tick_r``, a hierarchical probe): the chapter fixes the period, not the phase. The testbench
   checks the period between ticks after the first interval following a reset or a change of P.
@@ -168,7 +195,7 @@ Prefix-match, routing and scheduler verification
   Edge-switch only (``sched_top_perf``, ``dwrr_share_max_error_pct_top``, ``make perf``, weights
   8 to 127 over six DWRR queues; weight 1 is left out of that figure because 20,000 frames give
   a weight-1 queue about 60 frames, so one frame is 1.7 % of its share). ``sched_top_perf`` has
-  not been run yet: its figure is not measured.
+  not finished a run yet (below): its figure is not measured.
 * ``sched_top`` measures work conservation only while the port shaper is disabled (phase 1):
   with the port shaper enabled the port's token count is not observable at the top level.
   Strict priority above the group is checked through the top queue's shaped rate (a group
@@ -274,8 +301,9 @@ Weaknesses of the design
   never starts exactly at a clock edge.
 * Egress scheduler (:doc:`units/egress_scheduler`), found by synthesis and by reasoning: the
   one-cycle decision (``i_q_nonempty`` through the SP and DWRR selects and the 9-port round
-  robin into the grant register) meets 625 MHz at Edge-switch by only 22 ps before placement
-  (``make synth UNIT=ita_egress_scheduler CONFIG=edge_switch``); no placed run exists. A
+  robin into the grant register) misses 625 MHz at Edge-switch by 9.5 ps before placement on
+  the merged design (+22 ps before the merge; ``make synth UNIT=ita_egress_scheduler
+  CONFIG=edge_switch``); no placed run exists. A
   port is held from its grant until its frame's charge is written (5 cycles at
   ``DEQ_LATENCY = 2``). With quanta smaller than a frame, a DWRR group whose candidates are
   all in debt spends up to ``ceil(C_MAX / Q_min)`` cycles replenishing (28 at weight 1 and the

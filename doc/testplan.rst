@@ -241,8 +241,8 @@ Figures named here are printed as ``FIGURE`` lines by the tests and collected by
    * - DWRR shares within 2 % of the weights over 20,000 mixed-size packets; shaper rates
      - ``ita_sched_tb`` with ``PERF=1`` (Edge-switch, ``make perf``)
      - ``dwrr_share_max_error_pct`` (target 2), ``shaper_rate_max_error_pct`` (target 1)
-     - Edge-switch seed 1, measured on the scheduler RTL before the other units were merged:
-       ``dwrr_share_max_error_pct`` 0.555 (PASS), ``shaper_rate_max_error_pct`` 0.112 (PASS)
+     - Edge-switch seed 1 on the merged design (the build and run of ``make perf``):
+       ``dwrr_share_max_error_pct`` 0.607 (PASS), ``shaper_rate_max_error_pct`` 0.106 (PASS)
    * - Mixed-size traffic into one port's queues with mixed groups and weights (top level):
        frames of 60 to 1522 bytes from every other port into port 0, the queue from the PCP;
        the scheduler set up through the driver's ``ita_sched_*`` calls over DPI-C (each result
@@ -259,7 +259,11 @@ Figures named here are printed as ``FIGURE`` lines by the tests and collected by
      - ``sched_top`` Lab-min seed 1 passes (1,199 frames out of port 0, 62 backlogged
        intervals, no frame below the group in any, top-queue shaper 0.69 % off its rate, 0
        idle cycles); its share figure (41.9 %, informative) is taken over intervals of about
-       14 frames, see the known issues; ``sched_top_perf`` not run yet
+       14 frames, see the known issues; ``sched_top_perf`` (seed 1, merged design) started,
+       not finished in this release. ``sched_top`` stays Lab-min only: in Edge-switch the same
+       class with every check runs as ``sched_top_perf`` (5,000 frames per source port), and a
+       shorter Edge-switch copy in ``make test`` would add a long Edge-switch run for no check
+       that ``sched_top_perf`` lacks
    * - Prefix match (unit): route sets of every length mix (realistic, nested, /0 with host
        lengths, every length) at random sizes up to the configured count, the realistic mix at
        the full count; random and targeted lookups at one per cycle and during inserts and
@@ -685,6 +689,70 @@ fails: the frozen second read of a held port is 0, the model 17); the histogram 
 fails on the live bins too); the
 trigger mask inverted on the parse words (applied with the three faults above; ``obs_capture``
 not run on that copy).
+
+Egress scheduler and pause: planted faults
+------------------------------------------
+
+One-line faults planted in a copy of the tree (never committed; each switched on by a plusarg
+in that copy, one at a time, and the RTL's own assertion on the faulty line switched off with
+it, so that the verdict is the testbench's), Lab-min, seed 1, on the merged design. Top-level
+runs through ``dv/top/ita_top_run.sh``; ``ita_sched_tb`` built with ``CONFIG_SEL=1``. "caught"
+names the first check that failed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - Fault
+     - ``ita_sched_tb``
+     - ``sched_top``
+     - ``sched_corner``
+     - ``random_unicast``
+   * - Pause ignored at the frame start in ``ita_egress_port_tx``
+     - not applicable (no port stage in the bench)
+     - passes (no pause in the test)
+     - passes (no pause in the test)
+     - caught: the egress monitor, a frame offered 22 cycles into a pause
+   * - Pause ignored in the scheduler's port selection (the dispatcher's eligibility without
+       the synchronized pause)
+     - not applicable (the eligibility is the bench's input)
+     - passes (no pause in the test)
+     - passes (no pause in the test)
+     - caught: ``ita_pause_probe``, a dequeue 26 cycles into a pause
+   * - DWRR deficit not charged (``ita_sched_port``)
+     - caught: a DWRR grant of a queue that the model holds in debt
+     - passes (missed, see below)
+     - passes (no DWRR queue)
+     - not run
+   * - Shaper never out of tokens (``ita_sched_bucket``: every queue, group and port bucket)
+     - caught: a grant of a port whose shaper the model holds negative
+     - caught: the top-queue and port shaper bounds
+     - caught: the corner queue requested before its refills
+     - not run
+   * - Strict priority inverted (lowest SP queue first, ``ita_sched_port``)
+     - caught: a grant below the highest SP queue
+     - caught: frames below the group beyond the replenish bound
+     - passes (one queue active)
+     - not run
+
+``sched_top`` and ``sched_corner`` never pause the egress (their checks need the port busy),
+and ``ita_sched_tb`` takes the port eligibility as an input, so the two pause faults are for
+``random_unicast`` (random pause intervals on every port) and its monitors: the egress
+monitor's check that no frame is newly offered once pause has been high for more than the
+port's one-cycle lag (egress dispatcher chapter, "Pause"), and ``ita_pause_probe``, bound into
+the dispatcher, which fails a dequeue request of a port whose pause has been high for more than
+six core cycles (the synchronizer's two registers, the grant register and the dequeue register,
+with two cycles of margin). The second was added for the fault in the scheduler's port
+selection: every error of that run is the probe's (the frames wait in the egress FIFO until
+pause falls, and the dispatcher's own assertion compares with the same faulty eligibility).
+The copy without a fault switched on passes ``random_unicast`` and ``ita_sched_tb`` (seed 1).
+
+The DWRR fault turns the group into a round robin of frames. ``sched_top`` misses it in Lab-min:
+its fairness bound holds per interval with every DWRR queue backlogged, and Lab-min's 16 KiB
+buffer makes those intervals a few frames long, inside the bound's two frames plus
+``2 C_MAX / Q`` per queue; its informative share figure shows the fault (339 % against 42 %
+without it) but is not a check. ``ita_sched_tb`` catches it; ``sched_top_perf`` (Edge-switch,
+the 2 % figure) was not run against it.
 
 Make targets
 ------------

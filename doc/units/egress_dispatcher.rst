@@ -247,8 +247,11 @@ subtract of the bytes left into the port registers. That is the longest core-clo
 unit, about one 32-bit add after the RAM output; if synthesis finds it too long, a descriptor
 register fixes it at one cycle of latency. Next are the read arbitration (a 9-way round robin
 into the same selects) and the scheduler's strict-priority select and round robin into the
-grant register. These are estimates from the stage contents; the unit has not been through
-``make synth`` or ``make pnr``.
+grant register. These are estimates from the stage contents; the unit as a whole has not been
+through ``make synth`` or ``make pnr`` (not done in this release; see :doc:`../known_issues`).
+Of its parts, ``ita_egress_scheduler`` timed alone on the merged design misses 625 MHz by
+9.5 ps in Edge-switch (:doc:`egress_scheduler`, "Synthesis"), and ``ita_egress_reader`` and the
+editor's modules meet it alone (below and :doc:`packet_editor`).
 
 Memories
 --------

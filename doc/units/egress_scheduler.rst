@@ -300,10 +300,19 @@ Edge-switch   92,529    11,926      +22.2 ps      ``i_q_nonempty`` through the S
 
 No failing endpoint in either; the decision path is the unit's longest, and its Edge-switch
 margin (22 ps before placement, with 480 ps of input delay on ``i_q_nonempty``, which at the top
-level comes from a queue-manager register) is small: placement wires may take it. The fix, if
-``make pnr`` finds it short, is a registered per-port choice (one more cycle of dequeue latency
-on an idle switch, which the idle-latency budget cannot spare today) or a two-level port round
-robin. No placed run exists.
+level comes from a queue-manager register) is small: placement wires may take it.
+
+Timed again on the merged design (same command, Edge-switch): 92,395 cells, 11,889 um2, worst
+slack **-9.5 ps**, one failing endpoint, bit 4 of the grant's queue register (a port-index bit):
+``i_q_nonempty[25]`` (480 ps input delay) through port 3's SP and DWRR selects, the 9-port round
+robin and the encoding of its one-hot grant into the port index. Lab-min was not timed again.
+The fix planned, not made in this release: register the one-hot port grant and the per-port
+choices (both are already or nearly registered) and form the queue index from those registers
+after the clock edge, which takes the one-hot-to-index encoding and the 9-to-1 choice select
+out of the decision cycle without a cycle of latency; a two-level port round robin or a
+registered per-port choice (one more cycle of dequeue latency on an idle switch) are the
+alternatives. No placed run of the scheduler exists (it is placed as part of the egress
+dispatcher by ``make pnr``).
 
 Verification status
 -------------------

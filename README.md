@@ -34,7 +34,8 @@ multicast replicator with flooding and mirroring, and an egress dispatcher, with
 ## Quick start
 
 On a machine with the tools listed in `doc/integration.rst` (Verilator 5, slang, Yosys with
-read_slang, SymbiYosys, Verible, Python 3 with venv; the OpenROAD flow for `make synth`):
+read_slang, SymbiYosys, Verible, Python 3 with venv; the OpenROAD flow for `make synth` and
+`make pnr`):
 
     make sim            # the main job: Edge-switch on mixed random traffic, prints what it measured
     .ci/run             # the tests: installs the Python packages into .venv, then
@@ -48,7 +49,8 @@ record per input frame, in input order and taken from the block's own parse resu
 decision, to `<dir>/decisions.jsonl`; a scenario also writes `counters.json`. `WAVES=1` writes
 an FST waveform of a window of core cycles (also `make test TESTS=<one test> WAVES=1`). `make
 perf` runs the performance tests, `make synth` synthesizes and times a configuration
-(`CONFIG=edge_switch` or `lab_min`) or one unit alone (`UNIT=<module>`), `make coverage` runs
+(`CONFIG=edge_switch` or `lab_min`) or one unit alone (`UNIT=<module>`), `make pnr` places and
+routes Lab-min or one unit of it (`UNIT=<module>`) and checks the layout, `make coverage` runs
 the suite with line and branch coverage. `make help` lists every target.
 
 ## Configurations
@@ -180,24 +182,27 @@ the unit-testbench figures marked so were measured before the units were merged)
 | Idle switch, routed and edited frame | 65.7 core cycles | at most 40 | **no** | `make test` (`idle_latency_routed`, also in `make perf`) |
 | Line rate, 64-byte routed frames with MAC rewrite, TTL and checksum | 0 drops of 20,000 | 0 | yes | `make test` (`line_rate_edited`, also in `make perf`) |
 | 7-to-1 incast of 1500-byte frames: congested port idle while its queues hold data / other ports' drops | 0 cycles / 0 packets | 0 / 0 | yes | `make test` (`incast_7to1`, also in `make perf`) |
-| DWRR byte shares against the weights, 20,000 mixed-size packets / shaper rates | 0.555 % / 0.112 % largest error (measured on the scheduler before the other units were merged) | 2 % / 1 % | yes | `ita_sched_tb` built with `PERF=1` as `make perf` builds it |
+| DWRR byte shares against the weights, 20,000 mixed-size packets / shaper rates | 0.607 % / 0.106 % largest error (seed 1, merged design) | 2 % / 1 % | yes | `ita_sched_tb` built with `PERF=1` and run as `make perf` runs it |
 | Prefix match: lookups per cycle / IPv4 / IPv6 prefixes at the first failed insert, realistic mix | 1.000 / 4,844 to 4,901 / 1,464 to 1,601 | 1 / 4,096 / 1,024 | yes | `ita_lpm_tb` built with `PERF=1` as `make perf` builds it, seeds 1 to 4 |
 | MAC table fill at the first failed insert, random / sequential keys | 95.0 % / 99.7 % (measured before the merge) | at least 90 % | yes | `ita_em_fill_tb`, `ita_em_fill_tb.seq` (run by `make perf`) |
 | Hardware learning from new sources at line rate | 48.3 million stations per second, every lost learn counted (56.7 on the exact-match engine before the merge) | 50 | **no** | `make test` (`learn_rate`, also in `make perf`) |
 | 1-to-8 multicast of 256-byte frames at line rate from one 25G port (Edge-switch, 4,000 frames) | 0 ingress drops, 8.000 copies per packet, every copy delivered and counted | 0 drops, 8 copies | yes | `mcast_rate` (top-level test, seed 1, in `make test` and `make perf`) |
 | Mixed random traffic, 3,200 frames, every header stack, faults, back-pressure | 2,496 delivered and matched, the rest dropped with their reasons; every parse result and decision equal to the model's; latency 41.2 / 182.1 / 2171.3 core cycles (min / mean / max) | checked against the model | yes | `make sim` |
-| Units timed alone at 625 MHz (ASAP7, slow corner, before placement): buffer manager, queue manager, parser, exact match, prefix match, scheduler | worst slack +155.8 / +19.5 / +48.3 / +207.4 / +314.5 / +22.2 ps in Edge-switch | 0 ps | yes | `make synth UNIT=<module>` |
+| Units timed alone at 625 MHz (ASAP7, slow corner, before placement): buffer manager, queue manager, parser, exact match, prefix match | worst slack +155.8 / +19.5 / +48.3 / +207.4 / +314.5 ps in Edge-switch | 0 ps | yes | `make synth UNIT=<module>` |
+| Egress scheduler timed alone at 625 MHz (ASAP7, slow corner, before placement), merged design | worst slack -9.5 ps in Edge-switch, one failing endpoint (+22.2 ps before the merge); Lab-min not timed again | 0 ps | **no** | `make synth UNIT=ita_egress_scheduler` |
 | Multicast replicator and action resolver timed alone at 625 MHz (ASAP7, slow corner, before placement) | worst slack +740.1 / +409.0 ps in Edge-switch, +765.7 / +270.1 ps in Lab-min | 0 ps | yes | `make synth UNIT=ita_replicator`, `UNIT=ita_action_resolver` |
 | Packet editor and observability unit timed alone at 625 MHz (ASAP7, slow corner, before placement) | editor +415.9 ps (Edge-switch) / +300.4 ps (Lab-min); observability unit: no failing endpoint in Edge-switch (188,899 cells, after a fix of the histogram bank's row select), +271.9 ps in Lab-min (before that fix) | 0 ps | yes | `make synth UNIT=ita_editor`, `UNIT=ita_observe` |
 | Counters, histogram bins and watermarks equal to the model after a random run, through the C driver / trace records of injected frames equal to the model's decisions (Lab-min) | 0 mismatches (214 counters, 320 bins, 26 watermarks) / 0 mismatches (17 records) | 0 / 0 | yes | `make test` (`obs_counters`, `obs_trace`; both in `make perf` at Edge-switch, not run there) |
 
 The whole configurations were not synthesized again in this release (`make synth`); the units
-above were timed alone. No placed run exists (`make pnr` is not implemented).
+above were timed alone. `make pnr` places and routes Lab-min unit by unit (the results, and the
+units not yet placed, are in the integration chapter, "Sign-off: place and route").
 
 ## Not built yet
 
-The packet tracer's lookup, admission, replication and editor fields; `make pnr`
-(fails with a message). `make mutants` runs its table of deliberate test bugs, which is empty
+The packet tracer's lookup, admission, replication and editor fields; the gate-level part of
+the sign-off (the synthesized Lab-min netlist in one top-level test and out of reset from X in
+Icarus). `make mutants` runs its table of deliberate test bugs, which is empty
 in this release, so it fails.
 
 ## Known issues
