@@ -760,9 +760,13 @@ Make targets
 * ``make perf`` (``dv/perf/run_perf.sh``): builds Edge-switch, runs ``line_rate``,
   ``line_rate_mixed``, ``burst_accept``, ``idle_latency``, ``line_rate_65b``, ``incast_7to1``,
   the whole ``line_rate_sweep`` (``+sweep_lens=all`` in ``SWEEP_PARTS`` = 8 parts),
-  ``ita_em_fill_tb`` and ``ita_parser_tb.perf``, at most ``PERF_JOBS`` = 4 simulations at a
-  time, and prints every figure against its target; fails if a run fails or a target is
-  missed.
+  ``ita_em_fill_tb`` and ``ita_parser_tb.perf``, ``sched_top_perf`` and the other top-level
+  figure tests, and ``ita_lpm_tb`` and ``ita_sched_tb`` built with ``PERF=1``, at most
+  ``PERF_JOBS`` = 4 simulations at a time, and prints every figure against its target; fails
+  if a run fails, a target is missed or an expected figure is not measured.
+* ``make pnr`` (``syn/run_pnr.sh``): the OpenROAD flow on Lab-min or one unit of it, checked
+  for routed nets, the router's DRC count and setup and hold slack at both corners
+  (integration chapter, "Sign-off: place and route").
 * ``make sim`` (``dv/sim/run_sim.sh``): builds Edge-switch and runs ``sim``: frames in and out
   per port, drops by reason, throughput, latency minimum, mean and maximum.
 
