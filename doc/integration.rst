@@ -95,7 +95,7 @@ of the whole flow on the shared, loaded machine):
      - not finished
      - +709.1 / +3.9 ps worst of both corners after global routing (flow metrics)
      - see WC
-     - over 100 min, detailed routing not finished
+     - over two hours, detailed routing not finished (264 violations at half of its first pass)
    * - ``ita_rr_arbiter`` (common cell, ``ITA_UNIT_PARAMS="N 4"``: a check of the flow and the
        script end to end, not a unit of the top level)
      - 88
