@@ -218,11 +218,13 @@ port index ``CFG.num_ports``; ``QPP`` is ``CFG.queues_per_port``.
    ``edit.presence = presence``, ``edit.off_l3 = hdr_offset[PRES_IPV4]``
    if IPv4 is present, else ``hdr_offset[PRES_IPV6]`` if IPv6 is present, else 0;
    ``edit.off_after_l2 = 14 + 4 * (presence[PRES_VLAN0] + presence[PRES_VLAN1])``.
-   A forward by rule 5g or by ``NH_GROUP`` (rule 5e) has ``edit.l3_routed = 1``,
-   ``edit.nexthop`` the next-hop index,
+   A forward by rule 5g has ``edit.l3_routed = 1``, ``edit.nexthop`` the next-hop index,
    ``edit.vlan_op``, ``edit.vlan_vid``, ``edit.mpls_op`` and ``edit.mpls_label`` (the first
-   label) from the next-hop entry; every other decision has ``l3_routed = 0``, ``nexthop =
-   0``, ``VLAN_OP_NONE``, ``vlan_vid = 0``, ``MPLS_OP_NONE``, ``mpls_label = 0``.
+   label) from the next-hop entry. A forward by ``NH_GROUP`` (rule 5e) has ``edit.l3_routed =
+   1`` and ``edit.nexthop`` the next-hop index only: its copies take their edits from the
+   group's list nodes, so it carries ``VLAN_OP_NONE``, ``vlan_vid = 0``, ``MPLS_OP_NONE`` and
+   ``mpls_label = 0``. Every other decision has ``l3_routed = 0``, ``nexthop = 0``,
+   ``VLAN_OP_NONE``, ``vlan_vid = 0``, ``MPLS_OP_NONE``, ``mpls_label = 0``.
    ``dst_port``: the egress port of a unicast forward, 0 for a group or a flood, ``CPU`` for a
    trap, 0 for a drop; ``queue_id`` 0 for a drop. ``drop_reason`` is ``DROP_NONE`` unless the
    action is ``ACT_DROP``; ``trap_reason`` is ``TRAP_NONE`` unless the action is ``ACT_TRAP``,

@@ -49,7 +49,7 @@ Buckets per sub-table   2048 (11-bit index)  8 (3-bit index)
 CAM entries ``C``       32                   4
 ======================  ===================  ==================
 
-Entry index (``TBL_MAC`` index, ``src_index`` of a response, hit-bit index): a bucket entry is
+Entry index (``TBL_MAC`` index, ``src_index`` and ``dst_index`` of a response, hit-bit index): a bucket entry is
 ``{sub_table, bucket, way}`` (``sub_table * N/2 + bucket * 4 + way``), from 0 to ``N - 1``;
 CAM entry ``c`` is ``N + c``.
 
@@ -154,7 +154,8 @@ Stage   Work
         during the clear sweep). Sixteen 60-bit way compares (key and valid). CAM:
         lowest matching entry, its port, static bit and index. Registered.
 3       First hit in the order sub-table 0 ways 0-3, sub-table 1 ways 0-3, CAM; port,
-        static bit and entry index of the source hit. Registered.
+        static bit and entry index of the source hit, entry index of the destination hit
+        (the destination index is reported to the packet tracer only). Registered.
 4       ``o_rsp_valid``/``o_rsp`` from the stage-3 registers; a source hit's index
         goes to the hit-bit memory in this cycle.
 ======  ============================================================================

@@ -288,47 +288,109 @@ A frame is traced when it enters the core bus with its inject metadata's ``trace
 of the CPU inject header, ``ita_inject_hdr_t.trace``) and ``TRACE_CTRL.enable`` is set, or
 when it is the capture trigger frame and ``CAP_CTRL.trace`` is set. One frame is followed at a
 time: a traced frame that arrives while a trace is in progress is not followed and counted in
-``TRACE_STATUS.missed``. The record is assembled from what the frame's stages present at the
-top-level interfaces, each identified by the packet tag, or after the buffer by the frame's
-head cell:
+``TRACE_STATUS.missed``. The record is assembled from what each stage reports, recognised by
+the packet tag up to the join of decision and stored packet, and after it by the frame's head
+cell (unique while the frame is in the buffer) and, once a copy is dequeued, its egress port.
+
+Trace taps
+~~~~~~~~~~
+
+The aggregator, parser, resolver decision, stored packet, dequeue, copy and transmit reports
+are interfaces between units at the top level. Four reports come from small registered taps in
+the units (``ita_pkg``, "Trace taps"); each is a register loaded from values the unit already
+computes, valid for one cycle, and adds no logic to the unit's datapath:
+
+=========================  ==============================================================
+Tap (unit, signal)         Valid, and what it carries
+=========================  ==============================================================
+exact match                the resolver's bridged merge of a frame with the trace flag
+(``ita_action_resolver``,  (``ita_parse_result_t.inject.trace``) that issued an
+``o_trace_em``)            exact-match request: tag; the response's destination hit, port,
+                           group entry flag, group and entry index, source hit, port and
+                           entry index
+prefix match               stage F of the routed path for a routed frame with the trace flag
+(``ita_res_route``,        whose route was looked up (routing checks passed): tag; the
+``o_trace_lpm``)           route hit, the next-hop index, and the next-hop entry's action
+                           and port (zero on a miss)
+admission                  every J-stage outcome of the queue manager to which admission
+(``ita_queue_manager``,    applies (a unicast pair that is neither aborted, dropped nor
+``o_trace_adm``)           handed to the replicator, or a copy of a packet that has copies):
+                           copy flag, tag (pairs; zero for copies), head cell, queue,
+                           ``Q[q]`` and ``alpha * F`` as the rule compares them (admission
+                           chapter, "Timing of the values used"), the threshold-off flag
+                           (``ALPHA[q] >= 10``), kept, and the drop reason (``DROP_NONE``
+                           when kept; ``DROP_ADMISSION``, ``DROP_TRAP_OVERFLOW``, or
+                           ``DROP_BUFFER_FULL`` for a copy refused for want of a copy
+                           descriptor)
+editor                     every frame copy's step 0 in the packet editor (E1): egress port,
+(``ita_editor`` through    head cell, and the edits applied (effective operations, below)
+``ita_egress_dispatcher``,
+``o_trace_edit``)
+=========================  ==============================================================
+
+Stages
+~~~~~~
+
+Each stage is recorded once, by the first report that matches, and sets its bit of
+``stages``; a stage whose report does not come, or came before the trace started, leaves its
+fields and its bit zero.
 
 ===================  ========================================================================
-Stage                Taken from
+Stage (bit)          Taken from, and how the traced frame is recognised
 ===================  ========================================================================
-aggregator           the core-bus word that starts the frame: port, lane, cycle, length
-parser               the parse result with the tag: presence, offsets, 5-tuple, cause
-exact match          reserved (the lookup result carries no tag; recorded when it does)
-prefix match         reserved (as exact match)
-resolver             the decision with the tag: action, ports, queue, reasons, group, edit
-buffer               the stored-packet record with the tag: head cell, cells, abort
-admission, enqueue   the dequeue descriptor (queue, enqueue timestamp); occupancy,
-                     threshold and verdict reserved
-dequeue              the first dequeue response with the trace flag and the head cell
-replication          reserved (until the multicast replicator reports copies)
-editor               reserved
-egress               the dequeued queue's port
+aggregator (0)       the core-bus word that starts the frame (its ``sop`` transfer): port,
+                     lane, cycle, length; the tag starts the trace
+parser (1)           the parse result with the trace's tag: presence, offsets, 5-tuple,
+                     cause, cycle
+exact match (2)      the exact-match tap with the trace's tag
+prefix match (3)     the prefix-match tap with the trace's tag
+resolver (4)         the decision with the trace's tag: action, ports, queue, reasons, group,
+                     mirror, edit next hop, cycle
+buffer (5)           the stored-packet record with the trace's tag: head cell, cells, abort,
+                     cycle
+admission (6)        the admission tap of a pair with the trace's tag, or, for a frame
+                     handed to the replicator, of the first copy with the trace's head cell
+                     (after the buffer stage)
+dequeue (7)          the first dequeue response with the trace's head cell, ingress port and
+                     length: queue, enqueue timestamp, cycle, latency, copy and mirror flags,
+                     egress port (``qid / queues_per_port``)
+replication (8)      the first copy (``ita_copy_req_t.first``) of the replicator to the queue
+                     manager, at its handshake, with the trace's head cell: number of copies
+editor (9)           the editor tap with the dequeued copy's head cell and egress port (after
+                     the dequeue)
+egress (10)          the packet editor's transmit report (``o_done_valid`` of the egress
+                     dispatcher, with ``o_evt_tx``) with the dequeued copy's head cell and
+                     egress port: port, edited length, cycle
 ===================  ========================================================================
+
+A trace of the capture trigger frame starts at the trigger, after its decision: its
+aggregator, parser and resolver stages come from the capture's metadata (port, length,
+presence, malformed flags, decision) and their other fields are zero; its exact-match and
+prefix-match stages stay zero. Its stored record and admission may have passed before the
+trigger: the dequeue is then recognised by queue, ingress port and length, which another frame
+of the same port, length and queue dequeued first can also match (listed in the known issues),
+and the head cell for the editor and egress stages is the dequeue's.
+
+End of a trace
+~~~~~~~~~~~~~~
 
 A trace completes, and its record is written and interrupt bit 8 raised, when:
 
+* the egress report of the dequeued copy arrives (verdict 1, transmitted);
 * the decision is a drop and the stored record has been seen (verdict 2), or the stored record
   is aborted and the decision has been seen (verdict 3);
-* else at the dequeue (verdict 1);
+* the admission tap of the traced pair (not a copy) refuses it (verdict 5);
+* the replicator's first copy of the traced frame carries zero copies (verdict 6: no copy, the
+  packet is freed);
 * else ``TRACE_TIMEOUT`` core cycles after both the decision and the stored record were seen
-  (verdict 4: not dequeued within the time, for example dropped at admission).
+  (verdict 4: not transmitted within the time, for example every copy of a multicast frame
+  refused at admission, or a copy dequeued but not yet sent). The timer counts from the cycle
+  both are seen and is not restarted by later stages.
 
-When several apply in one cycle the first in the order dequeue, resolver drop (2), buffer
-abort (3), timeout (4) gives the verdict; a frame with a drop decision and an aborted stored
-record therefore ends with verdict 2.
-
-The dequeue is recognised by the stored head cell (unique while the packet is in the
-buffer), the ingress port and the frame length; the trace flag of the dequeue descriptor is
-not needed. For a capture-trigger trace the aggregator, parser and resolver stages come from
-the capture's metadata (port, length, presence, malformed flags, decision) and their other
-fields are zero; its stored record may have passed before the trigger, in which case the
-dequeue is recognised by queue, ingress port and length, which another frame of the same port,
-length and queue dequeued first can also match (listed in the known issues). A trigger trace
-of a drop ends at once (verdict 2).
+When several apply in one cycle the first in the order 1, 2, 3, 5, 6, 4 gives the verdict; a
+frame with a drop decision and an aborted stored record therefore ends with verdict 2. A
+trigger trace of a drop ends at once (verdict 2). The stages reported in the cycle a trace
+ends are recorded.
 
 Record store: ``TRACE_RECORDS`` = 4 records in a ring; trace number ``n`` (counted from 0 after
 reset or ``TRACE_CTRL.clear``) is record ``n mod 4``. ``TRACE_STATUS.done_count`` is the number
@@ -336,19 +398,18 @@ of traces completed (8 bits, wrapping).
 
 ``TBL_TRACE`` (15), ``READ`` only (else ``TBL_ERR_OP``): ``index = record * 8 + w``, record 0 to
 3, ``w`` 0 to 7, else ``TBL_ERR_RANGE``. Record layout (128-bit words; fields not listed and
-reserved fields are zero):
+reserved fields are zero, as are the fields of a stage not recorded):
 
 ====  ========  ===================  ======================================================
 w     Bits      Field                Meaning
 ====  ========  ===================  ======================================================
 0     11:0      tag                  packet tag
 0     19:12     seq                  trace number, modulo 256
-0     30:20     stages               bit per stage recorded: 0 aggregator, 1 parser, 2 exact
-                                     match, 3 prefix match, 4 resolver, 5 buffer, 6
-                                     enqueue, 7 dequeue, 8 replication, 9 editor, 10 egress
+0     30:20     stages               bit per stage recorded (table "Stages")
 0     31        by_trigger           traced as the capture trigger frame
-0     34:32     verdict              1 dequeued, 2 dropped by the resolver, 3 aborted by the
-                                     buffer, 4 not dequeued within ``TRACE_TIMEOUT``
+0     34:32     verdict              1 transmitted, 2 dropped by the resolver, 3 aborted by
+                                     the buffer, 4 not transmitted within
+                                     ``TRACE_TIMEOUT``, 5 refused at admission, 6 no copy
 0     38:35     agg_port             ingress port
 0     41:39     agg_lane             start lane on the core bus
 0     65:42     agg_cycle            cycle of the starting word
@@ -365,13 +426,20 @@ w     Bits      Field                Meaning
 4     15:0      l4_src_port
 4     31:16     l4_dst_port
 4     55:32     parse_cycle          cycle of the parse result
-4     56        em_dst_hit           reserved (exact match)
-4     60:57     em_dst_port          reserved
-4     61        em_src_hit           reserved
-4     65:62     em_src_port          reserved
-4     80:66     em_src_index         reserved
-4     81        lpm_hit              reserved (prefix match)
-4     93:82     lpm_nexthop          reserved
+4     56        em_dst_hit           destination entry found
+4     60:57     em_dst_port          its port (zero on a miss)
+4     61        em_src_hit           source entry found
+4     65:62     em_src_port          its port (zero on a miss)
+4     80:66     em_src_index         its entry index: bucket entries, then the CAM from
+                                     the bucket entries' count (zero on a miss)
+4     81        lpm_hit              route found
+4     93:82     lpm_nexthop          its next-hop index (zero on a miss)
+4     108:94    em_dst_index         destination entry index (as em_src_index)
+4     109       em_dst_mcast         the destination entry names a group
+4     119:110   em_dst_group         its group (zero unless em_dst_mcast)
+4     121:120   nh_action            next-hop entry's action (``ita_nh_action_e``; zero on a
+                                     route miss)
+4     125:122   nh_port              next-hop entry's port (zero on a route miss)
 5     1:0       action               ``ita_action_e``
 5     5:2       dst_port
 5     8:6       queue
@@ -391,15 +459,42 @@ w     Bits      Field                Meaning
 5     119:96    stored_cycle
 6     6:0       qid                  queue of the dequeued copy
 6     30:7      enq_cycle            enqueue timestamp (join)
-6     63:32     admission            reserved (occupancy, threshold, verdict)
 6     87:64     deq_cycle            cycle of the dequeue response
 6     111:88    latency              ``deq_cycle - enq_cycle`` modulo 2^24
 6     112       copy                 a replicated copy
 6     113       deq_mirror           a mirror copy
-6     119:114   copies               reserved (replication)
-7     3:0       egress_port          ``qid / queues_per_port``
-7     127:4     edits                reserved (editor)
+6     119:114   copies               replication: copies of the packet (first copy's
+                                     ``copies``, 0 to ``MAX_COPIES``)
+7     3:0       egress_port          the dequeued copy's port (``qid / queues_per_port``)
+7     27:4      tx_cycle             cycle of the egress report
+7     38:28     tx_len               edited frame bytes sent (the egress report's bytes)
+7     39        ed_mac               MAC rewrite (routed copy: destination from the next hop,
+                                     source the router MAC)
+7     40        ed_ttl               TTL or hop-limit decrement
+7     41        ed_cksum             incremental IPv4 checksum update
+7     42        ed_vlan_push         a tag pushed
+7     43        ed_vlan_pop          the outer tag removed (a pop, or the untag below)
+7     44        ed_vlan_rewrite      the outer tag's VID and PCP rewritten
+7     45        ed_untag             the egress port's default VLAN sent untagged
+7     47:46     ed_mpls_op           MPLS operation applied (``ita_mpls_op_e``)
+7     49:48     ed_mpls_push         labels pushed (0 to 2)
+7     60:50     ed_len               edited length decided at step 0
+7     67:61     adm_qid              queue of the admission
+7     85:68     adm_occupancy        ``Q[q]`` compared by the rule (cells)
+7     103:86    adm_threshold        ``alpha * F`` compared by the rule (cells, 18 bits)
+7     104       adm_dyn_off          the dynamic threshold is off (``ALPHA[q] >= 10``)
+7     105       adm_kept             admitted
+7     110:106   adm_reason           ``ita_drop_reason_e`` of a refusal, else ``DROP_NONE``
 ====  ========  ===================  ======================================================
+
+Editor fields are those of the frame copy as the packet editor chapter defines its effective
+operations: ``ed_mac`` is the copy's routed flag (edit index above 0), ``ed_ttl`` its
+``ttl_edit`` (routed and an IPv4 or IPv6 header present), ``ed_cksum`` is ``ed_ttl`` with an
+IPv4 header, ``ed_vlan_push`` a push not cancelled by the untag, ``ed_vlan_pop`` a pop or the
+untag of an outer tag that is not pushed, ``ed_vlan_rewrite`` a rewrite not cancelled by the
+untag, ``ed_untag`` the untag decision, ``ed_mpls_op`` the record's effective MPLS operation,
+``ed_mpls_push`` 2 for a two-label push, 1 for a one-label push, else 0, and ``ed_len`` the
+edited length (at least 60).
 
 Interrupts
 ----------

@@ -509,6 +509,7 @@ package ita_pkg;
     ita_port_t                src_port;    // port stored in the source entry
     logic                     src_static;
     logic [MAC_INDEX_W-1:0]   src_index;   // entry index of the source hit
+    logic [MAC_INDEX_W-1:0]   dst_index;   // entry index of the destination hit
   } ita_em_rsp_t;
 
   // Learned entries of one port, and the learn limit (exact-match chapter).
@@ -747,6 +748,62 @@ package ita_pkg;
     ita_cell_ptr_t next_cell;  // valid with the last word of a cell: the packet's next cell
     ita_port_t     tag;
   } ita_cell_rd_rsp_t;
+
+  // ------------------------------------------------------------------------------------------
+  // Trace taps: registered reports of the units to the packet tracer (observability chapter,
+  // "Packet tracer"); each is valid for one cycle and carries what identifies the frame.
+  // ------------------------------------------------------------------------------------------
+
+  localparam int unsigned ADM_OCC_W = CELL_PTR_W + 4;  // admission cell counts
+
+  // Exact-match response at the resolver's bridged merge, for a frame with the trace flag.
+  typedef struct packed {
+    logic         valid;
+    ita_pkt_tag_t tag;
+    ita_em_rsp_t  rsp;
+  } ita_trace_em_t;
+
+  // Route response and next-hop entry at the routed path's stage F, for a frame with the trace
+  // flag whose route was looked up.
+  typedef struct packed {
+    logic                 valid;
+    ita_pkt_tag_t         tag;
+    logic                 hit;
+    logic [NEXTHOP_W-1:0] nexthop;    // zero on a miss
+    logic [1:0]           nh_action;  // next-hop entry's action, zero on a miss
+    ita_port_t            nh_port;    // next-hop entry's port, zero on a miss
+  } ita_trace_lpm_t;
+
+  // Admission outcome of the queue manager's J stage (a pair or a copy).
+  typedef struct packed {
+    logic                 valid;
+    logic                 copy;       // a copy from the replicator (tag zero)
+    ita_pkt_tag_t         tag;
+    ita_cell_ptr_t        head_cell;
+    ita_qid_t             qid;
+    logic [ADM_OCC_W-1:0] occupancy;  // Q[q] as the rule compares it
+    logic [ADM_OCC_W-1:0] threshold;  // alpha * F
+    logic                 dyn_off;    // the dynamic threshold is off
+    logic                 kept;
+    ita_drop_reason_e     reason;     // DROP_NONE when kept
+  } ita_trace_adm_t;
+
+  // Edits of a frame copy at the packet editor's step 0 (effective operations).
+  typedef struct packed {
+    logic          valid;
+    ita_port_t     port;
+    ita_cell_ptr_t head_cell;
+    logic          mac;           // MAC rewrite
+    logic          ttl;           // TTL or hop-limit decrement
+    logic          cksum;         // IPv4 checksum update
+    logic          vlan_push;
+    logic          vlan_pop;      // a pop, or the untag of an outer tag not pushed
+    logic          vlan_rewrite;  // not cancelled by the untag
+    logic          untag;
+    ita_mpls_op_e  mpls_op;
+    logic [1:0]    mpls_push;     // labels pushed
+    ita_len_t      len;           // edited length
+  } ita_trace_edit_t;
 
   // ------------------------------------------------------------------------------------------
   // Statistics events
