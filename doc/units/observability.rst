@@ -13,9 +13,11 @@ see inside the block. Besides the 64-bit counters with their atomic snapshot (ch
   flag (or for the capture trigger frame);
 * three interrupt sources of the control unit's interrupt aggregation.
 
-It takes every input from interfaces that exist between the other units at the top level
-(core bus, parse results, decisions, stored packets, queue occupancy, dequeues, statistics
-events); no other unit carries logic for it. Registers are ``0x0B00``-``0x0CFF``
+It takes its inputs from interfaces that exist between the other units at the top level
+(core bus, parse results, decisions, stored packets, queue occupancy, dequeues, replicator
+copies, transmit reports, statistics events) and from four registered trace taps in the action
+resolver, the queue manager and the packet editor (section "Packet tracer"); no other unit
+carries logic for it. Registers are ``0x0B00``-``0x0CFF``
 (:doc:`../registers`), tables ``TBL_CAPTURE`` (14), ``TBL_TRACE`` (15), ``TBL_WATERMARK`` (18)
 and ``TBL_HIST`` (19), interrupt bits 6, 7 and 8.
 

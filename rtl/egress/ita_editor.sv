@@ -25,26 +25,28 @@ module ita_editor
     localparam int unsigned START_W       = $clog2(START_ENTRIES + 1),
     localparam int unsigned ENTRY_W       = 1 + 64 + START_W + 1 + NBW + CW
 ) (
-    input  logic                        i_clk,
-    input  logic                        i_rst_n,
+    input  logic                          i_clk,
+    input  logic                          i_rst_n,
     // slots from the reader's read context, with the response word (zero for an extra slot)
-    input  logic                        i_slot_valid,
-    input  edit_slot_t                  i_slot,
-    input  logic          [     CW-1:0] i_slot_data,
+    input  logic                          i_slot_valid,
+    input  edit_slot_t                    i_slot,
+    input  logic            [     CW-1:0] i_slot_data,
     // edit records (ita_edit_rec), loaded before the frame's first slot
-    input  edit_rec_t     [     NA-1:0] i_rec,
+    input  edit_rec_t       [     NA-1:0] i_rec,
     // egress FIFO write sides
-    input  logic          [     NA-1:0] i_fifo_ready,
-    input  logic          [     NA-1:0] i_fifo_in_reset,
-    output logic          [     NA-1:0] o_fifo_write,
-    output logic          [ENTRY_W-1:0] o_fifo_entry,     // {hdr valid, hdr, start, last,
-                                                          // bytes - 1, word}
-    output logic          [     NA-1:0] o_slot_done,      // a slot of the port has ended
-    output logic          [     NA-1:0] o_discard,        // the rest of the frame is dropped
+    input  logic            [     NA-1:0] i_fifo_ready,
+    input  logic            [     NA-1:0] i_fifo_in_reset,
+    output logic            [     NA-1:0] o_fifo_write,
+    output logic            [ENTRY_W-1:0] o_fifo_entry,     // {hdr valid, hdr, start, last,
+                                                            // bytes - 1, word}
+    output logic            [     NA-1:0] o_slot_done,      // a slot of the port has ended
+    output logic            [     NA-1:0] o_discard,        // the rest of the frame is dropped
     // completion
-    output logic                        o_done_valid,
-    output ita_tx_done_t                o_done,
-    output ita_stat_evt_t               o_evt_tx
+    output logic                          o_done_valid,
+    output ita_tx_done_t                  o_done,
+    output ita_stat_evt_t                 o_evt_tx,
+    // trace tap: the edits of every frame copy at step 0 (registered)
+    output ita_trace_edit_t               o_trace_edit
 );
 
   localparam int unsigned CB = CW / 8;
@@ -318,6 +320,36 @@ module ita_editor
   assign o_done_valid = done_valid_r;
   assign o_done       = done_r;
   assign o_evt_tx     = evt_tx_r;
+
+  // Trace tap: the frame values of step 0 with the record's effective operations.
+  ita_trace_edit_t trace_edit_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      trace_edit_r.valid <= 1'b0;
+    end else begin
+      trace_edit_r.valid <= step0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (step0) begin
+      trace_edit_r.port         <= e1_slot_r.port;
+      trace_edit_r.head_cell    <= e1_slot_r.head_cell;
+      trace_edit_r.mac          <= rec.routed;
+      trace_edit_r.ttl          <= rec.ttl_edit;
+      trace_edit_r.cksum        <= rec.ttl_edit && (rec.l3 == L3_IPV4);
+      trace_edit_r.vlan_push    <= frm_new.push_v;
+      trace_edit_r.vlan_pop     <= frm_new.del_v;
+      trace_edit_r.vlan_rewrite <= (rec.vlan_op == VLAN_OP_REWRITE) && !untag;
+      trace_edit_r.untag        <= untag;
+      trace_edit_r.mpls_op      <= rec.mpls_op;
+      trace_edit_r.mpls_push    <= frm_new.n_push;
+      trace_edit_r.len          <= frm_new.len_out;
+    end
+  end
+
+  assign o_trace_edit = trace_edit_r;
 
   // ------------------------------------------------------------------------------------------
   // E1 to E2 register

@@ -63,7 +63,9 @@ module ita_egress_dispatcher #(
     input ita_pkg::ita_tbl_req_t i_tbl_req,
     output ita_pkg::ita_tbl_rsp_t o_tbl_rsp,
     // statistics
-    output ita_pkg::ita_stat_evt_t o_evt_tx
+    output ita_pkg::ita_stat_evt_t o_evt_tx,
+    // trace tap: the edits of every frame copy at the editor's step 0 (registered)
+    output ita_pkg::ita_trace_edit_t o_trace_edit
 );
 
   import ita_pkg::*;
@@ -240,7 +242,8 @@ module ita_egress_dispatcher #(
       .o_discard      (discard),
       .o_done_valid   (o_done_valid),
       .o_done         (o_done),
-      .o_evt_tx       (o_evt_tx)
+      .o_evt_tx       (o_evt_tx),
+      .o_trace_edit   (o_trace_edit)
   );
 
   // ------------------------------------------------------------------------------------------

@@ -330,6 +330,7 @@ module ita_exact_match
   logic      [  EM_COPIES-1:0]                s3_hit;
   ita_port_t [  EM_COPIES-1:0]                s3_port;
   logic      [MAC_INDEX_W-1:0]                s3_src_index;
+  logic      [MAC_INDEX_W-1:0]                s3_dst_index;
   logic                                       s3_src_static;
   logic                                       s3_first_sub;
   em_dact_t                                   s3_dst_dact;
@@ -356,6 +357,18 @@ module ita_exact_match
       s3_src_index = MAC_INDEX_W'(N_ENT) + MAC_INDEX_W'(s3_cam_index_r[SRC]);
     end else begin
       s3_src_index = '0;
+    end
+    // The destination index is reported to the packet tracer only.
+    if (s3_way_any[DST]) begin
+      s3_dst_index = MAC_INDEX_W'({
+        s3_way_first[DST][EM_CAND_W-1],
+        s3_bucket_r[DST][s3_way_first[DST][EM_CAND_W-1]],
+        s3_way_first[DST][EM_WAY_W-1:0]
+      });
+    end else if (s3_cam_hit_r[DST]) begin
+      s3_dst_index = MAC_INDEX_W'(N_ENT) + MAC_INDEX_W'(s3_cam_index_r[DST]);
+    end else begin
+      s3_dst_index = '0;
     end
   end
 
@@ -389,6 +402,7 @@ module ita_exact_match
       rsp_r.src_port   <= s3_port[SRC];
       rsp_r.src_static <= s3_src_static;
       rsp_r.src_index  <= s3_src_index;
+      rsp_r.dst_index  <= s3_dst_index;
       set_index_r      <= s3_src_index;
     end
   end

@@ -52,69 +52,57 @@ module ita_obs_capture #(
   localparam int unsigned WORD_IDX_W = 4;  // index[3:0]
   localparam logic [CAP_IDX_W-1:0] LAST_IDX = CAP_IDX_W'(ENTRIES - 1);
 
-  typedef enum logic [2:0] {
-    CS_IDLE   = 3'd0,
-    CS_DECODE = 3'd1,
-    CS_WAIT   = 3'd2,  // for a cycle without a record write
-    CS_ACCESS = 3'd3,  // memory read
-    CS_LAT    = 3'd4,  // memory output register
-    CS_DATA   = 3'd5,  // word select
-    CS_RESP   = 3'd6
-  } ita_cap_tbl_state_e;
-
   // ------------------------------------------------------------------------------------------
   // Declarations
   // ------------------------------------------------------------------------------------------
 
   // State.
-  logic                                 running_r;
-  logic                                 triggered_r;
-  logic                                 done_r;
-  logic                                 wrapped_r;
-  logic               [    CAP_IDX_W:0] count_r;
-  logic               [  CAP_IDX_W-1:0] wr_idx_r;
-  logic               [  CAP_IDX_W-1:0] trig_idx_r;
-  logic               [  CAP_IDX_W-1:0] post_left_r;
-  logic               [           31:0] match_count_r;
+  logic                              running_r;
+  logic                              triggered_r;
+  logic                              done_r;
+  logic                              wrapped_r;
+  logic            [    CAP_IDX_W:0] count_r;
+  logic            [  CAP_IDX_W-1:0] wr_idx_r;
+  logic            [  CAP_IDX_W-1:0] trig_idx_r;
+  logic            [  CAP_IDX_W-1:0] post_left_r;
+  logic            [           31:0] match_count_r;
   // Stage 0 decision.
-  logic                                 rec0;
-  logic                                 trig0;
-  logic                                 stop0;  // the record ends the capture
-  logic               [  CAP_IDX_W-1:0] post0;
+  logic                              rec0;
+  logic                              trig0;
+  logic                              stop0;  // the record ends the capture
+  logic            [  CAP_IDX_W-1:0] post0;
   // Stage 1 and 2.
-  logic                                 rec1_r;
-  logic               [  CAP_IDX_W-1:0] idx1_r;
-  ita_cap_meta_t                        meta1_r;
-  logic                                 rec2_r;
-  logic               [  CAP_IDX_W-1:0] idx2_r;
-  ita_cap_meta_t                        meta2_r;
-  ita_pkt_tag_t                         stage_tag2_r;
-  logic               [HDR_BYTES*8-1:0] stage_data2_r;
-  ita_cap_meta_t                        meta2;
+  logic                              rec1_r;
+  logic            [  CAP_IDX_W-1:0] idx1_r;
+  ita_cap_meta_t                     meta1_r;
+  logic                              rec2_r;
+  logic            [  CAP_IDX_W-1:0] idx2_r;
+  ita_cap_meta_t                     meta2_r;
+  ita_pkt_tag_t                      stage_tag2_r;
+  logic            [HDR_BYTES*8-1:0] stage_data2_r;
+  ita_cap_meta_t                     meta2;
   // Memory request registers.
-  logic                                 mem_en_r;
-  logic                                 mem_we_r;
-  logic               [      IDX_W-1:0] mem_addr_r;
-  logic               [      REC_W-1:0] mem_wdata_r;
-  logic               [      REC_W-1:0] mem_rdata;
+  logic                              mem_en_r;
+  logic                              mem_we_r;
+  logic            [      IDX_W-1:0] mem_addr_r;
+  logic            [      REC_W-1:0] mem_wdata_r;
+  logic            [      REC_W-1:0] mem_rdata;
   // Outputs.
-  logic                                 trigger_r;
-  logic                                 done_pulse_r;
-  logic                                 freeze_r;
-  logic                                 trace_r;
-  ita_cap_meta_t                        trig_meta_r;
+  logic                              trigger_r;
+  logic                              done_pulse_r;
+  logic                              freeze_r;
+  logic                              trace_r;
+  ita_cap_meta_t                     trig_meta_r;
   // Table read.
-  ita_cap_tbl_state_e                   cs_r;
-  ita_cap_tbl_state_e                   cs_nxt;
-  logic                                 port_start;  // a table request taken
-  ita_tbl_op_e                          req_op;
-  logic               [TBL_INDEX_W-1:0] req_index;
-  logic               [      IDX_W-1:0] req_entry;
-  logic               [ WORD_IDX_W-1:0] req_word;
-  ita_tbl_status_e                      dec_status;
-  ita_tbl_status_e                      status_r;
-  logic               [ CAP_WORD_W-1:0] rd_word_r;
-  logic                                 rd_issue;
+  logic                              req_decode;
+  ita_tbl_op_e                       req_op;
+  logic            [TBL_INDEX_W-1:0] req_index;
+  logic            [      IDX_W-1:0] req_entry;
+  logic            [ WORD_IDX_W-1:0] req_word;
+  ita_tbl_status_e                   dec_status;
+  logic                              rd_req;
+  logic                              rd_issue;
+  logic            [            2:0] rd_pipe_r;  // request register, RAM, output register
 
   // ------------------------------------------------------------------------------------------
   // Stage 0: record or not, trigger, end of the capture
@@ -238,7 +226,7 @@ module ita_obs_capture #(
   // Capture memory: record writes first, table reads in the other cycles
   // ------------------------------------------------------------------------------------------
 
-  assign rd_issue = (cs_r == CS_WAIT) && !rec2_r;
+  assign rd_issue = rd_req && !rec2_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -288,50 +276,34 @@ module ita_obs_capture #(
     end
   end
 
-  always_comb begin
-    cs_nxt = cs_r;
-    unique case (cs_r)
-      CS_IDLE:   if (port_start) cs_nxt = CS_DECODE;
-      CS_DECODE: cs_nxt = (dec_status == TBL_OK) ? CS_WAIT : CS_RESP;
-      CS_WAIT:   if (rd_issue) cs_nxt = CS_ACCESS;
-      CS_ACCESS: cs_nxt = CS_LAT;
-      CS_LAT:    cs_nxt = CS_DATA;
-      CS_DATA:   cs_nxt = CS_RESP;
-      CS_RESP:   cs_nxt = CS_IDLE;
-      default:   cs_nxt = CS_IDLE;
-    endcase
-  end
-
+  // The read data is in the memory output three cycles after the issue.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      cs_r <= CS_IDLE;
+      rd_pipe_r <= '0;
     end else begin
-      cs_r <= cs_nxt;
+      rd_pipe_r <= {rd_pipe_r[1:0], rd_issue};
     end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (cs_r == CS_DECODE) begin
-      status_r  <= dec_status;
-      rd_word_r <= '0;
-    end
-    if (cs_r == CS_DATA) rd_word_r <= mem_rdata[CAP_WORD_W*req_word+:CAP_WORD_W];
   end
 
   ita_obs_tbl_port #(
       .TABLE(TBL_CAPTURE)
   ) u_tbl_port (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_tbl_req(i_tbl_req),
-      .o_tbl_rsp(o_tbl_rsp),
-      .o_start  (port_start),
-      .o_op     (req_op),
-      .o_index  (req_index),
-      .i_done   (cs_r == CS_RESP),
-      .i_status (status_r),
-      .i_rdata  (TBL_DATA_W'(rd_word_r))
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_tbl_req (i_tbl_req),
+      .o_tbl_rsp (o_tbl_rsp),
+      .o_decode  (req_decode),
+      .o_op      (req_op),
+      .o_index   (req_index),
+      .i_status  (dec_status),
+      .o_rd_req  (rd_req),
+      .i_rd_grant(rd_issue),
+      .i_rd_valid(rd_pipe_r[2]),
+      .i_rd_data (TBL_DATA_W'(mem_rdata[CAP_WORD_W*req_word+:CAP_WORD_W]))
   );
+
+  logic unused_decode;
+  assign unused_decode = req_decode;
 
   // ------------------------------------------------------------------------------------------
   // Outputs

@@ -45,15 +45,6 @@ module ita_obs_hist #(
   localparam int unsigned SNAP_IDX_BIT = 12;
   localparam logic [HIST_BIN_W-1:0] LAST_BIN = HIST_BIN_W'(HIST_BINS - 1);
 
-  typedef enum logic [2:0] {
-    HS_IDLE    = 3'd0,
-    HS_DECODE  = 3'd1,
-    HS_LIVE    = 3'd2,
-    HS_SNAP_RD = 3'd3,
-    HS_SNAP_CP = 3'd4,
-    HS_RESP    = 3'd5
-  } ita_hist_state_e;
-
   // ------------------------------------------------------------------------------------------
   // Declarations
   // ------------------------------------------------------------------------------------------
@@ -78,23 +69,23 @@ module ita_obs_hist #(
   logic            [  HIST_BIN_W-1:0] bin2;
   logic            [   ROW_IDX_W-1:0] evt_row;
   // Bank.
-  logic                               rd_req_r;
+  logic                               rd_req;  // the table port's read request
+  logic                               live_rd_req;
+  logic                               rd_grant;
+  logic                               snap_cp_r;  // the snapshot row is read
   logic                               rd_taken;
   logic                               rd_valid;
   ita_stats_row_t                     rd_data;
   logic                               snap_rd_en;
   ita_stats_row_t                     snap_rd_data;
   // Table read.
-  ita_hist_state_e                    hs_r;
-  ita_hist_state_e                    hs_nxt;
-  logic                               port_start;  // a table request taken
+  logic                               req_decode;
   ita_tbl_op_e                        req_op;
   logic            [ TBL_INDEX_W-1:0] req_index;
   logic                               req_snap;
   logic            [   ROW_IDX_W-1:0] req_row;
   ita_tbl_status_e                    dec_status;
-  ita_tbl_status_e                    status_r;
-  ita_stats_row_t                     value_r;
+  ita_stats_row_t                     tbl_rd_data;
 
   // ------------------------------------------------------------------------------------------
   // Binning: delay, excess over the base, bin
@@ -170,7 +161,7 @@ module ita_obs_hist #(
       .i_evt_valid   (h3_v_r),
       .i_evt_row     (evt_row[RW-1:0]),
       .i_evt_bytes   (STAT_BYTES_W'(h3_len_r)),
-      .i_rd_req      (rd_req_r),
+      .i_rd_req      (live_rd_req),
       .i_rd_row      (req_row[RW-1:0]),
       .o_rd_taken    (rd_taken),
       .o_rd_valid    (rd_valid),
@@ -206,66 +197,40 @@ module ita_obs_hist #(
     end
   end
 
-  always_comb begin
-    hs_nxt = hs_r;
-    unique case (hs_r)
-      HS_IDLE:    if (port_start) hs_nxt = HS_DECODE;
-      HS_DECODE: begin
-        if (dec_status != TBL_OK) begin
-          hs_nxt = HS_RESP;
-        end else if (req_snap) begin
-          hs_nxt = HS_SNAP_RD;
-        end else begin
-          hs_nxt = HS_LIVE;
-        end
-      end
-      HS_LIVE:    if (rd_valid) hs_nxt = HS_RESP;
-      HS_SNAP_RD: hs_nxt = HS_SNAP_CP;
-      HS_SNAP_CP: hs_nxt = HS_RESP;
-      HS_RESP:    hs_nxt = HS_IDLE;
-      default:    hs_nxt = HS_IDLE;
-    endcase
-  end
+  // A live read waits for an idle slot of the bank (o_rd_taken) and its read-modify-write
+  // pipeline (o_rd_valid); a snapshot read is one RAM read, granted at once.
+  assign live_rd_req = rd_req && !req_snap;
+  assign snap_rd_en  = rd_req && req_snap;
+  assign rd_grant    = rd_req && (req_snap || rd_taken);
+  assign tbl_rd_data = req_snap ? (i_snap_valid ? snap_rd_data : '0) : rd_data;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      hs_r     <= HS_IDLE;
-      rd_req_r <= 1'b0;
+      snap_cp_r <= 1'b0;
     end else begin
-      hs_r <= hs_nxt;
-      if (rd_taken) begin
-        rd_req_r <= 1'b0;
-      end else if ((hs_r == HS_DECODE) && (dec_status == TBL_OK) && !req_snap) begin
-        rd_req_r <= 1'b1;
-      end
+      snap_cp_r <= snap_rd_en;
     end
-  end
-
-  assign snap_rd_en = (hs_r == HS_SNAP_RD);
-
-  always_ff @(posedge i_clk) begin
-    if (hs_r == HS_DECODE) begin
-      status_r <= dec_status;
-      value_r  <= '0;
-    end
-    if ((hs_r == HS_LIVE) && rd_valid) value_r <= rd_data;
-    if (hs_r == HS_SNAP_CP) value_r <= i_snap_valid ? snap_rd_data : '0;
   end
 
   ita_obs_tbl_port #(
       .TABLE(TBL_HIST)
   ) u_tbl_port (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_tbl_req(i_tbl_req),
-      .o_tbl_rsp(o_tbl_rsp),
-      .o_start  (port_start),
-      .o_op     (req_op),
-      .o_index  (req_index),
-      .i_done   (hs_r == HS_RESP),
-      .i_status (status_r),
-      .i_rdata  (TBL_DATA_W'(value_r))
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_tbl_req (i_tbl_req),
+      .o_tbl_rsp (o_tbl_rsp),
+      .o_decode  (req_decode),
+      .o_op      (req_op),
+      .o_index   (req_index),
+      .i_status  (dec_status),
+      .o_rd_req  (rd_req),
+      .i_rd_grant(rd_grant),
+      .i_rd_valid(req_snap ? snap_cp_r : rd_valid),
+      .i_rd_data (TBL_DATA_W'(tbl_rd_data))
   );
+
+  logic unused_decode;
+  assign unused_decode = req_decode;
 
   // ------------------------------------------------------------------------------------------
   // Parameter checks and assertions

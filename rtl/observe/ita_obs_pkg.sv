@@ -202,7 +202,7 @@ package ita_obs_pkg;
     TR_STAGE_LPM     = 3,
     TR_STAGE_RESOLVE = 4,
     TR_STAGE_BUFFER  = 5,
-    TR_STAGE_ENQ     = 6,
+    TR_STAGE_ADM     = 6,
     TR_STAGE_DEQ     = 7,
     TR_STAGE_REPL    = 8,
     TR_STAGE_EDIT    = 9,
@@ -211,11 +211,13 @@ package ita_obs_pkg;
   localparam int unsigned TR_STAGES = 11;
 
   typedef enum logic [2:0] {
-    TR_VERDICT_NONE     = 3'd0,
-    TR_VERDICT_DEQUEUED = 3'd1,
-    TR_VERDICT_DROPPED  = 3'd2,  // resolver decision drop
-    TR_VERDICT_ABORTED  = 3'd3,  // buffer abort
-    TR_VERDICT_TIMEOUT  = 3'd4   // not dequeued within TRACE_TIMEOUT
+    TR_VERDICT_NONE        = 3'd0,
+    TR_VERDICT_SENT        = 3'd1,  // the dequeued copy's egress report
+    TR_VERDICT_DROPPED     = 3'd2,  // resolver decision drop
+    TR_VERDICT_ABORTED     = 3'd3,  // buffer abort
+    TR_VERDICT_TIMEOUT     = 3'd4,  // not transmitted within TRACE_TIMEOUT
+    TR_VERDICT_ADM_REFUSED = 3'd5,  // the pair refused at admission
+    TR_VERDICT_NO_COPY     = 3'd6   // the replicator made no copy
   } ita_trace_verdict_e;
 
   typedef struct packed {
@@ -243,17 +245,22 @@ package ita_obs_pkg;
   } ita_trace_w1_t;
 
   typedef struct packed {
-    logic [33:0]            reserved;
-    logic [NEXTHOP_W-1:0]   lpm_nexthop;
-    logic                   lpm_hit;
-    logic [MAC_INDEX_W-1:0] em_src_index;
-    ita_port_t              em_src_port;
-    logic                   em_src_hit;
-    ita_port_t              em_dst_port;
-    logic                   em_dst_hit;
-    ita_timestamp_t         parse_cycle;
-    logic [L4_PORT_W-1:0]   l4_dst_port;
-    logic [L4_PORT_W-1:0]   l4_src_port;
+    logic [1:0]               reserved;
+    ita_port_t                nh_port;
+    logic [1:0]               nh_action;
+    logic [MCAST_GROUP_W-1:0] em_dst_group;
+    logic                     em_dst_mcast;
+    logic [MAC_INDEX_W-1:0]   em_dst_index;
+    logic [NEXTHOP_W-1:0]     lpm_nexthop;
+    logic                     lpm_hit;
+    logic [MAC_INDEX_W-1:0]   em_src_index;
+    ita_port_t                em_src_port;
+    logic                     em_src_hit;
+    ita_port_t                em_dst_port;
+    logic                     em_dst_hit;
+    ita_timestamp_t           parse_cycle;
+    logic [L4_PORT_W-1:0]     l4_dst_port;
+    logic [L4_PORT_W-1:0]     l4_src_port;
   } ita_trace_w4_t;
 
   typedef struct packed {
@@ -279,20 +286,37 @@ package ita_obs_pkg;
 
   typedef struct packed {
     logic [7:0]     reserved_hi;
-    logic [5:0]     copies;
+    logic [5:0]     copies;       // replication: copies of the packet
     logic           deq_mirror;
     logic           copy;
     ita_timestamp_t latency;
     ita_timestamp_t deq_cycle;
-    logic [31:0]    admission;
-    logic           reserved_lo;
+    logic [32:0]    reserved_lo;
     ita_timestamp_t enq_cycle;
     ita_qid_t       qid;
   } ita_trace_w6_t;
 
   typedef struct packed {
-    logic [123:0] edits;
-    ita_port_t    egress_port;
+    logic [16:0]          reserved;
+    ita_drop_reason_e     adm_reason;
+    logic                 adm_kept;
+    logic                 adm_dyn_off;
+    logic [ADM_OCC_W-1:0] adm_threshold;
+    logic [ADM_OCC_W-1:0] adm_occupancy;
+    ita_qid_t             adm_qid;
+    ita_len_t             ed_len;
+    logic [1:0]           ed_mpls_push;
+    ita_mpls_op_e         ed_mpls_op;
+    logic                 ed_untag;
+    logic                 ed_vlan_rewrite;
+    logic                 ed_vlan_pop;
+    logic                 ed_vlan_push;
+    logic                 ed_cksum;
+    logic                 ed_ttl;
+    logic                 ed_mac;
+    ita_len_t             tx_len;
+    ita_timestamp_t       tx_cycle;
+    ita_port_t            egress_port;
   } ita_trace_w7_t;
 
 endpackage

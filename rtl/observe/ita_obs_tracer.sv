@@ -1,16 +1,19 @@
 // ita_obs_tracer: packet tracer of the observability unit, core clock.
 // Follows one frame at a time: a frame that starts on the core bus with its inject metadata's
 // trace bit (while enabled), or the capture trigger frame (on request of the capture unit).
-// Its record is filled from the interfaces between the units as the frame passes them, each
-// recognised by the packet tag (core bus start, parse result, decision, stored packet) or, for
-// the dequeue, by the stored head cell with the ingress port and length (trigger frames whose
-// stored record came before the trigger: by queue, ingress port and length). The trace ends at
-// the dequeue, at a resolver drop or buffer abort once the decision and the stored record are
-// known, or TRACE_TIMEOUT cycles after them; the record's eight words are then written into
-// a ring of four records (TBL_TRACE) and o_done pulses. A traced frame that arrives while a
-// trace is in progress or being written is counted as missed.
-// Latency: observed interfaces registered once; a record is written in eight cycles after the
-// end. Table response at least five cycles after the request. Handshakes: observed and pulses.
+// Its record is filled from the reports of the units as the frame passes them: by the packet
+// tag (core bus start, parse result, exact-match and prefix-match taps, decision, stored
+// packet, admission of the pair), then by the stored head cell (admission of a copy, the
+// replicator's first copy, the dequeue with the ingress port and length; trigger frames whose
+// stored record came before the trigger: by queue, ingress port and length), then by the
+// dequeued copy's head cell and egress port (editor tap, transmit report). The trace ends at
+// the transmit report, at a resolver drop or buffer abort once the decision and the stored
+// record are known, at a refusal of the pair at admission, at a packet with no copy, or
+// TRACE_TIMEOUT cycles after the decision and the stored record; the record's eight words
+// are then written into a ring of four records (TBL_TRACE) and o_done pulses. A traced frame
+// that arrives while a trace is in progress or being written is counted as missed.
+// Latency: reports registered once; a record is written in eight cycles after the end. Table
+// response at least five cycles after the request. Handshakes: observed and pulses.
 module ita_obs_tracer #(
     parameter ita_pkg::ita_cfg_t CFG = ita_pkg::ITA_CFG_EDGE_SWITCH
 ) (
@@ -27,6 +30,15 @@ module ita_obs_tracer #(
     input ita_pkg::ita_pkt_stored_t i_pkt,
     input logic i_deq_valid,  // dequeue response
     input ita_pkg::ita_deq_desc_t i_deq,
+    input logic i_cpy_take,  // replicator copy handshake
+    input ita_pkg::ita_copy_req_t i_cpy,
+    input logic i_tx_valid,  // transmit report of the packet editor
+    input ita_pkg::ita_tx_done_t i_tx,
+    input ita_pkg::ita_stat_evt_t i_tx_evt,  // with i_tx_valid: port and bytes
+    input ita_pkg::ita_trace_em_t i_trace_em,  // trace taps
+    input ita_pkg::ita_trace_lpm_t i_trace_lpm,
+    input ita_pkg::ita_trace_adm_t i_trace_adm,
+    input ita_pkg::ita_trace_edit_t i_trace_edit,
     input ita_pkg::ita_timestamp_t i_now,
     // trace of the capture trigger frame
     input logic i_trig,  // pulse
@@ -58,20 +70,12 @@ module ita_obs_tracer #(
     TR_WRITE  = 2'd2
   } ita_trace_state_e;
 
-  typedef enum logic [2:0] {
-    TT_IDLE   = 3'd0,
-    TT_DECODE = 3'd1,
-    TT_WAIT   = 3'd2,
-    TT_ACCESS = 3'd3,
-    TT_DATA   = 3'd4,
-    TT_RESP   = 3'd5
-  } ita_trace_tbl_state_e;
-
   // ------------------------------------------------------------------------------------------
   // Declarations
   // ------------------------------------------------------------------------------------------
 
-  // Observed interfaces, registered (valid bits reset, fields loaded with their valid).
+  // Observed interfaces and taps, registered (valid bits reset, fields loaded with their
+  // valid).
   logic bus_v_r;
   ita_bus_side_t bus_r;
   ita_timestamp_t bus_now_r;
@@ -87,6 +91,20 @@ module ita_obs_tracer #(
   logic deq_v_r;
   ita_deq_desc_t deq_r;
   ita_timestamp_t deq_now_r;
+  logic cpy_v_r;
+  ita_copy_req_t cpy_r;
+  logic tx_v_r;
+  ita_tx_done_t tx_r;
+  ita_stat_evt_t tx_evt_r;
+  ita_timestamp_t tx_now_r;
+  logic em_v_r;
+  ita_trace_em_t em_r;
+  logic lpm_v_r;
+  ita_trace_lpm_t lpm_r;
+  logic adm_v_r;
+  ita_trace_adm_t adm_r;
+  logic edit_v_r;
+  ita_trace_edit_t edit_r;
   logic trig_v_r;
   ita_cap_meta_t trig_r;
   // Trace state.
@@ -94,6 +112,7 @@ module ita_obs_tracer #(
   logic by_trig_r;
   logic seen_dec_r;
   logic seen_pkt_r;
+  ita_cell_ptr_t deq_cell_r;  // head cell of the dequeued copy
   logic [TRACE_TIMEOUT_W-1:0] timer_r;
   logic [WORD_W-1:0] wr_word_r;
   logic [7:0] done_count_r;
@@ -114,12 +133,21 @@ module ita_obs_tracer #(
   logic start_inj;
   logic start_trig;
   logic miss;
+  logic active;
   logic hit_parse;
+  logic hit_em;
+  logic hit_lpm;
   logic hit_dec;
   logic hit_pkt;
+  logic hit_adm;
+  logic hit_rep;
   logic hit_deq;
+  logic hit_edit;
+  logic hit_tx;
   logic end_drop;
   logic end_abort;
+  logic end_refused;
+  logic end_no_copy;
   logic end_timeout;
   logic finish;
   ita_trace_verdict_e verdict;
@@ -131,18 +159,16 @@ module ita_obs_tracer #(
   logic [MEM_ADDR_W-1:0] mem_addr_r;
   logic [CAP_WORD_W-1:0] mem_wdata_r;
   logic [CAP_WORD_W-1:0] mem_rdata;
-  ita_trace_tbl_state_e tt_r;
-  ita_trace_tbl_state_e tt_nxt;
-  logic port_start;  // a table request taken
+  logic req_decode;
   ita_tbl_op_e req_op;
   logic [TBL_INDEX_W-1:0] req_index;
   ita_tbl_status_e dec_status;
-  ita_tbl_status_e status_r;
+  logic rd_req;
   logic rd_issue;
-  logic [CAP_WORD_W-1:0] rd_word_r;
+  logic [1:0] rd_pipe_r;  // request register, RAM
 
   // ------------------------------------------------------------------------------------------
-  // Observed interfaces, registered with the cycle of their transfer
+  // Observed interfaces and taps, registered with the cycle of their transfer
   // ------------------------------------------------------------------------------------------
 
   always_ff @(posedge i_clk) begin
@@ -152,6 +178,12 @@ module ita_obs_tracer #(
       dec_v_r   <= 1'b0;
       pkt_v_r   <= 1'b0;
       deq_v_r   <= 1'b0;
+      cpy_v_r   <= 1'b0;
+      tx_v_r    <= 1'b0;
+      em_v_r    <= 1'b0;
+      lpm_v_r   <= 1'b0;
+      adm_v_r   <= 1'b0;
+      edit_v_r  <= 1'b0;
       trig_v_r  <= 1'b0;
     end else begin
       bus_v_r   <= i_bus_start && i_bus_side.sop;
@@ -159,6 +191,12 @@ module ita_obs_tracer #(
       dec_v_r   <= i_dec_take;
       pkt_v_r   <= i_pkt_take;
       deq_v_r   <= i_deq_valid;
+      cpy_v_r   <= i_cpy_take && i_cpy.first;
+      tx_v_r    <= i_tx_valid;
+      em_v_r    <= i_trace_em.valid;
+      lpm_v_r   <= i_trace_lpm.valid;
+      adm_v_r   <= i_trace_adm.valid;
+      edit_v_r  <= i_trace_edit.valid;
       trig_v_r  <= i_trig;
     end
   end
@@ -184,11 +222,21 @@ module ita_obs_tracer #(
       deq_r     <= i_deq;
       deq_now_r <= i_now;
     end
+    if (i_cpy_take && i_cpy.first) cpy_r <= i_cpy;
+    if (i_tx_valid) begin
+      tx_r     <= i_tx;
+      tx_evt_r <= i_tx_evt;
+      tx_now_r <= i_now;
+    end
+    if (i_trace_em.valid) em_r <= i_trace_em;
+    if (i_trace_lpm.valid) lpm_r <= i_trace_lpm;
+    if (i_trace_adm.valid) adm_r <= i_trace_adm;
+    if (i_trace_edit.valid) edit_r <= i_trace_edit;
     if (i_trig) trig_r <= i_trig_meta;
   end
 
   // ------------------------------------------------------------------------------------------
-  // Start, stage hits, end
+  // Start and stage hits: each stage is taken once, by its first matching report
   // ------------------------------------------------------------------------------------------
 
   assign trig_qid = ita_qid_t'(32'(trig_r.dst_port) * QPP + 32'(trig_r.queue_id));
@@ -201,35 +249,74 @@ module ita_obs_tracer #(
     miss       = (inj && !start_inj) || (trig_v_r && !start_trig);
   end
 
+  // Up to the join: the packet tag. A trigger trace takes its parser, exact-match,
+  // prefix-match and resolver stages from the capture only.
   always_comb begin
-    logic active;
+    logic by_tag;
+    active    = (st_r == TR_ACTIVE);
+    by_tag    = active && !by_trig_r;
+    hit_parse = by_tag && parse_v_r && (parse_r.tag == w0_r.tag);
+    hit_em    = by_tag && em_v_r && (em_r.tag == w0_r.tag) && !w0_r.stages[TR_STAGE_EM];
+    hit_lpm   = by_tag && lpm_v_r && (lpm_r.tag == w0_r.tag) && !w0_r.stages[TR_STAGE_LPM];
+    hit_dec   = by_tag && dec_v_r && (dec_r.tag == w0_r.tag);
+    hit_pkt   = active && pkt_v_r && (pkt_r.tag == w0_r.tag) && !seen_pkt_r;
+  end
+
+  // From the join to the dequeue: the pair's tag, then the stored head cell.
+  always_comb begin
+    logic adm_key;
     logic deq_key;
-    active = (st_r == TR_ACTIVE);
-    hit_parse = active && !by_trig_r && parse_v_r && (parse_r.tag == w0_r.tag);
-    hit_dec = active && !by_trig_r && dec_v_r && (dec_r.tag == w0_r.tag);
-    hit_pkt = active && pkt_v_r && (pkt_r.tag == w0_r.tag) && !seen_pkt_r;
-    deq_key   = seen_pkt_r ? (deq_r.head_cell == w5_r.head_cell)
-                           : (by_trig_r && (deq_r.qid == trig_qid_r));
-    hit_deq   = active && deq_v_r && deq_key && (deq_r.src_port == w0_r.agg_port)
-             && (deq_r.frame_len == w0_r.frame_len) && !(seen_pkt_r && w5_r.aborted);
-    end_drop = active && seen_dec_r && (w5_r.action == ACT_DROP) && (seen_pkt_r || by_trig_r);
-    end_abort = active && seen_dec_r && seen_pkt_r && w5_r.aborted;
-    end_timeout = active && seen_dec_r && (seen_pkt_r || by_trig_r) && (timer_r >= i_timeout);
-    finish = hit_deq || end_drop || end_abort || end_timeout;
-    if (hit_deq) begin
-      verdict = TR_VERDICT_DEQUEUED;
+    adm_key = adm_r.copy ? (seen_pkt_r && (adm_r.head_cell == w5_r.head_cell))
+                         : (adm_r.tag == w0_r.tag);
+    hit_adm = active && adm_v_r && adm_key && !w0_r.stages[TR_STAGE_ADM];
+    hit_rep = active && cpy_v_r && seen_pkt_r && (cpy_r.head_cell == w5_r.head_cell)
+           && !w0_r.stages[TR_STAGE_REPL];
+    deq_key = seen_pkt_r ? (deq_r.head_cell == w5_r.head_cell)
+                         : (by_trig_r && (deq_r.qid == trig_qid_r));
+    hit_deq = active && deq_v_r && deq_key && (deq_r.src_port == w0_r.agg_port)
+           && (deq_r.frame_len == w0_r.frame_len) && !(seen_pkt_r && w5_r.aborted)
+           && !w0_r.stages[TR_STAGE_DEQ];
+  end
+
+  // After the dequeue: the dequeued copy's head cell and egress port.
+  always_comb begin
+    logic sent;
+    sent = active && w0_r.stages[TR_STAGE_DEQ];
+    hit_edit = sent && edit_v_r && (edit_r.head_cell == deq_cell_r)
+            && (edit_r.port == w7_r.egress_port) && !w0_r.stages[TR_STAGE_EDIT];
+    hit_tx = sent && tx_v_r && (tx_r.head_cell == deq_cell_r)
+          && (tx_evt_r.port == w7_r.egress_port);
+  end
+
+  // End of the trace, in the order of precedence of the verdicts.
+  always_comb begin
+    logic both_seen;
+    both_seen   = active && seen_dec_r && (seen_pkt_r || by_trig_r);
+    end_drop    = both_seen && (w5_r.action == ACT_DROP);
+    end_abort   = active && seen_dec_r && seen_pkt_r && w5_r.aborted;
+    end_refused = hit_adm && !adm_r.copy && !adm_r.kept;
+    end_no_copy = hit_rep && (cpy_r.copies == '0);
+    end_timeout = both_seen && (timer_r >= i_timeout);
+    finish      = hit_tx || end_drop || end_abort || end_refused || end_no_copy || end_timeout;
+    if (hit_tx) begin
+      verdict = TR_VERDICT_SENT;
     end else if (end_drop) begin
       verdict = TR_VERDICT_DROPPED;
     end else if (end_abort) begin
       verdict = TR_VERDICT_ABORTED;
+    end else if (end_refused) begin
+      verdict = TR_VERDICT_ADM_REFUSED;
+    end else if (end_no_copy) begin
+      verdict = TR_VERDICT_NO_COPY;
     end else begin
       verdict = TR_VERDICT_TIMEOUT;
     end
   end
 
-  // The queue of a trigger frame, kept for its dequeue.
+  // The queue of a trigger frame, kept for its dequeue; the dequeued copy's head cell.
   always_ff @(posedge i_clk) begin
     if (start_trig) trig_qid_r <= trig_qid;
+    if (hit_deq) deq_cell_r <= deq_r.head_cell;
   end
 
   // ------------------------------------------------------------------------------------------
@@ -294,7 +381,7 @@ module ita_obs_tracer #(
   end
 
   // ------------------------------------------------------------------------------------------
-  // Record fields, stage by stage
+  // Record fields: start, aggregator, parser, lookups
   // ------------------------------------------------------------------------------------------
 
   always_ff @(posedge i_clk) begin
@@ -304,9 +391,6 @@ module ita_obs_tracer #(
       w2_r     <= '0;
       w3_r     <= '0;
       w4_r     <= '0;
-      w5_r     <= '0;
-      w6_r     <= '0;
-      w7_r     <= '0;
       w0_r.seq <= done_count_r;
     end
     if (start_inj) begin
@@ -329,15 +413,6 @@ module ita_obs_tracer #(
       w1_r.malformed                <= trig_r.malformed;
       w1_r.malformed_cause          <= trig_r.malformed_cause;
       w1_r.fragmented               <= trig_r.fragmented;
-      w5_r.action                   <= trig_r.action;
-      w5_r.dst_port                 <= trig_r.dst_port;
-      w5_r.queue_id                 <= trig_r.queue_id;
-      w5_r.mcast                    <= trig_r.mcast;
-      w5_r.mcast_group              <= trig_r.mcast_group;
-      w5_r.mirror                   <= trig_r.mirror;
-      w5_r.drop_reason              <= trig_r.drop_reason;
-      w5_r.trap_reason              <= trig_r.trap_reason;
-      w5_r.dec_cycle                <= trig_r.cycle;
     end
     if (hit_parse) begin
       w0_r.stages[TR_STAGE_PARSE] <= 1'b1;
@@ -354,42 +429,110 @@ module ita_obs_tracer #(
       w4_r.l4_dst_port            <= parse_r.l4_dst_port;
       w4_r.parse_cycle            <= parse_now_r;
     end
+    if (hit_em) begin
+      w0_r.stages[TR_STAGE_EM] <= 1'b1;
+      w4_r.em_dst_hit          <= em_r.rsp.dst_hit;
+      w4_r.em_dst_port         <= em_r.rsp.dst_port;
+      w4_r.em_dst_index        <= em_r.rsp.dst_index;
+      w4_r.em_dst_mcast        <= em_r.rsp.dst_mcast;
+      w4_r.em_dst_group        <= em_r.rsp.dst_mcast ? em_r.rsp.dst_group : '0;
+      w4_r.em_src_hit          <= em_r.rsp.src_hit;
+      w4_r.em_src_port         <= em_r.rsp.src_port;
+      w4_r.em_src_index        <= em_r.rsp.src_index;
+    end
+    if (hit_lpm) begin
+      w0_r.stages[TR_STAGE_LPM] <= 1'b1;
+      w4_r.lpm_hit              <= lpm_r.hit;
+      w4_r.lpm_nexthop          <= lpm_r.nexthop;
+      w4_r.nh_action            <= lpm_r.nh_action;
+      w4_r.nh_port              <= lpm_r.nh_port;
+    end
+    if (hit_dec) w0_r.stages[TR_STAGE_RESOLVE] <= 1'b1;
+    if (hit_pkt) w0_r.stages[TR_STAGE_BUFFER] <= 1'b1;
+    if (hit_adm) w0_r.stages[TR_STAGE_ADM] <= 1'b1;
+    if (hit_rep) w0_r.stages[TR_STAGE_REPL] <= 1'b1;
+    if (hit_deq) w0_r.stages[TR_STAGE_DEQ] <= 1'b1;
+    if (hit_edit) w0_r.stages[TR_STAGE_EDIT] <= 1'b1;
+    if (hit_tx) w0_r.stages[TR_STAGE_EGRESS] <= 1'b1;
+    if (finish) w0_r.verdict <= verdict;
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Record fields: resolver, buffer, admission, replication, dequeue, editor, egress
+  // ------------------------------------------------------------------------------------------
+
+  always_ff @(posedge i_clk) begin
+    if (start_inj || start_trig) begin
+      w5_r <= '0;
+      w6_r <= '0;
+      w7_r <= '0;
+    end
+    if (start_trig) begin
+      w5_r.action      <= trig_r.action;
+      w5_r.dst_port    <= trig_r.dst_port;
+      w5_r.queue_id    <= trig_r.queue_id;
+      w5_r.mcast       <= trig_r.mcast;
+      w5_r.mcast_group <= trig_r.mcast_group;
+      w5_r.mirror      <= trig_r.mirror;
+      w5_r.drop_reason <= trig_r.drop_reason;
+      w5_r.trap_reason <= trig_r.trap_reason;
+      w5_r.dec_cycle   <= trig_r.cycle;
+    end
     if (hit_dec) begin
-      w0_r.stages[TR_STAGE_RESOLVE] <= 1'b1;
-      w5_r.action                   <= dec_r.action;
-      w5_r.dst_port                 <= dec_r.dst_port;
-      w5_r.queue_id                 <= dec_r.queue_id;
-      w5_r.mcast                    <= dec_r.mcast;
-      w5_r.mcast_group              <= dec_r.mcast_group;
-      w5_r.mirror                   <= dec_r.mirror;
-      w5_r.mirror_port              <= dec_r.mirror_port;
-      w5_r.drop_reason              <= dec_r.drop_reason;
-      w5_r.trap_reason              <= dec_r.trap_reason;
-      w5_r.l3_routed                <= dec_r.edit.l3_routed;
-      w5_r.nexthop                  <= dec_r.edit.nexthop;
-      w5_r.dec_cycle                <= dec_now_r;
+      w5_r.action      <= dec_r.action;
+      w5_r.dst_port    <= dec_r.dst_port;
+      w5_r.queue_id    <= dec_r.queue_id;
+      w5_r.mcast       <= dec_r.mcast;
+      w5_r.mcast_group <= dec_r.mcast_group;
+      w5_r.mirror      <= dec_r.mirror;
+      w5_r.mirror_port <= dec_r.mirror_port;
+      w5_r.drop_reason <= dec_r.drop_reason;
+      w5_r.trap_reason <= dec_r.trap_reason;
+      w5_r.l3_routed   <= dec_r.edit.l3_routed;
+      w5_r.nexthop     <= dec_r.edit.nexthop;
+      w5_r.dec_cycle   <= dec_now_r;
     end
     if (hit_pkt) begin
-      w0_r.stages[TR_STAGE_BUFFER] <= 1'b1;
-      w5_r.head_cell               <= pkt_r.head_cell;
-      w5_r.cells                   <= pkt_r.cell_count;
-      w5_r.aborted                 <= pkt_r.aborted;
-      w5_r.abort_reason            <= pkt_r.aborted ? pkt_r.abort_reason : DROP_NONE;
-      w5_r.stored_cycle            <= pkt_now_r;
+      w5_r.head_cell    <= pkt_r.head_cell;
+      w5_r.cells        <= pkt_r.cell_count;
+      w5_r.aborted      <= pkt_r.aborted;
+      w5_r.abort_reason <= pkt_r.aborted ? pkt_r.abort_reason : DROP_NONE;
+      w5_r.stored_cycle <= pkt_now_r;
     end
+    if (hit_adm) begin
+      w7_r.adm_qid       <= adm_r.qid;
+      w7_r.adm_occupancy <= adm_r.occupancy;
+      w7_r.adm_threshold <= adm_r.threshold;
+      w7_r.adm_dyn_off   <= adm_r.dyn_off;
+      w7_r.adm_kept      <= adm_r.kept;
+      w7_r.adm_reason    <= adm_r.reason;
+    end
+    if (hit_rep) w6_r.copies <= 6'(cpy_r.copies);
     if (hit_deq) begin
-      w0_r.stages[TR_STAGE_ENQ]    <= 1'b1;
-      w0_r.stages[TR_STAGE_DEQ]    <= 1'b1;
-      w0_r.stages[TR_STAGE_EGRESS] <= 1'b1;
-      w6_r.qid                     <= deq_r.qid;
-      w6_r.enq_cycle               <= deq_r.timestamp;
-      w6_r.deq_cycle               <= deq_now_r;
-      w6_r.latency                 <= deq_now_r - deq_r.timestamp;
-      w6_r.copy                    <= deq_r.copy;
-      w6_r.deq_mirror              <= deq_r.mirror;
-      w7_r.egress_port             <= ita_port_t'(deq_r.qid >> QPP_W);
+      w6_r.qid         <= deq_r.qid;
+      w6_r.enq_cycle   <= deq_r.timestamp;
+      w6_r.deq_cycle   <= deq_now_r;
+      w6_r.latency     <= deq_now_r - deq_r.timestamp;
+      w6_r.copy        <= deq_r.copy;
+      w6_r.deq_mirror  <= deq_r.mirror;
+      w7_r.egress_port <= ita_port_t'(deq_r.qid >> QPP_W);
     end
-    if (finish) w0_r.verdict <= verdict;
+    if (hit_edit) begin
+      w7_r.ed_mac          <= edit_r.mac;
+      w7_r.ed_ttl          <= edit_r.ttl;
+      w7_r.ed_cksum        <= edit_r.cksum;
+      w7_r.ed_vlan_push    <= edit_r.vlan_push;
+      w7_r.ed_vlan_pop     <= edit_r.vlan_pop;
+      w7_r.ed_vlan_rewrite <= edit_r.vlan_rewrite;
+      w7_r.ed_untag        <= edit_r.untag;
+      w7_r.ed_mpls_op      <= edit_r.mpls_op;
+      w7_r.ed_mpls_push    <= edit_r.mpls_push;
+      w7_r.ed_len          <= edit_r.len;
+    end
+    if (hit_tx) begin
+      w7_r.tx_cycle <= tx_now_r;
+      w7_r.tx_len   <= ita_len_t'(tx_evt_r.bytes);
+    end
   end
 
   assign rec_words = {w7_r, w6_r, w5_r, w4_r, w3_r, w2_r, w1_r, w0_r};
@@ -398,15 +541,17 @@ module ita_obs_tracer #(
   // Record memory: the record's words first, table reads in the other cycles
   // ------------------------------------------------------------------------------------------
 
-  assign rd_issue  = (tt_r == TT_WAIT) && (st_r != TR_WRITE);
+  assign rd_issue  = rd_req && (st_r != TR_WRITE);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      mem_en_r <= 1'b0;
-      mem_we_r <= 1'b0;
+      mem_en_r  <= 1'b0;
+      mem_we_r  <= 1'b0;
+      rd_pipe_r <= '0;
     end else begin
-      mem_en_r <= (st_r == TR_WRITE) || rd_issue;
-      mem_we_r <= (st_r == TR_WRITE);
+      mem_en_r  <= (st_r == TR_WRITE) || rd_issue;
+      mem_we_r  <= (st_r == TR_WRITE);
+      rd_pipe_r <= {rd_pipe_r[0], rd_issue};
     end
   end
 
@@ -432,7 +577,6 @@ module ita_obs_tracer #(
       .o_rdata(mem_rdata)
   );
 
-
   always_comb begin
     dec_status = TBL_OK;
     if (req_op != TBL_OP_READ) begin
@@ -442,48 +586,22 @@ module ita_obs_tracer #(
     end
   end
 
-  always_comb begin
-    tt_nxt = tt_r;
-    unique case (tt_r)
-      TT_IDLE:   if (port_start) tt_nxt = TT_DECODE;
-      TT_DECODE: tt_nxt = (dec_status == TBL_OK) ? TT_WAIT : TT_RESP;
-      TT_WAIT:   if (rd_issue) tt_nxt = TT_ACCESS;
-      TT_ACCESS: tt_nxt = TT_DATA;
-      TT_DATA:   tt_nxt = TT_RESP;
-      TT_RESP:   tt_nxt = TT_IDLE;
-      default:   tt_nxt = TT_IDLE;
-    endcase
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      tt_r <= TT_IDLE;
-    end else begin
-      tt_r <= tt_nxt;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (tt_r == TT_DECODE) begin
-      status_r  <= dec_status;
-      rd_word_r <= '0;
-    end
-    if (tt_r == TT_DATA) rd_word_r <= mem_rdata;
-  end
-
+  // The read data is in the memory output two cycles after the issue.
   ita_obs_tbl_port #(
       .TABLE(TBL_TRACE)
   ) u_tbl_port (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_tbl_req(i_tbl_req),
-      .o_tbl_rsp(o_tbl_rsp),
-      .o_start  (port_start),
-      .o_op     (req_op),
-      .o_index  (req_index),
-      .i_done   (tt_r == TT_RESP),
-      .i_status (status_r),
-      .i_rdata  (rd_word_r)
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_tbl_req (i_tbl_req),
+      .o_tbl_rsp (o_tbl_rsp),
+      .o_decode  (req_decode),
+      .o_op      (req_op),
+      .o_index   (req_index),
+      .i_status  (dec_status),
+      .o_rd_req  (rd_req),
+      .i_rd_grant(rd_issue),
+      .i_rd_valid(rd_pipe_r[1]),
+      .i_rd_data (TBL_DATA_W'(mem_rdata))
   );
 
   always_comb begin
@@ -518,10 +636,14 @@ module ita_obs_tracer #(
   if (!ita_is_pow2(QPP)) begin : g_check_qpp
     $error("%m: queues per port must be a power of two");
   end
+  if (MAX_COPIES >= 64) begin : g_check_copies
+    $error("%m: %0d copies do not fit the record's copies field", MAX_COPIES);
+  end
 
   // Fields of the observed records that the trace record does not hold.
   logic unused_fields;
-  assign unused_fields = ^{bus_r, parse_r, dec_r, pkt_r, deq_r, trig_r};
+  assign unused_fields = ^{bus_r, parse_r, dec_r, pkt_r, deq_r, trig_r, cpy_r, tx_r, tx_evt_r,
+                           em_r.valid, lpm_r.valid, adm_r.valid, edit_r.valid, req_decode};
 
 `ifndef SYNTHESIS
 
@@ -531,6 +653,14 @@ module ita_obs_tracer #(
   a_one_start :
   assert property (p_one_start)
   else $error("%m: two traces started in one cycle");
+
+  // A stage after the dequeue names the copy that was dequeued.
+  property p_tx_after_deq;
+    @(posedge i_clk) disable iff (!i_rst_n) hit_tx || hit_edit |-> w0_r.stages[TR_STAGE_DEQ];
+  endproperty
+  a_tx_after_deq :
+  assert property (p_tx_after_deq)
+  else $error("%m: editor or egress stage before the dequeue");
 `endif
 
 endmodule

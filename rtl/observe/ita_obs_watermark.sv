@@ -8,7 +8,8 @@
 // rdata[31:0] cells, [63:32] bytes. A read returns the maximum including the cycle of the read
 // and restarts that watermark from the occupancy of that cycle, so no peak is lost.
 // Latency: occupancy to queue watermark two cycles, to a port one tree later, to the buffer
-// one more tree later; table response four cycles after the request. Handshakes: pulses.
+// one more tree later; table response four cycles after the request (ita_obs_tbl_port: take,
+// decode, read, response). Handshakes: pulses.
 module ita_obs_watermark #(
     parameter  ita_pkg::ita_cfg_t CFG     = ita_pkg::ITA_CFG_EDGE_SWITCH,
     localparam int unsigned       NQ      = ita_pkg::ita_num_queues(CFG),
@@ -37,13 +38,6 @@ module ita_obs_watermark #(
   localparam logic [TBL_INDEX_W-1:0] IDX_PORT = 24'h100;
   localparam logic [TBL_INDEX_W-1:0] IDX_BUFFER = 24'h200;
 
-  typedef enum logic [1:0] {
-    WS_IDLE   = 2'd0,
-    WS_DECODE = 2'd1,
-    WS_READ   = 2'd2,
-    WS_RESP   = 2'd3
-  } ita_wm_state_e;
-
   // ------------------------------------------------------------------------------------------
   // Declarations
   // ------------------------------------------------------------------------------------------
@@ -63,17 +57,13 @@ module ita_obs_watermark #(
   logic            [         NE-1:0][BW-1:0] max_bytes;
   logic            [         NE-1:0]         rd_clear;  // the table read restarts this entity
   // Table read.
-  ita_wm_state_e                             ws_r;
-  ita_wm_state_e                             ws_nxt;
-  logic                                      port_start;  // a table request taken
+  logic                                      req_decode;
   ita_tbl_op_e                               req_op;
   logic            [TBL_INDEX_W-1:0]         req_index;
+  logic                                      rd_req;
   ita_tbl_status_e                           dec_status;
   logic            [        E_W-1:0]         dec_entity;
-  ita_tbl_status_e                           status_r;
   logic            [        E_W-1:0]         entity_r;
-  logic            [         CW-1:0]         rd_cells_r;
-  logic            [         BW-1:0]         rd_bytes_r;
 
   // ------------------------------------------------------------------------------------------
   // Occupancy: registered queue values, port and buffer sums
@@ -157,7 +147,7 @@ module ita_obs_watermark #(
 
   always_comb begin
     rd_clear = '0;
-    if (ws_r == WS_READ && status_r == TBL_OK) rd_clear[entity_r] = 1'b1;
+    if (rd_req) rd_clear[entity_r] = 1'b1;
   end
 
   always_ff @(posedge i_clk) begin
@@ -193,49 +183,26 @@ module ita_obs_watermark #(
     end
   end
 
-  always_comb begin
-    ws_nxt = ws_r;
-    unique case (ws_r)
-      WS_IDLE:   if (port_start) ws_nxt = WS_DECODE;
-      WS_DECODE: ws_nxt = WS_READ;
-      WS_READ:   ws_nxt = WS_RESP;
-      WS_RESP:   ws_nxt = WS_IDLE;
-      default:   ws_nxt = WS_IDLE;
-    endcase
-  end
-
+  // The read is granted at once: the maximum of the grant cycle is returned and restarted.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ws_r <= WS_IDLE;
-    end else begin
-      ws_r <= ws_nxt;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (ws_r == WS_DECODE) begin
-      status_r <= dec_status;
-      entity_r <= dec_entity;
-    end
-    if (ws_r == WS_READ) begin
-      rd_cells_r <= max_cells[entity_r];
-      rd_bytes_r <= max_bytes[entity_r];
-    end
+    if (req_decode) entity_r <= dec_entity;
   end
 
   ita_obs_tbl_port #(
       .TABLE(TBL_WATERMARK)
   ) u_tbl_port (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_tbl_req(i_tbl_req),
-      .o_tbl_rsp(o_tbl_rsp),
-      .o_start  (port_start),
-      .o_op     (req_op),
-      .o_index  (req_index),
-      .i_done   (ws_r == WS_RESP),
-      .i_status (status_r),
-      .i_rdata  ({64'd0, 32'(rd_bytes_r), 32'(rd_cells_r)})
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_tbl_req (i_tbl_req),
+      .o_tbl_rsp (o_tbl_rsp),
+      .o_decode  (req_decode),
+      .o_op      (req_op),
+      .o_index   (req_index),
+      .i_status  (dec_status),
+      .o_rd_req  (rd_req),
+      .i_rd_grant(rd_req),
+      .i_rd_valid(rd_req),
+      .i_rd_data ({64'd0, 32'(max_bytes[entity_r]), 32'(max_cells[entity_r])})
   );
 
   // ------------------------------------------------------------------------------------------

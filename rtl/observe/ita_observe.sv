@@ -4,8 +4,9 @@
 // (ita_obs_watermark), the capture buffer (header staging ita_obs_cap_stage, trigger match
 // ita_obs_cap_match, recording ita_obs_capture), the packet tracer (ita_obs_tracer) and the
 // registers 0x0B00 - 0x0CFF (ita_obs_regs). Every input is an interface between other units,
-// observed at the top level. The counter freeze gates the events of the counters, the
-// histogram and the watermarks with one register, so all stop at one cycle boundary.
+// observed at the top level, or a registered trace tap of a unit. The counter freeze gates
+// the events of the counters, the histogram and the watermarks with one register, so all stop
+// at one cycle boundary.
 // The time base (core cycles since reset, modulo 2**24) counts as the queue manager's
 // enqueue timestamp does. The table responses of the parts are merged here (one at a time).
 // Latency: see the parts. Handshakes: observed interfaces; table access and events pulses.
@@ -48,6 +49,16 @@ module ita_observe #(
     input logic [BYTES_W-1:0] i_q_bytes[NQ],
     input logic i_deq_valid,
     input ita_pkg::ita_deq_desc_t i_deq,
+    // replicator copies, transmit reports and trace taps of the units, observed
+    input logic i_cpy_valid,
+    input logic i_cpy_ready,
+    input ita_pkg::ita_copy_req_t i_cpy,
+    input logic i_tx_valid,
+    input ita_pkg::ita_tx_done_t i_tx,
+    input ita_pkg::ita_trace_em_t i_trace_em,
+    input ita_pkg::ita_trace_lpm_t i_trace_lpm,
+    input ita_pkg::ita_trace_adm_t i_trace_adm,
+    input ita_pkg::ita_trace_edit_t i_trace_edit,
     // register port (0x0B00 - 0x0CFF) from the control unit
     input logic [ita_obs_pkg::OBS_ADDR_W-1:0] i_reg_addr,
     input logic i_reg_wr,
@@ -315,6 +326,15 @@ module ita_observe #(
       .i_pkt       (i_pkt),
       .i_deq_valid (i_deq_valid),
       .i_deq       (i_deq),
+      .i_cpy_take  (i_cpy_valid && i_cpy_ready),
+      .i_cpy       (i_cpy),
+      .i_tx_valid  (i_tx_valid),
+      .i_tx        (i_tx),
+      .i_tx_evt    (i_evt_tx),
+      .i_trace_em  (i_trace_em),
+      .i_trace_lpm (i_trace_lpm),
+      .i_trace_adm (i_trace_adm),
+      .i_trace_edit(i_trace_edit),
       .i_now       (now_r),
       .i_trig      (cap_trace),
       .i_trig_meta (cap_trig_meta),

@@ -29,6 +29,9 @@ module ita_queue_admit #(
     // J stage
     output logic o_admit,  // from the A registers
     output logic o_cpu,  // a CPU queue
+    output logic [OCC_W-1:0] o_q_occ,  // Q[q] as the rule compares it (trace tap)
+    output logic [OCC_W-1:0] o_thr,  // alpha * F (trace tap)
+    output logic o_dyn_off,  // the dynamic threshold is off (trace tap)
     input logic i_charge,  // J admitted and fired
     // discharge of a dequeued copy
     input logic i_dis_valid,
@@ -226,6 +229,9 @@ module ita_queue_admit #(
   assign port_ok   = $signed(CMP_W'(p_occ)) <= j_p_room_r;
   assign o_admit   = global_ok && (min_ok || (dyn_ok && port_ok));
   assign o_cpu     = j_cpu_r;
+  assign o_q_occ   = q_occ;
+  assign o_thr     = j_thr_r;
+  assign o_dyn_off = j_dyn_off_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -77,7 +77,9 @@ module ita_queue_manager #(
     output ita_pkg::ita_stat_evt_t o_evt_deq,
     // table access: TBL_QUEUE, TBL_DESC
     input ita_pkg::ita_tbl_req_t i_tbl_req,
-    output ita_pkg::ita_tbl_rsp_t o_tbl_rsp
+    output ita_pkg::ita_tbl_rsp_t o_tbl_rsp,
+    // trace tap: every admission outcome of J (registered)
+    output ita_pkg::ita_trace_adm_t o_trace_adm
 );
 
   import ita_pkg::*;
@@ -139,6 +141,9 @@ module ita_queue_manager #(
 
   logic                           adm_admit;
   logic                           adm_cpu;
+  logic          [     OCC_W-1:0] adm_q_occ;
+  logic          [     OCC_W-1:0] adm_thr;
+  logic                           adm_dyn_off;
   logic                           adm_charge;
   logic                           dis_valid;
   logic          [       NQW-1:0] dis_qid;
@@ -161,6 +166,9 @@ module ita_queue_manager #(
       .i_a_cells   (a_cells),
       .o_admit     (adm_admit),
       .o_cpu       (adm_cpu),
+      .o_q_occ     (adm_q_occ),
+      .o_thr       (adm_thr),
+      .o_dyn_off   (adm_dyn_off),
       .i_charge    (adm_charge),
       .i_dis_valid (dis_valid),
       .i_dis_qid   (dis_qid),
@@ -245,6 +253,36 @@ module ita_queue_manager #(
     rs_new.copy_info = j_r.copy_info;
     rs_new.frame_len = j_r.frame_len;
   end
+
+  // Trace tap: the admission outcome of a pair or copy to which admission applies.
+  logic           trace_adm_take;
+  ita_trace_adm_t trace_adm_r;
+
+  assign trace_adm_take = j_fire && j_wants_adm;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      trace_adm_r.valid <= 1'b0;
+    end else begin
+      trace_adm_r.valid <= trace_adm_take;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (trace_adm_take) begin
+      trace_adm_r.copy      <= j_r.copy;
+      trace_adm_r.tag       <= j_r.copy ? '0 : j_r.tag;
+      trace_adm_r.head_cell <= j_r.head_cell;
+      trace_adm_r.qid       <= ita_qid_t'(j_r.qid);
+      trace_adm_r.occupancy <= ADM_OCC_W'(adm_q_occ);
+      trace_adm_r.threshold <= ADM_OCC_W'(adm_thr);
+      trace_adm_r.dyn_off   <= adm_dyn_off;
+      trace_adm_r.kept      <= j_keep;
+      trace_adm_r.reason    <= j_keep ? DROP_NONE : j_reason;
+    end
+  end
+
+  assign o_trace_adm = trace_adm_r;
 
   // ------------------------------------------------------------------------------------------
   // Reference sets, and the enqueues and releases that wait for them

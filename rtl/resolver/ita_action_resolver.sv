@@ -59,7 +59,10 @@ module ita_action_resolver
     // decisions to the queue manager
     output logic                              o_dec_valid,
     input  logic                              i_dec_ready,
-    output ita_decision_t                     o_dec
+    output ita_decision_t                     o_dec,
+    // trace taps to the packet tracer (registered)
+    output ita_trace_em_t                     o_trace_em,
+    output ita_trace_lpm_t                    o_trace_lpm
 );
 
   localparam int unsigned EM_LAT = RES_EM_LATENCY;
@@ -438,9 +441,25 @@ module ita_action_resolver
   assign o_learn_valid = learn_valid_r;
   assign o_learn       = learn_r;
 
-  // The source index and the ingress port echo are for later users (aging, tracing).
-  logic unused_rsp;
-  assign unused_rsp = ^i_em_rsp.src_index;
+  // Trace tap: the exact-match response of a frame with the trace flag that looked up.
+  ita_trace_em_t trace_em_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      trace_em_r.valid <= 1'b0;
+    end else begin
+      trace_em_r.valid <= i_em_rsp_valid && ctx_m.trace;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_em_rsp_valid && ctx_m.trace) begin
+      trace_em_r.tag <= ctx_m.tag;
+      trace_em_r.rsp <= i_em_rsp;
+    end
+  end
+
+  assign o_trace_em = trace_em_r;
 
   // ------------------------------------------------------------------------------------------
   // Decision FIFO
@@ -495,7 +514,8 @@ module ita_action_resolver
       .o_ed_entry     (o_ed_entry),
       .i_tbl_req      (i_tbl_req),
       .o_tbl_rsp      (o_tbl_rsp),
-      .o_nh_ready     (o_nh_ready)
+      .o_nh_ready     (o_nh_ready),
+      .o_trace_lpm    (o_trace_lpm)
   );
 
   logic                dec_full;

@@ -39,7 +39,9 @@ module ita_res_route
     // next-hop table access
     input  ita_tbl_req_t                        i_tbl_req,
     output ita_tbl_rsp_t                        o_tbl_rsp,
-    output logic                                o_nh_ready
+    output logic                                o_nh_ready,
+    // trace tap: route response and next-hop entry of a traced frame at stage F (registered)
+    output ita_trace_lpm_t                      o_trace_lpm
 );
 
   localparam int unsigned CPU_PORT = ita_cpu_port(CFG);
@@ -191,14 +193,11 @@ module ita_res_route
         dec_rules = res_trap(routed_base, TRAP_NEXTHOP, ita_port_t'(CPU_PORT));
       end else if (nh_entry.action == NH_GROUP) begin
         // The group's list gives the ports, queues and edits of the copies; an NH_GROUP entry
-        // names its group in the low bits of its destination-MAC field.
+        // names its group in the low bits of its destination-MAC field. The decision keeps
+        // the routed flag and the next-hop index, and no VLAN or MPLS edit of its own.
         dec_rules = res_group(routed_base, nh_entry.dmac[MCAST_GROUP_W-1:0], last.vlan_queue);
         dec_rules.edit.l3_routed = 1'b1;
         dec_rules.edit.nexthop = rsp_r[2].nexthop;
-        dec_rules.edit.vlan_op = nh_entry.vlan_op;
-        dec_rules.edit.vlan_vid = nh_entry.vlan_vid;
-        dec_rules.edit.mpls_op = nh_entry.mpls_op;
-        dec_rules.edit.mpls_label = nh_entry.label0;
       end else if (nh_entry.action != NH_FORWARD) begin
         dec_rules = res_drop(routed_base, DROP_NEXTHOP);
       end else if (32'(nh_entry.port) == CPU_PORT) begin
@@ -220,6 +219,33 @@ module ita_res_route
 
   assign o_push = early_exit || valid_r[LONG-1];
   assign o_dec  = early_exit ? i_dec : dec_f;
+
+  // Trace tap: the route response and next-hop entry of a traced frame that looked up.
+  logic           trace_lpm_take;
+  ita_trace_lpm_t trace_lpm_r;
+
+  assign trace_lpm_take = valid_r[LONG-1] && last.dec.trace && last.route.routed
+                       && (last.route.trap == TRAP_NONE);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      trace_lpm_r.valid <= 1'b0;
+    end else begin
+      trace_lpm_r.valid <= trace_lpm_take;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (trace_lpm_take) begin
+      trace_lpm_r.tag       <= last.dec.tag;
+      trace_lpm_r.hit       <= rsp_r[2].hit;
+      trace_lpm_r.nexthop   <= rsp_r[2].hit ? rsp_r[2].nexthop : '0;
+      trace_lpm_r.nh_action <= rsp_r[2].hit ? nh_entry.action : NH_DROP;
+      trace_lpm_r.nh_port   <= rsp_r[2].hit ? nh_entry.port : '0;
+    end
+  end
+
+  assign o_trace_lpm = trace_lpm_r;
 
   // The packet editor reads the MAC, the second label and mpls_two by the next-hop index.
   logic unused_nh;

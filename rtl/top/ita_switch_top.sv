@@ -250,6 +250,11 @@ module ita_switch_top #(
   ita_stat_evt_t                              evt_enq;
   ita_stat_evt_t                              evt_deq;
   ita_stat_evt_t                              evt_tx;
+  // Trace taps of the units to the packet tracer
+  ita_trace_em_t                              trace_em;
+  ita_trace_lpm_t                             trace_lpm;
+  ita_trace_adm_t                             trace_adm;
+  ita_trace_edit_t                            trace_edit;
 
   // ------------------------------------------------------------------------------------------
   // Ingress aggregator
@@ -333,7 +338,9 @@ module ita_switch_top #(
       .o_ed_entry     (ed_entry),
       .o_dec_valid    (dec_valid),
       .i_dec_ready    (dec_ready),
-      .o_dec          (decision)
+      .o_dec          (decision),
+      .o_trace_em     (trace_em),
+      .o_trace_lpm    (trace_lpm)
   );
 
   ita_exact_match #(
@@ -494,7 +501,8 @@ module ita_switch_top #(
       .o_evt_enq     (evt_enq),
       .o_evt_deq     (evt_deq),
       .i_tbl_req     (tbl_req),
-      .o_tbl_rsp     (tbl_rsp_qm)
+      .o_tbl_rsp     (tbl_rsp_qm),
+      .o_trace_adm   (trace_adm)
   );
 
   // ------------------------------------------------------------------------------------------
@@ -536,7 +544,8 @@ module ita_switch_top #(
       .i_sched_cfg   (sched_cfg),
       .i_tbl_req     (tbl_req),
       .o_tbl_rsp     (tbl_rsp_egress),
-      .o_evt_tx      (evt_tx)
+      .o_evt_tx      (evt_tx),
+      .o_trace_edit  (trace_edit)
   );
 
   ita_replicator #(
@@ -666,7 +675,7 @@ module ita_switch_top #(
   );
 
   // Observability unit: counters, snapshot, histograms, watermarks, capture and tracer. It
-  // observes the interfaces between the other units; none of them carries logic for it.
+  // observes the interfaces between the other units and their registered trace taps.
   ita_observe #(
       .CFG(CFG)
   ) u_observe (
@@ -698,6 +707,15 @@ module ita_switch_top #(
       .i_q_bytes    (q_bytes),
       .i_deq_valid  (deq_valid),
       .i_deq        (deq_desc),
+      .i_cpy_valid  (cpy_valid),
+      .i_cpy_ready  (cpy_ready),
+      .i_cpy        (cpy),
+      .i_tx_valid   (done_valid),
+      .i_tx         (tx_done),
+      .i_trace_em   (trace_em),
+      .i_trace_lpm  (trace_lpm),
+      .i_trace_adm  (trace_adm),
+      .i_trace_edit (trace_edit),
       .i_reg_addr   (obs_reg_addr),
       .i_reg_wr     (obs_reg_wr),
       .i_reg_wdata  (obs_reg_wdata),
