@@ -5,6 +5,7 @@
 #include "ita_driver.h"
 
 #include <stddef.h>
+#include <string.h>
 
 #include "ita_regs.h"
 
@@ -1263,4 +1264,105 @@ int ita_trace_read(const ita_dev_t *dev, unsigned record, uint32_t words[4 * ITA
         }
     }
     return ITA_OK;
+}
+
+/* Bits lo .. lo + width - 1 (width at most 32) of 128-bit word w of a trace record. */
+static unsigned trace_bits(const uint32_t words[4 * ITA_TRACE_WORDS], unsigned w, unsigned lo,
+                           unsigned width)
+{
+    uint64_t pair;
+    unsigned part = lo / 32u;
+    unsigned shift = lo % 32u;
+    pair = words[4u * w + part];
+    if (part < 3u) {
+        pair |= (uint64_t)words[4u * w + part + 1u] << 32;
+    }
+    pair >>= shift;
+    return (unsigned)(pair & ((width >= 32u) ? 0xFFFFFFFFull : ((1ull << width) - 1u)));
+}
+
+void ita_trace_decode(const uint32_t words[4 * ITA_TRACE_WORDS], ita_trace_record_t *rec)
+{
+    unsigned i;
+    memset(rec, 0, sizeof(*rec));
+    rec->tag = trace_bits(words, 0, 0, 12);
+    rec->seq = trace_bits(words, 0, 12, 8);
+    rec->stages = trace_bits(words, 0, 20, 11);
+    rec->by_trigger = trace_bits(words, 0, 31, 1);
+    rec->verdict = trace_bits(words, 0, 32, 3);
+    rec->agg_port = trace_bits(words, 0, 35, 4);
+    rec->agg_lane = trace_bits(words, 0, 39, 3);
+    rec->agg_cycle = trace_bits(words, 0, 42, 24);
+    rec->frame_len = trace_bits(words, 0, 66, 11);
+    rec->presence = trace_bits(words, 1, 0, 11);
+    rec->malformed = trace_bits(words, 1, 11, 1);
+    rec->malformed_cause = trace_bits(words, 1, 12, 4);
+    rec->fragmented = trace_bits(words, 1, 16, 1);
+    rec->payload_offset = trace_bits(words, 1, 17, 8);
+    for (i = 0; i < 11u; i++) {
+        rec->hdr_offset[i] = (uint8_t)trace_bits(words, 1, 25u + 8u * i, 8);
+    }
+    rec->ip_proto = trace_bits(words, 1, 113, 8);
+    for (i = 0; i < 4u; i++) {
+        rec->src_ip[i] = words[4u * 2u + i];
+        rec->dst_ip[i] = words[4u * 3u + i];
+    }
+    rec->l4_src_port = trace_bits(words, 4, 0, 16);
+    rec->l4_dst_port = trace_bits(words, 4, 16, 16);
+    rec->parse_cycle = trace_bits(words, 4, 32, 24);
+    rec->em_dst_hit = trace_bits(words, 4, 56, 1);
+    rec->em_dst_port = trace_bits(words, 4, 57, 4);
+    rec->em_src_hit = trace_bits(words, 4, 61, 1);
+    rec->em_src_port = trace_bits(words, 4, 62, 4);
+    rec->em_src_index = trace_bits(words, 4, 66, 15);
+    rec->lpm_hit = trace_bits(words, 4, 81, 1);
+    rec->lpm_nexthop = trace_bits(words, 4, 82, 12);
+    rec->em_dst_index = trace_bits(words, 4, 94, 15);
+    rec->em_dst_mcast = trace_bits(words, 4, 109, 1);
+    rec->em_dst_group = trace_bits(words, 4, 110, 10);
+    rec->nh_action = trace_bits(words, 4, 120, 2);
+    rec->nh_port = trace_bits(words, 4, 122, 4);
+    rec->action = trace_bits(words, 5, 0, 2);
+    rec->dst_port = trace_bits(words, 5, 2, 4);
+    rec->queue = trace_bits(words, 5, 6, 3);
+    rec->mcast = trace_bits(words, 5, 9, 1);
+    rec->mcast_group = trace_bits(words, 5, 10, 10);
+    rec->mirror = trace_bits(words, 5, 20, 1);
+    rec->mirror_port = trace_bits(words, 5, 21, 4);
+    rec->drop_reason = trace_bits(words, 5, 25, 5);
+    rec->trap_reason = trace_bits(words, 5, 30, 4);
+    rec->l3_routed = trace_bits(words, 5, 34, 1);
+    rec->nexthop = trace_bits(words, 5, 35, 12);
+    rec->dec_cycle = trace_bits(words, 5, 47, 24);
+    rec->head_cell = trace_bits(words, 5, 71, 14);
+    rec->cells = trace_bits(words, 5, 85, 5);
+    rec->aborted = trace_bits(words, 5, 90, 1);
+    rec->abort_reason = trace_bits(words, 5, 91, 5);
+    rec->stored_cycle = trace_bits(words, 5, 96, 24);
+    rec->qid = trace_bits(words, 6, 0, 7);
+    rec->enq_cycle = trace_bits(words, 6, 7, 24);
+    rec->deq_cycle = trace_bits(words, 6, 64, 24);
+    rec->latency = trace_bits(words, 6, 88, 24);
+    rec->copy = trace_bits(words, 6, 112, 1);
+    rec->deq_mirror = trace_bits(words, 6, 113, 1);
+    rec->copies = trace_bits(words, 6, 114, 6);
+    rec->egress_port = trace_bits(words, 7, 0, 4);
+    rec->tx_cycle = trace_bits(words, 7, 4, 24);
+    rec->tx_len = trace_bits(words, 7, 28, 11);
+    rec->ed_mac = trace_bits(words, 7, 39, 1);
+    rec->ed_ttl = trace_bits(words, 7, 40, 1);
+    rec->ed_cksum = trace_bits(words, 7, 41, 1);
+    rec->ed_vlan_push = trace_bits(words, 7, 42, 1);
+    rec->ed_vlan_pop = trace_bits(words, 7, 43, 1);
+    rec->ed_vlan_rewrite = trace_bits(words, 7, 44, 1);
+    rec->ed_untag = trace_bits(words, 7, 45, 1);
+    rec->ed_mpls_op = trace_bits(words, 7, 46, 2);
+    rec->ed_mpls_push = trace_bits(words, 7, 48, 2);
+    rec->ed_len = trace_bits(words, 7, 50, 11);
+    rec->adm_qid = trace_bits(words, 7, 61, 7);
+    rec->adm_occupancy = trace_bits(words, 7, 68, 18);
+    rec->adm_threshold = trace_bits(words, 7, 86, 18);
+    rec->adm_dyn_off = trace_bits(words, 7, 104, 1);
+    rec->adm_kept = trace_bits(words, 7, 105, 1);
+    rec->adm_reason = trace_bits(words, 7, 106, 5);
 }

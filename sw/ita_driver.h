@@ -474,6 +474,56 @@ int ita_trace_status(const ita_dev_t *dev, ita_trace_status_t *status);
 int ita_trace_read(const ita_dev_t *dev, unsigned record,
                    uint32_t words[4 * ITA_TRACE_WORDS]);
 
+/* A trace record's fields (observability chapter, TBL_TRACE layout); a stage's fields are zero
+ * unless its bit of stages is set. */
+#define ITA_TRACE_STAGE_AGG 0u
+#define ITA_TRACE_STAGE_PARSE 1u
+#define ITA_TRACE_STAGE_EM 2u
+#define ITA_TRACE_STAGE_LPM 3u
+#define ITA_TRACE_STAGE_RESOLVE 4u
+#define ITA_TRACE_STAGE_BUFFER 5u
+#define ITA_TRACE_STAGE_ADM 6u
+#define ITA_TRACE_STAGE_DEQ 7u
+#define ITA_TRACE_STAGE_REPL 8u
+#define ITA_TRACE_STAGE_EDIT 9u
+#define ITA_TRACE_STAGE_EGRESS 10u
+enum {
+    ITA_TRACE_SENT = 1,        /* the dequeued copy was transmitted */
+    ITA_TRACE_DROPPED = 2,     /* dropped by the action resolver */
+    ITA_TRACE_ABORTED = 3,     /* aborted by the buffer manager */
+    ITA_TRACE_TIMEOUT = 4,     /* not transmitted within the timeout */
+    ITA_TRACE_REFUSED = 5,     /* refused at admission */
+    ITA_TRACE_NO_COPY = 6      /* the replicator made no copy */
+};
+typedef struct {
+    /* word 0: identity, stages, verdict, aggregator */
+    unsigned tag, seq, stages, by_trigger, verdict;
+    unsigned agg_port, agg_lane, agg_cycle, frame_len;
+    /* word 1 to 4: parser */
+    unsigned presence, malformed, malformed_cause, fragmented, payload_offset;
+    uint8_t hdr_offset[11];
+    unsigned ip_proto;
+    uint32_t src_ip[4], dst_ip[4]; /* [0] holds bits 31:0 (IPv4) */
+    unsigned l4_src_port, l4_dst_port, parse_cycle;
+    /* word 4: exact match, prefix match and next hop */
+    unsigned em_dst_hit, em_dst_port, em_dst_index, em_dst_mcast, em_dst_group;
+    unsigned em_src_hit, em_src_port, em_src_index;
+    unsigned lpm_hit, lpm_nexthop, nh_action, nh_port;
+    /* word 5: resolver and buffer */
+    unsigned action, dst_port, queue, mcast, mcast_group, mirror, mirror_port;
+    unsigned drop_reason, trap_reason, l3_routed, nexthop, dec_cycle;
+    unsigned head_cell, cells, aborted, abort_reason, stored_cycle;
+    /* word 6: dequeue and replication */
+    unsigned qid, enq_cycle, deq_cycle, latency, copy, deq_mirror, copies;
+    /* word 7: egress, editor, admission */
+    unsigned egress_port, tx_cycle, tx_len;
+    unsigned ed_mac, ed_ttl, ed_cksum, ed_vlan_push, ed_vlan_pop, ed_vlan_rewrite, ed_untag;
+    unsigned ed_mpls_op, ed_mpls_push, ed_len;
+    unsigned adm_qid, adm_occupancy, adm_threshold, adm_dyn_off, adm_kept, adm_reason;
+} ita_trace_record_t;
+/* Decodes the words of ita_trace_read. */
+void ita_trace_decode(const uint32_t words[4 * ITA_TRACE_WORDS], ita_trace_record_t *rec);
+
 #ifdef __cplusplus
 }
 #endif
