@@ -482,13 +482,16 @@ Substitutions
 Observability unit
 ------------------
 
-* The packet tracer records no exact-match, prefix-match, admission (occupancy, threshold,
-  verdict), replication or editor fields: the interfaces it observes carry no packet tag for
-  them (the lookup responses, the statistics events). The record reserves the fields and its
-  stage mask leaves their bits clear.
-* A frame dropped at admission leaves its trace open until ``TRACE_TIMEOUT`` (verdict 4,
-  "not dequeued within the timeout"): no observed interface reports the admission verdict
-  with a tag. While a trace waits, every other traced frame is counted as missed.
+* A traced frame handed to the replicator whose copies are all refused at admission leaves its
+  trace open until ``TRACE_TIMEOUT`` (verdict 4): the tracer records the first copy's admission
+  only and does not count the refusals against the number of copies. While a trace waits,
+  every other traced frame is counted as missed.
+* The editor and egress stages of a trace are recognised by the dequeued copy's head cell and
+  egress port: should a packet send two copies to one port (a mirror copy to a member port of
+  its group), the first of the two to reach the editor is recorded, whichever was dequeued.
+* A trace of the capture trigger frame records no exact-match or prefix-match stage, and no
+  admission stage when the admission came before the trigger (the trigger is decided after the
+  decision).
 * A trace of the capture trigger frame whose stored record passed before the trigger
   recognises its dequeue by queue, ingress port and frame length only; another frame with the
   same three dequeued first is taken for it.

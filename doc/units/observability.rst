@@ -39,6 +39,7 @@ File                         Contents
 ``ita_obs_cap_match.sv``     trigger key, match and mask of the parsed fields and the decision
 ``ita_obs_capture.sv``       capture modes, capture memory, ``TBL_CAPTURE``
 ``ita_obs_tracer.sv``        trace record assembly and store, ``TBL_TRACE``
+``ita_obs_tbl_port.sv``      table-access port and read sequencer of each of the four tables
 ``ita_stats_*.sv``           counters and snapshot (:doc:`statistics`)
 ===========================  ================================================================
 
@@ -305,9 +306,10 @@ computes, valid for one cycle, and adds no logic to the unit's datapath:
 =========================  ==============================================================
 Tap (unit, signal)         Valid, and what it carries
 =========================  ==============================================================
-exact match                the resolver's bridged merge of a frame with the trace flag
-(``ita_action_resolver``,  (``ita_parse_result_t.inject.trace``) that issued an
-``o_trace_em``)            exact-match request: tag; the response's destination hit, port,
+exact match                the resolver's bridged merge (the merge every packet passes,
+(``ita_action_resolver``,  routed or not) of a frame with the trace flag
+``o_trace_em``)            (``ita_parse_result_t.inject.trace``) that issued an
+                           exact-match request: tag; the response's destination hit, port,
                            group entry flag, group and entry index, source hit, port and
                            entry index
 prefix match               stage F of the routed path for a routed frame with the trace flag
@@ -483,7 +485,11 @@ w     Bits      Field                Meaning
 7     60:50     ed_len               edited length decided at step 0
 7     67:61     adm_qid              queue of the admission
 7     85:68     adm_occupancy        ``Q[q]`` compared by the rule (cells)
-7     103:86    adm_threshold        ``alpha * F`` compared by the rule (cells, 18 bits)
+7     103:86    adm_threshold        ``alpha * F`` compared by the rule (cells): the rule's
+                                     shift of ``F`` for every code ``a`` of ``ALPHA[q]``
+                                     (``F << (a - 6)`` for ``a >= 6``, ``F >> (6 - a)``
+                                     below), modulo 2^18, also when the code switches the
+                                     threshold off
 7     104       adm_dyn_off          the dynamic threshold is off (``ALPHA[q] >= 10``)
 7     105       adm_kept             admitted
 7     110:106   adm_reason           ``ita_drop_reason_e`` of a refusal, else ``DROP_NONE``
@@ -564,7 +570,19 @@ staging: the bus word is registered, the per-column lane select, row and enable 
 into registers, then written. Capture: decision registered; FIFO head and staging read; match
 combined; recording decision and write index; memory write. Histogram: delay subtract, base
 subtract, shift and clamp, one stage each, then the bank. Watermarks: compare and update in one
-stage per queue; adder trees one add per stage.
+stage per queue; adder trees one add per stage. Tracer: every report and tap registered on
+arrival, then compared with the trace's tag, head cell or port (one compare of at most 14 bits
+per stage) into the record registers; the taps in the units are registers loaded from values
+the unit already computes.
+
+Table access: ``TBL_CAPTURE``, ``TBL_TRACE``, ``TBL_WATERMARK`` and ``TBL_HIST`` each have an
+instance of one sequencer (``ita_obs_tbl_port``): take the request (cycle 0), decode (cycle 1:
+the table's status for the operation and index, a refusal answered in cycle 2), request one
+read and hold it until the table grants it (a memory in a cycle without a record write, the
+histogram bank in an idle slot; the watermarks and the snapshot bins at once), take the read
+data when the table marks it valid, answer in the next cycle. The table supplies only its
+decode, its grant and its data; the port's assertions check one request at a time, a grant
+only for a held request, a request held until granted and a one-cycle response.
 
 Parameters and checks
 ---------------------
