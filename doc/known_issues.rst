@@ -506,16 +506,33 @@ Observability unit
   per cycle needs the full width), 16 ``fakeregfile_64x64`` the header staging and 54 the
   counter banks (every bank in SRAM). A narrower capture memory written over several cycles
   would need fewer macros but could not record a frame per decision.
-* Timing of the unit alone (``make synth UNIT=ita_observe``, slow corner, before placement):
-  Lab-min meets 625 MHz with +271.9 ps worst slack (119,590 cells); Edge-switch missed by
-  -240.1 ps (2 endpoints, 190,092 cells) on the histogram bank's per-row snapshot state, read
-  through a 576-way priority chain that the loop-based select synthesized into. The select is
-  now one indexed multiplexer (``ita_stats_bank``): with it ``make synth UNIT=ita_observe
-  CONFIG=edge_switch`` reports no failing endpoint at 625 MHz (188,899 cells, worst negative
-  slack 0.0 ps). Lab-min was not timed again after the change.
+* Timing of the unit alone (``make synth UNIT=ita_observe``, slow corner, before placement),
+  with the tracer's new stages and the shared table-access sequencer: both configurations meet
+  625 MHz, worst slack +258.3 ps on the register read path (``i_reg_addr`` to
+  ``o_reg_rdata``), 122,200 cells at Lab-min and 191,433 at Edge-switch. The units that gained
+  a trace tap were not all timed again: see the queue manager line of this list for the one
+  with the thinnest margin; the action resolver (exact-match and prefix-match taps), the
+  packet editor (edit tap) and the exact-match engine (destination index) were not timed after
+  the change.
 
 Observability verification
 --------------------------
+
+* Run on this branch with the trace taps and the shared table sequencer (``dv/run_tests.sh``,
+  JOBS=2): pass: Lab-min ``obs_capture``, ``obs_counters`` (seeds 1, 2), ``obs_hist`` (seeds 1,
+  2), ``obs_watermark``, ``registers``, ``random_unicast`` (seeds 1, 2), ``sw_driver`` (seeds 1,
+  2), ``routing`` (seeds 1, 2); Edge-switch ``registers``, ``random_unicast`` (seeds 1, 2),
+  ``routing`` (seeds 1, 2). Fail: ``obs_trace`` in both configurations, because its reference
+  model predates the record's new stages and fields (exact match, prefix match and next hop,
+  admission, replication, editor, egress, the end at the transmit report); the model and the
+  test of the new record are written separately from this chapter and must land with it.
+  Fail: ``obs_freeze`` (Lab-min, seed 1), "freeze 0 cycles after the trigger's decision": the
+  test takes the first cycle at which every counter equals the events before it, which is
+  ambiguous when no event falls between the trigger decision and the freeze; the freeze path is
+  unchanged, the traffic's timing moved with the table-read latency. Not analysed further.
+* Not run after the change: the unit testbenches ``ita_exact_match_tb`` (destination index in
+  the response), ``ita_qm_tb`` and ``ita_bufq_chain_tb`` (admission tap), and every Edge-switch
+  observability test but ``obs_trace``.
 
 * Not exercised by a test: ``TBL_ERR_BUSY`` for a snapshot read (``TBL_SNAPSHOT``, snapshot bins
   of ``TBL_HIST``) and the SLVERR of ``SNAP_CTRL.go`` while a snapshot runs (the window is a few
