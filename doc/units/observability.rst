@@ -600,15 +600,11 @@ Lint: Verilator ``-Wall --lint-only`` and slang on the top level in both shipped
 configurations, behavioural and with the macro models, and Verible's format check on the
 unit's files. The unit has no testbench of its own; its tests are top-level tests with the
 reference model, written from this chapter (test plan, ``obs_*`` in ``dv/tests.list``).
-Run on this design (before the counter bank's last multiplexer change, which has no
-functional effect): Lab-min ``obs_capture``, ``obs_counters`` (seeds 1 and 2), ``obs_hist``
-(seed 1) and ``counters`` pass; Edge-switch ``obs_trace``, ``registers``, ``counters`` and
-``random_unicast`` (seeds 1 and 2) pass; ``obs_watermark`` fails in both configurations on its own expectation of a non-zero
-buffer watermark after its first phase, with the design and the model agreeing on every read
-(known issues). The other runs of the suite's observability, register, driver and random
-tests had not completed when this was written.
+Runs of the suite after the trace taps and the shared table sequencer are listed in the known
+issues (observability verification): the observability, register, driver, routing and random
+tests that ran pass but ``obs_trace``, whose model predates the record's new fields, and
+``obs_freeze``.
 
-Timing (``make synth UNIT=...``, slow corner, before placement): ``ita_observe`` at Lab-min
-+271.9 ps (119,590 cells); at Edge-switch -240.1 ps on two endpoints of the histogram bank
-(190,092 cells) before the bank's per-row state select became one indexed multiplexer, after
-which ``ita_obs_hist`` alone at Edge-switch meets the clock with +595.6 ps.
+Timing (``make synth UNIT=ita_observe``, slow corner, before placement): 625 MHz met in both
+configurations, worst slack +258.3 ps on the register read path, 122,200 cells at Lab-min and
+191,433 at Edge-switch.
