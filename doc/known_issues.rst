@@ -510,8 +510,10 @@ Observability unit
   with the tracer's new stages and the shared table-access sequencer: both configurations meet
   625 MHz, worst slack +258.3 ps on the register read path (``i_reg_addr`` to
   ``o_reg_rdata``), 122,200 cells at Lab-min and 191,433 at Edge-switch. The units that gained
-  a trace tap were not all timed again: see the queue manager line of this list for the one
-  with the thinnest margin; the action resolver (exact-match and prefix-match taps), the
+  a trace tap were not all timed again: the queue manager (admission tap), the one with the
+  thinnest margin, meets 625 MHz at Edge-switch with +35.6 ps (``make synth
+  UNIT=ita_queue_manager CONFIG=edge_switch``, 184,430 cells, the decision input into the
+  admission's occupancy registers); the action resolver (exact-match and prefix-match taps), the
   packet editor (edit tap) and the exact-match engine (destination index) were not timed after
   the change.
 
@@ -530,9 +532,11 @@ Observability verification
   test takes the first cycle at which every counter equals the events before it, which is
   ambiguous when no event falls between the trigger decision and the freeze; the freeze path is
   unchanged, the traffic's timing moved with the table-read latency. Not analysed further.
-* Not run after the change: the unit testbenches ``ita_exact_match_tb`` (destination index in
-  the response), ``ita_qm_tb`` and ``ita_bufq_chain_tb`` (admission tap), and every Edge-switch
-  observability test but ``obs_trace``.
+* Unit testbenches after the change: ``ita_exact_match_tb`` (Edge-switch and Lab-min
+  behavioural, Lab-min with the macro models, seeds 1 and 2), ``ita_qm_tb`` (Lab-min
+  behavioural and macro, seeds 1 and 2) and every ``ita_bufq_chain_tb`` line pass; the
+  Edge-switch ``ita_qm_tb`` runs had not completed. Not run after the change: every Edge-switch
+  observability test but ``obs_trace``, ``make elab``.
 
 * Not exercised by a test: ``TBL_ERR_BUSY`` for a snapshot read (``TBL_SNAPSHOT``, snapshot bins
   of ``TBL_HIST``) and the SLVERR of ``SNAP_CTRL.go`` while a snapshot runs (the window is a few
