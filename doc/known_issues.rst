@@ -533,9 +533,10 @@ Observability verification
   ambiguous when no event falls between the trigger decision and the freeze; the freeze path is
   unchanged, the traffic's timing moved with the table-read latency. Not analysed further.
 * Unit testbenches after the change: ``ita_exact_match_tb`` (Edge-switch and Lab-min
-  behavioural, Lab-min with the macro models, seeds 1 and 2), ``ita_qm_tb`` (Lab-min
-  behavioural and macro, seeds 1 and 2) and every ``ita_bufq_chain_tb`` line pass; the
-  Edge-switch ``ita_qm_tb`` runs had not completed. Not run after the change: every Edge-switch
+  behavioural, Lab-min with the macro models, seeds 1 and 2), ``ita_qm_tb`` (the same three
+  builds, seeds 1 and 2) and every ``ita_bufq_chain_tb`` line pass (42 of the 45 runs of
+  this selection pass; the three failures are the ``obs_trace`` and ``obs_freeze`` runs
+  above). Not run after the change: every Edge-switch
   observability test but ``obs_trace``, ``make elab``.
 
 * Not exercised by a test: ``TBL_ERR_BUSY`` for a snapshot read (``TBL_SNAPSHOT``, snapshot bins
