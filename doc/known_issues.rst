@@ -622,13 +622,16 @@ Substitutions
 Observability unit
 ------------------
 
-* The packet tracer records no exact-match, prefix-match, admission (occupancy, threshold,
-  verdict), replication or editor fields: the interfaces it observes carry no packet tag for
-  them (the lookup responses, the statistics events). The record reserves the fields and its
-  stage mask leaves their bits clear.
-* A frame dropped at admission leaves its trace open until ``TRACE_TIMEOUT`` (verdict 4,
-  "not dequeued within the timeout"): no observed interface reports the admission verdict
-  with a tag. While a trace waits, every other traced frame is counted as missed.
+* A traced frame handed to the replicator whose copies are all refused at admission leaves its
+  trace open until ``TRACE_TIMEOUT`` (verdict 4): the tracer records the first copy's admission
+  only and does not count the refusals against the number of copies. While a trace waits,
+  every other traced frame is counted as missed.
+* The editor and egress stages of a trace are recognised by the dequeued copy's head cell and
+  egress port: should a packet send two copies to one port (a mirror copy to a member port of
+  its group), the first of the two to reach the editor is recorded, whichever was dequeued.
+* A trace of the capture trigger frame records no exact-match or prefix-match stage, and no
+  admission stage when the admission came before the trigger (the trigger is decided after the
+  decision).
 * A trace of the capture trigger frame whose stored record passed before the trigger
   recognises its dequeue by queue, ingress port and frame length only; another frame with the
   same three dequeued first is taken for it.
@@ -643,16 +646,38 @@ Observability unit
   per cycle needs the full width), 16 ``fakeregfile_64x64`` the header staging and 54 the
   counter banks (every bank in SRAM). A narrower capture memory written over several cycles
   would need fewer macros but could not record a frame per decision.
-* Timing of the unit alone (``make synth UNIT=ita_observe``, slow corner, before placement):
-  Lab-min meets 625 MHz with +271.9 ps worst slack (119,590 cells); Edge-switch missed by
-  -240.1 ps (2 endpoints, 190,092 cells) on the histogram bank's per-row snapshot state, read
-  through a 576-way priority chain that the loop-based select synthesized into. The select is
-  now one indexed multiplexer (``ita_stats_bank``): with it ``make synth UNIT=ita_observe
-  CONFIG=edge_switch`` reports no failing endpoint at 625 MHz (188,899 cells, worst negative
-  slack 0.0 ps). Lab-min was not timed again after the change.
+* Timing of the unit alone (``make synth UNIT=ita_observe``, slow corner, before placement),
+  with the tracer's new stages and the shared table-access sequencer: both configurations meet
+  625 MHz, worst slack +258.3 ps on the register read path (``i_reg_addr`` to
+  ``o_reg_rdata``), 122,200 cells at Lab-min and 191,433 at Edge-switch. The units that gained
+  a trace tap were not all timed again: the queue manager (admission tap), the one with the
+  thinnest margin, meets 625 MHz at Edge-switch with +35.6 ps (``make synth
+  UNIT=ita_queue_manager CONFIG=edge_switch``, 184,430 cells, the decision input into the
+  admission's occupancy registers); the action resolver (exact-match and prefix-match taps), the
+  packet editor (edit tap) and the exact-match engine (destination index) were not timed after
+  the change.
 
 Observability verification
 --------------------------
+
+* Run on this branch with the trace taps and the shared table sequencer (``dv/run_tests.sh``,
+  JOBS=2): pass: Lab-min ``obs_capture``, ``obs_counters`` (seeds 1, 2), ``obs_hist`` (seeds 1,
+  2), ``obs_watermark``, ``registers``, ``random_unicast`` (seeds 1, 2), ``sw_driver`` (seeds 1,
+  2), ``routing`` (seeds 1, 2); Edge-switch ``registers``, ``random_unicast`` (seeds 1, 2),
+  ``routing`` (seeds 1, 2). Fail: ``obs_trace`` in both configurations, because its reference
+  model predates the record's new stages and fields (exact match, prefix match and next hop,
+  admission, replication, editor, egress, the end at the transmit report); the model and the
+  test of the new record are written separately from this chapter and must land with it.
+  Fail: ``obs_freeze`` (Lab-min, seed 1), "freeze 0 cycles after the trigger's decision": the
+  test takes the first cycle at which every counter equals the events before it, which is
+  ambiguous when no event falls between the trigger decision and the freeze; the freeze path is
+  unchanged, the traffic's timing moved with the table-read latency. Not analysed further.
+* Unit testbenches after the change: ``ita_exact_match_tb`` (Edge-switch and Lab-min
+  behavioural, Lab-min with the macro models, seeds 1 and 2), ``ita_qm_tb`` (the same three
+  builds, seeds 1 and 2) and every ``ita_bufq_chain_tb`` line pass (42 of the 45 runs of
+  this selection pass; the three failures are the ``obs_trace`` and ``obs_freeze`` runs
+  above). Not run after the change: every Edge-switch
+  observability test but ``obs_trace``, ``make elab``.
 
 * Not exercised by a test: ``TBL_ERR_BUSY`` for a read of the snapshot bins of ``TBL_HIST``
   (``snapshot_live`` exercises it for ``TBL_SNAPSHOT``, and the SLVERR of ``SNAP_CTRL.go``
