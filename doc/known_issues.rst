@@ -64,7 +64,6 @@ Missed targets and failing tests
 Features not built yet
 ----------------------
 
-* A deeper cuckoo search for a 97 % MAC table fill.
 * ``make pnr`` is not implemented (it fails with a message); ``make mutants`` runs, but its
   table of deliberate test bugs (``dv/mutants/mutants.tsv``) is empty in this release, so it
   fails; ``make coverage`` is implemented and was run on a part of the suite only (89.6 % of
@@ -199,11 +198,13 @@ Throughput limits found by computation (not measured)
 Weaknesses of the design
 ------------------------
 
-* Coding standard: modules past its guide of about 600 lines of logic (counted without comments
-  and blank lines, assertions included): ``ita_em_ctrl`` 736, ``ita_ctrl_regfile`` 697 (with
-  the decode of the queue registers, which live in their own block ``ita_ctrl_qm_regs``); they
-  are to be split by function (``ita_queue_manager`` was split into ``ita_queue_join``,
-  ``ita_queue_refset``, ``ita_queue_flush`` and a 557-line top). The shared package ``ita_pkg``
+* Coding standard: a module past its guide of about 600 lines of logic (counted without
+  comments and blank lines, assertions included): ``ita_ctrl_regfile`` 761 (951 lines in all,
+  with the decode of the queue registers, which live in their own block ``ita_ctrl_qm_regs``);
+  it is to be split by function (``ita_queue_manager`` was split into ``ita_queue_join``,
+  ``ita_queue_refset``, ``ita_queue_flush`` and a 557-line top; the exact-match sequencer
+  ``ita_em_ctrl``, 739 before, into ``ita_em_op_in``, ``ita_em_search``,
+  ``ita_em_learn_rules`` and a 556-line ``ita_em_ctrl``). The shared package ``ita_pkg``
   (698 lines) holds types and constant functions only.
 
 * Exact match: table accesses, learns and age steps use idle lookup slots only; under a lookup
@@ -213,19 +214,19 @@ Weaknesses of the design
   frame asks again. A source hit of a lookup in flight while its entry is moved may set the hit
   bit of the old place. A source hit between an age step's hit-bit read and its deletion is
   lost with the entry (the station is learned again by its next frame).
-* Exact match: the MAC table fill at the first failed insert stays at the two-move cuckoo
-  search (95.0 % for random keys at Edge-switch, above the requirements' 90 % but below the 97 %
-  asked of this work: a deeper breadth-first search is not built). ``ita_em_ctrl`` is 879 lines
-  and the control unit's ``ita_ctrl_regfile`` 744, past the 600-line guide of the coding
-  standard (learn rules, age step, and every unit's registers); the driver still packs the MAC
-  entry itself.
+* Exact match: the driver still packs the MAC entry itself.
+* Exact match: the breadth-first search of an insert that finds no path within three moves
+  probes all 170 nodes; in a nearly full table such an insert takes up to about 450 cycles
+  under lookups in half the cycles (``ita_em_fill_tb``), and a learn in that state holds the
+  sequencer as long, so learns queued behind it may find the learn queue full (counted).
 * Aging: the sweep visits every index, one probe per bucket entry, so an Edge-switch sweep
   takes about 132,000 cycles on an idle table (``ita_exact_match_tb``: 395,870 cycles for three
   back-to-back sweeps); probing a bucket once for its four ways would make it four times
   shorter. Both are far below the shortest age time of use (one second).
-* Exact match, Lab-min: fill at the first failed insert is 62 to 68 of 68 places over seeds 1
-  to 40 of ``ita_em_fill_tb`` (lowest 91.2 %), close to the 90 % bound; Edge-switch measures
-  95.0 %.
+* Exact match, Lab-min: fill at the first failed insert is 67 and 65 of 68 places (98.5 % and
+  95.6 %, seeds 1 and 7 of ``ita_em_fill_tb``); the small table varies from seed to seed, close
+  to the 90 % bound at its worst (62 of 68, 91.2 %, over seeds 1 to 40 with the two-move search;
+  not measured again over 40 seeds).
 * Buffer manager: a ``TBL_FREE_LIST`` entry read of a returned row waits for a cycle without a
   prefetch read of its bank's free list, a cell read for a cycle without an egress read of its
   bank; under continuous pops or reads of one bank it ends in the control unit's timeout

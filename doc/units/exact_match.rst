@@ -19,9 +19,12 @@ File                       Contents
 ``ita_em_buckets.sv``      bucket RAMs, pending rows, forwarding, clear sweep after reset
 ``ita_em_cam.sv``          overflow CAM, two compare ports
 ``ita_em_hitbits.sv``      hit bits: RAM for bucket entries, flops for CAM entries
-``ita_em_ctrl.sv``         control sequencer: request decode, operation states, responses
-``ita_em_place.sv``        placement datapath of the sequencer: probe rows, free places,
-                           cuckoo victims, the rows, CAM entry and hit bits a step writes
+``ita_em_ctrl.sv``         control sequencer: operation states, probes, hit-bit port, responses
+``ita_em_op_in.sv``        operation intake: table request latch and decode, operation start
+``ita_em_place.sv``        placement datapath: home probe rows, free places, the commit's
+                           deposit or CAM write
+``ita_em_search.sv``       breadth-first search of the insert: node table, probes, moves
+``ita_em_learn_rules.sv``  learn rules, learned-entry and event accounting
 ``ita_em_learn_in.sv``     learn input: duplicate filter, learn queue, loss counters
 ``ita_em_age.sv``          aging timer and sweep index
 ``ita_em_learn_stats.sv``  learn and age event counters, learned entries per port
@@ -279,41 +282,86 @@ the first that applies:
 1. Probe the key. If the key is in a bucket (lowest index first) or in the CAM, update that
    entry in place: a CPU insert writes the whole entry from ``wdata``; a learn
    changes the port of a non-static entry whose port differs and does nothing otherwise.
-2. The first free way of the sub-table 0 bucket, then of the sub-table 1 bucket.
-3. Bounded cuckoo search, at most two moves. For each entry ``v`` of the two full buckets in
-   index order (sub-table 0 ways 0-3, then sub-table 1 ways 0-3): probe ``v``'s key and look
-   at its alternate bucket ``A`` (in the other sub-table). If ``A`` has a free way, move ``v``
-   there and put the new entry in ``v``'s place. Otherwise, for each way ``w`` of ``A`` in
-   order: probe ``w``'s key and look at its alternate bucket ``B`` (in ``v``'s sub-table); if
-   ``B`` has a free way, move ``w`` to ``B``, ``v`` to ``w``'s place, and the new entry to
-   ``v``'s place. At most 8 + 32 victim probes.
+2. A free way of a home bucket: the home bucket with more free ways (sub-table 0 when both
+   have as many), its lowest free way. Filling the less loaded bucket first keeps the two
+   sub-tables level, so that fewer inserts need the search of step 3.
+3. Bounded breadth-first search for a free way, at most ``EM_SEARCH_DEPTH = 3`` moves
+   (``ita_em_search``, below). If a path is found, its moves are written and the new entry
+   takes the home place the path starts from.
 4. The lowest free CAM entry.
 5. Otherwise ``TBL_ERR_FULL`` (for a CPU insert) and an ``o_insert_fail`` pulse (CPU insert
    or learn). Nothing has been written.
 
-Bound: one home probe and at most 40 victim probes, one probe in flight at a time. A probe is
-a read through the lookup pipeline in an idle slot (stages 0 to 3, then one evaluation cycle),
-so the search is a sequence of pipelined reads, never a loop over a RAM; it takes about five
-cycles per probe without lookup traffic. The longest insert measured by the fill test (after
-the first one, which also waits for the clear sweep), from the request pulse to the response
-with lookups in half the cycles, is 267 to 274 cycles (``make test TESTS=ita_em_fill``, both
-configurations, seeds 1 and 7, printed as ``figure em_insert_cycles_max``), far below the
-control unit's table-access timeout of 4096 cycles.
+Breadth-first search
+~~~~~~~~~~~~~~~~~~~~
 
-The search only reads; the moves are written after a path has been found, the last one
-first:
+The search walks a tree of buckets. Level 0 holds the key's two home buckets (nodes 0 and
+1, the node number is the home sub-table). The children of a node are the alternate buckets
+of the four entries its row holds: way ``w`` of node ``n`` at level ``L`` gives node ``4n +
+w`` at level ``L + 1``, in the other sub-table. So level ``L`` has ``2 * 4^L`` nodes, a node's
+number spells its path (home sub-table, then one way per level), and the sub-table of a
+level-``L`` node is the home sub-table of its path, inverted for odd ``L``. A node with a
+free way at level ``L`` is a path of ``L`` moves: the entry on the path in each bucket moves
+to the next bucket, the last into the free way, and the new entry takes the freed way of the
+home bucket.
 
-* one move: in one deposit, ``A`` with ``v`` in its free way and ``v``'s home row with the new
-  entry in ``v``'s way (different sub-tables, visible in the same cycle);
-* two moves: first one deposit of ``B`` with ``w`` and ``A`` with ``v`` in ``w``'s way (``w`` is
-  never missing, ``v`` is now in two places), then, when sub-table ``v``'s pending register
-  is free again, ``v``'s home row with the new entry.
+* **Order.** Levels 0, 1, 2, 3 in turn, the nodes of a level in number order. The first node
+  in that order with a free way ends the search; a level is searched only when the levels
+  before it found none, so a path found is a shortest one, and of those the lowest numbered.
+* **Probes.** A node is read by a probe by bucket index (a probe by index reads the same
+  bucket in both sub-tables; the node's sub-table is kept). Probes of one level need nothing
+  from each other, so they enter the pipeline one per idle slot, several in flight; their rows
+  return in issue order two cycles after the slot, the node number travelling beside them in
+  a delay line of the search. The next level starts when every probe of the level has
+  returned.
+* **Children.** When a node's row returns (registered first, the timing rule for macro read
+  data), four hash units of the search compute the alternate buckets of its four entries (the
+  hash of the other sub-table, the same XOR matrices as the lookup) and write them into the
+  node table, one cycle later.
+* **Repeats.** A path must not hold a bucket twice (its moves would write one row from two
+  stale copies). With at most three moves the only possible repeat is a level-2 node equal to
+  the home bucket of its path (same sub-table; the level-3 node of a path has a free way and
+  all buckets before it are full, so it equals none of them). Such a node is marked dead when
+  it is written, and neither it nor its children are probed.
+* **Bounds.** At most 2 + 8 + 32 + 128 = 170 search probes and 3 reads of the path, each
+  probe in an idle slot; about 190 cycles without lookup traffic and about 350 with lookups in
+  half the cycles, far below the control unit's table-access timeout of 4096 cycles.
+  ``make test TESTS=ita_em_fill`` prints the longest insert as ``figure em_insert_cycles_max``.
+* **State.** The node table holds the bucket index and a dead bit of each node of levels 1 to
+  3 (168 entries of 12 bits at Edge-switch, 1,848 bits without the dead bits; 4 bits at
+  Lab-min) in flops; the delay line, the found node (number, level, free way), and the rows
+  and buckets of the path (four rows) are registers. No RAM is searched: every read is a probe
+  through the lookup pipeline.
 
-A lookup therefore never misses an entry during a move (the new place is written before, or
-together with, the erase of the old one), and a failed insert changes nothing. ``B`` is never
-``v``'s home bucket (that one is full) and ``A`` is in the other sub-table, so no row is
-deposited from a stale copy. Entries are relocated by inserts: software finds an entry by key
-(``SEARCH``) rather than by a remembered index.
+Moves
+~~~~~
+
+A path of ``k`` moves has buckets ``B0`` (home, sub-table ``s``) to ``Bk`` (the found node),
+entries ``e0`` to ``e(k-1)`` (``ej`` in way ``wj`` of ``Bj``) and the free way ``f`` of
+``Bk``. After the search the rows of ``B0`` to ``B(k-1)`` are read again by probes (their
+buckets come from the node table; only the sequencer writes the table, so they are the rows
+the search saw), and the row of ``Bk`` was kept when it was found. Then, from the last move to
+the first, one deposit each:
+
+* ``Bk`` with ``e(k-1)`` in way ``f``; then ``B(k-1)`` with ``e(k-2)`` in way ``w(k-1)``; ... ;
+  ``B1`` with ``e0`` in way ``w1``; each deposit waits for the pending register of its
+  sub-table, and sets the hit bit of the place it fills;
+* then, as in step 2, ``B0`` with the new entry in way ``w0`` (the row of ``B0`` probed in step
+  1 is still current: no move writes ``B0``).
+
+What a lookup sees while entries move: each deposit is part of the table from its own cycle
+on (read-after-write forwarding, "Idle-slot writes and read-after-write forwarding"). The
+deposit that writes ``ej`` into ``B(j+1)`` comes before the deposit that overwrites ``ej`` in
+``Bj``, so from the first deposit to the last every moved entry is in its old place, its new
+place or both, with the same contents: a lookup in flight, whatever its read cycle, finds it
+with its port, static bit and destination actions, and never sees half a row. Only the
+source index (and so the hit bit a source hit sets) may name the old place. The new entry
+is visible from the last deposit on, before the table response, and a failed search writes
+nothing. The requirements' corner case, a learn or a CPU write to the entry being looked up
+in the same cycle, follows the hazard rule: the lookup returns the entry as of its read
+cycle, the old one if its read cycle comes before the deposit, the new one from the deposit's
+cycle on. Entries are relocated by inserts: software finds an entry by key (``SEARCH``)
+rather than by a remembered index.
 
 Measured fill
 ~~~~~~~~~~~~~
@@ -323,30 +371,35 @@ random distinct keys through ``TBL_MAC INSERT`` into an empty table until the fi
 ``TBL_ERR_FULL``, with lookups in half the cycles checked against the keys answered so far. It
 then checks that the failed insert changed nothing, that a ``SEARCH`` finds every inserted key
 and that a ``READ`` of every index finds exactly the inserted entries, each once, and requires
-a fill of at least 90 % of the places (bucket plus CAM entries). Results of that target:
+a fill of at least 97 % of the places (bucket plus CAM entries) for random keys and 95 % for
+sequential keys at Edge-switch, 90 % at Lab-min. Results:
 
-=============  ====  ============================  ============================
-Configuration  Seed  Entries at the first failure  Fill of bucket + CAM places
-=============  ====  ============================  ============================
-Edge-switch    1     15,593                        95.0 % of 16,416
-Edge-switch    7     15,598                        95.0 % of 16,416
-Lab-min        1     67                            98.5 % of 68
-Lab-min        7     65                            95.6 % of 68
-=============  ====  ============================  ============================
+=============  =======  ====  ============================  ============================
+Configuration  Keys     Seed  Entries at the first failure  Fill of bucket + CAM places
+=============  =======  ====  ============================  ============================
+Edge-switch    random   1     15,977                        97.3 % of 16,416
+Edge-switch    random   7     15,955                        97.2 % of 16,416
+Lab-min        random   1     67                            98.5 % of 68
+Lab-min        random   7     65                            95.6 % of 68
+=============  =======  ====  ============================  ============================
 
-The keys come from a generator of their own, so a seed's figure does not depend on the lookup
-traffic (Edge-switch seed 7 gives the same 15,598 with no lookups). Lab-min's small table
-varies more from seed to seed: 62 to 68 of 68 over seeds 1 to 40 (the lowest, 91.2 %, once).
+(``make test TESTS=ita_em_fill``, both configurations.) The longest insert, from the request
+pulse to the response with lookups in half the cycles, is 397 and 449 cycles at Edge-switch
+(seeds 1 and 7) and 340 to 373 at Lab-min (``figure em_insert_cycles_max``), far below the
+control unit's table-access timeout of 4096 cycles. The keys come from a generator of their
+own, so a seed's figure does not depend on the lookup traffic.
 
 Sequential keys (one OUI, consecutive station numbers from a random start, VLAN 1;
 ``ita_em_fill_tb.seq``, ``+SEQUENTIAL=1``) fill further, because consecutive keys differ in the
 low key bits, which both CRCs spread over the bucket indices without collisions: Edge-switch
-16,416 of 16,416 places (seed 1) and 16,366 (99.7 %, seed 7), Lab-min 68 of 68 (seeds 1 and 7).
+16,416 of 16,416 places (100 %, seed 1) and 16,366 (99.7 %, seed 7), Lab-min 68 of 68 (seeds 1
+and 7), against a required 95 % at Edge-switch.
 
-Why two moves: a calculation of the same placement order on random keys (not part of the test
-suite) first fails at about 58-64 % of the Edge-switch places without moves and at 85-88 % with
-at most one move, against 94-95 % with at most two; two is the smallest bound that reaches
-90 %.
+Why three moves: a calculation of the same placement order on random keys (not part of the
+test suite, Edge-switch geometry, four seeds) first fails at 95.4-95.5 % of the places with at
+most two moves, at 97.1-97.5 % with at most three and at about 97.7 % with at most four
+(which would take 680 probes and a node table of 7.4 kbit in RAM); three is the smallest bound
+that reaches 97 %.
 
 CAM
 ---
@@ -561,23 +614,36 @@ Control sequencer
 -----------------
 
 ``ita_em_ctrl`` runs one operation at a time: a waiting table access first, then a queued
-learn or an age step (alternating when both wait). States: ``INIT`` (waits for the clear sweep), ``IDLE``, ``PROBE`` (offers a probe), ``PROBE_WAIT``,
-``DECIDE`` (home probe), ``VICTIM`` and ``SECOND`` (cuckoo search), ``CAM_TRY``, ``COMMIT``
-(deposit once the needed pending registers are free), ``SET_BITS``, ``HIT_ACCESS``, ``HIT_WAIT``,
-``RESPOND``. A probe or a drain needs an idle slot, so an operation takes longer under heavy
-traffic; with no traffic a search answers about 7 cycles after the request pulse and an
-insert into a free way about 10. At the line rate of Edge-switch (at most 0.48 packets per
-cycle, see :doc:`../architecture`) more than half the slots are idle.
+learn or an age step (alternating when both wait). States: ``INIT`` (waits for the clear
+sweep), ``IDLE``, ``PROBE`` (offers the operation's probe), ``PROBE_WAIT``, ``DECIDE`` (home
+probe), ``SEARCH`` (the breadth-first search and its moves), ``CAM_TRY``, ``COMMIT`` (one
+deposit or CAM write once its pending register is free, with the hit bit of the place it
+fills set in the same cycle), ``HIT_ACCESS``, ``HIT_WAIT``, ``RESPOND``. A probe or a drain
+needs an idle slot, so an operation takes longer under heavy traffic; with no traffic a search
+answers about 7 cycles after the request pulse and an insert into a free way about 9. At the
+line rate of Edge-switch (at most 0.48 packets per cycle, see :doc:`../architecture`) more than
+half the slots are idle.
 
-The sequencer is two modules. ``ita_em_ctrl`` latches and decodes the table request, holds
-the operation registers, the state machine, the probe request (valid, direct, bucket), the
-hit-bit port and the response. Its instance ``u_place`` of ``ita_em_place`` holds the rows
-and hit vector captured from the probe in flight (home rows, first victim's alternate row,
-second victim's alternate row) and evaluates them without a register in between: the found
-entry and its index, the first free home place, the free ways of the victims' alternate
-rows, the first free CAM entry, and, from the state machine's commit plan, the deposits, the
-CAM write, whether the pending registers the step needs are free, and the places whose hit
-bits the step sets. The state machine decides on these results in the same cycle, so the
+A learn offers the probe of its key in the cycle it starts, from the learn queue's head, so a
+learn into a free way takes six cycles when the slots are idle: start and probe (cycle 0),
+stages 1 to 3 (cycles 1 to 3), ``DECIDE`` (cycle 4), ``COMMIT`` with the deposit and the hit
+bit (cycle 5); the next learn starts in cycle 6. That is 104 million learns per second at
+625 MHz on an idle pipeline; each busy slot in front of the probe adds a cycle.
+
+The sequencer is five modules:
+
+* ``ita_em_ctrl``: the state machine, the probe and deposit multiplexers, the hit-bit port and
+  the response;
+* ``ita_em_op_in``: the operation intake: the table request latch and decode (first state and
+  the answer of an access that needs no probe), the start of an operation (access, learn or age
+  step) and the operation record;
+* ``ita_em_place``: the home probe's rows and hit vector, their evaluation (the found entry and
+  its place, the free place of the less loaded home bucket, the first free CAM entry) and the
+  commit's deposit or CAM write;
+* ``ita_em_search``: the breadth-first search, its node table and the moves;
+* ``ita_em_learn_rules``: the learn rules and the learned-entry and event accounting.
+
+The state machine decides on the evaluations of ``ita_em_place`` in the same cycle, so the
 split adds no cycle to any operation.
 
 Table access

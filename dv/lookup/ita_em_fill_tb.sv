@@ -1,7 +1,8 @@
 // ita_em_fill_tb: fill test of the exact-match engine (ita_exact_match). Random distinct keys
 // are inserted through the table-access interface (TBL_MAC INSERT) until the first
 // TBL_ERR_FULL; the fill fraction (entries placed over bucket plus CAM entries) is printed as
-// "figure em_fill_fraction" and must reach FILL_MIN_PERMILLE / 1000. Lookups run in
+// "figure em_fill_fraction" and must reach 97 % (random keys) or 95 % (sequential keys) at
+// Edge-switch, 90 % at Lab-min. Lookups run in
 // LOOKUP_PCT percent of the cycles meanwhile, so inserts and cuckoo moves use idle slots only,
 // and every response is checked against the keys answered so far: a key whose insert was
 // answered before the request must hit with its port and static bit, a key never offered
@@ -17,8 +18,7 @@
 // "figure em_fill_fraction_sequential".
 module ita_em_fill_tb #(
     parameter int unsigned CONFIG_SEL        = 0,
-    parameter int unsigned LOOKUP_PCT        = 50,
-    parameter int unsigned FILL_MIN_PERMILLE = 900
+    parameter int unsigned LOOKUP_PCT = 50
 );
   import ita_pkg::*;
   import ita_cc_tb_pkg::*;
@@ -31,6 +31,10 @@ module ita_em_fill_tb #(
   // Cycles one table access may take: the search of a full pair of buckets under lookups.
   localparam int unsigned ACCESS_TIMEOUT = 20000;
   localparam int unsigned WATCHDOG_CYCLES = 400 * CAPACITY + 100000;
+  // Required fill, per mille of the places: at Edge-switch 97 % for random keys and 95 % for
+  // sequential keys (exact-match chapter, "Measured fill"), at Lab-min 90 %.
+  localparam int unsigned FILL_MIN_RANDOM = (CONFIG_SEL == 0) ? 970 : 900;
+  localparam int unsigned FILL_MIN_SEQUENTIAL = (CONFIG_SEL == 0) ? 950 : 900;
 
   typedef bit [$bits(ita_mac_key_t)-1:0] key_bits_t;
 
@@ -305,6 +309,7 @@ module ita_em_fill_tb #(
     ita_mac_key_t   failed_key;
     bit             seen              [key_bits_t];
     real            fill;
+    int unsigned    fill_min;
 
     report = new((CONFIG_SEL == 0) ? "em_fill_edge" : "em_fill_lab");
     if (!$value$plusargs("SEED=%d", seed) && !$value$plusargs("verilator+seed+%d", seed)) begin
@@ -383,17 +388,18 @@ module ita_em_fill_tb #(
     end
     report.check(n_fail == 1, $sformatf("table took %0d entries without a failure", n_ok));
 
-    fill = real'(n_ok) / real'(CAPACITY);
+    fill     = real'(n_ok) / real'(CAPACITY);
+    fill_min = sequential ? FILL_MIN_SEQUENTIAL : FILL_MIN_RANDOM;
     $display("figure em_fill_fraction%s %0.4f (%0d of %0d places), required >= %0.3f",
              sequential ? "_sequential" : "", fill, n_ok, CAPACITY,
-             real'(FILL_MIN_PERMILLE) / 1000.0);
+             real'(fill_min) / 1000.0);
     $display(
         "figure em_insert_cycles_max %0d (request to response, longest insert after the first)",
         insert_cycles_max);
     $display("figure em_fill_fraction_buckets %0.4f (of %0d bucket entries)",
              real'(n_ok) / real'(N_ENT), N_ENT);
-    report.check(n_ok * 1000 >= FILL_MIN_PERMILLE * CAPACITY, $sformatf(
-                 "fill %0.4f below %0.3f", fill, real'(FILL_MIN_PERMILLE) / 1000.0));
+    report.check(n_ok * 1000 >= fill_min * CAPACITY, $sformatf(
+                 "fill %0.4f below %0.3f", fill, real'(fill_min) / 1000.0));
 
     // The failed insert changed nothing and was reported once.
     repeat (4) @(negedge clk);

@@ -18,7 +18,8 @@
 // same-port learns left alone) with the LEARN_NEW and LEARN_MOVES counts and the learned
 // entries per port (chapter "Hardware learning"); a port's learn limit (learns refused and
 // counted, a raised limit lets them in); a CPU insert or write naming a port past the CPU port
-// refused with TBL_ERR_RANGE; the aging sweeper (chapter "Aging sweeper") with a short age
+// refused with TBL_ERR_RANGE; one MAC under several VLANs in every bucket way and the CAM never
+// answered across VLANs; the aging sweeper (chapter "Aging sweeper") with a short age
 // time: every non-static entry deleted, in the buckets and the CAM, except one kept alive by
 // source hits, static entries kept, AGE_DELETED and AGE_SWEEPS counted; a burst of learns of
 // one station filtered to one; reset under traffic empties the table.
@@ -200,8 +201,14 @@ module ita_exact_match_tb #(
     return k;
   endfunction
 
+  // Keys of a directed phase that lookups pick in probe_pct percent of their draws.
+  ita_mac_key_t probe_keys[$];
+  int unsigned  probe_pct = 0;
+
   function automatic ita_mac_key_t pick_key();
     if (op_busy && $urandom_range(99) < hot_pct) return op_key;
+    if (probe_keys.size() != 0 && $urandom_range(99) < probe_pct)
+      return probe_keys[$urandom_range(probe_keys.size()-1)];
     if (keys.size() != 0 && $urandom_range(99) < hit_pct)
       return keys[$urandom_range(keys.size()-1)];
     return random_key();
@@ -682,6 +689,88 @@ module ita_exact_match_tb #(
     if (a.status != TBL_ERR_RANGE) fail("write beyond the table not TBL_ERR_RANGE");
   endtask
 
+  // WRITE by index of one entry; a key that lookups can find there (a place its hashes select,
+  // or the CAM) goes through the read-after-write window and the model.
+  task automatic raw_write(int unsigned index, ita_mac_key_t key, ita_port_t port, logic valid,
+                           bit findable);
+    ita_tbl_rsp_t a;
+    val_t         v;
+    v           = '0;
+    v.hit       = valid;
+    v.port      = valid ? port : ita_port_t'(0);
+    v.is_static = 1'b0;
+    if (findable) open_window(key, v);
+    tbl_access(TBL_MAC, TBL_OP_WRITE, index, entry_data(valid, 1'b0, key, port), a);
+    if (a.status != TBL_OK) fail($sformatf("write of index %0d: %s", index, a.status.name()));
+    if (findable) close_window(a.status == TBL_OK);
+  endtask
+
+  // One MAC under several VLANs in every table position (each way of both sub-tables, and the
+  // CAM): an entry of one VLAN must never answer a lookup of the same MAC in another VLAN. In
+  // the buckets, (m, va) is written into way w of the home bucket of (m, vb) (its own hashes
+  // select other buckets, so it is never found there): lookups of (m, vb) miss; then (m, vb)
+  // itself is written into the next way: lookups of (m, vb) return its own port. In the CAM,
+  // (m, vb) in entry 0 alone (lookups of (m, va) miss), then (m, va) in entry 1 with another
+  // port; (m, vc) is never written. Lookups of the three keys run meanwhile.
+  task automatic phase_vlans();
+    ita_mac_key_t ka;
+    ita_mac_key_t kb;
+    ita_mac_key_t kc;
+    ita_port_t    pa;
+    ita_port_t    pb;
+    int unsigned  bkt;
+    int unsigned  idx_a;
+    int unsigned  idx_b;
+    while (keys.size() != 0) cpu_delete(keys[0]);
+    ka     = random_key();
+    kb     = ka;
+    kc     = ka;
+    pa     = ita_port_t'(0);
+    pb     = ita_port_t'(CFG.num_ports);
+    kc.vid = ka.vid ^ VID_W'(12'h800);
+    probe_pct = 40;
+    for (int unsigned pos = 0; pos < 2 * 4; pos++) begin
+      int unsigned sub;
+      int unsigned way;
+      sub = pos / 4;
+      way = pos % 4;
+      // A second VLAN whose bucket in this sub-table differs from that of the first.
+      do begin
+        kb.vid = VID_W'($urandom);
+      end while (kb.vid == ka.vid || kb.vid == kc.vid
+                 || bucket_of(kb, sub) == bucket_of(ka, sub));
+      bkt   = bucket_of(kb, sub);
+      idx_a = place(sub, bkt, way);
+      idx_b = place(sub, bkt, (way + 1) % 4);
+      probe_keys = '{ka, kb, kc};
+      raw_write(idx_a, ka, pa, 1'b1, 1'b0);
+      one_src_key = kb;
+      one_lookup  = 1'b1;
+      repeat (100) @(negedge clk);
+      raw_write(idx_b, kb, pb, 1'b1, 1'b1);
+      one_src_key = kb;
+      one_lookup  = 1'b1;
+      repeat (100) @(negedge clk);
+      raw_write(idx_b, kb, pb, 1'b0, 1'b1);
+      raw_write(idx_a, ka, pa, 1'b0, 1'b0);
+    end
+    probe_keys = '{ka, kb, kc};
+    raw_write(N, kb, pb, 1'b1, 1'b1);
+    one_src_key = ka;
+    one_lookup  = 1'b1;
+    repeat (100) @(negedge clk);
+    raw_write(N + 1, ka, pa, 1'b1, 1'b1);
+    one_src_key = ka;
+    one_lookup  = 1'b1;
+    repeat (100) @(negedge clk);
+    raw_write(N + 1, ka, pa, 1'b0, 1'b1);
+    raw_write(N, kb, pb, 1'b0, 1'b1);
+    probe_keys.delete();
+    probe_pct = 0;
+    $display("VLANs: one MAC under VLANs %0d, %0d, %0d in every bucket way and the CAM", ka.vid,
+             kb.vid, kc.vid);
+  endtask
+
   // Learning while lookups of the learned key run in most cycles: a new key is learned as a
   // non-static entry, a non-static entry with another port takes the new port, a static entry
   // and an entry with the same port are left alone. The learn has no response: its window
@@ -840,7 +929,18 @@ module ita_exact_match_tb #(
       @(negedge clk);
     end
     learn_valid <= 1'b0;
-    repeat (400) @(negedge clk);
+    // The learn ends as a new entry or without room; in a full table the search of every path
+    // of up to three moves takes several hundred cycles under lookups.
+    begin
+      int unsigned waited;
+      waited = 0;
+      while (evt(LEARN_EVT_NEW) == new0 && evt(LEARN_EVT_LOST_FULL) == full0 && waited < OP_TIMEOUT)
+      begin
+        @(negedge clk);
+        waited++;
+      end
+    end
+    repeat (20) @(negedge clk);
     // In a full table (Lab-min) the one learn that passes the filter finds no room.
     if (evt(LEARN_EVT_LOST_FULL) != full0) begin
       close_window(1'b0);
@@ -1063,6 +1163,7 @@ module ita_exact_match_tb #(
     phase_random(ops);
     phase_raw(40);
     phase_overflow();
+    phase_vlans();
     phase_write_index();
     phase_hit_bits();
     phase_random(ops / 5);

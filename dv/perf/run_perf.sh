@@ -124,19 +124,19 @@ fill="$(grep -h "^figure em_fill_fraction .* of 16416 places" "$build/perf_fill/
   2> /dev/null | awk '{print $3}' | sort -n | head -1)"
 if [ -n "$fill" ]; then
   pct="$(awk -v f="$fill" 'BEGIN {printf "%.1f", 100 * f}')"
-  verdict="$(awk -v f="$fill" 'BEGIN {print (f >= 0.90) ? "PASS" : "FAIL"}')"
-  echo "FIGURE mac_table_fill_at_first_insert_failure_pct $pct percent target >=90 $verdict" \
+  verdict="$(awk -v f="$fill" 'BEGIN {print (f >= 0.97) ? "PASS" : "FAIL"}')"
+  echo "FIGURE mac_table_fill_at_first_insert_failure_pct $pct percent target >=97 $verdict" \
     > "$logs/em_fill_figure.log"
 else
   echo "FAIL perf: no Edge-switch fill figure in $build/perf_fill/tests/runs" >&2
 fi
-# The same for sequential keys (one OUI, consecutive station numbers), target as for random.
+# The same for sequential keys (one OUI, consecutive station numbers), target 95 %.
 fill="$(grep -h "^figure em_fill_fraction_sequential .* of 16416 places" \
   "$build/perf_fill/tests/runs/"*.log 2> /dev/null | awk '{print $3}' | sort -n | head -1)"
 if [ -n "$fill" ]; then
   pct="$(awk -v f="$fill" 'BEGIN {printf "%.1f", 100 * f}')"
-  verdict="$(awk -v f="$fill" 'BEGIN {print (f >= 0.90) ? "PASS" : "FAIL"}')"
-  echo "FIGURE mac_table_fill_sequential_pct $pct percent target >=90 $verdict" \
+  verdict="$(awk -v f="$fill" 'BEGIN {print (f >= 0.95) ? "PASS" : "FAIL"}')"
+  echo "FIGURE mac_table_fill_sequential_pct $pct percent target >=95 $verdict" \
     > "$logs/em_fill_seq_figure.log"
 else
   echo "FAIL perf: no Edge-switch sequential fill figure in $build/perf_fill/tests/runs" >&2

@@ -1,22 +1,18 @@
 // ita_em_ctrl: control sequencer of the exact-match engine. Runs one operation at a time: a
-// table access (TBL_MAC read, write, insert, delete, search; TBL_MAC_HIT read, write) first,
-// then a queued learn or an age step (alternating when both wait). A learn follows the learn
-// rules (static entries untouched, station moves, the port's learn limit); an age step reads
-// an entry and its hit bit (read and clear) and deletes a valid non-static entry whose bit was
-// clear. Every entry write reports the entry it removed and the one it wrote (learned entries
-// per port) and its learn or age event. An operation reads the table only through probes,
-// which the pipeline takes in idle lookup slots and returns with the forwarded rows of both
-// sub-tables and the key's hit vector; it writes by depositing whole rows (ita_em_buckets),
-// CAM entries, and hit bits (ita_em_hitbits). Insert: update in place, else the first free
-// way of bucket 0 then bucket 1, else a bounded cuckoo search (each of the 8 entries of the
-// two buckets, then each of the 4 entries of its alternate bucket: at most 2 moves and 40
-// victim probes), else a free CAM entry, else TBL_ERR_FULL and o_insert_fail. A move writes
-// the new place before, or in the same deposit as, the erase of the old one. Every placed
-// entry gets its hit bit set. This module holds the request decode, the sequencer and the
-// response; ita_em_place captures the probe rows, evaluates them and forms the step's writes.
-// Latency: operation dependent (a probe takes 4 cycles once an idle slot comes).
-// Handshakes: i_tbl_req pulse, one o_tbl_rsp pulse per TBL_MAC/TBL_MAC_HIT request; a request
-// arriving while another waits to start replaces it (the control unit has timed it out).
+// table access (TBL_MAC read, write, insert, delete, search; TBL_MAC_HIT read, write; latched
+// and decoded by ita_em_tbl_port) first, then a queued learn or an age step (alternating when
+// both wait). A learn follows the learn rules (static entries untouched, station moves, the
+// port's learn limit); an age step reads an entry and its hit bit (read and clear) and deletes
+// a valid non-static entry whose bit was clear. Every entry write reports the entry it removed
+// and the one it wrote (learned entries per port) and its learn or age event. An operation
+// reads the table only through probes, which the pipeline takes in idle lookup slots; it
+// writes by depositing whole rows (ita_em_buckets), CAM entries and hit bits. Insert: update in
+// place, else a free way of the less loaded home bucket, else the breadth-first search of
+// ita_em_search (at most three moves), else a free CAM entry, else TBL_ERR_FULL and
+// o_insert_fail. ita_em_place captures and evaluates the home probe and forms the write.
+// Latency: operation dependent; a learn into a free way takes 6 cycles when slots are idle
+// (its probe is offered in the cycle it starts). Handshakes: i_tbl_req pulse, one o_tbl_rsp
+// pulse per started TBL_MAC/TBL_MAC_HIT request; o_learn_pop takes the learn queue's head.
 module ita_em_ctrl
   import ita_pkg::*;
   import ita_em_pkg::*;
@@ -90,9 +86,6 @@ module ita_em_ctrl
 
   localparam int unsigned N_ENT = CFG.mac_entries;
   localparam int unsigned ENT_W = $clog2(N_ENT);
-  localparam int unsigned LAST_VICTIM = EM_CANDIDATES - 1;
-  localparam int unsigned LAST_WAY = EM_WAYS - 1;
-  localparam int unsigned CPU_PORT = ita_cpu_port(CFG);
 
   if (ENT_W != 1 + BKT_W + EM_WAY_W) begin : g_check_index
     $error("%m: entry index width %0d does not match the bucket geometry", ENT_W);
@@ -106,192 +99,116 @@ module ita_em_ctrl
   endfunction
 
   // ------------------------------------------------------------------------------------------
-  // Table request capture
+  // Operation intake
   // ------------------------------------------------------------------------------------------
 
-  em_state_e    state_r;
-  em_state_e    state_nxt;
-  logic         req_pend_r;
-  ita_tbl_req_t req_r;
-  logic         tbl_mine;
-  logic         start_tbl;
-  logic         start_learn;
-  logic         start_age;
-  logic         age_turn_r;  // an age step goes before a waiting learn
+  em_state_e      state_r;
+  em_state_e      state_nxt;
+  em_op_t         op_r;  // the operation running
+  logic [CAM_W-1:0] req_cam_index;  // the CAM entry the request's index names
+  ita_mac_entry_t req_entry;
+  ita_mac_entry_t req_cam_entry;  // the CAM entry the request indexes
+  ita_mac_entry_t age_cam_entry;  // the CAM entry an age step indexes
+  em_state_e      tbl_first;  // first state of the waiting access
+  ita_tbl_rsp_t   tbl_first_rsp;  // its answer when it needs no probe
+  logic           start_tbl;
+  logic           start_learn;
+  logic           start_age;
 
-  assign tbl_mine = i_tbl_req.valid
-                 && ((i_tbl_req.table_id == TBL_MAC) || (i_tbl_req.table_id == TBL_MAC_HIT));
-  assign start_tbl = (state_r == EM_ST_IDLE) && req_pend_r;
-  assign start_learn = (state_r == EM_ST_IDLE) && !req_pend_r && i_learn_valid
-                    && !(i_age_valid && age_turn_r);
-  assign start_age = (state_r == EM_ST_IDLE) && !req_pend_r && i_age_valid
-                  && (!i_learn_valid || age_turn_r);
+  ita_em_op_in #(
+      .CFG(CFG)
+  ) u_op_in (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_tbl_req      (i_tbl_req),
+      .i_learn_valid  (i_learn_valid),
+      .i_learn        (i_learn),
+      .i_age_valid    (i_age_valid),
+      .i_age_index    (i_age_index),
+      .i_idle         (state_r == EM_ST_IDLE),
+      .i_rsp_valid    (o_tbl_rsp.valid),
+      .o_start_tbl    (start_tbl),
+      .o_start_learn  (start_learn),
+      .o_start_age    (start_age),
+      .o_op           (op_r),
+      .o_req_cam_index(req_cam_index),
+      .o_req_entry    (req_entry),
+      .o_req_cam_entry(req_cam_entry),
+      .o_first        (tbl_first),
+      .o_first_rsp    (tbl_first_rsp),
+      .o_age_cam_entry(age_cam_entry),
+      .i_cam_entries  (i_cam_entries)
+  );
+
   assign o_learn_pop = start_learn;
 
-  // Learns and age steps alternate while both wait.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      age_turn_r <= 1'b0;
-    end else if (start_learn) begin
-      age_turn_r <= 1'b1;
-    end else if (start_age) begin
-      age_turn_r <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      req_pend_r <= 1'b0;
-    end else begin
-      req_pend_r <= tbl_mine || (req_pend_r && !start_tbl);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (tbl_mine) begin
-      req_r <= i_tbl_req;
-    end
-  end
-
-  logic unused_req_valid;  // the pulse is req_pend_r
-  assign unused_req_valid = req_r.valid;
-
   // ------------------------------------------------------------------------------------------
-  // Operation registers
+  // Probes: the operation's own, or the search's
   // ------------------------------------------------------------------------------------------
 
-  logic op_learn_r;  // a learn, handled as an insert with learn rules
-  logic op_age_r;  // an age step, handled as a TBL_MAC_HIT read and a delete
-  logic op_hit_r;  // TBL_MAC_HIT
-  ita_tbl_op_e op_code_r;
-  logic op_direct_r;  // the home probe reads a bucket by index
-  logic [MAC_INDEX_W-1:0] op_index_r;
-  ita_mac_entry_t op_entry_r;  // entry to write, or the key searched for
-  logic op_hit_value_r;  // TBL_MAC_HIT write data
+  // A learn offers the probe of its key in the cycle it starts (the queue head's key), so that
+  // a learn into a free way takes no cycle in the probe state when the slot is idle.
+  logic             in_search;
+  logic             home_prb_valid;
+  logic             srch_prb_valid;
+  logic [BKT_W-1:0] srch_prb_bucket;
+  logic             home_rows_valid;
+  logic             home_hits_valid;
 
-  // Decode of the waiting request.
-  logic req_in_range;
-  logic req_is_cam;
-  ita_mac_entry_t req_cam_entry;  // the CAM entry the request indexes
-  ita_mac_entry_t req_entry;
-  logic req_port_bad;  // an entry to place names a port past the CPU port
-  ita_mac_entry_t age_cam_entry;  // the CAM entry an age step indexes
-
-  assign req_in_range = (req_r.index < TBL_INDEX_W'(N_ENT + N_CAM));
-  assign req_is_cam = (req_r.index >= TBL_INDEX_W'(N_ENT));
-  assign req_cam_entry = i_cam_entries[req_r.index[CAM_W-1:0]];
-  assign req_entry = req_r.wdata[$bits(ita_mac_entry_t)-1:0];
-  assign req_port_bad  = (32'(req_entry.port) > CPU_PORT)
-                      && ((req_r.op == TBL_OP_INSERT) || (req_r.op == TBL_OP_WRITE && req_entry.valid));
-  assign age_cam_entry = i_cam_entries[i_age_index[CAM_W-1:0]];
-
-  always_ff @(posedge i_clk) begin
-    if (start_tbl) begin
-      op_learn_r     <= 1'b0;
-      op_age_r       <= 1'b0;
-      op_hit_r       <= (req_r.table_id == TBL_MAC_HIT);
-      op_code_r      <= req_r.op;
-      op_direct_r    <= (req_r.op == TBL_OP_READ) || (req_r.op == TBL_OP_WRITE);
-      op_index_r     <= req_r.index[MAC_INDEX_W-1:0];
-      op_entry_r     <= req_entry;
-      op_hit_value_r <= req_r.wdata[0];
-      // An insert always places a valid entry.
-      if (req_r.op == TBL_OP_INSERT) begin
-        op_entry_r.valid <= 1'b1;
-      end
-    end else if (start_learn) begin
-      op_learn_r           <= 1'b1;
-      op_age_r             <= 1'b0;
-      op_hit_r             <= 1'b0;
-      op_code_r            <= TBL_OP_INSERT;
-      op_direct_r          <= 1'b0;
-      op_index_r           <= '0;
-      op_entry_r.valid     <= 1'b1;
-      op_entry_r.is_static <= 1'b0;
-      op_entry_r.key       <= i_learn.key;
-      op_entry_r.port      <= i_learn.port;
-      op_entry_r.mcast     <= 1'b0;
-      op_entry_r.group     <= '0;
-      op_entry_r.mirror    <= 1'b0;
-      op_hit_value_r       <= 1'b0;
-    end else if (start_age) begin
-      op_learn_r     <= 1'b0;
-      op_age_r       <= 1'b1;
-      op_hit_r       <= 1'b1;
-      op_code_r      <= TBL_OP_READ;
-      op_direct_r    <= 1'b1;
-      op_index_r     <= i_age_index;
-      op_entry_r     <= '0;
-      op_hit_value_r <= 1'b0;
-    end
-  end
+  assign in_search       = (state_r == EM_ST_SEARCH);
+  assign home_prb_valid  = (state_r == EM_ST_PROBE) || start_learn;
+  assign o_prb_valid     = home_prb_valid || srch_prb_valid;
+  assign o_prb_direct    = in_search || ((state_r == EM_ST_PROBE) && op_r.direct);
+  assign o_prb_key       = start_learn ? i_learn.key : op_r.entry.key;
+  assign o_prb_bucket    = in_search ? srch_prb_bucket : op_r.index[EM_WAY_W+:BKT_W];
+  assign home_rows_valid = i_prb_rows_valid && (state_r == EM_ST_PROBE_WAIT);
+  assign home_hits_valid = i_prb_hits_valid && (state_r == EM_ST_PROBE_WAIT);
 
   // ------------------------------------------------------------------------------------------
-  // Sequencer registers and the placement datapath
+  // Placement datapath and search
   // ------------------------------------------------------------------------------------------
 
-  em_probe_e                      prb_kind_r;
-  em_probe_e                      prb_kind_nxt;
-  logic           [EM_CAND_W-1:0] vic_r;  // first-level victim {sub, way}
-  logic           [EM_CAND_W-1:0] vic_nxt;
-  logic           [ EM_WAY_W-1:0] sec_way_r;  // second-level victim, way of the alternate row
-  logic           [ EM_WAY_W-1:0] sec_way_nxt;
-  em_plan_t                       plan_r;
-  em_plan_t                       plan_nxt;
-  ita_mac_entry_t                 wr_entry_r;  // entry written at the home place or CAM entry
-  ita_mac_entry_t                 wr_entry_nxt;
-  logic           [          1:0] set_count_r;  // hit bits set so far in this step
-  logic                           vic_sub;
-  logic                           in_commit;  // deposits and the CAM write are offered
+  em_plan_t                                            plan_r;
+  em_plan_t                                            plan_nxt;
+  ita_mac_entry_t                                      wr_entry_r;  // entry the commit writes
+  ita_mac_entry_t                                      wr_entry_nxt;
+  logic                                                in_commit;
+  logic                                                commit_go;  // the commit step writes
+  logic                                                found;
+  ita_mac_entry_t                                      found_entry;
+  logic           [MAC_INDEX_W-1:0]                    found_index;
+  em_plan_t                                            found_plan;
+  ita_mac_entry_t                                      direct_entry;
+  logic           [    EM_SUBS-1:0][       BKT_W-1:0]  home_bucket;
+  logic                                                home_free;
+  logic                                                free_sub;
+  logic           [   EM_WAY_W-1:0]                    free_way;
+  logic           [MAC_INDEX_W-1:0]                    free_index;
+  logic                                                cam_free;
+  logic           [EM_CAM_IDX_W-1:0]                   cam_first_free;
+  logic           [MAC_INDEX_W-1:0]                    cam_free_index;
+  logic                                                commit_ready;
+  logic           [MAC_INDEX_W-1:0]                    set_index;
+  logic           [    EM_SUBS-1:0]                    place_dep_valid;
+  logic           [    EM_SUBS-1:0][       BKT_W-1:0]  place_dep_bucket;
+  em_row_t        [    EM_SUBS-1:0]                    place_dep_row;
 
-  assign vic_sub      = vic_r[EM_CAND_W-1];
-  assign in_commit    = (state_r == EM_ST_COMMIT);
-
-  assign o_prb_valid  = (state_r == EM_ST_PROBE);
-  assign o_prb_direct = (prb_kind_r == EM_PROBE_HOME) && op_direct_r;
-  assign o_prb_bucket = op_index_r[EM_WAY_W+:BKT_W];
-
-  // Evaluations of the captured probe rows and the commit step's writes.
-  logic                              found;
-  ita_mac_entry_t                    found_entry;
-  logic           [ MAC_INDEX_W-1:0] found_index;
-  em_plan_t                          found_plan;
-  ita_mac_entry_t                    direct_entry;
-  logic                              home_free;
-  logic                              free_sub;
-  logic           [    EM_WAY_W-1:0] free_way;
-  logic           [ MAC_INDEX_W-1:0] free_index;
-  logic                              alt_free;
-  logic           [    EM_WAY_W-1:0] alt_free_way;
-  logic                              sec_free;
-  logic           [    EM_WAY_W-1:0] sec_free_way;
-  logic           [ MAC_INDEX_W-1:0] victim_index;  // home place of the first victim
-  logic                              cam_free;
-  logic           [EM_CAM_IDX_W-1:0] cam_first_free;
-  logic           [ MAC_INDEX_W-1:0] cam_free_index;
-  logic                              commit_ready;
-  logic           [             1:0] set_total;
-  logic           [ MAC_INDEX_W-1:0] set_index;
+  assign in_commit = (state_r == EM_ST_COMMIT);
+  assign commit_go = in_commit && commit_ready && (!wr_entry_r.valid || !i_hit_busy);
 
   ita_em_place #(
       .CFG(CFG)
   ) u_place (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
-      .i_prb_kind      (prb_kind_r),
-      .i_vic           (vic_r),
-      .i_sec_way       (sec_way_r),
-      .i_op_index      (op_index_r),
-      .i_op_key        (op_entry_r.key),
-      .i_commit        (in_commit),
+      .i_op_index      (op_r.index),
+      .i_commit        (commit_go),
       .i_plan          (plan_r),
       .i_wr_entry      (wr_entry_r),
-      .i_set_count     (set_count_r),
-      .o_prb_key       (o_prb_key),
-      .i_prb_rows_valid(i_prb_rows_valid),
+      .i_prb_rows_valid(home_rows_valid),
       .i_prb_rows      (i_prb_rows),
       .i_prb_bucket    (i_prb_bucket),
-      .i_prb_hits_valid(i_prb_hits_valid),
+      .i_prb_hits_valid(home_hits_valid),
       .i_prb_way_hit   (i_prb_way_hit),
       .i_prb_cam_hit   (i_prb_cam_hit),
       .i_prb_cam_index (i_prb_cam_index),
@@ -301,74 +218,100 @@ module ita_em_ctrl
       .o_found_index   (found_index),
       .o_found_plan    (found_plan),
       .o_direct_entry  (direct_entry),
+      .o_home_bucket   (home_bucket),
       .o_home_free     (home_free),
       .o_free_sub      (free_sub),
       .o_free_way      (free_way),
       .o_free_index    (free_index),
-      .o_alt_free      (alt_free),
-      .o_alt_free_way  (alt_free_way),
-      .o_sec_free      (sec_free),
-      .o_sec_free_way  (sec_free_way),
-      .o_victim_index  (victim_index),
       .o_cam_free      (cam_free),
       .o_cam_first_free(cam_first_free),
       .o_cam_free_index(cam_free_index),
       .o_commit_ready  (commit_ready),
-      .o_set_total     (set_total),
       .o_set_index     (set_index),
-      .o_dep_valid     (o_dep_valid),
-      .o_dep_bucket    (o_dep_bucket),
-      .o_dep_row       (o_dep_row),
+      .o_dep_valid     (place_dep_valid),
+      .o_dep_bucket    (place_dep_bucket),
+      .o_dep_row       (place_dep_row),
       .i_pend_busy     (i_pend_busy),
       .o_cam_wr_valid  (o_cam_wr_valid),
       .o_cam_wr_index  (o_cam_wr_index),
       .o_cam_wr_entry  (o_cam_wr_entry)
   );
 
+  logic                                    srch_start;
+  logic                                    srch_done;
+  logic                                    srch_found;
+  logic                                    srch_root_sub;
+  logic           [     EM_WAY_W-1:0]      srch_root_way;
+  logic           [      EM_SUBS-1:0]      srch_dep_valid;
+  logic           [      EM_SUBS-1:0][BKT_W-1:0] srch_dep_bucket;
+  em_row_t        [      EM_SUBS-1:0]      srch_dep_row;
+  logic                                    srch_mnt_valid;
+  logic           [  MAC_INDEX_W-1:0]      srch_mnt_index;
+
+  ita_em_search #(
+      .CFG(CFG)
+  ) u_search (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_start         (srch_start),
+      .i_home_bucket   (home_bucket),
+      .o_done          (srch_done),
+      .o_found         (srch_found),
+      .o_root_sub      (srch_root_sub),
+      .o_root_way      (srch_root_way),
+      .o_prb_valid     (srch_prb_valid),
+      .o_prb_bucket    (srch_prb_bucket),
+      .i_prb_take      (i_prb_take && in_search),
+      .i_prb_rows_valid(i_prb_rows_valid && in_search),
+      .i_prb_rows      (i_prb_rows),
+      .i_prb_bucket    (i_prb_bucket),
+      .o_dep_valid     (srch_dep_valid),
+      .o_dep_bucket    (srch_dep_bucket),
+      .o_dep_row       (srch_dep_row),
+      .i_pend_busy     (i_pend_busy),
+      .o_mnt_valid     (srch_mnt_valid),
+      .o_mnt_index     (srch_mnt_index),
+      .i_hit_busy      (i_hit_busy)
+  );
+
+  // The search deposits only in its own state, the placement datapath only in the commit.
+  assign o_dep_valid  = place_dep_valid | srch_dep_valid;
+  assign o_dep_bucket = in_search ? srch_dep_bucket : place_dep_bucket;
+  assign o_dep_row    = in_search ? srch_dep_row : place_dep_row;
+
   // Direct accesses index one place of the home rows.
   logic                direct_sub;
   logic [EM_WAY_W-1:0] direct_way;
 
-  assign direct_sub = op_index_r[ENT_W-1];
-  assign direct_way = op_index_r[EM_WAY_W-1:0];
+  assign direct_sub = op_r.index[ENT_W-1];
+  assign direct_way = op_r.index[EM_WAY_W-1:0];
 
-  // Learning never changes a static entry and leaves an entry with the same port alone.
+  // Learn rules: the found entry moved to the learn's port, a no-op, the port's limit.
   ita_mac_entry_t learn_update;
   logic           learn_noop;
-
-  always_comb begin
-    learn_update      = found_entry;
-    learn_update.port = op_entry_r.port;
-  end
-  assign learn_noop = found_entry.is_static || (found_entry.port == op_entry_r.port);
-
-  // A learn adds an entry of its port (new, or moved onto it): refused at the port's limit.
-  // A port past the CPU port never learns (the resolver sends none): padded with zeros.
-  logic                       learn_at_limit;
-  logic [(1 << PORT_W) - 1:0] at_limit_all;
-
-  assign at_limit_all   = (1 << PORT_W)'(i_at_limit);
-  assign learn_at_limit = at_limit_all[op_entry_r.port];
+  logic           learn_at_limit;
 
   // ------------------------------------------------------------------------------------------
   // Hit-bit accesses
   // ------------------------------------------------------------------------------------------
 
-  logic           set_issue;
+  // The commit sets the hit bit of the place it fills in its own cycle; the search sets the
+  // bits of the places its moves fill.
   logic           hit_access;
+  logic           hit_write;
   ita_mac_entry_t hit_entry_r;  // the entry at the place a TBL_MAC_HIT read or age step reads
 
-  assign set_issue  = (state_r == EM_ST_SET_BITS) && (set_count_r != set_total) && !i_hit_busy;
   assign hit_access = (state_r == EM_ST_HIT_ACCESS) && !i_hit_busy;
+  assign hit_write  = hit_access && (op_r.code == TBL_OP_WRITE);
 
   always_comb begin
-    o_mnt_valid = set_issue || (hit_access && (op_code_r == TBL_OP_WRITE));
-    o_mnt_index = set_issue ? set_index : op_index_r;
-    o_mnt_value = set_issue || op_hit_value_r;
+    o_mnt_valid = (commit_go && wr_entry_r.valid) || hit_write || srch_mnt_valid;
+    o_mnt_index = srch_mnt_valid ? srch_mnt_index : (commit_go ? set_index : op_r.index);
+    o_mnt_value = !hit_write || op_r.hit_value;
   end
 
-  assign o_hit_rd_valid = hit_access && (op_code_r == TBL_OP_READ);
-  assign o_hit_rd_index = op_index_r;
+  assign o_hit_rd_valid = hit_access && (op_r.code == TBL_OP_READ);
+  assign o_hit_rd_index = op_r.index;
 
   always_ff @(posedge i_clk) begin
     if (start_tbl) begin
@@ -385,16 +328,6 @@ module ita_em_ctrl
 
   assign age_delete = hit_entry_r.valid && !hit_entry_r.is_static && !i_hit_rd_bit;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      set_count_r <= '0;
-    end else if (state_r == EM_ST_COMMIT) begin
-      set_count_r <= '0;
-    end else if (set_issue) begin
-      set_count_r <= set_count_r + 1'b1;
-    end
-  end
-
   // ------------------------------------------------------------------------------------------
   // Sequencer
   // ------------------------------------------------------------------------------------------
@@ -404,56 +337,10 @@ module ita_em_ctrl
   logic         fail_nxt;
   logic         fail_r;
 
-  // First state of a table access, and its answer when it needs no probe.
-  em_state_e    tbl_first;
-  ita_tbl_rsp_t tbl_first_rsp;
-
-  always_comb begin
-    tbl_first            = EM_ST_RESPOND;
-    tbl_first_rsp        = '0;
-    tbl_first_rsp.status = TBL_OK;
-    tbl_first_rsp.index  = req_r.index;
-    if (req_r.table_id == TBL_MAC_HIT) begin
-      if (!(req_r.op inside {TBL_OP_READ, TBL_OP_WRITE})) begin
-        tbl_first_rsp.status = TBL_ERR_OP;
-      end else if (!req_in_range) begin
-        tbl_first_rsp.status = TBL_ERR_RANGE;
-      end else if (req_r.op == TBL_OP_READ && !req_is_cam) begin
-        tbl_first = EM_ST_PROBE;
-      end else begin
-        tbl_first = EM_ST_HIT_ACCESS;
-      end
-    end else begin
-      unique case (req_r.op)
-        TBL_OP_READ, TBL_OP_WRITE: begin
-          if (!req_in_range || req_port_bad) begin
-            tbl_first_rsp.status = TBL_ERR_RANGE;
-          end else if (!req_is_cam) begin
-            tbl_first = EM_ST_PROBE;
-          end else if (req_r.op == TBL_OP_WRITE) begin
-            tbl_first           = EM_ST_COMMIT;
-            tbl_first_rsp.rdata = entry_data(req_entry);
-          end else begin
-            tbl_first_rsp.rdata = entry_data(req_cam_entry);
-          end
-        end
-        TBL_OP_INSERT: begin
-          if (req_port_bad) begin
-            tbl_first_rsp.status = TBL_ERR_RANGE;
-          end else begin
-            tbl_first = EM_ST_PROBE;
-          end
-        end
-        TBL_OP_DELETE, TBL_OP_SEARCH: tbl_first = EM_ST_PROBE;
-        default:                      tbl_first_rsp.status = TBL_ERR_OP;
-      endcase
-    end
-  end
-
   // End of an operation: a table access answers, a learn or an age step goes back to idle.
-  em_state_e op_end;
+  em_state_e    op_end;
 
-  assign op_end = (op_learn_r || op_age_r) ? EM_ST_IDLE : EM_ST_RESPOND;
+  assign op_end = (op_r.learn || op_r.age) ? EM_ST_IDLE : EM_ST_RESPOND;
 
   // The entry the operation's write removes from its main place (learned-entry counts), and
   // whether a learn moves an existing entry.
@@ -461,46 +348,42 @@ module ita_em_ctrl
   ita_mac_entry_t op_old_nxt;
   logic           op_move_r;
   logic           op_move_nxt;
-  logic           op_written;  // the last write step of the operation ends
+  logic           op_written;  // the write step of the operation ends
   logic           age_done;
   logic           evt_lost_limit;
 
   always_comb begin
     state_nxt      = state_r;
-    prb_kind_nxt   = prb_kind_r;
-    vic_nxt        = vic_r;
-    sec_way_nxt    = sec_way_r;
     plan_nxt       = plan_r;
     wr_entry_nxt   = wr_entry_r;
     rsp_nxt        = rsp_r;
     rsp_nxt.valid  = 1'b0;
-    rsp_nxt.tag    = req_r.tag;
     fail_nxt       = 1'b0;
     op_old_nxt     = op_old_r;
     op_move_nxt    = op_move_r;
     op_written     = 1'b0;
     age_done       = 1'b0;
     evt_lost_limit = 1'b0;
+    srch_start     = 1'b0;
     unique case (state_r)
       // Waits for both clear sweeps.
       EM_ST_INIT: begin
         if (i_init_done) state_nxt = EM_ST_IDLE;
       end
-      // Waits for a table request or a queued learn.
+      // Waits for a table request, a queued learn or an age step.
       EM_ST_IDLE: begin
-        prb_kind_nxt = EM_PROBE_HOME;
         if (start_tbl) begin
           state_nxt     = tbl_first;
           rsp_nxt       = tbl_first_rsp;
           plan_nxt      = '0;
           plan_nxt.kind = EM_PLAN_CAM;
-          plan_nxt.cam  = EM_CAM_IDX_W'(req_r.index[CAM_W-1:0]);
+          plan_nxt.cam  = EM_CAM_IDX_W'(req_cam_index);
           wr_entry_nxt  = req_entry;
           // Only a CAM write starts with its commit; every other access finds its old entry.
           op_old_nxt    = (tbl_first == EM_ST_COMMIT) ? req_cam_entry : '0;
           op_move_nxt   = 1'b0;
         end else if (start_learn) begin
-          state_nxt   = EM_ST_PROBE;
+          state_nxt   = i_prb_take ? EM_ST_PROBE_WAIT : EM_ST_PROBE;
           op_old_nxt  = '0;
           op_move_nxt = 1'b0;
         end else if (start_age) begin
@@ -520,30 +403,24 @@ module ita_em_ctrl
       end
       // Waits for the probe to reach stage 3.
       EM_ST_PROBE_WAIT: begin
-        if (i_prb_hits_valid) begin
-          unique case (prb_kind_r)
-            EM_PROBE_VICTIM: state_nxt = EM_ST_VICTIM;
-            EM_PROBE_SECOND: state_nxt = EM_ST_SECOND;
-            default:         state_nxt = EM_ST_DECIDE;
-          endcase
-        end
+        if (i_prb_hits_valid) state_nxt = EM_ST_DECIDE;
       end
       // The operation's own key or index has been read.
       EM_ST_DECIDE: begin
         rsp_nxt.index  = TBL_INDEX_W'(found_index);
         rsp_nxt.rdata  = entry_data(found_entry);
         rsp_nxt.status = found ? TBL_OK : TBL_ERR_MISS;
-        if (op_hit_r) begin
+        if (op_r.hit) begin
           state_nxt      = EM_ST_HIT_ACCESS;
           rsp_nxt.status = TBL_OK;
-          rsp_nxt.index  = TBL_INDEX_W'(op_index_r);
+          rsp_nxt.index  = TBL_INDEX_W'(op_r.index);
           rsp_nxt.rdata  = '0;
         end else begin
-          unique case (op_code_r)
+          unique case (op_r.code)
             TBL_OP_READ: begin
               state_nxt      = EM_ST_RESPOND;
               rsp_nxt.status = TBL_OK;
-              rsp_nxt.index  = TBL_INDEX_W'(op_index_r);
+              rsp_nxt.index  = TBL_INDEX_W'(op_r.index);
               rsp_nxt.rdata  = entry_data(direct_entry);
             end
             TBL_OP_WRITE: begin
@@ -552,18 +429,18 @@ module ita_em_ctrl
               plan_nxt.kind  = EM_PLAN_HOME;
               plan_nxt.sub   = direct_sub;
               plan_nxt.way   = direct_way;
-              wr_entry_nxt   = op_entry_r;
+              wr_entry_nxt   = op_r.entry;
               op_old_nxt     = direct_entry;
               rsp_nxt.status = TBL_OK;
-              rsp_nxt.index  = TBL_INDEX_W'(op_index_r);
-              rsp_nxt.rdata  = entry_data(op_entry_r);
+              rsp_nxt.index  = TBL_INDEX_W'(op_r.index);
+              rsp_nxt.rdata  = entry_data(op_r.entry);
             end
             TBL_OP_SEARCH, TBL_OP_DELETE: begin
               state_nxt = EM_ST_RESPOND;
               if (!found) begin
                 rsp_nxt.index = '0;
                 rsp_nxt.rdata = '0;
-              end else if (op_code_r == TBL_OP_DELETE) begin
+              end else if (op_r.code == TBL_OP_DELETE) begin
                 state_nxt    = EM_ST_COMMIT;
                 plan_nxt     = found_plan;
                 wr_entry_nxt = '0;
@@ -573,20 +450,21 @@ module ita_em_ctrl
             default: begin
               // Insert or learn.
               rsp_nxt.status = TBL_OK;
+              rsp_nxt.rdata  = entry_data(op_r.entry);
+              wr_entry_nxt   = op_r.entry;
               if (found) begin
-                state_nxt     = EM_ST_COMMIT;
-                plan_nxt      = found_plan;
-                wr_entry_nxt  = op_learn_r ? learn_update : op_entry_r;
-                rsp_nxt.rdata = entry_data(op_entry_r);
-                op_old_nxt    = found_entry;
-                op_move_nxt   = op_learn_r;
-                if (op_learn_r && learn_noop) begin
+                state_nxt    = EM_ST_COMMIT;
+                plan_nxt     = found_plan;
+                wr_entry_nxt = op_r.learn ? learn_update : op_r.entry;
+                op_old_nxt   = found_entry;
+                op_move_nxt  = op_r.learn;
+                if (op_r.learn && learn_noop) begin
                   state_nxt = EM_ST_IDLE;
-                end else if (op_learn_r && learn_at_limit) begin
+                end else if (op_r.learn && learn_at_limit) begin
                   state_nxt      = EM_ST_IDLE;
                   evt_lost_limit = 1'b1;
                 end
-              end else if (op_learn_r && learn_at_limit) begin
+              end else if (op_r.learn && learn_at_limit) begin
                 state_nxt      = EM_ST_IDLE;
                 evt_lost_limit = 1'b1;
               end else if (home_free) begin
@@ -595,62 +473,31 @@ module ita_em_ctrl
                 plan_nxt.kind = EM_PLAN_HOME;
                 plan_nxt.sub  = free_sub;
                 plan_nxt.way  = free_way;
-                wr_entry_nxt  = op_entry_r;
                 rsp_nxt.index = TBL_INDEX_W'(free_index);
-                rsp_nxt.rdata = entry_data(op_entry_r);
               end else begin
-                state_nxt    = EM_ST_PROBE;
-                prb_kind_nxt = EM_PROBE_VICTIM;
-                vic_nxt      = '0;
-                wr_entry_nxt = op_entry_r;
+                state_nxt  = EM_ST_SEARCH;
+                srch_start = 1'b1;
               end
             end
           endcase
         end
       end
-      // A first victim's alternate row has been read.
-      EM_ST_VICTIM: begin
-        if (alt_free) begin
-          state_nxt        = EM_ST_COMMIT;
-          plan_nxt         = '0;
-          plan_nxt.kind    = EM_PLAN_MOVE1;
-          plan_nxt.sub     = vic_sub;
-          plan_nxt.way     = vic_r[EM_WAY_W-1:0];
-          plan_nxt.alt_way = alt_free_way;
-          rsp_nxt.status   = TBL_OK;
-          rsp_nxt.index    = TBL_INDEX_W'(victim_index);
-          rsp_nxt.rdata    = entry_data(op_entry_r);
-        end else begin
-          state_nxt    = EM_ST_PROBE;
-          prb_kind_nxt = EM_PROBE_SECOND;
-          sec_way_nxt  = '0;
-        end
-      end
-      // A second victim's alternate row has been read.
-      EM_ST_SECOND: begin
-        if (sec_free) begin
-          state_nxt        = EM_ST_COMMIT;
-          plan_nxt         = '0;
-          plan_nxt.kind    = EM_PLAN_MOVE2;
-          plan_nxt.sub     = vic_sub;
-          plan_nxt.way     = vic_r[EM_WAY_W-1:0];
-          plan_nxt.alt_way = sec_way_r;
-          plan_nxt.sec_way = sec_free_way;
-          rsp_nxt.status   = TBL_OK;
-          rsp_nxt.index    = TBL_INDEX_W'(victim_index);
-          rsp_nxt.rdata    = entry_data(op_entry_r);
-        end else if (sec_way_r != EM_WAY_W'(LAST_WAY)) begin
-          state_nxt   = EM_ST_PROBE;
-          sec_way_nxt = sec_way_r + 1'b1;
-        end else if (vic_r != EM_CAND_W'(LAST_VICTIM)) begin
-          state_nxt    = EM_ST_PROBE;
-          prb_kind_nxt = EM_PROBE_VICTIM;
-          vic_nxt      = vic_r + 1'b1;
-        end else begin
+      // The search ends: its moves have freed a home place, or there is none.
+      EM_ST_SEARCH: begin
+        if (srch_done && srch_found) begin
+          state_nxt     = EM_ST_COMMIT;
+          plan_nxt      = '0;
+          plan_nxt.kind = EM_PLAN_HOME;
+          plan_nxt.sub  = srch_root_sub;
+          plan_nxt.way  = srch_root_way;
+          rsp_nxt.index = TBL_INDEX_W'({
+            srch_root_sub, home_bucket[srch_root_sub], srch_root_way
+          });
+        end else if (srch_done) begin
           state_nxt = EM_ST_CAM_TRY;
         end
       end
-      // No bucket place within two moves.
+      // No bucket place within three moves.
       EM_ST_CAM_TRY: begin
         if (cam_free) begin
           state_nxt      = EM_ST_COMMIT;
@@ -659,7 +506,7 @@ module ita_em_ctrl
           plan_nxt.cam   = cam_first_free;
           rsp_nxt.status = TBL_OK;
           rsp_nxt.index  = TBL_INDEX_W'(cam_free_index);
-          rsp_nxt.rdata  = entry_data(op_entry_r);
+          rsp_nxt.rdata  = entry_data(op_r.entry);
         end else begin
           state_nxt      = op_end;
           fail_nxt       = 1'b1;
@@ -668,27 +515,18 @@ module ita_em_ctrl
           rsp_nxt.rdata  = '0;
         end
       end
-      // Waits for the pending registers the step needs.
+      // Writes the row or CAM entry and sets the hit bit of a placed entry.
       EM_ST_COMMIT: begin
-        if (commit_ready) state_nxt = EM_ST_SET_BITS;
-      end
-      // Sets the hit bits of the step's places; a two-move step continues with the entry.
-      EM_ST_SET_BITS: begin
-        if (set_count_r == set_total) begin
-          if (plan_r.kind == EM_PLAN_MOVE2) begin
-            state_nxt     = EM_ST_COMMIT;
-            plan_nxt.kind = EM_PLAN_HOME;
-          end else begin
-            state_nxt  = op_end;
-            op_written = 1'b1;
-            age_done   = op_age_r;
-          end
+        if (commit_go) begin
+          state_nxt  = op_end;
+          op_written = 1'b1;
+          age_done   = op_r.age;
         end
       end
       // Waits for the hit-bit port.
       EM_ST_HIT_ACCESS: begin
         if (!i_hit_busy) begin
-          state_nxt = (op_code_r == TBL_OP_READ) ? EM_ST_HIT_WAIT : EM_ST_RESPOND;
+          state_nxt = (op_r.code == TBL_OP_READ) ? EM_ST_HIT_WAIT : EM_ST_RESPOND;
         end
       end
       // Waits for the hit-bit read data.
@@ -696,17 +534,17 @@ module ita_em_ctrl
         if (i_hit_rd_valid) begin
           state_nxt     = EM_ST_RESPOND;
           rsp_nxt.rdata = TBL_DATA_W'(i_hit_rd_bit && hit_entry_r.valid);
-          if (op_age_r && age_delete) begin
+          if (op_r.age && age_delete) begin
             // The plan was set at the start (CAM) or is the probed place (bucket).
             state_nxt  = EM_ST_COMMIT;
             op_old_nxt = hit_entry_r;
-            if (32'(op_index_r) < N_ENT) begin
+            if (32'(op_r.index) < N_ENT) begin
               plan_nxt      = '0;
               plan_nxt.kind = EM_PLAN_HOME;
               plan_nxt.sub  = direct_sub;
               plan_nxt.way  = direct_way;
             end
-          end else if (op_age_r) begin
+          end else if (op_r.age) begin
             state_nxt = EM_ST_IDLE;
             age_done  = 1'b1;
           end
@@ -724,23 +562,11 @@ module ita_em_ctrl
     if (!i_rst_n) begin
       state_r <= EM_ST_INIT;
       fail_r  <= 1'b0;
+      plan_r  <= '0;
     end else begin
       state_r <= state_nxt;
       fail_r  <= fail_nxt;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      prb_kind_r <= EM_PROBE_HOME;
-      vic_r      <= '0;
-      sec_way_r  <= '0;
-      plan_r     <= '0;
-    end else begin
-      prb_kind_r <= prb_kind_nxt;
-      vic_r      <= vic_nxt;
-      sec_way_r  <= sec_way_nxt;
-      plan_r     <= plan_nxt;
+      plan_r  <= plan_nxt;
     end
   end
 
@@ -751,58 +577,42 @@ module ita_em_ctrl
     op_move_r  <= op_move_nxt;
   end
 
-  // Learned-entry updates and events, registered: counted one cycle after the write step.
-  logic      add_valid_r;
-  ita_port_t add_port_r;
-  logic      sub_valid_r;
-  ita_port_t sub_port_r;
-  logic      evt_new_r;
-  logic      evt_move_r;
-  logic      evt_lost_limit_r;
-  logic      evt_lost_full_r;
-  logic      evt_age_del_r;
+  ita_em_learn_rules #(
+      .CFG(CFG)
+  ) u_learn_rules (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_found_entry   (found_entry),
+      .i_learn_port    (op_r.entry.port),
+      .i_at_limit      (i_at_limit),
+      .o_learn_update  (learn_update),
+      .o_learn_noop    (learn_noop),
+      .o_learn_at_limit(learn_at_limit),
+      .i_op_learn      (op_r.learn),
+      .i_op_age        (op_r.age),
+      .i_op_move       (op_move_r),
+      .i_written       (op_written),
+      .i_wr_entry      (wr_entry_r),
+      .i_old_entry     (op_old_r),
+      .i_lost_limit    (evt_lost_limit),
+      .i_fail          (fail_nxt),
+      .o_add_valid     (o_add_valid),
+      .o_add_port      (o_add_port),
+      .o_sub_valid     (o_sub_valid),
+      .o_sub_port      (o_sub_port),
+      .o_evt_new       (o_evt_new),
+      .o_evt_move      (o_evt_move),
+      .o_evt_lost_limit(o_evt_lost_limit),
+      .o_evt_lost_full (o_evt_lost_full),
+      .o_evt_age_del   (o_evt_age_del)
+  );
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      add_valid_r      <= 1'b0;
-      sub_valid_r      <= 1'b0;
-      evt_new_r        <= 1'b0;
-      evt_move_r       <= 1'b0;
-      evt_lost_limit_r <= 1'b0;
-      evt_lost_full_r  <= 1'b0;
-      evt_age_del_r    <= 1'b0;
-    end else begin
-      add_valid_r      <= op_written && wr_entry_r.valid && !wr_entry_r.is_static;
-      sub_valid_r      <= op_written && op_old_r.valid && !op_old_r.is_static;
-      evt_new_r        <= op_written && op_learn_r && !op_move_r;
-      evt_move_r       <= op_written && op_learn_r && op_move_r;
-      evt_lost_limit_r <= evt_lost_limit;
-      evt_lost_full_r  <= fail_nxt && op_learn_r;
-      evt_age_del_r    <= op_written && op_age_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (op_written) begin
-      add_port_r <= wr_entry_r.port;
-      sub_port_r <= op_old_r.port;
-    end
-  end
-
-  assign o_add_valid      = add_valid_r;
-  assign o_add_port       = add_port_r;
-  assign o_sub_valid      = sub_valid_r;
-  assign o_sub_port       = sub_port_r;
-  assign o_evt_new        = evt_new_r;
-  assign o_evt_move       = evt_move_r;
-  assign o_evt_lost_limit = evt_lost_limit_r;
-  assign o_evt_lost_full  = evt_lost_full_r;
-  assign o_evt_age_del    = evt_age_del_r;
   assign o_age_done       = age_done;
 
   always_comb begin
     o_tbl_rsp       = rsp_r;
     o_tbl_rsp.valid = (state_r == EM_ST_RESPOND);
+    o_tbl_rsp.tag   = op_r.tag;
   end
 
   assign o_insert_fail = fail_r;
@@ -812,24 +622,12 @@ module ita_em_ctrl
   // ------------------------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  // Requests taken and not yet answered; a request replaced while waiting is never answered.
-  logic [1:0] owed_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      owed_r <= '0;
-    end else begin
-      owed_r <= owed_r + 2'(tbl_mine && !(req_pend_r && !start_tbl)) - 2'(o_tbl_rsp.valid);
-    end
-  end
-
   property p_response_owed;
-    @(posedge i_clk) disable iff (!i_rst_n)
-    o_tbl_rsp.valid |-> (owed_r != '0) && !op_learn_r && !op_age_r;
+    @(posedge i_clk) disable iff (!i_rst_n) o_tbl_rsp.valid |-> !op_r.learn && !op_r.age;
   endproperty
   a_response_owed :
   assert property (p_response_owed)
-  else $error("%m: table response without an open request");
+  else $error("%m: table response for a learn or an age step");
 
   property p_response_once;
     @(posedge i_clk) disable iff (!i_rst_n) o_tbl_rsp.valid |=> !o_tbl_rsp.valid;
@@ -839,7 +637,7 @@ module ita_em_ctrl
   else $error("%m: table response longer than one cycle");
 
   property p_fail_on_insert;
-    @(posedge i_clk) disable iff (!i_rst_n) fail_nxt |-> (op_code_r == TBL_OP_INSERT) && !op_hit_r;
+    @(posedge i_clk) disable iff (!i_rst_n) fail_nxt |-> (op_r.code == TBL_OP_INSERT) && !op_r.hit;
   endproperty
   a_fail_on_insert :
   assert property (p_fail_on_insert)
@@ -852,31 +650,26 @@ module ita_em_ctrl
   assert property (p_probe_take)
   else $error("%m: probe taken while none offered");
 
+  // The operation's probe and the search's never overlap, nor their deposits.
+  property p_probe_owner;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    !(home_prb_valid && srch_prb_valid) && !(|place_dep_valid && |srch_dep_valid)
+        && (!srch_prb_valid || in_search);
+  endproperty
+  a_probe_owner :
+  assert property (p_probe_owner)
+  else $error("%m: the operation and the search share a probe or a deposit");
+
   property p_probe_result_expected;
     @(posedge i_clk) disable iff (!i_rst_n)
-    (i_prb_rows_valid || i_prb_hits_valid) |-> (state_r == EM_ST_PROBE_WAIT);
+    (i_prb_rows_valid || i_prb_hits_valid)
+    |-> (state_r == EM_ST_PROBE_WAIT) || (state_r == EM_ST_SEARCH);
   endproperty
   a_probe_result_expected :
   assert property (p_probe_result_expected)
   else $error("%m: probe result while no probe is in flight");
 
 
-  property p_age_delete_dynamic;
-    @(posedge i_clk) disable iff (!i_rst_n)
-    op_written && op_age_r |-> op_old_r.valid && !op_old_r.is_static && !wr_entry_r.valid;
-  endproperty
-  a_age_delete_dynamic :
-  assert property (p_age_delete_dynamic)
-  else $error("%m: an age step deleted an invalid or static entry");
-
-  property p_one_start;
-    @(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-        {start_tbl, start_learn, start_age}
-    );
-  endproperty
-  a_one_start :
-  assert property (p_one_start)
-  else $error("%m: two operations started in one cycle");
 `endif
 
 endmodule

@@ -129,6 +129,16 @@ package ita_em_pkg;
     return free;
   endfunction
 
+  // Number of set bits of a way vector.
+  function automatic logic [EM_WAY_W:0] em_count_ways(logic [EM_WAYS-1:0] ways);
+    logic [EM_WAY_W:0] count;
+    count = '0;
+    for (int unsigned way = 0; way < EM_WAYS; way++) begin
+      count += (EM_WAY_W + 1)'(ways[way]);
+    end
+    return count;
+  endfunction
+
   // Lowest set bit of a vector of EM_WAYS or EM_CANDIDATES bits, as a binary index.
   function automatic logic [EM_CAND_W-1:0] em_first_set(logic [EM_CANDIDATES-1:0] vector);
     logic [EM_CAND_W-1:0] first;
@@ -168,41 +178,73 @@ package ita_em_pkg;
     EM_ST_PROBE      = 4'd2,   // offers a probe; the pipeline takes it in an idle slot
     EM_ST_PROBE_WAIT = 4'd3,   // waits for the probe's rows and hit vector
     EM_ST_DECIDE     = 4'd4,   // evaluates the probe of the operation's own key or index
-    EM_ST_VICTIM     = 4'd5,   // evaluates a first-level victim's alternate bucket
-    EM_ST_SECOND     = 4'd6,   // evaluates a second-level victim's alternate bucket
+    EM_ST_SEARCH     = 4'd5,   // breadth-first search and moves (ita_em_search)
     EM_ST_CAM_TRY    = 4'd7,   // no bucket place: takes a free CAM entry or fails
-    EM_ST_COMMIT     = 4'd8,   // deposits the step's rows once the pending registers are free
-    EM_ST_SET_BITS   = 4'd9,   // sets the hit bits of the entries the step placed
+    EM_ST_COMMIT     = 4'd8,   // deposits the step's row or CAM entry and sets its hit bit
     EM_ST_HIT_ACCESS = 4'd10,  // reads or writes one hit bit once the hit-bit port is free
     EM_ST_HIT_WAIT   = 4'd11,  // waits for the hit-bit read data
     EM_ST_RESPOND    = 4'd12   // answers the table access (a learn ends without answer)
   } em_state_e;
 
-  // What a probe's result is used for.
-  typedef enum logic [1:0] {
-    EM_PROBE_HOME   = 2'd0,  // the operation's key (or index): both home rows
-    EM_PROBE_VICTIM = 2'd1,  // a first-level victim: its alternate row
-    EM_PROBE_SECOND = 2'd2   // a second-level victim: its alternate row
-  } em_probe_e;
+  // The operation the sequencer runs, loaded when it starts (ita_em_op_in).
+  typedef struct packed {
+    logic                                   learn;      // a learn: an insert with learn rules
+    logic                                   age;        // an age step: hit read, then delete
+    logic                                   hit;        // TBL_MAC_HIT (or an age step)
+    ita_pkg::ita_tbl_op_e                   code;
+    logic                                   direct;     // the home probe reads by index
+    logic [ita_pkg::MAC_INDEX_W-1:0]        index;
+    ita_pkg::ita_mac_entry_t                entry;      // entry to write, or the key
+    logic                                   hit_value;  // TBL_MAC_HIT write data
+    logic [ita_pkg::TBL_TAG_W-1:0]          tag;        // returned with the answer
+  } em_op_t;
 
   // Rows deposited by one commit step.
-  typedef enum logic [2:0] {
-    EM_PLAN_HOME  = 3'd0,  // home row of sub-table plan_sub, way plan_way := write entry
-    EM_PLAN_MOVE1 = 3'd1,  // victim into its alternate row, write entry into its home place
-    EM_PLAN_MOVE2 = 3'd2,  // second victim into its alternate row, first victim into its
-                           // place; followed by EM_PLAN_HOME for the write entry
-    EM_PLAN_CAM   = 3'd3   // CAM entry plan_cam := write entry
+  typedef enum logic {
+    EM_PLAN_HOME = 1'b0,  // home row of sub-table plan_sub, way plan_way := write entry
+    EM_PLAN_CAM  = 1'b1   // CAM entry plan_cam := write entry
   } em_plan_e;
 
-  // One commit step and the places it fills. The write entry's home place is (sub, way) of
-  // the bucket probed for the operation; the first victim sits there before the move.
+  // One commit step: a place of the bucket probed for the operation, or a CAM entry.
   typedef struct packed {
     em_plan_e                kind;
-    logic                    sub;      // home sub-table of the write entry
-    logic [EM_WAY_W-1:0]     way;      // home way of the write entry (and the first victim)
-    logic [EM_WAY_W-1:0]     alt_way;  // way of the first victim's alternate row it takes
-    logic [EM_WAY_W-1:0]     sec_way;  // free way of the second victim's alternate row
-    logic [EM_CAM_IDX_W-1:0] cam;      // CAM entry of EM_PLAN_CAM
+    logic                    sub;  // sub-table of the home place
+    logic [EM_WAY_W-1:0]     way;  // way of the home place
+    logic [EM_CAM_IDX_W-1:0] cam;  // CAM entry of EM_PLAN_CAM
   } em_plan_t;
+
+  // ------------------------------------------------------------------------------------------
+  // Breadth-first search of the insert (ita_em_search)
+  // ------------------------------------------------------------------------------------------
+
+  // Moves of the longest path searched; levels 0 (the two home buckets) to EM_SEARCH_DEPTH.
+  localparam int unsigned EM_SEARCH_DEPTH = 3;
+  localparam int unsigned EM_LEVEL_W = 2;
+  // Node number at the deepest level: home sub-table, then one way per level.
+  localparam int unsigned EM_NODE_W = 1 + EM_WAY_W * EM_SEARCH_DEPTH;
+
+  // Nodes of one level: 2 * 4^level.
+  function automatic int unsigned em_level_nodes(int unsigned level);
+    return EM_SUBS << (EM_WAY_W * level);
+  endfunction
+
+  // Position of a level's first node in the node table, which holds levels 1 to the depth.
+  function automatic int unsigned em_level_base(int unsigned level);
+    int unsigned base;
+    base = 0;
+    for (int unsigned idx = 1; idx < level; idx++) begin
+      base += em_level_nodes(idx);
+    end
+    return base;
+  endfunction
+
+  localparam int unsigned EM_NODES = em_level_base(EM_SEARCH_DEPTH + 1);
+
+  typedef enum logic [1:0] {
+    EM_SR_IDLE  = 2'd0,  // no search
+    EM_SR_LEVEL = 2'd1,  // probes the nodes of one level
+    EM_SR_READ  = 2'd2,  // reads the rows of the path found
+    EM_SR_MOVE  = 2'd3   // deposits the moves, the last one first
+  } em_search_e;
 
 endpackage

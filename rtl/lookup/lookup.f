@@ -4,6 +4,9 @@ rtl/lookup/ita_em_buckets.sv
 rtl/lookup/ita_em_cam.sv
 rtl/lookup/ita_em_hitbits.sv
 rtl/lookup/ita_em_place.sv
+rtl/lookup/ita_em_search.sv
+rtl/lookup/ita_em_op_in.sv
+rtl/lookup/ita_em_learn_rules.sv
 rtl/lookup/ita_em_ctrl.sv
 rtl/lookup/ita_em_learn_in.sv
 rtl/lookup/ita_em_age.sv
