@@ -27,7 +27,8 @@ Missed targets and failing tests
   clock. Figures: buffer manager
   +155.8 ps (Edge-switch) and +285.4 ps (Lab-min), queue manager +19.5 ps (Edge-switch) and
   +88.3 ps (Lab-min), header
-  parser +48.3 ps and +58.5 ps, exact-match engine +207.4 ps (Edge-switch), prefix-match engine
+  parser +48.3 ps and +58.5 ps, exact-match engine +80.9 ps and +215.1 ps (with the
+  breadth-first insert search), prefix-match engine
   +314.5 ps and +373.5 ps (after its node merge), egress scheduler +22.2 ps and +305.6 ps.
   Units not timed alone in this release: the ingress aggregator, the action resolver, the
   egress dispatcher around the scheduler, the control unit and the statistics counters. The

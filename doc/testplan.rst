@@ -158,6 +158,24 @@ Figures named here are printed as ``FIGURE`` lines by the tests and collected by
      - ``mac_fill`` (Lab-min)
      - ``mac_table_fill_at_first_insert_failure_pct`` (target 90 %)
      - passing (100 % at seeds 1 and 2); Edge-switch not run at the top level (known issue)
+   * - MAC table fill at the first failed insert (unit), random and sequential keys, with
+       lookups in half the cycles checked against the inserted keys; the breadth-first search
+       of up to three moves
+     - ``ita_em_fill_tb``, ``ita_em_fill_tb.seq`` (unit, ``dv/lookup``; Edge-switch macro
+       models, Lab-min behavioural and macro)
+     - ``mac_table_fill_at_first_insert_failure_pct`` (target 97 % at Edge-switch),
+       ``mac_table_fill_sequential_pct`` (target 95 %); ``em_insert_cycles_max``
+     - passing (``make test TESTS=ita_em_fill``, seeds 1 and 7: Edge-switch 97.3 % and
+       97.2 % random, 100 % and 99.7 % sequential; Lab-min 98.5 % and 95.6 % random)
+   * - Exact-match engine (unit): random lookups every cycle against the model, CPU accesses
+       under lookups with read-after-write windows, CAM overflow, hit bits, learning, learn
+       limit, duplicate filter, aging, reset under traffic; one MAC under several VLANs in
+       every way of both sub-tables and in the CAM (an entry of one VLAN never answers a
+       lookup of another)
+     - ``ita_exact_match_tb`` (unit, ``dv/lookup``; Edge-switch behavioural, Lab-min
+       behavioural and macro)
+     - every lookup response, every table response, the learn and age counters
+     - passing (``make test TESTS=^ita_exact_match_tb$``, seeds 1 and 2, both configurations)
    * - Indirect access to queue state, queue pointers and descriptors while traffic runs;
        stop-and-flush per queue
      - ``queue_tables`` (Edge-switch, Lab-min)

@@ -191,14 +191,21 @@ Stage    Deepest path
 4        response registers; hit-bit RAM write port
 =======  ===================================================================================
 
-The sequencer's longest path is the 32-to-1 multiplexer of a CAM entry into the response
-register; the hit-bit read adds one 2-to-1 multiplexer after the register-file macro.
+The sequencer's longest paths are the 32-to-1 multiplexer of a CAM entry into the response
+register and, in the search, the captured row's key through a hash unit (six XOR2 levels) and
+an 11-bit compare with the grandparent's bucket into the node table; the hit-bit read adds one
+2-to-1 multiplexer after the register-file macro.
 
-Measured with the learning and aging blocks in: ``make synth UNIT=ita_exact_match
+Measured with the breadth-first search in: ``make synth UNIT=ita_exact_match
 CONFIG=edge_switch`` (OpenROAD flow synthesis for ASAP7, timed at the slow corner before
-placement) gives 64,369 cells (103,278 um2 with the bucket and hit-bit macros) and no failing
-endpoint at 1,600 ps; the worst register path has +207.4 ps of slack. The sequencer is 25,665
-cells, the learn input (filter and queue) 8,168, the counters 2,945, the aging timer 526.
+placement) gives 94,858 cells (120,505 um2 with the bucket and hit-bit macros) and no failing
+endpoint at 1,600 ps; the worst path has +80.9 ps of slack (the ``i_learn`` input through the
+duplicate filter into the learn counters, with the unit constraints' input delay), the worst
+register-to-register path +335.5 ps (a hit-bit RAM write-data pin; read from the same netlist
+with OpenROAD's ``report_checks``, outside the make target). The sequencer with the search is
+50,872 cells, the learn input (filter and queue) 8,131, the counters 2,829, the aging timer
+529. ``CONFIG=lab_min``: 53,451 cells, no failing endpoint, worst path +215.1 ps (the same
+input path), worst register-to-register path +414.8 ps; the sequencer 27,446 cells.
 
 Earlier, before learning and aging: one synthesis of this unit and the action resolver together (Edge-switch, Yosys
 with ABC mapping and buffering onto the ASAP7 slow-corner cells, RAM macros as black boxes),
@@ -271,7 +278,9 @@ The sequencer reads the table only through the lookup pipeline. A probe (a key, 
 index for accesses by index) enters stage 0 in a cycle without a request; stage 2 hands the
 sequencer both forwarded destination-copy rows and their bucket indices, stage 3 the key's
 hit vector (8 ways) and CAM match. Probes never delay a lookup, and a probe does not set hit
-bits or produce a response. One probe is in flight at a time.
+bits or produce a response. The operation's own probe is alone in flight; the search's probes
+by index (below) follow each other in consecutive idle slots, and the search counts them in a
+delay line of its own, so that each returned row is matched to its node.
 
 Insert algorithm
 ----------------
@@ -315,14 +324,16 @@ home bucket.
   a delay line of the search. The next level starts when every probe of the level has
   returned.
 * **Children.** When a node's row returns (registered first, the timing rule for macro read
-  data), four hash units of the search compute the alternate buckets of its four entries (the
-  hash of the other sub-table, the same XOR matrices as the lookup) and write them into the
-  node table, one cycle later.
+  data), the search's hash units (both polynomials for each of the four entries, the XOR
+  matrices of ``ita_em_hash``) give the alternate buckets of its four entries in the other
+  sub-table, which are written into the node table at the end of that cycle.
 * **Repeats.** A path must not hold a bucket twice (its moves would write one row from two
-  stale copies). With at most three moves the only possible repeat is a level-2 node equal to
-  the home bucket of its path (same sub-table; the level-3 node of a path has a free way and
-  all buckets before it are full, so it equals none of them). Such a node is marked dead when
-  it is written, and neither it nor its children are probed.
+  stale copies). A child equal to its grandparent (the bucket two levels up, in the same
+  sub-table) is marked dead when it is written, and neither it nor its children are probed.
+  With at most three moves that finds every repeat a path can hold: a level-2 node equal to
+  the home bucket of its path, and a level-3 node equal to its level-1 ancestor (full, so it
+  could not end a path anyway); the other pairs of a path are in different sub-tables, and
+  the found node has a free way while every bucket before it is full.
 * **Bounds.** At most 2 + 8 + 32 + 128 = 170 search probes and 3 reads of the path, each
   probe in an idle slot; about 190 cycles without lookup traffic and about 350 with lookups in
   half the cycles, far below the control unit's table-access timeout of 4096 cycles.
@@ -396,10 +407,10 @@ low key bits, which both CRCs spread over the bucket indices without collisions:
 and 7), against a required 95 % at Edge-switch.
 
 Why three moves: a calculation of the same placement order on random keys (not part of the
-test suite, Edge-switch geometry, four seeds) first fails at 95.4-95.5 % of the places with at
-most two moves, at 97.1-97.5 % with at most three and at about 97.7 % with at most four
-(which would take 680 probes and a node table of 7.4 kbit in RAM); three is the smallest bound
-that reaches 97 %.
+test suite, Edge-switch geometry) first fails at 95.4-95.5 % of the places with at most two
+moves (two seeds), at 97.1-97.5 % with at most three (four seeds) and at about 97.7 % with at
+most four (one seed, without the less-loaded rule of step 2; 680 probes and a node table of
+7.4 kbit, which would need a RAM); three is the smallest bound that reaches 97 %.
 
 CAM
 ---
@@ -698,7 +709,9 @@ forwarded read finding its matched bucket in the pending register, deposits only
 pending register, RAM writes only in idle slots; hit-bit accesses
 only when the port is free, source hits written in their cycle; table responses only for an
 open request and one cycle long, insert failures only on inserts, probe results only when one
-is in flight, cuckoo moves only of valid entries onto free places; learned entries per port
+is in flight, the search's rows in line with its delay line, moves only of valid entries onto
+free places or the place the next move freed, no bucket twice on a path, the operation's and
+the search's probes and deposits never together; learned entries per port
 never wrap below zero or above the table; the learn filter and queue take at most one learn a
 cycle; an age deletion only of a valid, non-static entry.
 
@@ -709,3 +722,6 @@ Known limitations
   ``IRQ_RAW.learn_lost``); the station's next frame asks again.
 * Under a lookup load of one request in every cycle no probe and no drain can happen: table
   accesses then wait (and may time out in the control unit) while lookups stay correct.
+* An insert that finds no path within three moves probes all 170 nodes: in a nearly full table
+  it holds the sequencer for up to about 450 cycles with lookups in half the cycles, and learns
+  behind it wait in the learn queue.

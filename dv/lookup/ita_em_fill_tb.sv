@@ -17,7 +17,7 @@
 // station numbers from a random start, all in VLAN 1; the figure is then printed as
 // "figure em_fill_fraction_sequential".
 module ita_em_fill_tb #(
-    parameter int unsigned CONFIG_SEL        = 0,
+    parameter int unsigned CONFIG_SEL = 0,
     parameter int unsigned LOOKUP_PCT = 50
 );
   import ita_pkg::*;
@@ -391,8 +391,7 @@ module ita_em_fill_tb #(
     fill     = real'(n_ok) / real'(CAPACITY);
     fill_min = sequential ? FILL_MIN_SEQUENTIAL : FILL_MIN_RANDOM;
     $display("figure em_fill_fraction%s %0.4f (%0d of %0d places), required >= %0.3f",
-             sequential ? "_sequential" : "", fill, n_ok, CAPACITY,
-             real'(fill_min) / 1000.0);
+             sequential ? "_sequential" : "", fill, n_ok, CAPACITY, real'(fill_min) / 1000.0);
     $display(
         "figure em_insert_cycles_max %0d (request to response, longest insert after the first)",
         insert_cycles_max);

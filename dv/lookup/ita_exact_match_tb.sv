@@ -202,7 +202,7 @@ module ita_exact_match_tb #(
   endfunction
 
   // Keys of a directed phase that lookups pick in probe_pct percent of their draws.
-  ita_mac_key_t probe_keys[$];
+  ita_mac_key_t probe_keys    [$];
   int unsigned  probe_pct = 0;
 
   function automatic ita_mac_key_t pick_key();
@@ -722,12 +722,12 @@ module ita_exact_match_tb #(
     int unsigned  idx_a;
     int unsigned  idx_b;
     while (keys.size() != 0) cpu_delete(keys[0]);
-    ka     = random_key();
-    kb     = ka;
-    kc     = ka;
-    pa     = ita_port_t'(0);
-    pb     = ita_port_t'(CFG.num_ports);
-    kc.vid = ka.vid ^ VID_W'(12'h800);
+    ka        = random_key();
+    kb        = ka;
+    kc        = ka;
+    pa        = ita_port_t'(0);
+    pb        = ita_port_t'(CFG.num_ports);
+    kc.vid    = ka.vid ^ VID_W'(12'h800);
     probe_pct = 40;
     for (int unsigned pos = 0; pos < 2 * 4; pos++) begin
       int unsigned sub;
@@ -737,11 +737,14 @@ module ita_exact_match_tb #(
       // A second VLAN whose bucket in this sub-table differs from that of the first.
       do begin
         kb.vid = VID_W'($urandom);
-      end while (kb.vid == ka.vid || kb.vid == kc.vid
-                 || bucket_of(kb, sub) == bucket_of(ka, sub));
-      bkt   = bucket_of(kb, sub);
-      idx_a = place(sub, bkt, way);
-      idx_b = place(sub, bkt, (way + 1) % 4);
+      end while (kb.vid == ka.vid || kb.vid == kc.vid || bucket_of(
+          kb, sub
+      ) == bucket_of(
+          ka, sub
+      ));
+      bkt        = bucket_of(kb, sub);
+      idx_a      = place(sub, bkt, way);
+      idx_b      = place(sub, bkt, (way + 1) % 4);
       probe_keys = '{ka, kb, kc};
       raw_write(idx_a, ka, pa, 1'b1, 1'b0);
       one_src_key = kb;
@@ -934,8 +937,11 @@ module ita_exact_match_tb #(
     begin
       int unsigned waited;
       waited = 0;
-      while (evt(LEARN_EVT_NEW) == new0 && evt(LEARN_EVT_LOST_FULL) == full0 && waited < OP_TIMEOUT)
-      begin
+      while (evt(
+          LEARN_EVT_NEW
+      ) == new0 && evt(
+          LEARN_EVT_LOST_FULL
+      ) == full0 && waited < OP_TIMEOUT) begin
         @(negedge clk);
         waited++;
       end

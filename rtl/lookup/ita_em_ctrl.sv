@@ -102,18 +102,18 @@ module ita_em_ctrl
   // Operation intake
   // ------------------------------------------------------------------------------------------
 
-  em_state_e      state_r;
-  em_state_e      state_nxt;
-  em_op_t         op_r;  // the operation running
-  logic [CAM_W-1:0] req_cam_index;  // the CAM entry the request's index names
-  ita_mac_entry_t req_entry;
-  ita_mac_entry_t req_cam_entry;  // the CAM entry the request indexes
-  ita_mac_entry_t age_cam_entry;  // the CAM entry an age step indexes
-  em_state_e      tbl_first;  // first state of the waiting access
-  ita_tbl_rsp_t   tbl_first_rsp;  // its answer when it needs no probe
-  logic           start_tbl;
-  logic           start_learn;
-  logic           start_age;
+  em_state_e                  state_r;
+  em_state_e                  state_nxt;
+  em_op_t                     op_r;  // the operation running
+  logic           [CAM_W-1:0] req_cam_index;  // the CAM entry the request's index names
+  ita_mac_entry_t             req_entry;
+  ita_mac_entry_t             req_cam_entry;  // the CAM entry the request indexes
+  ita_mac_entry_t             age_cam_entry;  // the CAM entry an age step indexes
+  em_state_e                  tbl_first;  // first state of the waiting access
+  ita_tbl_rsp_t               tbl_first_rsp;  // its answer when it needs no probe
+  logic                       start_tbl;
+  logic                       start_learn;
+  logic                       start_age;
 
   ita_em_op_in #(
       .CFG(CFG)
@@ -168,30 +168,30 @@ module ita_em_ctrl
   // Placement datapath and search
   // ------------------------------------------------------------------------------------------
 
-  em_plan_t                                            plan_r;
-  em_plan_t                                            plan_nxt;
-  ita_mac_entry_t                                      wr_entry_r;  // entry the commit writes
-  ita_mac_entry_t                                      wr_entry_nxt;
-  logic                                                in_commit;
-  logic                                                commit_go;  // the commit step writes
-  logic                                                found;
-  ita_mac_entry_t                                      found_entry;
-  logic           [MAC_INDEX_W-1:0]                    found_index;
-  em_plan_t                                            found_plan;
-  ita_mac_entry_t                                      direct_entry;
-  logic           [    EM_SUBS-1:0][       BKT_W-1:0]  home_bucket;
-  logic                                                home_free;
-  logic                                                free_sub;
-  logic           [   EM_WAY_W-1:0]                    free_way;
-  logic           [MAC_INDEX_W-1:0]                    free_index;
-  logic                                                cam_free;
-  logic           [EM_CAM_IDX_W-1:0]                   cam_first_free;
-  logic           [MAC_INDEX_W-1:0]                    cam_free_index;
-  logic                                                commit_ready;
-  logic           [MAC_INDEX_W-1:0]                    set_index;
-  logic           [    EM_SUBS-1:0]                    place_dep_valid;
-  logic           [    EM_SUBS-1:0][       BKT_W-1:0]  place_dep_bucket;
-  em_row_t        [    EM_SUBS-1:0]                    place_dep_row;
+  em_plan_t                                     plan_r;
+  em_plan_t                                     plan_nxt;
+  ita_mac_entry_t                               wr_entry_r;  // entry the commit writes
+  ita_mac_entry_t                               wr_entry_nxt;
+  logic                                         in_commit;
+  logic                                         commit_go;  // the commit step writes
+  logic                                         found;
+  ita_mac_entry_t                               found_entry;
+  logic           [ MAC_INDEX_W-1:0]            found_index;
+  em_plan_t                                     found_plan;
+  ita_mac_entry_t                               direct_entry;
+  logic           [     EM_SUBS-1:0][BKT_W-1:0] home_bucket;
+  logic                                         home_free;
+  logic                                         free_sub;
+  logic           [    EM_WAY_W-1:0]            free_way;
+  logic           [ MAC_INDEX_W-1:0]            free_index;
+  logic                                         cam_free;
+  logic           [EM_CAM_IDX_W-1:0]            cam_first_free;
+  logic           [ MAC_INDEX_W-1:0]            cam_free_index;
+  logic                                         commit_ready;
+  logic           [ MAC_INDEX_W-1:0]            set_index;
+  logic           [     EM_SUBS-1:0]            place_dep_valid;
+  logic           [     EM_SUBS-1:0][BKT_W-1:0] place_dep_bucket;
+  em_row_t        [     EM_SUBS-1:0]            place_dep_row;
 
   assign in_commit = (state_r == EM_ST_COMMIT);
   assign commit_go = in_commit && commit_ready && (!wr_entry_r.valid || !i_hit_busy);
@@ -237,16 +237,16 @@ module ita_em_ctrl
       .o_cam_wr_entry  (o_cam_wr_entry)
   );
 
-  logic                                    srch_start;
-  logic                                    srch_done;
-  logic                                    srch_found;
-  logic                                    srch_root_sub;
-  logic           [     EM_WAY_W-1:0]      srch_root_way;
-  logic           [      EM_SUBS-1:0]      srch_dep_valid;
-  logic           [      EM_SUBS-1:0][BKT_W-1:0] srch_dep_bucket;
-  em_row_t        [      EM_SUBS-1:0]      srch_dep_row;
-  logic                                    srch_mnt_valid;
-  logic           [  MAC_INDEX_W-1:0]      srch_mnt_index;
+  logic                                 srch_start;
+  logic                                 srch_done;
+  logic                                 srch_found;
+  logic                                 srch_root_sub;
+  logic    [   EM_WAY_W-1:0]            srch_root_way;
+  logic    [    EM_SUBS-1:0]            srch_dep_valid;
+  logic    [    EM_SUBS-1:0][BKT_W-1:0] srch_dep_bucket;
+  em_row_t [    EM_SUBS-1:0]            srch_dep_row;
+  logic                                 srch_mnt_valid;
+  logic    [MAC_INDEX_W-1:0]            srch_mnt_index;
 
   ita_em_search #(
       .CFG(CFG)
@@ -490,9 +490,7 @@ module ita_em_ctrl
           plan_nxt.kind = EM_PLAN_HOME;
           plan_nxt.sub  = srch_root_sub;
           plan_nxt.way  = srch_root_way;
-          rsp_nxt.index = TBL_INDEX_W'({
-            srch_root_sub, home_bucket[srch_root_sub], srch_root_way
-          });
+          rsp_nxt.index = TBL_INDEX_W'({srch_root_sub, home_bucket[srch_root_sub], srch_root_way});
         end else if (srch_done) begin
           state_nxt = EM_ST_CAM_TRY;
         end
@@ -607,7 +605,7 @@ module ita_em_ctrl
       .o_evt_age_del   (o_evt_age_del)
   );
 
-  assign o_age_done       = age_done;
+  assign o_age_done = age_done;
 
   always_comb begin
     o_tbl_rsp       = rsp_r;

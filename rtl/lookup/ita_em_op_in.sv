@@ -84,9 +84,9 @@ module ita_em_op_in
 
   logic age_turn_r;  // an age step goes before a waiting learn
 
-  assign o_start_tbl = i_idle && req_pend_r;
-  assign o_start_learn = i_idle && !req_pend_r && i_learn_valid && !(i_age_valid && age_turn_r);
-  assign o_start_age = i_idle && !req_pend_r && i_age_valid && (!i_learn_valid || age_turn_r);
+  assign o_start_tbl     = i_idle && req_pend_r;
+  assign o_start_learn   = i_idle && !req_pend_r && i_learn_valid && !(i_age_valid && age_turn_r);
+  assign o_start_age     = i_idle && !req_pend_r && i_age_valid && (!i_learn_valid || age_turn_r);
   assign o_age_cam_entry = i_cam_entries[i_age_index[CAM_W-1:0]];
 
   // Learns and age steps alternate while both wait.
@@ -150,10 +150,10 @@ module ita_em_op_in
   logic req_is_cam;
   logic req_port_bad;  // an entry to place names a port past the CPU port
 
-  assign req_in_range    = (req_r.index < TBL_INDEX_W'(N_ENT + N_CAM));
-  assign req_is_cam      = (req_r.index >= TBL_INDEX_W'(N_ENT));
+  assign req_in_range = (req_r.index < TBL_INDEX_W'(N_ENT + N_CAM));
+  assign req_is_cam = (req_r.index >= TBL_INDEX_W'(N_ENT));
   assign o_req_cam_entry = i_cam_entries[req_r.index[CAM_W-1:0]];
-  assign o_req_entry     = req_r.wdata[$bits(ita_mac_entry_t)-1:0];
+  assign o_req_entry = req_r.wdata[$bits(ita_mac_entry_t)-1:0];
   assign req_port_bad    = (32'(o_req_entry.port) > CPU_PORT)
                         && ((req_r.op == TBL_OP_INSERT)
                             || (req_r.op == TBL_OP_WRITE && o_req_entry.valid));
@@ -228,7 +228,9 @@ module ita_em_op_in
   else $error("%m: table response without an open request");
 
   property p_one_start;
-    @(posedge i_clk) disable iff (!i_rst_n) $onehot0({o_start_tbl, o_start_learn, o_start_age});
+    @(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+        {o_start_tbl, o_start_learn, o_start_age}
+    );
   endproperty
   a_one_start :
   assert property (p_one_start)

@@ -188,15 +188,15 @@ package ita_em_pkg;
 
   // The operation the sequencer runs, loaded when it starts (ita_em_op_in).
   typedef struct packed {
-    logic                                   learn;      // a learn: an insert with learn rules
-    logic                                   age;        // an age step: hit read, then delete
-    logic                                   hit;        // TBL_MAC_HIT (or an age step)
-    ita_pkg::ita_tbl_op_e                   code;
-    logic                                   direct;     // the home probe reads by index
-    logic [ita_pkg::MAC_INDEX_W-1:0]        index;
-    ita_pkg::ita_mac_entry_t                entry;      // entry to write, or the key
-    logic                                   hit_value;  // TBL_MAC_HIT write data
-    logic [ita_pkg::TBL_TAG_W-1:0]          tag;        // returned with the answer
+    logic                            learn;      // a learn: an insert with learn rules
+    logic                            age;        // an age step: hit read, then delete
+    logic                            hit;        // TBL_MAC_HIT (or an age step)
+    ita_pkg::ita_tbl_op_e            code;
+    logic                            direct;     // the home probe reads by index
+    logic [ita_pkg::MAC_INDEX_W-1:0] index;
+    ita_pkg::ita_mac_entry_t         entry;      // entry to write, or the key
+    logic                            hit_value;  // TBL_MAC_HIT write data
+    logic [ita_pkg::TBL_TAG_W-1:0]   tag;        // returned with the answer
   } em_op_t;
 
   // Rows deposited by one commit step.
@@ -208,9 +208,9 @@ package ita_em_pkg;
   // One commit step: a place of the bucket probed for the operation, or a CAM entry.
   typedef struct packed {
     em_plan_e                kind;
-    logic                    sub;  // sub-table of the home place
-    logic [EM_WAY_W-1:0]     way;  // way of the home place
-    logic [EM_CAM_IDX_W-1:0] cam;  // CAM entry of EM_PLAN_CAM
+    logic                    sub;   // sub-table of the home place
+    logic [EM_WAY_W-1:0]     way;   // way of the home place
+    logic [EM_CAM_IDX_W-1:0] cam;   // CAM entry of EM_PLAN_CAM
   } em_plan_t;
 
   // ------------------------------------------------------------------------------------------

@@ -150,11 +150,11 @@ module ita_em_place
 
   // Free home place: the lowest free way of the home bucket with more free ways (sub-table 0
   // when both have as many), so that the two sub-tables fill evenly.
-  assign free0       = em_free_ways(home_row_r[0]);
-  assign free1       = em_free_ways(home_row_r[1]);
-  assign o_home_free = |free0 || |free1;
-  assign o_free_sub  = (em_count_ways(free1) > em_count_ways(free0));
-  assign o_free_way  = EM_WAY_W'(em_first_set(EM_CANDIDATES'(o_free_sub ? free1 : free0)));
+  assign free0        = em_free_ways(home_row_r[0]);
+  assign free1        = em_free_ways(home_row_r[1]);
+  assign o_home_free  = |free0 || |free1;
+  assign o_free_sub   = (em_count_ways(free1) > em_count_ways(free0));
+  assign o_free_way   = EM_WAY_W'(em_first_set(EM_CANDIDATES'(o_free_sub ? free1 : free0)));
   assign o_free_index = place_index(o_free_sub, home_bucket_r[o_free_sub], o_free_way);
 
   // ------------------------------------------------------------------------------------------
@@ -204,8 +204,7 @@ module ita_em_place
 `ifndef SYNTHESIS
   // A deposit only into a free pending register, and a CAM step writes no bucket row.
   property p_deposit_when_free;
-    @(posedge i_clk) disable iff (!i_rst_n)
-    |o_dep_valid |-> o_commit_ready && !o_cam_wr_valid;
+    @(posedge i_clk) disable iff (!i_rst_n) |o_dep_valid |-> o_commit_ready && !o_cam_wr_valid;
   endproperty
   a_deposit_when_free :
   assert property (p_deposit_when_free)

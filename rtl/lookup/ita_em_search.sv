@@ -73,30 +73,30 @@ module ita_em_search
   // Phase, level and issue pointer
   // ------------------------------------------------------------------------------------------
 
-  em_search_e                               phase_r;
-  logic                    [EM_LEVEL_W-1:0] level_r;  // level probed, or path position
-  logic                    [    NODE_W-1:0] ptr_r;  // next node (LEVEL) or path row (READ)
-  logic                                     issued_all_r;
-  logic                    [   EM_SUBS-1:0][BKT_W-1:0] home_bkt_r;
-  logic                                     found_r;
-  logic                    [EM_LEVEL_W-1:0] found_level_r;  // moves of the path found
-  logic                    [    NODE_W-1:0] found_path_r;  // node number, home sub in the top
-  logic                    [  EM_WAY_W-1:0] found_way_r;  // free way of the last bucket
-  logic                                     done_r;
-  logic                                     inflight;
-  logic                                     level_end;
-  logic                                     take;
-  logic                                     advance;
-  logic                    [    NODE_W-1:0] ptr_last;
+  em_search_e                             phase_r;
+  logic       [EM_LEVEL_W-1:0]            level_r;  // level probed, or path position
+  logic       [    NODE_W-1:0]            ptr_r;  // next node (LEVEL) or path row (READ)
+  logic                                   issued_all_r;
+  logic       [   EM_SUBS-1:0][BKT_W-1:0] home_bkt_r;
+  logic                                   found_r;
+  logic       [EM_LEVEL_W-1:0]            found_level_r;  // moves of the path found
+  logic       [    NODE_W-1:0]            found_path_r;  // node number, home sub in the top
+  logic       [  EM_WAY_W-1:0]            found_way_r;  // free way of the last bucket
+  logic                                   done_r;
+  logic                                   inflight;
+  logic                                   level_end;
+  logic                                   take;
+  logic                                   advance;
+  logic       [    NODE_W-1:0]            ptr_last;
 
   // Node table: bucket and dead bit of every node of levels 1 to D.
-  logic                    [   N_NODES-1:0][BKT_W-1:0] node_bkt_r;
-  logic                    [   N_NODES-1:0]           node_dead_r;
+  logic       [   N_NODES-1:0][BKT_W-1:0] node_bkt_r;
+  logic       [   N_NODES-1:0]            node_dead_r;
 
   // Node of the level at the issue pointer.
-  logic                    [     BKT_W-1:0] cur_bkt;
-  logic                                     cur_dead;
-  logic                                     cur_sub;
+  logic       [     BKT_W-1:0]            cur_bkt;
+  logic                                   cur_dead;
+  logic                                   cur_sub;
 
   always_comb begin
     cur_bkt  = home_bkt_r[ptr_r[0]];
@@ -141,7 +141,7 @@ module ita_em_search
   end
 
   // A dead node of the level is passed over without a probe.
-  assign take = o_prb_valid && i_prb_take;
+  assign take    = o_prb_valid && i_prb_take;
   assign advance = take || ((phase_r == EM_SR_LEVEL) && !issued_all_r && !found_r && cur_dead);
 
   // ------------------------------------------------------------------------------------------
@@ -149,17 +149,17 @@ module ita_em_search
   // ------------------------------------------------------------------------------------------
 
   logic                  d1_valid_r;
-  logic [    NODE_W-1:0] d1_id_r;
+  logic    [ NODE_W-1:0] d1_id_r;
   logic                  d1_sub_r;
   logic                  d2_valid_r;
-  logic [    NODE_W-1:0] d2_id_r;
+  logic    [ NODE_W-1:0] d2_id_r;
   logic                  d2_sub_r;
   logic                  cap_valid_r;
-  logic [    NODE_W-1:0] cap_id_r;
+  logic    [ NODE_W-1:0] cap_id_r;
   logic                  cap_sub_r;
   em_row_t               cap_row_r;
-  logic [     BKT_W-1:0] cap_bkt_r;
-  logic [  EM_WAYS-1:0]  cap_free;
+  logic    [  BKT_W-1:0] cap_bkt_r;
+  logic    [EM_WAYS-1:0] cap_free;
   logic                  cap_full;
 
   always_ff @(posedge i_clk) begin
@@ -228,8 +228,7 @@ module ita_em_search
     end
   end
 
-  assign children_wr = (phase_r == EM_SR_LEVEL) && cap_valid_r && cap_full
-                    && (32'(level_r) < D);
+  assign children_wr = (phase_r == EM_SR_LEVEL) && cap_valid_r && cap_full && (32'(level_r) < D);
 
   // Entry i of level lv is child (i mod 4) of node i / 4 of level lv - 1: written from its
   // parent's captured row, or marked dead when its parent is passed over.
@@ -259,11 +258,11 @@ module ita_em_search
 
   always_ff @(posedge i_clk) begin
     if (found_now) begin
-      found_level_r          <= level_r;
-      found_path_r           <= cap_id_r << (EM_WAY_W * (D - 32'(level_r)));
-      found_way_r            <= EM_WAY_W'(em_first_set(EM_CANDIDATES'(cap_free)));
-      path_row_r[level_r]    <= cap_row_r;
-      path_bkt_r[level_r]    <= cap_bkt_r;
+      found_level_r       <= level_r;
+      found_path_r        <= cap_id_r << (EM_WAY_W * (D - 32'(level_r)));
+      found_way_r         <= EM_WAY_W'(em_first_set(EM_CANDIDATES'(cap_free)));
+      path_row_r[level_r] <= cap_row_r;
+      path_bkt_r[level_r] <= cap_bkt_r;
     end else if ((phase_r == EM_SR_READ) && cap_valid_r) begin
       path_row_r[cap_id_r[EM_LEVEL_W-1:0]] <= cap_row_r;
       path_bkt_r[cap_id_r[EM_LEVEL_W-1:0]] <= cap_bkt_r;
@@ -274,24 +273,24 @@ module ita_em_search
   // Moves, the last one first
   // ------------------------------------------------------------------------------------------
 
-  logic                   move_sub;
-  logic [ EM_WAY_W-1:0]   move_way;  // way of the bucket at the path position that is filled
-  ita_mac_entry_t         move_entry;  // entry of the previous position that moves in
-  logic                   move_go;
+  logic                          move_sub;
+  logic           [EM_WAY_W-1:0] move_way;  // way of the bucket at the path position that is filled
+  ita_mac_entry_t                move_entry;  // entry of the previous position that moves in
+  logic                          move_go;
 
   assign move_sub = path_root ^ level_r[0];
   assign move_way = (level_r == found_level_r) ? found_way_r : path_way(found_path_r, level_r);
-  assign move_entry = path_row_r[level_r-1'b1][path_way(found_path_r, level_r - 1'b1)];
+  assign move_entry = path_row_r[level_r-1'b1][path_way(found_path_r, level_r-1'b1)];
   assign move_go = (phase_r == EM_SR_MOVE) && (level_r != '0)
                 && !i_pend_busy[move_sub] && !i_hit_busy;
 
   always_comb begin
-    o_dep_valid            = '0;
-    o_dep_bucket           = {EM_SUBS{path_bkt_r[level_r]}};
-    o_dep_row              = {EM_SUBS{em_row_set(path_row_r[level_r], move_way, move_entry)}};
-    o_dep_valid[move_sub]  = move_go;
-    o_mnt_valid            = move_go;
-    o_mnt_index            = MAC_INDEX_W'({move_sub, path_bkt_r[level_r], move_way});
+    o_dep_valid           = '0;
+    o_dep_bucket          = {EM_SUBS{path_bkt_r[level_r]}};
+    o_dep_row             = {EM_SUBS{em_row_set(path_row_r[level_r], move_way, move_entry)}};
+    o_dep_valid[move_sub] = move_go;
+    o_mnt_valid           = move_go;
+    o_mnt_index           = MAC_INDEX_W'({move_sub, path_bkt_r[level_r], move_way});
   end
 
   // ------------------------------------------------------------------------------------------

@@ -92,7 +92,8 @@ packet against the reference model.
   against scapy's dissection of a corpus of frames.
 - **Exact-match engine**: 16K MAC/VLAN entries (64 in Lab-min) in 4-way buckets chosen by
   CRC-32 and CRC-32C, a 32-entry (4-entry) overflow CAM, a destination and a source lookup per
-  packet per cycle, table writes in idle slots with read-after-write forwarding; hardware
+  packet per cycle, inserts with a breadth-first search of up to three cuckoo moves, table
+  writes in idle slots with read-after-write forwarding; hardware
   learning through a duplicate filter and a 16-entry learn queue (losses counted, interrupt),
   per-port learn enable and limit, static entries, station moves with an optional trap, and an
   aging sweeper with a configurable age time.
@@ -182,11 +183,11 @@ the unit-testbench figures marked so were measured before the units were merged)
 | 7-to-1 incast of 1500-byte frames: congested port idle while its queues hold data / other ports' drops | 0 cycles / 0 packets | 0 / 0 | yes | `make test` (`incast_7to1`, also in `make perf`) |
 | DWRR byte shares against the weights, 20,000 mixed-size packets / shaper rates | 0.555 % / 0.112 % largest error (measured on the scheduler before the other units were merged) | 2 % / 1 % | yes | `ita_sched_tb` built with `PERF=1` as `make perf` builds it |
 | Prefix match: lookups per cycle / IPv4 / IPv6 prefixes at the first failed insert, realistic mix | 1.000 / 4,844 to 4,901 / 1,464 to 1,601 | 1 / 4,096 / 1,024 | yes | `ita_lpm_tb` built with `PERF=1` as `make perf` builds it, seeds 1 to 4 |
-| MAC table fill at the first failed insert, random / sequential keys | 95.0 % / 99.7 % (measured before the merge) | at least 90 % | yes | `ita_em_fill_tb`, `ita_em_fill_tb.seq` (run by `make perf`) |
+| MAC table fill at the first failed insert, random / sequential keys | 97.2 % / 99.7 % (lowest of seeds 1 and 7) | at least 97 % / 95 % | yes | `make test TESTS=ita_em_fill` (`ita_em_fill_tb`, `ita_em_fill_tb.seq`, also in `make perf`) |
 | Hardware learning from new sources at line rate | 48.3 million stations per second, every lost learn counted (56.7 on the exact-match engine before the merge) | 50 | **no** | `make test` (`learn_rate`, also in `make perf`) |
 | 1-to-8 multicast of 256-byte frames at line rate from one 25G port (Edge-switch, 4,000 frames) | 0 ingress drops, 8.000 copies per packet, every copy delivered and counted | 0 drops, 8 copies | yes | `mcast_rate` (top-level test, seed 1, in `make test` and `make perf`) |
 | Mixed random traffic, 3,200 frames, every header stack, faults, back-pressure | 2,496 delivered and matched, the rest dropped with their reasons; every parse result and decision equal to the model's; latency 41.2 / 182.1 / 2171.3 core cycles (min / mean / max) | checked against the model | yes | `make sim` |
-| Units timed alone at 625 MHz (ASAP7, slow corner, before placement): buffer manager, queue manager, parser, exact match, prefix match, scheduler | worst slack +155.8 / +19.5 / +48.3 / +207.4 / +314.5 / +22.2 ps in Edge-switch | 0 ps | yes | `make synth UNIT=<module>` |
+| Units timed alone at 625 MHz (ASAP7, slow corner, before placement): buffer manager, queue manager, parser, exact match, prefix match, scheduler | worst slack +155.8 / +19.5 / +48.3 / +80.9 / +314.5 / +22.2 ps in Edge-switch (exact match with its breadth-first search; +215.1 ps in Lab-min) | 0 ps | yes | `make synth UNIT=<module>` |
 | Multicast replicator and action resolver timed alone at 625 MHz (ASAP7, slow corner, before placement) | worst slack +740.1 / +409.0 ps in Edge-switch, +765.7 / +270.1 ps in Lab-min | 0 ps | yes | `make synth UNIT=ita_replicator`, `UNIT=ita_action_resolver` |
 | Packet editor and observability unit timed alone at 625 MHz (ASAP7, slow corner, before placement) | editor +415.9 ps (Edge-switch) / +300.4 ps (Lab-min); observability unit: no failing endpoint in Edge-switch (188,899 cells, after a fix of the histogram bank's row select), +271.9 ps in Lab-min (before that fix) | 0 ps | yes | `make synth UNIT=ita_editor`, `UNIT=ita_observe` |
 | Counters, histogram bins and watermarks equal to the model after a random run, through the C driver / trace records of injected frames equal to the model's decisions (Lab-min) | 0 mismatches (214 counters, 320 bins, 26 watermarks) / 0 mismatches (17 records) | 0 / 0 | yes | `make test` (`obs_counters`, `obs_trace`; both in `make perf` at Edge-switch, not run there) |
