@@ -49,10 +49,13 @@ Missed targets and failing tests
   minutes each on the loaded machine) and the Edge-switch top-level runs (up to about 7
   minutes each). Not done: moving functional top-level runs from Edge-switch to Lab-min, and
   faster Verilator options for long runs.
-* ``learn_rate`` (top level, Edge-switch, ``known-fail``; ``make perf``): 48.3 million stations
-  per second (seed 1, ``make test``), target 50, on the merged design; the exact-match engine
-  measured 56.7 before the other units were merged (fewer lookups per cycle reach the engine's
-  idle slots behind the merged resolver and front end; not analysed further).
+* ``random_unicast`` (top level, Edge-switch, seed 1) failed once on this release's design with
+  92 errors "sched probe: response of queue i, request was queue j", all after its reset under
+  traffic: the scheduler probe (``ita_sched_probe``, ``ita_sched_log``) kept a dequeue request
+  that was in flight when the core reset came, whose response the reset discards, so every
+  later response was compared with the request before it. The probe now drops the requests
+  awaiting a response while the core is in reset; ``random_unicast`` was not run again at
+  Edge-switch with that change (the Edge-switch testbench build did not fit the time left).
 
 * ``mcast_driver`` (top level, Lab-min, ``known-fail``): after the group members are changed
   through the C driver while frames run, the end-of-run counter check finds one copy (an

@@ -241,8 +241,9 @@ Figures named here are printed as ``FIGURE`` lines by the tests and collected by
        ``learn_lost`` interrupt
      - ``learn_rate`` (Edge-switch)
      - ``learn_rate_mstations_per_s`` (target 50)
-     - passing (seed 1: 56.7 million stations per second; 9,600 new sources, 1,809 learned,
-       7,791 lost at the full queue and counted, ``learn_lost`` set)
+     - passing (seed 1, on the merged design with learns that probe in their start cycle:
+       74.4 million stations per second; 9,600 new sources, 2,250 learned, 7,350 lost at the
+       full queue and counted, ``learn_lost`` set)
    * - Egress scheduler (unit): strict priority, DWRR group at its level, queue, group and port
        shapers, holds and the dequeue gap; random weights, groups, levels, rates, bursts,
        overheads, quantum shift and time base; queues that empty and refill, pause intervals,

@@ -639,7 +639,12 @@ A learn offers the probe of its key in the cycle it starts, from the learn queue
 learn into a free way takes six cycles when the slots are idle: start and probe (cycle 0),
 stages 1 to 3 (cycles 1 to 3), ``DECIDE`` (cycle 4), ``COMMIT`` with the deposit and the hit
 bit (cycle 5); the next learn starts in cycle 6. That is 104 million learns per second at
-625 MHz on an idle pipeline; each busy slot in front of the probe adds a cycle.
+625 MHz on an idle pipeline; each busy slot in front of the probe adds a cycle. At line rate
+from new sources the learn queue stays full, so the learn rate is the sequencer's rate: the
+top-level ``learn_rate`` test measures 74.4 million stations per second (Edge-switch, seed 1;
+target 50), where an earlier sequencer, with a start cycle before the probe and two hit-bit
+cycles after the deposit (about 13 cycles per learn with lookups in half the slots), gave
+48.3.
 
 The sequencer is five modules:
 

@@ -38,6 +38,11 @@ class ita_sched_log;
     corner_q.delete();
   endfunction
 
+  // A core reset discards the dequeue requests in flight: their responses never come.
+  static function void reset();
+    pending.delete();
+  endfunction
+
   // One core cycle: the port's non-empty flags of this cycle, the dequeue request and response.
   static function void step(longint unsigned ne, bit req, int unsigned req_qid, bit rsp,
                             int unsigned rsp_qid, int unsigned rsp_len);

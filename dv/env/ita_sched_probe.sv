@@ -3,7 +3,8 @@
 // non-empty flags, the dequeue request (i_deq_valid, i_deq_qid) and the dequeue response
 // (o_deq_valid, o_deq.qid, o_deq.frame_len) to ita_env_pkg::ita_sched_log, and reports each
 // cycle in which a queue holding exactly one cell (o_q_cells) is both enqueued (o_evt_enq)
-// and dequeued (i_deq_valid). Drives nothing.
+// and dequeued (i_deq_valid). In reset it drops the requests awaiting a response (a reset under
+// traffic discards them). Drives nothing.
 `timescale 1ps / 1ps
 module ita_sched_probe #(
     parameter int unsigned NQ    = 72,  // queues of the configuration
@@ -34,6 +35,8 @@ module ita_sched_probe #(
           && evt_enq.qid == deq_req_qid && q_cells[deq_req_qid] == OCC_W'(1)) begin
         ita_env_pkg::ita_sched_log::corner(int'(deq_req_qid));
       end
+    end else begin
+      ita_env_pkg::ita_sched_log::reset();
     end
   end
 endmodule

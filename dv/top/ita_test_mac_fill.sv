@@ -4,7 +4,8 @@
 // mac_table_fill_at_first_insert_failure_pct is the number of successful inserts over the
 // table's capacity (bucket entries plus CAM entries), in percent, against the exact-match
 // chapter's 90 %. Every successful insert must answer an index inside the table, and a search
-// of a sample of the inserted keys must find them at that index. Run in Lab-min in the suite:
+// of a sample of the inserted keys must find each of them, valid, at its own index inside the
+// table (later inserts may have moved it from the index its insert answered). Run in Lab-min:
 // Edge-switch's 16,416 places take about seven register accesses each, far beyond a test's
 // time budget at the Edge-switch simulation speed (its fill is measured by the exact-match
 // unit testbench).
@@ -22,12 +23,15 @@ class ita_test_mac_fill extends ita_test_base;
     logic                     [23:0] index;
     int unsigned                     cap;
     int unsigned                     n_ok;
-    bit                       [59:0] used  [bit [59:0]];
-    logic                     [59:0] keys  [$];
-    logic                     [23:0] idxs  [$];
+    bit                       [59:0] used    [bit   [59:0]];
+    logic                     [59:0] keys    [$];
+    logic                     [23:0] idxs    [$];
+    bit                              found_at[logic [23:0]];
+    int unsigned                     n_moved;
     real                             pct;
     cap                = env.cfg.mac_entries + env.cfg.mac_cam_entries;
     n_ok               = 0;
+    n_moved            = 0;
     env.axil.max_delay = 0;
     env.axil.ready_pct = 100;
     for (int unsigned i = 0; i < cap + 1; i++) begin
@@ -55,11 +59,15 @@ class ita_test_mac_fill extends ita_test_base;
       end
       if (n_ok % 2048 == 0) ita_log::info($sformatf("%0d entries inserted", n_ok));
     end
+    // Later inserts may have moved a sampled entry (exact-match chapter, "Moves"): the search
+    // must find it by key, valid and inside the table, and no two sampled keys at one index.
     foreach (keys[i]) begin
       ita_pkg::ita_mac_entry_t        e;
       logic                    [23:0] ri;
       env.regs.mac_search(keys[i][59:48], keys[i][47:0], st, ri, e);
-      if (st != ita_pkg::TBL_OK || ri != idxs[i]) begin
+      if (st != ita_pkg::TBL_OK || ri >= cap || !e.valid || e.key != keys[i] || found_at.exists(
+              ri
+          )) begin
         ita_log::error($sformatf(
                        "search of inserted key %0d: status %s index %0d (inserted at %0d)",
                        i,
@@ -68,7 +76,13 @@ class ita_test_mac_fill extends ita_test_base;
                        idxs[i]
                        ));
       end
+      found_at[ri] = 1'b1;
+      if (ri != idxs[i]) n_moved++;
     end
+    ita_log::info(
+        $sformatf(
+        "%0d sampled keys searched, %0d found at another index than inserted", keys.size(), n_moved
+        ));
     pct = 100.0 * n_ok / cap;
     if (n_ok == cap + 1 || n_ok == 0) begin
       figure("mac_table_fill_at_first_insert_failure_pct", $sformatf(

@@ -184,7 +184,7 @@ the unit-testbench figures marked so were measured before the units were merged)
 | DWRR byte shares against the weights, 20,000 mixed-size packets / shaper rates | 0.555 % / 0.112 % largest error (measured on the scheduler before the other units were merged) | 2 % / 1 % | yes | `ita_sched_tb` built with `PERF=1` as `make perf` builds it |
 | Prefix match: lookups per cycle / IPv4 / IPv6 prefixes at the first failed insert, realistic mix | 1.000 / 4,844 to 4,901 / 1,464 to 1,601 | 1 / 4,096 / 1,024 | yes | `ita_lpm_tb` built with `PERF=1` as `make perf` builds it, seeds 1 to 4 |
 | MAC table fill at the first failed insert, random / sequential keys | 97.2 % / 99.7 % (lowest of seeds 1 and 7) | at least 97 % / 95 % | yes | `make test TESTS=ita_em_fill` (`ita_em_fill_tb`, `ita_em_fill_tb.seq`, also in `make perf`) |
-| Hardware learning from new sources at line rate | 48.3 million stations per second, every lost learn counted (56.7 on the exact-match engine before the merge) | 50 | **no** | `make test` (`learn_rate`, also in `make perf`) |
+| Hardware learning from new sources at line rate | 74.4 million stations per second, every lost learn counted (seed 1) | 50 | yes | `make test` (`learn_rate`, also in `make perf`) |
 | 1-to-8 multicast of 256-byte frames at line rate from one 25G port (Edge-switch, 4,000 frames) | 0 ingress drops, 8.000 copies per packet, every copy delivered and counted | 0 drops, 8 copies | yes | `mcast_rate` (top-level test, seed 1, in `make test` and `make perf`) |
 | Mixed random traffic, 3,200 frames, every header stack, faults, back-pressure | 2,496 delivered and matched, the rest dropped with their reasons; every parse result and decision equal to the model's; latency 41.2 / 182.1 / 2171.3 core cycles (min / mean / max) | checked against the model | yes | `make sim` |
 | Units timed alone at 625 MHz (ASAP7, slow corner, before placement): buffer manager, queue manager, parser, exact match, prefix match, scheduler | worst slack +155.8 / +19.5 / +48.3 / +80.9 / +314.5 / +22.2 ps in Edge-switch (exact match with its breadth-first search; +215.1 ps in Lab-min) | 0 ps | yes | `make synth UNIT=<module>` |
