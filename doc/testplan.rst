@@ -157,7 +157,9 @@ Figures named here are printed as ``FIGURE`` lines by the tests and collected by
    * - MAC table fill via the control unit
      - ``mac_fill`` (Lab-min)
      - ``mac_table_fill_at_first_insert_failure_pct`` (target 90 %)
-     - passing (100 % at seeds 1 and 2); Edge-switch not run at the top level (known issue)
+     - passing (100 % at seeds 1 and 2; at seed 2 the sampled key was found at another index
+       than its insert answered, moved by a later insert); Edge-switch not run at the top level
+       (known issue)
    * - MAC table fill at the first failed insert (unit), random and sequential keys, with
        lookups in half the cycles checked against the inserted keys; the breadth-first search
        of up to three moves
