@@ -49,14 +49,6 @@ Missed targets and failing tests
   minutes each on the loaded machine) and the Edge-switch top-level runs (up to about 7
   minutes each). Not done: moving functional top-level runs from Edge-switch to Lab-min, and
   faster Verilator options for long runs.
-* ``random_unicast`` (top level, Edge-switch, seed 1) failed once on this release's design with
-  92 errors "sched probe: response of queue i, request was queue j", all after its reset under
-  traffic: the scheduler probe (``ita_sched_probe``, ``ita_sched_log``) kept a dequeue request
-  that was in flight when the core reset came, whose response the reset discards, so every
-  later response was compared with the request before it. The probe now drops the requests
-  awaiting a response while the core is in reset; ``random_unicast`` was not run again at
-  Edge-switch with that change (the Edge-switch testbench build did not fit the time left).
-
 * ``mcast_driver`` (top level, Lab-min, ``known-fail``): after the group members are changed
   through the C driver while frames run, the end-of-run counter check finds one copy (an
   82-byte frame) counted on another queue than the model's (queue frame and byte counters off
