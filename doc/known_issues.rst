@@ -27,7 +27,8 @@ Missed targets and failing tests
   clock when timed. Figures: buffer manager
   +155.8 ps (Edge-switch) and +285.4 ps (Lab-min), queue manager +19.5 ps (Edge-switch) and
   +88.3 ps (Lab-min), header
-  parser +48.3 ps and +58.5 ps, exact-match engine +207.4 ps (Edge-switch), prefix-match engine
+  parser +48.3 ps and +58.5 ps, exact-match engine +80.9 ps and +215.1 ps (with the
+  breadth-first insert search), prefix-match engine
   +314.5 ps and +373.5 ps (after its node merge), egress scheduler +22.2 ps and +305.6 ps.
   Control unit (``make synth UNIT=ita_ctrl``, core clock 625 MHz and control clock 200 MHz):
   +748.0 ps (Lab-min) and +749.9 ps (Edge-switch), worst path an input of the register file
@@ -90,10 +91,6 @@ Missed targets and failing tests
   prints the sums of its build and run times and its longest chain. Not done: fewer unit
   builds (the unit and common-cell testbenches are built once per parameter set, 84 builds),
   a compiler cache across builds, finding what makes every Edge-switch run long.
-* ``learn_rate`` (top level, Edge-switch, ``known-fail``; ``make perf``): 48.3 million stations
-  per second (seed 1, ``make test``), target 50, on the merged design; the exact-match engine
-  measured 56.7 before the other units were merged (fewer lookups per cycle reach the engine's
-  idle slots behind the merged resolver and front end; not analysed further).
 
 Simulation runs (make sim)
 --------------------------
@@ -166,8 +163,7 @@ The 30 one-line faults of ``dv/mutants/mutants.tsv`` and their results are in th
 Features not built yet
 ----------------------
 
-* A deeper cuckoo search for a 97 % MAC table fill.
-* ``make pnr`` is not implemented (it fails with a message); ``make coverage`` is implemented and
+* ``make coverage`` is implemented and
   was run on a part of the suite only (89.6 % of the RTL's lines, 90.8 % of its branches, from
   ``random_unicast`` and two unit tests); it is not part of ``.ci/run``. Its cost, measured on the
   Lab-min top-level testbench: line and branch coverage add 43 % to the compile (537 s of CPU
@@ -315,11 +311,13 @@ Throughput limits found by computation (not measured)
 Weaknesses of the design
 ------------------------
 
-* Coding standard: modules past its guide of about 600 lines of logic (counted without comments
-  and blank lines, assertions included): ``ita_em_ctrl`` 736; it is to be split by function
-  (``ita_ctrl_regfile`` was split into the file, 532 lines, and ``ita_ctrl_port_regs``,
-  ``ita_ctrl_tbl_regs`` and ``ita_ctrl_irq_regs``; ``ita_queue_manager`` into ``ita_queue_join``,
-  ``ita_queue_refset``, ``ita_queue_flush`` and a 557-line top). The shared package ``ita_pkg``
+* Coding standard: no module is past its guide of about 600 lines of logic (counted without
+  comments and blank lines, assertions included) in this release: ``ita_ctrl_regfile`` was split
+  into the file (532 lines), ``ita_ctrl_port_regs``, ``ita_ctrl_tbl_regs`` and
+  ``ita_ctrl_irq_regs``; the exact-match sequencer ``ita_em_ctrl`` (739 before) into
+  ``ita_em_op_in``, ``ita_em_search``, ``ita_em_learn_rules`` and a 556-line ``ita_em_ctrl``;
+  ``ita_queue_manager`` into ``ita_queue_join``, ``ita_queue_refset``, ``ita_queue_flush`` and a
+  557-line top. The shared package ``ita_pkg``
   (698 lines) holds types and constant functions only.
 
 * Exact match: table accesses, learns and age steps use idle lookup slots only; under a lookup
@@ -329,17 +327,18 @@ Weaknesses of the design
   frame asks again. A source hit of a lookup in flight while its entry is moved may set the hit
   bit of the old place. A source hit between an age step's hit-bit read and its deletion is
   lost with the entry (the station is learned again by its next frame).
-* Exact match: the MAC table fill at the first failed insert stays at the two-move cuckoo
-  search (95.0 % for random keys at Edge-switch, above the requirements' 90 % but below the 97 %
-  asked of this work: a deeper breadth-first search is not built). ``ita_em_ctrl`` is 879 lines,
-  past the 600-line guide of the coding standard (learn rules, age step).
+* Exact match: the breadth-first search of an insert that finds no path within three moves
+  probes all 170 nodes; in a nearly full table such an insert takes up to about 450 cycles
+  under lookups in half the cycles (``ita_em_fill_tb``), and a learn in that state holds the
+  sequencer as long, so learns queued behind it may find the learn queue full (counted).
 * Aging: the sweep visits every index, one probe per bucket entry, so an Edge-switch sweep
   takes about 132,000 cycles on an idle table (``ita_exact_match_tb``: 395,870 cycles for three
   back-to-back sweeps); probing a bucket once for its four ways would make it four times
   shorter. Both are far below the shortest age time of use (one second).
-* Exact match, Lab-min: fill at the first failed insert is 62 to 68 of 68 places over seeds 1
-  to 40 of ``ita_em_fill_tb`` (lowest 91.2 %), close to the 90 % bound; Edge-switch measures
-  95.0 %.
+* Exact match, Lab-min: fill at the first failed insert is 67 and 65 of 68 places (98.5 % and
+  95.6 %, seeds 1 and 7 of ``ita_em_fill_tb``); the small table varies from seed to seed, close
+  to the 90 % bound at its worst (62 of 68, 91.2 %, over seeds 1 to 40 with the two-move search;
+  not measured again over 40 seeds).
 * Buffer manager: a ``TBL_FREE_LIST`` entry read of a returned row waits for a cycle without a
   prefetch read of its bank's free list, a cell read for a cycle without an egress read of its
   bank; under continuous pops or reads of one bank it ends in the control unit's timeout

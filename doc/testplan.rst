@@ -157,7 +157,27 @@ Figures named here are printed as ``FIGURE`` lines by the tests and collected by
    * - MAC table fill via the control unit
      - ``mac_fill`` (Lab-min)
      - ``mac_table_fill_at_first_insert_failure_pct`` (target 90 %)
-     - passing (100 % at seeds 1 and 2); Edge-switch not run at the top level (known issue)
+     - passing (100 % at seeds 1 and 2; at seed 2 the sampled key was found at another index
+       than its insert answered, moved by a later insert); Edge-switch not run at the top level
+       (known issue)
+   * - MAC table fill at the first failed insert (unit), random and sequential keys, with
+       lookups in half the cycles checked against the inserted keys; the breadth-first search
+       of up to three moves
+     - ``ita_em_fill_tb``, ``ita_em_fill_tb.seq`` (unit, ``dv/lookup``; Edge-switch macro
+       models, Lab-min behavioural and macro)
+     - ``mac_table_fill_at_first_insert_failure_pct`` (target 97 % at Edge-switch),
+       ``mac_table_fill_sequential_pct`` (target 95 %); ``em_insert_cycles_max``
+     - passing (``make test TESTS=ita_em_fill``, seeds 1 and 7: Edge-switch 97.3 % and
+       97.2 % random, 100 % and 99.7 % sequential; Lab-min 98.5 % and 95.6 % random)
+   * - Exact-match engine (unit): random lookups every cycle against the model, CPU accesses
+       under lookups with read-after-write windows, CAM overflow, hit bits, learning, learn
+       limit, duplicate filter, aging, reset under traffic; one MAC under several VLANs in
+       every way of both sub-tables and in the CAM (an entry of one VLAN never answers a
+       lookup of another)
+     - ``ita_exact_match_tb`` (unit, ``dv/lookup``; Edge-switch behavioural, Lab-min
+       behavioural and macro)
+     - every lookup response, every table response, the learn and age counters
+     - passing (``make test TESTS=^ita_exact_match_tb$``, seeds 1 and 2, both configurations)
    * - Indirect access to queue state, queue pointers and descriptors while traffic runs;
        stop-and-flush per queue
      - ``queue_tables`` (Edge-switch, Lab-min)
@@ -279,8 +299,9 @@ Figures named here are printed as ``FIGURE`` lines by the tests and collected by
        ``learn_lost`` interrupt
      - ``learn_rate`` (Edge-switch)
      - ``learn_rate_mstations_per_s`` (target 50)
-     - passing (seed 1: 56.7 million stations per second; 9,600 new sources, 1,809 learned,
-       7,791 lost at the full queue and counted, ``learn_lost`` set)
+     - passing (seed 1, on the merged design with learns that probe in their start cycle:
+       74.4 million stations per second; 9,600 new sources, 2,250 learned, 7,350 lost at the
+       full queue and counted, ``learn_lost`` set)
    * - Egress scheduler (unit): strict priority, DWRR group at its level, queue, group and port
        shapers, holds and the dequeue gap; random weights, groups, levels, rates, bursts,
        overheads, quantum shift and time base; queues that empty and refill, pause intervals,
