@@ -279,7 +279,10 @@ class ita_env;
                             input bit is_static, output ita_pkg::ita_tbl_status_e status);
     logic [23:0] index;
     regs.mac_insert(vid, mac, port, is_static, status, index);
-    if (status == ita_pkg::TBL_OK) model.mac.insert(vid, mac, port, is_static);
+    if (status == ita_pkg::TBL_OK) begin
+      model.mac.insert(vid, mac, port, is_static);
+      model.mac.index[ita_mac_table_model::key(vid, mac)] = int'(index);
+    end
   endtask
 
   task automatic set_port(int unsigned p, bit enable, bit learn, bit move_trap = 1'b0);

@@ -4,6 +4,9 @@
 // is the block's answer; the model only follows it.
 class ita_mac_table_model;
   ita_pkg::ita_mac_entry_t entries[bit [59:0]];
+  // Entry index of each installed key, as the block's table access answered the insert (for
+  // the packet tracer's exact-match fields); a learned entry's index is not known.
+  int unsigned index[bit [59:0]];
 
   static function bit [59:0] key(logic [11:0] vid, logic [47:0] mac);
     return {vid, mac};
@@ -21,6 +24,7 @@ class ita_mac_table_model;
 
   function void remove(logic [11:0] vid, logic [47:0] mac);
     if (entries.exists(key(vid, mac))) entries.delete(key(vid, mac));
+    if (index.exists(key(vid, mac))) index.delete(key(vid, mac));
   endfunction
 
   function bit lookup(logic [11:0] vid, logic [47:0] mac, output ita_pkg::ita_mac_entry_t e);
@@ -59,12 +63,16 @@ class ita_mac_table_model;
   function int unsigned age_all();
     bit [59:0] gone[$];
     foreach (entries[k]) if (!entries[k].is_static) gone.push_back(k);
-    foreach (gone[i]) entries.delete(gone[i]);
+    foreach (gone[i]) begin
+      entries.delete(gone[i]);
+      if (index.exists(gone[i])) index.delete(gone[i]);
+    end
     return gone.size();
   endfunction
 
   function void clear();
     entries.delete();
+    index.delete();
   endfunction
 
   function int unsigned size();

@@ -27,7 +27,7 @@ class ita_obs_model;
     wm       = new(cfg.num_ports, cfg.queues_per_port);
     hist     = new(ita_pkg::ita_num_queues(cfg));
     cap      = new(cfg.capture_entries);
-    trace    = new(cfg.num_ports, cfg.queues_per_port);
+    trace    = new(cfg);
     reset();
   endfunction
 
@@ -38,6 +38,7 @@ class ita_obs_model;
     hist.reset();
     cap.reset();
     trace.reset();
+    trace.reset_config();
     frozen             = 1'b0;
     trigger_freeze_now = -1;
     traced.delete();
@@ -52,13 +53,71 @@ class ita_obs_model;
     ita_obs_probe::wm = on ? wm : null;
   endfunction
 
-  // One frame's decision, in bus order, bound to its ingress frame e.
+  // The parse result of frame e as the model makes it, with the packet tag the core bus gave
+  // the frame (the model has no tags).
+  static function ita_pkg::ita_parse_result_t model_parse(ita_expect e, ita_bus_pkt pkt);
+    ita_pkg::ita_parse_result_t pr;
+    pr     = e.pr;
+    pr.tag = pkt.tag;
+    return pr;
+  endfunction
+
+  // The resolver's decision on frame e as the action resolver chapter (rule 9) forms it from
+  // the model's verdict: a drop has dst_port and queue_id 0, a trap the CPU port, a group or a
+  // flood dst_port 0; the group, flood and mirror fields and the edit's l3_routed and next hop
+  // are the model's (the records carry no other edit field; those stay zero here). Taken from the bus: the tag, and a forward's port when the block took another
+  // port the model allows (an entry rewritten in flight, alt_dst).
+  function ita_pkg::ita_decision_t model_decision(ita_expect e, ita_bus_pkt pkt);
+    ita_pkg::ita_decision_t d;
+    int unsigned            np;
+    np                = cfg.num_ports;
+    d                 = '0;
+    d.tag             = pkt.tag;
+    d.src_port        = ita_pkg::ita_port_t'(e.logical_port);
+    d.frame_len       = ita_pkg::ita_len_t'(e.in.len());
+    d.trace           = e.in.is_cpu && e.in.inj.trace;
+    if (!e.dec_deliver) begin
+      d.action      = ita_pkg::ACT_DROP;
+      d.drop_reason = e.dec_drop_reason;
+      return d;
+    end
+    if (e.dec_trap_reason != ita_pkg::TRAP_NONE && e.dec_trap_reason != ita_pkg::TRAP_MIRROR) begin
+      d.action      = ita_pkg::ACT_TRAP;
+      d.dst_port    = ita_pkg::ita_port_t'(np);
+      d.queue_id    = ita_pkg::ita_queue_t'(e.queue_id);
+      d.trap_reason = e.dec_trap_reason;
+      return d;
+    end
+    d.action      = ita_pkg::ACT_FORWARD;
+    d.dst_port    = ita_pkg::ita_port_t'(e.dst_port);
+    d.queue_id    = ita_pkg::ita_queue_t'(e.queue_id);
+    d.trap_reason = e.dec_trap_reason;
+    d.mcast       = e.mcast;
+    d.mcast_group = e.mcast ? ita_pkg::MCAST_GROUP_W'(e.mcast_group) : '0;
+    d.flood       = e.flood;
+    d.mirror      = e.mirror;
+    d.mirror_port = e.mirror ? ita_pkg::ita_port_t'(e.mirror_port) : '0;
+    d.edit.l3_routed = e.l3_forward;
+    d.edit.nexthop   = e.l3_forward ? ita_pkg::NEXTHOP_W'(e.nexthop) : '0;
+    foreach (e.alt_dst[i]) begin
+      if (pkt.dec.dst_port == e.alt_dst[i]) begin
+        d.dst_port = ita_pkg::ita_port_t'(e.alt_dst[i]);
+        if (e.l3_forward && i < e.alt_nh.size()) d.edit.nexthop = ita_pkg::NEXTHOP_W'(e.alt_nh[i]);
+      end
+    end
+    return d;
+  endfunction
+
+  // One frame's decision, in bus order, bound to its ingress frame e. The capture buffer is
+  // given the model's parse result and decision (the environment compares the block's with
+  // them at the parser's and resolver's interfaces).
   function void decision(ita_expect e, ita_bus_pkt pkt);
     longint dec_now;
     bit     trig;
     dec_now = ita_obs_probe::dec_now.exists(int'(pkt.tag)) ? ita_obs_probe::dec_now[int'(pkt.tag)] :
         ita_obs_probe::now;
-    trig = cap.decision(pkt.result, pkt.dec, pkt.tag, e.in.data, e.in.err, pkt.injected, dec_now);
+    trig = cap.decision(model_parse(e, pkt), model_decision(e, pkt), pkt.tag, e.in.data, e.in.err,
+                        e.in.is_cpu, dec_now);
     if (trig && cap.freeze_en) begin
       frozen             = 1'b1;
       trigger_freeze_now = dec_now;

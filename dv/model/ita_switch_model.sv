@@ -36,6 +36,9 @@ class ita_switch_model;
     cnt      = new();
     edit     = new(cfg);
     obs      = new(cfg);
+    // The tracer's record is predicted from the resolver's tables and the editor.
+    obs.trace.res  = res;
+    obs.trace.edit = edit;
   endfunction
 
   // State after a reset of the block: registers at their reset values, empty table, zero

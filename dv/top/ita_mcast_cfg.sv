@@ -228,6 +228,7 @@ class ita_mcast_cfg;
       return;
     end
     env.model.mac.entries[ita_mac_table_model::key(vid, mac)] = e;
+    env.model.mac.index[ita_mac_table_model::key(vid, mac)]   = int'(idx);
   endtask
 
   // The block's drop counters of the last counter check, by reason (a log line).

@@ -1,15 +1,19 @@
 // ita_test_obs_trace: the packet tracer against the reference model. Frames injected from the
-// CPU port with the trace flag, one at a time: bridged to a known station, routed by an IPv4
-// route, routed to a trapping next hop, trapped on a destination miss, dropped for an invalid
-// source address, dropped by a dropping next hop, dropped as sent back to its own port, and a
-// bypass injection. Each completes a trace: TRACE_STATUS (done count, records held, not busy)
-// and interrupt bit 8, then the record (ring of four, number modulo four) against the model's
-// expectation (ita_obs_trace_model: decisions, parse fields, verdict and stages from the switch
-// model's verdict; tag, lane, head cell and the dequeue's times from the interfaces; other
-// cycle fields at the probes' handshake cycles). Then: a traced frame held in a paused port's
-// queue while a second one arrives (missed), TRACE_CTRL.enable clear (no record), and
-// TRACE_CTRL.clear (records and counts zero). Routing set-up through the helpers of the routing
-// test. At the end every counter against the model.
+// CPU port with the trace flag, one at a time, of every kind of decision the model makes: bridged
+// to a known station, routed by an IPv4 route (with its edit), flooded (broadcast), forwarded to
+// a multicast group of two ports, mirrored to a third port; trapped (destination miss, an entry
+// of the CPU port, a trapping next hop, TTL expired, no route); dropped for every resolver reason
+// an injection can meet (invalid source, malformed, ingress or egress port disabled, destination
+// miss with the drop policy, sent back to its own port, no route, a dropping next hop, an
+// invalid bypass header); and a bypass injection. Each completes a trace: TRACE_STATUS (done
+// count, records held, not busy) and interrupt bit 8, then the record (ring of four, number
+// modulo four) against the model's expectation (ita_obs_trace_model: every decision and parse
+// field, the verdict, the stages and the queue from the switch model; tag, lane, head cell and
+// the dequeue's times from the interfaces; other cycle fields at the probes' handshake cycles).
+// The model's decision is also checked to be the kind named, so each kind is really exercised.
+// Then: a traced frame held in a paused port's queue while a second one arrives (missed),
+// TRACE_CTRL.enable clear (no record), TRACE_CTRL.clear (records and counts zero). Routing
+// set-up through the helpers of the routing test. At the end every counter against the model.
 class ita_test_obs_trace extends ita_test_routing;
   ita_obs_model om;
   ita_obs_regs  orr;
@@ -20,6 +24,13 @@ class ita_test_obs_trace extends ita_test_routing;
   localparam logic [31:0] RT_FWD = 32'h0A010000;  // 10.1.0.0/16 -> next hop 0 (forward)
   localparam logic [31:0] RT_TRAP = 32'h0A020000;  // 10.2.0.0/16 -> next hop 1 (trap)
   localparam logic [31:0] RT_DROP = 32'h0A030000;  // 10.3.0.0/16 -> next hop 2 (drop)
+  localparam logic [31:0] RT_NONE = 32'h0A090000;  // 10.9.0.0/16: no route
+  localparam logic [31:0] RT_PUSH = 32'h0A040000;  // 10.4.0.0/16 -> next hop 3 (push edits)
+  localparam logic [31:0] L3_CTRL = 32'h1F;  // both families, options and router-address traps
+  localparam logic [31:0] L3_MISS_TRAP = 32'h20;  // route miss: trap (else drop)
+  localparam int unsigned GROUP = 1;
+  localparam logic [47:0] GROUP_MAC = 48'h01_00_5E_00_00_11;
+  ita_mcast_cfg mcfg;
 
   function new(ita_env env);
     super.new(env, 1);
@@ -45,30 +56,17 @@ class ita_test_obs_trace extends ita_test_routing;
     return f;
   endfunction
 
-  // The frame made a routed one: the router MAC of src and an IPv4 destination in base/16.
-  function automatic ita_frame routed_to(int unsigned src, logic [31:0] base);
-    ita_frame                          f;
-    ita_pkg::ita_parse_result_t        pr;
-    ita_pkg::ita_inject_meta_t         meta;
-    int unsigned                       off;
-    logic                       [31:0] dst;
-    logic                       [15:0] ck;
-    int unsigned                       ihl;
+  // The frame made a routed one: the router MAC of src, an IPv4 destination in base/16 and
+  // TTL ttl.
+  function automatic ita_frame routed_to(int unsigned src, logic [31:0] base,
+                                         byte unsigned ttl = 8'd64);
+    ita_frame                   f;
+    ita_pkg::ita_parse_result_t pr;
+    ita_pkg::ita_inject_meta_t  meta;
     f    = plain_frame(src);
     meta = '0;
     pr   = ita_parse_model::parse(f.data, src, meta);
-    off  = pr.hdr_offset[ita_pkg::PRES_IPV4];
-    dst  = base | 32'($urandom_range(16'hFFFF));
-    for (int i = 0; i < 6; i++) f.data[i] = rmac[src][8*(5-i)+:8];
-    f.data[off+8] = 8'd64;
-    for (int i = 0; i < 4; i++) f.data[off+16+i] = dst[8*(3-i)+:8];
-    ihl            = f.data[off] & 8'h0F;
-    f.data[off+10] = 8'h00;
-    f.data[off+11] = 8'h00;
-    ck             = ita_hdr_stack::ipv4_checksum(f.data, off, ihl * 4);
-    f.data[off+10] = ck[15:8];
-    f.data[off+11] = ck[7:0];
-    f.desc         = {f.desc, " routed-v4"};
+    env.route_frame(f, pr, src, 128'(base | 32'($urandom_range(16'hFFFF))), ttl);
     return f;
   endfunction
 
@@ -111,8 +109,12 @@ class ita_test_obs_trace extends ita_test_routing;
     end
   endtask
 
-  // Sends one traced injection and checks its record against the model.
-  task automatic traced_one(string kind, ita_frame f, ita_pkg::ita_inject_hdr_t h);
+  // Sends one traced injection and checks its record against the model. exp_action and
+  // exp_reason (a drop or trap reason, -1 for a forward) and exp_repl (replicated: flood, group
+  // or mirror) name the kind: the model's decision must be of it.
+  task automatic traced_one(string kind, ita_frame f, ita_pkg::ita_inject_hdr_t h,
+                            ita_pkg::ita_action_e exp_action = ita_pkg::ACT_FORWARD,
+                            int exp_reason = -1, bit exp_repl = 1'b0, bit refused = 1'b0);
     int unsigned                        n0;
     bit                                 ok;
     logic                       [ 31:0] v;
@@ -120,11 +122,11 @@ class ita_test_obs_trace extends ita_test_routing;
     ita_expect                          e;
     ita_bus_pkt                         pkt;
     int unsigned                        verdict;
-    ita_obs_probe::deq_rec_t            dq;
-    ita_obs_probe::stored_rec_t         st;
-    bit                                 have_st;
+    ita_obs_trace_model::seen_t         sn;
     ita_obs_trace_model::rec_t          r;
     string                              s;
+    ita_pkg::ita_decision_t             md;
+    int                                 reason;
     n0 = om.traced.size();
     env.cpu.inject(f, h);
     env.drain(20000, 2000000, 1'b0);
@@ -138,38 +140,40 @@ class ita_test_obs_trace extends ita_test_routing;
       ita_log::error(
           $sformatf(
           "%s: the traced frame reached the decision %0d times", kind, om.traced.size() - n0));
+      n_mismatch++;
       return;
     end
     e   = om.traced[$];
     pkt = om.traced_pkt[$];
-    if (!e.dec_deliver) verdict = ita_obs_trace_model::V_DROPPED;
-    else verdict = ita_obs_trace_model::V_DEQUEUED;
-    have_st = ita_obs_probe::stored.exists(int'(pkt.tag));
-    if (have_st) st = ita_obs_probe::stored[int'(pkt.tag)];
-    dq.now = -1;
-    dq.d   = '0;
-    if (verdict == ita_obs_trace_model::V_DEQUEUED) begin
-      bit found;
-      found = 1'b0;
-      foreach (ita_obs_probe::deqs[i]) begin
-        if (ita_obs_probe::deqs[i].d.trace && have_st &&
-            ita_obs_probe::deqs[i].d.head_cell == st.p.head_cell && ita_obs_probe::deqs[i].now > st.now) begin
-          dq    = ita_obs_probe::deqs[i];
-          found = 1'b1;
-          break;
-        end
-      end
-      if (!found)
-        ita_log::error($sformatf("%s: the probe saw no dequeue of the traced frame", kind));
+    md  = om.model_decision(e, pkt);
+    reason = (md.action == ita_pkg::ACT_DROP) ? int'(md.drop_reason) :
+        (md.action == ita_pkg::ACT_TRAP) ? int'(md.trap_reason) : -1;
+    if (md.action != exp_action || reason != exp_reason || e.replicated != exp_repl) begin
+      ita_log::error($sformatf(
+                     "%s: set-up: the model decided %s reason %0d replicated %0d for %s",
+                     kind,
+                     md.action.name(),
+                     reason,
+                     e.replicated,
+                     e.sprint()
+                     ));
     end
-    r = om.trace.expect_record(e, pkt, verdict, dq, have_st, st);
-    trace_read(om.trace.n_traces % ita_obs_trace_model::RECORDS, w);
-    s = ita_obs_trace_model::diff(r, w);
-    if (s != "") begin
-      ita_log::error($sformatf("%s: trace record of %s:%s", kind, r.what, s));
+    verdict = ita_obs_trace_model::verdict_of(e, md, refused);
+    sn      = om.trace.seen_of(pkt);
+    if (!sn.have_stored) begin
+      ita_log::error($sformatf("%s: the probe saw no stored record of the traced frame", kind));
       n_mismatch++;
     end
-    om.trace.n_traces++;
+    if (verdict == ita_obs_trace_model::V_TRANSMITTED && (!sn.have_deq || sn.tx_now < 0)) begin
+      ita_log::error($sformatf(
+                     "%s: the probes saw no dequeue (%0d) or transmit (%0d) of the traced frame",
+                     kind,
+                     sn.have_deq,
+                     sn.tx_now >= 0
+                     ));
+      n_mismatch++;
+    end
+    check_record(kind, om.trace.expect_record(e, pkt, md, verdict, sn));
     trace_status(v);
     if (v[0] != 1'b0 || v[7:4] != 4'((om.trace.n_traces < 4) ? om.trace.n_traces : 4) ||
         v[31:16] != 16'(om.trace.n_missed)) begin
@@ -185,10 +189,46 @@ class ita_test_obs_trace extends ita_test_routing;
     if (!v[ita_obs_regs::IRQ_TRACE_DONE])
       ita_log::error($sformatf("%s: IRQ_RAW trace_done not set", kind));
     orr.irq_clear(32'h1 << ita_obs_regs::IRQ_TRACE_DONE);
+  endtask
+
+  // The record of the trace just completed against r, counted by kind.
+  task automatic check_record(string kind, ita_obs_trace_model::rec_t r);
+    logic  [127:0] w[8];
+    string         s;
+    trace_read(om.trace.n_traces % ita_obs_trace_model::RECORDS, w);
+    s = ita_obs_trace_model::diff(r, w);
+    if (s != "") begin
+      ita_log::error($sformatf("%s: trace record of %s:%s", kind, r.what, s));
+      n_mismatch++;
+    end
+    om.trace.n_traces++;
     n_checked++;
     if (!n_kind.exists(kind)) n_kind[kind] = 0;
     n_kind[kind]++;
   endtask
+
+  // A plain frame from src whose lookup VLAN is 1 (untagged), to the station st of VLAN 1.
+  function automatic ita_frame to_station(int unsigned src, ita_station st);
+    ita_frame                   f;
+    ita_pkg::ita_parse_result_t pr;
+    ita_pkg::ita_inject_meta_t  meta;
+    meta = '0;
+    do begin
+      f  = plain_frame(src);
+      pr = ita_parse_model::parse(f.data, src, meta);
+    end while (pr.presence[ita_pkg::PRES_VLAN0]);
+    for (int b = 0; b < 6; b++) f.data[b] = st.mac[8*(5-b)+:8];
+    return f;
+  endfunction
+
+  // The station of VLAN 1 on port p.
+  function automatic ita_station station_on(int unsigned p);
+    foreach (env.stations[k]) begin
+      if (env.stations[k].port == p && env.stations[k].vid == 12'd1) return env.stations[k];
+    end
+    ita_log::error($sformatf("no station of VLAN 1 on port %0d", p));
+    return env.stations[0];
+  endfunction
 
   task automatic setup();
     int unsigned np;
@@ -209,8 +249,204 @@ class ita_test_obs_trace extends ita_test_routing;
     route_insert(1'b0, 64'(RT_FWD), 16, 0, 1'b0);
     route_insert(1'b0, 64'(RT_TRAP), 16, 1, 1'b0);
     route_insert(1'b0, 64'(RT_DROP), 16, 2, 1'b0);
-    configure(32'h1F);
+    configure(L3_CTRL);
     env.set_miss_policy(ita_pkg::MISS_TRAP);
+    // Multicast: group 1 of ports 1 and 2 % np (queue 0 and the last queue), its MAC entry;
+    // broadcast flooding to every port.
+    mcfg = new(env);
+    mcfg.wait_ready();
+    begin
+      int unsigned ports [$];
+      int unsigned queues[$];
+      ports  = '{1, 2 % np};
+      queues = '{0, env.qpp - 1};
+      mcfg.set_group(GROUP, ports, queues, 1'b1);
+    end
+    mcfg.mac_entry(12'd1, GROUP_MAC, GROUP, 0, 1'b0);
+    // Groups 2 and 3: port 0 and port np - 1 alone, pruned, so a frame from that port has no
+    // copy.
+    begin
+      int unsigned ports [$];
+      int unsigned queues[$];
+      queues = '{0};
+      ports  = '{0};
+      mcfg.set_group(GROUP + 1, ports, queues, 1'b1);
+      ports = '{np - 1};
+      mcfg.set_group(GROUP + 2, ports, queues, 1'b1);
+    end
+    mcfg.mac_entry(12'd1, GROUP_MAC + 1, GROUP + 1, 0, 1'b0);
+    mcfg.mac_entry(12'd1, GROUP_MAC + 2, GROUP + 2, 0, 1'b0);
+    mcfg.set_flood(ita_pkg::FLOOD_ALL, 1'b1);
+    // Next hop 3: forward with a VLAN push and a two-label MPLS push, route 10.4.0.0/16.
+    begin
+      logic [127:0] w;
+      w                                = '0;
+      w[ita_edit_model::NH_VLAN_OP+:2] = 2'(ita_pkg::VLAN_OP_PUSH);
+      w[ita_edit_model::NH_VID+:12]    = 12'd200;
+      w[ita_edit_model::NH_MPLS_OP+:2] = 2'(ita_pkg::MPLS_OP_PUSH);
+      w[ita_edit_model::NH_MPLS_TWO]   = 1'b1;
+      w[ita_edit_model::NH_LABEL0+:20] = 20'h12345;
+      w[ita_edit_model::NH_LABEL1+:20] = 20'h00777;
+      nexthop_write(3, ita_l3_model::NH_FORWARD, 2 % np, 48'h0a_00_00_00_00_04, w);
+      route_insert(1'b0, 64'(RT_PUSH), 16, 3, 1'b0);
+    end
+    // The source address of port 0's frames is a station of port 0 (a source hit).
+    begin
+      ita_pkg::ita_tbl_status_e st;
+      env.mac_insert(12'd1, env.seq[0].own_mac, 0, 1'b1, st);
+      if (st != ita_pkg::TBL_OK) ita_log::error($sformatf("source station insert: %s", st.name()));
+    end
+    // Admission: alpha 1 on every queue index (the threshold is the free-cell count).
+    for (int unsigned k = 0; k < env.qpp; k++) begin
+      env.regs.wr(16'h0240 + 16'(4 * k), 32'h6);
+      om.trace.adm_alpha[k] = 6;
+    end
+    ita_obs_probe::log_evts = 1'b1;
+  endtask
+
+  // Every kind of traced frame from MAC port s (its logical port).
+  task automatic kinds_from(int unsigned s);
+    int unsigned np;
+    int unsigned d;
+    ita_frame    f;
+    np = env.np;
+    d  = (s + 1) % np;
+    traced_one("bridged", to_station(s, station_on(d)), hdr(s, 1'b0, 0, 0));
+    traced_one("routed (edited)", routed_to(s, RT_FWD), hdr(s, 1'b0, 0, 0));
+    traced_one("routed with VLAN and MPLS pushes", routed_to(s, RT_PUSH), hdr(s, 1'b0, 0, 0));
+    f = to_station(s, station_on(d));
+    for (int b = 0; b < 6; b++) f.data[b] = 8'hFF;
+    traced_one("flooded (broadcast)", f, hdr(s, 1'b0, 0, 0), ita_pkg::ACT_FORWARD, -1, 1'b1);
+    f = to_station(s, station_on(d));
+    for (int b = 0; b < 6; b++) f.data[b] = GROUP_MAC[8*(5-b)+:8];
+    traced_one("multicast group", f, hdr(s, 1'b0, 0, 0), ita_pkg::ACT_FORWARD, -1, 1'b1);
+    f = to_station(s, station_on(d));
+    for (int b = 0; b < 6; b++) f.data[b] = (GROUP_MAC + ((s == 0) ? 1 : 2)) >> (8 * (5 - b));
+    traced_one("multicast group without a copy", f, hdr(s, 1'b0, 0, 0), ita_pkg::ACT_FORWARD, -1,
+               1'b1);
+    // Refused at admission: the egress port's limit at zero cells.
+    env.regs.wr(16'h0220 + 16'(4 * d), 32'h0);
+    traced_one("refused at admission", to_station(s, station_on(d)), hdr(s, 1'b0, 0, 0),
+               ita_pkg::ACT_FORWARD, -1, 1'b0, 1'b1);
+    env.regs.wr(16'h0220 + 16'(4 * d), 32'(om.trace.n_cells));
+    // Ingress mirroring of port s to port (s + 2) % np, queue 1.
+    mcfg.set_mirror(1'b1, (s + 2) % np, 1);
+    mcfg.set_mirror_ingress((ita_pkg::MAX_PORTS + 1)'(1) << s);
+    traced_one("mirrored", to_station(s, station_on(d)), hdr(s, 1'b0, 0, 0), ita_pkg::ACT_FORWARD,
+               -1, 1'b1);
+    mcfg.set_mirror_ingress('0);
+    mcfg.set_mirror(1'b0, 0, 0);
+    // Traps.
+    f = to_station(s, station_on(d));
+    for (int k = 0; k < 6; k++) f.data[k] = 8'(k == 0 ? 8'h02 : 8'h77 + s);
+    traced_one("trapped: destination miss", f, hdr(s, 1'b0, 0, 0), ita_pkg::ACT_TRAP,
+               ita_pkg::TRAP_DMAC_MISS);
+    traced_one("trapped: entry of the CPU port", to_station(s, station_on(np)), hdr(s, 1'b0, 0, 0),
+               ita_pkg::ACT_TRAP, ita_pkg::TRAP_DMAC_CPU);
+    traced_one("trapped: next hop", routed_to(s, RT_TRAP), hdr(s, 1'b0, 0, 0), ita_pkg::ACT_TRAP,
+               ita_pkg::TRAP_NEXTHOP);
+    traced_one("trapped: TTL expired", routed_to(s, RT_FWD, 8'd1), hdr(s, 1'b0, 0, 0), ita_pkg::ACT_TRAP,
+               ita_pkg::TRAP_TTL_EXPIRED);
+    configure(L3_CTRL | L3_MISS_TRAP);
+    traced_one("trapped: no route", routed_to(s, RT_NONE), hdr(s, 1'b0, 0, 0), ita_pkg::ACT_TRAP,
+               ita_pkg::TRAP_NO_ROUTE);
+    configure(L3_CTRL);
+    // Drops.
+    f         = to_station(s, station_on(d));
+    f.data[6] = 8'h01;  // multicast source address
+    traced_one("dropped: invalid source", f, hdr(s, 1'b0, 0, 0), ita_pkg::ACT_DROP,
+               ita_pkg::DROP_SMAC_INVALID);
+    f = to_station(s, station_on(d));
+    f.data[14] = 8'h55;  // IP version 5
+    traced_one("dropped: malformed", f, hdr(s, 1'b0, 0, 0), ita_pkg::ACT_DROP,
+               ita_pkg::DROP_MALFORMED);
+    env.set_port(s, 1'b0, 1'b0);
+    traced_one("dropped: ingress port disabled", to_station(s, station_on(d)), hdr(s, 1'b0, 0, 0),
+               ita_pkg::ACT_DROP, ita_pkg::DROP_PORT_DISABLED);
+    env.set_port(s, 1'b1, 1'b0);
+    env.set_port(d, 1'b0, 1'b0);
+    traced_one("dropped: egress port disabled", to_station(s, station_on(d)), hdr(s, 1'b0, 0, 0),
+               ita_pkg::ACT_DROP, ita_pkg::DROP_EGRESS_DISABLED);
+    env.set_port(d, 1'b1, 1'b0);
+    env.set_miss_policy(ita_pkg::MISS_DROP);
+    f = to_station(s, station_on(d));
+    for (int k = 0; k < 6; k++) f.data[k] = 8'(k == 0 ? 8'h02 : 8'h66 + s);
+    traced_one("dropped: destination miss", f, hdr(s, 1'b0, 0, 0), ita_pkg::ACT_DROP,
+               ita_pkg::DROP_DMAC_MISS);
+    env.set_miss_policy(ita_pkg::MISS_TRAP);
+    traced_one("dropped: sent to its own port", to_station(s, station_on(s)), hdr(s, 1'b0, 0, 0),
+               ita_pkg::ACT_DROP, ita_pkg::DROP_SAME_PORT);
+    traced_one("dropped: no route", routed_to(s, RT_NONE), hdr(s, 1'b0, 0, 0), ita_pkg::ACT_DROP,
+               ita_pkg::DROP_NO_ROUTE);
+    traced_one("dropped: next hop", routed_to(s, RT_DROP), hdr(s, 1'b0, 0, 0), ita_pkg::ACT_DROP,
+               ita_pkg::DROP_NEXTHOP);
+    traced_one("dropped: invalid bypass header", plain_frame(s), hdr(s, 1'b1, np + 1, 0),
+               ita_pkg::ACT_DROP, ita_pkg::DROP_INJECT_INVALID);
+    traced_one("bypass", plain_frame(s), hdr(s, 1'b1, d, env.qpp - 1));
+  endtask
+
+  // Frame f sent on MAC port 0 with a capture armed whose key is its source MAC and ingress
+  // port (until full, trace on): the trigger frame is traced, and its record is checked
+  // against the model's (by_trigger set; the capture metadata's fields).
+  task automatic trigger_one(string kind, ita_frame f, ita_pkg::ita_action_e exp_action);
+    logic                       [511:0] k;
+    logic                       [511:0] m;
+    logic                       [ 47:0] smac;
+    bit                                 ok;
+    int                                 at;
+    ita_expect                          e;
+    ita_bus_pkt                         pkt;
+    ita_pkg::ita_decision_t             md;
+    ita_obs_trace_model::seen_t         sn;
+    int unsigned                        verdict;
+    for (int b = 0; b < 6; b++) smac[8*(5-b)+:8] = f.data[6+b];
+    k           = '0;
+    m           = '0;
+    k[95:48]    = smac;
+    m[95:48]    = '1;
+    k[127:124]  = 4'd0;
+    m[127:124]  = '1;
+    orr.cap_key(k, m);
+    om.cap.match = k;
+    om.cap.mask  = m;
+    orr.cap_config(1'b0, 1'b0, 1'b1, 0);
+    om.cap.mode_ring = 1'b0;
+    om.cap.freeze_en = 1'b0;
+    om.cap.trace_en  = 1'b1;
+    om.cap.post      = 0;
+    orr.cap_arm(1'b0, 1'b0, 1'b1);
+    om.cap.arm();
+    om.keep_decisions = 1'b1;
+    om.by_decision.delete();
+    om.by_decision_pkt.delete();
+    env.ports[0].send(f);
+    env.drain(20000, 2000000, 1'b0);
+    wait_done((om.trace.n_traces + 1) % 256, 100, ok);
+    om.keep_decisions = 1'b0;
+    orr.cap_stop(1'b0, 1'b0, 1'b1);
+    om.cap.stop();
+    if (!ok || !om.cap.triggered) begin
+      ita_log::error($sformatf("%s: no trace completed (model triggered %0d)", kind,
+                               om.cap.triggered));
+      n_mismatch++;
+      return;
+    end
+    at = -1;
+    foreach (om.by_decision_pkt[i]) if (om.by_decision_pkt[i].tag == om.cap.trigger_tag) at = i;
+    if (at < 0) begin
+      ita_log::error($sformatf("%s: the trigger frame is not among the decisions", kind));
+      n_mismatch++;
+      return;
+    end
+    e       = om.by_decision[at];
+    pkt     = om.by_decision_pkt[at];
+    md      = om.model_decision(e, pkt);
+    if (md.action != exp_action)
+      ita_log::error($sformatf("%s: set-up: the model decided %s", kind, md.action.name()));
+    verdict = ita_obs_trace_model::verdict_of(e, md);
+    sn      = om.trace.seen_of(pkt);
+    check_record(kind, om.trace.expect_trigger_record(e, pkt.tag, md, verdict, sn));
+    orr.irq_clear(32'h1C0);
   endtask
 
   virtual task body();
@@ -219,38 +455,8 @@ class ita_test_obs_trace extends ita_test_routing;
     np = env.np;
     setup();
     orr.irq_clear(32'h1C0);
-    for (int round = 0; round < 2; round++) begin
-      int unsigned s;
-      s = (round == 0) ? 0 : np - 1;
-      traced_one("bridged", plain_frame(s), hdr(s, 1'b0, 0, 0));
-      traced_one("routed", routed_to(s, RT_FWD), hdr(s, 1'b0, 0, 0));
-      traced_one("routed to a trapping next hop", routed_to(s, RT_TRAP), hdr(s, 1'b0, 0, 0));
-      begin
-        ita_frame f;
-        f = plain_frame(s);
-        for (int k = 0; k < 6; k++) f.data[k] = 8'(k == 0 ? 8'h02 : 8'h77 + round);
-        traced_one("trapped on a destination miss", f, hdr(s, 1'b0, 0, 0));
-      end
-      begin
-        ita_frame f;
-        f         = plain_frame(s);
-        f.data[6] = 8'h01;  // multicast source address
-        traced_one("dropped: invalid source", f, hdr(s, 1'b0, 0, 0));
-      end
-      traced_one("dropped by a next hop", routed_to(s, RT_DROP), hdr(s, 1'b0, 0, 0));
-      begin
-        ita_frame f;
-        f = plain_frame(s);
-        foreach (env.stations[k]) begin
-          if (env.stations[k].port == s && env.stations[k].vid == 12'd1) begin
-            for (int b = 0; b < 6; b++) f.data[b] = env.stations[k].mac[8*(5-b)+:8];
-            break;
-          end
-        end
-        traced_one("dropped: sent to its own port", f, hdr(s, 1'b0, 0, 0));
-      end
-      traced_one("bypass", plain_frame(s), hdr(s, 1'b1, (s + 1) % np, env.qpp - 1));
-    end
+    kinds_from(0);
+    kinds_from(np - 1);
     // Two traced frames: the first held in the queue of a paused port, so the second arrives
     // while the first is followed and is missed; the first completes after the pause.
     begin
@@ -295,12 +501,26 @@ class ita_test_obs_trace extends ita_test_routing;
     trace_status(v);
     if (v != 32'h0)
       ita_log::error($sformatf("after TRACE_CTRL.clear: TRACE_STATUS %08x, expected 0", v));
-    traced_one("bridged after clear", plain_frame(2 % np), hdr(2 % np, 1'b0, 0, 0));
+    traced_one("bridged after clear", to_station(2 % np, station_on(3 % np)), hdr(2 % np, 1'b0, 0,
+               0));
     orr.irq_clear(32'h1C0);
+    // The capture trigger frame traced (CAP_CTRL.trace): a bridged frame from MAC port 0, then
+    // one dropped for its source address.
+    begin
+      ita_frame f;
+      f = to_station(0, station_on(1 % np));
+      for (int b = 6; b < 12; b++) f.data[b] = 8'h02 + 8'(b);
+      trigger_one("capture trigger, bridged", f, ita_pkg::ACT_FORWARD);
+      f         = to_station(0, station_on(1 % np));
+      f.data[6] = 8'h01;
+      for (int b = 7; b < 12; b++) f.data[b] = 8'h03 + 8'(b);
+      trigger_one("capture trigger, dropped", f, ita_pkg::ACT_DROP);
+    end
     env.drain(20000, 2000000, 1'b1);
     env.check_counters(1'b0, 1'b1);
     foreach (n_kind[k]) ita_log::info($sformatf("trace records checked: %0d %s", n_kind[k], k));
-    if (n_checked < 10) ita_log::error($sformatf("only %0d trace records were checked", n_checked));
+    // Twenty-three kinds from each of two ports, one after the clear, two capture triggers.
+    if (n_checked != 49) ita_log::error($sformatf("%0d trace records were checked, not 49", n_checked));
     figure("trace_record_mismatches", $sformatf("%0d", n_mismatch), "records", "0",
            n_mismatch == 0);
   endtask

@@ -41,15 +41,16 @@ class ita_test_routing extends ita_test_base;
   // Configuration through the table access, kept in step with the model
   // ------------------------------------------------------------------------------------------
 
+  // edits: further fields of the entry (VLAN and MPLS operations), or zero.
   task automatic nexthop_write(int unsigned i, int unsigned action, int unsigned port,
-                               logic [47:0] dmac);
+                               logic [47:0] dmac, logic [127:0] edits = '0);
     logic                     [127:0] w;
     logic                     [  1:0] resp;
     ita_pkg::ita_tbl_status_e         st;
     logic                     [ 23:0] idx;
     logic                     [127:0] rd;
     ita_l3_model::nexthop_t           n;
-    w         = '0;
+    w         = edits;
     w[1:0]    = 2'(action);
     w[7:4]    = 4'(port);
     w[111:64] = dmac;
