@@ -210,7 +210,10 @@ class ita_obs_trace_model;
         return c;
       end
     end
-    return first_copy(e, md, -1);
+    // No copy on the dequeued queue: the model's first copy (a frame without copies keeps the
+    // defaults above).
+    if (deq_qid >= 0) return first_copy(e, md, -1);
+    return c;
   endfunction
 
   // The editor's effective operations on a copy (observability chapter, editor fields, from

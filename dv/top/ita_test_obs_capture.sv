@@ -2,9 +2,9 @@
 // parse result and decision at their interfaces, match and mask, both modes, every entry's
 // header bytes and metadata, CAP_STATUS, CAP_INDEX, CAP_MATCHES, interrupts 6 and 7).
 // Until-full captures with triggers on each field class, each with its mask: destination MAC,
-// source MAC, VID, ethertype, ingress port, an IP address bit, protocol, an L4 port bit,
-// presence bit, malformed flag, action with reason, egress port and queue, and an empty mask
-// (every frame). Random traffic with errors, malformed stacks and every kind of destination
+// source MAC, VID, ethertype, ingress port, an IP address bit, protocol, a bit of each L4 port,
+// presence bit, malformed flag, action with reason, egress port and queue, a queue alone, and
+// an empty mask (every frame). Random traffic with errors, malformed stacks and every kind of destination
 // runs while the entries already written are read and compared. Ring captures with N = 5 frames
 // after a trigger and with N past the buffer (acts as CAP_ENTRIES - 1); arm then stop (done
 // without interrupt). Every capture ends quiet with the state registers, every written entry and
@@ -90,6 +90,7 @@ class ita_test_obs_capture extends ita_test_obs_base;
                 128, 1, 1) | field(257, 1, 1), 1'b0, 0, per_port);
     one_capture("ip_proto TCP", field(384, 8, 6), ones(384, 8), 1'b0, 0, per_port);
     one_capture("l4_dst_port bit 0 clear", field(408, 1, 0), ones(408, 1), 1'b0, 0, per_port);
+    one_capture("l4_src_port bit 1 set", field(393, 1, 1), ones(393, 1), 1'b0, 0, per_port);
     one_capture("presence VLAN0", field(424 + ita_pkg::PRES_VLAN0, 1, 1), ones(
                 424 + ita_pkg::PRES_VLAN0, 1), 1'b0, 0, per_port);
     one_capture("malformed", field(435, 1, 1), ones(435, 1), 1'b0, 0, per_port);
@@ -100,6 +101,8 @@ class ita_test_obs_capture extends ita_test_obs_base;
                 450, 5, ita_pkg::DROP_SMAC_INVALID), ones(448, 7), 1'b0, 0, per_port);
     one_capture("egress port 1 queue 0", field(448, 2, ita_pkg::ACT_FORWARD) | field(455, 4, 1
                 ) | field(459, 3, 0), ones(448, 2) | ones(455, 7), 1'b0, 0, per_port);
+    one_capture("forward to queue 1", field(448, 2, ita_pkg::ACT_FORWARD) | field(459, 3, 1), ones(
+                448, 2) | ones(459, 3), 1'b0, 0, per_port);
     one_capture("every frame", '0, '0, 1'b0, 0, per_port / 2);
     // A reserved key bit set in the mask and in the match: nothing matches.
     one_capture("reserved bit", field(500, 1, 1), ones(500, 1), 1'b0, 0, per_port / 2);

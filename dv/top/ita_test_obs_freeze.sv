@@ -364,9 +364,68 @@ class ita_test_obs_freeze extends ita_test_obs_base;
         ita_log::info(
             "freeze by the capture trigger: frozen, within bounds, counting again after release");
     end
+    ring_freeze();
     if (env.sb.missing.size() != 0)
       ita_log::error($sformatf(
                      "%0d frames missing: the exact counter checks need none", env.sb.missing.size()
                      ));
+  endtask
+
+  // Freeze by the trigger of a ring capture (N = 3 frames after an IPv4 trigger from port 1):
+  // FREEZE.frozen and interrupt 6; the counters stop (a second read after more traffic is
+  // equal), each between its value before the traffic and that value plus the model's count of
+  // the traffic; the capture state against the model; then released.
+  task automatic ring_freeze();
+    logic             [63:0] v0   [int unsigned];
+    logic             [63:0] vf   [int unsigned];
+    logic             [63:0] vg   [int unsigned];
+    int unsigned             n6;
+    int unsigned             n7;
+    int unsigned             n_bad;
+    ita_counter_model        e_b;
+    cap_set_key(ita_test_obs_capture::field(424 + ita_pkg::PRES_IPV4, 1, 1) |
+                    ita_test_obs_capture::field(124, 4, 1),
+                ita_test_obs_capture::ones(424 + ita_pkg::PRES_IPV4, 1) |
+                    ita_test_obs_capture::ones(124, 4));
+    cap_arm(1'b1, 1'b1, 1'b0, 3);
+    read_live(v0);
+    n6 = env.verdicts.size();
+    batch(per_port);
+    n7 = env.verdicts.size();
+    if (!om.cap.triggered) begin
+      ita_log::error("ring freeze: the trigger frame was not sent (no IPv4 frame from port 1)");
+      return;
+    end
+    expect_frozen("after the ring capture's trigger", 1'b1);
+    irq_expect("ring freeze", 1'b1, om.cap.done, 1'b0);
+    cap_check_status("ring freeze");
+    read_live(vf);
+    batch(per_port / 2);
+    read_live(vg);
+    e_b = new();
+    for (int unsigned i = n6; i < n7; i++)
+      env.model.count(e_b, env.verdicts[i], env.verdicts[i].missing);
+    n_bad = 0;
+    foreach (idx[i]) begin
+      int unsigned k;
+      k = idx[i];
+      if (vg[k] != vf[k] || vf[k] < v0[k] || vf[k] > v0[k] + 64'(e_b.get(k))) begin
+        n_bad++;
+        if (n_bad <= 10)
+          ita_log::error($sformatf(
+                         "ring freeze: counter 0x%03x %0d then %0d, expected one value in [%0d, %0d]",
+                         k,
+                         vf[k],
+                         vg[k],
+                         v0[k],
+                         v0[k] + 64'(e_b.get(k))
+                         ));
+      end
+    end
+    do_release();
+    om.cap.stop();
+    orr.cap_stop(1'b1, 1'b1, 1'b0);
+    expect_frozen("after the ring freeze's release", 1'b0);
+    if (n_bad == 0) ita_log::info("ring freeze: every counter stopped within its bounds");
   endtask
 endclass

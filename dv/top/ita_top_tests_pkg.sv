@@ -50,6 +50,13 @@ package ita_top_tests_pkg;
   `include "ita_test_sched.sv"
   `include "ita_test_sched_corner.sv"
 
+  // Frames per port of the observability tests' traffic phases: +obs_per_port=<n>, else dflt.
+  function automatic int unsigned obs_per_port(int unsigned dflt);
+    int unsigned n;
+    if ($value$plusargs("obs_per_port=%d", n) && n > 0) return n;
+    return dflt;
+  endfunction
+
   function automatic ita_test_base ita_make_test(string name, ita_env env, ita_config_e config_sel);
     bit edge_cfg;
     edge_cfg = (config_sel == ITA_CONFIG_EDGE_SWITCH);
@@ -220,25 +227,26 @@ package ita_top_tests_pkg;
         t = new(env, 20000);
         return t;
       end
-      // Observability unit.
+      // Observability unit. +obs_per_port=<n> sets the frames per port of a traffic phase
+      // (the Edge-switch lines of the test list run short phases).
       "obs_watermark": begin
         ita_test_obs_watermark t;
-        t = new(env, edge_cfg ? 40 : 60);
+        t = new(env, obs_per_port(edge_cfg ? 40 : 60));
         return t;
       end
       "obs_hist": begin
         ita_test_obs_hist t;
-        t = new(env, edge_cfg ? 40 : 60);
+        t = new(env, obs_per_port(edge_cfg ? 40 : 60));
         return t;
       end
       "obs_capture": begin
         ita_test_obs_capture t;
-        t = new(env, edge_cfg ? 30 : 40);
+        t = new(env, obs_per_port(edge_cfg ? 30 : 40));
         return t;
       end
       "obs_freeze": begin
         ita_test_obs_freeze t;
-        t = new(env, edge_cfg ? 30 : 40);
+        t = new(env, obs_per_port(edge_cfg ? 30 : 40));
         return t;
       end
       "obs_trace": begin
@@ -248,7 +256,7 @@ package ita_top_tests_pkg;
       end
       "obs_counters": begin
         ita_test_obs_counters t;
-        t = new(env, edge_cfg ? 60 : 120);
+        t = new(env, obs_per_port(edge_cfg ? 60 : 120));
         return t;
       end
       // Scheduler at the top level: Lab-min functional (weights 16 and 127), Edge-switch the
