@@ -132,23 +132,19 @@ class ita_test_obs_freeze extends ita_test_obs_base;
     return c;
   endfunction
 
-  // The freeze point: the first cycle F in [lo, hi] at which every frozen counter v equals the
-  // events before F (the software interval excluded); -1 if there is none.
+  // Every frozen counter v equals the events before cycle f (the software interval excluded).
+  function bit cut_fits(logic [63:0] v[int unsigned], longint f, longint excl_from,
+                        longint excl_to);
+    ita_counter_model c;
+    c = evt_counts(f, excl_from, excl_to);
+    foreach (v[k]) if (v[k] != 64'(c.get(k))) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // The freeze point: the first cycle F in [lo, hi] at which cut_fits holds; -1 if none.
   function longint find_cut(logic [63:0] v[int unsigned], longint lo, longint hi, longint excl_from,
                             longint excl_to);
-    for (longint f = lo; f <= hi; f++) begin
-      ita_counter_model c;
-      bit               ok;
-      c  = evt_counts(f, excl_from, excl_to);
-      ok = 1'b1;
-      foreach (v[k]) begin
-        if (v[k] != 64'(c.get(k))) begin
-          ok = 1'b0;
-          break;
-        end
-      end
-      if (ok) return f;
-    end
+    for (longint f = lo; f <= hi; f++) if (cut_fits(v, f, excl_from, excl_to)) return f;
     return -1;
   endfunction
 
@@ -262,17 +258,25 @@ class ita_test_obs_freeze extends ita_test_obs_base;
                          om.trigger_freeze_now
                          ));
         end else begin
+          longint last;
+          longint want;
+          // The cuts that fit are the cycles from the first to the next event; the chapter's
+          // is t + 4 (events of t + 3 and before counted), t the trigger's decision.
+          last = cut;
+          while (last < om.trigger_freeze_now + 16 && cut_fits(vf, last + 1, f1, r1)) last++;
+          want = om.trigger_freeze_now + 4;
           ita_log::info($sformatf(
-                        "frozen by trigger: every counter stopped at cycle %0d, %0d after the trigger's decision",
-                        cut,
-                        cut - om.trigger_freeze_now
+                        "frozen by trigger: every counter fits a freeze at cycles %0d to %0d after the trigger's decision",
+                        cut - om.trigger_freeze_now,
+                        last - om.trigger_freeze_now
                         ));
-          if (cut - om.trigger_freeze_now < 1 || cut - om.trigger_freeze_now > 8)
+          if (want < cut || want > last)
             ita_log::error($sformatf(
-                           "frozen by trigger: freeze %0d cycles after the trigger's decision",
-                           cut - om.trigger_freeze_now
+                           "frozen by trigger: the counters fit a freeze %0d to %0d cycles after the trigger's decision, not 4",
+                           cut - om.trigger_freeze_now,
+                           last - om.trigger_freeze_now
                            ));
-          om.hist.mark_freeze(cut);
+          om.hist.mark_freeze((want >= cut && want <= last) ? want : cut);
           hist_check(1'b0, "frozen by the trigger");
         end
       end
