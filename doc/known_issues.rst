@@ -516,17 +516,31 @@ Observability verification
 
 * Not exercised by a test: ``TBL_ERR_BUSY`` for a snapshot read (``TBL_SNAPSHOT``, snapshot bins
   of ``TBL_HIST``) and the SLVERR of ``SNAP_CTRL.go`` while a snapshot runs (the window is a few
-  hundred core cycles and the AXI4-Lite agent cannot place an access in it reliably); the
-  capture-trigger trace (``CAP_CTRL.trace``); trace verdicts 3 (aborted by the buffer) and 4
-  (not dequeued within ``TRACE_TIMEOUT``); ``hdr_lost``; multicast and mirror fields of capture
-  and trace records (no multicast in the design these tests ran on).
+  hundred core cycles and the AXI4-Lite agent cannot place an access in it reliably); trace
+  verdicts 3 (aborted by the buffer: a CPU injection carries no tuser error, and a trigger frame
+  with one ends with verdict 2) and 4 (not transmitted within ``TRACE_TIMEOUT``); the trace of a
+  frame routed to an ``NH_GROUP`` next hop; the editor's pop, rewrite, untag, swap and MPLS pop
+  fields (the traced next hops have no such operation; push and two-label push are traced);
+  ``adm_threshold`` with a dynamic threshold switched off (``ALPHA >= 10``: every traced frame
+  runs with ``ALPHA = 6``); ``hdr_lost``; a capture trigger on the ``mcast`` and ``mirror`` key
+  bits (``obs_capture`` sets up no group or mirror).
+* The trace records of ``obs_trace`` are predicted on a quiet switch (one traced frame at a
+  time, drained before the next): admission occupancy 0 and the free-cell count are exact only
+  there; a traced frame under load is not checked field by field.
+* A capture-trigger trace's buffer, admission and replication bits, decision cycle and stored
+  fields are not compared (the chapter lets them have passed before the trigger), and its
+  dequeue is taken as the one the probes recognise by the stored head cell.
 * During a freeze by the capture trigger the watermarks are not checked: the model follows the
   occupancy cycle by cycle and cannot place the freeze cycle until the counters are read. The
-  counters and histogram bins of that freeze are checked exactly (the one freeze cycle), the
-  watermarks only under the software freeze.
+  counters and histogram bins of the until-full trigger freeze are checked exactly (the one
+  freeze cycle), those of the ring-mode trigger freeze by bounds only, the watermarks only
+  under the software freeze.
 * In until-full mode the tests accept a write index of ``CAP_ENTRIES`` or 0 once the buffer is
   full (the chapter names "the next entry", which does not exist then).
-* Edge-switch runs ``obs_trace`` in ``make test`` and ``obs_trace`` and ``obs_counters`` in
-  ``make perf``; the other observability tests run in Lab-min only (the watermark model's
-  per-cycle work over 72 queues was not timed at Edge-switch's simulation speed). ``make perf``
-  was not run with the two new figures.
+* Edge-switch runs every observability test in ``make test``, all but ``obs_trace`` with short
+  traffic phases (``+obs_per_port``, 4 to 16 frames per port): at Edge-switch no until-full
+  capture fills its 256 entries, so interrupt 7 and a full buffer are checked in Lab-min only.
+  ``obs_trace`` at Edge-switch took about 13 minutes of wall time on the loaded machine (a
+  frame refused at admission stays expected until the end, so each later drain waits its idle
+  limit). ``make perf`` was not run as a whole; its two observability figures come from
+  ``obs_trace`` and ``obs_counters`` at Edge-switch, run alone with the same binary.

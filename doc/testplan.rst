@@ -618,17 +618,32 @@ by passive probes (``dv/env/ita_obs_qm_probe.sv`` bound into the queue manager,
   by the probe as the queue manager counts its timestamp (zero in reset, one more per cycle);
   the binning, the freeze gating and the snapshot are the model's; configuration changes,
   freezes, releases and snapshots are placed at quiet moments (no dequeue near them);
-* capture and tracer: the parse result and the decision as the block presented them at the
-  resolver's and queue manager's interfaces (both checked against the switch model by the
-  environment for every frame), the frame's bytes, the packet tag of the core bus, the
-  stored-packet record and the dequeue responses. Decisions in trace records are compared with
-  the switch model's verdict; cycle fields (start word, parse result, decision, stored record)
-  within four cycles of the probes' cycles, the enqueue and dequeue cycles exactly.
+* capture: the model's own parse result and decision of every frame (the action resolver
+  chapter's rule 9 applied to the switch model's verdict: a drop with port and queue 0, a trap
+  to the CPU port, group, flood and mirror fields, edit next hop), the frame's bytes and the
+  packet tag of the core bus; the environment also compares the block's parse result and
+  decision with the same model at the parser's and resolver's interfaces;
+* tracer: every field of a record from the model: the parse fields and the decision as for the
+  capture; the exact-match results from the model's MAC table (hits, ports, group entry and
+  group), with the entry indices the table access answered at the inserts; the prefix-match hit,
+  next hop and next-hop action and port from the routing model; admission on a quiet switch
+  (queue, occupancy 0, threshold ``alpha * F`` with ``F`` the buffer's cells less the packet's,
+  kept or refused with its reason); the number of copies and the dequeued copy's queue, copy and
+  mirror flags from the multicast model; the editor's effective operations and edited length
+  from the editor model; the verdict and the stages from the model's verdict. Taken from the
+  interfaces where the block assigns them: the packet tag and start lane, the head cell (stored
+  record) and the enqueue timestamp and dequeue cycle (dequeue response). The other cycle fields
+  (start word, parse result, decision, stored record, transmit event) are compared exactly with
+  the cycles of those handshakes at the probes.
 
 Readings of the chapter taken by the model: in until-full mode, a full buffer's write index may
 read as ``CAP_ENTRIES`` or 0; a capture-trigger freeze is checked by bounds (the frozen value of
 every counter between the model's counts before and after the traffic that held the trigger)
-and exactly after its release, since the testbench cannot place the trigger's cycle exactly.
+and exactly after its release, since the testbench cannot place the trigger's cycle exactly; a
+traced routed frame that reached rule 5 has an exact-match stage (every such frame issues the
+lookup); a trapped frame has editor and egress stages like any dequeued copy; a capture-trigger
+trace's buffer, admission and replication stage bits, decision cycle and stored-packet fields
+are not compared (the chapter allows them to have passed before the trigger).
 
 .. list-table::
    :header-rows: 1
@@ -652,29 +667,38 @@ and exactly after its release, since the testbench cannot place the trigger's cy
        all 8 bins over 425 dequeues)
    * - Capture triggers on each field class with masks, both modes, read while traffic runs,
        interrupts on trigger and done
-     - ``obs_capture`` (Lab-min)
-     - CAP_STATUS, CAP_INDEX, CAP_MATCHES, every written entry's bytes and metadata, IRQ_RAW
-       bits 6 and 7, IRQ_STATUS and ``o_irq`` with bit 7 masked
-     - passing (Lab-min, seed 1: 19 captures, 251 entries checked)
-   * - Counter freeze and release, by software and by the capture trigger
-     - ``obs_freeze`` (Lab-min)
+     - ``obs_capture`` (Lab-min; Edge-switch ``+obs_per_port=4``)
+     - 21 captures (each field class of the key including both L4 ports and the queue alone,
+       an empty mask, a reserved bit, three ring captures, arm then stop): CAP_STATUS,
+       CAP_INDEX, CAP_MATCHES, every written entry's bytes and metadata, IRQ_RAW bits 6 and 7,
+       IRQ_STATUS and ``o_irq`` with bit 7 masked, cleared
+     - passing (Lab-min, seed 1: 21 captures, 282 entries checked)
+   * - Counter freeze and release, by software and by the capture trigger in both modes
+     - ``obs_freeze`` (Lab-min; Edge-switch ``+obs_per_port=8``)
      - every counter at the software freeze and after release exactly; bins while frozen;
-       trigger freeze: no counter moves, one freeze cycle for every counter and bin, bounds,
-       exact after release
-     - passing (Lab-min, seed 1: every counter stopped at one cycle, 3 after the trigger's
-       decision)
-   * - Traced injected frames: bridged, routed, trapped, dropped, bypass; missed; disabled; clear
+       until-full trigger freeze: no counter moves, one freeze cycle for every counter and bin,
+       bounds, exact after release; ring trigger freeze (3 frames after the trigger): no
+       counter moves, bounds, capture state, interrupts, release
+     - passing (Lab-min, seed 1: the counters fit a freeze 0 to 4 cycles after the trigger's
+       decision, the chapter's 4 among them; ring freeze within bounds)
+   * - Traced frames of every kind: bridged, routed (one with VLAN and two-label MPLS
+       pushes), flooded, multicast group copies, a group without a copy, mirrored, refused at
+       admission, trapped for five reasons, dropped for nine resolver reasons, bypass, two
+       capture trigger frames; missed; disabled; clear
      - ``obs_trace`` (Lab-min, Edge-switch)
-     - every record against the model; TRACE_STATUS; IRQ_RAW bit 8; figure
-       ``trace_record_mismatches``
-     - passing (Lab-min and Edge-switch, seed 1: 17 records each, every field equal)
+     - every field of every record against the model (all eleven stages, verdicts 1, 2, 5
+       and 6); the model's decision of the kind named; TRACE_STATUS; IRQ_RAW bit 8; figure
+       ``trace_record_mismatches`` (records that differ or did not come)
+     - passing (Lab-min and Edge-switch, seed 1: 49 records each, every field equal)
    * - Every counter, histogram bin and watermark after a random run, through the C driver
-     - ``obs_counters`` (Lab-min, seeds 1, 2)
+     - ``obs_counters`` (Lab-min, seeds 1, 2; Edge-switch ``+obs_per_port=16``)
      - the environment's counter check; ``ita_counter_snapshot``/``ita_counter_read`` of every
        counter; ``ita_hist_read`` and ``ita_watermark_read`` of every bin and watermark;
        ``ita_capture_status``; ring capture entries; figure
        ``counter_mismatches_after_random_run``
-     - passing (Lab-min, seed 1: 214 counters, 320 bins, 26 watermarks, 0 mismatches)
+     - passing (Lab-min, seed 1, on the design before the tracer's new fields: 214 counters,
+       320 bins, 26 watermarks, 0 mismatches; Edge-switch, seed 1, ``+obs_per_port=16``: 550
+       counters, 576 bins live and in the snapshot, 82 watermarks, 0 mismatches)
 
 One-line faults planted in copies of the unit (never committed), Lab-min, seed 1: the tracer's
 decision destination taken from the source port (``obs_trace`` fails: word 5 differs); the
@@ -686,6 +710,18 @@ fails on the live bins too); the
 trigger mask inverted on the parse words (applied with the three faults above; ``obs_capture``
 not run on that copy).
 
+A second set, on the tracer with its exact-match, prefix-match, admission, replication, editor
+and egress fields, all four one-line faults in one copy, Lab-min, seed 1, each failure traced to
+its fault by the test's messages: the tracer's exact-match source port taken from the
+destination result (``obs_trace`` fails: word 4 differs in ``em_src_port`` on the 10 records
+with a source hit, figure ``trace_record_mismatches`` 10, FAIL); the decision part of the
+capture trigger compared without its mask (``obs_capture`` fails: the first capture, on the
+destination MAC, holds 3 entries where the model has 10; ``obs_trace``'s two capture-trigger
+traces never start); a watermark read that does not restart the cells watermark
+(``obs_watermark`` fails: port 0 reads 22 cells where the model allows 0 to 2); the freeze gate
+left off the ingress-drop events (``obs_freeze`` fails in its software freeze: an ingress-drop
+counter reads 12 where the model, frozen, has 11).
+
 Make targets
 ------------
 
@@ -694,7 +730,14 @@ Make targets
   the whole ``line_rate_sweep`` (``+sweep_lens=all`` in ``SWEEP_PARTS`` = 8 parts),
   ``ita_em_fill_tb`` and ``ita_parser_tb.perf``, at most ``PERF_JOBS`` = 4 simulations at a
   time, and prints every figure against its target; fails if a run fails or a target is
-  missed.
+  missed. Its observability figures: ``trace_record_mismatches`` from ``obs_trace`` (records
+  of the 49 traced frames that differ from the model in any field, or did not come; the test
+  fails unless it is 0) and ``counter_mismatches_after_random_run`` from ``obs_counters``
+  (counters, histogram bins and watermarks that differ from the model after the random run,
+  read twice, by the environment and through the C driver; the test fails unless it is 0).
+  Both seen at 0 in Edge-switch, seed 1, run alone (``obs_counters`` with
+  ``+obs_per_port=16``, 16 frames per port instead of ``make perf``'s 60); the trace figure
+  read 10, FAIL, with a planted tracer fault (above); the counter figure was not probed.
 * ``make sim`` (``dv/sim/run_sim.sh``): builds Edge-switch and runs ``sim``: frames in and out
   per port, drops by reason, throughput, latency minimum, mean and maximum.
 

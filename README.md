@@ -189,7 +189,7 @@ the unit-testbench figures marked so were measured before the units were merged)
 | Units timed alone at 625 MHz (ASAP7, slow corner, before placement): buffer manager, queue manager, parser, exact match, prefix match, scheduler | worst slack +155.8 / +19.5 / +48.3 / +207.4 / +314.5 / +22.2 ps in Edge-switch | 0 ps | yes | `make synth UNIT=<module>` |
 | Multicast replicator and action resolver timed alone at 625 MHz (ASAP7, slow corner, before placement) | worst slack +740.1 / +409.0 ps in Edge-switch, +765.7 / +270.1 ps in Lab-min | 0 ps | yes | `make synth UNIT=ita_replicator`, `UNIT=ita_action_resolver` |
 | Packet editor and observability unit timed alone at 625 MHz (ASAP7, slow corner, before placement) | editor +415.9 ps (Edge-switch) / +300.4 ps (Lab-min); observability unit: no failing endpoint in Edge-switch (188,899 cells, after a fix of the histogram bank's row select), +271.9 ps in Lab-min (before that fix) | 0 ps | yes | `make synth UNIT=ita_editor`, `UNIT=ita_observe` |
-| Counters, histogram bins and watermarks equal to the model after a random run, through the C driver / trace records of injected frames equal to the model's decisions (Lab-min) | 0 mismatches (214 counters, 320 bins, 26 watermarks) / 0 mismatches (17 records) | 0 / 0 | yes | `make test` (`obs_counters`, `obs_trace`; both in `make perf` at Edge-switch, not run there) |
+| Counters, histogram bins and watermarks equal to the model after a random run, through the C driver / trace records of traced frames of every kind equal to the model's (Edge-switch, seed 1) | 0 mismatches (550 counters, 576 bins, 82 watermarks) / 0 mismatches (49 records, every field) | 0 / 0 | yes | `obs_counters` (`+obs_per_port=16`), `obs_trace`, run alone; both figures are in `make perf`, not run as a whole |
 
 The whole configurations were not synthesized again in this release (`make synth`); the units
 above were timed alone. No placed run exists (`make pnr` is not implemented).
