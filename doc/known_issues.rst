@@ -540,7 +540,12 @@ Observability verification
 * Edge-switch runs every observability test in ``make test``, all but ``obs_trace`` with short
   traffic phases (``+obs_per_port``, 4 to 16 frames per port): at Edge-switch no until-full
   capture fills its 256 entries, so interrupt 7 and a full buffer are checked in Lab-min only.
-  ``obs_trace`` at Edge-switch took about 13 minutes of wall time on the loaded machine (a
-  frame refused at admission stays expected until the end, so each later drain waits its idle
-  limit). ``make perf`` was not run as a whole; its two observability figures come from
-  ``obs_trace`` and ``obs_counters`` at Edge-switch, run alone with the same binary.
+  Run at Edge-switch, seed 1, on the loaded machine: ``obs_trace`` (about 13 minutes of wall
+  time: a frame refused at admission stays expected until the end, so each later drain waits
+  its idle limit), ``obs_capture`` (9 minutes), ``obs_watermark`` and ``obs_counters`` pass;
+  ``obs_hist`` and ``obs_freeze`` had not completed when this was written.
+  Not rerun on this design by the observability test changes: Lab-min ``obs_watermark``,
+  ``obs_hist`` and ``obs_counters`` (they passed before the tracer's new fields; their model
+  changed only in the capture's decision, which ``obs_capture`` and ``obs_freeze`` passed with).
+  ``make perf`` was not run as a whole; its two observability figures come from ``obs_trace``
+  and ``obs_counters`` at Edge-switch, run alone with the same binary.

@@ -654,11 +654,12 @@ are not compared (the chapter allows them to have passed before the trigger).
      - Check
      - Status
    * - Queue, port and buffer watermarks, cells and bytes, read-and-clear
-     - ``obs_watermark`` (Lab-min)
+     - ``obs_watermark`` (Lab-min; Edge-switch ``+obs_per_port=8``)
      - reads under traffic within range; every watermark exact after the drain and zero on the
        second read; held queues of a paused port read twice, and twice more frozen; range and
        operation refusals
-     - passing (Lab-min, seed 1: 136 reads, 50 above zero)
+     - passing (Lab-min, seed 1: 136 reads, 50 above zero; Edge-switch, seed 1,
+       ``+obs_per_port=8``: 370 reads, 74 above zero)
    * - Latency histogram with set bin edges under a congested port, snapshot with clear
      - ``obs_hist`` (Lab-min, seeds 1, 2)
      - every live and snapshot bin of every queue; bins per queue add up to the dequeue
@@ -672,7 +673,8 @@ are not compared (the chapter allows them to have passed before the trigger).
        an empty mask, a reserved bit, three ring captures, arm then stop): CAP_STATUS,
        CAP_INDEX, CAP_MATCHES, every written entry's bytes and metadata, IRQ_RAW bits 6 and 7,
        IRQ_STATUS and ``o_irq`` with bit 7 masked, cleared
-     - passing (Lab-min, seed 1: 21 captures, 282 entries checked)
+     - passing (Lab-min, seed 1: 21 captures, 282 entries checked; Edge-switch, seed 1,
+       ``+obs_per_port=4``: 188 entries checked)
    * - Counter freeze and release, by software and by the capture trigger in both modes
      - ``obs_freeze`` (Lab-min; Edge-switch ``+obs_per_port=8``)
      - every counter at the software freeze and after release exactly; bins while frozen;
