@@ -544,8 +544,8 @@ Observability verification
   time: a frame refused at admission stays expected until the end, so each later drain waits
   its idle limit), ``obs_capture`` (9 minutes), ``obs_watermark`` and ``obs_counters`` pass;
   ``obs_hist`` (``+obs_per_port=8``) did not finish within the 900 s wall-clock limit and is
-  listed known-fail (its limit is now 1500 s, not run with it); ``obs_freeze`` had not
-  completed when this was written.
+  listed known-fail (its limit is now 1500 s, not run with it); so is ``obs_freeze``
+  (``+obs_per_port=8``), which did not finish within 900 s either.
   Not rerun on this design by the observability test changes: Lab-min ``obs_watermark``,
   ``obs_hist`` and ``obs_counters`` (they passed before the tracer's new fields; their model
   changed only in the capture's decision, which ``obs_capture`` and ``obs_freeze`` passed with).
