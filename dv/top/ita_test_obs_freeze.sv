@@ -132,23 +132,19 @@ class ita_test_obs_freeze extends ita_test_obs_base;
     return c;
   endfunction
 
-  // The freeze point: the first cycle F in [lo, hi] at which every frozen counter v equals the
-  // events before F (the software interval excluded); -1 if there is none.
+  // Every frozen counter v equals the events before cycle f (the software interval excluded).
+  function bit cut_fits(logic [63:0] v[int unsigned], longint f, longint excl_from,
+                        longint excl_to);
+    ita_counter_model c;
+    c = evt_counts(f, excl_from, excl_to);
+    foreach (v[k]) if (v[k] != 64'(c.get(k))) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // The freeze point: the first cycle F in [lo, hi] at which cut_fits holds; -1 if none.
   function longint find_cut(logic [63:0] v[int unsigned], longint lo, longint hi, longint excl_from,
                             longint excl_to);
-    for (longint f = lo; f <= hi; f++) begin
-      ita_counter_model c;
-      bit               ok;
-      c  = evt_counts(f, excl_from, excl_to);
-      ok = 1'b1;
-      foreach (v[k]) begin
-        if (v[k] != 64'(c.get(k))) begin
-          ok = 1'b0;
-          break;
-        end
-      end
-      if (ok) return f;
-    end
+    for (longint f = lo; f <= hi; f++) if (cut_fits(v, f, excl_from, excl_to)) return f;
     return -1;
   endfunction
 
@@ -262,17 +258,25 @@ class ita_test_obs_freeze extends ita_test_obs_base;
                          om.trigger_freeze_now
                          ));
         end else begin
+          longint last;
+          longint want;
+          // The cuts that fit are the cycles from the first to the next event; the chapter's
+          // is t + 4 (events of t + 3 and before counted), t the trigger's decision.
+          last = cut;
+          while (last < om.trigger_freeze_now + 16 && cut_fits(vf, last + 1, f1, r1)) last++;
+          want = om.trigger_freeze_now + 4;
           ita_log::info($sformatf(
-                        "frozen by trigger: every counter stopped at cycle %0d, %0d after the trigger's decision",
-                        cut,
-                        cut - om.trigger_freeze_now
+                        "frozen by trigger: every counter fits a freeze at cycles %0d to %0d after the trigger's decision",
+                        cut - om.trigger_freeze_now,
+                        last - om.trigger_freeze_now
                         ));
-          if (cut - om.trigger_freeze_now < 1 || cut - om.trigger_freeze_now > 8)
+          if (want < cut || want > last)
             ita_log::error($sformatf(
-                           "frozen by trigger: freeze %0d cycles after the trigger's decision",
-                           cut - om.trigger_freeze_now
+                           "frozen by trigger: the counters fit a freeze %0d to %0d cycles after the trigger's decision, not 4",
+                           cut - om.trigger_freeze_now,
+                           last - om.trigger_freeze_now
                            ));
-          om.hist.mark_freeze(cut);
+          om.hist.mark_freeze((want >= cut && want <= last) ? want : cut);
           hist_check(1'b0, "frozen by the trigger");
         end
       end
@@ -364,9 +368,68 @@ class ita_test_obs_freeze extends ita_test_obs_base;
         ita_log::info(
             "freeze by the capture trigger: frozen, within bounds, counting again after release");
     end
+    ring_freeze();
     if (env.sb.missing.size() != 0)
       ita_log::error($sformatf(
                      "%0d frames missing: the exact counter checks need none", env.sb.missing.size()
                      ));
+  endtask
+
+  // Freeze by the trigger of a ring capture (N = 3 frames after an IPv4 trigger from port 1):
+  // FREEZE.frozen and interrupt 6; the counters stop (a second read after more traffic is
+  // equal), each between its value before the traffic and that value plus the model's count of
+  // the traffic; the capture state against the model; then released.
+  task automatic ring_freeze();
+    logic             [63:0] v0   [int unsigned];
+    logic             [63:0] vf   [int unsigned];
+    logic             [63:0] vg   [int unsigned];
+    int unsigned             n6;
+    int unsigned             n7;
+    int unsigned             n_bad;
+    ita_counter_model        e_b;
+    cap_set_key(ita_test_obs_capture::field(424 + ita_pkg::PRES_IPV4, 1, 1) |
+                    ita_test_obs_capture::field(124, 4, 1),
+                ita_test_obs_capture::ones(424 + ita_pkg::PRES_IPV4, 1) |
+                    ita_test_obs_capture::ones(124, 4));
+    cap_arm(1'b1, 1'b1, 1'b0, 3);
+    read_live(v0);
+    n6 = env.verdicts.size();
+    batch(per_port);
+    n7 = env.verdicts.size();
+    if (!om.cap.triggered) begin
+      ita_log::error("ring freeze: the trigger frame was not sent (no IPv4 frame from port 1)");
+      return;
+    end
+    expect_frozen("after the ring capture's trigger", 1'b1);
+    irq_expect("ring freeze", 1'b1, om.cap.done, 1'b0);
+    cap_check_status("ring freeze");
+    read_live(vf);
+    batch(per_port / 2);
+    read_live(vg);
+    e_b = new();
+    for (int unsigned i = n6; i < n7; i++)
+      env.model.count(e_b, env.verdicts[i], env.verdicts[i].missing);
+    n_bad = 0;
+    foreach (idx[i]) begin
+      int unsigned k;
+      k = idx[i];
+      if (vg[k] != vf[k] || vf[k] < v0[k] || vf[k] > v0[k] + 64'(e_b.get(k))) begin
+        n_bad++;
+        if (n_bad <= 10)
+          ita_log::error($sformatf(
+                         "ring freeze: counter 0x%03x %0d then %0d, expected one value in [%0d, %0d]",
+                         k,
+                         vf[k],
+                         vg[k],
+                         v0[k],
+                         v0[k] + 64'(e_b.get(k))
+                         ));
+      end
+    end
+    do_release();
+    om.cap.stop();
+    orr.cap_stop(1'b1, 1'b1, 1'b0);
+    expect_frozen("after the ring freeze's release", 1'b0);
+    if (n_bad == 0) ita_log::info("ring freeze: every counter stopped within its bounds");
   endtask
 endclass
