@@ -155,7 +155,9 @@ packet against the reference model.
   with no owner and SLVERR on a timeout; 64-bit frame and byte counters per port, per queue and per drop
   reason with atomic snapshot; queue, port and buffer watermarks, latency histograms per queue
   in the snapshot, a capture buffer (match-and-mask trigger, until-full and ring modes, counter
-  freeze) and a packet tracer for injected frames, with interrupts (observability chapter).
+  freeze) and a packet tracer for injected frames (every stage's decision: aggregator, parser,
+  exact and prefix match, resolver, buffer, admission, queue times, replication, editor and
+  egress port), with interrupts (observability chapter).
   `sw/` has the register header generated from the SystemRDL
   description (registers and the MAC, port, hit-bit and queue-state table layouts) and a small C driver (MAC table, routes and next hops with their edit fields,
   the editor's port settings, learning and aging, scheduler, counters, interrupts); the top-level tests `sw_driver`, `routing`,
@@ -165,7 +167,8 @@ packet against the reference model.
   test).
 - **Technology**: every RAM behind a wrapper that maps it onto the ASAP7 macros, clock gates and
   synchronizers behind common cells; both configurations lint clean (Verilator -Wall, slang),
-  elaborate in Yosys without latches, loops or undriven nets, and pass their tests.
+  elaborate in Yosys without latches, loops or undriven nets, and pass their tests apart from
+  the known fails listed in the known issues.
 
 ## Measured results
 
@@ -206,8 +209,8 @@ units not yet placed, are in the integration chapter, "Sign-off: place and route
 
 ## Not built yet
 
-The packet tracer's lookup, admission, replication and editor fields; the gate-level part of
-the sign-off (the synthesized Lab-min netlist in one top-level test and out of reset from X in
+A checked layout of any unit (`make pnr` runs the flow; no unit has finished it yet) and the
+gate-level part of the sign-off (the synthesized Lab-min netlist in one top-level test and out of reset from X in
 Icarus). `make mutants` runs its 30 deliberate test bugs (one-line RTL faults
 drawn with `shuf` across the units, half in control logic, `dv/mutants/mutants.tsv`): 21 are
 killed, 5 survive, 2 survivors are waived and 2 rows make the control testbench hang, so the
