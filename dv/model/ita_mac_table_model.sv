@@ -6,7 +6,7 @@ class ita_mac_table_model;
   ita_pkg::ita_mac_entry_t entries[bit [59:0]];
   // Entry index of each installed key, as the block's table access answered the insert (for
   // the packet tracer's exact-match fields); a learned entry's index is not known.
-  int unsigned index[bit [59:0]];
+  int unsigned             index[bit   [59:0]];
 
   static function bit [59:0] key(logic [11:0] vid, logic [47:0] mac);
     return {vid, mac};

@@ -70,12 +70,12 @@ class ita_obs_model;
   function ita_pkg::ita_decision_t model_decision(ita_expect e, ita_bus_pkt pkt);
     ita_pkg::ita_decision_t d;
     int unsigned            np;
-    np                = cfg.num_ports;
-    d                 = '0;
-    d.tag             = pkt.tag;
-    d.src_port        = ita_pkg::ita_port_t'(e.logical_port);
-    d.frame_len       = ita_pkg::ita_len_t'(e.in.len());
-    d.trace           = e.in.is_cpu && e.in.inj.trace;
+    np          = cfg.num_ports;
+    d           = '0;
+    d.tag       = pkt.tag;
+    d.src_port  = ita_pkg::ita_port_t'(e.logical_port);
+    d.frame_len = ita_pkg::ita_len_t'(e.in.len());
+    d.trace     = e.in.is_cpu && e.in.inj.trace;
     if (!e.dec_deliver) begin
       d.action      = ita_pkg::ACT_DROP;
       d.drop_reason = e.dec_drop_reason;
@@ -88,15 +88,15 @@ class ita_obs_model;
       d.trap_reason = e.dec_trap_reason;
       return d;
     end
-    d.action      = ita_pkg::ACT_FORWARD;
-    d.dst_port    = ita_pkg::ita_port_t'(e.dst_port);
-    d.queue_id    = ita_pkg::ita_queue_t'(e.queue_id);
-    d.trap_reason = e.dec_trap_reason;
-    d.mcast       = e.mcast;
-    d.mcast_group = e.mcast ? ita_pkg::MCAST_GROUP_W'(e.mcast_group) : '0;
-    d.flood       = e.flood;
-    d.mirror      = e.mirror;
-    d.mirror_port = e.mirror ? ita_pkg::ita_port_t'(e.mirror_port) : '0;
+    d.action         = ita_pkg::ACT_FORWARD;
+    d.dst_port       = ita_pkg::ita_port_t'(e.dst_port);
+    d.queue_id       = ita_pkg::ita_queue_t'(e.queue_id);
+    d.trap_reason    = e.dec_trap_reason;
+    d.mcast          = e.mcast;
+    d.mcast_group    = e.mcast ? ita_pkg::MCAST_GROUP_W'(e.mcast_group) : '0;
+    d.flood          = e.flood;
+    d.mirror         = e.mirror;
+    d.mirror_port    = e.mirror ? ita_pkg::ita_port_t'(e.mirror_port) : '0;
     d.edit.l3_routed = e.l3_forward;
     d.edit.nexthop   = e.l3_forward ? ita_pkg::NEXTHOP_W'(e.nexthop) : '0;
     foreach (e.alt_dst[i]) begin
@@ -116,8 +116,19 @@ class ita_obs_model;
     bit     trig;
     dec_now = ita_obs_probe::dec_now.exists(int'(pkt.tag)) ? ita_obs_probe::dec_now[int'(pkt.tag)] :
         ita_obs_probe::now;
-    trig = cap.decision(model_parse(e, pkt), model_decision(e, pkt), pkt.tag, e.in.data, e.in.err,
-                        e.in.is_cpu, dec_now);
+    trig = cap.decision(
+        model_parse(
+            e, pkt
+        ),
+        model_decision(
+            e, pkt
+        ),
+        pkt.tag,
+        e.in.data,
+        e.in.err,
+        e.in.is_cpu,
+        dec_now
+    );
     if (trig && cap.freeze_en) begin
       frozen             = 1'b1;
       trigger_freeze_now = dec_now;

@@ -54,7 +54,7 @@ class ita_obs_trace_model;
     ita_obs_probe::stored_rec_t st;
     bit                         have_deq;
     ita_obs_probe::deq_rec_t    deq;
-    longint                     tx_now;  // now of the transmit event of the dequeued copy, -1
+    longint                     tx_now;       // now of the transmit event of the dequeued copy, -1
   } seen_t;
 
   // The dequeued copy as the model predicts it.
@@ -63,19 +63,19 @@ class ita_obs_trace_model;
     bit          copy;
     bit          mirror;
     int unsigned edit_idx;
-    ita_frame    out;  // the edited frame it leaves with
+    ita_frame    out;       // the edited frame it leaves with
   } copy_t;
 
-  int unsigned       np;
-  int unsigned       qpp;
-  int unsigned       n_cells;  // cells of the packet buffer
-  int unsigned       n_traces;  // traces completed since reset or clear
-  longint unsigned   n_missed;
+  int unsigned np;
+  int unsigned qpp;
+  int unsigned n_cells;  // cells of the packet buffer
+  int unsigned n_traces;  // traces completed since reset or clear
+  longint unsigned n_missed;
   // The switch model's parts the record is predicted from (set by the switch model).
   ita_resolver_model res;
-  ita_edit_model     edit;
+  ita_edit_model edit;
   // ADM_QUEUE[k].alpha as the test programmed it (reset 15: off).
-  int unsigned       adm_alpha[ita_pkg::MAX_QUEUES_PER_PORT];
+  int unsigned adm_alpha[ita_pkg::MAX_QUEUES_PER_PORT];
 
   function new(ita_pkg::ita_cfg_t cfg);
     np      = cfg.num_ports;
@@ -107,7 +107,7 @@ class ita_obs_trace_model;
 
   function void add_cycle(ref rec_t r, input int unsigned word, input int unsigned lsb,
                           input longint exp);
-    r.care[word]        &= ~ones(lsb, ita_pkg::TIMESTAMP_W);
+    r.care[word] &= ~ones(lsb, ita_pkg::TIMESTAMP_W);
     r.cyc_word[r.n_cyc] = word;
     r.cyc_lsb[r.n_cyc]  = lsb;
     r.cyc_exp[r.n_cyc]  = exp;
@@ -246,14 +246,14 @@ class ita_obs_trace_model;
     else outer_vid = e.pr.vlan[0].vid;
     untag = edit.untag_default[port] && vlan_op != ita_pkg::VLAN_OP_POP && has_outer &&
         outer_vid == res.port_cfg[port].default_vid;
-    f     = '0;
-    f[0]  = routed;
-    f[1]  = routed && l3 != ita_pkg::L3_NONE;
-    f[2]  = f[1] && l3 == ita_pkg::L3_IPV4;
-    f[3]  = pushed && !untag;
-    f[4]  = (vlan_op == ita_pkg::VLAN_OP_POP && v > 0) || (untag && !pushed);
-    f[5]  = vlan_op == ita_pkg::VLAN_OP_REWRITE && v > 0 && !untag;
-    f[6]  = untag;
+    f = '0;
+    f[0] = routed;
+    f[1] = routed && l3 != ita_pkg::L3_NONE;
+    f[2] = f[1] && l3 == ita_pkg::L3_IPV4;
+    f[3] = pushed && !untag;
+    f[4] = (vlan_op == ita_pkg::VLAN_OP_POP && v > 0) || (untag && !pushed);
+    f[5] = vlan_op == ita_pkg::VLAN_OP_REWRITE && v > 0 && !untag;
+    f[6] = untag;
     case (mpls_op)
       ita_pkg::MPLS_OP_PUSH: begin
         f[8:7]  = 2'(ita_pkg::MPLS_OP_PUSH);
@@ -263,7 +263,7 @@ class ita_obs_trace_model;
       ita_pkg::MPLS_OP_POP: begin
         if (m == 2 || (m == 1 && l3 != ita_pkg::L3_NONE)) f[8:7] = 2'(ita_pkg::MPLS_OP_POP);
       end
-      default: ;
+      default:               ;
     endcase
     return f;
   endfunction
@@ -350,30 +350,30 @@ class ita_obs_trace_model;
       r.care[i] = '1;
     end
     r.n_cyc = 0;
-    r.what  = e.in.sprint();
-    cells   = (e.in.len() + ita_pkg::CELL_BYTES - 1) / ita_pkg::CELL_BYTES;
-    em      = looked_up(e, md);
-    lpm     = route_looked_up(e, md);
-    deq     = (verdict == V_TRANSMITTED) || (verdict == V_TIMEOUT && sn.have_deq);
-    adm     = (md.action != ita_pkg::ACT_DROP) && !e.in.err && !(e.replicated && n_copies(e) == 0);
-    c       = first_copy(e, md, sn.have_deq ? int'(sn.deq.d.qid) : -1);
-    stages  = '0;
-    stages[ST_AGG]         = 1'b1;
-    stages[ST_PARSER]      = 1'b1;
-    stages[ST_EM]          = em;
-    stages[ST_LPM]         = lpm;
-    stages[ST_RESOLVER]    = 1'b1;
-    stages[ST_BUFFER]      = 1'b1;
-    stages[ST_ADMISSION]   = adm;
-    stages[ST_DEQUEUE]     = deq;
+    r.what = e.in.sprint();
+    cells = (e.in.len() + ita_pkg::CELL_BYTES - 1) / ita_pkg::CELL_BYTES;
+    em = looked_up(e, md);
+    lpm = route_looked_up(e, md);
+    deq = (verdict == V_TRANSMITTED) || (verdict == V_TIMEOUT && sn.have_deq);
+    adm = (md.action != ita_pkg::ACT_DROP) && !e.in.err && !(e.replicated && n_copies(e) == 0);
+    c = first_copy(e, md, sn.have_deq ? int'(sn.deq.d.qid) : -1);
+    stages = '0;
+    stages[ST_AGG] = 1'b1;
+    stages[ST_PARSER] = 1'b1;
+    stages[ST_EM] = em;
+    stages[ST_LPM] = lpm;
+    stages[ST_RESOLVER] = 1'b1;
+    stages[ST_BUFFER] = 1'b1;
+    stages[ST_ADMISSION] = adm;
+    stages[ST_DEQUEUE] = deq;
     stages[ST_REPLICATION] = e.replicated && md.action != ita_pkg::ACT_DROP;
-    stages[ST_EDITOR]      = deq;
-    stages[ST_EGRESS]      = (verdict == V_TRANSMITTED);
+    stages[ST_EDITOR] = deq;
+    stages[ST_EGRESS] = (verdict == V_TRANSMITTED);
     // Word 0: identity, stages, verdict, aggregator.
     head_fields(r, e, pkt.tag, stages, verdict);
     r.w[0] = setf(r.w[0], 39, 3, 128'(pkt.lane));
-    add_cycle(r, 0, 42, ita_obs_probe::sop_now.exists(int'(pkt.tag)) ?
-              ita_obs_probe::sop_now[int'(pkt.tag)] : -1);
+    add_cycle(r, 0, 42, ita_obs_probe::sop_now.exists(int'(pkt.tag)
+              ) ? ita_obs_probe::sop_now[int'(pkt.tag)] : -1);
     // Words 1 to 4: parse result, exact match, prefix match.
     r.w[1] = setf(r.w[1], 17, 8, 128'(pr.payload_offset));
     for (int unsigned i = 0; i < ita_pkg::PRES_W; i++) begin
@@ -391,9 +391,9 @@ class ita_obs_trace_model;
       ita_pkg::ita_mac_entry_t        s;
       bit                             dh;
       bit                             sh;
-      vid = res.lookup_vid(pr, e.logical_port);
-      dh  = res.mac.lookup(vid, pr.dmac, d);
-      sh  = res.mac.lookup(vid, pr.smac, s);
+      vid    = res.lookup_vid(pr, e.logical_port);
+      dh     = res.mac.lookup(vid, pr.dmac, d);
+      sh     = res.mac.lookup(vid, pr.smac, s);
       r.w[4] = setf(r.w[4], 56, 1, 128'(dh));
       r.w[4] = setf(r.w[4], 57, 4, dh ? 128'(d.port) : 128'(0));
       r.w[4] = setf(r.w[4], 61, 1, 128'(sh));
@@ -425,8 +425,8 @@ class ita_obs_trace_model;
     r.w[5] = setf(r.w[5], 21, 4, 128'(md.mirror_port));
     r.w[5] = setf(r.w[5], 34, 1, 128'(md.edit.l3_routed));
     r.w[5] = setf(r.w[5], 35, 12, 128'(md.edit.nexthop));
-    add_cycle(r, 5, 47, ita_obs_probe::dec_now.exists(int'(pkt.tag)) ?
-              ita_obs_probe::dec_now[int'(pkt.tag)] : -1);
+    add_cycle(r, 5, 47, ita_obs_probe::dec_now.exists(int'(pkt.tag)
+              ) ? ita_obs_probe::dec_now[int'(pkt.tag)] : -1);
     r.w[5] = setf(r.w[5], 71, 14, sn.have_stored ? 128'(sn.st.p.head_cell) : 128'(0));
     r.w[5] = setf(r.w[5], 85, 5, 128'(cells));
     r.w[5] = setf(r.w[5], 90, 1, 128'(e.in.err));
@@ -437,15 +437,20 @@ class ita_obs_trace_model;
     if (deq) deq_fields(r, e, c, sn, stages[ST_EGRESS]);
     if (adm) begin
       int unsigned aq;
-      aq     = e.replicated ? first_copy(e, md, -1).qid : e.qid;
+      aq = e.replicated ? first_copy(e, md, -1).qid : e.qid;
       r.w[7] = setf(r.w[7], 61, 7, 128'(aq));
       r.w[7] = setf(r.w[7], 68, 18, 128'(0));
       r.w[7] = setf(r.w[7], 86, 18, 128'(threshold(adm_alpha[aq%qpp], n_cells - cells)));
       r.w[7] = setf(r.w[7], 104, 1, 128'(adm_alpha[aq%qpp] >= 10));
       r.w[7] = setf(r.w[7], 105, 1, 128'(verdict != V_ADMISSION));
-      r.w[7] = setf(r.w[7], 106, 5, (verdict != V_ADMISSION) ? 128'(ita_pkg::DROP_NONE) :
+      r.w[7] = setf(
+          r.w[7],
+          106,
+          5,
+          (verdict != V_ADMISSION) ? 128'(ita_pkg::DROP_NONE) :
                     (aq / qpp == np) ? 128'(ita_pkg::DROP_TRAP_OVERFLOW) :
-                    128'(ita_pkg::DROP_ADMISSION));
+                    128'(ita_pkg::DROP_ADMISSION)
+      );
     end
     return r;
   endfunction
@@ -457,27 +462,26 @@ class ita_obs_trace_model;
   // The buffer and admission stages may have passed before the trigger: their fields are not
   // compared (the chapter leaves open whether they are recorded).
   function rec_t expect_trigger_record(ita_expect e, ita_pkg::ita_pkt_tag_t tag,
-                                       ita_pkg::ita_decision_t md, int unsigned verdict,
-                                       seen_t sn);
-    rec_t        r;
-    copy_t       c;
-    bit          deq;
-    logic [10:0] stages;
+                                       ita_pkg::ita_decision_t md, int unsigned verdict, seen_t sn);
+    rec_t         r;
+    copy_t        c;
+    bit           deq;
+    logic  [10:0] stages;
     for (int i = 0; i < WORDS; i++) begin
       r.w[i]    = '0;
       r.care[i] = '1;
     end
-    r.n_cyc = 0;
-    r.what  = {e.in.sprint(), " (capture trigger)"};
-    deq     = (verdict == V_TRANSMITTED);
-    c       = first_copy(e, md, sn.have_deq ? int'(sn.deq.d.qid) : -1);
-    stages  = '0;
-    stages[ST_AGG]         = 1'b1;
-    stages[ST_PARSER]      = 1'b1;
-    stages[ST_RESOLVER]    = 1'b1;
-    stages[ST_DEQUEUE]     = deq;
-    stages[ST_EDITOR]      = deq;
-    stages[ST_EGRESS]      = deq;
+    r.n_cyc             = 0;
+    r.what              = {e.in.sprint(), " (capture trigger)"};
+    deq                 = (verdict == V_TRANSMITTED);
+    c                   = first_copy(e, md, sn.have_deq ? int'(sn.deq.d.qid) : -1);
+    stages              = '0;
+    stages[ST_AGG]      = 1'b1;
+    stages[ST_PARSER]   = 1'b1;
+    stages[ST_RESOLVER] = 1'b1;
+    stages[ST_DEQUEUE]  = deq;
+    stages[ST_EDITOR]   = deq;
+    stages[ST_EGRESS]   = deq;
     head_fields(r, e, tag, stages, verdict);
     r.w[0] = setf(r.w[0], 31, 1, 128'(1));
     // Buffer, admission and replication bits: not compared.
@@ -504,7 +508,11 @@ class ita_obs_trace_model;
         s = {
           s,
           $sformatf(
-              " w%0d got %032x exp %032x diff %032x;", i, got[i], r.w[i], (got[i] ^ r.w[i]) & r.care[i]
+              " w%0d got %032x exp %032x diff %032x;",
+              i,
+              got[i],
+              r.w[i],
+              (got[i] ^ r.w[i]) & r.care[i]
           )
         };
       end

@@ -25,17 +25,17 @@ class ita_switch_model;
   longint unsigned n_learn_limit;
 
   function new(ita_pkg::ita_cfg_t cfg);
-    this.cfg = cfg;
-    np       = cfg.num_ports;
-    mac      = new();
-    res      = new(cfg, mac);
-    l3       = new(cfg);
-    res.l3   = l3;
-    mc       = new(cfg);
-    res.mc   = mc;
-    cnt      = new();
-    edit     = new(cfg);
-    obs      = new(cfg);
+    this.cfg       = cfg;
+    np             = cfg.num_ports;
+    mac            = new();
+    res            = new(cfg, mac);
+    l3             = new(cfg);
+    res.l3         = l3;
+    mc             = new(cfg);
+    res.mc         = mc;
+    cnt            = new();
+    edit           = new(cfg);
+    obs            = new(cfg);
     // The tracer's record is predicted from the resolver's tables and the editor.
     obs.trace.res  = res;
     obs.trace.edit = edit;

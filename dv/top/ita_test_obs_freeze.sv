@@ -380,17 +380,16 @@ class ita_test_obs_freeze extends ita_test_obs_base;
   // equal), each between its value before the traffic and that value plus the model's count of
   // the traffic; the capture state against the model; then released.
   task automatic ring_freeze();
-    logic             [63:0] v0   [int unsigned];
-    logic             [63:0] vf   [int unsigned];
-    logic             [63:0] vg   [int unsigned];
+    logic             [63:0] v0    [int unsigned];
+    logic             [63:0] vf    [int unsigned];
+    logic             [63:0] vg    [int unsigned];
     int unsigned             n6;
     int unsigned             n7;
     int unsigned             n_bad;
     ita_counter_model        e_b;
-    cap_set_key(ita_test_obs_capture::field(424 + ita_pkg::PRES_IPV4, 1, 1) |
-                    ita_test_obs_capture::field(124, 4, 1),
-                ita_test_obs_capture::ones(424 + ita_pkg::PRES_IPV4, 1) |
-                    ita_test_obs_capture::ones(124, 4));
+    cap_set_key(ita_test_obs_capture::field(424 + ita_pkg::PRES_IPV4, 1, 1
+                ) | ita_test_obs_capture::field(124, 4, 1), ita_test_obs_capture::ones(
+                424 + ita_pkg::PRES_IPV4, 1) | ita_test_obs_capture::ones(124, 4));
     cap_arm(1'b1, 1'b1, 1'b0, 3);
     read_live(v0);
     n6 = env.verdicts.size();
@@ -422,7 +421,9 @@ class ita_test_obs_freeze extends ita_test_obs_base;
                          vf[k],
                          vg[k],
                          v0[k],
-                         v0[k] + 64'(e_b.get(k))
+                         v0[k] + 64'(e_b.get(
+                             k
+                         ))
                          ));
       end
     end

@@ -143,9 +143,9 @@ class ita_test_obs_trace extends ita_test_routing;
       n_mismatch++;
       return;
     end
-    e   = om.traced[$];
+    e = om.traced[$];
     pkt = om.traced_pkt[$];
-    md  = om.model_decision(e, pkt);
+    md = om.model_decision(e, pkt);
     reason = (md.action == ita_pkg::ACT_DROP) ? int'(md.drop_reason) :
         (md.action == ita_pkg::ACT_TRAP) ? int'(md.trap_reason) : -1;
     if (md.action != exp_action || reason != exp_reason || e.replicated != exp_repl) begin
@@ -193,7 +193,7 @@ class ita_test_obs_trace extends ita_test_routing;
 
   // The record of the trace just completed against r, counted by kind.
   task automatic check_record(string kind, ita_obs_trace_model::rec_t r);
-    logic  [127:0] w[8];
+    logic  [127:0] w [8];
     string         s;
     trace_read(om.trace.n_traces % ita_obs_trace_model::RECORDS, w);
     s = ita_obs_trace_model::diff(r, w);
@@ -345,8 +345,8 @@ class ita_test_obs_trace extends ita_test_routing;
                ita_pkg::ACT_TRAP, ita_pkg::TRAP_DMAC_CPU);
     traced_one("trapped: next hop", routed_to(s, RT_TRAP), hdr(s, 1'b0, 0, 0), ita_pkg::ACT_TRAP,
                ita_pkg::TRAP_NEXTHOP);
-    traced_one("trapped: TTL expired", routed_to(s, RT_FWD, 8'd1), hdr(s, 1'b0, 0, 0), ita_pkg::ACT_TRAP,
-               ita_pkg::TRAP_TTL_EXPIRED);
+    traced_one("trapped: TTL expired", routed_to(s, RT_FWD, 8'd1), hdr(s, 1'b0, 0, 0),
+               ita_pkg::ACT_TRAP, ita_pkg::TRAP_TTL_EXPIRED);
     configure(L3_CTRL | L3_MISS_TRAP);
     traced_one("trapped: no route", routed_to(s, RT_NONE), hdr(s, 1'b0, 0, 0), ita_pkg::ACT_TRAP,
                ita_pkg::TRAP_NO_ROUTE);
@@ -356,7 +356,7 @@ class ita_test_obs_trace extends ita_test_routing;
     f.data[6] = 8'h01;  // multicast source address
     traced_one("dropped: invalid source", f, hdr(s, 1'b0, 0, 0), ita_pkg::ACT_DROP,
                ita_pkg::DROP_SMAC_INVALID);
-    f = to_station(s, station_on(d));
+    f          = to_station(s, station_on(d));
     f.data[14] = 8'h55;  // IP version 5
     traced_one("dropped: malformed", f, hdr(s, 1'b0, 0, 0), ita_pkg::ACT_DROP,
                ita_pkg::DROP_MALFORMED);
@@ -400,12 +400,12 @@ class ita_test_obs_trace extends ita_test_routing;
     ita_obs_trace_model::seen_t         sn;
     int unsigned                        verdict;
     for (int b = 0; b < 6; b++) smac[8*(5-b)+:8] = f.data[6+b];
-    k           = '0;
-    m           = '0;
-    k[95:48]    = smac;
-    m[95:48]    = '1;
-    k[127:124]  = 4'd0;
-    m[127:124]  = '1;
+    k          = '0;
+    m          = '0;
+    k[95:48]   = smac;
+    m[95:48]   = '1;
+    k[127:124] = 4'd0;
+    m[127:124] = '1;
     orr.cap_key(k, m);
     om.cap.match = k;
     om.cap.mask  = m;
@@ -426,8 +426,8 @@ class ita_test_obs_trace extends ita_test_routing;
     orr.cap_stop(1'b0, 1'b0, 1'b1);
     om.cap.stop();
     if (!ok || !om.cap.triggered) begin
-      ita_log::error($sformatf("%s: no trace completed (model triggered %0d)", kind,
-                               om.cap.triggered));
+      ita_log::error($sformatf(
+                     "%s: no trace completed (model triggered %0d)", kind, om.cap.triggered));
       n_mismatch++;
       return;
     end
@@ -438,9 +438,9 @@ class ita_test_obs_trace extends ita_test_routing;
       n_mismatch++;
       return;
     end
-    e       = om.by_decision[at];
-    pkt     = om.by_decision_pkt[at];
-    md      = om.model_decision(e, pkt);
+    e   = om.by_decision[at];
+    pkt = om.by_decision_pkt[at];
+    md  = om.model_decision(e, pkt);
     if (md.action != exp_action)
       ita_log::error($sformatf("%s: set-up: the model decided %s", kind, md.action.name()));
     verdict = ita_obs_trace_model::verdict_of(e, md);
@@ -501,8 +501,8 @@ class ita_test_obs_trace extends ita_test_routing;
     trace_status(v);
     if (v != 32'h0)
       ita_log::error($sformatf("after TRACE_CTRL.clear: TRACE_STATUS %08x, expected 0", v));
-    traced_one("bridged after clear", to_station(2 % np, station_on(3 % np)), hdr(2 % np, 1'b0, 0,
-               0));
+    traced_one("bridged after clear", to_station(2 % np, station_on(3 % np)), hdr(2 % np, 1'b0, 0, 0
+               ));
     orr.irq_clear(32'h1C0);
     // The capture trigger frame traced (CAP_CTRL.trace): a bridged frame from MAC port 0, then
     // one dropped for its source address.
@@ -520,7 +520,8 @@ class ita_test_obs_trace extends ita_test_routing;
     env.check_counters(1'b0, 1'b1);
     foreach (n_kind[k]) ita_log::info($sformatf("trace records checked: %0d %s", n_kind[k], k));
     // Twenty-three kinds from each of two ports, one after the clear, two capture triggers.
-    if (n_checked != 49) ita_log::error($sformatf("%0d trace records were checked, not 49", n_checked));
+    if (n_checked != 49)
+      ita_log::error($sformatf("%0d trace records were checked, not 49", n_checked));
     figure("trace_record_mismatches", $sformatf("%0d", n_mismatch), "records", "0",
            n_mismatch == 0);
   endtask

@@ -1,8 +1,8 @@
 // ita_parse_pkg: types, constants and constant functions of the header parser.
 // The stage interface (ita_parse_link_t with the data word and the result fields), the slot
 // that travels down the stage chain, the header bytes each stage extracts, the fixed part of
-// every header type (checked once per stage), and the derived depths and latencies. The byte positions themselves come from ita_pkg's
-// ita_stage_offsets and ita_field_positions.
+// every header type (checked once per stage), and the derived depths and latencies. The byte
+// positions themselves come from ita_pkg's ita_stage_offsets and ita_field_positions.
 // No logic, no latency, no handshake: types, constants and constant functions only.
 package ita_parse_pkg;
 

@@ -1,14 +1,14 @@
 // ita_queue_flush: the stop-and-flush command of the queue manager.
-// i_go names a queue; an absent queue or one that is not stopped (i_q_stop) is refused at
-// once (done with refused set and no packet). Otherwise SETTLE: SETTLE_CYCLES cycles in which dequeue requests
-// that the egress scheduler issued before it saw the stop reach the lists; then the command
-// takes the queue's packet count and RUN dequeues that many entries through the lists'
+// i_go names a queue; an absent queue or one that is not stopped (i_q_stop) is refused at once
+// (done with refused set and no packet). Otherwise SETTLE: SETTLE_CYCLES cycles in which dequeue
+// requests that the egress scheduler issued before it saw the stop reach the lists; then the
+// command takes the queue's packet count and RUN dequeues that many entries through the lists'
 // dequeue port, in cycles without a scheduler request, DEQ_MIN_GAP apart, with at most one in
 // flight and a slot free in the output FIFO. Each flushed entry (marked at the lists' D3 stage)
-// leaves the output FIFO as a release (o_rel, valid/ready, to the release merge) and a drop
-// event (reason DROP_QUEUE_FLUSH, valid/ready, to the drop-event merge); the entry goes when
-// both were taken. Entries enqueued after the count was taken stay queued. o_done pulses when
-// the last entry has left, with the packets released.
+// leaves the output FIFO as a release (o_rel, valid/ready, to the release merge) and a drop event
+// (reason DROP_QUEUE_FLUSH, valid/ready, to the drop-event merge); the entry goes when both were
+// taken. Entries enqueued after the count was taken stay queued. o_done pulses when the last entry
+// has left, with the packets released.
 // Latency: a flush of n entries takes about SETTLE_CYCLES + 4 n cycles without traffic.
 // Handshakes: i_go pulse (ignored while busy); o_deq valid only (the lists' port is free);
 // o_rel and o_evt valid/ready.

@@ -673,8 +673,9 @@ module ita_queue_manager #(
 
   logic unused_signals;
   // Lab-min's queue index needs fewer bits than ita_qid_t holds.
-  assign unused_signals = ^{i_flush_qid, bytes_e_count, dis_index, rep_almost_full, rep_empty, rep_full, fevt.valid,
-                            enq_l.has_refset, enq_l.refset, enq_l.enq, enq_l.rel};
+  assign unused_signals = ^{i_flush_qid, bytes_e_count, dis_index, rep_almost_full, rep_empty,
+                            rep_full, fevt.valid, enq_l.has_refset, enq_l.refset, enq_l.enq,
+                            enq_l.rel};
 
   // ------------------------------------------------------------------------------------------
   // Assertions
