@@ -507,8 +507,18 @@ Multicast, flooding and mirroring: verification
   group copy.
 * No unit testbench of the multicast replicator (random groups, lists edited under traffic
   against the model at the unit's ports): the replicator is tested at the top level only.
-* ``multicast`` passes in Lab-min, seeds 1 and 2 (``make test``; seed 2 after two fixes of the
-  test: the replicator probe reported a hand-off from random initial state before the first
+* ``multicast`` (top level, Lab-min, seed 1, ``known-fail``): after the exact-match engine's
+  breadth-first insert search and placement landed, the phase "group changes under traffic"
+  finds one copy of a flooded broadcast frame (114 bytes, from port 2, expected on ports 0, 1
+  and 3) on port 3 that the scoreboard no longer expects; the queue counters of port 3 queue 0
+  then hold one frame more than the model and the port drop count one fewer. Run by run on
+  the merge points of this release (``dv/top/ita_top_run.sh``, Lab-min, seed 1): it passes on
+  the design before that change and fails after it; seed 2 passes. The multicast test installs
+  no learned entries, so the difference is in the timing of its table writes or in the engine;
+  whether a copy is delivered twice or out of order, or the scoreboard binds it wrongly, is not
+  analysed.
+* ``multicast`` passed in Lab-min, seeds 1 and 2, before the exact-match change above (seed 2
+  after two fixes of the test: the replicator probe reported a hand-off from random initial state before the first
   reset; a frame of mirrored port 1 to a group with a node on port 1 made two copies on port
   1). ``make test`` runs it in Lab-min only; in Edge-switch it passes seed 1, run alone (with
   the group-change check's present binding). ``mcast_rate`` ran on the Edge-switch design
@@ -682,17 +692,13 @@ Observability verification
   under the software freeze.
 * In until-full mode the tests accept a write index of ``CAP_ENTRIES`` or 0 once the buffer is
   full (the chapter names "the next entry", which does not exist then).
-* Edge-switch runs every observability test in ``make test``, all but ``obs_trace`` with short
+* Edge-switch runs every observability test but ``obs_trace`` in ``make test``, with short
   traffic phases (``+obs_per_port``, 4 to 16 frames per port): at Edge-switch no until-full
   capture fills its 256 entries, so interrupt 7 and a full buffer are checked in Lab-min only.
-  Run at Edge-switch, seed 1, on the loaded machine: ``obs_trace`` (about 13 minutes of wall
-  time: a frame refused at admission stays expected until the end, so each later drain waits
-  its idle limit), ``obs_capture`` (9 minutes), ``obs_watermark`` and ``obs_counters`` pass;
-  ``obs_hist`` (``+obs_per_port=8``) did not finish within the 900 s wall-clock limit and is
-  listed known-fail (its limit is now 1500 s, not run with it); so is ``obs_freeze``
-  (``+obs_per_port=8``), which did not finish within 900 s either.
-  Not rerun on this design by the observability test changes: Lab-min ``obs_watermark``,
-  ``obs_hist`` and ``obs_counters`` (they passed before the tracer's new fields; their model
-  changed only in the capture's decision, which ``obs_capture`` and ``obs_freeze`` passed with).
+  ``obs_trace`` runs in Lab-min in ``make test`` (its Edge-switch run, seed 1, passes alone but
+  takes about 13 minutes of wall time on the loaded machine: a frame refused at admission stays
+  expected until the end, so each later drain waits its idle limit). In the clean-clone
+  ``.ci/run`` of this release every Edge-switch observability test passed (``obs_hist`` and
+  ``obs_freeze`` in 1,226 s and 1,057 s of wall time on a machine shared with other jobs).
   ``make perf`` was not run as a whole; its two observability figures come from ``obs_trace``
   and ``obs_counters`` at Edge-switch, run alone with the same binary.

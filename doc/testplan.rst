@@ -580,10 +580,11 @@ has no queue; ``ita_mcast_group_delete`` leaves the prune flag open (not checked
        value
      - passing in Lab-min, seed 1, on the merged design (1,088 frames, 618 replicated, 1,515
        copies, 247 floods, 105 mirrors, 72 empty; 541 copies refused with
-       ``DROP_BUFFER_FULL`` by the 32-entry copy-descriptor pool); seeds 1 and 2 pass in
+       ``DROP_BUFFER_FULL`` by the 32-entry copy-descriptor pool); seeds 1 and 2 passed in
        ``make test`` after two test fixes (a hand-off seen before the first reset; a group copy
        beside the mirror copy on mirrored port 1); Edge-switch, seed 1: passing (run alone,
-       ``make test`` runs Lab-min only)
+       ``make test`` runs Lab-min only); since the exact-match search landed seed 1 fails
+       (``known-fail``, :doc:`known_issues`), seed 2 passes
    * - ``mcast_driver`` (Lab-min)
      - The same through the software driver over DPI-C: ``ita_mcast_init``,
        ``ita_mcast_group_create``, ``ita_mcast_member_add``, ``ita_mcast_member_remove`` and

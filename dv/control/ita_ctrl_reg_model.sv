@@ -243,12 +243,12 @@ class ita_ctrl_reg_model;
     int unsigned        p;
     w = {a[15:2], 2'b00};
     if (!is_mapped(w) || is_port_reg(w, p)) return '1;
-    if (w >= A_LEARN_NEW && w <= A_AGE_SWEEPS) return '1;
+    if (w >= A_LEARN_EVT && w <= A_LEARN_EVT_LAST) return '1;
     if (w >= A_TBL_WDATA0 && w < A_TBL_RDATA0 + 16'h10) return '1;
     case (w)
       A_ID, A_VERSION, A_CFG_PORTS, A_CFG_BUFFER, A_CFG_MAC, A_CFG_ROUTES, A_CFG_TABLES,
           A_CFG_CAPTURE, A_SCRATCH, A_IRQ_STATUS, A_IRQ_ENABLE, A_IRQ_RAW, A_AGE_CTRL,
-          A_AGE_TIME, A_AGE_STATUS, A_MISS_POLICY, A_FREE_CELLS, A_PORT_CELL_LIMIT, A_TBL_CMD,
+          A_AGE_TIME, A_AGE_STATUS, A_MISS_POLICY, A_FREE_CELLS, A_ADM_GLOBAL_LIMIT, A_TBL_CMD,
           A_TBL_INDEX, A_TBL_STATUS, A_TBL_RESULT_INDEX, A_SNAP_CTRL:
       return '1;
       default: return other_mask(w);
