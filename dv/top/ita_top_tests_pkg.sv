@@ -286,7 +286,7 @@ package ita_top_tests_pkg;
       "sched_top_perf": begin
         ita_test_sched t;
         if (!edge_cfg) return null;
-        t = new(env, name, 5000, 1, '{8, 16, 32, 64, 100, 127}, 1'b1);
+        t = new(env, name, 5600, 1, '{8, 16, 32, 64, 100, 127}, 1'b1);
         return t;
       end
       "sched_corner": begin
