@@ -250,16 +250,19 @@ Prefix-match, routing and scheduler verification
   target 1, queue shapers 10 Mb/s to 25 Gb/s and port shapers 2, 10 and 20 Gb/s). They were
   measured with the build and run commands of ``dv/perf/run_perf.sh``; the whole of
   ``make perf`` was not run.
-* ``sched_top_perf`` (Edge-switch, ``make perf``, ``dwrr_share_max_error_pct_top``, target 2) was
-  started on the merged design and had not finished by the end of this release's work (the
-  Edge-switch testbench took two hours to build on the shared machine): the figure is not
-  measured.
+* ``sched_top_perf`` (Edge-switch, ``make perf``, ``dwrr_share_max_error_pct_top``, target 2):
+  its first run (seed 1, ``dv/top/ita_top_run.sh`` on the Edge-switch testbench of the
+  scheduler's branch before the last merges, the scheduler's RTL unchanged since) measured a
+  largest byte-share error of 0.345 % (weight 8; 0.024 % to 0.097 % for weights 16 to 127) and
+  failed, because its 5,000 frames per source port put 18,724 frames through the DWRR queues
+  against the requirements' 20,000. The test now sends 5,600 frames per source port; its run
+  on the merged design was started and its result is not in this text.
 * A planted DWRR fault (deficits never charged: a round robin of frames) passes ``sched_top`` in
   Lab-min: the per-interval fairness bound is loose for intervals of a few frames, which is all
   Lab-min's buffer gives. ``ita_sched_tb`` catches it (test plan, "Egress scheduler and pause:
   planted faults"); ``sched_top_perf`` was not run against it.
 * ``sched_top`` runs in Lab-min only. Its Edge-switch run is ``sched_top_perf`` (the same test
-  class with every check, weights 8 to 127 over six DWRR queues and 5,000 frames per source
+  class with every check, weights 8 to 127 over six DWRR queues and 5,600 frames per source
   port), in ``make perf``; a second Edge-switch run of the class in ``make test`` would add the
   cost of a long Edge-switch top-level run for no check that ``sched_top_perf`` lacks.
 * ``ita_pause_probe`` (no dequeue of a port paused longer than six core cycles) ran in Lab-min
@@ -279,8 +282,8 @@ Prefix-match, routing and scheduler verification
   by the one before, which one frame per queue can skew. The requirements' 2 % is measured in
   Edge-switch only (``sched_top_perf``, ``dwrr_share_max_error_pct_top``, ``make perf``, weights
   8 to 127 over six DWRR queues; weight 1 is left out of that figure because 20,000 frames give
-  a weight-1 queue about 60 frames, so one frame is 1.7 % of its share). ``sched_top_perf`` has
-  not finished a run yet (below): its figure is not measured.
+  a weight-1 queue about 60 frames, so one frame is 1.7 % of its share). ``sched_top_perf``:
+  see above.
 * ``sched_top`` measures work conservation only while the port shaper is disabled (phase 1):
   with the port shaper enabled the port's token count is not observable at the top level.
   Strict priority above the group is checked through the top queue's shaped rate (a group

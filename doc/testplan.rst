@@ -333,14 +333,14 @@ Figures named here are printed as ``FIGURE`` lines by the tests and collected by
        port wire bytes within the chapter's shaper bound; no idle egress cycle while an
        unshaped queue is backlogged (port unshaped); every frame against the scoreboard and
        the counters; ``dwrr_share_max_error_pct_top`` (target 2, Edge-switch)
-     - ``sched_top`` Lab-min seed 1 passes (1,199 frames out of port 0, 62 backlogged
-       intervals, no frame below the group in any, top-queue shaper 0.69 % off its rate, 0
-       idle cycles); its share figure (41.9 %, informative) is taken over intervals of about
-       14 frames, see the known issues; ``sched_top_perf`` (seed 1, merged design) started,
-       not finished in this release. ``sched_top`` stays Lab-min only: in Edge-switch the same
-       class with every check runs as ``sched_top_perf`` (5,000 frames per source port), and a
-       shorter Edge-switch copy in ``make test`` would add a long Edge-switch run for no check
-       that ``sched_top_perf`` lacks
+     - ``sched_top`` Lab-min seed 1 passes (1,199 frames out of port 0, 62 backlogged intervals, no
+       frame below the group in any, top-queue shaper 0.69 % off its rate, 0 idle cycles); its share
+       figure (41.9 %, informative) is taken over intervals of about 14 frames, see the known
+       issues; ``sched_top_perf`` (seed 1): 0.345 %, failed on 18,724 DWRR frames of the 20,000
+       asked (5,000 frames per port, now 5,600; known issues). ``sched_top`` stays Lab-min only: in
+       Edge-switch the same class with every check runs as ``sched_top_perf`` (5,600 frames per
+       source port), and a shorter Edge-switch copy in ``make test`` would add a long Edge-switch
+       run for no check that ``sched_top_perf`` lacks
    * - Prefix match (unit): route sets of every length mix (realistic, nested, /0 with host
        lengths, every length) at random sizes up to the configured count, the realistic mix at
        the full count; random and targeted lookups at one per cycle and during inserts and
