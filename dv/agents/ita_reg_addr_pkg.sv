@@ -28,6 +28,8 @@ package ita_reg_addr_pkg;
   localparam logic [15:0] A_MISS_POLICY = 16'h0200;
   localparam logic [15:0] A_FREE_CELLS = 16'h0204;
   localparam logic [15:0] A_ADM_GLOBAL_LIMIT = 16'h0208;
+  localparam logic [15:0] A_ADM_USED_CELLS = 16'h0210;
+  localparam logic [15:0] A_ADM_TRAP_CELLS = 16'h0214;
   // Learning and aging: eight event counters from A_LEARN_EVT (+ 4 * ita_learn_evt_e).
   localparam logic [15:0] A_AGE_CTRL = 16'h0300;
   localparam logic [15:0] A_AGE_TIME = 16'h0304;
@@ -39,6 +41,9 @@ package ita_reg_addr_pkg;
   localparam logic [15:0] A_PORT_VLAN = 16'h0404;
   localparam logic [15:0] A_PORT_LEARN_LIMIT = 16'h0408;
   localparam int unsigned PORT_STRIDE = 16;
+  // Status of the prefix-match engine and the multicast replicator.
+  localparam logic [15:0] A_L3_STATUS = 16'h05A0;
+  localparam logic [15:0] A_MCAST_STATUS = 16'h070C;
   // Indirect table access.
   localparam logic [15:0] A_TBL_CMD = 16'h0800;
   localparam logic [15:0] A_TBL_INDEX = 16'h0804;
@@ -48,5 +53,12 @@ package ita_reg_addr_pkg;
   localparam logic [15:0] A_TBL_RESULT_INDEX = 16'h0834;
   // Counter snapshot.
   localparam logic [15:0] A_SNAP_CTRL = 16'h0900;
+  // Capture and tracer status (observability chapter, "Registers").
+  localparam logic [15:0] A_CAP_STATUS = 16'h0B18;
+  localparam logic [15:0] A_CAP_INDEX = 16'h0B1C;
+  localparam logic [15:0] A_CAP_MATCHES = 16'h0B20;
+  localparam logic [15:0] A_TRACE_STATUS = 16'h0C04;
+  // Queue stop and flush.
+  localparam logic [15:0] A_FLUSH_STATUS = 16'h0D14;
 
 endpackage

@@ -4,8 +4,9 @@
 // first (it takes +test_name=<name> and the seed, +SEED=<n> else +verilator+seed+<n>, else 1,
 // and seeds the calling process), ita_ub::fail() for each error (the first max_print are
 // printed), ita_ub::finish_fail() to end at once, and ita_ub::verdict() at the end; its time
-// limit is ita_ub::time_limit(<time>) in an initial block of its own. The clock generator is
-// the module ita_ub_clock.
+// limit is ita_ub::time_limit(<time>) in an initial block of its own, its cycle watchdog
+// ita_ub::cycle_limit(<cycles>, <limit>, <clock name>) on every edge of the bench's clock. The
+// clock generator is the module ita_ub_clock.
 package ita_ub_pkg;
   import "DPI-C" function void ita_tb_exit(int code);
 
@@ -45,6 +46,14 @@ package ita_ub_pkg;
       end
       $display("PASS %s", test_name);
       ita_tb_exit(0);
+    endfunction
+
+    // Cycle watchdog: fails the run when it is still going after limit cycles of a clock
+    // (cycles counts them); called on each edge of that clock.
+    static function void cycle_limit(longint unsigned cycles, longint unsigned limit, string clock);
+      if (cycles > limit)
+        finish_fail($sformatf("cycle watchdog: test still running after %0d %s cycles", limit, clock
+                    ));
     endfunction
 
     // Fails the run when it is still going after limit of simulation time.

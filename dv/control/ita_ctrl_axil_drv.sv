@@ -5,8 +5,10 @@
 // ARVALID, the chance of BREADY/RREADY high in a cycle, BREADY held low until the read data has
 // arrived (RREADY until the write response), AR issued only once BVALID is up (AW and W only
 // once RVALID is up). Records the cycles from the address to the response. Protocol checks of
-// the slave's side are the assertions of the bench top; this class fails a run whose access
-// hangs for four watchdog periods.
+// the slave's side are the assertions of the bench top. The access watchdog of this class ends
+// the run with a FAIL line when a ready or a response takes more than k_resp_limit control
+// cycles: ACCESS_CYCLES by default (longer than the table-access timeout, shorter than the
+// control-side timeout), CTRL_TIMEOUT + 64 for an access that is to end in that timeout.
 class ita_ctrl_axil_drv;
   virtual ita_axil_if vif;
 
@@ -20,6 +22,7 @@ class ita_ctrl_axil_drv;
   bit k_r_wait_write = 1'b0;  // hold RREADY low until the write response has arrived
   bit k_ar_after_bvalid = 1'b0;  // issue AR only once BVALID is up
   bit k_wr_after_rvalid = 1'b0;  // issue AW and W only once RVALID is up
+  int unsigned k_resp_limit = ACCESS_CYCLES;  // control cycles the access watchdog allows
   bit read_done_flag = 1'b0;
   bit write_done_flag = 1'b0;
   // Results of the last write and read.
@@ -28,13 +31,16 @@ class ita_ctrl_axil_drv;
   longint unsigned last_r_cycles = 0;  // control cycles from AR to RVALID
 
   task automatic send_aw(input logic [15:0] addr, output longint unsigned hs_cyc);
+    longint unsigned since;
     repeat (k_aw_delay) @(negedge vif.clk);
     while (k_wr_after_rvalid && !vif.rvalid) @(negedge vif.clk);
     vif.awaddr  = addr;
     vif.awprot  = 3'($urandom);
     vif.awvalid = 1'b1;
+    since       = vif.cyc;
     #1;
     while (!vif.awready) begin
+      watch(since, $sformatf("write %04h: AWREADY", addr));
       @(negedge vif.clk);
       #1;
     end
@@ -46,13 +52,16 @@ class ita_ctrl_axil_drv;
 
   task automatic send_w(input logic [31:0] data, input logic [3:0] strb,
                         output longint unsigned hs_cyc);
+    longint unsigned since;
     repeat (k_w_delay) @(negedge vif.clk);
     while (k_wr_after_rvalid && !vif.rvalid) @(negedge vif.clk);
     vif.wdata  = data;
     vif.wstrb  = strb;
     vif.wvalid = 1'b1;
+    since      = vif.cyc;
     #1;
     while (!vif.wready) begin
+      watch(since, "write: WREADY");
       @(negedge vif.clk);
       #1;
     end
@@ -67,7 +76,6 @@ class ita_ctrl_axil_drv;
                        output logic [1:0] resp);
     longint unsigned aw_cyc;
     longint unsigned w_cyc;
-    longint unsigned start_cyc;
     bit              seen;
     bit              hold_for_read;
     int unsigned     pct;
@@ -76,7 +84,6 @@ class ita_ctrl_axil_drv;
     hold_for_read   = k_b_wait_read;
     pct             = k_bready_pct;
     write_done_flag = 1'b0;
-    start_cyc       = vif.cyc;
     vif.bready      = (!hold_for_read && $urandom_range(99) < pct);
     fork
       send_aw(addr, aw_cyc);
@@ -92,7 +99,7 @@ class ita_ctrl_axil_drv;
         last_b_cycles     = vif.cyc - ((aw_cyc > w_cyc) ? aw_cyc : w_cyc);
       end
       if (vif.bvalid && vif.bready) break;
-      if (vif.cyc - start_cyc > 4 * WATCHDOG_CYCLES) ita_ub::finish_fail("write task hangs");
+      if (!seen) watch((aw_cyc > w_cyc) ? aw_cyc : w_cyc, $sformatf("write %04h: BVALID", addr));
       @(negedge vif.clk);
       vif.bready = (!(hold_for_read && !read_done_flag) && $urandom_range(99) < pct);
     end
@@ -104,7 +111,6 @@ class ita_ctrl_axil_drv;
 
   task automatic read(input logic [15:0] addr, output logic [31:0] data, output logic [1:0] resp);
     longint unsigned ar_cyc;
-    longint unsigned start_cyc;
     bit              seen;
     bit              hold_for_write;
     int unsigned     pct;
@@ -112,15 +118,16 @@ class ita_ctrl_axil_drv;
     hold_for_write = k_r_wait_write;
     pct            = k_rready_pct;
     read_done_flag = 1'b0;
-    start_cyc      = vif.cyc;
     vif.rready     = (!hold_for_write && $urandom_range(99) < pct);
     repeat (k_ar_delay) @(negedge vif.clk);
     while (k_ar_after_bvalid && !vif.bvalid) @(negedge vif.clk);
     vif.araddr  = addr;
     vif.arprot  = 3'($urandom);
     vif.arvalid = 1'b1;
+    ar_cyc      = vif.cyc;
     #1;
     while (!vif.arready) begin
+      watch(ar_cyc, $sformatf("read %04h: ARREADY", addr));
       @(negedge vif.clk);
       #1;
     end
@@ -137,7 +144,7 @@ class ita_ctrl_axil_drv;
         last_r_cycles = vif.cyc - ar_cyc;
       end
       if (vif.rvalid && vif.rready) break;
-      if (vif.cyc - start_cyc > 4 * WATCHDOG_CYCLES) ita_ub::finish_fail("read task hangs");
+      if (!seen) watch(ar_cyc, $sformatf("read %04h: RVALID", addr));
       @(negedge vif.clk);
       vif.rready = (!(hold_for_write && !write_done_flag) && $urandom_range(99) < pct);
     end
@@ -159,6 +166,15 @@ class ita_ctrl_axil_drv;
     k_r_wait_write    = 1'b0;
     k_ar_after_bvalid = 1'b0;
     k_wr_after_rvalid = 1'b0;
+    k_resp_limit      = ACCESS_CYCLES;
+  endfunction
+
+  // The access watchdog: a ready or a response still missing k_resp_limit control cycles
+  // after since (the cycle of VALID, or of the address handshake) ends the run.
+  function automatic void watch(longint unsigned since, string what);
+    if (vif.cyc - since > longint'(k_resp_limit))
+      ita_ub::finish_fail($sformatf(
+                          "access watchdog: %s not within %0d control cycles", what, k_resp_limit));
   endfunction
 
   function new(virtual ita_axil_if vif);

@@ -2,8 +2,8 @@
 // model and the table responder on one ita_ctrl_if, and the accesses the phases are made of:
 // register writes and reads checked against the model, a table access through the registers
 // (its bus request, write response, status, data and result index checked against the
-// responder or the model), the event pulses of the core side, the o_irq check and a core
-// reset. start() drives every input to its idle value, seeds the random generator, starts the
+// responder or the model), the event pulses and the status inputs of the core side, the o_irq
+// check and a core reset. start() drives every input to its idle value, seeds the random generator, starts the
 // responder and releases the resets in a random order.
 class ita_ctrl_env;
   virtual ita_ctrl_if vif;
@@ -73,7 +73,12 @@ class ita_ctrl_env;
     vif.evt_idrop = '0;
     vif.evt_drop = '0;
     vif.snap_done = 1'b0;
+    vif.flush_done = 1'b0;
+    vif.flush_reject = 1'b0;
+    vif.flush_pkts = '0;
+    vif.obs_irq = '0;
     seed = ita_ub::start("ita_ctrl_tb");
+    random_status();
     $display("%s: seed %0d, %0d ports + CPU port, %0d cells", ita_ub::test_name, seed, np,
              num_cells);
     fork
@@ -176,6 +181,54 @@ class ita_ctrl_env;
     @(negedge vif.core_clk);
     vif.evt_drop  = '0;
     vif.evt_idrop = '0;
+  endtask
+
+  // New random values on the status inputs of the other units' register blocks (levels that
+  // their status registers show); the model reads them from the interface.
+  function automatic void random_status();
+    vif.adm_used          = (CELL_PTR_W + 4)'($urandom);
+    vif.adm_cpu_used      = (CELL_PTR_W + 4)'($urandom);
+    vif.l3_ready          = 3'($urandom);
+    vif.mcast_ready       = 1'($urandom);
+    vif.flush_busy        = 1'($urandom);
+    vif.cap_status        = ita_obs_pkg::ita_cap_status_t'({$urandom, $urandom, $urandom});
+    vif.trace_status      = ita_obs_pkg::ita_trace_status_t'($urandom);
+    // Records held: 0 to 4 (observability chapter, "Registers").
+    vif.trace_status.held = 3'($urandom_range(4));
+  endfunction
+
+  // Changes the status inputs between accesses (none may be outstanding; the core clock
+  // runs): just after a falling core clock edge, then four core cycles before the next access.
+  task automatic new_status();
+    @(negedge vif.core_clk);
+    random_status();
+    repeat (4) @(negedge vif.core_clk);
+  endtask
+
+  // A flush command's completion (pulse with its reject flag and packet count): FLUSH_STATUS
+  // and interrupt source 10 in the model.
+  task automatic pulse_flush_done(input bit reject, input logic [15:0] pkts);
+    @(negedge vif.core_clk);
+    vif.flush_done   = 1'b1;
+    vif.flush_reject = reject;
+    vif.flush_pkts   = pkts;
+    @(negedge vif.core_clk);
+    vif.flush_done         = 1'b0;
+    vif.flush_reject       = 1'($urandom);
+    vif.flush_pkts         = 16'($urandom);
+    m.m_flush_done         = 1'b1;
+    m.m_flush_refused      = reject;
+    m.m_flush_pkts         = pkts;
+    m.m_irq_raw[IRQ_FLUSH] = 1'b1;
+  endtask
+
+  // One cycle of the observability unit's interrupt sources (bits 6 to 8).
+  task automatic pulse_obs_irq(input logic [ita_ctrl_pkg::OBS_IRQ_W-1:0] bits);
+    @(negedge vif.core_clk);
+    vif.obs_irq = bits;
+    @(negedge vif.core_clk);
+    vif.obs_irq = '0;
+    m.m_irq_raw[IRQ_OBS_LSB+:ita_ctrl_pkg::OBS_IRQ_W] |= bits;
   endtask
 
   task automatic pulse_snap_done();

@@ -19,6 +19,7 @@ class ita_ctrl_phase_clock_stop extends ita_ctrl_phase;
     old_scratch = m.m_scratch;
     new_scratch = $urandom;
     drv.random_knobs();
+    drv.k_resp_limit = CTRL_TIMEOUT + 64;
     fork
       drv.write(A_SCRATCH, new_scratch, 4'hF, wresp);
       drv.read(A_ID, d, rresp_v);
@@ -67,6 +68,7 @@ class ita_ctrl_phase_clock_stop extends ita_ctrl_phase;
     env.wr_model(A_TBL_INDEX, 24'h42, 4'hF, "clock stop table");
     n_before = rsp.req_log.size();
     drv.random_knobs();
+    drv.k_resp_limit = CTRL_TIMEOUT + 64;
     fork
       drv.write(A_TBL_CMD, env.cmd_word(TBL_COUNTER, TBL_OP_READ, 1'b1), 4'hF, wresp);
       begin

@@ -21,6 +21,9 @@ class ita_ctrl_phase_core_reset extends ita_ctrl_phase;
     rsp.k_lat_max = 400;
     n_before      = rsp.req_log.size();
     drv.random_knobs();
+    // The go write is answered by the control-side timeout (interfaces chapter, "Clocks and
+    // resets").
+    drv.k_resp_limit = CTRL_TIMEOUT + 64;
     fork
       drv.write(A_TBL_CMD, env.cmd_word(TBL_MAC, TBL_OP_READ, 1'b1), 4'hF, wresp);
       begin
@@ -36,7 +39,9 @@ class ita_ctrl_phase_core_reset extends ita_ctrl_phase;
     rsp.k_lat_min = 0;
     rsp.k_lat_max = 30;
     m.check_outputs("after core reset");
-    // A read and a write while the core is held in reset.
+    // A read and a write while the core is held in reset (answered by the control-side
+    // timeout, as above).
+    drv.k_resp_limit = CTRL_TIMEOUT + 64;
     fork
       env.core_reset(200);
       begin

@@ -19,6 +19,7 @@ class ita_ctrl_phase_go_while_busy extends ita_ctrl_phase;
     env.wr_model(A_TBL_INDEX, 24'h7, 4'hF, "go while busy");
     n_before = rsp.req_log.size();
     drv.random_knobs();
+    drv.k_resp_limit = CTRL_TIMEOUT + 64;
     drv.write(A_TBL_CMD, env.cmd_word(SILENT_TABLE, TBL_OP_READ, 1'b1), 4'hF, wresp);
     if (wresp !== SLVERR)
       ita_ub::fail($sformatf("slow core: go response %0d, expected SLVERR", wresp));

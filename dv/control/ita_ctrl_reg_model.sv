@@ -1,7 +1,10 @@
 // ita_ctrl_reg_model: register model of the control testbench, written from the register
 // reference: the value of every register of the control unit's own blocks (identification,
 // interrupts, admission limit, aging, ports, table access, snapshot), the model of a plain
-// write (byte strobes, W1C, read-only bits) and the check of the configuration outputs. Which
+// write (byte strobes, W1C, read-only bits) and the check of the configuration outputs; the
+// status registers of the other units' blocks (admission, routing, multicast, capture, tracer,
+// queue flush) from the status inputs that the bench drives, in the register reference's bit
+// layout. Which
 // addresses are mapped comes from the generated register table (ita_reg_table.svh, from the
 // register description), so that registers added there need no edit here; registers of other
 // units read OKAY with a value that is not modelled (their reset values are checked against
@@ -47,6 +50,9 @@ class ita_ctrl_reg_model;
   bit m_stale_scratch;  // a write answered by the control-side timeout may land later
   logic [31:0] m_scratch_alt;
   logic [31:0] m_other[logic [15:0]];  // RW bits of the other units' registers
+  bit m_flush_done;  // FLUSH_STATUS: the last flush command's completion
+  bit m_flush_refused;
+  logic [15:0] m_flush_pkts;
 
   function new(virtual ita_ctrl_if vif, ita_cfg_t cfg);
     ita_reg_desc_t irq_desc;
@@ -105,6 +111,15 @@ class ita_ctrl_reg_model;
     expect_reg(at, "TBL_STATUS", A_TBL_STATUS);
     expect_reg(at, "TBL_RESULT_INDEX", A_TBL_RESULT_INDEX);
     expect_reg(at, "SNAP_CTRL", A_SNAP_CTRL);
+    expect_reg(at, "ADM_USED_CELLS", A_ADM_USED_CELLS);
+    expect_reg(at, "ADM_TRAP_CELLS", A_ADM_TRAP_CELLS);
+    expect_reg(at, "L3_STATUS", A_L3_STATUS);
+    expect_reg(at, "MCAST_STATUS", A_MCAST_STATUS);
+    expect_reg(at, "CAP_STATUS", A_CAP_STATUS);
+    expect_reg(at, "CAP_INDEX", A_CAP_INDEX);
+    expect_reg(at, "CAP_MATCHES", A_CAP_MATCHES);
+    expect_reg(at, "TRACE_STATUS", A_TRACE_STATUS);
+    expect_reg(at, "FLUSH_STATUS", A_FLUSH_STATUS);
     foreach (regs[i]) begin
       if (regs[i].addr inside {A_IRQ_STATUS, A_IRQ_ENABLE, A_IRQ_RAW}
           && regs[i].impl[31:IRQ_W] != 0)
@@ -162,6 +177,46 @@ class ita_ctrl_reg_model;
     m_snap_clear    = 1'b0;
     m_snap_busy     = 1'b0;
     m_stale_scratch = 1'b0;
+    m_flush_done    = 1'b0;
+    m_flush_refused = 1'b0;
+    m_flush_pkts    = '0;
+  endfunction
+
+  // A status register of another unit's block: its value from the status inputs (register
+  // reference; observability chapter, "Registers"); is_status = 0 for any other address.
+  function automatic logic [31:0] status_value(logic [15:0] w, output bit is_status);
+    is_status = 1'b1;
+    case (w)
+      A_ADM_USED_CELLS: return 32'(vif.adm_used);
+      A_ADM_TRAP_CELLS: return 32'(vif.adm_cpu_used);
+      A_L3_STATUS: return {29'd0, vif.l3_ready};
+      A_MCAST_STATUS: return {31'd0, vif.mcast_ready};
+      A_CAP_STATUS:
+      return {
+        6'd0,
+        10'(vif.cap_status.count),
+        12'd0,
+        vif.cap_status.wrapped,
+        vif.cap_status.done,
+        vif.cap_status.triggered,
+        vif.cap_status.running
+      };
+      A_CAP_INDEX: return {7'd0, 9'(vif.cap_status.trig_index), 7'd0, 9'(vif.cap_status.wr_index)};
+      A_CAP_MATCHES: return vif.cap_status.match_count;
+      A_TRACE_STATUS:
+      return {
+        vif.trace_status.missed,
+        vif.trace_status.done_count,
+        4'(vif.trace_status.held),
+        3'd0,
+        vif.trace_status.busy
+      };
+      A_FLUSH_STATUS: return {m_flush_pkts, 13'd0, m_flush_refused, m_flush_done, vif.flush_busy};
+      default: begin
+        is_status = 1'b0;
+        return '0;
+      end
+    endcase
   endfunction
 
   function automatic bit is_port_reg(logic [15:0] w, output int unsigned p);
@@ -217,9 +272,14 @@ class ita_ctrl_reg_model;
         return {8'd0, m_result};
       end
       A_SNAP_CTRL: return {23'd0, m_snap_busy, 6'd0, m_snap_clear, 1'b0};
-      // Registers of the other units (register table): their RW bits that hardware does not
-      // change, from the reset value and the writes (cmp_mask); unmapped: zero.
+      // Registers of the other units (register table): their status registers from the
+      // status inputs, else their RW bits that hardware does not change, from the reset value
+      // and the writes (cmp_mask); unmapped: zero.
       default: begin
+        bit          is_status;
+        logic [31:0] v;
+        v = status_value(w, is_status);
+        if (is_status) return v;
         known = !is_mapped(w) || (other_mask(w) != '0);
         return is_mapped(w) ? other_value(w) : '0;
       end
@@ -249,7 +309,9 @@ class ita_ctrl_reg_model;
       A_ID, A_VERSION, A_CFG_PORTS, A_CFG_BUFFER, A_CFG_MAC, A_CFG_ROUTES, A_CFG_TABLES,
           A_CFG_CAPTURE, A_SCRATCH, A_IRQ_STATUS, A_IRQ_ENABLE, A_IRQ_RAW, A_AGE_CTRL,
           A_AGE_TIME, A_AGE_STATUS, A_MISS_POLICY, A_FREE_CELLS, A_ADM_GLOBAL_LIMIT, A_TBL_CMD,
-          A_TBL_INDEX, A_TBL_STATUS, A_TBL_RESULT_INDEX, A_SNAP_CTRL:
+          A_TBL_INDEX, A_TBL_STATUS, A_TBL_RESULT_INDEX, A_SNAP_CTRL, A_ADM_USED_CELLS,
+          A_ADM_TRAP_CELLS, A_L3_STATUS, A_MCAST_STATUS, A_CAP_STATUS, A_CAP_INDEX,
+          A_CAP_MATCHES, A_TRACE_STATUS, A_FLUSH_STATUS:
       return '1;
       default: return other_mask(w);
     endcase

@@ -7,9 +7,10 @@
 // BREADY or RREADY low at random; a table responder (TBL_MAC, TBL_COUNTER, a silent table); the
 // register model; one class per phase (ita_ctrl_test lists them). Expected values come from
 // the register model of this bench, the register table and the responder, never from the
-// design. This module holds the clocks, the DUT, the AXI4-Lite protocol assertions, the cycle
-// watchdog (an outstanding access without a response fails the test) and a simulation time
-// limit.
+// design. This module holds the clocks, the DUT, the AXI4-Lite protocol assertions and the
+// cycle watchdogs: the bus's (an outstanding access without a response for WATCHDOG_CYCLES),
+// the whole test's (TEST_CYCLES control cycles) and a simulation time limit; the driver has the
+// per-access watchdog.
 // Configuration: parameter CONFIG_SEL (0 Edge-switch, 1 Lab-min). Plusargs: +SEED=<n> (else
 // +verilator+seed+<n>), +test_name=<name> (the verdict line: PASS <name> / FAIL <name>: ...).
 module ita_ctrl_tb #(
@@ -81,16 +82,16 @@ module ita_ctrl_tb #(
       .o_port_cfg    (cif.port_cfg[NA-1:0]),
       .o_miss_policy (cif.miss_policy),
       .o_adm_cfg     (cif.adm_cfg),
-      .i_adm_used    ('0),
-      .i_adm_cpu_used('0),
+      .i_adm_used    (cif.adm_used),
+      .i_adm_cpu_used(cif.adm_cpu_used),
       .i_free_cells  (cif.free_cells),
       .o_q_stop      (),
       .o_flush_go    (),
       .o_flush_qid   (),
-      .i_flush_busy  (1'b0),
-      .i_flush_done  (1'b0),
-      .i_flush_reject(1'b0),
-      .i_flush_pkts  (16'd0),
+      .i_flush_busy  (cif.flush_busy),
+      .i_flush_done  (cif.flush_done),
+      .i_flush_reject(cif.flush_reject),
+      .i_flush_pkts  (cif.flush_pkts),
       .o_age_cfg     (cif.age_cfg),
       .i_learn_stats (cif.learn_stats),
       .i_learn_lost  (cif.learn_lost),
@@ -102,12 +103,12 @@ module ita_ctrl_tb #(
       .i_snap_done   (cif.snap_done),
       .o_router_mac  (),
       .o_l3_cfg      (),
-      .i_l3_ready    (3'b111),
+      .i_l3_ready    (cif.l3_ready),
       .o_sched_cfg   (),
       .o_edit_cfg    (),
       .o_mcast_cfg   (),
-      .i_mcast_ready (1'b1),
-      .i_obs_irq     ('0),
+      .i_mcast_ready (cif.mcast_ready),
+      .i_obs_irq     (cif.obs_irq),
       .o_obs_addr    (obs_addr),
       .o_obs_wr      (obs_wr),
       .o_obs_wdata   (obs_wdata),
@@ -117,7 +118,8 @@ module ita_ctrl_tb #(
   );
 
   // The observability unit's register block on the control unit's observability port (its
-  // status inputs idle), so that the 0x0B00 - 0x0CFF registers answer as in the block.
+  // capture and tracer status inputs driven by the bench, the freeze input idle), so that the
+  // 0x0B00 - 0x0CFF registers answer as in the block.
   logic [ita_ctrl_pkg::OBS_ADDR_W-1:0] obs_addr;
   logic                                obs_wr;
   logic [                        31:0] obs_wdata;
@@ -142,11 +144,11 @@ module ita_ctrl_tb #(
       .o_cap_cfg      (),
       .o_cap_match    (),
       .o_cap_mask     (),
-      .i_cap_status   ('0),
+      .i_cap_status   (cif.cap_status),
       .o_trace_enable (),
       .o_trace_clear  (),
       .o_trace_timeout(),
-      .i_trace_status ('0)
+      .i_trace_status (cif.trace_status)
   );
 
   // ------------------------------------------------------------------------------------------
@@ -158,6 +160,7 @@ module ita_ctrl_tb #(
       ita_ub::finish_fail(
           $sformatf("watchdog: no AXI response for %0d control cycles (deadlock)", axil.idle_cycles
           ));
+    ita_ub::cycle_limit(axil.cyc, TEST_CYCLES, "control");
   end
 
   property p_hold_addr(logic valid, logic ready, logic [15:0] payload);
@@ -235,7 +238,6 @@ module ita_ctrl_tb #(
     test              = new(env);
     test.run();
   end
-
   initial ita_ub::time_limit(50ms);
 
 endmodule

@@ -16,6 +16,16 @@ package ita_ctrl_tb_pkg;
   localparam int unsigned CORE_HALF_PS = 800;  // 625 MHz
   localparam int unsigned CORE_PHASE_PS = 1237;
   localparam int unsigned WATCHDOG_CYCLES = CTRL_TIMEOUT + 2000;
+  // The access watchdog's default limit (ita_ctrl_axil_drv), control cycles: above the
+  // table-access timeout (TBL_TIMEOUT core cycles, 1,311 control cycles at 625 MHz) with margin,
+  // below the control-side timeout, so that an access the control unit answers by its own
+  // timeout where the phase expects none fails at once.
+  localparam int unsigned ACCESS_CYCLES = 2048;
+  // The whole test's limit (cycle watchdog), control cycles: over four times the longest
+  // passing run seen (112,991 control cycles: Edge-switch, seeds 1 to 4; Lab-min about 104,500),
+  // so that a fault that keeps each access short but never ends the test fails within seconds,
+  // well inside the wall-clock limit of dv/run_tests.sh.
+  localparam longint unsigned TEST_CYCLES = 500_000;
   localparam int unsigned MODEL_MAC_CAP = 6;  // places the responder's INSERT may use
   localparam ita_table_e SILENT_TABLE = TBL_NEXTHOP;
   localparam logic [31:0] ID_VALUE = 32'h4954_4153;
@@ -26,6 +36,8 @@ package ita_ctrl_tb_pkg;
   localparam int unsigned IRQ_BUFFER_EXHAUSTED = 3;
   localparam int unsigned IRQ_SNAP_DONE = 4;
   localparam int unsigned IRQ_LEARN_LOST = 5;
+  localparam int unsigned IRQ_OBS_LSB = 6;  // capture trigger, capture done, trace done
+  localparam int unsigned IRQ_FLUSH = 10;
   localparam int unsigned IRQ_W = 11;  // interrupt bits 0 .. 10 of the register reference
 
 
@@ -44,6 +56,7 @@ package ita_ctrl_tb_pkg;
   `include "ita_ctrl_phase_late_response.sv"
   `include "ita_ctrl_phase_concurrent.sv"
   `include "ita_ctrl_phase_irq.sv"
+  `include "ita_ctrl_phase_status.sv"
   `include "ita_ctrl_phase_snapshot.sv"
   `include "ita_ctrl_phase_clock_stop.sv"
   `include "ita_ctrl_phase_go_while_busy.sv"

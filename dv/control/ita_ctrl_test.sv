@@ -1,8 +1,10 @@
 // ita_ctrl_test: the sequence of phases of the control testbench, each on the state the one
 // before left: reset values, access types, unmapped addresses, FREE_CELLS, table access, busy
-// status, late response, write and read in flight, interrupts, snapshot, core clock stopped,
-// go while busy, core reset. At the end it requires that both held-ready modes, a snapshot and
-// a table response were reached, and prints the verdict.
+// status, late response, write and read in flight, interrupts, status inputs, snapshot, core
+// clock stopped, go while busy, core reset; before each phase the status inputs of the other
+// units' blocks take new random values (checked wherever a phase reads them). At the end it
+// requires that both held-ready modes, a snapshot and a table response were reached, and
+// prints the verdict.
 class ita_ctrl_test;
   ita_ctrl_env   env;
   ita_ctrl_phase phases[$];
@@ -17,6 +19,7 @@ class ita_ctrl_test;
     ita_ctrl_phase_late_response p_late_response;
     ita_ctrl_phase_concurrent    p_concurrent;
     ita_ctrl_phase_irq           p_irq;
+    ita_ctrl_phase_status        p_status;
     ita_ctrl_phase_snapshot      p_snapshot;
     ita_ctrl_phase_clock_stop    p_clock_stop;
     ita_ctrl_phase_go_while_busy p_go_while_busy;
@@ -31,6 +34,7 @@ class ita_ctrl_test;
     p_late_response = new(env);
     p_concurrent    = new(env);
     p_irq           = new(env);
+    p_status        = new(env);
     p_snapshot      = new(env);
     p_clock_stop    = new(env);
     p_go_while_busy = new(env);
@@ -44,6 +48,7 @@ class ita_ctrl_test;
     phases.push_back(p_late_response);
     phases.push_back(p_concurrent);
     phases.push_back(p_irq);
+    phases.push_back(p_status);
     phases.push_back(p_snapshot);
     phases.push_back(p_clock_stop);
     phases.push_back(p_go_while_busy);
@@ -54,12 +59,14 @@ class ita_ctrl_test;
     env.start();
     foreach (phases[i]) begin
       $display("phase: %s", phases[i].name);
+      env.new_status();
       phases[i].run();
     end
     $display("table requests %0d, responses %0d, AXI writes %0d, reads %0d", env.rsp.n_req,
              env.rsp.n_rsp, env.axil.n_b, env.axil.n_r);
     $display("pairs with BREADY held until the read data %0d, RREADY held until B %0d",
              env.n_b_held, env.n_r_held);
+    $display("control cycles %0d (cycle watchdog at %0d)", env.axil.cyc, TEST_CYCLES);
     if (env.n_b_held == 0 || env.n_r_held == 0) ita_ub::fail("a held-ready mode was not reached");
     if (env.vif.n_snap_go == 0 || env.rsp.n_rsp == 0)
       ita_ub::fail("no snapshot or no table response in the run");
