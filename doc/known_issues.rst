@@ -124,11 +124,14 @@ Deliberate test bugs (``make mutants``)
 The 30 one-line faults of ``dv/mutants/mutants.tsv`` and their results are in the test plan
 (Mutants). Not killed, or not run as listed:
 
-* ``m02`` (``ita_ctrl_l3_regs``, ``L3_STATUS`` read as the inverse of the prefix engine's
-  ready input) survived ``ita_ctrl_tb`` (Lab-min, seed 1): the testbench's register model does
-  not predict the bits that hardware sets in the other units' registers.
-* ``m13`` (``ita_parse_issue``, a new packet's tag taken from the packet before) survived
-  ``ita_parser_tb.lab`` (seed 1); not analysed.
+* ``m13`` (``ita_parse_issue``, a new packet's tag taken from the packet before) runs in
+  Edge-switch (``ita_parser_tb.edge``), not in the Lab-min configuration that the table's rule
+  names, where it survived: the line's value reaches a parse result only for a packet whose
+  parse bytes end in the word it starts in, and a 16-byte Lab-min word never holds a frame of
+  ``FRAME_MIN_BYTES`` (60), so no frame the bus may carry shows the fault in Lab-min. This is
+  reasoning; no eqy or mcy proof of the Lab-min case was run (without the bus's minimum frame
+  length the two texts differ, so an equivalence check of the unconstrained module cannot
+  pass).
 * ``m15`` (``ita_rep_walk``, the copy-slot index of a list node one too high) survived
   ``multicast`` (Lab-min, seed 1): node copies keep their order in the slots, and only a packet
   that fills every copy slot (a group of every MAC port and the CPU port, plus a mirror copy)
@@ -154,13 +157,10 @@ The 30 one-line faults of ``dv/mutants/mutants.tsv`` and their results are in th
   decoder reads its input fields for its link. An eqy proof of one stage (``STAGE_ETH``,
   Lab-min) did not finish its partitioning in 20 minutes and was stopped; no proof is in the
   repository.
-* ``m09`` (``ita_ctrl_axil_tracker``, the access tag one too high) and ``m29``
-  (``ita_ctrl_regfile``, the table command's go flag always set) make ``ita_ctrl_tb`` hang: its
-  simulation time limit (50 ms) comes after the 300 s wall-clock limit of the run, which is no
-  kill, so both rows are reported invalid.
-* ``make mutants`` therefore fails in this release (5 survivors and 2 invalid rows besides the
-  two waived). Each mutant ran on the first seed of its test only, on the RTL of this release;
-  the rows were last checked to apply with ``MUTANTS_CHECK=1``. The learning and multicast
+* ``make mutants`` therefore fails in this release (3 survivors, ``m15``, ``m16`` and
+  ``m30``, besides the two waived; the full table was last run before the control and parser
+  rows were rerun, see the test plan). Each mutant ran on the first seed of its test only, on
+  the RTL of this release; the rows were last checked to apply with ``MUTANTS_CHECK=1``. The learning and multicast
   checks added for the table ran in Lab-min only (seed 1), not in Edge-switch.
 
 Features not built yet
@@ -475,6 +475,14 @@ Verification gaps
 * ``ita_ctrl_tb``: the table responder serves ``TBL_MAC`` and ``TBL_COUNTER`` and leaves one
   table silent; values the register reference leaves open (``TBL_STATUS`` while busy, read
   data after an error) are not checked; no control-clock reset during an access.
+  ``FREEZE.frozen`` is not predicted (the capture trigger's freeze input is held idle and no
+  phase writes the freeze or release bits; ``obs_freeze`` tests it at the top level); the
+  learn and age status inputs keep the random values set at the start of a run. Two chapters
+  disagree with the register description on field widths: the admission chapter's register
+  table gives ``FREE_CELLS``, ``ADM_GLOBAL_LIMIT``, ``ADM_TRAP_LIMIT``, ``ADM_USED_CELLS`` and
+  ``ADM_TRAP_CELLS`` as bits 15:0 (the description and the RTL: 14:0, 14:0, 14:0, 17:0 and
+  17:0; the bench predicts the description's), the observability chapter ``TRACE_STATUS`` records held as
+  bits 7:4 (the description and the RTL: 6:4; the values 0 to 4 fit either).
 * ``ita_ram_1r1w`` with ``WR_PIPE``: a read of a row at the edge where a masked write to
   another entry of that row lands is assumed to return the old row (from the macro simulation
   model; the same assumption holds without ``WR_PIPE``).

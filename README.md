@@ -212,9 +212,10 @@ units not yet placed, are in the integration chapter, "Sign-off: place and route
 A checked layout of any unit (`make pnr` runs the flow; no unit has finished it yet) and the
 gate-level part of the sign-off (the synthesized Lab-min netlist in one top-level test and out of reset from X in
 Icarus). `make mutants` runs its 30 deliberate test bugs (one-line RTL faults
-drawn with `shuf` across the units, half in control logic, `dv/mutants/mutants.tsv`): 21 are
-killed, 5 survive, 2 survivors are waived and 2 rows make the control testbench hang, so the
-target fails (test plan, known issues).
+drawn with `shuf` across the units, half in control logic, `dv/mutants/mutants.tsv`): 25 are
+killed, 3 survive and 2 survivors are waived, so the target fails (the full table run once,
+its four control and parser rows again after their tests were extended; test plan, known
+issues).
 
 ## Known issues
 
