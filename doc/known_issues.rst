@@ -160,8 +160,9 @@ The 30 one-line faults of ``dv/mutants/mutants.tsv`` and their results are in th
 * ``make mutants`` therefore fails in this release (3 survivors, ``m15``, ``m16`` and
   ``m30``, besides the two waived; the full table was last run before the control and parser
   rows were rerun, see the test plan). Each mutant ran on the first seed of its test only, on
-  the RTL of this release; the rows were last checked to apply with ``MUTANTS_CHECK=1``. The learning and multicast
-  checks added for the table ran in Lab-min only (seed 1), not in Edge-switch.
+  the RTL of this release; the rows were last checked to apply with ``MUTANTS_CHECK=1``. The
+  learning and multicast checks added for the table ran in Lab-min only (seed 1), not in
+  Edge-switch.
 
 Features not built yet
 ----------------------
@@ -481,8 +482,8 @@ Verification gaps
   disagree with the register description on field widths: the admission chapter's register
   table gives ``FREE_CELLS``, ``ADM_GLOBAL_LIMIT``, ``ADM_TRAP_LIMIT``, ``ADM_USED_CELLS`` and
   ``ADM_TRAP_CELLS`` as bits 15:0 (the description and the RTL: 14:0, 14:0, 14:0, 17:0 and
-  17:0; the bench predicts the description's), the observability chapter ``TRACE_STATUS`` records held as
-  bits 7:4 (the description and the RTL: 6:4; the values 0 to 4 fit either).
+  17:0; the bench predicts the description's), the observability chapter ``TRACE_STATUS``
+  records held as bits 7:4 (the description and the RTL: 6:4; the values 0 to 4 fit either).
 * ``ita_ram_1r1w`` with ``WR_PIPE``: a read of a row at the edge where a masked write to
   another entry of that row lands is assumed to return the old row (from the macro simulation
   model; the same assumption holds without ``WR_PIPE``).

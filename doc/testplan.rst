@@ -968,8 +968,9 @@ copy's file lists only); a row whose line no longer holds its old text, or is no
 statement, is reported invalid. The copy's test list holds every named test once without
 ``+MUTANT`` (its baseline, which must pass) and once per mutant, and ``dv/run_tests.sh`` runs it,
 so each testbench and configuration is built once: eight unit-testbench builds (seven
-testbenches, the parser's in both configurations) and the Lab-min top level. A mutant is killed when its test fails with a verdict of its own (a check, an RTL
-assertion, the cycle watchdog); a build error, a wall-clock time-out, a crash without an error
+testbenches, the parser's in both configurations) and the Lab-min top level. A mutant is killed
+when its test fails with a verdict of its own (a check, an RTL assertion, the cycle watchdog); a
+build error, a wall-clock time-out, a crash without an error
 message or a failing baseline is no kill. The target passes when every mutant is killed but
 at most two survivors that the table waives with a reason.
 

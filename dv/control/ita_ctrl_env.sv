@@ -3,8 +3,8 @@
 // register writes and reads checked against the model, a table access through the registers
 // (its bus request, write response, status, data and result index checked against the
 // responder or the model), the event pulses and the status inputs of the core side, the o_irq
-// check and a core reset. start() drives every input to its idle value, seeds the random generator, starts the
-// responder and releases the resets in a random order.
+// check and a core reset. start() drives every input to its idle value, seeds the random
+// generator, starts the responder and releases the resets in a random order.
 class ita_ctrl_env;
   virtual ita_ctrl_if vif;
   virtual ita_axil_if axil;

@@ -1,8 +1,9 @@
 // ita_ctrl_if: the ports of the control unit (ita_ctrl) as the control testbench sees them,
 // apart from the AXI4-Lite link and o_irq (the shared ita_axil_if): the table bus, the
 // configuration outputs, the event inputs and the status inputs of the other units' register
-// blocks (core clock), the resets and the core clock's run/period controls. The bench drives its signals with blocking assignments just after a
-// falling clock edge. Also counts the cycles of both clocks and the o_snap_go pulses.
+// blocks (core clock), the resets and the core clock's run/period controls. The bench drives
+// its signals with blocking assignments just after a falling clock edge. Also counts the cycles
+// of both clocks and the o_snap_go pulses.
 // port_cfg is sized for the largest configuration; the bench connects NP + 1 entries.
 interface ita_ctrl_if (
     input logic ctrl_clk,
