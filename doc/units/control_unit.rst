@@ -309,11 +309,11 @@ of the other units' blocks (``ADM_USED_CELLS``, ``ADM_TRAP_CELLS``, ``L3_STATUS`
 ``FLUSH_STATUS``: the bench drives the status inputs with random values before every phase and
 the register model predicts each bit from the register reference, with the flush completion
 and the observability unit's interrupt sources), a stopped core clock and a core reset during
-an access. Besides the bus watchdog, two cycle watchdogs end a run with a FAIL line of their
-own: the driver's, on every access (a ready or a response later than 2,048 control cycles,
-above the table-access timeout; only the accesses that a phase expects to end in the
-control-side timeout get ``CTRL_TIMEOUT`` + 64), and the whole test's (500,000 control cycles, over four times the
-longest passing run seen, 112,991 in Edge-switch). The top-level register test
+an access. Besides the bus watchdog, two cycle watchdogs end a run with a FAIL line of their own:
+the driver's, on every access (a ready or a response later than 2,048 control cycles, above the
+table-access timeout; only the accesses that a phase expects to end in the control-side timeout get
+``CTRL_TIMEOUT`` + 64), and the whole test's (500,000 control cycles, over four times the longest
+passing run seen, 112,991 in Edge-switch). The top-level register test
 (``registers``) checks every register against the table generated from the same SystemRDL
 description as the C header (``dv/tests/cases/ita_reg_table.svh``, :doc:`../registers`).
 Under traffic at the top level:
