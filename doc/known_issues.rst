@@ -478,12 +478,7 @@ Verification gaps
   data after an error) are not checked; no control-clock reset during an access.
   ``FREEZE.frozen`` is not predicted (the capture trigger's freeze input is held idle and no
   phase writes the freeze or release bits; ``obs_freeze`` tests it at the top level); the
-  learn and age status inputs keep the random values set at the start of a run. Two chapters
-  disagree with the register description on field widths: the admission chapter's register
-  table gives ``FREE_CELLS``, ``ADM_GLOBAL_LIMIT``, ``ADM_TRAP_LIMIT``, ``ADM_USED_CELLS`` and
-  ``ADM_TRAP_CELLS`` as bits 15:0 (the description and the RTL: 14:0, 14:0, 14:0, 17:0 and
-  17:0; the bench predicts the description's), the observability chapter ``TRACE_STATUS``
-  records held as bits 7:4 (the description and the RTL: 6:4; the values 0 to 4 fit either).
+  learn and age status inputs keep the random values set at the start of a run.
 * ``ita_ram_1r1w`` with ``WR_PIPE``: a read of a row at the edge where a masked write to
   another entry of that row lands is assumed to return the old row (from the macro simulation
   model; the same assumption holds without ``WR_PIPE``).

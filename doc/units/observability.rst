@@ -550,7 +550,7 @@ Address    Register               Type   Fields
 0x0C00     ``TRACE_CTRL``         mixed  [0] enable (RW, reset 1); [1] clear (WO1: forget
                                          the records and the trace in progress, zero the
                                          counts)
-0x0C04     ``TRACE_STATUS``       RO     [0] busy (a trace in progress); [7:4] records held
+0x0C04     ``TRACE_STATUS``       RO     [0] busy (a trace in progress); [6:4] records held
                                          (0 to 4); [15:8] done_count; [31:16] missed
                                          (saturating)
 0x0C08     ``TRACE_TIMEOUT``      RW     [23:0] core cycles (reset 0x100000)
