@@ -488,10 +488,12 @@ Multicast, flooding and mirroring: verification
   of its packet and then report it unexpected or missing. The random phases of ``multicast``
   therefore keep one copy per port and packet (groups of distinct ports, mirror destinations
   apart from the other copies, copies to the CPU port told apart by the trap header's mirror
-  flag); several copies on one port run one frame at a time (its directed phase); the
-  group-change check keeps the scoreboard's binding of the copies of the version it picks and
-  binds by port alone only a copy that the scoreboard bound to another version's entry.
-  Per-queue order between two such copies is not checked.
+  flag); several copies on one port run one frame at a time (its directed phase). A packet of
+  a group in change may copy to one port in the queue of one version or of another, with the
+  same bytes: the replicator check takes the packet's version from the queues and mirror flags
+  of the copies the replicator sent and withdraws the other versions' copies from the
+  scoreboard before any copy leaves the block (an error if the scoreboard had already bound a
+  frame to one). Per-queue order between two copies of one packet on one port is not checked.
 * A group changed under traffic is checked only when the test gives the model every version
   beforehand (``ita_mcast_model::add_version``): each packet must fit one version by the
   block's copy count and the ports of its delivered copies; node-by-node rewrites of a named
@@ -513,22 +515,10 @@ Multicast, flooding and mirroring: verification
   group copy.
 * No unit testbench of the multicast replicator (random groups, lists edited under traffic
   against the model at the unit's ports): the replicator is tested at the top level only.
-* ``multicast`` (top level, Lab-min, seed 1, ``known-fail``): after the exact-match engine's
-  breadth-first insert search and placement landed, the phase "group changes under traffic"
-  finds one copy of a flooded broadcast frame (114 bytes, from port 2, expected on ports 0, 1
-  and 3) on port 3 that the scoreboard no longer expects; the queue counters of port 3 queue 0
-  then hold one frame more than the model and the port drop count one fewer. Run by run on
-  the merge points of this release (``dv/top/ita_top_run.sh``, Lab-min, seed 1): it passes on
-  the design before that change and fails after it; seed 2 passes. The multicast test installs
-  no learned entries, so the difference is in the timing of its table writes or in the engine;
-  whether a copy is delivered twice or out of order, or the scoreboard binds it wrongly, is not
-  analysed.
-* ``multicast`` passed in Lab-min, seeds 1 and 2, before the exact-match change above (seed 2
-  after two fixes of the test: the replicator probe reported a hand-off from random initial state before the first
-  reset; a frame of mirrored port 1 to a group with a node on port 1 made two copies on port
-  1). ``make test`` runs it in Lab-min only; in Edge-switch it passes seed 1, run alone (with
-  the group-change check's present binding). ``mcast_rate`` ran on the Edge-switch design
-  before the queue manager's last merge.
+* ``make test`` runs ``multicast`` in Lab-min only; in Edge-switch it passed seed 1, run
+  alone, before the exact-match engine's breadth-first insert search landed, and was not run
+  there since. ``mcast_rate`` ran on the Edge-switch design before the queue manager's last
+  merge.
 * No deliberate one-line fault of the design was run against the multicast tests, so that they
   can fail is shown only by ``multicast`` failing on the design before the replicator.
 

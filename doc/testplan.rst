@@ -575,16 +575,22 @@ has no queue; ``ita_mcast_group_delete`` leaves the prune flag open (not checked
        the last and on earlier beats and runts, through ``FLOOD_ALL`` with ingress mirroring
        to a MAC port, ``FLOOD_PORT`` with mirroring to the CPU port, ``FLOOD_VLAN`` with
        several port VLANs, a group rewritten six times under traffic (each packet must take
-       exactly one version: the block's copy count and the ports of its delivered copies), and
-       a disabled port; tables read back, counters against the model, free count at its reset
-       value
-     - passing in Lab-min, seed 1, on the merged design (1,088 frames, 618 replicated, 1,515
-       copies, 247 floods, 105 mirrors, 72 empty; 541 copies refused with
-       ``DROP_BUFFER_FULL`` by the 32-entry copy-descriptor pool); seeds 1 and 2 passed in
-       ``make test`` after two test fixes (a hand-off seen before the first reset; a group copy
-       beside the mirror copy on mirrored port 1); Edge-switch, seed 1: passing (run alone,
-       ``make test`` runs Lab-min only); since the exact-match search landed seed 1 fails
-       (``known-fail``, :doc:`known_issues`), seed 2 passes
+       exactly one version: the queues and mirror flags of the copies the replicator sent, its
+       copy count and the ports of its delivered copies; the copies of the versions not sent
+       are withdrawn from the scoreboard), and a disabled port; tables read back, counters
+       against the model, free count at its reset value
+     - passing in Lab-min, seeds 1, 2 and 3 (``dv/top/ita_top_run.sh``; seed 1: 1,088 frames,
+       595 replicated, 1,394 copies, 223 floods, 99 mirrors, 88 empty, 391 copies refused
+       with ``DROP_BUFFER_FULL`` by the 32-entry copy-descriptor pool; in the group change 11
+       packets matched to a version by their copies' queues, 116 copies of other versions
+       withdrawn); Edge-switch, seed 1: passed run alone before the exact-match search landed
+       (``make test`` runs Lab-min only). After that change seed 1 had failed on a scoreboard
+       fault: in the group change a packet's copy to port 3 queue 1 (the version the
+       replicator sent) was bound to another version's copy to port 3 queue 0 with the same
+       bytes, passing over an older flood copy of that queue, which then came unexpected; the
+       replicator probe now records each copy's queue, and the versions not sent are withdrawn
+       (the test's fault, not the design's). Earlier test fixes: a hand-off seen before the
+       first reset; a group copy beside the mirror copy on mirrored port 1
    * - ``mcast_driver`` (Lab-min)
      - The same through the software driver over DPI-C: ``ita_mcast_init``,
        ``ita_mcast_group_create``, ``ita_mcast_member_add``, ``ita_mcast_member_remove`` and
@@ -592,8 +598,8 @@ has no queue; ``ita_mcast_group_delete`` leaves the prune flag open (not checked
        ``ita_mcast_group_read``; ``ita_mac_insert_action``, ``ita_flood_config``,
        ``ita_flood_group_set``, ``ita_mirror_config``; members removed and added under
        traffic; a deleted group's frames end as ``DROP_MCAST_EMPTY``
-     - passing (Lab-min, seed 1: 24 driver calls, 453 register accesses, 260 replicated, 10
-       empty). It had failed since the packet editor was merged: a group's member copy to the
+     - passing (Lab-min, seed 1: 24 driver calls, 453 register accesses, 247 replicated, 12
+       empty; with the version check by the copies' queues). It had failed since the packet editor was merged: a group's member copy to the
        CPU port was refused (``DROP_BUFFER_FULL``) and its mirror copy delivered, and the
        group-change check bound the delivered copy by port alone to the member's queue; the
        check now keeps the scoreboard's binding (the test's fault, not the design's)
@@ -603,8 +609,8 @@ has no queue; ``ita_mcast_group_delete`` leaves the prune flag open (not checked
        out (``DROP_BUFFER_FULL`` and ``DROP_ABORT_EXHAUSTED`` required, and group frames
        dropped at the join); errored group frames make no hand-off and no copy; two rounds,
        free count at its reset value after each; unpaused group traffic afterwards without loss
-     - passing (Lab-min, seed 1, merged design: 12 ``DROP_BUFFER_FULL``, 12
-       ``DROP_ABORT_EXHAUSTED``, 6 group frames dropped at the join)
+     - passing (Lab-min, seed 1: 8 ``DROP_BUFFER_FULL``, 6 ``DROP_ABORT_EXHAUSTED``, 4 group
+       frames dropped at the join)
    * - ``mcast_rate`` (Edge-switch; ``make perf``)
      - 4,000 frames of 256 bytes from port 0 at exact 25G wire pacing to a group of eight
        nodes, one per MAC port; strict counters. Figures

@@ -1,6 +1,7 @@
 // ita_rep_probe: passive monitor bound into ita_replicator (ports named in the multicast
-// replicator chapter, "Ports"): reports every hand-off it takes (the packet's bus tag) and the
-// copy count N of every first copy it sends to ita_env_pkg::ita_rep_obs. Drives nothing.
+// replicator chapter, "Ports"): reports every hand-off it takes (the packet's bus tag) and
+// every copy it sends (first flag, the copy count N, queue, mirror flag) to
+// ita_env_pkg::ita_rep_obs. Drives nothing.
 `timescale 1ps / 1ps
 module ita_rep_probe (
     input logic                   clk,        // core clock
@@ -22,7 +23,7 @@ module ita_rep_probe (
       ita_env_pkg::ita_rep_obs::handoff(rep.tag);
     end
     if (reset_seen && rst_n === 1'b1 && cpy_valid === 1'b1 && cpy_ready === 1'b1) begin
-      ita_env_pkg::ita_rep_obs::copy(cpy.first, int'(cpy.copies));
+      ita_env_pkg::ita_rep_obs::copy(cpy.first, int'(cpy.copies), int'(cpy.qid), cpy.mirror);
     end
   end
 endmodule

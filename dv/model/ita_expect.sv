@@ -49,6 +49,7 @@ class ita_expect;
   int unsigned rep_copies;  // N of the block's first copy, when rep_handoff is 1
   int unsigned ver_mask;  // a copy of a group in change: the versions that make it
   int unsigned ver_all;  // a packet of a group in change: one bit per version
+  int unsigned ver_fit;  // the versions that fit the copies the replicator sent (0: not seen)
   // The resolver's decision as the model makes it, before the join's tuser-error override.
   bit dec_deliver;
   ita_pkg::ita_drop_reason_e dec_drop_reason;
@@ -102,6 +103,7 @@ class ita_expect;
     rep_copies      = 0;
     ver_mask        = 0;
     ver_all         = 0;
+    ver_fit         = 0;
     dec_deliver     = 1'b0;
     dec_drop_reason = ita_pkg::DROP_NONE;
     dec_trap_reason = ita_pkg::TRAP_NONE;

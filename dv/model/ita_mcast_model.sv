@@ -11,8 +11,10 @@
 // A group rewritten while frames run: the test gives the model every version the group will
 // have (versions_open) before the frames start; a frame to the group may then take the copies
 // of any one version, so each copy records the versions that make it (ver_mask) and is
-// optional unless every version makes it. check_versions() then requires of every such packet
-// that its delivered copies are exactly those of one version (never a mixture of lists).
+// optional unless every version makes it. The replicator check (ita_rep_check) keeps the
+// versions whose copies are exactly the queues and mirror flags the block's copy port sent
+// (ver_fit) and withdraws the other copies; check_versions() then requires of every such
+// packet that its delivered copies are those of one of them (never a mixture of lists).
 typedef class ita_resolver_model;
 
 class ita_mcast_model;
@@ -201,8 +203,9 @@ class ita_mcast_model;
     versions.delete(g);
   endfunction
 
-  // Every packet of a group in change took exactly one version: the block's copy count N
-  // (the replicator probe) is that version's number of copies, and the ports of the delivered
+  // Every packet of a group in change took exactly one version, among those that fit the
+  // block's copy port (ver_fit, where the replicator probe saw the packet's copies): the block's
+  // copy count N is that version's number of copies, and the ports of the delivered
   // copies are ports of that version's copies, as often at most as it names them (a copy may
   // have been refused). Ports, not queues: copies of one packet on one port may carry the same
   // bytes, so the scoreboard may have bound a copy to another version's entry of its packet.
@@ -231,6 +234,7 @@ class ita_mcast_model;
         copy_t       c    [$];
         int unsigned have [int unsigned];
         bit          fits;
+        if (e.ver_fit != 0 && !e.ver_fit[v]) continue;
         slot_copies(e, res, v, c);
         fits = (e.rep_handoff != 1 || e.rep_copies == c.size());
         foreach (c[k]) have[c[k].port] = have.exists(c[k].port) ? have[c[k].port] + 1 : 1;

@@ -170,12 +170,14 @@ class ita_test_multicast extends ita_test_base;
   endtask
 
   // Phase 4: group 0 rewritten while frames to it run. The versions are drawn first and given
-  // to the model; afterwards every packet to the group must have taken exactly one of them.
+  // to the model; every packet to the group must take exactly one of them: the queues of the
+  // copies the replicator sent name it (ita_rep_check), and the delivered copies must be its.
   task automatic group_changes(int unsigned n);
-    int unsigned ports [6] [$];
-    int unsigned queues[6] [$];
-    int unsigned edits [6] [$];
-    bit          prune [6];
+    int unsigned     ports  [6] [$];
+    int unsigned     queues [6] [$];
+    int unsigned     edits  [6] [$];
+    bit              prune  [6];
+    longint unsigned taken0;
     w_unicast = 10;
     w_group   = 80;
     w_bcast   = 5;
@@ -188,6 +190,7 @@ class ita_test_multicast extends ita_test_base;
       mcfg.mc.add_version(0, prune[k], ports[k], queues[k], edits[k]);
     end
     mcfg.mc.versions_open(0);
+    taken0 = env.rep.n_versions_taken;
     traffic_knobs(1'b0);
     send_mix(n);
     foreach (ports[k]) begin
@@ -200,6 +203,19 @@ class ita_test_multicast extends ita_test_base;
     if (mcfg.mc.check_versions(env.model.res) != 0) begin
       ita_log::error("group change: mixed copy lists");
     end
+    // Each packet's version is taken from the queues of the copies the replicator sent.
+    if (env.rep.n_versions_taken == taken0) begin
+      ita_log::error("check did not run: no packet of the group in change had its copies seen");
+    end
+    ita_log::info($sformatf(
+                  {
+                    "group change: %0d packets matched to a version by their copies' queues,",
+                    " %0d copies withdrawn, %0d rebound"
+                  },
+                  env.rep.n_versions_taken - taken0,
+                  env.rep.n_withdrawn,
+                  mcfg.mc.n_rebound
+                  ));
     mcfg.mc.versions_close(0);
     w_unicast = 40;
     w_group   = 30;
