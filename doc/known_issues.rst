@@ -129,11 +129,6 @@ The 30 one-line faults of ``dv/mutants/mutants.tsv`` and their results are in th
   not predict the bits that hardware sets in the other units' registers.
 * ``m13`` (``ita_parse_issue``, a new packet's tag taken from the packet before) survived
   ``ita_parser_tb.lab`` (seed 1); not analysed.
-* ``m15`` (``ita_rep_walk``, the copy-slot index of a list node one too high) survived
-  ``multicast`` (Lab-min, seed 1): node copies keep their order in the slots, and only a packet
-  that fills every copy slot (a group of every MAC port and the CPU port, plus a mirror copy)
-  loses a copy, which the test's random groups did not draw. A group of that size with
-  mirrored frames to it is the missing test; it was not written in this release.
 * ``m16`` (``ita_stats_bank``, the forwarded value of the operation three ahead taken as a row
   never written) survived ``counters`` (Lab-min, seed 1): the count of a row is lost only when
   the same row is updated by operations exactly three cycles apart with other rows between,
@@ -162,6 +157,7 @@ The 30 one-line faults of ``dv/mutants/mutants.tsv`` and their results are in th
   two waived). Each mutant ran on the first seed of its test only, on the RTL of this release;
   the rows were last checked to apply with ``MUTANTS_CHECK=1``. The learning and multicast
   checks added for the table ran in Lab-min only (seed 1), not in Edge-switch.
+  ``m15`` has since been killed by ``mcast_full_group``, run alone (``MUTANTS='^m15$'``).
 
 Features not built yet
 ----------------------
@@ -488,12 +484,13 @@ Multicast, flooding and mirroring: verification
   of its packet and then report it unexpected or missing. The random phases of ``multicast``
   therefore keep one copy per port and packet (groups of distinct ports, mirror destinations
   apart from the other copies, copies to the CPU port told apart by the trap header's mirror
-  flag); several copies on one port run one frame at a time (its directed phase). A packet of
-  a group in change may copy to one port in the queue of one version or of another, with the
-  same bytes: the replicator check takes the packet's version from the queues and mirror flags
-  of the copies the replicator sent and withdraws the other versions' copies from the
-  scoreboard before any copy leaves the block (an error if the scoreboard had already bound a
-  frame to one). Per-queue order between two copies of one packet on one port is not checked.
+  flag); several copies on one port run one frame at a time (its directed phase and
+  ``mcast_full_group``). A packet of a group in change may copy to one port in the queue of one
+  version or of another, with the same bytes: the replicator check takes the packet's version
+  from the queues and mirror flags of the copies the replicator sent and withdraws the other
+  versions' copies from the scoreboard before any copy leaves the block (an error if the
+  scoreboard had already bound a frame to one). Per-queue order between two copies of one
+  packet on one port is not checked.
 * A group changed under traffic is checked only when the test gives the model every version
   beforehand (``ita_mcast_model::add_version``): each packet must fit one version by the
   block's copy count and the ports of its delivered copies; node-by-node rewrites of a named
@@ -519,8 +516,10 @@ Multicast, flooding and mirroring: verification
   alone, before the exact-match engine's breadth-first insert search landed, and was not run
   there since. ``mcast_rate`` ran on the Edge-switch design before the queue manager's last
   merge.
-* No deliberate one-line fault of the design was run against the multicast tests, so that they
-  can fail is shown only by ``multicast`` failing on the design before the replicator.
+* Two deliberate one-line faults of the replicator were run against the multicast tests
+  (mutants ``m17``, killed by ``multicast``, and ``m15``, killed by ``mcast_full_group``; test
+  plan, Mutants); besides them, that the tests can fail is shown by ``multicast`` failing on
+  the design before the replicator.
 
 Buffer and queue core: tests and figures
 ----------------------------------------
@@ -572,9 +571,9 @@ Multicast, flooding and mirroring
   with ``TBL_ERR_TIMEOUT`` after it has landed.
 * The queue manager's file carries the hand-off of flood and mirror decisions and the new
   ``ita_rep_req_t`` fields (a few lines in the A and J stages, no port change).
-* The replicator is tested at the top level only (``multicast``, ``mcast_driver``,
-  ``mcast_exhaustion``, ``mcast_rate``; see the test plan and "Multicast, flooding and
-  mirroring: verification" above).
+* The replicator is tested at the top level only (``multicast``, ``mcast_full_group``,
+  ``mcast_driver``, ``mcast_exhaustion``, ``mcast_rate``; see the test plan and "Multicast,
+  flooding and mirroring: verification" above).
 * ``mcast_rate`` (Edge-switch, seed 1) was run on this design with an earlier version of the
   test and the model: ``multicast_1to8_256b_ingress_drops`` 0 (target 0),
   ``multicast_1to8_256b_copies_per_packet`` 8.000 (target 8), all 32,000 copies delivered in

@@ -603,6 +603,15 @@ has no queue; ``ita_mcast_group_delete`` leaves the prune flag open (not checked
        CPU port was refused (``DROP_BUFFER_FULL``) and its mirror copy delivered, and the
        group-change check bound the delivered copy by port alone to the member's queue; the
        check now keeps the scoreboard's binding (the test's fault, not the design's)
+   * - ``mcast_full_group`` (Lab-min)
+     - Packets that fill every copy slot: two groups of every MAC port and the CPU port
+       (random order and queues, no pruning, nonzero edit indices), one mirrored by its MAC
+       entry to the CPU port or to a MAC port, the other by ingress mirroring to the CPU port
+       or not mirrored; one frame at a time from every port in turn; every copy delivered,
+       the copy count ``NA + 1`` (6 in Lab-min) compared at the replicator probe, strict
+       counters; at least one full packet with each mirror kind
+     - passing (Lab-min, seed 1: 32 frames, 184 copies delivered, 24 packets of 6 copies,
+       16 mirrored to the CPU port and 8 to a MAC port); kills ``m15`` (Mutants)
    * - ``mcast_exhaustion`` (Lab-min)
      - Every egress port paused, long frames from every port, four in ten to a group of every
        port and the CPU port, one in ten with a tuser error on its last beat: the buffer runs
@@ -982,6 +991,9 @@ killed, 5 survived, 2 waived survivors, 2 invalid, of 30; the target fails. The 
 minutes on a machine shared with other jobs (load about 30 on 8 cores): one Lab-min top-level
 build (23 minutes), seven unit-testbench builds and 45 runs (15 baselines, 30 mutants), the
 last two the control testbench's hangs of ``m09`` and ``m29`` up to the 300 s wall-clock limit.
+``m15`` was run again alone afterwards (``MUTANTS='^m15$'``, Lab-min, seed 1; 572 s with the
+build of the copy) against ``mcast_full_group``, added for it: killed (the replicator check
+found 5 copies of a packet for which the model makes 6), the baseline passing.
 Checks added so that the table's faults are caught: ``learning`` reads ``IRQ_RAW.learn_lost``
 after every phase (no phase may lose a learn; ``m12`` was caught before that by the learn
 queue's assertion); ``multicast`` reads every group entry and list node after reset (the clear
@@ -993,8 +1005,8 @@ caught ``m01`` and ``m14`` (the seven control-unit rows were run again with it, 
 ``ita_ctrl_tb`` passes with it in both configurations on seeds 1 and 2).
 Not killed (each in the known-issues list): ``m02`` (``L3_STATUS`` from the prefix engine's
 ready input: hardware-set bits are not predicted), ``m13`` (the parser's new-packet tag taken
-from the packet before: not analysed), ``m15`` (a full group with a mirror copy is never
-drawn), ``m16`` (no test updates one statistics row three cycles apart), ``m30`` (the
+from the packet before: not analysed), ``m16`` (no test updates one statistics row three
+cycles apart), ``m30`` (the
 snapshot-valid flag forced on: the snapshot bins that ``obs_hist`` reads after reset still read
 zero, so those reads do not depend on it; not analysed further); waived: ``m22`` (harmless: the
 link_b packet's input fields reach only fields the stage drops) and ``m28`` (the walker's busy
@@ -1019,7 +1031,7 @@ m11  ``ita_obs_regs`` 183           control  ``obs_freeze`` (Lab-min)           
 m12  ``ita_em_learn_in`` 60         control  ``learning`` (Lab-min)                        killed
 m13  ``ita_parse_issue`` 118        data     ``ita_parser_tb.lab`` (Lab-min)               survived
 m14  ``ita_obs_regs`` 159           data     ``ita_ctrl_tb`` (Lab-min)                     killed
-m15  ``ita_rep_walk`` 319           data     ``multicast`` (Lab-min)                       survived
+m15  ``ita_rep_walk`` 319           data     ``mcast_full_group`` (Lab-min)                killed
 m16  ``ita_stats_bank`` 262         control  ``counters`` (Lab-min)                        survived
 m17  ``ita_rep_tables`` 68          control  ``multicast`` (Lab-min)                       killed
 m18  ``ita_ctrl_l3_regs`` 64        control  ``ita_ctrl_tb`` (Lab-min)                     killed

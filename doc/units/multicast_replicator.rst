@@ -289,8 +289,8 @@ present queue; one table access outstanding; the walk never reads past ``NL``.
 Verification status
 -------------------
 
-Written before the RTL; the model and the top-level tests (``multicast``, ``mcast_rate``,
-``mcast_exhaustion``) are written from this chapter by the verification side, and there is no
-unit testbench. ``mcast_rate`` (Edge-switch, seed 1) measured 0 ingress drops and 8.000 copies
-per packet for 1-to-8 multicast of 256-byte frames at 25G wire rate; the state of the other
-runs is in :doc:`../known_issues`.
+Written before the RTL; the model and the top-level tests (``multicast``,
+``mcast_full_group``, ``mcast_rate``, ``mcast_exhaustion``) are written from this chapter by
+the verification side, and there is no unit testbench. ``mcast_rate`` (Edge-switch, seed 1)
+measured 0 ingress drops and 8.000 copies per packet for 1-to-8 multicast of 256-byte frames
+at 25G wire rate; the state of the other runs is in :doc:`../known_issues`.

@@ -39,6 +39,7 @@ package ita_top_tests_pkg;
   `include "ita_test_mcast_rate.sv"
   `include "ita_test_mcast_exhaustion.sv"
   `include "ita_test_mcast_driver.sv"
+  `include "ita_test_mcast_full_group.sv"
   `include "ita_test_edit.sv"
   `include "ita_test_line_rate_edited.sv"
   // Observability unit.
@@ -224,6 +225,11 @@ package ita_top_tests_pkg;
         ita_test_mcast_driver t;
         if (edge_cfg) return null;
         t = new(env, 40);
+        return t;
+      end
+      "mcast_full_group": begin
+        ita_test_mcast_full_group t;
+        t = new(env, 8 * env.np);
         return t;
       end
       "mcast_exhaustion": begin
