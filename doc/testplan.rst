@@ -576,16 +576,22 @@ has no queue; ``ita_mcast_group_delete`` leaves the prune flag open (not checked
        the last and on earlier beats and runts, through ``FLOOD_ALL`` with ingress mirroring
        to a MAC port, ``FLOOD_PORT`` with mirroring to the CPU port, ``FLOOD_VLAN`` with
        several port VLANs, a group rewritten six times under traffic (each packet must take
-       exactly one version: the block's copy count and the ports of its delivered copies), and
-       a disabled port; tables read back, counters against the model, free count at its reset
-       value
-     - passing in Lab-min, seed 1, on the merged design (1,088 frames, 618 replicated, 1,515
-       copies, 247 floods, 105 mirrors, 72 empty; 541 copies refused with
-       ``DROP_BUFFER_FULL`` by the 32-entry copy-descriptor pool); seeds 1 and 2 passed in
-       ``make test`` after two test fixes (a hand-off seen before the first reset; a group copy
-       beside the mirror copy on mirrored port 1); Edge-switch, seed 1: passing (run alone,
-       ``make test`` runs Lab-min only); since the exact-match search landed seed 1 fails
-       (``known-fail``, :doc:`known_issues`), seed 2 passes
+       exactly one version: the queues and mirror flags of the copies the replicator sent, its
+       copy count and the ports of its delivered copies; the copies of the versions not sent
+       are withdrawn from the scoreboard), and a disabled port; tables read back, counters
+       against the model, free count at its reset value
+     - passing in Lab-min, seeds 1, 2 and 3 (``dv/top/ita_top_run.sh``; seed 1: 1,088 frames,
+       595 replicated, 1,394 copies, 223 floods, 99 mirrors, 88 empty, 391 copies refused
+       with ``DROP_BUFFER_FULL`` by the 32-entry copy-descriptor pool; in the group change 11
+       packets matched to a version by their copies' queues, 116 copies of other versions
+       withdrawn); Edge-switch, seed 1: passed run alone before the exact-match search landed
+       (``make test`` runs Lab-min only). After that change seed 1 had failed on a scoreboard
+       fault: in the group change a packet's copy to port 3 queue 1 (the version the
+       replicator sent) was bound to another version's copy to port 3 queue 0 with the same
+       bytes, passing over an older flood copy of that queue, which then came unexpected; the
+       replicator probe now records each copy's queue, and the versions not sent are withdrawn
+       (the test's fault, not the design's). Earlier test fixes: a hand-off seen before the
+       first reset; a group copy beside the mirror copy on mirrored port 1
    * - ``mcast_driver`` (Lab-min)
      - The same through the software driver over DPI-C: ``ita_mcast_init``,
        ``ita_mcast_group_create``, ``ita_mcast_member_add``, ``ita_mcast_member_remove`` and
@@ -593,19 +599,28 @@ has no queue; ``ita_mcast_group_delete`` leaves the prune flag open (not checked
        ``ita_mcast_group_read``; ``ita_mac_insert_action``, ``ita_flood_config``,
        ``ita_flood_group_set``, ``ita_mirror_config``; members removed and added under
        traffic; a deleted group's frames end as ``DROP_MCAST_EMPTY``
-     - passing (Lab-min, seed 1: 24 driver calls, 453 register accesses, 260 replicated, 10
-       empty). It had failed since the packet editor was merged: a group's member copy to the
+     - passing (Lab-min, seed 1: 24 driver calls, 453 register accesses, 247 replicated, 12
+       empty; with the version check by the copies' queues). It had failed since the packet editor was merged: a group's member copy to the
        CPU port was refused (``DROP_BUFFER_FULL``) and its mirror copy delivered, and the
        group-change check bound the delivered copy by port alone to the member's queue; the
        check now keeps the scoreboard's binding (the test's fault, not the design's)
+   * - ``mcast_full_group`` (Lab-min)
+     - Packets that fill every copy slot: two groups of every MAC port and the CPU port
+       (random order and queues, no pruning, nonzero edit indices), one mirrored by its MAC
+       entry to the CPU port or to a MAC port, the other by ingress mirroring to the CPU port
+       or not mirrored; one frame at a time from every port in turn; every copy delivered,
+       the copy count ``NA + 1`` (6 in Lab-min) compared at the replicator probe, strict
+       counters; at least one full packet with each mirror kind
+     - passing (Lab-min, seed 1: 32 frames, 184 copies delivered, 24 packets of 6 copies,
+       16 mirrored to the CPU port and 8 to a MAC port); kills ``m15`` (Mutants)
    * - ``mcast_exhaustion`` (Lab-min)
      - Every egress port paused, long frames from every port, four in ten to a group of every
        port and the CPU port, one in ten with a tuser error on its last beat: the buffer runs
        out (``DROP_BUFFER_FULL`` and ``DROP_ABORT_EXHAUSTED`` required, and group frames
        dropped at the join); errored group frames make no hand-off and no copy; two rounds,
        free count at its reset value after each; unpaused group traffic afterwards without loss
-     - passing (Lab-min, seed 1, merged design: 12 ``DROP_BUFFER_FULL``, 12
-       ``DROP_ABORT_EXHAUSTED``, 6 group frames dropped at the join)
+     - passing (Lab-min, seed 1: 8 ``DROP_BUFFER_FULL``, 6 ``DROP_ABORT_EXHAUSTED``, 4 group
+       frames dropped at the join)
    * - ``mcast_rate`` (Edge-switch; ``make perf``)
      - 4,000 frames of 256 bytes from port 0 at exact 25G wire pacing to a group of eight
        nodes, one per MAC port; strict counters. Figures
@@ -979,6 +994,9 @@ killed, 5 survived, 2 waived survivors, 2 invalid, of 30; the target fails. The 
 minutes on a machine shared with other jobs (load about 30 on 8 cores): one Lab-min top-level
 build (23 minutes), seven unit-testbench builds and 45 runs (15 baselines, 30 mutants), the
 last two the control testbench's hangs of ``m09`` and ``m29`` up to the 300 s wall-clock limit.
+``m15`` was run again alone afterwards (``MUTANTS='^m15$'``, Lab-min, seed 1; 572 s with the
+build of the copy) against ``mcast_full_group``, added for it: killed (the replicator check
+found 5 copies of a packet for which the model makes 6), the baseline passing.
 Checks added so that the table's faults are caught: ``learning`` reads ``IRQ_RAW.learn_lost``
 after every phase (no phase may lose a learn; ``m12`` was caught before that by the learn
 queue's assertion); ``multicast`` reads every group entry and list node after reset (the clear
@@ -1004,13 +1022,13 @@ value never reaches a parse result (a 16-byte word never holds a whole 60-byte m
 only a packet whose parse bytes end in its first word takes its result from that word; the Lab-min
 bench does check the tag of every result, shared words included). The whole control test also has a
 cycle watchdog (500,000 control cycles; the passing runs take 102,000 to 113,000). Not killed (each
-in the known-issues list): ``m15`` (a full group with a mirror copy is never drawn), ``m16`` (no
+in the known-issues list): ``m16`` (no
 test updates one statistics row three cycles apart), ``m30`` (the snapshot-valid flag forced on:
 the snapshot bins that ``obs_hist`` reads after reset still read zero, so those reads do not depend
 on it; not analysed further); waived: ``m22`` (harmless: the link_b packet's input fields reach
 only fields the stage drops) and ``m28`` (the walker's busy flag without its drop queue: no test
-reaches the one- or two-cycle window). With the rerun the table stands at 25 killed, 3 survived and
-2 waived survivors; the full table was not run again.
+reaches the one- or two-cycle window). With the reruns of
+the control, parser and multicast rows the table stands at 26 killed, 2 survived and 2 waived survivors; the full table was not run again.
 
 ===  =============================  =======  ============================================  ========
 Id   Module, line                   Kind     Test (configuration)                          Result
@@ -1029,7 +1047,7 @@ m11  ``ita_obs_regs`` 183           control  ``obs_freeze`` (Lab-min)           
 m12  ``ita_em_learn_in`` 60         control  ``learning`` (Lab-min)                        killed
 m13  ``ita_parse_issue`` 118        data     ``ita_parser_tb.edge`` (Edge-switch)          killed
 m14  ``ita_obs_regs`` 159           data     ``ita_ctrl_tb`` (Lab-min)                     killed
-m15  ``ita_rep_walk`` 319           data     ``multicast`` (Lab-min)                       survived
+m15  ``ita_rep_walk`` 319           data     ``mcast_full_group`` (Lab-min)                killed
 m16  ``ita_stats_bank`` 262         control  ``counters`` (Lab-min)                        survived
 m17  ``ita_rep_tables`` 68          control  ``multicast`` (Lab-min)                       killed
 m18  ``ita_ctrl_l3_regs`` 64        control  ``ita_ctrl_tb`` (Lab-min)                     killed
