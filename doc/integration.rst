@@ -56,6 +56,7 @@ the ``read_slang`` front end, SymbiYosys with Yices, Verible (``verible-verilog-
 GCC for the software check, and Python 3 with ``venv``; ``.ci/run`` installs scapy 2.8.0 and
 the PeakRDL packages named in ``sw/Makefile`` into ``.venv``. ``make synth`` and ``make pnr``
 also need the OpenROAD flow with its ASAP7 platform (``FLOW_HOME``, default ``/opt/orfs/flow``).
+GTKWave (``gtkwave``, ``fst2vcd``) reads the waveforms of ``WAVES=1`` (Simulation runs).
 
 Sign-off: place and route
 -------------------------
@@ -243,8 +244,38 @@ reads both files back and fails unless there is one record per input frame, in o
 with a model mismatch, and (``"check": "exact"``) every counter equal to the model's.
 
 Waveforms: ``make sim WAVES=1 [WAVE_FROM=<core cycle>] [WAVE_CYCLES=<n>]`` builds the testbench
-with Verilator's FST tracing (in its own build directory) and writes ``build/sim/waves.fst`` for
-the core cycles ``WAVE_FROM`` (default 0) to ``WAVE_FROM + WAVE_CYCLES`` (default 20,000). One
-test of the suite alone with waves: ``make test TESTS=<name> WAVES=1`` (top-level tests; each
-run writes ``build/tests/runs/<n>.fst``). Open the file in a waveform viewer such as GTKWave
-(``gtkwave build/sim/waves.fst``).
+with Verilator's FST tracing (in its own build directory, ``build/dv_top_<edge|lab>_waves``,
+kept between runs) and writes ``build/sim/waves.fst`` of the core cycles ``WAVE_FROM``
+(default 0) to ``WAVE_FROM + WAVE_CYCLES`` (default 20,000), so that a long run stays small:
+the file's first time stamp is the core-clock edge that starts cycle ``WAVE_FROM``, its last
+the edge that starts cycle ``WAVE_FROM + WAVE_CYCLES`` (or the end of the run, if sooner). Time
+is in picoseconds (a core cycle is 1,600 ps); the hierarchy starts at ``ita_tb_top``, the
+block is its instance ``dut``.
+
+One test alone with waves: ``make test TESTS='^<name>$' WAVES=1 CONFIG=<edge_switch|lab_min>
+[WAVE_FROM=<n>] [WAVE_CYCLES=<n>]`` (top-level tests; ``CONFIG`` on the command line runs the
+top-level tests in that configuration only, so that only one testbench is built with
+tracing). Every run of the test (one per seed of its line in ``dv/tests.list``) writes
+``build/tests/runs/<n>.fst``, named at the end of its result line, for example
+``make test TESTS='^random_unicast$' WAVES=1 CONFIG=lab_min``. The suite's build directory is
+made anew by every ``make test``, so each such call builds the tracing testbench again.
+
+Open the file in a waveform viewer such as GTKWave: ``gtkwave build/sim/waves.fst`` (or the
+path of the result line); ``fst2vcd`` from the same package converts it to VCD for other tools.
+
+Verilator ignores ``$dumpoff`` and ``$dumpon`` (its manual, "Input Languages", "Language
+Keyword Limitations"), so the window is kept by the trace object itself: the build with
+tracing runs the testbench's own simulation loop (``dv/top/ita_tb_main.cpp``) instead of
+Verilator's ``--main``; ``ita_tb_top`` calls it through DPI-C at the window's edges to open the
+FST file and to close it, and the loop writes every time step in between. The file is also
+closed when the run ends before the window does: at ``$finish``, at a failing test's exit and
+at the run's CPU-time or wall-clock limit (the verdict stays that of the limit). The build
+without tracing keeps Verilator's ``--main`` and has no trace code.
+
+Run here, in Lab-min: ``make sim WAVES=1 CONFIG=lab_min WAVE_FROM=20000 WAVE_CYCLES=2000``
+(test ``sim``, about 115,000 core cycles) wrote 5.6 MB, time stamps 31,999,200 ps to
+35,199,200 ps (the edges that start cycles 20,000 and 22,000; 17,761 time steps, read back
+with ``fst2vcd``); ``make test TESTS='^random_unicast$' WAVES=1 CONFIG=lab_min WAVE_FROM=10000
+WAVE_CYCLES=3000`` passed both seeds and wrote two files of 0.67 and 0.68 MB, 15,999,200 ps to
+20,799,200 ps. A run ended by a failing test, by its CPU-time limit and by its wall-clock
+limit each left a file that ``fst2vcd`` reads.

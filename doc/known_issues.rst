@@ -111,12 +111,9 @@ Simulation runs (make sim)
   indices of one configuration.
 * Routed traffic of a scenario (``"routed"``) draws IP frames of the test's mixes with TTL 64;
   TTL traps and router-address traps are not drawn (the ``routing`` test covers them).
-* ``make sim WAVES=1`` (run once, Lab-min, ``WAVE_FROM=20000 WAVE_CYCLES=2000``): the tracing
-  build and the run pass and ``waves.fst`` opens (read back with ``fst2vcd``), but the window's
-  end is not applied: the file starts at core cycle 20,000 and holds every change to the end
-  of the run (51 MB; 18,319 time steps inside the window, 837,246 after it). The testbench ends
-  the window with ``$dumpoff``, which the Verilator build here does not honour; the window's
-  end is to be set through the trace object instead. ``make test WAVES=1`` was not run.
+* The waveform window (``WAVES=1``, integration chapter, "Simulation runs") was run in
+  Lab-min only; the Edge-switch testbench with tracing was not built, so its build time and
+  memory and the size of its files are not known.
 
 Deliberate test bugs (``make mutants``)
 ---------------------------------------

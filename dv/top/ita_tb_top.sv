@@ -53,7 +53,11 @@ module ita_tb_top;
 `ifdef ITA_WAVES
   // Waveforms of a build with tracing (make sim WAVES=1, make test WAVES=1): an FST file
   // (+WAVES=<file>) of the core-cycle window from +WAVE_FROM (default 0) for +WAVE_CYCLES
-  // (default 20,000) cycles, so that a long run stays small.
+  // (default 20,000) cycles, so that a long run stays small. Verilator ignores $dumpoff, so
+  // the window is opened and closed through the trace object of the simulation loop
+  // (dv/top/ita_tb_main.cpp).
+  import "DPI-C" function void ita_wave_open(input string file);
+  import "DPI-C" function void ita_wave_close();
   initial begin
     string  wave_file;
     longint wave_from;
@@ -62,13 +66,11 @@ module ita_tb_top;
     if (!$value$plusargs("WAVE_FROM=%d", wave_from)) wave_from = 0;
     if (!$value$plusargs("WAVE_CYCLES=%d", wave_cycles)) wave_cycles = 20000;
     wait (core_cycle >= wave_from);
-    $dumpfile(wave_file);
-    $dumpvars(0, ita_tb_top);
+    ita_wave_open(wave_file);
     $display("waves: core cycles %0d to %0d into %s", wave_from, wave_from + wave_cycles,
              wave_file);
     wait (core_cycle >= wave_from + wave_cycles);
-    $dumpoff;
-    $dumpflush;
+    ita_wave_close();
   end
 `endif
   initial begin

@@ -3,7 +3,8 @@
 # +TEST= plusarg of this binary. A binary built from unchanged sources is kept. The software
 # driver (sw/ita_driver.c) is linked in with its DPI-C glue (dv/top/ita_sw_dpi.c).
 # Usage: ita_top_build.sh <edge|lab> <build dir> [jobs]; ITA_WAVES=1 builds with FST tracing
-# (+define+ITA_WAVES, see ita_tb_top).
+# (+define+ITA_WAVES, see ita_tb_top) and the simulation loop of dv/top/ita_tb_main.cpp, which
+# writes the waveform's window, instead of Verilator's --main.
 # The generated C++ is split into <jobs> groups (--output-groups), its functions at 1,000
 # statements (the compiler's time grows faster than a function's size), and compiled by make
 # with <jobs> jobs, or, when MAKEFLAGS names a jobserver (dv/run_tests.sh), with the
@@ -31,25 +32,29 @@ cd "$root"
 # Nothing to do when no source changed since the last successful build started (the stamp
 # file has that build's start time and its options).
 stamp="$out/build.stamp"
-waves=()
-[ "${ITA_WAVES:-0}" = 1 ] && waves=(--trace-fst --trace-structs +define+ITA_WAVES)
+# Without tracing the simulation loop is Verilator's --main; with it (ITA_WAVES=1), the loop of
+# ita_tb_main.cpp, which also ends a failing test (ita_tb_exit) with the waveform closed.
+waves=(--main dv/env/ita_tb_exit.c)
+[ "${ITA_WAVES:-0}" = 1 ] \
+  && waves=(--trace-fst --trace-structs +define+ITA_WAVES dv/top/ita_tb_main.cpp)
 # ITA_COVERAGE=1 (make coverage) adds line and branch coverage of the RTL.
 [ "${ITA_COVERAGE:-0}" = 1 ] && waves+=(--coverage-line)
 opt="${ITA_TOP_OPT:--O1}"
 options="cfg=$sel table=${table[*]:-none} waves=${ITA_WAVES:-0} cov=${ITA_COVERAGE:-0} opt=$opt"
 if [ -x "$out/sim" ] && [ -f "$stamp" ] && [ "$(cat "$stamp")" = "$options" ] \
    && [ -z "$(find rtl dv/env dv/agents dv/model dv/top dv/tests/cases sw -newer "$stamp" \
-        \( -name '*.sv' -o -name '*.svh' -o -name '*.f' -o -name '*.c' -o -name '*.h' \) \
+        \( -name '*.sv' -o -name '*.svh' -o -name '*.f' -o -name '*.c' -o -name '*.cpp' \
+        -o -name '*.h' \) \
         2> /dev/null \
         | head -1)" ]; then
   exit 0
 fi
 rm -f "$stamp"
 echo "$options" > "$out/build.start"
-"${VERILATOR:-/usr/local/bin/verilator}" --cc --exe --main --timing --assert --coverage-user -O2 \
+"${VERILATOR:-/usr/local/bin/verilator}" --cc --exe --timing --assert --coverage-user -O2 \
   -Wno-fatal -Wno-lint -Wno-style --output-groups "$jobs" --output-split-cfuncs 1000 \
   --top-module ita_tb_top +define+ITA_TB_CONFIG=$sel "${waves[@]}" \
-  "${table[@]}" -f dv/top/ita_top.f dv/env/ita_tb_exit.c dv/env/ita_tb_wall.c \
+  "${table[@]}" -f dv/top/ita_top.f dv/env/ita_tb_wall.c \
   dv/top/ita_sw_dpi.c sw/ita_driver.c \
   -Mdir "$out" -o sim > "$out/build.log" 2>&1 || {
     tail -40 "$out/build.log" >&2
