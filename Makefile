@@ -57,7 +57,8 @@ help:
 	@echo "               ($(CONFIGS)), behavioural and with the ASAP7 macro models; the"
 	@echo "               software driver build and the generated register files (sw/)"
 	@echo "make test      build and run every test of dv/tests.list in parallel (TESTS=<regex>,"
-	@echo "               JOBS=<n>); see the comment at the top of dv/tests.list"
+	@echo "               JOBS=<n>, CONFIG=<c>: top-level tests in configuration c only);"
+	@echo "               see the comment at the top of dv/tests.list"
 	@echo "make elab      Yosys reads the design: no latch, loop, undriven or multi-driven net"
 	@echo "make formal    SymbiYosys proofs: every task of dv/formal/*.sby"
 	@echo "make format    rewrite FILES (default: every rtl/ and dv/ .sv file) with Verible"
@@ -66,7 +67,7 @@ help:
 	@echo "               or SCENARIO=<file.json> (set-up through the driver, see the"
 	@echo "               integration chapter); CONFIG=lab_min runs Lab-min"
 	@echo "               WAVES=1 [WAVE_FROM=<cycle>] [WAVE_CYCLES=<n>] writes an FST waveform"
-	@echo "               (also on make test TESTS=<one top-level test>)"
+	@echo "               (also on make test TESTS=<one top-level test> [CONFIG=<c>])"
 	@echo "make clean     remove $(BUILD)/"
 	@echo "make synth     synthesis and slow-corner timing of CONFIG with the OpenROAD flow;"
 	@echo "               UNIT=<module> times one unit alone"
@@ -157,8 +158,12 @@ format:
 
 JOBS ?= $(shell nproc)
 
+# CONFIG on the command line runs the top-level tests in that configuration only.
+TEST_CONFIG := $(strip $(if $(filter command line,$(origin CONFIG)),\
+  $(if $(filter lab_min,$(CONFIG)),lab,edge)))
 test:
-	@BUILD=$(BUILD) VERILATOR=$(VERILATOR) JOBS=$(JOBS) bash dv/run_tests.sh '$(TESTS)'
+	@BUILD=$(BUILD) VERILATOR=$(VERILATOR) JOBS=$(JOBS) ITA_TOP_CONFIG=$(TEST_CONFIG) \
+	  bash dv/run_tests.sh '$(TESTS)'
 
 # ----------------------------------------------------------------------------------------------
 # elab: RAM wrappers in macro mode (as synthesis sees them); the macros are black boxes read

@@ -9,10 +9,11 @@
 # Usage: dv/run_tests.sh [name regex]   Environment: BUILD (default build), JOBS (default
 # nproc), VERILATOR, ITA_UNIT_TIMEOUT / ITA_TOP_TIMEOUT (limit of a run, default 300 / 600 s:
 # CPU seconds of each of its processes, and four times as many of wall-clock time),
-# WAVES=1 (top-level tests: built with tracing, each run writes build/tests/runs/<n>.fst of the
-# core cycles WAVE_FROM to WAVE_FROM + WAVE_CYCLES, default 0 and 20,000), ITA_UNIT_OPT /
-# ITA_TOP_OPT (C++ optimization of the fast-path code of the unit and top-level testbenches,
-# default -O1).
+# ITA_TOP_CONFIG (edge or lab: the top-level tests in that configuration only), WAVES=1
+# (top-level tests: built with tracing, each run writes build/tests/runs/<n>.fst of the core
+# cycles WAVE_FROM to WAVE_FROM + WAVE_CYCLES, default 0 and 20,000, and names it in its
+# result line), ITA_UNIT_OPT / ITA_TOP_OPT (C++ optimization of the fast-path code of the unit
+# and top-level testbenches, default -O1).
 # Every build and run is timed (wall clock and CPU) in <build>/tests/times.txt; the summary
 # prints the sums and the longest chain of a build and a run of its testbench.
 set -uo pipefail
@@ -119,6 +120,7 @@ while IFS= read -r line || [ -n "$line" ]; do
           continue
           ;;
       esac
+      [ -n "${ITA_TOP_CONFIG:-}" ] && [ "$cfg" != "$ITA_TOP_CONFIG" ] && continue
     else
       mode="${cfg%%:*}"
       case "$mode" in
@@ -317,6 +319,7 @@ run_one() {
     "$(($(date +%s) - start))")
   [ -n "$detail" ] && line+=": $detail"
   [ "$status" = XFAIL ] && line+=" (known fail: $xfail)"
+  [ "$kind" = top ] && [ "${WAVES:-0}" = 1 ] && line+=" (waveform ${log%.log}.fst)"
   echo "$line" > "$out/results/$n"
   echo "$line"
 }

@@ -51,9 +51,15 @@ Lab-min scenarios: `make sim CONFIG=lab_min SCENARIO=dv/tests/cases/scenario_rou
 Both write each egress port's frames to `<dir>/egress_port<n>.pcap` and one JSON record per
 input frame, in input order and taken from the block's own parse result and decision (with
 every copy's port, queue and latency), to `<dir>/decisions.jsonl`; a scenario also writes
-`counters.json`, the block's counters beside the model's. `WAVES=1` writes an FST waveform from a
-chosen core cycle (also `make test TESTS=<one test> WAVES=1`; see the integration chapter,
-"Simulation runs"; the window's end is not applied yet, see the known issues). `make perf` runs the performance tests, `make synth` synthesizes and
+`counters.json`, the block's counters beside the model's. `WAVES=1` writes an FST waveform of a
+window of core cycles, `WAVE_FROM` (default 0) to `WAVE_FROM + WAVE_CYCLES` (default 20,000):
+`make sim WAVES=1` to `build/sim/waves.fst`. One test alone with waves, in one configuration:
+
+    make test TESTS='^random_unicast$' CONFIG=lab_min WAVES=1 WAVE_FROM=10000 WAVE_CYCLES=3000
+    gtkwave build/tests/runs/0.fst    # each run's file is named at the end of its result line
+
+The integration chapter ("Simulation runs") has the details.
+`make perf` runs the performance tests, `make synth` synthesizes and
 times a configuration (`CONFIG=edge_switch` or `lab_min`) or one unit alone (`UNIT=<module>`),
 `make pnr` places and routes Lab-min or one unit of it (`UNIT=<module>`) and checks the
 layout, `make coverage` runs the suite with line and branch coverage. `make help` lists every target.
