@@ -3,9 +3,10 @@
 // Verilator ignores $dumpoff and $dumpon, so the window of the waveform is kept here: the
 // testbench calls ita_wave_open() when the window starts and ita_wave_close() when it ends
 // (ita_tb_top), and every time step in between is written to the FST file after its eval().
-// The file is closed, so that it can be read, however the run ends: at the window's end, at
-// $finish, at a failing test's exit (ita_tb_exit, here instead of dv/env/ita_tb_exit.c) and
-// at the run's time limits (SIGXCPU from the CPU-time limit, SIGTERM from the wall-clock one).
+// The file is closed, so that it can be read, at the window's end and when the run ends
+// before it: at $finish, at a failing test's exit (ita_tb_exit, here instead of
+// dv/env/ita_tb_exit.c) and at the run's time limits (SIGXCPU from the CPU-time limit,
+// SIGTERM from the wall-clock one).
 #include <csignal>
 #include <cstdio>
 #include <memory>
