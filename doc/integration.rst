@@ -272,10 +272,15 @@ closed when the run ends before the window does: at ``$finish``, at a failing te
 at the run's CPU-time or wall-clock limit (the verdict stays that of the limit). The build
 without tracing keeps Verilator's ``--main`` and has no trace code.
 
-Run here, in Lab-min: ``make sim WAVES=1 CONFIG=lab_min WAVE_FROM=20000 WAVE_CYCLES=2000``
-(test ``sim``, about 115,000 core cycles) wrote 5.6 MB, time stamps 31,999,200 ps to
-35,199,200 ps (the edges that start cycles 20,000 and 22,000; 17,761 time steps, read back
-with ``fst2vcd``); ``make test TESTS='^random_unicast$' WAVES=1 CONFIG=lab_min WAVE_FROM=10000
-WAVE_CYCLES=3000`` passed both seeds and wrote two files of 0.67 and 0.68 MB, 15,999,200 ps to
-20,799,200 ps. A run ended by a failing test, by its CPU-time limit and by its wall-clock
-limit each left a file that ``fst2vcd`` reads.
+Run here: ``make sim WAVES=1 CONFIG=lab_min WAVE_FROM=20000 WAVE_CYCLES=2000`` (Lab-min, test
+``sim``, about 115,000 core cycles) wrote 5.6 MB, time stamps 31,999,200 ps to 35,199,200 ps
+(the edges that start cycles 20,000 and 22,000; 17,761 time steps, read back with ``fst2vcd``);
+``make test TESTS='^random_unicast$' WAVES=1 CONFIG=lab_min WAVE_FROM=10000 WAVE_CYCLES=3000``
+passed both seeds and wrote two files of 0.67 and 0.68 MB, 15,999,200 ps to 20,799,200 ps. In
+Edge-switch the testbench with tracing built in 7.6 minutes on a loaded machine (480 s of CPU;
+``ITA_WAVES=1 dv/top/ita_top_build.sh edge`` with two jobs, the build of ``make sim WAVES=1``,
+which gives it four) and its test ``sim`` (run by ``dv/top/ita_top_run.sh`` with the plusargs of
+``make sim WAVES=1``) passed with windows of 2,000 cycles from cycle 20,000 (0.76 MB, before the
+traffic starts) and from cycle 30,000 (8.6 MB, time stamps 47,999,200 ps to 51,199,200 ps). A
+run ended by a failing test, by its CPU-time limit and by its wall-clock limit each left a file
+that ``fst2vcd`` reads (Lab-min).

@@ -111,9 +111,10 @@ Simulation runs (make sim)
   indices of one configuration.
 * Routed traffic of a scenario (``"routed"``) draws IP frames of the test's mixes with TTL 64;
   TTL traps and router-address traps are not drawn (the ``routing`` test covers them).
-* The waveform window (``WAVES=1``, integration chapter, "Simulation runs") was run in
-  Lab-min only; the Edge-switch testbench with tracing was not built, so its build time and
-  memory and the size of its files are not known.
+* The waveform window (``WAVES=1``, integration chapter, "Simulation runs"): ``make test
+  WAVES=1`` was run in Lab-min only (``random_unicast``); in Edge-switch only the test ``sim``
+  was run on the tracing build. ``make test WAVES=1`` builds the tracing testbench anew at
+  every call (the suite's build directory is made anew); ``make sim WAVES=1`` keeps its own.
 
 Deliberate test bugs (``make mutants``)
 ---------------------------------------
