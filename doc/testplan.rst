@@ -1033,7 +1033,7 @@ the control, parser and multicast rows the table stands at 26 killed, 2 survived
 ===  =============================  =======  ============================================  ========
 Id   Module, line                   Kind     Test (configuration)                          Result
 ===  =============================  =======  ============================================  ========
-m01  ``ita_ctrl_regfile`` 765       data     ``ita_ctrl_tb`` (Lab-min)                     killed
+m01  ``ita_ctrl_regfile`` 546       data     ``ita_ctrl_tb`` (Lab-min)                     killed
 m02  ``ita_ctrl_l3_regs`` 83        data     ``ita_ctrl_tb`` (Lab-min)                     killed
 m03  ``ita_stats_bank`` 366         data     ``counters`` (Lab-min)                        killed
 m04  ``ita_fifo_sync`` 194          control  ``ita_fifo_sync_tb.ram_beh`` (depth 16, RAM)  killed
@@ -1059,7 +1059,7 @@ m23  ``ita_lpm_pkg`` 105            data     ``ita_lpm_tb`` (Lab-min)           
 m24  ``ita_egress_reader`` 234      data     ``random_unicast`` (Lab-min)                  killed
 m25  ``ita_res_pkg`` 121            data     ``routing`` (Lab-min)                         killed
 m26  ``ita_parse_result_queue`` 54  control  ``ita_parser_tb.lab`` (Lab-min)               killed
-m27  ``ita_ctrl_regfile`` 340       control  ``ita_ctrl_tb`` (Lab-min)                     killed
+m27  ``ita_ctrl_regfile`` 270       control  ``ita_ctrl_tb`` (Lab-min)                     killed
 m28  ``ita_buffer_walker`` 231      control  ``ita_bufq_chain_tb`` (Lab-min)               waived
 m29  ``ita_ctrl_tbl_regs`` 161       control  ``ita_ctrl_tb`` (Lab-min)                     killed
 m30  ``ita_stats_counters`` 316     control  ``obs_hist`` (Lab-min)                        survived
