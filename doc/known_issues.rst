@@ -134,16 +134,6 @@ The 30 one-line faults of ``dv/mutants/mutants.tsv`` and their results are in th
   that fills every copy slot (a group of every MAC port and the CPU port, plus a mirror copy)
   loses a copy, which the test's random groups did not draw. A group of that size with
   mirrored frames to it is the missing test; it was not written in this release.
-* ``m16`` (``ita_stats_bank``, the forwarded value of the operation three ahead taken as a row
-  never written) survived ``counters`` (Lab-min, seed 1): the count of a row is lost only when
-  the same row is updated by operations exactly three cycles apart with other rows between,
-  which random traffic at the top level did not produce. No test drives that forwarding case;
-  the statistics bank has no testbench of its own.
-* ``m30`` (``ita_stats_counters``, the snapshot-valid flag forced on) survived ``obs_hist``
-  (Lab-min, seed 1): the test's read of every snapshot bin after reset, which the observability
-  chapter requires to be zero before the first snapshot, still reads zero with the fault, so
-  those reads do not depend on the flag. A case where they would (a snapshot read after a core
-  reset that follows a snapshot) is not tested; not analysed further.
 * ``m28`` (``ita_buffer_walker``, its busy flag without the drop queue) survived
   ``ita_bufq_chain_tb`` (Lab-min, seed 1) and is waived: with the fault, exhaustion of a later
   cell is declared in the one or two cycles in which a drop-queue job waits for an idle walker,
@@ -158,8 +148,10 @@ The 30 one-line faults of ``dv/mutants/mutants.tsv`` and their results are in th
   (``ita_ctrl_regfile``, the table command's go flag always set) make ``ita_ctrl_tb`` hang: its
   simulation time limit (50 ms) comes after the 300 s wall-clock limit of the run, which is no
   kill, so both rows are reported invalid.
-* ``make mutants`` therefore fails in this release (5 survivors and 2 invalid rows besides the
-  two waived). Each mutant ran on the first seed of its test only, on the RTL of this release;
+* ``make mutants`` therefore fails in this release (3 survivors and 2 invalid rows besides the
+  two waived; ``m16`` and ``m30``, survivors of the full run, are killed by ``ita_stats_tb``,
+  run alone with ``MUTANTS='^m(16|30)$'``). Each mutant ran on the first seed of its test
+  only, on the RTL of this release;
   the rows were last checked to apply with ``MUTANTS_CHECK=1``. The learning and multicast
   checks added for the table ran in Lab-min only (seed 1), not in Edge-switch.
 
@@ -177,9 +169,10 @@ Features not built yet
   as a second pass beside ``make test`` about 20,100 s, some 2,500 s, outside it. These are
   estimates from the figures under "CI time"; ``make coverage`` was not run in ``.ci/run``.
 * The unit-bench package (``ita_ub_pkg``: verdict, errors, seed, time limit, clock)
-  serves the buffer, queue, parser and control benches only; their resets and stall watchdogs
-  stay in each bench, and the other unit benches (common cells, ingress, exact match, prefix match,
-  scheduler, buffer reference count and chain) keep their own harness.
+  serves the buffer, queue, parser, control and statistics benches only; their resets and
+  stall watchdogs stay in each bench, and the other unit benches (common cells, ingress,
+  exact match, prefix match, scheduler, buffer reference count and chain) keep their own
+  harness.
 
 Packet editor
 -------------
@@ -407,9 +400,19 @@ Weaknesses of the design
 Verification gaps
 -----------------
 
-* No unit testbench for the action resolver, the egress dispatcher or the statistics counters
-  (the ingress aggregator has ``ita_ingress_tb``): they are tested through the top-level tests (and, for the control
+* No unit testbench for the action resolver or the egress dispatcher (the ingress aggregator
+  has ``ita_ingress_tb``): they are tested through the top-level tests (and, for the control
   unit, ``ita_ctrl_tb``).
+* The statistics counters' unit testbench (``ita_stats_tb``) does not cover: a carry of a frame
+  counter past 2^32; a source presenting an event in every cycle for longer than the
+  table-access timeout (a live read of its bank waits that long, as the statistics chapter
+  says); events naming a port or queue that does not exist (an RTL assertion, never driven);
+  the counter freeze (gated in the observability unit, outside the bench: ``obs_freeze``); a
+  ``HIST_CFG`` change while dequeues are being binned (the bench changes it between
+  dequeues only); a table request in the cycle of the previous response (the observability
+  table port's assertion forbids it; the bench leaves one cycle). A live read is checked
+  against every value its rows took between its request and its response, exactly only when
+  they took one value (about 40 % of the live reads of a run).
 * The reference model does not predict buffer admission or queue occupancy: drops whose
   occurrence depends on timing are accounted (the scoreboard marks a frame missing only in
   order, and the counters of those reasons must add up to the missing frames); the strict
@@ -650,6 +653,16 @@ Observability unit
 * A trace of the capture trigger frame whose stored record passed before the trigger
   recognises its dequeue by queue, ingress port and frame length only; another frame with the
   same three dequeued first is taken for it.
+* A snapshot's histogram bins and its queue dequeue counters are not of the same dequeues:
+  with the go in cycle ``g`` the bins hold the dequeue responses before ``g - 2`` (three
+  binning stages) and the dequeue counters the statistics events before ``g``, which the queue
+  manager presents one cycle after the dequeue response, so the responses before ``g - 1``. A
+  response in cycle ``g - 2`` is in the counters and not in the bins: the sum of a queue's
+  snapshot bins can be one copy short of its snapshot dequeue count (found by reasoning; the
+  observability chapter now states the bins' snapshot point; no test compares the two).
+* The histogram's binning stages take ``HIST_CFG.base`` one cycle after the dequeue response
+  and ``shift`` two cycles after it: a dequeue in the cycle two before a change of
+  ``HIST_CFG`` is binned with the old base and the new shift (found by reasoning; not tested).
 * The capture records frames at the resolver's output; drops decided later (admission, buffer
   exhaustion, aborts) are not in the capture record's decision fields.
 * The header staging has 128 rows (Edge-switch) and 64 (Lab-min) indexed by the packet tag;
@@ -675,8 +688,9 @@ Observability unit
 Observability verification
 --------------------------
 
-* Not exercised by a test: ``TBL_ERR_BUSY`` for a snapshot read (``TBL_SNAPSHOT``, snapshot bins
-  of ``TBL_HIST``) and the SLVERR of ``SNAP_CTRL.go`` while a snapshot runs (the window is a few
+* Not exercised by a top-level test: ``TBL_ERR_BUSY`` for a snapshot read (``TBL_SNAPSHOT``,
+  snapshot bins of ``TBL_HIST``; both refusals are tested in the unit testbench
+  ``ita_stats_tb``) and the SLVERR of ``SNAP_CTRL.go`` while a snapshot runs (the window is a few
   hundred core cycles and the AXI4-Lite agent cannot place an access in it reliably); trace
   verdicts 3 (aborted by the buffer: a CPU injection carries no tuser error, and a trigger frame
   with one ends with verdict 2) and 4 (not transmitted within ``TRACE_TIMEOUT``); the trace of a

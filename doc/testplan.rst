@@ -988,9 +988,7 @@ caught ``m01`` and ``m14`` (the seven control-unit rows were run again with it, 
 Not killed (each in the known-issues list): ``m02`` (``L3_STATUS`` from the prefix engine's
 ready input: hardware-set bits are not predicted), ``m13`` (the parser's new-packet tag taken
 from the packet before: not analysed), ``m15`` (a full group with a mirror copy is never
-drawn), ``m16`` (no test updates one statistics row three cycles apart), ``m30`` (the
-snapshot-valid flag forced on: the snapshot bins that ``obs_hist`` reads after reset still read
-zero, so those reads do not depend on it; not analysed further); waived: ``m22`` (harmless: the
+drawn); waived: ``m22`` (harmless: the
 link_b packet's input fields reach only fields the stage drops) and ``m28`` (the walker's busy
 flag without its drop queue: no test reaches the one- or two-cycle window); invalid: ``m09``
 and ``m29`` (the control testbench hangs; its 50 ms simulation limit comes after the 300 s
@@ -1014,7 +1012,7 @@ m12  ``ita_em_learn_in`` 60         control  ``learning`` (Lab-min)             
 m13  ``ita_parse_issue`` 118        data     ``ita_parser_tb.lab`` (Lab-min)               survived
 m14  ``ita_obs_regs`` 159           data     ``ita_ctrl_tb`` (Lab-min)                     killed
 m15  ``ita_rep_walk`` 319           data     ``multicast`` (Lab-min)                       survived
-m16  ``ita_stats_bank`` 262         control  ``counters`` (Lab-min)                        survived
+m16  ``ita_stats_bank`` 262         control  ``ita_stats_tb`` (Lab-min)                    killed
 m17  ``ita_rep_tables`` 68          control  ``multicast`` (Lab-min)                       killed
 m18  ``ita_ctrl_l3_regs`` 64        control  ``ita_ctrl_tb`` (Lab-min)                     killed
 m19  ``ita_action_resolver`` 184    data     ``learning`` (Lab-min)                        killed
@@ -1028,7 +1026,7 @@ m26  ``ita_parse_result_queue`` 54  control  ``ita_parser_tb.lab`` (Lab-min)    
 m27  ``ita_ctrl_regfile`` 340       control  ``ita_ctrl_tb`` (Lab-min)                     killed
 m28  ``ita_buffer_walker`` 231      control  ``ita_bufq_chain_tb`` (Lab-min)               waived
 m29  ``ita_ctrl_regfile`` 430       control  ``ita_ctrl_tb`` (Lab-min)                     invalid
-m30  ``ita_stats_counters`` 316     control  ``obs_hist`` (Lab-min)                        survived
+m30  ``ita_stats_counters`` 316     control  ``ita_stats_tb`` (Lab-min)                    killed
 ===  =============================  =======  ============================================  ========
 
 Not covered at the top level

@@ -141,12 +141,18 @@ Edge-switch, 160 at Lab-min).
 Snapshot: the histogram bank is part of the counter snapshot (:doc:`statistics`, "Snapshot
 algorithm"): it takes the same epoch toggle, clear flag and copy start as the counter banks,
 and ``o_snap_done`` waits for its copier too, so a snapshot holds the counters and every bin as
-of the same cycle, and ``SNAP_CTRL.clear`` restarts the bins with the counters.
+of the same epoch toggle, and ``SNAP_CTRL.clear`` restarts the bins with the counters. A
+dequeue response reaches the bank three cycles after it is presented (the binning stages), two
+cycles after a statistics event presented in the same cycle reaches the counter banks: with the
+go in cycle ``g``, the snapshot's bins hold the dequeue responses presented before cycle
+``g - 2``, its counters the statistics events presented before ``g``.
 
 ``TBL_HIST`` (19), ``READ`` only (else ``TBL_ERR_OP``): ``index[9:0] = qid * 8 + bin``,
 ``index[12]`` = 0 live bin, 1 the bin in the last snapshot; every other index bit zero and
 ``qid < NQ``, else ``TBL_ERR_RANGE``. ``rdata[63:0]`` copies, ``rdata[127:64]`` bytes. A
-snapshot read before the first snapshot has completed returns zero; a snapshot read while a
+snapshot read before the first snapshot since the core reset has completed returns zero (the
+reset does not clear the snapshot RAM; a snapshot taken before the reset is not visible after
+it); a snapshot read while a
 snapshot is being taken answers ``TBL_ERR_BUSY`` (as ``TBL_SNAPSHOT`` does, below). A live read
 takes an idle slot of the bank (a cycle without a dequeue).
 
@@ -599,7 +605,11 @@ Verification status
 Lint: Verilator ``-Wall --lint-only`` and slang on the top level in both shipped
 configurations, behavioural and with the macro models, and Verible's format check on the
 unit's files. The unit has no testbench of its own; its tests are top-level tests with the
-reference model, written from this chapter (test plan, ``obs_*`` in ``dv/tests.list``).
+reference model, written from this chapter (test plan, ``obs_*`` in ``dv/tests.list``). The
+latency histogram and the counter engine also run in the statistics counters' unit testbench
+(``ita_stats_tb``, chapter :doc:`statistics`, "Verification status"): bins and their snapshot
+against its model, with the dequeue responses driven directly (``HIST_CFG`` changed only
+between dequeues; the freeze input toggled under traffic).
 Runs of the suite after the trace taps and the shared table sequencer are listed in the known
 issues (observability verification): the observability, register, driver, routing and random
 tests that ran pass but ``obs_trace``, whose model predates the record's new fields, and

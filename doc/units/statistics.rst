@@ -68,7 +68,8 @@ Event-to-counter map
 --------------------
 
 Events are registered at the input (valid bits reset, fields loaded with their valid) and reach
-the banks one cycle later; all banks see an event in the same cycle.
+the banks one cycle later; all banks see an event in the same cycle. The core reset sets every
+counter to zero; events presented while it is asserted are not counted.
 
 ================  ========================================================  ============
 Event             Rows updated (frames + 1, bytes + ``bytes``)              Counters
@@ -165,8 +166,9 @@ data), then
   taken in a different cycle; both parts only grow, so the sum lies between the counter's value
   at the first and at the second read;
 * snapshot: both snapshot RAMs are read through their own read ports at once; zero until the
-  first snapshot has completed; refused with ``TBL_ERR_BUSY`` while a snapshot is being copied
-  (it would mix old and new rows);
+  first snapshot since the core reset has completed (the reset does not clear the snapshot
+  RAMs, so a snapshot taken before the reset is not visible after it); refused with
+  ``TBL_ERR_BUSY`` while a snapshot is being copied (it would mix old and new rows);
 
 then the two parts are added in two 32-bit stages. Latency from the request pulse to the
 response pulse, counted from the RTL stages: about 10 cycles for a live read when the bank has
@@ -192,8 +194,27 @@ Verification status
 -------------------
 
 Lint: Verilator ``-Wall --lint-only`` and slang on the top level in both shipped
-configurations, and Verible's format check on the unit's files. The engine has no testbench of
-its own; it is tested through the top-level testbench, whose counter test (``counters``)
-compares the counters read through the control unit with the reference model's counts.
-Not covered by a test in the suite: a carry of a byte counter past 2^32, back-to-back
-snapshots, and every source hitting one row in every cycle.
+configurations, and Verible's format check on the unit's files.
+
+Unit testbench ``ita_stats_tb`` (``dv/observe``): the engine with the latency histogram
+(``ita_obs_hist``, whose bank is an ``ita_stats_bank`` and takes part in the snapshot),
+connected as the observability unit connects them, against a model written from this chapter
+(``ita_stats_ref``: a 64-bit frame and byte count per row and the snapshot copy). It drives all
+six sources and the dequeue responses at up to one event per source per cycle: one row every
+cycle, every 2nd, 3rd, 4th or 5th cycle or at random gaps, the cycles between idle or on other
+rows (so every forwarding distance of the bank pipeline, from both sides of a snapshot point);
+random traffic on a few hot rows at 20 to 95 % of the cycles; live and snapshot reads of every
+counter and bin (and out-of-range indices, refused operations, other units' tables); snapshots
+with and without clear, a go while busy, a go in the cycle of ``o_snap_done``; core resets
+under traffic after a snapshot. Every response is checked: a live read must equal the row's
+value in some cycle between its request and its response (the sum of one such value of each
+bank for a two-bank counter), which is the exact value when the row saw no event meanwhile; a
+snapshot read must equal the rows as of the accepted go, or zero before the first snapshot
+since the reset; ``TBL_ERR_BUSY`` during the copy; ``o_snap_busy`` from the go to
+``o_snap_done``. ``ita_stats_tb.carry`` runs every source on one row with 2,047-byte events
+until the byte counters pass 2^32. Configurations and results: ``dv/tests.list`` and the test
+plan. The top-level test ``counters`` compares the counters read through the control unit
+with the reference model's counts.
+Not covered by a test in the suite: a carry of a frame counter past 2^32 (four billion events
+of one row), and the live read of a source that presents an event in every cycle for longer
+than the table-access timeout.
