@@ -799,6 +799,65 @@ fails on the live bins too); the
 trigger mask inverted on the parse words (applied with the three faults above; ``obs_capture``
 not run on that copy).
 
+Statistics counters (unit testbench)
+------------------------------------
+
+``ita_stats_tb`` (``dv/observe``) instantiates ``ita_stats_counters`` and ``ita_obs_hist``
+connected as ``ita_observe`` connects them (epoch, clear, copy start and done, busy and
+valid; the two table responses ORed) and plays the event sources, the queue manager's
+dequeue responses and the control unit's table bus. Its model (``ita_stats_tb_pkg``, class
+``ita_stats_ref``) is written from the statistics chapter, the register reference and the
+observability chapter: a 64-bit frame and byte count per row of each event source and
+histogram bin, the snapshot copy at the accepted go (the bins two cycles earlier, their
+snapshot point), zero after the core reset, and the decode of every index. Phases:
+
+* from the random initial state: every snapshot entry and bin read first (zero: no snapshot
+  yet), then every live counter and bin (zero);
+* patterns: every source and the dequeues on one row every 1, 2, 3, 4 or 5 cycles and at
+  random gaps of 1 to 5, with the cycles between idle or on other rows, live reads of the row
+  in between, the row read quiet after each; then the same with random snapshots (with and
+  without clear) inside the runs;
+* random: 4,000 reads (hot rows, live and snapshot, every table of the engine, out-of-range
+  indices, refused operations, other units' tables that must get no answer) under random
+  traffic of 20 to 95 % per source on three hot rows, random snapshots, freeze of the
+  dequeues, a random ``HIST_CFG`` set between dequeues;
+* snapshots under 85 % traffic: reads refused with ``TBL_ERR_BUSY`` while the copy runs, a go
+  while busy (ignored), every snapshot entry read under traffic, a go in the cycle of
+  ``o_snap_done``;
+* core reset: a snapshot, a reset with traffic during it, every snapshot entry and bin read
+  before any other access (zero, although the snapshot memories still hold the old
+  snapshot), then live reads; a second reset with traffic going on;
+* ``+carry=1`` (``ita_stats_tb.carry``): every source on one row with 2,047-byte events for
+  2.2 million cycles, the row read every 100,000 cycles, past the 32-bit carry of the byte
+  counters and of the two-bank sums.
+
+Checks: every response's tag, index, status and data, one response per request, all fields
+zero outside the pulse, the answering unit; a live read equals one of the values its rows took
+from the request to the response (for a two-bank counter the sum of one value of each bank;
+exact when the rows took one value, about 40 % of the live reads); a snapshot read equals
+the model's snapshot; ``o_snap_busy`` equal to the model's busy in every cycle; a live read
+of an idle bank within 16 cycles, a snapshot read within 12 (measured: 8 to 10 and 6, the
+chapter's "about 10" and "about 6"). Cover points: updates of the receive bank and of the
+histogram bank at every forwarding distance 1 to 4 (the run fails without one); at least ten
+snapshots.
+
+Results (``make test TESTS='^ita_stats_tb'`` with ``JOBS=2``): passing in
+Lab-min and Edge-switch, behavioural and with the macro models, seeds 1 and 2 (Lab-min seed 1
+behavioural: 171,733 cycles, 13,789 reads of which 5,595 exact live and 5,417 snapshot, 296
+refused busy, 107 snapshots; receive-bank updates by distance none, 1, 2, 3, 4: 22,706,
+14,987, 10,230, 7,353, 5,514; Edge-switch seed 1: 361,494 cycles, 31,092 reads);
+``ita_stats_tb.carry`` passing (seed 1). The mutant rows ``m16`` and ``m30`` are killed
+(section "Mutants").
+
+One-line faults planted in copies of the bank and the engine (never committed), Lab-min
+behavioural, seed 1, each caught: the operation four ahead not forwarded (the RAM's stale row
+taken: 5,451 errors); the low halves of the operation two ahead taken from the stage-1 value
+(5,600); the live rows not cleared by a snapshot with clear (6,884); the epoch not toggled at
+the go (every snapshot read wrong: 6,978); the copier stopping one row short (38); the high
+halves of the operation just ahead not forwarded in stage 3, which only a carry across the
+32-bit split shows: passes the main run, caught by ``ita_stats_tb.carry`` (a byte counter
+2^32 short at cycle 2,110,989).
+
 Egress scheduler and pause: planted faults
 ------------------------------------------
 
@@ -984,7 +1043,16 @@ writes entry 0 before any use; the control testbench's register model now predic
 of the other units' registers (routing, scheduler, observability, multicast, queue manager and
 editor blocks) from their reset values and writes, where it read them unchecked before, which
 caught ``m01`` and ``m14`` (the seven control-unit rows were run again with it, 577 s;
-``ita_ctrl_tb`` passes with it in both configurations on seeds 1 and 2).
+``ita_ctrl_tb`` passes with it in both configurations on seeds 1 and 2). ``m16`` and ``m30``
+survived that run (``counters`` and ``obs_hist``) and now name the statistics counters' unit
+testbench ``ita_stats_tb`` (Lab-min, behavioural), which kills both (``MUTANTS='^m(16|30)$'
+JOBS=2 bash dv/mutants/run_mutants.sh``, 64 s, baseline passing): ``m16`` by the reads after
+the every-third-cycle pattern (a row updated three cycles after its last update counts from
+zero: 5,779 errors), ``m30`` by the snapshot bins read before any snapshot, which return the
+snapshot memory's random initial content (215 errors), and by the bins read after a core reset
+that follows a snapshot, which return the old snapshot (seen in a run of the bench before it
+read the snapshot entries first at the start). With them the table's count is 23 killed, 3
+survived, 2 waived, 2 invalid; the full ``make mutants`` was not run again.
 Not killed (each in the known-issues list): ``m02`` (``L3_STATUS`` from the prefix engine's
 ready input: hardware-set bits are not predicted), ``m13`` (the parser's new-packet tag taken
 from the packet before: not analysed), ``m15`` (a full group with a mirror copy is never
@@ -1032,8 +1100,8 @@ m30  ``ita_stats_counters`` 316     control  ``ita_stats_tb`` (Lab-min)         
 Not covered at the top level
 ----------------------------
 
-Unit testbenches (``dv/ingress``, ``dv/parser``, ``dv/lookup``, ``dv/buffer``, ``dv/control``) and the
-common-cell testbenches are listed in ``dv/tests.list`` and described with their units. The
+Unit testbenches (``dv/ingress``, ``dv/parser``, ``dv/lookup``, ``dv/buffer``, ``dv/control``,
+``dv/observe``) and the common-cell testbenches are listed in ``dv/tests.list`` and described with their units. The
 control unit's testbench (``ita_ctrl_tb``) covers what the top-level AXI4-Lite agent does not:
 a write and a read in flight at once in every issue order, response back-pressure, a stopped
 core clock and a core reset during an access. The top-level test ``sw_driver`` (Lab-min) runs

@@ -720,6 +720,14 @@ module ita_stats_tb #(
     end
   endtask
 
+  // A snapshot by a directed go (sent as soon as no snapshot read holds it off), to its done.
+  task automatic take_snapshot(bit clear);
+    go_force_clear = clear;
+    go_force       = 1;
+    idle(3);
+    wait_snapshot_done();
+  endtask
+
   task automatic core_reset(int unsigned n);
     rst_n = 1'b0;
     idle(n);
@@ -840,9 +848,7 @@ module ita_stats_tb #(
     rate_pct = 90;
     hot_pct  = 30;
     idle(300);
-    go_force = 1;
-    idle(3);
-    wait_snapshot_done();
+    take_snapshot($urandom_range(0, 1));
     idle(50);
     rst_n = 1'b0;
     idle($urandom_range(1, 20));
@@ -854,18 +860,14 @@ module ita_stats_tb #(
     read_all(1'b1, 1'b1);
     tmode = T_RANDOM;
     idle(300);
-    go_force = 1;
-    idle(3);
-    wait_snapshot_done();
+    take_snapshot($urandom_range(0, 1));
     core_reset($urandom_range(1, 20));
     idle(100);
     quiesce();
     read_all(1'b1, 1'b1);
     tmode = T_RANDOM;
     idle(200);
-    go_force = 1;
-    idle(3);
-    wait_snapshot_done();
+    take_snapshot($urandom_range(0, 1));
     quiesce();
     read_all(1'b1, 1'b1);
   endtask
@@ -884,9 +886,7 @@ module ita_stats_tb #(
       tmode = T_CARRY;
     end
     quiesce();
-    go_force = 1;
-    idle(3);
-    wait_snapshot_done();
+    take_snapshot($urandom_range(0, 1));
     read_key(0, 0, 1'b0);
     read_key(0, 0, 1'b1);
   endtask
