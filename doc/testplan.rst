@@ -843,9 +843,10 @@ snapshots.
 
 Results (``make test TESTS='^ita_stats_tb'`` with ``JOBS=2``): passing in
 Lab-min and Edge-switch, behavioural and with the macro models, seeds 1 and 2 (Lab-min seed 1
-behavioural: 171,733 cycles, 13,789 reads of which 5,595 exact live and 5,417 snapshot, 296
-refused busy, 107 snapshots; receive-bank updates by distance none, 1, 2, 3, 4: 22,706,
-14,987, 10,230, 7,353, 5,514; Edge-switch seed 1: 361,494 cycles, 31,092 reads);
+behavioural: 172,364 cycles, 13,791 reads of which 5,594 exact live and 5,417 snapshot, 296
+refused busy, 107 snapshots; receive-bank updates by distance none, 1, 2, 3, 4: 22,876,
+15,063, 10,374, 7,513, 5,589; Edge-switch seed 1 behavioural: 361,353 cycles, 31,088 reads,
+48 snapshots; builds 257 s and runs 36 s of wall clock with ``JOBS=2`` on a loaded machine);
 ``ita_stats_tb.carry`` passing (seed 1). The mutant rows ``m16`` and ``m30`` are killed
 (section "Mutants").
 
@@ -1050,8 +1051,9 @@ JOBS=2 bash dv/mutants/run_mutants.sh``, 64 s, baseline passing): ``m16`` by the
 the every-third-cycle pattern (a row updated three cycles after its last update counts from
 zero: 5,779 errors), ``m30`` by the snapshot bins read before any snapshot, which return the
 snapshot memory's random initial content (215 errors), and by the bins read after a core reset
-that follows a snapshot, which return the old snapshot (seen in a run of the bench before it
-read the snapshot entries first at the start). With them the table's count is 23 killed, 3
+that follows a snapshot, which return the old snapshot (shown apart on a copy with the fault,
+Lab-min with the macro models, from a zero initial state, ``+verilator+rand+reset+0``: the
+first reads pass, the reads after the reset fail). With them the table's count is 23 killed, 3
 survived, 2 waived, 2 invalid; the full ``make mutants`` was not run again.
 Not killed (each in the known-issues list): ``m02`` (``L3_STATUS`` from the prefix engine's
 ready input: hardware-set bits are not predicted), ``m13`` (the parser's new-packet tag taken
