@@ -150,7 +150,7 @@ The 30 one-line faults of ``dv/mutants/mutants.tsv`` and their results are in th
   kill, so both rows are reported invalid.
 * ``make mutants`` therefore fails in this release (3 survivors and 2 invalid rows besides the
   two waived; ``m16`` and ``m30``, survivors of the full run, are killed by ``ita_stats_tb``,
-  run alone with ``MUTANTS='^m(16|30)$'``). Each mutant ran on the first seed of its test
+  run alone: ``MUTANTS='^m(16|30)$' make mutants``). Each mutant ran on the first seed of its test
   only, on the RTL of this release;
   the rows were last checked to apply with ``MUTANTS_CHECK=1``. The learning and multicast
   checks added for the table ran in Lab-min only (seed 1), not in Edge-switch.
@@ -412,7 +412,7 @@ Verification gaps
   dequeues only); a table request in the cycle of the previous response (the observability
   table port's assertion forbids it; the bench leaves one cycle). A live read is checked
   against every value its rows took between its request and its response, exactly only when
-  they took one value (about 40 % of the live reads of a run).
+  they took one value (70 to 90 % of the live reads of a run).
 * The reference model does not predict buffer admission or queue occupancy: drops whose
   occurrence depends on timing are accounted (the scoreboard marks a frame missing only in
   order, and the counters of those reasons must add up to the missing frames); the strict

@@ -834,7 +834,7 @@ snapshot point), zero after the core reset, and the decode of every index. Phase
 Checks: every response's tag, index, status and data, one response per request, all fields
 zero outside the pulse, the answering unit; a live read equals one of the values its rows took
 from the request to the response (for a two-bank counter the sum of one value of each bank;
-exact when the rows took one value, about 40 % of the live reads); a snapshot read equals
+exact when the rows took one value, 70 to 90 % of the live reads); a snapshot read equals
 the model's snapshot; ``o_snap_busy`` equal to the model's busy in every cycle; a live read
 of an idle bank within 16 cycles, a snapshot read within 12 (measured: 8 to 10 and 6, the
 chapter's "about 10" and "about 6"). Cover points: updates of the receive bank and of the
@@ -1047,9 +1047,9 @@ caught ``m01`` and ``m14`` (the seven control-unit rows were run again with it, 
 ``ita_ctrl_tb`` passes with it in both configurations on seeds 1 and 2). ``m16`` and ``m30``
 survived that run (``counters`` and ``obs_hist``) and now name the statistics counters' unit
 testbench ``ita_stats_tb`` (Lab-min, behavioural), which kills both (``MUTANTS='^m(16|30)$'
-JOBS=2 bash dv/mutants/run_mutants.sh``, 64 s, baseline passing): ``m16`` by the reads after
+JOBS=2 make mutants``, 52 s, baseline passing): ``m16`` by the reads after
 the every-third-cycle pattern (a row updated three cycles after its last update counts from
-zero: 5,779 errors), ``m30`` by the snapshot bins read before any snapshot, which return the
+zero: 5,820 errors), ``m30`` by the snapshot bins read before any snapshot, which return the
 snapshot memory's random initial content (215 errors), and by the bins read after a core reset
 that follows a snapshot, which return the old snapshot (shown apart on a copy with the fault,
 Lab-min with the macro models, from a zero initial state, ``+verilator+rand+reset+0``: the
