@@ -1025,7 +1025,7 @@ one when the run has ``+MUTANT=<row>``; ``dv/mutants/ita_mut_pkg.sv``, listed fi
 copy's file lists only); a row whose line no longer holds its old text, or is not one whole
 statement, is reported invalid. The copy's test list holds every named test once without
 ``+MUTANT`` (its baseline, which must pass) and once per mutant, and ``dv/run_tests.sh`` runs it,
-so each testbench and configuration is built once: seven unit testbenches and the Lab-min top
+so each testbench and configuration is built once: eight unit testbenches and the Lab-min top
 level. A mutant is killed when its test fails with a verdict of its own (a check, an RTL
 assertion, the cycle watchdog); a build error, a wall-clock time-out, a crash without an error
 message or a failing baseline is no kill. The target passes when every mutant is killed but
