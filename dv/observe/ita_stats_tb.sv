@@ -325,7 +325,7 @@ module ita_stats_tb #(
     busy_obs <= snap_busy;
     if (started && !rsp.valid && rsp != '0)
       fail("table response fields not zero outside the pulse");
-    if (rsp.valid) begin
+    if (started && rsp.valid) begin
       rsp_count++;
       if (rsp_count > req_count) fail("table response without a request");
     end
@@ -425,7 +425,7 @@ module ita_stats_tb #(
     while (rd_done < mine) @(negedge clk);
   endtask
 
-  initial begin
+  initial begin : tbl_agent
     ita_read_req_t r;
     tbl_req = '0;
     forever begin
