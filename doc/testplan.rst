@@ -846,7 +846,8 @@ Lab-min and Edge-switch, behavioural and with the macro models, seeds 1 and 2 (L
 behavioural: 172,364 cycles, 13,791 reads of which 5,594 exact live and 5,417 snapshot, 296
 refused busy, 107 snapshots; receive-bank updates by distance none, 1, 2, 3, 4: 22,876,
 15,063, 10,374, 7,513, 5,589; Edge-switch seed 1 behavioural: 361,353 cycles, 31,088 reads,
-48 snapshots; builds 257 s and runs 36 s of wall clock with ``JOBS=2`` on a loaded machine);
+48 snapshots; builds 251 s and runs 32 s of wall clock with ``JOBS=2`` on a loaded machine;
+seeds 3 to 8 in each of the four configurations, run from the same builds, pass too);
 ``ita_stats_tb.carry`` passing (seed 1). The mutant rows ``m16`` and ``m30`` are killed
 (section "Mutants").
 
