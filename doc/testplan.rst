@@ -815,6 +815,67 @@ fails on the live bins too); the
 trigger mask inverted on the parse words (applied with the three faults above; ``obs_capture``
 not run on that copy).
 
+Statistics counters (unit testbench)
+------------------------------------
+
+``ita_stats_tb`` (``dv/observe``) instantiates ``ita_stats_counters`` and ``ita_obs_hist``
+connected as ``ita_observe`` connects them (epoch, clear, copy start and done, busy and
+valid; the two table responses ORed) and plays the event sources, the queue manager's
+dequeue responses and the control unit's table bus. Its model (``ita_stats_tb_pkg``, class
+``ita_stats_ref``) is written from the statistics chapter, the register reference and the
+observability chapter: a 64-bit frame and byte count per row of each event source and
+histogram bin, the snapshot copy at the accepted go (the bins two cycles earlier, their
+snapshot point), zero after the core reset, and the decode of every index. Phases:
+
+* from the random initial state: every snapshot entry and bin read first (zero: no snapshot
+  yet), then every live counter and bin (zero);
+* patterns: every source and the dequeues on one row every 1, 2, 3, 4 or 5 cycles and at
+  random gaps of 1 to 5, with the cycles between idle or on other rows, live reads of the row
+  in between, the row read quiet after each; then the same with random snapshots (with and
+  without clear) inside the runs;
+* random: 4,000 reads (hot rows, live and snapshot, every table of the engine, out-of-range
+  indices, refused operations, other units' tables that must get no answer) under random
+  traffic of 20 to 95 % per source on three hot rows, random snapshots, freeze of the
+  dequeues, a random ``HIST_CFG`` set between dequeues;
+* snapshots under 85 % traffic: reads refused with ``TBL_ERR_BUSY`` while the copy runs, a go
+  while busy (ignored), every snapshot entry read under traffic, a go in the cycle of
+  ``o_snap_done``;
+* core reset: a snapshot, a reset with traffic during it, every snapshot entry and bin read
+  before any other access (zero, although the snapshot memories still hold the old
+  snapshot), then live reads; a second reset with traffic going on;
+* ``+carry=1`` (``ita_stats_tb.carry``): every source on one row with 2,047-byte events for
+  2.2 million cycles, the row read every 100,000 cycles, past the 32-bit carry of the byte
+  counters and of the two-bank sums.
+
+Checks: every response's tag, index, status and data, one response per request, all fields
+zero outside the pulse, the answering unit; a live read equals one of the values its rows took
+from the request to the response (for a two-bank counter the sum of one value of each bank;
+exact when the rows took one value, 70 to 90 % of the live reads); a snapshot read equals
+the model's snapshot; ``o_snap_busy`` equal to the model's busy in every cycle; a live read
+of an idle bank within 16 cycles, a snapshot read within 12 (measured: 8 to 10 and 6, the
+chapter's "about 10" and "about 6"). Cover points: updates of the receive bank and of the
+histogram bank at every forwarding distance 1 to 4 (the run fails without one); at least ten
+snapshots.
+
+Results (``make test TESTS='^ita_stats_tb'`` with ``JOBS=2``): passing in
+Lab-min and Edge-switch, behavioural and with the macro models, seeds 1 and 2 (Lab-min seed 1
+behavioural: 172,364 cycles, 13,791 reads of which 5,594 exact live and 5,417 snapshot, 296
+refused busy, 107 snapshots; receive-bank updates by distance none, 1, 2, 3, 4: 22,876,
+15,063, 10,374, 7,513, 5,589; Edge-switch seed 1 behavioural: 361,353 cycles, 31,088 reads,
+48 snapshots; builds 251 s and runs 32 s of wall clock with ``JOBS=2`` on a loaded machine;
+seeds 3 to 8 in each of the four configurations, run from the same builds, pass too);
+``ita_stats_tb.carry`` passing (seed 1). The mutant rows ``m16`` and ``m30`` are killed
+(section "Mutants").
+
+One-line faults planted in copies of the bank and the engine (never committed), Lab-min
+behavioural, seed 1, each caught: the operation four ahead not forwarded (the RAM's stale row
+taken: 5,451 errors); the low halves of the operation two ahead taken from the stage-1 value
+(5,600); the live rows not cleared by a snapshot with clear (6,884); the epoch not toggled at
+the go (every snapshot read wrong: 6,978); the copier stopping one row short (38); the high
+halves of the operation just ahead not forwarded in stage 3, which only a carry across the
+32-bit split shows: passes the main run, caught by ``ita_stats_tb.carry`` (a byte counter
+2^32 short at cycle 2,110,989).
+
 Egress scheduler and pause: planted faults
 ------------------------------------------
 
@@ -982,7 +1043,7 @@ one when the run has ``+MUTANT=<row>``; ``dv/mutants/ita_mut_pkg.sv``, listed fi
 copy's file lists only); a row whose line no longer holds its old text, or is not one whole
 statement, is reported invalid. The copy's test list holds every named test once without
 ``+MUTANT`` (its baseline, which must pass) and once per mutant, and ``dv/run_tests.sh`` runs it,
-so each testbench and configuration is built once: eight unit-testbench builds (seven
+so each testbench and configuration is built once: nine unit-testbench builds (eight
 testbenches, the parser's in both configurations) and the Lab-min top level. A mutant is killed
 when its test fails with a verdict of its own (a check, an RTL assertion, the cycle watchdog); a
 build error, a wall-clock time-out, a crash without an error
@@ -1021,14 +1082,20 @@ order`` of ``ita_parser_tb.edge`` (Edge-switch); the row was moved from Lab-min,
 value never reaches a parse result (a 16-byte word never holds a whole 60-byte minimum frame, and
 only a packet whose parse bytes end in its first word takes its result from that word; the Lab-min
 bench does check the tag of every result, shared words included). The whole control test also has a
-cycle watchdog (500,000 control cycles; the passing runs take 102,000 to 113,000). Not killed (each
-in the known-issues list): ``m16`` (no
-test updates one statistics row three cycles apart), ``m30`` (the snapshot-valid flag forced on:
-the snapshot bins that ``obs_hist`` reads after reset still read zero, so those reads do not depend
-on it; not analysed further); waived: ``m22`` (harmless: the link_b packet's input fields reach
-only fields the stage drops) and ``m28`` (the walker's busy flag without its drop queue: no test
-reaches the one- or two-cycle window). With the reruns of
-the control, parser and multicast rows the table stands at 26 killed, 2 survived and 2 waived survivors; the full table was not run again.
+cycle watchdog (500,000 control cycles; the passing runs take 102,000 to 113,000). ``m16`` and ``m30``
+survived the full run (``counters`` and ``obs_hist``) and now name the statistics counters' unit
+testbench ``ita_stats_tb`` (Lab-min, behavioural), which kills both (``MUTANTS='^m(16|30)$'
+JOBS=2 make mutants``, 52 s, baseline passing): ``m16`` by the reads after
+the every-third-cycle pattern (a row updated three cycles after its last update counts from
+zero: 5,820 errors), ``m30`` by the snapshot bins read before any snapshot, which return the
+snapshot memory's random initial content (215 errors), and by the bins read after a core reset
+that follows a snapshot, which return the old snapshot (shown apart on a copy with the fault,
+Lab-min with the macro models, from a zero initial state, ``+verilator+rand+reset+0``: the
+first reads pass, the reads after the reset fail). Waived: ``m22`` (harmless: the link_b packet's input fields reach only fields the stage drops)
+and ``m28`` (the walker's busy flag without its drop queue: no test reaches the one- or
+two-cycle window). With the reruns of the control, parser, multicast and statistics rows every
+row is killed but the two waived survivors (28 killed, 2 waived); the full table was not run
+again as a whole.
 
 ===  =============================  =======  ============================================  ========
 Id   Module, line                   Kind     Test (configuration)                          Result
@@ -1048,7 +1115,7 @@ m12  ``ita_em_learn_in`` 60         control  ``learning`` (Lab-min)             
 m13  ``ita_parse_issue`` 118        data     ``ita_parser_tb.edge`` (Edge-switch)          killed
 m14  ``ita_obs_regs`` 159           data     ``ita_ctrl_tb`` (Lab-min)                     killed
 m15  ``ita_rep_walk`` 319           data     ``mcast_full_group`` (Lab-min)                killed
-m16  ``ita_stats_bank`` 262         control  ``counters`` (Lab-min)                        survived
+m16  ``ita_stats_bank`` 262         control  ``ita_stats_tb`` (Lab-min)                    killed
 m17  ``ita_rep_tables`` 68          control  ``multicast`` (Lab-min)                       killed
 m18  ``ita_ctrl_l3_regs`` 64        control  ``ita_ctrl_tb`` (Lab-min)                     killed
 m19  ``ita_action_resolver`` 184    data     ``learning`` (Lab-min)                        killed
@@ -1061,15 +1128,15 @@ m25  ``ita_res_pkg`` 121            data     ``routing`` (Lab-min)              
 m26  ``ita_parse_result_queue`` 54  control  ``ita_parser_tb.lab`` (Lab-min)               killed
 m27  ``ita_ctrl_regfile`` 270       control  ``ita_ctrl_tb`` (Lab-min)                     killed
 m28  ``ita_buffer_walker`` 231      control  ``ita_bufq_chain_tb`` (Lab-min)               waived
-m29  ``ita_ctrl_tbl_regs`` 161       control  ``ita_ctrl_tb`` (Lab-min)                     killed
-m30  ``ita_stats_counters`` 316     control  ``obs_hist`` (Lab-min)                        survived
+m29  ``ita_ctrl_tbl_regs`` 161      control  ``ita_ctrl_tb`` (Lab-min)                     killed
+m30  ``ita_stats_counters`` 316     control  ``ita_stats_tb`` (Lab-min)                    killed
 ===  =============================  =======  ============================================  ========
 
 Not covered at the top level
 ----------------------------
 
-Unit testbenches (``dv/ingress``, ``dv/parser``, ``dv/lookup``, ``dv/buffer``, ``dv/control``) and the
-common-cell testbenches are listed in ``dv/tests.list`` and described with their units. The
+Unit testbenches (``dv/ingress``, ``dv/parser``, ``dv/lookup``, ``dv/buffer``, ``dv/control``,
+``dv/observe``) and the common-cell testbenches are listed in ``dv/tests.list`` and described with their units. The
 control unit's testbench (``ita_ctrl_tb``) covers what the top-level AXI4-Lite agent does not:
 a write and a read in flight at once in every issue order, response back-pressure, a stopped
 core clock and a core reset during an access. The top-level test ``sw_driver`` (Lab-min) runs

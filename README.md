@@ -218,10 +218,10 @@ units not yet placed, are in the integration chapter, "Sign-off: place and route
 A checked layout of any unit (`make pnr` runs the flow; no unit has finished it yet) and the
 gate-level part of the sign-off (the synthesized Lab-min netlist in one top-level test and out of reset from X in
 Icarus). `make mutants` runs its 30 deliberate test bugs (one-line RTL faults
-drawn with `shuf` across the units, half in control logic, `dv/mutants/mutants.tsv`): 26 are
-killed, 2 survive and 2 survivors are waived, so the target fails (the full table run once,
-its four control and parser rows and its multicast row again after their tests were extended;
-test plan, known issues).
+drawn with `shuf` across the units, half in control logic, `dv/mutants/mutants.tsv`): run row by
+row against the tests the table names, 28 are killed and 2 survivors are waived with a reason
+(the full table run once as a whole; its control, parser, multicast and statistics rows again
+after their tests were extended; test plan, known issues).
 
 ## Known issues
 
