@@ -465,11 +465,15 @@ Verification gaps
 * ``ita_queue_state`` and ``ita_mac_insert_action`` of the driver (whose layouts now come from
   the generated header) are run by no passing test: the DPI-C glue has no call for the first,
   and the second runs only in ``mcast_driver`` (``known-fail``).
-* The driver takes the MAC entry, ``TBL_PORT_CFG``, ``TBL_MAC_HIT`` and ``TBL_QUEUE`` state
-  layouts and the interrupt bits from the generated header; the layouts of the other tables
-  (``TBL_SCHED``, routes, next hops, multicast groups and nodes, capture and trace records)
-  are still typed in the driver from their chapters, not generated from the register
-  description.
+* The driver takes every table entry layout it uses from the generated header
+  (``ITA_TABLES__*``); the index layouts (counter, scheduler, watermark, histogram, capture and
+  trace indices) are still written in the driver from their chapters, since the register
+  description holds entry layouts only. ``ita_capture_read`` and ``ita_trace_decode`` are
+  called by no test (the DPI-C glue has no call for them; the observability tests read
+  captures and traces through the testbench's own register helpers). Their new code was
+  compared with the code it replaces by a throwaway harness outside the repository (random
+  arguments and read data through a stub bus: the same register accesses and results), not
+  by a test.
 * ``parser_corpus_check`` fails where its Python has no scapy (a check that cannot run fails);
   ``.ci/run`` installs scapy 2.8.0, the version the committed corpus was generated with.
 * ``ita_ctrl_tb``: the table responder serves ``TBL_MAC`` and ``TBL_COUNTER`` and leaves one

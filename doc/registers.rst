@@ -484,10 +484,16 @@ Other tables
   SLVERR; an answer after that is ignored, also when the next access has started (every
   request carries a tag that its response must return).
 
-The word layouts of ``TBL_PORT_CFG``, ``TBL_MAC``, ``TBL_MAC_HIT`` and ``TBL_QUEUE`` (state
-view) are also part of the SystemRDL description (``addrmap ita_tables``): the generated
-tables at the end of this chapter and the ``ITA_TABLES__*`` macros of ``sw/ita_regs.h`` come
-from it.
+The entry layout of every table (the ``wdata`` and ``rdata`` words; for ``TBL_QUEUE`` the state
+and the pointer view, for ``TBL_DESC`` a packet entry and a copy descriptor, for
+``TBL_CAPTURE`` a header chunk and the metadata, for ``TBL_FREE_LIST`` an entry and a status
+word) is also part of the SystemRDL description (``addrmap ita_tables``): the generated table
+"Table data layouts" at the end of this chapter and the ``ITA_TABLES__*`` macros of
+``sw/ita_regs.h`` come from it. The owners' chapters keep the index layouts, the operations
+and the status codes. Layouts of 128-bit words (the pointer view, ``TBL_DESC``,
+``TBL_TRACE``) are registers of 128 bits there: their macros give each field's position and
+width (``_bp``, ``_bw``); a mask (``_bm``) past bit 63 is not a valid C constant and is not
+used.
 
 Software header and driver
 --------------------------
@@ -504,9 +510,15 @@ driver reads ``CFG_PORTS``). The header also holds the table data layouts of
 ``addrmap ita_tables`` (``ITA_TABLES__<table>__W<n>__<field>_bm``, ``_bp``, ``_bw``: word
 ``n`` of the entry), exported by the same exporter and inserted before the header's closing
 lines. ``sw/ita_driver.c`` uses it for register access through caller supplied accessors, the
-table access, the MAC table (entry packing from ``ITA_TABLES__MAC``), the queue state (from
-``ITA_TABLES__QUEUE``), counters, interrupts (bits from the ``IRQ_STATUS`` fields) and the
-free-cell count; ``make -C sw check`` builds it with ``gcc -Wall -Wextra -Werror -std=c11``.
+table access, interrupts (bits from the ``IRQ_STATUS`` fields), the free-cell count, and
+every table entry it packs or unpacks: MAC entries with their destination actions, queue
+state, scheduler entries, routes, next hops, multicast groups and list nodes, counters,
+watermarks, histogram bins, capture records and trace records (``ITA_TABLES__MAC``,
+``__QUEUE``, ``__SCHED``, ``__ROUTE_V4``, ``__NEXTHOP``, ``__MCAST``, ``__MCAST_LIST``,
+``__COUNTER``, ``__WATERMARK``, ``__HIST``, ``__CAPTURE``, ``__TRACE``); the index layouts
+(counter, scheduler, watermark, histogram, capture and trace indices) are written in the
+driver as the owners' chapters give them. ``make -C sw check`` builds it with ``gcc -Wall -Wextra -Werror
+-std=c11``; the top-level testbench compiles the same file as C++.
 
 The same script writes the field tables below (PeakRDL has no reStructuredText exporter, so the
 script walks the compiled description itself) and ``dv/tests/cases/ita_reg_table.svh``: one

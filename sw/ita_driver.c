@@ -4,6 +4,7 @@
  */
 #include "ita_driver.h"
 
+#include <assert.h>
 #include <stddef.h>
 #include <string.h>
 
@@ -21,6 +22,8 @@
 /* A field of a register or table data word, by the generated name prefix (..._bm, ..._bp). */
 #define FIELD_PUT(name, value) ((((uint32_t)(value)) << name##_bp) & name##_bm)
 #define FIELD_GET(name, word) ((((uint32_t)(word)) & name##_bm) >> name##_bp)
+/* The largest value of a field, by its generated width. */
+#define FIELD_MAX(name) ((uint32_t)(((uint64_t)1 << name##_bw) - 1u))
 
 /* TBL_MAC entry in the table data words (layout ITA_TABLES__MAC of the register header). */
 static void mac_entry_pack(const ita_mac_entry_t *entry, uint32_t words[4])
@@ -243,8 +246,10 @@ int ita_counter_read(const ita_dev_t *dev, int snapshot, uint32_t index, uint64_
     int rc;
     rc = ita_tbl_access(dev, snapshot ? ITA_TBL_SNAPSHOT : ITA_TBL_COUNTER, ITA_OP_READ, index,
                         NULL, 0, 2, &result);
-    /* Both words come from one response: the 64 bits are consistent. */
-    *value = ((uint64_t)result.rdata[1] << 32) | result.rdata[0];
+    /* Both words come from one response: the 64 bits are consistent (ITA_TABLES__COUNTER). */
+    *value = ((uint64_t)FIELD_GET(ITA_TABLES__COUNTER__W1__COUNT_HI, result.rdata[1])
+              << ITA_TABLES__COUNTER__W0__COUNT_LO_bw) |
+             FIELD_GET(ITA_TABLES__COUNTER__W0__COUNT_LO, result.rdata[0]);
     return rc;
 }
 
@@ -425,19 +430,13 @@ int ita_learn_counter(const ita_dev_t *dev, ita_learn_event_t event, uint32_t *v
     return ita_reg_read(dev, (uint16_t)(REG(LEARN_NEW) + 4u * (unsigned)event), value);
 }
 
-/* TBL_SCHED: index ranges and the entry layout (the egress scheduler chapter). */
+/* TBL_SCHED index ranges (egress scheduler chapter, "TBL_SCHED"); the entry layout is
+ * ITA_TABLES__SCHED of the register header. */
 #define SCHED_INDEX_QUEUE 0x000u
 #define SCHED_INDEX_PORT 0x100u
 #define SCHED_INDEX_GROUP 0x200u
-#define SCHED_ENABLE_BIT 0u
-#define SCHED_WEIGHT_LSB 8u
-#define SCHED_WEIGHT_MASK 0x7Fu
-#define SCHED_DWRR_BIT 15u
-#define SCHED_LEVEL_LSB 16u
-#define SCHED_LEVEL_MASK 0xFu
-#define SCHED_RATE_MASK 0x3FFFFFFu
-#define SCHED_DEFICIT_LSB 16u   /* in word 2 */
-#define SCHED_TIMEBASE_MIN 8u
+#define SCHED_RATE_MAX FIELD_MAX(ITA_TABLES__SCHED__W1__RATE)
+#define SCHED_TIMEBASE_MIN 8u   /* SCHED_TIMEBASE values below it act as it */
 
 int ita_sched_config(const ita_dev_t *dev, unsigned period, unsigned shaper_overhead,
                      unsigned dwrr_overhead, unsigned quantum_shift)
@@ -473,15 +472,23 @@ uint32_t ita_sched_rate(uint64_t rate_bps, uint64_t core_hz, unsigned period)
         return 0u;
     }
     rate = (rate_bps * eff_period * 8192u + den / 2u) / den;
-    return (uint32_t)(rate > SCHED_RATE_MASK ? SCHED_RATE_MASK : rate);
+    return (uint32_t)(rate > SCHED_RATE_MAX ? SCHED_RATE_MAX : rate);
+}
+
+/* A signed field of width bits (at most 32) as a signed value. */
+static int32_t sign_extend(uint32_t value, unsigned width)
+{
+    uint32_t sign = 1u << (width - 1u);
+    uint32_t low = (width >= 32u) ? value : (value & ((sign << 1) - 1u));
+    return (int32_t)(low ^ sign) - (int32_t)sign;
 }
 
 static void shaper_pack(const ita_shaper_t *shaper, uint32_t words[4])
 {
     if (shaper != NULL) {
-        words[0] |= shaper->enable ? (1u << SCHED_ENABLE_BIT) : 0u;
-        words[1] = shaper->rate & SCHED_RATE_MASK;
-        words[2] = shaper->burst;
+        words[0] |= FIELD_PUT(ITA_TABLES__SCHED__W0__ENABLE, shaper->enable ? 1u : 0u);
+        words[1] = FIELD_PUT(ITA_TABLES__SCHED__W1__RATE, shaper->rate);
+        words[2] = FIELD_PUT(ITA_TABLES__SCHED__W2__BURST, shaper->burst);
     }
 }
 
@@ -498,8 +505,8 @@ int ita_sched_queue(const ita_dev_t *dev, unsigned port, unsigned queue, int dwr
     if (port > dev->num_ports || queue >= dev->queues_per_port) {
         return ITA_ERR_ARG;
     }
-    words[0] = ((weight & SCHED_WEIGHT_MASK) << SCHED_WEIGHT_LSB) |
-               (dwrr ? (1u << SCHED_DWRR_BIT) : 0u);
+    words[0] = FIELD_PUT(ITA_TABLES__SCHED__W0__WEIGHT, weight) |
+               FIELD_PUT(ITA_TABLES__SCHED__W0__DWRR, dwrr ? 1u : 0u);
     shaper_pack(shaper, words);
     return sched_write(dev, SCHED_INDEX_QUEUE + port * dev->queues_per_port + queue, words);
 }
@@ -521,7 +528,7 @@ int ita_sched_group(const ita_dev_t *dev, unsigned port, unsigned level,
     if (port > dev->num_ports || level > dev->queues_per_port) {
         return ITA_ERR_ARG;
     }
-    words[0] = (level & SCHED_LEVEL_MASK) << SCHED_LEVEL_LSB;
+    words[0] = FIELD_PUT(ITA_TABLES__SCHED__W0__DWRR_LEVEL, level);
     shaper_pack(shaper, words);
     return sched_write(dev, SCHED_INDEX_GROUP + port, words);
 }
@@ -540,8 +547,10 @@ int ita_sched_queue_state(const ita_dev_t *dev, unsigned port, unsigned queue,
     if (rc != ITA_OK) {
         return rc;
     }
-    *deficit = (int32_t)(int16_t)(uint16_t)(result.rdata[2] >> SCHED_DEFICIT_LSB);
-    *tokens = (int32_t)result.rdata[3];
+    *deficit = sign_extend(FIELD_GET(ITA_TABLES__SCHED__W2__DEFICIT, result.rdata[2]),
+                           ITA_TABLES__SCHED__W2__DEFICIT_bw);
+    *tokens = sign_extend(FIELD_GET(ITA_TABLES__SCHED__W3__TOKENS, result.rdata[3]),
+                          ITA_TABLES__SCHED__W3__TOKENS_bw);
     return ITA_OK;
 }
 
@@ -549,9 +558,15 @@ int ita_sched_queue_state(const ita_dev_t *dev, unsigned port, unsigned queue,
 /* Routing                                                                                   */
 /* ---------------------------------------------------------------------------------------- */
 
-#define ITA_L3_READY_ALL 0x7u
-/* TBL_ROUTE_* data layout: [63:0] key, [70:64] length, [91:80] next hop. */
-#define ROUTE_LEN_MAX 127u
+#define ITA_L3_READY_ALL                                                   \
+    (ITA_REGS__L3_STATUS__V4_READY_bm | ITA_REGS__L3_STATUS__V6_READY_bm | \
+     ITA_REGS__L3_STATUS__NH_READY_bm)
+/* TBL_ROUTE_V4 and TBL_ROUTE_V6 share one layout (ITA_TABLES__ROUTE_V4, __ROUTE_V6). */
+#define ROUTE_LEN_MAX FIELD_MAX(ITA_TABLES__ROUTE_V4__W2__LEN)
+static_assert(ITA_TABLES__ROUTE_V4__W2__LEN_bm == ITA_TABLES__ROUTE_V6__W2__LEN_bm &&
+                   ITA_TABLES__ROUTE_V4__W2__NEXTHOP_bm == ITA_TABLES__ROUTE_V6__W2__NEXTHOP_bm &&
+                   ITA_TABLES__ROUTE_V4__W0__KEY_LO_bw == ITA_TABLES__ROUTE_V6__W0__KEY_LO_bw,
+               "the two route tables share one layout");
 
 int ita_l3_wait_ready(const ita_dev_t *dev, unsigned max_polls)
 {
@@ -584,7 +599,8 @@ int ita_router_mac_set(const ita_dev_t *dev, unsigned port, uint64_t mac)
         return rc;
     }
     return ita_reg_write(dev, base + (uint16_t)offsetof(ita_regs__ROUTER_MACx_t, ROUTER_MAC_HI),
-                         (uint32_t)(mac >> 32) & 0xFFFFu);
+                         FIELD_PUT(ITA_REGS__ROUTER_MACX__ROUTER_MAC_HI__MAC_HI,
+                                   mac >> ITA_REGS__ROUTER_MACX__ROUTER_MAC_LO__MAC_LO_bw));
 }
 
 int ita_l3_config(const ita_dev_t *dev, uint32_t l3_ctrl, uint32_t router_ipv4,
@@ -614,9 +630,10 @@ static int route_access(const ita_dev_t *dev, ita_tbl_op_t op, int ipv6, uint64_
     if (len > ROUTE_LEN_MAX) {
         return ITA_ERR_ARG;
     }
-    words[0] = (uint32_t)key;
-    words[1] = (uint32_t)(key >> 32);
-    words[2] = (uint32_t)len | ((uint32_t)(nexthop_in & 0xFFFu) << 16);
+    words[0] = FIELD_PUT(ITA_TABLES__ROUTE_V4__W0__KEY_LO, key);
+    words[1] = FIELD_PUT(ITA_TABLES__ROUTE_V4__W1__KEY_HI, key >> ITA_TABLES__ROUTE_V4__W0__KEY_LO_bw);
+    words[2] = FIELD_PUT(ITA_TABLES__ROUTE_V4__W2__LEN, len) |
+               FIELD_PUT(ITA_TABLES__ROUTE_V4__W2__NEXTHOP, nexthop_in);
     words[3] = 0;
     rc = ita_tbl_access(dev, ipv6 ? ITA_TBL_ROUTE_V6 : ITA_TBL_ROUTE_V4, op, 0, words, 3, 3,
                         &result);
@@ -627,7 +644,7 @@ static int route_access(const ita_dev_t *dev, ita_tbl_op_t op, int ipv6, uint64_
         *installed = result.result_index;
     }
     if (nexthop != NULL) {
-        *nexthop = (uint16_t)((result.rdata[2] >> 16) & 0xFFFu);
+        *nexthop = (uint16_t)FIELD_GET(ITA_TABLES__ROUTE_V4__W2__NEXTHOP, result.rdata[2]);
     }
     return rc;
 }
@@ -651,50 +668,59 @@ int ita_route_lookup(const ita_dev_t *dev, int ipv6, uint64_t key, unsigned len,
     return route_access(dev, ITA_OP_SEARCH, ipv6, key, len, 0, NULL, nexthop, status);
 }
 
-/* TBL_NEXTHOP layout: [1:0] action, [3:2] VLAN op, [7:4] port, [19:8] VID, [21:20] MPLS op,
- * [22] two labels, [23] pushed TPID 0x88A8, [43:24] label 0, [63:44] label 1, [111:64]
- * destination MAC (ITA_NH_GROUP: the group in bits 73:64), [114:112] PCP, [115] DEI,
- * [118:116] TC, [119] TTL set, [127:120] TTL. */
+/* TBL_NEXTHOP entry (layout ITA_TABLES__NEXTHOP of the register header). An NH_GROUP entry names
+ * its group in the low bits of the destination MAC, as many as a MAC entry's group has. */
+#define NH_GROUP_MAX FIELD_MAX(ITA_TABLES__MAC__W2__GROUP)
+
 static void nexthop_pack(const ita_nexthop_t *nh, uint32_t words[4])
 {
-    uint64_t low;
-    low = (uint64_t)(nh->action & 0x3u) | ((uint64_t)(nh->vlan_op & 0x3u) << 2) |
-          ((uint64_t)(nh->port & 0xFu) << 4) | ((uint64_t)(nh->vid & 0xFFFu) << 8) |
-          ((uint64_t)(nh->mpls_op & 0x3u) << 20) | ((uint64_t)(nh->mpls_two ? 1u : 0u) << 22) |
-          ((uint64_t)(nh->vlan_qinq ? 1u : 0u) << 23) |
-          ((uint64_t)(nh->label0 & 0xFFFFFu) << 24) | ((uint64_t)(nh->label1 & 0xFFFFFu) << 44);
-    words[0] = (uint32_t)low;
-    words[1] = (uint32_t)(low >> 32);
-    words[2] = (uint32_t)nh->dmac;
+    uint32_t dmac_lo = (uint32_t)nh->dmac;
     if (nh->action == ITA_NH_GROUP) {
-        words[2] = (words[2] & ~0x3FFu) | (nh->group & 0x3FFu);
+        dmac_lo = (dmac_lo & ~NH_GROUP_MAX) | (nh->group & NH_GROUP_MAX);
     }
-    /* Bits 127:112: PCP, DEI, TC, TTL-set, TTL. */
-    words[3] = ((uint32_t)(nh->dmac >> 32) & 0xFFFFu) | ((nh->vlan_pcp & 0x7u) << 16) |
-               ((nh->vlan_dei ? 1u : 0u) << 19) | ((nh->mpls_tc & 0x7u) << 20) |
-               ((nh->mpls_ttl_set ? 1u : 0u) << 23) | ((nh->mpls_ttl & 0xFFu) << 24);
+    words[0] = FIELD_PUT(ITA_TABLES__NEXTHOP__W0__ACTION, nh->action) |
+               FIELD_PUT(ITA_TABLES__NEXTHOP__W0__VLAN_OP, nh->vlan_op) |
+               FIELD_PUT(ITA_TABLES__NEXTHOP__W0__PORT, nh->port) |
+               FIELD_PUT(ITA_TABLES__NEXTHOP__W0__VLAN_VID, nh->vid) |
+               FIELD_PUT(ITA_TABLES__NEXTHOP__W0__MPLS_OP, nh->mpls_op) |
+               FIELD_PUT(ITA_TABLES__NEXTHOP__W0__MPLS_TWO, nh->mpls_two ? 1u : 0u) |
+               FIELD_PUT(ITA_TABLES__NEXTHOP__W0__VLAN_TPID, nh->vlan_qinq ? 1u : 0u) |
+               FIELD_PUT(ITA_TABLES__NEXTHOP__W0__LABEL0_LO, nh->label0);
+    words[1] = FIELD_PUT(ITA_TABLES__NEXTHOP__W1__LABEL0_HI,
+                         nh->label0 >> ITA_TABLES__NEXTHOP__W0__LABEL0_LO_bw) |
+               FIELD_PUT(ITA_TABLES__NEXTHOP__W1__LABEL1, nh->label1);
+    words[2] = FIELD_PUT(ITA_TABLES__NEXTHOP__W2__DMAC_LO, dmac_lo);
+    words[3] = FIELD_PUT(ITA_TABLES__NEXTHOP__W3__DMAC_HI,
+                         nh->dmac >> ITA_TABLES__NEXTHOP__W2__DMAC_LO_bw) |
+               FIELD_PUT(ITA_TABLES__NEXTHOP__W3__VLAN_PCP, nh->vlan_pcp) |
+               FIELD_PUT(ITA_TABLES__NEXTHOP__W3__VLAN_DEI, nh->vlan_dei ? 1u : 0u) |
+               FIELD_PUT(ITA_TABLES__NEXTHOP__W3__MPLS_TC, nh->mpls_tc) |
+               FIELD_PUT(ITA_TABLES__NEXTHOP__W3__MPLS_TTL_SET, nh->mpls_ttl_set ? 1u : 0u) |
+               FIELD_PUT(ITA_TABLES__NEXTHOP__W3__MPLS_TTL, nh->mpls_ttl);
 }
 
 static void nexthop_unpack(const uint32_t words[4], ita_nexthop_t *nh)
 {
-    uint64_t low;
-    low = (uint64_t)words[0] | ((uint64_t)words[1] << 32);
-    nh->action = (unsigned)(low & 0x3u);
-    nh->vlan_op = (unsigned)((low >> 2) & 0x3u);
-    nh->port = (unsigned)((low >> 4) & 0xFu);
-    nh->vid = (uint16_t)((low >> 8) & 0xFFFu);
-    nh->mpls_op = (unsigned)((low >> 20) & 0x3u);
-    nh->mpls_two = (int)((low >> 22) & 0x1u);
-    nh->label0 = (uint32_t)((low >> 24) & 0xFFFFFu);
-    nh->label1 = (uint32_t)((low >> 44) & 0xFFFFFu);
-    nh->vlan_qinq = (int)((low >> 23) & 0x1u);
-    nh->dmac = (uint64_t)words[2] | ((uint64_t)(words[3] & 0xFFFFu) << 32);
-    nh->group = (nh->action == ITA_NH_GROUP) ? (words[2] & 0x3FFu) : 0u;
-    nh->vlan_pcp = (words[3] >> 16) & 0x7u;
-    nh->vlan_dei = (int)((words[3] >> 19) & 0x1u);
-    nh->mpls_tc = (words[3] >> 20) & 0x7u;
-    nh->mpls_ttl_set = (int)((words[3] >> 23) & 0x1u);
-    nh->mpls_ttl = (words[3] >> 24) & 0xFFu;
+    uint64_t dmac_hi = FIELD_GET(ITA_TABLES__NEXTHOP__W3__DMAC_HI, words[3]);
+    nh->action = FIELD_GET(ITA_TABLES__NEXTHOP__W0__ACTION, words[0]);
+    nh->vlan_op = FIELD_GET(ITA_TABLES__NEXTHOP__W0__VLAN_OP, words[0]);
+    nh->port = FIELD_GET(ITA_TABLES__NEXTHOP__W0__PORT, words[0]);
+    nh->vid = (uint16_t)FIELD_GET(ITA_TABLES__NEXTHOP__W0__VLAN_VID, words[0]);
+    nh->mpls_op = FIELD_GET(ITA_TABLES__NEXTHOP__W0__MPLS_OP, words[0]);
+    nh->mpls_two = (int)FIELD_GET(ITA_TABLES__NEXTHOP__W0__MPLS_TWO, words[0]);
+    nh->vlan_qinq = (int)FIELD_GET(ITA_TABLES__NEXTHOP__W0__VLAN_TPID, words[0]);
+    nh->label0 = FIELD_GET(ITA_TABLES__NEXTHOP__W0__LABEL0_LO, words[0]) |
+                 (FIELD_GET(ITA_TABLES__NEXTHOP__W1__LABEL0_HI, words[1])
+                  << ITA_TABLES__NEXTHOP__W0__LABEL0_LO_bw);
+    nh->label1 = FIELD_GET(ITA_TABLES__NEXTHOP__W1__LABEL1, words[1]);
+    nh->dmac = (dmac_hi << ITA_TABLES__NEXTHOP__W2__DMAC_LO_bw) |
+               FIELD_GET(ITA_TABLES__NEXTHOP__W2__DMAC_LO, words[2]);
+    nh->group = (nh->action == ITA_NH_GROUP) ? ((uint32_t)nh->dmac & NH_GROUP_MAX) : 0u;
+    nh->vlan_pcp = FIELD_GET(ITA_TABLES__NEXTHOP__W3__VLAN_PCP, words[3]);
+    nh->vlan_dei = (int)FIELD_GET(ITA_TABLES__NEXTHOP__W3__VLAN_DEI, words[3]);
+    nh->mpls_tc = FIELD_GET(ITA_TABLES__NEXTHOP__W3__MPLS_TC, words[3]);
+    nh->mpls_ttl_set = (int)FIELD_GET(ITA_TABLES__NEXTHOP__W3__MPLS_TTL_SET, words[3]);
+    nh->mpls_ttl = FIELD_GET(ITA_TABLES__NEXTHOP__W3__MPLS_TTL, words[3]);
 }
 
 int ita_edit_port_set(const ita_dev_t *dev, unsigned port, int untag_default)
@@ -777,20 +803,17 @@ int ita_mac_insert_action(const ita_dev_t *dev, const ita_mac_entry_t *entry,
     return rc;
 }
 
-/* TBL_MCAST entry: [11:0] base node, [15:12] node count, [16] prune the ingress port.
- * TBL_MCAST_LIST node: [3:0] port, [6:4] queue, [18:7] edit index. */
-#define MCAST_COUNT_SHIFT 12u
-#define MCAST_PRUNE_BIT 16u
-#define MCAST_NODE_QUEUE_SHIFT 4u
-#define MCAST_NODE_EDIT_SHIFT 7u
+/* TBL_MCAST entries and TBL_MCAST_LIST nodes: layouts ITA_TABLES__MCAST and
+ * ITA_TABLES__MCAST_LIST of the register header. */
 
 static int mcast_group_write(const ita_dev_t *dev, unsigned group, uint32_t base, uint32_t count,
                              int prune_ingress)
 {
     ita_tbl_result_t result = {ITA_TBL_OK, 0, {0, 0, 0, 0}};
     uint32_t words[4] = {0, 0, 0, 0};
-    words[0] = (base & 0xFFFu) | ((count & 0xFu) << MCAST_COUNT_SHIFT) |
-               (prune_ingress ? (1u << MCAST_PRUNE_BIT) : 0u);
+    words[0] = FIELD_PUT(ITA_TABLES__MCAST__W0__BASE, base) |
+               FIELD_PUT(ITA_TABLES__MCAST__W0__COUNT, count) |
+               FIELD_PUT(ITA_TABLES__MCAST__W0__PRUNE_INGRESS, prune_ingress ? 1u : 0u);
     return ita_tbl_access(dev, ITA_TBL_MCAST, ITA_OP_WRITE, group, words, 1, 0, &result);
 }
 
@@ -800,9 +823,9 @@ static int mcast_group_get(const ita_dev_t *dev, unsigned group, uint32_t *base,
     ita_tbl_result_t result = {ITA_TBL_OK, 0, {0, 0, 0, 0}};
     int rc;
     rc = ita_tbl_access(dev, ITA_TBL_MCAST, ITA_OP_READ, group, NULL, 0, 1, &result);
-    *base = result.rdata[0] & 0xFFFu;
-    *count = (result.rdata[0] >> MCAST_COUNT_SHIFT) & 0xFu;
-    *prune_ingress = (int)((result.rdata[0] >> MCAST_PRUNE_BIT) & 1u);
+    *base = FIELD_GET(ITA_TABLES__MCAST__W0__BASE, result.rdata[0]);
+    *count = FIELD_GET(ITA_TABLES__MCAST__W0__COUNT, result.rdata[0]);
+    *prune_ingress = (int)FIELD_GET(ITA_TABLES__MCAST__W0__PRUNE_INGRESS, result.rdata[0]);
     return rc;
 }
 
@@ -810,8 +833,9 @@ static int mcast_node_write(const ita_dev_t *dev, uint32_t node, const ita_mcast
 {
     ita_tbl_result_t result = {ITA_TBL_OK, 0, {0, 0, 0, 0}};
     uint32_t words[4] = {0, 0, 0, 0};
-    words[0] = (m->port & 0xFu) | ((m->queue & 0x7u) << MCAST_NODE_QUEUE_SHIFT) |
-               ((uint32_t)(m->edit_idx & 0xFFFu) << MCAST_NODE_EDIT_SHIFT);
+    words[0] = FIELD_PUT(ITA_TABLES__MCAST_LIST__W0__PORT, m->port) |
+               FIELD_PUT(ITA_TABLES__MCAST_LIST__W0__QUEUE_ID, m->queue) |
+               FIELD_PUT(ITA_TABLES__MCAST_LIST__W0__EDIT_IDX, m->edit_idx);
     return ita_tbl_access(dev, ITA_TBL_MCAST_LIST, ITA_OP_WRITE, node, words, 1, 0, &result);
 }
 
@@ -820,9 +844,9 @@ static int mcast_node_read(const ita_dev_t *dev, uint32_t node, ita_mcast_member
     ita_tbl_result_t result = {ITA_TBL_OK, 0, {0, 0, 0, 0}};
     int rc;
     rc = ita_tbl_access(dev, ITA_TBL_MCAST_LIST, ITA_OP_READ, node, NULL, 0, 1, &result);
-    m->port = result.rdata[0] & 0xFu;
-    m->queue = (result.rdata[0] >> MCAST_NODE_QUEUE_SHIFT) & 0x7u;
-    m->edit_idx = (uint16_t)((result.rdata[0] >> MCAST_NODE_EDIT_SHIFT) & 0xFFFu);
+    m->port = FIELD_GET(ITA_TABLES__MCAST_LIST__W0__PORT, result.rdata[0]);
+    m->queue = FIELD_GET(ITA_TABLES__MCAST_LIST__W0__QUEUE_ID, result.rdata[0]);
+    m->edit_idx = (uint16_t)FIELD_GET(ITA_TABLES__MCAST_LIST__W0__EDIT_IDX, result.rdata[0]);
     return rc;
 }
 
@@ -1095,8 +1119,8 @@ int ita_watermark_read(const ita_dev_t *dev, uint32_t index, uint32_t *cells, ui
     ita_tbl_result_t result;
     int rc;
     rc = ita_tbl_access(dev, ITA_TBL_WATERMARK, ITA_OP_READ, index, NULL, 0, 2, &result);
-    *cells = result.rdata[0];
-    *bytes = result.rdata[1];
+    *cells = FIELD_GET(ITA_TABLES__WATERMARK__W0__CELLS, result.rdata[0]);
+    *bytes = FIELD_GET(ITA_TABLES__WATERMARK__W1__BYTES, result.rdata[1]);
     return rc;
 }
 
@@ -1111,6 +1135,10 @@ int ita_hist_config(const ita_dev_t *dev, uint32_t base, unsigned shift)
     return ita_reg_write(dev, REG(HIST_CFG), value);
 }
 
+/* TBL_HIST index: qid * 8 + bin, bit 12 the bin of the last snapshot (entry layout
+ * ITA_TABLES__HIST). */
+#define HIST_INDEX_SNAPSHOT (1u << 12)
+
 int ita_hist_read(const ita_dev_t *dev, int snapshot, unsigned qid, unsigned bin,
                   uint64_t *frames, uint64_t *bytes)
 {
@@ -1120,10 +1148,14 @@ int ita_hist_read(const ita_dev_t *dev, int snapshot, unsigned qid, unsigned bin
     if (bin >= ITA_HIST_BINS || qid >= (dev->num_ports + 1u) * dev->queues_per_port) {
         return ITA_ERR_ARG;
     }
-    index = (uint32_t)qid * ITA_HIST_BINS + bin + (snapshot ? (1u << 12) : 0u);
+    index = (uint32_t)qid * ITA_HIST_BINS + bin + (snapshot ? HIST_INDEX_SNAPSHOT : 0u);
     rc = ita_tbl_access(dev, ITA_TBL_HIST, ITA_OP_READ, index, NULL, 0, 4, &result);
-    *frames = ((uint64_t)result.rdata[1] << 32) | result.rdata[0];
-    *bytes = ((uint64_t)result.rdata[3] << 32) | result.rdata[2];
+    *frames = ((uint64_t)FIELD_GET(ITA_TABLES__HIST__W1__FRAMES_HI, result.rdata[1])
+               << ITA_TABLES__HIST__W0__FRAMES_LO_bw) |
+              FIELD_GET(ITA_TABLES__HIST__W0__FRAMES_LO, result.rdata[0]);
+    *bytes = ((uint64_t)FIELD_GET(ITA_TABLES__HIST__W3__BYTES_HI, result.rdata[3])
+              << ITA_TABLES__HIST__W2__BYTES_LO_bw) |
+             FIELD_GET(ITA_TABLES__HIST__W2__BYTES_LO, result.rdata[2]);
     return rc;
 }
 
@@ -1194,6 +1226,12 @@ int ita_capture_status(const ita_dev_t *dev, ita_cap_status_t *status)
     return rc;
 }
 
+/* TBL_CAPTURE index: entry * CAP_INDEX_STRIDE + w, the metadata at w = CAP_META_WORD. */
+#define CAP_INDEX_STRIDE 16u
+#define CAP_META_WORD 8u
+#define CAP_WORD_BYTES (ITA_TABLES__CAPTURE__W0__BYTES_bw / 8u)
+#define CAP_CHUNK_BYTES (sizeof(ita_tables__CAPTURE_t))
+
 int ita_capture_read(const ita_dev_t *dev, unsigned entry, uint8_t hdr[ITA_CAP_HDR_BYTES],
                      uint32_t meta[4])
 {
@@ -1201,19 +1239,23 @@ int ita_capture_read(const ita_dev_t *dev, unsigned entry, uint8_t hdr[ITA_CAP_H
     unsigned word;
     unsigned byte;
     int rc;
-    /* index = entry * 16 + w: w 0 to 7 header bytes 16w to 16w + 15, w 8 the metadata. */
-    for (word = 0; hdr != NULL && word < ITA_CAP_HDR_BYTES / 16u; word++) {
-        rc = ita_tbl_access(dev, ITA_TBL_CAPTURE, ITA_OP_READ, entry * 16u + word, NULL, 0, 4,
-                            &result);
+    /* index = entry * 16 + w (observability chapter, "TBL_CAPTURE"): w 0 to 7 header bytes
+     * 16w to 16w + 15 (layout ITA_TABLES__CAPTURE), w 8 the metadata (ITA_TABLES__CAPTURE_META). */
+    for (word = 0; hdr != NULL && word < ITA_CAP_HDR_BYTES / CAP_CHUNK_BYTES; word++) {
+        rc = ita_tbl_access(dev, ITA_TBL_CAPTURE, ITA_OP_READ, entry * CAP_INDEX_STRIDE + word,
+                            NULL, 0, 4, &result);
         if (rc != ITA_OK) {
             return rc;
         }
-        for (byte = 0; byte < 16u; byte++) {
-            hdr[16u * word + byte] = (uint8_t)(result.rdata[byte / 4u] >> (8u * (byte % 4u)));
+        for (byte = 0; byte < CAP_CHUNK_BYTES; byte++) {
+            uint32_t bytes = FIELD_GET(ITA_TABLES__CAPTURE__W0__BYTES,
+                                       result.rdata[byte / CAP_WORD_BYTES]);
+            hdr[CAP_CHUNK_BYTES * word + byte] =
+                (uint8_t)(bytes >> (8u * (byte % CAP_WORD_BYTES)));
         }
     }
-    rc = ita_tbl_access(dev, ITA_TBL_CAPTURE, ITA_OP_READ, entry * 16u + 8u, NULL, 0, 4,
-                        &result);
+    rc = ita_tbl_access(dev, ITA_TBL_CAPTURE, ITA_OP_READ, entry * CAP_INDEX_STRIDE + CAP_META_WORD,
+                        NULL, 0, 4, &result);
     for (word = 0; word < 4u; word++) {
         meta[word] = result.rdata[word];
     }
@@ -1330,88 +1372,105 @@ static unsigned trace_bits(const uint32_t words[4 * ITA_TRACE_WORDS], unsigned w
     return (unsigned)(pair & ((width >= 32u) ? 0xFFFFFFFFull : ((1ull << width) - 1u)));
 }
 
+/* One field of a trace record, by its name in word w of ITA_TABLES__TRACE. */
+#define TRACE_FIELD(words, w, name)                                  \
+    trace_bits((words), (w), ITA_TABLES__TRACE__W##w##__##name##_bp, \
+               ITA_TABLES__TRACE__W##w##__##name##_bw)
+static_assert(sizeof(ita_tables__TRACE_t) == ITA_TRACE_WORDS * 16u,
+               "a trace record is ITA_TRACE_WORDS words of 128 bits");
+static_assert(ITA_TABLES__TRACE__W1__HDR_OFFSET10_bp ==
+                   ITA_TABLES__TRACE__W1__HDR_OFFSET0_bp + 10u * ITA_TABLES__TRACE__W1__HDR_OFFSET0_bw,
+               "the header offsets of a trace record are consecutive");
+static_assert(ITA_TABLES__TRACE__W2__SRC_IP_bw == 128 && ITA_TABLES__TRACE__W3__DST_IP_bw == 128,
+               "the addresses fill words 2 and 3 of a trace record");
+
 void ita_trace_decode(const uint32_t words[4 * ITA_TRACE_WORDS], ita_trace_record_t *rec)
 {
     unsigned i;
     memset(rec, 0, sizeof(*rec));
-    rec->tag = trace_bits(words, 0, 0, 12);
-    rec->seq = trace_bits(words, 0, 12, 8);
-    rec->stages = trace_bits(words, 0, 20, 11);
-    rec->by_trigger = trace_bits(words, 0, 31, 1);
-    rec->verdict = trace_bits(words, 0, 32, 3);
-    rec->agg_port = trace_bits(words, 0, 35, 4);
-    rec->agg_lane = trace_bits(words, 0, 39, 3);
-    rec->agg_cycle = trace_bits(words, 0, 42, 24);
-    rec->frame_len = trace_bits(words, 0, 66, 11);
-    rec->presence = trace_bits(words, 1, 0, 11);
-    rec->malformed = trace_bits(words, 1, 11, 1);
-    rec->malformed_cause = trace_bits(words, 1, 12, 4);
-    rec->fragmented = trace_bits(words, 1, 16, 1);
-    rec->payload_offset = trace_bits(words, 1, 17, 8);
+    rec->tag = TRACE_FIELD(words, 0, TAG);
+    rec->seq = TRACE_FIELD(words, 0, SEQ);
+    rec->stages = TRACE_FIELD(words, 0, STAGES);
+    rec->by_trigger = TRACE_FIELD(words, 0, BY_TRIGGER);
+    rec->verdict = TRACE_FIELD(words, 0, VERDICT);
+    rec->agg_port = TRACE_FIELD(words, 0, AGG_PORT);
+    rec->agg_lane = TRACE_FIELD(words, 0, AGG_LANE);
+    rec->agg_cycle = TRACE_FIELD(words, 0, AGG_CYCLE);
+    rec->frame_len = TRACE_FIELD(words, 0, FRAME_LEN);
+    rec->presence = TRACE_FIELD(words, 1, PRESENCE);
+    rec->malformed = TRACE_FIELD(words, 1, MALFORMED);
+    rec->malformed_cause = TRACE_FIELD(words, 1, MALFORMED_CAUSE);
+    rec->fragmented = TRACE_FIELD(words, 1, FRAGMENTED);
+    rec->payload_offset = TRACE_FIELD(words, 1, PAYLOAD_OFFSET);
+    rec->ip_proto = TRACE_FIELD(words, 1, IP_PROTO);
+    rec->l4_src_port = TRACE_FIELD(words, 4, L4_SRC_PORT);
+    rec->l4_dst_port = TRACE_FIELD(words, 4, L4_DST_PORT);
+    rec->parse_cycle = TRACE_FIELD(words, 4, PARSE_CYCLE);
+    rec->em_dst_hit = TRACE_FIELD(words, 4, EM_DST_HIT);
+    rec->em_dst_port = TRACE_FIELD(words, 4, EM_DST_PORT);
+    rec->em_src_hit = TRACE_FIELD(words, 4, EM_SRC_HIT);
+    rec->em_src_port = TRACE_FIELD(words, 4, EM_SRC_PORT);
+    rec->em_src_index = TRACE_FIELD(words, 4, EM_SRC_INDEX);
+    rec->lpm_hit = TRACE_FIELD(words, 4, LPM_HIT);
+    rec->lpm_nexthop = TRACE_FIELD(words, 4, LPM_NEXTHOP);
+    rec->em_dst_index = TRACE_FIELD(words, 4, EM_DST_INDEX);
+    rec->em_dst_mcast = TRACE_FIELD(words, 4, EM_DST_MCAST);
+    rec->em_dst_group = TRACE_FIELD(words, 4, EM_DST_GROUP);
+    rec->nh_action = TRACE_FIELD(words, 4, NH_ACTION);
+    rec->nh_port = TRACE_FIELD(words, 4, NH_PORT);
+    rec->action = TRACE_FIELD(words, 5, ACTION);
+    rec->dst_port = TRACE_FIELD(words, 5, DST_PORT);
+    rec->queue = TRACE_FIELD(words, 5, QUEUE_ID);
+    rec->mcast = TRACE_FIELD(words, 5, MCAST);
+    rec->mcast_group = TRACE_FIELD(words, 5, MCAST_GROUP);
+    rec->mirror = TRACE_FIELD(words, 5, MIRROR);
+    rec->mirror_port = TRACE_FIELD(words, 5, MIRROR_PORT);
+    rec->drop_reason = TRACE_FIELD(words, 5, DROP_REASON);
+    rec->trap_reason = TRACE_FIELD(words, 5, TRAP_REASON);
+    rec->l3_routed = TRACE_FIELD(words, 5, L3_ROUTED);
+    rec->nexthop = TRACE_FIELD(words, 5, NEXTHOP);
+    rec->dec_cycle = TRACE_FIELD(words, 5, DEC_CYCLE);
+    rec->head_cell = TRACE_FIELD(words, 5, HEAD_CELL);
+    rec->cells = TRACE_FIELD(words, 5, CELLS);
+    rec->aborted = TRACE_FIELD(words, 5, ABORTED);
+    rec->abort_reason = TRACE_FIELD(words, 5, ABORT_REASON);
+    rec->stored_cycle = TRACE_FIELD(words, 5, STORED_CYCLE);
+    rec->qid = TRACE_FIELD(words, 6, QID);
+    rec->enq_cycle = TRACE_FIELD(words, 6, ENQ_CYCLE);
+    rec->deq_cycle = TRACE_FIELD(words, 6, DEQ_CYCLE);
+    rec->latency = TRACE_FIELD(words, 6, LATENCY);
+    rec->copy = TRACE_FIELD(words, 6, COPY);
+    rec->deq_mirror = TRACE_FIELD(words, 6, DEQ_MIRROR);
+    rec->copies = TRACE_FIELD(words, 6, COPIES);
+    rec->egress_port = TRACE_FIELD(words, 7, EGRESS_PORT);
+    rec->tx_cycle = TRACE_FIELD(words, 7, TX_CYCLE);
+    rec->tx_len = TRACE_FIELD(words, 7, TX_LEN);
+    rec->ed_mac = TRACE_FIELD(words, 7, ED_MAC);
+    rec->ed_ttl = TRACE_FIELD(words, 7, ED_TTL);
+    rec->ed_cksum = TRACE_FIELD(words, 7, ED_CKSUM);
+    rec->ed_vlan_push = TRACE_FIELD(words, 7, ED_VLAN_PUSH);
+    rec->ed_vlan_pop = TRACE_FIELD(words, 7, ED_VLAN_POP);
+    rec->ed_vlan_rewrite = TRACE_FIELD(words, 7, ED_VLAN_REWRITE);
+    rec->ed_untag = TRACE_FIELD(words, 7, ED_UNTAG);
+    rec->ed_mpls_op = TRACE_FIELD(words, 7, ED_MPLS_OP);
+    rec->ed_mpls_push = TRACE_FIELD(words, 7, ED_MPLS_PUSH);
+    rec->ed_len = TRACE_FIELD(words, 7, ED_LEN);
+    rec->adm_qid = TRACE_FIELD(words, 7, ADM_QID);
+    rec->adm_occupancy = TRACE_FIELD(words, 7, ADM_OCCUPANCY);
+    rec->adm_threshold = TRACE_FIELD(words, 7, ADM_THRESHOLD);
+    rec->adm_dyn_off = TRACE_FIELD(words, 7, ADM_DYN_OFF);
+    rec->adm_kept = TRACE_FIELD(words, 7, ADM_KEPT);
+    rec->adm_reason = TRACE_FIELD(words, 7, ADM_REASON);
     for (i = 0; i < 11u; i++) {
-        rec->hdr_offset[i] = (uint8_t)trace_bits(words, 1, 25u + 8u * i, 8);
+        rec->hdr_offset[i] =
+            (uint8_t)trace_bits(words, 1,
+                                ITA_TABLES__TRACE__W1__HDR_OFFSET0_bp +
+                                    i * ITA_TABLES__TRACE__W1__HDR_OFFSET0_bw,
+                                ITA_TABLES__TRACE__W1__HDR_OFFSET0_bw);
     }
-    rec->ip_proto = trace_bits(words, 1, 113, 8);
+    /* Words 2 and 3 are the source and destination addresses, bit 0 in words[4w] bit 0. */
     for (i = 0; i < 4u; i++) {
         rec->src_ip[i] = words[4u * 2u + i];
         rec->dst_ip[i] = words[4u * 3u + i];
     }
-    rec->l4_src_port = trace_bits(words, 4, 0, 16);
-    rec->l4_dst_port = trace_bits(words, 4, 16, 16);
-    rec->parse_cycle = trace_bits(words, 4, 32, 24);
-    rec->em_dst_hit = trace_bits(words, 4, 56, 1);
-    rec->em_dst_port = trace_bits(words, 4, 57, 4);
-    rec->em_src_hit = trace_bits(words, 4, 61, 1);
-    rec->em_src_port = trace_bits(words, 4, 62, 4);
-    rec->em_src_index = trace_bits(words, 4, 66, 15);
-    rec->lpm_hit = trace_bits(words, 4, 81, 1);
-    rec->lpm_nexthop = trace_bits(words, 4, 82, 12);
-    rec->em_dst_index = trace_bits(words, 4, 94, 15);
-    rec->em_dst_mcast = trace_bits(words, 4, 109, 1);
-    rec->em_dst_group = trace_bits(words, 4, 110, 10);
-    rec->nh_action = trace_bits(words, 4, 120, 2);
-    rec->nh_port = trace_bits(words, 4, 122, 4);
-    rec->action = trace_bits(words, 5, 0, 2);
-    rec->dst_port = trace_bits(words, 5, 2, 4);
-    rec->queue = trace_bits(words, 5, 6, 3);
-    rec->mcast = trace_bits(words, 5, 9, 1);
-    rec->mcast_group = trace_bits(words, 5, 10, 10);
-    rec->mirror = trace_bits(words, 5, 20, 1);
-    rec->mirror_port = trace_bits(words, 5, 21, 4);
-    rec->drop_reason = trace_bits(words, 5, 25, 5);
-    rec->trap_reason = trace_bits(words, 5, 30, 4);
-    rec->l3_routed = trace_bits(words, 5, 34, 1);
-    rec->nexthop = trace_bits(words, 5, 35, 12);
-    rec->dec_cycle = trace_bits(words, 5, 47, 24);
-    rec->head_cell = trace_bits(words, 5, 71, 14);
-    rec->cells = trace_bits(words, 5, 85, 5);
-    rec->aborted = trace_bits(words, 5, 90, 1);
-    rec->abort_reason = trace_bits(words, 5, 91, 5);
-    rec->stored_cycle = trace_bits(words, 5, 96, 24);
-    rec->qid = trace_bits(words, 6, 0, 7);
-    rec->enq_cycle = trace_bits(words, 6, 7, 24);
-    rec->deq_cycle = trace_bits(words, 6, 64, 24);
-    rec->latency = trace_bits(words, 6, 88, 24);
-    rec->copy = trace_bits(words, 6, 112, 1);
-    rec->deq_mirror = trace_bits(words, 6, 113, 1);
-    rec->copies = trace_bits(words, 6, 114, 6);
-    rec->egress_port = trace_bits(words, 7, 0, 4);
-    rec->tx_cycle = trace_bits(words, 7, 4, 24);
-    rec->tx_len = trace_bits(words, 7, 28, 11);
-    rec->ed_mac = trace_bits(words, 7, 39, 1);
-    rec->ed_ttl = trace_bits(words, 7, 40, 1);
-    rec->ed_cksum = trace_bits(words, 7, 41, 1);
-    rec->ed_vlan_push = trace_bits(words, 7, 42, 1);
-    rec->ed_vlan_pop = trace_bits(words, 7, 43, 1);
-    rec->ed_vlan_rewrite = trace_bits(words, 7, 44, 1);
-    rec->ed_untag = trace_bits(words, 7, 45, 1);
-    rec->ed_mpls_op = trace_bits(words, 7, 46, 2);
-    rec->ed_mpls_push = trace_bits(words, 7, 48, 2);
-    rec->ed_len = trace_bits(words, 7, 50, 11);
-    rec->adm_qid = trace_bits(words, 7, 61, 7);
-    rec->adm_occupancy = trace_bits(words, 7, 68, 18);
-    rec->adm_threshold = trace_bits(words, 7, 86, 18);
-    rec->adm_dyn_off = trace_bits(words, 7, 104, 1);
-    rec->adm_kept = trace_bits(words, 7, 105, 1);
-    rec->adm_reason = trace_bits(words, 7, 106, 5);
 }

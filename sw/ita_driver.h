@@ -4,7 +4,9 @@
  * Register accesses go through two function pointers supplied by the caller (a bus access on
  * hardware, DPI-C accessors in a testbench). Each returns 0 for an OKAY response and non-zero
  * for SLVERR. Register addresses and fields come from ita_regs.h, which is generated from
- * ita_regs.rdl. The driver covers the indirect table access (with MAC table insert, delete,
+ * ita_regs.rdl, and so do the entry layouts of every table it reads or writes (the
+ * ITA_TABLES__* macros); table index layouts are the chapters' and are defined in the driver.
+ * The driver covers the indirect table access (with MAC table insert, delete,
  * search, read and write by index), the counter snapshot and 64-bit counter reads, and the
  * interrupt service (read the pending status, clear it).
  */
@@ -484,8 +486,9 @@ int ita_adm_limits(const ita_dev_t *dev, uint32_t global_cells, uint32_t trap_ce
 int ita_adm_port_limit(const ita_dev_t *dev, unsigned port, uint32_t cells);
 int ita_adm_queue(const ita_dev_t *dev, unsigned queue, unsigned alpha_code, uint32_t min_cells);
 
-/* A trace record's fields (observability chapter, TBL_TRACE layout); a stage's fields are zero
- * unless its bit of stages is set. */
+/* A trace record's fields (observability chapter, TBL_TRACE layout; bit positions from
+ * ITA_TABLES__TRACE of the register header); a stage's fields are zero unless its bit of stages
+ * is set. */
 #define ITA_TRACE_STAGE_AGG 0u
 #define ITA_TRACE_STAGE_PARSE 1u
 #define ITA_TRACE_STAGE_EM 2u

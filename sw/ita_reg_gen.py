@@ -21,6 +21,7 @@ import argparse
 import os
 import sys
 import tempfile
+import textwrap
 
 from systemrdl import RDLCompiler
 from systemrdl.node import FieldNode, RegNode
@@ -80,7 +81,8 @@ def reg_rows(root):
         rec = {"name": node.get_path(hier_separator=".", array_suffix="[{index:d}]",
                                      empty_array_suffix="[]").split(".", 1)[1],
                "addr": node.absolute_address, "reset": 0, "impl": 0, "ro": 0, "rw": 0,
-               "w1c": 0, "wo1": 0, "hw": 0, "fields": []}
+               "w1c": 0, "wo1": 0, "hw": 0, "fields": [],
+               "parent": node.parent.get_property("name") or ""}
         for field in node.fields():
             assert isinstance(field, FieldNode)
             mask = field_mask(field)
@@ -162,14 +164,21 @@ def gen_rst(tables, layouts):
         lines += rst_table(["Address", "Register", "Bits", "Field", "Access", "Reset"], body)
         lines.append("")
     title = "Table data layouts"
-    lines += [title, "~" * len(title), "",
-              "Word n of an entry is ``TBL_WDATAn`` / ``TBL_RDATAn`` (entry bits 32n+31:32n).", ""]
+    lines += [title, "~" * len(title), ""]
+    lines += textwrap.wrap(
+              "Word n of an entry is ``TBL_WDATAn`` / ``TBL_RDATAn`` (entry bits 32n+31:32n), "
+              "except in the layouts of 128-bit words (the ``TBL_QUEUE`` pointer view, "
+              "``TBL_DESC``, ``TBL_TRACE``): there a word is one access over all four data "
+              "registers (in ``TBL_TRACE`` word n of a record is index ``record * 8 + n``) and "
+              "its bits are bits of that 128-bit word. Field widths that depend on the configuration are "
+              "those of Edge-switch.", width=100)
+    lines.append("")
     body = []
     for rec in layouts:
-        table, word = rec["name"].split(".")
+        word = rec["name"].split(".")[1]
         for msb, lsb, name, _, _, desc in rec["fields"]:
             bits = f"{msb}" if msb == lsb else f"{msb}:{lsb}"
-            body.append([f"``TBL_{table}``", word, bits, name, desc])
+            body.append([rec["parent"], word, bits, name, desc])
     lines += rst_table(["Table", "Word", "Bits", "Field", "Meaning"], body)
     lines.append("")
     return "\n".join(lines)

@@ -159,7 +159,7 @@ packet against the reference model.
   exact and prefix match, resolver, buffer, admission, queue times, replication, editor and
   egress port), with interrupts (observability chapter).
   `sw/` has the register header generated from the SystemRDL
-  description (registers and the MAC, port, hit-bit and queue-state table layouts) and a small C driver (MAC table, routes and next hops with their edit fields,
+  description (registers and the entry layout of every table) and a small C driver (MAC table, routes and next hops with their edit fields,
   the editor's port settings, learning and aging, scheduler, counters, interrupts); the top-level tests `sw_driver`, `routing`,
   `sim_scenario`, `sched_top`, `sched_corner`, `mcast_driver`, `queue_tables` and `obs_counters`
   run its MAC, route, port, counter, interrupt, scheduler, multicast, queue and observability
