@@ -446,11 +446,19 @@ Verification gaps
   ``ita_async_fifo`` are checked by simulation.
 * ``sw_driver`` (top level) runs in Lab-min only; insert indices are checked for range,
   uniqueness and consistency only (the model does not predict the hash placement).
-* Table-access timeout and tag at the top level: every defined table has an owner in the
-  design, so no top-level test provokes a timeout or a late response (``sw_driver`` and
-  ``table_access_live`` check the immediate ``TBL_ERR_OP`` of undefined codes and that the
-  timeout interrupt stays clear); the timeout and the tag that keeps a late response from being
-  taken for the next access's are tested in ``ita_ctrl_tb`` only.
+* ``tbl_timeout_owner`` (top level, Lab-min, seed 1, ``known-fail``): with the next-hop table's
+  grant held by the testbench past the table-access timeout, the next ``READ`` of the table
+  reaches it while it still holds the timed-out one, and its assertion ``a_one_access`` ("table
+  request while another waits") stops the run. The interfaces chapter ("Table access") has one
+  access outstanding at a time, which a timeout breaks: the control unit then starts the next
+  access while the owner may still hold the last. Read from the RTL, not run: the next-hop
+  table would replace the held request by the new one (the timed-out access is then never
+  made, the new one answered with its own tag); an observability table port
+  (``ita_obs_tbl_port``) ignores a request while busy, so the new access times out as well;
+  the statistics counters, the queue, buffer, scheduler and replicator tables assert the same
+  rule. Software that retries after a timeout can therefore meet a second timeout or lose the
+  first access. ``tbl_timeout`` (the owner idle, its answer kept from the control unit and
+  given to it during the next access) passes.
 * ``snapshot_live`` (seed 1) placed miss-drop updates within four cycles on both sides of 11 of
   its 16 snapshot points in Lab-min and 3 in Edge-switch, and on both adjacent cycles (the
   cycle before the snapshot point and its own) in Edge-switch only, once (a 60-byte frame

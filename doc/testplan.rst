@@ -218,7 +218,34 @@ Figures named here are printed as ``FIGURE`` lines by the tests and collected by
        owner latency at most 5 control cycles beyond a plain write, 550 counters against the
        model; Lab-min with 30 % of the frames to unknown destinations: at most 4 control
        cycles, 214 counters). The Edge-switch run used the test's previous revision, the same
-       for Edge-switch but for the destination selection moved into the environment
+       for Edge-switch but for the destination selection moved into the environment; after its
+       traffic set-up moved into a task that ``tbl_timeout`` shares, it was run again in Lab-min
+       only (seed 1, passing)
+   * - Table-access timeout and late response at the top level under line-rate traffic (the
+       control unit chapter, "Indirect table access" and "Interrupts"): the testbench keeps
+       the next-hop table's answer to one ``READ`` from the control unit and gives it to it one
+       cycle after the next access's request (``ita_tbl_late_rsp``; the design unchanged)
+     - ``tbl_timeout`` (Lab-min)
+     - the held ``READ``: SLVERR after at least 4,096 core cycles and before the control
+       side's timeout, ``TBL_STATUS`` done with ``TBL_ERR_TIMEOUT``, zero ``TBL_RDATA`` and
+       ``TBL_RESULT_INDEX``; ``IRQ_RAW``/``IRQ_STATUS`` ``tbl_timeout`` and ``o_irq`` set, and
+       clear after the write of 1; the late answer (the held access's tag) reaches the control
+       unit while it waits for the next ``READ`` (another entry, another tag), which returns
+       its own entry and index; a ``READ`` of the timed-out entry returns what was written;
+       every frame and counter against the model
+     - passing (Lab-min, seed 1: the held ``READ`` answered SLVERR after 4,153 core cycles;
+       its answer, kept from core cycle 9,777, seen by the control unit at 14,614 while it
+       waited for the next ``READ``; 214 counters against the model; seed 2, run once, alike).
+       With the engine's tag
+       compare removed (on a copy of the RTL, ``dv/top/ita_top_build.sh`` and
+       ``ita_top_run.sh``, seed 1) the next ``READ`` returned the late answer's index and data
+       and the test failed
+   * - The same with the owner held: the next-hop table's grant forced low from the held
+       ``READ`` until the next access's request, so that the table itself answers late
+     - ``tbl_timeout_owner`` (Lab-min, ``known-fail``)
+     - as ``tbl_timeout``
+     - failing: the next request reaches a table that still holds the timed-out one (known
+       issues)
    * - Mixed random traffic summary (``make sim``)
      - ``sim`` (Edge-switch, Lab-min)
      - frames per port, drops by reason, throughput, latency, coverage printed
@@ -1043,11 +1070,11 @@ the C driver of ``sw/`` unchanged through DPI-C (``dv/top/ita_sw_dpi.c``: each d
 worker thread whose register accesses are handed one at a time to the AXI4-Lite master): MAC
 inserts, reads by index and by key, deletes, a counter snapshot against the model's and the
 egress monitors' counts, an access to an undefined table code (``TBL_ERR_OP`` at once, the
-timeout interrupt stays clear), and interrupt service of a snapshot and an insert failure. No
-top-level test provokes a table-access timeout or a late response (every defined table has an
-owner that answers in time); both, and the tag that keeps a late response from being taken
-for the next access's, are tested in ``ita_ctrl_tb`` (phases ``tables`` and
-``late_response``). The scapy corpus
+timeout interrupt stays clear), and interrupt service of a snapshot and an insert failure.
+Every defined table has an owner that answers in time, so the table-access timeout and the tag
+that keeps a late response from being taken for the next access's are tested at the top level
+with a response made late by the testbench (``tbl_timeout``, ``tbl_timeout_owner``, above) and
+in ``ita_ctrl_tb`` (phases ``tables`` and ``late_response``). The scapy corpus
 (directed full, IPv4-only and simple-L2 stacks with their dissections) is used by the parser's
 unit testbench; the top-level ``sim`` test can replay it (``+PCAP=``) but no test in
 ``dv/tests.list`` does so yet.

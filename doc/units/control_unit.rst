@@ -197,6 +197,9 @@ the next go.
 Every request carries a tag (``ita_tbl_req_t.tag``, one more per access) that the owner copies
 into its response; the engine takes a response only with the tag of the access in flight, so a
 late answer to an access that timed out is ignored even after the next access has started.
+The tag protects the engine only: an owner that has not answered by the timeout may still hold
+the access when the next request comes, and the owners assume one access outstanding (known
+issues, ``tbl_timeout_owner``).
 
 Interrupts
 ----------
@@ -311,6 +314,10 @@ the table generated from the same SystemRDL description as the C header
 refused while busy, ``TBL_ERR_BUSY`` of a snapshot read during the copy) and
 ``table_access_live`` (a read of every table at line rate, the undefined codes' immediate
 ``TBL_ERR_OP``, ``TBL_PORT_CFG`` against the per-port registers, the MAC hit bits); results in
-:doc:`../testplan`. Not covered: a control-clock reset during an access; a table-access timeout
-and a late response at the top level (every defined table has an owner that answers in time:
-``ita_ctrl_tb`` only).
+:doc:`../testplan`. At the top level, where every defined table has an owner that answers in
+time, ``tbl_timeout`` makes one next-hop table answer late from the testbench (kept from the
+control unit past the timeout and given to it during the next access) and checks the
+timed-out access's SLVERR and status, the timeout interrupt raised and cleared, and that the
+late answer is not taken for the next access's; ``tbl_timeout_owner`` holds the table's grant
+instead, so that the owner itself still holds the access when the next one comes, and fails
+(:doc:`../known_issues`). Not covered: a control-clock reset during an access.

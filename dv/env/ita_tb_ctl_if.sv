@@ -4,17 +4,35 @@
 // signals are driven by the test through the environment. core_cycle counts rising core-clock
 // edges since time zero; ts_origin is the core cycle of the last core-reset release, the
 // origin of the block's timestamp counter as far as the testbench can tell.
+// The tbl_* signals make one table response late (ita_tbl_late_rsp): the test sets
+// tbl_hold_table and tbl_hold_owner and raises tbl_hold; the testbench reports the held
+// access's tag, the late answer's tag and cycles, the control unit's state when it saw it, and
+// any other response that the hold hid.
 `timescale 1ps / 1ps
 interface ita_tb_ctl_if (
     input logic core_clk,  // core clock
     input logic ctrl_clk   // control clock
 );
-  logic   core_run;
-  logic   core_rst_n;
-  logic   ctrl_rst_n;
-  logic   port_rst_n;
-  logic   cpu_rst_n;
-  longint core_cycle;
+  logic         core_run;
+  logic         core_rst_n;
+  logic         ctrl_rst_n;
+  logic         port_rst_n;
+  logic         cpu_rst_n;
+  longint       core_cycle;
+  // Late table response: set by the test.
+  logic         tbl_hold;
+  logic         tbl_hold_owner;  // 1: hold the owner's grant (TBL_NEXTHOP), 0: its response
+  logic   [4:0] tbl_hold_table;
+  // Late table response: reported by the testbench.
+  logic         tbl_held;  // the owner's response to the held request has been kept
+  logic         tbl_late_given;  // the kept response has been given to the control unit
+  logic   [3:0] tbl_held_tag;  // tag of the held access
+  logic   [3:0] tbl_late_tag;  // tag of the late answer
+  longint       tbl_held_cycle;  // core cycle of the owner's answer
+  longint       tbl_late_cycle;  // core cycle in which the control unit saw it
+  logic         tbl_late_waiting;  // the control unit was waiting for an access at that cycle
+  logic   [3:0] tbl_late_wait_tag;  // the tag of the access it was waiting for
+  int           tbl_hidden_other;  // other responses hidden by the hold (must stay 0)
 
   clocking core_cb @(posedge core_clk);
     default input #1step;

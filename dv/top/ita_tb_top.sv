@@ -212,6 +212,9 @@ module ita_tb_top;
       .o_irq          (axil_if.irq)
   );
 
+  // Late table response of the test tbl_timeout (design unchanged).
+  ita_tbl_late_rsp u_tbl_late_rsp (.ctl(ctl));
+
   // The block's synchronized resets come out of two-flop synchronizers, so with a random initial
   // state they are unknown for the first two edges of each clock while the reset inputs are
   // already low: concurrent assertions are enabled once every synchronizer has passed the

@@ -38,6 +38,21 @@ class ita_test_table_access_live extends ita_test_base;
     end
   endfunction
 
+  // Line-rate unicast of 60-byte frames, port p to the stations of port p + 1, known_pct % to
+  // known stations (the others miss and are dropped); the drivers topped up.
+  task automatic start_traffic();
+    env.line_rate_unicast(60);
+    env.next_port_destinations();
+    if (known_pct < 100) begin
+      env.set_miss_policy(ita_pkg::MISS_DROP);
+      foreach (env.seq[p]) begin
+        env.seq[p].w_known   = known_pct;
+        env.seq[p].w_unknown = 100 - known_pct;
+      end
+    end
+    keep_traffic();
+  endtask
+
   // One access like ita_regs::tbl, with the TBL_CMD write timed against a plain write of
   // TBL_INDEX; returns the owner's latency in control cycles (beyond the plain write).
   task automatic timed_access(input ita_pkg::ita_table_e table_id, input ita_pkg::ita_tbl_op_e op,
@@ -223,16 +238,7 @@ class ita_test_table_access_live extends ita_test_base;
     if (n_set != 0) ita_log::error($sformatf("%0d hit bits set on a second read", n_set));
     hit_bits(silent_index, n_set, hit);
     if (n_set != 1) ita_log::error("hit bit of the silent entry clear after its insert");
-    env.line_rate_unicast(60);
-    env.next_port_destinations();
-    if (known_pct < 100) begin
-      env.set_miss_policy(ita_pkg::MISS_DROP);
-      foreach (env.seq[p]) begin
-        env.seq[p].w_known   = known_pct;
-        env.seq[p].w_unknown = 100 - known_pct;
-      end
-    end
-    keep_traffic();
+    start_traffic();
     cycles(2000);
     foreach (env.stations[i]) begin
       env.regs.mac_search(env.stations[i].vid, env.stations[i].mac, st, ix, e);

@@ -32,6 +32,7 @@ package ita_top_tests_pkg;
   `include "ita_test_l3_base.sv"
   `include "ita_test_snapshot_live.sv"
   `include "ita_test_table_access_live.sv"
+  `include "ita_test_tbl_timeout.sv"
   `include "ita_test_routing.sv"
   // Multicast, flooding and mirroring.
   `include "ita_mcast_cfg.sv"
@@ -124,6 +125,11 @@ package ita_top_tests_pkg;
       "table_access_live": begin
         ita_test_table_access_live t;
         t = new(env, 3, edge_cfg ? 400 : 250, edge_cfg ? 100 : 70);
+        return t;
+      end
+      "tbl_timeout", "tbl_timeout_owner": begin
+        ita_test_tbl_timeout t;
+        t = new(env, name, edge_cfg ? 400 : 250, edge_cfg ? 100 : 70, name == "tbl_timeout_owner");
         return t;
       end
       "cpu_write_race": begin
