@@ -470,9 +470,9 @@ Verification gaps
   port's stations, with the table accesses of ``table_access_live`` running, filled the buffer
   (seed 1: 1,814 frames dropped with ``DROP_BUFFER_FULL``); the test therefore sends 30 % of
   Lab-min's frames to unknown destinations. Not analysed (Lab-min has no throughput target).
-* ``ita_queue_state`` and ``ita_mac_insert_action`` of the driver (whose layouts now come from
-  the generated header) are run by no passing test: the DPI-C glue has no call for the first,
-  and the second runs only in ``mcast_driver`` (``known-fail``).
+* ``ita_queue_state`` of the driver is run by no test (the DPI-C glue has no call for it);
+  ``ita_mac_insert_action`` runs in ``mcast_driver`` (Lab-min, seed 1, passing on this
+  release's driver).
 * The driver takes every table entry layout it uses from the generated header
   (``ITA_TABLES__*``); the index layouts (counter, scheduler, watermark, histogram, capture and
   trace indices) are still written in the driver from their chapters, since the register
