@@ -441,11 +441,19 @@ Verification gaps
   ``ita_async_fifo`` are checked by simulation.
 * ``sw_driver`` (top level) runs in Lab-min only; insert indices are checked for range,
   uniqueness and consistency only (the model does not predict the hash placement).
-* Table-access timeout and tag at the top level: every defined table has an owner in the
-  design, so no top-level test provokes a timeout or a late response (``sw_driver`` and
-  ``table_access_live`` check the immediate ``TBL_ERR_OP`` of undefined codes and that the
-  timeout interrupt stays clear); the timeout and the tag that keeps a late response from being
-  taken for the next access's are tested in ``ita_ctrl_tb`` only.
+* ``tbl_timeout_owner`` (top level, Lab-min, seed 1, ``known-fail``): with the next-hop table's
+  grant held by the testbench past the table-access timeout, the next ``READ`` of the table
+  reaches it while it still holds the timed-out one, and its assertion ``a_one_access`` ("table
+  request while another waits") stops the run. The interfaces chapter ("Table access") has one
+  access outstanding at a time, which a timeout breaks: the control unit then starts the next
+  access while the owner may still hold the last. Read from the RTL, not run: the next-hop
+  table would replace the held request by the new one (the timed-out access is then never
+  made, the new one answered with its own tag); an observability table port
+  (``ita_obs_tbl_port``) ignores a request while busy, so the new access times out as well;
+  the statistics counters, the queue, buffer, scheduler and replicator tables assert the same
+  rule. Software that retries after a timeout can therefore meet a second timeout or lose the
+  first access. ``tbl_timeout`` (the owner idle, its answer kept from the control unit and
+  given to it during the next access) passes.
 * ``snapshot_live`` (seed 1) placed miss-drop updates within four cycles on both sides of 11 of
   its 16 snapshot points in Lab-min and 3 in Edge-switch, and on both adjacent cycles (the
   cycle before the snapshot point and its own) in Edge-switch only, once (a 60-byte frame
@@ -457,14 +465,18 @@ Verification gaps
   port's stations, with the table accesses of ``table_access_live`` running, filled the buffer
   (seed 1: 1,814 frames dropped with ``DROP_BUFFER_FULL``); the test therefore sends 30 % of
   Lab-min's frames to unknown destinations. Not analysed (Lab-min has no throughput target).
-* ``ita_queue_state`` and ``ita_mac_insert_action`` of the driver (whose layouts now come from
-  the generated header) are run by no passing test: the DPI-C glue has no call for the first,
-  and the second runs only in ``mcast_driver`` (``known-fail``).
-* The driver takes the MAC entry, ``TBL_PORT_CFG``, ``TBL_MAC_HIT`` and ``TBL_QUEUE`` state
-  layouts and the interrupt bits from the generated header; the layouts of the other tables
-  (``TBL_SCHED``, routes, next hops, multicast groups and nodes, capture and trace records)
-  are still typed in the driver from their chapters, not generated from the register
-  description.
+* ``ita_queue_state`` of the driver is run by no test (the DPI-C glue has no call for it);
+  ``ita_mac_insert_action`` runs in ``mcast_driver`` (Lab-min, seed 1, passing on this
+  release's driver).
+* The driver takes every table entry layout it uses from the generated header
+  (``ITA_TABLES__*``); the index layouts (counter, scheduler, watermark, histogram, capture and
+  trace indices) are still written in the driver from their chapters, since the register
+  description holds entry layouts only. ``ita_capture_read`` and ``ita_trace_decode`` are
+  called by no test (the DPI-C glue has no call for them; the observability tests read
+  captures and traces through the testbench's own register helpers). Their new code was
+  compared with the code it replaces by a throwaway harness outside the repository (random
+  arguments and read data through a stub bus: the same register accesses and results), not
+  by a test.
 * ``parser_corpus_check`` fails where its Python has no scapy (a check that cannot run fails);
   ``.ci/run`` installs scapy 2.8.0, the version the committed corpus was generated with.
 * ``ita_ctrl_tb``: the table responder serves ``TBL_MAC`` and ``TBL_COUNTER`` and leaves one
