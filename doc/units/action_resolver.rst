@@ -78,11 +78,16 @@ requests leave registers and their responses arrive from the engines' output reg
 boundary. A one-off synthesis of the resolver
 with the exact-match engine before routing (Yosys and ABC onto the ASAP7 slow-corner cells,
 OpenSTA at 1.6 ns before placement, outside any make target; see the exact-match chapter) met
-the clock on every register endpoint. With groups, flooding and mirroring, ``make synth
-UNIT=ita_action_resolver`` (the OpenROAD flow's synthesis, ASAP7 slow corner, before placement,
-625 MHz, 30 % of the period as input and output delay) meets timing: worst slack +409.0 ps in
-Edge-switch (25,248 cells, the next-hop table on macros) and +270.1 ps in Lab-min (19,490
-cells), both on the path from the parse result into the route lookup request.
+the clock on every register endpoint. With groups, flooding, mirroring and the two trace taps
+(each tap a register loaded from the exact-match response input or from the routed path's
+registered route response and next-hop entry), ``make synth UNIT=ita_action_resolver
+CONFIG=edge_switch`` and ``CONFIG=lab_min`` (the OpenROAD flow's synthesis, ASAP7 slow corner,
+before placement, 625 MHz, 30 % of the period as input and output delay) meet timing with no
+failing endpoint: worst slack +409.0 ps in Edge-switch (30,294 cells, 48,625.7 um2 with the
+next-hop table's macros) and +420.5 ps in Lab-min (20,454 cells, 3,998.0 um2), both on the
+path from a parse-result input through the routing checks into the route lookup request
+register. Before the taps the same target gave +409.0 ps (25,248 cells) and +270.1 ps (19,490
+cells).
 
 Groups, floods and mirrors need no memory read in the resolver: a group is named by the
 destination entry at the bridged merge or by the next-hop entry at the routed merge, the flood
