@@ -331,6 +331,17 @@ Timing
   * port side (port clock, 390.625 MHz): beat count compares against the two length limits
     (constants) -> commit/drop decision.
 
+  Measured alone (``make synth UNIT=ita_ingress_aggregator CONFIG=<configuration>``, OpenROAD
+  flow synthesis for ASAP7, slow corner, before placement; core clock 1,600 ps, port clocks
+  2,560 ps): no failing endpoint in either configuration. Edge-switch: 172,955 cells,
+  41,112.5 um2, worst slack +108.8 ps; Lab-min: 60,426 cells, 14,068.5 um2, worst slack
+  +98.8 ps. Both worst paths run from a ``tkeep`` input (with the unit constraints' input delay
+  of 30 % of the core period, and held to the core period as a crossing into the port clock)
+  through the frame's byte count (the last beat's ``tkeep`` count added to the bytes before
+  it) into the byte adder of the port's drop counts (``ita_ingress_drop_count``, port clock).
+  The worst core-clock paths have +208.6 ps (Edge-switch) and +316.7 ps (Lab-min): the drop
+  counts' add register, through its fan-out buffers, into the pending-byte adder.
+
 Throughput
   * One packet start per word. At Edge-switch a 60-byte frame is one word and starts at lane
     0, so a packet per core cycle is sustained when two or more ports are backed up (a port
