@@ -123,6 +123,14 @@ Timing. Every stage holds at most one 32-bit add (the 64-bit counters are added 
 halves in stages 2 and 3) behind a three-way selection; the RAM output is registered in stage 1
 before any arithmetic. Counters wrap modulo 2^64.
 
+Measured alone (``make synth UNIT=ita_stats_counters CONFIG=<configuration>``, OpenROAD flow
+synthesis for ASAP7, slow corner, before placement, 1,600 ps): no failing endpoint in either
+configuration. Edge-switch: 53,352 cells, 13,530.0 um2 (36 ``fakeregfile_128x64`` and 108
+``fakeregfile_32x46`` macros), worst slack +822.5 ps; Lab-min: 51,887 cells, 11,507.5 um2 (162
+``fakeregfile_32x46``), worst slack +826.1 ps. Both worst paths start at a bank's stage-2
+forwarding-distance register and end in stage 3 (the frame carry register at Edge-switch, the
+low-half sum register at Lab-min), through the forwarding selection and the 32-bit add.
+
 Snapshot algorithm
 ------------------
 
