@@ -292,7 +292,7 @@ ASAP7, slow corner, 1,600 ps, before placement), worst slack:
 =======================  ==========================  ==========================
 Module                   Edge-switch                 Lab-min
 =======================  ==========================  ==========================
-``ita_editor``           +415.9 ps (59,755 cells)    +300.4 ps (25,424 cells)
+``ita_editor``           +420.2 ps (60,252 cells)    +315.5 ps (25,053 cells)
 ``ita_edit_rec``         +238.8 ps                   +618.6 ps
 ``ita_egress_reader``    +122.2 ps                   +310.4 ps
 ``ita_nexthop_table``    +880.9 ps (2 x 16           +870.4 ps (flops)
@@ -300,6 +300,14 @@ Module                   Edge-switch                 Lab-min
 ``ita_ctrl_edit_regs``   +467.6 ps                   not run (the same logic)
 ``ita_ctrl_regfile``     +572.0 ps                   not run
 =======================  ==========================  ==========================
+
+``ita_editor`` was timed with its edit trace tap (a register loaded at step 0 from the E1
+slot, the record and the frame values); without it the same target gave +415.9 ps (59,755
+cells) and +300.4 ps (25,424 cells). Its worst paths, in both configurations, run from the E1
+slot register through the per-port selects and in-place edits of E1 into the E1-to-E2
+register (and at Lab-min the per-port header register); no failing endpoint; area 7,943.9 um2
+(Edge-switch) and 3,328.5 um2 (Lab-min). The other rows predate the tap and were not run
+again.
 
 The first version of ``ita_editor`` selected the record by the slot's port in E1 and missed by
 -598 ps (the port's fan-out buffer chain into the record multiplexer); the E0 record register
