@@ -87,7 +87,9 @@ failing endpoint: worst slack +409.0 ps in Edge-switch (30,294 cells, 48,625.7 u
 next-hop table's macros) and +420.5 ps in Lab-min (20,454 cells, 3,998.0 um2), both on the
 path from a parse-result input through the routing checks into the route lookup request
 register. Before the taps the same target gave +409.0 ps (25,248 cells) and +270.1 ps (19,490
-cells).
+cells). The tap registers themselves have +949.7 ps (exact-match tap) and +1,165.2 ps
+(prefix-match tap) at Edge-switch, +951.4 ps and +1,143.8 ps at Lab-min (read from the same
+netlists with OpenROAD's ``report_checks``, outside the make target).
 
 Groups, floods and mirrors need no memory read in the resolver: a group is named by the
 destination entry at the bridged merge or by the next-hop entry at the routed merge, the flood

@@ -207,6 +207,13 @@ with OpenROAD's ``report_checks``, outside the make target). The sequencer with 
 50,872 cells, the learn input (filter and queue) 8,131, the counters 2,829, the aging timer
 529. ``CONFIG=lab_min``: 53,451 cells, no failing endpoint, worst path +215.1 ps (the same
 input path), worst register-to-register path +414.8 ps; the sequencer 27,446 cells.
+With the destination index that the response carries for the packet tracer (selected in
+stage 3 with the source index, a constant offset added for a CAM hit), the same target gives no
+failing endpoint and the same worst paths: Edge-switch 95,190 cells (120,557.2 um2), +80.9 ps;
+Lab-min 53,592 cells (8,677.3 um2), +215.1 ps. At Edge-switch the response register, the
+destination index included, has at least +1,084.5 ps and the worst register-to-register path
+is still +335.5 ps (read from the same netlist with OpenROAD's ``report_checks``, outside the
+make target).
 
 Earlier, before learning and aging: one synthesis of this unit and the action resolver together (Edge-switch, Yosys
 with ABC mapping and buffering onto the ASAP7 slow-corner cells, RAM macros as black boxes),

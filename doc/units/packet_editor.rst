@@ -306,8 +306,9 @@ slot, the record and the frame values); without it the same target gave +415.9 p
 cells) and +300.4 ps (25,424 cells). Its worst paths, in both configurations, run from the E1
 slot register through the per-port selects and in-place edits of E1 into the E1-to-E2
 register (and at Lab-min the per-port header register); no failing endpoint; area 7,943.9 um2
-(Edge-switch) and 3,328.5 um2 (Lab-min). The other rows predate the tap and were not run
-again.
+(Edge-switch) and 3,328.5 um2 (Lab-min). The tap's register has +621.4 ps at Edge-switch (read
+from the same netlist with OpenROAD's ``report_checks``, outside the make target). The other
+rows predate the tap and were not run again.
 
 The first version of ``ita_editor`` selected the record by the slot's port in E1 and missed by
 -598 ps (the port's fan-out buffer chain into the record multiplexer); the E0 record register
