@@ -42,8 +42,13 @@ Missed targets and failing tests
   "Synthesis", not made); Lab-min was not timed again. The whole egress dispatcher
   (``make synth UNIT=ita_egress_dispatcher``) was not timed alone in either configuration: the
   runs did not fit this release's time on the shared machine (the scheduler's alone took 56
-  minutes). Units not timed alone in this release either: the ingress aggregator, the action
-  resolver and the statistics counters. The
+  minutes). Also timed alone, with no failing endpoint (Edge-switch, then Lab-min): ingress
+  aggregator +108.8 ps and +98.8 ps (``make synth UNIT=ita_ingress_aggregator``), action
+  resolver with its trace taps +409.0 ps and +420.5 ps (``UNIT=ita_action_resolver``),
+  statistics counters +822.5 ps and +826.1 ps (``UNIT=ita_stats_counters``), packet editor with
+  its edit tap +420.2 ps and +315.5 ps (``UNIT=ita_editor``), exact-match engine with the
+  tracer's destination index +80.9 ps and +215.1 ps (``UNIT=ita_exact_match``; the same worst
+  path as before, the ``i_learn`` input into the learn counters). The
   whole configurations were not synthesized and timed again in this release: the last whole
   figures (-231 ps Lab-min, -6,087 ps Edge-switch, ``make synth``) were of the previous buffer
   and queue core and no longer describe the design.
@@ -657,12 +662,14 @@ Observability unit
   with the tracer's new stages and the shared table-access sequencer: both configurations meet
   625 MHz, worst slack +258.3 ps on the register read path (``i_reg_addr`` to
   ``o_reg_rdata``), 122,200 cells at Lab-min and 191,433 at Edge-switch. The units that gained
-  a trace tap were not all timed again: the queue manager (admission tap), the one with the
+  a trace tap were timed again alone: the queue manager (admission tap), the one with the
   thinnest margin, meets 625 MHz at Edge-switch with +35.6 ps (``make synth
   UNIT=ita_queue_manager CONFIG=edge_switch``, 184,430 cells, the decision input into the
-  admission's occupancy registers); the action resolver (exact-match and prefix-match taps), the
-  packet editor (edit tap) and the exact-match engine (destination index) were not timed after
-  the change.
+  admission's occupancy registers; Lab-min not run again); the action resolver (exact-match and
+  prefix-match taps), the packet editor (edit tap) and the exact-match engine (destination
+  index) meet it in both configurations (``make synth UNIT=ita_action_resolver``,
+  ``UNIT=ita_editor``, ``UNIT=ita_exact_match``; figures in the 625 MHz item of "Missed targets
+  and failing tests").
 
 Observability verification
 --------------------------
