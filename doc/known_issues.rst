@@ -665,11 +665,11 @@ Observability unit
   a trace tap were timed again alone: the queue manager (admission tap), the one with the
   thinnest margin, meets 625 MHz at Edge-switch with +35.6 ps (``make synth
   UNIT=ita_queue_manager CONFIG=edge_switch``, 184,430 cells, the decision input into the
-  admission's occupancy registers; Lab-min not run again); the action resolver (exact-match and
-  prefix-match taps), the packet editor (edit tap) and the exact-match engine (destination
-  index) meet it in both configurations (``make synth UNIT=ita_action_resolver``,
-  ``UNIT=ita_editor``, ``UNIT=ita_exact_match``; figures in the 625 MHz item of "Missed targets
-  and failing tests").
+  admission's occupancy registers; Lab-min +108.7 ps, ``CONFIG=lab_min``); the action
+  resolver (exact-match and prefix-match taps), the packet editor (edit tap) and the exact-match
+  engine (destination index) meet it in both configurations (``make synth
+  UNIT=ita_action_resolver``, ``UNIT=ita_editor``, ``UNIT=ita_exact_match``; figures in the
+  625 MHz item of "Missed targets and failing tests").
 
 Observability verification
 --------------------------

@@ -404,8 +404,11 @@ and the read-address register, which fans out to every macro of the array, drive
 Measured with ``make synth UNIT=ita_queue_manager`` (ASAP7, slow corner, before placement,
 625 MHz), with the stop-and-flush and the table writes: Edge-switch worst slack +19.5 ps
 (182,902 cells), Lab-min +88.3 ps (45,412 cells), both from the decision input through the
-A-stage pick into the admission registers. Before the info RAM lost its bypass Edge-switch
-missed by 48.9 ps on its read-address register.
+A-stage pick into the admission registers. With the admission trace tap the same target gives
+Edge-switch +35.6 ps (184,430 cells) and Lab-min +108.7 ps (46,457 cells, 7,425.9 um2), no
+failing endpoint, on the same path (the decision input into the admission's occupancy
+registers). Before the info RAM lost its bypass Edge-switch missed by 48.9 ps on its
+read-address register.
 
 Assertions
 ----------
