@@ -373,7 +373,8 @@ Weaknesses of the design
   * ``make synth UNIT=ita_queue_manager`` (ASAP7, slow corner, before placement, 625 MHz):
     Edge-switch worst slack +19.5 ps (182,902 cells), Lab-min +88.3 ps (45,412 cells), from the
     decision input through the A-stage pick (which now also checks the hand-off slot) into the
-    admission registers; the Edge-switch margin is thin. The info RAM has no
+    admission registers; the Edge-switch margin is thin. With the admission trace tap:
+    +35.6 ps (184,430 cells) and +108.7 ps (46,457 cells), the same path. The info RAM has no
     write bypass (``RD_BYPASS = 0`` of the RAM wrapper, its reads never meet a pending write,
     asserted), so its read-address register drives only the macro pins.
   * Cycle budget: join, admission and enqueue take 3 cycles (was 2) and the dequeue latency is
