@@ -214,6 +214,11 @@ Lab-min 53,592 cells (8,677.3 um2), +215.1 ps. At Edge-switch the response regis
 destination index included, has at least +1,084.5 ps and the worst register-to-register path
 is still +335.5 ps (read from the same netlist with OpenROAD's ``report_checks``, outside the
 make target).
+The same reports show that ``o_learn_lost`` is combinational from ``i_learn`` (the duplicate
+filter's compares and the queue-full flag): +150.2 ps at Edge-switch and +226.7 ps at Lab-min
+with the unit constraints' input and output delays (30 % of the period each). At the top level
+that path runs in one core cycle from the resolver's learn register through the filter into the
+control unit's ``IRQ_RAW`` register.
 
 Earlier, before learning and aging: one synthesis of this unit and the action resolver together (Edge-switch, Yosys
 with ABC mapping and buffering onto the ASAP7 slow-corner cells, RAM macros as black boxes),
