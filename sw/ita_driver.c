@@ -1395,6 +1395,7 @@ void ita_trace_decode(const uint32_t words[4 * ITA_TRACE_WORDS], ita_trace_recor
     rec->copy = trace_bits(words, 6, 112, 1);
     rec->deq_mirror = trace_bits(words, 6, 113, 1);
     rec->copies = trace_bits(words, 6, 114, 6);
+    rec->refused = trace_bits(words, 6, 120, 6);
     rec->egress_port = trace_bits(words, 7, 0, 4);
     rec->tx_cycle = trace_bits(words, 7, 4, 24);
     rec->tx_len = trace_bits(words, 7, 28, 11);

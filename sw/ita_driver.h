@@ -524,7 +524,7 @@ typedef struct {
     unsigned drop_reason, trap_reason, l3_routed, nexthop, dec_cycle;
     unsigned head_cell, cells, aborted, abort_reason, stored_cycle;
     /* word 6: dequeue and replication */
-    unsigned qid, enq_cycle, deq_cycle, latency, copy, deq_mirror, copies;
+    unsigned qid, enq_cycle, deq_cycle, latency, copy, deq_mirror, copies, refused;
     /* word 7: egress, editor, admission */
     unsigned egress_port, tx_cycle, tx_len;
     unsigned ed_mac, ed_ttl, ed_cksum, ed_vlan_push, ed_vlan_pop, ed_vlan_rewrite, ed_untag;

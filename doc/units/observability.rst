@@ -354,7 +354,9 @@ buffer (5)           the stored-packet record with the trace's tag: head cell, c
                      cycle
 admission (6)        the admission tap of a pair with the trace's tag, or, for a frame
                      handed to the replicator, of the first copy with the trace's head cell
-                     (after the buffer stage)
+                     (after the buffer stage); after the replication stage every copy's
+                     admission tap with the trace's head cell that refuses the copy is
+                     counted in ``refused`` (word 6), the first copy's included
 dequeue (7)          the first dequeue response with the trace's head cell, ingress port and
                      length: queue, enqueue timestamp, cycle, latency, copy and mirror flags,
                      egress port (``qid / queues_per_port``)
@@ -384,12 +386,17 @@ A trace completes, and its record is written and interrupt bit 8 raised, when:
 * the decision is a drop and the stored record has been seen (verdict 2), or the stored record
   is aborted and the decision has been seen (verdict 3);
 * the admission tap of the traced pair (not a copy) refuses it (verdict 5);
+* the count of refused copies of a frame handed to the replicator reaches the number of
+  copies of its replication stage, that is every copy was refused at admission (verdict 5,
+  in the cycle after the last refusal was counted). A frame of which only some copies are
+  refused goes on: it ends with the transmit report of the copy dequeued first (verdict 1) or
+  by the timeout, and ``refused`` says how many copies were refused until then;
 * the replicator's first copy of the traced frame carries zero copies (verdict 6: no copy, the
   packet is freed);
 * else ``TRACE_TIMEOUT`` core cycles after both the decision and the stored record were seen
-  (verdict 4: not transmitted within the time, for example every copy of a multicast frame
-  refused at admission, or a copy dequeued but not yet sent). The timer counts from the cycle
-  both are seen and is not restarted by later stages.
+  (verdict 4: not transmitted within the time, for example a copy held in the queue of a
+  paused port or of a stopped queue, or dequeued but not yet sent). The timer counts from the
+  cycle both are seen and is not restarted by later stages.
 
 When several apply in one cycle the first in the order 1, 2, 3, 5, 6, 4 gives the verdict; a
 frame with a drop decision and an aborted stored record therefore ends with verdict 2. A
@@ -469,6 +476,8 @@ w     Bits      Field                Meaning
 6     113       deq_mirror           a mirror copy
 6     119:114   copies               replication: copies of the packet (first copy's
                                      ``copies``, 0 to ``MAX_COPIES``)
+6     125:120   refused              copies of the packet refused at admission (section
+                                     "Stages", admission), 0 to ``copies``
 7     3:0       egress_port          the dequeued copy's port (``qid / queues_per_port``)
 7     27:4      tx_cycle             cycle of the egress report
 7     38:28     tx_len               edited frame bytes sent (the egress report's bytes)
@@ -572,8 +581,9 @@ combined; recording decision and write index; memory write. Histogram: delay sub
 subtract, shift and clamp, one stage each, then the bank. Watermarks: compare and update in one
 stage per queue; adder trees one add per stage. Tracer: every report and tap registered on
 arrival, then compared with the trace's tag, head cell or port (one compare of at most 14 bits
-per stage) into the record registers; the taps in the units are registers loaded from values
-the unit already computes.
+per stage) into the record registers; the count of refused copies is compared with the copies
+from the record registers, a cycle after the refusal; the taps in the units are registers
+loaded from values the unit already computes.
 
 Table access: ``TBL_CAPTURE``, ``TBL_TRACE``, ``TBL_WATERMARK`` and ``TBL_HIST`` each have an
 instance of one sequencer (``ita_obs_tbl_port``): take the request (cycle 0), decode (cycle 1:
@@ -597,14 +607,15 @@ Verification status
 -------------------
 
 Lint: Verilator ``-Wall --lint-only`` and slang on the top level in both shipped
-configurations, behavioural and with the macro models, and Verible's format check on the
-unit's files. The unit has no testbench of its own; its tests are top-level tests with the
-reference model, written from this chapter (test plan, ``obs_*`` in ``dv/tests.list``).
-Runs of the suite after the trace taps and the shared table sequencer are listed in the known
-issues (observability verification): the observability, register, driver, routing and random
-tests that ran pass but ``obs_trace``, whose model predates the record's new fields, and
-``obs_freeze``.
+configurations, behavioural and with the macro models (``make lint-top``), and Verible's format
+check on the unit's files. The unit has no testbench of its own; its tests are top-level tests
+with the reference model, written from this chapter (test plan, ``obs_*`` in
+``dv/tests.list``). With the count of refused copies, ``obs_trace`` passes in Lab-min, seeds 1
+and 2 (60 records, every field equal to the model's, verdicts 1 to 6 among them); it was not
+run in Edge-switch after the change. What the tests do not reach is in the known issues
+(observability verification).
 
-Timing (``make synth UNIT=ita_observe``, slow corner, before placement): 625 MHz met in both
-configurations, worst slack +258.3 ps on the register read path, 122,200 cells at Lab-min and
-191,433 at Edge-switch.
+Timing (``make synth UNIT=ita_observe``, slow corner, before placement), with the count of
+refused copies: 625 MHz met in both configurations, worst slack +258.3 ps on the register read
+path (``i_reg_addr`` to ``o_reg_rdata``), 122,390 cells at Lab-min and 191,460 at
+Edge-switch.

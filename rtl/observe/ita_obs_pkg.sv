@@ -285,7 +285,8 @@ package ita_obs_pkg;
   } ita_trace_w5_t;
 
   typedef struct packed {
-    logic [7:0]     reserved_hi;
+    logic [1:0]     reserved_hi;
+    logic [5:0]     refused;      // copies of the packet refused at admission
     logic [5:0]     copies;       // replication: copies of the packet
     logic           deq_mirror;
     logic           copy;

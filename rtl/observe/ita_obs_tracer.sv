@@ -8,10 +8,11 @@
 // stored record came before the trigger: by queue, ingress port and length), then by the
 // dequeued copy's head cell and egress port (editor tap, transmit report). The trace ends at
 // the transmit report, at a resolver drop or buffer abort once the decision and the stored
-// record are known, at a refusal of the pair at admission, at a packet with no copy, or
-// TRACE_TIMEOUT cycles after the decision and the stored record; the record's eight words
-// are then written into a ring of four records (TBL_TRACE) and o_done pulses. A traced frame
-// that arrives while a trace is in progress or being written is counted as missed.
+// record are known, at a refusal of the pair at admission, in the cycle after the refusals of
+// a replicated packet's copies (counted by head cell) reach its number of copies, at a packet
+// with no copy, or TRACE_TIMEOUT cycles after the decision and the stored record; the record's
+// eight words are then written into a ring of four records (TBL_TRACE) and o_done pulses. A
+// traced frame that arrives while a trace is in progress or being written is counted as missed.
 // Latency: reports registered once; a record is written in eight cycles after the end. Table
 // response at least five cycles after the request. Handshakes: observed and pulses.
 module ita_obs_tracer #(
@@ -140,6 +141,7 @@ module ita_obs_tracer #(
   logic hit_dec;
   logic hit_pkt;
   logic hit_adm;
+  logic hit_adm_copy;  // any copy's admission, after the replication stage
   logic hit_rep;
   logic hit_deq;
   logic hit_edit;
@@ -147,6 +149,7 @@ module ita_obs_tracer #(
   logic end_drop;
   logic end_abort;
   logic end_refused;
+  logic all_refused;  // every copy of the packet refused (registered counts)
   logic end_no_copy;
   logic end_timeout;
   logic finish;
@@ -269,6 +272,10 @@ module ita_obs_tracer #(
     adm_key = adm_r.copy ? (seen_pkt_r && (adm_r.head_cell == w5_r.head_cell))
                          : (adm_r.tag == w0_r.tag);
     hit_adm = active && adm_v_r && adm_key && !w0_r.stages[TR_STAGE_ADM];
+    // The replicator hands the first copy over (and the replication stage is recorded) at least
+    // two cycles before the queue manager's admission tap of any copy of the packet reaches
+    // these registers, so the number of copies is known when the first refusal is counted.
+    hit_adm_copy = active && adm_v_r && adm_r.copy && adm_key && w0_r.stages[TR_STAGE_REPL];
     hit_rep = active && cpy_v_r && seen_pkt_r && (cpy_r.head_cell == w5_r.head_cell)
            && !w0_r.stages[TR_STAGE_REPL];
     deq_key = seen_pkt_r ? (deq_r.head_cell == w5_r.head_cell)
@@ -294,7 +301,10 @@ module ita_obs_tracer #(
     both_seen   = active && seen_dec_r && (seen_pkt_r || by_trig_r);
     end_drop    = both_seen && (w5_r.action == ACT_DROP);
     end_abort   = active && seen_dec_r && seen_pkt_r && w5_r.aborted;
-    end_refused = hit_adm && !adm_r.copy && !adm_r.kept;
+    // From registers only: the count and the copies are compared one cycle after the last
+    // refusal was counted.
+    all_refused = active && (w6_r.refused != '0) && (w6_r.refused == w6_r.copies);
+    end_refused = (hit_adm && !adm_r.copy && !adm_r.kept) || all_refused;
     end_no_copy = hit_rep && (cpy_r.copies == '0);
     end_timeout = both_seen && (timer_r >= i_timeout);
     finish      = hit_tx || end_drop || end_abort || end_refused || end_no_copy || end_timeout;
@@ -508,6 +518,7 @@ module ita_obs_tracer #(
       w7_r.adm_reason    <= adm_r.reason;
     end
     if (hit_rep) w6_r.copies <= 6'(cpy_r.copies);
+    if (hit_adm_copy && !adm_r.kept) w6_r.refused <= w6_r.refused + 1'b1;
     if (hit_deq) begin
       w6_r.qid         <= deq_r.qid;
       w6_r.enq_cycle   <= deq_r.timestamp;
@@ -661,6 +672,24 @@ module ita_obs_tracer #(
   a_tx_after_deq :
   assert property (p_tx_after_deq)
   else $error("%m: editor or egress stage before the dequeue");
+
+  // A copy of the traced packet reaches admission only after its first copy was recorded, and
+  // no more copies are refused than the packet has.
+  property p_copy_after_repl;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      active && adm_v_r && adm_r.copy && seen_pkt_r && (adm_r.head_cell == w5_r.head_cell)
+      |-> w0_r.stages[TR_STAGE_REPL];
+  endproperty
+  a_copy_after_repl :
+  assert property (p_copy_after_repl)
+  else $error("%m: admission of a copy of the traced packet before its replication stage");
+
+  property p_refused_bound;
+    @(posedge i_clk) disable iff (!i_rst_n) active |-> (w6_r.refused <= w6_r.copies);
+  endproperty
+  a_refused_bound :
+  assert property (p_refused_bound)
+  else $error("%m: more copies refused than the packet has");
 `endif
 
 endmodule
