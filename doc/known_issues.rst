@@ -637,10 +637,6 @@ Substitutions
 Observability unit
 ------------------
 
-* A traced frame handed to the replicator whose copies are all refused at admission leaves its
-  trace open until ``TRACE_TIMEOUT`` (verdict 4): the tracer records the first copy's admission
-  only and does not count the refusals against the number of copies. While a trace waits,
-  every other traced frame is counted as missed.
 * The editor and egress stages of a trace are recognised by the dequeued copy's head cell and
   egress port: should a packet send two copies to one port (a mirror copy to a member port of
   its group), the first of the two to reach the editor is recorded, whichever was dequeued.
@@ -664,27 +660,29 @@ Observability unit
 * Timing of the unit alone (``make synth UNIT=ita_observe``, slow corner, before placement),
   with the tracer's new stages and the shared table-access sequencer: both configurations meet
   625 MHz, worst slack +258.3 ps on the register read path (``i_reg_addr`` to
-  ``o_reg_rdata``), 122,200 cells at Lab-min and 191,433 at Edge-switch. The units that gained
-  a trace tap were not all timed again: the queue manager (admission tap), the one with the
-  thinnest margin, meets 625 MHz at Edge-switch with +35.6 ps (``make synth
-  UNIT=ita_queue_manager CONFIG=edge_switch``, 184,430 cells, the decision input into the
-  admission's occupancy registers); the action resolver (exact-match and prefix-match taps), the
+  ``o_reg_rdata``), 122,200 cells at Lab-min and 191,433 at Edge-switch. With the tracer's
+  count of refused copies (``make synth UNIT=ita_observe``): +258.3 ps on the same path in
+  both, 122,390 cells at Lab-min and 191,460 at Edge-switch. The units that gained a trace tap were not all timed again: the queue
+  manager (admission tap), the one with the thinnest margin, meets 625 MHz at Edge-switch with
+  +35.6 ps (``make synth UNIT=ita_queue_manager CONFIG=edge_switch``, 184,430 cells, the
+  decision input into the admission's occupancy registers); the action resolver (exact-match and prefix-match taps), the
   packet editor (edit tap) and the exact-match engine (destination index) were not timed after
   the change.
 
 Observability verification
 --------------------------
 
-* Not exercised by a test: ``TBL_ERR_BUSY`` for a snapshot read (``TBL_SNAPSHOT``, snapshot bins
-  of ``TBL_HIST``) and the SLVERR of ``SNAP_CTRL.go`` while a snapshot runs (the window is a few
-  hundred core cycles and the AXI4-Lite agent cannot place an access in it reliably); trace
-  verdicts 3 (aborted by the buffer: a CPU injection carries no tuser error, and a trigger frame
-  with one ends with verdict 2) and 4 (not transmitted within ``TRACE_TIMEOUT``); the trace of a
-  frame routed to an ``NH_GROUP`` next hop; the editor's pop, rewrite, untag, swap and MPLS pop
-  fields (the traced next hops have no such operation; push and two-label push are traced);
-  ``adm_threshold`` with a dynamic threshold switched off (``ALPHA >= 10``: every traced frame
-  runs with ``ALPHA = 6``); ``hdr_lost``; a capture trigger on the ``mcast`` and ``mirror`` key
-  bits (``obs_capture`` sets up no group or mirror).
+* Not exercised by a test: trace verdict 3 with ``abort_reason`` ``DROP_RX_ERROR`` (not
+  reachable from the chapter's stimuli: a CPU injection carries no tuser error, and a capture
+  trigger frame that ends with one is dropped by the resolver, verdict 2, which comes first);
+  verdict 3 is reached by buffer exhaustion (``DROP_ABORT_EXHAUSTED`` and ``DROP_BUFFER_FULL``);
+  a partly refused multicast trace that ends by the timeout rather than by a transmit (its
+  ``refused`` then counts the refusals seen until the timeout); ``hdr_lost``; a capture trigger
+  on the ``mcast`` and ``mirror`` key bits (``obs_capture`` sets up no group or mirror).
+* The snapshot-busy checks of ``obs_trace`` (``TBL_ERR_BUSY`` of a ``TBL_SNAPSHOT`` read and of
+  a snapshot bin of ``TBL_HIST``, SLVERR of a second ``SNAP_CTRL.go``) rely on the snapshot
+  lasting longer than the two AXI4-Lite accesses after the go; in Lab-min it does (the checks
+  pass), and a shorter snapshot would make them fail, not pass.
 * The trace records of ``obs_trace`` are predicted on a quiet switch (one traced frame at a
   time, drained before the next): admission occupancy 0 and the free-cell count are exact only
   there; a traced frame under load is not checked field by field.
@@ -706,5 +704,8 @@ Observability verification
   expected until the end, so each later drain waits its idle limit). In the clean-clone
   ``.ci/run`` of this release every Edge-switch observability test passed (``obs_hist`` and
   ``obs_freeze`` in 1,226 s and 1,057 s of wall time on a machine shared with other jobs).
+  The cases added to ``obs_trace`` with the tracer's count of refused copies ran in Lab-min only
+  (seeds 1 and 2, 60 records); at Edge-switch (``make perf``) the exhaustion cases fill the
+  16,384-cell buffer with about a thousand frames, and that run was not made.
   ``make perf`` was not run as a whole; its two observability figures come from ``obs_trace``
   and ``obs_counters`` at Edge-switch, run alone with the same binary.

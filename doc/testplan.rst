@@ -773,12 +773,21 @@ are not compared (the chapter allows them to have passed before the trigger).
    * - Traced frames of every kind: bridged, routed (one with VLAN and two-label MPLS
        pushes), flooded, multicast group copies, a group without a copy, mirrored, refused at
        admission, trapped for five reasons, dropped for nine resolver reasons, bypass, two
-       capture trigger frames; missed; disabled; clear
-     - ``obs_trace`` (Lab-min, Edge-switch)
-     - every field of every record against the model (all eleven stages, verdicts 1, 2, 5
-       and 6); the model's decision of the kind named; TRACE_STATUS; IRQ_RAW bit 8; figure
-       ``trace_record_mismatches`` (records that differ or did not come)
-     - passing (Lab-min and Edge-switch, seed 1: 49 records each, every field equal)
+       capture trigger frames; routed to an ``NH_GROUP`` next hop; routed with a VLAN pop, a
+       VLAN rewrite, a rewrite to the egress port's untagged VLAN, an MPLS swap and an MPLS pop;
+       a multicast frame with every copy and with one of two copies refused at admission; on a
+       paused port a frame held past ``TRACE_TIMEOUT`` (``ALPHA`` 15, threshold off), and with
+       the buffer filled, a frame that runs out of cells and one that finds none; missed;
+       disabled; clear; a ``TBL_SNAPSHOT`` read, a ``TBL_HIST`` snapshot-bin read and a second
+       ``SNAP_CTRL.go`` as the next accesses after a go
+     - ``obs_trace`` (Lab-min; Edge-switch in ``make perf``)
+     - every field of every record against the model (all eleven stages, verdicts 1 to 6, the
+       count of refused copies, every editor field); the model's decision of the kind named;
+       TRACE_STATUS; IRQ_RAW bit 8; SLVERR and ``TBL_ERR_BUSY`` of the snapshot reads, SLVERR
+       of the second go; figure ``trace_record_mismatches`` (records that differ or did not
+       come)
+     - passing (Lab-min, seeds 1 and 2: 60 records each, every field equal; Edge-switch, seed
+       1, before the cases added with the count of refused copies: 49 records)
    * - Every counter, histogram bin and watermark after a random run, through the C driver
      - ``obs_counters`` (Lab-min, seeds 1, 2; Edge-switch ``+obs_per_port=16``)
      - the environment's counter check; ``ita_counter_snapshot``/``ita_counter_read`` of every
@@ -898,7 +907,7 @@ Make targets
   figure tests, and ``ita_lpm_tb`` and ``ita_sched_tb`` built with ``PERF=1``, at most
   ``PERF_JOBS`` = 4 simulations at a time, and prints every figure against its target; fails
   if a run fails, a target is missed or an expected figure is not measured. Its observability figures: ``trace_record_mismatches`` from ``obs_trace`` (records
-  of the 49 traced frames that differ from the model in any field, or did not come; the test
+  of the 60 traced frames that differ from the model in any field, or did not come; the test
   fails unless it is 0) and ``counter_mismatches_after_random_run`` from ``obs_counters``
   (counters, histogram bins and watermarks that differ from the model after the random run,
   read twice, by the environment and through the C driver; the test fails unless it is 0).

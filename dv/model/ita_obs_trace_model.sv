@@ -9,7 +9,11 @@
 // head cell (stored-packet record), the MAC entry indices (the table access's answers to the
 // inserts), and the enqueue timestamp and dequeue cycle (dequeue response); every other cycle
 // field is checked against the cycle of the handshake the probes saw at its interface (start
-// word, parse result, decision, stored packet, transmit event).
+// word, parse result, decision, stored packet, transmit event). What the switch model does not
+// predict, the test states as settings of the quiet switch (refused_ports, held_cells, held):
+// which egress ports refuse every packet at admission, how many cells other frames hold in the
+// buffer, and whether the frame's copies are held past TRACE_TIMEOUT; the admission outcome of
+// each copy, buffer exhaustion and the verdict follow from them.
 class ita_obs_trace_model;
   localparam int unsigned RECORDS = 4;
   localparam int unsigned WORDS = 8;
@@ -76,6 +80,13 @@ class ita_obs_trace_model;
   ita_edit_model edit;
   // ADM_QUEUE[k].alpha as the test programmed it (reset 15: off).
   int unsigned adm_alpha[ita_pkg::MAX_QUEUES_PER_PORT];
+  // Settings of the quiet switch for the next traced frame (clear_conditions() resets them):
+  // egress ports whose admission refuses every pair and copy (bit per port, for example a port
+  // limit of zero), cells held in the buffer by frames of a paused port, and the frame's
+  // copies held (a paused port or a stopped queue) past TRACE_TIMEOUT.
+  int unsigned refused_ports;
+  int unsigned held_cells;
+  bit held;
 
   function new(ita_pkg::ita_cfg_t cfg);
     np      = cfg.num_ports;
@@ -87,6 +98,13 @@ class ita_obs_trace_model;
   function void reset();
     n_traces = 0;
     n_missed = 0;
+    clear_conditions();
+  endfunction
+
+  function void clear_conditions();
+    refused_ports = 0;
+    held_cells    = 0;
+    held          = 1'b0;
   endfunction
 
   function void reset_config();
@@ -178,14 +196,48 @@ class ita_obs_trace_model;
     return n;
   endfunction
 
-  // The verdict of frame e on a quiet switch (refused: the test set an admission limit that
-  // refuses the pair).
-  static function int unsigned verdict_of(ita_expect e, ita_pkg::ita_decision_t md,
-                                          bit refused = 1'b0);
+  // The cells of frame e.
+  static function int unsigned cells_of(ita_expect e);
+    return (e.in.len() + ita_pkg::CELL_BYTES - 1) / ita_pkg::CELL_BYTES;
+  endfunction
+
+  // Free cells when frame e is stored: every cell but those held by other frames.
+  function int unsigned free_before(ita_expect e);
+    return (held_cells < n_cells) ? n_cells - held_cells : 0;
+  endfunction
+
+  // The buffer runs out of cells while frame e is written (buffer manager chapter, "Abort
+  // path"): its head cell finds none (DROP_BUFFER_FULL) or a later cell does
+  // (DROP_ABORT_EXHAUSTED).
+  function bit exhausted(ita_expect e);
+    return cells_of(e) > free_before(e);
+  endfunction
+
+  // The frame's stored record is aborted: a tuser error, or exhaustion.
+  function bit aborted(ita_expect e);
+    return e.in.err || exhausted(e);
+  endfunction
+
+  function bit port_refused(int unsigned qid);
+    return refused_ports[qid/qpp];
+  endfunction
+
+  // The non-optional copies of a replicated frame that admission refuses.
+  function int unsigned n_refused(ita_expect e);
+    int unsigned n;
+    n = 0;
+    foreach (e.copies[i]) if (!e.copies[i].optional && port_refused(e.copies[i].qid)) n++;
+    return n;
+  endfunction
+
+  // The verdict of frame e on a quiet switch under the settings above.
+  function int unsigned verdict_of(ita_expect e, ita_pkg::ita_decision_t md);
     if (md.action == ita_pkg::ACT_DROP) return V_DROPPED;
-    if (e.in.err) return V_ABORTED;
+    if (aborted(e)) return V_ABORTED;
     if (e.replicated && n_copies(e) == 0) return V_NO_COPY;
-    if (refused) return V_ADMISSION;
+    if (!e.replicated && port_refused(e.qid)) return V_ADMISSION;
+    if (e.replicated && n_refused(e) == n_copies(e)) return V_ADMISSION;
+    if (held) return V_TIMEOUT;
     return V_TRANSMITTED;
   endfunction
 
@@ -351,11 +403,11 @@ class ita_obs_trace_model;
     end
     r.n_cyc = 0;
     r.what = e.in.sprint();
-    cells = (e.in.len() + ita_pkg::CELL_BYTES - 1) / ita_pkg::CELL_BYTES;
+    cells = cells_of(e);
     em = looked_up(e, md);
     lpm = route_looked_up(e, md);
     deq = (verdict == V_TRANSMITTED) || (verdict == V_TIMEOUT && sn.have_deq);
-    adm = (md.action != ita_pkg::ACT_DROP) && !e.in.err && !(e.replicated && n_copies(e) == 0);
+    adm = (md.action != ita_pkg::ACT_DROP) && !aborted(e) && !(e.replicated && n_copies(e) == 0);
     c = first_copy(e, md, sn.have_deq ? int'(sn.deq.d.qid) : -1);
     stages = '0;
     stages[ST_AGG] = 1'b1;
@@ -428,27 +480,47 @@ class ita_obs_trace_model;
     add_cycle(r, 5, 47, ita_obs_probe::dec_now.exists(int'(pkt.tag)
               ) ? ita_obs_probe::dec_now[int'(pkt.tag)] : -1);
     r.w[5] = setf(r.w[5], 71, 14, sn.have_stored ? 128'(sn.st.p.head_cell) : 128'(0));
-    r.w[5] = setf(r.w[5], 85, 5, 128'(cells));
-    r.w[5] = setf(r.w[5], 90, 1, 128'(e.in.err));
-    r.w[5] = setf(r.w[5], 91, 5, 128'(e.in.err ? ita_pkg::DROP_RX_ERROR : ita_pkg::DROP_NONE));
+    // An exhausted frame's record holds the cells written before the buffer ran out (none for
+    // a head cell that found none); an error is known only after every cell was written.
+    if (exhausted(e)) begin
+      r.w[5] = setf(r.w[5], 85, 5, 128'(free_before(e)));
+      r.w[5] = setf(r.w[5], 90, 1, 128'(1));
+      r.w[5] = setf(
+          r.w[5],
+          91,
+          5,
+          (free_before(
+              e) == 0) ? 128'(ita_pkg::DROP_BUFFER_FULL) : 128'(ita_pkg::DROP_ABORT_EXHAUSTED)
+      );
+    end else begin
+      r.w[5] = setf(r.w[5], 85, 5, 128'(cells));
+      r.w[5] = setf(r.w[5], 90, 1, 128'(e.in.err));
+      r.w[5] = setf(r.w[5], 91, 5, 128'(e.in.err ? ita_pkg::DROP_RX_ERROR : ita_pkg::DROP_NONE));
+    end
     add_cycle(r, 5, 96, sn.have_stored ? sn.st.now : -1);
     // Words 6 and 7: replication, dequeue, editor, egress, admission.
-    if (stages[ST_REPLICATION]) r.w[6] = setf(r.w[6], 114, 6, 128'(n_copies(e)));
+    if (stages[ST_REPLICATION]) begin
+      r.w[6] = setf(r.w[6], 114, 6, 128'(n_copies(e)));
+      r.w[6] = setf(r.w[6], 120, 6, 128'(n_refused(e)));
+    end
     if (deq) deq_fields(r, e, c, sn, stages[ST_EGRESS]);
+    // Admission of the pair, or of the first copy: the queue is empty on a quiet switch (the
+    // held cells are in other queues) and F is every cell not held, less the packet's.
     if (adm) begin
       int unsigned aq;
+      bit          kept;
       aq = e.replicated ? first_copy(e, md, -1).qid : e.qid;
+      kept = !port_refused(aq);
       r.w[7] = setf(r.w[7], 61, 7, 128'(aq));
       r.w[7] = setf(r.w[7], 68, 18, 128'(0));
-      r.w[7] = setf(r.w[7], 86, 18, 128'(threshold(adm_alpha[aq%qpp], n_cells - cells)));
+      r.w[7] = setf(r.w[7], 86, 18, 128'(threshold(adm_alpha[aq%qpp], free_before(e) - cells)));
       r.w[7] = setf(r.w[7], 104, 1, 128'(adm_alpha[aq%qpp] >= 10));
-      r.w[7] = setf(r.w[7], 105, 1, 128'(verdict != V_ADMISSION));
+      r.w[7] = setf(r.w[7], 105, 1, 128'(kept));
       r.w[7] = setf(
           r.w[7],
           106,
           5,
-          (verdict != V_ADMISSION) ? 128'(ita_pkg::DROP_NONE) :
-                    (aq / qpp == np) ? 128'(ita_pkg::DROP_TRAP_OVERFLOW) :
+          kept ? 128'(ita_pkg::DROP_NONE) : (aq / qpp == np) ? 128'(ita_pkg::DROP_TRAP_OVERFLOW) :
                     128'(ita_pkg::DROP_ADMISSION)
       );
     end
@@ -493,7 +565,7 @@ class ita_obs_trace_model;
     // record seen before the trigger: neither is compared.
     r.care[5] &= ~ones(47, 24);
     r.care[5] &= ~ones(71, 49);
-    r.care[6] &= ~ones(114, 6);
+    r.care[6] &= ~ones(114, 12);
     r.care[7] &= ~ones(61, 50);
     if (deq) deq_fields(r, e, c, sn, 1'b1);
     return r;

@@ -11,9 +11,17 @@
 // field, the verdict, the stages and the queue from the switch model; tag, lane, head cell and
 // the dequeue's times from the interfaces; other cycle fields at the probes' handshake cycles).
 // The model's decision is also checked to be the kind named, so each kind is really exercised.
-// Then: a traced frame held in a paused port's queue while a second one arrives (missed),
-// TRACE_CTRL.enable clear (no record), TRACE_CTRL.clear (records and counts zero). Routing
-// set-up through the helpers of the routing test. At the end every counter against the model.
+// From port 0 also: routed to an NH_GROUP next hop; routed through next hops that pop and
+// rewrite the VLAN tag, rewrite it to the egress port's untagged VLAN, swap and pop an MPLS
+// label (the editor fields); a multicast frame with every copy refused at admission (verdict 5,
+// at once) and with one of its two copies refused (verdict 1, the count of refusals). On a
+// paused port: a frame held past TRACE_TIMEOUT (verdict 4) with its queue's dynamic threshold
+// off, then the buffer filled by frames to that port, a frame that runs out of cells and one
+// that finds none (verdict 3). Then: a traced frame held in a paused port's queue while a
+// second one arrives (missed), TRACE_CTRL.enable clear (no record), TRACE_CTRL.clear (records
+// and counts zero), a snapshot read and a second SNAP_CTRL.go as the next accesses after a go
+// (TBL_ERR_BUSY and SLVERR). Routing set-up through the helpers of the routing test. At the end
+// every counter against the model.
 class ita_test_obs_trace extends ita_test_routing;
   ita_obs_model om;
   ita_obs_regs  orr;
@@ -26,6 +34,12 @@ class ita_test_obs_trace extends ita_test_routing;
   localparam logic [31:0] RT_DROP = 32'h0A030000;  // 10.3.0.0/16 -> next hop 2 (drop)
   localparam logic [31:0] RT_NONE = 32'h0A090000;  // 10.9.0.0/16: no route
   localparam logic [31:0] RT_PUSH = 32'h0A040000;  // 10.4.0.0/16 -> next hop 3 (push edits)
+  localparam logic [31:0] RT_POP = 32'h0A050000;  // 10.5.0.0/16 -> next hop 4 (VLAN pop)
+  localparam logic [31:0] RT_REWRITE = 32'h0A060000;  // -> next hop 5 (VLAN rewrite)
+  localparam logic [31:0] RT_UNTAG = 32'h0A070000;  // -> next hop 6 (rewrite to the port VLAN)
+  localparam logic [31:0] RT_SWAP = 32'h0A080000;  // -> next hop 7 (MPLS swap)
+  localparam logic [31:0] RT_MPOP = 32'h0A0A0000;  // -> next hop 8 (MPLS pop)
+  localparam logic [31:0] RT_GROUP = 32'h0A0B0000;  // -> next hop 9 (NH_GROUP, group 1)
   localparam logic [31:0] L3_CTRL = 32'h1F;  // both families, options and router-address traps
   localparam logic [31:0] L3_MISS_TRAP = 32'h20;  // route miss: trap (else drop)
   localparam int unsigned GROUP = 1;
@@ -114,7 +128,7 @@ class ita_test_obs_trace extends ita_test_routing;
   // or mirror) name the kind: the model's decision must be of it.
   task automatic traced_one(string kind, ita_frame f, ita_pkg::ita_inject_hdr_t h,
                             ita_pkg::ita_action_e exp_action = ita_pkg::ACT_FORWARD,
-                            int exp_reason = -1, bit exp_repl = 1'b0, bit refused = 1'b0);
+                            int exp_reason = -1, bit exp_repl = 1'b0);
     int unsigned                        n0;
     bit                                 ok;
     logic                       [ 31:0] v;
@@ -158,7 +172,7 @@ class ita_test_obs_trace extends ita_test_routing;
                      e.sprint()
                      ));
     end
-    verdict = ita_obs_trace_model::verdict_of(e, md, refused);
+    verdict = om.trace.verdict_of(e, md);
     sn      = om.trace.seen_of(pkt);
     if (!sn.have_stored) begin
       ita_log::error($sformatf("%s: the probe saw no stored record of the traced frame", kind));
@@ -304,6 +318,227 @@ class ita_test_obs_trace extends ita_test_routing;
     ita_obs_probe::log_evts = 1'b1;
   endtask
 
+  // ADM_PORT_LIMIT of MAC port p; a limit of zero refuses every packet to the port, which the
+  // trace model is told.
+  task automatic port_limit(int unsigned p, int unsigned cells);
+    env.regs.wr(16'h0220 + 16'(4 * p), 32'(cells));
+    om.trace.refused_ports[p] = (cells == 0);
+  endtask
+
+  // ADM_QUEUE[k].alpha of every queue index (no guaranteed cells).
+  task automatic queue_alpha(int unsigned code);
+    for (int unsigned k = 0; k < env.qpp; k++) begin
+      env.regs.wr(16'h0240 + 16'(4 * k), 32'(code));
+      om.trace.adm_alpha[k] = code;
+    end
+  endtask
+
+  // An IPv4/UDP frame of MAC port src with nv VLAN tags (outer VID vid) and nm MPLS labels,
+  // routed into base/16: the port's router MAC, its own source address.
+  function automatic ita_frame stack_routed(int unsigned src, int unsigned nv, logic [11:0] vid,
+                                            int unsigned nm, logic [31:0] base);
+    ita_hdr_stack               h;
+    ita_frame                   f;
+    byte unsigned               b  [$];
+    ita_pkg::ita_parse_result_t pr;
+    h           = new();
+    h.l3        = ita_hdr_stack::L3_IPV4;
+    h.l4        = ita_hdr_stack::L4_UDP;
+    h.mal       = ita_hdr_stack::MAL_NONE;
+    h.n_vlan    = nv;
+    h.vid0      = vid;
+    h.n_mpls    = nm;
+    h.dmac      = env.model.l3.router_mac[src];
+    h.smac      = env.seq[src].own_mac;
+    h.sip       = {96'h0, $urandom()};
+    h.frame_len = 200;
+    h.build(b);
+    f      = new();
+    f.data = b;
+    f.desc = h.sprint();
+    f.port = src;
+    pr     = ita_parse_model::parse(f.data, src, '0);
+    if (pr.malformed || !pr.presence[ita_pkg::PRES_IPV4] ||
+        pr.presence[ita_pkg::PRES_VLAN0] != (nv > 0) ||
+        pr.presence[ita_pkg::PRES_MPLS0] != (nm > 0))
+      ita_log::error($sformatf("set-up: the stack frame parses as %s", f.desc));
+    env.route_frame(f, pr, src, 128'(base | 32'($urandom_range(16'hFFFF))), 8'd64);
+    return f;
+  endfunction
+
+  // A frame of MAC port s to the multicast group's MAC (VLAN 1).
+  function automatic ita_frame to_group(int unsigned s, int unsigned d);
+    ita_frame f;
+    f = to_station(s, station_on(d));
+    for (int b = 0; b < 6; b++) f.data[b] = GROUP_MAC[8*(5-b)+:8];
+    return f;
+  endfunction
+
+  // The kinds traced from port 0 only: a next hop of a group, the editor's VLAN and MPLS
+  // operations other than the pushes, and copies refused at admission.
+  task automatic more_kinds();
+    int unsigned         np;
+    logic        [127:0] w;
+    logic        [ 11:0] pvid;
+    np = env.np;
+    // Next hop 9: the multicast group.
+    nexthop_write(9, ita_l3_model::NH_GROUP, 0, 48'(GROUP));
+    route_insert(1'b0, 64'(RT_GROUP), 16, 9, 1'b0);
+    traced_one("routed to an NH_GROUP next hop", routed_to(0, RT_GROUP), hdr(0, 1'b0, 0, 0),
+               ita_pkg::ACT_FORWARD, -1, 1'b1);
+    // Next hops 4 to 8 to port 1: VLAN pop, VLAN rewrite, rewrite to port 1's default VLAN
+    // with port 1 untagging it, MPLS swap, MPLS pop.
+    w                                = '0;
+    w[ita_edit_model::NH_VLAN_OP+:2] = 2'(ita_pkg::VLAN_OP_POP);
+    nexthop_write(4, ita_l3_model::NH_FORWARD, 1, 48'h0a_00_00_00_00_05, w);
+    route_insert(1'b0, 64'(RT_POP), 16, 4, 1'b0);
+    w                                = '0;
+    w[ita_edit_model::NH_VLAN_OP+:2] = 2'(ita_pkg::VLAN_OP_REWRITE);
+    w[ita_edit_model::NH_VID+:12]    = 12'd300;
+    w[ita_edit_model::NH_PCP+:3]     = 3'd5;
+    nexthop_write(5, ita_l3_model::NH_FORWARD, 1, 48'h0a_00_00_00_00_06, w);
+    route_insert(1'b0, 64'(RT_REWRITE), 16, 5, 1'b0);
+    pvid                             = env.model.res.port_cfg[1].default_vid;
+    w                                = '0;
+    w[ita_edit_model::NH_VLAN_OP+:2] = 2'(ita_pkg::VLAN_OP_REWRITE);
+    w[ita_edit_model::NH_VID+:12]    = pvid;
+    nexthop_write(6, ita_l3_model::NH_FORWARD, 1, 48'h0a_00_00_00_00_07, w);
+    route_insert(1'b0, 64'(RT_UNTAG), 16, 6, 1'b0);
+    w                                = '0;
+    w[ita_edit_model::NH_MPLS_OP+:2] = 2'(ita_pkg::MPLS_OP_SWAP);
+    w[ita_edit_model::NH_LABEL0+:20] = 20'h5A5A5;
+    nexthop_write(7, ita_l3_model::NH_FORWARD, 1, 48'h0a_00_00_00_00_08, w);
+    route_insert(1'b0, 64'(RT_SWAP), 16, 7, 1'b0);
+    w                                = '0;
+    w[ita_edit_model::NH_MPLS_OP+:2] = 2'(ita_pkg::MPLS_OP_POP);
+    nexthop_write(8, ita_l3_model::NH_FORWARD, 1, 48'h0a_00_00_00_00_09, w);
+    route_insert(1'b0, 64'(RT_MPOP), 16, 8, 1'b0);
+    traced_one("routed with a VLAN pop", stack_routed(0, 1, 12'd5, 0, RT_POP), hdr(0, 1'b0, 0, 0));
+    traced_one("routed with a VLAN rewrite", stack_routed(0, 2, 12'd5, 0, RT_REWRITE), hdr(
+               0, 1'b0, 0, 0));
+    env.set_edit_port(1, 1'b1);
+    traced_one("routed and untagged on egress", stack_routed(0, 1, 12'd5, 0, RT_UNTAG), hdr(
+               0, 1'b0, 0, 0));
+    env.set_edit_port(1, 1'b0);
+    traced_one("routed with an MPLS swap", stack_routed(0, 0, 12'd1, 1, RT_SWAP), hdr(0, 1'b0, 0, 0
+               ));
+    traced_one("routed with an MPLS pop", stack_routed(0, 0, 12'd1, 1, RT_MPOP), hdr(0, 1'b0, 0, 0
+               ));
+    // Copies refused at admission: both member ports' limits at zero (every copy refused: the
+    // trace ends at once, verdict 5), then only the second member's (one copy delivered).
+    port_limit(1, 0);
+    port_limit(2 % np, 0);
+    traced_one("multicast group, every copy refused at admission", to_group(0, 1), hdr(0, 1'b0, 0, 0
+               ), ita_pkg::ACT_FORWARD, -1, 1'b1);
+    port_limit(1, om.trace.n_cells);
+    traced_one("multicast group, one copy refused at admission", to_group(0, 1), hdr(0, 1'b0, 0, 0),
+               ita_pkg::ACT_FORWARD, -1, 1'b1);
+    port_limit(2 % np, om.trace.n_cells);
+  endtask
+
+  // Verdicts 4 and 3 on a paused port d: a traced frame held in its queue past TRACE_TIMEOUT
+  // (the queue's dynamic threshold off: ALPHA 15); then, still paused, the buffer filled by
+  // frames of 1,024 bytes to d from the other MAC ports until fewer than 17 cells are free, and
+  // a traced frame of 1,500 bytes (24 cells), which runs out of cells while it is written; then
+  // the free cells taken by one more frame, and a traced frame that finds none.
+  task automatic held_and_exhausted();
+    int unsigned np;
+    int unsigned d;
+    int unsigned held;
+    ita_frame    f;
+    np = env.np;
+    d  = 1;
+    orr.wr(ita_obs_regs::A_TRACE_TIMEOUT, 32'd4000);
+    queue_alpha(15);
+    env.ports[d].sink.force_pause = 1'b1;
+    cycles(200);
+    om.trace.held = 1'b1;
+    f             = to_station(0, station_on(d));
+    traced_one("not transmitted within TRACE_TIMEOUT (paused port), threshold off", f, hdr(
+               0, 1'b0, 0, 0));
+    om.trace.held = 1'b0;
+    held          = (f.len() + ita_pkg::CELL_BYTES - 1) / ita_pkg::CELL_BYTES;
+    for (int unsigned k = 0; held + 16 < om.trace.n_cells; k++) begin
+      int unsigned src;
+      ita_frame    g;
+      src                    = (k % (np - 1) + d + 1) % np;
+      env.seq[src].fixed_len = 1024;
+      g                      = to_station(src, station_on(d));
+      env.seq[src].fixed_len = 0;
+      env.ports[src].send(g);
+      held += (g.len() + ita_pkg::CELL_BYTES - 1) / ita_pkg::CELL_BYTES;
+    end
+    while (env.drivers_pending() != 0) cycles(100);
+    cycles(3000);
+    om.trace.held_cells  = held;
+    env.seq[0].fixed_len = 1500;
+    f                    = to_station(0, station_on(d));
+    env.seq[0].fixed_len = 0;
+    traced_one($sformatf("aborted by the buffer (%0d cells free)", om.trace.n_cells - held), f, hdr(
+               0, 1'b0, 0, 0));
+    // The last free cells taken by one more frame to d, so that the next traced frame finds no
+    // cell for its head (DROP_BUFFER_FULL, no cell written).
+    begin
+      ita_frame g;
+      env.seq[2%np].fixed_len = (om.trace.n_cells - held) * ita_pkg::CELL_BYTES;
+      g                       = to_station(2 % np, station_on(d));
+      env.seq[2%np].fixed_len = 0;
+      env.ports[2%np].send(g);
+      held += (g.len() + ita_pkg::CELL_BYTES - 1) / ita_pkg::CELL_BYTES;
+    end
+    while (env.drivers_pending() != 0) cycles(100);
+    cycles(3000);
+    om.trace.held_cells = held;
+    traced_one("aborted by the buffer (no free cell)", to_station(0, station_on(d)), hdr(
+               0, 1'b0, 0, 0));
+    om.trace.clear_conditions();
+    env.ports[d].sink.force_pause = 1'b0;
+    env.drain(20000, 4000000, 1'b0);
+    queue_alpha(6);
+    orr.wr(ita_obs_regs::A_TRACE_TIMEOUT, 32'h100000);
+  endtask
+
+  // A snapshot read as the next access after SNAP_CTRL.go (TBL_SNAPSHOT, then a snapshot bin
+  // of TBL_HIST after a second snapshot) is refused with TBL_ERR_BUSY and SLVERR, as is a second
+  // go as the access after it; TBL_INDEX is written before the go, so that the TBL_CMD write
+  // follows the go at once.
+  task automatic snapshot_busy();
+    logic  [31:0] v;
+    logic  [ 1:0] resp;
+    logic  [ 4:0] table_id;
+    logic  [23:0] index;
+    string        what;
+    for (int i = 0; i < 2; i++) begin
+      table_id = (i == 0) ? 5'(ita_pkg::TBL_SNAPSHOT) : 5'(ita_obs_regs::TBL_HIST);
+      index    = (i == 0) ? 24'h0 : 24'h1000;
+      what     = (i == 0) ? "TBL_SNAPSHOT counter 0" : "TBL_HIST snapshot bin 0 of queue 0";
+      env.regs.wr(ita_reg_addr_pkg::A_TBL_INDEX, 32'(index));
+      env.regs.m.write(ita_reg_addr_pkg::A_SNAP_CTRL, 32'h1, 4'hF, resp);
+      if (resp != ita_reg_addr_pkg::OKAY)
+        ita_log::error($sformatf("SNAP_CTRL.go: response %0d", resp));
+      env.regs.m.write(ita_reg_addr_pkg::A_TBL_CMD, {
+                       1'b1, 20'h0, 3'(ita_pkg::TBL_OP_READ), 3'h0, table_id}, 4'hF, resp);
+      if (resp != ita_reg_addr_pkg::SLVERR)
+        ita_log::error($sformatf(
+                       "%s during a snapshot: TBL_CMD response %0d, not SLVERR", what, resp));
+      env.regs.m.write(ita_reg_addr_pkg::A_SNAP_CTRL, 32'h1, 4'hF, resp);
+      if (resp != ita_reg_addr_pkg::SLVERR)
+        ita_log::error($sformatf("a second SNAP_CTRL.go: response %0d, not SLVERR", resp));
+      env.regs.rd(ita_reg_addr_pkg::A_TBL_STATUS, v);
+      if (ita_pkg::ita_tbl_status_e'(v[4:2]) != ita_pkg::TBL_ERR_BUSY || v[0] || !v[1])
+        ita_log::error(
+            $sformatf(
+            "%s during a snapshot: TBL_STATUS %08x, expected done with TBL_ERR_BUSY", what, v));
+      for (int n = 0; n < 1000; n++) begin
+        env.regs.rd(ita_reg_addr_pkg::A_SNAP_CTRL, v);
+        if (!v[8]) break;
+      end
+      if (v[8]) ita_log::error("SNAP_CTRL busy does not clear");
+      ita_log::info($sformatf("%s refused during a snapshot, and a second go", what));
+    end
+    orr.irq_clear(32'h1 << ita_obs_regs::IRQ_SNAP_DONE);
+  endtask
+
   // Every kind of traced frame from MAC port s (its logical port).
   task automatic kinds_from(int unsigned s);
     int unsigned np;
@@ -325,10 +560,9 @@ class ita_test_obs_trace extends ita_test_routing;
     traced_one("multicast group without a copy", f, hdr(s, 1'b0, 0, 0), ita_pkg::ACT_FORWARD, -1,
                1'b1);
     // Refused at admission: the egress port's limit at zero cells.
-    env.regs.wr(16'h0220 + 16'(4 * d), 32'h0);
-    traced_one("refused at admission", to_station(s, station_on(d)), hdr(s, 1'b0, 0, 0),
-               ita_pkg::ACT_FORWARD, -1, 1'b0, 1'b1);
-    env.regs.wr(16'h0220 + 16'(4 * d), 32'(om.trace.n_cells));
+    port_limit(d, 0);
+    traced_one("refused at admission", to_station(s, station_on(d)), hdr(s, 1'b0, 0, 0));
+    port_limit(d, om.trace.n_cells);
     // Ingress mirroring of port s to port (s + 2) % np, queue 1.
     mcfg.set_mirror(1'b1, (s + 2) % np, 1);
     mcfg.set_mirror_ingress((ita_pkg::MAX_PORTS + 1)'(1) << s);
@@ -443,7 +677,7 @@ class ita_test_obs_trace extends ita_test_routing;
     md  = om.model_decision(e, pkt);
     if (md.action != exp_action)
       ita_log::error($sformatf("%s: set-up: the model decided %s", kind, md.action.name()));
-    verdict = ita_obs_trace_model::verdict_of(e, md);
+    verdict = om.trace.verdict_of(e, md);
     sn      = om.trace.seen_of(pkt);
     check_record(kind, om.trace.expect_trigger_record(e, pkt.tag, md, verdict, sn));
     orr.irq_clear(32'h1C0);
@@ -457,6 +691,8 @@ class ita_test_obs_trace extends ita_test_routing;
     orr.irq_clear(32'h1C0);
     kinds_from(0);
     kinds_from(np - 1);
+    more_kinds();
+    held_and_exhausted();
     // Two traced frames: the first held in the queue of a paused port, so the second arrives
     // while the first is followed and is missed; the first completes after the pause.
     begin
@@ -504,6 +740,7 @@ class ita_test_obs_trace extends ita_test_routing;
     traced_one("bridged after clear", to_station(2 % np, station_on(3 % np)), hdr(2 % np, 1'b0, 0, 0
                ));
     orr.irq_clear(32'h1C0);
+    snapshot_busy();
     // The capture trigger frame traced (CAP_CTRL.trace): a bridged frame from MAC port 0, then
     // one dropped for its source address.
     begin
@@ -519,9 +756,10 @@ class ita_test_obs_trace extends ita_test_routing;
     env.drain(20000, 2000000, 1'b1);
     env.check_counters(1'b0, 1'b1);
     foreach (n_kind[k]) ita_log::info($sformatf("trace records checked: %0d %s", n_kind[k], k));
-    // Twenty-three kinds from each of two ports, one after the clear, two capture triggers.
-    if (n_checked != 49)
-      ita_log::error($sformatf("%0d trace records were checked, not 49", n_checked));
+    // Twenty-three kinds from each of two ports, eight more from port 0, three on a paused
+    // port, one after the clear, two capture triggers.
+    if (n_checked != 60)
+      ita_log::error($sformatf("%0d trace records were checked, not 60", n_checked));
     figure("trace_record_mismatches", $sformatf("%0d", n_mismatch), "records", "0",
            n_mismatch == 0);
   endtask
