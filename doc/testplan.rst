@@ -884,6 +884,20 @@ traces never start); a watermark read that does not restart the cells watermark
 left off the ingress-drop events (``obs_freeze`` fails in its software freeze: an ingress-drop
 counter reads 12 where the model, frozen, has 11).
 
+A third set, on the tracer's count of refused copies and the cases added with it, Lab-min,
+seed 1, in two copies, each failure traced to its fault by the test's messages (``obs_trace``
+fails in both). First copy, eight faults: the count never incremented (the trace of the
+multicast frame with every copy refused is not completed, as before the count, and the trace
+left open makes the later traced frames missed); the editor tap's VLAN rewrite, untag and MPLS
+operation (swap reported as pop) faults (word 7 differs in the rewrite, untag and swap
+records); the snapshot-busy refusal removed from ``TBL_SNAPSHOT`` and from the snapshot bins of
+``TBL_HIST`` (both reads answer OKAY and ``TBL_OK``); the threshold-off flag and the abort
+reason faults were hidden there by the open trace. Second copy, three faults: the threshold-off
+flag cleared (word 7 of the record held past ``TRACE_TIMEOUT``), the abort reason taken as
+``DROP_RX_ERROR`` (word 5 of both exhaustion records), and the trace ended at the first refused
+copy (the partly refused multicast frame ends with verdict 5, its dequeue, editor and egress
+stages missing); figure ``trace_record_mismatches`` 4, FAIL.
+
 Make targets
 ------------
 
