@@ -704,8 +704,8 @@ Observability verification
   expected until the end, so each later drain waits its idle limit). In the clean-clone
   ``.ci/run`` of this release every Edge-switch observability test passed (``obs_hist`` and
   ``obs_freeze`` in 1,226 s and 1,057 s of wall time on a machine shared with other jobs).
-  The cases added to ``obs_trace`` with the tracer's count of refused copies ran in Lab-min only
-  (seeds 1 and 2, 60 records); at Edge-switch (``make perf``) the exhaustion cases fill the
-  16,384-cell buffer with about a thousand frames, and that run was not made.
+  With the cases added for the tracer's count of refused copies (the exhaustion cases fill the
+  whole buffer), ``obs_trace`` passes in Edge-switch, seed 1, run alone, in about 11 minutes of
+  wall time on the loaded machine (60 records).
   ``make perf`` was not run as a whole; its two observability figures come from ``obs_trace``
   and ``obs_counters`` at Edge-switch, run alone with the same binary.

@@ -786,8 +786,8 @@ are not compared (the chapter allows them to have passed before the trigger).
        TRACE_STATUS; IRQ_RAW bit 8; SLVERR and ``TBL_ERR_BUSY`` of the snapshot reads, SLVERR
        of the second go; figure ``trace_record_mismatches`` (records that differ or did not
        come)
-     - passing (Lab-min, seeds 1 and 2: 60 records each, every field equal; Edge-switch, seed
-       1, before the cases added with the count of refused copies: 49 records)
+     - passing (Lab-min, seeds 1 and 2, and Edge-switch, seed 1, run alone: 60 records each,
+       every field equal)
    * - Every counter, histogram bin and watermark after a random run, through the C driver
      - ``obs_counters`` (Lab-min, seeds 1, 2; Edge-switch ``+obs_per_port=16``)
      - the environment's counter check; ``ita_counter_snapshot``/``ita_counter_read`` of every

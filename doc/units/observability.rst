@@ -611,8 +611,8 @@ configurations, behavioural and with the macro models (``make lint-top``), and V
 check on the unit's files. The unit has no testbench of its own; its tests are top-level tests
 with the reference model, written from this chapter (test plan, ``obs_*`` in
 ``dv/tests.list``). With the count of refused copies, ``obs_trace`` passes in Lab-min, seeds 1
-and 2 (60 records, every field equal to the model's, verdicts 1 to 6 among them); it was not
-run in Edge-switch after the change. What the tests do not reach is in the known issues
+and 2, and in Edge-switch, seed 1, run alone (60 records each, every field equal to the
+model's, verdicts 1 to 6 among them). What the tests do not reach is in the known issues
 (observability verification).
 
 Timing (``make synth UNIT=ita_observe``, slow corner, before placement), with the count of

@@ -201,7 +201,7 @@ the unit-testbench figures marked so were measured before the units were merged)
 | Egress scheduler timed alone at 625 MHz (ASAP7, slow corner, before placement), merged design | worst slack -9.5 ps in Edge-switch, one failing endpoint (+22.2 ps before the merge); Lab-min not timed again | 0 ps | **no** | `make synth UNIT=ita_egress_scheduler` |
 | Multicast replicator and action resolver timed alone at 625 MHz (ASAP7, slow corner, before placement) | worst slack +740.1 / +409.0 ps in Edge-switch, +765.7 / +270.1 ps in Lab-min | 0 ps | yes | `make synth UNIT=ita_replicator`, `UNIT=ita_action_resolver` |
 | Packet editor and observability unit timed alone at 625 MHz (ASAP7, slow corner, before placement) | editor +415.9 ps (Edge-switch) / +300.4 ps (Lab-min); observability unit: no failing endpoint in Edge-switch (188,899 cells, after a fix of the histogram bank's row select), +271.9 ps in Lab-min (before that fix) | 0 ps | yes | `make synth UNIT=ita_editor`, `UNIT=ita_observe` |
-| Counters, histogram bins and watermarks equal to the model after a random run, through the C driver / trace records of traced frames of every kind equal to the model's (Edge-switch, seed 1) | 0 mismatches (550 counters, 576 bins, 82 watermarks) / 0 mismatches (49 records, every field) | 0 / 0 | yes | `obs_counters` (`+obs_per_port=16`), `obs_trace`, run alone; both figures are in `make perf`, not run as a whole |
+| Counters, histogram bins and watermarks equal to the model after a random run, through the C driver / trace records of traced frames of every kind equal to the model's (Edge-switch, seed 1) | 0 mismatches (550 counters, 576 bins, 82 watermarks) / 0 mismatches (60 records, every field) | 0 / 0 | yes | `obs_counters` (`+obs_per_port=16`), `obs_trace`, run alone; both figures are in `make perf`, not run as a whole |
 
 The whole configurations were not synthesized again in this release (`make synth`); the units
 above were timed alone. `make pnr` places and routes Lab-min unit by unit (the results, and the
