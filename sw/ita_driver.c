@@ -1442,6 +1442,7 @@ void ita_trace_decode(const uint32_t words[4 * ITA_TRACE_WORDS], ita_trace_recor
     rec->copy = TRACE_FIELD(words, 6, COPY);
     rec->deq_mirror = TRACE_FIELD(words, 6, DEQ_MIRROR);
     rec->copies = TRACE_FIELD(words, 6, COPIES);
+    rec->refused = TRACE_FIELD(words, 6, REFUSED);
     rec->egress_port = TRACE_FIELD(words, 7, EGRESS_PORT);
     rec->tx_cycle = TRACE_FIELD(words, 7, TX_CYCLE);
     rec->tx_len = TRACE_FIELD(words, 7, TX_LEN);

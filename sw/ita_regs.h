@@ -1905,6 +1905,10 @@ typedef struct __attribute__ ((__packed__)) {
 #define ITA_TABLES__TRACE__W6__COPIES_bp 114
 #define ITA_TABLES__TRACE__W6__COPIES_bw 6
 #define ITA_TABLES__TRACE__W6__COPIES_reset 0x0
+#define ITA_TABLES__TRACE__W6__REFUSED_bm 0x3f000000000000000000000000000000
+#define ITA_TABLES__TRACE__W6__REFUSED_bp 120
+#define ITA_TABLES__TRACE__W6__REFUSED_bw 6
+#define ITA_TABLES__TRACE__W6__REFUSED_reset 0x0
 
 // reg - ita_tables.TRACE.W7
 #define ITA_TABLES__TRACE__W7__EGRESS_PORT_bm 0xf

@@ -206,9 +206,9 @@ the unit-testbench figures marked so were measured before the units were merged)
 | Units timed alone at 625 MHz (ASAP7, slow corner, before placement): buffer manager, queue manager, parser, exact match, prefix match | worst slack +155.8 / +35.6 / +48.3 / +80.9 / +314.5 ps in Edge-switch (queue manager with the trace tap, exact match with its breadth-first search and the tracer's destination index; exact match +215.1 ps in Lab-min) | 0 ps | yes | `make synth UNIT=<module>` |
 | Egress scheduler timed alone at 625 MHz (ASAP7, slow corner, before placement), merged design | worst slack -9.5 ps in Edge-switch, one failing endpoint (+22.2 ps before the merge); Lab-min not timed again | 0 ps | **no** | `make synth UNIT=ita_egress_scheduler` |
 | Multicast replicator and action resolver timed alone at 625 MHz (ASAP7, slow corner, before placement) | worst slack +740.1 / +409.0 ps in Edge-switch, +765.7 / +420.5 ps in Lab-min (action resolver with its trace taps) | 0 ps | yes | `make synth UNIT=ita_replicator`, `UNIT=ita_action_resolver` |
-| Packet editor and observability unit timed alone at 625 MHz (ASAP7, slow corner, before placement) | editor with its edit trace tap +420.2 ps (Edge-switch) / +315.5 ps (Lab-min); observability unit: no failing endpoint in Edge-switch (188,899 cells, after a fix of the histogram bank's row select), +271.9 ps in Lab-min (before that fix) | 0 ps | yes | `make synth UNIT=ita_editor`, `UNIT=ita_observe` |
+| Packet editor and observability unit timed alone at 625 MHz (ASAP7, slow corner, before placement) | editor with its edit trace tap +420.2 ps (Edge-switch) / +315.5 ps (Lab-min); observability unit with the tracer's count of refused copies +258.3 ps in both configurations | 0 ps | yes | `make synth UNIT=ita_editor`, `UNIT=ita_observe` |
 | Ingress aggregator and statistics counters timed alone at 625 MHz (ASAP7, slow corner, before placement) | worst slack +108.8 / +822.5 ps in Edge-switch, +98.8 / +826.1 ps in Lab-min | 0 ps | yes | `make synth UNIT=ita_ingress_aggregator`, `UNIT=ita_stats_counters` |
-| Counters, histogram bins and watermarks equal to the model after a random run, through the C driver / trace records of traced frames of every kind equal to the model's (Edge-switch, seed 1) | 0 mismatches (550 counters, 576 bins, 82 watermarks) / 0 mismatches (49 records, every field) | 0 / 0 | yes | `obs_counters` (`+obs_per_port=16`), `obs_trace`, run alone; both figures are in `make perf`, not run as a whole |
+| Counters, histogram bins and watermarks equal to the model after a random run, through the C driver / trace records of traced frames of every kind equal to the model's (Edge-switch, seed 1) | 0 mismatches (550 counters, 576 bins, 82 watermarks) / 0 mismatches (60 records, every field) | 0 / 0 | yes | `obs_counters` (`+obs_per_port=16`), `obs_trace`, run alone; both figures are in `make perf`, not run as a whole |
 
 The whole configurations were not synthesized again in this release (`make synth`); the units
 above were timed alone. `make pnr` places and routes Lab-min unit by unit (the results, and the
