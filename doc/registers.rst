@@ -360,7 +360,10 @@ set while an access is busy is ignored as a whole (the table and op fields keep 
 and answered SLVERR; since the write that started the running access is itself answered only
 at its completion, this happens only after that write was answered by the control side's
 timeout. Undefined table codes (17 to 31) and operation codes (5 to 7) end at once with
-``TBL_ERR_OP``.
+``TBL_ERR_OP``. After a ``TBL_ERR_TIMEOUT`` the owner may still be working on that access: the
+next access to any table but ``TBL_PORT_CFG`` (a retry included) waits until the owner has
+answered the timed-out one, whose answer is discarded, and then runs; it still ends within its
+own timeout, counted from its go, with ``TBL_ERR_TIMEOUT`` if the owner has not answered by then.
 
 ``TBL_INDEX`` (0x0804), RW, reset 0: bits 23:0 ``index``, table-specific (see below).
 

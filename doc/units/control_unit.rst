@@ -106,7 +106,8 @@ Timeouts and resets
 An access that the core side does not answer within ``CTRL_TIMEOUT_CYCLES`` (8192 control
 cycles, about 41 us at 200 MHz) is answered SLVERR by the control side (read data zero). This
 covers a stopped core clock and a core held in reset. The longest regular core-side answer is a
-table access that times out: 4096 core cycles plus both crossings, about 1,330 control cycles at
+table access that times out (held or not: "One request outstanding"): 4096 core cycles from
+its start plus both crossings, about 1,330 control cycles at
 the nominal clocks, so the control-side timeout holds for a core clock down to about 0.55 times
 the control clock.
 
@@ -181,10 +182,12 @@ when the access completes, while the register file goes on serving other accesse
   a unit that adds a table adds its bit where it is instantiated, and a configuration without
   a unit clears its bits). These accesses do not appear on the table-access bus.
 * Any other table: ``ita_ctrl_tbl_engine`` drives one ``o_tbl_req`` pulse (table, op, index,
-  wdata) to every unit and waits for ``i_tbl_rsp.valid``, the OR of every unit's response, or
-  for ``TBL_TIMEOUT_CYCLES`` = 4096 core cycles. On the response it latches status, read data
+  wdata) to every unit and waits for ``i_tbl_rsp.valid`` with the access's tag
+  (``i_tbl_rsp`` is the OR of every unit's response), or for ``TBL_TIMEOUT_CYCLES`` = 4096
+  core cycles counted from the access's start. On the response it latches status, read data
   and index; on the timeout it sets ``TBL_ERR_TIMEOUT`` with zero data and raises interrupt
-  source 0. A response that arrives while no access waits is ignored.
+  source 0. The request is sent one cycle after the start, unless a timed-out request is
+  still outstanding (below).
 * A go while an access is busy is ignored as a whole and answered SLVERR. The write that started
   the running access is itself held until completion, so this only happens after that write was
   answered by the control side's timeout.
@@ -194,12 +197,46 @@ for a timeout, a range error, an operation error or an undefined status. ``TBL_S
 is high from the go until that response has left the engine, ``done`` from the completion until
 the next go.
 
-Every request carries a tag (``ita_tbl_req_t.tag``, one more per access) that the owner copies
-into its response; the engine takes a response only with the tag of the access in flight, so a
-late answer to an access that timed out is ignored even after the next access has started.
-The tag protects the engine only: an owner that has not answered by the timeout may still hold
-the access when the next request comes, and the owners assume one access outstanding (known
-issues, ``tbl_timeout_owner``).
+One request outstanding
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Every owner serves one table access at a time (interfaces chapter, "Table access"), so the
+engine never has more than one request outstanding on the table-access bus, a timed-out one
+included. Every request carries a tag (``ita_tbl_req_t.tag``, one more per request sent) that
+the owner copies into its response.
+
+* An access whose request times out leaves that request outstanding: the engine sets its
+  stale flag and keeps the tag (the last one sent; no other is sent meanwhile). The response
+  with that tag, the late answer, clears the flag and is discarded: it completes no access
+  and changes no result register.
+* An access started while the flag is set (a retry or any other bus access) is held: its
+  timer runs from its start as for any access, and its request pulse comes two cycles after the
+  late answer, so the owner never sees a second request while it holds the first. If its
+  timeout comes first, it ends like any timed-out access (``TBL_ERR_TIMEOUT``, zero data,
+  SLVERR, interrupt source 0) without having sent a request, and the old request stays the
+  outstanding one. Local accesses (``TBL_PORT_CFG``, undefined codes, absent owners) do not
+  use the bus and complete at once, flag or not.
+* A response whose tag is not that of the outstanding request answers nothing and is ignored.
+* A core reset clears the flag, as it clears the owners' pending accesses. An owner that never
+  answers therefore makes every later bus access end in its timeout until a core reset.
+* A normal access (no request outstanding) sends its request one cycle after its start, as
+  without the flag: the flag adds one term, from registers, to the request's valid, and the
+  held request is sent from the request register, loaded at the start.
+
+Control-side timeout: a held access still ends within ``TBL_TIMEOUT_CYCLES`` of its start (the
+wait for the late answer comes out of its own timeout), so the longest core-side answer and the
+margin of the control-side timeout ("Timeouts and resets") are unchanged.
+
+Core clock stopped: the engine, its timer and the owners stop together, so a stop counts
+toward no timeout; an outstanding request and the flag are kept, and the late answer arrives
+once the clock runs. A ``TBL_CMD`` write that the control side answered SLVERR during a stop
+leaves its access running in the engine; a go meanwhile is refused as busy (above).
+
+Snapshot: ``SNAP_CTRL.go`` is a pulse of its own and does not use the table-access bus, so a
+snapshot and a table access may run at the same time. A ``TBL_SNAPSHOT`` read during the copy
+is answered at once with ``TBL_ERR_BUSY`` and leaves nothing outstanding; a ``TBL_COUNTER``
+read waits for idle slots of its banks (:doc:`statistics`, "Table reads") and, where traffic
+leaves none for the timeout, becomes the outstanding request until its late answer.
 
 Interrupts
 ----------
@@ -260,8 +297,9 @@ Parameters and checks
 configuration register values and the cell-limit reset. Elaboration checks: a legal
 configuration; ``NA`` at most 16 (the per-port address range); ``ita_port_cfg_t`` fits one data
 word; both timeouts powers of two; the tag wide enough for the accesses in flight. Assertions
-(besides the AXI protocol ones above): one request pulse per access and only while waiting; the
-held responses stable until taken; a table response pulse lasts one cycle; an engine start
+(besides the AXI protocol ones above): one request pulse per access and only while waiting,
+none while a timed-out request is outstanding, a held request only while waiting; the held
+responses stable until taken; a table response pulse lasts one cycle; an engine start
 only while idle; a snapshot done only while a snapshot runs.
 
 Timing
@@ -275,18 +313,27 @@ UNIT=<module>`` (OpenROAD flow synthesis for ASAP7, slow corner, before placemen
 ========================  =============  =============  ======================================
 Unit                      Lab-min        Edge-switch    Worst path
 ========================  =============  =============  ======================================
-``ita_ctrl``              +748.0 ps,     +749.9 ps,     an input (``i_adm_used``) through the
-                          16,922 cells   20,142 cells   read multiplexer into the response
-                                                        register
+``ita_ctrl``              +705.9 ps,     +723.5 ps,     an input (``i_l3_ready``, Lab-min;
+                          16,650 cells   19,856 cells   ``i_adm_cpu_used``, Edge-switch)
+                                                        through the read multiplexer into the
+                                                        response register
+``ita_ctrl_tbl_engine``   +793.3 ps,                    the table response input into the
+                          1,561 cells                   status register
 ``ita_ctrl_qm_regs``      +381.5 ps,     +387.2 ps,     address input to read data output
                           904 cells      890 cells      (held to 30 % of the period each way)
 ``ita_ctrl_mcast_regs``   +359.5 ps,     +341.4 ps,     address input to read data output
                           491 cells      784 cells
 ========================  =============  =============  ======================================
 
-No path fails at either clock. The worst path ending in the control clock has +952.2 ps in
-both configurations (an AXI4-Lite input into the slave's holding registers; the unit's
-constraints hold every port to the core period, stricter than the control clock needs).
+No path fails at either clock. The engine with one request outstanding adds no path near the
+worst: the same tree with the engine before that rule timed +711.3 ps and 16,787 cells
+(Lab-min, ``make synth UNIT=ita_ctrl``, the same kind of worst path); earlier figures of the
+unit, on an earlier state of the design, were +748.0 ps and +749.9 ps. The engine has no
+configuration parameter (1,555 cells inside ``ita_ctrl`` in both configurations), so it was
+timed alone in Lab-min only. The worst path ending in the control
+clock has +952.2 ps in both configurations (an AXI4-Lite input into the slave's holding
+registers; the unit's constraints hold every port to the core period, stricter than the
+control clock needs).
 
 Verification status
 -------------------
@@ -305,7 +352,11 @@ from the generated register table (``dv/tests/cases/ita_reg_table.svh``), so tha
 added to the SystemRDL description needs no edit of the bench; the register model checks at
 start that the table holds each register it models at the address it models it. The phases:
 every register's reset value and access type, strobes, SLVERR on unmapped addresses, the
-configuration outputs, the indirect table access with its timeout, a write and a read in flight
+configuration outputs, the indirect table access with its timeout and one request
+outstanding (the table responder fails a request while another is unanswered; an access
+started after a timeout waits for the late answer and returns its own data, one whose own
+timeout comes first ends with ``TBL_ERR_TIMEOUT`` without a request, and a core reset clears
+the outstanding request), a write and a read in flight
 at once in every issue order and response back-pressure mode, interrupts, the status registers
 of the other units' blocks (``ADM_USED_CELLS``, ``ADM_TRAP_CELLS``, ``L3_STATUS``,
 ``MCAST_STATUS``, ``CAP_STATUS``, ``CAP_INDEX``, ``CAP_MATCHES``, ``TRACE_STATUS``,
@@ -326,8 +377,9 @@ refused while busy, ``TBL_ERR_BUSY`` of a snapshot read during the copy) and
 ``TBL_ERR_OP``, ``TBL_PORT_CFG`` against the per-port registers, the MAC hit bits); results in
 :doc:`../testplan`. At the top level, where every defined table has an owner that answers in
 time, ``tbl_timeout`` makes one next-hop table answer late from the testbench (kept from the
-control unit past the timeout and given to it during the next access) and checks the
-timed-out access's SLVERR and status, the timeout interrupt raised and cleared, and that the
-late answer is not taken for the next access's; ``tbl_timeout_owner`` holds the table's grant
-instead, so that the owner itself still holds the access when the next one comes, and fails
-(:doc:`../known_issues`). Not covered: a control-clock reset during an access.
+control unit past the timeout and given to it while the next access waits) and checks the
+timed-out access's SLVERR and status, the timeout interrupt raised and cleared, no request on
+the bus until the late answer, the next access's request sent after it with the next tag and
+its own data returned; ``tbl_timeout_owner`` holds the table's grant instead, so that the
+owner itself still holds the access when the next one starts, with the same checks
+(:doc:`../testplan`). Not covered: a control-clock reset during an access.

@@ -3,13 +3,15 @@
 // (the per-port configuration table, or an undefined table or operation, which the register
 // file resolves itself) completes with the status and data given with i_start. Any other
 // access sends one ita_tbl_req_t pulse to every unit and waits for the owner's response pulse
-// or TBL_TIMEOUT_CYCLES, whichever comes first. On completion the status, read data and result
-// index are latched (TBL_STATUS, TBL_RDATA*, TBL_RESULT_INDEX) and the held write response of
-// the TBL_CMD write that started the access is offered to the response FIFO.
-// A response that arrives while no access waits (after a timeout) is ignored, and so is one
-// whose tag is not the tag of the access in flight (a late answer to an access that timed
-// out, arriving after the next access's request).
-// Latency: request pulse one cycle after i_start; write response one cycle after completion.
+// with its tag or TBL_TIMEOUT_CYCLES from its start, whichever comes first. On completion the
+// status, read data and result index are latched (TBL_STATUS, TBL_RDATA*, TBL_RESULT_INDEX)
+// and the held write response of the TBL_CMD write is offered to the response FIFO.
+// At most one request is outstanding on the bus: a request that timed out stays outstanding
+// (its tag is the last one sent) until its late response arrives, which is discarded, or a
+// core reset. An access started meanwhile holds its request until then; if its own timeout
+// comes first it ends with TBL_ERR_TIMEOUT without a request.
+// Latency: request pulse one cycle after i_start (held: two cycles after the late response);
+// write response one cycle after completion.
 // Handshakes: i_start pulse; o_tbl_req/i_tbl_rsp pulses; o_rsp_valid/i_rsp_ready valid/ready.
 module ita_ctrl_tbl_engine
   import ita_pkg::*;
@@ -67,16 +69,30 @@ module ita_ctrl_tbl_engine
   ita_reg_tag_t                      tag_r;
   ita_tbl_req_t                      req_r;
   ita_tbl_req_t                      req_nxt;
+  logic                              req_load;  // the request's fields are loaded
   logic                              timeout_r;
+  logic                              stale_r;  // a timed-out request is outstanding
+  logic                              stale_nxt;
+  logic                              stale_rsp;  // its late response arrives
+  logic                              held_r;  // the access waits to send its request
+  logic                              held_nxt;
+  logic                              issue_held;  // the held request is sent
+  logic                              sent_expired;  // a sent request times out
 
   // ------------------------------------------------------------------------------------------
   // Access state machine
   // ------------------------------------------------------------------------------------------
 
-  assign expired  = (timer_r == TIMER_W'(TBL_TIMEOUT_CYCLES - 1));
-  // A response with another access's tag is a late answer to an access that timed out.
-  assign rsp_take = (state_r == ENG_WAIT) && i_tbl_rsp.valid && (i_tbl_rsp.tag == req_r.tag);
-  assign finish   = (i_start && i_start_local) || rsp_take || ((state_r == ENG_WAIT) && expired);
+  assign expired = (timer_r == TIMER_W'(TBL_TIMEOUT_CYCLES - 1));
+  // While a timed-out request is outstanding no other is sent, so its tag is req_r.tag. A
+  // response with another tag answers nothing outstanding.
+  assign stale_rsp = stale_r && i_tbl_rsp.valid && (i_tbl_rsp.tag == req_r.tag);
+  assign rsp_take     = (state_r == ENG_WAIT) && !held_r && i_tbl_rsp.valid &&
+                        (i_tbl_rsp.tag == req_r.tag);
+  assign sent_expired = (state_r == ENG_WAIT) && !held_r && expired && !rsp_take;
+  // From registers only: the cycle after the late response was discarded (stale_r fell).
+  assign issue_held = (state_r == ENG_WAIT) && held_r && !stale_r && !expired;
+  assign finish = (i_start && i_start_local) || rsp_take || ((state_r == ENG_WAIT) && expired);
 
   always_comb begin
     state_nxt = state_r;
@@ -85,7 +101,7 @@ module ita_ctrl_tbl_engine
       ENG_IDLE: begin
         if (i_start) state_nxt = i_start_local ? ENG_RESP : ENG_WAIT;
       end
-      // Waits for the owner's response or the timeout.
+      // Waits for the owner's response or the timeout (a held access for the timeout only).
       ENG_WAIT: begin
         if (rsp_take || expired) state_nxt = ENG_RESP;
       end
@@ -106,13 +122,37 @@ module ita_ctrl_tbl_engine
     end
   end
 
+  // ------------------------------------------------------------------------------------------
+  // Outstanding request after a timeout
+  // ------------------------------------------------------------------------------------------
+
+  // Set when a sent request times out, cleared by its late response. The two cannot meet in
+  // one cycle: no request is sent while one is stale.
+  always_comb begin
+    stale_nxt = stale_r;
+    if (stale_rsp) stale_nxt = 1'b0;
+    if (sent_expired) stale_nxt = 1'b1;
+  end
+
+  // A bus access started while a request is stale holds its request until the late response.
+  always_comb begin
+    held_nxt = held_r;
+    if (i_start) held_nxt = !i_start_local && stale_r;
+    else if (issue_held || ((state_r == ENG_WAIT) && expired)) held_nxt = 1'b0;
+  end
+
+  // A core reset clears the owners' pending accesses together with the stale request.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r <= ENG_IDLE;
       timer_r <= '0;
+      stale_r <= 1'b0;
+      held_r  <= 1'b0;
     end else begin
       state_r <= state_nxt;
       timer_r <= timer_nxt;
+      stale_r <= stale_nxt;
+      held_r  <= held_nxt;
     end
   end
 
@@ -120,13 +160,16 @@ module ita_ctrl_tbl_engine
   // Request pulse
   // ------------------------------------------------------------------------------------------
 
+  // A start with no stale request sends at once (the normal access loses no cycle); a held
+  // request is sent from req_r, loaded at its start.
   always_comb begin
     req_nxt       = i_start_req;
-    req_nxt.valid = i_start && !i_start_local && (state_r == ENG_IDLE);
+    req_nxt.valid = (i_start && !i_start_local && (state_r == ENG_IDLE) && !stale_r) || issue_held;
     req_nxt.tag   = req_r.tag + TBL_TAG_W'(1);
   end
+  assign req_load = i_start && !i_start_local;
 
-  // The valid bit is control state; the rest of the record is loaded with it.
+  // The valid bit and the tag are control state; the rest of the record is loaded at the start.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       req_r.valid <= 1'b0;
@@ -138,7 +181,7 @@ module ita_ctrl_tbl_engine
   end
 
   always_ff @(posedge i_clk) begin
-    if (req_nxt.valid) begin
+    if (req_load) begin
       req_r.table_id <= req_nxt.table_id;
       req_r.op       <= req_nxt.op;
       req_r.index    <= req_nxt.index;
@@ -190,7 +233,7 @@ module ita_ctrl_tbl_engine
       rdata_r   <= rdata_nxt;
       index_r   <= index_nxt;
       done_r    <= done_nxt;
-      timeout_r <= (state_r == ENG_WAIT) && expired && !rsp_take;
+      timeout_r <= (state_r == ENG_WAIT) && expired && !rsp_take;  // also a held access
       if (i_start) tag_r <= i_start_tag;
     end
   end
@@ -238,6 +281,21 @@ module ita_ctrl_tbl_engine
   a_req_only_waiting :
   assert property (p_req_only_waiting)
   else $error("%m: request pulse outside an access");
+
+  // One request outstanding: none is sent while a timed-out one waits for its late response.
+  property p_one_outstanding;
+    @(posedge i_clk) disable iff (!i_rst_n) req_nxt.valid |-> !stale_r;
+  endproperty
+  a_one_outstanding :
+  assert property (p_one_outstanding)
+  else $error("%m: table request sent while a timed-out request is outstanding");
+
+  property p_held_waiting;
+    @(posedge i_clk) disable iff (!i_rst_n) held_r |-> (state_r == ENG_WAIT);
+  endproperty
+  a_held_waiting :
+  assert property (p_held_waiting)
+  else $error("%m: held request outside an access");
 
   property p_rsp_hold;
     @(posedge i_clk) disable iff (!i_rst_n) o_rsp_valid && !i_rsp_ready |=> o_rsp_valid && $stable(
