@@ -262,25 +262,41 @@ class ita_ctrl_env;
 
   // Loads TBL_INDEX and TBL_WDATA0..3 (in random order) and starts the access with a go write.
   // Checks the bus request, the write response, TBL_STATUS, TBL_RDATA and TBL_RESULT_INDEX.
-  // exp_status < 0: the status is the responder's; else the status the caller expects.
+  // exp_status < 0: the status is the responder's; else the status the caller expects. A bus
+  // access started while the silent table's timed-out request is unanswered releases its late
+  // answer 50 to 400 core cycles after the go write starts (before or after the engine has
+  // the access): the engine must discard it and only then send the access's request (the
+  // responder fails a request while the silent one is unanswered).
   task automatic tbl_access(input logic [4:0] t, input logic [2:0] op, input logic [23:0] index,
                             input logic [127:0] data, input int exp_status, input string what);
-    int unsigned        order      [$];
+    int unsigned        order        [$];
     int unsigned        n_before;
     logic         [1:0] resp;
     logic         [1:0] exp_resp;
     ita_tbl_req_t       q;
     bit                 on_bus;
     bit                 local_port;
+    bit                 after_silent;
+    int unsigned        n_silent;
     for (int i = 0; i < 5; i++) order.push_back(i);
     order.shuffle();
     foreach (order[i]) begin
       if (order[i] == 4) wr_model(A_TBL_INDEX, {8'($urandom), index}, 4'hF, what);
       else wr_model(A_TBL_WDATA0 + 16'(4 * order[i]), data[32*order[i]+:32], 4'hF, what);
     end
-    local_port = (t == 5'(TBL_PORT_CFG));
-    on_bus     = (t >= 5'd1 && t <= 5'd16 && op <= 3'd4);
-    n_before   = rsp.req_log.size();
+    local_port   = (t == 5'(TBL_PORT_CFG));
+    on_bus       = (t >= 5'd1 && t <= 5'd16 && op <= 3'd4);
+    n_before     = rsp.req_log.size();
+    after_silent = on_bus && rsp.silent_pending;
+    n_silent     = rsp.n_silent_rsp;
+    if (after_silent) begin
+      fork
+        begin
+          repeat ($urandom_range(50, 400)) @(negedge vif.core_clk);
+          rsp.silent_release = 1'b1;
+        end
+      join_none
+    end
     drv.random_knobs();
     drv.write(A_TBL_CMD, cmd_word(t, op, 1'b1) | {1'b0, 20'($urandom), 3'd0, 3'($urandom), 5'd0},
               4'hF, resp);
@@ -290,6 +306,10 @@ class ita_ctrl_env;
     m.m_done         = 1'b1;
     m.m_rdata_known  = 1'b1;
     m.m_result_known = 1'b1;
+    if (after_silent && (rsp.n_silent_rsp != n_silent + 1 || (rsp.req_log.size() > n_before &&
+        rsp.req_time <= rsp.silent_rsp_time)))
+      ita_ub::fail($sformatf(
+                   "%s: the silent table's late answer was not seen before the request", what));
     // Expected status and data.
     if (on_bus) begin
       if (rsp.req_log.size() != n_before + 1) begin

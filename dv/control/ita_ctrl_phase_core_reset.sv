@@ -1,6 +1,8 @@
 // ita_ctrl_phase_core_reset: phase "core reset" of the control testbench.
 // A core reset during a register read, a register write and a table access: SLVERR, the
-// registers back to their reset values, and the next accesses work.
+// registers back to their reset values, and the next accesses work. Then a core reset while
+// a timed-out request is outstanding (the silent table's): the reset clears it, so the next
+// access sends its request at once and is answered.
 class ita_ctrl_phase_core_reset extends ita_ctrl_phase;
 
   function new(ita_ctrl_env env);
@@ -62,5 +64,17 @@ class ita_ctrl_phase_core_reset extends ita_ctrl_phase;
     env.tbl_access(TBL_COUNTER, TBL_OP_READ, 24'h3, env.rand128(), TBL_OK, "after core reset");
     env.tbl_access(TBL_PORT_CFG, TBL_OP_READ, 24'(env.np), env.rand128(), TBL_OK,
                    "after core reset");
+    // A timed-out request outstanding, then a core reset.
+    env.tbl_access(SILENT_TABLE, TBL_OP_READ, 24'($urandom), env.rand128(), TBL_ERR_TIMEOUT,
+                   "timeout before core reset");
+    if (!rsp.silent_pending) ita_ub::fail("timeout before core reset: no silent request pending");
+    env.core_reset(20 + $urandom_range(40));
+    m.reset();
+    m.m_free = vif.free_cells[14:0];
+    repeat (50) @(negedge vif.ctrl_clk);
+    if (rsp.silent_pending) ita_ub::fail("core reset: the silent request still pending");
+    env.check_all("after core reset with a request outstanding");
+    env.tbl_access(TBL_COUNTER, TBL_OP_READ, 24'h4, env.rand128(), TBL_OK,
+                   "after core reset with a request outstanding");
   endtask
 endclass

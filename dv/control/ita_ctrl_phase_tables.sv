@@ -84,7 +84,8 @@ class ita_ctrl_phase_tables extends ita_ctrl_phase;
     env.wr_model(A_IRQ_STATUS, 32'h1, 4'h1, "IRQ_STATUS clear");
     env.rd_check(A_IRQ_RAW, "IRQ_RAW after clear");
     env.check_irq("after timeout clear");
-    // The next access works.
+    // The next access works: it waits for the silent table's late answer, which tbl_access
+    // releases, and sends its request after it.
     env.tbl_access(TBL_COUNTER, TBL_OP_READ, 24'h10, env.rand128(), TBL_OK,
                    "counter after timeout");
   endtask

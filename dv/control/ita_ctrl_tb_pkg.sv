@@ -22,7 +22,7 @@ package ita_ctrl_tb_pkg;
   // timeout where the phase expects none fails at once.
   localparam int unsigned ACCESS_CYCLES = 2048;
   // The whole test's limit (cycle watchdog), control cycles: over four times the longest
-  // passing run seen (112,991 control cycles: Edge-switch, seeds 1 to 4; Lab-min about 104,500),
+  // passing run seen (122,643 control cycles: Edge-switch, seeds 1 and 2; Lab-min 114,041),
   // so that a fault that keeps each access short but never ends the test fails within seconds,
   // well inside the wall-clock limit of dv/run_tests.sh.
   localparam longint unsigned TEST_CYCLES = 500_000;

@@ -1,11 +1,12 @@
 // ita_ctrl_tbl_resp: the table owners of the control testbench, in the core clock. Answers
 // TBL_MAC from a small MAC table model (read and write by index, insert into at most
 // MODEL_MAC_CAP places, search, delete) and TBL_COUNTER (reads of a pseudo-random counter
-// value) after a random latency of k_lat_min to k_lat_max core cycles, and never answers
-// SILENT_TABLE. Looks at the request after each falling edge of the core clock and drives a
-// response for one cycle; a core reset loses a pending answer. Logs every request; fails on a
-// request pulse longer than one cycle, a request while one is unanswered, or a request for a
-// table the bench never starts.
+// value) after a random latency of k_lat_min to k_lat_max core cycles. SILENT_TABLE is not
+// answered until the bench sets silent_release: its late answer (the request's tag, random
+// data) is then driven at once. Looks at the request after each falling edge of the core clock
+// and drives a response for one cycle; a core reset loses a pending answer, silent or not.
+// Logs every request; fails on a request pulse longer than one cycle, a request while another
+// (silent or not) is unanswered, or a request for a table the bench never starts.
 class ita_ctrl_tbl_resp;
   virtual ita_ctrl_if vif;
   int unsigned mac_places;
@@ -18,11 +19,18 @@ class ita_ctrl_tbl_resp;
   bit rsp_pending = 1'b0;
   bit rsp_sent = 1'b0;  // the response of the last request has been driven
   longint unsigned rsp_time = 0;  // $time at which it was driven
+  longint unsigned prev_rsp_time = 0;  // $time of the response before it
   longint unsigned req_core_cyc = 0;  // core cycle of the last request
   longint unsigned req_time = 0;  // $time of the last request
   int unsigned n_req = 0;
   int unsigned n_rsp = 0;
   bit prev_req_valid = 1'b0;
+  // The silent table's request, unanswered until silent_release.
+  bit silent_pending = 1'b0;
+  bit silent_release = 1'b0;
+  ita_tbl_req_t silent_req;
+  longint unsigned silent_rsp_time = 0;  // $time of its late answer
+  int unsigned n_silent_rsp = 0;
 
   function new(virtual ita_ctrl_if vif, int unsigned mac_places);
     this.vif        = vif;
@@ -117,22 +125,38 @@ class ita_ctrl_tbl_resp;
       if (!vif.core_rst_n) begin
         // The owners are reset with the core: a pending answer is lost.
         rsp_pending    = 1'b0;
+        silent_pending = 1'b0;
+        silent_release = 1'b0;
         prev_req_valid = 1'b0;
         continue;
       end
       if (rsp_pending) begin
         if (wait_cycles == 0) begin
-          vif.tbl_rsp = pend;
-          last_rsp    = pend;
-          rsp_pending = 1'b0;
-          rsp_sent    = 1'b1;
-          rsp_time    = $time;
+          vif.tbl_rsp   = pend;
+          last_rsp      = pend;
+          rsp_pending   = 1'b0;
+          rsp_sent      = 1'b1;
+          prev_rsp_time = rsp_time;
+          rsp_time      = $time;
           n_rsp++;
         end else wait_cycles--;
+      end else if (silent_pending && silent_release) begin
+        // The late answer of the silent table: its tag, data that must not be taken.
+        vif.tbl_rsp       = '0;
+        vif.tbl_rsp.valid = 1'b1;
+        vif.tbl_rsp.tag   = silent_req.tag;
+        vif.tbl_rsp.index = 24'($urandom);
+        vif.tbl_rsp.rdata = {$urandom, $urandom, $urandom, $urandom};
+        silent_pending    = 1'b0;
+        silent_release    = 1'b0;
+        silent_rsp_time   = $time;
+        n_silent_rsp++;
       end
       if (vif.tbl_req.valid) begin
         if (prev_req_valid) ita_ub::fail("table request pulse longer than one core cycle");
         if (rsp_pending) ita_ub::fail("table request while the previous one is unanswered");
+        if (silent_pending)
+          ita_ub::fail("table request while the silent table's request is unanswered");
         req_log.push_back(vif.tbl_req);
         req_core_cyc = vif.core_cyc;
         req_time     = $time;
@@ -144,7 +168,10 @@ class ita_ctrl_tbl_resp;
         end else if (vif.tbl_req.table_id == TBL_COUNTER) begin
           pend        = counter_answer(vif.tbl_req);
           rsp_pending = 1'b1;
-        end else if (vif.tbl_req.table_id != SILENT_TABLE) begin
+        end else if (vif.tbl_req.table_id == SILENT_TABLE) begin
+          silent_req     = vif.tbl_req;
+          silent_pending = 1'b1;
+        end else begin
           ita_ub::fail(
               $sformatf(
               "table request for table %0d, which this bench never starts", vif.tbl_req.table_id));
