@@ -31,9 +31,10 @@ Missed targets and failing tests
   breadth-first insert search), prefix-match engine
   +314.5 ps and +373.5 ps (after its node merge), egress scheduler +22.2 ps and +305.6 ps.
   Control unit (``make synth UNIT=ita_ctrl``, core clock 625 MHz and control clock 200 MHz):
-  +748.0 ps (Lab-min) and +749.9 ps (Edge-switch), worst path an input of the register file
-  into its response register; its queue and multicast register blocks alone
-  (``UNIT=ita_ctrl_qm_regs``, ``UNIT=ita_ctrl_mcast_regs``, core clock): +381.5 ps and
+  +705.9 ps (Lab-min) and +723.5 ps (Edge-switch), worst path an input of the register file
+  into its response register (earlier +748.0 ps and +749.9 ps); its table-access engine
+  alone (``UNIT=ita_ctrl_tbl_engine``, Lab-min) +793.3 ps; its queue and multicast register
+  blocks alone (``UNIT=ita_ctrl_qm_regs``, ``UNIT=ita_ctrl_mcast_regs``, core clock): +381.5 ps and
   +387.2 ps, +359.5 ps and +341.4 ps (Lab-min, Edge-switch).
   Timed again on the merged design, the egress scheduler misses the clock in Edge-switch:
   **-9.5 ps**, one failing endpoint (a port-index bit of the grant's queue register, through
@@ -441,19 +442,16 @@ Verification gaps
   ``ita_async_fifo`` are checked by simulation.
 * ``sw_driver`` (top level) runs in Lab-min only; insert indices are checked for range,
   uniqueness and consistency only (the model does not predict the hash placement).
-* ``tbl_timeout_owner`` (top level, Lab-min, seed 1, ``known-fail``): with the next-hop table's
-  grant held by the testbench past the table-access timeout, the next ``READ`` of the table
-  reaches it while it still holds the timed-out one, and its assertion ``a_one_access`` ("table
-  request while another waits") stops the run. The interfaces chapter ("Table access") has one
-  access outstanding at a time, which a timeout breaks: the control unit then starts the next
-  access while the owner may still hold the last. Read from the RTL, not run: the next-hop
-  table would replace the held request by the new one (the timed-out access is then never
-  made, the new one answered with its own tag); an observability table port
-  (``ita_obs_tbl_port``) ignores a request while busy, so the new access times out as well;
-  the statistics counters, the queue, buffer, scheduler and replicator tables assert the same
-  rule. Software that retries after a timeout can therefore meet a second timeout or lose the
-  first access. ``tbl_timeout`` (the owner idle, its answer kept from the control unit and
-  given to it during the next access) passes.
+* After a table-access timeout the control unit sends no table request until the timed-out
+  request's late answer has arrived (control unit chapter, "One request outstanding"). An
+  owner that never answered a request (a fault: the interfaces chapter has every owner answer
+  once) would therefore make every later access on the table bus end in its own timeout until
+  a core reset; software has no other way to clear the outstanding request.
+* Late answers at the top level come from the next-hop table only (``tbl_timeout``,
+  ``tbl_timeout_owner``, Lab-min, seed 1); that the other owners never see a second request
+  after a timeout rests on the control unit's engine, checked by ``ita_ctrl_tb`` (its table
+  responder fails a request while another is unanswered) and by the engine's assertion
+  ``a_one_outstanding``.
 * ``snapshot_live`` (seed 1) placed miss-drop updates within four cycles on both sides of 11 of
   its 16 snapshot points in Lab-min and 3 in Edge-switch, and on both adjacent cycles (the
   cycle before the snapshot point and its own) in Edge-switch only, once (a 60-byte frame

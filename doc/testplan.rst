@@ -222,31 +222,37 @@ Figures named here are printed as ``FIGURE`` lines by the tests and collected by
        for Edge-switch but for the destination selection moved into the environment; after its
        traffic set-up moved into a task that ``tbl_timeout`` shares, it was run again in Lab-min
        only (seed 1, passing)
-   * - Table-access timeout and late response at the top level under line-rate traffic (the
-       control unit chapter, "Indirect table access" and "Interrupts"): the testbench keeps
-       the next-hop table's answer to one ``READ`` from the control unit and gives it to it one
-       cycle after the next access's request (``ita_tbl_late_rsp``; the design unchanged)
+   * - Table-access timeout, late response and one request outstanding at the top level
+       under line-rate traffic (the control unit chapter, "Indirect table access", "One
+       request outstanding" and "Interrupts"): the testbench keeps the next-hop table's
+       answer to one ``READ`` from the control unit and gives it to it 40 core cycles after
+       the next access has started (``ita_tbl_late_rsp``; the design unchanged)
      - ``tbl_timeout`` (Lab-min)
      - the held ``READ``: SLVERR after at least 4,096 core cycles and before the control
        side's timeout, ``TBL_STATUS`` done with ``TBL_ERR_TIMEOUT``, zero ``TBL_RDATA`` and
        ``TBL_RESULT_INDEX``; ``IRQ_RAW``/``IRQ_STATUS`` ``tbl_timeout`` and ``o_irq`` set, and
-       clear after the write of 1; the late answer (the held access's tag) reaches the control
-       unit while it waits for the next ``READ`` (another entry, another tag), which returns
-       its own entry and index; a ``READ`` of the timed-out entry returns what was written;
-       every frame and counter against the model
+       clear after the write of 1; no request on the table bus from the held ``READ`` to its
+       late answer; the late answer (the held access's tag) reaches the control unit while the
+       next ``READ`` (another entry) waits with its request held, the last tag sent still the
+       held one; that request follows the late answer with the next tag and returns its own
+       entry and index, with no second timeout; a ``READ`` of the timed-out entry returns
+       what was written; every frame and counter against the model
      - passing (Lab-min, seed 1: the held ``READ`` answered SLVERR after 4,153 core cycles;
-       its answer, kept from core cycle 9,777, seen by the control unit at 14,614 while it
-       waited for the next ``READ``; 214 counters against the model; seed 2, run once, alike).
-       With the engine's tag
-       compare removed (on a copy of the RTL, ``dv/top/ita_top_build.sh`` and
-       ``ita_top_run.sh``, seed 1) the next ``READ`` returned the late answer's index and data
-       and the test failed
+       its answer, kept from core cycle 9,777, seen by the control unit at 14,652 while the
+       next ``READ`` waited, whose request (tag 5 after 4) followed at 14,654; 214 counters
+       against the model). With the engine before the one-request rule (on a copy of the RTL,
+       with a constant ``held_r`` for the testbench's probe; ``dv/top/ita_top_build.sh`` and
+       ``ita_top_run.sh``, seed 1) it failed: the next request was on the bus before the late
+       answer, and the next ``READ`` timed out
    * - The same with the owner held: the next-hop table's grant forced low from the held
-       ``READ`` until the next access's request, so that the table itself answers late
-     - ``tbl_timeout_owner`` (Lab-min, ``known-fail``)
-     - as ``tbl_timeout``
-     - failing: the next request reaches a table that still holds the timed-out one (known
-       issues)
+       ``READ`` until 40 core cycles after the next access has started, so that the table
+       itself answers late
+     - ``tbl_timeout_owner`` (Lab-min)
+     - as ``tbl_timeout``, and the next-hop table's assertion ``a_one_access`` (no request
+       while it holds one)
+     - passing (Lab-min, seed 1: late answer at core cycle 14,655, the next request at
+       14,657). With the engine before the one-request rule (copy, seed 1) the
+       table's assertion ``a_one_access`` stopped the run
    * - Mixed random traffic summary (``make sim``)
      - ``sim`` (Edge-switch, Lab-min)
      - frames per port, drops by reason, throughput, latency, coverage printed
@@ -1172,10 +1178,13 @@ worker thread whose register accesses are handed one at a time to the AXI4-Lite 
 inserts, reads by index and by key, deletes, a counter snapshot against the model's and the
 egress monitors' counts, an access to an undefined table code (``TBL_ERR_OP`` at once, the
 timeout interrupt stays clear), and interrupt service of a snapshot and an insert failure.
-Every defined table has an owner that answers in time, so the table-access timeout and the tag
-that keeps a late response from being taken for the next access's are tested at the top level
-with a response made late by the testbench (``tbl_timeout``, ``tbl_timeout_owner``, above) and
-in ``ita_ctrl_tb`` (phases ``tables`` and ``late_response``). The scapy corpus
+Every defined table has an owner that answers in time, so the table-access timeout, the tag
+that keeps a late response from being taken for the next access's and the one request
+outstanding after a timeout are tested at the top level with a response made late by the
+testbench (``tbl_timeout``, ``tbl_timeout_owner``, above) and in ``ita_ctrl_tb`` (phases
+``tables``, ``late_response``, ``go_while_busy`` and ``core_reset``; with the engine before
+the one-request rule, on a copy, all four runs of ``dv/tests.list`` failed with 17 errors
+each). The scapy corpus
 (directed full, IPv4-only and simple-L2 stacks with their dissections) is used by the parser's
 unit testbench; the top-level ``sim`` test can replay it (``+PCAP=``) but no test in
 ``dv/tests.list`` does so yet.

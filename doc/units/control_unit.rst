@@ -367,7 +367,7 @@ an access. Besides the bus watchdog, two cycle watchdogs end a run with a FAIL l
 the driver's, on every access (a ready or a response later than 2,048 control cycles, above the
 table-access timeout; only the accesses that a phase expects to end in the control-side timeout get
 ``CTRL_TIMEOUT`` + 64), and the whole test's (500,000 control cycles, over four times the longest
-passing run seen, 112,991 in Edge-switch). The top-level register test
+passing run seen, 122,643 in Edge-switch). The top-level register test
 (``registers``) checks every register against the table generated from the same SystemRDL
 description as the C header (``dv/tests/cases/ita_reg_table.svh``, :doc:`../registers`).
 Under traffic at the top level:

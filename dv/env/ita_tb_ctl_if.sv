@@ -6,8 +6,8 @@
 // origin of the block's timestamp counter as far as the testbench can tell.
 // The tbl_* signals make one table response late (ita_tbl_late_rsp): the test sets
 // tbl_hold_table and tbl_hold_owner and raises tbl_hold; the testbench reports the held
-// access's tag, the late answer's tag and cycles, the control unit's state when it saw it, and
-// any other response that the hold hid.
+// access's tag, the late answer's tag and cycles, the control unit's state when it saw it, the
+// requests on the bus before and after it, and any other response that the hold hid.
 `timescale 1ps / 1ps
 interface ita_tb_ctl_if (
     input logic core_clk,  // core clock
@@ -31,7 +31,12 @@ interface ita_tb_ctl_if (
   longint       tbl_held_cycle;  // core cycle of the owner's answer
   longint       tbl_late_cycle;  // core cycle in which the control unit saw it
   logic         tbl_late_waiting;  // the control unit was waiting for an access at that cycle
-  logic   [3:0] tbl_late_wait_tag;  // the tag of the access it was waiting for
+  logic   [3:0] tbl_late_wait_tag;  // the tag of the last request it had sent
+  logic         tbl_late_held;  // it held the next access's request at that cycle
+  int           tbl_early_req;  // requests on the bus after the held one, before the answer
+  logic         tbl_next_seen;  // a request on the bus after the late answer
+  logic   [3:0] tbl_next_tag;  // its tag
+  longint       tbl_next_cycle;  // its core cycle
   int           tbl_hidden_other;  // other responses hidden by the hold (must stay 0)
 
   clocking core_cb @(posedge core_clk);

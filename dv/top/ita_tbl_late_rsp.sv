@@ -5,19 +5,26 @@
 // ctl.tbl_hold_owner:
 // - 0, response kept: the control unit's response input (dut.tbl_rsp, the select of the units'
 //   responses) is forced idle; the owner's answer to the held access, taken from the units'
-//   own outputs, is kept and given to the control unit for one cycle, one cycle after the
-//   next request on the bus (the access after the one that timed out); the net is then
-//   released. Any other response hidden meanwhile is counted (ctl.tbl_hidden_other).
+//   own outputs, is kept and given to the control unit for one cycle, LATE_CYCLES after the
+//   control unit's next access started (the access after the one that timed out); the net is
+//   then released. Any other response hidden meanwhile is counted (ctl.tbl_hidden_other).
 // - 1, owner held (TBL_NEXTHOP only): the next-hop table's grant is forced low, so the table
-//   keeps the request, until one cycle after the next request on the bus; the first answer of
+//   keeps the request, until LATE_CYCLES after the next access started; the first answer of
 //   the table after that reaches the control unit as the owner gives it.
-// Reported through ctl: the held access's tag, the tag and core cycle of the late answer, and
-// whether the control unit was waiting for an access, with which tag, when it saw the answer.
+// Reported through ctl: the held access's tag, the tag and core cycle of the late answer,
+// whether the control unit was waiting for an access and held its request, with the tag of its
+// last request, when it saw the answer; the requests on the bus between the held one and the
+// late answer, and the first one after it.
 `timescale 1ps / 1ps
 module ita_tbl_late_rsp (
     ita_tb_ctl_if ctl  // knobs and reports
 );
   import ita_pkg::*;
+
+  // Core cycles from the next access's start to the late answer or the grant's release.
+  localparam int unsigned LATE_CYCLES = 40;
+  // The control unit engine's states (ita_ctrl_tbl_engine): waiting for an access's end.
+  localparam logic [1:0] ENG_WAIT = 2'd1;
 
   ita_tbl_rsp_t tb_tbl_rsp;  // the value forced onto dut.tbl_rsp
 
@@ -36,14 +43,27 @@ module ita_tbl_late_rsp (
     return r;
   endfunction
 
-  // Signals are sampled between clock edges, when the registers have settled.
-  task automatic next_request(input bit count_hidden);
+  function automatic logic engine_waiting();
+    return ita_tb_top.dut.u_ctrl.u_tbl_engine.state_r == ENG_WAIT;
+  endfunction
+
+  // Signals are sampled between clock edges, when the registers have settled. Waits until the
+  // held access has ended (timed out) and the next one has waited LATE_CYCLES, counting the
+  // requests on the bus and, with count_hidden, the units' responses meanwhile.
+  task automatic next_access(input bit count_hidden);
     ita_tbl_rsp_t seen;
+    int unsigned  n;
+    bit           ended;
+    ended = 1'b0;
+    n     = 0;
     forever begin
       @(negedge ctl.core_clk);
-      if (ita_tb_top.dut.tbl_req.valid === 1'b1) break;
+      if (ita_tb_top.dut.tbl_req.valid === 1'b1) ctl.tbl_early_req++;
       seen = owner_rsp();
       if (count_hidden && seen.valid) ctl.tbl_hidden_other++;
+      if (!engine_waiting()) ended = 1'b1;
+      else if (ended) n++;
+      if (n == LATE_CYCLES) break;
     end
   endtask
 
@@ -51,9 +71,18 @@ module ita_tbl_late_rsp (
   function automatic void report_late(ita_tbl_rsp_t late);
     ctl.tbl_late_tag      = late.tag;
     ctl.tbl_late_cycle    = ita_tb_top.core_cycle;
-    ctl.tbl_late_waiting  = (ita_tb_top.dut.u_ctrl.u_tbl_engine.state_r == 2'd1);  // ENG_WAIT
+    ctl.tbl_late_waiting  = engine_waiting();
     ctl.tbl_late_wait_tag = ita_tb_top.dut.u_ctrl.u_tbl_engine.req_r.tag;
+    ctl.tbl_late_held     = ita_tb_top.dut.u_ctrl.u_tbl_engine.held_r;
   endfunction
+
+  // The first request on the bus after the late answer.
+  task automatic report_next();
+    do @(negedge ctl.core_clk); while (ita_tb_top.dut.tbl_req.valid !== 1'b1);
+    ctl.tbl_next_tag   = ita_tb_top.dut.tbl_req.tag;
+    ctl.tbl_next_cycle = ita_tb_top.core_cycle;
+    ctl.tbl_next_seen  = 1'b1;
+  endtask
 
   initial begin
     ita_tbl_rsp_t held;
@@ -63,11 +92,15 @@ module ita_tbl_late_rsp (
     ctl.tbl_held         = 1'b0;
     ctl.tbl_late_given   = 1'b0;
     ctl.tbl_hidden_other = 0;
+    ctl.tbl_early_req    = 0;
+    ctl.tbl_next_seen    = 1'b0;
     tb_tbl_rsp           = '0;
     forever begin
       @(posedge ctl.tbl_hold);
       ctl.tbl_held       = 1'b0;
       ctl.tbl_late_given = 1'b0;
+      ctl.tbl_early_req  = 0;
+      ctl.tbl_next_seen  = 1'b0;
       do
       @(negedge ctl.core_clk);
       while (!(ita_tb_top.dut.tbl_req.valid === 1'b1 &&
@@ -75,21 +108,23 @@ module ita_tbl_late_rsp (
       ctl.tbl_held_tag = ita_tb_top.dut.tbl_req.tag;
       if (ctl.tbl_hold_owner) begin
         force ita_tb_top.dut.u_action_resolver.u_route.u_nexthops.grant = 1'b0;
-        next_request(1'b0);
-        @(negedge ctl.core_clk);
+        next_access(1'b0);
         release ita_tb_top.dut.u_action_resolver.u_route.u_nexthops.grant;
         ctl.tbl_held = 1'b1;
         do begin
           @(negedge ctl.core_clk);
+          if (ita_tb_top.dut.tbl_req.valid === 1'b1) ctl.tbl_early_req++;
           seen = owner_rsp();
         end while (!seen.valid);
         report_late(seen);
         ctl.tbl_held_cycle = ctl.tbl_late_cycle;
         ctl.tbl_late_given = 1'b1;
+        report_next();
       end else begin
         force ita_tb_top.dut.tbl_rsp = tb_tbl_rsp;
         forever begin
           @(negedge ctl.core_clk);
+          if (ita_tb_top.dut.tbl_req.valid === 1'b1) ctl.tbl_early_req++;
           seen = owner_rsp();
           if (seen.valid && seen.tag == ctl.tbl_held_tag) break;
           if (seen.valid) ctl.tbl_hidden_other++;
@@ -97,10 +132,7 @@ module ita_tbl_late_rsp (
         held               = seen;
         ctl.tbl_held_cycle = ita_tb_top.core_cycle;
         ctl.tbl_held       = 1'b1;
-        next_request(1'b1);
-        @(negedge ctl.core_clk);
-        seen = owner_rsp();
-        if (seen.valid) ctl.tbl_hidden_other++;
+        next_access(1'b1);
         tb_tbl_rsp = held;
         report_late(held);
         // Idle again before the release: a released variable keeps its forced value until its
@@ -110,6 +142,7 @@ module ita_tbl_late_rsp (
         #(1ps);
         release ita_tb_top.dut.tbl_rsp;
         ctl.tbl_late_given = 1'b1;
+        report_next();
       end
     end
   end

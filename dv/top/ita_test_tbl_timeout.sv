@@ -3,9 +3,9 @@
 // "Indirect table access"). Every table has an owner that answers in time, so the testbench
 // makes one answer late (ita_tbl_late_rsp; the design is unchanged). tbl_timeout keeps the
 // next-hop table's response to one READ from the control unit and gives it to the control
-// unit one cycle after the next access's request; tbl_timeout_owner instead holds the table's
-// grant, so that the table itself still holds the READ when the next access's request comes
-// and answers late on its own. Traffic as in table_access_live: line-rate
+// unit while the next access waits; tbl_timeout_owner instead holds the table's grant until
+// then, so that the table itself still holds the READ when the next access starts and answers
+// late on its own. Traffic as in table_access_live: line-rate
 // 60-byte unicast on every MAC port, port p to the stations of port p + 1 (Lab-min: 30 % to
 // unknown destinations, dropped), which keeps the editor's next-hop reads going. Checked:
 // - the held READ (entry A): its TBL_CMD write answers SLVERR no earlier than
@@ -13,10 +13,11 @@
 //   TBL_STATUS done, not busy, TBL_ERR_TIMEOUT; TBL_RDATA0..3 and TBL_RESULT_INDEX zero;
 // - the timeout interrupt (only it enabled): IRQ_RAW and IRQ_STATUS bit tbl_timeout set and
 //   o_irq high; a write of 1 to IRQ_STATUS.tbl_timeout clears both and o_irq falls;
-// - the late response (the held READ's tag) reaches the control unit while it waits for the
-//   next access (a READ of entry B, another tag): that access answers OKAY with entry B's data
-//   and index, not the late response's, with no second timeout and no other response hidden
-//   by the hold;
+// - one request outstanding: no request on the bus between the held READ and its late answer;
+//   the late answer (the held READ's tag) reaches the control unit while the next access (a
+//   READ of entry B) waits with its request held; that request goes out after the late answer
+//   with the next tag, and the access answers OKAY with entry B's data and index, not the late
+//   answer's, with no second timeout and no other response hidden by the hold;
 // - a READ of entry A afterwards returns the entry written (the table was not disturbed);
 // - every frame against the reference model and every counter strictly.
 class ita_test_tbl_timeout extends ita_test_table_access_live;
@@ -172,12 +173,39 @@ class ita_test_tbl_timeout extends ita_test_table_access_live;
                        env.ctl.tbl_late_tag,
                        env.ctl.tbl_held_tag
                        ));
-      if (env.ctl.tbl_late_waiting !== 1'b1 || env.ctl.tbl_late_wait_tag == env.ctl.tbl_held_tag)
+      if (env.ctl.tbl_late_waiting !== 1'b1 || env.ctl.tbl_late_held !== 1'b1)
         ita_log::error($sformatf(
-                       "check did not run: late response (tag %0d): control unit %s (tag %0d)",
+                       "check did not run: late response (tag %0d): control unit %s",
                        env.ctl.tbl_late_tag,
-                       env.ctl.tbl_late_waiting ? "waited for the same tag" : "did not wait",
-                       env.ctl.tbl_late_wait_tag
+                       env.ctl.tbl_late_waiting ? "had sent the next request" : "did not wait"
+                       ));
+      if (env.ctl.tbl_late_wait_tag != env.ctl.tbl_held_tag)
+        ita_log::error($sformatf(
+                       "late response: the last request sent had tag %0d, not the held READ's %0d",
+                       env.ctl.tbl_late_wait_tag,
+                       env.ctl.tbl_held_tag
+                       ));
+      if (env.ctl.tbl_early_req != 0)
+        ita_log::error($sformatf(
+                       "%0d table requests on the bus while the held READ was outstanding",
+                       env.ctl.tbl_early_req
+                       ));
+      ita_log::info($sformatf(
+                    "requests before the late response %0d; next request: tag %0d at %0d",
+                    env.ctl.tbl_early_req,
+                    env.ctl.tbl_next_tag,
+                    env.ctl.tbl_next_cycle
+                    ));
+      if (env.ctl.tbl_next_seen !== 1'b1)
+        ita_log::error("check did not run: no table request after the late response");
+      else if (env.ctl.tbl_next_tag != 4'(env.ctl.tbl_held_tag + 1)
+               || env.ctl.tbl_next_cycle <= env.ctl.tbl_late_cycle)
+        ita_log::error($sformatf(
+                       "next request: tag %0d at cycle %0d, expected %0d after cycle %0d",
+                       env.ctl.tbl_next_tag,
+                       env.ctl.tbl_next_cycle,
+                       4'(env.ctl.tbl_held_tag + 1),
+                       env.ctl.tbl_late_cycle
                        ));
     end
     if (env.ctl.tbl_hidden_other != 0)
