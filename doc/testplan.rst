@@ -1100,20 +1100,23 @@ copy's file lists only); a row whose line no longer holds its old text, or is no
 statement, is reported invalid. The copy's test list holds every named test once without
 ``+MUTANT`` (its baseline, which must pass) and once per mutant, and ``dv/run_tests.sh`` runs it,
 so each testbench and configuration is built once: nine unit-testbench builds (eight
-testbenches, the parser's in both configurations) and the Lab-min top level. A mutant is killed
+testbenches, the parser's in both configurations), the Verilator runtime once, and the Lab-min
+top level. A mutant is killed
 when its test fails with a verdict of its own (a check, an RTL assertion, the cycle watchdog); a
 build error, a wall-clock time-out, a crash without an error
 message or a failing baseline is no kill. The target passes when every mutant is killed but
 at most two survivors that the table waives with a reason.
 
-Results (``make mutants`` with ``JOBS=2``, seed 1 of each test, on the RTL of this release): 21
-killed, 5 survived, 2 waived survivors, 2 invalid, of 30; the target fails. The run took 63
-minutes on a machine shared with other jobs (load about 30 on 8 cores): one Lab-min top-level
-build (23 minutes), seven unit-testbench builds and 45 runs (15 baselines, 30 mutants), the
-last two the control testbench's hangs of ``m09`` and ``m29`` up to the 300 s wall-clock limit.
-``m15`` was run again alone afterwards (``MUTANTS='^m15$'``, Lab-min, seed 1; 572 s with the
-build of the copy) against ``mcast_full_group``, added for it: killed (the replicator check
-found 5 copies of a packet for which the model makes 6), the baseline passing.
+Results (``BUILD=<dir> JOBS=2 make mutants``, seed 1 of each test, run as a whole on the RTL
+of this release before the tracer's count of refused copies and the table engine's rule of one
+outstanding request, which touch none of the table's lines; ``MUTANTS_CHECK=1`` confirms that
+every row still applies): 28 killed, 0 survived, 2 waived survivors, 0 invalid, of 30; the
+target passes. The run took 2,681 s on a machine shared with other jobs (load about 18 on 8
+cores): eleven builds (the Lab-min top level 1,512 s, nine unit testbenches, the Verilator runtime) and 47 runs
+(17 baselines, all passing, and 30 mutants). An earlier whole run, before the tests of the
+control, parser, multicast and statistics rows were extended, had 21 killed, 5 survived, 2
+waived and 2 invalid (``m09`` and ``m29``: the control testbench hung up to the 300 s
+wall-clock limit, which is no kill).
 Checks added so that the table's faults are caught: ``learning`` reads ``IRQ_RAW.learn_lost``
 after every phase (no phase may lose a learn; ``m12`` was caught before that by the learn
 queue's assertion); ``multicast`` reads every group entry and list node after reset (the clear
@@ -1123,35 +1126,33 @@ of the other units' registers (routing, scheduler, observability, multicast, que
 editor blocks) from their reset values and writes, where it read them unchecked before, which
 caught ``m01`` and ``m14`` (the seven control-unit rows were run again with it, 577 s;
 ``ita_ctrl_tb`` passes with it in both configurations on seeds 1 and 2).
-Rerun of the control and parser rows (``MUTANTS='^m(02|09|13|29)$' JOBS=2 bash
-dv/mutants/run_mutants.sh <build dir>``, seed 1, on the RTL of this release; 221 s, the two
-baselines, ``ita_ctrl_tb`` in Lab-min and ``ita_parser_tb.edge``, passing): all four killed.
-``m02``: 24 errors of ``ita_ctrl_tb`` (Lab-min), each a read of ``L3_STATUS`` against the register
-model, which now predicts the status registers of the other units' blocks from status inputs that
-the bench drives with random values (phase ``status inputs`` and a new draw before every phase).
-``m09``: the control bench's access watchdog (``read 0bb0: RVALID not within 2048 control cycles``;
-every access is answered only by the control-side timeout of 8,192 control cycles, which a phase
-now accepts only where it expects it). ``m29``: the RTL assertion ``a_go_one_step`` of
-``ita_ctrl_tbl_regs`` in the first phase (with the RTL assertions compiled out, a probe, the access
-watchdog ends the run at 10.5 us). ``m13``: the parser checker's assertion ``result out of packet
-order`` of ``ita_parser_tb.edge`` (Edge-switch); the row was moved from Lab-min, where its line's
-value never reaches a parse result (a 16-byte word never holds a whole 60-byte minimum frame, and
-only a packet whose parse bytes end in its first word takes its result from that word; the Lab-min
-bench does check the tag of every result, shared words included). The whole control test also has a
-cycle watchdog (500,000 control cycles; the passing runs take 102,000 to 113,000). ``m16`` and ``m30``
-survived the full run (``counters`` and ``obs_hist``) and now name the statistics counters' unit
-testbench ``ita_stats_tb`` (Lab-min, behavioural), which kills both (``MUTANTS='^m(16|30)$'
-JOBS=2 make mutants``, 52 s, baseline passing): ``m16`` by the reads after
-the every-third-cycle pattern (a row updated three cycles after its last update counts from
-zero: 5,820 errors), ``m30`` by the snapshot bins read before any snapshot, which return the
-snapshot memory's random initial content (215 errors), and by the bins read after a core reset
-that follows a snapshot, which return the old snapshot (shown apart on a copy with the fault,
-Lab-min with the macro models, from a zero initial state, ``+verilator+rand+reset+0``: the
-first reads pass, the reads after the reset fail). Waived: ``m22`` (harmless: the link_b packet's input fields reach only fields the stage drops)
-and ``m28`` (the walker's busy flag without its drop queue: no test reaches the one- or
-two-cycle window). With the reruns of the control, parser, multicast and statistics rows every
-row is killed but the two waived survivors (28 killed, 2 waived); the full table was not run
-again as a whole.
+How the rows that survived or were invalid in the earlier run are caught now (each also run
+alone first: ``MUTANTS='^m(02|09|13|29)$'``, ``'^m15$'``, ``'^m(16|30)$'``). ``m02``: 24 errors
+of ``ita_ctrl_tb`` (Lab-min), each a read of ``L3_STATUS`` against the register model, which now
+predicts the status registers of the other units' blocks from status inputs that the bench
+drives with random values (phase ``status inputs`` and a new draw before every phase).
+``m09``: the control bench's access watchdog (``read 0bb0: RVALID not within 2048 control
+cycles``; every access is answered only by the control-side timeout of 8,192 control cycles,
+which a phase now accepts only where it expects it). ``m29``: the RTL assertion
+``a_go_one_step`` of ``ita_ctrl_tbl_regs`` in the first phase (with the RTL assertions compiled
+out, a probe, the access watchdog ends the run at 10.5 us). ``m13``: the parser checker's
+assertion ``result out of packet order`` of ``ita_parser_tb.edge`` (Edge-switch); the row was
+moved from Lab-min, where its line's value never reaches a parse result (a 16-byte word never
+holds a whole 60-byte minimum frame, and only a packet whose parse bytes end in its first word
+takes its result from that word; the Lab-min bench does check the tag of every result, shared
+words included). The whole control test also has a cycle watchdog (500,000 control cycles; the
+passing runs take 102,000 to 123,000). ``m15``: ``mcast_full_group``, added for it (the
+replicator check finds 5 copies of a packet for which the model makes 6). ``m16`` and ``m30``:
+the statistics counters' unit testbench ``ita_stats_tb`` (Lab-min, behavioural); ``m16`` by the
+reads after the every-third-cycle pattern (a row updated three cycles after its last update
+counts from zero: 5,820 errors), ``m30`` by the snapshot bins read before any snapshot, which
+return the snapshot memory's random initial content (215 errors), and by the bins read after a
+core reset that follows a snapshot, which return the old snapshot (shown apart on a copy with
+the fault, Lab-min with the macro models, from a zero initial state,
+``+verilator+rand+reset+0``: the first reads pass, the reads after the reset fail). Waived:
+``m22`` (harmless: the link_b packet's input fields reach only fields the stage drops) and
+``m28`` (the walker's busy flag without its drop queue: no test reaches the one- or two-cycle
+window).
 
 ===  =============================  =======  ============================================  ========
 Id   Module, line                   Kind     Test (configuration)                          Result

@@ -175,6 +175,10 @@ packet against the reference model.
   synchronizers behind common cells; both configurations lint clean (Verilator -Wall, slang),
   elaborate in Yosys without latches, loops or undriven nets, and pass their tests apart from
   the known fails listed in the known issues.
+- **Deliberate test bugs**: `make mutants` runs 30 one-line RTL faults (drawn with `shuf` across
+  the units, half in control logic, `dv/mutants/mutants.tsv`), each on a copy of the tree
+  against its test: 28 are killed and 2 survivors are waived with a reason, so the target passes
+  (seed 1 of each test; test plan, Mutants).
 
 ## Measured results
 
@@ -218,11 +222,7 @@ units not yet placed, are in the integration chapter, "Sign-off: place and route
 
 A checked layout of any unit (`make pnr` runs the flow; no unit has finished it yet) and the
 gate-level part of the sign-off (the synthesized Lab-min netlist in one top-level test and out of reset from X in
-Icarus). `make mutants` runs its 30 deliberate test bugs (one-line RTL faults
-drawn with `shuf` across the units, half in control logic, `dv/mutants/mutants.tsv`): run row by
-row against the tests the table names, 28 are killed and 2 survivors are waived with a reason
-(the full table run once as a whole; its control, parser, multicast and statistics rows again
-after their tests were extended; test plan, known issues).
+Icarus).
 
 ## Known issues
 
