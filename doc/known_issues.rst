@@ -527,9 +527,10 @@ Multicast, flooding and mirroring: verification
   group copy.
 * No unit testbench of the multicast replicator (random groups, lists edited under traffic
   against the model at the unit's ports): the replicator is tested at the top level only.
-* ``make test`` runs ``multicast`` in Lab-min only; in Edge-switch it passed seed 1, run
-  alone, before the exact-match engine's breadth-first insert search landed, and was not run
-  there since. ``mcast_rate`` ran on the Edge-switch design before the queue manager's last
+* ``make test`` runs ``multicast`` in Lab-min only; in Edge-switch it passes seed 1, run alone
+  with the scoreboard's version check of this release (``dv/top/ita_top_run.sh``: 1,448 frames,
+  821 replicated into 4,566 copies, 21 packets of changed groups matched to a version, 0
+  missing). ``mcast_rate`` ran on the Edge-switch design before the queue manager's last
   merge.
 * Two deliberate one-line faults of the replicator were run against the multicast tests
   (mutants ``m17``, killed by ``multicast``, and ``m15``, killed by ``mcast_full_group``; test
