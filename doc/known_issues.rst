@@ -35,14 +35,16 @@ Missed targets and failing tests
   into its response register; its queue and multicast register blocks alone
   (``UNIT=ita_ctrl_qm_regs``, ``UNIT=ita_ctrl_mcast_regs``, core clock): +381.5 ps and
   +387.2 ps, +359.5 ps and +341.4 ps (Lab-min, Edge-switch).
-  Timed again on the merged design, the egress scheduler misses the clock in Edge-switch:
-  **-9.5 ps**, one failing endpoint (a port-index bit of the grant's queue register, through
-  the 9-port round robin and its index encoding; ``make synth UNIT=ita_egress_scheduler
-  CONFIG=edge_switch``, first attempt, the fix planned in the egress scheduler chapter,
-  "Synthesis", not made); Lab-min was not timed again. The whole egress dispatcher
-  (``make synth UNIT=ita_egress_dispatcher``) was not timed alone in either configuration: the
-  runs did not fit this release's time on the shared machine (the scheduler's alone took 56
-  minutes). Units not timed alone in this release either: the ingress aggregator, the action
+  Egress scheduler: timed again on the merged design, its first attempt missed the clock in
+  Edge-switch by 9.5 ps (the 9-port round robin and its index encoding into the grant's queue
+  register). The second attempt (the egress scheduler chapter, "Timing and cycle budget":
+  one-hot grant and per-port choices registered, queue index formed after the edge, DWRR
+  pointer moved from registers one cycle after the grant; no added latency) meets it:
+  ``make synth UNIT=ita_egress_scheduler CONFIG=edge_switch`` 93,921 cells, 12,038 um2,
+  worst slack +283.0 ps (``i_q_nonempty`` through a port's request and the 9-port round robin
+  into a hold register); ``CONFIG=lab_min`` 32,419 cells, 4,117 um2, +483.5 ps (the same path). Before placement only; no placed run.
+  The whole egress dispatcher (``make synth UNIT=ita_egress_dispatcher``) was not timed alone
+  in Edge-switch; its Lab-min run was started and its result is not in this text. Units not timed alone in this release either: the ingress aggregator, the action
   resolver and the statistics counters. The
   whole configurations were not synthesized and timed again in this release: the last whole
   figures (-231 ps Lab-min, -6,087 ps Edge-switch, ``make synth``) were of the previous buffer
@@ -392,10 +394,13 @@ Weaknesses of the design
 * ``ita_reset_sync``: its assertions assume that an input level shorter than one clock period
   never starts exactly at a clock edge.
 * Egress scheduler (:doc:`units/egress_scheduler`), found by synthesis and by reasoning: the
-  one-cycle decision (``i_q_nonempty`` through the SP and DWRR selects and the 9-port round
-  robin into the grant register) misses 625 MHz at Edge-switch by 9.5 ps before placement on
-  the merged design (+22 ps before the merge; ``make synth UNIT=ita_egress_scheduler
-  CONFIG=edge_switch``); no placed run exists. A
+  one-cycle decision (``i_q_nonempty`` through the port requests and the 9-port round robin
+  into the grant, hold and gap registers) meets 625 MHz at Edge-switch before placement with
+  +283.0 ps since its second attempt (``make synth UNIT=ita_egress_scheduler
+  CONFIG=edge_switch``; the first missed by 9.5 ps); no placed run exists, and the queue
+  index is now encoded after the grant register, in the queue manager's cycle (a few gates in
+  front of its dequeue selects, within the input delay it was timed with; the queue manager
+  was not timed again with it). A
   port is held from its grant until its frame's charge is written (5 cycles at
   ``DEQ_LATENCY = 2``). With quanta smaller than a frame, a DWRR group whose candidates are
   all in debt spends up to ``ceil(C_MAX / Q_min)`` cycles replenishing (28 at weight 1 and the

@@ -310,11 +310,12 @@ Figures named here are printed as ``FIGURE`` lines by the tests and collected by
        deficits and token counts, the DWRR fairness bound of the chapter
      - ``ita_sched_tb`` (unit, ``dv/egress``; Edge-switch and Lab-min)
      - every grant checked; the corner case counted (below)
-     - on the merged design every grant is in the legal set in every run; with the corner
-       queue refilled at each of its dequeues (not only at those that run its shaper out),
-       ``ita_sched_tb.cover`` (Lab-min and Edge-switch, seed 2) and ``ita_sched_tb.edge1``
-       (seed 1) pass, reaching the corner case 29, 29 and 26 times (5 required);
-       ``ita_sched_tb`` (Lab-min, seed 1) passes
+     - with the second attempt's decision cycle (registered choices, queue index encoded
+       after the grant register, DWRR pointer moved from registers): ``ita_sched_tb``
+       (Lab-min, seed 1), ``ita_sched_tb.cover`` (Lab-min and Edge-switch, seed 2) and
+       ``ita_sched_tb.edge1`` (seed 1) pass, every grant in the legal set, reaching the corner
+       case 30, 27 and 31, and 30 times (5 required); on the merged design before it, the
+       same runs passed (29, 29 and 26 times for the last three)
    * - DWRR shares within 2 % of the weights over 20,000 mixed-size packets; shaper rates
      - ``ita_sched_tb`` with ``PERF=1`` (Edge-switch, ``make perf``)
      - ``dwrr_share_max_error_pct`` (target 2), ``shaper_rate_max_error_pct`` (target 1)

@@ -71,7 +71,7 @@ Port                  Dir    Type / width                 Meaning
 ``i_port_rst_n``      in     ``[NA-1:0]``                 synchronized per port domain
 ``i_q_nonempty``      in     ``[NQ-1:0]``                 from the queue manager
 ``o_deq_valid``       out    1                            dequeue request (pulse, registered)
-``o_deq_qid``         out    ``ita_qid_t``                registered
+``o_deq_qid``         out    ``ita_qid_t``                encoded from registers
 ``i_deq_valid``       in     1                            descriptor, ``DEQ_LATENCY`` later
 ``i_deq``             in     ``ita_deq_desc_t``           used in its arrival cycle
 ``o_rd_valid``        out    1                            cell read request, registered
@@ -238,7 +238,8 @@ stage). The end-to-end figure is measured by the
 Timing
 ------
 
-Registered at the unit's outputs: the grant, the read request, the FIFO write data (a RAM
+Registered at the unit's outputs: the grant (its queue index encoded from the scheduler's
+one-hot grant and choice registers, a few gates), the read request, the FIFO write data (a RAM
 input), the done and event outputs; stream outputs are a beat multiplexer on the FIFO's output
 register. The descriptor input is used in its arrival cycle: it comes from the queue manager's
 descriptor RAM output (register-file clock-to-out of about 0.22 ns and the packed-row entry
@@ -249,9 +250,11 @@ register fixes it at one cycle of latency. Next are the read arbitration (a 9-wa
 into the same selects) and the scheduler's strict-priority select and round robin into the
 grant register. These are estimates from the stage contents; the unit as a whole has not been
 through ``make synth`` or ``make pnr`` (not done in this release; see :doc:`../known_issues`).
-Of its parts, ``ita_egress_scheduler`` timed alone on the merged design misses 625 MHz by
-9.5 ps in Edge-switch (:doc:`egress_scheduler`, "Synthesis"), and ``ita_egress_reader`` and the
-editor's modules meet it alone (below and :doc:`packet_editor`).
+Of its parts, ``ita_egress_scheduler`` timed alone meets 625 MHz in Edge-switch with
++283.0 ps since its second attempt (:doc:`egress_scheduler`, "Synthesis"; its queue index is
+encoded after its grant register, so ``o_deq_qid`` is a few gates after a register), and
+``ita_egress_reader`` and the editor's modules meet it alone (below and
+:doc:`packet_editor`).
 
 Memories
 --------

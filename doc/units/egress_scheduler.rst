@@ -37,10 +37,13 @@ its inputs in that cycle, the following sets (all per port ``p``, queue ``q`` of
 Queue level inside the port:
 
 * SP choice: the highest ``q`` with ``sp_ok[q]``.
-* DWRR choice: round robin (``ita_rr_arbiter``, ``QPP`` requesters) among the ``dwrr_ok``
-  queues; the arbiter's pointer moves past a queue only when the port's grant goes to it, so
-  the DWRR group interleaves its eligible queues frame by frame. (Classic DRR serves one queue
-  until its deficit is spent; the long-run shares are the same, the per-round order differs.)
+* DWRR choice: round robin (``QPP`` requesters) among the ``dwrr_ok`` queues: the first
+  ``dwrr_ok`` queue after the one served last, else the lowest. Its pointer moves past a queue
+  only when the port's grant goes to it, at the end of the cycle after the grant (from the
+  grant register and the registered pick; the port is held in that cycle, so its next
+  decision sees the moved pointer), so the DWRR group interleaves its eligible queues frame by
+  frame. (Classic DRR serves one queue until its deficit is spent; the long-run shares are the
+  same, the per-round order differs.)
 * Group placement: the port's ``level`` (``TBL_SCHED`` group entry, 0 to ``QPP``, reset 0)
   puts the DWRR group directly below SP queue ``level`` and above SP queue ``level - 1``: the
   DWRR choice wins when it exists and no ``sp_ok[q]`` has ``q >= level``. Level 0 is below
@@ -49,9 +52,12 @@ Queue level inside the port:
   queue exists; its choice is the winning group's queue.
 
 Port level: round robin (``ita_rr_arbiter``, ``NA`` requesters) among the requesting ports;
-the pointer moves past every granted port. The granted port's chosen queue is registered:
-``o_grant_valid``/``o_grant_qid``/``o_grant_port`` in cycle ``t + 1`` are the dequeue request
-to the queue manager (``i_deq_valid``/``i_deq_qid`` there). One grant per cycle at most.
+the pointer moves past every granted port. The one-hot port grant and the choice of every
+requesting port are registered at the end of cycle ``t``; ``o_grant_valid``, ``o_grant_port``
+(the one-hot grant register) and ``o_grant_qid`` (the index of that one-hot grant and the
+granted port's registered choice, encoded after the clock edge) in cycle ``t + 1`` are the
+dequeue request to the queue manager (``i_deq_valid``/``i_deq_qid`` there). One grant per
+cycle at most.
 
 Holds and the dequeue gap
 ^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -232,7 +238,7 @@ Port                  Dir    Type / width                 Meaning
 ``i_q_nonempty``      in     ``[NQ-1:0]``                 from the queue manager
 ``i_port_eligible``   in     ``[NA-1:0]``                 dispatcher: a port may start a frame
 ``o_grant_valid``     out    1                            dequeue request (pulse, registered)
-``o_grant_qid``       out    ``ita_qid_t``                registered
+``o_grant_qid``       out    ``ita_qid_t``                encoded from registers (below)
 ``o_grant_port``      out    ``[NA-1:0]``                 one-hot port of the grant, registered
 ``i_deq_valid``       in     1                            dequeue response
 ``i_deq_qid``         in     ``ita_qid_t``                its queue
@@ -251,12 +257,38 @@ group placement), ``ita_sched_bucket.sv`` (one token bucket with its configurati
 Timing and cycle budget
 -----------------------
 
-* Decision, one cycle: registered state (``i_q_nonempty`` is a queue-manager register, sign
-  bits of the deficit and token registers, holds, configuration) through the per-port SP
-  priority encoder and DWRR round robin (``QPP`` inputs), the group pick, the port round robin
-  (``NA`` inputs) and the queue-index select into the grant register. No add. The dequeue
-  request leaves one cycle after ``i_q_nonempty`` rises, as before, so the idle latency is
-  unchanged.
+* Decision, one cycle, two parallel parts, no add. From registered state (``i_q_nonempty`` is
+  a queue-manager register, sign bits of the deficit and token registers, holds,
+  configuration):
+
+  - port request: the ``QPP``-input ORs of the ``sp_ok`` and ``dwrr_ok`` sets (formed beside
+    the DWRR round robin, not from its grant), then the port round robin (``NA`` inputs) into
+    the one-hot grant register, the holds and the port round robin's pointer; the pointer
+    update and ``o_grant_valid`` take the OR of the port requests, which equals the round
+    robin's grant valid, in parallel with the round robin;
+  - port choice: the SP priority encoder, the DWRR round robin and its index, and the group
+    pick into the port's choice registers (``SEL_W`` bits, the DWRR flag and the one-hot DWRR
+    pick per port, loaded while the port requests).
+
+  The DWRR pointer is not written in the decision cycle: it moves one cycle later from the
+  grant register and the registered pick, so no path runs from the port round robin into
+  the per-port state (on the first attempt below, that path, the port grant into the DWRR
+  pointer's enable, was the next failing one once the index encoding had left the cycle).
+
+  After the clock edge, in cycle ``t + 1``, ``o_grant_qid`` is formed from these registers:
+  the one-hot-to-index encoding of the grant register (a few ORs) and the ``NA``-to-1
+  AND-OR select of the granted port's choice. This adds no cycle: the grant register and the
+  choice registers load at the same edge from the same decision, so the index in ``t + 1``
+  is the one a queue-index register would have held (assertion ``a_grant_legal`` checks it
+  against the eligible sets of the decision cycle), and the dequeue request still leaves one cycle after ``i_q_nonempty`` rises (idle latency
+  unchanged). The encoding moves into the consumer's cycle: in the queue manager
+  ``i_deq_qid`` feeds the range check, the flush select and the head-pointer selects into
+  registers, no RAM address; the queue manager is timed alone with 30 % of the period as
+  input delay on it, and a register's clock-to-out plus this encoding is well within that.
+  The bounds of this chapter are unchanged: one grant register (one decision per core cycle
+  across ports), a grant in every cycle in which a port requests (work conservation, now the
+  same signal), and ``i_port_eligible`` (credits, pause, frame boundaries) unchanged at the
+  port request.
 * Charge: three stages (C0 to C2), one add of at most 31 bits per stage.
 * Refill: the tick register, the registered below-burst compare (18 bits), the token add.
 * Replenish: from sign bits and ``i_q_nonempty`` through an ``QPP``-input OR to the deficit
@@ -279,45 +311,97 @@ Assertions
 comes only for a held port, and within ``HOLD_TIMEOUT``), ``a_work_conserving``,
 ``a_deficit_bound``, ``a_replenish_negative``, ``a_dwrr_grant_nonneg``, ``a_tokens_bound``
 (``-W_MAX * 2^13 <= count < (burst + rate * 2^-13 + 1) * 2^13`` for enabled buckets),
-``a_tbl_one_outstanding``.
+``a_tbl_one_outstanding``; for the timing forms of "Timing and cycle budget":
+``a_grant_valid_any_req`` (the OR of the port requests equals the port round robin's grant
+valid), ``a_dwrr_pick`` (the DWRR pick is one of the ``dwrr_ok`` queues, present exactly when
+one is, and the pointer is one-hot) and ``a_granted_requested`` (a port's grant register is
+set only after a cycle in which it requested, and the port does not request in the cycle its
+DWRR pointer moves). ``a_grant_legal`` checks the registered dequeue request against the
+eligible sets of its decision cycle; ``a_strict_priority`` and ``a_dwrr_grant_nonneg`` check
+every port's choice in every cycle in which it requests.
 
 Synthesis
 ---------
 
-``make synth UNIT=ita_egress_scheduler`` (OpenROAD flow synthesis for ASAP7, timed at the slow
-corner before placement, 625 MHz, 30 % of the period as input and output delay), first attempt
-of each configuration, with the RTL of this chapter:
+``make synth UNIT=ita_egress_scheduler CONFIG=<edge_switch|lab_min>`` (OpenROAD flow synthesis
+for ASAP7, timed at the slow corner before placement, 625 MHz, 30 % of the period as input and
+output delay). The last rows are the RTL of this chapter; the rows before are earlier forms of
+the decision cycle, kept for the record:
 
-============  ========  ==========  ============  =======================================
-Config        Cells     Area (um2)  Worst slack   Worst path
-============  ========  ==========  ============  =======================================
-Lab-min       32,185    4,080       +305.6 ps     ``i_q_nonempty`` through a port's SP and
-                                                  DWRR select to the port round robin state
-Edge-switch   92,529    11,926      +22.2 ps      ``i_q_nonempty`` through the SP and DWRR
-                                                  selects and the 9-port round robin to the
-                                                  grant's queue register
-============  ========  ==========  ============  =======================================
+.. list-table::
+   :header-rows: 1
+   :widths: 14 26 10 10 10 30
 
-No failing endpoint in either; the decision path is the unit's longest, and its Edge-switch
-margin (22 ps before placement, with 480 ps of input delay on ``i_q_nonempty``, which at the top
-level comes from a queue-manager register) is small: placement wires may take it.
+   * - Config
+     - RTL
+     - Cells
+     - Area (um2)
+     - Worst slack
+     - Worst path
+   * - Lab-min
+     - first attempt: queue index encoded before the grant register
+     - 32,185
+     - 4,080
+     - +305.6 ps
+     - ``i_q_nonempty`` through a port's SP and DWRR select to the port round robin state
+   * - Edge-switch
+     - first attempt, as above
+     - 92,529
+     - 11,926
+     - +22.2 ps
+     - ``i_q_nonempty`` through the SP and DWRR selects and the 9-port round robin to the
+       grant's queue register
+   * - Edge-switch
+     - as above, merged design
+     - 92,395
+     - 11,889
+     - **-9.5 ps** (1 endpoint)
+     - ``i_q_nonempty[25]`` through port 3's SP and DWRR selects, the 9-port round robin and
+       its one-hot-to-index encoding into bit 4 of the grant's queue register
+   * - Edge-switch
+     - second attempt, step 1: index encoded after the edge, DWRR pointer still written in the
+       decision cycle
+     - 94,247
+     - 12,067
+     - **-8.5 ps** (1 endpoint)
+     - ``i_q_nonempty[19]`` through port 2's request (mapped through its DWRR round robin's
+       grant, the logically equal signal), the 9-port round robin and port 3's DWRR accept
+       into its round-robin pointer
+   * - Edge-switch
+     - this chapter
+     - 93,921
+     - 12,038
+     - +283.0 ps
+     - ``i_q_nonempty[18]`` through port 2's request and the 9-port round robin into port 6's
+       hold register
+   * - Lab-min
+     - this chapter
+     - 32,419
+     - 4,117
+     - +483.5 ps
+     - ``i_q_nonempty[9]`` through port 2's request and the 5-port round robin into its
+       held-grant register
 
-Timed again on the merged design (same command, Edge-switch): 92,395 cells, 11,889 um2, worst
-slack **-9.5 ps**, one failing endpoint, bit 4 of the grant's queue register (a port-index bit):
-``i_q_nonempty[25]`` (480 ps input delay) through port 3's SP and DWRR selects, the 9-port round
-robin and the encoding of its one-hot grant into the port index. Lab-min was not timed again.
-The fix planned, not made in this release: register the one-hot port grant and the per-port
-choices (both are already or nearly registered) and form the queue index from those registers
-after the clock edge, which takes the one-hot-to-index encoding and the 9-to-1 choice select
-out of the decision cycle without a cycle of latency; a two-level port round robin or a
-registered per-port choice (one more cycle of dequeue latency on an idle switch) are the
-alternatives. No placed run of the scheduler exists (it is placed as part of the egress
-dispatcher by ``make pnr``).
+The first attempt met the clock in both configurations with a small Edge-switch margin, and
+missed it by 9.5 ps on the merged design (Lab-min was not timed on the merged design with it). The second attempt made the change of "Timing and
+cycle budget": the one-hot port grant and each port's choice are registered and the queue
+index is formed from them after the edge (no added latency), and the DWRR pointer moves one
+cycle after the grant, from registers. With the first half alone (step 1) the port grant into
+the DWRR pointer's enable missed by 8.5 ps; with both, no path from the port round robin
+reaches per-port state, and the decision path ends at the grant, hold and gap registers and
+the port round robin's state, with 283 ps (Edge-switch) and 483.5 ps (Lab-min) to spare before
+placement (480 ps of input delay
+on ``i_q_nonempty``, which at the top level comes from a queue-manager register). No placed
+run of the scheduler exists (it is placed as part of the egress dispatcher by ``make pnr``).
 
 Verification status
 -------------------
 
-What was run with the RTL of this chapter: lint (Verilator ``-Wall``, slang) and Yosys
+With the RTL of this chapter (the second attempt's decision cycle): lint (Verilator
+``-Wall``, slang) of the top level in both configurations (``make lint-top``), Verible format;
+``ita_sched_tb`` in all its variants (test plan); ``sched_top`` and ``sched_corner`` (Lab-min,
+seed 1) and ``sched_top_perf`` (Edge-switch, seed 1) as the test plan states. With the first
+attempt's RTL: lint and Yosys
 elaboration of the top level in both configurations, Verible format; the top-level tests of
 ``make test`` with the reset configuration (strict priority, no shaping): ``registers``
 (including the three scheduler registers from the register description), ``random_unicast``

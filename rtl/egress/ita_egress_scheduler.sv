@@ -7,7 +7,8 @@
 // the charge of its frame, taken from the dequeue response, is in its deficit and token
 // registers, and for at least DEQ_MIN_GAP cycles. Buckets refill from a time base in the core
 // clock. TBL_SCHED (ita_sched_tbl) holds weights, groups, levels, rates and bursts.
-// Latency: i_q_nonempty in cycle t gives the registered grant (the dequeue request) in t + 1.
+// Latency: i_q_nonempty in cycle t gives the dequeue request in t + 1: the one-hot port grant
+// and the ports' choices are registered, o_grant_qid is encoded from those registers.
 // A dequeue response in cycle r is charged at the clock edge ending cycle r + 2 (response
 // register, charged-length register); the port's hold ends at the same edge.
 // Handshakes: none; o_grant_valid is a pulse and is never refused; the dequeue response is a
@@ -27,7 +28,7 @@ module ita_egress_scheduler
     input  logic                    [NA-1:0] i_port_eligible,  // port may start a frame
     // dequeue request (registered)
     output logic                             o_grant_valid,
-    output ita_pkg::ita_qid_t                o_grant_qid,
+    output ita_pkg::ita_qid_t                o_grant_qid,      // from registers, encoded
     output logic                    [NA-1:0] o_grant_port,     // one-hot, zero when none
     // dequeue response: the frame actually dequeued
     input  logic                             i_deq_valid,
@@ -98,9 +99,11 @@ module ita_egress_scheduler
   logic                 [              NA-1:0]                port_grant;
   logic                                                       port_grant_valid;
   logic                 [      PORT_IDX_W-1:0]                port_grant_idx;
+  logic                                                       port_any_req;
   logic                                                       arb_locked;
-  logic                 [           SEL_W-1:0]                grant_sel;
-  ita_qid_t                                                   grant_qid;
+  // Grant register
+  logic                                                       grant_valid_r;
+  logic                 [              NA-1:0]                grant_port_r;
 
   // ------------------------------------------------------------------------------------------
   // TBL_SCHED and the queue-level configuration
@@ -269,7 +272,7 @@ module ita_egress_scheduler
         .o_req          (port_req[p]),
         .o_choice       (port_choice[p]),
         .o_choice_dwrr  (port_choice_dwrr[p]),
-        .i_granted      (port_grant[p]),
+        .i_granted      (grant_port_r[p]),
         .o_deficit      (deficit[p*QPP+:QPP])
     );
   end
@@ -277,6 +280,11 @@ module ita_egress_scheduler
   // ------------------------------------------------------------------------------------------
   // Port level: round robin
   // ------------------------------------------------------------------------------------------
+
+  // Timing: the arbiter (no packet lock, every grant accepted) grants whenever a port
+  // requests, so the OR of the requests, formed in parallel with the round robin, stands for
+  // its grant valid in the pointer update and the grant register.
+  assign port_any_req = (port_req != '0);
 
   ita_rr_arbiter #(
       .N              (NA),
@@ -288,57 +296,57 @@ module ita_egress_scheduler
       .o_grant      (port_grant),
       .o_grant_valid(port_grant_valid),
       .o_grant_idx  (port_grant_idx),
-      .i_accept     (port_grant_valid),
+      .i_accept     (port_any_req),
       .i_last       (1'b1),
       .o_locked     (arb_locked)
   );
 
-  // The queue of the granted port, selected by the one-hot grant.
-  always_comb begin
-    grant_sel = '0;
-    for (int unsigned p = 0; p < NA; p++) begin
-      grant_sel = grant_sel | (port_choice[p] & {SEL_W{port_grant[p]}});
-    end
-  end
-
-  if (QPP > 1) begin : g_qid_multi
-    assign grant_qid = ita_qid_t'((32'(port_grant_idx) << QPP_LOG2) | 32'(grant_sel));
-  end else begin : g_qid_single
-    logic unused_grant_sel;
-    assign unused_grant_sel = ^grant_sel;
-    assign grant_qid        = ita_qid_t'(port_grant_idx);
-  end
-
   // ------------------------------------------------------------------------------------------
-  // Grant register
+  // Grant register: the one-hot port grant (each port registers its own choice)
   // ------------------------------------------------------------------------------------------
 
-  logic              grant_valid_r;
-  logic     [NA-1:0] grant_port_r;
-  ita_qid_t          grant_qid_r;
+  // The decision cycle ends at the one-hot grant: the encoding of the port index and the
+  // NA-to-1 select of the granted port's choice are done after the clock edge, from registers,
+  // in the cycle of the dequeue request (no added latency). A port's choice register loads
+  // while the port requests, so it holds the choice of the cycle in which it was granted.
+  logic     [PORT_IDX_W-1:0] grant_port_idx;
+  logic     [     SEL_W-1:0] grant_sel;
+  ita_qid_t                  grant_qid;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       grant_valid_r <= 1'b0;
       grant_port_r  <= '0;
     end else begin
-      grant_valid_r <= port_grant_valid;
+      grant_valid_r <= port_any_req;
       grant_port_r  <= port_grant;
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (port_grant_valid) begin
-      grant_qid_r <= grant_qid;
+  // Index of the registered one-hot grant (zero when none) and the granted port's choice.
+  always_comb begin
+    grant_port_idx = '0;
+    grant_sel      = '0;
+    for (int unsigned p = 0; p < NA; p++) begin
+      grant_port_idx = grant_port_idx | (PORT_IDX_W'(p) & {PORT_IDX_W{grant_port_r[p]}});
+      grant_sel      = grant_sel | (port_choice[p] & {SEL_W{grant_port_r[p]}});
     end
   end
 
+  if (QPP > 1) begin : g_qid_multi
+    assign grant_qid = ita_qid_t'((32'(grant_port_idx) << QPP_LOG2) | 32'(grant_sel));
+  end else begin : g_qid_single
+    logic unused_grant_sel;
+    assign unused_grant_sel = ^grant_sel;
+    assign grant_qid        = ita_qid_t'(grant_port_idx);
+  end
+
   assign o_grant_valid = grant_valid_r;
-  assign o_grant_qid   = grant_qid_r;
+  assign o_grant_qid   = grant_qid;
   assign o_grant_port  = grant_port_r;
 
   logic unused;
-  assign unused = ^{arb_locked, port_choice_dwrr};
+  assign unused = ^{arb_locked, port_choice_dwrr, port_grant_valid, port_grant_idx};
 
   // ------------------------------------------------------------------------------------------
   // Assertions
@@ -354,24 +362,35 @@ module ita_egress_scheduler
   assert property (p_grant_onehot)
   else $error("%m: grant port %b is not one-hot", grant_port_r);
 
-  // A grant names a backlogged queue whose shaper passes, of an eligible port whose shaper
-  // passes and which is not held.
+  // The eligible sets of the decision cycle, registered (checks only).
+  logic [NQ-1:0] sva_nonempty_r;
+  logic [NQ-1:0] sva_q_ok_r;
+  logic [NA-1:0] sva_port_ok_r;
+
+  always_ff @(posedge i_clk) begin
+    sva_nonempty_r <= i_q_nonempty;
+    sva_q_ok_r     <= bucket_ok[NQ-1:0];
+    sva_port_ok_r  <= port_ok;
+  end
+
+  // The dequeue request, encoded from the registers, names a queue that was backlogged with
+  // its shaper passing in the decision cycle, of the granted port, which was eligible then
+  // (the port's choice is checked against its SP and DWRR sets in ita_sched_port).
   property p_grant_legal;
     @(posedge i_clk) disable iff (!i_rst_n)
-    port_grant_valid |-> i_q_nonempty[QW'(grant_qid)] && bucket_ok[QW'(grant_qid)]
-        && port_ok[port_grant_idx];
+    grant_valid_r |-> sva_nonempty_r[QW'(grant_qid)] && sva_q_ok_r[QW'(grant_qid)]
+        && sva_port_ok_r[grant_port_idx] && grant_port_r[32'(grant_qid) >> QPP_LOG2];
   endproperty
   a_grant_legal :
   assert property (p_grant_legal)
-  else $error("%m: grant of queue %0d outside the eligible set", grant_qid);
+  else $error("%m: dequeue request of queue %0d outside the eligible set", grant_qid);
 
-  property p_grant_port_matches;
-    @(posedge i_clk) disable iff (!i_rst_n)
-    grant_valid_r |-> grant_port_r[32'(grant_qid_r) >> QPP_LOG2];
+  property p_grant_valid_any_req;
+    @(posedge i_clk) disable iff (!i_rst_n) port_grant_valid == port_any_req;
   endproperty
-  a_grant_port_matches :
-  assert property (p_grant_port_matches)
-  else $error("%m: grant queue %0d outside the granted port", grant_qid_r);
+  a_grant_valid_any_req :
+  assert property (p_grant_valid_any_req)
+  else $error("%m: port requests %b and round-robin grant valid differ", port_req);
 
   property p_work_conserving;
     @(posedge i_clk) disable iff (!i_rst_n) (port_req != '0) |-> port_grant_valid;
@@ -398,7 +417,7 @@ module ita_egress_scheduler
     for (int unsigned q = 0; q < NQ; q++) begin
       if (!i_rst_n) begin
         since_deq_r[q] <= AGE_W'(HOLD_TIMEOUT);
-      end else if (grant_valid_r && (32'(grant_qid_r) == q)) begin
+      end else if (grant_valid_r && (32'(grant_qid) == q)) begin
         since_deq_r[q] <= '0;
       end else if (since_deq_r[q] != AGE_W'(HOLD_TIMEOUT)) begin
         since_deq_r[q] <= since_deq_r[q] + 1'b1;
@@ -415,11 +434,11 @@ module ita_egress_scheduler
 
   property p_deq_min_gap;
     @(posedge i_clk) disable iff (!i_rst_n)
-    grant_valid_r |-> 32'(since_deq_r[QW'(grant_qid_r)]) + 1 >= DEQ_MIN_GAP;
+    grant_valid_r |-> 32'(since_deq_r[QW'(grant_qid)]) + 1 >= DEQ_MIN_GAP;
   endproperty
   a_deq_min_gap :
   assert property (p_deq_min_gap)
-  else $error("%m: queue %0d dequeued again within %0d cycles", grant_qid_r, DEQ_MIN_GAP);
+  else $error("%m: queue %0d dequeued again within %0d cycles", grant_qid, DEQ_MIN_GAP);
 
   for (genvar p = 0; p < NA; p++) begin : g_hold_check
     property p_hold_timeout;

@@ -1,13 +1,15 @@
 // ita_sched_port: queue level of one egress port: strict-priority and DWRR groups.
 // SP group: the highest eligible queue (backlogged, queue shaper passing). DWRR group: round
 // robin over the queues that are eligible and have a non-negative deficit, with the group
-// shaper passing; the arbiter moves past a queue when the port's grant takes it. The DWRR
+// shaper passing; its pointer moves past a queue when the port's grant takes it. The DWRR
 // choice wins when no eligible SP queue sits at or above the group's level. Deficits: a
 // charge subtracts the frame's DWRR length; when the port is not held and no DWRR candidate
 // has a non-negative deficit, every backlogged DWRR queue with a negative deficit gains its
 // quantum (replenish); an empty queue loses a positive deficit; SP queues hold 0.
-// Latency: o_req and o_choice are combinational from the inputs and the registered deficits;
-// deficit updates show in the next cycle. Handshakes: none.
+// Latency: o_req is combinational from the inputs and the registered deficits; o_choice and
+// o_choice_dwrr are registered, the choice of the last cycle with o_req. i_granted is the
+// port's grant register (granted in the cycle before, the port held now): the DWRR pointer
+// moves at the end of that cycle, from the registered pick. Handshakes: none.
 module ita_sched_port
   import ita_sched_pkg::*;
 #(
@@ -29,7 +31,7 @@ module ita_sched_port
     // charge of a DWRR queue of this port (pulse, one-hot), negated DWRR length
     input logic [QPP-1:0] i_charge,
     input logic signed [CHARGE_W:0] i_neg_len,
-    // request and choice; the port's grant
+    // request (combinational), registered choice; the port's grant register
     output logic o_req,
     output logic [SEL_W-1:0] o_choice,
     output logic o_choice_dwrr,
@@ -50,10 +52,15 @@ module ita_sched_port
   logic                            sp_any;
   logic                            dwrr_any;
   logic                            dwrr_win;
-  logic [  QPP-1:0]                dwrr_grant;
+  logic [  QPP-1:0]                dwrr_last_r;  // one-hot: DWRR queue served last
+  logic [  QPP-1:0]                dwrr_after;  // queues after dwrr_last_r
+  logic [  QPP-1:0]                dwrr_ok_after;
+  logic [  QPP-1:0]                dwrr_pick;  // one-hot round-robin pick, zero when none
   logic [SEL_W-1:0]                dwrr_sel;
+  logic [  QPP-1:0]                dwrr_pick_r;
+  logic [SEL_W-1:0]                choice_r;
+  logic                            choice_dwrr_r;
   logic                            replenish;
-  logic                            arb_locked;
 
   // ------------------------------------------------------------------------------------------
   // Eligible sets
@@ -103,25 +110,67 @@ module ita_sched_port
   // DWRR group: round robin over the queues with a non-negative deficit, then placement
   // ------------------------------------------------------------------------------------------
 
-  ita_rr_arbiter #(
-      .N              (QPP),
-      .HOLD_FOR_PACKET(1'b0)
-  ) u_dwrr_arb (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_req        (dwrr_ok),
-      .o_grant      (dwrr_grant),
-      .o_grant_valid(dwrr_any),
-      .o_grant_idx  (dwrr_sel),
-      .i_accept     (i_granted && dwrr_win),
-      .i_last       (1'b1),
-      .o_locked     (arb_locked)
-  );
+  // Lowest set bit of a vector, as a one-hot vector.
+  function automatic logic [QPP-1:0] lowest_set(logic [QPP-1:0] vec);
+    return vec & (~vec + 1'b1);
+  endfunction
 
-  assign dwrr_win      = dwrr_any && ((sp_ok & at_or_above_level_r) == '0);
-  assign o_req         = i_port_ok && (sp_any || dwrr_any);
-  assign o_choice      = dwrr_win ? dwrr_sel : sp_sel;
-  assign o_choice_dwrr = dwrr_win;
+  // Round robin: the eligible queues after the one served last come first; if none of them
+  // is eligible, the lowest eligible queue.
+  always_comb begin
+    dwrr_after = '0;
+    for (int unsigned q = 1; q < QPP; q++) begin
+      dwrr_after[q] = dwrr_after[q-1] | dwrr_last_r[q-1];
+    end
+  end
+
+  assign dwrr_ok_after = dwrr_ok & dwrr_after;
+  assign dwrr_pick     = (dwrr_ok_after != '0) ? lowest_set(dwrr_ok_after) : lowest_set(dwrr_ok);
+
+  always_comb begin
+    dwrr_sel = '0;
+    for (int unsigned q = 0; q < QPP; q++) begin
+      dwrr_sel = dwrr_sel | (SEL_W'(q) & {SEL_W{dwrr_pick[q]}});
+    end
+  end
+
+  // The port request takes the OR of the DWRR requests, in parallel with the round robin, so
+  // the port round robin does not wait for it.
+  assign dwrr_any = (dwrr_ok != '0);
+  assign dwrr_win = dwrr_any && ((sp_ok & at_or_above_level_r) == '0);
+  assign o_req    = i_port_ok && (sp_any || dwrr_any);
+
+  // The choice is registered in every cycle in which the port requests, so in the cycle after
+  // a grant it is the granted choice. Timing: the round-robin pointer moves from these
+  // registers and the port's grant register, one cycle after the decision, so no path runs
+  // through the port round robin into it; the port is held in that cycle (at least
+  // DEQ_MIN_GAP cycles from its grant), so its next decision sees the moved pointer.
+  always_ff @(posedge i_clk) begin
+    if (o_req) begin
+      choice_r <= dwrr_win ? dwrr_sel : sp_sel;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      choice_dwrr_r <= 1'b0;
+      dwrr_pick_r   <= '0;
+    end else if (o_req) begin
+      choice_dwrr_r <= dwrr_win;
+      dwrr_pick_r   <= dwrr_pick;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      dwrr_last_r <= QPP'(1) << (QPP - 1);
+    end else if (i_granted && choice_dwrr_r) begin
+      dwrr_last_r <= dwrr_pick_r;
+    end
+  end
+
+  assign o_choice      = choice_r;
+  assign o_choice_dwrr = choice_dwrr_r;
 
   // ------------------------------------------------------------------------------------------
   // Deficits
@@ -153,9 +202,6 @@ module ita_sched_port
 
     assign o_deficit[q] = deficit_r[q];
   end
-
-  logic unused_arb;
-  assign unused_arb = ^{arb_locked, dwrr_grant};
 
   // ------------------------------------------------------------------------------------------
   // Assertions
@@ -198,9 +244,10 @@ module ita_sched_port
     else $error("%m: charge of queue %0d while the port is not held", q);
   end
 
+  // Every choice offered (and so every one granted) is checked in its decision cycle.
   property p_dwrr_grant_nonneg;
     @(posedge i_clk) disable iff (!i_rst_n)
-    i_granted && dwrr_win |-> !def_neg[dwrr_sel] && is_dwrr[dwrr_sel] && i_backlogged[dwrr_sel];
+    o_req && dwrr_win |-> dwrr_ok[dwrr_sel] && !def_neg[dwrr_sel] && i_backlogged[dwrr_sel];
   endproperty
   a_dwrr_grant_nonneg :
   assert property (p_dwrr_grant_nonneg)
@@ -210,7 +257,7 @@ module ita_sched_port
   // or it sits below the level of that queue.
   property p_strict_priority;
     @(posedge i_clk) disable iff (!i_rst_n)
-    i_granted && !dwrr_win |-> sp_ok[sp_sel] && ((sp_ok >> sp_sel) == QPP'(1))
+    o_req && !dwrr_win |-> sp_ok[sp_sel] && ((sp_ok >> sp_sel) == QPP'(1))
         && (!dwrr_any || at_or_above_level_r[sp_sel]);
   endproperty
   a_strict_priority :
@@ -218,11 +265,24 @@ module ita_sched_port
   else $error("%m: SP grant of queue %0d breaks the priority order", sp_sel);
 
   property p_granted_requested;
-    @(posedge i_clk) disable iff (!i_rst_n) i_granted |-> o_req;
+    @(posedge i_clk) disable iff (!i_rst_n) i_granted |-> $past(
+        o_req
+    ) && !o_req;
   endproperty
   a_granted_requested :
   assert property (p_granted_requested)
-  else $error("%m: port granted without a request");
+  else $error("%m: port granted without a request, or requesting in the cycle after");
+
+  property p_dwrr_pick;
+    @(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+        dwrr_pick
+    ) && ((dwrr_pick != '0) == dwrr_any) && ((dwrr_pick & ~dwrr_ok) == '0) && $onehot(
+        dwrr_last_r
+    );
+  endproperty
+  a_dwrr_pick :
+  assert property (p_dwrr_pick)
+  else $error("%m: DWRR pick %b for eligible %b, pointer %b", dwrr_pick, dwrr_ok, dwrr_last_r);
 `endif
 
 endmodule
