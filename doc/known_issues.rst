@@ -38,13 +38,16 @@ Missed targets and failing tests
   Egress scheduler: timed again on the merged design, its first attempt missed the clock in
   Edge-switch by 9.5 ps (the 9-port round robin and its index encoding into the grant's queue
   register). The second attempt (the egress scheduler chapter, "Timing and cycle budget":
-  one-hot grant and per-port choices registered, queue index formed after the edge, DWRR
-  pointer moved from registers one cycle after the grant; no added latency) meets it:
-  ``make synth UNIT=ita_egress_scheduler CONFIG=edge_switch`` 93,921 cells, 12,038 um2,
-  worst slack +283.0 ps (``i_q_nonempty`` through a port's request and the 9-port round robin
-  into a hold register); ``CONFIG=lab_min`` 32,419 cells, 4,117 um2, +483.5 ps (the same path). Before placement only; no placed run.
-  The whole egress dispatcher (``make synth UNIT=ita_egress_dispatcher``) was not timed alone
-  in Edge-switch; its Lab-min run was started and its result is not in this text. Units not timed alone in this release either: the ingress aggregator, the action
+  one-hot grant and per-port choices registered, queue index formed after the edge, DWRR pointer
+  moved from registers one cycle after the grant; no added latency) meets it: ``make synth
+  UNIT=ita_egress_scheduler CONFIG=edge_switch`` 93,921 cells, 12,038 um2, worst slack +283.0 ps
+  (``i_q_nonempty`` through a port's request and the 9-port round robin into a hold register);
+  ``CONFIG=lab_min`` 32,419 cells, 4,117 um2, +483.5 ps (the same path). Before placement only;
+  no placed run. The whole egress dispatcher, timed alone for the first time: ``make synth
+  UNIT=ita_egress_dispatcher CONFIG=lab_min`` 78,589 cells, 14,885 um2, worst slack +196.2 ps in
+  the core clock (a port FIFO's write pointer through the credit logic and the reader's port
+  state into the scheduler's port round robin) and +709.3 ps in the port clocks; its Edge-switch
+  run DISPEDGE. Units not timed alone in this release either: the ingress aggregator, the action
   resolver and the statistics counters. The
   whole configurations were not synthesized and timed again in this release: the last whole
   figures (-231 ps Lab-min, -6,087 ps Edge-switch, ``make synth``) were of the previous buffer

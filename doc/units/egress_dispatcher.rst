@@ -248,9 +248,30 @@ subtract of the bytes left into the port registers. That is the longest core-clo
 unit, about one 32-bit add after the RAM output; if synthesis finds it too long, a descriptor
 register fixes it at one cycle of latency. Next are the read arbitration (a 9-way round robin
 into the same selects) and the scheduler's strict-priority select and round robin into the
-grant register. These are estimates from the stage contents; the unit as a whole has not been
-through ``make synth`` or ``make pnr`` (not done in this release; see :doc:`../known_issues`).
-Of its parts, ``ita_egress_scheduler`` timed alone meets 625 MHz in Edge-switch with
+grant register. These are estimates from the stage contents. The unit as a whole was timed
+alone in Lab-min (OpenROAD flow synthesis for ASAP7, slow corner, before placement, 625 MHz core
+and 390.625 MHz port clocks, 30 % of the core period as input and output delay):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 10 12 38
+
+   * - Make target
+     - Cells
+     - Area (um2)
+     - Worst slack
+     - Worst path
+   * - ``make synth UNIT=ita_egress_dispatcher CONFIG=lab_min``
+     - 78,589
+     - 14,885
+     - +196.2 ps (core), +709.3 ps (port clocks)
+     - a port FIFO's write pointer through its credit logic, the reader's port state into
+       ``i_port_eligible``, the scheduler's port request and 5-port round robin into its
+       held-grant register
+
+In Lab-min the descriptor path estimated above as the longest is not the worst one. The Edge-switch
+run and ``make pnr`` of the unit are not in this text (see :doc:`../known_issues`). Of its
+parts, ``ita_egress_scheduler`` timed alone meets 625 MHz in Edge-switch with
 +283.0 ps since its second attempt (:doc:`egress_scheduler`, "Synthesis"; its queue index is
 encoded after its grant register, so ``o_deq_qid`` is a few gates after a register), and
 ``ita_egress_reader`` and the editor's modules meet it alone (below and

@@ -271,24 +271,24 @@ Timing and cycle budget
     pick per port, loaded while the port requests).
 
   The DWRR pointer is not written in the decision cycle: it moves one cycle later from the
-  grant register and the registered pick, so no path runs from the port round robin into
-  the per-port state (on the first attempt below, that path, the port grant into the DWRR
-  pointer's enable, was the next failing one once the index encoding had left the cycle).
+  grant register and the registered pick, so no path runs from the port round robin into the
+  per-port state (in step 1 of the second attempt, "Synthesis", that path, the port grant into
+  the DWRR pointer's enable, was the failing one once the index encoding had left the cycle).
 
   After the clock edge, in cycle ``t + 1``, ``o_grant_qid`` is formed from these registers:
-  the one-hot-to-index encoding of the grant register (a few ORs) and the ``NA``-to-1
-  AND-OR select of the granted port's choice. This adds no cycle: the grant register and the
-  choice registers load at the same edge from the same decision, so the index in ``t + 1``
-  is the one a queue-index register would have held (assertion ``a_grant_legal`` checks it
-  against the eligible sets of the decision cycle), and the dequeue request still leaves one cycle after ``i_q_nonempty`` rises (idle latency
-  unchanged). The encoding moves into the consumer's cycle: in the queue manager
-  ``i_deq_qid`` feeds the range check, the flush select and the head-pointer selects into
-  registers, no RAM address; the queue manager is timed alone with 30 % of the period as
-  input delay on it, and a register's clock-to-out plus this encoding is well within that.
-  The bounds of this chapter are unchanged: one grant register (one decision per core cycle
-  across ports), a grant in every cycle in which a port requests (work conservation, now the
-  same signal), and ``i_port_eligible`` (credits, pause, frame boundaries) unchanged at the
-  port request.
+  the one-hot-to-index encoding of the grant register (a few ORs) and the ``NA``-to-1 AND-OR
+  select of the granted port's choice. This adds no cycle: the grant register and the choice
+  registers load at the same edge from the same decision, so the index in ``t + 1`` is the one
+  a queue-index register would have held (assertion ``a_grant_legal`` checks it against the
+  eligible sets of the decision cycle), and the dequeue request still leaves one cycle after
+  ``i_q_nonempty`` rises (idle latency unchanged). The encoding moves into the consumer's
+  cycle: in the queue manager ``i_deq_qid`` feeds the range check, the flush select and the
+  head-pointer selects into registers, no RAM address; the queue manager is timed alone with
+  30 % of the period as input delay on it, and a register's clock-to-out plus this encoding is
+  well within that. The bounds of this chapter are unchanged: one grant register (one
+  decision per core cycle across ports), a grant in every cycle in which a port requests (work
+  conservation, now the same signal), and ``i_port_eligible`` (credits, pause, frame
+  boundaries) unchanged at the port request.
 * Charge: three stages (C0 to C2), one add of at most 31 bits per stage.
 * Refill: the tick register, the registered below-burst compare (18 bits), the token add.
 * Replenish: from sign bits and ``i_q_nonempty`` through an ``QPP``-input OR to the deficit
@@ -383,16 +383,16 @@ the decision cycle, kept for the record:
        held-grant register
 
 The first attempt met the clock in both configurations with a small Edge-switch margin, and
-missed it by 9.5 ps on the merged design (Lab-min was not timed on the merged design with it). The second attempt made the change of "Timing and
-cycle budget": the one-hot port grant and each port's choice are registered and the queue
-index is formed from them after the edge (no added latency), and the DWRR pointer moves one
-cycle after the grant, from registers. With the first half alone (step 1) the port grant into
-the DWRR pointer's enable missed by 8.5 ps; with both, no path from the port round robin
-reaches per-port state, and the decision path ends at the grant, hold and gap registers and
-the port round robin's state, with 283 ps (Edge-switch) and 483.5 ps (Lab-min) to spare before
-placement (480 ps of input delay
-on ``i_q_nonempty``, which at the top level comes from a queue-manager register). No placed
-run of the scheduler exists (it is placed as part of the egress dispatcher by ``make pnr``).
+missed it by 9.5 ps on the merged design (Lab-min was not timed on the merged design with it).
+The second attempt made the change of "Timing and cycle budget": the one-hot port grant and each
+port's choice are registered and the queue index is formed from them after the edge (no added
+latency), and the DWRR pointer moves one cycle after the grant, from registers. With the first
+half alone (step 1) the port grant into the DWRR pointer's enable missed by 8.5 ps; with both,
+no path from the port round robin reaches per-port state, and the decision path ends at the
+grant, hold and gap registers and the port round robin's state, with 283 ps (Edge-switch) and
+483.5 ps (Lab-min) to spare before placement (480 ps of input delay on ``i_q_nonempty``, which
+at the top level comes from a queue-manager register). No placed run of the scheduler exists (it
+is placed as part of the egress dispatcher by ``make pnr``).
 
 Verification status
 -------------------
