@@ -46,12 +46,15 @@ Missed targets and failing tests
   no placed run. The whole egress dispatcher, timed alone for the first time: ``make synth
   UNIT=ita_egress_dispatcher CONFIG=lab_min`` 78,589 cells, 14,885 um2, worst slack +196.2 ps in
   the core clock (a port FIFO's write pointer through the credit logic and the reader's port
-  state into the scheduler's port round robin) and +709.3 ps in the port clocks; its Edge-switch
-  run DISPEDGE. Units not timed alone in this release either: the ingress aggregator, the action
-  resolver and the statistics counters. The
-  whole configurations were not synthesized and timed again in this release: the last whole
-  figures (-231 ps Lab-min, -6,087 ps Edge-switch, ``make synth``) were of the previous buffer
-  and queue core and no longer describe the design.
+  state into the scheduler's port round robin) and +709.3 ps in the port clocks;
+  ``CONFIG=edge_switch`` 221,008 cells, 38,463 um2, +63.9 ps in the core clock (the same path,
+  with the 9-port round robin) and +614.2 ps in the port clocks. That Edge-switch margin is
+  small before placement: the port FIFO's credit is formed from its pointers in the cycle it
+  feeds ``i_port_eligible``, in front of the scheduler's whole decision. Units not timed alone
+  in this release either: the ingress aggregator, the action resolver and the statistics
+  counters. The whole configurations were not synthesized and timed again in this release: the
+  last whole figures (-231 ps Lab-min, -6,087 ps Edge-switch, ``make synth``) were of the
+  previous buffer and queue core and no longer describe the design.
 * ``make pnr`` (Lab-min, unit by unit): no unit of the top level has a checked layout in this
   release. ``ita_replicator``, the smallest, was started first and had not finished detailed
   routing (setup +709.1 ps and hold +3.9 ps, the worst of both corners, after global routing).
@@ -263,8 +266,12 @@ Prefix-match, routing and scheduler verification
   scheduler's branch before the last merges, the scheduler's RTL unchanged since) measured a
   largest byte-share error of 0.345 % (weight 8; 0.024 % to 0.097 % for weights 16 to 127) and
   failed, because its 5,000 frames per source port put 18,724 frames through the DWRR queues
-  against the requirements' 20,000. The test now sends 5,600 frames per source port; its run
-  on the merged design was started and its result is not in this text.
+  against the requirements' 20,000. The test now sends 5,600 frames per source port; run
+  again (seed 1, ``dv/top/ita_top_run.sh`` on the Edge-switch testbench built with the
+  scheduler's second timing attempt, the commands of ``make perf``) it passes: 20,821 DWRR
+  frames, ``dwrr_share_max_error_pct_top`` 0.130 % (target 2; weights 8 to 127, 0.001 % to
+  0.130 %), ``shaper_rate_max_error_pct_top`` 0.054 %, no frame below the group, 0 idle
+  cycles with an unshaped queue backlogged. The whole of ``make perf`` was not run.
 * A planted DWRR fault (deficits never charged: a round robin of frames) passes ``sched_top`` in
   Lab-min: the per-interval fairness bound is loose for intervals of a few frames, which is all
   Lab-min's buffer gives. ``ita_sched_tb`` catches it (test plan, "Egress scheduler and pause:
@@ -284,8 +291,9 @@ Prefix-match, routing and scheduler verification
   checked, only the long-run shares against the chapter's fairness bound.
 * ``sched_top`` (top level, Lab-min, seed 1, passes) checks the chapter's bounds per interval
   in which every DWRR queue is backlogged. Lab-min's 16 KiB buffer holds a few frames per queue,
-  so these intervals are short (62 intervals, about 14 frames each, in seed 1) and the byte
-  shares taken over them are far from the weights (``dwrr_share_error_pct_lab_min`` 41.9 %,
+  so these intervals are short (52 intervals, about 17 frames each, in seed 1 with the
+  scheduler's second timing attempt; 62 and 41.9 % before it) and the byte
+  shares taken over them are far from the weights (``dwrr_share_error_pct_lab_min`` 27.6 %,
   weights 16 and 127; informative, not a target): each interval starts with the deficits left
   by the one before, which one frame per queue can skew. The requirements' 2 % is measured in
   Edge-switch only (``sched_top_perf``, ``dwrr_share_max_error_pct_top``, ``make perf``, weights

@@ -334,14 +334,18 @@ Figures named here are printed as ``FIGURE`` lines by the tests and collected by
        port wire bytes within the chapter's shaper bound; no idle egress cycle while an
        unshaped queue is backlogged (port unshaped); every frame against the scoreboard and
        the counters; ``dwrr_share_max_error_pct_top`` (target 2, Edge-switch)
-     - ``sched_top`` Lab-min seed 1 passes (1,199 frames out of port 0, 62 backlogged intervals, no
-       frame below the group in any, top-queue shaper 0.69 % off its rate, 0 idle cycles); its share
-       figure (41.9 %, informative) is taken over intervals of about 14 frames, see the known
-       issues; ``sched_top_perf`` (seed 1): 0.345 %, failed on 18,724 DWRR frames of the 20,000
-       asked (5,000 frames per port, now 5,600; known issues). ``sched_top`` stays Lab-min only: in
-       Edge-switch the same class with every check runs as ``sched_top_perf`` (5,600 frames per
-       source port), and a shorter Edge-switch copy in ``make test`` would add a long Edge-switch
-       run for no check that ``sched_top_perf`` lacks
+     - ``sched_top`` Lab-min seed 1 passes with the scheduler's second timing attempt (1,194
+       frames out of port 0, 52 backlogged intervals, no frame below the group in any, top-queue
+       shaper 0.31 % off its rate, 0 idle cycles; before it: 1,199 frames, 62 intervals,
+       0.69 %); its share figure (27.6 %, informative; 41.9 % before) is taken over intervals of
+       about 17 frames, see the known issues; ``sched_top_perf`` (seed 1): its first run
+       measured 0.345 % and failed on 18,724 DWRR frames of the 20,000 asked (5,000 frames per
+       port, now 5,600); with 5,600 frames per port and the scheduler's second timing attempt it
+       passes: ``dwrr_share_max_error_pct_top`` 0.130 % (target 2) over 20,821 DWRR frames,
+       ``shaper_rate_max_error_pct_top`` 0.054 %, 24,222 frames out of port 0, 0 idle cycles.
+       ``sched_top`` stays Lab-min only: in Edge-switch the same class with every check runs as
+       ``sched_top_perf`` (5,600 frames per source port), and a shorter Edge-switch copy in
+       ``make test`` would add a long Edge-switch run for no check that ``sched_top_perf`` lacks
    * - Prefix match (unit): route sets of every length mix (realistic, nested, /0 with host
        lengths, every length) at random sizes up to the configured count, the realistic mix at
        the full count; random and targeted lookups at one per cycle and during inserts and
@@ -432,8 +436,10 @@ Corner cases
        the shaper bound, every frame against the scoreboard and the counters
      - occurrences counted (at least 5 required in ``ita_sched_tb``, 10 in ``sched_corner``)
      - ``sched_corner`` seed 1 passes in both configurations: Lab-min 73 occurrences in 2,638
-       dequeues (226,872 wire bytes in 113,539 cycles at 10 Gb/s, 227,078 expected),
-       Edge-switch 56 in 2,643; ``ita_sched_tb``: see the row of the scheduler testbench
+       dequeues (226,872 wire bytes in 113,539 cycles at 10 Gb/s, 227,078 expected), Edge-switch
+       56 in 2,643; with the scheduler's second timing attempt, Lab-min seed 1 passes with 74
+       occurrences in 2,637 dequeues (226,790 wire bytes in 113,495 cycles, at most 228,817),
+       Edge-switch not run again; ``ita_sched_tb``: see the row of the scheduler testbench
    * - Enqueue and dequeue on a queue holding one single-cell packet in one cycle (without a
        shaper)
      - ``ita_bufq_chain_tb`` phase ``single_cell`` (both configurations): each packet is

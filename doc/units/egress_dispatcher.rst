@@ -249,7 +249,7 @@ unit, about one 32-bit add after the RAM output; if synthesis finds it too long,
 register fixes it at one cycle of latency. Next are the read arbitration (a 9-way round robin
 into the same selects) and the scheduler's strict-priority select and round robin into the
 grant register. These are estimates from the stage contents. The unit as a whole was timed
-alone in Lab-min (OpenROAD flow synthesis for ASAP7, slow corner, before placement, 625 MHz core
+alone (OpenROAD flow synthesis for ASAP7, slow corner, before placement, 625 MHz core
 and 390.625 MHz port clocks, 30 % of the core period as input and output delay):
 
 .. list-table::
@@ -268,9 +268,16 @@ and 390.625 MHz port clocks, 30 % of the core period as input and output delay):
      - a port FIFO's write pointer through its credit logic, the reader's port state into
        ``i_port_eligible``, the scheduler's port request and 5-port round robin into its
        held-grant register
+   * - ``make synth UNIT=ita_egress_dispatcher CONFIG=edge_switch``
+     - 221,008
+     - 38,463
+     - +63.9 ps (core), +614.2 ps (port clocks)
+     - the same path, with the 9-port round robin
 
-In Lab-min the descriptor path estimated above as the longest is not the worst one. The Edge-switch
-run and ``make pnr`` of the unit are not in this text (see :doc:`../known_issues`). Of its
+The descriptor path estimated above as the longest is not the worst one. The Edge-switch
+margin is small before placement: the port FIFO's credit is formed from its pointers in the
+cycle in which it enters ``i_port_eligible``, in front of the scheduler's whole decision (see
+:doc:`../known_issues`); ``make pnr`` of the unit is not in this text. Of its
 parts, ``ita_egress_scheduler`` timed alone meets 625 MHz in Edge-switch with
 +283.0 ps since its second attempt (:doc:`egress_scheduler`, "Synthesis"; its queue index is
 encoded after its grant register, so ``o_deq_qid`` is a few gates after a register), and

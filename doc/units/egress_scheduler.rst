@@ -399,9 +399,12 @@ Verification status
 
 With the RTL of this chapter (the second attempt's decision cycle): lint (Verilator
 ``-Wall``, slang) of the top level in both configurations (``make lint-top``), Verible format;
-``ita_sched_tb`` in all its variants (test plan); ``sched_top`` and ``sched_corner`` (Lab-min,
-seed 1) and ``sched_top_perf`` (Edge-switch, seed 1) as the test plan states. With the first
-attempt's RTL: lint and Yosys
+Yosys elaboration of the top level in both configurations (``make elab-top``);
+``ita_sched_tb`` in all four runs of its variants, ``sched_top`` and ``sched_corner``
+(Lab-min, seed 1) and ``sched_top_perf`` (Edge-switch, seed 1,
+``dwrr_share_max_error_pct_top`` 0.130 % over 20,821 DWRR frames): all pass (figures in the
+test plan). The other top-level tests were not run again with it. With the first attempt's
+RTL: lint and Yosys
 elaboration of the top level in both configurations, Verible format; the top-level tests of
 ``make test`` with the reset configuration (strict priority, no shaping): ``registers``
 (including the three scheduler registers from the register description), ``random_unicast``

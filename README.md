@@ -198,7 +198,8 @@ the unit-testbench figures marked so were measured before the units were merged)
 | 1-to-8 multicast of 256-byte frames at line rate from one 25G port (Edge-switch, 4,000 frames) | 0 ingress drops, 8.000 copies per packet, every copy delivered and counted | 0 drops, 8 copies | yes | `mcast_rate` (top-level test, seed 1, in `make test` and `make perf`) |
 | Mixed random traffic, 3,200 frames, every header stack, faults, back-pressure | 2,496 delivered and matched, the rest dropped with their reasons; every parse result and decision equal to the model's; latency 44.4 / 185.3 / 2172.9 core cycles (min / mean / max) | checked against the model | yes | `make sim` |
 | Units timed alone at 625 MHz (ASAP7, slow corner, before placement): buffer manager, queue manager, parser, exact match, prefix match | worst slack +155.8 / +35.6 / +48.3 / +80.9 / +314.5 ps in Edge-switch (queue manager with the trace tap, exact match with its breadth-first search; exact match +215.1 ps in Lab-min) | 0 ps | yes | `make synth UNIT=<module>` |
-| Egress scheduler timed alone at 625 MHz (ASAP7, slow corner, before placement), merged design | worst slack -9.5 ps in Edge-switch, one failing endpoint (+22.2 ps before the merge); Lab-min not timed again | 0 ps | **no** | `make synth UNIT=ita_egress_scheduler` |
+| Egress scheduler timed alone at 625 MHz (ASAP7, slow corner, before placement), second attempt (one-hot grant and choices registered, queue index formed after the edge) | worst slack +283.0 ps in Edge-switch, +483.5 ps in Lab-min (the first attempt: -9.5 ps in Edge-switch on the merged design) | 0 ps | yes | `make synth UNIT=ita_egress_scheduler CONFIG=edge_switch`, `CONFIG=lab_min` |
+| Egress dispatcher timed alone at 625 MHz and 390.625 MHz (ASAP7, slow corner, before placement) | worst slack +196.2 ps (core clock), +709.3 ps (port clocks) in Lab-min; +63.9 ps / +614.2 ps in Edge-switch | 0 ps | yes | `make synth UNIT=ita_egress_dispatcher CONFIG=lab_min`, `CONFIG=edge_switch` |
 | Multicast replicator and action resolver timed alone at 625 MHz (ASAP7, slow corner, before placement) | worst slack +740.1 / +409.0 ps in Edge-switch, +765.7 / +270.1 ps in Lab-min | 0 ps | yes | `make synth UNIT=ita_replicator`, `UNIT=ita_action_resolver` |
 | Packet editor and observability unit timed alone at 625 MHz (ASAP7, slow corner, before placement) | editor +415.9 ps (Edge-switch) / +300.4 ps (Lab-min); observability unit: no failing endpoint in Edge-switch (188,899 cells, after a fix of the histogram bank's row select), +271.9 ps in Lab-min (before that fix) | 0 ps | yes | `make synth UNIT=ita_editor`, `UNIT=ita_observe` |
 | Counters, histogram bins and watermarks equal to the model after a random run, through the C driver / trace records of traced frames of every kind equal to the model's (Edge-switch, seed 1) | 0 mismatches (550 counters, 576 bins, 82 watermarks) / 0 mismatches (49 records, every field) | 0 / 0 | yes | `obs_counters` (`+obs_per_port=16`), `obs_trace`, run alone; both figures are in `make perf`, not run as a whole |
