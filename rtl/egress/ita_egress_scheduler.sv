@@ -26,7 +26,7 @@ module ita_egress_scheduler
     // queues and ports
     input  logic                    [NQ-1:0] i_q_nonempty,     // from the queue manager
     input  logic                    [NA-1:0] i_port_eligible,  // port may start a frame
-    // dequeue request (registered)
+    // dequeue request (from registers)
     output logic                             o_grant_valid,
     output ita_pkg::ita_qid_t                o_grant_qid,      // from registers, encoded
     output logic                    [NA-1:0] o_grant_port,     // one-hot, zero when none
