@@ -403,8 +403,11 @@ Yosys elaboration of the top level in both configurations (``make elab-top``);
 ``ita_sched_tb`` in all four runs of its variants, ``sched_top`` and ``sched_corner``
 (Lab-min, seed 1) and ``sched_top_perf`` (Edge-switch, seed 1,
 ``dwrr_share_max_error_pct_top`` 0.130 % over 20,821 DWRR frames): all pass (figures in the
-test plan). The other top-level tests were not run again with it. With the first attempt's
-RTL: lint and Yosys
+test plan); ``line_rate`` (Edge-switch, seed 1, 20,000 frames, no drop) and
+``random_unicast`` (Lab-min, seed 1) pass, and ``idle_latency`` (Edge-switch, seed 1)
+measures 45.6 cycles, the figure of the known issues before the change (its known failure):
+the change adds no cycle. The other top-level tests were not run again with it. With the
+first attempt's RTL: lint and Yosys
 elaboration of the top level in both configurations, Verible format; the top-level tests of
 ``make test`` with the reset configuration (strict priority, no shaping): ``registers``
 (including the three scheduler registers from the register description), ``random_unicast``
