@@ -320,7 +320,8 @@ Figures named here are printed as ``FIGURE`` lines by the tests and collected by
      - ``ita_sched_tb`` with ``PERF=1`` (Edge-switch, ``make perf``)
      - ``dwrr_share_max_error_pct`` (target 2), ``shaper_rate_max_error_pct`` (target 1)
      - Edge-switch seed 1 on the merged design (the build and run of ``make perf``):
-       ``dwrr_share_max_error_pct`` 0.607 (PASS), ``shaper_rate_max_error_pct`` 0.106 (PASS)
+       ``dwrr_share_max_error_pct`` 0.607 (PASS), ``shaper_rate_max_error_pct`` 0.106 (PASS);
+       the same two figures with the scheduler's second timing attempt
    * - Mixed-size traffic into one port's queues with mixed groups and weights (top level):
        frames of 60 to 1522 bytes from every other port into port 0, the queue from the PCP;
        the scheduler set up through the driver's ``ita_sched_*`` calls over DPI-C (each result
@@ -439,7 +440,7 @@ Corner cases
        dequeues (226,872 wire bytes in 113,539 cycles at 10 Gb/s, 227,078 expected), Edge-switch
        56 in 2,643; with the scheduler's second timing attempt, Lab-min seed 1 passes with 74
        occurrences in 2,637 dequeues (226,790 wire bytes in 113,495 cycles, at most 228,817),
-       Edge-switch not run again; ``ita_sched_tb``: see the row of the scheduler testbench
+       Edge-switch seed 1 with 48 in 2,646; ``ita_sched_tb``: see the row of the scheduler testbench
    * - Enqueue and dequeue on a queue holding one single-cell packet in one cycle (without a
        shaper)
      - ``ita_bufq_chain_tb`` phase ``single_cell`` (both configurations): each packet is

@@ -400,10 +400,11 @@ Verification status
 With the RTL of this chapter (the second attempt's decision cycle): lint (Verilator
 ``-Wall``, slang) of the top level in both configurations (``make lint-top``), Verible format;
 Yosys elaboration of the top level in both configurations (``make elab-top``);
-``ita_sched_tb`` in all four runs of its variants, ``sched_top`` and ``sched_corner``
-(Lab-min, seed 1) and ``sched_top_perf`` (Edge-switch, seed 1,
-``dwrr_share_max_error_pct_top`` 0.130 % over 20,821 DWRR frames): all pass (figures in the
-test plan); ``line_rate`` (Edge-switch, seed 1, 20,000 frames, no drop) and
+``ita_sched_tb`` in all four runs of its variants and with ``PERF=1`` (Edge-switch, seed 1,
+``dwrr_share_max_error_pct`` 0.607 %, ``shaper_rate_max_error_pct`` 0.106 %), ``sched_top``
+(Lab-min, seed 1), ``sched_corner`` (Lab-min and Edge-switch, seed 1) and ``sched_top_perf``
+(Edge-switch, seed 1, ``dwrr_share_max_error_pct_top`` 0.130 % over 20,821 DWRR frames): all
+pass (figures in the test plan); ``line_rate`` (Edge-switch, seed 1, 20,000 frames, no drop) and
 ``random_unicast`` (Lab-min, seed 1) pass, and ``idle_latency`` (Edge-switch, seed 1)
 measures 45.6 cycles, the figure of the known issues before the change (its known failure):
 the change adds no cycle. The other top-level tests were not run again with it. With the
