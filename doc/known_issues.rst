@@ -36,23 +36,30 @@ Missed targets and failing tests
   alone (``UNIT=ita_ctrl_tbl_engine``, Lab-min) +793.3 ps; its queue and multicast register
   blocks alone (``UNIT=ita_ctrl_qm_regs``, ``UNIT=ita_ctrl_mcast_regs``, core clock): +381.5 ps and
   +387.2 ps, +359.5 ps and +341.4 ps (Lab-min, Edge-switch).
-  Timed again on the merged design, the egress scheduler misses the clock in Edge-switch:
-  **-9.5 ps**, one failing endpoint (a port-index bit of the grant's queue register, through
-  the 9-port round robin and its index encoding; ``make synth UNIT=ita_egress_scheduler
-  CONFIG=edge_switch``, first attempt, the fix planned in the egress scheduler chapter,
-  "Synthesis", not made); Lab-min was not timed again. The whole egress dispatcher
-  (``make synth UNIT=ita_egress_dispatcher``) was not timed alone in either configuration: the
-  runs did not fit this release's time on the shared machine (the scheduler's alone took 56
-  minutes). Also timed alone, with no failing endpoint (Edge-switch, then Lab-min): ingress
-  aggregator +108.8 ps and +98.8 ps (``make synth UNIT=ita_ingress_aggregator``), action
+  Egress scheduler: timed again on the merged design, its first attempt missed the clock in
+  Edge-switch by 9.5 ps (the 9-port round robin and its index encoding into the grant's queue
+  register). The second attempt (the egress scheduler chapter, "Timing and cycle budget":
+  one-hot grant and per-port choices registered, queue index formed after the edge, DWRR pointer
+  moved from registers one cycle after the grant; no added latency) meets it: ``make synth
+  UNIT=ita_egress_scheduler CONFIG=edge_switch`` 93,921 cells, 12,038 um2, worst slack +283.0 ps
+  (``i_q_nonempty`` through a port's request and the 9-port round robin into a hold register);
+  ``CONFIG=lab_min`` 32,419 cells, 4,117 um2, +483.5 ps (the same path). Before placement only;
+  no placed run. The whole egress dispatcher, timed alone for the first time: ``make synth
+  UNIT=ita_egress_dispatcher CONFIG=lab_min`` 78,589 cells, 14,885 um2, worst slack +196.2 ps in
+  the core clock (a port FIFO's write pointer through the credit logic and the reader's port
+  state into the scheduler's port round robin) and +709.3 ps in the port clocks;
+  ``CONFIG=edge_switch`` 221,008 cells, 38,463 um2, +63.9 ps in the core clock (the same path,
+  with the 9-port round robin) and +614.2 ps in the port clocks. That Edge-switch margin is
+  small before placement: the port FIFO's credit is formed from its pointers in the cycle it
+  feeds ``i_port_eligible``, in front of the scheduler's whole decision. Also timed alone, with no failing
+  endpoint (Edge-switch, then Lab-min): ingress aggregator +108.8 ps and +98.8 ps (``make synth UNIT=ita_ingress_aggregator``), action
   resolver with its trace taps +409.0 ps and +420.5 ps (``UNIT=ita_action_resolver``),
   statistics counters +822.5 ps and +826.1 ps (``UNIT=ita_stats_counters``), packet editor with
   its edit tap +420.2 ps and +315.5 ps (``UNIT=ita_editor``), exact-match engine with the
   tracer's destination index +80.9 ps and +215.1 ps (``UNIT=ita_exact_match``; the same worst
-  path as before, the ``i_learn`` input into the learn counters). The
-  whole configurations were not synthesized and timed again in this release: the last whole
-  figures (-231 ps Lab-min, -6,087 ps Edge-switch, ``make synth``) were of the previous buffer
-  and queue core and no longer describe the design.
+  path as before, the ``i_learn`` input into the learn counters). The whole configurations were not
+  synthesized and timed again in this release: the last whole figures (-231 ps Lab-min, -6,087 ps Edge-switch, ``make synth``) were of the
+  previous buffer and queue core and no longer describe the design.
 * ``make pnr`` (Lab-min, unit by unit): no unit of the top level has a checked layout in this
   release. ``ita_replicator``, the smallest, was started first and had not finished detailed
   routing (setup +709.1 ps and hold +3.9 ps, the worst of both corners, after global routing).
@@ -238,7 +245,8 @@ Prefix-match, routing and scheduler verification
 * ``dwrr_share_max_error_pct`` and ``shaper_rate_max_error_pct`` come from ``ita_sched_tb`` with
   ``PERF=1`` in ``make perf`` (Edge-switch, seed 1, on the merged design: 0.607 %, target 2,
   weights 1, 2, 5, 10, 20, 40, 80 and 127 over 20,000 frames of 60 to 1522 bytes; 0.106 %,
-  target 1, queue shapers 10 Mb/s to 25 Gb/s and port shapers 2, 10 and 20 Gb/s). They were
+  target 1, queue shapers 10 Mb/s to 25 Gb/s and port shapers 2, 10 and 20 Gb/s; the same
+  figures again with the scheduler's second timing attempt). They were
   measured with the build and run commands of ``dv/perf/run_perf.sh``; the whole of
   ``make perf`` was not run.
 * ``sched_top_perf`` (Edge-switch, ``make perf``, ``dwrr_share_max_error_pct_top``, target 2):
@@ -246,8 +254,12 @@ Prefix-match, routing and scheduler verification
   scheduler's branch before the last merges, the scheduler's RTL unchanged since) measured a
   largest byte-share error of 0.345 % (weight 8; 0.024 % to 0.097 % for weights 16 to 127) and
   failed, because its 5,000 frames per source port put 18,724 frames through the DWRR queues
-  against the requirements' 20,000. The test now sends 5,600 frames per source port; its run
-  on the merged design was started and its result is not in this text.
+  against the requirements' 20,000. The test now sends 5,600 frames per source port; run
+  again (seed 1, ``dv/top/ita_top_run.sh`` on the Edge-switch testbench built with the
+  scheduler's second timing attempt, the commands of ``make perf``) it passes: 20,821 DWRR
+  frames, ``dwrr_share_max_error_pct_top`` 0.130 % (target 2; weights 8 to 127, 0.001 % to
+  0.130 %), ``shaper_rate_max_error_pct_top`` 0.054 %, no frame below the group, 0 idle
+  cycles with an unshaped queue backlogged. The whole of ``make perf`` was not run.
 * A planted DWRR fault (deficits never charged: a round robin of frames) passes ``sched_top`` in
   Lab-min: the per-interval fairness bound is loose for intervals of a few frames, which is all
   Lab-min's buffer gives. ``ita_sched_tb`` catches it (test plan, "Egress scheduler and pause:
@@ -267,8 +279,9 @@ Prefix-match, routing and scheduler verification
   checked, only the long-run shares against the chapter's fairness bound.
 * ``sched_top`` (top level, Lab-min, seed 1, passes) checks the chapter's bounds per interval
   in which every DWRR queue is backlogged. Lab-min's 16 KiB buffer holds a few frames per queue,
-  so these intervals are short (62 intervals, about 14 frames each, in seed 1) and the byte
-  shares taken over them are far from the weights (``dwrr_share_error_pct_lab_min`` 41.9 %,
+  so these intervals are short (52 intervals, about 17 frames each, in seed 1 with the
+  scheduler's second timing attempt; 62 and 41.9 % before it) and the byte
+  shares taken over them are far from the weights (``dwrr_share_error_pct_lab_min`` 27.6 %,
   weights 16 and 127; informative, not a target): each interval starts with the deficits left
   by the one before, which one frame per queue can skew. The requirements' 2 % is measured in
   Edge-switch only (``sched_top_perf``, ``dwrr_share_max_error_pct_top``, ``make perf``, weights
@@ -381,10 +394,13 @@ Weaknesses of the design
 * ``ita_reset_sync``: its assertions assume that an input level shorter than one clock period
   never starts exactly at a clock edge.
 * Egress scheduler (:doc:`units/egress_scheduler`), found by synthesis and by reasoning: the
-  one-cycle decision (``i_q_nonempty`` through the SP and DWRR selects and the 9-port round
-  robin into the grant register) misses 625 MHz at Edge-switch by 9.5 ps before placement on
-  the merged design (+22 ps before the merge; ``make synth UNIT=ita_egress_scheduler
-  CONFIG=edge_switch``); no placed run exists. A
+  one-cycle decision (``i_q_nonempty`` through the port requests and the 9-port round robin
+  into the grant, hold and gap registers) meets 625 MHz at Edge-switch before placement with
+  +283.0 ps since its second attempt (``make synth UNIT=ita_egress_scheduler
+  CONFIG=edge_switch``; the first missed by 9.5 ps); no placed run exists, and the queue
+  index is now encoded after the grant register, in the queue manager's cycle (a few gates in
+  front of its dequeue selects, within the input delay it was timed with; the queue manager
+  was not timed again with it). A
   port is held from its grant until its frame's charge is written (5 cycles at
   ``DEQ_LATENCY = 2``). With quanta smaller than a frame, a DWRR group whose candidates are
   all in debt spends up to ``ceil(C_MAX / Q_min)`` cycles replenishing (28 at weight 1 and the

@@ -71,7 +71,7 @@ Port                  Dir    Type / width                 Meaning
 ``i_port_rst_n``      in     ``[NA-1:0]``                 synchronized per port domain
 ``i_q_nonempty``      in     ``[NQ-1:0]``                 from the queue manager
 ``o_deq_valid``       out    1                            dequeue request (pulse, registered)
-``o_deq_qid``         out    ``ita_qid_t``                registered
+``o_deq_qid``         out    ``ita_qid_t``                encoded from registers
 ``i_deq_valid``       in     1                            descriptor, ``DEQ_LATENCY`` later
 ``i_deq``             in     ``ita_deq_desc_t``           used in its arrival cycle
 ``o_rd_valid``        out    1                            cell read request, registered
@@ -238,7 +238,8 @@ stage). The end-to-end figure is measured by the
 Timing
 ------
 
-Registered at the unit's outputs: the grant, the read request, the FIFO write data (a RAM
+Registered at the unit's outputs: the grant (its queue index encoded from the scheduler's
+one-hot grant and choice registers, a few gates), the read request, the FIFO write data (a RAM
 input), the done and event outputs; stream outputs are a beat multiplexer on the FIFO's output
 register. The descriptor input is used in its arrival cycle: it comes from the queue manager's
 descriptor RAM output (register-file clock-to-out of about 0.22 ns and the packed-row entry
@@ -247,11 +248,41 @@ subtract of the bytes left into the port registers. That is the longest core-clo
 unit, about one 32-bit add after the RAM output; if synthesis finds it too long, a descriptor
 register fixes it at one cycle of latency. Next are the read arbitration (a 9-way round robin
 into the same selects) and the scheduler's strict-priority select and round robin into the
-grant register. These are estimates from the stage contents; the unit as a whole has not been
-through ``make synth`` or ``make pnr`` (not done in this release; see :doc:`../known_issues`).
-Of its parts, ``ita_egress_scheduler`` timed alone on the merged design misses 625 MHz by
-9.5 ps in Edge-switch (:doc:`egress_scheduler`, "Synthesis"), and ``ita_egress_reader`` and the
-editor's modules meet it alone (below and :doc:`packet_editor`).
+grant register. These are estimates from the stage contents. The unit as a whole was timed
+alone (OpenROAD flow synthesis for ASAP7, slow corner, before placement, 625 MHz core
+and 390.625 MHz port clocks, 30 % of the core period as input and output delay):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 10 12 38
+
+   * - Make target
+     - Cells
+     - Area (um2)
+     - Worst slack
+     - Worst path
+   * - ``make synth UNIT=ita_egress_dispatcher CONFIG=lab_min``
+     - 78,589
+     - 14,885
+     - +196.2 ps (core), +709.3 ps (port clocks)
+     - a port FIFO's write pointer through its credit logic, the reader's port state into
+       ``i_port_eligible``, the scheduler's port request and 5-port round robin into its
+       held-grant register
+   * - ``make synth UNIT=ita_egress_dispatcher CONFIG=edge_switch``
+     - 221,008
+     - 38,463
+     - +63.9 ps (core), +614.2 ps (port clocks)
+     - the same path, with the 9-port round robin
+
+The descriptor path estimated above as the longest is not the worst one. The Edge-switch
+margin is small before placement: the port FIFO's credit is formed from its pointers in the
+cycle in which it enters ``i_port_eligible``, in front of the scheduler's whole decision (see
+:doc:`../known_issues`); ``make pnr`` of the unit is not in this text. Of its
+parts, ``ita_egress_scheduler`` timed alone meets 625 MHz in Edge-switch with
++283.0 ps since its second attempt (:doc:`egress_scheduler`, "Synthesis"; its queue index is
+encoded after its grant register, so ``o_deq_qid`` is a few gates after a register), and
+``ita_egress_reader`` and the editor's modules meet it alone (below and
+:doc:`packet_editor`).
 
 Memories
 --------
