@@ -22,44 +22,43 @@ Missed targets and failing tests
   and the buffer manager's registered cell-read response (``RD_LATENCY`` 3), each added for the
   625 MHz timing rule. Earlier figures of this test: 44.9, 43.3, 42.4 and, on the front end
   alone, 40.8 cycles; the target is not reached in this release.
-* 625 MHz (``make synth UNIT=<module>``, OpenROAD flow synthesis for ASAP7, slow corner,
-  before placement): every unit redesigned in this release was timed alone, and all met the
-  clock when timed. Figures: buffer manager
-  +155.8 ps (Edge-switch) and +285.4 ps (Lab-min), queue manager +19.5 ps (Edge-switch) and
-  +88.3 ps (Lab-min), header
-  parser +48.3 ps and +58.5 ps, exact-match engine +80.9 ps and +215.1 ps (with the
-  breadth-first insert search), prefix-match engine
-  +314.5 ps and +373.5 ps (after its node merge), egress scheduler +22.2 ps and +305.6 ps.
-  Control unit (``make synth UNIT=ita_ctrl``, core clock 625 MHz and control clock 200 MHz):
-  +705.9 ps (Lab-min) and +723.5 ps (Edge-switch), worst path an input of the register file
-  into its response register (earlier +748.0 ps and +749.9 ps); its table-access engine
-  alone (``UNIT=ita_ctrl_tbl_engine``, Lab-min) +793.3 ps; its queue and multicast register
-  blocks alone (``UNIT=ita_ctrl_qm_regs``, ``UNIT=ita_ctrl_mcast_regs``, core clock): +381.5 ps and
-  +387.2 ps, +359.5 ps and +341.4 ps (Lab-min, Edge-switch).
-  Egress scheduler: timed again on the merged design, its first attempt missed the clock in
-  Edge-switch by 9.5 ps (the 9-port round robin and its index encoding into the grant's queue
-  register). The second attempt (the egress scheduler chapter, "Timing and cycle budget":
-  one-hot grant and per-port choices registered, queue index formed after the edge, DWRR pointer
-  moved from registers one cycle after the grant; no added latency) meets it: ``make synth
-  UNIT=ita_egress_scheduler CONFIG=edge_switch`` 93,921 cells, 12,038 um2, worst slack +283.0 ps
-  (``i_q_nonempty`` through a port's request and the 9-port round robin into a hold register);
-  ``CONFIG=lab_min`` 32,419 cells, 4,117 um2, +483.5 ps (the same path). Before placement only;
-  no placed run. The whole egress dispatcher, timed alone for the first time: ``make synth
-  UNIT=ita_egress_dispatcher CONFIG=lab_min`` 78,589 cells, 14,885 um2, worst slack +196.2 ps in
-  the core clock (a port FIFO's write pointer through the credit logic and the reader's port
-  state into the scheduler's port round robin) and +709.3 ps in the port clocks;
-  ``CONFIG=edge_switch`` 221,008 cells, 38,463 um2, +63.9 ps in the core clock (the same path,
-  with the 9-port round robin) and +614.2 ps in the port clocks. That Edge-switch margin is
-  small before placement: the port FIFO's credit is formed from its pointers in the cycle it
-  feeds ``i_port_eligible``, in front of the scheduler's whole decision. Also timed alone, with no failing
-  endpoint (Edge-switch, then Lab-min): ingress aggregator +108.8 ps and +98.8 ps (``make synth UNIT=ita_ingress_aggregator``), action
-  resolver with its trace taps +409.0 ps and +420.5 ps (``UNIT=ita_action_resolver``),
-  statistics counters +822.5 ps and +826.1 ps (``UNIT=ita_stats_counters``), packet editor with
-  its edit tap +420.2 ps and +315.5 ps (``UNIT=ita_editor``), exact-match engine with the
-  tracer's destination index +80.9 ps and +215.1 ps (``UNIT=ita_exact_match``; the same worst
-  path as before, the ``i_learn`` input into the learn counters). The whole configurations were not
-  synthesized and timed again in this release: the last whole figures (-231 ps Lab-min, -6,087 ps Edge-switch, ``make synth``) were of the
-  previous buffer and queue core and no longer describe the design.
+* 625 MHz (``make synth UNIT=<module>``, OpenROAD flow synthesis for ASAP7, slow corner, before
+  placement): every unit redesigned in this release was timed alone, and all met the clock when
+  timed. Figures: buffer manager +155.8 ps (Edge-switch) and +285.4 ps (Lab-min), queue manager
+  +19.5 ps (Edge-switch) and +88.3 ps (Lab-min), header parser +48.3 ps and +58.5 ps,
+  exact-match engine +80.9 ps and +215.1 ps (with the breadth-first insert search), prefix-match
+  engine +314.5 ps and +373.5 ps (after its node merge), egress scheduler +22.2 ps and +305.6
+  ps. Control unit (``make synth UNIT=ita_ctrl``, core clock 625 MHz and control clock 200 MHz):
+  +705.9 ps (Lab-min) and +723.5 ps (Edge-switch), worst path an input of the register file into
+  its response register (earlier +748.0 ps and +749.9 ps); its table-access engine alone
+  (``UNIT=ita_ctrl_tbl_engine``, Lab-min) +793.3 ps; its queue and multicast register blocks
+  alone (``UNIT=ita_ctrl_qm_regs``, ``UNIT=ita_ctrl_mcast_regs``, core clock): +381.5 ps and
+  +387.2 ps, +359.5 ps and +341.4 ps (Lab-min, Edge-switch). Egress scheduler: timed again on
+  the merged design, its first attempt missed the clock in Edge-switch by 9.5 ps (the 9-port
+  round robin and its index encoding into the grant's queue register). The second attempt (the
+  egress scheduler chapter, "Timing and cycle budget": one-hot grant and per-port choices
+  registered, queue index formed after the edge, DWRR pointer moved from registers one cycle
+  after the grant; no added latency) meets it: ``make synth UNIT=ita_egress_scheduler
+  CONFIG=edge_switch`` 93,921 cells, 12,038 um2, worst slack +283.0 ps (``i_q_nonempty`` through
+  a port's request and the 9-port round robin into a hold register); ``CONFIG=lab_min`` 32,419
+  cells, 4,117 um2, +483.5 ps (the same path). Before placement only; no placed run. The whole
+  egress dispatcher, timed alone for the first time: ``make synth UNIT=ita_egress_dispatcher
+  CONFIG=lab_min`` 78,589 cells, 14,885 um2, worst slack +196.2 ps in the core clock (a port
+  FIFO's write pointer through the credit logic and the reader's port state into the scheduler's
+  port round robin) and +709.3 ps in the port clocks; ``CONFIG=edge_switch`` 221,008 cells,
+  38,463 um2, +63.9 ps in the core clock (the same path, with the 9-port round robin) and +614.2
+  ps in the port clocks. That Edge-switch margin is small before placement: the port FIFO's
+  credit is formed from its pointers in the cycle it feeds ``i_port_eligible``, in front of the
+  scheduler's whole decision. Also timed alone, with no failing endpoint (Edge-switch, then
+  Lab-min): ingress aggregator +108.8 ps and +98.8 ps (``make synth
+  UNIT=ita_ingress_aggregator``), action resolver with its trace taps +409.0 ps and +420.5 ps
+  (``UNIT=ita_action_resolver``), statistics counters +822.5 ps and +826.1 ps
+  (``UNIT=ita_stats_counters``), packet editor with its edit tap +420.2 ps and +315.5 ps
+  (``UNIT=ita_editor``), exact-match engine with the tracer's destination index +80.9 ps and
+  +215.1 ps (``UNIT=ita_exact_match``; the same worst path as before, the ``i_learn`` input into
+  the learn counters). The whole configurations were not synthesized and timed again in this
+  release: the last whole figures (-231 ps Lab-min, -6,087 ps Edge-switch, ``make synth``) were
+  of the previous buffer and queue core and no longer describe the design.
 * ``make pnr`` (Lab-min, unit by unit): no unit of the top level has a checked layout in this
   release. ``ita_replicator``, the smallest, was started first and had not finished detailed
   routing (setup +709.1 ps and hold +3.9 ps, the worst of both corners, after global routing).
