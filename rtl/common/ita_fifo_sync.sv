@@ -302,8 +302,14 @@ module ita_fifo_sync #(
   else $error("%m: almost-full flag does not match the count %0d", count_r);
 
   // Order and counts against a shadow queue of the pushed words (simulation only): the head
-  // is the oldest word not yet popped, and the count is the number of such words.
-  logic [WIDTH-1:0] shadow_q[$];
+  // is the oldest word not yet popped, and the count is the number of such words. The
+  // properties read the queue's size and head from two registers written with it at the same
+  // edge, which hold at the next edge what the queue held before it: the sampled values are
+  // the same, and the simulator samples two words instead of copying the queue at every time
+  // step.
+  logic        [WIDTH-1:0] shadow_q      [$];
+  int unsigned             shadow_size_r;
+  logic        [WIDTH-1:0] shadow_head_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -316,18 +322,20 @@ module ita_fifo_sync #(
         shadow_q.push_back(i_data);
       end
     end
+    shadow_size_r <= shadow_q.size();
+    shadow_head_r <= (shadow_q.size() != 0) ? shadow_q[0] : '0;
   end
 
   property p_count_match;
-    @(posedge i_clk) disable iff (!i_rst_n) 32'(count_r) == shadow_q.size();
+    @(posedge i_clk) disable iff (!i_rst_n) 32'(count_r) == shadow_size_r;
   endproperty
   a_count_match :
   assert property (p_count_match)
-  else $error("%m: count %0d with %0d entries pushed and not popped", count_r, shadow_q.size());
+  else $error("%m: count %0d with %0d entries pushed and not popped", count_r, shadow_size_r);
 
   property p_order;
     @(posedge i_clk) disable iff (!i_rst_n)
-    o_valid |-> (shadow_q.size() != 0) && (o_data == shadow_q[0]);
+    o_valid |-> (shadow_size_r != 0) && (o_data == shadow_head_r);
   endproperty
   a_order :
   assert property (p_order)
