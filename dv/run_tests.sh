@@ -12,7 +12,7 @@
 # WAVES=1 (top-level tests: built with tracing, each run writes build/tests/runs/<n>.fst of the
 # core cycles WAVE_FROM to WAVE_FROM + WAVE_CYCLES, default 0 and 20,000), ITA_UNIT_OPT /
 # ITA_TOP_OPT (C++ optimization of the fast-path code of the unit and top-level testbenches,
-# default -O1).
+# default -O1), ITA_CCACHE=0 (no compiler cache, see below).
 # Every build and run is timed (wall clock and CPU) in <build>/tests/times.txt; the summary
 # prints the sums and the longest chain of a build and a run of its testbench.
 set -uo pipefail
@@ -36,7 +36,21 @@ unit_flags+=" --output-split-cfuncs 1000"
 # The C++ of a unit testbench in one file (and one of its cold code): most of a small bench's
 # compile time is the headers of each file (ita_bufq_chain_tb: 87 s of CPU instead of 122 s).
 unit_flags+=" --output-groups 1"
+# Loops whose unrolled body would pass 1,000 statements stay loops (Verilator's default limit
+# is 30,000): testbench functions called from many places, each copy unrolled, had made most
+# of the C++ of the large unit testbenches (ita_exact_match_tb in Edge-switch: 16.3 MB of C++
+# and 83 s of compiler CPU, 4.6 MB and 34 s with the limit, its runs as fast).
+unit_flags+=" --unroll-stmts 1000"
 unit_opt="${ITA_UNIT_OPT:--O1}"
+# Compiler cache: every testbench's C++ is compiled through ccache when it is on PATH, in
+# CCACHE_DIR (default /var/tmp/ita_ccache, shared by every clone on the machine); a testbench
+# whose generated C++ did not change since an earlier build anywhere on the machine is then
+# linked from the cache. Without ccache, or with ITA_CCACHE=0, every file is compiled.
+objcache=""
+if [ "${ITA_CCACHE:-1}" = 1 ] && command -v ccache > /dev/null; then
+  export CCACHE_DIR="${CCACHE_DIR:-/var/tmp/ita_ccache}"
+  mkdir -p "$CCACHE_DIR" 2> /dev/null && [ -w "$CCACHE_DIR" ] && objcache=ccache
+fi
 # ITA_COVERAGE=1 (make coverage): every testbench with line and branch coverage, every run
 # writing its data file next to its log.
 [ "${ITA_COVERAGE:-0}" = 1 ] && unit_flags+=" --coverage-line"
@@ -185,7 +199,8 @@ build_one() {
     return
   fi
   reuse_runtime "$dir"
-  make -C "$dir" -f "V$tb.mk" -j1 OPT_FAST="$unit_opt" > "$dir/make.log" 2>&1 && [ -x "$dir/sim" ]
+  make -C "$dir" -f "V$tb.mk" -j1 OPT_FAST="$unit_opt" OBJCACHE="$objcache" > "$dir/make.log" 2>&1 \
+    && [ -x "$dir/sim" ]
   echo $? > "$dir/status"
 }
 
@@ -205,7 +220,8 @@ runtime_build() {
     # shellcheck disable=SC2086
     "$verilator" $unit_flags --top-module "$tb" -f "$flist" -Mdir "$runtime" -o sim \
       > "$runtime/build.log" 2>&1 \
-      && make -C "$runtime" -f "V$tb.mk" verilated.o verilated_timing.o verilated_threads.o \
+      && make -C "$runtime" -f "V$tb.mk" OBJCACHE="$objcache" verilated.o verilated_timing.o \
+        verilated_threads.o \
         >> "$runtime/build.log" 2>&1 \
       && grep -E '^VM_[A-Z0-9_]+ = ' "$runtime/V${tb}_classes.mk" > "$runtime/options"
     break
@@ -326,7 +342,8 @@ run_one() {
 #      build is done, Edge-switch first, longest limit first;
 #   2. else the next build, in order of cost: the top-level builds first (the longest), then
 #      Verilator's run-time library, then the unit builds by the size of their sources,
-#      largest first;
+#      largest first; a top-level build waits while another one is in progress (2 to 4 GB of
+#      memory each), and the builds after it go first;
 #   3. else any other run whose build is done, in the order of 1.
 # So a run starts as soon as its build is done and a slot is free, the long runs start
 # early and the short ones fill the cores around them.
@@ -447,18 +464,45 @@ pick_run() {
   echo -1
 }
 
+# Index of the next build of the queue to start, or -1 (rule 2).
+pick_build() {
+  local i key
+  for i in "${!build_queue[@]}"; do
+    key="${build_queue[$i]}"
+    if [ "${key%%|*}" = top ] && top_building; then continue; fi
+    echo "$i"
+    return
+  done
+  echo -1
+}
+
+# True while a top-level build has started and not ended.
+top_building() {
+  local key dir
+  for key in "${build_keys[@]}"; do
+    [ "${key%%|*}" = top ] || continue
+    dir="$out/builds/${build_id[$key]}"
+    [ -d "$dir" ] && [ ! -f "$dir/status" ] && return 0
+  done
+  return 1
+}
+
 echo "tests: ${#build_keys[@]} builds, ${#run_lines[@]} runs, $jobs jobs, logs in $out"
 mapfile -t build_queue < <(build_order)
 mapfile -t pending < <(run_order)
 while [ ${#pending[@]} -gt 0 ] || [ ${#build_queue[@]} -gt 0 ]; do
   throttle
   picked=$(pick_run long)
-  if [ "$picked" -lt 0 ] && [ ${#build_queue[@]} -gt 0 ]; then
-    key="${build_queue[0]}"
-    build_queue=("${build_queue[@]:1}")
+  next=-1
+  [ "$picked" -lt 0 ] && [ ${#build_queue[@]} -gt 0 ] && next=$(pick_build)
+  if [ "$next" -ge 0 ]; then
+    key="${build_queue[$next]}"
+    unset "build_queue[$next]"
+    build_queue=("${build_queue[@]}")
     if [ "$key" = runtime ]; then
       timed build runtime runtime_build &
     else
+      mkdir -p "$out/builds/${build_id[$key]}"
       timed build "${build_id[$key]}" build_one "$key" &
     fi
     continue

@@ -56,9 +56,17 @@ echo "$options" > "$out/build.start"
     echo "FAIL build $cfg: see $out/build.log" >&2
     exit 1
   }
+# The C++ goes through ccache when it is on PATH (as in dv/run_tests.sh: CCACHE_DIR, default
+# /var/tmp/ita_ccache; ITA_CCACHE=0 turns it off).
+objcache=""
+if [ "${ITA_CCACHE:-1}" = 1 ] && command -v ccache > /dev/null; then
+  export CCACHE_DIR="${CCACHE_DIR:-/var/tmp/ita_ccache}"
+  mkdir -p "$CCACHE_DIR" 2> /dev/null && [ -w "$CCACHE_DIR" ] && objcache=ccache
+fi
 make_jobs=(-j "$jobs")
 [[ "${MAKEFLAGS:-}" == *jobserver-auth* ]] && make_jobs=()
-make -C "$out" -f Vita_tb_top.mk "${make_jobs[@]}" OPT_FAST="$opt" >> "$out/build.log" 2>&1 || {
+make -C "$out" -f Vita_tb_top.mk "${make_jobs[@]}" OPT_FAST="$opt" OBJCACHE="$objcache" \
+  >> "$out/build.log" 2>&1 || {
     tail -40 "$out/build.log" >&2
     echo "FAIL build $cfg: see $out/build.log" >&2
     exit 1
