@@ -338,13 +338,13 @@ run_one() {
 }
 
 # Runs the queued jobs with at most $jobs at a time, one scheduling decision per free slot:
-#   1. a long run (top level, or a unit run with a limit above the default) whose
+#   1. a top-level build, Edge-switch first, as soon as no other one is in progress (one at a
+#      time: 2 to 4 GB of memory each);
+#   2. else a long run (top level, or a unit run with a limit above the default) whose
 #      build is done, Edge-switch first, longest limit first;
-#   2. else the next build, in order of cost: the top-level builds first (the longest), then
-#      Verilator's run-time library, then the unit builds by the size of their sources,
-#      largest first; a top-level build waits while another one is in progress (2 to 4 GB of
-#      memory each), and the builds after it go first;
-#   3. else any other run whose build is done, in the order of 1.
+#   3. else the next build, in order of cost: Verilator's run-time library, then the unit
+#      builds by the size of their sources, largest first;
+#   4. else any other run whose build is done, in the order of 2.
 # So a run starts as soon as its build is done and a slot is free, the long runs start
 # early and the short ones fill the cores around them.
 # The slots are the tokens of a GNU make jobserver (a named pipe), shared with the make of
@@ -464,14 +464,18 @@ pick_run() {
   echo -1
 }
 
-# Index of the next build of the queue to start, or -1 (rule 2).
+# Index of the next build of the queue to start, or -1: with "top", a top-level build that can
+# start now (rule 1); else any other build (rule 3).
 pick_build() {
   local i key
   for i in "${!build_queue[@]}"; do
     key="${build_queue[$i]}"
-    if [ "${key%%|*}" = top ] && top_building; then continue; fi
-    echo "$i"
-    return
+    if [ "${key%%|*}" = top ]; then
+      [ "$1" = top ] && ! top_building && { echo "$i"; return; }
+    elif [ "$1" != top ]; then
+      echo "$i"
+      return
+    fi
   done
   echo -1
 }
@@ -492,9 +496,10 @@ mapfile -t build_queue < <(build_order)
 mapfile -t pending < <(run_order)
 while [ ${#pending[@]} -gt 0 ] || [ ${#build_queue[@]} -gt 0 ]; do
   throttle
-  picked=$(pick_run long)
-  next=-1
-  [ "$picked" -lt 0 ] && [ ${#build_queue[@]} -gt 0 ] && next=$(pick_build)
+  picked=-1
+  next=$(pick_build top)
+  [ "$next" -lt 0 ] && picked=$(pick_run long)
+  [ "$next" -lt 0 ] && [ "$picked" -lt 0 ] && next=$(pick_build any)
   if [ "$next" -ge 0 ]; then
     key="${build_queue[$next]}"
     unset "build_queue[$next]"
