@@ -9,7 +9,8 @@
 # with <jobs> jobs, or, when MAKEFLAGS names a jobserver (dv/run_tests.sh), with the
 # jobserver's free slots. ITA_TOP_OPT sets the C++ optimization of the fast-path code (default
 # -O1: on the Lab-min testbench it compiled in 13 % less CPU time than Verilator's -Os and ran
-# random_unicast in 10 to 20 % less).
+# random_unicast in 10 to 20 % less), and Verilator's run-time library with -O2 (its scheduler
+# and assertion-control calls: idle_latency in Edge-switch in 3 % less CPU time than with -Os).
 set -euo pipefail
 cfg="${1:?configuration: edge or lab}"
 out="${2:?build directory}"
@@ -65,8 +66,8 @@ if [ "${ITA_CCACHE:-1}" = 1 ] && command -v ccache > /dev/null; then
 fi
 make_jobs=(-j "$jobs")
 [[ "${MAKEFLAGS:-}" == *jobserver-auth* ]] && make_jobs=()
-make -C "$out" -f Vita_tb_top.mk "${make_jobs[@]}" OPT_FAST="$opt" OBJCACHE="$objcache" \
-  >> "$out/build.log" 2>&1 || {
+make -C "$out" -f Vita_tb_top.mk "${make_jobs[@]}" OPT_FAST="$opt" OPT_GLOBAL=-O2 \
+  OBJCACHE="$objcache" >> "$out/build.log" 2>&1 || {
     tail -40 "$out/build.log" >&2
     echo "FAIL build $cfg: see $out/build.log" >&2
     exit 1
