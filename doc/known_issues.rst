@@ -56,41 +56,93 @@ Missed targets and failing tests
   30,000 cells route in an hour, one layout at a time). Not done: the gate-level part of the
   sign-off (the synthesized Lab-min netlist in one top-level test, and out of reset from X in
   Icarus with every control output known).
-* CI time: the aim of ten minutes on eight cores is missed, after two attempts. First: one
-  jobserver for the builds and the runs (a top-level build compiles its C++ in eight groups on
-  the free slots, and gets half of the slots until both top-level testbenches are built), model
-  functions split at 1,000 statements (one sequential block of the top level had made a
-  function of 20,000 lines that took the compiler most of 20 minutes), ``-O1`` for the C++ of
-  every testbench (the Lab-min testbench: 375 s of CPU to compile against 431 s with
-  Verilator's ``-Os``, ``random_unicast`` 20 to 23 s against 25 s), the functional top-level
-  tests in Lab-min only (the test plan's "Make targets" names them) and ``incast_7to1`` at 100
-  frames per port. Second: each unit testbench compiled as one C++ file (``ita_bufq_chain_tb``:
-  87 s of CPU against 122 s), and a run's limit counted in CPU time with four times as much
-  wall-clock time. One ``.ci/run`` was made, on a clean clone with the first attempt's
-  scheduling and the second's unit builds (8 jobs, on a machine shared with seven other
-  sessions, load average 26 to 46 on eight cores, so that a process got a tenth to a quarter
-  of a core); it had not ended when this release was cut (after some 100 minutes: both
-  top-level builds, 4 of the 84 unit builds, the 14 Edge-switch runs and 22 of the 36 Lab-min
-  runs done, all passing but the known fails and three Edge-switch runs): ``incast_7to1``,
-  ``line_rate_sweep`` and ``mcast_rate`` stopped at their wall-clock limits with less than
-  170 s of CPU each (hence the CPU-time limit); all three then passed on its
-  Edge-switch testbench with the CPU-time limit (``dv/top/ita_top_run.sh``: ``incast_7to1`` at
-  100 frames per port 156 s of CPU, ``line_rate_sweep`` 157 s, ``mcast_rate`` 188 s). CPU
-  times measured in that run: top-level builds 451 s (Lab-min) and 588 s
-  (Edge-switch); a large unit testbench 108 to 125 s (``ita_bufq_chain_tb``,
-  ``ita_exact_match_tb``); the 14 Edge-switch runs about 1,900 s together, 90 to 200 s each;
-  the 22 Lab-min runs 1,215 s, 22 to 89 s each (``learn_rx_error`` to ``obs_counters``).
-  Every Edge-switch run is long whatever its traffic: ``idle_latency`` (a few dozen frames) ends 269 us of simulated time
-  after its start with 93 s of CPU, ``line_rate`` (20,000 frames) at 349 us with 117 s; what
-  takes the time is not analysed. Estimated from these figures, the test stage needs about
-  8,800 s of CPU (builds about 4,800 s: 30 unit-testbench builds of about 110 s, 54
-  common-cell builds, the two top-level builds; 231 runs about 4,000 s), so on
-  eight idle cores it cannot end in less than about 1,100 s; the rest of ``.ci/run`` runs
-  beside it (lint 188 s, elab 222 s, formal 11 s in the last complete run; in this one, on the
-  loaded machine, 1,515 s, 1,277 s and 82 s, all three passing). ``make test`` now
-  prints the sums of its build and run times and its longest chain. Not done: fewer unit
-  builds (the unit and common-cell testbenches are built once per parameter set, 84 builds),
-  a compiler cache across builds, finding what makes every Edge-switch run long.
+* CI time: the aim of ten minutes on eight cores is missed, after three attempts. First: one
+  jobserver for the builds and the runs (a top-level build compiles its C++ in eight groups on the
+  free slots, and gets half of the slots until both top-level testbenches are built), model
+  functions split at 1,000 statements (one sequential block of the top level had made a function of
+  20,000 lines that took the compiler most of 20 minutes), ``-O1`` for the C++ of every testbench
+  (the Lab-min testbench: 375 s of CPU to compile against 431 s with Verilator's ``-Os``,
+  ``random_unicast`` 20 to 23 s against 25 s), the functional top-level tests in Lab-min only (the
+  test plan's "Make targets" names them) and ``incast_7to1`` at 100 frames per port. Second: each
+  unit testbench compiled as one C++ file (``ita_bufq_chain_tb``: 87 s of CPU against 122 s), and a
+  run's limit counted in CPU time with four times as much wall-clock time. The ``.ci/run`` made
+  after the second attempt (clean clone, 8 jobs, load average 26 to 46 on eight cores) had not ended
+  after some 100 minutes; its CPU times gave the estimate of about 8,800 s of CPU for the test stage
+  (builds about 4,800 s, runs about 4,000 s), so at least about 1,100 s on eight idle cores.
+
+  Third attempt. Why every Edge-switch run is long: ``idle_latency`` (Edge-switch, seed 1, the
+  testbench run alone with the command of ``dv/top/ita_top_run.sh``) lasts 167,600 core cycles:
+  reset and start 221, the 16 MAC inserts of its stations through AXI4-Lite 7,700 (the exact-match
+  clear sweep, 2,048 core cycles after reset, ends behind the first of them), its 24 frames 9,300,
+  the drain 300, and the strict counter check at the end 150,100 (90 %). That check reads 550
+  counters with five AXI4-Lite accesses each (``TBL_INDEX``, ``TBL_CMD``, ``TBL_STATUS``, two
+  ``TBL_RDATA`` words): 87 control cycles per counter, about 13 of them per access the control
+  unit's own latency (the control unit chapter, "Latency"), 3 to 4 the master's random valid delays
+  and ready. Every Edge-switch test that reads the counters pays these 150,000 core cycles whatever
+  its traffic, and the observability tests read counters, bins and watermarks several times
+  (``obs_freeze``: 649 s of CPU). The testbench runs about 3,000 core cycles per second of CPU
+  (Edge-switch). A profile of that run before the changes below (``perf record``, CPU-clock samples)
+  puts 45 % of the time in the design's clocked logic, about 35 % in work the simulator does at
+  every time step (evaluating the triggers 16 %, copying the values the concurrent assertions sample
+  15 %, the assertion-control calls of its run-time library 4 %), 8 % in the testbench classes and 3
+  % in copies of the synchronous FIFOs' shadow queues; the eight MAC clocks have eight phases, so
+  that about ten of the 14 time steps of a core cycle are MAC-clock edges (not changed: the phases
+  are stimulus). The clear sweeps after reset are short against this (exact match 2,048 core cycles
+  in Edge-switch; the prefix-match levels sweep their largest memory) and stay as specified.
+  Changes, each measured on this machine under load (CPU seconds of runs made side by side): the
+  FIFO assertions read the shadow queue's size and head from two registers (``idle_latency`` 58.7 s
+  against 54.7 s); Verilator's run-time library of the top-level testbench compiled with ``-O2``
+  (56.7 s against 54.9 s); unit testbench loops whose unrolled body would pass 1,000 statements kept
+  as loops (``ita_exact_match_tb`` in Edge-switch: 16.3 MB of C++ against 4.6 MB, 83 s of compiler
+  CPU against 34 s, runs of seeds 1 and 2 in 1.9 and 2.2 s against 1.6 and 2.7 s); the C++ of every
+  testbench through ccache, which ``.ci/run`` installs, in ``/var/tmp/ita_ccache`` shared by every
+  clone on the machine (six common-cell builds: 31 s of CPU, 3 s the second time; a clean clone
+  gains only on a machine that has built the same testbenches before); one top-level build at a time
+  (memory), started before any run. Measured and not taken: ``-O2`` for the top-level C++
+  (Edge-switch in two groups: 295 s of compiler CPU against 462 s, ``idle_latency`` 59.8 s against
+  55.4 s, one pair of runs, about the spread between two pairs, for 167 s more of compiler CPU at
+  the head of the longest chain); ``-O0`` for a unit testbench (``ita_exact_match_tb``: 41 s of
+  compiler CPU against 83 s, each run 17 s against 2 s). Not tried: ``--threads`` (the stage is
+  bound by its sum of CPU time, not by its longest chain); ``--x-assign fast`` (Verilator's default
+  already). Not done: the common-cell parameter sets in fewer builds (54 builds of about 7 s of CPU
+  each from a cold cache, about half a second each from a warm one); a register access of the
+  control unit in fewer control cycles, or a counter read in fewer accesses (a specification matter:
+  the counter check is what makes the Edge-switch runs long); the two ``ita_sched_tb`` builds (318 s
+  and 246 s of CPU with the unroll limit, 441 s and 361 s in the clean-clone run below; 9.8 MB of
+  C++ against 11.6 MB): its cycle task is inlined into each caller's initial-block coroutine (up to
+  21,700 lines, which a coroutine cannot be split into), and Verilator takes no module task that
+  uses module variables out of line; the bench's cycle in a class would shrink them.
+
+  Runs of this attempt, in CPU seconds on the loaded machine (load about 22 on eight cores): ``make
+  test`` in a work tree (4 jobs) ran the 21 Edge-switch runs in 3,563 s, all passing but the two
+  known fails; the four observability tests take 2,111 s of it (``obs_hist`` 754 s, ``obs_freeze``
+  649 s, ``obs_counters`` 432 s, ``obs_capture`` 276 s), and the 18 runs that also ended in the
+  clean-clone ``.ci/run`` below took 1,729 s against 1,814 s there. Top-level builds in four groups
+  from a cold cache: 325 s (Edge-switch) and 359 s (Lab-min). Unit builds from a cold cache, 16 of
+  the 30 unit builds: 1,346 s against 1,823 s there (``ita_exact_match_tb`` 39 to 47 s against 68 to
+  76 s, ``ita_sched_tb`` 318 and 246 s against 441 and 361 s, ``ita_bufq_chain_tb`` 41 to 67 s
+  against 50 to 83 s, ``ita_em_fill_tb`` 25 to 28 s against 40 to 42 s, ``ita_ctrl_tb`` 42 and 44 s
+  against 56 and 57 s, ``ita_lpm_tb`` 96 to 128 s against 119 to 123 s); from a warm cache 6 to 7 s
+  each (Verilator and the link). The 42 Lab-min runs took 1,626 s, all passing but the known fail
+  (``multicast`` seed 1), the 13 that failed in the clean-clone run below included; the 29 that
+  ended there took 1,004 s against 1,160 s. The ``.ci/run`` of a clean clone of the release before
+  this attempt, started beside it (8 jobs): test stage 5,871 s of wall time, 225 runs passed, 3
+  known fails, and 16 failed with no output and no CPU time after seconds (processes ended from
+  outside on the shared machine: ``obs_hist``, ``obs_freeze`` and ``obs_counters`` in Edge-switch,
+  which pass above, and 13 Lab-min runs); builds 3,460 s of CPU (top-level 556 s in eight groups,
+  the 30 unit builds 2,510 s, the 54 common-cell builds 383 s), runs 3,234 s without those 16.
+  Estimate for eight idle cores, from these figures (CPU seconds at this machine's loaded rates):
+  about 8,300 s of CPU for the test stage from a cold cache (runs 5,400 s: Edge-switch 3,600,
+  Lab-min 1,600, unit and script runs 200; builds 2,900 s: top-level 560 to 680, the 30 unit builds
+  about 1,900, the common cells about 380), so not less than about 1,040 s on eight cores; from a
+  warm cache (unchanged testbenches, the same machine) the unit builds take about 6 s each and the
+  top-level builds about their Verilator time (60 s, not measured as a whole), about 6,000 s of CPU,
+  not less than about 750 s. The CPU time of one run grows with the load (``idle_latency``: 93 s in
+  the run before, under a load of 26 to 46, and 55 to 60 s in this attempt's measurements, under
+  about 22), so an idle machine needs less; an eight-core ``.ci/run`` on an idle machine was not
+  made, and ten minutes were not measured. The largest share left is the Edge-switch observability
+  tests (2,100 s of the 5,400 s of runs), whose table reads through the control unit take their
+  cycles.
 
 Simulation runs (make sim)
 --------------------------
