@@ -114,35 +114,35 @@ Missed targets and failing tests
   uses module variables out of line; the bench's cycle in a class would shrink them.
 
   Runs of this attempt, in CPU seconds on the loaded machine (load about 22 on eight cores): ``make
-  test`` in a work tree (4 jobs) ran the 21 Edge-switch runs in 3,563 s, all passing but the two
-  known fails; the four observability tests take 2,111 s of it (``obs_hist`` 754 s, ``obs_freeze``
-  649 s, ``obs_counters`` 432 s, ``obs_capture`` 276 s), and the 18 runs that also ended in the
-  clean-clone ``.ci/run`` below took 1,729 s against 1,814 s there. Top-level builds in four groups
-  from a cold cache: 325 s (Edge-switch) and 359 s (Lab-min). Unit builds from a cold cache, 16 of
-  the 30 unit builds: 1,346 s against 1,823 s there (``ita_exact_match_tb`` 39 to 47 s against 68 to
-  76 s, ``ita_sched_tb`` 318 and 246 s against 441 and 361 s, ``ita_bufq_chain_tb`` 41 to 67 s
-  against 50 to 83 s, ``ita_em_fill_tb`` 25 to 28 s against 40 to 42 s, ``ita_ctrl_tb`` 42 and 44 s
-  against 56 and 57 s, ``ita_lpm_tb`` 96 to 128 s against 119 to 123 s); from a warm cache 6 to 7 s
-  each (Verilator and the link). The 42 Lab-min runs took 1,626 s, all passing but the known fail
-  (``multicast`` seed 1), the 13 that failed in the clean-clone run below included; the 29 that
-  ended there took 1,004 s against 1,160 s. The ``.ci/run`` of a clean clone of the release before
-  this attempt, started beside it (8 jobs): test stage 5,871 s of wall time, 225 runs passed, 3
-  known fails, and 16 failed with no output and no CPU time after seconds (processes ended from
-  outside on the shared machine: ``obs_hist``, ``obs_freeze`` and ``obs_counters`` in Edge-switch,
-  which pass above, and 13 Lab-min runs); builds 3,460 s of CPU (top-level 556 s in eight groups,
-  the 30 unit builds 2,510 s, the 54 common-cell builds 383 s), runs 3,234 s without those 16.
-  Estimate for eight idle cores, from these figures (CPU seconds at this machine's loaded rates):
-  about 8,300 s of CPU for the test stage from a cold cache (runs 5,400 s: Edge-switch 3,600,
-  Lab-min 1,600, unit and script runs 200; builds 2,900 s: top-level 560 to 680, the 30 unit builds
-  about 1,900, the common cells about 380), so not less than about 1,040 s on eight cores; from a
-  warm cache (unchanged testbenches, the same machine) the unit builds take about 6 s each and the
-  top-level builds about their Verilator time (60 s, not measured as a whole), about 6,000 s of CPU,
-  not less than about 750 s. The CPU time of one run grows with the load (``idle_latency``: 93 s in
-  the run before, under a load of 26 to 46, and 55 to 60 s in this attempt's measurements, under
-  about 22), so an idle machine needs less; an eight-core ``.ci/run`` on an idle machine was not
-  made, and ten minutes were not measured. The largest share left is the Edge-switch observability
-  tests (2,100 s of the 5,400 s of runs), whose table reads through the control unit take their
-  cycles.
+  test`` in a work tree (4 jobs, 80 minutes of wall time) ended with 241 runs passed, 3 known fails
+  and none failed; builds 1,672 s (some unit builds taken from the cache of a second run beside it,
+  whose cold figures are counted below), runs 5,364 s, longest chain 1,630 s (``top_edge``, then
+  ``obs_hist``). Its 21 Edge-switch runs took 3,563 s, the four observability tests 2,111 s of them
+  (``obs_hist`` 754 s, ``obs_freeze`` 649 s, ``obs_counters`` 432 s, ``obs_capture`` 276 s); the 18
+  that also ended in the clean-clone ``.ci/run`` below took 1,729 s against 1,814 s there. The 42
+  Lab-min runs took 1,626 s, all passing but the known fail (``multicast`` seed 1), the 13 that
+  failed in the clean-clone run included; the 29 that ended there took 1,004 s against 1,160 s. Unit
+  and script runs: 175 s. Builds from a cold cache: top-level 325 s (Edge-switch) and 359 s
+  (Lab-min) in four groups; the 30 unit builds 1,799 s against 2,510 s there (``ita_sched_tb`` 318
+  and 246 s against 441 and 361 s, ``ita_exact_match_tb`` 39 to 47 s against 68 to 76 s,
+  ``ita_bufq_chain_tb`` 41 to 67 s against 50 to 83 s, ``ita_em_fill_tb`` 25 to 28 s against 40 to
+  42 s, ``ita_ctrl_tb`` 42 and 44 s against 56 and 57 s, ``ita_lpm_tb`` 96 to 128 s against 119 to
+  123 s); the 54 common-cell builds 277 s against 383 s. From a warm cache a unit build takes 6 to 7
+  s (Verilator and the link) and a top-level build about 40 s (Lab-min: 39 s against 359 s, the
+  binary then passing ``counters``). The ``.ci/run`` of a clean clone of the release before this
+  attempt, started beside it (8 jobs): test stage 5,871 s of wall time, 225 runs passed, 3 known
+  fails, and 16 failed with no output and no CPU time after seconds (processes ended from outside on
+  the shared machine: ``obs_hist``, ``obs_freeze`` and ``obs_counters`` in Edge-switch and 13
+  Lab-min runs, all passing above); builds 3,460 s of CPU (top-level 556 s in eight groups, the 30
+  unit builds 2,510 s, the 54 common-cell builds 383 s), runs 3,234 s without those 16. Estimate for
+  eight idle cores, at this machine's loaded rates: about 8,100 s of CPU for the test stage from a
+  cold cache (runs 5,364 s, builds about 2,760 s), so not less than about 1,020 s on eight cores;
+  from a warm cache (unchanged testbenches, the same machine) about 6,000 s, not less than about 750
+  s. The CPU time of one run grows with the load (``idle_latency``: 93 s in the run before, under a
+  load of 26 to 46, and 55 to 60 s in this attempt's measurements, under about 22), so an idle
+  machine needs less; an eight-core ``.ci/run`` on an idle machine was not made, and ten minutes
+  were not measured. The largest share left is the Edge-switch observability tests (2,100 s of the
+  5,400 s of runs), whose table reads through the control unit take their cycles.
 
 Simulation runs (make sim)
 --------------------------
