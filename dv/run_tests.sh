@@ -13,7 +13,7 @@
 # (top-level tests: built with tracing, each run writes build/tests/runs/<n>.fst of the core
 # cycles WAVE_FROM to WAVE_FROM + WAVE_CYCLES, default 0 and 20,000, and names it in its
 # result line), ITA_UNIT_OPT / ITA_TOP_OPT (C++ optimization of the fast-path code of the unit
-# and top-level testbenches, default -O1).
+# and top-level testbenches, default -O1), ITA_CCACHE=0 (no compiler cache, see below).
 # Every build and run is timed (wall clock and CPU) in <build>/tests/times.txt; the summary
 # prints the sums and the longest chain of a build and a run of its testbench.
 set -uo pipefail
@@ -37,7 +37,21 @@ unit_flags+=" --output-split-cfuncs 1000"
 # The C++ of a unit testbench in one file (and one of its cold code): most of a small bench's
 # compile time is the headers of each file (ita_bufq_chain_tb: 87 s of CPU instead of 122 s).
 unit_flags+=" --output-groups 1"
+# Loops whose unrolled body would pass 1,000 statements stay loops (Verilator's default limit
+# is 30,000): testbench functions called from many places, each copy unrolled, had made most
+# of the C++ of the large unit testbenches (ita_exact_match_tb in Edge-switch: 16.3 MB of C++
+# and 83 s of compiler CPU, 4.6 MB and 34 s with the limit, its runs as fast).
+unit_flags+=" --unroll-stmts 1000"
 unit_opt="${ITA_UNIT_OPT:--O1}"
+# Compiler cache: every testbench's C++ is compiled through ccache when it is on PATH, in
+# CCACHE_DIR (default /var/tmp/ita_ccache, shared by every clone on the machine); a testbench
+# whose generated C++ did not change since an earlier build anywhere on the machine is then
+# linked from the cache. Without ccache, or with ITA_CCACHE=0, every file is compiled.
+objcache=""
+if [ "${ITA_CCACHE:-1}" = 1 ] && command -v ccache > /dev/null; then
+  export CCACHE_DIR="${CCACHE_DIR:-/var/tmp/ita_ccache}"
+  mkdir -p "$CCACHE_DIR" 2> /dev/null && [ -w "$CCACHE_DIR" ] && objcache=ccache
+fi
 # ITA_COVERAGE=1 (make coverage): every testbench with line and branch coverage, every run
 # writing its data file next to its log.
 [ "${ITA_COVERAGE:-0}" = 1 ] && unit_flags+=" --coverage-line"
@@ -187,7 +201,8 @@ build_one() {
     return
   fi
   reuse_runtime "$dir"
-  make -C "$dir" -f "V$tb.mk" -j1 OPT_FAST="$unit_opt" > "$dir/make.log" 2>&1 && [ -x "$dir/sim" ]
+  make -C "$dir" -f "V$tb.mk" -j1 OPT_FAST="$unit_opt" OBJCACHE="$objcache" > "$dir/make.log" 2>&1 \
+    && [ -x "$dir/sim" ]
   echo $? > "$dir/status"
 }
 
@@ -207,7 +222,8 @@ runtime_build() {
     # shellcheck disable=SC2086
     "$verilator" $unit_flags --top-module "$tb" -f "$flist" -Mdir "$runtime" -o sim \
       > "$runtime/build.log" 2>&1 \
-      && make -C "$runtime" -f "V$tb.mk" verilated.o verilated_timing.o verilated_threads.o \
+      && make -C "$runtime" -f "V$tb.mk" OBJCACHE="$objcache" verilated.o verilated_timing.o \
+        verilated_threads.o \
         >> "$runtime/build.log" 2>&1 \
       && grep -E '^VM_[A-Z0-9_]+ = ' "$runtime/V${tb}_classes.mk" > "$runtime/options"
     break
@@ -325,12 +341,13 @@ run_one() {
 }
 
 # Runs the queued jobs with at most $jobs at a time, one scheduling decision per free slot:
-#   1. a long run (top level, or a unit run with a limit above the default) whose
+#   1. a top-level build, Edge-switch first, as soon as no other one is in progress (one at a
+#      time: 2 to 4 GB of memory each);
+#   2. else a long run (top level, or a unit run with a limit above the default) whose
 #      build is done, Edge-switch first, longest limit first;
-#   2. else the next build, in order of cost: the top-level builds first (the longest), then
-#      Verilator's run-time library, then the unit builds by the size of their sources,
-#      largest first;
-#   3. else any other run whose build is done, in the order of 1.
+#   3. else the next build, in order of cost: Verilator's run-time library, then the unit
+#      builds by the size of their sources, largest first;
+#   4. else any other run whose build is done, in the order of 2.
 # So a run starts as soon as its build is done and a slot is free, the long runs start
 # early and the short ones fill the cores around them.
 # The slots are the tokens of a GNU make jobserver (a named pipe), shared with the make of
@@ -450,18 +467,50 @@ pick_run() {
   echo -1
 }
 
+# Index of the next build of the queue to start, or -1: with "top", a top-level build that can
+# start now (rule 1); else any other build (rule 3).
+pick_build() {
+  local i key
+  for i in "${!build_queue[@]}"; do
+    key="${build_queue[$i]}"
+    if [ "${key%%|*}" = top ]; then
+      [ "$1" = top ] && ! top_building && { echo "$i"; return; }
+    elif [ "$1" != top ]; then
+      echo "$i"
+      return
+    fi
+  done
+  echo -1
+}
+
+# True while a top-level build has started and not ended.
+top_building() {
+  local key dir
+  for key in "${build_keys[@]}"; do
+    [ "${key%%|*}" = top ] || continue
+    dir="$out/builds/${build_id[$key]}"
+    [ -d "$dir" ] && [ ! -f "$dir/status" ] && return 0
+  done
+  return 1
+}
+
 echo "tests: ${#build_keys[@]} builds, ${#run_lines[@]} runs, $jobs jobs, logs in $out"
 mapfile -t build_queue < <(build_order)
 mapfile -t pending < <(run_order)
 while [ ${#pending[@]} -gt 0 ] || [ ${#build_queue[@]} -gt 0 ]; do
   throttle
-  picked=$(pick_run long)
-  if [ "$picked" -lt 0 ] && [ ${#build_queue[@]} -gt 0 ]; then
-    key="${build_queue[0]}"
-    build_queue=("${build_queue[@]:1}")
+  picked=-1
+  next=$(pick_build top)
+  [ "$next" -lt 0 ] && picked=$(pick_run long)
+  [ "$next" -lt 0 ] && [ "$picked" -lt 0 ] && next=$(pick_build any)
+  if [ "$next" -ge 0 ]; then
+    key="${build_queue[$next]}"
+    unset "build_queue[$next]"
+    build_queue=("${build_queue[@]}")
     if [ "$key" = runtime ]; then
       timed build runtime runtime_build &
     else
+      mkdir -p "$out/builds/${build_id[$key]}"
       timed build "${build_id[$key]}" build_one "$key" &
     fi
     continue
