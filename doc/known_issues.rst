@@ -488,9 +488,10 @@ Verification gaps
 * ``ita_ctrl_tb``: the table responder serves ``TBL_MAC`` and ``TBL_COUNTER`` and leaves one
   table silent; values the register reference leaves open (``TBL_STATUS`` while busy, read
   data after an error) are not checked; no control-clock reset during an access.
-  ``FREEZE.frozen`` is not predicted (the capture trigger's freeze input is held idle and no
-  phase writes the freeze or release bits; ``obs_freeze`` tests it at the top level); the
-  learn and age status inputs keep the random values set at the start of a run.
+  The capture trigger's freeze input is driven only in the ``counter freeze`` phase (one to
+  three core cycles at a time, or held across a whole ``FREEZE`` release write), never during a
+  table access, a stopped core clock or a core reset. The learn and age status inputs keep the
+  random values set at the start of a run.
 * ``ita_ram_1r1w`` with ``WR_PIPE``: a read of a row at the edge where a masked write to
   another entry of that row lands is assumed to return the old row (from the macro simulation
   model; the same assumption holds without ``WR_PIPE``).

@@ -1189,7 +1189,11 @@ Unit testbenches (``dv/ingress``, ``dv/parser``, ``dv/lookup``, ``dv/buffer``, `
 ``dv/observe``) and the common-cell testbenches are listed in ``dv/tests.list`` and described with their units. The
 control unit's testbench (``ita_ctrl_tb``) covers what the top-level AXI4-Lite agent does not:
 a write and a read in flight at once in every issue order, response back-pressure, a stopped
-core clock and a core reset during an access. The top-level test ``sw_driver`` (Lab-min) runs
+core clock, a core reset during an access, and ``FREEZE.frozen`` (phase ``counter freeze``:
+software freeze and release, the capture trigger's freeze input driven by the bench, a release
+and a set together, strobes, random writes and pulses, predicted by the register model; two
+faults of ``ita_obs_regs`` applied to a copy, the freeze input ignored and a release winning
+over a set, each fail it in both configurations on seeds 1 and 2). The top-level test ``sw_driver`` (Lab-min) runs
 the C driver of ``sw/`` unchanged through DPI-C (``dv/top/ita_sw_dpi.c``: each driver call on a
 worker thread whose register accesses are handed one at a time to the AXI4-Lite master): MAC
 inserts, reads by index and by key, deletes, a counter snapshot against the model's and the

@@ -311,8 +311,13 @@ of the other units' blocks (``ADM_USED_CELLS``, ``ADM_TRAP_CELLS``, ``L3_STATUS`
 ``MCAST_STATUS``, ``CAP_STATUS``, ``CAP_INDEX``, ``CAP_MATCHES``, ``TRACE_STATUS``,
 ``FLUSH_STATUS``: the bench drives the status inputs with random values before every phase and
 the register model predicts each bit from the register reference, with the flush completion
-and the observability unit's interrupt sources), a stopped core clock and a core reset during
-an access. Besides the bus watchdog, two cycle watchdogs end a run with a FAIL line of their own:
+and the observability unit's interrupt sources), the counter freeze (``FREEZE.frozen`` and the
+observability register block's ``o_frozen`` predicted from the ``FREEZE`` writes and the capture
+trigger's freeze input, which the bench drives: set by software and by the input, cleared only by
+a release, a release and a set together leaving it set, the WO1 bits with and without their
+lane strobed, then random writes and pulses; the freeze is left set for the core reset), a
+stopped core clock and a core reset during an access. Besides the bus watchdog, two cycle
+watchdogs end a run with a FAIL line of their own:
 the driver's, on every access (a ready or a response later than 2,048 control cycles, above the
 table-access timeout; only the accesses that a phase expects to end in the control-side timeout get
 ``CTRL_TIMEOUT`` + 64), and the whole test's (500,000 control cycles, over four times the longest

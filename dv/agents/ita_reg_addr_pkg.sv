@@ -53,7 +53,8 @@ package ita_reg_addr_pkg;
   localparam logic [15:0] A_TBL_RESULT_INDEX = 16'h0834;
   // Counter snapshot.
   localparam logic [15:0] A_SNAP_CTRL = 16'h0900;
-  // Capture and tracer status (observability chapter, "Registers").
+  // Counter freeze, capture and tracer status (observability chapter, "Registers").
+  localparam logic [15:0] A_FREEZE = 16'h0B00;
   localparam logic [15:0] A_CAP_STATUS = 16'h0B18;
   localparam logic [15:0] A_CAP_INDEX = 16'h0B1C;
   localparam logic [15:0] A_CAP_MATCHES = 16'h0B20;

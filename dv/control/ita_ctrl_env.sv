@@ -77,6 +77,7 @@ class ita_ctrl_env;
     vif.flush_reject = 1'b0;
     vif.flush_pkts = '0;
     vif.obs_irq = '0;
+    vif.freeze_set = 1'b0;
     seed = ita_ub::start("ita_ctrl_tb");
     random_status();
     $display("%s: seed %0d, %0d ports + CPU port, %0d cells", ita_ub::test_name, seed, np,
@@ -229,6 +230,16 @@ class ita_ctrl_env;
     @(negedge vif.core_clk);
     vif.obs_irq = '0;
     m.m_irq_raw[IRQ_OBS_LSB+:ita_ctrl_pkg::OBS_IRQ_W] |= bits;
+  endtask
+
+  // The capture trigger's freeze input high for cycles core cycles: FREEZE.frozen set in the
+  // model (observability chapter, "Counter freeze").
+  task automatic pulse_freeze_set(input int unsigned cycles = 1);
+    @(negedge vif.core_clk);
+    vif.freeze_set = 1'b1;
+    repeat (cycles) @(negedge vif.core_clk);
+    vif.freeze_set = 1'b0;
+    m.m_frozen     = 1'b1;
   endtask
 
   task automatic pulse_snap_done();

@@ -43,6 +43,8 @@ interface ita_ctrl_if (
   logic [ita_ctrl_pkg::OBS_IRQ_W-1:0] obs_irq;  // pulses
   ita_obs_pkg::ita_cap_status_t cap_status;
   ita_obs_pkg::ita_trace_status_t trace_status;
+  logic freeze_set;  // the capture trigger's freeze pulse, driven by the bench
+  logic frozen;  // the observability register block's counter freeze
 
   longint unsigned ctrl_cyc = 0;
   longint unsigned core_cyc = 0;

@@ -4,11 +4,11 @@
 // write (byte strobes, W1C, read-only bits) and the check of the configuration outputs; the
 // status registers of the other units' blocks (admission, routing, multicast, capture, tracer,
 // queue flush) from the status inputs that the bench drives, in the register reference's bit
-// layout. Which
-// addresses are mapped comes from the generated register table (ita_reg_table.svh, from the
-// register description), so that registers added there need no edit here; registers of other
-// units read OKAY with a value that is not modelled (their reset values are checked against
-// the table). new() checks that the table holds every register modelled here at the address
+// layout; FREEZE.frozen from the FREEZE writes and the capture trigger's freeze input that the
+// bench drives (observability chapter, "Counter freeze"). Which addresses are mapped comes
+// from the generated register table (ita_reg_table.svh, from the register description), so
+// that registers added there need no edit here; registers of other units read OKAY with a
+// value that is not modelled (their reset values are checked against the table). new() checks that the table holds every register modelled here at the address
 // used here.
 class ita_ctrl_reg_model;
   virtual ita_ctrl_if vif;
@@ -53,6 +53,7 @@ class ita_ctrl_reg_model;
   bit m_flush_done;  // FLUSH_STATUS: the last flush command's completion
   bit m_flush_refused;
   logic [15:0] m_flush_pkts;
+  bit m_frozen;  // FREEZE.frozen (observability chapter, "Counter freeze")
 
   function new(virtual ita_ctrl_if vif, ita_cfg_t cfg);
     ita_reg_desc_t irq_desc;
@@ -120,6 +121,7 @@ class ita_ctrl_reg_model;
     expect_reg(at, "CAP_MATCHES", A_CAP_MATCHES);
     expect_reg(at, "TRACE_STATUS", A_TRACE_STATUS);
     expect_reg(at, "FLUSH_STATUS", A_FLUSH_STATUS);
+    expect_reg(at, "FREEZE", A_FREEZE);
     foreach (regs[i]) begin
       if (regs[i].addr inside {A_IRQ_STATUS, A_IRQ_ENABLE, A_IRQ_RAW}
           && regs[i].impl[31:IRQ_W] != 0)
@@ -180,6 +182,7 @@ class ita_ctrl_reg_model;
     m_flush_done    = 1'b0;
     m_flush_refused = 1'b0;
     m_flush_pkts    = '0;
+    m_frozen        = 1'b0;
   endfunction
 
   // A status register of another unit's block: its value from the status inputs (register
@@ -272,6 +275,8 @@ class ita_ctrl_reg_model;
         return {8'd0, m_result};
       end
       A_SNAP_CTRL: return {23'd0, m_snap_busy, 6'd0, m_snap_clear, 1'b0};
+      // FREEZE: frozen; release and freeze are WO1 and read 0.
+      A_FREEZE: return {31'd0, m_frozen};
       // Registers of the other units (register table): their status registers from the
       // status inputs, else their RW bits that hardware does not change, from the reset value
       // and the writes (cmp_mask); unmapped: zero.
@@ -311,7 +316,7 @@ class ita_ctrl_reg_model;
           A_AGE_TIME, A_AGE_STATUS, A_MISS_POLICY, A_FREE_CELLS, A_ADM_GLOBAL_LIMIT, A_TBL_CMD,
           A_TBL_INDEX, A_TBL_STATUS, A_TBL_RESULT_INDEX, A_SNAP_CTRL, A_ADM_USED_CELLS,
           A_ADM_TRAP_CELLS, A_L3_STATUS, A_MCAST_STATUS, A_CAP_STATUS, A_CAP_INDEX,
-          A_CAP_MATCHES, A_TRACE_STATUS, A_FLUSH_STATUS:
+          A_CAP_MATCHES, A_TRACE_STATUS, A_FLUSH_STATUS, A_FREEZE:
       return '1;
       default: return other_mask(w);
     endcase
@@ -389,6 +394,13 @@ class ita_ctrl_reg_model;
         v            = merge({30'd0, m_snap_clear, 1'b0}, d, s);
         m_snap_clear = v[1];
       end
+      // FREEZE: release (bit 1) and freeze (bit 2) act with lane 0 strobed; both in one write
+      // leave it set (a set wins over a release in the same cycle).
+      A_FREEZE: begin
+        v = d & strb_mask(s);
+        if (v[1]) m_frozen = 1'b0;
+        if (v[2]) m_frozen = 1'b1;
+      end
       default:    if (is_mapped(w)) m_other[w] = merge(other_value(w), d, s) & other_mask(w);
     endcase
   endfunction
@@ -419,6 +431,8 @@ class ita_ctrl_reg_model;
     if (2'(vif.miss_policy) !== m_miss)
       ita_ub::fail($sformatf("%s: o_miss_policy = %0d, expected %0d", where, vif.miss_policy, m_miss
                    ));
+    if (vif.frozen !== m_frozen)
+      ita_ub::fail($sformatf("%s: o_frozen = %b, expected %b", where, vif.frozen, m_frozen));
     if (vif.adm_cfg.global_limit !== m_cell_limit)
       ita_ub::fail($sformatf(
                    "%s: o_adm_cfg.global_limit = %0d, expected %0d",

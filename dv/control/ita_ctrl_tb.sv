@@ -118,8 +118,8 @@ module ita_ctrl_tb #(
   );
 
   // The observability unit's register block on the control unit's observability port (its
-  // capture and tracer status inputs driven by the bench, the freeze input idle), so that the
-  // 0x0B00 - 0x0CFF registers answer as in the block.
+  // capture and tracer status inputs and the capture trigger's freeze input driven by the
+  // bench), so that the 0x0B00 - 0x0CFF registers answer as in the block.
   logic [ita_ctrl_pkg::OBS_ADDR_W-1:0] obs_addr;
   logic                                obs_wr;
   logic [                        31:0] obs_wdata;
@@ -136,8 +136,8 @@ module ita_ctrl_tb #(
       .i_wstrb        (obs_wstrb),
       .o_rdata        (obs_rdata),
       .o_mapped       (obs_mapped),
-      .i_freeze_set   (1'b0),
-      .o_frozen       (),
+      .i_freeze_set   (cif.freeze_set),
+      .o_frozen       (cif.frozen),
       .o_hist_cfg     (),
       .o_cap_arm      (),
       .o_cap_stop     (),

@@ -58,6 +58,7 @@ package ita_ctrl_tb_pkg;
   `include "ita_ctrl_phase_irq.sv"
   `include "ita_ctrl_phase_status.sv"
   `include "ita_ctrl_phase_snapshot.sv"
+  `include "ita_ctrl_phase_freeze.sv"
   `include "ita_ctrl_phase_clock_stop.sv"
   `include "ita_ctrl_phase_go_while_busy.sv"
   `include "ita_ctrl_phase_core_reset.sv"

@@ -1,7 +1,7 @@
 // ita_ctrl_test: the sequence of phases of the control testbench, each on the state the one
 // before left: reset values, access types, unmapped addresses, FREE_CELLS, table access, busy
-// status, late response, write and read in flight, interrupts, status inputs, snapshot, core
-// clock stopped, go while busy, core reset; before each phase the status inputs of the other
+// status, late response, write and read in flight, interrupts, status inputs, snapshot,
+// counter freeze, core clock stopped, go while busy, core reset; before each phase the status inputs of the other
 // units' blocks take new random values (checked wherever a phase reads them). At the end it
 // requires that both held-ready modes, a snapshot and a table response were reached, and
 // prints the verdict.
@@ -21,6 +21,7 @@ class ita_ctrl_test;
     ita_ctrl_phase_irq           p_irq;
     ita_ctrl_phase_status        p_status;
     ita_ctrl_phase_snapshot      p_snapshot;
+    ita_ctrl_phase_freeze        p_freeze;
     ita_ctrl_phase_clock_stop    p_clock_stop;
     ita_ctrl_phase_go_while_busy p_go_while_busy;
     ita_ctrl_phase_core_reset    p_core_reset;
@@ -36,6 +37,7 @@ class ita_ctrl_test;
     p_irq           = new(env);
     p_status        = new(env);
     p_snapshot      = new(env);
+    p_freeze        = new(env);
     p_clock_stop    = new(env);
     p_go_while_busy = new(env);
     p_core_reset    = new(env);
@@ -50,6 +52,7 @@ class ita_ctrl_test;
     phases.push_back(p_irq);
     phases.push_back(p_status);
     phases.push_back(p_snapshot);
+    phases.push_back(p_freeze);
     phases.push_back(p_clock_stop);
     phases.push_back(p_go_while_busy);
     phases.push_back(p_core_reset);
