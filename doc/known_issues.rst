@@ -701,7 +701,9 @@ Observability verification
   verdict 3 is reached by buffer exhaustion (``DROP_ABORT_EXHAUSTED`` and ``DROP_BUFFER_FULL``);
   a partly refused multicast trace that ends by the timeout rather than by a transmit (its
   ``refused`` then counts the refusals seen until the timeout); ``hdr_lost``; a capture trigger
-  on the ``mcast`` and ``mirror`` key bits (``obs_capture`` sets up no group or mirror).
+  on the ``mcast`` key bit of a flood or of a routed group (``obs_capture`` sets up groups named
+  by MAC entries only, and no flooding), and on the ``mirror`` bit of a mirror to the CPU port
+  (its mirror port is a MAC port).
 * The snapshot-busy checks of ``obs_trace`` (``TBL_ERR_BUSY`` of a ``TBL_SNAPSHOT`` read and of
   a snapshot bin of ``TBL_HIST``, SLVERR of a second ``SNAP_CTRL.go``) rely on the snapshot
   lasting longer than the two AXI4-Lite accesses after the go; in Lab-min it does (the checks

@@ -799,12 +799,18 @@ are not compared (the chapter allows them to have passed before the trigger).
    * - Capture triggers on each field class with masks, both modes, read while traffic runs,
        interrupts on trigger and done
      - ``obs_capture`` (Lab-min; Edge-switch ``+obs_per_port=4``)
-     - 21 captures (each field class of the key including both L4 ports and the queue alone,
-       an empty mask, a reserved bit, three ring captures, arm then stop): CAP_STATUS,
-       CAP_INDEX, CAP_MATCHES, every written entry's bytes and metadata, IRQ_RAW bits 6 and 7,
-       IRQ_STATUS and ``o_irq`` with bit 7 masked, cleared
-     - passing (Lab-min, seed 1: 21 captures, 282 entries checked; Edge-switch, seed 1,
-       ``+obs_per_port=4``: 188 entries checked)
+     - 28 captures (each field class of the key including both L4 ports and the queue alone,
+       an empty mask, a reserved bit, three ring captures; then, with two groups named by MAC
+       entries, one entry with the mirror action and ingress mirroring of port 1, the
+       ``mcast`` bit, the ``mirror`` bit, both, mirror without mcast and a mask that ignores
+       them, until full, and two ring captures on them, each required to see a match; arm then
+       stop): CAP_STATUS, CAP_INDEX, CAP_MATCHES, every written entry's bytes and metadata
+       (decision fields ``mcast``, ``mcast_group`` and ``mirror`` among them) against the
+       model, IRQ_RAW bits 6 and 7, IRQ_STATUS and ``o_irq`` with bit 7 masked, cleared
+     - passing (Lab-min, seed 1: 28 captures, 389 entries checked; Edge-switch, seed 1,
+       ``+obs_per_port=4``: 279 entries checked). The key's ``mirror`` bit taken from
+       ``mcast`` in ``ita_obs_cap_match``, applied to a copy, fails it (Lab-min, seed 1: 388
+       errors from the ``mirror`` capture on)
    * - Counter freeze and release, by software and by the capture trigger in both modes
      - ``obs_freeze`` (Lab-min; Edge-switch ``+obs_per_port=8``)
      - every counter at the software freeze and after release exactly; bins while frozen;

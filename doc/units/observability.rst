@@ -618,7 +618,10 @@ check on the unit's files. The unit has no testbench of its own; its tests are t
 with the reference model, written from this chapter (test plan, ``obs_*`` in
 ``dv/tests.list``). With the count of refused copies, ``obs_trace`` passes in Lab-min, seeds 1
 and 2, and in Edge-switch, seed 1, run alone (60 records each, every field equal to the
-model's, verdicts 1 to 6 among them). The latency histogram and the counter engine also run
+model's, verdicts 1 to 6 among them). ``obs_capture`` passes in Lab-min, seed 1, and in
+Edge-switch, seed 1 (``+obs_per_port=4``), with triggers on the ``mcast`` and ``mirror`` key bits
+among its 28 captures (groups named by MAC entries, a MAC entry's mirror action and ingress
+mirroring). The latency histogram and the counter engine also run
 in the statistics counters' unit testbench (``ita_stats_tb``, chapter :doc:`statistics`,
 "Verification status"): bins and their snapshot against its model, with the dequeue responses
 driven directly (``HIST_CFG`` changed only between dequeues; the freeze input toggled under

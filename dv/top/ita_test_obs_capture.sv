@@ -4,13 +4,20 @@
 // Until-full captures with triggers on each field class, each with its mask: destination MAC,
 // source MAC, VID, ethertype, ingress port, an IP address bit, protocol, a bit of each L4 port,
 // presence bit, malformed flag, action with reason, egress port and queue, a queue alone, and
-// an empty mask (every frame). Random traffic with errors, malformed stacks and every kind of destination
-// runs while the entries already written are read and compared. Ring captures with N = 5 frames
-// after a trigger and with N past the buffer (acts as CAP_ENTRIES - 1); arm then stop (done
-// without interrupt). Every capture ends quiet with the state registers, every written entry and
-// the interrupt bits against the model. At the end every counter against the model.
+// an empty mask (every frame). Random traffic with errors, malformed stacks and every kind of
+// destination runs while the entries already written are read and compared. Ring captures with
+// N = 5 frames after a trigger and with N past the buffer (acts as CAP_ENTRIES - 1). Then two
+// groups with MAC entries (one entry with the mirror action) and ingress mirroring of port 1:
+// triggers on the mcast bit, the mirror bit, both, mirror without mcast, and a mask that
+// ignores them, in both modes (each must see a match). Arm then stop (done without interrupt).
+// Every capture ends quiet with the state registers, every written entry and the interrupt bits
+// against the model. At the end every counter against the model.
 class ita_test_obs_capture extends ita_test_obs_base;
-  int unsigned per_port;
+  localparam logic [47:0] GROUP_MAC = 48'h01_00_5E_00_00_10;
+  localparam logic [47:0] GROUP_MAC_MIRRORED = 48'h01_00_5E_00_00_11;
+  localparam int unsigned MIRROR_PORT = 1;
+  int unsigned  per_port;
+  ita_mcast_cfg mcfg;
 
   function new(ita_env env, int unsigned per_port);
     super.new("obs_capture", env);
@@ -70,10 +77,51 @@ class ita_test_obs_capture extends ita_test_obs_base;
                   ));
   endtask
 
+  // Groups 0 and 1 on ports 0, 2 and the last one (none on the mirror port, ingress pruned),
+  // MAC entries naming them in VLAN 1 (group 1's entry with the mirror action), frames from
+  // port 1 mirrored to port 1, queue 1. A mirror copy is then never on a port of another copy
+  // of its packet (port 1 has no member, and a frame of port 1 is not forwarded to port 1), so
+  // the scoreboard can tell the copies apart. The sequences send to the group MACs as to
+  // stations (listed four times each, on port 1 so that ports 0, 2 and 3 pick them).
+  task automatic mcast_mirror_setup();
+    int unsigned ports [$];
+    int unsigned queues[$];
+    mcfg = new(env);
+    mcfg.wait_ready();
+    ports = '{0, 2, env.np - 1};
+    for (int g = 0; g < 2; g++) begin
+      queues.delete();
+      foreach (ports[i]) queues.push_back($urandom_range(env.qpp - 1));
+      mcfg.set_group(g, ports, queues, 1'b1);
+    end
+    mcfg.mac_entry(12'd1, GROUP_MAC, 0, 0, 1'b0);
+    mcfg.mac_entry(12'd1, GROUP_MAC_MIRRORED, 1, 0, 1'b1);
+    mcfg.set_mirror(1'b1, MIRROR_PORT, 1);
+    mcfg.set_mirror_ingress(1 << MIRROR_PORT);
+    for (int k = 0; k < 4; k++) begin
+      foreach (env.seq[p]) begin
+        ita_station s;
+        s = new(12'd1, GROUP_MAC, MIRROR_PORT);
+        env.seq[p].stations.push_back(s);
+        s = new(12'd1, GROUP_MAC_MIRRORED, MIRROR_PORT);
+        env.seq[p].stations.push_back(s);
+      end
+    end
+    mcfg.check_tables("multicast and mirror set-up");
+  endtask
+
+  // A capture that must see at least one match.
+  task automatic capture_matched(string when, logic [511:0] match, logic [511:0] mask, bit ring,
+                                 int unsigned post, int unsigned n);
+    one_capture(when, match, mask, ring, post, n);
+    if (om.cap.n_matches == 0) ita_log::error($sformatf("%s: no frame matched", when));
+  endtask
+
   virtual task body();
     logic        [47:0] sta;
     logic        [47:0] stb;
     int unsigned        n_trig;
+    int unsigned        n_mc;
     env.install_stations(3, 1);
     mixed_traffic(2, 70, 1'b0);
     sta = env.stations[2].mac;
@@ -113,6 +161,20 @@ class ita_test_obs_capture extends ita_test_obs_base;
     one_capture("ring, 300 after (acts as entries - 1)", field(124, 4, 3), ones(124, 4), 1'b1, 300,
                 per_port);
     one_capture("ring, trigger on the first frame", '0, '0, 1'b1, 0, per_port / 4 + 1);
+    // The decision's mcast (462) and mirror (463) bits, with at least 12 frames per port and
+    // capture, so that each of these captures sees a match in the short Edge-switch run.
+    n_mc = (per_port < 12) ? 12 : per_port;
+    mcast_mirror_setup();
+    capture_matched("mcast", field(462, 1, 1), ones(462, 1), 1'b0, 0, n_mc);
+    capture_matched("mirror", field(463, 1, 1), ones(463, 1), 1'b0, 0, n_mc);
+    capture_matched("mcast and mirror", field(462, 2, 3), ones(462, 2), 1'b0, 0, n_mc);
+    capture_matched("mirror, not mcast", field(462, 2, 2), ones(462, 2), 1'b0, 0, n_mc);
+    capture_matched("mcast and mirror set, masked out; ingress port 2", field(462, 2, 3) | field(
+                    124, 4, 2), ones(124, 4), 1'b0, 0, n_mc / 2);
+    capture_matched("ring, 5 after an mcast trigger", field(462, 1, 1), ones(462, 1), 1'b1, 5,
+                    n_mc);
+    capture_matched("ring, 3 after a trigger on mcast and mirror", field(462, 2, 3), ones(462, 2),
+                    1'b1, 3, n_mc);
     // Arm, then stop: done without an interrupt.
     cap_set_key(field(0, 48, 48'h0F_0F_0F_0F_0F_0F), ones(0, 48));
     cap_arm(1'b0, 1'b0, 1'b0, 0);
