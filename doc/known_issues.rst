@@ -550,9 +550,10 @@ Verification gaps
 * ``ita_ctrl_tb``: the table responder serves ``TBL_MAC`` and ``TBL_COUNTER`` and leaves one
   table silent; values the register reference leaves open (``TBL_STATUS`` while busy, read
   data after an error) are not checked; no control-clock reset during an access.
-  ``FREEZE.frozen`` is not predicted (the capture trigger's freeze input is held idle and no
-  phase writes the freeze or release bits; ``obs_freeze`` tests it at the top level); the
-  learn and age status inputs keep the random values set at the start of a run.
+  The capture trigger's freeze input is driven only in the ``counter freeze`` phase (one to
+  three core cycles at a time, or held across a whole ``FREEZE`` release write), never during a
+  table access, a stopped core clock or a core reset. The learn and age status inputs keep the
+  random values set at the start of a run.
 * ``ita_ram_1r1w`` with ``WR_PIPE``: a read of a row at the edge where a masked write to
   another entry of that row lands is assumed to return the old row (from the macro simulation
   model; the same assumption holds without ``WR_PIPE``).
@@ -763,7 +764,9 @@ Observability verification
   verdict 3 is reached by buffer exhaustion (``DROP_ABORT_EXHAUSTED`` and ``DROP_BUFFER_FULL``);
   a partly refused multicast trace that ends by the timeout rather than by a transmit (its
   ``refused`` then counts the refusals seen until the timeout); ``hdr_lost``; a capture trigger
-  on the ``mcast`` and ``mirror`` key bits (``obs_capture`` sets up no group or mirror).
+  on the ``mcast`` key bit of a flood or of a routed group (``obs_capture`` sets up groups named
+  by MAC entries only, and no flooding), and on the ``mirror`` bit of a mirror to the CPU port
+  (its mirror port is a MAC port).
 * The snapshot-busy checks of ``obs_trace`` (``TBL_ERR_BUSY`` of a ``TBL_SNAPSHOT`` read and of
   a snapshot bin of ``TBL_HIST``, SLVERR of a second ``SNAP_CTRL.go``) rely on the snapshot
   lasting longer than the two AXI4-Lite accesses after the go; in Lab-min it does (the checks

@@ -813,12 +813,18 @@ are not compared (the chapter allows them to have passed before the trigger).
    * - Capture triggers on each field class with masks, both modes, read while traffic runs,
        interrupts on trigger and done
      - ``obs_capture`` (Lab-min; Edge-switch ``+obs_per_port=4``)
-     - 21 captures (each field class of the key including both L4 ports and the queue alone,
-       an empty mask, a reserved bit, three ring captures, arm then stop): CAP_STATUS,
-       CAP_INDEX, CAP_MATCHES, every written entry's bytes and metadata, IRQ_RAW bits 6 and 7,
-       IRQ_STATUS and ``o_irq`` with bit 7 masked, cleared
-     - passing (Lab-min, seed 1: 21 captures, 282 entries checked; Edge-switch, seed 1,
-       ``+obs_per_port=4``: 188 entries checked)
+     - 28 captures (each field class of the key including both L4 ports and the queue alone,
+       an empty mask, a reserved bit, three ring captures; then, with two groups named by MAC
+       entries, one entry with the mirror action and ingress mirroring of port 1, the
+       ``mcast`` bit, the ``mirror`` bit, both, mirror without mcast and a mask that ignores
+       them, until full, and two ring captures on them, each required to see a match; arm then
+       stop): CAP_STATUS, CAP_INDEX, CAP_MATCHES, every written entry's bytes and metadata
+       (decision fields ``mcast``, ``mcast_group`` and ``mirror`` among them) against the
+       model, IRQ_RAW bits 6 and 7, IRQ_STATUS and ``o_irq`` with bit 7 masked, cleared
+     - passing (Lab-min, seed 1: 28 captures, 389 entries checked; Edge-switch, seed 1,
+       ``+obs_per_port=4``: 279 entries checked). The key's ``mirror`` bit taken from
+       ``mcast`` in ``ita_obs_cap_match``, applied to a copy, fails it (Lab-min, seed 1: 388
+       errors from the ``mirror`` capture on)
    * - Counter freeze and release, by software and by the capture trigger in both modes
      - ``obs_freeze`` (Lab-min; Edge-switch ``+obs_per_port=8``)
      - every counter at the software freeze and after release exactly; bins while frozen;
@@ -1204,7 +1210,11 @@ Unit testbenches (``dv/ingress``, ``dv/parser``, ``dv/lookup``, ``dv/buffer``, `
 ``dv/observe``) and the common-cell testbenches are listed in ``dv/tests.list`` and described with their units. The
 control unit's testbench (``ita_ctrl_tb``) covers what the top-level AXI4-Lite agent does not:
 a write and a read in flight at once in every issue order, response back-pressure, a stopped
-core clock and a core reset during an access. The top-level test ``sw_driver`` (Lab-min) runs
+core clock, a core reset during an access, and ``FREEZE.frozen`` (phase ``counter freeze``:
+software freeze and release, the capture trigger's freeze input driven by the bench, a release
+and a set together, strobes, random writes and pulses, predicted by the register model; two
+faults of ``ita_obs_regs`` applied to a copy, the freeze input ignored and a release winning
+over a set, each fail it in both configurations on seeds 1 and 2). The top-level test ``sw_driver`` (Lab-min) runs
 the C driver of ``sw/`` unchanged through DPI-C (``dv/top/ita_sw_dpi.c``: each driver call on a
 worker thread whose register accesses are handed one at a time to the AXI4-Lite master): MAC
 inserts, reads by index and by key, deletes, a counter snapshot against the model's and the
