@@ -518,7 +518,8 @@ Verification gaps
   once) would therefore make every later access on the table bus end in its own timeout until
   a core reset; software has no other way to clear the outstanding request.
 * Late answers at the top level come from the next-hop table only (``tbl_timeout``,
-  ``tbl_timeout_owner``, Lab-min, seed 1); that the other owners never see a second request
+  ``tbl_timeout_owner``, Lab-min in ``make test``, seed 1; both also pass in Edge-switch, seed
+  1, run alone with ``dv/top/ita_top_run.sh``); that the other owners never see a second request
   after a timeout rests on the control unit's engine, checked by ``ita_ctrl_tb`` (its table
   responder fails a request while another is unanswered) and by the engine's assertion
   ``a_one_outstanding``.
