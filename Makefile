@@ -49,7 +49,7 @@ COMMON_ELAB_RUNS := $(COMMON_LINT_RUNS)
 
 
 .PHONY: help lint lint-format lint-common lint-top lint-sw test elab elab-common elab-top formal \
-        format perf sim synth pnr coverage mutants clean
+        format perf sim synth pnr gate coverage mutants clean
 
 help:
 	@echo "make lint      Verible format check of every rtl/ and dv/ .sv file; Verilator -Wall and"
@@ -74,6 +74,8 @@ help:
 	@echo "make mutants   the deliberate test bugs of dv/mutants/mutants.tsv, each on a copy"
 	@echo "make pnr       OpenROAD flow to a routed layout of lab_min (CONFIG=...), UNIT=<module>"
 	@echo "               for one unit alone; routed nets, DRC, WC and BC setup and hold slack"
+	@echo "make gate      the lab_min netlist of make synth (CONFIG=...) in Icarus out of reset"
+	@echo "               from X: every control output known"
 	@echo "variables: CONFIG=$(CONFIG) (edge_switch|lab_min), BUILD=$(BUILD)"
 
 # ----------------------------------------------------------------------------------------------
@@ -261,6 +263,13 @@ PNR_CONFIG := $(if $(filter command line environment,$(origin CONFIG)),$(CONFIG)
 pnr: | $(BUILD)
 	@FLOW_HOME=$(FLOW_HOME) bash syn/run_pnr.sh $(PNR_CONFIG) \
 	  $(BUILD)/pnr/$(PNR_CONFIG)$(if $(UNIT),_$(UNIT)) $(UNIT)
+
+# gate: the netlist of `make synth` of the smallest configuration (lab_min unless CONFIG is
+# given; run make synth first) in Icarus out of reset from X, every control output checked
+# known (dv/gate/run_gate.sh). Not part of CI.
+gate: | $(BUILD)
+	@FLOW_HOME=$(FLOW_HOME) bash dv/gate/run_gate.sh $(PNR_CONFIG) \
+	  $(BUILD)/synth/$(PNR_CONFIG) $(BUILD)/gate/$(PNR_CONFIG)
 
 clean:
 	rm -rf $(BUILD)

@@ -924,6 +924,11 @@ Make targets
 * ``make pnr`` (``syn/run_pnr.sh``): the OpenROAD flow on Lab-min or one unit of it, checked
   for routed nets, the router's DRC count and setup and hold slack at both corners
   (integration chapter, "Sign-off: place and route").
+* ``make gate`` (``dv/gate/run_gate.sh``, ``dv/gate/ita_gate_reset_tb.sv``): the Lab-min
+  netlist of ``make synth`` in Icarus, every register and memory starting from X, out of reset
+  after the chapter's reset length and a few hundred idle core cycles; fails on any X or Z on a
+  control output, on a netlist cell without a model, or when the netlist is missing
+  (integration chapter, "Sign-off: gate level").
 * ``make sim`` (``dv/sim/run_sim.sh``): builds Edge-switch (Lab-min with ``CONFIG=lab_min``)
   and runs ``sim``: frames in and out per port, drops by reason, throughput, latency minimum,
   mean and maximum; with ``PCAP=`` or ``SCENARIO=`` also the egress pcaps, ``decisions.jsonl``

@@ -2,7 +2,8 @@
 // Write port (i_wr_clk): with i_wr_en, the bits of i_wr_data whose i_wr_mask bit is set are
 // stored at i_wr_addr. Read port (i_rd_clk): with i_rd_en, o_rdata takes the word at i_rd_addr
 // as it was before the edge (a write at the same edge of the same clock is not seen); after an
-// edge without a read o_rdata takes a random value.
+// edge without a read o_rdata takes a random value, after one with an unknown i_rd_en an
+// unknown value.
 // Latency: one read-clock cycle from a read to o_rdata. No handshake, no reset.
 module ita_regfile_model #(
     parameter  int unsigned DEPTH  = 128,
@@ -33,20 +34,34 @@ module ita_regfile_model #(
     end
   end
 
+  // An unknown enable (four-state simulation only, as at gate level out of reset from X) gives
+  // unknown read data.
   always_ff @(posedge i_rd_clk) begin
-    if (i_rd_en) begin
+    if ($isunknown(i_rd_en)) begin
+      o_rdata <= 'x;
+    end else if (i_rd_en) begin
       o_rdata <= mem_r[i_rd_addr];
     end else begin
       o_rdata <= scramble();
     end
   end
 
-  a_wr_addr_in_range :
-  assert property (@(posedge i_wr_clk) i_wr_en |-> (32'(i_wr_addr) < DEPTH))
-  else $error("%m: macro write at address %0d beyond %0d", i_wr_addr, DEPTH);
+  // Immediate assertions at the clock edges, so that the gate-level run in Icarus (which does
+  // not parse concurrent assertions) checks them too.
+  always @(posedge i_wr_clk) begin
+    if (i_wr_en) begin
+      a_wr_addr_in_range :
+      assert (32'(i_wr_addr) < DEPTH)
+      else $error("%m: macro write at address %0d beyond %0d", i_wr_addr, DEPTH);
+    end
+  end
 
-  a_rd_addr_in_range :
-  assert property (@(posedge i_rd_clk) i_rd_en |-> (32'(i_rd_addr) < DEPTH))
-  else $error("%m: macro read at address %0d beyond %0d", i_rd_addr, DEPTH);
+  always @(posedge i_rd_clk) begin
+    if (i_rd_en) begin
+      a_rd_addr_in_range :
+      assert (32'(i_rd_addr) < DEPTH)
+      else $error("%m: macro read at address %0d beyond %0d", i_rd_addr, DEPTH);
+    end
+  end
 
 endmodule
