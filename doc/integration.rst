@@ -57,6 +57,54 @@ GCC for the software check, and Python 3 with ``venv``; ``.ci/run`` installs sca
 the PeakRDL packages named in ``sw/Makefile`` into ``.venv``. ``make synth`` and ``make pnr``
 also need the OpenROAD flow with its ASAP7 platform (``FLOW_HOME``, default ``/opt/orfs/flow``).
 
+Sign-off: synthesis
+-------------------
+
+``make synth CONFIG=<edge_switch|lab_min>`` (``syn/run_synth.sh``, ``syn/sta_synth.tcl``) runs
+the OpenROAD flow's synthesis for ASAP7 on the whole ``ita_switch_top`` (hierarchical, with the
+settings of ``syn/config.mk``) and times its netlist with OpenROAD's timer at the slow corner
+(``WC``) against ``syn/ita_switch_top.sdc``, before placement: ideal clocks, no wire
+parasitics, high-fanout nets buffered first, paths from the reset synchronizers not timed.
+It prints the worst and total negative slack of every clock, the cells and area in total and
+per unit, and the failing endpoints per unit; ``timing.rpt`` in its build directory holds the
+worst paths. ``UNIT=<module>`` times one unit alone (figures in the unit chapters). Results
+of the whole block in this release (run time on the shared, loaded machine, ``NUM_CORES=2``):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 12 12 14 10 26 12
+
+   * - ``make synth``
+     - Cells
+     - Area
+     - Worst slack
+     - Failing endpoints
+     - Worst path
+     - Run time
+   * - ``CONFIG=lab_min``
+     - 621,432
+     - 144,773.4 µm²
+     - +103.0 ps (core clock); port clocks +800.5 ps, CPU clock +801.4 ps, control clock
+       +1,343.0 ps
+     - 0
+     - parser: a slot register of stage 0 through the unregistered stage 1 into a slot
+       register of stage 2 (``u_parser/g_stage[0].u_stage/o_slot[813]`` to
+       ``u_parser/g_stage[2].u_stage/o_slot[584]``)
+     - 27 min (synthesis 24, timing 3)
+   * - ``CONFIG=edge_switch``
+     - not run to the end in this release (stopped in synthesis after 13 minutes, to leave the
+       machine to the Lab-min run that followed the ``tlast`` change of "Sign-off: gate level")
+     -
+     -
+     -
+     -
+     -
+
+Units of Lab-min by cells (same run): observability unit 120,777, parser 93,692, egress
+dispatcher 78,935, prefix-match engine 78,845 (the largest area, 38,645.5 µm²), ingress
+aggregator 60,493, exact-match engine 53,821, queue manager 46,074, buffer manager 41,890,
+action resolver 20,339, control unit 16,552, multicast replicator 7,118.
+
 Sign-off: place and route
 -------------------------
 
@@ -73,7 +121,7 @@ DRC count (its metrics) is zero, every signal net with two or more pins has a wi
 worst setup and hold slack at ``WC`` and at ``BC`` (the final database with its extracted
 parasitics, propagated clocks) is not negative. A missing report fails the run.
 
-Lab-min is past 40,000 cells (the units timed alone below add up to well over that), so it is
+Lab-min is past 40,000 cells (621,432 after synthesis, "Sign-off: synthesis" above), so it is
 placed unit by unit, smallest first, one layout at a time (``NUM_CORES=2``). Results of
 ``make pnr UNIT=<unit>`` (Lab-min; cells after placement, without fill and tap cells; run time
 of the whole flow on the shared, loaded machine):
@@ -115,6 +163,48 @@ on 8 cores; most of the arbiter's 49 minutes went to reading the Liberty files (
 each, both corners, at every step of the flow).
 
 Units not placed in this release are listed in :doc:`known_issues`.
+
+Sign-off: gate level
+--------------------
+
+``make gate`` (``dv/gate/run_gate.sh``, ``dv/gate/ita_gate_reset_tb.sv``; Lab-min unless
+``CONFIG=`` is given) takes the netlist that ``make synth`` left in its build directory (the
+flow's ``1_2_yosys.v``; run ``make synth CONFIG=lab_min`` first, a missing netlist fails) and
+compiles it in Icarus with the ASAP7 platform's standard-cell Verilog models (the ``*RVT*.v``
+files and ``empty.v`` of ``$FLOW_HOME/platforms/asap7/verilog/stdcell``, read in place; their
+clock-gate model replaces the project's) and the project's macro models
+(``dv/common_cells/macro_models.f``). A cell without a model stops the compilation and fails
+the check. Every register and memory starts at X, as Icarus starts them; a macro read with an
+unknown enable gives unknown data. The testbench runs every clock at its stated frequency,
+holds every reset input low for four control-clock cycles (the reset length of "Clocks and
+resets"), releases them together and runs 400 core cycles with every input idle (no frame, no
+register access, every sink ready, no pause). From the release on, every control output must
+be 0 or 1 at every core-clock fall: ``o_rx_tready``, ``o_tx_tvalid``, ``o_tx_tlast``, the CPU
+streams' ``tready``, ``tvalid`` and ``tlast``, the AXI4-Lite ``awready``, ``wready``,
+``bvalid``, ``bresp``, ``arready``, ``rvalid``, ``rresp``, and ``o_irq`` (the block has no
+pause output; ``i_tx_pause`` is an input). The data outputs (``tdata``, ``tkeep``, ``rdata``)
+are not checked; their unknown bits at the end are printed.
+
+Results (Lab-min):
+
+* Before the ``tlast`` change of the egress dispatcher chapter ("Width conversion and
+  crossing"), on that run's netlist (621,442 cells, the same slacks): FAIL. ``o_tx_tlast[3:0]``
+  and ``o_cpu_tx_tlast`` stayed X in all 400 core cycles with ``tvalid`` low (``tlast`` came
+  from the egress FIFO's read data, which is not reset); every other control output was known
+  from the first core-clock fall after the release.
+* After it, on the netlist of the table in "Sign-off: synthesis": PASS, every control output
+  known in all 400 core cycles; at the end ``o_rx_tready`` all ones, every ``tvalid`` and
+  ``tlast`` 0, ``o_cpu_rx_tready`` 1, ``o_irq`` 0. Unknown at the end (not checked): every bit
+  of ``o_tx_tdata`` and ``o_cpu_tx_tdata``, 28 of the 32 ``o_tx_tkeep`` bits, 7 of the 8
+  ``o_cpu_tx_tkeep`` bits and the 32 bits of ``o_axil_rdata``.
+* Every cell of the netlist has a model: 74 standard-cell types (the only register type is
+  ``DFFHQx4``; no clock gate) and 10 macro types. Icarus prints three "sorry: ifnone with an
+  edge-sensitive path" lines for the timing paths of a set-reset register model the netlist
+  does not use (timing is not simulated). Compilation about 3 minutes and 6 GB of memory,
+  simulation about 3 minutes.
+
+Not done: the synthesized netlist in a top-level test (the requirement's "passes one top-level
+test"); see :doc:`known_issues`.
 
 Simulation runs
 ---------------

@@ -44,18 +44,37 @@ Missed targets and failing tests
   runs did not fit this release's time on the shared machine (the scheduler's alone took 56
   minutes). Units not timed alone in this release either: the ingress aggregator, the action
   resolver and the statistics counters. The
-  whole configurations were not synthesized and timed again in this release: the last whole
-  figures (-231 ps Lab-min, -6,087 ps Edge-switch, ``make synth``) were of the previous buffer
-  and queue core and no longer describe the design.
+  whole configurations, timed again at the end of this release (integration chapter, "Sign-off:
+  synthesis"): Lab-min meets 625 MHz before placement with the units above and all the others
+  in place, worst slack +103.0 ps (parser, a slot register of stage 0 through the unregistered
+  stage 1 into stage 2), no failing endpoint, 621,432 cells (``make synth CONFIG=lab_min``);
+  Edge-switch, the main configuration, was not synthesized and timed as a whole in this
+  release (a run was stopped in synthesis after 13 minutes to leave the machine to the Lab-min
+  run), so the requirement's "the main configuration is synthesized and timed" is not met; its
+  last whole figure (-6,087 ps, ``make synth``) was of the previous buffer and queue core and
+  no longer describes the design.
 * ``make pnr`` (Lab-min, unit by unit): no unit of the top level has a checked layout in this
   release. ``ita_replicator``, the smallest, was started first and had not finished detailed
   routing (setup +709.1 ps and hold +3.9 ps, the worst of both corners, after global routing).
   Not run: ``ita_action_resolver``, ``ita_buffer_manager``, ``ita_queue_manager``, ``ita_lpm``,
   ``ita_parser``, ``ita_ingress_aggregator``, ``ita_exact_match``, ``ita_egress_dispatcher``,
   ``ita_ctrl`` and ``ita_observe`` (integration chapter, "Sign-off: place and route"; about
-  30,000 cells route in an hour, one layout at a time). Not done: the gate-level part of the
-  sign-off (the synthesized Lab-min netlist in one top-level test, and out of reset from X in
-  Icarus with every control output known).
+  30,000 cells route in an hour, one layout at a time).
+* Gate level (``make gate``, integration chapter, "Sign-off: gate level"): passes on the
+  Lab-min netlist (every control output known for 400 core cycles after a four-control-cycle
+  reset from X), after ``tlast`` was made low while the egress FIFO offers no entry; before
+  that change ``o_tx_tlast`` and ``o_cpu_tx_tlast`` stayed X out of reset. The change was
+  checked by ``random_unicast`` (seeds 1 and 2), ``sim_scenario``, ``multicast``,
+  ``sched_top`` and ``edit`` (seed 1) in Lab-min only, not by the whole suite nor in
+  Edge-switch. The check holds the inputs idle: no frame and no register access runs at gate
+  level. Not done: the synthesized Lab-min netlist in one top-level test (the requirement's
+  "passes one top-level test"). The top-level testbench binds its probes into the units'
+  modules (parser, exact match, resolver, queue manager, replicator, observability unit,
+  egress dispatcher), which the netlist keeps only under other names
+  (``ita_parser$ita_switch_top.u_parser``) with their ports flattened to bit vectors, and its
+  scoreboard binds every parsed packet to its frame through the parser probe; a netlist build
+  needs a testbench variant without those binds, and a Verilator build of about 620,000 cells
+  was not tried in this release.
 * CI time: the aim of ten minutes on eight cores is missed, after two attempts. First: one
   jobserver for the builds and the runs (a top-level build compiles its C++ in eight groups on
   the free slots, and gets half of the slots until both top-level testbenches are built), model
@@ -213,8 +232,9 @@ Packet editor
   the top level in both configurations was.
 * Timing: the editor's modules, the egress reader, the next-hop table and the editor's control
   registers were timed alone and meet 625 MHz before placement (figures in the packet editor
-  chapter, "Timing"); the whole egress dispatcher and the whole configurations were not
-  synthesized with the editor, and nothing was placed.
+  chapter, "Timing"); the whole egress dispatcher was not timed alone, Lab-min as a whole,
+  editor included, meets 625 MHz before placement (integration chapter, "Sign-off:
+  synthesis"), Edge-switch was not synthesized as a whole, and nothing was placed.
 
 Routing (prefix-match engine, next-hop table, routed forwarding)
 ----------------------------------------------------------------

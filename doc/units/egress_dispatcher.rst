@@ -41,7 +41,10 @@ Function
   only), start threshold, frame-last flag, byte count minus one, the core word.
   ``ita_egress_port_tx`` sends an entry as ``CW / 64`` beats from byte 0 up: all eight bytes on
   every beat but the entry's last, ``tkeep`` contiguous from byte 0 on the last, ``tlast`` on
-  the frame's last beat. ``tvalid`` stays high with its beat until ``tready``.
+  the frame's last beat. ``tvalid`` stays high with its beat until ``tready``. ``tlast`` is
+  low while the FIFO offers no entry, so that it is known out of reset (the FIFO's read data is
+  not reset; the gate-level check of the integration chapter, "Sign-off: gate level", found it
+  unknown).
 * CPU trap stream: before each frame, one beat with the ``ita_trap_hdr_t`` of
   :doc:`../architecture` ("Drop and trap reasons, CPU metadata"): enqueue ``timestamp``,
   ``frame_len`` (bytes after the header), ``trace``, ``mirror``, ``trap_reason``, ``src_port``;

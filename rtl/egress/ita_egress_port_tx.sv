@@ -118,7 +118,7 @@ module ita_egress_port_tx #(
   assign o_ready     = take && entry_end;
   assign o_tdata     = beat_data;
   assign o_tkeep     = beat_keep;
-  assign o_tlast     = beat_tlast;
+  assign o_tlast     = beat_tlast && i_valid;  // known out of reset: the entry is not reset
 
   // ------------------------------------------------------------------------------------------
   // Beat position and frame state
