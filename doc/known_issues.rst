@@ -64,9 +64,10 @@ Missed targets and failing tests
   Lab-min netlist (every control output known for 400 core cycles after a four-control-cycle
   reset from X), after ``tlast`` was made low while the egress FIFO offers no entry; before
   that change ``o_tx_tlast`` and ``o_cpu_tx_tlast`` stayed X out of reset. The change was
-  checked by ``random_unicast`` (seeds 1 and 2), ``sim_scenario``, ``multicast``,
-  ``sched_top`` and ``edit`` (seed 1) in Lab-min only, not by the whole suite nor in
-  Edge-switch. The check holds the inputs idle: no frame and no register access runs at gate
+  checked by ``random_unicast`` (seeds 1 and 2, both configurations), ``line_rate``
+  (Edge-switch), ``sim_scenario``, ``multicast``, ``sched_top``, ``edit``, ``obs_trace``,
+  ``rx_error``, ``exhaustion`` and ``sw_driver`` (Lab-min), seed 1 unless named, not by the
+  whole suite. The check holds the inputs idle: no frame and no register access runs at gate
   level. Not done: the synthesized Lab-min netlist in one top-level test (the requirement's
   "passes one top-level test"). The top-level testbench binds its probes into the units'
   modules (parser, exact match, resolver, queue manager, replicator, observability unit,
