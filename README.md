@@ -62,7 +62,7 @@ The integration chapter ("Simulation runs") has the details.
 `make perf` runs the performance tests, `make synth` synthesizes and
 times a configuration (`CONFIG=edge_switch` or `lab_min`) or one unit alone (`UNIT=<module>`),
 `make pnr` places and routes Lab-min or one unit of it (`UNIT=<module>`) and checks the
-layout, `make coverage` runs the suite with line and branch coverage. `make help` lists every target.
+layout, `make gate` runs the Lab-min netlist of `make synth` in Icarus out of reset from X, `make coverage` runs the suite with line and branch coverage. `make help` lists every target.
 
 ## Configurations
 
@@ -213,17 +213,20 @@ the unit-testbench figures marked so were measured before the units were merged)
 | Multicast replicator and action resolver timed alone at 625 MHz (ASAP7, slow corner, before placement) | worst slack +740.1 / +409.0 ps in Edge-switch, +765.7 / +420.5 ps in Lab-min (action resolver with its trace taps) | 0 ps | yes | `make synth UNIT=ita_replicator`, `UNIT=ita_action_resolver` |
 | Packet editor and observability unit timed alone at 625 MHz (ASAP7, slow corner, before placement) | editor with its edit trace tap +420.2 ps (Edge-switch) / +315.5 ps (Lab-min); observability unit with the tracer's count of refused copies +258.3 ps in both configurations | 0 ps | yes | `make synth UNIT=ita_editor`, `UNIT=ita_observe` |
 | Ingress aggregator and statistics counters timed alone at 625 MHz (ASAP7, slow corner, before placement) | worst slack +108.8 / +822.5 ps in Edge-switch, +98.8 / +826.1 ps in Lab-min | 0 ps | yes | `make synth UNIT=ita_ingress_aggregator`, `UNIT=ita_stats_counters` |
+| Whole configurations at 625 MHz (ASAP7, slow corner, before placement) | Lab-min: worst slack +103.0 ps, no failing endpoint, 621,432 cells; Edge-switch not synthesized as a whole in this release | 0 ps | Lab-min yes; Edge-switch **not measured** | `make synth CONFIG=lab_min` |
 | Counters, histogram bins and watermarks equal to the model after a random run, through the C driver / trace records of traced frames of every kind equal to the model's (Edge-switch, seed 1) | 0 mismatches (550 counters, 576 bins, 82 watermarks) / 0 mismatches (60 records, every field) | 0 / 0 | yes | `obs_counters` (`+obs_per_port=16`), `obs_trace`, run alone; both figures are in `make perf`, not run as a whole |
 
-The whole configurations were not synthesized again in this release (`make synth`); the units
-above were timed alone. `make pnr` places and routes Lab-min unit by unit (the results, and the
-units not yet placed, are in the integration chapter, "Sign-off: place and route").
+Edge-switch was not synthesized as a whole in this release (its last whole figure, -6,087 ps,
+was of the previous buffer and queue core); Lab-min was, and the units above were timed alone
+(integration chapter, "Sign-off: synthesis"). `make pnr` places and routes Lab-min unit by unit
+(the results, and the units not yet placed, are in the integration chapter, "Sign-off: place and route").
 
 ## Not built yet
 
 A checked layout of any unit (`make pnr` runs the flow; no unit has finished it yet) and the
-gate-level part of the sign-off (the synthesized Lab-min netlist in one top-level test and out of reset from X in
-Icarus).
+synthesized Lab-min netlist in one top-level test (`make gate` runs it out of reset from X in
+Icarus: every control output known after reset, PASS; integration chapter, "Sign-off: gate
+level").
 
 ## Known issues
 
