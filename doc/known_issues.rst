@@ -260,7 +260,8 @@ Packet editor
   TTL 0 or 1 are trapped by the action resolver).
 * ``idle_latency_routed`` (top level, Edge-switch, ``known-fail``; ``make perf``): a routed
   frame with a MAC rewrite, TTL decrement and checksum update, last ingress word to first
-  egress word on an idle switch, measures 65.7 core cycles (seed 1), the limit is 40. The
+  egress word on an idle switch, measures 66.4 core cycles (seed 1, in the clean-clone ``.ci/run``
+  of this release; 65.7 on earlier builds), the limit is 40. The
   action resolver's routed path takes 20 cycles more than the bridged one (27 against 7: the
   route lookup and the next-hop read), the editor the same three cycles as for a bridged frame.
   ``line_rate_edited`` (every frame routed and edited, same length) passes:
@@ -712,7 +713,7 @@ Packet editor verification
   from the IP header onto a copy without an IP header gets TTL 0; no test produces such a copy
   (only a multicast copy could be one).
 * ``idle_latency_routed`` (top level, Edge-switch, ``known-fail``; ``make perf``): a routed
-  60-byte frame (MAC rewrite, TTL and checksum edit) measures 64.8 to 65.7 core cycles from its
+  60-byte frame (MAC rewrite, TTL and checksum edit) measures 64.8 to 66.4 core cycles from its
   last ingress beat to its first egress beat (seed 1), the limit is 40. Split at the parser's
   probe: ingress 8.1 to 8.7, parse 7.0, parse result to first egress beat 49.7 to 50.5, against
   31.2 to 32.3 for the bridged full stacks of the same run (editor in the path for both): the

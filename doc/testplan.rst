@@ -737,8 +737,8 @@ decrement removed from the RTL in a copy (``ita_edit_inplace``, the swap's ``ttl
 passes in Lab-min with edited frames, seeds 1 and 2 (seed 2: 720 frames, 245 forwarded by a
 route, each edited); ``sw_driver`` passes in Lab-min, seed 1. ``line_rate_edited`` passes in
 Edge-switch: 20,000 routed and edited 60-byte frames in 42,300 core cycles,
-``line_rate_64b_edited_drops`` 0 (target 0). ``idle_latency_routed`` measures 65.7 core cycles
-(target 40, known issue). After the routing set-up of ``routing`` and ``edit`` moved into one
+``line_rate_64b_edited_drops`` 0 (target 0). ``idle_latency_routed`` measures 66.4 core cycles
+(target 40, known issue; 65.7 on earlier builds). After the routing set-up of ``routing`` and ``edit`` moved into one
 base class (``ita_test_l3_base``): ``routing`` passes in Lab-min and Edge-switch (seeds 1 and
 2 each), ``edit`` in Lab-min (seeds 1 and 2). Not run: ``edit`` in Edge-switch,
 the whole ``make test`` and ``make perf``.

@@ -198,7 +198,7 @@ the unit-testbench figures marked so were measured before the units were merged)
 | Packets accepted per core cycle from a backlog, parser / exact match | 1.000 / 1.000 | 1 | yes | `make test` (`burst_accept`, also in `make perf`) |
 | Full-stack parse latency | 8 core cycles | at most 10 | yes | `make test` (`idle_latency`, also in `make perf`) |
 | Idle switch, last ingress word to first egress word | 45.6 core cycles (with the packet editor) | at most 40 | **no** | `make test` (`idle_latency`, also in `make perf`) |
-| Idle switch, routed and edited frame | 65.7 core cycles | at most 40 | **no** | `make test` (`idle_latency_routed`, also in `make perf`) |
+| Idle switch, routed and edited frame | 66.4 core cycles (seed 1; 64.8 to 65.7 on earlier builds) | at most 40 | **no** | `make test` (`idle_latency_routed`, also in `make perf`) |
 | Line rate, 64-byte routed frames with MAC rewrite, TTL and checksum | 0 drops of 20,000 | 0 | yes | `make test` (`line_rate_edited`, also in `make perf`) |
 | 7-to-1 incast of 1500-byte frames: congested port idle while its queues hold data / other ports' drops | 0 cycles / 0 packets | 0 / 0 | yes | `incast_7to1` at 200 frames per port, as `make perf` runs it (`make test` sends 100) |
 | DWRR byte shares against the weights, 20,000 mixed-size packets / shaper rates | 0.607 % / 0.106 % largest error (seed 1, merged design) | 2 % / 1 % | yes | `ita_sched_tb` built with `PERF=1` and run as `make perf` runs it |
