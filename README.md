@@ -202,6 +202,7 @@ the unit-testbench figures marked so were measured before the units were merged)
 | Line rate, 64-byte routed frames with MAC rewrite, TTL and checksum | 0 drops of 20,000 | 0 | yes | `make test` (`line_rate_edited`, also in `make perf`) |
 | 7-to-1 incast of 1500-byte frames: congested port idle while its queues hold data / other ports' drops | 0 cycles / 0 packets | 0 / 0 | yes | `incast_7to1` at 200 frames per port, as `make perf` runs it (`make test` sends 100) |
 | DWRR byte shares against the weights, 20,000 mixed-size packets / shaper rates | 0.607 % / 0.106 % largest error (seed 1, merged design) | 2 % / 1 % | yes | `ita_sched_tb` built with `PERF=1` and run as `make perf` runs it |
+| DWRR byte shares at the top level: one port's queues in mixed groups and weights, 20,821 DWRR frames of mixed sizes / shaper rate | 0.130 % / 0.054 % largest error (seed 1) | 2 % / 1 % | yes | `sched_top_perf` (top-level test, Edge-switch, run alone with `dv/top/ita_top_run.sh` as `make perf` runs it) |
 | Prefix match: lookups per cycle / IPv4 / IPv6 prefixes at the first failed insert, realistic mix | 1.000 / 4,844 to 4,901 / 1,464 to 1,601 | 1 / 4,096 / 1,024 | yes | `ita_lpm_tb` built with `PERF=1` as `make perf` builds it, seeds 1 to 4 |
 | MAC table fill at the first failed insert, random / sequential keys | 97.2 % / 99.7 % (lowest of seeds 1 and 7) | at least 97 % / 95 % | yes | `make test TESTS=ita_em_fill` (`ita_em_fill_tb`, `ita_em_fill_tb.seq`, also in `make perf`) |
 | Hardware learning from new sources at line rate | 74.4 million stations per second, every lost learn counted (seed 1) | 50 | yes | `make test` (`learn_rate`, also in `make perf`) |
