@@ -176,6 +176,14 @@ Missed targets and failing tests
   were not measured. The largest share left is the Edge-switch observability tests (2,100 s of the
   5,400 s of runs), whose table reads through the control unit take their cycles.
 
+  Measured at the end of the third attempt: ``.ci/run`` of a clean clone of this release, eight
+  jobs, with an empty compiler cache (``/var/tmp/ita_ccache`` removed first) on a machine
+  running nothing else, passed in 1,151 s (setup 14 s, test 1,137 s: 255 passed, 0 failed, 2
+  known fails; lint 119 s, elab 112 s and formal 6 s beside it): 91 builds 2,393 s (2,712 s of
+  CPU, the longest ``ita_sched_tb`` 267 s), 257 runs 5,316 s (5,287 s of CPU, the longest
+  ``obs_hist`` in Edge-switch 711 s), longest chain 855 s (the Edge-switch build 144 s, then
+  ``obs_hist``). The aim of 600 s is missed by 551 s; the best time is this 1,151 s.
+
 Simulation runs (make sim)
 --------------------------
 

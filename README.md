@@ -233,6 +233,9 @@ level").
 
 Every failing test, missed target and weakness found is listed with its reason in
 `doc/known_issues.rst`.
+The largest: the idle-switch latency (45.6 core cycles against 40), the CI time (`.ci/run`
+on a clean clone with eight cores: 1,151 s against the aim of 600 s), no checked layout
+(`make pnr`) and no whole synthesis of Edge-switch in this release.
 
 ## Repository
 
