@@ -93,15 +93,21 @@ of the whole block in this release (run time on the shared, loaded machine, ``NU
        ``u_parser/g_stage[2].u_stage/o_slot[584]``)
      - 27 min (synthesis 24, timing 3)
    * - ``CONFIG=edge_switch``
-     - not run to the end in this release (stopped in synthesis after 13 minutes, to leave the
-       machine to the Lab-min run that followed the ``tlast`` change of "Sign-off: gate level")
-     -
-     -
-     -
-     -
-     -
+     - 1,404,367
+     - 1,089,210.8 µm²
+     - +98.9 ps (core clock); no negative slack in any clock (worst and total negative slack 0
+       in the core, port, CPU and control clocks)
+     - 0
+     - parser: a slot register of stage 2 into a slot register of stage 4
+       (``u_parser.g_stage[2].u_stage/o_slot[812]`` to ``u_parser.g_stage[4].u_stage/o_slot[390]``)
+     - about 54 min (synthesis 46), on the final RTL of this release
 
-Units of Lab-min by cells (same run): observability unit 120,777, parser 93,692, egress
+Units of Edge-switch by cells: buffer manager 235,247 (the largest area, 412,045.6 µm²),
+egress dispatcher 221,819, observability unit 190,092, queue manager 184,226, ingress
+aggregator 172,290, parser 140,008, prefix-match engine 104,933, exact-match engine 95,044,
+action resolver 30,197, control unit 19,461, multicast replicator 8,152.
+
+Units of Lab-min by cells (its run in the table): observability unit 120,777, parser 93,692, egress
 dispatcher 78,935, prefix-match engine 78,845 (the largest area, 38,645.5 µm²), ingress
 aggregator 60,493, exact-match engine 53,821, queue manager 46,074, buffer manager 41,890,
 action resolver 20,339, control unit 16,552, multicast replicator 7,118.

@@ -60,11 +60,10 @@ Missed targets and failing tests
   synthesis"): Lab-min meets 625 MHz before placement with the units above and all the others
   in place, worst slack +103.0 ps (parser, a slot register of stage 0 through the unregistered
   stage 1 into stage 2), no failing endpoint, 621,432 cells (``make synth CONFIG=lab_min``);
-  Edge-switch, the main configuration, was not synthesized and timed as a whole in this
-  release (a run was stopped in synthesis after 13 minutes to leave the machine to the Lab-min
-  run), so the requirement's "the main configuration is synthesized and timed" is not met; its
-  last whole figure (-6,087 ps, ``make synth``) was of the previous buffer and queue core and
-  no longer describes the design.
+  Edge-switch, the main configuration, also meets it before placement: worst slack +98.9 ps
+  (parser, a slot register of stage 2 into stage 4), no negative slack in any clock,
+  1,404,367 cells, 1,089,210.8 um2 (``make synth CONFIG=edge_switch``, on the final RTL of this
+  release, after its ``.ci/run``).
 * ``make pnr`` (Lab-min, unit by unit): no unit of the top level has a checked layout in this
   release. ``ita_replicator``, the smallest, was started first and had not finished detailed
   routing (setup +709.1 ps and hold +3.9 ps, the worst of both corners, after global routing).
@@ -292,9 +291,9 @@ Packet editor
   the top level in both configurations was.
 * Timing: the editor's modules, the egress reader, the next-hop table and the editor's control
   registers were timed alone and meet 625 MHz before placement (figures in the packet editor
-  chapter, "Timing"); the whole egress dispatcher was not timed alone, Lab-min as a whole,
-  editor included, meets 625 MHz before placement (integration chapter, "Sign-off:
-  synthesis"), Edge-switch was not synthesized as a whole, and nothing was placed.
+  chapter, "Timing"); the whole egress dispatcher, timed alone, meets it too (625 MHz item
+  above); both configurations as a whole, editor included, meet 625 MHz before placement
+  (integration chapter, "Sign-off: synthesis"); nothing was placed.
 
 Routing (prefix-match engine, next-hop table, routed forwarding)
 ----------------------------------------------------------------
