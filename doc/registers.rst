@@ -97,6 +97,28 @@ Address     Register                    Type   Contents
 ``p`` runs from 0 to ``NP`` (the number of MAC ports); block ``NP`` is the CPU port. Edge-switch
 maps ``p`` = 0..8 (0x0400-0x048F), Lab-min ``p`` = 0..4 (0x0400-0x044F).
 
+Address ranges of the register blocks added after the first release, each specified in its own
+section once its registers exist (until then every address of a range is unmapped, SLVERR):
+
+==============  ================================================================
+Range           Block
+==============  ================================================================
+0x0A40 - 0x0A7F Packet editor, global settings (MPLS TTL model)
+0x0E00 - 0x0EFF 802.1Q bridging: VLAN table controls, ingress filtering
+0x0F00 - 0x0F7F Header parser: parse-depth and malformed-frame policy
+0x1000 - 0x10FF Flow hash, ECMP groups and link aggregation
+0x1100 - 0x11FF Ternary ACL: controls and L4 port range checkers
+0x1200 - 0x12FF Table access, fast path: row reads and an auto-incrementing index
+0x8000 - 0xFFFF Read-only window onto the snapshot memories
+==============  ================================================================
+
+Table codes of ``TBL_CMD`` added with them (``ita_table_e``): 20 ``TBL_VLAN``, 21
+``TBL_ACL_RULE``, 22 ``TBL_ACL_COUNTER``, 23 ``TBL_ECMP_GROUP``, 24 ``TBL_ECMP_BUCKET``, 25
+``TBL_LAG_GROUP``, 26 ``TBL_LAG_BUCKET``; 27 to 31 are undefined. Drop reasons added
+(``ita_drop_reason_e``): 21 ``DROP_VLAN_FILTER``, 22 ``DROP_ACL_DENY``, 23
+``DROP_IPV4_CHECKSUM``, 24 ``DROP_PARSE_DEPTH``, 25 ``DROP_COPY_ADMISSION``; trap reasons
+(``ita_trap_reason_e``): 12 ``TRAP_PARSE_DEPTH``, 13 ``TRAP_ACL``.
+
 Identification and configuration (0x0000 - 0x00FF)
 --------------------------------------------------
 

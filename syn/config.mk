@@ -56,3 +56,6 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY    = 0.55
 export MACRO_PLACE_HALO = 2 2
+
+# The project's power grid: the platform's, with M5 stripes over every macro (syn/pdn.tcl).
+export PDN_TCL = $(ITA_ROOT)/syn/pdn.tcl

@@ -317,7 +317,12 @@ package ita_pkg;
     DROP_MCAST_EMPTY      = 5'd17,  // multicast group with no member left
     DROP_TRAP_OVERFLOW    = 5'd18,  // CPU trap queue over its threshold
     DROP_NEXTHOP          = 5'd19,  // routed to a next hop whose action is drop
-    DROP_QUEUE_FLUSH      = 5'd20   // released by a queue's stop-and-flush command
+    DROP_QUEUE_FLUSH      = 5'd20,  // released by a queue's stop-and-flush command
+    DROP_VLAN_FILTER      = 5'd21,  // ingress port not a member of the frame's VLAN
+    DROP_ACL_DENY         = 5'd22,  // matched an ACL rule whose action is deny
+    DROP_IPV4_CHECKSUM    = 5'd23,  // routed IPv4 frame with a bad header checksum
+    DROP_PARSE_DEPTH      = 5'd24,  // routed frame past the parse depth, policy drop
+    DROP_COPY_ADMISSION   = 5'd25   // copy descriptors of the queue or port over threshold
   } ita_drop_reason_e;
   localparam int unsigned NUM_DROP_REASONS = 32;
 
@@ -333,7 +338,9 @@ package ita_pkg;
     TRAP_STATION_MOVE = 4'd8,   // source entry moved between ports, static entry
     TRAP_IP_OPTIONS   = 4'd9,   // routed IPv4 frame with options
     TRAP_ROUTER_IP    = 4'd10,  // routed frame addressed to the router's own IP address
-    TRAP_NEXTHOP      = 4'd11   // routed to a next hop whose action is trap, or to the CPU
+    TRAP_NEXTHOP      = 4'd11,  // routed to a next hop whose action is trap, or to the CPU
+    TRAP_PARSE_DEPTH  = 4'd12,  // routed frame past the parse depth, policy trap
+    TRAP_ACL          = 4'd13   // matched an ACL rule whose action is trap
   } ita_trap_reason_e;
 
   // Destination-miss policy of the action resolver.
@@ -844,7 +851,14 @@ package ita_pkg;
     TBL_SCHED       = 5'd16,  // scheduler weights, priorities and shapers
     TBL_MCAST_LIST  = 5'd17,  // multicast replication-list nodes
     TBL_WATERMARK   = 5'd18,  // queue, port and buffer watermarks (read and clear)
-    TBL_HIST        = 5'd19   // latency histogram bins per queue
+    TBL_HIST        = 5'd19,  // latency histogram bins per queue
+    TBL_VLAN        = 5'd20,  // 802.1Q VLAN table: members, untagged set, learning
+    TBL_ACL_RULE    = 5'd21,  // ternary ACL rules: value, mask, action
+    TBL_ACL_COUNTER = 5'd22,  // ternary ACL hit counters
+    TBL_ECMP_GROUP  = 5'd23,  // ECMP groups: members
+    TBL_ECMP_BUCKET = 5'd24,  // ECMP resilient-hash bucket tables
+    TBL_LAG_GROUP   = 5'd25,  // link-aggregation groups: member ports
+    TBL_LAG_BUCKET  = 5'd26   // link-aggregation resilient-hash bucket tables
   } ita_table_e;
 
   typedef enum logic [2:0] {
