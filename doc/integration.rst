@@ -128,6 +128,16 @@ DRC count (its metrics) is zero, every signal net with two or more pins has a wi
 worst setup and hold slack at ``WC`` and at ``BC`` (the final database with its extracted
 parasitics, propagated clocks) is not negative. A missing report fails the run.
 
+The power grid is the project's (``syn/pdn.tcl``): the platform's M1-M2-M5-M6 grid with a macro
+grid that carries its own M5 stripes at a 1.08 um pitch over every memory macro, connected to
+the macro's M4 rails and to the core's M6 stripes. With the platform's grid, whose macro grid only
+connects M4 to the core's M5 stripes at a 5.4 um pitch, a macro narrower than that pitch
+(``fakeram_64x20``, 5.32 um) could sit between two stripes and stop the final report with
+``PSM-0069`` (seen on ``ita_replicator``). Hold repair at the clock tree and after global
+routing works to a margin of 25 ps (``HOLD_SLACK_MARGIN``), because the parasitics extracted after
+detailed routing took the replicator's fast-corner hold slack from positive to -6.0 ps with a
+margin of 0 (its first attempt in the table below).
+
 Lab-min is past 40,000 cells (621,432 after synthesis, "Sign-off: synthesis" above), so it is
 placed unit by unit, smallest first, one layout at a time. Results of
 ``make pnr UNIT=<unit>`` (Lab-min; cells after placement, without fill and tap cells; run time
@@ -167,6 +177,13 @@ the platform's power grid; a unit whose RTL has changed since is placed again be
        145 ps)
      - +373.6 / +14.9 ps
      - 3,746 s (7 cores)
+   * - ``ita_replicator`` (first attempt, project power grid, hold margin 0)
+     - 6,409 (1 macro)
+     - all nets / 0
+     - FAIL (hold at BC)
+     - +742.8 / +42.8 ps
+     - +936.3 / -6.0 ps (TNS -109.4 ps)
+     - 1,648 s (3 cores, machine load about 30)
    * - ``ita_rr_arbiter`` (common cell, ``ITA_UNIT_PARAMS="N 4"``: a check of the flow and the
        script end to end, not a unit of the top level)
      - 88

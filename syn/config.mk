@@ -56,6 +56,11 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY    = 0.55
 export MACRO_PLACE_HALO = 2 2
+# Hold repair (clock tree and global routing) fixes every path to 25 ps of hold slack, not 0:
+# the extracted parasitics after detailed routing take a few ps of hold slack at the fast corner
+# (ita_replicator in Lab-min: no hold violation after global routing, -6.0 ps at BC after
+# detailed routing with a margin of 0).
+export HOLD_SLACK_MARGIN = 25
 
 # The project's power grid: the platform's, with M5 stripes over every macro (syn/pdn.tcl).
 export PDN_TCL = $(ITA_ROOT)/syn/pdn.tcl
