@@ -190,6 +190,21 @@ Figures named here are printed as ``FIGURE`` lines by the tests and collected by
      - passing (seed 1; Edge-switch: 37 frames to the stopped port, the busiest queue of 7
        entries walked and swapped, 30 entries flushed, 550 counters against the model;
        Lab-min: 23 frames, 12 entries walked and swapped, 11 flushed, 214 counters)
+   * - Stop-and-flush of a deep queue under traffic: the free walker's done queue bounded
+       (releases take slots of the release job queue by credit)
+     - ``flush_deep_queue`` (Edge-switch); ``ita_buffer_rel_jobs`` (``make formal``, 8 and 3
+       slots); ``ita_buffer_refcount_tb`` (release credits played by the bench)
+     - three rounds: queue 0 of port 1 stopped and filled with 670 frames of 1,500 bytes (the
+       buffer holds at most 682; the requirement's 2,000 are reached over the three rounds),
+       flushed while the other ports exchange random traffic; released count equal to the
+       model's, queue empty; counters with ``DROP_QUEUE_FLUSH``; after the drain
+       ``FREE_CELLS`` all cells, ``ADM_USED_CELLS`` and ``ADM_TRAP_CELLS`` 0, every copy
+       descriptor free (bound probe). Proof: entries plus reservations within the slots, no
+       push while full; the done queue's occupancy asserted against ``(NA + 2) * 24``
+     - passing (seed 1, 2,010 frames flushed, 550 counters against the model). Seen failing
+       first on the design before the release job queue: ``a_done_queue_room`` (done queue
+       overflow) fired at 97.1 us, in the first round's flush. The proof fails (BMC
+       counterexample) with the credit's compare planted as ``<=`` in a copy
    * - Counter snapshots under line-rate traffic: miss drops of every port on one counter row
        in cycles close together across the snapshot point; ``SNAP_CTRL.go`` while a snapshot
        runs (SLVERR, no second start) and a ``TBL_SNAPSHOT`` read while it is copied

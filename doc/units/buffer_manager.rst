@@ -36,7 +36,8 @@ File                         Contents
 ``ita_buffer_free_list.sv``  free list of one bank: never-used rows, ring of returned rows
 ``ita_buffer_refcount.sv``   refset write buffer, release queue, count memory, decrement
                              pipeline with forwarding
-``ita_buffer_walker.sv``     done and drop job queues, two interleaved chain walks
+``ita_buffer_walker.sv``     done, drop and release job queues, two interleaved chain walks
+``ita_buffer_rel_jobs.sv``   release job queue and its slot credits
 ``ita_buffer_tbl.sv``        table accesses ``TBL_BUFFER_CELL``, ``TBL_CELL_LINK``,
                              ``TBL_FREE_LIST``
 ``ita_buffer_manager.sv``    bank port arbitration, banks, cell-read pipeline, link
@@ -117,7 +118,7 @@ Rows per bank ``ROWS``             8192                 128
 Cell pointer bits used             14                   8
 Core words per cell ``CWD``        1 (512 bits)         4 (128 bits)
 Lanes per core word ``NL``         8                    2
-Done queue / drop queue entries    512 / 8              256 / 8
+Done / drop / release job queues   512 / 8 / 8          256 / 8 / 8
 =================================  ===================  ===================
 
 Cell format
@@ -265,12 +266,14 @@ Decrement pipeline (one operation per cycle)
   ======  ================================================================================
   D0      choose: the done register if valid, merged with the release queue's head when that
           names the same head cell (``dec = 2``, the release leaves the queue); else the
-          release queue's head (``dec = 1``). Registered.
+          release queue's head (``dec = 1``) when the walker grants a release credit (a
+          slot of its release job queue reserved for the operation). Registered.
   D1      count memory read at the registered head cell.
   D2      the macro's read data registered.
   D3      count = newest of (write presented in D2's cycle, write presented in D1's cycle,
           the write-buffer slot with this head cell, the registered read data); ``count ==
-          dec``: a free job (head, cells) to the walker's done queue; ``count > dec``: the
+          dec``: a free job (head, cells) to the walker's done queue (an operation with a
+          done) or to its release job queue (a release alone); ``count > dec``: the
           write-back ``count - dec`` is presented to the count memory in this cycle.
   ======  ================================================================================
 
@@ -297,6 +300,12 @@ Rates
   same packet). Dones come at most at the line rate of the egress ports (0.54 per cycle with
   minimum frames on all nine ports of Edge-switch), which leaves at least 0.46 operations per
   cycle for releases; a longer burst of releases fills the queue and lowers ``o_rel_ready``.
+  A release alone enters D0 only with a release credit of the walker: each such operation
+  reserves one slot of the walker's release job queue from D0 until its result, registered
+  one cycle after D3 (a free job pushed into the slot, or the slot given back). The walker
+  frees released packets only as fast as it returns their cells, so a flush of a deep queue is
+  paced by the walker (24 cycles per 24-cell packet when no done is waiting), and the release
+  queue's ``o_rel_ready`` passes the back-pressure on to the queue manager.
   Writes: a packet of ``N`` copies needs one refset write and ``N - 1`` write-backs; a refset
   waits in its slot (forwarded) while write-backs take the port, and ``o_refset_ready`` falls
   only while both slots wait.
@@ -336,14 +345,34 @@ Free walker
 -----------
 
 ``ita_buffer_walker`` returns the cells of freed packets at one cell per cycle. Jobs come from
-the done queue (packets whose count reached zero; an ``ita_fifo_sync`` of ``(NA + 2) * 24``
-entries rounded up to a power of two) and the drop queue (refsets with ``copies = 0``, which
-win a push over an abort job, and abort jobs; 8 entries), the done queue first. The done queue
-cannot overflow: while it holds a job both chains hold one (a chain without cells takes the
-next job before its turn), so the walker returns one cell per cycle, and the cells of the
-packets that finish in any window are at most the cells read in it plus the packets partly
-read at its start (one per egress port) plus the jobs in service (two), at most ``(NA + 2) *
-24`` cells, each a job of at least one cell.
+three queues, served in this order:
+
+* the done queue: packets whose count reached zero in an operation with a done (an
+  ``ita_fifo_sync`` of ``(NA + 2) * 24`` entries rounded up to a power of two);
+* the drop queue: refsets with ``copies = 0``, which win a push over an abort job, and abort
+  jobs (8 entries);
+* the release job queue: packets whose count reached zero in an operation of a release alone
+  (8 entries, ``REL_SLOTS``).
+
+Only dones feed the done queue, and it cannot overflow: while it holds a job both chains hold
+one (a chain without cells takes the next job before its turn), so the walker returns one cell
+per cycle, and the cells of the packets that finish in any window are at most the cells read in
+it plus the packets partly read at its start (one per egress port) plus the jobs in service
+(two, of any queue), at most ``(NA + 2) * 24`` cells, each a job of at least one cell. Its
+occupancy is asserted against that bound (``DQ_BOUND``), not only against its depth.
+
+Releases are not bounded by the egress reads (a flush of a stopped queue sends one every few
+cycles): they are bounded by credits. The walker keeps ``rel_rsv_r``, the slots reserved by
+release operations in the reference-count pipeline, and grants a credit
+(``o_rel_credit``, from registers) while ``REL_SLOTS - entries - rel_rsv_r`` is at least one.
+A granted operation reserves a slot in D0 (``i_rel_reserve``) and settles it one cycle after
+D3 (``i_rel_settle``), with a free job pushed into the reserved slot or without one; entries
+plus reservations never exceed ``REL_SLOTS`` (asserted in simulation and proved with
+SymbiYosys, ``dv/formal/ita_buffer_rel_jobs.sby``, both as one-expression assertions and as
+concurrent assertions in simulation), so a push always finds room. The queue and its credits
+are ``ita_buffer_rel_jobs``. A flush of a deep queue is therefore paced by the walker: the
+flush of 670 packets of 24 cells takes about 16,000 cycles instead of overflowing the done
+queue (``flush_deep_queue``).
 
 Two chains, A and B, take turns: chain A owns the even cycles, chain B the odd ones. In its
 turn a chain returns its current cell (pushed into the cell's bank free list one cycle later)
@@ -527,7 +556,9 @@ refset payload stable while stalled, heads in range, copies at most ``NA + 1``; 
 finds a live count** (``count >= dec``), **at most one write-buffer slot matches a decrement
 and a write-back to the memory never leaves a slot of its head cell behind**, the write buffer
 packed and never overflowing, release payload stable while stalled, the release queue never
-overflows; done and drop queues never overflow; job sizes at most 24 cells; a walker chain
+overflows; done, drop and release job queues never overflow; the done queue holds at most
+``DQ_BOUND`` jobs; release job queue entries plus reservations at most ``REL_SLOTS``, a settle
+only of a reservation; job sizes at most 24 cells; a walker chain
 that holds cells when it prepares has read its link; table responses only for this unit's
 tables, one per request, with the request's tag. In the manager: no cell write in a bank read
 or granted to a table access in the same cycle; a response exactly ``RD_LATENCY`` after each

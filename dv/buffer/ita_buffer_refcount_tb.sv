@@ -8,9 +8,11 @@
 // a done and a release in every cycle (the release queue fills and o_rel_ready falls).
 // Checks against the bench's own count of the references it has presented: a packet with
 // copies = 0 leaves on o_zero_* once with its head and cells; every other packet leaves on
-// o_free_* exactly once, with its head and cells, after its last reference was presented and
-// never before; at the end nothing is left and o_busy is low. A reset under traffic starts a
-// clean phase.
+// o_free_* or o_rel_free_* exactly once, with its head and cells, after its last reference was
+// presented and never before; at the end nothing is left and o_busy is low. The bench plays
+// the walker's release job slots: a random credit with at most REL_SLOTS reservations; a
+// reserve only with the credit, a settle only of a reservation, a release job only with its
+// settle. A reset under traffic starts a clean phase.
 // Configuration: parameter CONFIG_SEL (0 Edge-switch, 1 Lab-min). Plusargs: +test_name=<name>.
 module ita_buffer_refcount_tb #(
     parameter int unsigned CONFIG_SEL = 0
@@ -23,6 +25,7 @@ module ita_buffer_refcount_tb #(
   localparam int unsigned MAX_COPIES = NA + 1;
   localparam int unsigned HEADS = 24;  // head cells in use: small, so that heads are reused
   localparam int unsigned PHASE_CYCLES = 6000;
+  localparam int unsigned REL_SLOTS = 8;
 
   import "DPI-C" function void ita_tb_exit(int code);
 
@@ -43,6 +46,12 @@ module ita_buffer_refcount_tb #(
   ita_buf_free_job_t zero_job;
   logic              free_valid;
   ita_buf_free_job_t free_job;
+  logic              rel_credit;
+  logic              rel_reserve;
+  logic              rel_settle;
+  logic              rel_free_valid;
+  ita_buf_free_job_t rel_free_job;
+  int unsigned       rel_rsv = 0;  // reservations held by the DUT
   logic              busy;
 
   initial clk = 1'b0;
@@ -51,22 +60,27 @@ module ita_buffer_refcount_tb #(
   ita_buffer_refcount #(
       .CFG(CFG)
   ) dut (
-      .i_clk         (clk),
-      .i_rst_n       (rst_n),
-      .i_refset_valid(refset_valid),
-      .o_refset_ready(refset_ready),
-      .i_refset      (refset),
-      .i_done_valid  (done_valid),
-      .i_done        (done),
-      .i_rel_valid   (rel_valid),
-      .o_rel_ready   (rel_ready),
-      .i_rel         (rel),
-      .i_xq_room     (xq_room),
-      .o_zero_valid  (zero_valid),
-      .o_zero_job    (zero_job),
-      .o_free_valid  (free_valid),
-      .o_free_job    (free_job),
-      .o_busy        (busy)
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_refset_valid  (refset_valid),
+      .o_refset_ready  (refset_ready),
+      .i_refset        (refset),
+      .i_done_valid    (done_valid),
+      .i_done          (done),
+      .i_rel_valid     (rel_valid),
+      .o_rel_ready     (rel_ready),
+      .i_rel           (rel),
+      .i_xq_room       (xq_room),
+      .o_zero_valid    (zero_valid),
+      .o_zero_job      (zero_job),
+      .o_free_valid    (free_valid),
+      .o_free_job      (free_job),
+      .i_rel_credit    (rel_credit),
+      .o_rel_reserve   (rel_reserve),
+      .o_rel_settle    (rel_settle),
+      .o_rel_free_valid(rel_free_valid),
+      .o_rel_free_job  (rel_free_job),
+      .o_busy          (busy)
   );
 
   int errors = 0;
@@ -144,6 +158,8 @@ module ita_buffer_refcount_tb #(
       refset_valid <= 1'b0;
       done_valid   <= 1'b0;
       rel_valid    <= 1'b0;
+      rel_credit   <= 1'b0;
+      rel_rsv     = 0;
       queued_head = -1;
     end else begin
       int dh;
@@ -158,6 +174,15 @@ module ita_buffer_refcount_tb #(
         check_free(free_job, 1'b0);
         n_freed++;
       end
+      if (rel_free_valid) begin
+        if (!rel_settle) fail("release job without its settle");
+        check_free(rel_free_job, 1'b0);
+        n_freed++;
+      end
+      if (free_valid && rel_free_valid) fail("free job on both outputs in one cycle");
+      if (rel_reserve && !rel_credit) fail("release credit taken while not granted");
+      if (rel_settle && rel_rsv == 0) fail("release settled without a reservation");
+      rel_rsv = rel_rsv + int'(rel_reserve) - int'(rel_settle);
       // Refset handshake of the cycle that ends now.
       if (refset_valid && refset_ready) begin
         automatic int h = int'(refset.head_cell);
@@ -217,7 +242,8 @@ module ita_buffer_refcount_tb #(
       end
       if (dh < 0) done <= ita_tx_done_t'($urandom);
       if (rh < 0 && !rel_hold) rel <= ita_tx_done_t'($urandom);
-      xq_room <= ($urandom_range(3) != 0);
+      xq_room    <= ($urandom_range(3) != 0);
+      rel_credit <= ($urandom_range(3) != 0) && (rel_rsv < REL_SLOTS);
     end
   end
 

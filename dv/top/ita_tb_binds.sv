@@ -42,7 +42,8 @@ bind ita_queue_manager ita_queue_probe #(
 ) u_tb_queue_probe (
     .clk       (i_clk),
     .rst_n     (i_rst_n),
-    .q_nonempty(o_q_nonempty)
+    .q_nonempty(o_q_nonempty),
+    .cd_free   (32'(u_copy_free.free_total))
 );
 
 // Multicast replicator: hand-offs and copies (multicast replicator chapter, "Ports").

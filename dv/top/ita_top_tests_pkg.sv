@@ -29,6 +29,7 @@ package ita_top_tests_pkg;
   `include "ita_test_learn_rate.sv"
   `include "ita_test_buffer_tables.sv"
   `include "ita_test_queue_tables.sv"
+  `include "ita_test_flush_deep_queue.sv"
   `include "ita_test_l3_base.sv"
   `include "ita_test_snapshot_live.sv"
   `include "ita_test_table_access_live.sv"
@@ -116,6 +117,12 @@ package ita_top_tests_pkg;
       "queue_tables": begin
         ita_test_queue_tables t;
         t = new(env, edge_cfg ? 40 : 24, edge_cfg ? 100 : 120);
+        return t;
+      end
+      "flush_deep_queue": begin
+        ita_test_flush_deep_queue t;
+        if (!edge_cfg) return null;
+        t = new(env, 3, 670, 40);
         return t;
       end
       "snapshot_live": begin

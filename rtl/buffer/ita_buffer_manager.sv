@@ -431,6 +431,11 @@ module ita_buffer_manager
   ita_buf_free_job_t                  zero_job;
   logic                               free_valid;
   ita_buf_free_job_t                  free_job;
+  logic                               rel_credit;
+  logic                               rel_reserve;
+  logic                               rel_settle;
+  logic                               rel_free_valid;
+  ita_buf_free_job_t                  rel_free_job;
   logic                               refcount_busy;
   logic                               walker_busy;
   logic                               push_valid;
@@ -439,46 +444,56 @@ module ita_buffer_manager
   ita_buffer_refcount #(
       .CFG(CFG)
   ) u_refcount (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_refset_valid(i_refset_valid),
-      .o_refset_ready(o_refset_ready),
-      .i_refset      (i_refset),
-      .i_done_valid  (i_done_valid),
-      .i_done        (i_done),
-      .i_rel_valid   (i_rel_valid),
-      .o_rel_ready   (o_rel_ready),
-      .i_rel         (i_rel),
-      .i_xq_room     (xq_room),
-      .o_zero_valid  (zero_valid),
-      .o_zero_job    (zero_job),
-      .o_free_valid  (free_valid),
-      .o_free_job    (free_job),
-      .o_busy        (refcount_busy)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_refset_valid  (i_refset_valid),
+      .o_refset_ready  (o_refset_ready),
+      .i_refset        (i_refset),
+      .i_done_valid    (i_done_valid),
+      .i_done          (i_done),
+      .i_rel_valid     (i_rel_valid),
+      .o_rel_ready     (o_rel_ready),
+      .i_rel           (i_rel),
+      .i_xq_room       (xq_room),
+      .o_zero_valid    (zero_valid),
+      .o_zero_job      (zero_job),
+      .o_free_valid    (free_valid),
+      .o_free_job      (free_job),
+      .i_rel_credit    (rel_credit),
+      .o_rel_reserve   (rel_reserve),
+      .o_rel_settle    (rel_settle),
+      .o_rel_free_valid(rel_free_valid),
+      .o_rel_free_job  (rel_free_job),
+      .o_busy          (refcount_busy)
   );
 
   ita_buffer_walker #(
       .CFG(CFG)
   ) u_walker (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_free_valid  (free_valid),
-      .i_free_job    (free_job),
-      .i_zero_valid  (zero_valid),
-      .i_zero_job    (zero_job),
-      .i_abort_valid (abort_valid),
-      .o_abort_ready (abort_ready),
-      .i_abort_job   (abort_job),
-      .o_xq_room     (xq_room),
-      .i_tbl_req     (tbl_link_req && !tbl_link_grant[0]),
-      .i_tbl_addr    (tbl_link_addr),
-      .o_tbl_grant   (walk_tbl_grant),
-      .o_link_rd_en  (walk_link_en),
-      .o_link_rd_addr(walk_link_addr),
-      .i_link_rd_data(link_rdata[1]),
-      .o_push_valid  (push_valid),
-      .o_push_cell   (push_cell),
-      .o_busy        (walker_busy)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_free_valid    (free_valid),
+      .i_free_job      (free_job),
+      .o_rel_credit    (rel_credit),
+      .i_rel_reserve   (rel_reserve),
+      .i_rel_settle    (rel_settle),
+      .i_rel_free_valid(rel_free_valid),
+      .i_rel_free_job  (rel_free_job),
+      .i_zero_valid    (zero_valid),
+      .i_zero_job      (zero_job),
+      .i_abort_valid   (abort_valid),
+      .o_abort_ready   (abort_ready),
+      .i_abort_job     (abort_job),
+      .o_xq_room       (xq_room),
+      .i_tbl_req       (tbl_link_req && !tbl_link_grant[0]),
+      .i_tbl_addr      (tbl_link_addr),
+      .o_tbl_grant     (walk_tbl_grant),
+      .o_link_rd_en    (walk_link_en),
+      .o_link_rd_addr  (walk_link_addr),
+      .i_link_rd_data  (link_rdata[1]),
+      .o_push_valid    (push_valid),
+      .o_push_cell     (push_cell),
+      .o_busy          (walker_busy)
   );
 
   assign frees_pending = walker_busy || refcount_busy || abort_valid;

@@ -5,7 +5,8 @@
 // in one ita_ram_1r1w with its registered write stage; no initialisation is needed since every
 // packet's count is written by its refset before any decrement reads it.
 // Pipeline, one decrement operation per cycle: D0 chooses the done (merged with a release of
-// the same packet, dec = 2) or else the oldest release, registered; D1 reads the count; D2
+// the same packet, dec = 2) or else the oldest release when the walker grants a release credit
+// (a reserved slot of its release job queue), registered; D1 reads the count; D2
 // registers the macro's read data; D3 takes the newest of the two writes presented since the
 // read, the write-buffer slot of the same head cell and the read data, then frees the packet
 // (count = dec) or presents the write-back count - dec; a decrement of a packet whose refset is
@@ -16,7 +17,9 @@
 // Handshakes: refsets and releases valid/ready with o_refset_ready and o_rel_ready registered;
 // a done is taken in every cycle.
 // Outputs: o_zero_* (refset with copies = 0, to the walker's drop queue, only while
-// i_xq_room) and o_free_* (registered: the count reached zero, to the walker's done queue).
+// i_xq_room), o_free_* (registered: the count reached zero in an operation with a done, to the
+// walker's done queue) and, for an operation of a release alone, o_rel_reserve in D0 and
+// o_rel_settle one cycle after D3 (registered), with o_rel_free_* when the count reached zero.
 module ita_buffer_refcount
   import ita_pkg::*;
   import ita_buffer_pkg::*;
@@ -28,14 +31,14 @@ module ita_buffer_refcount
     input  logic              i_rst_n,
     // reference sets from the queue manager (valid/ready)
     input  logic              i_refset_valid,
-    output logic              o_refset_ready,  // registered
+    output logic              o_refset_ready,    // registered
     input  ita_refset_t       i_refset,
     // dones from the egress dispatcher (pulse)
     input  logic              i_done_valid,
     input  ita_tx_done_t      i_done,
     // releases from the queue manager (valid/ready)
     input  logic              i_rel_valid,
-    output logic              o_rel_ready,     // registered
+    output logic              o_rel_ready,       // registered
     input  ita_tx_done_t      i_rel,
     // the walker's drop queue can take a job in this cycle
     input  logic              i_xq_room,
@@ -44,6 +47,12 @@ module ita_buffer_refcount
     output ita_buf_free_job_t o_zero_job,
     output logic              o_free_valid,
     output ita_buf_free_job_t o_free_job,
+    // release operations: walker slot credit, reservation, settle and freed packet
+    input  logic              i_rel_credit,
+    output logic              o_rel_reserve,
+    output logic              o_rel_settle,      // registered
+    output logic              o_rel_free_valid,  // registered, with o_rel_settle
+    output ita_buf_free_job_t o_rel_free_job,
     // work in the pipeline
     output logic              o_busy
 );
@@ -236,13 +245,16 @@ module ita_buffer_refcount
     end
   end
 
-  assign o_rel_ready = rel_ready_r && !rq_almost_full;
+  assign o_rel_ready   = rel_ready_r && !rq_almost_full;
 
   // The done never waits; the oldest release joins it when it names the same packet, else
   // takes a cycle without a done.
-  assign merge       = dn_valid_r && rq_valid && (rq_head.head_cell == dn_r.head_cell);
-  assign rq_pop      = rq_valid && (!dn_valid_r || merge);
-  assign op0_valid   = dn_valid_r || rq_valid;
+  // A release alone enters only with a slot of the walker's release job queue reserved for
+  // its result: releases are not bounded by the egress reads, which bound the done queue.
+  assign merge         = dn_valid_r && rq_valid && (rq_head.head_cell == dn_r.head_cell);
+  assign o_rel_reserve = rq_valid && !dn_valid_r && i_rel_credit;
+  assign rq_pop        = merge || o_rel_reserve;
+  assign op0_valid     = dn_valid_r || o_rel_reserve;
 
   always_comb begin
     if (dn_valid_r) begin
@@ -262,6 +274,9 @@ module ita_buffer_refcount
   ita_buf_dec_op_t                  op2_r;
   logic                             op3_valid_r;
   ita_buf_dec_op_t                  op3_r;
+  logic                             op1_rel_r;  // the operation is a release alone
+  logic                             op2_rel_r;
+  logic                             op3_rel_r;
   logic            [  REFCNT_W-1:0] rc_rd_data;
   logic            [  REFCNT_W-1:0] rd_data_r;
   logic                             wr_en;
@@ -282,10 +297,16 @@ module ita_buffer_refcount
       op1_valid_r <= 1'b0;
       op2_valid_r <= 1'b0;
       op3_valid_r <= 1'b0;
+      op1_rel_r   <= 1'b0;
+      op2_rel_r   <= 1'b0;
+      op3_rel_r   <= 1'b0;
     end else begin
       op1_valid_r <= op0_valid;
       op2_valid_r <= op1_valid_r;
       op3_valid_r <= op2_valid_r;
+      op1_rel_r   <= o_rel_reserve;
+      op2_rel_r   <= op1_rel_r;
+      op3_rel_r   <= op2_rel_r;
     end
   end
 
@@ -383,12 +404,17 @@ module ita_buffer_refcount
   // Outputs
   // ------------------------------------------------------------------------------------------
 
-  // Registered: the walker's done queue may be a RAM, whose pins come from registers.
+  // Registered: the walker's done queue may be a RAM, whose pins come from registers. A
+  // packet freed by a release alone goes to the slot reserved for it.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_free_valid <= 1'b0;
+      o_free_valid     <= 1'b0;
+      o_rel_settle     <= 1'b0;
+      o_rel_free_valid <= 1'b0;
     end else begin
-      o_free_valid <= do_free;
+      o_free_valid     <= do_free && !op3_rel_r;
+      o_rel_settle     <= op3_valid_r && op3_rel_r;
+      o_rel_free_valid <= do_free && op3_rel_r;
     end
   end
 
@@ -398,8 +424,11 @@ module ita_buffer_refcount
     end
   end
 
+  // One job register serves both queues: at most one of the two valids is set.
+  assign o_rel_free_job = o_free_job;
+
   assign o_busy = (|wb_v_r) || zb_valid || dn_valid_r || !rq_empty || op1_valid_r
-               || op2_valid_r || op3_valid_r || o_free_valid;
+               || op2_valid_r || op3_valid_r || o_free_valid || o_rel_settle;
 
   // ------------------------------------------------------------------------------------------
   // Assertions

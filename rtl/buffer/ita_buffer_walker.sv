@@ -1,10 +1,11 @@
 // ita_buffer_walker: free walker of the buffer manager.
 // Returns the cells of freed packets to the bank free lists, following each packet's chain
 // through its own copy of the link memory (copy B), so that egress reads, which use copy A, are
-// never slowed. Jobs come from two queues: the done queue (packets whose count reached zero;
-// an ita_fifo_sync sized so that it cannot overflow, see the buffer chapter) and the drop queue
-// (refsets with copies = 0, which win a push over an abort job, and aborted packets), the done
-// queue first.
+// never slowed. Jobs come from three queues, in this order: the done queue (packets freed by a
+// done; sized from the egress reads so that it cannot overflow, see the buffer chapter), the
+// drop queue (refsets with copies = 0, which win a push over an abort job, and aborted
+// packets) and the release job queue (packets freed by a release alone; its slots are
+// reserved by credits, o_rel_credit, before the release enters the reference-count pipeline).
 // Two chains take turns, chain 0 in one cycle and chain 1 in the next. In its turn a chain
 // returns its current cell and, when the job has more cells, reads that cell's link; the read
 // data is registered into the chain's current cell and into the link read-address register in
@@ -15,8 +16,9 @@
 // Table reads of copy B take a cycle without a walker read, decided one cycle ahead.
 // Latency: a cell is pushed into its free list one cycle after its chain's turn.
 // Handshakes: i_free_valid and i_zero_valid (offered only with o_xq_room) are pulses that
-// always find room (checked); i_abort_valid/o_abort_ready is valid/ready. Link read pins and
-// o_push_* are registers.
+// always find room (checked); i_abort_valid/o_abort_ready is valid/ready; i_rel_reserve takes
+// a credit (only with o_rel_credit), i_rel_settle gives it back, with i_rel_free_valid when the
+// job takes the reserved slot. Link read pins and o_push_* are registers.
 module ita_buffer_walker
   import ita_pkg::*;
   import ita_buffer_pkg::*;
@@ -27,14 +29,19 @@ module ita_buffer_walker
     input  logic                               i_clk,
     input  logic                               i_rst_n,
     // jobs
-    input  logic                               i_free_valid,    // count reached zero
+    input  logic                               i_free_valid,      // count reached zero
     input  ita_buf_free_job_t                  i_free_job,
-    input  logic                               i_zero_valid,    // refset with copies = 0
+    output logic                               o_rel_credit,      // a release job slot is free
+    input  logic                               i_rel_reserve,     // ... and taken (pulse)
+    input  logic                               i_rel_settle,      // a reservation ends (pulse)
+    input  logic                               i_rel_free_valid,  // with its job (pulse)
+    input  ita_buf_free_job_t                  i_rel_free_job,
+    input  logic                               i_zero_valid,      // refset with copies = 0
     input  ita_buf_free_job_t                  i_zero_job,
-    input  logic                               i_abort_valid,   // aborted packet
+    input  logic                               i_abort_valid,     // aborted packet
     output logic                               o_abort_ready,
     input  ita_buf_free_job_t                  i_abort_job,
-    output logic                               o_xq_room,       // drop queue can take a job now
+    output logic                               o_xq_room,         // drop queue can take a job now
     // table read of link copy B: granted for the next cycle
     input  logic                               i_tbl_req,
     input  logic              [CELL_IDX_W-1:0] i_tbl_addr,
@@ -56,6 +63,9 @@ module ita_buffer_walker
   localparam int unsigned DQ_BOUND = (NA + 2) * FRAME_MAX_CELLS;
   localparam int unsigned DQ_DEPTH = 1 << $clog2(DQ_BOUND);
   localparam int unsigned XQ_DEPTH = 8;
+  // Release job slots: at least the reservations of back-to-back single-cell releases (D0 to
+  // the settle, five cycles) so that they free one packet per cycle.
+  localparam int unsigned REL_SLOTS = 8;
   localparam int unsigned DQ_COUNT_W = $clog2(DQ_DEPTH + 1);
   localparam int unsigned XQ_COUNT_W = $clog2(XQ_DEPTH + 1);
   localparam int unsigned CHAINS = 2;
@@ -74,7 +84,7 @@ module ita_buffer_walker
   ita_buf_free_job_t                  dq_head;
   logic                               dq_pop;
   logic                               unused_dq_almost_full;
-  logic              [DQ_COUNT_W-1:0] unused_dq_count;
+  logic              [DQ_COUNT_W-1:0] dq_count;
 
   ita_fifo_sync #(
       .WIDTH($bits(ita_buf_free_job_t)),
@@ -90,7 +100,7 @@ module ita_buffer_walker
       .o_data       (dq_head),
       .i_pop        (dq_pop),
       .o_empty      (dq_empty),
-      .o_count      (unused_dq_count)
+      .o_count      (dq_count)
   );
 
   logic                               xq_full;
@@ -125,6 +135,29 @@ module ita_buffer_walker
       .o_count      (unused_xq_count)
   );
 
+  // Release jobs: a slot is reserved for every release operation in the reference-count
+  // pipeline, so a push always finds room.
+  logic              rq_valid;
+  ita_buf_free_job_t rq_head;
+  logic              rq_pop;
+  logic              rq_busy;
+
+  ita_buffer_rel_jobs #(
+      .SLOTS(REL_SLOTS)
+  ) u_rel_jobs (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .o_credit    (o_rel_credit),
+      .i_reserve   (i_rel_reserve),
+      .i_settle    (i_rel_settle),
+      .i_push_valid(i_rel_free_valid),
+      .i_push_job  (i_rel_free_job),
+      .o_valid     (rq_valid),
+      .o_job       (rq_head),
+      .i_pop       (rq_pop),
+      .o_busy      (rq_busy)
+  );
+
   // ------------------------------------------------------------------------------------------
   // Chains
   // ------------------------------------------------------------------------------------------
@@ -142,10 +175,20 @@ module ita_buffer_walker
   logic [CELL_IDX_W-1:0] link_addr_nxt;
 
   assign prep   = !turn_r;
-  assign take   = !act_r[prep] && (dq_valid || xq_valid);
+  assign take   = !act_r[prep] && (dq_valid || xq_valid || rq_valid);
   assign dq_pop = take && dq_valid;
-  assign xq_pop = take && !dq_valid;
-  assign job    = dq_valid ? dq_head : xq_head;
+  assign xq_pop = take && !dq_valid && xq_valid;
+  assign rq_pop = take && !dq_valid && !xq_valid;
+
+  always_comb begin
+    if (dq_valid) begin
+      job = dq_head;
+    end else if (xq_valid) begin
+      job = xq_head;
+    end else begin
+      job = rq_head;
+    end
+  end
 
   // Link read of the next cycle: the preparing chain's next cell (the link data read in its
   // last turn, arriving now) when it has more cells, or the head of the job it takes; a table
@@ -228,7 +271,7 @@ module ita_buffer_walker
     end
   end
 
-  assign o_busy = (|act_r) || o_push_valid || !dq_empty || !xq_empty;
+  assign o_busy = (|act_r) || o_push_valid || !dq_empty || !xq_empty || rq_busy;
 
   // ------------------------------------------------------------------------------------------
   // Assertions
@@ -241,6 +284,14 @@ module ita_buffer_walker
   a_done_queue_room :
   assert property (p_done_queue_room)
   else $error("%m: done queue overflow");
+
+  // Only dones feed the done queue: it holds at most DQ_BOUND jobs (buffer chapter).
+  property p_done_queue_bound;
+    @(posedge i_clk) disable iff (!i_rst_n) 32'(dq_count) <= DQ_BOUND;
+  endproperty
+  a_done_queue_bound :
+  assert property (p_done_queue_bound)
+  else $error("%m: done queue holds %0d jobs, bound %0d", dq_count, DQ_BOUND);
 
   property p_drop_queue_room;
     @(posedge i_clk) disable iff (!i_rst_n) i_zero_valid |-> !xq_full;
