@@ -102,7 +102,7 @@ Block diagram
           (cell, word)          +--> bank port arbitration (one cycle ahead) <-- tbl |
                                      | request registers, one copy per macro row     |
                                      v                                               v
-                                bank 0 / bank 1 --> response register --> o_rd_rsp  walker
+                                bank 0 / bank 1 --> output registers ----> o_rd_rsp  walker
                                 link copy A (egress, tbl) / link copy B (walker, tbl)  |
   refset (QM), done (egress), release (QM) --> ita_buffer_refcount --free jobs--> walker
                                                free list 0, free list 1 <-- returned cells
@@ -389,10 +389,21 @@ Cell reads
 ``o_rd_ready`` is high from the first cycle after reset: reads always win their bank. A request
 presented in cycle ``t`` is registered at the addressed bank's pins and at link copy A's read
 address; in ``t+1`` the bank reads the cell's row and link copy A reads the cell's link; in
-``t+2`` the row (Lab-min: the requested core word of it) and the link word are registered; in
-``t+3`` ``o_rd_rsp_valid`` carries the core word, the tag and ``next_cell`` (the link word;
-meaningful on a cell's last word and not for the packet's last cell). ``RD_LATENCY = 3``, one
-response per request, in request order. The egress dispatcher reads only cells of packets
+``t+2`` the row is registered in the bank's output register (the RAM wrapper's ``LATENCY =
+2``, right behind its macro-row multiplexer) and the link word, the bank and the word index in
+the response registers; in ``t+3`` ``o_rd_rsp_valid`` carries the core word (the read bank's
+output register through a 2:1 select, in Lab-min with the 4:1 word select after it), the tag
+and ``next_cell`` (the link word; meaningful on a cell's last word and not for the packet's
+last cell). ``RD_LATENCY = 3``, one response per request, in request order.
+
+The macro's read data therefore passes only the macro-row multiplexer (32:1 in Edge-switch,
+``fakeram7_256x256`` rows) before a register; the bank and word selects, which followed it in
+the same cycle before, come after the register at no cost in cycles, since the response
+register they fed is gone (512 more flops: an output register per bank instead of one response
+register). Registering before the 32:1 select as well would take an output register per macro
+row (32 x 512 bits per bank) and one more cycle on every cell read, against the idle-latency
+budget of the architecture chapter; it is not done. A table read of a cell waits one more
+cycle (state ``TBL_ST_CELL_REG``). The egress dispatcher reads only cells of packets
 already stored, so a read never meets the write of its own cell.
 
 Table access

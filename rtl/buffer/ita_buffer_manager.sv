@@ -8,10 +8,11 @@
 // TBL_FREE_LIST. Every bank access is decided one cycle ahead, from the egress read request
 // presented in the cycle, and registered at the macro pins.
 // Cell pointer: bit 0 is the bank, bits above it the row within the bank.
-// Latency: cell read response RD_LATENCY = 3 cycles after the request, in request order, with
-// the packet's next cell on every word (meaningful on a cell's last word, not for the packet's
-// last cell); stored record 4 cycles after the packet's last bus word (5 when that word gives
-// two cell words), without stalls.
+// Latency: cell read response RD_LATENCY = 3 cycles after the request, in request order (its
+// data from the read bank's output register through a 2:1 select), with the packet's next
+// cell on every word (meaningful on a cell's last word, not for the packet's last cell); stored
+// record 4 cycles after the packet's last bus word (5 when that word gives two cell words),
+// without stalls.
 // Handshakes: bus valid/ready (o_bus_ready registered); stored packets, refsets and releases
 // valid/ready (o_refset_ready, o_rel_ready registered); dones and cell-read responses are
 // pulses; o_rd_ready is high out of reset (reads always win their bank). Aborted packets are
@@ -130,7 +131,6 @@ module ita_buffer_manager
   logic      [           1:0] rd2_word_r;
   ita_port_t                  rd2_tag_r;
   logic                       rsp_valid_r;
-  logic      [        CW-1:0] rsp_data_r;
   ita_port_t                  rsp_tag_r;
   logic      [CELL_IDX_W-1:0] rsp_next_r;
   logic      [     ROW_W-1:0] rd_row;
@@ -310,7 +310,7 @@ module ita_buffer_manager
     ita_ram_1p #(
         .DEPTH   (ROWS),
         .WIDTH   (CELL_BITS),
-        .LATENCY (1),
+        .LATENCY (2),
         .REQ_PIPE(1'b1)
     ) u_ram (
         .i_clk  (i_clk),
@@ -322,36 +322,40 @@ module ita_buffer_manager
     );
   end
 
-  // Response register: the row of the bank read, then the requested core word of it (a small
-  // multiplexer after the wrapper's macro-row multiplexer). Word bits beyond the cell's words
-  // are zero (checked).
+  // Response: the banks' output registers (the wrapper's LATENCY = 2, behind its macro-row
+  // multiplexer) hold the row read; the response takes the read bank's row and the requested
+  // core word of it (a 2:1 and, in Lab-min, a 4:1 select after a register), with the tag and
+  // the link word registered beside them. Word bits beyond the cell's words are zero (checked).
   logic [CELL_BITS-1:0] rsp_row;
   logic [       CW-1:0] rsp_word;
-
-  assign rsp_row = bank_rdata[rd2_bank_r];
-
-  if (CWD > 1) begin : g_rsp_word
-    if (WORD_W < 2) begin : g_unused_word_bits
-      logic unused_word_bits;
-      assign unused_word_bits = ^rd2_word_r[1:WORD_W];
-    end
-    assign rsp_word = rsp_row[rd2_word_r[WORD_W-1:0]*CW+:CW];
-  end else begin : g_rsp_cell
-    logic unused_word_bits;
-    assign unused_word_bits = ^rd2_word_r;
-    assign rsp_word         = rsp_row;
-  end
+  logic                 rsp_bank_r;
+  logic [          1:0] rsp_word_r;
 
   always_ff @(posedge i_clk) begin
     if (rd2_valid_r) begin
-      rsp_data_r <= rsp_word;
+      rsp_bank_r <= rd2_bank_r;
+      rsp_word_r <= rd2_word_r;
       rsp_tag_r  <= rd2_tag_r;
       rsp_next_r <= link_rdata[0];
     end
   end
 
+  assign rsp_row = bank_rdata[rsp_bank_r];
+
+  if (CWD > 1) begin : g_rsp_word
+    if (WORD_W < 2) begin : g_unused_word_bits
+      logic unused_word_bits;
+      assign unused_word_bits = ^rsp_word_r[1:WORD_W];
+    end
+    assign rsp_word = rsp_row[rsp_word_r[WORD_W-1:0]*CW+:CW];
+  end else begin : g_rsp_cell
+    logic unused_word_bits;
+    assign unused_word_bits = ^rsp_word_r;
+    assign rsp_word         = rsp_row;
+  end
+
   assign o_rd_rsp_valid = rsp_valid_r;
-  assign o_rd_rsp_data  = rsp_data_r;
+  assign o_rd_rsp_data  = rsp_word;
   assign o_rd_rsp       = '{next_cell: CELL_PTR_W'(rsp_next_r), tag: rsp_tag_r};
 
   // ------------------------------------------------------------------------------------------

@@ -67,7 +67,8 @@ package ita_buffer_pkg;
     TBL_ST_LINK_WAIT = 4'd6,  // the link copy reads the word
     TBL_ST_LINK_DATA = 4'd7,  // the link word arrives
     TBL_ST_LINK_WR   = 4'd8,  // waiting for a cycle without an allocator link write
-    TBL_ST_FL_WAIT   = 4'd9   // waiting for a free-list entry
+    TBL_ST_FL_WAIT   = 4'd9,  // waiting for a free-list entry
+    TBL_ST_CELL_REG  = 4'd10  // the row is in the bank's output register
   } ita_buf_tbl_state_e;
 
 endpackage

@@ -12,7 +12,7 @@
 // the bank held throughout so that no cell write slips in between. A link read takes copy A in
 // a cycle without an egress read, else copy B in a cycle without a walker read; a link write
 // goes to both copies in a cycle without an allocator link write.
-// Latency: the response pulse comes three cycles after the grant of the last read, one cycle
+// Latency: the response pulse comes four cycles after the grant of the last read, one cycle
 // after a write is presented, one cycle after the request for TBL_FREE_LIST and errors. One
 // access at a time.
 module ita_buffer_tbl
@@ -199,6 +199,9 @@ module ita_buffer_tbl
         end
       end
       TBL_ST_CELL_WAIT: begin
+        st_nxt = TBL_ST_CELL_REG;
+      end
+      TBL_ST_CELL_REG: begin
         st_nxt = TBL_ST_CELL_DATA;
       end
       TBL_ST_CELL_DATA: begin
@@ -300,7 +303,8 @@ module ita_buffer_tbl
 
   always_comb begin
     o_hold = '0;
-    if (st_r inside {TBL_ST_CELL_RD, TBL_ST_CELL_WAIT, TBL_ST_CELL_DATA, TBL_ST_CELL_WR}) begin
+    if (st_r inside {TBL_ST_CELL_RD, TBL_ST_CELL_WAIT, TBL_ST_CELL_REG, TBL_ST_CELL_DATA,
+                     TBL_ST_CELL_WR}) begin
       o_hold[bank_r] = 1'b1;
     end
   end
