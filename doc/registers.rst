@@ -59,6 +59,8 @@ Address     Register                    Type   Contents
 0x0214      ``ADM_TRAP_CELLS``          RO     cells held by the CPU queues
 0x0220+4p   ``ADM_PORT_LIMIT[p]``       RW     cells egress port ``p`` may hold (MAC ports)
 0x0240+4k   ``ADM_QUEUE[k]``            RW     alpha code and guaranteed cells of queue ``k``
+0x0260+4k   ``ADM_DESC_QUEUE[k]``       RW     alpha code and guaranteed copy descriptors of ``k``
+0x0280+4p   ``ADM_DESC_PORT_LIMIT[p]``  RW     copy descriptors port ``p`` may hold (CPU last)
 0x0300      ``AGE_CTRL``                RW     aging sweeper enable
 0x0304      ``AGE_TIME``                RW     age period, 1024 core cycles per unit
 0x0308      ``AGE_STATUS``              RO     sweep in progress
@@ -194,10 +196,11 @@ Global control (0x0200 - 0x02FF)
   ``MISS_DROP``). The value written is passed to the action resolver unchanged.
 Admission (0x0208 - 0x02FC)
   The dynamic per-queue admission of the queue manager; fields, reset values and the rule are
-  in :doc:`units/admission`, "Registers". ``ADM_PORT_LIMIT[p]`` exists for ``p < NP``,
-  ``ADM_QUEUE[k]`` for ``k < queues_per_port``; other addresses of the range are unmapped
-  (SLVERR). Reset values admit everything the buffer holds (alpha code 15, no minimum, every
-  limit all cells).
+  in :doc:`units/admission`, "Registers" and "Copy descriptors". ``ADM_PORT_LIMIT[p]`` exists
+  for ``p < NP``, ``ADM_QUEUE[k]`` and ``ADM_DESC_QUEUE[k]`` for ``k < queues_per_port``,
+  ``ADM_DESC_PORT_LIMIT[p]`` for ``p <= NP`` (the CPU port at ``NP``); other addresses of the
+  range are unmapped (SLVERR). Reset values admit everything the buffer holds (alpha code 15,
+  no minimum, every limit all cells or all copy descriptors).
 
 ``FREE_CELLS`` (0x0204), RO, reset: all cells (16384 in Edge-switch, 256 in Lab-min)
   Bits 14:0 ``cells``: the buffer manager's count of cells on the free lists of both banks

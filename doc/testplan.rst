@@ -331,6 +331,28 @@ Figures named here are printed as ``FIGURE`` lines by the tests and collected by
        ``multicast_1to8_256b_copies_per_packet`` (target 8)
      - passing (Edge-switch, seed 1, design before the queue manager's last merge: 0 drops,
        8.000 copies per packet, 32,000 copies of 4,000 frames in 224,400 core cycles)
+   * - ``mcast_paused_port`` (Edge-switch): copy descriptor admission
+     - 3,000 frames of 256 bytes from port 0 at 25G wire pacing to a group of every MAC port,
+       port 3 paused from the start with ``ADM_DESC_PORT_LIMIT[3]`` = 300 (every other
+       register at reset; more frames than the 2,048 copy descriptors). Predicted from the
+       admission chapter's rule: port 3's first 300 copies admitted, every later one refused
+       (``DROP_COPY_ADMISSION``); every copy to the seven other ports delivered in order, none
+       of port 3 while paused; after the pause is lifted the held copies leave. Checks: each
+       copy's fate against the rule, the ``DROP_COPY_ADMISSION`` counter equal to the
+       predicted refusals and no other drop reason, every counter against the model,
+       ``FREE_CELLS``, ``ADM_USED_CELLS`` and the free copy descriptors back at reset; the
+       bound ``ita_copy_ts_check`` compares every dequeued copy's enqueue timestamp with the
+       cycle of its enqueue event (at least the 21,000 copies of the running ports)
+     - passing (seed 1: 300 copies held, 2,700 refused, 550 counters against the model).
+       Seen failing first on the design before copy descriptor admission and per-copy
+       timestamps (the test and the checker on that design, see below)
+   * - Per-copy enqueue timestamps (queue manager chapter, "Queue entries")
+     - ``ita_copy_ts_check``, bound into the queue manager in every top-level test; required
+       in ``mcast_paused_port``
+     - every dequeued copy's ``timestamp`` equal to the cycle of its enqueue event
+       (``o_evt_enq``), counted on the checker's own time base; flushed entries taken off
+       by their ``DROP_QUEUE_FLUSH`` events
+     - passing in ``mcast_paused_port`` (seed 1)
    * - Hardware learning from traffic, errored frames not learned, station moves with and
        without the trap, static entries, the per-port learn limit, one MAC under eight VLANs in
        bucket places and CAM entries
@@ -567,6 +589,14 @@ Phase                       What it does
                             multicast packets arrive whose copies are mostly refused: every
                             release reaches the buffer manager once, and at least one cycle
                             with a release held by ``o_rel_ready`` is required
+``copy_admission``          (variant ``ita_bufq_chain_tb.copy_adm``, both configurations)
+                            random copy descriptor registers (alpha codes, guaranteed
+                            descriptors, port limits), cell admission out of reach, the
+                            egress held, small multicast packets with more copies than
+                            descriptors: every copy admitted, refused
+                            (``DROP_COPY_ADMISSION``) or dropped for want of a descriptor
+                            (``DROP_BUFFER_FULL``) against ``ita_bufq_admission``'s copy
+                            descriptor rule; at least one refusal required
 ==========================  ===============================================================
 
 Status (Lab-min, seeds 1 and 2, with the redesigned buffer manager and the queue manager with
@@ -684,6 +714,28 @@ has no queue; ``ita_mcast_group_delete`` leaves the prune flag open (not checked
        ``multicast_1to8_256b_copies_per_packet`` (target 8)
      - passing (Edge-switch, seed 1, design before the queue manager's last merge: 0 drops,
        8.000 copies per packet, 32,000 copies of 4,000 frames in 224,400 core cycles)
+   * - ``mcast_paused_port`` (Edge-switch): copy descriptor admission
+     - 3,000 frames of 256 bytes from port 0 at 25G wire pacing to a group of every MAC port,
+       port 3 paused from the start with ``ADM_DESC_PORT_LIMIT[3]`` = 300 (every other
+       register at reset; more frames than the 2,048 copy descriptors). Predicted from the
+       admission chapter's rule: port 3's first 300 copies admitted, every later one refused
+       (``DROP_COPY_ADMISSION``); every copy to the seven other ports delivered in order, none
+       of port 3 while paused; after the pause is lifted the held copies leave. Checks: each
+       copy's fate against the rule, the ``DROP_COPY_ADMISSION`` counter equal to the
+       predicted refusals and no other drop reason, every counter against the model,
+       ``FREE_CELLS``, ``ADM_USED_CELLS`` and the free copy descriptors back at reset; the
+       bound ``ita_copy_ts_check`` compares every dequeued copy's enqueue timestamp with the
+       cycle of its enqueue event (at least the 21,000 copies of the running ports)
+     - passing (seed 1: 300 copies held, 2,700 refused, 550 counters against the model).
+       Seen failing first on the design before copy descriptor admission and per-copy
+       timestamps (the test and the checker on that design, see below)
+   * - Per-copy enqueue timestamps (queue manager chapter, "Queue entries")
+     - ``ita_copy_ts_check``, bound into the queue manager in every top-level test; required
+       in ``mcast_paused_port``
+     - every dequeued copy's ``timestamp`` equal to the cycle of its enqueue event
+       (``o_evt_enq``), counted on the checker's own time base; flushed entries taken off
+       by their ``DROP_QUEUE_FLUSH`` events
+     - passing in ``mcast_paused_port`` (seed 1)
 
 Tests shown to fail on a fault: no one-line fault was run against these tests (not done, in
 :doc:`known_issues`); ``multicast`` failed with 1,097 errors on the design before the

@@ -266,6 +266,22 @@ extern "C" {
 #define ITA_REGS__ADM_QUEUEX__MIN_CELLS_bw 15
 #define ITA_REGS__ADM_QUEUEX__MIN_CELLS_reset 0x0
 
+// reg - ita_regs.ADM_DESC_QUEUE[]
+#define ITA_REGS__ADM_DESC_QUEUEX__ALPHA_bm 0xf
+#define ITA_REGS__ADM_DESC_QUEUEX__ALPHA_bp 0
+#define ITA_REGS__ADM_DESC_QUEUEX__ALPHA_bw 4
+#define ITA_REGS__ADM_DESC_QUEUEX__ALPHA_reset 0xf
+#define ITA_REGS__ADM_DESC_QUEUEX__MIN_DESCS_bm 0xfff0000
+#define ITA_REGS__ADM_DESC_QUEUEX__MIN_DESCS_bp 16
+#define ITA_REGS__ADM_DESC_QUEUEX__MIN_DESCS_bw 12
+#define ITA_REGS__ADM_DESC_QUEUEX__MIN_DESCS_reset 0x0
+
+// reg - ita_regs.ADM_DESC_PORT_LIMIT[]
+#define ITA_REGS__ADM_DESC_PORT_LIMITX__DESCS_bm 0xfff
+#define ITA_REGS__ADM_DESC_PORT_LIMITX__DESCS_bp 0
+#define ITA_REGS__ADM_DESC_PORT_LIMITX__DESCS_bw 12
+#define ITA_REGS__ADM_DESC_PORT_LIMITX__DESCS_reset 0x800
+
 // reg - ita_regs.AGE_CTRL
 #define ITA_REGS__AGE_CTRL__ENABLE_bm 0x1
 #define ITA_REGS__AGE_CTRL__ENABLE_bp 0
@@ -781,7 +797,9 @@ typedef struct __attribute__ ((__packed__)) {
     uint8_t RESERVED_218_21f[0x8];
     uint32_t ADM_PORT_LIMIT[8];
     uint32_t ADM_QUEUE[8];
-    uint8_t RESERVED_260_2ff[0xa0];
+    uint32_t ADM_DESC_QUEUE[8];
+    uint32_t ADM_DESC_PORT_LIMIT[9];
+    uint8_t RESERVED_2a4_2ff[0x5c];
     uint32_t AGE_CTRL;
     uint32_t AGE_TIME;
     uint32_t AGE_STATUS;

@@ -56,6 +56,45 @@ Codes 10 to 15 of ``ALPHA`` switch the dynamic threshold off for that queue inde
 admit everything the buffer can hold: ``ALPHA = 15`` (off), ``MIN = 0``, every limit the number
 of cells ``NC``; the top-level tests that measure admission program the registers.
 
+Copy descriptors
+----------------
+
+A replicated copy also needs one of the queue manager's ``NCD`` copy descriptors (2048 in
+Edge-switch, 32 in Lab-min) from its admission until its dequeue. They are a pool shared by
+every queue like the cells, and are admitted by the same scheme, counted in descriptors:
+
+* ``DQ[q]``: descriptors held by queue ``q`` (charged with the copy's admission in J,
+  discharged when the copy is dequeued, flushed included);
+* ``DP[p] = sum of DQ[q]`` over the queues of egress port ``p``, the CPU port included;
+* ``DG = sum of DQ[q]`` over every queue; ``FD = NCD - DG``, the unused descriptors.
+
+A copy for queue ``q`` (queue index ``k``) of port ``p`` that the cell rule admits is admitted
+on descriptors when
+
+::
+
+  DQ[q] < DMIN[k]
+  or ( DDYN_OK and DP[p] < DPORT_LIMIT[p] )
+
+  DDYN_OK = (DALPHA[k] >= 10)  or  DQ[q] < alpha(DALPHA[k]) * FD
+
+with ``alpha`` and its shifts as for cells. A copy for which no descriptor is left is dropped
+with ``DROP_BUFFER_FULL``, as before; a copy refused by this rule while descriptors are left is
+dropped with ``DROP_COPY_ADMISSION`` (also for a CPU queue); its drop event carries its ingress
+port, queue and bytes. Unicast packets take no descriptor and are not subject to the rule.
+Order of the reasons: the cell rule's (``DROP_TRAP_OVERFLOW``, ``DROP_ADMISSION``), then
+``DROP_BUFFER_FULL`` (no descriptor left), then ``DROP_COPY_ADMISSION``. At the reset values
+the rule refuses no copy while a descriptor is left.
+
+With a dynamic threshold, a paused or congested port's queues hold at most ``alpha / (1 +
+alpha)`` of the pool each (the fixed point of ``DQ = alpha * (NCD - DQ)``), and a port limit
+caps the port as a whole, so the copies to the other ports keep finding descriptors. Reset
+values admit every copy a descriptor exists for: ``DALPHA = 15`` (off), ``DMIN = 0``, every
+``DPORT_LIMIT`` ``NCD``.
+
+The descriptor counts follow the cell counts' timing (below): the values of A, the previous
+J's charge forwarded, discharges seen one cycle late.
+
 Timing of the values used
 -------------------------
 
@@ -83,6 +122,10 @@ Address            Name       Acc.  Fields (reset)
 ``0x0220 + 4p``    ADM_PORT_LIMIT[p] RW ``[14:0]`` PORT_LIMIT of MAC port ``p < NP`` (``NC``)
 ``0x0240 + 4k``    ADM_QUEUE[k] RW ``[3:0]`` ALPHA code (15), ``[30:16]`` MIN cells (0), for
                                     queue index ``k < queues_per_port``
+``0x0260 + 4k``    ADM_DESC_QUEUE[k] RW ``[3:0]`` DALPHA code (15), ``[27:16]`` DMIN
+                                    descriptors (0), for queue index ``k < queues_per_port``
+``0x0280 + 4p``    ADM_DESC_PORT_LIMIT[p] RW ``[11:0]`` DPORT_LIMIT of port ``p <= NP``, the
+                                    CPU port at ``p = NP`` (``NCD``)
 =================  =========  ====  ======================================================
 
 The former ``PORT_CELL_LIMIT`` (``0x0208``, cells one ingress port may hold, applied by the
@@ -102,7 +145,9 @@ A (select, registered): the candidate's queue ``q``, port ``p``, cells ``n``; ``
 selects); the threshold ``alpha * F`` (a shift of the sampled ``F``); the previous J's charge
 when it names the same queue or port (``n`` or 0, selected by that J's admit, registered).
 J (decide): one 16-bit add per quantity (value plus forwarded charge plus ``n``), the
-comparisons, the rule; the charge is registered into the counters at the end of J. D1
+comparisons, the rule; the charge is registered into the counters at the end of J. The
+descriptor counts take the same path: ``DQ[q]``, ``DP[p]`` and the threshold ``alpha * FD``
+selected and registered in A, one add of the forwarded charge and the compares in J. D1
 (discharge): the dequeued copy's cells are subtracted from its queue, port and the totals. A
 counter with a charge and a discharge in one cycle takes their difference (one add).
 
@@ -116,4 +161,8 @@ Verification
 The formula above is the model's: the chained buffer-and-queue testbench fills queues with the
 egress stopped (no discharges), where every admission is predicted exactly from the model's
 counts and the free count, and checks each refusal's reason and counters. Its results are in
-:doc:`../known_issues`.
+:doc:`../known_issues`. The copy descriptor rule is the model's too: the same testbench's
+phase ``copy_admission`` (random descriptor registers, the egress held) predicts the fate of
+every copy, and the top-level test ``mcast_paused_port`` (Edge-switch) checks a paused port's
+port limit with 1-to-8 multicast at line rate to the other seven ports
+(:doc:`../testplan`).

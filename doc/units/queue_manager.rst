@@ -77,7 +77,12 @@ comes from the decision's ``edit.presence``. The decision's other edit fields ar
 the editor takes its instructions from its own table at ``edit_idx`` (no per-packet edit record).
 
 Per-copy descriptor (``ita_copy_info_t``, in the *copy RAM*, ``NCD`` entries): ``edit_idx``
-(12) and ``mirror`` (1). The copy's head cell and cell count travel in the queue links (below).
+(12), ``mirror`` (1) and ``timestamp`` (24): the core cycle of the copy's enqueue (its L stage,
+the cycle of its enqueue event ``o_evt_enq``), on the same free-running count as the packets'
+join timestamp. Each copy of a packet has its own: the copies of one packet are enqueued in
+different cycles, and a dequeued copy's ``timestamp`` (``ita_deq_desc_t``) is its
+descriptor's, a unicast packet's the information's. The copy's head cell and cell count travel
+in the queue links (below).
 
 Links: one *link word* (``ita_qlink_t``) per entry in the *link RAMs* (the cell link RAM of
 ``NC`` words for packet entries, the copy link RAM of ``NCD`` words for copy entries): the next
@@ -151,6 +156,14 @@ Function
 * Dequeue: ``i_deq_valid``/``i_deq_qid`` returns the head entry's ``ita_deq_desc_t`` on
   ``o_deq_valid``/``o_deq`` exactly ``DEQ_LATENCY = 3`` cycles later (``ita_pkg``); a dequeued
   copy entry returns its descriptor to the copy free list.
+* Copy descriptor free list (``ita_queue_desc_free``): descriptors never used since reset come
+  from a counter, released ones go into a ring in an ``ita_ram_1r1w`` of ``NCD`` words, and a
+  six-entry prefetch FIFO hands out one per cycle. Every ring pin comes from a register: a
+  released descriptor is registered and written in the next cycle (write stage), and a ring
+  read is decided one cycle ahead and issued from the read-enable and read-pointer registers.
+  A descriptor released in cycle ``t`` can be handed out from ``t + 5`` (two cycles later than
+  with the combinational read enable and the direct write, which the prefetch FIFO's two more
+  entries cover: one allocation per cycle is still sustained).
 * Occupancy outputs, per queue, registered: ``o_q_pkts`` (packets, from the enqueue's L
   stage to the dequeue's L stage), ``o_q_bytes`` (frame bytes, as ``ita_queue_bytes`` counts
   them), ``o_q_cells`` (cells, from the admission to the dequeue's D1 stage: what admission
@@ -323,7 +336,8 @@ Read data (``RDATA0`` in bits 31:0), and the write data of the same layout:
   while the packet is stored and was kept or replicated), and the cell link word of that
   packet entry in bits 97:64 (meaningful for an entry with at least two entries behind it);
 * ``TBL_DESC``, index ``0x10000 + k``, ``k`` below ``NCD``: copy descriptor ``k``: the
-  ``ita_copy_info_t`` in bits 12:0 and its link word in bits 97:64.
+  ``ita_copy_info_t`` in bits 36:0 (``edit_idx`` 11:0, ``mirror`` 12, ``timestamp`` 36:13) and
+  its link word in bits 97:64.
 * A ``TBL_DESC`` read reads the info or copy RAM and the link RAM through the dequeue path's
   D1 and F1 registers in its slot and is answered four cycles after it; a write writes both
   words of the entry (info or copy RAM, and link RAM through the C-stage registers) in its
@@ -409,6 +423,26 @@ Edge-switch +35.6 ps (184,430 cells) and Lab-min +108.7 ps (46,457 cells, 7,425.
 failing endpoint, on the same path (the decision input into the admission's occupancy
 registers). Before the info RAM lost its bypass Edge-switch missed by 48.9 ps on its
 read-address register.
+
+Selects after the memories and before the admission registers, and what registering them
+would cost:
+
+* The info RAM (``NC`` x 64 bits: 128 ``fakeregfile_128x64`` in Edge-switch) ends in the
+  wrapper's 128:1 macro-row select, then the D2 register. A register before that select (one
+  per macro row) or after it (the wrapper's output register) would add one cycle between the
+  dequeue request and its response: ``DEQ_LATENCY`` from 3 to 4, which the scheduler's
+  ``DEQ_MIN_GAP`` and the flush's one-dequeue-in-flight rule rest on, and one cycle more on
+  every frame's latency. Not done; the path starts at the macro's clock-to-out and has no
+  logic but the select before D2.
+* The A-stage pick of the join (decision and stored-packet heads, or the copy head) selects
+  the queue whose counts the admission reads through its ``NQ``:1 (72:1) selects into the J
+  registers. Registering the pick would add a cycle between the join and the admission
+  decision (one more cycle of every frame's latency and of the forwarding distance between
+  consecutive decisions, which the J-stage forwarding then has to cover for two records). Not
+  done.
+* The copy descriptor free list's ring (``ita_queue_desc_free``): the read enable and the
+  write are registered (the two cycles are covered by two more prefetch entries, at no cost
+  in throughput).
 
 Assertions
 ----------

@@ -7,19 +7,29 @@
 //   PORT_OK = P[p] + n <= PORT_LIMIT[p] (MAC port), T + n <= TRAP_LIMIT (CPU port),
 // with k = the queue's index within its port and F the buffer's free cells. The counters are
 // charged by admitted copies and discharged by dequeues; the parameters start at the reset
-// values (every limit the whole buffer, MIN 0, ALPHA 15: dynamic threshold off).
+// values (every limit the whole buffer, MIN 0, ALPHA 15: dynamic threshold off). Copy
+// descriptors (admission chapter, "Copy descriptors"), checked for a copy with a descriptor
+// left: admitted when DQ[q] < DMIN[k] or (DDYN_OK and DP[p] < DPORT_LIMIT[p]), DDYN_OK =
+// DALPHA[k] >= 10 or DQ[q] < alpha * (NCD - DG); reset values DALPHA 15, DMIN 0, limits NCD.
 class ita_bufq_admission;
   int unsigned nc;
   int unsigned np;
   int unsigned qpp;
   int unsigned global_limit;
   int unsigned trap_limit;
-  int unsigned port_limit   [$];
-  int unsigned alpha_code   [$];
-  int unsigned min_cells    [$];
-  int unsigned q_cells      [$];
-  int unsigned p_cells      [$];
+  int unsigned port_limit     [$];
+  int unsigned alpha_code     [$];
+  int unsigned min_cells      [$];
+  int unsigned q_cells        [$];
+  int unsigned p_cells        [$];
   int unsigned g_cells;
+  int unsigned ncd;
+  int unsigned desc_port_limit[$];  // every port, the CPU port last
+  int unsigned desc_alpha     [$];
+  int unsigned desc_min       [$];
+  int unsigned q_descs        [$];
+  int unsigned p_descs        [$];
+  int unsigned g_descs;
 
   function new(ita_pkg::ita_cfg_t cfg);
     nc  = ita_pkg::ita_num_cells(cfg);
@@ -35,6 +45,35 @@ class ita_bufq_admission;
     global_limit = nc;
     trap_limit   = nc;
     g_cells      = 0;
+    ncd          = ita_pkg::ita_num_copy_descs(cfg);
+    for (int p = 0; p <= np; p++) begin
+      desc_port_limit.push_back(ncd);
+      p_descs.push_back(0);
+    end
+    for (int k = 0; k < qpp; k++) begin
+      desc_alpha.push_back(15);
+      desc_min.push_back(0);
+    end
+    for (int q = 0; q < (np + 1) * qpp; q++) q_descs.push_back(0);
+    g_descs = 0;
+  endfunction
+
+  // The copy descriptor rule for a copy to queue q.
+  function bit admit_desc(int unsigned q);
+    int unsigned p;
+    int unsigned k;
+    bit          dyn_ok;
+    p = q / qpp;
+    k = q % qpp;
+    if (q_descs[q] < desc_min[k]) return 1'b1;
+    dyn_ok = desc_alpha[k] >= 10 || longint'(q_descs[q]) < threshold(desc_alpha[k], ncd - g_descs);
+    return dyn_ok && p_descs[p] < desc_port_limit[p];
+  endfunction
+
+  function void charge_desc(int unsigned q, int d);
+    q_descs[q] += d;
+    p_descs[q/qpp] += d;
+    g_descs += d;
   endfunction
 
   // alpha(a) * F with the chapter's shifts (the right shift truncates).
@@ -78,5 +117,8 @@ class ita_bufq_admission;
     foreach (q_cells[q]) q_cells[q] = 0;
     foreach (p_cells[p]) p_cells[p] = 0;
     g_cells = 0;
+    foreach (q_descs[q]) q_descs[q] = 0;
+    foreach (p_descs[p]) p_descs[p] = 0;
+    g_descs = 0;
   endfunction
 endclass

@@ -388,6 +388,56 @@ module ita_bufq_chain_tb #(
     repeat (8) @(posedge clk);
   endtask
 
+  // Copy descriptor admission against the model's formula (admission chapter, "Copy
+  // descriptors"): random descriptor registers (alpha codes, guaranteed descriptors, port
+  // limits), cell admission out of reach, the egress held (no descriptor comes back), so the
+  // counts each copy sees are those of the copies before it in copy-port order, which the J
+  // stage keeps: every copy admitted, refused (DROP_COPY_ADMISSION) or dropped for want of a
+  // descriptor (DROP_BUFFER_FULL) is predicted. Small multicast packets, more copies than
+  // descriptors.
+  task automatic phase_copy_admission(int unsigned n);
+    ita_bufq_admission a;
+    longint unsigned   adm0;
+    longint unsigned   copies0;
+    int unsigned       ncd;
+    a   = env.model.adm;
+    ncd = ita_num_copy_descs(CFG);
+    foreach (a.desc_alpha[k]) begin
+      a.desc_alpha[k] = ($urandom_range(4) == 0) ? 15 : $urandom_range(9);
+      a.desc_min[k]   = ($urandom_range(1) == 0) ? 0 : $urandom_range(ncd / 16);
+    end
+    foreach (a.desc_port_limit[p]) a.desc_port_limit[p] = $urandom_range(ncd, ncd / 8);
+    set_limits(LIMIT_MAX, LIMIT_MAX);
+    adm0                    = env.model.n_adm_drop;
+    copies0                 = env.model.n_copies;
+    env.drop_pct            = 0;
+    env.trap_pct            = 0;
+    env.mcast_pct           = 100;
+    env.egress.hold         = 1'b1;
+    env.model.exhaustion_ok = 1'b1;
+    for (int unsigned i = 0; i < n; i++) begin
+      void'(env.send($urandom_range(FRAME_MIN_BYTES, 128), 1'b0));
+      while (env.bus_mb.num() > 16) @(posedge clk);
+    end
+    while (!(env.bus.idle() && env.decs.idle() && env.model.sent.size() == 0)) @(posedge clk);
+    repeat (400) @(posedge clk);
+    $display("copy_admission: %0d copies of %0d packets, %0d refused with %0d descriptors",
+             env.model.n_copies - copies0, n, env.model.n_adm_drop - adm0, ncd);
+    if (env.model.n_adm_drop == adm0) env.model.error("copy_admission: no copy was refused");
+    env.egress.hold = 1'b0;
+    env.wait_quiet("copy_admission", 400000);
+    env.model.exhaustion_ok = 1'b0;
+    env.mcast_pct           = 0;
+    env.drop_pct            = 10;
+    env.trap_pct            = 5;
+    foreach (a.desc_alpha[k]) begin
+      a.desc_alpha[k] = 15;
+      a.desc_min[k]   = 0;
+    end
+    foreach (a.desc_port_limit[p]) a.desc_port_limit[p] = ncd;
+    set_limits(NUM_CELLS, NUM_CELLS);
+  endtask
+
   // A burst of releases against a done in every cycle: every MAC port but port 0 and the CPU
   // port refuse everything (limit 0), a backlog of single-cell packets is built on port 0's
   // queues with the egress held, then the egress drains it (a done per cycle) while multicast
@@ -482,6 +532,7 @@ module ita_bufq_chain_tb #(
     if (has_phase("line_rate")) phase_line_rate(CONFIG_SEL == 0 ? 1500 : 400);
     if (has_phase("admission")) phase_admission(CONFIG_SEL == 0 ? 900 : 80);
     if (has_phase("copies")) phase_copies(CONFIG_SEL == 0 ? 600 : 200);
+    if (has_phase("copy_admission")) phase_copy_admission(CONFIG_SEL == 0 ? 500 : 40);
     if (has_phase("releases")) begin
       phase_releases(CONFIG_SEL == 0 ? 1500 : 150, CONFIG_SEL == 0 ? 400 : 100);
     end

@@ -181,6 +181,13 @@ class ita_bufq_env;
       c.alpha[k]     = ita_pkg::ALPHA_W'(model.adm.alpha_code[k]);
       c.min_cells[k] = (ita_pkg::CELL_PTR_W + 1)'(model.adm.min_cells[k]);
     end
+    foreach (model.adm.desc_alpha[k]) begin
+      c.desc_alpha[k] = ita_pkg::ALPHA_W'(model.adm.desc_alpha[k]);
+      c.desc_min[k]   = ita_pkg::ADM_DESC_W'(model.adm.desc_min[k]);
+    end
+    foreach (model.adm.desc_port_limit[p]) begin
+      c.desc_port_limit[p] = ita_pkg::ADM_DESC_W'(model.adm.desc_port_limit[p]);
+    end
     vif.adm_cfg = c;
   endfunction
 

@@ -252,6 +252,14 @@ class ita_bufq_model;
       exp_rel[h] = exp_rel.exists(h) ? exp_rel[h] + 1 : 1;
       return;
     end
+    if (!adm.admit_desc(c.qid)) begin
+      n_adm_drop++;
+      adm.discharge(c.qid, p.need());
+      expect_drop(p, ita_pkg::DROP_COPY_ADMISSION);
+      exp_rel[h] = exp_rel.exists(h) ? exp_rel[h] + 1 : 1;
+      return;
+    end
+    adm.charge_desc(c.qid, 1);
     copies_out++;
     exp_enq.push_back('{qid: c.qid, bytes: p.len()});
     cp_q[c.qid].push_back(c);
@@ -346,6 +354,7 @@ class ita_bufq_model;
       edit_idx = c.edit_idx;
       mirror   = c.mirror;
       copies_out--;
+      adm.charge_desc(q, -1);
     end else begin
       if (uc_q[q].size() == 0) begin
         error($sformatf("packet dequeued from queue %0d, which the model holds without packets", q

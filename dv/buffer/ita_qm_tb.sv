@@ -73,6 +73,9 @@ module ita_qm_tb #(
     for (int p = 0; p < MAX_PORTS; p++)
     adm_cfg.port_limit[p] = (CELL_PTR_W + 1)'(ita_num_cells(CFG));
     for (int k = 0; k < MAX_QUEUES_PER_PORT; k++) adm_cfg.alpha[k] = '1;
+    for (int k = 0; k < MAX_QUEUES_PER_PORT; k++) adm_cfg.desc_alpha[k] = '1;
+    for (int p = 0; p <= MAX_PORTS; p++)
+    adm_cfg.desc_port_limit[p] = ADM_DESC_W'(ita_num_copy_descs(CFG));
   end
 
   ita_ub_clock #(.HALF_PS(5)) u_clk (.o_clk(clk));

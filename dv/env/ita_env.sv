@@ -592,7 +592,8 @@ class ita_env;
         ita_pkg::DROP_BUFFER_FULL,
         ita_pkg::DROP_ADMISSION,
         ita_pkg::DROP_ABORT_EXHAUSTED,
-        ita_pkg::DROP_TRAP_OVERFLOW
+        ita_pkg::DROP_TRAP_OVERFLOW,
+        ita_pkg::DROP_COPY_ADMISSION
     };
     exp = new();
     rep.settle();

@@ -1,13 +1,15 @@
 // ita_queue_occ: the queue manager's per-queue non-empty flags (o_q_nonempty, interfaces
 // chapter "Queues: dequeue"), copied every core cycle by the bound probe ita_queue_probe and
 // read by the tests: port_queued(p) is high while a queue of egress port p holds a packet not
-// yet dequeued; copy_descs_free is the queue manager's count of free copy descriptors. Static
+// yet dequeued; copy_descs_free is the queue manager's count of free copy descriptors;
+// copy_ts_checked counts the copies whose enqueue timestamp ita_copy_ts_check compared. Static
 // members: one block per simulation.
 class ita_queue_occ;
   static int unsigned qpp                 = 8;
   static bit          nonempty       [$];
   static bit          seen                = 1'b0;
   static int unsigned copy_descs_free     = 0;
+  static int unsigned copy_ts_checked     = 0;  // copies whose timestamp ita_copy_ts_check checked
 
   static function void update(int unsigned q, bit v);
     while (nonempty.size() <= q) nonempty.push_back(1'b0);

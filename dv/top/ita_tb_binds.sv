@@ -46,6 +46,18 @@ bind ita_queue_manager ita_queue_probe #(
     .cd_free   (32'(u_copy_free.free_total))
 );
 
+// Queue manager: every copy's enqueue timestamp against the cycle of its enqueue event.
+bind ita_queue_manager ita_copy_ts_check #(
+    .NQ(ita_pkg::ita_num_queues(CFG))
+) u_tb_copy_ts_check (
+    .clk      (i_clk),
+    .rst_n    (i_rst_n),
+    .evt_enq  (o_evt_enq),
+    .evt_drop (o_evt_drop),
+    .deq_valid(o_deq_valid),
+    .deq      (o_deq)
+);
+
 // Multicast replicator: hand-offs and copies (multicast replicator chapter, "Ports").
 bind ita_replicator ita_rep_probe u_tb_rep_probe (
     .clk      (i_clk),

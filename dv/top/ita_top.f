@@ -13,6 +13,7 @@ dv/env/ita_parser_probe.sv
 dv/env/ita_em_probe.sv
 dv/env/ita_resolver_probe.sv
 dv/env/ita_queue_probe.sv
+dv/env/ita_copy_ts_check.sv
 dv/env/ita_rep_probe.sv
 dv/env/ita_obs_qm_probe.sv
 dv/env/ita_obs_bus_probe.sv

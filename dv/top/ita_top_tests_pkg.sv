@@ -39,6 +39,7 @@ package ita_top_tests_pkg;
   `include "ita_mcast_cfg.sv"
   `include "ita_test_multicast.sv"
   `include "ita_test_mcast_rate.sv"
+  `include "ita_test_mcast_paused_port.sv"
   `include "ita_test_mcast_exhaustion.sv"
   `include "ita_test_mcast_driver.sv"
   `include "ita_test_mcast_full_group.sv"
@@ -226,6 +227,12 @@ package ita_top_tests_pkg;
       "multicast": begin
         ita_test_multicast t;
         t = new(env, edge_cfg ? 40 : 60);
+        return t;
+      end
+      "mcast_paused_port": begin
+        ita_test_mcast_paused_port t;
+        if (!edge_cfg) return null;
+        t = new(env, 3000);
         return t;
       end
       "mcast_rate": begin

@@ -118,6 +118,7 @@ package ita_pkg;
   localparam int unsigned MAX_COPIES = MAX_PORTS + 2;
   localparam int unsigned EDIT_IDX_W = NEXTHOP_W;  // packet editor's next-hop or edit index
   localparam int unsigned ALPHA_W = 4;  // admission alpha code, 2 ** (code - 6); 10..15 off
+  localparam int unsigned ADM_DESC_W = 12;  // copy descriptor counts and limits, up to 4095
   localparam int unsigned TBL_TAG_W = 4;  // table access tag, echoed in the response
   localparam int unsigned PKT_TAG_W = 12;  // bus packet tag, assigned by the ingress aggregator
   localparam int unsigned STAT_BYTES_W = LEN_W;
@@ -679,6 +680,12 @@ package ita_pkg;
     logic [EDIT_IDX_W-1:0] edit_idx;
   } ita_copy_info_t;
 
+  // A copy descriptor as the copy RAM holds it: the copy's information and its enqueue time.
+  typedef struct packed {
+    ita_timestamp_t timestamp;  // core cycle of the copy's enqueue
+    ita_copy_info_t info;
+  } ita_copy_desc_t;
+
   // Queue link word of an entry: the queue's next entry, with its head cell and cell count.
   typedef struct packed {
     ita_entry_t            next;
@@ -737,11 +744,15 @@ package ita_pkg;
 
   // Admission registers as sent by the control unit (quasi-static, core clock).
   typedef struct packed {
-    logic [CELL_PTR_W:0]                          global_limit;
-    logic [CELL_PTR_W:0]                          trap_limit;
-    logic [MAX_PORTS-1:0][CELL_PTR_W:0]           port_limit;    // MAC ports
-    logic [MAX_QUEUES_PER_PORT-1:0][ALPHA_W-1:0]  alpha;         // per queue index in a port
-    logic [MAX_QUEUES_PER_PORT-1:0][CELL_PTR_W:0] min_cells;     // per queue index in a port
+    logic [CELL_PTR_W:0]                            global_limit;
+    logic [CELL_PTR_W:0]                            trap_limit;
+    logic [MAX_PORTS-1:0][CELL_PTR_W:0]             port_limit;       // MAC ports
+    logic [MAX_QUEUES_PER_PORT-1:0][ALPHA_W-1:0]    alpha;            // per queue index in a port
+    logic [MAX_QUEUES_PER_PORT-1:0][CELL_PTR_W:0]   min_cells;        // per queue index in a port
+    // copy descriptors: per port (the CPU port last), per queue index in a port
+    logic [MAX_PORTS:0][ADM_DESC_W-1:0]             desc_port_limit;
+    logic [MAX_QUEUES_PER_PORT-1:0][ALPHA_W-1:0]    desc_alpha;
+    logic [MAX_QUEUES_PER_PORT-1:0][ADM_DESC_W-1:0] desc_min;
   } ita_adm_cfg_t;
 
   // Cell read request (one core word of one cell) from the egress side.

@@ -36,7 +36,9 @@ module ita_queue_join #(
     // J stage
     output logic o_j_valid,
     output ita_queue_pkg::ita_qm_jrec_t o_j,
-    input logic i_j_fire
+    input logic i_j_fire,
+    // the free-running enqueue time base (core cycles since reset, wraps)
+    output ita_pkg::ita_timestamp_t o_timestamp
 );
 
   import ita_pkg::*;
@@ -259,11 +261,13 @@ module ita_queue_join #(
     end
   end
 
-  assign o_a_load  = a_load;
-  assign o_a_qid   = NQW'(pick_copy ? a_copy.qid : a_pair.qid);
-  assign o_a_cells = pick_copy ? a_copy.cells : a_pair.cells;
-  assign o_j_valid = j_valid_r;
-  assign o_j       = j_r;
+  assign o_timestamp = timestamp_r;
+
+  assign o_a_load    = a_load;
+  assign o_a_qid     = NQW'(pick_copy ? a_copy.qid : a_pair.qid);
+  assign o_a_cells   = pick_copy ? a_copy.cells : a_pair.cells;
+  assign o_j_valid   = j_valid_r;
+  assign o_j         = j_r;
 
   // The decision's mirror port goes to the replicator (mirror copies arrive as copies).
   logic unused_inputs;

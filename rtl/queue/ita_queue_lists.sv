@@ -30,7 +30,7 @@ module ita_queue_lists #(
     input ita_pkg::ita_entry_t i_enq_entry,
     input ita_pkg::ita_cell_ptr_t i_enq_cell,  // head cell of the entry
     input logic [ita_pkg::CELL_CNT_W-1:0] i_enq_cells,
-    input ita_pkg::ita_copy_info_t i_enq_copy,  // written for a copy entry
+    input ita_pkg::ita_copy_desc_t i_enq_copy,  // written for a copy entry
     // per-packet information write (registered by the caller)
     input logic i_info_wr,
     input ita_pkg::ita_cell_ptr_t i_info_cell,
@@ -43,12 +43,12 @@ module ita_queue_lists #(
     input logic i_tbl_copy,  // copy RAMs, else cell RAMs
     input ita_pkg::ita_cell_ptr_t i_tbl_index,
     output ita_pkg::ita_pkt_info_t o_tbl_info,  // three cycles after slot
-    output ita_pkg::ita_copy_info_t o_tbl_copy,
+    output ita_pkg::ita_copy_desc_t o_tbl_copy,
     output ita_pkg::ita_qlink_t o_tbl_link,
     // table write of a RAM entry (info and link word, or copy descriptor and link word)
     input logic i_tbl_wr,
     input ita_pkg::ita_pkt_info_t i_tbl_wr_info,
-    input ita_pkg::ita_copy_info_t i_tbl_wr_copy_info,
+    input ita_pkg::ita_copy_desc_t i_tbl_wr_copy_info,
     input ita_pkg::ita_qlink_t i_tbl_wr_link,
     // table write of a queue's pointers (a stopped queue, in the slot above)
     input logic i_qptr_wr,
@@ -81,7 +81,7 @@ module ita_queue_lists #(
   localparam int unsigned KPW = $clog2(NCD);  // copy index bits in use
   localparam int unsigned LINK_W = $bits(ita_qlink_t);
   localparam int unsigned INFO_W = $bits(ita_pkt_info_t);
-  localparam int unsigned COPY_W = $bits(ita_copy_info_t);
+  localparam int unsigned COPY_W = $bits(ita_copy_desc_t);
 
   // ------------------------------------------------------------------------------------------
   // Parameter checks
@@ -212,7 +212,7 @@ module ita_queue_lists #(
   ita_qlink_t                      c_link_data_r;
   logic                            c_copy_wr_r;
   logic           [       KPW-1:0] c_copy_addr_r;
-  ita_copy_info_t                  c_copy_data_r;
+  ita_copy_desc_t                  c_copy_data_r;
   // D1 / F1 stage: RAM reads
   logic                            d1_deq_r;
   logic                            d1_tbl_r;
@@ -405,16 +405,16 @@ module ita_queue_lists #(
   logic           [NQW-1:0] f2_qid_r;
   logic                     f2_copy_sel_r;
   ita_pkt_info_t            info_rd;
-  ita_copy_info_t           copy_rd;
+  ita_copy_desc_t           copy_rd;
   ita_deq_desc_t            d3_desc_r;
   logic                     d3_deq_r;
   logic                     d3_tbl_r;
   ita_pkt_info_t            d3_tbl_info_r;
-  ita_copy_info_t           d3_tbl_copy_r;
+  ita_copy_desc_t           d3_tbl_copy_r;
   ita_qlink_t               link_rd;
 
   assign info_rd = ita_pkt_info_t'(info_rd_data);
-  assign copy_rd = ita_copy_info_t'(copy_rd_data);
+  assign copy_rd = ita_copy_desc_t'(copy_rd_data);
   assign link_rd = ita_qlink_t'(f2_copy_sel_r ? copy_link_rd_data : cell_link_rd_data);
 
   always_ff @(posedge i_clk) begin
@@ -447,7 +447,8 @@ module ita_queue_lists #(
   end
 
   // The dequeued descriptor: the entry's position from the queue registers, the packet's
-  // information, and for a copy its own edit index and mirror flag (a 2:1 select).
+  // information, and for a copy its own edit index, mirror flag and enqueue timestamp (2:1
+  // selects).
   always_ff @(posedge i_clk) begin
     if (d2_deq_r) begin
       d3_desc_r.qid         <= QID_W'(d2_qid_r);
@@ -455,13 +456,13 @@ module ita_queue_lists #(
       d3_desc_r.cell_count  <= d2_pos_r.next_cells;
       d3_desc_r.frame_len   <= info_rd.frame_len;
       d3_desc_r.src_port    <= info_rd.src_port;
-      d3_desc_r.timestamp   <= info_rd.timestamp;
+      d3_desc_r.timestamp   <= d2_pos_r.next.copy ? copy_rd.timestamp : info_rd.timestamp;
       d3_desc_r.action      <= info_rd.trap ? ACT_TRAP : ACT_FORWARD;
       d3_desc_r.trap_reason <= info_rd.trap_reason;
-      d3_desc_r.mirror      <= d2_pos_r.next.copy && copy_rd.mirror;
+      d3_desc_r.mirror      <= d2_pos_r.next.copy && copy_rd.info.mirror;
       d3_desc_r.trace       <= info_rd.trace;
       d3_desc_r.copy        <= d2_pos_r.next.copy;
-      d3_desc_r.edit_idx    <= d2_pos_r.next.copy ? copy_rd.edit_idx : info_rd.edit_idx;
+      d3_desc_r.edit_idx    <= d2_pos_r.next.copy ? copy_rd.info.edit_idx : info_rd.edit_idx;
       d3_desc_r.hdr         <= info_rd.hdr;
     end
     if (d2_tbl_r) begin

@@ -104,13 +104,14 @@ module ita_queue_manager #(
   // Input side: buffers, A stage, J register
   // ------------------------------------------------------------------------------------------
 
-  logic                          a_load;
-  logic         [       NQW-1:0] a_qid;
-  logic         [CELL_CNT_W-1:0] a_cells;
-  logic                          j_valid;
-  ita_qm_jrec_t                  j_r;
-  logic                          j_fire;
-  logic                          rep_room;
+  logic                            a_load;
+  logic           [       NQW-1:0] a_qid;
+  logic           [CELL_CNT_W-1:0] a_cells;
+  logic                            j_valid;
+  ita_qm_jrec_t                    j_r;
+  logic                            j_fire;
+  logic                            rep_room;
+  ita_timestamp_t                  now;  // the join's time base
 
   ita_queue_join #(
       .CFG(CFG)
@@ -132,7 +133,8 @@ module ita_queue_manager #(
       .o_a_cells  (a_cells),
       .o_j_valid  (j_valid),
       .o_j        (j_r),
-      .i_j_fire   (j_fire)
+      .i_j_fire   (j_fire),
+      .o_timestamp(now)
   );
 
   // ------------------------------------------------------------------------------------------
@@ -145,6 +147,7 @@ module ita_queue_manager #(
   logic          [     OCC_W-1:0] adm_thr;
   logic                           adm_dyn_off;
   logic                           adm_charge;
+  logic                           adm_desc_admit;
   logic                           dis_valid;
   logic          [       NQW-1:0] dis_qid;
   logic          [CELL_CNT_W-1:0] dis_cells;
@@ -157,25 +160,28 @@ module ita_queue_manager #(
   ita_queue_admit #(
       .CFG(CFG)
   ) u_admit (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_cfg       (i_adm_cfg),
-      .i_free_cells(i_free_cells),
-      .i_a_load    (a_load),
-      .i_a_qid     (a_qid),
-      .i_a_cells   (a_cells),
-      .o_admit     (adm_admit),
-      .o_cpu       (adm_cpu),
-      .o_q_occ     (adm_q_occ),
-      .o_thr       (adm_thr),
-      .o_dyn_off   (adm_dyn_off),
-      .i_charge    (adm_charge),
-      .i_dis_valid (dis_valid),
-      .i_dis_qid   (dis_qid),
-      .i_dis_cells (dis_cells),
-      .o_q_cells   (o_q_cells),
-      .o_used      (o_adm_used),
-      .o_cpu_used  (o_adm_cpu_used)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_cfg        (i_adm_cfg),
+      .i_free_cells (i_free_cells),
+      .i_a_load     (a_load),
+      .i_a_qid      (a_qid),
+      .i_a_cells    (a_cells),
+      .o_admit      (adm_admit),
+      .o_cpu        (adm_cpu),
+      .o_q_occ      (adm_q_occ),
+      .o_thr        (adm_thr),
+      .o_dyn_off    (adm_dyn_off),
+      .i_charge     (adm_charge),
+      .o_desc_admit (adm_desc_admit),
+      .i_charge_desc(adm_charge && j_r.copy),
+      .i_dis_valid  (dis_valid),
+      .i_dis_qid    (dis_qid),
+      .i_dis_cells  (dis_cells),
+      .i_dis_copy   (dis_copy),
+      .o_q_cells    (o_q_cells),
+      .o_used       (o_adm_used),
+      .o_cpu_used   (o_adm_cpu_used)
   );
 
   ita_queue_desc_free #(
@@ -214,7 +220,7 @@ module ita_queue_manager #(
   // waits for a prefetched descriptor whether or not it is admitted, and every copy and every
   // unicast pair needs a reference-set FIFO slot. A hand-off never waits (slot reserved in A).
   assign j_desc_wait = j_r.copy && j_wants_adm && !cd_avail && !cd_exhausted;
-  assign j_keep      = j_wants_adm && adm_admit && (!j_r.copy || cd_avail);
+  assign j_keep      = j_wants_adm && adm_admit && (!j_r.copy || (adm_desc_admit && cd_avail));
   assign j_refset    = j_r.copy ? j_r.first : (!j_r.aborted && !j_rep);
   assign j_rel       = j_r.copy && j_wants_adm && !j_keep;
   assign j_entry     = j_refset || (j_r.copy && j_wants_adm);
@@ -224,12 +230,16 @@ module ita_queue_manager #(
   assign j_fire      = j_valid && !j_desc_wait && !(j_entry && rs_full);
   assign adm_charge  = j_fire && j_keep;
 
-  // Drop order: abort, decision drop, empty group; then admission, then no copy descriptor.
+  // Drop order: abort, decision drop, empty group; then admission of the cells, then no copy
+  // descriptor left, then the copy descriptor admission (which at its reset values refuses
+  // nothing while a descriptor is left).
   always_comb begin
     if (j_r.aborted || j_r.dec_drop || j_r.free_pkt) begin
       j_reason = j_r.reason;
     end else if (!adm_admit) begin
       j_reason = adm_cpu ? DROP_TRAP_OVERFLOW : DROP_ADMISSION;
+    end else if (j_r.copy && !cd_exhausted && !adm_desc_admit) begin
+      j_reason = DROP_COPY_ADMISSION;
     end else begin
       j_reason = DROP_BUFFER_FULL;
     end
@@ -488,10 +498,11 @@ module ita_queue_manager #(
   ita_cell_ptr_t            tbl_go_index;
   logic           [NQW-1:0] tbl_qid;
   ita_pkt_info_t            tbl_info;
-  ita_copy_info_t           tbl_copy;
+  ita_copy_desc_t           tbl_copy;
   ita_qlink_t               tbl_link;
   ita_pkt_info_t            tbl_wr_info;
-  ita_copy_info_t           tbl_wr_copy_info;
+  ita_copy_desc_t           tbl_wr_copy_info;
+  ita_copy_desc_t           enq_copy;
   ita_qlink_t               tbl_wr_link;
   ita_qm_qptr_t             tbl_qptr;
   ita_entry_t               tbl_head;
@@ -500,6 +511,10 @@ module ita_queue_manager #(
   ita_entry_t               tbl_tail;
   ita_qlink_t               tbl_head_pos;
   ita_qlink_t               tbl_nxt_pos;
+
+  // A copy's descriptor takes the cycle of its enqueue (L stage) as its timestamp: every copy of
+  // a packet is enqueued in a cycle of its own.
+  assign enq_copy = '{timestamp: now, info: enq_l.copy_info};
 
   ita_queue_lists #(
       .CFG(CFG)
@@ -511,7 +526,7 @@ module ita_queue_manager #(
       .i_enq_entry       (enq_l.entry),
       .i_enq_cell        (enq_l.head_cell),
       .i_enq_cells       (enq_l.cells),
-      .i_enq_copy        (enq_l.copy_info),
+      .i_enq_copy        (enq_copy),
       .i_info_wr         (info_wr_r),
       .i_info_cell       (info_cell_r),
       .i_info            (info_r),

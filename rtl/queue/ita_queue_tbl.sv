@@ -31,7 +31,7 @@ module ita_queue_tbl #(
     output logic o_wr,  // RAM write in the lists now
     output logic o_qptr_wr,  // pointer write of o_qid now
     output ita_pkg::ita_pkt_info_t o_wr_info,
-    output ita_pkg::ita_copy_info_t o_wr_copy_info,
+    output ita_pkg::ita_copy_desc_t o_wr_copy_info,
     output ita_pkg::ita_qlink_t o_wr_link,
     output ita_queue_pkg::ita_qm_qptr_t o_qptr,
     // queue state for the pointer-write check
@@ -53,7 +53,7 @@ module ita_queue_tbl #(
     input logic [OCC_W-1:0] i_cells,
     // descriptor read results, three cycles after o_go
     input ita_pkg::ita_pkt_info_t i_info,
-    input ita_pkg::ita_copy_info_t i_copy,
+    input ita_pkg::ita_copy_desc_t i_copy,
     input ita_pkg::ita_qlink_t i_link
 );
 
@@ -135,7 +135,7 @@ module ita_queue_tbl #(
   assign o_go_index     = CELL_PTR_W'(index_r);
   assign o_qid          = qptr_sel_r ? NQW'(32'(index_r) - QPTR_INDEX_BASE) : NQW'(index_r);
   assign o_wr_info      = ita_pkt_info_t'(wdata_r[63:0]);
-  assign o_wr_copy_info = ita_copy_info_t'(wdata_r[$bits(ita_copy_info_t)-1:0]);
+  assign o_wr_copy_info = ita_copy_desc_t'(wdata_r[$bits(ita_copy_desc_t)-1:0]);
   assign o_wr_link      = ita_qlink_t'(wdata_r[64+:$bits(ita_qlink_t)]);
   assign o_qptr         = ita_qm_qptr_t'(wdata_r[$bits(ita_qm_qptr_t)-1:0]);
 
@@ -196,7 +196,7 @@ module ita_queue_tbl #(
       rdata[115:100] = 16'(i_nxt);
       rdata[116]     = i_nxt_ok;
     end else if (copy_r) begin
-      rdata[$bits(ita_copy_info_t)-1:0] = i_copy;
+      rdata[$bits(ita_copy_desc_t)-1:0] = i_copy;
       rdata[64+:$bits(ita_qlink_t)]     = i_link;
     end else begin
       rdata[63:0]                   = i_info;

@@ -132,6 +132,57 @@ function automatic void ita_reg_table_get(input bit lab_min,
     d = '{"ADM_QUEUE[7]", 16'h025C, 32'h0000000F, 32'h7FFF000F,
          32'h00000000, 32'h7FFF000F, 32'h00000000, 32'h00000000, 32'h00000000};
     regs.push_back(d);
+    d = '{"ADM_DESC_QUEUE[0]", 16'h0260, 32'h0000000F, 32'h0FFF000F,
+         32'h00000000, 32'h0FFF000F, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"ADM_DESC_QUEUE[1]", 16'h0264, 32'h0000000F, 32'h0FFF000F,
+         32'h00000000, 32'h0FFF000F, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"ADM_DESC_QUEUE[2]", 16'h0268, 32'h0000000F, 32'h0FFF000F,
+         32'h00000000, 32'h0FFF000F, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"ADM_DESC_QUEUE[3]", 16'h026C, 32'h0000000F, 32'h0FFF000F,
+         32'h00000000, 32'h0FFF000F, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"ADM_DESC_QUEUE[4]", 16'h0270, 32'h0000000F, 32'h0FFF000F,
+         32'h00000000, 32'h0FFF000F, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"ADM_DESC_QUEUE[5]", 16'h0274, 32'h0000000F, 32'h0FFF000F,
+         32'h00000000, 32'h0FFF000F, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"ADM_DESC_QUEUE[6]", 16'h0278, 32'h0000000F, 32'h0FFF000F,
+         32'h00000000, 32'h0FFF000F, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"ADM_DESC_QUEUE[7]", 16'h027C, 32'h0000000F, 32'h0FFF000F,
+         32'h00000000, 32'h0FFF000F, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"ADM_DESC_PORT_LIMIT[0]", 16'h0280, 32'h00000800, 32'h00000FFF,
+         32'h00000000, 32'h00000FFF, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"ADM_DESC_PORT_LIMIT[1]", 16'h0284, 32'h00000800, 32'h00000FFF,
+         32'h00000000, 32'h00000FFF, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"ADM_DESC_PORT_LIMIT[2]", 16'h0288, 32'h00000800, 32'h00000FFF,
+         32'h00000000, 32'h00000FFF, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"ADM_DESC_PORT_LIMIT[3]", 16'h028C, 32'h00000800, 32'h00000FFF,
+         32'h00000000, 32'h00000FFF, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"ADM_DESC_PORT_LIMIT[4]", 16'h0290, 32'h00000800, 32'h00000FFF,
+         32'h00000000, 32'h00000FFF, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"ADM_DESC_PORT_LIMIT[5]", 16'h0294, 32'h00000800, 32'h00000FFF,
+         32'h00000000, 32'h00000FFF, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"ADM_DESC_PORT_LIMIT[6]", 16'h0298, 32'h00000800, 32'h00000FFF,
+         32'h00000000, 32'h00000FFF, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"ADM_DESC_PORT_LIMIT[7]", 16'h029C, 32'h00000800, 32'h00000FFF,
+         32'h00000000, 32'h00000FFF, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"ADM_DESC_PORT_LIMIT[8]", 16'h02A0, 32'h00000800, 32'h00000FFF,
+         32'h00000000, 32'h00000FFF, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
     d = '{"AGE_CTRL", 16'h0300, 32'h00000000, 32'h00000001,
          32'h00000000, 32'h00000001, 32'h00000000, 32'h00000000, 32'h00000000};
     regs.push_back(d);
@@ -657,6 +708,33 @@ function automatic void ita_reg_table_get(input bit lab_min,
     regs.push_back(d);
     d = '{"ADM_QUEUE[3]", 16'h024C, 32'h0000000F, 32'h7FFF000F,
          32'h00000000, 32'h7FFF000F, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"ADM_DESC_QUEUE[0]", 16'h0260, 32'h0000000F, 32'h0FFF000F,
+         32'h00000000, 32'h0FFF000F, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"ADM_DESC_QUEUE[1]", 16'h0264, 32'h0000000F, 32'h0FFF000F,
+         32'h00000000, 32'h0FFF000F, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"ADM_DESC_QUEUE[2]", 16'h0268, 32'h0000000F, 32'h0FFF000F,
+         32'h00000000, 32'h0FFF000F, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"ADM_DESC_QUEUE[3]", 16'h026C, 32'h0000000F, 32'h0FFF000F,
+         32'h00000000, 32'h0FFF000F, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"ADM_DESC_PORT_LIMIT[0]", 16'h0280, 32'h00000020, 32'h00000FFF,
+         32'h00000000, 32'h00000FFF, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"ADM_DESC_PORT_LIMIT[1]", 16'h0284, 32'h00000020, 32'h00000FFF,
+         32'h00000000, 32'h00000FFF, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"ADM_DESC_PORT_LIMIT[2]", 16'h0288, 32'h00000020, 32'h00000FFF,
+         32'h00000000, 32'h00000FFF, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"ADM_DESC_PORT_LIMIT[3]", 16'h028C, 32'h00000020, 32'h00000FFF,
+         32'h00000000, 32'h00000FFF, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"ADM_DESC_PORT_LIMIT[4]", 16'h0290, 32'h00000020, 32'h00000FFF,
+         32'h00000000, 32'h00000FFF, 32'h00000000, 32'h00000000, 32'h00000000};
     regs.push_back(d);
     d = '{"AGE_CTRL", 16'h0300, 32'h00000000, 32'h00000001,
          32'h00000000, 32'h00000001, 32'h00000000, 32'h00000000, 32'h00000000};
