@@ -92,6 +92,9 @@ Address     Register                    Type   Contents
 0x0A00+4p   ``EDIT_PORT[p]``            RW     packet editor: default VLAN sent untagged
 0x0B00      ``FREEZE`` ..               mixed  counter freeze, histogram bins, capture and
             ``TRACE_TIMEOUT`` (0x0C08)         tracer (observability chapter, "Registers")
+0x0F00      ``PARSE_CTRL``              RW     parse-depth policy of routed frames
+0x0F04      ``PARSE_DEPTH_COUNT``       RO     frames past the parse depth
+0x0F08      ``PARSE_CKSUM_COUNT``       RO     frames with a bad IPv4 header checksum
 ==========  ==========================  =====  ========================================
 
 ``p`` runs from 0 to ``NP`` (the number of MAC ports); block ``NP`` is the CPU port. Edge-switch
@@ -105,7 +108,7 @@ Range           Block
 ==============  ================================================================
 0x0A40 - 0x0A7F Packet editor, global settings (MPLS TTL model)
 0x0E00 - 0x0EFF 802.1Q bridging: VLAN table controls, ingress filtering
-0x0F00 - 0x0F7F Header parser: parse-depth and malformed-frame policy
+0x0F00 - 0x0F7F Header parser: parse-depth policy and counts (section "Header parser")
 0x1000 - 0x10FF Flow hash, ECMP groups and link aggregation
 0x1100 - 0x11FF Ternary ACL: controls and L4 port range checkers
 0x1200 - 0x12FF Table access, fast path: row reads and an auto-incrementing index
@@ -450,6 +453,31 @@ Bit   Field              Meaning
 The edits of a routed or replicated copy are fields of its next-hop entry (``TBL_NEXTHOP``,
 :doc:`units/packet_editor`, "Edit index and next-hop entry"). The other addresses of
 0x0A00 - 0x0AFF are unmapped.
+
+Header parser (0x0F00 - 0x0F7F)
+-------------------------------
+
+A frame past the parse depth (a third VLAN tag, MPLS label or IPv6 extension header, or a
+header past the 128-byte window; ``depth_exceeded`` of the parse result) is not malformed: it
+is bridged on its L2 header. ``PARSE_CTRL`` decides one for the router (addressed to its
+ingress port's router MAC with ``L3_CTRL.v4_enable`` or ``v6_enable`` set;
+:doc:`units/action_resolver`, rules 3 and 5). The counts are of parse results as the action
+resolver takes them, bridged or routed, one per frame.
+
+=====================  ======  =====  =====  ====================================================
+Register               Bits    Type   Reset  Meaning
+=====================  ======  =====  =====  ====================================================
+``PARSE_CTRL``         0       RW     0      ``depth_drop``: 1 drops such a frame
+(0x0F00)                                     (``DROP_PARSE_DEPTH``), 0 traps it to the CPU port
+                                             (``TRAP_PARSE_DEPTH``); byte lane 0
+``PARSE_DEPTH_COUNT``  31:0    RO     0      parse results with ``depth_exceeded`` since the core
+(0x0F04)                                     reset; wraps
+``PARSE_CKSUM_COUNT``  31:0    RO     0      parse results with ``ipv4_cksum_bad`` since the
+(0x0F08)                                     core reset; wraps. A routed one is dropped
+                                             (``DROP_IPV4_CHECKSUM``), a bridged one forwarded
+=====================  ======  =====  =====  ====================================================
+
+The other addresses of 0x0F00 - 0x0F7F are unmapped.
 
 Table data layouts
 ------------------

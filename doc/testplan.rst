@@ -674,6 +674,50 @@ Tests shown to fail on a fault: no one-line fault was run against these tests (n
 :doc:`known_issues`); ``multicast`` failed with 1,097 errors on the design before the
 replicator existed (decisions without group, flood and mirror fields, no copies).
 
+Header parser: parse depth, checksum, length checks, register masks
+--------------------------------------------------------------------
+
+Written from the header parser chapter ("Result rules") and the action resolver chapter (rules
+3 and 5). Expected values: scapy's dissection in the corpus (``gen_corpus.py``; the IPv4
+checksum from scapy's own Internet checksum) and the reference model (``ita_parse_model``,
+``ita_l3_model``, ``ita_resolver_model``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Test
+     - What it checks
+     - Seen failing first, and state
+   * - ``parser_corpus_check`` (script)
+     - the committed corpus equals the generator's output: frames past the parse depth
+       (``depth_*``, ``ex_three_vlan``), bad IPv4 checksums (``cksum_bad_*``, with options),
+       UDP length and TCP data offset past the IP payload, extension headers past the IPv6
+       payload, a first fragment whose UDP length covers the whole datagram (not malformed)
+     - the new generator against the corpus of the design before the change: ``FAIL
+       parser_corpus_check: ... differs``; passing after regeneration (361 packets)
+   * - ``ita_parser_tb.edge``, ``ita_parser_tb.lab`` (unit, corpus against scapy, results
+       field by field, both new flags compared)
+     - every corpus frame at every lane, shared words, back-pressure, reset under traffic
+     - on the design before the change (its result record given the two new fields, unset):
+       248 mismatches at Edge-switch, seed 1 (every ``depth_*`` frame malformed with cause 5
+       or 6, the length checks not made, no checksum flag); passing after (seeds 1, 2, both
+       configurations)
+   * - ``ita_parser_tb.m000``, ``.m0fc``, ``.m1ff`` and ``.lab_m000``, ``.lab_m0fc``,
+       ``.lab_m1ff`` (unit, stage-register masks 0x000, 0x0FC, 0x1FF)
+     - the corpus under each mask with the checker's constant-latency assertion
+       (``ita_parse_latency`` of the mask) and the latency of every packet on an idle parser
+     - see below
+   * - ``parse_depth`` (top level, Edge-switch and Lab-min)
+     - the corpus frames of the kinds above sent bridged (unknown destination, flooded) and
+       routed (the router MAC, both families enabled) under ``PARSE_CTRL.depth_drop`` 0 and 1;
+       every frame, decision and counter against the model (strict counters); the model's
+       parse of each frame against scapy's (presence, payload offset, malformed and cause,
+       fragmented, both flags); ``PARSE_DEPTH_COUNT`` and ``PARSE_CKSUM_COUNT`` against the
+       frames sent with the flags; each outcome (``TRAP_PARSE_DEPTH``, ``DROP_PARSE_DEPTH``,
+       ``DROP_IPV4_CHECKSUM``, ``DROP_MALFORMED``) must occur
+     - see below
+
 Packet editor
 -------------
 
@@ -1197,7 +1241,7 @@ m18  ``ita_ctrl_l3_regs`` 64        control  ``ita_ctrl_tb`` (Lab-min)          
 m19  ``ita_action_resolver`` 184    data     ``learning`` (Lab-min)                        killed
 m20  ``ita_action_resolver`` 143    control  ``random_unicast`` (Lab-min)                  killed
 m21  ``ita_em_hitbits`` 140         data     ``aging`` (Lab-min)                           killed
-m22  ``ita_parse_stage`` 51         data     ``ita_parser_tb.lab`` (Lab-min)               waived
+m22  ``ita_parse_stage`` 54         data     ``ita_parser_tb.lab`` (Lab-min)               waived
 m23  ``ita_lpm_pkg`` 105            data     ``ita_lpm_tb`` (Lab-min)                      killed
 m24  ``ita_egress_reader`` 234      data     ``random_unicast`` (Lab-min)                  killed
 m25  ``ita_res_pkg`` 121            data     ``routing`` (Lab-min)                         killed

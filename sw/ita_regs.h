@@ -756,6 +756,24 @@ typedef struct __attribute__ ((__packed__)) {
 #define ITA_REGS__FLUSH_STATUS__PACKETS_bw 16
 #define ITA_REGS__FLUSH_STATUS__PACKETS_reset 0x0
 
+// reg - ita_regs.PARSE_CTRL
+#define ITA_REGS__PARSE_CTRL__DEPTH_DROP_bm 0x1
+#define ITA_REGS__PARSE_CTRL__DEPTH_DROP_bp 0
+#define ITA_REGS__PARSE_CTRL__DEPTH_DROP_bw 1
+#define ITA_REGS__PARSE_CTRL__DEPTH_DROP_reset 0x0
+
+// reg - ita_regs.PARSE_DEPTH_COUNT
+#define ITA_REGS__PARSE_DEPTH_COUNT__COUNT_bm 0xffffffff
+#define ITA_REGS__PARSE_DEPTH_COUNT__COUNT_bp 0
+#define ITA_REGS__PARSE_DEPTH_COUNT__COUNT_bw 32
+#define ITA_REGS__PARSE_DEPTH_COUNT__COUNT_reset 0x0
+
+// reg - ita_regs.PARSE_CKSUM_COUNT
+#define ITA_REGS__PARSE_CKSUM_COUNT__COUNT_bm 0xffffffff
+#define ITA_REGS__PARSE_CKSUM_COUNT__COUNT_bp 0
+#define ITA_REGS__PARSE_CKSUM_COUNT__COUNT_bw 32
+#define ITA_REGS__PARSE_CKSUM_COUNT__COUNT_reset 0x0
+
 // addrmap - ita_regs
 typedef struct __attribute__ ((__packed__)) {
     uint32_t ID;
@@ -849,10 +867,14 @@ typedef struct __attribute__ ((__packed__)) {
     uint8_t RESERVED_d0c_d0f[0x4];
     uint32_t FLUSH_CTRL;
     uint32_t FLUSH_STATUS;
+    uint8_t RESERVED_d18_eff[0x1e8];
+    uint32_t PARSE_CTRL;
+    uint32_t PARSE_DEPTH_COUNT;
+    uint32_t PARSE_CKSUM_COUNT;
 } ita_regs_t;
 
 
-static_assert(sizeof(ita_regs_t) == 0xd18, "Packing error");
+static_assert(sizeof(ita_regs_t) == 0xf0c, "Packing error");
 
 // Table data layouts (addrmap ita_tables)
 

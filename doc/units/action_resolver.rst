@@ -150,12 +150,22 @@ port index ``CFG.num_ports``; ``QPP`` is ``CFG.queues_per_port``.
    lookup, so that an errored frame neither learns nor sets a hit bit. The buffer manager
    aborts the same frame and the join drops it for the abort reason first, so the decision's
    reason is never counted (see :doc:`exact_match`, "Hardware learning").
-3. ``malformed`` set: drop, ``DROP_MALFORMED``.
+3. ``malformed`` set: drop, ``DROP_MALFORMED``. A frame past the parse depth
+   (``depth_exceeded``, :doc:`header_parser`, "Result rules") is not malformed: it is bridged
+   on its L2 header by rule 6, unless it is for the router: ``dmac == i_router_mac[src_port]``
+   with ``v4_enable`` or ``v6_enable`` set. Such a frame is dropped here with
+   ``DROP_PARSE_DEPTH`` when ``PARSE_CTRL.depth_drop`` is set, and otherwise is a routed frame
+   trapped by rule 5 with ``TRAP_PARSE_DEPTH``. A routed IPv4 frame (rule 5's condition) with
+   ``ipv4_cksum_bad`` is dropped here with ``DROP_IPV4_CHECKSUM``; a bridged one is
+   forwarded unchanged.
 4. Source MAC invalid: its group bit (bit 40 of the 48-bit MAC, the least significant bit of
    the first byte) set, or all zero: drop, ``DROP_SMAC_INVALID``.
 5. Routed frame: ``dmac == i_router_mac[src_port]`` and either ``presence[PRES_IPV4]`` with
-   ``v4_enable``, or ``presence[PRES_IPV6]`` with ``v6_enable`` (the frame is a routed frame
-   for the rest of this rule, whatever it decides):
+   ``v4_enable``, or ``presence[PRES_IPV6]`` with ``v6_enable``, or ``depth_exceeded`` with
+   either enable (the frame is a routed frame for the rest of this rule, whatever it decides):
+
+   0. ``depth_exceeded``: ``ACT_TRAP``, ``TRAP_PARSE_DEPTH`` (the drop policy took it in
+      rule 3);
 
    a. addressed to the router: IPv4 with ``trap_router_ipv4`` and ``dst_ip[31:0] ==
       router_ipv4``, or IPv6 with ``trap_router_ipv6`` and ``dst_ip == router_ipv6``:

@@ -34,6 +34,7 @@ File                               Contents
 ``ita_parse_l3.sv``                IPv4 and IPv6 decoder
 ``ita_parse_ext.sv``               IPv6 extension header decoder (stages EXT0, EXT1)
 ``ita_parse_l4.sv``                TCP and UDP decoder
+``ita_parse_cksum.sv``             IPv4 header checksum beside the chain (after ``STAGE_L3``)
 ``ita_parse_result_queue.sv``      result queue (each result offered when finished), chain hold
 ``ita_parser.sv``                  top: buffers, issue, nine stages, queue, port checks
 ``parser.f``                       file list (needs ``rtl/pkg/ita_pkg.sv`` and
@@ -181,7 +182,8 @@ General
    frame is parsed like any other.
 #. The chain is a sequence of headers, each announced by the one before (Ethernet is
    always first at offset 0). Parsing stops at the first header that is not supported
-   (``HDR_NONE``), at the first header that fails a check, or after L4.
+   (``HDR_NONE``), at the first header that fails a check, at the parse depth (below), or
+   after L4.
 #. A header is *parsed* when it passes all its checks. Only a parsed header sets its
    ``presence`` bit (index ``ita_pres_e``), its ``hdr_offset`` entry (its packet offset) and
    its fields. A header that fails a check is not parsed: its presence bit, offset and
@@ -194,13 +196,32 @@ General
    ``frame_len`` (for example TCP options cut by the frame end). It saturates at 255 (the
    field's 8 bits): 255 means 255 or more, which only a long extension header can reach.
 #. ``malformed_cause`` is the cause of the first failing check; since parsing stops there,
-   there is exactly one. ``MAL_NONE`` and ``malformed = 0`` when no check fails. A header
+   there is exactly one. ``MAL_NONE`` and ``malformed = 0`` when no check fails. The causes
+(``ita_malformed_e``): ``MAL_TRUNCATED``, ``MAL_IP_VERSION``, ``MAL_IPV4_IHL``,
+``MAL_IP_LENGTH``, ``MAL_L4_LENGTH``, ``MAL_IPV6_EXT_LEN``, ``MAL_L4_HEADER``. A header
    whose parsing ends the chain without a check failing (an unsupported next header, an IPv4
-   or IPv6 non-first fragment) is not malformed.
+   or IPv6 non-first fragment, the parse depth) is not malformed.
 #. The checks of one header are made in the order listed for it; the first that fails
    wins. Two checks come first for every header, on its fixed part of ``F`` bytes at packet
    offset ``off``: ``off + F > frame_len`` is ``MAL_TRUNCATED``; otherwise ``off + F > 128``
-   is ``MAL_PARSE_DEPTH``.
+   ends the chain at the parse depth.
+#. *Parse depth exceeded.* A legal frame may hold more than the parser reads: a third VLAN
+   tag, a third MPLS label, a third IPv6 extension header, or a header whose fixed part lies
+   within the frame but ends past the 128-byte parse window. Such a header is not parsed and
+   is not malformed: the chain ends before it, every header before it keeps its fields, and
+   ``depth_exceeded`` is set. The frame is bridged on its L2 header; a frame for the router
+   is trapped or dropped by ``PARSE_CTRL`` (:doc:`action_resolver`, rule 3, and
+   :doc:`../registers`, "Header parser"). ``depth_exceeded`` and ``malformed`` are never both
+   set.
+#. ``ipv4_cksum_bad`` is set when the IPv4 header is parsed and the one's-complement sum
+   of its ``IHL * 2`` 16-bit words (options and the checksum field included, RFC 791) is not
+   0xFFFF. It does not end the chain and is not malformed: the parse goes on, and the action
+   resolver drops a routed frame with a bad checksum (``DROP_IPV4_CHECKSUM``); a bridged
+   frame is forwarded unchanged with the flag in its parse result (capture key, trace record),
+   as a bridge does not own the IP header.
+#. ``ip_end`` (an internal value, not a result field) is the packet offset of the first byte
+   after the IP datagram: ``off + TL`` for IPv4, ``off + 40 + PL`` for IPv6. The extension
+   headers and L4 are checked against it.
 
 Ethernet (``STAGE_ETH``, offset 0)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -218,8 +239,8 @@ Fields of tag ``i`` (``vlan[i]``): ``pcp`` = byte 0 bits 7..5, ``dei`` = byte 0 
 ethertype of the header before) was 0x88A8. ``ethertype`` is overwritten with the tag's
 inner type (bytes 2..3): the result's ``ethertype`` is the type after the last parsed tag.
 Next header at ``off + 4`` by the inner type, as for Ethernet. An inner type of 0x8100 or
-0x88A8 in the second tag: the second tag is parsed, then ``MAL_TOO_MANY_HDR`` and the chain
-ends (a third tag is not parsed).
+0x88A8 in the second tag: the second tag is parsed, then the chain ends with
+``depth_exceeded`` (a third tag is not parsed).
 
 MPLS labels (``STAGE_MPLS0`` top, ``STAGE_MPLS1``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -227,8 +248,8 @@ MPLS labels (``STAGE_MPLS0`` top, ``STAGE_MPLS1``)
 Fields of label ``i`` (``mpls[i]``): ``label`` = the 20 bits from byte 0, ``tc`` = byte 2
 bits 3..1, ``bos`` = byte 2 bit 0, ``ttl`` = byte 3. Next header at ``off + 4``:
 
-* ``bos = 0``: another label; after the second label: the second label is parsed, then
-  ``MAL_TOO_MANY_HDR`` and the chain ends;
+* ``bos = 0``: another label; after the second label: the second label is parsed, then the
+  chain ends with ``depth_exceeded``;
 * ``bos = 1``: by the high nibble of the byte at ``off + 4``: 4 IPv4, 6 IPv6, any other
   value ends the chain; when ``off + 5 > frame_len`` (no byte after the label) the chain
   ends.
@@ -238,7 +259,9 @@ IPv4 (``STAGE_L3``)
 
 Checks after the fixed-part checks (``F = 20``): version (byte 0 bits 7..4) not 4:
 ``MAL_IP_VERSION``; IHL (byte 0 bits 3..0) below 5: ``MAL_IPV4_IHL``; total length ``TL``
-(bytes 2..3) ``> frame_len - off`` or ``< IHL * 4``: ``MAL_IP_LENGTH``.
+(bytes 2..3) ``> frame_len - off`` or ``< IHL * 4``: ``MAL_IP_LENGTH``. Then the header
+checksum is verified (``ipv4_cksum_bad``, "General"); a bad checksum is not a failing
+check.
 
 Fields: ``ip_tos`` = byte 1, ``ip_length`` = ``TL``, ``ip_ttl`` = byte 8, ``ip_proto`` = byte
 9, ``ipv4_checksum`` = bytes 10..11, ``src_ip`` = bytes 12..15 and ``dst_ip`` = bytes 16..19
@@ -262,30 +285,34 @@ bytes 8..23, ``dst_ip`` = bytes 24..39. Next header at ``off + 40``, by the next
 IPv6 extension headers (``STAGE_EXT0``, ``STAGE_EXT1``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The kind ``K`` is the next-header value that announced the header. Checks: the fixed-part
-checks only (``F = 8``). Every length is accepted, up to the largest the header can state
-(Hdr Ext Len 255: 2,048 bytes, ``IPV6_EXT_MAX_BYTES``): the header is parsed when its first
-8 bytes lie within the frame and the parse depth, wherever its end is; a header that follows
-it beyond the parse depth then fails its own fixed-part checks (``MAL_TRUNCATED`` when beyond
-the frame, else ``MAL_PARSE_DEPTH``).
+The kind ``K`` is the next-header value that announced the header. Length: 8 for a
+fragment header (``K = 44``), else ``(HdrExtLen + 1) * 8``, up to the largest the header can
+state (Hdr Ext Len 255: 2,048 bytes, ``IPV6_EXT_MAX_BYTES``). Checks after the fixed-part
+checks (``F = 8``): ``off + length > ip_end`` (the header runs past the IPv6 payload):
+``MAL_IPV6_EXT_LEN``. A header that passes is parsed wherever its end is: a header that follows
+it beyond the frame fails its own fixed-part checks (``MAL_TRUNCATED``), one within the frame
+but past the parse window ends the chain with ``depth_exceeded``.
 
-Length: 8 for a fragment header (``K = 44``), else ``(HdrExtLen + 1) * 8``. Fields:
+Fields:
 ``ip_proto`` is overwritten with the header's next header (byte 0), so the result's
 ``ip_proto`` is the next-header value of the last parsed IP or extension header. A fragment
 header sets ``fragmented`` (whatever its offset and M flag). Next header at ``off +
 length``: a fragment header with fragment offset (byte 2 and byte 3 bits 7..3) not zero:
 none, and no further check; else by byte 0 as for IPv6. An extension header announced by the
-second one: the second is parsed, then ``MAL_TOO_MANY_HDR`` and the chain ends.
+second one: the second is parsed, then the chain ends with ``depth_exceeded``.
 
 TCP and UDP (``STAGE_L4``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 TCP, checks after the fixed-part checks (``F = 20``): data offset (byte 12 bits 7..4) below
-5: ``MAL_L4_HEADER``. Fields: ``l4_src_port`` = bytes 0..1, ``l4_dst_port`` = bytes 2..3,
-``tcp_flags`` = byte 13. Length ``data offset * 4``.
+5: ``MAL_L4_HEADER``; ``off + data offset * 4 > ip_end`` (the header runs past the IP
+payload): ``MAL_L4_LENGTH``. Fields: ``l4_src_port`` = bytes 0..1, ``l4_dst_port`` = bytes
+2..3, ``tcp_flags`` = byte 13. Length ``data offset * 4``.
 
-UDP, checks after the fixed-part checks (``F = 8``): length (bytes 4..5) below 8:
-``MAL_L4_HEADER``. Fields: the ports as for TCP (``tcp_flags`` zero). Length 8.
+UDP, checks after the fixed-part checks (``F = 8``): length ``UL`` (bytes 4..5) below 8:
+``MAL_L4_HEADER``; ``off + UL > ip_end`` in an unfragmented packet (``fragmented`` zero; a
+first fragment's UDP length counts every fragment): ``MAL_L4_LENGTH``. Fields: the ports as
+for TCP (``tcp_flags`` zero). Length 8.
 
 The chain ends after L4.
 
@@ -307,7 +334,10 @@ Frame                                                        presence         pa
 Eth / IPv4 (IHL 5) / TCP (data offset 5)                     ETH IPV4 TCP     54           NONE
 Eth / VLAN / VLAN / MPLS / MPLS(BoS) / IPv6 / TCP            all but IPV4,    90           NONE
                                                              EXT0, EXT1, UDP
-Eth / VLAN / VLAN / VLAN / IPv4                              ETH VLAN0 VLAN1  22           TOO_MANY
+Eth / VLAN / VLAN / VLAN / IPv4                              ETH VLAN0 VLAN1  22           NONE (depth)
+Eth / IPv6 / Hop-by-hop (len 7) / Dst. options (len 3) /     ETH IPV6 EXT0    150          NONE (depth)
+TCP                                                          EXT1
+Eth / IPv4 / UDP with UDP length past the IPv4 total length  ETH IPV4         34           L4_LENGTH
 Eth / IPv6 / Hop-by-hop (len 0) / Fragment (offset 1) / UDP  ETH IPV6 EXT0    70           NONE
                                                              EXT1             (frag. 1)
 Eth / IPv4 with version 5                                    ETH              14           IP_VERSION
@@ -318,9 +348,9 @@ Field extractors
 ----------------
 
 Each stage extracts the header bytes it decodes (``ita_parse_byte_mask``): Ethernet 0..13,
-VLAN 0..3, MPLS 0..4 (byte 4 is the version nibble after the label), L3 0..39 (the union of
-the IPv4 and IPv6 fixed parts), extension headers 0..3, L4 0, 1, 2, 3, 4, 5, 12, 13. Header
-byte ``i`` of stage ``s`` can only occupy the word positions
+VLAN 0..3, MPLS 0..4 (byte 4 is the version nibble after the label), L3 0..59 (the union of
+the IPv6 fixed part and the longest IPv4 header, for its checksum), extension headers 0..3,
+L4 0, 1, 2, 3, 4, 5, 12, 13. Header byte ``i`` of stage ``s`` can only occupy the word positions
 ``ita_field_positions(core_bytes, ita_stage_offsets(s), i)``: the packet offsets the header
 can start at (from the header sizes that can precede it) plus ``i`` plus any start lane,
 modulo the word size. The extractor (``ita_parse_getbyte``) is an AND-OR multiplexer over
@@ -339,7 +369,7 @@ VLAN0      14                                            14 .. 17
 VLAN1      18                                            18 .. 21
 MPLS0      14, 18, 22                                    14 .. 26
 MPLS1      18, 22, 26                                    18 .. 30
-L3         14, 18, 22, 26, 30                            14 .. 69
+L3         14, 18, 22, 26, 30                            14 .. 89
 EXT0       54, 58, 62, 66, 70                            54 .. 73
 EXT1       62 to 126 in steps of 4                       62 .. 127
 L4         34 to 126 in steps of 4                       34 .. 127
@@ -356,7 +386,7 @@ VLAN1      4            8:1                           2:1
 MPLS0      5            16:1 (positions ``≡ i + 2``   4:1
                         mod 4)
 MPLS1      5            16:1                          4:1
-L3         40           16:1                          4:1
+L3         60           16:1                          4:1
 EXT0       4            16:1                          4:1
 EXT1       4            16:1                          4:1
 L4         8            16:1                          4:1
@@ -405,6 +435,35 @@ continues into the next word (fewer than ``FRAME_MIN_BYTES`` of it fit after ano
 and A has no later slot. B's result fields are rebuilt in its later slots from the capture
 registers and the new words; in the shared slot only its link (next header type and offset)
 is carried on.
+
+Where the second extractor is built
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The second extractor is needed in a stage only where both packets of one shared word can hold
+bytes of that stage's header; it is built from the configuration's parameters
+(``ita_parse_two_extractors``), and so is B's decoder (``ita_parse_b_decoder``). From the lane
+rules: B starts at lane ``l >= 1``, so the word holds B's packet offsets ``0`` to
+``core_bytes - 8l - 1``; A ends before byte ``8l`` and is at least ``FRAME_MIN_BYTES`` = 60
+bytes long, so the word holds only A's offsets from ``60 - 8l`` on. A stage whose header bytes
+lie at packet offsets ``first`` to ``last`` (table "Header offsets"; ``last`` capped at 127)
+needs two extractors when, for one lane ``l``, ``first < core_bytes - 8l`` (B) and ``last >= 60
+- 8l`` (A).
+
+* Lab-min (``core_bytes`` = 16, lanes 0 and 1): ``l = 1`` only. B holds its offsets 0 to 7,
+  A only offsets from 52 on. Only ``STAGE_ETH`` starts below 8 (bytes 0 to 13), and it ends
+  below 52; every other stage starts at 14 or later. No stage can see both packets, so every
+  stage has one extractor: ``STAGE_ETH`` serves B in a shared slot (A's Ethernet bytes are in
+  its earlier words, read from the capture register), every other stage serves A. No stage
+  after ``STAGE_ETH`` can hold B's bytes, so no stage has B's decoder: B's link passes
+  unchanged, and B is parsed as ``link_a`` from its next word on. The same-type collision of
+  the requirements cannot occur in a 128-bit word.
+* Edge-switch (64 bytes, lanes 1 to 7): every stage but ``STAGE_EXT1`` (offsets from 62,
+  beyond B's 56 bytes) can see both packets; ``STAGE_EXT1`` has one extractor, serving A, and
+  B's decoder is left out of ``STAGE_EXT1`` and ``STAGE_L4`` (no later stage uses B's link).
+
+In a stage with one extractor, the extractor takes B's position in a shared slot where B
+can hold the stage's bytes at its lane, and A's otherwise; A then takes all its bytes of that
+stage from the capture register, which is exact since none of them is in the word.
 
 Register mask and latency
 -------------------------
@@ -528,6 +587,22 @@ stage register through the two MPLS stages), no failing endpoint. Both runs are 
 alone, with ideal input and output timing of the unit's SDC; wires and placement are not
 included.
 
+IPv4 header checksum
+--------------------
+
+The checksum (``ipv4_cksum_bad``, "Result rules") needs every 16-bit word of the IPv4
+header, options included: the L3 extractor takes 60 bytes (``IPV4_MAX_BYTES``), and
+``ita_parse_cksum`` takes ``STAGE_L3``'s header bytes of the ``link_a`` packet beside the chain.
+It spreads the work over the stage boundaries that follow, with a register exactly where
+``REG_MASK`` has one, moving with ``advance``, so the flag meets its own slot at the chain end:
+in the ``STAGE_L3`` cycle the words past ``IHL * 2`` are zeroed; in the ``STAGE_EXT0`` cycle the
+30 words are added (one multi-operand add: a carry-save tree and one 21-bit carry chain); in
+the ``STAGE_EXT1`` cycle one end-around fold and the compare with 0xFFFF (the fold is at most
+0xFFFF + 0x1F, and its carry is set only with low bits of at most 0x1E, so the sum is 0xFFFF
+exactly when the fold is 0x0FFFF); nothing in the ``STAGE_L4`` cycle. At the chain end the flag
+is set for a packet whose result has ``presence[PRES_IPV4]``: that packet's last slot decoded
+its IPv4 header, so the bytes the checksum saw in that slot are the header's.
+
 Pass-through
 ------------
 
@@ -544,7 +619,10 @@ Back-pressure and the result queue
 The chain never stalls inside: in every cycle with ``advance`` high it moves one slot, with or
 without a packet. A finished result (the packet's last slot leaving the last stage; at most
 one per slot, since a packet's last parse word is never the shared word of a later packet's
-end) enters a queue of ``ita_parse_queue_depth`` = 4 entries and is offered from the queue's
+end) enters a queue of ``ita_parse_queue_depth`` entries (4 at Edge-switch, where a
+minimum frame fits one word and a result can finish every cycle; 2 at Lab-min, where every
+frame spans at least four words, so results finish at least three cycles apart, and two
+entries are the least the registered chain stop needs) and is offered from the queue's
 head in the next cycle. When the queue would be full the registered ``advance`` goes low: the
 issue and every stage hold, and the input buffer fills and drops ``o_bus_ready``.
 ``i_result_ready`` low therefore stalls the parser and then the bus; nothing is lost. Results

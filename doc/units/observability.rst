@@ -198,7 +198,9 @@ Key bits     Field                 Source
 434:424      presence              ``parse.presence`` (``ita_pres_e`` bit order)
 435          malformed             ``parse.malformed``
 436          fragmented            ``parse.fragmented``
-447:437      reserved              zero
+437          depth_exceeded        ``parse.depth_exceeded``
+438          ipv4_cksum_bad     ``parse.ipv4_cksum_bad``
+447:439      reserved              zero
 449:448      action                ``dec.action`` (``ita_action_e``)
 454:450      reason                ``dec.drop_reason`` when the action is drop, else
                                    ``dec.trap_reason`` zero extended
@@ -287,7 +289,9 @@ Bits       Field            Meaning
 113:110    trap_reason      ``ita_trap_reason_e``
 114        trigger          this record is the trigger frame
 115        match            the frame matched the trigger key
-127:116    reserved         zero
+116        depth_exceeded   parse result
+117        ipv4_cksum_bad   parse result (``ipv4_cksum_bad``)
+127:118    reserved         zero
 =========  ===============  ==========================================================
 
 Packet tracer
@@ -438,6 +442,8 @@ w     Bits      Field                Meaning
 1     24:17     payload_offset
 1     112:25    hdr_offset           11 offsets of 8 bits, ``ita_pres_e`` order from bit 25
 1     120:113   ip_proto
+1     121       depth_exceeded
+1     122       ipv4_cksum_bad
 2     127:0     src_ip
 3     127:0     dst_ip
 4     15:0      l4_src_port

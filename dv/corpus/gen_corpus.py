@@ -11,8 +11,10 @@ checks that scapy's own dissection of the whole frame finds the same header sequ
 Stacks: the reference parser design's full, IPv4-only and simple-L2 stacks ("Design
 Methodology of Configurable High Performance Packet Parser for FPGA", section V), every VLAN,
 MPLS, IPv4 and IPv6 extension-header combination the parser supports, fragments, TCP and UDP,
-and malformed frames (truncated headers, bad IHL, bad version, bad lengths, too many headers,
-parse depth). The output is deterministic (fixed seed).
+frames past the parse depth (a third VLAN tag, MPLS label or extension header, a header past
+the 128-byte window: not malformed), IPv4 headers with a bad checksum (scapy's checksum), and
+malformed frames (truncated headers, bad IHL, bad version, bad lengths, extension headers and
+L4 headers past the IP payload). The output is deterministic (fixed seed).
 
 Usage: gen_corpus.py [--out FILE]   write the corpus
        gen_corpus.py --check [FILE]  regenerate and fail (exit 1) if FILE differs
@@ -26,6 +28,7 @@ from scapy.all import (  # pylint: disable=no-name-in-module
     IP, TCP, UDP, Dot1AD, Dot1Q, Ether, IPv6, IPv6ExtHdrDestOpt, IPv6ExtHdrFragment,
     IPOption_NOP, IPv6ExtHdrHopByHop, IPv6ExtHdrRouting, PadN, Raw, bind_layers, conf,
     load_contrib)
+from scapy.utils import checksum as inet_checksum  # pylint: disable=no-name-in-module
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import ita_corpus_file  # noqa: E402  pylint: disable=wrong-import-position
@@ -56,7 +59,7 @@ PRES = {"ETH": 0, "VLAN0": 1, "VLAN1": 2, "MPLS0": 3, "MPLS1": 4, "IPV4": 5, "IP
         "EXT0": 7, "EXT1": 8, "TCP": 9, "UDP": 10}
 # ita_malformed_e
 MAL = {"NONE": 0, "TRUNCATED": 1, "IP_VERSION": 2, "IPV4_IHL": 3, "IP_LENGTH": 4,
-       "TOO_MANY_HDR": 5, "PARSE_DEPTH": 6, "L4_HEADER": 7}
+       "L4_LENGTH": 5, "IPV6_EXT_LEN": 6, "L4_HEADER": 7}
 
 VLAN_TPIDS = (0x8100, 0x88A8)
 MPLS_TYPES = (0x8847, 0x8848)
@@ -81,7 +84,8 @@ class Result:
     FIELDS = ("presence", "hdr_offset", "payload_offset", "dmac", "smac", "ethertype",
               "vlan", "mpls", "src_ip", "dst_ip", "ip_proto", "ip_ttl", "ip_tos",
               "ipv4_checksum", "ip_length", "l4_src_port", "l4_dst_port", "tcp_flags",
-              "malformed", "malformed_cause", "fragmented")
+              "malformed", "malformed_cause", "fragmented", "depth_exceeded",
+              "ipv4_cksum_bad")
 
     def __init__(self):
         self.presence = 0
@@ -97,6 +101,8 @@ class Result:
         self.malformed = 0
         self.malformed_cause = 0
         self.fragmented = 0
+        self.depth_exceeded = 0
+        self.ipv4_cksum_bad = 0
         self.parsed = []  # header names in parse order (for the whole-frame cross-check)
 
     def present(self, name, off, length):
@@ -122,7 +128,8 @@ class Result:
                   "%02x" % self.ip_ttl, "%02x" % self.ip_tos, "%04x" % self.ipv4_checksum,
                   "%04x" % self.ip_length, "%04x" % self.l4_src_port,
                   "%04x" % self.l4_dst_port, "%02x" % self.tcp_flags,
-                  "%x" % self.malformed, "%x" % self.malformed_cause, "%x" % self.fragmented]
+                  "%x" % self.malformed, "%x" % self.malformed_cause, "%x" % self.fragmented,
+                  "%x" % self.depth_exceeded, "%x" % self.ipv4_cksum_bad]
         return " ".join(words)
 
 
@@ -132,7 +139,7 @@ def fixed_check(res, off, fixed, frame_len):
         res.fail("TRUNCATED")
         return False
     if off + fixed > DEPTH:
-        res.fail("PARSE_DEPTH")
+        res.depth_exceeded = 1
         return False
     return True
 
@@ -171,6 +178,7 @@ def dissect(frame):
     hdr = next_by_ethertype(eth.type)
     code = eth.type
     off = 14
+    ip_end = 0  # first byte after the IP datagram
     n_vlan = n_mpls = n_ext = 0
     while hdr is not None:
         if hdr == "VLAN":
@@ -185,7 +193,7 @@ def dissect(frame):
             code = tag.type
             hdr = next_by_ethertype(tag.type)
             if hdr == "VLAN" and n_vlan == 2:
-                res.fail("TOO_MANY_HDR")
+                res.depth_exceeded = 1
                 break
             if hdr == "MPLS" and n_mpls:
                 hdr = None
@@ -199,7 +207,7 @@ def dissect(frame):
             off += 4
             if lbl.s == 0:
                 if n_mpls == 2:
-                    res.fail("TOO_MANY_HDR")
+                    res.depth_exceeded = 1
                     break
                 hdr = "MPLS"
             elif off + 1 > n:
@@ -228,6 +236,9 @@ def dissect(frame):
             res.src_ip = ip_int(ip.src)
             res.dst_ip = ip_int(ip.dst)
             res.fragmented = int(bool(int(ip.flags) & 1) or ip.frag != 0)
+            # scapy's Internet checksum over the whole header is zero when the header's is right.
+            res.ipv4_cksum_bad = int(inet_checksum(frame[off:off + ip.ihl * 4]) != 0)
+            ip_end = off + ip.len
             res.present("IPV4", off, ip.ihl * 4)
             off += ip.ihl * 4
             hdr = None if ip.frag != 0 else next_by_ip_nh(ip.proto, allow_ext=False)
@@ -248,6 +259,7 @@ def dissect(frame):
             res.ip_ttl = ip6.hlim
             res.src_ip = ip_int(ip6.src)
             res.dst_ip = ip_int(ip6.dst)
+            ip_end = off + 40 + ip6.plen
             res.present("IPV6", off, 40)
             off += 40
             code = ip6.nh
@@ -263,10 +275,11 @@ def dissect(frame):
                 cls = {0: IPv6ExtHdrHopByHop, 43: IPv6ExtHdrRouting,
                        60: IPv6ExtHdrDestOpt}[kind]
                 ext = cls(frame[off:])
-                if (ext.len + 1) * 8 > EXT_MAX:
-                    res.fail("PARSE_DEPTH")
-                    break
                 length = (ext.len + 1) * 8
+                assert length <= EXT_MAX
+            if off + length > ip_end:
+                res.fail("IPV6_EXT_LEN")
+                break
             res.ip_proto = ext.nh
             res.present("EXT%d" % n_ext, off, length)
             n_ext += 1
@@ -278,7 +291,7 @@ def dissect(frame):
                     break
             hdr = next_by_ip_nh(ext.nh, allow_ext=True)
             if hdr == "EXT" and n_ext == 2:
-                res.fail("TOO_MANY_HDR")
+                res.depth_exceeded = 1
                 break
         elif hdr == "TCP":
             if not fixed_check(res, off, 20, n):
@@ -286,6 +299,9 @@ def dissect(frame):
             tcp = TCP(frame[off:off + 20])
             if tcp.dataofs < 5:
                 res.fail("L4_HEADER")
+                break
+            if off + tcp.dataofs * 4 > ip_end:
+                res.fail("L4_LENGTH")
                 break
             res.l4_src_port = tcp.sport
             res.l4_dst_port = tcp.dport
@@ -298,6 +314,10 @@ def dissect(frame):
             udp = UDP(frame[off:off + 8])
             if udp.len < 8:
                 res.fail("L4_HEADER")
+                break
+            # A first fragment's UDP length counts the whole datagram.
+            if not res.fragmented and off + udp.len > ip_end:
+                res.fail("L4_LENGTH")
                 break
             res.l4_src_port = udp.sport
             res.l4_dst_port = udp.dport
@@ -507,10 +527,10 @@ def build_corpus():
     for ihl in range(6, 16):
         stack(b, b.rng.choice(tpid_sets), b.rng.randrange(3), 4, [], b.rng.choice(["TCP", "UDP"]),
               name="ipv4_ihl%d" % ihl, ihl=ihl)
-    # TCP with options: data offset 6..15 (payload offset may pass the frame end).
+    # Malformed: a TCP data offset of 6..15 without the option bytes in the IP payload.
     for doff in (6, 10, 15):
         pkt = b.l2((), 0, 4) / b.ipv4(6) / b.l4("TCP", dataofs=doff)
-        b.add("tcp_doff%d" % doff, pkt, FRAME_MIN)
+        b.add("mal_tcp_doff%d_past_ip" % doff, pkt, FRAME_MIN)
     # Chain ends that are not malformed.
     b.add("eth_arp", Ether(dst=b.mac(), src=b.mac(), type=0x0806) / b.payload(46))
     b.add("vlan_unknown", b.l2((0x8100,), 0, None) / b.payload(40))
@@ -543,11 +563,11 @@ def build_corpus():
     b.add("ex_three_vlan", b.l2((0x8100, 0x8100, 0x8100), 0, 4) / b.ipv4(6) / b.payload(30))
     b.add("ex_ipv4_version5", b.l2((), 0, 4) / b.ipv4(6, version=5) / b.l4("TCP"))
     b.add("ex_ipv6_tcp_60", b.l2((), 0, 6) / b.ipv6(6, plen=6) / b.l4("TCP"), FRAME_MIN)
-    # Malformed: too many headers.
-    b.add("mal_three_vlan_qinq", b.l2((0x88A8, 0x88A8, 0x8100), 0, 6) / b.ipv6(17) / b.l4("UDP"))
-    b.add("mal_three_mpls", b.l2((), 3, 4) / b.ipv4(6) / b.l4("TCP"))
-    b.add("mal_vlan_three_mpls", b.l2((0x8100,), 3, 6) / b.ipv6(6) / b.l4("TCP"))
-    b.add("mal_three_ext", b.l2((), 0, 6) / b.ipv6(0) / b.ext(0, 43, hdrlen=0) /
+    # Parse depth exceeded (not malformed): a third tag, label or extension header.
+    b.add("depth_three_vlan_qinq", b.l2((0x88A8, 0x88A8, 0x8100), 0, 6) / b.ipv6(17) / b.l4("UDP"))
+    b.add("depth_three_mpls", b.l2((), 3, 4) / b.ipv4(6) / b.l4("TCP"))
+    b.add("depth_vlan_three_mpls", b.l2((0x8100,), 3, 6) / b.ipv6(6) / b.l4("TCP"))
+    b.add("depth_three_ext", b.l2((), 0, 6) / b.ipv6(0) / b.ext(0, 43, hdrlen=0) /
           b.ext(43, 60, hdrlen=0) / b.ext(60, 6, hdrlen=0) / b.l4("TCP"))
     # Malformed: bad version, IHL, lengths.
     b.add("mal_ipv4_version6", b.l2((0x8100,), 0, 4) / b.ipv4(17, version=6) / b.l4("UDP"))
@@ -575,25 +595,50 @@ def build_corpus():
         b.add("mal_tcp_doff%d" % doff, b.l2((), 0, 6) / b.ipv6(6) / b.l4("TCP", dataofs=doff) /
               b.payload(8))
     b.add("mal_udp_len7", b.l2((0x88A8,), 1, 4) / b.ipv4(17) / b.l4("UDP", len=7))
-    # Malformed: parse depth (extension header length, headers past 128 bytes).
     # Long extension headers: every length is parsed when its fixed part lies within the depth.
     b.add("ext_hdrlen4", b.l2((), 0, 6) / b.ipv6(0) / b.ext(0, 6, hdrlen=4) / b.l4("TCP"))
     b.add("ext_routing40", b.l2((0x8100,), 0, 6) / b.ipv6(43) / b.ext(43, 17, hdrlen=4) /
           b.l4("UDP") / b.payload(8))
     b.add("ext_dstopt64_udp", b.l2((), 0, 6) / b.ipv6(60) / b.ext(60, 17, hdrlen=7) /
           b.l4("UDP"))
-    b.add("mal_depth_ext264_tcp", b.l2((), 0, 6) / b.ipv6(0) / b.ext(0, 6, hdrlen=32) /
+    # Parse depth exceeded: a header within the frame but past the 128-byte window.
+    b.add("depth_ext264_tcp", b.l2((), 0, 6) / b.ipv6(0) / b.ext(0, 6, hdrlen=32) /
           b.l4("TCP") / b.payload(8))
-    b.add("mal_trunc_ext808_tcp", b.l2((), 0, 6) / b.ipv6(0, plen=200) / b.ext(0, 6, hdrlen=100) /
+    # Malformed: extension headers past the IPv6 payload.
+    b.add("mal_ext808_past_payload", b.l2((), 0, 6) / b.ipv6(0, plen=200) / b.ext(0, 6, hdrlen=100) /
           b.l4("TCP"), 300)
-    b.add("mal_trunc_ext2048_udp", b.l2((0x88A8, 0x8100), 0, 6) / b.ipv6(60, plen=1400) /
+    b.add("mal_ext2048_past_payload", b.l2((0x88A8, 0x8100), 0, 6) / b.ipv6(60, plen=1400) /
           b.ext(60, 17, hdrlen=255) / b.l4("UDP"), FRAME_MAX)
-    b.add("mal_depth_tcp", b.l2((), 0, 6) / b.ipv6(0) / b.ext(0, 60, hdrlen=3) /
+    b.add("depth_tcp", b.l2((), 0, 6) / b.ipv6(0) / b.ext(0, 60, hdrlen=3) /
           b.ext(60, 6, hdrlen=3) / b.l4("TCP") / b.payload(20))
-    b.add("mal_depth_udp_full", b.l2((0x8100, 0x8100), 2, 6) / b.ipv6(43) /
+    b.add("depth_udp_full", b.l2((0x8100, 0x8100), 2, 6) / b.ipv6(43) /
           b.ext(43, 60, hdrlen=2) / b.ext(60, 17, hdrlen=3) / b.l4("UDP") / b.payload(20))
     b.add("ok_depth_udp_120", b.l2((), 0, 6) / b.ipv6(0) / b.ext(0, 60, hdrlen=3) /
           b.ext(60, 17, hdrlen=2) / b.l4("UDP") / b.payload(20))
+    b.add("depth_mpls3_ipv6", b.l2((0x8100, 0x88A8), 3, 6) / b.ipv6(17) / b.l4("UDP") /
+          b.payload(12))
+    b.add("depth_ext_tcp_window", b.l2((0x8100,), 0, 6) / b.ipv6(0) / b.ext(0, 6, hdrlen=8) /
+          b.l4("TCP") / b.payload(30))
+    b.add("mal_ext_past_payload", b.l2((), 0, 6) / b.ipv6(0, plen=8) / b.ext(0, 17, hdrlen=1) /
+          b.l4("UDP"), 80)
+    # Malformed: L4 headers past the IP payload.
+    b.add("mal_udp_len_past_ipv4", b.l2((0x8100,), 0, 4) / b.ipv4(17) / b.l4("UDP", len=200) /
+          b.payload(12))
+    b.add("mal_udp_len_past_ipv6", b.l2((), 1, 6) / b.ipv6(17) / b.l4("UDP", len=40) /
+          b.payload(12))
+    b.add("mal_tcp_doff_past_ipv4", b.l2((), 0, 4) / b.ipv4(6, len=52) / b.l4("TCP", dataofs=9) /
+          b.payload(40))
+    b.add("tcp_doff8_options", b.l2((), 0, 4) / b.ipv4(6) /
+          b.l4("TCP", options=[("NOP", None)] * 12) / b.payload(10))
+    b.add("ipv4_first_frag_udp_long", b.l2((), 0, 4) / b.ipv4(17, flags="MF") /
+          b.l4("UDP", len=1000) / b.payload(16))
+    # IPv4 header checksum: wrong values (not malformed), with and without options.
+    for i, (tpids, n_mpls, ihl) in enumerate((((), 0, 5), ((0x8100,), 0, 7),
+                                             ((0x88A8, 0x8100), 2, 15), ((), 1, 5))):
+        kind = b.rng.choice(("TCP", "UDP"))
+        b.add("cksum_bad_%d" % i, b.l2(tpids, n_mpls, 4) /
+              b.ipv4({"TCP": 6, "UDP": 17}[kind], ihl=ihl, chksum=b.rng.getrandbits(16)) /
+              b.l4(kind) / b.payload(24))
     # Random well-formed stacks of random sizes (shared words at every lane in the testbench).
     for _ in range(120):
         l3 = b.rng.choice((4, 6))
@@ -612,7 +657,8 @@ def render(packets, command):
              "# payload_offset, dmac, smac, ethertype, vlan[0..1] (pcp dei vid qinq),",
              "# mpls[0..1] (label tc bos ttl), src_ip, dst_ip, ip_proto, ip_ttl, ip_tos,",
              "# ipv4_checksum, ip_length, l4_src_port, l4_dst_port, tcp_flags, malformed,",
-             "# malformed_cause, fragmented (all hex). The file ends with 'end <count>'."]
+             "# malformed_cause, fragmented, depth_exceeded, ipv4_cksum_bad (all hex). The",
+             "# file ends with 'end <count>'."]
     for index, (name, frame) in enumerate(packets):
         res = dissect(frame)
         lines.append("pkt %d %s %d" % (index, name, len(frame)))

@@ -41,6 +41,8 @@ class ita_parse_check;
     s = {s, field("malformed", m.malformed, b.malformed)};
     s = {s, field("malformed_cause", m.malformed_cause, b.malformed_cause)};
     s = {s, field("fragmented", m.fragmented, b.fragmented)};
+    s = {s, field("depth_exceeded", m.depth_exceeded, b.depth_exceeded)};
+    s = {s, field("ipv4_cksum_bad", m.ipv4_cksum_bad, b.ipv4_cksum_bad)};
     return s;
   endfunction
 

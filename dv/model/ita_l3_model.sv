@@ -29,6 +29,7 @@ class ita_l3_model;
   bit trap_router_ipv4;
   bit trap_router_ipv6;
   bit miss_trap;
+  bit parse_depth_drop;  // PARSE_CTRL.depth_drop
   logic [31:0] router_ipv4;
   logic [127:0] router_ipv6;
   // A route whose next hop moves between two next hops while frames run: a frame it forwards
@@ -57,6 +58,7 @@ class ita_l3_model;
     trap_router_ipv4  = 1'b0;
     trap_router_ipv6  = 1'b0;
     miss_trap         = 1'b0;
+    parse_depth_drop  = 1'b0;
     router_ipv4       = '0;
     router_ipv6       = '0;
     alt_valid         = 1'b0;
@@ -84,6 +86,23 @@ class ita_l3_model;
     trap_router_ipv4  = v[3];
     trap_router_ipv6  = v[4];
     miss_trap         = v[5];
+  endfunction
+
+  // A frame past the parse depth for the router: dmac is the port's router MAC and either
+  // family is enabled (action resolver chapter, rules 3 and 5).
+  function bit depth_routed(ita_pkg::ita_parse_result_t pr, int unsigned lport);
+    return pr.depth_exceeded && lport <= cfg.num_ports && pr.dmac == router_mac[lport] &&
+        (v4_enable || v6_enable);
+  endfunction
+
+  // Rule 3's drops of routed frames: past the parse depth under the drop policy, or IPv4 with a
+  // bad header checksum. Returns DROP_NONE when neither applies.
+  function ita_pkg::ita_drop_reason_e pre_drop(ita_pkg::ita_parse_result_t pr, int unsigned lport);
+    if (depth_routed(pr, lport) && parse_depth_drop) return ita_pkg::DROP_PARSE_DEPTH;
+    if (lport <= cfg.num_ports && pr.dmac == router_mac[lport] &&
+        pr.presence[ita_pkg::PRES_IPV4] && v4_enable && pr.ipv4_cksum_bad)
+      return ita_pkg::DROP_IPV4_CHECKSUM;
+    return ita_pkg::DROP_NONE;
   endfunction
 
   function nexthop_t entry(int unsigned i);
@@ -118,6 +137,11 @@ class ita_l3_model;
     nexthop_t           n;
     v4 = pr.presence[ita_pkg::PRES_IPV4] && v4_enable;
     v6 = pr.presence[ita_pkg::PRES_IPV6] && v6_enable;
+    if (depth_routed(pr, lport)) begin
+      e.routed = 1'b1;
+      res.trap(e, ita_pkg::TRAP_PARSE_DEPTH, 0);
+      return 1'b1;
+    end
     if (lport > cfg.num_ports || pr.dmac != router_mac[lport] || !(v4 || v6)) return 1'b0;
     e.routed = 1'b1;
     // a. addressed to the router

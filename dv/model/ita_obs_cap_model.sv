@@ -100,6 +100,8 @@ class ita_obs_cap_model;
     k[434:424] = pr.presence;
     k[435]     = pr.malformed;
     k[436]     = pr.fragmented;
+    k[437]     = pr.depth_exceeded;
+    k[438]     = pr.ipv4_cksum_bad;
     k[449:448] = d.action;
     k[454:450] = (d.action == ita_pkg::ACT_DROP) ? 5'(d.drop_reason) : 5'(d.trap_reason);
     k[458:455] = d.dst_port;
@@ -127,6 +129,8 @@ class ita_obs_cap_model;
     m[75]      = pr.malformed;
     m[79:76]   = pr.malformed_cause;
     m[80]      = pr.fragmented;
+    m[116]     = pr.depth_exceeded;
+    m[117]     = pr.ipv4_cksum_bad;
     m[81]      = rx_error;
     m[82]      = injected;
     m[83]      = 1'b0;  // hdr_lost: the staging rows cover every frame in flight

@@ -341,6 +341,8 @@ class ita_obs_trace_model;
     r.w[1] = setf(r.w[1], 11, 1, 128'(e.pr.malformed));
     r.w[1] = setf(r.w[1], 12, 4, 128'(e.pr.malformed_cause));
     r.w[1] = setf(r.w[1], 16, 1, 128'(e.pr.fragmented));
+    r.w[1] = setf(r.w[1], 121, 1, 128'(e.pr.depth_exceeded));
+    r.w[1] = setf(r.w[1], 122, 1, 128'(e.pr.ipv4_cksum_bad));
   endfunction
 
   // The decision fields of word 5 that the capture metadata also holds.

@@ -5,7 +5,8 @@
 // IPv6, up to two IPv6 extension headers (hop-by-hop, routing, fragment, destination
 // options), then TCP or UDP. Produces the ita_parse_result_t the block's parser must produce:
 // presence, header offsets, payload offset, the extracted fields, malformed with its first
-// cause in chain order, and fragmented.
+// cause in chain order, fragmented, parse depth exceeded (a third tag, label or extension
+// header, or a header past the 128-byte window: not malformed) and the IPv4 checksum flag.
 class ita_parse_model;
   static function logic [15:0] get16(ref byte unsigned b[$], input int unsigned at);
     return {b[at], b[at+1]};
@@ -25,8 +26,8 @@ class ita_parse_model;
   endfunction
 
   // The two checks that come first for every header, on its fixed part of n bytes at off:
-  // past the frame end is MAL_TRUNCATED, otherwise past the parse depth MAL_PARSE_DEPTH.
-  // True when both pass; sets the cause otherwise.
+  // past the frame end is MAL_TRUNCATED, otherwise past the parse depth ends the chain with
+  // depth_exceeded. True when both pass.
   static function bit fits(ref ita_pkg::ita_parse_result_t r, input int unsigned off,
                            input int unsigned n, input int unsigned len);
     if (off + n > len) begin
@@ -34,10 +35,20 @@ class ita_parse_model;
       return 1'b0;
     end
     if (off + n > ita_pkg::PARSE_DEPTH_BYTES) begin
-      set_mal(r, ita_pkg::MAL_PARSE_DEPTH);
+      r.depth_exceeded = 1'b1;
       return 1'b0;
     end
     return 1'b1;
+  endfunction
+
+  // RFC 791: the one's-complement sum of the header's 16-bit words is 0xFFFF.
+  static function bit checksum_ok(ref byte unsigned b[$], input int unsigned off,
+                                  input int unsigned ihl);
+    int unsigned sum;
+    sum = 0;
+    for (int unsigned w = 0; w < 2 * ihl; w++) sum += get16(b, off + 2 * w);
+    while (sum > 32'hFFFF) sum = (sum & 32'hFFFF) + (sum >> 16);
+    return sum == 32'hFFFF;
   endfunction
 
   // payload_offset saturates at the field's maximum (255: 255 or more).
@@ -53,6 +64,7 @@ class ita_parse_model;
     logic                       [15:0] etype;
     ita_pkg::ita_hdr_e                 nxt;
     logic                       [ 7:0] proto;
+    int unsigned                       ip_end;
     r                               = '0;
     len                             = b.size();
     r.src_port                      = ita_pkg::ita_port_t'(src_port);
@@ -86,7 +98,7 @@ class ita_parse_model;
     end
     r.ethertype = etype;
     if (etype == ita_pkg::ETYPE_VLAN || etype == ita_pkg::ETYPE_QINQ) begin
-      set_mal(r, ita_pkg::MAL_TOO_MANY_HDR);
+      r.depth_exceeded = 1'b1;
       r.payload_offset = end_offset(off);
       return r;
     end
@@ -111,7 +123,7 @@ class ita_parse_model;
         off += ita_pkg::MPLS_LABEL_BYTES;
       end
       if (!bos) begin
-        set_mal(r, ita_pkg::MAL_TOO_MANY_HDR);
+        r.depth_exceeded = 1'b1;
         r.payload_offset = end_offset(off);
         return r;
       end
@@ -123,6 +135,7 @@ class ita_parse_model;
       nxt = ita_pkg::HDR_IPV6;
     end
     proto            = 8'hFF;
+    ip_end           = 0;
     // L3. A header that fails a check is not parsed: presence, offset and fields stay zero and
     // the payload offset is the end of the last parsed header.
     r.payload_offset = end_offset(off);
@@ -148,6 +161,8 @@ class ita_parse_model;
       r.ipv4_checksum                  = get16(b, off + 10);
       r.src_ip                         = 128'(get32(b, off + 12));
       r.dst_ip                         = 128'(get32(b, off + 16));
+      r.ipv4_cksum_bad                 = !checksum_ok(b, off, ihl);
+      ip_end                           = off + tl;
       off += ihl * 4;
       r.payload_offset = end_offset(off);
       // A non-first fragment carries no L4 header.
@@ -171,9 +186,10 @@ class ita_parse_model;
         r.src_ip[8*(15-i)+:8] = b[off+8+i];
         r.dst_ip[8*(15-i)+:8] = b[off+24+i];
       end
+      ip_end = off + ita_pkg::IPV6_HDR_BYTES + pl;
       off += ita_pkg::IPV6_HDR_BYTES;
       r.payload_offset = end_offset(off);
-      // Extension headers: at most two; one announced by the second is malformed.
+      // Extension headers: at most two; one announced by the second exceeds the parse depth.
       for (int unsigned t = 0; t < 3; t++) begin
         int unsigned n;
         bit          is_frag;
@@ -181,14 +197,18 @@ class ita_parse_model;
                             ita_pkg::IPPROTO_FRAGMENT, ita_pkg::IPPROTO_DSTOPTS}))
           break;
         if (t == 2) begin
-          set_mal(r, ita_pkg::MAL_TOO_MANY_HDR);
+          r.depth_exceeded = 1'b1;
           return r;
         end
         if (!fits(r, off, ita_pkg::IPV6_EXT_MIN_BYTES, len)) return r;
-        is_frag                            = (proto == ita_pkg::IPPROTO_FRAGMENT);
+        is_frag = (proto == ita_pkg::IPPROTO_FRAGMENT);
         // Every length up to IPV6_EXT_MAX_BYTES is parsed; a header after it beyond the parse
         // depth fails its own fixed-part checks.
-        n                                  = is_frag ? 8 : (b[off+1] + 1) * 8;
+        n       = is_frag ? 8 : (b[off+1] + 1) * 8;
+        if (off + n > ip_end) begin
+          set_mal(r, ita_pkg::MAL_IPV6_EXT_LEN);
+          return r;
+        end
         r.presence[ita_pkg::PRES_EXT0+t]   = 1'b1;
         r.hdr_offset[ita_pkg::PRES_EXT0+t] = ita_pkg::ita_offset_t'(off);
         proto                              = b[off];
@@ -209,6 +229,10 @@ class ita_parse_model;
         set_mal(r, ita_pkg::MAL_L4_HEADER);
         return r;
       end
+      if (off + b[off+12][7:4] * 4 > ip_end) begin
+        set_mal(r, ita_pkg::MAL_L4_LENGTH);
+        return r;
+      end
       r.presence[ita_pkg::PRES_TCP]   = 1'b1;
       r.hdr_offset[ita_pkg::PRES_TCP] = ita_pkg::ita_offset_t'(off);
       r.l4_src_port                   = get16(b, off);
@@ -219,6 +243,11 @@ class ita_parse_model;
       if (!fits(r, off, ita_pkg::UDP_HDR_BYTES, len)) return r;
       if (get16(b, off + 4) < 8) begin
         set_mal(r, ita_pkg::MAL_L4_HEADER);
+        return r;
+      end
+      // A first fragment's UDP length counts the whole datagram.
+      if (!r.fragmented && off + get16(b, off + 4) > ip_end) begin
+        set_mal(r, ita_pkg::MAL_L4_LENGTH);
         return r;
       end
       r.presence[ita_pkg::PRES_UDP]   = 1'b1;

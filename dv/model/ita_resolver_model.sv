@@ -99,6 +99,11 @@ class ita_resolver_model;
       drop(e, ita_pkg::DROP_MALFORMED);
       return;
     end
+    // Rule 3: routed frames past the parse depth (drop policy) or with a bad IPv4 checksum.
+    if (l3 != null && l3.pre_drop(pr, lport) != ita_pkg::DROP_NONE) begin
+      drop(e, l3.pre_drop(pr, lport));
+      return;
+    end
     if (pr.smac[40] || pr.smac == 48'h0) begin
       drop(e, ita_pkg::DROP_SMAC_INVALID);
       return;

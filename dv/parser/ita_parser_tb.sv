@@ -16,11 +16,14 @@
 // being 10). With +perf: a backlog of the corpus frames of 60 to 128 bytes, shared words at
 // every lane, printing the FIGURE lines parser_holds_without_same_type_collision and
 // parser_accept_per_cycle_shared_words for make perf.
-// Configuration: parameter CONFIG_SEL (0 Edge-switch, 1 Lab-min), set with -G at build time.
+// Configuration: parameter CONFIG_SEL (0 Edge-switch, 1 Lab-min), set with -G at build time;
+// REG_MASK_SEL, when given, builds the parser with that stage-register mask instead of the
+// configuration's (the checker's constant-latency assertion follows it).
 // Plusargs: +SEED=<n> (else +verilator+seed+<n>), +CORPUS=<file>, +test_name=<name> (the
 // verdict line, last: PASS <name> / FAIL <name>: <reason>).
 module ita_parser_tb #(
-    parameter int unsigned CONFIG_SEL = 0
+    parameter int unsigned CONFIG_SEL   = 0,
+    parameter int unsigned REG_MASK_SEL = 32'hFFFF_FFFF  // all ones: the configuration's mask
 );
   import ita_pkg::*;
 
@@ -28,6 +31,8 @@ module ita_parser_tb #(
   localparam int unsigned CW = ita_core_bits(CFG);
   localparam int unsigned CB = CFG.core_bytes;
   localparam int unsigned NL = ita_num_lanes(CFG);
+  localparam int unsigned REG_MASK = (REG_MASK_SEL == 32'hFFFF_FFFF) ? CFG.parser_reg_mask
+                                                                     : REG_MASK_SEL;
   localparam int unsigned LATENCY_REQUIREMENT = 10;  // full-stack latency, Edge-switch
 
   import ita_ub_pkg::*;  // ita_tb_exit, ita_ub (errors, seed, verdict, time limit)
@@ -56,7 +61,8 @@ module ita_parser_tb #(
   ita_ub_clock #(.HALF_PS(5)) u_clk (.o_clk(clk));
 
   ita_parser #(
-      .CFG(CFG)
+      .CFG     (CFG),
+      .REG_MASK(REG_MASK)
   ) dut (
       .i_clk         (clk),
       .i_rst_n       (rst_n),
@@ -160,9 +166,16 @@ module ita_parser_tb #(
         p.exp.l4_dst_port     = v[40][15:0];
         p.exp.tcp_flags       = v[41][7:0];
         p.exp.malformed       = v[42][0];
-        code                  = $fscanf(fd, "%h %h", v[43], v[44]);
+        code                  = $fscanf(fd, "%h %h %h %h", v[43], v[44], v[45], v[46]);
         p.exp.malformed_cause = ita_malformed_e'(v[43][3:0]);
         p.exp.fragmented      = v[44][0];
+        p.exp.depth_exceeded  = v[45][0];
+        p.exp.ipv4_cksum_bad  = v[46][0];
+        if (code != 4) begin
+          $display("FAIL %s: corpus record %0d has no parse-depth or checksum flag", test_name,
+                   idx);
+          ita_tb_exit(1);
+        end
         corpus.push_back(p);
       end else if (tok == "end") begin
         code = $fscanf(fd, "%d", count);
@@ -508,6 +521,10 @@ module ita_parser_tb #(
       };
     if (got.fragmented !== e.fragmented)
       d = {d, $sformatf(" fragmented %0d/%0d", got.fragmented, e.fragmented)};
+    if (got.depth_exceeded !== e.depth_exceeded)
+      d = {d, $sformatf(" depth_exceeded %0d/%0d", got.depth_exceeded, e.depth_exceeded)};
+    if (got.ipv4_cksum_bad !== e.ipv4_cksum_bad)
+      d = {d, $sformatf(" ipv4_cksum_bad %0d/%0d", got.ipv4_cksum_bad, e.ipv4_cksum_bad)};
     fail($sformatf("result %0d (%s) differs (got/expected):%s", k, txns[k].name, d));
   endfunction
 
@@ -569,7 +586,7 @@ module ita_parser_tb #(
   task automatic phase_isolated(output int unsigned lat_last, output int unsigned lat_full);
     int unsigned lat;
     int unsigned expect_last;
-    expect_last = ita_parse_pkg::ita_parse_latency(CFG.parser_reg_mask);
+    expect_last = ita_parse_pkg::ita_parse_latency(REG_MASK);
     start_phase();
     bp_bus_pct = 0;
     bp_res_pct = 0;

@@ -34,6 +34,7 @@ package ita_top_tests_pkg;
   `include "ita_test_table_access_live.sv"
   `include "ita_test_tbl_timeout.sv"
   `include "ita_test_routing.sv"
+  `include "ita_test_parse_depth.sv"
   // Multicast, flooding and mirroring.
   `include "ita_mcast_cfg.sv"
   `include "ita_test_multicast.sv"
@@ -214,6 +215,11 @@ package ita_top_tests_pkg;
       "routing": begin
         ita_test_routing t;
         t = new(env, edge_cfg ? 60 : 60);
+        return t;
+      end
+      "parse_depth": begin
+        ita_test_parse_depth t;
+        t = new(env);
         return t;
       end
       "multicast": begin

@@ -64,6 +64,7 @@ module ita_ctrl #(
     output ita_pkg::ita_edit_cfg_t o_edit_cfg,  // packet editor registers
     output ita_pkg::ita_l3_cfg_t o_l3_cfg,
     input logic [2:0] i_l3_ready,  // route and next-hop tables swept
+    input logic [1:0] i_parse_evt,  // parse results: [0] depth_exceeded, [1] checksum bad
     // multicast, flooding and mirroring (core clock)
     output ita_pkg::ita_mcast_cfg_t o_mcast_cfg,
     input logic i_mcast_ready,  // group and list tables swept
@@ -279,6 +280,7 @@ module ita_ctrl #(
       .o_edit_cfg        (o_edit_cfg),
       .o_l3_cfg          (o_l3_cfg),
       .i_l3_ready        (i_l3_ready),
+      .i_parse_evt       (i_parse_evt),
       .o_mcast_cfg       (o_mcast_cfg),
       .i_mcast_ready     (i_mcast_ready),
       .i_free_cells      (i_free_cells),

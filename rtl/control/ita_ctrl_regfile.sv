@@ -48,6 +48,8 @@ module ita_ctrl_regfile
     output ita_mac_t [NA-1:0] o_router_mac,
     output ita_l3_cfg_t o_l3_cfg,
     input logic [2:0] i_l3_ready,  // route and next-hop tables swept: IPv4, IPv6, next hops
+    // parse results (pulses): [0] depth_exceeded, [1] ipv4_cksum_bad
+    input logic [1:0] i_parse_evt,
     // multicast, flooding and mirroring
     output ita_mcast_cfg_t o_mcast_cfg,
     input logic i_mcast_ready,  // group and list tables swept
@@ -177,6 +179,10 @@ module ita_ctrl_regfile
   logic            [         DW-1:0] mcast_rdata;
   logic                              edit_mapped;  // editor register decode
   logic            [         DW-1:0] edit_rdata;
+  logic                              parse_mapped;  // parser register decode
+  logic            [         DW-1:0] parse_rdata;
+  ita_l3_cfg_t                       l3_cfg;  // routing registers
+  logic                              parse_depth_drop;  // PARSE_CTRL.depth_drop
 
   // ------------------------------------------------------------------------------------------
   // Access processing: idle, decode, execute, respond
@@ -255,6 +261,8 @@ module ita_ctrl_regfile
       sel_nxt = SEL_MCAST;
     end else if (byte_addr[AXIL_ADDR_W-1:8] == REG_EDIT_BASE[AXIL_ADDR_W-1:8]) begin
       sel_nxt = SEL_EDIT;
+    end else if (byte_addr[AXIL_ADDR_W-1:7] == REG_PARSE_BASE[AXIL_ADDR_W-1:7]) begin
+      sel_nxt = SEL_PARSE;
     end else if ((byte_addr >= REG_OBS_BASE) && (byte_addr <= REG_OBS_LAST)) begin
       sel_nxt = SEL_OBS;
     end else if (word_base == REG_TBL_WDATA0) begin
@@ -331,6 +339,7 @@ module ita_ctrl_regfile
       SEL_QM: rd_value = qm_rdata;
       SEL_MCAST: rd_value = mcast_rdata;
       SEL_EDIT: rd_value = edit_rdata;
+      SEL_PARSE: rd_value = parse_rdata;
       SEL_OBS: rd_value = i_obs_rdata;
       default: rd_value = '0;
     endcase
@@ -342,7 +351,8 @@ module ita_ctrl_regfile
     own_rsp_nxt.slverr = (sel_r == SEL_NONE) || ((sel_r == SEL_L3) && !l3_mapped)
                       || ((sel_r == SEL_QM) && !qm_mapped)
                       || ((sel_r == SEL_MCAST) && !mcast_mapped)
-                      || ((sel_r == SEL_EDIT) && !edit_mapped) || refused;
+                      || ((sel_r == SEL_EDIT) && !edit_mapped)
+                      || ((sel_r == SEL_PARSE) && !parse_mapped) || refused;
     own_rsp_nxt.rdata = (req_r.write || own_rsp_nxt.slverr) ? '0 : rd_value;
   end
 
@@ -363,9 +373,30 @@ module ita_ctrl_regfile
       .o_mapped    (l3_mapped),
       .o_rdata     (l3_rdata),
       .o_router_mac(o_router_mac),
-      .o_l3_cfg    (o_l3_cfg),
+      .o_l3_cfg    (l3_cfg),
       .i_ready     (i_l3_ready)
   );
+
+  // Header parser registers (0x0F00 - 0x0F7F): the parse-depth policy joins the routing
+  // configuration of the action resolver.
+  ita_ctrl_parse_regs u_parse_regs (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_addr      (8'({req_r.addr, 2'b00})),
+      .i_write     (exec_write && (sel_r == SEL_PARSE)),
+      .i_wdata     (req_r.wdata),
+      .i_wstrb     (req_r.wstrb),
+      .o_mapped    (parse_mapped),
+      .o_rdata     (parse_rdata),
+      .i_depth_evt (i_parse_evt[0]),
+      .i_cksum_evt (i_parse_evt[1]),
+      .o_depth_drop(parse_depth_drop)
+  );
+
+  always_comb begin
+    o_l3_cfg                  = l3_cfg;
+    o_l3_cfg.parse_depth_drop = parse_depth_drop;
+  end
 
   // Multicast, flooding and mirroring registers (0x0700 - 0x07FF), in their own block.
   ita_ctrl_mcast_regs #(

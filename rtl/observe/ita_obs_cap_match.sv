@@ -82,20 +82,23 @@ module ita_obs_cap_match (
   end
 
   always_comb begin
-    p1_key             = '0;
-    p1_key.dmac        = p1_r.dmac;
-    p1_key.smac        = p1_r.smac;
-    p1_key.vid         = p1_r.presence[PRES_VLAN0] ? p1_r.vlan[0].vid : '0;
-    p1_key.ethertype   = p1_r.ethertype;
-    p1_key.src_port    = p1_r.src_port;
-    p1_key.src_ip      = p1_r.src_ip;
-    p1_key.dst_ip      = p1_r.dst_ip;
-    p1_key.ip_proto    = p1_r.ip_proto;
-    p1_key.l4_src_port = p1_r.l4_src_port;
-    p1_key.l4_dst_port = p1_r.l4_dst_port;
-    p1_key.presence    = p1_r.presence;
-    p1_key.malformed   = p1_r.malformed;
-    p1_key.fragmented  = p1_r.fragmented;
+    p1_key                = '0;
+    p1_key.dmac           = p1_r.dmac;
+    p1_key.smac           = p1_r.smac;
+    p1_key.vid            = p1_r.presence[PRES_VLAN0] ? p1_r.vlan[0].vid : '0;
+    p1_key.ethertype      = p1_r.ethertype;
+    p1_key.src_port       = p1_r.src_port;
+    p1_key.src_ip         = p1_r.src_ip;
+    p1_key.dst_ip         = p1_r.dst_ip;
+    p1_key.ip_proto       = p1_r.ip_proto;
+    p1_key.l4_src_port    = p1_r.l4_src_port;
+    p1_key.l4_dst_port    = p1_r.l4_dst_port;
+    p1_key.presence       = p1_r.presence;
+    p1_key.malformed      = p1_r.malformed;
+    p1_key.fragmented     = p1_r.fragmented;
+    // The parse-depth and IPv4 checksum flags (key bits 437 and 438).
+    p1_key.depth_exceeded = p1_r.depth_exceeded;
+    p1_key.ipv4_cksum_bad = p1_r.ipv4_cksum_bad;
   end
 
   for (genvar w = 0; w < PWORDS; w++) begin : g_pword
@@ -113,6 +116,8 @@ module ita_obs_cap_match (
       p2_r.malformed       <= p1_r.malformed;
       p2_r.malformed_cause <= p1_r.malformed_cause;
       p2_r.fragmented      <= p1_r.fragmented;
+      p2_r.depth_exceeded  <= p1_r.depth_exceeded;
+      p2_r.ipv4_cksum_bad  <= p1_r.ipv4_cksum_bad;
       p2_r.rx_error        <= p1_r.rx_error;
       p2_r.injected        <= p1_r.inject.injected;
     end
@@ -191,6 +196,8 @@ module ita_obs_cap_match (
       ev_meta_r.injected <= fifo_head.injected;
       ev_meta_r.rx_error <= fifo_head.rx_error;
       ev_meta_r.fragmented <= fifo_head.fragmented;
+      ev_meta_r.depth_exceeded <= fifo_head.depth_exceeded;
+      ev_meta_r.ipv4_cksum_bad <= fifo_head.ipv4_cksum_bad;
       ev_meta_r.malformed_cause <= fifo_head.malformed_cause;
       ev_meta_r.malformed <= fifo_head.malformed;
       ev_meta_r.presence <= fifo_head.presence;

@@ -127,9 +127,11 @@ package ita_obs_pkg;
     logic                   mcast;
     ita_queue_t             queue_id;
     ita_port_t              dst_port;
-    logic [4:0]             reason;        // drop reason for a drop, else the trap reason
+    logic [4:0]             reason;          // drop reason for a drop, else the trap reason
     ita_action_e            action;
-    logic [10:0]            reserved_mid;
+    logic [8:0]             reserved_mid;
+    logic                   ipv4_cksum_bad;
+    logic                   depth_exceeded;
     logic                   fragmented;
     logic                   malformed;
     logic [PRES_W-1:0]      presence;
@@ -140,7 +142,7 @@ package ita_obs_pkg;
     ita_ip_addr_t           src_ip;
     ita_port_t              src_port;
     logic [ETHERTYPE_W-1:0] ethertype;
-    ita_vid_t               vid;           // outer tag's VID, 0 when untagged
+    ita_vid_t               vid;             // outer tag's VID, 0 when untagged
     ita_mac_t               smac;
     ita_mac_t               dmac;
   } ita_cap_key_t;
@@ -150,7 +152,9 @@ package ita_obs_pkg;
   // ------------------------------------------------------------------------------------------
 
   typedef struct packed {
-    logic [11:0]              reserved_hi;
+    logic [9:0]               reserved_hi;
+    logic                     ipv4_cksum_bad;
+    logic                     depth_exceeded;
     logic                     match;
     logic                     trigger;
     ita_trap_reason_e         trap_reason;
@@ -186,6 +190,8 @@ package ita_obs_pkg;
     logic              malformed;
     ita_malformed_e    malformed_cause;
     logic              fragmented;
+    logic              depth_exceeded;
+    logic              ipv4_cksum_bad;
     logic              rx_error;
     logic              injected;
   } ita_cap_parse_t;
@@ -234,7 +240,9 @@ package ita_obs_pkg;
   } ita_trace_w0_t;
 
   typedef struct packed {
-    logic [6:0]               reserved;
+    logic [4:0]               reserved;
+    logic                     ipv4_cksum_bad;
+    logic                     depth_exceeded;
     logic [7:0]               ip_proto;
     ita_offset_t [PRES_W-1:0] hdr_offset;
     ita_offset_t              payload_offset;

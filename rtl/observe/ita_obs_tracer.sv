@@ -423,6 +423,8 @@ module ita_obs_tracer #(
       w1_r.malformed                <= trig_r.malformed;
       w1_r.malformed_cause          <= trig_r.malformed_cause;
       w1_r.fragmented               <= trig_r.fragmented;
+      w1_r.depth_exceeded           <= trig_r.depth_exceeded;
+      w1_r.ipv4_cksum_bad           <= trig_r.ipv4_cksum_bad;
     end
     if (hit_parse) begin
       w0_r.stages[TR_STAGE_PARSE] <= 1'b1;
@@ -430,6 +432,8 @@ module ita_obs_tracer #(
       w1_r.malformed              <= parse_r.malformed;
       w1_r.malformed_cause        <= parse_r.malformed_cause;
       w1_r.fragmented             <= parse_r.fragmented;
+      w1_r.depth_exceeded         <= parse_r.depth_exceeded;
+      w1_r.ipv4_cksum_bad         <= parse_r.ipv4_cksum_bad;
       w1_r.payload_offset         <= parse_r.payload_offset;
       w1_r.hdr_offset             <= parse_r.hdr_offset;
       w1_r.ip_proto               <= parse_r.ip_proto;

@@ -3,10 +3,10 @@
 // next header and the fields with the next-header value (ip_proto) and, for a fragment
 // header, the fragment flag added. The header announced by next-header value 44 is a
 // fragment header of 8 bytes; 0, 43 and 60 are (Hdr Ext Len + 1) * 8 bytes, up to
-// IPV6_EXT_MAX_BYTES (every length: the next header's own checks find it beyond the parse
-// depth). A fragment with a non-zero offset ends the chain; a third extension header marks
-// MAL_TOO_MANY_HDR. A packet whose link type is not
-// HDR_IPV6_EXT passes unchanged.
+// IPV6_EXT_MAX_BYTES. A header that runs past the IPv6 payload (link ip_end) is MAL_IPV6_EXT_LEN;
+// any other length is parsed (the next header's own checks find it beyond the parse depth).
+// A fragment with a non-zero offset ends the chain; a third extension header ends it at the
+// parse depth (depth_exceeded). A packet whose link type is not HDR_IPV6_EXT passes unchanged.
 // Combinational; no latency, no handshake.
 module ita_parse_ext #(
     parameter ita_pkg::ita_parse_stage_e STAGE = ita_pkg::STAGE_EXT0
@@ -29,21 +29,27 @@ module ita_parse_ext #(
   localparam int unsigned PRES = (STAGE == STAGE_EXT1) ? PRES_EXT1 : PRES_EXT0;
   localparam bit LAST_EXT = (STAGE == STAGE_EXT1);
 
-  logic                  is_frag;
-  logic           [ 7:0] next_hdr;
-  logic           [ 7:0] ext_len;
-  logic           [12:0] frag_offset;
-  ita_parse_off_t        hdr_len;
-  ita_hdr_e              next_type;
+  logic                      is_frag;
+  logic           [     7:0] next_hdr;
+  logic           [     7:0] ext_len;
+  logic           [    12:0] frag_offset;
+  ita_parse_off_t            hdr_len;
+  ita_hdr_e                  next_type;
+  logic                      past_payload;  // the header ends after the IPv6 payload
+  logic           [CALC_W:0] ip_room;  // bytes from the header to the datagram's end
 
   always_comb begin
     // The previous header's next-header value names this header.
-    is_frag     = (i_link.hdr_code[7:0] == IPPROTO_FRAGMENT);
-    next_hdr    = i_hdr[0];
-    ext_len     = i_hdr[1];
-    frag_offset = {i_hdr[2], i_hdr[3][7:3]};
+    is_frag      = (i_link.hdr_code[7:0] == IPPROTO_FRAGMENT);
+    next_hdr     = i_hdr[0];
+    ext_len      = i_hdr[1];
+    frag_offset  = {i_hdr[2], i_hdr[3][7:3]};
     // (Hdr Ext Len + 1) * 8: 8 to 2,048 bytes.
-    hdr_len     = is_frag ? CALC_W'(FRAG_HDR_BYTES) : CALC_W'({ext_len, 3'b000}) + CALC_W'(8);
+    hdr_len      = is_frag ? CALC_W'(FRAG_HDR_BYTES) : CALC_W'({ext_len, 3'b000}) + CALC_W'(8);
+    // The room comes from the link alone (registers), beside the extractor; a header starts
+    // within its datagram (the checks before it), so the room is not negative.
+    ip_room      = {1'b0, i_link.ip_end} - {1'b0, i_link.hdr_offset};
+    past_payload = ip_room[CALC_W] || ({1'b0, hdr_len} > ip_room);
     if (is_frag && (frag_offset != '0)) begin
       next_type = HDR_NONE;
     end else begin
@@ -54,14 +60,18 @@ module ita_parse_ext #(
   always_comb begin
     o_link   = i_link;
     o_fields = i_fields;
-    if (i_link.hdr_type == HDR_IPV6_EXT) begin
+    if ((i_link.hdr_type == HDR_IPV6_EXT) && past_payload) begin
+      // Only the type waits for the length compare; the offsets are the parsed header's.
+      o_fields = ita_parse_malformed(i_fields, MAL_IPV6_EXT_LEN);
+      o_link   = ita_parse_link_next(i_link, HDR_NONE, hdr_len, {8'd0, next_hdr});
+    end else if (i_link.hdr_type == HDR_IPV6_EXT) begin
       o_fields          = ita_parse_mark(i_fields, PRES, i_link.hdr_offset, hdr_len);
       o_fields.ip_proto = next_hdr;
       if (is_frag) o_fields.fragmented = 1'b1;
       o_link = ita_parse_link_next(i_link, next_type, hdr_len, {8'd0, next_hdr});
       // A third extension header is not parsed: this one is the last parsed header.
       if (LAST_EXT && (next_type == HDR_IPV6_EXT)) begin
-        o_fields        = ita_parse_malformed(o_fields, MAL_TOO_MANY_HDR);
+        o_fields        = ita_parse_too_deep(o_fields);
         o_link.hdr_type = HDR_NONE;
       end
     end

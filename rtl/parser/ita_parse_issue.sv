@@ -130,6 +130,9 @@ module ita_parse_issue #(
     o_slot.link_a.valid = issue && (a_is_cont || i_in_side.sop);
     o_slot.link_b       = new_link;
     o_slot.link_b.valid = issue && shared;
+    // sop of link_b: a packet starts after the open one in this word, whatever the handshake
+    // (the stages select their extractor by it; the valid flag is decided later in the cycle).
+    o_slot.link_b.sop   = shared;
   end
 
   // The end-of-packet error mark is the buffer manager's; the result carries sop_err.

@@ -3,7 +3,9 @@
 // next header and the fields with the addresses, protocol, TTL or hop limit, TOS or traffic
 // class, IPv4 checksum, length and fragment flag added. Checks, first failing one wins:
 // truncation, parse depth, version, IPv4 IHL below 5, length fields against the frame. A
-// failing header is not parsed and ends the chain. The next header is TCP (6), UDP (17), for
+// failing header is not parsed and ends the chain. A parsed header sets the link's ip_end (the
+// first byte after the datagram) for the extension-header and L4 length checks; its IPv4
+// checksum is verified beside the chain (ita_parse_cksum). The next header is TCP (6), UDP (17), for
 // IPv6 an extension header (0, 43, 44, 60), or none; an IPv4 fragment with a non-zero offset
 // has no next header. A packet whose link type is neither HDR_IPV4 nor HDR_IPV6 passes.
 // Combinational; no latency, no handshake.
@@ -65,10 +67,44 @@ module ita_parse_l3 #(
     v6_len_bad     = (LEN_CMP_W'(v6_payload_len) + LEN_CMP_W'(IPV6_HDR_BYTES)) > room;
   end
 
+  // End of the datagram; used only when the length check passed, so it is within the frame
+  // and fits CALC_W bits.
+  ita_parse_off_t v4_ip_end;
+  ita_parse_off_t v6_ip_end;
+
+  always_comb begin
+    v4_ip_end = i_link.hdr_offset + CALC_W'(v4_total_len);
+    v6_ip_end = i_link.hdr_offset + CALC_W'(v6_payload_len) + CALC_W'(IPV6_HDR_BYTES);
+  end
+
+  // The next header's link, whatever the checks say: a failing check only sets the type to
+  // HDR_NONE, so the offsets do not wait for the length compares.
+  ita_parse_link_t v4_link;
+  ita_parse_link_t v6_link;
+
+  always_comb begin
+    // A non-first fragment carries no L4 header.
+    v4_link = ita_parse_link_next(
+      i_link,
+      (v4_frag_offset != '0) ? HDR_NONE : ita_parse_ip_next(
+        v4_proto, 1'b0
+      ),
+      CALC_W'(v4_hdr_len),
+      {
+        8'd0, v4_proto
+      }
+    );
+    v4_link.ip_end = v4_ip_end;
+    v6_link = ita_parse_link_next(i_link, ita_parse_ip_next(v6_next_hdr, 1'b1),
+                                  CALC_W'(IPV6_HDR_BYTES), {8'd0, v6_next_hdr});
+    v6_link.ip_end = v6_ip_end;
+  end
+
   always_comb begin
     o_link   = i_link;
     o_fields = i_fields;
     if (i_link.hdr_type == HDR_IPV4) begin
+      o_link = v4_link;
       if (version != IP_VERSION_4) begin
         o_fields        = ita_parse_malformed(i_fields, MAL_IP_VERSION);
         o_link.hdr_type = HDR_NONE;
@@ -88,19 +124,9 @@ module ita_parse_l3 #(
         o_fields.ipv4_checksum = 16'(ita_parse_be(i_hdr, 10, 2));
         o_fields.ip_length = v4_total_len;
         o_fields.fragmented = v4_more_frags || (v4_frag_offset != '0);
-        // A non-first fragment carries no L4 header.
-        o_link = ita_parse_link_next(
-          i_link,
-          (v4_frag_offset != '0) ? HDR_NONE : ita_parse_ip_next(
-            v4_proto, 1'b0
-          ),
-          CALC_W'(v4_hdr_len),
-          {
-            8'd0, v4_proto
-          }
-        );
       end
     end else if (i_link.hdr_type == HDR_IPV6) begin
+      o_link = v6_link;
       if (version != IP_VERSION_6) begin
         o_fields        = ita_parse_malformed(i_fields, MAL_IP_VERSION);
         o_link.hdr_type = HDR_NONE;
@@ -115,8 +141,6 @@ module ita_parse_l3 #(
         o_fields.ip_ttl = i_hdr[7];
         o_fields.ip_tos = {i_hdr[0][3:0], i_hdr[1][7:4]};
         o_fields.ip_length = v6_payload_len;
-        o_link = ita_parse_link_next(i_link, ita_parse_ip_next(v6_next_hdr, 1'b1),
-                                     CALC_W'(IPV6_HDR_BYTES), {8'd0, v6_next_hdr});
       end
     end
   end

@@ -2,8 +2,9 @@
 // Takes the stage interface (link, header bytes, fields so far) and returns the link (the
 // chain ends: HDR_NONE at the payload offset) and the fields with the ports, the TCP flags
 // and the payload offset (TCP data offset * 4, UDP 8) added. Checks, first failing one wins:
-// truncation, parse depth, TCP data offset below 5 or UDP length below 8 (MAL_L4_HEADER). A
-// failing header is not parsed. A packet whose link type is neither HDR_TCP nor HDR_UDP
+// truncation, parse depth, TCP data offset below 5 or UDP length below 8 (MAL_L4_HEADER), the
+// TCP header or the UDP datagram (unfragmented packets) past the IP payload (MAL_L4_LENGTH).
+// A failing header is not parsed. A packet whose link type is neither HDR_TCP nor HDR_UDP
 // passes unchanged.
 // Combinational; no latency, no handshake.
 module ita_parse_l4 #(
@@ -30,11 +31,21 @@ module ita_parse_l4 #(
   logic [ 3:0] data_offset;
   logic [ 7:0] tcp_hdr_len;
   logic [15:0] udp_len;
+  logic        tcp_past;  // the TCP header runs past the IP payload
+  logic        udp_past;  // the UDP datagram runs past the IP payload
+  localparam int unsigned END_W = 17;  // a 16-bit UDP length, and the sign of the room
+  logic [END_W-1:0] ip_room;  // bytes from the header to the datagram's end
 
   always_comb begin
     data_offset = i_hdr[12][7:4];
     tcp_hdr_len = {2'b00, data_offset, 2'b00};
     udp_len     = 16'(ita_parse_be(i_hdr, 4, 2));
+    // The room comes from the link alone (registers), beside the extractor; the header starts
+    // within its datagram (the checks before it), so the room is not negative.
+    ip_room     = END_W'(i_link.ip_end) - END_W'(i_link.hdr_offset);
+    tcp_past    = ip_room[END_W-1] || (END_W'(tcp_hdr_len) > ip_room);
+    // A first fragment's UDP length counts the whole datagram, not this fragment.
+    udp_past    = !i_fields.fragmented && (ip_room[END_W-1] || (END_W'(udp_len) > ip_room));
   end
 
   always_comb begin
@@ -44,6 +55,8 @@ module ita_parse_l4 #(
       o_link.hdr_type = HDR_NONE;
       if (data_offset < TCP_DOFF_MIN) begin
         o_fields = ita_parse_malformed(i_fields, MAL_L4_HEADER);
+      end else if (tcp_past) begin
+        o_fields = ita_parse_malformed(i_fields, MAL_L4_LENGTH);
       end else begin
         o_fields = ita_parse_mark(i_fields, PRES_TCP, i_link.hdr_offset, CALC_W'(tcp_hdr_len));
         o_fields.l4_src_port = 16'(ita_parse_be(i_hdr, 0, 2));
@@ -55,6 +68,8 @@ module ita_parse_l4 #(
       o_link.hdr_type = HDR_NONE;
       if (udp_len < UDP_LEN_MIN) begin
         o_fields = ita_parse_malformed(i_fields, MAL_L4_HEADER);
+      end else if (udp_past) begin
+        o_fields = ita_parse_malformed(i_fields, MAL_L4_LENGTH);
       end else begin
         o_fields = ita_parse_mark(i_fields, PRES_UDP, i_link.hdr_offset, CALC_W'(UDP_HDR_BYTES));
         o_fields.l4_src_port = 16'(ita_parse_be(i_hdr, 0, 2));

@@ -1,8 +1,8 @@
 // ita_parse_mpls: MPLS label decoder of parser stages MPLS0 (top label) and MPLS1.
 // Takes the stage interface (link, header bytes, fields so far) and returns the link to the
 // next header and the fields with the label (label, TC, bottom of stack, TTL) added. Without
-// bottom of stack the next header is another label; after the second label that marks the
-// packet MAL_TOO_MANY_HDR. With bottom of stack the high nibble of the byte after the label
+// bottom of stack the next header is another label; after the second label the chain ends at
+// the parse depth (depth_exceeded, not malformed). With bottom of stack the high nibble of the byte after the label
 // selects IPv4 (4) or IPv6 (6); any other nibble, or no byte after the label, ends the chain.
 // A packet whose link type is not HDR_MPLS passes unchanged.
 // Combinational; no latency, no handshake.
@@ -67,7 +67,7 @@ module ita_parse_mpls #(
         o_link = ita_parse_link_next(i_link, HDR_MPLS, CALC_W'(MPLS_LABEL_BYTES), i_link.hdr_code);
         // A third label is not parsed: this label is the last parsed header.
         if (LAST_LABEL) begin
-          o_fields        = ita_parse_malformed(o_fields, MAL_TOO_MANY_HDR);
+          o_fields        = ita_parse_too_deep(o_fields);
           o_link.hdr_type = HDR_NONE;
         end
       end

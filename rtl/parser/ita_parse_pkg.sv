@@ -12,12 +12,12 @@ package ita_parse_pkg;
   // Widths
   // ------------------------------------------------------------------------------------------
 
-  localparam int unsigned HDR_BYTES_MAX = 40;  // bytes a stage can extract (IPv6 fixed header)
+  localparam int unsigned HDR_BYTES_MAX = 60;  // bytes a stage can extract (IPv4 with options)
   localparam int unsigned BPOS_W = 9;  // byte position from byte 0 of the sop word
   localparam int unsigned WORD_IDX_W = 4;  // word index within a packet, saturating
   localparam int unsigned WORD_IDX_MAX = 15;
   localparam int unsigned CALC_W = 12;  // width of offset and length arithmetic
-  localparam int unsigned PARSE_QUEUE_DEPTH = 4;  // result queue entries
+  localparam int unsigned PARSE_QUEUE_DEPTH = 4;  // result queue entries, one result a cycle
 
   // A header's packet offset inside the chain: a parsed header is below PARSE_DEPTH_BYTES and
   // at most IPV6_EXT_MAX_BYTES long, so the next offset stays below 2^CALC_W.
@@ -40,7 +40,8 @@ package ita_parse_pkg;
   // byte (hdr_bpos + i) % core_bytes without adding the lane again.
   typedef struct packed {
     logic                  valid;       // the link describes a packet in this slot
-    logic                  sop;         // the packet starts in this word
+    logic                  sop;         // the packet starts in this word (link_b: a packet
+                                        // starts after link_a's end, valid or not)
     logic                  last;        // the last word of the packet within the parse depth
     logic [LANE_W-1:0]     lane;        // the packet's start lane in its sop word
     logic [WORD_IDX_W-1:0] word_idx;    // this word's index within the packet (sop word 0)
@@ -49,6 +50,7 @@ package ita_parse_pkg;
     ita_parse_off_t        hdr_offset;  // its packet offset
     logic [BPOS_W-1:0]     hdr_bpos;    // its byte position from the sop word
     logic [15:0]           hdr_code;    // the ethertype, nibble or IP protocol that announced it
+    ita_parse_off_t        ip_end;      // first byte after the IP datagram (set by STAGE_L3)
   } ita_parse_link_t;
 
   // One slot of the stage chain. A slot carries one data word (a separate port) and at most
@@ -76,7 +78,7 @@ package ita_parse_pkg;
       STAGE_ETH:                mask[ETH_HDR_BYTES-1:0] = '1;
       STAGE_VLAN0, STAGE_VLAN1: mask[VLAN_TAG_BYTES-1:0] = '1;
       STAGE_MPLS0, STAGE_MPLS1: mask[MPLS_PEEK_BYTE:0] = '1;
-      STAGE_L3:                 mask[IPV6_HDR_BYTES-1:0] = '1;
+      STAGE_L3:                 mask[IPV4_MAX_BYTES-1:0] = '1;  // IPv6 40, IPv4 up to 60
       STAGE_EXT0, STAGE_EXT1:   mask[3:0] = '1;
       default: begin  // L4: ports, UDP length, TCP data offset and flags
         mask[5:0]   = '1;
@@ -106,6 +108,65 @@ package ita_parse_pkg;
     return count;
   endfunction
 
+  // Packet offsets of the first and the last byte a stage can extract (within the depth).
+  function automatic int unsigned ita_parse_stage_first(ita_parse_stage_e stage);
+    return ita_parse_set_min(ita_stage_offsets(stage));
+  endfunction
+
+  function automatic int unsigned ita_parse_stage_last(ita_parse_stage_e stage);
+    ita_offset_set_t      offsets;
+    ita_parse_byte_mask_t need;
+    int unsigned          last;
+    offsets = ita_stage_offsets(stage);
+    need    = ita_parse_byte_mask(stage);
+    last    = 0;
+    for (int unsigned off = 0; off < PARSE_DEPTH_BYTES; off++) begin
+      for (int unsigned b = 0; b < HDR_BYTES_MAX; b++) begin
+        if (offsets[off] && need[b] && (off + b < PARSE_DEPTH_BYTES) && (off + b > last)) begin
+          last = off + b;
+        end
+      end
+    end
+    return last;
+  endfunction
+
+  // Shared words (the packet-convey rules): packet A ends in the word before the lane of packet
+  // B, which starts there. B holds its packet offsets [0, core_bytes - 8 * lane) in the word;
+  // A, at least FRAME_MIN_BYTES long, only offsets of at least FRAME_MIN_BYTES - 8 * lane.
+  // Bit lane: in a shared word with B at that lane, packet B (b = 1) or packet A (b = 0) can
+  // hold a byte of the stage's header.
+  function automatic logic [MAX_LANES-1:0] ita_parse_shared_lanes(ita_cfg_t cfg,
+                                                                  ita_parse_stage_e stage, bit b);
+    logic [MAX_LANES-1:0] lanes;
+    lanes = '0;
+    for (int unsigned lane = 1; lane < ita_num_lanes(cfg); lane++) begin
+      lanes[lane] = b ? (ita_parse_stage_first(stage) < cfg.core_bytes - LANE_BYTES * lane) :
+          (ita_parse_stage_last(stage) + LANE_BYTES * lane >= FRAME_MIN_BYTES);
+    end
+    return lanes;
+  endfunction
+
+  // A stage needs an extractor per packet of the slot only where both packets of one shared
+  // word can hold bytes of its header (at the 64-byte word; never at 16 bytes, where B holds
+  // its first 8 bytes and A its offsets from 52 on). Otherwise one extractor serves the packet
+  // that can.
+  function automatic bit ita_parse_two_extractors(ita_cfg_t cfg, ita_parse_stage_e stage);
+    return (ita_parse_shared_lanes(cfg, stage, 1'b0) & ita_parse_shared_lanes(cfg, stage, 1'b1)) !=
+        '0;
+  endfunction
+
+  // B's decoder in a stage gives the link of B's next header to the later stages' extractors;
+  // it is needed only where B can hold bytes of this stage and of a later one (a header that
+  // is not in the word puts every later one further out).
+  function automatic bit ita_parse_b_decoder(ita_cfg_t cfg, ita_parse_stage_e stage);
+    bit later;
+    later = 1'b0;
+    for (int unsigned s = 32'(stage) + 1; s < PARSE_STAGES; s++) begin
+      if (ita_parse_shared_lanes(cfg, ita_parse_stage_e'(s), 1'b1) != '0) later = 1'b1;
+    end
+    return later && (ita_parse_shared_lanes(cfg, stage, 1'b1) != '0);
+  endfunction
+
   // Header types a stage decodes.
   function automatic logic ita_parse_stage_has(ita_parse_stage_e stage, ita_hdr_e hdr_type);
     unique case (stage)
@@ -115,6 +176,18 @@ package ita_parse_pkg;
       STAGE_L3:                 return hdr_type inside {HDR_IPV4, HDR_IPV6};
       STAGE_EXT0, STAGE_EXT1:   return hdr_type == HDR_IPV6_EXT;
       default:                  return hdr_type inside {HDR_TCP, HDR_UDP};
+    endcase
+  endfunction
+
+  // The header type of a stage whose header has one type (for the others, the longer one).
+  function automatic ita_hdr_e ita_parse_stage_hdr(ita_parse_stage_e stage);
+    unique case (stage)
+      STAGE_ETH:                return HDR_ETH;
+      STAGE_VLAN0, STAGE_VLAN1: return HDR_VLAN;
+      STAGE_MPLS0, STAGE_MPLS1: return HDR_MPLS;
+      STAGE_L3:                 return HDR_IPV6;
+      STAGE_EXT0, STAGE_EXT1:   return HDR_IPV6_EXT;
+      default:                  return HDR_TCP;
     endcase
   endfunction
 
@@ -140,6 +213,14 @@ package ita_parse_pkg;
   function automatic int unsigned ita_parse_words(ita_cfg_t cfg);
     return (LANE_BYTES * (ita_num_lanes(cfg) - 1) + PARSE_DEPTH_BYTES + cfg.core_bytes - 1) /
         cfg.core_bytes;
+  endfunction
+
+  // Result queue entries: four where a result can finish every cycle (a minimum frame fits one
+  // word), two where results are at least three cycles apart (a 128-bit word: every frame
+  // spans at least four words, and only its last parse word finishes it); two are the least
+  // the registered chain stop needs.
+  function automatic int unsigned ita_parse_queue_depth(int unsigned core_bytes);
+    return (core_bytes >= FRAME_MIN_BYTES) ? PARSE_QUEUE_DEPTH : 2;
   endfunction
 
   // Stage-boundary registers selected by a mask.
@@ -241,6 +322,14 @@ package ita_parse_pkg;
     result.hdr_offset = link.hdr_offset + hdr_len;
     result.hdr_bpos   = link.hdr_bpos + BPOS_W'(hdr_len);
     result.hdr_code   = code;
+    return result;
+  endfunction
+
+  // Ends the chain at the parse depth: a header that is not parsed, the frame not malformed.
+  function automatic ita_parse_result_t ita_parse_too_deep(ita_parse_result_t fields);
+    ita_parse_result_t result;
+    result                = fields;
+    result.depth_exceeded = 1'b1;
     return result;
   endfunction
 

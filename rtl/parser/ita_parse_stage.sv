@@ -24,7 +24,10 @@ module ita_parse_stage #(
     input ita_parse_pkg::ita_parse_slot_t i_slot,  // packets of the word, this header
     // Slot out
     output logic [CW-1:0] o_data,  // data word
-    output ita_parse_pkg::ita_parse_slot_t o_slot  // packets of the word, next header
+    output ita_parse_pkg::ita_parse_slot_t o_slot,  // packets of the word, next header
+    // The link_a packet's header bytes as its decoder saw them, before the stage register
+    // (the IPv4 checksum of STAGE_L3 is verified beside the chain from them)
+    output ita_parse_pkg::ita_parse_hdr_t o_hdr_a
 );
 
   import ita_pkg::*;
@@ -70,8 +73,12 @@ module ita_parse_stage #(
       hdr_bytes[PKT_A][b] = present_a[b] ? word_bytes[PKT_A][b] : capture_r[b];
     end
     hdr_bytes[PKT_B] = word_bytes[PKT_B];
-    capture_nxt      = i_slot.link_b.valid ? hdr_bytes[PKT_B] : hdr_bytes[PKT_A];
+    // link_b's sop, not its valid: without the handshake neither link is valid and the
+    // capture register keeps its bytes.
+    capture_nxt      = i_slot.link_b.sop ? hdr_bytes[PKT_B] : hdr_bytes[PKT_A];
   end
+
+  assign o_hdr_a = hdr_bytes[PKT_A];
 
   // A slot with a link_b packet always has a link_a packet.
   always_ff @(posedge i_clk) begin
@@ -79,42 +86,127 @@ module ita_parse_stage #(
   end
 
   // ------------------------------------------------------------------------------------------
-  // Per packet of the slot: extractor, fixed-part checks, decoder
+  // Extractors: one per packet where both packets of a shared word can hold this stage's
+  // bytes, else one for the packet that can (ita_parse_two_extractors)
   // ------------------------------------------------------------------------------------------
 
-  for (genvar pkt = 0; pkt < SLOT_PKTS; pkt++) begin : g_pkt
-    ita_parse_byte_mask_t present;
-    ita_parse_link_t      dec_link;
-    ita_parse_result_t    dec_fields;
-    logic                 own_type;
-    logic                 truncated;
-    logic                 too_deep;
+  localparam bit TWO_EXTRACTORS = ita_parse_two_extractors(CFG, STAGE);
+  localparam logic [MAX_LANES-1:0] B_LANES = ita_parse_shared_lanes(CFG, STAGE, 1'b1);
+  localparam bit B_DECODER = ita_parse_b_decoder(CFG, STAGE);
+
+  if (TWO_EXTRACTORS) begin : g_two_extractors
+    for (genvar pkt = 0; pkt < SLOT_PKTS; pkt++) begin : g_pkt
+      ita_parse_byte_mask_t present;
+
+      ita_parse_getbyte #(
+          .CFG  (CFG),
+          .STAGE(STAGE)
+      ) u_getbyte (
+          .i_data    (i_data),
+          .i_lane    (link_in[pkt].lane),
+          .i_word_idx(link_in[pkt].word_idx),
+          .i_hdr_bpos(link_in[pkt].hdr_bpos),
+          .o_bytes   (word_bytes[pkt]),
+          .o_present (present)
+      );
+
+      if (pkt == PKT_A) begin : g_present
+        assign present_a = present;
+      end else begin : g_present_unused
+        // A link_b packet's header bytes are all in its sop word or beyond it.
+        logic unused_present;
+        assign unused_present = ^present;
+      end
+    end
+  end else begin : g_one_extractor
+    // In a shared slot the extractor serves B where B can hold bytes of this stage at its lane;
+    // A then holds none in this word (no two extractors needed) and takes every byte from the
+    // capture register. Otherwise it serves A.
+    logic                                  serve_b;
+    logic                 [    LANE_W-1:0] sel_lane;
+    logic                 [WORD_IDX_W-1:0] sel_word_idx;
+    logic                 [    BPOS_W-1:0] sel_bpos;
+    ita_parse_byte_mask_t                  present;
+
+    // The select uses link_b's sop (a packet starts after A's end), not its valid flag, which
+    // the issue logic decides late in the cycle from the input handshake; a slot that is not
+    // issued is ignored by every stage.
+    always_comb begin
+      serve_b      = i_slot.link_b.sop && B_LANES[i_slot.link_b.lane];
+      sel_lane     = serve_b ? link_in[PKT_B].lane : link_in[PKT_A].lane;
+      sel_word_idx = serve_b ? link_in[PKT_B].word_idx : link_in[PKT_A].word_idx;
+      sel_bpos     = serve_b ? link_in[PKT_B].hdr_bpos : link_in[PKT_A].hdr_bpos;
+    end
 
     ita_parse_getbyte #(
         .CFG  (CFG),
         .STAGE(STAGE)
     ) u_getbyte (
         .i_data    (i_data),
-        .i_lane    (link_in[pkt].lane),
-        .i_word_idx(link_in[pkt].word_idx),
-        .i_hdr_bpos(link_in[pkt].hdr_bpos),
-        .o_bytes   (word_bytes[pkt]),
+        .i_lane    (sel_lane),
+        .i_word_idx(sel_word_idx),
+        .i_hdr_bpos(sel_bpos),
+        .o_bytes   (word_bytes[PKT_A]),
         .o_present (present)
     );
 
-    if (pkt == PKT_A) begin : g_present
-      assign present_a = present;
-    end else begin : g_present_unused
-      // A link_b packet's header bytes are all in its sop word or beyond it.
-      logic unused_present;
-      assign unused_present = ^present;
+    assign present_a         = serve_b ? '0 : present;
+    assign word_bytes[PKT_B] = word_bytes[PKT_A];
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Per packet of the slot: fixed-part checks and decoder (B's only where a later stage's
+  // extractor can use B's link, ita_parse_b_decoder)
+  // ------------------------------------------------------------------------------------------
+
+  // A stage whose header has one possible offset (ETH, VLAN0, VLAN1) gives its decoder that
+  // offset as a constant: the header, when it is this stage's, is there, so no offset add of
+  // the previous stage lies on the decoder's paths. Such a header's fixed part also always
+  // lies within a frame of FRAME_MIN_BYTES, so its two checks are left out.
+  localparam ita_offset_set_t OFFSET_SET = ita_stage_offsets(STAGE);
+  localparam bit SINGLE_OFFSET = ita_parse_set_count(OFFSET_SET) == 1;
+  localparam int unsigned FIRST_OFFSET = ita_parse_set_min(OFFSET_SET);
+  localparam bit FIXED_CHECKS = !SINGLE_OFFSET || (FIRST_OFFSET + ita_parse_fixed_bytes(
+      ita_parse_stage_hdr(STAGE)
+  ) > FRAME_MIN_BYTES);
+
+  for (genvar pkt = 0; pkt < SLOT_PKTS; pkt++) begin : g_pkt
+    ita_parse_link_t   dec_in;
+    ita_parse_link_t   dec_link;
+    ita_parse_result_t dec_fields;
+    logic              own_type;
+    logic              truncated;
+    logic              too_deep;
+
+    always_comb begin
+      dec_in = link_in[pkt];
+      if (SINGLE_OFFSET) begin
+        dec_in.hdr_offset = CALC_W'(FIRST_OFFSET);
+        dec_in.hdr_bpos   = (BPOS_W'(link_in[pkt].lane) << 3) + BPOS_W'(FIRST_OFFSET);
+      end
     end
 
-    if (STAGE == STAGE_ETH) begin : g_eth
+    if ((pkt == PKT_B) && !B_DECODER) begin : g_no_decoder
+      // B's headers of this stage and beyond are not in its sop word: its link goes on as it
+      // came, and its next slot parses it as link_a.
+      always_comb begin
+        link_out[pkt]   = link_in[pkt];
+        fields_out[pkt] = fields_in[pkt];
+      end
+      /* verilator lint_off UNUSEDSIGNAL */
+      logic unused_dec;
+      /* verilator lint_on UNUSEDSIGNAL */
+      assign dec_link   = '0;
+      assign dec_fields = '0;
+      assign own_type   = 1'b0;
+      assign truncated  = 1'b0;
+      assign too_deep   = 1'b0;
+      assign unused_dec = ^{dec_in, dec_link, dec_fields, own_type, truncated, too_deep};
+    end else if (STAGE == STAGE_ETH) begin : g_eth
       ita_parse_eth #(
           .STAGE(STAGE)
       ) u_decode (
-          .i_link  (link_in[pkt]),
+          .i_link  (dec_in),
           .i_hdr   (hdr_bytes[pkt]),
           .i_fields(fields_in[pkt]),
           .o_link  (dec_link),
@@ -124,7 +216,7 @@ module ita_parse_stage #(
       ita_parse_vlan #(
           .STAGE(STAGE)
       ) u_decode (
-          .i_link  (link_in[pkt]),
+          .i_link  (dec_in),
           .i_hdr   (hdr_bytes[pkt]),
           .i_fields(fields_in[pkt]),
           .o_link  (dec_link),
@@ -134,7 +226,7 @@ module ita_parse_stage #(
       ita_parse_mpls #(
           .STAGE(STAGE)
       ) u_decode (
-          .i_link  (link_in[pkt]),
+          .i_link  (dec_in),
           .i_hdr   (hdr_bytes[pkt]),
           .i_fields(fields_in[pkt]),
           .o_link  (dec_link),
@@ -144,7 +236,7 @@ module ita_parse_stage #(
       ita_parse_l3 #(
           .STAGE(STAGE)
       ) u_decode (
-          .i_link  (link_in[pkt]),
+          .i_link  (dec_in),
           .i_hdr   (hdr_bytes[pkt]),
           .i_fields(fields_in[pkt]),
           .o_link  (dec_link),
@@ -154,7 +246,7 @@ module ita_parse_stage #(
       ita_parse_ext #(
           .STAGE(STAGE)
       ) u_decode (
-          .i_link  (link_in[pkt]),
+          .i_link  (dec_in),
           .i_hdr   (hdr_bytes[pkt]),
           .i_fields(fields_in[pkt]),
           .o_link  (dec_link),
@@ -164,7 +256,7 @@ module ita_parse_stage #(
       ita_parse_l4 #(
           .STAGE(STAGE)
       ) u_decode (
-          .i_link  (link_in[pkt]),
+          .i_link  (dec_in),
           .i_hdr   (hdr_bytes[pkt]),
           .i_fields(fields_in[pkt]),
           .o_link  (dec_link),
@@ -172,31 +264,49 @@ module ita_parse_stage #(
       );
     end
 
-    // The two checks every header starts with, on its fixed part: within the frame, then
-    // within the parse depth. The decoder's result is used only when both pass.
-    always_comb begin
-      own_type = ita_parse_stage_has(STAGE, link_in[pkt].hdr_type);
-      truncated = ita_parse_beyond(
-        link_in[pkt].hdr_offset,
-        ita_parse_fixed_bytes(
-          link_in[pkt].hdr_type
-        ),
-        CALC_W'(link_in[pkt].frame_len)
-      );
-      too_deep = ita_parse_beyond(
-        link_in[pkt].hdr_offset,
-        ita_parse_fixed_bytes(
-          link_in[pkt].hdr_type
-        ),
-        CALC_W'(PARSE_DEPTH_BYTES)
-      );
-      link_out[pkt] = dec_link;
-      fields_out[pkt] = dec_fields;
-      if (own_type && (truncated || too_deep)) begin
-        fields_out[pkt] =
-            ita_parse_malformed(fields_in[pkt], truncated ? MAL_TRUNCATED : MAL_PARSE_DEPTH);
-        link_out[pkt] = link_in[pkt];
-        link_out[pkt].hdr_type = HDR_NONE;
+    // The two checks every header starts with, on its fixed part: within the frame (else
+    // malformed), then within the parse depth (else the chain ends there, not malformed). The
+    // decoder's result is used only when both pass.
+    if ((pkt == PKT_A) || B_DECODER) begin : g_checks
+      always_comb begin
+        own_type = ita_parse_stage_has(STAGE, link_in[pkt].hdr_type);
+        if (FIXED_CHECKS) begin
+          truncated = ita_parse_beyond(
+            dec_in.hdr_offset,
+            ita_parse_fixed_bytes(
+              link_in[pkt].hdr_type
+            ),
+            CALC_W'(link_in[pkt].frame_len)
+          );
+          too_deep = ita_parse_beyond(
+            dec_in.hdr_offset,
+            ita_parse_fixed_bytes(
+              link_in[pkt].hdr_type
+            ),
+            CALC_W'(PARSE_DEPTH_BYTES)
+          );
+        end else begin
+          truncated = 1'b0;
+          too_deep  = 1'b0;
+        end
+        link_out[pkt]   = own_type ? dec_link : link_in[pkt];
+        fields_out[pkt] = own_type ? dec_fields : fields_in[pkt];
+        // A header that fails the checks ends the chain: only the type changes, so the next
+        // stage's extractor position (offset and byte position of the decoder) does not wait
+        // for the compares; nothing reads them after HDR_NONE.
+        if (own_type && (truncated || too_deep)) begin
+          fields_out[pkt] = truncated ? ita_parse_malformed(fields_in[pkt], MAL_TRUNCATED) :
+              ita_parse_too_deep(fields_in[pkt]);
+          link_out[pkt].hdr_type = HDR_NONE;
+        end
+        // The packet's position in the word never changes along the chain: these fields are
+        // wires from the stage input, so no later stage's extractor waits for this decoder.
+        link_out[pkt].valid     = link_in[pkt].valid;
+        link_out[pkt].sop       = link_in[pkt].sop;
+        link_out[pkt].last      = link_in[pkt].last;
+        link_out[pkt].lane      = link_in[pkt].lane;
+        link_out[pkt].word_idx  = link_in[pkt].word_idx;
+        link_out[pkt].frame_len = link_in[pkt].frame_len;
       end
     end
   end
@@ -289,6 +399,13 @@ module ita_parse_stage #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_slot.link_b.valid |-> i_slot.link_a.valid)
   else $error("%m: link_b packet without a link_a packet");
+
+  // link_b's sop selects the extractor and the capture: in a slot with a packet it is set
+  // exactly when link_b is valid.
+  a_link_b_sop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_slot.link_a.valid |-> (i_slot.link_b.sop == i_slot.link_b.valid))
+  else $error("%m: link_b sop and valid disagree in a slot with a packet");
 
   // The chain only moves forward: a stage never announces a header of an earlier stage.
   a_forward :

@@ -1,9 +1,9 @@
 // ita_parse_vlan: VLAN tag decoder of parser stages VLAN0 (outer tag) and VLAN1 (inner tag).
 // Takes the stage interface (link, header bytes, fields so far) and returns the link to the
 // next header and the fields with the tag (PCP, DEI, VID, and whether the TPID announcing it
-// was 0x88A8) and the ethertype after the tag added. A tag announcing a third tag marks the
-// packet MAL_TOO_MANY_HDR and ends the chain. A packet whose link type is not HDR_VLAN passes
-// unchanged.
+// was 0x88A8) and the ethertype after the tag added. A tag announcing a third tag ends the
+// chain at the parse depth (depth_exceeded, not malformed). A packet whose link type is not
+// HDR_VLAN passes unchanged.
 // Combinational; no latency, no handshake.
 module ita_parse_vlan #(
     parameter ita_pkg::ita_parse_stage_e STAGE = ita_pkg::STAGE_VLAN0
@@ -50,7 +50,7 @@ module ita_parse_vlan #(
       o_link = ita_parse_link_next(i_link, next_type, CALC_W'(VLAN_TAG_BYTES), inner_type);
       // A third tag is not parsed: this tag is the last parsed header.
       if (LAST_TAG && (next_type == HDR_VLAN)) begin
-        o_fields        = ita_parse_malformed(o_fields, MAL_TOO_MANY_HDR);
+        o_fields        = ita_parse_too_deep(o_fields);
         o_link.hdr_type = HDR_NONE;
       end
     end

@@ -101,6 +101,7 @@ module ita_parser #(
   logic advance;  // the chain moves one slot (the result queue has room)
   logic [CW-1:0] stage_data[PARSE_STAGES+1];
   ita_parse_slot_t stage_slot[PARSE_STAGES+1];
+  ita_parse_hdr_t stage_hdr[PARSE_STAGES];  // each stage's link_a header bytes
 
   ita_parse_issue #(
       .CFG(CFG)
@@ -133,9 +134,29 @@ module ita_parser #(
         .i_data   (stage_data[s]),
         .i_slot   (stage_slot[s]),
         .o_data   (stage_data[s+1]),
-        .o_slot   (stage_slot[s+1])
+        .o_slot   (stage_slot[s+1]),
+        .o_hdr_a  (stage_hdr[s])
     );
   end
+
+  // Only STAGE_L3's header bytes are read: by the IPv4 checksum beside the chain.
+  /* verilator lint_off UNUSEDSIGNAL */
+  ita_parse_hdr_t unused_hdr[PARSE_STAGES];
+  /* verilator lint_on UNUSEDSIGNAL */
+  always_comb begin
+    for (int unsigned s = 0; s < PARSE_STAGES; s++) unused_hdr[s] = stage_hdr[s];
+  end
+
+  logic cksum_ok;  // in step with the slot leaving the last stage
+
+  ita_parse_cksum #(
+      .REG_MASK(REG_MASK)
+  ) u_cksum (
+      .i_clk    (i_clk),
+      .i_advance(advance),
+      .i_hdr    (stage_hdr[STAGE_L3]),
+      .o_sum_ok (cksum_ok)
+  );
 
   // ------------------------------------------------------------------------------------------
   // Result queue
@@ -144,25 +165,29 @@ module ita_parser #(
   // After the last stage only the finished packet's flags and fields are read; the data word
   // and the second packet's link end here.
   /* verilator lint_off UNUSEDSIGNAL */
-  ita_parse_slot_t          end_slot;
-  logic            [CW-1:0] end_data;
+  ita_parse_slot_t            end_slot;
+  logic              [CW-1:0] end_data;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                     end_push;
+  logic                       end_push;
+  ita_parse_result_t          end_result;
 
   always_comb begin
-    end_slot = stage_slot[PARSE_STAGES];
-    end_data = stage_data[PARSE_STAGES];
-    end_push = end_slot.link_a.valid && end_slot.link_a.last;
+    end_slot                  = stage_slot[PARSE_STAGES];
+    end_data                  = stage_data[PARSE_STAGES];
+    end_push                  = end_slot.link_a.valid && end_slot.link_a.last;
+    // The checksum applies to a parsed IPv4 header only.
+    end_result                = end_slot.fields_a;
+    end_result.ipv4_cksum_bad = end_slot.fields_a.presence[PRES_IPV4] && !cksum_ok;
   end
 
   ita_parse_result_queue #(
-      .DEPTH(PARSE_QUEUE_DEPTH)
+      .DEPTH(ita_parse_queue_depth(CFG.core_bytes))
   ) u_queue (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .o_advance     (advance),
       .i_push        (end_push),
-      .i_result      (end_slot.fields_a),
+      .i_result      (end_result),
       .o_result_valid(o_result_valid),
       .i_result_ready(i_result_ready),
       .o_result      (o_result)

@@ -286,8 +286,8 @@ package ita_pkg;
     MAL_IP_VERSION   = 4'd2,  // version field disagrees with the ethertype
     MAL_IPV4_IHL     = 4'd3,  // IPv4 IHL below 5
     MAL_IP_LENGTH    = 4'd4,  // IP length field inconsistent with the frame length
-    MAL_TOO_MANY_HDR = 4'd5,  // a third VLAN tag, MPLS label or IPv6 extension header
-    MAL_PARSE_DEPTH  = 4'd6,  // a header's fixed part lies beyond the parse depth
+    MAL_L4_LENGTH    = 4'd5,  // TCP data offset or UDP length past the IP payload
+    MAL_IPV6_EXT_LEN = 4'd6,  // an IPv6 extension header past the IPv6 payload
     MAL_L4_HEADER    = 4'd7   // TCP data offset below 5, or UDP length below 8
   } ita_malformed_e;
 
@@ -476,6 +476,8 @@ package ita_pkg;
     logic                     malformed;
     ita_malformed_e           malformed_cause;
     logic                     fragmented;       // IPv4 MF or offset, or an IPv6 fragment header
+    logic                     depth_exceeded;   // a header past the parse depth was not parsed
+    logic                     ipv4_cksum_bad;   // parsed IPv4 header with a bad checksum
   } ita_parse_result_t;
 
   // ------------------------------------------------------------------------------------------
@@ -905,6 +907,8 @@ package ita_pkg;
     logic                 trap_router_ipv4;   // trap routed frames to router_ipv4
     logic                 trap_router_ipv6;   // trap routed frames to router_ipv6
     logic                 miss_trap;          // a route miss traps (else drops)
+    logic                 parse_depth_drop;   // drop a routed frame past the parse depth
+                                              // (PARSE_CTRL; else trap it)
     logic [31:0]          router_ipv4;
     logic [IP_ADDR_W-1:0] router_ipv6;
   } ita_l3_cfg_t;

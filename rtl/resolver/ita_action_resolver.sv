@@ -1,7 +1,8 @@
 // ita_action_resolver: turns each parse result into one forwarding decision, in order.
 // Stage A (the accept cycle) builds the exact-match keys {VID, MAC} (VID of the outer tag, or
 // the ingress port's default VID) and the route lookup key, and evaluates the rules that need
-// no lookup: CPU inject bypass, ingress port disabled, malformed, invalid source MAC, and the
+// no lookup: CPU inject bypass, ingress port disabled, malformed, the drops of routed frames
+// past the parse depth or with a bad IPv4 checksum, invalid source MAC, and the
 // routing checks (ita_res_l3). A packet that passes the first four issues one exact-match
 // request, a routed frame that passes the routing checks one route lookup; every packet enters
 // a context delay line of EM_LATENCY + 1 stages that meets the exact-match response. The
@@ -120,6 +121,7 @@ module ita_action_resolver
   res_mirror_ctx_t                 mirror_a;
   ita_flood_group_t                src_flood_group;
   logic                            mirror_port_enabled;
+  ita_drop_reason_e                l3_pre_drop;  // routed frames: parse depth, IPv4 checksum
 
   assign accept        = i_parse_valid && o_parse_ready;
   assign o_parse_ready = credit_available;
@@ -174,7 +176,8 @@ module ita_action_resolver
     mirror_a.port = i_mcast_cfg.mirror_port;
   end
 
-  // Rules in priority order: bypass, ingress port disabled, malformed, invalid source MAC.
+  // Rules in priority order: bypass, ingress port disabled, malformed, routed-frame drops,
+  // invalid source MAC.
   always_comb begin
     ctx_a               = '0;
     ctx_a.src_port      = i_parse.src_port;
@@ -199,6 +202,8 @@ module ita_action_resolver
       ctx_a.pre_drop = DROP_RX_ERROR;
     end else if (i_parse.malformed) begin
       ctx_a.pre_drop = DROP_MALFORMED;
+    end else if (l3_pre_drop != DROP_NONE) begin
+      ctx_a.pre_drop = l3_pre_drop;
     end else if (smac_invalid) begin
       ctx_a.pre_drop = DROP_SMAC_INVALID;
     end else begin
@@ -242,6 +247,7 @@ module ita_action_resolver
       .i_router_mac(i_router_mac),
       .i_l3_cfg    (i_l3_cfg),
       .o_route     (route_a),
+      .o_pre_drop  (l3_pre_drop),
       .o_lkp_valid (lpm_lookup_a),
       .o_lkp       (lpm_req_a)
   );

@@ -1,8 +1,11 @@
 // ita_res_l3: the routing checks of the action resolver's stage A (combinational). Decides
 // whether a parse result is a routed frame (destination MAC equal to the ingress port's router
-// MAC, IPv4 or IPv6 with its family enabled), applies the traps that need no lookup in their
-// priority order (addressed to the router, TTL or hop limit 0 or 1, IPv4 options), and builds
-// the route lookup request of a routed frame that passed them.
+// MAC, IPv4 or IPv6 with its family enabled; a frame past the parse depth to a router MAC with
+// either family enabled), gives the drops of rule 3 that apply to routed frames only (past the
+// parse depth under PARSE_CTRL.depth_drop, a bad IPv4 header checksum), applies the traps that
+// need no lookup in their priority order (past the parse depth, addressed to the router, TTL or
+// hop limit 0 or 1, IPv4 options), and builds the route lookup request of a routed frame that
+// passed them.
 // Latency: none (the resolver registers the outputs). Handshakes: none.
 module ita_res_l3
   import ita_pkg::*;
@@ -17,6 +20,7 @@ module ita_res_l3
     input  ita_mac_t          [NA-1:0] i_router_mac,
     input  ita_l3_cfg_t                i_l3_cfg,
     output res_route_ctx_t             o_route,
+    output ita_drop_reason_e           o_pre_drop,    // rule 3: DROP_NONE, or the drop
     output logic                       o_lkp_valid,   // with i_lookup: look the route up
     output ita_lpm_req_t               o_lkp
 );
@@ -31,6 +35,8 @@ module ita_res_l3
   ita_offset_t ipv4_end;
   ita_offset_t ipv4_hdr_bytes;
   logic        ipv4_options;
+  logic        for_router;  // destination MAC is the ingress port's router MAC
+  logic        depth_routed;  // past the parse depth, for the router: PARSE_CTRL decides
 
   assign is_v4 = i_parse.presence[PRES_IPV4] && i_l3_cfg.v4_enable;
   assign is_v6 = i_parse.presence[PRES_IPV6] && i_l3_cfg.v6_enable;
@@ -42,6 +48,21 @@ module ita_res_l3
                   || (is_v6 && i_l3_cfg.trap_router_ipv6
                       && (i_parse.dst_ip == i_l3_cfg.router_ipv6));
   assign ttl_expired = (i_parse.ip_ttl <= 8'd1);
+  assign for_router = (i_parse.dmac == router_mac);
+  assign depth_routed = for_router && i_parse.depth_exceeded
+                     && (i_l3_cfg.v4_enable || i_l3_cfg.v6_enable);
+
+  // Rule 3: a routed frame past the parse depth (drop policy) or with a bad IPv4 checksum is
+  // dropped before any lookup; the two never meet (an IPv4 stack ends within the depth).
+  always_comb begin
+    if (depth_routed && i_l3_cfg.parse_depth_drop) begin
+      o_pre_drop = DROP_PARSE_DEPTH;
+    end else if (for_router && is_v4 && i_parse.ipv4_cksum_bad) begin
+      o_pre_drop = DROP_IPV4_CHECKSUM;
+    end else begin
+      o_pre_drop = DROP_NONE;
+    end
+  end
 
   // IPv4 header length: from the header's offset to the next parsed header or the payload.
   always_comb begin
@@ -60,10 +81,12 @@ module ita_res_l3
   // Rules 5a to 5c in priority order.
   always_comb begin
     o_route           = '0;
-    o_route.routed    = i_lookup && (i_parse.dmac == router_mac) && (is_v4 || is_v6);
+    o_route.routed    = i_lookup && for_router && (is_v4 || is_v6 || depth_routed);
     o_route.miss_trap = i_l3_cfg.miss_trap;
     o_route.trap      = TRAP_NONE;
-    if (to_router) begin
+    if (depth_routed) begin
+      o_route.trap = TRAP_PARSE_DEPTH;
+    end else if (to_router) begin
       o_route.trap = TRAP_ROUTER_IP;
     end else if (ttl_expired) begin
       o_route.trap = TRAP_TTL_EXPIRED;

@@ -175,6 +175,7 @@ module ita_switch_top #(
   logic                                       parse_valid;
   logic                                       parse_ready;
   ita_parse_result_t                          parse_result;
+  logic                      [           1:0] parse_evt;  // counted flags of a parse result
   logic                                       em_req_valid;
   ita_em_req_t                                em_req;
   logic                                       em_rsp_valid;
@@ -302,6 +303,11 @@ module ita_switch_top #(
       .i_result_ready(parse_ready),
       .o_result      (parse_result)
   );
+
+  // Parse results past the parse depth and with a bad IPv4 checksum, counted by the control
+  // unit (PARSE_DEPTH_COUNT, PARSE_CKSUM_COUNT).
+  assign parse_evt = {2{parse_valid && parse_ready}}
+                   & {parse_result.ipv4_cksum_bad, parse_result.depth_exceeded};
 
   // ------------------------------------------------------------------------------------------
   // Action resolver and exact-match engine
@@ -649,6 +655,7 @@ module ita_switch_top #(
       .o_edit_cfg    (edit_cfg),
       .o_l3_cfg      (l3_cfg),
       .i_l3_ready    (l3_ready),
+      .i_parse_evt   (parse_evt),
       .o_mcast_cfg   (mcast_cfg),
       .i_mcast_ready (mcast_ready),
       .i_free_cells  (free_cells),
