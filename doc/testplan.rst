@@ -707,7 +707,12 @@ checksum from scapy's own Internet checksum) and the reference model (``ita_pars
        ``.lab_m1ff`` (unit, stage-register masks 0x000, 0x0FC, 0x1FF)
      - the corpus under each mask with the checker's constant-latency assertion
        (``ita_parse_latency`` of the mask) and the latency of every packet on an idle parser
-     - see below
+     - ``m000`` (Edge-switch) failed first on the design of this change: the checker reported
+       latency 2 instead of 1 for a one-word packet issued in a cycle in which the head result
+       waited for the consumer (a wait the checker did not count for a packet taken in that
+       cycle); the checker was corrected. With a planted fault in a copy (the checksum's
+       registers fixed at the shipped mask's stages instead of following ``REG_MASK``),
+       ``m1ff`` failed with 614 errors. Passing on the final design: see "State" below
    * - ``parse_depth`` (top level, Edge-switch and Lab-min)
      - the corpus frames of the kinds above sent bridged (unknown destination, flooded) and
        routed (the router MAC, both families enabled) under ``PARSE_CTRL.depth_drop`` 0 and 1;
@@ -716,7 +721,12 @@ checksum from scapy's own Internet checksum) and the reference model (``ita_pars
        fragmented, both flags); ``PARSE_DEPTH_COUNT`` and ``PARSE_CKSUM_COUNT`` against the
        frames sent with the flags; each outcome (``TRAP_PARSE_DEPTH``, ``DROP_PARSE_DEPTH``,
        ``DROP_IPV4_CHECKSUM``, ``DROP_MALFORMED``) must occur
-     - see below
+     - on the design before the change (its result record given the two new fields, unset),
+       Lab-min, seed 1: 193 errors (``PARSE_CTRL`` answered SLVERR; every frame past the
+       depth dropped as malformed instead of flooded or trapped). Passing on this design,
+       Lab-min seed 1 (39 corpus frames, 10 ``TRAP_PARSE_DEPTH``, 10 ``DROP_PARSE_DEPTH``, 8
+       ``DROP_IPV4_CHECKSUM``, 18 ``DROP_MALFORMED``; ``PARSE_DEPTH_COUNT`` 30,
+       ``PARSE_CKSUM_COUNT`` 12, equal to the frames sent with the flags)
 
 Packet editor
 -------------

@@ -654,8 +654,9 @@ Concurrent assertions at the end of each clocked module (``ifndef SYNTHESIS``):
   lane and byte indices inside the word; frames of at least ``FRAME_MIN_BYTES``.
 * ``ita_parse_stage``: a header is at an offset that ``ita_stage_offsets`` lists (checked in
   the packet's last slot, for headers whose smallest part fits the depth); a second packet
-  only with a first; the chain only moves forward; the register holds while the chain
-  stands.
+  only with a first; in a slot with a packet, ``link_b``'s ``sop`` (which selects a single
+  extractor and the capture register) equals its valid flag; the chain only moves forward;
+  the register holds while the chain stands.
 * ``ita_parse_result_queue``: no push into a full queue; result valid held with stable
   payload.
 * ``ita_parse_in_buf``: no overflow; count in range; input held; stored word held; ready
@@ -669,7 +670,11 @@ Verification
 
 The unit testbench (``dv/parser/ita_parser_tb.sv``, tests ``ita_parser_tb.edge`` and
 ``ita_parser_tb.lab`` of ``make test``) is written from this chapter with scapy as the
-expected-value source; it is described in the test plan. It also measures the latency of
+expected-value source; it is described in the test plan. Its variants ``ita_parser_tb.m000``,
+``.m0fc``, ``.m1ff`` and ``.lab_m000``, ``.lab_m0fc``, ``.lab_m1ff`` build the parser with the
+stage-register masks 0x000, 0x0FC and 0x1FF (parameter ``REG_MASK_SEL``) under the checker's
+constant-latency assertion. The top-level test ``parse_depth`` checks the parse-depth and
+checksum rules with the action resolver's policy (test plan, "Header parser"). It also measures the latency of
 "Register mask and latency" on an idle parser, and in a perf variant (``ita_parser_tb.perf``,
 run by ``make perf``) the figures ``parser_holds_without_same_type_collision`` and
 ``parser_accept_per_cycle_shared_words`` on a backlog of random 60 to 128-byte frames of every

@@ -79,7 +79,9 @@ module ita_parser_checker #(
         rec.len        = 32'(in_side.sop_len);
         rec.tag        = 32'(in_side.sop_tag);
         rec.last_seen  = 1'b0;
-        rec.clean      = 1'b1;
+        // A result waiting in this cycle delays a packet that starts and ends in this word
+        // as well (the marking above saw only the packets taken before).
+        rec.clean      = !(i_result_valid && !i_result_ready);
         rec.last_cycle = 0;
         pkt_q.push_back(rec);
       end
