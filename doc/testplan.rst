@@ -383,22 +383,45 @@ Figures named here are printed as ``FIGURE`` lines by the tests and collected by
        ``make test`` would add a long Edge-switch run for no check that ``sched_top_perf`` lacks
    * - Prefix match (unit): route sets of every length mix (realistic, nested, /0 with host
        lengths, every length) at random sizes up to the configured count, the realistic mix at
-       the full count; random and targeted lookups at one per cycle and during inserts and
-       deletes, each equal to the plain longest-prefix model for the set before or after the
-       update in progress; table-access statuses and result counts; deletes of every route
-       (reclamation) and refill; reset under lookups; node merge: each family filled to its
-       configured count, 90 % deleted and filled to the count again, and chains of host-route
-       pairs up to the deepest levels' node count, one more refused, one route of each pair
-       deleted and as many chains again
-     - ``ita_lpm_tb`` (unit, ``dv/lookup``; Lab-min behavioural and macro, Edge-switch)
-     - lookups checked, hits, lookups in an update's window whose two sets differ (printed)
-     - passing: ``make test TESTS=^ita_lpm_tb``: Lab-min behavioural and macro seeds 2 and 3, Lab-min from random initial state seed 1 (``ita_lpm_tb.init``), Edge-switch seed 2 (``ita_lpm_tb.edge``); single runs of the same builds: Lab-min seeds 1 to 3, Edge-switch seeds 2 and 3 (IPv4 refill to 4,096 after deleting down to 409, 16 pair chains; IPv6 refill to 1,024 after deleting down to 102, 8 pair chains)
-   * - Prefix-match figures: one lookup per cycle, capacity with the realistic mix
-     - ``ita_lpm_tb`` with ``PERF=1`` (Edge-switch, ``make perf``)
+       the full count; the clustered sets (consecutive /24s from 10.0.0.0; /32 host routes four
+       per /24, one in each quarter, the /24s consecutive from 10.1.0.0; random /64s in one
+       /48; Lab-min also the other family's sets) at the configured count with a lookup in
+       every other cycle, every insert accepted; random and targeted lookups at one per cycle
+       and during inserts and deletes, each equal to the plain longest-prefix model for the set
+       before or after the update in progress; table-access statuses and result counts; every
+       access answered within the control unit's table timeout (4,096 cycles; a later answer
+       is an error); deletes of every route (reclamation) and refill; reset under lookups;
+       node merge: each family filled to its configured count, 90 % deleted and filled to the
+       count again, and chains of host-route pairs up to the deepest levels' node count, one
+       more refused, one route of each pair deleted and as many chains again
+     - ``ita_lpm_tb`` (unit, ``dv/lookup``; Lab-min behavioural and macro seeds 1 to 3,
+       Edge-switch seed 2)
+     - lookups checked, hits, lookups in an update's window whose two sets differ, longest
+       INSERT or DELETE and accesses past the timeout (printed)
+     - known-fail in both configurations. Seen failing first on the engine of the previous
+       release (Lab-min, seed 1, a single run of the behavioural build): host routes refused
+       at 9 of 32, clustered IPv4 /32s at 31 of 32, seven IPv6 inserts answered after 5,274 to
+       6,185 cycles (past the 4,096-cycle timeout). Seed 1 runs again (its clear-sweep
+       assertion was fixed earlier; ``ita_lpm_tb.init`` ran the same build and seed and is
+       folded into it)
+   * - Prefix-match figures: one lookup per cycle, capacity for the realistic mix and for
+       clustered sets, update time
+     - ``ita_lpm_tb`` with ``PERF=1`` (Edge-switch, ``make perf``: seeds 1 to 4, each figure the
+       worst seed's); each set inserted up to twice the configured count with a lookup in
+       every other cycle, emptied by deletes after its first ``TBL_ERR_FULL``
      - ``lpm_lookup_accept_per_cycle`` (target 1.0),
        ``lpm_v4_prefixes_at_first_insert_failure`` (target 4096),
-       ``lpm_v6_prefixes_at_first_insert_failure`` (target 1024)
-     - ``lpm_lookup_accept_per_cycle`` 1.000 (PASS), IPv4 4,844 to 4,901 (PASS), IPv6 1,464 to 1,601 (PASS); seeds 1 to 4, single runs of the PERF build
+       ``lpm_v6_prefixes_at_first_insert_failure`` (target 1024),
+       ``lpm_v4_sequential_24_at_first_insert_failure`` (target 4096),
+       ``lpm_v4_host_routes_at_first_insert_failure`` (target 4096),
+       ``lpm_v6_clustered_64_at_first_insert_failure`` (target 1024),
+       ``lpm_update_max_cycles`` (target at most 1024: the longest INSERT or DELETE of all the
+       runs, request to response)
+     - On the engine of the previous release (single runs of the PERF build, seeds 1 to 4):
+       accept 1.000 (PASS), IPv4 realistic 4,769 to 4,933 (PASS), IPv6 realistic 1,532 to
+       1,547 (PASS), consecutive /24s 985 to 1,001 (FAIL), host routes 61 to 65 (FAIL), /64s in
+       one /48 61 to 75 (FAIL), longest update 3,729 to 3,758 cycles (FAIL; an IPv6 /64 insert
+       pushing a leaf down through every level)
    * - Routed IPv4 and IPv6 traffic on all ports mixed with bridged traffic; TTL 0 and 1
        traps, router-address and IPv4-options traps, route miss (drop, then trap), default
        routes, next hops of every action; route updates under traffic

@@ -1,5 +1,6 @@
 // Prefix-match unit testbench, paths relative to the repository root.
 rtl/pkg/ita_pkg.sv
+rtl/control/ita_ctrl_pkg.sv
 -f rtl/common.f
 -f rtl/lookup/lookup.f
 +incdir+dv/model

@@ -12,18 +12,15 @@
 // set unchanged), DELETE and SEARCH of installed and absent routes, the range errors (length
 // past /32 or /64, next hop past the table), WRITE answered TBL_ERR_OP, every response with the
 // request's tag.
-// Route sets: every length mix of ita_route_gen (realistic, nested, /0 with host lengths, every
-// length) at random sizes up to the configured count, filled, looked up, deleted in random
-// order (node reclamation: the next set must fit again), with a reset of the engine under
-// traffic once. Node merge: each family filled to its configured count with the realistic
-// mix, 90 % of it deleted, and filled to the count again without TBL_ERR_FULL; then chains of
-// host-route pairs (siblings or nested, one node at every level below the root) up to the
-// deepest levels' node count, one more pair refused with TBL_ERR_FULL, one route of every pair
-// deleted and as many new pairs installed again. PERF = 1 measures the figures:
-// lpm_lookup_accept_per_cycle (correct responses per cycle over a window of back-to-back
-// lookups), lpm_v4_prefixes_at_first_insert_failure and
-// lpm_v6_prefixes_at_first_insert_failure (routes installed at the first TBL_ERR_FULL with the
-// realistic mix, inserted up to twice the configured count).
+// Route sets: every length mix of ita_route_gen at random sizes up to the configured count,
+// filled, looked up, deleted in random order, a reset under traffic once; the clustered sets
+// (consecutive /24s, host routes four per /24, /64s in one /48) at the configured count with a
+// lookup in every other cycle; node merge: fill, delete 90 %, fill again, and chains of
+// host-route pairs. Every access must be answered within the control unit's table timeout.
+// PERF = 1 measures the figures (each set up to twice the configured count, a lookup in every
+// other cycle): lpm_{v4,v6}_prefixes_at_first_insert_failure (realistic mix),
+// lpm_v4_sequential_24_, lpm_v4_host_routes_, lpm_v6_clustered_64_at_first_insert_failure,
+// lpm_update_max_cycles (longest INSERT or DELETE) and lpm_lookup_accept_per_cycle.
 // Parameters: CONFIG_SEL (0 Edge-switch, 1 Lab-min), PERF. Plusargs: +test_name=<name>.
 module ita_lpm_tb #(
     parameter int unsigned CONFIG_SEL = 0,
@@ -34,7 +31,13 @@ module ita_lpm_tb #(
 
   localparam ita_cfg_t CFG = ita_cfg_get(ita_config_e'(CONFIG_SEL));
   localparam int unsigned LATENCY = lpm_latency(CFG);
-  localparam int unsigned TBL_WAIT = 60000;  // cycles an access may take under lookups
+  // An access answered later than the control unit's table timeout is an error (software
+  // would see SLVERR); the testbench still waits for the late answer, up to TBL_WAIT_MAX
+  // cycles, to measure it and to go on.
+  localparam int unsigned TBL_TIMEOUT = ita_ctrl_pkg::TBL_TIMEOUT_CYCLES;
+  localparam int unsigned TBL_WAIT_MAX = 60000;
+  // The update-time target of the chapter's cycle budget, a quarter of the timeout.
+  localparam int unsigned UPD_TARGET = 1024;
 
   import "DPI-C" function void ita_tb_exit(int code);
 
@@ -120,6 +123,7 @@ module ita_lpm_tb #(
   } lkp_t;
   lkp_t                   lkp_q                                                             [$];
   int unsigned            lkp_pct = 100;  // chance of a lookup in a cycle
+  bit                     lkp_alt = 1'b0;  // instead: a lookup in every other cycle
   bit                     lkp_on = 1'b0;
   longint unsigned        n_lookups = 0;
   longint unsigned        n_checked = 0;
@@ -214,7 +218,7 @@ module ita_lpm_tb #(
         void'(lkp_q.pop_front());
       end
       lkp_valid <= 1'b0;
-      if (lkp_on && $urandom_range(99) < lkp_pct) begin
+      if (lkp_on && (lkp_alt ? cycle[0] : ($urandom_range(99) < lkp_pct))) begin
         lkp_t l;
         l.cycle  = cycle;
         l.v6     = $urandom_range(1);
@@ -237,7 +241,11 @@ module ita_lpm_tb #(
   // Table access
   // ------------------------------------------------------------------------------------------
 
-  logic [TBL_TAG_W-1:0] tag = '0;
+  logic        [TBL_TAG_W-1:0] tag = '0;
+  // Request-to-response cycles of the INSERTs and DELETEs so far: the longest, and where.
+  int unsigned                 upd_cycles_max = 0;
+  string                       upd_cycles_max_at = "-";
+  int unsigned                 n_over_timeout = 0;
 
   task automatic tbl(input ita_table_e table_id, input ita_tbl_op_e op, input logic [127:0] wdata,
                      output ita_tbl_status_e status, output int unsigned index,
@@ -253,16 +261,39 @@ module ita_lpm_tb #(
     tbl_req.wdata    <= wdata;
     @(negedge clk);
     tbl_req.valid <= 1'b0;
-    waited = 0;
+    waited = 1;
     while (!(tbl_rsp.valid === 1'b1)) begin
       @(negedge clk);
-      if (++waited > TBL_WAIT) begin
-        fail($sformatf("%s %s: no response in %0d cycles", table_id.name(), op.name(), TBL_WAIT));
+      if (++waited > TBL_WAIT_MAX) begin
+        fail($sformatf("%s %s: no response in %0d cycles", table_id.name(), op.name(), TBL_WAIT_MAX
+             ));
         status = TBL_ERR_TIMEOUT;
         index  = 0;
         rdata  = '0;
         return;
       end
+    end
+    if (waited > TBL_TIMEOUT) begin
+      n_over_timeout++;
+      fail($sformatf(
+           "%s %s answered after %0d cycles, past the table timeout of %0d",
+           table_id.name(),
+           op.name(),
+           waited,
+           TBL_TIMEOUT
+           ));
+    end
+    if ((op == TBL_OP_INSERT || op == TBL_OP_DELETE) && waited > upd_cycles_max) begin
+      upd_cycles_max = waited;
+      upd_cycles_max_at = $sformatf(
+          "%s %s /%0d, %0d routes installed",
+          table_id.name(),
+          op.name(),
+          wdata[70:64],
+          model.size(
+              table_id == TBL_ROUTE_V6
+          )
+      );
     end
     if (tbl_rsp.tag !== tag) fail($sformatf("response tag %0d, request %0d", tbl_rsp.tag, tag));
     status = tbl_rsp.status;
@@ -561,6 +592,26 @@ module ita_lpm_tb #(
     empty_family(v6);
   endtask
 
+  // Capacity for a clustered set: a family filled with a mix up to twice its configured count
+  // (stop_full: up to the first TBL_ERR_FULL), with a lookup in every other cycle, then emptied
+  // again by deletes. Returns the routes installed at the first TBL_ERR_FULL (the routes
+  // installed when none came).
+  task automatic capacity(bit v6, ita_route_gen::mix_e mix, int unsigned n, bit stop_full,
+                          output int unsigned at_full);
+    int first_full;
+    bit alt;
+    alt     = lkp_alt;
+    lkp_alt = 1'b1;
+    fill(v6, mix, n, stop_full, first_full);
+    at_full = (first_full < 0) ? model.size(v6) : first_full;
+    $display("%s %s: %0d routes installed of %0d asked%s", v6 ? "IPv6" : "IPv4", mix.name(),
+             model.size(v6), n, (first_full >= 0) ? $sformatf(", first TBL_ERR_FULL at %0d",
+                                                              first_full) : "");
+    lookup_burst(1000);
+    empty_family(v6);
+    lkp_alt = alt;
+  endtask
+
   // Lookups only, back to back, for n cycles.
   task automatic lookup_burst(int unsigned n);
     lkp_pct = 100;
@@ -634,6 +685,40 @@ module ita_lpm_tb #(
           lookup_burst(500);
         end
       end
+      // Clustered sets at the configured count, with a lookup in every other cycle: every
+      // insert accepted (the capacity holds for any distribution) and every access answered
+      // within the table timeout.
+      begin
+        int unsigned         at_full;
+        ita_route_gen::mix_e kinds   [$];
+        bit                  kind_v6 [$];
+        kinds = '{ita_route_gen::MIX_SEQ_24, ita_route_gen::MIX_HOSTS, ita_route_gen::MIX_CLUSTER};
+        kind_v6 = '{1'b0, 1'b0, 1'b1};
+        if (CONFIG_SEL != 0) begin
+          kinds = '{
+              ita_route_gen::MIX_SEQ_24,
+              ita_route_gen::MIX_HOSTS,
+              ita_route_gen::MIX_CLUSTER,
+              ita_route_gen::MIX_SEQ_24,
+              ita_route_gen::MIX_HOSTS,
+              ita_route_gen::MIX_CLUSTER
+          };
+          kind_v6 = '{1'b0, 1'b0, 1'b1, 1'b1, 1'b1, 1'b0};
+        end
+        foreach (kinds[i]) begin
+          int unsigned cap;
+          cap = kind_v6[i] ? CFG.ipv6_prefixes : CFG.ipv4_prefixes;
+          capacity(kind_v6[i], kinds[i], cap, 1'b0, at_full);
+          if (at_full < cap)
+            fail($sformatf(
+                 "%s %s: TBL_ERR_FULL at %0d routes, configured count %0d",
+                 kind_v6[i] ? "IPv6" : "IPv4",
+                 kinds[i].name(),
+                 at_full,
+                 cap
+                 ));
+        end
+      end
       // Node merge after deletes, with lookups meanwhile.
       for (int f = 0; f < 2; f++) begin
         lkp_pct = $urandom_range(60, 10);
@@ -643,13 +728,23 @@ module ita_lpm_tb #(
     end else begin
       int unsigned v4_full;
       int unsigned v6_full;
+      int unsigned seq24_full;
+      int unsigned host_full;
+      int unsigned cluster_full;
       real         accept;
-      // IPv4 then IPv6, realistic mix, up to twice the configured count.
-      lkp_pct = 20;
+      // Each set up to twice the configured count, a lookup in every other cycle, emptied by
+      // deletes after its first TBL_ERR_FULL: the realistic mix in both families, consecutive
+      // /24s, host routes four per /24, /64s inside one /48.
+      capacity(1'b0, ita_route_gen::MIX_SEQ_24, 2 * CFG.ipv4_prefixes, 1'b1, seq24_full);
+      capacity(1'b0, ita_route_gen::MIX_HOSTS, 2 * CFG.ipv4_prefixes, 1'b1, host_full);
+      capacity(1'b1, ita_route_gen::MIX_CLUSTER, 2 * CFG.ipv6_prefixes, 1'b1, cluster_full);
+      capacity(1'b1, ita_route_gen::MIX_REALISTIC, 2 * CFG.ipv6_prefixes, 1'b1, v6_full);
+      // The realistic IPv4 set stays in for the lookup window, with the IPv6 one again.
+      lkp_alt = 1'b1;
       fill(1'b0, ita_route_gen::MIX_REALISTIC, 2 * CFG.ipv4_prefixes, 1'b1, first_full);
       v4_full = (first_full < 0) ? model.size(0) : first_full;
       fill(1'b1, ita_route_gen::MIX_REALISTIC, 2 * CFG.ipv6_prefixes, 1'b1, first_full);
-      v6_full = (first_full < 0) ? model.size(1) : first_full;
+      lkp_alt = 1'b0;
       settle();
       // Back-to-back lookups over the full tables: correct responses of the window's lookups
       // per cycle of the window.
@@ -667,9 +762,21 @@ module ita_lpm_tb #(
                v4_full, CFG.ipv4_prefixes, (v4_full >= CFG.ipv4_prefixes) ? "PASS" : "FAIL");
       $display("FIGURE lpm_v6_prefixes_at_first_insert_failure %0d prefixes target >=%0d %s",
                v6_full, CFG.ipv6_prefixes, (v6_full >= CFG.ipv6_prefixes) ? "PASS" : "FAIL");
+      $display("FIGURE lpm_v4_sequential_24_at_first_insert_failure %0d prefixes target >=%0d %s",
+               seq24_full, CFG.ipv4_prefixes, (seq24_full >= CFG.ipv4_prefixes) ? "PASS" : "FAIL");
+      $display("FIGURE lpm_v4_host_routes_at_first_insert_failure %0d prefixes target >=%0d %s",
+               host_full, CFG.ipv4_prefixes, (host_full >= CFG.ipv4_prefixes) ? "PASS" : "FAIL");
+      $display("FIGURE lpm_v6_clustered_64_at_first_insert_failure %0d prefixes target >=%0d %s",
+               cluster_full, CFG.ipv6_prefixes,
+               (cluster_full >= CFG.ipv6_prefixes) ? "PASS" : "FAIL");
+      $display("longest update: %0d cycles (%s)", upd_cycles_max, upd_cycles_max_at);
+      $display("FIGURE lpm_update_max_cycles %0d cycles target <=%0d %s", upd_cycles_max,
+               UPD_TARGET, (upd_cycles_max <= UPD_TARGET) ? "PASS" : "FAIL");
     end
     lkp_on = 1'b0;
     settle();
+    $display("longest INSERT or DELETE: %0d cycles (%s); %0d accesses past the table timeout",
+             upd_cycles_max, upd_cycles_max_at, n_over_timeout);
     $display(
         "%0d cycles, %0d lookups checked (%0d hits, %0d in an update's window where the sets differ)",
         cycle, n_checked, n_hits, n_either);

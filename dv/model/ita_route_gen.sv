@@ -1,21 +1,34 @@
 // ita_route_gen: random route sets for the prefix-match tests, drawn on the testbench's seeded
 // generator ($urandom). Each call of next() gives one route not given before (since clear()):
 // family, prefix, length and a next hop below n_nexthops.
-// Length mixes (the specification's capacity is stated for the realistic mix):
+// Length mixes (the specification's capacity holds for prefixes of any distribution):
 //   MIX_REALISTIC  IPv4 mostly /24 with /16 to /23 and a few shorter (/8 to /15); IPv6 mostly
 //                  /48, /56 and /64 with some /32 to /44. Prefixes are uniform over the
 //                  unicast space (IPv4 1.0.0.0 to 223.255.255.255, IPv6 2000::/3): spread
-//                  prefixes share the fewest trie nodes, the hard case for capacity.
+//                  prefixes share the fewest nodes near the root, clustered ones (below)
+//                  need the most nodes in the deep levels.
 //   MIX_NESTED     chains of nested prefixes of one address at several lengths.
 //   MIX_EXTREMES   the default route /0 and host-length routes (/32, /64) among /1 and the
 //                  longest lengths but one.
 //   MIX_EVERY_LEN  every length from /0 to the family's longest, uniformly.
+// Clustered sets (the capacity of the specification holds for prefixes of any distribution):
+//   MIX_SEQ_24     IPv4 consecutive /24s from 10.0.0.0; IPv6 consecutive /64s from
+//                  2001:db8::/64.
+//   MIX_HOSTS      IPv4 /32 host routes, four in each /24 (one at random in each quarter of
+//                  it), the /24s consecutive from 10.1.0.0 (1,024 routes in each /16); IPv6
+//                  /64s, four in each /60 in the same way, the /60s consecutive from
+//                  2001:db8::/60.
+//   MIX_CLUSTER    IPv4 random /32s inside one random /16; IPv6 random /64s inside one random
+//                  /48 of 2000::/3 (drawn again at clear()).
 class ita_route_gen;
   typedef enum int {
     MIX_REALISTIC,
     MIX_NESTED,
     MIX_EXTREMES,
-    MIX_EVERY_LEN
+    MIX_EVERY_LEN,
+    MIX_SEQ_24,
+    MIX_HOSTS,
+    MIX_CLUSTER
   } mix_e;
 
   typedef struct {
@@ -31,6 +44,9 @@ class ita_route_gen;
   // MIX_NESTED: the address of the chain being grown and its remaining lengths
   bit          [63:0] chain_addr [2];
   int unsigned        chain_lens [2] [                         $];
+  // Clustered sets: routes given so far, and the cluster's prefix (MIX_CLUSTER)
+  int unsigned        n_seq      [2];
+  bit          [63:0] cluster    [2];
 
   function new(mix_e mix, int unsigned n_nexthops);
     this.mix        = mix;
@@ -42,6 +58,9 @@ class ita_route_gen;
     foreach (given[f, l]) given[f][l].delete();
     chain_lens[0].delete();
     chain_lens[1].delete();
+    n_seq      = '{0, 0};
+    cluster[0] = random_unicast(1'b0) & 64'hFFFF_0000;
+    cluster[1] = random_unicast(1'b1) & 64'hFFFF_FFFF_FFFF_0000;
   endfunction
 
   // Forget one route, so that it may be given again (after its deletion).
@@ -127,6 +146,29 @@ class ita_route_gen;
         lens    = '{0, 1, maxl - 1, maxl};
         weights = '{5, 5, 45, 45};
         return pick(lens, weights);
+      end
+      MIX_SEQ_24: begin
+        addr = v6 ? 64'h2001_0db8_0000_0000 + 64'(n_seq[v6]) :
+            64'h0A00_0000 + (64'(n_seq[v6]) << 8);
+        n_seq[v6]++;
+        return v6 ? 64 : 24;
+      end
+      MIX_HOSTS: begin
+        // Route n: the (n / 4)-th /24 (/60); its host number random in quarter n % 4 of it,
+        // so that the four differ.
+        bit [63:0] group;
+        bit [63:0] quarter;
+        group = 64'(n_seq[v6]) >> 2;
+        quarter = 64'(n_seq[v6]) & 64'd3;
+        addr = v6 ? 64'h2001_0db8_0000_0000 + (group << 4) + (quarter << 2) + 64'($urandom_range(3))
+            : 64'h0A01_0000 + (group << 8) + (quarter << 6) + 64'($urandom_range(63));
+        n_seq[v6]++;
+        return maxl;
+      end
+      MIX_CLUSTER: begin
+        addr = v6 ? cluster[1] | 64'($urandom_range(65535)) :
+            cluster[0] | 64'($urandom_range(65535));
+        return maxl;
       end
       default:       return $urandom_range(maxl);
     endcase

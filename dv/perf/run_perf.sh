@@ -13,7 +13,8 @@
 # (routed 64-byte frames, each edited, 20,000 packets), sched_top_perf (DWRR shares and shapers
 # at the top level over 20,000 frames) and the parser's
 # shared-word backlog in its unit testbench (ita_parser_tb.perf), the prefix-match and
-# scheduler unit testbenches (route capacity and lookup rate; DWRR shares and shaper rates),
+# scheduler unit testbenches (route capacity of five route sets, update time and lookup rate,
+# the worst of four seeds; DWRR shares and shaper rates),
 # mcast_rate (line-rate 1-to-8 multicast of 256-byte frames from one port: ingress drops and
 # copies per packet), the observability tests obs_trace and obs_counters (trace records and
 # every counter, histogram bin and watermark after a random run against the model), at
@@ -82,25 +83,54 @@ for r in "${runs[@]}"; do
 done
 pids=()
 # Prefix-match and scheduler figures: their unit testbenches at Edge-switch with PERF=1
-# (prefix match: realistic route mix inserted until the first TBL_ERR_FULL, then back-to-back
-# lookups; scheduler: one port's DWRR group over 20,000 frames of 60 to 1522 bytes, queue and
-# port shapers at several rates). Each prints its FIGURE lines.
+# (prefix match: the realistic mix in both families, consecutive /24s, host routes and /64s in
+# one /48, each inserted until the first TBL_ERR_FULL with a lookup in every other cycle, then
+# back-to-back lookups, seeds 1 to 4, each figure the worst seed's; scheduler: one port's DWRR
+# group over 20,000 frames of 60 to 1522 bytes, queue and port shapers at several rates). Each
+# prints its FIGURE lines.
+lpm_seeds=(1 2 3 4)
 for tb in ita_lpm_tb:lookup ita_sched_tb:egress; do
   name="${tb%%:*}"
   dir="${tb##*:}"
+  seeds=("$seed")
+  [ "$name" = ita_lpm_tb ] && seeds=("${lpm_seeds[@]}")
   (
     cd "$root" || exit 1
     mkdir -p "$build/perf_$name"
     "${VERILATOR:-/usr/local/bin/verilator}" --binary --timing --assert -O2 -Wno-fatal \
       -Wno-lint -Wno-style --top-module "$name" -f "dv/$dir/$name.f" -GCONFIG_SEL=0 -GPERF=1 \
-      -Mdir "$build/perf_$name" -o sim -j 2 > "$build/perf_$name/build.log" 2>&1 \
-      && timeout "${ITA_TEST_TIMEOUT:-1800}" "$build/perf_$name/sim" +verilator+seed+"$seed" \
-        +test_name="$name.perf" > "$logs/$name.log" 2>&1
+      -Mdir "$build/perf_$name" -o sim -j 2 > "$build/perf_$name/build.log" 2>&1 || exit 1
+    spids=()
+    for s in "${seeds[@]}"; do
+      timeout "${ITA_TEST_TIMEOUT:-1800}" "$build/perf_$name/sim" +verilator+seed+"$s" \
+        +test_name="$name.perf" > "$logs/$name.seed$s.out" 2>&1 &
+      spids+=($!)
+    done
+    rc=0
+    for p in "${spids[@]}"; do wait "$p" || rc=1; done
+    exit $rc
   ) &
   pids+=($!)
 done
 for pid in "${pids[@]}"; do
   wait "$pid" || fail=1
+done
+mv -f "$logs/ita_sched_tb.seed$seed.out" "$logs/ita_sched_tb.log" 2> /dev/null
+# Prefix match: each figure from the worst seed (the fewest prefixes or lookups per cycle, the
+# most update cycles); a seed without the figure leaves it unmeasured.
+: > "$logs/ita_lpm_tb.log"
+lpm_outs=()
+for s in "${lpm_seeds[@]}"; do lpm_outs+=("$logs/ita_lpm_tb.seed$s.out"); done
+for f in lpm_lookup_accept_per_cycle lpm_v4_prefixes_at_first_insert_failure \
+         lpm_v6_prefixes_at_first_insert_failure lpm_v4_sequential_24_at_first_insert_failure \
+         lpm_v4_host_routes_at_first_insert_failure \
+         lpm_v6_clustered_64_at_first_insert_failure lpm_update_max_cycles; do
+  order=-g
+  [ "$f" = lpm_update_max_cycles ] && order=-gr
+  n="$(grep -h "^FIGURE $f " "${lpm_outs[@]}" 2> /dev/null | wc -l)"
+  [ "$n" -eq "${#lpm_seeds[@]}" ] || continue
+  grep -h "^FIGURE $f " "${lpm_outs[@]}" | sort $order -k3,3 | head -1 \
+    >> "$logs/ita_lpm_tb.log"
 done
 # The sweep's figure is the worst of its parts; a part without its figure leaves it unmeasured.
 sweep_worst=""
@@ -151,7 +181,10 @@ for f in line_rate_64b_packets line_rate_64b_drops parser_accept_per_cycle \
          parser_holds_without_same_type_collision parser_accept_per_cycle_shared_words \
          mac_table_fill_sequential_pct learn_rate_mstations_per_s \
          lpm_lookup_accept_per_cycle lpm_v4_prefixes_at_first_insert_failure \
-         lpm_v6_prefixes_at_first_insert_failure dwrr_share_max_error_pct \
+         lpm_v6_prefixes_at_first_insert_failure lpm_v4_sequential_24_at_first_insert_failure \
+         lpm_v4_host_routes_at_first_insert_failure \
+         lpm_v6_clustered_64_at_first_insert_failure lpm_update_max_cycles \
+         dwrr_share_max_error_pct \
          shaper_rate_max_error_pct \
          multicast_1to8_256b_ingress_drops multicast_1to8_256b_copies_per_packet \
          line_rate_64b_edited_drops idle_latency_routed_cycles trace_record_mismatches \

@@ -29,9 +29,8 @@ class ita_test_edit extends ita_test_l3_base;
 
   function new(ita_env env, int unsigned per_port);
     super.new("edit", env);
-    this.per_port     = per_port;
-    timeout_read_back = 1'b1;
-    max_core_cycles   = 12000000;
+    this.per_port   = per_port;
+    max_core_cycles = 12000000;
     if (!$value$plusargs("EDIT_CORPUS=%s", corpus)) corpus = "dv/tests/cases/edit_corpus.hex";
   endfunction
 

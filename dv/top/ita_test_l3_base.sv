@@ -11,16 +11,8 @@ virtual class ita_test_l3_base extends ita_test_base;
   localparam logic [15:0] A_ROUTER_IPV6 = 16'h0590;
   localparam logic [15:0] A_L3_STATUS = 16'h05A0;
 
-  // A route insert that ends with the control unit's timeout is read back by SEARCH and taken
-  // when the route is there (a weakness of the prefix-match engine listed in the known
-  // issues); without this, such an insert is an error.
-  bit          timeout_read_back;
-  int unsigned n_route_timeouts;
-
   function new(string name, ita_env env);
     super.new(name, env);
-    timeout_read_back = 1'b0;
-    n_route_timeouts  = 0;
   endfunction
 
   // A routed frame of port p's sequence, or null when none could be drawn.
@@ -96,24 +88,10 @@ virtual class ita_test_l3_base extends ita_test_base;
     t = v6 ? ita_pkg::TBL_ROUTE_V6 : ita_pkg::TBL_ROUTE_V4;
     env.regs.tbl(t, ita_pkg::TBL_OP_INSERT, 24'(0), route_bits(key, len, nh), 3, 0, 1'b1, resp, st,
                  idx, rd);
+    // Every status but TBL_OK is an error, the control unit's timeout (TBL_ERR_TIMEOUT, SLVERR)
+    // included: the route is not taken into the model.
     count = idx;
-    if (st == ita_pkg::TBL_ERR_TIMEOUT && timeout_read_back) begin
-      cycles(5000);
-      env.regs.tbl(t, ita_pkg::TBL_OP_SEARCH, 24'(0), route_bits(key, len, nh), 3, 4, 1'b0, resp,
-                   st, idx, rd);
-      ita_log::info($sformatf(
-                    "route insert %0d %h/%0d timed out; SEARCH then answers %s, next hop %0d",
-                    v6,
-                    key,
-                    len,
-                    st.name(),
-                    rd[91:80]
-                    ));
-      n_route_timeouts++;
-      if (st == ita_pkg::TBL_OK && rd[91:80] != 12'(nh)) st = ita_pkg::TBL_ERR_MISS;
-      count = env.model.l3.routes.size(v6) + (env.model.l3.routes.exists(v6, key, len) ? 0 : 1);
-    end
-    ok = (st == ita_pkg::TBL_OK);
+    ok    = (st == ita_pkg::TBL_OK);
     if (!ok) ita_log::error($sformatf("route insert /%0d: %s", len, st.name()));
     else env.model.l3.routes.add(v6, key, len, nh);
   endtask
