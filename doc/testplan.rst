@@ -386,7 +386,10 @@ Figures named here are printed as ``FIGURE`` lines by the tests and collected by
        the full count; the clustered sets (consecutive /24s from 10.0.0.0; /32 host routes four
        per /24, one in each quarter, the /24s consecutive from 10.1.0.0; random /64s in one
        /48; Lab-min also the other family's sets) at the configured count with a lookup in
-       every other cycle, every insert accepted; random and targeted lookups at one per cycle
+       every other cycle, every insert accepted; the sequencer's worst cases (at every level
+       the shortest internal prefix of a node on a host-route pair's path, inserted and
+       deleted; and two prefixes of relative length 1 alone on a new path, one pushing the
+       other down to that level, and their deletes); random and targeted lookups at one per cycle
        and during inserts and deletes, each equal to the plain longest-prefix model for the set
        before or after the update in progress; table-access statuses and result counts; every
        access answered within the control unit's table timeout (4,096 cycles; a later answer
@@ -398,12 +401,14 @@ Figures named here are printed as ``FIGURE`` lines by the tests and collected by
        Edge-switch seed 2)
      - lookups checked, hits, lookups in an update's window whose two sets differ, longest
        INSERT or DELETE and accesses past the timeout (printed)
-     - known-fail in both configurations. Seen failing first on the engine of the previous
-       release (Lab-min, seed 1, a single run of the behavioural build): host routes refused
-       at 9 of 32, clustered IPv4 /32s at 31 of 32, seven IPv6 inserts answered after 5,274 to
-       6,185 cycles (past the 4,096-cycle timeout). Seed 1 runs again (its clear-sweep
-       assertion was fixed earlier; ``ita_lpm_tb.init`` ran the same build and seed and is
-       folded into it)
+     - known-fail in both configurations (capacity of the clustered sets). Seen failing first
+       on the engine of the previous release (Lab-min, seeds 1 to 3, single runs of the
+       behavioural build): host routes refused at 8 or 9 of 32, clustered IPv4 /32s at 25 of
+       32 (seed 1), seven IPv6 inserts per seed answered after 5,299 to 6,280 cycles (past the
+       4,096-cycle timeout). On this release's engine (same runs): host routes refused at 8
+       or 9 of 32 (the remaining miss), every access within the timeout, longest INSERT or
+       DELETE 809 to 813 cycles. Seed 1 runs again (its clear-sweep assertion was fixed
+       earlier; ``ita_lpm_tb.init`` ran the same build and seed and is folded into it)
    * - Prefix-match figures: one lookup per cycle, capacity for the realistic mix and for
        clustered sets, update time
      - ``ita_lpm_tb`` with ``PERF=1`` (Edge-switch, ``make perf``: seeds 1 to 4, each figure the

@@ -32,13 +32,14 @@ File                             Contents
 ``ita_lpm_update_mem.sv``        sequencer's memory-operation port and read-data capture
 ``ita_lpm_update_result.sv``     status, result data, installed-prefix count, default route,
                                  table-access response
-``ita_lpm_update_range.sv``      range of a new node's or an internal prefix's entries, a
+``ita_lpm_update_range.sv``      range of a new node's or an internal prefix's entries (the
+                                 latter in batches of four, read back to back and buffered), a
                                  delete's replacement probe, the range entry words
 ``ita_lpm_update_node.sv``       pushed-down leaf and new node, the entry words the sequencer
                                  writes (new node's entries and contents record, leaf, merged
                                  prefix in the parent entry)
-``ita_lpm_update_reclaim.sv``    merged nodes awaiting their drain, drain count, release to the
-                                 free lists
+``ita_lpm_update_reclaim.sv``    merged nodes awaiting their drain and the entries to clear in
+                                 each, drain count, release to the free lists
 ``ita_lpm_alloc.sv``             node allocation of one family: never-used counts and free FIFOs
 ``ita_lpm_trie.sv``              one family: short table, levels, default route, sequencer
 ``ita_lpm.sv``                   both families, latency alignment, table-access routing
@@ -211,13 +212,51 @@ Why these strides:
   contents records of the node merge take 0.09 Mbit (the plain counts they replace took 0.02),
   4.74 Mbit in all against 4.62 ("Memories").
 * **Adversarial sets.** The levels cover every key position, so nested prefixes of every
-  length (/0 to /32, /0 to /64) fit: each is internal to the node of its level. The deep
-  levels (stride 8) hold few nodes, enough for a few full nested chains; a set that needs
-  more nodes at a level than it has fails with ``TBL_ERR_FULL``.
+  length (/0 to /32, /0 to /64) fit: each is internal to the node of its level. The node
+  counts above come from the uniform model and are not a worst-case bound: clustered sets
+  (consecutive /24s, host routes, /64s in one /48) need far more nodes in the deep levels than
+  those levels hold, and fail with ``TBL_ERR_FULL`` long before the configured counts (see
+  "Capacity bound" and "Figures").
 * **Update time.** An internal prefix expands into at most ``2^(s_k - 1)`` entries (128 at a
   stride-8 level, 16 in the IPv4 root for a /9, 128 in the short table for a /1); the short
-  table keeps the short prefixes out of the large root, so every update finishes well within
-  the control unit's table-access timeout (4,096 cycles, "Cycle budget").
+  table keeps the short prefixes out of the large root. A new node's fill writes only the
+  pushed-down prefix's entries, so the update time is set by the ranges ("Cycle budget").
+
+Capacity bound
+--------------
+
+What the structure guarantees. The node merge keeps the invariant that every node of level
+``k >= 1`` holds at least two prefixes longer than ``b_k`` in its subtree, and the subtrees of
+the nodes of one level are disjoint. With ``N`` prefixes of a family, level ``k`` therefore
+never needs more than ``floor(N / 2)`` nodes, nor more than ``2^(b_k)`` (one per path), nor more
+than the entries of level ``k - 1``. A worst-case guarantee for any distribution needs that
+many nodes at every level:
+
+=========================  =======================  ==========================================
+Family (Edge-switch)       Nodes per level needed   Entries per level at today's strides
+=========================  =======================  ==========================================
+IPv4, ``N = 4096``         levels 1 .. 4: 2,048     16,384, 32,768, 32,768, 524,288
+                           each (built: 1,024,      (about 25.8 Mbit of entry memory, against
+                           256, 64, 16)             1.39 Mbit built)
+IPv6, ``N = 1024``         levels 1 .. 8: 512 each  8,192 at levels 1 to 3, 131,072 at levels
+                           (built: 512, 128, 32,    4 to 8 (about 38 Mbit, against 1.91 Mbit
+                           8, 8, 8, 8, 8)           built)
+=========================  =======================  ==========================================
+
+Lab-min (``N = 32`` and ``8``) needs 16 and 4 nodes at every level below the root; it has 16,
+8, 2, 2 (IPv4) and 4, 2, 2, 2, 2, 2, 2 (IPv6). A node of this trie is an array of ``2^s``
+entries, so the guaranteed memory grows with ``N * 2^s`` per level: the guarantee is not
+reachable at these strides within any sensible budget, and it is not built. The structure
+that gives it is a compressed node (the tree bitmap: per node an internal bitmap of
+``2^s - 1`` bits, an external bitmap of ``2^s`` bits, a child base and a result base, the
+children of a node stored together at the next level and its results together in a result
+array): a node then costs its bitmaps and two pointers whatever its stride, with at most
+``N`` nodes per level (each lies on the path of a prefix longer than ``b_k``) and at most
+``N`` results per family; for IPv4 at Edge-switch with stride-4 nodes, 4,096 x 55 bits per
+level. Its child arrays need an allocator of variable-size blocks with a stated
+fragmentation bound, and each update copies one child array (at most ``2^s`` node words) off
+the live path before its one pointer write. That redesign is the open work on this engine;
+the tests that measure the guarantee are in place ("Figures") and fail on this trie.
 * **Latency.** Two core cycles per level; the IPv6 trie's nine levels set the latency of both
   families.
 
@@ -290,10 +329,14 @@ Cycle     Work (level ``k`` from 0 to ``K - 1``)
 ========  =================================================================================
 
 Every macro pin is driven by a register and every macro output goes into a register through at
-most the macro-row multiplexer and one 2-to-1 multiplexer. The next-level address is read for
+most the macro-row multiplexer and one 2-to-1 multiplexer. The next-level address is taken for
 every lookup whatever the link type (the node counts are powers of two, so any index is a legal
 address); the walk-alive bit, evaluated one cycle later, discards what a lookup reads past the
-end of its walk.
+end of its walk. A lookup reads level ``k`` only while its walk is still alive in the stage
+register of cycle ``2k`` (after level ``k - 2``'s step): a walk that ended there leaves the
+ports of the later levels to the sequencer. Level ``k - 1``'s own step comes one cycle after
+level ``k``'s address register is loaded, so a walk that ends at level ``k - 1`` still takes
+level ``k``'s port.
 
 Update sequencer
 ----------------
@@ -301,17 +344,21 @@ Update sequencer
 One update at a time per family (updates are control-plane operations; the table access has one
 access outstanding). The sequencer reaches the memories through one operation port: a read or
 write of a level's entry memory (granted in a cycle in which no lookup is at that level), of a
-level's slot or count memory, or of the short table. A read's data returns two cycles after its
-grant. Every sequencer access leaves a register.
+level's slot or count memory, or of the short table. A read's data returns three cycles after
+its grant. Every sequencer access leaves a register. The next operation may be issued at the
+grant edge of the one before, so that runs of operations take one granted cycle each: a new
+node's entries, the clear of a merged node, and the reads of a batch of range entries (reads
+return in order; at most four are outstanding).
 
 ``INSERT (v, L, nh)``:
 
 1. ``L > W`` or ``nh >= next_hops``: ``TBL_ERR_RANGE`` at once. ``L = 0``: the default-route
    register takes ``nh``.
 2. Walk from the root as in "Placement". At a leaf of another prefix ``Q``: allocate a node of
-   level ``k + 1`` (none free: ``TBL_ERR_FULL``), write its ``2^s`` entries (each empty, except
-   ``Q``'s: its leaf entry, or its internal expansion), write ``Q``'s slot if it is internal to
-   the new node, write the new node's record (one slot or one leaf), and then write entry ``e``
+   level ``k + 1`` (none free: ``TBL_ERR_FULL``), write the entries that hold ``Q`` (its leaf
+   entry, or the ``2^(e - L_Q)`` entries of its internal expansion; the node's other entries
+   are empty, see "Node clearing"), one per granted cycle, write ``Q``'s slot if it is internal
+   to the new node, write the new node's record (one slot or one leaf), and then write entry ``e``
    with the pointer to the new node, keeping ``e``'s result fields; the record of ``e``'s node
    (level ``k >= 1``) changes from a leaf to a child. The new node becomes visible with that one
    write; a lookup before it reads leaf ``Q`` in ``e``, a lookup after it reads ``Q`` in the new
@@ -319,8 +366,10 @@ grant. Every sequencer access leaves a register.
    and merges the nodes it built back, from the node it stopped in upward, so the table is as
    before the insert.
 3. Internal prefix of a node: write the slot ``{1, nh}`` (the node's record gains the slot if it
-   was empty); then for each of the ``2^(e_k - L)`` entries of the range, read it and, if
-   its result is empty or its ``res_len <= L``, write it back with ``{1, L, nh}``.
+   was empty); then the ``2^(e_k - L)`` entries of the range in batches of four: the batch's
+   reads back to back, the wait for the last one's data, and the write of each entry whose
+   result is empty or has ``res_len <= L`` with ``{1, L, nh}``. Each entry is written at most
+   once, with a word that holds the set before or after the insert.
 4. Empty link: write the leaf into the entry (keeping its result fields); the node's record
    gains the leaf. A leaf of the same prefix: rewrite its next hop.
 
@@ -338,10 +387,12 @@ grant. Every sequencer access leaves a register.
    a leaf (the parent's result fields kept), clear a merged slot in the node, and change the
    parent's record from a child to a leaf; repeat for the parent. Before that write a lookup
    reads the prefix in the node (whose other entries carry no result, as the node has no other
-   slot), after it in the parent entry: the same route set. The merged nodes go to their
-   levels' free lists only ``LPM_LATENCY + 2`` cycles after the grant of their parent entry's
-   write (the sequencer waits), so that every lookup that read a pointer to them before the
-   merge has left the pipeline before a node is rewritten and reused.
+   slot), after it in the parent entry: the same route set. ``LPM_LATENCY + 2`` cycles after
+   the grant of the last parent entry's write (the sequencer waits), every lookup that read a
+   pointer to a merged node before the merge has left the pipeline; the sequencer then writes
+   empty every entry that still holds a merged node's prefix (its leaf entry, or the slot's
+   range of ``2^(e_k - L)`` entries), one per granted cycle, and only then returns the nodes
+   to their levels' free lists.
 
 ``SEARCH (v, L)``: the exact prefix: the default-route register, the slot of an internal prefix,
 or a leaf of the same prefix; ``TBL_OK`` with its next hop, or ``TBL_ERR_MISS``.
@@ -356,10 +407,12 @@ specified.
 Node allocation: per level, a counter of never-used nodes and a FIFO of freed ones; a node is
 taken from the FIFO when it holds one, else from the counter. Level 0 is never allocated.
 
-Node clearing: a free node has no valid slot (a merge clears the one it moves; the sweep after
-reset empties every node), so its slots need no clearing; its entries may still hold the merged
-leaf or the merged slot's results, and the sequencer writes all ``2^s`` entries and the record
-of a node it allocates (each entry empty, or holding the pushed-down prefix).
+Node clearing: a free node is empty, entries and slots. The sweep after reset empties every
+node. A node is freed only by a merge, when it holds one prefix and no child link: its only
+non-empty entries are that prefix's leaf entry or its slot's range (a delete rewrites a removed
+prefix's entries at once), the merge clears the slot, and the sequencer clears those entries
+after the drain and before the release. An allocated node therefore needs only its record and
+the entries of the prefix pushed into it.
 
 Clear sweep after reset: every level's entry, slot and record memory and the short table write
 empty words to every address, one per cycle, all memories in parallel; the longest is the IPv4
@@ -414,15 +467,29 @@ Lookup: ``LPM_LATENCY`` = 21 core cycles at Edge-switch (19 at Lab-min), plus th
 next-hop read in the resolver. Bridged frames do not wait for it unless a routed frame is ahead
 of them (:doc:`action_resolver`, "Pipeline").
 
-Update, on an idle switch (every sequencer access granted at once): a read takes 3 cycles to
-its data and a write 1. An insert that walks ``d`` levels and pushes ``q`` leaves down costs
-about ``4d + q * (2^s + 14)`` cycles, plus ``4 * 2^(e_k - L)`` for an internal prefix; the worst
-case (a /9 at the IPv6 root after a walk, or a full stride-8 range of 128 entries) stays under
-700 cycles. A delete adds about 12 cycles per merged node and the drain of ``LPM_LATENCY + 2``
-cycles; an insert refused after ``q`` push-downs merges them back (about ``12 q`` cycles and
-the drain). All stay well below the control unit's 4,096-cycle timeout. Under lookups in every cycle a
-sequencer access at a busy level waits, so an update can time out (SLVERR) while the switch
-accepts one packet per cycle; line rate leaves free cycles.
+Update, with a lookup in every other cycle (each entry-memory access granted within two cycles;
+the slot and record memories at once). Costs of one step: an entry read to its data about 7
+cycles, a record read-modify-write about 8, an entry write 2; ``R = 2^(s - 1)`` is the largest
+range of a level (128 at a stride-8 level, 16 at the IPv4 root of Edge-switch, 128 in the
+short table for a /1).
+
+* INSERT: the walk, ``7K``; each push-down about ``12`` plus the pushed prefix's entries (1, or
+  up to ``R`` writes at the last one, ``2R``); an internal prefix's range in batches of four,
+  about ``20`` cycles a batch, ``5R``. Worst case: a new prefix that pushes a lone prefix of
+  relative length 1 down to the deepest stride-8 level and is itself of relative length 1
+  there: ``7K + 12(K - 1) + 2R + 5R``, about 1,050 cycles for IPv6 at Edge-switch (``K = 9``).
+* DELETE: the walk ``7K``, the replacement probe (at most ``s - 1`` slot reads, about 5 each),
+  the range ``5R``, a merge per level (about 15 each), the drain (``LPM_LATENCY + 2``) and the
+  clear of the merged nodes (the lone prefix's range, up to ``R`` writes, and one entry per
+  other level, ``2(R + K)``): about 1,170 cycles at most for IPv6 at Edge-switch.
+* An insert refused after push-downs merges them back (about 15 cycles a level, the drain and
+  the clear).
+
+The worst cases stay under 1,200 cycles, below a third of the control unit's 4,096-cycle
+timeout; the testbench's longest measured INSERT or DELETE is in "Figures" (its directed cases
+build exactly the two worst cases above at every level). Under a lookup in every cycle a
+sequencer access to the entry memory of a busy level waits, so an update can still time out
+(SLVERR) while the switch accepts one packet per cycle; line rate leaves free cycles.
 
 Figures
 -------
@@ -455,7 +522,9 @@ path). Before this release's node merge and narrower deep levels: 86,790 cells, 
 Assertions
 ----------
 
-A sequencer access granted only at a level without a lookup; the level-0 request and the
+A sequencer access granted only at a level without a lookup; an operation issued only while the
+port can take it, read data only for an outstanding read and at most four outstanding; a range
+batch's writes only after all its reads returned, and no batch index past the batch; the level-0 request and the
 response one ``LPM_LATENCY`` apart; one family valid per request; node indices below the level's
 node count; a leaf never at the last level; a lookup's walk starts only after the clear sweep;
 no number of a node's record below zero; a node below the root never empty; a merge moves the

@@ -443,14 +443,15 @@ module ita_lpm_tb #(
   // Route sets
   // ------------------------------------------------------------------------------------------
 
-  // Fills a family with up to n routes of a mix; stops at the first TBL_ERR_FULL when
-  // stop_full. Returns the routes installed at the first TBL_ERR_FULL (or -1 when none).
+  // Fills a family with a mix until n routes are installed (or the mix has no new route, or
+  // 2n + 100 inserts were made); stops at the first TBL_ERR_FULL when stop_full. Returns the
+  // routes installed at the first TBL_ERR_FULL (or -1 when none).
   task automatic fill(bit v6, ita_route_gen::mix_e mix, int unsigned n, bit stop_full,
                       output int first_full);
     ita_route_gen g;
     g          = new(mix, CFG.next_hops);
     first_full = -1;
-    for (int unsigned i = 0; i < n; i++) begin
+    for (int unsigned i = 0; model.size(v6) < n && i < 2 * n + 100; i++) begin
       ita_route_gen::route_t r;
       ita_tbl_status_e       st;
       if (!g.next(v6, r)) break;
@@ -612,6 +613,62 @@ module ita_lpm_tb #(
     lkp_alt = alt;
   endtask
 
+  // The update sequencer's longest ranges: a host-route pair gives a node at every level on
+  // one path; then at each level the shortest prefix internal to that node (one position past
+  // the level's first, or past the short table at the root: the most entries to rewrite) is
+  // inserted and deleted again, with a lookup in every other cycle.
+  task automatic worst_ranges(bit v6);
+    ita_route_gen::route_t r   [2];
+    ita_tbl_status_e       st  [2];
+    bit                    alt;
+    int unsigned           b;
+    alt     = lkp_alt;
+    lkp_alt = 1'b1;
+    insert_pair(v6, fresh_host(v6), r, st);
+    if (st[0] != TBL_OK || st[1] != TBL_OK)
+      fail($sformatf("worst ranges: pair %s, %s", st[0].name(), st[1].name()));
+    b = 0;
+    for (int unsigned k = 0; k < lpm_levels(CFG, v6); k++) begin
+      ita_route_gen::route_t q;
+      ita_tbl_status_e       qs;
+      q         = r[0];
+      q.len     = ((k == 0) ? lpm_short_bits(CFG) : b) + 1;
+      q.prefix  = ita_route_model::mask(v6, r[0].prefix, q.len);
+      q.nexthop = $urandom_range(CFG.next_hops - 1);
+      insert(q, qs);
+      if (qs != TBL_OK) fail($sformatf("worst ranges: insert /%0d: %s", q.len, qs.name()));
+      else delete_route(v6, inst_prefix[v6].size() - 1);
+      b += lpm_stride(CFG, v6, k);
+    end
+    empty_family(v6);
+    // Two such prefixes alone on a new path, Q = (a, b + 1) and P = (a with position b
+    // flipped, b + 1): P pushes Q down through every level to the node of level k, fills Q's
+    // range there and then rewrites its own; deleting P merges the path back and clears Q's
+    // range after the drain.
+    b = lpm_stride(CFG, v6, 0);
+    for (int unsigned k = 1; k < lpm_levels(CFG, v6); k++) begin
+      ita_route_gen::route_t q  [2];
+      ita_tbl_status_e       qs;
+      int unsigned           w;
+      w            = ita_route_model::max_len(v6);
+      q[0].v6      = v6;
+      q[0].len     = b + 1;
+      q[0].prefix  = ita_route_model::mask(v6, fresh_host(v6), q[0].len);
+      q[0].nexthop = $urandom_range(CFG.next_hops - 1);
+      q[1]         = q[0];
+      q[1].prefix  = q[0].prefix ^ (64'd1 << (w - 1 - b));
+      foreach (q[m]) begin
+        insert(q[m], qs);
+        if (qs != TBL_OK) fail($sformatf("worst ranges: pair /%0d: %s", q[m].len, qs.name()));
+      end
+      empty_family(v6);
+      b += lpm_stride(CFG, v6, k);
+    end
+    $display("%s worst ranges: longest INSERT or DELETE so far %0d cycles (%s)",
+             v6 ? "IPv6" : "IPv4", upd_cycles_max, upd_cycles_max_at);
+    lkp_alt = alt;
+  endtask
+
   // Lookups only, back to back, for n cycles.
   task automatic lookup_burst(int unsigned n);
     lkp_pct = 100;
@@ -708,10 +765,10 @@ module ita_lpm_tb #(
         foreach (kinds[i]) begin
           int unsigned cap;
           cap = kind_v6[i] ? CFG.ipv6_prefixes : CFG.ipv4_prefixes;
-          capacity(kind_v6[i], kinds[i], cap, 1'b0, at_full);
+          capacity(kind_v6[i], kinds[i], cap, 1'b1, at_full);
           if (at_full < cap)
             fail($sformatf(
-                 "%s %s: TBL_ERR_FULL at %0d routes, configured count %0d",
+                 "%s %s: %0d routes installed (first TBL_ERR_FULL), configured count %0d",
                  kind_v6[i] ? "IPv6" : "IPv4",
                  kinds[i].name(),
                  at_full,
@@ -719,6 +776,7 @@ module ita_lpm_tb #(
                  ));
         end
       end
+      for (int f = 0; f < 2; f++) worst_ranges(f);
       // Node merge after deletes, with lookups meanwhile.
       for (int f = 0; f < 2; f++) begin
         lkp_pct = $urandom_range(60, 10);
@@ -735,6 +793,8 @@ module ita_lpm_tb #(
       // Each set up to twice the configured count, a lookup in every other cycle, emptied by
       // deletes after its first TBL_ERR_FULL: the realistic mix in both families, consecutive
       // /24s, host routes four per /24, /64s inside one /48.
+      worst_ranges(1'b0);
+      worst_ranges(1'b1);
       capacity(1'b0, ita_route_gen::MIX_SEQ_24, 2 * CFG.ipv4_prefixes, 1'b1, seq24_full);
       capacity(1'b0, ita_route_gen::MIX_HOSTS, 2 * CFG.ipv4_prefixes, 1'b1, host_full);
       capacity(1'b1, ita_route_gen::MIX_CLUSTER, 2 * CFG.ipv6_prefixes, 1'b1, cluster_full);

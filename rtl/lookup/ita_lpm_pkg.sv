@@ -162,8 +162,8 @@ package ita_lpm_pkg;
     ST_SLOT       = 5'd10,  // the target slot has been read
     ST_REPLACE    = 5'd11,  // reads the next shorter slot for a delete's replacement
     ST_REPLACE_RD = 5'd12,  // a shorter slot has been read
-    ST_RANGE_RD   = 5'd13,  // reads the next entry of an internal prefix's range
-    ST_RANGE_WR   = 5'd14,  // updates that entry's result
+    ST_RANGE_RD   = 5'd13,  // reads the next batch of an internal prefix's range entries
+    ST_RANGE_WR   = 5'd14,  // updates the results of the batch's entries
     ST_COUNT_RD   = 5'd15,  // reads a node's contents record
     ST_COUNT_WR   = 5'd16,  // writes it back with one change
     ST_CHECK      = 5'd17,  // a node left with one slot or one leaf alone: read that prefix
@@ -171,7 +171,9 @@ package ita_lpm_pkg;
     ST_MERGE_CLR  = 5'd19,  // clears the merged slot in the node
     ST_MERGE_UP   = 5'd20,  // the node waits for the drain; the walk goes up to the parent
     ST_DRAIN      = 5'd21,  // waits for the lookups that may still read merged nodes
-    ST_RESP       = 5'd22   // answers the request
+    ST_RESP       = 5'd22,  // answers the request
+    ST_CLEAR      = 5'd23,  // after the drain: clears the merged nodes' entries, frees them
+    ST_RANGE_END  = 5'd24   // waits for the range's last write
   } ita_lpm_seq_st_e;
 
   // ------------------------------------------------------------------------------------------

@@ -157,12 +157,15 @@ module ita_lpm_trie
 
     // Level 0 is addressed by the request, level k by level k - 1's read data and the key
     // chunk of the lookup in cycle 2k (both registers; the child index is the macro output).
+    // A lookup reads level k only while its walk is alive after level k - 2's step (the
+    // stage register of cycle 2k): a walk that has ended leaves the later levels' ports to
+    // the sequencer. Level k - 1's step comes too late for level k's address register.
     if (k == 0) begin : g_root_addr
       assign lkp_valid = i_lkp_valid;
       assign lkp_addr  = AW'(chunk(i_lkp_key, 0));
     end else begin : g_child_addr
       logic [LPM_ADDR_W-1:0] node_chunk;
-      assign lkp_valid  = st_r[2*k].valid;
+      assign lkp_valid  = st_r[2*k].valid && st_r[2*k].alive;
       assign node_chunk = chunk(st_r[2*k].key, k);
       assign lkp_addr   = {level_rdata[k-1].link_ref[NODE_LOG2-1:0], node_chunk[STRIDE-1:0]};
 

@@ -4,9 +4,10 @@
 // into new nodes that become visible with one write of their parent entry, internal prefixes
 // recorded in slots and expanded into their entries' results, each node's contents record, and
 // the merge of a node left with one prefix into its parent entry (one write again), whose
-// return to the free list waits until every lookup that could still read it has left the
-// pipeline. Each memory access is one operation on o_mem_op, held until i_mem_grant; a read's
-// data comes with the i_mem_rvalid pulse. This module is the walk's state machine; its
+// entries are cleared and which returns to the free list only after every lookup that could
+// still read it has left the pipeline (a free node is empty). Each memory access is one
+// operation on o_mem_op, held until i_mem_grant, the next one at its grant; a read's data
+// comes with the i_mem_rvalid pulse. This module is the walk's state machine; its
 // submodules are the request capture (ita_lpm_update_req), the memory port (ita_lpm_update_mem),
 // status and response (ita_lpm_update_result), entry ranges (ita_lpm_update_range), push-down
 // and merge words (ita_lpm_update_node) and the drain (ita_lpm_update_reclaim).
@@ -144,21 +145,42 @@ module ita_lpm_update
 
   // Range of a new node or an internal prefix, and a delete's replacement.
   logic [IDX_W-1:0] rng_idx;  // index from the range's base
-  logic [IDX_W-1:0] rng_entry;  // entry index in the node
-  logic range_last;
+  logic [IDX_W-1:0] rng_rd_entry;  // entry index in the node of the batch's next read
+  logic [IDX_W-1:0] rng_wr_entry;  // and of its buffered word
+  logic rng_rd_batch_last;
+  logic rng_wr_batch_last;
+  logic range_last;  // the range's last batch
+  logic range_wr_go;  // the buffered word is written (or needs no write) in this cycle
+  addr_t range_rd_addr;
+  addr_t range_wr_addr;
   len_t rep_len;  // the shorter slot a delete probes for its replacement
   logic rep_more;  // a shorter slot is left to probe
   ita_lpm_entry_t range_word;
   logic range_update;
 
-  // Reclamation.
+  // Reclamation: the merged nodes' entries that hold their prefix, cleared after the drain.
   logic [K-1:0] pend_set;
   logic pend_any;  // a merged node waits for the drain
   logic drain_done;
-  logic release_nodes;  // the drain has ended: free the nodes
+  logic release_nodes;  // the drain has ended and the entries are clear: free the nodes
+  logic [IDX_W-1:0] merge_clr_base;  // the merged node's entries holding its prefix
+  logic [IDX_W-1:0] merge_clr_last;
+  lvl_idx_t clr_lvl;  // the level of the next clear write
+  node_t clr_node;  // its node and entry
+  logic [IDX_W-1:0] clr_entry;
+  logic clr_final;  // the clear write of this cycle is the last of its level
+  logic clr_more;  // another level is left to clear
+
+  // New node fill: the entries holding the pushed-down prefix only (a free node is empty).
+  logic [IDX_W-1:0] fill_base;
+  logic [IDX_W-1:0] fill_last;
+  logic [IDX_W-1:0] fill_idx;
+  logic fill_final;  // the fill write of this cycle is the new node's last
+  logic fill_advance;  // a fill write is issued in this cycle
 
   // Memory port.
   logic mem_idle;  // no operation in flight
+  logic mem_can_issue;  // idle, or a held write granted now: the next operation may follow
   logic mem_issue;
   ita_lpm_mem_op_t mem_op_nxt;
 
@@ -185,7 +207,6 @@ module ita_lpm_update
   logic ent_found;  // the entry holds this prefix as a leaf
   logic merge_leaf;  // the node holds one leaf and nothing else
   logic merge_slot;  // the node holds one slot and nothing else
-  addr_t range_addr;
   addr_t fill_addr;  // the new node's entry being written
   addr_t q_slot_addr;  // the pushed-down prefix's slot in the new node
   addr_t rep_slot_addr;  // the shorter slot a delete probes
@@ -205,8 +226,13 @@ module ita_lpm_update
   assign chunk = lpm_key_chunk(CFG, V6, key_r, lvl_r);
   assign slot_idx = LPM_SLOT_IDX_W'(lpm_slot_idx(CFG, V6, lvl_r, key_r, len_r));
   assign finish = (op_r == TBL_OP_DELETE) ? ST_CHECK : ST_RESP;
-  assign range_addr = lpm_entry_addr(CFG, V6, lvl_r, node_r, rng_entry);
-  assign fill_addr = lpm_entry_addr(CFG, V6, child_lvl, new_node_r, rng_idx);
+  assign range_rd_addr = lpm_entry_addr(CFG, V6, lvl_r, node_r, rng_rd_entry);
+  assign range_wr_addr = lpm_entry_addr(CFG, V6, lvl_r, node_r, rng_wr_entry);
+  assign range_wr_go = !range_update || mem_can_issue;
+  assign fill_idx = fill_base | rng_idx;
+  assign fill_final = (rng_idx == fill_last);
+  assign fill_addr = lpm_entry_addr(CFG, V6, child_lvl, new_node_r, fill_idx);
+  assign fill_advance = (state_r == ST_NODE_FILL) && mem_can_issue;
   assign q_slot_addr = lpm_slot_addr(CFG, V6, child_lvl, new_node_r, q_key_r, q_len_r);
   assign rep_slot_addr = lpm_slot_addr(CFG, V6, lvl_r, node_r, key_r, rep_len);
   assign one_slot_addr = slot_at(lvl_r, node_r, count_r.slot_xor);
@@ -279,9 +305,12 @@ module ita_lpm_update
           ret_nxt   = has_count ? ST_COUNT_RD : ST_RESP;
         end
       end
+      // One write per granted cycle: the next is issued at the grant of the one before.
       ST_NODE_FILL: begin
-        state_nxt = ST_MEM;
-        ret_nxt   = !range_last ? ST_NODE_FILL : (q_internal ? ST_NODE_SLOT : ST_NODE_COUNT);
+        if (mem_can_issue && fill_final) begin
+          state_nxt = ST_MEM;
+          ret_nxt   = q_internal ? ST_NODE_SLOT : ST_NODE_COUNT;
+        end
       end
       ST_NODE_SLOT: begin
         state_nxt = ST_MEM;
@@ -312,15 +341,18 @@ module ita_lpm_update
         ret_nxt   = ST_REPLACE_RD;
       end
       ST_REPLACE_RD: state_nxt = slot_r.valid ? ST_RANGE_RD : ST_REPLACE;
+      // A batch of range entries: its reads back to back (each at the grant of the one
+      // before), the wait for the last one's data, then the writes of the entries that change.
       ST_RANGE_RD: begin
-        state_nxt = ST_MEM;
-        ret_nxt   = ST_RANGE_WR;
+        if (mem_can_issue && rng_rd_batch_last) begin
+          state_nxt = ST_MEM;
+          ret_nxt   = ST_RANGE_WR;
+        end
       end
       ST_RANGE_WR: begin
-        state_nxt = range_last ? finish : ST_RANGE_RD;
-        ret_nxt   = state_nxt;
-        if (range_update) state_nxt = ST_MEM;
+        if (range_wr_go && rng_wr_batch_last) state_nxt = range_last ? ST_RANGE_END : ST_RANGE_RD;
       end
+      ST_RANGE_END:  if (mem_idle) state_nxt = finish;
       ST_COUNT_RD: begin
         state_nxt = ST_MEM;
         ret_nxt   = ST_COUNT_WR;
@@ -349,15 +381,26 @@ module ita_lpm_update
       end
       // Every lookup that read a pointer to a merged node leaves the pipeline before the node
       // returns to its free list.
-      ST_DRAIN:      if (drain_done) state_nxt = ST_RESP;
+      ST_DRAIN:      if (drain_done) state_nxt = ST_CLEAR;
+      // The merged nodes' entries are cleared, one write per granted cycle, then the nodes go
+      // to their free lists.
+      ST_CLEAR: begin
+        if (mem_can_issue && clr_final && !clr_more) begin
+          state_nxt = ST_MEM;
+          ret_nxt   = ST_RESP;
+        end
+      end
       ST_RESP:       state_nxt = ST_IDLE;
       default:       state_nxt = ST_INIT;
     endcase
   end
 
-  assign take          = (state_r == ST_IDLE) && pend;
-  assign release_nodes = (state_r == ST_DRAIN) && drain_done;
-  assign mem_issue     = (state_nxt == ST_MEM) && (state_r != ST_MEM);
+  assign take = (state_r == ST_IDLE) && pend;
+  assign release_nodes = (state_r == ST_CLEAR) && mem_can_issue && clr_final && !clr_more;
+  assign mem_issue     = ((state_nxt == ST_MEM) && (state_r != ST_MEM)) ||
+      (((state_r == ST_NODE_FILL) || (state_r == ST_CLEAR)) && mem_can_issue) ||
+      ((state_r == ST_RANGE_RD) && mem_can_issue) ||
+      ((state_r == ST_RANGE_WR) && range_update && mem_can_issue);
 
   // ------------------------------------------------------------------------------------------
   // Next state: the memory operation of each state that leads to ST_MEM
@@ -384,8 +427,8 @@ module ita_lpm_update
       mem_op_nxt = lpm_mem_op(SPACE_SLOT, lvl_r, 1'b1, cur_addr_r,
                               lpm_slot_word(op_r == TBL_OP_INSERT, nh_r));
       ST_REPLACE: mem_op_nxt = lpm_mem_op(SPACE_SLOT, lvl_r, 1'b0, rep_slot_addr, '0);
-      ST_RANGE_RD: mem_op_nxt = lpm_mem_op(SPACE_ENTRY, lvl_r, 1'b0, range_addr, '0);
-      ST_RANGE_WR: mem_op_nxt = lpm_mem_op(SPACE_ENTRY, lvl_r, 1'b1, range_addr, range_word);
+      ST_RANGE_RD: mem_op_nxt = lpm_mem_op(SPACE_ENTRY, lvl_r, 1'b0, range_rd_addr, '0);
+      ST_RANGE_WR: mem_op_nxt = lpm_mem_op(SPACE_ENTRY, lvl_r, 1'b1, range_wr_addr, range_word);
       ST_COUNT_RD: mem_op_nxt = lpm_mem_op(SPACE_COUNT, lvl_r, 1'b0, addr_t'(node_r), '0);
       ST_COUNT_WR:
       mem_op_nxt = lpm_mem_op(SPACE_COUNT, lvl_r, 1'b1, addr_t'(node_r), lpm_count_word(count_new));
@@ -397,6 +440,16 @@ module ita_lpm_update
           lpm_mem_op(SPACE_ENTRY, parent_lvl, 1'b1, par_addr_r[lvl_idx_t'(lvl_r)], merge_word);
       ST_MERGE_CLR:
       mem_op_nxt = lpm_mem_op(SPACE_SLOT, lvl_r, 1'b1, one_slot_addr, lpm_slot_word(1'b0, '0));
+      ST_CLEAR:
+      mem_op_nxt = lpm_mem_op(
+        SPACE_ENTRY,
+        level_t'(clr_lvl),
+        1'b1,
+        lpm_entry_addr(
+          CFG, V6, level_t'(clr_lvl), clr_node, clr_entry
+        ),
+        '0
+      );
       default: ;
     endcase
   end
@@ -541,6 +594,7 @@ module ita_lpm_update
       .i_issue     (mem_issue),
       .i_op        (mem_op_nxt),
       .o_idle      (mem_idle),
+      .o_can_issue (mem_can_issue),
       .o_mem_valid (o_mem_valid),
       .o_mem_op    (o_mem_op),
       .i_mem_grant (i_mem_grant),
@@ -579,23 +633,31 @@ module ita_lpm_update
       .CFG(CFG),
       .V6 (V6)
   ) u_range (
-      .i_clk         (i_clk),
-      .i_state       (state_r),
-      .i_op          (op_r),
-      .i_len         (len_r),
-      .i_nh          (nh_r),
-      .i_lvl         (lvl_r),
-      .i_child_lvl   (child_lvl),
-      .i_chunk       (chunk),
-      .i_word        (word_r),
-      .i_slot        (slot_r),
-      .o_idx         (rng_idx),
-      .o_entry       (rng_entry),
-      .o_last        (range_last),
-      .o_rep_len     (rep_len),
-      .o_rep_more    (rep_more),
-      .o_range_update(range_update),
-      .o_range_word  (range_word)
+      .i_clk          (i_clk),
+      .i_state        (state_r),
+      .i_advance      (fill_advance),
+      .i_rd_issue     ((state_r == ST_RANGE_RD) && mem_can_issue),
+      .i_collect      ((state_r == ST_RANGE_RD) || (state_r == ST_MEM && ret_r == ST_RANGE_WR)),
+      .i_rvalid       (i_mem_rvalid),
+      .i_rdata        (i_mem_rdata),
+      .i_wr_advance   ((state_r == ST_RANGE_WR) && range_wr_go),
+      .i_op           (op_r),
+      .i_len          (len_r),
+      .i_nh           (nh_r),
+      .i_lvl          (lvl_r),
+      .i_child_lvl    (child_lvl),
+      .i_chunk        (chunk),
+      .i_slot         (slot_r),
+      .o_idx          (rng_idx),
+      .o_rd_entry     (rng_rd_entry),
+      .o_wr_entry     (rng_wr_entry),
+      .o_rd_batch_last(rng_rd_batch_last),
+      .o_wr_batch_last(rng_wr_batch_last),
+      .o_last_batch   (range_last),
+      .o_rep_len      (rep_len),
+      .o_rep_more     (rep_more),
+      .o_range_update (range_update),
+      .o_range_word   (range_word)
   );
 
   ita_lpm_update_node #(
@@ -616,8 +678,10 @@ module ita_lpm_update
       .o_q_nh      (q_nh_r),
       .o_new_node  (new_node_r),
       .o_q_internal(q_internal),
-      .i_idx       (rng_idx),
+      .i_idx       (fill_idx),
       .o_fill_word (fill_word),
+      .o_fill_base (fill_base),
+      .o_fill_last (fill_last),
       .o_leaf_word (leaf_word),
       .o_new_count (new_count),
       .i_merge     (state_r == ST_MERGE),
@@ -625,7 +689,9 @@ module ita_lpm_update
       .i_merge_idx (merge_slot ? count_r.slot_xor : LPM_SLOT_IDX_W'(count_r.leaf_xor)),
       .i_slot      (slot_r),
       .i_par_word  (par_word_r[lvl_idx_t'(lvl_r)]),
-      .o_merge_word(merge_word)
+      .o_merge_word(merge_word),
+      .o_clear_base(merge_clr_base),
+      .o_clear_last(merge_clr_last)
   );
 
   ita_lpm_update_reclaim #(
@@ -636,9 +702,18 @@ module ita_lpm_update
       .i_rst_n     (i_rst_n),
       .i_pend_set  (pend_set),
       .i_node      (node_r),
+      .i_clear_base(merge_clr_base),
+      .i_clear_last(merge_clr_last),
       .i_release   (release_nodes),
       .o_pending   (pend_any),
       .o_drain_done(drain_done),
+      .i_clr_start (state_r == ST_DRAIN),
+      .i_clr_issue ((state_r == ST_CLEAR) && mem_can_issue),
+      .o_clr_lvl   (clr_lvl),
+      .o_clr_node  (clr_node),
+      .o_clr_entry (clr_entry),
+      .o_clr_final (clr_final),
+      .o_clr_more  (clr_more),
       .o_free_push (free_push),
       .o_free_node (free_node)
   );

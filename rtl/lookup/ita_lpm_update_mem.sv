@@ -1,11 +1,14 @@
 // ita_lpm_update_mem: memory-operation port of the route-table update sequencer
 // (ita_lpm_update). The sequencer issues one operation at a time on the levels' port; it is
-// held in o_mem_op with o_mem_valid until i_mem_grant, and a read stays outstanding until its
-// i_mem_rvalid pulse, when its data word is captured as an entry, a slot or a count, by the
-// memory it was read from; each keeps the last read of its memory.
+// held in o_mem_op with o_mem_valid until i_mem_grant, and a granted read stays outstanding
+// until its i_mem_rvalid pulse, when its data word is captured as an entry, a slot or a count,
+// by the memory it was read from; each keeps the last read of its memory.
 // Latency: o_mem_valid rises the cycle after i_issue; o_idle is high from the cycle after the
-// grant of a write, or after the data of a read has been captured.
-// Handshakes: i_issue only while o_idle; o_mem_valid/i_mem_grant held until granted.
+// grant of a write, or after the data of the last outstanding read has been captured.
+// o_can_issue is high while no operation is held or the held one is granted in this cycle: the
+// next operation follows at the grant edge, so that a run of writes or of reads of one memory
+// takes one granted cycle each (reads return in order, three cycles after their grants).
+// Handshakes: i_issue only while o_can_issue; o_mem_valid/i_mem_grant held until granted.
 module ita_lpm_update_mem
   import ita_pkg::*;
   import ita_lpm_pkg::*;
@@ -16,6 +19,7 @@ module ita_lpm_update_mem
     input  logic            i_issue,       // start the operation i_op
     input  ita_lpm_mem_op_t i_op,
     output logic            o_idle,        // no operation in flight
+    output logic            o_can_issue,   // i_issue is taken at this edge
     // memory operations on the levels
     output logic            o_mem_valid,
     output ita_lpm_mem_op_t o_mem_op,
@@ -30,22 +34,32 @@ module ita_lpm_update_mem
 
   logic            mem_valid_r;
   ita_lpm_mem_op_t mem_op_r;
-  logic            mem_wait_rd_r;  // the operation is a read still to return
+  // Granted reads still to return: at most one per cycle of the read latency.
+  localparam int unsigned RD_OUT_MAX = 4;
+  logic [$clog2(RD_OUT_MAX+1)-1:0] rd_out_r;
+  logic                            rd_granted;
 
   assign o_mem_valid = mem_valid_r;
   assign o_mem_op    = mem_op_r;
-  assign o_idle      = !mem_valid_r && !mem_wait_rd_r;
+  assign o_idle      = !mem_valid_r && (rd_out_r == '0);
+  assign o_can_issue = !mem_valid_r || i_mem_grant;
+  assign rd_granted  = mem_valid_r && !mem_op_r.we && i_mem_grant;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      mem_valid_r   <= 1'b0;
-      mem_wait_rd_r <= 1'b0;
+      mem_valid_r <= 1'b0;
     end else if (i_issue) begin
-      mem_valid_r   <= 1'b1;
-      mem_wait_rd_r <= !i_op.we;
-    end else begin
-      if (i_mem_grant) mem_valid_r <= 1'b0;
-      if (i_mem_rvalid) mem_wait_rd_r <= 1'b0;
+      mem_valid_r <= 1'b1;
+    end else if (i_mem_grant) begin
+      mem_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_out_r <= '0;
+    end else if (rd_granted != i_mem_rvalid) begin
+      rd_out_r <= rd_granted ? rd_out_r + 1'b1 : rd_out_r - 1'b1;
     end
   end
 
@@ -66,11 +80,26 @@ module ita_lpm_update_mem
 `ifndef SYNTHESIS
   // One operation at a time on the memory port.
   property p_one_op;
-    @(posedge i_clk) disable iff (!i_rst_n) i_issue |-> o_idle;
+    @(posedge i_clk) disable iff (!i_rst_n) i_issue |-> o_can_issue;
   endproperty
   a_one_op :
   assert property (p_one_op)
   else $error("%m: memory operation issued while one is in flight");
+
+  // Read data only for an outstanding read, and never more of them than the latency allows.
+  property p_rd_out;
+    @(posedge i_clk) disable iff (!i_rst_n) i_mem_rvalid |-> (rd_out_r != '0);
+  endproperty
+  a_rd_out :
+  assert property (p_rd_out)
+  else $error("%m: read data without an outstanding read");
+
+  property p_rd_out_max;
+    @(posedge i_clk) disable iff (!i_rst_n) 32'(rd_out_r) <= RD_OUT_MAX;
+  endproperty
+  a_rd_out_max :
+  assert property (p_rd_out_max)
+  else $error("%m: %0d reads outstanding", rd_out_r);
 `endif
 
 endmodule

@@ -1,9 +1,11 @@
 // ita_lpm_update_node: leaf push-down, merge and entry words of the route-table update
 // sequencer (ita_lpm_update). Holds the leaf being pushed down (key, length, next hop) and the
-// new node taken for it, and builds the words the sequencer writes: the new node's entry at the
-// fill index (the pushed-down prefix's result or leaf, else empty) and its contents record, the
-// walk's entry with the request's prefix as its leaf, and the parent entry that takes the one
-// prefix of a node merged into it (a leaf, or a slot's prefix as a leaf).
+// new node taken for it, and builds the words the sequencer writes: the new node's entries that
+// hold the pushed-down prefix (its result range, or its leaf; a free node's other entries are
+// empty already) and its contents record, the walk's entry with the request's prefix as its
+// leaf, and the parent entry that takes the one prefix of a node merged into it (a leaf, or a
+// slot's prefix as a leaf), with the merged node's entries that hold it (cleared after the
+// drain).
 // Latency: the leaf and node registers load at the edge of i_load; the words are
 // combinational from the sequencer's registers.
 // Handshakes: none; i_load only with the child level's node available.
@@ -33,6 +35,8 @@ module ita_lpm_update_node
     // new node's entry at i_idx
     input  logic           [     LPM_IDX_W-1:0] i_idx,
     output ita_lpm_entry_t                      o_fill_word,
+    output logic           [     LPM_IDX_W-1:0] o_fill_base,   // first entry holding it
+    output logic           [     LPM_IDX_W-1:0] o_fill_last,   // entries holding it, less one
     // the walk's entry with the request's prefix as its leaf
     output ita_lpm_entry_t                      o_leaf_word,
     // the new node's contents record
@@ -43,7 +47,9 @@ module ita_lpm_update_node
     input  logic           [LPM_SLOT_IDX_W-1:0] i_merge_idx,   // its slot or entry index
     input  ita_lpm_slot_t                       i_slot,
     input  ita_lpm_entry_t                      i_par_word,
-    output ita_lpm_entry_t                      o_merge_word
+    output ita_lpm_entry_t                      o_merge_word,
+    output logic           [     LPM_IDX_W-1:0] o_clear_base,  // the node's entries holding it
+    output logic           [     LPM_IDX_W-1:0] o_clear_last
 );
 
   localparam int unsigned IDX_W = LPM_IDX_W;
@@ -73,6 +79,11 @@ module ita_lpm_update_node
       q_lvl_r    <= i_child_lvl;
     end
   end
+
+  // The new node's entries that hold the pushed-down prefix: its range of 2^fill_shift entries
+  // (internal), or its leaf entry.
+  assign o_fill_base = o_q_internal ? (q_chunk & ~((IDX_W'(1) << fill_shift) - 1'b1)) : q_chunk;
+  assign o_fill_last = o_q_internal ? ((IDX_W'(1) << fill_shift) - 1'b1) : '0;
 
   // Entry of the new node at index i_idx: the pushed-down prefix's result (internal) or its
   // leaf; everything else empty.
@@ -137,9 +148,11 @@ module ita_lpm_update_node
   always_comb begin
     o_merge_word      = i_par_word;
     o_merge_word.link = LINK_LEAF;
+    o_clear_last      = '0;
     if (i_merge_slot) begin
       merge_chunk           = LPM_IDX_W'((32'(i_merge_idx) ^ (1 << merge_rel)) <<
                                          (merge_stride - 32'(merge_rel)));
+      o_clear_last = LPM_IDX_W'((1 << (merge_stride - 32'(merge_rel))) - 1);
       o_merge_word.link_len = LPM_LEN_W'(lpm_lvl_begin(CFG, V6, i_lvl)) + merge_rel;
       o_merge_word.link_ref = i_slot.nh;
       o_merge_word.link_tail = LPM_TAIL_MAX'(merge_chunk) << lpm_lvl_tail_w(CFG, V6, i_lvl);
@@ -151,6 +164,8 @@ module ita_lpm_update_node
           (LPM_TAIL_MAX'(merge_chunk) << lpm_lvl_tail_w(CFG, V6, i_lvl));
     end
   end
+
+  assign o_clear_base = merge_chunk;
 
   // ------------------------------------------------------------------------------------------
   // Assertions
