@@ -426,7 +426,12 @@ Figures named here are printed as ``FIGURE`` lines by the tests and collected by
        accept 1.000 (PASS), IPv4 realistic 4,769 to 4,933 (PASS), IPv6 realistic 1,532 to
        1,547 (PASS), consecutive /24s 985 to 1,001 (FAIL), host routes 61 to 65 (FAIL), /64s in
        one /48 61 to 75 (FAIL), longest update 3,729 to 3,758 cycles (FAIL; an IPv6 /64 insert
-       pushing a leaf down through every level)
+       pushing a leaf down through every level). This release (same runs): accept 1.000
+       (PASS), IPv4 realistic 4,785 to 4,907 (PASS), IPv6 realistic 1,467 to 1,630 (PASS),
+       consecutive /24s 989 to 997 (FAIL), host routes 62 to 65 (FAIL), /64s in one /48 64 to
+       91 (FAIL), longest update 842 to 852 cycles (PASS; the directed delete of a /57 that
+       merges a seven-node path back). The aggregation of ``make perf`` (worst seed) was run
+       on these four logs; the rest of ``make perf`` was not run
    * - Routed IPv4 and IPv6 traffic on all ports mixed with bridged traffic; TTL 0 and 1
        traps, router-address and IPv4-options traps, route miss (drop, then trap), default
        routes, next hops of every action; route updates under traffic

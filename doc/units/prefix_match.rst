@@ -495,24 +495,48 @@ Figures
 -------
 
 Measured by the prefix-match testbench with ``PERF=1`` at Edge-switch (``make perf``, its
-``ita_lpm_tb`` part; the realistic mix with addresses uniform over 1.0.0.0 to
-223.255.255.255 and 2000::/3, inserted until the first ``TBL_ERR_FULL``), seeds 1 to 4:
-``lpm_lookup_accept_per_cycle`` 1.000 (target 1.0), ``lpm_v4_prefixes_at_first_insert_failure``
-4,844 to 4,901 (target 4,096) and ``lpm_v6_prefixes_at_first_insert_failure`` 1,464 to 1,601
-(target 1,024). Before this release's plan change the IPv6 figure was 873 to 914 (256 and 64
-IPv6 nodes at levels 1 and 2); with the new plan and before the node merge, 1,521 to 1,604 (the
-merge changes the update timing and so the testbench's random draws, not the placement of an
-insert-only fill).
+``ita_lpm_tb`` part: each set inserted up to twice the configured count with a lookup in every
+other cycle and emptied by deletes after its first ``TBL_ERR_FULL``; seeds 1 to 4, ``make perf``
+reports the worst seed). The runs below are single runs of that build and its four seeds (the
+rest of ``make perf`` was not run):
+
+==================================================  ================  ========  ===========
+Figure                                              Seeds 1 to 4      Target    Verdict
+==================================================  ================  ========  ===========
+``lpm_lookup_accept_per_cycle``                     1.000             1.0       PASS
+``lpm_v4_prefixes_at_first_insert_failure``         4,785 to 4,907    4,096     PASS
+``lpm_v6_prefixes_at_first_insert_failure``         1,467 to 1,630    1,024     PASS
+``lpm_v4_sequential_24_at_first_insert_failure``    989 to 997        4,096     FAIL
+``lpm_v4_host_routes_at_first_insert_failure``      62 to 65          4,096     FAIL
+``lpm_v6_clustered_64_at_first_insert_failure``     64 to 91          1,024     FAIL
+``lpm_update_max_cycles``                           842 to 852        1,024     PASS
+==================================================  ================  ========  ===========
+
+The realistic mix has addresses uniform over 1.0.0.0 to 223.255.255.255 and 2000::/3; the
+clustered sets are consecutive /24s from 10.0.0.0, /32 host routes four per /24 (one in each
+quarter) in consecutive /24s from 10.1.0.0, and random /64s inside one random /48. The
+longest update is a delete of a /57 that merges the seven nodes of a new path back and clears
+a 128-entry range (the testbench's directed worst case). The engine of the previous release
+measured the same (same build, seeds 1 to 4): consecutive /24s 985 to 1,001, host routes 61 to
+65, /64s 61 to 75, and 3,729 to 3,758 cycles for its longest update (before the directed worst
+cases; in Lab-min an IPv6 /64 insert took up to 6,280 cycles, past the 4,096-cycle timeout).
+At Lab-min (``make test``, ``ita_lpm_tb``, seeds 1 to 3): every set of the configured counts
+fits except the host routes (refused at 8 or 9 of 32), and the longest INSERT or DELETE takes
+809 to 813 cycles.
 
 Synthesis
 ~~~~~~~~~
 
 ``make synth UNIT=ita_lpm CONFIG=edge_switch`` (OpenROAD flow synthesis for ASAP7, slow corner,
-before placement): 105,355 cells, 260,744 um2 with the macros (578 macros: 25
+before placement): 111,880 cells, 261,669 um2 with the macros (578 macros: 25
 ``fakeram7_2048x39``, 6 ``fakeram7_256x32``, 1 ``fakeram7_128x64``, 131 ``fakeram_256x64``, 400
 ``fakeram_512x8``, 8 ``fakeram_64x20``, 2 ``fakeram_64x22``, 1 ``fakeram_32x46``, 4 register
-files), the 1.6 ns clock met with a worst slack of +314.5 ps (the IPv6 sequencer: the walk's
-level register through the merged-leaf word into the memory-operation register). The 400 small
+files), the 1.6 ns clock met with a worst slack of +165.5 ps: the family bit of the request
+(``i_lkp``, an input with the unit SDC's external delay of 480 ps; a register of the action
+resolver in the switch) through the level-0 grant and the memory port's "next operation at
+the grant" select into the IPv6 sequencer's memory-operation register. Before this release's
+sequencer changes: 105,355 cells, +314.5 ps (the walk's level register through the
+merged-leaf word into the same register). The 400 small
 macros hold the 13-bit slot memories; packing two or three slots per word onto wider macros
 would cut the macro count, not done. ``make synth UNIT=ita_lpm CONFIG=lab_min``: 79,028 cells,
 38,666 um2 with the macros (95 macros), the clock met with a worst slack of +373.5 ps (the same
