@@ -31,7 +31,8 @@ COMMON_DIR := rtl/common
 COMMON_PKG := $(COMMON_DIR)/ita_ram_pkg.sv
 COMMON_PKG_USERS := ita_ram_1p ita_ram_1r1w ita_fifo_sync ita_async_fifo
 COMMON_LINT_RUNS := \
-  ita_sync_2ff ita_sync_2ff:-GWIDTH=5 ita_reset_sync ita_pipe_reg ita_skid_buffer \
+  ita_sync_2ff ita_sync_2ff:-GWIDTH=5 ita_cdc_bus ita_cdc_bus:-GWIDTH=129 ita_reset_sync \
+  ita_pipe_reg ita_skid_buffer \
   ita_rr_arbiter ita_rr_arbiter:-GN=9:-GHOLD_FOR_PACKET=1 ita_rr_arbiter:-GN=1 \
   ita_credit_counter ita_credit_counter:-GMAX=1 ita_clock_gate \
   ita_ram_1p ita_ram_1p:-GDEPTH=8192:-GWIDTH=512:-GLATENCY=2 ita_ram_1p:-GDEPTH=300:-GWIDTH=64 \

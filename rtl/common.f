@@ -1,5 +1,6 @@
 rtl/common/ita_ram_pkg.sv
 rtl/common/ita_sync_2ff.sv
+rtl/common/ita_cdc_bus.sv
 rtl/common/ita_reset_sync.sv
 rtl/common/ita_pipe_reg.sv
 rtl/common/ita_skid_buffer.sv

@@ -28,6 +28,27 @@ Cells
   one or two edges earlier, and an input level sampled at three edges in a row is on the
   output two edges after the first.
 
+``ita_cdc_bus`` (held-bus crossing)
+  A ``WIDTH``-bit value into another clock domain as a held bus with a request/acknowledge
+  toggle pair, for values that may change by more than one step between transfers (a
+  committed FIFO pointer, a set of running counts). Source side: when the last transfer has
+  been captured (``o_src_idle``) and ``i_src_send`` is high, ``i_src_data`` is loaded into
+  the hold register (``o_src_hold``) and the request toggle flips; the hold register does
+  not change again until the capture. Destination side: the request toggle crosses through
+  ``ita_sync_2ff``; in the cycle it differs from the acknowledge toggle the hold register
+  has been stable for at least two destination edges, ``o_dst_capture`` is high with the
+  value on ``o_dst_held`` (usable in that cycle), ``o_dst_data`` takes it at the edge (reset
+  0) and the acknowledge toggle flips and crosses back through ``ita_sync_2ff``. A round
+  trip takes about three cycles of each clock. Each side has its own reset input, which the
+  user combines so that either side's reset resets both; the hold register has no reset (a
+  transfer in flight at a source reset is captured with the value it started with; after
+  reset the toggles agree). The hold register into the destination is a max-delay path of
+  one destination period. Assertions: the hold register is stable between loads, a load only
+  when idle, one capture per transfer, the captured value is the hold register's. Users:
+  ``ita_async_fifo`` (packet mode: the committed write pointer) and
+  ``ita_ingress_drop_count`` (the drop counts of an ingress port). Unit bench
+  ``ita_cdc_bus_tb`` (``make test``).
+
 ``ita_pipe_reg`` (pipeline register)
   One valid/ready stage with registered ``o_valid`` and ``o_data``; ``o_ready = !o_valid ||
   i_ready`` is combinational through the stage. Latency one cycle, one transfer per cycle.
@@ -56,11 +77,11 @@ Cells
   ``PACKET_MODE = 1``: entries become readable only after ``i_wr_commit`` (a write in the same
   cycle is included); ``i_wr_drop`` rewinds the write pointer to the last commit (a write in
   the same cycle is discarded); commit and drop never come in the same cycle (assertion). The
-  committed pointer crosses as a held bus with a request/acknowledge toggle pair: the hold
-  register is loaded in the commit cycle itself (later only for commits that came during a
-  transfer), and the read side uses the held bus in the cycle the synchronized toggle arrives
-  (the bus has been stable for two read-clock edges then), before its capture register; the
-  synchronizer keeps its two flops. Either reset
+  committed pointer crosses through ``ita_cdc_bus``: the hold register is loaded in the
+  commit cycle itself (later only for commits that came during a transfer), and the read side
+  uses the held bus in the cycle the synchronized toggle arrives (the bus has been stable for
+  two read-clock edges then), before its capture register; the synchronizer keeps its two
+  flops. Either reset
   input resets both sides (each crosses to the other side through ``ita_sync_2ff``); while in
   reset the write side refuses writes and the read side offers nothing. Storage is an
   ``ita_ram_1r1w`` with separate clocks.

@@ -198,11 +198,12 @@ Drop counts (ita_ingress_drop_count)
   a running count of frames (16 bits) and of bytes (27 bits) for each reason, one update per
   dropped frame at its last beat, so no drop is ever refused whatever the drop rate (a storm
   of one-beat runts on every port makes one drop per port cycle). The counts cross as a held
-  bus: the port side copies all six counts into a hold register and toggles a request; the
-  core side synchronizes the toggle (``ita_sync_2ff``, two flops), captures the bus, which
-  has been stable for at least two core edges, and toggles its acknowledge back; the port
-  side takes the next copy as soon as the acknowledge returns (a round trip of about four
-  port cycles). The core side computes the difference to the previous capture (modulo the
+  bus through the common cell ``ita_cdc_bus`` (:doc:`common_cells`): the port side copies all
+  six counts (129 bits) into its hold register and toggles a request; the core side
+  synchronizes the toggle (``ita_sync_2ff``, two flops), captures the bus, which has been
+  stable for at least two core edges, and toggles its acknowledge back; the port side takes
+  the next copy as soon as the acknowledge returns (a round trip of about four port
+  cycles). The core side computes the difference to the previous capture (modulo the
   counter widths; a round trip sees far fewer than 2^16 drops), adds it to its pending counts
   in the next cycle, and offers one drop record at a time to the merge, like a FIFO head:
   the first reason with pending frames in the order oversize, runt, overflow, with at most

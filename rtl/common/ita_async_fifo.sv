@@ -8,16 +8,16 @@
 // read-clock cycles after its write. PACKET_MODE = 1: entries become readable only after
 // i_wr_commit (with or after the last write of a packet; a write in the same cycle is included);
 // i_wr_drop rewinds to the last commit (a write in the same cycle is discarded). The committed
-// pointer may jump, so it crosses as a held bus: wr_ptr_hold_r is loaded at the commit and held
-// while the toggle wr_ptr_req_r crosses; the read side uses the held bus from the cycle the
-// toggle arrives (it is stable then), captures it in wr_ptr_rd_r and toggles wr_ptr_ack_r back;
-// commits during a transfer merge into the next one. The read (pop) pointer always crosses as a
-// Gray code. Every single-bit and Gray crossing goes through ita_sync_2ff.
+// pointer may jump, so it crosses as a held bus with a toggle handshake (ita_cdc_bus): loaded at
+// the commit and held while the toggle crosses; the read side uses the held bus from the cycle
+// the toggle arrives (it is stable then) and captures it in wr_ptr_rd_r; commits during a
+// transfer merge into the next one. The read (pop) pointer always crosses as a Gray code. Every
+// single-bit and Gray crossing goes through ita_sync_2ff.
 // Reset: either reset input resets both sides; each input crosses to the other side through
 // ita_sync_2ff, and o_wr_in_reset / o_rd_in_reset show the internal resets. While held in
 // reset the write side refuses writes (o_wr_ready low) and the read side offers nothing.
 // Storage: ita_ram_1r1w with separate clocks (flops or macros by the rule of ita_ram_pkg).
-// Constraints: the Gray buses and wr_ptr_hold_r into the read side are max-delay paths of one
+// Constraints: the Gray buses and the held pointer into the read side are max-delay paths of one
 // destination-clock period.
 module ita_async_fifo #(
     parameter  int unsigned WIDTH       = 32,
@@ -277,76 +277,45 @@ module ita_async_fifo #(
     assign unused_packet_inputs = i_wr_commit ^ i_wr_drop;
   end else begin : g_packet
     logic [PTR_W-1:0] commit_ptr_r;  // end of the last committed packet
-    logic [PTR_W-1:0] wr_ptr_hold_r;  // committed pointer offered to the read side, held
-    logic             wr_ptr_req_r;  // toggles when wr_ptr_hold_r takes a new value
-    logic             wr_ptr_ack_wr;  // read side's acknowledge toggle, synchronized
-    logic             wr_ptr_req_rd;  // request toggle, synchronized to the read side
-    logic             wr_ptr_ack_r;  // read side's acknowledge toggle
-    logic             xfer_idle;  // the last offered value has been captured
-    logic             xfer_start;
+    logic [PTR_W-1:0] wr_ptr_hold;  // committed pointer offered to the read side, held
+    logic             unused_xfer_idle;  // the send rule waits for a new commit instead
+    logic             xfer_send;
+    logic             capture;  // read side: the held pointer is stable and taken now
+    logic [PTR_W-1:0] wr_ptr_held_rd;  // the held pointer, in the read clock
 
     assign wr_ptr_nxt = i_wr_drop ? commit_ptr_r : wr_ptr_inc;
-    assign xfer_idle  = (wr_ptr_ack_wr == wr_ptr_req_r);
     // A transfer starts in the commit cycle itself (with the new commit pointer), or later for
     // commits that came while the previous transfer was on its way.
-    assign xfer_start = wr_rst_n && xfer_idle && (i_wr_commit || (wr_ptr_hold_r != commit_ptr_r));
+    assign xfer_send  = i_wr_commit || (wr_ptr_hold != commit_ptr_r);
 
     always_ff @(posedge i_wr_clk) begin
       if (!wr_rst_n) begin
         commit_ptr_r <= '0;
-        wr_ptr_req_r <= 1'b0;
-      end else begin
-        if (i_wr_commit) begin
-          commit_ptr_r <= wr_ptr_inc;
-        end
-        if (xfer_start) begin
-          wr_ptr_req_r <= !wr_ptr_req_r;
-        end
+      end else if (i_wr_commit) begin
+        commit_ptr_r <= wr_ptr_inc;
       end
     end
 
-    // The held bus has no reset: a transfer in flight when the write side resets may still be
-    // captured before the read side's own reset arrives, and must then see the value it was
-    // started with. After reset the toggles agree, so the value is not used until reloaded.
-    always_ff @(posedge i_wr_clk) begin
-      if (xfer_start) begin
-        wr_ptr_hold_r <= i_wr_commit ? wr_ptr_inc : commit_ptr_r;
-      end
-    end
-
-    ita_sync_2ff #(
-        .WIDTH      (1),
-        .RESET_VALUE(1'b0)
-    ) u_req_sync (
-        .i_clk  (i_rd_clk),
-        .i_rst_n(rd_rst_n),
-        .i_data (wr_ptr_req_r),
-        .o_data (wr_ptr_req_rd)
+    // The committed pointer crosses as a held bus (it may jump by a whole packet). The read
+    // side's available logic uses the held bus in the capture cycle already, without waiting
+    // for the capture register.
+    ita_cdc_bus #(
+        .WIDTH(PTR_W)
+    ) u_wr_ptr_cdc (
+        .i_src_clk    (i_wr_clk),
+        .i_src_rst_n  (wr_rst_n),
+        .i_src_send   (xfer_send),
+        .i_src_data   (i_wr_commit ? wr_ptr_inc : commit_ptr_r),
+        .o_src_idle   (unused_xfer_idle),
+        .o_src_hold   (wr_ptr_hold),
+        .i_dst_clk    (i_rd_clk),
+        .i_dst_rst_n  (rd_rst_n),
+        .o_dst_capture(capture),
+        .o_dst_held   (wr_ptr_held_rd),
+        .o_dst_data   (wr_ptr_rd_r)
     );
 
-    // wr_ptr_hold_r has been stable for at least two read-clock edges when the toggle
-    // arrives, so the whole bus is captured at once; the read-available logic uses it in that
-    // cycle already, without waiting for the capture register.
-    assign wr_ptr_pub = (wr_ptr_req_rd != wr_ptr_ack_r) ? wr_ptr_hold_r : wr_ptr_rd_r;
-    always_ff @(posedge i_rd_clk) begin
-      if (!rd_rst_n) begin
-        wr_ptr_rd_r  <= '0;
-        wr_ptr_ack_r <= 1'b0;
-      end else if (wr_ptr_req_rd != wr_ptr_ack_r) begin
-        wr_ptr_rd_r  <= wr_ptr_hold_r;
-        wr_ptr_ack_r <= wr_ptr_req_rd;
-      end
-    end
-
-    ita_sync_2ff #(
-        .WIDTH      (1),
-        .RESET_VALUE(1'b0)
-    ) u_ack_sync (
-        .i_clk  (i_wr_clk),
-        .i_rst_n(wr_rst_n),
-        .i_data (wr_ptr_ack_r),
-        .o_data (wr_ptr_ack_wr)
-    );
+    assign wr_ptr_pub = capture ? wr_ptr_held_rd : wr_ptr_rd_r;
 
 `ifndef SYNTHESIS
     property p_commit_or_drop;

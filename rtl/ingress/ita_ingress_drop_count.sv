@@ -1,9 +1,8 @@
 // ita_ingress_drop_count: drop counts of one ingress port, counted in the port clock and
 // crossed to the core clock as counts, so that no drop is lost whatever the drop rate.
 // Port side: a running count of frames and bytes per reason (oversize, runt, overflow), one
-// update per dropped frame. The counts cross as a held bus: the port side copies them into a
-// hold register and toggles a request; the core side synchronizes the toggle (ita_sync_2ff),
-// captures the whole bus and toggles its acknowledge back, and the next copy follows. The core
+// update per dropped frame. The counts cross as a held bus with a toggle handshake (the common
+// cell ita_cdc_bus), a new copy as soon as the last was captured. The core
 // side adds the difference to the last capture to its pending counts and offers one drop
 // record at a time (valid/ready, like a FIFO head): the reason with pending frames first in
 // the order oversize, runt, overflow, and at most DROP_REC_BYTES_MAX bytes, so that every
@@ -77,11 +76,6 @@ module ita_ingress_drop_count
 
   frames_t [NR-1:0] frames_r;  // frames dropped per reason, wrapping
   bytes_t  [NR-1:0] bytes_r;  // their bytes, wrapping
-  frames_t [NR-1:0] hold_frames_r;  // copy offered to the core side, held during a transfer
-  bytes_t  [NR-1:0] hold_bytes_r;
-  logic             req_r;  // toggles when the hold registers take a new copy
-  logic             ack_port;  // the core side's acknowledge toggle, synchronized
-  logic             xfer_start;
 
   always_ff @(posedge i_port_clk) begin
     if (!port_rst_n) begin
@@ -97,37 +91,47 @@ module ita_ingress_drop_count
     end
   end
 
-  // A new copy as soon as the previous one has been captured; copies of unchanged counts cost
-  // nothing on the core side (a zero difference).
-  assign xfer_start = (ack_port == req_r);
-
-  always_ff @(posedge i_port_clk) begin
-    if (!port_rst_n) begin
-      req_r <= 1'b0;
-    end else if (xfer_start) begin
-      req_r <= !req_r;
-    end
-  end
-
-  // The held bus has no reset: after a reset the toggles agree and the next copy is taken
-  // before the core side captures anything.
-  always_ff @(posedge i_port_clk) begin
-    if (xfer_start) begin
-      hold_frames_r <= frames_r;
-      hold_bytes_r  <= bytes_r;
-    end
-  end
-
   // ------------------------------------------------------------------------------------------
-  // Core side: capture, pending counts, one record at a time
+  // Crossing: the counts as a held bus, a new copy as soon as the previous one was captured
+  // (copies of unchanged counts cost nothing on the core side: a zero difference)
   // ------------------------------------------------------------------------------------------
 
-  logic             req_core;  // request toggle, synchronized
-  logic             ack_r;  // acknowledge toggle
-  logic             capture;  // the held copy is stable: take it this cycle
+  typedef struct packed {
+    frames_t [NR-1:0] frames;
+    bytes_t [NR-1:0]  bytes;
+  } counts_t;
+
+  counts_t counts_port;  // the running counts
+  counts_t held;  // the copy in the crossing, stable while captured
+  counts_t seen;  // the last captured copy (reset 0)
+  logic    capture;  // the held copy is taken this cycle
+  logic    unused_src_idle;
+  counts_t unused_src_hold;
+
+  assign counts_port.frames = frames_r;
+  assign counts_port.bytes  = bytes_r;
+
+  ita_cdc_bus #(
+      .WIDTH($bits(counts_t))
+  ) u_counts_cdc (
+      .i_src_clk    (i_port_clk),
+      .i_src_rst_n  (port_rst_n),
+      .i_src_send   (1'b1),
+      .i_src_data   (counts_port),
+      .o_src_idle   (unused_src_idle),
+      .o_src_hold   (unused_src_hold),
+      .i_dst_clk    (i_core_clk),
+      .i_dst_rst_n  (core_rst_n),
+      .o_dst_capture(capture),
+      .o_dst_held   (held),
+      .o_dst_data   (seen)
+  );
+
+  // ------------------------------------------------------------------------------------------
+  // Core side: pending counts, one record at a time
+  // ------------------------------------------------------------------------------------------
+
   logic             add_r;  // the differences of the last capture are added this cycle
-  frames_t [NR-1:0] seen_frames_r;  // the last captured copy
-  bytes_t  [NR-1:0] seen_bytes_r;
   frames_t [NR-1:0] delta_frames_r;  // new drops in the last capture
   bytes_t  [NR-1:0] delta_bytes_r;
   frames_t [NR-1:0] pend_frames_r;  // dropped frames not yet offered
@@ -137,43 +141,11 @@ module ita_ingress_drop_count
   logic    [NR-1:0] over;  // reason r has more pending bytes than one record carries
   bytes_t  [NR-1:0] rest;  // its pending bytes less one full record
 
-  ita_sync_2ff #(
-      .WIDTH      (1),
-      .RESET_VALUE(1'b0)
-  ) u_req_sync (
-      .i_clk  (i_core_clk),
-      .i_rst_n(core_rst_n),
-      .i_data (req_r),
-      .o_data (req_core)
-  );
-
-  ita_sync_2ff #(
-      .WIDTH      (1),
-      .RESET_VALUE(1'b0)
-  ) u_ack_sync (
-      .i_clk  (i_port_clk),
-      .i_rst_n(port_rst_n),
-      .i_data (ack_r),
-      .o_data (ack_port)
-  );
-
-  // The hold registers have been stable for at least two core-clock edges when the toggle
-  // arrives, so the whole bus is captured at once.
-  assign capture = (req_core != ack_r);
-
   always_ff @(posedge i_core_clk) begin
     if (!core_rst_n) begin
-      ack_r         <= 1'b0;
-      add_r         <= 1'b0;
-      seen_frames_r <= '0;
-      seen_bytes_r  <= '0;
+      add_r <= 1'b0;
     end else begin
       add_r <= capture;
-      if (capture) begin
-        ack_r         <= req_core;
-        seen_frames_r <= hold_frames_r;
-        seen_bytes_r  <= hold_bytes_r;
-      end
     end
   end
 
@@ -182,8 +154,8 @@ module ita_ingress_drop_count
   always_ff @(posedge i_core_clk) begin
     if (capture) begin
       for (int unsigned r = 0; r < NR; r++) begin
-        delta_frames_r[r] <= hold_frames_r[r] - seen_frames_r[r];
-        delta_bytes_r[r]  <= hold_bytes_r[r] - seen_bytes_r[r];
+        delta_frames_r[r] <= held.frames[r] - seen.frames[r];
+        delta_bytes_r[r]  <= held.bytes[r] - seen.bytes[r];
       end
     end
   end
@@ -254,6 +226,13 @@ module ita_ingress_drop_count
   endproperty
   a_no_wrap : assert property (p_no_wrap)
   else $error("%m: pending drop count wrapped");
+
+  property p_pick_onehot;
+    @(posedge i_core_clk) disable iff (!core_rst_n)
+    $onehot0(pick) && ((pick != '0) == (pend != '0));
+  endproperty
+  a_pick_onehot : assert property (p_pick_onehot)
+  else $error("%m: reason select %b for pending %b", pick, pend);
 
   // Every reason the port reports is one of the counted reasons.
   property p_reason_counted;
