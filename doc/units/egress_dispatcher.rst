@@ -128,8 +128,8 @@ Block diagram
                                                                     |     --> o_tx_* stream
 
 Files: ``ita_egress_dispatcher.sv`` (eligibility, pause crossing, FIFOs, port instances),
-``ita_egress_scheduler.sv`` and its ``ita_sched_*.sv`` parts, ``ita_egress_reader.sv``,
-the editor's ``ita_edit*.sv`` and ``ita_editor.sv`` (:doc:`packet_editor`),
+``ita_egress_scheduler.sv`` and its ``ita_sched_*.sv`` parts, ``ita_egress_reader.sv`` with
+its per-port credit ``ita_egress_credit.sv``, the editor's ``ita_edit*.sv`` and ``ita_editor.sv`` (:doc:`packet_editor`),
 ``ita_egress_port_tx.sv``.
 
 FIFO sizing and the start threshold
@@ -304,6 +304,25 @@ Port state             9 x 66 + 64 (trap                               5 x 66 + 
 
 The FIFOs use ``ita_async_fifo`` storage (``ita_ram_1r1w`` with separate read and write
 clocks); tilings from ``ita_ram_pkg::ita_regfile_tiling``.
+
+Egress FIFO credit
+------------------
+
+Each port's credit is the cell ``ita_egress_credit`` inside the reader: it counts the slots
+issued to the editor for the port and not yet ended (``i_slot_done``), and grants a credit
+while the port's egress FIFO has more free entries than slots in flight, or while the port's
+entries are dropped (FIFO in reset, or the editor discarding the frame). The editor ends each
+slot with at most one FIFO entry, written no earlier than the slot's end, and the FIFO's free
+count is registered, so it drops by at most the slots ended the cycle before; with that rule
+the slots in flight never exceed the free entries outside a drop interval (from a cycle with
+the drop condition until no slot of that time is in flight), and never exceed the reader's
+eight contexts. The properties are proved by SymbiYosys (``dv/formal/ita_egress_credit.sby``,
+``make formal``: tasks ``d8``, the shipped FIFO of 8 entries with 8 contexts, and ``d4``, 4
+entries with 6 contexts; k-induction, both pass) with the reader's and the FIFO's rules as
+assumptions, and the same properties are concurrent assertions (``a_pick_credit``,
+``a_done_inflight``, ``a_inflight_bound``) in every simulation. A planted fault in a copy (the
+credit granted while the free count equals the slots in flight) fails the proof
+(``f_credit_bound``, base case and induction).
 
 Assertions
 ----------

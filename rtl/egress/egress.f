@@ -3,6 +3,7 @@ rtl/egress/ita_sched_bucket.sv
 rtl/egress/ita_sched_port.sv
 rtl/egress/ita_sched_tbl.sv
 rtl/egress/ita_egress_scheduler.sv
+rtl/egress/ita_egress_credit.sv
 rtl/egress/ita_egress_reader.sv
 rtl/egress/ita_edit_pkg.sv
 rtl/egress/ita_edit_rec.sv

@@ -100,7 +100,7 @@ module ita_egress_reader #(
   logic [NA-1:0][CELL_CNT_W-1:0] count_r;
   ita_len_t [NA-1:0] len_r;
   ita_trap_hdr_t hdr_r;  // CPU port only
-  logic [NA-1:0][FREE_W-1:0] inflight_r;  // slots issued, not yet ended by the editor
+  logic [NA-1:0][FREE_W-1:0] inflight_r;  // slots issued, not yet ended (ita_egress_credit)
   logic [NA-1:0] rec_wait_r;  // the frame's edit record is not yet loaded
   logic [NA-1:0][1:0] extra_r;  // extra slots still to issue
 
@@ -138,22 +138,19 @@ module ita_egress_reader #(
   end
 
   for (genvar p = 0; p < NA; p++) begin : g_eff
-    assign arrive[p] = i_deq_valid && (deq_port == PORT_W'(p));
-    assign eff_act[p] = arrive[p] || act_r[p];
-    assign eff_wait[p] = !arrive[p] && wait_r[p];
+    assign arrive[p]    = i_deq_valid && (deq_port == PORT_W'(p));
+    assign eff_act[p]   = arrive[p] || act_r[p];
+    assign eff_wait[p]  = !arrive[p] && wait_r[p];
     assign eff_first[p] = arrive[p] || first_r[p];
-    assign eff_cell[p] = arrive[p] ? i_deq.head_cell : cell_r[p];
-    assign eff_word[p] = arrive[p] ? 2'd0 : word_r[p];
-    assign eff_rem[p] = arrive[p] ? i_deq.frame_len : rem_r[p];
-    assign eff_head[p] = arrive[p] ? i_deq.head_cell : head_r[p];
+    assign eff_cell[p]  = arrive[p] ? i_deq.head_cell : cell_r[p];
+    assign eff_word[p]  = arrive[p] ? 2'd0 : word_r[p];
+    assign eff_rem[p]   = arrive[p] ? i_deq.frame_len : rem_r[p];
+    assign eff_head[p]  = arrive[p] ? i_deq.head_cell : head_r[p];
     assign eff_count[p] = arrive[p] ? i_deq.cell_count : count_r[p];
-    assign eff_len[p] = arrive[p] ? i_deq.frame_len : len_r[p];
-    // While words are dropped, reads need no FIFO space.
-    assign o_port_credit[p] = i_fifo_in_reset[p] || i_discard[p]
-                           || (i_fifo_free[p] > inflight_r[p]);
+    assign eff_len[p]   = arrive[p] ? i_deq.frame_len : len_r[p];
     // Extra slots follow the frame's last read, once the record has given their number.
     assign extra_req[p] = !eff_act[p] && !rec_wait_r[p] && (extra_r[p] != 2'd0);
-    assign rd_req[p] = ((eff_act[p] && !eff_wait[p]) || extra_req[p]) && o_port_credit[p];
+    assign rd_req[p]    = ((eff_act[p] && !eff_wait[p]) || extra_req[p]) && o_port_credit[p];
   end
 
   assign eff_hdr = arrive[CPU] ? deq_hdr : hdr_r;
@@ -363,15 +360,21 @@ module ita_egress_reader #(
       end
     end
 
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        inflight_r[p] <= '0;
-      end else if (pick[p] && !i_slot_done[p]) begin
-        inflight_r[p] <= inflight_r[p] + 1'b1;
-      end else if (i_slot_done[p] && !pick[p]) begin
-        inflight_r[p] <= inflight_r[p] - 1'b1;
-      end
-    end
+    // Egress FIFO credit: slots in flight against the free entries; while words are dropped,
+    // reads need no FIFO space.
+    ita_egress_credit #(
+        .FIFO_DEPTH(FIFO_DEPTH),
+        .CTX_DEPTH (CTX_DEPTH)
+    ) u_credit (
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .i_pick     (pick[p]),
+        .i_slot_done(i_slot_done[p]),
+        .i_free     (i_fifo_free[p]),
+        .i_drop     (i_fifo_in_reset[p] || i_discard[p]),
+        .o_credit   (o_port_credit[p]),
+        .o_inflight (inflight_r[p])
+    );
 
     // Datapath.
     always_ff @(posedge i_clk) begin
