@@ -34,6 +34,8 @@ File                         Contents
 ``ita_obs_regs.sv``          registers 0x0B00-0x0CFF, interrupt pulses
 ``ita_obs_watermark.sv``     queue, port and buffer watermarks, ``TBL_WATERMARK``
 ``ita_obs_sum_tree.sv``      pipelined adder tree of the port and buffer occupancy sums
+``ita_obs_age.sv``           age tracker: per-queue epoch counts, the aged verdict of each
+                             dequeue response
 ``ita_obs_hist.sv``          latency binning, histogram bank, ``TBL_HIST``
 ``ita_obs_cap_stage.sv``     header-byte staging of every frame on the core bus
 ``ita_obs_cap_match.sv``     trigger key, match and mask of the parsed fields and the decision
@@ -127,9 +129,42 @@ k, 1-6    ``B + (k - 1) * 2^S <= d < B + k * 2^S``
 7         ``d >= B + 6 * 2^S``
 ========  ==========================================================
 
-That is ``k = min(7, 1 + ((d - B) >> S))`` for ``d >= B``. Reset: B = 64, S = 6. A change of
+That is ``k = min(7, 1 + ((d - B) >> S))`` for ``d >= B``. A copy that waited ``2^24`` core
+cycles or longer (26.8 ms, a paused port or a stopped queue), whose ``d`` has wrapped, counts in
+bin 7 whatever ``d`` says: the delay saturates into the top bin (section "Age of the queued
+copies" below). Reset: B = 64, S = 6. A change of
 ``HIST_CFG`` applies to dequeues from the cycle after the write; software clears the bins by a
 snapshot with clear after a change if it wants bins of one setting only.
+
+Age of the queued copies
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The 24-bit timestamp alone cannot tell a delay ``d`` from ``d + 2^24``. The age tracker
+(``ita_obs_age``) keeps, for every queue, how many of its queued copies were enqueued in each
+of the last epochs of ``E = 2^23`` core cycles (an epoch starts where ``now mod 2^23 = 0``):
+``n1`` since the start of the current epoch ``T1``, ``n2`` in the epoch before, ``n3`` in the
+one before that, ``n4`` earlier. Its inputs are the queue manager's enqueue events, its dequeue
+responses and the stop-and-flush drop events (``DROP_QUEUE_FLUSH``, with the queue); a queue's
+copies leave in their enqueue order, so the copy that leaves is counted in the oldest non-zero
+count, which gives its epoch. At each epoch start ``n4 += n3``, ``n3 = n2``, ``n2 = n1``,
+``n1 = 0``. With ``u = now mod 2^23`` (the time since ``T1``) and the enqueue event at most a
+few cycles after the timestamp (less than ``2^21``), the copy's true delay ``D`` is:
+
+* epoch 1: ``D < 2^24``, so ``D = d``;
+* epoch 2: ``u < D < 2^24 + u``; it is ``2^24`` or more exactly when ``d <= u``;
+* epoch 3: ``2^23 + u < D < 2^24 + 2^23 + u``; it is ``2^24`` or more exactly when
+  ``d < u + 2^22`` (a wrapped ``d`` is at most ``u`` plus the enqueue lag, an unwrapped one
+  above ``u + 2^23``);
+* epoch 4 or earlier: ``D > 2^24``.
+
+Such a copy is *aged*: the histogram counts it in bin 7 and the packet tracer records its
+latency as ``2^24 - 1``. Each count holds the copies one queue can hold (cells plus copy
+descriptors: 15 bits in Edge-switch, four counts for each of 72 queues, 4,320 flops; 9 bits and
+720 flops in Lab-min), all updated in parallel at an epoch start, so they are flops; the update is one
+decrement or increment per count and cycle and, at an epoch start, one add (``n4 + n3``). The
+aged flag comes two cycles after the dequeue response (events registered, then the compare),
+as the histogram's second stage uses it. Assertion: a copy never leaves a queue whose counts
+are all zero.
 
 Each bin of each queue is one counter row of 128 bits (``[63:0]`` dequeued copies in the bin,
 ``[127:64]`` their frame bytes), counting from zero after reset, wrapping modulo 2^64, in a
@@ -343,7 +378,11 @@ Stages
 
 Each stage is recorded once, by the first report that matches, and sets its bit of
 ``stages``; a stage whose report does not come, or came before the trace started, leaves its
-fields and its bit zero.
+fields and its bit zero. Every stage's match is qualified by its own ``stages`` bit: the
+12-bit packet tag wraps after 4,096 frames (about 8,600 core cycles at line rate), so a frame
+that waits longer, for example in the queue of a paused port, sees later frames with its tag
+pass the parser and the resolver, and their reports must not replace its recorded parser and
+resolver stages or end its trace as dropped.
 
 ===================  ========================================================================
 Stage (bit)          Taken from, and how the traced frame is recognised
@@ -477,7 +516,8 @@ w     Bits      Field                Meaning
 6     6:0       qid                  queue of the dequeued copy
 6     30:7      enq_cycle            enqueue timestamp (join)
 6     87:64     deq_cycle            cycle of the dequeue response
-6     111:88    latency              ``deq_cycle - enq_cycle`` modulo 2^24
+6     111:88    latency              ``deq_cycle - enq_cycle`` modulo 2^24; ``2^24 - 1``
+                                     for an aged copy (waited ``2^24`` cycles or more)
 6     112       copy                 a replicated copy
 6     113       deq_mirror           a mirror copy
 6     119:114   copies               replication: copies of the packet (first copy's
@@ -512,7 +552,8 @@ w     Bits      Field                Meaning
 
 Editor fields are those of the frame copy as the packet editor chapter defines its effective
 operations: ``ed_mac`` is the copy's routed flag (edit index above 0), ``ed_ttl`` its
-``ttl_edit`` (routed and an IPv4 or IPv6 header present), ``ed_cksum`` is ``ed_ttl`` with an
+``ttl_edit`` (routed, an IPv4 or IPv6 header present, and no MPLS swap taking place),
+``ed_cksum`` is ``ed_ttl`` with an
 IPv4 header, ``ed_vlan_push`` a push not cancelled by the untag, ``ed_vlan_pop`` a pop or the
 untag of an outer tag that is not pushed, ``ed_vlan_rewrite`` a rewrite not cancelled by the
 untag, ``ed_untag`` the untag decision, ``ed_mpls_op`` the record's effective MPLS operation,

@@ -72,6 +72,10 @@ module ita_stats_tb #(
   logic           deq_valid;
   ita_deq_desc_t  deq;
   ita_timestamp_t now;
+  // The age verdict of the dequeues (ita_obs_age in the unit: two cycles after the response),
+  // random here: an aged dequeue counts in bin 7 whatever its delay.
+  bit             aged_now;
+  bit             aged_d         [      2];
   ita_hist_cfg_t  hist_cfg;
   logic           freeze;
 
@@ -109,6 +113,8 @@ module ita_stats_tb #(
       .i_deq_valid (deq_valid),
       .i_deq       (deq),
       .i_now       (now),
+      .i_aged_valid(1'b1),
+      .i_aged      (aged_d[1]),
       .i_cfg       (hist_cfg),
       .i_freeze    (freeze),
       .i_epoch     (snap_epoch),
@@ -210,10 +216,15 @@ module ita_stats_tb #(
     deq       = '0;
     now       = ita_timestamp_t'($urandom);
     freeze    = 1'b0;
+    aged_now  = 1'b0;
+    aged_d    = '{1'b0, 1'b0};
     forever begin
       @(negedge clk);
       now = now + 1'b1;
       for (int s = 0; s < NUM_SRC; s++) ev[s] = '0;
+      aged_d[1] = aged_d[0];
+      aged_d[0] = deq_valid && aged_now;
+      aged_now  = ($urandom_range(0, 99) < 10);
       deq_valid = 1'b0;
       freeze    = 1'b0;
       unique case (tmode)
@@ -374,8 +385,8 @@ module ita_stats_tb #(
       hist_len_d[1] = hist_len_d[0];
       hist_v_d[0] = deq_valid && !freeze;
       hist_qid_d[0] = deq.qid;
-      hist_bin_d[0] = ita_stats_ref::hist_bin(int'(ita_timestamp_t'(now - deq.timestamp)),
-                                              hist_cfg.base, hist_cfg.shift);
+      hist_bin_d[0] = aged_now ? 7 : ita_stats_ref::hist_bin(
+          int'(ita_timestamp_t'(now - deq.timestamp)), hist_cfg.base, hist_cfg.shift);
       hist_len_d[0] = deq.frame_len;
     end
     if (win_on) begin

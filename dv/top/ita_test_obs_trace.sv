@@ -129,7 +129,18 @@ class ita_test_obs_trace extends ita_test_routing;
   task automatic traced_one(string kind, ita_frame f, ita_pkg::ita_inject_hdr_t h,
                             ita_pkg::ita_action_e exp_action = ita_pkg::ACT_FORWARD,
                             int exp_reason = -1, bit exp_repl = 1'b0);
-    int unsigned                        n0;
+    int unsigned n0;
+    n0 = om.traced.size();
+    env.cpu.inject(f, h);
+    env.drain(20000, 2000000, 1'b0);
+    traced_check(kind, f, n0, exp_action, exp_reason, exp_repl);
+  endtask
+
+  // The checks of traced_one for a traced frame f injected when the model had seen n0 traced
+  // frames, once the switch has drained.
+  task automatic traced_check(string kind, ita_frame f, int unsigned n0,
+                              ita_pkg::ita_action_e exp_action = ita_pkg::ACT_FORWARD,
+                              int exp_reason = -1, bit exp_repl = 1'b0);
     bit                                 ok;
     logic                       [ 31:0] v;
     logic                       [127:0] w       [8];
@@ -141,9 +152,6 @@ class ita_test_obs_trace extends ita_test_routing;
     string                              s;
     ita_pkg::ita_decision_t             md;
     int                                 reason;
-    n0 = om.traced.size();
-    env.cpu.inject(f, h);
-    env.drain(20000, 2000000, 1'b0);
     wait_done((om.trace.n_traces + 1) % 256, 100, ok);
     if (!ok) begin
       ita_log::error($sformatf("%s: no trace completed for %s", kind, f.sprint()));

@@ -50,6 +50,7 @@ package ita_top_tests_pkg;
   `include "ita_test_obs_capture.sv"
   `include "ita_test_obs_freeze.sv"
   `include "ita_test_obs_trace.sv"
+  `include "ita_test_trace_under_load.sv"
   `include "ita_test_obs_counters.sv"
   `include "ita_test_sched.sv"
   `include "ita_test_sched_corner.sv"
@@ -279,6 +280,11 @@ package ita_top_tests_pkg;
       end
       "obs_trace": begin
         ita_test_obs_trace t;
+        t = new(env);
+        return t;
+      end
+      "trace_under_load": begin
+        ita_test_trace_under_load t;
         t = new(env);
         return t;
       end

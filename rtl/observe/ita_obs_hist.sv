@@ -2,7 +2,8 @@
 // Every dequeue response of the queue manager counts one copy (and its frame bytes) in one of
 // eight bins of its queue, by its queueing delay d = now - enqueue timestamp (modulo 2**24):
 // bin 0 below the base B, bin k (1..6) from B + (k-1) * 2**S up to B + k * 2**S, bin 7 from
-// B + 6 * 2**S. Pipeline: delay subtract, base subtract, shift and clamp, one stage each; the
+// B + 6 * 2**S; a copy that waited 2**24 cycles or more (i_aged, from ita_obs_age, in the
+// third stage) counts in bin 7. Pipeline: delay subtract, base subtract, shift and clamp; the
 // bin counts are rows qid * 8 + bin of a counter bank (ita_stats_bank: live and snapshot
 // RAMs, read-modify-write with forwarding, one event per cycle), which takes part in the
 // counter snapshot through the counter engine's epoch, clear and copy start.
@@ -20,6 +21,8 @@ module ita_obs_hist #(
     input  logic                       i_deq_valid,
     input  ita_pkg::ita_deq_desc_t     i_deq,
     input  ita_pkg::ita_timestamp_t    i_now,         // core cycles since reset
+    input  logic                       i_aged_valid,  // ita_obs_age: a verdict, for the
+    input  logic                       i_aged,        // dequeue response of 2 cycles ago
     input  ita_obs_pkg::ita_hist_cfg_t i_cfg,         // HIST_CFG
     input  logic                       i_freeze,
     // counter snapshot (counter engine)
@@ -129,8 +132,11 @@ module ita_obs_hist #(
                                                                  : i_cfg.shift;
   assign steps2 = h2_excess_r >> shift2;
 
+  // A copy that waited 2^24 cycles or more (its delay wrapped) saturates into the top bin.
   always_comb begin
-    if (h2_below_r) begin
+    if (i_aged) begin
+      bin2 = LAST_BIN;
+    end else if (h2_below_r) begin
       bin2 = '0;
     end else if (steps2 >= TIMESTAMP_W'(HIST_BINS - 2)) begin
       bin2 = LAST_BIN;
@@ -257,6 +263,13 @@ module ita_obs_hist #(
   a_qid_range :
   assert property (p_qid_range)
   else $error("%m: dequeue of a queue that does not exist");
+  // The age verdict of every counted dequeue arrives with the bin stage.
+  property p_aged_aligned;
+    @(posedge i_clk) disable iff (!i_rst_n) h2_v_r |-> i_aged_valid;
+  endproperty
+  a_aged_aligned :
+  assert property (p_aged_aligned)
+  else $error("%m: no age verdict for the dequeue in the bin stage");
 `endif
 
 endmodule

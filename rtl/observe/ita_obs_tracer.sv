@@ -13,7 +13,9 @@
 // with no copy, or TRACE_TIMEOUT cycles after the decision and the stored record; the record's
 // eight words are then written into a ring of four records (TBL_TRACE) and o_done pulses. A
 // traced frame that arrives while a trace is in progress or being written is counted as missed.
-// Latency: reports registered once; a record is written in eight cycles after the end. Table
+// The dequeue stage's latency saturates at 2^24 - 1 for a copy that waited 2^24 cycles or more
+// (i_aged, one cycle after the stage). Latency: reports registered once; a record is written in
+// eight cycles after the end. Table
 // response at least five cycles after the request. Handshakes: observed and pulses.
 module ita_obs_tracer #(
     parameter ita_pkg::ita_cfg_t CFG = ita_pkg::ITA_CFG_EDGE_SWITCH
@@ -41,6 +43,7 @@ module ita_obs_tracer #(
     input ita_pkg::ita_trace_adm_t i_trace_adm,
     input ita_pkg::ita_trace_edit_t i_trace_edit,
     input ita_pkg::ita_timestamp_t i_now,
+    input logic i_aged,  // ita_obs_age: the dequeue response of two cycles ago waited 2^24
     // trace of the capture trigger frame
     input logic i_trig,  // pulse
     input ita_obs_pkg::ita_cap_meta_t i_trig_meta,
@@ -144,6 +147,7 @@ module ita_obs_tracer #(
   logic hit_adm_copy;  // any copy's admission, after the replication stage
   logic hit_rep;
   logic hit_deq;
+  logic hit_deq_r;
   logic hit_edit;
   logic hit_tx;
   logic end_drop;
@@ -258,10 +262,13 @@ module ita_obs_tracer #(
     logic by_tag;
     active    = (st_r == TR_ACTIVE);
     by_tag    = active && !by_trig_r;
-    hit_parse = by_tag && parse_v_r && (parse_r.tag == w0_r.tag);
+    // Every hit is guarded by its stage bit: the 12-bit tag wraps while a frame waits (about
+    // 8,600 core cycles at line rate), and a later frame with the same tag must not overwrite
+    // the recorded stage.
+    hit_parse = by_tag && parse_v_r && (parse_r.tag == w0_r.tag) && !w0_r.stages[TR_STAGE_PARSE];
     hit_em    = by_tag && em_v_r && (em_r.tag == w0_r.tag) && !w0_r.stages[TR_STAGE_EM];
     hit_lpm   = by_tag && lpm_v_r && (lpm_r.tag == w0_r.tag) && !w0_r.stages[TR_STAGE_LPM];
-    hit_dec   = by_tag && dec_v_r && (dec_r.tag == w0_r.tag);
+    hit_dec   = by_tag && dec_v_r && (dec_r.tag == w0_r.tag) && !w0_r.stages[TR_STAGE_RESOLVE];
     hit_pkt   = active && pkt_v_r && (pkt_r.tag == w0_r.tag) && !seen_pkt_r;
   end
 
@@ -327,6 +334,15 @@ module ita_obs_tracer #(
   always_ff @(posedge i_clk) begin
     if (start_trig) trig_qid_r <= trig_qid;
     if (hit_deq) deq_cell_r <= deq_r.head_cell;
+  end
+
+  // The dequeue stage's age verdict comes one cycle after its hit.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hit_deq_r <= 1'b0;
+    end else begin
+      hit_deq_r <= hit_deq;
+    end
   end
 
   // ------------------------------------------------------------------------------------------
@@ -528,6 +544,8 @@ module ita_obs_tracer #(
       w6_r.deq_mirror  <= deq_r.mirror;
       w7_r.egress_port <= ita_port_t'(deq_r.qid >> QPP_W);
     end
+    // A copy that waited 2^24 cycles or more: the wrapped difference saturates.
+    if (hit_deq_r && i_aged) w6_r.latency <= '1;
     if (hit_edit) begin
       w7_r.ed_mac          <= edit_r.mac;
       w7_r.ed_ttl          <= edit_r.ttl;

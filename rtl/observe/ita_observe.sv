@@ -83,6 +83,8 @@ module ita_observe #(
   // ------------------------------------------------------------------------------------------
 
   ita_timestamp_t                          now_r;
+  logic                                    aged_valid;  // age of the dequeue of 2 cycles ago
+  logic                                    aged;
   logic                                    frozen;
   ita_hist_cfg_t                           hist_cfg;
   logic                                    cap_arm;
@@ -214,6 +216,21 @@ module ita_observe #(
       .o_tbl_rsp   (rsp_stats)
   );
 
+  // Age of the dequeued copies: whether the 24-bit delay has wrapped.
+  ita_obs_age #(
+      .CFG(CFG)
+  ) u_age (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_evt_enq   (i_evt_enq),
+      .i_evt_drop  (i_evt_drop),
+      .i_deq_valid (i_deq_valid),
+      .i_deq       (i_deq),
+      .i_now       (now_r),
+      .o_aged_valid(aged_valid),
+      .o_aged      (aged)
+  );
+
   ita_obs_hist #(
       .CFG(CFG)
   ) u_hist (
@@ -222,6 +239,8 @@ module ita_observe #(
       .i_deq_valid (i_deq_valid),
       .i_deq       (i_deq),
       .i_now       (now_r),
+      .i_aged_valid(aged_valid),
+      .i_aged      (aged),
       .i_cfg       (hist_cfg),
       .i_freeze    (frozen),
       .i_epoch     (snap_epoch),
@@ -336,6 +355,7 @@ module ita_observe #(
       .i_trace_adm (i_trace_adm),
       .i_trace_edit(i_trace_edit),
       .i_now       (now_r),
+      .i_aged      (aged),
       .i_trig      (cap_trace),
       .i_trig_meta (cap_trig_meta),
       .i_enable    (trace_enable),

@@ -5,6 +5,7 @@ rtl/observe/ita_stats_counters.sv
 rtl/observe/ita_obs_tbl_port.sv
 rtl/observe/ita_obs_sum_tree.sv
 rtl/observe/ita_obs_watermark.sv
+rtl/observe/ita_obs_age.sv
 rtl/observe/ita_obs_hist.sv
 rtl/observe/ita_obs_cap_stage.sv
 rtl/observe/ita_obs_cap_match.sv
