@@ -113,7 +113,10 @@ copies only; rules 3 and 6 to every copy (bridged, routed, trapped, mirrored).
      ``m = 0``, or when ``m = 1`` and no IP header follows.
 
 5. **TTL.** The IPv4 TTL or the IPv6 hop limit is decremented (a value of 0 stays 0, with the
-   checksum unchanged). The IPv4 header checksum ``HC`` is updated incrementally as in RFC
+   checksum unchanged), except under an MPLS swap that takes place (rule 4): a swap is a
+   label switch, whose TTL is the top label's (RFC 3443, "Time To Live (TTL) Processing in
+   Multi-Protocol Label Switching (MPLS) Networks", in both its uniform and pipe models), and
+   the bytes under the labels are not touched, whatever they hold. The IPv4 header checksum ``HC`` is updated incrementally as in RFC
    1624 ("Computation of the Internet Checksum via Incremental Update"), equation 3:
    ``HC' = ~(~HC + ~m + m')`` in one's-complement arithmetic, with ``m`` the 16-bit word
    {TTL, protocol} before and ``m'`` after. Because ``m' = m - 0x0100``, ``~m + m'`` is the
@@ -129,8 +132,8 @@ length is ``L' = max(L + D, 60)``, at most 1534 bytes.
 
 Precedence and corner cases, in short: one VLAN operation and one MPLS operation per copy (the
 encodings exclude two); untagging never removes a second tag and undoes a push rather than
-removing a received tag; the IP TTL is decremented on every routed copy whatever the MPLS
-operation, and a swap decrements the label TTL as well. TTL 0 and 1: the action resolver traps
+removing a received tag; the IP TTL is decremented on every routed copy except under a swap,
+which decrements the label TTL only. TTL 0 and 1: the action resolver traps
 a routed frame whose TTL or hop limit is 0 or 1 (:doc:`action_resolver`, rule 5b), so a routed
 frame reaches the editor with 2 or more and leaves with 1 or more; a multicast copy with an edit
 index, or a swapped label, may carry 0 or 1: 1 becomes 0, 0 stays 0, and the editor sends the

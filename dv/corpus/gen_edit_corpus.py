@@ -159,9 +159,13 @@ def edit(frame, cfg):
     assert len(out.tags) >= n_recv_tags - 1 and len(out.tags) <= n_recv_tags + 1
     del pushed
     if routed:
-        # Rule 5 first (rule 4's TTL copy takes the TTL as sent).
+        # Rule 5 first (rule 4's TTL copy takes the TTL as sent); a swap that takes place is a
+        # label switch and leaves the IP header alone.
         ip_ttl = None
-        if frame.l3_kind == L3_IPV4:
+        swap = cfg.mpls_op == MPLS_SWAP and len(frame.labels) > 0
+        if swap:
+            pass
+        elif frame.l3_kind == L3_IPV4:
             if out.l3.ttl > 0:
                 out.l3.ttl -= 1
                 del out.l3.chksum  # scapy recomputes it over the whole header

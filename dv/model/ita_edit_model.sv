@@ -129,9 +129,12 @@ class ita_edit_model;
     // Rule 3: egress untagging, never after a pop.
     if (untag && vlan_op != ita_pkg::VLAN_OP_POP && tags.size() > 0 && tags[0][11:0] == default_vid)
       void'(tags.pop_front());
-    // Rule 5 (before rule 4, whose TTL copy takes the TTL as sent).
+    // Rule 5 (before rule 4, whose TTL copy takes the TTL as sent); not under a swap that
+    // takes place (a label switch: the IP header is not touched).
     ip_ttl = 8'd0;
-    if (routed && l3 == ita_pkg::L3_IPV4 && rest.size() >= 12) begin
+    if (mpls_op == ita_pkg::MPLS_OP_SWAP && m > 0) begin
+      ip_ttl = 8'd0;
+    end else if (routed && l3 == ita_pkg::L3_IPV4 && rest.size() >= 12) begin
       ip_ttl = rest[8];
       if (rest[8] != 0) begin
         logic [15:0] hc;

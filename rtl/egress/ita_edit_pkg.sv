@@ -22,7 +22,7 @@ package ita_edit_pkg;
   // effective ones: an operation that does not apply to the received stack is NONE.
   typedef struct packed {
     logic                             routed;        // MAC rewrite and TTL (edit index > 0)
-    logic                             ttl_edit;      // routed and an IP header present
+    logic                             ttl_edit;      // routed, an IP header, no swap
     ita_pkg::ita_mac_t                dmac;
     ita_pkg::ita_mac_t                smac;          // router MAC of the egress port
     ita_pkg::ita_vlan_op_e            vlan_op;

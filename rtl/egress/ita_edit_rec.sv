@@ -131,10 +131,14 @@ module ita_edit_rec
     end
   end
 
+  // A swap is a label switch: the IP header under the labels keeps its TTL and checksum.
+  logic swap_eff;
+  assign swap_eff = (rec_new.mpls_op == MPLS_OP_SWAP);
+
   // Next-hop fields, stack and port settings.
   always_comb begin
     rec_new.routed       = cur.routed;
-    rec_new.ttl_edit     = cur.routed && (cur.hdr.l3 != L3_NONE);
+    rec_new.ttl_edit     = cur.routed && (cur.hdr.l3 != L3_NONE) && !swap_eff;
     rec_new.dmac         = nh.dmac;
     rec_new.smac         = i_router_mac[cur.port];
     rec_new.vlan_tpid    = nh.vlan_tpid;
