@@ -60,7 +60,8 @@ Each clock has an active-low reset input (``i_port_rst_n[p]``, ``i_cpu_rst_n``,
 through ``ita_reset_sync`` in its own domain, and every unit sees only synchronized resets,
 used synchronously. Units whose FIFOs cross domains take both resets. Reset order: any order;
 a FIFO side held in reset drops what is written to it, and the control unit answers an access
-whose core side is in reset with SLVERR after its timeout.
+whose core side is in reset with SLVERR at once; a control reset drops every answer the core
+side still holds for accesses of before it.
 
 Crossings (all through ``ita_async_fifo`` or ``ita_sync_2ff``):
 

@@ -19,9 +19,14 @@ General rules
 * **Responses.** OKAY for every mapped address; SLVERR, with read data zero, for every address
   not listed here (including the per-port blocks past the CPU port in a configuration with
   fewer ports, and the holes between registers), for a table access that ends with a timeout,
-  a range or an operation error, for a ``TBL_CMD`` go while an access is busy, and for any
-  access that the core side does not answer within the control unit's timeout (core clock
-  stopped or core in reset).
+  a range or an operation error, for a ``TBL_CMD`` go while an access is busy, for a fast-path
+  or snapshot-window read whose row read ends with such a status, for a write to the snapshot
+  window, for every access made while the core is in reset (at once), and for any access that
+  the core side does not answer within the control unit's timeout (core clock stopped).
+* **Accesses in flight.** The slave accepts up to eight reads and eight writes before
+  answering them; write responses come in the order of the writes and read data in the order
+  of the reads (AXI4-Lite has no IDs). A write that follows a write to ``TBL_CMD`` is taken
+  only after the ``TBL_CMD`` write was answered.
 * **Address bits 1:0** are ignored: an access addresses the whole 32-bit word.
 * **Byte strobes** are honoured on every writable register: a byte lane whose ``WSTRB`` bit is
   low keeps its bits; a write-1-to-clear bit or a go bit in that lane has no effect.
@@ -89,6 +94,11 @@ Address     Register                    Type   Contents
 0x0830      ``TBL_STATUS``              RO     busy, done, status
 0x0834      ``TBL_RESULT_INDEX``        RO     index used or found
 0x0900      ``SNAP_CTRL``               mixed  counter snapshot go, clear, busy
+0x1200      ``FAST_CTRL``               RW     fast reads: table, index step, last word
+0x1204      ``FAST_INDEX``              RW     index of the next fast row read
+0x1208      ``FAST_STATUS``             RO     status of the last fast row read
+0x1210      ``FAST_RDATA0..3``          RO     row read (word 0 reads the row; 4 words)
+0x8000      snapshot window             RO     ``TBL_SNAPSHOT`` counters, 0x8000 - 0xDFFF
 0x0A00+4p   ``EDIT_PORT[p]``            RW     packet editor: default VLAN sent untagged
 0x0B00      ``FREEZE`` ..               mixed  counter freeze, histogram bins, capture and
             ``TRACE_TIMEOUT`` (0x0C08)         tracer (observability chapter, "Registers")
@@ -108,8 +118,10 @@ Range           Block
 0x0F00 - 0x0F7F Header parser: parse-depth and malformed-frame policy
 0x1000 - 0x10FF Flow hash, ECMP groups and link aggregation
 0x1100 - 0x11FF Ternary ACL: controls and L4 port range checkers
-0x1200 - 0x12FF Table access, fast path: row reads and an auto-incrementing index
-0x8000 - 0xFFFF Read-only window onto the snapshot memories
+0x1200 - 0x12FF Table access, fast path: row reads and an auto-incrementing index (specified
+                below: 0x1200 - 0x121F; the rest of the range unmapped)
+0x8000 - 0xFFFF Read-only window onto the snapshot memories (specified below: the counter
+                snapshot at 0x8000 - 0xDFFF; 0xE000 - 0xFFFF unmapped)
 ==============  ================================================================
 
 Table codes of ``TBL_CMD`` added with them (``ita_table_e``): 20 ``TBL_VLAN``, 21
@@ -381,7 +393,7 @@ status. A write with go
 set while an access is busy is ignored as a whole (the table and op fields keep their values)
 and answered SLVERR; since the write that started the running access is itself answered only
 at its completion, this happens only after that write was answered by the control side's
-timeout. Undefined table codes (17 to 31) and operation codes (5 to 7) end at once with
+timeout. Undefined table codes (27 to 31) and operation codes (5 to 7) end at once with
 ``TBL_ERR_OP``. After a ``TBL_ERR_TIMEOUT`` the owner may still be working on that access: the
 next access to any table but ``TBL_PORT_CFG`` (a retry included) waits until the owner has
 answered the timed-out one, whose answer is discarded, and then runs; it still ends within its
@@ -432,6 +444,69 @@ Bit   Field   Type   Reset  Meaning
                             ``IRQ_RAW.snap_done`` sets)
 ====  ======  =====  =====  ==================================================================
 
+Table access, fast path (0x1200 - 0x12FF)
+-----------------------------------------
+
+Reads of whole table rows without ``TBL_CMD``, for software that reads many entries: a read of
+``FAST_RDATA0`` reads one row through the table-access engine and answers its first word, the
+other words come from the same row, and the index advances by itself. Every access here is a
+plain register access (no held response), so several may be in flight.
+
+``FAST_CTRL`` (0x1200), RW, reset 0x03020008
+
+======  =========  ======  ============================================================
+Bits    Field      Reset   Meaning
+======  =========  ======  ============================================================
+4:0     table_id   8       table that ``FAST_RDATA0`` reads (``ita_table_e``, operation
+                           ``READ``); an undefined code, a table whose owner is absent, or
+                           ``TBL_PORT_CFG`` is answered ``TBL_ERR_OP`` without an access
+23:16   step       2       added to ``FAST_INDEX`` after a read of word ``last_word``
+25:24   last_word  3       the ``FAST_RDATA`` word whose read advances the index
+======  =========  ======  ============================================================
+
+The reset value reads the counter rows: ``TBL_COUNTER``, two counters per row, the index
+advancing by 2 after the fourth word.
+
+``FAST_INDEX`` (0x1204), RW, reset 0: bits 23:0 the index (the table's layout) of the row that
+the next read of ``FAST_RDATA0`` reads; the block adds ``FAST_CTRL.step`` after each read of
+word ``FAST_CTRL.last_word`` (whatever that read answered), modulo 2^24. A write sets it.
+
+``FAST_STATUS`` (0x1208), RO, reset 0: bits 4:2 the ``ita_tbl_status_e`` of the last row read
+of the fast path or the snapshot window (codes as in ``TBL_STATUS``).
+
+``FAST_RDATA0..3`` (0x1210 - 0x121C), RO, reset 0
+
+* A read of ``FAST_RDATA0`` reads the row at ``FAST_INDEX`` of table ``FAST_CTRL.table_id``,
+  as a ``TBL_CMD`` ``READ`` would (the owner's latency, the table-access timeout of 4,096 core
+  cycles, one request outstanding), and answers bits 31:0 of its data: OKAY when the status
+  is ``TBL_OK``, ``TBL_ERR_MISS`` or ``TBL_ERR_FULL``, else SLVERR with zero data. If a
+  ``TBL_CMD`` access is running, the row read starts when it has ended. It does not change
+  ``TBL_STATUS``, ``TBL_RDATA0..3`` or ``TBL_RESULT_INDEX``.
+* A read of ``FAST_RDATA1..3`` answers bits ``32n+31:32n`` of the row last read (by
+  ``FAST_RDATA0`` or the snapshot window; zero after a read that did not end ``TBL_OK``)
+  without an access, OKAY.
+* Writes are ignored (OKAY).
+
+For ``TBL_COUNTER`` a row is both counters of an even index: words 0 and 1 the frame counter,
+words 2 and 3 the byte counter ("Table data layouts"). Reading every counter of port ``p``:
+write ``FAST_INDEX`` = ``8p``, then read ``FAST_RDATA0..3`` three times (the index advances to
+``8p + 2``, ``8p + 4``, ``8p + 6``).
+
+Snapshot window (0x8000 - 0xDFFF)
+---------------------------------
+
+A read-only view of the last counter snapshot: counter ``i`` of ``TBL_SNAPSHOT`` (``i`` <
+0xC00, the index layout of "Table data layouts") at byte address ``0x8000 + 8i``, bits 31:0
+first, bits 63:32 at ``0x8004 + 8i``. The window is valid from the completion of a snapshot
+(``SNAP_CTRL.busy`` low) until the next go: a read while a snapshot is being copied answers
+SLVERR (``TBL_ERR_BUSY`` in ``FAST_STATUS``), a read before the first snapshot since the core
+reset reads zero, a read of an index that is not a counter (``TBL_ERR_RANGE``) answers SLVERR
+with zero data, and a write answers SLVERR. A read reads the 16-byte row of its counter pair
+(the even index and the one after it) once and answers the other three words of the row from
+the same read, until a snapshot go; it changes ``FAST_RDATA0..3`` (the row) and
+``FAST_STATUS``, not ``FAST_INDEX``. 0xE000 - 0xFFFF is unmapped (SLVERR); the histogram
+snapshot is read through ``TBL_HIST`` (``FAST_CTRL.table_id`` = 19, step 1, last word 3).
+
 Packet editor (0x0A00 - 0x0AFF)
 -------------------------------
 
@@ -475,7 +550,10 @@ Table data layouts
 
 ``TBL_COUNTER`` (8, live) and ``TBL_SNAPSHOT`` (9, last snapshot), answered by the counter engine
   ``READ`` only (else ``TBL_ERR_OP``); ``rdata[63:0]`` one 64-bit counter, counting from zero
-  after reset and wrapping modulo 2^64; ``TBL_RESULT_INDEX`` echoes the index. Index layout:
+  after reset and wrapping modulo 2^64; for a frame counter (an even index: ``k`` = 0, 2, 4 of
+  a port or queue, ``k`` = 0 of a drop reason) ``rdata[127:64]`` is the byte counter of the
+  same row (index + 1), so one read returns the whole row; for a byte counter ``rdata[127:64]``
+  is zero. ``TBL_RESULT_INDEX`` echoes the index. Index layout:
 
   ==========================  ==========================================================
   Index                       Counter
@@ -502,7 +580,7 @@ Other tables
   ``TBL_DESC``, ``TBL_ROUTE_V4``, ``TBL_ROUTE_V6``, ``TBL_NEXTHOP``, ``TBL_MCAST``,
   ``TBL_MCAST_LIST``, ``TBL_CAPTURE``, ``TBL_TRACE``, ``TBL_WATERMARK``, ``TBL_HIST`` and
   ``TBL_SCHED`` are given in the chapter of the unit that owns the table. An access to an
-  undefined table code (20 to 31), with an undefined operation code (5 to 7), or to a table
+  undefined table code (27 to 31), with an undefined operation code (5 to 7), or to a table
   whose unit is not in the design ends at once with ``TBL_ERR_OP`` and SLVERR (the control
   unit answers it; no owner is waited for). An owner that does not answer within
   ``TBL_TIMEOUT_CYCLES`` (4,096 core cycles) ends the access with ``TBL_ERR_TIMEOUT`` and
@@ -534,8 +612,9 @@ and the reset values of the configuration registers differ, so one header serves
 driver reads ``CFG_PORTS``). The header also holds the table data layouts of
 ``addrmap ita_tables`` (``ITA_TABLES__<table>__W<n>__<field>_bm``, ``_bp``, ``_bw``: word
 ``n`` of the entry), exported by the same exporter and inserted before the header's closing
-lines. ``sw/ita_driver.c`` uses it for register access through caller supplied accessors, the
-table access, interrupts (bits from the ``IRQ_STATUS`` fields), the free-cell count, and
+lines. ``sw/ita_driver.c`` uses it for register access through caller supplied accessors (a read,
+a write and, optionally, ``read_many``: several reads issued back to back, answered in order),
+the table access, interrupts (bits from the ``IRQ_STATUS`` fields), the free-cell count, and
 every table entry it packs or unpacks: MAC entries with their destination actions, queue
 state, scheduler entries, routes, next hops, multicast groups and list nodes, counters,
 watermarks, histogram bins, capture records and trace records (``ITA_TABLES__MAC``,
@@ -544,6 +623,18 @@ watermarks, histogram bins, capture records and trace records (``ITA_TABLES__MAC
 (counter, scheduler, watermark, histogram, capture and trace indices) are written in the
 driver as the owners' chapters give them. ``make -C sw check`` builds it with ``gcc -Wall -Wextra -Werror
 -std=c11``; the top-level testbench compiles the same file as C++.
+
+Return codes name the outcome: ``ITA_OK``, ``ITA_ERR_BUS`` (a plain access answered SLVERR),
+``ITA_ERR_ID``, ``ITA_ERR_REFUSED`` (a queue flush of a queue not stopped), ``ITA_ERR_BUSY``,
+``ITA_ERR_ARG``, and for a table access one code per table status: ``ITA_ERR_TBL_BASE -
+status`` (``ITA_ERR_TBL_RANGE`` -11, ``ITA_ERR_TBL_FULL`` -12, ``ITA_ERR_TBL_MISS`` -13,
+``ITA_ERR_TBL_OP`` -14, ``ITA_ERR_TBL_TIMEOUT`` -15, the access answered SLVERR after the
+owner's timeout, ``ITA_ERR_TBL_BUSY`` -16, ``ITA_ERR_TBL_UNDEFINED`` -17);
+``ita_strerror`` gives each its name, which the scenario loader of ``make sim SCENARIO=``
+prints with a failing call. ``ita_counter_read`` reads one counter through ``TBL_CMD``;
+``ita_counter_read_fast`` reads a range of counters through the fast path (the snapshot
+window for the last snapshot, ``FAST_RDATA`` rows for the live counters), with
+``read_many`` where the accessors provide it.
 
 The same script writes the field tables below (PeakRDL has no reStructuredText exporter, so the
 script walks the compiled description itself) and ``dv/tests/cases/ita_reg_table.svh``: one

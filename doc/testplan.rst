@@ -253,6 +253,36 @@ Figures named here are printed as ``FIGURE`` lines by the tests and collected by
      - passing (Lab-min, seed 1: late answer at core cycle 14,655, the next request at
        14,657). With the engine before the one-request rule (copy, seed 1) the
        table's assertion ``a_one_access`` stopped the run
+   * - AXI4-Lite slave with several accesses in flight (control unit chapter, "AXI4-Lite
+       slave"; the AMBA AXI4-Lite ordering rules): random sequences of 16 to 64 reads and
+       writes through the pipelined master, back to back or with random valid delays and
+       random ready
+     - ``axil_pipelined`` (Edge-switch, Lab-min)
+     - every read's data and response and every write's response against the register
+       reference (ID, VERSION, CFG_PORTS, SCRATCH, PORT_VLAN, unmapped addresses, ``TBL_CMD``
+       reads of ``TBL_PORT_CFG`` and ``TBL_COUNTER`` followed by writes), the last write of
+       each sequence read back; at least four reads and two writes in flight at once
+     - @AXIL@
+   * - Control-clock reset in the middle of accesses, and accesses in a core reset (control
+       unit chapter, "Timeouts and resets"): 60 pipelined sequences, each cut by a control
+       reset of four to six control cycles at a random point while the core side holds or
+       produces answers (register reads, ``TBL_CMD`` reads of ``TBL_COUNTER``), then a
+       sequence of its own
+     - ``ctrl_reset_midaccess`` (Edge-switch, Lab-min)
+     - after each reset every access gets its own answer (ID and CFG_PORTS values, SCRATCH as
+       written before the reset, SLVERR and zero for an unmapped address, OKAY for SCRATCH
+       and ``TBL_CMD`` writes); a read and a ``TBL_CMD`` write in a core reset answer SLVERR
+       within 128 control cycles
+     - @RESET@
+   * - Fast counter reads through the driver (register reference, "Table access, fast path"
+       and "Snapshot window"; ``ita_counter_read_fast`` with reads in flight through the
+       DPI-C glue's ``read_many``) and the figure ``counter_read_ctrl_cycles_per_counter``
+     - ``counter_read`` (Edge-switch, Lab-min; also in ``make perf``)
+     - random unicast, drained; the environment's strict counter check (snapshot window);
+       the driver's snapshot and every counter of it (ports, queues, drop reasons) against
+       the model; the live rows (``FAST_RDATA``) equal to the snapshot on the idle switch;
+       control cycles per counter at most 12
+     - @FAST@
    * - Mixed random traffic summary (``make sim``)
      - ``sim`` (Edge-switch, Lab-min)
      - frames per port, drops by reason, throughput, latency, coverage printed
@@ -1176,7 +1206,7 @@ window).
 ===  =============================  =======  ============================================  ========
 Id   Module, line                   Kind     Test (configuration)                          Result
 ===  =============================  =======  ============================================  ========
-m01  ``ita_ctrl_regfile`` 546       data     ``ita_ctrl_tb`` (Lab-min)                     killed
+m01  ``ita_ctrl_regfile`` 612       data     ``ita_ctrl_tb`` (Lab-min)                     killed
 m02  ``ita_ctrl_l3_regs`` 83        data     ``ita_ctrl_tb`` (Lab-min)                     killed
 m03  ``ita_stats_bank`` 366         data     ``counters`` (Lab-min)                        killed
 m04  ``ita_fifo_sync`` 194          control  ``ita_fifo_sync_tb.ram_beh`` (depth 16, RAM)  killed
@@ -1184,7 +1214,7 @@ m05  ``ita_lpm_update_mem`` 48      control  ``ita_lpm_tb`` (Lab-min)           
 m06  ``ita_action_resolver`` 310    data     ``random_unicast`` (Lab-min)                  killed
 m07  ``ita_em_ctrl`` 749            data     ``ita_exact_match_tb`` (Lab-min)              killed
 m08  ``ita_buffer_manager`` 149     control  ``ita_bufq_tb`` (Lab-min)                     killed
-m09  ``ita_ctrl_axil_tracker`` 143  control  ``ita_ctrl_tb`` (Lab-min)                     killed
+m09  ``ita_ctrl_axil_rspq`` 62      control  ``ita_ctrl_tb`` (Lab-min)                     not run
 m10  ``ita_egress_port_tx`` 76      data     ``random_unicast`` (Lab-min)                  killed
 m11  ``ita_obs_regs`` 183           control  ``obs_freeze`` (Lab-min)                      killed
 m12  ``ita_em_learn_in`` 60         control  ``learning`` (Lab-min)                        killed
@@ -1202,10 +1232,10 @@ m23  ``ita_lpm_pkg`` 105            data     ``ita_lpm_tb`` (Lab-min)           
 m24  ``ita_egress_reader`` 234      data     ``random_unicast`` (Lab-min)                  killed
 m25  ``ita_res_pkg`` 121            data     ``routing`` (Lab-min)                         killed
 m26  ``ita_parse_result_queue`` 54  control  ``ita_parser_tb.lab`` (Lab-min)               killed
-m27  ``ita_ctrl_regfile`` 270       control  ``ita_ctrl_tb`` (Lab-min)                     killed
+m27  ``ita_ctrl_regfile`` 325       control  ``ita_ctrl_tb`` (Lab-min)                     killed
 m28  ``ita_buffer_walker`` 231      control  ``ita_bufq_chain_tb`` (Lab-min)               waived
 m29  ``ita_ctrl_tbl_regs`` 161      control  ``ita_ctrl_tb`` (Lab-min)                     killed
-m30  ``ita_stats_counters`` 316     control  ``ita_stats_tb`` (Lab-min)                    killed
+m30  ``ita_stats_counters`` 322     control  ``ita_stats_tb`` (Lab-min)                    killed
 ===  =============================  =======  ============================================  ========
 
 Not covered at the top level

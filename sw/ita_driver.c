@@ -65,6 +65,7 @@ int ita_init(ita_dev_t *dev, ita_reg_read_fn read, ita_reg_write_fn write, void 
     int rc;
     dev->read = read;
     dev->write = write;
+    dev->read_many = NULL;
     dev->ctx = ctx;
     dev->num_ports = 0;
     dev->queues_per_port = 0;
@@ -139,7 +140,34 @@ int ita_tbl_access(const ita_dev_t *dev, ita_table_t table, ita_tbl_op_t op, uin
             return rc;
         }
     }
-    return (result->status == ITA_TBL_OK) ? ITA_OK : ITA_ERR_TABLE;
+    return (result->status == ITA_TBL_OK) ? ITA_OK : ITA_ERR_TBL_BASE - (int)result->status;
+}
+
+const char *ita_strerror(int rc)
+{
+    static const char *const tbl_names[] = {
+        "TBL_OK", "TBL_ERR_RANGE", "TBL_ERR_FULL", "TBL_ERR_MISS", "TBL_ERR_OP",
+        "TBL_ERR_TIMEOUT", "TBL_ERR_BUSY", "TBL_ERR_UNDEFINED"};
+    switch (rc) {
+    case ITA_OK:
+        return "OK";
+    case ITA_ERR_BUS:
+        return "SLVERR";
+    case ITA_ERR_ID:
+        return "ID_MISMATCH";
+    case ITA_ERR_REFUSED:
+        return "REFUSED";
+    case ITA_ERR_BUSY:
+        return "BUSY";
+    case ITA_ERR_ARG:
+        return "BAD_ARGUMENT";
+    default:
+        break;
+    }
+    if (rc <= ITA_ERR_TBL_BASE && rc >= ITA_ERR_TBL_UNDEFINED) {
+        return tbl_names[ITA_ERR_TBL_BASE - rc];
+    }
+    return "UNKNOWN";
 }
 
 /* Runs one MAC table access with a packed entry and returns the status to the caller. */
@@ -253,6 +281,105 @@ int ita_counter_read(const ita_dev_t *dev, int snapshot, uint32_t index, uint64_
     return rc;
 }
 
+/* n reads, back to back when the device can (read_many), else one at a time. */
+static int read_many(const ita_dev_t *dev, const uint16_t *addr, unsigned n, uint32_t *data)
+{
+    unsigned i;
+    int err = 0;
+    if (dev->read_many != NULL) {
+        return dev->read_many(dev->ctx, addr, n, data) ? ITA_ERR_BUS : ITA_OK;
+    }
+    for (i = 0; i < n; i++) {
+        if (dev->read(dev->ctx, addr[i], &data[i]) != 0) {
+            data[i] = 0;
+            err = 1;
+        }
+    }
+    return err ? ITA_ERR_BUS : ITA_OK;
+}
+
+/* Counters per read_many call: 32 rows of two counters. */
+#define FAST_ROWS 32u
+/* A counter index that names a counter: k = 6, 7 of a port or queue are none. */
+#define CNT_KIND_MASK 0x7u
+#define CNT_KINDS 6u
+#define CNT_REASON_REGION 0x800u
+
+int ita_counter_read_fast(const ita_dev_t *dev, int snapshot, uint32_t first, unsigned n,
+                          uint64_t *values)
+{
+    uint16_t addr[4u * FAST_ROWS];
+    uint32_t data[4u * FAST_ROWS];
+    uint32_t row;
+    uint32_t end = first + n;
+    uint32_t status;
+    unsigned i;
+    unsigned rows;
+    int rc;
+    if (n == 0) {
+        return ITA_OK;
+    }
+    if (!snapshot) {
+        /* FAST_CTRL: the counter rows, both counters per step. */
+        rc = ita_reg_write(dev, REG(FAST_CTRL),
+                           ((uint32_t)ITA_TBL_COUNTER << ITA_REGS__FAST_CTRL__TABLE_ID_bp) |
+                               (2u << ITA_REGS__FAST_CTRL__STEP_bp) |
+                               (3u << ITA_REGS__FAST_CTRL__LAST_WORD_bp));
+        if (rc != ITA_OK) {
+            return rc;
+        }
+    }
+    for (row = first & ~1u; row < end;) {
+        uint32_t run_first = row;
+        /* A run of rows that are counters, up to FAST_ROWS: k = 6, 7 end it. */
+        for (rows = 0; rows < FAST_ROWS && row < end; rows++, row += 2u) {
+            if (row < CNT_REASON_REGION && (row & CNT_KIND_MASK) >= CNT_KINDS) {
+                break;
+            }
+        }
+        if (rows == 0) {
+            row += 2u;
+            continue;
+        }
+        for (i = 0; i < 4u * rows; i++) {
+            addr[i] = snapshot ? (uint16_t)(ITA_SNAP_WINDOW_BASE + 8u * run_first + 4u * i)
+                               : (uint16_t)(REG(FAST_RDATA) + 4u * (i % 4u));
+        }
+        if (!snapshot) {
+            rc = ita_reg_write(dev, REG(FAST_INDEX), run_first);
+            if (rc != ITA_OK) {
+                return rc;
+            }
+        }
+        rc = read_many(dev, addr, 4u * rows, data);
+        if (rc != ITA_OK) {
+            /* The status of the row that failed (the last row read). */
+            if (ita_reg_read(dev, REG(FAST_STATUS), &status) == ITA_OK) {
+                status = (status & ITA_REGS__FAST_STATUS__STATUS_bm) >>
+                         ITA_REGS__FAST_STATUS__STATUS_bp;
+                if (status != ITA_TBL_OK) {
+                    return ITA_ERR_TBL_BASE - (int)status;
+                }
+            }
+            return rc;
+        }
+        for (i = 0; i < 2u * rows; i++) {
+            uint32_t index = run_first + i;
+            if (index >= first && index < end) {
+                values[index - first] = ((uint64_t)data[2u * i + 1u] << 32) | data[2u * i];
+            }
+        }
+    }
+    /* The indices between runs (k = 6, 7) are no counters. */
+    for (i = 0; i < n; i++) {
+        uint32_t index = first + i;
+        if (index < CNT_REASON_REGION && (index & CNT_KIND_MASK) >= CNT_KINDS) {
+            values[i] = 0;
+        }
+    }
+    return ITA_OK;
+}
+
 int ita_queue_stop(const ita_dev_t *dev, unsigned qid, int stop)
 {
     uint16_t addr;
@@ -295,7 +422,7 @@ int ita_queue_flush(const ita_dev_t *dev, unsigned qid, unsigned max_polls, uint
                 *released = (st & ITA_REGS__FLUSH_STATUS__PACKETS_bm) >>
                             ITA_REGS__FLUSH_STATUS__PACKETS_bp;
             }
-            return (st & ITA_REGS__FLUSH_STATUS__REFUSED_bm) ? ITA_ERR_TABLE : ITA_OK;
+            return (st & ITA_REGS__FLUSH_STATUS__REFUSED_bm) ? ITA_ERR_REFUSED : ITA_OK;
         }
     }
     return ITA_ERR_BUSY;

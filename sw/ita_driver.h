@@ -24,10 +24,16 @@ extern "C" {
 /* Bus accessors: byte address, 0 on OKAY, non-zero on SLVERR. */
 typedef int (*ita_reg_read_fn)(void *ctx, uint16_t addr, uint32_t *data);
 typedef int (*ita_reg_write_fn)(void *ctx, uint16_t addr, uint32_t data);
+/* Optional: n reads of the byte addresses addr[0..n-1], issued back to back with several in
+ * flight (the slave answers them in order); 0 when every one answered OKAY. data[i] is zero
+ * for a read answered SLVERR. */
+typedef int (*ita_reg_read_many_fn)(void *ctx, const uint16_t *addr, unsigned n,
+                                    uint32_t *data);
 
 typedef struct {
     ita_reg_read_fn read;
     ita_reg_write_fn write;
+    ita_reg_read_many_fn read_many; /* NULL: the driver reads one word at a time */
     void *ctx;
     uint32_t num_ports;        /* MAC ports, from CFG_PORTS (set by ita_init) */
     uint32_t queues_per_port;  /* from CFG_PORTS (set by ita_init) */
@@ -38,11 +44,29 @@ enum {
     ITA_OK = 0,
     ITA_ERR_BUS = -1,      /* a plain register access answered SLVERR */
     ITA_ERR_ID = -2,       /* ID register does not identify the block */
-    ITA_ERR_TABLE = -3,    /* a table access ended with a status other than TBL_OK */
+    ITA_ERR_REFUSED = -3,  /* a command was refused (a flush of a queue not stopped) */
     ITA_ERR_BUSY = -4,     /* a snapshot did not complete within the allowed polls, or a
                             * table access was refused because another one is busy */
-    ITA_ERR_ARG = -5       /* an argument is out of range */
+    ITA_ERR_ARG = -5,      /* an argument is out of range */
+    /* A table access ended with a status other than TBL_OK: ITA_ERR_TBL_BASE - status, one
+     * code per table status of the register reference ("Indirect table access"). */
+    ITA_ERR_TBL_BASE = -10,
+    ITA_ERR_TBL_RANGE = -11,   /* TBL_ERR_RANGE (SLVERR) */
+    ITA_ERR_TBL_FULL = -12,    /* TBL_ERR_FULL */
+    ITA_ERR_TBL_MISS = -13,    /* TBL_ERR_MISS */
+    ITA_ERR_TBL_OP = -14,      /* TBL_ERR_OP (SLVERR) */
+    ITA_ERR_TBL_TIMEOUT = -15, /* TBL_ERR_TIMEOUT (SLVERR after the owner's timeout) */
+    ITA_ERR_TBL_BUSY = -16,    /* TBL_ERR_BUSY (SLVERR: a snapshot read while one is taken) */
+    ITA_ERR_TBL_UNDEFINED = -17 /* the undefined status code 7 */
 };
+
+/* The snapshot window (register reference, "Snapshot window"): counter i of the last snapshot
+ * at ITA_SNAP_WINDOW_BASE + 8 i, bits 31:0 first, for i below ITA_SNAP_WINDOW_COUNTERS. */
+#define ITA_SNAP_WINDOW_BASE 0x8000u
+#define ITA_SNAP_WINDOW_COUNTERS 0xC00u
+
+/* The name of a driver return code ("OK", "SLVERR", "TBL_ERR_TIMEOUT", ...). */
+const char *ita_strerror(int rc);
 
 /* Tables (the package's ita_table_e). */
 typedef enum {
@@ -184,8 +208,8 @@ int ita_reg_write(const ita_dev_t *dev, uint16_t addr, uint32_t data);
 
 /* One indirect table access: writes TBL_INDEX and the n_wdata first TBL_WDATA words, starts it
  * with TBL_CMD (the write completes with the access), then reads TBL_STATUS, TBL_RESULT_INDEX
- * and the n_rdata first TBL_RDATA words. Returns ITA_OK when the status is TBL_OK,
- * ITA_ERR_TABLE for any other status (result->status tells which), ITA_ERR_BUSY when the go
+ * and the n_rdata first TBL_RDATA words. Returns ITA_OK when the status is TBL_OK, the
+ * status's own code for any other (ITA_ERR_TBL_BASE - status; result->status tells the same), ITA_ERR_BUSY when the go
  * was refused because another access is still busy (result holds no status of this one). */
 int ita_tbl_access(const ita_dev_t *dev, ita_table_t table, ita_tbl_op_t op, uint32_t index,
                    const uint32_t wdata[4], unsigned n_wdata, unsigned n_rdata,
@@ -206,8 +230,16 @@ int ita_mac_write(const ita_dev_t *dev, uint32_t index, const ita_mac_entry_t *e
 /* Counter snapshot: starts one (clear_live restarts the live counters at the snapshot point)
  * and polls SNAP_CTRL.busy at most max_polls times. */
 int ita_counter_snapshot(const ita_dev_t *dev, int clear_live, unsigned max_polls);
-/* Reads one 64-bit counter, live (snapshot = 0) or from the last snapshot. */
+/* Reads one 64-bit counter, live (snapshot = 0) or from the last snapshot, through the
+ * indirect table access (TBL_CMD). */
 int ita_counter_read(const ita_dev_t *dev, int snapshot, uint32_t index, uint64_t *value);
+/* Reads the n counters first .. first + n - 1 through the fast path: from the last snapshot
+ * through the snapshot window, live as rows of FAST_RDATA0..3 (both counters of a row per
+ * read); several reads in flight when the device has read_many. The indices of a region
+ * (register reference, "TBL_COUNTER") that are not counters (k = 6, 7) read zero and are
+ * skipped. On a row that ends with a table status other than TBL_OK the status code. */
+int ita_counter_read_fast(const ita_dev_t *dev, int snapshot, uint32_t first, unsigned n,
+                          uint64_t *values);
 
 /* Interrupts: enable mask; service reads the pending enabled sources into *pending and clears
  * exactly those. */
@@ -318,7 +350,7 @@ int ita_route_lookup(const ita_dev_t *dev, int ipv6, uint64_t key, unsigned len,
  * dequeued by the scheduler. ita_queue_flush releases every entry of a stopped queue through
  * the buffer's release path (counted as DROP_QUEUE_FLUSH drops) and polls FLUSH_STATUS at
  * most max_polls times; *released receives the entries released (may be NULL). It returns
- * ITA_ERR_TABLE when the queue is not stopped, ITA_ERR_BUSY when the flush did not end;
+ * ITA_ERR_REFUSED when the queue is not stopped, ITA_ERR_BUSY when the flush did not end;
  * a qid past the last queue is ITA_ERR_ARG. */
 int ita_queue_stop(const ita_dev_t *dev, unsigned qid, int stop);
 int ita_queue_flush(const ita_dev_t *dev, unsigned qid, unsigned max_polls, uint32_t *released);

@@ -756,6 +756,38 @@ typedef struct __attribute__ ((__packed__)) {
 #define ITA_REGS__FLUSH_STATUS__PACKETS_bw 16
 #define ITA_REGS__FLUSH_STATUS__PACKETS_reset 0x0
 
+// reg - ita_regs.FAST_CTRL
+#define ITA_REGS__FAST_CTRL__TABLE_ID_bm 0x1f
+#define ITA_REGS__FAST_CTRL__TABLE_ID_bp 0
+#define ITA_REGS__FAST_CTRL__TABLE_ID_bw 5
+#define ITA_REGS__FAST_CTRL__TABLE_ID_reset 0x8
+#define ITA_REGS__FAST_CTRL__STEP_bm 0xff0000
+#define ITA_REGS__FAST_CTRL__STEP_bp 16
+#define ITA_REGS__FAST_CTRL__STEP_bw 8
+#define ITA_REGS__FAST_CTRL__STEP_reset 0x2
+#define ITA_REGS__FAST_CTRL__LAST_WORD_bm 0x3000000
+#define ITA_REGS__FAST_CTRL__LAST_WORD_bp 24
+#define ITA_REGS__FAST_CTRL__LAST_WORD_bw 2
+#define ITA_REGS__FAST_CTRL__LAST_WORD_reset 0x3
+
+// reg - ita_regs.FAST_INDEX
+#define ITA_REGS__FAST_INDEX__INDEX_bm 0xffffff
+#define ITA_REGS__FAST_INDEX__INDEX_bp 0
+#define ITA_REGS__FAST_INDEX__INDEX_bw 24
+#define ITA_REGS__FAST_INDEX__INDEX_reset 0x0
+
+// reg - ita_regs.FAST_STATUS
+#define ITA_REGS__FAST_STATUS__STATUS_bm 0x1c
+#define ITA_REGS__FAST_STATUS__STATUS_bp 2
+#define ITA_REGS__FAST_STATUS__STATUS_bw 3
+#define ITA_REGS__FAST_STATUS__STATUS_reset 0x0
+
+// reg - ita_regs.FAST_RDATA[]
+#define ITA_REGS__FAST_RDATAX__VALUE_bm 0xffffffff
+#define ITA_REGS__FAST_RDATAX__VALUE_bp 0
+#define ITA_REGS__FAST_RDATAX__VALUE_bw 32
+#define ITA_REGS__FAST_RDATAX__VALUE_reset 0x0
+
 // addrmap - ita_regs
 typedef struct __attribute__ ((__packed__)) {
     uint32_t ID;
@@ -849,10 +881,16 @@ typedef struct __attribute__ ((__packed__)) {
     uint8_t RESERVED_d0c_d0f[0x4];
     uint32_t FLUSH_CTRL;
     uint32_t FLUSH_STATUS;
+    uint8_t RESERVED_d18_11ff[0x4e8];
+    uint32_t FAST_CTRL;
+    uint32_t FAST_INDEX;
+    uint32_t FAST_STATUS;
+    uint8_t RESERVED_120c_120f[0x4];
+    uint32_t FAST_RDATA[4];
 } ita_regs_t;
 
 
-static_assert(sizeof(ita_regs_t) == 0xd18, "Packing error");
+static_assert(sizeof(ita_regs_t) == 0x1220, "Packing error");
 
 // Table data layouts (addrmap ita_tables)
 

@@ -16,9 +16,10 @@ File                         Contents
 ===========================  ================================================================
 ``ita_ctrl_pkg.sv``          register addresses and fields, the request and response records
                              of the crossing, timeouts, AXI response codes
-``ita_ctrl_axil_slave.sv``   AXI4-Lite channels, request register, the two access trackers
-``ita_ctrl_axil_tracker.sv`` one access direction: state machine, tag, control-side timeout,
-                             B or R response register
+``ita_ctrl_axil_slave.sv``   AXI4-Lite channel FIFOs, issue and request register, the
+                             ``TBL_CMD`` write-order rule, the two response queues
+``ita_ctrl_axil_rspq.sv``    one access direction: in-order response queue of up to eight
+                             accesses, tags, control-side timeout, abort in a core reset
 ``ita_ctrl_regfile.sv``      core-clock register file: access sequence, address decode, read
                              data multiplexer, response register; identification,
                              configuration, ``SCRATCH``, ``MISS_POLICY``, ``FREE_CELLS``,
@@ -29,6 +30,9 @@ File                         Contents
 ``ita_ctrl_tbl_regs.sv``     ``TBL_CMD``, ``TBL_INDEX``, ``TBL_WDATA0..3``, the read views of
                              the engine's status, data and result index, the decision which
                              accesses the control unit answers itself, the engine start
+``ita_ctrl_fast_regs.sv``    fast table reads (``FAST_CTRL``, ``FAST_INDEX``,
+                             ``FAST_STATUS``, ``FAST_RDATA0..3``), the snapshot window, the
+                             row buffer
 ``ita_ctrl_irq_regs.sv``     interrupt pending and enable bits, ``o_irq``, ``SNAP_CTRL`` and
                              the snapshot go
 ``ita_ctrl_l3_regs.sv``      routing registers (0x0500 - 0x05FF)
@@ -45,15 +49,15 @@ Block diagram
 
        control clock                 |                core clock
                                      |
-   AW --> [aw reg] --+               |
-   W  --> [w reg]  --+-> write FSM --+
-                     |               |   request FIFO     +---------------+  o_port_cfg, ...
-   AR --> [ar reg] --+-> read FSM  --+-> (ita_async_   -->| register file |--> o_snap_go/clear
-                     |    ^   ^      |    fifo, 4)        | (decode, exec,|<-- i_insert_fail,
-   B  <-- [bresp]  <-+    |   |      |                    |  respond)     |    i_evt_*, snap_done
-   R  <-- [rdata]  <------+   |      |   response FIFO    |               |
-                              +------+-- (ita_async_   <--|  rsp register |<-+
-                                     |    fifo, 4)        +-------+-------+  |
+   AW --> [fifo 2] --+               |
+   W  --> [fifo 2] --+-> issue ------+
+                     |   (TBL_CMD    |   request FIFO     +---------------+  o_port_cfg, ...
+   AR --> [fifo 2] --+    rule)    --+-> (ita_async_   -->| register file |--> o_snap_go/clear
+                     |               |    fifo, 8)        | (decode, exec,|<-- i_insert_fail,
+   B  <-- write response queue (8) <-+                    |  row, respond)|    i_evt_*, snap_done
+   R  <-- read response queue (8)  <-+   response FIFO    |  fast regs    |
+                                     +-- (ita_async_   <--|  rsp register |<-+
+                                     |    fifo, 8)        +-------+-------+  |
    o_irq <-- ita_sync_2ff <----------+----- irq register <--------+          |
                                      |                    +-------v-------+  |
                                      |                    | table engine  |--+ held TBL_CMD
@@ -64,38 +68,53 @@ Block diagram
 AXI4-Lite slave (control clock)
 -------------------------------
 
-Each of AW, W and AR has its own holding register whose ready is "register empty", so the
-channels are accepted independently, in any order, with no combinational path from a valid to
-a ready. A write starts when both its address and its data are held, a read when its address is
-held. The two directions are two instances of one tracker, ``ita_ctrl_axil_tracker`` (parameter
-``WRITE``; states idle, issue, wait, respond; its own tag and timeout), so one write
-and one read are in flight at the same time, and B and R are each held until the master's ready:
-the master may hold ``BREADY`` low until it has its read data, or ``RREADY`` low until it has
-its write response, without deadlock. The holding registers of a direction are released at its
-response handshake, so the next access of that direction is taken after the current one has been
-answered.
+Each of AW, W and AR enters a two-entry FIFO (``ita_fifo_sync``) whose ready is "not full", a
+register: the channels are accepted independently, in any order and back to back, with no
+combinational path from a valid to a ready. A write is issued when its address and its data
+are both at their FIFO heads, a read when its address is; each issued access takes the next
+value of its direction's 5-bit sequence tag and goes through the single request register
+(write and read alternate when both wait), which is reloaded in the cycle it empties, so one
+request per control cycle reaches the request FIFO. Its valid is never withdrawn while the FIFO
+runs.
 
-A started access gets the next value of its direction's 4-bit sequence tag and waits for the
-single request register, which write and read share (alternating when both wait). The register
-drives the request FIFO's write side and is only reloaded once empty; its valid is never
-withdrawn while the FIFO runs.
+Up to ``AXIL_OUTSTANDING`` = 8 writes and 8 reads are in flight at once. Each direction has an
+in-order response queue (``ita_ctrl_axil_rspq``): an issued access takes the entry at its tail;
+the core side answers the accesses of a direction in their order, so a response is taken only
+for the oldest pending entry (its direction and tag match); any other response is a late one
+(of an access that already ended) and is dropped. B and R are sent from the queues' heads in
+order, each held until the master's ready, independently of each other: the master may hold
+``BREADY`` low until it has its read data, or ``RREADY`` until it has its write responses,
+without deadlock. The AMBA AXI4-Lite rules that this follows: one response per access, write
+responses in the order of the writes and read data in the order of the reads (no IDs), a
+write response only after both its address and data handshakes, a read response only after
+its address.
 
-The response FIFO is always drained. A response is used only when its direction and tag match the
-access that waits for it; any other response is a late one (of an access that already timed
-out) and is dropped. The tag width is checked at elaboration against the accesses that can be
-in flight (request register, request FIFO, core-side stages, response FIFO).
+Order of write responses: the register file answers every access in the order it takes them,
+except a ``TBL_CMD`` write with go, which the table engine answers when its access completes
+(below); a later write would be answered before it. So no write is issued while a write to
+``TBL_CMD`` is pending at the core side (``cmd_pending``: the last write issued addressed
+``TBL_CMD`` and is not yet answered); reads go on meanwhile, and a read of ``TBL_STATUS``
+shows the access busy. Reads are answered in order by the register file, which finishes each
+read, a fast-path row read included, before the next.
 
 Protocol assertions cover all five channels: valid held until ready with a stable payload on
-AW, W and AR (the master's side) and on B and R (this side), no write response without its
-address and data, no read response without its address, and the request FIFO's stream rule.
+AW, W and AR (the master's side) and on B and R (this side); handshake counters that require
+an accepted address and data for every write response and an accepted address for every read
+response, and bound the accesses accepted to what the slave holds; the request FIFO's stream
+rule; one grant per cycle; no write issued behind a pending ``TBL_CMD`` write. Each response
+queue asserts its pointer order (head, pending, tail), its tag order, no allocation into a full
+queue and its held response.
 
 Crossing into the core clock
 ----------------------------
 
-Every register access crosses through two ``ita_async_fifo`` instances of depth 4 (stream mode):
-the request FIFO (``ita_reg_req_t``: direction, tag, word address, data, strobes; 55 bits) from
+Every register access crosses through two ``ita_async_fifo`` instances of depth 8 (stream mode):
+the request FIFO (``ita_reg_req_t``: direction, tag, word address, data, strobes; 56 bits) from
 the control clock to the core clock, and the response FIFO (``ita_reg_rsp_t``: direction, tag,
-SLVERR flag, read data; 38 bits) back. The register file, the per-port configuration, the
+SLVERR flag, read data; 39 bits) back. With the crossing's round trip of about eight control
+cycles, eight entries keep one access per control cycle flowing; the tag (5 bits, 32 values)
+outnumbers the accesses in flight per direction and the late answers still in the FIFOs
+(checked at elaboration). The register file, the per-port configuration, the
 table-access engine and the interrupt state all live in the core clock, so the configuration
 outputs need no crossing. ``o_irq`` is a register in the core clock (OR of the enabled pending
 bits) synchronized into the control clock by ``ita_sync_2ff``.
@@ -104,8 +123,9 @@ Timeouts and resets
 ~~~~~~~~~~~~~~~~~~~
 
 An access that the core side does not answer within ``CTRL_TIMEOUT_CYCLES`` (8192 control
-cycles, about 41 us at 200 MHz) is answered SLVERR by the control side (read data zero). This
-covers a stopped core clock and a core held in reset. The longest regular core-side answer is a
+cycles, about 41 us at 200 MHz, counted while it is the oldest pending access of its
+direction) is answered SLVERR by the control side (read data zero), and so are the accesses
+pending behind it in its direction. This covers a stopped core clock. The longest regular core-side answer is a
 table access that times out (held or not: "One request outstanding"): 4096 core cycles from
 its start plus both crossings, about 1,330 control cycles at
 the nominal clocks, so the control-side timeout holds for a core clock down to about 0.55 times
@@ -114,17 +134,32 @@ the control clock.
 * Core clock stopped: the request stays in the request FIFO (or in the request register if the
   FIFO is full) and is executed when the clock runs again; its response is dropped as late. A
   write that was answered SLVERR this way may therefore still take effect later.
-* Core (or control) reset: ``ita_async_fifo`` resets both of its sides when either reset is
-  low and refuses writes meanwhile; the request register is emptied while the request FIFO is
-  in reset (``o_wr_in_reset``), so no request made before or during a core reset is executed
-  after it. Accesses made during the reset time out with SLVERR.
+* Core reset: ``ita_async_fifo`` resets both of its sides when either reset is low and refuses
+  writes meanwhile; the request register is emptied while the request FIFO is in reset
+  (``o_wr_in_reset``), so no request made before or during a core reset is executed after it.
+  While the request FIFO is in reset every pending access, and every access accepted
+  meanwhile, ends SLVERR at once (read data zero): their answers are gone with the FIFOs.
+* Control reset: the slave's tags restart from zero while the core side may still hold or
+  produce answers of accesses made before the reset (a response held in the register file's
+  response register while the response FIFO is in reset, or a ``TBL_CMD`` access still waiting
+  for its owner). The core side sees the control reset as the FIFOs' core-side reset
+  (``o_rd_in_reset`` of the request FIFO, ``o_wr_in_reset`` of the response FIFO, each through
+  its own synchronizer) and, while it lasts, the register file abandons the access in progress
+  and empties its response register, and the table engine marks its access so that its write
+  response is dropped when it completes (the access itself runs to its end in its owner, and
+  ``TBL_STATUS`` shows its result). No access after a control reset can take an answer meant
+  for one before it (asserted: no response leaves the register file the cycle after the
+  control side was seen in reset).
 
 Register file (core clock)
 --------------------------
 
 ``ita_ctrl_regfile`` serves one access at a time: idle (take a request from the FIFO), decode,
-execute, respond. Register accesses have no throughput target (a few per microsecond at most),
-so the four-cycle sequence is not pipelined; each step stays within one 625 MHz stage. The
+execute, respond; a read that needs a table row (fast path, snapshot window) waits between
+execute and respond (state ``PROC_ROW``). Four core cycles per access are 1.3 control cycles,
+so the file keeps up with one access per control cycle from the AXI side only to within a
+third; the figure that matters, the counter read rate, is met with it ("Fast table reads");
+each step stays within one 625 MHz stage. The
 registers sit in blocks by function, connected by name to the file's decoded access (select,
 port and word fields, the execute-step write pulse, data and strobes) and returning their read
 data for their selects: ``ita_ctrl_port_regs`` (per-port, learning and aging),
@@ -196,6 +231,41 @@ The held write response is OKAY for ``TBL_OK``, ``TBL_ERR_MISS`` and ``TBL_ERR_F
 for a timeout, a range error, an operation error or an undefined status. ``TBL_STATUS.busy``
 is high from the go until that response has left the engine, ``done`` from the completion until
 the next go.
+
+Fast table reads and the snapshot window
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``ita_ctrl_fast_regs`` serves the registers of :doc:`../registers`, "Table access, fast path"
+(0x1200 - 0x12FF) and the read-only snapshot window (0x8000 - 0xDFFF), with one 128-bit row
+buffer and the table and index of the row it holds.
+
+* A read of ``FAST_RDATA0`` reads one row: in its execute step the file sees that the read
+  needs a row and moves to ``PROC_ROW``; there it starts the engine with a fast access (table
+  ``FAST_CTRL.table_id``, ``READ``, index ``FAST_INDEX``) as soon as the engine is idle (a
+  ``TBL_CMD`` access may still run), and takes the engine's end (``o_fast_done``, with the
+  owner's status and data, or the timeout) into the row buffer, ``FAST_STATUS`` and the read's
+  response: word 0, OKAY, or SLVERR with zero data unless the status is ``TBL_OK``,
+  ``TBL_ERR_MISS`` or ``TBL_ERR_FULL``. A fast access leaves ``TBL_STATUS``, ``TBL_RDATA*``
+  and ``TBL_RESULT_INDEX`` as the last ``TBL_CMD`` access set them and offers no write
+  response; it follows the engine's other rules (one request outstanding, timeout, interrupt
+  source 0 on a timeout).
+* Reads of ``FAST_RDATA1..3`` answer words of the buffered row in the execute step, without an
+  access. The read of word ``FAST_CTRL.last_word`` adds ``FAST_CTRL.step`` to ``FAST_INDEX``
+  (word 0: the cycle after its row arrived, from a register). The reset value of ``FAST_CTRL``
+  reads the counter rows: ``TBL_COUNTER``, step 2, last word 3.
+* A table that is undefined, whose owner is absent (``TBL_OWNED``) or ``TBL_PORT_CFG`` is
+  answered ``TBL_ERR_OP`` and SLVERR by the block itself, without an access; the decision is
+  registered when ``FAST_CTRL`` is written.
+* A window read at byte offset ``o`` answers word ``o[3:2]`` of the ``TBL_SNAPSHOT`` row of
+  the even counter index ``{o[14:4], 0}``: from the buffer when it holds that row, else after a
+  row read as above. A snapshot go empties the buffer, so a window read after it reads the new
+  snapshot (or answers SLVERR, ``TBL_ERR_BUSY``, while the copy runs). A write to the window
+  answers SLVERR.
+
+Row reads of the counter engine return both counters of a row (the frame counter of an even
+index and the byte counter after it, :doc:`statistics`, "Table reads"), so two 64-bit
+counters cost one table access and four register reads. With several reads in flight a row of
+the window takes one row read (about 15 core cycles) and four passes of the register file.
 
 One request outstanding
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -289,6 +359,9 @@ crossing (about four control cycles) and the B or R register (one control cycle)
 14 control cycles at 200 MHz control and 625 MHz core clocks for a plain register access. A
 standalone simulation of ``ita_ctrl`` (not part of the test suite) answered a read of ``ID``
 12 control cycles after ``ARVALID``. A ``TBL_CMD`` write with go adds the owner's latency.
+Throughput with accesses in flight: one request per control cycle into the request FIFO, one
+access per four core cycles (1.3 control cycles) in the register file, a row read about 15
+core cycles more; ``counter_read`` measures the counter rate (:doc:`../testplan`).
 
 Parameters and checks
 ---------------------
@@ -296,7 +369,8 @@ Parameters and checks
 ``CFG`` (``ita_cfg_t``) sets the number of per-port blocks (``NA = num_ports + 1``), the
 configuration register values and the cell-limit reset. Elaboration checks: a legal
 configuration; ``NA`` at most 16 (the per-port address range); ``ita_port_cfg_t`` fits one data
-word; both timeouts powers of two; the tag wide enough for the accesses in flight. Assertions
+word; both timeouts powers of two; the tag wide enough for the accesses in flight and the
+late answers in the FIFOs; the response queues' depth a power of two. Assertions
 (besides the AXI protocol ones above): one request pulse per access and only while waiting,
 none while a timed-out request is outstanding, a held request only while waiting; the held
 responses stable until taken; a table response pulse lasts one cycle; an engine start
@@ -387,4 +461,16 @@ timed-out access's SLVERR and status, the timeout interrupt raised and cleared, 
 the bus until the late answer, the next access's request sent after it with the next tag and
 its own data returned; ``tbl_timeout_owner`` holds the table's grant instead, so that the
 owner itself still holds the access when the next one starts, with the same checks
-(:doc:`../testplan`). Not covered: a control-clock reset during an access.
+(:doc:`../testplan`). ``axil_pipelined`` (both configurations) runs random sequences of
+reads and writes with several in flight through the pipelined master of the environment
+(``ita_axil_master::pipelined``), every answer in order against the register reference;
+``ctrl_reset_midaccess`` (both) cuts such sequences with control resets while the core side
+still holds answers and checks that the accesses after each reset get only their own, and
+that accesses in a core reset answer SLVERR at once; ``counter_read`` (both, and ``make
+perf``) reads every counter of a snapshot through the driver's fast path against the model.
+The unit testbench leaves the fast-path registers and the snapshot window out of its register
+model (their rows come from the owners, which it does not model); they are checked at the top
+level. Formal: ``make formal`` proves the engine's request rule (``dv/formal/
+ita_ctrl_tbl_engine.sby``: no request while one is outstanding, against the bus's own count,
+and the stale flag and held request consistent with it; k-induction), and the same
+properties run as concurrent assertions (``a_req_one_outstanding``, ``a_out_state``).

@@ -163,7 +163,10 @@ Table reads
 
 Requests on the table-access bus for ``TBL_COUNTER`` and ``TBL_SNAPSHOT`` are taken (one at a
 time, as the bus guarantees); the engine answers each exactly once, one cycle pulse, with
-``index`` echoed and ``rdata[63:0]`` the counter. The response record is zero outside the pulse,
+``index`` echoed and ``rdata[63:0]`` the counter; for a frame counter (even index)
+``rdata[127:64]`` is the byte counter of the same row, read from the same bank rows in the same
+cycle (so a row read costs one access: :doc:`control_unit`, "Fast table reads and the snapshot
+window"), zero for a byte counter. The response record is zero outside the pulse,
 since the top level ORs every unit's response. Sequence: decode the index (``TBL_ERR_OP`` for any
 operation but ``READ``, ``TBL_ERR_RANGE`` for an index outside the layout, answered without
 data), then
@@ -178,7 +181,8 @@ data), then
   RAMs, so a snapshot taken before the reset is not visible after it); refused with
   ``TBL_ERR_BUSY`` while a snapshot is being copied (it would mix old and new rows);
 
-then the two parts are added in two 32-bit stages. Latency from the request pulse to the
+then the two parts are added in two 32-bit stages, the row's two counters side by side (two
+32-bit adds per stage, in parallel). Latency from the request pulse to the
 response pulse, counted from the RTL stages: about 10 cycles for a live read when the bank has
 an idle slot at once, about 6 for a snapshot read.
 

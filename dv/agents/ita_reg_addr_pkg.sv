@@ -53,6 +53,12 @@ package ita_reg_addr_pkg;
   localparam logic [15:0] A_TBL_RESULT_INDEX = 16'h0834;
   // Counter snapshot.
   localparam logic [15:0] A_SNAP_CTRL = 16'h0900;
+  // Fast table reads and the snapshot window (register reference, "Table access, fast path").
+  localparam logic [15:0] A_FAST_CTRL = 16'h1200;
+  localparam logic [15:0] A_FAST_INDEX = 16'h1204;
+  localparam logic [15:0] A_FAST_STATUS = 16'h1208;
+  localparam logic [15:0] A_FAST_RDATA0 = 16'h1210;
+  localparam logic [15:0] A_SNAP_WIN = 16'h8000;
   // Counter freeze, capture and tracer status (observability chapter, "Registers").
   localparam logic [15:0] A_FREEZE = 16'h0B00;
   localparam logic [15:0] A_CAP_STATUS = 16'h0B18;

@@ -182,4 +182,68 @@ class ita_regs;
   task automatic miss_policy(ita_pkg::ita_miss_policy_e pol);
     wr(A_MISS_POLICY, {30'h0, 2'(pol)});
   endtask
+
+  // Counters through the fast path (register reference, "Table access, fast path"): snapshot
+  // counters from the snapshot window (counter i at A_SNAP_WIN + 8 i, low word first), live
+  // counters as rows of FAST_RDATA0..3 (the frame counter of an even index and the byte
+  // counter after it), FAST_INDEX written once per run of consecutive rows and advanced by
+  // the block between them; all reads pipelined. Every response must be OKAY.
+  task automatic counters_fast(input bit snapshot, input int unsigned idx[$],
+                               output logic [63:0] value[int unsigned]);
+    logic        [15:0] addr[$];
+    logic        [31:0] data[$];
+    logic        [ 1:0] resp[$];
+    int unsigned        rows[$];
+    bit                 seen[int unsigned];
+    value.delete();
+    if (snapshot) begin
+      foreach (idx[i]) begin
+        addr.push_back(A_SNAP_WIN + 16'(8 * idx[i]));
+        addr.push_back(A_SNAP_WIN + 16'(8 * idx[i] + 4));
+      end
+      m.read_words(addr, data, resp);
+      foreach (idx[i]) begin
+        if (resp[2*i] != OKAY || resp[2*i+1] != OKAY)
+          ita_log::error(
+              $sformatf(
+              "snapshot window, counter 0x%03x: response %0d %0d", idx[i], resp[2*i], resp[2*i+1]));
+        value[idx[i]] = {data[2*i+1], data[2*i]};
+      end
+      return;
+    end
+    // Rows (even indices) in order, each once.
+    foreach (idx[i]) begin
+      int unsigned r;
+      r = idx[i] & ~32'h1;
+      if (!seen.exists(r)) rows.push_back(r);
+      seen[r] = 1'b1;
+    end
+    rows.sort();
+    wr(A_FAST_CTRL, {6'h0, 2'd3, 8'd2, 11'h0, 5'(ita_pkg::TBL_COUNTER)});
+    for (int unsigned i = 0; i < rows.size();) begin
+      int unsigned n;
+      n = 1;
+      while (i + n < rows.size() && rows[i+n] == rows[i] + 2 * n) n++;
+      wr(A_FAST_INDEX, 32'(rows[i]));
+      addr = {};
+      for (int unsigned k = 0; k < n; k++) begin
+        for (int unsigned w = 0; w < 4; w++) addr.push_back(A_FAST_RDATA0 + 16'(4 * w));
+      end
+      m.read_words(addr, data, resp);
+      for (int unsigned k = 0; k < n; k++) begin
+        if (resp[4*k] != OKAY || resp[4*k+1] != OKAY || resp[4*k+2] != OKAY || resp[4*k+3] != OKAY)
+          ita_log::error($sformatf(
+                         "fast read of counter row 0x%03x: responses %0d %0d %0d %0d",
+                         rows[i+k],
+                         resp[4*k],
+                         resp[4*k+1],
+                         resp[4*k+2],
+                         resp[4*k+3]
+                         ));
+        value[rows[i+k]]   = {data[4*k+1], data[4*k]};
+        value[rows[i+k]+1] = {data[4*k+3], data[4*k+2]};
+      end
+      i += n;
+    end
+  endtask
 endclass

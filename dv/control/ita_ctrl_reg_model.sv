@@ -63,6 +63,9 @@ class ita_ctrl_reg_model;
     na        = np + 1;
     num_cells = cfg.buffer_bytes / 64;
     ita_reg_table_get(cfg.num_ports != MAX_PORTS, regs);
+    // The fast-path registers read the owners' tables (their row reads are checked at the top
+    // level, against the owners' real answers): this bench leaves them out.
+    regs = regs.find(r) with (!is_fast(r.addr));
     foreach (regs[i]) begin
       reg_at[regs[i].addr] = i;
       mapped_list.push_back(regs[i].addr);
@@ -139,7 +142,12 @@ class ita_ctrl_reg_model;
   endfunction
 
   function automatic bit is_mapped(logic [15:0] a);
-    return reg_at.exists({a[15:2], 2'b00});
+    return reg_at.exists({a[15:2], 2'b00}) || is_fast(a);
+  endfunction
+
+  // Fast table reads (0x1200 - 0x12FF) and the snapshot window (0x8000 - 0xDFFF).
+  static function automatic bit is_fast(logic [15:0] a);
+    return (a >= 16'h1200 && a <= 16'h12FF) || (a >= 16'h8000 && a <= 16'hDFFF);
   endfunction
 
   // The table entry of a mapped address.

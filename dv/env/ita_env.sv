@@ -612,10 +612,18 @@ class ita_env;
       for (int unsigned k = 0; k < 2; k++) idx.push_back(ita_counter_model::drop_idx(r, k));
     end
     if (use_snapshot) regs.snapshot(1'b0);
-    foreach (idx[i]) begin
-      logic [63:0] v;
-      regs.counter(use_snapshot, idx[i], v);
-      dut[idx[i]] = v;
+    // The fast path (row reads, the snapshot window) unless +indirect_counters keeps the
+    // indirect TBL_CMD path of one counter per access.
+    if ($test$plusargs("indirect_counters")) begin
+      foreach (idx[i]) begin
+        logic [63:0] v;
+        regs.counter(use_snapshot, idx[i], v);
+        dut[idx[i]] = v;
+      end
+    end else begin
+      logic [63:0] vals[int unsigned];
+      regs.counters_fast(use_snapshot, idx, vals);
+      foreach (idx[i]) dut[idx[i]] = vals[idx[i]];
     end
     last_dut = dut;
     last_exp = exp;

@@ -27,6 +27,7 @@ package ita_env_pkg;
   `include "ita_port_agent.sv"
   `include "ita_cpu_agent.sv"
   `include "ita_axil_master.sv"
+  `include "ita_axil_seq.sv"
   `include "ita_regs.sv"
   `include "ita_obs_regs.sv"
   // Reference model.

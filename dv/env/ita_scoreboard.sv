@@ -34,6 +34,8 @@ class ita_scoreboard;
   real             lat_sum                                                         = 0.0;
   longint unsigned lat_n                                                           = 0;
   bit              keep_delivered                                                  = 1'b0;
+  // With keep_delivered also every frame the block sent, as it sent it, in the order seen.
+  ita_frame        sent                      [$];
   // Trap timestamp check state.
   bit              have_prev_trap                                                  = 1'b0;
   longint          prev_ts;
@@ -109,6 +111,7 @@ class ita_scoreboard;
     int unsigned sig;
     best_depth = -1;
     best_k     = 0;
+    if (keep_delivered) sent.push_back(f);
     if (!n_out_port.exists(f.port)) n_out_port[f.port] = 0;
     n_out_port[f.port]++;
     if (keys_of_port.exists(f.port)) begin

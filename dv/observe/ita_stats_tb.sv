@@ -557,6 +557,17 @@ module ita_stats_tb #(
                model.valid ? "" : " (no snapshot since the reset)"
                ));
         end
+        // A frame counter's read returns the row: the byte counter in bits 127:64.
+        v = 0;
+        if (!d.bytes) begin
+          v = model.value(d.group_a, d.row, 1'b1, 1'b1);
+          if (d.has_b) v += model.value(d.group_b, d.row, 1'b1, 1'b1);
+        end
+        if (rsp.rdata[127:64] != v) begin
+          fail($sformatf(
+               "TBL_SNAPSHOT 0x%0h: row bits 127:64 %0d, expected %0d", index, rsp.rdata[127:64], v
+               ));
+        end
       end
       return;
     end
@@ -574,11 +585,28 @@ module ita_stats_tb #(
       if (d.hist) begin
         foreach (win_a[i]) if (rsp.rdata == win_a[i]) ok = 1'b1;
       end else if (!d.has_b) begin
-        foreach (win_a[i]) if (rsp.rdata[63:0] == pick(win_a[i], d.bytes)) ok = 1'b1;
+        // The counter and, for a frame counter, the row's byte counter from the same read.
+        foreach (win_a[i]) begin
+          if (rsp.rdata[63:0] == pick(
+                  win_a[i], d.bytes
+              ) && rsp.rdata[127:64] == (d.bytes ? 64'h0 : pick(
+                  win_a[i], 1'b1
+              )))
+            ok = 1'b1;
+        end
       end else begin
         foreach (win_a[i]) begin
           foreach (win_b[j]) begin
-            if (rsp.rdata[63:0] == pick(win_a[i], d.bytes) + pick(win_b[j], d.bytes)) ok = 1'b1;
+            if (rsp.rdata[63:0] == pick(
+                    win_a[i], d.bytes
+                ) + pick(
+                    win_b[j], d.bytes
+                ) && rsp.rdata[127:64] == (d.bytes ? 64'h0 : pick(
+                    win_a[i], 1'b1
+                ) + pick(
+                    win_b[j], 1'b1
+                )))
+              ok = 1'b1;
           end
         end
       end
@@ -589,7 +617,7 @@ module ita_stats_tb #(
              index,
              d.group_a,
              d.row,
-             d.hist ? rsp.rdata : 128'(rsp.rdata[63:0]),
+             d.hist ? rsp.rdata : rsp.rdata,
              (win_a.size() > 1 || win_b.size() > 1) ? "between " : "",
              d.hist ? win_a[0] : 128'(pick(
                  win_a[0], d.bytes

@@ -47,6 +47,8 @@ runs+=("mcast_rate|mcast_rate|")
 runs+=("line_rate_edited|line_rate_edited|" "idle_latency_routed|idle_latency_routed|")
 # Observability: trace records and every counter after a random run against the model.
 runs+=("obs_trace|obs_trace|" "obs_counters|obs_counters|")
+# Control unit: every counter of a snapshot read by the driver through the fast path.
+runs+=("counter_read|counter_read|")
 for ((i = 0; i < parts; i++)); do
   runs+=("sweep_$i|line_rate_sweep|+sweep_lens=all +sweep_part=$i +sweep_parts=$parts")
 done
@@ -156,7 +158,7 @@ for f in line_rate_64b_packets line_rate_64b_drops parser_accept_per_cycle \
          multicast_1to8_256b_ingress_drops multicast_1to8_256b_copies_per_packet \
          line_rate_64b_edited_drops idle_latency_routed_cycles trace_record_mismatches \
          counter_mismatches_after_random_run dwrr_share_max_error_pct_top \
-         shaper_rate_max_error_pct_top; do
+         shaper_rate_max_error_pct_top counter_read_ctrl_cycles_per_counter; do
   src=("$logs"/*.log)
   [ "$f" = line_rate_sweep_worst_drops ] && src=("$logs/sweep_figure.log")
   line="$(grep -h "^FIGURE $f " "${src[@]}" 2>/dev/null | tail -1)"

@@ -54,7 +54,8 @@ class ita_scenario_cfg;
     int rc;
     ita_sw_port::call(env, fn, a0, a1, a2, a3, a64, rc);
     ok = (rc == ita_sw_port::ITA_OK);
-    if (!ok) ita_log::error($sformatf("driver call failed (%0d): %s", rc, what));
+    if (!ok)
+      ita_log::error($sformatf("driver call failed (%s, %0d): %s", ita_sw_rc_name(rc), rc, what));
   endtask
 
   // A driver call of a table access: it also fails on a table status other than TBL_OK.
@@ -62,7 +63,9 @@ class ita_scenario_cfg;
                           input longint a64, input string what, output bit ok);
     sw(fn, a0, a1, a2, a3, a64, what, ok);
     if (ok && ita_sw_out(1) != int'(ita_pkg::TBL_OK)) begin
-      ita_log::error($sformatf("%s: table status %0d", what, ita_sw_out(1)));
+      ita_pkg::ita_tbl_status_e st;
+      st = ita_pkg::ita_tbl_status_e'(ita_sw_out(1));
+      ita_log::error($sformatf("%s: table status %s", what, st.name()));
       ok = 1'b0;
     end
   endtask

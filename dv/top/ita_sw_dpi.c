@@ -8,6 +8,9 @@
  *   ita_sw_step()   (simulation side) waits until the worker posts a register access or has
  *                   returned; the simulation then runs the access on the AXI4-Lite master;
  *   ita_sw_reply()  (simulation side) hands the response back and lets the worker continue.
+ * A read_many access (several reads in flight) is one hand-off: the simulation takes the
+ * addresses with ita_sw_many_addr(), runs them pipelined and returns each word with
+ * ita_sw_many_data() before ita_sw_reply().
  * Exactly one of the two threads runs at any time (strict hand-off under one mutex), so the
  * simulation stays deterministic and the driver code runs unchanged. ita_sw_rc(),
  * ita_sw_out() and ita_sw_out64() give the return code and outputs of the finished call.
@@ -49,6 +52,7 @@ enum {
     SW_SCHED_PORT = 21,
     SW_SCHED_GROUP = 22,
     SW_SCHED_QUEUE_STATE = 23,
+    SW_COUNTER_FAST = 24,
     /* Multicast groups, flooding and mirroring (from 40). */
     SW_MCAST_INIT = 40,
     SW_MCAST_GROUP_CREATE = 41,
@@ -87,8 +91,13 @@ enum {
     MB_RUN = 1,    /* the worker runs driver code */
     MB_READ = 2,   /* the worker waits for a register read */
     MB_WRITE = 3,  /* the worker waits for a register write */
-    MB_DONE = 4    /* the call has returned; results valid */
+    MB_DONE = 4,   /* the call has returned; results valid */
+    MB_MANY = 5    /* the worker waits for several reads (read_many) */
 };
+
+/* Reads of one read_many hand-off, and counters of one SW_COUNTER_FAST call. */
+#define SW_MANY_MAX 128
+#define SW_VALUES_MAX 256
 
 #define SW_NUM_OUT 8
 #define SW_STEP_LIMIT_S 20
@@ -100,6 +109,10 @@ static int mb_state = MB_IDLE;
 static uint16_t mb_addr;
 static uint32_t mb_data;
 static int mb_err;
+static uint16_t mb_many_addr[SW_MANY_MAX];
+static uint32_t mb_many_data[SW_MANY_MAX];
+static unsigned mb_many_n;
+static uint64_t sw_values[SW_VALUES_MAX];
 
 static ita_dev_t sw_dev;
 static ita_mcast_state_t sw_mcast;
@@ -140,6 +153,32 @@ static int sw_write(void *ctx, uint16_t addr, uint32_t data)
 {
     (void)ctx;
     return mb_access(MB_WRITE, addr, &data);
+}
+
+/* read_many: chunks of SW_MANY_MAX reads, each one hand-off. */
+static int sw_read_many(void *ctx, const uint16_t *addr, unsigned n, uint32_t *data)
+{
+    int err = 0;
+    (void)ctx;
+    while (n > 0) {
+        unsigned k = (n < SW_MANY_MAX) ? n : SW_MANY_MAX;
+        unsigned i;
+        uint32_t dummy = 0;
+        pthread_mutex_lock(&mb_lock);
+        memcpy(mb_many_addr, addr, k * sizeof(addr[0]));
+        mb_many_n = k;
+        pthread_mutex_unlock(&mb_lock);
+        err |= mb_access(MB_MANY, addr[0], &dummy);
+        pthread_mutex_lock(&mb_lock);
+        for (i = 0; i < k; i++) {
+            data[i] = mb_many_data[i];
+        }
+        pthread_mutex_unlock(&mb_lock);
+        addr += k;
+        data += k;
+        n -= k;
+    }
+    return err;
 }
 
 static void entry_from_args(ita_mac_entry_t *e)
@@ -323,6 +362,7 @@ static void *sw_worker(void *unused)
     switch (sw_fn) {
     case SW_INIT:
         sw_rc = ita_init(&sw_dev, sw_read, sw_write, NULL);
+        sw_dev.read_many = sw_read_many;
         sw_out[0] = sw_dev.num_ports;
         sw_out[1] = sw_dev.queues_per_port;
         break;
@@ -357,6 +397,14 @@ static void *sw_worker(void *unused)
         break;
     case SW_COUNTER_READ:
         sw_rc = ita_counter_read(&sw_dev, sw_arg[0], (uint32_t)sw_arg[1], &sw_out64);
+        break;
+    case SW_COUNTER_FAST:
+        /* a0 snapshot, a1 first index, a2 count (at most SW_VALUES_MAX): ita_sw_value(k). */
+        memset(sw_values, 0, sizeof(sw_values));
+        sw_rc = ((unsigned)sw_arg[2] > SW_VALUES_MAX)
+                    ? ITA_ERR_ARG
+                    : ita_counter_read_fast(&sw_dev, sw_arg[0], (uint32_t)sw_arg[1],
+                                            (unsigned)sw_arg[2], sw_values);
         break;
     case SW_IRQ_ENABLE:
         sw_rc = ita_irq_enable(&sw_dev, (uint32_t)sw_arg[0]);
@@ -557,7 +605,8 @@ int ita_sw_begin(int fn, int a0, int a1, int a2, int a3, long long a64)
     return 0;
 }
 
-/* Waits for the worker: 1 read of *addr, 2 write of *wdata to *addr, 0 the call returned
+/* Waits for the worker: 1 read of *addr, 2 write of *wdata to *addr, 3 *wdata reads of
+ * read_many (ita_sw_many_addr), 0 the call returned
  * (the worker is joined), -1 no call running or the worker did not respond in time. */
 int ita_sw_step(int *addr, int *wdata)
 {
@@ -587,14 +636,43 @@ int ita_sw_step(int *addr, int *wdata)
         pthread_mutex_unlock(&mb_lock);
         return 0;
     }
+    if (kind == MB_MANY) {
+        *wdata = (int)mb_many_n;
+        return 3;
+    }
     return (kind == MB_READ) ? 1 : 2;
+}
+
+/* The k-th address of a posted read_many, and its answer (before ita_sw_reply()). */
+int ita_sw_many_addr(int k)
+{
+    return (k >= 0 && k < SW_MANY_MAX) ? (int)mb_many_addr[k] : 0;
+}
+
+void ita_sw_many_data(int k, int data)
+{
+    if (k >= 0 && k < SW_MANY_MAX) {
+        mb_many_data[k] = (uint32_t)data;
+    }
+}
+
+/* Counter k of the last SW_COUNTER_FAST call. */
+long long ita_sw_value(int k)
+{
+    return (k >= 0 && k < SW_VALUES_MAX) ? (long long)sw_values[k] : 0;
+}
+
+/* The name of a driver return code (ita_strerror). */
+const char *ita_sw_rc_name(int rc)
+{
+    return ita_strerror(rc);
 }
 
 /* Answers the posted access: err non-zero for SLVERR, rdata for a read. */
 void ita_sw_reply(int err, int rdata)
 {
     pthread_mutex_lock(&mb_lock);
-    if (mb_state == MB_READ || mb_state == MB_WRITE) {
+    if (mb_state == MB_READ || mb_state == MB_WRITE || mb_state == MB_MANY) {
         if (mb_state == MB_READ) {
             mb_data = (uint32_t)rdata;
         }

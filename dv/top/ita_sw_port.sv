@@ -19,6 +19,13 @@ import "DPI-C" function void ita_sw_reply(
   input int err,
   input int rdata
 );
+import "DPI-C" function int ita_sw_many_addr(input int k);
+import "DPI-C" function void ita_sw_many_data(
+  input int k,
+  input int data
+);
+import "DPI-C" function longint ita_sw_value(input int k);
+import "DPI-C" function string ita_sw_rc_name(input int rc);
 import "DPI-C" function int ita_sw_rc();
 import "DPI-C" function int ita_sw_out(input int k);
 import "DPI-C" function longint ita_sw_out64();
@@ -68,6 +75,7 @@ class ita_sw_port;
   localparam int SW_SCHED_PORT = 21;
   localparam int SW_SCHED_GROUP = 22;
   localparam int SW_SCHED_QUEUE_STATE = 23;
+  localparam int SW_COUNTER_FAST = 24;
   // Scenario set-up (make sim SCENARIO=).
   localparam int SW_NEXTHOP_WRITE = 60;
   localparam int SW_ROUTER_MAC = 61;
@@ -110,6 +118,20 @@ class ita_sw_port;
       if (kind == 1) begin
         env.axil.read(16'(addr), rdata, resp);
         ita_sw_reply(int'(resp != ita_reg_addr_pkg::OKAY), int'(rdata));
+      end else if (kind == 3) begin
+        logic [15:0] many_addr[$];
+        logic [31:0] many_data[$];
+        logic [ 1:0] many_resp[$];
+        int          err;
+        for (int k = 0; k < wdata; k++) many_addr.push_back(16'(ita_sw_many_addr(k)));
+        env.axil.read_words(many_addr, many_data, many_resp);
+        err = 0;
+        foreach (many_data[k]) begin
+          ita_sw_many_data(k, int'(many_data[k]));
+          if (many_resp[k] != ita_reg_addr_pkg::OKAY) err = 1;
+        end
+        ita_sw_reply(err, 0);
+        n_accesses += wdata - 1;
       end else begin
         env.axil.write(16'(addr), 32'(wdata), 4'hF, resp);
         ita_sw_reply(int'(resp != ita_reg_addr_pkg::OKAY), 0);

@@ -41,6 +41,11 @@ class ita_test_registers extends ita_test_base;
     env.regs.wr(addr, reset_v);
   endtask
 
+  // The snapshot window, 0x8000 - 0xDFFF: mapped, not a register.
+  static function automatic bit in_window(logic [15:0] a);
+    return a >= 16'h8000 && a <= 16'hDFFF;
+  endfunction
+
   task automatic check_unmapped(logic [15:0] addr);
     logic [31:0] v;
     logic [ 1:0] resp;
@@ -164,7 +169,7 @@ class ita_test_registers extends ita_test_base;
     for (int i = 0; i < 16; i++) begin
       logic [15:0] a;
       a = 16'h1000 + (16'($urandom_range(16'hEFFF)) & 16'hFFFC);
-      if (!listed.exists(a >> 2)) check_unmapped(a);
+      if (!listed.exists(a >> 2) && !in_window(a)) check_unmapped(a);
     end
     ita_log::info($sformatf(
                   "register table: %0d registers, %0d unmapped word addresses checked",
@@ -280,8 +285,30 @@ class ita_test_registers extends ita_test_base;
     check_unmapped(16'h0838);
     check_unmapped(16'h0904);
     check_unmapped(16'h1000);
-    check_unmapped(16'h8000);
+    check_unmapped(16'hE000);
     check_unmapped(16'hFFFC);
-    for (int i = 0; i < 8; i++) check_unmapped(16'h1000 + 16'($urandom_range(16'hEFFC) & 16'hFFFC));
+    for (int i = 0; i < 8; i++) begin
+      logic [15:0] a;
+      a = 16'h1000 + 16'($urandom_range(16'hEFFC) & 16'hFFFC);
+      if (!in_window(a) && !(a >= 16'h1200 && a < 16'h1220)) check_unmapped(a);
+    end
+    // The snapshot window (register reference, "Snapshot window"): before any snapshot every
+    // counter reads zero, OKAY; a write answers SLVERR; past the counters it is unmapped.
+    begin
+      logic [31:0] wv;
+      logic [ 1:0] wresp;
+      for (int i = 0; i < 8; i++) begin
+        logic [15:0] a;
+        a = 16'h8000 + 16'(8 * (8 * $urandom_range(env.np) + $urandom_range(5)) + 4 * (i % 2));
+        expect_rd(a, 32'h0, 32'hFFFF_FFFF, "snapshot window before a snapshot");
+      end
+      env.axil.write(16'h8000, $urandom(), 4'hF, wresp);
+      if (wresp !== ita_reg_addr_pkg::SLVERR)
+        ita_log::error($sformatf("snapshot window write: response %0d, expected SLVERR", wresp));
+      env.axil.read(16'hDFFC, wv, wresp);
+      if (wresp !== ita_reg_addr_pkg::SLVERR)
+        ita_log::error(
+            $sformatf("snapshot window 0xDFFC (counter 0xBFF, out of range): response %0d", wresp));
+    end
   endtask
 endclass

@@ -6,7 +6,7 @@
 // hex bytes, from a pcap by ita_pcap.py; a frame of a pcap of another link type is recorded
 // and not sent) go into port n (or are spread over the ports when PORT is absent or -1) after
 // a forwarding entry is installed for every destination (the port is chosen from the
-// address, never the ingress port); every egress frame is written to
+// address, never the ingress port); every frame the block sent (matched or not) is written to
 // <dir>/egress_port<n>.hex and one JSON object per input frame, in input order, to
 // <dir>/decisions.jsonl (the parse fields and the decision as the block produced them at its
 // parser and resolver interfaces, the copies, and the fields in which the model's view
@@ -489,12 +489,19 @@ class ita_test_sim extends ita_test_base;
     for (int unsigned p = 0; p <= env.np; p++) begin
       fds[p] = $fopen($sformatf("%s/egress_port%0d.hex", out_dir, p), "w");
     end
-    foreach (env.sb.delivered[i]) begin
+    // Every frame the block sent, as it sent it, matched by the scoreboard or not.
+    foreach (env.sb.sent[i]) begin
       ita_frame f;
-      f = env.sb.delivered[i].out;
+      f = env.sb.sent[i];
       $fdisplay(fds[f.port], "%s", f.hex(100000));
     end
     foreach (fds[p]) $fclose(fds[p]);
+    if (env.sb.sent.size() < env.sb.delivered.size())
+      ita_log::error($sformatf(
+                     "egress files: %0d frames, fewer than the %0d delivered",
+                     env.sb.sent.size(),
+                     env.sb.delivered.size()
+                     ));
     write_decisions(names);
   endtask
 

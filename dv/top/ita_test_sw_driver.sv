@@ -16,7 +16,10 @@
 
 class ita_test_sw_driver extends ita_test_base;
   // Driver return codes (ita_driver.h).
-  localparam int ITA_ERR_TABLE = -3;
+  // Table status codes of the driver (ita_driver.h): ITA_ERR_TBL_BASE - status.
+  localparam int ITA_ERR_TBL_FULL = -12;
+  localparam int ITA_ERR_TBL_MISS = -13;
+  localparam int ITA_ERR_TBL_OP = -14;
   // Interrupt bits (registers chapter, "Interrupts").
   localparam int unsigned IRQ_TBL_TIMEOUT = 32'h01;
   localparam int unsigned IRQ_INSERT_FAIL = 32'h02;
@@ -135,7 +138,7 @@ class ita_test_sw_driver extends ita_test_base;
     env.model.mac.remove(vids[3], macs[3]);
     used -= 1;
     drv(ita_sw_port::SW_MAC_SEARCH, .a1(vids[3]), .a64(macs[3]), .rc(rc));
-    expect_eq("search of deleted key rc", rc, ITA_ERR_TABLE);
+    expect_eq("search of deleted key rc", rc, ITA_ERR_TBL_MISS);
     expect_eq("search of deleted key status", ita_sw_out(1), ita_pkg::TBL_ERR_MISS);
 
     // Traffic, then a counter snapshot through the driver against the model.
@@ -151,7 +154,7 @@ class ita_test_sw_driver extends ita_test_base;
 
     // A table code without an owner (31, undefined) ends at once with TBL_ERR_OP.
     drv(ita_sw_port::SW_TBL_READ, 31, 5, .rc(rc));
-    expect_eq("access to an unowned table rc", rc, ITA_ERR_TABLE);
+    expect_eq("access to an unowned table rc", rc, ITA_ERR_TBL_OP);
     expect_eq("access to an unowned table status", ita_sw_out(1), ita_pkg::TBL_ERR_OP);
     for (int k = 0; k < 4; k++) begin
       expect_eq($sformatf("rdata%0d after an operation error", k), ita_sw_out(2 + k), 0);
@@ -230,7 +233,7 @@ class ita_test_sw_driver extends ita_test_base;
       drv(ita_sw_port::SW_MAC_INSERT, 2'b11, 12'd900 + 12'(i % 64), 0, 0, mac, rc);
       if (ita_sw_out(1) == ita_pkg::TBL_ERR_FULL) begin
         full = 1'b1;
-        expect_eq("insert into the full table rc", rc, ITA_ERR_TABLE);
+        expect_eq("insert into the full table rc", rc, ITA_ERR_TBL_FULL);
       end else begin
         expect_eq($sformatf("fill insert %0d rc", i), rc, ita_sw_port::ITA_OK);
         expect_eq($sformatf("fill insert %0d status", i), ita_sw_out(1), ita_pkg::TBL_OK);

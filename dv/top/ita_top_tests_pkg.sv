@@ -33,6 +33,9 @@ package ita_top_tests_pkg;
   `include "ita_test_snapshot_live.sv"
   `include "ita_test_table_access_live.sv"
   `include "ita_test_tbl_timeout.sv"
+  `include "ita_test_axil_pipelined.sv"
+  `include "ita_test_ctrl_reset_midaccess.sv"
+  `include "ita_test_counter_read.sv"
   `include "ita_test_routing.sv"
   // Multicast, flooding and mirroring.
   `include "ita_mcast_cfg.sv"
@@ -131,6 +134,21 @@ package ita_top_tests_pkg;
       "tbl_timeout", "tbl_timeout_owner": begin
         ita_test_tbl_timeout t;
         t = new(env, name, edge_cfg ? 400 : 250, edge_cfg ? 100 : 70, name == "tbl_timeout_owner");
+        return t;
+      end
+      "axil_pipelined": begin
+        ita_test_axil_pipelined t;
+        t = new(env, 40);
+        return t;
+      end
+      "ctrl_reset_midaccess": begin
+        ita_test_ctrl_reset_midaccess t;
+        t = new(env, 60);
+        return t;
+      end
+      "counter_read": begin
+        ita_test_counter_read t;
+        t = new(env, edge_cfg ? 40 : 60);
         return t;
       end
       "cpu_write_race": begin

@@ -1,5 +1,5 @@
 rtl/control/ita_ctrl_pkg.sv
-rtl/control/ita_ctrl_axil_tracker.sv
+rtl/control/ita_ctrl_axil_rspq.sv
 rtl/control/ita_ctrl_axil_slave.sv
 rtl/control/ita_ctrl_l3_regs.sv
 rtl/control/ita_ctrl_qm_regs.sv
@@ -7,6 +7,7 @@ rtl/control/ita_ctrl_mcast_regs.sv
 rtl/control/ita_ctrl_edit_regs.sv
 rtl/control/ita_ctrl_port_regs.sv
 rtl/control/ita_ctrl_tbl_regs.sv
+rtl/control/ita_ctrl_fast_regs.sv
 rtl/control/ita_ctrl_irq_regs.sv
 rtl/control/ita_ctrl_regfile.sv
 rtl/control/ita_ctrl_tbl_engine.sv

@@ -6,6 +6,11 @@
 // (ita_ctrl_tbl_engine) runs one indirect table access at a time on the o_tbl_req/i_tbl_rsp
 // bus. o_irq is the OR of the enabled interrupt status bits, registered in the core clock and
 // synchronized into the control clock by ita_sync_2ff.
+// Resets: either reset empties both FIFOs. While the control side is in reset (seen in the
+// core clock as the FIFOs' core-side reset) the register file and the engine drop the
+// responses they hold or will produce, so no access after the control reset, whose tags
+// restart, can take an answer meant for one before it. While the core is in reset the slave
+// answers every access SLVERR at once.
 // Latency: a register read or write takes about 14 control cycles at the nominal clocks (two
 // crossings of about four destination cycles each, plus the core-side processing); a TBL_CMD
 // write with go is answered after its table access. An access the core side does not answer
@@ -126,10 +131,11 @@ module ita_ctrl #(
   // FIFO status outputs not used here.
   logic            [FIFO_COUNT_W-1:0] unused_req_free;
   logic            [FIFO_COUNT_W-1:0] unused_req_count;
-  logic                               unused_req_rd_in_reset;
+  logic                               req_rd_in_reset;
   logic            [FIFO_COUNT_W-1:0] unused_rsp_free;
   logic            [FIFO_COUNT_W-1:0] unused_rsp_count;
-  logic                               unused_rsp_wr_in_reset;
+  logic                               rsp_wr_in_reset;
+  logic                               core_ctl_flush;  // the control side is in reset
   logic                               unused_rsp_rd_in_reset;
   // Register file to table-access engine.
   logic                               eng_start;
@@ -144,6 +150,10 @@ module ita_ctrl #(
   logic            [  TBL_DATA_W-1:0] eng_rdata;
   logic            [ TBL_INDEX_W-1:0] eng_result_index;
   logic                               eng_timeout;
+  logic                               eng_fast;
+  logic                               eng_fast_done;
+  ita_tbl_status_e                    eng_fin_status;
+  logic            [  TBL_DATA_W-1:0] eng_fin_rdata;
   logic                               eng_rsp_valid;
   logic                               eng_rsp_ready;
   ita_reg_tag_t                       eng_rsp_tag;
@@ -210,7 +220,7 @@ module ita_ctrl #(
       .i_rd_ready   (core_req_ready),
       .o_rd_data    (core_req_bits),
       .o_rd_count   (unused_req_count),
-      .o_rd_in_reset(unused_req_rd_in_reset)
+      .o_rd_in_reset(req_rd_in_reset)
   );
 
   assign core_req = ita_reg_req_t'(core_req_bits);
@@ -228,7 +238,7 @@ module ita_ctrl #(
       .i_wr_commit  (1'b0),
       .i_wr_drop    (1'b0),
       .o_wr_free    (unused_rsp_free),
-      .o_wr_in_reset(unused_rsp_wr_in_reset),
+      .o_wr_in_reset(rsp_wr_in_reset),
       .i_rd_clk     (i_ctrl_clk),
       .i_rd_rst_n   (i_ctrl_rst_n),
       .o_rd_valid   (ctl_rsp_valid),
@@ -238,7 +248,10 @@ module ita_ctrl #(
       .o_rd_in_reset(unused_rsp_rd_in_reset)
   );
 
-  assign ctl_rsp = ita_reg_rsp_t'(ctl_rsp_bits);
+  assign ctl_rsp        = ita_reg_rsp_t'(ctl_rsp_bits);
+
+  // Both core-side FIFO resets follow the control reset through their own synchronizers.
+  assign core_ctl_flush = req_rd_in_reset || rsp_wr_in_reset;
 
   ita_sync_2ff #(
       .WIDTH      (1),
@@ -260,6 +273,7 @@ module ita_ctrl #(
   ) u_regfile (
       .i_clk             (i_core_clk),
       .i_rst_n           (i_core_rst_n),
+      .i_ctl_flush       (core_ctl_flush),
       .i_req_valid       (core_req_valid),
       .o_req_ready       (core_req_ready),
       .i_req             (core_req),
@@ -307,6 +321,7 @@ module ita_ctrl #(
       .o_eng_tag         (eng_tag),
       .o_eng_req         (eng_req),
       .o_eng_local       (eng_local),
+      .o_eng_fast        (eng_fast),
       .o_eng_local_status(eng_local_status),
       .o_eng_local_rdata (eng_local_rdata),
       .i_eng_busy        (eng_busy),
@@ -315,6 +330,9 @@ module ita_ctrl #(
       .i_eng_rdata       (eng_rdata),
       .i_eng_result_index(eng_result_index),
       .i_eng_timeout     (eng_timeout),
+      .i_eng_fast_done   (eng_fast_done),
+      .i_eng_fin_status  (eng_fin_status),
+      .i_eng_fin_rdata   (eng_fin_rdata),
       .i_eng_rsp_valid   (eng_rsp_valid),
       .o_eng_rsp_ready   (eng_rsp_ready),
       .i_eng_rsp_tag     (eng_rsp_tag),
@@ -328,6 +346,8 @@ module ita_ctrl #(
       .i_start_tag   (eng_tag),
       .i_start_req   (eng_req),
       .i_start_local (eng_local),
+      .i_start_fast  (eng_fast),
+      .i_flush       (core_ctl_flush),
       .i_local_status(eng_local_status),
       .i_local_rdata (eng_local_rdata),
       .o_tbl_req     (o_tbl_req),
@@ -338,6 +358,9 @@ module ita_ctrl #(
       .o_rdata       (eng_rdata),
       .o_result_index(eng_result_index),
       .o_timeout     (eng_timeout),
+      .o_fast_done   (eng_fast_done),
+      .o_fin_status  (eng_fin_status),
+      .o_fin_rdata   (eng_fin_rdata),
       .o_rsp_valid   (eng_rsp_valid),
       .i_rsp_ready   (eng_rsp_ready),
       .o_rsp_tag     (eng_rsp_tag),
@@ -351,14 +374,16 @@ module ita_ctrl #(
   if (!ita_cfg_legal(CFG)) begin : g_check_cfg
     $error("%m: illegal configuration record");
   end
-  // Accesses in flight per direction: the request register, the request FIFO, the core side
-  // (request, engine, response register) and the response FIFO; the tag must not wrap within
-  // them, or a late response could be taken for a current one.
-  if ((1 << REG_TAG_W) <= 2 * REG_FIFO_DEPTH + 4) begin : g_check_tag
-    $error("%m: REG_TAG_W (%0d) too small for FIFOs of depth %0d", REG_TAG_W, REG_FIFO_DEPTH);
-  end
 
 `ifndef SYNTHESIS
+  // A response held for an access before the control reset is dropped, not sent after it.
+  property p_no_rsp_in_flush;
+    @(posedge i_core_clk) disable iff (!i_core_rst_n) core_ctl_flush |=> !core_rsp_valid;
+  endproperty
+  a_no_rsp_in_flush :
+  assert property (p_no_rsp_in_flush)
+  else $error("%m: response pushed while the control side is in reset");
+
   // At most one table-access response per cycle reaches the engine, and only as a pulse.
   property p_tbl_rsp_pulse;
     @(posedge i_core_clk) disable iff (!i_core_rst_n) i_tbl_rsp.valid |=> !i_tbl_rsp.valid;

@@ -1,19 +1,18 @@
 // ita_ctrl_axil_slave: AXI4-Lite slave front end of the control unit, control clock.
-// Takes AW, W and AR each into its own holding register (registered ready: high while the
-// register is empty), so the three channels are accepted independently and in any order. A
-// write whose address and data are both held, and a read whose address is held, become one
-// request each, tagged with a per-direction sequence number, and leave through one request
-// register to the request FIFO (core clock). One write and one read are in flight at once,
-// each tracked by one instance of ita_ctrl_axil_tracker, so B and R never wait on each other:
-// the master may
-// hold bready low until it has its read data, or rready until it has its write response.
-// Responses come back from the response FIFO, which is always drained: a response whose tag
-// matches the waiting access goes to the B or R register, any other (late) response is dropped.
-// An access not answered within CTRL_TIMEOUT_CYCLES (core clock stopped or core in reset) is
-// answered SLVERR; a request still in the request register then stays there until the FIFO
-// takes it (a valid is never withdrawn while the FIFO runs), and its response is dropped as
-// late. While the FIFO is held in reset (either clock domain in reset) the register is emptied,
-// so no stale access is executed after a core reset.
+// AW, W and AR each enter a two-entry FIFO (registered ready: high while not full), so the
+// three channels are accepted independently, in any order and back to back. A write whose
+// address and data are both at their FIFO heads, and a read whose address is, becomes one
+// request, tagged with its direction's sequence number, and leaves through one request register
+// (one request per cycle; write and read alternate when both wait) to the request FIFO (core
+// clock). Up to AXIL_OUTSTANDING writes and as many reads are in flight; each direction's
+// in-order response queue (ita_ctrl_axil_rspq) takes the core side's responses, which come in
+// request order per direction, and answers B and R in order, independently of each other.
+// The core side answers a TBL_CMD write with go only when its table access completes, after
+// later register accesses: so no write is issued while a TBL_CMD write is pending, and write
+// responses stay in order. While the request FIFO is held in reset (the core in reset) the
+// request register is emptied and every pending access, and every access accepted meanwhile,
+// ends SLVERR at once; an access not answered within CTRL_TIMEOUT_CYCLES (core clock stopped)
+// ends SLVERR with the others pending in its direction.
 // Latency: request register two cycles after the last of AW/W (AR); B/R one cycle after the
 // response FIFO output. Handshakes: AXI4-Lite; request and response sides valid/ready.
 module ita_ctrl_axil_slave
@@ -49,54 +48,59 @@ module ita_ctrl_axil_slave
     output logic o_req_valid,
     input logic i_req_ready,
     output ita_reg_req_t o_req,
-    input logic i_req_flush,  // request FIFO held in reset: drop o_req
+    input logic i_req_flush,  // request FIFO held in reset: drop o_req, answer SLVERR
     // responses from the core clock (response FIFO read side)
     input logic i_rsp_valid,
     output logic o_rsp_ready,
     input ita_reg_rsp_t i_rsp
 );
 
+  localparam int unsigned AW_W = REG_WORD_W;
+  localparam int unsigned W_W = AXIL_DATA_W + AXIL_STRB_W;
+  localparam int unsigned CNT_W = $clog2(AXIL_OUTSTANDING) + 2;  // assertion counters
+  localparam ita_reg_word_t CMD_WORD = REG_TBL_CMD[AXIL_ADDR_W-1:2];
+
   // ------------------------------------------------------------------------------------------
   // Declarations
   // ------------------------------------------------------------------------------------------
 
-  // Channel holding registers.
-  logic                            aw_full_r;
-  logic                            aw_full_nxt;
-  ita_reg_word_t                   aw_addr_r;  // word address
-  logic                            w_full_r;
-  logic                            w_full_nxt;
-  logic          [AXIL_DATA_W-1:0] w_data_r;
-  logic          [AXIL_STRB_W-1:0] w_strb_r;
-  logic                            ar_full_r;
-  logic                            ar_full_nxt;
-  ita_reg_word_t                   ar_addr_r;  // word address
-  logic                            aw_take;
-  logic                            w_take;
-  logic                            ar_take;
-
-  // Access trackers, one per direction.
-  logic                            wr_idle;
-  logic                            rd_idle;
-  logic                            wr_issue;
-  logic                            rd_issue;
-  ita_reg_tag_t                    wr_tag;
-  ita_reg_tag_t                    rd_tag;
-  logic                            wr_start;
-  logic                            rd_start;
-  logic                            b_done;
-  logic                            r_done;
-  logic          [AXIL_DATA_W-1:0] b_rdata;  // unused: the write tracker has no data
-
-  // Request register and its arbitration.
-  logic                            req_valid_r;
-  logic                            req_valid_nxt;
-  ita_reg_req_t                    req_r;
-  ita_reg_req_t                    req_nxt;
+  // Channel FIFOs.
+  logic                            aw_full;
+  logic                            aw_valid;
+  ita_reg_word_t                   aw_addr;
+  logic                            aw_pop;
+  logic                            w_full;
+  logic                            w_valid;
+  logic          [        W_W-1:0] w_bits;
+  logic                            w_pop;
+  logic                            ar_full;
+  logic                            ar_valid;
+  ita_reg_word_t                   ar_addr;
+  logic                            ar_pop;
+  // Response queues.
+  logic                            wq_full;
+  logic                            wq_pending;
+  ita_reg_tag_t                    wq_tag;
+  logic                            rq_full;
+  logic                            rq_pending;
+  ita_reg_tag_t                    rq_tag;
+  logic          [AXIL_DATA_W-1:0] b_rdata;  // unused: the write queue has no data
+  logic          [            2:0] unused_afull;  // FIFO status not used here
+  logic          [            2:0] unused_empty;
+  logic          [            5:0] unused_count;
+  // Issue and the request register.
+  logic                            wr_ready;  // a write can be taken from the FIFOs
+  logic                            rd_ready;
   logic                            req_free;
   logic                            grant_wr;
   logic                            grant_rd;
   logic                            last_grant_rd_r;
+  logic                            req_valid_r;
+  logic                            req_valid_nxt;
+  ita_reg_req_t                    req_r;
+  ita_reg_req_t                    req_nxt;
+  logic                            cmd_issued_r;  // the last write issued addressed TBL_CMD
+  logic                            cmd_pending;  // a TBL_CMD write waits for the core side
 
   // Protection bits are not used: every access is allowed. Address bits 1:0 are ignored: the
   // byte strobes select the bytes of the addressed word.
@@ -104,92 +108,112 @@ module ita_ctrl_axil_slave
   assign unused_addr    = ^{i_axil_awprot, i_axil_arprot, i_axil_awaddr[1:0], i_axil_araddr[1:0]};
 
   // ------------------------------------------------------------------------------------------
-  // Channel holding registers: ready is "register empty", so no path from valid to ready
+  // Channel FIFOs: ready is "not full", a register, so no path from valid to ready
   // ------------------------------------------------------------------------------------------
 
-  assign o_axil_awready = !aw_full_r;
-  assign o_axil_wready  = !w_full_r;
-  assign o_axil_arready = !ar_full_r;
-  assign aw_take        = i_axil_awvalid && !aw_full_r;
-  assign w_take         = i_axil_wvalid && !w_full_r;
-  assign ar_take        = i_axil_arvalid && !ar_full_r;
+  assign o_axil_awready = !aw_full;
+  assign o_axil_wready  = !w_full;
+  assign o_axil_arready = !ar_full;
 
-  // The holding registers stay full until the response handshake, so the next access of a
-  // direction is taken only after the current one has been answered.
-  assign b_done         = o_axil_bvalid && i_axil_bready;
-  assign r_done         = o_axil_rvalid && i_axil_rready;
+  ita_fifo_sync #(
+      .WIDTH(AW_W),
+      .DEPTH(2)
+  ) u_aw_fifo (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_push       (i_axil_awvalid && !aw_full),
+      .i_data       (i_axil_awaddr[AXIL_ADDR_W-1:2]),
+      .o_full       (aw_full),
+      .o_almost_full(unused_afull[0]),
+      .o_valid      (aw_valid),
+      .o_data       (aw_addr),
+      .i_pop        (aw_pop),
+      .o_empty      (unused_empty[0]),
+      .o_count      (unused_count[0+:2])
+  );
 
-  always_comb begin
-    aw_full_nxt = aw_full_r;
-    w_full_nxt  = w_full_r;
-    ar_full_nxt = ar_full_r;
-    if (aw_take) aw_full_nxt = 1'b1;
-    if (w_take) w_full_nxt = 1'b1;
-    if (ar_take) ar_full_nxt = 1'b1;
-    if (b_done) begin
-      aw_full_nxt = 1'b0;
-      w_full_nxt  = 1'b0;
-    end
-    if (r_done) ar_full_nxt = 1'b0;
-  end
+  ita_fifo_sync #(
+      .WIDTH(W_W),
+      .DEPTH(2)
+  ) u_w_fifo (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_push       (i_axil_wvalid && !w_full),
+      .i_data       ({i_axil_wdata, i_axil_wstrb}),
+      .o_full       (w_full),
+      .o_almost_full(unused_afull[1]),
+      .o_valid      (w_valid),
+      .o_data       (w_bits),
+      .i_pop        (w_pop),
+      .o_empty      (unused_empty[1]),
+      .o_count      (unused_count[2+:2])
+  );
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      aw_full_r <= 1'b0;
-      w_full_r  <= 1'b0;
-      ar_full_r <= 1'b0;
-    end else begin
-      aw_full_r <= aw_full_nxt;
-      w_full_r  <= w_full_nxt;
-      ar_full_r <= ar_full_nxt;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (aw_take) aw_addr_r <= i_axil_awaddr[AXIL_ADDR_W-1:2];
-    if (w_take) begin
-      w_data_r <= i_axil_wdata;
-      w_strb_r <= i_axil_wstrb;
-    end
-    if (ar_take) ar_addr_r <= i_axil_araddr[AXIL_ADDR_W-1:2];
-  end
+  ita_fifo_sync #(
+      .WIDTH(AW_W),
+      .DEPTH(2)
+  ) u_ar_fifo (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_push       (i_axil_arvalid && !ar_full),
+      .i_data       (i_axil_araddr[AXIL_ADDR_W-1:2]),
+      .o_full       (ar_full),
+      .o_almost_full(unused_afull[2]),
+      .o_valid      (ar_valid),
+      .o_data       (ar_addr),
+      .i_pop        (ar_pop),
+      .o_empty      (unused_empty[2]),
+      .o_count      (unused_count[4+:2])
+  );
 
   // ------------------------------------------------------------------------------------------
-  // Request register: one request at a time, write and read alternate when both wait
+  // Issue: into the request register, or answered SLVERR at once while the core is in reset
   // ------------------------------------------------------------------------------------------
 
-  // The register loads only when empty; the request rate is far below one per cycle.
-  assign req_free = !req_valid_r;
+  // A write behind a pending TBL_CMD write waits: the core side would answer it first.
+  assign cmd_pending = cmd_issued_r && wq_pending;
+  assign wr_ready    = aw_valid && w_valid && !wq_full && !cmd_pending;
+  assign rd_ready    = ar_valid && !rq_full;
+  assign req_free    = !req_valid_r || i_req_ready;
+
   always_comb begin
     grant_wr = 1'b0;
     grant_rd = 1'b0;
-    if (req_free) begin
-      if (wr_issue && rd_issue) begin
+    if (i_req_flush) begin
+      grant_wr = wr_ready;
+      grant_rd = rd_ready;
+    end else if (req_free) begin
+      if (wr_ready && rd_ready) begin
         grant_wr = last_grant_rd_r;
         grant_rd = !last_grant_rd_r;
       end else begin
-        grant_wr = wr_issue;
-        grant_rd = rd_issue;
+        grant_wr = wr_ready;
+        grant_rd = rd_ready;
       end
     end
   end
 
+  assign aw_pop = grant_wr;
+  assign w_pop  = grant_wr;
+  assign ar_pop = grant_rd;
+
   always_comb begin
-    req_valid_nxt = req_valid_r;
+    req_valid_nxt = req_valid_r && !i_req_ready;
     req_nxt       = req_r;
-    if (req_valid_r && (i_req_ready || i_req_flush)) req_valid_nxt = 1'b0;
-    if (grant_wr) begin
+    if (i_req_flush) begin
+      req_valid_nxt = 1'b0;
+    end else if (grant_wr) begin
       req_valid_nxt = 1'b1;
       req_nxt.write = 1'b1;
-      req_nxt.tag   = wr_tag;
-      req_nxt.addr  = aw_addr_r;
-      req_nxt.wdata = w_data_r;
-      req_nxt.wstrb = w_strb_r;
+      req_nxt.tag   = wq_tag;
+      req_nxt.addr  = aw_addr;
+      req_nxt.wdata = w_bits[W_W-1:AXIL_STRB_W];
+      req_nxt.wstrb = w_bits[AXIL_STRB_W-1:0];
     end else if (grant_rd) begin
       req_valid_nxt = 1'b1;
       req_nxt.write = 1'b0;
-      req_nxt.tag   = rd_tag;
-      req_nxt.addr  = ar_addr_r;
+      req_nxt.tag   = rq_tag;
+      req_nxt.addr  = ar_addr;
       req_nxt.wdata = '0;
       req_nxt.wstrb = '0;
     end
@@ -199,9 +223,11 @@ module ita_ctrl_axil_slave
     if (!i_rst_n) begin
       req_valid_r     <= 1'b0;
       last_grant_rd_r <= 1'b0;
+      cmd_issued_r    <= 1'b0;
     end else begin
       req_valid_r <= req_valid_nxt;
       if (grant_wr || grant_rd) last_grant_rd_r <= grant_rd;
+      if (grant_wr) cmd_issued_r <= (aw_addr == CMD_WORD);
     end
   end
 
@@ -213,23 +239,21 @@ module ita_ctrl_axil_slave
   assign o_req       = req_r;
 
   // ------------------------------------------------------------------------------------------
-  // Access trackers; responses are always drained, each tracker takes only its own
+  // Response queues; responses are always drained, each queue takes only its own
   // ------------------------------------------------------------------------------------------
 
   assign o_rsp_ready = 1'b1;
-  assign wr_start    = wr_idle && aw_full_r && w_full_r;
-  assign rd_start    = rd_idle && ar_full_r;
 
-  ita_ctrl_axil_tracker #(
+  ita_ctrl_axil_rspq #(
       .WRITE(1'b1)
-  ) u_wr_tracker (
+  ) u_wr_queue (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_start     (wr_start),
-      .o_idle      (wr_idle),
-      .o_issue     (wr_issue),
-      .i_grant     (grant_wr),
-      .o_tag       (wr_tag),
+      .i_alloc     (grant_wr),
+      .o_tag       (wq_tag),
+      .o_full      (wq_full),
+      .o_pending   (wq_pending),
+      .i_abort     (i_req_flush),
       .i_rsp_valid (i_rsp_valid),
       .i_rsp       (i_rsp),
       .o_resp_valid(o_axil_bvalid),
@@ -239,18 +263,18 @@ module ita_ctrl_axil_slave
   );
 
   logic unused_b_rdata;
-  assign unused_b_rdata = ^b_rdata;
+  assign unused_b_rdata = ^{b_rdata, unused_afull, unused_empty, unused_count};
 
-  ita_ctrl_axil_tracker #(
+  ita_ctrl_axil_rspq #(
       .WRITE(1'b0)
-  ) u_rd_tracker (
+  ) u_rd_queue (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_start     (rd_start),
-      .o_idle      (rd_idle),
-      .o_issue     (rd_issue),
-      .i_grant     (grant_rd),
-      .o_tag       (rd_tag),
+      .i_alloc     (grant_rd),
+      .o_tag       (rq_tag),
+      .o_full      (rq_full),
+      .o_pending   (rq_pending),
+      .i_abort     (i_req_flush),
       .i_rsp_valid (i_rsp_valid),
       .i_rsp       (i_rsp),
       .o_resp_valid(o_axil_rvalid),
@@ -259,52 +283,80 @@ module ita_ctrl_axil_slave
       .o_rdata     (o_axil_rdata)
   );
 
+  logic unused_rq_pending;
+  assign unused_rq_pending = rq_pending;
+
   // ------------------------------------------------------------------------------------------
   // Assertions
   // ------------------------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  // Master side of the five channels: valid held until ready, payload stable while stalled.
-  property p_master_hold(logic valid, logic ready, logic [63:0] payload);
+  // Master side of AW, W and AR: valid held until ready, payload stable while stalled.
+  property p_hold(logic valid, logic ready, logic [63:0] payload);
     @(posedge i_clk) disable iff (!i_rst_n) valid && !ready |=> valid && $stable(
         payload
     );
   endproperty
   a_aw_hold :
-  assert property (p_master_hold(
-      i_axil_awvalid, o_axil_awready, 64'({i_axil_awaddr, i_axil_awprot})
-  ))
+  assert property (p_hold(i_axil_awvalid, o_axil_awready, 64'({i_axil_awaddr, i_axil_awprot})))
   else $error("%m: AW valid dropped or address changed while stalled");
   a_w_hold :
-  assert property (p_master_hold(i_axil_wvalid, o_axil_wready, 64'({i_axil_wdata, i_axil_wstrb})))
+  assert property (p_hold(i_axil_wvalid, o_axil_wready, 64'({i_axil_wdata, i_axil_wstrb})))
   else $error("%m: W valid dropped or data changed while stalled");
   a_ar_hold :
-  assert property (p_master_hold(
-      i_axil_arvalid, o_axil_arready, 64'({i_axil_araddr, i_axil_arprot})
-  ))
+  assert property (p_hold(i_axil_arvalid, o_axil_arready, 64'({i_axil_araddr, i_axil_arprot})))
   else $error("%m: AR valid dropped or address changed while stalled");
 
-  // Slave side: responses held until ready with a stable payload.
+  // Slave side of B and R: held until ready with a stable payload.
   a_b_hold :
-  assert property (p_master_hold(o_axil_bvalid, i_axil_bready, 64'(o_axil_bresp)))
+  assert property (p_hold(o_axil_bvalid, i_axil_bready, 64'(o_axil_bresp)))
   else $error("%m: B valid dropped or response changed while stalled");
   a_r_hold :
-  assert property (p_master_hold(o_axil_rvalid, i_axil_rready, 64'({o_axil_rdata, o_axil_rresp})))
+  assert property (p_hold(o_axil_rvalid, i_axil_rready, 64'({o_axil_rdata, o_axil_rresp})))
   else $error("%m: R valid dropped or data changed while stalled");
 
-  // A write response only after both its address and data, a read response after its address.
-  property p_b_after_aw_w;
-    @(posedge i_clk) disable iff (!i_rst_n) o_axil_bvalid |-> aw_full_r && w_full_r;
+  // Handshake counts since the reset: a write response only for a write whose address and
+  // data have both been accepted, a read response only for an accepted address, and no more
+  // than AXIL_OUTSTANDING answers owed per direction beyond the channel FIFOs.
+  logic [CNT_W-1:0] owed_aw_r;
+  logic [CNT_W-1:0] owed_w_r;
+  logic [CNT_W-1:0] owed_ar_r;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      owed_aw_r <= '0;
+      owed_w_r  <= '0;
+      owed_ar_r <= '0;
+    end else begin
+      owed_aw_r <= owed_aw_r + CNT_W'(i_axil_awvalid && o_axil_awready)
+                 - CNT_W'(o_axil_bvalid && i_axil_bready);
+      owed_w_r  <= owed_w_r + CNT_W'(i_axil_wvalid && o_axil_wready)
+                 - CNT_W'(o_axil_bvalid && i_axil_bready);
+      owed_ar_r <= owed_ar_r + CNT_W'(i_axil_arvalid && o_axil_arready)
+                 - CNT_W'(o_axil_rvalid && i_axil_rready);
+    end
+  end
+
+  property p_b_owed;
+    @(posedge i_clk) disable iff (!i_rst_n) o_axil_bvalid |-> (owed_aw_r != '0) && (owed_w_r != '0);
   endproperty
-  a_b_after_aw_w :
-  assert property (p_b_after_aw_w)
-  else $error("%m: write response without address and data");
-  property p_r_after_ar;
-    @(posedge i_clk) disable iff (!i_rst_n) o_axil_rvalid |-> ar_full_r;
+  a_b_owed :
+  assert property (p_b_owed)
+  else $error("%m: write response without an accepted address and data");
+
+  property p_r_owed;
+    @(posedge i_clk) disable iff (!i_rst_n) o_axil_rvalid |-> (owed_ar_r != '0);
   endproperty
-  a_r_after_ar :
-  assert property (p_r_after_ar)
-  else $error("%m: read response without address");
+  a_r_owed :
+  assert property (p_r_owed)
+  else $error("%m: read response without an accepted address");
+
+  property p_owed_bound;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      (owed_aw_r <= CNT_W'(AXIL_OUTSTANDING + 3)) && (owed_ar_r <= CNT_W'(AXIL_OUTSTANDING + 3));
+  endproperty
+  a_owed_bound :
+  assert property (p_owed_bound)
+  else $error("%m: more accesses accepted than the slave can hold");
 
   // Request FIFO side: valid held and payload stable until ready.
   property p_req_hold;
@@ -317,13 +369,20 @@ module ita_ctrl_axil_slave
   assert property (p_req_hold)
   else $error("%m: request withdrawn or changed while stalled");
 
-  // The request register is loaded only when empty, so a grant never overwrites a request.
   property p_grant_one_hot;
-    @(posedge i_clk) disable iff (!i_rst_n) !(grant_wr && grant_rd);
+    @(posedge i_clk) disable iff (!i_rst_n || i_req_flush) !(grant_wr && grant_rd);
   endproperty
   a_grant_one_hot :
   assert property (p_grant_one_hot)
   else $error("%m: write and read granted together");
+
+  // No write is issued while a TBL_CMD write waits: write responses stay in order.
+  property p_no_write_behind_cmd;
+    @(posedge i_clk) disable iff (!i_rst_n) grant_wr |-> !cmd_pending;
+  endproperty
+  a_no_write_behind_cmd :
+  assert property (p_no_write_behind_cmd)
+  else $error("%m: write issued behind a pending TBL_CMD write");
 `endif
 
 endmodule

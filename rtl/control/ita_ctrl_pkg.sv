@@ -57,6 +57,14 @@ package ita_ctrl_pkg;
   localparam logic [15:0] REG_TBL_RESULT_INDEX = 16'h0834;
   localparam logic [15:0] REG_SNAP_CTRL = 16'h0900;
   localparam logic [15:0] REG_QM_BASE = 16'h0D00;  // queue stop and flush registers
+  // Fast table reads: FAST_CTRL, FAST_INDEX, FAST_STATUS, FAST_RDATA0..3.
+  localparam logic [15:0] REG_FAST_CTRL = 16'h1200;
+  localparam logic [15:0] REG_FAST_INDEX = 16'h1204;
+  localparam logic [15:0] REG_FAST_STATUS = 16'h1208;
+  localparam logic [15:0] REG_FAST_RDATA0 = 16'h1210;
+  // Snapshot window: TBL_SNAPSHOT counter i at 0x8000 + 8 * i (low word first), i < 0xC00.
+  localparam logic [15:0] REG_SNAP_WIN_BASE = 16'h8000;
+  localparam logic [15:0] REG_SNAP_WIN_LAST = 16'hDFFC;
   // Observability registers, served by the observability unit: 128 words from 0x0B00.
   localparam logic [15:0] REG_OBS_BASE = 16'h0B00;
   localparam logic [15:0] REG_OBS_LAST = 16'h0CFC;
@@ -122,6 +130,11 @@ package ita_ctrl_pkg;
   localparam int unsigned PORT_CTRL_MOVE_TRAP_BIT = 2;
   // PORT_LEARN_LIMIT fields.
   localparam int unsigned PORT_LEARNED_LSB = 16;  // [31:16] learned entries, read only
+  // FAST_CTRL fields.
+  localparam int unsigned FAST_CTRL_TABLE_LSB = 0;  // [4:0] ita_table_e
+  localparam int unsigned FAST_CTRL_STEP_LSB = 16;  // [23:16] index increment
+  localparam int unsigned FAST_CTRL_STEP_W = 8;
+  localparam int unsigned FAST_CTRL_LAST_LSB = 24;  // [25:24] word whose read advances
   // AGE_CTRL and AGE_STATUS fields.
   localparam int unsigned AGE_CTRL_ENABLE_BIT = 0;
   localparam int unsigned AGE_STATUS_BUSY_BIT = 0;
@@ -172,7 +185,12 @@ package ita_ctrl_pkg;
     SEL_QM               = 6'd32,  // queue registers, 0x0D00 - 0x0DFF (ita_ctrl_qm_regs)
     SEL_MCAST            = 6'd33,  // multicast registers, 0x0700 - 0x07FF (ita_ctrl_mcast_regs)
     SEL_EDIT             = 6'd34,  // packet editor registers, 0x0A00 - 0x0AFF
-    SEL_OBS              = 6'd35   // observability registers, 0x0B00 - 0x0CFF, by word offset
+    SEL_OBS              = 6'd35,  // observability registers, 0x0B00 - 0x0CFF, by word offset
+    SEL_FAST_CTRL        = 6'd36,
+    SEL_FAST_INDEX       = 6'd37,
+    SEL_FAST_STATUS      = 6'd38,
+    SEL_FAST_RDATA       = 6'd39,  // with a word index
+    SEL_SNAP_WIN         = 6'd40   // snapshot window, by word address
   } ita_reg_sel_e;
 
   // ------------------------------------------------------------------------------------------
@@ -182,12 +200,16 @@ package ita_ctrl_pkg;
   // Sequence tag of an access, one sequence per direction. The control side accepts only the
   // response whose tag matches the access it is waiting for, so a response that arrives after
   // its access timed out is dropped. The tag must outnumber the accesses that can be in flight
-  // at once (request FIFO, core-side processing and the table engine, response FIFO).
-  localparam int unsigned REG_TAG_W = 4;
+  // at once (the AXI side's accesses in flight, and late responses still in the FIFOs).
+  localparam int unsigned REG_TAG_W = 5;
   typedef logic [REG_TAG_W-1:0] ita_reg_tag_t;
 
-  // Depth of the request and response FIFOs.
-  localparam int unsigned REG_FIFO_DEPTH = 4;
+  // Accesses in flight per direction on the AXI side (reads and writes each).
+  localparam int unsigned AXIL_OUTSTANDING = 8;
+
+  // Depth of the request and response FIFOs: with the crossing's round trip of about eight
+  // control cycles, eight entries keep one access per control cycle flowing.
+  localparam int unsigned REG_FIFO_DEPTH = 8;
 
   // Control clock to core clock.
   typedef struct packed {

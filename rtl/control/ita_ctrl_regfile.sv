@@ -1,7 +1,11 @@
 // ita_ctrl_regfile: register file of the control unit, core clock.
 // Serves one register access at a time from the request FIFO: decode (register select, port
 // or word index), then execute (read data, byte-strobed write, start of a table access or a
-// snapshot), then the response to the response FIFO. Holds the identification and
+// snapshot), then the response to the response FIFO. A fast-path or snapshot-window read that
+// needs a row (ita_ctrl_fast_regs) waits between execute and response for the engine to be
+// idle, starts the row read and takes its answer, so read responses keep their order. While
+// i_ctl_flush is high (the control side in reset) the access in progress is abandoned and the
+// response register emptied: the access it answers no longer exists. Holds the identification and
 // configuration values, SCRATCH, MISS_POLICY, FREE_CELLS and the scheduler registers; the
 // other registers sit in blocks that it decodes for: per-port, learning and aging
 // (ita_ctrl_port_regs), table access (ita_ctrl_tbl_regs, which also answers the accesses the
@@ -24,6 +28,7 @@ module ita_ctrl_regfile
 ) (
     input logic i_clk,  // core clock
     input logic i_rst_n,  // core reset, synchronous, active low
+    input logic i_ctl_flush,  // the control side is in reset: drop the access in progress
     // requests (request FIFO read side)
     input logic i_req_valid,
     output logic o_req_ready,
@@ -86,6 +91,7 @@ module ita_ctrl_regfile
     output ita_reg_tag_t o_eng_tag,
     output ita_tbl_req_t o_eng_req,
     output logic o_eng_local,
+    output logic o_eng_fast,  // with o_eng_start: a fast-path row read
     output ita_tbl_status_e o_eng_local_status,
     output logic [TBL_DATA_W-1:0] o_eng_local_rdata,
     input logic i_eng_busy,
@@ -94,6 +100,9 @@ module ita_ctrl_regfile
     input logic [TBL_DATA_W-1:0] i_eng_rdata,
     input logic [TBL_INDEX_W-1:0] i_eng_result_index,
     input logic i_eng_timeout,  // pulse
+    input logic i_eng_fast_done,  // pulse: the fast-path row read ended
+    input ita_tbl_status_e i_eng_fin_status,  // with i_eng_fast_done
+    input logic [TBL_DATA_W-1:0] i_eng_fin_rdata,  // with i_eng_fast_done
     input logic i_eng_rsp_valid,  // held write response of a TBL_CMD
     output logic o_eng_rsp_ready,
     input ita_reg_tag_t i_eng_rsp_tag,
@@ -115,11 +124,12 @@ module ita_ctrl_regfile
   localparam logic [DW-1:0] CFG_TABLES_VALUE = {16'(CFG.mcast_groups), 16'(CFG.next_hops)};
   localparam logic [DW-1:0] CFG_CAPTURE_VALUE = DW'(CFG.capture_entries);
 
-  typedef enum logic [1:0] {
-    PROC_IDLE   = 2'd0,
-    PROC_DECODE = 2'd1,
-    PROC_EXEC   = 2'd2,
-    PROC_RESP   = 2'd3
+  typedef enum logic [2:0] {
+    PROC_IDLE   = 3'd0,
+    PROC_DECODE = 3'd1,
+    PROC_EXEC   = 3'd2,
+    PROC_RESP   = 3'd3,
+    PROC_ROW    = 3'd4
   } ita_proc_state_e;
 
   // ------------------------------------------------------------------------------------------
@@ -177,6 +187,20 @@ module ita_ctrl_regfile
   logic            [         DW-1:0] mcast_rdata;
   logic                              edit_mapped;  // editor register decode
   logic            [         DW-1:0] edit_rdata;
+  // Fast table reads and the snapshot window (ita_ctrl_fast_regs).
+  logic            [         DW-1:0] fast_rdata;
+  logic                              fast_need_row;  // the read waits for a row read
+  ita_tbl_req_t                      fast_row_req;
+  logic                              fast_row_local;  // ends at once with TBL_ERR_OP
+  logic                              row_started_r;  // the row read has been started
+  logic                              row_start;
+  logic                              row_done;  // the row read ends
+  ita_tbl_status_e                   row_status;
+  logic            [         DW-1:0] row_word;
+  logic                              row_error;
+  logic                              tbl_eng_start;  // TBL_CMD start of ita_ctrl_tbl_regs
+  ita_tbl_req_t                      tbl_eng_req;
+  logic                              tbl_eng_local;
 
   // ------------------------------------------------------------------------------------------
   // Access processing: idle, decode, execute, respond
@@ -200,14 +224,41 @@ module ita_ctrl_regfile
       end
       // Decodes the address (one cycle).
       PROC_DECODE: state_nxt = PROC_EXEC;
-      // Reads or writes (one cycle); a started table access is answered by the engine.
-      PROC_EXEC:   state_nxt = (cmd_go && !go_refused) ? PROC_IDLE : PROC_RESP;
+      // Reads or writes (one cycle); a started table access is answered by the engine, a read
+      // that needs a row waits for it.
+      PROC_EXEC: begin
+        if (cmd_go && !go_refused) state_nxt = PROC_IDLE;
+        else if (fast_need_row) state_nxt = PROC_ROW;
+        else state_nxt = PROC_RESP;
+      end
+      // Starts the row read once the engine is idle, and waits for its end.
+      PROC_ROW: begin
+        if (row_done) state_nxt = PROC_RESP;
+      end
       // Waits for the response register.
       PROC_RESP: begin
         if (load_own_rsp) state_nxt = PROC_IDLE;
       end
       default:     state_nxt = PROC_IDLE;
     endcase
+    if (i_ctl_flush) state_nxt = PROC_IDLE;
+  end
+
+  // The row read: started from the held access when the engine is idle (a TBL_CMD access may
+  // still run), or answered at once when its table has no owner on the bus.
+  assign row_start = (state_r == PROC_ROW) && !row_started_r && !fast_row_local && !i_eng_busy;
+  assign row_done  = (state_r == PROC_ROW)
+                  && ((row_started_r && i_eng_fast_done) || (!row_started_r && fast_row_local));
+  assign row_status = fast_row_local ? TBL_ERR_OP : i_eng_fin_status;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      row_started_r <= 1'b0;
+    end else if (row_start) begin
+      row_started_r <= 1'b1;
+    end else if (row_done || (state_r != PROC_ROW)) begin
+      row_started_r <= 1'b0;
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -257,6 +308,10 @@ module ita_ctrl_regfile
       sel_nxt = SEL_EDIT;
     end else if ((byte_addr >= REG_OBS_BASE) && (byte_addr <= REG_OBS_LAST)) begin
       sel_nxt = SEL_OBS;
+    end else if ((byte_addr >= REG_SNAP_WIN_BASE) && (byte_addr <= REG_SNAP_WIN_LAST)) begin
+      sel_nxt = SEL_SNAP_WIN;
+    end else if (word_base == REG_FAST_RDATA0) begin
+      sel_nxt = SEL_FAST_RDATA;
     end else if (word_base == REG_TBL_WDATA0) begin
       sel_nxt = SEL_TBL_WDATA;
     end else if (word_base == REG_TBL_RDATA0) begin
@@ -284,6 +339,9 @@ module ita_ctrl_regfile
         REG_TBL_STATUS:       sel_nxt = SEL_TBL_STATUS;
         REG_TBL_RESULT_INDEX: sel_nxt = SEL_TBL_RESULT_INDEX;
         REG_SNAP_CTRL:        sel_nxt = SEL_SNAP_CTRL;
+        REG_FAST_CTRL:        sel_nxt = SEL_FAST_CTRL;
+        REG_FAST_INDEX:       sel_nxt = SEL_FAST_INDEX;
+        REG_FAST_STATUS:      sel_nxt = SEL_FAST_STATUS;
         REG_AGE_CTRL:         sel_nxt = SEL_AGE_CTRL;
         REG_AGE_TIME:         sel_nxt = SEL_AGE_TIME;
         REG_AGE_STATUS:       sel_nxt = SEL_AGE_STATUS;
@@ -332,6 +390,8 @@ module ita_ctrl_regfile
       SEL_MCAST: rd_value = mcast_rdata;
       SEL_EDIT: rd_value = edit_rdata;
       SEL_OBS: rd_value = i_obs_rdata;
+      SEL_FAST_CTRL, SEL_FAST_INDEX, SEL_FAST_STATUS, SEL_FAST_RDATA, SEL_SNAP_WIN:
+      rd_value = fast_rdata;
       default: rd_value = '0;
     endcase
   end
@@ -342,12 +402,18 @@ module ita_ctrl_regfile
     own_rsp_nxt.slverr = (sel_r == SEL_NONE) || ((sel_r == SEL_L3) && !l3_mapped)
                       || ((sel_r == SEL_QM) && !qm_mapped)
                       || ((sel_r == SEL_MCAST) && !mcast_mapped)
-                      || ((sel_r == SEL_EDIT) && !edit_mapped) || refused;
+                      || ((sel_r == SEL_EDIT) && !edit_mapped) || refused
+                      || ((sel_r == SEL_SNAP_WIN) && req_r.write);
     own_rsp_nxt.rdata = (req_r.write || own_rsp_nxt.slverr) ? '0 : rd_value;
   end
 
+  // A row read answers with its word, or SLVERR and zero.
   always_ff @(posedge i_clk) begin
     if (exec) own_rsp_r <= own_rsp_nxt;
+    if (row_done) begin
+      own_rsp_r.slverr <= row_error;
+      own_rsp_r.rdata  <= row_error ? '0 : row_word;
+    end
   end
 
   // Routing registers (0x0500 - 0x05FF), decoded and held in their own block.
@@ -410,12 +476,12 @@ module ita_ctrl_regfile
   // ------------------------------------------------------------------------------------------
 
   assign rsp_free        = !rsp_valid_r || i_rsp_ready;
-  assign load_eng_rsp    = rsp_free && i_eng_rsp_valid;
-  assign load_own_rsp    = rsp_free && !i_eng_rsp_valid && (state_r == PROC_RESP);
+  assign load_eng_rsp    = rsp_free && i_eng_rsp_valid && !i_ctl_flush;
+  assign load_own_rsp    = rsp_free && !i_eng_rsp_valid && (state_r == PROC_RESP) && !i_ctl_flush;
   assign o_eng_rsp_ready = load_eng_rsp;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_ctl_flush) begin
       rsp_valid_r <= 1'b0;
     end else if (rsp_free) begin
       rsp_valid_r <= load_eng_rsp || load_own_rsp;
@@ -579,10 +645,10 @@ module ita_ctrl_regfile
       .o_port_cfg_write  (port_cfg_tbl_write),
       .o_port_cfg_index  (port_cfg_tbl_index),
       .o_port_cfg_wdata  (port_cfg_tbl_wdata),
-      .o_eng_start       (o_eng_start),
+      .o_eng_start       (tbl_eng_start),
       .o_eng_tag         (o_eng_tag),
-      .o_eng_req         (o_eng_req),
-      .o_eng_local       (o_eng_local),
+      .o_eng_req         (tbl_eng_req),
+      .o_eng_local       (tbl_eng_local),
       .o_eng_local_status(o_eng_local_status),
       .o_eng_local_rdata (o_eng_local_rdata),
       .i_eng_busy        (i_eng_busy),
@@ -591,6 +657,38 @@ module ita_ctrl_regfile
       .i_eng_rdata       (i_eng_rdata),
       .i_eng_result_index(i_eng_result_index)
   );
+
+  // Fast table reads and the snapshot window (0x1200 - 0x12FF, 0x8000 - 0xDFFF).
+  ita_ctrl_fast_regs #(
+      .TBL_OWNED(TBL_OWNED)
+  ) u_fast_regs (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_exec      (exec),
+      .i_req_write (req_r.write),
+      .i_addr      (req_r.addr),
+      .i_wdata     (req_r.wdata),
+      .i_wstrb     (req_r.wstrb),
+      .i_sel       (sel_r),
+      .i_word      (word_r),
+      .o_rdata     (fast_rdata),
+      .o_need_row  (fast_need_row),
+      .o_row_req   (fast_row_req),
+      .o_row_local (fast_row_local),
+      .i_row_done  (row_done),
+      .i_row_status(row_status),
+      .i_row_rdata (i_eng_fin_rdata),
+      .o_row_word  (row_word),
+      .o_row_error (row_error),
+      .i_snap_go   (o_snap_go)
+  );
+
+  // The engine starts TBL_CMD accesses in the execute step and row reads in PROC_ROW, never
+  // both in one cycle.
+  assign o_eng_start = tbl_eng_start || row_start;
+  assign o_eng_req   = row_start ? fast_row_req : tbl_eng_req;
+  assign o_eng_local = tbl_eng_local && !row_start;
+  assign o_eng_fast  = row_start;
 
   // Queue stop and flush registers (0x0D00 - 0x0DFF), decoded and held in their own block.
   ita_ctrl_qm_regs #(
@@ -644,10 +742,13 @@ module ita_ctrl_regfile
   // ------------------------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
+  // Held until the FIFO takes it, unless the control side's reset empties the FIFO and this
+  // register together.
   property p_rsp_hold;
-    @(posedge i_clk) disable iff (!i_rst_n) o_rsp_valid && !i_rsp_ready |=> o_rsp_valid && $stable(
+    @(posedge i_clk) disable iff (!i_rst_n || i_ctl_flush)
+      o_rsp_valid && !i_rsp_ready |=> i_ctl_flush || (o_rsp_valid && $stable(
         o_rsp
-    );
+    ));
   endproperty
   a_rsp_hold :
   assert property (p_rsp_hold)
@@ -660,9 +761,16 @@ module ita_ctrl_regfile
   assert property (p_req_taken_idle)
   else $error("%m: request taken while another is processed");
 
+  property p_one_start;
+    @(posedge i_clk) disable iff (!i_rst_n) !(tbl_eng_start && row_start);
+  endproperty
+  a_one_start :
+  assert property (p_one_start)
+  else $error("%m: TBL_CMD access and row read started together");
+
   // A table go is answered by the engine or refused, never both and never twice.
   property p_go_answered_once;
-    @(posedge i_clk) disable iff (!i_rst_n) o_eng_start |-> !refused && (state_nxt == PROC_IDLE);
+    @(posedge i_clk) disable iff (!i_rst_n) tbl_eng_start |-> !refused && (state_nxt == PROC_IDLE);
   endproperty
   a_go_answered_once :
   assert property (p_go_answered_once)

@@ -6,8 +6,10 @@
 // updates two banks, a drop event two or three, in the same cycle. A port's or a reason's drop
 // counter is the sum of its two banks, added when it is read.
 // Table access (TBL_COUNTER live, TBL_SNAPSHOT): READ only, index layout of the interfaces
-// chapter; a live read takes an idle slot of the bank pipelines, a snapshot read uses the
-// snapshot memories' own read ports. Out-of-range indices answer TBL_ERR_RANGE, other ops
+// chapter; rdata[63:0] the addressed counter and, for a frame counter (even index), rdata
+// [127:64] the byte counter of the same row, so one read returns a whole row. A live read
+// takes an idle slot of the bank pipelines, a snapshot read uses the snapshot memories' own
+// read ports. Out-of-range indices answer TBL_ERR_RANGE, other ops
 // TBL_ERR_OP. A snapshot read before the first snapshot completes returns zero.
 // Snapshot: i_snap_go (ignored while one runs) toggles the epoch, so that every event taken
 // from the next cycle on belongs to the new interval, and starts the copiers; o_snap_done
@@ -132,6 +134,10 @@ module ita_stats_counters #(
   logic            [        CNT_W-1:0]                    val_b_r;
   logic            [       HALF_W-1:0]                    sum_lo_r;
   logic                                                   sum_carry_r;
+  logic            [        CNT_W-1:0]                    row_a_r;  // byte counter of the row
+  logic            [        CNT_W-1:0]                    row_b_r;
+  logic            [       HALF_W-1:0]                    row_lo_r;
+  logic                                                   row_carry_r;
   logic            [        CNT_W-1:0]                    live_a;
   logic            [        CNT_W-1:0]                    live_b;
   logic            [        CNT_W-1:0]                    snap_a;
@@ -483,21 +489,35 @@ module ita_stats_counters #(
   assign snap_a = snap_valid_r ? pick(bank_snap_rd_data[bank_a_r], bytes_r) : '0;
   assign snap_b = (snap_valid_r && has_b_r) ? pick(bank_snap_rd_data[bank_b_r], bytes_r) : '0;
 
-  // Operands: each bank's value captured when it arrives.
+  // Operands: each bank's value captured when it arrives; for a frame counter also the row's
+  // byte counter (the second half of the row read), else zero.
   always_ff @(posedge i_clk) begin
-    if (ts_r == TS_DECODE) val_b_r <= '0;
-    if ((ts_r == TS_LIVE) && bank_rd_valid[bank_a_r]) val_a_r <= live_a;
-    if ((ts_r == TS_LIVE) && has_b_r && bank_rd_valid[bank_b_r]) val_b_r <= live_b;
+    if (ts_r == TS_DECODE) begin
+      val_b_r <= '0;
+      row_a_r <= '0;
+      row_b_r <= '0;
+    end
+    if ((ts_r == TS_LIVE) && bank_rd_valid[bank_a_r]) begin
+      val_a_r <= live_a;
+      row_a_r <= bytes_r ? '0 : bank_rd_data[bank_a_r].bytes;
+    end
+    if ((ts_r == TS_LIVE) && has_b_r && bank_rd_valid[bank_b_r]) begin
+      val_b_r <= live_b;
+      row_b_r <= bytes_r ? '0 : bank_rd_data[bank_b_r].bytes;
+    end
     if (ts_r == TS_SNAP_CP) begin
       val_a_r <= snap_a;
       val_b_r <= snap_b;
+      row_a_r <= (bytes_r || !snap_valid_r) ? '0 : bank_snap_rd_data[bank_a_r].bytes;
+      row_b_r <= (bytes_r || !snap_valid_r || !has_b_r) ? '0 : bank_snap_rd_data[bank_b_r].bytes;
     end
   end
 
-  // 64-bit sum in two 32-bit stages.
+  // 64-bit sums in two 32-bit stages, the two counters of the row side by side.
   always_ff @(posedge i_clk) begin
     if (ts_r == TS_ADD_LO) begin
       {sum_carry_r, sum_lo_r} <= {1'b0, val_a_r[HALF_W-1:0]} + {1'b0, val_b_r[HALF_W-1:0]};
+      {row_carry_r, row_lo_r} <= {1'b0, row_a_r[HALF_W-1:0]} + {1'b0, row_b_r[HALF_W-1:0]};
     end
   end
 
@@ -519,6 +539,9 @@ module ita_stats_counters #(
       if (ts_r == TS_ADD_HI) begin
         rsp_r.rdata[CNT_W-1:0] <= {
           val_a_r[CNT_W-1:HALF_W] + val_b_r[CNT_W-1:HALF_W] + HALF_W'(sum_carry_r), sum_lo_r
+        };
+        rsp_r.rdata[2*CNT_W-1:CNT_W] <= {
+          row_a_r[CNT_W-1:HALF_W] + row_b_r[CNT_W-1:HALF_W] + HALF_W'(row_carry_r), row_lo_r
         };
       end
     end

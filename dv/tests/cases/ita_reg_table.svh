@@ -579,6 +579,27 @@ function automatic void ita_reg_table_get(input bit lab_min,
     d = '{"FLUSH_STATUS", 16'h0D14, 32'h00000000, 32'hFFFF0007,
          32'hFFFF0007, 32'h00000000, 32'h00000000, 32'h00000000, 32'hFFFF0007};
     regs.push_back(d);
+    d = '{"FAST_CTRL", 16'h1200, 32'h03020008, 32'h03FF001F,
+         32'h00000000, 32'h03FF001F, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"FAST_INDEX", 16'h1204, 32'h00000000, 32'h00FFFFFF,
+         32'h00000000, 32'h00FFFFFF, 32'h00000000, 32'h00000000, 32'h00FFFFFF};
+    regs.push_back(d);
+    d = '{"FAST_STATUS", 16'h1208, 32'h00000000, 32'h0000001C,
+         32'h0000001C, 32'h00000000, 32'h00000000, 32'h00000000, 32'h0000001C};
+    regs.push_back(d);
+    d = '{"FAST_RDATA[0]", 16'h1210, 32'h00000000, 32'hFFFFFFFF,
+         32'hFFFFFFFF, 32'h00000000, 32'h00000000, 32'h00000000, 32'hFFFFFFFF};
+    regs.push_back(d);
+    d = '{"FAST_RDATA[1]", 16'h1214, 32'h00000000, 32'hFFFFFFFF,
+         32'hFFFFFFFF, 32'h00000000, 32'h00000000, 32'h00000000, 32'hFFFFFFFF};
+    regs.push_back(d);
+    d = '{"FAST_RDATA[2]", 16'h1218, 32'h00000000, 32'hFFFFFFFF,
+         32'hFFFFFFFF, 32'h00000000, 32'h00000000, 32'h00000000, 32'hFFFFFFFF};
+    regs.push_back(d);
+    d = '{"FAST_RDATA[3]", 16'h121C, 32'h00000000, 32'hFFFFFFFF,
+         32'hFFFFFFFF, 32'h00000000, 32'h00000000, 32'h00000000, 32'hFFFFFFFF};
+    regs.push_back(d);
   end else if (lab_min) begin  // Lab-min
     d = '{"ID", 16'h0000, 32'h49544153, 32'hFFFFFFFF,
          32'hFFFFFFFF, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000};
@@ -1020,6 +1041,27 @@ function automatic void ita_reg_table_get(input bit lab_min,
     regs.push_back(d);
     d = '{"FLUSH_STATUS", 16'h0D14, 32'h00000000, 32'hFFFF0007,
          32'hFFFF0007, 32'h00000000, 32'h00000000, 32'h00000000, 32'hFFFF0007};
+    regs.push_back(d);
+    d = '{"FAST_CTRL", 16'h1200, 32'h03020008, 32'h03FF001F,
+         32'h00000000, 32'h03FF001F, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"FAST_INDEX", 16'h1204, 32'h00000000, 32'h00FFFFFF,
+         32'h00000000, 32'h00FFFFFF, 32'h00000000, 32'h00000000, 32'h00FFFFFF};
+    regs.push_back(d);
+    d = '{"FAST_STATUS", 16'h1208, 32'h00000000, 32'h0000001C,
+         32'h0000001C, 32'h00000000, 32'h00000000, 32'h00000000, 32'h0000001C};
+    regs.push_back(d);
+    d = '{"FAST_RDATA[0]", 16'h1210, 32'h00000000, 32'hFFFFFFFF,
+         32'hFFFFFFFF, 32'h00000000, 32'h00000000, 32'h00000000, 32'hFFFFFFFF};
+    regs.push_back(d);
+    d = '{"FAST_RDATA[1]", 16'h1214, 32'h00000000, 32'hFFFFFFFF,
+         32'hFFFFFFFF, 32'h00000000, 32'h00000000, 32'h00000000, 32'hFFFFFFFF};
+    regs.push_back(d);
+    d = '{"FAST_RDATA[2]", 16'h1218, 32'h00000000, 32'hFFFFFFFF,
+         32'hFFFFFFFF, 32'h00000000, 32'h00000000, 32'h00000000, 32'hFFFFFFFF};
+    regs.push_back(d);
+    d = '{"FAST_RDATA[3]", 16'h121C, 32'h00000000, 32'hFFFFFFFF,
+         32'hFFFFFFFF, 32'h00000000, 32'h00000000, 32'h00000000, 32'hFFFFFFFF};
     regs.push_back(d);
   end
 endfunction
