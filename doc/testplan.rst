@@ -262,7 +262,11 @@ Figures named here are printed as ``FIGURE`` lines by the tests and collected by
        reference (ID, VERSION, CFG_PORTS, SCRATCH, PORT_VLAN, unmapped addresses, ``TBL_CMD``
        reads of ``TBL_PORT_CFG`` and ``TBL_COUNTER`` followed by writes), the last write of
        each sequence read back; at least four reads and two writes in flight at once
-     - @AXIL@
+     - passing (seed 1; Lab-min: 1,622 accesses, at most 10 reads and 10 writes in flight,
+       eight in the response queues and two in the channel FIFOs; Edge-switch: 1,552). On
+       the design before this release's slave (``dv/top/ita_top_build.sh`` of a copy of the
+       tree with the previous ``rtl/``, Lab-min, seed 1) it failed: every answer was right,
+       but at most one read and one write were in flight
    * - Control-clock reset in the middle of accesses, and accesses in a core reset (control
        unit chapter, "Timeouts and resets"): 60 pipelined sequences, each cut by a control
        reset of four to six control cycles at a random point while the core side holds or
@@ -282,7 +286,14 @@ Figures named here are printed as ``FIGURE`` lines by the tests and collected by
        the driver's snapshot and every counter of it (ports, queues, drop reasons) against
        the model; the live rows (``FAST_RDATA``) equal to the snapshot on the idle switch;
        control cycles per counter at most 12
-     - @FAST@
+     - passing (seed 1): Edge-switch 550 counters of the snapshot in 3,093 control cycles,
+       5.62 control cycles per counter (target at most 12); Lab-min 214 counters in 1,133,
+       5.29. The indirect path costs 87 control cycles per counter (five accesses of about 13
+       cycles and the access's latency, one at a time). ``ita_stats_tb`` checks the row half
+       of every counter read (the byte counter in bits 127:64 of a frame counter's read,
+       live and snapshot); on the counter engine before the row read (copy, Lab-min,
+       ``ita_stats_tb.carry``) it failed with 168 errors. ``counter_read`` was not run on the
+       previous design (it needs the fast path)
    * - Mixed random traffic summary (``make sim``)
      - ``sim`` (Edge-switch, Lab-min)
      - frames per port, drops by reason, throughput, latency, coverage printed

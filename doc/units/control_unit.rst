@@ -70,7 +70,11 @@ AXI4-Lite slave (control clock)
 
 Each of AW, W and AR enters a two-entry FIFO (``ita_fifo_sync``) whose ready is "not full", a
 register: the channels are accepted independently, in any order and back to back, with no
-combinational path from a valid to a ready. A write is issued when its address and its data
+combinational path from a valid to a ready. The readies are also low until the first cycle
+after the slave's reset: the master sees the control reset before the slave does (the reset
+passes ``ita_reset_sync``, two to three control cycles), and a transfer it starts right after
+the release waits instead of being taken into a FIFO still held in reset and lost (found by
+``ctrl_reset_midaccess``). A write is issued when its address and its data
 are both at their FIFO heads, a read when its address is; each issued access takes the next
 value of its direction's 5-bit sequence tag and goes through the single request register
 (write and read alternate when both wait), which is reloaded in the cycle it empties, so one
@@ -133,7 +137,10 @@ the control clock.
 
 * Core clock stopped: the request stays in the request FIFO (or in the request register if the
   FIFO is full) and is executed when the clock runs again; its response is dropped as late. A
-  write that was answered SLVERR this way may therefore still take effect later.
+  write that was answered SLVERR this way may therefore still take effect later. Accesses
+  that find the request register full wait in the channel FIFOs (``AWREADY``, ``WREADY`` and
+  ``ARREADY`` low once those are full) until the clock runs again: only issued accesses are
+  timed out.
 * Core reset: ``ita_async_fifo`` resets both of its sides when either reset is low and refuses
   writes meanwhile; the request register is emptied while the request FIFO is in reset
   (``o_wr_in_reset``), so no request made before or during a core reset is executed after it.
@@ -387,10 +394,13 @@ UNIT=<module>`` (OpenROAD flow synthesis for ASAP7, slow corner, before placemen
 ========================  =============  =============  ======================================
 Unit                      Lab-min        Edge-switch    Worst path
 ========================  =============  =============  ======================================
-``ita_ctrl``              +705.9 ps,     +723.5 ps,     an input (``i_l3_ready``, Lab-min;
-                          16,650 cells   19,856 cells   ``i_adm_cpu_used``, Edge-switch)
-                                                        through the read multiplexer into the
-                                                        response register
+``ita_ctrl``              +328.2 ps,     +313.1 ps,     the table-access response input
+                          24,083 cells   27,052 cells   (``i_tbl_rsp``) through the engine's
+                                                        tag compare and the fast path's row
+                                                        word select into the response of the
+                                                        register file (core clock)
+``ita_ctrl``, control     +887.1 ps      +892.6 ps      an AXI4-Lite valid into the slave's
+clock                                                   channel FIFOs
 ``ita_ctrl_tbl_engine``   +793.3 ps,                    the table response input into the
                           1,561 cells                   status register
 ``ita_ctrl_qm_regs``      +381.5 ps,     +387.2 ps,     address input to read data output
@@ -399,15 +409,21 @@ Unit                      Lab-min        Edge-switch    Worst path
                           491 cells      784 cells
 ========================  =============  =============  ======================================
 
-No path fails at either clock. The engine with one request outstanding adds no path near the
-worst: the same tree with the engine before that rule timed +711.3 ps and 16,787 cells
-(Lab-min, ``make synth UNIT=ita_ctrl``, the same kind of worst path); earlier figures of the
-unit, on an earlier state of the design, were +748.0 ps and +749.9 ps. The engine has no
+No path fails at either clock; the ``ita_ctrl`` rows are of this release's slave (eight
+accesses in flight per direction), fast path and snapshot window (``make synth UNIT=ita_ctrl
+CONFIG=lab_min`` and ``CONFIG=edge_switch``; the core-clock path group at 1,600 ps, the
+control-clock group at 5,000 ps). Before them the unit timed +705.9 ps (Lab-min, 16,650
+cells) and +723.5 ps (Edge-switch, 19,856 cells), its worst path an input through the read
+multiplexer; the new worst path runs from the table-access response input through the
+engine's tag compare and the row word select (one 128-to-32 multiplexer) into the response
+register, and the index advance of ``FAST_INDEX`` (a 24-bit add) starts from a register (a
+first version that added in the cycle of the response timed +287.5 ps there). The engine
+with one request outstanding adds no path near the worst: the same tree with the engine
+before that rule timed +711.3 ps and 16,787 cells (Lab-min, the same kind of worst path). The engine has no
 configuration parameter (1,555 cells inside ``ita_ctrl`` in both configurations), so it was
-timed alone in Lab-min only. The worst path ending in the control
-clock has +952.2 ps in both configurations (an AXI4-Lite input into the slave's holding
-registers; the unit's constraints hold every port to the core period, stricter than the
-control clock needs).
+timed alone in Lab-min only (before this release's fast path; not timed again). The unit's
+constraints hold every port to the core period, stricter than the control clock needs, so
+the control-clock figures above are of a 200 MHz domain with 1,600 ps port budgets.
 
 Verification status
 -------------------

@@ -631,4 +631,6 @@ traffic). What the tests do not reach is in the known issues
 Timing (``make synth UNIT=ita_observe``, slow corner, before placement), with the count of
 refused copies: 625 MHz met in both configurations, worst slack +258.3 ps on the register read
 path (``i_reg_addr`` to ``o_reg_rdata``), 122,390 cells at Lab-min and 191,460 at
-Edge-switch.
+Edge-switch. With the counter engine's row reads (both counters of a row per read): Lab-min
++258.3 ps, the same worst path, 123,177 cells (``make synth UNIT=ita_observe
+CONFIG=lab_min``; Edge-switch not timed again).

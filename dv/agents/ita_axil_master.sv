@@ -232,8 +232,9 @@ class ita_axil_master;
   // them (max_delay 0) or after random delays of 0..max_delay cycles, while R and B are taken
   // with a random ready (ready_pct) and matched in order to their reads and writes. Checked:
   // no R before its AR, no B before both its AW and W. Returns the read data and every
-  // response in the sequence's order. A control reset ends the sequence: the accesses not
-  // answered by then keep SLVERR and zero data.
+  // response in the sequence's order. A control reset ends the sequence, and so does an
+  // answer missing for timeout_cycles (an error): the accesses not answered by then keep
+  // SLVERR and zero data.
   task automatic pipelined(input bit is_write[$], input logic [15:0] addr[$],
                            input logic [31:0] wdata[$], output logic [31:0] rdata[$],
                            output logic [1:0] resp[$]);
@@ -268,7 +269,7 @@ class ita_axil_master;
           if (aborted) break;
           vif.cb.araddr  <= addr[rd_ix[k]];
           vif.cb.arvalid <= 1'b1;
-          do @(vif.cb); while (!vif.cb.arready && vif.cb.rst_n);
+          do @(vif.cb); while (!vif.cb.arready && vif.cb.rst_n && !aborted);
           // In a reset the valid stays until the slave's own (synchronized) reset: below.
           if (vif.cb.rst_n) vif.cb.arvalid <= 1'b0;
           if (!vif.cb.rst_n) aborted = 1'b1;
@@ -281,7 +282,7 @@ class ita_axil_master;
           if (aborted) break;
           vif.cb.awaddr  <= addr[wr_ix[k]];
           vif.cb.awvalid <= 1'b1;
-          do @(vif.cb); while (!vif.cb.awready && vif.cb.rst_n);
+          do @(vif.cb); while (!vif.cb.awready && vif.cb.rst_n && !aborted);
           // In a reset the valid stays until the slave's own (synchronized) reset: below.
           if (vif.cb.rst_n) vif.cb.awvalid <= 1'b0;
           if (!vif.cb.rst_n) aborted = 1'b1;
@@ -295,7 +296,7 @@ class ita_axil_master;
           vif.cb.wdata  <= wdata[wr_ix[k]];
           vif.cb.wstrb  <= 4'hF;
           vif.cb.wvalid <= 1'b1;
-          do @(vif.cb); while (!vif.cb.wready && vif.cb.rst_n);
+          do @(vif.cb); while (!vif.cb.wready && vif.cb.rst_n && !aborted);
           // In a reset the valid stays until the slave's own (synchronized) reset: below.
           if (vif.cb.rst_n) vif.cb.wvalid <= 1'b0;
           if (!vif.cb.rst_n) aborted = 1'b1;
@@ -325,6 +326,7 @@ class ita_axil_master;
             waited = 0;
           end else if (++waited == timeout_cycles) begin
             ita_log::error($sformatf("AXI pipelined reads: no read data in %0d cycles", waited));
+            aborted = 1'b1;
           end
         end
         vif.cb.rready <= 1'b0;
@@ -350,6 +352,7 @@ class ita_axil_master;
             waited = 0;
           end else if (++waited == timeout_cycles) begin
             ita_log::error($sformatf("AXI pipelined writes: no response in %0d cycles", waited));
+            aborted = 1'b1;
           end
         end
         vif.cb.bready <= 1'b0;

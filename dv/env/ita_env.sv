@@ -587,6 +587,7 @@ class ita_env;
     longint signed                    det_deficit;
     longint unsigned                  timing_sum;
     ita_pkg::ita_drop_reason_e        timing      [$];
+    longint                           t_read;
     timing = '{
         ita_pkg::DROP_INGRESS_OVERFLOW,
         ita_pkg::DROP_BUFFER_FULL,
@@ -614,6 +615,7 @@ class ita_env;
     if (use_snapshot) regs.snapshot(1'b0);
     // The fast path (row reads, the snapshot window) unless +indirect_counters keeps the
     // indirect TBL_CMD path of one counter per access.
+    t_read = longint'(axil.vif.cyc);
     if ($test$plusargs("indirect_counters")) begin
       foreach (idx[i]) begin
         logic [63:0] v;
@@ -625,6 +627,15 @@ class ita_env;
       regs.counters_fast(use_snapshot, idx, vals);
       foreach (idx[i]) dut[idx[i]] = vals[idx[i]];
     end
+    ita_log::info($sformatf(
+                  "counters: %0d read in %0d control cycles (%s path), core cycle %0d",
+                  idx.size(),
+                  longint'(axil.vif.cyc) - t_read,
+                  $test$plusargs(
+                      "indirect_counters"
+                  ) ? "indirect" : "fast",
+                  ctl.core_cycle
+                  ));
     last_dut = dut;
     last_exp = exp;
     last_idx = idx;

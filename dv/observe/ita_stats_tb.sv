@@ -611,19 +611,23 @@ module ita_stats_tb #(
         end
       end
       if (!ok) begin
+        logic [127:0] exp_row;
+        // The expected row: the counter, and for a frame counter the row's byte counter.
+        exp_row = win_a[0];
+        if (!d.hist) begin
+          exp_row[63:0] = pick(win_a[0], d.bytes) + (d.has_b ? pick(win_b[0], d.bytes) : 0);
+          exp_row[127:64] = d.bytes ? 64'h0 :
+              pick(win_a[0], 1'b1) + (d.has_b ? pick(win_b[0], 1'b1) : 0);
+        end
         fail($sformatf(
-             "%s 0x%0h (group %0d row %0d): 0x%0h, expected %0s0x%0h%s",
+             "%s 0x%0h (group %0d row %0d): 0x%032h, expected %0s0x%032h%s",
              table_id.name(),
              index,
              d.group_a,
              d.row,
-             d.hist ? rsp.rdata : rsp.rdata,
+             rsp.rdata,
              (win_a.size() > 1 || win_b.size() > 1) ? "between " : "",
-             d.hist ? win_a[0] : 128'(pick(
-                 win_a[0], d.bytes
-             ) + (d.has_b ? pick(
-                 win_b[0], d.bytes
-             ) : 0)),
+             exp_row,
              (win_a.size() > 1 || win_b.size() > 1) ? " and later values" : ""
              ));
       end

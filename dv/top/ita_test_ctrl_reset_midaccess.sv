@@ -7,7 +7,8 @@
 // sequence that follows must get its own answers only: ID and CFG_PORTS values, SCRATCH as
 // written before the reset (the core side is not reset), SLVERR with zero data for the
 // unmapped address, OKAY for SCRATCH writes and for TBL_CMD. 60 rounds with the reset point
-// and length drawn anew.
+// and length drawn anew; in the last ten the next sequence starts within three cycles of the
+// release, while the block's synchronized reset may still hold (no transfer may be lost).
 // Core reset: accesses issued while the core is held in reset answer SLVERR within 64 control
 // cycles (not after the control side's timeout of 8,192), and the block answers normally once
 // the core has left reset.
@@ -75,7 +76,15 @@ class ita_test_ctrl_reset_midaccess extends ita_test_base;
         end
       join
       n_cut++;
-      repeat ($urandom_range(0, 3)) @(posedge env.ctl.ctrl_clk);
+      // The next sequence starts four to eight cycles after the release, once the block's
+      // synchronized reset has ended too; in the last ten rounds zero to three, while it may
+      // still be in reset (its ready stays low then: no transfer may be lost).
+      repeat ((r + 10 < rounds) ? $urandom_range(
+          4, 8
+      ) : $urandom_range(
+          0, 3
+      ))
+      @(posedge env.ctl.ctrl_clk);
       // The sequence after the reset: every answer its own.
       after = make_seq(32, scratch, cfg_ports);
       after.run(env.axil);

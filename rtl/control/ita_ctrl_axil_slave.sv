@@ -1,6 +1,7 @@
 // ita_ctrl_axil_slave: AXI4-Lite slave front end of the control unit, control clock.
 // AW, W and AR each enter a two-entry FIFO (registered ready: high while not full), so the
-// three channels are accepted independently, in any order and back to back. A write whose
+// three channels are accepted independently, in any order and back to back (ready is low in
+// the first cycle after reset). A write whose
 // address and data are both at their FIFO heads, and a read whose address is, becomes one
 // request, tagged with its direction's sequence number, and leaves through one request register
 // (one request per cycle; write and read alternate when both wait) to the request FIFO (core
@@ -65,6 +66,7 @@ module ita_ctrl_axil_slave
   // ------------------------------------------------------------------------------------------
 
   // Channel FIFOs.
+  logic                            out_of_reset_r;  // the first cycle after reset has passed
   logic                            aw_full;
   logic                            aw_valid;
   ita_reg_word_t                   aw_addr;
@@ -105,15 +107,26 @@ module ita_ctrl_axil_slave
   // Protection bits are not used: every access is allowed. Address bits 1:0 are ignored: the
   // byte strobes select the bytes of the addressed word.
   logic                            unused_addr;
-  assign unused_addr    = ^{i_axil_awprot, i_axil_arprot, i_axil_awaddr[1:0], i_axil_araddr[1:0]};
+  assign unused_addr = ^{i_axil_awprot, i_axil_arprot, i_axil_awaddr[1:0], i_axil_araddr[1:0]};
 
   // ------------------------------------------------------------------------------------------
   // Channel FIFOs: ready is "not full", a register, so no path from valid to ready
   // ------------------------------------------------------------------------------------------
 
-  assign o_axil_awready = !aw_full;
-  assign o_axil_wready  = !w_full;
-  assign o_axil_arready = !ar_full;
+  // Ready is also low until the first cycle after reset: the master sees the control reset
+  // before this block does (its synchronizer), so it may start a transfer while the FIFOs are
+  // still held in reset; such a transfer waits instead of being lost.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_of_reset_r <= 1'b0;
+    end else begin
+      out_of_reset_r <= 1'b1;
+    end
+  end
+
+  assign o_axil_awready = !aw_full && out_of_reset_r;
+  assign o_axil_wready  = !w_full && out_of_reset_r;
+  assign o_axil_arready = !ar_full && out_of_reset_r;
 
   ita_fifo_sync #(
       .WIDTH(AW_W),
@@ -121,7 +134,7 @@ module ita_ctrl_axil_slave
   ) u_aw_fifo (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
-      .i_push       (i_axil_awvalid && !aw_full),
+      .i_push       (i_axil_awvalid && o_axil_awready),
       .i_data       (i_axil_awaddr[AXIL_ADDR_W-1:2]),
       .o_full       (aw_full),
       .o_almost_full(unused_afull[0]),
@@ -138,7 +151,7 @@ module ita_ctrl_axil_slave
   ) u_w_fifo (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
-      .i_push       (i_axil_wvalid && !w_full),
+      .i_push       (i_axil_wvalid && o_axil_wready),
       .i_data       ({i_axil_wdata, i_axil_wstrb}),
       .o_full       (w_full),
       .o_almost_full(unused_afull[1]),
@@ -155,7 +168,7 @@ module ita_ctrl_axil_slave
   ) u_ar_fifo (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
-      .i_push       (i_axil_arvalid && !ar_full),
+      .i_push       (i_axil_arvalid && o_axil_arready),
       .i_data       (i_axil_araddr[AXIL_ADDR_W-1:2]),
       .o_full       (ar_full),
       .o_almost_full(unused_afull[2]),
