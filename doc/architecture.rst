@@ -63,7 +63,10 @@ Prefix-match engine (``rtl/lookup``, later)
 Action resolver (``rtl/resolver``)
   Builds the lookup keys, merges the parse result with the lookup results (and later the
   next-hop and multicast tables), applies the forward/trap/mirror/drop priority rules, assigns
-  exactly one drop reason to a dropped frame, and issues learn requests.
+  exactly one drop reason to a dropped frame, and issues learn requests. Holds the 802.1Q VLAN
+  table (member, untagged and learning settings per VID, read in parallel with the exact-match
+  lookup): ingress filtering, per-VLAN learning and flood domains; the packet editor reads the
+  table's egress copy to send each bridged copy tagged or untagged per port.
 
 Buffer manager (``rtl/buffer``)
   Realigns each bus packet to cell boundaries and writes 64-byte cells into two one-port banks;

@@ -90,6 +90,7 @@ Address     Register                    Type   Contents
 0x0834      ``TBL_RESULT_INDEX``        RO     index used or found
 0x0900      ``SNAP_CTRL``               mixed  counter snapshot go, clear, busy
 0x0A00+4p   ``EDIT_PORT[p]``            RW     packet editor: default VLAN sent untagged
+0x0E00      ``VLAN_CTRL``               RW     802.1Q bridging enable
 0x0B00      ``FREEZE`` ..               mixed  counter freeze, histogram bins, capture and
             ``TRACE_TIMEOUT`` (0x0C08)         tracer (observability chapter, "Registers")
 ==========  ==========================  =====  ========================================
@@ -451,6 +452,24 @@ The edits of a routed or replicated copy are fields of its next-hop entry (``TBL
 :doc:`units/packet_editor`, "Edit index and next-hop entry"). The other addresses of
 0x0A00 - 0x0AFF are unmapped.
 
+802.1Q bridging (0x0E00 - 0x0EFF)
+---------------------------------
+
+``VLAN_CTRL`` (0x0E00), RW, reset 0:
+
+====  =======  ========================================================================
+Bit   Field    Meaning
+====  =======  ========================================================================
+0     enable   802.1Q bridging for frames accepted from then on: ingress filtering by
+               the VLAN table's member sets (``DROP_VLAN_FILTER``), per-VLAN learning,
+               flooding inside the VLAN's members, and egress tagging of bridged copies
+               by the VLAN table's untagged sets
+====  =======  ========================================================================
+
+The VLAN table is ``TBL_VLAN`` (20): layout, operations and status codes in
+:doc:`units/action_resolver`, "802.1Q bridging". The other addresses of 0x0E00 - 0x0EFF are
+unmapped.
+
 Table data layouts
 ------------------
 
@@ -500,9 +519,10 @@ Table data layouts
 Other tables
   The layouts of ``TBL_BUFFER_CELL``, ``TBL_CELL_LINK``, ``TBL_FREE_LIST``, ``TBL_QUEUE``,
   ``TBL_DESC``, ``TBL_ROUTE_V4``, ``TBL_ROUTE_V6``, ``TBL_NEXTHOP``, ``TBL_MCAST``,
-  ``TBL_MCAST_LIST``, ``TBL_CAPTURE``, ``TBL_TRACE``, ``TBL_WATERMARK``, ``TBL_HIST`` and
-  ``TBL_SCHED`` are given in the chapter of the unit that owns the table. An access to an
-  undefined table code (20 to 31), with an undefined operation code (5 to 7), or to a table
+  ``TBL_MCAST_LIST``, ``TBL_CAPTURE``, ``TBL_TRACE``, ``TBL_WATERMARK``, ``TBL_HIST``,
+  ``TBL_SCHED`` and ``TBL_VLAN`` are given in the chapter of the unit that owns the table.
+  Table codes 21 to 26 name tables whose units are not in this design. An access to an
+  undefined table code (27 to 31), with an undefined operation code (5 to 7), or to a table
   whose unit is not in the design ends at once with ``TBL_ERR_OP`` and SLVERR (the control
   unit answers it; no owner is waited for). An owner that does not answer within
   ``TBL_TIMEOUT_CYCLES`` (4,096 core cycles) ends the access with ``TBL_ERR_TIMEOUT`` and

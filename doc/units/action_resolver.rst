@@ -22,7 +22,11 @@ File                          Contents
                               TTL, IPv4 options, route lookup key
 ``ita_res_route.sv``          routed path: delay line from the bridged merge, next-hop read,
                               routed merge, early exit of bridged frames
-``ita_nexthop_table.sv``      next-hop memory, its table access and clear sweep
+``ita_res_table2.sv``         a table held in two one-port RAM copies (forwarding read and
+                              editor read), its table access and clear sweep
+``ita_nexthop_table.sv``      the next-hop table on ``ita_res_table2``
+``ita_vlan_table.sv``         the 802.1Q VLAN table on ``ita_res_table2``, VIDs past the
+                              table read as the zero entry
 ``ita_action_resolver.sv``    key building, rules, delay line, merge, learn, FIFO, credits
 ============================  ============================================================
 
@@ -38,9 +42,12 @@ A       Accept (``i_parse_valid && o_parse_ready``); take one credit. Build the 
         request (for a packet that reaches rule 5 or 6), the route lookup request (for a
         routed frame that passed rules 5a to 5c) and the context.
 A+1     Exact-match stages 0 to 3; context delay-line stages 0 to 3 (the line has
-to A+4  ``EM_LATENCY + 1 = 5`` stages); route lookup from A+1.
-E=A+5   Bridged merge: the response meets context stage 4. Rule 6 (and the bridged fields
-        of rules 7 and 8) gives the bridged decision; the learn request is registered. The
+to A+4  ``EM_LATENCY + 1 = 5`` stages); route lookup from A+1. The VLAN table's ingress
+        copy is read by the frame's ``vid`` ("Keys"): address register at A, entry
+        registered at A+3, then two registers (enabled by the delay line's valid bits) to
+        the merge. The read adds no cycle.
+E=A+5   Bridged merge: the response and the VLAN entry meet context stage 4. Rule 4a,
+        rule 6 (and the bridged fields of rules 7 and 8) give the bridged decision; the learn request is registered. The
         decision goes into the FIFO here (early exit) when the packet is not routed and no
         packet is in the routed path; otherwise it enters the routed path. The decision
         taken here or at stage F is registered once before the FIFO, whose storage is a
@@ -153,6 +160,13 @@ port index ``CFG.num_ports``; ``QPP`` is ``CFG.queues_per_port``.
 3. ``malformed`` set: drop, ``DROP_MALFORMED``.
 4. Source MAC invalid: its group bit (bit 40 of the 48-bit MAC, the least significant bit of
    the first byte) set, or all zero: drop, ``DROP_SMAC_INVALID``.
+
+   4a. 802.1Q ingress filter (``VLAN_CTRL.enable`` set): the ingress port's bit in the member
+   set of the frame's VLAN (``vid`` as in "Keys"; a VID of ``CFG.vlans`` or more has no
+   member) is clear: drop, ``DROP_VLAN_FILTER``. It is decided at the bridged merge with the
+   VLAN entry; a routed frame that it drops keeps the drop at the routed merge (its route
+   lookup was issued and is ignored). The exact-match lookup of a filtered frame was issued in
+   cycle A (its destination entry's hit bit is set); it learns nothing.
 5. Routed frame: ``dmac == i_router_mac[src_port]`` and either ``presence[PRES_IPV4]`` with
    ``v4_enable``, or ``presence[PRES_IPV6]`` with ``v6_enable`` (the frame is a routed frame
    for the rest of this rule, whatever it decides):
@@ -212,6 +226,14 @@ port index ``CFG.num_ports``; ``QPP`` is ``CFG.queues_per_port``.
    A flood's queue is as in rule 7. A multicast destination address (group bit set) that
    misses is an unknown destination like any other and follows the miss policy.
 
+   Flood domain: a flood without a group (``flood = 1``) carries ``flood_ports``, the ports
+   it may copy to. With ``VLAN_CTRL.enable`` set, or in ``FLOOD_VLAN`` mode, it is the member
+   set of the frame's VLAN from the VLAN table; otherwise all ones. The replicator copies a
+   flood to every enabled MAC port of ``flood_ports`` but the ingress port
+   (:doc:`multicast_replicator`). ``FLOOD_VLAN`` (2) is therefore ``FLOOD_ALL`` confined to the
+   VLAN's members (the earlier mapping of VLAN ``v`` to group ``v mod G`` is gone);
+   ``FLOOD_PORT`` with an enabled flood group keeps the group.
+
    A frame whose destination MAC is a router MAC but which is not routed (not IPv4 or IPv6,
    or its family not enabled: ARP, for one) is bridged by this rule; software installs the
    router MAC as a static MAC entry of the CPU port to receive such frames.
@@ -232,6 +254,10 @@ port index ``CFG.num_ports``; ``QPP`` is ``CFG.queues_per_port``.
    group's list nodes, so it carries ``VLAN_OP_NONE``, ``vlan_vid = 0``, ``MPLS_OP_NONE`` and
    ``mpls_label = 0``. Every other decision has ``l3_routed = 0``, ``nexthop = 0``,
    ``VLAN_OP_NONE``, ``vlan_vid = 0``, ``MPLS_OP_NONE``, ``mpls_label = 0``.
+   Every ``ACT_FORWARD`` decided by rule 6 (unicast, group or flood) has ``edit.bridged = 1``
+   and ``edit.vlan_vid`` the frame's ``vid``: the queue manager keeps the VID with the packet
+   and the packet editor tags each copy by the VLAN table (:doc:`packet_editor`, rule 2b).
+   Every other decision has ``bridged = 0``; ``flood_ports`` is zero but on a flood.
    ``dst_port``: the egress port of a unicast forward, 0 for a group or a flood, ``CPU`` for a
    trap, 0 for a drop; ``queue_id`` 0 for a drop. ``drop_reason`` is ``DROP_NONE`` unless the
    action is ``ACT_DROP``; ``trap_reason`` is ``TRAP_NONE`` unless the action is ``ACT_TRAP``,
@@ -318,8 +344,9 @@ and ``key = {32'd0, dst_ip[31:0]}`` for IPv4, ``ipv6 = 1`` and ``key = dst_ip[12
 Learning
 --------
 
-A packet that reached rule 5 (not bypassed, not dropped by rules 2 to 4, whatever rules 5 and 6
-decide), on a port with ``i_port_cfg[src_port].learn_enable`` set, asks to learn when its
+A packet that reached rule 5 (not bypassed, not dropped by rules 2 to 4a, whatever rules 5 and
+6 decide), on a port with ``i_port_cfg[src_port].learn_enable`` set, and, with
+``VLAN_CTRL.enable``, in a VLAN whose entry has ``learn`` set, asks to learn when its
 source lookup missed, or hit a non-static entry whose port differs from ``src_port``. The learn
 request is ``{key = {vid, smac}, port = src_port}``; it is offered one cycle after the merge
 as an ``o_learn_valid`` pulse, every time: the exact-match engine takes every pulse and counts
@@ -357,11 +384,53 @@ exit and routed merge never in one cycle; exactly one reason per drop or trap; `
 only on a forward; parse result and decision held stable while stalled; ingress port within the
 ports.
 
+802.1Q bridging
+---------------
+
+The VLAN table (``ita_vlan_table``, ``TBL_VLAN`` = 20) has ``CFG.vlans`` entries, 4,096 in
+Edge-switch and 16 in Lab-min, indexed by VID, each an ``ita_vlan_entry_t``:
+
+=============  ============  ===============================================================
+Bits           Field         Meaning
+=============  ============  ===============================================================
+``[8:0]``      ``member``    member ports, bit ``p`` for port ``p``, bit ``NP`` the CPU port:
+                             the ingress filter (rule 4a) and the flood domain
+``[17:9]``     ``untagged``  ports that send the VLAN untagged; the others send it tagged
+                             (:doc:`packet_editor`, rule 2b)
+``[18]``       ``learn``     hardware learning of the VLAN's frames (rule 8)
+=============  ============  ===============================================================
+
+Port bits past the CPU port are stored as zero and read as zero. ``READ`` and ``WRITE`` by
+index (the VID); an index of ``CFG.vlans`` or more is ``TBL_ERR_RANGE``, any other operation
+``TBL_ERR_OP``, both answered two cycles after the request; a well-formed access is answered
+three cycles after the cycle it gets the memory, a cycle in which neither copy is read (reads
+have priority: at line rate every other cycle or so is free). Like the next-hop table the
+entries are held twice (``ita_res_table2``): the ingress copy, read once per parse result in
+cycle A, and the egress copy, read by the packet editor once per dequeued copy (three cycles
+after the descriptor, with the next-hop read); a write updates both in one cycle, a read
+returns the ingress copy. A clear sweep after reset zeroes every entry (no member, nothing
+untagged, no learning), one per cycle (4,096 cycles in Edge-switch); reads during it see the
+zero entry and a table access waits for its end. A VID of ``CFG.vlans`` or more reads as the
+zero entry (a VLAN with no member).
+
+``VLAN_CTRL`` (0x0E00, :doc:`../registers`) bit 0 ``enable``, reset 0, turns on, for frames
+accepted from then on: the ingress filter (rule 4a), per-VLAN learning (rule 8), the flood
+domain of every flood without a group (rule 6) and the packet editor's tagging by the table
+(rule 2b). With ``enable`` clear the block bridges as before the table existed, except that
+``FLOOD_VLAN`` floods to the VLAN's members. The frame's VLAN is ``vid`` of "Keys": the outer
+tag's VID (a priority tag, VID 0, is VLAN 0) or the ingress port's ``default_vid``.
+
+Memories: Edge-switch 2 x 4,096 x 19 bits in ``ita_ram_1p`` on one-port macros; Lab-min 2 x 16
+x 19 bits in flops. Timed alone (``make synth UNIT=ita_vlan_table CONFIG=edge_switch``, the
+OpenROAD flow's synthesis, ASAP7 slow corner, 1,600 ps, before placement): worst slack +885.6
+ps, 1,096 cells, 13,569.8 um2 with the macros.
+
 Known limitations
 -----------------
 
-* Per-VLAN flooding maps VLAN ``v`` to group ``v mod G``: VLANs that differ by a multiple of
-  ``G`` share a flood group (there is no per-VLAN table).
+* A priority-tagged frame (VID 0) is classified in VLAN 0, not in the port's default VLAN.
+* No per-VLAN spanning-tree state, no egress filtering beyond the member set of a flood, and no
+  per-VLAN router MAC.
 * Only ingress mirroring and mirror actions of entries; no egress mirroring, one mirror
   destination.
 * Router MACs are per port only (no per-VLAN router MAC).

@@ -34,31 +34,33 @@ Sizes
 Quantity                                   Edge-switch      Lab-min     Name
 =========================================  ===============  ==========  =====================
 Groups ``G`` (``CFG.mcast_groups``)        1,024            8           ``ita_rep_groups``
-List nodes ``NL``                          4,096            64          ``ita_rep_list_nodes``
+List nodes ``NL``                          9,216            64          ``ita_rep_list_nodes``
 Nodes per group, at most                   9 (``NA``)       5 (``NA``)  ``REP_MAX_NODES``
 Copies per packet, at most                 10               6           ``NA + 1``
 =========================================  ===============  ==========  =====================
 
-``NL = max(4 * G, 64)``. ``G`` must be a power of two (elaboration check). A packet has at most
+``NL = max(G * NA, 64)``: every group can hold every MAC port and the CPU port at once
+(``NA`` nodes each), whatever the other groups hold. ``G`` must be a power of two
+(elaboration check). A packet has at most
 one copy per list node plus one mirror copy, which is the buffer manager's reference limit
 (``NA + 1``: every port, the CPU port and a mirror).
 
 Group table (``TBL_MCAST``)
 ---------------------------
 
-One entry per group ``g`` (index ``0`` to ``G - 1``), ``ita_rep_group_t``, 17 bits; the
+One entry per group ``g`` (index ``0`` to ``G - 1``), ``ita_rep_group_t``, 19 bits; the
 ``TBL_MCAST`` ``wdata``/``rdata`` bit positions are the entry's:
 
 =========  =================  ==========================================================
 Bits       Field              Meaning
 =========  =================  ==========================================================
-``11:0``   ``base``           index of the group's first list node
-``15:12``  ``count``          list nodes of the group, 0 to ``NA`` (0: the group is empty)
-``16``     ``prune_ingress``  make no copy for a node whose port is the frame's ingress port
+``13:0``   ``base``           index of the group's first list node
+``17:14``  ``count``          list nodes of the group, 0 to ``NA`` (0: the group is empty)
+``18``     ``prune_ingress``  make no copy for a node whose port is the frame's ingress port
 =========  =================  ==========================================================
 
 A group's list is the ``count`` consecutive nodes ``base``, ``base + 1``, ...,
-``base + count - 1``: a walk reads them in this order. Read data bits above 16 are zero.
+``base + count - 1``: a walk reads them in this order. Read data bits above 18 are zero.
 
 List memory (``TBL_MCAST_LIST``)
 --------------------------------
@@ -95,7 +97,7 @@ swap), then reuse the old nodes. Writing a node that a group entry names changes
 the packets that read it afterwards, node by node.
 
 Clear sweep: after reset both RAMs are written to zero, one entry of each per cycle (``NL``
-cycles: 4,096 in Edge-switch, 64 in Lab-min), so that every group is empty. Hand-offs wait
+cycles: 9,216 in Edge-switch, 64 in Lab-min), so that every group is empty. Hand-offs wait
 until the sweep ends (they are not taken), table accesses too; register ``MCAST_STATUS`` bit 0
 shows the end.
 
@@ -112,7 +114,9 @@ Field              Meaning
 =================  ======================================================================
 ``mcast``          copy to the nodes of group ``mcast_group``
 ``mcast_group``    group index
-``flood``          copy to every enabled MAC port but ``src_port``
+``flood``          copy to every enabled MAC port of ``flood_ports`` but ``src_port``
+``flood_ports``    the flood domain: the member set of the frame's VLAN (802.1Q bridging or
+                   ``FLOOD_VLAN``), else all ones (:doc:`action_resolver`, rule 6)
 ``qid``            neither ``mcast`` nor ``flood``: the queue of the one forwarded copy;
                    ``flood``: the copies' queue is ``qid mod queues_per_port``
 ``edit_idx``       the forwarded copy's edit index (neither ``mcast`` nor ``flood``)
@@ -127,7 +131,8 @@ The copies, in this order (the *slot order*):
    group's ``prune_ingress`` is set and the node's port equals ``src_port``. Copy fields:
    queue ``node.port * queues_per_port + node.queue_id``, ``edit_idx = node.edit_idx``,
    ``mirror = 0``. A group index of ``G`` or more is an empty group.
-2. ``flood``: one copy per enabled MAC port ``p`` (0 to ``NP - 1``) with ``p != src_port``, in
+2. ``flood``: one copy per enabled MAC port ``p`` (0 to ``NP - 1``) with ``p != src_port`` and
+   bit ``p`` of ``flood_ports`` set, in
    ascending port order; queue ``p * queues_per_port + (qid mod queues_per_port)``,
    ``edit_idx = 0``, ``mirror = 0``. The CPU port is not flooded (a flood group can name it).
 3. neither: one copy on ``qid`` with the request's ``edit_idx``, ``mirror = 0``.
@@ -256,8 +261,8 @@ Memories
 ==============  ===============  ==========  ==============================  =============
 Memory          Edge-switch      Lab-min     Access per cycle                Wrapper
 ==============  ===============  ==========  ==============================  =============
-Group RAM       1024 x 17        8 x 17      1 read (P) or 1 table access    ``ita_ram_1p``
-List RAM        4096 x 19        64 x 19     1 read (W) or 1 table access    ``ita_ram_1p``
+Group RAM       1024 x 19        8 x 19      1 read (P) or 1 table access    ``ita_ram_1p``
+List RAM        9216 x 19        64 x 19     1 read (W) or 1 table access    ``ita_ram_1p``
 ==============  ===============  ==========  ==============================  =============
 
 Both use the wrapper's registered request stage and registered output (``REQ_PIPE = 1``,
@@ -267,8 +272,8 @@ before the node check.
 Timing
 ------
 
-Every stage is registered. The longest paths by construction: W (a 12-bit add of registers
-into the list RAM's request register), K (two 4-bit compares and a ``NA``:1 enable
+Every stage is registered. The longest paths by construction: W (a 14-bit add of registers
+into the list RAM's request register; 14 bits since the list holds 9,216 nodes), K (two 4-bit compares and a ``NA``:1 enable
 multiplexer into the slot registers), H (a 10-bit popcount), and the emitter (a find-first-set
 over at most 10 bits and the slot multiplexer into the output register).
 

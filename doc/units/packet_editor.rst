@@ -7,8 +7,10 @@ MPLS push, swap and pop, TTL and hop-limit decrement, the incremental IPv4 heade
 the padding of a shortened frame. It sits in the egress dispatcher (:doc:`egress_dispatcher`)
 between the buffer manager's cell-read responses and the egress FIFO writes, in the core
 clock. Its inputs are the copy's dequeue descriptor (``ita_deq_desc_t``: edit index, header
-summary, frame length), the next-hop entry that the edit index names, read through the
-next-hop table's editor port, the egress port's router MAC and its editor settings.
+summary, frame length, and for a bridged packet its VLAN), the next-hop entry that the edit
+index names, read through the next-hop table's editor port, the VLAN table entry of the
+copy's VLAN, read through the VLAN table's egress copy (:doc:`action_resolver`, "802.1Q
+bridging"), the egress port's router MAC and its editor settings.
 
 Edit index and next-hop entry
 -----------------------------
@@ -81,7 +83,19 @@ Edit semantics
 
 Rules 1 to 6 are applied in this order to produce the output frame. A *routed copy* is one
 with ``edit_idx > 0``; ``nh`` is its next-hop entry. Rules 1, 2, 4 and 5 apply to routed
-copies only; rules 3 and 6 to every copy (bridged, routed, trapped, mirrored).
+copies only; rules 3 and 6 to every copy (bridged, routed, trapped, mirrored) but a
+*VLAN-tagged copy*, to which rules 2b and 6 apply instead.
+
+A VLAN-tagged copy is one with ``VLAN_CTRL.enable`` set, whose packet was bridged
+(``bridged`` in the descriptor: a forward of the action resolver's rule 6; its ``vid`` is the
+frame's VLAN), with ``edit_idx = 0`` (a group node with an edit index is a routed copy),
+action ``ACT_FORWARD`` and not a mirror copy (a mirror copy leaves as stored). ``U`` is bit
+``p`` of the VLAN's ``untagged`` set for the egress port ``p`` (a VID past the table: 0).
+
+2b. **VLAN tagging by the VLAN table.** With ``v >= 1`` (the outer tag carries the VLAN) and
+    ``U`` set, the outer tag is removed (as a pop). With ``v = 0`` and ``U`` clear, the tag
+    {TPID ``0x8100``, PCP 0, DEI 0, VID ``vid``} is inserted at byte 12 (as a push). Otherwise
+    the frame is unchanged. No MAC, TTL or MPLS edit.
 
 1. **MAC rewrite.** Destination MAC := ``nh.dmac``; source MAC := the egress port's router MAC.
 2. **VLAN operation** (``nh.vlan_op``):
@@ -136,7 +150,8 @@ frame reaches the editor with 2 or more and leaves with 1 or more; a multicast c
 index, or a swapped label, may carry 0 or 1: 1 becomes 0, 0 stays 0, and the editor sends the
 frame (it drops nothing).
 
-Bridged frames (``edit_idx = 0``) are changed by rule 3 only, and then by rule 6.
+Bridged frames (``edit_idx = 0``) are changed by rule 3 only, and then by rule 6; with 802.1Q
+bridging on, by rule 2b and rule 6.
 
 Trap header, counters, credits: the trap header's ``frame_len`` on the CPU port, the transmit
 byte counters (``o_evt_tx.bytes``), the egress FIFO credits and the FIFO start threshold use the
@@ -171,9 +186,17 @@ response (pick at ``t``, request register ``t + 1``, ``RD_LATENCY = 3``).
 **Slots.** The reader issues one slot per core word of the stored frame (a cell read) and then
 ``X`` extra slots with no buffer read behind them: ``X = 2`` in configurations whose core word
 is narrower than a cell (Lab-min: one slot for the one-word look-ahead below, one for the end
-step), else ``X = 1`` when the copy may change length (a VLAN or MPLS operation that inserts or
-removes bytes, or a port with ``untag_default`` and a frame that may carry its default VID),
-else 0. The record gives ``X`` to the reader at ``t + 3``; a port issues its extra slots after its
+step). Otherwise ``X = 1`` only when the edited frame needs the end step (step ``N``) for its
+last output word, else 0: with ``N = ceil(L / CB)`` and ``N' = ceil(L' / CB)``, a frame that
+grows (``D > 0``) needs it when ``N' > N`` (one more word), a frame that shrinks (``D < 0``)
+when ``N' = N`` (its output word ``w`` is written at step ``w + 1``; a frame that ends a word
+earlier, ``N' = N - 1``, writes its last word at step ``N - 1``), a frame with ``D = 0``
+never. ``D`` is known at ``t + 3`` from the record (the VLAN and MPLS operations, the VLAN
+table's untagged bit, and for rule 3 the pushed or rewritten VID, or the received outer VID,
+which is the copy's ``vid`` for a bridged packet); only for a routed copy without a VLAN
+operation, with a received tag, on an ``untag_default`` port the received VID is not known
+before the first word, and the end step is then taken when either outcome (tag kept or
+removed) needs it. The record gives ``X`` to the reader at ``t + 3``; a port issues its extra slots after its
 last read and is idle only when they are issued. An extra slot goes through the read request
 register like a read, without ``o_rd_valid``; a delay line of ``RD_LATENCY`` cycles returns it in
 the read-response stream, in the hole that its missing read leaves, so responses and extra slots
@@ -267,10 +290,11 @@ Throughput
 One step per cycle: the editor takes every read response and every extra slot at the read
 port's rate. Frames that keep their length use no extra slot in Edge-switch, so the cell-read
 budget of :doc:`egress_dispatcher` ("Throughput") stands for them
-(``line_rate_64b_edited_drops``, ``make perf``). A frame that may change length takes one more
-read-port slot (Edge-switch): at 64 bytes on eight ports that is 0.91 slots per cycle against
-0.455 reads; lengths with a frame spread near 65 bytes exceed the read port and are not a
-line-rate case. Lab-min uses two extra slots per frame (it has no throughput target).
+(``line_rate_64b_edited_drops``, ``make perf``). A frame that changes length takes one more
+read-port slot (Edge-switch) only when it needs the end step: a tag pushed onto a frame of 61
+to 64, 125 to 128 or 189 to 192 bytes, or removed from a frame whose word count it keeps (a
+64-byte frame cut to 60: two slots for one word, 0.95 slots per cycle at 64 bytes on eight
+ports). Lab-min uses two extra slots per frame (it has no throughput target).
 
 Timing
 ------

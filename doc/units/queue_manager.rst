@@ -69,10 +69,16 @@ Field              Bits   Meaning
 ``hdr``            6      ``ita_hdr_sum_t``: VLAN tags (0-2), MPLS labels (0-2), L3 kind
                           (none, IPv4, IPv6); the editor derives the L3 offset as
                           ``14 + 4 * (vlan_tags + mpls_labels)``
-spare              1      zero
+``bridged``        1      the decision's ``edit.bridged``: ``edit_idx`` holds the VID
 =================  =====  ==============================================================
 
-``edit_idx`` is the decision's ``edit.nexthop`` when ``edit.l3_routed`` is set, else 0; ``hdr``
+``edit_idx`` is the decision's ``edit.nexthop`` when ``edit.l3_routed`` is set, else the
+decision's ``edit.vlan_vid`` (the frame's VLAN) when ``edit.bridged`` is set, else 0. The
+dequeue descriptor carries ``bridged`` and ``vid`` (that VLAN) beside ``edit_idx``, which is
+then 0 for the packet itself (a copy's is its descriptor's), and the replicator gets 0 as the
+forwarded copy's edit index of a bridged packet; the packet editor tags a bridged copy by the
+VLAN table (:doc:`packet_editor`, rule 2b). The hand-off to the replicator also carries the
+decision's ``flood_ports``. ``hdr``
 comes from the decision's ``edit.presence``. The decision's other edit fields are not stored:
 the editor takes its instructions from its own table at ``edit_idx`` (no per-packet edit record).
 
