@@ -776,6 +776,54 @@ int ita_nexthop_read(const ita_dev_t *dev, uint32_t index, ita_nexthop_t *nh,
 }
 
 /* ------------------------------------------------------------------------------------------ */
+/* 802.1Q bridging                                                                            */
+/* ------------------------------------------------------------------------------------------ */
+
+int ita_vlan_write(const ita_dev_t *dev, unsigned vid, const ita_vlan_t *vlan,
+                   ita_tbl_status_t *status)
+{
+    ita_tbl_result_t result = {ITA_TBL_OK, 0, {0, 0, 0, 0}};
+    uint32_t words[4] = {0, 0, 0, 0};
+    int rc;
+    if (vlan == NULL) {
+        return ITA_ERR_ARG;
+    }
+    words[0] = ((vlan->member << ITA_TABLES__VLAN__W0__MEMBER_bp) &
+                ITA_TABLES__VLAN__W0__MEMBER_bm) |
+               ((vlan->untagged << ITA_TABLES__VLAN__W0__UNTAGGED_bp) &
+                ITA_TABLES__VLAN__W0__UNTAGGED_bm) |
+               (vlan->learn ? ITA_TABLES__VLAN__W0__LEARN_bm : 0u);
+    rc = ita_tbl_access(dev, ITA_TBL_VLAN, ITA_OP_WRITE, vid, words, 1, 0, &result);
+    if (status != NULL) {
+        *status = result.status;
+    }
+    return rc;
+}
+
+int ita_vlan_read(const ita_dev_t *dev, unsigned vid, ita_vlan_t *vlan, ita_tbl_status_t *status)
+{
+    ita_tbl_result_t result = {ITA_TBL_OK, 0, {0, 0, 0, 0}};
+    int rc;
+    rc = ita_tbl_access(dev, ITA_TBL_VLAN, ITA_OP_READ, vid, NULL, 0, 1, &result);
+    if (status != NULL) {
+        *status = result.status;
+    }
+    if (vlan != NULL) {
+        vlan->member = (result.rdata[0] & ITA_TABLES__VLAN__W0__MEMBER_bm) >>
+                       ITA_TABLES__VLAN__W0__MEMBER_bp;
+        vlan->untagged = (result.rdata[0] & ITA_TABLES__VLAN__W0__UNTAGGED_bm) >>
+                         ITA_TABLES__VLAN__W0__UNTAGGED_bp;
+        vlan->learn = (result.rdata[0] & ITA_TABLES__VLAN__W0__LEARN_bm) != 0u;
+    }
+    return rc;
+}
+
+int ita_vlan_enable(const ita_dev_t *dev, int enable)
+{
+    return ita_reg_write(dev, REG(VLAN_CTRL), enable ? ITA_REGS__VLAN_CTRL__ENABLE_bm : 0u);
+}
+
+/* ------------------------------------------------------------------------------------------ */
 /* Multicast groups, flooding and mirroring                                                   */
 /* ------------------------------------------------------------------------------------------ */
 

@@ -65,7 +65,8 @@ typedef enum {
     ITA_TBL_SCHED = 16,
     ITA_TBL_MCAST_LIST = 17,
     ITA_TBL_WATERMARK = 18,
-    ITA_TBL_HIST = 19
+    ITA_TBL_HIST = 19,
+    ITA_TBL_VLAN = 20
 } ita_table_t;
 
 /* Table operations (the package's ita_tbl_op_e). */
@@ -343,6 +344,21 @@ int ita_nexthop_write(const ita_dev_t *dev, uint32_t index, const ita_nexthop_t 
                       ita_tbl_status_t *status);
 int ita_nexthop_read(const ita_dev_t *dev, uint32_t index, ita_nexthop_t *nh,
                      ita_tbl_status_t *status);
+
+/* 802.1Q bridging: one VLAN of the VLAN table (TBL_VLAN, index the VID). Port sets: bit p is
+ * port p, bit num_ports the CPU port. */
+typedef struct {
+    uint32_t member;    /* member ports: ingress filter and flood domain */
+    uint32_t untagged;  /* ports that send the VLAN untagged */
+    int learn;          /* hardware learning of the VLAN's frames */
+} ita_vlan_t;
+
+int ita_vlan_write(const ita_dev_t *dev, unsigned vid, const ita_vlan_t *vlan,
+                   ita_tbl_status_t *status);
+int ita_vlan_read(const ita_dev_t *dev, unsigned vid, ita_vlan_t *vlan,
+                  ita_tbl_status_t *status);
+/* VLAN_CTRL.enable: ingress filtering, per-VLAN learning and flooding, egress tagging. */
+int ita_vlan_enable(const ita_dev_t *dev, int enable);
 
 /* Multicast groups, flooding and mirroring. */
 

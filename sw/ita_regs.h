@@ -756,6 +756,12 @@ typedef struct __attribute__ ((__packed__)) {
 #define ITA_REGS__FLUSH_STATUS__PACKETS_bw 16
 #define ITA_REGS__FLUSH_STATUS__PACKETS_reset 0x0
 
+// reg - ita_regs.VLAN_CTRL
+#define ITA_REGS__VLAN_CTRL__ENABLE_bm 0x1
+#define ITA_REGS__VLAN_CTRL__ENABLE_bp 0
+#define ITA_REGS__VLAN_CTRL__ENABLE_bw 1
+#define ITA_REGS__VLAN_CTRL__ENABLE_reset 0x0
+
 // addrmap - ita_regs
 typedef struct __attribute__ ((__packed__)) {
     uint32_t ID;
@@ -849,10 +855,12 @@ typedef struct __attribute__ ((__packed__)) {
     uint8_t RESERVED_d0c_d0f[0x4];
     uint32_t FLUSH_CTRL;
     uint32_t FLUSH_STATUS;
+    uint8_t RESERVED_d18_dff[0xe8];
+    uint32_t VLAN_CTRL;
 } ita_regs_t;
 
 
-static_assert(sizeof(ita_regs_t) == 0xd18, "Packing error");
+static_assert(sizeof(ita_regs_t) == 0xe04, "Packing error");
 
 // Table data layouts (addrmap ita_tables)
 
@@ -1224,16 +1232,16 @@ typedef struct __attribute__ ((__packed__)) {
 } ita_tables__NEXTHOP_t;
 
 // reg - ita_tables.MCAST.W0
-#define ITA_TABLES__MCAST__W0__BASE_bm 0xfff
+#define ITA_TABLES__MCAST__W0__BASE_bm 0x3fff
 #define ITA_TABLES__MCAST__W0__BASE_bp 0
-#define ITA_TABLES__MCAST__W0__BASE_bw 12
+#define ITA_TABLES__MCAST__W0__BASE_bw 14
 #define ITA_TABLES__MCAST__W0__BASE_reset 0x0
-#define ITA_TABLES__MCAST__W0__COUNT_bm 0xf000
-#define ITA_TABLES__MCAST__W0__COUNT_bp 12
+#define ITA_TABLES__MCAST__W0__COUNT_bm 0x3c000
+#define ITA_TABLES__MCAST__W0__COUNT_bp 14
 #define ITA_TABLES__MCAST__W0__COUNT_bw 4
 #define ITA_TABLES__MCAST__W0__COUNT_reset 0x0
-#define ITA_TABLES__MCAST__W0__PRUNE_INGRESS_bm 0x10000
-#define ITA_TABLES__MCAST__W0__PRUNE_INGRESS_bp 16
+#define ITA_TABLES__MCAST__W0__PRUNE_INGRESS_bm 0x40000
+#define ITA_TABLES__MCAST__W0__PRUNE_INGRESS_bp 18
 #define ITA_TABLES__MCAST__W0__PRUNE_INGRESS_bw 1
 #define ITA_TABLES__MCAST__W0__PRUNE_INGRESS_reset 0x0
 
@@ -1579,6 +1587,10 @@ typedef struct __attribute__ ((__packed__)) {
 #define ITA_TABLES__DESC__W0__FRAME_LEN_bp 52
 #define ITA_TABLES__DESC__W0__FRAME_LEN_bw 11
 #define ITA_TABLES__DESC__W0__FRAME_LEN_reset 0x0
+#define ITA_TABLES__DESC__W0__BRIDGED_bm 0x8000000000000000
+#define ITA_TABLES__DESC__W0__BRIDGED_bp 63
+#define ITA_TABLES__DESC__W0__BRIDGED_bw 1
+#define ITA_TABLES__DESC__W0__BRIDGED_reset 0x0
 #define ITA_TABLES__DESC__W0__LINK_CELLS_bm 0x1f0000000000000000
 #define ITA_TABLES__DESC__W0__LINK_CELLS_bp 64
 #define ITA_TABLES__DESC__W0__LINK_CELLS_bw 5
@@ -2000,6 +2012,25 @@ typedef struct __attribute__ ((__packed__)) {
     uint32_t W7[4];
 } ita_tables__TRACE_t;
 
+// reg - ita_tables.VLAN.W0
+#define ITA_TABLES__VLAN__W0__MEMBER_bm 0x1ff
+#define ITA_TABLES__VLAN__W0__MEMBER_bp 0
+#define ITA_TABLES__VLAN__W0__MEMBER_bw 9
+#define ITA_TABLES__VLAN__W0__MEMBER_reset 0x0
+#define ITA_TABLES__VLAN__W0__UNTAGGED_bm 0x3fe00
+#define ITA_TABLES__VLAN__W0__UNTAGGED_bp 9
+#define ITA_TABLES__VLAN__W0__UNTAGGED_bw 9
+#define ITA_TABLES__VLAN__W0__UNTAGGED_reset 0x0
+#define ITA_TABLES__VLAN__W0__LEARN_bm 0x40000
+#define ITA_TABLES__VLAN__W0__LEARN_bp 18
+#define ITA_TABLES__VLAN__W0__LEARN_bw 1
+#define ITA_TABLES__VLAN__W0__LEARN_reset 0x0
+
+// regfile - ita_tables.VLAN
+typedef struct __attribute__ ((__packed__)) {
+    uint32_t W0;
+} ita_tables__VLAN_t;
+
 // addrmap - ita_tables
 typedef struct __attribute__ ((__packed__)) {
     ita_tables__PORT_CFG_t PORT_CFG;
@@ -2038,10 +2069,11 @@ typedef struct __attribute__ ((__packed__)) {
     ita_tables__DESC_COPY_t DESC_COPY;
     uint8_t RESERVED_160_1ff[0xa0];
     ita_tables__TRACE_t TRACE;
+    ita_tables__VLAN_t VLAN;
 } ita_tables_t;
 
 
-static_assert(sizeof(ita_tables_t) == 0x280, "Packing error");
+static_assert(sizeof(ita_tables_t) == 0x284, "Packing error");
 
 #ifdef __cplusplus
 }

@@ -11,6 +11,7 @@ class ita_port_driver;
   bit                 is_cpu;
 
   bit                 pace_wire     = 1'b1;
+  int unsigned        pace_extra    = 0;  // byte-times added to each frame's wire time
   bit                 hold          = 1'b0;
   int unsigned        gap_pct       = 0;
   int unsigned        gap_max       = 3;
@@ -25,9 +26,10 @@ class ita_port_driver;
   endfunction
 
   function void sync();
-    vif.src_en    = 1'b1;
-    vif.pace_wire = pace_wire && !is_cpu;
-    vif.hold      = hold;
+    vif.src_en     = 1'b1;
+    vif.pace_wire  = pace_wire && !is_cpu;
+    vif.pace_extra = pace_extra;
+    vif.hold       = hold;
   endfunction
 
   // Frames queued and neither sent nor lost to a reset.

@@ -44,6 +44,7 @@ interface ita_axis_if (
   bit snk_en = 1'b0;
   bit hdr_first = 1'b0;
   bit pace_wire = 1'b1;
+  int unsigned pace_extra = 0;  // byte-times added to every frame's wire time (pace_wire)
   int unsigned ready_pct = 100;
   bit pause_en = 1'b0;
   bit force_pause = 1'b0;
@@ -166,9 +167,10 @@ interface ita_axis_if (
             // more after it (nothing was queued, or tready held the link) books from its own
             // start.
             if (8 * cyc >= wire_free) begin
-              wire_free = ((8 * cyc >= wire_free + 8) ? 8 * cyc : wire_free) + sq_len[0] + 24;
-              src_busy  = 1'b1;
-              gap_left  = sq_gap[0];
+              wire_free = ((8 * cyc >= wire_free + 8) ? 8 * cyc : wire_free) + sq_len[0] + 24
+                        + pace_extra;
+              src_busy = 1'b1;
+              gap_left = sq_gap[0];
             end
           end else begin
             src_busy = 1'b1;

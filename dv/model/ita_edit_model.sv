@@ -25,13 +25,14 @@ class ita_edit_model;
   localparam int unsigned NH_MPLS_TTL_SET = 119;
   localparam int unsigned NH_MPLS_TTL = 120;
 
-  int unsigned         next_hops;
-  logic        [127:0] entry[int unsigned];  // written next-hop entries
-  bit                  untag_default                                    [ita_pkg::MAX_PORTS + 1];
+  int unsigned next_hops;
+  logic [127:0] entry[int unsigned];  // written next-hop entries
+  bit untag_default[ita_pkg::MAX_PORTS + 1];
   // Copies edited since the last reset, by kind (for the tests' coverage checks).
-  int unsigned         n_routed;
-  int unsigned         n_untagged;
-  int unsigned         n_changed_len;
+  int unsigned n_routed;
+  int unsigned n_untagged;
+  int unsigned n_changed_len;
+  int unsigned n_vlan_pushed;  // 802.1Q tags pushed by the VLAN table
 
   function new(ita_pkg::ita_cfg_t cfg);
     next_hops = cfg.next_hops;
@@ -45,6 +46,7 @@ class ita_edit_model;
     n_routed      = 0;
     n_untagged    = 0;
     n_changed_len = 0;
+    n_vlan_pushed = 0;
   endfunction
 
   // The entry an edit index reads (the upper index bits are ignored).
@@ -184,6 +186,30 @@ class ita_edit_model;
     foreach (rest[i]) out.push_back(rest[i]);
     // Rule 6: padding.
     while (out.size() < ita_pkg::FRAME_MIN_BYTES) out.push_back(8'h00);
+  endfunction
+
+  // The frame a bridged copy of VLAN vid leaves with on egress port p under 802.1Q bridging
+  // (rule 2b): an untagged port removes the outer tag, a tagged port pushes {0x8100, PCP 0,
+  // DEI 0, vid} onto an untagged frame; then the padding of rule 6.
+  function ita_frame vlan_tagged(ita_expect e, int unsigned p, logic [11:0] vid, bit untagged);
+    ita_frame    f;
+    int unsigned v;
+    int unsigned m;
+    int unsigned l3;
+    f = e.in.copy();
+    hdr_of(e.pr, v, m, l3);
+    f.data.delete();
+    for (int unsigned i = 0; i < 12; i++) f.data.push_back(e.in.data[i]);
+    if (v == 0 && !untagged) put32(f.data, {ita_pkg::ETYPE_VLAN, 4'h0, vid});
+    for (int unsigned i = (v > 0 && untagged) ? 16 : 12; i < e.in.data.size(); i++) begin
+      f.data.push_back(e.in.data[i]);
+    end
+    while (f.data.size() < ita_pkg::FRAME_MIN_BYTES) f.data.push_back(8'h00);
+    f.port = p;
+    if (f.len() != e.in.len()) n_changed_len++;
+    if (v > 0 && untagged) n_untagged++;
+    if (v == 0 && !untagged) n_vlan_pushed++;
+    return f;
   endfunction
 
   // The frame a delivered copy must leave with on egress port p, through next-hop entry

@@ -37,6 +37,8 @@ class ita_expect;
   bit mcast;
   int unsigned mcast_group;
   bit flood;
+  bit [15:0] flood_ports;  // a flood: the flood domain (all ones without one)
+  int bridged_vid = -1;  // a forward of the bridging rules: its VLAN (-1: not bridged)
   bit mirror;
   int unsigned mirror_port;
   bit replicated;

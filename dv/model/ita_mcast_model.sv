@@ -73,11 +73,13 @@ class ita_mcast_model;
   longint unsigned n_empty;
 
   function new(ita_pkg::ita_cfg_t cfg);
-    this.cfg  = cfg;
-    np        = cfg.num_ports;
-    qpp       = cfg.queues_per_port;
-    n_groups  = cfg.mcast_groups;
-    n_nodes   = (4 * cfg.mcast_groups > 64) ? 4 * cfg.mcast_groups : 64;
+    this.cfg = cfg;
+    np = cfg.num_ports;
+    qpp = cfg.queues_per_port;
+    n_groups = cfg.mcast_groups;
+    // One node per port and group (multicast replicator chapter, "Sizes"), at least 64.
+    n_nodes   = (cfg.mcast_groups * (cfg.num_ports + 1) > 64) ? cfg.mcast_groups * (cfg.num_ports + 1)
+                                                             : 64;
     max_nodes = cfg.num_ports + 1;
     reset();
   endfunction
@@ -289,8 +291,6 @@ class ita_mcast_model;
     m = flood_mode;
     if (m == ita_pkg::FLOOD_PORT && lport <= np && flood_grp_en[lport]) begin
       set_group(e, flood_grp[lport], queue);
-    end else if (m == ita_pkg::FLOOD_VLAN) begin
-      set_group(e, int'(vid) & (n_groups - 1), queue);
     end else begin
       set_forward(e, queue);
       e.flood = 1'b1;
@@ -364,7 +364,7 @@ class ita_mcast_model;
       group_copies(e.mcast_group, e.logical_port, res, ver, c);
     end else if (e.flood) begin
       for (int unsigned p = 0; p < np; p++) begin
-        if (p == e.logical_port || !res.port_enabled(p)) continue;
+        if (p == e.logical_port || !res.port_enabled(p) || !e.flood_ports[p]) continue;
         k.port     = p;
         k.queue    = e.queue_id % qpp;
         k.mirror   = 1'b0;
@@ -414,6 +414,7 @@ class ita_mcast_model;
     c.nexthop      = k.edit_idx;
     c.optional     = optional;
     c.parent       = e;
+    c.bridged_vid  = e.bridged_vid;
     return c;
   endfunction
 

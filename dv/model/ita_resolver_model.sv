@@ -4,14 +4,24 @@
 // and exactly one drop or trap reason. Learning requests (exact-match chapter, "Hardware
 // learning") are returned to the switch model in learn_valid/learn_vid/learn_mac/learn_port;
 // the station-move trap is decided here. Group entries, floods and mirrors (rules 6g0, 6b0,
-// 6g and 10) are decided with the multicast model (mc; null: none of them).
+// 6g and 10) are decided with the multicast model (mc; null: none of them). 802.1Q bridging
+// (action resolver chapter, "802.1Q bridging"): VLAN_CTRL.enable and the VLAN table as written
+// through TBL_VLAN (an entry never written is zero: no member).
 class ita_resolver_model;
+  // VLAN table entry as the chapter gives it (port sets, bit p = port p, CPU port last).
+  typedef struct {
+    bit [15:0] member;
+    bit [15:0] untagged;
+    bit        learn;
+  } vlan_entry_t;
   ita_pkg::ita_cfg_t cfg;
   ita_pkg::ita_port_cfg_t port_cfg[ita_pkg::MAX_PORTS + 1];
   ita_pkg::ita_miss_policy_e miss_policy;
   ita_mac_table_model mac;
   ita_l3_model l3;  // routing (rule 5); null: every frame bridged
   ita_mcast_model mc;  // groups, floods and mirrors; null: none
+  bit vlan_enable;  // VLAN_CTRL.enable
+  vlan_entry_t vlan_tbl[int unsigned];  // written VLAN entries, by VID
   // Keys whose entry is being rewritten: the other port a frame may also take.
   int unsigned alt_port[bit [59:0]];
   // Keys whose entry may move between ports (a learned station move in flight): a frame to
@@ -40,6 +50,27 @@ class ita_resolver_model;
       port_cfg[p].learn_limit  = 16'hFFFF;
     end
     miss_policy = ita_pkg::MISS_TRAP;
+    vlan_enable = 1'b0;
+    vlan_tbl.delete();
+  endfunction
+
+  // The VLAN entry of a VID: zero when never written or past the table.
+  function vlan_entry_t vlan_of(logic [11:0] vid);
+    vlan_entry_t z;
+    z = '{member: '0, untagged: '0, learn: 1'b0};
+    if (int'(vid) >= cfg.vlans || !vlan_tbl.exists(int'(vid))) return z;
+    return vlan_tbl[int'(vid)];
+  endfunction
+
+  // A TBL_VLAN write: the port sets up to the CPU port and the learn bit (chapter layout).
+  function void write_vlan(int unsigned vid, logic [31:0] data);
+    vlan_entry_t en;
+    bit [15:0] ports;
+    ports       = 16'((1 << (cpu_port() + 1)) - 1);
+    en.member   = 16'(data[8:0]) & ports;
+    en.untagged = 16'(data[17:9]) & ports;
+    en.learn    = data[18];
+    if (vid < cfg.vlans) vlan_tbl[vid] = en;
   endfunction
 
   function int unsigned cpu_port();
@@ -103,11 +134,20 @@ class ita_resolver_model;
       drop(e, ita_pkg::DROP_SMAC_INVALID);
       return;
     end
-    if (l3 != null && l3.route(pr, lport, this, e)) return;
     vid     = lookup_vid(pr, lport);
+    // 802.1Q ingress filter: the ingress port is not a member of the frame's VLAN. It comes
+    // before the routing rules and learns nothing.
+    if (vlan_enable && !vlan_of(vid).member[lport]) begin
+      drop(e, ita_pkg::DROP_VLAN_FILTER);
+      return;
+    end
+    if (l3 != null && l3.route(pr, lport, this, e)) return;
+    // A forward of the bridging rules carries its VLAN (trap() and drop() clear it).
+    e.bridged_vid = int'(vid);
     // Learning: a source miss, or a non-static entry of another port (a station move).
     src_hit = mac.lookup(vid, pr.smac, src);
-    if (port_cfg[lport].learn_enable && (!src_hit || (!src.is_static && src.port != lport))) begin
+    if (port_cfg[lport].learn_enable && (!vlan_enable || vlan_of(vid).learn)
+        && (!src_hit || (!src.is_static && src.port != lport))) begin
       learn_valid = 1'b1;
       learn_vid   = vid;
       learn_mac   = pr.smac;
@@ -131,13 +171,11 @@ class ita_resolver_model;
     // drop.
     if (!hit) begin
       if (mc != null && pr.dmac == 48'hFFFF_FFFF_FFFF && mc.bcast_flood) begin
-        mc.flood(e, vid, lport, queue_of(pr));
-        mc.mirror_rule(e, lport, 1'b0, this);
+        flood(e, vid, lport, queue_of(pr));
       end else if (miss_policy == ita_pkg::MISS_TRAP) begin
         trap(e, ita_pkg::TRAP_DMAC_MISS, 0);
       end else if (miss_policy == ita_pkg::MISS_FLOOD && mc != null) begin
-        mc.flood(e, vid, lport, queue_of(pr));
-        mc.mirror_rule(e, lport, 1'b0, this);
+        flood(e, vid, lport, queue_of(pr));
       end else begin
         drop(e, ita_pkg::DROP_DMAC_MISS);
       end
@@ -167,7 +205,19 @@ class ita_resolver_model;
     end
   endfunction
 
+  // A flood (rules 6b0 and 6g) with its mirror; a flood without a group stays in the VLAN's
+  // members with 802.1Q bridging on, and always in FLOOD_VLAN mode.
+  function void flood(ita_expect e, logic [11:0] vid, int unsigned lport, int unsigned queue);
+    mc.flood(e, vid, lport, queue);
+    e.flood_ports = '1;
+    if (e.flood && (vlan_enable || mc.flood_mode == ita_pkg::FLOOD_VLAN)) begin
+      e.flood_ports = vlan_of(vid).member;
+    end
+    mc.mirror_rule(e, lport, 1'b0, this);
+  endfunction
+
   function void drop(ita_expect e, ita_pkg::ita_drop_reason_e reason);
+    e.bridged_vid = -1;
     e.deliver     = 1'b0;
     e.drop_reason = reason;
     e.has_qid     = 1'b0;
@@ -186,6 +236,7 @@ class ita_resolver_model;
   endfunction
 
   function void trap(ita_expect e, ita_pkg::ita_trap_reason_e reason, int unsigned queue);
+    e.bridged_vid = -1;
     e.deliver     = 1'b1;
     e.dst_port    = cpu_port();
     e.queue_id    = queue;

@@ -45,6 +45,13 @@ runs+=("mcast_rate|mcast_rate|")
 # Packet editor: routed 64-byte frames, each with a MAC rewrite, a TTL decrement and a checksum
 # update (same length), at line rate on all eight ports.
 runs+=("line_rate_edited|line_rate_edited|" "idle_latency_routed|idle_latency_routed|")
+# 802.1Q egress tagging: 64-byte tagged frames that leave untagged (20,000 packets), and
+# untagged frames of every length from 60 to 200 bytes that leave tagged, offered at the
+# tagged frame's egress wire rate (2,000 packets per length, in SWEEP_PARTS parts).
+runs+=("line_rate_vlan_untag|line_rate_vlan_untag|+vlan_full")
+for ((i = 0; i < parts; i++)); do
+  runs+=("vlan_sweep_$i|line_rate_vlan_tag_sweep|+vlan_lens=all +sweep_part=$i +sweep_parts=$parts")
+done
 # Observability: trace records and every counter after a random run against the model.
 runs+=("obs_trace|obs_trace|" "obs_counters|obs_counters|")
 for ((i = 0; i < parts; i++)); do
@@ -102,24 +109,28 @@ done
 for pid in "${pids[@]}"; do
   wait "$pid" || fail=1
 done
-# The sweep's figure is the worst of its parts; a part without its figure leaves it unmeasured.
-sweep_worst=""
-for ((i = 0; i < parts; i++)); do
-  v="$(grep -h "^FIGURE line_rate_sweep_worst_drops " "$logs/sweep_$i.log" 2> /dev/null \
-    | awk '{print $3}' | tail -1)"
-  if [ -z "$v" ]; then
-    echo "FAIL perf: sweep part $i measured nothing (see $logs/sweep_$i.log)" >&2
-    sweep_worst=""
-    break
+# A sweep's figure is the worst of its parts; a part without its figure leaves it unmeasured.
+# Usage: sweep_figure <figure> <log prefix> <figure log>
+sweep_figure() {
+  local fig="$1" prefix="$2" out_log="$3" worst="" v i verdict
+  for ((i = 0; i < parts; i++)); do
+    v="$(grep -h "^FIGURE $fig " "$logs/${prefix}_$i.log" 2> /dev/null | awk '{print $3}' \
+      | tail -1)"
+    if [ -z "$v" ]; then
+      echo "FAIL perf: $prefix part $i measured nothing (see $logs/${prefix}_$i.log)" >&2
+      worst=""
+      break
+    fi
+    if [ -z "$worst" ] || [ "$v" -gt "$worst" ]; then worst="$v"; fi
+  done
+  rm -f "$logs/$out_log"
+  if [ -n "$worst" ]; then
+    verdict="$([ "$worst" -eq 0 ] && echo PASS || echo FAIL)"
+    echo "FIGURE $fig $worst packets target 0 $verdict" > "$logs/$out_log"
   fi
-  if [ -z "$sweep_worst" ] || [ "$v" -gt "$sweep_worst" ]; then sweep_worst="$v"; fi
-done
-rm -f "$logs/sweep_figure.log"
-if [ -n "$sweep_worst" ]; then
-  verdict="$([ "$sweep_worst" -eq 0 ] && echo PASS || echo FAIL)"
-  echo "FIGURE line_rate_sweep_worst_drops $sweep_worst packets target 0 $verdict" \
-    > "$logs/sweep_figure.log"
-fi
+}
+sweep_figure line_rate_sweep_worst_drops sweep sweep_figure.log
+sweep_figure line_rate_vlan_tag_sweep_worst_drops vlan_sweep vlan_sweep_figure.log
 fill="$(grep -h "^figure em_fill_fraction .* of 16416 places" "$build/perf_fill/tests/runs/"*.log \
   2> /dev/null | awk '{print $3}' | sort -n | head -1)"
 if [ -n "$fill" ]; then
@@ -156,9 +167,11 @@ for f in line_rate_64b_packets line_rate_64b_drops parser_accept_per_cycle \
          multicast_1to8_256b_ingress_drops multicast_1to8_256b_copies_per_packet \
          line_rate_64b_edited_drops idle_latency_routed_cycles trace_record_mismatches \
          counter_mismatches_after_random_run dwrr_share_max_error_pct_top \
-         shaper_rate_max_error_pct_top; do
+         shaper_rate_max_error_pct_top line_rate_64b_vlan_untag_drops \
+         line_rate_vlan_tag_sweep_worst_drops; do
   src=("$logs"/*.log)
   [ "$f" = line_rate_sweep_worst_drops ] && src=("$logs/sweep_figure.log")
+  [ "$f" = line_rate_vlan_tag_sweep_worst_drops ] && src=("$logs/vlan_sweep_figure.log")
   line="$(grep -h "^FIGURE $f " "${src[@]}" 2>/dev/null | tail -1)"
   if [ -z "$line" ]; then
     printf '  %-44s %-10s %-14s %-8s %s\n' "$f" "-" "-" "-" "FAIL (not measured)"

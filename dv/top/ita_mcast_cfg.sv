@@ -112,7 +112,7 @@ class ita_mcast_cfg;
 
   task automatic write_group(int unsigned g, int unsigned base, int unsigned count, bit prune);
     bit ok;
-    tbl_write(ita_pkg::TBL_MCAST, g, {111'h0, prune, 4'(count), 12'(base)}, mc.group_legal(
+    tbl_write(ita_pkg::TBL_MCAST, g, {109'h0, prune, 4'(count), 14'(base)}, mc.group_legal(
               g, base, count), ok);
     if (ok) mc.write_group(g, base, count, prune);
   endtask
@@ -158,9 +158,9 @@ class ita_mcast_cfg;
     int unsigned                     base;
     int unsigned                     count;
     tbl_read(ita_pkg::TBL_MCAST, g, v, st);
-    base  = v[11:0];
-    count = v[15:12];
-    if (st != ita_pkg::TBL_OK || count != ports.size() || v[16] != prune) begin
+    base  = v[13:0];
+    count = v[17:14];
+    if (st != ita_pkg::TBL_OK || count != ports.size() || v[18] != prune) begin
       ita_log::error($sformatf(
                      "group %0d entry %08x (%s): expected %0d members, prune %0d",
                      g,
@@ -171,7 +171,7 @@ class ita_mcast_cfg;
                      ));
       return;
     end
-    mc.write_group(g, base, count, v[16]);
+    mc.write_group(g, base, count, v[18]);
     for (int unsigned i = 0; i < count; i++) begin
       tbl_read(ita_pkg::TBL_MCAST_LIST, base + i, v, st);
       if (st != ita_pkg::TBL_OK || v[3:0] != ports[i] || v[6:4] != queues[i] ||
@@ -200,7 +200,7 @@ class ita_mcast_cfg;
       if (!mc.groups.exists(g)) continue;
       e = mc.groups[g];
       tbl_read(ita_pkg::TBL_MCAST, g, v, st);
-      if (st != ita_pkg::TBL_OK || v != {15'h0, e.prune, 4'(e.count), 12'(e.base)}) begin
+      if (st != ita_pkg::TBL_OK || v != {13'h0, e.prune, 4'(e.count), 14'(e.base)}) begin
         ita_log::error($sformatf("%s: group %0d reads %08x (%s)", when, g, v, st.name()));
       end
     end

@@ -107,9 +107,9 @@ module ita_tbl_late_rsp (
                5'(ita_tb_top.dut.tbl_req.table_id) == ctl.tbl_hold_table));
       ctl.tbl_held_tag = ita_tb_top.dut.tbl_req.tag;
       if (ctl.tbl_hold_owner) begin
-        force ita_tb_top.dut.u_action_resolver.u_route.u_nexthops.grant = 1'b0;
+        force ita_tb_top.dut.u_action_resolver.u_route.u_nexthops.u_table.grant = 1'b0;
         next_access(1'b0);
-        release ita_tb_top.dut.u_action_resolver.u_route.u_nexthops.grant;
+        release ita_tb_top.dut.u_action_resolver.u_route.u_nexthops.u_table.grant;
         ctl.tbl_held = 1'b1;
         do begin
           @(negedge ctl.core_clk);

@@ -11,12 +11,15 @@
 // or a comma-separated list; +sweep_part=<i> +sweep_parts=<n> keep every n-th length from the
 // i-th, so that make perf can run the whole sweep in parallel parts.
 // Figures: drops_fig (the largest number of packets of one length not delivered) and, when
-// len_fig is not empty, len_fig (that length, informative).
+// len_fig is not empty, len_fig (that length, informative). A subclass sets the switch up in
+// prepare() (after the stations are installed) and may offer each frame pace_extra byte-times
+// more wire time (an egress frame longer than the ingress frame).
 class ita_test_line_rate_sweep extends ita_test_base;
   string       drops_fig;
   string       len_fig;
   int unsigned pkts_per_len;
   int unsigned lens         [$];
+  int unsigned pace_extra        = 0;
 
   function new(ita_env env, string name, string drops_fig, string len_fig,
                int unsigned pkts_per_len, int unsigned fixed_lens[$]);
@@ -27,6 +30,9 @@ class ita_test_line_rate_sweep extends ita_test_base;
     lens              = fixed_lens;
     max_core_cycles   = 40000000;
   endfunction
+
+  virtual task automatic prepare();
+  endtask
 
   static function void all_lens(ref int unsigned l[$]);
     l.delete();
@@ -99,6 +105,7 @@ class ita_test_line_rate_sweep extends ita_test_base;
       return;
     end
     env.install_stations(4, 0);
+    prepare();
     worst     = 0;
     worst_len = lens[0];
     drops_sum = 0;
@@ -117,6 +124,7 @@ class ita_test_line_rate_sweep extends ita_test_base;
       per_port = pkts_per_len / env.np;
       sent     = per_port * env.np;
       env.line_rate_unicast(len);
+      foreach (env.ports[p]) env.ports[p].drv.pace_extra = pace_extra;
       matched0 = env.sb.n_matched;
       t0       = env.ctl.core_cycle;
       foreach (env.ports[p]) env.send_random(p, per_port);
@@ -133,7 +141,7 @@ class ita_test_line_rate_sweep extends ita_test_base;
       // The drivers finish when the last frame's first beat leaves; the offered rate counts
       // the frames before it over the time they took.
       offered = real'(sent - env.np) / real'(t_sent - t0);
-      need    = 40.0 / real'(len + 24);
+      need    = 40.0 / real'(len + 24 + pace_extra);
       ita_log::info($sformatf(
                     "sweep length %0d: %0d sent, %0d delivered, offered %0.4f packets per core cycle (line rate %0.4f)",
                     len,

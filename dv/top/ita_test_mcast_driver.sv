@@ -201,7 +201,7 @@ class ita_test_mcast_driver extends ita_test_multicast;
       logic                     [31:0] v;
       ita_pkg::ita_tbl_status_e        st;
       mcfg.tbl_read(ita_pkg::TBL_MCAST, 2, v, st);
-      exp_prune[2] = v[16];  // the driver's documentation leaves the flag of an empty group open
+      exp_prune[2] = v[18];  // the driver's documentation leaves the flag of an empty group open
     end
     load_group(2);
     run_phase("group deleted", frames_per_phase / 2);

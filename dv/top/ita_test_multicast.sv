@@ -11,7 +11,8 @@
 //   1. FLOOD_ALL, ingress mirroring of port 1 to a MAC port;
 //   2. FLOOD_PORT (flood groups on some ports, the others flood all), mirror to the CPU port
 //      (trap header mirror flag, TRAP_MIRROR);
-//   3. FLOOD_VLAN (group vid mod G; untagged and tagged frames of several VLANs);
+//   3. FLOOD_VLAN (a flood in the members of the frame's VLAN in the VLAN table, 802.1Q
+//      bridging off; untagged and tagged frames of several VLANs);
 //   4. group changes under traffic: one group rewritten again and again while frames to it
 //      run (copies of the old or new list accepted, never a mixture of lists past the write's
 //      answer);
@@ -277,7 +278,15 @@ class ita_test_multicast extends ita_test_base;
     mcfg.set_mirror(1'b1, env.np, 0);
     mcfg.set_mirror_ingress(1 << 0);
     run_phase("flood per port, mirror to the CPU", frames_per_phase);
-    // 3. FLOOD_VLAN, broadcasts following MISS_FLOOD; frames of VLANs 1, 2, 3 and ng + 3.
+    // 3. FLOOD_VLAN, broadcasts following MISS_FLOOD; frames of VLANs 1, 2, 3 and ng + 3, whose
+    // members are every port, none, ports 0 to 2 and ports 1 and 3.
+    begin
+      ita_vlan_cfg vcfg;
+      vcfg = new(env);
+      vcfg.write_vlan(1, '1, '0, 1'b0);
+      vcfg.write_vlan(3, 16'b0111, '0, 1'b0);
+      vcfg.write_vlan(ng + 3, 16'b1010, '0, 1'b0);
+    end
     mcfg.set_flood(ita_pkg::FLOOD_VLAN, 1'b0);
     mcfg.set_mirror(1'b0, 0, 0);
     foreach (env.seq[p]) env.seq[p].default_vid = 12'd1;

@@ -100,7 +100,7 @@ class ita_test_table_access_live extends ita_test_base;
 
   // A READ of entry 0 of every defined table.
   task automatic all_tables(int unsigned round);
-    for (int t = 0; t <= int'(ita_pkg::TBL_HIST); t++) begin
+    for (int t = 0; t <= int'(ita_pkg::TBL_VLAN); t++) begin
       ita_pkg::ita_table_e              tid;
       ita_pkg::ita_tbl_status_e         st;
       logic                     [127:0] rd;
@@ -120,7 +120,7 @@ class ita_test_table_access_live extends ita_test_base;
     ita_pkg::ita_tbl_status_e         st;
     logic                     [127:0] rd;
     longint                           lat;
-    for (int t = int'(ita_pkg::TBL_HIST) + 1; t < 32; t++) begin
+    for (int t = int'(ita_pkg::TBL_VLAN) + 1; t < 32; t++) begin
       timed_access(ita_pkg::ita_table_e'(t), ita_pkg::TBL_OP_READ, 24'h0, '0, 0, st, rd, lat);
       if (st != ita_pkg::TBL_ERR_OP || rd != '0 || lat > 4)
         ita_log::error(

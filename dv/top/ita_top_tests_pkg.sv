@@ -36,11 +36,15 @@ package ita_top_tests_pkg;
   `include "ita_test_routing.sv"
   // Multicast, flooding and mirroring.
   `include "ita_mcast_cfg.sv"
+  `include "ita_vlan_cfg.sv"
   `include "ita_test_multicast.sv"
   `include "ita_test_mcast_rate.sv"
   `include "ita_test_mcast_exhaustion.sv"
   `include "ita_test_mcast_driver.sv"
   `include "ita_test_mcast_full_group.sv"
+  `include "ita_test_mcast_full_groups.sv"
+  `include "ita_test_vlan_bridging.sv"
+  `include "ita_test_line_rate_vlan.sv"
   `include "ita_test_edit.sv"
   `include "ita_test_line_rate_edited.sv"
   // Observability unit.
@@ -178,6 +182,51 @@ package ita_top_tests_pkg;
         t = new(env, name, "line_rate_sweep_worst_drops", "line_rate_sweep_worst_len", 2000, none);
         return t;
       end
+      "line_rate_vlan_untag": begin
+        ita_test_line_rate_vlan t;
+        if (!edge_cfg) return null;
+        t = new(
+            env,
+            name,
+            "line_rate_64b_vlan_untag_drops",
+            "",
+            $test$plusargs(
+                "vlan_full"
+            ) ? 20000 : 4000,
+            '{64},
+            1'b0
+        );
+        return t;
+      end
+      "line_rate_vlan_tag_sweep": begin
+        ita_test_line_rate_vlan t;
+        int unsigned            lens    [$];
+        int unsigned            part;
+        int unsigned            parts;
+        int unsigned            per_len;
+        if (!edge_cfg) return null;
+        // +vlan_lens=all: every length from 60 to 200 (make perf, in +sweep_parts parts);
+        // otherwise a sample at and around the word boundaries (make test).
+        if ($test$plusargs("vlan_lens=all")) begin
+          if (!$value$plusargs("sweep_part=%d", part)) part = 0;
+          if (!$value$plusargs("sweep_parts=%d", parts)) parts = 1;
+          for (int unsigned n = 60; n <= 200; n++) if ((n - 60) % parts == part) lens.push_back(n);
+          per_len = 2000;
+        end else begin
+          lens    = '{60, 64, 65, 125, 128, 192, 200};
+          per_len = 2000;
+        end
+        t = new(
+            env,
+            name,
+            "line_rate_vlan_tag_sweep_worst_drops",
+            "line_rate_vlan_tag_sweep_worst_len",
+            per_len,
+            lens,
+            1'b1
+        );
+        return t;
+      end
       "line_rate_65b": begin
         ita_test_line_rate_sweep t;
         if (!edge_cfg) return null;
@@ -214,6 +263,17 @@ package ita_top_tests_pkg;
       "routing": begin
         ita_test_routing t;
         t = new(env, edge_cfg ? 60 : 60);
+        return t;
+      end
+      "mcast_full_groups": begin
+        ita_test_mcast_full_groups t;
+        if (!edge_cfg) return null;
+        t = new(env, 64);
+        return t;
+      end
+      "vlan_bridging": begin
+        ita_test_vlan_bridging t;
+        t = new(env, edge_cfg ? 2 : 3);
         return t;
       end
       "multicast": begin

@@ -62,6 +62,7 @@ module ita_ctrl #(
     output ita_pkg::ita_sched_cfg_t o_sched_cfg,  // egress scheduler registers
     output ita_pkg::ita_mac_t [NA-1:0] o_router_mac,  // per port, CPU port last
     output ita_pkg::ita_edit_cfg_t o_edit_cfg,  // packet editor registers
+    output ita_pkg::ita_vlan_cfg_t o_vlan_cfg,  // 802.1Q bridging registers
     output ita_pkg::ita_l3_cfg_t o_l3_cfg,
     input logic [2:0] i_l3_ready,  // route and next-hop tables swept
     // multicast, flooding and mirroring (core clock)
@@ -277,6 +278,7 @@ module ita_ctrl #(
       .o_sched_cfg       (o_sched_cfg),
       .o_router_mac      (o_router_mac),
       .o_edit_cfg        (o_edit_cfg),
+      .o_vlan_cfg        (o_vlan_cfg),
       .o_l3_cfg          (o_l3_cfg),
       .i_l3_ready        (i_l3_ready),
       .o_mcast_cfg       (o_mcast_cfg),

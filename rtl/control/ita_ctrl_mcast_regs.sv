@@ -39,8 +39,7 @@ module ita_ctrl_mcast_regs
   localparam int unsigned MIRROR_QUEUE_LSB = 4;
   localparam int unsigned MIRROR_ENABLE_BIT = 8;
   localparam int unsigned MAX_NODES_LSB = 16;
-  localparam int unsigned LIST_NODES =
-      (4 * CFG.mcast_groups > 64) ? 4 * CFG.mcast_groups : 64;  // ita_rep_list_nodes
+  localparam int unsigned LIST_NODES = ita_rep_pkg::ita_rep_list_nodes(CFG);
 
   if (NA > 16) begin : g_check_ports
     $error("%m: %0d ports do not fit the flood-group block", NA);

@@ -53,6 +53,7 @@ module ita_ctrl_regfile
     input logic i_mcast_ready,  // group and list tables swept
     // packet editor
     output ita_edit_cfg_t o_edit_cfg,
+    output ita_vlan_cfg_t o_vlan_cfg,
     // buffer status
     input logic [CELL_PTR_W:0] i_free_cells,  // free cells of both banks
     // queue stop and flush (ita_ctrl_qm_regs)
@@ -176,6 +177,8 @@ module ita_ctrl_regfile
   logic                              mcast_mapped;  // multicast register decode
   logic            [         DW-1:0] mcast_rdata;
   logic                              edit_mapped;  // editor register decode
+  logic                              vlan_mapped;  // bridging register decode
+  logic            [         DW-1:0] vlan_rdata;
   logic            [         DW-1:0] edit_rdata;
 
   // ------------------------------------------------------------------------------------------
@@ -255,6 +258,8 @@ module ita_ctrl_regfile
       sel_nxt = SEL_MCAST;
     end else if (byte_addr[AXIL_ADDR_W-1:8] == REG_EDIT_BASE[AXIL_ADDR_W-1:8]) begin
       sel_nxt = SEL_EDIT;
+    end else if (byte_addr[AXIL_ADDR_W-1:8] == REG_VLAN_BASE[AXIL_ADDR_W-1:8]) begin
+      sel_nxt = SEL_VLAN;
     end else if ((byte_addr >= REG_OBS_BASE) && (byte_addr <= REG_OBS_LAST)) begin
       sel_nxt = SEL_OBS;
     end else if (word_base == REG_TBL_WDATA0) begin
@@ -331,6 +336,7 @@ module ita_ctrl_regfile
       SEL_QM: rd_value = qm_rdata;
       SEL_MCAST: rd_value = mcast_rdata;
       SEL_EDIT: rd_value = edit_rdata;
+      SEL_VLAN: rd_value = vlan_rdata;
       SEL_OBS: rd_value = i_obs_rdata;
       default: rd_value = '0;
     endcase
@@ -342,7 +348,8 @@ module ita_ctrl_regfile
     own_rsp_nxt.slverr = (sel_r == SEL_NONE) || ((sel_r == SEL_L3) && !l3_mapped)
                       || ((sel_r == SEL_QM) && !qm_mapped)
                       || ((sel_r == SEL_MCAST) && !mcast_mapped)
-                      || ((sel_r == SEL_EDIT) && !edit_mapped) || refused;
+                      || ((sel_r == SEL_EDIT) && !edit_mapped)
+                      || ((sel_r == SEL_VLAN) && !vlan_mapped) || refused;
     own_rsp_nxt.rdata = (req_r.write || own_rsp_nxt.slverr) ? '0 : rd_value;
   end
 
@@ -396,6 +403,19 @@ module ita_ctrl_regfile
       .o_mapped  (edit_mapped),
       .o_rdata   (edit_rdata),
       .o_edit_cfg(o_edit_cfg)
+  );
+
+  // 802.1Q bridging registers (0x0E00 - 0x0EFF), decoded and held in their own block.
+  ita_ctrl_vlan_regs u_vlan_regs (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_addr    (8'({req_r.addr, 2'b00})),
+      .i_write   (exec_write && (sel_r == SEL_VLAN)),
+      .i_wdata   (req_r.wdata),
+      .i_wstrb   (req_r.wstrb),
+      .o_mapped  (vlan_mapped),
+      .o_rdata   (vlan_rdata),
+      .o_vlan_cfg(o_vlan_cfg)
   );
 
   // Observability registers (0x0B00 - 0x0CFF): served by the observability unit from the

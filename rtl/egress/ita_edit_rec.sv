@@ -1,13 +1,16 @@
 // ita_edit_rec: the packet editor's edit record of every egress port.
 // A dequeue descriptor (cycle t) sends its edit index to the next-hop table's editor copy
-// (o_nh_rd_*, the table's address register loads at that edge) and its header summary, length
-// and port into a three-stage delay line. At t + 3 the next-hop entry is there: the record is
-// built from it, the header summary and the egress port's router MAC, default VID and
-// EDIT_PORT setting, and written into the port's record register (ready at t + 4, the first
-// cycle a read response of the frame can arrive). Operations that do not apply to the received
-// stack become NONE here; the number of extra slots the reader adds after the frame's last read
-// is decided here too (two with the look-ahead of a core narrower than a cell, else one when
-// the frame may change length).
+// (o_nh_rd_*, the table's address register loads at that edge), its VLAN to the VLAN table's
+// egress copy (o_vlan_rd_*), and its header summary, length and port into a three-stage delay
+// line. At t + 3 the next-hop entry and the VLAN entry are there: the record is built from
+// them, the header summary and the egress port's router MAC, default VID and EDIT_PORT
+// setting, and written into the port's record register (ready at t + 4, the first cycle a
+// read response of the frame can arrive). A bridged copy with 802.1Q bridging on gets the
+// VLAN operation of its VLAN's untagged set for the egress port (a push or a pop of the outer
+// tag) instead of a next-hop edit. Operations that do not apply to the received stack become
+// NONE here; the number of extra slots the reader adds after the frame's last read is decided
+// here too (two with the look-ahead of a core narrower than a cell, else one when the edited
+// frame needs a step past its last word).
 // Latency: descriptor to record register 3 cycles (written at the end of t + 3).
 // Handshakes: valid only; one descriptor per port at a time (the reader's pending rule).
 module ita_edit_rec
@@ -26,14 +29,19 @@ module ita_edit_rec
     output logic                                      o_nh_rd_valid,
     output logic                      [NEXTHOP_W-1:0] o_nh_rd_index,
     input  ita_res_pkg::ita_nexthop_t                 i_nh_entry,
+    // VLAN table, egress copy: request in cycle t, entry in cycle t + 3
+    output logic                                      o_vlan_rd_valid,
+    output ita_vid_t                                  o_vlan_rd_vid,
+    input  ita_pkg::ita_vlan_entry_t                  i_vlan_entry,
     // egress port settings (core clock, quasi-static)
     input  ita_mac_t                  [       NA-1:0] i_router_mac,
     input  ita_port_cfg_t             [       NA-1:0] i_port_cfg,
     input  ita_edit_cfg_t                             i_edit_cfg,
+    input  ita_vlan_cfg_t                             i_vlan_cfg,
     // records
     output edit_rec_t                 [       NA-1:0] o_rec,
-    output logic                      [       NA-1:0] o_rec_load,     // record written this cycle
-    output logic                      [          1:0] o_rec_extra     // its extra slots
+    output logic                      [       NA-1:0] o_rec_load,       // record written this cycle
+    output logic                      [          1:0] o_rec_extra       // its extra slots
 );
 
   localparam int unsigned CB = ita_core_bits(CFG) / 8;
@@ -43,6 +51,24 @@ module ita_edit_rec
   // it, one more is the end step.
   localparam bit LOOK = (CB < CELL_BYTES);
   localparam int unsigned DELAY = 3;
+  localparam int unsigned NBW = $clog2(CB);
+  // Length changes -8 .. +12 bytes in steps of 4, index (change + 8) / 4.
+  localparam int unsigned DELTAS = 6;
+  localparam int unsigned DELTA_IDX_W = 3;
+  localparam int unsigned DELTA_ZERO = 2;
+
+  // The end step is needed for a length change of delta on a frame of len bytes.
+  function automatic logic end_step(ita_len_t len, logic signed [LEN_CHANGE_W-1:0] delta);
+    logic     [LEN_W:0] sum;
+    ita_len_t           len_out;
+    ita_len_t           last_in;
+    ita_len_t           last_out;
+    sum      = {1'b0, len} + {{(LEN_W + 1 - LEN_CHANGE_W) {delta[LEN_CHANGE_W-1]}}, delta};
+    len_out  = (sum < (LEN_W + 1)'(FRAME_MIN_BYTES)) ? LEN_W'(FRAME_MIN_BYTES) : LEN_W'(sum);
+    last_in  = LEN_W'((len - 1'b1) >> NBW);
+    last_out = LEN_W'((len_out - 1'b1) >> NBW);
+    return delta[LEN_CHANGE_W-1] ? (last_out == last_in) : (last_out != last_in);
+  endfunction
 
   if (NA > (1 << PORT_W)) begin : g_check_ports
     $error("%m: %0d ports do not fit the port field", NA);
@@ -54,9 +80,15 @@ module ita_edit_rec
 
   typedef struct packed {
     logic [PORT_IDX_W-1:0] port;
-    logic                  routed;
-    ita_hdr_sum_t          hdr;
-    ita_len_t              len;
+    logic routed;
+    logic vlan;  // tagged by the VLAN table
+    logic bridged;  // vid is the frame's VLAN (its received outer VID if tagged)
+    ita_vid_t vid;  // the frame's VLAN (bridged copies)
+    ita_hdr_sum_t hdr;
+    ita_len_t len;
+    logic [DELTAS-1:0] end_at;  // the end step is needed for a change of 4 k - 8 bytes
+    logic vid_dflt;  // vid is the egress port's default VID
+    ita_vid_t default_vid;  // the egress port's, sampled with the descriptor
   } rec_req_t;
 
   logic     [DELAY-1:0] req_valid_r;
@@ -66,10 +98,29 @@ module ita_edit_rec
   assign o_nh_rd_valid = i_deq_valid;
   assign o_nh_rd_index = i_deq.edit_idx;
 
-  assign req_in.port   = PORT_IDX_W'(i_deq.qid >> QPP_LOG2);
+  logic [PORT_IDX_W-1:0] req_port;
+
+  assign req_port = PORT_IDX_W'(i_deq.qid >> QPP_LOG2);
+  assign req_in.port = req_port;
   assign req_in.routed = (i_deq.edit_idx != '0);
-  assign req_in.hdr    = i_deq.hdr;
-  assign req_in.len    = i_deq.frame_len;
+  // A bridged forward copy without an edit of its own; trap and mirror copies leave as stored.
+  assign req_in.vlan   = i_vlan_cfg.enable && i_deq.bridged && (i_deq.edit_idx == '0)
+                      && (i_deq.action == ACT_FORWARD) && !i_deq.mirror;
+  assign req_in.vid = i_deq.vid;
+  assign req_in.bridged = i_deq.bridged;
+  assign req_in.default_vid = i_port_cfg[req_port].default_vid;
+  assign req_in.vid_dflt = (i_deq.vid == i_port_cfg[req_port].default_vid);
+
+  // The end-step test of every possible length change, from the descriptor's length (a
+  // register), so that the record build selects a flag instead of adding and comparing.
+  for (genvar k = 0; k < DELTAS; k++) begin : g_end_at
+    assign req_in.end_at[k] = end_step(i_deq.frame_len, LEN_CHANGE_W'(4 * k - 8));
+  end
+
+  assign o_vlan_rd_valid = i_deq_valid;
+  assign o_vlan_rd_vid   = i_deq.vid;
+  assign req_in.hdr      = i_deq.hdr;
+  assign req_in.len      = i_deq.frame_len;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -93,16 +144,29 @@ module ita_edit_rec
   rec_req_t                  cur;
   ita_res_pkg::ita_nexthop_t nh;
   edit_rec_t                 rec_new;
-  logic                      vid_default;  // a pushed or rewritten VID is the default VID
-  logic                      may_move;  // bytes may be inserted or removed
 
   assign cur = req_r[DELAY-1];
   assign nh  = i_nh_entry;
 
-  // Effective VLAN operation: pop and rewrite need a received tag.
+  // The egress port sends the frame's VLAN untagged.
+  logic [(1 << PORT_W)-1:0] untagged_pad;
+  logic                     vlan_untagged;
+
+  assign untagged_pad  = (1 << PORT_W)'(i_vlan_entry.untagged);
+  assign vlan_untagged = untagged_pad[PORT_W'(cur.port)];
+
+  // Effective VLAN operation: pop and rewrite need a received tag. A copy tagged by the VLAN
+  // table pushes its VLAN's tag onto an untagged frame for a tagged port, and pops the outer
+  // tag (the VLAN's own) of a tagged frame for an untagged port.
   always_comb begin
     rec_new.vlan_op = VLAN_OP_NONE;
-    if (cur.routed) begin
+    if (cur.vlan) begin
+      if (cur.hdr.vlan_tags == 2'd0) begin
+        rec_new.vlan_op = vlan_untagged ? VLAN_OP_NONE : VLAN_OP_PUSH;
+      end else begin
+        rec_new.vlan_op = vlan_untagged ? VLAN_OP_POP : VLAN_OP_NONE;
+      end
+    end else if (cur.routed) begin
       unique case (nh.vlan_op)
         VLAN_OP_PUSH: rec_new.vlan_op = VLAN_OP_PUSH;
         VLAN_OP_POP:  rec_new.vlan_op = (cur.hdr.vlan_tags != 2'd0) ? VLAN_OP_POP : VLAN_OP_NONE;
@@ -137,10 +201,11 @@ module ita_edit_rec
     rec_new.ttl_edit     = cur.routed && (cur.hdr.l3 != L3_NONE);
     rec_new.dmac         = nh.dmac;
     rec_new.smac         = i_router_mac[cur.port];
-    rec_new.vlan_tpid    = nh.vlan_tpid;
-    rec_new.vlan_pcp     = nh.vlan_pcp;
-    rec_new.vlan_dei     = nh.vlan_dei;
-    rec_new.vlan_vid     = nh.vlan_vid;
+    // The VLAN table's pushed tag: TPID 0x8100, PCP 0, DEI 0, the frame's VID.
+    rec_new.vlan_tpid    = cur.vlan ? 1'b0 : nh.vlan_tpid;
+    rec_new.vlan_pcp     = cur.vlan ? 3'd0 : nh.vlan_pcp;
+    rec_new.vlan_dei     = cur.vlan ? 1'b0 : nh.vlan_dei;
+    rec_new.vlan_vid     = cur.vlan ? cur.vid : nh.vlan_vid;
     rec_new.mpls_two     = nh.mpls_two;
     rec_new.label0       = nh.label0;
     rec_new.label1       = nh.label1;
@@ -151,20 +216,43 @@ module ita_edit_rec
     rec_new.mpls_labels  = cur.hdr.mpls_labels;
     rec_new.l3           = cur.hdr.l3;
     rec_new.frame_len    = cur.len;
-    rec_new.untag_en     = i_edit_cfg.untag_default[PORT_W'(cur.port)];
-    rec_new.default_vid  = i_port_cfg[cur.port].default_vid;
+    rec_new.untag_en     = i_edit_cfg.untag_default[PORT_W'(cur.port)] && !cur.vlan;
+    rec_new.default_vid  = cur.default_vid;
   end
 
-  // Extra slots. Whether a received tag is the default VLAN is only known from the frame, so a
-  // frame that may be untagged gets its extra slot in any case.
-  assign vid_default = rec_new.untag_en && (nh.vlan_vid == rec_new.default_vid);
-  assign may_move = ((rec_new.vlan_op == VLAN_OP_PUSH) && !vid_default)
-                 || (rec_new.vlan_op == VLAN_OP_POP)
-                 || ((rec_new.vlan_op == VLAN_OP_REWRITE) && vid_default)
-                 || ((rec_new.vlan_op == VLAN_OP_NONE) && rec_new.untag_en
-                     && (cur.hdr.vlan_tags != 2'd0))
-                 || (rec_new.mpls_op == MPLS_OP_PUSH) || (rec_new.mpls_op == MPLS_OP_POP);
-  assign rec_new.extra = LOOK ? 2'd2 : {1'b0, may_move};
+  // Extra slots. A frame takes the end step (a slot with no read) only when its last output
+  // word needs it: a growing frame that needs one more word than it has, a shrinking one that
+  // keeps its word count (its output word k is written at step k + 1). The length change is
+  // known here but for the untag rule on a received outer tag of unknown VID (a routed copy
+  // without a VLAN operation, on an untag_default port): then the end step is taken when
+  // either outcome needs it. A bridged copy's received outer VID is its VLAN.
+  logic                   vid_default;  // the outer VID after the VLAN op is the default
+  logic                   vid_unknown;  // it is the received VID of a routed copy
+  logic                   push_v;
+  logic                   del_v;
+  logic [DELTA_IDX_W-1:0] idx_mpls;  // change index of the MPLS operation alone
+  logic [DELTA_IDX_W-1:0] idx_tag;  // with the VLAN operation and the outer tag kept
+  logic                   end_kept;
+  logic                   end_untag;
+
+  assign vid_unknown = rec_new.untag_en && (rec_new.vlan_op == VLAN_OP_NONE)
+                    && (cur.hdr.vlan_tags != 2'd0) && !cur.bridged;
+  assign vid_default = rec_new.untag_en
+                    && (((rec_new.vlan_op != VLAN_OP_NONE) && (nh.vlan_vid == rec_new.default_vid))
+                        || ((rec_new.vlan_op == VLAN_OP_NONE) && (cur.hdr.vlan_tags != 2'd0)
+                            && cur.bridged && cur.vid_dflt));
+  assign push_v = (rec_new.vlan_op == VLAN_OP_PUSH) && !vid_default;
+  assign del_v = (rec_new.vlan_op == VLAN_OP_POP)
+              || (vid_default && (rec_new.vlan_op != VLAN_OP_PUSH));
+  assign idx_mpls = (rec_new.mpls_op == MPLS_OP_PUSH)
+                  ? (nh.mpls_two ? DELTA_IDX_W'(DELTA_ZERO + 2) : DELTA_IDX_W'(DELTA_ZERO + 1))
+                  : ((rec_new.mpls_op == MPLS_OP_POP) ? DELTA_IDX_W'(DELTA_ZERO - 1)
+                                                     : DELTA_IDX_W'(DELTA_ZERO));
+  assign idx_tag = idx_mpls + DELTA_IDX_W'(push_v) - DELTA_IDX_W'(del_v);
+  assign end_kept = cur.end_at[idx_tag];
+  // The received tag removed by rule 3 (only a case without a VLAN operation).
+  assign end_untag = vid_unknown && cur.end_at[idx_mpls-1'b1];
+  assign rec_new.extra = LOOK ? 2'd2 : {1'b0, end_kept || end_untag};
 
   // ------------------------------------------------------------------------------------------
   // Record registers
@@ -188,7 +276,7 @@ module ita_edit_rec
   // The queue and next-hop bits beyond the port and the descriptor's other fields are not
   // needed here.
   logic unused_nh;
-  assign unused_nh = ^{nh.action, nh.port, i_deq};
+  assign unused_nh = ^{nh.action, nh.port, i_deq, i_vlan_entry.member, i_vlan_entry.learn};
 
   // ------------------------------------------------------------------------------------------
   // Assertions

@@ -54,10 +54,15 @@ module ita_egress_dispatcher #(
     output logic o_ed_rd_valid,
     output logic [ita_pkg::NEXTHOP_W-1:0] o_ed_rd_index,
     input ita_res_pkg::ita_nexthop_t i_ed_entry,
+    // VLAN entries for the packet editor (entry three cycles after the request)
+    output logic o_ed_vlan_rd,
+    output ita_pkg::ita_vid_t o_ed_vlan_vid,
+    input ita_pkg::ita_vlan_entry_t i_ed_vlan,
     // configuration (core clock)
     input ita_pkg::ita_port_cfg_t [NA-1:0] i_port_cfg,
     input ita_pkg::ita_mac_t [NA-1:0] i_router_mac,
     input ita_pkg::ita_edit_cfg_t i_edit_cfg,
+    input ita_pkg::ita_vlan_cfg_t i_vlan_cfg,
     input ita_pkg::ita_sched_cfg_t i_sched_cfg,
     // table access (TBL_SCHED, core clock)
     input ita_pkg::ita_tbl_req_t i_tbl_req,
@@ -180,19 +185,23 @@ module ita_egress_dispatcher #(
   ita_edit_rec #(
       .CFG(CFG)
   ) u_edit_rec (
-      .i_clk        (i_core_clk),
-      .i_rst_n      (i_core_rst_n),
-      .i_deq_valid  (i_deq_valid),
-      .i_deq        (i_deq),
-      .o_nh_rd_valid(o_ed_rd_valid),
-      .o_nh_rd_index(o_ed_rd_index),
-      .i_nh_entry   (i_ed_entry),
-      .i_router_mac (i_router_mac),
-      .i_port_cfg   (i_port_cfg),
-      .i_edit_cfg   (i_edit_cfg),
-      .o_rec        (edit_rec),
-      .o_rec_load   (rec_load),
-      .o_rec_extra  (rec_extra)
+      .i_clk          (i_core_clk),
+      .i_rst_n        (i_core_rst_n),
+      .i_deq_valid    (i_deq_valid),
+      .i_deq          (i_deq),
+      .o_nh_rd_valid  (o_ed_rd_valid),
+      .o_nh_rd_index  (o_ed_rd_index),
+      .i_nh_entry     (i_ed_entry),
+      .o_vlan_rd_valid(o_ed_vlan_rd),
+      .o_vlan_rd_vid  (o_ed_vlan_vid),
+      .i_vlan_entry   (i_ed_vlan),
+      .i_vlan_cfg     (i_vlan_cfg),
+      .i_router_mac   (i_router_mac),
+      .i_port_cfg     (i_port_cfg),
+      .i_edit_cfg     (i_edit_cfg),
+      .o_rec          (edit_rec),
+      .o_rec_load     (rec_load),
+      .o_rec_extra    (rec_extra)
   );
 
   ita_egress_reader #(

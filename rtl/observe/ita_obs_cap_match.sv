@@ -224,6 +224,7 @@ module ita_obs_cap_match (
                            p1_r.mpls, p1_r.ip_ttl, p1_r.ip_tos, p1_r.ipv4_checksum,
                            p1_r.ip_length, p1_r.tcp_flags, p1_r.frame_len, d1_r.src_port,
                            d1_r.frame_len, d1_r.mirror_port, d1_r.trace, d1_r.edit, d1_r.flood,
+                           d1_r.flood_ports,
                            p2_r.match, fifo_head.tag, p1_key[CAP_KEY_W-1:CAP_KEY_PARSE_W],
                            fifo_almost_full, fifo_empty, fifo_count};
 

@@ -32,6 +32,7 @@ package ita_pkg;
     int unsigned mcast_groups;     // multicast groups
     int unsigned capture_entries;  // capture buffer records
     int unsigned parser_reg_mask;  // parser stage-boundary registers, bit i = after stage i
+    int unsigned vlans;            // 802.1Q VLAN table entries (VIDs 0 to vlans - 1)
   } ita_cfg_t;
 
   // Parser stage-boundary register masks of the shipped configurations. Bit i places a
@@ -51,7 +52,8 @@ package ita_pkg;
       next_hops: 4096,
       mcast_groups: 1024,
       capture_entries: 256,
-      parser_reg_mask: PARSER_REG_MASK_EDGE
+      parser_reg_mask: PARSER_REG_MASK_EDGE,
+      vlans: 4096
   };
 
   localparam ita_cfg_t ITA_CFG_LAB_MIN = '{
@@ -66,7 +68,8 @@ package ita_pkg;
       next_hops: 16,
       mcast_groups: 8,
       capture_entries: 16,
-      parser_reg_mask: PARSER_REG_MASK_LAB
+      parser_reg_mask: PARSER_REG_MASK_LAB,
+      vlans: 16
   };
 
   function automatic ita_cfg_t ita_cfg_get(ita_config_e sel);
@@ -204,6 +207,7 @@ package ita_pkg;
     if (cfg.next_hops < 1 || cfg.next_hops > (1 << NEXTHOP_W)) legal = 1'b0;
     if (cfg.mcast_groups < 1 || cfg.mcast_groups > (1 << MCAST_GROUP_W)) legal = 1'b0;
     if (cfg.capture_entries < 1) legal = 1'b0;
+    if (!ita_is_pow2(cfg.vlans) || cfg.vlans < 2 || cfg.vlans > 4096) legal = 1'b0;
     return legal;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
@@ -591,6 +595,8 @@ package ita_pkg;
     logic [PRES_W-1:0]       presence;
     ita_offset_t             off_l3;        // offset of the IPv4/IPv6 header
     ita_offset_t             off_after_l2;  // offset of the first byte after the Ethernet/VLAN tags
+    logic                    bridged;       // a forward of the bridging rules: vlan_vid is the
+                                            // frame's VLAN, tagged per egress port by the table
   } ita_edit_t;
 
   typedef struct packed {
@@ -603,6 +609,7 @@ package ita_pkg;
     logic                     mcast;        // forward to every member of mcast_group
     logic [MCAST_GROUP_W-1:0] mcast_group;
     logic                     flood;        // forward to every enabled MAC port but src_port
+    logic [MAX_PORTS:0]       flood_ports;  // flood: the flood domain (the VLAN's members)
     logic                     mirror;       // also send a copy to mirror_port
     ita_port_t                mirror_port;
     ita_drop_reason_e         drop_reason;  // DROP_NONE unless action is ACT_DROP
@@ -662,7 +669,7 @@ package ita_pkg;
 
   // Per-packet information, indexed by the packet's head cell (queue manager's info RAM).
   typedef struct packed {
-    logic                  spare;        // zero
+    logic                  bridged;      // edit_idx holds the frame's VID (802.1Q tagging)
     ita_len_t              frame_len;
     ita_port_t             src_port;
     ita_timestamp_t        timestamp;    // core cycle of the join
@@ -697,6 +704,7 @@ package ita_pkg;
     logic                     mcast;        // copies to the nodes of mcast_group
     logic [MCAST_GROUP_W-1:0] mcast_group;
     logic                     flood;        // copies to every enabled MAC port but src_port
+    logic [MAX_PORTS:0]       flood_ports;  // flood: only to these ports (the VLAN's members)
     ita_qid_t                 qid;          // unicast copy's queue; flood: queue in low bits
     logic [EDIT_IDX_W-1:0]    edit_idx;     // unicast copy's edit index
     logic                     mirror;       // one more copy to mirror_port
@@ -733,6 +741,8 @@ package ita_pkg;
     logic                  copy;         // a replicated copy
     logic [EDIT_IDX_W-1:0] edit_idx;     // next-hop or edit index, 0: no edit
     ita_hdr_sum_t          hdr;
+    logic                  bridged;      // the packet was bridged: vid is its VLAN
+    ita_vid_t              vid;
   } ita_deq_desc_t;
 
   // Admission registers as sent by the control unit (quasi-static, core clock).
@@ -929,6 +939,19 @@ package ita_pkg;
     logic [SCHED_OVERHEAD_W-1:0] dwrr_overhead;    // bytes added to frame_len for DWRR
     logic [SCHED_QSHIFT_W-1:0]   quantum_shift;    // DWRR quantum = weight << quantum_shift
   } ita_sched_cfg_t;
+
+  // VLAN table entry (TBL_VLAN data bits 18:0): bit p of a port set is port p, the CPU port
+  // bit NP; bits past the CPU port are zero.
+  typedef struct packed {
+    logic               learn;     // 18 hardware learning of frames of this VLAN
+    logic [MAX_PORTS:0] untagged;  // 17:9 ports that send this VLAN untagged
+    logic [MAX_PORTS:0] member;    // 8:0 member ports: ingress filter, flood domain
+  } ita_vlan_entry_t;
+
+  // 802.1Q bridging registers (0x0E00-0x0EFF) as held in the core clock domain.
+  typedef struct packed {
+    logic enable;  // ingress filtering, per-VLAN learning and flooding, egress tagging
+  } ita_vlan_cfg_t;
 
   // Packet editor registers (0x0A00-0x0AFF, EDIT_PORT[p]) as held in the core clock domain.
   typedef struct packed {

@@ -194,6 +194,7 @@ module ita_queue_join #(
     a_pair.mcast = dec_head.mcast || dec_head.flood || dec_head.mirror;
     a_pair.rep_group = dec_head.mcast;
     a_pair.rep_flood = dec_head.flood;
+    a_pair.rep_flood_ports = dec_head.flood_ports;
     a_pair.rep_mirror = dec_head.mirror;
     a_pair.rep_mirror_port = dec_head.mirror_port;
     a_pair.has_qid = !a_pair.dec_drop;
@@ -209,7 +210,10 @@ module ita_queue_join #(
     a_pair.info.trap = (dec_head.action == ACT_TRAP);
     a_pair.info.trap_reason = dec_head.trap_reason;
     a_pair.info.trace = dec_head.trace;
-    a_pair.info.edit_idx = dec_head.edit.l3_routed ? EDIT_IDX_W'(dec_head.edit.nexthop) : '0;
+    // A bridged forward keeps its VLAN in the edit index (its next-hop edit is none).
+    a_pair.info.bridged = dec_head.edit.bridged;
+    a_pair.info.edit_idx = dec_head.edit.l3_routed ? EDIT_IDX_W'(dec_head.edit.nexthop)
+                         : (dec_head.edit.bridged ? EDIT_IDX_W'(dec_head.edit.vlan_vid) : '0);
     // The packet editor's summary of the parsed headers.
     a_pair.info.hdr.vlan_tags   = 2'(dec_head.edit.presence[PRES_VLAN0])
                                 + 2'(dec_head.edit.presence[PRES_VLAN1]);

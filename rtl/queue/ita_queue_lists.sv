@@ -446,6 +446,12 @@ module ita_queue_lists #(
     end
   end
 
+  // A bridged packet keeps its VID in the edit index: its own copy has no next-hop edit.
+  logic [EDIT_IDX_W-1:0] desc_edit_idx;
+
+  assign desc_edit_idx = d2_pos_r.next.copy ? copy_rd.edit_idx
+                       : (info_rd.bridged ? '0 : info_rd.edit_idx);
+
   // The dequeued descriptor: the entry's position from the queue registers, the packet's
   // information, and for a copy its own edit index and mirror flag (a 2:1 select).
   always_ff @(posedge i_clk) begin
@@ -461,8 +467,10 @@ module ita_queue_lists #(
       d3_desc_r.mirror      <= d2_pos_r.next.copy && copy_rd.mirror;
       d3_desc_r.trace       <= info_rd.trace;
       d3_desc_r.copy        <= d2_pos_r.next.copy;
-      d3_desc_r.edit_idx    <= d2_pos_r.next.copy ? copy_rd.edit_idx : info_rd.edit_idx;
+      d3_desc_r.edit_idx    <= desc_edit_idx;
       d3_desc_r.hdr         <= info_rd.hdr;
+      d3_desc_r.bridged     <= info_rd.bridged;
+      d3_desc_r.vid         <= ita_vid_t'(info_rd.edit_idx);
     end
     if (d2_tbl_r) begin
       d3_tbl_info_r <= info_rd;

@@ -335,8 +335,9 @@ module ita_queue_manager #(
     rep_new.mcast       = j_r.rep_group;
     rep_new.mcast_group = j_r.group;
     rep_new.flood       = j_r.rep_flood;
+    rep_new.flood_ports = j_r.rep_flood_ports;
     rep_new.qid         = ita_qid_t'(j_r.qid);
-    rep_new.edit_idx    = j_r.info.edit_idx;
+    rep_new.edit_idx    = j_r.info.bridged ? '0 : j_r.info.edit_idx;
     rep_new.mirror      = j_r.rep_mirror;
     rep_new.mirror_port = j_r.rep_mirror_port;
     rep_new.trace       = j_r.info.trace;

@@ -13,6 +13,7 @@ package ita_queue_pkg;
     logic mcast;  // pair: hand it to the replicator
     logic rep_group;  // pair: the hand-off names a group
     logic rep_flood;  // pair: the hand-off floods
+    logic [MAX_PORTS:0] rep_flood_ports;  // pair: the flood domain
     logic rep_mirror;  // pair: the hand-off adds a mirror copy
     ita_port_t rep_mirror_port;
     logic free_pkt;  // copy: first request with no copy, frees the packet

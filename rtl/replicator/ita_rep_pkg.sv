@@ -4,14 +4,14 @@
 // No logic, no latency, no handshake.
 package ita_rep_pkg;
 
-  localparam int unsigned REP_NODE_IDX_W = 12;  // list node index (4096 nodes in Edge-switch)
+  localparam int unsigned REP_NODE_IDX_W = 14;  // list node index (9,216 nodes in Edge-switch)
   localparam int unsigned REP_COUNT_W = 4;  // nodes of one group, 0 to NA
 
-  // Group table entry (TBL_MCAST data bits 16:0).
+  // Group table entry (TBL_MCAST data bits 18:0).
   typedef struct packed {
-    logic                      prune_ingress;  // 16: no copy for a node on the ingress port
-    logic [REP_COUNT_W-1:0]    count;          // 15:12 nodes of the group (0: empty)
-    logic [REP_NODE_IDX_W-1:0] base;           // 11:0 first node
+    logic                      prune_ingress;  // 18: no copy for a node on the ingress port
+    logic [REP_COUNT_W-1:0]    count;          // 17:14 nodes of the group (0: empty)
+    logic [REP_NODE_IDX_W-1:0] base;           // 13:0 first node
   } ita_rep_group_t;
 
   // Replication-list node (TBL_MCAST_LIST data bits 18:0).
@@ -45,9 +45,12 @@ package ita_rep_pkg;
     return cfg.mcast_groups;
   endfunction
 
-  // List nodes: four per group, at least 64.
+  // List nodes: one per port and group (every group can hold every MAC port and the CPU port
+  // at once), at least 64.
   function automatic int unsigned ita_rep_list_nodes(ita_pkg::ita_cfg_t cfg);
-    return (4 * cfg.mcast_groups > 64) ? 4 * cfg.mcast_groups : 64;
+    int unsigned nodes;
+    nodes = cfg.mcast_groups * ita_pkg::ita_num_all_ports(cfg);
+    return (nodes > 64) ? nodes : 64;
   endfunction
 
   // Most nodes of one group: one per port (the buffer manager's reference limit is one more,

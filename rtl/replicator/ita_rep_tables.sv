@@ -75,27 +75,27 @@ module ita_rep_tables
   // Table request: captured, checked, then waiting for its slot
   // ------------------------------------------------------------------------------------------
 
-  logic                  req_pend_r;  // a well-formed access waits for its slot
-  logic                  req_err_r;  // a malformed access is answered next cycle
-  ita_tbl_req_t          req_r;
-  logic                  req_take;
-  logic                  req_is_grp;  // request of this cycle: TBL_MCAST (else the list)
-  logic                  req_op_ok;
-  logic                  req_ok;
-  ita_rep_group_t        req_group;
-  ita_rep_node_t         req_node;
-  logic                  req_group_ok;
-  logic                  req_node_ok;
-  logic                  grp_wr;  // the pending access is a TBL_MCAST write
-  logic                  grant;
-  logic           [13:0] group_end;  // base + count of a group write
+  logic req_pend_r;  // a well-formed access waits for its slot
+  logic req_err_r;  // a malformed access is answered next cycle
+  ita_tbl_req_t req_r;
+  logic req_take;
+  logic req_is_grp;  // request of this cycle: TBL_MCAST (else the list)
+  logic req_op_ok;
+  logic req_ok;
+  ita_rep_group_t req_group;
+  ita_rep_node_t req_node;
+  logic req_group_ok;
+  logic req_node_ok;
+  logic grp_wr;  // the pending access is a TBL_MCAST write
+  logic grant;
+  logic [REP_NODE_IDX_W:0] group_end;  // base + count of a group write
 
-  assign req_take   = i_tbl_req.valid && (i_tbl_req.table_id inside {TBL_MCAST, TBL_MCAST_LIST});
+  assign req_take = i_tbl_req.valid && (i_tbl_req.table_id inside {TBL_MCAST, TBL_MCAST_LIST});
   assign req_is_grp = (i_tbl_req.table_id == TBL_MCAST);
-  assign req_group  = ita_rep_group_t'(i_tbl_req.wdata[REP_GROUP_W-1:0]);
-  assign req_node   = ita_rep_node_t'(i_tbl_req.wdata[REP_NODE_W-1:0]);
-  assign req_op_ok  = (i_tbl_req.op inside {TBL_OP_READ, TBL_OP_WRITE});
-  assign group_end  = 14'(req_group.base) + 14'(req_group.count);
+  assign req_group = ita_rep_group_t'(i_tbl_req.wdata[REP_GROUP_W-1:0]);
+  assign req_node = ita_rep_node_t'(i_tbl_req.wdata[REP_NODE_W-1:0]);
+  assign req_op_ok = (i_tbl_req.op inside {TBL_OP_READ, TBL_OP_WRITE});
+  assign group_end = (REP_NODE_IDX_W + 1)'(req_group.base) + (REP_NODE_IDX_W + 1)'(req_group.count);
 
   // The range checks of a write's data (a group's nodes inside the list memory and at most
   // NA of them; a node's port and queue present), and of the index.

@@ -237,8 +237,9 @@ module ita_rep_walk
     if (!h_req.mcast) begin
       if (h_req.flood) begin
         for (int unsigned p = 0; p < NP; p++) begin
-          o_start_slots[p].valid = i_port_enable[p] && (h_req.src_port != PORT_W'(p));
-          o_start_slots[p].qid   = copy_qid(PORT_W'(p), h_req.qid[QUEUE_W-1:0]);
+          o_start_slots[p].valid = i_port_enable[p] && (h_req.src_port != PORT_W'(p))
+                                && h_req.flood_ports[p];
+          o_start_slots[p].qid = copy_qid(PORT_W'(p), h_req.qid[QUEUE_W-1:0]);
         end
       end else begin
         o_start_slots[0].valid    = 1'b1;

@@ -7,8 +7,10 @@
 // a context delay line of EM_LATENCY + 1 stages that meets the exact-match response. The
 // bridged merge applies the destination-lookup rules (a group entry, flooding by the miss
 // policy) and issues a learn request; the routed path (ita_res_route) meets the route response
-// and the next-hop entry. A forward of rule 5 or 6 gets a mirror copy (rule 10) at the merge
-// that decides it.
+// and the next-hop entry. The VLAN table (ita_vlan_table) is read in the accept cycle in
+// parallel with the exact-match request; its entry meets the response at the bridged merge
+// (ingress filter, per-VLAN learning, flood domain). A forward of rule 5 or 6 gets a mirror
+// copy (rule 10) at the merge that decides it.
 // Latency: 7 cycles from the parse-result transfer to o_dec_valid (empty FIFO) for a packet
 // that exits at the bridged merge, LPM_LATENCY + 6 for a routed frame and for any packet behind
 // one in the routed path (the decision is registered before the FIFO). One packet per cycle.
@@ -48,14 +50,20 @@ module ita_action_resolver
     input  ita_mcast_cfg_t                    i_mcast_cfg,
     input  ita_mac_t          [       NA-1:0] i_router_mac,
     input  ita_l3_cfg_t                       i_l3_cfg,
-    // next-hop table access
+    input  ita_vlan_cfg_t                     i_vlan_cfg,
+    // next-hop and VLAN table access
     input  ita_tbl_req_t                      i_tbl_req,
     output ita_tbl_rsp_t                      o_tbl_rsp,
+    output ita_tbl_rsp_t                      o_vlan_tbl_rsp,
     output logic                              o_nh_ready,
     // next-hop reads of the packet editor (entry three cycles after the request)
     input  logic                              i_ed_rd_valid,
     input  logic              [NEXTHOP_W-1:0] i_ed_rd_index,
     output ita_nexthop_t                      o_ed_entry,
+    // VLAN table reads of the packet editor (entry three cycles after the request)
+    input  logic                              i_ed_vlan_rd,
+    input  ita_vid_t                          i_ed_vlan_vid,
+    output ita_vlan_entry_t                   o_ed_vlan_entry,
     // decisions to the queue manager
     output logic                              o_dec_valid,
     input  logic                              i_dec_ready,
@@ -71,8 +79,6 @@ module ita_action_resolver
   localparam int unsigned CPU_PORT = ita_cpu_port(CFG);
   localparam int unsigned QPP = CFG.queues_per_port;
   localparam int unsigned QUEUE_SHIFT = 3 - $clog2(QPP);  // PCP is 3 bits
-  localparam int unsigned G = CFG.mcast_groups;
-  localparam int unsigned GROUP_LOG2 = $clog2(G > 1 ? G : 2);
   localparam int unsigned CREDIT_W = $clog2(DEC_FIFO_DEPTH + 1);
   // Accept to the same credit usable again, routed frame: the routed path, the push register,
   // the FIFO's RAM path, the pop and the counter's register.
@@ -84,9 +90,6 @@ module ita_action_resolver
 
   if (!ita_cfg_legal(CFG)) begin : g_check_cfg
     $error("%m: illegal configuration record");
-  end
-  if (!ita_is_pow2(G)) begin : g_check_groups
-    $error("%m: %0d multicast groups: a power of two is required (VLAN flooding)", G);
   end
   if (DEC_FIFO_DEPTH < CREDIT_LOOP) begin : g_check_fifo
     $error(
@@ -160,14 +163,13 @@ module ita_action_resolver
         flood_a.mcast = src_flood_group.enable;
         flood_a.group = src_flood_group.group;
       end
-      FLOOD_VLAN: begin
-        flood_a.mcast = 1'b1;
-        flood_a.group = MCAST_GROUP_W'(vid[GROUP_LOG2-1:0]);
-      end
       default: begin
         flood_a.mcast = 1'b0;
       end
     endcase
+    // A flood without a group stays inside the frame's VLAN with 802.1Q bridging, and always
+    // in FLOOD_VLAN mode.
+    flood_a.vlan = i_vlan_cfg.enable || (i_mcast_cfg.flood_mode == FLOOD_VLAN);
     mirror_a = '0;
     mirror_a.ok = i_mcast_cfg.mirror_enable && mirror_port_enabled;
     mirror_a.ingress = (32'(i_parse.src_port) < NA) && i_mcast_cfg.mirror_ingress[i_parse.src_port];
@@ -210,6 +212,7 @@ module ita_action_resolver
     ctx_a.mirror       = mirror_a;
     ctx_a.learn_enable = (ctx_a.pre == RES_PRE_LOOKUP) && src_cfg.learn_enable;
     ctx_a.move_trap    = src_cfg.move_trap;
+    ctx_a.vlan_enable  = i_vlan_cfg.enable;
     // The configuration a packet is decided under is the one of its accept cycle.
     ctx_a.miss_trap    = (i_miss_policy == MISS_TRAP);
     for (int unsigned port = 0; port < NA; port++) begin
@@ -323,6 +326,49 @@ module ita_action_resolver
   end
 
   // ------------------------------------------------------------------------------------------
+  // VLAN table: read at the accept, entry at A + 3, delayed to the bridged merge
+  // ------------------------------------------------------------------------------------------
+
+  localparam int unsigned VLAN_RD_LATENCY = 3;
+  localparam int unsigned VLAN_DELAY = LAST + 1 - VLAN_RD_LATENCY;
+
+  ita_vlan_entry_t                  vlan_rd;
+  ita_vlan_entry_t [VLAN_DELAY-1:0] vlan_d_r;
+  logic                             vlan_ready;
+
+  ita_vlan_table #(
+      .CFG(CFG)
+  ) u_vlan_table (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_rd_valid   (accept),
+      .i_rd_vid     (vid),
+      .o_entry      (vlan_rd),
+      .i_ed_rd_valid(i_ed_vlan_rd),
+      .i_ed_rd_vid  (i_ed_vlan_vid),
+      .o_ed_entry   (o_ed_vlan_entry),
+      .i_tbl_req    (i_tbl_req),
+      .o_tbl_rsp    (o_vlan_tbl_rsp),
+      .o_ready      (vlan_ready)
+  );
+
+  // Stage LAST - VLAN_DELAY of the context delay line holds the packet whose entry is out.
+  always_ff @(posedge i_clk) begin
+    if (ctx_valid_r[LAST-VLAN_DELAY]) vlan_d_r[0] <= vlan_rd;
+  end
+
+  for (genvar d = 1; d < VLAN_DELAY; d++) begin : g_vlan_delay
+    always_ff @(posedge i_clk) begin
+      if (ctx_valid_r[LAST-VLAN_DELAY+d]) vlan_d_r[d] <= vlan_d_r[d-1];
+    end
+  end
+
+  // The sweep is short next to any configuration step; reads during it see no member.
+  logic unused_vlan_ready;
+  assign unused_vlan_ready = vlan_ready;
+
+
+  // ------------------------------------------------------------------------------------------
   // Merge stage: lookup rules, queue, reasons, learning
   // ------------------------------------------------------------------------------------------
 
@@ -344,6 +390,21 @@ module ita_action_resolver
   logic station_move;
 
   assign station_move = i_em_rsp.src_hit && (i_em_rsp.src_port != ctx_m.src_port);
+
+  // 802.1Q: the frame's VLAN entry at the merge; the ingress filter and per-VLAN learning.
+  ita_vlan_entry_t                     vlan_m;
+  logic            [(1 << PORT_W)-1:0] vlan_member_pad;  // member set, zero past the CPU port
+  logic                                vlan_filtered;
+  logic                                vlan_learn_ok;
+
+  assign vlan_m          = vlan_d_r[VLAN_DELAY-1];
+  assign vlan_member_pad = (1 << PORT_W)'(vlan_m.member);
+  assign vlan_filtered   = ctx_m.vlan_enable && !vlan_member_pad[ctx_m.src_port];
+  assign vlan_learn_ok   = !ctx_m.vlan_enable || (vlan_m.learn && !vlan_filtered);
+
+  // The untagged set is the packet editor's (egress copy).
+  logic unused_vlan_untagged;
+  assign unused_vlan_untagged = ^vlan_m.untagged;
 
   // Forward to a port and queue, trap to the CPU port's queue 0, or drop (port and queue 0).
   function automatic ita_decision_t set_forward(ita_decision_t dec, ita_port_t port,
@@ -389,6 +450,8 @@ module ita_action_resolver
       dec_rules = set_forward(dec_rules, ctx_m.bypass_port, ctx_m.bypass_queue);
     end else if (ctx_m.pre != RES_PRE_LOOKUP) begin
       dec_rules = set_drop(dec_rules, ctx_m.pre_drop);
+    end else if (vlan_filtered) begin
+      dec_rules = set_drop(dec_rules, DROP_VLAN_FILTER);
     end else if (station_move && ctx_m.move_trap) begin
       dec_rules = set_trap(dec_rules, TRAP_STATION_MOVE);
     end else if (i_em_rsp.dst_hit && i_em_rsp.dst_mcast) begin
@@ -406,11 +469,17 @@ module ita_action_resolver
         dec_rules = set_forward(dec_rules, i_em_rsp.dst_port, ctx_m.vlan_queue);
       end
     end else if (ctx_m.flood.miss_flood) begin
-      dec_rules = res_flood(dec_rules, ctx_m.flood, ctx_m.vlan_queue);
+      dec_rules             = res_flood(dec_rules, ctx_m.flood, ctx_m.vlan_queue);
+      dec_rules.flood_ports = ctx_m.flood.vlan ? vlan_m.member : '1;
     end else if (ctx_m.miss_trap) begin
       dec_rules = set_trap(dec_rules, TRAP_DMAC_MISS);
     end else begin
       dec_rules = set_drop(dec_rules, DROP_DMAC_MISS);
+    end
+    // Every forward of the bridging rules carries its VLAN for the egress tagging.
+    if ((ctx_m.pre == RES_PRE_LOOKUP) && (dec_rules.action == ACT_FORWARD)) begin
+      dec_rules.edit.bridged  = 1'b1;
+      dec_rules.edit.vlan_vid = ctx_m.learn_key.vid;
     end
   end
 
@@ -419,7 +488,7 @@ module ita_action_resolver
   logic           learn_valid_r;
   ita_learn_req_t learn_r;
 
-  assign learn_nxt = ctx_m_valid && ctx_m.learn_enable
+  assign learn_nxt = ctx_m_valid && ctx_m.learn_enable && vlan_learn_ok
                   && (!i_em_rsp.src_hit || (station_move && !i_em_rsp.src_static));
 
   always_ff @(posedge i_clk) begin

@@ -71,6 +71,7 @@ package ita_res_pkg;
     logic                              miss_flood;  // a miss floods (policy, or broadcast)
     logic                              mcast;       // through group `group`, else every port
     logic [ita_pkg::MCAST_GROUP_W-1:0] group;
+    logic                              vlan;        // a flood without a group: the VLAN's members
   } res_flood_ctx_t;
 
   // What the merge stage needs of a parse result.
@@ -96,6 +97,7 @@ package ita_res_pkg;
     res_route_ctx_t                    route;
     res_flood_ctx_t                    flood;
     res_mirror_ctx_t                   mirror;
+    logic                              vlan_enable;    // 802.1Q bridging (VLAN_CTRL.enable)
   } res_ctx_t;
 
   // Decision builders: forward to a port and queue, trap to the CPU port's queue 0, or drop

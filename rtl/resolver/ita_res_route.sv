@@ -172,12 +172,19 @@ module ita_res_route
     routed_base.edit.vlan_vid   = '0;
     routed_base.edit.mpls_op    = MPLS_OP_NONE;
     routed_base.edit.mpls_label = '0;
+    routed_base.edit.bridged    = 1'b0;
+    routed_base.flood_ports     = '0;
   end
 
   ita_decision_t dec_rules;
 
+  // A routed frame that the VLAN ingress filter dropped at the bridged merge keeps that drop.
+  logic          vlan_filtered;
+
+  assign vlan_filtered = (last.dec.action == ACT_DROP) && (last.dec.drop_reason == DROP_VLAN_FILTER);
+
   // Rule 10 for a routed forward: ingress mirroring (a next-hop entry has no mirror action).
-  assign dec_f = last.route.routed ? res_mirror(
+  assign dec_f = (last.route.routed && !vlan_filtered) ? res_mirror(
       dec_rules, last.mirror.ingress, last.mirror, ita_port_t'(CPU_PORT)
   ) : last.dec;
 

@@ -1,5 +1,7 @@
 rtl/resolver/ita_res_pkg.sv
+rtl/resolver/ita_res_table2.sv
 rtl/resolver/ita_nexthop_table.sv
+rtl/resolver/ita_vlan_table.sv
 rtl/resolver/ita_res_l3.sv
 rtl/resolver/ita_res_route.sv
 rtl/resolver/ita_action_resolver.sv

@@ -237,6 +237,11 @@ module ita_switch_top #(
   ita_lpm_rsp_t                               lpm_rsp;
   ita_sched_cfg_t                             sched_cfg;
   ita_edit_cfg_t                              edit_cfg;
+  ita_vlan_cfg_t                              vlan_cfg;
+  logic                                       ed_vlan_rd;
+  ita_vid_t                                   ed_vlan_vid;
+  ita_vlan_entry_t                            ed_vlan_entry;
+  ita_tbl_rsp_t                               tbl_rsp_vlan;
   logic                                       ed_rd_valid;  // next-hop reads of the packet editor
   logic                      [ NEXTHOP_W-1:0] ed_rd_index;
   ita_res_pkg::ita_nexthop_t                  ed_entry;
@@ -330,12 +335,17 @@ module ita_switch_top #(
       .i_mcast_cfg    (mcast_cfg),
       .i_router_mac   (router_mac),
       .i_l3_cfg       (l3_cfg),
+      .i_vlan_cfg     (vlan_cfg),
       .i_tbl_req      (tbl_req),
       .o_tbl_rsp      (tbl_rsp_nh),
+      .o_vlan_tbl_rsp (tbl_rsp_vlan),
       .o_nh_ready     (l3_ready[2]),
       .i_ed_rd_valid  (ed_rd_valid),
       .i_ed_rd_index  (ed_rd_index),
       .o_ed_entry     (ed_entry),
+      .i_ed_vlan_rd   (ed_vlan_rd),
+      .i_ed_vlan_vid  (ed_vlan_vid),
+      .o_ed_vlan_entry(ed_vlan_entry),
       .o_dec_valid    (dec_valid),
       .i_dec_ready    (dec_ready),
       .o_dec          (decision),
@@ -538,9 +548,13 @@ module ita_switch_top #(
       .o_ed_rd_valid (ed_rd_valid),
       .o_ed_rd_index (ed_rd_index),
       .i_ed_entry    (ed_entry),
+      .o_ed_vlan_rd  (ed_vlan_rd),
+      .o_ed_vlan_vid (ed_vlan_vid),
+      .i_ed_vlan     (ed_vlan_entry),
       .i_port_cfg    (port_cfg),
       .i_router_mac  (router_mac),
       .i_edit_cfg    (edit_cfg),
+      .i_vlan_cfg    (vlan_cfg),
       .i_sched_cfg   (sched_cfg),
       .i_tbl_req     (tbl_req),
       .o_tbl_rsp     (tbl_rsp_egress),
@@ -593,6 +607,7 @@ module ita_switch_top #(
     if (tbl_rsp_egress.valid) tbl_rsp = tbl_rsp_egress;
     if (tbl_rsp_lpm.valid) tbl_rsp = tbl_rsp_lpm;
     if (tbl_rsp_nh.valid) tbl_rsp = tbl_rsp_nh;
+    if (tbl_rsp_vlan.valid) tbl_rsp = tbl_rsp_vlan;
     if (tbl_rsp_rep.valid) tbl_rsp = tbl_rsp_rep;
   end
 
@@ -604,7 +619,7 @@ module ita_switch_top #(
       | (32'd1 << TBL_ROUTE_V6) | (32'd1 << TBL_NEXTHOP) | (32'd1 << TBL_SCHED)
       | (32'd1 << TBL_MCAST) | (32'd1 << TBL_MCAST_LIST)
       | (32'd1 << TBL_CAPTURE) | (32'd1 << TBL_TRACE) | (32'd1 << TBL_WATERMARK)
-      | (32'd1 << TBL_HIST);
+      | (32'd1 << TBL_HIST) | (32'd1 << TBL_VLAN);
 
   ita_ctrl #(
       .CFG      (CFG),
@@ -647,6 +662,7 @@ module ita_switch_top #(
       .i_learn_lost  (learn_lost),
       .o_router_mac  (router_mac),
       .o_edit_cfg    (edit_cfg),
+      .o_vlan_cfg    (vlan_cfg),
       .o_l3_cfg      (l3_cfg),
       .i_l3_ready    (l3_ready),
       .o_mcast_cfg   (mcast_cfg),
@@ -753,6 +769,7 @@ module ita_switch_top #(
         tbl_rsp_egress.valid,
         tbl_rsp_lpm.valid,
         tbl_rsp_nh.valid,
+        tbl_rsp_vlan.valid,
         tbl_rsp_rep.valid
       }
   ))

@@ -579,6 +579,9 @@ function automatic void ita_reg_table_get(input bit lab_min,
     d = '{"FLUSH_STATUS", 16'h0D14, 32'h00000000, 32'hFFFF0007,
          32'hFFFF0007, 32'h00000000, 32'h00000000, 32'h00000000, 32'hFFFF0007};
     regs.push_back(d);
+    d = '{"VLAN_CTRL", 16'h0E00, 32'h00000000, 32'h00000001,
+         32'h00000000, 32'h00000001, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
   end else if (lab_min) begin  // Lab-min
     d = '{"ID", 16'h0000, 32'h49544153, 32'hFFFFFFFF,
          32'hFFFFFFFF, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000};
@@ -1020,6 +1023,9 @@ function automatic void ita_reg_table_get(input bit lab_min,
     regs.push_back(d);
     d = '{"FLUSH_STATUS", 16'h0D14, 32'h00000000, 32'hFFFF0007,
          32'hFFFF0007, 32'h00000000, 32'h00000000, 32'h00000000, 32'hFFFF0007};
+    regs.push_back(d);
+    d = '{"VLAN_CTRL", 16'h0E00, 32'h00000000, 32'h00000001,
+         32'h00000000, 32'h00000001, 32'h00000000, 32'h00000000, 32'h00000000};
     regs.push_back(d);
   end
 endfunction

@@ -1,0 +1,94 @@
+// ita_test_mcast_full_groups: every multicast group at full membership at once (multicast
+// replicator chapter, "Sizes": one list node per port and group). Every group g of the
+// configuration gets NA nodes, every MAC port and the CPU port (queue 0, no pruning, so the
+// ingress port gets its copy too), in consecutive nodes g * NA .. g * NA + NA - 1, and a group
+// MAC entry in VLAN 1; every write must be taken (TBL_OK) and is checked against the model.
+// Then one frame to each group, from the ports in turn, in batches with a drain between them:
+// every packet must make NA copies, each delivered byte for byte against the model; at the end
+// every counter equals the model's (strict) and the buffer's free count is back at reset.
+class ita_test_mcast_full_groups extends ita_test_base;
+  int unsigned  batch;
+  ita_mcast_cfg mcfg;
+
+  function new(ita_env env, int unsigned batch);
+    super.new("mcast_full_groups", env);
+    this.batch      = batch;
+    max_core_cycles = 200000000;
+  endfunction
+
+  function logic [47:0] group_mac(int unsigned g);
+    return 48'h01_00_5E_40_00_00 | 48'(g);
+  endfunction
+
+  virtual task body();
+    int unsigned        ng;
+    int unsigned        na;
+    int unsigned        full;
+    logic        [31:0] v;
+    mcfg = new(env);
+    mcfg.wait_ready();
+    ng = mcfg.mc.n_groups;
+    na = env.np + 1;
+    for (int unsigned g = 0; g < ng; g++) begin
+      for (int unsigned i = 0; i < na; i++) mcfg.write_node(g * na + i, (g + i) % na, 0, 0);
+      mcfg.write_group(g, g * na, na, 1'b0);
+      mcfg.mac_entry(12'd1, group_mac(g), g, 0, 1'b0);
+    end
+    // Read back a sample: the first, a middle and the last group.
+    for (int unsigned k = 0; k < 3; k++) begin
+      int unsigned              g;
+      ita_pkg::ita_tbl_status_e st;
+      g = (k == 0) ? 0 : ((k == 1) ? ng / 2 : ng - 1);
+      mcfg.tbl_read(ita_pkg::TBL_MCAST, g, v, st);
+      if (st != ita_pkg::TBL_OK || v[13:0] != 14'(g * na) || v[17:14] != 4'(na)) begin
+        ita_log::error($sformatf("group %0d reads %08x (%s)", g, v, st.name()));
+      end
+    end
+    ita_log::info($sformatf("%0d groups of %0d members each written", ng, na));
+    foreach (env.seq[p]) begin
+      env.seq[p].w_known       = 0;
+      env.seq[p].w_unknown     = 1;
+      env.seq[p].w_cpu         = 0;
+      env.seq[p].w_same        = 0;
+      env.seq[p].pct_malformed = 0;
+      env.seq[p].pct_err       = 0;
+      env.seq[p].pct_err_mid   = 0;
+      env.seq[p].pct_runt      = 0;
+    end
+    for (int unsigned g = 0; g < ng; g++) begin
+      ita_frame           f;
+      int unsigned        p;
+      logic        [47:0] da;
+      p  = g % env.np;
+      f  = env.seq[p].next();
+      da = group_mac(g);
+      for (int unsigned b = 0; b < 6; b++) f.data[b] = da[47-8*b-:8];
+      f.err  = 1'b0;
+      f.desc = {f.desc, " full-groups"};
+      env.ports[p].send(f);
+      if ((g + 1) % batch == 0 || g + 1 == ng) begin
+        while (env.drivers_pending() > 0) cycles(100);
+        env.drain(20000, 4000000, 1'b0);
+      end
+    end
+    env.drain();
+    env.check_counters(1'b1, 1'b1);
+    env.regs.rd(ita_reg_addr_pkg::A_FREE_CELLS, v);
+    if (v != ita_pkg::ita_num_cells(env.cfg)) begin
+      ita_log::error(
+          $sformatf("%0d cells free at the end, reset value %0d", v, ita_pkg::ita_num_cells(env.cfg)
+          ));
+    end
+    full = 0;
+    foreach (env.verdicts[i]) if (env.verdicts[i].copies.size() == na) full++;
+    ita_log::info($sformatf(
+                  "%0d packets with %0d copies each (of %0d groups); %0d copies in all",
+                  full,
+                  na,
+                  ng,
+                  mcfg.mc.n_copies
+                  ));
+    if (full != ng) ita_log::error($sformatf("%0d of %0d groups made %0d copies", full, ng, na));
+    if (env.sb.pending() != 0) ita_log::error("copies still pending at the end");
+  endtask
+endclass
