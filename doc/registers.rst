@@ -102,6 +102,7 @@ Address     Register                    Type   Contents
 0x1210      ``FAST_RDATA0..3``          RO     row read (word 0 reads the row; 4 words)
 0x8000      snapshot window             RO     ``TBL_SNAPSHOT`` counters, 0x8000 - 0xDFFF
 0x0A00+4p   ``EDIT_PORT[p]``            RW     packet editor: default VLAN sent untagged
+0x0E00      ``VLAN_CTRL``               RW     802.1Q bridging enable
 0x0B00      ``FREEZE`` ..               mixed  counter freeze, histogram bins, capture and
             ``TRACE_TIMEOUT`` (0x0C08)         tracer (observability chapter, "Registers")
 0x0F00      ``PARSE_CTRL``              RW     parse-depth policy of routed frames
@@ -532,17 +533,6 @@ The edits of a routed or replicated copy are fields of its next-hop entry (``TBL
 :doc:`units/packet_editor`, "Edit index and next-hop entry"). The other addresses of
 0x0A00 - 0x0AFF are unmapped.
 
-Header parser (0x0F00 - 0x0F7F)
--------------------------------
-
-A frame past the parse depth (a third VLAN tag, MPLS label or IPv6 extension header, or a
-header past the 128-byte window; ``depth_exceeded`` of the parse result) is not malformed: it
-is bridged on its L2 header. ``PARSE_CTRL`` decides one for the router (addressed to its
-ingress port's router MAC with ``L3_CTRL.v4_enable`` or ``v6_enable`` set;
-:doc:`units/action_resolver`, rules 3 and 5). The counts are of parse results as the action
-resolver takes them, bridged or routed, one per frame.
-
-=====================  ======  =====  =====  ====================================================
 Register               Bits    Type   Reset  Meaning
 =====================  ======  =====  =====  ====================================================
 ``PARSE_CTRL``         0       RW     0      ``depth_drop``: 1 drops such a frame
@@ -556,7 +546,36 @@ Register               Bits    Type   Reset  Meaning
 =====================  ======  =====  =====  ====================================================
 
 The other addresses of 0x0F00 - 0x0F7F are unmapped.
+=======
+802.1Q bridging (0x0E00 - 0x0EFF)
+---------------------------------
 
+``VLAN_CTRL`` (0x0E00), RW, reset 0:
+
+====  =======  ========================================================================
+Bit   Field    Meaning
+====  =======  ========================================================================
+0     enable   802.1Q bridging for frames accepted from then on: ingress filtering by
+               the VLAN table's member sets (``DROP_VLAN_FILTER``), per-VLAN learning,
+               flooding inside the VLAN's members, and egress tagging of bridged copies
+               by the VLAN table's untagged sets
+====  =======  ========================================================================
+
+The VLAN table is ``TBL_VLAN`` (20): layout, operations and status codes in
+:doc:`units/action_resolver`, "802.1Q bridging". The other addresses of 0x0E00 - 0x0EFF are
+unmapped.
+
+Header parser (0x0F00 - 0x0F7F)
+-------------------------------
+
+A frame past the parse depth (a third VLAN tag, MPLS label or IPv6 extension header, or a
+header past the 128-byte window; ``depth_exceeded`` of the parse result) is not malformed: it
+is bridged on its L2 header. ``PARSE_CTRL`` decides one for the router (addressed to its
+ingress port's router MAC with ``L3_CTRL.v4_enable`` or ``v6_enable`` set;
+:doc:`units/action_resolver`, rules 3 and 5). The counts are of parse results as the action
+resolver takes them, bridged or routed, one per frame.
+
+=====================  ======  =====  =====  =============================================
 Table data layouts
 ------------------
 
@@ -609,8 +628,9 @@ Table data layouts
 Other tables
   The layouts of ``TBL_BUFFER_CELL``, ``TBL_CELL_LINK``, ``TBL_FREE_LIST``, ``TBL_QUEUE``,
   ``TBL_DESC``, ``TBL_ROUTE_V4``, ``TBL_ROUTE_V6``, ``TBL_NEXTHOP``, ``TBL_MCAST``,
-  ``TBL_MCAST_LIST``, ``TBL_CAPTURE``, ``TBL_TRACE``, ``TBL_WATERMARK``, ``TBL_HIST`` and
-  ``TBL_SCHED`` are given in the chapter of the unit that owns the table. An access to an
+  ``TBL_MCAST_LIST``, ``TBL_CAPTURE``, ``TBL_TRACE``, ``TBL_WATERMARK``, ``TBL_HIST``,
+  ``TBL_SCHED`` and ``TBL_VLAN`` are given in the chapter of the unit that owns the table.
+  Table codes 21 to 26 name tables whose units are not in this design. An access to an
   undefined table code (27 to 31), with an undefined operation code (5 to 7), or to a table
   whose unit is not in the design ends at once with ``TBL_ERR_OP`` and SLVERR (the control
   unit answers it; no owner is waited for). An owner that does not answer within

@@ -60,6 +60,7 @@ module ita_ctrl_regfile
     input logic i_mcast_ready,  // group and list tables swept
     // packet editor
     output ita_edit_cfg_t o_edit_cfg,
+    output ita_vlan_cfg_t o_vlan_cfg,
     // buffer status
     input logic [CELL_PTR_W:0] i_free_cells,  // free cells of both banks
     // queue stop and flush (ita_ctrl_qm_regs)
@@ -188,6 +189,8 @@ module ita_ctrl_regfile
   logic                              mcast_mapped;  // multicast register decode
   logic            [         DW-1:0] mcast_rdata;
   logic                              edit_mapped;  // editor register decode
+  logic                              vlan_mapped;  // bridging register decode
+  logic            [         DW-1:0] vlan_rdata;
   logic            [         DW-1:0] edit_rdata;
   logic                              parse_mapped;  // parser register decode
   logic            [         DW-1:0] parse_rdata;
@@ -314,6 +317,8 @@ module ita_ctrl_regfile
       sel_nxt = SEL_EDIT;
     end else if (byte_addr[AXIL_ADDR_W-1:7] == REG_PARSE_BASE[AXIL_ADDR_W-1:7]) begin
       sel_nxt = SEL_PARSE;
+    end else if (byte_addr[AXIL_ADDR_W-1:8] == REG_VLAN_BASE[AXIL_ADDR_W-1:8]) begin
+      sel_nxt = SEL_VLAN;
     end else if ((byte_addr >= REG_OBS_BASE) && (byte_addr <= REG_OBS_LAST)) begin
       sel_nxt = SEL_OBS;
     end else if ((byte_addr >= REG_SNAP_WIN_BASE) && (byte_addr <= REG_SNAP_WIN_LAST)) begin
@@ -398,6 +403,7 @@ module ita_ctrl_regfile
       SEL_MCAST: rd_value = mcast_rdata;
       SEL_EDIT: rd_value = edit_rdata;
       SEL_PARSE: rd_value = parse_rdata;
+      SEL_VLAN: rd_value = vlan_rdata;
       SEL_OBS: rd_value = i_obs_rdata;
       SEL_FAST_CTRL, SEL_FAST_INDEX, SEL_FAST_STATUS, SEL_FAST_RDATA, SEL_SNAP_WIN:
       rd_value = fast_rdata;
@@ -413,6 +419,7 @@ module ita_ctrl_regfile
                       || ((sel_r == SEL_MCAST) && !mcast_mapped)
                       || ((sel_r == SEL_EDIT) && !edit_mapped)
                       || ((sel_r == SEL_PARSE) && !parse_mapped) || refused
+                      || ((sel_r == SEL_VLAN) && !vlan_mapped)
                       || ((sel_r == SEL_SNAP_WIN) && req_r.write);
     own_rsp_nxt.rdata = (req_r.write || own_rsp_nxt.slverr) ? '0 : rd_value;
   end
@@ -493,6 +500,19 @@ module ita_ctrl_regfile
       .o_mapped  (edit_mapped),
       .o_rdata   (edit_rdata),
       .o_edit_cfg(o_edit_cfg)
+  );
+
+  // 802.1Q bridging registers (0x0E00 - 0x0EFF), decoded and held in their own block.
+  ita_ctrl_vlan_regs u_vlan_regs (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_addr    (8'({req_r.addr, 2'b00})),
+      .i_write   (exec_write && (sel_r == SEL_VLAN)),
+      .i_wdata   (req_r.wdata),
+      .i_wstrb   (req_r.wstrb),
+      .o_mapped  (vlan_mapped),
+      .o_rdata   (vlan_rdata),
+      .o_vlan_cfg(o_vlan_cfg)
   );
 
   // Observability registers (0x0B00 - 0x0CFF): served by the observability unit from the
