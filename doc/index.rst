@@ -13,6 +13,7 @@ Eight-port, 200 Gb/s shared-buffer Ethernet switch pipeline.
    units/header_parser
    units/exact_match
    units/action_resolver
+   units/acl
    units/buffer_manager
    units/queue_manager
    units/multicast_replicator

@@ -3,6 +3,7 @@ rtl/pkg/ita_pkg.sv
 -f rtl/ingress/ingress.f
 -f rtl/parser/parser.f
 -f rtl/lookup/lookup.f
+-f rtl/acl/acl.f
 -f rtl/resolver/resolver.f
 -f rtl/buffer/buffer.f
 -f rtl/queue/queue.f

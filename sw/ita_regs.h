@@ -756,6 +756,66 @@ typedef struct __attribute__ ((__packed__)) {
 #define ITA_REGS__FLUSH_STATUS__PACKETS_bw 16
 #define ITA_REGS__FLUSH_STATUS__PACKETS_reset 0x0
 
+// reg - ita_regs.ACL_CTRL
+#define ITA_REGS__ACL_CTRL__ENABLE_bm 0x1
+#define ITA_REGS__ACL_CTRL__ENABLE_bp 0
+#define ITA_REGS__ACL_CTRL__ENABLE_bw 1
+#define ITA_REGS__ACL_CTRL__ENABLE_reset 0x0
+#define ITA_REGS__ACL_CTRL__IPV6_KEY_bm 0x2
+#define ITA_REGS__ACL_CTRL__IPV6_KEY_bp 1
+#define ITA_REGS__ACL_CTRL__IPV6_KEY_bw 1
+#define ITA_REGS__ACL_CTRL__IPV6_KEY_reset 0x0
+
+// reg - ita_regs.ACL_STATUS
+#define ITA_REGS__ACL_STATUS__READY_bm 0x1
+#define ITA_REGS__ACL_STATUS__READY_bp 0
+#define ITA_REGS__ACL_STATUS__READY_bw 1
+#define ITA_REGS__ACL_STATUS__BUSY_bm 0x2
+#define ITA_REGS__ACL_STATUS__BUSY_bp 1
+#define ITA_REGS__ACL_STATUS__BUSY_bw 1
+
+// reg - ita_regs.ACL_RANGE_SEL
+#define ITA_REGS__ACL_RANGE_SEL__DST_bm 0xff
+#define ITA_REGS__ACL_RANGE_SEL__DST_bp 0
+#define ITA_REGS__ACL_RANGE_SEL__DST_bw 8
+#define ITA_REGS__ACL_RANGE_SEL__DST_reset 0x0
+
+// reg - ita_regs.ACL_RANGE[]
+#define ITA_REGS__ACL_RANGEX__LO_bm 0xffff
+#define ITA_REGS__ACL_RANGEX__LO_bp 0
+#define ITA_REGS__ACL_RANGEX__LO_bw 16
+#define ITA_REGS__ACL_RANGEX__LO_reset 0x0
+#define ITA_REGS__ACL_RANGEX__HI_bm 0xffff0000
+#define ITA_REGS__ACL_RANGEX__HI_bp 16
+#define ITA_REGS__ACL_RANGEX__HI_bw 16
+#define ITA_REGS__ACL_RANGEX__HI_reset 0x0
+
+// reg - ita_regs.ACL_PROFILE[]
+#define ITA_REGS__ACL_PROFILEX__KIND_bm 0x3
+#define ITA_REGS__ACL_PROFILEX__KIND_bp 0
+#define ITA_REGS__ACL_PROFILEX__KIND_bw 2
+#define ITA_REGS__ACL_PROFILEX__KIND_reset 0x0
+#define ITA_REGS__ACL_PROFILEX__MIRROR_bm 0x4
+#define ITA_REGS__ACL_PROFILEX__MIRROR_bp 2
+#define ITA_REGS__ACL_PROFILEX__MIRROR_bw 1
+#define ITA_REGS__ACL_PROFILEX__MIRROR_reset 0x0
+#define ITA_REGS__ACL_PROFILEX__QUEUE_SET_bm 0x8
+#define ITA_REGS__ACL_PROFILEX__QUEUE_SET_bp 3
+#define ITA_REGS__ACL_PROFILEX__QUEUE_SET_bw 1
+#define ITA_REGS__ACL_PROFILEX__QUEUE_SET_reset 0x0
+#define ITA_REGS__ACL_PROFILEX__EGRESS_QUEUE_bm 0x70
+#define ITA_REGS__ACL_PROFILEX__EGRESS_QUEUE_bp 4
+#define ITA_REGS__ACL_PROFILEX__EGRESS_QUEUE_bw 3
+#define ITA_REGS__ACL_PROFILEX__EGRESS_QUEUE_reset 0x0
+#define ITA_REGS__ACL_PROFILEX__DSCP_SET_bm 0x80
+#define ITA_REGS__ACL_PROFILEX__DSCP_SET_bp 7
+#define ITA_REGS__ACL_PROFILEX__DSCP_SET_bw 1
+#define ITA_REGS__ACL_PROFILEX__DSCP_SET_reset 0x0
+#define ITA_REGS__ACL_PROFILEX__DSCP_bm 0x3f00
+#define ITA_REGS__ACL_PROFILEX__DSCP_bp 8
+#define ITA_REGS__ACL_PROFILEX__DSCP_bw 6
+#define ITA_REGS__ACL_PROFILEX__DSCP_reset 0x0
+
 // addrmap - ita_regs
 typedef struct __attribute__ ((__packed__)) {
     uint32_t ID;
@@ -849,10 +909,18 @@ typedef struct __attribute__ ((__packed__)) {
     uint8_t RESERVED_d0c_d0f[0x4];
     uint32_t FLUSH_CTRL;
     uint32_t FLUSH_STATUS;
+    uint8_t RESERVED_d18_10ff[0x3e8];
+    uint32_t ACL_CTRL;
+    uint32_t ACL_STATUS;
+    uint32_t ACL_RANGE_SEL;
+    uint8_t RESERVED_110c_113f[0x34];
+    uint32_t ACL_RANGE[8];
+    uint8_t RESERVED_1160_117f[0x20];
+    uint32_t ACL_PROFILE[16];
 } ita_regs_t;
 
 
-static_assert(sizeof(ita_regs_t) == 0xd18, "Packing error");
+static_assert(sizeof(ita_regs_t) == 0x11c0, "Packing error");
 
 // Table data layouts (addrmap ita_tables)
 

@@ -23,6 +23,7 @@ File                          Contents
 ``ita_res_route.sv``          routed path: delay line from the bridged merge, next-hop read,
                               routed merge, early exit of bridged frames
 ``ita_nexthop_table.sv``      next-hop memory, its table access and clear sweep
+``ita_res_acl_merge.sv``      rule 11: the ternary ACL result applied to the decision
 ``ita_action_resolver.sv``    key building, rules, delay line, merge, learn, FIFO, credits
 ============================  ============================================================
 
@@ -246,6 +247,16 @@ port index ``CFG.num_ports``; ``QPP`` is ``CFG.queues_per_port``.
     ``TRAP_MIRROR`` (its action stays ``ACT_FORWARD``): the mirror copy reaches the CPU with the
     trap header's ``mirror`` flag set and trap reason ``TRAP_MIRROR``. The mirror destination
     may be the ingress port.
+
+11. Ternary ACL (:doc:`acl`, "Priority rules"): the ACL result of the same packet, which
+    arrives at the bridged merge (cycle E) and waits in a flop FIFO of ``DEC_FIFO_DEPTH``
+    entries (one per credit) until the packet's decision passes, changes a decision of rules 5
+    and 6 between the merge that makes it and the decision register: a deny drops with
+    ``DROP_ACL_DENY``; a trap turns a forward or a drop into ``ACT_TRAP`` with ``TRAP_ACL`` (a
+    trap keeps its reason); a permit gives a forward the profile's queue and mirror copy. A
+    decision of rules 1 to 4 (recognized by its drop reason; a bypass is never looked up) is
+    unchanged. No cycle is added: the merge is combinational in front of the decision register
+    (assertion: the result and the decision carry the same tag).
 
 Priority of forward, trap, mirror and drop: rules 1 to 6 choose exactly one of forward, trap
 and drop, the first rule that applies deciding; mirroring (rule 10) only adds one copy to a

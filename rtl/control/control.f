@@ -5,6 +5,7 @@ rtl/control/ita_ctrl_l3_regs.sv
 rtl/control/ita_ctrl_qm_regs.sv
 rtl/control/ita_ctrl_mcast_regs.sv
 rtl/control/ita_ctrl_edit_regs.sv
+rtl/control/ita_ctrl_acl_regs.sv
 rtl/control/ita_ctrl_port_regs.sv
 rtl/control/ita_ctrl_tbl_regs.sv
 rtl/control/ita_ctrl_irq_regs.sv

@@ -62,6 +62,8 @@ module ita_ctrl #(
     output ita_pkg::ita_sched_cfg_t o_sched_cfg,  // egress scheduler registers
     output ita_pkg::ita_mac_t [NA-1:0] o_router_mac,  // per port, CPU port last
     output ita_pkg::ita_edit_cfg_t o_edit_cfg,  // packet editor registers
+    output ita_acl_pkg::ita_acl_cfg_t o_acl_cfg,  // ternary ACL registers
+    input ita_acl_pkg::ita_acl_status_t i_acl_status,
     output ita_pkg::ita_l3_cfg_t o_l3_cfg,
     input logic [2:0] i_l3_ready,  // route and next-hop tables swept
     // multicast, flooding and mirroring (core clock)
@@ -277,6 +279,8 @@ module ita_ctrl #(
       .o_sched_cfg       (o_sched_cfg),
       .o_router_mac      (o_router_mac),
       .o_edit_cfg        (o_edit_cfg),
+      .o_acl_cfg         (o_acl_cfg),
+      .i_acl_status      (i_acl_status),
       .o_l3_cfg          (o_l3_cfg),
       .i_l3_ready        (i_l3_ready),
       .o_mcast_cfg       (o_mcast_cfg),

@@ -49,6 +49,7 @@ package ita_ctrl_pkg;
   localparam logic [15:0] REG_L3_BASE = 16'h0500;  // routing registers
   localparam logic [15:0] REG_MCAST_BASE = 16'h0700;  // multicast and mirroring registers
   localparam logic [15:0] REG_EDIT_BASE = 16'h0A00;  // packet editor registers
+  localparam logic [15:0] REG_ACL_BASE = 16'h1100;  // ternary ACL registers
   localparam logic [15:0] REG_TBL_CMD = 16'h0800;
   localparam logic [15:0] REG_TBL_INDEX = 16'h0804;
   localparam logic [15:0] REG_TBL_WDATA0 = 16'h0810;
@@ -172,7 +173,8 @@ package ita_ctrl_pkg;
     SEL_QM               = 6'd32,  // queue registers, 0x0D00 - 0x0DFF (ita_ctrl_qm_regs)
     SEL_MCAST            = 6'd33,  // multicast registers, 0x0700 - 0x07FF (ita_ctrl_mcast_regs)
     SEL_EDIT             = 6'd34,  // packet editor registers, 0x0A00 - 0x0AFF
-    SEL_OBS              = 6'd35   // observability registers, 0x0B00 - 0x0CFF, by word offset
+    SEL_OBS              = 6'd35,  // observability registers, 0x0B00 - 0x0CFF, by word offset
+    SEL_ACL              = 6'd36   // ternary ACL registers, 0x1100 - 0x11FF
   } ita_reg_sel_e;
 
   // ------------------------------------------------------------------------------------------

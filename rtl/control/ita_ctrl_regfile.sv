@@ -53,6 +53,9 @@ module ita_ctrl_regfile
     input logic i_mcast_ready,  // group and list tables swept
     // packet editor
     output ita_edit_cfg_t o_edit_cfg,
+    // ternary ACL
+    output ita_acl_pkg::ita_acl_cfg_t o_acl_cfg,
+    input ita_acl_pkg::ita_acl_status_t i_acl_status,
     // buffer status
     input logic [CELL_PTR_W:0] i_free_cells,  // free cells of both banks
     // queue stop and flush (ita_ctrl_qm_regs)
@@ -177,6 +180,8 @@ module ita_ctrl_regfile
   logic            [         DW-1:0] mcast_rdata;
   logic                              edit_mapped;  // editor register decode
   logic            [         DW-1:0] edit_rdata;
+  logic                              acl_mapped;  // ACL register decode
+  logic            [         DW-1:0] acl_rdata;
 
   // ------------------------------------------------------------------------------------------
   // Access processing: idle, decode, execute, respond
@@ -255,6 +260,8 @@ module ita_ctrl_regfile
       sel_nxt = SEL_MCAST;
     end else if (byte_addr[AXIL_ADDR_W-1:8] == REG_EDIT_BASE[AXIL_ADDR_W-1:8]) begin
       sel_nxt = SEL_EDIT;
+    end else if (byte_addr[AXIL_ADDR_W-1:8] == REG_ACL_BASE[AXIL_ADDR_W-1:8]) begin
+      sel_nxt = SEL_ACL;
     end else if ((byte_addr >= REG_OBS_BASE) && (byte_addr <= REG_OBS_LAST)) begin
       sel_nxt = SEL_OBS;
     end else if (word_base == REG_TBL_WDATA0) begin
@@ -331,6 +338,7 @@ module ita_ctrl_regfile
       SEL_QM: rd_value = qm_rdata;
       SEL_MCAST: rd_value = mcast_rdata;
       SEL_EDIT: rd_value = edit_rdata;
+      SEL_ACL: rd_value = acl_rdata;
       SEL_OBS: rd_value = i_obs_rdata;
       default: rd_value = '0;
     endcase
@@ -342,7 +350,8 @@ module ita_ctrl_regfile
     own_rsp_nxt.slverr = (sel_r == SEL_NONE) || ((sel_r == SEL_L3) && !l3_mapped)
                       || ((sel_r == SEL_QM) && !qm_mapped)
                       || ((sel_r == SEL_MCAST) && !mcast_mapped)
-                      || ((sel_r == SEL_EDIT) && !edit_mapped) || refused;
+                      || ((sel_r == SEL_EDIT) && !edit_mapped)
+                      || ((sel_r == SEL_ACL) && !acl_mapped) || refused;
     own_rsp_nxt.rdata = (req_r.write || own_rsp_nxt.slverr) ? '0 : rd_value;
   end
 
@@ -396,6 +405,20 @@ module ita_ctrl_regfile
       .o_mapped  (edit_mapped),
       .o_rdata   (edit_rdata),
       .o_edit_cfg(o_edit_cfg)
+  );
+
+  // Ternary ACL registers (0x1100 - 0x11FF), decoded and held in their own block.
+  ita_ctrl_acl_regs u_acl_regs (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_addr   (8'({req_r.addr, 2'b00})),
+      .i_write  (exec_write && (sel_r == SEL_ACL)),
+      .i_wdata  (req_r.wdata),
+      .i_wstrb  (req_r.wstrb),
+      .o_mapped (acl_mapped),
+      .o_rdata  (acl_rdata),
+      .o_acl_cfg(o_acl_cfg),
+      .i_status (i_acl_status)
   );
 
   // Observability registers (0x0B00 - 0x0CFF): served by the observability unit from the

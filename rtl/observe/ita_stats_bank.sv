@@ -21,8 +21,9 @@ module ita_stats_bank
   import ita_pkg::*;
   import ita_stats_pkg::*;
 #(
-    parameter  int unsigned ROWS    = 9,
-    localparam int unsigned RW      = (ROWS > 1) ? $clog2(ROWS) : 1,
+    parameter int unsigned ROWS = 9,
+    parameter bit SNAPSHOT = 1'b1,  // 0: no snapshot memory, snapshot reads zero
+    localparam int unsigned RW = (ROWS > 1) ? $clog2(ROWS) : 1,
     localparam int unsigned ROWS_P2 = 1 << RW
 ) (
     input logic i_clk,  // core clock
@@ -403,21 +404,27 @@ module ita_stats_bank
     end
   end
 
-  ita_ram_1r1w #(
-      .DEPTH       (ROWS),
-      .WIDTH       (ROW_W),
-      .DUAL_CLOCK  (1'b0),
-      .FORCE_MACROS(1'b1)
-  ) u_snap_ram (
-      .i_clk    (i_clk),
-      .i_rd_clk (i_clk),
-      .i_wr_en  (snap_wr_en),
-      .i_wr_addr(RW'(op4_r.row)),
-      .i_wr_data(old4_r),
-      .i_rd_en  (snap_rd_en),
-      .i_rd_addr(i_snap_rd_row),
-      .o_rd_data(o_snap_rd_data)
-  );
+  if (SNAPSHOT) begin : g_snap
+    ita_ram_1r1w #(
+        .DEPTH       (ROWS),
+        .WIDTH       (ROW_W),
+        .DUAL_CLOCK  (1'b0),
+        .FORCE_MACROS(1'b1)
+    ) u_snap_ram (
+        .i_clk    (i_clk),
+        .i_rd_clk (i_clk),
+        .i_wr_en  (snap_wr_en),
+        .i_wr_addr(RW'(op4_r.row)),
+        .i_wr_data(old4_r),
+        .i_rd_en  (snap_rd_en),
+        .i_rd_addr(i_snap_rd_row),
+        .o_rd_data(o_snap_rd_data)
+    );
+  end else begin : g_no_snap
+    logic unused_snap;
+    assign unused_snap    = ^{snap_wr_en, snap_rd_en, old4_r, i_snap_rd_row};
+    assign o_snap_rd_data = '0;
+  end
 
   assign o_rd_valid  = op4_v_r && (op4_r.op == OP_READ);
   assign o_rd_data   = new4_r;

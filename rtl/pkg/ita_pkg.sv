@@ -32,6 +32,7 @@ package ita_pkg;
     int unsigned mcast_groups;     // multicast groups
     int unsigned capture_entries;  // capture buffer records
     int unsigned parser_reg_mask;  // parser stage-boundary registers, bit i = after stage i
+    int unsigned acl_rules;        // ternary ACL rules on the IPv4 key (half on the IPv6 key)
   } ita_cfg_t;
 
   // Parser stage-boundary register masks of the shipped configurations. Bit i places a
@@ -51,7 +52,8 @@ package ita_pkg;
       next_hops: 4096,
       mcast_groups: 1024,
       capture_entries: 256,
-      parser_reg_mask: PARSER_REG_MASK_EDGE
+      parser_reg_mask: PARSER_REG_MASK_EDGE,
+      acl_rules: 512
   };
 
   localparam ita_cfg_t ITA_CFG_LAB_MIN = '{
@@ -66,7 +68,8 @@ package ita_pkg;
       next_hops: 16,
       mcast_groups: 8,
       capture_entries: 16,
-      parser_reg_mask: PARSER_REG_MASK_LAB
+      parser_reg_mask: PARSER_REG_MASK_LAB,
+      acl_rules: 16
   };
 
   function automatic ita_cfg_t ita_cfg_get(ita_config_e sel);
@@ -204,6 +207,7 @@ package ita_pkg;
     if (cfg.next_hops < 1 || cfg.next_hops > (1 << NEXTHOP_W)) legal = 1'b0;
     if (cfg.mcast_groups < 1 || cfg.mcast_groups > (1 << MCAST_GROUP_W)) legal = 1'b0;
     if (cfg.capture_entries < 1) legal = 1'b0;
+    if (!ita_is_pow2(cfg.acl_rules) || cfg.acl_rules < 4 || cfg.acl_rules > 512) legal = 1'b0;
     return legal;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */

@@ -8,7 +8,8 @@
 // bridged merge applies the destination-lookup rules (a group entry, flooding by the miss
 // policy) and issues a learn request; the routed path (ita_res_route) meets the route response
 // and the next-hop entry. A forward of rule 5 or 6 gets a mirror copy (rule 10) at the merge
-// that decides it.
+// that decides it; the ternary ACL's result then changes a decision of rules 5 and 6
+// (ita_res_acl_merge, rule 11) before the decision register.
 // Latency: 7 cycles from the parse-result transfer to o_dec_valid (empty FIFO) for a packet
 // that exits at the bridged merge, LPM_LATENCY + 6 for a routed frame and for any packet behind
 // one in the routed path (the decision is registered before the FIFO). One packet per cycle.
@@ -20,6 +21,7 @@ module ita_action_resolver
   import ita_pkg::*;
   import ita_lpm_pkg::*;
   import ita_res_pkg::*;
+  import ita_acl_pkg::*;
 #(
     parameter  ita_cfg_t    CFG = ITA_CFG_EDGE_SWITCH,
     localparam int unsigned NA  = ita_num_all_ports(CFG)
@@ -42,6 +44,9 @@ module ita_action_resolver
     output ita_lpm_req_t                      o_lpm_req,
     input  logic                              i_lpm_rsp_valid,
     input  ita_lpm_rsp_t                      i_lpm_rsp,
+    // ternary ACL result, one per accepted parse result, at the bridged merge
+    input  logic                              i_acl_valid,
+    input  ita_acl_result_t                   i_acl,
     // configuration (core clock, quasi-static)
     input  ita_port_cfg_t     [       NA-1:0] i_port_cfg,
     input  ita_miss_policy_e                  i_miss_policy,
@@ -470,6 +475,8 @@ module ita_action_resolver
 
   // Routed path: routed frames, and bridged ones behind them, take their decision at stage F;
   // others go into the FIFO from the bridged merge.
+  logic                     route_push;
+  ita_decision_t            route_dec;
   logic                     dec_push;
   ita_decision_t            dec_push_data;
   logic          [LONG-1:0] route_stage_valid;
@@ -506,8 +513,8 @@ module ita_action_resolver
       .i_mirror       (ctx_m.mirror),
       .i_lpm_rsp_valid(i_lpm_rsp_valid),
       .i_lpm_rsp      (i_lpm_rsp),
-      .o_push         (dec_push),
-      .o_dec          (dec_push_data),
+      .o_push         (route_push),
+      .o_dec          (route_dec),
       .o_stage_valid  (route_stage_valid),
       .i_ed_rd_valid  (i_ed_rd_valid),
       .i_ed_rd_index  (i_ed_rd_index),
@@ -516,6 +523,21 @@ module ita_action_resolver
       .o_tbl_rsp      (o_tbl_rsp),
       .o_nh_ready     (o_nh_ready),
       .o_trace_lpm    (o_trace_lpm)
+  );
+
+  // Rule 11: the ACL result of the same packet, in packet order (at most one per credit).
+  ita_res_acl_merge #(
+      .CFG  (CFG),
+      .DEPTH(DEC_FIFO_DEPTH)
+  ) u_acl_merge (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_acl_valid(i_acl_valid),
+      .i_acl      (i_acl),
+      .i_push     (route_push),
+      .i_dec      (route_dec),
+      .o_push     (dec_push),
+      .o_dec      (dec_push_data)
   );
 
   logic                dec_full;

@@ -2,4 +2,5 @@ rtl/resolver/ita_res_pkg.sv
 rtl/resolver/ita_nexthop_table.sv
 rtl/resolver/ita_res_l3.sv
 rtl/resolver/ita_res_route.sv
+rtl/resolver/ita_res_acl_merge.sv
 rtl/resolver/ita_action_resolver.sv

@@ -79,6 +79,9 @@ module ita_switch_top #(
   import ita_pkg::*;
   import ita_lpm_pkg::ita_lpm_req_t;
   import ita_lpm_pkg::ita_lpm_rsp_t;
+  import ita_acl_pkg::ita_acl_cfg_t;
+  import ita_acl_pkg::ita_acl_status_t;
+  import ita_acl_pkg::ita_acl_result_t;
 
   localparam int unsigned NA = ita_num_all_ports(CFG);
   localparam int unsigned CW = ita_core_bits(CFG);
@@ -226,6 +229,11 @@ module ita_switch_top #(
   ita_tbl_rsp_t                               tbl_rsp_lpm;
   ita_tbl_rsp_t                               tbl_rsp_nh;
   ita_tbl_rsp_t                               tbl_rsp_rep;
+  ita_tbl_rsp_t                               tbl_rsp_acl;
+  ita_acl_cfg_t                               acl_cfg;
+  ita_acl_status_t                            acl_status;
+  logic                                       acl_res_valid;
+  ita_acl_result_t                            acl_res;
   ita_mcast_cfg_t                             mcast_cfg;
   logic                                       mcast_ready;
   ita_mac_t                  [        NA-1:0] router_mac;
@@ -325,6 +333,8 @@ module ita_switch_top #(
       .o_lpm_req      (lpm_req),
       .i_lpm_rsp_valid(lpm_rsp_valid),
       .i_lpm_rsp      (lpm_rsp),
+      .i_acl_valid    (acl_res_valid),
+      .i_acl          (acl_res),
       .i_port_cfg     (port_cfg),
       .i_miss_policy  (miss_policy),
       .i_mcast_cfg    (mcast_cfg),
@@ -341,6 +351,25 @@ module ita_switch_top #(
       .o_dec          (decision),
       .o_trace_em     (trace_em),
       .o_trace_lpm    (trace_lpm)
+  );
+
+  // Ternary ACL: looks up every parse result the resolver accepts, beside the exact-match and
+  // prefix lookups; its result meets the resolver's bridged merge.
+  ita_acl #(
+      .CFG(CFG)
+  ) u_acl (
+      .i_clk      (i_core_clk),
+      .i_rst_n    (core_rst_n),
+      .i_valid    (parse_valid && parse_ready),
+      .i_parse    (parse_result),
+      .i_cfg      (acl_cfg),
+      .i_port_cfg (port_cfg),
+      .i_mcast_cfg(mcast_cfg),
+      .o_status   (acl_status),
+      .o_res_valid(acl_res_valid),
+      .o_res      (acl_res),
+      .i_tbl_req  (tbl_req),
+      .o_tbl_rsp  (tbl_rsp_acl)
   );
 
   ita_exact_match #(
@@ -594,6 +623,7 @@ module ita_switch_top #(
     if (tbl_rsp_lpm.valid) tbl_rsp = tbl_rsp_lpm;
     if (tbl_rsp_nh.valid) tbl_rsp = tbl_rsp_nh;
     if (tbl_rsp_rep.valid) tbl_rsp = tbl_rsp_rep;
+    if (tbl_rsp_acl.valid) tbl_rsp = tbl_rsp_acl;
   end
 
   // Tables with an owner in this design; the control unit answers the others with TBL_ERR_OP.
@@ -604,7 +634,7 @@ module ita_switch_top #(
       | (32'd1 << TBL_ROUTE_V6) | (32'd1 << TBL_NEXTHOP) | (32'd1 << TBL_SCHED)
       | (32'd1 << TBL_MCAST) | (32'd1 << TBL_MCAST_LIST)
       | (32'd1 << TBL_CAPTURE) | (32'd1 << TBL_TRACE) | (32'd1 << TBL_WATERMARK)
-      | (32'd1 << TBL_HIST);
+      | (32'd1 << TBL_HIST) | (32'd1 << TBL_ACL_RULE) | (32'd1 << TBL_ACL_COUNTER);
 
   ita_ctrl #(
       .CFG      (CFG),
@@ -647,6 +677,8 @@ module ita_switch_top #(
       .i_learn_lost  (learn_lost),
       .o_router_mac  (router_mac),
       .o_edit_cfg    (edit_cfg),
+      .o_acl_cfg     (acl_cfg),
+      .i_acl_status  (acl_status),
       .o_l3_cfg      (l3_cfg),
       .i_l3_ready    (l3_ready),
       .o_mcast_cfg   (mcast_cfg),
@@ -753,7 +785,8 @@ module ita_switch_top #(
         tbl_rsp_egress.valid,
         tbl_rsp_lpm.valid,
         tbl_rsp_nh.valid,
-        tbl_rsp_rep.valid
+        tbl_rsp_rep.valid,
+        tbl_rsp_acl.valid
       }
   ))
   else $error("%m: more than one unit answered a table access");

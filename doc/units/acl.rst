@@ -1,0 +1,247 @@
+Ternary ACL
+===========
+
+The ternary ACL stage (``ita_acl``, ``rtl/acl``) looks up every parse result that the action
+resolver accepts in a table of prioritized value-and-mask rules, at one lookup per core cycle
+and a fixed latency, beside the exact-match and prefix lookups. Its result (the lowest-numbered
+matching rule and that rule's action) meets the resolver's bridged merge in the same cycle as
+the exact-match response, so the stage adds no cycle to any frame's latency. The resolver
+applies it to the decision by rule 11 (:doc:`action_resolver`). A 64-bit frame counter and a
+64-bit byte counter per rule count the hits in SRAM.
+
+Files
+-----
+
+===========================  =============================================================
+File                         Contents
+===========================  =============================================================
+``ita_acl_pkg.sv``           key layouts, flag byte, action profile, registers as held in
+                             the core clock, result record, sizes of a configuration
+``ita_acl_key.sv``           key of a parse result, the eight L4 port range checkers
+``ita_acl_match.sv``         chunk memories, AND of the chunk vectors, override of the rule
+                             under update, priority encoder, action profile
+``ita_acl_prio.sv``          balanced-tree priority encoder (lowest index wins)
+``ita_acl_update.sv``        ``TBL_ACL_RULE`` access, staged rule, rule memory, update and
+                             clear sequences
+``ita_acl.sv``               the stage: lookup condition, hit counters (``ita_stats_bank``
+                             without its snapshot memory), ``TBL_ACL_COUNTER``
+===========================  =============================================================
+
+The merge into the decision is ``rtl/resolver/ita_res_acl_merge.sv``; the registers are
+``rtl/control/ita_ctrl_acl_regs.sv``.
+
+Sizes
+-----
+
+==============================  ===================  =================
+Parameter                       Edge-switch          Lab-min
+==============================  ===================  =================
+Rules, IPv4 key (``R4``)        512                  16
+Rules, IPv6 key (``W = R4/2``)  256                  8
+Chunk width ``CW``              8 bits               4 bits
+Chunk memories ``NS``           46 of 256 x 256      92 of 16 x 8
+Rule memory                     512 x 373            16 x 373
+Hit counters                    512 x 128            16 x 128
+==============================  ===================  =================
+
+``CFG.acl_rules`` (``ita_cfg_t``) gives ``R4``, a power of two from 4 to 512.
+
+Key
+---
+
+Two key modes, chosen by ``ACL_CTRL.ipv6_key`` for the whole table: the IPv4 key of 184 bits
+(all ``R4`` rules) and the IPv6 key of 368 bits (``W`` rules). Both hold the same fields in the
+same order from bit 0; the IPv4 key takes bits 31:0 of both addresses, the IPv6 key all 128.
+
+=================  =====  ===========  ==============================================================
+Field              Bits   From         Meaning
+=================  =====  ===========  ==============================================================
+``port``           4      ``src_port``  ingress port (the logical port of an injection)
+``vid``            12     ``vlan[0]``   VID of the outer tag, 0 when ``presence[PRES_VLAN0]`` is clear
+``ethertype``      16                  type after the VLAN tags
+``src_ip``         32/128              source address
+``dst_ip``         32/128              destination address
+``proto``          8      ``ip_proto``  IPv4 protocol or last IPv6 next header
+``tos``            8      ``ip_tos``    DSCP in 7:2, ECN in 1:0
+``flags``          8                   0 outer tag, 1 IPv4, 2 IPv6, 3 TCP, 4 UDP, 5 fragmented,
+                                       6 malformed, 7 MPLS
+``l4_src``         16                  L4 source port
+``l4_dst``         16                  L4 destination port
+``tcp_flags``      8
+``range``          8                   bit n: range checker n (below)
+``pad``            16/8                zero
+=================  =====  ===========  ==============================================================
+
+Range checker ``n`` (``ACL_RANGE[n]``, ``ACL_RANGE_SEL`` bit ``n``) sets key bit ``range[n]``
+when ``lo <= port <= hi``, ``port`` the L4 destination port when the select bit is set, else
+the source port; a checker with ``lo > hi`` never sets its bit. A rule that needs an L4 port
+range uses a range bit instead of many prefix rules.
+
+Matching: rule ``r`` matches when it is valid and ``((key ^ value) & mask) == 0``; the
+lowest-numbered matching rule wins. A bypassed injection (``inject.injected`` and
+``inject.bypass``), every packet while ``ACL_CTRL.enable`` is clear, and every packet before the
+clear sweep after reset has finished are not looked up and miss.
+
+Structure
+---------
+
+ASAP7 has no ternary memory, so each rule's match is split by key chunks. The key is cut into
+``NS`` chunks of ``CW`` bits; chunk memory ``s`` has ``2**CW`` entries of ``W`` bits, and bit
+``c`` of entry ``v`` is set when rule column ``c`` accepts the value ``v`` in that chunk
+(``((v ^ value_chunk) & mask_chunk) == 0``) and the rule is valid. A lookup reads, in every
+memory, the entry its chunk value addresses; the AND of the vectors over a rule's chunks is the
+rule's match bit.
+
+* IPv4 key: memories 0 to ``NC4-1`` (``NC4 = 184 / CW``) are addressed by the key's chunks and
+  hold rules 0 to ``W-1``; memories ``NC4`` to ``NS-1`` are addressed by the same chunks and hold
+  rules ``W`` to ``R4-1``. Match vector: the two halves' ANDs side by side.
+* IPv6 key: all ``NS`` memories are addressed by the 368-bit key's chunks and hold rules 0 to
+  ``W-1``; the match vector is the AND of both halves.
+
+The same memories serve both modes: the mode changes only the address multiplexer and the AND.
+Every memory is an ``ita_ram_1p`` (Edge-switch: one ``fakeram7_256x256`` macro each; Lab-min:
+128-bit flop arrays). The rule memory (``ita_ram_1p``, one-port) holds each rule's valid bit,
+profile index and the low 184 bits of value and mask at entry ``r``; with the IPv6 key, entry
+``r + W`` holds the high halves. It serves table reads and the update only, never a lookup.
+
+Area (memory footprints of ``ita_ram_pkg``, macro outline plus halo): Edge-switch 46 chunk
+macros of 3,278 um2 (150,788 um2), the rule memory and the counter register files on top; the
+flops of the lookup pipeline are dominated by the read-data register of the chunk memories
+(``NS x W`` = 11,776 bits). Lab-min: 11,776 flop bits of chunk memories. The figures measured by
+synthesis are under "Timing".
+
+Lookup pipeline
+---------------
+
+=======  ================================================================================
+Cycle    Work
+=======  ================================================================================
+A        The resolver accepts the parse result. Key, range checkers, chunk addresses of the
+         mode; request registers of the chunk memories (every macro pin from a register).
+P1=A+1   Memory access. The rule under update (if any) is compared with its old value and
+         mask from the override registers (368-bit XOR, AND, OR-reduce).
+P2=A+2   Read data registered (the memory output drives nothing but this register and the
+         update's column multiplexer in front of it).
+P3=A+3   AND of ``NC4`` (``NS`` with the IPv6 key) vector bits per rule, the override bit put
+         in place, priority encoder of ``R4`` bits (a balanced tree of ``log2(R4)`` levels).
+P4=A+4   Profile index of the rule (``R4 x 4`` flops), its profile (16 registers); the result
+         register.
+A+5      Result at the resolver's bridged merge (cycle E); the hit enters the counter bank.
+=======  ================================================================================
+
+One packet per cycle, nothing stalls; ``o_res_valid`` follows every accepted parse result by
+five cycles with its tag (assertion), whether or not it was looked up.
+
+Action profiles
+---------------
+
+Each rule names one of 16 profiles (``ACL_PROFILE[n]``): ``kind`` (0 permit, 1 deny, 2 trap,
+3 permit), ``mirror``, ``queue_set`` with ``egress_queue``, ``dscp_set`` with ``dscp``. The
+profile indirection keeps the per-rule action at 4 bits, so the action read of cycle P4 is a
+2,048-bit flop table instead of a memory whose read data would arrive a cycle after the merge.
+At most 16 distinct actions are in use at once.
+
+Priority rules
+--------------
+
+Rule 11 of the action resolver: a hit changes only a decision made by rules 5 and 6 (a frame
+decided by rules 1 to 4, a bypass or a drop for an invalid inject header, a disabled ingress
+port, a tuser error, a malformed frame or an invalid source MAC, keeps its decision; a bypass is
+never looked up):
+
+* ``deny``: drop with ``DROP_ACL_DENY``, whatever rules 5 and 6 decided (forward, trap for any
+  CPU trap reason, or another drop); no copy, no mirror.
+* ``trap``: a forward or a drop of rules 5 and 6 becomes ``ACT_TRAP`` to the CPU port, queue 0,
+  with ``TRAP_ACL``; a trap of rules 5 and 6 keeps its own reason.
+* ``permit``: a forward (unicast, group or flood) takes ``egress_queue`` (its low
+  ``log2(QPP)`` bits) with ``queue_set``, and gets a mirror copy to ``MIRROR_CTRL.port`` with
+  ``mirror`` when rule 10's mirror-port condition holds and rule 10 did not already mirror it
+  (``TRAP_MIRROR`` when that port is the CPU port). A trap or a drop is unchanged.
+
+The hit counters count every lookup that matched, whatever the decision (a frame dropped by
+rules 2 to 4 is counted under the rule it matched).
+
+Rule updates
+------------
+
+``TBL_ACL_RULE``, index ``rule * 8 + word``; words:
+
+======  =====================================================================================
+Word    Contents
+======  =====================================================================================
+0       bit 0 ``valid``, bits 7:4 profile index. A write commits the rule.
+1 - 3   value, key bits 127:0, 255:128, 367:256 (IPv4 key: bits 183:0 only)
+4 - 6   mask, the same
+======  =====================================================================================
+
+A write of words 1 to 6 stages value or mask (the staged words persist); a write of word 0
+commits the staged value and mask with its valid bit and profile to the rule and is answered
+``TBL_OK`` at once; the update then runs with ``ACL_STATUS.busy`` set, and every
+``TBL_ACL_RULE`` access until it ends is refused with ``TBL_ERR_BUSY``. A read of any word
+returns the stored rule. A rule past the mode's rules or a word of 7 is ``TBL_ERR_RANGE``,
+other operations ``TBL_ERR_OP``.
+
+The update of rule ``r``:
+
+1. Read the old rule from the rule memory into the override registers, then set the override:
+   from the next lookup on, the match stage takes rule ``r``'s match bit from the direct
+   compare of the old rule and carries the old profile index.
+2. Write the new rule into the rule memory.
+3. For every entry ``v`` of the chunk memories: read entry ``v`` of every memory in a cycle
+   without a lookup; in the data cycle the read-data register takes the entry with column ``r``
+   replaced by the new rule's bit; write it back from that register in the next cycle. When a
+   lookup takes that cycle, the register is overwritten and the entry is read again. One entry
+   of all memories per read-modify-write.
+4. End the override and write the new profile index, in one cycle.
+
+Atomicity: a lookup reads the memories either while the override is on (it takes rule ``r``'s
+old compare and old profile, whatever the half-written column holds) or after it (the whole new
+column and the new profile index, which is in place before that lookup reads it three cycles
+later). So a lookup sees the old rule or the new one, never a mix (assertion: every chunk write
+of an update is covered by the override).
+
+Update cost: ``2 ** CW`` read-modify-writes of three cycles each when the memories are idle
+(768 cycles, 1.23 us, at Edge-switch; 48 cycles at Lab-min) plus the rule-memory steps (up to
+six cycles). The writes take only cycles without a lookup: at line rate of 64-byte frames
+(about one packet every two core cycles at Edge-switch) they progress; with a lookup in every
+cycle (a backlog of minimum frames) an update waits until the traffic leaves idle cycles.
+
+Clear sweep after reset: the rule memory is written invalid (``R4`` cycles), then every chunk
+entry is cleared by the same read-modify-write; ``ACL_STATUS.ready`` is set at the end, and no
+packet is looked up before. Changing ``ACL_CTRL.ipv6_key`` is defined only while every rule is
+invalid (all vectors zero in both modes): after reset, or after every rule was written invalid.
+
+Hit counters
+------------
+
+``ita_stats_bank`` with ``R4`` rows and no snapshot memory: one row per rule (frames, bytes),
+one read-modify-write pipeline with forwarding, so back-to-back hits of one rule all count.
+``TBL_ACL_COUNTER`` ``READ`` of index ``r`` returns frames in ``rdata[63:0]`` and bytes in
+``rdata[127:64]``; the counters are read only (``WRITE`` is ``TBL_ERR_OP``) and count from
+reset. An index of ``R4`` or more is ``TBL_ERR_RANGE``.
+
+Registers (0x1100 - 0x11FF)
+---------------------------
+
+``ACL_CTRL`` (0x1100: bit 0 ``enable``, bit 1 ``ipv6_key``), ``ACL_STATUS`` (0x1104, read only:
+bit 0 ``ready``, bit 1 ``busy``), ``ACL_RANGE_SEL`` (0x1108), ``ACL_RANGE[n]`` (0x1140 + 4n,
+``lo`` 15:0, ``hi`` 31:16), ``ACL_PROFILE[n]`` (0x1180 + 4n). Every field resets to 0. The
+register reference has the fields (:doc:`../registers`).
+
+Timing
+------
+
+Every memory pin comes from a register (the request registers of cycle A, the read-data
+register as write data) and every memory output is registered before the AND. The deepest
+stage is P3: an AND of 23 (IPv6 key: 46) inputs and a 512-bit priority encoder of nine 2-to-1
+levels. ``make synth UNIT=ita_acl CONFIG=edge_switch`` and ``CONFIG=lab_min``: figures in the
+known issues until measured (the run of this release is listed there).
+
+Known limitations
+-----------------
+
+* The DSCP rewrite of a profile (``dscp_set``) is held in the profile and the result, but the
+  packet editor does not apply it yet: the queue manager's packet record has no field for it.
+* No trace record of the ACL result yet: the packet tracer's record has no ACL field.
+* An update makes progress only in cycles without a lookup.
+* One key mode for the whole table.

@@ -1,0 +1,438 @@
+// ita_acl_match: the ternary match of the ACL stage (ACL chapter, "Structure" and "Lookup
+// pipeline"). The key is cut into NS chunks of CW bits; chunk memory s (2**CW entries of W rule
+// bits, one ita_ram_1p) holds at entry v the rules whose value and mask accept v in that chunk.
+// IPv4 key: memories 0 .. NC4-1 serve rules 0 .. W-1 and NC4 .. NS-1 rules W .. 2W-1, both
+// halves addressed by the IPv4 key's chunks; IPv6 key: all NS memories are addressed by the
+// IPv6 key's chunks and serve rules 0 .. W-1. Stages: A addresses (registered, every macro pin
+// from a register), P1 memory access and the compare of the rule under update, P2 read data
+// registered, P3 AND of the chunk vectors and priority encoder (lowest rule wins), P4 action
+// profile. The update port does read-modify-writes of one entry in all memories in cycles
+// without a lookup; the rule under update is matched by its old value and mask until the
+// update port has rewritten every entry (override), so a lookup sees the old or the new rule.
+// Latency: 5 cycles from i_valid (cycle A) to o_res_valid (A+5), one packet per cycle.
+// Handshakes: i_valid one per packet (always taken); o_up_grant the cycle the update request
+// is taken.
+module ita_acl_match
+  import ita_pkg::*;
+  import ita_acl_pkg::*;
+#(
+    parameter  ita_cfg_t    CFG  = ITA_CFG_EDGE_SWITCH,
+    localparam int unsigned R4   = acl_rules4(CFG),
+    localparam int unsigned RI_W = $clog2(R4),
+    localparam int unsigned CW   = acl_chunk_w(CFG)
+) (
+    input  logic                                i_clk,
+    input  logic                                i_rst_n,
+    // packets, cycle A
+    input  logic                                i_valid,        // one per parse result
+    input  logic                                i_lookup,       // with i_valid: look it up
+    input  ita_pkt_tag_t                        i_tag,
+    input  logic                                i_mirror_ok,
+    input  ita_port_t                           i_mirror_port,
+    input  ita_len_t                            i_len,
+    input  ita_acl_key6_t                       i_key6,
+    input  ita_acl_key4_t                       i_key4,
+    input  logic                                i_ipv6,         // IPv6 key (quasi-static)
+    // update port: one entry of every chunk memory per access
+    input  logic                                i_up_req,
+    input  logic                                i_up_we,        // write back the read entry
+    input  logic            [           CW-1:0] i_up_entry,
+    output logic                                o_up_grant,
+    input  logic                                i_up_clear,     // the read clears the entry
+    input  logic            [         RI_W-1:0] i_up_rule,      // rule being rewritten
+    input  logic                                i_up_valid,     // its new valid bit
+    input  logic            [   ACL_KEY6_W-1:0] i_up_value,     // its new value (IPv4: 183:0)
+    input  logic            [   ACL_KEY6_W-1:0] i_up_mask,
+    // old rule, matched directly while i_ovr_active
+    input  logic                                i_ovr_active,
+    input  logic            [         RI_W-1:0] i_ovr_rule,
+    input  logic                                i_ovr_valid,
+    input  logic            [   ACL_KEY6_W-1:0] i_ovr_value,
+    input  logic            [   ACL_KEY6_W-1:0] i_ovr_mask,
+    input  logic            [ACL_PROFILE_W-1:0] i_ovr_profile,
+    // profile index of a rule
+    input  logic                                i_prof_we,
+    input  logic            [         RI_W-1:0] i_prof_rule,
+    input  logic            [ACL_PROFILE_W-1:0] i_prof_index,
+    input  ita_acl_action_t [ ACL_PROFILES-1:0] i_profiles,
+    // result, cycle A+5
+    output logic                                o_res_valid,
+    output ita_acl_result_t                     o_res,
+    output ita_len_t                            o_res_len
+);
+
+  localparam int unsigned W = R4 / 2;  // rule bits per chunk memory
+  localparam int unsigned COL_W = $clog2(W);
+  localparam int unsigned D = 1 << CW;  // entries per chunk memory
+  localparam int unsigned NC4 = ACL_KEY4_W / CW;  // chunks of the IPv4 key
+  localparam int unsigned NS = 2 * NC4;  // chunk memories, chunks of the IPv6 key
+
+  // ------------------------------------------------------------------------------------------
+  // Parameter checks
+  // ------------------------------------------------------------------------------------------
+
+  if (R4 < 4 || !ita_is_pow2(R4) || R4 > (1 << ACL_RULE_W)) begin : g_check_rules
+    $error("%m: %0d ACL rules: a power of two from 4 to %0d is required", R4, 1 << ACL_RULE_W);
+  end
+  if (NC4 * CW != ACL_KEY4_W || 2 * ACL_KEY4_W != ACL_KEY6_W) begin : g_check_chunks
+    $error("%m: chunk width %0d does not divide the %0d-bit key", CW, ACL_KEY4_W);
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Declarations
+  // ------------------------------------------------------------------------------------------
+
+  logic                                                lookup_a;
+  logic         [           NS-1:0][           CW-1:0] addr_a;
+  logic         [   ACL_KEY6_W-1:0]                    key_a;
+  // Memory request registers (every macro pin from a register).
+  logic                                                req_en_r;
+  logic                                                req_we_r;
+  logic         [           NS-1:0][           CW-1:0] req_addr_r;
+  logic         [           NS-1:0][            W-1:0] rdata;
+  logic         [           NS-1:0][            W-1:0] vec_r;
+  logic         [           NS-1:0][            W-1:0] vec_nxt;
+  // P1
+  logic                                                p1_valid_r;
+  logic                                                p1_lookup_r;
+  logic                                                p1_uprd_r;
+  logic         [           CW-1:0]                    p1_entry_r;
+  ita_pkt_tag_t                                        p1_tag_r;
+  logic                                                p1_mirror_ok_r;
+  ita_port_t                                           p1_mirror_port_r;
+  ita_len_t                                            p1_len_r;
+  logic         [   ACL_KEY6_W-1:0]                    p1_key_r;
+  logic                                                p1_ovr_hit;
+  // P2
+  logic                                                p2_valid_r;
+  logic                                                p2_lookup_r;
+  logic                                                p2_uprd_r;
+  logic         [           CW-1:0]                    p2_entry_r;
+  ita_pkt_tag_t                                        p2_tag_r;
+  logic                                                p2_mirror_ok_r;
+  ita_port_t                                           p2_mirror_port_r;
+  ita_len_t                                            p2_len_r;
+  logic                                                p2_ovr_sel_r;
+  logic         [         RI_W-1:0]                    p2_ovr_rule_r;
+  logic                                                p2_ovr_hit_r;
+  logic         [ACL_PROFILE_W-1:0]                    p2_ovr_prof_r;
+  // P3
+  logic                                                p3_valid_r;
+  logic                                                p3_lookup_r;
+  ita_pkt_tag_t                                        p3_tag_r;
+  logic                                                p3_mirror_ok_r;
+  ita_port_t                                           p3_mirror_port_r;
+  ita_len_t                                            p3_len_r;
+  logic                                                p3_ovr_sel_r;
+  logic         [         RI_W-1:0]                    p3_ovr_rule_r;
+  logic                                                p3_ovr_hit_r;
+  logic         [ACL_PROFILE_W-1:0]                    p3_ovr_prof_r;
+  logic         [              1:0][            W-1:0] half_match;
+  logic         [           R4-1:0]                    match;
+  logic                                                p3_hit;
+  logic         [         RI_W-1:0]                    p3_rule;
+  // P4
+  logic                                                p4_valid_r;
+  logic                                                p4_hit_r;
+  logic         [         RI_W-1:0]                    p4_rule_r;
+  logic                                                p4_use_ovr_r;
+  logic         [ACL_PROFILE_W-1:0]                    p4_ovr_prof_r;
+  ita_pkt_tag_t                                        p4_tag_r;
+  logic                                                p4_mirror_ok_r;
+  ita_port_t                                           p4_mirror_port_r;
+  ita_len_t                                            p4_len_r;
+  logic         [ACL_PROFILE_W-1:0]                    p4_prof;
+  // Profile index of every rule.
+  logic         [           R4-1:0][ACL_PROFILE_W-1:0] prof_r;
+
+  // ------------------------------------------------------------------------------------------
+  // Cycle A: chunk addresses of the mode's key, request registers
+  // ------------------------------------------------------------------------------------------
+
+  assign lookup_a   = i_valid && i_lookup;
+  assign o_up_grant = i_up_req && !lookup_a;  // a lookup always has the memories
+  assign key_a      = i_ipv6 ? ACL_KEY6_W'(i_key6) : ACL_KEY6_W'(i_key4);
+
+  for (genvar s = 0; s < NS; s++) begin : g_addr
+    assign addr_a[s] = i_ipv6 ? key_a[s*CW+:CW] : key_a[(s%NC4)*CW+:CW];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      req_en_r <= 1'b0;
+    end else begin
+      req_en_r <= lookup_a || o_up_grant;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (lookup_a) begin
+      req_we_r   <= 1'b0;
+      req_addr_r <= addr_a;
+    end else if (o_up_grant) begin
+      req_we_r   <= i_up_we;
+      req_addr_r <= {NS{i_up_entry}};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      p1_valid_r  <= 1'b0;
+      p1_lookup_r <= 1'b0;
+      p1_uprd_r   <= 1'b0;
+    end else begin
+      p1_valid_r  <= i_valid;
+      p1_lookup_r <= lookup_a;
+      p1_uprd_r   <= o_up_grant && !i_up_we;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_valid) begin
+      p1_tag_r         <= i_tag;
+      p1_mirror_ok_r   <= i_mirror_ok;
+      p1_mirror_port_r <= i_mirror_port;
+      p1_len_r         <= i_len;
+      p1_key_r         <= key_a;
+    end
+    if (o_up_grant) begin
+      p1_entry_r <= i_up_entry;
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // P1: memory access; the rule under update matched by its old value and mask
+  // ------------------------------------------------------------------------------------------
+
+  for (genvar s = 0; s < NS; s++) begin : g_mem
+    ita_ram_1p #(
+        .DEPTH   (D),
+        .WIDTH   (W),
+        .LATENCY (1),
+        .REQ_PIPE(1'b0)
+    ) u_chunk (
+        .i_clk  (i_clk),
+        .i_en   (req_en_r),
+        .i_we   (req_we_r),
+        .i_addr (req_addr_r[s]),
+        .i_wdata(vec_r[s]),
+        .o_rdata(rdata[s])
+    );
+  end
+
+  // The override state is sampled in the cycle of the memory access: a lookup that reads the
+  // memories while the update port is still rewriting them takes the old rule's compare.
+  assign p1_ovr_hit = i_ovr_valid && (((p1_key_r ^ i_ovr_value) & i_ovr_mask) == '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      p2_valid_r  <= 1'b0;
+      p2_lookup_r <= 1'b0;
+      p2_uprd_r   <= 1'b0;
+    end else begin
+      p2_valid_r  <= p1_valid_r;
+      p2_lookup_r <= p1_lookup_r;
+      p2_uprd_r   <= p1_uprd_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (p1_valid_r) begin
+      p2_tag_r         <= p1_tag_r;
+      p2_mirror_ok_r   <= p1_mirror_ok_r;
+      p2_mirror_port_r <= p1_mirror_port_r;
+      p2_len_r         <= p1_len_r;
+      p2_ovr_sel_r     <= i_ovr_active;
+      p2_ovr_rule_r    <= i_ovr_rule;
+      p2_ovr_hit_r     <= p1_ovr_hit;
+      p2_ovr_prof_r    <= i_ovr_profile;
+    end
+    if (p1_uprd_r) begin
+      p2_entry_r <= p1_entry_r;
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // P2: read data registered; an update read gets the rule's new column before it is written
+  // back from the same register
+  // ------------------------------------------------------------------------------------------
+
+  // Entry d with bit col replaced by b.
+  function automatic logic [W-1:0] set_col(logic [W-1:0] d, logic [COL_W-1:0] col, logic b);
+    logic [W-1:0] onehot;
+    onehot = W'(1) << col;
+    return (d & ~onehot) | ({W{b}} & onehot);
+  endfunction
+
+  for (genvar s = 0; s < NS; s++) begin : g_modify
+    localparam int unsigned HALF = s / NC4;
+    logic [CW-1:0] value_chunk;
+    logic [CW-1:0] mask_chunk;
+    logic          in_rule;
+    logic          new_bit;
+    assign value_chunk = i_ipv6 ? i_up_value[s*CW+:CW] : i_up_value[(s%NC4)*CW+:CW];
+    assign mask_chunk = i_ipv6 ? i_up_mask[s*CW+:CW] : i_up_mask[(s%NC4)*CW+:CW];
+    assign in_rule = i_ipv6 || (32'(i_up_rule[RI_W-1]) == HALF);
+    assign new_bit = i_up_valid && (((p2_entry_r ^ value_chunk) & mask_chunk) == '0);
+    assign vec_nxt[s] = (p2_uprd_r && i_up_clear) ? '0 : (p2_uprd_r && in_rule) ? set_col(
+        rdata[s], i_up_rule[COL_W-1:0], new_bit
+    ) : rdata[s];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (p2_lookup_r || p2_uprd_r) begin
+      vec_r <= vec_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      p3_valid_r  <= 1'b0;
+      p3_lookup_r <= 1'b0;
+    end else begin
+      p3_valid_r  <= p2_valid_r;
+      p3_lookup_r <= p2_lookup_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (p2_valid_r) begin
+      p3_tag_r         <= p2_tag_r;
+      p3_mirror_ok_r   <= p2_mirror_ok_r;
+      p3_mirror_port_r <= p2_mirror_port_r;
+      p3_len_r         <= p2_len_r;
+      p3_ovr_sel_r     <= p2_ovr_sel_r;
+      p3_ovr_rule_r    <= p2_ovr_rule_r;
+      p3_ovr_hit_r     <= p2_ovr_hit_r;
+      p3_ovr_prof_r    <= p2_ovr_prof_r;
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // P3: AND of the chunk vectors, override, priority encoder
+  // ------------------------------------------------------------------------------------------
+
+  for (genvar h = 0; h < 2; h++) begin : g_half
+    for (genvar c = 0; c < W; c++) begin : g_col
+      logic [NC4-1:0] bits;
+      for (genvar k = 0; k < NC4; k++) begin : g_bit
+        assign bits[k] = vec_r[h*NC4+k][c];
+      end
+      assign half_match[h][c] = &bits;
+    end
+  end
+
+  always_comb begin : p_match
+    if (i_ipv6) begin
+      match = R4'(half_match[0] & half_match[1]);
+    end else begin
+      match = {half_match[1], half_match[0]};
+    end
+    if (p3_ovr_sel_r) begin
+      match[p3_ovr_rule_r] = p3_ovr_hit_r;
+    end
+    if (!p3_lookup_r) begin
+      match = '0;
+    end
+  end
+
+  ita_acl_prio #(
+      .N(R4)
+  ) u_prio (
+      .i_req  (match),
+      .o_any  (p3_hit),
+      .o_index(p3_rule)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      p4_valid_r <= 1'b0;
+    end else begin
+      p4_valid_r <= p3_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (p3_valid_r) begin
+      p4_hit_r         <= p3_hit;
+      p4_rule_r        <= p3_rule;
+      p4_use_ovr_r     <= p3_ovr_sel_r && (p3_rule == p3_ovr_rule_r);
+      p4_ovr_prof_r    <= p3_ovr_prof_r;
+      p4_tag_r         <= p3_tag_r;
+      p4_mirror_ok_r   <= p3_mirror_ok_r;
+      p4_mirror_port_r <= p3_mirror_port_r;
+      p4_len_r         <= p3_len_r;
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // P4: action profile of the matched rule
+  // ------------------------------------------------------------------------------------------
+
+  // A profile index written at the end of an update serves the lookups that read the
+  // memories after the override ended; those that read them before take the old index that
+  // the override carried.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      prof_r <= '0;
+    end else if (i_prof_we) begin
+      prof_r[i_prof_rule] <= i_prof_index;
+    end
+  end
+
+  assign p4_prof = p4_use_ovr_r ? p4_ovr_prof_r : prof_r[p4_rule_r];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_res_valid <= 1'b0;
+    end else begin
+      o_res_valid <= p4_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (p4_valid_r) begin
+      o_res.tag         <= p4_tag_r;
+      o_res.hit         <= p4_hit_r;
+      o_res.rule        <= ACL_RULE_W'(p4_rule_r);
+      o_res.action      <= p4_hit_r ? i_profiles[p4_prof] : '0;
+      o_res.mirror_ok   <= p4_mirror_ok_r;
+      o_res.mirror_port <= p4_mirror_port_r;
+      o_res_len         <= p4_len_r;
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Assertions
+  // ------------------------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  // The update port never takes the memories from a lookup.
+  property p_grant_idle;
+    @(posedge i_clk) disable iff (!i_rst_n) o_up_grant |-> !lookup_a;
+  endproperty
+  a_grant_idle :
+  assert property (p_grant_idle);
+
+  // The rule under update is a rule of the key mode.
+  property p_ovr_rule;
+    @(posedge i_clk) disable iff (!i_rst_n) i_ovr_active |-> (!i_ipv6 || (32'(i_ovr_rule) < W));
+  endproperty
+  a_ovr_rule :
+  assert property (p_ovr_rule);
+
+  // A miss carries rule 0; a result follows every packet by five cycles.
+  property p_result;
+    @(posedge i_clk) disable iff (!i_rst_n) i_valid |-> ##5 o_res_valid;
+  endproperty
+  a_result :
+  assert property (p_result);
+
+  property p_miss_rule;
+    @(posedge i_clk) disable iff (!i_rst_n) (p4_valid_r && !p4_hit_r) |-> (p4_rule_r == '0);
+  endproperty
+  a_miss_rule :
+  assert property (p_miss_rule);
+`endif
+
+endmodule
