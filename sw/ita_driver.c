@@ -1475,3 +1475,114 @@ void ita_trace_decode(const uint32_t words[4 * ITA_TRACE_WORDS], ita_trace_recor
         rec->dst_ip[i] = words[4u * 3u + i];
     }
 }
+
+/* ---------------------------------------------------------------------------------------------
+ * Ternary ACL: TBL_ACL_RULE index rule * 8 + word (word 0 control, 1 to 3 value, 4 to 6 mask),
+ * TBL_ACL_COUNTER index rule (frames in rdata 63:0, bytes in 127:64).
+ * ------------------------------------------------------------------------------------------- */
+
+#define ACL_WORD_SHIFT 3u
+#define ACL_W0_VALID_BM 0x1u
+#define ACL_W0_PROFILE_BP 4u
+#define ACL_W0_PROFILE_BM 0xF0u
+
+int ita_acl_wait_idle(const ita_dev_t *dev, unsigned max_polls)
+{
+    uint32_t value = 0;
+    int rc;
+    for (unsigned poll = 0; poll < max_polls; poll++) {
+        rc = ita_reg_read(dev, REG(ACL_STATUS), &value);
+        if (rc != ITA_OK) {
+            return rc;
+        }
+        if ((value & ITA_REGS__ACL_STATUS__READY_bm) != 0 &&
+            (value & ITA_REGS__ACL_STATUS__BUSY_bm) == 0) {
+            return ITA_OK;
+        }
+    }
+    return ITA_ERR_BUSY;
+}
+
+/* One TBL_ACL_RULE write, retried while an update of another rule runs. */
+static int acl_word_write(const ita_dev_t *dev, unsigned rule, unsigned word,
+                          const uint32_t wdata[4], unsigned max_polls, ita_tbl_status_t *status)
+{
+    ita_tbl_result_t res;
+    int rc = ITA_ERR_BUSY;
+    for (unsigned poll = 0; poll <= max_polls; poll++) {
+        rc = ita_tbl_access(dev, ITA_TBL_ACL_RULE, ITA_OP_WRITE,
+                            (rule << ACL_WORD_SHIFT) | word, wdata, 4, 0, &res);
+        *status = res.status;
+        if (res.status != ITA_TBL_ERR_BUSY) {
+            return rc;
+        }
+    }
+    return rc;
+}
+
+int ita_acl_rule_write(const ita_dev_t *dev, unsigned rule, const ita_acl_rule_t *r,
+                       unsigned max_polls, ita_tbl_status_t *status)
+{
+    uint32_t w[4];
+    int rc;
+    for (unsigned word = 1; word <= 6; word++) {
+        const uint32_t *src = (word <= 3) ? r->value : r->mask;
+        unsigned first = 4u * ((word - 1u) % 3u);
+        for (unsigned i = 0; i < 4; i++) {
+            w[i] = (first + i < ITA_ACL_KEY_WORDS) ? src[first + i] : 0u;
+        }
+        rc = acl_word_write(dev, rule, word, w, max_polls, status);
+        if (rc != ITA_OK) {
+            return rc;
+        }
+    }
+    w[0] = (r->valid ? ACL_W0_VALID_BM : 0u) |
+           ((r->profile << ACL_W0_PROFILE_BP) & ACL_W0_PROFILE_BM);
+    w[1] = 0;
+    w[2] = 0;
+    w[3] = 0;
+    return acl_word_write(dev, rule, 0, w, max_polls, status);
+}
+
+int ita_acl_rule_read(const ita_dev_t *dev, unsigned rule, ita_acl_rule_t *r,
+                      ita_tbl_status_t *status)
+{
+    ita_tbl_result_t res;
+    int rc;
+    for (unsigned word = 0; word <= 6; word++) {
+        rc = ita_tbl_access(dev, ITA_TBL_ACL_RULE, ITA_OP_READ,
+                            (rule << ACL_WORD_SHIFT) | word, NULL, 0, 4, &res);
+        *status = res.status;
+        if (rc != ITA_OK) {
+            return rc;
+        }
+        if (word == 0) {
+            r->valid = (res.rdata[0] & ACL_W0_VALID_BM) != 0;
+            r->profile = (res.rdata[0] & ACL_W0_PROFILE_BM) >> ACL_W0_PROFILE_BP;
+        } else {
+            uint32_t *dst = (word <= 3) ? r->value : r->mask;
+            unsigned first = 4u * ((word - 1u) % 3u);
+            for (unsigned i = 0; i < 4; i++) {
+                if (first + i < ITA_ACL_KEY_WORDS) {
+                    dst[first + i] = res.rdata[i];
+                }
+            }
+        }
+    }
+    return ITA_OK;
+}
+
+int ita_acl_counter_read(const ita_dev_t *dev, unsigned rule, uint64_t *frames, uint64_t *bytes,
+                         ita_tbl_status_t *status)
+{
+    ita_tbl_result_t res;
+    int rc;
+    rc = ita_tbl_access(dev, ITA_TBL_ACL_COUNTER, ITA_OP_READ, rule, NULL, 0, 4, &res);
+    *status = res.status;
+    if (rc != ITA_OK) {
+        return rc;
+    }
+    *frames = ((uint64_t)res.rdata[1] << 32) | res.rdata[0];
+    *bytes = ((uint64_t)res.rdata[3] << 32) | res.rdata[2];
+    return ITA_OK;
+}

@@ -8,7 +8,8 @@
  * ITA_TABLES__* macros); table index layouts are the chapters' and are defined in the driver.
  * The driver covers the indirect table access (with MAC table insert, delete,
  * search, read and write by index), the counter snapshot and 64-bit counter reads, and the
- * interrupt service (read the pending status, clear it).
+ * interrupt service (read the pending status, clear it), and the ternary ACL's rules and hit
+ * counters.
  */
 #ifndef ITA_DRIVER_H
 #define ITA_DRIVER_H
@@ -65,7 +66,9 @@ typedef enum {
     ITA_TBL_SCHED = 16,
     ITA_TBL_MCAST_LIST = 17,
     ITA_TBL_WATERMARK = 18,
-    ITA_TBL_HIST = 19
+    ITA_TBL_HIST = 19,
+    ITA_TBL_ACL_RULE = 21,
+    ITA_TBL_ACL_COUNTER = 22
 } ita_table_t;
 
 /* Table operations (the package's ita_tbl_op_e). */
@@ -85,7 +88,7 @@ typedef enum {
     ITA_TBL_ERR_MISS = 3,
     ITA_TBL_ERR_OP = 4,
     ITA_TBL_ERR_TIMEOUT = 5,
-    ITA_TBL_ERR_BUSY = 6      /* a snapshot read while a snapshot is being taken */
+    ITA_TBL_ERR_BUSY = 6      /* a snapshot read while a snapshot is taken; an ACL update runs */
 } ita_tbl_status_t;
 
 /* Interrupt sources: bits of IRQ_STATUS, IRQ_ENABLE and IRQ_RAW, from the register
@@ -536,6 +539,27 @@ typedef struct {
 } ita_trace_record_t;
 /* Decodes the words of ita_trace_read. */
 void ita_trace_decode(const uint32_t words[4 * ITA_TRACE_WORDS], ita_trace_record_t *rec);
+
+/* Ternary ACL (ACL chapter). A rule's value and mask are 368-bit keys, words[0] holding key bits
+ * 31:0 (the IPv4 key uses bits 183:0). */
+#define ITA_ACL_KEY_WORDS 12
+typedef struct {
+    int valid;
+    unsigned profile;                    /* 0 to 15 */
+    uint32_t value[ITA_ACL_KEY_WORDS];
+    uint32_t mask[ITA_ACL_KEY_WORDS];
+} ita_acl_rule_t;
+
+/* Waits for the clear sweep after reset and for a running rule update to end. */
+int ita_acl_wait_idle(const ita_dev_t *dev, unsigned max_polls);
+/* Writes a rule (stages value and mask, then commits); retries while an update runs. */
+int ita_acl_rule_write(const ita_dev_t *dev, unsigned rule, const ita_acl_rule_t *r,
+                       unsigned max_polls, ita_tbl_status_t *status);
+int ita_acl_rule_read(const ita_dev_t *dev, unsigned rule, ita_acl_rule_t *r,
+                      ita_tbl_status_t *status);
+/* The rule's hit counters: frames and bytes since reset. */
+int ita_acl_counter_read(const ita_dev_t *dev, unsigned rule, uint64_t *frames, uint64_t *bytes,
+                         ita_tbl_status_t *status);
 
 #ifdef __cplusplus
 }

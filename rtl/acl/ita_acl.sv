@@ -42,6 +42,18 @@ module ita_acl
   // Key and lookup condition (cycle A)
   // ------------------------------------------------------------------------------------------
 
+  // The registers are quasi-static; one register here keeps the control unit's wires out of
+  // the key-mode multiplexers, the AND and the priority encoder.
+  ita_acl_cfg_t cfg_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cfg_r <= '0;
+    end else begin
+      cfg_r <= i_cfg;
+    end
+  end
+
   ita_acl_key6_t key6;
   ita_acl_key4_t key4;
   logic          ready;
@@ -50,12 +62,12 @@ module ita_acl
 
   ita_acl_key u_key (
       .i_parse(i_parse),
-      .i_cfg  (i_cfg),
+      .i_cfg  (cfg_r),
       .o_key6 (key6),
       .o_key4 (key4)
   );
 
-  assign lookup = i_cfg.enable && ready && !(i_parse.inject.injected && i_parse.inject.bypass);
+  assign lookup = cfg_r.enable && ready && !(i_parse.inject.injected && i_parse.inject.bypass);
 
   // Rule 10's mirror-port condition, sampled with the packet as the resolver samples it.
   assign mirror_ok = i_mcast_cfg.mirror_enable && (32'(i_mcast_cfg.mirror_port) <= CPU_PORT)
@@ -102,7 +114,7 @@ module ita_acl
       .i_len        (i_parse.frame_len),
       .i_key6       (key6),
       .i_key4       (key4),
-      .i_ipv6       (i_cfg.ipv6_key),
+      .i_ipv6       (cfg_r.ipv6_key),
       .i_up_req     (up_req),
       .i_up_we      (up_we),
       .i_up_entry   (up_entry),
@@ -121,7 +133,7 @@ module ita_acl
       .i_prof_we    (prof_we),
       .i_prof_rule  (prof_rule),
       .i_prof_index (prof_index),
-      .i_profiles   (i_cfg.profile),
+      .i_profiles   (cfg_r.profile),
       .o_res_valid  (o_res_valid),
       .o_res        (o_res),
       .o_res_len    (res_len)
@@ -132,7 +144,7 @@ module ita_acl
   ) u_update (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
-      .i_ipv6       (i_cfg.ipv6_key),
+      .i_ipv6       (cfg_r.ipv6_key),
       .i_tbl_req    (i_tbl_req),
       .o_tbl_rsp    (rsp_rule),
       .o_ready      (ready),

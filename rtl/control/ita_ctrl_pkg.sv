@@ -100,9 +100,10 @@ package ita_ctrl_pkg;
   localparam int unsigned OBS_IRQ_W = 3;  // sources of the observability unit, from bit 6
   localparam int unsigned OBS_IRQ_LSB = IRQ_CAP_TRIGGER;
 
-  // Table codes that ita_table_e defines; any other code ends at once with TBL_ERR_OP.
+  // Table codes that ita_table_e defines; any other code, and a defined code whose owner is
+  // absent (TBL_OWNED), ends at once with TBL_ERR_OP.
   function automatic bit tbl_defined(ita_pkg::ita_table_e table_id);
-    return table_id <= ita_pkg::TBL_HIST;
+    return table_id <= ita_pkg::TBL_LAG_BUCKET;
   endfunction
 
   // TBL_CMD fields.
