@@ -405,6 +405,18 @@ Figures named here are printed as ``FIGURE`` lines by the tests and collected by
      - ``routing`` (top level, Lab-min and Edge-switch)
      - every frame and counter against the model (``ita_l3_model``)
      - passing (``make test TESTS=^routing$``: Lab-min seeds 1 and 2, 720 frames each, 461 and 429 routed, 232 and 235 forwarded by a route, 214 counters equal to the model's; Edge-switch seeds 1 and 2, 1,440 frames each, 887 and 913 routed, 537 and 490 forwarded by a route, 550 counters equal to the model's)
+   * - Ternary ACL: random rules with overlapping masks and priorities in both key modes, every
+       action (permit, deny, trap, mirror to a MAC port and to the CPU port, egress queue), a
+       rule rewritten under traffic, rule read-back, hit counters
+     - ``acl`` (top level, Lab-min and Edge-switch)
+     - every packet's matched rule (bound probe at the resolver's ACL input), decision,
+       delivery and counter against the model (``ita_acl_model``); every rule's hit counters;
+       ``acl_rule_mismatches`` (target 0)
+     - see "Ternary ACL" below
+   * - ACL at line rate with every rule in use; lookups from a backlog
+     - ``acl_line_rate`` (Edge-switch)
+     - ``line_rate_64b_acl_drops`` (target 0), ``acl_lookup_accept_per_cycle`` (target 1.000)
+     - see "Ternary ACL" below
    * - Routes through the C driver over DPI-C
      - not yet written (``sw_driver`` exercises the MAC table only)
      - --
@@ -1207,6 +1219,35 @@ m28  ``ita_buffer_walker`` 231      control  ``ita_bufq_chain_tb`` (Lab-min)    
 m29  ``ita_ctrl_tbl_regs`` 161      control  ``ita_ctrl_tb`` (Lab-min)                     killed
 m30  ``ita_stats_counters`` 316     control  ``ita_stats_tb`` (Lab-min)                    killed
 ===  =============================  =======  ============================================  ========
+
+Ternary ACL
+-----------
+
+``acl`` (``dv/top/ita_test_acl.sv``) runs the IPv4 key (every rule index in Lab-min, about 60
+spread over the table including the last at Edge-switch), then, after a reset, the IPv6 key
+(half the rules). Rules come from sample frames of the traffic with each key field taken whole,
+as a prefix or not at all, so that several rules of different priority match the same frames;
+one in five has a random value and seldom matches; one in eight is invalid. Range checkers and
+profiles are random; the mirror goes to a MAC port in the first mode and to the CPU port in the
+second. The atomicity check: one rule alternates, under traffic, between version A (L4
+destination port P) and version B (L4 source port S), both deny, while port 0 sends frames of
+two classes: *both* (destination P, source S: each version denies them) and *neither*
+(destination 0x0001, source 0xFFFF: their destination chunks are below and their source chunks
+above most entries the update passes, so a rule half rewritten from A to B, new chunks below
+the entry being rewritten, old ones above, would deny them). The model holds the rule as A
+throughout, which is exact for both classes. ``acl_line_rate`` (``dv/top/ita_test_acl_line_rate.sv``)
+fills every rule (all but the last a deny that no frame matches, the last a permit of every
+frame), stops the core clock to build a backlog, and counts drops, the last rule's hit counter
+and the parse results taken per cycle with one offered.
+
+Seen failing first: on the design before the ACL stage the ``acl`` test fails at its first rule
+write (every ``TBL_ACL_RULE`` access ``TBL_ERR_OP``; the model's denies and traps then differ
+from every decision). An intermediate state of this change, with the control unit still
+refusing table codes past ``TBL_HIST``, failed the same way (Lab-min, seed 1). Planted faults in
+a copy of the tree (never committed), Lab-min, seed 1: the override of the rule under update
+switched off (``o_ovr_active`` tied to 0 in ``ita_acl_update``): result below.
+
+Runs of this change (single runs of ``make test TESTS=... CONFIG=...``, seed 1): results below.
 
 Not covered at the top level
 ----------------------------

@@ -25,6 +25,8 @@ class ita_env;
   ita_expect awaiting_bus[int unsigned][$];
   longint unsigned n_bus_checked = 0;  // packets whose result and decision were checked
   longint unsigned n_bus_mismatch = 0;
+  longint unsigned n_acl_checked = 0;  // packets whose ACL rule was compared with the model's
+  longint unsigned n_acl_mismatch = 0;
   longint unsigned n_in = 0;
   bit collect = 1'b1;  // process monitored frames
   int unsigned reset_hold_ctrl_cycles = 16;
@@ -166,6 +168,19 @@ class ita_env;
       n_bus_mismatch++;
       ita_log::error($sformatf("parse result of %s differs from the model:%s", e.in.sprint(), diff
                      ));
+    end
+    // The ACL result of the packet (its tag is at most DEC_FIFO_DEPTH packets old here).
+    if (ita_probe::acl_rule_of_tag.exists(pkt.tag)) begin
+      n_acl_checked++;
+      if (ita_probe::acl_rule_of_tag[pkt.tag] != e.acl_rule) begin
+        n_acl_mismatch++;
+        ita_log::error($sformatf(
+                       "ACL rule of %s: block %0d, model %0d",
+                       e.in.sprint(),
+                       ita_probe::acl_rule_of_tag[pkt.tag],
+                       e.acl_rule
+                       ));
+      end
     end
     diff       = ita_parse_check::decision_diff(e, pkt.dec, np);
     diff       = {diff, ita_parse_check::field("tag (against the bus)", pkt.tag, pkt.dec.tag)};

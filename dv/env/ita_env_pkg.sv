@@ -40,6 +40,7 @@ package ita_env_pkg;
   `include "ita_mcast_model.sv"
   `include "ita_l3_model.sv"
   `include "ita_resolver_model.sv"
+  `include "ita_acl_model.sv"
   `include "ita_edit_model.sv"
   `include "ita_edit_case.sv"
   // Observability unit.

@@ -20,6 +20,12 @@ class ita_probe;
   static longint parse_lat[$];  // sop word accepted -> result taken, per packet
   // Exact-match requests.
   static longint unsigned n_em_req = 0;
+  // Ternary ACL results at the resolver: matched rule (-1: none) by packet tag, and the cycles
+  // with a parse result offered to the resolver and with one taken.
+  static int acl_rule_of_tag[int unsigned];
+  static longint unsigned n_acl_res = 0;
+  static longint unsigned n_acl_offered = 0;
+  static longint unsigned n_acl_taken = 0;
   // Resolver decisions.
   static ita_pkg::ita_decision_t decisions[$];
   static longint unsigned n_decisions = 0;
@@ -89,7 +95,11 @@ class ita_probe;
     n_shared_words = 0;
     n_results      = 0;
     n_em_req       = 0;
-    n_decisions    = 0;
+    n_acl_res      = 0;
+    n_acl_offered  = 0;
+    n_acl_taken    = 0;
+    acl_rule_of_tag.delete();
+    n_decisions = 0;
     foreach (n_lane_sops[i]) n_lane_sops[i] = 0;
   endfunction
 
@@ -235,6 +245,16 @@ class ita_probe;
     collisions(r);
     if (record_cycles) result_cycles.push_back(cyc);
     if (keep_results) results.push_back(r);
+  endfunction
+
+  static function void acl_result(int unsigned tag, int rule);
+    acl_rule_of_tag[tag] = rule;
+    n_acl_res++;
+  endfunction
+
+  static function void acl_offered(bit taken);
+    n_acl_offered++;
+    if (taken) n_acl_taken++;
   endfunction
 
   static function void em_request(longint cyc);

@@ -7,7 +7,8 @@
 // queue (qid = dst_port * queues_per_port + queue_id), the counters it implies, and the edited
 // frame of a delivered copy on each port it may take (ita_edit_model). A kept decision with a
 // group, a flood or a mirror is replicated (ita_mcast_model): its copies are the expectations,
-// each counted on its own and edited through its own edit index.
+// each counted on its own and edited through its own edit index. The ternary ACL
+// (ita_acl_model) then changes the resolver's verdict by its priority rules.
 class ita_switch_model;
   ita_pkg::ita_cfg_t cfg;
   ita_mac_table_model mac;
@@ -17,6 +18,7 @@ class ita_switch_model;
   ita_mcast_model mc;
   ita_edit_model edit;
   ita_obs_model obs;  // observability unit
+  ita_acl_model acl;  // ternary ACL (rule 11 of the resolver)
   int unsigned np;
   bit learning = 1'b1;  // the model learns from the frames it processes
   // Learn outcomes of the model since the last reset.
@@ -36,6 +38,7 @@ class ita_switch_model;
     cnt            = new();
     edit           = new(cfg);
     obs            = new(cfg);
+    acl            = new(cfg);
     // The tracer's record is predicted from the resolver's tables and the editor.
     obs.trace.res  = res;
     obs.trace.edit = edit;
@@ -51,6 +54,7 @@ class ita_switch_model;
     cnt.clear();
     edit.reset();
     obs.reset();
+    acl.reset();
     n_learn_new   = 0;
     n_learn_moves = 0;
     n_learn_limit = 0;
@@ -86,6 +90,7 @@ class ita_switch_model;
     // The aggregator marks the frame's tuser error at its start (the parser carries it).
     e.pr.rx_error = f.err;
     res.resolve(e.pr, e);
+    acl.apply(e, e.pr, res, mc);
     e.dec_deliver     = e.deliver;
     e.dec_drop_reason = e.drop_reason;
     e.dec_trap_reason = e.trap_reason;

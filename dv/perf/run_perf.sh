@@ -14,7 +14,8 @@
 # at the top level over 20,000 frames) and the parser's
 # shared-word backlog in its unit testbench (ita_parser_tb.perf), the prefix-match and
 # scheduler unit testbenches (route capacity and lookup rate; DWRR shares and shaper rates),
-# mcast_rate (line-rate 1-to-8 multicast of 256-byte frames from one port: ingress drops and
+# acl_line_rate and acl (the ternary ACL at line rate with every rule in use, and random
+# rules against the model), mcast_rate (line-rate 1-to-8 multicast of 256-byte frames from one port: ingress drops and
 # copies per packet), the observability tests obs_trace and obs_counters (trace records and
 # every counter, histogram bin and watermark after a random run against the model), at
 # most PERF_JOBS
@@ -45,6 +46,8 @@ runs+=("mcast_rate|mcast_rate|")
 # Packet editor: routed 64-byte frames, each with a MAC rewrite, a TTL decrement and a checksum
 # update (same length), at line rate on all eight ports.
 runs+=("line_rate_edited|line_rate_edited|" "idle_latency_routed|idle_latency_routed|")
+# Ternary ACL: line rate with every rule in use and a backlog; random rules against the model.
+runs+=("acl_line_rate|acl_line_rate|" "acl|acl|")
 # Observability: trace records and every counter after a random run against the model.
 runs+=("obs_trace|obs_trace|" "obs_counters|obs_counters|")
 for ((i = 0; i < parts; i++)); do
@@ -156,7 +159,8 @@ for f in line_rate_64b_packets line_rate_64b_drops parser_accept_per_cycle \
          multicast_1to8_256b_ingress_drops multicast_1to8_256b_copies_per_packet \
          line_rate_64b_edited_drops idle_latency_routed_cycles trace_record_mismatches \
          counter_mismatches_after_random_run dwrr_share_max_error_pct_top \
-         shaper_rate_max_error_pct_top; do
+         shaper_rate_max_error_pct_top acl_lookup_accept_per_cycle line_rate_64b_acl_drops \
+         acl_rule_mismatches; do
   src=("$logs"/*.log)
   [ "$f" = line_rate_sweep_worst_drops ] && src=("$logs/sweep_figure.log")
   line="$(grep -h "^FIGURE $f " "${src[@]}" 2>/dev/null | tail -1)"

@@ -36,6 +36,16 @@ bind ita_action_resolver ita_resolver_probe u_tb_resolver_probe (
     .dec      (o_dec)
 );
 
+// Ternary ACL result at the resolver (ACL chapter).
+bind ita_action_resolver ita_acl_probe u_tb_acl_probe (
+    .clk        (i_clk),
+    .rst_n      (i_rst_n),
+    .parse_valid(i_parse_valid),
+    .parse_ready(o_parse_ready),
+    .acl_valid  (i_acl_valid),
+    .acl        (i_acl)
+);
+
 bind ita_queue_manager ita_queue_probe #(
     .NQ (ita_pkg::ita_num_queues(CFG)),
     .QPP(CFG.queues_per_port)

@@ -11,6 +11,7 @@ dv/agents/ita_reg_addr_pkg.sv
 dv/env/ita_env_pkg.sv
 dv/env/ita_parser_probe.sv
 dv/env/ita_em_probe.sv
+dv/env/ita_acl_probe.sv
 dv/env/ita_resolver_probe.sv
 dv/env/ita_queue_probe.sv
 dv/env/ita_rep_probe.sv

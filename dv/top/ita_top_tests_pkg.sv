@@ -34,6 +34,8 @@ package ita_top_tests_pkg;
   `include "ita_test_table_access_live.sv"
   `include "ita_test_tbl_timeout.sv"
   `include "ita_test_routing.sv"
+  `include "ita_test_acl.sv"
+  `include "ita_test_acl_line_rate.sv"
   // Multicast, flooding and mirroring.
   `include "ita_mcast_cfg.sv"
   `include "ita_test_multicast.sv"
@@ -209,6 +211,17 @@ package ita_top_tests_pkg;
         ita_test_learn_rate t;
         if (!edge_cfg) return null;
         t = new(env, 1200);
+        return t;
+      end
+      "acl": begin
+        ita_test_acl t;
+        t = new(env, edge_cfg ? 120 : 150);
+        return t;
+      end
+      "acl_line_rate": begin
+        ita_test_acl_line_rate t;
+        if (!edge_cfg) return null;
+        t = new(env, 2500);
         return t;
       end
       "routing": begin
