@@ -796,6 +796,66 @@ typedef struct __attribute__ ((__packed__)) {
 #define ITA_REGS__PARSE_CKSUM_COUNT__COUNT_bw 32
 #define ITA_REGS__PARSE_CKSUM_COUNT__COUNT_reset 0x0
 
+// reg - ita_regs.ACL_CTRL
+#define ITA_REGS__ACL_CTRL__ENABLE_bm 0x1
+#define ITA_REGS__ACL_CTRL__ENABLE_bp 0
+#define ITA_REGS__ACL_CTRL__ENABLE_bw 1
+#define ITA_REGS__ACL_CTRL__ENABLE_reset 0x0
+#define ITA_REGS__ACL_CTRL__IPV6_KEY_bm 0x2
+#define ITA_REGS__ACL_CTRL__IPV6_KEY_bp 1
+#define ITA_REGS__ACL_CTRL__IPV6_KEY_bw 1
+#define ITA_REGS__ACL_CTRL__IPV6_KEY_reset 0x0
+
+// reg - ita_regs.ACL_STATUS
+#define ITA_REGS__ACL_STATUS__READY_bm 0x1
+#define ITA_REGS__ACL_STATUS__READY_bp 0
+#define ITA_REGS__ACL_STATUS__READY_bw 1
+#define ITA_REGS__ACL_STATUS__BUSY_bm 0x2
+#define ITA_REGS__ACL_STATUS__BUSY_bp 1
+#define ITA_REGS__ACL_STATUS__BUSY_bw 1
+
+// reg - ita_regs.ACL_RANGE_SEL
+#define ITA_REGS__ACL_RANGE_SEL__DST_bm 0xff
+#define ITA_REGS__ACL_RANGE_SEL__DST_bp 0
+#define ITA_REGS__ACL_RANGE_SEL__DST_bw 8
+#define ITA_REGS__ACL_RANGE_SEL__DST_reset 0x0
+
+// reg - ita_regs.ACL_RANGE[]
+#define ITA_REGS__ACL_RANGEX__LO_bm 0xffff
+#define ITA_REGS__ACL_RANGEX__LO_bp 0
+#define ITA_REGS__ACL_RANGEX__LO_bw 16
+#define ITA_REGS__ACL_RANGEX__LO_reset 0x0
+#define ITA_REGS__ACL_RANGEX__HI_bm 0xffff0000
+#define ITA_REGS__ACL_RANGEX__HI_bp 16
+#define ITA_REGS__ACL_RANGEX__HI_bw 16
+#define ITA_REGS__ACL_RANGEX__HI_reset 0x0
+
+// reg - ita_regs.ACL_PROFILE[]
+#define ITA_REGS__ACL_PROFILEX__KIND_bm 0x3
+#define ITA_REGS__ACL_PROFILEX__KIND_bp 0
+#define ITA_REGS__ACL_PROFILEX__KIND_bw 2
+#define ITA_REGS__ACL_PROFILEX__KIND_reset 0x0
+#define ITA_REGS__ACL_PROFILEX__MIRROR_bm 0x4
+#define ITA_REGS__ACL_PROFILEX__MIRROR_bp 2
+#define ITA_REGS__ACL_PROFILEX__MIRROR_bw 1
+#define ITA_REGS__ACL_PROFILEX__MIRROR_reset 0x0
+#define ITA_REGS__ACL_PROFILEX__QUEUE_SET_bm 0x8
+#define ITA_REGS__ACL_PROFILEX__QUEUE_SET_bp 3
+#define ITA_REGS__ACL_PROFILEX__QUEUE_SET_bw 1
+#define ITA_REGS__ACL_PROFILEX__QUEUE_SET_reset 0x0
+#define ITA_REGS__ACL_PROFILEX__EGRESS_QUEUE_bm 0x70
+#define ITA_REGS__ACL_PROFILEX__EGRESS_QUEUE_bp 4
+#define ITA_REGS__ACL_PROFILEX__EGRESS_QUEUE_bw 3
+#define ITA_REGS__ACL_PROFILEX__EGRESS_QUEUE_reset 0x0
+#define ITA_REGS__ACL_PROFILEX__DSCP_SET_bm 0x80
+#define ITA_REGS__ACL_PROFILEX__DSCP_SET_bp 7
+#define ITA_REGS__ACL_PROFILEX__DSCP_SET_bw 1
+#define ITA_REGS__ACL_PROFILEX__DSCP_SET_reset 0x0
+#define ITA_REGS__ACL_PROFILEX__DSCP_bm 0x3f00
+#define ITA_REGS__ACL_PROFILEX__DSCP_bp 8
+#define ITA_REGS__ACL_PROFILEX__DSCP_bw 6
+#define ITA_REGS__ACL_PROFILEX__DSCP_reset 0x0
+
 // reg - ita_regs.FAST_CTRL
 #define ITA_REGS__FAST_CTRL__TABLE_ID_bm 0x1f
 #define ITA_REGS__FAST_CTRL__TABLE_ID_bp 0
@@ -929,7 +989,15 @@ typedef struct __attribute__ ((__packed__)) {
     uint32_t PARSE_CTRL;
     uint32_t PARSE_DEPTH_COUNT;
     uint32_t PARSE_CKSUM_COUNT;
-    uint8_t RESERVED_f0c_11ff[0x2f4];
+    uint8_t RESERVED_f0c_10ff[0x1f4];
+    uint32_t ACL_CTRL;
+    uint32_t ACL_STATUS;
+    uint32_t ACL_RANGE_SEL;
+    uint8_t RESERVED_110c_113f[0x34];
+    uint32_t ACL_RANGE[8];
+    uint8_t RESERVED_1160_117f[0x20];
+    uint32_t ACL_PROFILE[16];
+    uint8_t RESERVED_11c0_11ff[0x40];
     uint32_t FAST_CTRL;
     uint32_t FAST_INDEX;
     uint32_t FAST_STATUS;

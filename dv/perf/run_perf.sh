@@ -16,6 +16,9 @@
 # scheduler unit testbenches (route capacity of five route sets, update time and lookup rate,
 # the worst of four seeds; DWRR shares and shaper rates),
 # mcast_rate (line-rate 1-to-8 multicast of 256-byte frames from one port: ingress drops and
+# scheduler unit testbenches (route capacity and lookup rate; DWRR shares and shaper rates),
+# acl_line_rate and acl (the ternary ACL at line rate with every rule in use, and random
+# rules against the model), mcast_rate (line-rate 1-to-8 multicast of 256-byte frames from one port: ingress drops and
 # copies per packet), the observability tests obs_trace and obs_counters (trace records and
 # every counter, histogram bin and watermark after a random run against the model), at
 # most PERF_JOBS
@@ -53,6 +56,8 @@ runs+=("line_rate_vlan_untag|line_rate_vlan_untag|+vlan_full")
 for ((i = 0; i < parts; i++)); do
   runs+=("vlan_sweep_$i|line_rate_vlan_tag_sweep|+vlan_lens=all +sweep_part=$i +sweep_parts=$parts")
 done
+# Ternary ACL: line rate with every rule in use and a backlog; random rules against the model.
+runs+=("acl_line_rate|acl_line_rate|" "acl|acl|")
 # Observability: trace records and every counter after a random run against the model.
 runs+=("obs_trace|obs_trace|" "obs_counters|obs_counters|")
 # Control unit: every counter of a snapshot read by the driver through the fast path.
@@ -204,6 +209,8 @@ for f in line_rate_64b_packets line_rate_64b_drops parser_accept_per_cycle \
          counter_mismatches_after_random_run dwrr_share_max_error_pct_top \
          shaper_rate_max_error_pct_top counter_read_ctrl_cycles_per_counter \
          line_rate_64b_vlan_untag_drops line_rate_vlan_tag_sweep_worst_drops; do
+         shaper_rate_max_error_pct_top acl_lookup_accept_per_cycle line_rate_64b_acl_drops \
+         acl_rule_mismatches; do
   src=("$logs"/*.log)
   [ "$f" = line_rate_sweep_worst_drops ] && src=("$logs/sweep_figure.log")
   [ "$f" = line_rate_vlan_tag_sweep_worst_drops ] && src=("$logs/vlan_sweep_figure.log")

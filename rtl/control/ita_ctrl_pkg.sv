@@ -51,6 +51,7 @@ package ita_ctrl_pkg;
   localparam logic [15:0] REG_EDIT_BASE = 16'h0A00;  // packet editor registers
   localparam logic [15:0] REG_PARSE_BASE = 16'h0F00;  // header parser registers
   localparam logic [15:0] REG_VLAN_BASE = 16'h0E00;  // 802.1Q bridging registers
+  localparam logic [15:0] REG_ACL_BASE = 16'h1100;  // ternary ACL registers
   localparam logic [15:0] REG_TBL_CMD = 16'h0800;
   localparam logic [15:0] REG_TBL_INDEX = 16'h0804;
   localparam logic [15:0] REG_TBL_WDATA0 = 16'h0810;
@@ -109,7 +110,8 @@ package ita_ctrl_pkg;
   localparam int unsigned OBS_IRQ_W = 3;  // sources of the observability unit, from bit 6
   localparam int unsigned OBS_IRQ_LSB = IRQ_CAP_TRIGGER;
 
-  // Table codes that ita_table_e defines; any other code ends at once with TBL_ERR_OP.
+  // Table codes that ita_table_e defines; any other code, and a defined code whose owner is
+  // absent (TBL_OWNED), ends at once with TBL_ERR_OP.
   function automatic bit tbl_defined(ita_pkg::ita_table_e table_id);
     return table_id <= ita_pkg::TBL_LAG_BUCKET;
   endfunction
@@ -194,7 +196,8 @@ package ita_ctrl_pkg;
     SEL_FAST_STATUS      = 6'd39,
     SEL_FAST_RDATA       = 6'd40,  // with a word index
     SEL_SNAP_WIN         = 6'd41,  // snapshot window, by word address
-    SEL_VLAN             = 6'd42   // 802.1Q bridging registers, 0x0E00 - 0x0EFF
+    SEL_VLAN             = 6'd42,  // 802.1Q bridging registers, 0x0E00 - 0x0EFF
+    SEL_ACL              = 6'd43   // ternary ACL registers, 0x1100 - 0x11FF
   } ita_reg_sel_e;
 
   // ------------------------------------------------------------------------------------------

@@ -61,6 +61,9 @@ module ita_ctrl_regfile
     // packet editor
     output ita_edit_cfg_t o_edit_cfg,
     output ita_vlan_cfg_t o_vlan_cfg,
+    // ternary ACL
+    output ita_acl_pkg::ita_acl_cfg_t o_acl_cfg,
+    input ita_acl_pkg::ita_acl_status_t i_acl_status,
     // buffer status
     input logic [CELL_PTR_W:0] i_free_cells,  // free cells of both banks
     // queue stop and flush (ita_ctrl_qm_regs)
@@ -210,6 +213,8 @@ module ita_ctrl_regfile
   logic                              tbl_eng_start;  // TBL_CMD start of ita_ctrl_tbl_regs
   ita_tbl_req_t                      tbl_eng_req;
   logic                              tbl_eng_local;
+  logic                              acl_mapped;  // ACL register decode
+  logic            [         DW-1:0] acl_rdata;
 
   // ------------------------------------------------------------------------------------------
   // Access processing: idle, decode, execute, respond
@@ -319,6 +324,8 @@ module ita_ctrl_regfile
       sel_nxt = SEL_PARSE;
     end else if (byte_addr[AXIL_ADDR_W-1:8] == REG_VLAN_BASE[AXIL_ADDR_W-1:8]) begin
       sel_nxt = SEL_VLAN;
+    end else if (byte_addr[AXIL_ADDR_W-1:8] == REG_ACL_BASE[AXIL_ADDR_W-1:8]) begin
+      sel_nxt = SEL_ACL;
     end else if ((byte_addr >= REG_OBS_BASE) && (byte_addr <= REG_OBS_LAST)) begin
       sel_nxt = SEL_OBS;
     end else if ((byte_addr >= REG_SNAP_WIN_BASE) && (byte_addr <= REG_SNAP_WIN_LAST)) begin
@@ -404,6 +411,7 @@ module ita_ctrl_regfile
       SEL_EDIT: rd_value = edit_rdata;
       SEL_PARSE: rd_value = parse_rdata;
       SEL_VLAN: rd_value = vlan_rdata;
+      SEL_ACL: rd_value = acl_rdata;
       SEL_OBS: rd_value = i_obs_rdata;
       SEL_FAST_CTRL, SEL_FAST_INDEX, SEL_FAST_STATUS, SEL_FAST_RDATA, SEL_SNAP_WIN:
       rd_value = fast_rdata;
@@ -420,6 +428,7 @@ module ita_ctrl_regfile
                       || ((sel_r == SEL_EDIT) && !edit_mapped)
                       || ((sel_r == SEL_PARSE) && !parse_mapped) || refused
                       || ((sel_r == SEL_VLAN) && !vlan_mapped)
+                      || ((sel_r == SEL_ACL) && !acl_mapped)
                       || ((sel_r == SEL_SNAP_WIN) && req_r.write);
     own_rsp_nxt.rdata = (req_r.write || own_rsp_nxt.slverr) ? '0 : rd_value;
   end
@@ -512,7 +521,19 @@ module ita_ctrl_regfile
       .i_wstrb   (req_r.wstrb),
       .o_mapped  (vlan_mapped),
       .o_rdata   (vlan_rdata),
-      .o_vlan_cfg(o_vlan_cfg)
+      .o_vlan_cfg(o_vlan_cfg),
+  // Ternary ACL registers (0x1100 - 0x11FF), decoded and held in their own block.
+  ita_ctrl_acl_regs u_acl_regs (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_addr   (8'({req_r.addr, 2'b00})),
+      .i_write  (exec_write && (sel_r == SEL_ACL)),
+      .i_wdata  (req_r.wdata),
+      .i_wstrb  (req_r.wstrb),
+      .o_mapped (acl_mapped),
+      .o_rdata  (acl_rdata),
+      .o_acl_cfg(o_acl_cfg),
+      .i_status (i_acl_status)
   );
 
   // Observability registers (0x0B00 - 0x0CFF): served by the observability unit from the

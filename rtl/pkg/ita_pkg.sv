@@ -33,6 +33,7 @@ package ita_pkg;
     int unsigned capture_entries;  // capture buffer records
     int unsigned parser_reg_mask;  // parser stage-boundary registers, bit i = after stage i
     int unsigned vlans;            // 802.1Q VLAN table entries (VIDs 0 to vlans - 1)
+    int unsigned acl_rules;        // ternary ACL rules on the IPv4 key (half on the IPv6 key)
   } ita_cfg_t;
 
   // Parser stage-boundary register masks of the shipped configurations. Bit i places a
@@ -53,7 +54,8 @@ package ita_pkg;
       mcast_groups: 1024,
       capture_entries: 256,
       parser_reg_mask: PARSER_REG_MASK_EDGE,
-      vlans: 4096
+      vlans: 4096,
+      acl_rules: 512
   };
 
   localparam ita_cfg_t ITA_CFG_LAB_MIN = '{
@@ -69,7 +71,8 @@ package ita_pkg;
       mcast_groups: 8,
       capture_entries: 16,
       parser_reg_mask: PARSER_REG_MASK_LAB,
-      vlans: 16
+      vlans: 16,
+      acl_rules: 16
   };
 
   function automatic ita_cfg_t ita_cfg_get(ita_config_e sel);
@@ -209,6 +212,7 @@ package ita_pkg;
     if (cfg.mcast_groups < 1 || cfg.mcast_groups > (1 << MCAST_GROUP_W)) legal = 1'b0;
     if (cfg.capture_entries < 1) legal = 1'b0;
     if (!ita_is_pow2(cfg.vlans) || cfg.vlans < 2 || cfg.vlans > 4096) legal = 1'b0;
+    if (!ita_is_pow2(cfg.acl_rules) || cfg.acl_rules < 4 || cfg.acl_rules > 512) legal = 1'b0;
     return legal;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
