@@ -1,11 +1,12 @@
 #!/usr/bin/env bash
 # Test runner of `make test`: builds every testbench that dv/tests.list needs, once per
 # configuration, runs every (test, configuration, seed) in parallel, prints one result line per
-# run and a summary, and exits non-zero if a run of a test not marked known-fail fails.
+# run and a summary, and exits non-zero if any run fails.
 # A run passes only when the simulator exits with 0 and its last PASS/FAIL line is "PASS <name>";
-# a crash, a time-out, a missing verdict or a testbench that did not build is a FAIL. A run of a
-# known-fail test that fails prints XFAIL, one that passes XPASS (neither fails the suite); one
-# whose testbench did not build (or whose script is missing) is still a FAIL.
+# a crash, a time-out, a missing verdict or a testbench that did not build is a FAIL. A
+# known-fail line names one figure (known_fail_ok): a run that fails by that figure's miss alone
+# prints XFAIL; any other failure of the run is a FAIL, and a run that passes prints XPASS, which
+# fails the suite until the list is updated.
 # Usage: dv/run_tests.sh [name regex]   Environment: BUILD (default build), JOBS (default
 # nproc), VERILATOR, ITA_UNIT_TIMEOUT / ITA_TOP_TIMEOUT (limit of a run, default 300 / 600 s:
 # CPU seconds of each of its processes, and four times as many of wall-clock time),
@@ -275,11 +276,33 @@ verdict_of() {
   return 1
 }
 
+# True when a failed run of a known-fail line "known-fail <figure>=<value> <reason>" failed by
+# that miss alone: the log's only failing FIGURE line is "FIGURE <figure> <value> <unit> target
+# <target> FAIL" (figure and value matched exactly: a figure that moves needs the list updated),
+# the test's verdict is "FAIL <name>: <figure> <value> ... (1 errors)" (the miss is the run's
+# only error: no scoreboard, counter, leak, drain or watchdog error), the simulator reported
+# nothing ("%Error", an assertion) and the run ended by the test's own exit (code 1), not by a
+# limit or a crash.
+known_fail_ok() {
+  local name="$1" miss="$2" log="$3" rc="$4" verdict="$5" fig val fails
+  fig="${miss%%=*}"
+  val="${miss#*=}"
+  [ "$fig" != "$miss" ] && [ -n "$val" ] || return 1
+  [ "$rc" -eq 1 ] || return 1
+  fails=$(grep -E '^FIGURE .* FAIL$' "$log")
+  [ "$(echo "$fails" | grep -c .)" -eq 1 ] || return 1
+  [[ "$fails" =~ ^FIGURE\ ([^\ ]+)\ ([^\ ]+)\ [^\ ]+\ target\ [^\ ]+\ FAIL$ ]] || return 1
+  [ "${BASH_REMATCH[1]}" = "$fig" ] && [ "${BASH_REMATCH[2]}" = "$val" ] || return 1
+  [ "${verdict#FAIL "$name": "$fig" "$val" }" != "$verdict" ] || return 1
+  [ "${verdict% (1 errors)}" != "$verdict" ] || return 1
+  ! grep -q -E '^%Error|Assertion failed' "$log"
+}
+
 # Runs one test once its build is done; writes the result line to results/<n>.
 run_one() {
   local n="$1" name kind cfg seed bdir xfail limit plusargs
   IFS='|' read -r name kind cfg seed bdir xfail limit plusargs <<< "${run_lines[$n]}"
-  local dir="$out/builds/$bdir" log="$out/runs/$n.log" verdict rc start script
+  local dir="$out/builds/$bdir" log="$out/runs/$n.log" verdict rc rc_run=1 start script
   if [ "$kind" != script ]; then
     while [ ! -f "$dir/status" ]; do sleep 1; done
   fi
@@ -293,6 +316,7 @@ run_one() {
       # shellcheck disable=SC2086
       limited "$limit" bash "$script" "$seed" $plusargs > "$log" 2>&1 < /dev/null
       rc=$?
+      rc_run=$rc
       verdict=$(verdict_of "$name" "$log" "$rc" "$limit")
       rc=$?
     fi
@@ -308,12 +332,14 @@ run_one() {
     verdict=$(ITA_TEST_TIMEOUT="$limit" bash dv/top/ita_top_run.sh "$dir" "$name" "$seed" \
       "$log" $plusargs)
     rc=$?
+    rc_run=$(cat "${log%.log}.rc" 2> /dev/null || echo "$rc")
   else
     # shellcheck disable=SC2086
     limited "$limit" "$dir/sim" +verilator+rand+reset+2 +verilator+seed+"$seed" \
       +verilator+quiet +verilator+coverage+file+"${log%.log}.cov.dat" +test_name="$name" \
       $plusargs > "$log" 2>&1 < /dev/null
     rc=$?
+    rc_run=$rc
     verdict=$(verdict_of "$name" "$log" "$rc" "$limit")
     rc=$?
   fi
@@ -328,7 +354,14 @@ run_one() {
     *"testbench did not build"* | *"script "*" not found"*) runnable=0 ;;
   esac
   if [ -n "$xfail" ] && [ $runnable -eq 1 ]; then
-    [ "$status" = PASS ] && status="XPASS" || status="XFAIL"
+    if [ "$status" = PASS ]; then
+      status="XPASS"
+      detail="passes: take its known-fail mark out of $list"
+    elif known_fail_ok "$name" "${xfail%% *}" "$log" "$rc_run" "$verdict"; then
+      status="XFAIL"
+    else
+      detail+=" (the known fail tolerates only ${xfail%% *})"
+    fi
   fi
   local line
   line=$(printf '%-5s %s [%s] seed %s (%ss)' "$status" "$name" "$cfg" "$seed" \
@@ -547,6 +580,7 @@ xpass=$(count XPASS)
 missing=$((${#run_lines[@]} - pass - fail - xfail - xpass))
 echo "tests: $pass passed, $fail failed, $xfail known fails, $xpass known fails passed" \
   "($missing without result, $parse_errors list errors)"
+[ "$xpass" -eq 0 ] || echo "tests: a known fail that passes fails the suite: update $list"
 
 # Times: sums of wall-clock and CPU seconds of the builds and of the runs, the longest of each,
 # and the longest chain (a testbench's build followed by one of its runs).
@@ -574,4 +608,15 @@ done | tee "$out/times.map" | awk '
     printf "tests: longest chain %.0f s: build %s %.0f s, then %s %.0f s\n", chain,
       bdir[chain_n], bw[bdir[chain_n]], label[chain_n], rw[chain_n]
   }' - "$out/times.txt"
-[ "$fail" -eq 0 ] && [ "$missing" -eq 0 ] && [ "$parse_errors" -eq 0 ]
+# CPU seconds of every run (its processes included), largest first, and the sum per kind
+# of run: the test stage's budget is about 10,000 CPU seconds with the builds.
+awk '
+  $1 == "map" { label[$2] = $4; next }
+  $1 == "run" { printf "%8.1f %s\n", $4 + $5, label[$2] }
+' "$out/times.map" "$out/times.txt" | sort -rn > "$out/cpu.txt"
+echo "tests: CPU seconds per run (also in $out/cpu.txt):"
+sed 's/^/  /' "$out/cpu.txt"
+awk '$1 == "build" { b += $4 + $5 } $1 == "run" { r += $4 + $5 }
+  END { printf "tests: CPU seconds: builds %.0f, runs %.0f, total %.0f\n", b, r, b + r }' \
+  "$out/times.txt"
+[ "$fail" -eq 0 ] && [ "$xpass" -eq 0 ] && [ "$missing" -eq 0 ] && [ "$parse_errors" -eq 0 ]

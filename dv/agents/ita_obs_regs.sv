@@ -4,22 +4,6 @@
 class ita_obs_regs;
   ita_regs r;
 
-  localparam logic [15:0] A_FREEZE = 16'h0B00;
-  localparam logic [15:0] A_HIST_CFG = 16'h0B04;
-  localparam logic [15:0] A_CAP_CTRL = 16'h0B10;
-  localparam logic [15:0] A_CAP_POST = 16'h0B14;
-  localparam logic [15:0] A_CAP_STATUS = 16'h0B18;
-  localparam logic [15:0] A_CAP_INDEX = 16'h0B1C;
-  localparam logic [15:0] A_CAP_MATCHES = 16'h0B20;
-  localparam logic [15:0] A_CAP_MATCH = 16'h0B40;
-  localparam logic [15:0] A_CAP_MASK = 16'h0B80;
-  localparam logic [15:0] A_TRACE_CTRL = 16'h0C00;
-  localparam logic [15:0] A_TRACE_STATUS = 16'h0C04;
-  localparam logic [15:0] A_TRACE_TIMEOUT = 16'h0C08;
-  localparam logic [15:0] A_IRQ_STATUS = 16'h0100;
-  localparam logic [15:0] A_IRQ_ENABLE = 16'h0104;
-  localparam logic [15:0] A_IRQ_RAW = 16'h0108;
-  localparam logic [15:0] A_SNAP_CTRL = 16'h0900;
   // Tables and interrupt bits of the unit.
   localparam int unsigned TBL_CAPTURE = 14;
   localparam int unsigned TBL_TRACE = 15;

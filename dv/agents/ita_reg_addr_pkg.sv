@@ -62,4 +62,32 @@ package ita_reg_addr_pkg;
   // Queue stop and flush.
   localparam logic [15:0] A_FLUSH_STATUS = 16'h0D14;
 
+  // Admission limits: ADM_PORT_LIMIT[p] at + 4 p, ADM_QUEUE[k] at + 4 k.
+  localparam logic [15:0] A_ADM_TRAP_LIMIT = 16'h020C;
+  localparam logic [15:0] A_ADM_PORT_LIMIT = 16'h0220;
+  localparam logic [15:0] A_ADM_QUEUE = 16'h0240;
+  // Packet editor: EDIT_PORT[p] at + 4 p.
+  localparam logic [15:0] A_EDIT_PORT = 16'h0A00;
+  // Routing (prefix-match engine and action resolver).
+  localparam logic [15:0] A_ROUTER_MAC = 16'h0500;
+  localparam logic [15:0] A_L3_CTRL = 16'h0580;
+  localparam logic [15:0] A_ROUTER_IPV4 = 16'h0584;
+  localparam logic [15:0] A_ROUTER_IPV6 = 16'h0590;
+  // Flooding, mirroring and multicast.
+  localparam logic [15:0] A_FLOOD_CTRL = 16'h0700;
+  localparam logic [15:0] A_MIRROR_CTRL = 16'h0704;
+  localparam logic [15:0] A_MIRROR_INGRESS = 16'h0708;
+  localparam logic [15:0] A_MCAST_INFO = 16'h0710;
+  localparam logic [15:0] A_FLOOD_GROUP = 16'h0740;
+  // Observability unit.
+  localparam logic [15:0] A_HIST_CFG = 16'h0B04;
+  localparam logic [15:0] A_CAP_CTRL = 16'h0B10;
+  localparam logic [15:0] A_CAP_POST = 16'h0B14;
+  localparam logic [15:0] A_CAP_MATCH = 16'h0B40;
+  localparam logic [15:0] A_CAP_MASK = 16'h0B80;
+  localparam logic [15:0] A_TRACE_CTRL = 16'h0C00;
+  localparam logic [15:0] A_TRACE_TIMEOUT = 16'h0C08;
+  // Queue stop and flush (the flush status is above).
+  localparam logic [15:0] A_QUEUE_STOP = 16'h0D00;
+  localparam logic [15:0] A_FLUSH_CTRL = 16'h0D10;
 endpackage

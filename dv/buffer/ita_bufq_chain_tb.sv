@@ -324,6 +324,20 @@ module ita_bufq_chain_tb #(
     set_limits(NUM_CELLS, NUM_CELLS);
   endtask
 
+  // Waits until every packet sent has been stored and decided and the model expects nothing
+  // more of it (its fate, and the cells of a refused packet back on the free lists), at most
+  // max_cycles.
+  task automatic wait_decided(int unsigned max_cycles);
+    int unsigned waited;
+    waited = 0;
+    while (!(env.bus.idle() && env.decs.idle() && env.model.sent.size() == 0 &&
+             env.model.exp_refset.size() == 0 && env.model.exp_drop.size() == 0) &&
+           waited < max_cycles) begin
+      @(posedge clk);
+      waited++;
+    end
+  endtask
+
   // Admission thresholds against the model's formula: random admission registers, the egress
   // held (no discharges) and one packet at a time, so that the free count each admission sees
   // is known exactly (the count before the packet minus its own cells): every admission and
@@ -354,18 +368,11 @@ module ita_bufq_chain_tb #(
     for (int unsigned i = 0; i < n; i++) begin
       ita_bufq_pkt p;
       int unsigned len;
-      int unsigned waited;
       len        = $urandom_range(FRAME_MIN_BYTES, FRAME_MAX_BYTES);
       p          = env.send(len, 1'b0, int'(qs[$urandom_range(2)]));
       p.adm_free = int'(vif.free_cells) - int'(p.need());
       // Its fate, then the cells of a refused packet back on the free lists.
-      waited     = 0;
-      while (!(env.bus.idle() && env.decs.idle() && env.model.sent.size() == 0 &&
-               env.model.exp_refset.size() == 0 && env.model.exp_drop.size() == 0) &&
-             waited < 2000) begin
-        @(posedge clk);
-        waited++;
-      end
+      wait_decided(2000);
       repeat (60) @(posedge clk);
       if (p.rec.aborted) break;  // the buffer itself is full: the rest would abort too
     end
@@ -384,6 +391,116 @@ module ita_bufq_chain_tb #(
       a.alpha_code[k] = 15;
       a.min_cells[k]  = 0;
     end
+    env.drive_adm();
+    repeat (8) @(posedge clk);
+  endtask
+
+  // A queue exactly at its threshold: alpha 1/64 (code 0) on one MAC queue index, every other
+  // rule at its reset value, the egress held, single-cell packets to that queue one at a time.
+  // After k packets the queue holds k cells and the next one sees F = cells - k - 1 free, so
+  // some k has Q = alpha * F (Lab-min 3, Edge-switch 252): the chapter's rule admits only
+  // strictly below the threshold, so that packet must be refused (the model predicts every
+  // admission, as in phase_admission); at least one decision exactly at the threshold is
+  // required.
+  task automatic phase_threshold();
+    ita_bufq_admission a;
+    int unsigned       q;
+    int unsigned       n_equal;
+    longint unsigned   adm0;
+    a = env.model.adm;
+    q = $urandom_range(CFG.queues_per_port - 1);
+    foreach (a.alpha_code[k]) a.alpha_code[k] = (k == q) ? 0 : 15;
+    env.drive_adm();
+    repeat (8) @(posedge clk);
+    n_equal                 = 0;
+    adm0                    = env.model.n_adm_drop;
+    env.egress.hold         = 1'b1;
+    env.model.exhaustion_ok = 1'b1;
+    for (int unsigned i = 0; i < NUM_CELLS / 32 + 8; i++) begin
+      ita_bufq_pkt p;
+      p          = env.send(FRAME_MIN_BYTES, 1'b0, int'(q));
+      p.adm_free = int'(vif.free_cells) - int'(p.need());
+      if (longint'(a.q_cells[q]) == ita_bufq_admission::threshold(0, p.adm_free)) n_equal++;
+      wait_decided(2000);
+      repeat (20) @(posedge clk);
+      if (env.model.n_adm_drop > adm0 + 2) break;
+    end
+    $display("threshold: queue %0d, %0d decisions exactly at alpha * F, %0d refused", q, n_equal,
+             env.model.n_adm_drop - adm0);
+    if (n_equal == 0) env.model.error("threshold: no decision exactly at the threshold");
+    env.egress.hold = 1'b0;
+    env.wait_quiet("threshold", 400000);
+    env.model.exhaustion_ok = 1'b0;
+    foreach (a.alpha_code[k]) a.alpha_code[k] = 15;
+    env.drive_adm();
+    repeat (8) @(posedge clk);
+  endtask
+
+  // Back-to-back admission decisions with thresholds in force, every one predicted: port 0's
+  // limit is 0, so a packet of port 0 is admitted only by its queue index's guaranteed minimum
+  // (Q + n <= MIN[k], random MIN), which does not depend on the free count; the egress is held
+  // (no discharge). The decisions of a burst of packets to random queues of port 0 are held
+  // back, then offered in consecutive cycles, so that each decision's occupancy must include
+  // the charge of the one just before it when both are for the same queue, and must not when
+  // they are for two queues of one port (the admission chapter's forwarding of the previous
+  // decision's charge). Decisions taken in consecutive cycles for two different queues of the
+  // port, and for the same queue, are both required.
+  task automatic phase_b2b(int unsigned n);
+    ita_bufq_admission a;
+    longint unsigned   adm0;
+    longint unsigned   kept0;
+    int unsigned       n_same;
+    int unsigned       n_diff;
+    bit                stop;
+    a               = env.model.adm;
+    a.port_limit[0] = 0;
+    adm0            = env.model.n_adm_drop;
+    kept0           = env.model.n_kept;
+    n_same          = 0;
+    n_diff          = 0;
+    stop            = 1'b0;
+    fork
+      begin : watch
+        bit          prev;
+        int unsigned prev_q;
+        prev = 1'b0;
+        while (!stop) begin
+          @(posedge clk);
+          if (vif.dec_valid && vif.dec_ready) begin
+            if (prev && vif.dec.queue_id == prev_q) n_same++;
+            else if (prev) n_diff++;
+            prev   = 1'b1;
+            prev_q = vif.dec.queue_id;
+          end else prev = 1'b0;
+        end
+      end
+    join_none
+    for (int unsigned burst = 0; burst < n / 8; burst++) begin
+      // Each burst from empty queues, with new minimums (1 to 4 cells a packet).
+      foreach (a.min_cells[k]) a.min_cells[k] = $urandom_range(12, 2);
+      env.drive_adm();
+      repeat (8) @(posedge clk);
+      env.egress.hold = 1'b1;
+      env.decs.hold   = 1'b1;
+      for (int unsigned i = 0; i < 8; i++) begin
+        void'(env.send($urandom_range(4 * 64, FRAME_MIN_BYTES), 1'b0, int'($urandom_range(1, 0))));
+      end
+      repeat (200) @(posedge clk);
+      env.decs.hold = 1'b0;
+      wait_decided(400000);
+      repeat (20) @(posedge clk);
+      env.egress.hold = 1'b0;
+      env.wait_quiet("back-to-back burst", 400000);
+    end
+    stop = 1'b1;
+    $display("back-to-back admission: %0d admitted, %0d refused; consecutive decisions: %0d %s",
+             env.model.n_kept - kept0, env.model.n_adm_drop - adm0, n_same,
+             $sformatf("on one queue, %0d on two queues of the port", n_diff));
+    if (env.model.n_adm_drop == adm0) env.model.error("back-to-back: no packet was refused");
+    if (env.model.n_kept == kept0) env.model.error("back-to-back: no packet was admitted");
+    if (n_same == 0 || n_diff == 0) env.model.error("back-to-back: consecutive decisions missing");
+    a.port_limit[0] = NUM_CELLS;
+    foreach (a.min_cells[k]) a.min_cells[k] = 0;
     env.drive_adm();
     repeat (8) @(posedge clk);
   endtask
@@ -436,7 +553,8 @@ module ita_bufq_chain_tb #(
   endtask
 
   // The phases to run: +phases=<comma-separated names>, default every unicast phase.
-  string phases = "random,error_after_cells,single_cell,exhaustion,reset,line_rate,admission";
+  string phases =
+      "random,error_after_cells,single_cell,exhaustion,reset,line_rate,admission,threshold,b2b";
   function automatic bit has_phase(string name);
     string list;
     list = {",", phases, ","};
@@ -481,6 +599,8 @@ module ita_bufq_chain_tb #(
     if (has_phase("reset")) phase_reset(CONFIG_SEL == 0 ? 300 : 100);
     if (has_phase("line_rate")) phase_line_rate(CONFIG_SEL == 0 ? 1500 : 400);
     if (has_phase("admission")) phase_admission(CONFIG_SEL == 0 ? 900 : 80);
+    if (has_phase("threshold")) phase_threshold();
+    if (has_phase("b2b")) phase_b2b(CONFIG_SEL == 0 ? 160 : 64);
     if (has_phase("copies")) phase_copies(CONFIG_SEL == 0 ? 600 : 200);
     if (has_phase("releases")) begin
       phase_releases(CONFIG_SEL == 0 ? 1500 : 150, CONFIG_SEL == 0 ? 400 : 100);

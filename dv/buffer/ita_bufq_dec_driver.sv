@@ -1,11 +1,14 @@
 // ita_bufq_dec_driver: plays the action resolver: one decision per packet, in bus order, each
 // carrying its packet's tag, offered only once the packet's first bus word has been taken (a
-// decision follows its parse) and after a random delay; valid/ready, held until taken.
+// decision follows its parse) and after a random delay; valid/ready, held until taken. With
+// hold set no new decision is offered, so that decisions queue up and are then offered in
+// consecutive cycles.
 class ita_bufq_dec_driver;
   virtual ita_bufq_if     vif;
   mailbox #(ita_bufq_pkt) in_mb;
   int unsigned            delay_pct = 30;
   int unsigned            delay_max = 8;
+  bit                     hold      = 1'b0;  // offer nothing new (a backlog of decisions builds)
   longint unsigned        n_dec     = 0;
   ita_bufq_pkt            cur       = null;
   bit                     offered   = 1'b0;
@@ -47,7 +50,7 @@ class ita_bufq_dec_driver;
       if (cur == null && in_mb.try_get(cur)) begin
         wait_left = ($urandom_range(99) < delay_pct) ? $urandom_range(delay_max, 1) : 0;
       end
-      if (cur != null && !offered && cur.sop_sent) begin
+      if (cur != null && !offered && cur.sop_sent && !hold) begin
         if (wait_left > 0) wait_left--;
         else offered = 1'b1;
       end

@@ -2,7 +2,13 @@
 // Header stacks (VLAN tags, MPLS labels, L3, extension headers, L4, malformed cause) by frame
 // size and ingress port; drop reasons and trap reasons; back-pressure and pause while a frame
 // was in flight; packet start lanes and shared words on the parser's input bus (from the
-// bound probe). Sampled by the environment from the model's verdicts and the monitors.
+// bound probe). The header stacks are sampled from the model's verdicts; the fates from what
+// the block did: the resolver's decision of every packet the parser took (its drop and trap
+// reason) and, for the reasons decided after the resolver (ingress overflow, buffer full,
+// admission, exhaustion, trap overflow, flush), the block's drop counters at every counter
+// check; back-pressure and pause per egress frame from the sink's counts during that frame;
+// a collision's back-pressure from the egress ports' state in its cycle. Every bin of every
+// point is required (make coverage), or excluded with its reason (dv/cov/cover_exclusions.txt).
 class ita_coverage;
   int unsigned np;
 
@@ -40,8 +46,8 @@ class ita_coverage;
   covergroup cg_fate with function sample (
       int unsigned drop_reason, int unsigned trap_reason, bit delivered
   );
-    cp_drop: coverpoint drop_reason {bins r[] = {[0 : 18]};}
-    cp_trap: coverpoint trap_reason {bins t[] = {[0 : 8]};}
+    cp_drop: coverpoint drop_reason {bins r[] = {[0 : 25]};}
+    cp_trap: coverpoint trap_reason {bins t[] = {[0 : 13]};}
     cp_delivered: coverpoint delivered;
   endgroup
 
@@ -60,8 +66,8 @@ class ita_coverage;
     x_lane_shared: cross cp_lane, cp_shared;
   endgroup
 
-  // Same-stage header collisions in one bus word (parser stage 0-8), and whether egress
-  // back-pressure or pause was applied on some port at the time.
+  // Same-stage header collisions in one bus word (parser stage 0-8), and whether an egress
+  // port held a beat back (tready low) or was paused in the cycle of the collision.
   covergroup cg_collision with function sample (int unsigned stage, bit egress_bp);
     cp_stage: coverpoint stage {bins s[] = {[0 : 8]};}
     cp_bp: coverpoint egress_bp;
@@ -94,6 +100,15 @@ class ita_coverage;
       cg_stack.sample(n_vlan, n_mpls, l3, n_ext, l4, pr.malformed_cause, e.in.len(),
                       e.ingress_port);
     end
-    cg_fate.sample(e.drop_reason, e.trap_reason, e.deliver);
+  endfunction
+
+  // The block's decision on one packet (resolver output, bound probe).
+  function void sample_decision(ita_pkg::ita_decision_t d);
+    cg_fate.sample(d.drop_reason, d.trap_reason, d.action != ita_pkg::ACT_DROP);
+  endfunction
+
+  // A drop reason the block counted (drop counter read by the counter check).
+  function void sample_counted_drop(int unsigned reason);
+    cg_fate.sample(reason, 0, 1'b0);
   endfunction
 endclass

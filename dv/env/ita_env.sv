@@ -33,6 +33,12 @@ class ita_env;
   logic [63:0] last_dut[int unsigned];  // counters read by the last check_counters
   ita_counter_model last_exp;  // the model's counts at the last check_counters
   int unsigned last_idx[$];  // the counter indices it read
+  longint unsigned last_bp[int unsigned];  // a sink's back-pressure count at its last frame
+  longint unsigned last_pause[int unsigned];  // and its pause count
+  longint unsigned last_drops[int unsigned];  // drop counters at the last counter check
+  // Empty: every closing drain ends with the leak check (ita_drain_check); else the reason why
+  // the test's drains leave cells held, checked by the test itself.
+  string leak_check_reason = "";
 
   // The MAC port agents are added with add_port(), port 0 first.
   function new(ita_pkg::ita_cfg_t cfg, virtual ita_tb_ctl_if ctl, virtual ita_axis_if inj_vif,
@@ -84,18 +90,13 @@ class ita_env;
 
   // Bus and collision events of the bound parser probe into the coverage.
   function void service_probes();
-    bit bp;
-    bp = 1'b0;
-    foreach (ports[p]) begin
-      if (ports[p].sink.ready_pct < 100 || ports[p].sink.pause_en || ports[p].sink.force_pause)
-        bp = 1'b1;
-    end
     while (ita_probe::bus_lane_q.size() > 0) begin
       cov.cg_bus.sample(ita_probe::bus_lane_q.pop_front(), ita_probe::bus_shared_q.pop_front(),
                         ita_probe::bus_port_q.pop_front());
     end
     while (ita_probe::collision_stage_q.size() > 0) begin
-      cov.cg_collision.sample(ita_probe::collision_stage_q.pop_front(), bp);
+      cov.cg_collision.sample(ita_probe::collision_stage_q.pop_front(),
+                              ita_probe::collision_bp_q.pop_front());
     end
     forever begin
       ita_bus_pkt pkt;
@@ -156,6 +157,7 @@ class ita_env;
     e.blk_tag  = pkt.tag;
     e.blk_pr   = pkt.result;
     e.blk_dec  = pkt.dec;
+    cov.sample_decision(pkt.dec);
     rep.bound(e);
     model.obs.decision(e, pkt);
     n_bus_checked++;
@@ -203,8 +205,16 @@ class ita_env;
   function void egress(ita_frame f, ita_port_sink sink);
     longint unsigned n_unexp;
     if (!collect) return;
-    cov.cg_egress.sample(f.port, sink.bp_cycles() != 0, sink.pause_cycles() != 0);
-    n_unexp = sb.n_unexpected;
+    // Back-pressure and pause cycles during this frame: the sink's counts since the last one.
+    if (!last_bp.exists(f.port)) begin
+      last_bp[f.port]    = 0;
+      last_pause[f.port] = 0;
+    end
+    cov.cg_egress.sample(f.port, sink.bp_cycles() != last_bp[f.port],
+                         sink.pause_cycles() != last_pause[f.port]);
+    last_bp[f.port]    = sink.bp_cycles();
+    last_pause[f.port] = sink.pause_cycles();
+    n_unexp            = sb.n_unexpected;
     sb.observe(f);
     if (sb.n_unexpected != n_unexp) explain(f);
   endfunction
@@ -260,6 +270,7 @@ class ita_env;
     verdicts.delete();
     awaiting_bus.delete();
     model.reset();
+    last_drops.delete();
     ita_probe::clear();
     rep.clear();
     #(RESET_EDGE_OFFSET);
@@ -350,7 +361,7 @@ class ita_env;
 
   // EDIT_PORT[p] (packet editor chapter, "Per-port settings"): untag_default.
   task automatic set_edit_port(int unsigned p, bit untag_default);
-    regs.wr(16'h0A00 + 16'(4 * p), {31'h0, untag_default});
+    regs.wr(A_EDIT_PORT + 16'(4 * p), {31'h0, untag_default});
     model.edit.untag_default[p] = untag_default;
   endtask
 
@@ -438,18 +449,18 @@ class ita_env;
     logic                     [ 23:0] ridx;
     logic                     [127:0] rd;
     for (int i = 0; i < 200; i++) begin
-      regs.rd(16'h05A0, v);
+      regs.rd(A_L3_STATUS, v);
       if (v[2:0] == 3'b111) break;
       #(500 * 1600ps);
     end
     for (int unsigned p = 0; p <= np; p++) begin
       logic [47:0] m;
       m = 48'h02_52_00_00_00_10 + 48'(p);
-      regs.wr(16'h0500 + 16'(8 * p), m[31:0]);
-      regs.wr(16'h0500 + 16'(8 * p + 4), {16'h0, m[47:32]});
+      regs.wr(A_ROUTER_MAC + 16'(8 * p), m[31:0]);
+      regs.wr(A_ROUTER_MAC + 16'(8 * p + 4), {16'h0, m[47:32]});
       model.l3.router_mac[p] = m;
     end
-    regs.wr(16'h0580, 32'h1);
+    regs.wr(A_L3_CTRL, 32'h1);
     model.l3.set_ctrl(32'h1);
     for (int unsigned d = 0; d < np; d++) begin
       logic                   [127:0] w;
@@ -563,7 +574,10 @@ class ita_env;
     // Let the last frames' counter events settle.
     #(200 * 1600ps);
     service();
-    if (close_at_end) sb.close();
+    if (close_at_end) begin
+      sb.close();
+      if (leak_check_reason == "") ita_drain_check::check(regs, cfg, "drain");
+    end
   endtask
 
   // ---------------------------------------------------------------------------------------
@@ -611,13 +625,16 @@ class ita_env;
     for (int unsigned r = 0; r < ita_pkg::NUM_DROP_REASONS; r++) begin
       for (int unsigned k = 0; k < 2; k++) idx.push_back(ita_counter_model::drop_idx(r, k));
     end
-    if (use_snapshot) regs.snapshot(1'b0);
-    foreach (idx[i]) begin
-      logic [63:0] v;
-      regs.counter(use_snapshot, idx[i], v);
-      dut[idx[i]] = v;
-    end
+    read_counters(use_snapshot, idx, dut);
     last_dut = dut;
+    // Coverage of the drop reasons the block counted since the last check.
+    for (int unsigned r = 1; r < ita_pkg::NUM_DROP_REASONS; r++) begin
+      int unsigned k;
+      k = ita_counter_model::drop_idx(r, 0);
+      if (!last_drops.exists(k)) last_drops[k] = 0;
+      if (dut.exists(k) && dut[k] != last_drops[k]) cov.sample_counted_drop(r);
+      if (dut.exists(k)) last_drops[k] = dut[k];
+    end
     last_exp = exp;
     last_idx = idx;
     n_bad    = 0;
@@ -776,6 +793,34 @@ class ita_env;
       if (strict) mode = "strict";
       ita_log::info($sformatf("counters: %0d counters match the model (%s)", idx.size(), mode));
     end
+  endtask
+
+  // Reads the counters idx (after a snapshot when use_snapshot) into dut: the one place that
+  // reads counters in bulk. On an idle block (every driver done, no frame expected) the MAC
+  // and CPU stream clocks stop meanwhile: the reads need only the control and core clocks, and
+  // the port clocks' edges are most of a cycle's simulation time (Edge-switch). The AXI4-Lite
+  // master runs without its random delays for these reads (its protocol checks stay on; the
+  // delays are exercised by every other access).
+  task automatic read_counters(input bit use_snapshot, ref int unsigned idx[$],
+                               ref logic [63:0] dut[int unsigned]);
+    bit          idle;
+    int unsigned delay;
+    int unsigned ready;
+    idle  = drivers_pending() == 0 && sb.pending() == 0;
+    delay = axil.max_delay;
+    ready = axil.ready_pct;
+    if (idle) ctl.port_run = 1'b0;
+    axil.max_delay = 0;
+    axil.ready_pct = 100;
+    if (use_snapshot) regs.snapshot(1'b0);
+    foreach (idx[i]) begin
+      logic [63:0] v;
+      regs.counter(use_snapshot, idx[i], v);
+      dut[idx[i]] = v;
+    end
+    axil.max_delay = delay;
+    axil.ready_pct = ready;
+    ctl.port_run   = 1'b1;
   endtask
 
   function int unsigned cmp(ref logic [63:0] dut[int unsigned], input int unsigned k,

@@ -33,6 +33,7 @@ package ita_env_pkg;
   `include "ita_hdr_stack.sv"
   `include "ita_expect.sv"
   `include "ita_mac_table_model.sv"
+  `include "ita_em_hash_model.sv"
   `include "ita_counter_model.sv"
   `include "ita_parse_model.sv"
   `include "ita_route_model.sv"
@@ -56,6 +57,7 @@ package ita_env_pkg;
   `include "ita_parse_check.sv"
   `include "ita_rep_check.sv"
   `include "ita_coverage.sv"
+  `include "ita_drain_check.sv"
   `include "ita_env.sv"
   `include "ita_test_base.sv"
 endpackage

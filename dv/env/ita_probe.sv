@@ -39,6 +39,11 @@ class ita_probe;
   static longint prev_stage_word[9] = '{default: -1};
   static longint unsigned n_collisions = 0;
   static int unsigned collision_stage_q[$];  // drained by the environment into coverage
+  static bit collision_bp_q[$];  // an egress port held back or paused in its start word's cycle
+  // Set by the testbench top every core cycle: some egress port has a beat waiting with tready
+  // low, or its pause input high.
+  static bit egress_held = 1'b0;
+  static bit sop_bp_q[$];  // egress_held in the cycle of each start word waiting for its result
   static int unsigned bus_lane_q[$];
   static bit bus_shared_q[$];
   static int unsigned bus_port_q[$];
@@ -76,6 +81,8 @@ class ita_probe;
     word_no     = 0;
     sop_word.delete();
     sop_lane_q.delete();
+    sop_bp_q.delete();
+    collision_bp_q.delete();
     foreach (prev_stage_word[i]) prev_stage_word[i] = -1;
     n_collisions = 0;
     collision_stage_q.delete();
@@ -104,6 +111,7 @@ class ita_probe;
       pending_sop.push_back(cyc);
       sop_word.push_back(word_no);
       sop_lane_q.push_back(side.sop_lane);
+      sop_bp_q.push_back(egress_held);
       if (record_cycles) accept_cycles.push_back(cyc);
       shared = side.eop && side.eop_byte < 8 * side.sop_lane;
       if (shared) n_shared_words++;
@@ -204,9 +212,11 @@ class ita_probe;
     longint unsigned w0;
     int unsigned     lane;
     longint          cur  [9];
+    bit              bp;
     if (sop_word.size() == 0) return;
     w0   = sop_word.pop_front();
     lane = sop_lane_q.pop_front();
+    bp   = sop_bp_q.size() > 0 ? sop_bp_q.pop_front() : 1'b0;
     foreach (cur[i]) cur[i] = -1;
     for (int unsigned b = 0; b < ita_pkg::PRES_W; b++) begin
       if (r.presence[b]) cur[stage_of(b)] = w0 + (8 * lane + r.hdr_offset[b]) / core_bytes;
@@ -214,7 +224,11 @@ class ita_probe;
     for (int unsigned st = 0; st < 9; st++) begin
       if (cur[st] >= 0 && cur[st] == prev_stage_word[st]) begin
         n_collisions++;
-        if (collision_stage_q.size() < 4096) collision_stage_q.push_back(st);
+        if (collision_stage_q.size() < 4096) begin
+          collision_stage_q.push_back(st);
+          // The state when the second packet's start word (the colliding word) was on the bus.
+          collision_bp_q.push_back(bp);
+        end
       end
     end
     prev_stage_word = cur;
@@ -235,6 +249,25 @@ class ita_probe;
     collisions(r);
     if (record_cycles) result_cycles.push_back(cyc);
     if (keep_results) results.push_back(r);
+  endfunction
+
+  // Read-after-write check (cpu_write_race): destination lookups of the watched key with
+  // their request cycle and response, and the cycles of the exact-match table writes.
+  static bit                    race_watch          = 1'b0;
+  static ita_pkg::ita_mac_key_t race_key;
+  static longint                race_req_cycle [$];
+  static bit                    race_hit       [$];
+  static int unsigned           race_port      [$];
+  static longint                em_write_cycles[$];
+
+  static function void race_lookup(longint cyc, bit hit, int unsigned port);
+    race_req_cycle.push_back(cyc);
+    race_hit.push_back(hit);
+    race_port.push_back(port);
+  endfunction
+
+  static function void em_write(longint cyc);
+    if (race_watch) em_write_cycles.push_back(cyc);
   endfunction
 
   static function void em_request(longint cyc);

@@ -1,11 +1,31 @@
 // ita_queue_occ: the queue manager's per-queue non-empty flags (o_q_nonempty, interfaces
 // chapter "Queues: dequeue"), copied every core cycle by the bound probe ita_queue_probe and
 // read by the tests: port_queued(p) is high while a queue of egress port p holds a packet not
-// yet dequeued. Static members: one block per simulation.
+// yet dequeued. copy_desc_in_use: copy descriptors taken less those given back since the last
+// core reset (ita_desc_probe), zero when every copy has left. Static members: one block per
+// simulation.
 class ita_queue_occ;
-  static int unsigned qpp          = 8;
-  static bit          nonempty[$];
-  static bit          seen         = 1'b0;
+  static int unsigned     qpp                      = 8;
+  static bit              nonempty            [$];
+  static bit              seen                     = 1'b0;
+  static longint          copy_desc_in_use         = 0;
+  static longint unsigned copy_desc_underflows     = 0;  // releases with none in use
+  static bit              desc_seen                = 1'b0;
+  static int unsigned     queues_holding_cells     = 0;  // queues whose o_q_cells is not zero
+
+  static function void desc_reset();
+    copy_desc_in_use = 0;
+    desc_seen        = 1'b1;
+  endfunction
+
+  static function void desc_event(bit alloc, bit free_desc);
+    desc_seen = 1'b1;
+    if (alloc) copy_desc_in_use++;
+    if (free_desc) begin
+      if (copy_desc_in_use == 0 && !alloc) copy_desc_underflows++;
+      else copy_desc_in_use--;
+    end
+  endfunction
 
   static function void update(int unsigned q, bit v);
     while (nonempty.size() <= q) nonempty.push_back(1'b0);

@@ -14,6 +14,7 @@ interface ita_tb_ctl_if (
     input logic ctrl_clk   // control clock
 );
   logic         core_run;
+  logic         port_run;  // clear: the MAC and CPU stream clocks stop (idle block only)
   logic         core_rst_n;
   logic         ctrl_rst_n;
   logic         port_rst_n;

@@ -54,6 +54,10 @@ class ita_test_base;
     env.apply_reset();
     repeat (50) @(posedge env.ctl.ctrl_clk);
     body();
+    // The leak check at the end of every test (a test that leaves cells held on purpose says
+    // why in env.leak_check_reason, and checks what it holds itself).
+    if (env.leak_check_reason == "") ita_drain_check::check(env.regs, env.cfg, "end of test");
+    else ita_log::info($sformatf("leak check at the end not run: %s", env.leak_check_reason));
     finish("");
   endtask
 

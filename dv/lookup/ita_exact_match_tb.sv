@@ -96,16 +96,10 @@ module ita_exact_match_tb #(
   // Hash model (chapter "Hash functions")
   // ------------------------------------------------------------------------------------------
 
+  // The chapter's CRC, shared with the top-level environment's hash model.
+  `include "ita_em_hash_model.sv"
   function automatic logic [31:0] crc60(ita_mac_key_t key, logic [31:0] poly);
-    logic [31:0] crc;
-    logic        fb;
-    crc = 32'hFFFF_FFFF;
-    for (int i = 59; i >= 0; i--) begin
-      fb  = crc[31] ^ key[i];
-      crc = crc << 1;
-      if (fb) crc ^= poly;
-    end
-    return crc;
+    return ita_em_hash_model::crc60(60'(key), poly, 32'hFFFF_FFFF);
   endfunction
 
   function automatic int unsigned bucket_of(ita_mac_key_t key, int unsigned sub);

@@ -2,10 +2,13 @@
 # Functional coverage of top-level runs, from Verilator's --coverage-user data files (the
 # covergroup API returns 0 in this simulator): bins hit over bins defined, per coverpoint and
 # cross of the environment's covergroups, summed over the given files.
-# Usage: cov_summary.sh <coverage.dat>...
+# With --missing first: one line "<point> <bin>" per bin defined and never hit instead.
+# Usage: cov_summary.sh [--missing] <coverage.dat>...
 set -euo pipefail
-[ $# -gt 0 ] || { echo "usage: cov_summary.sh <coverage.dat>..." >&2; exit 2; }
-awk '
+missing=0
+[ "${1:-}" = --missing ] && { missing=1; shift; }
+[ $# -gt 0 ] || { echo "usage: cov_summary.sh [--missing] <coverage.dat>..." >&2; exit 2; }
+awk -v missing="$missing" '
   /covergroup/ {
     # Fields are separated by \001 (key start) and \002 (key/value); the count ends the line.
     line = $0
@@ -17,6 +20,17 @@ awk '
     hits[h] += count
   }
   END {
+    if (missing) {
+      for (h in hits) {
+        if (hits[h] > 0) continue
+        point = h
+        bin = h
+        sub(/\.[^.]*$/, "", point)
+        bin = substr(h, length(point) + 2)
+        print point, bin
+      }
+      exit
+    }
     for (h in hits) {
       point = h
       sub(/\.[^.]*$/, "", point)

@@ -7,12 +7,6 @@
 // list memory with a free list) so that a group can be rewritten the way the chapter gives
 // for traffic: new nodes first, then the group entry, then the old nodes released.
 class ita_mcast_cfg;
-  localparam logic [15:0] A_FLOOD_CTRL = 16'h0700;
-  localparam logic [15:0] A_MIRROR_CTRL = 16'h0704;
-  localparam logic [15:0] A_MIRROR_INGRESS = 16'h0708;
-  localparam logic [15:0] A_MCAST_STATUS = 16'h070C;
-  localparam logic [15:0] A_MCAST_INFO = 16'h0710;
-  localparam logic [15:0] A_FLOOD_GROUP = 16'h0740;
 
   ita_env env;
   ita_mcast_model mc;

@@ -21,8 +21,6 @@
 //   adm_queue <queue> <alpha code> <guaranteed cells>
 class ita_scenario_cfg;
   localparam int unsigned CORE_KHZ = 625000;
-  localparam logic [15:0] A_ADM_GLOBAL_LIMIT = 16'h0208;
-  localparam logic [15:0] A_ADM_TRAP_LIMIT = 16'h020C;
 
   ita_env env;
   ita_mcast_cfg mcfg;

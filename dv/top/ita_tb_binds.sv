@@ -25,7 +25,20 @@ bind ita_parser ita_parser_probe #(
 bind ita_exact_match ita_em_probe u_tb_em_probe (
     .clk      (i_clk),
     .rst_n    (i_rst_n),
-    .req_valid(i_req_valid)
+    .req_valid(i_req_valid),
+    .req      (i_req),
+    .rsp_valid(o_rsp_valid),
+    .rsp      (o_rsp)
+);
+
+// The exact-match table writes (row deposits and CAM writes) for the read-after-write check.
+bind ita_exact_match ita_em_write_probe #(
+    .SUBS($bits(dep_valid))
+) u_tb_em_write_probe (
+    .clk      (i_clk),
+    .rst_n    (i_rst_n),
+    .dep_valid(dep_valid),
+    .cam_write(cam_wr_valid)
 );
 
 bind ita_action_resolver ita_resolver_probe u_tb_resolver_probe (
@@ -37,12 +50,22 @@ bind ita_action_resolver ita_resolver_probe u_tb_resolver_probe (
 );
 
 bind ita_queue_manager ita_queue_probe #(
-    .NQ (ita_pkg::ita_num_queues(CFG)),
-    .QPP(CFG.queues_per_port)
+    .NQ   (ita_pkg::ita_num_queues(CFG)),
+    .QPP  (CFG.queues_per_port),
+    .OCC_W(OCC_W)
 ) u_tb_queue_probe (
     .clk       (i_clk),
     .rst_n     (i_rst_n),
-    .q_nonempty(o_q_nonempty)
+    .q_nonempty(o_q_nonempty),
+    .q_cells   (o_q_cells)
+);
+
+// Copy descriptors in use (the end-of-test leak check of ita_env).
+bind ita_queue_desc_free ita_desc_probe u_tb_desc_probe (
+    .clk      (i_clk),
+    .rst_n    (i_rst_n),
+    .alloc    (i_alloc),
+    .free_desc(i_free)
 );
 
 // Multicast replicator: hand-offs and copies (multicast replicator chapter, "Ports").

@@ -5,7 +5,9 @@
 // stream interface per link and the AXI4-Lite interface, and runs the test named by +TEST=
 // with the seed of +SEED= (the random initial state comes from +verilator+rand+reset+2 and
 // +verilator+seed). The core clock can be stopped by the test (ctl.core_run) to back up the
-// ingress FIFOs. core_cycle counts core-clock rising edges for latency figures and probes.
+// ingress FIFOs; the MAC and CPU stream clocks stop with ctl.port_run (the environment's
+// counter reads on an idle block, which need no port clock). core_cycle counts core-clock
+// rising edges for latency figures and probes.
 `timescale 1ps / 1ps
 `ifndef ITA_TB_CONFIG
 `define ITA_TB_CONFIG 0
@@ -81,7 +83,10 @@ module ita_tb_top;
   initial begin
     cpu_clk = 1'b0;
     #(91ps);
-    forever #(PORT_HALF) cpu_clk = ~cpu_clk;
+    forever begin
+      #(PORT_HALF);
+      if (ctl.port_run !== 1'b0) cpu_clk = ~cpu_clk;
+    end
   end
 
   // Stream and control interfaces.
@@ -111,7 +116,10 @@ module ita_tb_top;
     initial begin
       clk = 1'b0;
       #(realtime'(173 * p + 37) * 1ps);
-      forever #(PORT_HALF) clk = ~clk;
+      forever begin
+        #(PORT_HALF);
+        if (ctl.port_run !== 1'b0) clk = ~clk;
+      end
     end
     assign port_clk[p] = clk;
     ita_axis_if rx_if (.clk(clk));
@@ -228,6 +236,11 @@ module ita_tb_top;
     $asserton;
   end
 
+  // Egress state for the collision cover point (ita_probe::egress_held).
+  always @(posedge core_clk) begin
+    ita_probe::egress_held = |(tx_tvalid & ~tx_tready) || |tx_pause;
+  end
+
   // Test selection and start.
   initial begin
     string        test_name;
@@ -235,6 +248,7 @@ module ita_tb_top;
     ita_env       env;
     ita_test_base test;
     ctl.core_run   = 1'b1;
+    ctl.port_run   = 1'b1;
     ctl.core_rst_n = 1'b0;
     ctl.ctrl_rst_n = 1'b0;
     ctl.port_rst_n = 1'b0;

@@ -7,8 +7,13 @@
 // and every static entry is still in the table (SEARCH of every model entry and of every
 // silent station), AGE_DELETED counts the silent stations, the learned entries per port match
 // the model, AGE_STATUS.busy is clear, and a frame to an aged station is a destination miss
-// again (checked by the scoreboard against the model).
+// again (checked by the scoreboard against the model). Ten more stations on port 1 select the
+// same two buckets (keys from the chapter's hash definition, ita_em_hash_model), so that the
+// last of them are learned into the overflow CAM; they alternate between talkers and silent
+// ones, and at least one silent station must sit in the CAM (SEARCH index at or above the
+// bucket entries) before aging: aging must remove CAM entries as well as bucket entries.
 class ita_test_aging extends ita_test_base;
+  localparam int unsigned N_COLLIDE = 10;
   int unsigned per_port;
 
   function new(ita_env env, int unsigned per_port);
@@ -21,14 +26,19 @@ class ita_test_aging extends ita_test_base;
   endfunction
 
   virtual task body();
-    ita_station                      talkers [$];
-    ita_station                      silent  [$];
+    ita_station                      collide     [$];
+    int unsigned                     cam_silent;
+    int unsigned                     cam_talkers;
+    ita_station                      talkers     [$];
+    ita_station                      silent      [$];
     int unsigned                     sweeps0;
     int unsigned                     sweeps;
     int unsigned                     deleted;
     int unsigned                     n;
     logic                     [31:0] v;
     ita_pkg::ita_tbl_status_e        st;
+    cam_silent  = 0;
+    cam_talkers = 0;
     env.set_miss_policy(ita_pkg::MISS_DROP);
     env.install_stations(1, 0);
     for (int unsigned p = 0; p < env.np; p++) env.set_port(p, 1'b1, 1'b1, 1'b0);
@@ -43,9 +53,42 @@ class ita_test_aging extends ita_test_base;
       end
       cycles(400);
     end
+    // Stations of one bucket pair, learned one at a time: the buckets' eight places, then CAM.
+    begin
+      ita_em_hash_model      hm;
+      ita_pkg::ita_mac_key_t k0;
+      hm     = new(env.cfg);
+      k0.vid = 12'd1;
+      k0.mac = ita_learn_frames::station_mac(20, 0);
+      for (int unsigned i = 0; i < N_COLLIDE; i++) begin
+        ita_pkg::ita_mac_key_t k;
+        ita_station            s;
+        k = (i == 0) ? k0 : hm.same_buckets(k0);
+        s = new(12'd1, k.mac, 1, 1'b0);
+        if (i % 2 == 0) talkers.push_back(s);
+        else silent.push_back(s);
+        collide.push_back(s);
+        env.ports[1].send(ita_learn_frames::make(1, s.mac, unknown_dst(), s.vid));
+        cycles(400);
+      end
+    end
     env.drain(20000, 2000000, 1'b0);
     cycles(500);
     env.check_learning("learned");
+    foreach (collide[i]) begin
+      ita_pkg::ita_mac_entry_t        e;
+      logic                    [23:0] index;
+      env.regs.mac_search(collide[i].vid, collide[i].mac, st, index, e);
+      if (st == ita_pkg::TBL_OK && index >= env.cfg.mac_entries) begin
+        if (i % 2 == 0) cam_talkers++;
+        else cam_silent++;
+      end
+    end
+    ita_log::info(
+        $sformatf(
+        "stations of one bucket pair in the CAM: %0d silent, %0d talkers", cam_silent, cam_talkers
+        ));
+    if (cam_silent == 0) ita_log::error("no silent station in the CAM: CAM aging not reached");
     env.regs.learn_event(ita_pkg::LEARN_EVT_AGE_SWEEP, sweeps0);
     env.regs.set_aging(1'b1, 32'd8);
     n = 0;

@@ -2,11 +2,17 @@
 // Every port but the target's two egress ports sends a continuous stream to one destination
 // MAC (mixed with frames to other stations) while the test rewrites that MAC's port through
 // TBL_MAC INSERT (update in place) several times, alternating between the two egress ports.
-// A frame whose ingress ended well before the write was issued must go to the old port, one
-// whose ingress ended after the write's response (plus the pipeline depth) to the new port;
-// frames in between may take either, but per ingress port the frames to that MAC must switch
-// from old to new once (in order with the write completion), never back. Everything else is
-// checked by the scoreboard and counters.
+// The exact-match engine's read-after-write rule (exact-match chapter, "Idle-slot writes and
+// read-after-write forwarding") is checked at the engine's ports for every destination lookup
+// of the target key: a write deposited in cycle d is seen by every request presented in cycle
+// d - 1 or later and by none before, so each lookup's port is the one of the last write with
+// d - 1 <= its request cycle (the probes give the request cycles, the responses and the
+// deposit cycle of each write; each rewrite must be exactly one deposit, learning is off).
+// At the frame level, a frame whose ingress ended well before the write was issued must go to
+// the old port, one whose ingress ended after the write's response (plus the pipeline depth)
+// to the new port; frames in between may take either (the model cannot know the lookup
+// cycle), but per ingress port the frames to that MAC must switch from old to new once, never
+// back. Everything else is checked by the scoreboard and counters.
 class ita_test_cpu_write_race extends ita_test_base;
   localparam int unsigned MARGIN_CYCLES = 400;
   int unsigned writes;
@@ -27,7 +33,10 @@ class ita_test_cpu_write_race extends ita_test_base;
     int unsigned                     port_b;
     int unsigned                     n_src;
     int unsigned                     cur;
+    longint                          dep_cycle    [$];
+    int unsigned                     dep_port     [$];
     env.install_stations(2, 0);
+    foreach (env.ports[p]) env.set_port(p, 1'b1, 1'b0);
     // The senders are never one of the target's ports: a frame of the target's own port would
     // be dropped as same-port by one entry and forwarded by the other.
     port_a = env.np - 1;
@@ -36,7 +45,10 @@ class ita_test_cpu_write_race extends ita_test_base;
     target = new(12'd1, 48'h02_EE_00_00_00_01, port_a);
     env.mac_insert(target.vid, target.mac, target.port, 1'b1, st);
     if (st != ita_pkg::TBL_OK) ita_log::error($sformatf("target insert: %s", st.name()));
-    k = ita_mac_table_model::key(target.vid, target.mac);
+    k                       = ita_mac_table_model::key(target.vid, target.mac);
+    ita_probe::race_key.vid = target.vid;
+    ita_probe::race_key.mac = target.mac;
+    ita_probe::race_watch   = 1'b1;
     for (int unsigned p = 0; p < n_src; p++) begin
       env.seq[p].stations.push_back(target);
       for (int i = 0; i < 6; i++) env.seq[p].stations.push_back(target);
@@ -59,7 +71,21 @@ class ita_test_cpu_write_race extends ita_test_base;
       env.model.res.alt_port[k] = nxt;
       v0                        = env.verdicts.size();
       cycles(MARGIN_CYCLES);
-      env.mac_insert(target.vid, target.mac, nxt, 1'b1, st);
+      begin
+        int unsigned n0;
+        n0 = ita_probe::em_write_cycles.size();
+        env.mac_insert(target.vid, target.mac, nxt, 1'b1, st);
+        if (ita_probe::em_write_cycles.size() != n0 + 1) begin
+          ita_log::error($sformatf(
+                         "rewrite %0d: %0d table writes seen, expected one deposit",
+                         w,
+                         ita_probe::em_write_cycles.size() - n0
+                         ));
+        end else begin
+          dep_cycle.push_back(ita_probe::em_write_cycles[n0]);
+          dep_port.push_back(nxt);
+        end
+      end
       if (st != ita_pkg::TBL_OK) ita_log::error($sformatf("rewrite %0d: %s", w, st.name()));
       env.model.res.alt_port[k] = cur;
       cycles(MARGIN_CYCLES);
@@ -74,7 +100,53 @@ class ita_test_cpu_write_race extends ita_test_base;
       cur = nxt;
     end
     env.drain();
+    ita_probe::race_watch = 1'b0;
     env.check_counters(1'b1, 1'b0);
+    // Every destination lookup of the target key against the read-after-write rule.
+    begin
+      int unsigned n_bad;
+      int unsigned n_near;
+      n_bad  = 0;
+      n_near = 0;
+      foreach (ita_probe::race_req_cycle[i]) begin
+        longint      c;
+        int unsigned exp_port;
+        c        = ita_probe::race_req_cycle[i];
+        exp_port = port_a;
+        foreach (dep_cycle[j]) begin
+          if (c >= dep_cycle[j] - 1) exp_port = dep_port[j];
+          if (c >= dep_cycle[j] - 4 && c <= dep_cycle[j] + 4) n_near++;
+        end
+        if (!ita_probe::race_hit[i] || ita_probe::race_port[i] != exp_port) begin
+          n_bad++;
+          if (n_bad <= 10) begin
+            ita_log::error($sformatf(
+                           {
+                             "lookup of the target presented in cycle %0d: hit %0d port %0d, ",
+                             "the rule says port %0d"
+                           },
+                           c,
+                           ita_probe::race_hit[i],
+                           ita_probe::race_port[i],
+                           exp_port
+                           ));
+          end
+        end
+      end
+      ita_log::info($sformatf(
+                    {
+                      "read-after-write: %0d lookups of the target, %0d within 4 cycles of a ",
+                      "deposit, %0d deposits, %0d wrong"
+                    },
+                    ita_probe::race_req_cycle.size(),
+                    n_near,
+                    dep_cycle.size(),
+                    n_bad
+                    ));
+      if (ita_probe::race_req_cycle.size() == 0)
+        ita_log::error("check did not run: no lookup of the target key seen");
+      if (dep_cycle.size() != writes) ita_log::error("check did not run for every rewrite");
+    end
     // Per write and ingress port, the frames of the window go old* new*.
     begin
       int unsigned n_old;

@@ -1,9 +1,11 @@
-// ita_test_exhaustion: buffer exhaustion in the middle of a packet (Lab-min, 256 cells).
+// ita_test_exhaustion: buffer exhaustion in the middle of a packet (Lab-min 256 cells,
+// Edge-switch 16,384).
 // Every egress port is paused and all ports flood long frames, so the buffer runs out: frames
 // that find no free cell at their start are dropped as DROP_BUFFER_FULL, frames that run out in
 // the middle as DROP_ABORT_EXHAUSTED (both must occur). When pause is released every frame the
-// buffer took is delivered in order and the counters account for every drop. The same flood
-// is repeated: the buffer must take as many cells as the first time (nothing leaked), and
+// buffer took is delivered in order and the counters account for every drop. Each flood's
+// drain ends with the exact leak check (every cell free, no admission usage, no copy
+// descriptor in use: ita_drain_check), so no cell may be lost. The same flood is repeated, and
 // unpaused traffic afterwards must pass with no drop. Both kinds of drop must have occurred
 // over the two floods.
 class ita_test_exhaustion extends ita_test_base;
@@ -67,8 +69,9 @@ class ita_test_exhaustion extends ita_test_base;
                   ));
     flood(c2);
     c2 = c2 - c1;
-    ita_log::info($sformatf("second flood: %0d cells delivered", c2));
-    if (c2 + 24 < c1) ita_log::error($sformatf("buffer took %0d cells, first time %0d", c2, c1));
+    // The cells each flood took depend on its random frame lengths: informative only; a lost
+    // cell fails the leak check at the end of each flood's drain.
+    ita_log::info($sformatf("second flood: %0d cells delivered (first %0d)", c2, c1));
     // Both corners over the two floods: a flood whose frames happen to fill the buffer exactly
     // with whole frames leaves only head drops, so one flood alone does not always reach an
     // abort in the middle of a frame.

@@ -9,18 +9,23 @@
 // Figures:
 //   incast_7to1_congested_port_idle_cycles_while_queued: port-clock cycles of port 0's egress,
 //     from its first beat to the end of the run, in which the MAC was ready and no beat was
-//     offered while a queue of port 0 held a packet not yet dequeued (the bound queue probe's
-//     copy of o_q_nonempty); target 0.
+//     offered while port 0 had a backlog. The backlog comes from the scoreboard, after the
+//     run: a frame delivered to port 0 counts as queued from IDLE_LIMIT core cycles after its
+//     last ingress byte (the requirements' idle-switch latency bound: by then it must be ready
+//     to send) until its first egress beat; a frame the block dropped is never queued. Target
+//     0.
 //   incast_7to1_other_port_drops: frames for ports 1 to 7 not delivered; target 0.
 //   incast_7to1_congested_port_drops (informative): frames for port 0 not delivered.
 class ita_test_incast_7to1 extends ita_test_base;
-  int unsigned     frames_per_port;
-  int unsigned     congested        = 0;
-  longint unsigned idle_queued      = 0;
-  longint unsigned busy             = 0;
-  longint unsigned queued           = 0;
-  bit              measuring        = 1'b0;
-  bit              started          = 1'b0;
+  localparam int unsigned IDLE_LIMIT = 40;
+  int unsigned frames_per_port;
+  realtime idle_t[$];  // port 0's egress cycles with tready high and no beat offered
+  int unsigned congested = 0;
+  longint unsigned idle_queued = 0;
+  longint unsigned busy = 0;
+  longint unsigned queued = 0;
+  bit measuring = 1'b0;
+  bit started = 1'b0;
 
   function new(ita_env env, int unsigned frames_per_port);
     super.new("incast_7to1", env);
@@ -38,9 +43,8 @@ class ita_test_incast_7to1 extends ita_test_base;
       if (vif.tvalid === 1'b1 && vif.tready === 1'b1) begin
         started = 1'b1;
         busy++;
-      end else if (started && ita_queue_occ::port_queued(congested)) begin
-        queued++;
-        if (vif.tready === 1'b1 && vif.tvalid !== 1'b1) idle_queued++;
+      end else if (started && vif.tready === 1'b1 && vif.tvalid !== 1'b1) begin
+        idle_t.push_back($realtime);
       end
     end
   endtask
@@ -63,12 +67,6 @@ class ita_test_incast_7to1 extends ita_test_base;
     env.line_rate_unicast(1500);
     foreach (env.seq[p]) if (p != congested) env.seq[p].stations = to_congested;
     foreach (env.ports[p]) env.ports[p].sink.pace_wire = 1'b1;
-    if (!ita_queue_occ::seen) begin
-      // The probe copies the flags every core cycle; none seen means it is not bound.
-      cycles(10);
-      if (!ita_queue_occ::seen)
-        ita_log::error("queue probe not bound: idle cycles cannot be measured");
-    end
     fork
       watch_congested();
     join_none
@@ -91,6 +89,20 @@ class ita_test_incast_7to1 extends ita_test_base;
         if (!env.verdicts[i].matched) other_lost++;
       end
     end
+    // Idle egress cycles of port 0 while a frame delivered to it was queued.
+    foreach (idle_t[k]) begin
+      foreach (env.verdicts[i]) begin
+        ita_expect e;
+        e = env.verdicts[i];
+        if (!e.deliver || !e.matched || e.dst_port != congested || e.out == null) continue;
+        if (e.in.t_last + IDLE_LIMIT * env.sb.core_period <= idle_t[k] &&
+            idle_t[k] < e.out.t_first) begin
+          idle_queued++;
+          break;
+        end
+      end
+    end
+    queued = idle_t.size();
     if (!started) ita_log::error("port 0 sent nothing: idle cycles not measured");
     figure("incast_7to1_congested_port_idle_cycles_while_queued", $sformatf("%0d", idle_queued),
            "port_cycles", "0", started && idle_queued == 0);
@@ -98,7 +110,10 @@ class ita_test_incast_7to1 extends ita_test_base;
            other_lost == 0 && other_sent != 0);
     figure("incast_7to1_congested_port_drops", $sformatf("%0d", cong_lost), "packets", "-", 1'b1);
     ita_log::info($sformatf(
-                  "incast: port 0 %0d of %0d frames delivered, other ports %0d of %0d; port 0 egress %0d busy cycles, %0d idle cycles with a queue non-empty (%0d with tready high)",
+                  {
+                    "incast: port 0 %0d of %0d frames delivered, other ports %0d of %0d; port 0 egress ",
+                    "%0d busy cycles, %0d idle cycles with tready high (%0d of them with a backlog)"
+                  },
                   cong_sent - cong_lost,
                   cong_sent,
                   other_sent - other_lost,

@@ -5,11 +5,6 @@
 // deletes; and the mixed traffic of routed frames (routed_frame, drawn by each test) and
 // bridged frames of the ports' sequences.
 virtual class ita_test_l3_base extends ita_test_base;
-  localparam logic [15:0] A_ROUTER_MAC = 16'h0500;
-  localparam logic [15:0] A_L3_CTRL = 16'h0580;
-  localparam logic [15:0] A_ROUTER_IPV4 = 16'h0584;
-  localparam logic [15:0] A_ROUTER_IPV6 = 16'h0590;
-  localparam logic [15:0] A_L3_STATUS = 16'h05A0;
 
   // A route insert that ends with the control unit's timeout is read back by SEARCH and taken
   // when the route is there (a weakness of the prefix-match engine listed in the known

@@ -193,8 +193,8 @@ class ita_test_obs_base extends ita_test_base;
                      exp_v
                      ));
     end
-    orr.wr(ita_obs_regs::A_IRQ_ENABLE, 32'h140);
-    orr.rd(ita_obs_regs::A_IRQ_STATUS, v);
+    orr.wr(ita_reg_addr_pkg::A_IRQ_ENABLE, 32'h140);
+    orr.rd(ita_reg_addr_pkg::A_IRQ_STATUS, v);
     if (v[8:6] != (exp_v & 3'b101))
       ita_log::error(
           $sformatf(
@@ -209,7 +209,7 @@ class ita_test_obs_base extends ita_test_base;
       ita_log::error($sformatf("%s: IRQ_RAW[8:6] %b after clearing", when, v[8:6]));
     repeat (8) @(posedge env.ctl.ctrl_clk);
     if (env.axil.vif.irq !== 1'b0) ita_log::error($sformatf("%s: o_irq high after clearing", when));
-    orr.wr(ita_obs_regs::A_IRQ_ENABLE, 32'h0);
+    orr.wr(ita_reg_addr_pkg::A_IRQ_ENABLE, 32'h0);
   endtask
 
   // ---------------------------------------------------------------------------------------
@@ -239,9 +239,9 @@ class ita_test_obs_base extends ita_test_base;
     logic [31:0] m;
     logic [31:0] ex_ix;
     logic [31:0] ex_st;
-    orr.rd(ita_obs_regs::A_CAP_STATUS, st);
-    orr.rd(ita_obs_regs::A_CAP_INDEX, ix);
-    orr.rd(ita_obs_regs::A_CAP_MATCHES, m);
+    orr.rd(ita_reg_addr_pkg::A_CAP_STATUS, st);
+    orr.rd(ita_reg_addr_pkg::A_CAP_INDEX, ix);
+    orr.rd(ita_reg_addr_pkg::A_CAP_MATCHES, m);
     ex_st = om.cap.status_word();
     ex_ix = om.cap.index_word();
     // Until full, a full buffer's write index may read as CAP_ENTRIES or as 0 (the chapter
@@ -335,6 +335,6 @@ class ita_test_obs_base extends ita_test_base;
   endtask
 
   task automatic trace_status(output logic [31:0] v);
-    orr.rd(ita_obs_regs::A_TRACE_STATUS, v);
+    orr.rd(ita_reg_addr_pkg::A_TRACE_STATUS, v);
   endtask
 endclass

@@ -42,7 +42,7 @@ class ita_test_obs_capture extends ita_test_obs_base;
       logic        [31:0] st;
       int unsigned        k;
       cycles(400);
-      orr.rd(ita_obs_regs::A_CAP_STATUS, st);
+      orr.rd(ita_reg_addr_pkg::A_CAP_STATUS, st);
       k = st[25:16];
       // Entries 0 .. k - 1 are written (until full: never written again while armed).
       if (!om.cap.mode_ring && k > 0) begin

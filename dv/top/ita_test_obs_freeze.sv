@@ -216,7 +216,7 @@ class ita_test_obs_freeze extends ita_test_obs_base;
       wm_read(32'h200, "frozen by software", bc, c);
     end
     // Release and freeze in one write: stays frozen.
-    orr.wr(ita_obs_regs::A_FREEZE, 32'h6);
+    orr.wr(ita_reg_addr_pkg::A_FREEZE, 32'h6);
     expect_frozen("release and freeze together", 1'b1);
     r1 = now();
     do_release();

@@ -97,7 +97,7 @@ class ita_test_obs_trace extends ita_test_routing;
   endfunction
 
   task automatic trace_status(output logic [31:0] v);
-    orr.rd(ita_obs_regs::A_TRACE_STATUS, v);
+    orr.rd(ita_reg_addr_pkg::A_TRACE_STATUS, v);
   endtask
 
   task automatic trace_read(input int unsigned rec, output logic [127:0] w[8]);
@@ -448,7 +448,7 @@ class ita_test_obs_trace extends ita_test_routing;
     ita_frame    f;
     np = env.np;
     d  = 1;
-    orr.wr(ita_obs_regs::A_TRACE_TIMEOUT, 32'd4000);
+    orr.wr(ita_reg_addr_pkg::A_TRACE_TIMEOUT, 32'd4000);
     queue_alpha(15);
     env.ports[d].sink.force_pause = 1'b1;
     cycles(200);
@@ -495,7 +495,7 @@ class ita_test_obs_trace extends ita_test_routing;
     env.ports[d].sink.force_pause = 1'b0;
     env.drain(20000, 4000000, 1'b0);
     queue_alpha(6);
-    orr.wr(ita_obs_regs::A_TRACE_TIMEOUT, 32'h100000);
+    orr.wr(ita_reg_addr_pkg::A_TRACE_TIMEOUT, 32'h100000);
   endtask
 
   // A snapshot read as the next access after SNAP_CTRL.go (TBL_SNAPSHOT, then a snapshot bin
@@ -723,7 +723,7 @@ class ita_test_obs_trace extends ita_test_routing;
       orr.irq_clear(32'h1 << ita_obs_regs::IRQ_TRACE_DONE);
     end
     // Tracing disabled: no record.
-    orr.wr(ita_obs_regs::A_TRACE_CTRL, 32'h0);
+    orr.wr(ita_reg_addr_pkg::A_TRACE_CTRL, 32'h0);
     env.cpu.inject(plain_frame(0), hdr(0, 1'b0, 0, 0));
     env.drain(20000, 2000000, 1'b0);
     cycles(2000);
@@ -732,7 +732,7 @@ class ita_test_obs_trace extends ita_test_routing;
       ita_log::error($sformatf(
                      "tracing disabled: done count %0d, expected %0d", v[15:8], om.trace.n_traces));
     // Clear: records and counts zero.
-    orr.wr(ita_obs_regs::A_TRACE_CTRL, 32'h3);
+    orr.wr(ita_reg_addr_pkg::A_TRACE_CTRL, 32'h3);
     om.trace.reset();
     trace_status(v);
     if (v != 32'h0)

@@ -22,11 +22,6 @@ class ita_test_queue_tables extends ita_test_base;
   int unsigned dst              = 1;  // egress port whose queues are stopped
 
   localparam int unsigned QPTR_BASE = 256;  // TBL_QUEUE pointer view
-  localparam logic [15:0] A_QUEUE_STOP = 16'h0D00;
-  localparam logic [15:0] A_FLUSH_CTRL = 16'h0D10;
-  localparam logic [15:0] A_FLUSH_STATUS = 16'h0D14;
-  localparam logic [15:0] A_IRQ_STATUS = 16'h0100;
-  localparam logic [15:0] A_IRQ_RAW = 16'h0108;
   localparam int unsigned IRQ_QUEUE_FLUSH = 10;
 
   function new(ita_env env, int unsigned frames_stopped, int unsigned frames_per_port);

@@ -25,7 +25,9 @@
 //   work conservation (phase 1): no port-clock cycle with port 0's MAC ready, no beat offered and
 //     an unshaped queue of port 0 non-empty for at least IDLE_SETTLE port cycles.
 // Figures: dwrr_share_max_error_pct_top (largest |share_i - Q_i / sum Q| relative to
-// Q_i / sum Q over the backlogged intervals; Edge-switch, target 2, at least 20,000 frames),
+// Q_i / sum Q, share_i from the bytes of queue i's frames that port 0's egress monitor saw
+// start inside the all-DWRR-backlogged intervals; the dequeue records give the same figure
+// for comparison only; Edge-switch, target 2, at least 20,000 frames),
 // shaper_rate_max_error_pct_top (top queue and port shaper, informative); in Lab-min the same
 // two as dwrr_share_error_pct_lab_min and shaper_rate_error_pct_lab_min, informative.
 class ita_test_sched extends ita_test_base;
@@ -464,6 +466,11 @@ class ita_test_sched extends ita_test_base;
     ita_station      to_congested[$];
     longint unsigned total       [int unsigned];
     longint unsigned n_pkts;
+    longint unsigned eg_total    [int unsigned];
+    longint unsigned eg_pkts;
+    realtime         t_ref;
+    realtime         win_s       [$];
+    realtime         win_e       [$];
     longint unsigned wsum;
     real             max_rel;
     real             e_top;
@@ -515,6 +522,7 @@ class ita_test_sched extends ita_test_base;
       end
     end
     send_start = ita_sched_log::cycle;
+    t_ref      = $realtime;
     // Phase 1 from the first backlog (a few frames in) to half the frames sent.
     cycles(4000);
     c1_start   = ita_sched_log::cycle;
@@ -565,30 +573,78 @@ class ita_test_sched extends ita_test_base;
     n_pkts = 0;
     dwrr_checks("phase 1", c1_start, phase2_cycle, total, n_pkts);
     dwrr_checks("phase 2", phase2_cycle + 4000, end_cycle, total, n_pkts);
+    // The backlogged intervals of both phases in simulation time (the core clock runs
+    // throughout: cycle c of the probe is at t_ref + (c - send_start) core periods).
+    foreach (run_s[i]) begin
+      longint unsigned a;
+      longint unsigned b;
+      for (int ph = 0; ph < 2; ph++) begin
+        a = (ph == 0) ? c1_start : phase2_cycle + 4000;
+        b = (ph == 0) ? phase2_cycle : end_cycle;
+        if (run_s[i] > a) a = run_s[i];
+        if (run_e[i] + 1 < b) b = run_e[i] + 1;
+        if (a >= b) continue;
+        win_s.push_back(t_ref + real'(longint'(a) - longint'(send_start)) * 1600ps);
+        win_e.push_back(t_ref + real'(longint'(b) - longint'(send_start)) * 1600ps);
+      end
+    end
+    // The bytes port 0's egress monitor saw, per DWRR queue, of the frames starting in them.
+    foreach (dwrr_q[i]) eg_total[dwrr_q[i]] = 0;
+    eg_pkts = 0;
+    foreach (env.verdicts[i]) begin
+      ita_expect e;
+      e = env.verdicts[i];
+      if (!e.deliver || !e.matched || e.out == null || e.dst_port != CONGESTED) continue;
+      if (!eg_total.exists(e.queue_id)) continue;
+      foreach (win_s[w]) begin
+        if (e.out.t_first >= win_s[w] && e.out.t_first < win_e[w]) begin
+          eg_total[e.queue_id] += e.out.len();
+          eg_pkts++;
+          break;
+        end
+      end
+    end
     wsum = 0;
     foreach (dwrr_q[i]) wsum += quantum[dwrr_q[i]];
     max_rel = 0.0;
     foreach (dwrr_q[i]) begin
       real sum_b;
+      real sum_d;
       real share;
+      real dshare;
       real wshare;
       real e;
       sum_b = 0.0;
-      foreach (dwrr_q[k]) sum_b += real'(total[dwrr_q[k]]);
-      share  = real'(total[dwrr_q[i]]) / sum_b;
+      sum_d = 0.0;
+      foreach (dwrr_q[k]) begin
+        sum_b += real'(eg_total[dwrr_q[k]]);
+        sum_d += real'(total[dwrr_q[k]]);
+      end
+      share  = (sum_b > 0.0) ? real'(eg_total[dwrr_q[i]]) / sum_b : 0.0;
+      dshare = (sum_d > 0.0) ? real'(total[dwrr_q[i]]) / sum_d : 0.0;
       wshare = real'(quantum[dwrr_q[i]]) / real'(wsum);
       e      = (share > wshare ? share - wshare : wshare - share) / wshare * 100.0;
       ita_log::info($sformatf(
-                    "queue %0d weight %0d: %0d bytes, share %0.4f, weight share %0.4f, error %0.3f %%",
+                    {
+                      "queue %0d weight %0d: %0d egress bytes, share %0.4f, weight share %0.4f, ",
+                      "error %0.3f %% (dequeue records: %0d bytes, share %0.4f)"
+                    },
                     dwrr_q[i],
                     quantum[dwrr_q[i]] >> QUANTUM_SHIFT,
-                    total[dwrr_q[i]],
+                    eg_total[dwrr_q[i]],
                     share,
                     wshare,
-                    e
+                    e,
+                    total[dwrr_q[i]],
+                    dshare
                     ));
       if (e > max_rel) max_rel = e;
     end
+    ita_log::info(
+        $sformatf(
+        "egress frames in the backlogged intervals: %0d in %0d intervals", eg_pkts, win_s.size()));
+    if (eg_pkts == 0) ita_log::error("no egress frame fell into a backlogged interval");
+    n_pkts = eg_pkts;
     e_top = rate_check("top queue shaper", int'(q_top), TOP_BPS, top_rate, top_start, top_end,
                        c1_start, end_cycle);
     e_port = rate_check("port shaper", -1, PORT_BPS, port_rate, run_s, run_e, phase2_cycle + 4000,

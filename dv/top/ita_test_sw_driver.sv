@@ -22,7 +22,6 @@ class ita_test_sw_driver extends ita_test_base;
   localparam int unsigned IRQ_INSERT_FAIL = 32'h02;
   localparam int unsigned IRQ_SNAP_DONE = 32'h10;
   localparam int unsigned IRQ_DET = IRQ_TBL_TIMEOUT | IRQ_INSERT_FAIL | IRQ_SNAP_DONE;
-  localparam logic [15:0] A_IRQ_RAW = 16'h0108;
 
 
   function new(ita_env env);

@@ -11,8 +11,10 @@ dv/agents/ita_reg_addr_pkg.sv
 dv/env/ita_env_pkg.sv
 dv/env/ita_parser_probe.sv
 dv/env/ita_em_probe.sv
+dv/env/ita_em_write_probe.sv
 dv/env/ita_resolver_probe.sv
 dv/env/ita_queue_probe.sv
+dv/env/ita_desc_probe.sv
 dv/env/ita_rep_probe.sv
 dv/env/ita_obs_qm_probe.sv
 dv/env/ita_obs_bus_probe.sv

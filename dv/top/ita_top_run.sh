@@ -26,6 +26,8 @@ mkdir -p "$(dirname "$log")"
   )
 } > "$log" 2>&1
 rc=$?
+# The simulator's own exit code, for the known-fail rule of dv/run_tests.sh.
+echo "$rc" > "${log%.log}.rc"
 last="$(grep -E '^(PASS|FAIL) ' "$log" | tail -1)"
 if [ $rc -eq 0 ] && [ "$last" = "PASS $test" ]; then
   echo "PASS $test"

@@ -5,6 +5,7 @@
 package ita_top_tests_pkg;
   import ita_pkg::*;
   import ita_env_pkg::*;
+  import ita_reg_addr_pkg::*;
 
 `ifdef ITA_REG_TABLE
   `include "ita_reg_table.svh"
@@ -150,7 +151,6 @@ package ita_top_tests_pkg;
       end
       "exhaustion": begin
         ita_test_exhaustion t;
-        if (edge_cfg) return null;
         t = new(env);
         return t;
       end
@@ -167,7 +167,6 @@ package ita_top_tests_pkg;
       end
       "sw_driver": begin
         ita_test_sw_driver t;
-        if (edge_cfg) return null;
         t = new(env);
         return t;
       end
@@ -229,7 +228,6 @@ package ita_top_tests_pkg;
       end
       "mcast_driver": begin
         ita_test_mcast_driver t;
-        if (edge_cfg) return null;
         t = new(env, 40);
         return t;
       end
@@ -240,7 +238,6 @@ package ita_top_tests_pkg;
       end
       "mcast_exhaustion": begin
         ita_test_mcast_exhaustion t;
-        if (edge_cfg) return null;
         t = new(env);
         return t;
       end
@@ -287,18 +284,17 @@ package ita_top_tests_pkg;
         t = new(env, obs_per_port(edge_cfg ? 60 : 120));
         return t;
       end
-      // Scheduler at the top level: Lab-min functional (weights 16 and 127), Edge-switch the
-      // figure (weights 8 to 127 over six DWRR queues).
+      // Scheduler at the top level: functional in both configurations (weights 1 and 127 on
+      // two DWRR queues), and in Edge-switch the figure (weights 1 to 127 over six DWRR queues).
       "sched_top": begin
         ita_test_sched t;
-        if (edge_cfg) return null;
-        t = new(env, name, 700, 1, '{16, 127}, 1'b0);
+        t = new(env, name, 700, edge_cfg ? 5 : 1, '{1, 127}, 1'b0);
         return t;
       end
       "sched_top_perf": begin
         ita_test_sched t;
         if (!edge_cfg) return null;
-        t = new(env, name, 5600, 1, '{8, 16, 32, 64, 100, 127}, 1'b1);
+        t = new(env, name, 5600, 1, '{1, 16, 32, 64, 100, 127}, 1'b1);
         return t;
       end
       "sched_corner": begin
