@@ -1022,22 +1022,125 @@ flag cleared (word 7 of the record held past ``TRACE_TIMEOUT``), the abort reaso
 copy (the partly refused multicast frame ends with verdict 5, its dequeue, editor and egress
 stages missing); figure ``trace_record_mismatches`` 4, FAIL.
 
+Checks of the suite itself
+--------------------------
+
+A review of ``dv/`` found checks that could not fail, expectations taken from the design and
+figures taken in a best window. What changed, and how each change was shown to matter: a
+fault planted in a copy of the tree (never a switch in the product), the old check passing it
+and the new one failing it. Runs are single runs of seed 1 unless named (``dv/top/ita_top_run.sh``
+on a testbench built by ``dv/top/ita_top_build.sh``, unit benches built as ``dv/run_tests.sh``
+builds them).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 40 38
+
+   * - Finding
+     - Change
+     - Shown to matter
+   * - A known-fail line turned every failure of its test into XFAIL; an XPASS passed
+     - ``dv/run_tests.sh``: ``known-fail <figure>=<value> <reason>``; XFAIL only when the
+       run's one error is that figure's miss with that exact value (the only failing
+       ``FIGURE`` line, verdict ``(1 errors)``, exit 1 from the test, no simulator error);
+       anything else is a FAIL; an XPASS fails the suite (rule at the top of
+       ``dv/tests.list``)
+     - three stand-in script tests in a copy, each marked ``known-fail demo_cycles=45.6``: one
+       failing by that miss alone, one by the miss and a scoreboard error, one passing. The
+       old runner printed XFAIL, XFAIL, XPASS and exited 0; the new one XFAIL, FAIL ("the known
+       fail tolerates only demo_cycles=45.6"), XPASS, and exited 1; with the line's value
+       changed to 45.5 the first run is a FAIL too
+   * - Functional top-level tests in Lab-min only; the strict ``rx_error`` branch nowhere
+     - every top-level line of ``dv/tests.list`` runs in Edge-switch (lines of several seeds:
+       seed 1 there), and in Lab-min where the feature exists; ``exhaustion``, ``sw_driver``,
+       ``mcast_driver``, ``mcast_exhaustion`` and ``sched_top`` now build for Edge-switch too;
+       ``rx_error`` in Edge-switch takes the strict branch (buffer over 64 KiB). The end-of-test
+       counter check is cheaper: its reads are one task (``ita_env::read_counters``, the one
+       place to switch to the control unit's faster counter reads), the MAC and CPU stream
+       clocks stop while it reads an idle block (``ctl.port_run``), and the AXI4-Lite master
+       reads without random delays there. The suite prints every run's CPU seconds and the sum
+     - RESULT_EDGE
+   * - Leaks hardly detected: no end-of-run free-cell check; ``exhaustion`` tolerated 24 cells
+     - ``ita_drain_check`` after every closing drain and at the end of every top-level test:
+       ``FREE_CELLS`` all cells, ``ADM_USED_CELLS`` and ``ADM_TRAP_CELLS`` zero, no queue with a
+       cell charged (``o_q_cells``), no copy descriptor in use (the testbench's count of the
+       descriptor list's handshakes, ``ita_desc_probe``; a release with none in use is an
+       error); exactly, after up to 4,000 settling cycles. ``exhaustion``'s 24-cell tolerance
+       is gone (each flood's drain ends with the exact check). In accounted mode a leak's extra
+       buffer-full drops no longer hide it: the same drain ends with the check
+     - RESULT_LEAK
+   * - ``burst_accept`` took the best 32-cycle window
+     - the backlog at the restart is counted by the testbench (frames the ingress monitors saw
+       end before the restart less packets the parser had taken); the figures are that many
+       acceptances divided by the cycles from the first to the last of them
+     - RESULT_BURST
+   * - The incast "queued" came from ``o_q_nonempty``
+     - the backlog of port 0 from the scoreboard after the run: a delivered frame is queued from
+       40 core cycles (the idle-latency bound) after its last ingress byte until its first
+       egress beat; an idle egress cycle with such a frame counts
+     - RESULT_INCAST
+   * - The top-level DWRR share came from the dequeue records and left out weight 1
+     - shares from the bytes port 0's egress monitor saw in the all-DWRR-backlogged intervals
+       (the dequeue-record share printed beside it); ``sched_top`` weights 1 and 127 in both
+       configurations (Edge-switch with level 5: queues 5 and 6), ``sched_top_perf`` weights 1,
+       16, 32, 64, 100 and 127
+     - RESULT_DWRR
+   * - ``cpu_write_race`` accepted either port for 800 cycles
+     - every destination lookup of the target key is checked at the exact-match ports against
+       the read-after-write rule: the port of the last write deposited in cycle ``d`` with
+       ``d - 1`` at or before the lookup's request cycle; each rewrite must be exactly one
+       deposit (``ita_em_write_probe``), learning off. The unit bench still accepts old or new
+       until the response (not changed)
+     - RESULT_RACE
+   * - Admission exactly at ``alpha * F`` never tested
+     - ``ita_bufq_chain_tb`` phase ``threshold``: alpha 1/64 on one queue, single-cell packets
+       one at a time; at least one decision exactly at the threshold is required, each
+       predicted by the model
+     - passing on the design (Lab-min, seed 1: queue 0, 3 decisions exactly at the threshold,
+       each refused). Planted ``q_occ <= j_thr_r`` (admit at the threshold): the old phases
+       passed (Lab-min, seed 1; phase ``admission`` 13 admitted, 67 refused); the new phase
+       failed ("reference set ... copies 1, expected 0 copies", "enqueue event on queue 0 ...
+       not expected")
+   * - Back-to-back admission decisions ran with the thresholds off
+     - phase ``b2b``: port 0's limit 0, random guaranteed minimums per queue index, decisions
+       of 8-packet bursts held back and then taken in consecutive cycles (for one queue and for
+       two queues of the port, both required), every decision predicted by the model
+     - passing on the design (Lab-min, seed 1: 34 admitted, 30 refused; 19 consecutive
+       decisions on one queue, 16 on two queues of the port). Planted: the queue forwarding
+       compared by port (``j_port_r == a_port``): the old phases passed (Lab-min, seed 1); the
+       new phase failed (refusals and admissions the model did not predict, "drop event
+       DROP_ADMISSION ... not expected")
+   * - Aging never aged a CAM entry at the top level
+     - ``aging``: ten more stations whose keys select one bucket pair (the chapter's hash,
+       ``ita_em_hash_model``), alternately talkers and silent; at least one silent station
+       must sit in the CAM before aging, and every silent one must be gone after it
+     - RESULT_AGING
+   * - Coverage: a point passed with one bin; ``cg_fate`` from the model; no bins for the
+       newer reasons; back-pressure bins from counters never reset; ``cg_collision``'s
+       back-pressure from the knobs
+     - ``make coverage`` requires every bin, or an exclusion with its reason in
+       ``dv/cov/cover_exclusions.txt`` (a stale exclusion fails too); ``cg_fate`` sampled from
+       the resolver's decision of every packet and from the drop counters the block counted
+       at every counter check; drop reasons 0 to 25 and trap reasons 0 to 13 binned (21 to 25,
+       12 and 13 excluded until their features land); egress back-pressure and pause per frame;
+       a collision's back-pressure is the egress state in the cycle of its start word
+     - not run (``make coverage`` runs the whole suite)
+   * - Register addresses in four files beside the address package
+     - every ``A_*`` address in ``ita_reg_addr_pkg`` (the tests import it)
+     - lint and the runs above
+
 Make targets
 ------------
 
 * ``make test`` (``dv/run_tests.sh``, every line of ``dv/tests.list``): each testbench is built
   once per configuration and every run starts as soon as its build is done, the longest first.
-  Configurations: the functional top-level tests run in Lab-min, the tests of the
-  requirements' figures in Edge-switch; ``registers`` (every register against each
-  configuration record) and ``random_unicast`` (the eight start lanes and their shared words
-  exist only on the 512-bit bus) run in both. These tests ran in both configurations before and
-  run in Lab-min only in ``make test`` now, with their seeds: ``cpu_write_race``,
-  ``counters``, ``rx_error``, ``buffer_tables``, ``queue_tables``, ``sim``, ``learning``,
-  ``aging``, ``learn_rx_error``, ``sched_corner``, ``routing`` (seeds 1 and 2), ``multicast``
-  (seeds 1 and 2; it ran on seed 1 before) and ``obs_trace``; the Edge-switch results named in
-  the tables above are of single runs made before the move. ``incast_7to1`` sends 100 frames
-  per port in ``make test`` (``+incast_frames=100``, the same checks and figures) and 200 in
-  ``make perf``.
+  Configurations: every top-level test runs in Edge-switch, and in Lab-min where its feature
+  exists there (the tests of the requirements' Edge-switch figures run in Edge-switch only);
+  a line of several seeds runs them in Lab-min and seed 1 in Edge-switch. ``incast_7to1``
+  sends 100 frames per port in ``make test`` (``+incast_frames=100``, the same checks and
+  figures) and 200 in ``make perf``. Known fails: see "Checks of the suite itself". The
+  summary prints the CPU seconds of every run (largest first, also in
+  ``<build>/tests/cpu.txt``) and the sums of builds and runs.
 * ``make perf`` (``dv/perf/run_perf.sh``): builds Edge-switch, runs ``line_rate``,
   ``line_rate_mixed``, ``burst_accept``, ``idle_latency``, ``line_rate_65b``, ``incast_7to1``,
   the whole ``line_rate_sweep`` (``+sweep_lens=all`` in ``SWEEP_PARTS`` = 8 parts),

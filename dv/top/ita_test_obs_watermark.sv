@@ -7,7 +7,12 @@
 // other ports send to it; once quiet, its queues', its port's and the buffer's watermarks are
 // read (the peak), then again (the read restarted them from the occupancy of the read, which
 // is still held), and twice more under a software freeze (the restart value is kept while
-// frozen); then the pause ends and after the drain the next read is that held value.
+// frozen); then the pause ends and after the drain the next read is that held value. The
+// first reads while port 1 is held are also predicted without the queue manager's outputs:
+// after the drain, the frames the scoreboard saw delivered to port 1 from that phase are the
+// ones the buffer held at the quiet point (nothing left port 1 before), so each queue's
+// watermark equals the cells (64 bytes each, rounded up) and the bytes of its delivered
+// frames, and port 1's the sum, exactly.
 // Refusals: indices outside the table (TBL_ERR_RANGE), an operation other than READ
 // (TBL_ERR_OP). At the end every counter against the model.
 class ita_test_obs_watermark extends ita_test_obs_base;
@@ -41,6 +46,10 @@ class ita_test_obs_watermark extends ita_test_obs_base;
     logic                     [127:0] d;
     int unsigned                      nq;
     int unsigned                      held;
+    realtime                          t_phase2;
+    realtime                          t_held;
+    longint unsigned                  held_c   [int unsigned];
+    longint unsigned                  held_b   [int unsigned];
     nq = ita_pkg::ita_num_queues(env.cfg);
     om.watch_occupancy(1'b1);
     env.install_stations(3, 1);
@@ -58,6 +67,7 @@ class ita_test_obs_watermark extends ita_test_obs_base;
     if (c != 0) ita_log::error($sformatf("second read of the idle buffer's watermark: %0d", c));
     // Phase 2: port 1 held.
     env.ports[1].sink.force_pause = 1'b1;
+    t_phase2                      = $realtime;
     foreach (env.seq[p]) begin
       env.seq[p].w_known   = 100;
       env.seq[p].w_cpu     = 0;
@@ -82,12 +92,17 @@ class ita_test_obs_watermark extends ita_test_obs_base;
     end
     while (env.drivers_pending() > 0) cycles(200);
     cycles(3000);
-    held = 0;
+    held   = 0;
+    t_held = $realtime;
     for (int unsigned q = 1 * env.qpp; q < 2 * env.qpp; q++) begin
       wm_read(q, "port 1 held", c, b);
       held += c;
+      held_c[q] = c;
+      held_b[q] = b;
     end
     wm_read(32'h101, "port 1 held", c, b);
+    held_c[32'h101] = c;
+    held_b[32'h101] = b;
     if (c == 0) ita_log::error("port 1 held: its watermark is zero");
     wm_read(32'h200, "port 1 held", c, b);
     for (int unsigned q = 1 * env.qpp; q < 2 * env.qpp; q++)
@@ -107,6 +122,50 @@ class ita_test_obs_watermark extends ita_test_obs_base;
     env.ports[1].sink.force_pause = 1'b0;
     env.drain(20000, 2000000, 1'b1);
     quiet();
+    // The held reads against the scoreboard's delivered frames of phase 2.
+    begin
+      longint unsigned exp_c[int unsigned];
+      longint unsigned exp_b[int unsigned];
+      exp_c[32'h101] = 0;
+      exp_b[32'h101] = 0;
+      for (int unsigned q = 1 * env.qpp; q < 2 * env.qpp; q++) begin
+        exp_c[q] = 0;
+        exp_b[q] = 0;
+      end
+      foreach (env.verdicts[i]) begin
+        ita_expect   e;
+        int unsigned q;
+        e = env.verdicts[i];
+        if (!e.deliver || !e.matched || e.dst_port != 1 || e.in.t_last < t_phase2) continue;
+        if (e.in.t_last > t_held) continue;
+        q = 1 * env.qpp + e.queue_id;
+        exp_c[q] += (e.in.len() + ita_pkg::CELL_BYTES - 1) / ita_pkg::CELL_BYTES;
+        exp_b[q] += e.in.len();
+        exp_c[32'h101] += (e.in.len() + ita_pkg::CELL_BYTES - 1) / ita_pkg::CELL_BYTES;
+        exp_b[32'h101] += e.in.len();
+      end
+      foreach (held_c[w]) begin
+        if (held_c[w] != exp_c[w] || held_b[w] != exp_b[w]) begin
+          ita_log::error($sformatf(
+                         {
+                           "watermark 0x%03x read while port 1 was held: %0d cells %0d ",
+                           "bytes, its delivered frames %0d cells %0d bytes"
+                         },
+                         w,
+                         held_c[w],
+                         held_b[w],
+                         exp_c[w],
+                         exp_b[w]
+                         ));
+        end
+      end
+      ita_log::info($sformatf(
+                    "port 1 held: %0d cells, %0d bytes, as its delivered frames",
+                    exp_c[32'h101],
+                    exp_b[32'h101]
+                    ));
+      if (exp_c[32'h101] == 0) ita_log::error("port 1 held: no frame of phase 2 delivered");
+    end
     wm_read_all("after phase 2", c);
     wm_read_all("after phase 2, second read", c);
     // Refusals.
