@@ -13,9 +13,12 @@ class ita_queue_occ;
   static bit              desc_seen                = 1'b0;
   static int unsigned     queues_holding_cells     = 0;  // queues whose o_q_cells is not zero
 
+  // In reset (and so at the test's first reset, after the random state before it): nothing
+  // in use, nothing counted.
   static function void desc_reset();
-    copy_desc_in_use = 0;
-    desc_seen        = 1'b1;
+    copy_desc_in_use     = 0;
+    copy_desc_underflows = 0;
+    desc_seen            = 1'b1;
   endfunction
 
   static function void desc_event(bit alloc, bit free_desc);
