@@ -1068,7 +1068,14 @@ builds them).
        error); exactly, after up to 4,000 settling cycles. ``exhaustion``'s 24-cell tolerance
        is gone (each flood's drain ends with the exact check). In accounted mode a leak's extra
        buffer-full drops no longer hide it: the same drain ends with the check
-     - RESULT_LEAK
+     - planted: queue 0's admission count not discharged by a single-cell dequeue (a leak of
+       the queue's occupancy, invisible to the cell free lists): ``random_unicast`` (Lab-min)
+       passed with the old environment and failed with the new one ("queues holding cells
+       1"); ``counters`` passed too with the old one. Every other Lab-min run of the suite's
+       top-level lines that ran on the new environment passed the check (below). The first
+       version of the copy-descriptor count kept a release counted during the random state
+       before the first reset: every seed-2 run (``multicast``, ``edit``, ``obs_counters``)
+       reported one release with none in use; the count now starts over at every reset
    * - ``burst_accept`` took the best 32-cycle window
      - the backlog at the restart is counted by the testbench (frames the ingress monitors saw
        end before the restart less packets the parser had taken); the figures are that many

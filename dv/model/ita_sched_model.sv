@@ -48,6 +48,9 @@ class ita_sched_model;
   longint          tokens_prev    [MAX_NB];  // count during the previous cycle (the burst compare)
   bit              tick_pending   [MAX_NB];  // a tick deferred by a charge of the same bucket
   int unsigned     held_left      [MAX_NA];  // the port is held while > 0 (the minimum gap)
+  // The DWRR queue (index within the port) served last, -1 before the first: the round robin
+  // names the first dwrr_ok queue after it, else the lowest (chapter, "Queue level").
+  int              dwrr_last      [MAX_NA];
   bit              charge_wait    [MAX_NA];  // the port is held until its charge is written
   // Charge pipeline: a response presented in cycle t is written at the edge ending t + 2.
   typedef struct {
@@ -94,6 +97,7 @@ class ita_sched_model;
       charge_wait[p]  = 1'b0;
       port_elig_in[p] = 1'b0;
       port_req[p]     = 1'b0;
+      dwrr_last[p]    = -1;
     end
     for (int unsigned b = 0; b < MAX_NB; b++) begin
       b_enable[b]     = 1'b0;
@@ -190,9 +194,21 @@ class ita_sched_model;
     return 1'b0;
   endfunction
 
+  // The DWRR queue (index within port p) the round robin must name: the first dwrr_ok queue
+  // after the one served last, else the lowest dwrr_ok queue; -1 when none is dwrr_ok.
+  function int dwrr_pick(int unsigned p);
+    int lowest;
+    lowest = -1;
+    for (int k = 0; k < int'(qpp); k++) begin
+      if (!dwrr_ok[p*qpp+k]) continue;
+      if (k > dwrr_last[p]) return k;
+      if (lowest < 0) lowest = k;
+    end
+    return lowest;
+  endfunction
+
   // The queue (index within the port) that port p's choice must name, or -1 when its choice
-  // is the DWRR group (any dwrr_ok queue may be named then: the round robin's order is not
-  // checked, only the eligible set and the long-run shares).
+  // is the DWRR group (then dwrr_pick names the queue).
   function int sp_choice(int unsigned p, output bit dwrr_wins);
     int best_sp;
     bit any_dwrr;
@@ -242,6 +258,18 @@ class ita_sched_model;
             k,
             dwrr_cand[qid],
             deficit[qid]
+        );
+        return 1'b0;
+      end
+      if (dwrr_pick(p) != int'(k)) begin
+        why = $sformatf(
+            "DWRR round robin on port %0d names queue %0d after queue %0d, not %0d",
+            p,
+            dwrr_pick(
+                p
+            ),
+            dwrr_last[p],
+            k
         );
         return 1'b0;
       end
@@ -337,6 +365,9 @@ class ita_sched_model;
       // until the charge is written.
       held_left[port_of(qid)]   = DEQ_MIN_GAP - 1;
       charge_wait[port_of(qid)] = 1'b1;
+      // The round robin's pointer moves past a DWRR queue that is granted (seen by the
+      // port's next decision, after the hold).
+      if (dwrr[qid]) dwrr_last[port_of(qid)] = int'(qid % qpp);
     end
   endfunction
 
