@@ -1117,6 +1117,14 @@ builds them).
        compared by port (``j_port_r == a_port``): the old phases passed (Lab-min, seed 1); the
        new phase failed (refusals and admissions the model did not predict, "drop event
        DROP_ADMISSION ... not expected")
+   * - The DWRR round-robin order after the queue served last was a coverage goal only
+     - ``ita_sched_model`` keeps the DWRR queue served last per port and names the queue the
+       round robin must grant (the first ``dwrr_ok`` queue after it, else the lowest);
+       ``ita_sched_tb`` checks every DWRR grant against it
+     - passing on the design (Lab-min, seed 1). Planted: the "after" mask including the queue
+       served last (``dwrr_last_r[q]`` for ``dwrr_last_r[q-1]``): the old bench passed
+       (Lab-min, seed 1); the new one failed on the first DWRR grant out of order ("DWRR round
+       robin on port 1 names queue 0 ...", 4,085 errors)
    * - Aging never aged a CAM entry at the top level
      - ``aging``: ten more stations whose keys select one bucket pair (the chapter's hash,
        ``ita_em_hash_model``), alternately talkers and silent; at least one silent station

@@ -276,25 +276,31 @@ verdict_of() {
   return 1
 }
 
-# True when a failed run of a known-fail line "known-fail <figure>=<value> <reason>" failed by
-# that miss alone: the log's only failing FIGURE line is "FIGURE <figure> <value> <unit> target
-# <target> FAIL" (figure and value matched exactly: a figure that moves needs the list updated),
-# the test's verdict is "FAIL <name>: <figure> <value> ... (1 errors)" (the miss is the run's
-# only error: no scoreboard, counter, leak, drain or watchdog error), the simulator reported
-# nothing ("%Error", an assertion) and the run ended by the test's own exit (code 1), not by a
-# limit or a crash.
+# True when a failed run of a known-fail line "known-fail <figure>=<value>[,...] <reason>"
+# failed by those misses alone: the log's failing FIGURE lines are exactly "FIGURE <figure>
+# <value> <unit> target <target> FAIL" for each named pair (figure and value matched exactly:
+# a figure that moves needs the list updated), the test's verdict is "FAIL <name>: <first
+# figure> <value> ... (<n> errors)" with n the number of pairs (the misses are the run's only
+# errors: no scoreboard, counter, leak, drain or watchdog error), the simulator reported
+# nothing ("%Error", an assertion) and the run ended by the test's own exit (code 1), not by
+# a limit or a crash.
 known_fail_ok() {
-  local name="$1" miss="$2" log="$3" rc="$4" verdict="$5" fig val fails
-  fig="${miss%%=*}"
-  val="${miss#*=}"
-  [ "$fig" != "$miss" ] && [ -n "$val" ] || return 1
+  local name="$1" misses="$2" log="$3" rc="$4" verdict="$5" fails want pair n first
   [ "$rc" -eq 1 ] || return 1
-  fails=$(grep -E '^FIGURE .* FAIL$' "$log")
-  [ "$(echo "$fails" | grep -c .)" -eq 1 ] || return 1
-  [[ "$fails" =~ ^FIGURE\ ([^\ ]+)\ ([^\ ]+)\ [^\ ]+\ target\ [^\ ]+\ FAIL$ ]] || return 1
-  [ "${BASH_REMATCH[1]}" = "$fig" ] && [ "${BASH_REMATCH[2]}" = "$val" ] || return 1
-  [ "${verdict#FAIL "$name": "$fig" "$val" }" != "$verdict" ] || return 1
-  [ "${verdict% (1 errors)}" != "$verdict" ] || return 1
+  fails=$(grep -E '^FIGURE .* FAIL$' "$log" | awk '{print $2 "=" $3}' | sort)
+  want=""
+  n=0
+  first=""
+  IFS=',' read -r -a pairs <<< "$misses"
+  for pair in "${pairs[@]}"; do
+    [ "${pair%%=*}" != "$pair" ] && [ -n "${pair#*=}" ] || return 1
+    want+="$pair"$'\n'
+    n=$((n + 1))
+    [ -n "$first" ] || first="$pair"
+  done
+  [ "$fails" = "$(printf '%s' "$want" | sort)" ] || return 1
+  [ "${verdict#FAIL "$name": "${first%%=*}" "${first#*=}" }" != "$verdict" ] || return 1
+  [ "${verdict% ("$n" errors)}" != "$verdict" ] || return 1
   ! grep -q -E '^%Error|Assertion failed' "$log"
 }
 
