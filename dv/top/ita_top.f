@@ -15,6 +15,8 @@ dv/env/ita_acl_probe.sv
 dv/env/ita_resolver_probe.sv
 dv/env/ita_queue_probe.sv
 dv/env/ita_copy_ts_check.sv
+dv/env/ita_em_write_probe.sv
+dv/env/ita_desc_probe.sv
 dv/env/ita_rep_probe.sv
 dv/env/ita_obs_qm_probe.sv
 dv/env/ita_obs_bus_probe.sv
