@@ -521,7 +521,9 @@ module ita_ctrl_regfile
       .i_wstrb   (req_r.wstrb),
       .o_mapped  (vlan_mapped),
       .o_rdata   (vlan_rdata),
-      .o_vlan_cfg(o_vlan_cfg),
+      .o_vlan_cfg(o_vlan_cfg)
+  );
+
   // Ternary ACL registers (0x1100 - 0x11FF), decoded and held in their own block.
   ita_ctrl_acl_regs u_acl_regs (
       .i_clk    (i_clk),
