@@ -269,6 +269,8 @@ class ita_probe;
   static function void acl_offered(bit taken);
     n_acl_offered++;
     if (taken) n_acl_taken++;
+  endfunction
+
   // Read-after-write check (cpu_write_race): destination lookups of the watched key with
   // their request cycle and response, and the cycles of the exact-match table writes.
   static bit                    race_watch          = 1'b0;
