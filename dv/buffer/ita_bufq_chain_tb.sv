@@ -443,6 +443,8 @@ module ita_bufq_chain_tb #(
     end
     foreach (a.desc_port_limit[p]) a.desc_port_limit[p] = ncd;
     set_limits(NUM_CELLS, NUM_CELLS);
+  endtask
+
   // A queue exactly at its threshold: alpha 1/64 (code 0) on one MAC queue index, every other
   // rule at its reset value, the egress held, single-cell packets to that queue one at a time.
   // After k packets the queue holds k cells and the next one sees F = cells - k - 1 free, so
