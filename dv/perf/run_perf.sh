@@ -208,9 +208,8 @@ for f in line_rate_64b_packets line_rate_64b_drops parser_accept_per_cycle \
          line_rate_64b_edited_drops idle_latency_routed_cycles trace_record_mismatches \
          counter_mismatches_after_random_run dwrr_share_max_error_pct_top \
          shaper_rate_max_error_pct_top counter_read_ctrl_cycles_per_counter \
-         line_rate_64b_vlan_untag_drops line_rate_vlan_tag_sweep_worst_drops; do
-         shaper_rate_max_error_pct_top acl_lookup_accept_per_cycle line_rate_64b_acl_drops \
-         acl_rule_mismatches; do
+         line_rate_64b_vlan_untag_drops line_rate_vlan_tag_sweep_worst_drops \
+         acl_lookup_accept_per_cycle line_rate_64b_acl_drops acl_rule_mismatches; do
   src=("$logs"/*.log)
   [ "$f" = line_rate_sweep_worst_drops ] && src=("$logs/sweep_figure.log")
   [ "$f" = line_rate_vlan_tag_sweep_worst_drops ] && src=("$logs/vlan_sweep_figure.log")
