@@ -14,12 +14,10 @@
 # at the top level over 20,000 frames) and the parser's
 # shared-word backlog in its unit testbench (ita_parser_tb.perf), the prefix-match and
 # scheduler unit testbenches (route capacity of five route sets, update time and lookup rate,
-# the worst of four seeds; DWRR shares and shaper rates),
-# mcast_rate (line-rate 1-to-8 multicast of 256-byte frames from one port: ingress drops and
-# scheduler unit testbenches (route capacity and lookup rate; DWRR shares and shaper rates),
-# acl_line_rate and acl (the ternary ACL at line rate with every rule in use, and random
-# rules against the model), mcast_rate (line-rate 1-to-8 multicast of 256-byte frames from one port: ingress drops and
-# copies per packet), the observability tests obs_trace and obs_counters (trace records and
+# the worst of four seeds; DWRR shares and shaper rates), acl_line_rate and acl (the ternary
+# ACL at line rate with every rule in use, and random rules against the model), mcast_rate
+# (line-rate 1-to-8 multicast of 256-byte frames from one port: ingress drops and copies per
+# packet), the observability tests obs_trace and obs_counters (trace records and
 # every counter, histogram bin and watermark after a random run against the model), at
 # most PERF_JOBS
 # simulations at a time (default 4), prints every figure the tests measured against its target
