@@ -45,7 +45,7 @@ class ita_test_trace_under_load extends ita_test_obs_trace;
     setup();
     orr.irq_clear(32'h1C0);
     // No timeout during the hold: the trace must end with the transmit report.
-    orr.wr(ita_obs_regs::A_TRACE_TIMEOUT, 32'hFF_FFFF);
+    orr.wr(ita_reg_addr_pkg::A_TRACE_TIMEOUT, 32'hFF_FFFF);
     env.ports[HELD_PORT].sink.force_pause = 1'b1;
     cycles(200);
     // A length no background frame has, so that its dequeue is told apart by the probes.
