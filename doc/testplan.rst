@@ -345,14 +345,18 @@ Figures named here are printed as ``FIGURE`` lines by the tests and collected by
        cycle of its enqueue event (at least the 21,000 copies of the running ports)
      - passing (seed 1: 300 copies held, 2,700 refused, 550 counters against the model).
        Seen failing first on the design before copy descriptor admission and per-copy
-       timestamps (the test and the checker on that design, see below)
+       timestamps (the test and the checker built on that design): the write of
+       ``ADM_DESC_PORT_LIMIT[3]`` answered SLVERR, 956 copies to the running ports were
+       missing while port 3 was paused (its copies had taken the pool), 22,104 errors in all
    * - Per-copy enqueue timestamps (queue manager chapter, "Queue entries")
      - ``ita_copy_ts_check``, bound into the queue manager in every top-level test; required
        in ``mcast_paused_port``
      - every dequeued copy's ``timestamp`` equal to the cycle of its enqueue event
        (``o_evt_enq``), counted on the checker's own time base; flushed entries taken off
        by their ``DROP_QUEUE_FLUSH`` events
-     - passing in ``mcast_paused_port`` (seed 1)
+     - passing in ``mcast_paused_port`` (seed 1). Seen failing first on the design before
+       per-copy timestamps: ``mcast_rate`` (Edge-switch, seed 1) with 32,000 errors, every
+       copy dequeued with its packet's join time (8148 for a copy enqueued at 8171)
    * - Hardware learning from traffic, errored frames not learned, station moves with and
        without the trap, static entries, the per-port learn limit, one MAC under eight VLANs in
        bucket places and CAM entries
@@ -589,14 +593,22 @@ Phase                       What it does
                             multicast packets arrive whose copies are mostly refused: every
                             release reaches the buffer manager once, and at least one cycle
                             with a release held by ``o_rel_ready`` is required
-``copy_admission``          (variant ``ita_bufq_chain_tb.copy_adm``, both configurations)
+``copy_admission``          (variants ``ita_bufq_chain_tb.copy_adm``, ``.copy_adm_lab``)
                             random copy descriptor registers (alpha codes, guaranteed
                             descriptors, port limits), cell admission out of reach, the
                             egress held, small multicast packets with more copies than
                             descriptors: every copy admitted, refused
                             (``DROP_COPY_ADMISSION``) or dropped for want of a descriptor
                             (``DROP_BUFFER_FULL``) against ``ita_bufq_admission``'s copy
-                            descriptor rule; at least one refusal required
+                            descriptor rule; at least one refusal required. Edge-switch
+                            passing (seeds 1 and 2: 2,098 copies of 500 packets, 124
+                            refused; 2,073 and 153). Lab-min fails: the run stops at the
+                            testbench's watchdog before the phase ends, with no model
+                            error, also on the copy free list before its registered pins
+                            (known issue). It failed first in Lab-min seed 1 with an
+                            unexpected enqueue: the descriptor threshold used the unused
+                            pool without the previous J's charge (fixed: ``alpha * (FD -
+                            1)`` after a charge)
 ==========================  ===============================================================
 
 Status (Lab-min, seeds 1 and 2, with the redesigned buffer manager and the queue manager with
@@ -728,14 +740,18 @@ has no queue; ``ita_mcast_group_delete`` leaves the prune flag open (not checked
        cycle of its enqueue event (at least the 21,000 copies of the running ports)
      - passing (seed 1: 300 copies held, 2,700 refused, 550 counters against the model).
        Seen failing first on the design before copy descriptor admission and per-copy
-       timestamps (the test and the checker on that design, see below)
+       timestamps (the test and the checker built on that design): the write of
+       ``ADM_DESC_PORT_LIMIT[3]`` answered SLVERR, 956 copies to the running ports were
+       missing while port 3 was paused (its copies had taken the pool), 22,104 errors in all
    * - Per-copy enqueue timestamps (queue manager chapter, "Queue entries")
      - ``ita_copy_ts_check``, bound into the queue manager in every top-level test; required
        in ``mcast_paused_port``
      - every dequeued copy's ``timestamp`` equal to the cycle of its enqueue event
        (``o_evt_enq``), counted on the checker's own time base; flushed entries taken off
        by their ``DROP_QUEUE_FLUSH`` events
-     - passing in ``mcast_paused_port`` (seed 1)
+     - passing in ``mcast_paused_port`` (seed 1). Seen failing first on the design before
+       per-copy timestamps: ``mcast_rate`` (Edge-switch, seed 1) with 32,000 errors, every
+       copy dequeued with its packet's join time (8148 for a copy enqueued at 8171)
 
 Tests shown to fail on a fault: no one-line fault was run against these tests (not done, in
 :doc:`known_issues`); ``multicast`` failed with 1,097 errors on the design before the
