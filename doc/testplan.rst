@@ -712,7 +712,9 @@ checksum from scapy's own Internet checksum) and the reference model (``ita_pars
        waited for the consumer (a wait the checker did not count for a packet taken in that
        cycle); the checker was corrected. With a planted fault in a copy (the checksum's
        registers fixed at the shipped mask's stages instead of following ``REG_MASK``),
-       ``m1ff`` failed with 614 errors. Passing on the final design: see "State" below
+       ``m1ff`` failed with 614 errors and ``m000`` with the checker's latency assertion.
+       The corrected checker also holds back a result that an older queued result delays.
+       Passing on this design: all six variants (seed 1)
    * - ``parse_depth`` (top level, Edge-switch and Lab-min)
      - the corpus frames of the kinds above sent bridged (unknown destination, flooded) and
        routed (the router MAC, both families enabled) under ``PARSE_CTRL.depth_drop`` 0 and 1;
@@ -724,9 +726,16 @@ checksum from scapy's own Internet checksum) and the reference model (``ita_pars
      - on the design before the change (its result record given the two new fields, unset),
        Lab-min, seed 1: 193 errors (``PARSE_CTRL`` answered SLVERR; every frame past the
        depth dropped as malformed instead of flooded or trapped). Passing on this design,
-       Lab-min seed 1 (39 corpus frames, 10 ``TRAP_PARSE_DEPTH``, 10 ``DROP_PARSE_DEPTH``, 8
+       Edge-switch and Lab-min, seed 1 (39 corpus frames, each configuration: 10 ``TRAP_PARSE_DEPTH``, 10 ``DROP_PARSE_DEPTH``, 8
        ``DROP_IPV4_CHECKSUM``, 18 ``DROP_MALFORMED``; ``PARSE_DEPTH_COUNT`` 30,
        ``PARSE_CKSUM_COUNT`` 12, equal to the frames sent with the flags)
+
+Runs of this change (``make test``): the unit variants above and ``parser_corpus_check`` on
+the final RTL; ``parse_depth`` and ``registers`` (both configurations), ``routing`` (Lab-min,
+seeds 1 and 2), ``obs_capture``, ``obs_trace`` and ``random_unicast`` (Lab-min, seeds 1 and 2
+for the last) passing on the RTL before the last restructure of the MPLS and extension-header
+decoders (one offset add per decoder), which only the unit testbench ran. The rest of the
+suite was not run.
 
 Packet editor
 -------------

@@ -135,7 +135,8 @@ Per packet the slot carries an ``ita_parse_link_t``, the stage interface proper:
 Field               Meaning
 ==================  ========================================================================
 ``valid``           the link describes a packet in this slot
-``sop``             the packet starts in this word
+``sop``             the packet starts in this word; for ``link_b``: a packet starts after
+                    ``link_a``'s end, whether or not the slot was issued
 ``last``            this is the packet's last word (its result is complete after this slot)
 ``lane``            the packet's start lane
 ``word_idx``        this word's index within the packet (saturates at 15); with ``lane`` it
@@ -150,6 +151,8 @@ Field               Meaning
                     within the parse depth), carried so that no stage adds the lane again
 ``hdr_code``        the ethertype, MPLS version nibble or IP next-header value that announced
                     the header (the TPID of a VLAN tag; the kind of an extension header)
+``ip_end``          set by ``STAGE_L3``: the packet offset after the IP datagram (``ip_end``
+                    of "Result rules"), for the extension-header and L4 length checks
 ==================  ========================================================================
 
 and the slot carries the result fields built so far (``fields_a``, an ``ita_parse_result_t``):
@@ -576,16 +579,61 @@ cycle (table above):
   per stage at Edge-switch) and need a buffer tree; ``advance`` is a register, so the tree
   starts at a flop.
 
-Synthesis and timing of the parser alone (``make synth UNIT=ita_parser CONFIG=edge_switch``,
-the OpenROAD flow's synthesis for ASAP7, timed before placement at the slow corner, 1,600 ps):
-153,392 cells, 18,488 um^2, worst slack +48.3 ps (met; from the ETH stage register through the
-two VLAN stages into the VLAN1 register), no failing endpoint. The stages with several
-header offsets take 14,800 to 21,500 cells each with their two extractors (L3 the largest),
-the result queue 14,700, the input and pass-through buffers 6,200 and 4,900. Lab-min
-(``CONFIG=lab_min``): 99,786 cells, 12,305 um^2, worst slack +58.5 ps (met; from the VLAN1
-stage register through the two MPLS stages), no failing endpoint. Both runs are of the parser
-alone, with ideal input and output timing of the unit's SDC; wires and placement are not
-included.
+What keeps the chained stages short (each a rule of ``ita_parse_stage`` and the decoders):
+
+* a packet's position fields (valid, sop, last, lane, word index, frame length) are wires
+  from the stage input to its output, so no stage's extractor waits for an earlier decoder;
+* a stage whose header has one possible offset (ETH, VLAN0, VLAN1) decodes at that constant
+  offset, and its fixed-part checks, which cannot fail in a frame of ``FRAME_MIN_BYTES``, are
+  left out;
+* every decoder computes its next header's offset and byte position with one add from the
+  link (and the header length), and a failing check or the bottom-of-stack bit selects only
+  the next header's type; the second MPLS label, always 4 bytes after the first, is so
+  extracted by ``STAGE_MPLS1`` from a position that waits for no byte of the first label;
+* the length checks against ``ip_end`` compare with the room ``ip_end - offset``, a subtract
+  of link fields beside the extractor;
+* a single extractor is selected by ``link_b``'s ``sop``, not by its valid flag, which the
+  issue logic decides late in the cycle.
+
+Synthesis and timing of the parser alone (``make synth UNIT=ita_parser CONFIG=<c>``, the
+OpenROAD flow's synthesis for ASAP7, timed before placement at the slow corner, 1,600 ps, the
+unit's SDC: 30 % of the period as input and output delay; wires and placement not included):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 12 12 36
+
+   * - Design, configuration
+     - Cells
+     - Slack
+     - Worst path
+   * - Before this chapter's parse-depth, checksum and sizing changes, Edge-switch
+     - 153,392
+     - +48.3 ps
+     - ETH register through VLAN0 and VLAN1 into the VLAN1 register
+   * - The same, Lab-min
+     - 99,786
+     - +58.5 ps
+     - VLAN1 register through MPLS0 and MPLS1
+   * - This design, Edge-switch, before the single-offset, offset-add and ``sop`` rules above
+     - 165,726
+     - +78.9 ps
+     - VLAN1 register through MPLS0 and MPLS1
+   * - This design, Lab-min
+     - 80,269
+     - +109.0 ps
+     - input sideband through the issue into ``STAGE_ETH``'s extractor select; register to
+       register +138.3 ps (VLAN1 register through MPLS0 and MPLS1)
+   * - This design, Edge-switch
+     - 165,853
+     - +73.4 ps
+     - VLAN1 register through MPLS0 and MPLS1 into the MPLS1 register's fields, through
+       MPLS1's own-type and check selects (their fan-out to the record)
+
+In Lab-min the result queue went from 14,720 to 6,235 cells (two entries) and every stage
+from two extractors and decoders to one; the L3 stage's 60-byte extractor (the IPv4 checksum)
+and ``ita_parse_cksum`` (3,100 cells) are new in both configurations. The target of at least
++160 ps for the unit alone is not met in either configuration (:doc:`../known_issues`).
 
 IPv4 header checksum
 --------------------

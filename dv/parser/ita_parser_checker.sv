@@ -4,7 +4,8 @@
 // packet taken (port, length and tag); and the constant latency of the header parser
 // chapter's "Register mask and latency": a result is offered exactly
 // ita_parse_latency(REG_MASK) cycles after its packet's last parse word was issued, unless the
-// chain stood or a result waited for the consumer in between (each adds its cycles).
+// chain stood or a result waited for the consumer in between, or an older result was still
+// queued when it entered the queue (each adds its cycles).
 // Passive: drives nothing.
 module ita_parser_checker #(
     parameter  ita_pkg::ita_cfg_t CFG      = ita_pkg::ITA_CFG_EDGE_SWITCH,
@@ -79,9 +80,7 @@ module ita_parser_checker #(
         rec.len        = 32'(in_side.sop_len);
         rec.tag        = 32'(in_side.sop_tag);
         rec.last_seen  = 1'b0;
-        // A result waiting in this cycle delays a packet that starts and ends in this word
-        // as well (the marking above saw only the packets taken before).
-        rec.clean      = !(i_result_valid && !i_result_ready);
+        rec.clean      = 1'b1;
         rec.last_cycle = 0;
         pkt_q.push_back(rec);
       end
@@ -118,6 +117,12 @@ module ita_parser_checker #(
                 && pkt_q[0].len == 32'(i_result.frame_len) && pkt_q[0].tag == 32'(i_result.tag))
         else $error("%m: result out of packet order");
         if (pkt_q.size() != 0) void'(pkt_q.pop_front());
+      end
+      // A result enters the queue LATENCY - 1 cycles after its last parse word; an older
+      // result still queued at the end of that cycle delays it (a backlog of earlier waits).
+      foreach (pkt_q[k]) begin
+        if (k != 0 && pkt_q[k].last_seen && (cycle - pkt_q[k].last_cycle == longint'(LATENCY - 1)))
+          pkt_q[k].clean = 1'b0;
       end
       cycle++;
     end

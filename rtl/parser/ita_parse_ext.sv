@@ -60,19 +60,22 @@ module ita_parse_ext #(
   always_comb begin
     o_link   = i_link;
     o_fields = i_fields;
-    if ((i_link.hdr_type == HDR_IPV6_EXT) && past_payload) begin
-      // Only the type waits for the length compare; the offsets are the parsed header's.
-      o_fields = ita_parse_malformed(i_fields, MAL_IPV6_EXT_LEN);
-      o_link   = ita_parse_link_next(i_link, HDR_NONE, hdr_len, {8'd0, next_hdr});
-    end else if (i_link.hdr_type == HDR_IPV6_EXT) begin
-      o_fields          = ita_parse_mark(i_fields, PRES, i_link.hdr_offset, hdr_len);
-      o_fields.ip_proto = next_hdr;
-      if (is_frag) o_fields.fragmented = 1'b1;
+    if (i_link.hdr_type == HDR_IPV6_EXT) begin
+      // One offset add from the link and the header length; the length compare and the
+      // header count select only the type.
       o_link = ita_parse_link_next(i_link, next_type, hdr_len, {8'd0, next_hdr});
-      // A third extension header is not parsed: this one is the last parsed header.
-      if (LAST_EXT && (next_type == HDR_IPV6_EXT)) begin
-        o_fields        = ita_parse_too_deep(o_fields);
+      if (past_payload) begin
+        o_fields        = ita_parse_malformed(i_fields, MAL_IPV6_EXT_LEN);
         o_link.hdr_type = HDR_NONE;
+      end else begin
+        o_fields          = ita_parse_mark(i_fields, PRES, i_link.hdr_offset, hdr_len);
+        o_fields.ip_proto = next_hdr;
+        if (is_frag) o_fields.fragmented = 1'b1;
+        // A third extension header is not parsed: this one is the last parsed header.
+        if (LAST_EXT && (next_type == HDR_IPV6_EXT)) begin
+          o_fields        = ita_parse_too_deep(o_fields);
+          o_link.hdr_type = HDR_NONE;
+        end
       end
     end
   end

@@ -54,23 +54,32 @@ module ita_parse_mpls #(
     end
   end
 
+  // The next header is 4 bytes on whatever the label says: one offset add, from the link
+  // alone, and the bottom-of-stack bit selects only the type and the code. The next stage's
+  // extractor (the second label's, always 4 bytes after this one) so waits for no byte of
+  // this label.
+  ita_hdr_e        next_type;
+  logic     [15:0] next_code;
+
+  always_comb begin
+    if (label.bos) begin
+      next_type = after_bos;
+      next_code = {12'd0, version};
+    end else begin
+      // A third label is not parsed: this label is the last parsed header.
+      next_type = LAST_LABEL ? HDR_NONE : HDR_MPLS;
+      next_code = i_link.hdr_code;
+    end
+  end
+
   always_comb begin
     o_link   = i_link;
     o_fields = i_fields;
     if (i_link.hdr_type == HDR_MPLS) begin
       o_fields = ita_parse_mark(i_fields, PRES, i_link.hdr_offset, CALC_W'(MPLS_LABEL_BYTES));
       o_fields.mpls[LABEL] = label;
-      if (label.bos) begin
-        o_link =
-            ita_parse_link_next(i_link, after_bos, CALC_W'(MPLS_LABEL_BYTES), {12'd0, version});
-      end else begin
-        o_link = ita_parse_link_next(i_link, HDR_MPLS, CALC_W'(MPLS_LABEL_BYTES), i_link.hdr_code);
-        // A third label is not parsed: this label is the last parsed header.
-        if (LAST_LABEL) begin
-          o_fields        = ita_parse_too_deep(o_fields);
-          o_link.hdr_type = HDR_NONE;
-        end
-      end
+      o_link = ita_parse_link_next(i_link, next_type, CALC_W'(MPLS_LABEL_BYTES), next_code);
+      if (LAST_LABEL && !label.bos) o_fields = ita_parse_too_deep(o_fields);
     end
   end
 
