@@ -333,6 +333,73 @@ package ita_parse_pkg;
     return result;
   endfunction
 
+  // The result fields a stage may write: the fields of its own header types, their presence
+  // bits and offsets, and the fields every stage may end the chain with. Every other field is
+  // taken from the stage input, so the stage's selects (its own type, its checks) reach only
+  // these bits and the rest of the record crosses the stage as wires.
+  // (The packet's sideband fields and the checksum flag are never a stage's.)
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic ita_parse_result_t ita_parse_own_fields(
+      ita_parse_stage_e stage, ita_parse_result_t in, ita_parse_result_t upd);
+    ita_parse_result_t              result;
+    logic              [PRES_W-1:0] own;
+    result = in;
+    unique case (stage)
+      STAGE_ETH:   own = PRES_W'(1) << PRES_ETH;
+      STAGE_VLAN0: own = PRES_W'(1) << PRES_VLAN0;
+      STAGE_VLAN1: own = PRES_W'(1) << PRES_VLAN1;
+      STAGE_MPLS0: own = PRES_W'(1) << PRES_MPLS0;
+      STAGE_MPLS1: own = PRES_W'(1) << PRES_MPLS1;
+      STAGE_L3:    own = (PRES_W'(1) << PRES_IPV4) | (PRES_W'(1) << PRES_IPV6);
+      STAGE_EXT0:  own = PRES_W'(1) << PRES_EXT0;
+      STAGE_EXT1:  own = PRES_W'(1) << PRES_EXT1;
+      default:     own = (PRES_W'(1) << PRES_TCP) | (PRES_W'(1) << PRES_UDP);
+    endcase
+    for (int unsigned h = 0; h < PRES_W; h++) begin
+      if (own[h]) begin
+        result.presence[h]   = upd.presence[h];
+        result.hdr_offset[h] = upd.hdr_offset[h];
+      end
+    end
+    result.payload_offset  = upd.payload_offset;
+    result.malformed       = upd.malformed;
+    result.malformed_cause = upd.malformed_cause;
+    result.depth_exceeded  = upd.depth_exceeded;
+    unique case (stage)
+      STAGE_ETH: begin
+        result.dmac      = upd.dmac;
+        result.smac      = upd.smac;
+        result.ethertype = upd.ethertype;
+      end
+      STAGE_VLAN0, STAGE_VLAN1: begin
+        result.vlan      = upd.vlan;
+        result.ethertype = upd.ethertype;
+      end
+      STAGE_MPLS0, STAGE_MPLS1: result.mpls = upd.mpls;
+      STAGE_L3: begin
+        result.src_ip        = upd.src_ip;
+        result.dst_ip        = upd.dst_ip;
+        result.ip_proto      = upd.ip_proto;
+        result.ip_ttl        = upd.ip_ttl;
+        result.ip_tos        = upd.ip_tos;
+        result.ipv4_checksum = upd.ipv4_checksum;
+        result.ip_length     = upd.ip_length;
+        result.fragmented    = upd.fragmented;
+      end
+      STAGE_EXT0, STAGE_EXT1: begin
+        result.ip_proto   = upd.ip_proto;
+        result.fragmented = upd.fragmented;
+      end
+      default: begin
+        result.l4_src_port = upd.l4_src_port;
+        result.l4_dst_port = upd.l4_dst_port;
+        result.tcp_flags   = upd.tcp_flags;
+      end
+    endcase
+    return result;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Marks the packet malformed with its first cause.
   function automatic ita_parse_result_t ita_parse_malformed(ita_parse_result_t fields,
                                                             ita_malformed_e cause);
