@@ -634,6 +634,11 @@ unit's SDC: 30 % of the period as input and output delay; wires and placement no
      - VLAN1 register through MPLS0 and MPLS1 into the MPLS1 register's fields, through
        MPLS1's own-type and check selects (their fan-out to the record)
 
+A variant in which every stage writes only its own result fields (the other fields of the
+record put back from the stage input, so that its selects fan out to fewer bits) was timed
+too: Edge-switch 158,210 cells but +29.9 ps (VLAN1 register through MPLS0 into MPLS1's
+malformed and depth flags); it was not kept.
+
 In Lab-min the result queue went from 14,720 to 6,235 cells (two entries) and every stage
 from two extractors and decoders to one; the L3 stage's 60-byte extractor (the IPv4 checksum)
 and ``ita_parse_cksum`` (3,100 cells) are new in both configurations. The target of at least
