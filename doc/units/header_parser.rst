@@ -593,11 +593,7 @@ What keeps the chained stages short (each a rule of ``ita_parse_stage`` and the 
 * the length checks against ``ip_end`` compare with the room ``ip_end - offset``, a subtract
   of link fields beside the extractor;
 * a single extractor is selected by ``link_b``'s ``sop``, not by its valid flag, which the
-  issue logic decides late in the cycle;
-* a stage writes only its own result fields (``ita_parse_own_fields``: its headers' fields,
-  presence bits and offsets, ``payload_offset`` and the chain-ending flags); every other field
-  of the record crosses the stage as wires, so its own-type and check selects fan out to
-  those bits only.
+  issue logic decides late in the cycle.
 
 Synthesis and timing of the parser alone (``make synth UNIT=ita_parser CONFIG=<c>``, the
 OpenROAD flow's synthesis for ASAP7, timed before placement at the slow corner, 1,600 ps, the

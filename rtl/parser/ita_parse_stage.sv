@@ -173,7 +173,6 @@ module ita_parse_stage #(
   for (genvar pkt = 0; pkt < SLOT_PKTS; pkt++) begin : g_pkt
     ita_parse_link_t   dec_in;
     ita_parse_link_t   dec_link;
-    ita_parse_result_t fields_sel;  // before the fields of other stages are put back
     ita_parse_result_t dec_fields;
     logic              own_type;
     logic              truncated;
@@ -197,13 +196,12 @@ module ita_parse_stage #(
       /* verilator lint_off UNUSEDSIGNAL */
       logic unused_dec;
       /* verilator lint_on UNUSEDSIGNAL */
-      assign dec_link = '0;
+      assign dec_link   = '0;
       assign dec_fields = '0;
-      assign fields_sel = '0;
-      assign own_type = 1'b0;
-      assign truncated = 1'b0;
-      assign too_deep = 1'b0;
-      assign unused_dec = ^{dec_in, dec_link, dec_fields, fields_sel, own_type, truncated, too_deep};
+      assign own_type   = 1'b0;
+      assign truncated  = 1'b0;
+      assign too_deep   = 1'b0;
+      assign unused_dec = ^{dec_in, dec_link, dec_fields, own_type, truncated, too_deep};
     end else if (STAGE == STAGE_ETH) begin : g_eth
       ita_parse_eth #(
           .STAGE(STAGE)
@@ -291,17 +289,16 @@ module ita_parse_stage #(
           truncated = 1'b0;
           too_deep  = 1'b0;
         end
-        link_out[pkt] = own_type ? dec_link : link_in[pkt];
-        fields_sel    = own_type ? dec_fields : fields_in[pkt];
+        link_out[pkt]   = own_type ? dec_link : link_in[pkt];
+        fields_out[pkt] = own_type ? dec_fields : fields_in[pkt];
         // A header that fails the checks ends the chain: only the type changes, so the next
         // stage's extractor position (offset and byte position of the decoder) does not wait
         // for the compares; nothing reads them after HDR_NONE.
         if (own_type && (truncated || too_deep)) begin
-          fields_sel = truncated ? ita_parse_malformed(fields_in[pkt], MAL_TRUNCATED) :
+          fields_out[pkt] = truncated ? ita_parse_malformed(fields_in[pkt], MAL_TRUNCATED) :
               ita_parse_too_deep(fields_in[pkt]);
           link_out[pkt].hdr_type = HDR_NONE;
         end
-        fields_out[pkt]         = ita_parse_own_fields(STAGE, fields_in[pkt], fields_sel);
         // The packet's position in the word never changes along the chain: these fields are
         // wires from the stage input, so no later stage's extractor waits for this decoder.
         link_out[pkt].valid     = link_in[pkt].valid;
