@@ -406,7 +406,8 @@ Figures named here are printed as ``FIGURE`` lines by the tests and collected by
        behavioural build): host routes refused at 8 or 9 of 32, clustered IPv4 /32s at 25 of
        32 (seed 1), seven IPv6 inserts per seed answered after 5,299 to 6,280 cycles (past the
        4,096-cycle timeout). On this release's engine (same runs): host routes refused at 8
-       or 9 of 32 (the remaining miss), every access within the timeout, longest INSERT or
+       or 9 of 32 (the remaining miss; in ``make test`` also the random /32s in one /16 at 23
+       of 32 in the macro build, seed 1), every access within the timeout, longest INSERT or
        DELETE 809 to 813 cycles. Seed 1 runs again (its clear-sweep assertion was fixed
        earlier; ``ita_lpm_tb.init`` ran the same build and seed and is folded into it)
    * - Prefix-match figures: one lookup per cycle, capacity for the realistic mix and for

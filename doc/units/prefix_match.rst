@@ -521,8 +521,9 @@ measured the same (same build, seeds 1 to 4): consecutive /24s 985 to 1,001, hos
 65, /64s 61 to 75, and 3,729 to 3,758 cycles for its longest update (before the directed worst
 cases; in Lab-min an IPv6 /64 insert took up to 6,280 cycles, past the 4,096-cycle timeout).
 At Lab-min (``make test``, ``ita_lpm_tb``, seeds 1 to 3): every set of the configured counts
-fits except the host routes (refused at 8 or 9 of 32), and the longest INSERT or DELETE takes
-809 to 813 cycles.
+fits except the host routes (refused at 8 or 9 of 32) and, in one run (the macro build, seed
+1), the random /32s in one /16 (refused at 23 of 32); the longest INSERT or DELETE takes 809 to
+813 cycles.
 
 Synthesis
 ~~~~~~~~~
