@@ -539,9 +539,10 @@ the grant" select into the IPv6 sequencer's memory-operation register. Before th
 sequencer changes: 105,355 cells, +314.5 ps (the walk's level register through the
 merged-leaf word into the same register). The 400 small
 macros hold the 13-bit slot memories; packing two or three slots per word onto wider macros
-would cut the macro count, not done. ``make synth UNIT=ita_lpm CONFIG=lab_min``: 79,028 cells,
-38,666 um2 with the macros (95 macros), the clock met with a worst slack of +373.5 ps (the same
-path). Before this release's node merge and narrower deep levels: 86,790 cells, +515 ps
+would cut the macro count, not done. ``make synth UNIT=ita_lpm CONFIG=lab_min``: 85,746 cells,
+39,591 um2 with the macros (95 macros), the clock met with a worst slack of +194.8 ps (the same
+path, into the IPv4 sequencer's memory-operation register; before this release's sequencer
+changes 79,028 cells, +373.5 ps). Before the earlier release's node merge and narrower deep levels: 86,790 cells, +515 ps
 (Edge-switch), 61,045 cells, +660 ps (Lab-min).
 
 Assertions
