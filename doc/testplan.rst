@@ -438,7 +438,7 @@ Figures named here are printed as ``FIGURE`` lines by the tests and collected by
        routes, next hops of every action; route updates under traffic
      - ``routing`` (top level, Lab-min and Edge-switch)
      - every frame and counter against the model (``ita_l3_model``)
-     - passing (``make test TESTS=^routing$``: Lab-min seeds 1 and 2, 720 frames each, 461 and 429 routed, 232 and 235 forwarded by a route, 214 counters equal to the model's; Edge-switch seeds 1 and 2, 1,440 frames each, 887 and 913 routed, 537 and 490 forwarded by a route, 550 counters equal to the model's)
+     - passing (``make test TESTS=^routing$``: Lab-min seeds 1 and 2, 720 frames each, 461 and 429 routed, 232 and 235 forwarded by a route, 214 counters equal to the model's; Edge-switch seeds 1 and 2, 1,440 frames each, 887 and 913 routed, 537 and 490 forwarded by a route, 550 counters equal to the model's). With this release's prefix-match sequencer and without the timeout read-back (``CONFIG=lab_min`` and ``CONFIG=edge_switch``, seeds 1 and 2, now both configurations in ``dv/tests.list``): passing, Lab-min 437 and 414 routed of 720, Edge-switch 918 and 917 routed of 1,440
    * - Routes through the C driver over DPI-C
      - not yet written (``sw_driver`` exercises the MAC table only)
      - --
@@ -449,7 +449,11 @@ Figures named here are printed as ``FIGURE`` lines by the tests and collected by
        ``line_rate_edited`` (Edge-switch)
      - every corpus frame against scapy's; every frame and counter against the model;
        ``line_rate_64b_edited_drops``
-     - see "Packet editor" below
+     - see "Packet editor" below. The routed set-up of ``edit`` and ``routing`` no longer
+       reads a route insert that ended with the control unit's timeout back as a pass: on the
+       previous release's prefix-match engine ``edit`` failed with it (Lab-min seeds 1 and 2,
+       ``TBL_ERR_TIMEOUT`` on its /64 inserts); on this release's engine ``edit`` passes
+       (``make test TESTS='^(routing|edit)$' CONFIG=lab_min``, seeds 1 and 2)
    * - Trace records, capture buffer, interrupts
      - not yet written at the top level
      - --
