@@ -488,7 +488,8 @@ Figures named here are printed as ``FIGURE`` lines by the tests and collected by
        behavioural build): host routes refused at 8 or 9 of 32, clustered IPv4 /32s at 25 of
        32 (seed 1), seven IPv6 inserts per seed answered after 5,299 to 6,280 cycles (past the
        4,096-cycle timeout). On this release's engine (same runs): host routes refused at 8
-       or 9 of 32 (the remaining miss), every access within the timeout, longest INSERT or
+       or 9 of 32 (the remaining miss; in ``make test`` also the random /32s in one /16 at 23
+       of 32 in the macro build, seed 1), every access within the timeout, longest INSERT or
        DELETE 809 to 813 cycles. Seed 1 runs again (its clear-sweep assertion was fixed
        earlier; ``ita_lpm_tb.init`` ran the same build and seed and is folded into it)
    * - Prefix-match figures: one lookup per cycle, capacity for the realistic mix and for
@@ -519,7 +520,7 @@ Figures named here are printed as ``FIGURE`` lines by the tests and collected by
        routes, next hops of every action; route updates under traffic
      - ``routing`` (top level, Lab-min and Edge-switch)
      - every frame and counter against the model (``ita_l3_model``)
-     - passing (``make test TESTS=^routing$``: Lab-min seeds 1 and 2, 720 frames each, 461 and 429 routed, 232 and 235 forwarded by a route, 214 counters equal to the model's; Edge-switch seeds 1 and 2, 1,440 frames each, 887 and 913 routed, 537 and 490 forwarded by a route, 550 counters equal to the model's)
+     - passing (``make test TESTS=^routing$``: Lab-min seeds 1 and 2, 720 frames each, 461 and 429 routed, 232 and 235 forwarded by a route, 214 counters equal to the model's; Edge-switch seeds 1 and 2, 1,440 frames each, 887 and 913 routed, 537 and 490 forwarded by a route, 550 counters equal to the model's). With this release's prefix-match sequencer and without the timeout read-back (``CONFIG=lab_min`` and ``CONFIG=edge_switch``, seeds 1 and 2, now both configurations in ``dv/tests.list``): passing, Lab-min 437 and 414 routed of 720, Edge-switch 918 and 917 routed of 1,440
    * - Ternary ACL: random rules with overlapping masks and priorities in both key modes, every
        action (permit, deny, trap, mirror to a MAC port and to the CPU port, egress queue), a
        rule rewritten under traffic, rule read-back, hit counters
@@ -542,7 +543,11 @@ Figures named here are printed as ``FIGURE`` lines by the tests and collected by
        ``line_rate_edited`` (Edge-switch)
      - every corpus frame against scapy's; every frame and counter against the model;
        ``line_rate_64b_edited_drops``
-     - see "Packet editor" below
+     - see "Packet editor" below. The routed set-up of ``edit`` and ``routing`` no longer
+       reads a route insert that ended with the control unit's timeout back as a pass: on the
+       previous release's prefix-match engine ``edit`` failed with it (Lab-min seeds 1 and 2,
+       ``TBL_ERR_TIMEOUT`` on its /64 inserts); on this release's engine ``edit`` passes
+       (``make test TESTS='^(routing|edit)$' CONFIG=lab_min``, seeds 1 and 2)
    * - Trace records, capture buffer, interrupts
      - not yet written at the top level
      - --

@@ -521,8 +521,9 @@ measured the same (same build, seeds 1 to 4): consecutive /24s 985 to 1,001, hos
 65, /64s 61 to 75, and 3,729 to 3,758 cycles for its longest update (before the directed worst
 cases; in Lab-min an IPv6 /64 insert took up to 6,280 cycles, past the 4,096-cycle timeout).
 At Lab-min (``make test``, ``ita_lpm_tb``, seeds 1 to 3): every set of the configured counts
-fits except the host routes (refused at 8 or 9 of 32), and the longest INSERT or DELETE takes
-809 to 813 cycles.
+fits except the host routes (refused at 8 or 9 of 32) and, in one run (the macro build, seed
+1), the random /32s in one /16 (refused at 23 of 32); the longest INSERT or DELETE takes 809 to
+813 cycles.
 
 Synthesis
 ~~~~~~~~~
@@ -538,9 +539,10 @@ the grant" select into the IPv6 sequencer's memory-operation register. Before th
 sequencer changes: 105,355 cells, +314.5 ps (the walk's level register through the
 merged-leaf word into the same register). The 400 small
 macros hold the 13-bit slot memories; packing two or three slots per word onto wider macros
-would cut the macro count, not done. ``make synth UNIT=ita_lpm CONFIG=lab_min``: 79,028 cells,
-38,666 um2 with the macros (95 macros), the clock met with a worst slack of +373.5 ps (the same
-path). Before this release's node merge and narrower deep levels: 86,790 cells, +515 ps
+would cut the macro count, not done. ``make synth UNIT=ita_lpm CONFIG=lab_min``: 85,746 cells,
+39,591 um2 with the macros (95 macros), the clock met with a worst slack of +194.8 ps (the same
+path, into the IPv4 sequencer's memory-operation register; before this release's sequencer
+changes 79,028 cells, +373.5 ps). Before the earlier release's node merge and narrower deep levels: 86,790 cells, +515 ps
 (Edge-switch), 61,045 cells, +660 ps (Lab-min).
 
 Assertions
