@@ -12,9 +12,11 @@ Eight-port, 200 Gb/s shared-buffer Ethernet switch pipeline.
    units/ingress_aggregator
    units/header_parser
    units/exact_match
+   units/prefix_match
    units/action_resolver
    units/acl
    units/buffer_manager
+   units/admission
    units/queue_manager
    units/multicast_replicator
    units/egress_scheduler
