@@ -92,19 +92,19 @@ caps the port as a whole, so the copies to the other ports keep finding descript
 values admit every copy a descriptor exists for: ``DALPHA = 15`` (off), ``DMIN = 0``, every
 ``DPORT_LIMIT`` ``NCD``.
 
-The descriptor counts follow the cell counts' timing (below): the next states selected in A,
+The descriptor counts follow the cell counts' timing (below): the values of A with U's charge,
 the previous J's charge forwarded, also into ``FD`` (J takes ``alpha * FD`` or, after a charge,
-``alpha * (FD - 1)``, both shifted in A), so the rule is exact for consecutive copies.
+``alpha * (FD - 1)``, both shifted in A), so the rule is exact for consecutive copies;
+discharges are seen one cycle late.
 
 Timing of the values used
 -------------------------
 
-The admission of the copy in J at cycle ``t`` uses ``Q``, ``P``, ``G`` and ``T`` as they are at
-the end of cycle ``t - 1`` (the A stage selects the counters' next states, which every charge
-before the J of cycle ``t - 1`` and every discharge up to cycle ``t - 1`` have reached) plus the
-charge of the copy admitted in J at cycle ``t - 1``, so consecutive copies to one queue or port
-see each other's charges exactly. The select meets no add: the late queue pick of A drives only
-the ``NQ``:1 selects of precomputed next states into the J registers. ``F`` is the buffer manager's registered count sampled in A: it
+The admission of the copy in J at cycle ``t`` uses ``Q``, ``P``, ``G`` and ``T`` as registered at
+the start of cycle ``t - 1`` (the A stage selects them) plus the charge of the copy admitted in
+J at cycle ``t - 1``, so consecutive copies to one queue or port see each other's charges
+exactly; discharges of dequeues in cycle ``t - 1`` are seen one cycle late (the unit admits
+slightly less, never more). ``F`` is the buffer manager's registered count sampled in A: it
 already excludes the cells of every stored packet, including the ones still waiting at the
 join. A register write takes effect for copies whose A stage comes two cycles after the write
 reaches the core clock.

@@ -424,6 +424,18 @@ failing endpoint, on the same path (the decision input into the admission's occu
 registers). Before the info RAM lost its bypass Edge-switch missed by 48.9 ps on its
 read-address register.
 
+With the copy descriptor admission, the per-copy timestamps and the registered copy free ring,
+``make synth UNIT=ita_queue_manager CONFIG=edge_switch`` misses: worst slack -29.2 ps (195,050
+cells, 84,546.6 um2; 19 failing endpoints, all in the admission's J registers ``j_q_occ_r`` and
+``j_dq_occ_r``), measured before the descriptor threshold's second shift (off that path). The
+path: the stored-packet input (at 30 % of the period) through the join's pick and its buffer
+tree into the ``NQ``:1 selects of the cell and descriptor counts and the add of U's charge. An
+attempt that selected the counters' next states instead (no add after the select) measured
+-83.6 ps (196,130 cells): the select lines' buffer tree, not the add, dominates, and the attempt
+was withdrawn; its Lab-min figure was +31.9 ps (48,609 cells). The target of +160 ps is not met;
+the fix is to register the pick (one cycle on every frame) or to decode it to a one-hot select
+earlier (known issues).
+
 Selects after the memories and before the admission registers, and what registering them
 would cost:
 

@@ -3,11 +3,10 @@
 // minimum per queue, a limit per egress port, a separate limit for the CPU queues and a global
 // limit, all counted in cells; the same scheme for the copy descriptors of replicated copies,
 // counted in descriptors (o_desc_admit).
-// A (i_a_load): the candidate's queue, port and cells; its queue, port and global counts (the
-//   counters' next states: U's charge and this cycle's discharge in), the threshold alpha *
-//   free, and the limits less the cells needed are registered. The charge of the J decision
-//   of the load cycle is registered beside them when it names the same queue, port or
-//   (always) the global count.
+// A (i_a_load): the candidate's queue, port and cells; its queue, port and global counts (with
+//   the charge of the U stage forwarded), the threshold alpha * free, and the limits less the
+//   cells needed are registered. The charge of the J decision of the load cycle is registered
+//   beside them when it names the same queue, port or (always) the global count.
 // J (the cycle after a load, or later while the caller holds): o_admit and o_desc_admit from
 //   one add per count and the comparisons. i_charge (J admits and fires) registers the charge
 //   into U, with i_charge_desc for a copy.
@@ -100,45 +99,35 @@ module ita_queue_admit #(
     return count + (add ? OCC_W'(add_cells) : '0) - (sub ? OCC_W'(sub_cells) : '0);
   endfunction
 
-  // Next states, computed from registers only: the A stage selects them (the counts at the end
-  // of its cycle), so the late queue pick meets no add before the J registers.
-  logic [OCC_W-1:0] q_cnt_nxt [NQ];
-  logic [OCC_W-1:0] p_cnt_nxt [NA];
-  logic [OCC_W-1:0] g_cnt_nxt;
-
   for (genvar q = 0; q < NQ; q++) begin : g_q_cnt
-    assign q_cnt_nxt[q] = updated(
-        q_cnt_r[q],
-        u_valid_r && (u_qid_r == NQW'(q)),
-        u_cells_r,
-        i_dis_valid && (i_dis_qid == NQW'(q)),
-        i_dis_cells
-    );
-
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         q_cnt_r[q] <= '0;
       end else begin
-        q_cnt_r[q] <= q_cnt_nxt[q];
+        q_cnt_r[q] <= updated(
+            q_cnt_r[q],
+            u_valid_r && (u_qid_r == NQW'(q)),
+            u_cells_r,
+            i_dis_valid && (i_dis_qid == NQW'(q)),
+            i_dis_cells
+        );
       end
     end
     assign o_q_cells[q] = q_cnt_r[q];
   end
 
   for (genvar p = 0; p < NA; p++) begin : g_p_cnt
-    assign p_cnt_nxt[p] = updated(
-        p_cnt_r[p],
-        u_valid_r && (u_port_r == NAW'(p)),
-        u_cells_r,
-        i_dis_valid && (dis_port == NAW'(p)),
-        i_dis_cells
-    );
-
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         p_cnt_r[p] <= '0;
       end else begin
-        p_cnt_r[p] <= p_cnt_nxt[p];
+        p_cnt_r[p] <= updated(
+            p_cnt_r[p],
+            u_valid_r && (u_port_r == NAW'(p)),
+            u_cells_r,
+            i_dis_valid && (dis_port == NAW'(p)),
+            i_dis_cells
+        );
       end
     end
   end
@@ -147,11 +136,10 @@ module ita_queue_admit #(
     if (!i_rst_n) begin
       g_cnt_r <= '0;
     end else begin
-      g_cnt_r <= g_cnt_nxt;
+      g_cnt_r <= updated(g_cnt_r, u_valid_r, u_cells_r, i_dis_valid, i_dis_cells);
     end
   end
 
-  assign g_cnt_nxt  = updated(g_cnt_r, u_valid_r, u_cells_r, i_dis_valid, i_dis_cells);
   assign o_used     = g_cnt_r;
   assign o_cpu_used = p_cnt_r[NA-1];
 
@@ -169,46 +157,33 @@ module ita_queue_admit #(
     return count + DW'(add) - DW'(sub);
   endfunction
 
-  // Next states for the A stage, as for the cells.
-  logic [DW-1:0] dq_cnt_nxt [NQ];
-  logic [DW-1:0] dp_cnt_nxt [NA];
-  logic [DW-1:0] dg_cnt_nxt;
-
   for (genvar q = 0; q < NQ; q++) begin : g_dq_cnt
-    assign dq_cnt_nxt[q] = desc_updated(
-        dq_cnt_r[q], u_desc_r && (u_qid_r == NQW'(q)), dis_desc && (i_dis_qid == NQW'(q))
-    );
-
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         dq_cnt_r[q] <= '0;
       end else begin
-        dq_cnt_r[q] <= dq_cnt_nxt[q];
+        dq_cnt_r[q] <= desc_updated(dq_cnt_r[q], u_desc_r && (u_qid_r == NQW'(q)),
+                                    dis_desc && (i_dis_qid == NQW'(q)));
       end
     end
   end
 
   for (genvar p = 0; p < NA; p++) begin : g_dp_cnt
-    assign dp_cnt_nxt[p] = desc_updated(
-        dp_cnt_r[p], u_desc_r && (u_port_r == NAW'(p)), dis_desc && (dis_port == NAW'(p))
-    );
-
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         dp_cnt_r[p] <= '0;
       end else begin
-        dp_cnt_r[p] <= dp_cnt_nxt[p];
+        dp_cnt_r[p] <= desc_updated(dp_cnt_r[p], u_desc_r && (u_port_r == NAW'(p)),
+                                    dis_desc && (dis_port == NAW'(p)));
       end
     end
   end
-
-  assign dg_cnt_nxt = desc_updated(dg_cnt_r, u_desc_r, dis_desc);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       dg_cnt_r <= '0;
     end else begin
-      dg_cnt_r <= dg_cnt_nxt;
+      dg_cnt_r <= desc_updated(dg_cnt_r, u_desc_r, dis_desc);
     end
   end
 
@@ -283,9 +258,9 @@ module ita_queue_admit #(
   // Descriptors: counts with U's charge, the unused pool and its alpha multiple (at most
   // 2 ** (ALPHA_MAX - ALPHA_ONE) times the pool).
   assign a_dalpha = i_cfg.desc_alpha[a_queue];
-  assign a_dq_occ = dq_cnt_nxt[i_a_qid];
-  assign a_dp_occ = dp_cnt_nxt[a_port];
-  assign a_dg_occ = dg_cnt_nxt;
+  assign a_dq_occ = dq_cnt_r[i_a_qid] + DW'(u_desc_r && (u_qid_r == i_a_qid));
+  assign a_dp_occ = dp_cnt_r[a_port] + DW'(u_desc_r && (u_port_r == a_port));
+  assign a_dg_occ = dg_cnt_r + DW'(u_desc_r);
   assign a_dfree  = DW'(NCD) - a_dg_occ;
 
   // The threshold of the unused pool as A sees it, and of one descriptor less: J takes the
@@ -297,13 +272,15 @@ module ita_queue_admit #(
     return DTHR_W'(free) >> (ALPHA_W'(ALPHA_ONE) - code);
   endfunction
 
-  assign a_dthr      = desc_thr(a_dalpha, a_dfree);
+  assign a_dthr = desc_thr(a_dalpha, a_dfree);
   assign a_dthr_less = desc_thr(a_dalpha, a_dfree - DW'(a_dfree != '0));
 
-  // The counts at the end of this cycle (U's charge and this cycle's discharge included).
-  assign a_q_occ     = q_cnt_nxt[i_a_qid];
-  assign a_p_occ     = p_cnt_nxt[a_port];
-  assign a_g_occ     = g_cnt_nxt;
+  // Counts with the charge of the U stage, which reaches the counters only at the end of this
+  // cycle.
+  assign a_q_occ = q_cnt_r[i_a_qid]
+                 + ((u_valid_r && (u_qid_r == i_a_qid)) ? OCC_W'(u_cells_r) : '0);
+  assign a_p_occ = p_cnt_r[a_port] + ((u_valid_r && (u_port_r == a_port)) ? OCC_W'(u_cells_r) : '0);
+  assign a_g_occ = g_cnt_r + (u_valid_r ? OCC_W'(u_cells_r) : '0);
 
   always_ff @(posedge i_clk) begin
     if (i_a_load) begin
