@@ -595,12 +595,13 @@ slow corner, before placement, inputs and outputs constrained at 30 % of the per
 Config         Cells      Area (um2)      Core clock at 625 MHz
 =============  =========  ==============  ==================================================
 Edge-switch    248,897    413,297         met, worst slack +190.3 ps, no failing endpoint
-Lab-min        42,179     11,961          met, worst slack +285.4 ps, no failing endpoint
+Lab-min        45,944     12,638          met, worst slack +377.0 ps, no failing endpoint
 =============  =========  ==============  ==================================================
 
-The Edge-switch figure is of this release (the release job queue and the banks' output
-registers; before them +155.8 ps, 234,896 cells); the Lab-min row is of the design before them
-(see the known issues for its rerun). The worst paths in both run from the egress read request
+Both figures are of this release, with the release job queue and the banks' output registers
+(before them: Edge-switch +155.8 ps, 234,896 cells; Lab-min +285.4 ps, 42,179 cells;
+``make synth UNIT=ita_buffer_manager CONFIG=edge_switch`` and ``CONFIG=lab_min``). The worst
+paths in both run from the egress read request
 (``i_rd_valid``, an input at 30 % of the period) through the bank choice and the free-list pop
 into the free list's count and never-used-row registers. The banks' request registers (one copy per macro row: 32 rows of
 two ``fakeram7_256x256`` per bank in Edge-switch) take most of the cells of the two bank
