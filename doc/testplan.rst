@@ -1183,6 +1183,13 @@ of the other units' registers (routing, scheduler, observability, multicast, que
 editor blocks) from their reset values and writes, where it read them unchecked before, which
 caught ``m01`` and ``m14`` (the seven control-unit rows were run again with it, 577 s;
 ``ita_ctrl_tb`` passes with it in both configurations on seeds 1 and 2).
+``m05``'s line (the sequencer's read-outstanding flag, cleared on the read data) was removed
+when the memory port learned to issue an operation at the grant of the one before; the row now
+faults the same port's issue condition (``o_can_issue`` always high), the nearest control line
+of the same file. Run alone on a copy (Lab-min behavioural build, seed 1, not through
+``make mutants``): killed, the level's assertion that a held sequencer request is not changed
+before its grant. The read-data capture (``if (i_mem_rvalid)`` to ``if (i_mem_grant)``) was
+tried first and ran into the 600 s limit without a verdict (no kill under the runner's rules).
 How the rows that survived or were invalid in the earlier run are caught now (each also run
 alone first: ``MUTANTS='^m(02|09|13|29)$'``, ``'^m15$'``, ``'^m(16|30)$'``). ``m02``: 24 errors
 of ``ita_ctrl_tb`` (Lab-min), each a read of ``L3_STATUS`` against the register model, which now
@@ -1218,7 +1225,7 @@ m01  ``ita_ctrl_regfile`` 546       data     ``ita_ctrl_tb`` (Lab-min)          
 m02  ``ita_ctrl_l3_regs`` 83        data     ``ita_ctrl_tb`` (Lab-min)                     killed
 m03  ``ita_stats_bank`` 366         data     ``counters`` (Lab-min)                        killed
 m04  ``ita_fifo_sync`` 194          control  ``ita_fifo_sync_tb.ram_beh`` (depth 16, RAM)  killed
-m05  ``ita_lpm_update_mem`` 48      control  ``ita_lpm_tb`` (Lab-min)                      killed
+m05  ``ita_lpm_update_mem`` 45      control  ``ita_lpm_tb`` (Lab-min)                      killed
 m06  ``ita_action_resolver`` 310    data     ``random_unicast`` (Lab-min)                  killed
 m07  ``ita_em_ctrl`` 749            data     ``ita_exact_match_tb`` (Lab-min)              killed
 m08  ``ita_buffer_manager`` 149     control  ``ita_bufq_tb`` (Lab-min)                     killed
