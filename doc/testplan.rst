@@ -36,7 +36,15 @@ configuration (``dv/top/ita_top_build.sh``; ``make test`` runs the lines of ``dv
 * AXI4-Lite agent (``ita_axil_master``, ``ita_regs``): independent random delays on AW and W,
   random ``bready``/``rready``; checks the slave's side of the protocol. A valid is never
   withdrawn before its ready; an access not answered in time is an error while the handshake
-  stays legal.
+  stays legal. ``pipelined`` issues a sequence of reads and writes with several in flight
+  (``ita_axil_seq`` holds each access's expected answer); the end-of-test counter check of the
+  environment reads through it: the snapshot window after a snapshot, else ``FAST_RDATA``
+  rows (``+indirect_counters``, set for ``counters`` only, keeps one ``TBL_CMD`` read per
+  counter). In Edge-switch the check reads its 550 counters in 2,124 control cycles (window)
+  or 4,818 (live rows, ``snapshot_live``), about 6,800 and 15,400 core cycles: 9 % of a
+  ``random_unicast`` run (it ends at about 74,000 core cycles, seeds 1 and 2). The indirect
+  path takes 87 control cycles per counter, about 150,000 core cycles for the same check,
+  twice the rest of such a run.
 * Sequences (``ita_traffic_seq``, ``ita_hdr_stack``): constrained-random header stacks
   (Ethernet, 0-2 VLAN tags with either TPID, 0-2 MPLS labels, IPv4 with options or IPv6 with
   0-2 extension headers, TCP/UDP/other, fragments) and malformed variants (truncation, wrong
@@ -277,7 +285,17 @@ Figures named here are printed as ``FIGURE`` lines by the tests and collected by
        written before the reset, SLVERR and zero for an unmapped address, OKAY for SCRATCH
        and ``TBL_CMD`` writes); a read and a ``TBL_CMD`` write in a core reset answer SLVERR
        within 128 control cycles
-     - @RESET@
+     - passing (seed 1): Lab-min and Edge-switch, 60 control resets, no wrong answer after
+       them; two accesses in a core reset answered in 9 (Lab-min) and 11 (Edge-switch)
+       control cycles. On the design before the fix (a copy of the tree with the previous
+       ``rtl/``, Lab-min, seed 1) it failed with 110 wrong answers after the resets (from
+       round 50: each read took the answer of the access before it, a read of ``CFG_PORTS``
+       the old ``SCRATCH`` value), a write never answered, and the two accesses in the core
+       reset took 16,398 control cycles (two control-side timeouts). The test first also
+       found that a transfer started right after the release was lost in the slave's FIFOs
+       still held in reset (fixed: readies low until the slave's reset has ended), and that
+       the ``TBL_CMD`` go flag of an access abandoned at the reset survived it (assertion
+       ``a_go_one_step``; fixed)
    * - Fast counter reads through the driver (register reference, "Table access, fast path"
        and "Snapshot window"; ``ita_counter_read_fast`` with reads in flight through the
        DPI-C glue's ``read_many``) and the figure ``counter_read_ctrl_cycles_per_counter``
@@ -292,8 +310,8 @@ Figures named here are printed as ``FIGURE`` lines by the tests and collected by
        cycles and the access's latency, one at a time). ``ita_stats_tb`` checks the row half
        of every counter read (the byte counter in bits 127:64 of a frame counter's read,
        live and snapshot); on the counter engine before the row read (copy, Lab-min,
-       ``ita_stats_tb.carry``) it failed with 168 errors. ``counter_read`` was not run on the
-       previous design (it needs the fast path)
+       ``ita_stats_tb.carry``) it failed with 168 errors. On the previous design
+       ``counter_read`` failed (the window answered SLVERR, 325 errors)
    * - Mixed random traffic summary (``make sim``)
      - ``sim`` (Edge-switch, Lab-min)
      - frames per port, drops by reason, throughput, latency, coverage printed
@@ -1090,6 +1108,15 @@ Make targets
   fails unless it is 0) and ``counter_mismatches_after_random_run`` from ``obs_counters``
   (counters, histogram bins and watermarks that differ from the model after the random run,
   read twice, by the environment and through the C driver; the test fails unless it is 0).
+  Its control-unit figure: ``counter_read_ctrl_cycles_per_counter`` from ``counter_read``
+  (5.62 in Edge-switch, seed 1, by ``make test``; ``make perf`` as a whole was not run).
+* ``make formal``: besides the common cells' proofs, ``ita_ctrl_tbl_engine`` (the table
+  engine's request rule: no request on the bus while one is outstanding, against the bus's
+  own count of outstanding requests; the stale flag and the held request consistent with
+  it). All ten tasks passed. With the engine's stale-flag term removed from the request's
+  valid (a copy), the proof did not close (induction counterexample on
+  ``f_one_outstanding`` and ``f_out_state``: UNKNOWN, which ``make formal`` counts as a
+  failure).
   Both seen at 0 in Edge-switch, seed 1, run alone (``obs_counters`` with
   ``+obs_per_port=16``, 16 frames per port instead of ``make perf``'s 60); the trace figure
   read 10, FAIL, with a planted tracer fault (above); the counter figure was not probed.
@@ -1245,7 +1272,7 @@ m25  ``ita_res_pkg`` 121            data     ``routing`` (Lab-min)              
 m26  ``ita_parse_result_queue`` 54  control  ``ita_parser_tb.lab`` (Lab-min)               killed
 m27  ``ita_ctrl_regfile`` 325       control  ``ita_ctrl_tb`` (Lab-min)                     killed
 m28  ``ita_buffer_walker`` 231      control  ``ita_bufq_chain_tb`` (Lab-min)               waived
-m29  ``ita_ctrl_tbl_regs`` 161      control  ``ita_ctrl_tb`` (Lab-min)                     killed
+m29  ``ita_ctrl_tbl_regs`` 163      control  ``ita_ctrl_tb`` (Lab-min)                     killed
 m30  ``ita_stats_counters`` 322     control  ``ita_stats_tb`` (Lab-min)                    killed
 ===  =============================  =======  ============================================  ========
 

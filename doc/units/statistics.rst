@@ -130,7 +130,10 @@ configuration. Edge-switch: 53,352 cells, 13,530.0 um2 (36 ``fakeregfile_128x64`
 ``fakeregfile_32x46`` macros), worst slack +822.5 ps; Lab-min: 51,887 cells, 11,507.5 um2 (162
 ``fakeregfile_32x46``), worst slack +826.1 ps. Both worst paths start at a bank's stage-2
 forwarding-distance register and end in stage 3 (the frame carry register at Edge-switch, the
-low-half sum register at Lab-min), through the forwarding selection and the 32-bit add.
+low-half sum register at Lab-min), through the forwarding selection and the 32-bit add. With
+the row reads (both counters of a row per table read, two 32-bit adds side by side): Lab-min
+52,593 cells, 11,646.6 um2, worst slack +826.6 ps, the same kind of worst path (``make synth
+UNIT=ita_stats_counters CONFIG=lab_min``; Edge-switch not timed again).
 
 Snapshot algorithm
 ------------------

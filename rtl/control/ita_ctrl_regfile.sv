@@ -636,6 +636,7 @@ module ita_ctrl_regfile
       .i_decode          (decode),
       .i_decode_cmd      (sel_nxt == SEL_TBL_CMD),
       .i_exec            (exec),
+      .i_abandon         (i_ctl_flush),
       .i_sel             (sel_r),
       .i_word            (word_r),
       .o_rdata           (tbl_rdata),

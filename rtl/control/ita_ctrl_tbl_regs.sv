@@ -30,6 +30,7 @@ module ita_ctrl_tbl_regs
     input  logic                              i_decode,            // decode step
     input  logic                              i_decode_cmd,        // the address is TBL_CMD
     input  logic                              i_exec,              // execute step
+    input  logic                              i_abandon,           // the access is dropped
     input  ita_reg_sel_e                      i_sel,               // registered select
     input  logic            [            1:0] i_word,              // registered word field
     output logic            [AXIL_DATA_W-1:0] o_rdata,
@@ -154,8 +155,9 @@ module ita_ctrl_tbl_regs
   end
 
   // The go flag is control state: it decides whether the register file answers the access.
+  // An access abandoned at a control reset (i_abandon) never reaches its execute step.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_abandon) begin
       cmd_go_r <= 1'b0;
     end else if (i_decode) begin
       cmd_go_r <= cmd_go_nxt;
