@@ -1220,7 +1220,12 @@ predicts the status registers of the other units' blocks from status inputs that
 drives with random values (phase ``status inputs`` and a new draw before every phase).
 ``m09``: the control bench's access watchdog (``read 0bb0: RVALID not within 2048 control
 cycles``; every access is answered only by the control-side timeout of 8,192 control cycles,
-which a phase now accepts only where it expects it). ``m29``: the RTL assertion
+which a phase now accepts only where it expects it). The one-access tracker of ``m09`` was
+replaced by the in-order response queue (``ita_ctrl_axil_rspq``); the row now names the same
+fault there (the request's tag one ahead of the one the queue waits for) and was run alone on
+a copy of the tree: ``ita_ctrl_tb`` failed in both configurations on seeds 1 and 2 (``read
+0500: RVALID not within 2048 control cycles``); the rows ``m01``, ``m27``, ``m29`` and
+``m30`` name their unchanged lines at their new line numbers. ``m29``: the RTL assertion
 ``a_go_one_step`` of ``ita_ctrl_tbl_regs`` in the first phase (with the RTL assertions compiled
 out, a probe, the access watchdog ends the run at 10.5 us). ``m13``: the parser checker's
 assertion ``result out of packet order`` of ``ita_parser_tb.edge`` (Edge-switch); the row was
@@ -1252,7 +1257,7 @@ m05  ``ita_lpm_update_mem`` 48      control  ``ita_lpm_tb`` (Lab-min)           
 m06  ``ita_action_resolver`` 310    data     ``random_unicast`` (Lab-min)                  killed
 m07  ``ita_em_ctrl`` 749            data     ``ita_exact_match_tb`` (Lab-min)              killed
 m08  ``ita_buffer_manager`` 149     control  ``ita_bufq_tb`` (Lab-min)                     killed
-m09  ``ita_ctrl_axil_rspq`` 62      control  ``ita_ctrl_tb`` (Lab-min)                     not run
+m09  ``ita_ctrl_axil_rspq`` 62      control  ``ita_ctrl_tb`` (Lab-min)                     killed
 m10  ``ita_egress_port_tx`` 76      data     ``random_unicast`` (Lab-min)                  killed
 m11  ``ita_obs_regs`` 183           control  ``obs_freeze`` (Lab-min)                      killed
 m12  ``ita_em_learn_in`` 60         control  ``learning`` (Lab-min)                        killed
