@@ -395,12 +395,12 @@ UNIT=<module>`` (OpenROAD flow synthesis for ASAP7, slow corner, before placemen
 ========================  =============  =============  ======================================
 Unit                      Lab-min        Edge-switch    Worst path
 ========================  =============  =============  ======================================
-``ita_ctrl``              +321.0 ps,     +313.1 ps,     the table-access response input
-                          23,832 cells   27,052 cells   (``i_tbl_rsp``) through the engine's
+``ita_ctrl``              +321.0 ps,     +327.1 ps,     the table-access response input
+                          23,832 cells   26,884 cells   (``i_tbl_rsp``) through the engine's
                                                         tag compare and the fast path's row
                                                         word select into the response of the
                                                         register file (core clock)
-``ita_ctrl``, control     +863.4 ps      +892.6 ps      an AXI4-Lite valid into the slave's
+``ita_ctrl``, control     +863.4 ps      +866.2 ps      an AXI4-Lite valid into the slave's
 clock                                                   channel FIFOs
 ``ita_ctrl_tbl_engine``   +793.3 ps,                    the table response input into the
                           1,561 cells                   status register
@@ -413,10 +413,7 @@ clock                                                   channel FIFOs
 No path fails at either clock; the ``ita_ctrl`` rows are of this release's slave (eight
 accesses in flight per direction), fast path and snapshot window (``make synth UNIT=ita_ctrl
 CONFIG=lab_min`` and ``CONFIG=edge_switch``; the core-clock path group at 1,600 ps, the
-control-clock group at 5,000 ps). The Lab-min row is of the final RTL; the Edge-switch row
-of the RTL before the last two changes (the slave's readies held low in the first cycle
-after reset, the go flag cleared with an abandoned access), which Lab-min moved by -7.2 ps
-(core) and -23.7 ps (control). Before them the unit timed +705.9 ps (Lab-min, 16,650
+control-clock group at 5,000 ps). Before them the unit timed +705.9 ps (Lab-min, 16,650
 cells) and +723.5 ps (Edge-switch, 19,856 cells), its worst path an input through the read
 multiplexer; the new worst path runs from the table-access response input through the
 engine's tag compare and the row word select (one 128-to-32 multiplexer) into the response
