@@ -1110,6 +1110,23 @@ Make targets
   read twice, by the environment and through the C driver; the test fails unless it is 0).
   Its control-unit figure: ``counter_read_ctrl_cycles_per_counter`` from ``counter_read``
   (5.62 in Edge-switch, seed 1, by ``make test``; ``make perf`` as a whole was not run).
+* Runs on this release's control unit (fast path, pipelined slave, control-reset fix; seed 1
+  unless named), all passing: ``ita_ctrl_tb`` (both configurations, seeds 1 and 2),
+  ``ita_stats_tb`` (all four builds, seeds 1 and 2), ``make formal``, and at the top level in
+  Lab-min ``axil_pipelined``, ``ctrl_reset_midaccess``, ``counter_read``, ``registers``,
+  ``counters`` (indirect path), ``snapshot_live``, ``table_access_live``, ``tbl_timeout``,
+  ``tbl_timeout_owner``, ``random_unicast`` (seeds 1 and 2), ``sw_driver`` (seeds 1 and 2),
+  ``obs_counters`` (seeds 1 and 2), ``obs_hist``, ``sim``, ``sim_scenario``,
+  ``scenario_routing``, ``learning``, ``routing``, ``multicast``, ``mcast_driver``,
+  ``queue_tables``, ``buffer_tables``; in Edge-switch ``axil_pipelined``,
+  ``ctrl_reset_midaccess``, ``counter_read``, ``registers``, ``snapshot_live``,
+  ``table_access_live``, ``random_unicast`` (seeds 1 and 2), ``obs_counters``,
+  ``line_rate_65b``. Some of these ran on the RTL before its last two changes (readies held
+  low in the first cycle after reset, the go flag cleared with an abandoned access): those
+  after them are ``ctrl_reset_midaccess``, ``counter_read`` and ``snapshot_live`` (Lab-min),
+  ``ctrl_reset_midaccess`` and ``counter_read`` (Edge-switch), ``ita_ctrl_tb``, and the
+  Lab-min and Edge-switch runs named after ``learning`` and ``obs_counters`` above. The rest of
+  the suite was not run on it.
 * ``make formal``: besides the common cells' proofs, ``ita_ctrl_tbl_engine`` (the table
   engine's request rule: no request on the bus while one is outstanding, against the bus's
   own count of outstanding requests; the stale flag and the held request consistent with
