@@ -734,8 +734,9 @@ Runs of this change (``make test``): the unit variants above and ``parser_corpus
 the final RTL; ``parse_depth`` and ``registers`` (both configurations), ``routing`` (Lab-min,
 seeds 1 and 2), ``obs_capture``, ``obs_trace`` and ``random_unicast`` (Lab-min, seeds 1 and 2
 for the last) passing on the RTL before the last restructure of the MPLS and extension-header
-decoders (one offset add per decoder), which only the unit testbench ran. The rest of the
-suite was not run.
+decoders (one offset add per decoder); on the final RTL ``parse_depth`` (both
+configurations) and ``random_unicast`` (Lab-min, seeds 1 and 2) were run again and pass. The rest of
+the suite was not run.
 
 Packet editor
 -------------
