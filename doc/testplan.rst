@@ -743,6 +743,76 @@ base class (``ita_test_l3_base``): ``routing`` passes in Lab-min and Edge-switch
 2 each), ``edit`` in Lab-min (seeds 1 and 2). Not run: ``edit`` in Edge-switch,
 the whole ``make test`` and ``make perf``.
 
+802.1Q bridging and multicast list sizing
+-----------------------------------------
+
+Written from :doc:`units/action_resolver` ("802.1Q bridging", rules 4a, 6 and 8),
+:doc:`units/packet_editor` (rule 2b and the end-step rule) and
+:doc:`units/multicast_replicator` ("Sizes"). The reference model holds the VLAN table as
+written through ``TBL_VLAN`` and ``VLAN_CTRL.enable`` (``ita_resolver_model``): the ingress
+filter before the routing rules, per-VLAN learning, the flood domain of a flood, the VLAN of
+every bridged forward; the editor model (``ita_edit_model::vlan_tagged``) removes the outer
+tag for an untagged port or pushes {0x8100, PCP 0, DEI 0, VID} for a tagged one; the
+multicast model copies a flood only to the ports of its domain and sizes the list at one node
+per port and group. The scoreboard compares every transmitted frame with the model's byte for
+byte and the bus probe every decision's ``flood_ports``, ``edit.bridged`` and
+``edit.vlan_vid``.
+
+* ``vlan_bridging`` (top level, both configurations): VLANs 5, 6 and 7 written and read back
+  through ``TBL_VLAN`` (a VID past the table answers ``TBL_ERR_RANGE``); access ports (untagged
+  members, the VLAN as default VID) and trunk ports (tagged members of two VLANs); VLAN 6 with
+  learning off; known unicast between every pair of stations of a VLAN (access to trunk leaves
+  tagged, trunk to access untagged, trunk to trunk unchanged) at lengths 60 to 199; broadcast
+  and unknown unicast from every member port, flooded in the VLAN's members only; ingress
+  filtering (a VLAN without members, a trunk's frame of a VLAN it is not in, an access port's
+  tagged frame of another VLAN); a group MAC entry of VLAN 5 with an access port, a trunk and the
+  CPU port as members, copies tagged per port; counters, learned entries and the free count at
+  the end. The test fails unless tags were pushed and removed, frames filtered, floods and
+  copies made and sources learned.
+* ``line_rate_vlan_untag`` (Edge-switch): 64-byte frames arriving tagged on all eight ports at
+  25G wire timing, every port an untagged member of the stations' VLANs, so every frame leaves
+  as 60 bytes; figure ``line_rate_64b_vlan_untag_drops`` (target 0; 20,000 packets in
+  ``make perf``, 4,000 in ``make test``).
+* ``line_rate_vlan_tag_sweep`` (Edge-switch): untagged frames, every port a tagged member, so
+  every frame leaves 4 bytes longer, offered at the egress wire rate of the tagged frame (the
+  drivers book ``L + 28`` byte-times per frame); figure
+  ``line_rate_vlan_tag_sweep_worst_drops`` (target 0): every length from 60 to 200 bytes with
+  2,000 packets each in ``make perf`` (in ``SWEEP_PARTS`` parts), lengths 60, 64, 65, 125,
+  128, 192 and 200 in ``make test``.
+* ``mcast_full_groups`` (Edge-switch): all 1,024 groups with all nine ports (every MAC port
+  and the CPU port) at once, 9,216 list nodes, a group MAC entry each, one frame to every group;
+  every packet must make nine copies, all delivered, strict counters, free count back at reset.
+* ``multicast`` (Lab-min): phase 3 (``FLOOD_VLAN``) now writes the VLAN table's member sets of
+  its VLANs and expects floods inside them; the group-entry layout of the test's set-up follows
+  the wider node index.
+
+Status (``make test TESTS=... CONFIG=...`` and ``dv/top/ita_top_run.sh`` on this branch):
+``vlan_bridging`` passes in Lab-min (seeds 1 and 2) and Edge-switch (seeds 1 and 2).
+``line_rate_vlan_untag`` passes in Edge-switch (4,000 packets, every one untagged by the
+editor): ``line_rate_64b_vlan_untag_drops`` 0, offered 0.4536 packets per core cycle (line rate
+0.4545). ``line_rate_vlan_tag_sweep``: at lengths 60, 65, 95, 100, 130, 135, 165, 170 and 200,
+2,000 packets each (``+vlan_lens=all +sweep_part=0`` and ``5`` of ``+sweep_parts=35``), no
+packet lost (``line_rate_vlan_tag_sweep_worst_drops`` 0), every frame tagged, offered at 0.99
+or more of the tagged frame's wire rate; its first short form (13 lengths of 800 packets) lost
+nothing either but failed its premise check (offered 0.968 of the rate: 100 frames per port
+are too few for the measurement), hence 2,000 packets per length now; the new short form and
+the whole ``make perf`` sweep were not run. ``mcast_full_groups``: see the known issues for
+its run. In Lab-min after the
+change: ``edit`` (seeds 1, 2), ``routing`` (1, 2), ``mcast_driver``, ``mcast_exhaustion``,
+``registers``, ``table_access_live``, ``sw_driver`` (1, 2) and ``random_unicast`` (1, 2) pass;
+``multicast`` (seeds 1 to 3) and ``mcast_full_group`` failed on a layout left in the tests'
+table check (the group entry's old bit positions), fixed and run again (below).
+
+Seen failing first: on a copy of the tree with ``VLAN_CTRL.enable`` tied to 0 in
+``ita_ctrl_vlan_regs`` (the design's behaviour before the VLAN table: no filter, no per-VLAN
+flooding or learning, no tagging by the table), ``vlan_bridging`` fails in Lab-min, seeds 1 and
+2, with 227 errors: the first is an untagged 60-byte frame on trunk port 2 where the model
+expects it tagged with VLAN 5, then tagged frames on access ports. On the first RTL of this
+change the test failed at its first ``TBL_VLAN`` write (``TBL_ERR_OP``: the control unit still
+took code 20 as undefined). The same copy also carries the list sizing of the previous design
+(``4 * G`` nodes) and its end-step rule, for ``mcast_full_groups`` and the two line-rate tests
+in Edge-switch; those runs are in the known issues.
+
 Observability unit
 ------------------
 

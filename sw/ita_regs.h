@@ -498,7 +498,7 @@ typedef struct __attribute__ ((__packed__)) {
 #define ITA_REGS__MCAST_INFO__LIST_NODES_bm 0xffff
 #define ITA_REGS__MCAST_INFO__LIST_NODES_bp 0
 #define ITA_REGS__MCAST_INFO__LIST_NODES_bw 16
-#define ITA_REGS__MCAST_INFO__LIST_NODES_reset 0x1000
+#define ITA_REGS__MCAST_INFO__LIST_NODES_reset 0x2400
 #define ITA_REGS__MCAST_INFO__MAX_NODES_bm 0xf0000
 #define ITA_REGS__MCAST_INFO__MAX_NODES_bp 16
 #define ITA_REGS__MCAST_INFO__MAX_NODES_bw 4

@@ -96,7 +96,13 @@ path from a parse-result input through the routing checks into the route lookup 
 register. Before the taps the same target gave +409.0 ps (25,248 cells) and +270.1 ps (19,490
 cells). The tap registers themselves have +949.7 ps (exact-match tap) and +1,165.2 ps
 (prefix-match tap) at Edge-switch, +951.4 ps and +1,143.8 ps at Lab-min (read from the same
-netlists with OpenROAD's ``report_checks``, outside the make target).
+netlists with OpenROAD's ``report_checks``, outside the make target). With the VLAN table
+(its two copies, the ingress read in cycle A and the entry's two delay registers to the
+merge, the filter, learning and flood-domain terms at the merge), the same target gives +308.3 ps in Edge-switch (32,037
+cells, 62,332.9 um2 with the macros) and +366.1 ps in Lab-min (23,902 cells), both still on the
+path from a parse-result input through the routing checks into the route lookup request
+register; ``make synth UNIT=ita_vlan_table`` alone: +885.6 ps in Edge-switch (1,096 cells) and
++852.8 ps in Lab-min (2,733 cells).
 
 Groups, floods and mirrors need no memory read in the resolver: a group is named by the
 destination entry at the bridged merge or by the next-hop entry at the routed merge, the flood

@@ -273,15 +273,19 @@ Timing
 ------
 
 Every stage is registered. The longest paths by construction: W (a 14-bit add of registers
-into the list RAM's request register; 14 bits since the list holds 9,216 nodes), K (two 4-bit compares and a ``NA``:1 enable
-multiplexer into the slot registers), H (a 10-bit popcount), and the emitter (a find-first-set
-over at most 10 bits and the slot multiplexer into the output register).
+into the list RAM's request register; 14 bits since the list holds 9,216 nodes), K (two
+4-bit compares and a ``NA``:1 enable multiplexer into the slot registers), H (a 10-bit
+popcount), and the emitter (a find-first-set over at most 10 bits and the slot multiplexer
+into the output register).
 
 Measured with ``make synth UNIT=ita_replicator`` (ASAP7, slow corner, before placement, 625 MHz,
 30 % of the period as input and output delay): Edge-switch meets timing with a worst slack of
 +740.1 ps (8,021 cells; the group and list RAMs on macros), Lab-min with +765.7 ps (6,972
-cells). The worst paths start at input ports (the port enables into the gather buffers' valid
-bits, the table request into its capture register).
+cells). With the list sized for every group at full membership (9,216 nodes, 14-bit node index)
+and the flood domain of a flood (``flood_ports``): Edge-switch +712.6 ps (9,090 cells,
+11,575.0 um2), Lab-min +743.5 ps (7,199 cells), the same target. The worst paths start at
+input ports (the port enables into the gather buffers' valid bits, the table request into its
+capture register).
 
 Assertions
 ----------

@@ -317,13 +317,23 @@ ASAP7, slow corner, 1,600 ps, before placement), worst slack:
 Module                   Edge-switch                 Lab-min
 =======================  ==========================  ==========================
 ``ita_editor``           +420.2 ps (60,252 cells)    +315.5 ps (25,053 cells)
-``ita_edit_rec``         +238.8 ps                   +618.6 ps
+``ita_edit_rec``         +134.1 ps (7,856 cells)     +618.6 ps (before the VLAN
+                                                     table; see below)
 ``ita_egress_reader``    +122.2 ps                   +310.4 ps
 ``ita_nexthop_table``    +880.9 ps (2 x 16           +870.4 ps (flops)
                          ``fakeram_256x128``)
 ``ita_ctrl_edit_regs``   +467.6 ps                   not run (the same logic)
 ``ita_ctrl_regfile``     +572.0 ps                   not run
 =======================  ==========================  ==========================
+
+``ita_edit_rec`` with the VLAN table's egress read and the end-step rule: +134.1 ps in
+Edge-switch, below the aim of +160 ps, on the path from the VLAN entry input through the
+untagged-bit select, the VLAN operation and the length-change index to ``o_rec_extra`` (an
+input-to-output path that takes both 30 % port delays; in the design the entry comes from the
+table's output register). A first version that added and compared the edited length there
+missed by -102.6 ps; the end-step tests of the six possible length changes are now taken from
+the descriptor's length at its arrival and only selected at ``t + 3``. Before the change the
+unit had +238.8 ps.
 
 ``ita_editor`` was timed with its edit trace tap (a register loaded at step 0 from the E1
 slot, the record and the frame values); without it the same target gave +415.9 ps (59,755

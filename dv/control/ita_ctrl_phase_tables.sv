@@ -31,7 +31,7 @@ class ita_ctrl_phase_tables extends ita_ctrl_phase;
     env.tbl_access(TBL_PORT_CFG, TBL_OP_INSERT, 24'd0, env.rand128(), TBL_ERR_OP, "PORT_CFG op");
     // Undefined table and operation codes.
     for (int i = 0; i < 4; i++)
-      env.tbl_access(5'($urandom_range(20, 31)), 3'($urandom_range(4)), 24'($urandom),
+      env.tbl_access(5'($urandom_range(27, 31)), 3'($urandom_range(4)), 24'($urandom),
                      env.rand128(), TBL_ERR_OP, "undefined table");
     for (int op = 5; op < 8; op++)
       env.tbl_access(TBL_MAC, 3'(op), 24'($urandom), env.rand128(), TBL_ERR_OP, "undefined op");

@@ -3,6 +3,7 @@
 +incdir+dv/tests/cases
 rtl/pkg/ita_pkg.sv
 -f rtl/common.f
+rtl/replicator/ita_rep_pkg.sv
 -f rtl/control/control.f
 dv/env/ita_tb_exit.c
 rtl/queue/ita_queue_adm_regs.sv

@@ -211,7 +211,7 @@ module ita_queue_join #(
     a_pair.info.trap_reason = dec_head.trap_reason;
     a_pair.info.trace = dec_head.trace;
     // A bridged forward keeps its VLAN in the edit index (its next-hop edit is none).
-    a_pair.info.bridged = dec_head.edit.bridged;
+    a_pair.info.bridged = dec_head.edit.bridged && !dec_head.edit.l3_routed;
     a_pair.info.edit_idx = dec_head.edit.l3_routed ? EDIT_IDX_W'(dec_head.edit.nexthop)
                          : (dec_head.edit.bridged ? EDIT_IDX_W'(dec_head.edit.vlan_vid) : '0);
     // The packet editor's summary of the parsed headers.

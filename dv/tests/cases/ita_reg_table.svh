@@ -342,7 +342,7 @@ function automatic void ita_reg_table_get(input bit lab_min,
     d = '{"MCAST_STATUS", 16'h070C, 32'h00000000, 32'h00000001,
          32'h00000001, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000001};
     regs.push_back(d);
-    d = '{"MCAST_INFO", 16'h0710, 32'h00091000, 32'h000FFFFF,
+    d = '{"MCAST_INFO", 16'h0710, 32'h00092400, 32'h000FFFFF,
          32'h000FFFFF, 32'h00000000, 32'h00000000, 32'h00000000, 32'h00000000};
     regs.push_back(d);
     d = '{"FLOOD_GROUP[0]", 16'h0740, 32'h00000000, 32'h000103FF,
