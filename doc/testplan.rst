@@ -800,8 +800,12 @@ the whole ``make perf`` sweep were not run. ``mcast_full_groups``: see the known
 its run. In Lab-min after the
 change: ``edit`` (seeds 1, 2), ``routing`` (1, 2), ``mcast_driver``, ``mcast_exhaustion``,
 ``registers``, ``table_access_live``, ``sw_driver`` (1, 2) and ``random_unicast`` (1, 2) pass;
-``multicast`` (seeds 1 to 3) and ``mcast_full_group`` failed on a layout left in the tests'
-table check (the group entry's old bit positions), fixed and run again (below).
+``multicast`` (seeds 1 to 3) and ``mcast_full_group`` first failed on a layout left in the
+tests' table check (the group entry's old bit positions); after that fix both pass (seeds 1 to
+3, and 1). Unit testbenches after the change: ``ita_ctrl_tb`` (both configurations, seeds 1 and
+2; its undefined table codes are now 27 to 31), ``ita_qm_tb`` and ``ita_bufq_chain_tb`` (all
+their configurations) pass; ``make lint-top lint-format``, ``make elab`` and ``make -C sw
+check`` pass.
 
 Seen failing first: on a copy of the tree with ``VLAN_CTRL.enable`` tied to 0 in
 ``ita_ctrl_vlan_regs`` (the design's behaviour before the VLAN table: no filter, no per-VLAN
@@ -810,8 +814,10 @@ flooding or learning, no tagging by the table), ``vlan_bridging`` fails in Lab-m
 expects it tagged with VLAN 5, then tagged frames on access ports. On the first RTL of this
 change the test failed at its first ``TBL_VLAN`` write (``TBL_ERR_OP``: the control unit still
 took code 20 as undefined). The same copy also carries the list sizing of the previous design
-(``4 * G`` nodes) and its end-step rule, for ``mcast_full_groups`` and the two line-rate tests
-in Edge-switch; those runs are in the known issues.
+(``4 * G`` nodes) and its end-step rule: in Edge-switch ``line_rate_vlan_untag`` fails there
+(64-byte frames leave still tagged where the model expects them untagged) and so does
+``line_rate_vlan_tag_sweep`` (14,068 errors, frames leave untagged); both failures show the
+missing tagging, not the end-step rule, whose effect on drops was not isolated.
 
 Observability unit
 ------------------
