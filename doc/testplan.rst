@@ -796,8 +796,11 @@ packet lost (``line_rate_vlan_tag_sweep_worst_drops`` 0), every frame tagged, of
 or more of the tagged frame's wire rate; its first short form (13 lengths of 800 packets) lost
 nothing either but failed its premise check (offered 0.968 of the rate: 100 frames per port
 are too few for the measurement), hence 2,000 packets per length now; the new short form and
-the whole ``make perf`` sweep were not run. ``mcast_full_groups``: see the known issues for
-its run. In Lab-min after the
+the whole ``make perf`` sweep were not run. ``mcast_full_groups`` (Edge-switch, seed 1, 4,319
+s): all 1,024 groups of nine members and their MAC entries were written and taken (9,216 list
+nodes), 550 counters equal the model's (strict), but only 1,015 of the 1,024 frames made nine
+copies (9,135 copies in all), so the test fails on its own count (known-fail); the nine other
+frames were not looked into. In Lab-min after the
 change: ``edit`` (seeds 1, 2), ``routing`` (1, 2), ``mcast_driver``, ``mcast_exhaustion``,
 ``registers``, ``table_access_live``, ``sw_driver`` (1, 2) and ``random_unicast`` (1, 2) pass;
 ``multicast`` (seeds 1 to 3) and ``mcast_full_group`` first failed on a layout left in the
@@ -817,7 +820,8 @@ took code 20 as undefined). The same copy also carries the list sizing of the pr
 (``4 * G`` nodes) and its end-step rule: in Edge-switch ``line_rate_vlan_untag`` fails there
 (64-byte frames leave still tagged where the model expects them untagged) and so does
 ``line_rate_vlan_tag_sweep`` (14,068 errors, frames leave untagged); both failures show the
-missing tagging, not the end-step rule, whose effect on drops was not isolated.
+missing tagging, not the end-step rule, whose effect on drops was not isolated. Its ``mcast_full_groups``
+run (the list of ``4 * G`` nodes) had not ended when this was written.
 
 Observability unit
 ------------------
