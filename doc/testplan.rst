@@ -1245,7 +1245,10 @@ write (every ``TBL_ACL_RULE`` access ``TBL_ERR_OP``; the model's denies and trap
 from every decision). An intermediate state of this change, with the control unit still
 refusing table codes past ``TBL_HIST``, failed the same way (Lab-min, seed 1). Planted faults in
 a copy of the tree (never committed), Lab-min, seed 1: the override of the rule under update
-switched off (``o_ovr_active`` tied to 0 in ``ita_acl_update``): result below.
+switched off (``o_ovr_active`` tied to 0 in ``ita_acl_update``): ``acl`` fails within the first
+mode: *neither* frames of port 0 matched the rule under update (block rule 10, model none) and
+were dropped with ``DROP_ACL_DENY`` instead of forwarded (10 errors by 140 us of simulated time,
+when the run was stopped).
 
 Runs of this change (single runs of ``make test TESTS=... CONFIG=...``, seed 1): results below.
 

@@ -232,10 +232,24 @@ Timing
 ------
 
 Every memory pin comes from a register (the request registers of cycle A, the read-data
-register as write data) and every memory output is registered before the AND. The deepest
-stage is P3: an AND of 23 (IPv6 key: 46) inputs and a 512-bit priority encoder of nine 2-to-1
-levels. ``make synth UNIT=ita_acl CONFIG=edge_switch`` and ``CONFIG=lab_min``: figures in the
-known issues until measured (the run of this release is listed there).
+register as write data) and every memory output is registered before the AND. The registers
+(``ACL_CTRL``, ranges, profiles) pass through one register at the stage's input, so the key-mode
+multiplexers, the AND and the priority encoder start from flops. The deepest stage is P3: an AND
+of 23 (IPv6 key: 46) inputs and a 512-bit priority encoder of nine levels.
+
+``make synth UNIT=ita_acl CONFIG=edge_switch`` (the OpenROAD flow's synthesis, ASAP7 slow
+corner, before placement, 625 MHz, 30 % of the period as input and output delay): worst slack
++395.9 ps, no failing endpoint, 105,727 cells, 152,304.4 um2 with the macros (the match stage
+81,393 cells and 138,391.6 um2 of them, the rule table 9,870 cells, the counter bank 11,248),
+on the path from the key-mode register through the mode multiplexer of the AND, the priority
+encoder and the override compare of the rule index into ``p4_use_ovr_r``. Before the
+configuration register the same target gave +22.5 ps (104,834 cells), on the same path from the
+``i_cfg`` input with its 480 ps input delay. ``make synth UNIT=ita_acl CONFIG=lab_min``: worst
+slack +522.7 ps, no failing endpoint, 95,562 cells, 14,128.9 um2 (no macro: the 92 chunk
+memories of 128 bits are flops with their 16-to-1 read multiplexers, 77,722 cells of the match
+stage; the rule memory of 5,968 bits is on macros), on a path from the parse-result input
+through the lookup condition and the update port's grant into the rule memory's request
+register.
 
 Known limitations
 -----------------

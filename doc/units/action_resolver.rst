@@ -92,6 +92,13 @@ cells). The tap registers themselves have +949.7 ps (exact-match tap) and +1,165
 (prefix-match tap) at Edge-switch, +951.4 ps and +1,143.8 ps at Lab-min (read from the same
 netlists with OpenROAD's ``report_checks``, outside the make target).
 
+With the ACL merge (rule 11) in front of the decision register, ``make synth
+UNIT=ita_action_resolver CONFIG=edge_switch`` gives worst slack +347.2 ps (32,884 cells,
+48,970.5 um2; the merge block 2,590 cells), on the path from the exact-match response input
+(480 ps input delay) through the bridged merge and the ACL merge into the decision register;
+``CONFIG=lab_min`` +372.6 ps (22,701 cells, 4,308.4 um2; the merge block 2,373 cells) on the
+same path.
+
 Groups, floods and mirrors need no memory read in the resolver: a group is named by the
 destination entry at the bridged merge or by the next-hop entry at the routed merge, the flood
 group and the mirror settings are registers sampled in cycle A, and the multicast replicator
