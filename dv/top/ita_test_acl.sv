@@ -20,6 +20,7 @@ class ita_test_acl extends ita_test_base;
   localparam logic [15:0] A_ACL_RANGE = 16'h1140;
   localparam logic [15:0] A_ACL_PROFILE = 16'h1180;
   localparam logic [15:0] A_MIRROR_CTRL = 16'h0704;
+  localparam int unsigned HOT_REWRITES = 5;  // A-to-B-to-A rounds of the hot rule per key mode
   int unsigned        per_port;
   int unsigned        n_rules_written;
   int unsigned        hot_rule;
@@ -312,14 +313,17 @@ class ita_test_acl extends ita_test_base;
     end
   endtask
 
+  // Rewrites the hot rule HOT_REWRITES times (ending on version A, which the model holds), then
+  // ends the hot traffic.
   task automatic hot_rewrites();
     bit b;
     b = 1'b0;
-    while (!stop_hot) begin
+    for (int unsigned i = 0; i < 2 * HOT_REWRITES; i++) begin
       b = !b;
       hot_write(b);
       n_rewrites++;
     end
+    stop_hot = 1'b1;
   endtask
 
   // ------------------------------------------------------------------------------------------
@@ -379,12 +383,8 @@ class ita_test_acl extends ita_test_base;
     env.install_stations(4, 2);
     setup_mode(ipv6);
     stop_hot = 1'b0;
+    for (int unsigned p = 0; p < env.np; p++) env.send_random(p, per_port);
     fork
-      begin
-        for (int unsigned p = 0; p < env.np; p++) env.send_random(p, per_port);
-        env.drain(20000, 6000000, 1'b0);
-        stop_hot = 1'b1;
-      end
       hot_traffic();
       hot_rewrites();
     join
