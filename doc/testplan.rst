@@ -1250,7 +1250,20 @@ mode: *neither* frames of port 0 matched the rule under update (block rule 10, m
 were dropped with ``DROP_ACL_DENY`` instead of forwarded (10 errors by 140 us of simulated time,
 when the run was stopped).
 
-Runs of this change (single runs of ``make test TESTS=... CONFIG=...``, seed 1): results below.
+Runs of this change (single runs of ``make test TESTS=... CONFIG=...``, seed 1), on the stage
+before its configuration register (a one-cycle register of the quasi-static ACL registers added
+for timing afterwards; not rerun since):
+
+* ``acl_line_rate`` (Edge-switch): passing; 20,000 frames, ``line_rate_64b_acl_drops`` 0,
+  ``acl_lookup_accept_per_cycle`` 1.000, the last rule's hit counter equal to the frames.
+* ``acl`` (Edge-switch): failed with 4 errors, all of them the test's rule read-back meeting the
+  update of the rule it had just written (``TBL_ERR_BUSY``); the read-back now waits the update
+  out, not rerun at Edge-switch. Otherwise every packet's rule, decision and counter equal to the
+  model's: ``acl_rule_mismatches`` 0 (IPv4 key: 59 rules written, 1,068 lookups; IPv6 key: 55
+  rules, 1,419 lookups, 15 rewrites of the hot rule under 287 *both* and 280 *neither* frames).
+* ``idle_latency`` (Edge-switch, same build): 45.6 core cycles, as before the ACL stage
+  (known-fail, limit 40).
+* ``acl`` (Lab-min) with the final test: see the known issues for the state of the run.
 
 Not covered at the top level
 ----------------------------
