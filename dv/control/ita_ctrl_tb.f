@@ -2,6 +2,7 @@
 +incdir+dv/control
 +incdir+dv/tests/cases
 rtl/pkg/ita_pkg.sv
+rtl/acl/ita_acl_pkg.sv
 -f rtl/common.f
 -f rtl/control/control.f
 dv/env/ita_tb_exit.c

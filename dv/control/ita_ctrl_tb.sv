@@ -106,6 +106,8 @@ module ita_ctrl_tb #(
       .i_l3_ready    (cif.l3_ready),
       .o_sched_cfg   (),
       .o_edit_cfg    (),
+      .o_acl_cfg     (),
+      .i_acl_status  (2'b01),
       .o_mcast_cfg   (),
       .i_mcast_ready (cif.mcast_ready),
       .i_obs_irq     (cif.obs_irq),

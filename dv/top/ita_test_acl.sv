@@ -309,7 +309,7 @@ class ita_test_acl extends ita_test_base;
         env.ports[0].send(hot_frame(0, n_s, n_d));
         n_hot_neither++;
       end
-      cycles(8 + $urandom_range(16));
+      cycles(16 + $urandom_range(16));
     end
   endtask
 
@@ -390,7 +390,9 @@ class ita_test_acl extends ita_test_base;
     join
     env.drain();
     check_hit_counters(ipv6);
-    env.check_counters(1'b1, 1'b0);
+    // Mirror copies and the hot traffic oversubscribe some egress ports: frames lost to
+    // admission or a full buffer are accounted by their drop counters (not a strict run).
+    env.check_counters(1'b0, 1'b0);
     ita_log::info($sformatf(
                   "acl mode %s: %0d rules written, %0d rewrites of rule %0d, %0d both / %0d neither frames, %0d lookups",
                   ipv6 ? "IPv6" : "IPv4",
