@@ -1263,7 +1263,19 @@ for timing afterwards; not rerun since):
   rules, 1,419 lookups, 15 rewrites of the hot rule under 287 *both* and 280 *neither* frames).
 * ``idle_latency`` (Edge-switch, same build): 45.6 core cycles, as before the ACL stage
   (known-fail, limit 40).
-* ``acl`` (Lab-min) with the final test: see the known issues for the state of the run.
+
+With the configuration register and the final test (hot frames at the port's rate, five A-B-A
+rounds per key mode, counters with the drops of oversubscribed egress ports accounted):
+
+* ``acl`` (Lab-min): passing; IPv4 key: 15 rules written, 1,685 lookups, 10 rewrites of the hot
+  rule under 519 *both* and 566 *neither* frames; IPv6 key: 7 rules, 1,675 lookups, 10
+  rewrites, 1,056 and 1,104 frames; ``acl_rule_mismatches`` 0, every rule's hit counters equal
+  to the model's. An earlier state of the test with strict counters failed on the frames that
+  mirror copies and the hot traffic lose at admission (183 frames, no decision or rule
+  mismatch).
+* ``registers`` and ``table_access_live`` (Lab-min, same build): passing (the register table
+  with the ACL registers; the table codes without an owner).
+* ``ita_ctrl_tb`` (both configurations, seeds 1 and 2): passing.
 
 Not covered at the top level
 ----------------------------
