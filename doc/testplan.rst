@@ -1276,6 +1276,14 @@ rounds per key mode, counters with the drops of oversubscribed egress ports acco
 * ``registers`` and ``table_access_live`` (Lab-min, same build): passing (the register table
   with the ACL registers; the table codes without an owner).
 * ``ita_ctrl_tb`` (both configurations, seeds 1 and 2): passing.
+* ``acl`` (Edge-switch): passing; IPv4 key: 59 rules written, 2,306 lookups, 10 rewrites of the
+  hot rule (449) under 682 *both* and 664 *neither* frames; IPv6 key: 47 rules, 2,295 lookups,
+  10 rewrites, 1,349 and 1,332 frames; ``acl_rule_mismatches`` 0.
+* ``acl_line_rate`` (Edge-switch): passing; ``line_rate_64b_acl_drops`` 0,
+  ``acl_lookup_accept_per_cycle`` 1.000.
+* The planted override fault with the final test (Lab-min, seed 1): ``acl`` fails with 25
+  errors, the first a *neither* frame matched by the rule under update (rule 10) and dropped
+  with ``DROP_ACL_DENY``.
 
 Not covered at the top level
 ----------------------------
