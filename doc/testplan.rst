@@ -1725,9 +1725,45 @@ write (every ``TBL_ACL_RULE`` access ``TBL_ERR_OP``; the model's denies and trap
 from every decision). An intermediate state of this change, with the control unit still
 refusing table codes past ``TBL_HIST``, failed the same way (Lab-min, seed 1). Planted faults in
 a copy of the tree (never committed), Lab-min, seed 1: the override of the rule under update
-switched off (``o_ovr_active`` tied to 0 in ``ita_acl_update``): result below.
+switched off (``o_ovr_active`` tied to 0 in ``ita_acl_update``): ``acl`` fails within the first
+mode: *neither* frames of port 0 matched the rule under update (block rule 10, model none) and
+were dropped with ``DROP_ACL_DENY`` instead of forwarded (10 errors by 140 us of simulated time,
+when the run was stopped).
 
-Runs of this change (single runs of ``make test TESTS=... CONFIG=...``, seed 1): results below.
+Runs of this change (single runs of ``make test TESTS=... CONFIG=...``, seed 1), on the stage
+before its configuration register (a one-cycle register of the quasi-static ACL registers added
+for timing afterwards; not rerun since):
+
+* ``acl_line_rate`` (Edge-switch): passing; 20,000 frames, ``line_rate_64b_acl_drops`` 0,
+  ``acl_lookup_accept_per_cycle`` 1.000, the last rule's hit counter equal to the frames.
+* ``acl`` (Edge-switch): failed with 4 errors, all of them the test's rule read-back meeting the
+  update of the rule it had just written (``TBL_ERR_BUSY``); the read-back now waits the update
+  out, not rerun at Edge-switch. Otherwise every packet's rule, decision and counter equal to the
+  model's: ``acl_rule_mismatches`` 0 (IPv4 key: 59 rules written, 1,068 lookups; IPv6 key: 55
+  rules, 1,419 lookups, 15 rewrites of the hot rule under 287 *both* and 280 *neither* frames).
+* ``idle_latency`` (Edge-switch, same build): 45.6 core cycles, as before the ACL stage
+  (known-fail, limit 40).
+
+With the configuration register and the final test (hot frames at the port's rate, five A-B-A
+rounds per key mode, counters with the drops of oversubscribed egress ports accounted):
+
+* ``acl`` (Lab-min): passing; IPv4 key: 15 rules written, 1,685 lookups, 10 rewrites of the hot
+  rule under 519 *both* and 566 *neither* frames; IPv6 key: 7 rules, 1,675 lookups, 10
+  rewrites, 1,056 and 1,104 frames; ``acl_rule_mismatches`` 0, every rule's hit counters equal
+  to the model's. An earlier state of the test with strict counters failed on the frames that
+  mirror copies and the hot traffic lose at admission (183 frames, no decision or rule
+  mismatch).
+* ``registers`` and ``table_access_live`` (Lab-min, same build): passing (the register table
+  with the ACL registers; the table codes without an owner).
+* ``ita_ctrl_tb`` (both configurations, seeds 1 and 2): passing.
+* ``acl`` (Edge-switch): passing; IPv4 key: 59 rules written, 2,306 lookups, 10 rewrites of the
+  hot rule (449) under 682 *both* and 664 *neither* frames; IPv6 key: 47 rules, 2,295 lookups,
+  10 rewrites, 1,349 and 1,332 frames; ``acl_rule_mismatches`` 0.
+* ``acl_line_rate`` (Edge-switch): passing; ``line_rate_64b_acl_drops`` 0,
+  ``acl_lookup_accept_per_cycle`` 1.000.
+* The planted override fault with the final test (Lab-min, seed 1): ``acl`` fails with 25
+  errors, the first a *neither* frame matched by the rule under update (rule 10) and dropped
+  with ``DROP_ACL_DENY``.
 
 Not covered at the top level
 ----------------------------

@@ -105,6 +105,13 @@ path from a parse-result input through the routing checks into the route lookup 
 register; ``make synth UNIT=ita_vlan_table`` alone: +885.6 ps in Edge-switch (1,096 cells) and
 +852.8 ps in Lab-min (2,733 cells).
 
+With the ACL merge (rule 11) in front of the decision register, ``make synth
+UNIT=ita_action_resolver CONFIG=edge_switch`` gives worst slack +347.2 ps (32,884 cells,
+48,970.5 um2; the merge block 2,590 cells), on the path from the exact-match response input
+(480 ps input delay) through the bridged merge and the ACL merge into the decision register;
+``CONFIG=lab_min`` +372.6 ps (22,701 cells, 4,308.4 um2; the merge block 2,373 cells) on the
+same path.
+
 Groups, floods and mirrors need no memory read in the resolver: a group is named by the
 destination entry at the bridged merge or by the next-hop entry at the routed merge, the flood
 group and the mirror settings are registers sampled in cycle A, and the multicast replicator

@@ -2,6 +2,7 @@
 +incdir+dv/control
 +incdir+dv/tests/cases
 rtl/pkg/ita_pkg.sv
+rtl/acl/ita_acl_pkg.sv
 -f rtl/common.f
 rtl/replicator/ita_rep_pkg.sv
 -f rtl/control/control.f
