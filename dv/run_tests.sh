@@ -276,30 +276,37 @@ verdict_of() {
   return 1
 }
 
-# True when a failed run of a known-fail line "known-fail <figure>=<value>[,...] <reason>"
-# failed by those misses alone: the log's failing FIGURE lines are exactly "FIGURE <figure>
-# <value> <unit> target <target> FAIL" for each named pair (figure and value matched exactly:
-# a figure that moves needs the list updated), the test's verdict is "FAIL <name>: <first
-# figure> <value> ... (<n> errors)" with n the number of pairs (the misses are the run's only
-# errors: no scoreboard, counter, leak, drain or watchdog error), the simulator reported
-# nothing ("%Error", an assertion) and the run ended by the test's own exit (code 1), not by
-# a limit or a crash.
+# True when a failed run of a known-fail line "known-fail <miss>[,<miss>...] <reason>" failed
+# by named misses alone. A miss names a figure the test prints ("FIGURE <figure> <value> <unit>
+# target <target> FAIL") and its value: <figure>=<value> matches that value exactly (fixed
+# seeds: a value that moves, better or worse, needs this line updated); <figure>>=<value> or
+# <figure><=<value> matches any value no worse than the bound (for a line whose runs, several
+# seeds or configurations, measure different values). Every failing FIGURE line of the log
+# must be one of the named misses (a named miss that now passes is no error); the test's
+# verdict is "FAIL <name>: <figure> <value> ... (<n> errors)" with n the number of failing
+# FIGURE lines (the misses are the run's only errors: no scoreboard, counter, leak, drain or
+# watchdog error); the simulator reported nothing ("%Error", an assertion); and the run ended
+# by the test's own exit (code 1), not by a limit or a crash.
 known_fail_ok() {
-  local name="$1" misses="$2" log="$3" rc="$4" verdict="$5" fails want pair n first
+  local name="$1" misses="$2" log="$3" rc="$4" verdict="$5" n fig val ok pair
   [ "$rc" -eq 1 ] || return 1
-  fails=$(grep -E '^FIGURE .* FAIL$' "$log" | awk '{print $2 "=" $3}' | sort)
-  want=""
   n=0
-  first=""
-  IFS=',' read -r -a pairs <<< "$misses"
-  for pair in "${pairs[@]}"; do
-    [ "${pair%%=*}" != "$pair" ] && [ -n "${pair#*=}" ] || return 1
-    want+="$pair"$'\n'
+  while read -r fig val; do
+    [ -n "$fig" ] || continue
     n=$((n + 1))
-    [ -n "$first" ] || first="$pair"
-  done
-  [ "$fails" = "$(printf '%s' "$want" | sort)" ] || return 1
-  [ "${verdict#FAIL "$name": "${first%%=*}" "${first#*=}" }" != "$verdict" ] || return 1
+    ok=0
+    IFS=',' read -r -a pairs <<< "$misses"
+    for pair in "${pairs[@]}"; do
+      case "$pair" in
+        "$fig>="*) awk -v v="$val" -v b="${pair#*>=}" 'BEGIN { exit !(v + 0 >= b + 0) }' && ok=1 ;;
+        "$fig<="*) awk -v v="$val" -v b="${pair#*<=}" 'BEGIN { exit !(v + 0 <= b + 0) }' && ok=1 ;;
+        "$fig=$val") ok=1 ;;
+      esac
+    done
+    [ "$ok" -eq 1 ] || return 1
+  done < <(grep -E '^FIGURE .* FAIL$' "$log" | awk '{print $2, $3}')
+  [ "$n" -gt 0 ] || return 1
+  [ "${verdict#FAIL "$name": }" != "$verdict" ] || return 1
   [ "${verdict% ("$n" errors)}" != "$verdict" ] || return 1
   ! grep -q -E '^%Error|Assertion failed' "$log"
 }

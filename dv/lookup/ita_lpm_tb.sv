@@ -74,6 +74,8 @@ module ita_lpm_tb #(
   );
 
   int errors = 0;
+  string first_miss = "";  // the first capacity figure missed: "<figure> <value>"
+
   function automatic void fail(string msg);
     errors++;
     if (errors <= 25) $display("ERROR cycle %0d: %s", cycle, msg);
@@ -766,14 +768,16 @@ module ita_lpm_tb #(
           int unsigned cap;
           cap = kind_v6[i] ? CFG.ipv6_prefixes : CFG.ipv4_prefixes;
           capacity(kind_v6[i], kinds[i], cap, 1'b1, at_full);
-          if (at_full < cap)
-            fail($sformatf(
-                 "%s %s: %0d routes installed (first TBL_ERR_FULL), configured count %0d",
-                 kind_v6[i] ? "IPv6" : "IPv4",
-                 kinds[i].name(),
-                 at_full,
-                 cap
-                 ));
+          // A capacity miss is a figure of its own (the known-fail lines of dv/tests.list name
+          // it), one error each.
+          if (at_full < cap) begin
+            string fig;
+            fig = $sformatf("lpm_%s_%s_routes_installed", kind_v6[i] ? "v6" : "v4",
+                            kinds[i].name().tolower());
+            errors++;
+            if (first_miss == "") first_miss = $sformatf("%s %0d", fig, at_full);
+            $display("FIGURE %s %0d routes target >=%0d FAIL", fig, at_full, cap);
+          end
         end
       end
       for (int f = 0; f < 2; f++) worst_ranges(f);
@@ -845,7 +849,8 @@ module ita_lpm_tb #(
       $display("PASS %s", test_name);
       ita_tb_exit(0);
     end
-    $display("FAIL %s: %0d errors", test_name, errors);
+    if (first_miss != "") $display("FAIL %s: %s (%0d errors)", test_name, first_miss, errors);
+    else $display("FAIL %s: %0d errors", test_name, errors);
     ita_tb_exit(1);
   end
 endmodule

@@ -56,6 +56,8 @@ for ((i = 0; i < parts; i++)); do
 done
 # Ternary ACL: line rate with every rule in use and a backlog; random rules against the model.
 runs+=("acl_line_rate|acl_line_rate|" "acl|acl|")
+# Multicast groups: every group at full membership, a frame to each (packets short of a copy).
+runs+=("mcast_full_groups|mcast_full_groups|")
 # Observability: trace records and every counter after a random run against the model.
 runs+=("obs_trace|obs_trace|" "obs_counters|obs_counters|")
 # Control unit: every counter of a snapshot read by the driver through the fast path.
@@ -207,7 +209,8 @@ for f in line_rate_64b_packets line_rate_64b_drops parser_accept_per_cycle \
          counter_mismatches_after_random_run dwrr_share_max_error_pct_top \
          shaper_rate_max_error_pct_top counter_read_ctrl_cycles_per_counter \
          line_rate_64b_vlan_untag_drops line_rate_vlan_tag_sweep_worst_drops \
-         acl_lookup_accept_per_cycle line_rate_64b_acl_drops acl_rule_mismatches; do
+         acl_lookup_accept_per_cycle line_rate_64b_acl_drops acl_rule_mismatches \
+         mcast_full_groups_short_packets; do
   src=("$logs"/*.log)
   [ "$f" = line_rate_sweep_worst_drops ] && src=("$logs/sweep_figure.log")
   [ "$f" = line_rate_vlan_tag_sweep_worst_drops ] && src=("$logs/vlan_sweep_figure.log")

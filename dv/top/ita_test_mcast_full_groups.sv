@@ -88,7 +88,9 @@ class ita_test_mcast_full_groups extends ita_test_base;
                   ng,
                   mcfg.mc.n_copies
                   ));
-    if (full != ng) ita_log::error($sformatf("%0d of %0d groups made %0d copies", full, ng, na));
+    // Packets short of a copy: a figure (make perf), an error when not zero.
+    figure("mcast_full_groups_short_packets", $sformatf("%0d", ng - full), "packets", "0",
+           full == ng);
     if (env.sb.pending() != 0) ita_log::error("copies still pending at the end");
   endtask
 endclass
