@@ -311,6 +311,18 @@ known_fail_ok() {
   ! grep -q -E '^%Error|Assertion failed' "$log"
 }
 
+# True when a failed run of a known-fail line "known-fail verdict <text> | <reason>" ended with
+# exactly the verdict "FAIL <name>: <text>" (a failure that is not a figure, such as a check's
+# error count or a limit reached, named to the letter: any other failure, or the same one with
+# another count, is a FAIL), and the simulator reported nothing ("%Error", an assertion).
+known_fail_verdict_ok() {
+  local name="$1" spec="$2" log="$3" verdict="$4" text
+  text="${spec#verdict }"
+  text="${text%% | *}"
+  [ -n "$text" ] && [ "$verdict" = "FAIL $name: $text" ] || return 1
+  ! grep -q -E '^%Error|Assertion failed' "$log"
+}
+
 # Runs one test once its build is done; writes the result line to results/<n>.
 run_one() {
   local n="$1" name kind cfg seed bdir xfail limit plusargs
@@ -370,10 +382,14 @@ run_one() {
     if [ "$status" = PASS ]; then
       status="XPASS"
       detail="passes: take its known-fail mark out of $list"
-    elif known_fail_ok "$name" "${xfail%% *}" "$log" "$rc_run" "$verdict"; then
+    elif [ "${xfail%% *}" = verdict ] && known_fail_verdict_ok "$name" "$xfail" "$log" "$verdict"
+    then
+      status="XFAIL"
+    elif [ "${xfail%% *}" != verdict ] && known_fail_ok "$name" "${xfail%% *}" "$log" "$rc_run" \
+      "$verdict"; then
       status="XFAIL"
     else
-      detail+=" (the known fail tolerates only ${xfail%% *})"
+      detail+=" (the known fail tolerates only: ${xfail%% | *})"
     fi
   fi
   local line
