@@ -133,8 +133,11 @@ Figures named here are printed as ``FIGURE`` lines by the tests and collected by
      - passing
    * - Parser and lookups accept one packet per core cycle (bound probes)
      - ``burst_accept`` (Edge-switch)
-     - ``parser_accept_per_cycle``, ``parser_cycles_per_packet``, ``lookup_accept_per_cycle``
-     - passing (seed 1: 1.000 packets per cycle at the parser and at the exact-match engine)
+     - ``parser_accept_per_cycle``, ``parser_cycles_per_packet``, ``lookup_accept_per_cycle``,
+       over the whole backlog at the restart
+     - known fail (seed 1: 0.961 packets per cycle at the parser and at the exact-match engine
+       over a backlog of 124 frames; the parser never stalled, the aggregator offered no word
+       in 5 of the first 100 cycles; the best 32-cycle window, the figure before, read 1.000)
    * - Full-stack parse latency at most 10 core cycles
      - ``idle_latency`` (Edge-switch)
      - ``parse_latency_full_stack_cycles``
@@ -301,8 +304,9 @@ Figures named here are printed as ``FIGURE`` lines by the tests and collected by
        line rate to ports 1 to 7, every egress MAC at 25G wire timing
      - ``incast_7to1`` (Edge-switch)
      - ``incast_7to1_congested_port_idle_cycles_while_queued`` (port-clock cycles of port 0's
-       egress with the MAC ready, no beat offered and a port 0 queue non-empty, from the
-       bound queue probe; target 0), ``incast_7to1_other_port_drops`` (target 0),
+       egress with the MAC ready, no beat offered and a frame delivered to port 0 queued by
+       the scoreboard: from 40 cycles after its last ingress byte to its first egress beat;
+       target 0), ``incast_7to1_other_port_drops`` (target 0),
        ``incast_7to1_congested_port_drops`` (informative); admission: dynamic threshold with
        alpha = 1 on every queue index
      - passing (seed 1, with the redesigned buffer manager and the queue manager with
@@ -326,9 +330,12 @@ Figures named here are printed as ``FIGURE`` lines by the tests and collected by
        the parser drives ``rx_error``
    * - Aging with a short age time: silent stations deleted, talkers and static entries kept
      - ``aging`` (Edge-switch, Lab-min)
-     - ``AGE_SWEEPS``, ``AGE_DELETED``, ``AGE_STATUS``; table against the model
-     - passing (Edge-switch and Lab-min, seed 1; Edge-switch: 16 stations aged, 16 talkers and
-       the static entries kept)
+     - ``AGE_SWEEPS``, ``AGE_DELETED``, ``AGE_STATUS``; table against the model; ten stations
+       of one bucket pair, at least one silent one in the CAM
+     - Lab-min passing (seed 1: 2 silent stations and 1 talker in the CAM, 9 aged, 9 kept);
+       Edge-switch failing (seed 1: 1 silent station and 1 talker in the CAM; 22 entries aged
+       for 21 silent stations: a talker of the bucket pair, MAC 0e:b4:ed:4a:a6:f6 on port 1,
+       was aged while it sent every 4,000 cycles, and frames to it then missed)
    * - Learning at line rate, learn-queue overrun with every lost learn counted and the
        ``learn_lost`` interrupt
      - ``learn_rate`` (Edge-switch)
@@ -442,10 +449,12 @@ Corner cases
      - ``cpu_write_race`` (Edge-switch, Lab-min): a CPU write; ``learning`` phase 6 (Edge-switch,
        Lab-min): a station move learned while a stream to the station runs (frames in the
        window may take either port)
-     - race windows printed (frames that may take either port); per ingress port the switch
-       from the old to the new port happens once
-     - passing (Edge-switch and Lab-min, seed 1; Edge-switch: 507 frames in the race windows,
-       273 to the old port, 234 to the new)
+     - every destination lookup of the key against the read-after-write rule at the
+       exact-match ports (the port of the last write deposited in cycle ``d`` with ``d - 1`` at
+       or before its request cycle); at the frame level, per ingress port the switch from the
+       old to the new port happens once
+     - passing (Edge-switch and Lab-min, seed 1; Edge-switch: 1,143 lookups of the key, 6
+       deposits, none against the rule; 449 frames in the frame-level windows)
    * - A tuser error on the last beat after cells were allocated
      - ``rx_error`` (Edge-switch, Lab-min): 129..1522-byte frames, a third errored
      - ``cg_fate`` bin ``DROP_RX_ERROR``; buffer capacity while paused before and after
@@ -483,7 +492,7 @@ Corner cases
      - ``n_same_cycle_single`` (at least one required)
      - see the chained testbench row below
    * - Buffer exhaustion in the middle of a packet
-     - ``exhaustion`` (Lab-min)
+     - ``exhaustion`` (Edge-switch, Lab-min; every flood's drain ends with the exact leak check)
      - ``DROP_ABORT_EXHAUSTED`` and ``DROP_BUFFER_FULL`` counted
      - passing (Lab-min seed 1: over two floods 49 ``DROP_BUFFER_FULL``, 4
        ``DROP_ABORT_EXHAUSTED``; nothing leaked, unpaused traffic afterwards without drop)
@@ -1059,7 +1068,13 @@ builds them).
        place to switch to the control unit's faster counter reads), the MAC and CPU stream
        clocks stop while it reads an idle block (``ctl.port_run``), and the AXI4-Lite master
        reads without random delays there. The suite prints every run's CPU seconds and the sum
-     - RESULT_EDGE
+     - runs of the new lines made (seed 1, CPU seconds of the simulator, machine load 30 to
+       50): Edge-switch ``idle_latency`` 25 (54.7 in the last measurement before the change,
+       the known-issues list), ``burst_accept`` 27, ``cpu_write_race`` 31, ``rx_error`` 29
+       (strict branch: 550 counters exact), ``aging`` 142; Lab-min ``cpu_write_race`` 7,
+       ``aging`` 10, ``obs_watermark`` 12, ``sched_top`` 36, ``multicast`` (seed 2) 25. The
+       other new Edge-switch lines were not run, and the whole suite's CPU time was not
+       measured
    * - Leaks hardly detected: no end-of-run free-cell check; ``exhaustion`` tolerated 24 cells
      - ``ita_drain_check`` after every closing drain and at the end of every top-level test:
        ``FREE_CELLS`` all cells, ``ADM_USED_CELLS`` and ``ADM_TRAP_CELLS`` zero, no queue with a
@@ -1071,8 +1086,13 @@ builds them).
      - planted: queue 0's admission count not discharged by a single-cell dequeue (a leak of
        the queue's occupancy, invisible to the cell free lists): ``random_unicast`` (Lab-min)
        passed with the old environment and failed with the new one ("queues holding cells
-       1"); ``counters`` passed too with the old one. Every other Lab-min run of the suite's
-       top-level lines that ran on the new environment passed the check (below). The first
+       1"); ``counters`` passed too with the old one. On the design the check passed in every run
+       made: Lab-min ``snapshot_live``, ``table_access_live``, ``tbl_timeout``,
+       ``tbl_timeout_owner``, ``learning``, ``aging``, ``learn_rx_error``, ``multicast``
+       (seeds 1 to 3), ``edit`` (seed 1), ``counters``, ``obs_counters`` (seed 1),
+       ``random_unicast``, ``exhaustion``, ``cpu_write_race``, ``obs_watermark``,
+       ``sched_top``; Edge-switch ``idle_latency``, ``burst_accept``, ``cpu_write_race``,
+       ``rx_error``, ``aging`` (seed 1). The first
        version of the copy-descriptor count kept a release counted during the random state
        before the first reset: every seed-2 run (``multicast``, ``edit``, ``obs_counters``)
        reported one release with none in use; the count now starts over at every reset
@@ -1080,7 +1100,12 @@ builds them).
      - the backlog at the restart is counted by the testbench (frames the ingress monitors saw
        end before the restart less packets the parser had taken); the figures are that many
        acceptances divided by the cycles from the first to the last of them
-     - RESULT_BURST
+     - not planted: the design itself. The best-window figure read 1.000 (last ``make perf``);
+       over the whole backlog (Edge-switch, seed 1: 124 frames waiting at the restart) the
+       parser and the exact-match engine take 0.961 packets per cycle (1.040 cycles per
+       packet): in the first 100 cycles 95 packets, the parser never stalled, the aggregator
+       offered no bus word in 5 cycles. Known fail (the three figures and values in
+       ``dv/tests.list``)
    * - The incast "queued" came from ``o_q_nonempty``
      - the backlog of port 0 from the scoreboard after the run: a delivered frame is queued from
        40 core cycles (the idle-latency bound) after its last ingress byte until its first
@@ -1091,14 +1116,20 @@ builds them).
        (the dequeue-record share printed beside it); ``sched_top`` weights 1 and 127 in both
        configurations (Edge-switch with level 5: queues 5 and 6), ``sched_top_perf`` weights 1,
        16, 32, 64, 100 and 127
-     - RESULT_DWRR
+     - ``sched_top`` passes in Lab-min (seed 1; weight 1: 4,979 egress bytes, share 0.0145
+       against 0.0078, the informative figure 85.6 %, from a handful of frames; weight 127
+       0.674 %; 425 frames in 13 intervals). ``sched_top`` in Edge-switch and
+       ``sched_top_perf`` (the 2 % figure with weight 1) were not run. No fault planted
    * - ``cpu_write_race`` accepted either port for 800 cycles
      - every destination lookup of the target key is checked at the exact-match ports against
        the read-after-write rule: the port of the last write deposited in cycle ``d`` with
        ``d - 1`` at or before the lookup's request cycle; each rewrite must be exactly one
        deposit (``ita_em_write_probe``), learning off. The unit bench still accepts old or new
        until the response (not changed)
-     - RESULT_RACE
+     - passing on the design: Edge-switch seed 1, 1,143 lookups of the target, 6 deposits, 0
+       against the rule (449 frames in the frame-level windows); Lab-min seed 1, 671 lookups,
+       0 against the rule. Only 2 lookups in each run fell within 4 cycles of a deposit
+       (RESULT_RAW)
    * - Admission exactly at ``alpha * F`` never tested
      - ``ita_bufq_chain_tb`` phase ``threshold``: alpha 1/64 on one queue, single-cell packets
        one at a time; at least one decision exactly at the threshold is required, each
@@ -1129,7 +1160,8 @@ builds them).
      - ``aging``: ten more stations whose keys select one bucket pair (the chapter's hash,
        ``ita_em_hash_model``), alternately talkers and silent; at least one silent station
        must sit in the CAM before aging, and every silent one must be gone after it
-     - RESULT_AGING
+     - passing (Lab-min, seed 1: 2 silent stations and 1 talker in the CAM; 9 aged, 9 kept).
+       No fault planted
    * - Coverage: a point passed with one bin; ``cg_fate`` from the model; no bins for the
        newer reasons; back-pressure bins from counters never reset; ``cg_collision``'s
        back-pressure from the knobs
