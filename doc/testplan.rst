@@ -1071,7 +1071,9 @@ builds them).
      - runs of the new lines made (seed 1, CPU seconds of the simulator, machine load 30 to
        50): Edge-switch ``idle_latency`` 25 (54.7 in the last measurement before the change,
        the known-issues list), ``burst_accept`` 27, ``cpu_write_race`` 31, ``rx_error`` 29
-       (strict branch: 550 counters exact), ``aging`` 142; Lab-min ``cpu_write_race`` 7,
+       (strict branch: 550 counters exact), ``aging`` 142, ``exhaustion`` 122 (each flood
+       exact: 16,384 cells back; over both floods 319 buffer-full, 9 aborted in the middle),
+       ``incast_7to1`` 70; Lab-min ``cpu_write_race`` 7,
        ``aging`` 10, ``obs_watermark`` 12, ``sched_top`` 36, ``multicast`` (seed 2) 25. The
        other new Edge-switch lines were not run, and the whole suite's CPU time was not
        measured
@@ -1110,7 +1112,9 @@ builds them).
      - the backlog of port 0 from the scoreboard after the run: a delivered frame is queued from
        40 core cycles (the idle-latency bound) after its last ingress byte until its first
        egress beat; an idle egress cycle with such a frame counts
-     - RESULT_INCAST
+     - passing (Edge-switch, seed 1, 100 frames per port: 6,486 idle egress cycles of port 0
+       with tready high, none with a frame of the scoreboard's backlog; 0 drops for other
+       ports, 260 of 700 incast frames dropped; 70 CPU seconds). No fault planted
    * - The top-level DWRR share came from the dequeue records and left out weight 1
      - shares from the bytes port 0's egress monitor saw in the all-DWRR-backlogged intervals
        (the dequeue-record share printed beside it); ``sched_top`` weights 1 and 127 in both
