@@ -1073,7 +1073,7 @@ builds them).
        the known-issues list), ``burst_accept`` 27, ``cpu_write_race`` 31, ``rx_error`` 29
        (strict branch: 550 counters exact), ``aging`` 142, ``exhaustion`` 122 (each flood
        exact: 16,384 cells back; over both floods 319 buffer-full, 9 aborted in the middle),
-       ``incast_7to1`` 70; Lab-min ``cpu_write_race`` 7,
+       ``incast_7to1`` 70, ``learning`` 73, ``queue_tables`` 51, ``buffer_tables`` 53; Lab-min ``cpu_write_race`` 7,
        ``aging`` 10, ``obs_watermark`` 12, ``sched_top`` 36, ``multicast`` (seed 2) 25. The
        other new Edge-switch lines were not run, and the whole suite's CPU time was not
        measured
@@ -1094,7 +1094,8 @@ builds them).
        (seeds 1 to 3), ``edit`` (seed 1), ``counters``, ``obs_counters`` (seed 1),
        ``random_unicast``, ``exhaustion``, ``cpu_write_race``, ``obs_watermark``,
        ``sched_top``; Edge-switch ``idle_latency``, ``burst_accept``, ``cpu_write_race``,
-       ``rx_error``, ``aging`` (seed 1). The first
+       ``rx_error``, ``aging``, ``exhaustion``, ``incast_7to1``, ``learning``,
+       ``queue_tables``, ``buffer_tables`` (seed 1). The first
        version of the copy-descriptor count kept a release counted during the random state
        before the first reset: every seed-2 run (``multicast``, ``edit``, ``obs_counters``)
        reported one release with none in use; the count now starts over at every reset
@@ -1133,7 +1134,12 @@ builds them).
      - passing on the design: Edge-switch seed 1, 1,143 lookups of the target, 6 deposits, 0
        against the rule (449 frames in the frame-level windows); Lab-min seed 1, 671 lookups,
        0 against the rule. Only 2 lookups in each run fell within 4 cycles of a deposit
-       (RESULT_RAW)
+       (deposit cycles). Planted: no read-after-write forwarding at all in the bucket memory
+       (and its assertions taken out of the copy): both the old and the new ``cpu_write_race``
+       passed (Lab-min, seed 1; new: 671 lookups, 0 against the rule). The rule is checked
+       exactly, but this traffic puts almost no lookup of the key between a deposit and its
+       drain (the drain takes the next idle slot): the stimulus misses the hazard (known
+       issue)
    * - Admission exactly at ``alpha * F`` never tested
      - ``ita_bufq_chain_tb`` phase ``threshold``: alpha 1/64 on one queue, single-cell packets
        one at a time; at least one decision exactly at the threshold is required, each
