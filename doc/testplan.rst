@@ -1058,7 +1058,10 @@ builds them).
        failing by that miss alone, one by the miss and a scoreboard error, one passing. The
        old runner printed XFAIL, XFAIL, XPASS and exited 0; the new one XFAIL, FAIL ("the known
        fail tolerates only demo_cycles=45.6"), XPASS, and exited 1; with the line's value
-       changed to 45.5 the first run is a FAIL too
+       changed to 45.5 the first run is a FAIL too. On the design (Edge-switch, seed 1) the
+       rule holds the known fails as XFAIL: ``idle_latency`` (45.6, its only error),
+       ``idle_latency_routed`` (66.4), ``burst_accept`` (its three figures); checked by the
+       runner's function on those logs, the whole suite was not run
    * - Functional top-level tests in Lab-min only; the strict ``rx_error`` branch nowhere
      - every top-level line of ``dv/tests.list`` runs in Edge-switch (lines of several seeds:
        seed 1 there), and in Lab-min where the feature exists; ``exhaustion``, ``sw_driver``,
@@ -1182,6 +1185,9 @@ builds them).
        12 and 13 excluded until their features land); egress back-pressure and pause per frame;
        a collision's back-pressure is the egress state in the cycle of its start word
      - not run (``make coverage`` runs the whole suite)
+   * - ``ita_lpm_tb`` seed 1 excluded under a stale comment
+     - seed 1 back in its line
+     - passing (Lab-min, behavioural, seed 1: 49,654 lookups checked)
    * - Register addresses in four files beside the address package
      - every ``A_*`` address in ``ita_reg_addr_pkg`` (the tests import it)
      - lint and the runs above
