@@ -1076,7 +1076,10 @@ builds them).
        the known-issues list), ``burst_accept`` 27, ``cpu_write_race`` 31, ``rx_error`` 29
        (strict branch: 550 counters exact), ``aging`` 142, ``exhaustion`` 122 (each flood
        exact: 16,384 cells back; over both floods 319 buffer-full, 9 aborted in the middle),
-       ``incast_7to1`` 70, ``learning`` 73, ``queue_tables`` 51, ``buffer_tables`` 53; Lab-min ``cpu_write_race`` 7,
+       ``incast_7to1`` 70, ``learning`` 73, ``queue_tables`` 51, ``buffer_tables`` 53,
+       ``routing`` 62, ``idle_latency_routed``; ``mcast_exhaustion`` (153) fails in
+       Edge-switch: admission refuses 2,448 copies (``DROP_ADMISSION``) before the 16,384 cells
+       run out, so neither exhaustion corner is reached (its set-up is Lab-min's); Lab-min ``cpu_write_race`` 7,
        ``aging`` 10, ``obs_watermark`` 12, ``sched_top`` 36, ``multicast`` (seed 2) 25. The
        other new Edge-switch lines were not run, and the whole suite's CPU time was not
        measured
