@@ -1049,11 +1049,11 @@ builds them).
      - Change
      - Shown to matter
    * - A known-fail line turned every failure of its test into XFAIL; an XPASS passed
-     - ``dv/run_tests.sh``: ``known-fail <figure>=<value> <reason>``; XFAIL only when the
-       run's one error is that figure's miss with that exact value (the only failing
-       ``FIGURE`` line, verdict ``(1 errors)``, exit 1 from the test, no simulator error);
-       anything else is a FAIL; an XPASS fails the suite (rule at the top of
-       ``dv/tests.list``)
+     - ``dv/run_tests.sh``: ``known-fail <figure>=<value>[,...] <reason>``; XFAIL only when
+       the run's errors are exactly those figures' misses with those values (the only failing
+       ``FIGURE`` lines, the verdict's error count their number, exit 1 from the test, no
+       simulator error); anything else is a FAIL; an XPASS fails the suite (rule at the top
+       of ``dv/tests.list``)
      - three stand-in script tests in a copy, each marked ``known-fail demo_cycles=45.6``: one
        failing by that miss alone, one by the miss and a scoreboard error, one passing. The
        old runner printed XFAIL, XFAIL, XPASS and exited 0; the new one XFAIL, FAIL ("the known
@@ -1079,8 +1079,9 @@ builds them).
        ``incast_7to1`` 70, ``learning`` 73, ``queue_tables`` 51, ``buffer_tables`` 53,
        ``routing`` 62, ``idle_latency_routed``; ``mcast_exhaustion`` (153) fails in
        Edge-switch: admission refuses 2,448 copies (``DROP_ADMISSION``) before the 16,384 cells
-       run out, so neither exhaustion corner is reached (its set-up is Lab-min's); Lab-min ``cpu_write_race`` 7,
-       ``aging`` 10, ``obs_watermark`` 12, ``sched_top`` 36, ``multicast`` (seed 2) 25. The
+       run out, so neither exhaustion corner is reached (its set-up is Lab-min's); Lab-min
+       ``cpu_write_race`` 7, ``aging`` 10, ``obs_watermark`` 12, ``sched_top`` 36,
+       ``multicast`` (seed 2) 25. The
        other new Edge-switch lines were not run, and the whole suite's CPU time was not
        measured
    * - Leaks hardly detected: no end-of-run free-cell check; ``exhaustion`` tolerated 24 cells
