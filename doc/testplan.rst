@@ -1079,7 +1079,9 @@ builds them).
        ``incast_7to1`` 70, ``learning`` 73, ``queue_tables`` 51, ``buffer_tables`` 53,
        ``routing`` 62, ``idle_latency_routed``; ``mcast_exhaustion`` (153) fails in
        Edge-switch: admission refuses 2,448 copies (``DROP_ADMISSION``) before the 16,384 cells
-       run out, so neither exhaustion corner is reached (its set-up is Lab-min's); Lab-min
+       run out, so neither exhaustion corner is reached (its set-up is Lab-min's);
+       ``sw_driver`` in Edge-switch had no verdict after 1,302 CPU seconds (stopped; its line's
+       limit is 1,200); Lab-min
        ``cpu_write_race`` 7, ``aging`` 10, ``obs_watermark`` 12, ``sched_top`` 36,
        ``multicast`` (seed 2) 25. The
        other new Edge-switch lines were not run, and the whole suite's CPU time was not
