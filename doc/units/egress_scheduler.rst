@@ -104,9 +104,16 @@ response, after the decision:
   queue exists and none of them has ``deficit >= 0``, every backlogged DWRR queue of the port
   with a negative deficit gets ``deficit += Q_q`` at the end of the cycle. Queues with a
   non-negative deficit, empty queues and queues of the SP group are not replenished.
-* Empty queues: a DWRR queue that is not backlogged and has a positive deficit is set to 0
-  (the paper's reset on empty: an idle queue saves no credit); a negative deficit (a debt)
-  is kept, so a queue that empties and refills is never served above its share.
+* Empty queues: a DWRR queue that is not backlogged, has a positive deficit and has no
+  charge in flight is set to 0 (the paper's reset on empty: an idle queue saves no credit);
+  a negative deficit (a debt) is kept, so a queue that empties and refills is never served
+  above its share. A queue has a charge in flight from its grant register (the cycle after
+  the decision) until its frame's charge is written: the queue manager takes the last frame
+  out of the queue in that interval, so the reset waits for the charge. A queue that sends
+  its last frame with deficit ``D`` therefore ends at ``min(D - C, 0)``, as in the paper,
+  where a queue whose packets are all sent after its turn has its deficit counter reset to
+  0; a reset before the charge would leave it at ``-C`` and make a sporadic queue wait for
+  a replenish at every arrival.
 * SP queues hold deficit 0.
 
 Deficit bound (asserted). Let ``C_MAX = FRAME_MAX_BYTES + dwrr_overhead``. With weights and
@@ -368,19 +375,27 @@ the decision cycle, kept for the record:
        grant, the logically equal signal), the 9-port round robin and port 3's DWRR accept
        into its round-robin pointer
    * - Edge-switch
-     - this chapter
+     - as below, before the reset on empty waited for the charge
      - 93,921
      - 12,038
      - +283.0 ps
      - ``i_q_nonempty[18]`` through port 2's request and the 9-port round robin into port 6's
        hold register
    * - Lab-min
-     - this chapter
+     - as below, before the reset on empty waited for the charge
      - 32,419
      - 4,117
      - +483.5 ps
      - ``i_q_nonempty[9]`` through port 2's request and the 5-port round robin into its
        held-grant register
+   * - Edge-switch
+     - this chapter (the reset on empty after the queue's charge: the charge-in-flight
+       register per queue)
+     - 92,535
+     - 11,961
+     - +293.5 ps
+     - ``i_q_nonempty[19]`` through port 2's request and the 9-port round robin into port 6's
+       hold register
 
 The first attempt met the clock in both configurations with a small Edge-switch margin, and
 missed it by 9.5 ps on the merged design (Lab-min was not timed on the merged design with it).

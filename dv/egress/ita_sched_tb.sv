@@ -13,7 +13,8 @@
 // enqueued in one cycle while its shaper runs out is not granted again before its refill.
 // Phases (each from reset): reset configuration (strict priority); random configurations
 // (weights, groups, levels, rates, bursts, overheads, quantum shift) with queues that empty
-// and refill, pause and back-pressure; DWRR fairness; the single-packet shaper corner case.
+// and refill, pause and back-pressure; the single-packet shaper corner case; a sporadic
+// high-weight DWRR queue (deficits read back after each burst, bytes served); DWRR fairness.
 // PERF = 1 adds the figures dwrr_share_max_error_pct (one port, every queue in the DWRR group,
 // 20,000 frames of 60 to 1522 bytes) and shaper_rate_max_error_pct (queue and port shapers at
 // several rates over a long run).
@@ -716,6 +717,61 @@ module ita_sched_tb #(
     read_back();
   endtask
 
+  // A sporadic high-weight DWRR queue: queue 0 of port fp (weight 127) gets bursts of two to
+  // four frames, the port's other queues (weights 1 to 4, DWRR) stay backlogged. Each burst is
+  // served and the queue empties; the port is then drained and every deficit read back against
+  // the model, whose reset on empty follows the frame's charge (a queue emptied by its last
+  // frame ends at min(deficit - charge, 0)), and the grants are checked every cycle against the
+  // model's legal set (the sporadic queue, at deficit 0 on its next burst, is eligible at once).
+  // Share: every byte offered to the sporadic queue is served within 600 cycles of its burst,
+  // and the queue's share of the charged bytes equals its offered share exactly.
+  task automatic phase_sporadic(int unsigned fp, int unsigned bursts);
+    int unsigned     sq;
+    longint unsigned offered;
+    longint unsigned total;
+    do_reset();
+    sq = fp * QPP;
+    for (int unsigned k = 0; k < QPP; k++) begin
+      tgt.weight[sq+k] = (k == 0) ? 127 : $urandom_range(4, 1);
+      tgt.dwrr[sq+k]   = 1'b1;
+      keep_q[sq+k]     = (k != 0);
+    end
+    tgt.level[fp] = 0;
+    configure();
+    backlog_only();
+    keep_depth = 2;
+    clear_stats();
+    offered = 0;
+    total   = 0;
+    for (int unsigned b = 0; b < bursts; b++) begin
+      int unsigned n;
+      keep_backlog = 1'b1;
+      n            = $urandom_range(4, 2);
+      repeat (n) begin
+        int unsigned len;
+        len = rand_len();
+        pkts[sq].push_back(len);
+        offered += len + m.dwrr_ovh;
+      end
+      run_cycles(600);
+      if (pkts[sq].size() != 0)
+        fail($sformatf(
+             "sporadic queue %0d: %0d frames left 600 cycles after its burst", sq, pkts[sq].size()
+             ));
+      drain();
+      read_back();
+    end
+    for (int unsigned k = 0; k < QPP; k++) total += charged_bytes[sq+k];
+    $display("DWRR sporadic queue %0d: %0d bursts, %0d frames, %0d of %0d bytes offered served,",
+             sq, bursts, grants[sq], charged_bytes[sq], offered);
+    $display("  share %0.3f %% of the port's %0d charged bytes",
+             100.0 * real'(charged_bytes[sq]) / real'((total == 0) ? 1 : total), total);
+    if (charged_bytes[sq] != offered)
+      fail($sformatf(
+           "sporadic queue %0d: %0d bytes served, %0d offered", sq, charged_bytes[sq], offered));
+    foreach (keep_q[q]) keep_q[q] = 1'b0;
+  endtask
+
   // The driver's rate increment for a rate in bit/s (egress scheduler chapter, "Rate").
   function automatic longint unsigned rate_of(real bps, int unsigned p_tb);
     return longint'(bps * real'(p_tb) * 8192.0 / (8.0 * F_CORE) + 0.5);
@@ -836,6 +892,7 @@ module ita_sched_tb #(
       phase_reset_config();
       for (int r = 0; r < 3; r++) phase_random(10000);
       phase_corner();
+      phase_sporadic($urandom_range(NA - 1), 8);
       for (int r = 0; r < 2; r++) begin
         wts.delete();
         for (int unsigned k = 0; k < QPP; k++) wts.push_back($urandom_range(127, 1));

@@ -1,6 +1,9 @@
 // ita_sched_model: the egress scheduler of the reference model, cycle by cycle, from the
 // egress scheduler chapter: per port the SP and DWRR groups with the group placement, the
-// deficits with their charge, replenish and reset on empty, the token buckets of every queue,
+// deficits with their charge, replenish and reset on empty (deficit round robin as Shreedhar
+// and Varghese define it: a queue left without packets after its turn has its deficit counter
+// reset, so the reset follows the charge of the frame that emptied it and a queue ends at
+// min(deficit - charge, 0); a debt is kept), the token buckets of every queue,
 // port and DWRR group with refill ticks, burst limit and wire-length charge, and the port
 // holds. It does not pick a grant: for every cycle it gives the set of legal grants (which
 // port may be granted, and for each port the queues its choice may name), and the test checks
@@ -49,6 +52,7 @@ class ita_sched_model;
   bit              tick_pending   [MAX_NB];  // a tick deferred by a charge of the same bucket
   int unsigned     held_left      [MAX_NA];  // the port is held while > 0 (the minimum gap)
   bit              charge_wait    [MAX_NA];  // the port is held until its charge is written
+  bit              in_flight      [MAX_NQ];  // a DWRR queue granted, its charge not yet written
   // Charge pipeline: a response presented in cycle t is written at the edge ending t + 2.
   typedef struct {
     bit          valid;
@@ -83,6 +87,7 @@ class ita_sched_model;
       weight[q]     = 1;
       dwrr[q]       = 1'b0;
       deficit[q]    = 0;
+      in_flight[q]  = 1'b0;
       backlogged[q] = 1'b0;
       sp_ok[q]      = 1'b0;
       dwrr_cand[q]  = 1'b0;
@@ -270,7 +275,8 @@ class ita_sched_model;
       charged[b]   = 1'b0;
       count_now[b] = tokens[b];
     end
-    // Deficits: replenish (port not held, candidates but none non-negative), reset on empty.
+    // Deficits: replenish (port not held, candidates but none non-negative), reset on empty
+    // (a queue without packets and without a charge in flight: its turn is over).
     for (int unsigned p = 0; p < na; p++) begin
       bit any_cand;
       bit any_nonneg;
@@ -288,7 +294,7 @@ class ita_sched_model;
         if (!dwrr[q]) begin
           deficit[q] = 0;
         end else if (!backlogged[q]) begin
-          if (deficit[q] > 0) deficit[q] = 0;
+          if (deficit[q] > 0 && !in_flight[q]) deficit[q] = 0;
         end else if (!held(p) && any_cand && !any_nonneg && deficit[q] < 0) begin
           deficit[q] += quantum(q);
         end
@@ -309,7 +315,8 @@ class ita_sched_model;
         charge_bucket(group_bucket(p), w);
         charged[group_bucket(p)] = 1'b1;
       end
-      charge_wait[p] = 1'b0;
+      charge_wait[p]    = 1'b0;
+      in_flight[c1.qid] = 1'b0;
     end
     // Refill: at a tick (or the cycle after, when a charge of the bucket met it), an enabled
     // bucket below its burst in the previous cycle adds its rate. A disabled bucket holds 0.
@@ -337,6 +344,7 @@ class ita_sched_model;
       // until the charge is written.
       held_left[port_of(qid)]   = DEQ_MIN_GAP - 1;
       charge_wait[port_of(qid)] = 1'b1;
+      in_flight[qid]            = dwrr[qid];
     end
   endfunction
 

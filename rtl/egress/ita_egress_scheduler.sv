@@ -392,12 +392,34 @@ module ita_egress_scheduler
   assert property (p_grant_valid_any_req)
   else $error("%m: port requests %b and round-robin grant valid differ", port_req);
 
+  // Work conservation from the inputs and the state, apart from the request logic: a port
+  // that may be granted (port_ok) and has a queue that may be chosen (backlogged, queue
+  // shaper passing; strict priority, or DWRR with a non-negative deficit and the group shaper
+  // passing) must get a grant in that cycle, and a grant goes only to such a port. Cycles in
+  // which a port's DWRR candidates are all in debt (the replenish) have no such queue.
+  logic [NQ-1:0] sva_q_work;
+  logic [NA-1:0] sva_port_work;
+
+  for (genvar q = 0; q < NQ; q++) begin : g_sva_work
+    assign sva_q_work[q] = i_q_nonempty[q] && bucket_ok[q]
+        && (!qcfg[q].dwrr || (!deficit[q][DEFICIT_W-1] && bucket_ok[GROUP_BUCKET+(q/QPP)]));
+  end
+
+  for (genvar p = 0; p < NA; p++) begin : g_sva_port_work
+    assign sva_port_work[p] = port_ok[p] && (sva_q_work[p*QPP+:QPP] != '0);
+  end
+
   property p_work_conserving;
-    @(posedge i_clk) disable iff (!i_rst_n) (port_req != '0) |-> port_grant_valid;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    ((sva_port_work == '0) || port_grant_valid)
+        && (!port_grant_valid || ((port_grant & ~sva_port_work) == '0));
   endproperty
   a_work_conserving :
   assert property (p_work_conserving)
-  else $error("%m: a port requests and no grant is made");
+  else
+    $error(
+        "%m: ports with work %b, grant valid %b to %b", sva_port_work, port_grant_valid, port_grant
+    );
 
   // A dequeue response comes only for a held port.
   property p_hold_response;

@@ -5,7 +5,8 @@
 // choice wins when no eligible SP queue sits at or above the group's level. Deficits: a
 // charge subtracts the frame's DWRR length; when the port is not held and no DWRR candidate
 // has a non-negative deficit, every backlogged DWRR queue with a negative deficit gains its
-// quantum (replenish); an empty queue loses a positive deficit; SP queues hold 0.
+// quantum (replenish); an empty queue with no charge in flight loses a positive deficit, so a
+// queue emptied by its last frame ends at min(deficit - charge, 0); SP queues hold 0.
 // Latency: o_req is combinational from the inputs and the registered deficits; o_choice and
 // o_choice_dwrr are registered, the choice of the last cycle with o_req. i_granted is the
 // port's grant register (granted in the cycle before, the port held now): the DWRR pointer
@@ -61,6 +62,8 @@ module ita_sched_port
   logic [SEL_W-1:0]                choice_r;
   logic                            choice_dwrr_r;
   logic                            replenish;
+  logic [  QPP-1:0]                pend_r;  // DWRR queue with a charge in flight
+  logic [  QPP-1:0]                pend;  // ... including the grant register's queue
 
   // ------------------------------------------------------------------------------------------
   // Eligible sets
@@ -179,6 +182,20 @@ module ita_sched_port
   // Candidates exist and all of them are in debt; a held port waits for its charge first.
   assign replenish     = !i_hold && (dwrr_cand != '0) && ((dwrr_cand & ~def_neg) == '0);
 
+  // The queue of the port's grant register has its charge in flight until the charge is
+  // written; the queue manager may take its last frame in that interval, so the reset on empty
+  // waits (a reset before the charge would end the queue at minus the charge).
+  // The port's hold covers the interval, so a dequeue that ends without a charge clears it.
+  assign pend          = i_hold ? (pend_r | ((i_granted && choice_dwrr_r) ? dwrr_pick_r : '0)) : '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pend_r <= '0;
+    end else begin
+      pend_r <= pend & ~i_charge;
+    end
+  end
+
   for (genvar q = 0; q < QPP; q++) begin : g_deficit
     logic signed [DEFICIT_W-1:0] operand;
     logic                        add;
@@ -187,7 +204,7 @@ module ita_sched_port
 
     assign grow    = replenish && i_backlogged[q] && def_neg[q];
     assign add     = i_charge[q] || grow;
-    assign clear   = !is_dwrr[q] || (!i_backlogged[q] && !def_neg[q]);
+    assign clear   = !is_dwrr[q] || (!i_backlogged[q] && !def_neg[q] && !pend[q]);
     assign operand = i_charge[q] ? DEFICIT_W'(i_neg_len) : $signed(DEFICIT_W'(quantum_r[q]));
 
     always_ff @(posedge i_clk) begin
@@ -243,6 +260,16 @@ module ita_sched_port
     assert property (p_charge_held)
     else $error("%m: charge of queue %0d while the port is not held", q);
   end
+
+  // At most one charge in flight per port, and a charge lands only on the queue in flight.
+  property p_pend_onehot;
+    @(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+        pend
+    ) && ((i_charge & is_dwrr & ~pend) == '0);
+  endproperty
+  a_pend_onehot :
+  assert property (p_pend_onehot)
+  else $error("%m: charges in flight %b, charge %b", pend, i_charge);
 
   // Every choice offered (and so every one granted) is checked in its decision cycle.
   property p_dwrr_grant_nonneg;
