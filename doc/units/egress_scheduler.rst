@@ -78,7 +78,11 @@ the dispatcher keeps a port busy for about as long anyway (descriptor, first rea
 Work conservation
 ^^^^^^^^^^^^^^^^^
 
-A grant is issued in every cycle in which some port requests (assertion ``a_work_conserving``).
+A grant is issued in every cycle in which some port requests. The assertion
+``a_work_conserving`` checks it apart from the request logic: from the inputs and the state, a
+port with work (``port_ok``, and a backlogged queue with its queue shaper passing that is
+strict priority, or DWRR with a non-negative deficit and the group shaper passing) gets a grant
+in that cycle, and a grant goes only to a port with work.
 A port with ``port_ok`` and a backlogged, queue-shaper-eligible queue requests in every cycle,
 except while its DWRR group has candidates of which none has a non-negative deficit: then the
 group replenishes in that cycle (next section) and requests one cycle after the replenish that
