@@ -1090,6 +1090,110 @@ sent; an unreadable pcap and a scenario with an unknown key: the run ends with a
 non-zero exit before the build. ``make sim SCENARIO=`` of ``scenario_lab.json`` in
 Edge-switch and ``make sim CONFIG=lab_min SCENARIO=`` of ``scenario_routing.json``: passing.
 
+Faults of the release review: tracer, scheduler, editor, crossings, age
+------------------------------------------------------------------------
+
+Each fault below has a test written from its chapter that was first run on the design before
+the fix (or, for a new cell, on a copy with a planted fault) and seen failing there; the
+commands were ``make test TESTS=... [CONFIG=...]`` on a copy of the tree before the fix, and on
+this branch after it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 22 30 24
+
+   * - Fault and fix
+     - Test
+     - Seen failing first
+     - Status after the fix
+   * - Packet tracer: the parser and resolver stages matched the 12-bit tag alone and were
+       overwritten by a later frame with the same tag (observability chapter, "Stages")
+     - ``trace_under_load`` (top, Edge-switch and Lab-min): a traced frame held in a paused
+       port's queue while 4,400 frames of 64 bytes (one in four dropped by the resolver) pass
+     - Lab-min, seed 1, before the fix: after the 4,400 frames ``TRACE_STATUS`` read
+       ``0x110`` (the trace had ended, done count 1) while the frame was still held; the
+       record carried another frame's addresses and parse fields (words 2 to 4) and a drop
+       decision; ``trace_record_mismatches`` 2
+     - passing: Lab-min, seed 1 (the record equal to the model's, 214 counters matching);
+       Edge-switch, seed 1 (``trace_record_mismatches`` 0); with the fix, ``obs_trace``
+       (Lab-min, seed 1) still passes
+   * - DWRR: the reset on empty fired during the dequeue hold, before the frame's charge, so a
+       queue that emptied ended at minus the charge; the model copied the rule (egress
+       scheduler chapter, "DWRR"); the model rewritten from the DRR definition (reset after
+       the queue's charge, ``min(deficit - charge, 0)``)
+     - ``ita_sched_tb`` (unit, every line): new phase ``phase_sporadic`` (a weight-127 queue
+       with bursts of 2 to 4 frames against backlogged queues of weights 1 to 4, deficits
+       read back after each burst, every byte offered served within 600 cycles); every
+       ``read_back`` of the other phases also compares deficits with the new model
+     - ``ita_sched_tb`` (Lab-min, seed 1) on the scheduler before the fix, with the new model
+       and phase: 352 errors, from the first read-back of the sporadic phase (queue 8, the
+       weight-127 queue, ``deficit -904, model 0``, and the three other queues of the port
+       below the model), then grants the model refuses (``port 2 does not request``) and
+       cycles without a grant where the model has the sporadic queue eligible at deficit 0
+     - ``ita_sched_tb`` (Lab-min, seed 1) passing: every grant legal against the new model,
+       every read-back equal; the sporadic queue (queue 8, weight 127) served all 20,765
+       bytes of its 24 frames in 8 bursts, 3.8 % of the port's charged bytes; the other
+       lines of ``ita_sched_tb`` (``.cover``, ``.edge1``) were not run with the fix
+   * - ``a_work_conserving`` restated the round robin's own rule (a request implies a grant)
+       and could not fail; it now derives the ports with work from the inputs and the state
+       (port eligible, a backlogged queue with its shaper passing, strict priority or a DWRR
+       queue with a non-negative deficit and the group shaper passing)
+     - ``ita_sched_tb`` (the assertion runs in every test of the scheduler)
+     - a copy with a planted fault (a port whose DWRR group wins does not request:
+       ``o_req = i_port_ok && (sp_any || (dwrr_any && !dwrr_win))``): ``a_work_conserving``
+       fires in the first DWRR phase of ``ita_sched_tb`` (Lab-min, seed 1: ``ports with work
+       00010, grant valid 0``); the former form (a request implies a grant) is true of that
+       fault too
+     - passes with the design (every ``ita_sched_tb`` line above)
+   * - MPLS swap also decremented the IP TTL and updated the IPv4 checksum under the labels
+       (packet editor chapter, rule 5: a swap edits the label's TTL only)
+     - ``edit`` (top, Lab-min; the scapy corpus regenerated with the rule: 56 cases changed,
+       every swap case), ``edit_corpus_check``, ``ita_edit_model_tb``; the tracer's editor
+       fields (``ed_ttl``, ``ed_cksum``) in ``obs_trace``
+     - ``edit`` (Lab-min, seed 1) on the editor before the fix, with the regenerated corpus and
+       model: the swap cases fail (``corpus case full_ipv6_mswap_60: no frame matched the
+       model``, the same for ``full_ipv6_mswap_139``), their frames, hop limit decremented,
+       reported as unexpected on their ports
+     - ``edit`` (Lab-min, seed 1), ``edit_corpus_check`` and ``ita_edit_model_tb`` passing
+       (seed 2 of ``edit`` was not run)
+   * - Ingress drop counts crossed as a 129-bit hand-built handshake outside the common cells;
+       now the common cell ``ita_cdc_bus``, shared with the async FIFO's packet mode
+     - ``ita_cdc_bus_tb`` (unit, both clock ratios, 12 and 129 bits): every load captured
+       once, in order, within its bound; resets of either side and of both under traffic;
+       ``ita_async_fifo_tb`` (every line) and ``ita_ingress_tb`` for the users
+     - a copy with a planted fault (the hold register loaded whenever the source sends, also
+       during a transfer): ``ita_cdc_bus_tb`` fails on seeds 1 to 3 (``capture 0: held ece,
+       loaded e15``) and ``a_hold_stable`` fires
+     - ``ita_cdc_bus_tb`` 5 of 5 runs pass; ``ita_async_fifo_tb`` 16 of 16 runs pass with the
+       cell in packet mode; ``ita_ingress_tb`` (both configurations, seeds 1 and 2, the runt
+       storm with every drop counted and the port reset among its phases) passes
+   * - Latency histogram and trace latency wrapped at 2^24 cycles; now the age tracker
+       (observability chapter, "Age of the queued copies") saturates an aged copy into bin 7
+       and the trace latency at ``2^24 - 1``
+     - ``ita_obs_age_tb`` (unit, both configurations): waits from a few cycles to four wraps,
+       many within 2^20 of 2^24, directed joins just before an epoch start with the enqueue
+       event after it; the verdict against the bench's 64-bit time; ``ita_stats_tb`` with a
+       random age verdict per dequeue (an aged dequeue in bin 7)
+     - the design before the fix has no age tracker and a histogram without the verdict
+       input (the benches do not build there); a copy with a planted fault (the epoch-3 rule
+       ``d <= u`` instead of ``d < u + 2^22``) fails ``ita_obs_age_tb`` (Lab-min, seed 1, 4
+       errors, all in the epoch-start phase; before that phase was added the fault survived,
+       so the phase was written for it)
+     - ``ita_obs_age_tb`` passes (Lab-min and Edge-switch, seeds 1 and 2: about 65,000
+       dequeues each, half of them aged); ``ita_stats_tb`` (Lab-min, behavioural, seed 1,
+       run alone) and ``obs_hist`` (Lab-min, seed 1) pass with the verdict input
+   * - Egress dispatcher's FIFO credit: now the cell ``ita_egress_credit`` with a SymbiYosys
+       proof and the same properties as concurrent assertions
+     - ``make formal`` (``dv/formal/ita_egress_credit.sby``, tasks ``d8`` and ``d4``)
+     - a copy with a planted fault (credit while the free count equals the slots in flight):
+       ``f_credit_bound`` fails in the base case and the induction
+     - both tasks pass (k-induction, depth 4; ``make formal``: 11 of 11 tasks pass); the
+       concurrent forms ran in ``trace_under_load`` and ``edit`` (Lab-min) without firing
+
+Not done here: the port reset in the middle of a frame (``port_reset_midframe``), the
+register-selected pipe and uniform TTL models of RFC 3443 (``EDIT_CTRL``), and the top-level
+``dwrr_sporadic`` test; see :doc:`known_issues`.
+
 Mutants
 -------
 

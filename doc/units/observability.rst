@@ -672,4 +672,8 @@ traffic). What the tests do not reach is in the known issues
 Timing (``make synth UNIT=ita_observe``, slow corner, before placement), with the count of
 refused copies: 625 MHz met in both configurations, worst slack +258.3 ps on the register read
 path (``i_reg_addr`` to ``o_reg_rdata``), 122,390 cells at Lab-min and 191,460 at
-Edge-switch.
+Edge-switch. With the age tracker (``make synth UNIT=ita_observe CONFIG=edge_switch``):
+Edge-switch 234,135 cells (62,691 um2), of which ``ita_obs_age`` 42,751 cells (5,610 um2: 72
+queues of four 15-bit counts with their increment, decrement and epoch add); worst slack
++258.3 ps, still the register read path; the twenty worst paths are all on it, so every path
+of the age tracker has more than +274.6 ps. Lab-min was not timed with the age tracker.
