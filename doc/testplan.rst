@@ -1132,8 +1132,9 @@ this branch after it.
        cycles without a grant where the model has the sporadic queue eligible at deficit 0
      - ``ita_sched_tb`` (Lab-min, seed 1) passing: every grant legal against the new model,
        every read-back equal; the sporadic queue (queue 8, weight 127) served all 20,765
-       bytes of its 24 frames in 8 bursts, 3.8 % of the port's charged bytes; the other
-       lines of ``ita_sched_tb`` (``.cover``, ``.edge1``) were not run with the fix
+       bytes of its 24 frames in 8 bursts, 3.8 % of the port's charged bytes;
+       ``ita_sched_tb.edge1`` (Edge-switch, seed 1) passing, the sporadic queue 64 serving all
+       19,831 bytes of its 26 frames; ``ita_sched_tb.cover`` was not run with the fix
    * - ``a_work_conserving`` restated the round robin's own rule (a request implies a grant)
        and could not fail; it now derives the ports with work from the inputs and the state
        (port eligible, a backlogged queue with its shaper passing, strict priority or a DWRR
@@ -1153,7 +1154,7 @@ this branch after it.
      - ``edit`` (Lab-min, seed 1) on the editor before the fix, with the regenerated corpus and
        model: the swap cases fail (``corpus case full_ipv6_mswap_60: no frame matched the
        model``, the same for ``full_ipv6_mswap_139``), their frames, hop limit decremented,
-       reported as unexpected on their ports
+       reported as unexpected on their ports (188 errors)
      - ``edit`` (Lab-min, seed 1), ``edit_corpus_check`` and ``ita_edit_model_tb`` passing
        (seed 2 of ``edit`` was not run)
    * - Ingress drop counts crossed as a 129-bit hand-built handshake outside the common cells;
