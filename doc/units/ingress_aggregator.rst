@@ -343,13 +343,14 @@ Timing
   The worst core-clock paths have +208.6 ps (Edge-switch) and +316.7 ps (Lab-min): the drop
   counts' add register, through its fan-out buffers, into the pending-byte adder.
   With the drop counts crossing through ``ita_cdc_bus`` (``make synth
-  UNIT=ita_ingress_aggregator CONFIG=edge_switch``; Lab-min not timed with it): 173,361
-  cells, 41,129.3 um2, no failing endpoint, worst slack +40.0 ps, the same path (the CPU
-  port's ``tkeep`` through the byte count into its drop counts' byte adder), below the 160 ps
-  margin the design keeps before placement; the logic of that path did not change, and the
-  difference to +108.8 ps lies in the synthesized netlist (not analysed). The worst core-clock path has +325.8 ps
-  (the drop counts' add register into the pending frame counts). Registering the drop record
-  before the byte adder would take the ``tkeep`` path's length off it (not done).
+  UNIT=ita_ingress_aggregator CONFIG=edge_switch``; Lab-min not timed with it): first 173,361
+  cells, 41,129.3 um2, worst slack +40.0 ps on the same path (the CPU port's ``tkeep``
+  through the byte count into its drop counts' byte adder; its logic had not changed, the
+  difference to +108.8 ps lies in the synthesized netlist, not analysed), below the 160 ps
+  margin the design keeps before placement. The drop record is now registered before the
+  counts (one port cycle more before a drop is offered), so that path ends at a register:
+  174,400 cells, 41,285.0 um2, no failing endpoint, worst slack +278.6 ps (the CPU port's
+  ``tkeep`` through the beat count into its data FIFO's write pointer).
 
 Throughput
   * One packet start per word. At Edge-switch a 60-byte frame is one word and starts at lane

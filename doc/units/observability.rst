@@ -676,4 +676,6 @@ Edge-switch. With the age tracker (``make synth UNIT=ita_observe CONFIG=edge_swi
 Edge-switch 234,135 cells (62,691 um2), of which ``ita_obs_age`` 42,751 cells (5,610 um2: 72
 queues of four 15-bit counts with their increment, decrement and epoch add); worst slack
 +258.3 ps, still the register read path; the twenty worst paths are all on it, so every path
-of the age tracker has more than +274.6 ps. Lab-min was not timed with the age tracker.
+of the age tracker has more than +274.6 ps. Lab-min (``CONFIG=lab_min``): 128,849 cells
+(30,715 um2), ``ita_obs_age`` 7,408 cells (976 um2), worst slack +258.3 ps on the same register
+read path.

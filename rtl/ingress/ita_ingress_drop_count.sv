@@ -7,7 +7,7 @@
 // record at a time (valid/ready, like a FIFO head): the reason with pending frames first in
 // the order oversize, runt, overflow, and at most DROP_REC_BYTES_MAX bytes, so that every
 // frame and every byte is counted once; a frame's bytes saturate at that maximum.
-// Latency: a drop is offered 5 to 10 core cycles after its frame's last beat. Handshakes:
+// Latency: a drop is offered 7 to 12 core cycles after its frame's last beat. Handshakes:
 // o_valid/i_pop. Each side stays in reset while either reset input is low.
 module ita_ingress_drop_count
   import ita_pkg::*;
@@ -74,8 +74,25 @@ module ita_ingress_drop_count
   // Port side: running counts and the held copy
   // ------------------------------------------------------------------------------------------
 
-  frames_t [NR-1:0] frames_r;  // frames dropped per reason, wrapping
-  bytes_t  [NR-1:0] bytes_r;  // their bytes, wrapping
+  frames_t           [NR-1:0] frames_r;  // frames dropped per reason, wrapping
+  bytes_t            [NR-1:0] bytes_r;  // their bytes, wrapping
+
+  // The drop record is registered before the counts: its bytes come from the frame's last
+  // beat (tkeep count added to the bytes before it), which is not also the adder's cycle.
+  logic                       drop_v_r;
+  ita_ingress_drop_t          drop_r;
+
+  always_ff @(posedge i_port_clk) begin
+    if (!port_rst_n) begin
+      drop_v_r <= 1'b0;
+    end else begin
+      drop_v_r <= i_drop_valid;
+    end
+  end
+
+  always_ff @(posedge i_port_clk) begin
+    if (i_drop_valid) drop_r <= i_drop;
+  end
 
   always_ff @(posedge i_port_clk) begin
     if (!port_rst_n) begin
@@ -83,9 +100,9 @@ module ita_ingress_drop_count
       bytes_r  <= '0;
     end else begin
       for (int unsigned r = 0; r < NR; r++) begin
-        if (i_drop_valid && (i_drop.reason == REASONS[r])) begin
+        if (drop_v_r && (drop_r.reason == REASONS[r])) begin
           frames_r[r] <= frames_r[r] + 1'b1;
-          bytes_r[r]  <= bytes_r[r] + DROP_BYTES_W'(i_drop.bytes);
+          bytes_r[r]  <= bytes_r[r] + DROP_BYTES_W'(drop_r.bytes);
         end
       end
     end
