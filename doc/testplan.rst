@@ -1167,7 +1167,8 @@ this branch after it.
        loaded e15``) and ``a_hold_stable`` fires
      - ``ita_cdc_bus_tb`` 5 of 5 runs pass; ``ita_async_fifo_tb`` 16 of 16 runs pass with the
        cell in packet mode; ``ita_ingress_tb`` (both configurations, seeds 1 and 2, the runt
-       storm with every drop counted and the port reset among its phases) passes
+       storm with every drop counted and the port reset among its phases) passes, also with the
+       drop record registered before the counts (both configurations, seeds 1 and 2)
    * - Latency histogram and trace latency wrapped at 2^24 cycles; now the age tracker
        (observability chapter, "Age of the queued copies") saturates an aged copy into bin 7
        and the trace latency at ``2^24 - 1``
