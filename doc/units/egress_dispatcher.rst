@@ -276,6 +276,14 @@ and 390.625 MHz port clocks, 30 % of the core period as input and output delay):
      - 38,463
      - +63.9 ps (core), +614.2 ps (port clocks)
      - the same path, with the 9-port round robin
+   * - ``make synth UNIT=ita_egress_dispatcher CONFIG=lab_min``, with the credit cell
+       ``ita_egress_credit``, the swap's TTL rule and the scheduler's charge-in-flight
+       registers
+     - 78,285
+     - 14,875
+     - +158.4 ps (core), +693.3 ps (port clocks)
+     - the same path as above (port 2's FIFO write pointer into the scheduler's held-grant
+       register); Edge-switch was not timed with these changes
 
 The descriptor path estimated above as the longest is not the worst one. The Edge-switch
 margin is small before placement: the port FIFO's credit is formed from its pointers in the

@@ -400,6 +400,13 @@ the decision cycle, kept for the record:
      - +293.5 ps
      - ``i_q_nonempty[19]`` through port 2's request and the 9-port round robin into port 6's
        hold register
+   * - Lab-min
+     - this chapter
+     - 32,602
+     - 4,126
+     - +473.9 ps
+     - ``i_q_nonempty[9]`` through the port request and the 5-port round robin into its
+       held-grant register
 
 The first attempt met the clock in both configurations with a small Edge-switch margin, and
 missed it by 9.5 ps on the merged design (Lab-min was not timed on the merged design with it).
