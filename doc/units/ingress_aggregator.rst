@@ -343,14 +343,17 @@ Timing
   The worst core-clock paths have +208.6 ps (Edge-switch) and +316.7 ps (Lab-min): the drop
   counts' add register, through its fan-out buffers, into the pending-byte adder.
   With the drop counts crossing through ``ita_cdc_bus`` (``make synth
-  UNIT=ita_ingress_aggregator CONFIG=edge_switch``; Lab-min not timed with it): first 173,361
+  UNIT=ita_ingress_aggregator CONFIG=edge_switch``): first 173,361
   cells, 41,129.3 um2, worst slack +40.0 ps on the same path (the CPU port's ``tkeep``
   through the byte count into its drop counts' byte adder; its logic had not changed, the
   difference to +108.8 ps lies in the synthesized netlist, not analysed), below the 160 ps
   margin the design keeps before placement. The drop record is now registered before the
   counts (one port cycle more before a drop is offered), so that path ends at a register:
   174,400 cells, 41,285.0 um2, no failing endpoint, worst slack +278.6 ps (the CPU port's
-  ``tkeep`` through the beat count into its data FIFO's write pointer).
+  ``tkeep`` through the beat count into its data FIFO's write pointer). Lab-min with both
+  (``CONFIG=lab_min``): 61,472 cells, 14,198.8 um2, worst slack +327.5 ps (core clock: the
+  drop counts' add register into the pending frame counts; the worst port-clock path +332.1
+  ps, ``tkeep`` into the descriptor FIFO).
 
 Throughput
   * One packet start per word. At Edge-switch a 60-byte frame is one word and starts at lane
