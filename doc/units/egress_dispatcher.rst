@@ -283,7 +283,13 @@ and 390.625 MHz port clocks, 30 % of the core period as input and output delay):
      - 14,875
      - +158.4 ps (core), +693.3 ps (port clocks)
      - the same path as above (port 2's FIFO write pointer into the scheduler's held-grant
-       register); Edge-switch was not timed with these changes
+       register)
+   * - ``make synth UNIT=ita_egress_dispatcher CONFIG=edge_switch``, the same changes
+     - 221,792
+     - 38,577
+     - +75.4 ps (core)
+     - the same path (port 3's FIFO write pointer, the 9-port round robin, the held-grant
+       register); the twenty worst paths reported are all core-clock paths
 
 The descriptor path estimated above as the longest is not the worst one. The Edge-switch
 margin is small before placement: the port FIFO's credit is formed from its pointers in the
