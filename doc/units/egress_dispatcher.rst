@@ -287,9 +287,9 @@ and 390.625 MHz port clocks, 30 % of the core period as input and output delay):
    * - ``make synth UNIT=ita_egress_dispatcher CONFIG=edge_switch``, the same changes
      - 221,792
      - 38,577
-     - +75.4 ps (core)
+     - +75.4 ps (core), +702.9 ps (port clocks)
      - the same path (port 3's FIFO write pointer, the 9-port round robin, the held-grant
-       register); the twenty worst paths reported are all core-clock paths
+       register)
 
 The descriptor path estimated above as the longest is not the worst one. The Edge-switch
 margin is small before placement: the port FIFO's credit is formed from its pointers in the
