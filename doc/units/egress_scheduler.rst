@@ -78,7 +78,11 @@ the dispatcher keeps a port busy for about as long anyway (descriptor, first rea
 Work conservation
 ^^^^^^^^^^^^^^^^^
 
-A grant is issued in every cycle in which some port requests (assertion ``a_work_conserving``).
+A grant is issued in every cycle in which some port requests. The assertion
+``a_work_conserving`` checks it apart from the request logic: from the inputs and the state, a
+port with work (``port_ok``, and a backlogged queue with its queue shaper passing that is
+strict priority, or DWRR with a non-negative deficit and the group shaper passing) gets a grant
+in that cycle, and a grant goes only to a port with work.
 A port with ``port_ok`` and a backlogged, queue-shaper-eligible queue requests in every cycle,
 except while its DWRR group has candidates of which none has a non-negative deficit: then the
 group replenishes in that cycle (next section) and requests one cycle after the replenish that
@@ -104,9 +108,16 @@ response, after the decision:
   queue exists and none of them has ``deficit >= 0``, every backlogged DWRR queue of the port
   with a negative deficit gets ``deficit += Q_q`` at the end of the cycle. Queues with a
   non-negative deficit, empty queues and queues of the SP group are not replenished.
-* Empty queues: a DWRR queue that is not backlogged and has a positive deficit is set to 0
-  (the paper's reset on empty: an idle queue saves no credit); a negative deficit (a debt)
-  is kept, so a queue that empties and refills is never served above its share.
+* Empty queues: a DWRR queue that is not backlogged, has a positive deficit and has no
+  charge in flight is set to 0 (the paper's reset on empty: an idle queue saves no credit);
+  a negative deficit (a debt) is kept, so a queue that empties and refills is never served
+  above its share. A queue has a charge in flight from its grant register (the cycle after
+  the decision) until its frame's charge is written: the queue manager takes the last frame
+  out of the queue in that interval, so the reset waits for the charge. A queue that sends
+  its last frame with deficit ``D`` therefore ends at ``min(D - C, 0)``, as in the paper,
+  where a queue whose packets are all sent after its turn has its deficit counter reset to
+  0; a reset before the charge would leave it at ``-C`` and make a sporadic queue wait for
+  a replenish at every arrival.
 * SP queues hold deficit 0.
 
 Deficit bound (asserted). Let ``C_MAX = FRAME_MAX_BYTES + dwrr_overhead``. With weights and
@@ -368,18 +379,33 @@ the decision cycle, kept for the record:
        grant, the logically equal signal), the 9-port round robin and port 3's DWRR accept
        into its round-robin pointer
    * - Edge-switch
-     - this chapter
+     - as below, before the reset on empty waited for the charge
      - 93,921
      - 12,038
      - +283.0 ps
      - ``i_q_nonempty[18]`` through port 2's request and the 9-port round robin into port 6's
        hold register
    * - Lab-min
-     - this chapter
+     - as below, before the reset on empty waited for the charge
      - 32,419
      - 4,117
      - +483.5 ps
      - ``i_q_nonempty[9]`` through port 2's request and the 5-port round robin into its
+       held-grant register
+   * - Edge-switch
+     - this chapter (the reset on empty after the queue's charge: the charge-in-flight
+       register per queue)
+     - 92,535
+     - 11,961
+     - +293.5 ps
+     - ``i_q_nonempty[19]`` through port 2's request and the 9-port round robin into port 6's
+       hold register
+   * - Lab-min
+     - this chapter
+     - 32,602
+     - 4,126
+     - +473.9 ps
+     - ``i_q_nonempty[9]`` through the port request and the 5-port round robin into its
        held-grant register
 
 The first attempt met the clock in both configurations with a small Edge-switch margin, and
