@@ -629,8 +629,9 @@ Other tables
   The layouts of ``TBL_BUFFER_CELL``, ``TBL_CELL_LINK``, ``TBL_FREE_LIST``, ``TBL_QUEUE``,
   ``TBL_DESC``, ``TBL_ROUTE_V4``, ``TBL_ROUTE_V6``, ``TBL_NEXTHOP``, ``TBL_MCAST``,
   ``TBL_MCAST_LIST``, ``TBL_CAPTURE``, ``TBL_TRACE``, ``TBL_WATERMARK``, ``TBL_HIST``,
-  ``TBL_SCHED`` and ``TBL_VLAN`` are given in the chapter of the unit that owns the table.
-  Table codes 21 to 26 name tables whose units are not in this design. An access to an
+  ``TBL_SCHED``, ``TBL_VLAN``, ``TBL_ACL_RULE`` and ``TBL_ACL_COUNTER`` are given in the
+  chapter of the unit that owns the table.
+  Table codes 23 to 26 name tables whose units are not in this design. An access to an
   undefined table code (27 to 31), with an undefined operation code (5 to 7), or to a table
   whose unit is not in the design ends at once with ``TBL_ERR_OP`` and SLVERR (the control
   unit answers it; no owner is waited for). An owner that does not answer within
