@@ -40,6 +40,11 @@ Missed targets and failing tests
   Lab-min.
 * ``sw_driver`` (Edge-switch, known fail by verdict): no verdict after 1,302 CPU seconds; it
   runs with a limit of 300 s. Passes in Lab-min.
+* ``ita_bufq_chain_tb.copy_adm_lab`` (known fail by verdict): in Lab-min the copy-admission
+  phase (more multicast copies than the 32 copy descriptors, the egress held) stops at the
+  testbench's watchdog with no model error, seeds 1 and 2; its Edge-switch variant passes. Not
+  yet known whether the join or copy port of the design stops for good once the descriptors run
+  out (a hang) or the bench waits for something the chapter does not promise.
 * ``cpu_write_race``: with the read-after-write forwarding of the exact-match engine removed
   (and its assertions) the test still passes, because almost no lookup falls between a write
   and the memory update after it; the exact-match unit bench accepts the old or the new entry
@@ -49,7 +54,8 @@ Missed targets and failing tests
   and -29.2 ps); registering the pick costs a cycle per frame, not done.
 * Units alone below the design margin of 160 ps (``make synth UNIT=...``, Edge-switch): parser
   +73.4 ps (MPLS label decodes share a cycle), ``ita_edit_rec`` +134.1 ps (VLAN entry into the
-  extra-slot flag), egress dispatcher +85.8 ps (the FIFO pointers into the port round robin),
+  extra-slot flag), egress dispatcher +75.4 ps (the FIFO pointers into the port round robin;
+  Lab-min +158.4 ps),
   exact match +80.9 ps (its bucket macros' pins come through a multiplexer, not registers);
   placement took about 145 ps of exact match's slack in Lab-min.
 * ``make pnr``: no unit of this release's RTL has a checked layout. The replicator with the
@@ -67,6 +73,15 @@ Features not built yet
 ----------------------
 
 * ECMP and link-aggregation hashing (next release): not started.
+* A port reset in the middle of a frame still marks the frame errored only at its end, so the
+  resolver looks it up and learns from it (``port_reset_midframe`` not written): the fix needs a
+  reset handshake in the asynchronous FIFO or learning held until the stored packet's verdict.
+* MPLS: a swap edits the label's TTL only (fixed), but the pipe and uniform models of RFC 3443
+  by a register (``EDIT_CTRL``, 0x0A40) are not built: a pop does not copy the label TTL into
+  the IP header.
+* DWRR: the sporadic high-weight queue is checked against the DRR definition in
+  ``ita_sched_tb`` only; the top-level ``dwrr_sporadic`` is not written.
+* 802.1Q bridging: the scapy corpus has no VLAN-table tagging cases.
 * Ternary ACL: the DSCP rewrite (the profile stores it, the editor has no DSCP edit) and the
   ACL result in the trace record.
 * Table access: accesses to different owners are not independent, a timed-out access is not
@@ -147,6 +162,11 @@ Design limitations
 * Ternary ACL: 16 action profiles for all rules; a rule update takes lookup-free cycles only
   (768 per rule in Edge-switch; ``TBL_ERR_BUSY`` meanwhile); hit counters cannot be cleared.
 * Header parser, Lab-min: the 715-bit result record still passes every stage register.
+* Observability: the age tracker of the latency histogram (42,751 cells in Edge-switch)
+  assumes that a frame's enqueue event comes less than 2^21 cycles after its timestamp and that
+  a queue's flush drops arrive before a later dequeue of that queue; neither is asserted.
+* Queue manager: the info memory's 128:1 read select and the join's pick into the 72:1
+  occupancy select are not registered (a cycle each; queue manager chapter).
 * Copy-descriptor refusals (``DROP_COPY_ADMISSION``) are timing-dependent at the top level
   (the top-level model has no admission); ``mcast_paused_port`` predicts them exactly.
 * The snapshot window's base and size are written in ``sw/ita_driver.h``, not generated (the
@@ -160,6 +180,13 @@ Verification gaps
 * ``ita_ctrl_tb`` does not cover the fast table path, the snapshot window or accesses in
   flight (the top-level tests do); fast-path reads of tables other than the counters and the
   ACL driver calls are run by no test; ``PARSE_CTRL`` has no driver call.
+* ``trace_under_load`` holds the traced frame in a paused port's queue while 4,400 frames pass
+  to the other ports (Lab-min's 256 cells cannot queue 4,096 frames behind it); the
+  observability model's probe records are keyed by the 12-bit tag, and only this test pins a
+  held trace's records across a tag wrap.
+* Not run after the last changes: ``ita_sched_tb.cover``, ``edit`` seed 2, ``obs_trace`` in
+  Edge-switch before this release's suite run; the extra-slot rule's first failure was seen
+  only together with the missing tagging (one planted copy carried both).
 * ``flush_deep_queue`` flushes three rounds of 670 frames of 1,500 bytes: the 1 MiB buffer holds
   at most 682 such frames, so 2,000 in one queue at once cannot be.
 * ``line_rate_vlan_tag_sweep`` ran only its sample of lengths; ``make perf`` was not run as a
