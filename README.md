@@ -3,10 +3,13 @@
 An eight-port, 200 Gb/s shared-buffer Ethernet switch pipeline in SystemVerilog, for SmartNIC
 embedded switches and enterprise switch ASICs: eight 25G MAC-client ports and a CPU port into a
 512-bit core at 625 MHz, a line-rate L2-L4 header parser, exact-match MAC/VLAN forwarding with
-hardware learning and aging, IPv4/IPv6 longest-prefix routing with a next-hop table, a shared
+hardware learning and aging, 802.1Q bridging with a VLAN table, a ternary ACL, IPv4/IPv6
+longest-prefix routing with a next-hop table, a shared
 packet buffer of 64-byte cells with dynamic per-queue admission, cell-linked queues, a
 three-level egress scheduler per port (strict priority, DWRR, token-bucket shapers), a
-multicast replicator with flooding and mirroring, and an egress dispatcher, with an AXI4-Lite control slave for registers, tables and counters. The specification is in `doc/`
+multicast replicator with flooding and mirroring, and an egress dispatcher with a packet
+editor, with an AXI4-Lite control slave for registers, tables and counters. The specification
+is in `doc/`
 (reStructuredText, start at `doc/index.rst`).
 
 ```
@@ -20,7 +23,8 @@ multicast replicator with flooding and mirroring, and an egress dispatcher, with
                             +-------------+   +-------------+     |    SP/DWRR, shapers
                             | action      |<->| exact-match |     | decisions  +----------+
                             | resolver,   |   | engine,     |-----+
-                            | next hops   |<->| learn, age  |   +-------------+  +------------+
+                            | next hops,  |<->| learn, age  |   +-------------+  +------------+
+                            | VLAN table  |<--| ternary ACL |
                             +-------------+   +-------------+   | prefix match|  | multicast  |
                                    ^--------------------------->| IPv4 / IPv6 |  | replicator |
                                                                 +-------------+  | groups,    |
@@ -38,8 +42,10 @@ read_slang, SymbiYosys, Verible, Python 3 with venv; the OpenROAD flow for `make
 `make pnr`):
 
     make sim            # the main job: Edge-switch on mixed random traffic, prints what it measured
-    .ci/run             # the tests: installs the Python packages into .venv, then
-                        # make lint test elab formal, and prints the time of each stage
+    .ci/run             # the tests: installs the Python packages into .venv, then runs the
+                        # stages lint, test (the suite in the coverage build), elab,
+                        # coverage, formal and mutants, and prints each stage's time and
+                        # CPU seconds
 
 `make sim PCAP=<file> [PORT=<n>] [OUT=<dir>]` replays an Ethernet pcap through the block;
 `make sim SCENARIO=<file.json>` sets a run up through the C driver over DPI-C (ports, learning,
@@ -93,16 +99,22 @@ packet against the reference model.
 - **Ingress aggregator**: a packet-mode asynchronous FIFO per port, packet-level round robin,
   packing at the first free 8-byte lane with shared words, a packet tag and the tuser error at
   the start of each packet, drops per reason counted in the port clock (overflow, runts,
-  oversize), tkeep violations handled as errored frames, discard after a reset released in the
-  middle of a frame.
+  oversize) and carried into the core clock through a held-bus common cell
+  (`ita_cdc_bus`), tkeep violations handled as errored frames, discard after a reset released
+  in the middle of a frame.
 - **Header parser**: the chain of per-protocol stages of the reference parser design (Ethernet,
   two VLAN tags of either TPID, two MPLS labels, IPv4 or IPv6, two IPv6 extension headers of any
   length, TCP or UDP), one shared stage interface, internal bypass for a constant latency from
   the last parse word, stage registers chosen by a mask, extractors that multiplex only the
-  positions a field can occupy, one extractor per packet of a shared word (so no word is held;
-  see the known issues for this difference from the requirements' hold). Output: presence
-  vector, header offsets, payload offset, 5-tuple, malformed and fragmented flags. Checked
-  against scapy's dissection of a corpus of frames.
+  positions a field can occupy, one extractor per packet of a shared word where the lane rules
+  let a word carry two packets' same header, one elsewhere (so no word is held; see the known
+  issues for this difference from the requirements' hold). Output: presence vector, header
+  offsets, payload offset, 5-tuple, malformed and fragmented flags, a parse-depth flag and the
+  IPv4 header checksum verdict. A frame past the parse depth (a third tag, label or extension
+  header, or a header past 128 bytes) is bridged on its L2 header, and trapped or dropped by
+  `PARSE_CTRL` when routed; malformed checks include UDP length, TCP data offset and IPv6
+  extension lengths against the IP payload. Checked against scapy's dissection of a corpus of
+  frames.
 - **Exact-match engine**: 16K MAC/VLAN entries (64 in Lab-min) in 4-way buckets chosen by
   CRC-32 and CRC-32C, a 32-entry (4-entry) overflow CAM, a destination and a source lookup per
   packet per cycle, inserts with a breadth-first search of up to three cuckoo moves, table
@@ -112,8 +124,11 @@ packet against the reference model.
   aging sweeper with a configurable age time.
 - **Prefix-match engine**: a pipelined multibit trie per family with one SRAM per level (IPv4,
   IPv6 up to /64), one lookup per core cycle with a fixed latency, a default route, updates by a
-  hardware sequencer that commit by one pointer write, node reclamation after the pipeline
-  drains; a next-hop table (port, destination MAC, VLAN and MPLS actions, drop, trap or a
+  hardware sequencer (one entry write per granted memory cycle, free nodes kept empty, the
+  longest insert or delete 842 to 852 core cycles with lookups in every other cycle, within the
+  4,096-cycle table timeout), new leaves committed by one pointer write, node reclamation after
+  the pipeline drains; its capacity holds for prefixes spread over the address space, not for
+  clustered sets (known issues); a next-hop table (port, destination MAC, VLAN and MPLS actions, drop, trap or a
   multicast group).
 - **Action resolver**: CPU inject bypass, port enable, tuser-error, malformed and invalid-source
   drops, bridged forwarding on a destination hit, routing of frames to a router MAC (TTL and
@@ -121,9 +136,22 @@ packet against the reference model.
   actions), same-port and disabled-port drops, traps to the CPU, destination-miss policy, one
   drop or trap reason per frame; multicast groups named by a MAC entry or a next hop, flooding
   of broadcast and unknown destinations (every enabled port but the ingress port, a flood group
-  per ingress port, or per VLAN), ingress mirroring and the mirror action of MAC entries to one
+  per ingress port, or the VLAN's members), ingress mirroring and the mirror action of MAC entries to one
   mirror port or the CPU.
-- **Multicast replicator**: 1,024 (8) groups and 4,096 (64) replication-list nodes (port,
+- **802.1Q bridging**: a VLAN table of 4,096 (16) VLANs (member set, untagged set, learning
+  enable), read beside the exact match with no added cycle: ingress filtering
+  (`DROP_VLAN_FILTER`), per-VLAN learning, flooding inside the VLAN's members, and every
+  bridged, flooded or replicated copy tagged or untagged per egress port by the packet editor;
+  `VLAN_CTRL`, `TBL_VLAN`, driver calls.
+- **Ternary ACL**: 512 rules on the IPv4 key or 256 on the IPv6 key (16 / 8), one lookup per
+  core cycle in five cycles beside the exact and prefix lookups (no added cycle), key chunks
+  indexing memories of rule bit vectors ANDed and priority-encoded, eight L4 port range
+  checkers, actions permit, deny (`DROP_ACL_DENY`), trap (`TRAP_ACL`), mirror and egress queue
+  through 16 action profiles, rule writes atomic for lookups, 64-bit frame and byte hit
+  counters per rule; `TBL_ACL_RULE`, `TBL_ACL_COUNTER`, driver calls (the DSCP rewrite and the
+  trace record are not built).
+- **Multicast replicator**: 1,024 (8) groups and 9,216 (40) replication-list nodes, so that
+  every group can hold every port at once (port,
   queue, edit index), one node read per cycle, copies by reference (one stored packet, its copy
   count on the first copy, a per-copy descriptor each), all copies of a packet before the next
   packet's, ingress-port pruning per group, group changes under traffic by one entry write.
@@ -131,42 +159,55 @@ packet against the reference model.
   free lists, the bank chosen one cycle ahead with every macro pin from a register (a write
   never goes to the bank being read), one bus word per cycle at every length, reference counts
   for copies by reference with a release port, two interleaved free chains, aborts that return
-  every cell of a packet ended by an error or buffer exhaustion.
+  every cell of a packet ended by an error or buffer exhaustion; a release that frees a
+  packet on its own takes a credited slot of the free walker's release job queue, so that a
+  flush of a deep queue cannot overflow its done queue (proved with SymbiYosys).
 - **Queue manager and admission**: eight (four) queues per port plus the CPU trap queues as
   cell-linked lists with per-packet information by head cell, a pool of per-copy descriptors
   and a copy-enqueue port for a replicator, a prefetched second entry per queue, join of
   decisions and stored packets by tag, same-cycle enqueue and dequeue (also on a queue of one
-  single-cell packet), enqueue timestamps; dynamic per-queue admission thresholds (alpha from
-  1/64 to 8, guaranteed minimum, per-port, global and CPU trap limits) with their own drop
-  reasons; per-queue stop and a stop-and-flush command (entries released through the buffer's
+  single-cell packet), enqueue timestamps (each multicast copy its own); dynamic per-queue
+  admission thresholds (alpha from 1/64 to 8, guaranteed minimum, per-port, global and CPU trap
+  limits) with their own drop reasons, for cells and, alike, for copy descriptors
+  (`ADM_DESC_*`, `DROP_COPY_ADMISSION`); per-queue stop and a stop-and-flush command (entries released through the buffer's
   release path, counted as `DROP_QUEUE_FLUSH`, interrupt on completion); queue state, queue
   pointers (writable while stopped), per-packet information, copy descriptors and their links
   through the table access.
 - **Egress scheduler and dispatcher**: per port a strict-priority group and a DWRR group
-  (quantum per queue, signed deficits charged with the dequeued length, the group's place
-  among the priorities configurable), token-bucket shapers on every queue, the DWRR group and
+  (quantum per queue, signed deficits charged with the dequeued length, a queue that empties
+  keeping min(deficit - charge, 0) as the DRR definition gives, the group's place among the
+  priorities configurable), token-bucket shapers on every queue, the DWRR group and
   every port; port selection by egress FIFO credits and pause at a frame boundary; cell reads,
   conversion to 64 bits, an asynchronous FIFO into each port clock, the trap stream.
 - **Packet editor**: per copy from its next-hop entry (edit index): MAC rewrite with the egress
   port's router MAC, VLAN push (TPID 0x8100 or 0x88A8, PCP, DEI, VID), pop and VID/PCP
-  rewrite, MPLS push of one or two labels (TC, TTL copied or set), swap and pop, IPv4 TTL and
-  IPv6 hop-limit decrement with the RFC 1624 incremental checksum, padding to 60 bytes; per
-  port, the default VLAN sent untagged. A multi-stage byte rotator with a carry register per
-  port realigns the words; a frame that grows or shrinks takes an extra read-port slot.
+  rewrite, MPLS push of one or two labels (TC, TTL copied or set), swap (the label's TTL only)
+  and pop, IPv4 TTL and IPv6 hop-limit decrement with the RFC 1624 incremental checksum,
+  padding to 60 bytes; per port, the default VLAN sent untagged; bridged copies tagged or
+  untagged by the VLAN table. A multi-stage byte rotator with a carry register per port
+  realigns the words; a frame takes an extra read-port slot only when its last output word
+  needs one.
 - **Control and observability**: registers (identification, configuration, per-port enable,
   default VLAN and learning, miss policy, admission, learning and aging, routing, scheduler,
   packet editor, interrupt status/enable/raw), tagged indirect read and write of the MAC,
   route, next-hop, scheduler, multicast, buffer and queue tables (cells, links, free lists,
   queue state and pointers, descriptors) while traffic runs, an immediate error for a table
-  with no owner and SLVERR on a timeout; 64-bit frame and byte counters per port, per queue and per drop
+  with no owner and SLVERR on a timeout; up to eight reads and eight writes in flight on the
+  AXI4-Lite slave, answered in order; fast reads (a whole table row per read, an index that
+  advances by itself, `FAST_*`) and a read-only window onto the counter snapshot
+  (0x8000-0xDFFF); a control-clock reset that drops the answers the core side still holds, and
+  SLVERR at once for an access during a core reset; 64-bit frame and byte counters per port, per queue and per drop
   reason with atomic snapshot; queue, port and buffer watermarks, latency histograms per queue
   in the snapshot, a capture buffer (match-and-mask trigger, until-full and ring modes, counter
   freeze) and a packet tracer for injected frames (every stage's decision: aggregator, parser,
   exact and prefix match, resolver, buffer, admission, queue times, replication, editor and
-  egress port), with interrupts (observability chapter).
+  egress port; its stage hits guarded against packet-tag wrap), latency histograms and trace
+  latencies saturating at their top bin, with interrupts (observability chapter).
   `sw/` has the register header generated from the SystemRDL
-  description (registers and the entry layout of every table) and a small C driver (MAC table, routes and next hops with their edit fields,
-  the editor's port settings, learning and aging, scheduler, counters, interrupts); the top-level tests `sw_driver`, `routing`,
+  description (registers and the entry layout of every table) and a small C driver (MAC table,
+  routes and next hops with their edit fields, the editor's port settings, VLAN table, ACL
+  rules, learning and aging, scheduler, counters through the fast path, interrupts; table
+  status returned by name); the top-level tests `sw_driver`, `routing`,
   `sim_scenario`, `sched_top`, `sched_corner`, `mcast_driver`, `queue_tables` and `obs_counters`
   run its MAC, route, port, counter, interrupt, scheduler, multicast, queue and observability
   calls against the simulated block through DPI-C (its learning calls are not yet run by a
@@ -175,66 +216,73 @@ packet against the reference model.
   synchronizers behind common cells; both configurations lint clean (Verilator -Wall, slang),
   elaborate in Yosys without latches, loops or undriven nets, and pass their tests apart from
   the known fails listed in the known issues.
-- **Deliberate test bugs**: `make mutants` runs 30 one-line RTL faults (drawn with `shuf` across
-  the units, half in control logic, `dv/mutants/mutants.tsv`), each on a copy of the tree
-  against its test: 28 are killed and 2 survivors are waived with a reason, so the target passes
-  (seed 1 of each test; test plan, Mutants).
+- **Deliberate test bugs**: `make mutants` runs 30 one-line RTL faults (drawn once with `shuf`
+  across the units, half in control logic, `dv/mutants/mutants.tsv`; their rows moved to their
+  statements' present lines), each on a copy of the tree against its test (test plan,
+  Mutants); it is a stage of `.ci/run`.
 
 ## Measured results
 
 Figures measured on this design, each with the make target that measured it. Targets are the
-customer's requirements for Edge-switch. Line-rate figures use exact 25G wire pacing
-(L + 24 byte-times per frame on average). `make perf` as a whole was not run in this release:
-each figure names the run that measured it (the runs of `make test` are on the merged design;
-the unit-testbench figures marked so were measured before the units were merged).
+customer's requirements for Edge-switch (and, for figures of the issues' own, the figure named).
+Line-rate figures use exact 25G wire pacing (L + 24 byte-times per frame on average). `make perf`
+as a whole was not run in this release: each figure names the run that measured it. Rows
+marked "previous release" were measured on the previous release's RTL and were not measured
+again in this release outside the suite's runs.
 
 | Figure (Edge-switch unless noted) | Measured | Target | Met | Measured by |
 |---|---|---|---|---|
-| Back-to-back 64-byte frames, 8 ports, uniform unicast | 20,000 packets, 0 drops, in 42,400 core cycles | 20,000, 0 drops | yes | `make test` (`line_rate`, also in `make perf`) |
+| Back-to-back 64-byte frames, 8 ports, uniform unicast | 20,000 packets, 0 drops | 20,000, 0 drops | yes | `make test` (`line_rate`, also in `make perf`) |
 | Back-to-back 65-byte frames (the worst cell rate), 8 ports | 20,000 packets, 0 drops | 0 drops | yes | `make test` (`line_rate_65b`, also in `make perf`) |
 | Every frame length 60 to 1518 bytes, 8 ports | 0 drops at the nine lengths of the suite's sample (60, 64, 65, 66, 128, 129, 192, 193, 1518); the full sweep of `make perf` was not run | 0 drops | sample only | `make test` (`line_rate_sweep`) |
 | Random 60 to 200-byte frames with shared words, 8 ports | 20,000 packets, 0 drops | 0 drops | yes | `make test` (`line_rate_mixed`, also in `make perf`) |
-| Parser on a shared-word backlog: holds without a same-type collision / words taken per word offered | 0 / 1.000 | 0 / 0.99 | yes | `ita_parser_tb.perf` (run by `make perf`) |
-| Packets accepted per core cycle from a backlog, parser / exact match | 1.000 / 1.000 | 1 | yes | `make test` (`burst_accept`, also in `make perf`) |
+| Packets accepted per core cycle over a whole backlog, parser / exact match | 0.961 / 0.961 (the aggregator offers no word in about 4 % of the cycles; the parser never stalls) | 1 | **no** | `make test` (`burst_accept`, known fail, also in `make perf`) |
 | Full-stack parse latency | 8 core cycles | at most 10 | yes | `make test` (`idle_latency`, also in `make perf`) |
-| Idle switch, last ingress word to first egress word | 45.6 core cycles (with the packet editor) | at most 40 | **no** | `make test` (`idle_latency`, also in `make perf`) |
-| Idle switch, routed and edited frame | 66.4 core cycles (seed 1; 64.8 to 65.7 on earlier builds) | at most 40 | **no** | `make test` (`idle_latency_routed`, also in `make perf`) |
+| Idle switch, last ingress word to first egress word | 45.6 core cycles | at most 40 | **no** | `make test` (`idle_latency`, known fail) |
+| Idle switch, routed and edited frame | 66.4 core cycles | at most 40 | **no** | `make test` (`idle_latency_routed`, known fail) |
 | Line rate, 64-byte routed frames with MAC rewrite, TTL and checksum | 0 drops of 20,000 | 0 | yes | `make test` (`line_rate_edited`, also in `make perf`) |
-| 7-to-1 incast of 1500-byte frames: congested port idle while its queues hold data / other ports' drops | 0 cycles / 0 packets | 0 / 0 | yes | `incast_7to1` at 200 frames per port, as `make perf` runs it (`make test` sends 100) |
-| DWRR byte shares against the weights, 20,000 mixed-size packets / shaper rates | 0.607 % / 0.106 % largest error (seed 1, merged design) | 2 % / 1 % | yes | `ita_sched_tb` built with `PERF=1` and run as `make perf` runs it |
-| DWRR byte shares at the top level: one port's queues in mixed groups and weights, 20,821 DWRR frames of mixed sizes / shaper rate | 0.130 % / 0.054 % largest error (seed 1) | 2 % / 1 % | yes | `sched_top_perf` (top-level test, Edge-switch, run alone with `dv/top/ita_top_run.sh` as `make perf` runs it) |
-| Prefix match: lookups per cycle / IPv4 / IPv6 prefixes at the first failed insert, realistic mix | 1.000 / 4,844 to 4,901 / 1,464 to 1,601 | 1 / 4,096 / 1,024 | yes | `ita_lpm_tb` built with `PERF=1` as `make perf` builds it, seeds 1 to 4 |
-| MAC table fill at the first failed insert, random / sequential keys | 97.2 % / 99.7 % (lowest of seeds 1 and 7) | at least 97 % / 95 % | yes | `make test TESTS=ita_em_fill` (`ita_em_fill_tb`, `ita_em_fill_tb.seq`, also in `make perf`) |
-| Hardware learning from new sources at line rate | 74.4 million stations per second, every lost learn counted (seed 1) | 50 | yes | `make test` (`learn_rate`, also in `make perf`) |
-| 1-to-8 multicast of 256-byte frames at line rate from one 25G port (Edge-switch, 4,000 frames) | 0 ingress drops, 8.000 copies per packet, every copy delivered and counted | 0 drops, 8 copies | yes | `mcast_rate` (top-level test, seed 1, in `make test` and `make perf`) |
-| Mixed random traffic, 3,200 frames, every header stack, faults, back-pressure | 2,496 delivered and matched, the rest dropped with their reasons; every parse result and decision equal to the model's; latency 44.4 / 185.3 / 2172.9 core cycles (min / mean / max) | checked against the model | yes | `make sim` |
-| Units timed alone at 625 MHz (ASAP7, slow corner, before placement): buffer manager, queue manager, parser, exact match, prefix match | worst slack +155.8 / +35.6 / +48.3 / +80.9 / +314.5 ps in Edge-switch (queue manager with the trace tap, exact match with its breadth-first search and the tracer's destination index; exact match +215.1 ps in Lab-min) | 0 ps | yes | `make synth UNIT=<module>` |
-| Egress scheduler timed alone at 625 MHz (ASAP7, slow corner, before placement), second attempt (one-hot grant and choices registered, queue index formed after the edge) | worst slack +283.0 ps in Edge-switch, +483.5 ps in Lab-min (the first attempt: -9.5 ps in Edge-switch on the merged design) | 0 ps | yes | `make synth UNIT=ita_egress_scheduler CONFIG=edge_switch`, `CONFIG=lab_min` |
-| Egress dispatcher timed alone at 625 MHz and 390.625 MHz (ASAP7, slow corner, before placement) | worst slack +196.2 ps (core clock), +709.3 ps (port clocks) in Lab-min; +63.9 ps / +614.2 ps in Edge-switch | 0 ps | yes | `make synth UNIT=ita_egress_dispatcher CONFIG=lab_min`, `CONFIG=edge_switch` |
-| Multicast replicator and action resolver timed alone at 625 MHz (ASAP7, slow corner, before placement) | worst slack +740.1 / +409.0 ps in Edge-switch, +765.7 / +420.5 ps in Lab-min (action resolver with its trace taps) | 0 ps | yes | `make synth UNIT=ita_replicator`, `UNIT=ita_action_resolver` |
-| Packet editor and observability unit timed alone at 625 MHz (ASAP7, slow corner, before placement) | editor with its edit trace tap +420.2 ps (Edge-switch) / +315.5 ps (Lab-min); observability unit with the tracer's count of refused copies +258.3 ps in both configurations | 0 ps | yes | `make synth UNIT=ita_editor`, `UNIT=ita_observe` |
-| Ingress aggregator and statistics counters timed alone at 625 MHz (ASAP7, slow corner, before placement) | worst slack +108.8 / +822.5 ps in Edge-switch, +98.8 / +826.1 ps in Lab-min | 0 ps | yes | `make synth UNIT=ita_ingress_aggregator`, `UNIT=ita_stats_counters` |
-| Whole configurations at 625 MHz (ASAP7, slow corner, before placement) | Edge-switch: worst slack +98.9 ps, no negative slack in any clock, 1,404,367 cells; Lab-min: +103.0 ps, no failing endpoint, 621,432 cells | 0 ps | yes | `make synth CONFIG=edge_switch`, `CONFIG=lab_min` |
-| Counters, histogram bins and watermarks equal to the model after a random run, through the C driver / trace records of traced frames of every kind equal to the model's (Edge-switch, seed 1) | 0 mismatches (550 counters, 576 bins, 82 watermarks) / 0 mismatches (60 records, every field) | 0 / 0 | yes | `obs_counters` (`+obs_per_port=16`), `obs_trace`, run alone; both figures are in `make perf`, not run as a whole |
+| 7-to-1 incast of 1500-byte frames: congested port idle while the scoreboard holds its frames / other ports' drops | 0 cycles / 0 packets (100 frames per port) | 0 / 0 | yes | `make test` (`incast_7to1`; `make perf` sends 200) |
+| DWRR byte shares against the weights / shaper rates | 0.607 % / 0.106 % largest error (previous release) | 2 % / 1 % | yes | `ita_sched_tb` with `PERF=1` as `make perf` runs it |
+| DWRR byte shares at the top level, from the egress monitors' bytes, weight 1 included | not measured in this release (0.130 % on the previous release without weight 1) | 2 % | not measured | `sched_top_perf` (`make perf`) |
+| Prefix match: lookups per cycle; IPv4 / IPv6 prefixes at the first refused insert, realistic mix (worst of seeds 1 to 4) | 1.000; 4,785 / 1,467 | 1; 4,096 / 1,024 | yes | `ita_lpm_tb` with `PERF=1` (`make perf`) |
+| Prefix match, clustered sets: consecutive /24s / host routes four per /24 / /64s in one /48 (worst of seeds 1 to 4) | 989 / 62 / 64 | 4,096 / 4,096 / 1,024 | **no** | `ita_lpm_tb` with `PERF=1` (`make perf`) |
+| Prefix match: longest insert or delete with lookups in every other cycle | 852 core cycles (3,758 on the previous release) | at most 1,024 | yes | `ita_lpm_tb` with `PERF=1` (`make perf`) |
+| MAC table fill at the first failed insert, random / sequential keys | 97.2 % / 99.7 % (previous release) | at least 97 % / 95 % | yes | `make test TESTS=ita_em_fill` |
+| Hardware learning from new sources at line rate | 74.4 million stations per second (previous release) | 50 | yes | `make test` (`learn_rate`) |
+| 1-to-8 multicast of 256-byte frames at line rate from one port, every copy's enqueue timestamp checked | 0 ingress drops, 8.000 copies per packet, 32,000 timestamps | 0 drops, 8 copies | yes | `make test` (`mcast_rate`, seed 1) |
+| 1-to-8 multicast with one port paused and its copy-descriptor limit at 300 | 0 copies lost on the seven other ports; 300 held and 2,700 refused as predicted | 0 | yes | `make test` (`mcast_paused_port`) |
+| Stop-and-flush of deep queues under traffic, three rounds of 670 frames of 1,500 bytes | 2,010 frames flushed; free cells, copy descriptors and admission usage back at reset | exact | yes | `make test` (`flush_deep_queue`) |
+| 802.1Q: 64-byte tagged frames leaving untagged / untagged frames of 60 to 200 bytes leaving tagged, at wire rate | 0 drops of 4,000 / 0 drops at nine sample lengths of 2,000 frames | 0 / 0 | sample only | `make test` (`line_rate_vlan_untag`, `line_rate_vlan_tag_sweep`; the full forms are in `make perf`, not run) |
+| Ternary ACL: lookups per cycle from a backlog / drops at line rate with every rule in use / matched rules against the model | 1.000 / 0 of 20,000 / 0 | 1 / 0 / 0 | yes | `make test` (`acl_line_rate`, `acl`, seed 1) |
+| Control-clock cycles per 64-bit counter read through the driver, every counter of a snapshot | 5.62 (Lab-min 5.29) | at most 12 | yes | `make test` (`counter_read`) |
+| Units timed alone at 625 MHz (ASAP7, slow corner, before placement), Edge-switch / Lab-min | buffer manager +190.3 / +377.0 ps; prefix match +165.5 / +194.8; ternary ACL +395.9 / +522.7; VLAN table +885.6 / +852.8; action resolver +347.2 / +372.6; replicator +712.6 / +743.5; egress scheduler +293.5 / +473.9; observability +258.3 / +258.3; ingress aggregator +278.6 / +327.5; control unit +327.1 / +321.0 (200 MHz side +866.2 / +863.4); parser +73.4 / +109.0; egress dispatcher +75.4 / +158.4; edit record +134.1 / +618.6; exact match +80.9 / +215.1 (previous release) | 0 ps (design margin 160 ps) | yes, below the margin where under +160 | `make synth UNIT=<module> CONFIG=edge_switch`, `CONFIG=lab_min` |
+| Queue manager timed alone at 625 MHz | -29.2 ps in Edge-switch (the join's pick into the admission's count selects; two attempts) | 0 ps | **no** | `make synth UNIT=ita_queue_manager CONFIG=edge_switch` |
+| Whole configurations at 625 MHz (before placement) | Edge-switch +98.9 ps, Lab-min +103.0 ps, 621,432 cells (previous release; not run in this release) | 0 ps; Lab-min at most 300,000 cells | not run | `make synth CONFIG=edge_switch`, `CONFIG=lab_min` |
+| Counters, histogram bins and watermarks equal to the model after a random run / trace records equal to the model's | 0 / 0 mismatches (previous release) | 0 / 0 | yes | `obs_counters`, `obs_trace` (in `make test` and `make perf`) |
 
-Both configurations were synthesized and timed as a whole, before placement, and the units
-above were timed alone (integration chapter, "Sign-off: synthesis"). `make pnr` places and routes Lab-min unit by unit
-(the results, and the units not yet placed, are in the integration chapter, "Sign-off: place and route").
+The units were timed alone on their own branches before the merge; the merged units were not
+timed again. `make pnr` places and routes Lab-min unit by unit (integration chapter, "Sign-off:
+place and route"): no unit of this release's RTL has a checked layout.
 
 ## Not built yet
 
-A checked layout of any unit (`make pnr` runs the flow; no unit has finished it yet) and the
-synthesized Lab-min netlist in one top-level test (`make gate` runs it out of reset from X in
-Icarus: every control output known after reset, PASS; integration chapter, "Sign-off: gate
-level").
+Release 1.0 is not declared: its closure is open (known issues). Not built: a checked layout of
+any unit of this release's RTL; the synthesized Lab-min netlist in one top-level test (`make
+gate` runs it out of reset from X in Icarus only); a prefix-match capacity that holds for
+clustered route sets; the latency levers for the 40-cycle idle latency; independent table
+owners and the abort of a timed-out access, live counter and histogram row writes, free-list
+repair and writable counts of a stopped queue; the port reset in the middle of a frame before
+any lookup; the RFC 3443 pipe and uniform TTL models; the ACL's DSCP rewrite and trace record;
+ECMP and link aggregation.
 
 ## Known issues
 
-Every failing test, missed target and weakness found is listed with its reason in
-`doc/known_issues.rst`.
-The largest: the idle-switch latency (45.6 core cycles against 40), the CI time (`.ci/run`
-on a clean clone with eight cores: 1,151 s against the aim of 600 s), and no checked layout
-(`make pnr`) in this release.
+Every failing test, missed target, feature not built and weakness found is listed, a line and
+a reason each, in `doc/known_issues.rst`. The largest: the idle-switch latency (45.6 and 66.4
+core cycles against 40), the prefix-match capacity for clustered route sets, the queue manager
+at -29.2 ps alone, a Lab-min unit test that stops at its watchdog (`copy_adm_lab`, cause not
+found), three Edge-switch test failures (`aging`, `mcast_exhaustion`, `sw_driver`) and no
+checked layout (`make pnr`) of this release's RTL.
 
 ## Repository
 
