@@ -311,14 +311,15 @@ known_fail_ok() {
   ! grep -q -E '^%Error|Assertion failed' "$log"
 }
 
-# True when a failed run of a known-fail line "known-fail verdict <text> | <reason>" ended with
+# True when a failed run of a known-fail line 'known-fail verdict "<text>" <reason>' ended with
 # exactly the verdict "FAIL <name>: <text>" (a failure that is not a figure, such as a check's
 # error count or a limit reached, named to the letter: any other failure, or the same one with
 # another count, is a FAIL), and the simulator reported nothing ("%Error", an assertion).
 known_fail_verdict_ok() {
   local name="$1" spec="$2" log="$3" verdict="$4" text
-  text="${spec#verdict }"
-  text="${text%% | *}"
+  text="${spec#verdict \"}"
+  [ "$text" != "$spec" ] || return 1
+  text="${text%%\"*}"
   [ -n "$text" ] && [ "$verdict" = "FAIL $name: $text" ] || return 1
   ! grep -q -E '^%Error|Assertion failed' "$log"
 }
@@ -389,7 +390,7 @@ run_one() {
       "$verdict"; then
       status="XFAIL"
     else
-      detail+=" (the known fail tolerates only: ${xfail%% | *})"
+      detail+=" (the known fail tolerates only: ${xfail%% *}${xfail#verdict})"
     fi
   fi
   local line
