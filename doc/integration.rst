@@ -58,6 +58,24 @@ the PeakRDL packages named in ``sw/Makefile`` into ``.venv``. ``make synth`` and
 also need the OpenROAD flow with its ASAP7 platform (``FLOW_HOME``, default ``/opt/orfs/flow``).
 GTKWave (``gtkwave``, ``fst2vcd``) reads the waveforms of ``WAVES=1`` (Simulation runs).
 
+Continuous integration
+----------------------
+
+``.ci/run`` runs on a clean clone with an empty ``HOME`` and no standard input: it checks the
+tools, installs ``python3-venv`` and ``ccache`` from Debian when missing (``apt-get update``
+first), makes ``.venv`` with scapy and the PeakRDL packages, and runs six stages. The suite
+runs once, built with line and branch coverage (``make coverage``, which runs every line of
+``dv/tests.list`` with the verdicts of ``make test`` and then checks the coverage): it is the
+test stage and the coverage stage. ``make mutants`` follows it on every core; ``make lint``,
+``make elab`` and ``make formal`` run one after another beside them. It prints each stage's
+wall-clock time and CPU seconds (the stage's make and every process it waited for) and their
+sum; the aim is half an hour on eight cores and about 10,000 CPU seconds in all, so that a
+two-core machine stays within the 120-minute limit. ``CI_MAKE_TARGETS`` selects other stages
+(``test`` runs the suite without coverage). A ``known-fail`` line of ``dv/tests.list``
+tolerates only the miss it names (a figure and its value or bound, or the whole verdict);
+any other failure of that test, and its passing, fail the suite (the comment at the top of
+``dv/tests.list``).
+
 Sign-off: synthesis
 -------------------
 
