@@ -709,15 +709,28 @@ Phase                       What it does
                             descriptors: every copy admitted, refused
                             (``DROP_COPY_ADMISSION``) or dropped for want of a descriptor
                             (``DROP_BUFFER_FULL``) against ``ita_bufq_admission``'s copy
-                            descriptor rule; at least one refusal required. Edge-switch
-                            passing (seeds 1 and 2: 2,098 copies of 500 packets, 124
-                            refused; 2,073 and 153). Lab-min fails: the run stops at the
-                            testbench's watchdog before the phase ends, with no model
-                            error, also on the copy free list before its registered pins
-                            (known issue). It failed first in Lab-min seed 1 with an
+                            descriptor rule; at least one refusal required. The
+                            testbench's replicator sends every packet's copies whatever the
+                            descriptors in use (the multicast replicator chapter leaves
+                            exhaustion to the queue manager), so the pool runs out with the
+                            egress held. Both pass, seeds 1 and 2 (``make test
+                            TESTS='^ita_bufq_chain_tb.copy_adm(_lab)?$'``): Edge-switch
+                            2,178 copies of 500 packets, 143 refused, 2,035 of 2,048
+                            descriptors in use at the end (2,141, 180, 1,961); Lab-min 147
+                            copies of 40 packets, 20 refused, all 32 descriptors in use, the
+                            other 95 copies dropped with ``DROP_BUFFER_FULL`` as predicted
+                            (150, 17, 32). It failed first in Lab-min seed 1 with an
                             unexpected enqueue: the descriptor threshold used the unused
                             pool without the previous J's charge (fixed: ``alpha * (FD -
-                            1)`` after a charge)
+                            1)`` after a charge). Lab-min then stopped at the testbench's
+                            watchdog (4,000,000 cycles), seeds 1 and 2, with no model error:
+                            the testbench's replicator started a packet's copies only while
+                            the descriptors in use left room for six more, so with the
+                            egress held it held four hand-offs for good at 25 (seed 2: 26)
+                            of 32 descriptors in use, ``o_rep_valid`` high, ``i_rep_ready``
+                            low, ``o_cpy_ready`` high (the queue manager's copy port was
+                            ready; the design did not stop). Fixed in the testbench (the
+                            wait is kept for the phases whose egress drains)
 ==========================  ===============================================================
 
 Status (Lab-min, seeds 1 and 2, with the redesigned buffer manager and the queue manager with
@@ -734,8 +747,8 @@ of a release held by ``o_rel_ready``; Lab-min 250 and 257 releases with one such
 A planted fault applied to a copy
 of the redesigned buffer manager (the bank choice inverted when both banks can take the write,
 the unit's own preference assertion disabled in the copy) is caught by the bound checker about
-20 cycles into the run (Lab-min, seed 1). Not exercised by a passing test: copy-descriptor
-exhaustion (:doc:`known_issues`).
+20 cycles into the run (Lab-min, seed 1). Copy-descriptor exhaustion is exercised by
+``ita_bufq_chain_tb.copy_adm_lab`` (phase ``copy_admission``, above).
 
 Multicast, flooding and mirroring
 ---------------------------------

@@ -401,7 +401,9 @@ module ita_bufq_chain_tb #(
   // counts each copy sees are those of the copies before it in copy-port order, which the J
   // stage keeps: every copy admitted, refused (DROP_COPY_ADMISSION) or dropped for want of a
   // descriptor (DROP_BUFFER_FULL) is predicted. Small multicast packets, more copies than
-  // descriptors.
+  // descriptors; the replicator sends every packet's copies whatever the descriptors in use
+  // (multicast replicator chapter: exhaustion is the queue manager's, which drops the copy), so
+  // the pool runs out with the egress held.
   task automatic phase_copy_admission(int unsigned n);
     ita_bufq_admission a;
     longint unsigned   adm0;
@@ -420,6 +422,7 @@ module ita_bufq_chain_tb #(
     env.drop_pct            = 0;
     env.trap_pct            = 0;
     env.mcast_pct           = 100;
+    env.rep.desc_room       = 1'b0;
     env.egress.hold         = 1'b1;
     env.model.exhaustion_ok = 1'b1;
     for (int unsigned i = 0; i < n; i++) begin
@@ -428,12 +431,14 @@ module ita_bufq_chain_tb #(
     end
     while (!(env.bus.idle() && env.decs.idle() && env.model.sent.size() == 0)) @(posedge clk);
     repeat (400) @(posedge clk);
-    $display("copy_admission: %0d copies of %0d packets, %0d refused with %0d descriptors",
-             env.model.n_copies - copies0, n, env.model.n_adm_drop - adm0, ncd);
+    $display(
+        "copy_admission: %0d copies of %0d packets, %0d refused, %0d of %0d descriptors in use",
+        env.model.n_copies - copies0, n, env.model.n_adm_drop - adm0, env.model.copies_out, ncd);
     if (env.model.n_adm_drop == adm0) env.model.error("copy_admission: no copy was refused");
     env.egress.hold = 1'b0;
     env.wait_quiet("copy_admission", 400000);
     env.model.exhaustion_ok = 1'b0;
+    env.rep.desc_room       = 1'b1;
     env.mcast_pct           = 0;
     env.drop_pct            = 10;
     env.trap_pct            = 5;
@@ -624,6 +629,12 @@ module ita_bufq_chain_tb #(
       end
     end
     $display("FAIL %s: watchdog", test_name);
+    if (env != null) begin
+      $display(
+          "watchdog: %0d sent undecided, replicator %0d hand-offs %0d copies waiting, %0d of %0d descriptors in use, rep valid %b ready %b, cpy valid %b ready %b",
+          env.model.sent.size(), env.rep.handoffs.size(), env.rep.pend.size(), env.model.copies_out,
+          env.model.ncd, vif.rep_valid, vif.rep_ready, vif.cpy_valid, vif.cpy_ready);
+    end
     ita_tb_exit(1);
   end
 

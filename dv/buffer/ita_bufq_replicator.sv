@@ -4,8 +4,12 @@
 // i_cpy, one per transfer, valid held until taken: N copies (1 to max_copies, or none with
 // empty_pct: a group with no member left; max_copies is eight, or the configuration's ports
 // plus two where that is less), the first with first set and copies = N, each to a
-// random queue with a random edit index and mirror flag. It starts a packet's copies only when
-// the copy descriptors in use leave room for max_copies more. With queue_handoffs it keeps
+// random queue with a random edit index and mirror flag. With desc_room it starts a packet's
+// copies only when the copy descriptors in use leave room for max_copies more (so that a phase
+// whose egress drains sees no descriptor exhaustion, whose timing against the dequeues the
+// model does not predict); without it, it sends every packet's copies whatever the descriptors
+// in use, as the replicator does (the queue manager refuses a copy that finds the pool empty
+// with DROP_BUFFER_FULL and keeps taking copies). With queue_handoffs it keeps
 // taking hand-offs (up to four waiting) while it sends copies; without, it takes the next
 // hand-off only after the last copy of the current packet has been taken.
 class ita_bufq_replicator;
@@ -17,6 +21,7 @@ class ita_bufq_replicator;
   int unsigned        empty_pct          = 5;
   int unsigned        ready_pct          = 80;
   bit                 queue_handoffs     = 1'b1;
+  bit                 desc_room          = 1'b1;
   ita_bufq_pkt        handoffs      [$];
   ita_bufq_copy       pend          [$];
   bit                 rep_ready_r        = 1'b0;
@@ -92,7 +97,7 @@ class ita_bufq_replicator;
         offered = 1'b0;
       end
       if (pend.size() == 0 && handoffs.size() != 0 &&
-          model.copies_out + max_copies + 1 < model.ncd) begin
+          (!desc_room || model.copies_out + max_copies + 1 < model.ncd)) begin
         make_copies(handoffs.pop_front());
       end
       if (!offered && pend.size() != 0) offered = 1'b1;
