@@ -748,7 +748,13 @@ A planted fault applied to a copy
 of the redesigned buffer manager (the bank choice inverted when both banks can take the write,
 the unit's own preference assertion disabled in the copy) is caught by the bound checker about
 20 cycles into the run (Lab-min, seed 1). Copy-descriptor exhaustion is exercised by
-``ita_bufq_chain_tb.copy_adm_lab`` (phase ``copy_admission``, above).
+``ita_bufq_chain_tb.copy_adm_lab`` (phase ``copy_admission``, above). After 802.1Q bridging
+every unicast phase failed in both configurations with a dequeued packet's edit index 0 where
+the model expected the next hop (random decisions with ``edit.bridged`` set): the models of
+``ita_bufq_chain_tb`` and ``ita_qm_tb`` now follow the queue manager chapter, "Queue entries"
+(edit index 0 for a bridged packet) and also check the descriptor's ``bridged`` and, for a
+bridged decision without a next hop, ``vid``; ``make test TESTS='^(ita_bufq_chain_tb|ita_qm_tb)'``
+then passed, 22 runs (every variant, seeds 1 and 2).
 
 Multicast, flooding and mirroring
 ---------------------------------
