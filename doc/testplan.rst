@@ -730,7 +730,15 @@ Phase                       What it does
                             of 32 descriptors in use, ``o_rep_valid`` high, ``i_rep_ready``
                             low, ``o_cpy_ready`` high (the queue manager's copy port was
                             ready; the design did not stop). Fixed in the testbench (the
-                            wait is kept for the phases whose egress drains)
+                            wait is kept for the phases whose egress drains). A planted
+                            fault in a copy of the queue manager (a copy that finds the
+                            pool empty dropped with ``DROP_COPY_ADMISSION`` instead of
+                            ``DROP_BUFFER_FULL``) fails it, seeds 1 and 2, with a drop event
+                            not expected at time 1,375 and 1,255 (10 a core cycle); one
+                            in which J waits for a descriptor when the pool is empty (a
+                            copy port that stops for good) stops at the watchdog with 32 of
+                            32 descriptors in use, ``i_cpy_valid`` high and ``o_cpy_ready``
+                            low, which the watchdog prints
 ==========================  ===============================================================
 
 Status (Lab-min, seeds 1 and 2, with the redesigned buffer manager and the queue manager with
