@@ -73,7 +73,7 @@ module ita_lpm_tb #(
       .o_ready    (ready)
   );
 
-  int errors = 0;
+  int    errors = 0;
   string first_miss = "";  // the first capacity figure missed: "<figure> <value>"
 
   function automatic void fail(string msg);

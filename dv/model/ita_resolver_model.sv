@@ -62,10 +62,29 @@ class ita_resolver_model;
     return vlan_tbl[int'(vid)];
   endfunction
 
+  // Fields of a VID's entry (vlan_of).
+  function bit vlan_member(logic [11:0] vid, int unsigned port);
+    vlan_entry_t v;
+    v = vlan_of(vid);
+    return v.member[port];
+  endfunction
+
+  function bit vlan_learn(logic [11:0] vid);
+    vlan_entry_t v;
+    v = vlan_of(vid);
+    return v.learn;
+  endfunction
+
+  function bit vlan_untagged(logic [11:0] vid, int unsigned port);
+    vlan_entry_t v;
+    v = vlan_of(vid);
+    return v.untagged[port];
+  endfunction
+
   // A TBL_VLAN write: the port sets up to the CPU port and the learn bit (chapter layout).
   function void write_vlan(int unsigned vid, logic [31:0] data);
-    vlan_entry_t en;
-    bit [15:0] ports;
+    vlan_entry_t        en;
+    bit          [15:0] ports;
     ports       = 16'((1 << (cpu_port() + 1)) - 1);
     en.member   = 16'(data[8:0]) & ports;
     en.untagged = 16'(data[17:9]) & ports;
@@ -139,10 +158,10 @@ class ita_resolver_model;
       drop(e, ita_pkg::DROP_SMAC_INVALID);
       return;
     end
-    vid     = lookup_vid(pr, lport);
+    vid = lookup_vid(pr, lport);
     // 802.1Q ingress filter: the ingress port is not a member of the frame's VLAN. It comes
     // before the routing rules and learns nothing.
-    if (vlan_enable && !vlan_of(vid).member[lport]) begin
+    if (vlan_enable && !vlan_member(vid, lport)) begin
       drop(e, ita_pkg::DROP_VLAN_FILTER);
       return;
     end
@@ -150,9 +169,10 @@ class ita_resolver_model;
     // A forward of the bridging rules carries its VLAN (trap() and drop() clear it).
     e.bridged_vid = int'(vid);
     // Learning: a source miss, or a non-static entry of another port (a station move).
-    src_hit = mac.lookup(vid, pr.smac, src);
-    if (port_cfg[lport].learn_enable && (!vlan_enable || vlan_of(vid).learn)
-        && (!src_hit || (!src.is_static && src.port != lport))) begin
+    src_hit       = mac.lookup(vid, pr.smac, src);
+    if (port_cfg[lport].learn_enable && (!vlan_enable || vlan_learn(
+            vid
+        )) && (!src_hit || (!src.is_static && src.port != lport))) begin
       learn_valid = 1'b1;
       learn_vid   = vid;
       learn_mac   = pr.smac;
@@ -216,7 +236,9 @@ class ita_resolver_model;
     mc.flood(e, vid, lport, queue);
     e.flood_ports = '1;
     if (e.flood && (vlan_enable || mc.flood_mode == ita_pkg::FLOOD_VLAN)) begin
-      e.flood_ports = vlan_of(vid).member;
+      vlan_entry_t v;
+      v             = vlan_of(vid);
+      e.flood_ports = v.member;
     end
     mc.mirror_rule(e, lport, 1'b0, this);
   endfunction

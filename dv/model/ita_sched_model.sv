@@ -375,7 +375,7 @@ class ita_sched_model;
       // The round robin's pointer moves past a DWRR queue that is granted (seen by the
       // port's next decision, after the hold).
       if (dwrr[qid]) dwrr_last[port_of(qid)] = int'(qid % qpp);
-      in_flight[qid]            = dwrr[qid];
+      in_flight[qid] = dwrr[qid];
     end
   endfunction
 

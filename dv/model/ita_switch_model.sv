@@ -142,8 +142,7 @@ class ita_switch_model;
   // rule 2b); a mirror copy leaves as stored.
   function ita_frame edit_on(ita_expect e, int unsigned p, int unsigned idx);
     if (res.vlan_enable && e.bridged_vid >= 0 && idx == 0 && !e.mirror_copy) begin
-      return edit.vlan_tagged(e, p, 12'(e.bridged_vid),
-                              res.vlan_of(12'(e.bridged_vid)).untagged[p]);
+      return edit.vlan_tagged(e, p, 12'(e.bridged_vid), res.vlan_untagged(12'(e.bridged_vid), p));
     end
     return edit.edited(e, p, idx, l3.router_mac[p], res.port_cfg[p].default_vid);
   endfunction
