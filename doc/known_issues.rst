@@ -40,11 +40,6 @@ Missed targets and failing tests
   Lab-min.
 * ``sw_driver`` (Edge-switch, known fail by verdict): no verdict after 1,302 CPU seconds; it
   runs with a limit of 300 s. Passes in Lab-min.
-* ``ita_bufq_chain_tb.copy_adm_lab`` (known fail by verdict): in Lab-min the copy-admission
-  phase (more multicast copies than the 32 copy descriptors, the egress held) stops at the
-  testbench's watchdog with no model error, seeds 1 and 2; its Edge-switch variant passes. Not
-  yet known whether the join or copy port of the design stops for good once the descriptors run
-  out (a hang) or the bench waits for something the chapter does not promise.
 * ``cpu_write_race``: with the read-after-write forwarding of the exact-match engine removed
   (and its assertions) the test still passes, because almost no lookup falls between a write
   and the memory update after it; the exact-match unit bench accepts the old or the new entry
@@ -187,6 +182,11 @@ Verification gaps
 * Not run after the last changes: ``ita_sched_tb.cover``, ``edit`` seed 2, ``obs_trace`` in
   Edge-switch before this release's suite run; the extra-slot rule's first failure was seen
   only together with the missing tagging (one planted copy carried both).
+* Copy-descriptor exhaustion is checked only with the egress held (``ita_bufq_chain_tb`` phase
+  ``copy_admission``): with a draining egress the bench's replicator keeps room for the largest
+  copy count, because its model frees a descriptor at the dequeue and does not follow the J
+  stage's timing; in Edge-switch that phase does not reach exhaustion (2,035 and 1,961 of 2,048
+  descriptors, seeds 1 and 2).
 * ``flush_deep_queue`` flushes three rounds of 670 frames of 1,500 bytes: the 1 MiB buffer holds
   at most 682 such frames, so 2,000 in one queue at once cannot be.
 * ``line_rate_vlan_tag_sweep`` ran only its sample of lengths; ``make perf`` was not run as a

@@ -280,9 +280,9 @@ ECMP and link aggregation.
 Every failing test, missed target, feature not built and weakness found is listed, a line and
 a reason each, in `doc/known_issues.rst`. The largest: the idle-switch latency (45.6 and 66.4
 core cycles against 40), the prefix-match capacity for clustered route sets, the queue manager
-at -29.2 ps alone, a Lab-min unit test that stops at its watchdog (`copy_adm_lab`, cause not
-found), three Edge-switch test failures (`aging`, `mcast_exhaustion`, `sw_driver`) and no
-checked layout (`make pnr`) of this release's RTL.
+at -29.2 ps alone, three Edge-switch test failures (`aging`, `mcast_exhaustion`, `sw_driver`),
+`mcast_full_groups` short of nine copies for 9 of 1,024 packets, and no checked layout (`make
+pnr`) of this release's RTL.
 
 ## Repository
 
