@@ -69,7 +69,8 @@ Field              Bits   Meaning
 ``hdr``            6      ``ita_hdr_sum_t``: VLAN tags (0-2), MPLS labels (0-2), L3 kind
                           (none, IPv4, IPv6); the editor derives the L3 offset as
                           ``14 + 4 * (vlan_tags + mpls_labels)``
-``bridged``        1      the decision's ``edit.bridged``: ``edit_idx`` holds the VID
+``bridged``        1      the decision's ``edit.bridged`` without ``edit.l3_routed``:
+                          ``edit_idx`` holds the VID
 =================  =====  ==============================================================
 
 ``edit_idx`` is the decision's ``edit.nexthop`` when ``edit.l3_routed`` is set, else the

@@ -361,11 +361,11 @@ class ita_bufq_model;
               ));
         return null;
       end
-      p = uc_q[q].pop_front();
-      // Queue manager chapter, "Queue entries": 0 for a bridged packet (its VLAN in vid).
-      edit_idx = (p.dec.edit.l3_routed && !p.dec.edit.bridged) ?
-          ita_pkg::EDIT_IDX_W'(p.dec.edit.nexthop) : '0;
-      mirror = 1'b0;
+      p        = uc_q[q].pop_front();
+      // Queue manager chapter, "Queue entries": the next hop of a routed packet, else 0 (a
+      // bridged packet's VLAN is in vid).
+      edit_idx = p.dec.edit.l3_routed ? ita_pkg::EDIT_IDX_W'(p.dec.edit.nexthop) : '0;
+      mirror   = 1'b0;
     end
     n_deq++;
     adm.discharge(q, p.need());
@@ -375,7 +375,7 @@ class ita_bufq_model;
         || d.trap_reason != p.dec.trap_reason || d.trace != p.dec.trace || d.mirror != mirror ||
         d.edit_idx != edit_idx || d.hdr != hdr_of(
             p.dec
-        ) || d.bridged != p.dec.edit.bridged ||
+        ) || d.bridged != (p.dec.edit.bridged && !p.dec.edit.l3_routed) ||
             (p.dec.edit.bridged && !p.dec.edit.l3_routed && d.vid != p.dec.edit.vlan_vid)) begin
       error($sformatf(
             "queue %0d: %s head %0d cells %0d length %0d port %0d action %0d edit %0d hdr %0h, expected %s at head %0d edit %0d hdr %0h",

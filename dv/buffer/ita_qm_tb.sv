@@ -417,9 +417,10 @@ module ita_qm_tb #(
   endfunction
 
   // The edit index and header summary a dequeued unicast packet carries (queue manager
-  // chapter, "Queue entries"): the edit index is 0 for a bridged packet, whose VLAN is in vid.
+  // chapter, "Queue entries"): the next hop of a routed packet, else 0 (a bridged packet's
+  // VLAN is in vid); bridged is the decision's edit.bridged of a packet that is not routed.
   function automatic logic [EDIT_IDX_W-1:0] expected_edit_idx(ita_decision_t d);
-    return (d.edit.l3_routed && !d.edit.bridged) ? EDIT_IDX_W'(d.edit.nexthop) : '0;
+    return d.edit.l3_routed ? EDIT_IDX_W'(d.edit.nexthop) : '0;
   endfunction
 
   function automatic ita_hdr_sum_t expected_hdr(ita_decision_t d);
@@ -511,7 +512,7 @@ module ita_qm_tb #(
                   p.dec
               ) || deq_rsp.hdr != expected_hdr(
                   p.dec
-              ) || deq_rsp.bridged != p.dec.edit.bridged ||
+              ) || deq_rsp.bridged != (p.dec.edit.bridged && !p.dec.edit.l3_routed) ||
                   (p.dec.edit.bridged && !p.dec.edit.l3_routed &&
                    deq_rsp.vid != p.dec.edit.vlan_vid))
             fail($sformatf(
