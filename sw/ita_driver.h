@@ -418,7 +418,7 @@ typedef struct {
     uint16_t edit_idx;
 } ita_mcast_member_t;
 
-#define ITA_MCAST_MAX_NODES 4096u  /* largest list memory of a shipped configuration */
+#define ITA_MCAST_MAX_NODES 9216u  /* largest list memory of a shipped configuration */
 
 /* Software state of the replication-list memory: which nodes a group's list holds. Every
  * change of a group writes its new list into free nodes, switches the group entry to it (the
