@@ -202,6 +202,14 @@ the platform's power grid; a unit whose RTL has changed since is placed again be
      - +742.8 / +42.8 ps
      - +936.3 / -6.0 ps (TNS -109.4 ps)
      - 1,648 s (3 cores, machine load about 30)
+   * - ``ita_replicator`` (second attempt, hold margin 25 ps)
+     - --
+     - not finished
+     - stopped
+     - --
+     - --
+     - the out-of-memory killer stopped detailed routing after 2,544 s (3 cores, machine load
+       about 55, eight other jobs)
    * - ``ita_rr_arbiter`` (common cell, ``ITA_UNIT_PARAMS="N 4"``: a check of the flow and the
        script end to end, not a unit of the top level)
      - 88

@@ -50,9 +50,8 @@ Missed targets and failing tests
 * Units alone below the design margin of 160 ps (``make synth UNIT=...``, Edge-switch): parser
   +73.4 ps (MPLS label decodes share a cycle), ``ita_edit_rec`` +134.1 ps (VLAN entry into the
   extra-slot flag), egress dispatcher +75.4 ps (the FIFO pointers into the port round robin;
-  Lab-min +158.4 ps),
-  exact match +80.9 ps (its bucket macros' pins come through a multiplexer, not registers);
-  placement took about 145 ps of exact match's slack in Lab-min.
+  Lab-min +158.4 ps), exact match +80.9 ps (its bucket macros' pins come through a
+  multiplexer, not registers); placement took about 145 ps of exact match's slack in Lab-min.
 * ``make pnr``: no unit of this release's RTL has a checked layout. The replicator with the
   project's power grid routed to 0 DRC with -6.0 ps hold at BC (first attempt, hold margin 0);
   its second attempt, with a 25 ps hold margin, was stopped by the out-of-memory killer on the
