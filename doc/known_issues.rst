@@ -163,6 +163,11 @@ Design limitations
   occupancy select are not registered (a cycle each; queue manager chapter).
 * Copy-descriptor refusals (``DROP_COPY_ADMISSION``) are timing-dependent at the top level
   (the top-level model has no admission); ``mcast_paused_port`` predicts them exactly.
+* Repeats that ``duplicates`` finds in this release's additions, not folded: the table-request
+  capture of ``ita_res_table2`` and ``ita_rep_tables``; the release job queue's slot count
+  (``ita_buffer_rel_jobs``) beside ``ita_credit_counter`` and ``ita_egress_credit``; the
+  descriptor admission counters beside the cell counters (``ita_queue_admit``); the ACL's
+  match and update key handling; ``mcast_paused_port``'s set-up beside ``mcast_rate``'s.
 * The snapshot window's base and size are written in ``sw/ita_driver.h``, not generated (the
   window is not a register of the register description).
 
