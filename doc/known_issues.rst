@@ -35,9 +35,10 @@ Missed targets and failing tests
 * ``aging`` (Edge-switch, known fail by verdict): a station that keeps sending, in a bucket pair
   that spills into the CAM, is aged (``AGE_DELETED`` 22 for 21 silent stations); cause not
   found. Passes in Lab-min.
-* ``mcast_exhaustion`` (Edge-switch, known fail by verdict): admission refuses copies before the
-  buffer runs out, so neither corner is reached; the test has no Edge-switch set-up. Passes in
-  Lab-min.
+* ``mcast_exhaustion`` (both configurations, known fail by verdict): no frame hits buffer
+  exhaustion in its middle, so the test's corners are not reached: in Edge-switch admission
+  refuses copies before the buffer runs out (the test has no Edge-switch set-up); in Lab-min it
+  passed on the units' branches and fails since their merge (cause not found).
 * ``sw_driver`` (Edge-switch, known fail by verdict): no verdict after 1,302 CPU seconds; it
   runs with a limit of 300 s. Passes in Lab-min.
 * ``cpu_write_race``: with the read-after-write forwarding of the exact-match engine removed
