@@ -280,7 +280,8 @@ ECMP and link aggregation.
 Every failing test, missed target, feature not built and weakness found is listed, a line and
 a reason each, in `doc/known_issues.rst`. The largest: the idle-switch latency (45.6 and 66.4
 core cycles against 40), the prefix-match capacity for clustered route sets, the queue manager
-at -29.2 ps alone, three Edge-switch test failures (`aging`, `mcast_exhaustion`, `sw_driver`),
+at -29.2 ps alone, known test failures (`aging` and `sw_driver` in Edge-switch,
+`mcast_exhaustion` in both configurations),
 `mcast_full_groups` short of nine copies for 9 of 1,024 packets, and no checked layout (`make
 pnr`) of this release's RTL.
 
