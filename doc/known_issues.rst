@@ -39,6 +39,9 @@ Missed targets and failing tests
   exhaustion in its middle, so the test's corners are not reached: in Edge-switch admission
   refuses copies before the buffer runs out (the test has no Edge-switch set-up); in Lab-min it
   passed on the units' branches and fails since their merge (cause not found).
+* ``mac_fill`` (Edge-switch, known fail by verdict): filling 16,416 places through AXI4-Lite
+  does not end within the test's limit of 600 CPU seconds; the Edge-switch fill figure comes
+  from ``ita_em_fill_tb``. Passes in Lab-min.
 * ``sw_driver`` (Edge-switch, known fail by verdict): no verdict after 1,302 CPU seconds; it
   runs with a limit of 300 s. Passes in Lab-min.
 * ``cpu_write_race``: with the read-after-write forwarding of the exact-match engine removed
