@@ -67,6 +67,16 @@ Missed targets and failing tests
 * The synthesized Lab-min netlist runs in no top-level test (``make gate`` checks it out of reset
   from X only): the testbench binds probes into unit internals that the netlist renames.
 
+* Cover points (``make coverage``): 22 of the 310 bins were not reached by the suite (same-type
+  collisions at the Ethernet, VLAN and extension-header stages at the top level, pause of
+  egress ports 0, 6 and 8 with a frame waiting, ``DROP_TTL_EXPIRED``, ``TRAP_CAPTURE`` and
+  ``TRAP_ACL``); they are listed with that reason in ``dv/cov/cover_exclusions.txt`` beside the
+  22 crosses that cannot occur, and come out of the list with a test that reaches them. RTL
+  lines and branches: 98.5 % and 98.5 % (target 90 %).
+* CI's CPU budget: the suite alone took 11,517 CPU seconds in the coverage build (builds 1,619,
+  runs 9,897), over the aim of about 10,000 for the whole run; the Edge-switch observability
+  tests are the longest runs (``obs_hist`` 838 s).
+
 Features not built yet
 ----------------------
 
