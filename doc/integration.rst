@@ -76,6 +76,18 @@ tolerates only the miss it names (a figure and its value or bound, or the whole 
 any other failure of that test, and its passing, fail the suite (the comment at the top of
 ``dv/tests.list``).
 
+Measured on this release's tree (``.ci/run`` on a clean clone, eight cores, an empty compiler
+cache), before the last known-fail and cover-exclusion lines were added: setup 14 s; the
+suite in the coverage build 1,613 s of wall time (327 runs: 311 passed, 13 known fails and 3
+failures that are known fails since, ``mcast_exhaustion`` in Lab-min, ``mac_fill`` in
+Edge-switch and ``ita_lpm_tb.init``; 101 builds 1,619 CPU s, runs 9,897 CPU s, the longest run
+``obs_hist`` in Edge-switch 838 s), RTL coverage 98.5 % of lines and 98.5 % of branches, 44 of
+310 cover bins not hit (since excluded, each with its reason); lint 182 s, elab 170 s and
+formal 15 s (14 proofs) beside it. The mutants stage did not run there: ``.ci/run`` stopped after
+the failing coverage stage (a fault of its stage loop, fixed since); ``make mutants`` on the
+same tree is recorded in the test plan (Mutants). The whole run was not repeated with the
+fixes.
+
 Sign-off: synthesis
 -------------------
 
