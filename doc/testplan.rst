@@ -1767,6 +1767,22 @@ where one holds the line, else a Lab-min top-level test), on the first seed of t
 ``dv/tests.list`` line (``m13`` in Edge-switch: in Lab-min its line's value reaches no
 output for any frame the bus may carry; see the results).
 
+This release. The RTL changes moved the drawn statements of sixteen rows; each row gives the
+same statement at its present line (m28's busy flag gained the release job queue's term, its
+fault unchanged). ``make mutants`` on this release's tree, before the three changes below: 25
+killed, 2 waived survivors (m22, m28), ``m20`` survived ``random_unicast`` (Lab-min, seed 1: its
+traffic no longer carries a source address with the group bit), and ``m05`` and ``m23`` were
+invalid (their test ``ita_lpm_tb`` fails without the mutant, on its known capacity figures).
+A baseline may now fail by its known-fail line's named miss alone (XFAIL), and a mutant run
+that fails otherwise is a kill. ``m05`` runs against ``routing`` (Lab-min) and ``m20`` against
+``edit`` (Lab-min, whose frames include group-bit source addresses); run alone with ``make
+mutants MUTANTS=...``: ``m05`` killed by ``routing`` (assertion ``a_seq_held`` of a prefix-match
+level), ``m20`` killed by ``edit`` (a decision differing from the model's), ``m23`` killed by
+``ita_lpm_tb`` (assertion ``a_count_positive``; its baseline an XFAIL); ``m23`` survived
+``routing``. So 28 killed and 2 waived survivors, from runs of parts of the table; the whole
+table was not run again after these changes. The 30 lines were not drawn again over every
+unit.
+
 Pool and draw. The pool is every logic line of ``rtl/*/*.sv`` at the commit named in the
 table's header (``dv/mutants/pool.sh``: statements and expressions; no comments, declarations,
 ports, instance connections, loop headers, elaboration checks or assertions): 6,390 lines of

@@ -5,7 +5,8 @@
 # the product: in the copy each table line holds both texts (a mutant schema: the old one, and
 # the new one selected by +MUTANT=<row> through dv/mutants/ita_mut_pkg.sv), so each testbench
 # is built once and each mutant is a run of its own. Every test first runs in the copy without
-# +MUTANT (its baseline, which must pass). A mutant is killed when its test fails with a
+# +MUTANT (its baseline, which must pass, or fail by its known-fail line's named miss alone:
+# XFAIL, the line kept as dv/tests.list has it). A mutant is killed when its test fails with a
 # verdict of its own (a check, an assertion, or the testbench's cycle watchdog); a build error,
 # a wall-clock time-out, a crash without an error message, a line that no longer holds the
 # table's old text, or a failing baseline is no kill and is reported as invalid. Passes when
@@ -117,7 +118,7 @@ add_line() {
   local test="$1" cfg="$2" plus="$3" text
   text="$(grep -E "^$test[[:space:]]" "$root/dv/tests.list" | head -1)"
   [ -n "$text" ] || return 1
-  echo "$text" | sed 's/ known-fail.*//' \
+  echo "$text" \
     | awk -v c="$cfg" -v p="$plus" '{ $3 = c; split($4, s, ","); $4 = s[1];
         if (p != "") { if ($5 == "-") $5 = p; else $5 = $5 " " p } print }' >> "$list.new"
 }
@@ -163,6 +164,7 @@ verdict() {
   case "$line" in
     "") echo "invalid no result" ;;
     PASS*) echo "pass" ;;
+    XFAIL*) echo "xfail" ;;
     *"testbench did not build"*) echo "invalid the testbench does not build" ;;
     *"wall-clock limit"*) echo "invalid wall-clock time-out" ;;
     *"no verdict"*)
@@ -183,12 +185,12 @@ for row in "${rows[@]}"; do
   IFS=$'\t' read -r num id file line old new test cfg <<< "$row"
   if [ ! -f "$out/$id.result" ]; then
     base="$(verdict "${base_run[$test|$cfg]}")"
-    if [ "$base" != pass ]; then
+    if [ "$base" != pass ] && [ "$base" != xfail ]; then
       echo "invalid the test fails without the mutant: $base" > "$out/$id.result"
     else
       v="$(verdict "${mut_run[$id]}")"
       case "$v" in
-        pass) echo "survived" ;;
+        pass | xfail) echo "survived" ;;
         fail*) echo "killed ${v#fail }" ;;
         *) echo "$v" ;;
       esac > "$out/$id.result"
