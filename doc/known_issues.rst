@@ -73,6 +73,14 @@ Missed targets and failing tests
   ``TRAP_ACL``); they are listed with that reason in ``dv/cov/cover_exclusions.txt`` beside the
   22 crosses that cannot occur, and come out of the list with a test that reaches them. RTL
   lines and branches: 98.5 % and 98.5 % (target 90 %).
+* ``.ci/run`` was run on this release's tree once in full (the test and coverage stage, lint,
+  elab and formal; integration chapter, "Continuous integration"); the lines added after it
+  (known fails of ``mcast_exhaustion`` in Lab-min, ``mac_fill`` in Edge-switch and
+  ``ita_lpm_tb.init``, the cover exclusions, the stage loop that let it stop after a failing
+  stage, the mutants baseline rule) were checked by their own runs, not by a whole run again;
+  ``make mutants`` ran in parts (test plan, Mutants).
+* ``m20`` (the source address's group bit) is no longer caught by ``random_unicast``, whose
+  traffic lost its group-bit sources; it runs against ``edit``.
 * CI's CPU budget: the suite alone took 11,517 CPU seconds in the coverage build (builds 1,619,
   runs 9,897), over the aim of about 10,000 for the whole run; the Edge-switch observability
   tests are the longest runs (``obs_hist`` 838 s).
