@@ -4,9 +4,10 @@
 # run and a summary, and exits non-zero if any run fails.
 # A run passes only when the simulator exits with 0 and its last PASS/FAIL line is "PASS <name>";
 # a crash, a time-out, a missing verdict or a testbench that did not build is a FAIL. A
-# known-fail line names one figure (known_fail_ok): a run that fails by that figure's miss alone
-# prints XFAIL; any other failure of the run is a FAIL, and a run that passes prints XPASS, which
-# fails the suite until the list is updated.
+# known-fail line names the misses it tolerates, figures with a value or a bound
+# (known_fail_ok) or the whole verdict (known_fail_verdict_ok): a run that fails by them alone
+# prints XFAIL; any other failure of the run is a FAIL, and a run that passes prints XPASS,
+# which fails the suite until the list is updated.
 # Usage: dv/run_tests.sh [name regex]   Environment: BUILD (default build), JOBS (default
 # nproc), VERILATOR, ITA_UNIT_TIMEOUT / ITA_TOP_TIMEOUT (limit of a run, default 300 / 600 s:
 # CPU seconds of each of its processes, and four times as many of wall-clock time),
