@@ -45,9 +45,9 @@ Missed targets and failing tests
 * ``sw_driver`` (Edge-switch, known fail by verdict): no verdict after 1,302 CPU seconds; it
   runs with a limit of 300 s. Passes in Lab-min.
 * ``cpu_write_race``: with the read-after-write forwarding of the exact-match engine removed
-  (and its assertions) the test still passes, because almost no lookup falls between a write
-  and the memory update after it; the exact-match unit bench accepts the old or the new entry
-  until the response.
+  (and its assertions) the top-level test still passes, because almost no lookup falls between
+  a write and the memory update after it; the exact-match unit bench checks the rule for the
+  cycle of each deposit and catches that fault (test plan).
 * Queue manager alone at 625 MHz (``make synth UNIT=ita_queue_manager CONFIG=edge_switch``):
   -29.2 ps, from the join's pick into the admission's 72:1 count selects (two attempts: -83.6
   and -29.2 ps); registering the pick costs a cycle per frame, not done.

@@ -1512,6 +1512,21 @@ builds them).
        exactly, but this traffic puts almost no lookup of the key between a deposit and its
        drain (the drain takes the next idle slot): the stimulus misses the hazard (known
        issue)
+   * - The exact-match unit bench accepted old or new until the response
+     - ``ita_exact_match_tb`` records, per access, the first and the last deposit that touches
+       the access's key (a row deposit into one of its two buckets, or a CAM write) and judges
+       every lookup of the key by the chapter's rule once the access has ended: the old entry
+       for a request before cycle ``d - 1`` of the first deposit, the new one from cycle
+       ``d - 1`` of the last (the old one when the access did not commit), the old one until
+       the new one between the two (an insert that moves entries); at least one such lookup
+       must read within 3 cycles of the deciding deposit
+     - passing on the design (all three builds, seeds 1 and 2; Lab-min behavioural seed 1:
+       259,666 lookups judged, 972 within 3 cycles of the deposit). Planted in copies, with the
+       bucket memory's assertions taken out: no forwarding at all (``fwd_r`` 0) failed with
+       902 errors, no forwarding of a same-cycle deposit (``fwd_r <= fwd_pend``) with 277
+       errors (Lab-min, seed 1; first: a request in cycle 41 with the deposit in 42 got the
+       old entry). The old bench's rule (old until the new one is first seen) passes both:
+       a read that misses the deposit returns the old entry, which that rule accepts
    * - Admission exactly at ``alpha * F`` never tested
      - ``ita_bufq_chain_tb`` phase ``threshold``: alpha 1/64 on one queue, single-cell packets
        one at a time; at least one decision exactly at the threshold is required, each

@@ -178,7 +178,8 @@ module ita_exact_match_tb #(
     val_t        op_old;       // as compared (destination: without the static bit)
     val_t        op_new;
   } lk_t;
-  bit switched[int unsigned];  // accesses whose new entry a lookup has seen
+  bit switched[int unsigned];  // accesses whose new entry a judged lookup has seen
+  bit seen_new[int unsigned];  // accesses whose new entry a response has carried
   lk_t lk_q[$];
   int unsigned lookup_pct = 60;
   int unsigned hit_pct = 70;
@@ -237,7 +238,7 @@ module ita_exact_match_tb #(
       l.req         = req;
       l.dst_exp     = lookup_model(req.dst_key);
       l.src_exp     = lookup_model(req.src_key);
-      // A lookup in the access's response cycle may see either entry.
+      // Lookups up to the cycle after the access's response are judged by its deposits.
       l.dst_window  = (op_busy || cycle <= op_rsp_cycle + 1) && req.dst_key == op_key;
       l.src_window  = (op_busy || cycle <= op_rsp_cycle + 1) && req.src_key == op_key;
       l.op_id       = op_id;
@@ -253,23 +254,92 @@ module ita_exact_match_tb #(
     return v;
   endfunction
 
+  // Read-after-write (chapter "Idle-slot writes and read-after-write forwarding"): a deposit
+  // or CAM write in cycle d is seen by every request presented in cycle d - 1 or later (read
+  // cycle d or later) and by none presented before. The bench records, per access, the first
+  // and the last deposit that touches the access's key (a row deposit into one of its two
+  // buckets, or a CAM write); a lookup of the key is judged once the access has ended: the
+  // old entry before the first deposit's read cycle, the new one from the last deposit's read
+  // cycle on (the old one when the access did not commit), and between the two (an insert that
+  // moves entries) the old one until it first returns the new one.
+  longint dep_first[int unsigned];
+  longint dep_last[int unsigned];
+  bit op_done[int unsigned];
+  bit op_commit[int unsigned];
+  int unsigned n_raw_exact = 0;  // window lookups judged by the rule's exact cycle
+  int unsigned n_raw_near = 0;  // of them, read within 3 cycles after the deciding deposit
+
+  typedef struct {
+    string which;
+    lk_t   l;
+    val_t  got;
+  } raw_t;
+  raw_t raw_q[$];
+
+  always @(posedge clk) begin
+    if (rst_n && op_busy) begin
+      bit touches;
+      touches = dut.cam_wr_valid;
+      for (int unsigned sb = 0; sb < 2; sb++) begin
+        if (dut.dep_valid[sb] && int'(dut.dep_bucket[sb]) == bucket_of(op_key, sb)) touches = 1'b1;
+      end
+      if (touches) begin
+        if (!dep_first.exists(op_id)) dep_first[op_id] = cycle;
+        dep_last[op_id] = cycle;
+      end
+    end
+  end
+
+  function automatic void judge(raw_t r);
+    lk_t    l;
+    longint rd;
+    bit     has;
+    val_t   exp;
+    l   = r.l;
+    rd  = l.cycle + 1;
+    has = dep_first.exists(l.op_id);
+    if (!has || rd < dep_first[l.op_id] || !op_commit[l.op_id]) begin
+      exp = l.op_old;
+    end else if (rd >= dep_last[l.op_id]) begin
+      exp = l.op_new;
+    end else begin
+      if (r.got == l.op_new && r.got != l.op_old) switched[l.op_id] = 1'b1;
+      else if (r.got != l.op_old || (switched.exists(l.op_id) && l.op_new != l.op_old))
+        fail($sformatf(
+             "%s lookup of the key being written (cycle %0d, between its deposits): got %p, old %p, new %p",
+             r.which,
+             l.cycle,
+             r.got,
+             l.op_old,
+             l.op_new
+             ));
+      return;
+    end
+    n_raw_exact++;
+    if (has && rd >= dep_first[l.op_id] && rd <= dep_last[l.op_id] + 3) n_raw_near++;
+    if (r.got != exp)
+      fail($sformatf(
+           "%s lookup of the key being written (request cycle %0d, deposits %0d..%0d): got %p, old %p, new %p, the rule names %p",
+           r.which,
+           l.cycle,
+           has ? dep_first[l.op_id] : -1,
+           has ? dep_last[l.op_id] : -1,
+           r.got,
+           l.op_old,
+           l.op_new,
+           exp
+           ));
+  endfunction
+
   function automatic void check_one(string which, lk_t l, ita_mac_key_t key, val_t exp, bit window,
                                     val_t got);
     if (window) begin
+      raw_t r;
       n_window++;
-      if (got == l.op_new && got != l.op_old) switched[l.op_id] = 1'b1;
-      else if (got != l.op_old || (switched.exists(l.op_id) && l.op_new != l.op_old))
-        fail($sformatf(
-             "%s lookup of the key being written (cycle %0d): got %p, old %p, new %p%s",
-             which,
-             l.cycle,
-             got,
-             l.op_old,
-             l.op_new,
-             switched.exists(
-                 l.op_id
-             ) ? " after the new entry was seen" : ""
-             ));
+      r = '{which, l, got};
+      if (got == l.op_new && got != l.op_old) seen_new[l.op_id] = 1'b1;
+      if (op_done.exists(l.op_id)) judge(r);
+      else raw_q.push_back(r);
     end else if (got != exp) begin
       fail($sformatf(
            "%s lookup of %h (cycle %0d): got %p, expected %p", which, key, l.cycle, got, exp));
@@ -369,9 +439,17 @@ module ita_exact_match_tb #(
   endfunction
 
   function automatic void close_window(bit commit);
+    raw_t keep[$];
     if (commit) model_set(op_key, op_new);
-    op_busy      = 1'b0;
-    op_rsp_cycle = cycle;
+    op_busy          = 1'b0;
+    op_rsp_cycle     = cycle;
+    op_done[op_id]   = 1'b1;
+    op_commit[op_id] = commit;
+    foreach (raw_q[i]) begin
+      if (raw_q[i].l.op_id == op_id) judge(raw_q[i]);
+      else keep.push_back(raw_q[i]);
+    end
+    raw_q = keep;
   endfunction
 
   int unsigned n_ins = 0;
@@ -821,7 +899,7 @@ module ita_exact_match_tb #(
     seen  = 1'b0;
     while (!seen && n_insert_fail == fails && n < 3000) begin
       @(negedge clk);
-      seen = switched.exists(op_id);
+      seen = seen_new.exists(op_id);
       n++;
     end
     if (n_insert_fail != fails) begin
@@ -1178,6 +1256,7 @@ module ita_exact_match_tb #(
     repeat (5) @(negedge clk);
     model.delete();
     keys.delete();
+    raw_q.delete();
     op_busy = 1'b0;
     rst_n   = 1'b1;
     hit_pct = 0;
@@ -1191,7 +1270,10 @@ module ita_exact_match_tb #(
              n_cam, n_full, n_del, n_search);
     if (n_rsp_pulses != n_req_pulses)
       fail($sformatf("%0d table responses for %0d requests", n_rsp_pulses, n_req_pulses));
+    $display("read-after-write: %0d lookups of a key judged by its deposit cycles, %0d read %s",
+             n_raw_exact, n_raw_near, "within 3 cycles of the deciding deposit");
     if (n_window == 0 || n_cam == 0 || n_full == 0) fail("a corner case was not reached");
+    if (n_raw_near == 0) fail("no lookup read the key within 3 cycles of its deposit");
     if (errors != 0) begin
       $display("FAIL %s: %0d errors", test_name, errors);
       ita_tb_exit(1);
