@@ -96,4 +96,16 @@ package ita_reg_addr_pkg;
   // Queue stop and flush (the flush status is above).
   localparam logic [15:0] A_QUEUE_STOP = 16'h0D00;
   localparam logic [15:0] A_FLUSH_CTRL = 16'h0D10;
+  // Copy descriptor admission, 802.1Q bridging, header parser and ternary ACL (register
+  // reference; ACL chapter, "Registers").
+  localparam logic [15:0] A_ADM_DESC_PORT_LIMIT = 16'h0280;
+  localparam logic [15:0] A_VLAN_CTRL = 16'h0E00;
+  localparam logic [15:0] A_PARSE_CTRL = 16'h0F00;
+  localparam logic [15:0] A_PARSE_DEPTH_COUNT = 16'h0F04;
+  localparam logic [15:0] A_PARSE_CKSUM_COUNT = 16'h0F08;
+  localparam logic [15:0] A_ACL_CTRL = 16'h1100;
+  localparam logic [15:0] A_ACL_STATUS = 16'h1104;
+  localparam logic [15:0] A_ACL_RANGE_SEL = 16'h1108;
+  localparam logic [15:0] A_ACL_RANGE = 16'h1140;
+  localparam logic [15:0] A_ACL_PROFILE = 16'h1180;
 endpackage

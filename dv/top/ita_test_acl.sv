@@ -14,12 +14,6 @@
 // and compared with the model's count over the frames the block saw; every packet's matched
 // rule at the resolver (bound probe) is compared with the model's as its decision is checked.
 class ita_test_acl extends ita_test_base;
-  localparam logic [15:0] A_ACL_CTRL = 16'h1100;
-  localparam logic [15:0] A_ACL_STATUS = 16'h1104;
-  localparam logic [15:0] A_ACL_RANGE_SEL = 16'h1108;
-  localparam logic [15:0] A_ACL_RANGE = 16'h1140;
-  localparam logic [15:0] A_ACL_PROFILE = 16'h1180;
-  localparam logic [15:0] A_MIRROR_CTRL = 16'h0704;
   localparam int unsigned HOT_REWRITES = 5;  // A-to-B-to-A rounds of the hot rule per key mode
   int unsigned        per_port;
   int unsigned        n_rules_written;

@@ -175,7 +175,7 @@ class ita_test_buffer_tables extends ita_test_base;
     env.drain();
     env.check_counters(1'b0, 1'b1);
     status(f0, f1, st);
-    env.regs.rd(16'h0204, fc);
+    env.regs.rd(A_FREE_CELLS, fc);
     if (f0 + f1 != num_cells || fc != num_cells)
       ita_log::error(
           $sformatf(

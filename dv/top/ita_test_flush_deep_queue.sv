@@ -16,12 +16,6 @@ class ita_test_flush_deep_queue extends ita_test_base;
   int unsigned dst = 1;  // egress port of the stopped queue
   int unsigned qid;  // the stopped queue: queue 0 of port dst
 
-  localparam logic [15:0] A_QUEUE_STOP = 16'h0D00;
-  localparam logic [15:0] A_FLUSH_CTRL = 16'h0D10;
-  localparam logic [15:0] A_FLUSH_STATUS = 16'h0D14;
-  localparam logic [15:0] A_FREE_CELLS = 16'h0204;
-  localparam logic [15:0] A_ADM_USED_CELLS = 16'h0210;
-  localparam logic [15:0] A_ADM_TRAP_CELLS = 16'h0214;
   localparam int unsigned FRAME_LEN = 1500;
 
   function new(ita_env env, int unsigned rounds, int unsigned frames_per_round,

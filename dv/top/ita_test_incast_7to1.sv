@@ -63,7 +63,7 @@ class ita_test_incast_7to1 extends ita_test_base;
     // Admission: the dynamic threshold with alpha = 1 (code 6) on every queue index; the reset
     // values switch it off and admit whatever the buffer can hold (admission chapter,
     // "Registers": ADM_QUEUE[k] at 0x0240 + 4 * k, alpha code in bits 3:0, minimum 0).
-    for (int unsigned k = 0; k < env.qpp; k++) env.regs.wr(16'h0240 + 16'(4 * k), 32'h6);
+    for (int unsigned k = 0; k < env.qpp; k++) env.regs.wr(A_ADM_QUEUE + 16'(4 * k), 32'h6);
     env.line_rate_unicast(1500);
     foreach (env.seq[p]) if (p != congested) env.seq[p].stations = to_congested;
     foreach (env.ports[p]) env.ports[p].sink.pace_wire = 1'b1;

@@ -17,9 +17,6 @@ class ita_test_mcast_paused_port extends ita_test_base;
   localparam logic [47:0] GROUP_MAC = 48'h01_00_5E_7F_00_06;
   localparam int unsigned PAUSED = 3;
   localparam int unsigned LIMIT = 300;
-  localparam logic [15:0] A_ADM_DESC_PORT_LIMIT = 16'h0280;
-  localparam logic [15:0] A_FREE_CELLS = 16'h0204;
-  localparam logic [15:0] A_ADM_USED_CELLS = 16'h0210;
   int unsigned total;
 
   function new(ita_env env, int unsigned total);

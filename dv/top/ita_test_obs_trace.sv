@@ -320,7 +320,7 @@ class ita_test_obs_trace extends ita_test_routing;
     end
     // Admission: alpha 1 on every queue index (the threshold is the free-cell count).
     for (int unsigned k = 0; k < env.qpp; k++) begin
-      env.regs.wr(16'h0240 + 16'(4 * k), 32'h6);
+      env.regs.wr(A_ADM_QUEUE + 16'(4 * k), 32'h6);
       om.trace.adm_alpha[k] = 6;
     end
     ita_obs_probe::log_evts = 1'b1;
@@ -329,7 +329,7 @@ class ita_test_obs_trace extends ita_test_routing;
   // ADM_PORT_LIMIT of MAC port p; a limit of zero refuses every packet to the port, which the
   // trace model is told.
   task automatic port_limit(int unsigned p, int unsigned cells);
-    env.regs.wr(16'h0220 + 16'(4 * p), 32'(cells));
+    env.regs.wr(A_ADM_PORT_LIMIT + 16'(4 * p), 32'(cells));
     om.trace.refused_ports[p] = (cells == 0);
   endtask
 

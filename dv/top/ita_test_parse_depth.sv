@@ -10,9 +10,6 @@
 // is also checked against scapy's dissection in the corpus; PARSE_DEPTH_COUNT and
 // PARSE_CKSUM_COUNT must equal the frames with those flags; each kind of outcome must occur.
 class ita_test_parse_depth extends ita_test_l3_base;
-  localparam logic [15:0] A_PARSE_CTRL = 16'h0F00;
-  localparam logic [15:0] A_PARSE_DEPTH_COUNT = 16'h0F04;
-  localparam logic [15:0] A_PARSE_CKSUM_COUNT = 16'h0F08;
   localparam string CORPUS = "dv/tests/cases/parser_corpus.hex";
 
   // The selected corpus frames and scapy's flags for them.

@@ -497,7 +497,7 @@ class ita_test_sched extends ita_test_base;
     foreach (dwrr_q[i]) mask |= longint'(1) << dwrr_q[i];
     watch_port_stations(CONGESTED, mask, to_congested);
     // Admission: alpha = 1 on every queue index (admission chapter, "Registers").
-    for (int unsigned k = 0; k < env.qpp; k++) env.regs.wr(16'h0240 + 16'(4 * k), 32'h6);
+    for (int unsigned k = 0; k < env.qpp; k++) env.regs.wr(A_ADM_QUEUE + 16'(4 * k), 32'h6);
     env.line_rate_unicast(60);
     foreach (env.seq[p]) env.seq[p].stations = to_congested;
     foreach (env.ports[p]) begin

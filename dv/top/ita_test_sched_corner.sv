@@ -67,7 +67,7 @@ class ita_test_sched_corner extends ita_test_sched;
         .rc(rc));
     expect_eq("ita_sched_queue rc", rc, ita_sw_port::ITA_OK);
     // At most two cells held for egress port CP (ADM_PORT_LIMIT[CP]).
-    env.regs.wr(16'h0220 + 16'(4 * CP), 32'd2);
+    env.regs.wr(A_ADM_PORT_LIMIT + 16'(4 * CP), 32'd2);
     watch_port_stations(CP, 0, to_cp);
     env.line_rate_unicast(60);
     env.seq[SRC].stations            = to_cp;

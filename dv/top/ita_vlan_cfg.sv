@@ -3,7 +3,6 @@
 // VLAN table and enable in step with every write the block took. Entry layout (action resolver
 // chapter, "802.1Q bridging"): bits 8:0 member ports, 17:9 untagged ports, 18 learn.
 class ita_vlan_cfg;
-  localparam logic [15:0] A_VLAN_CTRL = 16'h0E00;
 
   ita_env env;
 
