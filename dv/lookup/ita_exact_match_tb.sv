@@ -7,9 +7,10 @@
 // Checks: every response exactly EM_LATENCY = 4 cycles after its request, hit, port, static
 // bit and source index as the model has them (index in one of the key's eight bucket places,
 // computed with the chapter's CRC definition, or in the CAM); a lookup of the key being
-// written returns the old entry until it first returns the new one and the new one from then
-// on and from the access's response on (read-after-write forwarding), including lookups in
-// the request cycle and the cycles right after it; keys not being written never change
+// written returns what the chapter's read-after-write rule names for its request cycle and
+// the cycles of the access's deposits (the bench watches the deposits into the key's buckets
+// and the CAM writes), including lookups in the request cycle and the cycles right after it;
+// keys not being written never change
 // (cuckoo moves never lose an entry); CAM overflow with keys that all select the same two
 // buckets (found from the CRC's kernel): bucket places, then CAM entries, then TBL_ERR_FULL,
 // after which both buckets and the CAM are read back full and every key still hits; READ by
