@@ -51,8 +51,9 @@ E=A+5   Bridged merge: the response and the VLAN entry meet context stage 4. Rul
         rule 6 (and the bridged fields of rules 7 and 8) give the bridged decision; the learn request is registered. The
         decision goes into the FIFO here (early exit) when the packet is not routed and no
         packet is in the routed path; otherwise it enters the routed path. The decision
-        taken here or at stage F is registered once before the FIFO, whose storage is a
-        RAM (every macro pin from a register).
+        taken here or at stage F goes into the FIFO in the same cycle: an empty FIFO takes
+        it into its output register, otherwise into the write register of its RAM
+        (``ita_fifo_sync`` with ``WR_REG``), so every macro pin comes from a register.
 A+5     Routed path (``ita_res_route``): ``LONG = LPM_LATENCY - 1`` stages carrying the
 to F-1  bridged decision and the routing context. The route response arrives at
         A+1+``LPM_LATENCY``; its next-hop index goes to the next-hop table's address register
@@ -62,11 +63,12 @@ F       Routed merge, F = A+4+``LPM_LATENCY`` (A+25 at Edge-switch, A+23 at Lab-
         bridged decision. The decision goes into the FIFO.
 ======  =====================================================================================
 
-Latency: 7 cycles from the parse-result transfer to ``o_dec_valid`` (empty FIFO, ready
-consumer) for a frame that exits early (6 before routing existed; the push register adds one): every bridged or early-dropped frame on an idle switch,
-and every such frame at line rate that no routed frame precedes by fewer than ``LONG`` cycles.
-``LPM_LATENCY + 6`` cycles (27 at Edge-switch, 25 at Lab-min) for a routed frame and for a frame
-behind one. Nothing inside stalls: the only back-pressure is the credit.
+Latency: 6 cycles from the parse-result transfer to ``o_dec_valid`` (empty FIFO, ready
+consumer) for a frame that exits early: every bridged or early-dropped frame on an idle
+switch, and every such frame at line rate that no routed frame precedes by fewer than
+``LONG`` cycles. ``LPM_LATENCY + 5`` cycles (26 at Edge-switch, 24 at Lab-min) for a routed
+frame and for a frame behind one. A decision that finds older ones in the FIFO takes the RAM
+path (write register, RAM, output buffer) behind them. Nothing inside stalls: the only back-pressure is the credit.
 
 Order: a frame exits early only when every routed-path stage is empty, so every older frame has
 already written its decision; the two FIFO writes (early exit at E, routed merge at F) never
@@ -397,10 +399,10 @@ Decisions wait in an ``ita_fifo_sync`` of ``DEC_FIFO_DEPTH = 32`` entries. An
 ``ita_credit_counter`` starts at ``DEC_FIFO_DEPTH``; a credit is taken at every accept and
 returned at every decision transfer (``o_dec_valid && i_dec_ready``). ``o_parse_ready`` is the
 counter's registered ``credits != 0``. The credits held equal the packets in the delay lines
-plus the push register and the decisions in the FIFO (assertion), so the FIFO never overflows
-and the pipeline never stalls. The loop from a credit taken to the same credit usable again is
-at most ``LPM_LATENCY + 10`` cycles for a routed frame (accept, the routed path, the push
-register, the FIFO's RAM path of up to three cycles, the pop, the counter's register): 31 at
+and the decisions in the FIFO (assertion), so the FIFO never overflows and the pipeline never
+stalls. The loop from a credit taken to the same credit usable again is at most
+``LPM_LATENCY + 10`` cycles for a routed frame (accept, the routed path, the FIFO's write
+register and RAM path of up to four cycles, the pop, the counter's register): 31 at
 Edge-switch, so 32 entries sustain one packet per cycle with a ready consumer, routed or
 bridged. The parameter check requires ``DEC_FIFO_DEPTH >= LPM_LATENCY + 10``.
 

@@ -65,15 +65,30 @@ Cells
   ALMOST_FULL``) are registered. Push while full and pop without ``o_valid`` are illegal
   (assertions). An array that ``ita_ram_1r1w`` keeps in flops (see the mapping rule below) is a
   flop array read through a multiplexer: ``o_valid`` rises the cycle after the first push. An
-  array it maps to macros is an ``ita_ram_1r1w`` feeding a skid buffer, with a bypass for a push into an empty FIFO, so ``o_valid`` and ``o_data`` are
-  registers; ``o_valid`` may then lag ``o_empty`` by up to three cycles after a push, and one
-  pop per cycle is sustained.
+  array it maps to macros is an ``ita_ram_1r1w`` feeding a skid buffer, with a bypass for a
+  push into an empty FIFO, so ``o_valid`` and ``o_data`` are registers; ``o_valid`` may then
+  lag ``o_empty`` by up to three cycles after a push, and one pop per cycle is sustained.
+  ``WR_REG = 1`` registers the RAM's write request in the wrapper (``WR_PIPE``, no read
+  bypass): the entry reaches the array one cycle after its push and is fetched from the cycle
+  after that (``o_valid`` lags by up to four cycles), so ``i_data`` may come from logic
+  while every macro pin comes from a register; the bypass of a push into an empty FIFO (no
+  entry in the RAM, its write register or in flight) still shows the word the next cycle.
+  Every storage style shows a push into an empty FIFO on ``o_valid`` one cycle later.
 
 ``ita_async_fifo`` (dual-clock FIFO)
   ``DEPTH`` a power of two, at least 4; write side ``i_wr_valid``/``o_wr_ready``, read side
-  ``o_rd_valid``/``i_rd_ready`` with registered data; one entry per read clock sustained.
-  ``o_wr_free`` and ``o_rd_count`` are conservative. ``PACKET_MODE = 0``: the write pointer
-  crosses in Gray code, an entry is readable about four read-clock cycles after its write.
+  ``o_rd_valid``/``i_rd_ready``; one entry per read clock sustained. ``OUT_REG = 1``: the
+  word read from the RAM passes a two-entry output buffer (skid buffer), so ``o_rd_valid``
+  and ``o_rd_data`` are registers. ``OUT_REG = 0``: while the output buffer is empty the word
+  is offered in the cycle it arrives from the RAM (its read data through a 2:1 select, one
+  read cycle less), and enters the buffer unchanged if it is not taken then; the reader treats
+  ``o_rd_data`` as a RAM output (selects only before its next register). ``o_wr_free`` and
+  ``o_rd_count`` are conservative. ``PACKET_MODE = 0``: the write pointer crosses in Gray
+  code; the fetch logic compares the synchronizer's output with the Gray code of its fetch
+  pointer (equal codes mean equal pointers), so the RAM read starts in the cycle after the
+  second synchronizer edge; ``o_rd_count`` comes from the binary pointer register one cycle
+  later. A word written at a write-clock edge is on ``o_rd_valid`` after three to four
+  read-clock edges (``OUT_REG = 1``).
   ``PACKET_MODE = 1``: entries become readable only after ``i_wr_commit`` (a write in the same
   cycle is included); ``i_wr_drop`` rewinds the write pointer to the last commit (a write in
   the same cycle is discarded); commit and drop never come in the same cycle (assertion). The

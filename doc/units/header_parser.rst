@@ -480,33 +480,35 @@ A packet's result is finished when its last word (the word holding packet offset
 the input handshake of that *last parse word* to ``o_result_valid``, with the input buffer
 empty, no stall of the chain and no result back-pressure (``ita_parse_latency``)::
 
-  latency = popcount(REG_MASK[8:0]) + 1
+  latency = popcount(REG_MASK[8:0])
 
-the stage registers and the result queue's entry register. It is the same for every packet,
+the stage registers: the result queue, while empty, offers the result in the cycle it leaves
+the last stage (fall-through, "Back-pressure and the result queue"). It is the same for every packet,
 whatever its headers, lane and length (the reference design's constant latency, section
 III.C). Counted from the sop word, a packet takes ``k`` more cycles, where ``k`` is the number
 of its later words within the parse depth: 0 to ``ita_parse_words - 1`` (2 at Edge-switch, 8
 at Lab-min), so the full-stack latency from the sop word is at most
-``ita_parse_latency_sop = ita_parse_words - 1 + popcount + 1``.
+``ita_parse_latency_sop = ita_parse_words - 1 + popcount``.
 
 ==============================  ===========  =======================  =======================
 Mask                            Registers    Edge-switch: last word,  Lab-min: last word,
                                              sop word (at most)       sop word (at most)
 ==============================  ===========  =======================  =======================
-``0x000``                       0            1, 3                     1, 9
-``0x0F5`` (shipped, both)       6            **7, 9**                 7, 15
-``0x0FC``                       6            7, 9                     7, 15
-``0x0FF``                       8            9, 11                    9, 17
-``0x1FF``                       9            10, 12                   10, 18
+``0x000``                       0            0, 2                     0, 8
+``0x0F5`` (shipped, both)       6            **6, 8**                 6, 14
+``0x0FC``                       6            6, 8                     6, 14
+``0x0FF``                       8            8, 10                    8, 16
+``0x1FF``                       9            9, 11                    9, 17
 ==============================  ===========  =======================  =======================
 
 Both shipped configurations use ``CFG.parser_reg_mask = 0x0F5``: a register after
 ``STAGE_ETH``, ``STAGE_VLAN1``, ``STAGE_MPLS1``, ``STAGE_L3``, ``STAGE_EXT0`` and
 ``STAGE_EXT1``; none after ``STAGE_VLAN0`` and ``STAGE_MPLS0`` (each pair of tag or label
-stages shares one cycle) and none after ``STAGE_L4`` (its output goes straight into the result
-queue's entry registers). The full-stack parse latency is therefore at most **9 core cycles at
-Edge-switch** from the sop word (the requirement's limit is 10), 7 from the last parse word;
-a minimum frame at lane 0 is one word and is offered 7 cycles after its sop word. These are
+stages shares one cycle) and none after ``STAGE_L4`` (its output goes to the resolver through
+the result queue's 2:1 fall-through select, or into an entry register when the queue holds a
+result). The full-stack parse latency is therefore at most **8 core cycles at Edge-switch**
+from the sop word (the requirement's limit is 10), 6 from the last parse word; a minimum frame
+at lane 0 is one word and is offered 6 cycles after its sop word. These are
 the design's counts (``ita_parse_latency``). The checking model bound to every parser
 instance in simulation (``dv/parser/ita_parser_checker.sv``) asserts for every packet whose
 chain did not stand and whose result was not back-pressured after its last parse word that
@@ -515,7 +517,7 @@ testbench also measures both figures on an idle parser.
 
 Cycle by cycle, for a slot issued in cycle ``c`` (the cycle its word is taken from the input
 buffer). A packet's last parse word issued in cycle ``c`` has its result offered in cycle
-``c + 7``:
+``c + 6``:
 
 =======  ========================================  ==================================
 Cycle    Logic (register at the end)               Critical path (see "Timing")
@@ -537,11 +539,10 @@ c + 4    ``STAGE_EXT0`` (bit 6)                    position add -> 16:1 select -
                                                    header length -> next offset add
                                                    and depth compare
 c + 5    ``STAGE_EXT1`` (bit 7)                    as EXT0
-c + 6    ``STAGE_L4``, result queue entry write    position add -> 16:1 select ->
-                                                   data offset and truncation checks
-                                                   -> entry write
-c + 7    ``o_result_valid`` (count and entry       none (registers)
-         registers) for the packet's last slot
+c + 6    ``STAGE_L4``, ``o_result_valid`` for the  position add -> 16:1 select ->
+         packet's last slot (fall-through), or     data offset and truncation checks
+         the result queue entry write              -> 2:1 fall-through select ->
+                                                   the resolver's cycle A
 =======  ========================================  ==================================
 
 The VLAN pair fits one cycle because both tags have a single possible offset (14, 18): their
@@ -675,8 +676,9 @@ one per slot, since a packet's last parse word is never the shared word of a lat
 end) enters a queue of ``ita_parse_queue_depth`` entries (4 at Edge-switch, where a
 minimum frame fits one word and a result can finish every cycle; 2 at Lab-min, where every
 frame spans at least four words, so results finish at least three cycles apart, and two
-entries are the least the registered chain stop needs) and is offered from the queue's
-head in the next cycle. When the queue would be full the registered ``advance`` goes low: the
+entries are the least the registered chain stop needs). While the queue is empty the result
+is offered in the cycle it leaves the last stage and stored only if it is not taken then
+(fall-through); otherwise it is stored and offered from the queue's head in order. When the queue would be full the registered ``advance`` goes low: the
 issue and every stage hold, and the input buffer fills and drops ``o_bus_ready``.
 ``i_result_ready`` low therefore stalls the parser and then the bus; nothing is lost. Results
 leave in bus order: packets end on the bus in order and a packet's last parse word is at or

@@ -220,13 +220,23 @@ Core side
 ---------
 
 Round robin and candidate (ita_ingress_sched)
-  A port requests when its descriptor FIFO and its data FIFO both show an entry and it is not
-  busy. ``ita_rr_arbiter`` (no packet hold: one grant is one packet) picks one request into the
-  candidate register, which holds the frame's descriptor, metadata and port; the descriptor is
-  popped one cycle later. The granted port is busy, out of the round robin, until the frame's
-  last word has been read, so the planner never reads two frames of one port at a time and
-  the round robin sees a port's next frame one cycle after its last read. A port that keeps
-  requesting waits for at most ``NA-1`` other packets.
+  A port requests when its descriptor FIFO and its data FIFO both show an entry, it is not
+  busy and its descriptor is not being popped. ``ita_rr_arbiter`` (no packet hold: one grant
+  is one packet) picks one request into the candidate register, which holds the frame's
+  descriptor, metadata and port; the descriptor is popped one cycle later. The granted port is
+  busy, out of the round robin, until the frame's last word has been read, so the planner never
+  reads two frames of one port at a time and the round robin sees a port's next frame one cycle
+  after its last read (and after its descriptor's pop). A port that keeps requesting waits for
+  at most ``NA-1`` other packets.
+
+  Idle fast path: when no packet is in progress and the candidate register is empty, the
+  planner starts the granted frame in the grant cycle ("Fresh" below, its descriptor and port
+  taken from the round robin's one-hot grant through the AND-OR select instead of from the
+  candidate register), and the register stays empty. A grant in a cycle in which the pipeline
+  does not advance enters the register as before. A one-word frame started this way has its
+  last word read in its grant cycle; its port is kept out of the round robin in the next cycle
+  by the descriptor pop of that cycle. Shared words always take the candidate from the
+  register (the fast path needs an idle planner).
 
 Word planner (ita_ingress_sched)
   The planner emits one word plan per advancing cycle. Its state is the packet in progress:
@@ -293,14 +303,15 @@ Pipeline and latency
   Step                                                            Stage        Cycles (time)
   ==============================================================  ===========  ==============
   last word written and frame committed at the accepting edge     port side    0
-  descriptor readable at its FIFO output (Gray path)              FIFO         about 4.3
-  commit published (hold register loaded at the commit, toggle    FIFO         4.1 to 4.9
-  sync, held bus used on arrival), RAM read, first word at the
-  data FIFO output
-  round robin grant into the candidate register                   sched        +1
-  plan, FIFO read, read registers                                 sched, pack  +1
-  rotate and merge into the bus register: ``o_bus_valid``         pack         +1 (7.1 to 7.9)
-  first word taken by the bus                                                  8.1 to 8.9
+  descriptor readable at its FIFO output (Gray path compared at   FIFO         about 3.1 to
+  the synchronizer's output, RAM read, output register)                        3.9
+  commit published (hold register loaded at the commit, toggle    FIFO         3.1 to 3.9
+  sync, held bus used on arrival), RAM read, first word offered
+  from the RAM (``OUT_REG = 0``)
+  idle planner: round robin grant and plan, FIFO read, read       sched, pack  +1
+  registers (busy planner: the candidate register first, +1)
+  rotate and merge into the bus register: ``o_bus_valid``         pack         +1 (5.1 to 5.9)
+  first word taken by the bus                                                  6.1 to 6.9
   ==============================================================  ===========  ==============
 
   These are the design's cycle counts, derived from the registers on the path (not measured
@@ -311,21 +322,29 @@ Pipeline and latency
   cycle later, from the registered commit pointer: 1.6 core cycles), and the read side's
   available-entry compare takes the held bus in the cycle the synchronized toggle arrives
   (before, one core cycle later, from the capture register); the synchronizer keeps its two
-  flops. The architecture's cycle budget allows 5 cycles up to the FIFO read and 3 for round
-  robin, packing and bus register, 8 in all; the core side's three stages are the budget's 3.
+  flops. The data FIFO offers the word from its RAM while its output buffer is empty
+  (``ita_async_fifo`` with ``OUT_REG = 0``); the descriptor FIFOs keep their output register
+  where their storage is a macro (the CPU port's, whose descriptor feeds the planner's lane
+  arithmetic) and offer the RAM word where it is a flop array (a register). The
+  architecture's cycle budget gives 6.1 to 6.9 cycles up to the sop word taken by the parser.
   The end-to-end figure from the last ingress beat to the first egress beat is measured by
   the top-level test ``idle_latency`` (``make perf``).
 
 Timing
   Critical path of each core-clock stage (625 MHz, ASAP7; a stage holds about one 32-bit add):
 
-  * round robin: request vector (descriptor and data FIFO valid, busy flags) -> ``NA``-input
-    round-robin arbiter -> candidate register load select;
+  * round robin: request vector (descriptor and data FIFO valid, busy flags, descriptor
+    pops; all registers or an OR of two) -> ``NA``-input round-robin arbiter -> candidate
+    register load select;
   * plan (``ita_ingress_sched``): the planner's lane arithmetic is 4-bit (start lane plus
     remaining lanes, compares against ``NL``) from registers; the FIFO pops and the read
-    selects leave registers through one or two gates;
-  * read: the FIFO RAM output (clock-to-out about 0.22 ns) -> ``NA``-input one-hot AND-OR
-    (four levels at nine ports) -> read register;
+    selects leave registers through one or two gates, and in the idle fast path the arbiter's
+    one-hot grant: arbiter -> read selects (their buffer trees to ``CW`` bits) and pops, and
+    arbiter -> descriptor AND-OR (from registers or flop arrays, never a macro output) ->
+    4-bit lane arithmetic -> planner registers;
+  * read: the data FIFO's RAM output (clock-to-out about 0.22 ns) -> the FIFO's 2:1 output
+    select -> ``NA``-input one-hot AND-OR (four levels at nine ports) -> read register: selects
+    only between the macro and the register;
   * merge: read register -> lane rotation (three 2:1 levels at Edge-switch, the select driving
     ``CW`` bits through a buffer tree) -> three-way AND-OR with the lane masks (decoded from
     two 4-bit compares in parallel) -> output-buffer load select -> bus register;
