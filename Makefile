@@ -43,8 +43,9 @@ COMMON_LINT_RUNS := \
   ita_ram_1r1w:-GDEPTH=256:-GWIDTH=72:-GDUAL_CLOCK=1:-GWR_PIPE=1 \
   ita_ram_1p:-GDEPTH=64:-GWIDTH=32 ita_ram_1r1w:-GDEPTH=4:-GWIDTH=512 \
   ita_fifo_sync ita_fifo_sync:-GDEPTH=6:-GWIDTH=3 ita_fifo_sync:-GDEPTH=600:-GWIDTH=20 \
-  ita_fifo_sync:-GDEPTH=32:-GWIDTH=64 \
-  ita_async_fifo ita_async_fifo:-GDEPTH=64:-GWIDTH=530:-GPACKET_MODE=1
+  ita_fifo_sync:-GDEPTH=32:-GWIDTH=64 ita_fifo_sync:-GDEPTH=32:-GWIDTH=600:-GWR_REG=1 \
+  ita_async_fifo ita_async_fifo:-GDEPTH=64:-GWIDTH=530:-GPACKET_MODE=1 \
+  ita_async_fifo:-GDEPTH=64:-GWIDTH=530:-GPACKET_MODE=1:-GOUT_REG=0 ita_async_fifo:-GOUT_REG=0
 # The same cells elaborated by Yosys (in macro mode, as synthesis sees them).
 COMMON_ELAB_RUNS := $(COMMON_LINT_RUNS)
 

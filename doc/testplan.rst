@@ -1757,6 +1757,39 @@ Not done here: the port reset in the middle of a frame (``port_reset_midframe``)
 register-selected pipe and uniform TTL models of RFC 3443 (``EDIT_CTRL``), and the top-level
 ``dwrr_sporadic`` test; see :doc:`known_issues`.
 
+Idle latency: the cells and units of the cycle budget
+------------------------------------------------------
+
+Each check below was written from the architecture chapter's cycle budget and the common
+cells chapter, and run first on the design before the change (or on a copy with a planted
+fault), where it failed; commands ``dv/run_tests.sh '<regex>'`` (``JOBS=2``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 22 30 24
+
+   * - Change
+     - Test
+     - Seen failing first
+     - Status after the change
+   * - ``ita_async_fifo``: stream mode fetches on the synchronized Gray pointer; ``OUT_REG = 0``
+       offers the RAM word while the output buffer is empty
+     - ``ita_async_fifo_tb`` phase ``idle latency`` (every line; new lines ``.bypass`` and
+       ``.packet_bypass`` with ``OUT_REG = 0``, behavioural and macros)
+     - the design before (with an unused ``OUT_REG`` parameter added so that the bench
+       elaborates): the stream-mode lines fail (``o_rd_valid after 5 read-clock edges, at
+       most 4``; ``at most 3`` for ``.bypass``), ``.packet_bypass`` fails (``after 4 ... at
+       most 3``); the packet-mode lines with the output register pass (unchanged)
+     - all 24 runs of ``ita_async_fifo_tb*`` pass
+   * - ``ita_fifo_sync`` with ``WR_REG = 1`` (the resolver's decision FIFO)
+     - ``ita_fifo_sync_tb.wr_reg`` (behavioural and macros, seeds 1 to 3), with the bench's new
+       check that a push into an empty FIFO is on ``o_valid`` in the next cycle
+     - copies with planted faults: the bypass turned off with ``WR_REG`` (``o_valid low in
+       the cycle after a push into an empty FIFO``, all six runs); the bypass allowed with a
+       write in the RAM's write register (``a_order``: head entry is not the oldest word
+       pushed)
+     - all ``ita_fifo_sync_tb*`` runs pass (20)
+
 Mutants
 -------
 

@@ -4,22 +4,28 @@
 // beat or a few cycles later, and drops some packets part-way (with and without a beat in the
 // drop cycle); the model appends a packet only at its commit, so any entry seen before its
 // commit is an error. The fill levels must never exceed the model's (conservative) and must
-// equal it once both sides are idle. Phases: random traffic, a reset of one side under traffic
-// (both sides must empty and restart), random traffic, a full-rate window (the slower side must
-// transfer on every cycle), fill to full, and drain.
+// equal it once both sides are idle. Phases: idle latency (a word written, or committed, into
+// the empty FIFO is on o_rd_valid after at most four read-clock edges, three with OUT_REG = 0),
+// random traffic, a reset of one side under traffic (both sides must empty and restart), random
+// traffic, a full-rate window (the slower side must transfer on every cycle), fill to full, and
+// drain.
 module ita_async_fifo_tb #(
     parameter int unsigned WIDTH        = 16,
     parameter int unsigned DEPTH        = 16,
     parameter bit          PACKET_MODE  = 1'b0,
     parameter int unsigned WR_PERIOD_PS = 2560,
     parameter int unsigned RD_PERIOD_PS = 1600,
-    parameter int unsigned NUM_WORDS    = 8000
+    parameter int unsigned NUM_WORDS    = 8000,
+    parameter bit          OUT_REG      = 1'b1
 );
   import ita_cc_tb_pkg::*;
 
   localparam int unsigned COUNT_W = $clog2(DEPTH) + 1;
   localparam int unsigned MAX_PACKET = 12;
   localparam int unsigned FULL_RATE_PACKET = 8;
+  // Read-clock edges after the write (commit) edge until the word is on o_rd_valid: two
+  // synchronizer edges, the RAM read, and the output register unless OUT_REG = 0.
+  localparam int unsigned IDLE_LATENCY_EDGES = OUT_REG ? 4 : 3;
   localparam int unsigned SLOW_PERIOD_PS = (WR_PERIOD_PS > RD_PERIOD_PS) ? WR_PERIOD_PS
                                                                           : RD_PERIOD_PS;
   localparam longint unsigned WATCHDOG_PS = longint'(NUM_WORDS) * 12 * SLOW_PERIOD_PS
@@ -60,7 +66,8 @@ module ita_async_fifo_tb #(
   ita_async_fifo #(
       .WIDTH      (WIDTH),
       .DEPTH      (DEPTH),
-      .PACKET_MODE(PACKET_MODE)
+      .PACKET_MODE(PACKET_MODE),
+      .OUT_REG    (OUT_REG)
   ) dut (
       .i_wr_clk     (wr_clk),
       .i_wr_rst_n   (wr_rst_n),
@@ -281,6 +288,32 @@ module ita_async_fifo_tb #(
     report.check(model_q.size() == 0, $sformatf("%0d words not drained", model_q.size()));
   endtask
 
+  // Idle latency: single words (committed with the word in PACKET_MODE) into the empty FIFO
+  // with the reader holding off; the read-clock edges from the write edge until o_rd_valid.
+  task automatic idle_latency();
+    int unsigned edges;
+    for (int unsigned trial = 0; trial < 16; trial++) begin
+      rd_pct = 0;
+      wait_rd_cycles(2);
+      write_idle($urandom_range(3));
+      write_beat(random_word(), PACKET_MODE, 0);
+      #1;
+      edges = 0;
+      while (!rd_valid && edges < 20) begin
+        @(posedge rd_clk);
+        edges++;
+        #1;
+      end
+      report.check(edges <= IDLE_LATENCY_EDGES, $sformatf(
+                   "idle latency: o_rd_valid after %0d read-clock edges, at most %0d",
+                   edges,
+                   IDLE_LATENCY_EDGES
+                   ));
+      write_idle(1);
+      drain();
+    end
+  endtask
+
   // Resets one side for at least four cycles of the slower clock, in that side's clock.
   task automatic reset_side(bit write_side);
     int unsigned hold_ps;
@@ -331,6 +364,8 @@ module ita_async_fifo_tb #(
     rd_rst_n = 1'b1;
     wait_wr_cycles(8);
     wait_rd_cycles(8);
+
+    idle_latency();
 
     // Random traffic, then a reset of each side under traffic.
     for (int unsigned phase = 0; phase < 4; phase++) begin

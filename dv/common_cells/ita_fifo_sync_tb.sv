@@ -4,13 +4,15 @@
 // drain phase that checks o_full, o_almost_full and the drain rate. Every cycle the head entry,
 // o_count, o_empty, o_full and o_almost_full are compared with the model. With RAM storage
 // (DEPTH * WIDTH > FLOP_MAX_BITS, or the array maps to macros) o_valid may lag the model by at
-// most three cycles.
+// most three cycles (four with WR_REG); a push into an empty FIFO is on o_valid one cycle later
+// in every storage style.
 module ita_fifo_sync_tb #(
     parameter int unsigned WIDTH         = 16,
     parameter int unsigned DEPTH         = 8,
     parameter int unsigned ALMOST_FULL   = DEPTH - 2,
     parameter int unsigned FLOP_MAX_BITS = ita_ram_pkg::FLOP_MAX_BITS,
-    parameter int unsigned RANDOM_CYCLES = 20000
+    parameter int unsigned RANDOM_CYCLES = 20000,
+    parameter bit          WR_REG        = 1'b0
 );
   import ita_cc_tb_pkg::*;
 
@@ -19,7 +21,7 @@ module ita_fifo_sync_tb #(
   localparam bit USE_RAM = (DEPTH * WIDTH > FLOP_MAX_BITS) || ita_ram_pkg::ita_regfile_use_macros(
       DEPTH, WIDTH
   );
-  localparam int unsigned MAX_VALID_LAG = USE_RAM ? 3 : 0;
+  localparam int unsigned MAX_VALID_LAG = USE_RAM ? 3 + 32'(WR_REG) : 0;
   localparam int unsigned WATCHDOG_CYCLES = RANDOM_CYCLES + 20 * DEPTH + 10000;
 
   logic                       clk;
@@ -35,18 +37,20 @@ module ita_fifo_sync_tb #(
   logic         [COUNT_W-1:0] count;
 
   ita_tb_report               report;
-  logic         [  WIDTH-1:0] model_q     [$];
+  logic         [  WIDTH-1:0] model_q                                                 [$];
   int unsigned                push_pct;
   int unsigned                pop_pct;
   int unsigned                valid_lag;
   int unsigned                cycle;
   int unsigned                pops_seen;
+  bit                         empty_push;  // the last edge pushed into an empty model
 
   ita_fifo_sync #(
       .WIDTH        (WIDTH),
       .DEPTH        (DEPTH),
       .ALMOST_FULL  (ALMOST_FULL),
-      .FLOP_MAX_BITS(FLOP_MAX_BITS)
+      .FLOP_MAX_BITS(FLOP_MAX_BITS),
+      .WR_REG       (WR_REG)
   ) dut (
       .i_clk        (clk),
       .i_rst_n      (rst_n),
@@ -84,6 +88,10 @@ module ita_fifo_sync_tb #(
       report.check(full == (model_q.size() == DEPTH), $sformatf("full %0d", full));
       report.check(almost_full == (model_q.size() >= ALMOST_FULL), $sformatf(
                    "almost_full %0d with %0d entries", almost_full, model_q.size()));
+      if (empty_push) begin
+        report.check(valid, "o_valid low in the cycle after a push into an empty FIFO");
+      end
+      empty_push = push && (model_q.size() == 0 || (pop && model_q.size() == 1));
       if (valid) begin
         if (model_q.size() == 0) begin
           report.fail("valid head entry while the model is empty");
@@ -105,7 +113,8 @@ module ita_fifo_sync_tb #(
       end
     end else begin
       model_q.delete();
-      valid_lag = 0;
+      valid_lag  = 0;
+      empty_push = 1'b0;
     end
   end
 

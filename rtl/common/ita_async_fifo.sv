@@ -1,28 +1,26 @@
 // ita_async_fifo: dual-clock first-word-fall-through FIFO of DEPTH entries (a power of two).
 // Write side (i_wr_clk): i_wr_valid/o_wr_ready/i_wr_data. Read side (i_rd_clk): o_rd_valid/
-// i_rd_ready/o_rd_data, data registered; one entry per read clock is sustained (in PACKET_MODE
-// only while DEPTH also holds the open packet and one publication round trip of commits).
-// o_wr_free and o_rd_count are conservative (never above the true free or readable entries):
-// each side sees the other's pointer a few cycles late.
-// PACKET_MODE = 0: the write pointer crosses as a Gray code; an entry is readable about four
-// read-clock cycles after its write. PACKET_MODE = 1: entries become readable only after
-// i_wr_commit (with or after the last write of a packet; a write in the same cycle is included);
-// i_wr_drop rewinds to the last commit (a write in the same cycle is discarded). The committed
-// pointer may jump, so it crosses as a held bus with a toggle handshake (ita_cdc_bus): loaded at
-// the commit and held while the toggle crosses; the read side uses the held bus from the cycle
-// the toggle arrives (it is stable then) and captures it in wr_ptr_rd_r; commits during a
-// transfer merge into the next one. The read (pop) pointer always crosses as a Gray code. Every
-// single-bit and Gray crossing goes through ita_sync_2ff.
-// Reset: either reset input resets both sides; each input crosses to the other side through
-// ita_sync_2ff, and o_wr_in_reset / o_rd_in_reset show the internal resets. While held in
-// reset the write side refuses writes (o_wr_ready low) and the read side offers nothing.
+// i_rd_ready/o_rd_data: registered (OUT_REG = 1), or the RAM's read data through a 2:1 select
+// while the output buffer is empty (OUT_REG = 0, one read cycle less). One entry per read clock
+// is sustained (PACKET_MODE: while DEPTH also holds the open packet and one commit round trip).
+// o_wr_free and o_rd_count are conservative: each side sees the other's pointer a few cycles late.
+// PACKET_MODE = 0: the write pointer crosses as a Gray code, compared in Gray code with the fetch
+// pointer at the synchronizer output; a word is on o_rd_valid 3 to 4 read-clock edges after its
+// write (OUT_REG = 1). PACKET_MODE = 1: entries become readable only after i_wr_commit (a write
+// in the same cycle is included); i_wr_drop rewinds to the last commit (a write in the same cycle
+// is discarded). The committed pointer crosses as a held bus (ita_cdc_bus), loaded at the commit;
+// the read side uses the held bus in the cycle the toggle arrives. The read (pop) pointer always
+// crosses as a Gray code; every single-bit and Gray crossing goes through ita_sync_2ff.
+// Reset: either reset input resets both sides (o_wr_in_reset / o_rd_in_reset show the internal
+// resets); while in reset the write side refuses writes and the read side offers nothing.
 // Storage: ita_ram_1r1w with separate clocks (flops or macros by the rule of ita_ram_pkg).
 // Constraints: the Gray buses and the held pointer into the read side are max-delay paths of one
-// destination-clock period.
+// destination-clock period; with OUT_REG = 0 the read data is a RAM output path of the reader.
 module ita_async_fifo #(
     parameter  int unsigned WIDTH       = 32,
     parameter  int unsigned DEPTH       = 16,
     parameter  bit          PACKET_MODE = 1'b0,
+    parameter  bit          OUT_REG     = 1'b1,
     localparam int unsigned COUNT_W     = $clog2(DEPTH) + 1
 ) (
     // write side
@@ -158,7 +156,7 @@ module ita_async_fifo #(
   // ------------------------------------------------------------------------------------------
 
   logic [PTR_W-1:0] wr_ptr_rd_r;  // published write pointer as seen by the read side
-  logic [PTR_W-1:0] wr_ptr_pub;  // the same, with a held bus that has just arrived
+  logic [PTR_W-1:0] wr_ptr_pub;  // the same in the first cycle it can be used
   logic [PTR_W-1:0] rd_ptr_r;  // next entry to fetch from the RAM
   logic [PTR_W-1:0] pop_ptr_r;  // next entry to leave o_rd_data
   logic             rd_avail;  // the RAM holds a published entry not yet fetched
@@ -170,8 +168,7 @@ module ita_async_fifo #(
   logic             out_valid;
   logic             out_credit;
 
-  assign rd_avail = (wr_ptr_pub != rd_ptr_r);
-  assign rd_pop   = o_rd_valid && i_rd_ready;
+  assign rd_pop = o_rd_valid && i_rd_ready;
 
   // A fetched word lands in the skid buffer one cycle later; the buffer takes a word only
   // while it holds at most one (see ita_skid_buffer). Held words after this cycle's pop plus
@@ -219,21 +216,37 @@ module ita_async_fifo #(
       .o_rd_data(ram_rd_data)
   );
 
+  logic             out_push;  // the fetched word enters the output buffer
+  logic [WIDTH-1:0] out_data;
+
   ita_skid_buffer #(
       .WIDTH(WIDTH)
   ) u_out (
       .i_clk  (i_rd_clk),
       .i_rst_n(rd_rst_n),
-      .i_valid(fetch_inflight_r),
+      .i_valid(out_push),
       .o_ready(out_ready),
       .i_data (ram_rd_data),
       .o_valid(out_valid),
       .i_ready(i_rd_ready),
-      .o_data (o_rd_data)
+      .o_data (out_data)
   );
 
-  // The word on offer disappears in the cycle the read side's reset arrives.
-  assign o_rd_valid = out_valid && rd_rst_n;
+  if (OUT_REG) begin : g_out_reg
+    assign out_push   = fetch_inflight_r;
+    assign o_rd_data  = out_data;
+    // The word on offer disappears in the cycle the read side's reset arrives.
+    assign o_rd_valid = out_valid && rd_rst_n;
+  end else begin : g_out_bypass
+    logic out_direct;  // the fetched word is on offer straight from the RAM
+    // An empty output buffer (its second entry is used only behind the first) lets the word
+    // that arrives from the RAM go out in its arrival cycle; a word not taken then enters the
+    // buffer unchanged, so the offer stays stable.
+    assign out_direct = fetch_inflight_r && !out_valid;
+    assign out_push   = fetch_inflight_r && !(out_direct && i_rd_ready);
+    assign o_rd_data  = out_valid ? out_data : ram_rd_data;
+    assign o_rd_valid = (out_valid || out_direct) && rd_rst_n;
+  end
 
   // ------------------------------------------------------------------------------------------
   // Write pointer publication
@@ -271,7 +284,10 @@ module ita_async_fifo #(
       end
     end
 
-    assign wr_ptr_pub = wr_ptr_rd_r;
+    // The fetch logic compares the synchronized Gray code itself (equal codes, equal pointers),
+    // one read cycle before the binary register; the readable count uses the register.
+    assign wr_ptr_pub = gray2bin(wr_gray_rd);
+    assign rd_avail   = (wr_gray_rd != bin2gray(rd_ptr_r));
 
     logic unused_packet_inputs;
     assign unused_packet_inputs = i_wr_commit ^ i_wr_drop;
@@ -316,6 +332,7 @@ module ita_async_fifo #(
     );
 
     assign wr_ptr_pub = capture ? wr_ptr_held_rd : wr_ptr_rd_r;
+    assign rd_avail   = (wr_ptr_pub != rd_ptr_r);
 
 `ifndef SYNTHESIS
     property p_commit_or_drop;
@@ -384,7 +401,7 @@ module ita_async_fifo #(
   // passes the fetch pointer, and a fetched word always finds space.
   property p_rd_pointers;
     @(posedge i_rd_clk) disable iff (!rd_rst_n || !i_wr_rst_n)
-    ((wr_ptr_rd_r - rd_ptr_r) <= PTR_WRAP) && ((rd_ptr_r - pop_ptr_r) <= PTR_W'(2'd2));
+    ((wr_ptr_pub - rd_ptr_r) <= PTR_WRAP) && ((rd_ptr_r - pop_ptr_r) <= PTR_W'(2'd2));
   endproperty
   a_rd_pointers :
   assert property (p_rd_pointers)

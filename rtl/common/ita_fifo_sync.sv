@@ -11,12 +11,16 @@
 //   o_valid the next cycle; entries queued behind others take the RAM path, which prefetches
 //   as many words as the skid buffer can take, so one pop per cycle is sustained. o_valid may
 //   then lag o_empty by up to three cycles after a push.
+// WR_REG = 1 (RAM storage only): the RAM's write request is registered in the RAM wrapper
+// (ita_ram_1r1w WR_PIPE, a copy per macro row) and lands one cycle after the push, so i_data
+// may come from logic; the bypass into the skid buffer is a register input.
 // Latency: one cycle from a push into an empty FIFO to o_valid.
 module ita_fifo_sync #(
     parameter  int unsigned WIDTH         = 32,
     parameter  int unsigned DEPTH         = 8,
     parameter  int unsigned ALMOST_FULL   = DEPTH,
     parameter  int unsigned FLOP_MAX_BITS = ita_ram_pkg::FLOP_MAX_BITS,
+    parameter  bit          WR_REG        = 1'b0,
     localparam int unsigned COUNT_W       = $clog2(DEPTH + 1)
 ) (
     input  logic               i_clk,
@@ -161,6 +165,8 @@ module ita_fifo_sync #(
     logic               out_held_one;
     logic               out_credit;  // a fetch issued now finds space on arrival
     logic               bypass;  // the push goes straight to the skid buffer
+    logic               ram_wr_en;  // a write reaches the RAM's array at the next edge
+    logic               wr_pend;  // a write waits in the RAM's write register this cycle
 
     assign out_held_none = !o_valid;
     assign out_held_one = o_valid && out_ready;
@@ -172,15 +178,36 @@ module ita_fifo_sync #(
                                          : (out_ready || pop);
     assign storage_rd = ram_nonempty_r && out_credit;
 
-    // Bypass only when no older entry is in the RAM or in flight: order is kept.
-    assign bypass = push && !ram_nonempty_r && !fetch_inflight_r && out_ready;
+    // Bypass only when no older entry is in the RAM, in the write register or in flight:
+    // order is kept.
+    assign bypass = push && !ram_nonempty_r && !fetch_inflight_r && !wr_pend && out_ready;
     assign storage_wr = push && !bypass;
 
+    if (WR_REG) begin : g_wr_reg
+      logic wr_pend_r;
+
+      always_ff @(posedge i_clk) begin
+        if (!i_rst_n) begin
+          wr_pend_r <= 1'b0;
+        end else begin
+          wr_pend_r <= storage_wr;
+        end
+      end
+
+      assign wr_pend   = wr_pend_r;
+      assign ram_wr_en = wr_pend_r;
+    end else begin : g_wr_direct
+      assign wr_pend   = 1'b0;
+      assign ram_wr_en = storage_wr;
+    end
+
+    // The RAM count follows the writes into the array, so a fetch never reads the entry in the
+    // RAM's write register (the wrapper's read bypass is not needed and left out).
     always_comb begin
       ram_count_nxt = ram_count_r;
-      if (storage_wr && !storage_rd) begin
+      if (ram_wr_en && !storage_rd) begin
         ram_count_nxt = ram_count_r + 1'b1;
-      end else if (storage_rd && !storage_wr) begin
+      end else if (storage_rd && !ram_wr_en) begin
         ram_count_nxt = ram_count_r - 1'b1;
       end
     end
@@ -203,7 +230,9 @@ module ita_fifo_sync #(
     ita_ram_1r1w #(
         .DEPTH     (DEPTH),
         .WIDTH     (WIDTH),
-        .DUAL_CLOCK(1'b0)
+        .DUAL_CLOCK(1'b0),
+        .WR_PIPE   (WR_REG),
+        .RD_BYPASS (1'b0)
     ) u_ram (
         .i_clk    (i_clk),
         .i_rd_clk (1'b0),
