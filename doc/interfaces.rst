@@ -200,7 +200,7 @@ Route lookup (action resolver to prefix-match engine)
 ``valid only``, fixed latency. Request: ``i_lkp_valid``, ``i_lkp`` (``ita_lpm_req_t`` of
 ``ita_lpm_pkg``: ``ipv6``, the 64-bit key), from the resolver's registers. Response:
 ``o_rsp_valid``, ``o_rsp`` (``ita_lpm_rsp_t``: ``hit``, ``nexthop``) exactly ``LPM_LATENCY =
-ita_lpm_pkg::lpm_latency(CFG)`` cycles later (21 at Edge-switch, 19 at Lab-min), from
+ita_lpm_pkg::lpm_latency(CFG)`` cycles later (31 at Edge-switch, 19 at Lab-min), from
 registers. One request per cycle sustained; route updates never delay a response. During the
 clear sweep after reset every lookup misses. ``o_ready[1:0]`` (IPv4, IPv6) goes high when the
 sweep has finished (register ``L3_STATUS``). Drop and trap reasons added for routing:

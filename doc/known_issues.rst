@@ -22,12 +22,20 @@ Missed targets and failing tests
 * ``burst_accept`` (Edge-switch, known fail): 0.961 packets accepted per core cycle over the
   whole backlog, target 1: the ingress aggregator offers no bus word in about 4 % of the
   cycles; the parser never stalls.
-* Prefix-match capacity (``ita_lpm_tb``, ``ita_lpm_tb.edge``, known fails; ``make perf``): the
-  trie holds the configured counts for prefixes spread over the address space (4,785 IPv4 and
-  1,467 IPv6 at the first refusal, Edge-switch) but not for clustered sets: consecutive /24s
-  989 to 997 of 4,096, host routes four per /24 62 to 65, /64s in one /48 64 to 91 of 1,024;
-  Lab-min host routes 8 to 9 of 32. Fixed 2^s-entry nodes sized from a uniform model cannot
-  give a worst-case bound at the built memory; a compressed node (tree bitmap) is not built.
+* Prefix-match internal-prefix updates (``ita_lpm``, reasoning): an internal prefix's insert,
+  delete or next-hop change rewrites its expanded entries in place, one write per entry (at most
+  8 below the short table at Edge-switch, 128 in the short table for a /1 and at Lab-min's
+  stride-8 levels); each write leaves the route set before or after the update, so a lookup
+  sees one of the two, but the change is not committed by one pointer write as the
+  requirements' pointer swap asks (a copy of the node off the live path and one write of its
+  parent's pointer are not built). Push-downs and merges are single writes.
+* Prefix-match memory (``ita_lpm``, "Memories" of its chapter): the worst-case bound with fixed
+  ``2^s``-entry nodes takes 17.98 Mbit at Edge-switch (4.74 Mbit for the previous plan sized
+  from a uniform model), about twice the packet buffer; a compressed node format with a bounded
+  allocator is not built.
+* Prefix-match latency: ``LPM_LATENCY`` is 31 core cycles at Edge-switch (14 IPv6 levels of
+  stride 4; 21 with the previous plan's 9 levels), which lengthens the routed idle latency
+  (``idle_latency_routed``) by 10 cycles.
 * ``mcast_full_groups`` (Edge-switch, in ``make perf`` only, figure
   ``mcast_full_groups_short_packets``): 9 of 1,024 packets, one to each group at full
   membership, made fewer than nine copies (seed 1), with the counters equal to the model's;
@@ -105,17 +113,13 @@ Features not built yet
   be written or cleared by index, the free list cannot be repaired and a stopped queue's counts
   are not writable (``tbl_write_all`` not written); the snapshot window covers the counter
   snapshot only (histogram rows through ``FAST_RDATA``).
-* Prefix match: an internal prefix's update rewrites its range in place (each lookup sees the
-  set before or after, but it is not built off the live path and committed by one pointer
-  write); strides and latency were not chosen for the routed latency budget.
 * Mutants: the 30 lines were not drawn again over every unit; the table's rows were moved to
   their statements' present lines.
 * ``decisions.jsonl`` of ``make sim`` does not say whether the model agreed with each frame.
 * Observability expectations: histogram bins are not predicted from the testbench's own
   latencies, and enqueue timestamps of unicast packets are checked only as non-decreasing
   (copies are checked against their enqueue event).
-* No test check of the prefix-match node reclaim (an RTL assertion only); ``ita_env`` (859
-  lines) is not split, the two AXI4-Lite masters and the routed set-up written twice are not
+* ``ita_env`` (859 lines) is not split, the two AXI4-Lite masters and the routed set-up written twice are not
   folded.
 
 Design limitations

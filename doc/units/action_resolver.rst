@@ -57,7 +57,7 @@ A+5     Routed path (``ita_res_route``): ``LONG = LPM_LATENCY - 1`` stages carry
 to F-1  bridged decision and the routing context. The route response arrives at
         A+1+``LPM_LATENCY``; its next-hop index goes to the next-hop table's address register
         in that cycle's edge, the entry is registered two cycles later.
-F       Routed merge, F = A+4+``LPM_LATENCY`` (A+25 at Edge-switch, A+23 at Lab-min): rules
+F       Routed merge, F = A+4+``LPM_LATENCY`` (A+35 at Edge-switch, A+23 at Lab-min): rules
         5d to 5g for a routed frame; a bridged frame that took the routed path keeps its
         bridged decision. The decision goes into the FIFO.
 ======  =====================================================================================
@@ -65,7 +65,7 @@ F       Routed merge, F = A+4+``LPM_LATENCY`` (A+25 at Edge-switch, A+23 at Lab-
 Latency: 7 cycles from the parse-result transfer to ``o_dec_valid`` (empty FIFO, ready
 consumer) for a frame that exits early (6 before routing existed; the push register adds one): every bridged or early-dropped frame on an idle switch,
 and every such frame at line rate that no routed frame precedes by fewer than ``LONG`` cycles.
-``LPM_LATENCY + 6`` cycles (27 at Edge-switch, 25 at Lab-min) for a routed frame and for a frame
+``LPM_LATENCY + 6`` cycles (37 at Edge-switch, 25 at Lab-min) for a routed frame and for a frame
 behind one. Nothing inside stalls: the only back-pressure is the credit.
 
 Order: a frame exits early only when every routed-path stage is empty, so every older frame has
@@ -393,16 +393,16 @@ Because a bypassed or early-dropped packet issues no lookup, it does not set a h
 Credits and the decision FIFO
 -----------------------------
 
-Decisions wait in an ``ita_fifo_sync`` of ``DEC_FIFO_DEPTH = 32`` entries. An
+Decisions wait in an ``ita_fifo_sync`` of ``DEC_FIFO_DEPTH = 64`` entries. An
 ``ita_credit_counter`` starts at ``DEC_FIFO_DEPTH``; a credit is taken at every accept and
 returned at every decision transfer (``o_dec_valid && i_dec_ready``). ``o_parse_ready`` is the
 counter's registered ``credits != 0``. The credits held equal the packets in the delay lines
 plus the push register and the decisions in the FIFO (assertion), so the FIFO never overflows
 and the pipeline never stalls. The loop from a credit taken to the same credit usable again is
 at most ``LPM_LATENCY + 10`` cycles for a routed frame (accept, the routed path, the push
-register, the FIFO's RAM path of up to three cycles, the pop, the counter's register): 31 at
-Edge-switch, so 32 entries sustain one packet per cycle with a ready consumer, routed or
-bridged. The parameter check requires ``DEC_FIFO_DEPTH >= LPM_LATENCY + 10``.
+register, the FIFO's RAM path of up to three cycles, the pop, the counter's register): 41 at
+Edge-switch (``LPM_LATENCY`` 31), so 64 entries (a power of two, which the ACL merge of the same
+depth needs) sustain one packet per cycle with a ready consumer, routed or bridged. The parameter check requires ``DEC_FIFO_DEPTH >= LPM_LATENCY + 10``.
 
 The delay line uses ``RES_EM_LATENCY = 4`` (``ita_res_pkg``), equal to the engine's
 ``EM_LATENCY``, and the routed path ``ita_lpm_pkg::lpm_latency(CFG)``; assertions check that

@@ -40,7 +40,8 @@ File                             Contents
                                  prefix in the parent entry)
 ``ita_lpm_update_reclaim.sv``    merged nodes awaiting their drain and the entries to clear in
                                  each, drain count, release to the free lists
-``ita_lpm_alloc.sv``             node allocation of one family: never-used counts and free FIFOs
+``ita_lpm_alloc.sv``             node allocation of one family: never-used counts, free FIFOs
+                                 and each level's free-node count
 ``ita_lpm_trie.sv``              one family: short table, levels, default route, sequencer
 ``ita_lpm.sv``                   both families, latency alignment, table-access routing
 ===============================  ===============================================================
@@ -120,9 +121,10 @@ Field             Bits        Meaning
                               (position ``W - 1 - j``); level ``k`` stores ``TAIL_W_k`` bits
 ================  ==========  ================================================================
 
-Stored width of level ``k``: the 41 bits above the tail and ``TAIL_W_k``. Edge-switch: IPv4 60,
-57, 53, 49, 41 bits (levels 0 to 4), IPv6 93, 89, 85, 81, 73, 65, 57, 49, 41 (levels 0 to 8);
-Lab-min: IPv4 65, 61, 57, 49, 41, IPv6 97, 89, 81, 73, 65, 57, 49, 41. The last level holds no
+Stored width of level ``k``: the 41 bits above the tail and ``TAIL_W_k``. Edge-switch: IPv4 61
+bits at the root and 59 down to 41 (two fewer a level) at levels 1 to 10, IPv6 93 at the root
+and 89 down to 41 (four fewer a level) at levels 1 to 13; Lab-min: IPv4 65, 61, 57, 49, 41,
+IPv6 97, 89, 81, 73, 65, 57, 49, 41. The last level holds no
 leaf and stores no tail. The sequencer passes the full record; a level keeps its own bits, and
 the bits it does not store read back as zero.
 
@@ -173,54 +175,37 @@ Level plans
 =====================  ========  ====================================  =============================
 Family, configuration  Short S   Strides ``s_0 .. s_(K-1)``            Nodes per level
 =====================  ========  ====================================  =============================
-IPv4 Edge-switch       8         13, 3, 4, 4, 8 (K = 5)                1, 1024, 256, 64, 16
-IPv6 Edge-switch       8         12, 4, 4, 4, 8, 8, 8, 8, 8 (K = 9)    1, 512, 128, 32, 8, 8, 8, 8, 8
-IPv4 Lab-min           4         8, 4, 4, 8, 8 (K = 5)                 1, 16, 8, 2, 2
-IPv6 Lab-min           4         8, 8, 8, 8, 8, 8, 8, 8 (K = 8)        1, 4, 2, 2, 2, 2, 2, 2
+IPv4 Edge-switch       8         12, then 2 at levels 1 .. 10 (K = 11)  1, then 2,048 at each level
+IPv6 Edge-switch       8         12, then 4 at levels 1 .. 13 (K = 14)  1, then 512 at each level
+IPv4 Lab-min           4         8, 4, 4, 8, 8 (K = 5)                 1, then 16 at each level
+IPv6 Lab-min           4         8, 8, 8, 8, 8, 8, 8, 8 (K = 8)        1, then 4 at each level
 =====================  ========  ====================================  =============================
 
-Why these strides:
+The node count of every level below the root is the capacity bound of the next section for the
+configuration's prefix count ``N``: ``N / 2`` (4,096 IPv4 and 1,024 IPv6 prefixes at
+Edge-switch, 32 and 8 at Lab-min). Why these strides:
 
-* **Capacity.** With leaves, a prefix costs a node only where two prefixes share an entry: a
-  node of level ``k + 1`` is needed for each entry of level ``k`` that two or more prefixes
-  longer than ``e_k`` reach. Realistic routes are not spread over the whole key: IPv4 unicast
-  destinations have a first byte of 1 to 223, and every realistic IPv6 route lies in 2000::/3,
-  so its first three key positions are the same and only ``2^9 = 512`` of the 4,096 IPv6 root
-  entries are reached. With ``N`` prefixes uniform over ``E`` reachable entries, an entry
-  receives a Poisson number of mean ``m = N / E`` and needs a node with probability
-  ``1 - e^-m (1 + m)``. IPv6 at Edge-switch: ``m = 1024 / 512 = 2`` gives ``0.594 x 512 = 304``
-  level-1 nodes, more than a level of 256 holds, so level 1 has 512; level 2 takes the pairs
-  that also share positions 12 to 15, about ``C(1024, 2) / 2^13 = 64``, so level 2 has 128;
-  level 3 (pairs sharing the first 20 positions) about 4 of 32. IPv4 at Edge-switch: 4,096
-  prefixes of which about 97 % are longer than /13 over the 7,136 reachable root entries, about
-  780 level-1 nodes of 1,024 and 124 level-2 nodes of 256. A model of the placement rule above
-  (a script outside the project) with the testbench's realistic mix (IPv4: 58 % /24, 37 % /16
-  to /23, 3 % /8 to /15; IPv6: 45 % /48, 12 % /56, 15 % /64, 10 % /32, 18 % /33 to /44) and
-  addresses uniform over those spaces, at the full counts over 30 seeds: IPv6 level 1 305 nodes
-  on average (at most 324 of 512, standard deviation 6.5), level 2 59 (at most 68 of 128),
-  level 3 at most 7; IPv4 level 1 780 (at most 808 of 1,024), level 2 124 (at most 145 of 256),
-  level 3 at most 12 of 64. Its first failed insert comes at 1,467 to 1,668 IPv6 prefixes (20
-  seeds; 817 to 889 with 256 and 64 nodes at levels 1 and 2) and 4,779 to 4,956 IPv4 prefixes
-  (10 seeds). Those are estimates, not the figures; the figures are measured by the
-  prefix-match testbench (see "Figures"). The root stays indexed by the first 12 positions: it
-  serves every address the table accepts (unique local fc00::/7, link-local, any route outside
-  2000::/3), so the capacity for the realistic mix comes from the levels below it.
-* **RAM budget.** Storing only the tail a level compares (positions ``[e_k, W)``) narrows the
-  deeper levels (the IPv6 levels 4 to 8 by 20 to 52 bits an entry); that pays for the doubled
-  IPv6 levels 1 and 2: with them the entry, slot and short-table memories take 4.64 Mbit at
-  Edge-switch against 4.60 for the plan with 256 and 64 nodes and full-width entries; the
-  contents records of the node merge take 0.09 Mbit (the plain counts they replace took 0.02),
-  4.74 Mbit in all against 4.62 ("Memories").
-* **Adversarial sets.** The levels cover every key position, so nested prefixes of every
-  length (/0 to /32, /0 to /64) fit: each is internal to the node of its level. The node
-  counts above come from the uniform model and are not a worst-case bound: clustered sets
-  (consecutive /24s, host routes, /64s in one /48) need far more nodes in the deep levels than
-  those levels hold, and fail with ``TBL_ERR_FULL`` long before the configured counts (see
-  "Capacity bound" and "Figures").
-* **Update time.** An internal prefix expands into at most ``2^(s_k - 1)`` entries (128 at a
-  stride-8 level, 16 in the IPv4 root for a /9, 128 in the short table for a /1); the short
-  table keeps the short prefixes out of the large root. A new node's fill writes only the
-  pushed-down prefix's entries, so the update time is set by the ranges ("Cycle budget").
+* **Capacity for any distribution.** The node counts are the worst case, not an estimate
+  ("Capacity bound"), so the stride of a level sets only its memory: a level of ``n`` nodes
+  of stride ``s`` holds ``n * 2^s`` entries. Below the root the worst case has ``N / 2`` nodes
+  at every level at once (``N / 2`` pairs of host routes, each pair a chain of nodes down to
+  the last level), so the memory grows with the number of key positions below the root times
+  ``2^s / s`` per position: stride 2 costs 2 entries per position and node, stride 4 costs 4,
+  stride 8 costs 32. IPv4 at Edge-switch takes stride 2 (its level count does not set the
+  latency); IPv6 takes stride 4, which keeps it at 14 levels (stride 2 would need 27).
+  Lab-min's counts are small enough for the strides of 8 (at most 4,096 entries a level).
+* **Root.** The root is one node indexed by the first 12 key positions at Edge-switch (8 at
+  Lab-min); at most ``2^12`` nodes can hang below it, more than the ``N / 2`` bound only for
+  IPv4, whose level 1 is therefore sized by ``N / 2`` too.
+* **Update time.** An internal prefix expands into at most ``2^(s_k - 1)`` entries: 2 at the
+  IPv4 levels below the root, 8 at the IPv6 ones and in both Edge-switch roots for a /9, 128
+  in the short table for a /1 and at the stride-8 levels of Lab-min. A push-down writes only
+  the pushed prefix's entries, so the longest updates are the short table's and Lab-min's
+  ranges and, at Edge-switch, the walk and push-downs through the 14 IPv6 levels
+  ("Cycle budget").
+* **Latency.** Two core cycles per level; the IPv6 trie's 14 levels at Edge-switch set the
+  latency of both families (``LPM_LATENCY`` 31), 8 at Lab-min (19). Each IPv6 level saved by
+  wider strides costs about a further megabit a level (stride 5 doubles a level's entries).
 
 Capacity bound
 --------------
@@ -228,72 +213,59 @@ Capacity bound
 What the structure guarantees. The node merge keeps the invariant that every node of level
 ``k >= 1`` holds at least two prefixes longer than ``b_k`` in its subtree, and the subtrees of
 the nodes of one level are disjoint. With ``N`` prefixes of a family, level ``k`` therefore
-never needs more than ``floor(N / 2)`` nodes, nor more than ``2^(b_k)`` (one per path), nor more
-than the entries of level ``k - 1``. A worst-case guarantee for any distribution needs that
-many nodes at every level:
-
-=========================  =======================  ==========================================
-Family (Edge-switch)       Nodes per level needed   Entries per level at today's strides
-=========================  =======================  ==========================================
-IPv4, ``N = 4096``         levels 1 .. 4: 2,048     16,384, 32,768, 32,768, 524,288
-                           each (built: 1,024,      (about 25.8 Mbit of entry memory, against
-                           256, 64, 16)             1.39 Mbit built)
-IPv6, ``N = 1024``         levels 1 .. 8: 512 each  8,192 at levels 1 to 3, 131,072 at levels
-                           (built: 512, 128, 32,    4 to 8 (about 38 Mbit, against 1.91 Mbit
-                           8, 8, 8, 8, 8)           built)
-=========================  =======================  ==========================================
-
-Lab-min (``N = 32`` and ``8``) needs 16 and 4 nodes at every level below the root; it has 16,
-8, 2, 2 (IPv4) and 4, 2, 2, 2, 2, 2, 2 (IPv6). A node of this trie is an array of ``2^s``
-entries, so the guaranteed memory grows with ``N * 2^s`` per level: the guarantee is not
-reachable at these strides within any sensible budget, and it is not built. The structure
-that gives it is a compressed node (the tree bitmap: per node an internal bitmap of
-``2^s - 1`` bits, an external bitmap of ``2^s`` bits, a child base and a result base, the
-children of a node stored together at the next level and its results together in a result
-array): a node then costs its bitmaps and two pointers whatever its stride, with at most
-``N`` nodes per level (each lies on the path of a prefix longer than ``b_k``) and at most
-``N`` results per family; for IPv4 at Edge-switch with stride-4 nodes, 4,096 x 55 bits per
-level. Its child arrays need an allocator of variable-size blocks with a stated
-fragmentation bound, and each update copies one child array (at most ``2^s`` node words) off
-the live path before its one pointer write. That redesign is the open work on this engine;
-the tests that measure the guarantee are in place ("Figures") and fail on this trie.
-* **Latency.** Two core cycles per level; the IPv6 trie's nine levels set the latency of both
-  families.
+never holds more than ``floor(N / 2)`` nodes, nor more than ``2^(b_k)`` (one per path), nor
+more than the entries of level ``k - 1``. An insert builds only nodes that the route set after
+it holds (a refused insert merges back the nodes it built), and a delete returns its merged
+nodes before it answers, so an insert that leaves at most ``N`` prefixes always finds a free
+node. Every level below the root is built with ``floor(N / 2)`` nodes (the two other terms are
+larger at every level of the plans above): IPv4 Edge-switch 2,048, IPv6 Edge-switch 512,
+Lab-min 16 and 4. Every set of at most ``N`` prefixes of a family fits, whatever their lengths
+and addresses: consecutive /24s, host routes, /64s inside one /48 and spread prefixes alike.
+The bound is tight: ``N / 2`` pairs of host routes that differ only in their last key position,
+each pair below its own root entry, take ``N / 2`` nodes at every level (the testbench's pair
+chains build exactly that and check that one more pair is refused).
 
 Memories
 --------
 
 Every memory is an ``ita_ram_1p`` (one-port; ``LATENCY = 1``, the level registers its read data
 itself), so every array over 4,096 bits is tiled onto the platform's one-port SRAM macros; a
-small one stays in flops. Entries at Edge-switch:
+small one stays in flops. Entries (one per node and chunk, ``n * 2^s``) and widths:
 
-=========================  =====================  ================  ========================
-Memory (Edge-switch)       Entries x bits         Bits              Read by
-=========================  =====================  ================  ========================
-IPv4 levels 0 .. 4         8192 x 60, 8192 x 57,  1,393,664         lookups and sequencer
-                           4096 x 53, 1024 x 49,
-                           4096 x 41
-IPv6 levels 0 .. 8         4096 x 93, 8192 x 89,  1,909,248         lookups and sequencer
-                           2048 x 85, 512 x 81,
-                           2048 x 73, 65, 57, 49,
-                           41
-IPv4 / IPv6 short tables   256 x 20 each          10,240            lookups and sequencer
-IPv4 slots                 16384, 16384, 8192,    665,600           sequencer only
-                           2048, 8192 x 13
-IPv6 slots                 8192, 16384, 4096,     652,288           sequencer only
-                           1024, 5 x 4096 x 13
-Short-table slots          512 x 13 each          13,312            sequencer only
-Records (levels 1 and up)  2072 nodes x 44        91,168            sequencer only
-**Total**                                         **4.74 Mbit**
-=========================  =====================  ================  ========================
+=========================  ======================================  ==========  ================
+Memory                     Entries x bits                          Bits        Read by
+=========================  ======================================  ==========  ================
+IPv4 levels, Edge-switch   4096 x 61; 8192 x 59, 57, .., 41 (two   4,345,856   lookups and
+                           bits fewer a level, levels 1 .. 10)                 sequencer
+IPv6 levels, Edge-switch   4096 x 93; 8192 x 89, 85, .., 41 (four  7,303,168   lookups and
+                           bits fewer a level, levels 1 .. 13)                 sequencer
+IPv4 / IPv6 short tables   256 x 20 each                           10,240      lookups and
+                                                                               sequencer
+IPv4 slots, Edge-switch    8192; 10 x 16384, x 13                  2,236,416   sequencer only
+IPv6 slots, Edge-switch    8192; 13 x 16384, x 13                  2,875,392   sequencer only
+Short-table slots          512 x 13 each                           13,312      sequencer only
+Records, Edge-switch       (10 x 2048 + 13 x 512) nodes x 44       1,193,984   sequencer only
+**Total, Edge-switch**                                             **17.98
+                                                                   Mbit**
+IPv4 levels, Lab-min       256 x 65, 256 x 61, 256 x 57,           415,488     lookups and
+                           4096 x 49, 4096 x 41                                sequencer
+IPv6 levels, Lab-min       256 x 97, 1024 x 89, 81, .., 41         490,752     lookups and
+                                                                               sequencer
+Short tables, slots and                                            453,584     sequencer (the
+records, Lab-min                                                               short tables
+                                                                               also lookups)
+**Total, Lab-min**                                                 **1.36
+                                                                   Mbit**
+=========================  ======================================  ==========  ================
 
-The total is of the order of the packet buffer (8.4 Mbit) and about twice the MAC table; about
-a quarter of it is the update-only slot memory. A compressed node format (tree bitmap: a child
-bitmap and an internal bitmap with base pointers, children allocated contiguously) would hold
-the same prefixes in roughly a third of the entry bits, at the cost of a popcount and an add per
-level and of variable-size block allocation in the sequencer; it is the known way to shrink
-this budget and is not built. Lab-min's memories: IPv4 levels 1,664 entries (85,632 bits),
-IPv6 levels 4,352 entries (303,360 bits), with the slots and records 0.55 Mbit.
+This is the cost of the worst-case guarantee with fixed ``2^s``-entry nodes: 17.98 Mbit at
+Edge-switch against 4.74 Mbit for the previous plan sized from a uniform model (which refused
+clustered sets at a quarter of the configured counts), about twice the packet buffer (8.4
+Mbit). In the worst case most entries are empty (a node of a host-route chain uses one of its
+entries), so a compressed node format (tree bitmap: a child bitmap and an internal bitmap with
+base pointers, children stored together) would need far fewer bits for the same guarantee if
+its variable-size child and result arrays were allocated with a stated fragmentation bound; that
+allocator is not built. About 35 % of the total is the update-only slot and record memory.
 
 Lookups use the read side of every level memory in every cycle a lookup is at that level; the
 sequencer takes the cycles in which no lookup is at the level (line rate at Edge-switch leaves
@@ -303,7 +275,7 @@ Lookup pipeline
 ---------------
 
 ``valid only``, one lookup per cycle, fixed latency ``LPM_LATENCY = 2 * K_MAX + 3`` core cycles
-(``K_MAX``: the deeper family's level count; 21 at Edge-switch, 19 at Lab-min), from the request
+(``K_MAX``: the deeper family's level count; 31 at Edge-switch, 19 at Lab-min), from the request
 (``i_lkp_valid``, ``i_lkp`` = ``{ipv6, key}``, driven from the action resolver's registers) to
 the response (``o_rsp_valid``, ``o_rsp`` = ``{hit, nexthop}``, from registers). Both tries see
 every request; only the family of ``i_lkp.ipv6`` is valid; the shallower trie's response is
@@ -405,7 +377,10 @@ each update in progress; which one, for an entry written in the cycle of its rea
 specified.
 
 Node allocation: per level, a counter of never-used nodes and a FIFO of freed ones; a node is
-taken from the FIFO when it holds one, else from the counter. Level 0 is never allocated.
+taken from the FIFO when it holds one, else from the counter. Level 0 is never allocated. The
+status READ of "Table access" returns a level's free nodes (the counter's remainder plus the
+FIFO's count); with no route installed it equals the level's node count of "Level plans",
+which is how a test sees that every merged node came back.
 
 Node clearing: a free node is empty, entries and slots. The sweep after reset empties every
 node. A node is freed only by a merge, when it holds one prefix and no child link: its only
@@ -415,9 +390,11 @@ after the drain and before the release. An allocated node therefore needs only i
 the entries of the prefix pushed into it.
 
 Clear sweep after reset: every level's entry, slot and record memory and the short table write
-empty words to every address, one per cycle, all memories in parallel; the longest is the IPv4
-root's slot memory at Edge-switch, 16,384 cycles (``LPM_INIT_CYCLES`` is the largest memory
-depth of the configuration). Lookups during the sweep miss: a lookup accepted before the family
+empty words to every address, one per cycle, all memories in parallel; the longest are the slot
+memories of the levels below the root at Edge-switch, 16,384 cycles (8,192 at Lab-min;
+``LPM_INIT_CYCLES`` is the largest memory depth of the configuration). The strides of the plans
+keep every slot memory at or below that depth: a stride-4 level of 2,048 IPv4 nodes would need
+65,536 cycles. Lookups during the sweep miss: a lookup accepted before the family
 is ready (``o_ready``, the registered AND of every level's sweep-done) starts with its walk ended
 and no result, so no level's step acts on an entry for it. While a level sweeps, its memory port
 writes and a lookup's read is not performed, so its entry register still holds a word read
@@ -449,7 +426,11 @@ INSERT     route added, or its next hop replaced                ``OK``, ``ERR_FU
 DELETE     route removed                                        ``OK``, ``ERR_MISS``, ``ERR_RANGE``
 SEARCH     ``rdata`` as the request with the next hop           ``OK``, ``ERR_MISS``, ``ERR_RANGE``
 READ       ``rdata``: the raw entry (``index[23:20]`` level,    ``OK``, ``ERR_RANGE``
-           15 the short table; ``index[19:0]`` address)
+           15 the short table; ``index[19:0]`` address); with
+           ``index[23:20]`` 14, ``rdata[11:0]``: the free nodes
+           of level ``index[19:0]`` (never handed out or
+           returned by a merge; 0 for the root, ``ERR_RANGE``
+           past the family's levels)
 WRITE      none                                                 ``ERR_OP``
 =========  ===================================================  ======================================
 
@@ -463,33 +444,45 @@ the same route).
 Cycle budget
 ------------
 
-Lookup: ``LPM_LATENCY`` = 21 core cycles at Edge-switch (19 at Lab-min), plus three cycles of the
+Lookup: ``LPM_LATENCY`` = 31 core cycles at Edge-switch (19 at Lab-min), plus three cycles of the
 next-hop read in the resolver. Bridged frames do not wait for it unless a routed frame is ahead
 of them (:doc:`action_resolver`, "Pipeline").
 
 Update, with a lookup in every other cycle (each entry-memory access granted within two cycles;
 the slot and record memories at once). Costs of one step: an entry read to its data about 7
 cycles, a record read-modify-write about 8, an entry write 2; ``R = 2^(s - 1)`` is the largest
-range of a level (128 at a stride-8 level, 16 at the IPv4 root of Edge-switch, 128 in the
-short table for a /1).
+range of a level (2 at the IPv4 levels below the root of Edge-switch, 8 at the IPv6 ones and
+in both Edge-switch roots, 128 at a stride-8 level of Lab-min and in the short table for a /1).
 
 * INSERT: the walk, ``7K``; each push-down about ``12`` plus the pushed prefix's entries (1, or
   up to ``R`` writes at the last one, ``2R``); an internal prefix's range in batches of four,
   about ``20`` cycles a batch, ``5R``. Worst case: a new prefix that pushes a lone prefix of
-  relative length 1 down to the deepest stride-8 level and is itself of relative length 1
-  there: ``7K + 12(K - 1) + 2R + 5R``, about 1,050 cycles for IPv6 at Edge-switch (``K = 9``).
+  relative length 1 down to the deepest level and is itself of relative length 1 there:
+  ``7K + 12(K - 1) + 2R + 5R``; or a /1 in the short table, ``5 x 128 = 640`` and the decode.
 * DELETE: the walk ``7K``, the replacement probe (at most ``s - 1`` slot reads, about 5 each),
   the range ``5R``, a merge per level (about 15 each), the drain (``LPM_LATENCY + 2``) and the
   clear of the merged nodes (the lone prefix's range, up to ``R`` writes, and one entry per
-  other level, ``2(R + K)``): about 1,170 cycles at most for IPv6 at Edge-switch.
+  other level, ``2(R + K)``); or a /1 of the short table: the probe and ``640``.
 * An insert refused after push-downs merges them back (about 15 cycles a level, the drain and
   the clear).
 
-The worst cases stay under 1,200 cycles, below a third of the control unit's 4,096-cycle
-timeout; the testbench's longest measured INSERT or DELETE is in "Figures" (its directed cases
-build exactly the two worst cases above at every level). Under a lookup in every cycle a
-sequencer access to the entry memory of a busy level waits, so an update can still time out
-(SLVERR) while the switch accepts one packet per cycle; line rate leaves free cycles.
+==========================  =====  =====  ===================  ===================
+Family, configuration       K      R      INSERT (push-downs,  DELETE (merges,
+                                          short-table /1)      short-table /1)
+==========================  =====  =====  ===================  ===================
+IPv4 Edge-switch            11     2      211, 660             301, 680
+IPv6 Edge-switch            14     8      310, 660             425, 680
+IPv4 Lab-min                5      128    979, 660             1,057, 680
+IPv6 Lab-min                8      128    1,036, 660           1,129, 680
+==========================  =====  =====  ===================  ===================
+
+These are estimates from the step costs, each rounded up; the testbench's directed cases build
+exactly these worst cases at every level, and its longest measured INSERT or DELETE is in
+"Figures" (the estimates above the 1,024-cycle target, at Lab-min's stride-8 levels, measured
+821 cycles). At Edge-switch the short table's /1 is the longest update, about 680 cycles, a
+sixth of the control unit's 4,096-cycle timeout. Under a lookup in every cycle a sequencer
+access to the entry memory of a busy level waits, so an update can still time out (SLVERR)
+while the switch accepts one packet per cycle; line rate leaves free cycles.
 
 Figures
 -------
@@ -504,26 +497,32 @@ rest of ``make perf`` was not run):
 Figure                                              Seeds 1 to 4      Target    Verdict
 ==================================================  ================  ========  ===========
 ``lpm_lookup_accept_per_cycle``                     1.000             1.0       PASS
-``lpm_v4_prefixes_at_first_insert_failure``         4,785 to 4,907    4,096     PASS
-``lpm_v6_prefixes_at_first_insert_failure``         1,467 to 1,630    1,024     PASS
-``lpm_v4_sequential_24_at_first_insert_failure``    989 to 997        4,096     FAIL
-``lpm_v4_host_routes_at_first_insert_failure``      62 to 65          4,096     FAIL
-``lpm_v6_clustered_64_at_first_insert_failure``     64 to 91          1,024     FAIL
-``lpm_update_max_cycles``                           842 to 852        1,024     PASS
+``lpm_v4_prefixes_at_first_insert_failure``         6,942 to 7,048    4,096     PASS
+``lpm_v6_prefixes_at_first_insert_failure``         2,048 (none       1,024     PASS
+                                                    refused)
+``lpm_v4_sequential_24_at_first_insert_failure``    7,923 to 7,965    4,096     PASS
+``lpm_v4_host_routes_at_first_insert_failure``      7,933 to 7,963    4,096     PASS
+``lpm_v6_clustered_64_at_first_insert_failure``     2,048 (none       1,024     PASS
+                                                    refused)
+``lpm_update_max_cycles``                           518 to 531        1,024     PASS
 ==================================================  ================  ========  ===========
 
 The realistic mix has addresses uniform over 1.0.0.0 to 223.255.255.255 and 2000::/3; the
 clustered sets are consecutive /24s from 10.0.0.0, /32 host routes four per /24 (one in each
-quarter) in consecutive /24s from 10.1.0.0, and random /64s inside one random /48. The
-longest update is a delete of a /57 that merges the seven nodes of a new path back and clears
-a 128-entry range (the testbench's directed worst case). The engine of the previous release
-measured the same (same build, seeds 1 to 4): consecutive /24s 985 to 1,001, host routes 61 to
-65, /64s 61 to 75, and 3,729 to 3,758 cycles for its longest update (before the directed worst
-cases; in Lab-min an IPv6 /64 insert took up to 6,280 cycles, past the 4,096-cycle timeout).
-At Lab-min (``make test``, ``ita_lpm_tb``, seeds 1 to 3): every set of the configured counts
-fits except the host routes (refused at 8 or 9 of 32) and, in one run (the macro build, seed
-1), the random /32s in one /16 (refused at 23 of 32); the longest INSERT or DELETE takes 809 to
-813 cycles.
+quarter) in consecutive /24s from 10.1.0.0, and random /64s inside one random /48. Every set
+fits past its configured count because the bound is a worst case: these sets need fewer nodes
+than ``N / 2`` pairs of host routes (the IPv6 sets stop at twice the configured count, the
+most the test asks, without a refusal). The longest update is the insert or delete of a /1,
+whose range is the short table's 128 entries (the testbench's directed case; 660 to 680
+cycles estimated in "Cycle budget"); the longest of the trie levels is the directed delete of
+a /61 that merges the 13 nodes of a new IPv6 path back, 448 cycles (seeds 1 and 2 of the
+``PERF`` build before the /1 case and the free-node READ were added). The previous plan, sized from a uniform model, measured
+(same testbench, seeds 1 to 4): IPv4 realistic 4,785 to 4,907, IPv6 realistic 1,467 to 1,630,
+consecutive /24s 989 to 997, host routes 62 to 65, /64s in one /48 64 to 91, longest update 842
+to 852 cycles. At Lab-min (``dv/run_tests.sh``, ``ita_lpm_tb`` and ``ita_lpm_tb.init``,
+behavioural and macro builds, seeds 1 to 3): every set of the configured counts fits, every
+access within the timeout, the longest INSERT or DELETE 808 to 834 cycles (the directed delete
+of a /57 that merges seven nodes back and clears a 128-entry range).
 
 Synthesis
 ~~~~~~~~~

@@ -38,6 +38,16 @@ module ita_lpm_tb #(
   localparam int unsigned TBL_WAIT_MAX = 60000;
   // The update-time target of the chapter's cycle budget, a quarter of the timeout.
   localparam int unsigned UPD_TARGET = 1024;
+  // Longest wait for the clear sweep after reset: the longer family's sweep and a margin.
+  localparam int unsigned INIT_WAIT = ((lpm_init_cycles(
+      CFG, 1'b1
+  ) > lpm_init_cycles(
+      CFG, 1'b0
+  )) ? lpm_init_cycles(
+      CFG, 1'b1
+  ) : lpm_init_cycles(
+      CFG, 1'b0
+  )) + 1000;
 
   import "DPI-C" function void ita_tb_exit(int code);
 
@@ -251,7 +261,7 @@ module ita_lpm_tb #(
 
   task automatic tbl(input ita_table_e table_id, input ita_tbl_op_e op, input logic [127:0] wdata,
                      output ita_tbl_status_e status, output int unsigned index,
-                     output logic [127:0] rdata);
+                     output logic [127:0] rdata, input logic [TBL_INDEX_W-1:0] req_index = '0);
     int unsigned waited;
     tag = tag + 1'b1;
     @(negedge clk);
@@ -259,7 +269,7 @@ module ita_lpm_tb #(
     tbl_req.tag      <= tag;
     tbl_req.table_id <= table_id;
     tbl_req.op       <= op;
-    tbl_req.index    <= '0;
+    tbl_req.index    <= req_index;
     tbl_req.wdata    <= wdata;
     @(negedge clk);
     tbl_req.valid <= 1'b0;
@@ -473,10 +483,37 @@ module ita_lpm_tb #(
     end
   endtask
 
-  // Deletes every installed route of a family in random order.
+  // Deletes every installed route of a family in random order; then every node is free again.
   task automatic empty_family(bit v6);
     while (inst_prefix[v6].size() > 0) delete_route(v6, $urandom_range(inst_prefix[v6].size() - 1));
     if (model.size(v6) != 0) fail("model not empty after deleting every route");
+    check_free(v6);
+  endtask
+
+  // Node reclaim ("Table access", status READ): with no route installed every level below the
+  // root has all of its nodes free, exactly the plan's count; a level past the plan is refused.
+  task automatic check_free(bit v6);
+    ita_tbl_status_e         st;
+    int unsigned             idx;
+    logic            [127:0] rd;
+    for (int unsigned k = 1; k <= lpm_levels(CFG, v6); k++) begin
+      tbl(table_of(v6), TBL_OP_READ, '0, st, idx, rd,
+          TBL_INDEX_W'((LPM_LEVEL_FREE << TBL_ROUTE_LEVEL_LSB) | k));
+      if (k == lpm_levels(CFG, v6)) begin
+        if (st != TBL_ERR_RANGE) fail($sformatf("free-node READ past the levels: %s", st.name()));
+      end else if (st != TBL_OK || rd != 128'(1 << lpm_node_log2(CFG, v6, k))) begin
+        fail($sformatf(
+             "%s level %0d after deleting every route: %s, %0d nodes free of %0d",
+             v6 ? "IPv6" : "IPv4",
+             k,
+             st.name(),
+             rd,
+             1 << lpm_node_log2(
+                 CFG, v6, k
+             )
+             ));
+      end
+    end
   endtask
 
   // Fills a family to its configured count with the realistic mix, deletes 90 % of the routes
@@ -616,9 +653,10 @@ module ita_lpm_tb #(
   endtask
 
   // The update sequencer's longest ranges: a host-route pair gives a node at every level on
-  // one path; then at each level the shortest prefix internal to that node (one position past
-  // the level's first, or past the short table at the root: the most entries to rewrite) is
-  // inserted and deleted again, with a lookup in every other cycle.
+  // one path; then a /1 (the short table's longest range, 2^(S - 1) entries) and at each level
+  // the shortest prefix internal to that node (one position past the level's first, or past
+  // the short table at the root: the most entries to rewrite) are inserted and deleted again,
+  // with a lookup in every other cycle.
   task automatic worst_ranges(bit v6);
     ita_route_gen::route_t r   [2];
     ita_tbl_status_e       st  [2];
@@ -629,6 +667,17 @@ module ita_lpm_tb #(
     insert_pair(v6, fresh_host(v6), r, st);
     if (st[0] != TBL_OK || st[1] != TBL_OK)
       fail($sformatf("worst ranges: pair %s, %s", st[0].name(), st[1].name()));
+    begin
+      ita_route_gen::route_t q;
+      ita_tbl_status_e       qs;
+      q         = r[0];
+      q.len     = 1;
+      q.prefix  = ita_route_model::mask(v6, r[0].prefix, q.len);
+      q.nexthop = $urandom_range(CFG.next_hops - 1);
+      insert(q, qs);
+      if (qs != TBL_OK) fail($sformatf("worst ranges: insert /1: %s", qs.name()));
+      else delete_route(v6, inst_prefix[v6].size() - 1);
+    end
     b = 0;
     for (int unsigned k = 0; k < lpm_levels(CFG, v6); k++) begin
       ita_route_gen::route_t q;
@@ -687,9 +736,11 @@ module ita_lpm_tb #(
       inst_len[f].delete();
     end
     upd.valid = 1'b0;
-    // The clear sweep: lookups miss meanwhile (the model is empty); then both tables ready.
-    for (int i = 0; i < 40000 && ready !== 2'b11; i++) @(negedge clk);
-    if (ready !== 2'b11) fail("tables not ready 40,000 cycles after reset");
+    // The clear sweep: lookups miss meanwhile (the model is empty); then both tables ready
+    // (the chapter: the sweep takes the family's deepest memory, one address per cycle).
+    for (int i = 0; i < INIT_WAIT && ready !== 2'b11; i++) @(negedge clk);
+    if (ready !== 2'b11) fail($sformatf("tables not ready %0d cycles after reset", INIT_WAIT));
+    for (int f = 0; f < 2; f++) check_free(f);
   endtask
 
   // ------------------------------------------------------------------------------------------

@@ -3,7 +3,7 @@
 // TBL_ROUTE_V4 and TBL_ROUTE_V6. Both tries see every request; only the one of the request's
 // family walks it. Their pipelines have the same length, so the response is a register fed by
 // a multiplexer of the two tries' last stages.
-// Latency: o_rsp_valid exactly LATENCY = lpm_latency(CFG) cycles after i_lkp_valid (21 at
+// Latency: o_rsp_valid exactly LATENCY = lpm_latency(CFG) cycles after i_lkp_valid (31 at
 // Edge-switch, 19 at Lab-min). Lookups miss until o_ready (the clear sweep after reset).
 // Handshakes: lookups valid only, one per cycle, never stalled; table access pulses, one
 // access outstanding, every response with the request's tag.

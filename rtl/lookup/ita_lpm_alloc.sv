@@ -2,6 +2,8 @@
 // never allocated). Per level a count of nodes never handed out and a FIFO of nodes freed by
 // the update sequencer's reclamation; a node is taken from the FIFO when it holds one, else
 // from the count. The sequencer frees a node only after its drain (ita_lpm_update).
+// o_free_count is each level's free nodes (never handed out plus freed), read by the table
+// access's status READ.
 // Latency: o_avail and o_node describe the node that i_take takes at this edge; a freed node
 // can be taken from the cycle after its push plus the FIFO's latency.
 // Handshakes: i_take only with o_avail; i_free_push at most once per node handed out.
@@ -13,19 +15,22 @@ module ita_lpm_alloc
     parameter  bit          V6  = 1'b0,
     localparam int unsigned K   = lpm_levels(CFG, V6)
 ) (
-    input  logic                        i_clk,
-    input  logic                        i_rst_n,
+    input  logic                         i_clk,
+    input  logic                         i_rst_n,
     // allocation
-    output logic [K-1:0]                o_avail,      // a node of the level is free
-    output logic [K-1:0][LPM_PTR_W-1:0] o_node,       // the node i_take takes
-    input  logic [K-1:0]                i_take,
+    output logic [K-1:0]                 o_avail,      // a node of the level is free
+    output logic [K-1:0][ LPM_PTR_W-1:0] o_node,       // the node i_take takes
+    input  logic [K-1:0]                 i_take,
     // reclamation
-    input  logic [K-1:0]                i_free_push,
-    input  logic [K-1:0][LPM_PTR_W-1:0] i_free_node
+    input  logic [K-1:0]                 i_free_push,
+    input  logic [K-1:0][ LPM_PTR_W-1:0] i_free_node,
+    // status
+    output logic [K-1:0][LPM_FREE_W-1:0] o_free_count
 );
 
-  assign o_avail[0] = 1'b0;
-  assign o_node[0]  = '0;
+  assign o_avail[0]      = 1'b0;
+  assign o_node[0]       = '0;
+  assign o_free_count[0] = '0;
 
   // Level 0 is never allocated or freed.
   logic unused_root;
@@ -44,9 +49,14 @@ module ita_lpm_alloc
     logic [  NL:0] fifo_count;
     logic          fresh_left;
 
-    assign fresh_left = (32'(fresh_r) < NODES);
-    assign o_avail[k] = fifo_valid || fresh_left;
-    assign o_node[k]  = fifo_valid ? LPM_PTR_W'(fifo_data) : LPM_PTR_W'(fresh_r[NL-1:0]);
+    if (NL >= LPM_FREE_W) begin : g_check_free_w
+      $error("%m: %0d nodes at level %0d exceed the free count's %0d bits", NODES, k, LPM_FREE_W);
+    end
+
+    assign fresh_left      = (32'(fresh_r) < NODES);
+    assign o_free_count[k] = LPM_FREE_W'(NODES) - LPM_FREE_W'(fresh_r) + LPM_FREE_W'(fifo_count);
+    assign o_avail[k]      = fifo_valid || fresh_left;
+    assign o_node[k]       = fifo_valid ? LPM_PTR_W'(fifo_data) : LPM_PTR_W'(fresh_r[NL-1:0]);
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
@@ -74,7 +84,7 @@ module ita_lpm_alloc
     );
 
     logic unused_fifo;
-    assign unused_fifo = ^{fifo_full, fifo_almost_full, fifo_empty, fifo_count};
+    assign unused_fifo = ^{fifo_full, fifo_almost_full, fifo_empty};
     if (NL < LPM_PTR_W) begin : g_unused_node_bits
       logic unused_node_bits;
       assign unused_node_bits = ^i_free_node[k][LPM_PTR_W-1:NL];

@@ -11,11 +11,11 @@ package ita_lpm_pkg;
   // Widths
   // ------------------------------------------------------------------------------------------
 
-  localparam int unsigned LPM_MAX_LEVELS = 9;
+  localparam int unsigned LPM_MAX_LEVELS = 14;
   localparam int unsigned LPM_KEY_W = 64;  // key container; IPv4 uses bits 31:0
   localparam int unsigned LPM_LEN_W = 7;  // prefix length 0..64
   localparam int unsigned LPM_NH_W = ita_pkg::NEXTHOP_W;
-  localparam int unsigned LPM_PTR_W = 10;  // node index within a level
+  localparam int unsigned LPM_PTR_W = 11;  // node index within a level
   localparam int unsigned LPM_TAIL_MAX = 56;  // leaf tail bits of the widest plan
   localparam int unsigned LPM_NODE_IDX_W = 8;  // entry index in a node below the root (stride 8)
   localparam int unsigned LPM_SLOT_IDX_W = LPM_NODE_IDX_W + 1;  // slot index in such a node
@@ -23,6 +23,8 @@ package ita_lpm_pkg;
   localparam int unsigned LPM_ADDR_W = 20;  // sequencer address of any level memory
   localparam int unsigned LPM_LEVEL_W = 4;  // level index, LPM_LEVEL_SHORT for the short table
   localparam int unsigned LPM_LEVEL_SHORT = 15;
+  localparam int unsigned LPM_LEVEL_FREE = 14;  // READ of a level's free-node count
+  localparam int unsigned LPM_FREE_W = 12;  // free nodes of a level (at most 2,048)
   localparam int unsigned LPM_IDX_W = 14;  // entry index within a node (stride up to 13)
 
   // Link of a trie entry.
@@ -251,14 +253,11 @@ package ita_lpm_pkg;
   // The functions read only the record fields they need.
   /* verilator lint_off UNUSEDSIGNAL */
 
-  // The small plan serves up to 256 IPv4 and 64 IPv6 prefixes (Lab-min), the large plan up to
-  // 4,096 and 1,024 (Edge-switch).
+  // The small plan serves up to 32 IPv4 and 8 IPv6 prefixes (Lab-min), the large plan up to
+  // 4,096 and 1,024 (Edge-switch): every level below the root holds N / 2 nodes of its family's
+  // N prefixes, the chapter's worst-case bound ("Capacity bound").
   function automatic bit lpm_small(ita_pkg::ita_cfg_t cfg);
-    return (cfg.ipv4_prefixes <= 256) && (cfg.ipv6_prefixes <= 64);
-  endfunction
-
-  function automatic bit lpm_cfg_legal(ita_pkg::ita_cfg_t cfg);
-    return (cfg.ipv4_prefixes <= 4096) && (cfg.ipv6_prefixes <= 1024);
+    return (cfg.ipv4_prefixes <= 32) && (cfg.ipv6_prefixes <= 8);
   endfunction
 
   function automatic int unsigned lpm_width(bit v6);
@@ -270,16 +269,16 @@ package ita_lpm_pkg;
   endfunction
 
   function automatic int unsigned lpm_levels(ita_pkg::ita_cfg_t cfg, bit v6);
-    if (v6) return lpm_small(cfg) ? 8 : 9;
-    return 5;
+    if (v6) return lpm_small(cfg) ? 8 : 14;
+    return lpm_small(cfg) ? 5 : 11;
   endfunction
 
   // Stride of level k (0 beyond the last level).
   function automatic int unsigned lpm_stride(ita_pkg::ita_cfg_t cfg, bit v6, int unsigned k);
-    int unsigned edge_v4[LPM_MAX_LEVELS] = '{13, 3, 4, 4, 8, 0, 0, 0, 0};
-    int unsigned edge_v6[LPM_MAX_LEVELS] = '{12, 4, 4, 4, 8, 8, 8, 8, 8};
-    int unsigned lab_v4 [LPM_MAX_LEVELS] = '{8, 4, 4, 8, 8, 0, 0, 0, 0};
-    int unsigned lab_v6 [LPM_MAX_LEVELS] = '{8, 8, 8, 8, 8, 8, 8, 8, 0};
+    int unsigned edge_v4[LPM_MAX_LEVELS] = '{12, 2, 2, 2, 2, 2, 2, 2, 2, 2, 2, 0, 0, 0};
+    int unsigned edge_v6[LPM_MAX_LEVELS] = '{12, 4, 4, 4, 4, 4, 4, 4, 4, 4, 4, 4, 4, 4};
+    int unsigned lab_v4 [LPM_MAX_LEVELS] = '{8, 4, 4, 8, 8, 0, 0, 0, 0, 0, 0, 0, 0, 0};
+    int unsigned lab_v6 [LPM_MAX_LEVELS] = '{8, 8, 8, 8, 8, 8, 8, 8, 0, 0, 0, 0, 0, 0};
     if (k >= LPM_MAX_LEVELS) return 0;
     if (lpm_small(cfg)) return v6 ? lab_v6[k] : lab_v4[k];
     return v6 ? edge_v6[k] : edge_v4[k];
@@ -287,13 +286,27 @@ package ita_lpm_pkg;
 
   // log2 of the node count of level k (level 0 is the root alone).
   function automatic int unsigned lpm_node_log2(ita_pkg::ita_cfg_t cfg, bit v6, int unsigned k);
-    int unsigned edge_v4[LPM_MAX_LEVELS] = '{0, 10, 8, 6, 4, 0, 0, 0, 0};
-    int unsigned edge_v6[LPM_MAX_LEVELS] = '{0, 9, 7, 5, 3, 3, 3, 3, 3};
-    int unsigned lab_v4 [LPM_MAX_LEVELS] = '{0, 4, 3, 1, 1, 0, 0, 0, 0};
-    int unsigned lab_v6 [LPM_MAX_LEVELS] = '{0, 2, 1, 1, 1, 1, 1, 1, 0};
+    int unsigned edge_v4[LPM_MAX_LEVELS] = '{0, 11, 11, 11, 11, 11, 11, 11, 11, 11, 11, 0, 0, 0};
+    int unsigned edge_v6[LPM_MAX_LEVELS] = '{0, 9, 9, 9, 9, 9, 9, 9, 9, 9, 9, 9, 9, 9};
+    int unsigned lab_v4 [LPM_MAX_LEVELS] = '{0, 4, 4, 4, 4, 0, 0, 0, 0, 0, 0, 0, 0, 0};
+    int unsigned lab_v6 [LPM_MAX_LEVELS] = '{0, 2, 2, 2, 2, 2, 2, 2, 0, 0, 0, 0, 0, 0};
     if (k >= LPM_MAX_LEVELS) return 0;
     if (lpm_small(cfg)) return v6 ? lab_v6[k] : lab_v4[k];
     return v6 ? edge_v6[k] : edge_v4[k];
+  endfunction
+
+  // The configuration's prefix counts fit the plan in any distribution: N / 2 nodes at every
+  // level below the root.
+  function automatic bit lpm_cfg_legal(ita_pkg::ita_cfg_t cfg);
+    bit legal;
+    legal = 1'b1;
+    for (int unsigned k = 1; k < LPM_MAX_LEVELS; k++) begin
+      if (k < lpm_levels(cfg, 1'b0) && (1 << lpm_node_log2(cfg, 1'b0, k)) < cfg.ipv4_prefixes / 2)
+        legal = 1'b0;
+      if (k < lpm_levels(cfg, 1'b1) && (1 << lpm_node_log2(cfg, 1'b1, k)) < cfg.ipv6_prefixes / 2)
+        legal = 1'b0;
+    end
+    return legal;
   endfunction
 
   // First key position of level k (b_k); the end is lpm_begin(k) + lpm_stride(k).

@@ -65,23 +65,25 @@ module ita_lpm_update
   // Node allocation: per level a count of never-used nodes and a FIFO of freed ones
   // ------------------------------------------------------------------------------------------
 
-  logic  [K-1:0] alloc_avail;
-  logic  [K-1:0] alloc_take;
-  node_t [K-1:0] alloc_node;
-  logic  [K-1:0] free_push;
-  node_t [K-1:0] free_node;
+  logic  [K-1:0]                 alloc_avail;
+  logic  [K-1:0]                 alloc_take;
+  node_t [K-1:0]                 alloc_node;
+  logic  [K-1:0]                 free_push;
+  node_t [K-1:0]                 free_node;
+  logic  [K-1:0][LPM_FREE_W-1:0] free_count;  // free nodes of each level
 
   ita_lpm_alloc #(
       .CFG(CFG),
       .V6 (V6)
   ) u_alloc (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .o_avail    (alloc_avail),
-      .o_node     (alloc_node),
-      .i_take     (alloc_take),
-      .i_free_push(free_push),
-      .i_free_node(free_node)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .o_avail     (alloc_avail),
+      .o_node      (alloc_node),
+      .i_take      (alloc_take),
+      .i_free_push (free_push),
+      .i_free_node (free_node),
+      .o_free_count(free_count)
   );
 
   // ------------------------------------------------------------------------------------------
@@ -108,6 +110,7 @@ module ita_lpm_update
   level_t read_level;
   addr_t read_addr;
   logic read_ok;
+  logic read_free;
 
   // Walk.
   level_t lvl_r;
@@ -276,7 +279,7 @@ module ita_lpm_update
       ST_DECODE: begin
         state_nxt = ST_RESP;
         ret_nxt   = ST_RESP;
-        if (op_r == TBL_OP_READ && read_ok) state_nxt = ST_MEM;
+        if (op_r == TBL_OP_READ && read_ok && !read_free) state_nxt = ST_MEM;
         else if (dec_op_ok && dec_range_ok && len_r != '0) state_nxt = ST_STEP;
       end
       ST_STEP: begin
@@ -580,6 +583,7 @@ module ita_lpm_update
       .o_read_level(read_level),
       .o_read_addr (read_addr),
       .o_read_ok   (read_ok),
+      .o_read_free (read_free),
       .o_op        (op_r),
       .o_tag       (tag_r),
       .o_key       (key_r),
@@ -616,6 +620,8 @@ module ita_lpm_update
       .i_index        (index_r),
       .i_wdata        (req_wdata),
       .i_read_ok      (read_ok),
+      .i_read_free    (read_free),
+      .i_free_count   (free_count[lvl_idx_t'(read_addr)]),
       .i_op_ok        (dec_op_ok),
       .i_range_ok     (dec_range_ok),
       .i_ent_descend  (ent_descend),

@@ -22,7 +22,8 @@ module ita_lpm_update_req
     output logic         [ TBL_DATA_W-1:0] o_wdata,       // its raw data word
     output logic         [LPM_LEVEL_W-1:0] o_read_level,  // a READ's level
     output logic         [ LPM_ADDR_W-1:0] o_read_addr,   // a READ's address
-    output logic                           o_read_ok,     // the READ names an entry
+    output logic                           o_read_ok,     // the READ names an entry or a level
+    output logic                           o_read_free,   // the READ asks a free-node count
     // the fields taken at i_take
     output ita_tbl_op_e                    o_op,
     output logic         [  TBL_TAG_W-1:0] o_tag,
@@ -58,9 +59,12 @@ module ita_lpm_update_req
   assign o_read_level = LPM_LEVEL_W'(req_r.index[TBL_ROUTE_LEVEL_LSB+:TBL_ROUTE_LEVEL_W]);
   assign o_read_addr = req_r.index[LPM_ADDR_W-1:0];
 
-  // A raw READ names an existing level and address.
+  // A raw READ names an existing level and address; a status READ an existing level.
+  assign o_read_free = (32'(o_read_level) == LPM_LEVEL_FREE);
+
   always_comb begin
     o_read_ok = lpm_is_short(CFG, V6, o_read_level) && (32'(o_read_addr) < (1 << SHORT));
+    if (o_read_free) o_read_ok = (32'(o_read_addr) < K);
     for (int unsigned k = 0; k < K; k++) begin
       if (32'(o_read_level) == k) begin
         o_read_ok = 32'(o_read_addr) < (1 << (lpm_node_log2(CFG, V6, k) + lpm_stride(CFG, V6, k)));

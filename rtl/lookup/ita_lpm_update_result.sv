@@ -20,7 +20,9 @@ module ita_lpm_update_result
     input  logic            [TBL_INDEX_W-1:0] i_index,
     input  logic            [ TBL_DATA_W-1:0] i_wdata,
     // its decode and the walk's outcome
-    input  logic                              i_read_ok,        // a READ names an entry
+    input  logic                              i_read_ok,        // a READ names an entry or a level
+    input  logic                              i_read_free,      // a READ of a free-node count
+    input  logic            [ LPM_FREE_W-1:0] i_free_count,     // the count it names
     input  logic                              i_op_ok,          // INSERT, DELETE or SEARCH
     input  logic                              i_range_ok,       // length and next hop in range
     input  logic                              i_ent_descend,    // ST_ENTRY: a child to follow
@@ -67,6 +69,7 @@ module ita_lpm_update_result
         status_nxt = TBL_OK;
         if (i_op == TBL_OP_READ) begin
           if (!i_read_ok) status_nxt = TBL_ERR_RANGE;
+          if (i_read_free) rdata_nxt = TBL_DATA_W'(i_free_count);
         end else if (!i_op_ok) begin
           status_nxt = TBL_ERR_OP;
         end else if (!i_range_ok) begin
@@ -133,7 +136,7 @@ module ita_lpm_update_result
         o_tbl_rsp.tag <= i_tag;
         o_tbl_rsp.status <= status_r;
         o_tbl_rsp.index <= (i_op == TBL_OP_READ) ? i_index : TBL_INDEX_W'(installed_r);
-        o_tbl_rsp.rdata  <= (i_op == TBL_OP_READ && status_r == TBL_OK) ?
+        o_tbl_rsp.rdata  <= (i_op == TBL_OP_READ && status_r == TBL_OK && !i_read_free) ?
             TBL_DATA_W'(i_word) : rdata_r;
       end
     end

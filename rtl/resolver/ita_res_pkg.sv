@@ -11,9 +11,10 @@ package ita_res_pkg;
   localparam int unsigned RES_EM_LATENCY = 4;
 
   // Decision FIFO entries. The credit loop of a routed frame (accept, the routed path, the push
-  // register, the FIFO's RAM path, pop, credit back) is at most LPM_LATENCY + 10 cycles, 31 at
-  // Edge-switch, so 32 entries sustain one packet per cycle with a ready consumer.
-  localparam int unsigned DEC_FIFO_DEPTH = 32;
+  // register, the FIFO's RAM path, pop, credit back) is at most LPM_LATENCY + 10 cycles, 41 at
+  // Edge-switch, so 64 entries (the next power of two, which the ACL merge needs) sustain one
+  // packet per cycle with a ready consumer.
+  localparam int unsigned DEC_FIFO_DEPTH = 64;
 
   // Next-hop entry (TBL_NEXTHOP data bits 127:0, action in the low bits). The routing rules
   // use action and port (NH_GROUP: the group, in the low bits of dmac); the packet editor uses
