@@ -21,8 +21,9 @@ Files
 =================================  ===========================================================
 File                               Contents
 =================================  ===========================================================
-``ita_parse_pkg.sv``               stage interface (``ita_parse_link_t``), slot, header byte
-                                   sets, fixed parts, depths and latency, decode helpers
+``ita_parse_pkg.sv``               stage interface (``ita_parse_link_t``), slot, header
+                                   layouts, header byte sets, fixed parts, depths and
+                                   latency, decode helpers
 ``ita_parse_in_buf.sv``            input buffer: two entries, registered ready, fall-through
 ``ita_parse_issue.sv``             packet tracking, slot forming
 ``ita_parse_getbyte.sv``           field extractor of one stage (reduced multiplexers)
@@ -169,7 +170,13 @@ Inside a stage the protocol work is done by a decoder module (``ita_parse_eth``,
 ``ita_parse_l4``). All decoders have the same ports: ``i_link`` (header type, offset and the
 packet's position), ``i_hdr`` (the header's bytes as extracted, ``ita_parse_hdr_t``, 40
 bytes), ``i_fields`` (fields so far), ``o_link`` (next header type and offset), ``o_fields``.
-Adding a protocol means writing a decoder with these ports and a stage in the chain.
+Adding a protocol means writing a decoder with these ports and a stage in the chain. A
+decoder reads its header's fields by name, never by byte offset: ``ita_parse_pkg`` has the
+layout of every header's first bytes as a packed structure in wire order
+(``ita_parse_eth_hdr_t``, ``ita_parse_vlan_hdr_t``, ``ita_parse_mpls_hdr_t`` with the byte
+after the label, ``ita_parse_ipv4_hdr_t``, ``ita_parse_ipv6_hdr_t``, ``ita_parse_ext_hdr_t``,
+``ita_parse_tcp_hdr_t``, ``ita_parse_udp_hdr_t``), laid over the extracted bytes by
+``ita_parse_hdr_be`` (header byte 0 in the most significant byte).
 
 Result rules
 ------------
@@ -592,6 +599,14 @@ What keeps the chained stages short (each a rule of ``ita_parse_stage`` and the 
   extracted by ``STAGE_MPLS1`` from a position that waits for no byte of the first label;
 * the length checks against ``ip_end`` compare with the room ``ip_end - offset``, a subtract
   of link fields beside the extractor;
+* the two fixed-part checks of a stage compare the offset with the fixed-part sizes of the
+  stage's own header types, which are constants (one for ETH, VLAN, MPLS and the extension
+  headers; IPv4 and IPv6 at L3, TCP and UDP at L4, both compared and the link's type
+  selecting the result), never with a size looked up from the link's type: in a stage pair
+  that shares a cycle the second stage's type arrives late, from the first stage's checks and
+  bottom-of-stack decode, and a type-dependent size put a multiplexer and a variable add in
+  front of each compare (the worst path of the previous design, VLAN1 register through both
+  MPLS stages' checks);
 * a single extractor is selected by ``link_b``'s ``sop``, not by its valid flag, which the
   issue logic decides late in the cycle.
 
@@ -624,11 +639,19 @@ unit's SDC: 30 % of the period as input and output delay; wires and placement no
      - +109.0 ps
      - input sideband through the issue into ``STAGE_ETH``'s extractor select; register to
        register +138.3 ps (VLAN1 register through MPLS0 and MPLS1)
-   * - This design, Edge-switch
+   * - The previous design, Edge-switch
      - 165,853
      - +73.4 ps
      - VLAN1 register through MPLS0 and MPLS1 into the MPLS1 register's fields, through
-       MPLS1's own-type and check selects (their fan-out to the record)
+       MPLS1's own-type and check selects (their fan-out to the record): each stage's
+       fixed-part checks added a size looked up from the link's type
+   * - This design (fixed-part checks on the stage's constant sizes), Edge-switch
+     - 165,745
+     - +181.9 ps
+     - input sideband (30 % of the period as input delay) through the input buffer's select
+       and the issue into ``STAGE_ETH``'s extractor and ethertype decode; register to
+       register +229.0 ps (into the IPv4 checksum's register after ``STAGE_L3``), the MPLS
+       pair +253.4 ps
 
 A variant in which every stage writes only its own result fields (the other fields of the
 record put back from the stage input, so that its selects fan out to fewer bits) was timed
@@ -638,7 +661,10 @@ malformed and depth flags); it was not kept.
 In Lab-min the result queue went from 14,720 to 6,235 cells (two entries) and every stage
 from two extractors and decoders to one; the L3 stage's 60-byte extractor (the IPv4 checksum)
 and ``ita_parse_cksum`` (3,100 cells) are new in both configurations. The target of at least
-+160 ps for the unit alone is not met in either configuration (:doc:`../known_issues`).
++160 ps for the unit alone is met at Edge-switch (+181.9 ps, ``make synth UNIT=ita_parser
+CONFIG=edge_switch``). Lab-min was not timed again after the change to the fixed-part checks:
+its last figure, +109.0 ps, is on the input path (input buffer, issue, ``STAGE_ETH``'s
+extractor select), which that change does not touch (:doc:`../known_issues`).
 
 IPv4 header checksum
 --------------------

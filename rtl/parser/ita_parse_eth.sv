@@ -23,10 +23,17 @@ module ita_parse_eth #(
   import ita_pkg::*;
   import ita_parse_pkg::*;
 
-  logic [15:0] etype;
+  // Header bytes and fields this decoder does not read are left unused.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic               [HDR_BITS_MAX-1:0] hdr_be;
+  /* verilator lint_on UNUSEDSIGNAL */
+  ita_parse_eth_hdr_t                    eth;
+  logic               [            15:0] etype;
 
   always_comb begin
-    etype = 16'(ita_parse_be(i_hdr, 12, 2));
+    hdr_be = ita_parse_hdr_be(i_hdr);
+    eth    = hdr_be[HDR_BITS_MAX-1-:$bits(ita_parse_eth_hdr_t)];
+    etype  = eth.ethertype;
   end
 
   always_comb begin
@@ -34,8 +41,8 @@ module ita_parse_eth #(
     o_fields = i_fields;
     if (i_link.hdr_type == HDR_ETH) begin
       o_fields = ita_parse_mark(i_fields, PRES_ETH, i_link.hdr_offset, CALC_W'(ETH_HDR_BYTES));
-      o_fields.dmac = MAC_W'(ita_parse_be(i_hdr, 0, 6));
-      o_fields.smac = MAC_W'(ita_parse_be(i_hdr, 6, 6));
+      o_fields.dmac = eth.dmac;
+      o_fields.smac = eth.smac;
       o_fields.ethertype = etype;
       o_link = ita_parse_link_next(i_link, ita_parse_l2_next(etype), CALC_W'(ETH_HDR_BYTES), etype);
     end

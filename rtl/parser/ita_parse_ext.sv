@@ -29,21 +29,28 @@ module ita_parse_ext #(
   localparam int unsigned PRES = (STAGE == STAGE_EXT1) ? PRES_EXT1 : PRES_EXT0;
   localparam bit LAST_EXT = (STAGE == STAGE_EXT1);
 
-  logic                      is_frag;
-  logic           [     7:0] next_hdr;
-  logic           [     7:0] ext_len;
-  logic           [    12:0] frag_offset;
-  ita_parse_off_t            hdr_len;
-  ita_hdr_e                  next_type;
-  logic                      past_payload;  // the header ends after the IPv6 payload
-  logic           [CALC_W:0] ip_room;  // bytes from the header to the datagram's end
+  // Header bytes and fields this decoder does not read are left unused.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic               [HDR_BITS_MAX-1:0] hdr_be;
+  ita_parse_ext_hdr_t                    ext;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                  is_frag;
+  logic               [             7:0] next_hdr;
+  logic               [             7:0] ext_len;
+  logic               [            12:0] frag_offset;
+  ita_parse_off_t                        hdr_len;
+  ita_hdr_e                              next_type;
+  logic                                  past_payload;  // the header ends after the IPv6 payload
+  logic               [        CALC_W:0] ip_room;  // bytes from the header to the datagram's end
 
   always_comb begin
+    hdr_be       = ita_parse_hdr_be(i_hdr);
+    ext          = hdr_be[HDR_BITS_MAX-1-:$bits(ita_parse_ext_hdr_t)];
     // The previous header's next-header value names this header.
     is_frag      = (i_link.hdr_code[7:0] == IPPROTO_FRAGMENT);
-    next_hdr     = i_hdr[0];
-    ext_len      = i_hdr[1];
-    frag_offset  = {i_hdr[2], i_hdr[3][7:3]};
+    next_hdr     = ext.next_hdr;
+    ext_len      = ext.hdr_ext_len;
+    frag_offset  = ext.frag_offset;
     // (Hdr Ext Len + 1) * 8: 8 to 2,048 bytes.
     hdr_len      = is_frag ? CALC_W'(FRAG_HDR_BYTES) : CALC_W'({ext_len, 3'b000}) + CALC_W'(8);
     // The room comes from the link alone (registers), beside the extractor; a header starts

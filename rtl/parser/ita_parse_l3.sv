@@ -5,9 +5,9 @@
 // truncation, parse depth, version, IPv4 IHL below 5, length fields against the frame. A
 // failing header is not parsed and ends the chain. A parsed header sets the link's ip_end (the
 // first byte after the datagram) for the extension-header and L4 length checks; its IPv4
-// checksum is verified beside the chain (ita_parse_cksum). The next header is TCP (6), UDP (17), for
-// IPv6 an extension header (0, 43, 44, 60), or none; an IPv4 fragment with a non-zero offset
-// has no next header. A packet whose link type is neither HDR_IPV4 nor HDR_IPV6 passes.
+// checksum is verified beside the chain (ita_parse_cksum). The next header is TCP (6), UDP
+// (17), for IPv6 an extension header (0, 43, 44, 60), or none; an IPv4 fragment with a non-zero
+// offset has no next header. A packet whose link type is neither HDR_IPV4 nor HDR_IPV6 passes.
 // Combinational; no latency, no handshake.
 module ita_parse_l3 #(
     parameter ita_pkg::ita_parse_stage_e STAGE = ita_pkg::STAGE_L3
@@ -32,6 +32,20 @@ module ita_parse_l3 #(
   localparam logic [3:0] IPV4_IHL_MIN = 4'(IPV4_MIN_BYTES / 4);
   localparam int unsigned LEN_CMP_W = 17;  // a 16-bit length plus the IPv6 header size
 
+  // The header bytes viewed as either header.
+  // Header bytes and fields this decoder does not read are left unused.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                [HDR_BITS_MAX-1:0] hdr_be;
+  ita_parse_ipv4_hdr_t                    v4;
+  ita_parse_ipv6_hdr_t                    v6;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    hdr_be = ita_parse_hdr_be(i_hdr);
+    v4     = hdr_be[HDR_BITS_MAX-1-:$bits(ita_parse_ipv4_hdr_t)];
+    v6     = hdr_be[HDR_BITS_MAX-1-:$bits(ita_parse_ipv6_hdr_t)];
+  end
+
   // Frame bytes from the header's first byte on; the header is within the frame when used.
   logic [   CALC_W-1:0] frame_len;
   logic [LEN_CMP_W-1:0] room;
@@ -54,16 +68,16 @@ module ita_parse_l3 #(
   always_comb begin
     frame_len      = CALC_W'(i_link.frame_len);
     room           = LEN_CMP_W'(frame_len) - LEN_CMP_W'(i_link.hdr_offset);
-    version        = i_hdr[0][7:4];
-    ihl            = i_hdr[0][3:0];
+    version        = v4.version;  // the same bits in both headers
+    ihl            = v4.ihl;
     v4_hdr_len     = {2'b00, ihl, 2'b00};
-    v4_total_len   = 16'(ita_parse_be(i_hdr, 2, 2));
-    v4_more_frags  = i_hdr[6][5];
-    v4_frag_offset = {i_hdr[6][4:0], i_hdr[7]};
-    v4_proto       = i_hdr[9];
+    v4_total_len   = v4.total_len;
+    v4_more_frags  = v4.more_frags;
+    v4_frag_offset = v4.frag_offset;
+    v4_proto       = v4.proto;
     v4_len_bad     = (LEN_CMP_W'(v4_total_len) > room) || (v4_total_len < {8'd0, v4_hdr_len});
-    v6_payload_len = 16'(ita_parse_be(i_hdr, 4, 2));
-    v6_next_hdr    = i_hdr[6];
+    v6_payload_len = v6.payload_len;
+    v6_next_hdr    = v6.next_hdr;
     v6_len_bad     = (LEN_CMP_W'(v6_payload_len) + LEN_CMP_W'(IPV6_HDR_BYTES)) > room;
   end
 
@@ -116,12 +130,12 @@ module ita_parse_l3 #(
         o_link.hdr_type = HDR_NONE;
       end else begin
         o_fields = ita_parse_mark(i_fields, PRES_IPV4, i_link.hdr_offset, CALC_W'(v4_hdr_len));
-        o_fields.src_ip = {96'd0, 32'(ita_parse_be(i_hdr, 12, 4))};
-        o_fields.dst_ip = {96'd0, 32'(ita_parse_be(i_hdr, 16, 4))};
+        o_fields.src_ip = {96'd0, v4.src};
+        o_fields.dst_ip = {96'd0, v4.dst};
         o_fields.ip_proto = v4_proto;
-        o_fields.ip_ttl = i_hdr[8];
-        o_fields.ip_tos = i_hdr[1];
-        o_fields.ipv4_checksum = 16'(ita_parse_be(i_hdr, 10, 2));
+        o_fields.ip_ttl = v4.ttl;
+        o_fields.ip_tos = v4.tos;
+        o_fields.ipv4_checksum = v4.checksum;
         o_fields.ip_length = v4_total_len;
         o_fields.fragmented = v4_more_frags || (v4_frag_offset != '0);
       end
@@ -135,11 +149,11 @@ module ita_parse_l3 #(
         o_link.hdr_type = HDR_NONE;
       end else begin
         o_fields = ita_parse_mark(i_fields, PRES_IPV6, i_link.hdr_offset, CALC_W'(IPV6_HDR_BYTES));
-        o_fields.src_ip = ita_parse_be(i_hdr, 8, 16);
-        o_fields.dst_ip = ita_parse_be(i_hdr, 24, 16);
+        o_fields.src_ip = v6.src;
+        o_fields.dst_ip = v6.dst;
         o_fields.ip_proto = v6_next_hdr;
-        o_fields.ip_ttl = i_hdr[7];
-        o_fields.ip_tos = {i_hdr[0][3:0], i_hdr[1][7:4]};
+        o_fields.ip_ttl = v6.hop_limit;
+        o_fields.ip_tos = v6.tclass;
         o_fields.ip_length = v6_payload_len;
       end
     end

@@ -28,18 +28,27 @@ module ita_parse_l4 #(
   localparam logic [3:0] TCP_DOFF_MIN = 4'(TCP_MIN_BYTES / 4);
   localparam logic [15:0] UDP_LEN_MIN = 16'(UDP_HDR_BYTES);
 
-  logic [ 3:0] data_offset;
-  logic [ 7:0] tcp_hdr_len;
-  logic [15:0] udp_len;
-  logic        tcp_past;  // the TCP header runs past the IP payload
-  logic        udp_past;  // the UDP datagram runs past the IP payload
+  // Header bytes and fields this decoder does not read are left unused.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic               [HDR_BITS_MAX-1:0] hdr_be;
+  ita_parse_tcp_hdr_t                    tcp;
+  ita_parse_udp_hdr_t                    udp;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic               [             3:0] data_offset;
+  logic               [             7:0] tcp_hdr_len;
+  logic               [            15:0] udp_len;
+  logic                                  tcp_past;  // the TCP header runs past the IP payload
+  logic                                  udp_past;  // the UDP datagram runs past the IP payload
   localparam int unsigned END_W = 17;  // a 16-bit UDP length, and the sign of the room
   logic [END_W-1:0] ip_room;  // bytes from the header to the datagram's end
 
   always_comb begin
-    data_offset = i_hdr[12][7:4];
+    hdr_be      = ita_parse_hdr_be(i_hdr);
+    tcp         = hdr_be[HDR_BITS_MAX-1-:$bits(ita_parse_tcp_hdr_t)];
+    udp         = hdr_be[HDR_BITS_MAX-1-:$bits(ita_parse_udp_hdr_t)];
+    data_offset = tcp.data_offset;
     tcp_hdr_len = {2'b00, data_offset, 2'b00};
-    udp_len     = 16'(ita_parse_be(i_hdr, 4, 2));
+    udp_len     = udp.length;
     // The room comes from the link alone (registers), beside the extractor; the header starts
     // within its datagram (the checks before it), so the room is not negative.
     ip_room     = END_W'(i_link.ip_end) - END_W'(i_link.hdr_offset);
@@ -59,9 +68,9 @@ module ita_parse_l4 #(
         o_fields = ita_parse_malformed(i_fields, MAL_L4_LENGTH);
       end else begin
         o_fields = ita_parse_mark(i_fields, PRES_TCP, i_link.hdr_offset, CALC_W'(tcp_hdr_len));
-        o_fields.l4_src_port = 16'(ita_parse_be(i_hdr, 0, 2));
-        o_fields.l4_dst_port = 16'(ita_parse_be(i_hdr, 2, 2));
-        o_fields.tcp_flags = i_hdr[13];
+        o_fields.l4_src_port = tcp.src_port;
+        o_fields.l4_dst_port = tcp.dst_port;
+        o_fields.tcp_flags = tcp.flags;
         o_link = ita_parse_link_next(i_link, HDR_NONE, CALC_W'(tcp_hdr_len), i_link.hdr_code);
       end
     end else if (i_link.hdr_type == HDR_UDP) begin
@@ -72,8 +81,8 @@ module ita_parse_l4 #(
         o_fields = ita_parse_malformed(i_fields, MAL_L4_LENGTH);
       end else begin
         o_fields = ita_parse_mark(i_fields, PRES_UDP, i_link.hdr_offset, CALC_W'(UDP_HDR_BYTES));
-        o_fields.l4_src_port = 16'(ita_parse_be(i_hdr, 0, 2));
-        o_fields.l4_dst_port = 16'(ita_parse_be(i_hdr, 2, 2));
+        o_fields.l4_src_port = udp.src_port;
+        o_fields.l4_dst_port = udp.dst_port;
         o_link = ita_parse_link_next(i_link, HDR_NONE, CALC_W'(UDP_HDR_BYTES), i_link.hdr_code);
       end
     end

@@ -2,8 +2,9 @@
 // Takes the stage interface (link, header bytes, fields so far) and returns the link to the
 // next header and the fields with the label (label, TC, bottom of stack, TTL) added. Without
 // bottom of stack the next header is another label; after the second label the chain ends at
-// the parse depth (depth_exceeded, not malformed). With bottom of stack the high nibble of the byte after the label
-// selects IPv4 (4) or IPv6 (6); any other nibble, or no byte after the label, ends the chain.
+// the parse depth (depth_exceeded, not malformed). With bottom of stack the high nibble of the
+// byte after the label selects IPv4 (4) or IPv6 (6); any other nibble, or no byte after the
+// label, ends the chain.
 // A packet whose link type is not HDR_MPLS passes unchanged.
 // Combinational; no latency, no handshake.
 module ita_parse_mpls #(
@@ -30,18 +31,25 @@ module ita_parse_mpls #(
   localparam logic [3:0] IP_VERSION_4 = 4'd4;
   localparam logic [3:0] IP_VERSION_6 = 4'd6;
 
-  logic            [CALC_W-1:0] frame_len;
-  ita_mpls_label_t              label;
-  logic            [       3:0] version;
-  ita_hdr_e                     after_bos;
+  // Header bytes and fields this decoder does not read are left unused.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                [HDR_BITS_MAX-1:0] hdr_be;
+  ita_parse_mpls_hdr_t                    mpls;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                [      CALC_W-1:0] frame_len;
+  ita_mpls_label_t                        label;
+  logic                [             3:0] version;
+  ita_hdr_e                               after_bos;
 
   always_comb begin
+    hdr_be      = ita_parse_hdr_be(i_hdr);
+    mpls        = hdr_be[HDR_BITS_MAX-1-:$bits(ita_parse_mpls_hdr_t)];
     frame_len   = CALC_W'(i_link.frame_len);
-    label.label = {i_hdr[0], i_hdr[1], i_hdr[2][7:4]};
-    label.tc    = i_hdr[2][3:1];
-    label.bos   = i_hdr[2][0];
-    label.ttl   = i_hdr[3];
-    version     = i_hdr[MPLS_PEEK_BYTE][7:4];
+    label.label = mpls.label;
+    label.tc    = mpls.tc;
+    label.bos   = mpls.bos;
+    label.ttl   = mpls.ttl;
+    version     = mpls.next_version;
     // The byte after a bottom-of-stack label starts the payload; its version nibble names it.
     if (ita_parse_beyond(i_link.hdr_offset, MPLS_PEEK_BYTE + 1, frame_len)) begin
       after_bos = HDR_NONE;

@@ -89,6 +89,98 @@ package ita_parse_pkg;
   endfunction
 
   // ------------------------------------------------------------------------------------------
+  // Header layouts: the named fields of each header's first bytes, header byte 0 in the most
+  // significant bits (the wire order). A decoder views its bytes through ita_parse_hdr_be.
+  // ------------------------------------------------------------------------------------------
+
+  localparam int unsigned HDR_BITS_MAX = 8 * HDR_BYTES_MAX;
+
+  typedef struct packed {
+    logic [MAC_W-1:0] dmac;
+    logic [MAC_W-1:0] smac;
+    logic [15:0]      ethertype;
+  } ita_parse_eth_hdr_t;  // 14 bytes
+
+  typedef struct packed {
+    logic [2:0]  pcp;
+    logic        dei;
+    ita_vid_t    vid;
+    logic [15:0] inner_type;  // the type after the tag
+  } ita_parse_vlan_hdr_t;  // 4 bytes (the TPID is the header before)
+
+  typedef struct packed {
+    logic [MPLS_LABEL_W-1:0] label;
+    logic [2:0]              tc;
+    logic                    bos;
+    logic [7:0]              ttl;
+    logic [3:0]              next_version;  // high nibble of the byte after the label
+    logic [3:0]              next_low;
+  } ita_parse_mpls_hdr_t;  // 4 bytes and the byte after
+
+  typedef struct packed {
+    logic [3:0]  version;
+    logic [3:0]  ihl;
+    logic [7:0]  tos;
+    logic [15:0] total_len;
+    logic [15:0] ident;
+    logic        reserved;
+    logic        dont_frag;
+    logic        more_frags;
+    logic [12:0] frag_offset;
+    logic [7:0]  ttl;
+    logic [7:0]  proto;
+    logic [15:0] checksum;
+    logic [31:0] src;
+    logic [31:0] dst;
+  } ita_parse_ipv4_hdr_t;  // 20 bytes (options follow)
+
+  typedef struct packed {
+    logic [3:0]   version;
+    logic [7:0]   tclass;
+    logic [19:0]  flow_label;
+    logic [15:0]  payload_len;
+    logic [7:0]   next_hdr;
+    logic [7:0]   hop_limit;
+    logic [127:0] src;
+    logic [127:0] dst;
+  } ita_parse_ipv6_hdr_t;  // 40 bytes
+
+  typedef struct packed {
+    logic [7:0]  next_hdr;
+    logic [7:0]  hdr_ext_len;  // in 8-byte units beyond the first (not in a fragment header)
+    logic [12:0] frag_offset;  // fragment header only
+    logic [1:0]  reserved;
+    logic        more_frags;   // fragment header only
+  } ita_parse_ext_hdr_t;  // the first 4 bytes of every extension header
+
+  typedef struct packed {
+    logic [15:0] src_port;
+    logic [15:0] dst_port;
+    logic [31:0] seq;
+    logic [31:0] ack;
+    logic [3:0]  data_offset;
+    logic [3:0]  reserved;
+    logic [7:0]  flags;
+  } ita_parse_tcp_hdr_t;  // the first 14 bytes (the extractor fills 0..5, 12 and 13)
+
+  typedef struct packed {
+    logic [15:0] src_port;
+    logic [15:0] dst_port;
+    logic [15:0] length;
+    logic [15:0] checksum;
+  } ita_parse_udp_hdr_t;  // 8 bytes
+
+  // The header bytes as one big-endian vector: header byte 0 in the most significant byte, so
+  // that a layout of B bytes is the vector's top 8 * B bits.
+  function automatic logic [HDR_BITS_MAX-1:0] ita_parse_hdr_be(ita_parse_hdr_t hdr);
+    logic [HDR_BITS_MAX-1:0] value;
+    for (int unsigned i = 0; i < HDR_BYTES_MAX; i++) begin
+      value[HDR_BITS_MAX-8-8*i+:8] = hdr[i];
+    end
+    return value;
+  endfunction
+
+  // ------------------------------------------------------------------------------------------
   // Offset sets
   // ------------------------------------------------------------------------------------------
 
@@ -188,6 +280,16 @@ package ita_parse_pkg;
       STAGE_L3:                 return HDR_IPV6;
       STAGE_EXT0, STAGE_EXT1:   return HDR_IPV6_EXT;
       default:                  return HDR_TCP;
+    endcase
+  endfunction
+
+  // The other header type of a stage with two (IPv4 beside IPv6, UDP beside TCP); for a stage
+  // whose header has one type, that type.
+  function automatic ita_hdr_e ita_parse_stage_hdr_alt(ita_parse_stage_e stage);
+    unique case (stage)
+      STAGE_L3: return HDR_IPV4;
+      STAGE_L4: return HDR_UDP;
+      default:  return ita_parse_stage_hdr(stage);
     endcase
   endfunction
 
@@ -299,18 +401,6 @@ package ita_parse_pkg;
     result.hdr_offset[pres] = ita_offset_t'(offset);
     result.payload_offset   = ita_parse_end(offset, hdr_len);
     return result;
-  endfunction
-
-  // Header bytes [first, first + count) as a big-endian number (first byte most significant),
-  // right-aligned in 128 bits.
-  function automatic logic [127:0] ita_parse_be(ita_parse_hdr_t hdr, int unsigned first,
-                                                int unsigned count);
-    logic [127:0] value;
-    value = '0;
-    for (int unsigned i = 0; i < count; i++) begin
-      value[8*(count-1-i)+:8] = hdr[first+i];
-    end
-    return value;
   endfunction
 
   // The link to the header that follows a parsed header of hdr_len bytes.

@@ -169,6 +169,13 @@ module ita_parse_stage #(
   localparam bit FIXED_CHECKS = !SINGLE_OFFSET || (FIRST_OFFSET + ita_parse_fixed_bytes(
       ita_parse_stage_hdr(STAGE)
   ) > FRAME_MIN_BYTES);
+  // The fixed-part sizes of the stage's own header types are constants: the checks compare
+  // the offset with the frame length and the depth once per type and the link's type selects
+  // the result, so no size looked up from the type lies in front of the add and the compare
+  // (a chained stage's type arrives late, from the previous stage's checks).
+  localparam ita_hdr_e ALT_HDR = ita_parse_stage_hdr_alt(STAGE);
+  localparam int unsigned MAIN_BYTES = ita_parse_fixed_bytes(ita_parse_stage_hdr(STAGE));
+  localparam int unsigned ALT_BYTES = ita_parse_fixed_bytes(ALT_HDR);
 
   for (genvar pkt = 0; pkt < SLOT_PKTS; pkt++) begin : g_pkt
     ita_parse_link_t   dec_in;
@@ -268,23 +275,18 @@ module ita_parse_stage #(
     // malformed), then within the parse depth (else the chain ends there, not malformed). The
     // decoder's result is used only when both pass.
     if ((pkt == PKT_A) || B_DECODER) begin : g_checks
+      logic alt_type;  // the link announces the stage's other header type
+
       always_comb begin
         own_type = ita_parse_stage_has(STAGE, link_in[pkt].hdr_type);
+        alt_type = (link_in[pkt].hdr_type == ALT_HDR);
         if (FIXED_CHECKS) begin
-          truncated = ita_parse_beyond(
-            dec_in.hdr_offset,
-            ita_parse_fixed_bytes(
-              link_in[pkt].hdr_type
-            ),
-            CALC_W'(link_in[pkt].frame_len)
-          );
-          too_deep = ita_parse_beyond(
-            dec_in.hdr_offset,
-            ita_parse_fixed_bytes(
-              link_in[pkt].hdr_type
-            ),
-            CALC_W'(PARSE_DEPTH_BYTES)
-          );
+          truncated = alt_type ?
+              ita_parse_beyond(dec_in.hdr_offset, ALT_BYTES, CALC_W'(link_in[pkt].frame_len)) :
+              ita_parse_beyond(dec_in.hdr_offset, MAIN_BYTES, CALC_W'(link_in[pkt].frame_len));
+          too_deep = alt_type ?
+              ita_parse_beyond(dec_in.hdr_offset, ALT_BYTES, CALC_W'(PARSE_DEPTH_BYTES)) :
+              ita_parse_beyond(dec_in.hdr_offset, MAIN_BYTES, CALC_W'(PARSE_DEPTH_BYTES));
         end else begin
           truncated = 1'b0;
           too_deep  = 1'b0;

@@ -27,16 +27,23 @@ module ita_parse_vlan #(
   localparam int unsigned PRES = (STAGE == STAGE_VLAN1) ? PRES_VLAN1 : PRES_VLAN0;
   localparam bit LAST_TAG = (STAGE == STAGE_VLAN1);
 
-  logic          [15:0] inner_type;
-  ita_hdr_e             next_type;
-  ita_vlan_tag_t        tag;
+  // Header bytes and fields this decoder does not read are left unused.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                [HDR_BITS_MAX-1:0] hdr_be;
+  /* verilator lint_on UNUSEDSIGNAL */
+  ita_parse_vlan_hdr_t                    vlan;
+  logic                [            15:0] inner_type;
+  ita_hdr_e                               next_type;
+  ita_vlan_tag_t                          tag;
 
   always_comb begin
-    inner_type = 16'(ita_parse_be(i_hdr, 2, 2));
+    hdr_be     = ita_parse_hdr_be(i_hdr);
+    vlan       = hdr_be[HDR_BITS_MAX-1-:$bits(ita_parse_vlan_hdr_t)];
+    inner_type = vlan.inner_type;
     next_type  = ita_parse_l2_next(inner_type);
-    tag.pcp    = i_hdr[0][7:5];
-    tag.dei    = i_hdr[0][4];
-    tag.vid    = {i_hdr[0][3:0], i_hdr[1]};
+    tag.pcp    = vlan.pcp;
+    tag.dei    = vlan.dei;
+    tag.vid    = vlan.vid;
     tag.qinq   = (i_link.hdr_code == ETYPE_QINQ);
   end
 
