@@ -15,7 +15,9 @@ Function
   (``i_port_eligible`` of the scheduler) when it has no frame in progress or pending, its
   egress FIFO has a credit (a free entry beyond the reads in flight), its synchronized pause is
   low, its ``ita_port_cfg_t.enable`` is set and its FIFO is not held in reset; eligibility is
-  only ever tested for a new frame, so a frame is never cut. The scheduler adds its own levels:
+  only ever tested for a new frame, so a frame is never cut. The credit that enters
+  eligibility is a register (see "Egress FIFO credit", "Registered credit of an idle port"),
+  so a port that has just become idle is eligible one cycle later. The scheduler adds its own levels:
   per port a strict-priority group and a DWRR group of queues with token-bucket shapers on
   queues, groups and ports, then round robin over the ports. One grant per cycle, registered:
   it is the dequeue request to the queue manager. The dequeue response (queue and
@@ -291,10 +293,12 @@ and 390.625 MHz port clocks, 30 % of the core period as input and output delay):
      - the same path (port 3's FIFO write pointer, the 9-port round robin, the held-grant
        register)
 
-The descriptor path estimated above as the longest is not the worst one. The Edge-switch
-margin is small before placement: the port FIFO's credit is formed from its pointers in the
-cycle in which it enters ``i_port_eligible``, in front of the scheduler's whole decision (see
-:doc:`../known_issues`); ``make pnr`` of the unit is not in this text. Of its
+The descriptor path estimated above as the longest is not the worst one. In the design of
+the table the Edge-switch margin was small before placement: the port FIFO's credit was
+formed from its pointers in the cycle in which it entered ``i_port_eligible``, in front of the
+scheduler's whole decision. Eligibility now takes the registered credit of an idle port
+("Egress FIFO credit"), which ends that path at a register; the unit has not been timed alone
+since (:doc:`../known_issues`); ``make pnr`` of the unit is not in this text. Of its
 parts, ``ita_egress_scheduler`` timed alone meets 625 MHz in Edge-switch with
 +283.0 ps since its second attempt (:doc:`egress_scheduler`, "Synthesis"; its queue index is
 encoded after its grant register, so ``o_deq_qid`` is a few gates after a register), and
@@ -337,6 +341,23 @@ assumptions, and the same properties are concurrent assertions (``a_pick_credit`
 ``a_done_inflight``, ``a_inflight_bound``) in every simulation. A planted fault in a copy (the
 credit granted while the free count equals the slots in flight) fails the proof
 (``f_credit_bound``, base case and induction).
+
+Registered credit of an idle port
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Eligibility does not use the credit of its own cycle, which is formed from a FIFO's pointers
+(the free count, a subtract) and the compare with the slots in flight: it uses a register of
+the port's credit of the cycle before, set only when the port was idle then, not discarding a
+frame and its FIFO not in reset. The register is exact enough because an idle port's credit
+can only grow: an idle port issues no slot (a slot needs a frame in progress or an extra slot
+still to issue, which make the port busy), so its slots in flight can only fall, and outside a
+drop interval its free count falls by at most the slots ended the cycle before. So, with
+``f`` the free count and ``i`` the slots in flight, a port idle in cycle ``t - 1`` and ``t``
+has ``f(t) - i(t) >= f(t - 1) - i(t - 1)``: a credit in ``t - 1`` is a credit in ``t``. A port
+that became idle in ``t`` (busy in ``t - 1``) waits one cycle for its register; an idle port's
+first frame waits for nothing. The concurrent assertion ``a_eligible_credit`` checks in every
+simulation that an eligible port has the credit of its own cycle. The reader's read picks keep
+the credit of their own cycle.
 
 Assertions
 ----------

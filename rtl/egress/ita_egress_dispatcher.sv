@@ -127,6 +127,7 @@ module ita_egress_dispatcher #(
   logic [         NA-1:0]             fifo_ready;
   logic [         NA-1:0]             fifo_in_reset;
   logic [         NA-1:0]             fifo_write;
+  logic [         NA-1:0]             discard;  // the editor drops the port's frame
   logic [CPU_ENTRY_W-1:0]             fifo_entry;
 
   // Unrelated level flags, one per port clock: each bit is synchronized on its own.
@@ -144,9 +145,24 @@ module ita_egress_dispatcher #(
     assign port_enable[p] = i_port_cfg[p].enable;
   end
 
+  // Credit of an idle port, registered: the credit of its cycle is formed from the FIFO's
+  // pointers (free count, compare with the slots in flight) and would sit in front of the
+  // scheduler's whole decision. An idle port issues no slot, so its slots in flight only fall
+  // and, outside a drop (FIFO in reset, frame discarded), its free count falls by at most the
+  // slots ended the cycle before: a credit of an idle port stays a credit in the next cycle.
+  logic [NA-1:0] idle_credit_r;
+
+  always_ff @(posedge i_core_clk) begin
+    if (!i_core_rst_n) begin
+      idle_credit_r <= '0;
+    end else begin
+      idle_credit_r <= port_idle & port_credit & ~discard & ~fifo_in_reset;
+    end
+  end
+
   // The port of this cycle's grant is busy from now on: its pending flag is set at the end of
   // the cycle. A port whose FIFO is in reset keeps its frames queued.
-  assign port_eligible = port_idle & port_credit & port_enable & ~pause_core & ~grant_port
+  assign port_eligible = port_idle & idle_credit_r & port_enable & ~pause_core & ~grant_port
                        & ~fifo_in_reset;
 
   ita_egress_scheduler #(
@@ -180,7 +196,6 @@ module ita_egress_dispatcher #(
   ita_edit_pkg::edit_slot_t          slot;
   logic                     [CW-1:0] slot_data;
   logic                     [NA-1:0] slot_done;
-  logic                     [NA-1:0] discard;
 
   ita_edit_rec #(
       .CFG(CFG)
@@ -349,6 +364,14 @@ module ita_egress_dispatcher #(
   a_grant_boundary :
   assert property (p_grant_boundary)
   else $error("%m: dequeue for a port that was not eligible");
+
+  // The registered credit of an idle port is the credit of its own cycle too.
+  property p_eligible_credit;
+    @(posedge i_core_clk) disable iff (!i_core_rst_n) (port_eligible & ~port_credit) == '0;
+  endproperty
+  a_eligible_credit :
+  assert property (p_eligible_credit)
+  else $error("%m: port eligible without the credit of its cycle: %b", port_eligible);
 
   property p_one_grant_per_port;
     @(posedge i_core_clk) disable iff (!i_core_rst_n)
