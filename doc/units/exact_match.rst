@@ -181,10 +181,12 @@ a compare with a multiplexer fills a stage. Deepest logic per stage, by construc
 Stage    Deepest path
 =======  ===================================================================================
 0        request/probe key multiplexer, CRC XOR tree of at most 60 key bits (six XOR2
-         levels, the whole CRC fits one stage), probe-index multiplexer, register
-1        bucket register to the RAM address multiplexer (sweep, drain, read) and the macro
-         pins; CAM: 60-bit equality of 32 entries with the same-cycle write multiplexer,
-         register; forwarding: 11-bit equality, register
+         levels, the whole CRC fits one stage), probe-index multiplexer, the RAM address
+         multiplexer (sweep, drain, read), registers: the bucket register and each RAM's
+         pin registers (below)
+1        the macro pins straight from their registers; CAM: 60-bit equality of 32 entries
+         with the same-cycle write multiplexer, register; forwarding: 11-bit equality,
+         register
 2        macro clock-to-output (about 0.22 ns), blank and forwarding multiplexers, 60-bit
          equality and valid (XOR and a six-level AND tree), register; CAM prefix-OR of 32
          match bits and the port OR tree
@@ -230,7 +232,23 @@ gates after a register, nets to seven macros each) and the hit-bit RAM write dat
 not been run. The drain decision is taken a cycle ahead (``drain_r``) so that the RAM enables
 and address selects leave a register; the remaining delay of those pins is the load of the
 macro pins on unsized drivers. ``make synth`` of the whole top level has not been run for this
-chapter either.
+chapter either. Since then every macro pin comes from a register of its own ("RAM pin
+registers"); the unit has not been timed alone with them.
+
+RAM pin registers
+~~~~~~~~~~~~~~~~~
+
+Every bucket RAM (two copies of two sub-tables, 32 macros at Edge-switch) takes its enable,
+write enable and address from registers of its own, and each sub-table's two RAMs take their
+write data from one register, so no multiplexer or OR gate lies between a register and a
+macro pin. The registers are loaded in stage 0 with the pins of the next cycle, from the
+values that cycle's selects are made of: the sweep state after reset, the drain decided a
+cycle ahead, the pending row and bucket as they will be (a deposit of this cycle included,
+since it can drain in the next idle slot), and the read's stage-0 bucket index. In the reset
+cycle they are loaded with the sweep's first write (row 0, zeros). The pins are the same as
+in a design that selects them in stage 1, so the one-lookup-per-cycle rate, the drain in the
+first idle slot and the forwarding rule below do not change; an assertion checks in every
+simulation that each pin register equals the stage-1 select of its cycle.
 
 Idle-slot writes and read-after-write forwarding
 ------------------------------------------------

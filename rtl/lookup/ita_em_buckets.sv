@@ -6,7 +6,8 @@
 // forwarding compare; the RAM write of both copies happens in the first idle slot (a cycle
 // without a read), so no read ever sees a row half written.
 // After reset a sweep writes every row to zero, one row of each RAM per cycle, whether or not
-// reads are offered; reads during the sweep return empty rows.
+// reads are offered; reads during the sweep return empty rows. Every RAM pin comes from a
+// register loaded in stage 0 with the next cycle's enable, address and write data.
 // Latency: rows one cycle after i_rd_valid (pipeline stage 1 to stage 2).
 // Handshakes: i_dep_valid[s] only while o_pend_busy[s] is low; reads never stall.
 module ita_em_buckets
@@ -19,8 +20,9 @@ module ita_em_buckets
     input  logic                                            i_rst_n,
     // reads: destination and source rows of both sub-tables (stage 1), rows out (stage 2)
     input  logic                                            i_rd_valid,
-    input  logic                                            i_rd_valid_next,  // in stage 0
+    input  logic                                            i_rd_valid_next,   // in stage 0
     input  logic    [EM_COPIES-1:0][EM_SUBS-1:0][BKT_W-1:0] i_rd_bucket,
+    input  logic    [EM_COPIES-1:0][EM_SUBS-1:0][BKT_W-1:0] i_rd_bucket_next,  // in stage 0
     output em_row_t [EM_COPIES-1:0][EM_SUBS-1:0]            o_row,
     // deposits from the control sequencer, one row per sub-table
     input  logic    [  EM_SUBS-1:0]                         i_dep_valid,
@@ -48,8 +50,10 @@ module ita_em_buckets
   logic             init_active_r;
   logic [BKT_W-1:0] init_ptr_r;
   logic             init_last;
+  logic [BKT_W-1:0] init_ptr_nxt;
 
-  assign init_last = (init_ptr_r == BKT_W'(SUB_BUCKETS - 1));
+  assign init_last    = (init_ptr_r == BKT_W'(SUB_BUCKETS - 1));
+  assign init_ptr_nxt = init_active_r ? init_ptr_r + 1'b1 : init_ptr_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -73,6 +77,7 @@ module ita_em_buckets
   em_row_t [EM_SUBS-1:0]            pend_row_r;
   logic    [EM_SUBS-1:0]            drain;
   logic    [EM_SUBS-1:0]            drain_r;
+  logic    [EM_SUBS-1:0]            drain_nxt;
   logic                             init_active_nxt;
 
   // A pending row goes to the RAMs in a cycle without a read (the RAMs are one-port); the
@@ -81,12 +86,13 @@ module ita_em_buckets
   // next cycle, so that the RAM enables and address selects come straight from a register.
   assign init_active_nxt = init_active_r && !init_last;
   assign drain           = drain_r;
+  assign drain_nxt       = pend_valid_nxt & {EM_SUBS{!i_rd_valid_next && !init_active_nxt}};
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       drain_r <= '0;
     end else begin
-      drain_r <= pend_valid_nxt & {EM_SUBS{!i_rd_valid_next && !init_active_nxt}};
+      drain_r <= drain_nxt;
     end
   end
 
@@ -137,19 +143,56 @@ module ita_em_buckets
     rd_blank_r <= init_active_r;
   end
 
+  // Write data of each sub-table's two RAMs, registered: the next cycle's sweep zeros or the
+  // pending row as it will be then (a deposit of this cycle drains in the next idle slot at
+  // the earliest). Loaded only for a write; in the reset cycle with the sweep's first row.
+  logic                  sweep_nxt;  // the next cycle belongs to the sweep
+  em_row_t [EM_SUBS-1:0] ram_wdata_r;
+
+  assign sweep_nxt = !i_rst_n || init_active_nxt;
+
+  for (genvar sub = 0; sub < EM_SUBS; sub++) begin : g_wdata
+    always_ff @(posedge i_clk) begin
+      if (sweep_nxt) begin
+        ram_wdata_r[sub] <= '0;
+      end else if (drain_nxt[sub]) begin
+        ram_wdata_r[sub] <= i_dep_valid[sub] ? i_dep_row[sub] : pend_row_r[sub];
+      end
+    end
+  end
+
   for (genvar copy = 0; copy < EM_COPIES; copy++) begin : g_copy
     for (genvar sub = 0; sub < EM_SUBS; sub++) begin : g_sub
-      logic                ram_en;
-      logic                ram_we;
-      logic    [BKT_W-1:0] ram_addr;
-      em_row_t             ram_wdata;
+      logic                ram_en_r;
+      logic                ram_we_r;
+      logic    [BKT_W-1:0] ram_addr_r;
+      logic    [BKT_W-1:0] ram_addr_nxt;
       em_row_t             ram_rdata;
 
-      assign ram_en = init_active_r || i_rd_valid || drain[sub];
-      assign ram_we = init_active_r || drain[sub];
-      assign ram_addr = init_active_r ? init_ptr_r
-                      : (drain[sub] ? pend_bucket_r[sub] : i_rd_bucket[copy][sub]);
-      assign ram_wdata = init_active_r ? '0 : pend_row_r[sub];
+      // The next cycle's pins, from the sweep, the drain decided a cycle ahead and the read
+      // in stage 0; the pending bucket as it will be (this cycle's deposit included).
+      always_comb begin
+        if (init_active_nxt) begin
+          ram_addr_nxt = init_ptr_nxt;
+        end else if (drain_nxt[sub]) begin
+          ram_addr_nxt = i_dep_valid[sub] ? i_dep_bucket[sub] : pend_bucket_r[sub];
+        end else begin
+          ram_addr_nxt = i_rd_bucket_next[copy][sub];
+        end
+      end
+
+      // Reset loads the sweep's first write (row 0).
+      always_ff @(posedge i_clk) begin
+        if (!i_rst_n) begin
+          ram_en_r   <= 1'b1;
+          ram_we_r   <= 1'b1;
+          ram_addr_r <= '0;
+        end else begin
+          ram_en_r   <= init_active_nxt || i_rd_valid_next || drain_nxt[sub];
+          ram_we_r   <= init_active_nxt || drain_nxt[sub];
+          ram_addr_r <= ram_addr_nxt;
+        end
+      end
 
       ita_ram_1p #(
           .DEPTH  (SUB_BUCKETS),
@@ -157,10 +200,10 @@ module ita_em_buckets
           .LATENCY(1)
       ) u_ram (
           .i_clk  (i_clk),
-          .i_en   (ram_en),
-          .i_we   (ram_we),
-          .i_addr (ram_addr),
-          .i_wdata(ram_wdata),
+          .i_en   (ram_en_r),
+          .i_we   (ram_we_r),
+          .i_addr (ram_addr_r),
+          .i_wdata(ram_wdata_r[sub]),
           .o_rdata(ram_rdata)
       );
 
@@ -238,6 +281,29 @@ module ita_em_buckets
       a_forwarded_row_stable :
       assert property (p_forwarded_row_stable)
       else $error("%m: pending row changed under a forwarded read");
+    end
+  end
+
+  // Each pin register holds what the stage-1 selects of its cycle would give: the sweep, else
+  // the drain of the pending row, else the stage-1 read.
+  for (genvar copy = 0; copy < EM_COPIES; copy++) begin : g_check_pins_copy
+    for (genvar sub = 0; sub < EM_SUBS; sub++) begin : g_check_pins_sub
+      property p_pins_registered;
+        @(posedge i_clk) disable iff (!i_rst_n)
+        (g_copy[copy].g_sub[sub].ram_en_r == (init_active_r || i_rd_valid || drain[sub]))
+        && (g_copy[copy].g_sub[sub].ram_we_r == (init_active_r || drain[sub]))
+        && (!g_copy[copy].g_sub[sub].ram_en_r || (g_copy[copy].g_sub[sub].ram_addr_r ==
+            (init_active_r ? init_ptr_r
+             : (drain[sub] ? pend_bucket_r[sub] : i_rd_bucket[copy][sub]))))
+        && (!g_copy[copy].g_sub[sub].ram_we_r
+            || (ram_wdata_r[sub] == (init_active_r ? '0 : pend_row_r[sub])));
+      endproperty
+      a_pins_registered :
+      assert property (p_pins_registered)
+      else
+        $error(
+            "%m: RAM pins of copy %0d sub-table %0d differ from their cycle's select", copy, sub
+        );
     end
   end
 

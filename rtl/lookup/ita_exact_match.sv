@@ -150,17 +150,18 @@ module ita_exact_match
   ita_em_buckets #(
       .CFG(CFG)
   ) u_buckets (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_rd_valid     (s1_req_r || s1_prb_r),
-      .i_rd_valid_next(i_req_valid || prb_take),
-      .i_rd_bucket    (s1_bucket_r),
-      .o_row          (s2_row),
-      .i_dep_valid    (dep_valid),
-      .i_dep_bucket   (dep_bucket),
-      .i_dep_row      (dep_row),
-      .o_pend_busy    (pend_busy),
-      .o_init_done    (init_done)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_rd_valid      (s1_req_r || s1_prb_r),
+      .i_rd_valid_next (i_req_valid || prb_take),
+      .i_rd_bucket     (s1_bucket_r),
+      .i_rd_bucket_next(s0_bucket),
+      .o_row           (s2_row),
+      .i_dep_valid     (dep_valid),
+      .i_dep_bucket    (dep_bucket),
+      .i_dep_row       (dep_row),
+      .o_pend_busy     (pend_busy),
+      .o_init_done     (init_done)
   );
 
   // CAM: compared in the same cycle as the bucket read, so that a CAM write and a bucket
