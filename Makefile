@@ -34,6 +34,7 @@ COMMON_LINT_RUNS := \
   ita_sync_2ff ita_sync_2ff:-GWIDTH=5 ita_cdc_bus ita_cdc_bus:-GWIDTH=129 ita_reset_sync \
   ita_pipe_reg ita_skid_buffer \
   ita_rr_arbiter ita_rr_arbiter:-GN=9:-GHOLD_FOR_PACKET=1 ita_rr_arbiter:-GN=1 \
+  ita_rr_pick ita_rr_pick:-GN=9 ita_rr_pick:-GN=1 ita_onehot_to_idx ita_onehot_to_idx:-GN=1 \
   ita_credit_counter ita_credit_counter:-GMAX=1 ita_clock_gate \
   ita_ram_1p ita_ram_1p:-GDEPTH=8192:-GWIDTH=512:-GLATENCY=2 ita_ram_1p:-GDEPTH=300:-GWIDTH=64 \
   ita_ram_1r1w ita_ram_1r1w:-GDEPTH=16384:-GWIDTH=14 \

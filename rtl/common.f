@@ -10,6 +10,8 @@ rtl/common/ita_ram_1p.sv
 rtl/common/ita_ram_1r1w.sv
 rtl/common/ita_fifo_sync.sv
 rtl/common/ita_async_fifo.sv
+rtl/common/ita_onehot_to_idx.sv
+rtl/common/ita_rr_pick.sv
 rtl/common/ita_rr_arbiter.sv
 rtl/common/ita_credit_counter.sv
 rtl/common/ita_clock_gate.sv

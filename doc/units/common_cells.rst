@@ -93,7 +93,21 @@ Cells
   locked on a requester from its first accepted beat to the accepted beat with ``i_last``.
   Priority rotates after each accepted grant (packet), so a requester that keeps requesting
   waits for at most ``N - 1`` grants (packets) to others. ``o_grant_idx`` and ``o_locked``
-  expose the state for hierarchical schedulers. Latency none.
+  expose the state for hierarchical schedulers. Latency none. Its pick is ``ita_rr_pick`` and
+  its index ``ita_onehot_to_idx``; the SymbiYosys proof (``dv/formal/ita_rr_arbiter.sby``)
+  reads all three files.
+
+``ita_rr_pick`` (round-robin pick)
+  Combinational pick of one of ``N`` requesters from a one-hot pointer to the one served last
+  (held by the user): the lowest request above the pointer, else the lowest request; with a
+  zero pointer the lowest request (a fixed-priority pick). Gives the pick one-hot and its
+  index. Used by ``ita_rr_arbiter``, the DWRR pick of ``ita_sched_port`` and the lowest-slot
+  pick of the replicator's ``ita_rep_emit``.
+
+``ita_onehot_to_idx`` (one-hot to index)
+  The index of the set bit of a one-hot or zero vector (zero for none), as an OR of the set
+  bits' indices, one OR level per index bit. Used by ``ita_rr_pick``, ``ita_rr_arbiter`` and
+  the egress scheduler's grant index.
 
 ``ita_credit_counter`` (credit counter)
   ``MAX`` credits after reset; ``i_take`` (only while ``o_available``) uses one, ``i_return``

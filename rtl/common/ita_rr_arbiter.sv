@@ -35,60 +35,51 @@ module ita_rr_arbiter #(
     $error("%m: N must be at least 1");
   end
 
-  // Lowest set bit of a vector, as a one-hot vector.
-  function automatic logic [N-1:0] lowest_set(logic [N-1:0] vec);
-    return vec & (~vec + 1'b1);
-  endfunction
-
-  function automatic logic [IDX_W-1:0] onehot_to_idx(logic [N-1:0] onehot);
-    logic [IDX_W-1:0] idx;
-    idx = '0;
-    for (int unsigned i = 0; i < N; i++) begin
-      if (onehot[i]) begin
-        idx = idx | IDX_W'(i);
-      end
-    end
-    return idx;
-  endfunction
-
-  logic [N-1:0] last_served_r;  // one-hot: requester served last (priority pointer)
-  logic [N-1:0] held_grant_r;  // one-hot: grant of the previous cycle
-  logic         offer_hold_r;  // previous grant was offered and not accepted
-  logic         packet_lock_r;  // inside a packet of held_grant_r
-  logic [N-1:0] prio_mask;  // requesters after last_served_r
-  logic [N-1:0] req_after;
-  logic [N-1:0] rr_grant;
-  logic         hold;
-  logic         rotate;
+  logic [    N-1:0] last_served_r;  // one-hot: requester served last (priority pointer)
+  logic [    N-1:0] held_grant_r;  // one-hot: grant of the previous cycle
+  logic             offer_hold_r;  // previous grant was offered and not accepted
+  logic             packet_lock_r;  // inside a packet of held_grant_r
+  logic [    N-1:0] rr_grant;
+  logic             hold;
+  logic             rotate;
 
   // ------------------------------------------------------------------------------------------
   // Grant
   // ------------------------------------------------------------------------------------------
 
   // Requesters above the last one served come first; if none requests, the lowest index wins.
-  always_comb begin
-    prio_mask = '0;
-    for (int unsigned i = 1; i < N; i++) begin
-      prio_mask[i] = prio_mask[i-1] | last_served_r[i-1];
-    end
-  end
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [IDX_W-1:0] rr_idx;  // the index is taken from the grant, held or picked
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  assign req_after     = i_req & prio_mask;
-  assign rr_grant      = (req_after != '0) ? lowest_set(req_after) : lowest_set(i_req);
+  ita_rr_pick #(
+      .N(N)
+  ) u_pick (
+      .i_req (i_req),
+      .i_last(last_served_r),
+      .o_pick(rr_grant),
+      .o_idx (rr_idx)
+  );
 
   // An offer is held only while its requester still requests; a packet lock holds even when
   // the owner pauses.
   assign hold          = packet_lock_r || (offer_hold_r && ((held_grant_r & i_req) != '0));
   assign o_grant       = hold ? (held_grant_r & i_req) : rr_grant;
   assign o_grant_valid = (o_grant != '0);
-  assign o_grant_idx   = onehot_to_idx(o_grant);
   assign o_locked      = hold;
+
+  ita_onehot_to_idx #(
+      .N(N)
+  ) u_grant_idx (
+      .i_onehot(o_grant),
+      .o_idx   (o_grant_idx)
+  );
 
   // ------------------------------------------------------------------------------------------
   // State
   // ------------------------------------------------------------------------------------------
 
-  assign rotate        = i_accept && (!HOLD_FOR_PACKET || i_last);
+  assign rotate = i_accept && (!HOLD_FOR_PACKET || i_last);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -253,7 +244,22 @@ module ita_rr_arbiter #(
   // pointer to i (N when i was served last); the pointer only moves towards a requesting i,
   // except for a grant held from before i requested (f_hold_state on a requester beyond i),
   // during which i has not waited yet. These two relations make the bound inductive.
-  assign f_ptr_idx    = onehot_to_idx(last_served_r);
+  logic [IDX_W-1:0] f_held_idx;
+
+  ita_onehot_to_idx #(
+      .N(N)
+  ) u_f_ptr_idx (
+      .i_onehot(last_served_r),
+      .o_idx   (f_ptr_idx)
+  );
+
+  ita_onehot_to_idx #(
+      .N(N)
+  ) u_f_held_idx (
+      .i_onehot(held_grant_r),
+      .o_idx   (f_held_idx)
+  );
+
   assign f_hold_state = offer_hold_r || packet_lock_r;
 
   function automatic int unsigned f_dist(int unsigned from, int unsigned to);
@@ -277,7 +283,7 @@ module ita_rr_arbiter #(
     end
 
     assign f_hold_beyond = f_hold_state && (f_dist(
-        32'(f_ptr_idx), 32'(onehot_to_idx(held_grant_r))
+        32'(f_ptr_idx), 32'(f_held_idx)
     ) > f_dist(
         32'(f_ptr_idx), i
     ));

@@ -324,12 +324,17 @@ module ita_egress_scheduler
   end
 
   // Index of the registered one-hot grant (zero when none) and the granted port's choice.
+  ita_onehot_to_idx #(
+      .N(NA)
+  ) u_grant_port_idx (
+      .i_onehot(grant_port_r),
+      .o_idx   (grant_port_idx)
+  );
+
   always_comb begin
-    grant_port_idx = '0;
-    grant_sel      = '0;
+    grant_sel = '0;
     for (int unsigned p = 0; p < NA; p++) begin
-      grant_port_idx = grant_port_idx | (PORT_IDX_W'(p) & {PORT_IDX_W{grant_port_r[p]}});
-      grant_sel      = grant_sel | (port_choice[p] & {SEL_W{grant_port_r[p]}});
+      grant_sel = grant_sel | (port_choice[p] & {SEL_W{grant_port_r[p]}});
     end
   end
 

@@ -54,8 +54,6 @@ module ita_sched_port
   logic                            dwrr_any;
   logic                            dwrr_win;
   logic [  QPP-1:0]                dwrr_last_r;  // one-hot: DWRR queue served last
-  logic [  QPP-1:0]                dwrr_after;  // queues after dwrr_last_r
-  logic [  QPP-1:0]                dwrr_ok_after;
   logic [  QPP-1:0]                dwrr_pick;  // one-hot round-robin pick, zero when none
   logic [SEL_W-1:0]                dwrr_sel;
   logic [  QPP-1:0]                dwrr_pick_r;
@@ -113,29 +111,16 @@ module ita_sched_port
   // DWRR group: round robin over the queues with a non-negative deficit, then placement
   // ------------------------------------------------------------------------------------------
 
-  // Lowest set bit of a vector, as a one-hot vector.
-  function automatic logic [QPP-1:0] lowest_set(logic [QPP-1:0] vec);
-    return vec & (~vec + 1'b1);
-  endfunction
-
   // Round robin: the eligible queues after the one served last come first; if none of them
   // is eligible, the lowest eligible queue.
-  always_comb begin
-    dwrr_after = '0;
-    for (int unsigned q = 1; q < QPP; q++) begin
-      dwrr_after[q] = dwrr_after[q-1] | dwrr_last_r[q-1];
-    end
-  end
-
-  assign dwrr_ok_after = dwrr_ok & dwrr_after;
-  assign dwrr_pick     = (dwrr_ok_after != '0) ? lowest_set(dwrr_ok_after) : lowest_set(dwrr_ok);
-
-  always_comb begin
-    dwrr_sel = '0;
-    for (int unsigned q = 0; q < QPP; q++) begin
-      dwrr_sel = dwrr_sel | (SEL_W'(q) & {SEL_W{dwrr_pick[q]}});
-    end
-  end
+  ita_rr_pick #(
+      .N(QPP)
+  ) u_dwrr_pick (
+      .i_req (dwrr_ok),
+      .i_last(dwrr_last_r),
+      .o_pick(dwrr_pick),
+      .o_idx (dwrr_sel)
+  );
 
   // The port request takes the OR of the DWRR requests, in parallel with the round robin, so
   // the port round robin does not wait for it.

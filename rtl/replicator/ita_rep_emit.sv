@@ -78,10 +78,23 @@ module ita_rep_emit
   logic                              out_valid_r;
 
   assign cur_vld  = vld_r[cur_r];
-  assign pick     = cur_vld & (~cur_vld + NS'(1));
   assign cur_any  = |cur_vld;
   assign cur_last = ((cur_vld & ~pick) == '0);
   assign emit     = (st_r[cur_r] == BUF_FULL) && (!out_valid_r || i_cpy_ready);
+
+  // The lowest valid slot: the round-robin pick with no requester served last.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [SLOT_W-1:0] pick_idx;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  ita_rr_pick #(
+      .N(NS)
+  ) u_pick (
+      .i_req (cur_vld),
+      .i_last('0),
+      .o_pick(pick),
+      .o_idx (pick_idx)
+  );
 
   always_comb begin
     pick_slot = '0;
