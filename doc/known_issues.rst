@@ -51,11 +51,17 @@ Missed targets and failing tests
 * Queue manager alone at 625 MHz (``make synth UNIT=ita_queue_manager CONFIG=edge_switch``):
   -29.2 ps, from the join's pick into the admission's 72:1 count selects (two attempts: -83.6
   and -29.2 ps); registering the pick costs a cycle per frame, not done.
-* Units alone below the design margin of 160 ps (``make synth UNIT=...``, Edge-switch): parser
-  +73.4 ps (MPLS label decodes share a cycle), ``ita_edit_rec`` +134.1 ps (VLAN entry into the
-  extra-slot flag), egress dispatcher +75.4 ps (the FIFO pointers into the port round robin;
-  Lab-min +158.4 ps), exact match +80.9 ps (its bucket macros' pins come through a
-  multiplexer, not registers); placement took about 145 ps of exact match's slack in Lab-min.
+* Units alone below the design margin of 160 ps (``make synth UNIT=...``, Edge-switch):
+  ``ita_edit_rec`` +134.1 ps (VLAN entry into the extra-slot flag); egress dispatcher +75.4 ps
+  (Lab-min +158.4 ps) and exact match +80.9 ps on the previous design; placement took about
+  145 ps of exact match's slack in Lab-min. The dispatcher's credit of an idle port is now
+  a register and every bucket macro pin of exact match comes from a register, but neither unit
+  was timed alone after the change (the machine's synthesis queue); exact match's +80.9 ps is
+  the ``i_learn`` input path, which registering the pins does not touch.
+* Header parser alone in Lab-min: +109.0 ps on the previous design (input sideband through the
+  input buffer and issue into ``STAGE_ETH``'s extractor select), not timed again after the
+  change to the fixed-part checks, which does not touch that path; Edge-switch meets the margin
+  (+181.9 ps).
 * ``make pnr``: no unit of this release's RTL has a checked layout. The replicator with the
   project's power grid routed to 0 DRC with -6.0 ps hold at BC (first attempt, hold margin 0);
   its second attempt, with a 25 ps hold margin, was stopped by the out-of-memory killer on the

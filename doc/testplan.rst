@@ -2826,3 +2826,24 @@ Observability verification
   wall time on the loaded machine (60 records).
   ``make perf`` was not run as a whole; its two observability figures come from ``obs_trace``
   and ``obs_counters`` at Edge-switch, run alone with the same binary.
+
+Timing-path changes: parser checks, idle-port credit, bucket pin registers, round-robin pick
+--------------------------------------------------------------------------------------------
+
+* Header parser, fixed-part checks on the stage's constant sizes and the decoders' named header
+  fields (no new test; the result rules are unchanged): ``ita_parser_tb.edge`` and ``.lab``
+  (seeds 1 and 2) and the six register-mask variants pass (seed 1); at the top level
+  ``parse_depth``, ``random_unicast`` (seeds 1 and 2) and ``cpu_write_race`` pass in Lab-min.
+* Exact match, RAM pin registers: the new assertion ``a_pins_registered`` (each pin register
+  equals the stage-1 select of its cycle) was seen failing first on a planted fault in a copy
+  (the drain address taken from the pending register without this cycle's deposit): all six
+  ``ita_exact_match_tb`` runs (three configurations, seeds 1 and 2) stopped at 575 ns with
+  that assertion. On this design all six pass, and ``cpu_write_race`` passes in Lab-min.
+* Egress dispatcher, registered credit of an idle port: the new assertion ``a_eligible_credit``
+  (an eligible port has the credit of its own cycle) was seen failing first on a planted fault
+  in a copy (the credit register always set): ``multicast`` in Lab-min, seeds 1, 2 and 3, each
+  stopped by that assertion (a paused port's full FIFO).
+* Round-robin pick and one-hot index cells (``ita_rr_pick``, ``ita_onehot_to_idx``) in the
+  arbiter, the DWRR pick, the scheduler's grant index and the replicator's slot pick (no new
+  test; the same logic in one place): ``ita_rr_arbiter_tb`` and its three variants, the
+  ``ita_sched_tb`` runs and the three ``ita_rr_arbiter`` proofs of ``make formal`` pass.
