@@ -2847,3 +2847,9 @@ Timing-path changes: parser checks, idle-port credit, bucket pin registers, roun
   arbiter, the DWRR pick, the scheduler's grant index and the replicator's slot pick (no new
   test; the same logic in one place): ``ita_rr_arbiter_tb`` and its three variants, the
   ``ita_sched_tb`` runs and the three ``ita_rr_arbiter`` proofs of ``make formal`` pass.
+* Run on the whole of these changes, Lab-min top level: ``multicast`` (seeds 1, 2, 3),
+  ``random_unicast`` (seeds 1, 2), ``cpu_write_race`` and ``parse_depth`` (seed 1) pass;
+  ``ita_parser_tb.perf`` passes (1.000 words per cycle on shared words, no hold); ``make elab``
+  passes in both configurations. Not run on them: the Edge-switch top level (``line_rate``,
+  ``random_unicast``, ``idle_latency``, ``multicast``), for want of a turn at the machine's
+  Edge-switch build.
