@@ -221,5 +221,9 @@ Verification gaps
   descriptors, seeds 1 and 2).
 * ``flush_deep_queue`` flushes three rounds of 670 frames of 1,500 bytes: the 1 MiB buffer holds
   at most 682 such frames, so 2,000 in one queue at once cannot be.
+* The parser's fixed-part checks and named header fields, the dispatcher's registered idle-port
+  credit, the bucket RAM pin registers and the common round-robin pick were run at the Lab-min
+  top level and in their unit benches only, not at the Edge-switch top level (``line_rate``,
+  ``random_unicast``, ``idle_latency``, ``multicast``; test plan, "Timing-path changes").
 * ``line_rate_vlan_tag_sweep`` ran only its sample of lengths; ``make perf`` was not run as a
   whole, so its full sweeps and the 20,000-packet forms are not measured in this release.
