@@ -59,11 +59,17 @@ Missed targets and failing tests
 * Queue manager alone at 625 MHz (``make synth UNIT=ita_queue_manager CONFIG=edge_switch``):
   -29.2 ps, from the join's pick into the admission's 72:1 count selects (two attempts: -83.6
   and -29.2 ps); registering the pick costs a cycle per frame, not done.
-* Units alone below the design margin of 160 ps (``make synth UNIT=...``, Edge-switch): parser
-  +73.4 ps (MPLS label decodes share a cycle), ``ita_edit_rec`` +134.1 ps (VLAN entry into the
-  extra-slot flag), egress dispatcher +75.4 ps (the FIFO pointers into the port round robin;
-  Lab-min +158.4 ps), exact match +80.9 ps (its bucket macros' pins come through a
-  multiplexer, not registers); placement took about 145 ps of exact match's slack in Lab-min.
+* Units alone below the design margin of 160 ps (``make synth UNIT=...``, Edge-switch):
+  ``ita_edit_rec`` +134.1 ps (VLAN entry into the extra-slot flag); egress dispatcher +75.4 ps
+  (Lab-min +158.4 ps) and exact match +80.9 ps on the previous design; placement took about
+  145 ps of exact match's slack in Lab-min. The dispatcher's credit of an idle port is now
+  a register and every bucket macro pin of exact match comes from a register, but neither unit
+  was timed alone after the change (the machine's synthesis queue); exact match's +80.9 ps is
+  the ``i_learn`` input path, which registering the pins does not touch.
+* Header parser alone in Lab-min: +109.0 ps on the previous design (input sideband through the
+  input buffer and issue into ``STAGE_ETH``'s extractor select), not timed again after the
+  change to the fixed-part checks, which does not touch that path; Edge-switch meets the margin
+  (+181.9 ps).
 * ``make pnr``: no unit of this release's RTL has a checked layout. The replicator with the
   project's power grid routed to 0 DRC with -6.0 ps hold at BC (first attempt, hold margin 0);
   its second attempt, with a 25 ps hold margin, was stopped by the out-of-memory killer on the
@@ -219,5 +225,9 @@ Verification gaps
   descriptors, seeds 1 and 2).
 * ``flush_deep_queue`` flushes three rounds of 670 frames of 1,500 bytes: the 1 MiB buffer holds
   at most 682 such frames, so 2,000 in one queue at once cannot be.
+* The parser's fixed-part checks and named header fields, the dispatcher's registered idle-port
+  credit, the bucket RAM pin registers and the common round-robin pick were run at the Lab-min
+  top level and in their unit benches only, not at the Edge-switch top level (``line_rate``,
+  ``random_unicast``, ``idle_latency``, ``multicast``; test plan, "Timing-path changes").
 * ``line_rate_vlan_tag_sweep`` ran only its sample of lengths; ``make perf`` was not run as a
   whole, so its full sweeps and the 20,000-packet forms are not measured in this release.
