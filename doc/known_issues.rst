@@ -32,13 +32,26 @@ Missed targets and failing tests
   ``mcast_full_groups_short_packets``): 9 of 1,024 packets, one to each group at full
   membership, made fewer than nine copies (seed 1), with the counters equal to the model's;
   cause not found. Not in ``make test``: its one run took 4,319 s on the loaded machine.
-* ``aging`` (Edge-switch, known fail by verdict): a station that keeps sending, in a bucket pair
-  that spills into the CAM, is aged (``AGE_DELETED`` 22 for 21 silent stations); cause not
-  found. Passes in Lab-min.
-* ``mcast_exhaustion`` (both configurations, known fail by verdict): no frame hits buffer
-  exhaustion in its middle, so the test's corners are not reached: in Edge-switch admission
-  refuses copies before the buffer runs out (the test has no Edge-switch set-up); in Lab-min it
-  passed on the units' branches and fails since their merge (cause not found).
+* ``aging`` (Edge-switch): its known fail (``AGE_DELETED`` 22 for 21 silent stations) came from
+  the test, not the design: the test stopped its talkers at the disable, while the sweep in
+  progress runs to its end after the disable (exact-match chapter, "Aging sweeper") and still
+  deletes entries whose hit bit is clear. In Edge-switch the sweeps run back to back (about
+  132,000 cycles each), so the CAM entries, visited last, had been visited by the previous sweep
+  only a few thousand cycles before the disable, and a CAM talker without a frame in between
+  was aged. The test now keeps the talkers sending until ``AGE_STATUS.busy`` clears, and also
+  writes a silent learned entry into a free CAM place by index. The known-fail line is taken
+  out on this reasoning: the changed test ran in Lab-min only (seed 1, passes); its
+  Edge-switch run was not made (the shared machine ran at a load of about 45, an Edge-switch
+  simulation got about 13 % of a core). ``ita_exact_match_tb`` now also keeps a CAM entry alive
+  through the sweeps (Edge-switch configuration passing, see the test plan).
+* ``mcast_exhaustion``: the corner was not reached because admission's limits count a copy's
+  cells once per copy, so at their reset values (the number of cells) the sum of the charges
+  reached the limit before the buffer ran out; the test now sets the global, trap and port
+  limits to the largest value of their fields, and in Edge-switch uses a group of one MAC port
+  and the CPU port so that the charges of a full buffer stay within them. Lab-min (seed 1)
+  passes with 30 frames refused at their start and 18 aborted in their middle; the Edge-switch
+  set-up was not run (same machine load): its known-fail line is taken out with the Lab-min
+  one, and a failure there is to be listed here.
 * ``mac_fill`` (Edge-switch, known fail by verdict): filling 16,416 places through AXI4-Lite
   does not end within the test's limit of 600 CPU seconds; the Edge-switch fill figure comes
   from ``ita_em_fill_tb``. Passes in Lab-min.

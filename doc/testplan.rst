@@ -1757,6 +1757,60 @@ Not done here: the port reset in the middle of a frame (``port_reset_midframe``)
 register-selected pipe and uniform TTL models of RFC 3443 (``EDIT_CTRL``), and the top-level
 ``dwrr_sporadic`` test; see :doc:`known_issues`.
 
+Faults of the release: exhaustion, aging, DWRR at the top level, full multicast groups
+--------------------------------------------------------------------------------------
+
+Each test below was run with ``dv/top/ita_top_run.sh`` (the runner that ``make test`` uses for
+top-level tests) on a testbench built from this tree, first as it was before the change (or on a
+copy with a planted fault) and then with it. The shared machine ran at a load of about 45 during
+this work, and an Edge-switch simulation got about 13 % of a core: the Edge-switch runs named
+"not made" below were started and stopped unfinished.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 22 30 24
+
+   * - Fault and fix
+     - Test
+     - Seen failing first
+     - Status after the fix
+   * - ``mcast_exhaustion`` never reached buffer exhaustion: admission counts a copy's cells
+       once per copy, so at the reset limits (the number of cells) the sum of the charges
+       reached the global limit first and copies were refused (admission chapter, "Rule");
+       the test now sets the global, trap and port limits to the largest value of their
+       fields (``0x7FFF``), and in Edge-switch names one MAC port and the CPU port in the group
+     - ``mcast_exhaustion`` (top, both configurations): two paused rounds of long frames, four in
+       ten to the group, one in ten with a tuser error; drain check (cells, admission usage,
+       copy descriptors back to reset) after each round; counters against the model
+     - Lab-min, seed 1, with the reset limits: ``no frame hit exhaustion in its middle`` (3
+       errors): the drops were ``DROP_ADMISSION`` (23 and 46 in the two rounds) and
+       ``DROP_TRAP_OVERFLOW`` (13 and 21), no ``DROP_BUFFER_FULL`` or
+       ``DROP_ABORT_EXHAUSTED``, no group frame dropped at the join
+     - Lab-min, seed 1: passes; 30 frames refused at their start (``DROP_BUFFER_FULL``), 18
+       aborted in their middle (``DROP_ABORT_EXHAUSTED``), 2 tuser errors, 7 group frames
+       dropped at the join, 214 counters equal the model's (accounted), the drain check passes
+       after both rounds and at the end. Edge-switch not made
+   * - ``aging`` (Edge-switch) aged a talker: the test stopped its talkers at the disable, while
+       the sweep in progress runs to its end after it (exact-match chapter, "Aging sweeper") and
+       deletes entries whose hit bit is clear; with back-to-back Edge-switch sweeps of about
+       132,000 cycles, the CAM entries (visited last) had their previous visit a few thousand
+       cycles before the disable. The test now keeps the talkers sending until
+       ``AGE_STATUS.busy`` clears; a silent learned entry is also written into a free CAM place
+       by index, so that a CAM entry is aged directly in both configurations
+     - ``aging`` (top, both configurations); ``ita_exact_match_tb`` (unit, every line): its
+       aging phase now keeps a CAM entry alive through three sweeps besides a bucket entry
+       (source lookups of the two keys in turn, every 100 cycles) while the other non-static
+       entries, a CAM entry among them, are aged
+     - the Edge-switch fail was seen in the release's earlier runs (verdict ``AGE_DELETED 22,
+       expected 21 (11 errors)``); its cause was found by reading the test against the
+       chapter, not by a new run (the Edge-switch rerun of the old test was stopped
+       unfinished). The unit bench's CAM entry kept alive passes on the design (the design has
+       no fault there)
+     - ``aging`` Lab-min, seed 1: passes (direct CAM entry written into CAM place 3 and aged,
+       2 silent spill stations in the CAM aged, every talker kept, strict counters);
+       ``ita_exact_match_tb`` 6 of 6 runs pass (Edge-switch: 163 and 129 entries aged, one in
+       the CAM, the CAM key kept alive). Edge-switch ``aging`` not made
+
 Mutants
 -------
 

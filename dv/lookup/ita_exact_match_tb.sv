@@ -977,18 +977,21 @@ module ita_exact_match_tb #(
     $display("learn limit, duplicate filter and port range checked");
   endtask
 
-  // Aging with a short age time and no other lookups: one non-static key kept alive by a
-  // source hit every 200 cycles survives, every other non-static entry (buckets and CAM) is
-  // deleted and counted, static entries stay.
+  // Aging with a short age time and no other lookups: the non-static keys kept alive by source
+  // hits (one key every 100 cycles in turn: a bucket entry and a CAM entry) survive, every
+  // other non-static entry (buckets and CAM) is deleted and counted, static entries stay.
   bit           ping_on = 1'b0;
-  ita_mac_key_t ping_key;
+  ita_mac_key_t ping_keys      [$];
 
   initial begin
+    int unsigned turn;
+    turn = 0;
     forever begin
-      repeat (200) @(negedge clk);
-      if (ping_on) begin
-        one_src_key = ping_key;
+      repeat (100) @(negedge clk);
+      if (ping_on && ping_keys.size() != 0) begin
+        one_src_key = ping_keys[turn%ping_keys.size()];
         one_lookup  = 1'b1;
+        turn++;
       end
     end
   end
@@ -1006,10 +1009,11 @@ module ita_exact_match_tb #(
     repeat (20) @(negedge clk);
     have_ping = 1'b0;
     n_dyn     = 0;
+    ping_keys.delete();
     foreach (model[k]) begin
       if (!model[k].is_static) begin
         if (!have_ping) begin
-          ping_key  = k;
+          ping_keys.push_back(k);
           have_ping = 1'b1;
         end else begin
           dyn_keys.push_back(k);
@@ -1022,8 +1026,9 @@ module ita_exact_match_tb #(
       lookups_on = 1'b1;
       return;
     end
-    // A non-static CAM entry: written by index into a free CAM entry if the table has none.
-    for (int unsigned c = 0; c < C; c++) begin
+    // Two non-static CAM entries written by index into free CAM entries: the first is aged,
+    // the second is kept alive by source hits (a CAM entry that keeps sending).
+    for (int unsigned c = 0, w = 0; c < C && w < 2; c++) begin
       ita_mac_entry_t e;
       bit             ok;
       cpu_read(N + c, e, ok);
@@ -1033,17 +1038,31 @@ module ita_exact_match_tb #(
         tbl_access(TBL_MAC, TBL_OP_WRITE, N + c, entry_data(1'b1, 1'b0, k, ita_port_t'(2)), a);
         if (a.status != TBL_OK) fail("aging: CAM write by index not TBL_OK");
         model_set(k, '{1'b1, ita_port_t'(2), 1'b0});
-        dyn_keys.push_back(k);
-        n_dyn++;
-        break;
+        if (w == 0) begin
+          dyn_keys.push_back(k);
+          n_dyn++;
+        end else begin
+          ping_keys.push_back(k);
+        end
+        w++;
       end
     end
-    // CAM entries among them (their place is found by SEARCH).
+    // CAM entries among them (their place is found by SEARCH). Without a second free CAM
+    // entry, a non-static CAM entry other than the one just written is kept alive instead.
     n_cam_dyn = 0;
-    foreach (dyn_keys[i]) begin
+    for (int i = 0; i < dyn_keys.size(); i++) begin
       tbl_access(TBL_MAC, TBL_OP_SEARCH, 0, entry_data(1'b0, 1'b0, dyn_keys[i], '0), a);
-      if (a.status == TBL_OK && 32'(a.index) >= N) n_cam_dyn++;
+      if (a.status != TBL_OK || 32'(a.index) < N) continue;
+      if (ping_keys.size() < 2 && i + 1 < dyn_keys.size()) begin
+        ping_keys.push_back(dyn_keys[i]);
+        dyn_keys.delete(i);
+        n_dyn--;
+        i--;
+      end else begin
+        n_cam_dyn++;
+      end
     end
+    if (ping_keys.size() < 2) fail("aging: no CAM entry to keep alive");
     ping_on = 1'b1;
     repeat (1000) @(negedge clk);
     del0               = evt(LEARN_EVT_AGE_DEL);

@@ -3,7 +3,8 @@
 // stations are installed. With AGE_TIME at eight units (8192 cycles; below the Edge-switch
 // sweep time, so the sweeps run back to back there) and aging enabled, half of the learned
 // stations keep sending a frame every 4000 cycles while the others stay silent. After three
-// completed sweeps (AGE_SWEEPS) aging is disabled: every silent station is gone, every talker
+// completed sweeps (AGE_SWEEPS) aging is disabled, the talkers sending on until the sweep in
+// progress has ended (AGE_STATUS.busy clear): every silent station is gone, every talker
 // and every static entry is still in the table (SEARCH of every model entry and of every
 // silent station), AGE_DELETED counts the silent stations, the learned entries per port match
 // the model, AGE_STATUS.busy is clear, and a frame to an aged station is a destination miss
@@ -11,7 +12,9 @@
 // same two buckets (keys from the chapter's hash definition, ita_em_hash_model), so that the
 // last of them are learned into the overflow CAM; they alternate between talkers and silent
 // ones, and at least one silent station must sit in the CAM (SEARCH index at or above the
-// bucket entries) before aging: aging must remove CAM entries as well as bucket entries.
+// bucket entries) before aging: aging must remove CAM entries as well as bucket entries. One
+// more silent station is written straight into a free CAM place by index (TBL_OP_WRITE, a
+// learned entry of port 2), so that a CAM entry is aged whatever the spill placed there.
 class ita_test_aging extends ita_test_base;
   localparam int unsigned N_COLLIDE = 10;
   int unsigned per_port;
@@ -24,6 +27,40 @@ class ita_test_aging extends ita_test_base;
   function logic [47:0] unknown_dst();
     return {8'h06, 8'($urandom()), $urandom()};
   endfunction
+
+  // Writes a learned entry of port 2 into the highest free CAM place by index; the station is
+  // silent from then on.
+  task automatic direct_cam_entry(ref ita_station silent[$]);
+    ita_pkg::ita_mac_entry_t          e;
+    ita_pkg::ita_tbl_status_e         st;
+    ita_station                       s;
+    logic                     [  1:0] resp;
+    logic                     [ 23:0] idx;
+    logic                     [127:0] rd;
+    int                               at;
+    at = -1;
+    for (int k = int'(env.cfg.mac_cam_entries) - 1; k >= 0 && at < 0; k--) begin
+      env.regs.tbl(ita_pkg::TBL_MAC, ita_pkg::TBL_OP_READ, 24'(env.cfg.mac_entries + k), '0, 0, 3,
+                   1'b0, resp, st, idx, rd);
+      e = ita_pkg::ita_mac_entry_t'(rd[$bits(ita_pkg::ita_mac_entry_t)-1:0]);
+      if (st == ita_pkg::TBL_OK && !e.valid) at = k;
+    end
+    if (at < 0) begin
+      ita_log::error("no free CAM place for the directly written entry");
+      return;
+    end
+    s = new(12'd1, ita_learn_frames::station_mac(21, 0), 2, 1'b0);
+    env.regs.tbl(ita_pkg::TBL_MAC, ita_pkg::TBL_OP_WRITE, 24'(env.cfg.mac_entries + at),
+                 ita_regs::mac_entry_bits(s.vid, s.mac, s.port, 1'b0), 3, 0, 1'b0, resp, st, idx,
+                 rd);
+    if (st != ita_pkg::TBL_OK) begin
+      ita_log::error($sformatf("write of CAM place %0d: %s", at, st.name()));
+      return;
+    end
+    env.model.mac.insert(s.vid, s.mac, s.port, 1'b0);
+    silent.push_back(s);
+    ita_log::info($sformatf("station %h written into CAM place %0d", s.mac, at));
+  endtask
 
   virtual task body();
     ita_station                      collide     [$];
@@ -72,6 +109,7 @@ class ita_test_aging extends ita_test_base;
         cycles(400);
       end
     end
+    direct_cam_entry(silent);
     env.drain(20000, 2000000, 1'b0);
     cycles(500);
     env.check_learning("learned");
@@ -104,15 +142,23 @@ class ita_test_aging extends ita_test_base;
     env.regs.set_aging(1'b0, 32'd1);
     if (sweeps < sweeps0 + 3)
       ita_log::error($sformatf("only %0d sweeps in %0d cycles", sweeps - sweeps0, n));
-    env.drain(20000, 2000000, 1'b0);
-    // The sweep in progress completes after the disable (Edge-switch: about 132,000 cycles).
+    // The sweep in progress completes after the disable (exact-match chapter, "Aging
+    // sweeper"; Edge-switch: about 132,000 cycles, the sweeps run back to back there): it still
+    // deletes an entry whose hit bit is clear, so the talkers keep sending until it ends. The
+    // entries it visits last (the CAM's) were visited by the previous sweep just before the
+    // disable, and a talker silent from the disable on would be aged there.
     n = 0;
     do begin
-      cycles(2000);
+      foreach (talkers[i]) begin
+        env.ports[talkers[i].port].send(ita_learn_frames::make(
+                                        talkers[i].port, talkers[i].mac, unknown_dst(), 12'd1));
+      end
+      cycles(4000);
       env.regs.rd(ita_reg_addr_pkg::A_AGE_STATUS, v);
-      n += 2000;
+      n += 4000;
     end while (v[0] && n < 400000);
     if (v[0]) ita_log::error("AGE_STATUS busy 400,000 cycles after aging was disabled");
+    env.drain(20000, 2000000, 1'b0);
     foreach (silent[i]) env.model.mac.remove(silent[i].vid, silent[i].mac);
     env.regs.learn_event(ita_pkg::LEARN_EVT_AGE_DEL, deleted);
     if (deleted != silent.size())
@@ -132,6 +178,7 @@ class ita_test_aging extends ita_test_base;
       src = (silent[i].port + 1) % env.np;
       env.ports[src].send(ita_learn_frames::make(
                           src, ita_learn_frames::station_mac(30, src), silent[i].mac, 12'd1));
+      if (i >= talkers.size()) continue;
       src = (talkers[i].port + 1) % env.np;
       env.ports[src].send(ita_learn_frames::make(
                           src, ita_learn_frames::station_mac(30, src), talkers[i].mac, 12'd1));

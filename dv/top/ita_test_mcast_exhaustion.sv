@@ -11,10 +11,16 @@
 // order; the replicator's hand-offs show which group frames the join dropped (ita_rep_check),
 // and the counters account for every drop. The round is repeated (nothing leaked: the buffer's
 // free count is back at its reset value after each), then unpaused group traffic must pass
-// with no drop.
+// with no drop. Admission's global, trap and port limits are set to the largest value of their
+// fields, so that the buffer runs out before admission refuses a copy (a copy charges its
+// cells once per copy: at the reset limits the sum of the charges reaches the number of cells
+// first); in Edge-switch the group names one MAC port and the CPU port, so that the charges of
+// a full buffer stay within those fields (admission chapter, "Rule").
 class ita_test_mcast_exhaustion extends ita_test_base;
   localparam int unsigned GROUP = 3;
   localparam logic [47:0] GROUP_MAC = 48'h01_00_5E_00_00_33;
+  // The largest value of the admission limit fields (15 bits).
+  localparam logic [31:0] ADM_LIMIT_MAX = 32'h7FFF;
 
   function new(ita_env env);
     super.new("mcast_exhaustion", env);
@@ -74,7 +80,13 @@ class ita_test_mcast_exhaustion extends ita_test_base;
     mcfg = new(env);
     mcfg.wait_ready();
     env.install_stations(2, 0);
+    env.regs.wr(ita_reg_addr_pkg::A_ADM_GLOBAL_LIMIT, ADM_LIMIT_MAX);
+    env.regs.wr(ita_reg_addr_pkg::A_ADM_TRAP_LIMIT, ADM_LIMIT_MAX);
+    for (int unsigned p = 0; p < env.np; p++) begin
+      env.regs.wr(ita_reg_addr_pkg::A_ADM_PORT_LIMIT + 16'(4 * p), ADM_LIMIT_MAX);
+    end
     for (int unsigned p = 0; p <= env.np; p++) begin
+      if (env.np > 4 && p != 1 && p != env.np) continue;
       ports.push_back(p);
       queues.push_back($urandom_range(env.qpp - 1));
     end
