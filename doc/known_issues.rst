@@ -108,8 +108,8 @@ Features not built yet
 * MPLS: a swap edits the label's TTL only (fixed), but the pipe and uniform models of RFC 3443
   by a register (``EDIT_CTRL``, 0x0A40) are not built: a pop does not copy the label TTL into
   the IP header.
-* DWRR: the sporadic high-weight queue is checked against the DRR definition in
-  ``ita_sched_tb`` only; the top-level ``dwrr_sporadic`` is not written.
+* DWRR: ``dwrr_sporadic`` (top level, both configurations) ran in Lab-min only (seed 1,
+  passes); its Edge-switch run was not made.
 * 802.1Q bridging: the scapy corpus has no VLAN-table tagging cases.
 * Ternary ACL: the DSCP rewrite (the profile stores it, the editor has no DSCP edit) and the
   ACL result in the trace record.

@@ -1753,9 +1753,9 @@ this branch after it.
      - both tasks pass (k-induction, depth 4; ``make formal``: 11 of 11 tasks pass); the
        concurrent forms ran in ``trace_under_load`` and ``edit`` (Lab-min) without firing
 
-Not done here: the port reset in the middle of a frame (``port_reset_midframe``), the
-register-selected pipe and uniform TTL models of RFC 3443 (``EDIT_CTRL``), and the top-level
-``dwrr_sporadic`` test; see :doc:`known_issues`.
+Not done here: the port reset in the middle of a frame (``port_reset_midframe``) and the
+register-selected pipe and uniform TTL models of RFC 3443 (``EDIT_CTRL``); see
+:doc:`known_issues`. The top-level ``dwrr_sporadic`` is in the next section.
 
 Faults of the release: exhaustion, aging, DWRR at the top level, full multicast groups
 --------------------------------------------------------------------------------------
@@ -1810,6 +1810,25 @@ this work, and an Edge-switch simulation got about 13 % of a core: the Edge-swit
        2 silent spill stations in the CAM aged, every talker kept, strict counters);
        ``ita_exact_match_tb`` 6 of 6 runs pass (Edge-switch: 163 and 129 entries aged, one in
        the CAM, the CAM key kept alive). Edge-switch ``aging`` not made
+   * - DWRR at the top level: a sporadic high-weight queue's deficit and share against the DRR
+       definition (the scheduler's fix of this release, egress scheduler chapter, "Empty
+       queues")
+     - ``dwrr_sporadic`` (top, both configurations): port 0 with three DWRR queues of weights
+       1, 2 and 127; the two low-weight ones kept backlogged with paced long frames from ports 2
+       and up, the weight-127 one given 8 bursts of 2 to 4 frames from port 1, each after the
+       previous one left port 0; after each burst the queue's deficit
+       (``ita_sched_queue_state``) must be 0; from the egress monitor of port 0: the sporadic
+       queue's bytes equal those offered, and inside each burst (its first to its last frame
+       at the egress) every other DWRR queue sends at most ``2 * (Q + C_MAX)`` bytes
+     - a copy with a planted fault (the reset on empty without its charge-in-flight term,
+       ``clear = !is_dwrr[q] || (!i_backlogged[q] && !def_neg[q])``, the rule before the
+       fix): Lab-min, seed 1, 8 errors, one per burst: deficits -1184, -215, -1354, -1228,
+       -1192, -428, -1003 and -1455 (minus the last frame's charge) where DRR has 0
+     - Lab-min, seed 1: passes (deficit 0 after each of the 8 bursts, 23 frames, 18,912 of
+       18,912 bytes offered left port 0, 214 counters equal the model's, accounted), also
+       after its set-up was shared with ``sched_top`` (``probed_setup``, ``traffic_setup`` of
+       ``ita_test_sched``), with which ``sched_top`` (Lab-min, seed 1) passes. Edge-switch not
+       made
 
 Mutants
 -------

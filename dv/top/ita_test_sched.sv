@@ -462,6 +462,34 @@ class ita_test_sched extends ita_test_base;
       ita_log::error($sformatf("%s: no interval with every DWRR queue backlogged", what));
   endfunction
 
+  // The queue manager probes bound, then the driver set-up; returns whether both succeeded.
+  task automatic probed_setup(output bit ok);
+    ok = 1'b0;
+    if (!ita_sched_log::seen || !ita_queue_occ::seen) begin
+      cycles(10);
+      if (!ita_sched_log::seen || !ita_queue_occ::seen) begin
+        ita_log::error("queue manager probes not bound: the scheduler cannot be observed");
+        return;
+      end
+    end
+    driver_setup();
+    ita_log::info($sformatf("driver set-up: %0d calls, %0d results checked", n_calls, n_checked));
+    ok = (ita_log::n_errors == 0);
+  endtask
+
+  // The probe's log on port CONGESTED's DWRR queues, its stations as every sequence's
+  // destinations, line-rate unicast frames, alpha = 1 on every queue index (admission chapter,
+  // "Registers").
+  task automatic traffic_setup(output ita_station to_congested[$]);
+    longint unsigned mask;
+    mask = 0;
+    foreach (dwrr_q[i]) mask |= longint'(1) << dwrr_q[i];
+    watch_port_stations(CONGESTED, mask, to_congested);
+    for (int unsigned k = 0; k < env.qpp; k++) env.regs.wr(16'h0240 + 16'(4 * k), 32'h6);
+    env.line_rate_unicast(60);
+    foreach (env.seq[p]) env.seq[p].stations = to_congested;
+  endtask
+
   virtual task body();
     ita_station      to_congested[$];
     longint unsigned total       [int unsigned];
@@ -479,27 +507,13 @@ class ita_test_sched extends ita_test_base;
     longint unsigned run_e       [$];
     longint unsigned send_start;
     longint unsigned c1_start;
-    longint unsigned mask;
     int unsigned     n;
+    bit              ok;
     if (!$value$plusargs("sched_frames=%d", n)) n = frames_per_port;
     void'($value$plusargs("sched_level=%d", level));
-    if (!ita_sched_log::seen || !ita_queue_occ::seen) begin
-      cycles(10);
-      if (!ita_sched_log::seen || !ita_queue_occ::seen) begin
-        ita_log::error("queue manager probes not bound: the scheduler cannot be observed");
-        return;
-      end
-    end
-    driver_setup();
-    ita_log::info($sformatf("driver set-up: %0d calls, %0d results checked", n_calls, n_checked));
-    if (ita_log::n_errors != 0) return;
-    mask = 0;
-    foreach (dwrr_q[i]) mask |= longint'(1) << dwrr_q[i];
-    watch_port_stations(CONGESTED, mask, to_congested);
-    // Admission: alpha = 1 on every queue index (admission chapter, "Registers").
-    for (int unsigned k = 0; k < env.qpp; k++) env.regs.wr(16'h0240 + 16'(4 * k), 32'h6);
-    env.line_rate_unicast(60);
-    foreach (env.seq[p]) env.seq[p].stations = to_congested;
+    probed_setup(ok);
+    if (!ok) return;
+    traffic_setup(to_congested);
     foreach (env.ports[p]) begin
       // Mean wire length about 815 bytes (102 port cycles); the gap brings each port to
       // LOAD * 25G / (ports - 1).

@@ -67,6 +67,7 @@ package ita_top_tests_pkg;
   `include "ita_test_obs_counters.sv"
   `include "ita_test_sched.sv"
   `include "ita_test_sched_corner.sv"
+  `include "ita_test_dwrr_sporadic.sv"
   // Simulation runs (make sim): pcap files and scenarios.
   `include "ita_scenario_cfg.sv"
   `include "ita_test_sim.sv"
@@ -417,6 +418,13 @@ package ita_top_tests_pkg;
       "sched_corner": begin
         ita_test_sched_corner t;
         t = new(env, 3000);
+        return t;
+      end
+      // A sporadic weight-127 DWRR queue against two backlogged ones (three DWRR queues below
+      // the top queue).
+      "dwrr_sporadic": begin
+        ita_test_dwrr_sporadic t;
+        t = new(env, name, edge_cfg ? 4 : 0);
         return t;
       end
       default: return null;
