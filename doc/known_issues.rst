@@ -28,10 +28,19 @@ Missed targets and failing tests
   989 to 997 of 4,096, host routes four per /24 62 to 65, /64s in one /48 64 to 91 of 1,024;
   Lab-min host routes 8 to 9 of 32. Fixed 2^s-entry nodes sized from a uniform model cannot
   give a worst-case bound at the built memory; a compressed node (tree bitmap) is not built.
-* ``mcast_full_groups`` (Edge-switch, in ``make perf`` only, figure
-  ``mcast_full_groups_short_packets``): 9 of 1,024 packets, one to each group at full
-  membership, made fewer than nine copies (seed 1), with the counters equal to the model's;
-  cause not found. Not in ``make test``: its one run took 4,319 s on the loaded machine.
+* ``mcast_full_groups``: its 9 short packets of 1,024 (Edge-switch, seed 1) were no data loss:
+  they made no copy at all (9,135 copies, 1,015 times nine), and the counters equal to the
+  model's (strict) mean that the model dropped them too. The test's random header stacks put
+  bytes starting with 4 or 6 under an MPLS label without room for the IP header they announce;
+  the parser flags such a frame malformed and the resolver drops it (``pct_malformed = 0`` of
+  ``ita_traffic_seq`` does not exclude such stacks; ``DROP_MALFORMED``, seen in
+  Lab-min: 3 of 1,024 frames, each an MPLS frame of 60 to 78 bytes). The test now sends
+  Ethernet, IPv4 and UDP frames of random lengths. The Edge-switch cause is inferred from the
+  zero copies, the strict counters and the Lab-min run of the same generator; the full
+  Edge-switch run (1,024 groups) was not made after the change (its one run took 4,319 s on the
+  loaded machine); ``make test`` runs it with its first 128 groups in Edge-switch (that form,
+  with the old frames, passed: 128 packets of nine copies, 550 counters strict), and with 256
+  frames in Lab-min (passes, seed 1, as does a Lab-min run of 1,024 frames).
 * ``aging`` (Edge-switch): its known fail (``AGE_DELETED`` 22 for 21 silent stations) came from
   the test, not the design: the test stopped its talkers at the disable, while the sweep in
   progress runs to its end after the disable (exact-match chapter, "Aging sweeper") and still

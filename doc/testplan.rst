@@ -1810,6 +1810,22 @@ this work, and an Edge-switch simulation got about 13 % of a core: the Edge-swit
        2 silent spill stations in the CAM aged, every talker kept, strict counters);
        ``ita_exact_match_tb`` 6 of 6 runs pass (Edge-switch: 163 and 129 entries aged, one in
        the CAM, the CAM key kept alive). Edge-switch ``aging`` not made
+   * - ``mcast_full_groups`` counted 9 short packets of 1,024 (Edge-switch, seed 1): not data
+       loss but frames the model and the design both drop as malformed (random header stacks
+       with bytes starting with 4 or 6 under an MPLS label and no room for the IP header); the
+       test now sends Ethernet, IPv4 and UDP frames of random lengths; +full_groups and
+       +full_groups_frames give shorter runs, each short packet is printed with the model's
+       verdict, Lab-min drains every 2 frames
+     - ``mcast_full_groups`` (top): Edge-switch with 128 groups and Lab-min with 256 frames in
+       ``make test``, all 1,024 groups in ``make perf``
+     - Lab-min, seed 1, 1,024 frames, with the old frames (and a drain every 64 frames): 3 short
+       packets, each printed as ``-> drop DROP_MALFORMED`` (MPLS frames of 60, 65 and 78
+       bytes); the strict run also failed on 3,399 copies lost to buffer exhaustion (64 frames
+       of five copies between drains overfill 256 cells), hence the drain every 2 frames there.
+       Edge-switch with 128 groups and the old frames: passes (no malformed frame drawn)
+     - Lab-min, seed 1: passes with 1,024 frames (1,024 packets of five copies, 5,120
+       copies, strict counters, free count back at reset) and with the 256 frames of ``make
+       test``. Edge-switch not made with the new frames
    * - DWRR at the top level: a sporadic high-weight queue's deficit and share against the DRR
        definition (the scheduler's fix of this release, egress scheduler chapter, "Empty
        queues")

@@ -6,6 +6,9 @@
 // Then one frame to each group, from the ports in turn, in batches with a drain between them:
 // every packet must make NA copies, each delivered byte for byte against the model; at the end
 // every counter equals the model's (strict) and the buffer's free count is back at reset.
+// Plusargs for shorter runs: +full_groups=<n> sets up the first n groups only,
+// +full_groups_frames=<n> sends n frames, frame k to group k modulo the groups. A packet short
+// of a copy is printed with the model's verdict on it.
 class ita_test_mcast_full_groups extends ita_test_base;
   int unsigned  batch;
   ita_mcast_cfg mcfg;
@@ -24,11 +27,16 @@ class ita_test_mcast_full_groups extends ita_test_base;
     int unsigned        ng;
     int unsigned        na;
     int unsigned        full;
+    int unsigned        nf;
     logic        [31:0] v;
     mcfg = new(env);
     mcfg.wait_ready();
     ng = mcfg.mc.n_groups;
     na = env.np + 1;
+    // +full_groups=<n>: the first n groups only (a shorter run of the same set-up).
+    if ($value$plusargs("full_groups=%d", full) && full != 0 && full < ng) ng = full;
+    // +full_groups_frames=<n>: n frames, frame k to group k modulo the groups (one per group).
+    if (!$value$plusargs("full_groups_frames=%d", nf) || nf == 0) nf = ng;
     for (int unsigned g = 0; g < ng; g++) begin
       for (int unsigned i = 0; i < na; i++) mcfg.write_node(g * na + i, (g + i) % na, 0, 0);
       mcfg.write_group(g, g * na, na, 1'b0);
@@ -45,7 +53,11 @@ class ita_test_mcast_full_groups extends ita_test_base;
       end
     end
     ita_log::info($sformatf("%0d groups of %0d members each written", ng, na));
+    // Ethernet, IPv4 and UDP frames of random lengths: a random header stack can put bytes
+    // that start with 4 or 6 under an MPLS label without room for the IP header they announce,
+    // which the parser rightly flags as malformed and the resolver drops (no copy to count).
     foreach (env.seq[p]) begin
+      env.seq[p].ipv4_udp      = 1'b1;
       env.seq[p].w_known       = 0;
       env.seq[p].w_unknown     = 1;
       env.seq[p].w_cpu         = 0;
@@ -55,18 +67,18 @@ class ita_test_mcast_full_groups extends ita_test_base;
       env.seq[p].pct_err_mid   = 0;
       env.seq[p].pct_runt      = 0;
     end
-    for (int unsigned g = 0; g < ng; g++) begin
+    for (int unsigned k = 0; k < nf; k++) begin
       ita_frame           f;
       int unsigned        p;
       logic        [47:0] da;
-      p  = g % env.np;
+      p  = k % env.np;
       f  = env.seq[p].next();
-      da = group_mac(g);
+      da = group_mac(k % ng);
       for (int unsigned b = 0; b < 6; b++) f.data[b] = da[47-8*b-:8];
       f.err  = 1'b0;
       f.desc = {f.desc, " full-groups"};
       env.ports[p].send(f);
-      if ((g + 1) % batch == 0 || g + 1 == ng) begin
+      if ((k + 1) % batch == 0 || k + 1 == nf) begin
         while (env.drivers_pending() > 0) cycles(100);
         env.drain(20000, 4000000, 1'b0);
       end
@@ -80,17 +92,20 @@ class ita_test_mcast_full_groups extends ita_test_base;
           ));
     end
     full = 0;
-    foreach (env.verdicts[i]) if (env.verdicts[i].copies.size() == na) full++;
+    foreach (env.verdicts[i]) begin
+      if (env.verdicts[i].copies.size() == na) full++;
+      else ita_log::info($sformatf("short packet: %s", env.verdicts[i].sprint()));
+    end
     ita_log::info($sformatf(
-                  "%0d packets with %0d copies each (of %0d groups); %0d copies in all",
+                  "%0d packets with %0d copies each (of %0d frames); %0d copies in all",
                   full,
                   na,
-                  ng,
+                  nf,
                   mcfg.mc.n_copies
                   ));
     // Packets short of a copy: a figure (make perf), an error when not zero.
-    figure("mcast_full_groups_short_packets", $sformatf("%0d", ng - full), "packets", "0",
-           full == ng);
+    figure("mcast_full_groups_short_packets", $sformatf("%0d", nf - full), "packets", "0",
+           full == nf);
     if (env.sb.pending() != 0) ita_log::error("copies still pending at the end");
   endtask
 endclass

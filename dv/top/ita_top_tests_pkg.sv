@@ -311,10 +311,11 @@ package ita_top_tests_pkg;
         t = new(env);
         return t;
       end
+      // Drained every 64 frames in Edge-switch, every 2 in Lab-min (256 cells: a batch's
+      // copies must fit the buffer and the admission limits, the run is strict).
       "mcast_full_groups": begin
         ita_test_mcast_full_groups t;
-        if (!edge_cfg) return null;
-        t = new(env, 64);
+        t = new(env, edge_cfg ? 64 : 2);
         return t;
       end
       "vlan_bridging": begin
