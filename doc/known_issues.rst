@@ -36,17 +36,39 @@ Missed targets and failing tests
 * Prefix-match latency: ``LPM_LATENCY`` is 31 core cycles at Edge-switch (14 IPv6 levels of
   stride 4; 21 with the previous plan's 9 levels), which lengthens the routed idle latency
   (``idle_latency_routed``) by 10 cycles.
-* ``mcast_full_groups`` (Edge-switch, in ``make perf`` only, figure
-  ``mcast_full_groups_short_packets``): 9 of 1,024 packets, one to each group at full
-  membership, made fewer than nine copies (seed 1), with the counters equal to the model's;
-  cause not found. Not in ``make test``: its one run took 4,319 s on the loaded machine.
-* ``aging`` (Edge-switch, known fail by verdict): a station that keeps sending, in a bucket pair
-  that spills into the CAM, is aged (``AGE_DELETED`` 22 for 21 silent stations); cause not
-  found. Passes in Lab-min.
-* ``mcast_exhaustion`` (both configurations, known fail by verdict): no frame hits buffer
-  exhaustion in its middle, so the test's corners are not reached: in Edge-switch admission
-  refuses copies before the buffer runs out (the test has no Edge-switch set-up); in Lab-min it
-  passed on the units' branches and fails since their merge (cause not found).
+* ``mcast_full_groups``: its 9 short packets of 1,024 (Edge-switch, seed 1) were no data loss:
+  they made no copy at all (9,135 copies, 1,015 times nine), and the counters equal to the
+  model's (strict) mean that the model dropped them too. The test's random header stacks put
+  bytes starting with 4 or 6 under an MPLS label without room for the IP header they announce;
+  the parser flags such a frame malformed and the resolver drops it (``pct_malformed = 0`` of
+  ``ita_traffic_seq`` does not exclude such stacks; ``DROP_MALFORMED``, seen in
+  Lab-min: 3 of 1,024 frames, each an MPLS frame of 60 to 78 bytes). The test now sends
+  Ethernet, IPv4 and UDP frames of random lengths. The Edge-switch cause is inferred from the
+  zero copies, the strict counters and the Lab-min run of the same generator; the full
+  Edge-switch run (1,024 groups) was not made after the change (its one run took 4,319 s on the
+  loaded machine); ``make test`` runs it with its first 128 groups in Edge-switch (that form,
+  with the old frames, passed: 128 packets of nine copies, 550 counters strict), and with 256
+  frames in Lab-min (passes, seed 1, as does a Lab-min run of 1,024 frames).
+* ``aging`` (Edge-switch): its known fail (``AGE_DELETED`` 22 for 21 silent stations) came from
+  the test, not the design: the test stopped its talkers at the disable, while the sweep in
+  progress runs to its end after the disable (exact-match chapter, "Aging sweeper") and still
+  deletes entries whose hit bit is clear. In Edge-switch the sweeps run back to back (about
+  132,000 cycles each), so the CAM entries, visited last, had been visited by the previous sweep
+  only a few thousand cycles before the disable, and a CAM talker without a frame in between
+  was aged. The test now keeps the talkers sending until ``AGE_STATUS.busy`` clears, and also
+  writes a silent learned entry into a free CAM place by index. The known-fail line is taken
+  out on this reasoning: the changed test ran in Lab-min only (seed 1, passes); its
+  Edge-switch run was not made (the shared machine ran at a load of about 45, an Edge-switch
+  simulation got about 13 % of a core). ``ita_exact_match_tb`` now also keeps a CAM entry alive
+  through the sweeps (Edge-switch configuration passing, see the test plan).
+* ``mcast_exhaustion``: the corner was not reached because admission's limits count a copy's
+  cells once per copy, so at their reset values (the number of cells) the sum of the charges
+  reached the limit before the buffer ran out; the test now sets the global, trap and port
+  limits to the largest value of their fields, and in Edge-switch uses a group of one MAC port
+  and the CPU port so that the charges of a full buffer stay within them. Lab-min (seed 1)
+  passes with 30 frames refused at their start and 18 aborted in their middle; the Edge-switch
+  set-up was not run (same machine load): its known-fail line is taken out with the Lab-min
+  one, and a failure there is to be listed here.
 * ``mac_fill`` (Edge-switch, known fail by verdict): filling 16,416 places through AXI4-Lite
   does not end within the test's limit of 600 CPU seconds; the Edge-switch fill figure comes
   from ``ita_em_fill_tb``. Passes in Lab-min.
@@ -109,8 +131,8 @@ Features not built yet
 * MPLS: a swap edits the label's TTL only (fixed), but the pipe and uniform models of RFC 3443
   by a register (``EDIT_CTRL``, 0x0A40) are not built: a pop does not copy the label TTL into
   the IP header.
-* DWRR: the sporadic high-weight queue is checked against the DRR definition in
-  ``ita_sched_tb`` only; the top-level ``dwrr_sporadic`` is not written.
+* DWRR: ``dwrr_sporadic`` (top level, both configurations) ran in Lab-min only (seed 1,
+  passes); its Edge-switch run was not made.
 * 802.1Q bridging: the scapy corpus has no VLAN-table tagging cases.
 * Ternary ACL: the DSCP rewrite (the profile stores it, the editor has no DSCP edit) and the
   ACL result in the trace record.

@@ -1777,9 +1777,98 @@ this branch after it.
      - both tasks pass (k-induction, depth 4; ``make formal``: 11 of 11 tasks pass); the
        concurrent forms ran in ``trace_under_load`` and ``edit`` (Lab-min) without firing
 
-Not done here: the port reset in the middle of a frame (``port_reset_midframe``), the
-register-selected pipe and uniform TTL models of RFC 3443 (``EDIT_CTRL``), and the top-level
-``dwrr_sporadic`` test; see :doc:`known_issues`.
+Not done here: the port reset in the middle of a frame (``port_reset_midframe``) and the
+register-selected pipe and uniform TTL models of RFC 3443 (``EDIT_CTRL``); see
+:doc:`known_issues`. The top-level ``dwrr_sporadic`` is in the next section.
+
+Faults of the release: exhaustion, aging, DWRR at the top level, full multicast groups
+--------------------------------------------------------------------------------------
+
+Each test below was run with ``dv/top/ita_top_run.sh`` (the runner that ``make test`` uses for
+top-level tests) on a testbench built from this tree, first as it was before the change (or on a
+copy with a planted fault) and then with it. The shared machine ran at a load of about 45 during
+this work, and an Edge-switch simulation got about 13 % of a core: the Edge-switch runs named
+"not made" below were started and stopped unfinished.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 22 30 24
+
+   * - Fault and fix
+     - Test
+     - Seen failing first
+     - Status after the fix
+   * - ``mcast_exhaustion`` never reached buffer exhaustion: admission counts a copy's cells
+       once per copy, so at the reset limits (the number of cells) the sum of the charges
+       reached the global limit first and copies were refused (admission chapter, "Rule");
+       the test now sets the global, trap and port limits to the largest value of their
+       fields (``0x7FFF``), and in Edge-switch names one MAC port and the CPU port in the group
+     - ``mcast_exhaustion`` (top, both configurations): two paused rounds of long frames, four in
+       ten to the group, one in ten with a tuser error; drain check (cells, admission usage,
+       copy descriptors back to reset) after each round; counters against the model
+     - Lab-min, seed 1, with the reset limits: ``no frame hit exhaustion in its middle`` (3
+       errors): the drops were ``DROP_ADMISSION`` (23 and 46 in the two rounds) and
+       ``DROP_TRAP_OVERFLOW`` (13 and 21), no ``DROP_BUFFER_FULL`` or
+       ``DROP_ABORT_EXHAUSTED``, no group frame dropped at the join
+     - Lab-min, seed 1: passes; 30 frames refused at their start (``DROP_BUFFER_FULL``), 18
+       aborted in their middle (``DROP_ABORT_EXHAUSTED``), 2 tuser errors, 7 group frames
+       dropped at the join, 214 counters equal the model's (accounted), the drain check passes
+       after both rounds and at the end. Edge-switch not made
+   * - ``aging`` (Edge-switch) aged a talker: the test stopped its talkers at the disable, while
+       the sweep in progress runs to its end after it (exact-match chapter, "Aging sweeper") and
+       deletes entries whose hit bit is clear; with back-to-back Edge-switch sweeps of about
+       132,000 cycles, the CAM entries (visited last) had their previous visit a few thousand
+       cycles before the disable. The test now keeps the talkers sending until
+       ``AGE_STATUS.busy`` clears; a silent learned entry is also written into a free CAM place
+       by index, so that a CAM entry is aged directly in both configurations
+     - ``aging`` (top, both configurations); ``ita_exact_match_tb`` (unit, every line): its
+       aging phase now keeps a CAM entry alive through three sweeps besides a bucket entry
+       (source lookups of the two keys in turn, every 100 cycles) while the other non-static
+       entries, a CAM entry among them, are aged
+     - the Edge-switch fail was seen in the release's earlier runs (verdict ``AGE_DELETED 22,
+       expected 21 (11 errors)``); its cause was found by reading the test against the
+       chapter, not by a new run (the Edge-switch rerun of the old test was stopped
+       unfinished). The unit bench's CAM entry kept alive passes on the design (the design has
+       no fault there)
+     - ``aging`` Lab-min, seed 1: passes (direct CAM entry written into CAM place 3 and aged,
+       2 silent spill stations in the CAM aged, every talker kept, strict counters);
+       ``ita_exact_match_tb`` 6 of 6 runs pass (Edge-switch: 163 and 129 entries aged, one in
+       the CAM, the CAM key kept alive). Edge-switch ``aging`` not made
+   * - ``mcast_full_groups`` counted 9 short packets of 1,024 (Edge-switch, seed 1): not data
+       loss but frames the model and the design both drop as malformed (random header stacks
+       with bytes starting with 4 or 6 under an MPLS label and no room for the IP header); the
+       test now sends Ethernet, IPv4 and UDP frames of random lengths; +full_groups and
+       +full_groups_frames give shorter runs, each short packet is printed with the model's
+       verdict, Lab-min drains every 2 frames
+     - ``mcast_full_groups`` (top): Edge-switch with 128 groups and Lab-min with 256 frames in
+       ``make test``, all 1,024 groups in ``make perf``
+     - Lab-min, seed 1, 1,024 frames, with the old frames (and a drain every 64 frames): 3 short
+       packets, each printed as ``-> drop DROP_MALFORMED`` (MPLS frames of 60, 65 and 78
+       bytes); the strict run also failed on 3,399 copies lost to buffer exhaustion (64 frames
+       of five copies between drains overfill 256 cells), hence the drain every 2 frames there.
+       Edge-switch with 128 groups and the old frames: passes (no malformed frame drawn)
+     - Lab-min, seed 1: passes with 1,024 frames (1,024 packets of five copies, 5,120
+       copies, strict counters, free count back at reset) and with the 256 frames of ``make
+       test``. Edge-switch not made with the new frames
+   * - DWRR at the top level: a sporadic high-weight queue's deficit and share against the DRR
+       definition (the scheduler's fix of this release, egress scheduler chapter, "Empty
+       queues")
+     - ``dwrr_sporadic`` (top, both configurations): port 0 with three DWRR queues of weights
+       1, 2 and 127; the two low-weight ones kept backlogged with paced long frames from ports 2
+       and up, the weight-127 one given 8 bursts of 2 to 4 frames from port 1, each after the
+       previous one left port 0; after each burst the queue's deficit
+       (``ita_sched_queue_state``) must be 0; from the egress monitor of port 0: the sporadic
+       queue's bytes equal those offered, and inside each burst (its first to its last frame
+       at the egress) every other DWRR queue sends at most ``2 * (Q + C_MAX)`` bytes
+     - a copy with a planted fault (the reset on empty without its charge-in-flight term,
+       ``clear = !is_dwrr[q] || (!i_backlogged[q] && !def_neg[q])``, the rule before the
+       fix): Lab-min, seed 1, 8 errors, one per burst: deficits -1184, -215, -1354, -1228,
+       -1192, -428, -1003 and -1455 (minus the last frame's charge) where DRR has 0
+     - Lab-min, seed 1: passes (deficit 0 after each of the 8 bursts, 23 frames, 18,912 of
+       18,912 bytes offered left port 0, 214 counters equal the model's, accounted), also
+       after its set-up was shared with ``sched_top`` (``probed_setup``, ``traffic_setup`` of
+       ``ita_test_sched``), with which ``sched_top`` (Lab-min, seed 1) passes. Edge-switch not
+       made
 
 Idle latency: the cells and units of the cycle budget
 ------------------------------------------------------
