@@ -16,8 +16,9 @@ Missed targets and failing tests
   three stages, the resolver's decision register, the queue manager's three-cycle join and
   dequeue and the buffer's three-cycle cell read are each in the path; the latency levers of
   the architecture chapter are not built.
-* ``idle_latency_routed`` (Edge-switch, known fail ``idle_latency_routed_cycles``): 66.4 core
-  cycles for a routed, edited frame, limit 40: the route lookup (``LPM_LATENCY`` 21) is in front
+* ``idle_latency_routed`` (Edge-switch, known fail ``idle_latency_routed_cycles``): 76.0 core
+  cycles for a routed, edited frame, limit 40 (66.4 with the 9-level IPv6 trie of the previous
+  level plans): the route lookup (``LPM_LATENCY`` 31) is in front
   of the decision and does not start before the parse result.
 * ``burst_accept`` (Edge-switch, known fail): 0.961 packets accepted per core cycle over the
   whole backlog, target 1: the ingress aggregator offers no bus word in about 4 % of the
@@ -35,7 +36,7 @@ Missed targets and failing tests
   allocator is not built.
 * Prefix-match latency: ``LPM_LATENCY`` is 31 core cycles at Edge-switch (14 IPv6 levels of
   stride 4; 21 with the previous plan's 9 levels), which lengthens the routed idle latency
-  (``idle_latency_routed``) by 10 cycles.
+  (``idle_latency_routed``) from 66.4 to 76.0 cycles.
 * ``mcast_full_groups`` (Edge-switch, in ``make perf`` only, figure
   ``mcast_full_groups_short_packets``): 9 of 1,024 packets, one to each group at full
   membership, made fewer than nine copies (seed 1), with the counters equal to the model's;

@@ -172,14 +172,14 @@ the merge disabled stops earlier, at the assertion that no node becomes empty.
 Level plans
 -----------
 
-=====================  ========  ====================================  =============================
-Family, configuration  Short S   Strides ``s_0 .. s_(K-1)``            Nodes per level
-=====================  ========  ====================================  =============================
-IPv4 Edge-switch       8         12, then 2 at levels 1 .. 10 (K = 11)  1, then 2,048 at each level
-IPv6 Edge-switch       8         12, then 4 at levels 1 .. 13 (K = 14)  1, then 512 at each level
-IPv4 Lab-min           4         8, 4, 4, 8, 8 (K = 5)                 1, then 16 at each level
-IPv6 Lab-min           4         8, 8, 8, 8, 8, 8, 8, 8 (K = 8)        1, then 4 at each level
-=====================  ========  ====================================  =============================
+=====================  ========  ======================================  =============================
+Family, configuration  Short S   Strides ``s_0 .. s_(K-1)``              Nodes per level
+=====================  ========  ======================================  =============================
+IPv4 Edge-switch       8         12, then 2 at levels 1 .. 10 (K = 11)   1, then 2,048 at each level
+IPv6 Edge-switch       8         12, then 4 at levels 1 .. 13 (K = 14)   1, then 512 at each level
+IPv4 Lab-min           4         8, 4, 4, 8, 8 (K = 5)                   1, then 16 at each level
+IPv6 Lab-min           4         8, 8, 8, 8, 8, 8, 8, 8 (K = 8)          1, then 4 at each level
+=====================  ========  ======================================  =============================
 
 The node count of every level below the root is the capacity bound of the next section for the
 configuration's prefix count ``N``: ``N / 2`` (4,096 IPv4 and 1,024 IPv6 prefixes at
@@ -232,31 +232,27 @@ Every memory is an ``ita_ram_1p`` (one-port; ``LATENCY = 1``, the level register
 itself), so every array over 4,096 bits is tiled onto the platform's one-port SRAM macros; a
 small one stays in flops. Entries (one per node and chunk, ``n * 2^s``) and widths:
 
-=========================  ======================================  ==========  ================
-Memory                     Entries x bits                          Bits        Read by
-=========================  ======================================  ==========  ================
-IPv4 levels, Edge-switch   4096 x 61; 8192 x 59, 57, .., 41 (two   4,345,856   lookups and
-                           bits fewer a level, levels 1 .. 10)                 sequencer
-IPv6 levels, Edge-switch   4096 x 93; 8192 x 89, 85, .., 41 (four  7,303,168   lookups and
-                           bits fewer a level, levels 1 .. 13)                 sequencer
-IPv4 / IPv6 short tables   256 x 20 each                           10,240      lookups and
-                                                                               sequencer
-IPv4 slots, Edge-switch    8192; 10 x 16384, x 13                  2,236,416   sequencer only
-IPv6 slots, Edge-switch    8192; 13 x 16384, x 13                  2,875,392   sequencer only
-Short-table slots          512 x 13 each                           13,312      sequencer only
-Records, Edge-switch       (10 x 2048 + 13 x 512) nodes x 44       1,193,984   sequencer only
-**Total, Edge-switch**                                             **17.98
-                                                                   Mbit**
-IPv4 levels, Lab-min       256 x 65, 256 x 61, 256 x 57,           415,488     lookups and
-                           4096 x 49, 4096 x 41                                sequencer
-IPv6 levels, Lab-min       256 x 97, 1024 x 89, 81, .., 41         490,752     lookups and
-                                                                               sequencer
-Short tables, slots and                                            453,584     sequencer (the
-records, Lab-min                                                               short tables
-                                                                               also lookups)
-**Total, Lab-min**                                                 **1.36
-                                                                   Mbit**
-=========================  ======================================  ==========  ================
+=========================  ======================================  ==============  ================
+Memory                     Entries x bits                          Bits            Read by
+=========================  ======================================  ==============  ================
+IPv4 levels, Edge-switch   4096 x 61; 8192 x 59, 57, .., 41 (two   4,345,856       lookups and
+                           bits fewer a level, levels 1 .. 10)                     sequencer
+IPv6 levels, Edge-switch   4096 x 93; 8192 x 89, 85, .., 41 (four  7,303,168       lookups and
+                           bits fewer a level, levels 1 .. 13)                     sequencer
+Short tables               256 x 20 each family                    10,240          lookups and
+                                                                                   sequencer
+IPv4 slots, Edge-switch    8192; 10 x 16384; x 13                  2,236,416       sequencer only
+IPv6 slots, Edge-switch    8192; 13 x 16384; x 13                  2,875,392       sequencer only
+Short-table slots          512 x 13 each family                    13,312          sequencer only
+Records, Edge-switch       (10 x 2048 + 13 x 512) nodes x 44       1,193,984       sequencer only
+**Total, Edge-switch**                                             **17.98 Mbit**
+IPv4 levels, Lab-min       256 x 65, 256 x 61, 256 x 57,           415,488         lookups and
+                           4096 x 49, 4096 x 41                                    sequencer
+IPv6 levels, Lab-min       256 x 97, 1024 x 89, 81, .., 41         490,752         lookups and
+                                                                                   sequencer
+Other memories, Lab-min    short tables, slots, records            453,584         as above
+**Total, Lab-min**                                                 **1.36 Mbit**
+=========================  ======================================  ==============  ================
 
 This is the cost of the worst-case guarantee with fixed ``2^s``-entry nodes: 17.98 Mbit at
 Edge-switch against 4.74 Mbit for the previous plan sized from a uniform model (which refused
@@ -427,10 +423,10 @@ DELETE     route removed                                        ``OK``, ``ERR_MI
 SEARCH     ``rdata`` as the request with the next hop           ``OK``, ``ERR_MISS``, ``ERR_RANGE``
 READ       ``rdata``: the raw entry (``index[23:20]`` level,    ``OK``, ``ERR_RANGE``
            15 the short table; ``index[19:0]`` address); with
-           ``index[23:20]`` 14, ``rdata[11:0]``: the free nodes
-           of level ``index[19:0]`` (never handed out or
-           returned by a merge; 0 for the root, ``ERR_RANGE``
-           past the family's levels)
+           ``index[23:20]`` 14, ``rdata[11:0]``: the free
+           nodes of level ``index[19:0]`` (never handed out
+           or returned by a merge; 0 for the root,
+           ``ERR_RANGE`` past the family's levels)
 WRITE      none                                                 ``ERR_OP``
 =========  ===================================================  ======================================
 
