@@ -34,6 +34,8 @@ Missed targets and failing tests
   ``2^s``-entry nodes takes 17.98 Mbit at Edge-switch (4.74 Mbit for the previous plan sized
   from a uniform model), about twice the packet buffer; a compressed node format with a bounded
   allocator is not built.
+* Prefix-match timing: ``ita_lpm`` with the worst-case level plans has not been synthesized
+  (``make synth UNIT=ita_lpm``, both configurations, not run); its slack at 625 MHz is unknown.
 * Prefix-match latency: ``LPM_LATENCY`` is 31 core cycles at Edge-switch (14 IPv6 levels of
   stride 4; 21 with the previous plan's 9 levels), which lengthens the routed idle latency
   (``idle_latency_routed``) from 66.4 to 76.0 cycles.

@@ -523,7 +523,14 @@ of a /57 that merges seven nodes back and clears a 128-entry range).
 Synthesis
 ~~~~~~~~~
 
-``make synth UNIT=ita_lpm CONFIG=edge_switch`` (OpenROAD flow synthesis for ASAP7, slow corner,
+The level plans sized from the worst-case bound have not been synthesized: the figures below
+are of the previous plans (Edge-switch: 5 IPv4 and 9 IPv6 levels, 4.74 Mbit; Lab-min: smaller
+node pools). The new plans have 25 levels instead of 14 at Edge-switch and 3.8 times the
+memory, so the macro count, the macro-row multiplexers of the deeper entry memories (8,192
+words) and the sequencer's per-level multiplexers grow; their timing at 625 MHz is not
+measured (known issues).
+
+Previous plans: ``make synth UNIT=ita_lpm CONFIG=edge_switch`` (OpenROAD flow synthesis for ASAP7, slow corner,
 before placement): 111,880 cells, 261,669 um2 with the macros (578 macros: 25
 ``fakeram7_2048x39``, 6 ``fakeram7_256x32``, 1 ``fakeram7_128x64``, 131 ``fakeram_256x64``, 400
 ``fakeram_512x8``, 8 ``fakeram_64x20``, 2 ``fakeram_64x22``, 1 ``fakeram_32x46``, 4 register
