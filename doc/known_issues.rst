@@ -16,8 +16,9 @@ Missed targets and failing tests
   three stages, the resolver's decision register, the queue manager's three-cycle join and
   dequeue and the buffer's three-cycle cell read are each in the path; the latency levers of
   the architecture chapter are not built.
-* ``idle_latency_routed`` (Edge-switch, known fail ``idle_latency_routed_cycles``): 66.4 core
-  cycles for a routed, edited frame, limit 40: the route lookup (``LPM_LATENCY`` 21) is in front
+* ``idle_latency_routed`` (Edge-switch, known fail ``idle_latency_routed_cycles``): 76.0 core
+  cycles for a routed, edited frame, limit 40 (66.4 with the 9-level IPv6 trie of the previous
+  level plans): the route lookup (``LPM_LATENCY`` 31) is in front
   of the decision and does not start before the parse result.
 * ``burst_accept`` (Edge-switch, known fail): 0.961 packets accepted per core cycle over the
   whole backlog, target 1: the ingress aggregator offers no bus word in about 4 % of the
@@ -33,9 +34,11 @@ Missed targets and failing tests
   ``2^s``-entry nodes takes 17.98 Mbit at Edge-switch (4.74 Mbit for the previous plan sized
   from a uniform model), about twice the packet buffer; a compressed node format with a bounded
   allocator is not built.
+* Prefix-match timing: ``ita_lpm`` with the worst-case level plans has not been synthesized
+  (``make synth UNIT=ita_lpm``, both configurations, not run); its slack at 625 MHz is unknown.
 * Prefix-match latency: ``LPM_LATENCY`` is 31 core cycles at Edge-switch (14 IPv6 levels of
   stride 4; 21 with the previous plan's 9 levels), which lengthens the routed idle latency
-  (``idle_latency_routed``) by 10 cycles.
+  (``idle_latency_routed``) from 66.4 to 76.0 cycles.
 * ``mcast_full_groups``: its 9 short packets of 1,024 (Edge-switch, seed 1) were no data loss:
   they made no copy at all (9,135 copies, 1,015 times nine), and the counters equal to the
   model's (strict) mean that the model dropped them too. The test's random header stacks put
