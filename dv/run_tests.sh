@@ -54,9 +54,10 @@ if [ "${ITA_CCACHE:-1}" = 1 ] && command -v ccache > /dev/null; then
   export CCACHE_DIR="${CCACHE_DIR:-/var/tmp/ita_ccache}"
   mkdir -p "$CCACHE_DIR" 2> /dev/null && [ -w "$CCACHE_DIR" ] && objcache=ccache
 fi
-# ITA_COVERAGE=1 (make coverage): every testbench with line and branch coverage, every run
-# writing its data file next to its log.
-[ "${ITA_COVERAGE:-0}" = 1 ] && unit_flags+=" --coverage-line"
+# ITA_COVERAGE=1 (make coverage): every testbench with line and branch coverage of the RTL
+# (dv/cov/coverage_rtl.vlt: none of the testbench's own code), every run writing its data file
+# next to its log.
+[ "${ITA_COVERAGE:-0}" = 1 ] && unit_flags+=" --coverage-line dv/cov/coverage_rtl.vlt"
 
 # Python checks (scapy) use the clone's virtual environment when there is one (.ci/run).
 if [ -x "$root/.venv/bin/python" ]; then

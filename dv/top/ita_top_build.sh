@@ -38,14 +38,15 @@ stamp="$out/build.stamp"
 waves=(--main dv/env/ita_tb_exit.c)
 [ "${ITA_WAVES:-0}" = 1 ] \
   && waves=(--trace-fst --trace-structs +define+ITA_WAVES dv/top/ita_tb_main.cpp)
-# ITA_COVERAGE=1 (make coverage) adds line and branch coverage of the RTL.
-[ "${ITA_COVERAGE:-0}" = 1 ] && waves+=(--coverage-line)
+# ITA_COVERAGE=1 (make coverage) adds line and branch coverage of the RTL only
+# (dv/cov/coverage_rtl.vlt, read before the sources: no counters in the testbench's code).
+[ "${ITA_COVERAGE:-0}" = 1 ] && waves+=(--coverage-line dv/cov/coverage_rtl.vlt)
 opt="${ITA_TOP_OPT:--O1}"
 options="cfg=$sel table=${table[*]:-none} waves=${ITA_WAVES:-0} cov=${ITA_COVERAGE:-0} opt=$opt"
 if [ -x "$out/sim" ] && [ -f "$stamp" ] && [ "$(cat "$stamp")" = "$options" ] \
-   && [ -z "$(find rtl dv/env dv/agents dv/model dv/top dv/tests/cases sw -newer "$stamp" \
+   && [ -z "$(find rtl dv/env dv/agents dv/model dv/top dv/tests/cases dv/cov sw -newer "$stamp" \
         \( -name '*.sv' -o -name '*.svh' -o -name '*.f' -o -name '*.c' -o -name '*.cpp' \
-        -o -name '*.h' \) \
+        -o -name '*.h' -o -name '*.vlt' \) \
         2> /dev/null \
         | head -1)" ]; then
   exit 0
