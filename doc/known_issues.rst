@@ -81,9 +81,14 @@ Missed targets and failing tests
   ``make mutants`` ran in parts (test plan, Mutants).
 * ``m20`` (the source address's group bit) is no longer caught by ``random_unicast``, whose
   traffic lost its group-bit sources; it runs against ``edit``.
-* CI's CPU budget: the suite alone took 11,517 CPU seconds in the coverage build (builds 1,619,
-  runs 9,897), over the aim of about 10,000 for the whole run; the Edge-switch observability
-  tests are the longest runs (``obs_hist`` 838 s).
+* CI's CPU budget: the suite alone took 10,541 CPU seconds in the last whole run of the main
+  branch (coverage build, builds 413 with a warm compiler cache, runs 10,129), over the aim of
+  about 10,000 for the whole ``.ci/run`` with the mutants, lint, elab and formal stages on top
+  (``make mutants`` alone: about 500 CPU seconds of builds and 50 per top-level mutant run in
+  Lab-min). This release's cuts (test plan, "CI CPU budget": ``obs_hist`` 127.7 to 18.7 CPU
+  seconds in Lab-min) were not measured in Edge-switch nor over the whole suite, so the budget
+  is not shown to be met. ``mac_fill`` and ``sw_driver`` in Edge-switch still spend their CPU
+  limits (600 and 300 s) as known fails unless the faster fills now let them pass (not run).
 
 Features not built yet
 ----------------------

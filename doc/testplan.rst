@@ -1576,6 +1576,63 @@ builds them).
      - every ``A_*`` address in ``ita_reg_addr_pkg`` (the tests import it)
      - lint and the runs above
 
+CI CPU budget
+-------------
+
+The whole ``.ci/run`` aims at about 10,000 CPU seconds (a two-core machine stays within its
+120-minute limit) and prints each stage's CPU seconds and their sum; the suite prints every
+run's CPU seconds (``<build>/tests/cpu.txt``) and the sums of builds and runs. The last whole
+run of the main branch on the check machine printed ``builds 413, runs 10129, total 10541``
+for the suite alone (the coverage build), so the mutants, lint, elab and formal stages come on
+top. What this release changed to cut the suite's cost, with no test, seed or configuration
+dropped:
+
+* Bulk reads through the control unit's fast path: the histogram bins (``TBL_HIST`` rows through
+  ``FAST_RDATA0..3``, one ``FAST_INDEX`` write, the index advancing by one bin, every read
+  pipelined; ``ita_regs::rows_fast``, which the counter rows of ``counters_fast`` use too)
+  instead of one indirect ``TBL_CMD`` access per bin; ``obs_hist``'s sums of bins against the
+  queues' dequeue counters through ``ita_env::read_counters`` instead of one indirect access
+  per counter.
+* The port clocks stopped while the block is idle and only registers are accessed
+  (``ita_env::bulk_begin`` and ``bulk_end``, which the counter check already used, and
+  ``port_clocks_stop``): around the histogram, watermark and capture reads of the
+  observability tests, the MAC table set-up of every test (``install_stations``), the table
+  fill of ``mac_fill`` and ``sw_driver`` and the whole ``registers`` test. The MAC and CPU
+  stream clocks are most of a cycle's simulation time in Edge-switch.
+* Coverage builds count the RTL only: ``dv/cov/coverage_rtl.vlt`` (``coverage_off`` for
+  ``dv/*``, read before the sources) takes the line and branch counters out of the
+  testbench's own code, which ``make coverage`` never reported (it counts ``rtl/`` only);
+  covergroups and cover properties keep theirs (checked on a small bench: the covergroup bins
+  and the cover property are in the data file with the rule, the testbench's line points are
+  not).
+
+Measured (user CPU seconds of the simulator, seed 1, Lab-min, builds without coverage, on the
+shared machine at a load of 40 to 46 on 8 cores, so the figures carry some noise): *before*
+is the main branch's tree (the testbench of the ``make mutants`` copy, every mutant off),
+*after* this branch (a build taken before the last two changes of the environment: the
+counter check's split into its own file and ``port_clocks_stop`` in ``registers``, which were
+built and run in Lab-min afterwards; see below).
+
+===================  =======  =======  ==================================================
+Test                 Before   After    What changed for it
+===================  =======  =======  ==================================================
+``obs_hist``         127.7    18.7     bins and counter sums through the fast path
+``obs_watermark``    13.9     12.7     port clocks stopped around the watermark reads
+``mac_fill``         5.7      4.1      port clocks stopped and no AXI delays in the fill
+``sw_driver``        11.2     12.1     the same (Lab-min's 68-place fill: no gain seen)
+===================  =======  =======  ==================================================
+
+Edge-switch: ``obs_hist`` took 838 CPU seconds in the last whole CI run of the main branch
+(coverage build); ``mac_fill`` and ``sw_driver`` reach their CPU limits there (600 and 300 s,
+known fails by that verdict). None of the three was run in Edge-switch on this branch: the
+Edge-switch build could not get the shared build lock before the deadline. With 72 queues
+(Lab-min 20) the histogram reads are 3.6 times as many there, and the fills 240 times as
+long, so those runs gain more than the Lab-min ones; whether ``mac_fill`` and ``sw_driver``
+now end within their limits (their known-fail lines would then print XPASS) is not known. The
+coverage rule was measured on one unit bench only (``ita_bufq_chain_tb``, Lab-min, its full
+phases: 2.1 to 2.4 s with and without it, no difference above the noise); its effect on the
+top-level runs was not measured. The whole suite and ``.ci/run`` were not run on this branch.
+
 Make targets
 ------------
 

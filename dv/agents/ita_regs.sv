@@ -219,31 +219,46 @@ class ita_regs;
       seen[r] = 1'b1;
     end
     rows.sort();
-    wr(A_FAST_CTRL, {6'h0, 2'd3, 8'd2, 11'h0, 5'(ita_pkg::TBL_COUNTER)});
     for (int unsigned i = 0; i < rows.size();) begin
-      int unsigned n;
+      int unsigned         n;
+      logic        [127:0] rd[$];
+      bit                  ok[$];
       n = 1;
       while (i + n < rows.size() && rows[i+n] == rows[i] + 2 * n) n++;
-      wr(A_FAST_INDEX, 32'(rows[i]));
-      addr = {};
+      rows_fast(ita_pkg::TBL_COUNTER, rows[i], n, 2, rd, ok);
       for (int unsigned k = 0; k < n; k++) begin
-        for (int unsigned w = 0; w < 4; w++) addr.push_back(A_FAST_RDATA0 + 16'(4 * w));
-      end
-      m.read_words(addr, data, resp);
-      for (int unsigned k = 0; k < n; k++) begin
-        if (resp[4*k] != OKAY || resp[4*k+1] != OKAY || resp[4*k+2] != OKAY || resp[4*k+3] != OKAY)
-          ita_log::error($sformatf(
-                         "fast read of counter row 0x%03x: responses %0d %0d %0d %0d",
-                         rows[i+k],
-                         resp[4*k],
-                         resp[4*k+1],
-                         resp[4*k+2],
-                         resp[4*k+3]
+        if (!ok[k])
+          ita_log::error($sformatf("fast read of counter row 0x%03x: an error response", rows[i+k]
                          ));
-        value[rows[i+k]]   = {data[4*k+1], data[4*k]};
-        value[rows[i+k]+1] = {data[4*k+3], data[4*k+2]};
+        value[rows[i+k]]   = rd[k][63:0];
+        value[rows[i+k]+1] = rd[k][127:64];
       end
       i += n;
+    end
+  endtask
+
+  // Rows first, first + step, ... (n rows) of table_id through the fast path (register
+  // reference, "Table access, fast path"): FAST_CTRL and FAST_INDEX written once, then
+  // FAST_RDATA0..3 per row, every read pipelined; ok[k] is set when the four words of row k
+  // were answered OKAY (an error status answers SLVERR).
+  task automatic rows_fast(input ita_pkg::ita_table_e table_id, input int unsigned first,
+                           input int unsigned n, input int unsigned step,
+                           output logic [127:0] row[$], output bit ok[$]);
+    logic [15:0] addr[$];
+    logic [31:0] data[$];
+    logic [ 1:0] resp[$];
+    row = {};
+    ok  = {};
+    wr(A_FAST_CTRL, {6'h0, 2'd3, 8'(step), 11'h0, 5'(table_id)});
+    wr(A_FAST_INDEX, 32'(first));
+    for (int unsigned k = 0; k < n; k++) begin
+      for (int unsigned w = 0; w < 4; w++) addr.push_back(A_FAST_RDATA0 + 16'(4 * w));
+    end
+    m.read_words(addr, data, resp);
+    for (int unsigned k = 0; k < n; k++) begin
+      row.push_back({data[4*k+3], data[4*k+2], data[4*k+1], data[4*k]});
+      ok.push_back(
+          resp[4*k] == OKAY && resp[4*k+1] == OKAY && resp[4*k+2] == OKAY && resp[4*k+3] == OKAY);
     end
   endtask
 endclass

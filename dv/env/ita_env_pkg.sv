@@ -61,5 +61,6 @@ package ita_env_pkg;
   `include "ita_coverage.sv"
   `include "ita_drain_check.sv"
   `include "ita_env.sv"
+  `include "ita_env_counters.sv"
   `include "ita_test_base.sv"
 endpackage

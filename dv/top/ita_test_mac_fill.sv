@@ -29,11 +29,11 @@ class ita_test_mac_fill extends ita_test_base;
     bit                              found_at[logic [23:0]];
     int unsigned                     n_moved;
     real                             pct;
-    cap                = env.cfg.mac_entries + env.cfg.mac_cam_entries;
-    n_ok               = 0;
-    n_moved            = 0;
-    env.axil.max_delay = 0;
-    env.axil.ready_pct = 100;
+    cap     = env.cfg.mac_entries + env.cfg.mac_cam_entries;
+    n_ok    = 0;
+    n_moved = 0;
+    // No traffic: the port clocks stop and the master runs without delays (ita_env::bulk_begin).
+    env.bulk_begin();
     for (int unsigned i = 0; i < cap + 1; i++) begin
       logic [11:0] vid;
       logic [47:0] mac;
@@ -79,6 +79,7 @@ class ita_test_mac_fill extends ita_test_base;
       found_at[ri] = 1'b1;
       if (ri != idxs[i]) n_moved++;
     end
+    env.bulk_end();
     ita_log::info(
         $sformatf(
         "%0d sampled keys searched, %0d found at another index than inserted", keys.size(), n_moved

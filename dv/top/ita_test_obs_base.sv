@@ -113,41 +113,48 @@ class ita_test_obs_base extends ita_test_base;
     longint unsigned b;
     int unsigned     nq;
     nq = ita_pkg::ita_num_queues(env.cfg);
+    env.bulk_begin();
     for (int unsigned q = 0; q < nq; q++) wm_read(q, when, c, b);
     for (int unsigned p = 0; p <= env.np; p++) wm_read(32'h100 + p, when, c, b);
     wm_read(32'h200, when, buf_cells, b);
+    env.bulk_end();
   endtask
 
   // ---------------------------------------------------------------------------------------
   // Histogram
   // ---------------------------------------------------------------------------------------
 
-  // Every bin of every queue (live or the last snapshot) against the model.
+  // Every bin of every queue (live or the last snapshot) against the model, read as rows of
+  // TBL_HIST through the fast path (one FAST_INDEX write, the index advancing by one bin).
   task automatic hist_check(input bit snap, input string when);
-    longint unsigned n     [];
-    longint unsigned b     [];
-    int unsigned     nq;
-    int unsigned     n_bad;
+    longint unsigned         n     [];
+    longint unsigned         b     [];
+    int unsigned             nq;
+    int unsigned             n_bad;
+    logic            [127:0] row   [$ ];
+    bit                      ok    [$ ];
     nq    = ita_pkg::ita_num_queues(env.cfg);
     n_bad = 0;
     if (snap) om.hist.snapshot(n, b);
     else om.hist.live(n, b);
+    env.bulk_begin();
+    env.regs.rows_fast(ita_pkg::TBL_HIST, int'(snap) << 12, nq * 8, 1, row, ok);
+    env.bulk_end();
     for (int unsigned i = 0; i < nq * 8; i++) begin
-      ita_pkg::ita_tbl_status_e         st;
-      logic                     [127:0] d;
-      orr.tbl_read(ita_obs_regs::TBL_HIST, i | (int'(snap) << 12), st, d);
+      logic [127:0] d;
+      d = row[i];
       n_bin_reads++;
       if (d[63:0] != 0) n_bin_nonzero++;
-      if (st != ita_pkg::TBL_OK || d[63:0] != n[i] || d[127:64] != b[i]) begin
+      if (!ok[i] || d[63:0] != n[i] || d[127:64] != b[i]) begin
         n_bad++;
         if (n_bad <= 10) begin
           ita_log::error($sformatf(
-                         "%s: %s bin %0d of queue %0d: status %s, %0d copies %0d bytes, model %0d copies %0d bytes",
+                         "%s: %s bin %0d of queue %0d: %s, %0d copies %0d bytes, model %0d copies %0d bytes",
                          when,
                          snap ? "snapshot" : "live",
                          i % 8,
                          i / 8,
-                         st.name(),
+                         ok[i] ? "OKAY" : "an error response",
                          d[63:0],
                          d[127:64],
                          n[i],
@@ -318,7 +325,9 @@ class ita_test_obs_base extends ita_test_base;
   endtask
 
   task automatic cap_check_entries(string when);
+    env.bulk_begin();
     for (int unsigned i = 0; i < om.cap.count; i++) cap_check_entry(i, when);
+    env.bulk_end();
   endtask
 
   // ---------------------------------------------------------------------------------------

@@ -38,13 +38,21 @@ class ita_test_obs_hist extends ita_test_obs_base;
     end
   endtask
 
-  // Sum of the live bins of every queue against the queue's live dequeue counter.
+  // Sum of the live bins of every queue against the queue's live dequeue counters (read through
+  // the fast path).
   task automatic bins_vs_counters(string when);
-    longint unsigned n  [];
-    longint unsigned b  [];
-    int unsigned     nq;
+    longint unsigned        n  [];
+    longint unsigned        b  [];
+    int unsigned            nq;
+    int unsigned            idx[$ ];
+    logic            [63:0] dut[int unsigned];
     nq = ita_pkg::ita_num_queues(env.cfg);
     om.hist.live(n, b);
+    for (int unsigned q = 0; q < nq; q++) begin
+      idx.push_back(ita_counter_model::queue_idx(q, 2));
+      idx.push_back(ita_counter_model::queue_idx(q, 3));
+    end
+    env.read_counters(1'b0, idx, dut);
     for (int unsigned q = 0; q < nq; q++) begin
       longint unsigned        s;
       longint unsigned        sb;
@@ -56,8 +64,8 @@ class ita_test_obs_hist extends ita_test_obs_base;
         s += n[q*8+k];
         sb += b[q*8+k];
       end
-      env.regs.counter(1'b0, ita_counter_model::queue_idx(q, 2), v);
-      env.regs.counter(1'b0, ita_counter_model::queue_idx(q, 3), vb);
+      v  = dut[ita_counter_model::queue_idx(q, 2)];
+      vb = dut[ita_counter_model::queue_idx(q, 3)];
       if (v != s || vb != sb) begin
         ita_log::error($sformatf(
                        "%s: queue %0d: dequeue counters %0d/%0d, model bins add up to %0d/%0d",

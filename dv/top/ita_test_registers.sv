@@ -179,13 +179,17 @@ class ita_test_registers extends ita_test_base;
   endtask
 `endif
 
+  // No traffic: the port clocks stop for the whole test (the AXI4-Lite master keeps its random
+  // delays).
   virtual task body();
+    env.port_clocks_stop();
 `ifdef ITA_REG_TABLE
     table_pass();
 `else
     ita_log::error("register table dv/tests/cases/ita_reg_table.svh not built in: check not run");
 `endif
     spec_pass();
+    env.port_clocks_run();
   endtask
 
   task automatic spec_pass();

@@ -226,6 +226,8 @@ class ita_test_sw_driver extends ita_test_base;
     bit          full;
     n_ok = 0;
     full = 1'b0;
+    // The block is idle: its port clocks stop meanwhile (ita_env::bulk_begin).
+    env.bulk_begin();
     for (int unsigned i = 0; i < cap + 1 && !full; i++) begin
       logic [47:0] mac;
       mac = 48'h02_77_00_00_00_00 | 48'(i);
@@ -240,6 +242,7 @@ class ita_test_sw_driver extends ita_test_base;
         n_ok++;
       end
     end
+    env.bulk_end();
     if (!full) ita_log::error($sformatf("%0d inserts and no TBL_ERR_FULL", cap + 1));
     if (n_ok > cap - used) begin
       ita_log::error($sformatf("%0d fill inserts succeeded, room for %0d", n_ok, cap - used));
