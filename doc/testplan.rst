@@ -1527,6 +1527,19 @@ builds them).
        errors (Lab-min, seed 1; first: a request in cycle 41 with the deposit in 42 got the
        old entry). The old bench's rule (old until the new one is first seen) passes both:
        a read that misses the deposit returns the old entry, which that rule accepts
+   * - Enqueue timestamps of unicast packets checked only as non-decreasing
+     - ``ita_copy_ts_check`` (bound into the queue manager, every top-level test) compares a
+       dequeued unicast packet's timestamp with the cycle of its enqueue event: the join's A
+       stage is two cycles before the enqueue's L stage at the earliest (queue manager
+       chapter, "Pipeline"), so the timestamp must lie two or more cycles before the event;
+       ``obs_hist`` prints the count and requires at least one exactly two cycles before.
+       ``queue_tables`` turns the check off once it reorders a queue through its pointers
+     - passing (Lab-min, ``obs_hist`` seed 1: 482 unicast packets checked, all exactly two
+       cycles before their enqueue event). Planted in a copy: the join's timestamp one cycle
+       late (``timestamp_r + 1``): ``obs_hist`` failed (Lab-min, seed 1, 483 errors, "packet
+       of head cell 0 dequeued with timestamp 15852, enqueue event at 15853"), and only by
+       this check (the histogram model takes the design's timestamps). ``queue_tables`` with
+       the check off was not run
    * - Admission exactly at ``alpha * F`` never tested
      - ``ita_bufq_chain_tb`` phase ``threshold``: alpha 1/64 on one queue, single-cell packets
        one at a time; at least one decision exactly at the threshold is required, each

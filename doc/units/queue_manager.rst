@@ -61,7 +61,7 @@ Field              Bits   Meaning
 =================  =====  ==============================================================
 ``frame_len``      11     frame bytes as on the stream
 ``src_port``       4      ingress port
-``timestamp``      24     core cycle of the join (free-running, wraps)
+``timestamp``      24     core cycle of the join's A stage (free-running, wraps)
 ``trap``           1      ``ACT_TRAP`` (else ``ACT_FORWARD``)
 ``trap_reason``    4      ``ita_trap_reason_e``
 ``trace``          1      record every stage's decision

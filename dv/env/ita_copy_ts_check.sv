@@ -1,10 +1,15 @@
 // ita_copy_ts_check: passive checker bound into ita_queue_manager (queue manager chapter,
-// "Queue entries": a copy's timestamp is the core cycle of its enqueue). Keeps its own time
-// base (zero in reset, one more every core cycle, as the queue manager counts) and, per queue,
-// the cycles of the enqueue events (o_evt_enq) in order. A scheduler dequeue (o_deq) takes the
-// oldest one of its queue, and a flushed entry (a DROP_QUEUE_FLUSH drop event of the queue)
-// likewise; a dequeued copy's timestamp must equal the cycle of its enqueue event, modulo the
-// timestamp width. Counts the copies checked in ita_env_pkg::ita_queue_occ. Drives nothing.
+// "Queue entries": a copy's timestamp is the core cycle of its enqueue; a unicast packet's is
+// the cycle of the join, whose pair is in A two cycles before its enqueue's L stage at the
+// earliest, "Pipeline"). Keeps its own time base (zero in reset, one more every core cycle, as
+// the queue manager counts) and, per queue, the cycles of the enqueue events (o_evt_enq) in
+// order. A scheduler dequeue (o_deq) takes the oldest one of its queue, and a flushed entry (a
+// DROP_QUEUE_FLUSH drop event of the queue) likewise; a dequeued copy's timestamp must equal
+// the cycle of its enqueue event, and a unicast packet's must lie at least two cycles before
+// it (exactly two when its reference set was taken in its J cycle; later when it waited in the
+// reference-set FIFO; half the timestamp range or more counts as after it), modulo the
+// timestamp width. Counts the entries checked in
+// ita_env_pkg::ita_queue_occ. Drives nothing.
 `timescale 1ps / 1ps
 module ita_copy_ts_check #(
     parameter int unsigned NQ = 72  // queues of the configuration
@@ -31,6 +36,20 @@ module ita_copy_ts_check #(
         end else begin
           longint unsigned t;
           t = enq_at[deq.qid].pop_front();
+          if (!deq.copy && !ita_env_pkg::ita_queue_occ::uc_ts_off) begin
+            ita_pkg::ita_timestamp_t age;
+            age = ita_pkg::ita_timestamp_t'(t) - deq.timestamp;
+            ita_env_pkg::ita_queue_occ::uc_ts_checked++;
+            if (age == ita_pkg::ita_timestamp_t'(2)) ita_env_pkg::ita_queue_occ::uc_ts_exact++;
+            if (age < ita_pkg::ita_timestamp_t'(2) || age >= ita_pkg::ita_timestamp_t'(1 << 23))
+              ita_env_pkg::ita_log::error($sformatf(
+                                          "queue %0d: packet of head cell %0d dequeued with timestamp %0d, enqueue event at %0d: not two or more cycles before it",
+                                          deq.qid,
+                                          deq.head_cell,
+                                          deq.timestamp,
+                                          ita_pkg::ita_timestamp_t'(t)
+                                          ));
+          end
           if (deq.copy) begin
             ita_env_pkg::ita_queue_occ::copy_ts_checked++;
             if (deq.timestamp !== ita_pkg::ita_timestamp_t'(t))

@@ -4,7 +4,8 @@
 // yet dequeued. copy_desc_in_use: copy descriptors taken less those given back since the last
 // core reset (ita_desc_probe), zero when every copy has left; copy_descs_free is the queue
 // manager's count of free copy descriptors; copy_ts_checked counts the copies whose enqueue
-// timestamp ita_copy_ts_check compared. Static members: one block per simulation.
+// timestamp ita_copy_ts_check compared (uc_ts_checked the unicast packets, uc_ts_exact those
+// two cycles before their enqueue event). Static members: one block per simulation.
 class ita_queue_occ;
   static int unsigned     qpp                      = 8;
   static bit              nonempty            [$];
@@ -15,6 +16,11 @@ class ita_queue_occ;
   static int unsigned     queues_holding_cells     = 0;  // queues whose o_q_cells is not zero
   static int unsigned     copy_descs_free          = 0;
   static int unsigned     copy_ts_checked          = 0;  // copies ita_copy_ts_check checked
+  static int unsigned     uc_ts_checked            = 0;  // unicast packets it checked
+  static int unsigned     uc_ts_exact              = 0;  // of them, enqueued two cycles later
+  // Set by a test that reorders a queue's entries through its pointers: the enqueue events no
+  // longer name the dequeued packet, so the unicast timestamp check stops.
+  static bit              uc_ts_off                = 1'b0;
 
   // In reset (and so at the test's first reset, after the random state before it): nothing
   // in use, nothing counted.

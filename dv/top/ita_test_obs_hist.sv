@@ -164,5 +164,14 @@ class ita_test_obs_hist extends ita_test_obs_base;
     if (st != ita_pkg::TBL_ERR_OP)
       ita_log::error($sformatf("TBL_HIST WRITE: status %s, expected TBL_ERR_OP", st.name()));
     if (nz == 0) ita_log::error("no histogram bin was above zero after the first phase");
+    // Enqueue timestamps (ita_copy_ts_check): unicast packets against their enqueue events.
+    ita_log::info($sformatf(
+                  "enqueue timestamps: %0d unicast packets checked, %0d two cycles before %s",
+                  ita_queue_occ::uc_ts_checked,
+                  ita_queue_occ::uc_ts_exact,
+                  "their enqueue event"
+                  ));
+    if (ita_queue_occ::uc_ts_exact == 0)
+      ita_log::error("no unicast packet's timestamp was checked against its enqueue event");
   endtask
 endclass

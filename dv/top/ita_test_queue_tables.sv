@@ -187,8 +187,11 @@ class ita_test_queue_tables extends ita_test_base;
     ita_expect           f   [$];
     tbl_ok(ita_pkg::TBL_DESC, ita_pkg::TBL_OP_READ, pos[0].next.index, '0, d_a);
     tbl_ok(ita_pkg::TBL_DESC, ita_pkg::TBL_OP_READ, pos[1].next.index, '0, d_b);
-    w        = d_a;
-    w[97:64] = d_b[97:64];
+    // The pointer rewrite below reorders the queue: enqueue events no longer name the dequeued
+    // packets, so the unicast timestamp check (ita_copy_ts_check) stops for the rest of the run.
+    ita_queue_occ::uc_ts_off = 1'b1;
+    w                        = d_a;
+    w[97:64]                 = d_b[97:64];
     tbl_ok(ita_pkg::TBL_DESC, ita_pkg::TBL_OP_WRITE, pos[0].next.index, w, d);
     tbl_ok(ita_pkg::TBL_DESC, ita_pkg::TBL_OP_READ, pos[0].next.index, '0, d);
     if (d[97:0] != w[97:0])
