@@ -303,19 +303,22 @@ Pipeline and latency
   Step                                                            Stage        Cycles (time)
   ==============================================================  ===========  ==============
   last word written and frame committed at the accepting edge     port side    0
-  descriptor readable at its FIFO output (Gray path compared at   FIFO         about 3.1 to
-  the synchronizer's output, RAM read, output register)                        3.9
-  commit published (hold register loaded at the commit, toggle    FIFO         3.1 to 3.9
+  descriptor readable at its FIFO output (Gray path compared at   FIFO         about 2
+  the synchronizer's output, RAM read; a flop array's word
+  offered at once)
+  commit published (hold register loaded at the commit, toggle    FIFO         2.0 to 2.9
   sync, held bus used on arrival), RAM read, first word offered
   from the RAM (``OUT_REG = 0``)
   idle planner: round robin grant and plan, FIFO read, read       sched, pack  +1
   registers (busy planner: the candidate register first, +1)
-  rotate and merge into the bus register: ``o_bus_valid``         pack         +1 (5.1 to 5.9)
-  first word taken by the bus                                                  6.1 to 6.9
+  rotate and merge into the bus register: ``o_bus_valid``         pack         +1 (4.0 to 4.9)
+  first word taken by the bus                                                  5.0 to 5.9
   ==============================================================  ===========  ==============
 
-  These are the design's cycle counts, derived from the registers on the path (not measured
-  separately); the spread is the phase of the port clock against the core clock (390.625 and
+  The core-side steps are the design's cycle counts; the FIFO steps are the part measured by
+  ``idle_latency`` (Edge-switch, seed 1: 5.0 to 5.9 cycles to the sop word taken, 8.1 to 8.8
+  before the FIFOs offered their RAM words at once and before the idle fast path) less those
+  counts; the spread is the phase of the port clock against the core clock (390.625 and
   625 MHz). They are the same in both configurations up to the sop word, and each further
   word of the frame follows one cycle later. The packet-mode publication has lost the two
   registers that could go: the hold register is loaded in the commit cycle (before, one port
@@ -326,7 +329,7 @@ Pipeline and latency
   (``ita_async_fifo`` with ``OUT_REG = 0``); the descriptor FIFOs keep their output register
   where their storage is a macro (the CPU port's, whose descriptor feeds the planner's lane
   arithmetic) and offer the RAM word where it is a flop array (a register). The
-  architecture's cycle budget gives 6.1 to 6.9 cycles up to the sop word taken by the parser.
+  architecture's cycle budget gives 5.0 to 5.9 cycles up to the sop word taken by the parser.
   The end-to-end figure from the last ingress beat to the first egress beat is measured by
   the top-level test ``idle_latency`` (``make perf``).
 

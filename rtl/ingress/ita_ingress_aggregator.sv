@@ -5,9 +5,10 @@
 // robin and word planning (ita_ingress_sched), lane rotation and merging into shared words
 // (ita_ingress_pack), and the merge of the drop events (ita_ingress_drop_merge).
 // Latency (core cycles): the last stream beat is committed at its port-clock edge; the FIFO
-// publishes the frame about seven core cycles later; from the frame's first word at the FIFO
-// output, round robin, read and merge (rotate and pack) put its sop word on the bus three
-// cycles later.
+// publishes the frame and offers its first word straight from its RAM (the FIFOs' read data
+// is not registered again) about six core cycles later; on an idle core side, round robin and
+// plan, read, and merge put its sop word on the bus two cycles after that (three when the
+// planner is busy: the candidate register).
 // Handshakes: MAC streams never stalled (tready high out of reset, overflow drops counted);
 // CPU stream held off at frame boundaries; bus valid/ready with registered valid and payload;
 // o_evt_rx and o_evt_idrop are pulses, at most one each per cycle.
@@ -53,6 +54,12 @@ module ita_ingress_aggregator #(
   localparam int unsigned DESC_COUNT_W = $clog2(DESC_FIFO_DEPTH) + 1;
   localparam int unsigned DESC_W = $bits(ita_ingress_desc_t);
   localparam int unsigned META_W = $bits(ita_ingress_meta_t);
+  // A descriptor FIFO in flops offers the word of its read register at once; one in macros
+  // keeps its output register, since the descriptor feeds the planner's lane arithmetic.
+  localparam bit DESC_MAC_OUT_REG = ita_ram_pkg::ita_regfile_use_macros(DESC_FIFO_DEPTH, DESC_W);
+  localparam bit DESC_CPU_OUT_REG = ita_ram_pkg::ita_regfile_use_macros(
+      DESC_FIFO_DEPTH, DESC_W + META_W
+  );
 
   // ------------------------------------------------------------------------------------------
   // Parameter checks
@@ -141,7 +148,8 @@ module ita_ingress_aggregator #(
     ita_async_fifo #(
         .WIDTH      (CW),
         .DEPTH      (DATA_DEPTH),
-        .PACKET_MODE(1'b1)
+        .PACKET_MODE(1'b1),
+        .OUT_REG    (1'b0)
     ) u_data_fifo (
         .i_wr_clk     (i_port_clk[port]),
         .i_wr_rst_n   (i_port_rst_n[port]),
@@ -169,7 +177,8 @@ module ita_ingress_aggregator #(
       ita_async_fifo #(
           .WIDTH      (DESC_W + META_W),
           .DEPTH      (DESC_FIFO_DEPTH),
-          .PACKET_MODE(1'b0)
+          .PACKET_MODE(1'b0),
+          .OUT_REG    (DESC_CPU_OUT_REG)
       ) u_desc_fifo (
           .i_wr_clk     (i_port_clk[port]),
           .i_wr_rst_n   (i_port_rst_n[port]),
@@ -197,7 +206,8 @@ module ita_ingress_aggregator #(
       ita_async_fifo #(
           .WIDTH      (DESC_W),
           .DEPTH      (DESC_FIFO_DEPTH),
-          .PACKET_MODE(1'b0)
+          .PACKET_MODE(1'b0),
+          .OUT_REG    (DESC_MAC_OUT_REG)
       ) u_desc_fifo (
           .i_wr_clk     (i_port_clk[port]),
           .i_wr_rst_n   (i_port_rst_n[port]),

@@ -6,10 +6,11 @@
 // one word plan per advancing cycle: it continues the packet in progress with one FIFO read
 // per word, starts a candidate at lane 0 when idle, or, when the packet in progress ends with
 // free lanes, starts the candidate in the same word at the next lane (a shared word) by
-// reading the candidate's first word on the second (head) read path.
-// Latency: a frame offered in cycle t is a candidate in t+1 and planned (its first FIFO read)
-// in t+2 at the earliest. The plan, the read selects and the FIFO pops are combinational from
-// registers; the packing datapath registers them with the read data.
+// reading the candidate's first word on the second (head) read path. An idle planner (no
+// packet in progress, no candidate) starts the granted frame in its grant cycle instead.
+// Latency: a frame offered in cycle t is planned (its first FIFO read) in t when the planner is
+// idle, else a candidate in t+1 and planned in t+2 at the earliest. The plan, the read selects
+// and the FIFO pops are combinational from registers and, when idle, the round robin.
 // Handshakes: i_adv (registered in the packing datapath) advances the plan and every pop; a
 // port whose FIFO read side enters reset during its frame has its remaining reads suppressed
 // and the frame marked eop_err.
@@ -74,10 +75,16 @@ module ita_ingress_sched
   logic              [   NA-1:0] cand_sel_r;  // one-hot port of the candidate
   ita_ingress_cand_t             cand_mux;
   logic                          consume;  // the planner starts the candidate this cycle
+  logic                          direct;  // idle planner: the grant is the candidate
+  logic                          c_valid;  // a candidate (register or direct grant) is present
+  ita_ingress_cand_t             c;  // its descriptor, metadata and port
+  logic              [   NA-1:0] c_sel;  // its port, one-hot
   logic              [   NA-1:0] last_pop;  // a frame's last word is read this cycle
   logic              [   NA-1:0] desc_pop_r;
 
-  assign rr_req    = i_desc_valid & i_data_valid & ~busy_r;
+  // A port whose descriptor leaves its FIFO this cycle (popped one cycle after its grant)
+  // still shows that descriptor: the port is masked until the next one is at the head.
+  assign rr_req    = i_desc_valid & i_data_valid & ~busy_r & ~desc_pop_r;
   assign cand_free = !cand_valid_r || consume;
   assign rr_accept = rr_grant_valid && cand_free;
 
@@ -108,8 +115,9 @@ module ita_ingress_sched
       cand_valid_r <= 1'b0;
       desc_pop_r   <= '0;
     end else begin
+      // A grant that the idle planner starts directly does not enter the register.
       if (cand_free) begin
-        cand_valid_r <= rr_grant_valid;
+        cand_valid_r <= rr_grant_valid && !(direct && i_adv);
       end
       desc_pop_r <= rr_accept ? rr_grant : '0;
     end
@@ -167,56 +175,65 @@ module ita_ingress_sched
   logic                          a_err_nxt;
   logic                          a_fault_nxt;
 
+  // Idle fast path: with no packet in progress and no candidate, the grant of this cycle is
+  // planned at once (its descriptor through the grant's AND-OR select, its port one-hot from
+  // the round robin), saving the candidate register's cycle. A shared word always takes the
+  // candidate from the register.
+  assign direct  = !act_r && !cand_valid_r && rr_grant_valid;
+  assign c_valid = cand_valid_r || direct;
+  assign c       = cand_valid_r ? cand_r : cand_mux;
+  assign c_sel   = cand_valid_r ? cand_sel_r : rr_grant;
+
   // ------------------------------------------------------------------------------------------
   // Word plan of this cycle
   // ------------------------------------------------------------------------------------------
 
-  logic                          fresh;  // no packet in progress: the candidate starts at lane 0
-  logic                          share;  // the candidate starts after the last lane of the packet
-  logic                          cur_pop;
-  logic             [    NA-1:0] cur_sel;
-  logic                          cur_last_pop;
-  logic                          head_pop;
-  logic                          head_last_pop;
-  logic             [    NA-1:0] readable;  // ports whose read this cycle returns a word
-  logic                          cur_fault;
-  logic                          head_fault;
-  logic             [       2:0] cand_eop_lo;
-  logic             [LANE_W-1:0] left_lane;  // a_left_r as a lane index (last word only)
+  logic              fresh;  // no packet in progress: the candidate starts at lane 0
+  logic              share;  // the candidate starts after the last lane of the packet
+  logic              cur_pop;
+  logic [    NA-1:0] cur_sel;
+  logic              cur_last_pop;
+  logic              head_pop;
+  logic              head_last_pop;
+  logic [    NA-1:0] readable;  // ports whose read this cycle returns a word
+  logic              cur_fault;
+  logic              head_fault;
+  logic [       2:0] cand_eop_lo;
+  logic [LANE_W-1:0] left_lane;  // a_left_r as a lane index (last word only)
 
-  assign fresh         = !act_r && cand_valid_r;
-  assign share         = act_r && a_last_r && a_share_ok_r && cand_valid_r;
+  assign fresh         = !act_r && c_valid;
+  assign share         = act_r && a_last_r && a_share_ok_r && c_valid;
   assign consume       = i_adv && (fresh || share);
 
-  assign cur_pop       = act_r ? a_pop_r : cand_valid_r;
-  assign cur_sel       = act_r ? a_sel_r : cand_sel_r;
-  assign cur_last_pop  = act_r ? a_last_pop_r : cand_r.desc.one_word;
+  assign cur_pop       = act_r ? a_pop_r : c_valid;
+  assign cur_sel       = act_r ? a_sel_r : c_sel;
+  assign cur_last_pop  = act_r ? a_last_pop_r : c.desc.one_word;
   assign head_pop      = share;
-  assign head_last_pop = cand_r.desc.one_word;
+  assign head_last_pop = c.desc.one_word;
 
   assign o_cur_sel     = cur_sel;
-  assign o_head_sel    = cand_sel_r;
+  assign o_head_sel    = c_sel;
 
   always_comb begin : p_pops
     o_data_pop = '0;
     last_pop   = '0;
     if (i_adv) begin
-      o_data_pop = (cur_pop ? cur_sel : '0) | (head_pop ? cand_sel_r : '0);
+      o_data_pop = (cur_pop ? cur_sel : '0) | (head_pop ? c_sel : '0);
       last_pop = ((cur_pop && cur_last_pop) ? cur_sel : '0)
-               | ((head_pop && head_last_pop) ? cand_sel_r : '0);
+               | ((head_pop && head_last_pop) ? c_sel : '0);
     end
     o_data_pop = o_data_pop & ~kill_r;
   end
 
   assign readable    = i_data_valid & ~kill_r;
   assign cur_fault   = cur_pop && ((cur_sel & ~readable) != '0);
-  assign head_fault  = head_pop && ((cand_sel_r & ~readable) != '0);
+  assign head_fault  = head_pop && ((c_sel & ~readable) != '0);
 
-  assign cand_eop_lo = cand_r.desc.len[2:0] - 3'd1;
+  assign cand_eop_lo = c.desc.len[2:0] - 3'd1;
   assign left_lane   = a_left_r[LANE_W-1:0];
 
   always_comb begin : p_slot_lanes
-    o_slot.valid    = act_r || cand_valid_r;
+    o_slot.valid    = act_r || c_valid;
     o_slot.head     = share;
     o_slot.cur_rot  = act_r ? a_rot_r : '0;
     o_slot.head_rot = share ? left_lane : '0;
@@ -249,15 +266,15 @@ module ita_ingress_sched
     o_slot.rx_port = '0;
     o_slot.side    = '0;
     if (fresh || share) begin
-      o_slot.rx_port         = cand_r.rx_port;
+      o_slot.rx_port         = c.rx_port;
       o_slot.side.sop        = 1'b1;
       o_slot.side.sop_lane   = share ? left_lane : '0;
-      o_slot.side.sop_port   = cand_r.meta.sop_port;
-      o_slot.side.sop_len    = cand_r.desc.len;
-      o_slot.side.sop_inject = cand_r.meta.inject;
+      o_slot.side.sop_port   = c.meta.sop_port;
+      o_slot.side.sop_len    = c.desc.len;
+      o_slot.side.sop_inject = c.meta.inject;
       o_slot.side.sop_tag    = tag_r;
       // Only complete frames are in the FIFOs: the frame's tuser error is known at its start.
-      o_slot.side.sop_err    = cand_r.desc.err;
+      o_slot.side.sop_err    = c.desc.err;
     end
     if (act_r) begin
       if (a_last_r) begin
@@ -265,10 +282,10 @@ module ita_ingress_sched
         o_slot.side.eop_byte = {left_lane - LANE_W'(1), a_eop_lo_r};
         o_slot.side.eop_err  = a_err_r || a_fault_r || cur_fault;
       end
-    end else if (cand_valid_r && cand_r.desc.one_word) begin
+    end else if (c_valid && c.desc.one_word) begin
       o_slot.side.eop      = 1'b1;
       o_slot.side.eop_byte = {LANE_W'(NL - 1), cand_eop_lo};
-      o_slot.side.eop_err  = cand_r.desc.err || cur_fault;
+      o_slot.side.eop_err  = c.desc.err || cur_fault;
     end
   end
 
@@ -289,21 +306,21 @@ module ita_ingress_sched
       a_fault_nxt = a_fault_r || cur_fault;
     end else if (share) begin
       // The candidate's first word filled lanes left_lane .. NL-1 of this word.
-      a_sel_nxt    = cand_sel_r;
+      a_sel_nxt    = c_sel;
       a_rot_nxt    = left_lane;
-      a_left_nxt   = cand_r.desc.lanes + a_left_r - ita_frame_lanes_t'(NL);
+      a_left_nxt   = c.desc.lanes + a_left_r - ita_frame_lanes_t'(NL);
       a_eop_lo_nxt = cand_eop_lo;
-      a_err_nxt    = cand_r.desc.err;
+      a_err_nxt    = c.desc.err;
       a_fault_nxt  = head_fault;
     end else if (act_r) begin
       act_nxt = 1'b0;
     end else if (fresh) begin
-      act_nxt      = !cand_r.desc.one_word;
-      a_sel_nxt    = cand_sel_r;
+      act_nxt      = !c.desc.one_word;
+      a_sel_nxt    = c_sel;
       a_rot_nxt    = '0;
-      a_left_nxt   = cand_r.desc.lanes - ita_frame_lanes_t'(NL);
+      a_left_nxt   = c.desc.lanes - ita_frame_lanes_t'(NL);
       a_eop_lo_nxt = cand_eop_lo;
-      a_err_nxt    = cand_r.desc.err;
+      a_err_nxt    = c.desc.err;
       a_fault_nxt  = cur_fault;
     end
   end
@@ -375,7 +392,7 @@ module ita_ingress_sched
   // Two reads in one word come from two ports (a port is read at most once per cycle).
   property p_share_other_port;
     @(posedge i_clk) disable iff (!i_rst_n)
-    share && cur_pop |-> ((cand_sel_r & a_sel_r) == '0);
+    share && cur_pop |-> ((c_sel & a_sel_r) == '0);
   endproperty
   a_share_other_port : assert property (p_share_other_port)
   else $error("%m: shared word reads one port on both read paths");
