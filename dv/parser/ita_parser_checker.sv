@@ -110,6 +110,13 @@ module ita_parser_checker #(
             );
         end
       end
+      // A result leaves the chain LATENCY cycles after its last parse word and is offered then
+      // only if no older result is still in the queue at the start of that cycle (checked
+      // before this cycle's pop); otherwise it waits in the queue (a backlog of earlier waits).
+      foreach (pkt_q[k]) begin
+        if (k != 0 && pkt_q[k].last_seen && (cycle - pkt_q[k].last_cycle == longint'(LATENCY)))
+          pkt_q[k].clean = 1'b0;
+      end
       offered = i_result_valid && !i_result_ready;
       // Result order: the n-th result belongs to the n-th packet taken.
       if (i_result_valid && i_result_ready) begin
@@ -117,12 +124,6 @@ module ita_parser_checker #(
                 && pkt_q[0].len == 32'(i_result.frame_len) && pkt_q[0].tag == 32'(i_result.tag))
         else $error("%m: result out of packet order");
         if (pkt_q.size() != 0) void'(pkt_q.pop_front());
-      end
-      // A result enters the queue LATENCY - 1 cycles after its last parse word; an older
-      // result still queued at the end of that cycle delays it (a backlog of earlier waits).
-      foreach (pkt_q[k]) begin
-        if (k != 0 && pkt_q[k].last_seen && (cycle - pkt_q[k].last_cycle == longint'(LATENCY - 1)))
-          pkt_q[k].clean = 1'b0;
       end
       cycle++;
     end

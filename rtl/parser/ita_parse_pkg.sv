@@ -234,9 +234,10 @@ package ita_parse_pkg;
   endfunction
 
   // Core cycles from the input handshake of a packet's last parse word (input buffer empty) to
-  // its o_result_valid, without stalls: the stage registers and the result queue register.
+  // its o_result_valid, without stalls: the stage registers (the result queue falls through
+  // while empty).
   function automatic int unsigned ita_parse_latency(int unsigned reg_mask);
-    return ita_parse_reg_count(reg_mask) + 1;
+    return ita_parse_reg_count(reg_mask);
   endfunction
 
   // The same from the sop word, at most: the later words of the parse depth come first.

@@ -1,10 +1,13 @@
 // ita_parse_result_queue: output queue of the parser's results.
-// Finished results enter from the chain end in packet order (at most one per slot) and are
-// offered from the queue head in the next cycle, so every result has the same latency from
-// its packet's last parse word, whatever its headers, lane and length. When the queue would
-// be full the chain and the issue stop (o_advance low, registered); they move again when the
-// consumer takes a result.
-// Latency: one cycle (the entry register). Handshakes: o_result valid/ready.
+// Finished results enter from the chain end in packet order (at most one per slot). An empty
+// queue offers the result in the cycle it leaves the chain (fall-through), and stores it only
+// when the consumer does not take it then; otherwise results are offered from the queue head.
+// Every result thus has the same latency from its packet's last parse word, whatever its
+// headers, lane and length, while the consumer keeps up. When the queue would be full the
+// chain and the issue stop (o_advance low, registered); they move again when the consumer
+// takes a result.
+// Latency: none while empty (the chain end's result through a 2:1 select). Handshakes:
+// o_result valid/ready.
 module ita_parse_result_queue #(
     parameter int unsigned DEPTH = ita_parse_pkg::PARSE_QUEUE_DEPTH
 ) (
@@ -26,7 +29,7 @@ module ita_parse_result_queue #(
   localparam int unsigned PTR_W = $clog2(DEPTH);
   localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
 
-  ita_parse_result_t               entry_r   [DEPTH];
+  ita_parse_result_t               entry_r                                            [DEPTH];
   logic              [  PTR_W-1:0] wr_ptr_r;
   logic              [  PTR_W-1:0] rd_ptr_r;
   logic              [COUNT_W-1:0] count_r;
@@ -34,6 +37,9 @@ module ita_parse_result_queue #(
   logic                            freeze_r;
   logic                            push;
   logic                            pop;
+  logic                            empty;  // nothing stored: the chain end is offered
+  logic                            store;  // the pushed result enters an entry
+  logic                            take;  // the head entry leaves
 
   function automatic logic [PTR_W-1:0] ptr_inc(logic [PTR_W-1:0] ptr);
     return (ptr == PTR_W'(DEPTH - 1)) ? '0 : ptr + 1'b1;
@@ -41,11 +47,14 @@ module ita_parse_result_queue #(
 
   always_comb begin
     o_advance      = !freeze_r;
-    o_result_valid = (count_r != '0);
-    o_result       = entry_r[rd_ptr_r];
+    empty          = (count_r == '0);
     push           = i_push && o_advance;
+    o_result_valid = !empty || push;
+    o_result       = empty ? i_result : entry_r[rd_ptr_r];
     pop            = o_result_valid && i_result_ready;
-    count_nxt      = count_r + COUNT_W'(push) - COUNT_W'(pop);
+    store          = push && !(empty && i_result_ready);
+    take           = pop && !empty;
+    count_nxt      = count_r + COUNT_W'(store) - COUNT_W'(take);
   end
 
   always_ff @(posedge i_clk) begin
@@ -55,8 +64,8 @@ module ita_parse_result_queue #(
       count_r  <= '0;
       freeze_r <= 1'b0;
     end else begin
-      if (push) wr_ptr_r <= ptr_inc(wr_ptr_r);
-      if (pop) rd_ptr_r <= ptr_inc(rd_ptr_r);
+      if (store) wr_ptr_r <= ptr_inc(wr_ptr_r);
+      if (take) rd_ptr_r <= ptr_inc(rd_ptr_r);
       count_r  <= count_nxt;
       // Stop the chain before a result could find the queue full: a register, so that the
       // advance tree into every stage starts at a flop.
@@ -65,7 +74,7 @@ module ita_parse_result_queue #(
   end
 
   always_ff @(posedge i_clk) begin
-    if (push) entry_r[wr_ptr_r] <= i_result;
+    if (store) entry_r[wr_ptr_r] <= i_result;
   end
 
   // ------------------------------------------------------------------------------------------
@@ -82,7 +91,7 @@ module ita_parse_result_queue #(
 
 `ifndef SYNTHESIS
   a_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> (count_r < COUNT_W'(DEPTH)))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) store |-> (count_r < COUNT_W'(DEPTH)))
   else $error("%m: result pushed into a full queue");
   // The chain stops exactly while the queue is full (freeze_r is a copy for the fan-out).
   a_freeze_full :
