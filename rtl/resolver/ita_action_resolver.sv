@@ -13,9 +13,9 @@
 // (ingress filter, per-VLAN learning, flood domain). A forward of rule 5 or 6 gets a mirror
 // copy (rule 10) at the merge that decides it; the ternary ACL's result then changes a decision
 // of rules 5 and 6 (ita_res_acl_merge, rule 11) before the decision register.
-// Latency: 7 cycles from the parse-result transfer to o_dec_valid (empty FIFO) for a packet
-// that exits at the bridged merge, LPM_LATENCY + 6 for a routed frame and for any packet behind
-// one in the routed path (the decision is registered before the FIFO). One packet per cycle.
+// Latency: 6 cycles from the parse-result transfer to o_dec_valid (empty FIFO: the decision goes
+// into its output register) for a packet that exits at the bridged merge, LPM_LATENCY + 5 for a
+// routed frame and for any packet behind one in the routed path. One packet per cycle.
 // Handshakes: parse results valid/ready with o_parse_ready registered, high while a credit
 // (a free FIFO entry not claimed by a packet in flight) is left; exact match and route lookup
 // valid only; o_learn_valid pulse from a register (the engine takes every learn); decisions
@@ -556,25 +556,6 @@ module ita_action_resolver
   ita_decision_t            dec_push_data;
   logic          [LONG-1:0] route_stage_valid;
 
-  // The decision is registered before the FIFO, whose storage is a RAM: every macro pin from a
-  // register.
-  logic                     dec_push_r;
-  ita_decision_t            dec_push_data_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      dec_push_r <= 1'b0;
-    end else begin
-      dec_push_r <= dec_push;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (dec_push) begin
-      dec_push_data_r <= dec_push_data;
-    end
-  end
-
   ita_res_route #(
       .CFG(CFG)
   ) u_route (
@@ -621,14 +602,18 @@ module ita_action_resolver
   logic [CREDIT_W-1:0] dec_count;
   logic [   DEC_W-1:0] dec_head;
 
+  // The FIFO's storage is a RAM: its write register (WR_REG) keeps every macro pin behind a
+  // register, while a decision that finds the FIFO empty goes straight into its output
+  // register (no decision register in front of the FIFO).
   ita_fifo_sync #(
-      .WIDTH(DEC_W),
-      .DEPTH(DEC_FIFO_DEPTH)
+      .WIDTH (DEC_W),
+      .DEPTH (DEC_FIFO_DEPTH),
+      .WR_REG(1'b1)
   ) u_dec_fifo (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
-      .i_push       (dec_push_r),
-      .i_data       (dec_push_data_r),
+      .i_push       (dec_push),
+      .i_data       (dec_push_data),
       .o_full       (dec_full),
       .o_almost_full(dec_almost_full),
       .o_valid      (o_dec_valid),
@@ -671,7 +656,6 @@ module ita_action_resolver
     for (int unsigned stage = 0; stage < LONG; stage++) begin
       in_line = in_line + (CREDIT_W + 1)'(route_stage_valid[stage]);
     end
-    in_line = in_line + (CREDIT_W + 1)'(dec_push_r);
   end
 
   property p_one_decision_per_packet;
