@@ -1764,7 +1764,8 @@ Each test below was run with ``dv/top/ita_top_run.sh`` (the runner that ``make t
 top-level tests) on a testbench built from this tree, first as it was before the change (or on a
 copy with a planted fault) and then with it. The shared machine ran at a load of about 45 during
 this work, and an Edge-switch simulation got about 13 % of a core: the Edge-switch runs named
-"not made" below were started and stopped unfinished.
+"not made" below did not run to a verdict (those of ``mcast_exhaustion`` and of the old
+``aging`` were started and stopped unfinished, the others not started).
 
 .. list-table::
    :header-rows: 1
