@@ -112,8 +112,14 @@ Features not built yet
 
 * ECMP and link-aggregation hashing (next release): not started.
 * A port reset in the middle of a frame still marks the frame errored only at its end, so the
-  resolver looks it up and learns from it (``port_reset_midframe`` not written): the fix needs a
-  reset handshake in the asynchronous FIFO or learning held until the stored packet's verdict.
+  resolver looks it up and learns from it: the fix (a reset handshake in the asynchronous FIFO
+  that closes the frame at once, or learning held until the stored packet's verdict) is not
+  built. ``port_reset_midframe`` (Lab-min, known fail by verdict) shows it: a 1,500-byte frame
+  from a new source, cut by a reset of the MAC ports while the aggregator reads it, reaches the
+  bus with ``eop_err`` and is counted as one drop and not forwarded, but its source is learned
+  (SEARCH finds it, ``LEARN_NEW`` 1). Its first error is the testbench's bus check (the cut
+  frame's words after the reset are not its bytes), which has no rule for a cut frame yet; the
+  test is not run in Edge-switch (the reset's place inside a 24-word read was not checked there).
 * MPLS: a swap edits the label's TTL only (fixed), but the pipe and uniform models of RFC 3443
   by a register (``EDIT_CTRL``, 0x0A40) are not built: a pop does not copy the label TTL into
   the IP header.

@@ -1753,9 +1753,9 @@ this branch after it.
      - both tasks pass (k-induction, depth 4; ``make formal``: 11 of 11 tasks pass); the
        concurrent forms ran in ``trace_under_load`` and ``edit`` (Lab-min) without firing
 
-Not done here: the port reset in the middle of a frame (``port_reset_midframe``) and the
-register-selected pipe and uniform TTL models of RFC 3443 (``EDIT_CTRL``); see
-:doc:`known_issues`. The top-level ``dwrr_sporadic`` is in the next section.
+Not done here: the fix of the port reset in the middle of a frame and the register-selected
+pipe and uniform TTL models of RFC 3443 (``EDIT_CTRL``); see :doc:`known_issues`. The top-level
+``dwrr_sporadic`` and ``port_reset_midframe`` are in the next section.
 
 Faults of the release: exhaustion, aging, DWRR at the top level, full multicast groups
 --------------------------------------------------------------------------------------
@@ -1846,6 +1846,19 @@ this work, and an Edge-switch simulation got about 13 % of a core: the Edge-swit
        after its set-up was shared with ``sched_top`` (``probed_setup``, ``traffic_setup`` of
        ``ita_test_sched``), with which ``sched_top`` (Lab-min, seed 1) passes. Edge-switch not
        made
+   * - A port reset in the middle of a frame: the frame is marked errored only at its end,
+       after the resolver has looked it up and learned from it (ingress aggregator chapter,
+       "Reset"); the fix is not built
+     - ``port_reset_midframe`` (top, Lab-min): learning on, a 1,500-byte frame from a new source
+       on port 1 to a station on port 2; the MAC ports' reset asserted about 16 core cycles
+       after the frame's last beat (inside the core side's read of its 94 words) for four
+       control cycles; the frame must not be learned (SEARCH misses, ``LEARN_NEW`` unchanged),
+       must not leave port 2, and must be counted as one drop
+     - Lab-min, seed 1, on the design: fails (4 errors): the bus check finds the cut packet
+       (``err 1``) unlike the frame, then ``the frame cut by the reset was learned (SEARCH
+       TBL_OK, index 44)`` and ``LEARN_NEW 1 after the reset, 0 before``; the drop was counted
+       once and nothing left port 2
+     - known fail (by verdict) until the fix; not in Edge-switch
 
 Mutants
 -------

@@ -68,6 +68,7 @@ package ita_top_tests_pkg;
   `include "ita_test_sched.sv"
   `include "ita_test_sched_corner.sv"
   `include "ita_test_dwrr_sporadic.sv"
+  `include "ita_test_port_reset_midframe.sv"
   // Simulation runs (make sim): pcap files and scenarios.
   `include "ita_scenario_cfg.sv"
   `include "ita_test_sim.sv"
@@ -423,6 +424,11 @@ package ita_top_tests_pkg;
       end
       // A sporadic weight-127 DWRR queue against two backlogged ones (three DWRR queues below
       // the top queue).
+      "port_reset_midframe": begin
+        ita_test_port_reset_midframe t;
+        t = new(env);
+        return t;
+      end
       "dwrr_sporadic": begin
         ita_test_dwrr_sporadic t;
         t = new(env, name, edge_cfg ? 4 : 0);
