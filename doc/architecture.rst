@@ -149,43 +149,46 @@ Cycle budget
 
 Edge-switch, idle switch, a 60-byte (64-byte wire) frame, bridged, in core cycles from the last
 ingress beat on the MAC stream to the first egress beat. The top-level test ``idle_latency``
-(``make perf``) measures the whole path and prints it split at the parser's interface (last
-beat to the accepted ``sop`` word, ``sop`` word to the parse result, parse result to the first
-egress beat); the rows inside each part are the design's counts from the unit chapters, the
-registers on the path. The port clock runs at 5/8 of the core clock, so the two crossings
-together take a fixed time whatever the frame's phase, but the split between them moves by up
-to 0.7 cycles. "Before" is the design that measured 44.9 to 45.6 cycles (``idle_latency``, seed
-1: in 8.1 to 8.8, parse 7.0, out 29.1 to 30.3); "budget" is each unit's share of the limit of
-40, which the design meets.
+(``make perf``) measures the whole path and prints it in four parts at the parser's and the
+resolver's interfaces: last beat to the accepted ``sop`` word (in), ``sop`` word to the parse
+result (parse), parse result to the decision taken by the queue manager (resolve), decision to
+the first egress beat (out). The rows inside a part are the design's counts from the unit
+chapters (the registers on the path); the crossing rows are the measured part less those
+counts. The port clock runs at 5/8 of the core clock, so the two crossings together take a
+fixed time at a given port, but the split between them moves with the frame's phase. "Before"
+is the design that measured 44.9 to 45.6 cycles; "budget" is each unit's share of the limit of
+40, measured on this design (``idle_latency``, seed 1: 38.5 to 39.2, in 5.0 to 5.9, parse 6.0,
+resolve 6.0, out 20.7 to 21.5).
 
 ==========================================================  =============  =============
 Segment (unit)                                              Before         Budget
 ==========================================================  =============  =============
-Commit at the last beat, held pointer through the 2-flop    2.1-2.9        2.1-2.9
-synchronizer into the core clock (ingress aggregator)
-Data FIFO RAM read; FIFO output register (1)                2              1
+Commit at the last beat; the frame's publication through    4.1-4.8        2.0-2.9
+the 2-flop synchronizers (data: held pointer, descriptor:
+Gray pointer); RAM reads; FIFO output registers (1, 5)
 Round robin into the candidate register (2)                 1              0
 Plan and FIFO read into the read register; rotate and       3              3
 merge into the bus register; taken by the parser
-**Ingress: last beat to the accepted sop word**             **8.1-8.9**    **6.1-6.9**
+**In: last beat to the accepted sop word**                  **8.1-8.8**    **5.0-5.9**
 Parser stages (mask 0x0F5, six registers)                   6              6
 Result queue entry register (3)                             1              0
 **Parse: sop word to the parse result**                     **7**          **6**
 Resolver key register; exact match (``EM_LATENCY``)         1 + 4          1 + 4
 Resolver decision register (4); decision FIFO output        1 + 1          0 + 1
 register
+**Resolve: parse result to the decision**                   **7**          **6**
 Queue manager: join (A, bypassed input buffers), J, L,      3              3
 ``o_q_nonempty``
 Scheduler grant; dequeue to the descriptor; read pick       1 + 2 + 1      1 + 2 + 1
 and read request register
 Buffer manager cell read (bank pins, output register)       2              2
 Packet editor (E0 to E2, FIFO write)                        3              3
-Egress FIFO (5): write, Gray pointer through the 2-flop     10.1-11.3      8.5-9.7
+Egress FIFO (5): Gray pointer through the 2-flop            10.1-11.3      8.7-9.5
 synchronizer, binary pointer register, RAM read, output
 register in the port clock (1.6 core cycles each); the
 512-to-64 beat multiplexer (no cycle); first beat taken
-**Out: parse result to the first egress beat**              **29.1-30.3**  **27.5-28.7**
-**Total** (limit 40)                                        **44.9-45.6**  **39.3-40.0**
+**Out: decision to the first egress beat**                  **22.1-23.3**  **20.7-21.5**
+**Total** (limit 40)                                        **44.9-45.6**  **38.5-39.2**
 ==========================================================  =============  =============
 
 The budget's changes (the specification of each is in the unit's chapter):
@@ -199,18 +202,19 @@ The budget's changes (the specification of each is in the unit's chapter):
 4. Action resolver: the decision enters the decision FIFO without a register in front of it;
    an empty FIFO takes it into its output register, and the FIFO's RAM has its own write
    register (``ita_fifo_sync`` with ``WR_REG = 1``).
-5. Every stream-mode ``ita_async_fifo`` (the egress FIFOs among them) compares the
-   synchronized Gray write pointer with its fetch pointer at the synchronizer's output, one
-   read-clock cycle before the binary pointer register.
+5. Every stream-mode ``ita_async_fifo`` (the egress FIFOs and the ingress descriptor FIFOs
+   among them) compares the synchronized Gray write pointer with its fetch pointer at the
+   synchronizer's output, one read-clock cycle before the binary pointer register; the
+   ingress descriptor FIFOs in flops also offer their RAM word at once (1).
 
 The resolver's share is that of a bridged frame: a routed frame adds the route lookup and the
 next-hop read (``LPM_LATENCY`` and two cycles, :doc:`units/action_resolver`), whose share belongs
 to the prefix-match engine (``idle_latency_routed``, listed in :doc:`known_issues`). The buffer
 manager writes the frame's cells while it is being parsed and looked up, so cell writes are off
-the critical path. The budget has no margin on the worst port phase; the levers not built (an
+the critical path. The margin is 0.8 cycles at the worst port phase; the levers not built (an
 exact-match key sent from the VLAN stage, a decision that meets an empty queue without the
-enqueue, the cell read overlapped with the scheduler's decision on an idle port) are in
-:doc:`known_issues`. Each changed unit is timed alone (``make synth UNIT=...``) in its chapter.
+enqueue, the cell read overlapped with the scheduler's decision on an idle port, the egress
+FIFOs' RAM word offered at once) are in :doc:`known_issues`. Each changed unit is timed alone (``make synth UNIT=...``) in its chapter.
 
 Throughput budget
 -----------------

@@ -11,17 +11,30 @@ release's are in the unit chapters and the test plan.
 Missed targets and failing tests
 --------------------------------
 
-* ``idle_latency`` (Edge-switch, known fail ``idle_latency_cycles``): 45.6 core cycles from the
-  last ingress word to the first egress word on an idle switch, limit 40: the packet editor's
-  three stages, the resolver's decision register, the queue manager's three-cycle join and
-  dequeue and the buffer's three-cycle cell read are each in the path; the latency levers of
-  the architecture chapter are not built.
-* ``idle_latency_routed`` (Edge-switch, known fail ``idle_latency_routed_cycles``): 66.4 core
-  cycles for a routed, edited frame, limit 40: the route lookup (``LPM_LATENCY`` 21) is in front
-  of the decision and does not start before the parse result.
-* ``burst_accept`` (Edge-switch, known fail): 0.961 packets accepted per core cycle over the
-  whole backlog, target 1: the ingress aggregator offers no bus word in about 4 % of the
-  cycles; the parser never stalls.
+* ``idle_latency_routed`` (Edge-switch, known fail ``idle_latency_routed_cycles``): 59.3 core
+  cycles for a routed, edited frame, limit 40 (``idle_latency_routed``, seed 1; split: in 5.5,
+  parse 6.0, resolve 26.0, out 21.8): the route lookup (``LPM_LATENCY`` 21) and the next-hop
+  read are in front of the decision and do not start before the parse result. The bridged
+  frame meets the limit (``idle_latency``: 39.2, architecture chapter, "Cycle budget").
+* Idle latency (``idle_latency``, bridged): 39.2 core cycles at the worst port phase against
+  the limit of 40, a margin of 0.8 cycles. Levers not built: the exact-match key sent from the
+  VLAN stage (the lookup would start about four cycles earlier, but a frame found malformed or
+  past the parse depth later would then have looked up and set hit bits, against the
+  resolver's rule that such frames leave the table alone); a decision that meets an empty
+  queue without the enqueue; the cell read overlapped with the scheduler's decision on an idle
+  port; the egress FIFOs' RAM word offered while their output buffer is empty (one port-clock
+  cycle, 1.6 core cycles; ``ita_egress_port_tx`` compares fields of the entry, which would then
+  come from the macro in the same cycle).
+* Timing of the latency changes across units: the parser's result queue falls through into the
+  resolver's cycle A, so the parser's last stage (``STAGE_L4``, unregistered at mask 0x0F5) and
+  the resolver's rules share one cycle; each unit is timed alone with 30 % of the period as
+  input and output delay (unit chapters), the path through both is not timed as one before
+  placement.
+* ``burst_accept`` (Edge-switch, known fail): 0.960 packets accepted per core cycle over the
+  whole backlog of 121 frames, target 1: the ingress aggregator offers no bus word in about 4 %
+  of the cycles (5 of the first 100 after the restart); the parser never stalls. Before the
+  idle-latency changes: 0.961 over 124 frames, with the same 5 idle cycles of the first 100
+  (the shorter latency leaves a smaller backlog at the restart).
 * Prefix-match capacity (``ita_lpm_tb``, ``ita_lpm_tb.edge``, known fails; ``make perf``): the
   trie holds the configured counts for prefixes spread over the address space (4,785 IPv4 and
   1,467 IPv6 at the first refusal, Edge-switch) but not for clustered sets: consecutive /24s

@@ -143,18 +143,19 @@ Figures named here are printed as ``FIGURE`` lines by the tests and collected by
      - ``burst_accept`` (Edge-switch)
      - ``parser_accept_per_cycle``, ``parser_cycles_per_packet``, ``lookup_accept_per_cycle``,
        over the whole backlog at the restart
-     - known fail (seed 1: 0.961 packets per cycle at the parser and at the exact-match engine
-       over a backlog of 124 frames; the parser never stalled, the aggregator offered no word
+     - known fail (seed 1: 0.960 packets per cycle at the parser and at the exact-match engine
+       over a backlog of 121 frames, 0.961 over 124 before the idle-latency changes; the parser never stalled, the aggregator offered no word
        in 5 of the first 100 cycles; the best 32-cycle window, the figure before, read 1.000)
    * - Full-stack parse latency at most 10 core cycles
      - ``idle_latency`` (Edge-switch)
      - ``parse_latency_full_stack_cycles``
-     - figure passes: at most 8 cycles from the sop word on the idle switch (7 from the last
+     - figure passes: at most 7 cycles from the sop word on the idle switch (6 from the last
        parse word for every stack, asserted by ``ita_parser_checker``)
    * - Idle switch: at most 40 core cycles from the last ingress word to the first egress word
      - ``idle_latency`` (Edge-switch)
      - ``idle_latency_cycles``
-     - failing: 40.8 cycles (known issue)
+     - passing: 39.2 cycles (seed 1; 45.6 before the changes of the architecture chapter's
+       cycle budget); the routed form ``idle_latency_routed`` 59.3 (known issue)
    * - Registers: every register's address, reset value and access type from the table
        generated from the register description; byte strobes; SLVERR with zero data on every
        unmapped word address of 0x0000-0x0FFF and a sample above
@@ -1789,6 +1790,26 @@ fault), where it failed; commands ``dv/run_tests.sh '<regex>'`` (``JOBS=2``).
        write in the RAM's write register (``a_order``: head entry is not the oldest word
        pushed)
      - all ``ita_fifo_sync_tb*`` runs pass (20)
+   * - Parser result queue falls through while empty (``ita_parse_latency`` = stage registers)
+     - ``ita_parser_tb`` (every mask line) with ``ita_parser_checker``'s constant-latency rule
+     - the queue before the change with the new latency rule: ``ita_parser_tb.edge`` fails on
+       seeds 1 and 2 (``latency 7 from the last parse word, expected 6``)
+     - ``ita_parser_tb.edge``, ``.lab`` (seeds 1 and 2), ``.m000``, ``.m0fc``, ``.m1ff``,
+       ``.lab_m000`` pass; ``.perf``, ``.lab_m0fc`` and ``.lab_m1ff`` not run
+   * - Idle latency within 40 cycles: the ingress fast path and FIFO words, the result queue,
+       the resolver's decision path, the Gray fetch of the egress FIFOs
+     - ``idle_latency`` (Edge-switch, seed 1), with its split printed in four parts (probe of
+       the decisions' cycles)
+     - the design before: 45.6 cycles (known fail)
+     - 39.2 cycles, passing; ``idle_latency_routed`` 59.3 (66.4 before). With the changes:
+       ``ita_ingress_tb`` (both configurations, seeds 1 and 2) passes; Lab-min top level,
+       seed 1: ``random_unicast`` (seeds 1 and 2), ``cpu_write_race``, ``counters``,
+       ``rx_error``, ``routing``, ``multicast``, ``learning``, ``obs_trace``, ``obs_hist``,
+       ``trace_under_load`` pass; Edge-switch, seed 1: ``line_rate``, ``line_rate_mixed``,
+       ``incast_7to1`` (``+incast_frames=100``) pass, ``burst_accept`` fails by its known
+       figures alone (0.960 over 121 frames; 5 cycles with no bus word in the first 100, as
+       before). The top-level runs used a testbench built before the parser checker's last
+       change (the order of its queue rule; no RTL), which the parser benches ran
 
 Mutants
 -------

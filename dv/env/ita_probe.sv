@@ -28,6 +28,7 @@ class ita_probe;
   static longint unsigned n_acl_taken = 0;
   // Resolver decisions.
   static ita_pkg::ita_decision_t decisions[$];
+  static longint dec_cycles[$];  // cycle of each decision taken, recorded with record_cycles
   static longint unsigned n_decisions = 0;
   // Per-cycle acceptance history (cycle numbers) for rate windows.
   static longint accept_cycles[$];
@@ -83,6 +84,7 @@ class ita_probe;
     n_bus_errors  = 0;
     accept_cycles.delete();
     em_cycles.delete();
+    dec_cycles.delete();
     n_bus_words = 0;
     word_no     = 0;
     sop_word.delete();
@@ -296,8 +298,9 @@ class ita_probe;
     if (record_cycles) em_cycles.push_back(cyc);
   endfunction
 
-  static function void decision(ita_pkg::ita_decision_t d);
+  static function void decision(longint cyc, ita_pkg::ita_decision_t d);
     resolver_seen = 1'b1;
+    if (record_cycles) dec_cycles.push_back(cyc);
     n_decisions++;
     if (n_wait_dec < n_wait_result) begin
       bus_pkts[n_wait_dec].has_dec = 1'b1;

@@ -11,7 +11,7 @@ module ita_resolver_probe (
 );
   always @(posedge clk) begin
     if (rst_n === 1'b1 && dec_valid === 1'b1 && dec_ready === 1'b1) begin
-      ita_env_pkg::ita_probe::decision(dec);
+      ita_env_pkg::ita_probe::decision(ita_tb_top.core_cycle, dec);
     end
   end
 endmodule

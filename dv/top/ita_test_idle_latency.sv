@@ -98,24 +98,35 @@ class ita_test_idle_latency extends ita_test_base;
         n60++;
         if (l > lat60_max) lat60_max = l;
       end
-      // Informative split at the parser probe (one frame in flight at a time, so the i-th
-      // packet start and result belong to the i-th delivered frame): last ingress beat to the
-      // sop word accepted by the parser, sop to the parse result, result to the first egress
-      // beat (core cycle c has its rising edge at (c - 0.5) core periods).
-      if (i < ita_probe::accept_cycles.size() && i < ita_probe::result_cycles.size()) begin
+      // Informative split at the parser and resolver probes (one frame in flight at a time,
+      // so the i-th packet start, result and decision belong to the i-th delivered frame):
+      // last ingress beat to the sop word accepted by the parser (ingress aggregator), sop to
+      // the parse result taken (parser), result to the decision taken (action resolver),
+      // decision to the first egress beat (queue manager, scheduler, buffer, editor, egress
+      // FIFO and crossing); core cycle c has its rising edge at (c - 0.5) core periods.
+      if (i < ita_probe::accept_cycles.size() && i < ita_probe::result_cycles.size()
+          && i < ita_probe::dec_cycles.size()) begin
         real t_sop;
         real t_res;
+        real t_dec;
         t_sop = real'(ita_probe::accept_cycles[i]) - 0.5;
         t_res = real'(ita_probe::result_cycles[i]) - 0.5;
-        ita_log::info($sformatf(
-                      "frame %0d (%0d bytes): %0.1f = in %0.1f + parse %0.1f + out %0.1f",
-                      i,
-                      e.in.len(),
-                      l,
-                      t_sop - e.in.t_last / env.sb.core_period,
-                      t_res - t_sop,
-                      e.out.t_first / env.sb.core_period - t_res
-                      ));
+        t_dec = real'(ita_probe::dec_cycles[i]) - 0.5;
+        ita_log::info({
+                      $sformatf(
+                          "frame %0d (%0d bytes): %0.1f = in %0.1f",
+                          i,
+                          e.in.len(),
+                          l,
+                          t_sop - e.in.t_last / env.sb.core_period
+                      ),
+                      $sformatf(
+                          " + parse %0.1f + resolve %0.1f + out %0.1f",
+                          t_res - t_sop,
+                          t_dec - t_res,
+                          e.out.t_first / env.sb.core_period - t_dec
+                      )
+                      });
       end
     end
     if (n60 == 0) begin

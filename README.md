@@ -237,9 +237,9 @@ again in this release outside the suite's runs.
 | Every frame length 60 to 1518 bytes, 8 ports | 0 drops at the nine lengths of the suite's sample (60, 64, 65, 66, 128, 129, 192, 193, 1518); the full sweep of `make perf` was not run | 0 drops | sample only | `make test` (`line_rate_sweep`) |
 | Random 60 to 200-byte frames with shared words, 8 ports | 20,000 packets, 0 drops | 0 drops | yes | `make test` (`line_rate_mixed`, also in `make perf`) |
 | Packets accepted per core cycle over a whole backlog, parser / exact match | 0.961 / 0.961 (the aggregator offers no word in about 4 % of the cycles; the parser never stalls) | 1 | **no** | `make test` (`burst_accept`, known fail, also in `make perf`) |
-| Full-stack parse latency | 8 core cycles | at most 10 | yes | `make test` (`idle_latency`, also in `make perf`) |
-| Idle switch, last ingress word to first egress word | 45.6 core cycles | at most 40 | **no** | `make test` (`idle_latency`, known fail) |
-| Idle switch, routed and edited frame | 66.4 core cycles | at most 40 | **no** | `make test` (`idle_latency_routed`, known fail) |
+| Full-stack parse latency | 7 core cycles | at most 10 | yes | `make test` (`idle_latency`, also in `make perf`) |
+| Idle switch, last ingress word to first egress word | 39.2 core cycles | at most 40 | yes | `make test` (`idle_latency`) |
+| Idle switch, routed and edited frame | 59.3 core cycles | at most 40 | **no** | `make test` (`idle_latency_routed`, known fail) |
 | Line rate, 64-byte routed frames with MAC rewrite, TTL and checksum | 0 drops of 20,000 | 0 | yes | `make test` (`line_rate_edited`, also in `make perf`) |
 | 7-to-1 incast of 1500-byte frames: congested port idle while the scoreboard holds its frames / other ports' drops | 0 cycles / 0 packets (100 frames per port) | 0 / 0 | yes | `make test` (`incast_7to1`; `make perf` sends 200) |
 | DWRR byte shares against the weights / shaper rates | 0.607 % / 0.106 % largest error (previous release) | 2 % / 1 % | yes | `ita_sched_tb` with `PERF=1` as `make perf` runs it |
@@ -269,7 +269,7 @@ place and route"): no unit of this release's RTL has a checked layout.
 Release 1.0 is not declared: its closure is open (known issues). Not built: a checked layout of
 any unit of this release's RTL; the synthesized Lab-min netlist in one top-level test (`make
 gate` runs it out of reset from X in Icarus only); a prefix-match capacity that holds for
-clustered route sets; the latency levers for the 40-cycle idle latency; independent table
+clustered route sets; a routed frame within the 40-cycle idle latency; independent table
 owners and the abort of a timed-out access, live counter and histogram row writes, free-list
 repair and writable counts of a stopped queue; the port reset in the middle of a frame before
 any lookup; the RFC 3443 pipe and uniform TTL models; the ACL's DSCP rewrite and trace record;
@@ -278,8 +278,8 @@ ECMP and link aggregation.
 ## Known issues
 
 Every failing test, missed target, feature not built and weakness found is listed, a line and
-a reason each, in `doc/known_issues.rst`. The largest: the idle-switch latency (45.6 and 66.4
-core cycles against 40), the prefix-match capacity for clustered route sets, the queue manager
+a reason each, in `doc/known_issues.rst`. The largest: the idle-switch latency of a routed
+frame (59.3 core cycles against 40), the prefix-match capacity for clustered route sets, the queue manager
 at -29.2 ps alone, known test failures (`aging` and `sw_driver` in Edge-switch,
 `mcast_exhaustion` in both configurations),
 `mcast_full_groups` short of nine copies for 9 of 1,024 packets, and no checked layout (`make
