@@ -28,8 +28,11 @@ Missed targets and failing tests
 * Timing of the latency changes across units: the parser's result queue falls through into the
   resolver's cycle A, so the parser's last stage (``STAGE_L4``, unregistered at mask 0x0F5) and
   the resolver's rules share one cycle; each unit is timed alone with 30 % of the period as
-  input and output delay (unit chapters), the path through both is not timed as one before
-  placement.
+  input and output delay, the path through both is not timed as one before placement. After
+  the latency changes only the ingress aggregator was timed alone (Edge-switch, +235.9 ps,
+  ingress chapter); ``make synth UNIT=...`` of the action resolver (decision FIFO with its RAM
+  write register), the parser (result queue fall-through) and Lab-min were not run (the
+  shared synthesis slot was taken).
 * ``burst_accept`` (Edge-switch, known fail): 0.960 packets accepted per core cycle over the
   whole backlog of 121 frames, target 1: the ingress aggregator offers no bus word in about 4 %
   of the cycles (5 of the first 100 after the restart); the parser never stalls. Before the

@@ -376,6 +376,13 @@ Timing
   (``CONFIG=lab_min``): 61,472 cells, 14,198.8 um2, worst slack +327.5 ps (core clock: the
   drop counts' add register into the pending frame counts; the worst port-clock path +332.1
   ps, ``tkeep`` into the descriptor FIFO).
+  With the idle fast path and the FIFOs' RAM words offered at once (``make synth
+  UNIT=ita_ingress_aggregator CONFIG=edge_switch``): 185,862 cells, 42,284.7 um2, no failing
+  endpoint; worst core-clock slack +235.9 ps, still the drop counts' add register into the
+  pending counts (unchanged logic); every core-clock path through the round robin, the
+  planner, the data FIFOs' output select and the packing datapath has more than +258.3 ps
+  (none is among the 20 worst of the core clock); worst port-clock slack +360.8 ps. Lab-min was
+  not synthesized after the change.
 
 Throughput
   * One packet start per word. At Edge-switch a 60-byte frame is one word and starts at lane
