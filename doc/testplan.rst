@@ -1802,7 +1802,8 @@ fault), where it failed; commands ``dv/run_tests.sh '<regex>'`` (``JOBS=2``).
        the decisions' cycles)
      - the design before: 45.6 cycles (known fail)
      - 39.2 cycles, passing; ``idle_latency_routed`` 59.3 (66.4 before). With the changes:
-       ``ita_ingress_tb`` (both configurations, seeds 1 and 2) passes; Lab-min top level,
+       ``ita_ingress_tb`` and ``ita_ctrl_tb`` (whose crossings are stream-mode
+       ``ita_async_fifo``; both configurations, seeds 1 and 2) pass; Lab-min top level,
        seed 1: ``random_unicast`` (seeds 1 and 2), ``cpu_write_race``, ``counters``,
        ``rx_error``, ``routing``, ``multicast``, ``learning``, ``obs_trace``, ``obs_hist``,
        ``trace_under_load`` pass; Edge-switch, seed 1: ``line_rate``, ``line_rate_mixed``,
