@@ -1806,7 +1806,8 @@ fault), where it failed; commands ``dv/run_tests.sh '<regex>'`` (``JOBS=2``).
        ``ita_async_fifo``; both configurations, seeds 1 and 2) pass; Lab-min top level,
        seed 1: ``random_unicast`` (seeds 1 and 2), ``cpu_write_race``, ``counters``,
        ``rx_error``, ``routing``, ``multicast``, ``learning``, ``obs_trace``, ``obs_hist``,
-       ``trace_under_load`` pass; Edge-switch, seed 1: ``line_rate``, ``line_rate_mixed``,
+       ``trace_under_load``, ``sched_top``, ``vlan_bridging``, ``edit``, ``exhaustion`` pass;
+       Edge-switch, seed 1: ``line_rate``, ``line_rate_mixed``,
        ``incast_7to1`` (``+incast_frames=100``) pass, ``burst_accept`` fails by its known
        figures alone (0.960 over 121 frames; 5 cycles with no bus word in the first 100, as
        before). The top-level runs used a testbench built before the parser checker's last
