@@ -14,6 +14,7 @@ Eight-port, 200 Gb/s shared-buffer Ethernet switch pipeline.
    units/exact_match
    units/prefix_match
    units/action_resolver
+   units/load_balancing
    units/acl
    units/buffer_manager
    units/admission

@@ -88,7 +88,22 @@ Missed targets and failing tests
 Features not built yet
 ----------------------
 
-* ECMP and link-aggregation hashing (next release): not started.
+* ECMP and link aggregation (load-balancing chapter): the flow hash, its registers, the ECMP
+  groups (tables, member choice with failover, rule 5e2) and the top-level test ``ecmp`` are
+  built; not built yet:
+
+  - link aggregation as a whole (``TBL_LAG_GROUP``, ``TBL_LAG_BUCKET``, ``LAG_MEMBER_DISABLE``,
+    destination ports that name a group, one copy per group of a flood or group copy, learning
+    of the group on a member port; the top-level test ``lag``); ``ita_lb_select`` has the
+    member-disable input for it, tied to zero for ECMP;
+  - the hash, the group and the chosen member in the trace record, the hash in the decision
+    record (it is carried in the resolver's routed path only), counters per group member, and
+    driver calls for the hash registers and the ECMP tables in ``sw/``;
+  - the ``make perf`` figures ``ecmp_share_max_error_pct``, ``lag_share_max_error_pct``,
+    ``lag_failover_surviving_flows_moved`` and ``line_rate_64b_ecmp_drops`` (no test measures
+    them);
+  - an ECMP member's egress port is written in its group entry beside its next hop (the next hop
+    is not read a second time): software keeps the two equal.
 * A port reset in the middle of a frame still marks the frame errored only at its end, so the
   resolver looks it up and learns from it (``port_reset_midframe`` not written): the fix needs a
   reset handshake in the asynchronous FIFO or learning held until the stored packet's verdict.

@@ -103,6 +103,8 @@ Address     Register                    Type   Contents
 0x8000      snapshot window             RO     ``TBL_SNAPSHOT`` counters, 0x8000 - 0xDFFF
 0x0A00+4p   ``EDIT_PORT[p]``            RW     packet editor: default VLAN sent untagged
 0x0E00      ``VLAN_CTRL``               RW     802.1Q bridging enable
+0x1000      ``HASH_SEED`` ..            RW     flow hash: seed, field select (0x1004),
+            ``HASH_CTRL`` (0x1008)             symmetric option
 0x0B00      ``FREEZE`` ..               mixed  counter freeze, histogram bins, capture and
             ``TRACE_TIMEOUT`` (0x0C08)         tracer (observability chapter, "Registers")
 0x0F00      ``PARSE_CTRL``              RW     parse-depth policy of routed frames
@@ -134,7 +136,8 @@ Table codes of ``TBL_CMD`` added with them (``ita_table_e``): 20 ``TBL_VLAN``, 2
 ``TBL_ACL_RULE``, 22 ``TBL_ACL_COUNTER``, 23 ``TBL_ECMP_GROUP``, 24 ``TBL_ECMP_BUCKET``, 25
 ``TBL_LAG_GROUP``, 26 ``TBL_LAG_BUCKET``; 27 to 31 are undefined. Drop reasons added
 (``ita_drop_reason_e``): 21 ``DROP_VLAN_FILTER``, 22 ``DROP_ACL_DENY``, 23
-``DROP_IPV4_CHECKSUM``, 24 ``DROP_PARSE_DEPTH``, 25 ``DROP_COPY_ADMISSION``; trap reasons
+``DROP_IPV4_CHECKSUM``, 24 ``DROP_PARSE_DEPTH``, 25 ``DROP_COPY_ADMISSION``, 26
+``DROP_GROUP_EMPTY`` (an ECMP group with no enabled member); trap reasons
 (``ita_trap_reason_e``): 12 ``TRAP_PARSE_DEPTH``, 13 ``TRAP_ACL``.
 
 Identification and configuration (0x0000 - 0x00FF)
@@ -564,6 +567,17 @@ Bit   Field    Meaning
 The VLAN table is ``TBL_VLAN`` (20): layout, operations and status codes in
 :doc:`units/action_resolver`, "802.1Q bridging". The other addresses of 0x0E00 - 0x0EFF are
 unmapped.
+
+Flow hash (0x1000 - 0x10FF)
+---------------------------
+
+``HASH_SEED`` (0x1000, reset 0), ``HASH_FIELDS`` (0x1004, bits 7:0, reset 0xFF) and
+``HASH_CTRL`` (0x1008, bit 0 ``symmetric``, reset 0), all RW with byte strobes: the flow hash's
+starting value, field select and symmetric option, taken for frames accepted from then on
+(:doc:`units/load_balancing`, "Flow hash" and "Registers"). The ECMP tables are
+``TBL_ECMP_GROUP`` (23) and ``TBL_ECMP_BUCKET`` (24): layouts and operations in
+:doc:`units/load_balancing`, "ECMP". The link-aggregation registers and tables of the chapter
+are not built; the other addresses of 0x1000 - 0x10FF are unmapped.
 
 Header parser (0x0F00 - 0x0F7F)
 -------------------------------

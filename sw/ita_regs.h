@@ -796,6 +796,24 @@ typedef struct __attribute__ ((__packed__)) {
 #define ITA_REGS__PARSE_CKSUM_COUNT__COUNT_bw 32
 #define ITA_REGS__PARSE_CKSUM_COUNT__COUNT_reset 0x0
 
+// reg - ita_regs.HASH_SEED
+#define ITA_REGS__HASH_SEED__SEED_bm 0xffffffff
+#define ITA_REGS__HASH_SEED__SEED_bp 0
+#define ITA_REGS__HASH_SEED__SEED_bw 32
+#define ITA_REGS__HASH_SEED__SEED_reset 0x0
+
+// reg - ita_regs.HASH_FIELDS
+#define ITA_REGS__HASH_FIELDS__FIELDS_bm 0xff
+#define ITA_REGS__HASH_FIELDS__FIELDS_bp 0
+#define ITA_REGS__HASH_FIELDS__FIELDS_bw 8
+#define ITA_REGS__HASH_FIELDS__FIELDS_reset 0xff
+
+// reg - ita_regs.HASH_CTRL
+#define ITA_REGS__HASH_CTRL__SYMMETRIC_bm 0x1
+#define ITA_REGS__HASH_CTRL__SYMMETRIC_bp 0
+#define ITA_REGS__HASH_CTRL__SYMMETRIC_bw 1
+#define ITA_REGS__HASH_CTRL__SYMMETRIC_reset 0x0
+
 // reg - ita_regs.ACL_CTRL
 #define ITA_REGS__ACL_CTRL__ENABLE_bm 0x1
 #define ITA_REGS__ACL_CTRL__ENABLE_bp 0
@@ -989,7 +1007,11 @@ typedef struct __attribute__ ((__packed__)) {
     uint32_t PARSE_CTRL;
     uint32_t PARSE_DEPTH_COUNT;
     uint32_t PARSE_CKSUM_COUNT;
-    uint8_t RESERVED_f0c_10ff[0x1f4];
+    uint8_t RESERVED_f0c_fff[0xf4];
+    uint32_t HASH_SEED;
+    uint32_t HASH_FIELDS;
+    uint32_t HASH_CTRL;
+    uint8_t RESERVED_100c_10ff[0xf4];
     uint32_t ACL_CTRL;
     uint32_t ACL_STATUS;
     uint32_t ACL_RANGE_SEL;
@@ -2177,6 +2199,36 @@ typedef struct __attribute__ ((__packed__)) {
     uint32_t W0;
 } ita_tables__VLAN_t;
 
+// reg - ita_tables.ECMP_GROUP.W0
+#define ITA_TABLES__ECMP_GROUP__W0__NEXTHOP_bm 0xfff
+#define ITA_TABLES__ECMP_GROUP__W0__NEXTHOP_bp 0
+#define ITA_TABLES__ECMP_GROUP__W0__NEXTHOP_bw 12
+#define ITA_TABLES__ECMP_GROUP__W0__NEXTHOP_reset 0x0
+#define ITA_TABLES__ECMP_GROUP__W0__PORT_bm 0xf000
+#define ITA_TABLES__ECMP_GROUP__W0__PORT_bp 12
+#define ITA_TABLES__ECMP_GROUP__W0__PORT_bw 4
+#define ITA_TABLES__ECMP_GROUP__W0__PORT_reset 0x0
+#define ITA_TABLES__ECMP_GROUP__W0__ENABLE_bm 0x10000
+#define ITA_TABLES__ECMP_GROUP__W0__ENABLE_bp 16
+#define ITA_TABLES__ECMP_GROUP__W0__ENABLE_bw 1
+#define ITA_TABLES__ECMP_GROUP__W0__ENABLE_reset 0x0
+
+// regfile - ita_tables.ECMP_GROUP
+typedef struct __attribute__ ((__packed__)) {
+    uint32_t W0;
+} ita_tables__ECMP_GROUP_t;
+
+// reg - ita_tables.ECMP_BUCKET.W0
+#define ITA_TABLES__ECMP_BUCKET__W0__MEMBER_bm 0xf
+#define ITA_TABLES__ECMP_BUCKET__W0__MEMBER_bp 0
+#define ITA_TABLES__ECMP_BUCKET__W0__MEMBER_bw 4
+#define ITA_TABLES__ECMP_BUCKET__W0__MEMBER_reset 0x0
+
+// regfile - ita_tables.ECMP_BUCKET
+typedef struct __attribute__ ((__packed__)) {
+    uint32_t W0;
+} ita_tables__ECMP_BUCKET_t;
+
 // addrmap - ita_tables
 typedef struct __attribute__ ((__packed__)) {
     ita_tables__PORT_CFG_t PORT_CFG;
@@ -2216,10 +2268,14 @@ typedef struct __attribute__ ((__packed__)) {
     uint8_t RESERVED_160_1ff[0xa0];
     ita_tables__TRACE_t TRACE;
     ita_tables__VLAN_t VLAN;
+    uint8_t RESERVED_284_28f[0xc];
+    ita_tables__ECMP_GROUP_t ECMP_GROUP;
+    uint8_t RESERVED_294_29f[0xc];
+    ita_tables__ECMP_BUCKET_t ECMP_BUCKET;
 } ita_tables_t;
 
 
-static_assert(sizeof(ita_tables_t) == 0x284, "Packing error");
+static_assert(sizeof(ita_tables_t) == 0x2a4, "Packing error");
 
 #ifdef __cplusplus
 }

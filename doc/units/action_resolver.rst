@@ -29,6 +29,9 @@ File                          Contents
                               table read as the zero entry,
 ``ita_res_acl_merge.sv``      rule 11: the ternary ACL result applied to the decision
 ``ita_action_resolver.sv``    key building, rules, delay line, merge, learn, FIFO, credits
+``ita_lb_pkg.sv``,            the flow hash and the ECMP group tables, read with the
+``ita_flow_hash.sv``,         next-hop table (:doc:`load_balancing`)
+``ita_lb_select.sv``
 ============================  ============================================================
 
 Pipeline
@@ -212,6 +215,9 @@ port index ``CFG.num_ports``; ``QPP`` is ``CFG.queues_per_port``.
       ``mcast = 1`` and ``mcast_group`` the entry's ``group`` (the copies' ports, queues and
       edits come from the group's list; no egress-port check), queue as in rule 7, with the
       routed edit fields of rule 9;
+      An ``NH_GROUP`` entry with bit 74 (``ecmp``) set is an ECMP next hop instead: rule 5e2
+      of :doc:`load_balancing` chooses one member by the flow hash and forwards to it (or
+      drops with ``DROP_GROUP_EMPTY``);
    f. action ``NH_FORWARD`` to the CPU port: ``ACT_TRAP``, ``TRAP_NEXTHOP``; to a disabled
       egress port (``enable == 0``, or ``port > CPU``): drop, ``DROP_EGRESS_DISABLED``;
    g. otherwise ``ACT_FORWARD`` to the entry's port, queue as in rule 7, with the routed

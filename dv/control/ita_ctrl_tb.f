@@ -3,6 +3,7 @@
 +incdir+dv/tests/cases
 rtl/pkg/ita_pkg.sv
 rtl/acl/ita_acl_pkg.sv
+rtl/resolver/ita_lb_pkg.sv
 -f rtl/common.f
 rtl/replicator/ita_rep_pkg.sv
 -f rtl/control/control.f

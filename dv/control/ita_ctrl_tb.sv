@@ -107,6 +107,7 @@ module ita_ctrl_tb #(
       .o_sched_cfg   (),
       .o_edit_cfg    (),
       .o_acl_cfg     (),
+      .o_hash_cfg    (),
       .i_acl_status  (2'b01),
       .o_mcast_cfg   (),
       .i_mcast_ready (cif.mcast_ready),

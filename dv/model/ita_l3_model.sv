@@ -39,6 +39,15 @@ class ita_l3_model;
   bit [63:0] alt_prefix;
   int unsigned alt_len;
   int unsigned alt_nh[2];
+  // ECMP (load-balancing chapter): the hash registers, the members ({enable, port, next hop}
+  // by group * members + member; never written: zero) and the buckets (by group * buckets +
+  // bucket; a test writes every bucket of a group before it enables a member). While a member
+  // entry changes under traffic, ecmp_alt holds the entry's other version (the one not yet in
+  // ecmp_member): a frame may take the member of either.
+  ita_lb_pkg::ita_hash_cfg_t hash_cfg;
+  logic [16:0] ecmp_member[int unsigned];
+  int unsigned ecmp_bucket[int unsigned];
+  logic [16:0] ecmp_alt[int unsigned];
 
   function new(ita_pkg::ita_cfg_t cfg);
     this.cfg = cfg;
@@ -62,6 +71,73 @@ class ita_l3_model;
     router_ipv4       = '0;
     router_ipv6       = '0;
     alt_valid         = 1'b0;
+    ecmp_reset();
+  endfunction
+
+  // ECMP reset values: the hash registers' (seed 0, every field), no member written.
+  function void ecmp_reset();
+    hash_cfg = '{seed: '0, fields: '1, symmetric: 1'b0};
+    ecmp_member.delete();
+    ecmp_bucket.delete();
+    ecmp_alt.delete();
+  endfunction
+
+  function logic [16:0] ecmp_entry(int unsigned i, bit alt);
+    if (alt && ecmp_alt.exists(i)) return ecmp_alt[i];
+    return ecmp_member.exists(i) ? ecmp_member[i] : '0;
+  endfunction
+
+  // The member that ECMP group g chooses for a frame of hash h ("ECMP", member choice), from
+  // the entries with (alt) or without the change in progress; 0 when no member is enabled.
+  function bit ecmp_choose(int unsigned g, logic [31:0] h, bit alt, output logic [16:0] me);
+    int unsigned        buckets;
+    int unsigned        b;
+    logic        [15:0] en;
+    int                 m;
+    buckets = ita_lb_pkg::lb_ecmp_buckets(cfg);
+    b       = h & (buckets - 1);
+    en      = '0;
+    for (int unsigned k = 0; k < cfg.ecmp_members; k++) begin
+      en[k] = ecmp_entry(g * cfg.ecmp_members + k, alt) [16];
+    end
+    m = ita_hash_model::choose(ecmp_bucket.exists(g * buckets + b) ? ecmp_bucket[g*buckets+b] : 0,
+                               en, cfg.ecmp_members);
+    if (m < 0) return 1'b0;
+    me = ecmp_entry(g * cfg.ecmp_members + int'(m), alt);
+    return 1'b1;
+  endfunction
+
+  // Rule 5e2: the routed decision of an ECMP next hop (group g = its index).
+  function void ecmp_route(ita_pkg::ita_parse_result_t pr, int unsigned lport, int unsigned g,
+                           ita_resolver_model res, ita_expect e);
+    logic [31:0] h;
+    logic [16:0] me;
+    logic [16:0] mo;
+    h = ita_hash_model::hash(pr, res.lookup_vid(pr, lport), hash_cfg);
+    if (g >= cfg.ecmp_groups || !ecmp_choose(g, h, 1'b0, me)) begin
+      res.drop(e, ita_pkg::DROP_GROUP_EMPTY);
+      return;
+    end
+    if (me[15:12] == cfg.num_ports) begin
+      res.trap(e, ita_pkg::TRAP_NEXTHOP, 0);
+      return;
+    end
+    if (!res.port_enabled(me[15:12])) begin
+      res.drop(e, ita_pkg::DROP_EGRESS_DISABLED);
+      return;
+    end
+    res.forward(e, me[15:12], res.queue_of(pr));
+    e.l3_forward = 1'b1;
+    e.nexthop    = me[11:0];
+    if (res.mc != null) res.mc.mirror_rule(e, lport, 1'b0, res);
+    if (ecmp_alt.num() != 0 && ecmp_choose(
+            g, h, 1'b1, mo
+        ) && mo[15:12] != me[15:12] && mo[15:12] < cfg.num_ports && res.port_enabled(
+            mo[15:12]
+        )) begin
+      e.alt_dst.push_back(mo[15:12]);
+      e.alt_nh.push_back(mo[11:0]);
+    end
   endfunction
 
   function void alt_route(bit v6, bit [63:0] prefix, int unsigned len, int unsigned nh0,
@@ -173,6 +249,11 @@ class ita_l3_model;
     // e. next-hop action
     if (n.action == NH_TRAP) begin
       res.trap(e, ita_pkg::TRAP_NEXTHOP, 0);
+      return 1'b1;
+    end
+    // An ECMP next hop: the member chosen by the flow hash.
+    if (n.action == NH_GROUP && n.dmac[ita_lb_pkg::NH_ECMP_BIT-64]) begin
+      ecmp_route(pr, lport, nhi, res, e);
       return 1'b1;
     end
     // NH_GROUP: the group's list decides the ports (no egress-port check); rule 10 may mirror

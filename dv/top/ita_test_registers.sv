@@ -284,13 +284,14 @@ class ita_test_registers extends ita_test_base;
     check_unmapped(16'h080C);
     check_unmapped(16'h0838);
     check_unmapped(16'h0904);
-    check_unmapped(16'h1000);
+    check_unmapped(16'h100C);
     check_unmapped(16'hE000);
     check_unmapped(16'hFFFC);
     for (int i = 0; i < 8; i++) begin
       logic [15:0] a;
       a = 16'h1000 + 16'($urandom_range(16'hEFFC) & 16'hFFFC);
-      if (!in_window(a) && !(a >= 16'h1200 && a < 16'h1220)) check_unmapped(a);
+      if (!in_window(a) && !(a >= 16'h1200 && a < 16'h1220) && !(a >= 16'h1000 && a < 16'h100C))
+        check_unmapped(a);
     end
     // The snapshot window (register reference, "Snapshot window"): before any snapshot every
     // counter reads zero, OKAY; a write answers SLVERR; past the counters it is unmapped.

@@ -39,6 +39,8 @@ package ita_top_tests_pkg;
   `include "ita_test_ctrl_reset_midaccess.sv"
   `include "ita_test_counter_read.sv"
   `include "ita_test_routing.sv"
+  `include "ita_test_ecmp.sv"
+  `include "ita_test_line_rate_ecmp.sv"
   `include "ita_test_parse_depth.sv"
   `include "ita_test_acl.sv"
   `include "ita_test_acl_line_rate.sv"
@@ -303,6 +305,17 @@ package ita_top_tests_pkg;
       "routing": begin
         ita_test_routing t;
         t = new(env, edge_cfg ? 60 : 60);
+        return t;
+      end
+      "ecmp": begin
+        ita_test_ecmp t;
+        t = new(env, edge_cfg ? 400 : 120, 3);
+        return t;
+      end
+      "line_rate_ecmp": begin
+        ita_test_line_rate_ecmp t;
+        if (!edge_cfg) return null;
+        t = new(env, 40000);
         return t;
       end
       "parse_depth": begin

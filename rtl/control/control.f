@@ -7,6 +7,7 @@ rtl/control/ita_ctrl_mcast_regs.sv
 rtl/control/ita_ctrl_edit_regs.sv
 rtl/control/ita_ctrl_parse_regs.sv
 rtl/control/ita_ctrl_vlan_regs.sv
+rtl/control/ita_ctrl_hash_regs.sv
 rtl/control/ita_ctrl_acl_regs.sv
 rtl/control/ita_ctrl_port_regs.sv
 rtl/control/ita_ctrl_tbl_regs.sv

@@ -69,6 +69,7 @@ module ita_ctrl #(
     output ita_pkg::ita_edit_cfg_t o_edit_cfg,  // packet editor registers
     output ita_pkg::ita_vlan_cfg_t o_vlan_cfg,  // 802.1Q bridging registers
     output ita_acl_pkg::ita_acl_cfg_t o_acl_cfg,  // ternary ACL registers
+    output ita_lb_pkg::ita_hash_cfg_t o_hash_cfg,  // flow-hash registers
     input ita_acl_pkg::ita_acl_status_t i_acl_status,
     output ita_pkg::ita_l3_cfg_t o_l3_cfg,
     input logic [2:0] i_l3_ready,  // route and next-hop tables swept
@@ -297,6 +298,7 @@ module ita_ctrl #(
       .o_edit_cfg        (o_edit_cfg),
       .o_vlan_cfg        (o_vlan_cfg),
       .o_acl_cfg         (o_acl_cfg),
+      .o_hash_cfg        (o_hash_cfg),
       .i_acl_status      (i_acl_status),
       .o_l3_cfg          (o_l3_cfg),
       .i_l3_ready        (i_l3_ready),

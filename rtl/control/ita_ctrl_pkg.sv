@@ -52,6 +52,7 @@ package ita_ctrl_pkg;
   localparam logic [15:0] REG_PARSE_BASE = 16'h0F00;  // header parser registers
   localparam logic [15:0] REG_VLAN_BASE = 16'h0E00;  // 802.1Q bridging registers
   localparam logic [15:0] REG_ACL_BASE = 16'h1100;  // ternary ACL registers
+  localparam logic [15:0] REG_HASH_BASE = 16'h1000;  // flow-hash registers
   localparam logic [15:0] REG_TBL_CMD = 16'h0800;
   localparam logic [15:0] REG_TBL_INDEX = 16'h0804;
   localparam logic [15:0] REG_TBL_WDATA0 = 16'h0810;
@@ -197,7 +198,8 @@ package ita_ctrl_pkg;
     SEL_FAST_RDATA       = 6'd40,  // with a word index
     SEL_SNAP_WIN         = 6'd41,  // snapshot window, by word address
     SEL_VLAN             = 6'd42,  // 802.1Q bridging registers, 0x0E00 - 0x0EFF
-    SEL_ACL              = 6'd43   // ternary ACL registers, 0x1100 - 0x11FF
+    SEL_ACL              = 6'd43,  // ternary ACL registers, 0x1100 - 0x11FF
+    SEL_HASH             = 6'd44   // flow-hash registers, 0x1000 - 0x10FF
   } ita_reg_sel_e;
 
   // ------------------------------------------------------------------------------------------

@@ -63,6 +63,8 @@ module ita_ctrl_regfile
     output ita_vlan_cfg_t o_vlan_cfg,
     // ternary ACL
     output ita_acl_pkg::ita_acl_cfg_t o_acl_cfg,
+    // flow hash
+    output ita_lb_pkg::ita_hash_cfg_t o_hash_cfg,
     input ita_acl_pkg::ita_acl_status_t i_acl_status,
     // buffer status
     input logic [CELL_PTR_W:0] i_free_cells,  // free cells of both banks
@@ -193,6 +195,8 @@ module ita_ctrl_regfile
   logic            [         DW-1:0] mcast_rdata;
   logic                              edit_mapped;  // editor register decode
   logic                              vlan_mapped;  // bridging register decode
+  logic                              hash_mapped;  // flow-hash register decode
+  logic            [         DW-1:0] hash_rdata;
   logic            [         DW-1:0] vlan_rdata;
   logic            [         DW-1:0] edit_rdata;
   logic                              parse_mapped;  // parser register decode
@@ -326,6 +330,8 @@ module ita_ctrl_regfile
       sel_nxt = SEL_VLAN;
     end else if (byte_addr[AXIL_ADDR_W-1:8] == REG_ACL_BASE[AXIL_ADDR_W-1:8]) begin
       sel_nxt = SEL_ACL;
+    end else if (byte_addr[AXIL_ADDR_W-1:8] == REG_HASH_BASE[AXIL_ADDR_W-1:8]) begin
+      sel_nxt = SEL_HASH;
     end else if ((byte_addr >= REG_OBS_BASE) && (byte_addr <= REG_OBS_LAST)) begin
       sel_nxt = SEL_OBS;
     end else if ((byte_addr >= REG_SNAP_WIN_BASE) && (byte_addr <= REG_SNAP_WIN_LAST)) begin
@@ -412,6 +418,7 @@ module ita_ctrl_regfile
       SEL_PARSE: rd_value = parse_rdata;
       SEL_VLAN: rd_value = vlan_rdata;
       SEL_ACL: rd_value = acl_rdata;
+      SEL_HASH: rd_value = hash_rdata;
       SEL_OBS: rd_value = i_obs_rdata;
       SEL_FAST_CTRL, SEL_FAST_INDEX, SEL_FAST_STATUS, SEL_FAST_RDATA, SEL_SNAP_WIN:
       rd_value = fast_rdata;
@@ -429,6 +436,7 @@ module ita_ctrl_regfile
                       || ((sel_r == SEL_PARSE) && !parse_mapped) || refused
                       || ((sel_r == SEL_VLAN) && !vlan_mapped)
                       || ((sel_r == SEL_ACL) && !acl_mapped)
+                      || ((sel_r == SEL_HASH) && !hash_mapped)
                       || ((sel_r == SEL_SNAP_WIN) && req_r.write);
     own_rsp_nxt.rdata = (req_r.write || own_rsp_nxt.slverr) ? '0 : rd_value;
   end
@@ -522,6 +530,19 @@ module ita_ctrl_regfile
       .o_mapped  (vlan_mapped),
       .o_rdata   (vlan_rdata),
       .o_vlan_cfg(o_vlan_cfg)
+  );
+
+  // Flow-hash registers (0x1000 - 0x10FF), decoded and held in their own block.
+  ita_ctrl_hash_regs u_hash_regs (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_addr    (8'({req_r.addr, 2'b00})),
+      .i_write   (exec_write && (sel_r == SEL_HASH)),
+      .i_wdata   (req_r.wdata),
+      .i_wstrb   (req_r.wstrb),
+      .o_mapped  (hash_mapped),
+      .o_rdata   (hash_rdata),
+      .o_hash_cfg(o_hash_cfg)
   );
 
   // Ternary ACL registers (0x1100 - 0x11FF), decoded and held in their own block.

@@ -34,6 +34,10 @@ package ita_pkg;
     int unsigned parser_reg_mask;  // parser stage-boundary registers, bit i = after stage i
     int unsigned vlans;            // 802.1Q VLAN table entries (VIDs 0 to vlans - 1)
     int unsigned acl_rules;        // ternary ACL rules on the IPv4 key (half on the IPv6 key)
+    int unsigned ecmp_groups;      // ECMP next-hop groups (next-hop indices 0 to ecmp_groups-1)
+    int unsigned ecmp_members;     // members of one ECMP group, at most
+    int unsigned lag_groups;       // link-aggregation groups
+    int unsigned lag_members;      // member ports of one link-aggregation group, at most
   } ita_cfg_t;
 
   // Parser stage-boundary register masks of the shipped configurations. Bit i places a
@@ -55,7 +59,11 @@ package ita_pkg;
       capture_entries: 256,
       parser_reg_mask: PARSER_REG_MASK_EDGE,
       vlans: 4096,
-      acl_rules: 512
+      acl_rules: 512,
+      ecmp_groups: 512,
+      ecmp_members: 16,
+      lag_groups: 8,
+      lag_members: 8
   };
 
   localparam ita_cfg_t ITA_CFG_LAB_MIN = '{
@@ -72,7 +80,11 @@ package ita_pkg;
       capture_entries: 16,
       parser_reg_mask: PARSER_REG_MASK_LAB,
       vlans: 16,
-      acl_rules: 16
+      acl_rules: 16,
+      ecmp_groups: 4,
+      ecmp_members: 4,
+      lag_groups: 2,
+      lag_members: 4
   };
 
   function automatic ita_cfg_t ita_cfg_get(ita_config_e sel);
@@ -213,6 +225,12 @@ package ita_pkg;
     if (cfg.capture_entries < 1) legal = 1'b0;
     if (!ita_is_pow2(cfg.vlans) || cfg.vlans < 2 || cfg.vlans > 4096) legal = 1'b0;
     if (!ita_is_pow2(cfg.acl_rules) || cfg.acl_rules < 4 || cfg.acl_rules > 512) legal = 1'b0;
+    if (!ita_is_pow2(cfg.ecmp_groups) || cfg.ecmp_groups > cfg.next_hops) legal = 1'b0;
+    if (!ita_is_pow2(cfg.ecmp_members) || cfg.ecmp_members < 2) legal = 1'b0;
+    if (cfg.ecmp_members > 16) legal = 1'b0;
+    if (!ita_is_pow2(cfg.lag_groups) || cfg.lag_groups > 8) legal = 1'b0;
+    if (!ita_is_pow2(cfg.lag_members) || cfg.lag_members < 2) legal = 1'b0;
+    if (cfg.lag_members > 8) legal = 1'b0;
     return legal;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
@@ -331,7 +349,8 @@ package ita_pkg;
     DROP_ACL_DENY         = 5'd22,  // matched an ACL rule whose action is deny
     DROP_IPV4_CHECKSUM    = 5'd23,  // routed IPv4 frame with a bad header checksum
     DROP_PARSE_DEPTH      = 5'd24,  // routed frame past the parse depth, policy drop
-    DROP_COPY_ADMISSION   = 5'd25   // copy descriptors of the queue or port over threshold
+    DROP_COPY_ADMISSION   = 5'd25,  // copy descriptors of the queue or port over threshold
+    DROP_GROUP_EMPTY      = 5'd26   // ECMP or link-aggregation group with no enabled member
   } ita_drop_reason_e;
   localparam int unsigned NUM_DROP_REASONS = 32;
 

@@ -24,6 +24,7 @@ module ita_action_resolver
   import ita_pkg::*;
   import ita_lpm_pkg::*;
   import ita_res_pkg::*;
+  import ita_lb_pkg::*;
   import ita_acl_pkg::*;
 #(
     parameter  ita_cfg_t    CFG = ITA_CFG_EDGE_SWITCH,
@@ -57,10 +58,12 @@ module ita_action_resolver
     input  ita_mac_t          [       NA-1:0] i_router_mac,
     input  ita_l3_cfg_t                       i_l3_cfg,
     input  ita_vlan_cfg_t                     i_vlan_cfg,
+    input  ita_hash_cfg_t                     i_hash_cfg,
     // next-hop and VLAN table access
     input  ita_tbl_req_t                      i_tbl_req,
     output ita_tbl_rsp_t                      o_tbl_rsp,
     output ita_tbl_rsp_t                      o_vlan_tbl_rsp,
+    output ita_tbl_rsp_t                      o_ecmp_tbl_rsp,   // ECMP group and bucket tables
     output logic                              o_nh_ready,
     // next-hop reads of the packet editor (entry three cycles after the request)
     input  logic                              i_ed_rd_valid,
@@ -575,6 +578,23 @@ module ita_action_resolver
     end
   end
 
+  // Flow hash of every accepted packet, delayed to the bridged merge (load-balancing chapter).
+  logic      hash_m_valid;
+  ita_hash_t hash_m;
+
+  ita_flow_hash #(
+      .LATENCY(STAGES)
+  ) u_flow_hash (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(accept),
+      .i_parse(i_parse),
+      .i_vid  (vid),
+      .i_cfg  (i_hash_cfg),
+      .o_valid(hash_m_valid),
+      .o_hash (hash_m)
+  );
+
   ita_res_route #(
       .CFG(CFG)
   ) u_route (
@@ -586,6 +606,7 @@ module ita_action_resolver
       .i_vlan_queue   (ctx_m.vlan_queue),
       .i_egress_enable(ctx_m.egress_enable),
       .i_mirror       (ctx_m.mirror),
+      .i_hash         (hash_m),
       .i_lpm_rsp_valid(i_lpm_rsp_valid),
       .i_lpm_rsp      (i_lpm_rsp),
       .o_push         (route_push),
@@ -597,6 +618,7 @@ module ita_action_resolver
       .i_tbl_req      (i_tbl_req),
       .o_tbl_rsp      (o_tbl_rsp),
       .o_nh_ready     (o_nh_ready),
+      .o_ecmp_tbl_rsp (o_ecmp_tbl_rsp),
       .o_trace_lpm    (o_trace_lpm)
   );
 
@@ -658,6 +680,13 @@ module ita_action_resolver
   a_response_aligned :
   assert property (p_response_aligned)
   else $error("%m: lookup response out of step with the context delay line");
+
+  property p_hash_aligned;
+    @(posedge i_clk) disable iff (!i_rst_n) hash_m_valid == ctx_m_valid;
+  endproperty
+  a_hash_aligned :
+  assert property (p_hash_aligned)
+  else $error("%m: flow hash out of step with the context delay line");
 
   // One decision per parse result: packets taken and not yet popped are exactly those in the
   // delay line and in the FIFO, and each holds one credit.

@@ -3,7 +3,9 @@
 // at once (early exit) when no packet is in the routed path; otherwise it enters the path,
 // LONG = LPM_LATENCY - 1 stages that meet the route response and then the next-hop entry, and
 // leaves at stage F with the routed decision (rules 5a to 5g) or its bridged one. The next-hop
-// table lives here; its table access (TBL_NEXTHOP) passes through.
+// table lives here; its table access (TBL_NEXTHOP) passes through. The ECMP group tables
+// (ita_lb_select, TBL_ECMP_GROUP and TBL_ECMP_BUCKET) are read with the next-hop table, by the
+// route's next-hop index and the packet's flow hash, and choose the member of an ECMP next hop.
 // Order: a packet exits early only when every stage of the path is empty, so all older packets
 // have left; the two exits never fall in one cycle (a valid stage F blocks the early exit).
 // Latency: the early exit is combinational from stage E into the decision FIFO's push; stage F
@@ -12,6 +14,7 @@ module ita_res_route
   import ita_pkg::*;
   import ita_lpm_pkg::*;
   import ita_res_pkg::*;
+  import ita_lb_pkg::*;
 #(
     parameter  ita_cfg_t    CFG  = ITA_CFG_EDGE_SWITCH,
     localparam int unsigned LONG = lpm_latency(CFG) - 1
@@ -25,6 +28,7 @@ module ita_res_route
     input  ita_queue_t                          i_vlan_queue,
     input  logic            [(1 << PORT_W)-1:0] i_egress_enable,
     input  res_mirror_ctx_t                     i_mirror,
+    input  ita_hash_t                           i_hash,           // flow hash
     // route lookup response (LPM_LATENCY after the request of stage A)
     input  logic                                i_lpm_rsp_valid,
     input  ita_lpm_rsp_t                        i_lpm_rsp,
@@ -40,6 +44,7 @@ module ita_res_route
     input  ita_tbl_req_t                        i_tbl_req,
     output ita_tbl_rsp_t                        o_tbl_rsp,
     output logic                                o_nh_ready,
+    output ita_tbl_rsp_t                        o_ecmp_tbl_rsp,   // ECMP table access
     // trace tap: route response and next-hop entry of a traced frame at stage F (registered)
     output ita_trace_lpm_t                      o_trace_lpm
 );
@@ -59,6 +64,7 @@ module ita_res_route
     ita_queue_t               vlan_queue;
     logic [(1 << PORT_W)-1:0] egress_enable;
     res_mirror_ctx_t          mirror;
+    ita_hash_t                hash;
   } res_long_t;
 
   // ------------------------------------------------------------------------------------------
@@ -81,6 +87,7 @@ module ita_res_route
     stage_in.vlan_queue    = i_vlan_queue;
     stage_in.egress_enable = i_egress_enable;
     stage_in.mirror        = i_mirror;
+    stage_in.hash          = i_hash;
   end
 
   always_ff @(posedge i_clk) begin
@@ -143,6 +150,51 @@ module ita_res_route
       .o_ready      (o_nh_ready)
   );
 
+  // ECMP: the group's bucket and member row, read with the next-hop entry by the route's
+  // next-hop index (an ECMP next hop's group is its own index) and the flow hash's low bits.
+  localparam int unsigned ECMP_GROUPS = CFG.ecmp_groups;
+  localparam int unsigned ECMP_MEMBERS = CFG.ecmp_members;
+  localparam int unsigned ECMP_BUCKETS = lb_ecmp_buckets(CFG);
+  localparam int unsigned ECMP_GROUP_W = $clog2(ECMP_GROUPS);
+  localparam int unsigned ECMP_BUCKET_W = $clog2(ECMP_BUCKETS);
+  localparam int unsigned ECMP_PAYLOAD_W = $bits(ita_ecmp_member_t) - 1;
+
+  // An index past the groups reads nothing: its ECMP next hop finds no group at stage F.
+  logic ecmp_rd;
+  logic ecmp_valid;  // stage F: the read was made
+  logic ecmp_empty;
+  logic [$clog2(ECMP_MEMBERS)-1:0] ecmp_member_idx;
+  logic [ECMP_PAYLOAD_W-1:0] ecmp_payload;
+  ita_ecmp_member_t ecmp_choice;
+  logic ecmp_ready;  // table access waits for the sweep itself
+
+  assign ecmp_rd = i_lpm_rsp_valid && i_lpm_rsp.hit && (32'(i_lpm_rsp.nexthop) < ECMP_GROUPS);
+
+  ita_lb_select #(
+      .TABLE_GROUP (TBL_ECMP_GROUP),
+      .TABLE_BUCKET(TBL_ECMP_BUCKET),
+      .GROUPS      (ECMP_GROUPS),
+      .MEMBERS     (ECMP_MEMBERS),
+      .BUCKETS     (ECMP_BUCKETS),
+      .PAYLOAD_W   (ECMP_PAYLOAD_W)
+  ) u_ecmp (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_rd_valid      (ecmp_rd),
+      .i_rd_group      (i_lpm_rsp.nexthop[ECMP_GROUP_W-1:0]),
+      .i_rd_bucket     (stage_r[RSP_STAGE].hash[ECMP_BUCKET_W-1:0]),
+      .i_member_disable('0),
+      .o_valid         (ecmp_valid),
+      .o_empty         (ecmp_empty),
+      .o_member        (ecmp_member_idx),
+      .o_payload       (ecmp_payload),
+      .i_tbl_req       (i_tbl_req),
+      .o_tbl_rsp       (o_ecmp_tbl_rsp),
+      .o_ready         (ecmp_ready)
+  );
+
+  assign ecmp_choice = ita_ecmp_member_t'({1'b1, ecmp_payload});
+
   // ------------------------------------------------------------------------------------------
   // Stage F: routed merge (rules 5a to 5g), or the bridged decision
   // ------------------------------------------------------------------------------------------
@@ -154,6 +206,13 @@ module ita_res_route
 
   assign last            = stage_r[LONG-1];
   assign nh_port_enabled = last.egress_enable[nh_entry.port];
+
+  // An NH_GROUP entry with the ECMP bit names the ECMP group of its own index.
+  logic nh_ecmp;
+  logic ecmp_port_enabled;
+
+  assign nh_ecmp           = nh_entry.dmac[NH_ECMP_BIT-64];
+  assign ecmp_port_enabled = last.egress_enable[ecmp_choice.port];
 
   // A routed decision starts from the bridged one's packet fields, with no reason, no edit, no
   // group and no mirror.
@@ -198,6 +257,20 @@ module ita_res_route
                                                     )) : res_drop(routed_base, DROP_NO_ROUTE);
       end else if (nh_entry.action == NH_TRAP) begin
         dec_rules = res_trap(routed_base, TRAP_NEXTHOP, ita_port_t'(CPU_PORT));
+      end else if ((nh_entry.action == NH_GROUP) && nh_ecmp) begin
+        // ECMP next hop (rule 5e2): the member chosen by the hash; the packet editor takes the
+        // edits of the member's next hop.
+        if (!ecmp_valid || ecmp_empty) begin
+          dec_rules = res_drop(routed_base, DROP_GROUP_EMPTY);
+        end else if (32'(ecmp_choice.port) == CPU_PORT) begin
+          dec_rules = res_trap(routed_base, TRAP_NEXTHOP, ita_port_t'(CPU_PORT));
+        end else if (!ecmp_port_enabled) begin
+          dec_rules = res_drop(routed_base, DROP_EGRESS_DISABLED);
+        end else begin
+          dec_rules                = res_forward(routed_base, ecmp_choice.port, last.vlan_queue);
+          dec_rules.edit.l3_routed = 1'b1;
+          dec_rules.edit.nexthop   = ecmp_choice.nexthop;
+        end
       end else if (nh_entry.action == NH_GROUP) begin
         // The group's list gives the ports, queues and edits of the copies; an NH_GROUP entry
         // names its group in the low bits of its destination-MAC field. The decision keeps
@@ -256,7 +329,7 @@ module ita_res_route
 
   // The packet editor reads the MAC, the second label and mpls_two by the next-hop index.
   logic unused_nh;
-  assign unused_nh = ^{nh_entry.dmac, nh_entry.label1, nh_entry.mpls_two, nh_entry.vlan_tpid,
+  assign unused_nh = ^{ecmp_member_idx, ecmp_choice.enable, last.hash, ecmp_ready, nh_entry.dmac, nh_entry.label1, nh_entry.mpls_two, nh_entry.vlan_tpid,
                       nh_entry.vlan_pcp, nh_entry.vlan_dei, nh_entry.mpls_tc,
                       nh_entry.mpls_ttl_set, nh_entry.mpls_ttl};
 

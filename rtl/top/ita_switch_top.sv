@@ -251,6 +251,8 @@ module ita_switch_top #(
   ita_vid_t                                   ed_vlan_vid;
   ita_vlan_entry_t                            ed_vlan_entry;
   ita_tbl_rsp_t                               tbl_rsp_vlan;
+  ita_lb_pkg::ita_hash_cfg_t                  hash_cfg;  // flow-hash registers
+  ita_tbl_rsp_t                               tbl_rsp_ecmp;  // ECMP group and bucket tables
   logic                                       ed_rd_valid;  // next-hop reads of the packet editor
   logic                      [ NEXTHOP_W-1:0] ed_rd_index;
   ita_res_pkg::ita_nexthop_t                  ed_entry;
@@ -352,9 +354,11 @@ module ita_switch_top #(
       .i_router_mac   (router_mac),
       .i_l3_cfg       (l3_cfg),
       .i_vlan_cfg     (vlan_cfg),
+      .i_hash_cfg     (hash_cfg),
       .i_tbl_req      (tbl_req),
       .o_tbl_rsp      (tbl_rsp_nh),
       .o_vlan_tbl_rsp (tbl_rsp_vlan),
+      .o_ecmp_tbl_rsp (tbl_rsp_ecmp),
       .o_nh_ready     (l3_ready[2]),
       .i_ed_rd_valid  (ed_rd_valid),
       .i_ed_rd_index  (ed_rd_index),
@@ -645,6 +649,7 @@ module ita_switch_top #(
     if (tbl_rsp_vlan.valid) tbl_rsp = tbl_rsp_vlan;
     if (tbl_rsp_rep.valid) tbl_rsp = tbl_rsp_rep;
     if (tbl_rsp_acl.valid) tbl_rsp = tbl_rsp_acl;
+    if (tbl_rsp_ecmp.valid) tbl_rsp = tbl_rsp_ecmp;
   end
 
   // Tables with an owner in this design; the control unit answers the others with TBL_ERR_OP.
@@ -656,7 +661,8 @@ module ita_switch_top #(
       | (32'd1 << TBL_MCAST) | (32'd1 << TBL_MCAST_LIST)
       | (32'd1 << TBL_CAPTURE) | (32'd1 << TBL_TRACE) | (32'd1 << TBL_WATERMARK)
       | (32'd1 << TBL_HIST) | (32'd1 << TBL_VLAN) | (32'd1 << TBL_ACL_RULE)
-      | (32'd1 << TBL_ACL_COUNTER);
+      | (32'd1 << TBL_ACL_COUNTER)
+      | (32'd1 << TBL_ECMP_GROUP) | (32'd1 << TBL_ECMP_BUCKET);
 
   ita_ctrl #(
       .CFG      (CFG),
@@ -701,6 +707,7 @@ module ita_switch_top #(
       .o_edit_cfg    (edit_cfg),
       .o_vlan_cfg    (vlan_cfg),
       .o_acl_cfg     (acl_cfg),
+      .o_hash_cfg    (hash_cfg),
       .i_acl_status  (acl_status),
       .o_l3_cfg      (l3_cfg),
       .i_l3_ready    (l3_ready),

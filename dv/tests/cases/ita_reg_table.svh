@@ -642,6 +642,15 @@ function automatic void ita_reg_table_get(input bit lab_min,
     d = '{"PARSE_CKSUM_COUNT", 16'h0F08, 32'h00000000, 32'hFFFFFFFF,
          32'hFFFFFFFF, 32'h00000000, 32'h00000000, 32'h00000000, 32'hFFFFFFFF};
     regs.push_back(d);
+    d = '{"HASH_SEED", 16'h1000, 32'h00000000, 32'hFFFFFFFF,
+         32'h00000000, 32'hFFFFFFFF, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"HASH_FIELDS", 16'h1004, 32'h000000FF, 32'h000000FF,
+         32'h00000000, 32'h000000FF, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"HASH_CTRL", 16'h1008, 32'h00000000, 32'h00000001,
+         32'h00000000, 32'h00000001, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
     d = '{"ACL_CTRL", 16'h1100, 32'h00000000, 32'h00000003,
          32'h00000000, 32'h00000003, 32'h00000000, 32'h00000000, 32'h00000000};
     regs.push_back(d);
@@ -1224,6 +1233,15 @@ function automatic void ita_reg_table_get(input bit lab_min,
     regs.push_back(d);
     d = '{"PARSE_CKSUM_COUNT", 16'h0F08, 32'h00000000, 32'hFFFFFFFF,
          32'hFFFFFFFF, 32'h00000000, 32'h00000000, 32'h00000000, 32'hFFFFFFFF};
+    regs.push_back(d);
+    d = '{"HASH_SEED", 16'h1000, 32'h00000000, 32'hFFFFFFFF,
+         32'h00000000, 32'hFFFFFFFF, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"HASH_FIELDS", 16'h1004, 32'h000000FF, 32'h000000FF,
+         32'h00000000, 32'h000000FF, 32'h00000000, 32'h00000000, 32'h00000000};
+    regs.push_back(d);
+    d = '{"HASH_CTRL", 16'h1008, 32'h00000000, 32'h00000001,
+         32'h00000000, 32'h00000001, 32'h00000000, 32'h00000000, 32'h00000000};
     regs.push_back(d);
     d = '{"ACL_CTRL", 16'h1100, 32'h00000000, 32'h00000003,
          32'h00000000, 32'h00000003, 32'h00000000, 32'h00000000, 32'h00000000};

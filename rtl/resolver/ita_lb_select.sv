@@ -1,0 +1,390 @@
+// ita_lb_select: one set of load-balancing groups (load-balancing chapter, "ECMP"): a bucket
+// table of BUCKETS member indices per group and a member table of one row per group, MEMBERS
+// entries of {enable, payload}, read together by {group, bucket}; the member choice takes the
+// bucket's member when it is enabled, else the first enabled member after it (failover), and
+// reports an empty group when none is enabled. A member is enabled when its entry's enable
+// bit is set and its bit of i_member_disable is clear.
+// Table access (TABLE_GROUP by group * MEMBERS + member, TABLE_BUCKET by group * BUCKETS +
+// bucket; READ and WRITE) takes cycles without a forwarding read; a member write reads the
+// row and writes it back with the member changed. A clear sweep after reset zeroes every row
+// (no member enabled); table requests wait for its end. The bucket table is not cleared: every
+// value names a member.
+// Latency: i_rd_valid in cycle X loads the address registers at that edge; o_valid, o_empty,
+// o_member and o_payload are valid in cycle X + 3 (entries registered, choice combinational).
+// A table access is answered three cycles after its last slot; a malformed one two cycles
+// after its request. Handshakes: reads valid only, never stalled; table pulses.
+module ita_lb_select
+  import ita_pkg::*;
+#(
+    parameter  ita_table_e  TABLE_GROUP  = TBL_ECMP_GROUP,
+    parameter  ita_table_e  TABLE_BUCKET = TBL_ECMP_BUCKET,
+    parameter  int unsigned GROUPS       = 512,
+    parameter  int unsigned MEMBERS      = 16,
+    parameter  int unsigned BUCKETS      = 64,
+    parameter  int unsigned PAYLOAD_W    = 16,
+    localparam int unsigned GROUP_W      = (GROUPS > 1) ? $clog2(GROUPS) : 1,
+    localparam int unsigned MEMBER_W     = $clog2(MEMBERS),
+    localparam int unsigned BUCKET_W     = $clog2(BUCKETS)
+) (
+    input  logic                                      i_clk,
+    input  logic                                      i_rst_n,
+    // forwarding read: a group and a bucket (the hash's low bits)
+    input  logic                                      i_rd_valid,
+    input  logic         [  GROUP_W-1:0]              i_rd_group,
+    input  logic         [ BUCKET_W-1:0]              i_rd_bucket,
+    // members taken out by registers (quasi-static), per group
+    input  logic         [   GROUPS-1:0][MEMBERS-1:0] i_member_disable,
+    // member choice, three cycles after the read
+    output logic                                      o_valid,
+    output logic                                      o_empty,           // no member enabled
+    output logic         [ MEMBER_W-1:0]              o_member,
+    output logic         [PAYLOAD_W-1:0]              o_payload,
+    // table access
+    input  ita_tbl_req_t                              i_tbl_req,
+    output ita_tbl_rsp_t                              o_tbl_rsp,
+    // clear sweep finished
+    output logic                                      o_ready
+);
+
+  localparam int unsigned ENTRY_W = PAYLOAD_W + 1;  // {enable, payload}
+  localparam int unsigned ROW_W = MEMBERS * ENTRY_W;
+  localparam int unsigned BUCKET_ENTRIES = GROUPS * BUCKETS;
+  localparam int unsigned MEMBER_ENTRIES = GROUPS * MEMBERS;
+  localparam int unsigned BADDR_W = GROUP_W + BUCKET_W;
+
+  if (GROUPS < 2 || !ita_is_pow2(GROUPS)) begin : g_check_groups
+    $error("%m: %0d groups: a power of two of at least 2 required", GROUPS);
+  end
+  if (MEMBERS < 2 || !ita_is_pow2(
+          MEMBERS
+      ) || BUCKETS < MEMBERS || !ita_is_pow2(
+          BUCKETS
+      )) begin : g_check_members
+    $error("%m: %0d members, %0d buckets: powers of two, buckets >= members", MEMBERS, BUCKETS);
+  end
+  if (ENTRY_W > TBL_DATA_W) begin : g_check_width
+    $error("%m: %0d-bit member entry wider than the table data", ENTRY_W);
+  end
+
+  typedef struct packed {
+    logic                 enable;
+    logic [PAYLOAD_W-1:0] payload;
+  } member_t;
+
+  typedef member_t [MEMBERS-1:0] row_t;
+
+  // ------------------------------------------------------------------------------------------
+  // Clear sweep of the member rows
+  // ------------------------------------------------------------------------------------------
+
+  // The sweep yields its cycle to a forwarding read; a read during the sweep sees a zero row.
+  logic [GROUP_W:0] sweep_r;
+  logic             sweeping;
+  logic             sweep_step;
+
+  assign sweeping   = (32'(sweep_r) < GROUPS);
+  assign sweep_step = sweeping && !i_rd_valid;
+  assign o_ready    = !sweeping;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sweep_r <= '0;
+    end else if (sweep_step) begin
+      sweep_r <= sweep_r + 1'b1;
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Table request: captured and checked; a member write takes two slots (row read, write back)
+  // ------------------------------------------------------------------------------------------
+
+  logic         req_take;
+  logic         req_ok;
+  logic         req_is_bucket;
+  logic         req_pend_r;  // a slot is wanted
+  logic         req_back_r;  // the wanted slot is a member write's write back
+  logic         req_err_r;  // a malformed access is answered next cycle
+  ita_tbl_req_t req_r;
+  logic         grant;
+  logic         busy_r;  // an access is open (from its capture to its response)
+
+  assign req_take      = i_tbl_req.valid
+                      && ((i_tbl_req.table_id == TABLE_GROUP)
+                          || (i_tbl_req.table_id == TABLE_BUCKET));
+  assign req_is_bucket = (i_tbl_req.table_id == TABLE_BUCKET);
+  assign req_ok        = (i_tbl_req.op inside {TBL_OP_READ, TBL_OP_WRITE})
+                      && (32'(i_tbl_req.index) < (req_is_bucket ? BUCKET_ENTRIES : MEMBER_ENTRIES));
+  assign grant = req_pend_r && !sweeping && !i_rd_valid;
+
+  logic                r_bucket;  // the open access is to the bucket table
+  logic                r_write;
+  logic [ GROUP_W-1:0] r_group;  // member access: the row
+  logic [MEMBER_W-1:0] r_member;  // member access: the entry in the row
+  logic [ BADDR_W-1:0] r_baddr;  // bucket access: the entry
+
+  assign r_bucket = (req_r.table_id == TABLE_BUCKET);
+  assign r_write  = (req_r.op == TBL_OP_WRITE);
+  assign r_group  = GROUP_W'(req_r.index >> MEMBER_W);
+  assign r_member = MEMBER_W'(req_r.index);
+  assign r_baddr  = BADDR_W'(req_r.index);
+
+  // A granted access: [0] at the memory, [1] data out.
+  logic [1:0] acc_r;
+  logic       acc_back_r;  // the access at the memory is a write back
+  logic       rmw_read_done;  // a member write's row read has its data out
+
+  assign rmw_read_done = acc_r[1] && !r_bucket && r_write && !acc_back_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      req_pend_r <= 1'b0;
+      req_back_r <= 1'b0;
+      req_err_r  <= 1'b0;
+      busy_r     <= 1'b0;
+      acc_r      <= '0;
+      acc_back_r <= 1'b0;
+    end else begin
+      req_err_r <= req_take && !req_ok;
+      acc_r     <= {acc_r[0], grant};
+      if (grant) acc_back_r <= req_back_r;
+      if (req_take) begin
+        req_pend_r <= req_ok;
+        req_back_r <= 1'b0;
+        busy_r     <= req_ok;
+      end else if (rmw_read_done) begin
+        req_pend_r <= 1'b1;
+        req_back_r <= 1'b1;
+      end else if (grant) begin
+        req_pend_r <= 1'b0;
+      end else if (acc_r[1]) begin
+        busy_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (req_take) begin
+      req_r <= i_tbl_req;
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Memory ports: forwarding reads first, then the sweep or the table access
+  // ------------------------------------------------------------------------------------------
+
+  logic                b_en_r;
+  logic                b_we_r;
+  logic [ BADDR_W-1:0] b_addr_r;
+  logic [MEMBER_W-1:0] b_wdata_r;
+  logic [MEMBER_W-1:0] b_rdata;
+  logic                m_en_r;
+  logic                m_we_r;
+  logic [ GROUP_W-1:0] m_addr_r;
+  row_t                m_wdata_r;
+  row_t                m_rdata;
+  logic                grant_b;  // the grant goes to the bucket table
+  logic                grant_m;
+
+  assign grant_b = grant && r_bucket;
+  assign grant_m = grant && !r_bucket;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      b_en_r <= 1'b0;
+      b_we_r <= 1'b0;
+      m_en_r <= 1'b0;
+      m_we_r <= 1'b0;
+    end else begin
+      b_en_r <= i_rd_valid || grant_b;
+      b_we_r <= grant_b && r_write;
+      m_en_r <= i_rd_valid || sweep_step || grant_m;
+      m_we_r <= sweep_step || (grant_m && req_back_r);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_rd_valid) begin
+      b_addr_r <= {i_rd_group, i_rd_bucket};
+    end else if (grant_b) begin
+      b_addr_r <= r_baddr;
+    end
+    if (grant_b) begin
+      b_wdata_r <= MEMBER_W'(req_r.wdata);
+    end
+  end
+
+  // The write-back row: the row as read with the addressed member replaced.
+  always_ff @(posedge i_clk) begin
+    if (i_rd_valid) begin
+      m_addr_r <= i_rd_group;
+    end else if (sweep_step) begin
+      m_addr_r <= sweep_r[GROUP_W-1:0];
+    end else if (grant_m) begin
+      m_addr_r <= r_group;
+    end
+    if (sweeping) begin
+      m_wdata_r <= '0;
+    end else if (rmw_read_done) begin
+      m_wdata_r           <= m_rdata;
+      m_wdata_r[r_member] <= member_t'(req_r.wdata[ENTRY_W-1:0]);
+    end
+  end
+
+  ita_ram_1p #(
+      .DEPTH  (BUCKET_ENTRIES),
+      .WIDTH  (MEMBER_W),
+      .LATENCY(1)
+  ) u_buckets (
+      .i_clk  (i_clk),
+      .i_en   (b_en_r),
+      .i_we   (b_we_r),
+      .i_addr (b_addr_r),
+      .i_wdata(b_wdata_r),
+      .o_rdata(b_rdata)
+  );
+
+  ita_ram_1p #(
+      .DEPTH  (GROUPS),
+      .WIDTH  (ROW_W),
+      .LATENCY(1)
+  ) u_members (
+      .i_clk  (i_clk),
+      .i_en   (m_en_r),
+      .i_we   (m_we_r),
+      .i_addr (m_addr_r),
+      .i_wdata(m_wdata_r),
+      .o_rdata(m_rdata)
+  );
+
+  // ------------------------------------------------------------------------------------------
+  // Forwarding read: entries registered, member choice
+  // ------------------------------------------------------------------------------------------
+
+  logic [         1:0]              rd_r;  // [0] at the memory, [1] data out
+  logic [         1:0][GROUP_W-1:0] grp_r;  // the read's group, to the choice
+  logic [         1:0]              sweep_rd_r;  // the read met the sweep: its row reads as zero
+  logic                             valid_q_r;
+  logic [ GROUP_W-1:0]              group_q_r;
+  logic [MEMBER_W-1:0]              bucket_q_r;
+  row_t                             row_q_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_r       <= '0;
+      sweep_rd_r <= '0;
+      valid_q_r  <= 1'b0;
+    end else begin
+      rd_r       <= {rd_r[0], i_rd_valid};
+      sweep_rd_r <= {sweep_rd_r[0], sweeping};
+      valid_q_r  <= rd_r[1];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_rd_valid) grp_r[0] <= i_rd_group;
+    if (rd_r[0]) grp_r[1] <= grp_r[0];
+    if (rd_r[1]) begin
+      group_q_r  <= grp_r[1];
+      bucket_q_r <= b_rdata;
+      row_q_r    <= sweep_rd_r[1] ? '0 : m_rdata;
+    end
+  end
+
+  logic [ MEMBERS-1:0] enabled;
+  logic [ MEMBERS-1:0] after;  // enabled, rotated so that bit i is member bucket + 1 + i
+  logic [MEMBER_W-1:0] next_ofs;  // first set bit of after
+  logic [MEMBER_W-1:0] chosen;
+
+  always_comb begin
+    for (int unsigned m = 0; m < MEMBERS; m++) begin
+      enabled[m] = row_q_r[m].enable && !i_member_disable[group_q_r][m];
+    end
+  end
+
+  always_comb begin
+    for (int unsigned i = 0; i < MEMBERS; i++) begin
+      after[i] = enabled[MEMBER_W'(32'(bucket_q_r)+1+i)];
+    end
+  end
+
+  // Priority encoder: the lowest set bit wins.
+  always_comb begin
+    next_ofs = '0;
+    for (int i = MEMBERS - 1; i >= 0; i--) begin
+      if (after[i]) next_ofs = MEMBER_W'(i);
+    end
+  end
+
+  assign chosen    = enabled[bucket_q_r] ? bucket_q_r : MEMBER_W'(bucket_q_r + 1'b1 + next_ofs);
+  assign o_valid   = valid_q_r;
+  assign o_empty   = (enabled == '0);
+  assign o_member  = chosen;
+  assign o_payload = row_q_r[chosen].payload;
+
+  // ------------------------------------------------------------------------------------------
+  // Table response
+  // ------------------------------------------------------------------------------------------
+
+  logic rsp_now;
+
+  assign rsp_now = acc_r[1] && !rmw_read_done;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_tbl_rsp <= '0;
+    end else begin
+      o_tbl_rsp.valid <= req_err_r || rsp_now;
+      if (req_err_r || rsp_now) begin
+        o_tbl_rsp.tag <= req_r.tag;
+        o_tbl_rsp.index <= req_r.index;
+        o_tbl_rsp.status <= !req_err_r ? TBL_OK :
+            ((req_r.op inside {TBL_OP_READ, TBL_OP_WRITE}) ? TBL_ERR_RANGE : TBL_ERR_OP);
+        o_tbl_rsp.rdata <= '0;
+        if (rsp_now && !r_write) begin
+          o_tbl_rsp.rdata <= r_bucket ? TBL_DATA_W'(b_rdata) : TBL_DATA_W'(m_rdata[r_member]);
+        end
+      end
+    end
+  end
+
+  // The request's valid and the index bits past the tables are decoded at its capture.
+  logic unused_req;
+  assign unused_req = ^{req_r.valid, req_r.index, req_r.wdata};
+
+  // ------------------------------------------------------------------------------------------
+  // Assertions
+  // ------------------------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  property p_one_access;
+    @(posedge i_clk) disable iff (!i_rst_n) req_take |-> !busy_r && !req_pend_r;
+  endproperty
+  a_one_access :
+  assert property (p_one_access)
+  else $error("%m: table request while another is open");
+
+  property p_grant_alone;
+    @(posedge i_clk) disable iff (!i_rst_n) grant |-> !i_rd_valid && !sweeping;
+  endproperty
+  a_grant_alone :
+  assert property (p_grant_alone)
+  else $error("%m: table access granted in a read or sweep cycle");
+
+  // The choice is an enabled member unless the group is empty.
+  property p_choice_enabled;
+    @(posedge i_clk) disable iff (!i_rst_n) o_valid && !o_empty |-> enabled[o_member];
+  endproperty
+  a_choice_enabled :
+  assert property (p_choice_enabled)
+  else $error("%m: member %0d chosen but not enabled", o_member);
+
+  property p_keep_enabled;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    o_valid && enabled[bucket_q_r] |-> (o_member == bucket_q_r);
+  endproperty
+  a_keep_enabled :
+  assert property (p_keep_enabled)
+  else $error("%m: the bucket's enabled member was not chosen");
+`endif
+
+endmodule
