@@ -103,7 +103,16 @@ Features not built yet
     ``lag_failover_surviving_flows_moved`` and ``line_rate_64b_ecmp_drops`` (no test measures
     them);
   - an ECMP member's egress port is written in its group entry beside its next hop (the next hop
-    is not read a second time): software keeps the two equal.
+    is not read a second time): software keeps the two equal;
+  - not run yet: ``ecmp`` and ``line_rate_ecmp`` in Edge-switch (their lines are in
+    ``dv/tests.list``; the Edge-switch build waited behind other builds and was withdrawn), so
+    the two ``make perf`` figures of ``line_rate_ecmp`` are not measured and ``line_rate_ecmp``
+    has not been seen failing; ``make synth UNIT=ita_flow_hash``, ``UNIT=ita_lb_select`` and
+    ``UNIT=ita_action_resolver`` with the ECMP logic (queued behind other units' synthesis and
+    withdrawn): the new logic is not timed at 625 MHz. The member choice sits in front of the
+    routed merge's decision multiplexer in stage F (a 16-bit rotation, a priority encoder, a
+    16-to-1 multiplexer of 16 bits, then the egress-enable multiplexer of the chosen port): the
+    longest new path, the one to time first.
 * A port reset in the middle of a frame still marks the frame errored only at its end, so the
   resolver looks it up and learns from it (``port_reset_midframe`` not written): the fix needs a
   reset handshake in the asynchronous FIFO or learning held until the stored packet's verdict.

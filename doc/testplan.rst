@@ -1968,6 +1968,60 @@ rounds per key mode, counters with the drops of oversubscribed egress ports acco
   errors, the first a *neither* frame matched by the rule under update (rule 10) and dropped
   with ``DROP_ACL_DENY``.
 
+Flow hash and ECMP
+------------------
+
+Written from :doc:`units/load_balancing`. The model's part (``dv/model/ita_hash_model.sv``,
+the ECMP part of ``dv/model/ita_l3_model.sv``) builds the 40-byte key field by field from the
+chapter's table and computes the CRC-32 bytewise, least significant bit first, with the
+reflected polynomial; the RTL uses XOR trees over masks computed from the polynomial at
+elaboration, so the two share no code.
+
+* ``ita_flow_hash_tb`` (``dv/resolver``): the model against values of Python's
+  ``zlib.crc32`` typed in (the CRC-32 check value of "123456789"; IPv4 TCP with two seeds; both
+  directions of a flow under the symmetric option; a frame that is not IP; IPv6 UDP under a
+  field select), the same frames through the design, then 20,000 random frames (IPv4, IPv6,
+  other, TCP, UDP, fragments; random seed, field select and symmetric bit sampled with each
+  frame) at a random rate and back to back: each hash LATENCY cycles after its frame, equal to
+  the model's. LATENCY 5 (the resolver's) and 2.
+* ``ita_lb_select_tb`` (``dv/resolver``, Edge-switch ECMP sizes, behavioural and macro RAMs;
+  ``.lab`` Lab-min sizes): random groups written through the table access while forwarding
+  reads of other groups run, member-disable bits changing; every choice against the chapter's
+  rule (``ita_hash_model::choose``), every table read against the testbench's copy, range and
+  operation errors, tags; reads during the clear sweep; failover on full groups: only the
+  buckets of the disabled member change, by its disable bit and by its entry's enable bit.
+* ``ecmp`` (top level, both configurations): routed IPv4 and IPv6 flows (120 in Lab-min, 400 in
+  Edge-switch, three frames each, with bridged frames between) through a full group (members on
+  every port), a two-member group and a group without an enabled member; the hash registers with
+  a random seed and, in some seeds, the symmetric option; every frame's decision, port and
+  edits against the model (the member next hop's MAC rewrite and TTL decrement), each flow's
+  frames in order, strict drop accounting; a member disabled under traffic (not member 0's
+  predecessor; its frames may take the old or the new member, every other frame its own, none
+  lost); only members 0 and ``members / 2`` enabled (failover forward and with the wrap to member
+  0); one member left. Frames are sent in batches that the Lab-min buffer holds.
+* ``line_rate_ecmp`` (top level, Edge-switch, ``make perf``): 40,000 flows of 64-byte frames at
+  line rate on all eight ports, every frame through an eight-member group: figures
+  ``line_rate_64b_ecmp_drops`` and ``ecmp_share_max_error_pct`` (bytes sent per member port from
+  the block's counters).
+
+Seen failing first: ``ita_flow_hash_tb`` on a copy of ``ita_flow_hash`` with the symmetric
+option's second port field kept (4,237 errors); ``ita_lb_select_tb`` on a copy of
+``ita_lb_select`` whose failover skips one member (58 errors, the first a bucket given member 0
+for member 12). ``ecmp`` on a copy of the tree whose failover takes the lowest enabled member
+instead of the first one after the bucket's (an enabled member, so no assertion fires): an
+earlier form of the test, with a random victim and a random half of the members disabled,
+passed on it in Lab-min with seeds 1 and 2 (for 4 members most random sets give both rules the
+same member); with the victim and the enabled set chosen as above it fails (Lab-min, seed 1:
+frames of a failed-over bucket on port 0, the model's member on port 2). ``line_rate_ecmp`` has
+not been run (known issues).
+
+Runs of this change: ``ita_flow_hash_tb`` (both variants), ``ita_lb_select_tb`` (behavioural and
+macro RAMs) and ``ita_lb_select_tb.lab``, seeds 1 and 2, passing; ``ita_ctrl_tb`` (both
+configurations, seeds 1 and 2), ``registers`` and ``routing`` (Lab-min) passing; ``ecmp``
+(Lab-min, seeds 1 and 2) passing: 1,733 and 1,739 frames, 1,212 and 1,236 of them through ECMP
+members on all four ports, 120 and 108 dropped at the empty group. Not run: every Edge-switch
+top-level test of this change and ``make perf``.
+
 Not covered at the top level
 ----------------------------
 

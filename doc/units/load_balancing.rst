@@ -18,7 +18,8 @@ File                          Contents
                               member entry records
 ``ita_flow_hash.sv``          the flow hash: key register, CRC register, delay to the merge
 ``ita_lb_select.sv``          one group table and its bucket table: reads, member choice
-                              with failover, table access (used for ECMP; LAG is to come)
+                              with failover, table access (used for ECMP; link aggregation
+                              is not built)
 ============================  ============================================================
 
 Sizes
@@ -168,13 +169,18 @@ register and, for an index below ``CFG.ecmp_groups``, the address registers of t
 table (``{g, b}``) and of the member table (``g``; a row holds every member of the group);
 all three entries are registered in cycle ``R + 3`` = F. The member choice (a 16-bit
 rotation, a priority encoder and a 16-to-1 multiplexer of 17 bits, all from registers) is in
-stage F in front of the decision multiplexer.
+stage F in front of the decision multiplexer. Not timed yet: ``make synth UNIT=ita_flow_hash``
+(``ITA_UNIT_PARAMS="LATENCY 5"``), ``UNIT=ita_lb_select`` and ``UNIT=ita_action_resolver`` have
+not been run on this logic (known issues).
 
 Member table storage: one row per group of ``ecmp_members * 17`` bits (272 bits at
-Edge-switch, 68 at Lab-min), so that one read gives every member for the failover. A table
-write of one member reads the row and writes it back with the member changed (two memory
-cycles, each taken in a cycle without a forwarding read); a table read returns the member's
-17 bits.
+Edge-switch, 68 at Lab-min), so that one read gives every member for the failover. Bucket table
+storage: words of 32 bits, ``32 / log2(ecmp_members)`` buckets each (8 at Edge-switch: 4,096
+words, which the RAM wrapper's least-area tiling puts on two 2048 x 39 one-port macros instead
+of 32,768 four-bit entries; 16 at Lab-min, one word per group); the bucket is selected from the
+word as it is registered. A table write of one member or bucket reads its row or word and
+writes it back with the entry changed (two memory cycles, each taken in a cycle without a
+forwarding read); a table read returns the entry (17 bits, or the bucket's member).
 
 Link aggregation
 ----------------

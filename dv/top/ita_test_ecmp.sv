@@ -11,7 +11,8 @@
 // next hop's edits. Failover under traffic: one member of the full group is disabled (its
 // enable bit) while frames run; a frame whose bucket chose that member may leave on the old
 // or the new member (its frames in flight), every other frame on its member; nothing is lost.
-// Then every member but one is disabled: every frame takes the last one.
+// Then only members 0 and members / 2 stay enabled (each disabled member's buckets take the
+// first enabled member after it, wrapping to member 0), then one member: every frame takes it.
 class ita_test_ecmp extends ita_test_l3_base;
   localparam logic [15:0] A_HASH_SEED = 16'h1000;
   localparam logic [15:0] A_HASH_FIELDS = 16'h1004;
@@ -43,6 +44,7 @@ class ita_test_ecmp extends ita_test_l3_base;
     ita_pkg::ita_tbl_status_e         st;
     logic                     [ 23:0] idx;
     logic                     [127:0] rd;
+    logic                     [127:0] mask;
     env.regs.tbl(t, ita_pkg::TBL_OP_WRITE, 24'(index), w, 1, 0, 1'b0, resp, st, idx, rd);
     if (st != ita_pkg::TBL_OK) begin
       ita_log::error($sformatf("table %s index %0d write: %s", t.name(), index, st.name()));
@@ -52,7 +54,8 @@ class ita_test_ecmp extends ita_test_l3_base;
     else env.model.l3.ecmp_member[index] = w[16:0];
     // Read back through the table access.
     env.regs.tbl(t, ita_pkg::TBL_OP_READ, 24'(index), '0, 0, 1, 1'b0, resp, st, idx, rd);
-    if (st != ita_pkg::TBL_OK || rd !== (w & ((t == ita_pkg::TBL_ECMP_BUCKET) ? 128'hF : 128'h1FFFF)))
+    mask = (t == ita_pkg::TBL_ECMP_BUCKET) ? 128'hF : 128'h1FFFF;
+    if (st != ita_pkg::TBL_OK || rd !== (w & mask))
       ita_log::error($sformatf("table %s index %0d reads %0h (%s)", t.name(), index, rd, st.name()
                      ));
   endtask
@@ -178,7 +181,8 @@ class ita_test_ecmp extends ita_test_l3_base;
     env.check_counters(1'b0, 1'b1);
     // Phase 2: a member of the full group disabled under traffic; its frames in flight may take
     // the old member.
-    victim = $urandom_range(members - 1);
+    // A victim whose successor is not member 0, so that the failover order shows.
+    victim = 1 + $urandom_range(members - 3);
     env.model.l3.ecmp_alt[G_FULL*members+victim] = {
       1'b0, 4'(member_port[victim]), 12'(nh_base + victim)
     };
@@ -191,9 +195,16 @@ class ita_test_ecmp extends ita_test_l3_base;
     join
     env.drain(20000, 2000000, 1'b0);
     env.model.l3.ecmp_alt.delete();
-    // Phase 3: one member left; every frame of the full group takes it.
+    // Phase 3: members 0 and members / 2 enabled only: a bucket of a member below members / 2
+    // takes members / 2, one above it wraps to member 0.
     for (int unsigned m = 0; m < members; m++) begin
-      if (m != (victim + 1) % members) member_write(G_FULL, m, 1'b0, member_port[m], nh_base + m);
+      member_write(G_FULL, m, (m == 0 || m == members / 2), member_port[m], nh_base + m);
+    end
+    send_flows();
+    env.drain(20000, 2000000, 1'b0);
+    // Phase 4: one member left; every frame of the full group takes it.
+    for (int unsigned m = 0; m < members; m++) begin
+      member_write(G_FULL, m, (m == victim + 1), member_port[m], nh_base + m);
     end
     send_flows();
     env.drain(20000, 2000000, 1'b1);

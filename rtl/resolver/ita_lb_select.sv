@@ -5,10 +5,10 @@
 // reports an empty group when none is enabled. A member is enabled when its entry's enable
 // bit is set and its bit of i_member_disable is clear.
 // Table access (TABLE_GROUP by group * MEMBERS + member, TABLE_BUCKET by group * BUCKETS +
-// bucket; READ and WRITE) takes cycles without a forwarding read; a member write reads the
-// row and writes it back with the member changed. A clear sweep after reset zeroes every row
-// (no member enabled); table requests wait for its end. The bucket table is not cleared: every
-// value names a member.
+// bucket; READ and WRITE) takes cycles without a forwarding read; a write reads the member row
+// (or the word of up to 32 / log2(MEMBERS) buckets) and writes it back with the entry changed.
+// A clear sweep after reset zeroes every row (no member enabled); table requests wait for its
+// end. The bucket table is not cleared: every value names a member.
 // Latency: i_rd_valid in cycle X loads the address registers at that edge; o_valid, o_empty,
 // o_member and o_payload are valid in cycle X + 3 (entries registered, choice combinational).
 // A table access is answered three cycles after its last slot; a malformed one two cycles
@@ -50,7 +50,12 @@ module ita_lb_select
   localparam int unsigned ROW_W = MEMBERS * ENTRY_W;
   localparam int unsigned BUCKET_ENTRIES = GROUPS * BUCKETS;
   localparam int unsigned MEMBER_ENTRIES = GROUPS * MEMBERS;
-  localparam int unsigned BADDR_W = GROUP_W + BUCKET_W;
+  // Buckets are stored BPR to a 32-bit word, so that the bucket table maps onto few deep macros.
+  localparam int unsigned BPR_MAX = 32 / MEMBER_W;
+  localparam int unsigned BPR = (BUCKETS < BPR_MAX) ? BUCKETS : BPR_MAX;
+  localparam int unsigned BPR_W = $clog2(BPR);
+  localparam int unsigned BWORDS = BUCKET_ENTRIES / BPR;
+  localparam int unsigned BADDR_W = GROUP_W + BUCKET_W - BPR_W;
 
   if (GROUPS < 2 || !ita_is_pow2(GROUPS)) begin : g_check_groups
     $error("%m: %0d groups: a power of two of at least 2 required", GROUPS);
@@ -72,6 +77,7 @@ module ita_lb_select
   } member_t;
 
   typedef member_t [MEMBERS-1:0] row_t;
+  typedef logic [BPR-1:0][MEMBER_W-1:0] bword_t;
 
   // ------------------------------------------------------------------------------------------
   // Clear sweep of the member rows
@@ -120,20 +126,22 @@ module ita_lb_select
   logic                r_write;
   logic [ GROUP_W-1:0] r_group;  // member access: the row
   logic [MEMBER_W-1:0] r_member;  // member access: the entry in the row
-  logic [ BADDR_W-1:0] r_baddr;  // bucket access: the entry
+  logic [ BADDR_W-1:0] r_baddr;  // bucket access: the word
+  logic [   BPR_W-1:0] r_bslot;  // bucket access: the entry in the word
 
   assign r_bucket = (req_r.table_id == TABLE_BUCKET);
   assign r_write  = (req_r.op == TBL_OP_WRITE);
   assign r_group  = GROUP_W'(req_r.index >> MEMBER_W);
   assign r_member = MEMBER_W'(req_r.index);
-  assign r_baddr  = BADDR_W'(req_r.index);
+  assign r_baddr  = BADDR_W'(req_r.index >> BPR_W);
+  assign r_bslot  = BPR_W'(req_r.index);
 
   // A granted access: [0] at the memory, [1] data out.
   logic [1:0] acc_r;
   logic       acc_back_r;  // the access at the memory is a write back
-  logic       rmw_read_done;  // a member write's row read has its data out
+  logic       rmw_read_done;  // a write's read of the row or word has its data out
 
-  assign rmw_read_done = acc_r[1] && !r_bucket && r_write && !acc_back_r;
+  assign rmw_read_done = acc_r[1] && r_write && !acc_back_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -172,18 +180,18 @@ module ita_lb_select
   // Memory ports: forwarding reads first, then the sweep or the table access
   // ------------------------------------------------------------------------------------------
 
-  logic                b_en_r;
-  logic                b_we_r;
-  logic [ BADDR_W-1:0] b_addr_r;
-  logic [MEMBER_W-1:0] b_wdata_r;
-  logic [MEMBER_W-1:0] b_rdata;
-  logic                m_en_r;
-  logic                m_we_r;
-  logic [ GROUP_W-1:0] m_addr_r;
-  row_t                m_wdata_r;
-  row_t                m_rdata;
-  logic                grant_b;  // the grant goes to the bucket table
-  logic                grant_m;
+  logic                 b_en_r;
+  logic                 b_we_r;
+  logic   [BADDR_W-1:0] b_addr_r;
+  bword_t               b_wdata_r;
+  bword_t               b_rdata;
+  logic                 m_en_r;
+  logic                 m_we_r;
+  logic   [GROUP_W-1:0] m_addr_r;
+  row_t                 m_wdata_r;
+  row_t                 m_rdata;
+  logic                 grant_b;  // the grant goes to the bucket table
+  logic                 grant_m;
 
   assign grant_b = grant && r_bucket;
   assign grant_m = grant && !r_bucket;
@@ -196,7 +204,7 @@ module ita_lb_select
       m_we_r <= 1'b0;
     end else begin
       b_en_r <= i_rd_valid || grant_b;
-      b_we_r <= grant_b && r_write;
+      b_we_r <= grant_b && req_back_r;
       m_en_r <= i_rd_valid || sweep_step || grant_m;
       m_we_r <= sweep_step || (grant_m && req_back_r);
     end
@@ -204,12 +212,13 @@ module ita_lb_select
 
   always_ff @(posedge i_clk) begin
     if (i_rd_valid) begin
-      b_addr_r <= {i_rd_group, i_rd_bucket};
+      b_addr_r <= BADDR_W'({i_rd_group, i_rd_bucket} >> BPR_W);
     end else if (grant_b) begin
       b_addr_r <= r_baddr;
     end
-    if (grant_b) begin
-      b_wdata_r <= MEMBER_W'(req_r.wdata);
+    if (rmw_read_done && r_bucket) begin
+      b_wdata_r          <= b_rdata;
+      b_wdata_r[r_bslot] <= MEMBER_W'(req_r.wdata);
     end
   end
 
@@ -224,15 +233,15 @@ module ita_lb_select
     end
     if (sweeping) begin
       m_wdata_r <= '0;
-    end else if (rmw_read_done) begin
+    end else if (rmw_read_done && !r_bucket) begin
       m_wdata_r           <= m_rdata;
       m_wdata_r[r_member] <= member_t'(req_r.wdata[ENTRY_W-1:0]);
     end
   end
 
   ita_ram_1p #(
-      .DEPTH  (BUCKET_ENTRIES),
-      .WIDTH  (MEMBER_W),
+      .DEPTH  (BWORDS),
+      .WIDTH  (BPR * MEMBER_W),
       .LATENCY(1)
   ) u_buckets (
       .i_clk  (i_clk),
@@ -262,6 +271,7 @@ module ita_lb_select
 
   logic [         1:0]              rd_r;  // [0] at the memory, [1] data out
   logic [         1:0][GROUP_W-1:0] grp_r;  // the read's group, to the choice
+  logic [         1:0][  BPR_W-1:0] bslot_r;  // the read's bucket in its word
   logic [         1:0]              sweep_rd_r;  // the read met the sweep: its row reads as zero
   logic                             valid_q_r;
   logic [ GROUP_W-1:0]              group_q_r;
@@ -283,9 +293,11 @@ module ita_lb_select
   always_ff @(posedge i_clk) begin
     if (i_rd_valid) grp_r[0] <= i_rd_group;
     if (rd_r[0]) grp_r[1] <= grp_r[0];
+    if (i_rd_valid) bslot_r[0] <= i_rd_bucket[BPR_W-1:0];
+    if (rd_r[0]) bslot_r[1] <= bslot_r[0];
     if (rd_r[1]) begin
       group_q_r  <= grp_r[1];
-      bucket_q_r <= b_rdata;
+      bucket_q_r <= b_rdata[bslot_r[1]];
       row_q_r    <= sweep_rd_r[1] ? '0 : m_rdata;
     end
   end
@@ -341,7 +353,8 @@ module ita_lb_select
             ((req_r.op inside {TBL_OP_READ, TBL_OP_WRITE}) ? TBL_ERR_RANGE : TBL_ERR_OP);
         o_tbl_rsp.rdata <= '0;
         if (rsp_now && !r_write) begin
-          o_tbl_rsp.rdata <= r_bucket ? TBL_DATA_W'(b_rdata) : TBL_DATA_W'(m_rdata[r_member]);
+          o_tbl_rsp.rdata <= r_bucket ? TBL_DATA_W'(b_rdata[r_bslot])
+                                      : TBL_DATA_W'(m_rdata[r_member]);
         end
       end
     end

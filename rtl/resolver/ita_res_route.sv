@@ -329,9 +329,13 @@ module ita_res_route
 
   // The packet editor reads the MAC, the second label and mpls_two by the next-hop index.
   logic unused_nh;
-  assign unused_nh = ^{ecmp_member_idx, ecmp_choice.enable, last.hash, ecmp_ready, nh_entry.dmac, nh_entry.label1, nh_entry.mpls_two, nh_entry.vlan_tpid,
+  assign unused_nh = ^{nh_entry.dmac, nh_entry.label1, nh_entry.mpls_two, nh_entry.vlan_tpid,
                       nh_entry.vlan_pcp, nh_entry.vlan_dei, nh_entry.mpls_tc,
                       nh_entry.mpls_ttl_set, nh_entry.mpls_ttl};
+
+  // The chosen member's index and the hash past the read are for the trace, not built yet.
+  logic unused_ecmp;
+  assign unused_ecmp = ^{ecmp_member_idx, ecmp_choice.enable, last.hash, ecmp_ready};
 
   // ------------------------------------------------------------------------------------------
   // Assertions

@@ -150,6 +150,13 @@ packet against the reference model.
   through 16 action profiles, rule writes atomic for lookups, 64-bit frame and byte hit
   counters per rule; `TBL_ACL_RULE`, `TBL_ACL_COUNTER`, driver calls (the DSCP rewrite and the
   trace record are not built).
+- **ECMP**: a CRC-32 flow hash per frame (IP 5-tuple, ingress port and VLAN, or the MAC
+  addresses, VLAN and EtherType; seed, field select, symmetric option; `HASH_SEED`,
+  `HASH_FIELDS`, `HASH_CTRL`), 512 (4) ECMP groups of up to 16 (4) members named by an
+  `NH_GROUP` next hop with the ECMP bit, 64 (16) buckets per group with failover to the next
+  enabled member (disabling a member moves only its buckets), `DROP_GROUP_EMPTY`;
+  `TBL_ECMP_GROUP`, `TBL_ECMP_BUCKET`, read with the next-hop table (no added cycle). Link
+  aggregation, ECMP trace fields, per-member counters and driver calls are not built.
 - **Multicast replicator**: 1,024 (8) groups and 9,216 (40) replication-list nodes, so that
   every group can hold every port at once (port,
   queue, edit index), one node read per cycle, copies by reference (one stored packet, its copy
@@ -273,7 +280,7 @@ clustered route sets; the latency levers for the 40-cycle idle latency; independ
 owners and the abort of a timed-out access, live counter and histogram row writes, free-list
 repair and writable counts of a stopped queue; the port reset in the middle of a frame before
 any lookup; the RFC 3443 pipe and uniform TTL models; the ACL's DSCP rewrite and trace record;
-ECMP and link aggregation.
+link aggregation, and the Edge-switch runs and timing of ECMP.
 
 ## Known issues
 
