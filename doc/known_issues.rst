@@ -99,9 +99,10 @@ Features not built yet
   - the hash, the group and the chosen member in the trace record, the hash in the decision
     record (it is carried in the resolver's routed path only), counters per group member, and
     driver calls for the hash registers and the ECMP tables in ``sw/``;
-  - the ``make perf`` figures ``ecmp_share_max_error_pct``, ``lag_share_max_error_pct``,
-    ``lag_failover_surviving_flows_moved`` and ``line_rate_64b_ecmp_drops`` (no test measures
-    them);
+  - the ``make perf`` figures ``lag_share_max_error_pct`` and
+    ``lag_failover_surviving_flows_moved`` (no test: link aggregation is not built);
+    ``line_rate_64b_ecmp_drops`` and ``ecmp_share_max_error_pct`` come from ``line_rate_ecmp``,
+    which has not been run (below);
   - an ECMP member's egress port is written in its group entry beside its next hop (the next hop
     is not read a second time): software keeps the two equal;
   - not run yet: ``ecmp`` and ``line_rate_ecmp`` in Edge-switch (their lines are in
