@@ -2017,8 +2017,8 @@ not been run (known issues).
 
 Runs of this change: ``ita_flow_hash_tb`` (both variants), ``ita_lb_select_tb`` (behavioural and
 macro RAMs) and ``ita_lb_select_tb.lab``, seeds 1 and 2, passing; ``ita_ctrl_tb`` (both
-configurations, seeds 1 and 2), ``registers`` and ``routing`` (Lab-min, seed 1 and seeds 1
-and 2, on the first commit of the change, before the bucket words) passing; ``ecmp``
+configurations, seeds 1 and 2), ``registers`` (Lab-min, seed 1) and ``routing`` (Lab-min,
+seeds 1 and 2) passing, on the first commit of the change and again on the last; ``ecmp``
 (Lab-min, seeds 1 and 2) passing: 1,733 and 1,739 frames, 1,212 and 1,236 of them through ECMP
 members on all four ports, 120 and 108 dropped at the empty group. Not run: every Edge-switch
 top-level test of this change and ``make perf``.
