@@ -147,7 +147,32 @@ Missed targets and failing tests
 Features not built yet
 ----------------------
 
-* ECMP and link-aggregation hashing (next release): not started.
+* ECMP and link aggregation (load-balancing chapter): the flow hash, its registers, the ECMP
+  groups (tables, member choice with failover, rule 5e2) and the top-level test ``ecmp`` are
+  built; not built yet:
+
+  - link aggregation as a whole (``TBL_LAG_GROUP``, ``TBL_LAG_BUCKET``, ``LAG_MEMBER_DISABLE``,
+    destination ports that name a group, one copy per group of a flood or group copy, learning
+    of the group on a member port; the top-level test ``lag``); ``ita_lb_select`` has the
+    member-disable input for it, tied to zero for ECMP;
+  - the hash, the group and the chosen member in the trace record, the hash in the decision
+    record (it is carried in the resolver's routed path only), counters per group member, and
+    driver calls for the hash registers and the ECMP tables in ``sw/``;
+  - the ``make perf`` figures ``lag_share_max_error_pct`` and
+    ``lag_failover_surviving_flows_moved`` (no test: link aggregation is not built);
+    ``line_rate_64b_ecmp_drops`` and ``ecmp_share_max_error_pct`` come from ``line_rate_ecmp``,
+    which has not been run (below);
+  - an ECMP member's egress port is written in its group entry beside its next hop (the next hop
+    is not read a second time): software keeps the two equal;
+  - not run yet: ``ecmp`` and ``line_rate_ecmp`` in Edge-switch (their lines are in
+    ``dv/tests.list``; the Edge-switch build waited behind other builds and was withdrawn), so
+    the two ``make perf`` figures of ``line_rate_ecmp`` are not measured and ``line_rate_ecmp``
+    has not been seen failing; ``make synth UNIT=ita_flow_hash``, ``UNIT=ita_lb_select`` and
+    ``UNIT=ita_action_resolver`` with the ECMP logic (queued behind other units' synthesis and
+    withdrawn): the new logic is not timed at 625 MHz. The member choice sits in front of the
+    routed merge's decision multiplexer in stage F (a 16-bit rotation, a priority encoder, a
+    16-to-1 multiplexer of 16 bits, then the egress-enable multiplexer of the chosen port): the
+    longest new path, the one to time first.
 * A port reset in the middle of a frame still marks the frame errored only at its end, so the
   resolver looks it up and learns from it: the fix (a reset handshake in the asynchronous FIFO
   that closes the frame at once, or learning held until the stored packet's verdict) is not
