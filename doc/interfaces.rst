@@ -385,12 +385,16 @@ Table access (control unit to every table)
 Core clock. The control unit broadcasts ``o_tbl_req`` (``ita_tbl_req_t``, a one-cycle pulse)
 to all units; the unit that owns ``table_id`` answers once with ``ita_tbl_rsp_t`` (pulse) on
 its own ``o_tbl_rsp``; the top level ORs the responses (exactly one unit answers; assertion).
-One access is outstanding at a time, one that timed out included: every owner may assume it.
-Every request carries a ``tag`` (``TBL_TAG_W`` bits, one more per request) that the owner copies
-into its response; the control unit takes a response only with the tag of the access in
-flight, and after a timeout sends no request until the late answer (the timed-out request's
-tag) has arrived and been dropped, or a core reset (control unit chapter, "One request
-outstanding"). A table whose owner is absent from a configuration is answered at once with
+One access is outstanding at a time at each owner (a unit's table port), one that timed out
+included: every owner may assume it. Each owner's response reaches the control unit on an
+input of its own (``ita_tbl_owner_e``). Every request carries a ``tag`` (``TBL_TAG_W`` bits, one
+more per request) that the owner copies into its response; the control unit takes a response
+only from the owner and with the tag of the access in flight. After a timeout it sends no
+further request to that owner until a response with the timed-out request's tag has arrived
+and been dropped, or a core reset; requests to other owners go on meanwhile. For the tables
+of ``TBL_ABORTABLE`` it also sends an abort (a request pulse with op ``TBL_OP_ABORT`` and the
+timed-out tag): the owner drops the access and answers the abort with that tag at once
+(control unit chapter, "Request tracking per owner"). A table whose owner is absent from a configuration is answered at once with
 ``TBL_ERR_OP`` by the control unit. A unit takes the access in an idle slot of its own
 pipeline and never exposes a half-written entry; the control unit ends an access that is not
 answered within ``TBL_TIMEOUT_CYCLES`` with ``TBL_ERR_TIMEOUT`` and an AXI SLVERR. Per-table

@@ -100,8 +100,11 @@ Features not built yet
 * 802.1Q bridging: the scapy corpus has no VLAN-table tagging cases.
 * Ternary ACL: the DSCP rewrite (the profile stores it, the editor has no DSCP edit) and the
   ACL result in the trace record.
-* Table access: accesses to different owners are not independent, a timed-out access is not
-  aborted in its owner (``tbl_owner_stall`` not written); live counter and histogram rows cannot
+* Table access: a timed-out access is aborted in its owner for the buffer manager's tables
+  only; the other owners (exact match, queue manager, observability, prefix match, next hop,
+  replicator, scheduler, VLAN, ACL) have no ``TBL_OP_ABORT`` and keep the timed-out request,
+  so their own tables wait for their late answer (a silent one blocks its own tables until a
+  core reset; the other owners are not affected). Live counter and histogram rows cannot
   be written or cleared by index, the free list cannot be repaired and a stopped queue's counts
   are not writable (``tbl_write_all`` not written); the snapshot window covers the counter
   snapshot only (histogram rows through ``FAST_RDATA``).

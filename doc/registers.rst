@@ -401,10 +401,17 @@ set while an access is busy is ignored as a whole (the table and op fields keep 
 and answered SLVERR; since the write that started the running access is itself answered only
 at its completion, this happens only after that write was answered by the control side's
 timeout. Undefined table codes (27 to 31) and operation codes (5 to 7) end at once with
-``TBL_ERR_OP``. After a ``TBL_ERR_TIMEOUT`` the owner may still be working on that access: the
-next access to any table but ``TBL_PORT_CFG`` (a retry included) waits until the owner has
-answered the timed-out one, whose answer is discarded, and then runs; it still ends within its
-own timeout, counted from its go, with ``TBL_ERR_TIMEOUT`` if the owner has not answered by then.
+``TBL_ERR_OP`` (code 5, ``TBL_OP_ABORT``, is used by the control unit itself on the table-access
+bus and is not a software operation). After a ``TBL_ERR_TIMEOUT`` the owner of that table may
+still be working on the access: the next access to a table of the same owner (a retry
+included) waits until the owner has answered the timed-out one, whose answer is discarded,
+and then runs; it still ends within its own timeout, counted from its go, with
+``TBL_ERR_TIMEOUT`` if the owner has not answered by then. Accesses to the tables of other
+owners run at once. An owner that aborts (the buffer manager's ``TBL_BUFFER_CELL``,
+``TBL_CELL_LINK`` and ``TBL_FREE_LIST``) drops the timed-out access and answers within a few
+cycles, so its next access does not wait; a timed-out write to such a table either took
+effect before the timeout or not at all (software reads the entry back). The owners and their
+tables are listed in the control unit chapter, "Request tracking per owner".
 
 ``TBL_INDEX`` (0x0804), RW, reset 0: bits 23:0 ``index``, table-specific (see below).
 

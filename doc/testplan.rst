@@ -279,6 +279,31 @@ Figures named here are printed as ``FIGURE`` lines by the tests and collected by
      - passing (Lab-min, seed 1: late answer at core cycle 14,655, the next request at
        14,657). With the engine before the one-request rule (copy, seed 1) the
        table's assertion ``a_one_access`` stopped the run
+   * - One table owner silent while the others are used (control unit chapter, "Request
+       tracking per owner"): the buffer manager's table port gets no link-read grant
+       (``ita_tbl_owner_stall`` forces them low; the design unchanged) from before a
+       ``TBL_CELL_LINK`` READ until the other tables have been read, under line-rate traffic
+     - ``tbl_owner_stall`` (Edge-switch, Lab-min)
+     - the silent READ: SLVERR after at least 4,096 core cycles and before the control side's
+       timeout, ``TBL_ERR_TIMEOUT`` with zero data and index, the timeout interrupt set and
+       cleared; one ``TBL_OP_ABORT`` pulse with its table and tag exactly 4,096 core cycles
+       after its request, and exactly one answer of the owner with that tag, ``TBL_OK``,
+       within four cycles of the abort; meanwhile a READ of entry 0 of every other table with
+       an owner (codes 0 to 22, ``TBL_BUFFER_CELL`` and ``TBL_FREE_LIST`` included) ``TBL_OK``
+       within twice its normal latency (the worst of two rounds before) plus 32 control
+       cycles; after the release a link READ within that bound and with its own index; after
+       the drain a link WRITE and READ of a free cell; every frame and counter against the
+       model
+     - passing in Lab-min (seed 1: the silent READ answered after 4,144 core cycles, the
+       abort 4,096 core cycles after its request, one answer to it; every other table
+       within its bound, the normal latencies 1 to 4 control cycles). Seen failing first on
+       the design before the tracking per owner (a copy of the tree with the previous engine,
+       control unit top, buffer table port and top level, Lab-min, seed 1): every other
+       table's READ ended with ``TBL_ERR_TIMEOUT`` after 1,310 control cycles (52 errors).
+       ``ita_ctrl_tb``'s late-response phase, changed to the same rule (a counter read while
+       the MAC table's late answer is pending is sent at once), failed on a copy of the new
+       engine with a planted fault (a request held while any owner is stale): "counter after
+       timeout: 0 bus requests for one access"
    * - AXI4-Lite slave with several accesses in flight (control unit chapter, "AXI4-Lite
        slave"; the AMBA AXI4-Lite ordering rules): random sequences of 16 to 64 reads and
        writes through the pipelined master, back to back or with random valid delays and

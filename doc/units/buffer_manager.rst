@@ -446,6 +446,17 @@ expose a half-written entry:
 Writes to a cell or a link that a stored packet owns change the packet; that is the intended
 debug use. A write never changes which cells are free.
 
+Abort (control unit chapter, "Request tracking per owner"): a request with op
+``TBL_OP_ABORT`` for one of these tables drops the access in progress. A step that waits for
+its slot (a cell read or the write of a chunk write, a link read, a link write) is given up;
+a chunk write whose row read is done ends without its write, so the cell is unchanged; a row
+or link read that already has its slot, and a free-list entry read already issued to its
+list, return first and their data are dropped. The abort is answered once, ``TBL_OK`` with its
+tag, zero data and the access's index: one cycle after it when no read was in flight, else
+when the read returns (at most four cycles after the abort for a cell or link read; a
+free-list read waits for its list's slot). An abort while idle is answered one cycle after it.
+The bank hold and the link requests end with the dropped step.
+
 Pipeline and hazards
 --------------------
 

@@ -15,7 +15,8 @@ Files
 File                         Contents
 ===========================  ================================================================
 ``ita_ctrl_pkg.sv``          register addresses and fields, the request and response records
-                             of the crossing, timeouts, AXI response codes
+                             of the crossing, timeouts, AXI response codes, the table owners
+                             (``ita_tbl_owner_e``, ``tbl_owner``)
 ``ita_ctrl_axil_slave.sv``   AXI4-Lite channel FIFOs, issue and request register, the
                              ``TBL_CMD`` write-order rule, the two response queues
 ``ita_ctrl_axil_rspq.sv``    one access direction: in-order response queue of up to eight
@@ -38,7 +39,8 @@ File                         Contents
 ``ita_ctrl_l3_regs.sv``      routing registers (0x0500 - 0x05FF)
 ``ita_ctrl_mcast_regs.sv``   multicast, flooding and mirroring registers (0x0700 - 0x07FF),
                              ``ita_mcast_cfg_t`` to the action resolver and the replicator
-``ita_ctrl_tbl_engine.sv``   indirect table-access engine, table-access timeout
+``ita_ctrl_tbl_engine.sv``   indirect table-access engine, table-access timeout, request
+                             tracking per owner, abort
 ``ita_ctrl.sv``              the two FIFOs, the interrupt synchronizer, instances
 ===========================  ================================================================
 
@@ -130,7 +132,7 @@ An access that the core side does not answer within ``CTRL_TIMEOUT_CYCLES`` (819
 cycles, about 41 us at 200 MHz, counted while it is the oldest pending access of its
 direction) is answered SLVERR by the control side (read data zero), and so are the accesses
 pending behind it in its direction. This covers a stopped core clock. The longest regular core-side answer is a
-table access that times out (held or not: "One request outstanding"): 4096 core cycles from
+table access that times out (held or not: "Request tracking per owner"): 4096 core cycles from
 its start plus both crossings, about 1,330 control cycles at
 the nominal clocks, so the control-side timeout holds for a core clock down to about 0.55 times
 the control clock.
@@ -254,7 +256,7 @@ buffer and the table and index of the row it holds.
   response: word 0, OKAY, or SLVERR with zero data unless the status is ``TBL_OK``,
   ``TBL_ERR_MISS`` or ``TBL_ERR_FULL``. A fast access leaves ``TBL_STATUS``, ``TBL_RDATA*``
   and ``TBL_RESULT_INDEX`` as the last ``TBL_CMD`` access set them and offers no write
-  response; it follows the engine's other rules (one request outstanding, timeout, interrupt
+  response; it follows the engine's other rules (request tracking per owner, timeout, interrupt
   source 0 on a timeout).
 * Reads of ``FAST_RDATA1..3`` answer words of the buffered row in the execute step, without an
   access. The read of word ``FAST_CTRL.last_word`` adds ``FAST_CTRL.step`` to ``FAST_INDEX``
@@ -274,38 +276,89 @@ index and the byte counter after it, :doc:`statistics`, "Table reads"), so two 6
 counters cost one table access and four register reads. With several reads in flight a row of
 the window takes one row read (about 15 core cycles) and four passes of the register file.
 
-One request outstanding
-~~~~~~~~~~~~~~~~~~~~~~~
+Request tracking per owner
+~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Every owner serves one table access at a time (interfaces chapter, "Table access"), so the
-engine never has more than one request outstanding on the table-access bus, a timed-out one
-included. Every request carries a tag (``ita_tbl_req_t.tag``, one more per request sent) that
-the owner copies into its response.
+engine never has more than one request outstanding at one owner, a timed-out one included;
+different owners are tracked apart, so that an owner that does not answer holds up only the
+accesses to its own tables. The owners are the units' table ports, each with the tables it
+serves (``tbl_owner`` of ``ita_ctrl_pkg``; tables that no unit serves, ``TBL_PORT_CFG`` and
+the undefined codes have none):
 
-* An access whose request times out leaves that request outstanding: the engine sets its
-  stale flag and keeps the tag (the last one sent; no other is sent meanwhile). The response
-  with that tag, the late answer, clears the flag and is discarded: it completes no access
-  and changes no result register.
-* An access started while the flag is set (a retry or any other bus access) is held: its
-  timer runs from its start as for any access, and its request pulse comes two cycles after the
-  late answer, so the owner never sees a second request while it holds the first. If its
-  timeout comes first, it ends like any timed-out access (``TBL_ERR_TIMEOUT``, zero data,
-  SLVERR, interrupt source 0) without having sent a request, and the old request stays the
-  outstanding one. Local accesses (``TBL_PORT_CFG``, undefined codes, absent owners) do not
-  use the bus and complete at once, flag or not.
-* A response whose tag is not that of the outstanding request answers nothing and is ignored.
-* A core reset clears the flag, as it clears the owners' pending accesses. An owner that never
-  answers therefore makes every later bus access end in its timeout until a core reset.
-* A normal access (no request outstanding) sends its request one cycle after its start, as
-  without the flag: the flag adds one term, from registers, to the request's valid, and the
-  held request is sent from the request register, loaded at the start.
+=======================  ====================================================================
+Owner                    Tables
+=======================  ====================================================================
+``OWN_EXACT_MATCH``      ``TBL_MAC``, ``TBL_MAC_HIT``
+``OWN_BUFFER``           ``TBL_BUFFER_CELL``, ``TBL_CELL_LINK``, ``TBL_FREE_LIST``
+``OWN_QUEUE``            ``TBL_QUEUE``, ``TBL_DESC``
+``OWN_OBSERVE``          ``TBL_COUNTER``, ``TBL_SNAPSHOT``, ``TBL_CAPTURE``, ``TBL_TRACE``,
+                         ``TBL_WATERMARK``, ``TBL_HIST``
+``OWN_PREFIX``           ``TBL_ROUTE_V4``, ``TBL_ROUTE_V6``
+``OWN_NEXTHOP``          ``TBL_NEXTHOP``
+``OWN_MCAST``            ``TBL_MCAST``, ``TBL_MCAST_LIST``
+``OWN_SCHED``            ``TBL_SCHED``
+``OWN_VLAN``             ``TBL_VLAN``
+``OWN_ACL``              ``TBL_ACL_RULE``, ``TBL_ACL_COUNTER``
+``OWN_MULTIPATH``        ``TBL_ECMP_GROUP``, ``TBL_ECMP_BUCKET``, ``TBL_LAG_GROUP``,
+                         ``TBL_LAG_BUCKET``
+=======================  ====================================================================
+
+A group may hold tables of more than one port (the observability unit's, the multipath
+tables): that only makes the rule stricter than it needs to be, never looser.
+
+* Tag: every request carries a tag (``ita_tbl_req_t.tag``, one more per request sent) that
+  the owner copies into its response. The access in progress takes only its own owner's
+  response with its own tag, so a response of one owner can never complete an access to
+  another.
+* Timed-out request: it stays outstanding at its owner. The engine sets that owner's stale
+  flag and keeps the tag; the first response with that tag from that owner (the late answer)
+  clears the flag and is discarded: it completes no access and changes no result register.
+* Abort: a table whose owner can abort an access (parameter ``TBL_ABORTABLE``, one bit per
+  ``ita_table_e``, like ``TBL_OWNED``) gets, the cycle after its access timed out, one abort
+  pulse on the bus: ``o_tbl_req`` with op ``TBL_OP_ABORT`` (5) and the timed-out request's
+  table, index and tag. The owner drops the access it holds: it does not start a step that
+  waits for a slot of its pipeline, gives up a write that it has not performed (a write
+  already performed stays, and a read-modify-write is never left half done), lets a read
+  already issued to a memory return, and then answers the abort once, ``TBL_OK`` with the
+  abort's tag and zero data; it is then ready for the next access. An owner that is idle when
+  the abort comes (its answer crossed the timeout) answers the abort at once, so the engine
+  may see two responses with the tag: the first clears the flag, the second matches nothing
+  and is ignored. An owner that waits for a slot answers the abort one cycle after it, so the
+  next access to its tables waits a few cycles instead of for the slot. ``TBL_OP_ABORT`` is
+  not a software operation: a ``TBL_CMD`` access with op 5 to 7 ends at once with
+  ``TBL_ERR_OP``. Owners that abort in this release: the buffer manager's table port
+  (``TBL_BUFFER_CELL``, ``TBL_CELL_LINK``, ``TBL_FREE_LIST``); the others answer late on their
+  own.
+* An access started while its owner's stale flag is set (a retry or any other access to one
+  of its tables) is held: its timer runs from its start as for any access, and its request
+  pulse comes two cycles after the late answer, so the owner never sees a second request
+  while it holds the first. If its timeout comes first, it ends like any timed-out access
+  (``TBL_ERR_TIMEOUT``, zero data, SLVERR, interrupt source 0) without having sent a
+  request, and the old request stays the outstanding one. An access to another owner is
+  sent at once, whatever the other owners' flags; a late answer that arrives during it, even
+  in the cycle of its own answer, comes on its owner's input and does not disturb it: the
+  top level gives each owner its own response input (``i_tbl_rsp[ita_tbl_owner_e]``), so two
+  responses in one cycle are both seen. Local accesses (``TBL_PORT_CFG``, undefined
+  codes, absent owners) do not use the bus and complete at once, flag or not.
+* A response that is neither the access in progress's (its owner, its tag) nor a stale
+  owner's late answer answers nothing and is ignored.
+* A core reset clears every stale flag, as it clears the owners' pending accesses. An owner
+  that never answers (one without abort, or one whose abort answer does not come) therefore makes every later access to its own tables end
+  in their timeout until a core reset; the other owners' tables are not affected.
+* A normal access (its owner has nothing outstanding) sends its request one cycle after its
+  start: the owner's flag, selected by the registered owner number of the access, adds one
+  term to the request's valid, and the held request is sent from the request register,
+  loaded at the start.
+* An access during a core reset never reaches the engine: the slave answers it SLVERR at once
+  ("Timeouts and resets"; checked by ``ctrl_reset_midaccess`` with a ``TBL_CMD`` write).
 
 Control-side timeout: a held access still ends within ``TBL_TIMEOUT_CYCLES`` of its start (the
 wait for the late answer comes out of its own timeout), so the longest core-side answer and the
 margin of the control-side timeout ("Timeouts and resets") are unchanged.
 
 Core clock stopped: the engine, its timer and the owners stop together, so a stop counts
-toward no timeout; an outstanding request and the flag are kept, and the late answer arrives
+toward no timeout; the outstanding requests and the flags are kept, and the late answers arrive
 once the clock runs. A ``TBL_CMD`` write that the control side answered SLVERR during a stop
 leaves its access running in the engine; a go meanwhile is refused as busy (above).
 
@@ -313,7 +366,8 @@ Snapshot: ``SNAP_CTRL.go`` is a pulse of its own and does not use the table-acce
 snapshot and a table access may run at the same time. A ``TBL_SNAPSHOT`` read during the copy
 is answered at once with ``TBL_ERR_BUSY`` and leaves nothing outstanding; a ``TBL_COUNTER``
 read waits for idle slots of its banks (:doc:`statistics`, "Table reads") and, where traffic
-leaves none for the timeout, becomes the outstanding request until its late answer.
+leaves none for the timeout, becomes the observability unit's outstanding request until its
+late answer.
 
 Interrupts
 ----------
@@ -442,11 +496,13 @@ from the generated register table (``dv/tests/cases/ita_reg_table.svh``), so tha
 added to the SystemRDL description needs no edit of the bench; the register model checks at
 start that the table holds each register it models at the address it models it. The phases:
 every register's reset value and access type, strobes, SLVERR on unmapped addresses, the
-configuration outputs, the indirect table access with its timeout and one request
-outstanding (the table responder fails a request while another is unanswered; an access
-started after a timeout waits for the late answer and returns its own data, one whose own
-timeout comes first ends with ``TBL_ERR_TIMEOUT`` without a request, and a core reset clears
-the outstanding request), a write and a read in flight
+configuration outputs, the indirect table access with its timeout and the
+request tracking per owner (the table responder answers each owner on its own input and fails
+a request to an owner whose request is unanswered; after a MAC timeout a counter read is sent
+at once and completes before the late answer, a MAC access waits for the late answer and
+returns its own data, one whose own timeout comes first ends with ``TBL_ERR_TIMEOUT`` without a
+request, and a core reset clears the outstanding request; the bench sets no ``TBL_ABORTABLE``
+table, so the abort is checked at the top level only), a write and a read in flight
 at once in every issue order and response back-pressure mode, interrupts, the status registers
 of the other units' blocks (``ADM_USED_CELLS``, ``ADM_TRAP_CELLS``, ``L3_STATUS``,
 ``MCAST_STATUS``, ``CAP_STATUS``, ``CAP_INDEX``, ``CAP_MATCHES``, ``TRACE_STATUS``,
@@ -477,7 +533,14 @@ timed-out access's SLVERR and status, the timeout interrupt raised and cleared, 
 the bus until the late answer, the next access's request sent after it with the next tag and
 its own data returned; ``tbl_timeout_owner`` holds the table's grant instead, so that the
 owner itself still holds the access when the next one starts, with the same checks
-(:doc:`../testplan`). ``axil_pipelined`` (both configurations) runs random sequences of
+(:doc:`../testplan`); both keep the next access on the same owner, whose request waits.
+``tbl_owner_stall`` (both) makes the buffer manager's table port silent (its link-read grants
+forced low by the testbench): the silent ``TBL_CELL_LINK`` READ ends with SLVERR and
+``TBL_ERR_TIMEOUT``, one abort pulse with its tag follows the timeout and the owner answers it
+once, every other table (the same owner's other two included) answers within twice its
+normal latency plus 32 control cycles while the grant is still forced low, and the owner
+answers its next access with its own index and, after the traffic has drained, a written link
+correctly. ``axil_pipelined`` (both configurations) runs random sequences of
 reads and writes with several in flight through the pipelined master of the environment
 (``ita_axil_master::pipelined``), every answer in order against the register reference;
 ``ctrl_reset_midaccess`` (both) cuts such sequences with control resets while the core side
@@ -487,6 +550,9 @@ perf``) reads every counter of a snapshot through the driver's fast path against
 The unit testbench leaves the fast-path registers and the snapshot window out of its register
 model (their rows come from the owners, which it does not model); they are checked at the top
 level. Formal: ``make formal`` proves the engine's request rule (``dv/formal/
-ita_ctrl_tbl_engine.sby``: no request while one is outstanding, against the bus's own count,
-and the stale flag and held request consistent with it; k-induction), and the same
-properties run as concurrent assertions (``a_req_one_outstanding``, ``a_out_state``).
+ita_ctrl_tbl_engine.sby``: no request to an owner while one is outstanding there, against the
+bus's own record per owner, and the stale flags, their tags, the held request and the access's
+owner consistent with it; k-induction, passed by sby on this version), and the same
+properties run as concurrent assertions (``a_req_one_outstanding``, ``a_stale_outstanding``,
+``a_out_state``). ``tbl_owner`` is written as comparisons: written as a ``case`` it became a
+lookup table whose contents the proof did not keep, and the induction failed on it.

@@ -274,10 +274,11 @@ class ita_ctrl_env;
   // Loads TBL_INDEX and TBL_WDATA0..3 (in random order) and starts the access with a go write.
   // Checks the bus request, the write response, TBL_STATUS, TBL_RDATA and TBL_RESULT_INDEX.
   // exp_status < 0: the status is the responder's; else the status the caller expects. A bus
-  // access started while the silent table's timed-out request is unanswered releases its late
-  // answer 50 to 400 core cycles after the go write starts (before or after the engine has
-  // the access): the engine must discard it and only then send the access's request (the
-  // responder fails a request while the silent one is unanswered).
+  // access to the silent table's owner started while its timed-out request is unanswered
+  // releases the late answer 50 to 400 core cycles after the go write starts (before or after
+  // the engine has the access): the engine must discard it and only then send the access's
+  // request (the responder fails a request to an owner whose request is unanswered). An access
+  // to another owner is sent at once and leaves the silent request pending.
   task automatic tbl_access(input logic [4:0] t, input logic [2:0] op, input logic [23:0] index,
                             input logic [127:0] data, input int exp_status, input string what);
     int unsigned        order        [$];
@@ -295,11 +296,13 @@ class ita_ctrl_env;
       if (order[i] == 4) wr_model(A_TBL_INDEX, {8'($urandom), index}, 4'hF, what);
       else wr_model(A_TBL_WDATA0 + 16'(4 * order[i]), data[32*order[i]+:32], 4'hF, what);
     end
-    local_port   = (t == 5'(TBL_PORT_CFG));
-    on_bus       = (t >= 5'd1 && t <= 5'd16 && op <= 3'd4);
-    n_before     = rsp.req_log.size();
-    after_silent = on_bus && rsp.silent_pending;
-    n_silent     = rsp.n_silent_rsp;
+    local_port = (t == 5'(TBL_PORT_CFG));
+    on_bus = (t >= 5'd1 && t <= 5'd16 && op <= 3'd4);
+    n_before = rsp.req_log.size();
+    // Only an access to the silent table's owner waits for its late answer.
+    after_silent = on_bus && rsp.silent_pending &&
+        (ita_ctrl_pkg::tbl_owner(ita_table_e'(t)) == ita_ctrl_pkg::tbl_owner(SILENT_TABLE));
+    n_silent = rsp.n_silent_rsp;
     if (after_silent) begin
       fork
         begin

@@ -17,7 +17,7 @@ interface ita_ctrl_if (
   int unsigned core_half_ps;  // half period of the core clock
 
   ita_tbl_req_t tbl_req;
-  ita_tbl_rsp_t tbl_rsp;
+  ita_ctrl_pkg::ita_tbl_rsp_own_t tbl_rsp;  // by owner
   ita_port_cfg_t [MAX_PORTS:0] port_cfg;
   ita_miss_policy_e miss_policy;
   ita_adm_cfg_t adm_cfg;

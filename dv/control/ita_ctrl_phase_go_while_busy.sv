@@ -14,6 +14,12 @@ class ita_ctrl_phase_go_while_busy extends ita_ctrl_phase;
     logic        [ 1:0] rresp_v;
     int unsigned        n_before;
     int unsigned        polls;
+    // A silent-table request left by an earlier phase is answered first: the access below
+    // must reach the bus (an access to an owner with a request outstanding waits for it).
+    if (rsp.silent_pending) begin
+      rsp.silent_release = 1'b1;
+      while (rsp.silent_pending) @(negedge vif.core_clk);
+    end
     vif.core_half_ps = CORE_HALF_PS * 10;
     repeat (20) @(negedge vif.ctrl_clk);
     env.wr_model(A_TBL_INDEX, 24'h7, 4'hF, "go while busy");

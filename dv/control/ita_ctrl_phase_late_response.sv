@@ -1,11 +1,14 @@
 // ita_ctrl_phase_late_response: phase "late response" of the control testbench.
 // An owner that answers after the table timeout: the access ends with TBL_ERR_TIMEOUT and
-// SLVERR, and the late response that follows changes nothing. Then one request outstanding:
-// an access started right after such a timeout waits for the late response (the responder
-// fails a request while one is unanswered) and returns its own data; an access whose own
-// timeout comes before the late response ends with TBL_ERR_TIMEOUT without a request, and the
-// access after it again waits for the late response.
+// SLVERR, and the late response that follows changes nothing. Then request tracking per owner
+// (control unit chapter, "Request tracking per owner"): while the MAC table's timed-out request
+// is unanswered, a counter read (another owner) is sent at once and completes before the late
+// answer; a MAC access started then waits for the late response (the responder fails a
+// request to an owner whose request is unanswered) and returns its own data; a MAC access
+// whose own timeout comes before the late response ends with TBL_ERR_TIMEOUT without a
+// request, and the MAC access after it again waits for the late response.
 class ita_ctrl_phase_late_response extends ita_ctrl_phase;
+  longint unsigned req_mac_time;  // $time of the last timed-out MAC request
 
   function new(ita_ctrl_env env);
     super.new(env);
@@ -35,15 +38,21 @@ class ita_ctrl_phase_late_response extends ita_ctrl_phase;
     rsp.k_lat_min = 0;
     rsp.k_lat_max = 30;
     env.tbl_access(TBL_MAC, TBL_OP_READ, 24'h5, env.rand128(), TBL_OK, "after a late response");
-    // The next access started while the late response is still to come.
+    // Another owner's access while the late response is still to come: not held.
     timed_out_read(TBL_TIMEOUT + 1200, "held access");
-    env.tbl_access(TBL_COUNTER, TBL_OP_READ, 24'h21, env.rand128(), TBL_OK, "held access");
+    env.tbl_access(TBL_COUNTER, TBL_OP_READ, 24'h21, env.rand128(), TBL_OK, "other owner");
+    if (!rsp.rsp_pending)
+      ita_ub::fail("other owner: check did not run (the late answer came before the read ended)");
+    if (rsp.req_time <= req_mac_time)
+      ita_ub::fail("other owner: the counter read sent no request of its own");
+    // The next access to the same owner waits for it.
+    env.tbl_access(TBL_MAC, TBL_OP_READ, 24'h5, env.rand128(), TBL_OK, "held access");
     check_waited("held access");
     // Its own timeout comes first: no request, TBL_ERR_TIMEOUT; the access after it waits.
     timed_out_read(2 * TBL_TIMEOUT + 1500, "held access timing out");
     n_before = rsp.req_log.size();
     drv.random_knobs();
-    drv.write(A_TBL_CMD, env.cmd_word(TBL_COUNTER, TBL_OP_READ, 1'b1), 4'hF, wresp);
+    drv.write(A_TBL_CMD, env.cmd_word(TBL_MAC, TBL_OP_READ, 1'b1), 4'hF, wresp);
     if (wresp !== SLVERR)
       ita_ub::fail($sformatf("held access timing out: go response %0d, expected SLVERR", wresp));
     if (rsp.req_log.size() != n_before)
@@ -57,7 +66,7 @@ class ita_ctrl_phase_late_response extends ita_ctrl_phase;
                    "held access timing out: answered after %0d control cycles", drv.last_b_cycles));
     if (!rsp.rsp_pending)
       ita_ub::fail("held access timing out: check did not run (late response already given)");
-    m.table_timed_out(TBL_COUNTER, TBL_OP_READ);
+    m.table_timed_out(TBL_MAC, TBL_OP_READ);
     env.rd_check(A_TBL_STATUS, "held access timing out");
     env.rd_check(A_TBL_RESULT_INDEX, "held access timing out");
     for (int i = 0; i < 4; i++) env.rd_check(A_TBL_RDATA0 + 16'(4 * i), "held access timing out");
@@ -98,6 +107,7 @@ class ita_ctrl_phase_late_response extends ita_ctrl_phase;
     rsp.k_lat_max = lat;
     drv.random_knobs();
     drv.write(A_TBL_CMD, env.cmd_word(TBL_MAC, TBL_OP_READ, 1'b1), 4'hF, wresp);
+    req_mac_time  = rsp.req_time;
     rsp.k_lat_min = 0;
     rsp.k_lat_max = 30;
     if (wresp !== SLVERR)

@@ -5,8 +5,11 @@
 // answered until the bench sets silent_release: its late answer (the request's tag, random
 // data) is then driven at once. Looks at the request after each falling edge of the core clock
 // and drives a response for one cycle; a core reset loses a pending answer, silent or not.
-// Logs every request; fails on a request pulse longer than one cycle, a request while another
-// (silent or not) is unanswered, or a request for a table the bench never starts.
+// Each owner (the control unit's ita_tbl_owner_e) answers on its own response input, so
+// answers of different owners may meet in one cycle. Logs every request; fails on a request
+// pulse longer than one cycle, a request to an owner whose previous request (silent or not) is
+// unanswered, or a request for a table the bench never starts. rsp_time and prev_rsp_time are
+// the times of the last two answers of any owner; last_rsp and rsp_sent follow the last request.
 class ita_ctrl_tbl_resp;
   virtual ita_ctrl_if vif;
   int unsigned mac_places;
@@ -112,11 +115,25 @@ class ita_ctrl_tbl_resp;
     return r;
   endfunction
 
+  // The owner of a table, as the control unit groups them.
+  function automatic int unsigned owner_of(ita_table_e t);
+    return int'(ita_ctrl_pkg::tbl_owner(t));
+  endfunction
+
   task automatic run();
-    ita_tbl_rsp_t pend;
-    int unsigned  wait_cycles;
-    pend        = '0;
-    wait_cycles = 0;
+    ita_tbl_rsp_t pend         [ita_ctrl_pkg::NUM_TBL_OWNERS];
+    int unsigned  wait_cycles  [ita_ctrl_pkg::NUM_TBL_OWNERS];
+    bit           pend_v       [ita_ctrl_pkg::NUM_TBL_OWNERS];
+    int unsigned  own;
+    int unsigned  last_owner;
+    int unsigned  silent_owner;
+    silent_owner = owner_of(SILENT_TABLE);
+    last_owner   = 0;
+    foreach (pend_v[o]) begin
+      pend[o]        = '0;
+      wait_cycles[o] = 0;
+      pend_v[o]      = 1'b0;
+    end
     vif.tbl_rsp = '0;
     last_rsp    = '0;
     forever begin
@@ -124,50 +141,59 @@ class ita_ctrl_tbl_resp;
       vif.tbl_rsp = '0;
       if (!vif.core_rst_n) begin
         // The owners are reset with the core: a pending answer is lost.
+        foreach (pend_v[o]) pend_v[o] = 1'b0;
         rsp_pending    = 1'b0;
         silent_pending = 1'b0;
         silent_release = 1'b0;
         prev_req_valid = 1'b0;
         continue;
       end
-      if (rsp_pending) begin
-        if (wait_cycles == 0) begin
-          vif.tbl_rsp   = pend;
-          last_rsp      = pend;
-          rsp_pending   = 1'b0;
-          rsp_sent      = 1'b1;
-          prev_rsp_time = rsp_time;
-          rsp_time      = $time;
-          n_rsp++;
-        end else wait_cycles--;
-      end else if (silent_pending && silent_release) begin
+      // Each owner answers on its own input; two owners may answer in one cycle.
+      foreach (pend_v[o]) begin
+        if (pend_v[o]) begin
+          if (wait_cycles[o] == 0) begin
+            vif.tbl_rsp[o] = pend[o];
+            pend_v[o]      = 1'b0;
+            prev_rsp_time  = rsp_time;
+            rsp_time       = $time;
+            n_rsp++;
+            if (o == last_owner) begin
+              last_rsp = pend[o];
+              rsp_sent = 1'b1;
+            end
+          end else wait_cycles[o]--;
+        end
+      end
+      if (silent_pending && silent_release) begin
         // The late answer of the silent table: its tag, data that must not be taken.
-        vif.tbl_rsp       = '0;
-        vif.tbl_rsp.valid = 1'b1;
-        vif.tbl_rsp.tag   = silent_req.tag;
-        vif.tbl_rsp.index = 24'($urandom);
-        vif.tbl_rsp.rdata = {$urandom, $urandom, $urandom, $urandom};
-        silent_pending    = 1'b0;
-        silent_release    = 1'b0;
-        silent_rsp_time   = $time;
+        vif.tbl_rsp[silent_owner]       = '0;
+        vif.tbl_rsp[silent_owner].valid = 1'b1;
+        vif.tbl_rsp[silent_owner].tag   = silent_req.tag;
+        vif.tbl_rsp[silent_owner].index = 24'($urandom);
+        vif.tbl_rsp[silent_owner].rdata = {$urandom, $urandom, $urandom, $urandom};
+        silent_pending                  = 1'b0;
+        silent_release                  = 1'b0;
+        silent_rsp_time                 = $time;
         n_silent_rsp++;
       end
       if (vif.tbl_req.valid) begin
+        own = owner_of(vif.tbl_req.table_id);
         if (prev_req_valid) ita_ub::fail("table request pulse longer than one core cycle");
-        if (rsp_pending) ita_ub::fail("table request while the previous one is unanswered");
-        if (silent_pending)
+        if (pend_v[own]) ita_ub::fail("table request while the owner's previous one is unanswered");
+        if (silent_pending && own == silent_owner)
           ita_ub::fail("table request while the silent table's request is unanswered");
         req_log.push_back(vif.tbl_req);
         req_core_cyc = vif.core_cyc;
         req_time     = $time;
         rsp_sent     = 1'b0;
+        last_owner   = own;
         n_req++;
         if (vif.tbl_req.table_id == TBL_MAC) begin
-          pend        = mac_answer(vif.tbl_req);
-          rsp_pending = 1'b1;
+          pend[own]   = mac_answer(vif.tbl_req);
+          pend_v[own] = 1'b1;
         end else if (vif.tbl_req.table_id == TBL_COUNTER) begin
-          pend        = counter_answer(vif.tbl_req);
-          rsp_pending = 1'b1;
+          pend[own]   = counter_answer(vif.tbl_req);
+          pend_v[own] = 1'b1;
         end else if (vif.tbl_req.table_id == SILENT_TABLE) begin
           silent_req     = vif.tbl_req;
           silent_pending = 1'b1;
@@ -176,8 +202,10 @@ class ita_ctrl_tbl_resp;
               $sformatf(
               "table request for table %0d, which this bench never starts", vif.tbl_req.table_id));
         end
-        wait_cycles = k_lat_min + $urandom_range(k_lat_max - k_lat_min);
+        wait_cycles[own] = k_lat_min + $urandom_range(k_lat_max - k_lat_min);
       end
+      rsp_pending = 1'b0;
+      foreach (pend_v[o]) rsp_pending |= pend_v[o];
       prev_req_valid = vif.tbl_req.valid;
     end
   endtask

@@ -224,6 +224,8 @@ module ita_tb_top;
 
   // Late table response of the test tbl_timeout (design unchanged).
   ita_tbl_late_rsp u_tbl_late_rsp (.ctl(ctl));
+  // Silent table owner of the test tbl_owner_stall (design unchanged).
+  ita_tbl_owner_stall u_tbl_owner_stall (.ctl(ctl));
 
   // The block's synchronized resets come out of two-flop synchronizers, so with a random initial
   // state they are unknown for the first two edges of each clock while the reset inputs are

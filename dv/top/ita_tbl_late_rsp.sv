@@ -3,10 +3,10 @@
 // control unit sees a response moves. After ctl.tbl_hold rises it waits for the next request
 // for table ctl.tbl_hold_table (the held access) on the table-access bus, then, by
 // ctl.tbl_hold_owner:
-// - 0, response kept: the control unit's response input (dut.tbl_rsp, the select of the units'
-//   responses) is forced idle; the owner's answer to the held access, taken from the units'
-//   own outputs, is kept and given to the control unit for one cycle, LATE_CYCLES after the
-//   control unit's next access started (the access after the one that timed out); the net is
+// - 0, response kept: the next-hop table's response input of the control unit
+//   (dut.tbl_rsp_own[OWN_NEXTHOP]) is forced idle; the owner's answer to the held access, taken
+//   from the units' own outputs, is kept and given to the control unit for one cycle,
+//   LATE_CYCLES after the control unit's next access started (the access after the one that timed out); the net is
 //   then released. Any other response hidden meanwhile is counted (ctl.tbl_hidden_other).
 // - 1, owner held (TBL_NEXTHOP only): the next-hop table's grant is forced low, so the table
 //   keeps the request, until LATE_CYCLES after the next access started; the first answer of
@@ -26,7 +26,7 @@ module ita_tbl_late_rsp (
   // The control unit engine's states (ita_ctrl_tbl_engine): waiting for an access's end.
   localparam logic [1:0] ENG_WAIT = 2'd1;
 
-  ita_tbl_rsp_t tb_tbl_rsp;  // the value forced onto dut.tbl_rsp
+  ita_tbl_rsp_t tb_tbl_rsp;  // the value forced onto the next-hop table's response input
 
   // The answering unit's response, from the units' own outputs (never forced).
   function automatic ita_tbl_rsp_t owner_rsp();
@@ -121,7 +121,7 @@ module ita_tbl_late_rsp (
         ctl.tbl_late_given = 1'b1;
         report_next();
       end else begin
-        force ita_tb_top.dut.tbl_rsp = tb_tbl_rsp;
+        force ita_tb_top.dut.tbl_rsp_own[ita_ctrl_pkg::OWN_NEXTHOP] = tb_tbl_rsp;
         forever begin
           @(negedge ctl.core_clk);
           if (ita_tb_top.dut.tbl_req.valid === 1'b1) ctl.tbl_early_req++;
@@ -140,7 +140,7 @@ module ita_tbl_late_rsp (
         @(negedge ctl.core_clk);
         tb_tbl_rsp = '0;
         #(1ps);
-        release ita_tb_top.dut.tbl_rsp;
+        release ita_tb_top.dut.tbl_rsp_own[ita_ctrl_pkg::OWN_NEXTHOP];
         ctl.tbl_late_given = 1'b1;
         report_next();
       end

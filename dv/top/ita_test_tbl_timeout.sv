@@ -41,18 +41,18 @@ class ita_test_tbl_timeout extends ita_test_table_access_live;
     this.owner_hold = owner_hold;
   endfunction
 
-  // A READ of one next-hop entry: response, status register, result index and data, and the
+  // A READ of one table entry: response, status register, result index and data, and the
   // core cycles the TBL_CMD write took.
-  task automatic nh_read(input logic [23:0] index, output logic [1:0] resp,
-                         output logic [31:0] status, output logic [23:0] result_index,
-                         output logic [127:0] rdata, output longint core_cycles);
+  task automatic tbl_read(input ita_pkg::ita_table_e table_id, input logic [23:0] index,
+                          output logic [1:0] resp, output logic [31:0] status,
+                          output logic [23:0] result_index, output logic [127:0] rdata,
+                          output longint core_cycles);
     logic   [31:0] v;
     longint        t0;
     env.regs.wr(ita_reg_addr_pkg::A_TBL_INDEX, 32'(index));
     t0 = env.ctl.core_cycle;
     env.regs.m.write(ita_reg_addr_pkg::A_TBL_CMD, {
-                     1'b1, 20'h0, 3'(ita_pkg::TBL_OP_READ), 3'h0, 5'(ita_pkg::TBL_NEXTHOP)}, 4'hF,
-                     resp);
+                     1'b1, 20'h0, 3'(ita_pkg::TBL_OP_READ), 3'h0, 5'(table_id)}, 4'hF, resp);
     core_cycles = env.ctl.core_cycle - t0;
     env.regs.rd(ita_reg_addr_pkg::A_TBL_STATUS, status);
     env.regs.rd(ita_reg_addr_pkg::A_TBL_RESULT_INDEX, v);
@@ -61,6 +61,13 @@ class ita_test_tbl_timeout extends ita_test_table_access_live;
       env.regs.rd(ita_reg_addr_pkg::A_TBL_RDATA0 + 16'(4 * i), v);
       rdata[32*i+:32] = v;
     end
+  endtask
+
+  // A READ of one next-hop entry.
+  task automatic nh_read(input logic [23:0] index, output logic [1:0] resp,
+                         output logic [31:0] status, output logic [23:0] result_index,
+                         output logic [127:0] rdata, output longint core_cycles);
+    tbl_read(ita_pkg::TBL_NEXTHOP, index, resp, status, result_index, rdata, core_cycles);
   endtask
 
   // Checks a completed access: its response, TBL_STATUS (done, not busy, the status), the

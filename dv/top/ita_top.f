@@ -29,5 +29,6 @@ dv/top/ita_top_tests_pkg.sv
 dv/parser/ita_parser_checker.sv
 dv/parser/ita_parser_bind.sv
 dv/top/ita_tbl_late_rsp.sv
+dv/top/ita_tbl_owner_stall.sv
 dv/top/ita_tb_binds.sv
 dv/top/ita_tb_top.sv

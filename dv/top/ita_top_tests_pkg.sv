@@ -35,6 +35,7 @@ package ita_top_tests_pkg;
   `include "ita_test_snapshot_live.sv"
   `include "ita_test_table_access_live.sv"
   `include "ita_test_tbl_timeout.sv"
+  `include "ita_test_tbl_owner_stall.sv"
   `include "ita_test_axil_pipelined.sv"
   `include "ita_test_ctrl_reset_midaccess.sv"
   `include "ita_test_counter_read.sv"
@@ -151,6 +152,11 @@ package ita_top_tests_pkg;
       "tbl_timeout", "tbl_timeout_owner": begin
         ita_test_tbl_timeout t;
         t = new(env, name, edge_cfg ? 400 : 250, edge_cfg ? 100 : 70, name == "tbl_timeout_owner");
+        return t;
+      end
+      "tbl_owner_stall": begin
+        ita_test_tbl_owner_stall t;
+        t = new(env, edge_cfg ? 400 : 250, edge_cfg ? 100 : 70);
         return t;
       end
       "axil_pipelined": begin

@@ -12,6 +12,11 @@
 // the bank held throughout so that no cell write slips in between. A link read takes copy A in
 // a cycle without an egress read, else copy B in a cycle without a walker read; a link write
 // goes to both copies in a cycle without an allocator link write.
+// TBL_OP_ABORT (control unit, after a timeout): the access in progress is dropped. A step that
+// waits for a grant is not started (a chunk write whose read is done gives up its write, so the
+// cell is unchanged); a read already granted, and a free-list read already issued, return
+// first. The abort is answered once, TBL_OK with its tag, one cycle after it when nothing was
+// issued, else when the issued read returns; an abort while idle is answered at once.
 // Latency: the response pulse comes four cycles after the grant of the last read, one cycle
 // after a write is presented, one cycle after the request for TBL_FREE_LIST and errors. One
 // access at a time.
@@ -76,6 +81,7 @@ module ita_buffer_tbl
   // ------------------------------------------------------------------------------------------
 
   logic                                mine;
+  logic                                abort;  // the control unit drops the access
   logic                                busy;
   logic               [          31:0] req_index;
   logic               [CELL_IDX_W-1:0] req_cell;
@@ -85,6 +91,7 @@ module ita_buffer_tbl
 
   assign mine      = i_tbl_req.valid
                   && (i_tbl_req.table_id inside {TBL_BUFFER_CELL, TBL_CELL_LINK, TBL_FREE_LIST});
+  assign abort = mine && (i_tbl_req.op == TBL_OP_ABORT);
   assign req_index = 32'(i_tbl_req.index);
   assign req_cell = CELL_IDX_W'(req_index >> 2);
   assign req_chunk = req_index[1:0];
@@ -93,35 +100,38 @@ module ita_buffer_tbl
   always_comb begin
     req_status = TBL_OK;
     req_state  = TBL_ST_IDLE;
-    unique case (i_tbl_req.table_id)
-      TBL_BUFFER_CELL: begin
-        if (!(i_tbl_req.op inside {TBL_OP_READ, TBL_OP_WRITE})) begin
-          req_status = TBL_ERR_OP;
-        end else if (req_index >= 4 * NUM_CELLS) begin
-          req_status = TBL_ERR_RANGE;
-        end else begin
-          req_state = TBL_ST_CELL_RD;
+    // An abort while idle: answered at once, nothing to drop.
+    if (!abort) begin
+      unique case (i_tbl_req.table_id)
+        TBL_BUFFER_CELL: begin
+          if (!(i_tbl_req.op inside {TBL_OP_READ, TBL_OP_WRITE})) begin
+            req_status = TBL_ERR_OP;
+          end else if (req_index >= 4 * NUM_CELLS) begin
+            req_status = TBL_ERR_RANGE;
+          end else begin
+            req_state = TBL_ST_CELL_RD;
+          end
         end
-      end
-      TBL_CELL_LINK: begin
-        if (!(i_tbl_req.op inside {TBL_OP_READ, TBL_OP_WRITE})) begin
-          req_status = TBL_ERR_OP;
-        end else if (req_index >= NUM_CELLS) begin
-          req_status = TBL_ERR_RANGE;
-        end else begin
-          req_state = (i_tbl_req.op == TBL_OP_WRITE) ? TBL_ST_LINK_WR : TBL_ST_LINK_RD;
+        TBL_CELL_LINK: begin
+          if (!(i_tbl_req.op inside {TBL_OP_READ, TBL_OP_WRITE})) begin
+            req_status = TBL_ERR_OP;
+          end else if (req_index >= NUM_CELLS) begin
+            req_status = TBL_ERR_RANGE;
+          end else begin
+            req_state = (i_tbl_req.op == TBL_OP_WRITE) ? TBL_ST_LINK_WR : TBL_ST_LINK_RD;
+          end
         end
-      end
-      default: begin
-        if (i_tbl_req.op != TBL_OP_READ) begin
-          req_status = TBL_ERR_OP;
-        end else if (req_index >= NUM_CELLS + FL_STATUS_WORDS) begin
-          req_status = TBL_ERR_RANGE;
-        end else if (req_index < NUM_CELLS) begin
-          req_state = TBL_ST_FL_WAIT;
+        default: begin
+          if (i_tbl_req.op != TBL_OP_READ) begin
+            req_status = TBL_ERR_OP;
+          end else if (req_index >= NUM_CELLS + FL_STATUS_WORDS) begin
+            req_status = TBL_ERR_RANGE;
+          end else if (req_index < NUM_CELLS) begin
+            req_state = TBL_ST_FL_WAIT;
+          end
         end
-      end
-    endcase
+      endcase
+    end
   end
 
   // ------------------------------------------------------------------------------------------
@@ -146,14 +156,17 @@ module ita_buffer_tbl
   logic               [  CELL_BITS-1:0] merged_word;
   logic               [ TBL_DATA_W-1:0] chunk_rdata;
   logic                                 done;
+  logic                                 abort_busy;  // an abort of the access in progress
+  logic                                 aborted_r;  // aborted while a read was in flight
   ita_tbl_status_e                      done_status;
   logic               [ TBL_DATA_W-1:0] done_rdata;
 
-  assign busy      = (st_r != TBL_ST_IDLE);
+  assign busy       = (st_r != TBL_ST_IDLE);
+  assign abort_busy = abort && busy;
 
   // Cell word of the addressed bank, its addressed chunk, and the word with the chunk
   // replaced by the write data.
-  assign bank_word = i_bank_rdata[bank_r];
+  assign bank_word  = i_bank_rdata[bank_r];
 
   always_comb begin
     chunk_rdata = bank_word[0+:CHUNK_BITS];
@@ -187,7 +200,7 @@ module ita_buffer_tbl
           if (req_state == TBL_ST_IDLE) begin
             done        = 1'b1;
             done_status = req_status;
-            if (req_status == TBL_OK) begin
+            if ((req_status == TBL_OK) && !abort) begin
               done_rdata = status_word;
             end
           end
@@ -196,6 +209,9 @@ module ita_buffer_tbl
       TBL_ST_CELL_RD: begin
         if (i_bank_grant) begin
           st_nxt = TBL_ST_CELL_WAIT;
+        end else if (abort_busy) begin
+          st_nxt = TBL_ST_IDLE;
+          done   = 1'b1;
         end
       end
       TBL_ST_CELL_WAIT: begin
@@ -204,17 +220,18 @@ module ita_buffer_tbl
       TBL_ST_CELL_REG: begin
         st_nxt = TBL_ST_CELL_DATA;
       end
+      // An aborted chunk write ends here without its write: the cell is unchanged.
       TBL_ST_CELL_DATA: begin
-        if (op_write_r) begin
+        if (op_write_r && !(aborted_r || abort_busy)) begin
           st_nxt = TBL_ST_CELL_WR;
         end else begin
           st_nxt     = TBL_ST_IDLE;
           done       = 1'b1;
-          done_rdata = chunk_rdata;
+          done_rdata = (aborted_r || abort_busy) ? '0 : chunk_rdata;
         end
       end
       TBL_ST_CELL_WR: begin
-        if (i_bank_grant) begin
+        if (i_bank_grant || abort_busy) begin
           st_nxt = TBL_ST_IDLE;
           done   = 1'b1;
         end
@@ -222,28 +239,33 @@ module ita_buffer_tbl
       TBL_ST_LINK_RD: begin
         if (|i_link_grant) begin
           st_nxt = TBL_ST_LINK_WAIT;
+        end else if (abort_busy) begin
+          st_nxt = TBL_ST_IDLE;
+          done   = 1'b1;
         end
       end
       TBL_ST_LINK_WAIT: begin
         st_nxt = TBL_ST_LINK_DATA;
       end
       TBL_ST_LINK_WR: begin
-        if (i_link_wr_grant) begin
+        if (i_link_wr_grant || abort_busy) begin
           st_nxt = TBL_ST_IDLE;
           done   = 1'b1;
         end
       end
       TBL_ST_FL_WAIT: begin
         if (i_fl_rsp_valid[fl_bank_r]) begin
-          st_nxt     = TBL_ST_IDLE;
-          done       = 1'b1;
-          done_rdata = TBL_DATA_W'({i_fl_rsp_live[fl_bank_r], 32'(i_fl_rsp_row[fl_bank_r])});
+          st_nxt = TBL_ST_IDLE;
+          done   = 1'b1;
+          if (!(aborted_r || abort_busy)) begin
+            done_rdata = TBL_DATA_W'({i_fl_rsp_live[fl_bank_r], 32'(i_fl_rsp_row[fl_bank_r])});
+          end
         end
       end
       TBL_ST_LINK_DATA: begin
-        st_nxt     = TBL_ST_IDLE;
-        done       = 1'b1;
-        done_rdata = TBL_DATA_W'(i_link_rdata[link_sel_r]);
+        st_nxt = TBL_ST_IDLE;
+        done   = 1'b1;
+        if (!(aborted_r || abort_busy)) done_rdata = TBL_DATA_W'(i_link_rdata[link_sel_r]);
       end
       default: begin
         st_nxt = TBL_ST_IDLE;
@@ -251,11 +273,14 @@ module ita_buffer_tbl
     endcase
   end
 
+  // An abort that finds a read in flight is answered when the read returns.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      st_r <= TBL_ST_IDLE;
+      st_r      <= TBL_ST_IDLE;
+      aborted_r <= 1'b0;
     end else begin
-      st_r <= st_nxt;
+      st_r      <= st_nxt;
+      aborted_r <= (aborted_r || abort_busy) && (st_nxt != TBL_ST_IDLE);
     end
   end
 
@@ -355,9 +380,10 @@ module ita_buffer_tbl
   // ------------------------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  // One access at a time: a request for these tables never arrives while one is in progress.
+  // One access at a time: a request for these tables never arrives while one is in progress
+  // (an abort of it does).
   property p_one_access;
-    @(posedge i_clk) disable iff (!i_rst_n) mine |-> !busy;
+    @(posedge i_clk) disable iff (!i_rst_n) mine && !abort |-> !busy;
   endproperty
   a_one_access :
   assert property (p_one_access)
@@ -387,6 +413,16 @@ module ita_buffer_tbl
   a_rsp_tag :
   assert property (p_rsp_tag)
   else $error("%m: table response without the tag of its request");
+
+  // An abort is answered at once or, with a bank or link read in flight, when it returns (a
+  // free-list read waits for its list's slot).
+  property p_abort_answered;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      abort && (st_r != TBL_ST_FL_WAIT) |-> ##[1:4] o_tbl_rsp.valid;
+  endproperty
+  a_abort_answered :
+  assert property (p_abort_answered)
+  else $error("%m: abort not answered");
 
   property p_bank_grant_req;
     @(posedge i_clk) disable iff (!i_rst_n) i_bank_grant |-> o_bank_req;

@@ -3,9 +3,10 @@
 // into the core clock through a request FIFO and comes back through a response FIFO (both
 // ita_async_fifo). In the core clock the register file (ita_ctrl_regfile) holds the registers,
 // the per-port configuration and the interrupt status, and the table-access engine
-// (ita_ctrl_tbl_engine) runs one indirect table access at a time on the o_tbl_req/i_tbl_rsp
-// bus. o_irq is the OR of the enabled interrupt status bits, registered in the core clock and
-// synchronized into the control clock by ita_sync_2ff.
+// (ita_ctrl_tbl_engine) runs one indirect table access at a time on the o_tbl_req bus and
+// takes each owner's response on its own i_tbl_rsp input, tracking each owner apart. o_irq is
+// the OR of the enabled interrupt status bits, registered in the core clock and synchronized
+// into the control clock by ita_sync_2ff.
 // Resets: either reset empties both FIFOs. While the control side is in reset (seen in the
 // core clock as the FIFOs' core-side reset) the register file and the engine drop the
 // responses they hold or will produce, so no access after the control reset, whose tags
@@ -18,11 +19,13 @@
 // Handshakes: AXI4-Lite (B and R back-pressured by the master); table access and events are
 // pulses; o_snap_go pulse with o_snap_clear level, i_snap_done pulse.
 module ita_ctrl #(
-    parameter  ita_pkg::ita_cfg_t        CFG       = ita_pkg::ITA_CFG_EDGE_SWITCH,
+    parameter  ita_pkg::ita_cfg_t        CFG           = ita_pkg::ITA_CFG_EDGE_SWITCH,
     // Tables (bit per ita_table_e) whose owner is present; any other table ends at once with
     // TBL_ERR_OP instead of waiting out the timeout.
-    parameter  logic              [31:0] TBL_OWNED = '1,
-    localparam int unsigned              NA        = CFG.num_ports + 1
+    parameter  logic              [31:0] TBL_OWNED     = '1,
+    // Tables (bit per ita_table_e) whose owner drops a timed-out access on TBL_OP_ABORT.
+    parameter  logic              [31:0] TBL_ABORTABLE = '0,
+    localparam int unsigned              NA            = CFG.num_ports + 1
 ) (
     // clocks and resets
     input logic i_ctrl_clk,  // control clock
@@ -53,7 +56,8 @@ module ita_ctrl #(
     output logic o_irq,
     // table access, core clock
     output ita_pkg::ita_tbl_req_t o_tbl_req,  // broadcast request pulse
-    input ita_pkg::ita_tbl_rsp_t i_tbl_rsp,  // OR of unit responses
+    // each owner's response (ita_tbl_owner_e), OWN_NONE tied off
+    input ita_ctrl_pkg::ita_tbl_rsp_own_t i_tbl_rsp,
     // configuration, core clock
     output ita_pkg::ita_port_cfg_t [NA-1:0] o_port_cfg,  // per port, CPU port last
     output ita_pkg::ita_miss_policy_e o_miss_policy,
@@ -347,7 +351,9 @@ module ita_ctrl #(
       .i_eng_rsp_slverr  (eng_rsp_slverr)
   );
 
-  ita_ctrl_tbl_engine u_tbl_engine (
+  ita_ctrl_tbl_engine #(
+      .TBL_ABORTABLE(TBL_ABORTABLE)
+  ) u_tbl_engine (
       .i_clk         (i_core_clk),
       .i_rst_n       (i_core_rst_n),
       .i_start       (eng_start),
@@ -382,6 +388,11 @@ module ita_ctrl #(
   if (!ita_cfg_legal(CFG)) begin : g_check_cfg
     $error("%m: illegal configuration record");
   end
+  // An owner that aborts must be present and use the bus.
+  if ((TBL_ABORTABLE & ~TBL_OWNED) != '0 || TBL_ABORTABLE[ita_pkg::TBL_PORT_CFG])
+  begin : g_check_abortable
+    $error("%m: TBL_ABORTABLE (%08h) names a table without an owner on the bus", TBL_ABORTABLE);
+  end
 
 `ifndef SYNTHESIS
   // A response held for an access before the control reset is dropped, not sent after it.
@@ -391,14 +402,6 @@ module ita_ctrl #(
   a_no_rsp_in_flush :
   assert property (p_no_rsp_in_flush)
   else $error("%m: response pushed while the control side is in reset");
-
-  // At most one table-access response per cycle reaches the engine, and only as a pulse.
-  property p_tbl_rsp_pulse;
-    @(posedge i_core_clk) disable iff (!i_core_rst_n) i_tbl_rsp.valid |=> !i_tbl_rsp.valid;
-  endproperty
-  a_tbl_rsp_pulse :
-  assert property (p_tbl_rsp_pulse)
-  else $error("%m: table-access response valid longer than one cycle");
 
   // The snapshot handshake: no second go before done.
   property p_snap_go_pulse;

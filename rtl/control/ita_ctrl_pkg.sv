@@ -116,6 +116,61 @@ package ita_ctrl_pkg;
     return table_id <= ita_pkg::TBL_LAG_BUCKET;
   endfunction
 
+  // Owners of the tables on the table-access bus: one table port each, serving one access at
+  // a time (control unit chapter, "Request tracking per owner"). OWN_NONE: the tables that
+  // never use the bus (TBL_PORT_CFG, undefined codes); its response input is tied off.
+  typedef enum logic [3:0] {
+    OWN_EXACT_MATCH = 4'd0,
+    OWN_BUFFER      = 4'd1,
+    OWN_QUEUE       = 4'd2,
+    OWN_OBSERVE     = 4'd3,
+    OWN_PREFIX      = 4'd4,
+    OWN_NEXTHOP     = 4'd5,
+    OWN_MCAST       = 4'd6,
+    OWN_SCHED       = 4'd7,
+    OWN_VLAN        = 4'd8,
+    OWN_ACL         = 4'd9,
+    OWN_MULTIPATH   = 4'd10,
+    OWN_NONE        = 4'd11
+  } ita_tbl_owner_e;
+  localparam int unsigned NUM_TBL_OWNERS = 12;
+  // The owners' responses, one per owner.
+  typedef ita_pkg::ita_tbl_rsp_t [NUM_TBL_OWNERS-1:0] ita_tbl_rsp_own_t;
+
+  // Written as comparisons rather than a case, which tools may turn into a lookup table.
+  function automatic ita_tbl_owner_e tbl_owner(logic [4:0] table_id);
+    ita_tbl_owner_e owner;
+    owner = OWN_NONE;
+    if (table_id inside {ita_pkg::TBL_MAC, ita_pkg::TBL_MAC_HIT}) begin
+      owner = OWN_EXACT_MATCH;
+    end else if (table_id inside {ita_pkg::TBL_BUFFER_CELL, ita_pkg::TBL_CELL_LINK,
+                                  ita_pkg::TBL_FREE_LIST}) begin
+      owner = OWN_BUFFER;
+    end else if (table_id inside {ita_pkg::TBL_QUEUE, ita_pkg::TBL_DESC}) begin
+      owner = OWN_QUEUE;
+    end else if (table_id inside {ita_pkg::TBL_COUNTER, ita_pkg::TBL_SNAPSHOT,
+                                  ita_pkg::TBL_CAPTURE, ita_pkg::TBL_TRACE,
+                                  ita_pkg::TBL_WATERMARK, ita_pkg::TBL_HIST}) begin
+      owner = OWN_OBSERVE;
+    end else if (table_id inside {ita_pkg::TBL_ROUTE_V4, ita_pkg::TBL_ROUTE_V6}) begin
+      owner = OWN_PREFIX;
+    end else if (table_id == ita_pkg::TBL_NEXTHOP) begin
+      owner = OWN_NEXTHOP;
+    end else if (table_id inside {ita_pkg::TBL_MCAST, ita_pkg::TBL_MCAST_LIST}) begin
+      owner = OWN_MCAST;
+    end else if (table_id == ita_pkg::TBL_SCHED) begin
+      owner = OWN_SCHED;
+    end else if (table_id == ita_pkg::TBL_VLAN) begin
+      owner = OWN_VLAN;
+    end else if (table_id inside {ita_pkg::TBL_ACL_RULE, ita_pkg::TBL_ACL_COUNTER}) begin
+      owner = OWN_ACL;
+    end else if (table_id inside {ita_pkg::TBL_ECMP_GROUP, ita_pkg::TBL_ECMP_BUCKET,
+                                  ita_pkg::TBL_LAG_GROUP, ita_pkg::TBL_LAG_BUCKET}) begin
+      owner = OWN_MULTIPATH;
+    end
+    return owner;
+  endfunction
+
   // TBL_CMD fields.
   localparam int unsigned TBL_CMD_TABLE_LSB = 0;  // [4:0] ita_table_e
   localparam int unsigned TBL_CMD_OP_LSB = 8;  // [10:8] ita_tbl_op_e

@@ -893,7 +893,8 @@ package ita_pkg;
     TBL_OP_WRITE  = 3'd1,  // write by index
     TBL_OP_INSERT = 3'd2,  // insert by key (hashed tables)
     TBL_OP_DELETE = 3'd3,  // delete by key
-    TBL_OP_SEARCH = 3'd4   // read by key
+    TBL_OP_SEARCH = 3'd4,  // read by key
+    TBL_OP_ABORT  = 3'd5   // control unit only: drop the timed-out access, answer nothing
   } ita_tbl_op_e;
 
   typedef enum logic [2:0] {
@@ -906,7 +907,8 @@ package ita_pkg;
     TBL_ERR_BUSY    = 3'd6   // a snapshot read while a snapshot is being taken
   } ita_tbl_status_e;
 
-  // One access at a time is outstanding; the addressed unit answers with exactly one response.
+  // One access at a time is outstanding at each owner; the addressed unit answers with exactly
+  // one response (none to TBL_OP_ABORT).
   typedef struct packed {
     logic                   valid;     // one-cycle request pulse
     logic [TBL_TAG_W-1:0]   tag;       // one more per access, echoed in the response

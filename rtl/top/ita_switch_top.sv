@@ -77,6 +77,7 @@ module ita_switch_top #(
 );
 
   import ita_pkg::*;
+  import ita_ctrl_pkg::ita_tbl_rsp_own_t;
   import ita_lpm_pkg::ita_lpm_req_t;
   import ita_lpm_pkg::ita_lpm_rsp_t;
   import ita_acl_pkg::ita_acl_cfg_t;
@@ -221,7 +222,7 @@ module ita_switch_top #(
   logic                      [CELL_PTR_W+3:0] adm_used;
   logic                      [CELL_PTR_W+3:0] adm_cpu_used;
   ita_tbl_req_t                               tbl_req;
-  ita_tbl_rsp_t                               tbl_rsp;
+  ita_tbl_rsp_own_t                           tbl_rsp_own;  // by owner (ita_tbl_owner_e)
   ita_tbl_rsp_t                               tbl_rsp_em;
   ita_tbl_rsp_t                               tbl_rsp_bm;
   ita_tbl_rsp_t                               tbl_rsp_qm;
@@ -631,20 +632,20 @@ module ita_switch_top #(
   logic                obs_reg_mapped;
   logic [OBS_IRQS-1:0] obs_irq;
 
-  // Exactly one unit answers a table access (asserted below); the response is taken from the
-  // unit whose valid is set, so a unit's idle response payload does not matter.
-  always_comb begin : p_tbl_rsp_select
-    tbl_rsp = '0;
-    if (tbl_rsp_em.valid) tbl_rsp = tbl_rsp_em;
-    if (tbl_rsp_bm.valid) tbl_rsp = tbl_rsp_bm;
-    if (tbl_rsp_qm.valid) tbl_rsp = tbl_rsp_qm;
-    if (tbl_rsp_stats.valid) tbl_rsp = tbl_rsp_stats;
-    if (tbl_rsp_egress.valid) tbl_rsp = tbl_rsp_egress;
-    if (tbl_rsp_lpm.valid) tbl_rsp = tbl_rsp_lpm;
-    if (tbl_rsp_nh.valid) tbl_rsp = tbl_rsp_nh;
-    if (tbl_rsp_vlan.valid) tbl_rsp = tbl_rsp_vlan;
-    if (tbl_rsp_rep.valid) tbl_rsp = tbl_rsp_rep;
-    if (tbl_rsp_acl.valid) tbl_rsp = tbl_rsp_acl;
+  // Each owner's response on its own input of the control unit (ita_tbl_owner_e), so that a
+  // late answer of one owner and the answer of another in the same cycle are both seen.
+  always_comb begin : p_tbl_rsp_owners
+    tbl_rsp_own                                = '0;
+    tbl_rsp_own[ita_ctrl_pkg::OWN_EXACT_MATCH] = tbl_rsp_em;
+    tbl_rsp_own[ita_ctrl_pkg::OWN_BUFFER]      = tbl_rsp_bm;
+    tbl_rsp_own[ita_ctrl_pkg::OWN_QUEUE]       = tbl_rsp_qm;
+    tbl_rsp_own[ita_ctrl_pkg::OWN_OBSERVE]     = tbl_rsp_stats;
+    tbl_rsp_own[ita_ctrl_pkg::OWN_PREFIX]      = tbl_rsp_lpm;
+    tbl_rsp_own[ita_ctrl_pkg::OWN_NEXTHOP]     = tbl_rsp_nh;
+    tbl_rsp_own[ita_ctrl_pkg::OWN_MCAST]       = tbl_rsp_rep;
+    tbl_rsp_own[ita_ctrl_pkg::OWN_SCHED]       = tbl_rsp_egress;
+    tbl_rsp_own[ita_ctrl_pkg::OWN_VLAN]        = tbl_rsp_vlan;
+    tbl_rsp_own[ita_ctrl_pkg::OWN_ACL]         = tbl_rsp_acl;
   end
 
   // Tables with an owner in this design; the control unit answers the others with TBL_ERR_OP.
@@ -657,10 +658,14 @@ module ita_switch_top #(
       | (32'd1 << TBL_CAPTURE) | (32'd1 << TBL_TRACE) | (32'd1 << TBL_WATERMARK)
       | (32'd1 << TBL_HIST) | (32'd1 << TBL_VLAN) | (32'd1 << TBL_ACL_RULE)
       | (32'd1 << TBL_ACL_COUNTER);
+  // Tables whose owner drops a timed-out access on TBL_OP_ABORT.
+  localparam logic [31:0] TBL_ABORTABLE = (32'd1 << TBL_BUFFER_CELL) | (32'd1 << TBL_CELL_LINK)
+      | (32'd1 << TBL_FREE_LIST);
 
   ita_ctrl #(
-      .CFG      (CFG),
-      .TBL_OWNED(TBL_OWNED)
+      .CFG          (CFG),
+      .TBL_OWNED    (TBL_OWNED),
+      .TBL_ABORTABLE(TBL_ABORTABLE)
   ) u_ctrl (
       .i_ctrl_clk    (i_ctrl_clk),
       .i_ctrl_rst_n  (ctrl_rst_n),
@@ -687,7 +692,7 @@ module ita_switch_top #(
       .i_axil_rready (i_axil_rready),
       .o_irq         (o_irq),
       .o_tbl_req     (tbl_req),
-      .i_tbl_rsp     (tbl_rsp),
+      .i_tbl_rsp     (tbl_rsp_own),
       .o_port_cfg    (port_cfg),
       .o_miss_policy (miss_policy),
       .o_sched_cfg   (sched_cfg),
@@ -797,24 +802,5 @@ module ita_switch_top #(
   if ($bits(ita_trap_hdr_t) != 8 * TRAP_HDR_BYTES) begin : g_bad_trap_hdr
     $error("%m: the trap header is not %0d bytes", TRAP_HDR_BYTES);
   end
-
-`ifndef SYNTHESIS
-  // At most one unit answers a table access in any cycle.
-  assert property (@(posedge i_core_clk) disable iff (!core_rst_n) $onehot0(
-      {
-        tbl_rsp_em.valid,
-        tbl_rsp_bm.valid,
-        tbl_rsp_qm.valid,
-        tbl_rsp_stats.valid,
-        tbl_rsp_egress.valid,
-        tbl_rsp_lpm.valid,
-        tbl_rsp_nh.valid,
-        tbl_rsp_vlan.valid,
-        tbl_rsp_rep.valid,
-        tbl_rsp_acl.valid
-      }
-  ))
-  else $error("%m: more than one unit answered a table access");
-`endif
 
 endmodule

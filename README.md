@@ -192,7 +192,8 @@ packet against the reference model.
   packet editor, interrupt status/enable/raw), tagged indirect read and write of the MAC,
   route, next-hop, scheduler, multicast, buffer and queue tables (cells, links, free lists,
   queue state and pointers, descriptors) while traffic runs, an immediate error for a table
-  with no owner and SLVERR on a timeout; up to eight reads and eight writes in flight on the
+  with no owner and SLVERR on a timeout, each table owner tracked apart so that a silent one
+  holds up only its own tables (the buffer manager's aborts the timed-out access); up to eight reads and eight writes in flight on the
   AXI4-Lite slave, answered in order; fast reads (a whole table row per read, an index that
   advances by itself, `FAST_*`) and a read-only window onto the counter snapshot
   (0x8000-0xDFFF); a control-clock reset that drops the answers the core side still holds, and
@@ -269,9 +270,9 @@ place and route"): no unit of this release's RTL has a checked layout.
 Release 1.0 is not declared: its closure is open (known issues). Not built: a checked layout of
 any unit of this release's RTL; the synthesized Lab-min netlist in one top-level test (`make
 gate` runs it out of reset from X in Icarus only); a prefix-match capacity that holds for
-clustered route sets; the latency levers for the 40-cycle idle latency; independent table
-owners and the abort of a timed-out access, live counter and histogram row writes, free-list
-repair and writable counts of a stopped queue; the port reset in the middle of a frame before
+clustered route sets; the latency levers for the 40-cycle idle latency; the abort of a
+timed-out access in the table owners other than the buffer manager, live counter and
+histogram row writes, free-list repair and writable counts of a stopped queue; the port reset in the middle of a frame before
 any lookup; the RFC 3443 pipe and uniform TTL models; the ACL's DSCP rewrite and trace record;
 ECMP and link aggregation.
 
