@@ -304,6 +304,19 @@ Figures named here are printed as ``FIGURE`` lines by the tests and collected by
        the MAC table's late answer is pending is sent at once), failed on a copy of the new
        engine with a planted fault (a request held while any owner is stale): "counter after
        timeout: 0 bus requests for one access"
+   * - Fast-path row reads of a table other than the counters (register reference, "Table
+       access, fast path"): the last eight next-hop entries written with random data through
+       ``TBL_CMD``, then read through ``FAST_RDATA0..3`` under line-rate traffic
+     - ``fast_table_read`` (Edge-switch, Lab-min)
+     - one word at a time (step 1, last word 3): every word against the data written, OKAY,
+       ``FAST_STATUS`` ``TBL_OK``, ``FAST_INDEX`` advanced by eight; the same 32 reads
+       pipelined (several in flight); step 2, last word 1: words 0 and 1 of every second
+       entry, the index advancing after word 1; ``FAST_CTRL`` = ``TBL_PORT_CFG`` and code 27:
+       SLVERR with zero data, ``TBL_ERR_OP``, no index step from word 0; every frame and
+       counter against the model
+     - passing in Lab-min (seed 1). Seen failing first on a copy of the design with a planted
+       fault in ``ita_ctrl_fast_regs`` (the index advanced after word 3 whatever
+       ``last_word``): "step 2: row 2 word 0" read the previous row (7 errors)
    * - AXI4-Lite slave with several accesses in flight (control unit chapter, "AXI4-Lite
        slave"; the AMBA AXI4-Lite ordering rules): random sequences of 16 to 64 reads and
        writes through the pipelined master, back to back or with random valid delays and

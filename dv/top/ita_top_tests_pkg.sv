@@ -36,6 +36,7 @@ package ita_top_tests_pkg;
   `include "ita_test_table_access_live.sv"
   `include "ita_test_tbl_timeout.sv"
   `include "ita_test_tbl_owner_stall.sv"
+  `include "ita_test_fast_table_read.sv"
   `include "ita_test_axil_pipelined.sv"
   `include "ita_test_ctrl_reset_midaccess.sv"
   `include "ita_test_counter_read.sv"
@@ -156,6 +157,11 @@ package ita_top_tests_pkg;
       end
       "tbl_owner_stall": begin
         ita_test_tbl_owner_stall t;
+        t = new(env, edge_cfg ? 400 : 250, edge_cfg ? 100 : 70);
+        return t;
+      end
+      "fast_table_read": begin
+        ita_test_fast_table_read t;
         t = new(env, edge_cfg ? 400 : 250, edge_cfg ? 100 : 70);
         return t;
       end
