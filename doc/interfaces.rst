@@ -384,7 +384,7 @@ Table access (control unit to every table)
 
 Core clock. The control unit broadcasts ``o_tbl_req`` (``ita_tbl_req_t``, a one-cycle pulse)
 to all units; the unit that owns ``table_id`` answers once with ``ita_tbl_rsp_t`` (pulse) on
-its own ``o_tbl_rsp``; the top level ORs the responses (exactly one unit answers; assertion).
+its own ``o_tbl_rsp``.
 One access is outstanding at a time at each owner (a unit's table port), one that timed out
 included: every owner may assume it. Each owner's response reaches the control unit on an
 input of its own (``ita_tbl_owner_e``). Every request carries a ``tag`` (``TBL_TAG_W`` bits, one

@@ -204,8 +204,7 @@ Verification gaps
 * ``ita_ctrl_tb`` does not cover the fast table path, the snapshot window or accesses in
   flight (the top-level tests do: ``counter_read``, ``fast_table_read``, ``axil_pipelined``);
   fast-path reads of tables other than the counters are run by ``fast_table_read`` for the
-  next-hop table only; the ACL driver calls are run by no test; ``PARSE_CTRL`` has no driver
-  call.
+  next-hop table only; the ACL driver calls are run by no test.
 * ``trace_under_load`` holds the traced frame in a paused port's queue while 4,400 frames pass
   to the other ports (Lab-min's 256 cells cannot queue 4,096 frames behind it); the
   observability model's probe records are keyed by the 12-bit tag, and only this test pins a

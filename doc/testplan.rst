@@ -994,7 +994,10 @@ checksum from scapy's own Internet checksum) and the reference model (``ita_pars
        depth dropped as malformed instead of flooded or trapped). Passing on this design,
        Edge-switch and Lab-min, seed 1 (39 corpus frames, each configuration: 10 ``TRAP_PARSE_DEPTH``, 10 ``DROP_PARSE_DEPTH``, 8
        ``DROP_IPV4_CHECKSUM``, 18 ``DROP_MALFORMED``; ``PARSE_DEPTH_COUNT`` 30,
-       ``PARSE_CKSUM_COUNT`` 12, equal to the frames sent with the flags)
+       ``PARSE_CKSUM_COUNT`` 12, equal to the frames sent with the flags). The policy is now set
+       through the driver (``ita_parse_depth_policy``) and read back: passing in Lab-min
+       (seed 1); with the driver's bit inverted on a copy it failed ("PARSE_CTRL 00000001
+       after the trap policy", 49 errors); Edge-switch not run again
 
 Runs of this change (``make test``): the unit variants above and ``parser_corpus_check`` on
 the final RTL; ``parse_depth`` and ``registers`` (both configurations), ``routing`` (Lab-min,

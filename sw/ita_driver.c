@@ -850,6 +850,11 @@ static void nexthop_unpack(const uint32_t words[4], ita_nexthop_t *nh)
     nh->mpls_ttl = FIELD_GET(ITA_TABLES__NEXTHOP__W3__MPLS_TTL, words[3]);
 }
 
+int ita_parse_depth_policy(const ita_dev_t *dev, int drop)
+{
+    return ita_reg_write(dev, REG(PARSE_CTRL), drop ? ITA_REGS__PARSE_CTRL__DEPTH_DROP_bm : 0u);
+}
+
 int ita_edit_port_set(const ita_dev_t *dev, unsigned port, int untag_default)
 {
     if (port > dev->num_ports) {

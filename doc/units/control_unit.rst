@@ -227,7 +227,7 @@ when the access completes, while the register file goes on serving other accesse
   a unit clears its bits). These accesses do not appear on the table-access bus.
 * Any other table: ``ita_ctrl_tbl_engine`` drives one ``o_tbl_req`` pulse (table, op, index,
   wdata) to every unit and waits for ``i_tbl_rsp.valid`` with the access's tag
-  (``i_tbl_rsp`` is the OR of every unit's response), or for ``TBL_TIMEOUT_CYCLES`` = 4096
+  (``i_tbl_rsp[ita_tbl_owner_e]``, each owner's response on its own input), or for ``TBL_TIMEOUT_CYCLES`` = 4096
   core cycles counted from the access's start. On the response it latches status, read data
   and index; on the timeout it sets ``TBL_ERR_TIMEOUT`` with zero data and raises interrupt
   source 0. The request is sent one cycle after the start, unless a timed-out request is

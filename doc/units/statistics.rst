@@ -169,8 +169,8 @@ time, as the bus guarantees); the engine answers each exactly once, one cycle pu
 ``index`` echoed and ``rdata[63:0]`` the counter; for a frame counter (even index)
 ``rdata[127:64]`` is the byte counter of the same row, read from the same bank rows in the same
 cycle (so a row read costs one access: :doc:`control_unit`, "Fast table reads and the snapshot
-window"), zero for a byte counter. The response record is zero outside the pulse,
-since the top level ORs every unit's response. Sequence: decode the index (``TBL_ERR_OP`` for any
+window"), zero for a byte counter. The response record is zero outside the pulse. Sequence:
+decode the index (``TBL_ERR_OP`` for any
 operation but ``READ``, ``TBL_ERR_RANGE`` for an index outside the layout, answered without
 data), then
 

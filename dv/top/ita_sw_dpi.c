@@ -82,7 +82,8 @@ enum {
     SW_EDIT_PORT = 66,
     SW_ADM_LIMITS = 67,
     SW_ADM_PORT = 68,
-    SW_ADM_QUEUE = 69
+    SW_ADM_QUEUE = 69,
+    SW_PARSE_DEPTH = 70
 };
 
 /* Mailbox states. */
@@ -330,6 +331,9 @@ static void sw_scenario_call(void)
         break;
     case SW_AGING_CONFIG:
         sw_rc = ita_aging_config(&sw_dev, sw_arg[0], (uint32_t)sw_arg[1]);
+        break;
+    case SW_PARSE_DEPTH:
+        sw_rc = ita_parse_depth_policy(&sw_dev, sw_arg[0]);
         break;
     case SW_EDIT_PORT:
         sw_rc = ita_edit_port_set(&sw_dev, (unsigned)sw_arg[0], sw_arg[1]);

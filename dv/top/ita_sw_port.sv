@@ -87,6 +87,7 @@ class ita_sw_port;
   localparam int SW_ADM_LIMITS = 67;
   localparam int SW_ADM_PORT = 68;
   localparam int SW_ADM_QUEUE = 69;
+  localparam int SW_PARSE_DEPTH = 70;
   // Driver return code of success (ita_driver.h).
   localparam int ITA_OK = 0;
 

@@ -185,7 +185,9 @@ class ita_test_parse_depth extends ita_test_l3_base;
   endtask
 
   virtual task body();
-    longint unsigned traps;
+    longint unsigned        traps;
+    int                     rc;
+    logic            [31:0] v;
     load();
     if (frames.size() < 20) ita_log::error("too few corpus frames of the kinds this test needs");
     foreach (frames[i]) check_scapy(frames[i]);
@@ -195,11 +197,21 @@ class ita_test_parse_depth extends ita_test_l3_base;
     end
     configure(32'h3);  // both families routed, no router-address or options traps, miss drops
     env.set_miss_policy(ita_pkg::MISS_FLOOD);
-    // Trap policy (the reset value), then the drop policy.
-    env.regs.wr(A_PARSE_CTRL, 32'h0);
+    // Trap policy (the reset value), then the drop policy, set through the driver.
+    ita_sw_port::call(env, ita_sw_port::SW_INIT, 0, 0, 0, 0, 0, rc);
+    if (rc != ita_sw_port::ITA_OK) ita_log::error($sformatf("ita_init: %s", ita_sw_rc_name(rc)));
+    ita_sw_port::call(env, ita_sw_port::SW_PARSE_DEPTH, 0, 0, 0, 0, 0, rc);
+    if (rc != ita_sw_port::ITA_OK)
+      ita_log::error($sformatf("ita_parse_depth_policy(0): %s", ita_sw_rc_name(rc)));
+    env.regs.rd(A_PARSE_CTRL, v);
+    if (v !== 32'h0) ita_log::error($sformatf("PARSE_CTRL %08h after the trap policy", v));
     env.model.l3.parse_depth_drop = 1'b0;
     send_all(1'b1);
-    env.regs.wr(A_PARSE_CTRL, 32'h1);
+    ita_sw_port::call(env, ita_sw_port::SW_PARSE_DEPTH, 1, 0, 0, 0, 0, rc);
+    if (rc != ita_sw_port::ITA_OK)
+      ita_log::error($sformatf("ita_parse_depth_policy(1): %s", ita_sw_rc_name(rc)));
+    env.regs.rd(A_PARSE_CTRL, v);
+    if (v !== 32'h1) ita_log::error($sformatf("PARSE_CTRL %08h after the drop policy", v));
     env.model.l3.parse_depth_drop = 1'b1;
     send_all(1'b0);
     env.check_counters(1'b1, 1'b1);

@@ -361,7 +361,7 @@ module ita_buffer_tbl
     end
   end
 
-  // All zero outside the response cycle: the top level ORs the responses of every unit.
+  // All zero outside the response cycle.
   always_comb begin
     o_tbl_rsp = '0;
     if (rsp_valid_r) begin

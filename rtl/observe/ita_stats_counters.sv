@@ -547,7 +547,7 @@ module ita_stats_counters #(
     end
   end
 
-  // The top level ORs every unit's response: all fields are zero outside the pulse.
+  // All fields are zero outside the pulse.
   assign o_tbl_rsp = rsp_r.valid ? rsp_r : '0;
 
   // ------------------------------------------------------------------------------------------
