@@ -448,13 +448,13 @@ UNIT=<module>`` (OpenROAD flow synthesis for ASAP7, slow corner, before placemen
 ========================  =============  =============  ======================================
 Unit                      Lab-min        Edge-switch    Worst path
 ========================  =============  =============  ======================================
-``ita_ctrl``              +321.0 ps,     +327.1 ps,     the table-access response input
-                          23,832 cells   26,884 cells   (``i_tbl_rsp``) through the engine's
-                                                        tag compare and the fast path's row
-                                                        word select into the response of the
-                                                        register file (core clock)
-``ita_ctrl``, control     +863.4 ps      +866.2 ps      an AXI4-Lite valid into the slave's
-clock                                                   channel FIFOs
+``ita_ctrl``              +201.4 ps,     not timed      an owner's table-access response input
+                          32,543 cells   after the      (``i_tbl_rsp``) through the selection
+                                         tracking per   of the access's owner into the
+                                         owner          register file's row buffer (core
+                                                        clock)
+``ita_ctrl``, control     +858.2 ps      not timed      an AXI4-Lite valid into the slave's
+clock                                    after it       channel FIFOs
 ``ita_ctrl_tbl_engine``   +793.3 ps,                    the table response input into the
                           1,561 cells                   status register
 ``ita_ctrl_qm_regs``      +381.5 ps,     +387.2 ps,     address input to read data output
@@ -463,7 +463,14 @@ clock                                                   channel FIFOs
                           491 cells      784 cells
 ========================  =============  =============  ======================================
 
-No path fails at either clock; the ``ita_ctrl`` rows are of this release's slave (eight
+No path fails at either clock. The ``ita_ctrl`` rows are of the request tracking per owner
+(``make synth UNIT=ita_ctrl CONFIG=lab_min``; the engine 5,862 cells, with its twelve owner
+inputs of 160 bits, their selection by the registered owner of the access and a stale flag and
+tag per owner); ``CONFIG=edge_switch`` and ``ita_buffer_tbl`` alone were not run for it. Before
+it, the unit timed +321.0 ps with 23,832 cells (Lab-min) and +327.1 ps with 26,884 cells
+(Edge-switch), control clock +863.4 ps and +866.2 ps, its worst path the same response input
+through the engine's tag compare and the fast path's row word select. Those figures were of
+this release's slave (eight
 accesses in flight per direction), fast path and snapshot window (``make synth UNIT=ita_ctrl
 CONFIG=lab_min`` and ``CONFIG=edge_switch``; the core-clock path group at 1,600 ps, the
 control-clock group at 5,000 ps). Before them the unit timed +705.9 ps (Lab-min, 16,650
