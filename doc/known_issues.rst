@@ -201,6 +201,9 @@ Verification gaps
 
 * ``vlan_bridging``'s expected frames come from the SystemVerilog model, not from scapy; the ACL
   model and tests were written by the ACL stage's designer.
+* The request tracking per owner was checked in Lab-min only: ``tbl_owner_stall``,
+  ``fast_table_read``, ``tbl_timeout`` and ``tbl_timeout_owner`` were not run in Edge-switch
+  on it, and ``ita_ctrl`` was not synthesized in Edge-switch with it.
 * ``ita_ctrl_tb`` does not cover the fast table path, the snapshot window or accesses in
   flight (the top-level tests do: ``counter_read``, ``fast_table_read``, ``axil_pipelined``);
   fast-path reads of tables other than the counters are run by ``fast_table_read`` for the

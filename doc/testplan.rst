@@ -303,7 +303,7 @@ Figures named here are printed as ``FIGURE`` lines by the tests and collected by
        ``ita_ctrl_tb``'s late-response phase, changed to the same rule (a counter read while
        the MAC table's late answer is pending is sent at once), failed on a copy of the new
        engine with a planted fault (a request held while any owner is stale): "counter after
-       timeout: 0 bus requests for one access"
+       timeout: 0 bus requests for one access". Not run in Edge-switch for this change
    * - Fast-path row reads of a table other than the counters (register reference, "Table
        access, fast path"): the last eight next-hop entries written with random data through
        ``TBL_CMD``, then read through ``FAST_RDATA0..3`` under line-rate traffic
@@ -316,7 +316,8 @@ Figures named here are printed as ``FIGURE`` lines by the tests and collected by
        counter against the model
      - passing in Lab-min (seed 1). Seen failing first on a copy of the design with a planted
        fault in ``ita_ctrl_fast_regs`` (the index advanced after word 3 whatever
-       ``last_word``): "step 2: row 2 word 0" read the previous row (7 errors)
+       ``last_word``): "step 2: row 2 word 0" read the previous row (7 errors). Not run in
+       Edge-switch
    * - AXI4-Lite slave with several accesses in flight (control unit chapter, "AXI4-Lite
        slave"; the AMBA AXI4-Lite ordering rules): random sequences of 16 to 64 reads and
        writes through the pipelined master, back to back or with random valid delays and
