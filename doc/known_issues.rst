@@ -190,8 +190,11 @@ Features not built yet
 * 802.1Q bridging: the scapy corpus has no VLAN-table tagging cases.
 * Ternary ACL: the DSCP rewrite (the profile stores it, the editor has no DSCP edit) and the
   ACL result in the trace record.
-* Table access: accesses to different owners are not independent, a timed-out access is not
-  aborted in its owner (``tbl_owner_stall`` not written); live counter and histogram rows cannot
+* Table access: a timed-out access is aborted in its owner for the buffer manager's tables
+  only; the other owners (exact match, queue manager, observability, prefix match, next hop,
+  replicator, scheduler, VLAN, ACL) have no ``TBL_OP_ABORT`` and keep the timed-out request,
+  so their own tables wait for their late answer (a silent one blocks its own tables until a
+  core reset; the other owners are not affected). Live counter and histogram rows cannot
   be written or cleared by index, the free list cannot be repaired and a stopped queue's counts
   are not writable (``tbl_write_all`` not written); the snapshot window covers the counter
   snapshot only (histogram rows through ``FAST_RDATA``).
@@ -284,9 +287,13 @@ Verification gaps
 
 * ``vlan_bridging``'s expected frames come from the SystemVerilog model, not from scapy; the ACL
   model and tests were written by the ACL stage's designer.
+* The request tracking per owner was checked in Lab-min only: ``tbl_owner_stall``,
+  ``fast_table_read``, ``tbl_timeout`` and ``tbl_timeout_owner`` were not run in Edge-switch
+  on it, and ``ita_ctrl`` was not synthesized in Edge-switch with it.
 * ``ita_ctrl_tb`` does not cover the fast table path, the snapshot window or accesses in
-  flight (the top-level tests do); fast-path reads of tables other than the counters and the
-  ACL driver calls are run by no test; ``PARSE_CTRL`` has no driver call.
+  flight (the top-level tests do: ``counter_read``, ``fast_table_read``, ``axil_pipelined``);
+  fast-path reads of tables other than the counters are run by ``fast_table_read`` for the
+  next-hop table only; the ACL driver calls are run by no test.
 * ``trace_under_load`` holds the traced frame in a paused port's queue while 4,400 frames pass
   to the other ports (Lab-min's 256 cells cannot queue 4,096 frames behind it); the
   observability model's probe records are keyed by the 12-bit tag, and only this test pins a

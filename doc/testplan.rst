@@ -280,6 +280,45 @@ Figures named here are printed as ``FIGURE`` lines by the tests and collected by
      - passing (Lab-min, seed 1: late answer at core cycle 14,655, the next request at
        14,657). With the engine before the one-request rule (copy, seed 1) the
        table's assertion ``a_one_access`` stopped the run
+   * - One table owner silent while the others are used (control unit chapter, "Request
+       tracking per owner"): the buffer manager's table port gets no link-read grant
+       (``ita_tbl_owner_stall`` forces them low; the design unchanged) from before a
+       ``TBL_CELL_LINK`` READ until the other tables have been read, under line-rate traffic
+     - ``tbl_owner_stall`` (Edge-switch, Lab-min)
+     - the silent READ: SLVERR after at least 4,096 core cycles and before the control side's
+       timeout, ``TBL_ERR_TIMEOUT`` with zero data and index, the timeout interrupt set and
+       cleared; one ``TBL_OP_ABORT`` pulse with its table and tag exactly 4,096 core cycles
+       after its request, and exactly one answer of the owner with that tag, ``TBL_OK``,
+       within four cycles of the abort; meanwhile a READ of entry 0 of every other table with
+       an owner (codes 0 to 22, ``TBL_BUFFER_CELL`` and ``TBL_FREE_LIST`` included) ``TBL_OK``
+       within twice its normal latency (the worst of two rounds before) plus 32 control
+       cycles; after the release a link READ within that bound and with its own index; after
+       the drain a link WRITE and READ of a free cell; every frame and counter against the
+       model
+     - passing in Lab-min (seed 1: the silent READ answered after 4,144 core cycles, the
+       abort 4,096 core cycles after its request, one answer to it; every other table
+       within its bound, the normal latencies 1 to 4 control cycles). Seen failing first on
+       the design before the tracking per owner (a copy of the tree with the previous engine,
+       control unit top, buffer table port and top level, Lab-min, seed 1): every other
+       table's READ ended with ``TBL_ERR_TIMEOUT`` after 1,310 control cycles (52 errors).
+       ``ita_ctrl_tb``'s late-response phase, changed to the same rule (a counter read while
+       the MAC table's late answer is pending is sent at once), failed on a copy of the new
+       engine with a planted fault (a request held while any owner is stale): "counter after
+       timeout: 0 bus requests for one access". Not run in Edge-switch for this change
+   * - Fast-path row reads of a table other than the counters (register reference, "Table
+       access, fast path"): the last eight next-hop entries written with random data through
+       ``TBL_CMD``, then read through ``FAST_RDATA0..3`` under line-rate traffic
+     - ``fast_table_read`` (Edge-switch, Lab-min)
+     - one word at a time (step 1, last word 3): every word against the data written, OKAY,
+       ``FAST_STATUS`` ``TBL_OK``, ``FAST_INDEX`` advanced by eight; the same 32 reads
+       pipelined (several in flight); step 2, last word 1: words 0 and 1 of every second
+       entry, the index advancing after word 1; ``FAST_CTRL`` = ``TBL_PORT_CFG`` and code 27:
+       SLVERR with zero data, ``TBL_ERR_OP``, no index step from word 0; every frame and
+       counter against the model
+     - passing in Lab-min (seed 1). Seen failing first on a copy of the design with a planted
+       fault in ``ita_ctrl_fast_regs`` (the index advanced after word 3 whatever
+       ``last_word``): "step 2: row 2 word 0" read the previous row (7 errors). Not run in
+       Edge-switch
    * - AXI4-Lite slave with several accesses in flight (control unit chapter, "AXI4-Lite
        slave"; the AMBA AXI4-Lite ordering rules): random sequences of 16 to 64 reads and
        writes through the pipelined master, back to back or with random valid delays and
@@ -966,7 +1005,10 @@ checksum from scapy's own Internet checksum) and the reference model (``ita_pars
        depth dropped as malformed instead of flooded or trapped). Passing on this design,
        Edge-switch and Lab-min, seed 1 (39 corpus frames, each configuration: 10 ``TRAP_PARSE_DEPTH``, 10 ``DROP_PARSE_DEPTH``, 8
        ``DROP_IPV4_CHECKSUM``, 18 ``DROP_MALFORMED``; ``PARSE_DEPTH_COUNT`` 30,
-       ``PARSE_CKSUM_COUNT`` 12, equal to the frames sent with the flags)
+       ``PARSE_CKSUM_COUNT`` 12, equal to the frames sent with the flags). The policy is now set
+       through the driver (``ita_parse_depth_policy``) and read back: passing in Lab-min
+       (seed 1); with the driver's bit inverted on a copy it failed ("PARSE_CTRL 00000001
+       after the trap policy", 49 errors); Edge-switch not run again
 
 Runs of this change (``make test``): the unit variants above and ``parser_corpus_check`` on
 the final RTL; ``parse_depth`` and ``registers`` (both configurations), ``routing`` (Lab-min,
