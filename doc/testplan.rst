@@ -1010,6 +1010,21 @@ that do not come from the design:
   on all eight ports, each with a MAC rewrite, a TTL decrement and a checksum update; figure
   ``line_rate_64b_edited_drops`` (target 0).
 
+The corpus also holds, for the reference model only (``top`` 0: the ``edit`` replay programs
+neither the ACL nor the VLAN table), 135 cases of the DSCP rewrite (rule 7: every stack,
+bridged and routed copies with a MAC-only edit, a VLAN push, a VLAN pop with a two-label push,
+an MPLS pop and a swap, DSCP 0, 63, the received DSCP and random ones; six IPv4 checksums at the
+end-around carry, bridged and routed; TTL 1 and 0 beside the rewrite; a non-IP copy) and 56
+cases of the VLAN table's tagging (rule 2b: no tag, one tag with TPID 0x8100 or 0x88A8, two
+tags, a tag over a label, a non-IP frame, each to an untagged and a tagged member port, with
+and without a DSCP rewrite, at 60 bytes and longer), 1,090 cases in all. scapy builds their
+expected frames (the IPv4 checksum recomputed over the header); ``ita_edit_model_tb`` checks the
+model's rules 2b and 7 against them, and the ``acl`` and ``vlan_bridging`` tests check the
+switch against that model. Seen failing first (planted faults in copies of the model, never
+committed): without rule 7 ``ita_edit_model_tb`` fails on 116 of the 135 DSCP cases (the other
+19 rewrite to the received DSCP or have no IP header); with the VLAN table's pushed tag given
+TPID 0x88A8 it fails on the 12 cases that push a tag.
+
 Readings of the chapter taken by the model and the corpus: a label pushed with its TTL copied
 from the IP header onto a copy with no IP header (only a multicast copy can be one) gets TTL 0
 in the model; the corpus has no such case. Rule 3 (untagging) is skipped whenever the next
@@ -1967,6 +1982,20 @@ rounds per key mode, counters with the drops of oversubscribed egress ports acco
 * The planted override fault with the final test (Lab-min, seed 1): ``acl`` fails with 25
   errors, the first a *neither* frame matched by the rule under update (rule 10) and dropped
   with ``DROP_ACL_DENY``.
+
+DSCP rewrite (packet editor rule 7): ``acl`` sets four profiles with the DSCP rewrite (profile 8
+a permit with a random queue, 9 to 11 random kinds) and writes rules 0 and 1 to rewrite every
+IPv4 frame of port 1 and every IPv6 frame of port 2 (ingress port and one key flag), and every
+third derived rule takes one of those profiles; the scoreboard compares every delivered frame
+and copy with the model's edited frame (``ita_edit_model``, itself checked against scapy's
+frames by ``ita_edit_model_tb``), and each key mode fails unless the model expected a DSCP
+rewrite. Run (``dv/run_tests.sh '^acl$'``, Lab-min, seed 1): passing, 93 DSCP-rewritten frames
+in the IPv4 key mode and 77 in the IPv6 key mode, ``acl_rule_mismatches`` 0. Before the two
+fixed rules the same test had no rewrite in either mode (the check "no DSCP rewrite" failed:
+the random rules' DSCP profiles matched no forwarded IP frame). Seen failing first: with the
+editor's rewrite switched off in a copy of the tree (``ita_edit_rec``'s ``dscp_edit`` tied to
+0, never committed), ``acl`` fails in Lab-min, seed 1, with 294 errors, each a frame whose
+rewritten DSCP the switch did not send (the scoreboard's "unexpected frame").
 
 Not covered at the top level
 ----------------------------

@@ -1749,6 +1749,14 @@ typedef struct __attribute__ ((__packed__)) {
 #define ITA_TABLES__DESC__W0__LINK_ENTRY_bp 83
 #define ITA_TABLES__DESC__W0__LINK_ENTRY_bw 15
 #define ITA_TABLES__DESC__W0__LINK_ENTRY_reset 0x0
+#define ITA_TABLES__DESC__W0__DSCP_bm 0xfc000000000000000000000000
+#define ITA_TABLES__DESC__W0__DSCP_bp 98
+#define ITA_TABLES__DESC__W0__DSCP_bw 6
+#define ITA_TABLES__DESC__W0__DSCP_reset 0x0
+#define ITA_TABLES__DESC__W0__DSCP_SET_bm 0x100000000000000000000000000
+#define ITA_TABLES__DESC__W0__DSCP_SET_bp 104
+#define ITA_TABLES__DESC__W0__DSCP_SET_bw 1
+#define ITA_TABLES__DESC__W0__DSCP_SET_reset 0x0
 
 // regfile - ita_tables.DESC
 typedef struct __attribute__ ((__packed__)) {

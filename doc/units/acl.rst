@@ -136,7 +136,10 @@ Action profiles
 ---------------
 
 Each rule names one of 16 profiles (``ACL_PROFILE[n]``): ``kind`` (0 permit, 1 deny, 2 trap,
-3 permit), ``mirror``, ``queue_set`` with ``egress_queue``, ``dscp_set`` with ``dscp``. The
+3 permit), ``mirror``, ``queue_set`` with ``egress_queue``, ``dscp_set`` with ``dscp``. With
+``dscp_set``, a permit's forward carries ``dscp`` in its decision (``edit.dscp``), the queue
+manager keeps it with the packet, and the packet editor rewrites the DSCP of every copy but a
+mirror copy, with the IPv4 checksum (:doc:`packet_editor`, rule 7). The
 profile indirection keeps the per-rule action at 4 bits, so the action read of cycle P4 is a
 2,048-bit flop table instead of a memory whose read data would arrive a cycle after the merge.
 At most 16 distinct actions are in use at once.
@@ -154,7 +157,8 @@ never looked up):
 * ``trap``: a forward or a drop of rules 5 and 6 becomes ``ACT_TRAP`` to the CPU port, queue 0,
   with ``TRAP_ACL``; a trap of rules 5 and 6 keeps its own reason.
 * ``permit``: a forward (unicast, group or flood) takes ``egress_queue`` (its low
-  ``log2(QPP)`` bits) with ``queue_set``, and gets a mirror copy to ``MIRROR_CTRL.port`` with
+  ``log2(QPP)`` bits) with ``queue_set``, the DSCP rewrite with ``dscp_set``, and gets a mirror
+  copy to ``MIRROR_CTRL.port`` with
   ``mirror`` when rule 10's mirror-port condition holds and rule 10 did not already mirror it
   (``TRAP_MIRROR`` when that port is the CPU port). A trap or a drop is unchanged.
 
@@ -254,8 +258,6 @@ register.
 Known limitations
 -----------------
 
-* The DSCP rewrite of a profile (``dscp_set``) is held in the profile and the result, but the
-  packet editor does not apply it yet: the queue manager's packet record has no field for it.
 * No trace record of the ACL result yet: the packet tracer's record has no ACL field.
 * An update makes progress only in cycles without a lookup.
 * One key mode for the whole table.

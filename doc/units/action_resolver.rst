@@ -302,7 +302,8 @@ port index ``CFG.num_ports``; ``QPP`` is ``CFG.queues_per_port``.
     entries (one per credit) until the packet's decision passes, changes a decision of rules 5
     and 6 between the merge that makes it and the decision register: a deny drops with
     ``DROP_ACL_DENY``; a trap turns a forward or a drop into ``ACT_TRAP`` with ``TRAP_ACL`` (a
-    trap keeps its reason); a permit gives a forward the profile's queue and mirror copy. A
+    trap keeps its reason); a permit gives a forward the profile's queue, mirror copy and DSCP
+    rewrite (``edit.dscp`` of the decision, applied by the packet editor's rule 7). A
     decision of rules 1 to 4 (recognized by its drop reason; a bypass is never looked up) is
     unchanged. No cycle is added: the merge is combinational in front of the decision register
     (assertion: the result and the decision carry the same tag).

@@ -32,7 +32,8 @@ Function
 * Packet editor (``ita_editor``, :doc:`packet_editor`): every read response, and every extra
   slot with no buffer read behind it, passes through the editor, which rewrites the headers,
   realigns the words through its multi-stage shifter with a carry register per port, and writes
-  the edited words into the port's FIFO three cycles after the response. The reader adds the
+  the edited words into the port's FIFO three cycles after the response, each FIFO's write data
+  from the editor's output register of that port (one register per port). The reader adds the
   frame's extra slots (0 to 2, from the edit record) after its last read; each slot takes one
   FIFO credit and writes at most one entry. The start threshold, the trap header's
   ``frame_len`` and ``o_evt_tx.bytes`` use the edited length.

@@ -1,16 +1,16 @@
 Packet editor
 =============
 
-The packet editor (``rtl/egress``, top module ``ita_editor``) rewrites the headers of every
-frame copy on its way out: MAC rewrite, VLAN push, pop and rewrite, per-port egress untagging,
-MPLS push, swap and pop, TTL and hop-limit decrement, the incremental IPv4 header checksum and
-the padding of a shortened frame. It sits in the egress dispatcher (:doc:`egress_dispatcher`)
-between the buffer manager's cell-read responses and the egress FIFO writes, in the core
-clock. Its inputs are the copy's dequeue descriptor (``ita_deq_desc_t``: edit index, header
-summary, frame length, and for a bridged packet its VLAN), the next-hop entry that the edit
-index names, read through the next-hop table's editor port, the VLAN table entry of the
-copy's VLAN, read through the VLAN table's egress copy (:doc:`action_resolver`, "802.1Q
-bridging"), the egress port's router MAC and its editor settings.
+The packet editor (``rtl/egress``, top module ``ita_editor``) rewrites the headers of every frame
+copy on its way out: MAC rewrite, VLAN push, pop and rewrite, per-port egress untagging, MPLS push,
+swap and pop, TTL and hop-limit decrement, the ternary ACL's DSCP rewrite, the incremental IPv4
+header checksum and the padding of a shortened frame. It sits in the egress dispatcher
+(:doc:`egress_dispatcher`) between the buffer manager's cell-read responses and the egress FIFO
+writes, in the core clock. Its inputs are the copy's dequeue descriptor (``ita_deq_desc_t``: edit
+index, header summary, frame length, for a bridged packet its VLAN, and the packet's DSCP rewrite),
+the next-hop entry that the edit index names, read through the next-hop table's editor port, the
+VLAN table entry of the copy's VLAN, read through the VLAN table's egress copy
+(:doc:`action_resolver`, "802.1Q bridging"), the egress port's router MAC and its editor settings.
 
 Edit index and next-hop entry
 -----------------------------
@@ -71,8 +71,9 @@ input frame is
 * bytes ``12 + 4v``, ``13 + 4v``: the ethertype;
 * bytes ``14 + 4v + 4i`` to ``17 + 4v + 4i``: MPLS label ``i`` (``i < m``, label 0 on top): label
   20 bits, TC 3, S 1, TTL 8;
-* ``H = 14 + 4v + 4m``: the L3 header (IPv4: TTL at ``H + 8``, protocol at ``H + 9``, checksum
-  at ``H + 10``; IPv6: hop limit at ``H + 7``), then the rest of the frame.
+* ``H = 14 + 4v + 4m``: the L3 header (IPv4: TOS at ``H + 1``, TTL at ``H + 8``, protocol at
+  ``H + 9``, checksum at ``H + 10``; IPv6: traffic class in ``H`` bits 3:0 and ``H + 1`` bits
+  7:4, hop limit at ``H + 7``), then the rest of the frame.
 
 All of it lies in the first 42 bytes, so in Edge-switch every edited field is in the frame's
 first core word; in Lab-min (16-byte words) the header spans words 0 and 1 and the TTL and
@@ -81,10 +82,11 @@ checksum lie in word 1 or 2.
 Edit semantics
 --------------
 
-Rules 1 to 6 are applied in this order to produce the output frame. A *routed copy* is one
-with ``edit_idx > 0``; ``nh`` is its next-hop entry. Rules 1, 2, 4 and 5 apply to routed
-copies only; rules 3 and 6 to every copy (bridged, routed, trapped, mirrored) but a
-*VLAN-tagged copy*, to which rules 2b and 6 apply instead.
+Rules 1 to 7 are applied in this order to produce the output frame (rule 6, the padding, last
+of all). A *routed copy* is one with ``edit_idx > 0``; ``nh`` is its next-hop entry. Rules 1,
+2, 4 and 5 apply to routed copies only; rules 3 and 6 to every copy (bridged, routed, trapped,
+mirrored) but a *VLAN-tagged copy*, to which rules 2b and 6 apply instead; rule 7 to every copy
+of a packet with a DSCP rewrite but a mirror copy.
 
 A VLAN-tagged copy is one with ``VLAN_CTRL.enable`` set, whose packet was bridged
 (``bridged`` in the descriptor: a forward of the action resolver's rule 6; its ``vid`` is the
@@ -137,6 +139,23 @@ action ``ACT_FORWARD`` and not a mirror copy (a mirror copy leaves as stored). `
    constant ``0xFEFF``, and the editor computes ``HC' = ~(~HC +' 0xFEFF)`` (``+'``: 16-bit
    add with end-around carry). The header is never summed again; options do not matter. A
    frame without an IP header (possible for a multicast copy) is not changed by this rule.
+7. **DSCP rewrite** (ternary ACL, :doc:`acl`, "Action profiles"). The dequeue descriptor's
+   ``dscp`` (``ita_dscp_edit_t``: ``set`` and the 6-bit ``dscp``) is the packet's: set by the
+   action resolver's rule 11 on a forward that matched a rule whose profile has ``dscp_set``,
+   carried by the queue manager's packet information to every copy of the packet (unicast,
+   group, flood). Every copy of such a packet but a mirror copy (which leaves as stored), with
+   an IP header in its summary (L3 kind IPv4 or IPv6, under labels too), gets DSCP := ``dscp``
+   and keeps its ECN bits: IPv4 TOS byte ``H + 1`` := ``{dscp, TOS[1:0]}``; IPv6 traffic class
+   bits 7:2, which are byte ``H`` bits 3:0 (DSCP 5:2) and byte ``H + 1`` bits 7:6 (DSCP 1:0).
+   The rewrite applies to bridged, VLAN-tagged and routed copies alike and under every MPLS
+   operation (a swap leaves the IP TTL alone, not the ACL's rewrite); it changes no length.
+   The IPv4 header checksum is updated by RFC 1624 equation 3 with ``m`` the word {version and
+   IHL, TOS}: ``~m + m' = ~{0x00, TOS} +' {0x00, TOS'}`` (the version byte cancels). With rule
+   5's TTL decrement in the same header, both terms are added, the TTL term first:
+   ``HC' = ~((~HC +' 0xFEFF) +' (~{0x00, TOS} +' {0x00, TOS'}))``, the TTL term only when rule
+   5 changes the TTL (not for a TTL of 0). A rewrite to the received DSCP leaves the frame
+   unchanged (its checksum term is ``0xFFFF``, which adds nothing). The IPv6 header has no
+   checksum. A copy without an IP header is not changed by this rule.
 6. **Padding.** An output shorter than 60 stream bytes is padded with zero bytes to 60.
 
 Length change: ``D = 4 (push_v - del_v) + 4 (n_push - pop_m)``, with ``push_v`` 1 for a push
@@ -154,7 +173,8 @@ index, or a swapped label, may carry 0 or 1: 1 becomes 0, 0 stays 0, and the edi
 frame (it drops nothing).
 
 Bridged frames (``edit_idx = 0``) are changed by rule 3 only, and then by rule 6; with 802.1Q
-bridging on, by rule 2b and rule 6.
+bridging on, by rule 2b and rule 6; either way by rule 7 when their packet has a DSCP
+rewrite.
 
 Trap header, counters, credits: the trap header's ``frame_len`` on the CPU port, the transmit
 byte counters (``o_evt_tx.bytes``), the egress FIFO credits and the FIFO start threshold use the
@@ -172,7 +192,7 @@ File                         Contents
 ``ita_edit_pkg.sv``          per-port edit record, slot and step records, position functions
 ``ita_edit_rec.sv``          edit record: next-hop read request, record build, per-port records
 ``ita_edit_inplace.sv``      same-position edits of one word: MACs, TCI, label swap, ethertype,
-                             TTL, checksum, zeroing past the frame end
+                             TTL, DSCP, checksum, zeroing past the frame end
 ``ita_edit_shift.sv``        the multi-stage byte rotator (log2 stages of 4-byte multiples)
 ``ita_edit_overlay.sv``      output header assembly (pushed tag and labels, moved tags)
 ``ita_editor.sv``            slot pipeline: steps, untag decision, carry, merge, FIFO entries
@@ -221,8 +241,12 @@ Stage E1 (one step per cycle, shared by all ports):
 
 * same-position edits of the step's word (``ita_edit_inplace``; in Lab-min also of the
   look-ahead word, for the header copy): MACs (rule 1), outer TCI (rewrite), top label (swap,
-  TTL), ethertype (push onto ``m = 0``, pop of the last label), TTL or hop limit and checksum
-  (rule 5), and bytes at or past ``L`` set to zero;
+  TTL), ethertype (push onto ``m = 0``, pop of the last label), TTL or hop limit (rule 5), the
+  DSCP (rule 7), the checksum (rules 5 and 7), and bytes at or past ``L`` set to zero. The
+  record's ``dscp_edit`` (the descriptor's ``dscp.set``, not a mirror copy, an IP header) and
+  ``dscp`` select rule 7. In Lab-min the TOS (byte ``H + 1``) can lie in the word before the
+  checksum's (``H + 10``): the received TOS is kept per port (``tos_r``, loaded at the step whose
+  word or look-ahead word holds it) for the checksum term, as the TTL's zero test is;
 * at step 0: the untag decision (rule 3: a 12-bit compare of the received VID or of
   ``vlan_vid`` with the default VID), then ``D``, ``L'``, the output word count
   ``N' = ceil(L' / CB)``, the rotation ``r = D mod CB`` and the *shrink* flag ``D < 0``; the
@@ -248,9 +272,14 @@ Stage E2 (one step per cycle):
   copied TTL), and from there on the merged stream, which already holds the remaining labels and
   the L3 header moved by ``D``;
 * the FIFO entry: ``{trap header (CPU port, frame_len = L'), start threshold
-  min(N', START_ENTRIES), last, bytes - 1, word}`` into the output register.
+  min(N', START_ENTRIES), last, bytes - 1, word}`` into the output register of the slot's
+  port.
 
-The output register drives the egress FIFO's write port (a RAM input) in the next cycle.
+The output registers, one per port, drive the egress FIFOs' write ports (RAM inputs) in the
+next cycle: each port's register loads only with that port's slots and drives only that port's
+FIFO (in Edge-switch about twelve macros per port instead of about 110 from one register; the
+MAC ports' registers hold no trap header bits, which synthesis removes). The per-port
+registers load in the same cycle as one shared register would: the latency is unchanged.
 Padding needs no stage of its own: the bytes past ``L`` are zero after E1, and the end step
 rotates zeros into the rest of the last output word.
 
@@ -279,7 +308,7 @@ FIFO write                                         ``t_r + 3``     + 1
 =================================================  ==============  =========================
 
 The editor adds three cycles between the read response and the FIFO write (0 before it). Each
-edit's place: MAC rewrite, TCI rewrite, swap, ethertype, TTL and checksum in E1; VLAN push and
+edit's place: MAC rewrite, TCI rewrite, swap, ethertype, TTL, DSCP and checksum in E1; VLAN push and
 pop, untag and MPLS push and pop in E2 (rotation, merge, overlay); the length and count updates
 in E1. A frame with an extra slot writes its last entry ``RD_LATENCY + 4`` cycles after the
 slot is issued: a one-word frame that shrinks (Edge-switch) is written about six cycles later
@@ -305,8 +334,10 @@ Timing
 All stage inputs are registers: the response data (the buffer manager's output register), the
 context FIFO, the per-port record and step registers. E0 holds the 9-to-1 port select of the
 record. E1 holds the narrow per-port selects (slot count, frame values, TTL), the byte-position
-multiplexers of the in-place edits (five checksum positions, ten TTL positions), one 16-bit
-one's-complement add with its end-around increment, and the untag compare followed by small adds
+multiplexers of the in-place edits (five checksum positions, ten TTL positions, five TOS
+positions), two 16-bit one's-complement adds in series with their end-around increments (the
+TTL term, then the DSCP term, which is formed beside the first add from the TOS byte), and the
+untag compare followed by small adds
 (``D``, ``L + D``, the 60-byte maximum). E2 holds the 9-to-1 selects of the carry register and
 of the header copy, four 2-to-1 levels of the rotator, the merge multiplexer and the overlay
 multiplexer (at most a 6-to-1 select per byte). The next-hop table's editor copy follows the
@@ -336,7 +367,17 @@ input-to-output path that takes both 30 % port delays; in the design the entry c
 table's output register). A first version that added and compared the edited length there
 missed by -102.6 ps; the end-step tests of the six possible length changes are now taken from
 the descriptor's length at its arrival and only selected at ``t + 3``. Before the change the
-unit had +238.8 ps.
+unit had +238.8 ps. Since then the extra-slot count is formed twice, for the VLAN's untagged
+bit set and clear, from the registered descriptor fields and the next-hop entry, and the
+untagged bit (the VLAN entry's port select) only picks one of the two at the output; the
+record register still takes the full path. That change is not timed yet (``make synth
+UNIT=ita_edit_rec`` did not run on the shared machine before this text was written), so the
+figure above is the one before it.
+
+The DSCP rewrite adds to E1 the TOS byte select (five positions), the checksum's second
+one's-complement addition and the per-port received-TOS register; the per-port output
+registers add 4,754 flops in Edge-switch (9 rows, 8 x 521 + 586 bits) and 740 in Lab-min.
+Neither change is in the figures of the table above (not timed again).
 
 ``ita_editor`` was timed with its edit trace tap (a register loaded at step 0 from the E1
 slot, the record and the frame values); without it the same target gave +415.9 ps (59,755
@@ -362,6 +403,8 @@ Next-hop table, editor copy   4096 x 128 in ``ita_ram_1p``     16 x 128, flops
                               (16 ``fakeram_256x128``)
 Per-port records              9 x about 300 bits, flops        5 x about 300 bits, flops
 Carry and header registers    9 x (512 + 256) bits, flops      5 x (128 + 256 + 128), flops
+Output registers (FIFO        8 x 521 + 586 bits, flops        4 x 135 + 200 bits, flops
+entries, one per port)
 ============================  ===============================  ================================
 
 The next-hop table (:doc:`action_resolver`) holds two copies of its entries: the routed read
@@ -392,3 +435,11 @@ measures 45.6 cycles (known issue); Edge-switch ``line_rate_edited`` passes
 against 40 (known issue). On the first RTL version (before the E0 stage)
 ``registers`` (the ``EDIT_PORT`` registers) and ``random_unicast`` passed in both
 configurations.
+
+With the DSCP rewrite (rule 7), the per-port output registers and the extra-slot count formed
+for both untagged values (``dv/run_tests.sh``, Lab-min only): ``edit`` seeds 1 and 2,
+``vlan_bridging`` seeds 1 and 2, ``registers``, ``queue_tables``, ``acl`` (93 and 77 frames
+with a rewritten DSCP, checked against the model), ``ita_edit_model_tb`` and ``edit_corpus_check`` (1,090 cases) pass. A last change of
+``ita_edit_inplace`` that only names the checksum's edit condition (``ck_edit``) ran in no
+test before it was committed. Edge-switch was not run on these changes: ``idle_latency``, the
+measure that the per-port output registers add no cycle, is not measured again.

@@ -52,7 +52,7 @@ an index of ``CELL_PTR_W`` bits.
   32 in Lab-min), with a free list. A copy needs its own queue link (several copies of one
   packet sit in different queues, or twice in one) and its own edit index.
 
-Per-packet information (``ita_pkt_info_t``, 64 bits, in the *info RAM* indexed by the head
+Per-packet information (``ita_pkt_info_t``, 71 bits, in the *info RAM* indexed by the head
 cell, ``NC`` entries), written once at the join for every packet that is kept (unicast) or
 handed to the replicator (multicast):
 
@@ -71,6 +71,9 @@ Field              Bits   Meaning
                           ``14 + 4 * (vlan_tags + mpls_labels)``
 ``bridged``        1      the decision's ``edit.bridged`` without ``edit.l3_routed``:
                           ``edit_idx`` holds the VID
+``dscp``           7      the decision's ``edit.dscp``: the ternary ACL's DSCP rewrite of
+                          the packet's copies (``set``, 6-bit ``dscp``; packet editor,
+                          rule 7)
 =================  =====  ==============================================================
 
 ``edit_idx`` is the decision's ``edit.nexthop`` when ``edit.l3_routed`` is set, else the
@@ -339,9 +342,10 @@ Read data (``RDATA0`` in bits 31:0), and the write data of the same layout:
   word of every entry but the last two names the next one (``TBL_DESC`` writes), and
   ``nxt_ok`` is 1 when the queue holds two entries or more. Enqueues into the stopped queue
   continue and link at the tail register, so a rewritten tail takes the next one.
-* ``TBL_DESC``, index a head cell below ``NC``: the ``ita_pkt_info_t`` in bits 63:0 (meaningful
-  while the packet is stored and was kept or replicated), and the cell link word of that
-  packet entry in bits 97:64 (meaningful for an entry with at least two entries behind it);
+* ``TBL_DESC``, index a head cell below ``NC``: the ``ita_pkt_info_t`` in bits 63:0 and its
+  ``dscp`` in bits 104:98 (meaningful while the packet is stored and was kept or replicated),
+  and the cell link word of that packet entry in bits 97:64 (meaningful for an entry with at
+  least two entries behind it);
 * ``TBL_DESC``, index ``0x10000 + k``, ``k`` below ``NCD``: copy descriptor ``k``: the
   ``ita_copy_info_t`` in bits 36:0 (``edit_idx`` 11:0, ``mirror`` 12, ``timestamp`` 36:13) and
   its link word in bits 97:64.
@@ -396,7 +400,7 @@ register files under ``ITA_USE_ASAP7_MACROS``; smaller ones are flops.
 =================  ===============  ======================  ========================  ==========
 Memory             Edge-switch      Access per cycle        Edge-switch storage       Lab-min
 =================  ===============  ======================  ========================  ==========
-Info RAM           16384 x 64       1 W (J+1), 1 R (D1)     128 x regfile 128x64      256 x 64
+Info RAM           16384 x 71       1 W (J+1), 1 R (D1)     144 x regfile 128x64      256 x 71
 Cell link RAM      16384 x 34       1 W (C), 1 R (F1)       regfiles (RAM wrapper     256 x 34
                                                             tiling)
 Copy link RAM      2048 x 34        1 W (C), 1 R (F1)       RAM wrapper tiling        32 x 34
@@ -446,8 +450,11 @@ earlier (known issues).
 Selects after the memories and before the admission registers, and what registering them
 would cost:
 
-* The info RAM (``NC`` x 64 bits: 128 ``fakeregfile_128x64`` in Edge-switch) ends in the
-  wrapper's 128:1 macro-row select, then the D2 register. A register before that select (one
+* The info RAM (``NC`` x 71 bits: 144 ``fakeregfile_128x64`` in Edge-switch, by the wrapper's
+  tiling 16 macro rows of nine macros with eight entries to a row; 128 macros before the DSCP
+  rewrite's 7 bits, 12.5 % more footprint) ends in the wrapper's 16:1 macro-row select and 8:1
+  entry select (128 inputs per bit, as the 128:1 row select of 64 bits before), then the D2
+  register. A register before that select (one
   per macro row) or after it (the wrapper's output register) would add one cycle between the
   dequeue request and its response: ``DEQ_LATENCY`` from 3 to 4, which the scheduler's
   ``DEQ_MIN_GAP`` and the flush's one-dequeue-in-flight rule rest on, and one cycle more on

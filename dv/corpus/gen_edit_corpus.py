@@ -6,7 +6,7 @@ Writes dv/tests/cases/edit_corpus.hex. Every case is an input frame, the setting
 copy's edit (edit index, the 128-bit next-hop entry in the table-access layout, the egress
 port's router MAC, EDIT_PORT untag_default and PORT_VLAN default VID), the header summary
 (VLAN tags, MPLS labels, L3 kind) and the expected output frame. The expected frame is built
-by scapy from the edited header list (packet editor chapter, "Edit semantics", rules 1 to 6):
+by scapy from the edited header list (packet editor chapter, "Edit semantics", rules 1 to 7):
 MACs, tags and labels are scapy layers, the IPv4 header checksum is recomputed by scapy over
 the whole header (never updated incrementally), and a frame shorter than 60 bytes is padded
 with zero bytes. The editor's own incremental update must give the same checksum.
@@ -15,6 +15,17 @@ Stacks: the reference parser design's full, IPv4-only and simple-L2 stacks ("Des
 Methodology of Configurable High Performance Packet Parser for FPGA", section V) and every
 VLAN (0 to 2 tags, TPID 0x8100 or 0x88A8) and MPLS (0 to 2 labels) depth over IPv4 (with and
 without options), IPv6 (with and without extension headers) and a non-IP payload.
+
+802.1Q bridging by the VLAN table (rule 2b): bridged copies of a VLAN leaving a port that is
+an untagged member (the outer tag removed: one tag, two tags, the 0x88A8 TPID) or a tagged
+member (an untagged frame gets {0x8100, PCP 0, DEI 0, VID}; a tagged one is kept), with and
+without a DSCP rewrite, at 60 bytes (a pop pads to 60) and longer. Model only (top = 0), as
+the DSCP cases; vlan_bridging checks the switch against that model.
+
+DSCP rewrite (rule 7, the ternary ACL's profile action): cases with a DSCP set it in the IPv4
+TOS or the IPv6 traffic class (ECN kept), the IPv4 checksum recomputed by scapy; they are
+checked against the reference model only (top = 0: the top-level replay programs no ACL), and
+the ACL test checks the switch's edited frames against that model.
 
 Top-level replay: a case with top = 1 is one the switch can produce from its input frame by
 routing or bridging (IP with TTL 2 or more for a routed copy). Its slot s (0 to 3) names the
@@ -113,6 +124,8 @@ class Settings:
         self.untag = 0
         self.default_vid = 1
         self.port = 0
+        self.dscp = None  # the ACL's DSCP rewrite (rule 7), None: none
+        self.vlan_table = None  # rule 2b: (VID, untagged member), None: not VLAN-tagged
         for key, value in kw.items():
             assert hasattr(self, key), key
             setattr(self, key, value)
@@ -133,9 +146,18 @@ class Settings:
 
 
 def edit(frame, cfg):
-    """The output frame of the packet editor chapter's rules 1 to 6, as scapy builds it."""
+    """The output frame of the packet editor chapter's rules 1 to 7, as scapy builds it."""
     out = frame.copy()
     routed = cfg.edit_idx > 0
+    if cfg.vlan_table is not None:
+        # Rule 2b: a bridged copy tagged by the VLAN table, no other edit but rule 7.
+        assert not routed
+        vid, untagged = cfg.vlan_table
+        if out.tags and untagged:
+            out.tags.pop(0)
+        elif not out.tags and not untagged:
+            out.tags.insert(0, (0x8100, 0, 0, vid))
+        return finish(frame, out, cfg)
     n_recv_tags = len(frame.tags)
     pushed = popped = False
     if routed:
@@ -194,6 +216,17 @@ def edit(frame, cfg):
             elif frame.l3_kind != L3_NONE:
                 out.labels.pop(0)
                 out.etype = ETYPE[frame.l3_kind]
+    return finish(frame, out, cfg)
+
+
+def finish(frame, out, cfg):
+    """Rule 7 and rule 6 on the edited header list."""
+    # Rule 7: the DSCP rewrite, on every copy with an IP header; ECN kept.
+    if cfg.dscp is not None and frame.l3_kind == L3_IPV4:
+        out.l3.tos = (cfg.dscp << 2) | (out.l3.tos & 3)
+        del out.l3.chksum  # scapy recomputes it over the whole header
+    elif cfg.dscp is not None and frame.l3_kind == L3_IPV6:
+        out.l3.tc = (cfg.dscp << 2) | (out.l3.tc & 3)
     data = out.to_bytes()
     if len(data) < FRAME_MIN:
         data += bytes(FRAME_MIN - len(data))
@@ -296,6 +329,8 @@ class Corpus:
             ttl = frame.l3.hlim
         if cfg.edit_idx and (ttl is None or ttl < 2):
             top = 0
+        if cfg.dscp is not None or cfg.vlan_table is not None:
+            top = 0
         self.cases.append((name, top, cfg, (len(tags), n_labels, kind), data, edit(frame, cfg)))
 
 
@@ -355,6 +390,22 @@ def sizes(c, long_frame):
     """60 bytes, a short length, and a longer one (up to 1518 bytes for some edits)."""
     return (FRAME_MIN, c.rng.randrange(61, 200),
             c.rng.randrange(400, 1519) if long_frame else c.rng.randrange(200, 400))
+
+
+def checksum_frame(c, slot, routed, target):
+    """A 64-byte untagged IPv4 frame with TTL 33 whose header checksum is target."""
+    state = c.rng.getstate()
+    base = c.frame((), 0, L3_IPV4, slot, 64, routed, ttl=33, ident=0)
+    # The checksum is ~(S +' id) for the sum S of the other words: solve for id.
+    total = ~int.from_bytes(base[24:26], "big") & 0xFFFF
+    want = ~target & 0xFFFF
+    ident = (want - total) % 0xFFFF
+    for guess in (ident, ident + 0xFFFF):
+        c.rng.setstate(state)
+        data = c.frame((), 0, L3_IPV4, slot, 64, routed, ttl=33, ident=guess & 0xFFFF)
+        if int.from_bytes(data[24:26], "big") == target:
+            return data
+    raise SystemExit("no identification gives checksum %04x" % target)
 
 
 def build_corpus():
@@ -422,19 +473,7 @@ def build_corpus():
         slot = n % SLOTS
         n += 1
         cfg = routed_cfg(c, slot)
-        state = c.rng.getstate()
-        base = c.frame((), 0, L3_IPV4, slot, 64, True, ttl=33, ident=0)
-        # The checksum is ~(S +' id) for the sum S of the other words: solve for id.
-        total = ~int.from_bytes(base[24:26], "big") & 0xFFFF
-        want = ~target & 0xFFFF
-        ident = (want - total) % 0xFFFF
-        for guess in (ident, ident + 0xFFFF):
-            c.rng.setstate(state)
-            data = c.frame((), 0, L3_IPV4, slot, 64, True, ttl=33, ident=guess & 0xFFFF)
-            if int.from_bytes(data[24:26], "big") == target:
-                break
-        else:
-            raise SystemExit("no identification gives checksum %04x" % target)
+        data = checksum_frame(c, slot, True, target)
         c.add("ipv4_csum%04x" % target, data, (), 0, L3_IPV4, cfg)
     for ttl in (2, 255):
         slot = n % SLOTS
@@ -494,7 +533,81 @@ def build_corpus():
         cfg = routed_cfg(c, slot, mpls_op=MPLS_POP)
         data = c.frame(((0x8100, 8),), n_labels, L3_NONE, slot, 64, True)
         c.add("nonip_mpop_m%d" % n_labels, data, ((0x8100, 8),), n_labels, L3_NONE, cfg)
+    n = dscp_cases(c, n)
+    vlan_table_cases(c, n)
     return c.cases
+
+
+def vlan_table_cases(c, n):
+    """Rule 2b: every received tagging against an untagged and a tagged member port."""
+    for name, tags, n_labels, kind in (
+            ("v0_ipv4", (), 0, L3_IPV4), ("v0_ipv6", (), 0, L3_IPV6),
+            ("v1_ipv4", ((0x8100, 0),), 0, L3_IPV4), ("v1_ad_ipv6", ((0x88A8, 0),), 0, L3_IPV6),
+            ("v2_ipv4", ((0x8100, 0), (0x8100, 77)), 0, L3_IPV4),
+            ("v1_m1_ipv4", ((0x8100, 0),), 1, L3_IPV4), ("v0_nonip", (), 1, L3_NONE)):
+        for untagged in (1, 0):
+            for dscp in (None, c.rng.randrange(64)):
+                for size in (FRAME_MIN, c.rng.randrange(61, 300)):
+                    slot = n % SLOTS
+                    n += 1
+                    vid = c.rng.randrange(1, 4095)
+                    # The outer tag carries the frame's VLAN.
+                    vtags = tuple((tpid, vid if i == 0 else v) for i, (tpid, v) in enumerate(tags))
+                    data = c.frame(vtags, n_labels, kind, slot, size, False)
+                    cfg = Settings(port=slot, dscp=dscp, vlan_table=(vid, untagged))
+                    c.add("vt_%s_%s%s_%d" % (name, "untagged" if untagged else "tagged",
+                                             "_dscp" if dscp is not None else "", size),
+                          data, vtags, n_labels, kind, cfg)
+
+
+def dscp_cases(c, n):
+    """Rule 7 on every stack, bridged and routed (with a length-changing edit and a swap), at
+    60 bytes and a longer length; DSCP 0, 63, the received one and random ones; the IPv4
+    checksum near its end-around carry; TTL 1 and 0 beside the rewrite; a non-IP copy."""
+    for sname, tags, n_labels, kind, l3kw in STACKS:
+        for ename, routed, kw in (("bridged", False, {}), ("mac", True, {}),
+                                  ("vpush", True, dict(vlan_op=VLAN_PUSH)),
+                                  ("vpop_mpush2", True, dict(vlan_op=VLAN_POP, mpls_op=MPLS_PUSH,
+                                                             mpls_two=1)),
+                                  ("mpop", True, dict(mpls_op=MPLS_POP)),
+                                  ("mswap", True, dict(mpls_op=MPLS_SWAP))):
+            for size in (FRAME_MIN, c.rng.randrange(61, 400)):
+                slot = n % SLOTS
+                n += 1
+                dscp = c.rng.choice((0, 63, None, c.rng.randrange(64), c.rng.randrange(64)))
+                data = c.frame(tags, n_labels, kind, slot, size, routed, **l3kw)
+                if dscp is None:  # the received DSCP again: the checksum term is zero
+                    hdr = 14 + 4 * (len(tags) + n_labels)
+                    dscp = (data[hdr + 1] >> 2) if kind == L3_IPV4 else (
+                        ((data[hdr] & 0x0F) << 2) | (data[hdr + 1] >> 6))
+                if routed:
+                    cfg = routed_cfg(c, slot, dscp=dscp)
+                    randomize(c, cfg)
+                    for key, value in kw.items():
+                        setattr(cfg, key, value)
+                else:
+                    cfg = Settings(port=slot, dscp=dscp)
+                c.add("dscp_%s_%s_%d" % (sname, ename, size), data, tags, n_labels, kind, cfg)
+    for target in (0x0000, 0x0001, 0x00FF, 0xFEFF, 0xFF00, 0xFFFE):
+        for routed in (False, True):
+            slot = n % SLOTS
+            n += 1
+            data = checksum_frame(c, slot, routed, target)
+            dscp = c.rng.randrange(64)
+            cfg = routed_cfg(c, slot, dscp=dscp) if routed else Settings(port=slot, dscp=dscp)
+            c.add("dscp_csum%04x_%s" % (target, "rt" if routed else "br"), data, (), 0, L3_IPV4,
+                  cfg)
+    for ttl in (1, 0):
+        slot = n % SLOTS
+        n += 1
+        cfg = routed_cfg(c, slot, dscp=c.rng.randrange(64))
+        data = c.frame((), 0, L3_IPV4, slot, 60, True, ttl=ttl)
+        c.add("dscp_ttl%d" % ttl, data, (), 0, L3_IPV4, cfg)
+    slot = n % SLOTS
+    cfg = Settings(port=slot, dscp=c.rng.randrange(64))
+    data = c.frame(((0x8100, 8),), 1, L3_NONE, slot, 64, False)
+    c.add("dscp_nonip", data, ((0x8100, 8),), 1, L3_NONE, cfg)
+    return n + 1
 
 
 def render(cases, command):
@@ -503,14 +616,18 @@ def render(cases, command):
              "# edited frame, the IPv4 checksum computed by scapy); command: %s" % command,
              "# Per case: 'case <index> <name> <top> <slot>', then 'cfg <edit_idx> <next-hop",
              "# entry, 128 bits> <router MAC of the egress port> <untag_default> <default VID>",
-             "# <VLAN tags> <MPLS labels> <L3 kind>', then 'in <length>' and the input bytes,",
+             "# <VLAN tags> <MPLS labels> <L3 kind> <DSCP rewrite: 0 none, else 0x40 + DSCP>",
+             "# <VLAN-table tagging: 0 none, else 0x2000 + 0x1000 * untagged member + VID>',",
+             "# then 'in <length>' and the input bytes,",
              "# then 'out <length>' and the expected bytes (all hex but index, top, slot and",
              "# lengths). The file ends with 'end <count>'."]
     for index, (name, top, cfg, hdr, data, out) in enumerate(cases):
         lines.append("case %d %s %d %d" % (index, name, top, cfg.port))
-        lines.append("cfg %x %032x %012x %x %03x %x %x %x" % (
+        lines.append("cfg %x %032x %012x %x %03x %x %x %x %x %x" % (
             cfg.edit_idx, cfg.entry() if cfg.edit_idx else 0, cfg.rmac, cfg.untag,
-            cfg.default_vid, hdr[0], hdr[1], hdr[2]))
+            cfg.default_vid, hdr[0], hdr[1], hdr[2], 0 if cfg.dscp is None else 0x40 | cfg.dscp,
+            0 if cfg.vlan_table is None else
+            0x2000 | (cfg.vlan_table[1] << 12) | cfg.vlan_table[0]))
         lines.append("in %d" % len(data))
         lines += ita_corpus_file.hex_lines(data)
         lines.append("out %d" % len(out))

@@ -4,8 +4,9 @@
 // table, finds the lowest-numbered valid rule whose value equals the key under its mask,
 // counts its hit (frames and bytes), and applies the chapter's priority rules to the
 // resolver model's verdict: deny drops, trap traps (an earlier trap keeps its reason), a
-// forward takes the profile's queue and mirror copy. Frames decided by resolver rules 1 to 4
-// and bypassed injections keep their verdict; bypassed injections are not looked up.
+// forward takes the profile's queue, mirror copy and DSCP rewrite. Frames decided by resolver
+// rules 1 to 4 and bypassed injections keep their verdict; bypassed injections are not looked
+// up.
 class ita_acl_model;
   localparam int unsigned KEY6_W = 368;
   localparam int unsigned KEY4_W = 184;
@@ -151,6 +152,9 @@ class ita_acl_model;
         e.qid      = e.dst_port * cfg.queues_per_port + e.queue_id;
       end
       if (act[2] && !e.mirror && mc != null) mc.mirror_rule(e, e.logical_port, 1'b1, res);
+      // DSCP rewrite of the forward's copies (packet editor, rule 7).
+      e.dscp_set = act[7];
+      e.dscp     = act[13:8];
     end
   endfunction
 

@@ -1,7 +1,7 @@
 // ita_edit_case: one case of the scapy packet-editor corpus (dv/tests/cases/edit_corpus.hex,
 // written by dv/corpus/gen_edit_corpus.py): the input frame, the copy's edit settings (edit
 // index, raw next-hop entry, the egress port's router MAC, untag_default and default VID), the
-// header summary and scapy's output frame. read() takes the next record of an open corpus file,
+// header summary, the packet's DSCP rewrite, the VLAN-table tagging and scapy's output frame. read() takes the next record of an open corpus file,
 // load() reads a whole corpus.
 class ita_edit_case;
   localparam int READ_OK = 0;
@@ -20,6 +20,10 @@ class ita_edit_case;
   int unsigned          v;
   int unsigned          m;
   int unsigned          l3;
+  int                   dscp;  // the DSCP rewrite (rule 7), -1: none
+  bit                   vlan_table;  // rule 2b: tagged by the VLAN table
+  logic         [ 11:0] vlan_vid;  // its VLAN
+  bit                   vlan_untagged;  // the egress port is an untagged member
   byte unsigned         in                                                             [$];
   byte unsigned         out                                                            [$];
   int                   count;
@@ -50,10 +54,12 @@ class ita_edit_case;
   // Reads past comment lines to the next record: READ_OK with the case's fields, READ_END at
   // the end line, READ_ERROR on anything else (end of file included).
   function int read(int fd);
-    string       tok;
-    int unsigned t;
-    int unsigned u;
-    int unsigned n;
+    string              tok;
+    int unsigned        t;
+    int unsigned        u;
+    int unsigned        n;
+    logic        [31:0] d;
+    logic        [31:0] vt;
     forever begin
       if ($fscanf(fd, "%s", tok) != 1) return READ_ERROR;
       if (tok.substr(0, 0) != "#") break;
@@ -63,10 +69,26 @@ class ita_edit_case;
     if (tok != "case" || $fscanf(fd, "%d %s %d %d", index, name, t, slot) != 4) return READ_ERROR;
     top = (t != 0);
     if ($fscanf(
-            fd, "%s %h %h %h %h %h %h %h %h", tok, edit_idx, nh, rmac, u, default_vid, v, m, l3
-        ) != 9 || tok != "cfg")
+            fd,
+            "%s %h %h %h %h %h %h %h %h %h %h",
+            tok,
+            edit_idx,
+            nh,
+            rmac,
+            u,
+            default_vid,
+            v,
+            m,
+            l3,
+            d,
+            vt
+        ) != 11 || tok != "cfg")
       return READ_ERROR;
-    untag = (u != 0);
+    untag         = (u != 0);
+    dscp          = d[6] ? int'(d[5:0]) : -1;
+    vlan_table    = vt[13];
+    vlan_untagged = vt[12];
+    vlan_vid      = vt[11:0];
     if ($fscanf(fd, "%s %d", tok, n) != 2 || tok != "in" || !read_bytes(fd, n, in))
       return READ_ERROR;
     if ($fscanf(fd, "%s %d", tok, n) != 2 || tok != "out" || !read_bytes(fd, n, out))

@@ -6,7 +6,8 @@
 // frame copy into the frame the egress port must send: MAC rewrite, VLAN push, pop and rewrite,
 // egress untagging, MPLS push, swap and pop, TTL and hop-limit decrement with the IPv4 header
 // checksum updated by RFC 1624 ("Computation of the Internet Checksum via Incremental Update")
-// equation 3, and padding to 60 bytes. The header positions follow the chapter's "Input stack":
+// equation 3, the DSCP rewrite of an ACL rule (rule 7, ECN kept, the IPv4 checksum by the same
+// equation), and padding to 60 bytes. The header positions follow the chapter's "Input stack":
 // v tags, the ethertype, m labels, the L3 header at 14 + 4v + 4m. One reading of the chapter is
 // taken where it says nothing: a label pushed with its TTL copied from the IP header onto a copy
 // without an IP header gets TTL 0.
@@ -33,6 +34,7 @@ class ita_edit_model;
   int unsigned n_untagged;
   int unsigned n_changed_len;
   int unsigned n_vlan_pushed;  // 802.1Q tags pushed by the VLAN table
+  int unsigned n_dscp;  // DSCP rewrites (rule 7)
 
   function new(ita_pkg::ita_cfg_t cfg);
     next_hops = cfg.next_hops;
@@ -47,6 +49,7 @@ class ita_edit_model;
     n_untagged    = 0;
     n_changed_len = 0;
     n_vlan_pushed = 0;
+    n_dscp        = 0;
   endfunction
 
   // The entry an edit index reads (the upper index bits are ignored).
@@ -81,12 +84,32 @@ class ita_edit_model;
     return s[15:0] + 16'(s[16]);
   endfunction
 
+  // Rule 7: the DSCP of the L3 header at byte h of b becomes dscp (ECN kept); the IPv4 header
+  // checksum by RFC 1624 equation 3 with m = {version and IHL, TOS}.
+  static function void dscp_rewrite(ref byte unsigned b[$], input int unsigned h,
+                                    input int unsigned l3, input logic [5:0] dscp);
+    if (l3 == ita_pkg::L3_IPV4 && b.size() >= h + 12) begin
+      logic [ 7:0] tos;
+      logic [15:0] hc;
+      tos     = {dscp, b[h+1][1:0]};
+      hc      = ~ones_add(~{b[h+10], b[h+11]}, ones_add(~{8'h00, b[h+1]}, {8'h00, tos}));
+      b[h+1]  = tos;
+      b[h+10] = hc[15:8];
+      b[h+11] = hc[7:0];
+    end else if (l3 == ita_pkg::L3_IPV6 && b.size() >= h + 2) begin
+      b[h]   = {b[h][7:4], dscp[5:2]};
+      b[h+1] = {dscp[1:0], b[h+1][5:0]};
+    end
+  endfunction
+
   // The output frame of one copy. edit_idx > 0: a routed copy of next-hop entry nh; rmac,
-  // untag and default_vid are the egress port's. v, m, l3: the stored header summary.
+  // untag and default_vid are the egress port's. v, m, l3: the stored header summary. dscp:
+  // the packet's DSCP rewrite (-1: none).
   static function void edit(ref byte unsigned in[$], input int unsigned edit_idx,
                             input logic [127:0] nh, input logic [47:0] rmac, input bit untag,
                             input logic [11:0] default_vid, input int unsigned v,
-                            input int unsigned m, input int unsigned l3, ref byte unsigned out[$]);
+                            input int unsigned m, input int unsigned l3, ref byte unsigned out[$],
+                            input int dscp = -1);
     bit                  routed;
     int unsigned         h;
     int unsigned         vlan_op;
@@ -150,6 +173,8 @@ class ita_edit_model;
       if (rest[7] != 0) rest[7] = rest[7] - 8'd1;
       ip_ttl = rest[7];
     end
+    // Rule 7 after rule 5: the checksum takes the TTL term first.
+    if (dscp >= 0) dscp_rewrite(rest, 0, l3, 6'(dscp));
     // Rule 4: MPLS operation.
     case (mpls_op)
       ita_pkg::MPLS_OP_PUSH: begin
@@ -191,27 +216,38 @@ class ita_edit_model;
     while (out.size() < ita_pkg::FRAME_MIN_BYTES) out.push_back(8'h00);
   endfunction
 
+  // Rule 2b on frame bytes: a bridged copy of VLAN vid tagged by the VLAN table for a port that
+  // is an untagged member (untagged: the outer tag removed) or a tagged one ({0x8100, PCP 0,
+  // DEI 0, vid} pushed onto an untagged frame); then rule 7 (dscp, -1: none) and rule 6.
+  static function void vlan_table_edit(
+      ref byte unsigned in[$], input int unsigned v, input int unsigned m, input int unsigned l3,
+      input logic [11:0] vid, input bit untagged, ref byte unsigned out[$], input int dscp = -1);
+    int unsigned v_out;
+    out.delete();
+    for (int unsigned i = 0; i < 12; i++) out.push_back(in[i]);
+    if (v == 0 && !untagged) put32(out, {ita_pkg::ETYPE_VLAN, 4'h0, vid});
+    for (int unsigned i = (v > 0 && untagged) ? 16 : 12; i < in.size(); i++) out.push_back(in[i]);
+    v_out = (v > 0 && untagged) ? v - 1 : ((v == 0 && !untagged) ? 1 : v);
+    if (dscp >= 0) dscp_rewrite(out, 14 + 4 * (v_out + m), l3, 6'(dscp));
+    while (out.size() < ita_pkg::FRAME_MIN_BYTES) out.push_back(8'h00);
+  endfunction
+
   // The frame a bridged copy of VLAN vid leaves with on egress port p under 802.1Q bridging
-  // (rule 2b): an untagged port removes the outer tag, a tagged port pushes {0x8100, PCP 0,
-  // DEI 0, vid} onto an untagged frame; then the padding of rule 6.
-  function ita_frame vlan_tagged(ita_expect e, int unsigned p, logic [11:0] vid, bit untagged);
+  // (rule 2b, vlan_table_edit), with its packet's DSCP rewrite dscp (rule 7, -1: none).
+  function ita_frame vlan_tagged(ita_expect e, int unsigned p, logic [11:0] vid, bit untagged,
+                                 int dscp = -1);
     ita_frame    f;
     int unsigned v;
     int unsigned m;
     int unsigned l3;
     f = e.in.copy();
     hdr_of(e.pr, v, m, l3);
-    f.data.delete();
-    for (int unsigned i = 0; i < 12; i++) f.data.push_back(e.in.data[i]);
-    if (v == 0 && !untagged) put32(f.data, {ita_pkg::ETYPE_VLAN, 4'h0, vid});
-    for (int unsigned i = (v > 0 && untagged) ? 16 : 12; i < e.in.data.size(); i++) begin
-      f.data.push_back(e.in.data[i]);
-    end
-    while (f.data.size() < ita_pkg::FRAME_MIN_BYTES) f.data.push_back(8'h00);
+    vlan_table_edit(e.in.data, v, m, l3, vid, untagged, f.data, dscp);
     f.port = p;
     if (f.len() != e.in.len()) n_changed_len++;
     if (v > 0 && untagged) n_untagged++;
     if (v == 0 && !untagged) n_vlan_pushed++;
+    if (dscp >= 0 && l3 != ita_pkg::L3_NONE) n_dscp++;
     return f;
   endfunction
 
@@ -219,7 +255,7 @@ class ita_edit_model;
   // edit_idx (0: not routed). The resolver and routing models give the port's default VID and
   // router MAC.
   function ita_frame edited(ita_expect e, int unsigned p, int unsigned edit_idx, logic [47:0] rmac,
-                            logic [11:0] default_vid);
+                            logic [11:0] default_vid, int dscp = -1);
     ita_frame    f;
     int unsigned v;
     int unsigned m;
@@ -227,7 +263,8 @@ class ita_edit_model;
     f = e.in.copy();
     hdr_of(e.pr, v, m, l3);
     edit(e.in.data, edit_idx, entry_of(edit_idx), rmac, untag_default[p], default_vid, v, m, l3,
-         f.data);
+         f.data, dscp);
+    if (dscp >= 0 && l3 != ita_pkg::L3_NONE) n_dscp++;
     f.port = p;
     if (edit_idx != 0) n_routed++;
     if (f.len() != e.in.len()) n_changed_len++;

@@ -1,10 +1,10 @@
-// ita_edit_model_tb: the reference model's packet editor (ita_edit_model) against the scapy
-// corpus dv/tests/cases/edit_corpus.hex. For every case the model's parser must find the
-// case's header summary (VLAN tags, MPLS labels, L3 kind) in the input frame, and the model's
-// editor, given the case's edit index, next-hop entry, router MAC and egress-port settings,
-// must produce the expected frame byte for byte (scapy computes the IPv4 checksum over the
-// whole header; the model updates it incrementally). A corpus that cannot be read, a record
-// that does not parse, or a count that differs from the file's end line fails the test.
+// ita_edit_model_tb: the reference model's packet editor (ita_edit_model) against the scapy corpus
+// dv/tests/cases/edit_corpus.hex. For every case the model's parser must find the case's header
+// summary (VLAN tags, MPLS labels, L3 kind) in the input frame, and the model's editor, given the
+// case's edit index, next-hop entry, router MAC, egress-port settings, DSCP rewrite and VLAN-table
+// tagging, must produce the expected frame byte for byte (scapy computes the IPv4 checksum over the
+// whole header; the model updates it incrementally). A corpus that cannot be read, a record that
+// does not parse, or a count that differs from the file's end line fails the test.
 `timescale 1ps / 1ps
 module ita_edit_model_tb;
   import ita_env_pkg::*;
@@ -33,8 +33,12 @@ module ita_edit_model_tb;
       $display("ERROR case %0d %s: summary %0d %0d %0d (malformed %0d), corpus %0d %0d %0d",
                c.index, c.name, pv, pm, pl3, pr.malformed, c.v, c.m, c.l3);
     end
-    ita_edit_model::edit(c.in, c.edit_idx, c.nh, c.rmac, c.untag, c.default_vid, c.v, c.m, c.l3,
-                         got);
+    if (c.vlan_table)
+      ita_edit_model::vlan_table_edit(c.in, c.v, c.m, c.l3, c.vlan_vid, c.vlan_untagged, got,
+                                      c.dscp);
+    else
+      ita_edit_model::edit(c.in, c.edit_idx, c.nh, c.rmac, c.untag, c.default_vid, c.v, c.m, c.l3,
+                           got, c.dscp);
     if (!ita_edit_case::same(got, c.out)) begin
       n_bad++;
       if (n_bad <= 10) begin

@@ -30,6 +30,8 @@ class ita_expect;
   int unsigned nexthop;  // the route's next hop, when one was found
   int unsigned stack_class;
   int acl_rule = -1;  // the ternary ACL rule the frame matched (-1: none or not looked up)
+  bit dscp_set;  // a forward whose ACL rule rewrites the DSCP (packet editor rule 7)
+  logic [5:0] dscp;
   // Replication (multicast replicator chapter): the decision's group, flood and mirror
   // fields; a replicated decision's copies (each an expectation of its own, in slot order).
   // A copy names its packet (parent), its mirror flag, and whether it may also not come

@@ -141,10 +141,22 @@ class ita_switch_model;
   // tagged or untagged as its VLAN's untagged set says for the port (packet editor chapter,
   // rule 2b); a mirror copy leaves as stored.
   function ita_frame edit_on(ita_expect e, int unsigned p, int unsigned idx);
+    int dscp;
+    dscp = dscp_of(e);
     if (res.vlan_enable && e.bridged_vid >= 0 && idx == 0 && !e.mirror_copy) begin
-      return edit.vlan_tagged(e, p, 12'(e.bridged_vid), res.vlan_untagged(12'(e.bridged_vid), p));
+      return edit.vlan_tagged(e, p, 12'(e.bridged_vid), res.vlan_untagged(12'(e.bridged_vid), p),
+                              dscp);
     end
-    return edit.edited(e, p, idx, l3.router_mac[p], res.port_cfg[p].default_vid);
+    return edit.edited(e, p, idx, l3.router_mac[p], res.port_cfg[p].default_vid, dscp);
+  endfunction
+
+  // The DSCP rewrite of a copy (packet editor chapter, rule 7): its packet's ACL rewrite, on
+  // every copy but a mirror copy (-1: none).
+  function int dscp_of(ita_expect e);
+    ita_expect pkt;
+    pkt = (e.is_copy && e.parent != null) ? e.parent : e;
+    if (e.mirror_copy || !pkt.dscp_set) return -1;
+    return int'(pkt.dscp);
   endfunction
 
   function void ingress_drop(ita_expect e, ita_pkg::ita_drop_reason_e reason);

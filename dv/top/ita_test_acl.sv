@@ -13,6 +13,9 @@
 // both classes. At the end every rule's hit counter (frames and bytes, TBL_ACL_COUNTER) is read
 // and compared with the model's count over the frames the block saw; every packet's matched
 // rule at the resolver (bound probe) is compared with the model's as its decision is checked.
+// Profiles with the DSCP rewrite make the packet editor rewrite the DSCP of their forwards: the
+// scoreboard compares every delivered frame with the model's edited frame (the model's editor
+// is checked against scapy's frames by ita_edit_model_tb).
 class ita_test_acl extends ita_test_base;
   localparam logic [15:0] A_ACL_CTRL = 16'h1100;
   localparam logic [15:0] A_ACL_STATUS = 16'h1104;
@@ -171,20 +174,24 @@ class ita_test_acl extends ita_test_base;
       end
     end
     // Profiles: 0 permit, 1 deny, 2 trap, 3 mirror, 4 queue, 5 mirror and queue, 6 trap with
-    // modifiers (ignored), 7 kind 3 (permit); the rest random.
+    // modifiers (ignored), 7 kind 3 (permit); 8 permit with the DSCP rewrite (and a random
+    // queue), 9 to 11 random with the DSCP rewrite (their forwards' copies leave with the new
+    // DSCP, a mirror copy without); the rest random.
     for (int unsigned p = 0; p < 16; p++) begin
       bit [13:0] a;
       a = '0;
       unique case (p)
-        0:       a = '0;
-        1:       a[1:0] = 2'd1;
-        2:       a[1:0] = 2'd2;
-        3:       a[2] = 1'b1;
-        4:       a[6:3] = {3'($urandom()), 1'b1};
-        5:       a[6:2] = {3'($urandom()), 2'b11};
-        6:       a = {8'h00, 3'($urandom()), 1'b1, 1'b1, 2'd2};
-        7:       a[1:0] = 2'd3;
-        default: a = {8'h00, 6'($urandom())};
+        0:         a = '0;
+        1:         a[1:0] = 2'd1;
+        2:         a[1:0] = 2'd2;
+        3:         a[2] = 1'b1;
+        4:         a[6:3] = {3'($urandom()), 1'b1};
+        5:         a[6:2] = {3'($urandom()), 2'b11};
+        6:         a = {8'h00, 3'($urandom()), 1'b1, 1'b1, 2'd2};
+        7:         a[1:0] = 2'd3;
+        8:         a = {6'($urandom()), 1'b1, 3'($urandom()), 1'($urandom()), 3'b000};
+        9, 10, 11: a = {6'($urandom()), 1'b1, 7'($urandom())};
+        default:   a = {8'h00, 6'($urandom())};
       endcase
       env.regs.wr(A_ACL_PROFILE + 16'(4 * p), 32'(a));
       env.model.acl.profile[p] = a;
@@ -198,7 +205,24 @@ class ita_test_acl extends ita_test_base;
     // and random ones; indices spread over the whole table, the last one included.
     for (int unsigned i = 0; i < 8; i++) samples.push_back(env.seq[i%np].next());
     n_rules_written = 0;
-    for (int unsigned r = 0; r < nr; r++) begin
+    // Rules 0 and 1: the DSCP rewrite (profile 8) of every IPv4 frame of port 1 and every IPv6
+    // frame of port 2 (the ingress port and one flag of the key), so that rewrites happen
+    // whatever the random rules match.
+    for (int unsigned r = 0; r < 2; r++) begin
+      bit          [367:0] v;
+      bit          [367:0] m;
+      int unsigned         fpos;
+      fpos        = 4 + 12 + 16 + 2 * (ipv6 ? 128 : 32) + 8 + 8;
+      v           = '0;
+      m           = '0;
+      v[3:0]      = 4'((r + 1) % np);
+      m[3:0]      = 4'hF;
+      v[fpos+1+r] = 1'b1;  // flag 1 IPv4, flag 2 IPv6
+      m[fpos+1+r] = 1'b1;
+      rule_write(r, 1'b1, v, m, 8);
+      n_rules_written++;
+    end
+    for (int unsigned r = 2; r < nr; r++) begin
       bit write;
       write = (nr <= 32) || (r % (nr / 32) == 0) || (r == nr - 1) || ($urandom_range(15) == 0);
       if (write && r != hot_rule) begin
@@ -229,7 +253,8 @@ class ita_test_acl extends ita_test_base;
             $urandom(),
             $urandom()
           };
-        prof = $urandom_range(15);
+        // Every third rule takes a DSCP-rewrite profile, so that matching forwards are edited.
+        prof = (n_rules_written % 3 == 0) ? 8 + $urandom_range(3) : $urandom_range(15);
         rule_write(r, $urandom_range(7) != 0, k & m, m, prof);
         n_rules_written++;
       end
@@ -393,15 +418,17 @@ class ita_test_acl extends ita_test_base;
     // Mirror copies and the hot traffic oversubscribe some egress ports: frames lost to
     // admission or a full buffer are accounted by their drop counters (not a strict run).
     env.check_counters(1'b0, 1'b0);
+    if (env.model.edit.n_dscp == 0) ita_log::error("check did not run: no DSCP rewrite");
     ita_log::info($sformatf(
-                  "acl mode %s: %0d rules written, %0d rewrites of rule %0d, %0d both / %0d neither frames, %0d lookups",
+                  "acl mode %s: %0d rules written, %0d rewrites of rule %0d, %0d both / %0d neither frames, %0d lookups, %0d DSCP rewrites",
                   ipv6 ? "IPv6" : "IPv4",
                   n_rules_written,
                   n_rewrites,
                   hot_rule,
                   n_hot_both,
                   n_hot_neither,
-                  env.model.acl.n_lookups
+                  env.model.acl.n_lookups,
+                  env.model.edit.n_dscp
                   ));
   endtask
 

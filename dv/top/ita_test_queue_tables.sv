@@ -154,7 +154,7 @@ class ita_test_queue_tables extends ita_test_base;
     foreach (pos[i]) begin
       if (pos[i].next.copy) ita_log::error($sformatf("queue %0d entry %0d is a copy", q, i));
       tbl_ok(ita_pkg::TBL_DESC, ita_pkg::TBL_OP_READ, pos[i].next.index, '0, d);
-      info = ita_pkg::ita_pkt_info_t'(d[63:0]);
+      info = ita_pkg::ita_pkt_info_t'({d[104:98], d[63:0]});  // DSCP rewrite above the link
       if (info.frame_len != ita_pkg::ita_len_t'(l[i].in.len()) || info.src_port != src ||
           pos[i].next_cells != cells_of(
               l[i].in.len()

@@ -3,11 +3,13 @@
 // bits 7:0). The edits of the record that fall into the word are applied at their stream
 // positions: MAC rewrite (bytes 0-11), outer TCI rewrite (14-15), swap of the top label
 // (label field, TTL decrement), the ethertype of an MPLS push onto an unlabelled frame or of
-// the pop of the last label, the IPv4 TTL or IPv6 hop-limit decrement and the IPv4 checksum
-// update (RFC 1624 equation 3); bytes at or past the frame's length are set to zero. The
-// moves of inserted and removed bytes are not done here (rotator and overlay).
-// The IPv4 checksum follows its TTL by two bytes; when the TTL lies in the previous word, its
-// zero test comes from i_ttl_zero (kept by the caller from that word's o_ttl_zero).
+// the pop of the last label, the IPv4 TTL or IPv6 hop-limit decrement, the DSCP rewrite
+// (IPv4 TOS or IPv6 traffic class, ECN kept) and the IPv4 checksum update (RFC 1624
+// equation 3); bytes at or past the frame's length are set to zero. The moves of inserted and
+// removed bytes are not done here (rotator and overlay).
+// The IPv4 checksum follows its TTL by two bytes and its TOS by nine; when the TTL or the TOS
+// lies in an earlier word, its zero test and its received value come from i_ttl_zero and
+// i_tos (kept by the caller from that word's o_ttl_zero and o_tos).
 // Latency: combinational. Handshakes: none.
 module ita_edit_inplace
   import ita_pkg::*;
@@ -20,10 +22,13 @@ module ita_edit_inplace
     input  ita_len_t           i_word_idx,
     input  edit_rec_t          i_rec,
     input  logic               i_ttl_zero,  // the IP TTL, in an earlier word, was 0
+    input  logic      [   7:0] i_tos,       // the IPv4 TOS as received, in an earlier word
     output logic      [CW-1:0] o_word,
     output logic               o_ttl_seen,  // the IP TTL or hop limit is in this word
     output logic      [   7:0] o_ttl_sent,  // its value as sent
-    output logic               o_ttl_zero   // its received value was 0
+    output logic               o_ttl_zero,  // its received value was 0
+    output logic               o_tos_seen,  // the IPv4 TOS of a DSCP rewrite is in this word
+    output logic      [   7:0] o_tos        // its received value
 );
 
   localparam int unsigned CB = CW / 8;
@@ -43,6 +48,7 @@ module ita_edit_inplace
   logic [POS_W-1:0] etp;
   logic [POS_W-1:0] ttlp;
   logic [POS_W-1:0] ckp;
+  logic [POS_W-1:0] tosp;  // IPv4 TOS; IPv6 traffic class bits 7:2 in bytes l3p and l3p + 1
   logic             word0;
 
   assign l3p   = l3_pos(i_rec.vlan_tags, i_rec.mpls_labels);
@@ -50,6 +56,7 @@ module ita_edit_inplace
   assign etp   = etype_pos(i_rec.vlan_tags);
   assign ttlp  = (i_rec.l3 == L3_IPV6) ? l3p + POS_W'(7) : l3p + POS_W'(8);
   assign ckp   = l3p + POS_W'(10);
+  assign tosp  = l3p + POS_W'(1);
   assign word0 = (i_word_idx == '0);
 
   // A stream position inside this word, and its byte index in the word.
@@ -75,6 +82,7 @@ module ita_edit_inplace
   logic     [    7:0]      ttl_orig;
   logic                    ttl_here;
   logic     [   15:0]      ck_orig;
+  logic                    ck_edit;
   logic                    ck_here;
   logic                    ck_ttl_zero;
   logic     [    7:0]      ck_ttl;
@@ -83,8 +91,10 @@ module ita_edit_inplace
   ita_len_t                last_idx;  // index of the frame's last stored word
   logic     [NBW-1:0]      last_byte;  // its last byte
 
-  assign in_b = i_word;
-  assign swap = (i_rec.mpls_op == MPLS_OP_SWAP);
+  assign in_b    = i_word;
+  // The IPv4 checksum changes with the TTL (rule 5) and the DSCP (rule 7).
+  assign ck_edit = (i_rec.ttl_edit || i_rec.dscp_edit) && (i_rec.l3 == L3_IPV4);
+  assign swap    = (i_rec.mpls_op == MPLS_OP_SWAP);
 
   always_comb begin
     etype_edit = 1'b0;
@@ -101,7 +111,7 @@ module ita_edit_inplace
   assign ttl_orig    = in_b[local_idx(ttlp)];
   assign lttl_here   = swap && in_word(lblp + POS_W'(3), i_word_idx);
   assign lttl_orig   = in_b[local_idx(lblp+POS_W'(3))];
-  assign ck_here     = i_rec.ttl_edit && (i_rec.l3 == L3_IPV4) && in_word(ckp, i_word_idx);
+  assign ck_here     = ck_edit && in_word(ckp, i_word_idx);
   assign ck_orig     = {in_b[local_idx(ckp)], in_b[local_idx(ckp+POS_W'(1))]};
   // The checksum is even and the TTL two bytes before it: same word unless ckp is word-aligned.
   assign ck_ttl      = in_b[local_idx(ckp-POS_W'(2))];
@@ -114,6 +124,22 @@ module ita_edit_inplace
   assign o_ttl_sent  = ttl_dec(ttl_orig);
   assign o_ttl_zero  = (ttl_orig == 8'd0);
 
+  // DSCP rewrite. The IPv6 traffic class lies in bytes l3p (bits 3:0: DSCP 5:2) and l3p + 1
+  // (bits 7:6: DSCP 1:0), both in one word (l3p is even, the word holds 16 bytes or more).
+  logic       tos_here;  // IPv4 TOS in this word
+  logic       tc_here;  // IPv6 traffic class in this word
+  logic [7:0] tos_orig;
+  logic [7:0] tos_new;
+  logic [7:0] tos_ck;  // the received TOS, for the checksum
+
+  assign tos_here   = i_rec.dscp_edit && (i_rec.l3 == L3_IPV4) && in_word(tosp, i_word_idx);
+  assign tc_here    = i_rec.dscp_edit && (i_rec.l3 == L3_IPV6) && in_word(l3p, i_word_idx);
+  assign tos_orig   = in_b[local_idx(tosp)];
+  assign tos_new    = {i_rec.dscp, tos_orig[1:0]};
+  assign tos_ck     = tos_here ? tos_orig : i_tos;
+  assign o_tos_seen = tos_here;
+  assign o_tos      = tos_orig;
+
   // ------------------------------------------------------------------------------------------
   // Byte multiplexers
   // ------------------------------------------------------------------------------------------
@@ -121,7 +147,10 @@ module ita_edit_inplace
   logic [CB-1:0][7:0] out_b;
   logic [  15:0]      ck_new;
 
-  assign ck_new = ck_ttl_zero ? ck_orig : cksum_ttl_dec(ck_orig);
+  logic [  15:0]      tos_term;
+
+  assign tos_term = cksum_tos_term(tos_ck, {i_rec.dscp, tos_ck[1:0]});
+  assign ck_new = cksum_update(ck_orig, i_rec.ttl_edit && !ck_ttl_zero, i_rec.dscp_edit, tos_term);
 
   always_comb begin
     for (int b = 0; b < CB; b++) begin
@@ -168,6 +197,10 @@ module ita_edit_inplace
       if (lttl_here && (NBW'(b) == local_idx(lblp + POS_W'(3)))) out_b[b] = ttl_dec(lttl_orig);
       // IP TTL or hop limit, IPv4 checksum.
       if (ttl_here && (NBW'(b) == local_idx(ttlp))) out_b[b] = ttl_dec(ttl_orig);
+      // DSCP, ECN kept.
+      if (tos_here && (NBW'(b) == local_idx(tosp))) out_b[b] = tos_new;
+      if (tc_here && (NBW'(b) == local_idx(l3p))) out_b[b] = {in_b[b][7:4], i_rec.dscp[5:2]};
+      if (tc_here && (NBW'(b) == local_idx(tosp))) out_b[b] = {i_rec.dscp[1:0], in_b[b][5:0]};
       if (ck_here && (NBW'(b) == local_idx(ckp))) out_b[b] = ck_new[15:8];
       if (ck_here && (NBW'(b) == local_idx(ckp + POS_W'(1)))) out_b[b] = ck_new[7:0];
       // Bytes at or past the frame's end are zero (padding comes from them).

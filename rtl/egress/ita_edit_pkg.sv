@@ -44,6 +44,9 @@ package ita_edit_pkg;
     logic                             untag_en;      // EDIT_PORT.untag_default
     ita_pkg::ita_vid_t                default_vid;   // PORT_VLAN.default_vid
     logic [1:0]                       extra;         // extra slots after the last read
+    // ternary ACL: DSCP rewrite (rule 7)
+    logic                             dscp_edit;     // not a mirror copy, an IP header
+    logic [ita_pkg::DSCP_W-1:0]       dscp;
   } edit_rec_t;
 
   // Values decided at step 0 (ita_editor stage E1), held for the rest of the frame.
@@ -96,14 +99,28 @@ package ita_edit_pkg;
     return (ttl == 8'd0) ? 8'd0 : ttl - 8'd1;
   endfunction
 
-  // RFC 1624 equation 3 for a TTL decrement: HC' = ~(~HC + ~m + m') with m' = m - 0x0100,
-  // so ~m + m' = 0xFEFF; one's-complement addition with the end-around carry.
-  function automatic logic [15:0] cksum_ttl_dec(logic [15:0] hc);
+  // One's-complement 16-bit addition with the end-around carry.
+  function automatic logic [15:0] ones_add(logic [15:0] a, logic [15:0] b);
     logic [16:0] sum;
-    logic [15:0] folded;
-    sum    = {1'b0, ~hc} + 17'h0FEFF;
-    folded = sum[15:0] + {15'd0, sum[16]};
-    return ~folded;
+    sum = {1'b0, a} + {1'b0, b};
+    return sum[15:0] + {15'd0, sum[16]};
+  endfunction
+
+  // RFC 1624 equation 3 for the DSCP rewrite: the word {version and IHL, TOS} changes in its
+  // TOS byte only, so ~m + m' = ~{0x00, TOS} + {0x00, TOS'}.
+  function automatic logic [15:0] cksum_tos_term(logic [7:0] tos_old, logic [7:0] tos_new);
+    return ones_add(~{8'h00, tos_old}, {8'h00, tos_new});
+  endfunction
+
+  // RFC 1624 equation 3, HC' = ~(~HC + ~m + m'), for a TTL decrement (ttl: m' = m - 0x0100,
+  // so ~m + m' = 0xFEFF) and a TOS change (tos, with tos_term from cksum_tos_term), each term
+  // added where it applies. The TOS term is formed beside the TTL addition, so that two
+  // additions are in series.
+  function automatic logic [15:0] cksum_update(logic [15:0] hc, logic ttl, logic tos,
+                                               logic [15:0] tos_term);
+    logic [15:0] sum;
+    sum = ttl ? ones_add(~hc, 16'hFEFF) : ~hc;
+    return tos ? ~ones_add(sum, tos_term) : ~sum;
   endfunction
 
 endpackage

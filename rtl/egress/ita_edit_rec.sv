@@ -89,6 +89,8 @@ module ita_edit_rec
     logic [DELTAS-1:0] end_at;  // the end step is needed for a change of 4 k - 8 bytes
     logic vid_dflt;  // vid is the egress port's default VID
     ita_vid_t default_vid;  // the egress port's, sampled with the descriptor
+    logic dscp_edit;  // the packet's DSCP rewrite applies to this copy (rule 7)
+    logic [DSCP_W-1:0] dscp;
   } rec_req_t;
 
   logic     [DELAY-1:0] req_valid_r;
@@ -117,10 +119,13 @@ module ita_edit_rec
     assign req_in.end_at[k] = end_step(i_deq.frame_len, LEN_CHANGE_W'(4 * k - 8));
   end
 
-  assign o_vlan_rd_valid = i_deq_valid;
-  assign o_vlan_rd_vid   = i_deq.vid;
-  assign req_in.hdr      = i_deq.hdr;
-  assign req_in.len      = i_deq.frame_len;
+  assign o_vlan_rd_valid  = i_deq_valid;
+  assign o_vlan_rd_vid    = i_deq.vid;
+  assign req_in.hdr       = i_deq.hdr;
+  // The ACL's DSCP rewrite: every copy of the packet with an IP header but a mirror copy.
+  assign req_in.dscp_edit = i_deq.dscp.set && !i_deq.mirror && (i_deq.hdr.l3 != L3_NONE);
+  assign req_in.dscp      = i_deq.dscp.dscp;
+  assign req_in.len       = i_deq.frame_len;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -158,25 +163,27 @@ module ita_edit_rec
   // Effective VLAN operation: pop and rewrite need a received tag. A copy tagged by the VLAN
   // table pushes its VLAN's tag onto an untagged frame for a tagged port, and pops the outer
   // tag (the VLAN's own) of a tagged frame for an untagged port.
-  always_comb begin
-    rec_new.vlan_op = VLAN_OP_NONE;
+  function automatic ita_vlan_op_e vlan_op_for(logic untagged);
+    ita_vlan_op_e vop;
+    vop = VLAN_OP_NONE;
     if (cur.vlan) begin
       if (cur.hdr.vlan_tags == 2'd0) begin
-        rec_new.vlan_op = vlan_untagged ? VLAN_OP_NONE : VLAN_OP_PUSH;
+        vop = untagged ? VLAN_OP_NONE : VLAN_OP_PUSH;
       end else begin
-        rec_new.vlan_op = vlan_untagged ? VLAN_OP_POP : VLAN_OP_NONE;
+        vop = untagged ? VLAN_OP_POP : VLAN_OP_NONE;
       end
     end else if (cur.routed) begin
       unique case (nh.vlan_op)
-        VLAN_OP_PUSH: rec_new.vlan_op = VLAN_OP_PUSH;
-        VLAN_OP_POP:  rec_new.vlan_op = (cur.hdr.vlan_tags != 2'd0) ? VLAN_OP_POP : VLAN_OP_NONE;
-        VLAN_OP_REWRITE: begin
-          rec_new.vlan_op = (cur.hdr.vlan_tags != 2'd0) ? VLAN_OP_REWRITE : VLAN_OP_NONE;
-        end
-        default:      rec_new.vlan_op = VLAN_OP_NONE;
+        VLAN_OP_PUSH:    vop = VLAN_OP_PUSH;
+        VLAN_OP_POP:     vop = (cur.hdr.vlan_tags != 2'd0) ? VLAN_OP_POP : VLAN_OP_NONE;
+        VLAN_OP_REWRITE: vop = (cur.hdr.vlan_tags != 2'd0) ? VLAN_OP_REWRITE : VLAN_OP_NONE;
+        default:         vop = VLAN_OP_NONE;
       endcase
     end
-  end
+    return vop;
+  endfunction
+
+  always_comb rec_new.vlan_op = vlan_op_for(vlan_untagged);
 
   // Effective MPLS operation: swap and pop need a label, the pop of the last label an IP header.
   always_comb begin
@@ -222,6 +229,8 @@ module ita_edit_rec
     rec_new.frame_len    = cur.len;
     rec_new.untag_en     = i_edit_cfg.untag_default[PORT_W'(cur.port)] && !cur.vlan;
     rec_new.default_vid  = cur.default_vid;
+    rec_new.dscp_edit    = cur.dscp_edit;
+    rec_new.dscp         = cur.dscp;
   end
 
   // Extra slots. A frame takes the end step (a slot with no read) only when its last output
@@ -230,33 +239,46 @@ module ita_edit_rec
   // known here but for the untag rule on a received outer tag of unknown VID (a routed copy
   // without a VLAN operation, on an untag_default port): then the end step is taken when
   // either outcome needs it. A bridged copy's received outer VID is its VLAN.
-  logic                   vid_default;  // the outer VID after the VLAN op is the default
-  logic                   vid_unknown;  // it is the received VID of a routed copy
-  logic                   push_v;
-  logic                   del_v;
-  logic [DELTA_IDX_W-1:0] idx_mpls;  // change index of the MPLS operation alone
-  logic [DELTA_IDX_W-1:0] idx_tag;  // with the VLAN operation and the outer tag kept
-  logic                   end_kept;
-  logic                   end_untag;
+  // Timing: the VLAN entry arrives from the table's output register and its untagged bit is
+  // selected by the port, so the count is formed for both values of that bit from the
+  // registered fields alone, and the bit only selects one of the two at the end.
+  function automatic logic end_step_for(ita_vlan_op_e vop);
+    logic                   vid_default;  // the outer VID after the VLAN op is the default
+    logic                   vid_unknown;  // it is the received VID of a routed copy
+    logic                   push_v;
+    logic                   del_v;
+    logic [DELTA_IDX_W-1:0] idx_mpls;  // change index of the MPLS operation alone
+    logic [DELTA_IDX_W-1:0] idx_tag;  // with the VLAN operation and the outer tag kept
+    logic                   end_kept;
+    logic                   end_untag;
+    vid_unknown = rec_new.untag_en && (vop == VLAN_OP_NONE) && (cur.hdr.vlan_tags != 2'd0)
+               && !cur.bridged;
+    vid_default = rec_new.untag_en
+               && (((vop != VLAN_OP_NONE) && (nh.vlan_vid == rec_new.default_vid))
+                   || ((vop == VLAN_OP_NONE) && (cur.hdr.vlan_tags != 2'd0) && cur.bridged
+                       && cur.vid_dflt));
+    push_v = (vop == VLAN_OP_PUSH) && !vid_default;
+    del_v = (vop == VLAN_OP_POP) || (vid_default && (vop != VLAN_OP_PUSH));
+    idx_mpls = (rec_new.mpls_op == MPLS_OP_PUSH)
+             ? (nh.mpls_two ? DELTA_IDX_W'(DELTA_ZERO + 2) : DELTA_IDX_W'(DELTA_ZERO + 1))
+             : ((rec_new.mpls_op == MPLS_OP_POP) ? DELTA_IDX_W'(DELTA_ZERO - 1)
+                                                : DELTA_IDX_W'(DELTA_ZERO));
+    idx_tag = idx_mpls + DELTA_IDX_W'(push_v) - DELTA_IDX_W'(del_v);
+    end_kept = cur.end_at[idx_tag];
+    // The received tag removed by rule 3 (only a case without a VLAN operation).
+    end_untag = vid_unknown && cur.end_at[idx_mpls-1'b1];
+    return end_kept || end_untag;
+  endfunction
 
-  assign vid_unknown = rec_new.untag_en && (rec_new.vlan_op == VLAN_OP_NONE)
-                    && (cur.hdr.vlan_tags != 2'd0) && !cur.bridged;
-  assign vid_default = rec_new.untag_en
-                    && (((rec_new.vlan_op != VLAN_OP_NONE) && (nh.vlan_vid == rec_new.default_vid))
-                        || ((rec_new.vlan_op == VLAN_OP_NONE) && (cur.hdr.vlan_tags != 2'd0)
-                            && cur.bridged && cur.vid_dflt));
-  assign push_v = (rec_new.vlan_op == VLAN_OP_PUSH) && !vid_default;
-  assign del_v = (rec_new.vlan_op == VLAN_OP_POP)
-              || (vid_default && (rec_new.vlan_op != VLAN_OP_PUSH));
-  assign idx_mpls = (rec_new.mpls_op == MPLS_OP_PUSH)
-                  ? (nh.mpls_two ? DELTA_IDX_W'(DELTA_ZERO + 2) : DELTA_IDX_W'(DELTA_ZERO + 1))
-                  : ((rec_new.mpls_op == MPLS_OP_POP) ? DELTA_IDX_W'(DELTA_ZERO - 1)
-                                                     : DELTA_IDX_W'(DELTA_ZERO));
-  assign idx_tag = idx_mpls + DELTA_IDX_W'(push_v) - DELTA_IDX_W'(del_v);
-  assign end_kept = cur.end_at[idx_tag];
-  // The received tag removed by rule 3 (only a case without a VLAN operation).
-  assign end_untag = vid_unknown && cur.end_at[idx_mpls-1'b1];
-  assign rec_new.extra = LOOK ? 2'd2 : {1'b0, end_kept || end_untag};
+  logic end_if_untagged;  // the end step, with the VLAN's untagged bit set for the port
+  logic end_if_tagged;  // and clear
+
+  // always_comb, not assign: the functions read the stage's signals beyond their arguments.
+  always_comb begin
+    end_if_untagged = end_step_for(vlan_op_for(1'b1));
+    end_if_tagged   = end_step_for(vlan_op_for(1'b0));
+    rec_new.extra   = LOOK ? 2'd2 : {1'b0, vlan_untagged ? end_if_untagged : end_if_tagged};
+  end
 
   // ------------------------------------------------------------------------------------------
   // Record registers

@@ -8,8 +8,9 @@
 // header copy; the frame's last slot reports done and the transmit event.
 // E2: the rotation (ita_edit_shift), the merge with the port's carry register, the header
 // overlay (ita_edit_overlay) and the FIFO entry of the output word, if the step yields one.
-// E0 registers the slot with its port's edit record. Output register: the FIFO write (a RAM
-// input), one entry at most per slot, and the slot's credit back to the reader.
+// E0 registers the slot with its port's edit record. Output registers, one per port (each
+// drives only its own egress FIFO's write data, a RAM input): the FIFO write, one entry at most
+// per slot, and the slot's credit back to the reader.
 // Latency: slot to FIFO write 3 cycles; last slot to o_done_valid/o_evt_tx 2 cycles.
 // Handshakes: slots valid only, one per cycle; FIFO writes only where the reader reserved a
 // credit for the slot.
@@ -25,28 +26,28 @@ module ita_editor
     localparam int unsigned START_W       = $clog2(START_ENTRIES + 1),
     localparam int unsigned ENTRY_W       = 1 + 64 + START_W + 1 + NBW + CW
 ) (
-    input  logic                          i_clk,
-    input  logic                          i_rst_n,
+    input  logic                                  i_clk,
+    input  logic                                  i_rst_n,
     // slots from the reader's read context, with the response word (zero for an extra slot)
-    input  logic                          i_slot_valid,
-    input  edit_slot_t                    i_slot,
-    input  logic            [     CW-1:0] i_slot_data,
+    input  logic                                  i_slot_valid,
+    input  edit_slot_t                            i_slot,
+    input  logic            [CW-1:0]              i_slot_data,
     // edit records (ita_edit_rec), loaded before the frame's first slot
-    input  edit_rec_t       [     NA-1:0] i_rec,
-    // egress FIFO write sides
-    input  logic            [     NA-1:0] i_fifo_ready,
-    input  logic            [     NA-1:0] i_fifo_in_reset,
-    output logic            [     NA-1:0] o_fifo_write,
-    output logic            [ENTRY_W-1:0] o_fifo_entry,     // {hdr valid, hdr, start, last,
-                                                            // bytes - 1, word}
-    output logic            [     NA-1:0] o_slot_done,      // a slot of the port has ended
-    output logic            [     NA-1:0] o_discard,        // the rest of the frame is dropped
+    input  edit_rec_t       [NA-1:0]              i_rec,
+    // egress FIFO write sides; the entries {hdr valid, hdr, start, last, bytes - 1, word}, one
+    // output register per port; a slot of the port has ended; the rest of the frame is dropped
+    input  logic            [NA-1:0]              i_fifo_ready,
+    input  logic            [NA-1:0]              i_fifo_in_reset,
+    output logic            [NA-1:0]              o_fifo_write,
+    output logic            [NA-1:0][ENTRY_W-1:0] o_fifo_entry,
+    output logic            [NA-1:0]              o_slot_done,
+    output logic            [NA-1:0]              o_discard,
     // completion
-    output logic                          o_done_valid,
-    output ita_tx_done_t                  o_done,
-    output ita_stat_evt_t                 o_evt_tx,
+    output logic                                  o_done_valid,
+    output ita_tx_done_t                          o_done,
+    output ita_stat_evt_t                         o_evt_tx,
     // trace tap: the edits of every frame copy at step 0 (registered)
-    output ita_trace_edit_t               o_trace_edit
+    output ita_trace_edit_t                       o_trace_edit
 );
 
   localparam int unsigned CB = CW / 8;
@@ -110,6 +111,7 @@ module ita_editor
   logic        [        NA-1:0][HDR_W-1:0] hdr_r;
   logic        [        NA-1:0][      7:0] ttl_r;  // IP TTL as sent
   logic        [        NA-1:0]            ttl_zero_r;  // its received value was 0
+  logic        [        NA-1:0][      7:0] tos_r;  // IPv4 TOS as received (DSCP rewrite)
 
   assign port       = PORT_IDX_W'(e1_slot_r.port);
   assign rec        = e1_rec_r;
@@ -142,7 +144,7 @@ module ita_editor
 
   // Same-position edits of the step's word, and of the look-ahead word for the header copy
   // and the IP TTL. The look-ahead word's checksum bytes lie past the header bytes the overlay
-  // reads, so its TTL-zero input need not wait for the step word's TTL.
+  // reads, so its TTL-zero and TOS inputs need not wait for the step word's TTL and TOS.
   logic [CW-1:0] cur_ed;
   logic [CW-1:0] nxt_ed;
   logic          cur_ttl_seen;
@@ -151,6 +153,10 @@ module ita_editor
   logic          nxt_ttl_seen;
   logic [   7:0] nxt_ttl_sent;
   logic          nxt_ttl_zero;
+  logic          cur_tos_seen;
+  logic [   7:0] cur_tos;
+  logic          nxt_tos_seen;
+  logic [   7:0] nxt_tos;
 
   ita_edit_inplace #(
       .CFG(CFG)
@@ -159,10 +165,13 @@ module ita_editor
       .i_word_idx(step_idx),
       .i_rec     (rec),
       .i_ttl_zero(ttl_zero_r[port]),
+      .i_tos     (tos_r[port]),
       .o_word    (cur_ed),
       .o_ttl_seen(cur_ttl_seen),
       .o_ttl_sent(cur_ttl_sent),
-      .o_ttl_zero(cur_ttl_zero)
+      .o_ttl_zero(cur_ttl_zero),
+      .o_tos_seen(cur_tos_seen),
+      .o_tos     (cur_tos)
   );
 
   if (LOOK) begin : g_inplace_next
@@ -173,16 +182,21 @@ module ita_editor
         .i_word_idx(step_idx + 1'b1),
         .i_rec     (rec),
         .i_ttl_zero(ttl_zero_r[port]),
+        .i_tos     (tos_r[port]),
         .o_word    (nxt_ed),
         .o_ttl_seen(nxt_ttl_seen),
         .o_ttl_sent(nxt_ttl_sent),
-        .o_ttl_zero(nxt_ttl_zero)
+        .o_ttl_zero(nxt_ttl_zero),
+        .o_tos_seen(nxt_tos_seen),
+        .o_tos     (nxt_tos)
     );
   end else begin : g_no_inplace_next
     assign nxt_ed       = '0;
     assign nxt_ttl_seen = 1'b0;
     assign nxt_ttl_sent = '0;
     assign nxt_ttl_zero = 1'b0;
+    assign nxt_tos_seen = 1'b0;
+    assign nxt_tos      = '0;
 
     logic unused_next;
     assign unused_next = ^nxt_raw;
@@ -286,6 +300,10 @@ module ita_editor
       if (slot_here && (ttl_seen || ttl_first)) begin
         ttl_r[p]      <= ttl_eff;
         ttl_zero_r[p] <= ttl_zero_eff;
+      end
+      // The TOS is seen before the checksum word: in the step word or the look-ahead word.
+      if (slot_here && step_valid && (cur_tos_seen || nxt_tos_seen)) begin
+        tos_r[p] <= cur_tos_seen ? cur_tos : nxt_tos;
       end
     end
   end
@@ -474,15 +492,21 @@ module ita_editor
   end
 
   // ------------------------------------------------------------------------------------------
-  // Output register: the FIFO write
+  // Output registers: the FIFO write
   // ------------------------------------------------------------------------------------------
 
-  logic                  out_valid_r;
-  logic                  out_emit_r;
-  logic                  out_final_r;
-  logic [PORT_IDX_W-1:0] out_port_r;
-  logic [   ENTRY_W-1:0] out_entry_r;
-  logic [        NA-1:0] disc_r;
+  // The entry register is one per port: a single register would drive the write data of every
+  // port's FIFO macros (about 110 in Edge-switch) from one flop per bit. Each port's register
+  // loads only with its own port's slots, in the same cycle as the single register did.
+  logic                               out_valid_r;
+  logic                               out_emit_r;
+  logic                               out_final_r;
+  logic [PORT_IDX_W-1:0]              out_port_r;
+  logic [        NA-1:0][ENTRY_W-1:0] out_entry_r;
+  logic [   ENTRY_W-1:0]              out_entry;
+  logic [        NA-1:0]              disc_r;
+
+  assign out_entry = {out_first, 64'(trap_hdr), out_start, out_last, out_nbm1, edited};
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -498,7 +522,14 @@ module ita_editor
     if (e2_valid_r) begin
       out_port_r  <= e2_r.port;
       out_final_r <= e2_r.final_slot;
-      out_entry_r <= {out_first, 64'(trap_hdr), out_start, out_last, out_nbm1, edited};
+    end
+  end
+
+  for (genvar p = 0; p < NA; p++) begin : g_out_entry
+    always_ff @(posedge i_clk) begin
+      if (e2_valid_r && (e2_r.port == PORT_IDX_W'(p))) begin
+        out_entry_r[p] <= out_entry;
+      end
     end
   end
 

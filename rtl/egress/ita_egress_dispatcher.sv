@@ -115,19 +115,18 @@ module ita_egress_dispatcher #(
   // Port eligibility and the scheduler
   // ------------------------------------------------------------------------------------------
 
-  logic [         NA-1:0]             pause_core;  // pause, synchronized into the core clock
-  logic [         NA-1:0]             port_enable;
-  logic [         NA-1:0]             port_idle;
-  logic [         NA-1:0]             port_credit;
-  logic [         NA-1:0]             port_eligible;
-  logic [         NA-1:0]             grant_port;
-  logic                               grant_valid;
+  logic [NA-1:0]             pause_core;  // pause, synchronized into the core clock
+  logic [NA-1:0]             port_enable;
+  logic [NA-1:0]             port_idle;
+  logic [NA-1:0]             port_credit;
+  logic [NA-1:0]             port_eligible;
+  logic [NA-1:0]             grant_port;
+  logic                      grant_valid;
   // Egress FIFO write sides
-  logic [         NA-1:0][FREE_W-1:0] fifo_free;
-  logic [         NA-1:0]             fifo_ready;
-  logic [         NA-1:0]             fifo_in_reset;
-  logic [         NA-1:0]             fifo_write;
-  logic [CPU_ENTRY_W-1:0]             fifo_entry;
+  logic [NA-1:0][FREE_W-1:0] fifo_free;
+  logic [NA-1:0]             fifo_ready;
+  logic [NA-1:0]             fifo_in_reset;
+  logic [NA-1:0]             fifo_write;
 
   // Unrelated level flags, one per port clock: each bit is synchronized on its own.
   ita_sync_2ff #(
@@ -233,6 +232,9 @@ module ita_egress_dispatcher #(
       .i_fifo_in_reset(fifo_in_reset)
   );
 
+  // The editor's output register of each port (the CPU port's entry is the widest).
+  logic [NA-1:0][CPU_ENTRY_W-1:0] fifo_entry;
+
   ita_editor #(
       .CFG          (CFG),
       .START_ENTRIES(START_ENTRIES)
@@ -278,7 +280,7 @@ module ita_egress_dispatcher #(
         .i_wr_rst_n   (i_core_rst_n),
         .i_wr_valid   (fifo_write[p]),
         .o_wr_ready   (fifo_ready[p]),
-        .i_wr_data    (fifo_entry[ENTRY_W-1:0]),
+        .i_wr_data    (fifo_entry[p][ENTRY_W-1:0]),
         .i_wr_commit  (1'b0),
         .i_wr_drop    (1'b0),
         .o_wr_free    (fifo_free[p]),

@@ -417,7 +417,7 @@ module ita_egress_reader #(
   logic unused_signals;
   assign unused_signals = ^{arb_locked, ctx_almost_full, ctx_empty, ctx_count, i_rd_rsp.tag,
                             i_deq.edit_idx, i_deq.hdr, i_deq.copy, i_deq.action, len_r,
-                            i_deq.bridged, i_deq.vid};
+                            i_deq.bridged, i_deq.vid, i_deq.dscp};
 
   // ------------------------------------------------------------------------------------------
   // Assertions

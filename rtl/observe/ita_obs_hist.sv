@@ -253,8 +253,8 @@ module ita_obs_hist #(
   logic unused_deq;
   assign unused_deq = ^{i_deq.head_cell, i_deq.cell_count, i_deq.src_port, i_deq.action,
                         i_deq.trap_reason, i_deq.mirror, i_deq.trace, i_deq.copy,
-                        i_deq.edit_idx, i_deq.hdr, i_deq.bridged, i_deq.vid, evt_row,
-                        req_row};
+                        i_deq.edit_idx, i_deq.hdr, i_deq.bridged, i_deq.vid, i_deq.dscp,
+                        evt_row, req_row};
 
 `ifndef SYNTHESIS
 

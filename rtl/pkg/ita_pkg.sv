@@ -591,6 +591,14 @@ package ita_pkg;
     MPLS_OP_SWAP = 2'd3
   } ita_mpls_op_e;
 
+  // DSCP rewrite of a forwarded packet by its ternary ACL rule's profile (packet editor
+  // chapter, rule 7): the IP header's DSCP becomes dscp, the ECN bits are kept.
+  localparam int unsigned DSCP_W = 6;
+  typedef struct packed {
+    logic              set;
+    logic [DSCP_W-1:0] dscp;
+  } ita_dscp_edit_t;
+
   // Edit instructions for the packet editor, carried with the packet to egress.
   typedef struct packed {
     logic                    l3_routed;     // MAC rewrite and TTL/hop-limit decrement
@@ -604,6 +612,8 @@ package ita_pkg;
     ita_offset_t             off_after_l2;  // offset of the first byte after the Ethernet/VLAN tags
     logic                    bridged;       // a forward of the bridging rules: vlan_vid is the
                                             // frame's VLAN, tagged per egress port by the table
+    // ternary ACL
+    ita_dscp_edit_t          dscp;          // DSCP rewrite of a forward
   } ita_edit_t;
 
   typedef struct packed {
@@ -676,6 +686,8 @@ package ita_pkg;
 
   // Per-packet information, indexed by the packet's head cell (queue manager's info RAM).
   typedef struct packed {
+    // ternary ACL (above the 64 bits of the other fields)
+    ita_dscp_edit_t        dscp;         // DSCP rewrite of the packet's copies
     logic                  bridged;      // edit_idx holds the frame's VID (802.1Q tagging)
     ita_len_t              frame_len;
     ita_port_t             src_port;
@@ -756,6 +768,8 @@ package ita_pkg;
     ita_hdr_sum_t          hdr;
     logic                  bridged;      // the packet was bridged: vid is its VLAN
     ita_vid_t              vid;
+    // ternary ACL
+    ita_dscp_edit_t        dscp;         // the packet's DSCP rewrite
   } ita_deq_desc_t;
 
   // Admission registers as sent by the control unit (quasi-static, core clock).

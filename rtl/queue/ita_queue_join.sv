@@ -212,6 +212,7 @@ module ita_queue_join #(
     a_pair.info.trap = (dec_head.action == ACT_TRAP);
     a_pair.info.trap_reason = dec_head.trap_reason;
     a_pair.info.trace = dec_head.trace;
+    a_pair.info.dscp = dec_head.edit.dscp;
     // A bridged forward keeps its VLAN in the edit index (its next-hop edit is none).
     a_pair.info.bridged = dec_head.edit.bridged && !dec_head.edit.l3_routed;
     a_pair.info.edit_idx = dec_head.edit.l3_routed ? EDIT_IDX_W'(dec_head.edit.nexthop)

@@ -472,6 +472,7 @@ module ita_queue_lists #(
       d3_desc_r.hdr         <= info_rd.hdr;
       d3_desc_r.bridged     <= info_rd.bridged;
       d3_desc_r.vid         <= ita_vid_t'(info_rd.edit_idx);
+      d3_desc_r.dscp        <= info_rd.dscp;
     end
     if (d2_tbl_r) begin
       d3_tbl_info_r <= info_rd;

@@ -64,11 +64,19 @@ module ita_queue_tbl #(
   localparam int unsigned NCD = ita_num_copy_descs(CFG);
   // TBL_DESC index bit that selects a copy descriptor instead of a packet's information.
   localparam int unsigned TBL_DESC_COPY_BIT = 16;
+  // TBL_DESC packet entry: the packet information's DSCP rewrite lies above the link word,
+  // its other fields in bits 63:0.
+  localparam int unsigned DSCP_EDIT_W = $bits(ita_dscp_edit_t);
+  localparam int unsigned TBL_DESC_INFO_W = $bits(ita_pkt_info_t) - DSCP_EDIT_W;
+  localparam int unsigned TBL_DESC_DSCP = 64 + $bits(ita_qlink_t);
   // Slot (L), D1 and D2 stages of the lists; the response register loads in D3.
   localparam int unsigned TBL_STAGES = 3;
 
   if (CELL_PTR_W >= TBL_DESC_COPY_BIT) begin : g_check_desc_index
     $error("%m: head cell index overlaps the copy-descriptor select");
+  end
+  if (TBL_DESC_INFO_W != 64 || TBL_DESC_DSCP + DSCP_EDIT_W > TBL_DATA_W) begin : g_check_layout
+    $error("%m: packet information does not fit the TBL_DESC layout");
   end
   if (BYTES_W > 32 || PKTS_W > 16 || OCC_W > 16 + 4) begin : g_check_count_width
     $error("%m: queue counts do not fit their table fields");
@@ -128,13 +136,18 @@ module ita_queue_tbl #(
     end
   end
 
+  // The packet information of a TBL_DESC write, from its two places in the layout.
+  logic [$bits(ita_pkt_info_t)-1:0] wr_info;
+
+  assign wr_info        = {wdata_r[TBL_DESC_DSCP+:DSCP_EDIT_W], wdata_r[TBL_DESC_INFO_W-1:0]};
+
   assign o_go           = pend_r && !i_slot_busy && desc_r && !write_r;
   assign o_wr           = pend_r && !i_slot_busy && desc_r && write_r;
   assign o_qptr_wr      = pend_r && !i_slot_busy && !desc_r;
   assign o_go_copy      = copy_r;
   assign o_go_index     = CELL_PTR_W'(index_r);
   assign o_qid          = qptr_sel_r ? NQW'(32'(index_r) - QPTR_INDEX_BASE) : NQW'(index_r);
-  assign o_wr_info      = ita_pkt_info_t'(wdata_r[63:0]);
+  assign o_wr_info      = ita_pkt_info_t'(wr_info);
   assign o_wr_copy_info = ita_copy_desc_t'(wdata_r[$bits(ita_copy_desc_t)-1:0]);
   assign o_wr_link      = ita_qlink_t'(wdata_r[64+:$bits(ita_qlink_t)]);
   assign o_qptr         = ita_qm_qptr_t'(wdata_r[$bits(ita_qm_qptr_t)-1:0]);
@@ -199,8 +212,9 @@ module ita_queue_tbl #(
       rdata[$bits(ita_copy_desc_t)-1:0] = i_copy;
       rdata[64+:$bits(ita_qlink_t)]     = i_link;
     end else begin
-      rdata[63:0]                   = i_info;
-      rdata[64+:$bits(ita_qlink_t)] = i_link;
+      rdata[TBL_DESC_INFO_W-1:0]        = i_info[TBL_DESC_INFO_W-1:0];
+      rdata[64+:$bits(ita_qlink_t)]     = i_link;
+      rdata[TBL_DESC_DSCP+:DSCP_EDIT_W] = i_info.dscp;
     end
   end
 

@@ -5,7 +5,7 @@
 // in a small flop FIFO until their decision passes; with the FIFO empty a decision that exits
 // at the bridged merge takes the result of the same cycle. A hit changes only a decision of
 // rules 5 and 6: deny drops (DROP_ACL_DENY), trap traps (TRAP_ACL; an earlier trap keeps its
-// reason), and a forward takes the profile's queue and mirror copy.
+// reason), and a forward takes the profile's queue, mirror copy and DSCP rewrite.
 // Latency: combinational from i_push to o_push. Handshakes: i_acl_valid one per packet,
 // i_push one per packet (both always taken).
 module ita_res_acl_merge
@@ -106,6 +106,9 @@ module ita_res_acl_merge
       if (acl.action.queue_set) begin
         o_dec.queue_id = acl.action.egress_queue & ita_queue_t'(QPP - 1);
       end
+      // The DSCP rewrite goes with the packet to the packet editor (its rule 7).
+      o_dec.edit.dscp.set  = acl.action.dscp_set;
+      o_dec.edit.dscp.dscp = acl.action.dscp_set ? acl.action.dscp : '0;
       if (acl.action.mirror && acl.mirror_ok && !i_dec.mirror) begin
         o_dec.mirror      = 1'b1;
         o_dec.mirror_port = acl.mirror_port;

@@ -147,9 +147,10 @@ packet against the reference model.
   core cycle in five cycles beside the exact and prefix lookups (no added cycle), key chunks
   indexing memories of rule bit vectors ANDed and priority-encoded, eight L4 port range
   checkers, actions permit, deny (`DROP_ACL_DENY`), trap (`TRAP_ACL`), mirror and egress queue
-  through 16 action profiles, rule writes atomic for lookups, 64-bit frame and byte hit
-  counters per rule; `TBL_ACL_RULE`, `TBL_ACL_COUNTER`, driver calls (the DSCP rewrite and the
-  trace record are not built).
+  through 16 action profiles, the DSCP rewrite of a forward's copies by the packet editor
+  (ECN kept, IPv4 checksum by RFC 1624), rule writes atomic for lookups, 64-bit frame and byte
+  hit counters per rule; `TBL_ACL_RULE`, `TBL_ACL_COUNTER`, driver calls (the trace record
+  does not hold the ACL result).
 - **Multicast replicator**: 1,024 (8) groups and 9,216 (40) replication-list nodes, so that
   every group can hold every port at once (port,
   queue, edit index), one node read per cycle, copies by reference (one stored packet, its copy
@@ -184,9 +185,10 @@ packet against the reference model.
   rewrite, MPLS push of one or two labels (TC, TTL copied or set), swap (the label's TTL only)
   and pop, IPv4 TTL and IPv6 hop-limit decrement with the RFC 1624 incremental checksum,
   padding to 60 bytes; per port, the default VLAN sent untagged; bridged copies tagged or
-  untagged by the VLAN table. A multi-stage byte rotator with a carry register per port
-  realigns the words; a frame takes an extra read-port slot only when its last output word
-  needs one.
+  untagged by the VLAN table; the ternary ACL's DSCP rewrite (IPv4 TOS or IPv6 traffic class,
+  checksum updated). A multi-stage byte rotator with a carry register per port realigns the
+  words; a frame takes an extra read-port slot only when its last output word needs one; one
+  output register per port drives that port's egress FIFO.
 - **Control and observability**: registers (identification, configuration, per-port enable,
   default VLAN and learning, miss policy, admission, learning and aging, routing, scheduler,
   packet editor, interrupt status/enable/raw), tagged indirect read and write of the MAC,
@@ -272,8 +274,7 @@ gate` runs it out of reset from X in Icarus only); a prefix-match capacity that 
 clustered route sets; the latency levers for the 40-cycle idle latency; independent table
 owners and the abort of a timed-out access, live counter and histogram row writes, free-list
 repair and writable counts of a stopped queue; the port reset in the middle of a frame before
-any lookup; the RFC 3443 pipe and uniform TTL models; the ACL's DSCP rewrite and trace record;
-ECMP and link aggregation.
+any lookup; the RFC 3443 pipe and uniform TTL models; ECMP and link aggregation.
 
 ## Known issues
 
