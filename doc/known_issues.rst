@@ -86,7 +86,6 @@ Features not built yet
 ----------------------
 
 * ECMP and link-aggregation hashing (next release): not started.
-* Ternary ACL: the ACL result (matched rule and action) in the trace record.
 * A port reset in the middle of a frame still marks the frame errored only at its end, so the
   resolver looks it up and learns from it (``port_reset_midframe`` not written): the fix needs a
   reset handshake in the asynchronous FIFO or learning held until the stored packet's verdict.
@@ -177,6 +176,9 @@ Design limitations
   eight entries packed to a row behind a 16:1 row select) and 3 flop-mapped rows' worth in
   Lab-min; not timed alone after the change (queue manager chapter). The ``TBL_DESC`` packet
   entry holds them in bits 104:98, above the link word.
+* The trace record's ACL fields sit in word 6, bits 55:31 (``acl_seen``, ``acl_hit``,
+  ``acl_rule``, ``acl_action``); the ACL stage has no bit of ``stages`` (word 0's 11 bits are
+  all in use): ``acl_seen`` is its stage flag.
 * Header parser, Lab-min: the 715-bit result record still passes every stage register.
 * Observability: the age tracker of the latency histogram (42,751 cells in Edge-switch)
   assumes that a frame's enqueue event comes less than 2^21 cycles after its timestamp and that

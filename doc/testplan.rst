@@ -1229,7 +1229,9 @@ are not compared (the chapter allows them to have passed before the trigger).
        paused port a frame held past ``TRACE_TIMEOUT`` (``ALPHA`` 15, threshold off), and with
        the buffer filled, a frame that runs out of cells and one that finds none; missed;
        disabled; clear; a ``TBL_SNAPSHOT`` read, a ``TBL_HIST`` snapshot-bin read and a second
-       ``SNAP_CTRL.go`` as the next accesses after a go
+       ``SNAP_CTRL.go`` as the next accesses after a go; with the ternary ACL on, a frame
+       that matches a permit rule with a queue and a DSCP rewrite, one that matches a deny
+       rule and one that matches no rule (the record's ACL fields, word 6)
      - ``obs_trace`` (Lab-min; Edge-switch in ``make perf``)
      - every field of every record against the model (all eleven stages, verdicts 1 to 6, the
        count of refused copies, every editor field); the model's decision of the kind named;
@@ -1237,7 +1239,12 @@ are not compared (the chapter allows them to have passed before the trigger).
        of the second go; figure ``trace_record_mismatches`` (records that differ or did not
        come)
      - passing (Lab-min, seeds 1 and 2, and Edge-switch, seed 1, run alone: 60 records each,
-       every field equal)
+       every field equal). With the ACL fields of the record (every record's ``acl_seen``,
+       ``acl_hit``, ``acl_rule``, ``acl_action`` against the ACL model) and the three ACL
+       records: passing in Lab-min, seed 1 (63 records, 1,347 s); ``trace_under_load`` passing
+       in Lab-min, seed 1; not run in Edge-switch. Seen failing first: with the tracer's ACL
+       hit tied to 0 in a copy (never committed), ``obs_trace`` fails at its first record
+       (word 6 differs in ``acl_seen``) and at every record after it (run stopped after three)
    * - Every counter, histogram bin and watermark after a random run, through the C driver
      - ``obs_counters`` (Lab-min, seeds 1, 2; Edge-switch ``+obs_per_port=16``)
      - the environment's counter check; ``ita_counter_snapshot``/``ita_counter_read`` of every

@@ -215,6 +215,13 @@ entry is cleared by the same read-modify-write; ``ACL_STATUS.ready`` is set at t
 packet is looked up before. Changing ``ACL_CTRL.ipv6_key`` is defined only while every rule is
 invalid (all vectors zero in both modes): after reset, or after every rule was written invalid.
 
+Trace record
+------------
+
+The packet tracer records the ACL result of the traced frame (``o_res`` with the frame's tag):
+hit, rule and the rule's profile, whether or not rule 11 applied it (observability chapter,
+"Packet tracer", word 6).
+
 Hit counters
 ------------
 
@@ -258,6 +265,5 @@ register.
 Known limitations
 -----------------
 
-* No trace record of the ACL result yet: the packet tracer's record has no ACL field.
 * An update makes progress only in cycles without a lookup.
 * One key mode for the whole table.

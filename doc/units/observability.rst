@@ -395,6 +395,10 @@ aggregator (0)       the core-bus word that starts the frame (its ``sop`` transf
                      lane, cycle, length; the tag starts the trace
 parser (1)           the parse result with the trace's tag: presence, offsets, 5-tuple,
                      cause, cycle
+ternary ACL          the ACL result with the trace's tag (``ita_acl`` ``o_res``, one per
+(``acl_seen``)       parse result at the resolver's bridged merge, looked up or not): the
+                     rule and its profile; recorded once, guarded by ``acl_seen`` (word 6)
+                     as the other stages by their bits; a trigger trace has none
 exact match (2)      the exact-match tap with the trace's tag
 prefix match (3)     the prefix-match tap with the trace's tag
 resolver (4)         the decision with the trace's tag: action, ports, queue, reasons, group,
@@ -521,6 +525,13 @@ w     Bits      Field                Meaning
 5     119:96    stored_cycle
 6     6:0       qid                  queue of the dequeued copy
 6     30:7      enq_cycle            enqueue timestamp (join)
+6     31        acl_seen             the ternary ACL result with the trace's tag was
+                                     recorded (section "Stages")
+6     32        acl_hit              a valid rule matched (``ita_acl_result_t.hit``)
+6     41:33     acl_rule             the lowest matching rule (zero on a miss)
+6     55:42     acl_action           its action profile as ``ACL_PROFILE`` holds it (bits
+                                     13:0: kind, mirror, queue, DSCP), zero on a miss,
+                                     whether or not the resolver's rule 11 applied it
 6     87:64     deq_cycle            cycle of the dequeue response
 6     111:88    latency              ``deq_cycle - enq_cycle`` modulo 2^24; ``2^24 - 1``
                                      for an aged copy (waited ``2^24`` cycles or more)

@@ -439,7 +439,8 @@ configurations.
 With the DSCP rewrite (rule 7), the per-port output registers and the extra-slot count formed
 for both untagged values (``dv/run_tests.sh``, Lab-min only): ``edit`` seeds 1 and 2,
 ``vlan_bridging`` seeds 1 and 2, ``registers``, ``queue_tables``, ``acl`` (93 and 77 frames
-with a rewritten DSCP, checked against the model), ``ita_edit_model_tb`` and ``edit_corpus_check`` (1,090 cases) pass. A last change of
+with a rewritten DSCP, checked against the model), ``obs_trace``, ``trace_under_load``,
+``ita_edit_model_tb`` and ``edit_corpus_check`` (1,090 cases) pass. A last change of
 ``ita_edit_inplace`` that only names the checksum's edit condition (``ck_edit``) ran in no
 test before it was committed. Edge-switch was not run on these changes: ``idle_latency``, the
 measure that the per-port output registers add no cycle, is not measured again.

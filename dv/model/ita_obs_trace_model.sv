@@ -1,19 +1,19 @@
 // ita_obs_trace_model: the packet tracer of the observability chapter ("Packet tracer") as the
-// reference model predicts its records: the trace numbering, the record ring of TRACE_RECORDS,
-// the verdict and stages of a traced frame, and its expected record. Every decision field
-// (action, reasons, ports, queue, group, mirror, routing and next hop), the parse fields, the
-// exact-match and prefix-match results, the admission outcome on a quiet switch, the number of
-// copies, the dequeued copy's queue, its edits and edited length come from the switch model
-// (its verdict on the frame, its MAC table, routing, multicast and editor models). Taken from
-// the interfaces where the block assigns them: the packet tag and start lane (core bus), the
-// head cell (stored-packet record), the MAC entry indices (the table access's answers to the
-// inserts), and the enqueue timestamp and dequeue cycle (dequeue response); every other cycle
-// field is checked against the cycle of the handshake the probes saw at its interface (start
-// word, parse result, decision, stored packet, transmit event). What the switch model does not
-// predict, the test states as settings of the quiet switch (refused_ports, held_cells, held):
+// reference model predicts its records: the trace numbering, the record ring of TRACE_RECORDS, the
+// verdict and stages of a traced frame, and its expected record. Every decision field (action,
+// reasons, ports, queue, group, mirror, routing and next hop), the parse fields, the ternary ACL's
+// rule and action, the exact-match and prefix-match results, the admission outcome on a quiet
+// switch, the number of copies, the dequeued copy's queue, its edits and edited length come from
+// the switch model (its verdict on the frame, its MAC table, routing, multicast, ACL and editor
+// models). Taken from the interfaces where the block assigns them: the packet tag and start lane
+// (core bus), the head cell (stored-packet record), the MAC entry indices (the table access's
+// answers to the inserts), and the enqueue timestamp and dequeue cycle (dequeue response); every
+// other cycle field is checked against the cycle of the handshake the probes saw at its interface
+// (start word, parse result, decision, stored packet, transmit event). What the switch model does
+// not predict, the test states as settings of the quiet switch (refused_ports, held_cells, held):
 // which egress ports refuse every packet at admission, how many cells other frames hold in the
-// buffer, and whether the frame's copies are held past TRACE_TIMEOUT; the admission outcome of
-// each copy, buffer exhaustion and the verdict follow from them.
+// buffer, and whether the frame's copies are held past TRACE_TIMEOUT; the admission outcome of each
+// copy, buffer exhaustion and the verdict follow from them.
 class ita_obs_trace_model;
   localparam int unsigned RECORDS = 4;
   localparam int unsigned WORDS = 8;
@@ -78,6 +78,7 @@ class ita_obs_trace_model;
   // The switch model's parts the record is predicted from (set by the switch model).
   ita_resolver_model res;
   ita_edit_model edit;
+  ita_acl_model acl;
   // ADM_QUEUE[k].alpha as the test programmed it (reset 15: off).
   int unsigned adm_alpha[ita_pkg::MAX_QUEUES_PER_PORT];
   // Settings of the quiet switch for the next traced frame (clear_conditions() resets them):
@@ -502,6 +503,13 @@ class ita_obs_trace_model;
       r.w[5] = setf(r.w[5], 91, 5, 128'(e.in.err ? ita_pkg::DROP_RX_ERROR : ita_pkg::DROP_NONE));
     end
     add_cycle(r, 5, 96, sn.have_stored ? sn.st.now : -1);
+    // Word 6: the ternary ACL result of every parse result (the matched rule and its profile).
+    r.w[6] = setf(r.w[6], 31, 1, 128'(1));
+    if (e.acl_rule >= 0) begin
+      r.w[6] = setf(r.w[6], 32, 1, 128'(1));
+      r.w[6] = setf(r.w[6], 33, 9, 128'(e.acl_rule));
+      r.w[6] = setf(r.w[6], 42, 14, 128'(acl.profile[acl.prof_idx[e.acl_rule]]));
+    end
     // Words 6 and 7: replication, dequeue, editor, egress, admission.
     if (stages[ST_REPLICATION]) begin
       r.w[6] = setf(r.w[6], 114, 6, 128'(n_copies(e)));

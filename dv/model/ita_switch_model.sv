@@ -42,6 +42,7 @@ class ita_switch_model;
     // The tracer's record is predicted from the resolver's tables and the editor.
     obs.trace.res  = res;
     obs.trace.edit = edit;
+    obs.trace.acl  = acl;
   endfunction
 
   // State after a reset of the block: registers at their reset values, empty table, zero

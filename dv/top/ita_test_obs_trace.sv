@@ -20,8 +20,10 @@
 // that finds none (verdict 3). Then: a traced frame held in a paused port's queue while a
 // second one arrives (missed), TRACE_CTRL.enable clear (no record), TRACE_CTRL.clear (records
 // and counts zero), a snapshot read and a second SNAP_CTRL.go as the next accesses after a go
-// (TBL_ERR_BUSY and SLVERR). Routing set-up through the helpers of the routing test. At the end
-// every counter against the model.
+// (TBL_ERR_BUSY and SLVERR). With the ternary ACL on: a traced frame that matches a permit rule
+// (queue and DSCP rewrite), one that matches a deny rule, and one that matches none (the
+// record's ACL fields: rule and action against the ACL model). Routing set-up through the
+// helpers of the routing test. At the end every counter against the model.
 class ita_test_obs_trace extends ita_test_routing;
   ita_obs_model om;
   ita_obs_regs  orr;
@@ -211,6 +213,71 @@ class ita_test_obs_trace extends ita_test_routing;
     if (!v[ita_obs_regs::IRQ_TRACE_DONE])
       ita_log::error($sformatf("%s: IRQ_RAW trace_done not set", kind));
     orr.irq_clear(32'h1 << ita_obs_regs::IRQ_TRACE_DONE);
+  endtask
+
+  // ACL rule r on the IPv4 key: the ingress port field (key bits 3:0) equal to port, profile
+  // prof; valid v. The model follows.
+  task automatic acl_rule(int unsigned r, bit v, int unsigned port, int unsigned prof);
+    logic                     [  1:0] resp;
+    logic                     [ 23:0] ri;
+    logic                     [127:0] rd;
+    ita_pkg::ita_tbl_status_e         st;
+    for (int unsigned w = 0; w <= 6; w++) begin
+      logic        [127:0] d;
+      int unsigned         word;
+      word = (w + 1) % 7;  // words 1 to 6 stage the value and mask, word 0 commits
+      d    = (word == 1) ? 128'(port) : ((word == 4) ? 128'hF : '0);
+      if (word == 0) d = 128'({prof[3:0], 3'b000, v});
+      for (int attempt = 0; attempt < 50; attempt++) begin
+        env.regs.tbl(ita_pkg::TBL_ACL_RULE, ita_pkg::TBL_OP_WRITE, 24'(r * 8 + word), d, 4, 0, 1'b0,
+                     resp, st, ri, rd);
+        if (st != ita_pkg::TBL_ERR_BUSY) break;
+        cycles(300);
+      end
+      if (st != ita_pkg::TBL_OK)
+        ita_log::error($sformatf("ACL rule %0d word %0d: %s", r, word, st.name()));
+    end
+    env.model.acl.set_rule(r, v, 368'(port), 368'hF, prof);
+  endtask
+
+  // Traced frames with the ternary ACL on (IPv4 key): a permit rule with a queue and a DSCP
+  // rewrite (profile 9) for port 2, a deny rule (profile 1) for port 1, no rule for port 3.
+  task automatic acl_kinds();
+    localparam logic [15:0] A_ACL_CTRL = 16'h1100;
+    localparam logic [15:0] A_ACL_STATUS = 16'h1104;
+    localparam logic [15:0] A_ACL_PROFILE = 16'h1180;
+    logic        [31:0] v;
+    int unsigned        s_permit;
+    int unsigned        s_deny;
+    int unsigned        s_none;
+    s_permit = 2 % env.np;
+    s_deny   = 1 % env.np;
+    s_none   = 3 % env.np;
+    for (int i = 0; i < 400; i++) begin
+      env.regs.rd(A_ACL_STATUS, v);
+      if (v[0] && !v[1]) break;
+      cycles(200);
+    end
+    if (!v[0] || v[1]) ita_log::error($sformatf("ACL_STATUS 0x%08x: not ready and idle", v));
+    env.regs.wr(A_ACL_PROFILE + 16'(4 * 9), {18'h0, 6'h2E, 1'b1, 3'd1, 1'b1, 1'b0, 2'd0});
+    env.model.acl.profile[9] = {6'h2E, 1'b1, 3'd1, 1'b1, 1'b0, 2'd0};
+    env.regs.wr(A_ACL_PROFILE + 16'(4 * 1), 32'h1);
+    env.model.acl.profile[1] = 14'h1;
+    acl_rule(5, 1'b1, s_permit, 9);
+    acl_rule(6, 1'b1, s_deny, 1);
+    env.regs.wr(A_ACL_CTRL, 32'h1);
+    env.model.acl.enable = 1'b1;
+    env.model.acl.ipv6   = 1'b0;
+    traced_one("acl permit, queue and DSCP", to_station(s_permit, station_on(s_none)), hdr(
+               s_permit, 1'b0, 0, 0));
+    traced_one("acl deny", to_station(s_deny, station_on(s_none)), hdr(s_deny, 1'b0, 0, 0),
+               ita_pkg::ACT_DROP, int'(ita_pkg::DROP_ACL_DENY));
+    traced_one("acl no match", to_station(s_none, station_on(s_permit)), hdr(s_none, 1'b0, 0, 0));
+    env.regs.wr(A_ACL_CTRL, 32'h0);
+    env.model.acl.enable = 1'b0;
+    acl_rule(5, 1'b0, 0, 0);
+    acl_rule(6, 1'b0, 0, 0);
+    orr.irq_clear(32'h1C0);
   endtask
 
   // The record of the trace just completed against r, counted by kind.
@@ -748,6 +815,7 @@ class ita_test_obs_trace extends ita_test_routing;
     traced_one("bridged after clear", to_station(2 % np, station_on(3 % np)), hdr(2 % np, 1'b0, 0, 0
                ));
     orr.irq_clear(32'h1C0);
+    acl_kinds();
     snapshot_busy();
     // The capture trigger frame traced (CAP_CTRL.trace): a bridged frame from MAC port 0, then
     // one dropped for its source address.
@@ -765,9 +833,9 @@ class ita_test_obs_trace extends ita_test_routing;
     env.check_counters(1'b0, 1'b1);
     foreach (n_kind[k]) ita_log::info($sformatf("trace records checked: %0d %s", n_kind[k], k));
     // Twenty-three kinds from each of two ports, eight more from port 0, three on a paused
-    // port, one after the clear, two capture triggers.
-    if (n_checked != 60)
-      ita_log::error($sformatf("%0d trace records were checked, not 60", n_checked));
+    // port, one after the clear, three with the ACL, two capture triggers.
+    if (n_checked != 63)
+      ita_log::error($sformatf("%0d trace records were checked, not 63", n_checked));
     figure("trace_record_mismatches", $sformatf("%0d", n_mismatch), "records", "0",
            n_mismatch == 0);
   endtask

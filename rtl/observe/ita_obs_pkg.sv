@@ -292,6 +292,14 @@ package ita_obs_pkg;
     ita_action_e              action;
   } ita_trace_w5_t;
 
+  // The ternary ACL's result of the traced packet (word 6, bits 55:31).
+  typedef struct packed {
+    ita_acl_pkg::ita_acl_action_t       action;  // the matched rule's profile
+    logic [ita_acl_pkg::ACL_RULE_W-1:0] rule;    // lowest matching rule
+    logic                               hit;
+    logic                               seen;    // the ACL result was recorded
+  } ita_trace_acl_t;
+
   typedef struct packed {
     logic [1:0]     reserved_hi;
     logic [5:0]     refused;      // copies of the packet refused at admission
@@ -300,7 +308,8 @@ package ita_obs_pkg;
     logic           copy;
     ita_timestamp_t latency;
     ita_timestamp_t deq_cycle;
-    logic [32:0]    reserved_lo;
+    logic [7:0]     reserved_lo;
+    ita_trace_acl_t acl;          // ternary ACL
     ita_timestamp_t enq_cycle;
     ita_qid_t       qid;
   } ita_trace_w6_t;

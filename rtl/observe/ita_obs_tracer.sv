@@ -2,7 +2,8 @@
 // Follows one frame at a time: a frame that starts on the core bus with its inject metadata's
 // trace bit (while enabled), or the capture trigger frame (on request of the capture unit).
 // Its record is filled from the reports of the units as the frame passes them: by the packet
-// tag (core bus start, parse result, exact-match and prefix-match taps, decision, stored
+// tag (core bus start, parse result, ternary ACL result, exact-match and prefix-match taps,
+// decision, stored
 // packet, admission of the pair), then by the stored head cell (admission of a copy, the
 // replicator's first copy, the dequeue with the ingress port and length; trigger frames whose
 // stored record came before the trigger: by queue, ingress port and length), then by the
@@ -27,6 +28,8 @@ module ita_obs_tracer #(
     input ita_pkg::ita_bus_side_t i_bus_side,
     input logic i_parse_take,  // parse-result handshake
     input ita_pkg::ita_parse_result_t i_parse,
+    input logic i_acl_valid,  // ternary ACL result, one per parse result
+    input ita_acl_pkg::ita_acl_result_t i_acl,
     input logic i_dec_take,  // decision handshake
     input ita_pkg::ita_decision_t i_dec,
     input logic i_pkt_take,  // stored-packet handshake
@@ -86,6 +89,8 @@ module ita_obs_tracer #(
   logic parse_v_r;
   ita_parse_result_t parse_r;
   ita_timestamp_t parse_now_r;
+  logic acl_v_r;
+  ita_acl_pkg::ita_acl_result_t acl_r;
   logic dec_v_r;
   ita_decision_t dec_r;
   ita_timestamp_t dec_now_r;
@@ -139,6 +144,7 @@ module ita_obs_tracer #(
   logic miss;
   logic active;
   logic hit_parse;
+  logic hit_acl;
   logic hit_em;
   logic hit_lpm;
   logic hit_dec;
@@ -182,6 +188,7 @@ module ita_obs_tracer #(
     if (!i_rst_n) begin
       bus_v_r   <= 1'b0;
       parse_v_r <= 1'b0;
+      acl_v_r   <= 1'b0;
       dec_v_r   <= 1'b0;
       pkt_v_r   <= 1'b0;
       deq_v_r   <= 1'b0;
@@ -195,6 +202,7 @@ module ita_obs_tracer #(
     end else begin
       bus_v_r   <= i_bus_start && i_bus_side.sop;
       parse_v_r <= i_parse_take;
+      acl_v_r   <= i_acl_valid;
       dec_v_r   <= i_dec_take;
       pkt_v_r   <= i_pkt_take;
       deq_v_r   <= i_deq_valid;
@@ -217,6 +225,7 @@ module ita_obs_tracer #(
       parse_r     <= i_parse;
       parse_now_r <= i_now;
     end
+    if (i_acl_valid) acl_r <= i_acl;
     if (i_dec_take) begin
       dec_r     <= i_dec;
       dec_now_r <= i_now;
@@ -266,6 +275,7 @@ module ita_obs_tracer #(
     // 8,600 core cycles at line rate), and a later frame with the same tag must not overwrite
     // the recorded stage.
     hit_parse = by_tag && parse_v_r && (parse_r.tag == w0_r.tag) && !w0_r.stages[TR_STAGE_PARSE];
+    hit_acl   = by_tag && acl_v_r && (acl_r.tag == w0_r.tag) && !w6_r.acl.seen;
     hit_em    = by_tag && em_v_r && (em_r.tag == w0_r.tag) && !w0_r.stages[TR_STAGE_EM];
     hit_lpm   = by_tag && lpm_v_r && (lpm_r.tag == w0_r.tag) && !w0_r.stages[TR_STAGE_LPM];
     hit_dec   = by_tag && dec_v_r && (dec_r.tag == w0_r.tag) && !w0_r.stages[TR_STAGE_RESOLVE];
@@ -537,6 +547,14 @@ module ita_obs_tracer #(
       w7_r.adm_kept      <= adm_r.kept;
       w7_r.adm_reason    <= adm_r.reason;
     end
+    // The ACL result: the rule and its profile, whether or not rule 11 applied it (the
+    // decision's fields show what it did).
+    if (hit_acl) begin
+      w6_r.acl.seen   <= 1'b1;
+      w6_r.acl.hit    <= acl_r.hit;
+      w6_r.acl.rule   <= acl_r.rule;
+      w6_r.acl.action <= acl_r.action;
+    end
     if (hit_rep) w6_r.copies <= 6'(cpy_r.copies);
     if (hit_adm_copy && !adm_r.kept) w6_r.refused <= w6_r.refused + 1'b1;
     if (hit_deq) begin
@@ -676,7 +694,8 @@ module ita_obs_tracer #(
   // Fields of the observed records that the trace record does not hold.
   logic unused_fields;
   assign unused_fields = ^{bus_r, parse_r, dec_r, pkt_r, deq_r, trig_r, cpy_r, tx_r, tx_evt_r,
-                           em_r.valid, lpm_r.valid, adm_r.valid, edit_r.valid, req_decode};
+                           em_r.valid, lpm_r.valid, adm_r.valid, edit_r.valid, req_decode,
+                           acl_r.mirror_ok, acl_r.mirror_port};
 
 `ifndef SYNTHESIS
 

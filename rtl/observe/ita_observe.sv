@@ -38,6 +38,8 @@ module ita_observe #(
     input logic i_parse_valid,
     input logic i_parse_ready,
     input ita_pkg::ita_parse_result_t i_parse,
+    input logic i_acl_valid,  // ternary ACL result, one per parse result (packet tracer)
+    input ita_acl_pkg::ita_acl_result_t i_acl,
     input logic i_dec_valid,
     input logic i_dec_ready,
     input ita_pkg::ita_decision_t i_dec,
@@ -339,6 +341,8 @@ module ita_observe #(
       .i_bus_side  (i_bus_side),
       .i_parse_take(i_parse_valid && i_parse_ready),
       .i_parse     (i_parse),
+      .i_acl_valid (i_acl_valid),
+      .i_acl       (i_acl),
       .i_dec_take  (i_dec_valid && i_dec_ready),
       .i_dec       (i_dec),
       .i_pkt_take  (i_pkt_valid && i_pkt_ready),

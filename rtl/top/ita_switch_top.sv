@@ -753,6 +753,8 @@ module ita_switch_top #(
       .i_parse_valid(parse_valid),
       .i_parse_ready(parse_ready),
       .i_parse      (parse_result),
+      .i_acl_valid  (acl_res_valid),
+      .i_acl        (acl_res),
       .i_dec_valid  (dec_valid),
       .i_dec_ready  (dec_ready),
       .i_dec        (decision),

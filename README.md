@@ -149,8 +149,8 @@ packet against the reference model.
   checkers, actions permit, deny (`DROP_ACL_DENY`), trap (`TRAP_ACL`), mirror and egress queue
   through 16 action profiles, the DSCP rewrite of a forward's copies by the packet editor
   (ECN kept, IPv4 checksum by RFC 1624), rule writes atomic for lookups, 64-bit frame and byte
-  hit counters per rule; `TBL_ACL_RULE`, `TBL_ACL_COUNTER`, driver calls (the trace record
-  does not hold the ACL result).
+  hit counters per rule, the matched rule and its action in the packet trace record;
+  `TBL_ACL_RULE`, `TBL_ACL_COUNTER`, driver calls.
 - **Multicast replicator**: 1,024 (8) groups and 9,216 (40) replication-list nodes, so that
   every group can hold every port at once (port,
   queue, edit index), one node read per cycle, copies by reference (one stored packet, its copy
