@@ -11,58 +11,65 @@ release's are in the unit chapters and the test plan.
 Missed targets and failing tests
 --------------------------------
 
-* ``idle_latency`` (Edge-switch, known fail ``idle_latency_cycles``): 45.6 core cycles from the last
-  ingress word to the first egress word on an idle switch, limit 40: the packet editor's three
-  stages, the resolver's decision register, the queue manager's three-cycle join and dequeue and the
-  buffer's three-cycle cell read are each in the path; the latency levers of the architecture
-  chapter are not built. * ``idle_latency_routed`` (Edge-switch, known fail
-  ``idle_latency_routed_cycles``): 66.4 core cycles for a routed, edited frame, limit 40: the route
-  lookup (``LPM_LATENCY`` 21) is in front of the decision and does not start before the parse
-  result. * ``burst_accept`` (Edge-switch, known fail): 0.961 packets accepted per core cycle over
-  the whole backlog, target 1: the ingress aggregator offers no bus word in about 4 % of the cycles;
-  the parser never stalls. * Prefix-match capacity (``ita_lpm_tb``, ``ita_lpm_tb.edge``, known
-  fails; ``make perf``): the trie holds the configured counts for prefixes spread over the address
-  space (4,785 IPv4 and 1,467 IPv6 at the first refusal, Edge-switch) but not for clustered sets:
-  consecutive /24s 989 to 997 of 4,096, host routes four per /24 62 to 65, /64s in one /48 64 to 91
-  of 1,024; Lab-min host routes 8 to 9 of 32. Fixed 2^s-entry nodes sized from a uniform model
-  cannot give a worst-case bound at the built memory; a compressed node (tree bitmap) is not built.
-  * ``mcast_full_groups`` (Edge-switch, in ``make perf`` only, figure
-  ``mcast_full_groups_short_packets``): 9 of 1,024 packets, one to each group at full membership,
-  made fewer than nine copies (seed 1), with the counters equal to the model's; cause not found. Not
-  in ``make test``: its one run took 4,319 s on the loaded machine. * ``aging`` (Edge-switch, known
-  fail by verdict): a station that keeps sending, in a bucket pair that spills into the CAM, is aged
-  (``AGE_DELETED`` 22 for 21 silent stations); cause not found. Passes in Lab-min. *
-  ``mcast_exhaustion`` (both configurations, known fail by verdict): no frame hits buffer exhaustion
-  in its middle, so the test's corners are not reached: in Edge-switch admission refuses copies
-  before the buffer runs out (the test has no Edge-switch set-up); in Lab-min it passed on the
-  units' branches and fails since their merge (cause not found). * ``mac_fill`` (Edge-switch, known
-  fail by verdict): filling 16,416 places through AXI4-Lite does not end within the test's limit of
-  600 CPU seconds; the Edge-switch fill figure comes from ``ita_em_fill_tb``. Passes in Lab-min. *
-  ``sw_driver`` (Edge-switch, known fail by verdict): no verdict after 1,302 CPU seconds; it runs
-  with a limit of 300 s. Passes in Lab-min. * ``cpu_write_race``: with the read-after-write
-  forwarding of the exact-match engine removed (and its assertions) the test still passes, because
-  almost no lookup falls between a write and the memory update after it; the exact-match unit bench
-  accepts the old or the new entry until the response. * Queue manager alone at 625 MHz (``make
-  synth UNIT=ita_queue_manager CONFIG=edge_switch``): -29.2 ps, from the join's pick into the
-  admission's 72:1 count selects (two attempts: -83.6 and -29.2 ps); registering the pick costs a
-  cycle per frame, not done. * Units alone below the design margin of 160 ps (``make synth
-  UNIT=...``, Edge-switch): parser +73.4 ps (MPLS label decodes share a cycle), ``ita_edit_rec``
-  +134.1 ps (VLAN entry into the extra-slot flag; since restructured so that the entry's untagged
-  bit only selects between two precomputed counts, not timed again: the shared synthesis queue did
-  not reach it), ``ita_editor`` not timed again after its DSCP rewrite and per-port output
-  registers, egress dispatcher +75.4 ps (the FIFO pointers into the port round robin; Lab-min +158.4
-  ps), exact match +80.9 ps (its bucket macros' pins come through a multiplexer, not registers);
-  placement took about 145 ps of exact match's slack in Lab-min. * ``make pnr``: no unit of this
-  release's RTL has a checked layout. The replicator with the project's power grid routed to 0 DRC
-  with -6.0 ps hold at BC (first attempt, hold margin 0); its second attempt, with a 25 ps hold
-  margin, was stopped by the out-of-memory killer on the shared machine during detailed routing. The
-  action resolver, buffer manager and exact-match engine passed on the previous release's RTL
-  (integration chapter). * Lab-min size: the target of 300,000 cells after synthesis is not met
-  (621,432 on the previous release's RTL, ``make synth CONFIG=lab_min``; the ternary ACL adds 95,562
-  cells of flop memories in Lab-min, the parser lost about 19,500); not synthesized as a whole in
-  this release. * The synthesized Lab-min netlist runs in no top-level test (``make gate`` checks it
-  out of reset from X only): the testbench binds probes into unit internals that the netlist
-  renames.
+* ``idle_latency`` (Edge-switch, known fail ``idle_latency_cycles``): 45.6 core cycles from the
+  last ingress word to the first egress word on an idle switch, limit 40: the packet editor's
+  three stages, the resolver's decision register, the queue manager's three-cycle join and
+  dequeue and the buffer's three-cycle cell read are each in the path; the latency levers of
+  the architecture chapter are not built.
+* ``idle_latency_routed`` (Edge-switch, known fail ``idle_latency_routed_cycles``): 66.4 core
+  cycles for a routed, edited frame, limit 40: the route lookup (``LPM_LATENCY`` 21) is in front
+  of the decision and does not start before the parse result.
+* ``burst_accept`` (Edge-switch, known fail): 0.961 packets accepted per core cycle over the
+  whole backlog, target 1: the ingress aggregator offers no bus word in about 4 % of the
+  cycles; the parser never stalls.
+* Prefix-match capacity (``ita_lpm_tb``, ``ita_lpm_tb.edge``, known fails; ``make perf``): the
+  trie holds the configured counts for prefixes spread over the address space (4,785 IPv4 and
+  1,467 IPv6 at the first refusal, Edge-switch) but not for clustered sets: consecutive /24s
+  989 to 997 of 4,096, host routes four per /24 62 to 65, /64s in one /48 64 to 91 of 1,024;
+  Lab-min host routes 8 to 9 of 32. Fixed 2^s-entry nodes sized from a uniform model cannot
+  give a worst-case bound at the built memory; a compressed node (tree bitmap) is not built.
+* ``mcast_full_groups`` (Edge-switch, in ``make perf`` only, figure
+  ``mcast_full_groups_short_packets``): 9 of 1,024 packets, one to each group at full
+  membership, made fewer than nine copies (seed 1), with the counters equal to the model's;
+  cause not found. Not in ``make test``: its one run took 4,319 s on the loaded machine.
+* ``aging`` (Edge-switch, known fail by verdict): a station that keeps sending, in a bucket pair
+  that spills into the CAM, is aged (``AGE_DELETED`` 22 for 21 silent stations); cause not
+  found. Passes in Lab-min.
+* ``mcast_exhaustion`` (both configurations, known fail by verdict): no frame hits buffer
+  exhaustion in its middle, so the test's corners are not reached: in Edge-switch admission
+  refuses copies before the buffer runs out (the test has no Edge-switch set-up); in Lab-min it
+  passed on the units' branches and fails since their merge (cause not found).
+* ``mac_fill`` (Edge-switch, known fail by verdict): filling 16,416 places through AXI4-Lite
+  does not end within the test's limit of 600 CPU seconds; the Edge-switch fill figure comes
+  from ``ita_em_fill_tb``. Passes in Lab-min.
+* ``sw_driver`` (Edge-switch, known fail by verdict): no verdict after 1,302 CPU seconds; it
+  runs with a limit of 300 s. Passes in Lab-min.
+* ``cpu_write_race``: with the read-after-write forwarding of the exact-match engine removed
+  (and its assertions) the test still passes, because almost no lookup falls between a write
+  and the memory update after it; the exact-match unit bench accepts the old or the new entry
+  until the response.
+* Queue manager alone at 625 MHz (``make synth UNIT=ita_queue_manager CONFIG=edge_switch``):
+  -29.2 ps, from the join's pick into the admission's 72:1 count selects (two attempts: -83.6
+  and -29.2 ps); registering the pick costs a cycle per frame, not done.
+* Units alone below the design margin of 160 ps (``make synth UNIT=...``, Edge-switch): parser
+  +73.4 ps (MPLS label decodes share a cycle), ``ita_edit_rec`` +134.1 ps (VLAN entry into the
+  extra-slot flag; since restructured so that the entry's untagged bit only selects between two
+  precomputed counts, not timed again: the shared synthesis queue did not reach it),
+  ``ita_editor`` not timed again after its DSCP rewrite and per-port output registers, egress
+  dispatcher +75.4 ps (the FIFO pointers into the port round robin; Lab-min +158.4 ps), exact
+  match +80.9 ps (its bucket macros' pins come through a multiplexer, not registers); placement
+  took about 145 ps of exact match's slack in Lab-min.
+* ``make pnr``: no unit of this release's RTL has a checked layout. The replicator with the
+  project's power grid routed to 0 DRC with -6.0 ps hold at BC (first attempt, hold margin 0);
+  its second attempt, with a 25 ps hold margin, was stopped by the out-of-memory killer on the
+  shared machine during detailed routing. The action resolver, buffer manager and exact-match
+  engine passed on the previous release's RTL (integration chapter).
+* Lab-min size: the target of 300,000 cells after synthesis is not met (621,432 on the previous
+  release's RTL, ``make synth CONFIG=lab_min``; the ternary ACL adds 95,562 cells of flop
+  memories in Lab-min, whose shrinking the ACL chapter computes in "Lab-min size" but which is not
+  built; the parser lost about 19,500); not synthesized as a whole in this release.
+* The synthesized Lab-min netlist runs in no top-level test (``make gate`` checks it out of reset
+  from X only): the testbench binds probes into unit internals that the netlist renames.
 
 * Cover points (``make coverage``): 22 of the 310 bins were not reached by the suite (same-type
   collisions at the Ethernet, VLAN and extension-header stages at the top level, pause of
@@ -173,8 +180,8 @@ Design limitations
   (768 per rule in Edge-switch; ``TBL_ERR_BUSY`` meanwhile); hit counters cannot be cleared.
 * The DSCP rewrite's 7 bits widen the queue manager's packet information to 71 bits: its info
   RAM takes 144 ``fakeregfile_128x64`` in Edge-switch instead of 128 (12.5 % more footprint,
-  eight entries packed to a row behind a 16:1 row select) and 3 flop-mapped rows' worth in
-  Lab-min; not timed alone after the change (queue manager chapter). The ``TBL_DESC`` packet
+  eight entries packed to a row behind a 16:1 row select), and 3 instead of 2 in Lab-min; not
+  timed alone after the change (queue manager chapter). The ``TBL_DESC`` packet
   entry holds them in bits 104:98, above the link word.
 * The trace record's ACL fields sit in word 6, bits 55:31 (``acl_seen``, ``acl_hit``,
   ``acl_rule``, ``acl_action``); the ACL stage has no bit of ``stages`` (word 0's 11 bits are

@@ -262,6 +262,24 @@ stage; the rule memory of 5,968 bits is on macros), on a path from the parse-res
 through the lookup condition and the update port's grant into the rule memory's request
 register.
 
+Lab-min size
+------------
+
+Of the 95,562 cells of ``ita_acl`` in Lab-min, 77,722 are the match stage, whose 92 chunk
+memories (16 x 8 bits, 11,776 bits in all) are flops: each is below the RAM wrapper's threshold
+of 1,024 bits for a macro, and the platform's smallest one-port macro (``fakeram_64x20``,
+1,280 bits) would hold one memory each: 92 macros, about 13,000 um2 of footprint against about
+9,000 um2 of flops by ``ita_ram_pkg``'s figures, so the flops stay.
+What could shrink it (computed here, not built or synthesized): a chunk width of 2 bits (184
+memories of 4 x 8, 5,888 bits, 4-to-1 read selects) halves the stored bits at twice the
+memories; for Lab-min's 16 and 8 rules a direct compare of each rule's value and mask (a small
+TCAM of flops, 16 x 2 x 184 or 8 x 2 x 368 bits, the same 5,888 bits as the rule memory's value
+and mask) needs no chunk memories and no read selects, at one 368-bit masked compare per rule,
+and an update would write the rule in one cycle instead of a read-modify-write of every chunk
+entry; its atomicity rule (old or new rule, never a mix) then holds by that one write. Both
+change the chapter's structure for one configuration; neither is built, and the known issues
+keep the Lab-min size.
+
 Known limitations
 -----------------
 
