@@ -52,9 +52,9 @@ Missed targets and failing tests
   -29.2 ps, from the join's pick into the admission's 72:1 count selects (two attempts: -83.6
   and -29.2 ps); registering the pick costs a cycle per frame, not done.
 * Units alone below the design margin of 160 ps (``make synth UNIT=...``, Edge-switch): parser
-  +73.4 ps (MPLS label decodes share a cycle), ``ita_edit_rec`` +134.1 ps (VLAN entry into the
-  extra-slot flag; since restructured so that the entry's untagged bit only selects between two
-  precomputed counts, not timed again: the shared synthesis queue did not reach it),
+  +73.4 ps (MPLS label decodes share a cycle), ``ita_edit_rec`` +136.8 ps (the next-hop entry input
+  into the extra-slot count, an input-to-output path; +134.1 ps from the VLAN entry before the
+  count was formed for both untagged values),
   ``ita_editor`` not timed again after its DSCP rewrite and per-port output registers, egress
   dispatcher +75.4 ps (the FIFO pointers into the port round robin; Lab-min +158.4 ps), exact
   match +80.9 ps (its bucket macros' pins come through a multiplexer, not registers); placement

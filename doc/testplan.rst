@@ -1241,7 +1241,8 @@ are not compared (the chapter allows them to have passed before the trigger).
      - passing (Lab-min, seeds 1 and 2, and Edge-switch, seed 1, run alone: 60 records each,
        every field equal). With the ACL fields of the record (every record's ``acl_seen``,
        ``acl_hit``, ``acl_rule``, ``acl_action`` against the ACL model) and the three ACL
-       records: passing in Lab-min, seed 1 (63 records, 1,347 s); ``trace_under_load`` passing
+       records: passing in Lab-min, seed 1 (63 records, 1,347 s; again on the committed tree,
+       794 s); ``trace_under_load`` passing
        in Lab-min, seed 1; not run in Edge-switch. Seen failing first: with the tracer's ACL
        hit tied to 0 in a copy (never committed), ``obs_trace`` fails at its first record
        (word 6 differs in ``acl_seen``) and at every record after it (run stopped after three)

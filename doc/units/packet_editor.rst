@@ -351,7 +351,7 @@ ASAP7, slow corner, 1,600 ps, before placement), worst slack:
 Module                   Edge-switch                 Lab-min
 =======================  ==========================  ==========================
 ``ita_editor``           +420.2 ps (60,252 cells)    +315.5 ps (25,053 cells)
-``ita_edit_rec``         +134.1 ps (7,856 cells)     +618.6 ps (before the VLAN
+``ita_edit_rec``         +136.8 ps (8,132 cells)     +618.6 ps (before the VLAN
                                                      table; see below)
 ``ita_egress_reader``    +122.2 ps                   +310.4 ps
 ``ita_nexthop_table``    +880.9 ps (2 x 16           +870.4 ps (flops)
@@ -360,8 +360,8 @@ Module                   Edge-switch                 Lab-min
 ``ita_ctrl_regfile``     +572.0 ps                   not run
 =======================  ==========================  ==========================
 
-``ita_edit_rec`` with the VLAN table's egress read and the end-step rule: +134.1 ps in
-Edge-switch, below the aim of +160 ps, on the path from the VLAN entry input through the
+``ita_edit_rec`` with the VLAN table's egress read and the end-step rule, before the change
+below: +134.1 ps in Edge-switch, below the aim of +160 ps, on the path from the VLAN entry input through the
 untagged-bit select, the VLAN operation and the length-change index to ``o_rec_extra`` (an
 input-to-output path that takes both 30 % port delays; in the design the entry comes from the
 table's output register). A first version that added and compared the edited length there
@@ -370,9 +370,14 @@ the descriptor's length at its arrival and only selected at ``t + 3``. Before th
 unit had +238.8 ps. Since then the extra-slot count is formed twice, for the VLAN's untagged
 bit set and clear, from the registered descriptor fields and the next-hop entry, and the
 untagged bit (the VLAN entry's port select) only picks one of the two at the output; the
-record register still takes the full path. That change is not timed yet (``make synth
-UNIT=ita_edit_rec`` did not run on the shared machine before this text was written), so the
-figure above is the one before it.
+record register still takes the full path. ``make synth UNIT=ita_edit_rec CONFIG=edge_switch``
+after that change (with the DSCP fields): +136.8 ps, 8,132 cells, 1,280.8 um2, no failing
+endpoint; the worst path now starts at the next-hop entry input (``i_nh_entry``, the MPLS and
+VLAN operation decode) and ends at ``o_rec_extra``, again an input-to-output path with both
+30 % port delays (in the design both ends are registers: the table's output register and the
+reader's extra-slot count). The VLAN entry's path left the top of the report, but the unit is
+still below the aim of +160 ps; registering the count would delay the extra slots by a cycle
+(not done).
 
 The DSCP rewrite adds to E1 the TOS byte select (five positions), the checksum's second
 one's-complement addition and the per-port received-TOS register; the per-port output
