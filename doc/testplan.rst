@@ -1998,7 +1998,9 @@ third derived rule takes one of those profiles; the scoreboard compares every de
 and copy with the model's edited frame (``ita_edit_model``, itself checked against scapy's
 frames by ``ita_edit_model_tb``), and each key mode fails unless the model expected a DSCP
 rewrite. Run (``dv/run_tests.sh '^acl$'``, Lab-min, seed 1): passing, 93 DSCP-rewritten frames
-in the IPv4 key mode and 77 in the IPv6 key mode, ``acl_rule_mismatches`` 0. Before the two
+in the IPv4 key mode and 77 in the IPv6 key mode, ``acl_rule_mismatches`` 0; Edge-switch,
+seed 1: passing, 60 and 58 rewritten frames, ``acl_rule_mismatches`` 0 (with ``edit`` passing
+and ``idle_latency`` at 45.6 cycles, unchanged, from the same build). Before the two
 fixed rules the same test had no rewrite in either mode (the check "no DSCP rewrite" failed:
 the random rules' DSCP profiles matched no forwarded IP frame). Seen failing first: with the
 editor's rewrite switched off in a copy of the tree (``ita_edit_rec``'s ``dscp_edit`` tied to

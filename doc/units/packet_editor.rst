@@ -447,5 +447,7 @@ for both untagged values (``dv/run_tests.sh``, Lab-min only): ``edit`` seeds 1 a
 with a rewritten DSCP, checked against the model), ``obs_trace``, ``trace_under_load``,
 ``ita_edit_model_tb`` and ``edit_corpus_check`` (1,090 cases) pass. A last change of
 ``ita_edit_inplace`` that only names the checksum's edit condition (``ck_edit``) ran in no
-test before it was committed. Edge-switch was not run on these changes: ``idle_latency``, the
-measure that the per-port output registers add no cycle, is not measured again.
+Lab-min test. Edge-switch, seed 1, on the committed tree (which has that
+change): ``edit`` passes (every top-level corpus case and the random phase), ``acl`` passes
+(60 and 58 frames with a rewritten DSCP in the two key modes), and ``idle_latency`` measures 45.6 cycles as before (its known fail): the per-port output
+registers add no cycle.
