@@ -48,14 +48,20 @@ Missed targets and failing tests
   (and its assertions) the test still passes, because almost no lookup falls between a write
   and the memory update after it; the exact-match unit bench accepts the old or the new entry
   until the response.
+* ``ita_editor`` alone at 625 MHz fails since the DSCP rewrite (``make synth UNIT=ita_editor
+  CONFIG=edge_switch``): -96.7 ps, 228 failing endpoints, 76,438 cells, from the E1 slot's port
+  register into the E1-to-E2 register and the per-port header registers (``e2_r``,
+  ``hdr_r``): the TOS byte select, the DSCP checksum term and the second one's-complement
+  addition were added to E1 beside the TTL term (+420.2 ps before). Found after the functional
+  tests passed, with no time left to move the DSCP term out of E1 (for example forming it at
+  E0 from the response word, or in a stage of its own); not fixed. Lab-min not timed.
 * Queue manager alone at 625 MHz (``make synth UNIT=ita_queue_manager CONFIG=edge_switch``):
   -29.2 ps, from the join's pick into the admission's 72:1 count selects (two attempts: -83.6
   and -29.2 ps); registering the pick costs a cycle per frame, not done.
 * Units alone below the design margin of 160 ps (``make synth UNIT=...``, Edge-switch): parser
   +73.4 ps (MPLS label decodes share a cycle), ``ita_edit_rec`` +136.8 ps (the next-hop entry input
   into the extra-slot count, an input-to-output path; +134.1 ps from the VLAN entry before the
-  count was formed for both untagged values),
-  ``ita_editor`` not timed again after its DSCP rewrite and per-port output registers, egress
+  count was formed for both untagged values), egress
   dispatcher +75.4 ps (the FIFO pointers into the port round robin; Lab-min +158.4 ps), exact
   match +80.9 ps (its bucket macros' pins come through a multiplexer, not registers); placement
   took about 145 ps of exact match's slack in Lab-min.
