@@ -50,9 +50,10 @@ Missed targets and failing tests
   until the response.
 * ``ita_editor`` alone at 625 MHz fails since the DSCP rewrite (``make synth UNIT=ita_editor
   CONFIG=edge_switch``): -96.7 ps, 228 failing endpoints, 76,438 cells, from the E1 slot's port
-  register into the E1-to-E2 register and the per-port header registers (``e2_r``,
-  ``hdr_r``): the TOS byte select, the DSCP checksum term and the second one's-complement
-  addition were added to E1 beside the TTL term (+420.2 ps before). Found after the functional
+  register into the E1-to-E2 and per-port header registers, every failing endpoint a bit of the
+  IPv4 checksum bytes of the step word or the header copy (so, by the endpoints, the DSCP
+  term and the second one's-complement addition added to E1; the detailed path was not read);
+  +420.2 ps before. Found after the functional
   tests passed, with no time left to move the DSCP term out of E1 (for example forming it at
   E0 from the response word, or in a stage of its own); not fixed. Lab-min not timed.
 * Queue manager alone at 625 MHz (``make synth UNIT=ita_queue_manager CONFIG=edge_switch``):

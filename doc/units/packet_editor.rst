@@ -383,9 +383,9 @@ The DSCP rewrite adds to E1 the TOS byte select (five positions), the checksum's
 one's-complement addition and the per-port received-TOS register; the per-port output
 registers add 4,754 flops in Edge-switch (9 rows, 8 x 521 + 586 bits) and 740 in Lab-min.
 ``make synth UNIT=ita_editor CONFIG=edge_switch`` with both: -96.7 ps, 228 failing endpoints,
-76,438 cells, 10,642.4 um2, on paths from the E1 slot's port register through the per-port
-selects, the TOS byte select and the checksum's two additions into ``e2_r`` and ``hdr_r``: the
-E1 budget above no longer holds (a known issue, not fixed); Lab-min not timed.
+76,438 cells, 10,642.4 um2, on paths from the E1 slot's port register into the checksum bytes
+of ``e2_r`` and ``hdr_r`` (the endpoints point at the DSCP term and the second addition; the
+detailed path was not read): the E1 budget above no longer holds (a known issue, not fixed); Lab-min not timed.
 
 ``ita_editor`` was timed with its edit trace tap (a register loaded at step 0 from the E1
 slot, the record and the frame values); without it the same target gave +415.9 ps (59,755
