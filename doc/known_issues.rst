@@ -96,11 +96,20 @@ Missed targets and failing tests
   (and its assertions) the top-level test still passes, because almost no lookup falls between
   a write and the memory update after it; the exact-match unit bench checks the rule for the
   cycle of each deposit and catches that fault (test plan).
+* ``ita_editor`` alone at 625 MHz fails since the DSCP rewrite (``make synth UNIT=ita_editor
+  CONFIG=edge_switch``): -96.7 ps, 228 failing endpoints, 76,438 cells, from the E1 slot's port
+  register into the E1-to-E2 and per-port header registers, every failing endpoint a bit of the
+  IPv4 checksum bytes of the step word or the header copy (so, by the endpoints, the DSCP
+  term and the second one's-complement addition added to E1; the detailed path was not read);
+  +420.2 ps before. Found after the functional
+  tests passed, with no time left to move the DSCP term out of E1 (for example forming it at
+  E0 from the response word, or in a stage of its own); not fixed. Lab-min not timed.
 * Queue manager alone at 625 MHz (``make synth UNIT=ita_queue_manager CONFIG=edge_switch``):
   -29.2 ps, from the join's pick into the admission's 72:1 count selects (two attempts: -83.6
   and -29.2 ps); registering the pick costs a cycle per frame, not done.
 * Units alone below the design margin of 160 ps (``make synth UNIT=...``, Edge-switch):
-  ``ita_edit_rec`` +134.1 ps (VLAN entry into the extra-slot flag); egress dispatcher +75.4 ps
+  ``ita_edit_rec`` +136.8 ps (the next-hop entry input into the extra-slot count, an
+  input-to-output path); egress dispatcher +75.4 ps
   (Lab-min +158.4 ps) and exact match +80.9 ps on the previous design; placement took about
   145 ps of exact match's slack in Lab-min. The dispatcher's credit of an idle port is now
   a register and every bucket macro pin of exact match comes from a register, but neither unit
@@ -117,7 +126,8 @@ Missed targets and failing tests
   engine passed on the previous release's RTL (integration chapter).
 * Lab-min size: the target of 300,000 cells after synthesis is not met (621,432 on the previous
   release's RTL, ``make synth CONFIG=lab_min``; the ternary ACL adds 95,562 cells of flop
-  memories in Lab-min, the parser lost about 19,500); not synthesized as a whole in this release.
+  memories in Lab-min, whose shrinking the ACL chapter computes in "Lab-min size" but which is not
+  built; the parser lost about 19,500); not synthesized as a whole in this release.
 * The synthesized Lab-min netlist runs in no top-level test (``make gate`` checks it out of reset
   from X only): the testbench binds probes into unit internals that the netlist renames.
 
@@ -187,9 +197,6 @@ Features not built yet
   the IP header.
 * DWRR: ``dwrr_sporadic`` (top level, both configurations) ran in Lab-min only (seed 1,
   passes); its Edge-switch run was not made.
-* 802.1Q bridging: the scapy corpus has no VLAN-table tagging cases.
-* Ternary ACL: the DSCP rewrite (the profile stores it, the editor has no DSCP edit) and the
-  ACL result in the trace record.
 * Table access: a timed-out access is aborted in its owner for the buffer manager's tables
   only; the other owners (exact match, queue manager, observability, prefix match, next hop,
   replicator, scheduler, VLAN, ACL) have no ``TBL_OP_ABORT`` and keep the timed-out request,
@@ -266,6 +273,14 @@ Design limitations
   per cycle on eight ports, 0 drops measured).
 * Ternary ACL: 16 action profiles for all rules; a rule update takes lookup-free cycles only
   (768 per rule in Edge-switch; ``TBL_ERR_BUSY`` meanwhile); hit counters cannot be cleared.
+* The DSCP rewrite's 7 bits widen the queue manager's packet information to 71 bits: its info
+  RAM takes 144 ``fakeregfile_128x64`` in Edge-switch instead of 128 (12.5 % more footprint,
+  eight entries packed to a row behind a 16:1 row select), and 3 instead of 2 in Lab-min; not
+  timed alone after the change (queue manager chapter). The ``TBL_DESC`` packet
+  entry holds them in bits 104:98, above the link word.
+* The trace record's ACL fields sit in word 6, bits 55:31 (``acl_seen``, ``acl_hit``,
+  ``acl_rule``, ``acl_action``); the ACL stage has no bit of ``stages`` (word 0's 11 bits are
+  all in use): ``acl_seen`` is its stage flag.
 * Header parser, Lab-min: the 715-bit result record still passes every stage register.
 * Observability: the age tracker of the latency histogram (42,751 cells in Edge-switch)
   assumes that a frame's enqueue event comes less than 2^21 cycles after its timestamp and that
@@ -285,8 +300,13 @@ Design limitations
 Verification gaps
 -----------------
 
-* ``vlan_bridging``'s expected frames come from the SystemVerilog model, not from scapy; the ACL
-  model and tests were written by the ACL stage's designer.
+* ``vlan_bridging``'s and ``acl``'s expected frames come from the SystemVerilog model, not from
+  scapy frames replayed at the top level: the model's VLAN-table tagging (rule 2b) and DSCP
+  rewrite (rule 7) are checked against scapy's frames by the corpus (``ita_edit_model_tb``, 56
+  VLAN-table and 135 DSCP cases, model only), but no corpus case of either kind runs through
+  the switch (the ``edit`` test's replay programs neither the VLAN table nor the ACL). The
+  corpus has no VLAN retag (a VID translation is not a rule of the VLAN table). The ACL model
+  and tests were written by the ACL stage's designer, the DSCP rewrite's too.
 * The request tracking per owner was checked in Lab-min only: ``tbl_owner_stall``,
   ``fast_table_read``, ``tbl_timeout`` and ``tbl_timeout_owner`` were not run in Edge-switch
   on it, and ``ita_ctrl`` was not synthesized in Edge-switch with it.

@@ -1062,6 +1062,21 @@ that do not come from the design:
   on all eight ports, each with a MAC rewrite, a TTL decrement and a checksum update; figure
   ``line_rate_64b_edited_drops`` (target 0).
 
+The corpus also holds, for the reference model only (``top`` 0: the ``edit`` replay programs
+neither the ACL nor the VLAN table), 135 cases of the DSCP rewrite (rule 7: every stack,
+bridged and routed copies with a MAC-only edit, a VLAN push, a VLAN pop with a two-label push,
+an MPLS pop and a swap, DSCP 0, 63, the received DSCP and random ones; six IPv4 checksums at the
+end-around carry, bridged and routed; TTL 1 and 0 beside the rewrite; a non-IP copy) and 56
+cases of the VLAN table's tagging (rule 2b: no tag, one tag with TPID 0x8100 or 0x88A8, two
+tags, a tag over a label, a non-IP frame, each to an untagged and a tagged member port, with
+and without a DSCP rewrite, at 60 bytes and longer), 1,090 cases in all. scapy builds their
+expected frames (the IPv4 checksum recomputed over the header); ``ita_edit_model_tb`` checks the
+model's rules 2b and 7 against them, and the ``acl`` and ``vlan_bridging`` tests check the
+switch against that model. Seen failing first (planted faults in copies of the model, never
+committed): without rule 7 ``ita_edit_model_tb`` fails on 116 of the 135 DSCP cases (the other
+19 rewrite to the received DSCP or have no IP header); with the VLAN table's pushed tag given
+TPID 0x88A8 it fails on the 12 cases that push a tag.
+
 Readings of the chapter taken by the model and the corpus: a label pushed with its TTL copied
 from the IP header onto a copy with no IP header (only a multicast copy can be one) gets TTL 0
 in the model; the corpus has no such case. Rule 3 (untagging) is skipped whenever the next
@@ -1267,7 +1282,9 @@ are not compared (the chapter allows them to have passed before the trigger).
        paused port a frame held past ``TRACE_TIMEOUT`` (``ALPHA`` 15, threshold off), and with
        the buffer filled, a frame that runs out of cells and one that finds none; missed;
        disabled; clear; a ``TBL_SNAPSHOT`` read, a ``TBL_HIST`` snapshot-bin read and a second
-       ``SNAP_CTRL.go`` as the next accesses after a go
+       ``SNAP_CTRL.go`` as the next accesses after a go; with the ternary ACL on, a frame
+       that matches a permit rule with a queue and a DSCP rewrite, one that matches a deny
+       rule and one that matches no rule (the record's ACL fields, word 6)
      - ``obs_trace`` (Lab-min; Edge-switch in ``make perf``)
      - every field of every record against the model (all eleven stages, verdicts 1 to 6, the
        count of refused copies, every editor field); the model's decision of the kind named;
@@ -1275,7 +1292,13 @@ are not compared (the chapter allows them to have passed before the trigger).
        of the second go; figure ``trace_record_mismatches`` (records that differ or did not
        come)
      - passing (Lab-min, seeds 1 and 2, and Edge-switch, seed 1, run alone: 60 records each,
-       every field equal)
+       every field equal). With the ACL fields of the record (every record's ``acl_seen``,
+       ``acl_hit``, ``acl_rule``, ``acl_action`` against the ACL model) and the three ACL
+       records: passing in Lab-min, seed 1 (63 records, 1,347 s; again on the committed tree,
+       794 s); ``trace_under_load`` passing
+       in Lab-min, seed 1; not run in Edge-switch. Seen failing first: with the tracer's ACL
+       hit tied to 0 in a copy (never committed), ``obs_trace`` fails at its first record
+       (word 6 differs in ``acl_seen``) and at every record after it (run stopped after three)
    * - Every counter, histogram bin and watermark after a random run, through the C driver
      - ``obs_counters`` (Lab-min, seeds 1, 2; Edge-switch ``+obs_per_port=16``)
      - the environment's counter check; ``ita_counter_snapshot``/``ita_counter_read`` of every
@@ -2318,6 +2341,22 @@ seeds 1 and 2) passing, on the first commit of the change and again on the last;
 (Lab-min, seeds 1 and 2) passing: 1,733 and 1,739 frames, 1,212 and 1,236 of them through ECMP
 members on all four ports, 120 and 108 dropped at the empty group. Not run: every Edge-switch
 top-level test of this change and ``make perf``.
+
+DSCP rewrite (packet editor rule 7): ``acl`` sets four profiles with the DSCP rewrite (profile 8
+a permit with a random queue, 9 to 11 random kinds) and writes rules 0 and 1 to rewrite every
+IPv4 frame of port 1 and every IPv6 frame of port 2 (ingress port and one key flag), and every
+third derived rule takes one of those profiles; the scoreboard compares every delivered frame
+and copy with the model's edited frame (``ita_edit_model``, itself checked against scapy's
+frames by ``ita_edit_model_tb``), and each key mode fails unless the model expected a DSCP
+rewrite. Run (``dv/run_tests.sh '^acl$'``, Lab-min, seed 1): passing, 93 DSCP-rewritten frames
+in the IPv4 key mode and 77 in the IPv6 key mode, ``acl_rule_mismatches`` 0; Edge-switch,
+seed 1: passing, 60 and 58 rewritten frames, ``acl_rule_mismatches`` 0 (with ``edit`` passing
+and ``idle_latency`` at 45.6 cycles, unchanged, from the same build). Before the two
+fixed rules the same test had no rewrite in either mode (the check "no DSCP rewrite" failed:
+the random rules' DSCP profiles matched no forwarded IP frame). Seen failing first: with the
+editor's rewrite switched off in a copy of the tree (``ita_edit_rec``'s ``dscp_edit`` tied to
+0, never committed), ``acl`` fails in Lab-min, seed 1, with 294 errors, each a frame whose
+rewritten DSCP the switch did not send (the scoreboard's "unexpected frame").
 
 Not covered at the top level
 ----------------------------

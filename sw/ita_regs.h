@@ -1771,6 +1771,14 @@ typedef struct __attribute__ ((__packed__)) {
 #define ITA_TABLES__DESC__W0__LINK_ENTRY_bp 83
 #define ITA_TABLES__DESC__W0__LINK_ENTRY_bw 15
 #define ITA_TABLES__DESC__W0__LINK_ENTRY_reset 0x0
+#define ITA_TABLES__DESC__W0__DSCP_bm 0xfc000000000000000000000000
+#define ITA_TABLES__DESC__W0__DSCP_bp 98
+#define ITA_TABLES__DESC__W0__DSCP_bw 6
+#define ITA_TABLES__DESC__W0__DSCP_reset 0x0
+#define ITA_TABLES__DESC__W0__DSCP_SET_bm 0x100000000000000000000000000
+#define ITA_TABLES__DESC__W0__DSCP_SET_bp 104
+#define ITA_TABLES__DESC__W0__DSCP_SET_bw 1
+#define ITA_TABLES__DESC__W0__DSCP_SET_reset 0x0
 
 // regfile - ita_tables.DESC
 typedef struct __attribute__ ((__packed__)) {
@@ -2065,6 +2073,22 @@ typedef struct __attribute__ ((__packed__)) {
 #define ITA_TABLES__TRACE__W6__ENQ_CYCLE_bp 7
 #define ITA_TABLES__TRACE__W6__ENQ_CYCLE_bw 24
 #define ITA_TABLES__TRACE__W6__ENQ_CYCLE_reset 0x0
+#define ITA_TABLES__TRACE__W6__ACL_SEEN_bm 0x80000000
+#define ITA_TABLES__TRACE__W6__ACL_SEEN_bp 31
+#define ITA_TABLES__TRACE__W6__ACL_SEEN_bw 1
+#define ITA_TABLES__TRACE__W6__ACL_SEEN_reset 0x0
+#define ITA_TABLES__TRACE__W6__ACL_HIT_bm 0x100000000
+#define ITA_TABLES__TRACE__W6__ACL_HIT_bp 32
+#define ITA_TABLES__TRACE__W6__ACL_HIT_bw 1
+#define ITA_TABLES__TRACE__W6__ACL_HIT_reset 0x0
+#define ITA_TABLES__TRACE__W6__ACL_RULE_bm 0x3fe00000000
+#define ITA_TABLES__TRACE__W6__ACL_RULE_bp 33
+#define ITA_TABLES__TRACE__W6__ACL_RULE_bw 9
+#define ITA_TABLES__TRACE__W6__ACL_RULE_reset 0x0
+#define ITA_TABLES__TRACE__W6__ACL_ACTION_bm 0xfffc0000000000
+#define ITA_TABLES__TRACE__W6__ACL_ACTION_bp 42
+#define ITA_TABLES__TRACE__W6__ACL_ACTION_bw 14
+#define ITA_TABLES__TRACE__W6__ACL_ACTION_reset 0x0
 #define ITA_TABLES__TRACE__W6__DEQ_CYCLE_bm 0xffffff0000000000000000
 #define ITA_TABLES__TRACE__W6__DEQ_CYCLE_bp 64
 #define ITA_TABLES__TRACE__W6__DEQ_CYCLE_bw 24

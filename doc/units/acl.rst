@@ -136,7 +136,10 @@ Action profiles
 ---------------
 
 Each rule names one of 16 profiles (``ACL_PROFILE[n]``): ``kind`` (0 permit, 1 deny, 2 trap,
-3 permit), ``mirror``, ``queue_set`` with ``egress_queue``, ``dscp_set`` with ``dscp``. The
+3 permit), ``mirror``, ``queue_set`` with ``egress_queue``, ``dscp_set`` with ``dscp``. With
+``dscp_set``, a permit's forward carries ``dscp`` in its decision (``edit.dscp``), the queue
+manager keeps it with the packet, and the packet editor rewrites the DSCP of every copy but a
+mirror copy, with the IPv4 checksum (:doc:`packet_editor`, rule 7). The
 profile indirection keeps the per-rule action at 4 bits, so the action read of cycle P4 is a
 2,048-bit flop table instead of a memory whose read data would arrive a cycle after the merge.
 At most 16 distinct actions are in use at once.
@@ -154,7 +157,8 @@ never looked up):
 * ``trap``: a forward or a drop of rules 5 and 6 becomes ``ACT_TRAP`` to the CPU port, queue 0,
   with ``TRAP_ACL``; a trap of rules 5 and 6 keeps its own reason.
 * ``permit``: a forward (unicast, group or flood) takes ``egress_queue`` (its low
-  ``log2(QPP)`` bits) with ``queue_set``, and gets a mirror copy to ``MIRROR_CTRL.port`` with
+  ``log2(QPP)`` bits) with ``queue_set``, the DSCP rewrite with ``dscp_set``, and gets a mirror
+  copy to ``MIRROR_CTRL.port`` with
   ``mirror`` when rule 10's mirror-port condition holds and rule 10 did not already mirror it
   (``TRAP_MIRROR`` when that port is the CPU port). A trap or a drop is unchanged.
 
@@ -211,6 +215,13 @@ entry is cleared by the same read-modify-write; ``ACL_STATUS.ready`` is set at t
 packet is looked up before. Changing ``ACL_CTRL.ipv6_key`` is defined only while every rule is
 invalid (all vectors zero in both modes): after reset, or after every rule was written invalid.
 
+Trace record
+------------
+
+The packet tracer records the ACL result of the traced frame (``o_res`` with the frame's tag):
+hit, rule and the rule's profile, whether or not rule 11 applied it (observability chapter,
+"Packet tracer", word 6).
+
 Hit counters
 ------------
 
@@ -251,11 +262,26 @@ stage; the rule memory of 5,968 bits is on macros), on a path from the parse-res
 through the lookup condition and the update port's grant into the rule memory's request
 register.
 
+Lab-min size
+------------
+
+Of the 95,562 cells of ``ita_acl`` in Lab-min, 77,722 are the match stage, whose 92 chunk
+memories (16 x 8 bits, 11,776 bits in all) are flops: each is below the RAM wrapper's threshold
+of 1,024 bits for a macro, and the platform's smallest one-port macro (``fakeram_64x20``,
+1,280 bits) would hold one memory each: 92 macros, about 13,000 um2 of footprint against about
+9,000 um2 of flops by ``ita_ram_pkg``'s figures, so the flops stay.
+What could shrink it (computed here, not built or synthesized): a chunk width of 2 bits (184
+memories of 4 x 8, 5,888 bits, 4-to-1 read selects) halves the stored bits at twice the
+memories; for Lab-min's 16 and 8 rules a direct compare of each rule's value and mask (a small
+TCAM of flops, 16 x 2 x 184 or 8 x 2 x 368 bits, the same 5,888 bits as the rule memory's value
+and mask) needs no chunk memories and no read selects, at one 368-bit masked compare per rule,
+and an update would write the rule in one cycle instead of a read-modify-write of every chunk
+entry; its atomicity rule (old or new rule, never a mix) then holds by that one write. Both
+change the chapter's structure for one configuration; neither is built, and the known issues
+keep the Lab-min size.
+
 Known limitations
 -----------------
 
-* The DSCP rewrite of a profile (``dscp_set``) is held in the profile and the result, but the
-  packet editor does not apply it yet: the queue manager's packet record has no field for it.
-* No trace record of the ACL result yet: the packet tracer's record has no ACL field.
 * An update makes progress only in cycles without a lookup.
 * One key mode for the whole table.

@@ -148,9 +148,10 @@ packet against the reference model.
   core cycle in five cycles beside the exact and prefix lookups (no added cycle), key chunks
   indexing memories of rule bit vectors ANDed and priority-encoded, eight L4 port range
   checkers, actions permit, deny (`DROP_ACL_DENY`), trap (`TRAP_ACL`), mirror and egress queue
-  through 16 action profiles, rule writes atomic for lookups, 64-bit frame and byte hit
-  counters per rule; `TBL_ACL_RULE`, `TBL_ACL_COUNTER`, driver calls (the DSCP rewrite and the
-  trace record are not built).
+  through 16 action profiles, the DSCP rewrite of a forward's copies by the packet editor
+  (ECN kept, IPv4 checksum by RFC 1624), rule writes atomic for lookups, 64-bit frame and byte
+  hit counters per rule, the matched rule and its action in the packet trace record;
+  `TBL_ACL_RULE`, `TBL_ACL_COUNTER`, driver calls.
 - **ECMP**: a CRC-32 flow hash per frame (IP 5-tuple, ingress port and VLAN, or the MAC
   addresses, VLAN and EtherType; seed, field select, symmetric option; `HASH_SEED`,
   `HASH_FIELDS`, `HASH_CTRL`), 512 (4) ECMP groups of up to 16 (4) members named by an
@@ -192,9 +193,10 @@ packet against the reference model.
   rewrite, MPLS push of one or two labels (TC, TTL copied or set), swap (the label's TTL only)
   and pop, IPv4 TTL and IPv6 hop-limit decrement with the RFC 1624 incremental checksum,
   padding to 60 bytes; per port, the default VLAN sent untagged; bridged copies tagged or
-  untagged by the VLAN table. A multi-stage byte rotator with a carry register per port
-  realigns the words; a frame takes an extra read-port slot only when its last output word
-  needs one.
+  untagged by the VLAN table; the ternary ACL's DSCP rewrite (IPv4 TOS or IPv6 traffic class,
+  checksum updated). A multi-stage byte rotator with a carry register per port realigns the
+  words; a frame takes an extra read-port slot only when its last output word needs one; one
+  output register per port drives that port's egress FIFO.
 - **Control and observability**: registers (identification, configuration, per-port enable,
   default VLAN and learning, miss policy, admission, learning and aging, routing, scheduler,
   packet editor, interrupt status/enable/raw), tagged indirect read and write of the MAC,
@@ -278,10 +280,10 @@ place and route"): no unit of this release's RTL has a checked layout.
 Release 1.0 is not declared: its closure is open (known issues). Not built: a checked layout of
 any unit of this release's RTL; the synthesized Lab-min netlist in one top-level test (`make
 gate` runs it out of reset from X in Icarus only); a prefix-match capacity that holds for
-clustered route sets; the latency levers for the 40-cycle idle latency; the abort of a
-timed-out access in the table owners other than the buffer manager, live counter and
-histogram row writes, free-list repair and writable counts of a stopped queue; the port reset in the middle of a frame before
-any lookup; the RFC 3443 pipe and uniform TTL models; the ACL's DSCP rewrite and trace record;
+clustered route sets; the latency levers for a routed frame within the 40-cycle idle latency;
+the abort of a timed-out access in the table owners other than the buffer manager, live counter
+and histogram row writes, free-list repair and writable counts of a stopped queue; the port
+reset in the middle of a frame before any lookup; the RFC 3443 pipe and uniform TTL models;
 link aggregation, and the Edge-switch runs and timing of ECMP.
 
 ## Known issues
