@@ -1540,6 +1540,15 @@ builds them).
        of head cell 0 dequeued with timestamp 15852, enqueue event at 15853"), and only by
        this check (the histogram model takes the design's timestamps). ``queue_tables`` with
        the check off was not run
+   * - A learned entry's hit bit was read by no check before a source hit set it
+     - ``ita_exact_match_tb`` phase ``learn_hit`` (exact-match chapter, "Hit bits": a placement
+       sets the bit of the place it fills): lookups of random keys only, the table at most half
+       full, one learn of a new key; once ``LEARN_NEW`` counted it, its place's hit bit must
+       read set
+     - passing on the design (Lab-min behavioural, seeds 1 and 2). Planted in a copy: the
+       placement's maintenance value taken from the access's hit-bit data (mutant ``m15``):
+       failed on both seeds ("hit bit of index 25 after its placement by a learn: ... rdata 0,
+       expected 1"); the old bench passed it
    * - Admission exactly at ``alpha * F`` never tested
      - ``ita_bufq_chain_tb`` phase ``threshold``: alpha 1/64 on one queue, single-cell packets
        one at a time; at least one decision exactly at the threshold is required, each

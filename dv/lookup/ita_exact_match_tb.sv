@@ -952,6 +952,68 @@ module ita_exact_match_tb #(
              n_learn, n_learn_fail, exp_new, exp_moves);
   endtask
 
+  // A learned station's hit bit (chapter "Hit bits": a placement sets the bit of the place it
+  // fills): lookups of random keys only, so that no source hit sets it, and at most half the
+  // table in use, one learn of a new key; once LEARN_NEW has counted it, the key's place
+  // (SEARCH) must read its hit bit set.
+  task automatic phase_learn_hit();
+    ita_mac_key_t k;
+    ita_port_t    p;
+    ita_tbl_rsp_t a;
+    int unsigned  new0;
+    int unsigned  waited;
+    int unsigned  hit0;
+    // Lookups of random keys only (none of the table's, none of the learned key's).
+    hit0    = hit_pct;
+    hit_pct = 0;
+    hot_pct = 0;
+    repeat (10) @(negedge clk);
+    // Room for the learn: at most half the bucket places in use.
+    while (keys.size() > N / 2) cpu_delete(keys[0]);
+    k    = random_key();
+    p    = ita_port_t'($urandom_range(CFG.num_ports - 1));
+    new0 = evt(LEARN_EVT_NEW);
+    if (lookup_model(k).hit) fail("learn hit bit: random key already in the table");
+    @(negedge clk);
+    learn_valid <= 1'b1;
+    learn.key   <= k;
+    learn.port  <= p;
+    @(negedge clk);
+    learn_valid <= 1'b0;
+    waited = 0;
+    while (evt(
+        LEARN_EVT_NEW
+    ) == new0 && waited < OP_TIMEOUT) begin
+      @(negedge clk);
+      waited++;
+    end
+    repeat (20) @(negedge clk);
+    if (evt(LEARN_EVT_NEW) == new0) begin
+      fail($sformatf(
+           "learn hit bit: the learn was not counted new (filtered %0d, lost %0d/%0d/%0d)",
+           evt(
+               LEARN_EVT_FILTERED
+           ),
+           evt(
+               LEARN_EVT_LOST_QUEUE
+           ),
+           evt(
+               LEARN_EVT_LOST_LIMIT
+           ),
+           evt(
+               LEARN_EVT_LOST_FULL
+           )
+           ));
+    end else begin
+      model_set(k, '{1'b1, p, 1'b0});
+      tbl_access(TBL_MAC, TBL_OP_SEARCH, 0, entry_data(1'b0, 1'b0, k, '0), a);
+      if (a.status != TBL_OK) fail($sformatf("learn hit bit: search %s", a.status.name()));
+      else hit_read(int'(a.index), 1'b1, "after its placement by a learn");
+      cpu_delete(k);
+    end
+    hit_pct = hit0;
+  endtask
+
   // Learn limit of one port: at the limit a new station is refused and counted, nothing
   // changes; a raised limit lets the next learn in. A burst of learns of one station while its
   // first learn waits is filtered to one. CPU inserts and writes past the CPU port are refused.
@@ -1247,6 +1309,7 @@ module ita_exact_match_tb #(
     phase_hit_bits();
     phase_random(ops / 5);
     phase_learn(60);
+    phase_learn_hit();
     phase_limit();
     phase_random(ops / 3);
     check_learned("after random accesses");
