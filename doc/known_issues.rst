@@ -116,12 +116,18 @@ Features not built yet
 * Mutants: the 30 lines were not drawn again over every unit; the table's rows were moved to
   their statements' present lines.
 * ``decisions.jsonl`` of ``make sim`` does not say whether the model agreed with each frame.
-* Observability expectations: histogram bins are not predicted from the testbench's own
-  latencies, and enqueue timestamps of unicast packets are checked only as non-decreasing
-  (copies are checked against their enqueue event).
-* No test check of the prefix-match node reclaim (an RTL assertion only); ``ita_env`` (859
-  lines) is not split, the two AXI4-Lite masters and the routed set-up written twice are not
-  folded.
+* Observability expectations: histogram bins are still predicted from the queue manager's
+  dequeue timestamps, not from the testbench's own ingress and egress event times; watermarks
+  follow the queue manager's occupancy outputs except at the held quiet point of
+  ``obs_watermark`` (predicted from the scoreboard's frames there); an enqueue timestamp of a
+  unicast packet is checked only to lie two or more cycles before its enqueue event
+  (``ita_copy_ts_check``; exact for copies), not exactly, since the reference set may wait in
+  the reference-set FIFO.
+* No test check of the prefix-match node reclaim (an RTL assertion only; neither the unit
+  bench nor the top-level routing test checks it through the table interface). The two
+  AXI4-Lite masters (the environment's and the control unit bench's) and the routed set-up
+  written twice (``ita_test_edit``, ``ita_test_routing``) are not folded; ``ita_env`` is split
+  in two files (its counter check in ``ita_env_counters.sv``), still 690 lines.
 
 Design limitations
 ------------------
