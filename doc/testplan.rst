@@ -1631,9 +1631,9 @@ dropped:
 Measured (user CPU seconds of the simulator, seed 1, Lab-min, builds without coverage, on the
 shared machine at a load of 40 to 46 on 8 cores, so the figures carry some noise): *before*
 is the main branch's tree (the testbench of the ``make mutants`` copy, every mutant off),
-*after* this branch (a build taken before the last two changes of the environment: the
-counter check's split into its own file and ``port_clocks_stop`` in ``registers``, which were
-built and run in Lab-min afterwards; see below).
+*after* this branch (the first four rows from a build taken before the last two changes of
+the environment, the counter check's split into its own file and ``port_clocks_stop`` in
+``registers``; the last four from a build with them).
 
 ===================  =======  =======  ==================================================
 Test                 Before   After    What changed for it
@@ -1642,11 +1642,21 @@ Test                 Before   After    What changed for it
 ``obs_watermark``    13.9     12.7     port clocks stopped around the watermark reads
 ``mac_fill``         5.7      4.1      port clocks stopped and no AXI delays in the fill
 ``sw_driver``        11.2     12.1     the same (Lab-min's 68-place fill: no gain seen)
+``registers``        44.1     39.8     port clocks stopped for the whole test
+``random_unicast``   -        12.6     none (passing with the changes)
+``counters``         -        26.0     none (``+indirect_counters``; passing)
+``queue_tables``     -        14.2     failing there before the fix below (see text)
 ===================  =======  =======  ==================================================
 
+``queue_tables`` failed on that build by the new unicast timestamp check ("packet of head cell
+35 dequeued with timestamp 20399, enqueue event at ..."): the test reorders a queue through its
+pointers, so the enqueue events no longer name the dequeued packets; it now turns the check
+off before that rewrite (not run since).
+
 Edge-switch: ``obs_hist`` took 838 CPU seconds in the last whole CI run of the main branch
-(coverage build); ``mac_fill`` and ``sw_driver`` reach their CPU limits there (600 and 300 s,
-known fails by that verdict). None of the three was run in Edge-switch on this branch: the
+(coverage build), ``registers`` 143.5 in the integrator's run of the main branch on this
+machine (coverage build); ``mac_fill`` and ``sw_driver`` reach their CPU limits there (600 and
+300 s, known fails by that verdict). None of these was run in Edge-switch on this branch: the
 Edge-switch build could not get the shared build lock before the deadline. With 72 queues
 (Lab-min 20) the histogram reads are 3.6 times as many there, and the fills 240 times as
 long, so those runs gain more than the Lab-min ones; whether ``mac_fill`` and ``sw_driver``
