@@ -79,8 +79,6 @@ Missed targets and failing tests
   ``ita_lpm_tb.init``, the cover exclusions, the stage loop that let it stop after a failing
   stage, the mutants baseline rule) were checked by their own runs, not by a whole run again;
   ``make mutants`` ran in parts (test plan, Mutants).
-* ``m20`` (the source address's group bit) is no longer caught by ``random_unicast``, whose
-  traffic lost its group-bit sources; it runs against ``edit``.
 * CI's CPU budget: the suite alone took 10,541 CPU seconds in the last whole run of the main
   branch (coverage build, builds 413 with a warm compiler cache, runs 10,129), over the aim of
   about 10,000 for the whole ``.ci/run`` with the mutants, lint, elab and formal stages on top
@@ -113,8 +111,13 @@ Features not built yet
 * Prefix match: an internal prefix's update rewrites its range in place (each lookup sees the
   set before or after, but it is not built off the live path and committed by one pointer
   write); strides and latency were not chosen for the routed latency budget.
-* Mutants: the 30 lines were not drawn again over every unit; the table's rows were moved to
-  their statements' present lines.
+* Mutants: the 30 lines were drawn again over every unit (test plan, Mutants), and
+  ``make mutants`` ran 47 of its 48 runs on the loaded machine (``m28``'s ``acl`` run had no
+  result): 26 killed, 1 waived (``m03``), 2 survived, so the table's target is not met. Survivors without a new test: ``m14`` (no test reads
+  ``TBL_RESULT_INDEX`` after a queue-table access) and ``m25`` (the CPU port's header beat
+  taken as data as well, not caught by ``random_unicast``; cause not analysed). ``m15`` (a
+  learned entry's hit bit not set by its placement) survived ``aging``; the new ``learn_hit``
+  phase of ``ita_exact_match_tb``, which its row names now, catches it (run alone in a copy).
 * ``decisions.jsonl`` of ``make sim`` does not say whether the model agreed with each frame.
 * Observability expectations: histogram bins are still predicted from the queue manager's
   dequeue timestamps, not from the testbench's own ingress and egress event times; watermarks
@@ -127,7 +130,7 @@ Features not built yet
   bench nor the top-level routing test checks it through the table interface). The two
   AXI4-Lite masters (the environment's and the control unit bench's) and the routed set-up
   written twice (``ita_test_edit``, ``ita_test_routing``) are not folded; ``ita_env`` is split
-  in two files (its counter check in ``ita_env_counters.sv``), still 690 lines.
+  in two files (its counter check in ``ita_env_counters.sv``), still 685 lines.
 
 Design limitations
 ------------------

@@ -1865,147 +1865,123 @@ Mutants
 -------
 
 ``make mutants`` (``dv/mutants/run_mutants.sh``) runs the 30 deliberate test bugs of
-``dv/mutants/mutants.tsv``: one-line faults of the RTL, each with its old and new text and the
-test that must catch it, in the smallest configuration that has the line (a unit testbench
-where one holds the line, else a Lab-min top-level test), on the first seed of that test's
-``dv/tests.list`` line (``m13`` in Edge-switch: in Lab-min its line's value reaches no
-output for any frame the bus may carry; see the results).
+``dv/mutants/mutants.tsv``: one-line faults of the RTL applied to a copy of the tree, never to
+the product, each with its old and new text and the test that must catch it, in the smallest
+configuration that has the line (a unit testbench where one holds the line, in Lab-min or, for
+a common cell, the parameter set whose tiling has the line; else a Lab-min top-level test), on
+the first seed of that test's ``dv/tests.list`` line.
 
-This release. The RTL changes moved the drawn statements of sixteen rows; each row gives the
-same statement at its present line (m28's busy flag gained the release job queue's term, its
-fault unchanged). ``make mutants`` on this release's tree, before the three changes below: 25
-killed, 2 waived survivors (m22, m28), ``m20`` survived ``random_unicast`` (Lab-min, seed 1: its
-traffic no longer carries a source address with the group bit), and ``m05`` and ``m23`` were
-invalid (their test ``ita_lpm_tb`` fails without the mutant, on its known capacity figures).
-A baseline may now fail by its known-fail line's named miss alone (XFAIL), and a mutant run
-that fails otherwise is a kill. ``m05`` runs against ``routing`` (Lab-min) and ``m20`` against
-``edit`` (Lab-min, whose frames include group-bit source addresses); run alone with ``make
-mutants MUTANTS=...``: ``m05`` killed by ``routing`` (assertion ``a_seq_held`` of a prefix-match
-level), ``m20`` killed by ``edit`` (a decision differing from the model's), ``m23`` killed by
-``ita_lpm_tb`` (assertion ``a_count_positive``; its baseline an XFAIL); ``m23`` survived
-``routing``. So 28 killed and 2 waived survivors, from runs of parts of the table; the whole
-table was not run again after these changes. The 30 lines were not drawn again over every
-unit.
-
-Pool and draw. The pool is every logic line of ``rtl/*/*.sv`` at the commit named in the
-table's header (``dv/mutants/pool.sh``: statements and expressions; no comments, declarations,
-ports, instance connections, loop headers, elaboration checks or assertions): 6,390 lines of
-every unit, the common cells and their technology wrappers included. One fixed permutation
-(``shuf`` with an ``openssl`` key stream as its random source; the command is in the table's
-header) was walked from the top, each line classed control (state machines, handshakes,
-arbiters, counters, pointers, flags) or data. Its first 30 lines held 13 control and 17 data
-lines; the draw went on down the same permutation for control lines only, dropping the data
-lines past the fifteenth, so the table holds 15 of each (permutation lines 1-25, 27-29, 33 and
-36). Each line got one fault of the usual kinds: an operator, a constant, an inverted
-condition, a wrong index or operand.
+Draw. This release drew the 30 lines again, once, over every unit
+(``dv/mutants/draw.sh f9a0d8a itasca-mutants-2026-12-20``, the command in the table's header):
+the pool is every logic line of ``rtl/*/*.sv`` at that commit (``dv/mutants/pool.sh``:
+statements and expressions; no comments, declarations, ports, instance connections, loop
+headers, elaboration checks or assertions) that holds one whole statement and is no lint sink
+(an ``unused_*`` name), 6,205 lines of every unit folder, the common cells, the shared package
+and the top level. One permutation of it (``shuf`` with an ``openssl`` key stream as its random
+source, key ``itasca-mutants-2026-12-20``) is walked from the top, and in each of 15 units
+(ingress aggregator, header parser, exact match, prefix match, ACL, action resolver, buffer
+manager, queue manager, replicator, egress scheduler, editor and dispatcher, observability,
+control unit, common cells, shared package and top level) its first control line and its first
+data line are taken: 15 control and 15 data lines, every unit with two. A line is control when
+a name of its statement has a part that names a handshake, state, counter, pointer, enable or
+flag (the script's word list), data otherwise; the rule is the script's, applied before the
+draw, not a judgement of each line. Each line got one fault of the usual kinds: an operator, a
+constant, an inverted condition, a wrong index or operand. The earlier table (drawn in an
+earlier release, 15 control lines taken only after 15 data lines were reached, none in the
+ingress aggregator, the queue manager or the scheduler) is replaced.
 
 How it runs. The runner copies the repository and never touches the product. In the copy each
 table line holds both texts, selected at run time (a mutant schema: the old text, or the new
 one when the run has ``+MUTANT=<row>``; ``dv/mutants/ita_mut_pkg.sv``, listed first in the
 copy's file lists only); a row whose line no longer holds its old text, or is not one whole
-statement, is reported invalid. The copy's test list holds every named test once without
-``+MUTANT`` (its baseline, which must pass) and once per mutant, and ``dv/run_tests.sh`` runs it,
-so each testbench and configuration is built once: nine unit-testbench builds (eight
-testbenches, the parser's in both configurations), the Verilator runtime once, and the Lab-min
-top level. A mutant is killed
-when its test fails with a verdict of its own (a check, an RTL assertion, the cycle watchdog); a
-build error, a wall-clock time-out, a crash without an error
-message or a failing baseline is no kill. The target passes when every mutant is killed but
-at most two survivors that the table waives with a reason.
+statement, is reported invalid (``MUTANTS_CHECK=1`` checks that every row applies: 30 of 30 on
+this tree). The copy's test list holds every named test once without ``+MUTANT`` (its
+baseline, which must pass, or fail by its known-fail line's named miss alone) and once per
+mutant, and ``dv/run_tests.sh`` runs it, so each testbench and configuration is built once. A
+mutant is killed when its test fails with a verdict of its own (a check, an RTL assertion, the
+cycle watchdog); a build error, a wall-clock time-out, a crash without an error message or a
+failing baseline is no kill. The target passes when every mutant is killed but at most two
+survivors that the table waives with a reason.
 
-Results (``BUILD=<dir> JOBS=2 make mutants``, seed 1 of each test, run as a whole on the RTL
-of this release before the tracer's count of refused copies and the table engine's rule of one
-outstanding request, which touch none of the table's lines; ``MUTANTS_CHECK=1`` confirms that
-every row still applies): 28 killed, 0 survived, 2 waived survivors, 0 invalid, of 30; the
-target passes. The run took 2,681 s on a machine shared with other jobs (load about 18 on 8
-cores): eleven builds (the Lab-min top level 1,512 s, nine unit testbenches, the Verilator runtime) and 47 runs
-(17 baselines, all passing, and 30 mutants). An earlier whole run, before the tests of the
-control, parser, multicast and statistics rows were extended, had 21 killed, 5 survived, 2
-waived and 2 invalid (``m09`` and ``m29``: the control testbench hung up to the 300 s
-wall-clock limit, which is no kill).
-Checks added so that the table's faults are caught: ``learning`` reads ``IRQ_RAW.learn_lost``
-after every phase (no phase may lose a learn; ``m12`` was caught before that by the learn
-queue's assertion); ``multicast`` reads every group entry and list node after reset (the clear
-sweep), which caught ``m17`` (a sweep that starts at entry 1), since the test's own set-up
-writes entry 0 before any use; the control testbench's register model now predicts the RW bits
-of the other units' registers (routing, scheduler, observability, multicast, queue manager and
-editor blocks) from their reset values and writes, where it read them unchecked before, which
-caught ``m01`` and ``m14`` (the seven control-unit rows were run again with it, 577 s;
-``ita_ctrl_tb`` passes with it in both configurations on seeds 1 and 2).
-``m05``'s line (the sequencer's read-outstanding flag, cleared on the read data) was removed
-when the memory port learned to issue an operation at the grant of the one before; the row now
-faults the same port's issue condition (``o_can_issue`` always high), the nearest control line
-of the same file. Run alone on a copy (Lab-min behavioural build, seed 1, not through
-``make mutants``): killed, the level's assertion that a held sequencer request is not changed
-before its grant. The read-data capture (``if (i_mem_rvalid)`` to ``if (i_mem_grant)``) was
-tried first and ran into the 600 s limit without a verdict (no kill under the runner's rules).
-How the rows that survived or were invalid in the earlier run are caught now (each also run
-alone first: ``MUTANTS='^m(02|09|13|29)$'``, ``'^m15$'``, ``'^m(16|30)$'``). ``m02``: 24 errors
-of ``ita_ctrl_tb`` (Lab-min), each a read of ``L3_STATUS`` against the register model, which now
-predicts the status registers of the other units' blocks from status inputs that the bench
-drives with random values (phase ``status inputs`` and a new draw before every phase).
-``m09``: the control bench's access watchdog (``read 0bb0: RVALID not within 2048 control
-cycles``; every access is answered only by the control-side timeout of 8,192 control cycles,
-which a phase now accepts only where it expects it). The one-access tracker of ``m09`` was
-replaced by the in-order response queue (``ita_ctrl_axil_rspq``); the row now names the same
-fault there (the request's tag one ahead of the one the queue waits for) and was run alone on
-a copy of the tree: ``ita_ctrl_tb`` failed in both configurations on seeds 1 and 2 (``read
-0500: RVALID not within 2048 control cycles``); the rows ``m01``, ``m27``, ``m29`` and
-``m30`` name their unchanged lines at their new line numbers. ``m29``: the RTL assertion
-``a_go_one_step`` of ``ita_ctrl_tbl_regs`` in the first phase (with the RTL assertions compiled
-out, a probe, the access watchdog ends the run at 10.5 us). ``m13``: the parser checker's
-assertion ``result out of packet order`` of ``ita_parser_tb.edge`` (Edge-switch); the row was
-moved from Lab-min, where its line's value never reaches a parse result (a 16-byte word never
-holds a whole 60-byte minimum frame, and only a packet whose parse bytes end in its first word
-takes its result from that word; the Lab-min bench does check the tag of every result, shared
-words included). The whole control test also has a cycle watchdog (500,000 control cycles; the
-passing runs take 102,000 to 123,000). ``m15``: ``mcast_full_group``, added for it (the
-replicator check finds 5 copies of a packet for which the model makes 6). ``m16`` and ``m30``:
-the statistics counters' unit testbench ``ita_stats_tb`` (Lab-min, behavioural); ``m16`` by the
-reads after the every-third-cycle pattern (a row updated three cycles after its last update
-counts from zero: 5,820 errors), ``m30`` by the snapshot bins read before any snapshot, which
-return the snapshot memory's random initial content (215 errors), and by the bins read after a
-core reset that follows a snapshot, which return the old snapshot (shown apart on a copy with
-the fault, Lab-min with the macro models, from a zero initial state,
-``+verilator+rand+reset+0``: the first reads pass, the reads after the reset fail). Waived:
-``m22`` (harmless: the link_b packet's input fields reach only fields the stage drops) and
-``m28`` (the walker's busy flag without its drop queue: no test reaches the one- or two-cycle
-window).
+Results (``JOBS=3 nice make mutants`` on this tree, seed 1 of each test, on a machine shared
+with the integrator's CI run and the other work, load 20 to 46 on 8 cores): 47 of its 48 runs
+ended before this release's deadline (the baselines and the 30 mutants; the top-level Lab-min
+runs took 50 to 60 CPU seconds and 6 to 60 minutes each there, the Lab-min build 435 CPU
+seconds); ``m28``'s run (``acl``) had not ended and has no result. Every baseline passed
+(``ita_lpm_tb`` as its known fail by its named capacity miss). How the others were killed:
+``m01`` the statistics bank's forwarding assertion, ``m02`` the resolver's assertion of one
+decision per packet, ``m04`` a decision against the model (drop reason ``DROP_PARSE_DEPTH``
+for ``DROP_IPV4_CHECKSUM``), ``m05`` the parser stage's assertion on the second packet's
+start, ``m06`` the buffer ownership checker (a done for a head cell with the wrong copy
+count), ``m07`` and ``m13`` the control bench's register model (reset values of the port
+configuration and of ``VLAN_CTRL``), ``m08`` a list-node write refused (``TBL_ERR_RANGE``),
+``m09`` the scoreboard (frames of wrong content), ``m10`` a RAM read against the wrapper
+bench's model, ``m11`` the CPU trap stream's beat changed while stalled (the egress monitor's
+protocol check), ``m12`` the replicator check (no copies of a group frame), ``m16`` no trace
+of the capture-trigger frame, ``m17`` an ACL decision against the ACL model, ``m18`` and
+``m19`` the prefix-match range assertions (``a_batch_complete``, ``a_range_bound``), ``m20``
+the synchronizer bench's latency check, ``m21`` the pause check of the egress monitor,
+``m22`` the aggregator's assertion on shared words, ``m23`` the copy timestamp check and the
+buffer's cell-read range assertion, ``m24`` ``AGE_DELETED`` against the model, ``m26`` the
+scheduler's assertion that a dequeue response is for a held port, ``m27`` the scheduler model
+(7,282 errors), ``m29`` the buffer bench's check of the abort reasons, ``m30`` every ACL rule
+read answered ``TBL_ERR_TIMEOUT``.
 
-===  =============================  =======  ============================================  ========
-Id   Module, line                   Kind     Test (configuration)                          Result
-===  =============================  =======  ============================================  ========
-m01  ``ita_ctrl_regfile`` 612       data     ``ita_ctrl_tb`` (Lab-min)                     killed
-m02  ``ita_ctrl_l3_regs`` 83        data     ``ita_ctrl_tb`` (Lab-min)                     killed
-m03  ``ita_stats_bank`` 366         data     ``counters`` (Lab-min)                        killed
-m04  ``ita_fifo_sync`` 194          control  ``ita_fifo_sync_tb.ram_beh`` (depth 16, RAM)  killed
-m05  ``ita_lpm_update_mem`` 45      control  ``ita_lpm_tb`` (Lab-min)                      killed
-m06  ``ita_action_resolver`` 310    data     ``random_unicast`` (Lab-min)                  killed
-m07  ``ita_em_ctrl`` 749            data     ``ita_exact_match_tb`` (Lab-min)              killed
-m08  ``ita_buffer_manager`` 149     control  ``ita_bufq_tb`` (Lab-min)                     killed
-m09  ``ita_ctrl_axil_rspq`` 62      control  ``ita_ctrl_tb`` (Lab-min)                     killed
-m10  ``ita_egress_port_tx`` 76      data     ``random_unicast`` (Lab-min)                  killed
-m11  ``ita_obs_regs`` 183           control  ``obs_freeze`` (Lab-min)                      killed
-m12  ``ita_em_learn_in`` 60         control  ``learning`` (Lab-min)                        killed
-m13  ``ita_parse_issue`` 118        data     ``ita_parser_tb.edge`` (Edge-switch)          killed
-m14  ``ita_obs_regs`` 159           data     ``ita_ctrl_tb`` (Lab-min)                     killed
-m15  ``ita_rep_walk`` 319           data     ``mcast_full_group`` (Lab-min)                killed
-m16  ``ita_stats_bank`` 262         control  ``ita_stats_tb`` (Lab-min)                    killed
-m17  ``ita_rep_tables`` 68          control  ``multicast`` (Lab-min)                       killed
-m18  ``ita_ctrl_l3_regs`` 64        control  ``ita_ctrl_tb`` (Lab-min)                     killed
-m19  ``ita_action_resolver`` 184    data     ``learning`` (Lab-min)                        killed
-m20  ``ita_action_resolver`` 143    control  ``random_unicast`` (Lab-min)                  killed
-m21  ``ita_em_hitbits`` 140         data     ``aging`` (Lab-min)                           killed
-m22  ``ita_parse_stage`` 54         data     ``ita_parser_tb.lab`` (Lab-min)               waived
-m23  ``ita_lpm_pkg`` 105            data     ``ita_lpm_tb`` (Lab-min)                      killed
-m24  ``ita_egress_reader`` 234      data     ``random_unicast`` (Lab-min)                  killed
-m25  ``ita_res_pkg`` 121            data     ``routing`` (Lab-min)                         killed
-m26  ``ita_parse_result_queue`` 54  control  ``ita_parser_tb.lab`` (Lab-min)               killed
-m27  ``ita_ctrl_regfile`` 325       control  ``ita_ctrl_tb`` (Lab-min)                     killed
-m28  ``ita_buffer_walker`` 231      control  ``ita_bufq_chain_tb`` (Lab-min)               waived
-m29  ``ita_ctrl_tbl_regs`` 163      control  ``ita_ctrl_tb`` (Lab-min)                     killed
-m30  ``ita_stats_counters`` 322     control  ``ita_stats_tb`` (Lab-min)                    killed
-===  =============================  =======  ============================================  ========
+Waived: ``m03`` (``ita_parse_in_buf``, ``ready_r`` high in reset) survived
+``ita_parser_tb.lab`` and is harmless by reasoning: the buffer is empty in reset, so a word
+taken in the first cycle after it passes through or goes into a free entry, and from the second
+cycle on ``ready_r`` is ``count < DEPTH`` either way; only ``o_ready`` in that one cycle
+differs (no eqy proof run). Marked ``killed*``: ``m15``, see below.
+
+Survived, each without a new test in this release (known issues): ``m14``
+(``ita_queue_tbl``, the table response's index zero) passes ``queue_tables``, which never
+reads ``TBL_RESULT_INDEX`` after a queue-table access; ``m25`` (``ita_ingress_port``, the CPU
+port's header beat also taken as a data beat) passes ``random_unicast`` (cause not analysed);
+``m15`` (``ita_em_ctrl``, the maintenance value of a placement taken from the access's hit-bit
+data, which is 0 for a learn) passes ``aging`` (its stations are installed through the table
+access, whose data word has bit 0 set) and ``ita_exact_match_tb`` (Lab-min, seed 1, run alone
+in a copy): no check read a learned entry's hit bit before a source hit set it. A check for
+it was added to ``ita_exact_match_tb`` (phase ``learn_hit``, written from the chapter's "Hit
+bits": with lookups of random keys only and the table at most half full, one learn of a new
+key, then the hit bit of its place must read set): it passes on the design (Lab-min,
+behavioural, seeds 1 and 2) and fails with ``m15`` planted in a copy (seeds 1 and 2: "hit bit
+of index 25 after its placement by a learn: ... rdata 0, expected 1"). ``m15``'s row now names
+``ita_exact_match_tb`` (it survived ``aging``, the test first named, in the run above).
+
+===  ============================  =======  ===========================================  ========
+Id   Module, line                  Kind     Test (configuration)                         Result
+===  ============================  =======  ===========================================  ========
+m01  ``ita_stats_bank`` 281        data     ``ita_stats_tb`` (Lab-min)                   killed
+m02  ``ita_res_route`` 75          control  ``routing`` (Lab-min)                        killed
+m03  ``ita_parse_in_buf`` 54       control  ``ita_parser_tb.lab`` (Lab-min)              waived
+m04  ``ita_res_l3`` 61             data     ``parse_depth`` (Lab-min)                    killed
+m05  ``ita_parse_stage`` 323       data     ``ita_parser_tb.lab`` (Lab-min)              killed
+m06  ``ita_egress_reader`` 149     control  ``random_unicast`` (Lab-min)                 killed
+m07  ``ita_ctrl_port_regs`` 78     data     ``ita_ctrl_tb`` (Lab-min)                    killed
+m08  ``ita_rep_tables`` 96         control  ``multicast`` (Lab-min)                      killed
+m09  ``ita_buffer_manager`` 337    control  ``buffer_tables`` (Lab-min)                  killed
+m10  ``ita_ram_1r1w`` 165          control  ``ita_ram_1r1w_tb.macro_16384x14`` (4 rows)  killed
+m11  ``ita_switch_top`` 159        data     ``multicast`` (Lab-min)                      killed
+m12  ``ita_rep_walk`` 135          data     ``multicast`` (Lab-min)                      killed
+m13  ``ita_ctrl_vlan_regs`` 34     control  ``ita_ctrl_tb`` (Lab-min)                    killed
+m14  ``ita_queue_tbl`` 220         data     ``queue_tables`` (Lab-min)                   survived
+m15  ``ita_em_ctrl`` 310           data     ``ita_exact_match_tb`` (Lab-min)             killed*
+m16  ``ita_obs_tracer`` 377        control  ``obs_trace`` (Lab-min)                      killed
+m17  ``ita_acl_match`` 274         data     ``acl`` (Lab-min)                            killed
+m18  ``ita_lpm_update_range`` 142  control  ``ita_lpm_tb`` (Lab-min)                     killed
+m19  ``ita_lpm_update_range`` 110  data     ``ita_lpm_tb`` (Lab-min)                     killed
+m20  ``ita_sync_2ff`` 34           data     ``ita_sync_2ff_tb`` (behavioural)            killed
+m21  ``ita_egress_port_tx`` 141    data     ``random_unicast`` (Lab-min)                 killed
+m22  ``ita_ingress_pack`` 210      control  ``ita_ingress_tb`` (Lab-min)                 killed
+m23  ``ita_queue_lists`` 298       control  ``multicast`` (Lab-min)                      killed
+m24  ``ita_em_hitbits`` 140        control  ``aging`` (Lab-min)                          killed
+m25  ``ita_ingress_port`` 125      data     ``random_unicast`` (Lab-min)                 survived
+m26  ``ita_egress_scheduler`` 236  control  ``ita_sched_tb`` (Lab-min)                   killed
+m27  ``ita_egress_scheduler`` 166  data     ``ita_sched_tb`` (Lab-min)                   killed
+m28  ``ita_acl_update`` 226        control  ``acl`` (Lab-min)                            not run
+m29  ``ita_buffer_alloc`` 127      data     ``ita_bufq_tb`` (Lab-min)                    killed
+m30  ``ita_switch_top`` 647        control  ``acl`` (Lab-min)                            killed
+===  ============================  =======  ===========================================  ========
 
 Ternary ACL
 -----------
@@ -2313,30 +2289,25 @@ Simulation runs (make sim)
 Deliberate test bugs (``make mutants``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The 30 one-line faults of ``dv/mutants/mutants.tsv`` and their results are in the test plan
-(Mutants). Not killed, or not run as listed:
+The 30 one-line faults of ``dv/mutants/mutants.tsv``, drawn again in this release, and their
+results are in the test plan (Mutants). 26 were killed (``m15`` by a test added for it, run alone), one is waived (``m03``),
+two survived without a new test (``m14``, ``m25``) and one had no result (``m28``): the
+target is not met.
 
-* ``m13`` (``ita_parse_issue``, a new packet's tag taken from the packet before) runs in
-  Edge-switch (``ita_parser_tb.edge``), not in the Lab-min configuration that the table's rule
-  names, where it survived: the line's value reaches a parse result only for a packet whose
-  parse bytes end in the word it starts in, and a 16-byte Lab-min word never holds a frame of
-  ``FRAME_MIN_BYTES`` (60), so no frame the bus may carry shows the fault in Lab-min. This is
-  reasoning; no eqy or mcy proof of the Lab-min case was run (without the bus's minimum frame
-  length the two texts differ, so an equivalence check of the unconstrained module cannot
-  pass).
-* ``m28`` (``ita_buffer_walker``, its busy flag without the drop queue) survived
-  ``ita_bufq_chain_tb`` (Lab-min, seed 1) and is waived: with the fault, exhaustion of a later
-  cell is declared in the one or two cycles in which a drop-queue job waits for an idle walker,
-  which the buffer manager chapter forbids (an avoidable abort). No test aims at that window;
-  the chained testbench's model accepts any exhaustion abort that the held cells make possible.
-* ``m22`` (``ita_parse_stage``, the link_b packet's input fields) is waived as harmless by
-  reasoning: the value reaches only that packet's decoder fields, which the stage drops, and no
-  decoder reads its input fields for its link. An eqy proof of one stage (``STAGE_ETH``,
-  Lab-min) did not finish its partitioning in 20 minutes and was stopped; no proof is in the
-  repository.
-* ``make mutants`` passes (28 killed, 2 waived survivors, test plan, Mutants); each mutant ran
-  on the first seed of its test only. The learning and multicast checks added for the table
-  ran in Lab-min only (seed 1), not in Edge-switch.
+Weaknesses found with the previous table's faults, which the new draw no longer holds (kept
+here because the design and the tests are unchanged there):
+
+* ``ita_parse_issue`` (a new packet's tag taken from the packet before): in Lab-min the line's
+  value reaches a parse result only for a packet whose parse bytes end in the word it starts
+  in, and a 16-byte word never holds a frame of ``FRAME_MIN_BYTES`` (60); only
+  ``ita_parser_tb.edge`` catches it. Reasoning; no eqy or mcy proof of the Lab-min case.
+* ``ita_buffer_walker`` (its busy flag without the drop queue): exhaustion of a later cell
+  declared in the one or two cycles in which a drop-queue job waits for an idle walker (an
+  avoidable abort, which the buffer manager chapter forbids) survives ``ita_bufq_chain_tb``:
+  no test aims at that window.
+* ``ita_parse_stage`` (the link_b packet's input fields): harmless by reasoning (the value
+  reaches only decoder fields the stage drops); an eqy proof of one stage did not finish its
+  partitioning in 20 minutes.
 
 Features not built yet
 ~~~~~~~~~~~~~~~~~~~~~~
