@@ -1908,7 +1908,7 @@ with the integrator's CI run and the other work, load 20 to 46 on 8 cores): 47 o
 ended before this release's deadline (the baselines and the 30 mutants; the top-level Lab-min
 runs took 50 to 60 CPU seconds and 6 to 60 minutes each there, the Lab-min build 435 CPU
 seconds); ``m28``'s run (``acl``) had not ended and has no result (it had used 1,747 CPU
-seconds, its baseline 48, when the run was stopped: the fault keeps the rule update looping). Every baseline passed
+seconds, its baseline 48, when the run was stopped; not analysed further). Every baseline passed
 (``ita_lpm_tb`` as its known fail by its named capacity miss). How the others were killed:
 ``m01`` the statistics bank's forwarding assertion, ``m02`` the resolver's assertion of one
 decision per packet, ``m04`` a decision against the model (drop reason ``DROP_PARSE_DEPTH``
