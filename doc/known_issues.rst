@@ -34,6 +34,11 @@ Missed targets and failing tests
   ``2^s``-entry nodes takes 17.98 Mbit at Edge-switch (4.74 Mbit for the previous plan sized
   from a uniform model), about twice the packet buffer; a compressed node format with a bounded
   allocator is not built.
+* ``ita_lpm_tb.edge`` (Edge-switch unit run): not seen to its verdict with the worst-case level
+  plans. With the IPv4 refill and 2,048 pair chains it was stopped by its 2,400 CPU-second
+  limit; the shortened run (those two for IPv6 only) was not finished. The Edge-switch ``PERF``
+  runs of the same testbench (seeds 1 to 4) passed, with every lookup, timeout and free-node
+  check.
 * Prefix-match timing: ``ita_lpm`` with the worst-case level plans has not been synthesized
   (``make synth UNIT=ita_lpm``, both configurations, not run); its slack at 625 MHz is unknown.
 * Prefix-match latency: ``LPM_LATENCY`` is 31 core cycles at Edge-switch (14 IPv6 levels of

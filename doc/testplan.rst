@@ -520,7 +520,10 @@ Figures named here are printed as ``FIGURE`` lines by the tests and collected by
        nodes freed into it (``ita_lpm_alloc``, Lab-min behavioural, seed 1: "IPv4 level 4 after
        deleting every route: TBL_OK, 15 nodes free of 16", 58 errors). With the new plans
        (``dv/run_tests.sh``, the three lines above): Lab-min seeds 1 to 3 behavioural and macro
-       passing, longest INSERT or DELETE 808 to 834 cycles; Edge-switch seed 2 EDGE_UNIT_RESULT
+       passing, longest INSERT or DELETE 808 to 834 cycles. Edge-switch seed 2 with the
+       IPv4 refill and pair chains at the bound's 2,048 nodes: stopped by its 2,400 CPU-second
+       limit without a verdict (2,766 s of wall clock); Edge-switch now runs the refill and
+       pair chains for IPv6 only (IPv4's run at Lab-min), not yet run to its verdict
    * - Prefix-match figures: one lookup per cycle, capacity for the realistic mix and for
        clustered sets, update time
      - ``ita_lpm_tb`` with ``PERF=1`` (Edge-switch, ``make perf``: seeds 1 to 4, each figure the

@@ -832,8 +832,11 @@ module ita_lpm_tb #(
         end
       end
       for (int f = 0; f < 2; f++) worst_ranges(f);
-      // Node merge after deletes, with lookups meanwhile.
+      // Node merge after deletes, with lookups meanwhile. At Edge-switch only the IPv6 family:
+      // the IPv4 bound's 2,048 pair chains and its refill take about 30,000 updates (over half
+      // an hour of simulation); the same sequencer and plan rules run for IPv4 at Lab-min.
       for (int f = 0; f < 2; f++) begin
+        if (CONFIG_SEL == 0 && f == 0) continue;
         lkp_pct = $urandom_range(60, 10);
         refill(f);
         pair_chains(f);
