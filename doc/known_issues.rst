@@ -39,8 +39,10 @@ Missed targets and failing tests
   limit; the shortened run (those two for IPv6 only) was not finished. The Edge-switch ``PERF``
   runs of the same testbench (seeds 1 to 4) passed, with every lookup, timeout and free-node
   check.
-* Prefix-match timing: ``ita_lpm`` with the worst-case level plans has not been synthesized
-  (``make synth UNIT=ita_lpm``, both configurations, not run); its slack at 625 MHz is unknown.
+* Prefix-match timing (``make synth UNIT=ita_lpm``): with the worst-case level plans +130.1 ps
+  alone at Edge-switch, below the design margin of 160 ps (the request's family bit through the
+  level-0 grant into the IPv6 sequencer's memory-operation register), 985,652 um2 with 2,299
+  macros; Lab-min not synthesized with the new plans.
 * Prefix-match latency: ``LPM_LATENCY`` is 31 core cycles at Edge-switch (14 IPv6 levels of
   stride 4; 21 with the previous plan's 9 levels), which lengthens the routed idle latency
   (``idle_latency_routed``) from 66.4 to 76.0 cycles.

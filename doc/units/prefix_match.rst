@@ -523,14 +523,17 @@ of a /57 that merges seven nodes back and clears a 128-entry range).
 Synthesis
 ~~~~~~~~~
 
-The level plans sized from the worst-case bound have not been synthesized: the figures below
-are of the previous plans (Edge-switch: 5 IPv4 and 9 IPv6 levels, 4.74 Mbit; Lab-min: smaller
-node pools). The new plans have 25 levels instead of 14 at Edge-switch and 3.8 times the
-memory, so the macro count, the macro-row multiplexers of the deeper entry memories (8,192
-words) and the sequencer's per-level multiplexers grow; their timing at 625 MHz is not
-measured (known issues).
+Level plans sized from the worst-case bound: ``make synth UNIT=ita_lpm CONFIG=edge_switch``
+(one run): 201,664 cells, 985,652 um2 with the macros (2,299 macros: 74 ``fakeram7_2048x39``,
+634 ``fakeram_256x64``, 1,540 ``fakeram_512x8``, 8 ``fakeram_64x20``, 43 register files), the
+1.6 ns clock met with a worst slack of +130.1 ps, below the design margin of 160 ps: the same
+path as before, the family bit of the request (``i_lkp``, with the unit SDC's external delay of
+480 ps) through the level-0 grant and the memory port's "next operation at the grant" select
+into the IPv6 sequencer's memory-operation register. The area is 3.8 times the previous plans'
+(the memory, 25 levels instead of 14); the 1,540 small macros hold the 13-bit slot memories.
+``CONFIG=lab_min`` with the new plans was not run.
 
-Previous plans: ``make synth UNIT=ita_lpm CONFIG=edge_switch`` (OpenROAD flow synthesis for ASAP7, slow corner,
+Previous plans (Edge-switch 5 IPv4 and 9 IPv6 levels, 4.74 Mbit): ``make synth UNIT=ita_lpm CONFIG=edge_switch`` (OpenROAD flow synthesis for ASAP7, slow corner,
 before placement): 111,880 cells, 261,669 um2 with the macros (578 macros: 25
 ``fakeram7_2048x39``, 6 ``fakeram7_256x32``, 1 ``fakeram7_128x64``, 131 ``fakeram_256x64``, 400
 ``fakeram_512x8``, 8 ``fakeram_64x20``, 2 ``fakeram_64x22``, 1 ``fakeram_32x46``, 4 register
