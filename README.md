@@ -256,7 +256,7 @@ again in this release outside the suite's runs.
 | 802.1Q: 64-byte tagged frames leaving untagged / untagged frames of 60 to 200 bytes leaving tagged, at wire rate | 0 drops of 4,000 / 0 drops at nine sample lengths of 2,000 frames | 0 / 0 | sample only | `make test` (`line_rate_vlan_untag`, `line_rate_vlan_tag_sweep`; the full forms are in `make perf`, not run) |
 | Ternary ACL: lookups per cycle from a backlog / drops at line rate with every rule in use / matched rules against the model | 1.000 / 0 of 20,000 / 0 | 1 / 0 / 0 | yes | `make test` (`acl_line_rate`, `acl`, seed 1) |
 | Control-clock cycles per 64-bit counter read through the driver, every counter of a snapshot | 5.62 (Lab-min 5.29) | at most 12 | yes | `make test` (`counter_read`) |
-| Units timed alone at 625 MHz (ASAP7, slow corner, before placement), Edge-switch / Lab-min | buffer manager +190.3 / +377.0 ps; prefix match +165.5 / +194.8; ternary ACL +395.9 / +522.7; VLAN table +885.6 / +852.8; action resolver +347.2 / +372.6; replicator +712.6 / +743.5; egress scheduler +293.5 / +473.9; observability +258.3 / +258.3; ingress aggregator +278.6 / +327.5; control unit +327.1 / +321.0 (200 MHz side +866.2 / +863.4); parser +73.4 / +109.0; egress dispatcher +75.4 / +158.4; edit record +134.1 / +618.6; exact match +80.9 / +215.1 (previous release) | 0 ps (design margin 160 ps) | yes, below the margin where under +160 | `make synth UNIT=<module> CONFIG=edge_switch`, `CONFIG=lab_min` |
+| Units timed alone at 625 MHz (ASAP7, slow corner, before placement), Edge-switch / Lab-min | buffer manager +190.3 / +377.0 ps; prefix match +130.1 / not run (worst-case level plans; +165.5 / +194.8 with the previous ones); ternary ACL +395.9 / +522.7; VLAN table +885.6 / +852.8; action resolver +347.2 / +372.6; replicator +712.6 / +743.5; egress scheduler +293.5 / +473.9; observability +258.3 / +258.3; ingress aggregator +278.6 / +327.5; control unit +327.1 / +321.0 (200 MHz side +866.2 / +863.4); parser +73.4 / +109.0; egress dispatcher +75.4 / +158.4; edit record +134.1 / +618.6; exact match +80.9 / +215.1 (previous release) | 0 ps (design margin 160 ps) | yes, below the margin where under +160 | `make synth UNIT=<module> CONFIG=edge_switch`, `CONFIG=lab_min` |
 | Queue manager timed alone at 625 MHz | -29.2 ps in Edge-switch (the join's pick into the admission's count selects; two attempts) | 0 ps | **no** | `make synth UNIT=ita_queue_manager CONFIG=edge_switch` |
 | Whole configurations at 625 MHz (before placement) | Edge-switch +98.9 ps, Lab-min +103.0 ps, 621,432 cells (previous release; not run in this release) | 0 ps; Lab-min at most 300,000 cells | not run | `make synth CONFIG=edge_switch`, `CONFIG=lab_min` |
 | Counters, histogram bins and watermarks equal to the model after a random run / trace records equal to the model's | 0 / 0 mismatches (previous release) | 0 / 0 | yes | `obs_counters`, `obs_trace` (in `make test` and `make perf`) |
