@@ -49,8 +49,15 @@ Missed targets and failing tests
   ``2^s``-entry nodes takes 17.98 Mbit at Edge-switch (4.74 Mbit for the previous plan sized
   from a uniform model), about twice the packet buffer; a compressed node format with a bounded
   allocator is not built.
-* Prefix-match timing: ``ita_lpm`` with the worst-case level plans has not been synthesized
-  (``make synth UNIT=ita_lpm``, both configurations, not run); its slack at 625 MHz is unknown.
+* ``ita_lpm_tb.edge`` (Edge-switch unit run): not seen to its verdict with the worst-case level
+  plans. With the IPv4 refill and 2,048 pair chains it was stopped by its 2,400 CPU-second
+  limit; the shortened run (those two for IPv6 only) was not finished. The Edge-switch ``PERF``
+  runs of the same testbench (seeds 1 to 4) passed, with every lookup, timeout and free-node
+  check.
+* Prefix-match timing (``make synth UNIT=ita_lpm``): with the worst-case level plans +130.1 ps
+  alone at Edge-switch, below the design margin of 160 ps (the request's family bit through the
+  level-0 grant into the IPv6 sequencer's memory-operation register), 985,652 um2 with 2,299
+  macros; Lab-min not synthesized with the new plans.
 * Prefix-match latency: ``LPM_LATENCY`` is 31 core cycles at Edge-switch (14 IPv6 levels of
   stride 4; 21 with the previous plan's 9 levels), which lengthens the routed idle latency
   (``idle_latency_routed``) from 66.4 to 76.0 cycles.
