@@ -49,11 +49,12 @@ Missed targets and failing tests
   ``2^s``-entry nodes takes 17.98 Mbit at Edge-switch (4.74 Mbit for the previous plan sized
   from a uniform model), about twice the packet buffer; a compressed node format with a bounded
   allocator is not built.
-* ``ita_lpm_tb.edge`` (Edge-switch unit run): not seen to its verdict with the worst-case level
-  plans. With the IPv4 refill and 2,048 pair chains it was stopped by its 2,400 CPU-second
-  limit; the shortened run (those two for IPv6 only) was not finished. The Edge-switch ``PERF``
-  runs of the same testbench (seeds 1 to 4) passed, with every lookup, timeout and free-node
-  check.
+* ``ita_lpm_tb.edge`` (Edge-switch unit run in ``make test``): runs with ``+short``, the
+  realistic mix at the configured count in both families and the worst internal-prefix ranges
+  only; the full run (every mix, the clustered sets, refill and pair chains) did not end within
+  2,400 CPU seconds, so at Edge-switch the clustered sets are checked only by the ``PERF`` build
+  of ``make perf`` (seeds 1 to 4 passed, with every lookup, timeout and free-node check); the
+  full form runs in Lab-min.
 * Prefix-match timing (``make synth UNIT=ita_lpm``): with the worst-case level plans +130.1 ps
   alone at Edge-switch, below the design margin of 160 ps (the request's family bit through the
   level-0 grant into the IPv6 sequencer's memory-operation register), 985,652 um2 with 2,299

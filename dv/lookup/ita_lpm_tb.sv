@@ -21,7 +21,10 @@
 // other cycle): lpm_{v4,v6}_prefixes_at_first_insert_failure (realistic mix),
 // lpm_v4_sequential_24_, lpm_v4_host_routes_, lpm_v6_clustered_64_at_first_insert_failure,
 // lpm_update_max_cycles (longest INSERT or DELETE) and lpm_lookup_accept_per_cycle.
-// Parameters: CONFIG_SEL (0 Edge-switch, 1 Lab-min), PERF. Plusargs: +test_name=<name>.
+// Parameters: CONFIG_SEL (0 Edge-switch, 1 Lab-min), PERF. Plusargs: +test_name=<name>;
+// +short: the realistic mix at the configured count in both families and the worst
+// internal-prefix ranges only (the suite's Edge-switch run; the clustered sets at Edge-switch
+// are measured by the PERF build in make perf).
 module ita_lpm_tb #(
     parameter int unsigned CONFIG_SEL = 0,
     parameter bit          PERF       = 1'b0
@@ -749,7 +752,9 @@ module ita_lpm_tb #(
 
   initial begin
     int first_full;
+    bit short_run;
     void'($value$plusargs("test_name=%s", test_name));
+    short_run = $test$plusargs("short");
     model     = new();
     lkp_valid = 1'b0;
     lkp       = '0;
@@ -766,6 +771,7 @@ module ita_lpm_tb #(
           ita_route_gen::MIX_EXTREMES,
           ita_route_gen::MIX_EVERY_LEN
       };
+      if (short_run) mixes = '{ita_route_gen::MIX_REALISTIC};
       // Every mix in both families, at a random size up to the configured count (the
       // realistic mix at the full count once), with lookups meanwhile and back to back.
       foreach (mixes[k]) begin
@@ -798,7 +804,7 @@ module ita_lpm_tb #(
       // Clustered sets at the configured count, with a lookup in every other cycle: every
       // insert accepted (the capacity holds for any distribution) and every access answered
       // within the table timeout.
-      begin
+      if (!short_run) begin
         int unsigned         at_full;
         ita_route_gen::mix_e kinds   [$];
         bit                  kind_v6 [$];
@@ -836,7 +842,7 @@ module ita_lpm_tb #(
       // the IPv4 bound's 2,048 pair chains and its refill take about 30,000 updates (over half
       // an hour of simulation); the same sequencer and plan rules run for IPv4 at Lab-min.
       for (int f = 0; f < 2; f++) begin
-        if (CONFIG_SEL == 0 && f == 0) continue;
+        if ((CONFIG_SEL == 0 && f == 0) || short_run) continue;
         lkp_pct = $urandom_range(60, 10);
         refill(f);
         pair_chains(f);
