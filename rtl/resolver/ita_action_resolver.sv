@@ -560,8 +560,8 @@ module ita_action_resolver
   logic          [LONG-1:0] route_stage_valid;
 
   // Flow hash of every accepted packet, delayed to the bridged merge (load-balancing chapter).
-  logic      hash_m_valid;
-  ita_hash_t hash_m;
+  logic                     hash_m_valid;
+  ita_hash_t                hash_m;
 
   ita_flow_hash #(
       .LATENCY(STAGES)
