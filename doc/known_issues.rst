@@ -96,14 +96,14 @@ Missed targets and failing tests
   (and its assertions) the top-level test still passes, because almost no lookup falls between
   a write and the memory update after it; the exact-match unit bench checks the rule for the
   cycle of each deposit and catches that fault (test plan).
-* ``ita_editor`` alone at 625 MHz fails since the DSCP rewrite (``make synth UNIT=ita_editor
-  CONFIG=edge_switch``): -96.7 ps, 228 failing endpoints, 76,438 cells, from the E1 slot's port
-  register into the E1-to-E2 and per-port header registers, every failing endpoint a bit of the
-  IPv4 checksum bytes of the step word or the header copy (so, by the endpoints, the DSCP
-  term and the second one's-complement addition added to E1; the detailed path was not read);
-  +420.2 ps before. Found after the functional
-  tests passed, with no time left to move the DSCP term out of E1 (for example forming it at
-  E0 from the response word, or in a stage of its own); not fixed. Lab-min not timed.
+* ``ita_editor`` alone at 625 MHz fails in Lab-min (``make synth UNIT=ita_editor
+  CONFIG=lab_min``): -137.5 ps, 364 failing endpoints, all header-copy bits at the IPv4 checksum
+  positions, from the E1 slot's port register through its fan-out buffers and the per-port
+  received-TOS and TTL-zero selects into the checksum addition. Those header-copy bytes are
+  never read by the overlay. Not fixed; two ways out: select the per-port TOS and TTL-zero
+  values at E0 (with forwarding from the slot in E1), or leave the checksum out of the header
+  copy. Edge-switch meets timing with +237.0 ps since the checksum's differences are summed
+  before the one addition of E1 (packet editor chapter, "Timing").
 * Queue manager alone at 625 MHz (``make synth UNIT=ita_queue_manager CONFIG=edge_switch``):
   -29.2 ps, from the join's pick into the admission's 72:1 count selects (two attempts: -83.6
   and -29.2 ps); registering the pick costs a cycle per frame, not done.

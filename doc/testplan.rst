@@ -2358,6 +2358,13 @@ editor's rewrite switched off in a copy of the tree (``ita_edit_rec``'s ``dscp_e
 0, never committed), ``acl`` fails in Lab-min, seed 1, with 294 errors, each a frame whose
 rewritten DSCP the switch did not send (the scoreboard's "unexpected frame").
 
+Checksum sum of the differences (packet editor, stage E1): the editor's ``cksum_term`` and
+``cksum_update`` were compared with rule 7's formula (the TTL term, then the DSCP term, added one
+by one) in a Verilator simulation outside the suite over every ``HC``, received TOS, new DSCP
+and the two term flags (2^32 cases): no mismatch; with a planted fault in a copy of the package
+(``{00000000, d' - d, 01}`` for ``{..., 00}``) the same comparison reports 129,024 mismatches in
+its first 16 ``HC`` values.
+
 Not covered at the top level
 ----------------------------
 

@@ -247,6 +247,19 @@ Stage E1 (one step per cycle, shared by all ports):
   ``dscp`` select rule 7. In Lab-min the TOS (byte ``H + 1``) can lie in the word before the
   checksum's (``H + 10``): the received TOS is kept per port (``tos_r``, loaded at the step whose
   word or look-ahead word holds it) for the checksum term, as the TTL's zero test is;
+* the checksum update of rules 5 and 7 in one 16-bit one's-complement addition: the sum of the
+  two differences is formed first (RFC 1624, equation 3, sums the differences of all changed
+  words), beside the byte selects, from the received DSCP ``d`` (TOS bits 7:2) and the new one
+  ``d'``. With ``s = d' + ~d`` (a 7-bit sum, ``d' - d + 63``) the sum is ``{1111111, s, 11}``
+  with the TTL term, ``{00000000, d' - d, 00}`` without it when ``s >= 64``, and ``{11111111,
+  s[5:0], 11}`` without it when ``s < 64`` (binary); ``0xFEFF`` for the TTL term alone, 0 for
+  neither. Then ``HC' = ~(~HC +' sum)``. One's-complement addition is associative and
+  commutative, and this sum is the value in 1 .. ``0xFFFF`` that rule 7's addition of the terms
+  one by one takes, so ``HC'`` is rule 7's bit for bit (all 2^32 combinations of ``HC``, TOS,
+  new DSCP, TTL term and DSCP term compared in a simulation of the two forms). The received TOS
+  for the sum is taken from the checksum's word when the checksum lies at byte 9 of its word or
+  later, else from ``tos_r`` (Lab-min): chosen by position, so that the arithmetic does not wait
+  for the step's word index;
 * at step 0: the untag decision (rule 3: a 12-bit compare of the received VID or of
   ``vlan_vid`` with the default VID), then ``D``, ``L'``, the output word count
   ``N' = ceil(L' / CB)``, the rotation ``r = D mod CB`` and the *shrink* flag ``D < 0``; the
@@ -335,9 +348,9 @@ All stage inputs are registers: the response data (the buffer manager's output r
 context FIFO, the per-port record and step registers. E0 holds the 9-to-1 port select of the
 record. E1 holds the narrow per-port selects (slot count, frame values, TTL), the byte-position
 multiplexers of the in-place edits (five checksum positions, ten TTL positions, five TOS
-positions), two 16-bit one's-complement adds in series with their end-around increments (the
-TTL term, then the DSCP term, which is formed beside the first add from the TOS byte), and the
-untag compare followed by small adds
+positions), one 16-bit one's-complement add with its end-around increment (the checksum; its
+other operand, the sum of the TTL and DSCP terms, comes from a 6-bit add beside the byte-position
+multiplexers), and the untag compare followed by small adds
 (``D``, ``L + D``, the 60-byte maximum). E2 holds the 9-to-1 selects of the carry register and
 of the header copy, four 2-to-1 levels of the rotator, the merge multiplexer and the overlay
 multiplexer (at most a 6-to-1 select per byte). The next-hop table's editor copy follows the
@@ -350,7 +363,8 @@ ASAP7, slow corner, 1,600 ps, before placement), worst slack:
 =======================  ==========================  ==========================
 Module                   Edge-switch                 Lab-min
 =======================  ==========================  ==========================
-``ita_editor``           +420.2 ps (60,252 cells)    +315.5 ps (25,053 cells)
+``ita_editor``           +237.0 ps (75,842 cells)    -137.5 ps (29,541 cells;
+                                                     known issue, below)
 ``ita_edit_rec``         +136.8 ps (8,132 cells)     +618.6 ps (before the VLAN
                                                      table; see below)
 ``ita_egress_reader``    +122.2 ps                   +310.4 ps
@@ -379,13 +393,26 @@ reader's extra-slot count). The VLAN entry's path left the top of the report, bu
 still below the aim of +160 ps; registering the count would delay the extra slots by a cycle
 (not done).
 
-The DSCP rewrite adds to E1 the TOS byte select (five positions), the checksum's second
-one's-complement addition and the per-port received-TOS register; the per-port output
-registers add 4,754 flops in Edge-switch (9 rows, 8 x 521 + 586 bits) and 740 in Lab-min.
-``make synth UNIT=ita_editor CONFIG=edge_switch`` with both: -96.7 ps, 228 failing endpoints,
-76,438 cells, 10,642.4 um2, on paths from the E1 slot's port register into the checksum bytes
-of ``e2_r`` and ``hdr_r`` (the endpoints point at the DSCP term and the second addition; the
-detailed path was not read): the E1 budget above no longer holds (a known issue, not fixed); Lab-min not timed.
+The DSCP rewrite adds to E1 the TOS byte select (five positions), the checksum's sum of the
+two differences and the per-port received-TOS register; the per-port output registers add 4,754
+flops in Edge-switch (9 rows, 8 x 521 + 586 bits) and 740 in Lab-min. With the DSCP term
+added to the TTL term's result in a second one's-complement addition, and the received TOS
+chosen by the step's word index, ``make synth UNIT=ita_editor CONFIG=edge_switch`` gave
+-96.7 ps, 228 failing endpoints, 76,438 cells, 10,642.4 um2: the worst path ran from the E1
+slot's port register through the per-port slot-count select and the word-index compares of
+``ita_edit_inplace`` (the TOS source) into the two additions and the checksum bytes of ``e2_r``
+and ``hdr_r``. With the sum of the differences formed first and the TOS chosen by position
+(stage E1 above): +237.0 ps, no failing endpoint, 75,842 cells, 10,580.5 um2; the worst path
+now runs from the E1 slot register through the checksum addition into the checksum bytes of
+``e2_r``. ``make synth UNIT=ita_editor CONFIG=lab_min`` (not run before this change):
+-137.5 ps, 364 failing endpoints, 29,541 cells, 3,951.4 um2, every one a header-copy bit
+(``e2_r.hdr``, ``hdr_r``) at a checksum position, from the E1 slot's port register through its
+fan-out buffers (about 570 ps) and the per-port received-TOS and TTL-zero selects into the
+checksum of the look-ahead word (worst) and of the step word; the step word's own checksum
+bytes into ``e2_r.word`` meet timing. The header copy's checksum bytes (byte 24 or later) are
+never read: the overlay reads header bytes below ``14 + 4v`` (at most 21). A known issue, not
+fixed. ``make synth UNIT=ita_edit_rec CONFIG=edge_switch`` on the same tree: +136.8 ps, 8,132
+cells, unchanged (the unit did not change).
 
 ``ita_editor`` was timed with its edit trace tap (a register loaded at step 0 from the E1
 slot, the record and the frame values); without it the same target gave +415.9 ps (59,755

@@ -1,5 +1,6 @@
 // Reference-model editor against the scapy corpus, paths relative to the repository root.
 rtl/pkg/ita_pkg.sv
+rtl/resolver/ita_lb_pkg.sv
 +incdir+dv/env
 +incdir+dv/agents
 +incdir+dv/model

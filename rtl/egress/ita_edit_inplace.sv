@@ -34,6 +34,7 @@ module ita_edit_inplace
   localparam int unsigned CB = CW / 8;
   localparam int unsigned NBW = $clog2(CB);
   localparam int unsigned POS_W = SPAN_POS_W + 1;
+  localparam int unsigned CK_TOS_BYTES = 9;  // IPv4 checksum offset minus TOS offset
 
   if (CB < 16 || CB > EDIT_SPAN_BYTES) begin : g_check_width
     $error("%m: core word of %0d bytes not supported (MACs and TCI must lie in word 0)", CB);
@@ -136,7 +137,10 @@ module ita_edit_inplace
   assign tc_here    = i_rec.dscp_edit && (i_rec.l3 == L3_IPV6) && in_word(l3p, i_word_idx);
   assign tos_orig   = in_b[local_idx(tosp)];
   assign tos_new    = {i_rec.dscp, tos_orig[1:0]};
-  assign tos_ck     = tos_here ? tos_orig : i_tos;
+  // The TOS lies 9 bytes before the checksum: in the checksum's word unless the checksum is in
+  // the word's first 9 bytes (Lab-min only). Chosen by position, not by the word index, so the
+  // checksum arithmetic does not wait for the step's word index (the per-port slot count).
+  assign tos_ck     = (local_idx(ckp) >= NBW'(CK_TOS_BYTES)) ? tos_orig : i_tos;
   assign o_tos_seen = tos_here;
   assign o_tos      = tos_orig;
 
@@ -147,10 +151,16 @@ module ita_edit_inplace
   logic [CB-1:0][7:0] out_b;
   logic [  15:0]      ck_new;
 
-  logic [  15:0]      tos_term;
+  logic [  15:0]      ck_term;  // the TTL and DSCP differences, summed beside the byte selects
 
-  assign tos_term = cksum_tos_term(tos_ck, {i_rec.dscp, tos_ck[1:0]});
-  assign ck_new = cksum_update(ck_orig, i_rec.ttl_edit && !ck_ttl_zero, i_rec.dscp_edit, tos_term);
+  assign ck_term = cksum_term(
+      i_rec.ttl_edit && !ck_ttl_zero, i_rec.dscp_edit, tos_ck[7:2], i_rec.dscp
+  );
+  assign ck_new = cksum_update(ck_orig, ck_term);
+
+  // The ECN bits are kept, so they cancel in the checksum difference.
+  logic unused_ecn;
+  assign unused_ecn = ^tos_ck[1:0];
 
   always_comb begin
     for (int b = 0; b < CB; b++) begin

@@ -106,21 +106,48 @@ package ita_edit_pkg;
     return sum[15:0] + {15'd0, sum[16]};
   endfunction
 
-  // RFC 1624 equation 3 for the DSCP rewrite: the word {version and IHL, TOS} changes in its
-  // TOS byte only, so ~m + m' = ~{0x00, TOS} + {0x00, TOS'}.
-  function automatic logic [15:0] cksum_tos_term(logic [7:0] tos_old, logic [7:0] tos_new);
-    return ones_add(~{8'h00, tos_old}, {8'h00, tos_new});
+  // Checksum difference of a TTL decrement, ~m + m' with m' = m - 0x0100 (RFC 1624 eq. 3).
+  localparam logic [15:0] CKSUM_TTL_TERM = 16'hFEFF;
+
+  // The sum of the checksum differences (RFC 1624 equation 3, ~m + m' of each changed word) of a
+  // TTL decrement (ttl) and of a DSCP change from dscp_old to dscp_new (dscp, ECN kept), as the
+  // one value in 1 .. 0xFFFF that their one's-complement sum takes (0 when neither applies).
+  // Modulo 0xFFFF the TOS word's difference is 4 (dscp_new - dscp_old) and the TTL word's
+  // -0x0100. With s = dscp_new + ~dscp_old = dscp_new - dscp_old + 63 (one bit wider than the
+  // DSCP), each case is s or the DSCP difference between constant bits:
+  //   TTL and DSCP:            0xFFFF + 4 (s - 63) - 0x0100 = {1...1, s, 11}
+  //   DSCP only, s >= 64:      4 (dscp_new - dscp_old)      = {0...0, diff, 00}
+  //   DSCP only, s < 64:       0xFFFF + 4 (s - 63)          = {1...1, s[5:0], 11}
+  // so the sum takes a 6-bit addition, not a 16-bit one's-complement addition of its own. An
+  // unchanged DSCP gives 0xFEFF with the TTL and 0xFFFF alone, as adding the terms one by one.
+  localparam int unsigned CK_HI_W = 16 - ita_pkg::DSCP_W - 2;  // bits above the DSCP field
+
+  function automatic logic [15:0] cksum_term(logic ttl, logic dscp,
+                                             logic [ita_pkg::DSCP_W-1:0] dscp_old,
+                                             logic [ita_pkg::DSCP_W-1:0] dscp_new);
+    logic [  ita_pkg::DSCP_W:0] s;
+    logic [ita_pkg::DSCP_W-1:0] diff;
+    logic [               15:0] term;
+    s    = {1'b0, dscp_new} + {1'b0, ~dscp_old};
+    diff = dscp_new - dscp_old;
+    if (!dscp) begin
+      term = ttl ? CKSUM_TTL_TERM : 16'h0000;
+    end else if (ttl) begin
+      term = {{(CK_HI_W - 1) {1'b1}}, s, 2'b11};
+    end else if (s[ita_pkg::DSCP_W]) begin
+      term = {{CK_HI_W{1'b0}}, diff, 2'b00};
+    end else begin
+      term = {{CK_HI_W{1'b1}}, s[ita_pkg::DSCP_W-1:0], 2'b11};
+    end
+    return term;
   endfunction
 
-  // RFC 1624 equation 3, HC' = ~(~HC + ~m + m'), for a TTL decrement (ttl: m' = m - 0x0100,
-  // so ~m + m' = 0xFEFF) and a TOS change (tos, with tos_term from cksum_tos_term), each term
-  // added where it applies. The TOS term is formed beside the TTL addition, so that two
-  // additions are in series.
-  function automatic logic [15:0] cksum_update(logic [15:0] hc, logic ttl, logic tos,
-                                               logic [15:0] tos_term);
-    logic [15:0] sum;
-    sum = ttl ? ones_add(~hc, 16'hFEFF) : ~hc;
-    return tos ? ~ones_add(sum, tos_term) : ~sum;
+  // RFC 1624 equation 3, HC' = ~(~HC + ~m + m'), with the differences summed first (term, from
+  // cksum_term): one's-complement addition is associative and commutative, and term is the
+  // value that the sum of the differences takes, so the result is that of adding them one by
+  // one. A zero term leaves the checksum unchanged.
+  function automatic logic [15:0] cksum_update(logic [15:0] hc, logic [15:0] term);
+    return ~ones_add(~hc, term);
   endfunction
 
 endpackage
