@@ -97,13 +97,13 @@ Missed targets and failing tests
   a write and the memory update after it; the exact-match unit bench checks the rule for the
   cycle of each deposit and catches that fault (test plan).
 * ``ita_editor`` alone at 625 MHz fails in Lab-min (``make synth UNIT=ita_editor
-  CONFIG=lab_min``): -137.5 ps, 364 failing endpoints, all header-copy bits at the IPv4 checksum
-  positions, from the E1 slot's port register through its fan-out buffers and the per-port
-  received-TOS and TTL-zero selects into the checksum addition. Those header-copy bytes are
-  never read by the overlay. Not fixed; two ways out: select the per-port TOS and TTL-zero
-  values at E0 (with forwarding from the slot in E1), or leave the checksum out of the header
-  copy. Edge-switch meets timing with +237.0 ps since the checksum's differences are summed
-  before the one addition of E1 (packet editor chapter, "Timing").
+  CONFIG=lab_min``): -60.5 ps, 28 failing endpoints, the step word's IPv4 checksum bits into the
+  E1-to-E2 register, from the E1 slot's port register through its fan-out buffers and the
+  per-port received-TOS and TTL-zero selects into the checksum addition (two attempts: -137.5
+  ps with the sum of the differences formed first, -60.5 ps with the checksum also left out
+  of the header copy). Not fixed; the next step: select the per-port TOS and TTL-zero values
+  at E0, with forwarding from the slot in E1. Edge-switch meets timing with +264.7 ps (packet
+  editor chapter, "Timing").
 * Queue manager alone at 625 MHz (``make synth UNIT=ita_queue_manager CONFIG=edge_switch``):
   -29.2 ps, from the join's pick into the admission's 72:1 count selects (two attempts: -83.6
   and -29.2 ps); registering the pick costs a cycle per frame, not done.

@@ -263,7 +263,10 @@ Stage E1 (one step per cycle, shared by all ports):
 * at step 0: the untag decision (rule 3: a 12-bit compare of the received VID or of
   ``vlan_vid`` with the default VID), then ``D``, ``L'``, the output word count
   ``N' = ceil(L' / CB)``, the rotation ``r = D mod CB`` and the *shrink* flag ``D < 0``; the
-  header (the edited bytes 0 to 31) and these values go into the port's step registers; the
+  header (bytes 0 to 31 with the edits above but the checksum update: the overlay reads the
+  header copy below ``14 + 4v`` only, at most byte 21, and the checksum lies at byte 24 or
+  later, so the checksum addition stays out of the copy's paths) and these values go into the
+  port's step registers; the
   IP TTL as sent is kept for rule 4's TTL copy;
 * done and transmit event on the frame's last slot (``o_done``, ``o_evt_tx`` with ``L'``).
 
@@ -363,7 +366,7 @@ ASAP7, slow corner, 1,600 ps, before placement), worst slack:
 =======================  ==========================  ==========================
 Module                   Edge-switch                 Lab-min
 =======================  ==========================  ==========================
-``ita_editor``           +237.0 ps (75,842 cells)    -137.5 ps (29,541 cells;
+``ita_editor``           +264.7 ps (77,636 cells)    -60.5 ps (30,130 cells;
                                                      known issue, below)
 ``ita_edit_rec``         +136.8 ps (8,132 cells)     +618.6 ps (before the VLAN
                                                      table; see below)
@@ -393,26 +396,31 @@ reader's extra-slot count). The VLAN entry's path left the top of the report, bu
 still below the aim of +160 ps; registering the count would delay the extra slots by a cycle
 (not done).
 
-The DSCP rewrite adds to E1 the TOS byte select (five positions), the checksum's sum of the
-two differences and the per-port received-TOS register; the per-port output registers add 4,754
-flops in Edge-switch (9 rows, 8 x 521 + 586 bits) and 740 in Lab-min. With the DSCP term
-added to the TTL term's result in a second one's-complement addition, and the received TOS
-chosen by the step's word index, ``make synth UNIT=ita_editor CONFIG=edge_switch`` gave
--96.7 ps, 228 failing endpoints, 76,438 cells, 10,642.4 um2: the worst path ran from the E1
-slot's port register through the per-port slot-count select and the word-index compares of
+The DSCP rewrite adds to E1 the TOS byte select (five positions), the checksum's sum of the two
+differences and the per-port received-TOS register; the per-port output registers add 4,754
+flops in Edge-switch (9 rows, 8 x 521 + 586 bits) and 740 in Lab-min. With the DSCP term added
+to the TTL term's result in a second one's-complement addition, and the received TOS chosen by
+the step's word index, ``make synth UNIT=ita_editor CONFIG=edge_switch`` gave -96.7 ps, 228
+failing endpoints, 76,438 cells, 10,642.4 um2: the worst path ran from the E1 slot's port
+register through the per-port slot-count select and the word-index compares of
 ``ita_edit_inplace`` (the TOS source) into the two additions and the checksum bytes of ``e2_r``
 and ``hdr_r``. With the sum of the differences formed first and the TOS chosen by position
-(stage E1 above): +237.0 ps, no failing endpoint, 75,842 cells, 10,580.5 um2; the worst path
-now runs from the E1 slot register through the checksum addition into the checksum bytes of
-``e2_r``. ``make synth UNIT=ita_editor CONFIG=lab_min`` (not run before this change):
--137.5 ps, 364 failing endpoints, 29,541 cells, 3,951.4 um2, every one a header-copy bit
-(``e2_r.hdr``, ``hdr_r``) at a checksum position, from the E1 slot's port register through its
-fan-out buffers (about 570 ps) and the per-port received-TOS and TTL-zero selects into the
-checksum of the look-ahead word (worst) and of the step word; the step word's own checksum
-bytes into ``e2_r.word`` meet timing. The header copy's checksum bytes (byte 24 or later) are
-never read: the overlay reads header bytes below ``14 + 4v`` (at most 21). A known issue, not
-fixed. ``make synth UNIT=ita_edit_rec CONFIG=edge_switch`` on the same tree: +136.8 ps, 8,132
-cells, unchanged (the unit did not change).
+(stage E1 above): +237.0 ps, no failing endpoint, 75,842 cells, 10,580.5 um2; the worst path now
+runs from the E1 slot register through the checksum addition into the checksum bytes of
+``e2_r``. ``make synth UNIT=ita_editor CONFIG=lab_min`` (not run before this change): -137.5 ps,
+364 failing endpoints, 29,541 cells, 3,951.4 um2, every one a header-copy bit (``e2_r.hdr``,
+``hdr_r``) at a checksum position, from the E1 slot's port register through its fan-out buffers
+(about 570 ps) and the per-port received-TOS and TTL-zero selects into the checksum of the
+look-ahead word (worst) and of the step word; the step word's own checksum bytes into
+``e2_r.word`` met timing. The header copy's checksum bytes (byte 24 or later) are never read, so
+the copy now leaves out the checksum update (stage E1 above): Lab-min -60.5 ps, 28 failing
+endpoints, 30,130 cells, 4,043.6 um2, now the step word's checksum bits of ``e2_r.word``, on the
+same kind of path (the port register's fan-out buffers and the per-port TOS and TTL-zero selects
+into the addition); Edge-switch +264.7 ps, no failing endpoint, 77,636 cells, 10,813.8 um2
+(worst path from the E1 slot register into the checksum bytes of ``e2_r.word``). Lab-min is a
+known issue, not fixed (the per-port TOS and TTL-zero values could be selected at E0, with
+forwarding from the slot in E1). ``make synth UNIT=ita_edit_rec CONFIG=edge_switch`` on the same
+tree: +136.8 ps, 8,132 cells, unchanged (the unit did not change).
 
 ``ita_editor`` was timed with its edit trace tap (a register loaded at step 0 from the E1
 slot, the record and the frame values); without it the same target gave +415.9 ps (59,755
@@ -481,3 +489,13 @@ Lab-min test. Edge-switch, seed 1, on the committed tree (which has that
 change): ``edit`` passes (every top-level corpus case and the random phase), ``acl`` passes
 (60 and 58 frames with a rewritten DSCP in the two key modes), and ``idle_latency`` measures 45.6 cycles as before (its known fail): the per-port output
 registers add no cycle.
+
+With the checksum's differences summed before the one addition of E1 (``dv/run_tests.sh``, seed
+1 unless named): Lab-min ``edit`` seeds 1 and 2, ``acl``, ``vlan_bridging`` seeds 1 and 2 and
+``ita_edit_model_tb`` pass; Edge-switch ``edit``, ``acl`` (67 and 1,055 frames with a rewritten
+DSCP), ``line_rate_edited`` (``line_rate_64b_edited_drops`` 0 of 20,000) and ``idle_latency``
+(39.3 cycles) pass. With the header copy also leaving out the checksum update (the committed
+tree): Lab-min ``edit`` seeds 1 and 2, ``acl`` (81 and 92 rewritten frames) and
+``vlan_bridging`` seeds 1 and 2 pass; Edge-switch ``edit``, ``acl`` (67 and 1,055 rewritten
+frames), ``line_rate_edited`` (0 drops of 20,000) and ``idle_latency`` (39.3 cycles) pass.
+``ita_edit_model_tb`` passes on the first of the two trees (the reference model did not change).

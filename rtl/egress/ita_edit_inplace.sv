@@ -7,6 +7,8 @@
 // (IPv4 TOS or IPv6 traffic class, ECN kept) and the IPv4 checksum update (RFC 1624
 // equation 3); bytes at or past the frame's length are set to zero. The moves of inserted and
 // removed bytes are not done here (rotator and overlay).
+// o_hdr_word, for the editor's header copy, is o_word with the checksum bytes left as received:
+// the copy's bytes from the L3 header on (the checksum lies at byte 24 or later) are never read.
 // The IPv4 checksum follows its TTL by two bytes and its TOS by nine; when the TTL or the TOS
 // lies in an earlier word, its zero test and its received value come from i_ttl_zero and
 // i_tos (kept by the caller from that word's o_ttl_zero and o_tos).
@@ -24,6 +26,7 @@ module ita_edit_inplace
     input  logic               i_ttl_zero,  // the IP TTL, in an earlier word, was 0
     input  logic      [   7:0] i_tos,       // the IPv4 TOS as received, in an earlier word
     output logic      [CW-1:0] o_word,
+    output logic      [CW-1:0] o_hdr_word,  // o_word but the checksum bytes, as received
     output logic               o_ttl_seen,  // the IP TTL or hop limit is in this word
     output logic      [   7:0] o_ttl_sent,  // its value as sent
     output logic               o_ttl_zero,  // its received value was 0
@@ -149,6 +152,7 @@ module ita_edit_inplace
   // ------------------------------------------------------------------------------------------
 
   logic [CB-1:0][7:0] out_b;
+  logic [CB-1:0][7:0] hdr_b;  // out_b without the checksum update
   logic [  15:0]      ck_new;
 
   logic [  15:0]      ck_term;  // the TTL and DSCP differences, summed beside the byte selects
@@ -211,16 +215,19 @@ module ita_edit_inplace
       if (tos_here && (NBW'(b) == local_idx(tosp))) out_b[b] = tos_new;
       if (tc_here && (NBW'(b) == local_idx(l3p))) out_b[b] = {in_b[b][7:4], i_rec.dscp[5:2]};
       if (tc_here && (NBW'(b) == local_idx(tosp))) out_b[b] = {i_rec.dscp[1:0], in_b[b][5:0]};
+      hdr_b[b] = out_b[b];
       if (ck_here && (NBW'(b) == local_idx(ckp))) out_b[b] = ck_new[15:8];
       if (ck_here && (NBW'(b) == local_idx(ckp + POS_W'(1)))) out_b[b] = ck_new[7:0];
       // Bytes at or past the frame's end are zero (padding comes from them).
       if ((i_word_idx > last_idx) || ((i_word_idx == last_idx) && (NBW'(b) > last_byte))) begin
         out_b[b] = 8'd0;
+        hdr_b[b] = 8'd0;
       end
     end
   end
 
-  assign o_word = out_b;
+  assign o_word     = out_b;
+  assign o_hdr_word = hdr_b;
 
   // Push, untag and slot fields are the overlay's and the reader's.
   logic unused_rec;

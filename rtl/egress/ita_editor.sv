@@ -147,6 +147,8 @@ module ita_editor
   // reads, so its TTL-zero and TOS inputs need not wait for the step word's TTL and TOS.
   logic [CW-1:0] cur_ed;
   logic [CW-1:0] nxt_ed;
+  logic [CW-1:0] cur_hdr;  // the edited words without the checksum update, for the header copy
+  logic [CW-1:0] nxt_hdr;
   logic          cur_ttl_seen;
   logic [   7:0] cur_ttl_sent;
   logic          cur_ttl_zero;
@@ -167,6 +169,7 @@ module ita_editor
       .i_ttl_zero(ttl_zero_r[port]),
       .i_tos     (tos_r[port]),
       .o_word    (cur_ed),
+      .o_hdr_word(cur_hdr),
       .o_ttl_seen(cur_ttl_seen),
       .o_ttl_sent(cur_ttl_sent),
       .o_ttl_zero(cur_ttl_zero),
@@ -184,6 +187,7 @@ module ita_editor
         .i_ttl_zero(ttl_zero_r[port]),
         .i_tos     (tos_r[port]),
         .o_word    (nxt_ed),
+        .o_hdr_word(nxt_hdr),
         .o_ttl_seen(nxt_ttl_seen),
         .o_ttl_sent(nxt_ttl_sent),
         .o_ttl_zero(nxt_ttl_zero),
@@ -192,6 +196,7 @@ module ita_editor
     );
   end else begin : g_no_inplace_next
     assign nxt_ed       = '0;
+    assign nxt_hdr      = '0;
     assign nxt_ttl_seen = 1'b0;
     assign nxt_ttl_sent = '0;
     assign nxt_ttl_zero = 1'b0;
@@ -259,8 +264,15 @@ module ita_editor
   end
 
   // Header copy: the edited stream bytes 0 .. HDR_BYTES - 1 (step word and look-ahead word).
-  assign hdr_new = HDR_W'({nxt_ed, cur_ed});
-  assign frm_eff = step0 ? frm_new : frm_r[port];
+  // The checksum bytes are left out of it: the overlay reads the copy below 14 + 4v only (at
+  // most byte 21), the checksum lies at byte 24 or later, and its addition stays out of the
+  // copy's paths (the per-port copy register and, in Lab-min, the look-ahead word's edits).
+  assign hdr_new = HDR_W'({nxt_hdr, cur_hdr});
+  // The look-ahead word serves the header copy only (its step comes one slot later).
+  logic unused_nxt_ed;
+  assign unused_nxt_ed = ^nxt_ed;
+
+  assign frm_eff       = step0 ? frm_new : frm_r[port];
 
   // Pushed tag and labels.
   edit_push_t push_new;
