@@ -28,9 +28,11 @@ class ita_mcast_cfg;
   endfunction
 
   // Waits for the end of the tables' clear sweep (MCAST_STATUS.ready) and checks MCAST_INFO.
+  // The sweep visits every list node, one per core cycle (9,216 in Edge-switch): up to 2,000
+  // status reads of at least a few core cycles each cover it whatever the bus's speed.
   task automatic wait_ready();
     logic [31:0] v;
-    for (int i = 0; i < 200; i++) begin
+    for (int i = 0; i < 2000; i++) begin
       env.regs.rd(A_MCAST_STATUS, v);
       if (v[0]) break;
     end

@@ -6,8 +6,8 @@
 //   of all tables repeated under the traffic; the owner latency of every table (the TBL_CMD
 //   write's duration beyond a plain register write, control cycles) is printed, worst of the
 //   rounds, and must stay below the table-access timeout;
-// - table codes without an owner (20, 23 to 31) and operation codes (5 to 7) end with TBL_ERR_OP within
-//   the latency of a plain register access (no owner is waited for);
+// - table codes without an owner (25 to 31) and operation codes (5 to 7) end with TBL_ERR_OP
+//   within the latency of a plain register access (no owner is waited for);
 // - TBL_PORT_CFG: every port's entry equals its PORT_CTRL, PORT_VLAN and PORT_LEARN_LIMIT
 //   registers; a WRITE of the CPU port's learn limit shows in PORT_LEARN_LIMIT; index NA + 1
 //   ends with TBL_ERR_RANGE, INSERT with TBL_ERR_OP;
@@ -121,8 +121,10 @@ class ita_test_table_access_live extends ita_test_base;
     logic                     [127:0] rd;
     longint                           lat;
     for (int t = int'(ita_pkg::TBL_VLAN) + 1; t < 32; t++) begin
-      // The ternary ACL's tables have their owner in this design.
-      if (t inside {int'(ita_pkg::TBL_ACL_RULE), int'(ita_pkg::TBL_ACL_COUNTER)}) continue;
+      // The ternary ACL's and the ECMP tables have their owner in this design.
+      if (t inside {int'(ita_pkg::TBL_ACL_RULE), int'(ita_pkg::TBL_ACL_COUNTER),
+                    int'(ita_pkg::TBL_ECMP_GROUP), int'(ita_pkg::TBL_ECMP_BUCKET)})
+        continue;
       timed_access(ita_pkg::ita_table_e'(t), ita_pkg::TBL_OP_READ, 24'h0, '0, 0, st, rd, lat);
       if (st != ita_pkg::TBL_ERR_OP || rd != '0 || lat > 4)
         ita_log::error(
