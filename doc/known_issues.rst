@@ -11,7 +11,7 @@ release's are in the unit chapters and the test plan.
 Missed targets and failing tests
 --------------------------------
 
-* ``idle_latency_routed`` (Edge-switch, known fail ``idle_latency_routed_cycles``): 69.3 core
+* ``idle_latency_routed`` (Edge-switch, known fail ``idle_latency_routed_cycles``): 69.7 core
   cycles for a routed, edited frame, limit 40: the route lookup (``LPM_LATENCY`` 31 with the
   worst-case level plans) and the next-hop read stand in front of the decision and start only
   at the parse result (59.3 with the previous 9-level IPv6 trie).

@@ -250,7 +250,7 @@ again in this release outside the suite's runs.
 | Packets accepted per core cycle over a whole backlog, parser / exact match | 0.961 / 0.961 (the aggregator offers no word in about 4 % of the cycles; the parser never stalls) | 1 | **no** | `make test` (`burst_accept`, known fail, also in `make perf`) |
 | Full-stack parse latency | 7 core cycles | at most 10 | yes | `make test` (`idle_latency`, also in `make perf`) |
 | Idle switch, last ingress word to first egress word | 39.2 core cycles | at most 40 | yes | `make test` (`idle_latency`) |
-| Idle switch, routed and edited frame | 69.3 core cycles (59.3 with the 9-level IPv6 trie) | at most 40 | **no** | `make test` (`idle_latency_routed`, known fail) |
+| Idle switch, routed and edited frame | 69.7 core cycles (59.3 with the 9-level IPv6 trie) | at most 40 | **no** | `make test` (`idle_latency_routed`, known fail) |
 | Line rate, 64-byte routed frames with MAC rewrite, TTL and checksum | 0 drops of 20,000 | 0 | yes | `make test` (`line_rate_edited`, also in `make perf`) |
 | 7-to-1 incast of 1500-byte frames: congested port idle while the scoreboard holds its frames / other ports' drops | 0 cycles / 0 packets (100 frames per port) | 0 / 0 | yes | `make test` (`incast_7to1`; `make perf` sends 200) |
 | DWRR byte shares against the weights / shaper rates | 0.607 % / 0.106 % largest error (previous release) | 2 % / 1 % | yes | `ita_sched_tb` with `PERF=1` as `make perf` runs it |
@@ -290,7 +290,7 @@ link aggregation, and the Edge-switch runs and timing of ECMP.
 
 Every failing test, missed target, feature not built and weakness found is listed, a line and
 a reason each, in `doc/known_issues.rst`. The largest: the idle-switch latency of a routed
-frame (69.3 core cycles against 40), the prefix-match memory for its worst-case capacity and
+frame (69.7 core cycles against 40), the prefix-match memory for its worst-case capacity and
 its in-place internal-prefix updates, the queue manager
 at -29.2 ps alone, known test failures (`aging` and `sw_driver` in Edge-switch,
 `mcast_exhaustion` in both configurations),
