@@ -222,6 +222,14 @@ the platform's power grid; a unit whose RTL has changed since is placed again be
      - --
      - the out-of-memory killer stopped detailed routing after 2,544 s (3 cores, machine load
        about 55, eight other jobs)
+   * - ``ita_replicator`` (third attempt, hold margin 25 ps, on the tree of commit f9a0d8a: its
+       round-robin pick was since moved into the common cell ``ita_rr_pick``, the same logic)
+     - 6,746 (1 macro)
+     - all nets / 0
+     - PASS
+     - +696.2 / +89.6 ps
+     - +939.2 / +20.9 ps
+     - 12,061 s (3 cores, machine load 10 to 45, eight other jobs)
    * - ``ita_rr_arbiter`` (common cell, ``ITA_UNIT_PARAMS="N 4"``: a check of the flow and the
        script end to end, not a unit of the top level)
      - 88

@@ -69,9 +69,10 @@ Missed targets and failing tests
   ``ita_lb_select``, the parser with its result queue falling through into the resolver's first
   cycle (each unit is timed alone with 30 % of the period as port delay; the path through both
   is not timed as one before placement), ``ita_ctrl`` in Edge-switch (Lab-min +201.4 ps).
-* ``make pnr``: no unit of this release's RTL has a checked layout (integration chapter,
-  "Sign-off: place and route"); the action resolver, buffer manager and exact-match engine
-  passed on the previous release's RTL.
+* ``make pnr``: of this release's units only the multicast replicator has a checked layout
+  (PASS at both corners, integration chapter, "Sign-off: place and route"), on the tree before
+  its round-robin pick moved into a common cell; the action resolver, buffer manager and
+  exact-match engine passed on the previous release's RTL; the other units have no layout.
 * Lab-min size: the target of 300,000 cells after synthesis is not met (621,432 on the previous
   release's RTL, ``make synth CONFIG=lab_min``; the ternary ACL adds 95,562 cells of flop
   memories, whose shrinking the ACL chapter computes but which is not built); Lab-min was not

@@ -2,6 +2,7 @@
 rtl/pkg/ita_pkg.sv
 -f rtl/common.f
 rtl/observe/ita_stats_pkg.sv
+rtl/acl/ita_acl_pkg.sv
 rtl/observe/ita_obs_pkg.sv
 rtl/observe/ita_stats_bank.sv
 rtl/observe/ita_stats_counters.sv
