@@ -266,36 +266,37 @@ again in this release outside the suite's runs.
 | 802.1Q: 64-byte tagged frames leaving untagged / untagged frames of 60 to 200 bytes leaving tagged, at wire rate | 0 drops of 4,000 / 0 drops at nine sample lengths of 2,000 frames | 0 / 0 | sample only | `make test` (`line_rate_vlan_untag`, `line_rate_vlan_tag_sweep`; the full forms are in `make perf`, not run) |
 | Ternary ACL: lookups per cycle from a backlog / drops at line rate with every rule in use / matched rules against the model | 1.000 / 0 of 20,000 / 0 | 1 / 0 / 0 | yes | `make test` (`acl_line_rate`, `acl`, seed 1) |
 | Control-clock cycles per 64-bit counter read through the driver, every counter of a snapshot | 5.62 (Lab-min 5.29) | at most 12 | yes | `make test` (`counter_read`) |
-| Units timed alone at 625 MHz (ASAP7, slow corner, before placement), Edge-switch / Lab-min | buffer manager +190.3 / +377.0 ps; prefix match +130.1 / not run (worst-case level plans; +165.5 / +194.8 with the previous ones); ternary ACL +395.9 / +522.7; VLAN table +885.6 / +852.8; action resolver +347.2 / +372.6; replicator +712.6 / +743.5; egress scheduler +293.5 / +473.9; observability +258.3 / +258.3; ingress aggregator +278.6 / +327.5; control unit +327.1 / +321.0 (200 MHz side +866.2 / +863.4); parser +73.4 / +109.0; egress dispatcher +75.4 / +158.4; edit record +134.1 / +618.6; exact match +80.9 / +215.1 (previous release) | 0 ps (design margin 160 ps) | yes, below the margin where under +160 | `make synth UNIT=<module> CONFIG=edge_switch`, `CONFIG=lab_min` |
+| Units timed alone at 625 MHz (ASAP7, slow corner, before placement), Edge-switch / Lab-min | buffer manager +190.3 / +377.0 ps; prefix match +130.1 / not run (worst-case level plans); ternary ACL +395.9 / +522.7; VLAN table +885.6 / +852.8; action resolver +347.2 / +372.6 (before the ECMP logic and the decision-FIFO change; not timed after them); replicator +712.6 / +743.5; egress scheduler +293.5 / +473.9; observability +258.3 / +258.3; ingress aggregator +235.9 / +327.5 (Lab-min before the latency change); control unit +327.1 / +201.4 (Edge-switch before the per-owner tracking; 200 MHz side Lab-min +858.2); parser +181.9 / +109.0 (Lab-min before the fixed-part checks); packet editor +264.7 / **-60.5**; egress dispatcher +75.4 / +158.4 and exact match +80.9 / +215.1 (before their register changes, not timed after them); edit record +136.8 / +618.6 | 0 ps (design margin 160 ps) | **no** in Lab-min for the packet editor; below the margin where under +160 | `make synth UNIT=<module> CONFIG=edge_switch`, `CONFIG=lab_min` |
 | Queue manager timed alone at 625 MHz | -29.2 ps in Edge-switch (the join's pick into the admission's count selects; two attempts) | 0 ps | **no** | `make synth UNIT=ita_queue_manager CONFIG=edge_switch` |
 | Whole configurations at 625 MHz (before placement) | Edge-switch +98.9 ps, Lab-min +103.0 ps, 621,432 cells (previous release; not run in this release) | 0 ps; Lab-min at most 300,000 cells | not run | `make synth CONFIG=edge_switch`, `CONFIG=lab_min` |
 | Counters, histogram bins and watermarks equal to the model after a random run / trace records equal to the model's | 0 / 0 mismatches (previous release) | 0 / 0 | yes | `obs_counters`, `obs_trace` (in `make test` and `make perf`) |
 
 The units were timed alone on their own branches before the merge; the merged units were not
 timed again. `make pnr` places and routes Lab-min unit by unit (integration chapter, "Sign-off:
-place and route"): no unit of this release's RTL has a checked layout.
+place and route"): of this release's units the multicast replicator passes (0 DRC, every net
+routed, WC +696.2 / +89.6 ps and BC +939.2 / +20.9 ps setup / hold).
 
 ## Not built yet
 
 Release 1.0 is not declared: its closure is open (known issues). Not built: a checked layout of
-any unit of this release's RTL; the synthesized Lab-min netlist in one top-level test (`make
-gate` runs it out of reset from X in Icarus only); a prefix-match capacity that holds for
-clustered route sets; the latency levers for a routed frame within the 40-cycle idle latency;
-the abort of a timed-out access in the table owners other than the buffer manager, live counter
-and histogram row writes, free-list repair and writable counts of a stopped queue; the port
-reset in the middle of a frame before any lookup; the RFC 3443 pipe and uniform TTL models;
-link aggregation, and the Edge-switch runs and timing of ECMP.
+every unit of this release's RTL (the multicast replicator passes, integration chapter); Lab-min
+within 300,000 cells; the synthesized Lab-min netlist in one top-level test (`make gate` runs it
+out of reset from X in Icarus only); internal-prefix route updates committed by one pointer
+write, and a compressed trie node that would shrink the prefix-match memory; a routed frame
+within the 40-cycle idle latency; the abort of a timed-out access in the table owners other
+than the buffer manager, live counter and histogram row writes, free-list repair and writable
+counts of a stopped queue; the port reset in the middle of a frame before any lookup; the RFC
+3443 pipe and uniform TTL models; link aggregation, and the trace fields, per-member counters,
+driver calls and Edge-switch figures of ECMP.
 
 ## Known issues
 
 Every failing test, missed target, feature not built and weakness found is listed, a line and
 a reason each, in `doc/known_issues.rst`. The largest: the idle-switch latency of a routed
 frame (69.7 core cycles against 40), the prefix-match memory for its worst-case capacity and
-its in-place internal-prefix updates, the queue manager
-at -29.2 ps alone, known test failures (`aging` and `sw_driver` in Edge-switch,
-`mcast_exhaustion` in both configurations),
-`mcast_full_groups` short of nine copies for 9 of 1,024 packets, and no checked layout (`make
-pnr`) of this release's RTL.
+its in-place internal-prefix updates, the queue manager at -29.2 ps alone and the packet editor
+at -60.5 ps alone in Lab-min, the Edge-switch `mac_fill` and `sw_driver` runs beyond their CPU
+limits, the CI's CPU budget, and no checked layout of most units.
 
 ## Repository
 
