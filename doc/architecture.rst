@@ -158,7 +158,11 @@ counts. The port clock runs at 5/8 of the core clock, so the two crossings toget
 fixed time at a given port, but the split between them moves with the frame's phase. "Before"
 is the design that measured 44.9 to 45.6 cycles; "budget" is each unit's share of the limit of
 40, measured on this design (``idle_latency``, seed 1: 38.5 to 39.2, in 5.0 to 5.9, parse 6.0,
-resolve 6.0, out 20.7 to 21.5).
+resolve 6.0, out 20.7 to 21.5). That measurement included a fetch of the dual-clock FIFOs on
+the synchronized Gray pointer, one read-clock cycle earlier in each stream-mode crossing (the
+egress FIFO row and the descriptor crossing of the ingress row); that fetch was taken out (it
+delayed multicast copies in Lab-min, cause not found; common cells chapter), and the tree
+measures 41.7 cycles (``idle_latency``, seed 1): the budget is not met.
 
 ==========================================================  =============  =============
 Segment (unit)                                              Before         Budget

@@ -11,15 +11,22 @@ release's are in the unit chapters and the test plan.
 Missed targets and failing tests
 --------------------------------
 
-* ``idle_latency_routed`` (Edge-switch, known fail ``idle_latency_routed_cycles``): 69.7 core
+* ``idle_latency_routed`` (Edge-switch, known fail ``idle_latency_routed_cycles``): 72.1 core
   cycles for a routed, edited frame, limit 40: the route lookup (``LPM_LATENCY`` 31 with the
   worst-case level plans) and the next-hop read stand in front of the decision and start only
-  at the parse result (59.3 with the previous 9-level IPv6 trie).
-* ``idle_latency`` (Edge-switch) meets its limit with 39.2 core cycles at the worst port phase,
-  a margin of 0.8 cycles; the further levers of the architecture chapter's cycle budget are not
-  built (exact-match key from the VLAN stage, a decision meeting an empty queue without the
-  enqueue, the cell read overlapped with the scheduler's decision, the egress FIFO's RAM word
-  offered at once).
+  at the parse result.
+* ``idle_latency`` (Edge-switch, known fail ``idle_latency_cycles``): 41.7 core cycles from the
+  last ingress word to the first egress word, limit 40 (45.6 before this release's cuts). The
+  dual-clock FIFOs' fetch on the synchronized Gray pointer, which brought it to 39.2, was taken
+  out: with it, multicast copies in Lab-min were delivered thousands of cycles late
+  (``mcast_full_group``) and ``dwrr_sporadic`` and ``scenario_routing`` failed in Lab-min; its
+  fault was not found. Levers not built: the exact-match key from the VLAN stage, a decision
+  meeting an empty queue without the enqueue, the cell read overlapped with the scheduler's
+  decision, the egress FIFO's RAM word offered at once.
+* ``sched_corner`` (Lab-min, known fail by verdict): the merged tree no longer reaches the
+  requirements' corner (enqueue and dequeue on a single-cell queue in one cycle while its
+  shaper runs out) in Lab-min, though each branch alone did and Edge-switch does; cause not
+  found.
 * ``burst_accept`` (Edge-switch, known fail): 0.960 packets accepted per core cycle over the
   whole backlog, target 1: the ingress aggregator offers no bus word in about 4 % of the
   cycles; the parser never stalls.

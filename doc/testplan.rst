@@ -154,8 +154,9 @@ Figures named here are printed as ``FIGURE`` lines by the tests and collected by
    * - Idle switch: at most 40 core cycles from the last ingress word to the first egress word
      - ``idle_latency`` (Edge-switch)
      - ``idle_latency_cycles``
-     - passing: 39.2 cycles (seed 1; 45.6 before the changes of the architecture chapter's
-       cycle budget); the routed form ``idle_latency_routed`` 59.3 (known issue)
+     - known fail: 41.7 cycles (seed 1; 45.6 before the changes of the architecture chapter's
+       cycle budget, 39.2 with the dual-clock FIFOs' earlier fetch, taken out); the routed form
+       ``idle_latency_routed`` 72.1 (known issue)
    * - Registers: every register's address, reset value and access type from the table
        generated from the register description; byte strobes; SLVERR with zero data on every
        unmapped word address of 0x0000-0x0FFF and a sample above
