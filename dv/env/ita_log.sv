@@ -1,17 +1,26 @@
 // ita_log: error and message bookkeeping of one test run.
 // Every check of the environment reports through error(); the test's final line is PASS when
 // no error was reported and every required check ran, FAIL with the first error otherwise.
+// A run that reaches max_errors stops there with its FAIL line (a broken design can otherwise
+// repeat one failing step for hours).
 // Static members only: one run per simulation.
 class ita_log;
   static int unsigned n_errors    = 0;
   static string       first_error = "";
   static int unsigned verbosity   = 0;
   static int unsigned max_printed = 20;
+  static int unsigned max_errors  = 100;
+  static string       run_name    = "";
 
   static function void error(string msg);
     n_errors++;
     if (n_errors == 1) first_error = msg;
     if (n_errors <= max_printed) $display("[%0t] ERROR: %s", $time, msg);
+    if (n_errors == max_errors) begin
+      $display("[%0t] error limit of %0d reached: the run stops", $time, max_errors);
+      $display("FAIL %s: %s (%0d errors)", run_name, first_error, n_errors);
+      ita_tb_exit(1);
+    end
   endfunction
 
   static function void info(string msg);

@@ -11,8 +11,9 @@ class ita_test_base;
   string results[$];  // "<figure> <value> <unit> target <t> <PASS|FAIL>" lines
 
   function new(string name, ita_env env);
-    this.name = name;
-    this.env  = env;
+    this.name         = name;
+    this.env          = env;
+    ita_log::run_name = name;
   endfunction
 
   virtual task body();
