@@ -33,7 +33,9 @@ class ita_test_acl extends ita_test_base;
   function new(ita_env env, int unsigned per_port);
     super.new("acl", env);
     this.per_port   = per_port;
-    max_core_cycles = 12000000;
+    // Lab-min's run takes about 220,000 core cycles (seed 1): its watchdog at 800,000 ends a
+    // run whose control accesses stop being answered within minutes, not hours.
+    max_core_cycles = (env.np > 4) ? 12000000 : 800000;
   endfunction
 
   // ------------------------------------------------------------------------------------------
