@@ -55,6 +55,11 @@ Missed targets and failing tests
   from ``ita_em_fill_tb``. Passes in Lab-min.
 * ``sw_driver`` (Edge-switch, known fail by verdict): no verdict within its limit of 300 CPU
   seconds. Passes in Lab-min.
+* Control unit: with the deliberate test bug ``m28`` (the ACL's rule-update sequencer never
+  ends) the Lab-min ``acl`` run gave no verdict for over 25 minutes: the owner tracking holds
+  further accesses to a silent owner that has no abort, so the test's accesses went unanswered
+  until its cycle watchdog (now 800,000 core cycles in Lab-min); not examined further. A bus
+  access should end with SLVERR, not wait.
 * ``cpu_write_race``: with the exact-match engine's read-after-write forwarding removed the
   top-level test still passes (almost no lookup falls between a write and the memory update);
   the exact-match unit bench checks the rule for the cycle of each deposit and catches it.

@@ -3279,4 +3279,6 @@ each fixed or listed before the next run:
 * Cover points: two excluded bins are now hit (``TRAP_ACL`` and a collision cross); their
   exclusions are removed.
 * A mutant of the ACL update sequencer (``m28``) kept its ``acl`` run going for over 25 minutes
-  without a verdict; every top-level run now stops at 100 errors with its FAIL line.
+  without a verdict; every top-level run now stops at 100 errors with its FAIL line, and the
+  ``acl`` test's cycle watchdog is 800,000 core cycles in Lab-min (its run takes about
+  220,000).
