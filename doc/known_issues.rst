@@ -27,7 +27,7 @@ Missed targets and failing tests
   requirements' corner (enqueue and dequeue on a single-cell queue in one cycle while its
   shaper runs out) in Lab-min, though each branch alone did and Edge-switch does; cause not
   found.
-* ``burst_accept`` (Edge-switch, known fail): 0.960 packets accepted per core cycle over the
+* ``burst_accept`` (Edge-switch, known fail): 0.969 packets accepted per core cycle over the
   whole backlog, target 1: the ingress aggregator offers no bus word in about 4 % of the
   cycles; the parser never stalls.
 * ``port_reset_midframe`` (Lab-min, known fail by verdict): a port reset in the middle of a
@@ -117,19 +117,13 @@ Features not built yet
     driver calls for the hash registers and the ECMP tables in ``sw/``;
   - the ``make perf`` figures ``lag_share_max_error_pct`` and
     ``lag_failover_surviving_flows_moved`` (no test: link aggregation is not built);
-    ``line_rate_64b_ecmp_drops`` and ``ecmp_share_max_error_pct`` come from ``line_rate_ecmp``,
-    which has not been run (below);
   - an ECMP member's egress port is written in its group entry beside its next hop (the next hop
     is not read a second time): software keeps the two equal;
-  - not run yet: ``ecmp`` and ``line_rate_ecmp`` in Edge-switch (their lines are in
-    ``dv/tests.list``; the Edge-switch build waited behind other builds and was withdrawn), so
-    the two ``make perf`` figures of ``line_rate_ecmp`` are not measured and ``line_rate_ecmp``
-    has not been seen failing; ``make synth UNIT=ita_flow_hash``, ``UNIT=ita_lb_select`` and
-    ``UNIT=ita_action_resolver`` with the ECMP logic (queued behind other units' synthesis and
-    withdrawn): the new logic is not timed at 625 MHz. The member choice sits in front of the
-    routed merge's decision multiplexer in stage F (a 16-bit rotation, a priority encoder, a
-    16-to-1 multiplexer of 16 bits, then the egress-enable multiplexer of the chosen port): the
-    longest new path, the one to time first.
+  - not timed at 625 MHz: ``make synth UNIT=ita_flow_hash``, ``UNIT=ita_lb_select`` and the
+    action resolver with the ECMP logic were not run; the member choice in front of the routed
+    merge's decision multiplexer in stage F is the longest new path. ``ecmp`` and
+    ``line_rate_ecmp`` pass in Edge-switch (``line_rate_64b_ecmp_drops`` 0,
+    ``ecmp_share_max_error_pct`` 2.34, target 5; the ``.ci/run`` of the merged tree).
 * MPLS: a swap edits the label's TTL only (fixed), but the pipe and uniform models of RFC 3443
   by a register (``EDIT_CTRL``, 0x0A40) are not built: a pop does not copy the label TTL into
   the IP header.
@@ -246,9 +240,8 @@ Verification gaps
   the switch (the ``edit`` test's replay programs neither the VLAN table nor the ACL). The
   corpus has no VLAN retag (a VID translation is not a rule of the VLAN table). The ACL model
   and tests were written by the ACL stage's designer, the DSCP rewrite's too.
-* The request tracking per owner was checked in Lab-min only: ``tbl_owner_stall``,
-  ``fast_table_read``, ``tbl_timeout`` and ``tbl_timeout_owner`` were not run in Edge-switch
-  on it, and ``ita_ctrl`` was not synthesized in Edge-switch with it.
+* ``ita_ctrl`` was not synthesized in Edge-switch with the request tracking per owner (its
+  tests pass in both configurations).
 * ``ita_ctrl_tb`` does not cover the fast table path, the snapshot window or accesses in
   flight (the top-level tests do: ``counter_read``, ``fast_table_read``, ``axil_pipelined``);
   fast-path reads of tables other than the counters are run by ``fast_table_read`` for the
@@ -267,9 +260,5 @@ Verification gaps
   descriptors, seeds 1 and 2).
 * ``flush_deep_queue`` flushes three rounds of 670 frames of 1,500 bytes: the 1 MiB buffer holds
   at most 682 such frames, so 2,000 in one queue at once cannot be.
-* The parser's fixed-part checks and named header fields, the dispatcher's registered idle-port
-  credit, the bucket RAM pin registers and the common round-robin pick were run at the Lab-min
-  top level and in their unit benches only, not at the Edge-switch top level (``line_rate``,
-  ``random_unicast``, ``idle_latency``, ``multicast``; test plan, "Timing-path changes").
 * ``line_rate_vlan_tag_sweep`` ran only its sample of lengths; ``make perf`` was not run as a
   whole, so its full sweeps and the 20,000-packet forms are not measured in this release.

@@ -247,7 +247,7 @@ again in this release outside the suite's runs.
 | Back-to-back 65-byte frames (the worst cell rate), 8 ports | 20,000 packets, 0 drops | 0 drops | yes | `make test` (`line_rate_65b`, also in `make perf`) |
 | Every frame length 60 to 1518 bytes, 8 ports | 0 drops at the nine lengths of the suite's sample (60, 64, 65, 66, 128, 129, 192, 193, 1518); the full sweep of `make perf` was not run | 0 drops | sample only | `make test` (`line_rate_sweep`) |
 | Random 60 to 200-byte frames with shared words, 8 ports | 20,000 packets, 0 drops | 0 drops | yes | `make test` (`line_rate_mixed`, also in `make perf`) |
-| Packets accepted per core cycle over a whole backlog, parser / exact match | 0.961 / 0.961 (the aggregator offers no word in about 4 % of the cycles; the parser never stalls) | 1 | **no** | `make test` (`burst_accept`, known fail, also in `make perf`) |
+| Packets accepted per core cycle over a whole backlog, parser / exact match | 0.969 / 0.969 (the aggregator offers no word in about 3 % of the cycles; the parser never stalls) | 1 | **no** | `make test` (`burst_accept`, known fail, also in `make perf`) |
 | Full-stack parse latency | 7 core cycles | at most 10 | yes | `make test` (`idle_latency`, also in `make perf`) |
 | Idle switch, last ingress word to first egress word | 41.7 core cycles (45.6 in the previous release) | at most 40 | **no** | `make test` (`idle_latency`, known fail) |
 | Idle switch, routed and edited frame | 72.1 core cycles | at most 40 | **no** | `make test` (`idle_latency_routed`, known fail) |
@@ -265,6 +265,7 @@ again in this release outside the suite's runs.
 | Stop-and-flush of deep queues under traffic, three rounds of 670 frames of 1,500 bytes | 2,010 frames flushed; free cells, copy descriptors and admission usage back at reset | exact | yes | `make test` (`flush_deep_queue`) |
 | 802.1Q: 64-byte tagged frames leaving untagged / untagged frames of 60 to 200 bytes leaving tagged, at wire rate | 0 drops of 4,000 / 0 drops at nine sample lengths of 2,000 frames | 0 / 0 | sample only | `make test` (`line_rate_vlan_untag`, `line_rate_vlan_tag_sweep`; the full forms are in `make perf`, not run) |
 | Ternary ACL: lookups per cycle from a backlog / drops at line rate with every rule in use / matched rules against the model | 1.000 / 0 of 20,000 / 0 | 1 / 0 / 0 | yes | `make test` (`acl_line_rate`, `acl`, seed 1) |
+| ECMP: 64-byte frames routed through an 8-member group at line rate, drops / bytes per member against one eighth over random flows | 0 / 2.34 % largest error | 0 / at most 5 % | yes | `make test` (`line_rate_ecmp`, also in `make perf`) |
 | Control-clock cycles per 64-bit counter read through the driver, every counter of a snapshot | 5.62 (Lab-min 5.29) | at most 12 | yes | `make test` (`counter_read`) |
 | Units timed alone at 625 MHz (ASAP7, slow corner, before placement), Edge-switch / Lab-min | buffer manager +190.3 / +377.0 ps; prefix match +130.1 / not run (worst-case level plans); ternary ACL +395.9 / +522.7; VLAN table +885.6 / +852.8; action resolver +347.2 / +372.6 (before the ECMP logic and the decision-FIFO change; not timed after them); replicator +712.6 / +743.5; egress scheduler +293.5 / +473.9; observability +258.3 / +258.3; ingress aggregator +235.9 / +327.5 (Lab-min before the latency change); control unit +327.1 / +201.4 (Edge-switch before the per-owner tracking; 200 MHz side Lab-min +858.2); parser +181.9 / +109.0 (Lab-min before the fixed-part checks); packet editor +264.7 / **-60.5**; egress dispatcher +75.4 / +158.4 and exact match +80.9 / +215.1 (before their register changes, not timed after them); edit record +136.8 / +618.6 | 0 ps (design margin 160 ps) | **no** in Lab-min for the packet editor; below the margin where under +160 | `make synth UNIT=<module> CONFIG=edge_switch`, `CONFIG=lab_min` |
 | Queue manager timed alone at 625 MHz | -29.2 ps in Edge-switch (the join's pick into the admission's count selects; two attempts) | 0 ps | **no** | `make synth UNIT=ita_queue_manager CONFIG=edge_switch` |
