@@ -95,9 +95,10 @@ Missed targets and failing tests
   a queue-table access) and ``m25`` (the CPU port's header beat taken as data too; not caught by
   ``random_unicast``, cause not analysed) survive with no new test; one row is waived
   (``m03``).
-* CI's CPU budget: the suite took 10,541 CPU seconds in the last whole run of the previous tree
-  (runs 10,129), over the aim of about 10,000 for the whole ``.ci/run``; this release's cuts
-  (test plan, "CI CPU budget") were measured in Lab-min only.
+* CI's CPU budget: the coverage build of the suite took 17,190 CPU seconds in the first
+  ``.ci/run`` of the merged tree (builds 4,742 with a cold compiler cache, runs 12,448), over the
+  aim of about 10,000 for the whole run; this release added tests in both configurations and its
+  cuts (test plan, "CI CPU budget") were measured in Lab-min only.
 * Cover points (``make coverage``): the bins that the suite does not reach are listed with
   their reason in ``dv/cov/cover_exclusions.txt`` beside the crosses that cannot occur.
 
