@@ -76,17 +76,16 @@ tolerates only the miss it names (a figure and its value or bound, or the whole 
 any other failure of that test, and its passing, fail the suite (the comment at the top of
 ``dv/tests.list``).
 
-Measured on this release's tree (``.ci/run`` on a clean clone, eight cores, an empty compiler
-cache), before the last known-fail and cover-exclusion lines were added: setup 14 s; the
-suite in the coverage build 1,613 s of wall time (327 runs: 311 passed, 13 known fails and 3
-failures that are known fails since, ``mcast_exhaustion`` in Lab-min, ``mac_fill`` in
-Edge-switch and ``ita_lpm_tb.init``; 101 builds 1,619 CPU s, runs 9,897 CPU s, the longest run
-``obs_hist`` in Edge-switch 838 s), RTL coverage 98.5 % of lines and 98.5 % of branches, 44 of
-310 cover bins not hit (since excluded, each with its reason); lint 182 s, elab 170 s and
-formal 15 s (14 proofs) beside it. The mutants stage did not run there: ``.ci/run`` stopped after
-the failing coverage stage (a fault of its stage loop, fixed since); ``make mutants`` on the
-same tree is recorded in the test plan (Mutants). The whole run was not repeated with the
-fixes.
+Measured on this release's merged tree (``.ci/run`` on a clean clone, eight cores shared with
+other jobs at a load of about 9, a compiler cache warm from an earlier build of most benches),
+before the last known-fail line (``tbl_owner_stall`` in Lab-min) and four cover exclusions
+were added: the suite in the coverage build, every run passing or a listed known fail but
+``tbl_owner_stall`` in Lab-min; builds 2,790 CPU s, runs 13,529 CPU s (16,319 in all, over the
+aim); RTL coverage 98.4 % of lines and 98.2 % of branches; 47 of 310 cover bins not hit, 43 of
+them excluded then; lint 282 s, elab 372 s and formal 22 s (14 proofs) beside it, all passing.
+The mutants stage of that run had not finished when these figures were written; the run before
+it, on the first merge, gave 28 killed of 30 on the previous draw. The whole run was not
+repeated with the last lines.
 
 Sign-off: synthesis
 -------------------
