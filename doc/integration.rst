@@ -83,9 +83,9 @@ were added: the suite in the coverage build, every run passing or a listed known
 ``tbl_owner_stall`` in Lab-min; builds 2,790 CPU s, runs 13,529 CPU s (16,319 in all, over the
 aim); RTL coverage 98.4 % of lines and 98.2 % of branches; 47 of 310 cover bins not hit, 43 of
 them excluded then; lint 282 s, elab 372 s and formal 22 s (14 proofs) beside it, all passing.
-The mutants stage of that run had not finished when these figures were written; the run before
-it, on the first merge, gave 28 killed of 30 on the previous draw. The whole run was not
-repeated with the last lines.
+The mutants stage of that run had not finished when these figures were written; the redrawn
+table's own run is recorded in the test plan (Mutants). The whole run was not repeated with the
+last lines.
 
 Sign-off: synthesis
 -------------------
