@@ -228,9 +228,9 @@ packet against the reference model.
   elaborate in Yosys without latches, loops or undriven nets, and pass their tests apart from
   the known fails listed in the known issues.
 - **Deliberate test bugs**: `make mutants` runs 30 one-line RTL faults (drawn once with `shuf`
-  across the units, half in control logic, `dv/mutants/mutants.tsv`; their rows moved to their
-  statements' present lines), each on a copy of the tree against its test (test plan,
-  Mutants); it is a stage of `.ci/run`.
+  over every unit, one control and one data line in each of 15 units, `dv/mutants/draw.sh`,
+  `dv/mutants/mutants.tsv`), each on a copy of the tree against its test (test plan,
+  Mutants); it is a stage of `.ci/run`. Two survive without a new test (known issues).
 
 ## Measured results
 
