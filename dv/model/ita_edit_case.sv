@@ -1,8 +1,8 @@
 // ita_edit_case: one case of the scapy packet-editor corpus (dv/tests/cases/edit_corpus.hex,
 // written by dv/corpus/gen_edit_corpus.py): the input frame, the copy's edit settings (edit
 // index, raw next-hop entry, the egress port's router MAC, untag_default and default VID), the
-// header summary, the packet's DSCP rewrite, the VLAN-table tagging and scapy's output frame. read() takes the next record of an open corpus file,
-// load() reads a whole corpus.
+// header summary, the packet's DSCP rewrite, the VLAN-table tagging and scapy's output frame.
+// read() takes the next record of an open corpus file, load() reads a whole corpus.
 class ita_edit_case;
   localparam int READ_OK = 0;
   localparam int READ_END = 1;  // the end line: count holds its number

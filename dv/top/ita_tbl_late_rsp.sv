@@ -6,8 +6,8 @@
 // - 0, response kept: the next-hop table's response input of the control unit
 //   (dut.tbl_rsp_own[OWN_NEXTHOP]) is forced idle; the owner's answer to the held access, taken
 //   from the units' own outputs, is kept and given to the control unit for one cycle,
-//   LATE_CYCLES after the control unit's next access started (the access after the one that timed out); the net is
-//   then released. Any other response hidden meanwhile is counted (ctl.tbl_hidden_other).
+//   LATE_CYCLES after the control unit's next access started (the access after the one that
+//   timed out); the net is then released. Any other response hidden meanwhile is counted (ctl.tbl_hidden_other).
 // - 1, owner held (TBL_NEXTHOP only): the next-hop table's grant is forced low, so the table
 //   keeps the request, until LATE_CYCLES after the next access started; the first answer of
 //   the table after that reaches the control unit as the owner gives it.

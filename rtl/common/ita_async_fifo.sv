@@ -5,7 +5,8 @@
 // is sustained (PACKET_MODE: while DEPTH also holds the open packet and one commit round trip).
 // o_wr_free and o_rd_count are conservative: each side sees the other's pointer a few cycles late.
 // PACKET_MODE = 0: the write pointer crosses as a Gray code, converted to binary into a register
-// of the read side; a word is on o_rd_valid 4 to 5 read-clock edges after its write (OUT_REG = 1). PACKET_MODE = 1: entries become readable only after i_wr_commit (a write
+// of the read side; a word is on o_rd_valid 4 to 5 read-clock edges after its write
+// (OUT_REG = 1). PACKET_MODE = 1: entries become readable only after i_wr_commit (a write
 // in the same cycle is included); i_wr_drop rewinds to the last commit (a write in the same cycle
 // is discarded). The committed pointer crosses as a held bus (ita_cdc_bus), loaded at the commit;
 // the read side uses the held bus in the cycle the toggle arrives. The read (pop) pointer always
@@ -167,7 +168,8 @@ module ita_async_fifo #(
   logic             out_valid;
   logic             out_credit;
 
-  assign rd_pop = o_rd_valid && i_rd_ready;
+  assign rd_avail = (wr_ptr_pub != rd_ptr_r);
+  assign rd_pop   = o_rd_valid && i_rd_ready;
 
   // A fetched word lands in the skid buffer one cycle later; the buffer takes a word only
   // while it holds at most one (see ita_skid_buffer). Held words after this cycle's pop plus
@@ -284,7 +286,6 @@ module ita_async_fifo #(
     end
 
     assign wr_ptr_pub = wr_ptr_rd_r;
-    assign rd_avail   = (wr_ptr_pub != rd_ptr_r);
 
     logic unused_packet_inputs;
     assign unused_packet_inputs = i_wr_commit ^ i_wr_drop;
@@ -329,7 +330,6 @@ module ita_async_fifo #(
     );
 
     assign wr_ptr_pub = capture ? wr_ptr_held_rd : wr_ptr_rd_r;
-    assign rd_avail   = (wr_ptr_pub != rd_ptr_r);
 
 `ifndef SYNTHESIS
     property p_commit_or_drop;
