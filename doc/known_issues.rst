@@ -96,10 +96,9 @@ Missed targets and failing tests
   synthesized as a whole in this release.
 * The synthesized Lab-min netlist runs in no top-level test (``make gate`` checks it out of reset
   from X only): the testbench binds probes into unit internals that the netlist renames.
-* Mutants: after the new draw over every unit, ``m14`` (no test reads ``TBL_RESULT_INDEX`` after
-  a queue-table access) and ``m25`` (the CPU port's header beat taken as data too; not caught by
-  ``random_unicast``, cause not analysed) survive with no new test; one row is waived
-  (``m03``).
+* Mutants: ``m14`` and ``m25`` are killed by checks added for them, each run alone; the whole
+  ``make mutants`` was not run again with them (``m28`` had no result in the last whole run).
+  One row is waived (``m03``).
 * CI's CPU budget: the coverage build of the suite took 17,190 CPU seconds in the first
   ``.ci/run`` of the merged tree (builds 4,742 with a cold compiler cache, runs 12,448), over the
   aim of about 10,000 for the whole run; this release added tests in both configurations and its

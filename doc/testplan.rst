@@ -2172,10 +2172,29 @@ taken in the first cycle after it passes through or goes into a free entry, and 
 cycle on ``ready_r`` is ``count < DEPTH`` either way; only ``o_ready`` in that one cycle
 differs (no eqy proof run). Marked ``killed*``: ``m15``, see below.
 
-Survived, each without a new test in this release (known issues): ``m14``
-(``ita_queue_tbl``, the table response's index zero) passes ``queue_tables``, which never
-reads ``TBL_RESULT_INDEX`` after a queue-table access; ``m25`` (``ita_ingress_port``, the CPU
-port's header beat also taken as a data beat) passes ``random_unicast`` (cause not analysed);
+Killed by checks added for them, each run alone (``MUTANTS='m14|m25' make mutants``, Lab-min,
+seed 1, both baselines passing): ``m14`` (``ita_queue_tbl``, the table response's index zero)
+had passed ``queue_tables``, which never read ``TBL_RESULT_INDEX`` after a queue-table access.
+The environment's table access (``ita_regs::tbl``) now reads ``TBL_RESULT_INDEX`` after every
+access of every test (with the data words, back to back) and checks it where the registers
+chapter defines it: the request's index after a ``READ`` or ``WRITE`` by index answered
+``TBL_OK``, zero after a timeout (an insert, delete or search by key finds its index, and an
+error answer leaves it undefined: not checked). Killed: "table 6 op 0 index 0x000001 status 0:
+TBL_RESULT_INDEX 0x000000, expected 0x000001 (83 errors)". ``m25`` (``ita_ingress_port``, the
+CPU port's header beat also taken as a data beat) had passed ``random_unicast``: that test
+injects from the CPU port in Lab-min and the scoreboard checks the injected frames' bytes, but
+the mutated line changes nothing that leaves the block for a frame with data (the header beat
+is lane 0 of no finished word, its assembly-register copy is overwritten by the first data
+beat, and the drop and commit rules give the header beat priority); only a frame that is the
+header alone (a runt) differs: its header beat, with ``tlast``, is written into the data FIFO
+in the cycle of the frame's rewind, which discards it. ``random_unicast`` now injects one frame
+in eight as the header alone (the ingress aggregator chapter: a runt of 0 bytes, dropped and
+counted on the CPU port), the CPU stream monitor hands such a frame to the model as 0 bytes,
+and a checker bound into every ingress port (``ita_ingress_words_check``, from the chapter's
+"Word assembly" and "CPU inject port": a frame writes at most ``ceil(data beats / lanes)``
+words, the header none) counts the data FIFO writes of every frame against its stream beats;
+the test requires at least one header-only frame checked. Killed: "...g_port[4].u_port.
+u_tb_words_check...: a frame of 0 data beats wrote 1 data FIFO words, at most 0 (2 errors)".
 ``m15`` (``ita_em_ctrl``, the maintenance value of a placement taken from the access's hit-bit
 data, which is 0 for a learn) passes ``aging`` (its stations are installed through the table
 access, whose data word has bit 0 set) and ``ita_exact_match_tb`` (Lab-min, seed 1, run alone
@@ -2203,7 +2222,7 @@ m10  ``ita_ram_1r1w`` 165          control  ``ita_ram_1r1w_tb.macro_16384x14`` (
 m11  ``ita_switch_top`` 159        data     ``multicast`` (Lab-min)                      killed
 m12  ``ita_rep_walk`` 135          data     ``multicast`` (Lab-min)                      killed
 m13  ``ita_ctrl_vlan_regs`` 34     control  ``ita_ctrl_tb`` (Lab-min)                    killed
-m14  ``ita_queue_tbl`` 220         data     ``queue_tables`` (Lab-min)                   survived
+m14  ``ita_queue_tbl`` 234         data     ``queue_tables`` (Lab-min)                   killed
 m15  ``ita_em_ctrl`` 310           data     ``ita_exact_match_tb`` (Lab-min)             killed*
 m16  ``ita_obs_tracer`` 377        control  ``obs_trace`` (Lab-min)                      killed
 m17  ``ita_acl_match`` 274         data     ``acl`` (Lab-min)                            killed
@@ -2214,7 +2233,7 @@ m21  ``ita_egress_port_tx`` 141    data     ``random_unicast`` (Lab-min)        
 m22  ``ita_ingress_pack`` 210      control  ``ita_ingress_tb`` (Lab-min)                 killed
 m23  ``ita_queue_lists`` 298       control  ``multicast`` (Lab-min)                      killed
 m24  ``ita_em_hitbits`` 140        control  ``aging`` (Lab-min)                          killed
-m25  ``ita_ingress_port`` 125      data     ``random_unicast`` (Lab-min)                 survived
+m25  ``ita_ingress_port`` 125      data     ``random_unicast`` (Lab-min)                 killed
 m26  ``ita_egress_scheduler`` 236  control  ``ita_sched_tb`` (Lab-min)                   killed
 m27  ``ita_egress_scheduler`` 166  data     ``ita_sched_tb`` (Lab-min)                   killed
 m28  ``ita_acl_update`` 226        control  ``acl`` (Lab-min)                            not run
@@ -2607,9 +2626,9 @@ Deliberate test bugs (``make mutants``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The 30 one-line faults of ``dv/mutants/mutants.tsv``, drawn again in this release, and their
-results are in the test plan (Mutants). 26 were killed (``m15`` by a test added for it, run alone), one is waived (``m03``),
-two survived without a new test (``m14``, ``m25``) and one had no result (``m28``): the
-target is not met.
+results are in the test plan (Mutants). 28 were killed (``m15``, ``m14`` and ``m25`` by
+checks added for them, each run alone), one is waived (``m03``) and one had no result
+(``m28``) in the last whole run.
 
 Weaknesses found with the previous table's faults, which the new draw no longer holds (kept
 here because the design and the tests are unchanged there):

@@ -59,7 +59,8 @@ class ita_port_driver;
       first_gap = $urandom_range(frame_gap_max, 1);
     end
     if (is_cpu) begin
-      push_beat(64'(f.inj), 8'hFF, 1'b0, 1'b0, first_gap, len + 8);
+      // A frame of no bytes is the header beat alone, with tlast (a runt for the block).
+      push_beat(64'(f.inj), 8'hFF, nb == 0, 1'b0, first_gap, len + 8);
       first_gap = 0;
     end
     for (int unsigned b = 0; b < nb; b++) begin

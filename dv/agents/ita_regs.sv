@@ -5,7 +5,9 @@
 // counter snapshot. A TBL_CMD write is answered only when the access has completed; its
 // response must be OKAY exactly when the status is TBL_OK, TBL_ERR_MISS or TBL_ERR_FULL.
 class ita_regs;
-  ita_axil_master m;
+  ita_axil_master  m;
+  // Table accesses whose TBL_RESULT_INDEX was read back (and checked where it is defined).
+  longint unsigned n_index_checked = 0;
 
   // Counter index bases (TBL_COUNTER / TBL_SNAPSHOT).
   localparam int unsigned CNT_PORT_BASE = 32'h000;
@@ -46,7 +48,8 @@ class ita_regs;
 
   // One indirect table access. n_wdata / n_rdata: how many 32-bit data words to write before
   // and read after (the data registers keep their values between accesses). Returns the AXI
-  // response of the TBL_CMD write and the status register's fields.
+  // response of the TBL_CMD write and the status register's fields. TBL_RESULT_INDEX is read
+  // and checked after every access (want_index only names the callers that use it).
   task automatic tbl(input ita_pkg::ita_table_e table_id, input ita_pkg::ita_tbl_op_e op,
                      input logic [23:0] index, input logic [127:0] wdata,
                      input int unsigned n_wdata, input int unsigned n_rdata, input bit want_index,
@@ -70,15 +73,51 @@ class ita_regs;
           "table %0d op %0d: TBL_CMD response %0d with status %0d", table_id, op, cmd_resp, status
           ));
     end
-    if (want_index) begin
-      rd(A_TBL_RESULT_INDEX, v);
-      result_index = v[23:0];
-    end
-    for (int unsigned i = 0; i < n_rdata; i++) begin
-      rd(A_TBL_RDATA0 + 16'(4 * i), v);
-      rdata[32*i+:32] = v;
+    // TBL_RESULT_INDEX is read after every access and checked where the register reference
+    // defines it (result_index_expected); it and the data words are read back to back.
+    begin
+      logic [15:0] addr      [$];
+      logic [31:0] data      [$];
+      logic [ 1:0] rresp     [$];
+      logic [23:0] exp_index;
+      addr.push_back(A_TBL_RESULT_INDEX);
+      for (int unsigned i = 0; i < n_rdata; i++) addr.push_back(A_TBL_RDATA0 + 16'(4 * i));
+      m.read_words(addr, data, rresp);
+      foreach (rresp[i]) begin
+        if (rresp[i] !== OKAY) begin
+          ita_log::error($sformatf(
+                         "read 0x%04x: response %0d, expected %0d", addr[i], rresp[i], OKAY));
+        end
+      end
+      result_index = data[0][23:0];
+      for (int unsigned i = 0; i < n_rdata; i++) rdata[32*i+:32] = data[i+1];
+      if (result_index_expected(op, index, status, exp_index) && result_index !== exp_index) begin
+        ita_log::error($sformatf(
+                       "table %0d op %0d index 0x%06x status %0d: TBL_RESULT_INDEX 0x%06x, expected 0x%06x",
+                       table_id,
+                       op,
+                       index,
+                       status,
+                       result_index,
+                       exp_index
+                       ));
+      end
+      n_index_checked++;
     end
   endtask
+
+  // The TBL_RESULT_INDEX an access must leave (register reference, TBL_RESULT_INDEX): zero
+  // after a timeout; the request's index after a READ or WRITE by index that the owner
+  // answered TBL_OK. Other accesses (an insert, delete or search by key, whose index the owner
+  // finds; an error answer) are not defined there and return 0 (no check).
+  static function bit result_index_expected(ita_pkg::ita_tbl_op_e op, logic [23:0] index,
+                                            ita_pkg::ita_tbl_status_e status,
+                                            output logic [23:0] exp_index);
+    exp_index = '0;
+    if (status == ita_pkg::TBL_ERR_TIMEOUT) return 1'b1;
+    exp_index = index;
+    return status == ita_pkg::TBL_OK && op inside {ita_pkg::TBL_OP_READ, ita_pkg::TBL_OP_WRITE};
+  endfunction
 
   static function logic [127:0] mac_entry_bits(logic [11:0] vid, logic [47:0] mac,
                                                int unsigned port, bit is_static);

@@ -43,6 +43,9 @@ interface ita_axis_if (
   bit src_en = 1'b0;
   bit snk_en = 1'b0;
   bit hdr_first = 1'b0;
+  // With hdr_first: a header beat with tlast is a frame of 0 bytes (the CPU inject stream, where
+  // the block drops it as a runt), not a protocol error (the trap stream).
+  bit hdr_only_ok = 1'b0;
   bit pace_wire = 1'b1;
   int unsigned pace_extra = 0;  // byte-times added to every frame's wire time (pace_wire)
   int unsigned ready_pct = 100;
@@ -301,8 +304,18 @@ interface ita_axis_if (
         if (hdr_first && m_hdr_next) begin
           mq_hdr.push_back(tdata);
           m_hdr_next = 1'b0;
-          if (tlast === 1'b1 || tkeep !== 8'hFF) proto_error("header beat with tlast or tkeep");
-          if (tlast === 1'b1) begin
+          if (tkeep !== 8'hFF || (tlast === 1'b1 && !hdr_only_ok))
+            proto_error("header beat with tlast or tkeep");
+          if (tlast === 1'b1 && hdr_only_ok) begin
+            // An inject frame that is only its header: a frame of 0 bytes (a runt).
+            mq_len.push_back(0);
+            mq_err.push_back(1'b0);
+            mq_t_first.push_back(m_t_first);
+            mq_t_last.push_back($realtime);
+            mon_frames++;
+            m_in_frame = 1'b0;
+            m_hdr_next = 1'b1;
+          end else if (tlast === 1'b1) begin
             m_in_frame = 1'b0;
             m_hdr_next = 1'b1;
             void'(mq_hdr.pop_back());

@@ -20,6 +20,10 @@ class ita_probe;
   static longint parse_lat[$];  // sop word accepted -> result taken, per packet
   // Exact-match requests.
   static longint unsigned n_em_req = 0;
+  // Ingress ports' frames whose data FIFO writes were checked (ita_ingress_words_check), and
+  // the CPU frames among them that were only an inject header.
+  static longint unsigned n_port_frames_checked = 0;
+  static longint unsigned n_hdr_only_frames = 0;
   // Ternary ACL results at the resolver: matched rule (-1: none) by packet tag, and the cycles
   // with a parse result offered to the resolver and with one taken.
   static int acl_rule_of_tag[int unsigned];

@@ -1,10 +1,10 @@
 // ita_test_random_unicast: random traffic on every MAC port and the CPU inject port against
 // the scoreboard, with egress back-pressure and pause, tuser errors on the last beat and on
 // earlier beats, runts, oversize frames, malformed stacks, unknown, CPU and same-port
-// destinations, and a reset of the whole block while traffic runs. After the reset the
-// stations are installed again and a second phase of traffic runs; at the end every frame must
-// be accounted for and every counter must equal the model's count (timing-dependent drops
-// accounted, see ita_env::check_counters).
+// destinations, inject frames of a header alone (runts), and a reset of the whole block while
+// traffic runs. After the reset the stations are installed again and a second phase of traffic
+// runs; at the end every frame must be accounted for and every counter must equal the model's
+// count (timing-dependent drops accounted, see ita_env::check_counters).
 class ita_test_random_unicast extends ita_test_base;
   int unsigned frames_per_port;
 
@@ -45,6 +45,9 @@ class ita_test_random_unicast extends ita_test_base;
         while (f.len() < ita_pkg::FRAME_MIN_BYTES || f.len() > ita_pkg::FRAME_MAX_BYTES)
         f = env.seq[src].next();
       end
+      // One frame in eight is the inject header alone: a runt of 0 bytes, and no data word
+      // may reach the data FIFO for it (ita_ingress_words_check).
+      if (i % 8 == 7) f.data.delete();
       h          = '0;
       h.bypass   = ($urandom_range(1) == 0);
       h.dst_port = ita_pkg::ita_port_t'($urandom_range(env.np - 1));
@@ -97,5 +100,7 @@ class ita_test_random_unicast extends ita_test_base;
                   ita_probe::n_collisions
                   ));
     if (env.sb.n_matched == 0) ita_log::error("no frame was delivered");
+    if (ita_probe::n_hdr_only_frames == 0)
+      ita_log::error("check did not run: no inject frame of a header alone was checked");
   endtask
 endclass
