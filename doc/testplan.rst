@@ -1677,6 +1677,13 @@ builds them).
    * - Register addresses in four files beside the address package
      - every ``A_*`` address in ``ita_reg_addr_pkg`` (the tests import it)
      - lint and the runs above
+   * - The environment's stop at 100 errors (``ita_log::max_errors``) skipped the drain and
+       the end-of-run leak check without saying so
+     - at the limit the run prints "leak check at the end not run" as an error and its verdict
+       ends "(100 errors; stopped at the error limit, leak check not run)"; a run ended by the
+       cycle watchdog says the same in its log (its verdict is the watchdog's)
+     - not shown on a fault: no run of this change reached 100 errors (the two mutant runs
+       above stopped at 83 and 2); read, and the runs above pass with it
 
 CI CPU budget
 -------------

@@ -63,7 +63,10 @@ class ita_test_base;
   endtask
 
   function void finish(string forced);
-    if (forced != "") ita_log::error(forced);
+    if (forced != "") begin
+      ita_log::error(forced);
+      ita_log::info($sformatf("leak check at the end not run: %s", forced));
+    end
     foreach (missing_checks[i])
     ita_log::error($sformatf("check did not run: %s", missing_checks[i]));
     // Every packet the parser took is checked against the model (ita_env::check_bus_pkt).
