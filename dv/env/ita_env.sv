@@ -561,26 +561,39 @@ class ita_env;
 
   // Waits until every driver has sent its frames and every expected frame has been seen, or
   // until nothing has been delivered for idle_limit core cycles (the watchdog: the remaining
-  // frames become missing and must be explained by the counters), or max_cycles pass.
+  // frames become missing and must be explained by the counters), or max_cycles pass. Once no
+  // queue has held a cell and no copy descriptor has been in use for QUIET_CYCLES of those
+  // idle cycles (the queue manager's cell counts, ita_queue_occ), no frame can still leave the
+  // block (the ingress and egress paths take far fewer cycles), and the wait ends there: the
+  // frames still expected are missing just the same, and must be explained by the counters.
   // Without close_at_end the frames still expected stay expected (a pause between phases).
+  localparam longint unsigned QUIET_CYCLES = 3000;
   task automatic drain(input longint unsigned idle_limit = 20000,
                        input longint unsigned max_cycles = 2000000, input bit close_at_end = 1'b1);
     longint unsigned cyc;
     longint unsigned idle;
     longint unsigned last_matched;
+    longint unsigned quiet;
     cyc          = 0;
     idle         = 0;
+    quiet        = 0;
     last_matched = sb.n_matched;
     while (cyc < max_cycles) begin
       #(100 * 1600ps);
       cyc += 100;
       if (drivers_pending() == 0 && sb.pending() == 0) break;
+      if (ita_queue_occ::queues_holding_cells == 0 && ita_queue_occ::copy_desc_in_use == 0) begin
+        quiet += 100;
+      end else begin
+        quiet = 0;
+      end
       if (sb.n_matched != last_matched || drivers_pending() != 0) begin
         idle         = 0;
+        quiet        = 0;
         last_matched = sb.n_matched;
       end else begin
         idle += 100;
-        if (idle >= idle_limit) begin
+        if (idle >= idle_limit || quiet >= QUIET_CYCLES) begin
           ita_log::info(
               $sformatf(
               "drain: no progress for %0d core cycles, %0d frames pending", idle, sb.pending()));
