@@ -55,11 +55,9 @@ Missed targets and failing tests
   count in both families and the worst internal-prefix ranges): the full run did not end within
   2,400 CPU seconds, so at Edge-switch the clustered sets are checked by the ``PERF`` build of
   ``make perf`` only (seeds 1 to 4 passed); the full form runs in Lab-min.
-* ``mac_fill`` (Edge-switch, known fail by verdict): filling 16,416 places through AXI4-Lite
-  does not end within the test's limit of 600 CPU seconds; the Edge-switch fill figure comes
-  from ``ita_em_fill_tb``. Passes in Lab-min.
-* ``sw_driver`` (Edge-switch, known fail by verdict): no verdict within its limit of 300 CPU
-  seconds. Passes in Lab-min.
+* ``mac_fill`` and ``sw_driver`` in Edge-switch fill one pair of buckets and the CAM to
+  ``TBL_ERR_FULL``, not the whole table of 16,416 places (too slow through AXI4-Lite at the
+  Edge-switch simulation speed); the Edge-switch fill figure comes from ``ita_em_fill_tb``.
 * Control unit: with the deliberate test bug ``m28`` (the ACL's rule-update sequencer never
   ends) the Lab-min ``acl`` run gave no verdict for over 25 minutes: the owner tracking holds
   further accesses to a silent owner that has no abort, so the test's accesses went unanswered

@@ -169,11 +169,13 @@ Figures named here are printed as ``FIGURE`` lines by the tests and collected by
      - ``cg_fate.cp_drop``
      - passing (both configurations, seed 1)
    * - MAC table fill via the control unit
-     - ``mac_fill`` (Lab-min)
+     - ``mac_fill`` (Lab-min; Edge-switch: a sample and one bucket pair with the CAM to
+       ``TBL_ERR_FULL``, no figure)
      - ``mac_table_fill_at_first_insert_failure_pct`` (target 90 %)
      - passing (100 % at seeds 1 and 2; at seed 2 the sampled key was found at another index
-       than its insert answered, moved by a later insert); Edge-switch not run at the top level
-       (known issue)
+       than its insert answered, moved by a later insert); Edge-switch, seed 1: passing, 40
+       keys of one bucket pair into its eight ways and the 32 CAM entries, the 41st
+       ``TBL_ERR_FULL`` (no figure there)
    * - MAC table fill at the first failed insert (unit), random and sequential keys, with
        lookups in half the cycles checked against the inserted keys; the breadth-first search
        of up to three moves
@@ -1752,6 +1754,53 @@ coverage rule was measured on one unit bench only (``ita_bufq_chain_tb``, Lab-mi
 phases: 2.1 to 2.4 s with and without it, no difference above the noise); its effect on the
 top-level runs was not measured. The whole suite and ``.ci/run`` were not run on this branch.
 
+Later cuts, each measured on this machine (shared, load 10 to 21 on 8 cores; CPU seconds of
+the simulator from the runner's ``times.txt``, builds without coverage, seed 1):
+
+* ``.ci/run`` adds the set-up's CPU seconds (tool checks, ``apt-get``, ``pip``) to the sum of
+  the stages' CPU seconds that it prints (it printed every stage's already).
+* ``mac_fill`` and ``sw_driver`` in Edge-switch no longer fill the whole table of 16,416 places
+  through AXI4-Lite: they fill one pair of buckets and the CAM to ``TBL_ERR_FULL`` (keys from
+  the exact-match chapter's hash functions, ``ita_em_hash_model``; ``mac_fill`` first inserts
+  a sample of random keys, whose buckets the pair avoids), so the full-table answer is checked
+  exactly (the eight ways and the free CAM entries take the keys, the next insert fails, every
+  key is found after it) and the fill figure stays ``ita_em_fill_tb``'s. Each passes within
+  its cycle watchdog (1,200,000 and 400,000 core cycles, about three and five times the
+  cycles measured), which comes before its CPU limit (1,200 and 600 s) at this machine's
+  speed with room to spare, so the verdict no longer depends on the machine's speed.
+* ``ita_env::drain`` ends its wait once no queue has held a cell and no copy descriptor has
+  been in use for 3,000 idle core cycles (it waited 20,000 idle cycles whenever a frame was
+  missing, for example after a reset under traffic); the frames still expected are missing
+  as before and must be explained by the counters.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 20 14 44
+
+   * - Run
+     - Before
+     - After
+     - Measured on
+   * - ``mac_fill`` (Edge-switch)
+     - 600 (its CPU limit; a known fail)
+     - 226.2
+     - the committed test (1,024 random keys, then 40 keys of one bucket pair and the CAM),
+       431,600 core cycles
+   * - ``sw_driver`` (Edge-switch)
+     - 300 (its CPU limit; a known fail; 1,302 with no verdict earlier)
+     - 42.2
+     - the committed test (its fill: 40 inserts, 32 CAM and 8 bucket reads), 86,524 core
+       cycles
+
+The drain's cut in Lab-min (41 runs of 30 top-level tests that use the drain or the table
+access, all passing): 95 drain waits ended by the new rule (each up to 17,000 idle core cycles
+shorter), 3 at 20,000 idle cycles as before (cells still held). ``random_unicast`` seed 1 ends
+at core cycle 34,808 (56,227 before), 6.7 CPU seconds (7.0 to 11.1 in three runs before, at
+other loads). Not measured: the drain's cut in Edge-switch (``random_unicast``, 42 CPU
+seconds there, has no drain that waits; ``queue_tables`` 35.2), the whole suite and
+``.ci/run`` (the integrator runs them). Not shown failing on a fault: the bucket-pair fills of
+``mac_fill`` and ``sw_driver`` (no fault planted; they pass in both configurations).
+
 Make targets
 ------------
 
@@ -2927,9 +2976,12 @@ Verification gaps
   order, and the counters of those reasons must add up to the missing frames); the strict
   tests (``line_rate``, ``burst_accept``, ``idle_latency``, ``counters``, ``cpu_write_race``,
   ``rx_error`` at Edge-switch) allow none.
-* ``mac_fill`` runs in Lab-min only; the Edge-switch fill (16,416 places through AXI4-Lite)
-  does not fit a test's time at Edge-switch simulation speed and is measured by the unit
-  testbench ``ita_em_fill_tb``.
+* ``mac_fill`` measures the fill figure in Lab-min only; in Edge-switch the whole fill (16,416
+  places through AXI4-Lite) does not fit a test's time at Edge-switch simulation speed, and
+  the figure is the unit testbench's (``ita_em_fill_tb``). There the test inserts 1,024 random
+  keys and fills one pair of buckets that none of them selects, and the CAM, to
+  ``TBL_ERR_FULL`` (keys from the chapter's hash functions): the full table's answer is
+  checked on two buckets, not on the whole table.
 * ``burst_accept`` still builds its backlog by stopping the core clock, so its figures can be
   measured with frames of one cell only (a longer frame's egress port starves in the middle of
   the frame). A hold of the aggregator-to-parser handshake by forcing the two nets was tried
@@ -2956,8 +3008,10 @@ Verification gaps
   old or the new entry (only the switch order is checked); a full learn queue is not exercised.
 * ``ita_fifo_sync``: the proof (``make formal``) covers flop storage only; RAM-backed storage and
   ``ita_async_fifo`` are checked by simulation.
-* ``sw_driver`` (top level) runs in Lab-min only; insert indices are checked for range,
-  uniqueness and consistency only (the model does not predict the hash placement).
+* ``sw_driver`` (top level): insert indices are checked for range, uniqueness and consistency
+  only (the model does not predict the hash placement). In Edge-switch its insert-failure
+  step fills one pair of empty buckets and the free CAM entries (read by index first), not
+  the whole table.
 * After a table-access timeout the control unit sends no table request until the timed-out
   request's late answer has arrived (control unit chapter, "One request outstanding"). An
   owner that never answered a request (a fault: the interfaces chapter has every owner answer

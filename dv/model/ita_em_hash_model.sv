@@ -85,6 +85,12 @@ class ita_em_hash_model;
     if (red[i] == '0) kernel.push_back(ita_pkg::ita_mac_key_t'(comb[i]));
   endfunction
 
+  // TBL_MAC index of way w of bucket b of sub-table s (registers chapter, "Table data
+  // layouts": bucket entries {sub_table, bucket, way}, 4-way buckets).
+  function int unsigned place_index(int unsigned s, int unsigned b, int unsigned w);
+    return (s << (idx_w + 2)) | (b << 2) | w;
+  endfunction
+
   // A unicast, non-zero MAC in VLAN vid that selects the same two buckets as key k, different
   // from k.
   function ita_pkg::ita_mac_key_t same_buckets(ita_pkg::ita_mac_key_t k);

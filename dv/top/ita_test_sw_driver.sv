@@ -11,8 +11,9 @@
 // the live counters; all cells are free when the switch is idle; an access to a table with no
 // owner ends at once with TBL_ERR_OP and zero data (no timeout), and inserts into the full
 // table end with TBL_ERR_FULL; the interrupt service reads exactly the pending enabled sources
-// (snap_done, insert_fail; tbl_timeout stays clear), clears them, and o_irq follows. Lab-min only: filling
-// Edge-switch's table takes too long at its simulation speed.
+// (snap_done, insert_fail; tbl_timeout stays clear), clears them, and o_irq follows. Lab-min's
+// table is filled whole; Edge-switch's, too large for that, is filled in one pair of buckets
+// and the CAM (fill_pair).
 
 class ita_test_sw_driver extends ita_test_base;
   // Driver return codes (ita_driver.h).
@@ -25,11 +26,14 @@ class ita_test_sw_driver extends ita_test_base;
   localparam int unsigned IRQ_INSERT_FAIL = 32'h02;
   localparam int unsigned IRQ_SNAP_DONE = 32'h10;
   localparam int unsigned IRQ_DET = IRQ_TBL_TIMEOUT | IRQ_INSERT_FAIL | IRQ_SNAP_DONE;
+  // Tables up to this many places are filled whole with sequential keys.
+  localparam int unsigned FULL_FILL_MAX = 1024;
 
 
   function new(ita_env env);
     super.new("sw_driver", env);
-    max_core_cycles = 20000000;
+    // The cycle watchdog: Edge-switch's run took 86,524 core cycles.
+    max_core_cycles = 400000;
   endfunction
 
   // Runs one driver call to completion (ita_sw_port); returns the driver's return code.
@@ -171,8 +175,10 @@ class ita_test_sw_driver extends ita_test_base;
     expect_irq_line("after the service", 1'b0);
     irq_service("after the service", 0);
 
-    // Insert failure: random keys until the table is full.
-    fill_table(cap, used);
+    // Insert failure: keys until the table is full (a large table: one pair of buckets and the
+    // CAM, see fill_pair).
+    if (cap > FULL_FILL_MAX) fill_pair();
+    else fill_table(cap, used);
     expect_irq_line("insert failure pending", 1'b1);
     irq_service("insert failure", IRQ_INSERT_FAIL);
     expect_irq_line("after the insert-failure service", 1'b0);
@@ -220,6 +226,100 @@ class ita_test_sw_driver extends ita_test_base;
     end
   endtask
 
+  // A table of more than FULL_FILL_MAX places (Edge-switch: 16,416) is not filled whole: the
+  // driver fills two buckets that hold no entry and the CAM with keys that select those two
+  // buckets (the exact-match chapter's hash functions, ita_em_hash_model). The places are read
+  // by index first (registers chapter, TBL_MAC index layout): exactly the eight ways and the
+  // free CAM entries take the keys, and the next insert ends with TBL_ERR_FULL.
+  task automatic fill_pair();
+    ita_em_hash_model      hm;
+    ita_pkg::ita_mac_key_t base;
+    ita_pkg::ita_mac_key_t k;
+    bit                    pair_used[ita_pkg::ita_mac_key_t];
+    int                    rc;
+    int unsigned           b        [                     2];
+    int unsigned           n_busy;
+    int unsigned           cam_free;
+    int unsigned           exp_n;
+    int unsigned           n_ok;
+    int unsigned           tries;
+    bit                    full;
+    hm = new(env.cfg);
+    env.bulk_begin();
+    cam_free = 0;
+    for (int unsigned c = 0; c < env.cfg.mac_cam_entries; c++) begin
+      drv(ita_sw_port::SW_MAC_READ, .a3(env.cfg.mac_entries + c), .rc(rc));
+      expect_eq($sformatf("CAM entry %0d read rc", c), rc, ita_sw_port::ITA_OK);
+      if (ita_sw_out(2) == 0) cam_free++;
+    end
+    tries = 0;
+    do begin
+      base     = '0;
+      base.vid = 12'd900 + 12'($urandom_range(63));
+      base.mac = {$urandom(), 16'($urandom())} & ~48'h01_00_00_00_00_00;
+      b[0]     = hm.bucket_of(base, 0);
+      b[1]     = hm.bucket_of(base, 1);
+      n_busy   = 0;
+      for (int unsigned s = 0; s < 2; s++) begin
+        for (int unsigned w = 0; w < 4; w++) begin
+          drv(ita_sw_port::SW_MAC_READ, .a3(hm.place_index(s, b[s], w)), .rc(rc));
+          expect_eq("bucket place read rc", rc, ita_sw_port::ITA_OK);
+          if (ita_sw_out(2) != 0) n_busy++;
+        end
+      end
+      tries++;
+    end while (n_busy != 0 && tries < 16);
+    if (n_busy != 0) ita_log::error("no pair of empty buckets found in 16 tries");
+    exp_n        = 8 + cam_free;
+    n_ok         = 0;
+    full         = 1'b0;
+    k            = base;
+    pair_used[k] = 1'b1;
+    for (int unsigned i = 0; i <= exp_n && !full; i++) begin
+      fill_insert("pair", i, k.vid, k.mac, full);
+      if (!full) begin
+        n_ok++;
+        do k = hm.same_buckets(base); while (pair_used.exists(k));
+        pair_used[k] = 1'b1;
+      end
+    end
+    env.bulk_end();
+    if (!full || n_ok != exp_n) begin
+      ita_log::error($sformatf(
+                     "bucket pair %0d, %0d: %0d inserts before TBL_ERR_FULL (%s), expected %0d",
+                     b[0],
+                     b[1],
+                     n_ok,
+                     full ? "seen" : "not seen",
+                     exp_n
+                     ));
+    end
+    ita_log::info($sformatf(
+                  "buckets %0d and %0d and %0d free CAM entries full after %0d inserts",
+                  b[0],
+                  b[1],
+                  cam_free,
+                  n_ok
+                  ));
+  endtask
+
+  // One insert of a static entry for port 0 while filling the table: TBL_ERR_FULL (full) or
+  // TBL_OK with an index inside the table.
+  task automatic fill_insert(input string what, input int unsigned i, input logic [11:0] vid,
+                             input logic [47:0] mac, output bit full);
+    int rc;
+    drv(ita_sw_port::SW_MAC_INSERT, 2'b11, vid, 0, 0, mac, rc);
+    full = ita_sw_out(1) == ita_pkg::TBL_ERR_FULL;
+    if (full) begin
+      expect_eq($sformatf("%s insert %0d into the full table rc", what, i), rc, ITA_ERR_TBL_FULL);
+    end else begin
+      expect_eq($sformatf("%s insert %0d rc", what, i), rc, ita_sw_port::ITA_OK);
+      expect_eq($sformatf("%s insert %0d status", what, i), ita_sw_out(1), ita_pkg::TBL_OK);
+      if (ita_sw_out(0) >= env.cfg.mac_entries + env.cfg.mac_cam_entries)
+        ita_log::error($sformatf("%s insert %0d: index outside", what, i));
+    end
+  endtask
+
   task automatic fill_table(int unsigned cap, int unsigned used);
     int          rc;
     int unsigned n_ok;
@@ -231,16 +331,8 @@ class ita_test_sw_driver extends ita_test_base;
     for (int unsigned i = 0; i < cap + 1 && !full; i++) begin
       logic [47:0] mac;
       mac = 48'h02_77_00_00_00_00 | 48'(i);
-      drv(ita_sw_port::SW_MAC_INSERT, 2'b11, 12'd900 + 12'(i % 64), 0, 0, mac, rc);
-      if (ita_sw_out(1) == ita_pkg::TBL_ERR_FULL) begin
-        full = 1'b1;
-        expect_eq("insert into the full table rc", rc, ITA_ERR_TBL_FULL);
-      end else begin
-        expect_eq($sformatf("fill insert %0d rc", i), rc, ita_sw_port::ITA_OK);
-        expect_eq($sformatf("fill insert %0d status", i), ita_sw_out(1), ita_pkg::TBL_OK);
-        if (ita_sw_out(0) >= cap) ita_log::error($sformatf("fill insert %0d: index outside", i));
-        n_ok++;
-      end
+      fill_insert("fill", i, 12'd900 + 12'(i % 64), mac, full);
+      if (!full) n_ok++;
     end
     env.bulk_end();
     if (!full) ita_log::error($sformatf("%0d inserts and no TBL_ERR_FULL", cap + 1));
