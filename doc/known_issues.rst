@@ -97,10 +97,20 @@ Missed targets and failing tests
 * Mutants: ``m14`` and ``m25`` are killed by checks added for them, each run alone; the whole
   ``make mutants`` was not run again with them (``m28`` had no result in the last whole run).
   One row is waived (``m03``).
-* CI's CPU budget: the coverage build of the suite took 17,190 CPU seconds in the first
-  ``.ci/run`` of the merged tree (builds 4,742 with a cold compiler cache, runs 12,448), over the
-  aim of about 10,000 for the whole run; this release added tests in both configurations and its
-  cuts (test plan, "CI CPU budget") were measured in Lab-min only.
+* CI's CPU budget: the last CI run of the main branch on the check machine took 14,166 CPU
+  seconds in its test stage alone (builds 1,108, runs 13,059), over the aim of about 10,000
+  for the whole run. The later cuts (test plan, "CI CPU budget": the Edge-switch fills of
+  ``mac_fill`` and ``sw_driver``, 900 CPU seconds of limits down to 268 measured,
+  and the drain's shorter idle wait) were measured test by test; the whole ``.ci/run`` was not
+  run with them, and no per-test record of the check machine's run was at hand to find the
+  other large runs.
+* The latency histogram's expectations (``obs_hist`` and the environment's histogram check)
+  still come from the queue manager's dequeue responses (their enqueue timestamps and cycles),
+  not from the testbench's own enqueue and dequeue event times: not changed in this release.
+* ``ita_env::drain`` ends its wait 3,000 idle core cycles after the queues last held a cell
+  (the queue manager's cell counts): a block that kept a frame outside the queues for longer
+  (in the ingress FIFOs, the parser or the egress FIFOs) would have it counted as missing
+  there, and the counter check would then fail the run, not the drain.
 * Cover points (``make coverage``): the bins that the suite does not reach are listed with
   their reason in ``dv/cov/cover_exclusions.txt`` beside the crosses that cannot occur.
 

@@ -230,7 +230,8 @@ packet against the reference model.
 - **Deliberate test bugs**: `make mutants` runs 30 one-line RTL faults (drawn once with `shuf`
   over every unit, one control and one data line in each of 15 units, `dv/mutants/draw.sh`,
   `dv/mutants/mutants.tsv`), each on a copy of the tree against its test (test plan,
-  Mutants); it is a stage of `.ci/run`. Two survive without a new test (known issues).
+  Mutants); it is a stage of `.ci/run`. `m14` and `m25` are killed by checks added for them
+  (each run alone); one row is waived with its reason.
 
 ## Measured results
 
@@ -296,8 +297,7 @@ Every failing test, missed target, feature not built and weakness found is liste
 a reason each, in `doc/known_issues.rst`. The largest: the idle-switch latency (41.7 core
 cycles bridged, 72.1 routed, against 40), the prefix-match memory for its worst-case capacity and
 its in-place internal-prefix updates, the queue manager at -29.2 ps alone and the packet editor
-at -60.5 ps alone in Lab-min, the Edge-switch `mac_fill` and `sw_driver` runs beyond their CPU
-limits, the CI's CPU budget, and no checked layout of most units.
+at -60.5 ps alone in Lab-min, the CI's CPU budget, and no checked layout of most units.
 
 ## Repository
 
