@@ -1801,6 +1801,19 @@ seconds there, has no drain that waits; ``queue_tables`` 35.2), the whole suite 
 ``.ci/run`` (the integrator runs them). Not shown failing on a fault: the bucket-pair fills of
 ``mac_fill`` and ``sw_driver`` (no fault planted; they pass in both configurations).
 
+Runs of these changes (``dv/run_tests.sh``, ``JOBS=2``): Lab-min, the 41 runs above (every
+seed of ``random_unicast``, ``counters``, ``rx_error``, ``exhaustion``, ``cpu_write_race``,
+``learning``, ``aging``, ``routing``, ``edit``, ``obs_trace``, ``obs_hist``, ``obs_counters``,
+``acl``, ``ecmp``, ``fast_table_read``, ``table_access_live``, ``tbl_timeout_owner``,
+``snapshot_live``, ``sched_top``, ``dwrr_sporadic``, ``vlan_bridging``, ``parse_depth``,
+``mcast_driver``, ``mcast_exhaustion``, ``learn_rx_error``, ``mac_fill``, ``sw_driver``,
+``queue_tables``, ``buffer_tables``, ``multicast``) and ``tbl_timeout`` and ``registers``,
+all passing. Edge-switch, seed 1 unless named: ``random_unicast`` (seeds 1 and 2),
+``queue_tables``, ``mac_fill`` and ``sw_driver`` passing, on a testbench built while these
+changes were made (before the watchdog values, the fold of ``sw_driver``'s insert checks into
+one task and, possibly, the drain's rule); the committed tree was not built for Edge-switch
+again (the shared build lock was taken for the rest of the session).
+
 Make targets
 ------------
 
@@ -2250,7 +2263,8 @@ and a checker bound into every ingress port (``ita_ingress_words_check``, from t
 "Word assembly" and "CPU inject port": a frame writes at most ``ceil(data beats / lanes)``
 words, the header none) counts the data FIFO writes of every frame against its stream beats;
 the test requires at least one header-only frame checked. Killed: "...g_port[4].u_port.
-u_tb_words_check...: a frame of 0 data beats wrote 1 data FIFO words, at most 0 (2 errors)".
+u_tb_words_check...: a frame of 0 data beats wrote 1 data FIFO words, at most 0 (2 errors)"
+(the message now ends at "words").
 ``m15`` (``ita_em_ctrl``, the maintenance value of a placement taken from the access's hit-bit
 data, which is 0 for a learn) passes ``aging`` (its stations are installed through the table
 access, whose data word has bit 0 set) and ``ita_exact_match_tb`` (Lab-min, seed 1, run alone

@@ -93,7 +93,10 @@ class ita_regs;
       for (int unsigned i = 0; i < n_rdata; i++) rdata[32*i+:32] = data[i+1];
       if (result_index_expected(op, index, status, exp_index) && result_index !== exp_index) begin
         ita_log::error($sformatf(
-                       "table %0d op %0d index 0x%06x status %0d: TBL_RESULT_INDEX 0x%06x, expected 0x%06x",
+                       {
+                         "table %0d op %0d index 0x%06x status %0d: ",
+                         "TBL_RESULT_INDEX 0x%06x, expected 0x%06x"
+                       },
                        table_id,
                        op,
                        index,

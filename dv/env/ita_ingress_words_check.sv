@@ -36,12 +36,9 @@ module ita_ingress_words_check #(
         ita_env_pkg::ita_probe::n_port_frames_checked++;
         if (HAS_HDR && data_beats == 0) ita_env_pkg::ita_probe::n_hdr_only_frames++;
         if (words > (data_beats + BEATS - 1) / BEATS) begin
-          ita_env_pkg::ita_log::error($sformatf(
-                                      "%m: a frame of %0d data beats wrote %0d data FIFO words, at most %0d",
-                                      data_beats,
-                                      words,
-                                      (data_beats + BEATS - 1) / BEATS
-                                      ));
+          ita_env_pkg::ita_log::error(
+              $sformatf("%m: a frame of %0d data beats wrote %0d data FIFO words", data_beats, words
+              ));
         end
         beats_r <= 0;
         words_r <= 0;

@@ -155,7 +155,11 @@ class ita_test_mac_fill extends ita_test_base;
     if (!full) void'(pair.pop_back());
     if (!full || n_pair != exp_pair) begin
       ita_log::error($sformatf(
-                     "keys of one bucket pair: %0d inserted before TBL_ERR_FULL (%s), expected %0d (8 ways, %0d free CAM entries)",
+                     {
+                       "keys of one bucket pair: %0d inserted before TBL_ERR_FULL (%s), ",
+                       "expected %0d ",
+                       "(8 ways, %0d free CAM entries)"
+                     },
                      n_pair,
                      full ? "seen" : "not seen",
                      exp_pair,
@@ -167,7 +171,10 @@ class ita_test_mac_fill extends ita_test_base;
     search_all("random", sample);
     env.bulk_end();
     ita_log::info($sformatf(
-                  "%0d random keys, then %0d keys of buckets %0d and %0d (and the CAM) to TBL_ERR_FULL",
+                  {
+                    "%0d random keys, then %0d keys of buckets %0d and %0d (and the CAM) ",
+                    "to TBL_ERR_FULL"
+                  },
                   SAMPLE_INSERTS,
                   n_pair,
                   b0,
