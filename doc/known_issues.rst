@@ -35,11 +35,12 @@ Missed targets and failing tests
   before the buffer aborts it (the frame is counted as one drop and not forwarded); the fix (a
   reset handshake in the asynchronous FIFO, or learning held until the packet's verdict) is not
   built, and the testbench's bus check has no rule for a cut frame; not run in Edge-switch.
-* ``tbl_owner_stall`` (Lab-min, known fail by verdict): while the test holds the buffer
-  manager's link-read grants low to make that owner silent, Lab-min's 256-cell buffer fills and
-  104 frames are refused (``DROP_BUFFER_FULL``) that the model forwards; the test passed on its
-  own branch and passes in Edge-switch; whether the held grants also stall the egress cell
-  path on the merged tree was not examined.
+* ``tbl_owner_stall`` (Lab-min) passes on this tree (seed 1, every counter strict), where the
+  environment's table access reads ``TBL_RESULT_INDEX`` and the data words back to back, and
+  its known-fail mark is out; whether it passed on the tree before that change was not run.
+  Before, while the test held the buffer manager's link-read grants low, Lab-min's 256-cell
+  buffer filled and frames were refused (``DROP_BUFFER_FULL``) that the model forwards. The
+  cause was not examined, so the pass may come from the accesses' timing only.
 * Prefix match, internal-prefix updates: an internal prefix's insert, delete or next-hop change
   rewrites its expanded entries in place, one write each (at most 8 below the short table at
   Edge-switch, 128 in the short table and at Lab-min's stride-8 levels): every lookup sees the

@@ -1808,7 +1808,12 @@ seed of ``random_unicast``, ``counters``, ``rx_error``, ``exhaustion``, ``cpu_wr
 ``snapshot_live``, ``sched_top``, ``dwrr_sporadic``, ``vlan_bridging``, ``parse_depth``,
 ``mcast_driver``, ``mcast_exhaustion``, ``learn_rx_error``, ``mac_fill``, ``sw_driver``,
 ``queue_tables``, ``buffer_tables``, ``multicast``) and ``tbl_timeout`` and ``registers``,
-all passing. Edge-switch, seed 1 unless named: ``random_unicast`` (seeds 1 and 2),
+all passing; then ``obs_watermark``, ``obs_capture``, ``obs_freeze``, ``sim``,
+``counter_read``, ``axil_pipelined``, ``ctrl_reset_midaccess``, ``mcast_full_group``,
+``mcast_full_groups``, ``trace_under_load``, ``scenario_routing``, ``scenario_mcast``,
+``scenario_learn``, ``cpu_write_race``, ``tbl_timeout`` and ``registers`` passing,
+``sched_corner`` and ``port_reset_midframe`` their known fails, and ``tbl_owner_stall``
+passing (XPASS: its known-fail mark taken out, known issues). Edge-switch, seed 1 unless named: ``random_unicast`` (seeds 1 and 2),
 ``queue_tables``, ``mac_fill`` and ``sw_driver`` passing, on a testbench built while these
 changes were made (before the watchdog values, the fold of ``sw_driver``'s insert checks into
 one task and, possibly, the drain's rule); the committed tree was not built for Edge-switch
