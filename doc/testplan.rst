@@ -1684,8 +1684,10 @@ builds them).
      - at the limit the run prints "leak check at the end not run" as an error and its verdict
        ends "(100 errors; stopped at the error limit, leak check not run)"; a run ended by the
        cycle watchdog says the same in its log (its verdict is the watchdog's)
-     - not shown on a fault: no run of this change reached 100 errors (the two mutant runs
-       above stopped at 83 and 2); read, and the runs above pass with it
+     - on the mutants ``m09`` (``buffer_tables``) and ``m30`` (``acl``), Lab-min, seed 1: both
+       runs stopped at the limit with the verdict "... (100 errors; stopped at the error
+       limit, leak check not run)" (before: "... (100 errors)", nothing about the leak
+       check); both still count as killed
 
 CI CPU budget
 -------------
@@ -2269,7 +2271,10 @@ and a checker bound into every ingress port (``ita_ingress_words_check``, from t
 words, the header none) counts the data FIFO writes of every frame against its stream beats;
 the test requires at least one header-only frame checked. Killed: "...g_port[4].u_port.
 u_tb_words_check...: a frame of 0 data beats wrote 1 data FIFO words, at most 0 (2 errors)"
-(the message now ends at "words").
+(the message now ends at "words"). The committed tree run again with ``m09``, ``m14``,
+``m25`` and ``m30`` (``MUTANTS='^(m14|m25|m09|m30)$' make mutants``, Lab-min, seed 1): every
+baseline passing, all four killed (``m14`` and ``m25`` with the messages above, ``m09`` and
+``m30`` as in the table's run, at the error limit).
 ``m15`` (``ita_em_ctrl``, the maintenance value of a placement taken from the access's hit-bit
 data, which is 0 for a learn) passes ``aging`` (its stations are installed through the table
 access, whose data word has bit 0 set) and ``ita_exact_match_tb`` (Lab-min, seed 1, run alone
