@@ -316,7 +316,12 @@ level's slot or count memory, or of the short table. A read's data returns three
 its grant. Every sequencer access leaves a register. The next operation may be issued at the
 grant edge of the one before, so that runs of operations take one granted cycle each: a new
 node's entries, the clear of a merged node, and the reads of a batch of range entries (reads
-return in order; at most four are outstanding).
+return in order; at most four are outstanding). The exception is an entry access of the root
+or the short table: their lookup valid is the engine's request input (``i_lkp_valid`` with the
+family bit), so their entry grant reaches only their own port registers and the operation
+register's valid, and the next operation is issued in the cycle after such a grant. With a
+lookup in every other cycle this costs nothing (the next grant of that port comes two cycles
+later anyway); on an idle engine a run of root or short-table accesses takes two cycles each.
 
 ``INSERT (v, L, nh)``:
 
@@ -365,12 +370,72 @@ return in order; at most four are outstanding).
 ``SEARCH (v, L)``: the exact prefix: the default-route register, the slot of an internal prefix,
 or a leaf of the same prefix; ``TBL_OK`` with its next hop, or ``TBL_ERR_MISS``.
 
-Consistency: every write the sequencer makes leaves a trie that holds either the route set
-before the update or the one after it (a pushed-down leaf is the same route in a new place; an
-internal prefix's range entries are written one by one, each of them already or still correct
-for the set before or after). A lookup therefore returns the result of the set before or after
-each update in progress; which one, for an entry written in the cycle of its read, is not
-specified.
+Update rule
+~~~~~~~~~~~
+
+A lookup sees the route set before or after the whole update, never a mix: every update
+changes what lookups can read with exactly one write (the commit), and every other write of the
+update goes where no lookup can read at that time (a free node, a bank no lookup reads, a node
+no pointer leads to after the drain) or moves a route without changing the set (a pushed-down
+leaf, a merge). Lookups issued before the commit's grant (counted at the level it writes) see
+the set before, lookups issued after it the set after; for the lookup that reads the entry in
+the cycle of its write, which of the two is not specified. Each sequencer write is one entry
+in one granted memory cycle.
+
+* **One-entry changes** commit with that write: a leaf placed, removed or given a new next
+  hop; an internal prefix whose range is one entry (``L = e_k``); a push-down (the new node is
+  built in a free node, then the parent entry's pointer is written); a merge (the parent
+  entry's leaf).
+* **Internal prefix at a level** ``k >= 1`` with a range of two or more entries (insert,
+  delete, next-hop change), in node ``X`` below parent entry ``E``: (1) the slot and the
+  contents record are written (memories lookups never read); (2) the level's spare node
+  ``X'`` (below) receives all ``2^s`` entries of ``X``, read in batches of four, the range's
+  entries with the change applied; (3) commit: ``E`` is rewritten with the pointer to ``X'``
+  (its result fields kept); (4) drain, ``LPM_LATENCY + 2`` cycles; (5) ``X``, which no lookup
+  reads any more, gets the change in place (the range's read-modify-write); (6) ``E`` is
+  rewritten with the pointer to ``X`` (both nodes now hold the same entries: no change of the
+  set); (7) drain again, and the spare is free for the next update. ``X`` keeps its index, so
+  its slots, its record and the walk's parent bookkeeping stay where they are. A delete that
+  leaves ``X`` with one prefix merges it instead (one write of ``E``) and does not rewrite the
+  deleted prefix's range; the clear after the drain empties all of ``X``'s entries.
+* **Spare node**: every level below the root has one node beyond its pool, index
+  ``2^NODE_LOG2`` (the pointer's bit above the node index), never handed out by the allocator,
+  used only as an update's copy; one update at a time per family, so one spare suffices. Every
+  copy writes all of its entries, so it needs no clear. The node-pool bound of "Capacity bound"
+  is untouched: an update never needs a free node of the pool for its copy, whatever the route
+  set. The cost is ``2^s`` entries a level (4 and 16 at the IPv4 and IPv6 levels of
+  Edge-switch, 16 and 256 at Lab-min's).
+* **Root and short table** (no parent entry): each is stored twice (two banks), and one
+  register per family, read by every lookup at its request, names the live bank of both (the
+  root pointer). A range update writes the changed entries into the other bank (read from the
+  live one), flips the register (the commit), waits for the drain, and writes the same change
+  into the first bank. Every other write of the root or the short table goes to both banks,
+  the live one first (that write is the commit). The cost is one more root and short table per
+  family: 0.64 Mbit at Edge-switch, 42 kbit at Lab-min.
+
+Worst-case cycles of the rule, with a lookup in every other cycle (costs of "Cycle budget":
+a range ``5R``, a copy of a node of ``E = 2^s`` entries ``5E``, a drain ``D = LPM_LATENCY + 2``,
+33 at Edge-switch and 21 at Lab-min): an internal prefix at level ``k >= 1`` takes
+``7(k + 1) + 20 + 5E + 5R + 2D`` (the walk, slot and record, copy, in-place range, two drains),
+at the root or in the short table ``7 + 20 + 10R + D``. The worst of each:
+
+==========================  ===============================  ============  ==================
+Family, configuration       deepest level below the root     root          short table /1
+                                                             (``R = 8``)   (``R = 2^(S-1)``)
+==========================  ===============================  ============  ==================
+IPv4 Edge-switch            ``E = 4``, ``R = 2``: 193        140           1,338
+IPv6 Edge-switch            ``E = 16``, ``R = 8``: 304       140           1,338
+IPv4 Lab-min                ``E = 256``, ``R = 128``: 2,017  128           128
+IPv6 Lab-min                ``E = 256``, ``R = 128``: 2,038  128           128
+==========================  ===============================  ============  ==================
+
+Add the walk's push-downs for an INSERT and the merges and clear for a DELETE ("Cycle budget").
+Every case is within the control unit's 4,096-cycle timeout; two exceed the 1,024-cycle target
+of ``lpm_update_max_cycles``: the short table's /1 at Edge-switch (two passes of 128 entries)
+and Lab-min's stride-8 levels (a copy of 256 entries). Not built in this release: the engine
+still rewrites an internal prefix's range in place (each entry at once correct for the set
+before or after, but lookups of one update can see a mix of the two), and neither the spare
+nodes nor the two banks exist; the testbench's check of the rule fails (known issues).
 
 Node allocation: per level, a counter of never-used nodes and a FIFO of freed ones; a node is
 taken from the FIFO when it holds one, else from the counter. Level 0 is never allocated. The
@@ -436,6 +501,22 @@ so a capacity test reads the count at its first ``TBL_ERR_FULL``. ``TBL_ERR_RANG
 ``TBL_ERR_OP`` are answered four cycles after the request, without a walk; every response echoes
 ``i_tbl_req.tag``. An ``ERR_FULL`` insert leaves the route set unchanged (a leaf it pushed down is
 the same route).
+
+Abort (``TBL_OP_ABORT``, sent by the control unit the cycle after an access to ``TBL_ROUTE_V4``
+or ``TBL_ROUTE_V6`` timed out, with that access's tag; :doc:`control_unit`, "Table access"):
+
+* No access in progress (the sequencer idle or answering, or an access still held during the
+  clear sweep after reset, which is dropped): the abort is answered the cycle after it.
+* A walk still reading its way down (its next entry or slot not yet read): a read held for a
+  grant is withdrawn, a granted one is awaited (its data is discarded), and the abort is
+  answered; nothing was written, no node taken, no count changed. This is where an access
+  waits when lookups hold a level's port in every cycle.
+* An access that has read its target (the entry or slot it acts on, a ``READ``'s word) runs
+  to its end: its writes are what keep the route set whole, and a node it took or a merged
+  node waiting for its drain must be linked or released. Its response is the abort's answer.
+
+The answer is ``TBL_OK`` with the abort's tag, zero index and zero data; the engine is then
+ready for the next access. An access dropped by an abort has not changed the route set.
 
 Cycle budget
 ------------
