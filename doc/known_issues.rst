@@ -40,17 +40,25 @@ Missed targets and failing tests
   104 frames are refused (``DROP_BUFFER_FULL``) that the model forwards; the test passed on its
   own branch and passes in Edge-switch; whether the held grants also stall the egress cell
   path on the merged tree was not examined.
-* Prefix match, internal-prefix updates: an internal prefix's insert, delete or next-hop change
-  rewrites its expanded entries in place, one write each (at most 8 below the short table at
-  Edge-switch, 128 in the short table and at Lab-min's stride-8 levels): every lookup sees the
-  route set before or after, but the change is not built off the live path and committed by one
-  pointer write as the requirements ask; push-downs and merges are single writes.
+* ``ita_lpm_tb`` (all lines, known fail ``lpm_updates_seen_mixed``): an internal prefix's
+  insert, delete or next-hop change rewrites its expanded entries in place, one write each (at
+  most 8 below the short table at Edge-switch, 128 in the short table and at Lab-min's stride-8
+  levels), so lookups of one update see a mix of the sets before and after it (the
+  testbench's check of the prefix-match chapter's "Update rule" counts 18 to 23 such updates
+  in a Lab-min run, 4 in the Edge-switch run). The rule's node copy into a spare node per level, the two banks of the root
+  and the short table and their commit by one pointer write are specified, not built; their
+  budget exceeds the 1,024-cycle update target at Edge-switch's short-table /1 (1,338 cycles)
+  and at Lab-min's stride-8 levels (about 2,040).
+* Prefix match, abort: an access that has read its target entry or slot runs to its end
+  after a ``TBL_OP_ABORT``; if lookups then hold a level's port in every cycle its remaining
+  accesses wait and the abort is not answered until they get a slot.
 * Prefix match, memory: the worst-case bound with fixed ``2^s``-entry nodes takes 17.98 Mbit at
   Edge-switch (4.74 Mbit for the previous plans sized from a uniform model), about twice the
   packet buffer; a compressed node format with a bounded allocator is not built.
-* Prefix match, timing: +130.1 ps alone at Edge-switch (``make synth UNIT=ita_lpm``), below the
-  design margin of 160 ps (the request's family bit into the IPv6 sequencer's memory-operation
-  register); Lab-min not synthesized with the new plans.
+* Prefix match, timing: +130.1 ps alone at Edge-switch (``make synth UNIT=ita_lpm``) before
+  this release's cut of the request's family bit from the sequencer's next-operation select,
+  below the design margin of 160 ps; not yet measured with the cut; Lab-min not synthesized
+  with the worst-case plans.
 * ``ita_lpm_tb.edge`` runs with ``+short`` in ``make test`` (the realistic mix at the configured
   count in both families and the worst internal-prefix ranges): the full run did not end within
   2,400 CPU seconds, so at Edge-switch the clustered sets are checked by the ``PERF`` build of

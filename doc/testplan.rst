@@ -593,6 +593,32 @@ Figures named here are printed as ``FIGURE`` lines by the tests and collected by
        6,942 to 7,048, IPv6 realistic 2,048 (none refused), consecutive /24s 7,923 to 7,965,
        host routes 7,933 to 7,963, /64s in one /48 2,048 (none refused), longest update 518 to
        531 cycles (a /1 in the short table): every figure PASS
+   * - Prefix-match update rule: a lookup sees the route set before or after the whole
+       update, never a mix (the chapter's "Update rule")
+     - ``ita_lpm_tb`` (every line of ``dv/tests.list``): for every lookup whose window overlaps
+       an update and whose result differs between the model's sets before and after it, the
+       responses in issue order: once one has seen the set after, a later one that sees only
+       the set before marks the update as seen mixed
+     - ``lpm_updates_seen_mixed`` (target 0), the first five such updates printed (``MIXED``)
+     - known fail (the rule is specified, not built). Seen failing on the engine that rewrites
+       an internal prefix's range in place (the design it targets): Lab-min behavioural and
+       macro seeds 1 to 3, 18 to 23 updates (the deletes of /17s, /25s and /9s of Lab-min's
+       stride-8 levels and the short table's /1), ``ita_lpm_tb.init`` 18, Edge-switch seed 2
+       (``+short``) 4 (the /1 inserted and deleted in both families, 128 short-table entries)
+   * - Prefix-match abort: ``TBL_OP_ABORT`` of the control unit after a timeout
+     - ``ita_lpm_tb`` (every line): an abort while idle; an ``INSERT`` held during the clear
+       sweep after reset, then its abort; a ``SEARCH`` and an ``INSERT`` of a /32 whose walk
+       waits for the root while IPv4 lookups come in every cycle (no answer in 200 cycles),
+       then their aborts; after them a ``SEARCH`` (``TBL_ERR_MISS``: nothing installed) and an
+       ``INSERT`` and ``DELETE`` that succeed
+     - each abort answered exactly once within three (six at the root) cycles, ``TBL_OK``, the
+       abort's tag, no data, and no other response
+     - passing on this release's engine (Lab-min behavioural and macro seeds 1 to 3, Edge-switch
+       seed 2). Seen failing first on a copy of the tree with the engine before the abort was
+       added (``ita_lpm_tb.init``, Lab-min seed 1, 7 errors): the idle abort answered
+       ``TBL_ERR_OP`` as an unknown operation; the abort in the sweep took the held
+       ``INSERT``'s place and was answered only after the sweep (``TBL_ERR_OP``, taken by the
+       next access as a wrong tag); the aborts at the root never answered
    * - Routed IPv4 and IPv6 traffic on all ports mixed with bridged traffic; TTL 0 and 1
        traps, router-address and IPv4-options traps, route miss (drop, then trap), default
        routes, next hops of every action; route updates under traffic

@@ -643,4 +643,7 @@ no number of a node's record below zero; a node below the root never empty; a me
 leaf or the valid slot its record names, of a length above the parent level; only a leaf pushed
 down; a range index never past its range's last; a delete's replacement shorter than the deleted
 prefix; an unknown operation answered ``TBL_ERR_OP``; a freed node not handed out before its
-wait has passed; one table response per request.
+wait has passed; one table response per request; an operation held unchanged until its grant
+or a withdraw, a withdraw never with an issue, a grant that lets the next operation follow only
+with a grant; an aborted walk has written nothing; no request while an abort waits for its
+answer; the sequencer's response and an abort answered without it never in one cycle.

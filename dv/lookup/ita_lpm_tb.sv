@@ -107,12 +107,15 @@ module ita_lpm_tb #(
     bit          v6;
     bit [63:0]   prefix;
     int unsigned len;
-    bit          had;        // the route was installed before, with old_nh
+    bit          had;         // the route was installed before, with old_nh
     int unsigned old_nh;
     bit          is_insert;
     int unsigned new_nh;
     longint      start;
-    longint      stop;       // cycle of the response; -1 while in flight
+    longint      stop;        // cycle of the response; -1 while in flight
+    bit          after_seen;  // a lookup has seen the set after it, where the sets differ
+    longint      after_at;    // the first such lookup's cycle
+    bit          mixed;       // a later lookup has seen the set before it again
   } update_t;
   update_t upd = '{valid: 1'b0, default: 0};
 
@@ -140,10 +143,15 @@ module ita_lpm_tb #(
   int unsigned            lkp_pct = 100;  // chance of a lookup in a cycle
   bit                     lkp_alt = 1'b0;  // instead: a lookup in every other cycle
   bit                     lkp_on = 1'b0;
+  int                     lkp_family = -1;  // the family of every lookup, -1: random
   longint unsigned        n_lookups = 0;
   longint unsigned        n_checked = 0;
   longint unsigned        n_hits = 0;
   longint unsigned        n_either = 0;  // responses where the sets before and after differ
+  // The update rule: a lookup sees the whole update or none of it, so once one lookup has seen
+  // the set after an update, no lookup issued later sees the set before it.
+  longint unsigned        n_mixed_lookups = 0;  // lookups that saw the set before too late
+  longint unsigned        n_mixed_updates = 0;  // updates with such a lookup
   longint unsigned        n_correct = 0;
   bit                     in_window = 1'b0;
   longint unsigned        n_window = 0;  // lookups issued in the window
@@ -178,6 +186,8 @@ module ita_lpm_tb #(
     int unsigned len_b;
     int unsigned nh_b;
     bit          overlap;
+    bit          match_a;
+    bit          match_b;
     h_a = model.lookup(l.v6, l.key, len_a, nh_a);
     h_b = h_a;
     nh_b = nh_a;
@@ -191,7 +201,34 @@ module ita_lpm_tb #(
     end
     n_checked++;
     if (hit) n_hits++;
-    if ((hit == h_a && (!hit || nh == nh_a)) || (hit == h_b && (!hit || nh == nh_b))) begin
+    match_a = (hit == h_a) && (!hit || nh == nh_a);
+    match_b = (hit == h_b) && (!hit || nh == nh_b);
+    // Responses come in issue order: a lookup that saw the set before the update after an
+    // earlier one saw the set after it read a mix of the update's old and new entries.
+    if (overlap && match_a && !match_b && !upd.after_seen) begin
+      upd.after_seen = 1'b1;
+      upd.after_at   = l.cycle;
+    end else if (overlap && match_b && !match_a && upd.after_seen) begin
+      n_mixed_lookups++;
+      if (!upd.mixed) begin
+        upd.mixed = 1'b1;
+        n_mixed_updates++;
+        if (n_mixed_updates <= 5)
+          $display(
+              "MIXED %s %s of /%0d %016x: the lookup of %016x (cycle %0d) saw the set %s",
+              l.v6 ? "IPv6" : "IPv4",
+              upd.is_insert ? "INSERT" : "DELETE",
+              upd.len,
+              upd.prefix,
+              l.key,
+              l.cycle,
+              $sformatf(
+                  "before it, the lookup of cycle %0d the set after it", upd.after_at
+              )
+          );
+      end
+    end
+    if (match_a || match_b) begin
       n_correct++;
       if (l.window) n_window_correct++;
       return;
@@ -236,7 +273,7 @@ module ita_lpm_tb #(
       if (lkp_on && (lkp_alt ? cycle[0] : ($urandom_range(99) < lkp_pct))) begin
         lkp_t l;
         l.cycle  = cycle;
-        l.v6     = $urandom_range(1);
+        l.v6     = (lkp_family < 0) ? 1'($urandom_range(1)) : 1'(lkp_family);
         l.key    = pick_key(l.v6);
         l.window = in_window;
         if (in_window) n_window++;
@@ -343,14 +380,17 @@ module ita_lpm_tb #(
     int unsigned         old_nh;
     int unsigned         l;
     update_t             u;
-    u.valid     = 1'b1;
-    u.v6        = r.v6;
-    u.prefix    = r.prefix;
-    u.len       = r.len;
-    u.had       = model.exists(r.v6, r.prefix, r.len);
-    u.old_nh    = 0;
-    u.is_insert = 1'b1;
-    u.new_nh    = r.nexthop;
+    u.valid      = 1'b1;
+    u.v6         = r.v6;
+    u.prefix     = r.prefix;
+    u.len        = r.len;
+    u.had        = model.exists(r.v6, r.prefix, r.len);
+    u.old_nh     = 0;
+    u.is_insert  = 1'b1;
+    u.new_nh     = r.nexthop;
+    u.after_seen = 1'b0;
+    u.after_at   = 0;
+    u.mixed      = 1'b0;
     if (u.had) u.old_nh = model.routes[r.v6][r.len][ita_route_model::mask(r.v6, r.prefix, r.len)];
     u.start = cycle + 1;
     u.stop  = -1;
@@ -380,17 +420,20 @@ module ita_lpm_tb #(
     int unsigned             idx;
     logic            [127:0] rd;
     update_t                 u;
-    u.valid     = 1'b1;
-    u.v6        = v6;
-    u.prefix    = inst_prefix[v6][i];
-    u.len       = inst_len[v6][i];
-    u.had       = 1'b1;
-    u.old_nh    = model.routes[v6][u.len][u.prefix];
-    u.is_insert = 1'b0;
-    u.new_nh    = 0;
-    u.start     = cycle + 1;
-    u.stop      = -1;
-    upd         = u;
+    u.valid      = 1'b1;
+    u.v6         = v6;
+    u.prefix     = inst_prefix[v6][i];
+    u.len        = inst_len[v6][i];
+    u.had        = 1'b1;
+    u.old_nh     = model.routes[v6][u.len][u.prefix];
+    u.is_insert  = 1'b0;
+    u.new_nh     = 0;
+    u.after_seen = 1'b0;
+    u.after_at   = 0;
+    u.mixed      = 1'b0;
+    u.start      = cycle + 1;
+    u.stop       = -1;
+    upd          = u;
     model_apply(u);
     tbl(table_of(v6), TBL_OP_DELETE, route_bits(u.prefix, u.len, 0), st, idx, rd);
     upd.stop = cycle;
@@ -452,6 +495,112 @@ module ita_lpm_tb #(
     tbl(table_of(v6), TBL_OP_WRITE, '0, st, idx, rd);
     if (st != TBL_ERR_OP) fail($sformatf("write: %s", st.name()));
     settle();
+  endtask
+
+  // ------------------------------------------------------------------------------------------
+  // Abort ("Table access": TBL_OP_ABORT of the control unit after a timeout)
+  // ------------------------------------------------------------------------------------------
+
+  // Sends one request pulse.
+  task automatic tbl_send(input ita_table_e table_id, input ita_tbl_op_e op,
+                          input logic [127:0] wdata, input logic [TBL_TAG_W-1:0] req_tag);
+    @(negedge clk);
+    tbl_req.valid    <= 1'b1;
+    tbl_req.tag      <= req_tag;
+    tbl_req.table_id <= table_id;
+    tbl_req.op       <= op;
+    tbl_req.index    <= '0;
+    tbl_req.wdata    <= wdata;
+    @(negedge clk);
+    tbl_req.valid <= 1'b0;
+  endtask
+
+  // Waits up to n cycles for a response; returns whether one came, and counts the responses.
+  task automatic tbl_watch(input int unsigned n, output int unsigned got, output ita_tbl_rsp_t r);
+    got = 0;
+    r   = '0;
+    repeat (n) begin
+      @(negedge clk);
+      if (tbl_rsp.valid === 1'b1) begin
+        got++;
+        r = tbl_rsp;
+      end
+    end
+  endtask
+
+  // The abort's answer: one response, TBL_OK, the abort's tag, no data, within a few cycles.
+  task automatic abort_expect(string what, logic [TBL_TAG_W-1:0] req_tag, int unsigned limit);
+    int unsigned  got;
+    ita_tbl_rsp_t r;
+    tbl_send(TBL_ROUTE_V4, TBL_OP_ABORT, '0, req_tag);
+    tbl_watch(limit, got, r);
+    if (got != 1 || r.tag !== req_tag || r.status != TBL_OK || r.rdata != '0)
+      fail($sformatf(
+           "abort %s: %0d responses in %0d cycles (last: tag %0d of %0d, %s, data %0h)",
+           what,
+           got,
+           limit,
+           r.tag,
+           req_tag,
+           r.status.name(),
+           r.rdata
+           ));
+    // Nothing more comes for it.
+    tbl_watch(LATENCY + 20, got, r);
+    if (got != 0) fail($sformatf("abort %s: %0d further responses", what, got));
+  endtask
+
+  // Abort of an idle engine; of an INSERT held during the clear sweep after reset (dropped:
+  // the route is not installed); of a SEARCH and an INSERT whose walk waits for the root,
+  // which an IPv4 lookup in every cycle holds (dropped; the engine is ready again and the
+  // INSERT is not installed).
+  task automatic abort_cases();
+    ita_route_gen::route_t         r;
+    ita_tbl_status_e               st;
+    int unsigned                   idx;
+    logic                  [127:0] rd;
+    int unsigned                   got;
+    ita_tbl_rsp_t                  rsp_w;
+    r.v6      = 1'b0;
+    r.len     = 32;
+    r.prefix  = 64'(32'h0a01_0203);
+    r.nexthop = 1;
+    // Idle.
+    tag       = tag + 1'b1;
+    abort_expect("while idle", tag, 3);
+    // Held during the clear sweep.
+    reset_pulse(3);
+    tag = tag + 1'b1;
+    tbl_send(TBL_ROUTE_V4, TBL_OP_INSERT, route_bits(r.prefix, r.len, r.nexthop), tag);
+    tbl_watch(20, got, rsp_w);
+    if (got != 0) fail("insert answered during the clear sweep");
+    abort_expect("during the clear sweep", tag, 3);
+    for (int i = 0; i < INIT_WAIT && ready !== 2'b11; i++) @(negedge clk);
+    if (ready !== 2'b11) fail("tables not ready after the abort in the sweep");
+    tbl(TBL_ROUTE_V4, TBL_OP_SEARCH, route_bits(r.prefix, r.len, 0), st, idx, rd);
+    if (st != TBL_ERR_MISS) fail($sformatf("insert aborted in the sweep: search %s", st.name()));
+    // Walks held at the root by IPv4 lookups in every cycle.
+    lkp_family = 0;
+    lkp_pct    = 100;
+    for (int unsigned c = 0; c < 2; c++) begin
+      ita_tbl_op_e op;
+      op  = c ? TBL_OP_INSERT : TBL_OP_SEARCH;
+      tag = tag + 1'b1;
+      repeat (LATENCY) @(negedge clk);
+      tbl_send(TBL_ROUTE_V4, op, route_bits(r.prefix, r.len, r.nexthop), tag);
+      tbl_watch(200, got, rsp_w);
+      if (got != 0) fail($sformatf("%s answered while lookups hold the root", op.name()));
+      abort_expect($sformatf("of a %s held at the root", op.name()), tag, 6);
+    end
+    lkp_family = -1;
+    lkp_pct    = 30;
+    settle();
+    tbl(TBL_ROUTE_V4, TBL_OP_SEARCH, route_bits(r.prefix, r.len, 0), st, idx, rd);
+    if (st != TBL_ERR_MISS) fail($sformatf("aborted insert: search %s", st.name()));
+    insert(r, st);
+    if (st != TBL_OK) fail($sformatf("insert after the aborts: %s", st.name()));
+    delete_route(1'b0, inst_prefix[0].size() - 1);
+    $display("abort cases run: idle, held in the clear sweep, SEARCH and INSERT held at the root");
   endtask
 
   // ------------------------------------------------------------------------------------------
@@ -729,7 +878,8 @@ module ita_lpm_tb #(
     repeat (n) @(negedge clk);
   endtask
 
-  task automatic do_reset(int unsigned hold);
+  // A reset pulse of hold cycles: every route is gone after it.
+  task automatic reset_pulse(int unsigned hold);
     rst_n <= 1'b0;
     repeat (hold) @(negedge clk);
     rst_n <= 1'b1;
@@ -739,6 +889,10 @@ module ita_lpm_tb #(
       inst_len[f].delete();
     end
     upd.valid = 1'b0;
+  endtask
+
+  task automatic do_reset(int unsigned hold);
+    reset_pulse(hold);
     // The clear sweep: lookups miss meanwhile (the model is empty); then both tables ready
     // (the chapter: the sweep takes the family's deepest memory, one address per cycle).
     for (int i = 0; i < INIT_WAIT && ready !== 2'b11; i++) @(negedge clk);
@@ -763,6 +917,7 @@ module ita_lpm_tb #(
     repeat (4) @(negedge clk);
     lkp_on = 1'b1;
     do_reset(2);
+    if (!PERF) abort_cases();
     if (!PERF) begin
       ita_route_gen::mix_e mixes[$];
       mixes = '{
@@ -905,6 +1060,18 @@ module ita_lpm_tb #(
         "%0d cycles, %0d lookups checked (%0d hits, %0d in an update's window where the sets differ)",
         cycle, n_checked, n_hits, n_either);
     if (n_checked == 0) fail("no lookup checked");
+    // The update rule is a figure of its own (a known-fail line can name it), one error; the
+    // PERF build measures the figures of make perf only and leaves the check to make test.
+    $display("%0d updates seen partly by their lookups (%0d lookups saw the set before too late)",
+             n_mixed_updates, n_mixed_lookups);
+    if (!PERF) begin
+      if (n_mixed_updates != 0) begin
+        errors++;
+        if (first_miss == "") first_miss = $sformatf("lpm_updates_seen_mixed %0d", n_mixed_updates);
+      end
+      $display("FIGURE lpm_updates_seen_mixed %0d updates target <=0 %s", n_mixed_updates,
+               (n_mixed_updates == 0) ? "PASS" : "FAIL");
+    end
     if (errors == 0) begin
       $display("PASS %s", test_name);
       ita_tb_exit(0);

@@ -8,6 +8,9 @@
 // output through the row multiplexer) follows one cycle later and enters o_entry at that edge;
 // eval (combinational, from o_entry) is the lookup step of the cycle after. A sequencer read
 // granted at edge g returns on o_seq_rdata with the o_seq_rvalid pulse in cycle g + 3.
+// o_seq_follow is the part of the grant that may start the sequencer's next operation at the
+// same edge: at the root and the short table, whose lookup valid is the engine's input, only
+// the slot and count grants (the entry grant waits on that input).
 // Handshakes: lookups valid only; sequencer request held until o_seq_grant.
 module ita_lpm_level
   import ita_pkg::*;
@@ -34,6 +37,7 @@ module ita_lpm_level
     input  logic                           i_seq_valid,   // i_seq_op is for this level
     input  ita_lpm_mem_op_t                i_seq_op,
     output logic                           o_seq_grant,   // i_seq_op taken at this edge
+    output logic                           o_seq_follow,  // and the next may follow at it
     output logic                           o_seq_rvalid,  // pulse: a granted read's data
     output ita_lpm_entry_t                 o_seq_rdata,
     // clear sweep
@@ -125,6 +129,14 @@ module ita_lpm_level
   assign grant_entry = seq_entry && !sweeping && !i_lkp_valid;
   assign grant_side  = seq_side && !sweeping;
   assign o_seq_grant = grant_entry || grant_side;
+  // The root's and the short table's lookup valid comes from the engine's request port; the
+  // sequencer's next-operation select is kept off it, so that input reaches only this level's
+  // port registers and the grant's own register.
+  if (IS_SHORT || LEVEL == 0) begin : g_follow_side
+    assign o_seq_follow = grant_side;
+  end else begin : g_follow_all
+    assign o_seq_follow = o_seq_grant;
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -362,15 +374,16 @@ module ita_lpm_level
   assert property (p_grant_no_lookup)
   else $error("%m: sequencer access granted over a lookup");
 
-  // The sequencer holds its request until it is granted.
+  // The sequencer holds its request unchanged until it is granted (or withdraws it, for an
+  // aborted access: the memory port's own assertion covers when).
   property p_seq_held;
-    @(posedge i_clk) disable iff (!i_rst_n) i_seq_valid && !o_seq_grant |=> i_seq_valid && $stable(
+    @(posedge i_clk) disable iff (!i_rst_n) i_seq_valid && !o_seq_grant |=> !i_seq_valid || $stable(
         i_seq_op
     );
   endproperty
   a_seq_held :
   assert property (p_seq_held)
-  else $error("%m: sequencer request withdrawn or changed before its grant");
+  else $error("%m: sequencer request changed before its grant");
 
   // A leaf never sits in the last level: its length would exceed the key width.
   if (!IS_SHORT && (LEVEL == lpm_levels(CFG, V6) - 1)) begin : g_last_level

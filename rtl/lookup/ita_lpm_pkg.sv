@@ -175,7 +175,8 @@ package ita_lpm_pkg;
     ST_DRAIN      = 5'd21,  // waits for the lookups that may still read merged nodes
     ST_RESP       = 5'd22,  // answers the request
     ST_CLEAR      = 5'd23,  // after the drain: clears the merged nodes' entries, frees them
-    ST_RANGE_END  = 5'd24   // waits for the range's last write
+    ST_RANGE_END  = 5'd24,  // waits for the range's last write
+    ST_ABORT      = 5'd25   // an aborted walk: waits for its reads in flight, then answers
   } ita_lpm_seq_st_e;
 
   // ------------------------------------------------------------------------------------------

@@ -112,6 +112,7 @@ module ita_lpm_trie
   logic            [  K:0] level_done;  // clear sweeps finished; [K] the short table
   logic            [  K:0] seq_sel;
   logic            [  K:0] seq_grant;
+  logic            [  K:0] seq_follow;
   logic            [  K:0] seq_rvalid;
   ita_lpm_entry_t  [  K:0] seq_rdata;
   ita_lpm_entry_t  [K-1:0] level_rdata;
@@ -142,6 +143,7 @@ module ita_lpm_trie
       .i_seq_valid (seq_sel[K]),
       .i_seq_op    (mem_op),
       .o_seq_grant (seq_grant[K]),
+      .o_seq_follow(seq_follow[K]),
       .o_seq_rvalid(seq_rvalid[K]),
       .o_seq_rdata (seq_rdata[K]),
       .o_init_done (level_done[K])
@@ -190,6 +192,7 @@ module ita_lpm_trie
         .i_seq_valid (seq_sel[k]),
         .i_seq_op    (mem_op),
         .o_seq_grant (seq_grant[k]),
+        .o_seq_follow(seq_follow[k]),
         .o_seq_rvalid(seq_rvalid[k]),
         .o_seq_rdata (seq_rdata[k]),
         .o_init_done (level_done[k])
@@ -206,10 +209,12 @@ module ita_lpm_trie
   // ------------------------------------------------------------------------------------------
 
   logic           mem_grant;
+  logic           mem_follow;
   logic           mem_rvalid;
   ita_lpm_entry_t mem_rdata;
 
   assign mem_grant  = |seq_grant;
+  assign mem_follow = |seq_follow;
   assign mem_rvalid = |seq_rvalid;
 
   always_comb begin
@@ -239,6 +244,7 @@ module ita_lpm_trie
       .o_mem_valid    (mem_valid),
       .o_mem_op       (mem_op),
       .i_mem_grant    (mem_grant),
+      .i_mem_follow   (mem_follow),
       .i_mem_rvalid   (mem_rvalid),
       .i_mem_rdata    (mem_rdata),
       .o_default_valid(default_valid),

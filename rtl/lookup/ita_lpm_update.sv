@@ -11,6 +11,9 @@
 // submodules are the request capture (ita_lpm_update_req), the memory port (ita_lpm_update_mem),
 // status and response (ita_lpm_update_result), entry ranges (ita_lpm_update_range), push-down
 // and merge words (ita_lpm_update_node) and the drain (ita_lpm_update_reclaim).
+// TBL_OP_ABORT: a walk that has not yet read its target entry or slot is dropped (a held read
+// withdrawn, a granted one awaited) and answered TBL_OK; an access past that point runs to its
+// end and its response answers the abort (the chapter's "Table access").
 // Latency: malformed requests are answered two cycles after the request; others after their
 // walk (at least a few tens of cycles, see the chapter's cycle budget).
 // Handshakes: i_tbl_req/o_tbl_rsp pulses, one access outstanding; o_mem_valid/i_mem_grant
@@ -32,6 +35,7 @@ module ita_lpm_update
     output logic                           o_mem_valid,
     output ita_lpm_mem_op_t                o_mem_op,
     input  logic                           i_mem_grant,
+    input  logic                           i_mem_follow,     // the next may follow the grant
     input  logic                           i_mem_rvalid,
     input  ita_lpm_entry_t                 i_mem_rdata,
     // default route, to the lookup pipeline
@@ -188,6 +192,15 @@ module ita_lpm_update
   ita_lpm_mem_op_t mem_op_nxt;
 
   logic take;  // the sequencer starts the pending request
+
+  // Abort.
+  logic abort_pend;  // the control unit has aborted the access in progress
+  logic abort_rsp;  // answer an abort without the sequencer
+  logic [TBL_TAG_W-1:0] abort_tag;
+  logic busy;  // an access is in progress
+  logic committed_r;  // the access has read its target or changed the table: it runs to its end
+  logic committed_nxt;
+  logic abort_go;  // drop the walk now
 
   // ------------------------------------------------------------------------------------------
   // Decoded request and the walk's current view
@@ -393,14 +406,33 @@ module ita_lpm_update
           ret_nxt   = ST_RESP;
         end
       end
+      ST_ABORT:      if (mem_idle) state_nxt = ST_RESP;
       ST_RESP:       state_nxt = ST_IDLE;
       default:       state_nxt = ST_INIT;
     endcase
+    if (abort_go) state_nxt = ST_ABORT;
+  end
+
+  // An aborted walk is dropped only while it is still reading its way down: from its target's
+  // read on (the entry or slot it acts on, a READ's word) the access has decided its result and
+  // may have taken a node or changed a count, so it runs to its end.
+  assign busy     = !(state_r inside {ST_IDLE, ST_INIT, ST_RESP});
+  assign abort_go = abort_pend && !committed_r && (state_r inside {ST_STEP, ST_MEM});
+
+  always_comb begin
+    committed_nxt = committed_r;
+    if (state_r == ST_IDLE) begin
+      committed_nxt = 1'b0;
+    end else if (state_r inside {ST_ENTRY, ST_SLOT} && !(state_r == ST_ENTRY && ent_descend)) begin
+      committed_nxt = 1'b1;
+    end else if (mem_issue && mem_op_nxt.we) begin
+      committed_nxt = 1'b1;
+    end
   end
 
   assign take = (state_r == ST_IDLE) && pend;
   assign release_nodes = (state_r == ST_CLEAR) && mem_can_issue && clr_final && !clr_more;
-  assign mem_issue     = ((state_nxt == ST_MEM) && (state_r != ST_MEM)) ||
+  assign mem_issue     = (!abort_go && (state_nxt == ST_MEM) && (state_r != ST_MEM)) ||
       (((state_r == ST_NODE_FILL) || (state_r == ST_CLEAR)) && mem_can_issue) ||
       ((state_r == ST_RANGE_RD) && mem_can_issue) ||
       ((state_r == ST_RANGE_WR) && range_update && mem_can_issue);
@@ -544,10 +576,12 @@ module ita_lpm_update
       state_r       <= ST_INIT;
       ret_r         <= ST_INIT;
       after_count_r <= ST_INIT;
+      committed_r   <= 1'b0;
     end else begin
       state_r       <= state_nxt;
       ret_r         <= ret_nxt;
       after_count_r <= after_count_nxt;
+      committed_r   <= committed_nxt;
     end
   end
 
@@ -579,6 +613,11 @@ module ita_lpm_update
       .i_tbl_req   (i_tbl_req),
       .o_pend      (pend),
       .i_take      (take),
+      .i_busy      (busy),
+      .i_done      (state_r == ST_RESP),
+      .o_abort     (abort_pend),
+      .o_abort_rsp (abort_rsp),
+      .o_abort_tag (abort_tag),
       .o_wdata     (req_wdata),
       .o_read_level(read_level),
       .o_read_addr (read_addr),
@@ -596,12 +635,14 @@ module ita_lpm_update
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_issue     (mem_issue),
+      .i_withdraw  (abort_go),
       .i_op        (mem_op_nxt),
       .o_idle      (mem_idle),
       .o_can_issue (mem_can_issue),
       .o_mem_valid (o_mem_valid),
       .o_mem_op    (o_mem_op),
       .i_mem_grant (i_mem_grant),
+      .i_mem_follow(i_mem_follow),
       .i_mem_rvalid(i_mem_rvalid),
       .i_mem_rdata (i_mem_rdata),
       .o_word      (word_r),
@@ -615,6 +656,9 @@ module ita_lpm_update
       .i_state        (state_r),
       .i_op           (op_r),
       .i_tag          (tag_r),
+      .i_abort        (abort_pend),
+      .i_abort_rsp    (abort_rsp),
+      .i_abort_tag    (abort_tag),
       .i_len          (len_r),
       .i_nh           (nh_r),
       .i_index        (index_r),
@@ -729,6 +773,15 @@ module ita_lpm_update
   // ------------------------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
+  // An aborted walk has issued no write.
+  property p_abort_clean;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    abort_go |-> !(o_mem_valid && o_mem_op.we) && !committed_r;
+  endproperty
+  a_abort_clean :
+  assert property (p_abort_clean)
+  else $error("%m: abort after the access changed the table");
+
   // A child link never leaves the last level.
   property p_child_in_range;
     @(posedge i_clk) disable iff (!i_rst_n)

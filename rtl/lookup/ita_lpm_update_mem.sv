@@ -5,10 +5,16 @@
 // by the memory it was read from; each keeps the last read of its memory.
 // Latency: o_mem_valid rises the cycle after i_issue; o_idle is high from the cycle after the
 // grant of a write, or after the data of the last outstanding read has been captured.
-// o_can_issue is high while no operation is held or the held one is granted in this cycle: the
-// next operation follows at the grant edge, so that a run of writes or of reads of one memory
-// takes one granted cycle each (reads return in order, three cycles after their grants).
-// Handshakes: i_issue only while o_can_issue; o_mem_valid/i_mem_grant held until granted.
+// o_can_issue is high while no operation is held or the held one is granted in this cycle with
+// i_mem_follow: the next operation follows at the grant edge, so that a run of writes or of
+// reads of one memory takes one granted cycle each (reads return in order, three cycles after
+// their grants). A grant without i_mem_follow (an entry of the root or the short table, whose
+// grant depends on the engine's lookup input) ends the held operation, and the next one is
+// issued in the cycle after.
+// i_withdraw (an aborted access) drops a held operation; one granted in that cycle stands, and
+// a read's data still returns.
+// Handshakes: i_issue only while o_can_issue; o_mem_valid/i_mem_grant held until granted or
+// withdrawn.
 module ita_lpm_update_mem
   import ita_pkg::*;
   import ita_lpm_pkg::*;
@@ -17,6 +23,7 @@ module ita_lpm_update_mem
     input  logic            i_rst_n,
     // from the sequencer
     input  logic            i_issue,       // start the operation i_op
+    input  logic            i_withdraw,    // drop the held operation unless granted now
     input  ita_lpm_mem_op_t i_op,
     output logic            o_idle,        // no operation in flight
     output logic            o_can_issue,   // i_issue is taken at this edge
@@ -24,6 +31,7 @@ module ita_lpm_update_mem
     output logic            o_mem_valid,
     output ita_lpm_mem_op_t o_mem_op,
     input  logic            i_mem_grant,
+    input  logic            i_mem_follow,  // with i_mem_grant: the next may follow at its edge
     input  logic            i_mem_rvalid,
     input  ita_lpm_entry_t  i_mem_rdata,
     // the last read's data
@@ -42,7 +50,7 @@ module ita_lpm_update_mem
   assign o_mem_valid = mem_valid_r;
   assign o_mem_op    = mem_op_r;
   assign o_idle      = !mem_valid_r && (rd_out_r == '0);
-  assign o_can_issue = !mem_valid_r || i_mem_grant;
+  assign o_can_issue = !mem_valid_r || i_mem_follow;
   assign rd_granted  = mem_valid_r && !mem_op_r.we && i_mem_grant;
 
   always_ff @(posedge i_clk) begin
@@ -50,7 +58,7 @@ module ita_lpm_update_mem
       mem_valid_r <= 1'b0;
     end else if (i_issue) begin
       mem_valid_r <= 1'b1;
-    end else if (i_mem_grant) begin
+    end else if (i_mem_grant || i_withdraw) begin
       mem_valid_r <= 1'b0;
     end
   end
@@ -78,6 +86,33 @@ module ita_lpm_update_mem
   end
 
 `ifndef SYNTHESIS
+  // A grant that lets the next operation follow is a grant.
+  property p_follow_granted;
+    @(posedge i_clk) disable iff (!i_rst_n) i_mem_follow |-> i_mem_grant;
+  endproperty
+  a_follow_granted :
+  assert property (p_follow_granted)
+  else $error("%m: follow without a grant");
+
+  // A held operation stays, unchanged, until its grant or a withdraw.
+  property p_op_held;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    mem_valid_r && !i_mem_grant && !i_withdraw |=> mem_valid_r && $stable(
+        mem_op_r
+    );
+  endproperty
+  a_op_held :
+  assert property (p_op_held)
+  else $error("%m: operation withdrawn or changed before its grant");
+
+  // A withdraw never comes with an issue.
+  property p_withdraw_alone;
+    @(posedge i_clk) disable iff (!i_rst_n) i_withdraw |-> !i_issue;
+  endproperty
+  a_withdraw_alone :
+  assert property (p_withdraw_alone)
+  else $error("%m: operation issued with a withdraw");
+
   // One operation at a time on the memory port.
   property p_one_op;
     @(posedge i_clk) disable iff (!i_rst_n) i_issue |-> o_can_issue;

@@ -3,6 +3,11 @@
 // sequencer takes it; at the take its operation, tag, masked key, length, next hop and index
 // are copied into the fields the walk uses for the rest of the access. The raw READ's level and
 // address, and whether they name an existing entry, are decoded from the held request.
+// TBL_OP_ABORT of this table (the control unit, the cycle after the access timed out): while
+// the sequencer has no access in progress (idle, answering one, or in the clear sweep with
+// the access still held, which is then dropped) the abort is answered here, o_abort_rsp the
+// cycle after it; otherwise o_abort stays high until the sequencer's response, which answers
+// it. Both answers carry o_abort_tag.
 // Latency: o_pend rises the cycle after the request; the fields change the cycle after i_take.
 // Handshakes: i_tbl_req is a pulse, one access outstanding; i_take only while o_pend.
 module ita_lpm_update_req
@@ -18,6 +23,12 @@ module ita_lpm_update_req
     input  ita_tbl_req_t                   i_tbl_req,
     output logic                           o_pend,        // a request waits for the take
     input  logic                           i_take,        // the sequencer starts it
+    input  logic                           i_busy,        // an access is in progress
+    input  logic                           i_done,        // the sequencer answers it
+    // abort of the access
+    output logic                           o_abort,       // pending for the access in progress
+    output logic                           o_abort_rsp,   // pulse: answer an abort now
+    output logic         [  TBL_TAG_W-1:0] o_abort_tag,
     // the held request, decoded
     output logic         [ TBL_DATA_W-1:0] o_wdata,       // its raw data word
     output logic         [LPM_LEVEL_W-1:0] o_read_level,  // a READ's level
@@ -51,7 +62,19 @@ module ita_lpm_update_req
   logic         unused_req;
   assign unused_req = ^{req_r.valid, req_r.table_id};
 
-  assign req_hit = i_tbl_req.valid && (i_tbl_req.table_id == TABLE);
+  logic abort_hit;  // an abort of this table
+  logic abort_here;  // answered without the sequencer
+  logic abort_r;
+  logic abort_rsp_r;
+
+  assign req_hit = i_tbl_req.valid && (i_tbl_req.table_id == TABLE) &&
+      (i_tbl_req.op != TBL_OP_ABORT);
+  assign abort_hit = i_tbl_req.valid && (i_tbl_req.table_id == TABLE) &&
+      (i_tbl_req.op == TBL_OP_ABORT);
+  // A take at this edge starts the access, so the sequencer answers the abort.
+  assign abort_here = abort_hit && !i_busy && !i_take;
+  assign o_abort = abort_r;
+  assign o_abort_rsp = abort_rsp_r;
   assign req_key = key_t'(req_r.wdata[TBL_ROUTE_KEY_LSB+:LPM_KEY_W]) & key_t'((65'd1 << W) - 1);
   assign req_len = req_r.wdata[TBL_ROUTE_LEN_LSB+:LPM_LEN_W];
   assign o_pend = pend_r;
@@ -78,8 +101,29 @@ module ita_lpm_update_req
       pend_r <= 1'b0;
     end else if (req_hit) begin
       pend_r <= 1'b1;
-    end else if (i_take) begin
+    end else if (i_take || abort_here) begin
       pend_r <= 1'b0;
+    end
+  end
+
+  // An abort for the access in progress waits for the sequencer's response.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      abort_r     <= 1'b0;
+      abort_rsp_r <= 1'b0;
+    end else begin
+      abort_rsp_r <= abort_here;
+      if (abort_hit && !abort_here) begin
+        abort_r <= 1'b1;
+      end else if (i_done) begin
+        abort_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (abort_hit) begin
+      o_abort_tag <= i_tbl_req.tag;
     end
   end
 
@@ -108,6 +152,15 @@ module ita_lpm_update_req
   a_take_pending :
   assert property (p_take_pending)
   else $error("%m: request taken with none held");
+
+  // A new access never comes while an abort waits for its answer (the control unit holds the
+  // next access to this owner until the answer).
+  property p_no_req_in_abort;
+    @(posedge i_clk) disable iff (!i_rst_n) abort_r |-> !req_hit;
+  endproperty
+  a_no_req_in_abort :
+  assert property (p_no_req_in_abort)
+  else $error("%m: request while an abort waits for its answer");
 `endif
 
 endmodule

@@ -15,6 +15,9 @@ module ita_lpm_update_result
     // the request
     input  ita_tbl_op_e                       i_op,
     input  logic            [  TBL_TAG_W-1:0] i_tag,
+    input  logic                              i_abort,          // the access was aborted
+    input  logic                              i_abort_rsp,      // answer an abort at once
+    input  logic            [  TBL_TAG_W-1:0] i_abort_tag,
     input  logic            [  LPM_LEN_W-1:0] i_len,
     input  logic            [   LPM_NH_W-1:0] i_nh,
     input  logic            [TBL_INDEX_W-1:0] i_index,
@@ -131,8 +134,14 @@ module ita_lpm_update_result
     end else begin
       installed_r     <= installed_nxt;
       default_valid_r <= default_valid_nxt;
-      o_tbl_rsp.valid <= resp;
-      if (resp) begin
+      o_tbl_rsp.valid <= resp || i_abort_rsp;
+      // An aborted access's response is the abort's answer: TBL_OK, no data.
+      if (i_abort_rsp || (resp && i_abort)) begin
+        o_tbl_rsp.tag    <= i_abort_tag;
+        o_tbl_rsp.status <= TBL_OK;
+        o_tbl_rsp.index  <= '0;
+        o_tbl_rsp.rdata  <= '0;
+      end else if (resp) begin
         o_tbl_rsp.tag <= i_tag;
         o_tbl_rsp.status <= status_r;
         o_tbl_rsp.index <= (i_op == TBL_OP_READ) ? i_index : TBL_INDEX_W'(installed_r);
@@ -149,6 +158,14 @@ module ita_lpm_update_result
   end
 
 `ifndef SYNTHESIS
+  // The sequencer's response and an abort answered without it never come together.
+  property p_one_answer;
+    @(posedge i_clk) disable iff (!i_rst_n) !(resp && i_abort_rsp);
+  endproperty
+  a_one_answer :
+  assert property (p_one_answer)
+  else $error("%m: response and abort answer in one cycle");
+
   // An operation other than INSERT, DELETE, SEARCH and READ is answered TBL_ERR_OP.
   property p_bad_op;
     @(posedge i_clk) disable iff (!i_rst_n)
