@@ -567,21 +567,22 @@ Figures
 Measured by the prefix-match testbench with ``PERF=1`` at Edge-switch (``make perf``, its
 ``ita_lpm_tb`` part: each set inserted up to twice the configured count with a lookup in every
 other cycle and emptied by deletes after its first ``TBL_ERR_FULL``; seeds 1 to 4, ``make perf``
-reports the worst seed). The runs below are single runs of that build and its four seeds (the
-rest of ``make perf`` was not run):
+reports the worst seed). The runs below are single runs of that build and its four seeds, with
+this release's abort and root grant cut, built and run by hand with the commands of
+``run_perf.sh`` (its aggregation and the rest of ``make perf`` were not run):
 
 ==================================================  ================  ========  ===========
 Figure                                              Seeds 1 to 4      Target    Verdict
 ==================================================  ================  ========  ===========
 ``lpm_lookup_accept_per_cycle``                     1.000             1.0       PASS
-``lpm_v4_prefixes_at_first_insert_failure``         6,942 to 7,048    4,096     PASS
+``lpm_v4_prefixes_at_first_insert_failure``         6,902 to 7,080    4,096     PASS
 ``lpm_v6_prefixes_at_first_insert_failure``         2,048 (none       1,024     PASS
                                                     refused)
-``lpm_v4_sequential_24_at_first_insert_failure``    7,923 to 7,965    4,096     PASS
-``lpm_v4_host_routes_at_first_insert_failure``      7,933 to 7,963    4,096     PASS
+``lpm_v4_sequential_24_at_first_insert_failure``    7,918 to 7,958    4,096     PASS
+``lpm_v4_host_routes_at_first_insert_failure``      7,921 to 7,944    4,096     PASS
 ``lpm_v6_clustered_64_at_first_insert_failure``     2,048 (none       1,024     PASS
                                                     refused)
-``lpm_update_max_cycles``                           518 to 531        1,024     PASS
+``lpm_update_max_cycles``                           657               1,024     PASS
 ==================================================  ================  ========  ===========
 
 The realistic mix has addresses uniform over 1.0.0.0 to 223.255.255.255 and 2000::/3; the
@@ -590,8 +591,9 @@ quarter) in consecutive /24s from 10.1.0.0, and random /64s inside one random /4
 fits past its configured count because the bound is a worst case: these sets need fewer nodes
 than ``N / 2`` pairs of host routes (the IPv6 sets stop at twice the configured count, the
 most the test asks, without a refusal). The longest update is the insert or delete of a /1,
-whose range is the short table's 128 entries (the testbench's directed case; 660 to 680
-cycles estimated in "Cycle budget"); the longest of the trie levels is the directed delete of
+whose range is the short table's 128 entries (the testbench's directed case, 657 cycles on
+every seed; 660 to 680 estimated in "Cycle budget"; the earlier 518 to 531 were measured
+before that case was added); the longest of the trie levels is the directed delete of
 a /61 that merges the 13 nodes of a new IPv6 path back, 448 cycles (seeds 1 and 2 of the
 ``PERF`` build before the /1 case and the free-node READ were added). The previous plan, sized from a uniform model, measured
 (same testbench, seeds 1 to 4): IPv4 realistic 4,785 to 4,907, IPv6 realistic 1,467 to 1,630,
@@ -599,7 +601,8 @@ consecutive /24s 989 to 997, host routes 62 to 65, /64s in one /48 64 to 91, lon
 to 852 cycles. At Lab-min (``dv/run_tests.sh``, ``ita_lpm_tb`` and ``ita_lpm_tb.init``,
 behavioural and macro builds, seeds 1 to 3): every set of the configured counts fits, every
 access within the timeout, the longest INSERT or DELETE 808 to 834 cycles (the directed delete
-of a /57 that merges seven nodes back and clears a 128-entry range).
+of a /57 that merges seven nodes back and clears a 128-entry range; 810 to 829 with this
+release's abort and root grant cut).
 
 Synthesis
 ~~~~~~~~~

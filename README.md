@@ -255,9 +255,9 @@ again in this release outside the suite's runs.
 | 7-to-1 incast of 1500-byte frames: congested port idle while the scoreboard holds its frames / other ports' drops | 0 cycles / 0 packets (100 frames per port) | 0 / 0 | yes | `make test` (`incast_7to1`; `make perf` sends 200) |
 | DWRR byte shares against the weights / shaper rates | 0.607 % / 0.106 % largest error (previous release) | 2 % / 1 % | yes | `ita_sched_tb` with `PERF=1` as `make perf` runs it |
 | DWRR byte shares at the top level, from the egress monitors' bytes, weight 1 included | not measured in this release (0.130 % on the previous release without weight 1) | 2 % | not measured | `sched_top_perf` (`make perf`) |
-| Prefix match: lookups per cycle; IPv4 / IPv6 prefixes at the first refused insert, realistic mix (worst of seeds 1 to 4) | 1.000; 6,942 / 2,048 (none refused) | 1; 4,096 / 1,024 | yes | `ita_lpm_tb` with `PERF=1` (`make perf`) |
-| Prefix match, clustered sets: consecutive /24s / host routes four per /24 / /64s in one /48 (worst of seeds 1 to 4) | 7,923 / 7,933 / 2,048 (none refused) | 4,096 / 4,096 / 1,024 | yes | `ita_lpm_tb` with `PERF=1` (`make perf`) |
-| Prefix match: longest insert or delete with lookups in every other cycle | 531 core cycles (852 with the previous level plans) | at most 1,024 | yes | `ita_lpm_tb` with `PERF=1` (`make perf`) |
+| Prefix match: lookups per cycle; IPv4 / IPv6 prefixes at the first refused insert, realistic mix (worst of seeds 1 to 4) | 1.000; 6,902 / 2,048 (none refused) | 1; 4,096 / 1,024 | yes | `ita_lpm_tb` with `PERF=1` (`make perf`) |
+| Prefix match, clustered sets: consecutive /24s / host routes four per /24 / /64s in one /48 (worst of seeds 1 to 4) | 7,918 / 7,921 / 2,048 (none refused) | 4,096 / 4,096 / 1,024 | yes | `ita_lpm_tb` with `PERF=1` (`make perf`) |
+| Prefix match: longest insert or delete with lookups in every other cycle | 657 core cycles (the short table's /1; 852 with the previous level plans) | at most 1,024 | yes | `ita_lpm_tb` with `PERF=1` (`make perf`) |
 | MAC table fill at the first failed insert, random / sequential keys | 97.2 % / 99.7 % (previous release) | at least 97 % / 95 % | yes | `make test TESTS=ita_em_fill` |
 | Hardware learning from new sources at line rate | 74.4 million stations per second (previous release) | 50 | yes | `make test` (`learn_rate`) |
 | 1-to-8 multicast of 256-byte frames at line rate from one port, every copy's enqueue timestamp checked | 0 ingress drops, 8.000 copies per packet, 32,000 timestamps | 0 drops, 8 copies | yes | `make test` (`mcast_rate`, seed 1) |
