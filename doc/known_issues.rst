@@ -55,10 +55,8 @@ Missed targets and failing tests
 * Prefix match, memory: the worst-case bound with fixed ``2^s``-entry nodes takes 17.98 Mbit at
   Edge-switch (4.74 Mbit for the previous plans sized from a uniform model), about twice the
   packet buffer; a compressed node format with a bounded allocator is not built.
-* Prefix match, timing: +130.1 ps alone at Edge-switch (``make synth UNIT=ita_lpm``) before
-  this release's cut of the request's family bit from the sequencer's next-operation select,
-  below the design margin of 160 ps; not yet measured with the cut; Lab-min not synthesized
-  with the worst-case plans.
+* Prefix match, timing: Lab-min not synthesized with the worst-case plans (``make synth
+  UNIT=ita_lpm CONFIG=lab_min``); Edge-switch alone +273.9 ps.
 * ``ita_lpm_tb.edge`` runs with ``+short`` in ``make test`` (the realistic mix at the configured
   count in both families and the worst internal-prefix ranges): the full run did not end within
   2,400 CPU seconds, so at Edge-switch the clustered sets are checked by the ``PERF`` build of

@@ -607,8 +607,16 @@ release's abort and root grant cut).
 Synthesis
 ~~~~~~~~~
 
-Level plans sized from the worst-case bound: ``make synth UNIT=ita_lpm CONFIG=edge_switch``
-(one run): 201,664 cells, 985,652 um2 with the macros (2,299 macros: 74 ``fakeram7_2048x39``,
+With this release's abort and the root's grant cut (the root's and the short table's entry
+grant no longer selects the sequencer's next operation): ``make synth UNIT=ita_lpm
+CONFIG=edge_switch`` (one run): 201,041 cells, 985,610 um2 with the macros, the 1.6 ns clock
+met with a worst slack of +273.9 ps, above the design margin of 160 ps: the pushed-down leaf's
+level register (``u_node``) through the leaf and fill words into the IPv6 sequencer's
+memory-operation register; the request's family bit is no longer on the worst paths.
+``CONFIG=lab_min`` was not run (the synthesis queue of the machine did not reach it).
+
+Level plans sized from the worst-case bound, before the cut: ``make synth UNIT=ita_lpm
+CONFIG=edge_switch`` (one run): 201,664 cells, 985,652 um2 with the macros (2,299 macros: 74 ``fakeram7_2048x39``,
 634 ``fakeram_256x64``, 1,540 ``fakeram_512x8``, 8 ``fakeram_64x20``, 43 register files), the
 1.6 ns clock met with a worst slack of +130.1 ps, below the design margin of 160 ps: the same
 path as before, the family bit of the request (``i_lkp``, with the unit SDC's external delay of
