@@ -628,7 +628,7 @@ Figures named here are printed as ``FIGURE`` lines by the tests and collected by
        routes, next hops of every action; route updates under traffic
      - ``routing`` (top level, Lab-min and Edge-switch)
      - every frame and counter against the model (``ita_l3_model``)
-     - passing (``make test TESTS=^routing$``: Lab-min seeds 1 and 2, 720 frames each, 461 and 429 routed, 232 and 235 forwarded by a route, 214 counters equal to the model's; Edge-switch seeds 1 and 2, 1,440 frames each, 887 and 913 routed, 537 and 490 forwarded by a route, 550 counters equal to the model's). With this release's prefix-match sequencer and without the timeout read-back (``CONFIG=lab_min`` and ``CONFIG=edge_switch``, seeds 1 and 2, now both configurations in ``dv/tests.list``): passing, Lab-min 437 and 414 routed of 720, Edge-switch 918 and 917 routed of 1,440. With the prefix-match level plans sized from the worst-case bound (``LPM_LATENCY`` 31 at Edge-switch; ``dv/run_tests.sh``, Lab-min seeds 1 and 2, Edge-switch seed 1): passing, Lab-min 475 and 458 routed of 720, Edge-switch 936 of 1,440; ``edit`` in Edge-switch (seed 1) passing, 1,421 routed copies of 1,853 frames. With the prefix-match abort and the root's grant cut (``dv/run_tests.sh``, Lab-min seeds 1 and 2): passing, 470 and 441 routed of 720; ``ecmp`` seeds 1 and 2 and ``scenario_routing`` passing
+     - passing (``make test TESTS=^routing$``: Lab-min seeds 1 and 2, 720 frames each, 461 and 429 routed, 232 and 235 forwarded by a route, 214 counters equal to the model's; Edge-switch seeds 1 and 2, 1,440 frames each, 887 and 913 routed, 537 and 490 forwarded by a route, 550 counters equal to the model's). With this release's prefix-match sequencer and without the timeout read-back (``CONFIG=lab_min`` and ``CONFIG=edge_switch``, seeds 1 and 2, now both configurations in ``dv/tests.list``): passing, Lab-min 437 and 414 routed of 720, Edge-switch 918 and 917 routed of 1,440. With the prefix-match level plans sized from the worst-case bound (``LPM_LATENCY`` 31 at Edge-switch; ``dv/run_tests.sh``, Lab-min seeds 1 and 2, Edge-switch seed 1): passing, Lab-min 475 and 458 routed of 720, Edge-switch 936 of 1,440; ``edit`` in Edge-switch (seed 1) passing, 1,421 routed copies of 1,853 frames. With the prefix-match abort and the root's grant cut (``dv/run_tests.sh``, Lab-min seeds 1 and 2): passing, 470 and 441 routed of 720; ``ecmp`` seeds 1 and 2 and ``scenario_routing`` passing; Edge-switch seed 1 (under the Edge-switch build lock, once): passing, 906 routed of 1,440, ``ecmp`` seeds 1 and 2 and ``scenario_routing`` passing, ``idle_latency_routed`` its known fail at 72.1 cycles
    * - Ternary ACL: random rules with overlapping masks and priorities in both key modes, every
        action (permit, deny, trap, mirror to a MAC port and to the CPU port, egress queue), a
        rule rewritten under traffic, rule read-back, hit counters
