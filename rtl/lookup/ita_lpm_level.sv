@@ -11,7 +11,8 @@
 // o_seq_follow is the part of the grant that may start the sequencer's next operation at the
 // same edge: at the root and the short table, whose lookup valid is the engine's input, only
 // the slot and count grants (the entry grant waits on that input).
-// Handshakes: lookups valid only; sequencer request held until o_seq_grant.
+// Handshakes: lookups valid only; sequencer request held until o_seq_grant (or withdrawn, for
+// an aborted access).
 module ita_lpm_level
   import ita_pkg::*;
   import ita_lpm_pkg::*;
