@@ -328,8 +328,9 @@ tables): that only makes the rule stricter than it needs to be, never looser.
   next access to its tables waits a few cycles instead of for the slot. ``TBL_OP_ABORT`` is
   not a software operation: a ``TBL_CMD`` access with op 5 to 7 ends at once with
   ``TBL_ERR_OP``. Owners that abort in this release: the buffer manager's table port
-  (``TBL_BUFFER_CELL``, ``TBL_CELL_LINK``, ``TBL_FREE_LIST``); the others answer late on their
-  own.
+  (``TBL_BUFFER_CELL``, ``TBL_CELL_LINK``, ``TBL_FREE_LIST``) and the prefix-match engine
+  (``TBL_ROUTE_V4``, ``TBL_ROUTE_V6``; :doc:`prefix_match`, "Table access"); the others answer
+  late on their own.
 * An access started while its owner's stale flag is set (a retry or any other access to one
   of its tables) is held: its timer runs from its start as for any access, and its request
   pulse comes two cycles after the late answer, so the owner never sees a second request
