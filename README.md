@@ -256,9 +256,9 @@ again in this release outside the suite's runs.
 | 7-to-1 incast of 1500-byte frames: congested port idle while the scoreboard holds its frames / other ports' drops | 0 cycles / 0 packets (100 frames per port) | 0 / 0 | yes | `make test` (`incast_7to1`; `make perf` sends 200) |
 | DWRR byte shares against the weights / shaper rates | 0.607 % / 0.106 % largest error (previous release) | 2 % / 1 % | yes | `ita_sched_tb` with `PERF=1` as `make perf` runs it |
 | DWRR byte shares at the top level, from the egress monitors' bytes, weight 1 included | not measured in this release (0.130 % on the previous release without weight 1) | 2 % | not measured | `sched_top_perf` (`make perf`) |
-| Prefix match: lookups per cycle; IPv4 / IPv6 prefixes at the first refused insert, realistic mix (worst of seeds 1 to 4) | 1.000; 6,942 / 2,048 (none refused) | 1; 4,096 / 1,024 | yes | `ita_lpm_tb` with `PERF=1` (`make perf`) |
-| Prefix match, clustered sets: consecutive /24s / host routes four per /24 / /64s in one /48 (worst of seeds 1 to 4) | 7,923 / 7,933 / 2,048 (none refused) | 4,096 / 4,096 / 1,024 | yes | `ita_lpm_tb` with `PERF=1` (`make perf`) |
-| Prefix match: longest insert or delete with lookups in every other cycle | 531 core cycles (852 with the previous level plans) | at most 1,024 | yes | `ita_lpm_tb` with `PERF=1` (`make perf`) |
+| Prefix match: lookups per cycle; IPv4 / IPv6 prefixes at the first refused insert, realistic mix (worst of seeds 1 to 4) | 1.000; 6,902 / 2,048 (none refused) | 1; 4,096 / 1,024 | yes | `ita_lpm_tb` with `PERF=1` (`make perf`) |
+| Prefix match, clustered sets: consecutive /24s / host routes four per /24 / /64s in one /48 (worst of seeds 1 to 4) | 7,918 / 7,921 / 2,048 (none refused) | 4,096 / 4,096 / 1,024 | yes | `ita_lpm_tb` with `PERF=1` (`make perf`) |
+| Prefix match: longest insert or delete with lookups in every other cycle | 657 core cycles (the short table's /1; 852 with the previous level plans) | at most 1,024 | yes | `ita_lpm_tb` with `PERF=1` (`make perf`) |
 | MAC table fill at the first failed insert, random / sequential keys | 97.2 % / 99.7 % (previous release) | at least 97 % / 95 % | yes | `make test TESTS=ita_em_fill` |
 | Hardware learning from new sources at line rate | 74.4 million stations per second (previous release) | 50 | yes | `make test` (`learn_rate`) |
 | 1-to-8 multicast of 256-byte frames at line rate from one port, every copy's enqueue timestamp checked | 0 ingress drops, 8.000 copies per packet, 32,000 timestamps | 0 drops, 8 copies | yes | `make test` (`mcast_rate`, seed 1) |
@@ -268,7 +268,7 @@ again in this release outside the suite's runs.
 | Ternary ACL: lookups per cycle from a backlog / drops at line rate with every rule in use / matched rules against the model | 1.000 / 0 of 20,000 / 0 | 1 / 0 / 0 | yes | `make test` (`acl_line_rate`, `acl`, seed 1) |
 | ECMP: 64-byte frames routed through an 8-member group at line rate, drops / bytes per member against one eighth over random flows | 0 / 2.34 % largest error | 0 / at most 5 % | yes | `make test` (`line_rate_ecmp`, also in `make perf`) |
 | Control-clock cycles per 64-bit counter read through the driver, every counter of a snapshot | 5.62 (Lab-min 5.29) | at most 12 | yes | `make test` (`counter_read`) |
-| Units timed alone at 625 MHz (ASAP7, slow corner, before placement), Edge-switch / Lab-min | buffer manager +190.3 / +377.0 ps; prefix match +130.1 / not run (worst-case level plans); ternary ACL +395.9 / +522.7; VLAN table +885.6 / +852.8; action resolver +347.2 / +372.6 (before the ECMP logic and the decision-FIFO change; not timed after them); replicator +712.6 / +743.5; egress scheduler +293.5 / +473.9; observability +258.3 / +258.3; ingress aggregator +235.9 / +327.5 (Lab-min before the latency change); control unit +327.1 / +201.4 (Edge-switch before the per-owner tracking; 200 MHz side Lab-min +858.2); parser +181.9 / +109.0 (Lab-min before the fixed-part checks); packet editor +264.7 / **-60.5**; egress dispatcher +75.4 / +158.4 and exact match +80.9 / +215.1 (before their register changes, not timed after them); edit record +136.8 / +618.6 | 0 ps (design margin 160 ps) | **no** in Lab-min for the packet editor; below the margin where under +160 | `make synth UNIT=<module> CONFIG=edge_switch`, `CONFIG=lab_min` |
+| Units timed alone at 625 MHz (ASAP7, slow corner, before placement), Edge-switch / Lab-min | buffer manager +190.3 / +377.0 ps; prefix match +273.9 / not run (worst-case level plans); ternary ACL +395.9 / +522.7; VLAN table +885.6 / +852.8; action resolver +347.2 / +372.6 (before the ECMP logic and the decision-FIFO change; not timed after them); replicator +712.6 / +743.5; egress scheduler +293.5 / +473.9; observability +258.3 / +258.3; ingress aggregator +235.9 / +327.5 (Lab-min before the latency change); control unit +327.1 / +201.4 (Edge-switch before the per-owner tracking; 200 MHz side Lab-min +858.2); parser +181.9 / +109.0 (Lab-min before the fixed-part checks); packet editor +264.7 / **-60.5**; egress dispatcher +75.4 / +158.4 and exact match +80.9 / +215.1 (before their register changes, not timed after them); edit record +136.8 / +618.6 | 0 ps (design margin 160 ps) | **no** in Lab-min for the packet editor; below the margin where under +160 | `make synth UNIT=<module> CONFIG=edge_switch`, `CONFIG=lab_min` |
 | Queue manager timed alone at 625 MHz | -29.2 ps in Edge-switch (the join's pick into the admission's count selects; two attempts) | 0 ps | **no** | `make synth UNIT=ita_queue_manager CONFIG=edge_switch` |
 | Whole configurations at 625 MHz (before placement) | Edge-switch +98.9 ps, Lab-min +103.0 ps, 621,432 cells (previous release; not run in this release) | 0 ps; Lab-min at most 300,000 cells | not run | `make synth CONFIG=edge_switch`, `CONFIG=lab_min` |
 | Counters, histogram bins and watermarks equal to the model after a random run / trace records equal to the model's | 0 / 0 mismatches (previous release) | 0 / 0 | yes | `obs_counters`, `obs_trace` (in `make test` and `make perf`) |
