@@ -30,11 +30,6 @@ Missed targets and failing tests
 * ``burst_accept`` (Edge-switch, known fail): 0.969 packets accepted per core cycle over the
   whole backlog, target 1: the ingress aggregator offers no bus word in about 4 % of the
   cycles; the parser never stalls.
-* ``port_reset_midframe`` (Lab-min, known fail by verdict): a port reset in the middle of a
-  frame marks it errored only at its end, so the resolver looks it up and learns its source
-  before the buffer aborts it (the frame is counted as one drop and not forwarded); the fix (a
-  reset handshake in the asynchronous FIFO, or learning held until the packet's verdict) is not
-  built, and the testbench's bus check has no rule for a cut frame; not run in Edge-switch.
 * ``tbl_owner_stall`` (Lab-min, known fail by verdict): while the test holds the buffer
   manager's link-read grants low to make that owner silent, Lab-min's 256-cell buffer fills and
   104 frames are refused (``DROP_BUFFER_FULL``) that the model forwards; the test passed on its
@@ -202,6 +197,10 @@ Design limitations
   its dequeue is recognised by queue, ingress port and length.
 * Observability: a snapshot's histogram bins can be one dequeue short of its dequeue counters
   (the bins' snapshot point is two cycles earlier; found by reasoning, no test compares them).
+* A frame cut by a port reset while the ingress aggregator reads it (ingress aggregator
+  chapter, "Reset"): its learn is held and dropped, and the buffer manager aborts it, but its
+  lookup still sets the source entry's hit bit, its ACL rule hit is counted, and a capture or a
+  trace may record it (action resolver chapter, "Learning"); no test checks these.
 * Observability: the capture records the resolver's decision; drops decided later (admission,
   exhaustion, aborts) are not in the record.
 * The register reference and the register test's table are written by ``sw/ita_reg_gen.py``

@@ -1937,8 +1937,8 @@ this branch after it.
      - both tasks pass (k-induction, depth 4; ``make formal``: 11 of 11 tasks pass); the
        concurrent forms ran in ``trace_under_load`` and ``edit`` (Lab-min) without firing
 
-Not done here: the fix of the port reset in the middle of a frame and the register-selected
-pipe and uniform TTL models of RFC 3443 (``EDIT_CTRL``); see :doc:`known_issues`. The top-level
+Not done here: the register-selected pipe and uniform TTL models of RFC 3443 (``EDIT_CTRL``);
+see :doc:`known_issues`. The top-level
 ``dwrr_sporadic`` and ``port_reset_midframe`` are in the next section.
 
 Faults of the release: exhaustion, aging, DWRR at the top level, full multicast groups
@@ -2032,17 +2032,23 @@ this work, and an Edge-switch simulation got about 13 % of a core: the Edge-swit
        made
    * - A port reset in the middle of a frame: the frame is marked errored only at its end,
        after the resolver has looked it up and learned from it (ingress aggregator chapter,
-       "Reset"); the fix is not built
-     - ``port_reset_midframe`` (top, Lab-min): learning on, a 1,500-byte frame from a new source
-       on port 1 to a station on port 2; the MAC ports' reset asserted about 16 core cycles
-       after the frame's last beat (inside the core side's read of its 94 words) for four
-       control cycles; the frame must not be learned (SEARCH misses, ``LEARN_NEW`` unchanged),
-       must not leave port 2, and must be counted as one drop
-     - Lab-min, seed 1, on the design: fails (4 errors): the bus check finds the cut packet
-       (``err 1``) unlike the frame, then ``the frame cut by the reset was learned (SEARCH
-       TBL_OK, index 44)`` and ``LEARN_NEW 1 after the reset, 0 before``; the drop was counted
-       once and nothing left port 2
-     - known fail (by verdict) until the fix; not in Edge-switch
+       "Reset"); each learn now waits for its packet's end on the bus and a cut packet's is
+       dropped (action resolver chapter, "Learning", ``ita_res_learn_hold``)
+     - ``port_reset_midframe`` (top, both configurations): learning on, a 1,500-byte frame from
+       a new source on port 1 to a station on port 2; the MAC ports' reset asserted about 16
+       core cycles after the frame's last beat (inside the core side's read of its words) for
+       four control cycles; the frame must not be learned (SEARCH misses, ``LEARN_NEW``
+       unchanged), must not leave port 2, and must be counted as one drop. The bus check binds
+       a cut packet (``eop_err`` without ``sop_err``) to the oldest frame of its port with its
+       length and the bytes of its first bus word
+     - Lab-min, seed 1, on the design before the hold: fails (4 errors): the bus check finds the
+       cut packet (``err 1``) unlike the frame, then ``the frame cut by the reset was learned
+       (SEARCH TBL_OK, index 44)`` and ``LEARN_NEW 1 after the reset, 0 before``; the drop was
+       counted once and nothing left port 2. With the bus check's cut-packet rule on the same
+       design: fails with ``the frame cut by the reset was learned (SEARCH TBL_OK, index 44) (2
+       errors)`` (the learn and ``LEARN_NEW``)
+     - with the hold: Lab-min seed 1 passes (``dv/run_tests.sh``); Edge-switch: see the
+       known-issues list for the run
 
 Idle latency: the cells and units of the cycle budget
 ------------------------------------------------------

@@ -28,6 +28,8 @@ File                          Contents
 ``ita_vlan_table.sv``         the 802.1Q VLAN table on ``ita_res_table2``, VIDs past the
                               table read as the zero entry,
 ``ita_res_acl_merge.sv``      rule 11: the ternary ACL result applied to the decision
+``ita_res_learn_hold.sv``     learn requests held until the packet's end on the bus, dropped
+                              for a packet cut by a port reset (see "Learning")
 ``ita_action_resolver.sv``    key building, rules, delay line, merge, learn, FIFO, credits
 ``ita_lb_pkg.sv``,            the flow hash and the ECMP group tables, read with the
 ``ita_flow_hash.sv``,         next-hop table (:doc:`load_balancing`)
@@ -397,6 +399,37 @@ the learns it filters as duplicates or loses at a full queue (see :doc:`exact_ma
 "Hardware learning"); static entries are never changed there. A frame with ``rx_error`` is
 dropped by rule 2a and never learns.
 
+Learning waits for the packet's end (``ita_res_learn_hold``). A packet whose FIFO read side is
+reset while the ingress aggregator reads it is cut: it ends with ``eop_err = 1`` although its
+``sop_err`` was 0 (ingress aggregator chapter, "Reset"), and its head has usually passed the
+parser and the lookup by then. Its words after the cut are not its bytes, and the buffer
+manager aborts it, so it must not change the table. The resolver therefore keeps one verdict
+per packet, taken at the parser's input when the packet's last word is taken: ``eop_err``, in
+a first-in first-out queue of ``RES_VERDICT_DEPTH`` (32) entries in bus order. Each packet at
+the merge takes the verdict at the queue's head (the packets merge in bus order, one per
+parse result, so the head is its own; an assertion compares the tags):
+
+* the verdict is there (the packet ended before its merge: every frame of up to one parse
+  window and every packet behind a backlog): the learn is offered one cycle after the merge
+  as before, and not at all when the verdict is ``eop_err = 1``;
+* the queue is empty (the packet is still being taken from the bus): the learn decision waits
+  in a one-entry hold register until the packet's verdict arrives and is offered, or dropped,
+  one cycle after that. The next packet cannot reach the merge before the held one ended (its
+  words follow the held packet's last word on the bus), so one register is enough (assertion
+  ``a_hold_alone``).
+
+The queue holds the packets that have ended at the parser's input and not yet merged: at most
+those inside the parser (its latency in words, the input buffer and the result queue) and in
+the resolver's delay line; the depth is checked at elaboration against that sum and the push
+against the room (assertion ``a_verdict_room``). A learn is never delayed by more than the
+packet's remaining words on the bus plus one cycle.
+
+Other effects of a cut packet's lookup are not held: the source entry's hit bit is set by the
+exact-match engine at the lookup itself (the head bytes are the frame's own, received whole
+before the reset), and a rule hit of the ternary ACL is counted at its match. No copy of a
+cut packet leaves: the buffer manager aborts the packet with every copy, mirror and trap
+included, and counts it once as a drop.
+
 Because a bypassed or early-dropped packet issues no lookup, it does not set a hit bit either.
 
 Credits and the decision FIFO
@@ -426,7 +459,10 @@ Responses aligned with the delay line and the routed path; one decision per pars
 (credits used equal packets in flight); credit never negative and never above the depth; early
 exit and routed merge never in one cycle; exactly one reason per drop or trap; ``l3_routed``
 only on a forward; parse result and decision held stable while stalled; ingress port within the
-ports.
+ports. Learn hold (``ita_res_learn_hold``): ``a_verdict_room`` (no verdict pushed into a full
+queue), ``a_hold_alone`` (no packet merges while another waits for its end), ``a_hold_open`` (a
+packet that waits is the one open on the bus), ``a_verdict_order`` (the verdict taken is the
+packet's own, by tag).
 
 802.1Q bridging
 ---------------

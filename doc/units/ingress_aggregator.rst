@@ -457,7 +457,18 @@ Each FIFO side stays in reset while either side's reset is low. A frame being re
 one of its port's FIFOs is in reset is dropped (overflow). A port whose FIFO read side enters
 reset while the planner holds one of its frames has the frame's remaining reads suppressed (a
 read could otherwise take a word of a frame written after the reset); the frame is still sent
-to its full length, so the bus stays framed, with ``eop_err = 1``. A core reset clears the
+to its full length, so the bus stays framed, with ``eop_err = 1``. Such a packet is cut: its
+``sop_err`` was 0 and its words after the reset are not its bytes. The cut is known only at the
+packet's last word, after its head has been parsed and looked up (a read of a whole frame is
+not held back for a reset: the frame's words sit in the FIFO's RAM, but its read pointer is
+reset with the read side). So the side effects of a packet wait for its end rather than the
+reset for the packet: the action resolver issues a packet's learn only once its last word has
+been taken by the parser, and none for a cut packet (action resolver chapter, "Learning"); the
+buffer manager aborts it (every copy), so it is counted once, as a drop, and never leaves. A
+reset handshake across the FIFO that told the core side before the read could only cover
+frames whose read had not begun; a reset in the middle of a read still needs the hold. The
+testbench's bus check binds a cut packet to the oldest frame of its port with its length whose
+bytes of the first bus word are equal, and compares no byte after that word. A core reset clears the
 round robin, the planner, the pipeline and the output buffer; frames in the FIFOs are lost.
 
 Assertions

@@ -11,6 +11,8 @@ class ita_bus_pkt;
   int unsigned                len;  // sop_len
   int unsigned                lane;  // sop_lane
   bit                         err;  // eop_err of its last word
+  bit                         sop_err;  // sop_err of its first word
+  int unsigned                head_bytes;  // its bytes in its first word
   byte unsigned               data                                                          [$];
   bit                         complete;  // the last word was taken
   bit                         has_result;
@@ -26,6 +28,8 @@ class ita_bus_pkt;
     len        = side.sop_len;
     lane       = side.sop_lane;
     err        = 1'b0;
+    sop_err    = side.sop_err;
+    head_bytes = 0;
     complete   = 1'b0;
     has_result = 1'b0;
     has_dec    = 1'b0;
@@ -33,6 +37,21 @@ class ita_bus_pkt;
 
   function bit done();
     return complete && has_result && has_dec;
+  endfunction
+
+  // Cut by a port reset while the aggregator read it: it ends errored although its start was
+  // not, and its words after the reset are not its bytes (ingress aggregator chapter, "Reset").
+  function bit cut();
+    return err && !sop_err;
+  endfunction
+
+  // The frame a cut packet came from: its length, and the bytes of the packet's first word.
+  function bit same_head(ref byte unsigned other[$]);
+    if (other.size() != data.size() || len != data.size()) return 1'b0;
+    for (int unsigned i = 0; i < head_bytes && i < data.size(); i++) begin
+      if (data[i] != other[i]) return 1'b0;
+    end
+    return 1'b1;
   endfunction
 
   function bit same_bytes(ref byte unsigned other[$]);

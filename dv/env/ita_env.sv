@@ -111,8 +111,10 @@ class ita_env;
   endfunction
 
   // Binds a packet the parser took to the frame it came from (the oldest parsed frame of its
-  // physical ingress port with the same bytes; older unbound frames of that port never reached
-  // the bus, which only an ingress overflow explains, and the scoreboard accounts for those),
+  // physical ingress port with the same bytes, or for a packet cut by a port reset the same
+  // length and the same bytes in its first bus word; older unbound frames of that port never
+  // reached the bus, which only an ingress overflow explains, and the scoreboard accounts for
+  // those),
   // then compares the block's parse result and decision with the model's.
   function void check_bus_pkt(ita_bus_pkt pkt);
     ita_expect   e;
@@ -125,7 +127,11 @@ class ita_env;
     at  = -1;
     if (awaiting_bus.exists(src)) begin
       foreach (awaiting_bus[src][i]) begin
-        if (pkt.same_bytes(awaiting_bus[src][i].in.data)) begin
+        if (pkt.cut() ? pkt.same_head(
+                awaiting_bus[src][i].in.data
+            ) : pkt.same_bytes(
+                awaiting_bus[src][i].in.data
+            )) begin
           at = i;
           break;
         end

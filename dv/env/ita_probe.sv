@@ -166,6 +166,7 @@ class ita_probe;
         if (side.eop && !shared && b > side.eop_byte) break;
         p.data.push_back(data[8*b+:8]);
       end
+      p.head_bytes = p.data.size();
       if (side.eop && !shared) begin
         p.err      = side.eop_err;
         p.complete = 1'b1;

@@ -18,8 +18,8 @@
 // routed frame and for any packet behind one in the routed path. One packet per cycle.
 // Handshakes: parse results valid/ready with o_parse_ready registered, high while a credit
 // (a free FIFO entry not claimed by a packet in flight) is left; exact match and route lookup
-// valid only; o_learn_valid pulse from a register (the engine takes every learn); decisions
-// valid/ready from the FIFO; next-hop table access pulses.
+// valid only; o_learn_valid a register pulse, after the packet's end (ita_res_learn_hold; the
+// engine takes every learn); decisions valid/ready from the FIFO; next-hop table access pulses.
 module ita_action_resolver
   import ita_pkg::*;
   import ita_lpm_pkg::*;
@@ -32,6 +32,9 @@ module ita_action_resolver
 ) (
     input  logic                              i_clk,
     input  logic                              i_rst_n,
+    // core bus at the parser's input (packet ends, for the learn hold)
+    input  logic                              i_bus_take,
+    input  ita_bus_side_t                     i_bus_side,
     // parse results from the parser
     input  logic                              i_parse_valid,
     output logic                              o_parse_ready,    // registered, credit based
@@ -497,32 +500,32 @@ module ita_action_resolver
     end
   end
 
-  // Learning: a source miss, or a station move of a non-static entry.
+  // Learning: a source miss, or a station move of a non-static entry. The request waits for
+  // the packet's end on the bus and is dropped for a packet cut by a port reset.
   logic           learn_nxt;
-  logic           learn_valid_r;
-  ita_learn_req_t learn_r;
+  ita_learn_req_t learn_m;
 
+  assign learn_m.key = ctx_m.learn_key;
+  assign learn_m.port = ctx_m.src_port;
   assign learn_nxt = ctx_m_valid && ctx_m.learn_enable && vlan_learn_ok
                   && (!i_em_rsp.src_hit || (station_move && !i_em_rsp.src_static));
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      learn_valid_r <= 1'b0;
-    end else begin
-      learn_valid_r <= learn_nxt;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (learn_nxt) begin
-      learn_r.key  <= ctx_m.learn_key;
-      learn_r.port <= ctx_m.src_port;
-    end
-  end
-
   // Every learn is offered; the engine filters, queues or counts it as lost.
-  assign o_learn_valid = learn_valid_r;
-  assign o_learn       = learn_r;
+  ita_res_learn_hold #(
+      .CFG         (CFG),
+      .MERGE_STAGES(STAGES)
+  ) u_learn_hold (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_bus_take   (i_bus_take),
+      .i_bus_side   (i_bus_side),
+      .i_merge_valid(ctx_m_valid),
+      .i_merge_tag  (ctx_m.tag),
+      .i_learn_valid(learn_nxt),
+      .i_learn      (learn_m),
+      .o_learn_valid(o_learn_valid),
+      .o_learn      (o_learn)
+  );
 
   // Trace tap: the exact-match response of a frame with the trace flag that looked up.
   ita_trace_em_t trace_em_r;

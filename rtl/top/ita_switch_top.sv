@@ -334,6 +334,8 @@ module ita_switch_top #(
   ) u_action_resolver (
       .i_clk          (i_core_clk),
       .i_rst_n        (core_rst_n),
+      .i_bus_take     (agg_bus_valid && agg_bus_ready),
+      .i_bus_side     (agg_bus_side),
       .i_parse_valid  (parse_valid),
       .o_parse_ready  (parse_ready),
       .i_parse        (parse_result),
