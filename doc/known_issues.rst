@@ -23,10 +23,6 @@ Missed targets and failing tests
   fault was not found. Levers not built: the exact-match key from the VLAN stage, a decision
   meeting an empty queue without the enqueue, the cell read overlapped with the scheduler's
   decision, the egress FIFO's RAM word offered at once.
-* ``sched_corner`` (Lab-min, known fail by verdict): the merged tree no longer reaches the
-  requirements' corner (enqueue and dequeue on a single-cell queue in one cycle while its
-  shaper runs out) in Lab-min, though each branch alone did and Edge-switch does; cause not
-  found.
 * ``burst_accept`` (Edge-switch, known fail): 0.969 packets accepted per core cycle over the
   whole backlog, target 1: the ingress aggregator offers no bus word in about 4 % of the
   cycles; the parser never stalls.

@@ -2049,6 +2049,21 @@ this work, and an Edge-switch simulation got about 13 % of a core: the Edge-swit
        errors)`` (the learn and ``LEARN_NEW``)
      - with the hold: Lab-min seed 1 passes (``dv/run_tests.sh``); Edge-switch: see the
        known-issues list for the run
+   * - The requirements' corner case at the top level in Lab-min (enqueue and dequeue on a
+       single-cell queue in one cycle while its shaper runs out): not reached on the merged
+       tree. Cause: the core and port clocks (625 and 390.625 MHz) repeat their phase every 8
+       core cycles; with one source port the enqueues fall on 5 of the 8 phases (0, 1, 3, 5, 6)
+       and with the refill period of 8 the shaper-gated dequeue requests on one (2,573 of 2,621
+       on phase 2), which the merged tree's pipeline latency puts outside the enqueue phases
+     - ``sched_corner``: refill period 9 (prime to 8), so the requests move over every phase;
+       ``+corner_period=8`` gives the old traffic. The probe counts a queue whose lists hold
+       one entry of one cell (``o_q_pkts`` and the head's cell count) instead of the
+       admission's cell count (the two agreed in every occurrence of the run below)
+     - Lab-min, seed 1, with ``+corner_period=8``: fails, ``corner case reached 0 times``
+       (2,621 dequeues; no cycle with an enqueue and a dequeue request of the queue at all);
+       with period 9: passes, 45 occurrences in 2,622 dequeues (225,459 wire bytes in 112,762
+       cycles, at most 227,353), dequeue requests on every phase (293 to 360 each)
+     - Edge-switch: see the known-issues list for the run
 
 Idle latency: the cells and units of the cycle budget
 ------------------------------------------------------

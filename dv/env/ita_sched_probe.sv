@@ -2,18 +2,22 @@
 // dequeue" and "Queues: enqueue"): every core-clock edge it hands the watched port's
 // non-empty flags, the dequeue request (i_deq_valid, i_deq_qid) and the dequeue response
 // (o_deq_valid, o_deq.qid, o_deq.frame_len) to ita_env_pkg::ita_sched_log, and reports each
-// cycle in which a queue holding exactly one cell (o_q_cells) is both enqueued (o_evt_enq)
-// and dequeued (i_deq_valid). In reset it drops the requests awaiting a response (a reset under
-// traffic discards them). Drives nothing.
+// cycle in which a queue whose lists hold exactly one entry of one cell (o_q_pkts and the
+// head's cell count) is both enqueued (o_evt_enq, the lists' L stage) and dequeued
+// (i_deq_valid). The admission's cell count (o_q_cells) is not the lists' content: it charges a
+// packet from the cycle after its J stage, which may be before its enqueue reaches L. In reset
+// it drops the requests awaiting a response (a reset under traffic discards them). Drives
+// nothing.
 `timescale 1ps / 1ps
 module ita_sched_probe #(
-    parameter int unsigned NQ    = 72,  // queues of the configuration
-    parameter int unsigned OCC_W = 16   // width of a queue's cell count
+    parameter int unsigned NQ     = 72,  // queues of the configuration
+    parameter int unsigned PKTS_W = 16   // width of a queue's entry count
 ) (
     input logic clk,  // core clock
     input logic rst_n,  // core reset, synchronized
     input logic [NQ-1:0] q_nonempty,  // a queue holds a packet not yet dequeued
-    input logic [OCC_W-1:0] q_cells[NQ],  // cells held per queue
+    input logic [PKTS_W-1:0] q_pkts[NQ],  // entries in each queue's lists
+    input ita_pkg::ita_qlink_t [NQ-1:0] q_head,  // each queue's first entry
     input logic deq_req,  // dequeue request
     input ita_pkg::ita_qid_t deq_req_qid,
     input logic deq_rsp,  // dequeue response
@@ -32,7 +36,8 @@ module ita_sched_probe #(
       ita_env_pkg::ita_sched_log::step(ne, deq_req === 1'b1, int'(deq_req_qid), deq_rsp === 1'b1,
                                        int'(deq_rsp_desc.qid), int'(deq_rsp_desc.frame_len));
       if (deq_req === 1'b1 && evt_enq.valid === 1'b1 && evt_enq.has_qid === 1'b1
-          && evt_enq.qid == deq_req_qid && q_cells[deq_req_qid] == OCC_W'(1)) begin
+          && evt_enq.qid == deq_req_qid && q_pkts[deq_req_qid] == PKTS_W'(1)
+          && q_head[deq_req_qid].next_cells == ita_pkg::CELL_CNT_W'(1)) begin
         ita_env_pkg::ita_sched_log::corner(int'(deq_req_qid));
       end
     end else begin

@@ -145,13 +145,14 @@ bind ita_observe ita_obs_evt_probe u_tb_obs_evt_probe (
 );
 
 bind ita_queue_manager ita_sched_probe #(
-    .NQ   (ita_pkg::ita_num_queues(CFG)),
-    .OCC_W(OCC_W)
+    .NQ    (ita_pkg::ita_num_queues(CFG)),
+    .PKTS_W(PKTS_W)
 ) u_tb_sched_probe (
     .clk         (i_clk),
     .rst_n       (i_rst_n),
     .q_nonempty  (o_q_nonempty),
-    .q_cells     (o_q_cells),
+    .q_pkts      (o_q_pkts),
+    .q_head      (u_lists.head_r),
     .deq_req     (i_deq_valid),
     .deq_req_qid (i_deq_qid),
     .deq_rsp     (o_deq_valid),

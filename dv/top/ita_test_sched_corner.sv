@@ -8,7 +8,11 @@
 // below burst + one increment (egress scheduler chapter, "Burst"), and the shortest frame's
 // wire length exceeds that. The probe ita_sched_probe counts the cycles in which the queue
 // manager's lists hold one cell of the queue, an enqueue of the queue is issued (o_evt_enq)
-// and its dequeue requested (i_deq_valid).
+// and its dequeue requested (i_deq_valid). The refill period is 9 cycles (+corner_period=<n>
+// sets another): the core and port clocks (625 and 390.625 MHz) repeat their phase every 8 core
+// cycles, so with one source port every enqueue falls on a few fixed phases of 8 cycles, and
+// with a period of 8 every shaper-gated request falls on one fixed phase, the two sets set apart
+// or not by the pipeline's latency; a period prime to 8 moves the request over every phase.
 // Checks: the corner case reached at least CORNER_MIN times; after each dequeue the queue is
 // not requested again before the refills that make its count non-negative (at least
 // ceil((W - burst - r) / r) ticks, r the increment in bytes, W the frame's wire length); its wire
@@ -17,7 +21,7 @@
 // scoreboard and the counters (admission drops included).
 class ita_test_sched_corner extends ita_test_sched;
   localparam int unsigned CP = 1;
-  localparam int unsigned C_PERIOD = 8;
+  int unsigned C_PERIOD = 9;
   localparam longint unsigned RATE_BPS = 64'd10_000_000_000;
   localparam int unsigned C_BURST = 32;
   localparam int unsigned CORNER_MIN = 10;
@@ -41,6 +45,7 @@ class ita_test_sched_corner extends ita_test_sched;
     longint unsigned n_deq;
     int unsigned     n;
     if (!$value$plusargs("sched_frames=%d", n)) n = frames_per_port;
+    if (!$value$plusargs("corner_period=%d", C_PERIOD)) C_PERIOD = 9;
     if (!ita_sched_log::seen) begin
       cycles(10);
       if (!ita_sched_log::seen) begin
