@@ -234,13 +234,13 @@ Design limitations
 Verification gaps
 -----------------
 
-* ``vlan_bridging``'s and ``acl``'s expected frames come from the SystemVerilog model, not from
-  scapy frames replayed at the top level: the model's VLAN-table tagging (rule 2b) and DSCP
-  rewrite (rule 7) are checked against scapy's frames by the corpus (``ita_edit_model_tb``, 56
-  VLAN-table and 135 DSCP cases, model only), but no corpus case of either kind runs through
-  the switch (the ``edit`` test's replay programs neither the VLAN table nor the ACL). The
-  corpus has no VLAN retag (a VID translation is not a rule of the VLAN table). The ACL model
-  and tests were written by the ACL stage's designer, the DSCP rewrite's too.
+* ``vlan_bridging``'s and ``acl``'s expected frames come from the SystemVerilog model; the
+  ``edit`` test replays 34 corpus cases of the VLAN table's tagging (rule 2b) and the DSCP
+  rewrite (rule 7) through the switch against scapy's frames (one ACL rule per ingress port,
+  VIDs 2 to 15 so that Lab-min's table holds them), but the corpus's other 56 VLAN-table and
+  135 DSCP cases (VIDs up to 4,094, TTL 0 and 1, the checksum corners) are checked against
+  the model only. The VLAN table has no retag (a VID translation is not one of its rules). The
+  ACL model and tests were written by the ACL stage's designer, the DSCP rewrite's too.
 * ``ita_ctrl`` was not synthesized in Edge-switch with the request tracking per owner (its
   tests pass in both configurations).
 * ``ita_ctrl_tb`` does not cover the fast table path, the snapshot window or accesses in
@@ -251,6 +251,13 @@ Verification gaps
   to the other ports (Lab-min's 256 cells cannot queue 4,096 frames behind it); the
   observability model's probe records are keyed by the 12-bit tag, and only this test pins a
   held trace's records across a tag wrap.
+* Not run in Edge-switch after this change (the shared machine's Edge-switch build queue did
+  not reach it): ``port_reset_midframe`` (added to Edge-switch; passes in Lab-min),
+  ``sched_corner`` with the refill period of 9 (passed in Edge-switch with 8) and ``edit``
+  with the VLAN-table and DSCP replay cases (Lab-min seeds 1 and 2 pass). The learn hold
+  (``ita_res_learn_hold``) was not timed: ``make synth UNIT=ita_action_resolver`` was not run
+  after it; its new logic is a 13-bit flop FIFO and one register in front of the learn
+  output register.
 * Not run after the last changes: ``ita_sched_tb.cover``, ``edit`` seed 2, ``obs_trace`` in
   Edge-switch before this release's suite run; the extra-slot rule's first failure was seen
   only together with the missing tagging (one planted copy carried both).

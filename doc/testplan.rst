@@ -2047,8 +2047,8 @@ this work, and an Edge-switch simulation got about 13 % of a core: the Edge-swit
        counted once and nothing left port 2. With the bus check's cut-packet rule on the same
        design: fails with ``the frame cut by the reset was learned (SEARCH TBL_OK, index 44) (2
        errors)`` (the learn and ``LEARN_NEW``)
-     - with the hold: Lab-min seed 1 passes (``dv/run_tests.sh``); Edge-switch: see the
-       known-issues list for the run
+     - with the hold: Lab-min seed 1 passes (``dv/run_tests.sh``, and again on the final
+       tree); Edge-switch not run (see the known-issues list)
    * - The requirements' corner case at the top level in Lab-min (enqueue and dequeue on a
        single-cell queue in one cycle while its shaper runs out): not reached on the merged
        tree. Cause: the core and port clocks (625 and 390.625 MHz) repeat their phase every 8
@@ -2063,7 +2063,32 @@ this work, and an Edge-switch simulation got about 13 % of a core: the Edge-swit
        (2,621 dequeues; no cycle with an enqueue and a dequeue request of the queue at all);
        with period 9: passes, 45 occurrences in 2,622 dequeues (225,459 wire bytes in 112,762
        cycles, at most 227,353), dequeue requests on every phase (293 to 360 each)
-     - Edge-switch: see the known-issues list for the run
+     - final tree, Lab-min seed 1: passes, 45 occurrences. Edge-switch not run with period 9
+       (see the known-issues list)
+   * - The VLAN table's tagging (rule 2b) and the ACL's DSCP rewrite (rule 7) through the
+       switch against scapy's frames
+     - ``edit`` (top, both configurations): the corpus's replay cases (``rp_vt_*``: every
+       received tagging against an untagged and a tagged member, VIDs 2 to 15, half with a
+       DSCP rewrite; ``rp_dscp_*``: bridged and routed copies with a MAC rewrite, a push, a pop
+       with a swap over the reference stacks). ACL rule ``s`` matches slot ``s``'s ingress
+       port with profile ``s``, which carries the case's DSCP; the VLAN-table cases run with
+       ``VLAN_CTRL`` on, each VLAN holding its cases' ingress and egress ports. Every frame
+       byte for byte against scapy's and against the model. No retag case: a VID translation
+       is not a rule of the VLAN table (the next hop's VLAN rewrite, rule 2, is in the routed
+       corpus)
+     - on a copy with two planted faults (the editor's ``vlan_untagged`` tied to 0, every
+       port a tagged member; bit 2 of the IPv4 TOS written as 0 by the DSCP rewrite), Lab-min
+       seed 1: fails (86 errors), 911 of 927 top-level cases equal to scapy's frame, VLAN
+       table 4 of 14, DSCP rewrite 17 of 26 (every older case equal). The first run on the
+       design failed by the test: two cases of one batch shared a VID and the second entry
+       write took the first case's ingress port out (dropped by the ingress filter in the
+       model and the switch alike); the batch now writes one entry per VID with the ports of
+       all its cases
+     - on the design, Lab-min seeds 1 and 2 (``dv/top/ita_top_run.sh``): pass, 927 of 927
+       top-level cases equal to scapy's frame (VLAN table 14 of 14, DSCP rewrite 26 of 26);
+       ``acl`` (Lab-min, seed 1) passes with its register and rule access moved into
+       ``ita_acl_cfg``; ``edit_corpus_check`` and ``ita_edit_model_tb`` pass on the new corpus
+       (1,124 cases). Edge-switch not run (see the known-issues list)
 
 Idle latency: the cells and units of the cycle budget
 ------------------------------------------------------

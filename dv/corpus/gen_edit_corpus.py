@@ -20,12 +20,14 @@ without options), IPv6 (with and without extension headers) and a non-IP payload
 an untagged member (the outer tag removed: one tag, two tags, the 0x88A8 TPID) or a tagged
 member (an untagged frame gets {0x8100, PCP 0, DEI 0, VID}; a tagged one is kept), with and
 without a DSCP rewrite, at 60 bytes (a pop pads to 60) and longer. Model only (top = 0), as
-the DSCP cases; vlan_bridging checks the switch against that model.
+the DSCP cases; vlan_bridging checks the switch against that model. A set of replay cases
+(names rp_*, top = 1) with VIDs 2 to 15 runs through the switch in the edit test.
 
 DSCP rewrite (rule 7, the ternary ACL's profile action): cases with a DSCP set it in the IPv4
 TOS or the IPv6 traffic class (ECN kept), the IPv4 checksum recomputed by scapy; they are
-checked against the reference model only (top = 0: the top-level replay programs no ACL), and
-the ACL test checks the switch's edited frames against that model.
+checked against the reference model only (top = 0), and the ACL test checks the switch's
+edited frames against that model; the replay cases (rp_*, top = 1) have the edit test program
+an ACL rule with the DSCP-rewrite profile and run them through the switch.
 
 Top-level replay: a case with top = 1 is one the switch can produce from its input frame by
 routing or bridging (IP with TTL 2 or more for a routed copy). Its slot s (0 to 3) names the
@@ -304,8 +306,9 @@ class Corpus:
             data += self.rand_bytes(size - len(data))
         return data
 
-    def add(self, name, data, tags, n_labels, kind, cfg, top=1):
-        """Appends one case: the input dissected into a header list, the expected output."""
+    def add(self, name, data, tags, n_labels, kind, cfg, top=1, replay=False):
+        """Appends one case: the input dissected into a header list, the expected output.
+        A DSCP or VLAN-table case is replayed at the top level only when asked (replay)."""
         assert FRAME_MIN <= len(data) <= FRAME_MAX, (name, len(data))
         hdr = 14 + 4 * (len(tags) + n_labels)
         pos = 12
@@ -329,7 +332,7 @@ class Corpus:
             ttl = frame.l3.hlim
         if cfg.edit_idx and (ttl is None or ttl < 2):
             top = 0
-        if cfg.dscp is not None or cfg.vlan_table is not None:
+        if (cfg.dscp is not None or cfg.vlan_table is not None) and not replay:
             top = 0
         self.cases.append((name, top, cfg, (len(tags), n_labels, kind), data, edit(frame, cfg)))
 
@@ -534,17 +537,23 @@ def build_corpus():
         data = c.frame(((0x8100, 8),), n_labels, L3_NONE, slot, 64, True)
         c.add("nonip_mpop_m%d" % n_labels, data, ((0x8100, 8),), n_labels, L3_NONE, cfg)
     n = dscp_cases(c, n)
-    vlan_table_cases(c, n)
+    n = vlan_table_cases(c, n)
+    replay_cases(c, n)
     return c.cases
+
+
+# Received taggings of the VLAN-table cases: name, tags (TPID, VID; the outer VID is the case's
+# VLAN), MPLS labels, L3 kind.
+VLAN_TAGGINGS = (
+    ("v0_ipv4", (), 0, L3_IPV4), ("v0_ipv6", (), 0, L3_IPV6),
+    ("v1_ipv4", ((0x8100, 0),), 0, L3_IPV4), ("v1_ad_ipv6", ((0x88A8, 0),), 0, L3_IPV6),
+    ("v2_ipv4", ((0x8100, 0), (0x8100, 77)), 0, L3_IPV4),
+    ("v1_m1_ipv4", ((0x8100, 0),), 1, L3_IPV4), ("v0_nonip", (), 1, L3_NONE))
 
 
 def vlan_table_cases(c, n):
     """Rule 2b: every received tagging against an untagged and a tagged member port."""
-    for name, tags, n_labels, kind in (
-            ("v0_ipv4", (), 0, L3_IPV4), ("v0_ipv6", (), 0, L3_IPV6),
-            ("v1_ipv4", ((0x8100, 0),), 0, L3_IPV4), ("v1_ad_ipv6", ((0x88A8, 0),), 0, L3_IPV6),
-            ("v2_ipv4", ((0x8100, 0), (0x8100, 77)), 0, L3_IPV4),
-            ("v1_m1_ipv4", ((0x8100, 0),), 1, L3_IPV4), ("v0_nonip", (), 1, L3_NONE)):
+    for name, tags, n_labels, kind in VLAN_TAGGINGS:
         for untagged in (1, 0):
             for dscp in (None, c.rng.randrange(64)):
                 for size in (FRAME_MIN, c.rng.randrange(61, 300)):
@@ -558,6 +567,56 @@ def vlan_table_cases(c, n):
                     c.add("vt_%s_%s%s_%d" % (name, "untagged" if untagged else "tagged",
                                              "_dscp" if dscp is not None else "", size),
                           data, vtags, n_labels, kind, cfg)
+    return n
+
+
+def replay_cases(c, n):
+    """Top-level replays of rule 2b and rule 7 (top = 1): the VLAN-table cases with VIDs 2 to
+    15 (within Lab-min's 16-entry table), every received tagging against an untagged and a
+    tagged member, half of them with a DSCP rewrite; DSCP rewrites of bridged and routed
+    copies (with a push, a pop and a swap) over the reference stacks. The testbench programs
+    the VLAN entry (ingress and egress port members, the egress port untagged or not, the
+    ingress port's default VID the case's VID for an untagged frame) and an ACL rule on the
+    ingress port with a DSCP-rewrite profile. A retag (a VID translation) is not a rule of the
+    VLAN table; the next hop's VLAN rewrite (rule 2) is among the routed cases above."""
+    for name, tags, n_labels, kind in VLAN_TAGGINGS:
+        for untagged in (1, 0):
+            slot = n % SLOTS
+            n += 1
+            vid = c.rng.randrange(2, 16)
+            dscp = c.rng.randrange(64) if (n % 2 == 0 and kind != L3_NONE) else None
+            size = c.rng.choice((FRAME_MIN, c.rng.randrange(61, 300)))
+            vtags = tuple((tpid, vid if i == 0 else v) for i, (tpid, v) in enumerate(tags))
+            data = c.frame(vtags, n_labels, kind, slot, size, False)
+            cfg = Settings(port=slot, dscp=dscp, vlan_table=(vid, untagged))
+            c.add("rp_vt_%s_%s%s_%d" % (name, "untagged" if untagged else "tagged",
+                                        "_dscp" if dscp is not None else "", size),
+                  data, vtags, n_labels, kind, cfg, replay=True)
+    for sname, tags, n_labels, kind, l3kw in STACKS[:5]:
+        for ename, routed, kw in (("bridged", False, {}), ("mac", True, {}),
+                                  ("vpush", True, dict(vlan_op=VLAN_PUSH)),
+                                  ("vpop_mswap", True, dict(vlan_op=VLAN_POP,
+                                                            mpls_op=MPLS_SWAP))):
+            slot = n % SLOTS
+            n += 1
+            dscp = c.rng.randrange(64)
+            size = c.rng.choice((FRAME_MIN, c.rng.randrange(61, 400)))
+            data = c.frame(tags, n_labels, kind, slot, size, routed, **l3kw)
+            cfg = dscp_cfg(c, slot, routed, dscp, kw)
+            c.add("rp_dscp_%s_%s_%d" % (sname, ename, size), data, tags, n_labels, kind, cfg,
+                  replay=True)
+
+
+def dscp_cfg(c, slot, routed, dscp, kw):
+    """Settings of a DSCP case: a routed copy with random next-hop fields and the edits of kw,
+    or a bridged copy."""
+    if not routed:
+        return Settings(port=slot, dscp=dscp)
+    cfg = routed_cfg(c, slot, dscp=dscp)
+    randomize(c, cfg)
+    for key, value in kw.items():
+        setattr(cfg, key, value)
+    return cfg
 
 
 def dscp_cases(c, n):
@@ -580,13 +639,7 @@ def dscp_cases(c, n):
                     hdr = 14 + 4 * (len(tags) + n_labels)
                     dscp = (data[hdr + 1] >> 2) if kind == L3_IPV4 else (
                         ((data[hdr] & 0x0F) << 2) | (data[hdr + 1] >> 6))
-                if routed:
-                    cfg = routed_cfg(c, slot, dscp=dscp)
-                    randomize(c, cfg)
-                    for key, value in kw.items():
-                        setattr(cfg, key, value)
-                else:
-                    cfg = Settings(port=slot, dscp=dscp)
+                cfg = dscp_cfg(c, slot, routed, dscp, kw)
                 c.add("dscp_%s_%s_%d" % (sname, ename, size), data, tags, n_labels, kind, cfg)
     for target in (0x0000, 0x0001, 0x00FF, 0xFEFF, 0xFF00, 0xFFFE):
         for routed in (False, True):

@@ -29,10 +29,12 @@ class ita_test_acl extends ita_test_base;
   int unsigned        n_cnt_checked;
   int unsigned        n_cnt_mismatch;
   bit                 stop_hot;
+  ita_acl_cfg         acl;
 
   function new(ita_env env, int unsigned per_port);
     super.new("acl", env);
     this.per_port   = per_port;
+    acl             = new(env);
     // Lab-min's run takes about 220,000 core cycles (seed 1): its watchdog at 800,000 ends a
     // run whose control accesses stop being answered within minutes, not hours.
     max_core_cycles = (env.np > 4) ? 12000000 : 800000;
@@ -42,49 +44,23 @@ class ita_test_acl extends ita_test_base;
   // Register and table access, kept in step with the model
   // ------------------------------------------------------------------------------------------
 
+  // Through ita_acl_cfg, which keeps the model in step.
   task automatic acl_ctrl(bit enable, bit ipv6);
-    env.regs.wr(A_ACL_CTRL, {30'h0, ipv6, enable});
-    env.model.acl.enable = enable;
-    env.model.acl.ipv6   = ipv6;
+    acl.ctrl(enable, ipv6);
   endtask
 
   task automatic wait_ready();
-    logic [31:0] v;
-    for (int i = 0; i < 400; i++) begin
-      env.regs.rd(A_ACL_STATUS, v);
-      if (v[0] && !v[1]) return;
-      cycles(200);
-    end
-    ita_log::error($sformatf("ACL_STATUS 0x%08x: not ready and idle", v));
+    acl.wait_ready();
   endtask
 
   task automatic tbl_write(int unsigned r, int unsigned word, logic [127:0] d,
                            output ita_pkg::ita_tbl_status_e st);
-    logic [  1:0] resp;
-    logic [ 23:0] ri;
-    logic [127:0] rd;
-    for (int attempt = 0; attempt < 50; attempt++) begin
-      env.regs.tbl(ita_pkg::TBL_ACL_RULE, ita_pkg::TBL_OP_WRITE, 24'(r * 8 + word), d, 4, 0, 1'b0,
-                   resp, st, ri, rd);
-      if (st != ita_pkg::TBL_ERR_BUSY) return;
-      cycles(300);
-    end
+    acl.tbl_write(r, word, d, st);
   endtask
 
-  // Words 1 to 6 stage the value and mask, word 0 commits them with the valid bit and profile.
   task automatic rule_write(int unsigned r, bit v, bit [367:0] value, bit [367:0] mask,
                             int unsigned prof, bit to_model = 1'b1);
-    ita_pkg::ita_tbl_status_e st;
-    for (int unsigned w = 1; w <= 6; w++) begin
-      bit [367:0] src;
-      src = (w <= 3) ? value : mask;
-      tbl_write(r, w, 128'(src >> (128 * ((w - 1) % 3))), st);
-      if (st != ita_pkg::TBL_OK)
-        ita_log::error($sformatf("ACL rule %0d word %0d: %s", r, w, st.name()));
-    end
-    tbl_write(r, 0, 128'({prof[3:0], 3'b000, v}), st);
-    if (st != ita_pkg::TBL_OK) ita_log::error($sformatf("ACL rule %0d commit: %s", r, st.name()));
-    if (to_model) env.model.acl.set_rule(r, v, value, mask, prof);
+    acl.rule_write(r, v, value, mask, prof, to_model);
   endtask
 
   // Reads a rule back and compares it with what was written.
@@ -189,8 +165,7 @@ class ita_test_acl extends ita_test_base;
         9, 10, 11: a = {6'($urandom()), 1'b1, 7'($urandom())};
         default:   a = {8'h00, 6'($urandom())};
       endcase
-      env.regs.wr(A_ACL_PROFILE + 16'(4 * p), 32'(a));
-      env.model.acl.profile[p] = a;
+      acl.profile(p, a);
     end
     // Mirror destination: a MAC port, or the CPU port in the second mode.
     env.regs.wr(A_MIRROR_CTRL, {23'h0, 1'b1, 1'b0, 3'd0, 4'(ipv6 ? np : 1)});

@@ -6,6 +6,12 @@
 // compares the frame the block sends with the scapy frame byte for byte (the scoreboard checks
 // it against the reference model as well). Routes 10.0.s.0/24 and 2001:db8:0:s::/64 lead to
 // next hop s + 1; the router MAC of port p is 02:52:00:00:00:1p (the corpus's conventions).
+// The corpus's replay cases of the VLAN table (rule 2b) and the DSCP rewrite (rule 7) run the
+// same way: ACL rule s matches the ingress port of slot s and takes profile s, which carries the
+// DSCP of the slot's case (a plain permit otherwise); the VLAN-table cases run last, with
+// VLAN_CTRL enabled, each case's VLAN holding its ingress and egress port (the egress port an
+// untagged member or not, as the case says) and, for an untagged frame, the ingress port's
+// default VID set to the case's VID. Their expected frames are scapy's as well.
 // Phase 2, random: next hops 1 to 15 with random VLAN and MPLS operations and fields, random
 // untag_default and default VIDs on every port (the CPU port too), routed IPv4 and IPv6 frames
 // (a few with TTL 0 or 1, trapped unedited) mixed with bridged traffic, frames that grow and
@@ -26,11 +32,17 @@ class ita_test_edit extends ita_test_l3_base;
   int unsigned n_corpus_cnt;  // top-level cases the corpus holds
   ita_expect late[$];  // corpus frames not delivered within their batch
   ita_edit_case late_case[$];
+  ita_acl_cfg acl;
+  ita_vlan_cfg vlan;
+  int unsigned n_replay_vlan;  // VLAN-table cases matched to the scapy frame
+  int unsigned n_replay_dscp;  // DSCP-rewrite cases matched to the scapy frame
 
   function new(ita_env env, int unsigned per_port);
     super.new("edit", env);
     this.per_port   = per_port;
     max_core_cycles = 12000000;
+    acl             = new(env);
+    vlan            = new(env);
     if (!$value$plusargs("EDIT_CORPUS=%s", corpus)) corpus = "dv/tests/cases/edit_corpus.hex";
   endfunction
 
@@ -96,6 +108,35 @@ class ita_test_edit extends ita_test_l3_base;
         env.set_port_vid(s, c.default_vid);
       if (env.model.edit.untag_default[s] != c.untag) env.set_edit_port(s, c.untag);
       if (c.edit_idx != 0) nh_write(c.edit_idx, c.nh);
+      // Profile s: the case's DSCP rewrite, or a plain permit.
+      begin
+        bit [13:0] a;
+        a = (c.dscp >= 0) ? ita_acl_cfg::dscp_permit(6'(c.dscp)) : '0;
+        if (env.model.acl.profile[s] != a) acl.profile(s, a);
+      end
+    end
+    // VLAN-table cases: the VLAN of the ingress and egress port, after the egress settings
+    // above (an untagged frame's VLAN is its ingress port's default VID). Cases of one batch
+    // may share a VID: its entry holds the ports of all of them.
+    begin
+      logic [15:0] member  [int unsigned];
+      logic [15:0] untagged[int unsigned];
+      for (int unsigned s = 0; s < SLOTS; s++) begin
+        ita_edit_case c;
+        int unsigned  ing;
+        c = batch[s];
+        if (c == null || !c.vlan_table) continue;
+        ing = (s + 1) % SLOTS;
+        if (!member.exists(c.vlan_vid)) begin
+          member[c.vlan_vid]   = '0;
+          untagged[c.vlan_vid] = '0;
+        end
+        member[c.vlan_vid] |= 16'((1 << s) | (1 << ing));
+        if (c.vlan_untagged) untagged[c.vlan_vid] |= 16'(1 << s);
+        if (c.in[12] != 8'h81 && !(c.in[12] == 8'h88 && c.in[13] == 8'ha8))
+          env.set_port_vid(ing, c.vlan_vid);
+      end
+      foreach (member[vid]) vlan.write_vlan(vid, member[vid], untagged[vid], 1'b0);
     end
     // Station entries of bridged cases, in the VLAN the ingress port looks them up in.
     for (int unsigned s = 0; s < SLOTS; s++) begin
@@ -165,6 +206,8 @@ class ita_test_edit extends ita_test_l3_base;
                          ));
         end else begin
           n_corpus_ok++;
+          if (c.vlan_table) n_replay_vlan++;
+          if (c.dscp >= 0) n_replay_dscp++;
         end
       end
     end
@@ -175,12 +218,39 @@ class ita_test_edit extends ita_test_l3_base;
     end
   endtask
 
+  // ACL rules 0 to 3: rule s matches every frame of slot s's ingress port and takes profile s
+  // (a permit until a case asks for its DSCP rewrite).
+  task automatic setup_acl();
+    acl.wait_ready();
+    acl.ctrl(1'b0, 1'b0);
+    for (int unsigned s = 0; s < SLOTS; s++) begin
+      bit [367:0] v;
+      bit [367:0] m;
+      v      = '0;
+      m      = '0;
+      v[3:0] = 4'((s + 1) % SLOTS);
+      m[3:0] = 4'hF;
+      acl.profile(s, '0);
+      acl.rule_write(s, 1'b1, v, m, s);
+    end
+    acl.wait_ready();
+    acl.ctrl(1'b1, 1'b0);
+  endtask
+
   task automatic run_corpus();
-    ita_edit_case cases [$];
+    ita_edit_case cases   [$];
+    ita_edit_case vt_cases[$];
     string        msg;
     int           count;
-    n_corpus_cnt = 0;
+    int unsigned  n_vt;
+    int unsigned  n_ds;
+    n_corpus_cnt  = 0;
+    n_replay_vlan = 0;
+    n_replay_dscp = 0;
+    n_vt          = 0;
+    n_ds          = 0;
     foreach (batch[s]) batch[s] = null;
+    setup_acl();
     count = ita_edit_case::load(corpus, cases, msg);
     if (count < 0) ita_log::error(msg);
     else if (count != cases.size())
@@ -191,6 +261,12 @@ class ita_test_edit extends ita_test_l3_base;
       c = cases[i];
       if (!c.top) continue;
       n_corpus_cnt++;
+      if (c.dscp >= 0) n_ds++;
+      if (c.vlan_table) begin
+        n_vt++;
+        vt_cases.push_back(c);
+        continue;
+      end
       if (c.slot >= SLOTS || (c.edit_idx != 0 && (c.edit_idx != c.slot + 1 ||
                                                  c.rmac != ROUTER_MAC_BASE + 48'(c.slot))))
         ita_log::error($sformatf("corpus case %s breaks the slot conventions", c.name));
@@ -198,14 +274,29 @@ class ita_test_edit extends ita_test_l3_base;
       batch[c.slot] = c;
     end
     run_batch();
+    // The VLAN-table cases with 802.1Q bridging on.
+    vlan.set_enable(1'b1);
+    foreach (vt_cases[i]) begin
+      if (batch[vt_cases[i].slot] != null) run_batch();
+      batch[vt_cases[i].slot] = vt_cases[i];
+    end
+    run_batch();
+    vlan.set_enable(1'b0);
+    acl.ctrl(1'b0, 1'b0);
     ita_log::info($sformatf(
-                  "corpus: %0d top-level cases, %0d sent, %0d equal to scapy's frame",
+                  "corpus: %0d top-level cases, %0d sent, %0d equal to scapy's frame (VLAN table %0d of %0d, DSCP rewrite %0d of %0d)",
                   n_corpus_cnt,
                   n_corpus,
-                  n_corpus_ok
+                  n_corpus_ok,
+                  n_replay_vlan,
+                  n_vt,
+                  n_replay_dscp,
+                  n_ds
                   ));
     if (n_corpus_cnt == 0 || n_corpus_ok != n_corpus_cnt)
       ita_log::error("not every top-level corpus case matched its scapy frame");
+    if (n_vt == 0 || n_ds == 0)
+      ita_log::error("the corpus has no VLAN-table or no DSCP-rewrite case for the top level");
     // Frames of the corpus that left after their batch: when, and whether as scapy's frame.
     foreach (late[i]) begin
       ita_expect e;

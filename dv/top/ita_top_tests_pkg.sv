@@ -44,6 +44,7 @@ package ita_top_tests_pkg;
   `include "ita_test_ecmp.sv"
   `include "ita_test_line_rate_ecmp.sv"
   `include "ita_test_parse_depth.sv"
+  `include "ita_acl_cfg.sv"
   `include "ita_test_acl.sv"
   `include "ita_test_acl_line_rate.sv"
   // Multicast, flooding and mirroring.
