@@ -2048,7 +2048,9 @@ this work, and an Edge-switch simulation got about 13 % of a core: the Edge-swit
        design: fails with ``the frame cut by the reset was learned (SEARCH TBL_OK, index 44) (2
        errors)`` (the learn and ``LEARN_NEW``)
      - with the hold: Lab-min seed 1 passes (``dv/run_tests.sh``, and again on the final
-       tree); Edge-switch not run (see the known-issues list)
+       tree); ``make lint-top`` and ``make elab-top`` (Yosys: no latch, loop, undriven or
+       multiply driven net) pass in both configurations; Edge-switch not run (see the
+       known-issues list)
    * - The requirements' corner case at the top level in Lab-min (enqueue and dequeue on a
        single-cell queue in one cycle while its shaper runs out): not reached on the merged
        tree. Cause: the core and port clocks (625 and 390.625 MHz) repeat their phase every 8
