@@ -256,8 +256,9 @@ Verification gaps
   ``sched_corner`` with the refill period of 9 (passed in Edge-switch with 8) and ``edit``
   with the VLAN-table and DSCP replay cases (Lab-min seeds 1 and 2 pass). The learn hold
   (``ita_res_learn_hold``) was not timed: ``make synth UNIT=ita_action_resolver`` was not run
-  after it; its new logic is a 13-bit flop FIFO and one register in front of the learn
-  output register.
+  after it (the synthesis queue of the shared machine did not reach it); its new logic is a
+  32-entry FIFO of 13-bit flops and a hold register, and the learn output register's input
+  is now a 2:1 select gated by the FIFO head's cut bit, a register.
 * Not run after the last changes: ``ita_sched_tb.cover``, ``edit`` seed 2, ``obs_trace`` in
   Edge-switch before this release's suite run; the extra-slot rule's first failure was seen
   only together with the missing tagging (one planted copy carried both).

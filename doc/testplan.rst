@@ -2049,8 +2049,10 @@ this work, and an Edge-switch simulation got about 13 % of a core: the Edge-swit
        errors)`` (the learn and ``LEARN_NEW``)
      - with the hold: Lab-min seed 1 passes (``dv/run_tests.sh``, and again on the final
        tree); ``make lint-top`` and ``make elab-top`` (Yosys: no latch, loop, undriven or
-       multiply driven net) pass in both configurations; Edge-switch not run (see the
-       known-issues list)
+       multiply driven net) pass in both configurations; the other learning and lookup tests
+       pass with it in Lab-min, seed 1 (``learning``, ``cpu_write_race``, ``rx_error``,
+       ``random_unicast``, ``aging``, ``scenario_learn``; ``acl`` too); Edge-switch not run
+       (see the known-issues list)
    * - The requirements' corner case at the top level in Lab-min (enqueue and dequeue on a
        single-cell queue in one cycle while its shaper runs out): not reached on the merged
        tree. Cause: the core and port clocks (625 and 390.625 MHz) repeat their phase every 8
