@@ -2051,7 +2051,8 @@ this work, and an Edge-switch simulation got about 13 % of a core: the Edge-swit
        tree); ``make lint-top`` and ``make elab-top`` (Yosys: no latch, loop, undriven or
        multiply driven net) pass in both configurations; the other learning and lookup tests
        pass with it in Lab-min, seed 1 (``learning``, ``cpu_write_race``, ``rx_error``,
-       ``random_unicast``, ``aging``, ``scenario_learn``; ``acl`` too); Edge-switch not run
+       ``random_unicast``, ``aging``, ``scenario_learn``; ``acl``, ``vlan_bridging`` and
+       ``obs_trace`` too); Edge-switch not run
        (see the known-issues list)
    * - The requirements' corner case at the top level in Lab-min (enqueue and dequeue on a
        single-cell queue in one cycle while its shaper runs out): not reached on the merged
