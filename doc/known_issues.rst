@@ -23,18 +23,9 @@ Missed targets and failing tests
   fault was not found. Levers not built: the exact-match key from the VLAN stage, a decision
   meeting an empty queue without the enqueue, the cell read overlapped with the scheduler's
   decision, the egress FIFO's RAM word offered at once.
-* ``sched_corner`` (Lab-min, known fail by verdict): the merged tree no longer reaches the
-  requirements' corner (enqueue and dequeue on a single-cell queue in one cycle while its
-  shaper runs out) in Lab-min, though each branch alone did and Edge-switch does; cause not
-  found.
 * ``burst_accept`` (Edge-switch, known fail): 0.969 packets accepted per core cycle over the
   whole backlog, target 1: the ingress aggregator offers no bus word in about 4 % of the
   cycles; the parser never stalls.
-* ``port_reset_midframe`` (Lab-min, known fail by verdict): a port reset in the middle of a
-  frame marks it errored only at its end, so the resolver looks it up and learns its source
-  before the buffer aborts it (the frame is counted as one drop and not forwarded); the fix (a
-  reset handshake in the asynchronous FIFO, or learning held until the packet's verdict) is not
-  built, and the testbench's bus check has no rule for a cut frame; not run in Edge-switch.
 * ``tbl_owner_stall`` (Lab-min) passes on this tree (seed 1, every counter strict), where the
   environment's table access reads ``TBL_RESULT_INDEX`` and the data words back to back, and
   its known-fail mark is out; whether it passed on the tree before that change was not run.
@@ -216,6 +207,10 @@ Design limitations
   its dequeue is recognised by queue, ingress port and length.
 * Observability: a snapshot's histogram bins can be one dequeue short of its dequeue counters
   (the bins' snapshot point is two cycles earlier; found by reasoning, no test compares them).
+* A frame cut by a port reset while the ingress aggregator reads it (ingress aggregator
+  chapter, "Reset"): its learn is held and dropped, and the buffer manager aborts it, but its
+  lookup still sets the source entry's hit bit, its ACL rule hit is counted, and a capture or a
+  trace may record it (action resolver chapter, "Learning"); no test checks these.
 * Observability: the capture records the resolver's decision; drops decided later (admission,
   exhaustion, aborts) are not in the record.
 * The register reference and the register test's table are written by ``sw/ita_reg_gen.py``
@@ -253,13 +248,13 @@ Design limitations
 Verification gaps
 -----------------
 
-* ``vlan_bridging``'s and ``acl``'s expected frames come from the SystemVerilog model, not from
-  scapy frames replayed at the top level: the model's VLAN-table tagging (rule 2b) and DSCP
-  rewrite (rule 7) are checked against scapy's frames by the corpus (``ita_edit_model_tb``, 56
-  VLAN-table and 135 DSCP cases, model only), but no corpus case of either kind runs through
-  the switch (the ``edit`` test's replay programs neither the VLAN table nor the ACL). The
-  corpus has no VLAN retag (a VID translation is not a rule of the VLAN table). The ACL model
-  and tests were written by the ACL stage's designer, the DSCP rewrite's too.
+* ``vlan_bridging``'s and ``acl``'s expected frames come from the SystemVerilog model; the
+  ``edit`` test replays 34 corpus cases of the VLAN table's tagging (rule 2b) and the DSCP
+  rewrite (rule 7) through the switch against scapy's frames (one ACL rule per ingress port,
+  VIDs 2 to 15 so that Lab-min's table holds them), but the corpus's other 56 VLAN-table and
+  135 DSCP cases (VIDs up to 4,094, TTL 0 and 1, the checksum corners) are checked against
+  the model only. The VLAN table has no retag (a VID translation is not one of its rules). The
+  ACL model and tests were written by the ACL stage's designer, the DSCP rewrite's too.
 * ``ita_ctrl`` was not synthesized in Edge-switch with the request tracking per owner (its
   tests pass in both configurations).
 * ``ita_ctrl_tb`` does not cover the fast table path, the snapshot window or accesses in
@@ -270,6 +265,14 @@ Verification gaps
   to the other ports (Lab-min's 256 cells cannot queue 4,096 frames behind it); the
   observability model's probe records are keyed by the 12-bit tag, and only this test pins a
   held trace's records across a tag wrap.
+* Not run in Edge-switch after this change (the shared machine's Edge-switch build queue did
+  not reach it): ``port_reset_midframe`` (added to Edge-switch; passes in Lab-min),
+  ``sched_corner`` with the refill period of 9 (passed in Edge-switch with 8) and ``edit``
+  with the VLAN-table and DSCP replay cases (Lab-min seeds 1 and 2 pass). The learn hold
+  (``ita_res_learn_hold``) was not timed: ``make synth UNIT=ita_action_resolver`` was not run
+  after it (the synthesis queue of the shared machine did not reach it); its new logic is a
+  32-entry FIFO of 13-bit flops and a hold register, and the learn output register's input
+  is now a 2:1 select gated by the FIFO head's cut bit, a register.
 * Not run after the last changes: ``ita_sched_tb.cover``, ``edit`` seed 2, ``obs_trace`` in
   Edge-switch before this release's suite run; the extra-slot rule's first failure was seen
   only together with the missing tagging (one planted copy carried both).

@@ -2043,8 +2043,8 @@ this branch after it.
      - both tasks pass (k-induction, depth 4; ``make formal``: 11 of 11 tasks pass); the
        concurrent forms ran in ``trace_under_load`` and ``edit`` (Lab-min) without firing
 
-Not done here: the fix of the port reset in the middle of a frame and the register-selected
-pipe and uniform TTL models of RFC 3443 (``EDIT_CTRL``); see :doc:`known_issues`. The top-level
+Not done here: the register-selected pipe and uniform TTL models of RFC 3443 (``EDIT_CTRL``);
+see :doc:`known_issues`. The top-level
 ``dwrr_sporadic`` and ``port_reset_midframe`` are in the next section.
 
 Faults of the release: exhaustion, aging, DWRR at the top level, full multicast groups
@@ -2138,17 +2138,68 @@ this work, and an Edge-switch simulation got about 13 % of a core: the Edge-swit
        made
    * - A port reset in the middle of a frame: the frame is marked errored only at its end,
        after the resolver has looked it up and learned from it (ingress aggregator chapter,
-       "Reset"); the fix is not built
-     - ``port_reset_midframe`` (top, Lab-min): learning on, a 1,500-byte frame from a new source
-       on port 1 to a station on port 2; the MAC ports' reset asserted about 16 core cycles
-       after the frame's last beat (inside the core side's read of its 94 words) for four
-       control cycles; the frame must not be learned (SEARCH misses, ``LEARN_NEW`` unchanged),
-       must not leave port 2, and must be counted as one drop
-     - Lab-min, seed 1, on the design: fails (4 errors): the bus check finds the cut packet
-       (``err 1``) unlike the frame, then ``the frame cut by the reset was learned (SEARCH
-       TBL_OK, index 44)`` and ``LEARN_NEW 1 after the reset, 0 before``; the drop was counted
-       once and nothing left port 2
-     - known fail (by verdict) until the fix; not in Edge-switch
+       "Reset"); each learn now waits for its packet's end on the bus and a cut packet's is
+       dropped (action resolver chapter, "Learning", ``ita_res_learn_hold``)
+     - ``port_reset_midframe`` (top, both configurations): learning on, a 1,500-byte frame from
+       a new source on port 1 to a station on port 2; the MAC ports' reset asserted about 16
+       core cycles after the frame's last beat (inside the core side's read of its words) for
+       four control cycles; the frame must not be learned (SEARCH misses, ``LEARN_NEW``
+       unchanged), must not leave port 2, and must be counted as one drop. The bus check binds
+       a cut packet (``eop_err`` without ``sop_err``) to the oldest frame of its port with its
+       length and the bytes of its first bus word
+     - Lab-min, seed 1, on the design before the hold: fails (4 errors): the bus check finds the
+       cut packet (``err 1``) unlike the frame, then ``the frame cut by the reset was learned
+       (SEARCH TBL_OK, index 44)`` and ``LEARN_NEW 1 after the reset, 0 before``; the drop was
+       counted once and nothing left port 2. With the bus check's cut-packet rule on the same
+       design: fails with ``the frame cut by the reset was learned (SEARCH TBL_OK, index 44) (2
+       errors)`` (the learn and ``LEARN_NEW``)
+     - with the hold: Lab-min seed 1 passes (``dv/run_tests.sh``, and again on the final
+       tree); ``make lint-top`` and ``make elab-top`` (Yosys: no latch, loop, undriven or
+       multiply driven net) pass in both configurations; the other learning and lookup tests
+       pass with it in Lab-min, seed 1 (``learning``, ``cpu_write_race``, ``rx_error``,
+       ``random_unicast``, ``aging``, ``scenario_learn``; ``acl``, ``vlan_bridging`` and
+       ``obs_trace`` too); Edge-switch not run
+       (see the known-issues list)
+   * - The requirements' corner case at the top level in Lab-min (enqueue and dequeue on a
+       single-cell queue in one cycle while its shaper runs out): not reached on the merged
+       tree. Cause: the core and port clocks (625 and 390.625 MHz) repeat their phase every 8
+       core cycles; with one source port the enqueues fall on 5 of the 8 phases (0, 1, 3, 5, 6)
+       and with the refill period of 8 the shaper-gated dequeue requests on one (2,573 of 2,621
+       on phase 2), which the merged tree's pipeline latency puts outside the enqueue phases
+     - ``sched_corner``: refill period 9 (prime to 8), so the requests move over every phase;
+       ``+corner_period=8`` gives the old traffic. The probe counts a queue whose lists hold
+       one entry of one cell (``o_q_pkts`` and the head's cell count) instead of the
+       admission's cell count (the two agreed in every occurrence of the run below)
+     - Lab-min, seed 1, with ``+corner_period=8``: fails, ``corner case reached 0 times``
+       (2,621 dequeues; no cycle with an enqueue and a dequeue request of the queue at all);
+       with period 9: passes, 45 occurrences in 2,622 dequeues (225,459 wire bytes in 112,762
+       cycles, at most 227,353), dequeue requests on every phase (293 to 360 each)
+     - final tree, Lab-min seed 1: passes, 45 occurrences. Edge-switch not run with period 9
+       (see the known-issues list)
+   * - The VLAN table's tagging (rule 2b) and the ACL's DSCP rewrite (rule 7) through the
+       switch against scapy's frames
+     - ``edit`` (top, both configurations): the corpus's replay cases (``rp_vt_*``: every
+       received tagging against an untagged and a tagged member, VIDs 2 to 15, half with a
+       DSCP rewrite; ``rp_dscp_*``: bridged and routed copies with a MAC rewrite, a push, a pop
+       with a swap over the reference stacks). ACL rule ``s`` matches slot ``s``'s ingress
+       port with profile ``s``, which carries the case's DSCP; the VLAN-table cases run with
+       ``VLAN_CTRL`` on, each VLAN holding its cases' ingress and egress ports. Every frame
+       byte for byte against scapy's and against the model. No retag case: a VID translation
+       is not a rule of the VLAN table (the next hop's VLAN rewrite, rule 2, is in the routed
+       corpus)
+     - on a copy with two planted faults (the editor's ``vlan_untagged`` tied to 0, every
+       port a tagged member; bit 2 of the IPv4 TOS written as 0 by the DSCP rewrite), Lab-min
+       seed 1: fails (86 errors), 911 of 927 top-level cases equal to scapy's frame, VLAN
+       table 4 of 14, DSCP rewrite 17 of 26 (every older case equal). The first run on the
+       design failed by the test: two cases of one batch shared a VID and the second entry
+       write took the first case's ingress port out (dropped by the ingress filter in the
+       model and the switch alike); the batch now writes one entry per VID with the ports of
+       all its cases
+     - on the design, Lab-min seeds 1 and 2 (``dv/top/ita_top_run.sh``): pass, 927 of 927
+       top-level cases equal to scapy's frame (VLAN table 14 of 14, DSCP rewrite 26 of 26);
+       ``acl`` (Lab-min, seed 1) passes with its register and rule access moved into
+       ``ita_acl_cfg``; ``edit_corpus_check`` and ``ita_edit_model_tb`` pass on the new corpus
+       (1,124 cases). Edge-switch not run (see the known-issues list)
 
 Idle latency: the cells and units of the cycle budget
 ------------------------------------------------------
