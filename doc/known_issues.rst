@@ -68,11 +68,9 @@ Missed targets and failing tests
 * ``cpu_write_race``: with the exact-match engine's read-after-write forwarding removed the
   top-level test still passes (almost no lookup falls between a write and the memory update);
   the exact-match unit bench checks the rule for the cycle of each deposit and catches it.
-* ``ita_editor`` alone at 625 MHz fails in Lab-min (``make synth UNIT=ita_editor
-  CONFIG=lab_min``): -60.5 ps, from the E1 slot's port register through its fan-out and the
-  per-port received-TOS and TTL-zero selects into the step word's checksum addition (two
-  attempts: -137.5 and -60.5 ps); the next step, selecting those values at E0, is not built.
-  Edge-switch meets timing with +264.7 ps (packet editor chapter, "Timing").
+* ``ita_editor`` with the E0 selects of its per-port E1 state: Lab-min +395.7 ps alone
+  (``make synth UNIT=ita_editor CONFIG=lab_min``); Edge-switch not timed again after that
+  change (+264.7 ps before it; packet editor chapter, "Timing").
 * Queue manager alone at 625 MHz (``make synth UNIT=ita_queue_manager CONFIG=edge_switch``):
   -29.2 ps, from the join's pick into the admission's 72:1 count selects (two attempts: -83.6
   and -29.2 ps); registering the pick costs a cycle per frame.

@@ -235,7 +235,11 @@ header (bytes 0 to 31) is known at step 0.
 
 Stage E0 registers the slot (the read response or the extra slot, with its context) and the
 edit record of its port, selected there: the record is static for the frame, and the wide port
-multiplexer stays out of E1.
+multiplexer stays out of E1. E0 also selects the port's per-port E1 state that E1 reads before
+its in-place edits: the slot count (the step index), the look-ahead word (Lab-min), the
+received TTL-zero flag and the received TOS. The slot in E1 may write that state for the same
+port in the same cycle; its new values are forwarded into the E0 register (a 2-to-1
+multiplexer behind the port select), so E1 sees what a select in E1 would have seen.
 
 Stage E1 (one step per cycle, shared by all ports):
 
@@ -366,8 +370,8 @@ ASAP7, slow corner, 1,600 ps, before placement), worst slack:
 =======================  ==========================  ==========================
 Module                   Edge-switch                 Lab-min
 =======================  ==========================  ==========================
-``ita_editor``           +264.7 ps (77,636 cells)    -60.5 ps (30,130 cells;
-                                                     known issue, below)
+``ita_editor``           +264.7 ps (77,636 cells;    +395.7 ps (30,493 cells;
+                         before the E0 selects)      E0 selects, below)
 ``ita_edit_rec``         +136.8 ps (8,132 cells)     +618.6 ps (before the VLAN
                                                      table; see below)
 ``ita_egress_reader``    +122.2 ps                   +310.4 ps
@@ -417,10 +421,22 @@ the copy now leaves out the checksum update (stage E1 above): Lab-min -60.5 ps, 
 endpoints, 30,130 cells, 4,043.6 um2, now the step word's checksum bits of ``e2_r.word``, on the
 same kind of path (the port register's fan-out buffers and the per-port TOS and TTL-zero selects
 into the addition); Edge-switch +264.7 ps, no failing endpoint, 77,636 cells, 10,813.8 um2
-(worst path from the E1 slot register into the checksum bytes of ``e2_r.word``). Lab-min is a
-known issue, not fixed (the per-port TOS and TTL-zero values could be selected at E0, with
-forwarding from the slot in E1). ``make synth UNIT=ita_edit_rec CONFIG=edge_switch`` on the same
+(worst path from the E1 slot register into the checksum bytes of ``e2_r.word``). That Lab-min miss is
+fixed by the E0 selects below. ``make synth UNIT=ita_edit_rec CONFIG=edge_switch`` on the same
 tree: +136.8 ps, 8,132 cells, unchanged (the unit did not change).
+
+**E0 selects of the per-port E1 state.** The Lab-min miss above (-60.5 ps) ran from the E1 slot's
+port register through about ten levels of fan-out buffers (to about 550 ps) into the per-port
+selects of the look-ahead word (``hold_r``, 128 bits), the slot count, the received TOS and the
+TTL-zero flag, and from there into the checksum addition. With those four selected at E0 by the
+input slot's port (with the E1 slot's writes forwarded, "Microarchitecture" above), the E1 slot's
+port register drives only the per-port register enables and the E2 port field: ``make synth
+UNIT=ita_editor CONFIG=lab_min`` gave +395.7 ps, no failing endpoint, 30,493 cells,
+4,132.2 um2 (worst path from the E0-selected slot count through the word-index compares of
+``ita_edit_inplace`` into ``e2_r``); a first step with only the TOS and TTL-zero flag selected at
+E0 gave -52.4 ps (the look-ahead word's select was the rest of the path). ``make synth
+UNIT=ita_editor CONFIG=edge_switch`` was not run on this change (its figure above is from
+before it).
 
 ``ita_editor`` was timed with its edit trace tap (a register loaded at step 0 from the E1
 slot, the record and the frame values); without it the same target gave +415.9 ps (59,755
@@ -499,3 +515,7 @@ tree): Lab-min ``edit`` seeds 1 and 2, ``acl`` (81 and 92 rewritten frames) and
 ``vlan_bridging`` seeds 1 and 2 pass; Edge-switch ``edit``, ``acl`` (67 and 1,055 rewritten
 frames), ``line_rate_edited`` (0 drops of 20,000) and ``idle_latency`` (39.3 cycles) pass.
 ``ita_edit_model_tb`` passes on the first of the two trees (the reference model did not change).
+
+With the E0 selects of the per-port E1 state (``dv/run_tests.sh``, Lab-min): ``edit`` seeds 1
+and 2, ``vlan_bridging`` seeds 1 and 2, ``acl`` and ``ita_edit_model_tb`` pass; Edge-switch
+was not run on this change.

@@ -68,11 +68,24 @@ module ita_editor
   // ------------------------------------------------------------------------------------------
 
   // The record is static for the frame (loaded before its first slot), so it is selected here
-  // and the wide port multiplexer stays out of E1.
+  // and the wide port multiplexer stays out of E1. The port's slot count, look-ahead word,
+  // received TTL-zero flag and TOS are selected here too, so that the E1 slot's port register
+  // does not drive their per-port selects in front of the in-place edits and the checksum
+  // addition; the slot in E1 may be updating them for the same port in this cycle, so its new
+  // values are forwarded.
   logic                e1_valid_r;
   edit_slot_t          e1_slot_r;
   logic       [CW-1:0] e1_data_r;
   edit_rec_t           e1_rec_r;
+  logic                e1_ttl_zero_r;
+  logic       [   7:0] e1_tos_r;
+  ita_len_t            e1_slot_cnt_r;
+  logic       [CW-1:0] e1_hold_r;
+  logic                e0_fwd;  // the slot in E1 is of the same port
+  ita_len_t            e0_slot_cnt;
+  logic       [CW-1:0] e0_hold;
+  logic                e0_ttl_zero;
+  logic       [   7:0] e0_tos;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -84,9 +97,13 @@ module ita_editor
 
   always_ff @(posedge i_clk) begin
     if (i_slot_valid) begin
-      e1_slot_r <= i_slot;
-      e1_data_r <= i_slot_data;
-      e1_rec_r  <= i_rec[PORT_IDX_W'(i_slot.port)];
+      e1_slot_r     <= i_slot;
+      e1_data_r     <= i_slot_data;
+      e1_rec_r      <= i_rec[PORT_IDX_W'(i_slot.port)];
+      e1_ttl_zero_r <= e0_ttl_zero;
+      e1_tos_r      <= e0_tos;
+      e1_slot_cnt_r <= e0_slot_cnt;
+      e1_hold_r     <= e0_hold;
     end
   end
 
@@ -115,7 +132,7 @@ module ita_editor
 
   assign port       = PORT_IDX_W'(e1_slot_r.port);
   assign rec        = e1_rec_r;
-  assign slot_idx   = e1_slot_r.first ? '0 : slot_cnt_r[port];
+  assign slot_idx   = e1_slot_r.first ? '0 : e1_slot_cnt_r;
   assign last_in    = LEN_W'((rec.frame_len - 1'b1) >> NBW);
   assign final_slot = (slot_idx == last_in + LEN_W'(rec.extra));
   assign data       = e1_slot_r.phantom ? '0 : e1_data_r;
@@ -125,8 +142,9 @@ module ita_editor
 
     assign step_valid = (slot_idx != '0);
     assign step_idx   = slot_idx - 1'b1;
-    assign cur_raw    = hold_r[port];
+    assign cur_raw    = e1_hold_r;
     assign nxt_raw    = data;
+    assign e0_hold    = e0_fwd ? data : hold_r[PORT_IDX_W'(i_slot.port)];
 
     for (genvar p = 0; p < NA; p++) begin : g_hold
       always_ff @(posedge i_clk) begin
@@ -138,6 +156,10 @@ module ita_editor
     assign step_idx   = slot_idx;
     assign cur_raw    = data;
     assign nxt_raw    = '0;
+    assign e0_hold    = '0;
+
+    logic unused_hold;
+    assign unused_hold = ^e1_hold_r;
   end
 
   assign step0 = e1_valid_r && step_valid && (step_idx == '0);
@@ -166,8 +188,8 @@ module ita_editor
       .i_word    (cur_raw),
       .i_word_idx(step_idx),
       .i_rec     (rec),
-      .i_ttl_zero(ttl_zero_r[port]),
-      .i_tos     (tos_r[port]),
+      .i_ttl_zero(e1_ttl_zero_r),
+      .i_tos     (e1_tos_r),
       .o_word    (cur_ed),
       .o_hdr_word(cur_hdr),
       .o_ttl_seen(cur_ttl_seen),
@@ -184,8 +206,8 @@ module ita_editor
         .i_word    (nxt_raw),
         .i_word_idx(step_idx + 1'b1),
         .i_rec     (rec),
-        .i_ttl_zero(ttl_zero_r[port]),
-        .i_tos     (tos_r[port]),
+        .i_ttl_zero(e1_ttl_zero_r),
+        .i_tos     (e1_tos_r),
         .o_word    (nxt_ed),
         .o_hdr_word(nxt_hdr),
         .o_ttl_seen(nxt_ttl_seen),
@@ -218,7 +240,7 @@ module ita_editor
 
   assign ttl_first     = step_valid && (step_idx == '0);
   assign ttl_prev      = ttl_first ? 8'd0 : ttl_r[port];
-  assign ttl_zero_prev = ttl_first ? 1'b0 : ttl_zero_r[port];
+  assign ttl_zero_prev = ttl_first ? 1'b0 : e1_ttl_zero_r;
   assign ttl_seen      = step_valid && (cur_ttl_seen || nxt_ttl_seen);
   assign ttl_eff       = !ttl_seen ? ttl_prev : (cur_ttl_seen ? cur_ttl_sent : nxt_ttl_sent);
   assign ttl_zero_eff  = !ttl_seen ? ttl_zero_prev : (cur_ttl_seen ? cur_ttl_zero : nxt_ttl_zero);
@@ -292,6 +314,15 @@ module ita_editor
   // E1: per-port registers
   // ------------------------------------------------------------------------------------------
 
+  // The TOS is seen before the checksum word: in the step word or the look-ahead word.
+  logic       ttl_wr;
+  logic       tos_wr;
+  logic [7:0] tos_eff;
+
+  assign ttl_wr  = ttl_seen || ttl_first;
+  assign tos_wr  = step_valid && (cur_tos_seen || nxt_tos_seen);
+  assign tos_eff = cur_tos_seen ? cur_tos : nxt_tos;
+
   for (genvar p = 0; p < NA; p++) begin : g_e1_state
     logic slot_here;
     assign slot_here = e1_valid_r && (port == PORT_IDX_W'(p));
@@ -309,16 +340,22 @@ module ita_editor
         frm_r[p] <= frm_new;
         hdr_r[p] <= hdr_new;
       end
-      if (slot_here && (ttl_seen || ttl_first)) begin
+      if (slot_here && ttl_wr) begin
         ttl_r[p]      <= ttl_eff;
         ttl_zero_r[p] <= ttl_zero_eff;
       end
-      // The TOS is seen before the checksum word: in the step word or the look-ahead word.
-      if (slot_here && step_valid && (cur_tos_seen || nxt_tos_seen)) begin
-        tos_r[p] <= cur_tos_seen ? cur_tos : nxt_tos;
+      if (slot_here && tos_wr) begin
+        tos_r[p] <= tos_eff;
       end
     end
   end
+
+  // E0 selects of the per-port slot count, TTL-zero flag and TOS, with the E1 slot's writes
+  // forwarded.
+  assign e0_fwd      = e1_valid_r && (port == PORT_IDX_W'(i_slot.port));
+  assign e0_slot_cnt = e0_fwd ? slot_idx + 1'b1 : slot_cnt_r[PORT_IDX_W'(i_slot.port)];
+  assign e0_ttl_zero = (e0_fwd && ttl_wr) ? ttl_zero_eff : ttl_zero_r[PORT_IDX_W'(i_slot.port)];
+  assign e0_tos      = (e0_fwd && tos_wr) ? tos_eff : tos_r[PORT_IDX_W'(i_slot.port)];
 
   // Completion: the frame's last slot.
   logic          done_valid_r;
