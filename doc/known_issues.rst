@@ -70,7 +70,13 @@ Missed targets and failing tests
   the exact-match unit bench checks the rule for the cycle of each deposit and catches it.
 * ``ita_editor`` with the E0 selects of its per-port E1 state: Lab-min +395.7 ps alone
   (``make synth UNIT=ita_editor CONFIG=lab_min``); Edge-switch not timed again after that
-  change (+264.7 ps before it; packet editor chapter, "Timing").
+  change (+264.7 ps before it; packet editor chapter, "Timing"). With the MPLS TTL models (the
+  uniform model's four-word checksum sum beside the decrement's, the per-port label and IP TTL
+  registers) neither ``ita_editor`` nor ``ita_edit_rec`` has been timed alone in either
+  configuration.
+* MPLS TTL models: ``edit`` with the uniform-model corpus cases and the random model setting
+  ran in Lab-min only; Edge-switch ``edit``, ``line_rate_edited`` and ``idle_latency_routed``
+  were not run on this change. No driver call sets ``EDIT_CTRL`` (the register header has it).
 * Queue manager alone at 625 MHz (``make synth UNIT=ita_queue_manager CONFIG=edge_switch``):
   -29.2 ps, from the join's pick into the admission's 72:1 count selects (two attempts: -83.6
   and -29.2 ps); registering the pick costs a cycle per frame.
@@ -128,9 +134,6 @@ Features not built yet
     merge's decision multiplexer in stage F is the longest new path. ``ecmp`` and
     ``line_rate_ecmp`` pass in Edge-switch (``line_rate_64b_ecmp_drops`` 0,
     ``ecmp_share_max_error_pct`` 2.34, target 5; the ``.ci/run`` of the merged tree).
-* MPLS: a swap edits the label's TTL only (fixed), but the pipe and uniform models of RFC 3443
-  by a register (``EDIT_CTRL``, 0x0A40) are not built: a pop does not copy the label TTL into
-  the IP header.
 * Table access: a timed-out access is aborted in its owner for the buffer manager's tables
   only; the other owners (exact match, queue manager, observability, prefix match, next hop,
   replicator, scheduler, VLAN, ACL) have no ``TBL_OP_ABORT`` and keep the timed-out request,
@@ -165,7 +168,9 @@ Design limitations
 * The egress scheduler charges DWRR deficits and shaper tokens with the stored length, not the
   edited one: the edit is not known at the dequeue.
 * The editor drops nothing: a swapped label or an edited multicast copy with TTL 0 or 1 leaves
-  with TTL 0 (routed frames with TTL 0 or 1 are trapped by the resolver).
+  with TTL 0 (routed frames with TTL 0 or 1 are trapped by the resolver); under the uniform
+  MPLS TTL model (``EDIT_CTRL``) a popped label with TTL 0 or 1 gives the IP header or the next
+  label TTL 0 (the resolver checks the IP TTL, not the label's).
 * Exact match: table accesses, learns and age steps take idle lookup slots only, so under a
   lookup in every core cycle they wait until the table timeout; line rate leaves at least half of
   the slots.

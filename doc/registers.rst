@@ -102,6 +102,7 @@ Address     Register                    Type   Contents
 0x1210      ``FAST_RDATA0..3``          RO     row read (word 0 reads the row; 4 words)
 0x8000      snapshot window             RO     ``TBL_SNAPSHOT`` counters, 0x8000 - 0xDFFF
 0x0A00+4p   ``EDIT_PORT[p]``            RW     packet editor: default VLAN sent untagged
+0x0A40      ``EDIT_CTRL``               RW     packet editor: MPLS TTL model of a pop
 0x0E00      ``VLAN_CTRL``               RW     802.1Q bridging enable
 0x1000      ``HASH_SEED`` ..            RW     flow hash: seed, field select (0x1004),
             ``HASH_CTRL`` (0x1008)             symmetric option
@@ -537,6 +538,17 @@ Bit   Field              Meaning
                          untagged: the outer tag of a frame leaving the port is removed when
                          its VID equals the default VID (after the next hop's VLAN
                          operation, unless that was a pop)
+====  =================  =================================================================
+
+``EDIT_CTRL`` (0x0A40), RW, reset 0:
+
+====  =================  =================================================================
+Bit   Field              Meaning
+====  =================  =================================================================
+0     mpls_ttl_uniform   TTL model of an MPLS pop (RFC 3443): 0 pipe (the popped label's
+                         TTL is discarded, the IP TTL decremented as on any routed copy),
+                         1 uniform (the popped label's TTL, decremented, goes into the
+                         label or the IP header below it, the IPv4 checksum updated)
 ====  =================  =================================================================
 
 The edits of a routed or replicated copy are fields of its next-hop entry (``TBL_NEXTHOP``,

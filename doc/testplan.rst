@@ -1081,6 +1081,20 @@ committed): without rule 7 ``ita_edit_model_tb`` fails on 116 of the 135 DSCP ca
 19 rewrite to the received DSCP or have no IP header); with the VLAN table's pushed tag given
 TPID 0x88A8 it fails on the 12 cases that push a tag.
 
+MPLS TTL models of a pop (rule 4, ``EDIT_CTRL.mpls_ttl_uniform``): 132 corpus cases, each under
+the pipe and the uniform model: the pop of the last label over IPv4 (0 to 2 tags, with
+options) and IPv6 (0 to 2 tags, with extension headers) and of one of two labels over IPv4 and
+IPv6, with the popped label's TTL at 0, 1, 2, above, below and one above the IP TTL; and with a
+DSCP rewrite (both checksum terms, model only), a VLAN push and a VLAN pop. scapy builds the
+expected frames (the IP TTL or hop limit, or the second label's TTL, set to the label's TTL
+less one, the IPv4 checksum recomputed); 126 of them are top-level cases, replayed by ``edit``
+with ``EDIT_CTRL`` written before each batch (a batch holds cases of one model), and ``edit``'s
+random phase sets the model at random in each round. Seen failing first: with the model's
+TTL-model input held at pipe (a copy of ``ita_edit_model_tb``), ``ita_edit_model_tb`` fails on
+the 66 uniform cases (66 edited frames differ); the new ``edit`` on the design before the
+change (Lab-min, seed 1) fails: the ``EDIT_CTRL`` write is answered with SLVERR and the first
+uniform case (``mttl_uniform_m1_ipv4_l0``) leaves with the pipe model's IP TTL, unmatched.
+
 Readings of the chapter taken by the model and the corpus: a label pushed with its TTL copied
 from the IP header onto a copy with no IP header (only a multicast copy can be one) gets TTL 0
 in the model; the corpus has no such case. Rule 3 (untagging) is skipped whenever the next

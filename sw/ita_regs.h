@@ -602,6 +602,12 @@ typedef struct __attribute__ ((__packed__)) {
 #define ITA_REGS__EDIT_PORTX__UNTAG_DEFAULT_bw 1
 #define ITA_REGS__EDIT_PORTX__UNTAG_DEFAULT_reset 0x0
 
+// reg - ita_regs.EDIT_CTRL
+#define ITA_REGS__EDIT_CTRL__MPLS_TTL_UNIFORM_bm 0x1
+#define ITA_REGS__EDIT_CTRL__MPLS_TTL_UNIFORM_bp 0
+#define ITA_REGS__EDIT_CTRL__MPLS_TTL_UNIFORM_bw 1
+#define ITA_REGS__EDIT_CTRL__MPLS_TTL_UNIFORM_reset 0x0
+
 // reg - ita_regs.FREEZE
 #define ITA_REGS__FREEZE__FROZEN_bm 0x1
 #define ITA_REGS__FREEZE__FROZEN_bp 0
@@ -980,7 +986,9 @@ typedef struct __attribute__ ((__packed__)) {
     uint32_t SNAP_CTRL;
     uint8_t RESERVED_904_9ff[0xfc];
     uint32_t EDIT_PORT[9];
-    uint8_t RESERVED_a24_aff[0xdc];
+    uint8_t RESERVED_a24_a3f[0x1c];
+    uint32_t EDIT_CTRL;
+    uint8_t RESERVED_a44_aff[0xbc];
     uint32_t FREEZE;
     uint32_t HIST_CFG;
     uint8_t RESERVED_b08_b0f[0x8];

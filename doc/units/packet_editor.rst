@@ -57,6 +57,12 @@ bit 0 ``untag_default``, reset 0. With ``untag_default`` set, port ``p`` sends i
 (``PORT_VLAN[p].default_vid``) untagged (rule 3 below). The source MAC of a routed copy is the
 egress port's router MAC (``ROUTER_MAC_LO/HI[p]``).
 
+``EDIT_CTRL`` (0x0A40, one register for every port): bit 0 ``mpls_ttl_uniform``, reset 0. It
+selects the TTL model of an MPLS pop (RFC 3443, "Time To Live (TTL) Processing in
+Multi-Protocol Label Switching (MPLS) Networks", sections 3.1 and 3.2; rule 4 below): 0 the
+pipe model, 1 the uniform model. Software changes it only while no MPLS traffic is popped: a
+copy takes the value of the cycle its record is built (``t + 3``).
+
 Input stack
 -----------
 
@@ -126,7 +132,17 @@ action ``ACT_FORWARD`` and not a mirror copy (a mirror copy leaves as stored). `
      decremented (a TTL of 0 stays 0); no-op when ``m = 0``;
    * ``POP``: the top label is removed. With ``m = 2`` the ethertype is kept; with ``m = 1`` it
      becomes ``0x0800`` (IPv4) or ``0x86DD`` (IPv6) as the summary's L3 kind says; no-op when
-     ``m = 0``, or when ``m = 1`` and no IP header follows.
+     ``m = 0``, or when ``m = 1`` and no IP header follows. The TTL of a pop that takes place
+     follows ``EDIT_CTRL.mpls_ttl_uniform``:
+
+     - pipe model (0): the popped label's TTL is discarded; the IP header is edited by rule 5
+       as on any routed copy (its TTL or hop limit decremented);
+     - uniform model (1): the popped label's TTL ``LT``, decremented (``T' = LT - 1``, 0 stays
+       0), goes into the header below it. With ``m = 2``: the TTL of the label that becomes
+       the top label := ``T'``, and the IP header is not touched (rule 5 does not apply; the
+       header lies under a label). With ``m = 1``: the IPv4 TTL or the IPv6 hop limit :=
+       ``T'``, in place of rule 5's decrement, with the IPv4 checksum updated as rule 5 says
+       for a TTL change from ``T`` to ``T'``.
 
 5. **TTL.** The IPv4 TTL or the IPv6 hop limit is decremented (a value of 0 stays 0, with the
    checksum unchanged), except under an MPLS swap that takes place (rule 4): a swap is a
@@ -139,6 +155,10 @@ action ``ACT_FORWARD`` and not a mirror copy (a mirror copy leaves as stored). `
    constant ``0xFEFF``, and the editor computes ``HC' = ~(~HC +' 0xFEFF)`` (``+'``: 16-bit
    add with end-around carry). The header is never summed again; options do not matter. A
    frame without an IP header (possible for a multicast copy) is not changed by this rule.
+   Under the uniform model's pop of the last label (rule 4) the TTL changes from ``T`` to
+   ``T'`` (the popped label's TTL, decremented) instead: ``~m + m' = ~{T, P} +' {T', P} =
+   {~T, 0xFF} +' {T', 0x00}`` (``P`` the protocol byte, which cancels), and ``HC' = ~(~HC +'
+   ({~T, 0xFF} +' {T', 0x00}))``; for ``T' = T`` the term is ``0xFFFF``, which adds nothing.
 7. **DSCP rewrite** (ternary ACL, :doc:`acl`, "Action profiles"). The dequeue descriptor's
    ``dscp`` (``ita_dscp_edit_t``: ``set`` and the 6-bit ``dscp``) is the packet's: set by the
    action resolver's rule 11 on a forward that matched a rule whose profile has ``dscp_set``,
@@ -151,7 +171,8 @@ action ``ACT_FORWARD`` and not a mirror copy (a mirror copy leaves as stored). `
    operation (a swap leaves the IP TTL alone, not the ACL's rewrite); it changes no length.
    The IPv4 header checksum is updated by RFC 1624 equation 3 with ``m`` the word {version and
    IHL, TOS}: ``~m + m' = ~{0x00, TOS} +' {0x00, TOS'}`` (the version byte cancels). With rule
-   5's TTL decrement in the same header, both terms are added, the TTL term first:
+   5's TTL decrement (or the uniform model's TTL copy, its term as in rule 5) in the same
+   header, both terms are added, the TTL term first:
    ``HC' = ~((~HC +' 0xFEFF) +' (~{0x00, TOS} +' {0x00, TOS'}))``, the TTL term only when rule
    5 changes the TTL (not for a TTL of 0). A rewrite to the received DSCP leaves the frame
    unchanged (its checksum term is ``0xFFFF``, which adds nothing). The IPv6 header has no
@@ -166,11 +187,13 @@ length is ``L' = max(L + D, 60)``, at most 1534 bytes.
 Precedence and corner cases, in short: one VLAN operation and one MPLS operation per copy (the
 encodings exclude two); untagging never removes a second tag and undoes a push rather than
 removing a received tag; the IP TTL is decremented on every routed copy except under a swap,
-which decrements the label TTL only. TTL 0 and 1: the action resolver traps
-a routed frame whose TTL or hop limit is 0 or 1 (:doc:`action_resolver`, rule 5b), so a routed
-frame reaches the editor with 2 or more and leaves with 1 or more; a multicast copy with an edit
-index, or a swapped label, may carry 0 or 1: 1 becomes 0, 0 stays 0, and the editor sends the
-frame (it drops nothing).
+which decrements the label TTL only, and under the uniform model's pop, which copies the
+popped label's TTL, decremented, into the label or IP header below it. TTL 0 and 1: the
+action resolver traps a routed frame whose TTL or hop limit is 0 or 1 (:doc:`action_resolver`,
+rule 5b), so a routed frame reaches the editor with 2 or more and leaves with 1 or more; a
+multicast copy with an edit index, a swapped label, or a label popped under the uniform model
+(whose TTL the resolver does not check) may carry 0 or 1: 1 becomes 0, 0 stays 0, and the
+editor sends the frame (it drops nothing).
 
 Bridged frames (``edit_idx = 0``) are changed by rule 3 only, and then by rule 6; with 802.1Q
 bridging on, by rule 2b and rule 6; either way by rule 7 when their packet has a DSCP
@@ -251,6 +274,20 @@ Stage E1 (one step per cycle, shared by all ports):
   ``dscp`` select rule 7. In Lab-min the TOS (byte ``H + 1``) can lie in the word before the
   checksum's (``H + 10``): the received TOS is kept per port (``tos_r``, loaded at the step whose
   word or look-ahead word holds it) for the checksum term, as the TTL's zero test is;
+* the uniform MPLS TTL model (the record's ``ttl_copy`` for the pop of the last label,
+  ``lttl_copy`` for the pop of one of two; both from ``EDIT_CTRL`` at ``t + 3``): the new IP TTL
+  is ``T' = LT - 1`` (0 stays 0) of the popped label's TTL ``LT`` (byte ``17 + 4v``) instead
+  of the decrement, and with ``lttl_copy`` the second label's TTL (byte ``21 + 4v``, always in
+  the popped label's word) takes ``T'``. In Lab-min the label TTL can lie a word before the IP
+  TTL (``v = 2``: bytes 25 and 33 or 34), and the IP TTL a word before a word-aligned checksum
+  (``v = 1``, IPv4: bytes 30 and 32): the label's TTL and the IP TTL as received and as sent
+  are kept per port beside the TOS. The copy's checksum is formed beside the decrement's as
+  one four-word one's-complement sum, ``HC' = ~(~HC +' {~T, 0xFF} +' {T', 0x00} +' dscp)``
+  (rule 5's term and the DSCP term without the TTL; a carry-save addition and two end-around
+  folds; against rules 5 and 7 applied one after the other it gave the same 16 bits on 2
+  million random and edge-value combinations of checksum, TTLs and DSCPs in a Python
+  comparison run outside the repository), and the record's ``ttl_copy``
+  selects one of the two results, so the decrement's path keeps its one addition;
 * the checksum update of rules 5 and 7 in one 16-bit one's-complement addition: the sum of the
   two differences is formed first (RFC 1624, equation 3, sums the differences of all changed
   words), beside the byte selects, from the received DSCP ``d`` (TOS bits 7:2) and the new one
@@ -438,6 +475,12 @@ E0 gave -52.4 ps (the look-ahead word's select was the rest of the path). ``make
 UNIT=ita_editor CONFIG=edge_switch`` was not run on this change (its figure above is from
 before it).
 
+The MPLS TTL models (rule 4) add to E1 the label's TTL select and its decrement, the
+four-word checksum sum beside the decrement's one addition and a 2-to-1 select of the two
+results, and at E0 the selects of the per-port received IP TTL, IP TTL as sent and label TTL;
+``make synth UNIT=ita_editor`` and ``UNIT=ita_edit_rec`` were not run after that change in
+either configuration (:doc:`../known_issues`).
+
 ``ita_editor`` was timed with its edit trace tap (a register loaded at step 0 from the E1
 slot, the record and the frame values); without it the same target gave +415.9 ps (59,755
 cells) and +300.4 ps (25,424 cells). Its worst paths, in both configurations, run from the E1
@@ -519,3 +562,10 @@ frames), ``line_rate_edited`` (0 drops of 20,000) and ``idle_latency`` (39.3 cyc
 With the E0 selects of the per-port E1 state (``dv/run_tests.sh``, Lab-min): ``edit`` seeds 1
 and 2, ``vlan_bridging`` seeds 1 and 2, ``acl`` and ``ita_edit_model_tb`` pass; Edge-switch
 was not run on this change.
+
+With the MPLS TTL models (``dv/run_tests.sh``, Lab-min): ``edit`` seeds 1 and 2 pass (every one
+of the 1,019 top-level corpus cases, the 126 pipe and uniform pop cases among them, leaves as
+scapy's frame; random phases of 1,659 frames with the model set at random), ``acl``,
+``vlan_bridging`` seeds 1 and 2, ``ita_edit_model_tb`` (1,222 cases), ``edit_corpus_check``,
+``registers`` (``EDIT_CTRL`` reset value and write) and ``obs_trace`` pass. Edge-switch was not
+run on this change.

@@ -74,6 +74,7 @@ package ita_reg_addr_pkg;
   localparam logic [15:0] A_ADM_QUEUE = 16'h0240;
   // Packet editor: EDIT_PORT[p] at + 4 p.
   localparam logic [15:0] A_EDIT_PORT = 16'h0A00;
+  localparam logic [15:0] A_EDIT_CTRL = 16'h0A40;
   // Routing (prefix-match engine and action resolver).
   localparam logic [15:0] A_ROUTER_MAC = 16'h0500;
   localparam logic [15:0] A_L3_CTRL = 16'h0580;

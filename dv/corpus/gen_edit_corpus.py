@@ -22,6 +22,14 @@ member (an untagged frame gets {0x8100, PCP 0, DEI 0, VID}; a tagged one is kept
 without a DSCP rewrite, at 60 bytes (a pop pads to 60) and longer. Model only (top = 0), as
 the DSCP cases; vlan_bridging checks the switch against that model.
 
+MPLS TTL models of a pop (rule 4, EDIT_CTRL.mpls_ttl_uniform; RFC 3443, "Time To Live (TTL)
+Processing in Multi-Protocol Label Switching (MPLS) Networks", sections 3.1 and 3.2): the pop
+of one of two labels and of the last label over IPv4 (with and without options) and IPv6, 0 to 2
+tags, under the pipe model (the IP TTL decremented) and the uniform model (the popped label's
+TTL, decremented, copied into the next label or into the IP TTL or hop limit; the IPv4
+checksum recomputed by scapy), with label TTLs 0, 1 and 2, above and below the IP TTL, and with
+a DSCP rewrite (model only).
+
 DSCP rewrite (rule 7, the ternary ACL's profile action): cases with a DSCP set it in the IPv4
 TOS or the IPv6 traffic class (ECN kept), the IPv4 checksum recomputed by scapy; they are
 checked against the reference model only (top = 0: the top-level replay programs no ACL), and
@@ -126,6 +134,7 @@ class Settings:
         self.port = 0
         self.dscp = None  # the ACL's DSCP rewrite (rule 7), None: none
         self.vlan_table = None  # rule 2b: (VID, untagged member), None: not VLAN-tagged
+        self.uniform = 0  # EDIT_CTRL.mpls_ttl_uniform: the MPLS TTL model of a pop
         for key, value in kw.items():
             assert hasattr(self, key), key
             setattr(self, key, value)
@@ -184,9 +193,18 @@ def edit(frame, cfg):
         # Rule 5 first (rule 4's TTL copy takes the TTL as sent); a swap that takes place is a
         # label switch and leaves the IP header alone.
         ip_ttl = None
-        swap = cfg.mpls_op == MPLS_SWAP and len(frame.labels) > 0
-        if swap:
+        m = len(frame.labels)
+        swap = cfg.mpls_op == MPLS_SWAP and m > 0
+        pop = cfg.mpls_op == MPLS_POP and (m == 2 or (m == 1 and frame.l3_kind != L3_NONE))
+        # Rule 4's uniform model: the popped label's TTL, decremented, goes below it.
+        pop_ttl = max(frame.labels[0][3] - 1, 0) if m else 0
+        if swap or (pop and cfg.uniform and m == 2):
             pass
+        elif pop and cfg.uniform and frame.l3_kind == L3_IPV4:
+            out.l3.ttl = pop_ttl
+            del out.l3.chksum  # scapy recomputes it over the whole header
+        elif pop and cfg.uniform and frame.l3_kind == L3_IPV6:
+            out.l3.hlim = pop_ttl
         elif frame.l3_kind == L3_IPV4:
             if out.l3.ttl > 0:
                 out.l3.ttl -= 1
@@ -197,7 +215,6 @@ def edit(frame, cfg):
                 out.l3.hlim -= 1
             ip_ttl = out.l3.hlim
         # Rule 4: MPLS operation.
-        m = len(frame.labels)
         if cfg.mpls_op == MPLS_PUSH:
             assert cfg.mpls_ttl_set or ip_ttl is not None, "TTL copy without an IP header"
             ttl = cfg.mpls_ttl if cfg.mpls_ttl_set else ip_ttl
@@ -212,6 +229,9 @@ def edit(frame, cfg):
             out.labels[0] = (cfg.label0, tc, s, max(ttl - 1, 0))
         elif cfg.mpls_op == MPLS_POP and m > 0:
             if m == 2:
+                if cfg.uniform:
+                    label, tc, s_bit, _ = out.labels[1]
+                    out.labels[1] = (label, tc, s_bit, pop_ttl)
                 out.labels.pop(0)
             elif frame.l3_kind != L3_NONE:
                 out.labels.pop(0)
@@ -534,8 +554,61 @@ def build_corpus():
         data = c.frame(((0x8100, 8),), n_labels, L3_NONE, slot, 64, True)
         c.add("nonip_mpop_m%d" % n_labels, data, ((0x8100, 8),), n_labels, L3_NONE, cfg)
     n = dscp_cases(c, n)
-    vlan_table_cases(c, n)
+    n = vlan_table_cases(c, n)
+    mpls_ttl_cases(c, n)
     return c.cases
+
+
+def mpls_ttl_cases(c, n):
+    """Rule 4's MPLS TTL models of a pop: pipe and uniform, one and two labels, label TTLs at
+    the edges and above and below the IP TTL. The label TTL is written into the frame after
+    it is built (the labels carry no checksum)."""
+    for sname, tags, n_labels, kind, l3kw in (
+            ("m1_ipv4", (), 1, L3_IPV4, dict(l4="UDP")),
+            ("v1_m1_ipv4", ((0x8100, 11),), 1, L3_IPV4, dict(l4="TCP")),
+            ("v2_m1_ipv4", ((0x88A8, 12), (0x8100, 13)), 1, L3_IPV4, dict(l4="UDP")),
+            ("m1_ipv4_opt", (), 1, L3_IPV4, dict(ihl=6, l4="UDP")),
+            ("m1_ipv6", (), 1, L3_IPV6, dict(l4="UDP")),
+            ("v1_m1_ipv6", ((0x8100, 14),), 1, L3_IPV6, dict(l4="TCP")),
+            ("v2_m1_ipv6x", ((0x8100, 15), (0x8100, 16)), 1, L3_IPV6, dict(exts=1, l4="UDP")),
+            ("m2_ipv4", (), 2, L3_IPV4, dict(l4="UDP")),
+            ("v1_m2_ipv6", ((0x8100, 17),), 2, L3_IPV6, dict(l4="UDP")),
+            ("v2_m2_ipv4", ((0x8100, 18), (0x88A8, 19)), 2, L3_IPV4, dict(l4="TCP"))):
+        for lname, label_ttl, ip_ttl in (("l0", 0, 64), ("l1", 1, 64), ("l2", 2, 64),
+                                         ("above", 200, 17), ("below", 9, 250),
+                                         ("equal", 65, 64)):
+            for uniform in (0, 1):
+                slot = n % SLOTS
+                n += 1
+                cfg = routed_cfg(c, slot, mpls_op=MPLS_POP, uniform=uniform)
+                randomize(c, cfg)
+                cfg.mpls_op = MPLS_POP
+                data = bytearray(c.frame(tags, n_labels, kind, slot, c.rng.choice((60, 64, 100)),
+                                         True, ttl=ip_ttl, **l3kw))
+                data[14 + 4 * len(tags) + 3] = label_ttl
+                c.add("mttl_%s_%s_%s" % ("uniform" if uniform else "pipe", sname, lname),
+                      bytes(data), tags, n_labels, kind, cfg)
+    # With a DSCP rewrite (both checksum terms; model only) and with a VLAN push and pop.
+    for sname, tags, n_labels, kind, kw in (
+            ("dscp_m1_ipv4", (), 1, L3_IPV4, dict(dscp=1)),
+            ("dscp_v1_m1_ipv4", ((0x8100, 20),), 1, L3_IPV4, dict(dscp=46)),
+            ("dscp_m1_ipv6", (), 1, L3_IPV6, dict(dscp=10)),
+            ("vpush_m1_ipv4", (), 1, L3_IPV4, dict(vlan_op=VLAN_PUSH)),
+            ("vpop_v1_m1_ipv4", ((0x8100, 21),), 1, L3_IPV4, dict(vlan_op=VLAN_POP)),
+            ("vpop_v1_m2_ipv6", ((0x8100, 22),), 2, L3_IPV6, dict(vlan_op=VLAN_POP))):
+        for uniform in (0, 1):
+            slot = n % SLOTS
+            n += 1
+            cfg = routed_cfg(c, slot, uniform=uniform)
+            randomize(c, cfg)
+            cfg.mpls_op = MPLS_POP
+            for key, value in kw.items():
+                setattr(cfg, key, value)
+            data = bytearray(c.frame(tags, n_labels, kind, slot, 80, True, ttl=100))
+            data[14 + 4 * len(tags) + 3] = c.rng.randrange(2, 256)
+            c.add("mttl_%s_%s" % ("uniform" if uniform else "pipe", sname), bytes(data), tags,
+                  n_labels, kind, cfg)
+    return n
 
 
 def vlan_table_cases(c, n):
@@ -558,6 +631,7 @@ def vlan_table_cases(c, n):
                     c.add("vt_%s_%s%s_%d" % (name, "untagged" if untagged else "tagged",
                                              "_dscp" if dscp is not None else "", size),
                           data, vtags, n_labels, kind, cfg)
+    return n
 
 
 def dscp_cases(c, n):
@@ -617,17 +691,18 @@ def render(cases, command):
              "# Per case: 'case <index> <name> <top> <slot>', then 'cfg <edit_idx> <next-hop",
              "# entry, 128 bits> <router MAC of the egress port> <untag_default> <default VID>",
              "# <VLAN tags> <MPLS labels> <L3 kind> <DSCP rewrite: 0 none, else 0x40 + DSCP>",
-             "# <VLAN-table tagging: 0 none, else 0x2000 + 0x1000 * untagged member + VID>',",
+             "# <VLAN-table tagging: 0 none, else 0x2000 + 0x1000 * untagged member + VID>",
+             "# <EDIT_CTRL: bit 0 mpls_ttl_uniform>',",
              "# then 'in <length>' and the input bytes,",
              "# then 'out <length>' and the expected bytes (all hex but index, top, slot and",
              "# lengths). The file ends with 'end <count>'."]
     for index, (name, top, cfg, hdr, data, out) in enumerate(cases):
         lines.append("case %d %s %d %d" % (index, name, top, cfg.port))
-        lines.append("cfg %x %032x %012x %x %03x %x %x %x %x %x" % (
+        lines.append("cfg %x %032x %012x %x %03x %x %x %x %x %x %x" % (
             cfg.edit_idx, cfg.entry() if cfg.edit_idx else 0, cfg.rmac, cfg.untag,
             cfg.default_vid, hdr[0], hdr[1], hdr[2], 0 if cfg.dscp is None else 0x40 | cfg.dscp,
             0 if cfg.vlan_table is None else
-            0x2000 | (cfg.vlan_table[1] << 12) | cfg.vlan_table[0]))
+            0x2000 | (cfg.vlan_table[1] << 12) | cfg.vlan_table[0], cfg.uniform))
         lines.append("in %d" % len(data))
         lines += ita_corpus_file.hex_lines(data)
         lines.append("out %d" % len(out))

@@ -381,6 +381,12 @@ class ita_env;
     model.edit.untag_default[p] = untag_default;
   endtask
 
+  // EDIT_CTRL (packet editor chapter, "Per-port settings"): the MPLS TTL model of a pop.
+  task automatic set_edit_ctrl(bit uniform);
+    regs.wr(A_EDIT_CTRL, {31'h0, uniform});
+    model.edit.mpls_ttl_uniform = uniform;
+  endtask
+
   task automatic set_miss_policy(ita_pkg::ita_miss_policy_e pol);
     regs.miss_policy(pol);
     model.res.miss_policy = pol;

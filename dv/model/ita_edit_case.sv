@@ -1,7 +1,8 @@
 // ita_edit_case: one case of the scapy packet-editor corpus (dv/tests/cases/edit_corpus.hex,
 // written by dv/corpus/gen_edit_corpus.py): the input frame, the copy's edit settings (edit
 // index, raw next-hop entry, the egress port's router MAC, untag_default and default VID), the
-// header summary, the packet's DSCP rewrite, the VLAN-table tagging and scapy's output frame.
+// header summary, the packet's DSCP rewrite, the VLAN-table tagging, the MPLS TTL model
+// (EDIT_CTRL) and scapy's output frame.
 // read() takes the next record of an open corpus file, load() reads a whole corpus.
 class ita_edit_case;
   localparam int READ_OK = 0;
@@ -24,6 +25,7 @@ class ita_edit_case;
   bit                   vlan_table;  // rule 2b: tagged by the VLAN table
   logic         [ 11:0] vlan_vid;  // its VLAN
   bit                   vlan_untagged;  // the egress port is an untagged member
+  bit                   uniform;  // EDIT_CTRL.mpls_ttl_uniform
   byte unsigned         in                                                             [$];
   byte unsigned         out                                                            [$];
   int                   count;
@@ -60,6 +62,7 @@ class ita_edit_case;
     int unsigned        n;
     logic        [31:0] d;
     logic        [31:0] vt;
+    logic        [31:0] ec;
     forever begin
       if ($fscanf(fd, "%s", tok) != 1) return READ_ERROR;
       if (tok.substr(0, 0) != "#") break;
@@ -70,7 +73,7 @@ class ita_edit_case;
     top = (t != 0);
     if ($fscanf(
             fd,
-            "%s %h %h %h %h %h %h %h %h %h %h",
+            "%s %h %h %h %h %h %h %h %h %h %h %h",
             tok,
             edit_idx,
             nh,
@@ -81,14 +84,16 @@ class ita_edit_case;
             m,
             l3,
             d,
-            vt
-        ) != 11 || tok != "cfg")
+            vt,
+            ec
+        ) != 12 || tok != "cfg")
       return READ_ERROR;
     untag         = (u != 0);
     dscp          = d[6] ? int'(d[5:0]) : -1;
     vlan_table    = vt[13];
     vlan_untagged = vt[12];
     vlan_vid      = vt[11:0];
+    uniform       = ec[0];
     if ($fscanf(fd, "%s %d", tok, n) != 2 || tok != "in" || !read_bytes(fd, n, in))
       return READ_ERROR;
     if ($fscanf(fd, "%s %d", tok, n) != 2 || tok != "out" || !read_bytes(fd, n, out))

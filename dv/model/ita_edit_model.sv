@@ -10,7 +10,8 @@
 // equation), and padding to 60 bytes. The header positions follow the chapter's "Input stack":
 // v tags, the ethertype, m labels, the L3 header at 14 + 4v + 4m. One reading of the chapter is
 // taken where it says nothing: a label pushed with its TTL copied from the IP header onto a copy
-// without an IP header gets TTL 0.
+// without an IP header gets TTL 0. EDIT_CTRL.mpls_ttl_uniform selects the MPLS TTL model of a
+// pop (rule 4: pipe, or uniform with the popped label's TTL, decremented, copied below it).
 class ita_edit_model;
   localparam int unsigned NH_VLAN_OP = 2;
   localparam int unsigned NH_VID = 8;
@@ -29,6 +30,7 @@ class ita_edit_model;
   int unsigned next_hops;
   logic [127:0] entry[int unsigned];  // written next-hop entries
   bit untag_default[ita_pkg::MAX_PORTS + 1];
+  bit mpls_ttl_uniform;  // EDIT_CTRL
   // Copies edited since the last reset, by kind (for the tests' coverage checks).
   int unsigned n_routed;
   int unsigned n_untagged;
@@ -45,11 +47,12 @@ class ita_edit_model;
   function void reset();
     entry.delete();
     foreach (untag_default[p]) untag_default[p] = 1'b0;
-    n_routed      = 0;
-    n_untagged    = 0;
-    n_changed_len = 0;
-    n_vlan_pushed = 0;
-    n_dscp        = 0;
+    mpls_ttl_uniform = 1'b0;
+    n_routed         = 0;
+    n_untagged       = 0;
+    n_changed_len    = 0;
+    n_vlan_pushed    = 0;
+    n_dscp           = 0;
   endfunction
 
   // The entry an edit index reads (the upper index bits are ignored).
@@ -102,23 +105,30 @@ class ita_edit_model;
     end
   endfunction
 
+  // TTL decrement of rules 4 and 5: 0 stays 0.
+  static function logic [7:0] ttl_dec(logic [7:0] ttl);
+    return (ttl == 8'd0) ? 8'd0 : ttl - 8'd1;
+  endfunction
+
   // The output frame of one copy. edit_idx > 0: a routed copy of next-hop entry nh; rmac,
   // untag and default_vid are the egress port's. v, m, l3: the stored header summary. dscp:
-  // the packet's DSCP rewrite (-1: none).
+  // the packet's DSCP rewrite (-1: none). uniform: EDIT_CTRL.mpls_ttl_uniform.
   static function void edit(ref byte unsigned in[$], input int unsigned edit_idx,
                             input logic [127:0] nh, input logic [47:0] rmac, input bit untag,
                             input logic [11:0] default_vid, input int unsigned v,
                             input int unsigned m, input int unsigned l3, ref byte unsigned out[$],
-                            input int dscp = -1);
+                            input int dscp = -1, input bit uniform = 1'b0);
     bit                  routed;
     int unsigned         h;
     int unsigned         vlan_op;
     int unsigned         mpls_op;
-    logic         [31:0] tags    [$];
-    logic         [31:0] labels  [$];
+    logic         [31:0] tags                                                            [$];
+    logic         [31:0] labels                                                          [$];
     logic         [15:0] etype;
     logic         [ 7:0] ip_ttl;
-    byte unsigned        rest    [$];
+    byte unsigned        rest                                                            [$];
+    bit                  pop;  // a pop that takes place (rule 4)
+    logic         [ 7:0] pop_ttl;  // the popped label's TTL, decremented (uniform model)
     routed  = (edit_idx != 0);
     vlan_op = routed ? int'(nh[NH_VLAN_OP+:2]) : ita_pkg::VLAN_OP_NONE;
     mpls_op = routed ? int'(nh[NH_MPLS_OP+:2]) : ita_pkg::MPLS_OP_NONE;
@@ -128,6 +138,8 @@ class ita_edit_model;
     etype = {in[12+4*v], in[13+4*v]};
     for (int unsigned i = 0; i < m; i++) labels.push_back(get32(in, 14 + 4 * v + 4 * i));
     for (int unsigned i = h; i < in.size(); i++) rest.push_back(in[i]);
+    pop     = (mpls_op == ita_pkg::MPLS_OP_POP) && (m == 2 || (m == 1 && l3 != ita_pkg::L3_NONE));
+    pop_ttl = (m > 0) ? ttl_dec(labels[0][7:0]) : 8'd0;
     // Rule 1: MAC rewrite.
     if (routed) begin
       for (int i = 0; i < 6; i++) out.push_back(nh[NH_DMAC+8*(5-i)+:8]);
@@ -156,9 +168,22 @@ class ita_edit_model;
       void'(tags.pop_front());
     // Rule 5 (before rule 4, whose TTL copy takes the TTL as sent); not under a swap that
     // takes place (a label switch: the IP header is not touched).
+    // Under the uniform model a pop of one of two labels leaves the IP header alone, and the pop
+    // of the last label sets the IP TTL to pop_ttl (the checksum by equation 3 with m =
+    // {TTL, protocol}, whose protocol byte cancels).
     ip_ttl = 8'd0;
     if (mpls_op == ita_pkg::MPLS_OP_SWAP && m > 0) begin
       ip_ttl = 8'd0;
+    end else if (uniform && pop && m == 2) begin
+      ip_ttl = 8'd0;
+    end else if (uniform && pop && l3 == ita_pkg::L3_IPV4 && rest.size() >= 12) begin
+      logic [15:0] hc;
+      hc       = ~ones_add(~{rest[10], rest[11]}, ones_add({~rest[8], 8'hFF}, {pop_ttl, 8'h00}));
+      rest[8]  = pop_ttl;
+      rest[10] = hc[15:8];
+      rest[11] = hc[7:0];
+    end else if (uniform && pop && l3 == ita_pkg::L3_IPV6 && rest.size() >= 8) begin
+      rest[7] = pop_ttl;
     end else if (routed && l3 == ita_pkg::L3_IPV4 && rest.size() >= 12) begin
       ip_ttl = rest[8];
       if (rest[8] != 0) begin
@@ -199,6 +224,7 @@ class ita_edit_model;
       end
       ita_pkg::MPLS_OP_POP: begin
         if (m == 2) begin
+          if (uniform) labels[1][7:0] = pop_ttl;
           void'(labels.pop_front());
         end else if (m == 1 && l3 != ita_pkg::L3_NONE) begin
           void'(labels.pop_front());
@@ -263,7 +289,7 @@ class ita_edit_model;
     f = e.in.copy();
     hdr_of(e.pr, v, m, l3);
     edit(e.in.data, edit_idx, entry_of(edit_idx), rmac, untag_default[p], default_vid, v, m, l3,
-         f.data, dscp);
+         f.data, dscp, mpls_ttl_uniform);
     if (dscp >= 0 && l3 != ita_pkg::L3_NONE) n_dscp++;
     f.port = p;
     if (edit_idx != 0) n_routed++;

@@ -1,10 +1,11 @@
 // ita_edit_model_tb: the reference model's packet editor (ita_edit_model) against the scapy corpus
 // dv/tests/cases/edit_corpus.hex. For every case the model's parser must find the case's header
 // summary (VLAN tags, MPLS labels, L3 kind) in the input frame, and the model's editor, given the
-// case's edit index, next-hop entry, router MAC, egress-port settings, DSCP rewrite and VLAN-table
-// tagging, must produce the expected frame byte for byte (scapy computes the IPv4 checksum over the
-// whole header; the model updates it incrementally). A corpus that cannot be read, a record that
-// does not parse, or a count that differs from the file's end line fails the test.
+// case's edit index, next-hop entry, router MAC, egress-port settings, DSCP rewrite, VLAN-table
+// tagging and MPLS TTL model, must produce the expected frame byte for byte (scapy computes the
+// IPv4 checksum over the whole header; the model updates it incrementally). A corpus that cannot
+// be read, a record that does not parse, or a count that differs from the file's end line fails
+// the test.
 `timescale 1ps / 1ps
 module ita_edit_model_tb;
   import ita_env_pkg::*;
@@ -38,7 +39,7 @@ module ita_edit_model_tb;
                                       c.dscp);
     else
       ita_edit_model::edit(c.in, c.edit_idx, c.nh, c.rmac, c.untag, c.default_vid, c.v, c.m, c.l3,
-                           got, c.dscp);
+                           got, c.dscp, c.uniform);
     if (!ita_edit_case::same(got, c.out)) begin
       n_bad++;
       if (n_bad <= 10) begin

@@ -302,8 +302,10 @@ class ita_obs_trace_model;
     f = '0;
     f[0] = routed;
     // The IP TTL (and the IPv4 checksum) are edited on a routed copy with an IP header, not
-    // under a swap that takes place (packet editor chapter, rule 5).
-    f[1] = routed && l3 != ita_pkg::L3_NONE && !(mpls_op == ita_pkg::MPLS_OP_SWAP && m > 0);
+    // under a swap that takes place (packet editor chapter, rule 5), nor under the uniform
+    // model's pop of one of two labels (rule 4).
+    f[1] = routed && l3 != ita_pkg::L3_NONE && !(mpls_op == ita_pkg::MPLS_OP_SWAP && m > 0)
+        && !(edit.mpls_ttl_uniform && mpls_op == ita_pkg::MPLS_OP_POP && m == 2);
     f[2] = f[1] && l3 == ita_pkg::L3_IPV4;
     f[3] = pushed && !untag;
     f[4] = (vlan_op == ita_pkg::VLAN_OP_POP && v > 0) || (untag && !pushed);

@@ -6,8 +6,11 @@
 // compares the frame the block sends with the scapy frame byte for byte (the scoreboard checks
 // it against the reference model as well). Routes 10.0.s.0/24 and 2001:db8:0:s::/64 lead to
 // next hop s + 1; the router MAC of port p is 02:52:00:00:00:1p (the corpus's conventions).
+// EDIT_CTRL is one register for all ports: a batch holds cases of one MPLS TTL model, written
+// before the batch is sent.
 // Phase 2, random: next hops 1 to 15 with random VLAN and MPLS operations and fields, random
-// untag_default and default VIDs on every port (the CPU port too), routed IPv4 and IPv6 frames
+// untag_default and default VIDs on every port (the CPU port too), the MPLS TTL model at
+// random, routed IPv4 and IPv6 frames
 // (a few with TTL 0 or 1, trapped unedited) mixed with bridged traffic, frames that grow and
 // shrink, egress back-pressure on some ports and pause on one; then new entries and settings,
 // and a second round. Every frame against the model, the counters at the end.
@@ -20,6 +23,8 @@ class ita_test_edit extends ita_test_l3_base;
   int unsigned n_v4;  // routes 10.0.k.0/24 -> next hop k + 1, k < n_v4
   int unsigned n_v6;  // routes 2001:db8:0:k::/64 -> next hop k + 1, k < n_v6
   ita_edit_case batch[SLOTS];  // the batch of corpus cases, by slot (or null)
+  bit batch_uniform;  // the MPLS TTL model of the batch's cases
+  bit batch_empty;
   bit [59:0] stations[$];  // MAC keys installed for bridged cases
   int unsigned n_corpus;  // corpus cases sent
   int unsigned n_corpus_ok;  // corpus cases sent and matched to the scapy frame
@@ -88,6 +93,8 @@ class ita_test_edit extends ita_test_l3_base;
     int unsigned n0;
     int unsigned n_sent;
     bit          seen   [SLOTS];
+    if (!batch_empty && env.model.edit.mpls_ttl_uniform != batch_uniform)
+      env.set_edit_ctrl(batch_uniform);
     for (int unsigned s = 0; s < SLOTS; s++) begin
       ita_edit_case c;
       c = batch[s];
@@ -173,6 +180,7 @@ class ita_test_edit extends ita_test_l3_base;
         ita_log::error($sformatf("corpus case %s: no verdict", batch[s].name));
       batch[s] = null;
     end
+    batch_empty = 1'b1;
   endtask
 
   task automatic run_corpus();
@@ -181,7 +189,8 @@ class ita_test_edit extends ita_test_l3_base;
     int           count;
     n_corpus_cnt = 0;
     foreach (batch[s]) batch[s] = null;
-    count = ita_edit_case::load(corpus, cases, msg);
+    batch_empty = 1'b1;
+    count       = ita_edit_case::load(corpus, cases, msg);
     if (count < 0) ita_log::error(msg);
     else if (count != cases.size())
       ita_log::error($sformatf(
@@ -194,8 +203,10 @@ class ita_test_edit extends ita_test_l3_base;
       if (c.slot >= SLOTS || (c.edit_idx != 0 && (c.edit_idx != c.slot + 1 ||
                                                  c.rmac != ROUTER_MAC_BASE + 48'(c.slot))))
         ita_log::error($sformatf("corpus case %s breaks the slot conventions", c.name));
-      if (batch[c.slot] != null) run_batch();
+      if (batch[c.slot] != null || (!batch_empty && c.uniform != batch_uniform)) run_batch();
       batch[c.slot] = c;
+      batch_uniform = c.uniform;
+      batch_empty   = 1'b0;
     end
     run_batch();
     ita_log::info($sformatf(
@@ -256,6 +267,7 @@ class ita_test_edit extends ita_test_l3_base;
       env.set_port_vid(p, (r == 0) ? 12'd1 : ((r == 1) ? 12'd100 : 12'($urandom_range(4094, 2))));
       env.set_edit_port(p, $urandom_range(2) != 0);
     end
+    env.set_edit_ctrl($urandom_range(1) != 0);
   endtask
 
   // A frame of the port's sequence with an IP header, routed into one of the routes, with a

@@ -10,8 +10,11 @@
 // o_hdr_word, for the editor's header copy, is o_word with the checksum bytes left as received:
 // the copy's bytes from the L3 header on (the checksum lies at byte 24 or later) are never read.
 // The IPv4 checksum follows its TTL by two bytes and its TOS by nine; when the TTL or the TOS
-// lies in an earlier word, its zero test and its received value come from i_ttl_zero and
-// i_tos (kept by the caller from that word's o_ttl_zero and o_tos).
+// lies in an earlier word, its zero test, its received and sent values and the received TOS
+// come from i_ttl_zero, i_ttl_rx, i_ttl_sent and i_tos (kept by the caller from that word's
+// outputs). The uniform MPLS TTL model's pop copies the popped label's TTL, decremented, into
+// the IP TTL (it can lie a word before the IP TTL: i_lbl_ttl, kept from o_lbl_ttl) or into the
+// next label's TTL (same word).
 // Latency: combinational. Handshakes: none.
 module ita_edit_inplace
   import ita_pkg::*;
@@ -24,12 +27,18 @@ module ita_edit_inplace
     input  ita_len_t           i_word_idx,
     input  edit_rec_t          i_rec,
     input  logic               i_ttl_zero,  // the IP TTL, in an earlier word, was 0
+    input  logic      [   7:0] i_ttl_rx,    // that TTL as received
+    input  logic      [   7:0] i_ttl_sent,  // and as sent
     input  logic      [   7:0] i_tos,       // the IPv4 TOS as received, in an earlier word
+    input  logic      [   7:0] i_lbl_ttl,   // the top label's TTL as received, earlier word
     output logic      [CW-1:0] o_word,
     output logic      [CW-1:0] o_hdr_word,  // o_word but the checksum bytes, as received
     output logic               o_ttl_seen,  // the IP TTL or hop limit is in this word
     output logic      [   7:0] o_ttl_sent,  // its value as sent
     output logic               o_ttl_zero,  // its received value was 0
+    output logic      [   7:0] o_ttl_rx,    // its received value
+    output logic               o_lbl_seen,  // the top label's TTL is in this word
+    output logic      [   7:0] o_lbl_ttl,   // its received value
     output logic               o_tos_seen,  // the IPv4 TOS of a DSCP rewrite is in this word
     output logic      [   7:0] o_tos        // its received value
 );
@@ -111,8 +120,16 @@ module ita_edit_inplace
     end
   end
 
-  assign ttl_here    = i_rec.ttl_edit && in_word(ttlp, i_word_idx);
-  assign ttl_orig    = in_b[local_idx(ttlp)];
+  assign ttl_here = i_rec.ttl_edit && in_word(ttlp, i_word_idx);
+  assign ttl_orig = in_b[local_idx(ttlp)];
+  // The popped label's TTL (uniform model): from this word, else from the earlier one.
+  logic       lbl_here;
+  logic [7:0] lbl_ttl;
+  logic [7:0] ttl_new;  // the IP TTL as sent
+
+  assign lbl_here    = in_word(lblp + POS_W'(3), i_word_idx);
+  assign lbl_ttl     = lbl_here ? in_b[local_idx(lblp+POS_W'(3))] : i_lbl_ttl;
+  assign ttl_new     = i_rec.ttl_copy ? ttl_dec(lbl_ttl) : ttl_dec(ttl_orig);
   assign lttl_here   = swap && in_word(lblp + POS_W'(3), i_word_idx);
   assign lttl_orig   = in_b[local_idx(lblp+POS_W'(3))];
   assign ck_here     = ck_edit && in_word(ckp, i_word_idx);
@@ -125,8 +142,11 @@ module ita_edit_inplace
   assign last_byte   = NBW'(i_rec.frame_len - 1'b1);
 
   assign o_ttl_seen  = ttl_here;
-  assign o_ttl_sent  = ttl_dec(ttl_orig);
+  assign o_ttl_sent  = ttl_new;
   assign o_ttl_zero  = (ttl_orig == 8'd0);
+  assign o_ttl_rx    = ttl_orig;
+  assign o_lbl_seen  = lbl_here;
+  assign o_lbl_ttl   = in_b[local_idx(lblp+POS_W'(3))];
 
   // DSCP rewrite. The IPv6 traffic class lies in bytes l3p (bits 3:0: DSCP 5:2) and l3p + 1
   // (bits 7:6: DSCP 1:0), both in one word (l3p is even, the word holds 16 bytes or more).
@@ -156,11 +176,24 @@ module ita_edit_inplace
   logic [  15:0]      ck_new;
 
   logic [  15:0]      ck_term;  // the TTL and DSCP differences, summed beside the byte selects
+  logic [  15:0]      ck_dec;  // the checksum with the TTL decremented (rule 5)
+  logic [  15:0]      ck_copy;  // with the TTL copied from the popped label (uniform model)
+  logic [   7:0]      ck_ttl_rx;  // the IP TTL before the checksum, as received
+  logic [   7:0]      ck_ttl_sent;  // and as sent
 
+  // The TTL is in the checksum's word unless the checksum is word-aligned (Lab-min only). The
+  // copy's checksum is a four-word sum beside the decrement's, chosen at the end, so the
+  // decrement's path keeps its one addition.
+  assign ck_ttl_rx = (local_idx(ckp) == '0) ? i_ttl_rx : ck_ttl;
+  assign ck_ttl_sent = (local_idx(ckp) == '0) ? i_ttl_sent : ttl_dec(lbl_ttl);
   assign ck_term = cksum_term(
       i_rec.ttl_edit && !ck_ttl_zero, i_rec.dscp_edit, tos_ck[7:2], i_rec.dscp
   );
-  assign ck_new = cksum_update(ck_orig, ck_term);
+  assign ck_dec = cksum_update(ck_orig, ck_term);
+  assign ck_copy = cksum_copy(
+      ck_orig, ck_ttl_rx, ck_ttl_sent, cksum_term(1'b0, i_rec.dscp_edit, tos_ck[7:2], i_rec.dscp)
+  );
+  assign ck_new = i_rec.ttl_copy ? ck_copy : ck_dec;
 
   // The ECN bits are kept, so they cancel in the checksum difference.
   logic unused_ecn;
@@ -209,8 +242,16 @@ module ita_edit_inplace
         out_b[b] = {i_rec.label0[3:0], in_b[b][3:0]};
       end
       if (lttl_here && (NBW'(b) == local_idx(lblp + POS_W'(3)))) out_b[b] = ttl_dec(lttl_orig);
+      // Uniform pop of one of two labels: the next label takes the popped one's TTL.
+      if (i_rec.lttl_copy && in_word(
+              lblp + POS_W'(7), i_word_idx
+          ) && (NBW'(b) == local_idx(
+              lblp + POS_W'(7)
+          ))) begin
+        out_b[b] = ttl_dec(lbl_ttl);
+      end
       // IP TTL or hop limit, IPv4 checksum.
-      if (ttl_here && (NBW'(b) == local_idx(ttlp))) out_b[b] = ttl_dec(ttl_orig);
+      if (ttl_here && (NBW'(b) == local_idx(ttlp))) out_b[b] = ttl_new;
       // DSCP, ECN kept.
       if (tos_here && (NBW'(b) == local_idx(tosp))) out_b[b] = tos_new;
       if (tc_here && (NBW'(b) == local_idx(l3p))) out_b[b] = {in_b[b][7:4], i_rec.dscp[5:2]};

@@ -22,7 +22,12 @@ package ita_edit_pkg;
   // effective ones: an operation that does not apply to the received stack is NONE.
   typedef struct packed {
     logic                             routed;        // MAC rewrite and TTL (edit index > 0)
-    logic                             ttl_edit;      // routed, an IP header, no swap
+    logic                             ttl_edit;      // routed, an IP header, no swap, not
+                                                     // a uniform pop of one of two labels
+    logic                             ttl_copy;      // uniform pop of the last label: the IP
+                                                     // TTL takes the label's, decremented
+    logic                             lttl_copy;     // uniform pop of one of two labels: the
+                                                     // new top label takes its TTL
     ita_pkg::ita_mac_t                dmac;
     ita_pkg::ita_mac_t                smac;          // router MAC of the egress port
     ita_pkg::ita_vlan_op_e            vlan_op;
@@ -140,6 +145,29 @@ package ita_edit_pkg;
       term = {{CK_HI_W{1'b1}}, s[ita_pkg::DSCP_W-1:0], 2'b11};
     end
     return term;
+  endfunction
+
+  // One's-complement sum of four 16-bit words in one carry-save addition: the 18-bit sum is
+  // folded twice (the first fold's carry is at most 1). The result equals that of three
+  // additions with the end-around carry one by one (0 only when every word is 0, a nonzero
+  // multiple of 0xFFFF gives 0xFFFF).
+  function automatic logic [15:0] ones_add4(logic [15:0] a, logic [15:0] b, logic [15:0] c,
+                                            logic [15:0] d);
+    logic [17:0] sum;
+    logic [16:0] fold;
+    sum  = 18'(a) + 18'(b) + 18'(c) + 18'(d);
+    fold = 17'(sum[15:0]) + 17'(sum[17:16]);
+    return fold[15:0] + 16'(fold[16]);
+  endfunction
+
+  // The checksum after a TTL change from ttl_old to ttl_new (the uniform MPLS TTL model's copy)
+  // and the DSCP term dscp_term (cksum_term without the TTL), RFC 1624 equation 3: ~m + m' with
+  // m = {ttl_old, protocol} and m' = {ttl_new, protocol} is {~ttl_old, 0xFF} +' {ttl_new, 0x00}
+  // (the protocol byte cancels: ~p + p = 0xFF with no carry), so HC' = ~(~HC +' {~ttl_old,
+  // 0xFF} +' {ttl_new, 0x00} +' dscp_term), one four-word sum.
+  function automatic logic [15:0] cksum_copy(logic [15:0] hc, logic [7:0] ttl_old,
+                                             logic [7:0] ttl_new, logic [15:0] dscp_term);
+    return ~ones_add4(~hc, {~ttl_old, 8'hFF}, {ttl_new, 8'h00}, dscp_term);
   endfunction
 
   // RFC 1624 equation 3, HC' = ~(~HC + ~m + m'), with the differences summed first (term, from

@@ -10,7 +10,8 @@
 // tag) instead of a next-hop edit. Operations that do not apply to the received stack become
 // NONE here; the number of extra slots the reader adds after the frame's last read is decided
 // here too (two with the look-ahead of a core narrower than a cell, else one when the edited
-// frame needs a step past its last word).
+// frame needs a step past its last word). EDIT_CTRL's MPLS TTL model decides, for a pop, where
+// the popped label's TTL goes.
 // Latency: descriptor to record register 3 cycles (written at the end of t + 3).
 // Handshakes: valid only; one descriptor per port at a time (the reader's pending rule).
 module ita_edit_rec
@@ -202,14 +203,24 @@ module ita_edit_rec
     end
   end
 
-  // A swap is a label switch: the IP header under the labels keeps its TTL and checksum.
+  // A swap is a label switch: the IP header under the labels keeps its TTL and checksum. A pop
+  // under the uniform TTL model copies the popped label's TTL, decremented, into the header
+  // below: the next label (two labels) or the IP header (the last label, in place of the
+  // decrement).
   logic swap_eff;
-  assign swap_eff = (rec_new.mpls_op == MPLS_OP_SWAP);
+  logic pop_eff;
+  logic uniform_two;
+
+  assign swap_eff    = (rec_new.mpls_op == MPLS_OP_SWAP);
+  assign pop_eff     = (rec_new.mpls_op == MPLS_OP_POP);
+  assign uniform_two = i_edit_cfg.mpls_ttl_uniform && pop_eff && (cur.hdr.mpls_labels == 2'd2);
 
   // Next-hop fields, stack and port settings.
   always_comb begin
     rec_new.routed       = cur.routed;
-    rec_new.ttl_edit     = cur.routed && (cur.hdr.l3 != L3_NONE) && !swap_eff;
+    rec_new.ttl_edit     = cur.routed && (cur.hdr.l3 != L3_NONE) && !swap_eff && !uniform_two;
+    rec_new.ttl_copy     = i_edit_cfg.mpls_ttl_uniform && pop_eff && (cur.hdr.mpls_labels == 2'd1);
+    rec_new.lttl_copy    = uniform_two;
     rec_new.dmac         = nh.dmac;
     rec_new.smac         = i_router_mac[cur.port];
     // The VLAN table's pushed tag: TPID 0x8100, PCP 0, DEI 0, the frame's VID.

@@ -68,8 +68,8 @@ module ita_editor
   // ------------------------------------------------------------------------------------------
 
   // The record is static for the frame (loaded before its first slot), so it is selected here
-  // and the wide port multiplexer stays out of E1. The port's slot count, look-ahead word,
-  // received TTL-zero flag and TOS are selected here too, so that the E1 slot's port register
+  // and the wide port multiplexer stays out of E1. The port's slot count, look-ahead word, IP
+  // TTL values, TOS and label TTL are selected here too, so that the E1 slot's port register
   // does not drive their per-port selects in front of the in-place edits and the checksum
   // addition; the slot in E1 may be updating them for the same port in this cycle, so its new
   // values are forwarded.
@@ -78,14 +78,20 @@ module ita_editor
   logic       [CW-1:0] e1_data_r;
   edit_rec_t           e1_rec_r;
   logic                e1_ttl_zero_r;
+  logic       [   7:0] e1_ttl_rx_r;
+  logic       [   7:0] e1_ttl_sent_r;
   logic       [   7:0] e1_tos_r;
+  logic       [   7:0] e1_lbl_ttl_r;
   ita_len_t            e1_slot_cnt_r;
   logic       [CW-1:0] e1_hold_r;
   logic                e0_fwd;  // the slot in E1 is of the same port
   ita_len_t            e0_slot_cnt;
   logic       [CW-1:0] e0_hold;
   logic                e0_ttl_zero;
+  logic       [   7:0] e0_ttl_rx;
+  logic       [   7:0] e0_ttl_sent;
   logic       [   7:0] e0_tos;
+  logic       [   7:0] e0_lbl_ttl;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -101,7 +107,10 @@ module ita_editor
       e1_data_r     <= i_slot_data;
       e1_rec_r      <= i_rec[PORT_IDX_W'(i_slot.port)];
       e1_ttl_zero_r <= e0_ttl_zero;
+      e1_ttl_rx_r   <= e0_ttl_rx;
+      e1_ttl_sent_r <= e0_ttl_sent;
       e1_tos_r      <= e0_tos;
+      e1_lbl_ttl_r  <= e0_lbl_ttl;
       e1_slot_cnt_r <= e0_slot_cnt;
       e1_hold_r     <= e0_hold;
     end
@@ -128,6 +137,8 @@ module ita_editor
   logic        [        NA-1:0][HDR_W-1:0] hdr_r;
   logic        [        NA-1:0][      7:0] ttl_r;  // IP TTL as sent
   logic        [        NA-1:0]            ttl_zero_r;  // its received value was 0
+  logic        [        NA-1:0][      7:0] ttl_rx_r;  // its received value
+  logic        [        NA-1:0][      7:0] lbl_ttl_r;  // the top label's TTL as received
   logic        [        NA-1:0][      7:0] tos_r;  // IPv4 TOS as received (DSCP rewrite)
 
   assign port       = PORT_IDX_W'(e1_slot_r.port);
@@ -174,9 +185,15 @@ module ita_editor
   logic          cur_ttl_seen;
   logic [   7:0] cur_ttl_sent;
   logic          cur_ttl_zero;
+  logic [   7:0] cur_ttl_rx;
+  logic          cur_lbl_seen;
+  logic [   7:0] cur_lbl_ttl;
   logic          nxt_ttl_seen;
   logic [   7:0] nxt_ttl_sent;
   logic          nxt_ttl_zero;
+  logic [   7:0] nxt_ttl_rx;
+  logic          nxt_lbl_seen;
+  logic [   7:0] nxt_lbl_ttl;
   logic          cur_tos_seen;
   logic [   7:0] cur_tos;
   logic          nxt_tos_seen;
@@ -189,12 +206,18 @@ module ita_editor
       .i_word_idx(step_idx),
       .i_rec     (rec),
       .i_ttl_zero(e1_ttl_zero_r),
+      .i_ttl_rx  (e1_ttl_rx_r),
+      .i_ttl_sent(e1_ttl_sent_r),
       .i_tos     (e1_tos_r),
+      .i_lbl_ttl (e1_lbl_ttl_r),
       .o_word    (cur_ed),
       .o_hdr_word(cur_hdr),
       .o_ttl_seen(cur_ttl_seen),
       .o_ttl_sent(cur_ttl_sent),
       .o_ttl_zero(cur_ttl_zero),
+      .o_ttl_rx  (cur_ttl_rx),
+      .o_lbl_seen(cur_lbl_seen),
+      .o_lbl_ttl (cur_lbl_ttl),
       .o_tos_seen(cur_tos_seen),
       .o_tos     (cur_tos)
   );
@@ -207,12 +230,18 @@ module ita_editor
         .i_word_idx(step_idx + 1'b1),
         .i_rec     (rec),
         .i_ttl_zero(e1_ttl_zero_r),
+        .i_ttl_rx  (e1_ttl_rx_r),
+        .i_ttl_sent(e1_ttl_sent_r),
         .i_tos     (e1_tos_r),
+        .i_lbl_ttl (e1_lbl_ttl_r),
         .o_word    (nxt_ed),
         .o_hdr_word(nxt_hdr),
         .o_ttl_seen(nxt_ttl_seen),
         .o_ttl_sent(nxt_ttl_sent),
         .o_ttl_zero(nxt_ttl_zero),
+        .o_ttl_rx  (nxt_ttl_rx),
+        .o_lbl_seen(nxt_lbl_seen),
+        .o_lbl_ttl (nxt_lbl_ttl),
         .o_tos_seen(nxt_tos_seen),
         .o_tos     (nxt_tos)
     );
@@ -222,6 +251,9 @@ module ita_editor
     assign nxt_ttl_seen = 1'b0;
     assign nxt_ttl_sent = '0;
     assign nxt_ttl_zero = 1'b0;
+    assign nxt_ttl_rx   = '0;
+    assign nxt_lbl_seen = 1'b0;
+    assign nxt_lbl_ttl  = '0;
     assign nxt_tos_seen = 1'b0;
     assign nxt_tos      = '0;
 
@@ -235,15 +267,19 @@ module ita_editor
   logic       ttl_first;  // the frame's first step
   logic [7:0] ttl_prev;
   logic       ttl_zero_prev;
+  logic [7:0] ttl_rx_prev;
   logic [7:0] ttl_eff;
   logic       ttl_zero_eff;
+  logic [7:0] ttl_rx_eff;
 
   assign ttl_first     = step_valid && (step_idx == '0);
-  assign ttl_prev      = ttl_first ? 8'd0 : ttl_r[port];
+  assign ttl_prev      = ttl_first ? 8'd0 : e1_ttl_sent_r;
   assign ttl_zero_prev = ttl_first ? 1'b0 : e1_ttl_zero_r;
+  assign ttl_rx_prev   = ttl_first ? 8'd0 : e1_ttl_rx_r;
   assign ttl_seen      = step_valid && (cur_ttl_seen || nxt_ttl_seen);
   assign ttl_eff       = !ttl_seen ? ttl_prev : (cur_ttl_seen ? cur_ttl_sent : nxt_ttl_sent);
   assign ttl_zero_eff  = !ttl_seen ? ttl_zero_prev : (cur_ttl_seen ? cur_ttl_zero : nxt_ttl_zero);
+  assign ttl_rx_eff    = !ttl_seen ? ttl_rx_prev : (cur_ttl_seen ? cur_ttl_rx : nxt_ttl_rx);
 
   // ------------------------------------------------------------------------------------------
   // E1: frame values at step 0 (untag decision, length change, rotation)
@@ -317,10 +353,18 @@ module ita_editor
   // The TOS is seen before the checksum word: in the step word or the look-ahead word.
   logic       ttl_wr;
   logic       tos_wr;
+  logic       lbl_wr;
+  logic [7:0] lbl_eff;
   logic [7:0] tos_eff;
 
   assign ttl_wr  = ttl_seen || ttl_first;
   assign tos_wr  = step_valid && (cur_tos_seen || nxt_tos_seen);
+  // The top label's TTL, for the uniform model's copy into an IP TTL of a later word. With the
+  // look-ahead, a copy computed in the look-ahead word may take a stale label TTL (the label
+  // is then in the step word of the same slot); that copy only reaches ttl_r, which the step
+  // word's own copy overwrites one slot later, before any checksum or label reads it.
+  assign lbl_wr  = step_valid && (cur_lbl_seen || nxt_lbl_seen);
+  assign lbl_eff = cur_lbl_seen ? cur_lbl_ttl : nxt_lbl_ttl;
   assign tos_eff = cur_tos_seen ? cur_tos : nxt_tos;
 
   for (genvar p = 0; p < NA; p++) begin : g_e1_state
@@ -343,6 +387,10 @@ module ita_editor
       if (slot_here && ttl_wr) begin
         ttl_r[p]      <= ttl_eff;
         ttl_zero_r[p] <= ttl_zero_eff;
+        ttl_rx_r[p]   <= ttl_rx_eff;
+      end
+      if (slot_here && lbl_wr) begin
+        lbl_ttl_r[p] <= lbl_eff;
       end
       if (slot_here && tos_wr) begin
         tos_r[p] <= tos_eff;
@@ -350,12 +398,15 @@ module ita_editor
     end
   end
 
-  // E0 selects of the per-port slot count, TTL-zero flag and TOS, with the E1 slot's writes
-  // forwarded.
+  // E0 selects of the per-port slot count, TTL values, TOS and label TTL, with the E1 slot's
+  // writes forwarded.
   assign e0_fwd      = e1_valid_r && (port == PORT_IDX_W'(i_slot.port));
   assign e0_slot_cnt = e0_fwd ? slot_idx + 1'b1 : slot_cnt_r[PORT_IDX_W'(i_slot.port)];
   assign e0_ttl_zero = (e0_fwd && ttl_wr) ? ttl_zero_eff : ttl_zero_r[PORT_IDX_W'(i_slot.port)];
   assign e0_tos      = (e0_fwd && tos_wr) ? tos_eff : tos_r[PORT_IDX_W'(i_slot.port)];
+  assign e0_ttl_rx   = (e0_fwd && ttl_wr) ? ttl_rx_eff : ttl_rx_r[PORT_IDX_W'(i_slot.port)];
+  assign e0_ttl_sent = (e0_fwd && ttl_wr) ? ttl_eff : ttl_r[PORT_IDX_W'(i_slot.port)];
+  assign e0_lbl_ttl  = (e0_fwd && lbl_wr) ? lbl_eff : lbl_ttl_r[PORT_IDX_W'(i_slot.port)];
 
   // Completion: the frame's last slot.
   logic          done_valid_r;

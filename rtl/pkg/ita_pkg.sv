@@ -1007,9 +1007,11 @@ package ita_pkg;
     logic enable;  // ingress filtering, per-VLAN learning and flooding, egress tagging
   } ita_vlan_cfg_t;
 
-  // Packet editor registers (0x0A00-0x0AFF, EDIT_PORT[p]) as held in the core clock domain.
+  // Packet editor registers (0x0A00-0x0AFF: EDIT_PORT[p], EDIT_CTRL) as held in the core clock
+  // domain.
   typedef struct packed {
-    logic [MAX_PORTS:0] untag_default;  // port p sends its default VLAN untagged
+    logic [MAX_PORTS:0] untag_default;     // port p sends its default VLAN untagged
+    logic               mpls_ttl_uniform;  // MPLS pop: uniform TTL model (0: pipe)
   } ita_edit_cfg_t;
 
   // ------------------------------------------------------------------------------------------
