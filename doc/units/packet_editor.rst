@@ -407,8 +407,10 @@ ASAP7, slow corner, 1,600 ps, before placement), worst slack:
 =======================  ==========================  ==========================
 Module                   Edge-switch                 Lab-min
 =======================  ==========================  ==========================
-``ita_editor``           +264.7 ps (77,636 cells;    +395.7 ps (30,493 cells;
-                         before the E0 selects)      E0 selects, below)
+``ita_editor``           +264.7 ps (77,636 cells;    +23.6 ps (32,415 cells,
+                         before the E0 selects)      MPLS TTL models; +395.7 ps
+                                                     with the E0 selects before
+                                                     them, below)
 ``ita_edit_rec``         +136.8 ps (8,132 cells)     +618.6 ps (before the VLAN
                                                      table; see below)
 ``ita_egress_reader``    +122.2 ps                   +310.4 ps
@@ -478,8 +480,14 @@ before it).
 The MPLS TTL models (rule 4) add to E1 the label's TTL select and its decrement, the
 four-word checksum sum beside the decrement's one addition and a 2-to-1 select of the two
 results, and at E0 the selects of the per-port received IP TTL, IP TTL as sent and label TTL;
-``make synth UNIT=ita_editor`` and ``UNIT=ita_edit_rec`` were not run after that change in
-either configuration (:doc:`../known_issues`).
+``make synth UNIT=ita_editor CONFIG=lab_min`` after that change: +23.6 ps, no failing
+endpoint, 32,415 cells, 4,355.7 um2, below the aim of +160 ps (:doc:`../known_issues`): the
+worst path runs from the E1 slot's ``first`` bit through the step index (``first ? 0 : slot
+count``, minus one with the look-ahead) and the word-index compares of ``ita_edit_inplace``
+that place the label and IP TTL bytes, through the uniform model's label-TTL decrement and the
+four-word checksum sum, into the checksum bits of ``e2_r.word``. The next step is to form the
+slot and step index at E0 (from the forwarded slot count and the slot's ``first``), so that
+E1's compares start at a register. ``UNIT=ita_edit_rec`` was not run after the change.
 
 ``ita_editor`` was timed with its edit trace tap (a register loaded at step 0 from the E1
 slot, the record and the frame values); without it the same target gave +415.9 ps (59,755
