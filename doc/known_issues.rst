@@ -68,13 +68,12 @@ Missed targets and failing tests
 * ``cpu_write_race``: with the exact-match engine's read-after-write forwarding removed the
   top-level test still passes (almost no lookup falls between a write and the memory update);
   the exact-match unit bench checks the rule for the cycle of each deposit and catches it.
-* ``ita_editor`` with the E0 selects of its per-port E1 state: Lab-min +395.7 ps alone
-  (``make synth UNIT=ita_editor CONFIG=lab_min``); Edge-switch not timed again after that
-  change (+264.7 ps before it; packet editor chapter, "Timing"). With the MPLS TTL models
-  Lab-min has +23.6 ps, below the design margin of 160 ps (the E1 slot's ``first`` bit through
-  the step index, the word-index compares that place the label and IP TTL bytes and the uniform
-  model's checksum sum); the step index is not yet formed at E0. ``ita_edit_rec`` was not timed
-  after that change.
+* ``ita_editor`` alone (``make synth UNIT=ita_editor``) with the MPLS TTL models: +12.3 ps at
+  Edge-switch (+264.7 ps before this round's changes) and +23.6 ps at Lab-min (+395.7 ps with
+  the E0 selects alone, -60.5 ps before them), both below the design margin of 160 ps: the E1
+  slot's ``first`` bit through the step index, the word-index compares that place the label and
+  IP TTL bytes and the uniform model's checksum sum (packet editor chapter, "Timing"); the step
+  index is not yet formed at E0. ``ita_edit_rec`` was not timed after that change.
 * MPLS TTL models: ``edit`` with the uniform-model corpus cases and the random model setting
   ran in Lab-min only; Edge-switch ``edit``, ``line_rate_edited`` and ``idle_latency_routed``
   were not run on this change. No driver call sets ``EDIT_CTRL`` (the register header has it).

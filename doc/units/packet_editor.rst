@@ -407,9 +407,9 @@ ASAP7, slow corner, 1,600 ps, before placement), worst slack:
 =======================  ==========================  ==========================
 Module                   Edge-switch                 Lab-min
 =======================  ==========================  ==========================
-``ita_editor``           +264.7 ps (77,636 cells;    +23.6 ps (32,415 cells,
-                         before the E0 selects)      MPLS TTL models; +395.7 ps
-                                                     with the E0 selects before
+``ita_editor``           +12.3 ps (79,133 cells,     +23.6 ps (32,415 cells,
+                         MPLS TTL models; +264.7 ps  MPLS TTL models; +395.7 ps
+                         before the E0 selects)      with the E0 selects before
                                                      them, below)
 ``ita_edit_rec``         +136.8 ps (8,132 cells)     +618.6 ps (before the VLAN
                                                      table; see below)
@@ -487,7 +487,10 @@ count``, minus one with the look-ahead) and the word-index compares of ``ita_edi
 that place the label and IP TTL bytes, through the uniform model's label-TTL decrement and the
 four-word checksum sum, into the checksum bits of ``e2_r.word``. The next step is to form the
 slot and step index at E0 (from the forwarded slot count and the slot's ``first``), so that
-E1's compares start at a register. ``UNIT=ita_edit_rec`` was not run after the change.
+E1's compares start at a register. ``make synth UNIT=ita_editor CONFIG=edge_switch`` on the
+same tree: +12.3 ps, no failing endpoint, 79,133 cells, 11,024.8 um2, the worst path again from
+the E1 slot's ``first`` bit into ``e2_r.word`` (the E0 selects alone were not timed at
+Edge-switch). ``UNIT=ita_edit_rec`` was not run after the change.
 
 ``ita_editor`` was timed with its edit trace tap (a register loaded at step 0 from the E1
 slot, the record and the frame values); without it the same target gave +415.9 ps (59,755
