@@ -191,7 +191,8 @@ packet against the reference model.
 - **Packet editor**: per copy from its next-hop entry (edit index): MAC rewrite with the egress
   port's router MAC, VLAN push (TPID 0x8100 or 0x88A8, PCP, DEI, VID), pop and VID/PCP
   rewrite, MPLS push of one or two labels (TC, TTL copied or set), swap (the label's TTL only)
-  and pop, IPv4 TTL and IPv6 hop-limit decrement with the RFC 1624 incremental checksum,
+  and pop (the pipe or uniform TTL model of RFC 3443 by ``EDIT_CTRL``), IPv4 TTL and IPv6
+  hop-limit decrement with the RFC 1624 incremental checksum,
   padding to 60 bytes; per port, the default VLAN sent untagged; bridged copies tagged or
   untagged by the VLAN table; the ternary ACL's DSCP rewrite (IPv4 TOS or IPv6 traffic class,
   checksum updated). A multi-stage byte rotator with a carry register per port realigns the
