@@ -392,9 +392,11 @@ more per request) that the owner copies into its response; the control unit take
 only from the owner and with the tag of the access in flight. After a timeout it sends no
 further request to that owner until a response with the timed-out request's tag has arrived
 and been dropped, or a core reset; requests to other owners go on meanwhile. For the tables
-of ``TBL_ABORTABLE`` it also sends an abort (a request pulse with op ``TBL_OP_ABORT`` and the
-timed-out tag): the owner drops the access and answers the abort with that tag at once
-(control unit chapter, "Request tracking per owner"). A table whose owner is absent from a configuration is answered at once with
+of ``TBL_ABORTABLE`` (every owned table but the prefix-match engine's) it also sends an abort
+(a request pulse with op ``TBL_OP_ABORT`` and the timed-out tag): the owner drops the access
+where it waits and answers the abort once with that tag, or lets an access past its last wait
+end and answer it (control unit chapter, "Request tracking per owner"). A table whose owner
+is absent from a configuration is answered at once with
 ``TBL_ERR_OP`` by the control unit. A unit takes the access in an idle slot of its own
 pipeline and never exposes a half-written entry; the control unit ends an access that is not
 answered within ``TBL_TIMEOUT_CYCLES`` with ``TBL_ERR_TIMEOUT`` and an AXI SLVERR. Per-table

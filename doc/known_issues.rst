@@ -35,11 +35,14 @@ Missed targets and failing tests
   before the buffer aborts it (the frame is counted as one drop and not forwarded); the fix (a
   reset handshake in the asynchronous FIFO, or learning held until the packet's verdict) is not
   built, and the testbench's bus check has no rule for a cut frame; not run in Edge-switch.
-* ``tbl_owner_stall`` (Lab-min, known fail by verdict): while the test holds the buffer
-  manager's link-read grants low to make that owner silent, Lab-min's 256-cell buffer fills and
-  104 frames are refused (``DROP_BUFFER_FULL``) that the model forwards; the test passed on its
-  own branch and passes in Edge-switch; whether the held grants also stall the egress cell
-  path on the merged tree was not examined.
+* ``tbl_owner_stall`` (Lab-min, known fail by verdict): while the buffer manager is the silent
+  owner (its ``TBL_CELL_LINK`` READ held for the table timeout, then every other table read),
+  Lab-min's 256-cell buffer fills and frames are refused (``DROP_BUFFER_FULL``: 84 in a run of
+  that phase alone, ``+stall_only=4``) that the model forwards or drops as destination misses;
+  the whole run then leaves 515 frames undelivered. It is not the way the owner is silenced:
+  the test now holds the table port's link-read request low (no link arbiter sees it, the
+  walker and the egress reads are untouched) instead of the link-read grants, and the
+  refusals stay; every other owner's phase passes alone in Lab-min. Cause not found.
 * Prefix match, internal-prefix updates: an internal prefix's insert, delete or next-hop change
   rewrites its expanded entries in place, one write each (at most 8 below the short table at
   Edge-switch, 128 in the short table and at Lab-min's stride-8 levels): every lookup sees the
@@ -61,10 +64,11 @@ Missed targets and failing tests
 * ``sw_driver`` (Edge-switch, known fail by verdict): no verdict within its limit of 300 CPU
   seconds. Passes in Lab-min.
 * Control unit: with the deliberate test bug ``m28`` (the ACL's rule-update sequencer never
-  ends) the Lab-min ``acl`` run gave no verdict for over 25 minutes: the owner tracking holds
-  further accesses to a silent owner that has no abort, so the test's accesses went unanswered
-  until its cycle watchdog (now 800,000 core cycles in Lab-min); not examined further. A bus
-  access should end with SLVERR, not wait.
+  ends) the Lab-min ``acl`` run gave no verdict for over 25 minutes. Reading the RTL since: the
+  bug keeps the ACL's clear sweep from ending, and the ACL's rule port answers every access at
+  once with ``TBL_ERR_BUSY`` (SLVERR) meanwhile, so the wait was not on the table bus (the ACL
+  now also aborts a timed-out access, like every owner but the prefix-match engine); the run
+  was not repeated and where it waited is not known.
 * ``cpu_write_race``: with the exact-match engine's read-after-write forwarding removed the
   top-level test still passes (almost no lookup falls between a write and the memory update);
   the exact-match unit bench checks the rule for the cycle of each deposit and catches it.
@@ -133,14 +137,16 @@ Features not built yet
 * MPLS: a swap edits the label's TTL only (fixed), but the pipe and uniform models of RFC 3443
   by a register (``EDIT_CTRL``, 0x0A40) are not built: a pop does not copy the label TTL into
   the IP header.
-* Table access: a timed-out access is aborted in its owner for the buffer manager's tables
-  only; the other owners (exact match, queue manager, observability, prefix match, next hop,
-  replicator, scheduler, VLAN, ACL) have no ``TBL_OP_ABORT`` and keep the timed-out request,
-  so their own tables wait for their late answer (a silent one blocks its own tables until a
-  core reset; the other owners are not affected). Live counter and histogram rows cannot
-  be written or cleared by index, the free list cannot be repaired and a stopped queue's counts
-  are not writable (``tbl_write_all`` not written); the snapshot window covers the counter
-  snapshot only (histogram rows through ``FAST_RDATA``).
+* Table access: the prefix-match engine has no ``TBL_OP_ABORT`` yet (its tables are left out
+  of ``TBL_ABORTABLE``): a silent one blocks its own two tables until a core reset, each access
+  ending in its timeout; every other owner aborts. ``tbl_owner_stall`` makes an owner of each
+  kind silent but not the scheduler and the ACL rule port, which have no wait to hold (the
+  scheduler answers in two cycles, an ACL rule access in at most six), nor an exact-match
+  insert in its breadth-first search, whose abort (the entry not written after the search)
+  no test reaches. Live counter and histogram rows cannot be written or cleared by index, the
+  free list cannot be repaired and a stopped queue's counts are not writable
+  (``tbl_write_all`` not written); the snapshot window covers the counter snapshot only
+  (histogram rows through ``FAST_RDATA``).
 * ``decisions.jsonl`` of ``make sim`` does not say whether the model agreed with each frame.
 * Observability expectations: histogram bins are still predicted from the queue manager's
   dequeue timestamps, not from the testbench's own ingress and egress event times; watermarks

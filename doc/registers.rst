@@ -410,11 +410,13 @@ still be working on the access: the next access to a table of the same owner (a 
 included) waits until the owner has answered the timed-out one, whose answer is discarded,
 and then runs; it still ends within its own timeout, counted from its go, with
 ``TBL_ERR_TIMEOUT`` if the owner has not answered by then. Accesses to the tables of other
-owners run at once. An owner that aborts (the buffer manager's ``TBL_BUFFER_CELL``,
-``TBL_CELL_LINK`` and ``TBL_FREE_LIST``) drops the timed-out access and answers within a few
-cycles, so its next access does not wait; a timed-out write to such a table either took
-effect before the timeout or not at all (software reads the entry back). The owners and their
-tables are listed in the control unit chapter, "Request tracking per owner".
+owners run at once. Every owner but the prefix-match engine (``TBL_ROUTE_V4``,
+``TBL_ROUTE_V6``) aborts: it drops the timed-out access where it waits and answers within a
+few cycles, so its next access does not wait; a timed-out write to such a table either took
+effect before the timeout or not at all (software reads the entry back), and a timed-out
+``TBL_MAC`` insert either placed its entry or left it out (the moves of its search keep every
+other entry). The owners and their tables are listed in the control unit chapter, "Request
+tracking per owner".
 
 ``TBL_INDEX`` (0x0804), RW, reset 0: bits 23:0 ``index``, table-specific (see below).
 

@@ -260,12 +260,18 @@ Figures named here are printed as ``FIGURE`` lines by the tests and collected by
        side's timeout, ``TBL_STATUS`` done with ``TBL_ERR_TIMEOUT``, zero ``TBL_RDATA`` and
        ``TBL_RESULT_INDEX``; ``IRQ_RAW``/``IRQ_STATUS`` ``tbl_timeout`` and ``o_irq`` set, and
        clear after the write of 1; no request on the table bus from the held ``READ`` to its
-       late answer; the late answer (the held access's tag) reaches the control unit while the
+       late answer but exactly one ``TBL_OP_ABORT`` pulse with its tag (the owner's answer to
+       the abort is kept from the control unit too); the late answer (the held access's tag)
+       reaches the control unit while the
        next ``READ`` (another entry) waits with its request held, the last tag sent still the
        held one; that request follows the late answer with the next tag and returns its own
        entry and index, with no second timeout; a ``READ`` of the timed-out entry returns
        what was written; every frame and counter against the model
-     - passing (Lab-min, seed 1: the held ``READ`` answered SLVERR after 4,153 core cycles;
+     - passing (Lab-min, seed 1, with the abort in every owner: the held ``READ`` answered
+       after 4,147 core cycles, its answer kept from core cycle 8,462 and seen at 13,293, the
+       next request, tag 5, at 13,295. It failed on this design before the test counted the
+       abort apart: "1 table requests on the bus while the held READ was outstanding").
+       Before the abort (Lab-min, seed 1: the held ``READ`` answered SLVERR after 4,153 core cycles;
        its answer, kept from core cycle 9,777, seen by the control unit at 14,652 while the
        next ``READ`` waited, whose request (tag 5 after 4) followed at 14,654; 214 counters
        against the model). With the engine before the one-request rule (on a copy of the RTL,
@@ -273,39 +279,48 @@ Figures named here are printed as ``FIGURE`` lines by the tests and collected by
        ``ita_top_run.sh``, seed 1) it failed: the next request was on the bus before the late
        answer, and the next ``READ`` timed out
    * - The same with the owner held: the next-hop table's grant forced low from the held
-       ``READ`` until 40 core cycles after the next access has started, so that the table
-       itself answers late
+       ``READ`` until the table's answer to the abort, so that the table drops the ``READ``
      - ``tbl_timeout_owner`` (Lab-min)
-     - as ``tbl_timeout``, and the next-hop table's assertion ``a_one_access`` (no request
-       while it holds one)
-     - passing (Lab-min, seed 1: late answer at core cycle 14,655, the next request at
+     - as ``tbl_timeout``, but the late answer is the table's answer to the abort, within
+       four core cycles of it, before the next access starts; and the next-hop table's
+       assertion ``a_one_access`` (no request while it holds one)
+     - passing (Lab-min, seed 1, with the abort in every owner: the held ``READ`` answered
+       after 4,147 core cycles, the abort's answer at core cycle 12,555, the next request,
+       tag 5, at 13,254). It failed on this design with the test of the previous rule (the
+       grant held until after the next access's start): "the late response carries tag 5,
+       not the held READ's 4". Before the abort: passing (Lab-min, seed 1: late answer at
+       core cycle 14,655, the next request at
        14,657). With the engine before the one-request rule (copy, seed 1) the
        table's assertion ``a_one_access`` stopped the run
    * - One table owner silent while the others are used (control unit chapter, "Request
-       tracking per owner"): the buffer manager's table port gets no link-read grant
-       (``ita_tbl_owner_stall`` forces them low; the design unchanged) from before a
-       ``TBL_CELL_LINK`` READ until the other tables have been read, under line-rate traffic
+       tracking per owner"), an owner of each kind in turn under line-rate traffic: the
+       testbench (``ita_tbl_owner_stall``; the design unchanged) holds low the one signal
+       that lets the access take its step: the buffer manager's link-read request of its
+       table port (``TBL_CELL_LINK``), the exact-match probe take (``TBL_MAC``), the queue
+       manager's descriptor slot (``TBL_DESC``), the counter engine's bank read requests
+       (``TBL_COUNTER``), the next-hop, VLAN and ECMP tables' and the replicator's slot grants
+       (``TBL_NEXTHOP``, ``TBL_VLAN``, ``TBL_ECMP_GROUP``, ``TBL_MCAST``), the ACL hit
+       counters' read request (``TBL_ACL_COUNTER``); ``+stall_only=<code>`` runs one phase
      - ``tbl_owner_stall`` (Edge-switch, Lab-min)
-     - the silent READ: SLVERR after at least 4,096 core cycles and before the control side's
-       timeout, ``TBL_ERR_TIMEOUT`` with zero data and index, the timeout interrupt set and
-       cleared; one ``TBL_OP_ABORT`` pulse with its table and tag exactly 4,096 core cycles
-       after its request, and exactly one answer of the owner with that tag, ``TBL_OK``,
-       within four cycles of the abort; meanwhile a READ of entry 0 of every other table with
-       an owner (codes 0 to 22, ``TBL_BUFFER_CELL`` and ``TBL_FREE_LIST`` included) ``TBL_OK``
-       within twice its normal latency (the worst of two rounds before) plus 32 control
-       cycles; after the release a link READ within that bound and with its own index; after
-       the drain a link WRITE and READ of a free cell; every frame and counter against the
-       model
-     - passing in Lab-min (seed 1: the silent READ answered after 4,144 core cycles, the
-       abort 4,096 core cycles after its request, one answer to it; every other table
-       within its bound, the normal latencies 1 to 4 control cycles). Seen failing first on
-       the design before the tracking per owner (a copy of the tree with the previous engine,
-       control unit top, buffer table port and top level, Lab-min, seed 1): every other
-       table's READ ended with ``TBL_ERR_TIMEOUT`` after 1,310 control cycles (52 errors).
-       ``ita_ctrl_tb``'s late-response phase, changed to the same rule (a counter read while
-       the MAC table's late answer is pending is sent at once), failed on a copy of the new
-       engine with a planted fault (a request held while any owner is stale): "counter after
-       timeout: 0 bus requests for one access". Not run in Edge-switch for this change
+     - for each: the silent READ: SLVERR after at least 4,096 core cycles and before the
+       control side's timeout, ``TBL_ERR_TIMEOUT`` with zero data and index, the timeout
+       interrupt set and cleared; one ``TBL_OP_ABORT`` pulse with its table and tag exactly
+       4,096 core cycles after its request, and exactly one answer of the owner with that tag,
+       ``TBL_OK``, within four cycles of the abort, while the owner is still silent;
+       meanwhile a READ of entry 0 of every other table with an owner (buffer manager; codes
+       0 to 24) or of one table of another owner (the others) ``TBL_OK`` within twice its
+       normal latency (the worst of two rounds before) plus 32 control cycles; after the
+       release a READ of the same entry within that bound and with its own index; after the
+       drain a link WRITE and READ of a free cell; every frame and counter against the model
+     - Lab-min, seed 1: every owner's phase passes alone (``+stall_only``; each silent READ
+       answered after 4,144 to 4,150 core cycles, one abort and one answer to it); the
+       buffer manager's phase alone and the whole run fail by refused frames (known issues).
+       Seen failing first on a copy of the design before the abort in every owner (the same
+       test, Lab-min, seed 1): "0 abort pulses with the silent request's tag, expected 1" for
+       ``TBL_MAC`` and then every phase (its counter phase never recovered). Seen failing on
+       this design before a fix: the queue manager's abort was ignored while its held
+       descriptor read looked granted ("0 answers of the owner"). Not run in Edge-switch for
+       this change
    * - Fast-path row reads of a table other than the counters (register reference, "Table
        access, fast path"): the last eight next-hop entries written with random data through
        ``TBL_CMD``, then read through ``FAST_RDATA0..3`` under line-rate traffic

@@ -317,19 +317,64 @@ tables): that only makes the rule stricter than it needs to be, never looser.
 * Abort: a table whose owner can abort an access (parameter ``TBL_ABORTABLE``, one bit per
   ``ita_table_e``, like ``TBL_OWNED``) gets, the cycle after its access timed out, one abort
   pulse on the bus: ``o_tbl_req`` with op ``TBL_OP_ABORT`` (5) and the timed-out request's
-  table, index and tag. The owner drops the access it holds: it does not start a step that
-  waits for a slot of its pipeline, gives up a write that it has not performed (a write
-  already performed stays, and a read-modify-write is never left half done), lets a read
-  already issued to a memory return, and then answers the abort once, ``TBL_OK`` with the
-  abort's tag and zero data; it is then ready for the next access. An owner that is idle when
-  the abort comes (its answer crossed the timeout) answers the abort at once, so the engine
-  may see two responses with the tag: the first clears the flag, the second matches nothing
-  and is ignored. An owner that waits for a slot answers the abort one cycle after it, so the
-  next access to its tables waits a few cycles instead of for the slot. ``TBL_OP_ABORT`` is
-  not a software operation: a ``TBL_CMD`` access with op 5 to 7 ends at once with
-  ``TBL_ERR_OP``. Owners that abort in this release: the buffer manager's table port
-  (``TBL_BUFFER_CELL``, ``TBL_CELL_LINK``, ``TBL_FREE_LIST``); the others answer late on their
-  own.
+  table, index and tag. ``TBL_OP_ABORT`` is not a software operation: a ``TBL_CMD`` access
+  with op 5 to 7 ends at once with ``TBL_ERR_OP``. Every owner follows one rule for it, so
+  that an owner that is silent because it waits (for an idle slot of its pipeline, a grant, a
+  port, the end of a sequence) is ready for its next access within a few cycles of the
+  abort:
+
+  - the abort is answered exactly once, ``TBL_OK`` with the abort's tag and index and zero
+    data, or by the answer of the aborted access itself, which carries the same tag;
+  - an owner that holds the access in a wait drops it: the step that waits is not started,
+    no write that it has not performed is performed later, and the abort is answered one or
+    two cycles after it;
+  - an access past its last wait (granted, in a fixed-latency pipeline, a read issued to a
+    memory) runs to its end, and its own answer is the answer to the abort; a write already
+    performed stays, and a read-modify-write is never left half done (its write is either
+    done with the read's data or not at all);
+  - an owner that is idle (its answer crossed the timeout, or was never owed) answers the
+    abort at once, unless its answer to the aborted access is on its response output in the
+    abort's cycle (that answer already carries the tag): a response output is never valid in
+    two consecutive cycles;
+  - a multi-cycle sequence of several writes is aborted only where the table is consistent:
+    before its first write or after its last (below, per owner).
+
+  The engine takes the first response with the stale tag from that owner (the late answer or
+  the abort's answer) and clears the flag; a second one matches nothing and is ignored. An
+  owner that answers the abort one cycle after it lets the next access to its tables wait a
+  few cycles instead of for the slot. Per owner (``TBL_ABORTABLE`` at the top level: every
+  table with an owner except the prefix-match engine's two, which that engine adds by the
+  same rule):
+
+  ======================  ================================================================
+  Owner                   Where the access waits, and what the abort does there
+  ======================  ================================================================
+  buffer manager          a bank or link grant: dropped; a chunk write whose read is done
+                          gives up its write (the cell is unchanged); a granted read or an
+                          issued free-list read returns first
+  exact match             the sequencer (a learn or age step running): the waiting request
+                          is dropped; its own probe, not yet taken by an idle lookup slot:
+                          dropped, nothing written; an insert's breadth-first search runs
+                          on (its moves keep every entry in its old place, its new place or
+                          both) and at its end the new entry is not written; the hit-bit
+                          port and the commit wait a bounded time and complete
+  queue manager           an idle slot of the descriptor and queue pipeline: dropped
+  observability           a counter row's bank reads (``TBL_COUNTER``): the reads not yet
+                          taken are withdrawn, the taken ones return, then the answer; the
+                          capture, trace, watermark and histogram ports' read grant: dropped
+                          (a read-and-clear watermark read not granted clears nothing)
+  next hop, VLAN          a cycle without a forwarding read: dropped
+  ECMP group and bucket   the same; a member write (row read, then write back) whose read
+                          is done gives up its write back (the row is unchanged)
+  replicator              a cycle without a walk read (a group write: the walks to drain):
+                          dropped
+  scheduler               none (two cycles, fixed): the access's own answer
+  ACL                     none for rules (a read takes at most six cycles, a write is
+                          answered at once and its update runs on, refusing accesses with
+                          ``TBL_ERR_BUSY`` until it ends, so it never leaves a half-written
+                          rule); a hit-counter read waits for its bank: as ``TBL_COUNTER``
+  ======================  ================================================================
+
 * An access started while its owner's stale flag is set (a retry or any other access to one
   of its tables) is held: its timer runs from its start as for any access, and its request
   pulse comes two cycles after the late answer, so the owner never sees a second request
@@ -344,8 +389,10 @@ tables): that only makes the rule stricter than it needs to be, never looser.
 * A response that is neither the access in progress's (its owner, its tag) nor a stale
   owner's late answer answers nothing and is ignored.
 * A core reset clears every stale flag, as it clears the owners' pending accesses. An owner
-  that never answers (one without abort, or one whose abort answer does not come) therefore makes every later access to its own tables end
-  in their timeout until a core reset; the other owners' tables are not affected.
+  that never answers (one outside ``TBL_ABORTABLE``, or one whose abort answer does not come,
+  a fault) makes every later access to its own tables end in its timeout, with SLVERR and
+  ``TBL_ERR_TIMEOUT``, until a core reset; the other owners' tables are not affected. No
+  AXI4-Lite access waits for it longer than the table timeout.
 * A normal access (its owner has nothing outstanding) sends its request one cycle after its
   start: the owner's flag, selected by the registered owner number of the access, adds one
   term to the request's valid, and the held request is sent from the request register,
@@ -538,16 +585,20 @@ time, ``tbl_timeout`` makes one next-hop table answer late from the testbench (k
 control unit past the timeout and given to it while the next access waits) and checks the
 timed-out access's SLVERR and status, the timeout interrupt raised and cleared, no request on
 the bus until the late answer, the next access's request sent after it with the next tag and
-its own data returned; ``tbl_timeout_owner`` holds the table's grant instead, so that the
-owner itself still holds the access when the next one starts, with the same checks
-(:doc:`../testplan`); both keep the next access on the same owner, whose request waits.
-``tbl_owner_stall`` (both) makes the buffer manager's table port silent (its link-read grants
-forced low by the testbench): the silent ``TBL_CELL_LINK`` READ ends with SLVERR and
-``TBL_ERR_TIMEOUT``, one abort pulse with its tag follows the timeout and the owner answers it
-once, every other table (the same owner's other two included) answers within twice its
-normal latency plus 32 control cycles while the grant is still forced low, and the owner
-answers its next access with its own index and, after the traffic has drained, a written link
-correctly. ``axil_pipelined`` (both configurations) runs random sequences of
+its own data returned (the owner's answer to the abort is kept from the control unit too);
+``tbl_timeout_owner`` holds the table's grant instead until the abort, so that the owner
+drops the access and answers the abort within four core cycles, the late answer, with the
+same checks otherwise (:doc:`../testplan`); both keep the next access on the same owner and
+require exactly one abort pulse with the timed-out tag.
+``tbl_owner_stall`` (both) makes an owner of each kind silent in turn (the buffer manager,
+exact match, the queue manager, the counter engine, the next-hop, VLAN and ECMP tables, the
+replicator, the ACL hit counters: the testbench holds low the one signal that lets the
+access take its step): the silent READ ends with SLVERR and ``TBL_ERR_TIMEOUT``, one abort
+pulse with its tag follows the timeout and the owner answers it once, while still silent,
+another table (every other one for the buffer manager) answers within twice its normal
+latency plus 32 control cycles, and the owner answers its next access with its own index;
+after the traffic has drained, a written link reads back. The scheduler and the ACL rule
+port have no wait to hold and are not made silent. ``axil_pipelined`` (both configurations) runs random sequences of
 reads and writes with several in flight through the pipelined master of the environment
 (``ita_axil_master::pipelined``), every answer in order against the register reference;
 ``ctrl_reset_midaccess`` (both) cuts such sequences with control resets while the core side

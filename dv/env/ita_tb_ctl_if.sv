@@ -8,7 +8,7 @@
 // tbl_hold_table and tbl_hold_owner and raises tbl_hold; the testbench reports the held
 // access's tag, the late answer's tag and cycles, the control unit's state when it saw it, the
 // requests on the bus before and after it, and any other response that the hold hid.
-// The stall_* signals make the buffer manager's table port silent (ita_tbl_owner_stall).
+// The stall_* signals make the owner of one table silent (ita_tbl_owner_stall).
 `timescale 1ps / 1ps
 interface ita_tb_ctl_if (
     input logic core_clk,  // core clock
@@ -36,19 +36,22 @@ interface ita_tb_ctl_if (
   logic   [3:0] tbl_late_wait_tag;  // the tag of the last request it had sent
   logic         tbl_late_held;  // it held the next access's request at that cycle
   int           tbl_early_req;  // requests on the bus after the held one, before the answer
+  int           tbl_abort_n;  // abort pulses with the held tag meanwhile (not in tbl_early_req)
+  longint       tbl_abort_cycle;  // core cycle of the first
   logic         tbl_next_seen;  // a request on the bus after the late answer
   logic   [3:0] tbl_next_tag;  // its tag
   longint       tbl_next_cycle;  // its core cycle
   int           tbl_hidden_other;  // other responses hidden by the hold (must stay 0)
   // Silent table owner (ita_tbl_owner_stall): set by the test.
-  logic         stall_on;  // the buffer manager's table port gets no link-read grant
+  logic         stall_on;  // the owner of stall_table is silent
+  logic   [4:0] stall_table;  // ita_table_e of the silent access
   // Silent table owner: reported by the testbench.
-  logic         stall_req_seen;  // the stalled TBL_CELL_LINK request went out
+  logic         stall_req_seen;  // the stalled request to stall_table went out
   logic   [3:0] stall_tag;  // its tag
   longint       stall_req_cycle;  // its core cycle
   int           stall_abort_n;  // abort pulses with its tag
   longint       stall_abort_cycle;  // core cycle of the first
-  int           stall_rsp_n;  // the buffer manager's responses with its tag
+  int           stall_rsp_n;  // the owner's responses with its tag
   logic   [2:0] stall_rsp_status;  // status of the first
   longint       stall_rsp_cycle;  // its core cycle
 

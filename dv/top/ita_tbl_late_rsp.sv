@@ -9,12 +9,13 @@
 //   LATE_CYCLES after the control unit's next access started (the access after the one that
 //   timed out); the net is then released. Any other response hidden meanwhile is counted (ctl.tbl_hidden_other).
 // - 1, owner held (TBL_NEXTHOP only): the next-hop table's grant is forced low, so the table
-//   keeps the request, until LATE_CYCLES after the next access started; the first answer of
-//   the table after that reaches the control unit as the owner gives it.
+//   keeps the request until the control unit's abort after the timeout; the table's first
+//   answer with the held tag (to the abort) reaches the control unit as the owner gives it,
+//   and the grant is released.
 // Reported through ctl: the held access's tag, the tag and core cycle of the late answer,
 // whether the control unit was waiting for an access and held its request, with the tag of its
 // last request, when it saw the answer; the requests on the bus between the held one and the
-// late answer, and the first one after it.
+// late answer (abort pulses with the held tag counted apart), and the first one after it.
 `timescale 1ps / 1ps
 module ita_tbl_late_rsp (
     ita_tb_ctl_if ctl  // knobs and reports
@@ -43,6 +44,18 @@ module ita_tbl_late_rsp (
     return r;
   endfunction
 
+  // A request on the bus while the held access is outstanding: an abort of it, or another.
+  function automatic void count_req();
+    if (ita_tb_top.dut.tbl_req.valid !== 1'b1) return;
+    if (ita_tb_top.dut.tbl_req.op == TBL_OP_ABORT && ita_tb_top.dut.tbl_req.tag == ctl.tbl_held_tag)
+    begin
+      if (ctl.tbl_abort_n == 0) ctl.tbl_abort_cycle = ita_tb_top.core_cycle;
+      ctl.tbl_abort_n++;
+    end else begin
+      ctl.tbl_early_req++;
+    end
+  endfunction
+
   function automatic logic engine_waiting();
     return ita_tb_top.dut.u_ctrl.u_tbl_engine.state_r == ENG_WAIT;
   endfunction
@@ -58,9 +71,10 @@ module ita_tbl_late_rsp (
     n     = 0;
     forever begin
       @(negedge ctl.core_clk);
-      if (ita_tb_top.dut.tbl_req.valid === 1'b1) ctl.tbl_early_req++;
+      count_req();
       seen = owner_rsp();
-      if (count_hidden && seen.valid) ctl.tbl_hidden_other++;
+      // The owner's answer to the abort carries the held tag: kept from the control unit too.
+      if (count_hidden && seen.valid && seen.tag != ctl.tbl_held_tag) ctl.tbl_hidden_other++;
       if (!engine_waiting()) ended = 1'b1;
       else if (ended) n++;
       if (n == LATE_CYCLES) break;
@@ -93,6 +107,7 @@ module ita_tbl_late_rsp (
     ctl.tbl_late_given   = 1'b0;
     ctl.tbl_hidden_other = 0;
     ctl.tbl_early_req    = 0;
+    ctl.tbl_abort_n      = 0;
     ctl.tbl_next_seen    = 1'b0;
     tb_tbl_rsp           = '0;
     forever begin
@@ -100,6 +115,7 @@ module ita_tbl_late_rsp (
       ctl.tbl_held       = 1'b0;
       ctl.tbl_late_given = 1'b0;
       ctl.tbl_early_req  = 0;
+      ctl.tbl_abort_n    = 0;
       ctl.tbl_next_seen  = 1'b0;
       do
       @(negedge ctl.core_clk);
@@ -108,15 +124,14 @@ module ita_tbl_late_rsp (
       ctl.tbl_held_tag = ita_tb_top.dut.tbl_req.tag;
       if (ctl.tbl_hold_owner) begin
         force ita_tb_top.dut.u_action_resolver.u_route.u_nexthops.u_table.grant = 1'b0;
-        next_access(1'b0);
-        release ita_tb_top.dut.u_action_resolver.u_route.u_nexthops.u_table.grant;
         ctl.tbl_held = 1'b1;
         do begin
           @(negedge ctl.core_clk);
-          if (ita_tb_top.dut.tbl_req.valid === 1'b1) ctl.tbl_early_req++;
+          count_req();
           seen = owner_rsp();
-        end while (!seen.valid);
+        end while (!(seen.valid && seen.tag == ctl.tbl_held_tag));
         report_late(seen);
+        release ita_tb_top.dut.u_action_resolver.u_route.u_nexthops.u_table.grant;
         ctl.tbl_held_cycle = ctl.tbl_late_cycle;
         ctl.tbl_late_given = 1'b1;
         report_next();
@@ -124,7 +139,7 @@ module ita_tbl_late_rsp (
         force ita_tb_top.dut.tbl_rsp_own[ita_ctrl_pkg::OWN_NEXTHOP] = tb_tbl_rsp;
         forever begin
           @(negedge ctl.core_clk);
-          if (ita_tb_top.dut.tbl_req.valid === 1'b1) ctl.tbl_early_req++;
+          count_req();
           seen = owner_rsp();
           if (seen.valid && seen.tag == ctl.tbl_held_tag) break;
           if (seen.valid) ctl.tbl_hidden_other++;

@@ -5,7 +5,10 @@
 // next-hop table's response to one READ from the control unit and gives it to the control
 // unit while the next access waits; tbl_timeout_owner instead holds the table's grant until
 // then, so that the table itself still holds the READ when the next access starts and answers
-// late on its own. Traffic as in table_access_live: line-rate
+// late on its own. The next-hop table aborts a timed-out access: with its response kept, the
+// owner's answer to the abort is kept from the control unit too; with its grant held, the
+// owner drops the READ on the abort and its answer to it is the late answer, before the next
+// access starts. Traffic as in table_access_live: line-rate
 // 60-byte unicast on every MAC port, port p to the stations of port p + 1 (Lab-min: 30 % to
 // unknown destinations, dropped), which keeps the editor's next-hop reads going. Checked:
 // - the held READ (entry A): its TBL_CMD write answers SLVERR no earlier than
@@ -13,11 +16,13 @@
 //   TBL_STATUS done, not busy, TBL_ERR_TIMEOUT; TBL_RDATA0..3 and TBL_RESULT_INDEX zero;
 // - the timeout interrupt (only it enabled): IRQ_RAW and IRQ_STATUS bit tbl_timeout set and
 //   o_irq high; a write of 1 to IRQ_STATUS.tbl_timeout clears both and o_irq falls;
-// - one request outstanding: no request on the bus between the held READ and its late answer;
-//   the late answer (the held READ's tag) reaches the control unit while the next access (a
-//   READ of entry B) waits with its request held; that request goes out after the late answer
-//   with the next tag, and the access answers OKAY with entry B's data and index, not the late
-//   answer's, with no second timeout and no other response hidden by the hold;
+// - one request outstanding: no request on the bus between the held READ and its late answer
+//   but one abort pulse with its tag; with the response kept, the late answer (the held READ's
+//   tag) reaches the control unit while the next access (a READ of entry B) waits with its
+//   request held; with the grant held, the owner's answer to the abort comes within four core
+//   cycles of it; the next request goes out after the late answer with the next tag, and the
+//   access answers OKAY with entry B's data and index, not the late answer's, with no second
+//   timeout and no other response hidden by the hold;
 // - a READ of entry A afterwards returns the entry written (the table was not disturbed);
 // - every frame against the reference model and every counter strictly.
 class ita_test_tbl_timeout extends ita_test_table_access_live;
@@ -180,7 +185,18 @@ class ita_test_tbl_timeout extends ita_test_table_access_live;
                        env.ctl.tbl_late_tag,
                        env.ctl.tbl_held_tag
                        ));
-      if (env.ctl.tbl_late_waiting !== 1'b1 || env.ctl.tbl_late_held !== 1'b1)
+      if (env.ctl.tbl_abort_n != 1)
+        ita_log::error($sformatf(
+                       "%0d abort pulses with the held READ's tag, expected 1", env.ctl.tbl_abort_n
+                       ));
+      else if (owner_hold && (env.ctl.tbl_late_cycle <= env.ctl.tbl_abort_cycle
+                              || env.ctl.tbl_late_cycle > env.ctl.tbl_abort_cycle + 4))
+        ita_log::error($sformatf(
+                       "the owner answered the abort at cycle %0d, the abort at %0d",
+                       env.ctl.tbl_late_cycle,
+                       env.ctl.tbl_abort_cycle
+                       ));
+      if (!owner_hold && (env.ctl.tbl_late_waiting !== 1'b1 || env.ctl.tbl_late_held !== 1'b1))
         ita_log::error($sformatf(
                        "check did not run: late response (tag %0d): control unit %s",
                        env.ctl.tbl_late_tag,

@@ -190,16 +190,28 @@ module ita_acl
   logic                             cnt_refuse_r;
   logic                             cnt_copy_done_unused;
 
-  assign cnt_acl     = i_tbl_req.valid && (i_tbl_req.table_id == TBL_ACL_COUNTER);
+  // TBL_OP_ABORT withdraws a read that its bank has not taken and is answered like a refused
+  // request (TBL_OK, zero data); a taken read's answer answers it.
+  logic                             cnt_abort;
+  logic                             cnt_due;  // the aborted read is taken or answered
+  logic                             cnt_out_r;  // a taken read has not returned
+
+  assign cnt_abort   = i_tbl_req.valid && (i_tbl_req.table_id == TBL_ACL_COUNTER)
+                    && (i_tbl_req.op == TBL_OP_ABORT);
+  assign cnt_due = (cnt_req_r && cnt_taken) || cnt_out_r || cnt_refuse_r || cnt_rd_valid;
+  assign cnt_acl     = i_tbl_req.valid && (i_tbl_req.table_id == TBL_ACL_COUNTER)
+                    && !(cnt_abort && cnt_due);
   assign cnt_read_ok = (i_tbl_req.op == TBL_OP_READ) && (i_tbl_req.index < TBL_INDEX_W'(R4));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       cnt_req_r    <= 1'b0;
       cnt_refuse_r <= 1'b0;
+      cnt_out_r    <= 1'b0;
     end else begin
-      cnt_req_r    <= (cnt_acl && cnt_read_ok) || (cnt_req_r && !cnt_taken);
+      cnt_req_r    <= cnt_acl ? cnt_read_ok : (cnt_req_r && !cnt_taken);
       cnt_refuse_r <= cnt_acl && !cnt_read_ok;
+      cnt_out_r    <= (cnt_out_r || (cnt_req_r && cnt_taken)) && !cnt_rd_valid;
     end
   end
 
@@ -239,7 +251,7 @@ module ita_acl
     rsp_cnt.index = cnt_tbl_r.index;
     if (cnt_refuse_r) begin
       rsp_cnt.valid  = 1'b1;
-      rsp_cnt.status = (cnt_tbl_r.op == TBL_OP_READ) ? TBL_ERR_RANGE : TBL_ERR_OP;
+      rsp_cnt.status = tbl_err_status(1'b1, cnt_tbl_r.op);
     end else if (cnt_rd_valid) begin
       rsp_cnt.valid  = 1'b1;
       rsp_cnt.status = TBL_OK;

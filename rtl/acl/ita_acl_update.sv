@@ -11,7 +11,9 @@
 // Rule memory: entry r holds rule r's profile, valid bit and the low ACL_KEY4_W bits of value
 // and mask; with the IPv6 key entry r + W holds their high halves.
 // Latency: a table access is answered 2 to 6 cycles after it is taken; a write answered TBL_OK
-// while an update runs is refused TBL_ERR_BUSY (o_busy). Handshakes: table request and
+// while an update runs is refused TBL_ERR_BUSY (o_busy). TBL_OP_ABORT is answered TBL_OK the
+// cycle after it, unless a table read or its answer is under way (it answers the abort); an
+// update runs on. Handshakes: table request and
 // response pulses; update port request/grant.
 module ita_acl_update
   import ita_pkg::*;
@@ -142,7 +144,15 @@ module ita_acl_update
   // Request decode
   // ------------------------------------------------------------------------------------------
 
-  assign req_acl = i_tbl_req.valid && (i_tbl_req.table_id == TBL_ACL_RULE);
+  logic                             req_abort;  // TBL_OP_ABORT of the access that timed out
+  logic                             rd_busy;  // a table read is under way
+
+  assign rd_busy = (state_r inside {ST_RD_LO, ST_RD_HI, ST_RD_WAIT}) || req_pending_r
+                || o_tbl_rsp.valid;
+  assign req_abort = i_tbl_req.valid && (i_tbl_req.table_id == TBL_ACL_RULE)
+                  && (i_tbl_req.op == TBL_OP_ABORT);
+  assign req_acl = i_tbl_req.valid && (i_tbl_req.table_id == TBL_ACL_RULE)
+                && !(req_abort && rd_busy);
   assign req_rule = req_r.index[ACL_WORD_W+:RI_W];
   assign req_word = req_r.index[ACL_WORD_W-1:0];
   assign req_in_range = (req_r.index < TBL_INDEX_W'((i_ipv6 ? W : R4) << ACL_WORD_W))
@@ -408,7 +418,10 @@ module ita_acl_update
     rsp_nxt.tag   = req_r.tag;
     rsp_nxt.index = req_r.index;
     if (req_pending_r) begin
-      if ((state_r != ST_IDLE) || !o_ready) begin
+      if (req_r.op == TBL_OP_ABORT) begin
+        rsp_nxt.valid  = 1'b1;
+        rsp_nxt.status = TBL_OK;
+      end else if ((state_r != ST_IDLE) || !o_ready) begin
         rsp_nxt.valid  = 1'b1;
         rsp_nxt.status = TBL_ERR_BUSY;
       end else if ((req_r.op != TBL_OP_READ) && (req_r.op != TBL_OP_WRITE)) begin
@@ -467,7 +480,7 @@ module ita_acl_update
 
   // One request at a time: none arrives while one waits for its first decision.
   property p_one_request;
-    @(posedge i_clk) disable iff (!i_rst_n) req_pending_r |-> !req_acl;
+    @(posedge i_clk) disable iff (!i_rst_n) req_pending_r |-> !(req_acl && !req_abort);
   endproperty
   a_one_request :
   assert property (p_one_request);

@@ -6,7 +6,9 @@
 // selects the entry's fields and live state into the response register. Writes leave token
 // counts and deficits alone.
 // Latency: the response is a pulse two cycles after the request; a write is in force from the
-// cycle after stage B. Handshakes: i_tbl_req and o_tbl_rsp pulses, one access outstanding.
+// cycle after stage B. TBL_OP_ABORT (nothing waits here) is answered like a read, TBL_OK with
+// zero data, unless the aborted access's answer is in stage A or B (it answers the abort).
+// Handshakes: i_tbl_req and o_tbl_rsp pulses, one access outstanding.
 module ita_sched_tbl
   import ita_pkg::*;
   import ita_sched_pkg::*;
@@ -59,13 +61,22 @@ module ita_sched_tbl
   logic             [ TBL_TAG_W-1:0] a_tag_r;
   logic             [TBL_DATA_W-1:0] a_wdata_r;
 
-  assign mine = i_tbl_req.valid && (i_tbl_req.table_id == TBL_SCHED);
+  logic                              abort;  // TBL_OP_ABORT of the access that timed out
+  logic                              a_abort_r;
+  logic                              rsp_valid_r;  // stage B: the response pulse
+
+  assign abort = i_tbl_req.valid && (i_tbl_req.table_id == TBL_SCHED)
+              && (i_tbl_req.op == TBL_OP_ABORT);
+  assign mine  = i_tbl_req.valid && (i_tbl_req.table_id == TBL_SCHED)
+              && !(abort && (a_valid_r || rsp_valid_r));
   assign kind = ita_sched_entry_e'(i_tbl_req.index[TBL_SCHED_KIND_LSB+:TBL_SCHED_KIND_W]);
-  assign low  = i_tbl_req.index[LOW_W-1:0];
+  assign low = i_tbl_req.index[LOW_W-1:0];
 
   always_comb begin
     check = TBL_OK;
-    if (!(i_tbl_req.op inside {TBL_OP_READ, TBL_OP_WRITE})) begin
+    if (i_tbl_req.op == TBL_OP_ABORT) begin
+      check = TBL_OK;
+    end else if (!(i_tbl_req.op inside {TBL_OP_READ, TBL_OP_WRITE})) begin
       check = TBL_ERR_OP;
     end else if (i_tbl_req.index[TBL_INDEX_W-1:HIGH_LSB] != '0) begin
       check = TBL_ERR_RANGE;
@@ -97,6 +108,7 @@ module ita_sched_tbl
   always_ff @(posedge i_clk) begin
     if (mine) begin
       a_write_r  <= (i_tbl_req.op == TBL_OP_WRITE);
+      a_abort_r  <= abort;
       a_status_r <= check;
       a_kind_r   <= kind;
       a_low_r    <= low;
@@ -153,7 +165,6 @@ module ita_sched_tbl
   // ------------------------------------------------------------------------------------------
 
   logic         [TBL_DATA_W-1:0] rdata;
-  logic                          rsp_valid_r;
   ita_tbl_rsp_t                  rsp_r;  // payload; valid bit from rsp_valid_r
 
   always_comb begin
@@ -212,7 +223,7 @@ module ita_sched_tbl
       rsp_r.tag    <= a_tag_r;
       rsp_r.status <= a_status_r;
       rsp_r.index  <= '0;
-      rsp_r.rdata  <= (a_write_r || (a_status_r != TBL_OK)) ? '0 : rdata;
+      rsp_r.rdata  <= (a_write_r || a_abort_r || (a_status_r != TBL_OK)) ? '0 : rdata;
     end
   end
 
@@ -227,7 +238,7 @@ module ita_sched_tbl
 
 `ifndef SYNTHESIS
   property p_tbl_one_outstanding;
-    @(posedge i_clk) disable iff (!i_rst_n) mine |-> !a_valid_r && !rsp_valid_r;
+    @(posedge i_clk) disable iff (!i_rst_n) mine && !abort |-> !a_valid_r && !rsp_valid_r;
   endproperty
   a_tbl_one_outstanding :
   assert property (p_tbl_one_outstanding)

@@ -10,6 +10,9 @@
 // place, else a free way of the less loaded home bucket, else the breadth-first search of
 // ita_em_search (at most three moves), else a free CAM entry, else TBL_ERR_FULL and
 // o_insert_fail. ita_em_place captures and evaluates the home probe and forms the write.
+// TBL_OP_ABORT: a waiting request is dropped, an access whose own probe waits for a slot ends
+// before it writes, an insert's search runs to its end and the new entry is not written; each
+// is answered TBL_OK with zero data. Other steps are bounded and answer the abort themselves.
 // Latency: operation dependent; a learn into a free way takes 6 cycles when slots are idle
 // (its probe is offered in the cycle it starts). Handshakes: i_tbl_req pulse, one o_tbl_rsp
 // pulse per started TBL_MAC/TBL_MAC_HIT request; o_learn_pop takes the learn queue's head.
@@ -114,6 +117,13 @@ module ita_em_ctrl
   logic                       start_tbl;
   logic                       start_learn;
   logic                       start_age;
+  logic                       tbl_running;  // a table access runs, its answer included
+  logic                       abort_now;  // answer an abort next cycle
+  logic                       abort_run;  // the running access is aborted
+  logic                       abort_r;
+  ita_tbl_rsp_t               abort_rsp_r;
+
+  assign tbl_running = !(state_r inside {EM_ST_INIT, EM_ST_IDLE}) && !op_r.learn && !op_r.age;
 
   ita_em_op_in #(
       .CFG(CFG)
@@ -126,6 +136,9 @@ module ita_em_ctrl
       .i_age_valid    (i_age_valid),
       .i_age_index    (i_age_index),
       .i_idle         (state_r == EM_ST_IDLE),
+      .i_tbl_running  (tbl_running),
+      .o_abort_now    (abort_now),
+      .o_abort_run    (abort_run),
       .i_rsp_valid    (o_tbl_rsp.valid),
       .o_start_tbl    (start_tbl),
       .o_start_learn  (start_learn),
@@ -397,9 +410,16 @@ module ita_em_ctrl
           op_move_nxt   = 1'b0;
         end
       end
-      // Waits for an idle lookup slot.
+      // Waits for an idle lookup slot; an aborted access ends here, nothing written.
       EM_ST_PROBE: begin
-        if (i_prb_take) state_nxt = EM_ST_PROBE_WAIT;
+        if (i_prb_take) begin
+          state_nxt = EM_ST_PROBE_WAIT;
+        end else if (abort_r && !op_r.learn && !op_r.age) begin
+          state_nxt      = EM_ST_RESPOND;
+          rsp_nxt.status = TBL_OK;
+          rsp_nxt.index  = TBL_INDEX_W'(op_r.index);
+          rsp_nxt.rdata  = '0;
+        end
       end
       // Waits for the probe to reach stage 3.
       EM_ST_PROBE_WAIT: begin
@@ -483,8 +503,14 @@ module ita_em_ctrl
         end
       end
       // The search ends: its moves have freed a home place, or there is none.
+      // An aborted insert does not write its entry (the moves left every entry in place).
       EM_ST_SEARCH: begin
-        if (srch_done && srch_found) begin
+        if (srch_done && abort_r) begin
+          state_nxt      = EM_ST_RESPOND;
+          rsp_nxt.status = TBL_OK;
+          rsp_nxt.index  = '0;
+          rsp_nxt.rdata  = '0;
+        end else if (srch_done && srch_found) begin
           state_nxt     = EM_ST_COMMIT;
           plan_nxt      = '0;
           plan_nxt.kind = EM_PLAN_HOME;
@@ -607,10 +633,32 @@ module ita_em_ctrl
 
   assign o_age_done = age_done;
 
+  // The abort of a started access is kept until it ends; one that nothing of runs is answered
+  // the cycle after it from its own register, while the sequencer has no answer to give.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      abort_r           <= 1'b0;
+      abort_rsp_r.valid <= 1'b0;
+    end else begin
+      abort_r           <= (abort_r || abort_run) && (state_nxt != EM_ST_IDLE);
+      abort_rsp_r.valid <= abort_now;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (abort_now) begin
+      abort_rsp_r.tag    <= i_tbl_req.tag;
+      abort_rsp_r.status <= TBL_OK;
+      abort_rsp_r.index  <= i_tbl_req.index;
+      abort_rsp_r.rdata  <= '0;
+    end
+  end
+
   always_comb begin
     o_tbl_rsp       = rsp_r;
     o_tbl_rsp.valid = (state_r == EM_ST_RESPOND);
     o_tbl_rsp.tag   = op_r.tag;
+    if (abort_rsp_r.valid) o_tbl_rsp = abort_rsp_r;
   end
 
   assign o_insert_fail = fail_r;
@@ -621,7 +669,8 @@ module ita_em_ctrl
 
 `ifndef SYNTHESIS
   property p_response_owed;
-    @(posedge i_clk) disable iff (!i_rst_n) o_tbl_rsp.valid |-> !op_r.learn && !op_r.age;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      (state_r == EM_ST_RESPOND) |-> !op_r.learn && !op_r.age && !abort_rsp_r.valid;
   endproperty
   a_response_owed :
   assert property (p_response_owed)

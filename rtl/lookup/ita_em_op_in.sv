@@ -3,7 +3,9 @@
 // it: the entry to write, the CAM entry an index names, the first state of the operation and,
 // for an access that needs no probe (a range or op error, a CAM read or write, a hit-bit access
 // of a CAM entry), its answer. A request that arrives while another still waits replaces it
-// (the control unit has timed the first one out). While the sequencer is idle it starts one
+// (the control unit has timed the first one out). TBL_OP_ABORT drops a waiting request and is
+// answered by the sequencer's owner (o_abort_now); one that meets the access started or
+// running in the sequencer is passed on (o_abort_run). While the sequencer is idle it starts one
 // operation: a waiting access first, else a queued learn or an age step, alternating when
 // both wait; and it loads the operation record from the request, the learn or the step.
 // Latency: a request is pending from the cycle after its pulse; start and decode are
@@ -29,6 +31,9 @@ module ita_em_op_in
     input logic [MAC_INDEX_W-1:0] i_age_index,
     // the sequencer
     input logic i_idle,  // the sequencer can start an operation
+    input logic i_tbl_running,  // the sequencer runs a table access (its answer included)
+    output logic o_abort_now,  // pulse: an abort to answer at once (nothing of it runs)
+    output logic o_abort_run,  // pulse: an abort of the access that starts or runs
     input logic i_rsp_valid,  // the sequencer's response pulse (assertions only)
     output logic o_start_tbl,
     output logic o_start_learn,
@@ -56,17 +61,22 @@ module ita_em_op_in
   // ------------------------------------------------------------------------------------------
 
   logic         tbl_mine;
+  logic         tbl_abort;  // TBL_OP_ABORT of the access that timed out
   logic         req_pend_r;
   ita_tbl_req_t req_r;
 
-  assign tbl_mine = i_tbl_req.valid
-                 && ((i_tbl_req.table_id == TBL_MAC) || (i_tbl_req.table_id == TBL_MAC_HIT));
+  assign tbl_abort = i_tbl_req.valid && (i_tbl_req.op == TBL_OP_ABORT)
+                  && ((i_tbl_req.table_id == TBL_MAC) || (i_tbl_req.table_id == TBL_MAC_HIT));
+  assign tbl_mine  = i_tbl_req.valid && (i_tbl_req.op != TBL_OP_ABORT)
+                  && ((i_tbl_req.table_id == TBL_MAC) || (i_tbl_req.table_id == TBL_MAC_HIT));
+  assign o_abort_run = tbl_abort && (o_start_tbl || i_tbl_running);
+  assign o_abort_now = tbl_abort && !o_start_tbl && !i_tbl_running;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       req_pend_r <= 1'b0;
     end else begin
-      req_pend_r <= tbl_mine || (req_pend_r && !o_start_tbl);
+      req_pend_r <= tbl_mine || (req_pend_r && !o_start_tbl && !o_abort_now);
     end
   end
 
@@ -216,7 +226,8 @@ module ita_em_op_in
     if (!i_rst_n) begin
       owed_r <= '0;
     end else begin
-      owed_r <= owed_r + 2'(tbl_mine && !(req_pend_r && !o_start_tbl)) - 2'(i_rsp_valid);
+      owed_r <= owed_r + 2'(tbl_mine && !(req_pend_r && !o_start_tbl))
+              + 2'(o_abort_now && !req_pend_r) - 2'(i_rsp_valid);
     end
   end
 

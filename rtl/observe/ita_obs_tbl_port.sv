@@ -7,7 +7,9 @@
 // until i_rd_grant), waits for the table's read data (i_rd_valid, in the grant cycle or later)
 // and registers it. The response (tag and index echoed, read data zero unless TBL_OK) is driven
 // for one cycle from registers, all fields zero outside the pulse, since the top level ORs
-// every unit's response.
+// every unit's response. TBL_OP_ABORT: a read not yet granted is dropped (a read-and-clear
+// table clears nothing) and the abort answered, TBL_OK with zero data; an abort while idle is
+// answered the same way; in any other state the access's own answer answers it.
 // Latency: decode one cycle after the request; the response two cycles after a refusal's
 // decode, one cycle after i_rd_valid. Handshakes: request, response and i_rd_valid pulses;
 // o_rd_req/i_rd_grant a level held until granted.
@@ -44,6 +46,7 @@ module ita_obs_tbl_port #(
   ita_tbl_port_state_e                   st_r;
   ita_tbl_port_state_e                   st_nxt;
   logic                                  take;
+  logic                                  abort;  // TBL_OP_ABORT of the access that timed out
   logic                                  data_take;
   ita_tbl_op_e                           op_r;
   logic                [TBL_INDEX_W-1:0] index_r;
@@ -51,7 +54,8 @@ module ita_obs_tbl_port #(
   ita_tbl_status_e                       status_r;
   logic                [ TBL_DATA_W-1:0] data_r;
 
-  assign take      = i_tbl_req.valid && (i_tbl_req.table_id == TABLE) && (st_r == TP_IDLE);
+  assign abort = i_tbl_req.valid && (i_tbl_req.table_id == TABLE) && (i_tbl_req.op == TBL_OP_ABORT);
+  assign take = i_tbl_req.valid && (i_tbl_req.table_id == TABLE) && (st_r == TP_IDLE);
   assign data_take = i_rd_valid && (((st_r == TP_READ) && i_rd_grant) || (st_r == TP_WAIT));
 
   // ------------------------------------------------------------------------------------------
@@ -61,10 +65,11 @@ module ita_obs_tbl_port #(
   always_comb begin
     st_nxt = st_r;
     unique case (st_r)
-      TP_IDLE:   if (take) st_nxt = TP_DECODE;
+      TP_IDLE:   if (take) st_nxt = abort ? TP_RESP : TP_DECODE;
       TP_DECODE: st_nxt = (i_status == TBL_OK) ? TP_READ : TP_RESP;
       TP_READ: begin
         if (i_rd_grant) st_nxt = i_rd_valid ? TP_RESP : TP_WAIT;
+        else if (abort) st_nxt = TP_RESP;
       end
       TP_WAIT:   if (i_rd_valid) st_nxt = TP_RESP;
       TP_RESP:   st_nxt = TP_IDLE;
@@ -90,7 +95,11 @@ module ita_obs_tbl_port #(
       index_r <= i_tbl_req.index;
       tag_r   <= i_tbl_req.tag;
     end
-    if (st_r == TP_DECODE) begin
+    // An abort answered from idle (a dropped read has the decode's TBL_OK and zero data).
+    if (take && abort) begin
+      status_r <= TBL_OK;
+      data_r   <= '0;
+    end else if (st_r == TP_DECODE) begin
       status_r <= i_status;
       data_r   <= '0;
     end else if (data_take) begin
@@ -124,7 +133,7 @@ module ita_obs_tbl_port #(
 `ifndef SYNTHESIS
   property p_req_when_idle;
     @(posedge i_clk) disable iff (!i_rst_n)
-      i_tbl_req.valid && (i_tbl_req.table_id == TABLE) |-> (st_r == TP_IDLE);
+      i_tbl_req.valid && (i_tbl_req.table_id == TABLE) && !abort |-> (st_r == TP_IDLE);
   endproperty
   a_req_when_idle :
   assert property (p_req_when_idle)

@@ -16,7 +16,8 @@
 // continues from zero when i_clear is set. i_copy_start walks every row with copy operations
 // in idle slots; o_copy_done pulses when the last one is written.
 // Latency: live read result (o_rd_valid) four cycles after o_rd_taken; snapshot memory read
-// one cycle. Handshakes: event valid (always taken); live read request held until o_rd_taken.
+// one cycle. Handshakes: event valid (always taken); live read request held until o_rd_taken
+// or withdrawn (an aborted table read).
 module ita_stats_bank
   import ita_pkg::*;
   import ita_stats_pkg::*;
@@ -32,7 +33,7 @@ module ita_stats_bank
     input logic i_evt_valid,
     input logic [RW-1:0] i_evt_row,
     input logic [STAT_BYTES_W-1:0] i_evt_bytes,
-    // live row read, held until taken
+    // live row read, held until taken or withdrawn
     input logic i_rd_req,
     input logic [RW-1:0] i_rd_row,
     output logic o_rd_taken,  // the read entered the pipeline
@@ -462,14 +463,16 @@ module ita_stats_bank
   assert property (p_evt_row_in_range)
   else $error("%m: event row %0d beyond %0d rows", i_evt_row, ROWS);
 
+  // A waiting read keeps its row; it may be withdrawn (an aborted table access), since a read
+  // is taken in its request's cycle.
   property p_rd_req_held;
-    @(posedge i_clk) disable iff (!i_rst_n) i_rd_req && !o_rd_taken |=> i_rd_req && $stable(
+    @(posedge i_clk) disable iff (!i_rst_n) i_rd_req && !o_rd_taken |=> !i_rd_req || $stable(
         i_rd_row
     );
   endproperty
   a_rd_req_held :
   assert property (p_rd_req_held)
-  else $error("%m: read request withdrawn or changed before it was taken");
+  else $error("%m: read request changed before it was taken");
 
   property p_rd_row_in_range;
     @(posedge i_clk) disable iff (!i_rst_n) i_rd_req |-> (32'(i_rd_row) < ROWS);

@@ -389,16 +389,40 @@ module ita_stats_counters #(
   // ------------------------------------------------------------------------------------------
 
   // One access is outstanding at a time on the table bus, so a request never finds this
-  // sequence busy (asserted below).
+  // sequence busy (asserted below). TBL_OP_ABORT: from idle it is answered at once (TBL_OK,
+  // zero data, through TS_ERROR), unless the aborted read's answer is on the output in its
+  // cycle. A live read that waits for its banks withdraws the reads not yet taken, lets the
+  // taken ones return (rd_out_r) and then answers the abort; every other state is a fixed
+  // number of cycles from its own answer, which answers the abort.
+  logic                 req_abort;
+  logic                 abort_r;  // a live read is being aborted
+  logic                 abort_live;
+  logic [NUM_BANKS-1:0] rd_out_r;  // a taken live read has not returned
+
   assign req_take = i_tbl_req.valid && (ts_r == TS_IDLE)
-                 && (i_tbl_req.table_id inside {TBL_COUNTER, TBL_SNAPSHOT});
+                 && (i_tbl_req.table_id inside {TBL_COUNTER, TBL_SNAPSHOT})
+                 && !(req_abort && rsp_r.valid);
+
+  assign req_abort  = i_tbl_req.valid && (i_tbl_req.op == TBL_OP_ABORT)
+                   && (i_tbl_req.table_id inside {TBL_COUNTER, TBL_SNAPSHOT});
+  assign abort_live = (ts_r == TS_LIVE) && (req_abort || abort_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      abort_r  <= 1'b0;
+      rd_out_r <= '0;
+    end else begin
+      abort_r  <= abort_live && (ts_nxt == TS_LIVE);
+      rd_out_r <= (rd_out_r | bank_rd_taken) & ~bank_rd_valid;
+    end
+  end
 
   always_comb begin
     ts_nxt = ts_r;
     unique case (ts_r)
       // Waits for a request for one of this engine's tables.
       TS_IDLE: begin
-        if (req_take) ts_nxt = TS_DECODE;
+        if (req_take) ts_nxt = req_abort ? TS_ERROR : TS_DECODE;
       end
       // Decodes the index; starts a live read or a snapshot memory read.
       TS_DECODE: begin
@@ -415,6 +439,9 @@ module ita_stats_counters #(
         if ((got_a_r || bank_rd_valid[bank_a_r])
             && (!has_b_r || got_b_r || bank_rd_valid[bank_b_r])) begin
           ts_nxt = TS_ADD_LO;
+        end else if (abort_live && (rd_out_r == '0) && ((bank_rd_req_r & bank_rd_taken) == '0))
+        begin
+          ts_nxt = TS_ERROR;
         end
       end
       // Snapshot memory read, then capture.
@@ -444,6 +471,9 @@ module ita_stats_counters #(
       req_index_r    <= i_tbl_req.index;
       req_tag_r      <= i_tbl_req.tag;
     end
+    if (req_take && req_abort) begin
+      status_r <= TBL_OK;
+    end
     if (ts_r == TS_DECODE) begin
       status_r <= dec_status;
       bank_a_r <= dec_bank_a;
@@ -461,7 +491,7 @@ module ita_stats_counters #(
       got_a_r       <= 1'b0;
       got_b_r       <= 1'b0;
     end else begin
-      bank_rd_req_r <= bank_rd_req_r & ~bank_rd_taken;
+      bank_rd_req_r <= bank_rd_req_r & ~bank_rd_taken & ~{NUM_BANKS{abort_live}};
       if ((ts_r == TS_DECODE) && (dec_status == TBL_OK) && !req_snapshot_r) begin
         bank_rd_req_r[dec_bank_a] <= 1'b1;
         if (dec_has_b) bank_rd_req_r[dec_bank_b] <= 1'b1;
@@ -571,7 +601,7 @@ module ita_stats_counters #(
 `ifndef SYNTHESIS
   property p_req_when_idle;
     @(posedge i_clk) disable iff (!i_rst_n)
-      i_tbl_req.valid && (i_tbl_req.table_id inside {TBL_COUNTER, TBL_SNAPSHOT})
+      i_tbl_req.valid && (i_tbl_req.table_id inside {TBL_COUNTER, TBL_SNAPSHOT}) && !req_abort
       |-> (ts_r == TS_IDLE);
   endproperty
   a_req_when_idle :

@@ -927,7 +927,7 @@ package ita_pkg;
     TBL_OP_INSERT = 3'd2,  // insert by key (hashed tables)
     TBL_OP_DELETE = 3'd3,  // delete by key
     TBL_OP_SEARCH = 3'd4,  // read by key
-    TBL_OP_ABORT  = 3'd5   // control unit only: drop the timed-out access, answer nothing
+    TBL_OP_ABORT  = 3'd5   // control unit only: drop the timed-out access, answer once
   } ita_tbl_op_e;
 
   typedef enum logic [2:0] {
@@ -941,7 +941,7 @@ package ita_pkg;
   } ita_tbl_status_e;
 
   // One access at a time is outstanding at each owner; the addressed unit answers with exactly
-  // one response (none to TBL_OP_ABORT).
+  // one response (to TBL_OP_ABORT: one, or the aborted access's own, which has the same tag).
   typedef struct packed {
     logic                   valid;     // one-cycle request pulse
     logic [TBL_TAG_W-1:0]   tag;       // one more per access, echoed in the response
@@ -958,6 +958,13 @@ package ita_pkg;
     logic [TBL_INDEX_W-1:0] index;   // index found by insert or search
     logic [TBL_DATA_W-1:0]  rdata;
   } ita_tbl_rsp_t;
+
+  // Status of a table port's answer from its error path: a malformed request (err) is out of
+  // range for READ and WRITE, else an unsupported operation; an abort taken there is TBL_OK.
+  function automatic ita_tbl_status_e tbl_err_status(logic err, ita_tbl_op_e op);
+    if (!err || (op == TBL_OP_ABORT)) return TBL_OK;
+    return (op inside {TBL_OP_READ, TBL_OP_WRITE}) ? TBL_ERR_RANGE : TBL_ERR_OP;
+  endfunction
 
   // Routing configuration of the action resolver (registers 0x0500 - 0x05FF).
   typedef struct packed {

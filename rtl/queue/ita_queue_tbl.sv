@@ -8,8 +8,10 @@
 // descriptor) with the entry's link word through the dequeue path of the lists (data three
 // cycles after it), or writes them (o_wr).
 // Latency: an error or a queue read is answered two cycles after the request; a slot access
-// four cycles after its slot. Handshakes: i_tbl_req and o_tbl_rsp are pulses, one access
-// outstanding (checked); the response copies the request's tag.
+// four cycles after its slot. TBL_OP_ABORT drops an access that waits for its slot and is
+// answered like an error (TBL_OK, zero data), unless the aborted access is in its slot or
+// answered already (its answer answers the abort). Handshakes: i_tbl_req and o_tbl_rsp are
+// pulses, one access outstanding (checked); the response copies the request's tag.
 module ita_queue_tbl #(
     parameter ita_pkg::ita_cfg_t CFG = ita_pkg::ITA_CFG_EDGE_SWITCH,
     localparam int unsigned NQ = ita_pkg::ita_num_queues(CFG),
@@ -83,6 +85,9 @@ module ita_queue_tbl #(
   end
 
   logic                              tbl_mine;
+  logic                              tbl_abort;  // TBL_OP_ABORT of the access that timed out
+  logic                              abort_due;  // the aborted access's answer is under way
+  logic                              take;  // a request (or an abort) is taken
   logic                              pend_r;  // a slot access waits for its slot
   logic                              queue_r;  // a queue read is answered next cycle
   logic                              qptr_r;  // a pointer-view read is answered next cycle
@@ -105,6 +110,10 @@ module ita_queue_tbl #(
 
   assign tbl_mine = i_tbl_req.valid
                   && ((i_tbl_req.table_id == TBL_QUEUE) || (i_tbl_req.table_id == TBL_DESC));
+  assign tbl_abort = tbl_mine && (i_tbl_req.op == TBL_OP_ABORT);
+  assign abort_due = tbl_abort && (o_go || o_wr || o_qptr_wr || (stage_r != '0) || queue_r
+                                   || qptr_r || err_r || rsp_r.valid);
+  assign take = tbl_mine && !abort_due;
 
   // ------------------------------------------------------------------------------------------
   // Request check and slot
@@ -159,21 +168,21 @@ module ita_queue_tbl #(
       err_r   <= 1'b0;
       stage_r <= '0;
     end else begin
-      if (tbl_mine) begin
+      if (take) begin
         pend_r <= (check == TBL_OK)
                && ((i_tbl_req.table_id == TBL_DESC) || (i_tbl_req.op == TBL_OP_WRITE));
       end else if (o_go || o_wr || o_qptr_wr) begin
         pend_r <= 1'b0;
       end
-      queue_r <= tbl_mine && (check == TBL_OK) && (i_tbl_req.table_id == TBL_QUEUE) && !is_qptr;
-      qptr_r  <= tbl_mine && (check == TBL_OK) && is_qptr && (i_tbl_req.op == TBL_OP_READ);
-      err_r   <= tbl_mine && (check != TBL_OK);
+      queue_r <= take && (check == TBL_OK) && (i_tbl_req.table_id == TBL_QUEUE) && !is_qptr;
+      qptr_r  <= take && (check == TBL_OK) && is_qptr && (i_tbl_req.op == TBL_OP_READ);
+      err_r   <= take && (check != TBL_OK);
       stage_r <= {stage_r[TBL_STAGES-2:0], o_go || o_wr || o_qptr_wr};
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (tbl_mine) begin
+    if (take) begin
       copy_r       <= i_tbl_req.index[TBL_DESC_COPY_BIT];
       write_r      <= (i_tbl_req.op == TBL_OP_WRITE);
       desc_r       <= (i_tbl_req.table_id == TBL_DESC);
@@ -181,7 +190,7 @@ module ita_queue_tbl #(
       qptr_sel_r   <= is_qptr;
       index_r      <= i_tbl_req.index;
       tag_r        <= i_tbl_req.tag;
-      err_status_r <= check;
+      err_status_r <= tbl_abort ? TBL_OK : check;
     end
   end
 
@@ -250,7 +259,7 @@ module ita_queue_tbl #(
   // One access outstanding: a new one arrives only after the last was answered.
   property p_one_outstanding;
     @(posedge i_clk) disable iff (!i_rst_n)
-    tbl_mine |-> !pend_r && !queue_r && !qptr_r && (stage_r == '0) && !err_r;
+    tbl_mine && !tbl_abort |-> !pend_r && !queue_r && !qptr_r && (stage_r == '0) && !err_r;
   endproperty
   a_one_outstanding :
   assert property (p_one_outstanding)

@@ -6,7 +6,9 @@
 // walk reports i_walk_idle (every walk that read a group entry has read all its nodes).
 // Latency: a read requested in cycle t (i_grp_rd, i_node_rd) has its data registered on
 // o_grp_rdata / o_node_rdata in cycle t + 3. Table access: an error answered two cycles after
-// the request; a well-formed access answered four cycles after its slot.
+// the request; a well-formed access answered four cycles after its slot. TBL_OP_ABORT drops
+// an access that waits for its slot (a group write waiting for the walks to drain included)
+// and is answered like an error (TBL_OK, zero data); a granted access's answer answers it.
 // Handshakes: the read strobes are requests without back-pressure (the walk keeps off a busy
 // RAM); i_tbl_req / o_tbl_rsp pulses, tag echoed.
 module ita_rep_tables
@@ -76,7 +78,10 @@ module ita_rep_tables
   // ------------------------------------------------------------------------------------------
 
   logic req_pend_r;  // a well-formed access waits for its slot
-  logic req_err_r;  // a malformed access is answered next cycle
+  logic req_err_r;  // a malformed access or an abort is answered next cycle
+  logic abort;  // TBL_OP_ABORT of the access that timed out
+  logic abort_due;  // the access's own answer is under way: it answers the abort
+  logic [2:0] acc_r;  // a granted access: [0] at the memory, [1] data out, [2] registered
   ita_tbl_req_t req_r;
   logic req_take;
   logic req_is_grp;  // request of this cycle: TBL_MCAST (else the list)
@@ -90,7 +95,11 @@ module ita_rep_tables
   logic grant;
   logic [REP_NODE_IDX_W:0] group_end;  // base + count of a group write
 
-  assign req_take = i_tbl_req.valid && (i_tbl_req.table_id inside {TBL_MCAST, TBL_MCAST_LIST});
+  assign abort = i_tbl_req.valid && (i_tbl_req.table_id inside {TBL_MCAST, TBL_MCAST_LIST})
+              && (i_tbl_req.op == TBL_OP_ABORT);
+  assign abort_due = abort && (grant || (acc_r != '0) || req_err_r || o_tbl_rsp.valid);
+  assign req_take = i_tbl_req.valid && (i_tbl_req.table_id inside {TBL_MCAST, TBL_MCAST_LIST})
+                 && !abort_due;
   assign req_is_grp = (i_tbl_req.table_id == TBL_MCAST);
   assign req_group = ita_rep_group_t'(i_tbl_req.wdata[REP_GROUP_W-1:0]);
   assign req_node = ita_rep_node_t'(i_tbl_req.wdata[REP_NODE_W-1:0]);
@@ -121,8 +130,8 @@ module ita_rep_tables
       req_pend_r <= 1'b0;
       req_err_r  <= 1'b0;
     end else begin
-      req_pend_r <= req_take ? req_ok : (req_pend_r && !grant);
-      req_err_r  <= req_take && !req_ok;
+      req_pend_r <= req_take ? (req_ok && !abort) : (req_pend_r && !grant);
+      req_err_r  <= req_take && (!req_ok || abort);
     end
   end
 
@@ -245,8 +254,7 @@ module ita_rep_tables
   // Table response: [0] at the memory, [1] data out, [2] data registered
   // ------------------------------------------------------------------------------------------
 
-  logic [2:0] acc_r;
-  logic       acc_grp_r;  // the granted access is a group access
+  logic acc_grp_r;  // the granted access is a group access
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -268,10 +276,9 @@ module ita_rep_tables
     end else begin
       o_tbl_rsp.valid <= req_err_r || acc_r[2];
       if (req_err_r || acc_r[2]) begin
-        o_tbl_rsp.tag <= req_r.tag;
-        o_tbl_rsp.index <= req_r.index;
-        o_tbl_rsp.status <= !req_err_r ? TBL_OK :
-            ((req_r.op inside {TBL_OP_READ, TBL_OP_WRITE}) ? TBL_ERR_RANGE : TBL_ERR_OP);
+        o_tbl_rsp.tag    <= req_r.tag;
+        o_tbl_rsp.index  <= req_r.index;
+        o_tbl_rsp.status <= tbl_err_status(req_err_r, req_r.op);
         if (acc_r[2] && (req_r.op == TBL_OP_READ)) begin
           o_tbl_rsp.rdata <= acc_grp_r ? TBL_DATA_W'(o_grp_rdata) : TBL_DATA_W'(o_node_rdata);
         end else begin
@@ -317,7 +324,7 @@ module ita_rep_tables
 
   // One access outstanding: no new request while one waits.
   property p_one_access;
-    @(posedge i_clk) disable iff (!i_rst_n) req_take |-> !req_pend_r;
+    @(posedge i_clk) disable iff (!i_rst_n) req_take && !abort |-> !req_pend_r;
   endproperty
   a_one_access :
   assert property (p_one_access)

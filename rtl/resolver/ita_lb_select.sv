@@ -12,7 +12,10 @@
 // Latency: i_rd_valid in cycle X loads the address registers at that edge; o_valid, o_empty,
 // o_member and o_payload are valid in cycle X + 3 (entries registered, choice combinational).
 // A table access is answered three cycles after its last slot; a malformed one two cycles
-// after its request. Handshakes: reads valid only, never stalled; table pulses.
+// after its request. TBL_OP_ABORT drops an access that waits for a slot (a write whose read
+// is done gives up its write back: the row is unchanged) and is answered like a malformed one
+// (TBL_OK, zero data); an access in a slot runs to its next wait or its own answer.
+// Handshakes: reads valid only, never stalled; table pulses.
 module ita_lb_select
   import ita_pkg::*;
 #(
@@ -113,8 +116,15 @@ module ita_lb_select
   ita_tbl_req_t req_r;
   logic         grant;
   logic         busy_r;  // an access is open (from its capture to its response)
+  logic         abort;  // TBL_OP_ABORT of the access that timed out
+  logic         abort_pend_r;  // it met the access in a slot: taken at its next wait
+  logic         abort_due;  // a slot's answer or the next wait is under way
+  logic         abort_take;  // the open access is dropped and the abort answered
 
-  assign req_take      = i_tbl_req.valid
+  assign req_take      = i_tbl_req.valid && (i_tbl_req.op != TBL_OP_ABORT)
+                      && ((i_tbl_req.table_id == TABLE_GROUP)
+                          || (i_tbl_req.table_id == TABLE_BUCKET));
+  assign abort         = i_tbl_req.valid && (i_tbl_req.op == TBL_OP_ABORT)
                       && ((i_tbl_req.table_id == TABLE_GROUP)
                           || (i_tbl_req.table_id == TABLE_BUCKET));
   assign req_is_bucket = (i_tbl_req.table_id == TABLE_BUCKET);
@@ -142,23 +152,30 @@ module ita_lb_select
   logic       rmw_read_done;  // a write's read of the row or word has its data out
 
   assign rmw_read_done = acc_r[1] && r_write && !acc_back_r;
+  assign abort_due     = grant || (acc_r != '0) || req_err_r || o_tbl_rsp.valid;
+  assign abort_take    = (abort || abort_pend_r) && !abort_due;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      req_pend_r <= 1'b0;
-      req_back_r <= 1'b0;
-      req_err_r  <= 1'b0;
-      busy_r     <= 1'b0;
-      acc_r      <= '0;
-      acc_back_r <= 1'b0;
+      req_pend_r   <= 1'b0;
+      req_back_r   <= 1'b0;
+      req_err_r    <= 1'b0;
+      busy_r       <= 1'b0;
+      acc_r        <= '0;
+      acc_back_r   <= 1'b0;
+      abort_pend_r <= 1'b0;
     end else begin
-      req_err_r <= req_take && !req_ok;
-      acc_r     <= {acc_r[0], grant};
+      req_err_r    <= (req_take && !req_ok) || abort_take;
+      acc_r        <= {acc_r[0], grant};
+      abort_pend_r <= (abort || abort_pend_r) && abort_due && !o_tbl_rsp.valid;
       if (grant) acc_back_r <= req_back_r;
       if (req_take) begin
         req_pend_r <= req_ok;
         req_back_r <= 1'b0;
         busy_r     <= req_ok;
+      end else if (abort_take) begin
+        req_pend_r <= 1'b0;
+        busy_r     <= 1'b0;
       end else if (rmw_read_done) begin
         req_pend_r <= 1'b1;
         req_back_r <= 1'b1;
@@ -170,9 +187,12 @@ module ita_lb_select
     end
   end
 
+  // An abort is answered through the error path with the open access's tag (the abort's).
   always_ff @(posedge i_clk) begin
     if (req_take) begin
       req_r <= i_tbl_req;
+    end else if (abort_take) begin
+      req_r.op <= TBL_OP_ABORT;
     end
   end
 
@@ -347,11 +367,10 @@ module ita_lb_select
     end else begin
       o_tbl_rsp.valid <= req_err_r || rsp_now;
       if (req_err_r || rsp_now) begin
-        o_tbl_rsp.tag <= req_r.tag;
-        o_tbl_rsp.index <= req_r.index;
-        o_tbl_rsp.status <= !req_err_r ? TBL_OK :
-            ((req_r.op inside {TBL_OP_READ, TBL_OP_WRITE}) ? TBL_ERR_RANGE : TBL_ERR_OP);
-        o_tbl_rsp.rdata <= '0;
+        o_tbl_rsp.tag    <= req_r.tag;
+        o_tbl_rsp.index  <= req_r.index;
+        o_tbl_rsp.status <= tbl_err_status(req_err_r, req_r.op);
+        o_tbl_rsp.rdata  <= '0;
         if (rsp_now && !r_write) begin
           o_tbl_rsp.rdata <= r_bucket ? TBL_DATA_W'(b_rdata[r_bslot])
                                       : TBL_DATA_W'(m_rdata[r_member]);

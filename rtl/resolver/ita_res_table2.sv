@@ -8,7 +8,9 @@
 // Latency: i_rd_valid (i_ed_rd_valid) in cycle X loads the copy's address register at that
 // edge; o_rdata (o_ed_rdata) holds the entry in cycle X + 3 (the macro output registered). A
 // table access is answered three cycles after it is granted; a malformed one (index out of
-// range, unsupported operation) two cycles after its request.
+// range, unsupported operation) two cycles after its request. TBL_OP_ABORT drops an access
+// that waits for its slot and is answered like a malformed one (TBL_OK, zero data); a granted
+// access's own answer is the answer to it.
 // Handshakes: reads valid only, never stalled; table request and response pulses.
 module ita_res_table2
   import ita_pkg::*;
@@ -65,25 +67,33 @@ module ita_res_table2
   // Table request: captured, checked, then waiting for a cycle without a read
   // ------------------------------------------------------------------------------------------
 
-  logic         req_pend_r;  // a well-formed access waits for its slot
-  logic         req_err_r;  // a malformed access is answered next cycle
-  ita_tbl_req_t req_r;
-  logic         req_take;
-  logic         req_ok;
-  logic         grant;
+  logic               req_pend_r;  // a well-formed access waits for its slot
+  logic               req_err_r;  // a malformed access or an abort is answered next cycle
+  ita_tbl_req_t       req_r;
+  logic               req_take;
+  logic               req_ok;
+  logic               grant;
+  logic               abort;  // TBL_OP_ABORT of the access that timed out
+  logic               abort_due;  // the access's own answer is under way: it answers the abort
+  logic         [1:0] acc_r;  // a granted table access: memory, data out
 
-  assign req_take = i_tbl_req.valid && (i_tbl_req.table_id == TABLE_ID);
-  assign req_ok   = (i_tbl_req.op inside {TBL_OP_READ, TBL_OP_WRITE})
-                 && (32'(i_tbl_req.index) < ENTRIES);
+  assign abort     = i_tbl_req.valid && (i_tbl_req.table_id == TABLE_ID)
+                  && (i_tbl_req.op == TBL_OP_ABORT);
+  assign req_take = i_tbl_req.valid && (i_tbl_req.table_id == TABLE_ID) && !abort_due;
+  assign req_ok    = (i_tbl_req.op inside {TBL_OP_READ, TBL_OP_WRITE})
+                  && (32'(i_tbl_req.index) < ENTRIES);
   assign grant = req_pend_r && !sweeping && !i_rd_valid && !i_ed_rd_valid;
+  assign abort_due = abort && (grant || (acc_r != '0) || req_err_r || o_tbl_rsp.valid);
 
+  // An abort is taken like a malformed request: it replaces a waiting access and is answered
+  // through the error path.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       req_pend_r <= 1'b0;
       req_err_r  <= 1'b0;
     end else begin
-      req_pend_r <= req_take ? req_ok : (req_pend_r && !grant);
-      req_err_r  <= req_take && !req_ok;
+      req_pend_r <= req_take ? (req_ok && !abort) : (req_pend_r && !grant);
+      req_err_r  <= req_take && (!req_ok || abort);
     end
   end
 
@@ -103,7 +113,6 @@ module ita_res_table2
 
   logic                          mem_we_r;
   logic [ WIDTH-1:0]             mem_wdata_r;
-  logic [       1:0]             acc_r;  // a granted table access: memory, data out
   logic                          ready_r;
   logic [COPIES-1:0]             rd_valid;  // a read of each copy this cycle
   logic [COPIES-1:0][ADDR_W-1:0] rd_index;
@@ -196,11 +205,10 @@ module ita_res_table2
     end else begin
       o_tbl_rsp.valid <= req_err_r || acc_r[1];
       if (req_err_r || acc_r[1]) begin
-        o_tbl_rsp.tag <= req_r.tag;
-        o_tbl_rsp.index <= req_r.index;
-        o_tbl_rsp.status <= !req_err_r ? TBL_OK :
-            ((req_r.op inside {TBL_OP_READ, TBL_OP_WRITE}) ? TBL_ERR_RANGE : TBL_ERR_OP);
-        o_tbl_rsp.rdata <= (acc_r[1] && req_r.op == TBL_OP_READ) ? TBL_DATA_W'(mem_rdata[0]) : '0;
+        o_tbl_rsp.tag    <= req_r.tag;
+        o_tbl_rsp.index  <= req_r.index;
+        o_tbl_rsp.status <= tbl_err_status(req_err_r, req_r.op);
+        o_tbl_rsp.rdata  <= (acc_r[1] && req_r.op == TBL_OP_READ) ? TBL_DATA_W'(mem_rdata[0]) : '0;
       end
     end
   end
@@ -221,7 +229,7 @@ module ita_res_table2
 `ifndef SYNTHESIS
   // One access outstanding: no new request while one waits.
   property p_one_access;
-    @(posedge i_clk) disable iff (!i_rst_n) req_take |-> !req_pend_r;
+    @(posedge i_clk) disable iff (!i_rst_n) req_take && !abort |-> !req_pend_r;
   endproperty
   a_one_access :
   assert property (p_one_access)

@@ -664,9 +664,10 @@ module ita_switch_top #(
       | (32'd1 << TBL_HIST) | (32'd1 << TBL_VLAN) | (32'd1 << TBL_ACL_RULE)
       | (32'd1 << TBL_ACL_COUNTER)
       | (32'd1 << TBL_ECMP_GROUP) | (32'd1 << TBL_ECMP_BUCKET);
-  // Tables whose owner drops a timed-out access on TBL_OP_ABORT.
-  localparam logic [31:0] TBL_ABORTABLE = (32'd1 << TBL_BUFFER_CELL) | (32'd1 << TBL_CELL_LINK)
-      | (32'd1 << TBL_FREE_LIST);
+  // Tables whose owner drops a timed-out access on TBL_OP_ABORT: every owned table but the
+  // control unit's own and the prefix-match engine's.
+  localparam logic [31:0] TBL_ABORTABLE = TBL_OWNED & ~((32'd1 << TBL_PORT_CFG)
+      | (32'd1 << TBL_ROUTE_V4) | (32'd1 << TBL_ROUTE_V6));
 
   ita_ctrl #(
       .CFG          (CFG),
