@@ -605,6 +605,14 @@ Table data layouts
 ``index``, ``wdata`` and ``rdata`` below are ``TBL_INDEX``, ``TBL_WDATA0..3`` and
 ``TBL_RDATA0..3``. Bits not listed are zero in ``rdata`` and ignored in ``wdata``.
 
+Tables that stay read-only, and why: ``TBL_CAPTURE`` and ``TBL_TRACE`` hold records of what
+the block saw and decided, written by the capture and the tracer alone (``CAP_CTRL`` and the
+tracer's controls restart them); ``TBL_SNAPSHOT`` is the copy of the live counters at the
+snapshot point, which a write would falsify; a ``TBL_WATERMARK`` read is its clear, and a
+written value would not be a level the block reached. In this release the live counters
+(``TBL_COUNTER``), the histogram bins (``TBL_HIST``), the free list (``TBL_FREE_LIST``) and a
+stopped queue's counts are read-only too (known issues: not built yet).
+
 ``TBL_PORT_CFG`` (0), answered by the control unit
   ``READ`` and ``WRITE``; ``index`` = port (0 to ``NP``, else ``TBL_ERR_RANGE``); other
   operations ``TBL_ERR_OP``. Data bits 30:0 are one ``ita_port_cfg_t``: bits 30:15

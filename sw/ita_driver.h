@@ -69,7 +69,10 @@ enum {
 /* The name of a driver return code ("OK", "SLVERR", "TBL_ERR_TIMEOUT", ...). */
 const char *ita_strerror(int rc);
 
-/* Tables (the package's ita_table_e). */
+/* Tables (the package's ita_table_e). Read-only, and stay so (register reference, "Table data
+ * layouts"): ITA_TBL_CAPTURE and ITA_TBL_TRACE (records of what the block saw and decided),
+ * ITA_TBL_SNAPSHOT (the counters at the snapshot point), ITA_TBL_WATERMARK (a read is its
+ * clear). Read-only in this release: ITA_TBL_COUNTER, ITA_TBL_HIST, ITA_TBL_FREE_LIST. */
 typedef enum {
     ITA_TBL_PORT_CFG = 0,
     ITA_TBL_MAC = 1,
