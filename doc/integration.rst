@@ -408,9 +408,13 @@ its ingress port, bytes and packet tag), with the group, flood and mirror fields
 routed frame, the next hop and its edit instructions; ``"copies"``, one entry per copy (one
 for a unicast decision, the replicator's copies of a group, flood or mirror decision) with its
 port, queue and edit index, and the egress port and latency in core cycles where it was
-delivered (else why not); what became of the frame; and ``"model_mismatch"``, the fields in
-which the reference model's view differs (empty when they agree; a difference also fails the
-run). A frame the block took no decision on carries ``"parsed": false`` and its reason. With a
+delivered (else why not); what became of the frame; ``"model_agrees"``, whether the reference
+model agreed with what the block did to the frame (``true`` when no field differs and no copy
+that the model delivers was lost); and ``"model_mismatch"``, the fields in which the model's
+view differs (empty when they agree; a difference also fails the run). A frame the block took
+no decision on carries ``"parsed": false``, its reason and ``"model_agrees"`` (``true`` when
+the model drops it at ingress too, ``false`` when the block did not take it or took it
+unobserved, ``null`` for a frame of the file that was not sent). With a
 scenario, the random and routed frames have records too (after the pcap frames, in the order
 they were drawn). ``counters.json`` lists every counter (index as in the register reference)
 read through the driver from a snapshot after the run, beside the model's count. A scenario run

@@ -404,7 +404,8 @@ Figures named here are printed as ``FIGURE`` lines by the tests and collected by
        it; a multicast group as the driver built it is read back and checked against the
        scenario's members; every frame's parse result and decision against the model;
        ``decisions.jsonl`` and ``counters.json`` read back: one record per input frame in
-       order, none with a model mismatch, every counter equal to the model's (``exact``:
+       order, each with ``"model_agrees"`` (``true`` for every parsed frame), none with a
+       model mismatch, every counter equal to the model's (``exact``:
        routing, learning) or accounted (multicast, scheduler); learned entries and learn
        counters against the model where learning is on
      - passing (Lab-min, seed 1; the scheduler scenario with the admission limits of the
@@ -413,7 +414,8 @@ Figures named here are printed as ``FIGURE`` lines by the tests and collected by
        ``scenario_mcast`` 200 frames, 120 replicated into 332 copies, 23 copies edited by a
        member's next hop; ``scenario_sched`` 240 frames, 8 admission and 2 trap-overflow drops;
        ``scenario_learn`` 160 frames, every counter equal to the model's; ``sim_scenario`` 240
-       frames. Not run in Edge-switch (the scenarios name Lab-min ports and table sizes)
+       frames (with ``"model_agrees"``: 240 records, every one ``true``, each line read by
+       Python's ``json``; the field's check was not seen failing first). Not run in Edge-switch (the scenarios name Lab-min ports and table sizes)
    * - Line rate at every frame length: stream lengths 60 to 1518 (every length from 60 to 200
        and 21 lengths above, at and just past cell boundaries), 2,000 packets each, all eight
        ports at exact 25G wire pacing, uniform unicast, strict counters

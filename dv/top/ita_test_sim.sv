@@ -250,7 +250,8 @@ class ita_test_sim extends ita_test_base;
   endtask
 
   // decisions.jsonl and counters.json as written, read back: one record per input frame, in
-  // input order, and no record with a model mismatch; with exact, every counter in
+  // input order, each saying whether the model agreed, and no record with a model mismatch or
+  // a parsed one the model disagrees with; with exact, every counter in
   // counters.json equal to the model's count.
   task automatic check_outputs(bit exact);
     int          fd;
@@ -273,6 +274,18 @@ class ita_test_sim extends ita_test_base;
       if (!has(line, "{\"frame\": ") || v.size() == 0 || v[0] != longint'(n)) begin
         ita_log::error($sformatf("decisions.jsonl line %0d: not the record of frame %0d", n + 1, n
                        ));
+        n_bad++;
+      end
+      // Every record says whether the model agreed; a parsed one must agree (a mismatch fails
+      // the run as well).
+      if (!has(
+              line, "\"model_agrees\": "
+          ) || (has(
+              line, "\"parsed\": true"
+          ) && !has(
+              line, "\"model_agrees\": true"
+          ))) begin
+        if (n_bad < 5) ita_log::error($sformatf("decisions.jsonl: no model agreement: %s", line));
         n_bad++;
       end
       // A frame the block took no decision on has a reason instead (the frame's verdict was
@@ -531,8 +544,9 @@ class ita_test_sim extends ita_test_base;
       int unsigned k;
       ita_expect   e;
       if (rejected.exists(i)) begin
-        $fdisplay(fd, "{\"frame\": %0d, \"ingress_port\": null, \"length\": %0d, %s%s\"}", i,
-                  pcap_frames[i].len(), "\"parsed\": false, \"reason\": \"", rejected[i]);
+        $fdisplay(fd, "{\"frame\": %0d, \"ingress_port\": null, \"length\": %0d, %s%s%s", i,
+                  pcap_frames[i].len(), "\"parsed\": false, \"reason\": \"", rejected[i],
+                  "\", \"model_agrees\": null}");
         continue;
       end
       p       = pcap_frames[i].port;
@@ -556,11 +570,27 @@ class ita_test_sim extends ita_test_base;
     bit                         l4;
     line = $sformatf("{\"frame\": %0d, \"ingress_port\": %0d, \"length\": %0d, ", idx, f.port,
                      f.len());
-    if (e == null) return {line, "\"parsed\": false, \"reason\": \"not observed at ingress\"}"};
+    if (e == null) begin
+      return {
+        line,
+        "\"parsed\": false, \"reason\": \"not observed at ingress\", ",
+        "\"model_agrees\": false}"
+      };
+    end
     if (!e.blk_seen) begin
       string reason;
       reason = e.ingress_drop ? e.drop_reason.name() : "DROP_INGRESS_OVERFLOW";
-      return {line, $sformatf("\"parsed\": false, \"reason\": \"%s\"}", reason)};
+      // The model agrees where it drops the frame at ingress too.
+      return {
+        line,
+        $sformatf(
+            "\"parsed\": false, \"reason\": \"%s\", \"model_agrees\": %s}",
+            reason,
+            jbool(
+                e.ingress_drop
+            )
+        )
+      };
     end
     pr   = e.blk_pr;
     d    = e.blk_dec;
@@ -678,6 +708,9 @@ class ita_test_sim extends ita_test_base;
       s_out = copy_text(e);
     end
     line = {line, $sformatf("\"copies\": [%s], \"outcome\": \"%s\", ", s_out, outcome(e))};
+    line = {
+      line, $sformatf("\"model_agrees\": %s, ", jbool((e.blk_diff == "") && (outcome(e) != "lost")))
+    };
     line = {line, $sformatf("\"model_mismatch\": \"%s\"}", e.blk_diff)};
     return line;
   endfunction
