@@ -147,7 +147,18 @@ Features not built yet
   free list cannot be repaired and a stopped queue's counts are not writable
   (``tbl_write_all`` not written); the snapshot window covers the counter snapshot only
   (histogram rows through ``FAST_RDATA``).
-* ``decisions.jsonl`` of ``make sim`` does not say whether the model agreed with each frame.
+* Timing of the abort: the table ports changed for it (``ita_em_ctrl``, ``ita_em_op_in``,
+  ``ita_queue_tbl``, ``ita_stats_counters``, ``ita_obs_tbl_port``, ``ita_res_table2``,
+  ``ita_lb_select``, ``ita_rep_tables``, ``ita_sched_tbl``, ``ita_acl``, ``ita_acl_update``)
+  were not timed alone at 625 MHz; each adds a decode of the bus request (table and op) and,
+  where a slot is granted, the grant (from the port's forwarding-read valid) into the enable
+  of its request register, and the exact-match engine a two-input response multiplexer after
+  registers.
+* ``decisions.jsonl`` of ``make sim``: ``"model_agrees"`` of a frame the block did not decide on
+  is ``true`` only where the model drops it at ingress too; a frame the block lost to an
+  ingress overflow that the model forwards reads ``false`` (the run fails on it as well). The
+  new read-back check of the field was not seen failing first (no run of the writer without
+  it).
 * Observability expectations: histogram bins are still predicted from the queue manager's
   dequeue timestamps, not from the testbench's own ingress and egress event times; watermarks
   follow the queue manager's occupancy outputs except at the held quiet point of

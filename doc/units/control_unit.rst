@@ -510,6 +510,11 @@ clock                                    after it       channel FIFOs
                           491 cells      784 cells
 ========================  =============  =============  ======================================
 
+The abort in every owner changed no file of ``rtl/control`` (the top level only sets
+``TBL_ABORTABLE``, which ``make synth UNIT=ita_ctrl`` leaves at its default): the rows above
+still describe the unit, and it was not timed again (``make synth UNIT=ita_ctrl`` in both
+configurations was queued behind the machine's synthesis lock and had not started by the end
+of the change); the owners' changed table ports were not timed alone either (known issues).
 No path fails at either clock. The ``ita_ctrl`` rows are of the request tracking per owner
 (``make synth UNIT=ita_ctrl CONFIG=lab_min``; the engine 5,862 cells, with its twelve owner
 inputs of 160 bits, their selection by the registered owner of the access and a stale flag and
