@@ -415,7 +415,8 @@ Figures named here are printed as ``FIGURE`` lines by the tests and collected by
        member's next hop; ``scenario_sched`` 240 frames, 8 admission and 2 trap-overflow drops;
        ``scenario_learn`` 160 frames, every counter equal to the model's; ``sim_scenario`` 240
        frames (with ``"model_agrees"``: 240 records, every one ``true``, each line read by
-       Python's ``json``; the field's check was not seen failing first). Not run in Edge-switch (the scenarios name Lab-min ports and table sizes)
+       Python's ``json``; the field's check was not seen failing first). Not run in
+       Edge-switch (the scenarios name Lab-min ports and table sizes)
    * - Line rate at every frame length: stream lengths 60 to 1518 (every length from 60 to 200
        and 21 lengths above, at and just past cell boundaries), 2,000 packets each, all eight
        ports at exact 25G wire pacing, uniform unicast, strict counters

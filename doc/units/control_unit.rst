@@ -603,7 +603,8 @@ pulse with its tag follows the timeout and the owner answers it once, while stil
 another table (every other one for the buffer manager) answers within twice its normal
 latency plus 32 control cycles, and the owner answers its next access with its own index;
 after the traffic has drained, a written link reads back. The scheduler and the ACL rule
-port have no wait to hold and are not made silent. ``axil_pipelined`` (both configurations) runs random sequences of
+port have no wait to hold and are not made silent. ``axil_pipelined`` (both configurations)
+runs random sequences of
 reads and writes with several in flight through the pipelined master of the environment
 (``ita_axil_master::pipelined``), every answer in order against the register reference;
 ``ctrl_reset_midaccess`` (both) cuts such sequences with control resets while the core side
