@@ -319,8 +319,10 @@ Figures named here are printed as ``FIGURE`` lines by the tests and collected by
        test, Lab-min, seed 1): "0 abort pulses with the silent request's tag, expected 1" for
        ``TBL_MAC`` and then every phase (its counter phase never recovered). Seen failing on
        this design before a fix: the queue manager's abort was ignored while its held
-       descriptor read looked granted ("0 answers of the owner"). Not run in Edge-switch for
-       this change
+       descriptor read looked granted ("0 answers of the owner"). Edge-switch, seed 1: passing
+       (every phase, every frame and counter against the model); ``tbl_timeout``,
+       ``tbl_timeout_owner`` and ``table_access_live`` also pass in Edge-switch on this
+       change
    * - Fast-path row reads of a table other than the counters (register reference, "Table
        access, fast path"): the last eight next-hop entries written with random data through
        ``TBL_CMD``, then read through ``FAST_RDATA0..3`` under line-rate traffic
