@@ -512,9 +512,12 @@ clock                                    after it       channel FIFOs
 
 The abort in every owner changed no file of ``rtl/control`` (the top level only sets
 ``TBL_ABORTABLE``, which ``make synth UNIT=ita_ctrl`` leaves at its default): the rows above
-still describe the unit, and it was not timed again (``make synth UNIT=ita_ctrl`` in both
-configurations was queued behind the machine's synthesis lock and had not started by the end
-of the change); the owners' changed table ports were not timed alone either (known issues).
+still describe the unit. ``make synth UNIT=ita_ctrl CONFIG=edge_switch`` on this change:
++169.0 ps at the core clock, 35,803 cells (the engine 5,828), its worst path the table
+response input ``i_tbl_rsp`` into the register file's registered owner response
+(``own_rsp_r``), and +858.2 ps in the control-clock group; ``CONFIG=lab_min`` was not run
+again (stopped behind the machine's synthesis lock). The owners' changed table ports were not
+timed alone (known issues).
 No path fails at either clock. The ``ita_ctrl`` rows are of the request tracking per owner
 (``make synth UNIT=ita_ctrl CONFIG=lab_min``; the engine 5,862 cells, with its twelve owner
 inputs of 160 bits, their selection by the registered owner of the access and a stale flag and
