@@ -26,12 +26,14 @@ Missed targets and failing tests
 * ``burst_accept`` (Edge-switch, known fail): 0.969 packets accepted per core cycle over the
   whole backlog, target 1: the ingress aggregator offers no bus word in about 4 % of the
   cycles; the parser never stalls.
-* ``tbl_owner_stall`` (Lab-min) passes on this tree (seed 1, every counter strict), where the
-  environment's table access reads ``TBL_RESULT_INDEX`` and the data words back to back, and
-  its known-fail mark is out; whether it passed on the tree before that change was not run.
-  Before, while the test held the buffer manager's link-read grants low, Lab-min's 256-cell
-  buffer filled and frames were refused (``DROP_BUFFER_FULL``) that the model forwards. The
-  cause was not examined, so the pass may come from the accesses' timing only.
+* ``tbl_owner_stall`` (Lab-min, known fail by verdict): while the buffer manager is the silent
+  owner (its ``TBL_CELL_LINK`` READ held for the table timeout, then every other table read),
+  Lab-min's 256-cell buffer fills and frames are refused (``DROP_BUFFER_FULL``: 84 in a run of
+  that phase alone, ``+stall_only=4``) that the model forwards or drops as destination misses;
+  the whole run then leaves 515 frames undelivered. It is not the way the owner is silenced:
+  the test now holds the table port's link-read request low (no link arbiter sees it, the
+  walker and the egress reads are untouched) instead of the link-read grants, and the
+  refusals stay; every other owner's phase passes alone in Lab-min. Cause not found.
 * ``ita_lpm_tb`` (all lines, known fail ``lpm_updates_seen_mixed``): an internal prefix's
   insert, delete or next-hop change rewrites its expanded entries in place, one write each (at
   most 8 below the short table at Edge-switch, 128 in the short table and at Lab-min's stride-8
@@ -57,10 +59,11 @@ Missed targets and failing tests
   ``TBL_ERR_FULL``, not the whole table of 16,416 places (too slow through AXI4-Lite at the
   Edge-switch simulation speed); the Edge-switch fill figure comes from ``ita_em_fill_tb``.
 * Control unit: with the deliberate test bug ``m28`` (the ACL's rule-update sequencer never
-  ends) the Lab-min ``acl`` run gave no verdict for over 25 minutes: the owner tracking holds
-  further accesses to a silent owner that has no abort, so the test's accesses went unanswered
-  until its cycle watchdog (now 800,000 core cycles in Lab-min); not examined further. A bus
-  access should end with SLVERR, not wait.
+  ends) the Lab-min ``acl`` run gave no verdict for over 25 minutes. Reading the RTL since: the
+  bug keeps the ACL's clear sweep from ending, and the ACL's rule port answers every access at
+  once with ``TBL_ERR_BUSY`` (SLVERR) meanwhile, so the wait was not on the table bus (the ACL
+  now also aborts a timed-out access, like every owner but the prefix-match engine); the run
+  was not repeated and where it waited is not known.
 * ``cpu_write_race``: with the exact-match engine's read-after-write forwarding removed the
   top-level test still passes (almost no lookup falls between a write and the memory update);
   the exact-match unit bench checks the rule for the cycle of each deposit and catches it.
@@ -139,15 +142,28 @@ Features not built yet
     merge's decision multiplexer in stage F is the longest new path. ``ecmp`` and
     ``line_rate_ecmp`` pass in Edge-switch (``line_rate_64b_ecmp_drops`` 0,
     ``ecmp_share_max_error_pct`` 2.34, target 5; the ``.ci/run`` of the merged tree).
-* Table access: a timed-out access is aborted in its owner for the buffer manager's tables
-  only; the other owners (exact match, queue manager, observability, prefix match, next hop,
-  replicator, scheduler, VLAN, ACL) have no ``TBL_OP_ABORT`` and keep the timed-out request,
-  so their own tables wait for their late answer (a silent one blocks its own tables until a
-  core reset; the other owners are not affected). Live counter and histogram rows cannot
-  be written or cleared by index, the free list cannot be repaired and a stopped queue's counts
-  are not writable (``tbl_write_all`` not written); the snapshot window covers the counter
-  snapshot only (histogram rows through ``FAST_RDATA``).
-* ``decisions.jsonl`` of ``make sim`` does not say whether the model agreed with each frame.
+* Table access: every owner aborts a timed-out access (the prefix-match engine's limit is
+  above). ``tbl_owner_stall`` makes an owner of each
+  kind silent but not the prefix-match engine (its abort is checked by ``ita_lpm_tb`` only),
+  the scheduler and the ACL rule port, which have no wait to hold (the
+  scheduler answers in two cycles, an ACL rule access in at most six), nor an exact-match
+  insert in its breadth-first search, whose abort (the entry not written after the search)
+  no test reaches. Live counter and histogram rows cannot be written or cleared by index, the
+  free list cannot be repaired and a stopped queue's counts are not writable
+  (``tbl_write_all`` not written); the snapshot window covers the counter snapshot only
+  (histogram rows through ``FAST_RDATA``).
+* Timing of the abort: the table ports changed for it (``ita_em_ctrl``, ``ita_em_op_in``,
+  ``ita_queue_tbl``, ``ita_stats_counters``, ``ita_obs_tbl_port``, ``ita_res_table2``,
+  ``ita_lb_select``, ``ita_rep_tables``, ``ita_sched_tbl``, ``ita_acl``, ``ita_acl_update``)
+  were not timed alone at 625 MHz; each adds a decode of the bus request (table and op) and,
+  where a slot is granted, the grant (from the port's forwarding-read valid) into the enable
+  of its request register, and the exact-match engine a two-input response multiplexer after
+  registers.
+* ``decisions.jsonl`` of ``make sim``: ``"model_agrees"`` of a frame the block did not decide on
+  is ``true`` only where the model drops it at ingress too; a frame the block lost to an
+  ingress overflow that the model forwards reads ``false`` (the run fails on it as well). The
+  new read-back check of the field was not seen failing first (no run of the writer without
+  it).
 * Observability expectations: histogram bins are still predicted from the queue manager's
   dequeue timestamps, not from the testbench's own ingress and egress event times; watermarks
   follow the queue manager's occupancy outputs except at the held quiet point of

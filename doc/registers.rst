@@ -411,11 +411,13 @@ still be working on the access: the next access to a table of the same owner (a 
 included) waits until the owner has answered the timed-out one, whose answer is discarded,
 and then runs; it still ends within its own timeout, counted from its go, with
 ``TBL_ERR_TIMEOUT`` if the owner has not answered by then. Accesses to the tables of other
-owners run at once. An owner that aborts (the buffer manager's ``TBL_BUFFER_CELL``,
-``TBL_CELL_LINK`` and ``TBL_FREE_LIST``) drops the timed-out access and answers within a few
-cycles, so its next access does not wait; a timed-out write to such a table either took
-effect before the timeout or not at all (software reads the entry back). The owners and their
-tables are listed in the control unit chapter, "Request tracking per owner".
+owners run at once. Every owner but the prefix-match engine (``TBL_ROUTE_V4``,
+``TBL_ROUTE_V6``) aborts: it drops the timed-out access where it waits and answers within a
+few cycles, so its next access does not wait; a timed-out write to such a table either took
+effect before the timeout or not at all (software reads the entry back), and a timed-out
+``TBL_MAC`` insert either placed its entry or left it out (the moves of its search keep every
+other entry). The owners and their tables are listed in the control unit chapter, "Request
+tracking per owner".
 
 ``TBL_INDEX`` (0x0804), RW, reset 0: bits 23:0 ``index``, table-specific (see below).
 
@@ -614,6 +616,14 @@ Table data layouts
 
 ``index``, ``wdata`` and ``rdata`` below are ``TBL_INDEX``, ``TBL_WDATA0..3`` and
 ``TBL_RDATA0..3``. Bits not listed are zero in ``rdata`` and ignored in ``wdata``.
+
+Tables that stay read-only, and why: ``TBL_CAPTURE`` and ``TBL_TRACE`` hold records of what
+the block saw and decided, written by the capture and the tracer alone (``CAP_CTRL`` and the
+tracer's controls restart them); ``TBL_SNAPSHOT`` is the copy of the live counters at the
+snapshot point, which a write would falsify; a ``TBL_WATERMARK`` read is its clear, and a
+written value would not be a level the block reached. In this release the live counters
+(``TBL_COUNTER``), the histogram bins (``TBL_HIST``), the free list (``TBL_FREE_LIST``) and a
+stopped queue's counts are read-only too (known issues: not built yet).
 
 ``TBL_PORT_CFG`` (0), answered by the control unit
   ``READ`` and ``WRITE``; ``index`` = port (0 to ``NP``, else ``TBL_ERR_RANGE``); other
