@@ -105,6 +105,7 @@ Address     Register                    Type   Contents
 0x0E00      ``VLAN_CTRL``               RW     802.1Q bridging enable
 0x1000      ``HASH_SEED`` ..            RW     flow hash: seed, field select (0x1004),
             ``HASH_CTRL`` (0x1008)             symmetric option
+0x1010+4k   ``LAG_MEMBER_DISABLE[k]``   RW     link aggregation: members of group ``k`` out
 0x0B00      ``FREEZE`` ..               mixed  counter freeze, histogram bins, capture and
             ``TRACE_TIMEOUT`` (0x0C08)         tracer (observability chapter, "Registers")
 0x0F00      ``PARSE_CTRL``              RW     parse-depth policy of routed frames
@@ -137,7 +138,7 @@ Table codes of ``TBL_CMD`` added with them (``ita_table_e``): 20 ``TBL_VLAN``, 2
 ``TBL_LAG_GROUP``, 26 ``TBL_LAG_BUCKET``; 27 to 31 are undefined. Drop reasons added
 (``ita_drop_reason_e``): 21 ``DROP_VLAN_FILTER``, 22 ``DROP_ACL_DENY``, 23
 ``DROP_IPV4_CHECKSUM``, 24 ``DROP_PARSE_DEPTH``, 25 ``DROP_COPY_ADMISSION``, 26
-``DROP_GROUP_EMPTY`` (an ECMP group with no enabled member); trap reasons
+``DROP_GROUP_EMPTY`` (an ECMP or link-aggregation group with no enabled member); trap reasons
 (``ita_trap_reason_e``): 12 ``TRAP_PARSE_DEPTH``, 13 ``TRAP_ACL``.
 
 Identification and configuration (0x0000 - 0x00FF)
@@ -583,8 +584,12 @@ Flow hash (0x1000 - 0x10FF)
 starting value, field select and symmetric option, taken for frames accepted from then on
 (:doc:`units/load_balancing`, "Flow hash" and "Registers"). The ECMP tables are
 ``TBL_ECMP_GROUP`` (23) and ``TBL_ECMP_BUCKET`` (24): layouts and operations in
-:doc:`units/load_balancing`, "ECMP". The link-aggregation registers and tables of the chapter
-are not built; the other addresses of 0x1000 - 0x10FF are unmapped.
+:doc:`units/load_balancing`, "ECMP". ``LAG_MEMBER_DISABLE[k]`` (0x1010 + 4k, ``k`` below
+``CFG.lag_groups``: 0x1010 - 0x102C at Edge-switch, 0x1010 - 0x1014 at Lab-min; bits
+``[lag_members-1:0]``, RW, reset 0) takes member ``m`` of link-aggregation group ``k`` out of
+the member choice; the groups' tables are ``TBL_LAG_GROUP`` (25) and ``TBL_LAG_BUCKET`` (26):
+layouts and operations in :doc:`units/load_balancing`, "Link aggregation". The other addresses
+of 0x1000 - 0x10FF are unmapped.
 
 Header parser (0x0F00 - 0x0F7F)
 -------------------------------

@@ -242,6 +242,11 @@ port index ``CFG.num_ports``; ``QPP`` is ``CFG.queues_per_port``.
    c. hit with a disabled egress port (``enable == 0``, or ``dst_port > CPU``): drop,
       ``DROP_EGRESS_DISABLED``;
    d. other hit: ``ACT_FORWARD`` to ``dst_port``;
+
+   A ``dst_port`` that is a member port of a link-aggregation group names the group: rules L1
+   to L3 of :doc:`load_balancing`, "Link aggregation", replace it by the group's chosen member
+   (or drop the frame) before rules 6a to 6d, and a flood leaves one copy per group. The same
+   holds for the port of rules 5e2, 5f and 5g.
    b0. miss of the broadcast address (``dmac`` all ones) with ``FLOOD_CTRL.bcast_flood`` set:
       flood (below), whatever the miss policy;
    e. miss with ``MISS_TRAP``: ``ACT_TRAP``, ``TRAP_DMAC_MISS``;

@@ -18,8 +18,10 @@ File                          Contents
                               member entry records
 ``ita_flow_hash.sv``          the flow hash: key register, CRC register, delay to the merge
 ``ita_lb_select.sv``          one group table and its bucket table: reads, member choice
-                              with failover, table access (used for ECMP; link aggregation
-                              is not built)
+                              with failover, table access (the ECMP groups)
+``ita_lag_select.sv``         the link-aggregation groups: member and bucket flops, their
+                              table access, every group's member choice per frame, the
+                              per-port destination map
 ============================  ============================================================
 
 Sizes
@@ -96,8 +98,9 @@ Cycle   Work
 A       Key built from the parse result (field multiplexers by frame kind, the field
         select, the symmetric XOR) and registered with the starting value.
 A+1     The 32 XOR trees, registered.
-A+2..   Delay registers (enabled by the valid bits) to the bridged merge, cycle E = A+5,
-E       where the hash joins the packet's context: ``o_hash`` is valid in cycle E.
+A+2..   Delay registers (enabled by the valid bits, in ``ita_lag_select``, which uses the
+E       hash from A+2 on) to the bridged merge, cycle E = A+5, where the hash joins the
+        packet's context.
 ======  ==============================================================================
 
 The hash is taken once per packet and carried with it; the routed path uses the same value.
@@ -185,13 +188,105 @@ forwarding read); a table read returns the entry (17 bits, or the bucket's membe
 Link aggregation
 ----------------
 
-Not built in this release (see :doc:`../known_issues`). The specification: a destination
-port of ``NP + 1 + k`` (a MAC entry, a next hop or an ECMP member) names LAG group ``k``;
-``TBL_LAG_GROUP`` (25) holds each group's member ports and ``TBL_LAG_BUCKET`` (26) its buckets,
-chosen by ``hash[16 +: log2(buckets)]`` with the same member choice as ECMP;
-``LAG_MEMBER_DISABLE[k]`` (0x1010 + 4k, one bit per member) takes a member out in one register
-write; floods and group copies go to one member per group and never to the ingress group;
-learning on a member port learns the group.
+A link-aggregation group (LAG) bundles up to ``CFG.lag_members`` MAC ports into one logical
+port. Every destination that names one of its member ports stands for the whole group: the
+frame leaves on one member, chosen by the flow hash through the group's bucket table with the
+member choice of ECMP, so that every frame of a flow takes one member and a member that goes
+down moves only its own flows.
+
+Membership. ``TBL_LAG_GROUP`` (25) holds ``CFG.lag_members`` entries per group ``k``, index
+``k * lag_members + m``:
+
+===========  ==========  ==============================================================
+Bits         Field       Meaning
+===========  ==========  ==============================================================
+``[3:0]``    ``port``    the member's port, a MAC port (below ``NP``)
+``[4]``      ``enable``  the entry is a member of the group
+===========  ==========  ==============================================================
+
+Port ``p`` is a *member port* of group ``k`` when an entry of group ``k`` has ``enable`` set
+and ``port == p`` and ``p`` is a MAC port (an entry naming the CPU port or a port past it is no
+member and is never chosen). A port is meant to be a member of one group; if software makes it
+a member of several, the lowest group counts. The same port in two entries of one group gives
+it two shares. Every entry resets to zero: no group has a member.
+
+A member is *enabled* when its entry has ``enable`` set, names a MAC port, and its bit ``m`` of
+``LAG_MEMBER_DISABLE[k]`` is clear. A disabled member (its link down) is still a member port of
+its group: it is never chosen, but learning, the same-port rule and flooding treat it as part
+of the group.
+
+Buckets. ``TBL_LAG_BUCKET`` (26) holds ``4 * lag_members`` buckets per group, index ``k *
+lag_buckets + b``, each ``[2:0]`` ``member`` (Edge-switch; ``[1:0]`` at Lab-min), reset 0. The
+bucket of a frame is ``b = hash[16 +: log2(lag_buckets)]`` (``hash[20:16]`` at Edge-switch,
+``hash[19:16]`` at Lab-min): bits above the ECMP bucket bits, so that a frame that chose an
+ECMP member still spreads over the member's group. The member choice is the one of ECMP
+(rules 1 to 3 of "Member choice" with ``E`` the group's enabled members): the bucket's member
+when it is enabled, otherwise the first enabled member after it, otherwise none.
+
+Destination ports. A destination port ``p`` given by a MAC entry (rule 6d), by an
+``NH_FORWARD`` next hop (rules 5f and 5g) or by the chosen ECMP member (rule 5e2) that is a
+member port of group ``k`` names group ``k``. The rules then read, for such a ``p``:
+
+   L1. the ingress port ``src_port`` is a member port of the same group ``k`` (bridged frames
+       only, rule 6a): drop, ``DROP_SAME_PORT``;
+   L2. group ``k`` has no enabled member: drop, ``DROP_GROUP_EMPTY``;
+   L3. otherwise the rule goes on with the chosen member's port in place of ``p``: its egress
+       enable is checked (``DROP_EGRESS_DISABLED``) and the frame is forwarded to it.
+
+A port that is no member port is a destination as before. (A group is named by a member port
+instead of a port number of its own: the port field is 4 bits wide, and past the CPU port it
+has only 7 values at Edge-switch for 8 groups.)
+
+Flooding. A flood without a group (``flood = 1``, rule 6) sends one copy per group: in the
+decision's ``flood_ports``, the bit of every member port is cleared except the chosen member's
+of each group with an enabled member, and every member port of the ingress port's group is
+cleared, so that no copy returns to the group it came in on. A flood or forward with a
+multicast group (``mcast = 1``) copies to the group's list (:doc:`multicast_replicator`); its
+list nodes name ports, and the one-copy-per-group rule for them is not built (known issues).
+
+Learning. The source lookup's station-move test (rules 6.0 and 8) compares groups: the entry's
+port and ``src_port`` are the same station port when they are equal or are member ports of one
+group. A station whose frames arrive on several members of its group therefore learns once, on
+the member of its first frame; that entry names the group, and frames to the station are
+spread over the group's members.
+
+Member disable. ``LAG_MEMBER_DISABLE[k]`` (0x1010 + 4k, bits ``[lag_members-1:0]``, reset 0):
+a member's link going down is one register write of its bit. From the frames accepted after
+the write reaches the core clock, the buckets that chose that member take the first enabled
+member after it; every other bucket keeps its member, so no flow on a surviving member moves.
+Frames already queued for the failed member's port stay in its queues. Clearing the bit
+restores the member's buckets.
+
+Counters. A member is a port: its frames are counted by its port's counters
+(:doc:`statistics`); the group has no counter of its own.
+
+Pipeline (``ita_lag_select``), with the flow hash out of ``ita_flow_hash`` at ``LATENCY`` 2:
+
+======  ==============================================================================
+Cycle   Work
+======  ==============================================================================
+A+2     The hash and ``src_port`` registered. Every group's bucket ``b`` taken out of its
+        bucket flops (a ``lag_buckets``-to-1 multiplexer of 3 bits per group).
+A+3     Every group's member choice (rotation, priority encoder, member multiplexer) from
+        the registered bucket member, the member entries and the disable register; the
+        chosen port and "no enabled member" registered per group.
+A+4     Per destination port value ``p``: the port it resolves to, its egress enable,
+        "empty group", "names the ingress group" and the flood mask bit, from the
+        registered per-port group map (recomputed from the member entries every cycle),
+        registered.
+E       The map meets the bridged merge (cycle A+5) with the hash; the routed path carries
+        both to the routed merge F.
+======  ==============================================================================
+
+At the merges the LAG adds no logic depth: the destination port's entry of the registered map
+is taken by the same 16-to-1 multiplexer that took the egress enable before.
+
+Table access. ``READ`` and ``WRITE`` of ``TBL_LAG_GROUP`` (5-bit entry) and
+``TBL_LAG_BUCKET`` (member index); an index past the table is ``TBL_ERR_RANGE``, another
+operation ``TBL_ERR_OP``. The tables are flops (Edge-switch 64 x 5 and 256 x 3 bits, Lab-min
+8 x 5 and 32 x 2 bits); every access is answered two cycles after its request, writes while
+traffic runs. A frame uses the entries of its cycle A+2 (bucket) and A+3 (members); the
+per-port group map follows a member write by one cycle.
 
 Registers
 ---------
@@ -200,18 +295,26 @@ Hash registers, ``0x1000``-``0x10FF`` (:doc:`../registers`), written in the cont
 taken into the core clock as quasi-static configuration; a frame is hashed under the values of
 its accept cycle:
 
-==========  ===============  =====  =======  ================================================
-Address     Name             Type   Reset    Fields
-==========  ===============  =====  =======  ================================================
-0x1000      ``HASH_SEED``    RW     0        ``[31:0]`` starting value of the CRC
-0x1004      ``HASH_FIELDS``  RW     0xFF     ``[7:0]`` field select, bits as in "Flow hash"
-0x1008      ``HASH_CTRL``    RW     0        ``[0]`` ``symmetric``
-==========  ===============  =====  =======  ================================================
+==========  ==========================  =====  =====  =====================================
+Address     Name                        Type   Reset  Fields
+==========  ==========================  =====  =====  =====================================
+0x1000      ``HASH_SEED``               RW     0      ``[31:0]`` starting value of the CRC
+0x1004      ``HASH_FIELDS``             RW     0xFF   ``[7:0]`` field select, bits as in
+                                                      "Flow hash"
+0x1008      ``HASH_CTRL``               RW     0      ``[0]`` ``symmetric``
+0x1010+4k   ``LAG_MEMBER_DISABLE[k]``   RW     0      ``[lag_members-1:0]``: member ``m``
+                                                      of LAG group ``k`` disabled; ``k``
+                                                      below ``CFG.lag_groups``
+==========  ==========================  =====  =====  =====================================
 
-Other addresses of the range are unmapped (SLVERR).
+The LAG member disables are held in the core clock beside the hash registers (the same record,
+``ita_hash_cfg_t``), with bits past ``lag_members`` stored as zero. Other addresses of the
+range are unmapped (SLVERR).
 
 Assertions
 ----------
 
 One hash per accepted parse result, valid exactly with the context at the bridged merge; the
-member choice returns an enabled member or ``empty``; one table access outstanding.
+member choice returns an enabled member or ``empty``; one table access outstanding; a LAG
+group's chosen port is one of its member ports; a resolved destination that names a group is
+an enabled member's port.
