@@ -111,25 +111,39 @@ Features not built yet
 ----------------------
 
 * ECMP and link aggregation (load-balancing chapter): the flow hash, its registers, the ECMP
-  groups (tables, member choice with failover, rule 5e2) and the top-level test ``ecmp`` are
-  built; not built yet:
+  groups (tables, member choice with failover, rule 5e2), the link-aggregation groups
+  (``TBL_LAG_GROUP``, ``TBL_LAG_BUCKET``, ``LAG_MEMBER_DISABLE``, destination ports of MAC
+  entries, next hops and ECMP members that name a group, one copy per group of a flood without
+  a group, station moves by group) and the top-level tests ``ecmp``, ``lag`` and
+  ``line_rate_lag`` are built; not built yet:
 
-  - link aggregation as a whole (``TBL_LAG_GROUP``, ``TBL_LAG_BUCKET``, ``LAG_MEMBER_DISABLE``,
-    destination ports that name a group, one copy per group of a flood or group copy, learning
-    of the group on a member port; the top-level test ``lag``); ``ita_lb_select`` has the
-    member-disable input for it, tied to zero for ECMP;
+  - one copy per LAG group of a multicast group's copies (``mcast = 1``: a group entry, an
+    ``NH_GROUP`` next hop, a flood group of ``FLOOD_PORT`` mode): the replicator copies to every
+    port its list names, so a list that names several member ports of one group sends a copy to
+    each, and a list that names the ingress group's member ports copies back to it (prune
+    removes the ingress port only); software lists one member per group;
+  - a group learned on a member port keeps that member port in the MAC entry (it names the
+    group); two frames of a new station that arrive on two members of its group within the
+    learn latency both miss and both ask to learn, so the entry may end on either member and
+    the learn counters may count a move (forwarding is the same; not tested);
   - the hash, the group and the chosen member in the trace record, the hash in the decision
-    record (it is carried in the resolver's routed path only), counters per group member, and
-    driver calls for the hash registers and the ECMP tables in ``sw/``;
-  - the ``make perf`` figures ``lag_share_max_error_pct`` and
-    ``lag_failover_surviving_flows_moved`` (no test: link aggregation is not built);
+    record (it is carried in the resolver's routed path only), and driver calls for the hash
+    registers, the ECMP and the LAG tables in ``sw/``; a LAG member has no counter of its own
+    beyond its port's;
   - an ECMP member's egress port is written in its group entry beside its next hop (the next hop
     is not read a second time): software keeps the two equal;
-  - not timed at 625 MHz: ``make synth UNIT=ita_flow_hash``, ``UNIT=ita_lb_select`` and the
-    action resolver with the ECMP logic were not run; the member choice in front of the routed
-    merge's decision multiplexer in stage F is the longest new path. ``ecmp`` and
-    ``line_rate_ecmp`` pass in Edge-switch (``line_rate_64b_ecmp_drops`` 0,
-    ``ecmp_share_max_error_pct`` 2.34, target 5; the ``.ci/run`` of the merged tree).
+  - ``make synth UNIT=ita_lb_select CONFIG=edge_switch`` (ECMP sizes) fails alone: worst slack
+    -415.8 ps on the paths from the member-disable input through the 512-to-1 disable
+    multiplexer and the member choice to ``o_payload`` (30 % of the period as input and as output
+    delay); the resolver ties that input to zero, and the choice feeds the routed merge in the
+    same cycle (the resolver's own figure is in the load-balancing chapter).
+  - not timed: ``make synth UNIT=ita_lag_select`` and ``UNIT=ita_action_resolver`` (both
+    configurations) with the link-aggregation logic; the stage after the member choice (every
+    port value's resolution from the registered group map and choices) and the routed merge's
+    16-to-1 selection of the map by the chosen ECMP member's port are the longest new paths;
+  - not run in Edge-switch: ``lag``, ``line_rate_lag`` (the ``make perf`` figures
+    ``lag_share_max_error_pct`` and ``lag_failover_surviving_flows_moved`` have no Edge-switch
+    value yet), and ``ecmp`` after the member choice moved into ``ita_lb_choice``.
 * MPLS: a swap edits the label's TTL only (fixed), but the pipe and uniform models of RFC 3443
   by a register (``EDIT_CTRL``, 0x0A40) are not built: a pop does not copy the label TTL into
   the IP header.

@@ -2342,6 +2342,60 @@ seeds 1 and 2) passing, on the first commit of the change and again on the last;
 members on all four ports, 120 and 108 dropped at the empty group. Not run: every Edge-switch
 top-level test of this change and ``make perf``.
 
+Link aggregation
+----------------
+
+Written from :doc:`units/load_balancing`, "Link aggregation". The model's part
+(``dv/model/ita_lag_model.sv``, and the hooks in ``dv/model/ita_resolver_model.sv`` and
+``ita_l3_model.sv``) keeps the member entries and buckets as written, the member disables, the
+member port map (lowest group first), the member choice on hash bits 16 and up
+(``ita_hash_model::choose``, the hash from the chapter's polynomial), the flood mask and the
+station-port comparison; rules L1 to L3 are applied to the destination of rule 6d and to the
+ports of rules 5e2, 5f and 5g.
+
+* ``ita_lag_select_tb`` (``dv/resolver``, Edge-switch and Lab-min sizes): 300 rounds of random
+  member entries (enable bits, MAC ports, the CPU port and ports past it, ports in two groups),
+  buckets, disable bits and port enables written with no frame in flight, then frames of random
+  hashes and ingress ports at random rates and back to back; every value of the port field of
+  every frame's map (resolved port where the group has an enabled member, its egress enable,
+  empty, ingress group, flood mask) against the model, every table read against the model's
+  entry, range and operation errors and tags, two cycles after each request.
+* ``lag`` (top level, both configurations): group 0 of the lower half of the MAC ports (every
+  entry in use; two shares per port at Lab-min), group 1 of the next quarter (half its entries
+  enabled, random buckets that fail over), lone ports above; stations on every port, unknown
+  destinations flooded, routes to a next hop on a member port and to one on a lone port; flows
+  (100 in Lab-min, 300 in Edge-switch, three frames each, routed and bridged, with random frames
+  between): every decision, port and edit against the model, each flow in order, same-group
+  drops, one flood copy per group; learning on a group (no move between members of one group,
+  a move from a lone port onto a member, the learn counters and the MAC table against the
+  model); member 1 of group 0 disabled by ``LAG_MEMBER_DISABLE`` under traffic (frames may take
+  the old or the new member until the write has long reached the block; unknown destinations
+  are dropped meanwhile, since the model has no alternative flood mask), then the flows again:
+  figure ``lag_failover_surviving_flows_moved`` (flows that left on a port other than the
+  disabled member's and then on another port; target 0); group 1 with every member disabled
+  (``DROP_GROUP_EMPTY``, floods skip it).
+* ``line_rate_lag`` (top level, Edge-switch, ``make perf``): 40,000 flows of 64-byte frames at
+  line rate on all eight ports, routed to a next hop on a member port of an eight-port group:
+  figure ``lag_share_max_error_pct`` (bytes sent per member port from the block's counters).
+
+Seen failing first: ``ita_lag_select_tb`` on a copy of ``ita_lag_select`` whose flood mask
+keeps the ingress group's chosen member (Lab-min and Edge-switch, seeds 1 and 2: 7,511 to 9,110
+errors, the first a flood bit set for a member of the ingress port's group). ``lag`` (Lab-min,
+seeds 1 and 2) on the first form of the design, whose ``LAG_MEMBER_DISABLE[k]`` decode took
+address bits 4:2 as the group (group 0's register wrote group 4's bits, and read them back, so
+``registers`` passed): floods during and after the failover left on the disabled member
+(the decision's ``flood_ports`` against the model's: six mismatches in seed 1 before the run
+was stopped, each with its flood copy on the disabled member's port); the decode is fixed in
+the design.
+
+Runs of this change (Lab-min): ``ita_lag_select_tb`` (both configurations, seeds 1 and 2),
+``ita_lb_select_tb`` (behavioural and macro RAMs) and ``.lab``, ``ita_flow_hash_tb`` (both
+variants), ``ita_ctrl_tb`` (both configurations), ``registers`` (seed 1), ``ecmp`` and ``lag``
+(seeds 1 and 2) passing; ``lag``: 1,617 and 1,652 frames, the three member ports used, 242 and
+184 same-group drops, 235 and 207 floods, 52 and 53 frames to the empty group,
+``lag_failover_surviving_flows_moved`` 0 in both. Edge-switch: see the known issues for what
+was not run.
+
 DSCP rewrite (packet editor rule 7): ``acl`` sets four profiles with the DSCP rewrite (profile 8
 a permit with a random queue, 9 to 11 random kinds) and writes rules 0 and 1 to rewrite every
 IPv4 frame of port 1 and every IPv6 frame of port 2 (ingress port and one key flag), and every

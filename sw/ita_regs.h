@@ -814,6 +814,12 @@ typedef struct __attribute__ ((__packed__)) {
 #define ITA_REGS__HASH_CTRL__SYMMETRIC_bw 1
 #define ITA_REGS__HASH_CTRL__SYMMETRIC_reset 0x0
 
+// reg - ita_regs.LAG_MEMBER_DISABLE[]
+#define ITA_REGS__LAG_MEMBER_DISABLEX__DISABLE_bm 0xff
+#define ITA_REGS__LAG_MEMBER_DISABLEX__DISABLE_bp 0
+#define ITA_REGS__LAG_MEMBER_DISABLEX__DISABLE_bw 8
+#define ITA_REGS__LAG_MEMBER_DISABLEX__DISABLE_reset 0x0
+
 // reg - ita_regs.ACL_CTRL
 #define ITA_REGS__ACL_CTRL__ENABLE_bm 0x1
 #define ITA_REGS__ACL_CTRL__ENABLE_bp 0
@@ -1011,7 +1017,9 @@ typedef struct __attribute__ ((__packed__)) {
     uint32_t HASH_SEED;
     uint32_t HASH_FIELDS;
     uint32_t HASH_CTRL;
-    uint8_t RESERVED_100c_10ff[0xf4];
+    uint8_t RESERVED_100c_100f[0x4];
+    uint32_t LAG_MEMBER_DISABLE[8];
+    uint8_t RESERVED_1030_10ff[0xd0];
     uint32_t ACL_CTRL;
     uint32_t ACL_STATUS;
     uint32_t ACL_RANGE_SEL;
@@ -2253,6 +2261,32 @@ typedef struct __attribute__ ((__packed__)) {
     uint32_t W0;
 } ita_tables__ECMP_BUCKET_t;
 
+// reg - ita_tables.LAG_GROUP.W0
+#define ITA_TABLES__LAG_GROUP__W0__PORT_bm 0xf
+#define ITA_TABLES__LAG_GROUP__W0__PORT_bp 0
+#define ITA_TABLES__LAG_GROUP__W0__PORT_bw 4
+#define ITA_TABLES__LAG_GROUP__W0__PORT_reset 0x0
+#define ITA_TABLES__LAG_GROUP__W0__ENABLE_bm 0x10
+#define ITA_TABLES__LAG_GROUP__W0__ENABLE_bp 4
+#define ITA_TABLES__LAG_GROUP__W0__ENABLE_bw 1
+#define ITA_TABLES__LAG_GROUP__W0__ENABLE_reset 0x0
+
+// regfile - ita_tables.LAG_GROUP
+typedef struct __attribute__ ((__packed__)) {
+    uint32_t W0;
+} ita_tables__LAG_GROUP_t;
+
+// reg - ita_tables.LAG_BUCKET.W0
+#define ITA_TABLES__LAG_BUCKET__W0__MEMBER_bm 0x7
+#define ITA_TABLES__LAG_BUCKET__W0__MEMBER_bp 0
+#define ITA_TABLES__LAG_BUCKET__W0__MEMBER_bw 3
+#define ITA_TABLES__LAG_BUCKET__W0__MEMBER_reset 0x0
+
+// regfile - ita_tables.LAG_BUCKET
+typedef struct __attribute__ ((__packed__)) {
+    uint32_t W0;
+} ita_tables__LAG_BUCKET_t;
+
 // addrmap - ita_tables
 typedef struct __attribute__ ((__packed__)) {
     ita_tables__PORT_CFG_t PORT_CFG;
@@ -2296,10 +2330,14 @@ typedef struct __attribute__ ((__packed__)) {
     ita_tables__ECMP_GROUP_t ECMP_GROUP;
     uint8_t RESERVED_294_29f[0xc];
     ita_tables__ECMP_BUCKET_t ECMP_BUCKET;
+    uint8_t RESERVED_2a4_2af[0xc];
+    ita_tables__LAG_GROUP_t LAG_GROUP;
+    uint8_t RESERVED_2b4_2bf[0xc];
+    ita_tables__LAG_BUCKET_t LAG_BUCKET;
 } ita_tables_t;
 
 
-static_assert(sizeof(ita_tables_t) == 0x2a4, "Packing error");
+static_assert(sizeof(ita_tables_t) == 0x2c4, "Packing error");
 
 #ifdef __cplusplus
 }

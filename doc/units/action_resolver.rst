@@ -29,9 +29,11 @@ File                          Contents
                               table read as the zero entry,
 ``ita_res_acl_merge.sv``      rule 11: the ternary ACL result applied to the decision
 ``ita_action_resolver.sv``    key building, rules, delay line, merge, learn, FIFO, credits
-``ita_lb_pkg.sv``,            the flow hash and the ECMP group tables, read with the
-``ita_flow_hash.sv``,         next-hop table (:doc:`load_balancing`)
-``ita_lb_select.sv``
+``ita_lb_pkg.sv``,            the flow hash, the ECMP group tables, read with the
+``ita_flow_hash.sv``,         next-hop table, and the link-aggregation groups, whose
+``ita_lb_choice.sv``,         destination map meets the bridged merge (:doc:`load_balancing`)
+``ita_lb_select.sv``,
+``ita_lag_select.sv``
 ============================  ============================================================
 
 Pipeline

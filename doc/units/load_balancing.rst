@@ -17,6 +17,7 @@ File                          Contents
 ``ita_lb_pkg.sv``             sizes, hash key layout, the CRC matrix functions, bucket and
                               member entry records
 ``ita_flow_hash.sv``          the flow hash: key register, CRC register, delay to the merge
+``ita_lb_choice.sv``          the member choice with failover (ECMP and link aggregation)
 ``ita_lb_select.sv``          one group table and its bucket table: reads, member choice
                               with failover, table access (the ECMP groups)
 ``ita_lag_select.sv``         the link-aggregation groups: member and bucket flops, their
@@ -172,9 +173,20 @@ register and, for an index below ``CFG.ecmp_groups``, the address registers of t
 table (``{g, b}``) and of the member table (``g``; a row holds every member of the group);
 all three entries are registered in cycle ``R + 3`` = F. The member choice (a 16-bit
 rotation, a priority encoder and a 16-to-1 multiplexer of 17 bits, all from registers) is in
-stage F in front of the decision multiplexer. Not timed yet: ``make synth UNIT=ita_flow_hash``
-(``ITA_UNIT_PARAMS="LATENCY 5"``), ``UNIT=ita_lb_select`` and ``UNIT=ita_action_resolver`` have
-not been run on this logic (known issues).
+stage F in front of the decision multiplexer.
+
+Timing (the OpenROAD flow's synthesis, ASAP7 slow corner, before placement, 1,600 ps, 30 % of
+the period as input and output delay, Edge-switch): ``make synth UNIT=ita_flow_hash
+CONFIG=edge_switch ITA_UNIT_PARAMS="LATENCY 5"`` meets the clock, worst slack +772.8 ps (4,729
+cells, 746.1 um2; the worst path from a parse-result input through the field multiplexers into
+the key register; the resolver now instantiates it with ``LATENCY`` 2, the same key and CRC
+stages with three delay registers fewer). ``make synth UNIT=ita_lb_select CONFIG=edge_switch
+ITA_UNIT_PARAMS="GROUPS 512"`` fails alone: worst slack -415.8 ps (20,717 cells), on paths from
+the member-disable input (480 ps input delay) through the 512-to-1 disable multiplexer and the
+member choice to ``o_payload`` (480 ps output delay); in the resolver that input is tied to
+zero and the choice feeds the routed merge (known issues). ``UNIT=ita_lag_select`` and
+``UNIT=ita_action_resolver`` with the link-aggregation logic have not been timed: their runs
+waited for the machine's synthesis lock past the end of this work (known issues).
 
 Member table storage: one row per group of ``ecmp_members * 17`` bits (272 bits at
 Edge-switch, 68 at Lab-min), so that one read gives every member for the failover. Bucket table

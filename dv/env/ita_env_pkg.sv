@@ -36,6 +36,7 @@ package ita_env_pkg;
   `include "ita_mac_table_model.sv"
   `include "ita_em_hash_model.sv"
   `include "ita_hash_model.sv"
+  `include "ita_lag_model.sv"
   `include "ita_counter_model.sv"
   `include "ita_parse_model.sv"
   `include "ita_route_model.sv"

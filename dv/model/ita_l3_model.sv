@@ -76,7 +76,7 @@ class ita_l3_model;
 
   // ECMP reset values: the hash registers' (seed 0, every field), no member written.
   function void ecmp_reset();
-    hash_cfg = '{seed: '0, fields: '1, symmetric: 1'b0};
+    hash_cfg = '{seed: '0, fields: '1, symmetric: 1'b0, lag_disable: '0};
     ecmp_member.delete();
     ecmp_bucket.delete();
     ecmp_alt.delete();
@@ -122,13 +122,9 @@ class ita_l3_model;
       res.trap(e, ita_pkg::TRAP_NEXTHOP, 0);
       return;
     end
-    if (!res.port_enabled(me[15:12])) begin
-      res.drop(e, ita_pkg::DROP_EGRESS_DISABLED);
-      return;
-    end
-    res.forward(e, me[15:12], res.queue_of(pr));
+    e.nexthop = me[11:0];
+    if (!res.lag_forward(pr, lport, me[15:12], res.queue_of(pr), e)) return;
     e.l3_forward = 1'b1;
-    e.nexthop    = me[11:0];
     if (res.mc != null) res.mc.mirror_rule(e, lport, 1'b0, res);
     if (ecmp_alt.num() != 0 && ecmp_choose(
             g, h, 1'b1, mo
@@ -273,12 +269,8 @@ class ita_l3_model;
       res.trap(e, ita_pkg::TRAP_NEXTHOP, 0);
       return 1'b1;
     end
-    if (!res.port_enabled(n.port)) begin
-      res.drop(e, ita_pkg::DROP_EGRESS_DISABLED);
-      return 1'b1;
-    end
-    // g. forward; the egress port may be the ingress port
-    res.forward(e, n.port, res.queue_of(pr));
+    // g. forward, through the LAG groups; the egress port may be the ingress port
+    if (!res.lag_forward(pr, lport, n.port, res.queue_of(pr), e)) return 1'b1;
     e.l3_forward = 1'b1;
     if (res.mc != null) res.mc.mirror_rule(e, lport, 1'b0, res);
     if (alt_valid && alt_v6 == v6 && alt_len == len && alt_prefix == ita_route_model::mask(

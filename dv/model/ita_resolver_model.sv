@@ -20,6 +20,7 @@ class ita_resolver_model;
   ita_mac_table_model mac;
   ita_l3_model l3;  // routing (rule 5); null: every frame bridged
   ita_mcast_model mc;  // groups, floods and mirrors; null: none
+  ita_lag_model lag;  // link-aggregation groups; null: none
   bit vlan_enable;  // VLAN_CTRL.enable
   vlan_entry_t vlan_tbl[int unsigned];  // written VLAN entries, by VID
   // Keys whose entry is being rewritten: the other port a frame may also take.
@@ -168,18 +169,21 @@ class ita_resolver_model;
     if (l3 != null && l3.route(pr, lport, this, e)) return;
     // A forward of the bridging rules carries its VLAN (trap() and drop() clear it).
     e.bridged_vid = int'(vid);
-    // Learning: a source miss, or a non-static entry of another port (a station move).
+    // Learning: a source miss, or a non-static entry of another port (a station move); the
+    // member ports of one LAG group are one port.
     src_hit       = mac.lookup(vid, pr.smac, src);
     if (port_cfg[lport].learn_enable && (!vlan_enable || vlan_learn(
             vid
-        )) && (!src_hit || (!src.is_static && src.port != lport))) begin
+        )) && (!src_hit || (!src.is_static && !same_port(
+            src.port, lport
+        )))) begin
       learn_valid = 1'b1;
       learn_vid   = vid;
       learn_mac   = pr.smac;
       learn_port  = lport;
     end
     // Station-move trap: the source is in the table on another port, static or not.
-    if (src_hit && src.port != lport && port_cfg[lport].move_trap) begin
+    if (src_hit && !same_port(src.port, lport) && port_cfg[lport].move_trap) begin
       trap(e, ita_pkg::TRAP_STATION_MOVE, 0);
       return;
     end
@@ -206,7 +210,7 @@ class ita_resolver_model;
       end
       return;
     end
-    if (ent.port == lport) begin
+    if (same_port(ent.port, lport)) begin
       drop(e, ita_pkg::DROP_SAME_PORT);
       return;
     end
@@ -214,11 +218,7 @@ class ita_resolver_model;
       trap(e, ita_pkg::TRAP_DMAC_CPU, 0);
       return;
     end
-    if (!port_enabled(ent.port)) begin
-      drop(e, ita_pkg::DROP_EGRESS_DISABLED);
-      return;
-    end
-    forward(e, ent.port, queue_of(pr));
+    if (!lag_forward(pr, lport, ent.port, queue_of(pr), e)) return;
     if (mc != null) mc.mirror_rule(e, lport, ent.mirror, this);
     if (alt_port.exists(cur_key) && alt_port[cur_key] != ent.port) begin
       e.alt_dst.push_back(alt_port[cur_key]);
@@ -231,7 +231,8 @@ class ita_resolver_model;
   endfunction
 
   // A flood (rules 6b0 and 6g) with its mirror; a flood without a group stays in the VLAN's
-  // members with 802.1Q bridging on, and always in FLOOD_VLAN mode.
+  // members with 802.1Q bridging on, and always in FLOOD_VLAN mode, and sends one copy per LAG
+  // group, none to the ingress port's group.
   function void flood(ita_expect e, logic [11:0] vid, int unsigned lport, int unsigned queue);
     mc.flood(e, vid, lport, queue);
     e.flood_ports = '1;
@@ -240,7 +241,53 @@ class ita_resolver_model;
       v             = vlan_of(vid);
       e.flood_ports = v.member;
     end
+    if (e.flood && lag != null) e.flood_ports &= lag.flood_mask(flow_hash(e.pr, lport), lport);
     mc.mirror_rule(e, lport, 1'b0, this);
+  endfunction
+
+  // Two ports are one station port (load-balancing chapter, "Learning").
+  function bit same_port(int unsigned a, int unsigned b);
+    if (lag == null) return a == b;
+    return lag.same_port(a, b);
+  endfunction
+
+  // The frame's flow hash under the hash registers (load-balancing chapter, "Flow hash").
+  function logic [31:0] flow_hash(ita_pkg::ita_parse_result_t pr, int unsigned lport);
+    ita_lb_pkg::ita_hash_cfg_t hc;
+    hc = '{seed: '0, fields: '1, symmetric: 1'b0, lag_disable: '0};
+    if (l3 != null) hc = l3.hash_cfg;
+    return ita_hash_model::hash(pr, lookup_vid(pr, lport), hc);
+  endfunction
+
+  // A forward to destination port p through the LAG groups (rules L2 and L3 of the
+  // load-balancing chapter, then the egress enable); 0 when it dropped the frame. A member in
+  // change gives the other member as an alternative port.
+  function bit lag_forward(ita_pkg::ita_parse_result_t pr, int unsigned lport, int unsigned p,
+                           int unsigned queue, ita_expect e);
+    int          q;
+    int          qa;
+    logic [31:0] h;
+    q  = int'(p);
+    qa = int'(p);
+    if (lag != null) begin
+      h  = flow_hash(pr, lport);
+      q  = lag.resolve(p, h, 1'b0);
+      qa = lag.resolve(p, h, 1'b1);
+    end
+    if (q < 0) begin
+      drop(e, ita_pkg::DROP_GROUP_EMPTY);
+      return 1'b0;
+    end
+    if (!port_enabled(q)) begin
+      drop(e, ita_pkg::DROP_EGRESS_DISABLED);
+      return 1'b0;
+    end
+    forward(e, q, queue);
+    if (qa >= 0 && qa != q && port_enabled(qa)) begin
+      e.alt_dst.push_back(qa);
+      e.alt_nh.push_back(e.nexthop);
+    end
+    return 1'b1;
   endfunction
 
   function void drop(ita_expect e, ita_pkg::ita_drop_reason_e reason);

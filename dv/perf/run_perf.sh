@@ -16,7 +16,8 @@
 # scheduler unit testbenches (route capacity of five route sets, update time and lookup rate,
 # the worst of four seeds; DWRR shares and shaper rates), acl_line_rate and acl (the ternary
 # ACL at line rate with every rule in use, and random rules against the model), line_rate_ecmp
-# (every frame routed through an eight-member ECMP group: drops, bytes per member), mcast_rate
+# (every frame routed through an eight-member ECMP group: drops, bytes per member),
+# line_rate_lag and lag (link aggregation: bytes per member, flows moved by a failover), mcast_rate
 # (line-rate 1-to-8 multicast of 256-byte frames from one port: ingress drops and copies per
 # packet), the observability tests obs_trace and obs_counters (trace records and
 # every counter, histogram bin and watermark after a random run against the model), at
@@ -60,6 +61,9 @@ runs+=("acl_line_rate|acl_line_rate|" "acl|acl|")
 # ECMP: 40,000 flows of 64-byte frames at line rate on all eight ports, every frame through an
 # eight-member group: drops and the bytes per member against one eighth.
 runs+=("line_rate_ecmp|line_rate_ecmp|")
+# Link aggregation: 40,000 flows through an eight-port group at line rate (bytes per member),
+# and the lag test's failover (flows of the surviving members that moved).
+runs+=("line_rate_lag|line_rate_lag|" "lag|lag|")
 # Multicast groups: every group at full membership, a frame to each (packets short of a copy).
 runs+=("mcast_full_groups|mcast_full_groups|")
 # Observability: trace records and every counter after a random run against the model.
@@ -215,7 +219,8 @@ for f in line_rate_64b_packets line_rate_64b_drops parser_accept_per_cycle \
          line_rate_64b_vlan_untag_drops line_rate_vlan_tag_sweep_worst_drops \
          acl_lookup_accept_per_cycle line_rate_64b_acl_drops acl_rule_mismatches \
          mcast_full_groups_short_packets \
-         line_rate_64b_ecmp_drops ecmp_share_max_error_pct; do
+         line_rate_64b_ecmp_drops ecmp_share_max_error_pct \
+         lag_share_max_error_pct lag_failover_surviving_flows_moved; do
   src=("$logs"/*.log)
   [ "$f" = line_rate_sweep_worst_drops ] && src=("$logs/sweep_figure.log")
   [ "$f" = line_rate_vlan_tag_sweep_worst_drops ] && src=("$logs/vlan_sweep_figure.log")

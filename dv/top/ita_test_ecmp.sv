@@ -40,24 +40,11 @@ class ita_test_ecmp extends ita_test_l3_base;
 
   // Table writes, taken into the model when the block answers TBL_OK.
   task automatic ecmp_tbl(ita_pkg::ita_table_e t, int unsigned index, logic [127:0] w);
-    logic                     [  1:0] resp;
-    ita_pkg::ita_tbl_status_e         st;
-    logic                     [ 23:0] idx;
-    logic                     [127:0] rd;
-    logic                     [127:0] mask;
-    env.regs.tbl(t, ita_pkg::TBL_OP_WRITE, 24'(index), w, 1, 0, 1'b0, resp, st, idx, rd);
-    if (st != ita_pkg::TBL_OK) begin
-      ita_log::error($sformatf("table %s index %0d write: %s", t.name(), index, st.name()));
-      return;
-    end
+    bit ok;
+    tbl_write_readback(t, index, w, (t == ita_pkg::TBL_ECMP_BUCKET) ? 128'hF : 128'h1FFFF, ok);
+    if (!ok) return;
     if (t == ita_pkg::TBL_ECMP_BUCKET) env.model.l3.ecmp_bucket[index] = int'(w[3:0]);
     else env.model.l3.ecmp_member[index] = w[16:0];
-    // Read back through the table access.
-    env.regs.tbl(t, ita_pkg::TBL_OP_READ, 24'(index), '0, 0, 1, 1'b0, resp, st, idx, rd);
-    mask = (t == ita_pkg::TBL_ECMP_BUCKET) ? 128'hF : 128'h1FFFF;
-    if (st != ita_pkg::TBL_OK || rd !== (w & mask))
-      ita_log::error($sformatf("table %s index %0d reads %0h (%s)", t.name(), index, rd, st.name()
-                     ));
   endtask
 
   task automatic member_write(int unsigned g, int unsigned m, bit en, int unsigned port,
@@ -100,16 +87,7 @@ class ita_test_ecmp extends ita_test_l3_base;
   // bridged frames; in batches that the buffer holds even when the hash sends a batch to one
   // port (admission refusals are not this test's subject), each batch drained unless wait is 0.
   task automatic send_flows(bit wait_batches = 1'b1);
-    int unsigned sent;
-    sent = 0;
-    for (int unsigned r = 0; r < repeats; r++) begin
-      foreach (pool[i]) begin
-        env.ports[pool_port[i]].send(pool[i].copy());
-        if ($urandom_range(4) == 0) env.ports[pool_port[i]].send(env.seq[pool_port[i]].next());
-        sent++;
-        if (wait_batches && sent % batch == 0) env.drain(20000, 2000000, 1'b0);
-      end
-    end
+    send_pool(pool, pool_port, repeats, batch, 5, wait_batches);
   endtask
 
   virtual task body();

@@ -102,6 +102,82 @@ virtual class ita_test_l3_base extends ita_test_base;
     else env.model.l3.routes.remove(v6, prefix, len);
   endtask
 
+  // repeats frames of every flow of the pool, interleaved, each from its flow's port, with a
+  // frame of the port's sequence after one in one_in of them; in batches of batch frames, each
+  // drained unless wait_batches is 0.
+  task automatic send_pool(ref ita_frame pool[$], ref int unsigned pool_port[$],
+                           input int unsigned repeats, input int unsigned batch,
+                           input int unsigned one_in, input bit wait_batches);
+    int unsigned sent;
+    sent = 0;
+    for (int unsigned r = 0; r < repeats; r++) begin
+      foreach (pool[i]) begin
+        env.ports[pool_port[i]].send(pool[i].copy());
+        if ($urandom_range(one_in - 1) == 0) begin
+          env.ports[pool_port[i]].send(env.seq[pool_port[i]].next());
+        end
+        sent++;
+        if (wait_batches && sent % batch == 0) env.drain(20000, 2000000, 1'b0);
+      end
+    end
+  endtask
+
+  // A table write answered TBL_OK (ok), then read back through the table access: the entry
+  // read must be w under mask.
+  task automatic tbl_write_readback(ita_pkg::ita_table_e t, int unsigned index, logic [127:0] w,
+                                    logic [127:0] mask, output bit ok);
+    logic                     [  1:0] resp;
+    ita_pkg::ita_tbl_status_e         st;
+    logic                     [ 23:0] idx;
+    logic                     [127:0] rd;
+    env.regs.tbl(t, ita_pkg::TBL_OP_WRITE, 24'(index), w, 1, 0, 1'b0, resp, st, idx, rd);
+    ok = (st == ita_pkg::TBL_OK);
+    if (!ok) begin
+      ita_log::error($sformatf("table %s index %0d write: %s", t.name(), index, st.name()));
+      return;
+    end
+    env.regs.tbl(t, ita_pkg::TBL_OP_READ, 24'(index), '0, 0, 1, 1'b0, resp, st, idx, rd);
+    if (st != ita_pkg::TBL_OK || rd !== (w & mask))
+      ita_log::error($sformatf("table %s index %0d reads %0h (%s)", t.name(), index, rd, st.name()
+                     ));
+  endtask
+
+  // Port p's next stream frame as a new flow (a random IPv4 source address and UDP source
+  // port) routed to 10.net.0.0/16, its TTL kept.
+  function automatic ita_frame stream_flow(int unsigned p, logic [7:0] net);
+    ita_frame                   f;
+    ita_pkg::ita_parse_result_t pr;
+    int unsigned                off;
+    f   = env.seq[p].next();
+    pr  = ita_parse_model::parse(f.data, p, '0);
+    off = pr.hdr_offset[ita_pkg::PRES_IPV4];
+    for (int i = 0; i < 4; i++) f.data[off+12+i] = 8'($urandom());
+    f.data[pr.hdr_offset[ita_pkg::PRES_UDP]]   = 8'($urandom());
+    f.data[pr.hdr_offset[ita_pkg::PRES_UDP]+1] = 8'($urandom());
+    pr                                         = ita_parse_model::parse(f.data, p, '0);
+    env.route_frame(f, pr, p, {96'h0, 8'd10, net, 16'($urandom())}, pr.ip_ttl);
+    return f;
+  endfunction
+
+  // The bytes every MAC port sent (the block's counters of the last counter check) against an
+  // equal share of their sum: the largest deviation in percent of the share.
+  function automatic real port_share_error_pct(output longint unsigned sum);
+    real worst;
+    sum = 0;
+    for (int unsigned p = 0; p < env.np; p++) begin
+      sum += env.last_dut[ita_counter_model::port_idx(p, 3)];
+    end
+    worst = 0.0;
+    for (int unsigned p = 0; p < env.np; p++) begin
+      real e;
+      e = 100.0 * (real'(env.last_dut[ita_counter_model::port_idx(p, 3)]) * env.np - real'(sum)) /
+          real'(sum);
+      if (e < 0.0) e = -e;
+      if (e > worst) worst = e;
+    end
+    return worst;
+  endfunction
+
   // n frames per port, a share of them routed.
   function automatic void traffic(int unsigned n, int unsigned pct_routed);
     foreach (env.ports[p]) begin

@@ -17,25 +17,8 @@ class ita_test_line_rate_ecmp extends ita_test_ecmp;
     max_core_cycles = 8000000;
   endfunction
 
-  // The port's next stream frame as a new flow through group G_FULL, its TTL kept.
-  function automatic ita_frame flow (int unsigned p);
-    ita_frame                   f;
-    ita_pkg::ita_parse_result_t pr;
-    int unsigned                off;
-    f   = env.seq[p].next();
-    pr  = ita_parse_model::parse(f.data, p, '0);
-    off = pr.hdr_offset[ita_pkg::PRES_IPV4];
-    for (int i = 0; i < 4; i++) f.data[off+12+i] = 8'($urandom());
-    f.data[pr.hdr_offset[ita_pkg::PRES_UDP]]   = 8'($urandom());
-    f.data[pr.hdr_offset[ita_pkg::PRES_UDP]+1] = 8'($urandom());
-    pr                                         = ita_parse_model::parse(f.data, p, '0);
-    env.route_frame(f, pr, p, {96'h0, 8'd10, 8'(G_FULL), 16'($urandom())}, pr.ip_ttl);
-    return f;
-  endfunction
-
   virtual task body();
     longint unsigned drops;
-    longint unsigned bytes [8];
     longint unsigned sum;
     real             worst;
     bit              ok;
@@ -70,7 +53,7 @@ class ita_test_line_rate_ecmp extends ita_test_ecmp;
     ecmp_nexthop(G_FULL);
     insert_route(1'b0, {32'h0, 8'd10, 8'(G_FULL), 16'h0}, 16, G_FULL, ok, count);
     for (int unsigned k = 0; k < total / np; k++) begin
-      foreach (env.ports[p]) env.ports[p].send(flow (p));
+      foreach (env.ports[p]) env.ports[p].send(stream_flow(p, 8'(G_FULL)));
     end
     env.drain(20000, 6000000);
     env.check_counters(1'b1, 1'b1);
@@ -78,18 +61,7 @@ class ita_test_line_rate_ecmp extends ita_test_ecmp;
     for (int unsigned r = 1; r < ita_pkg::NUM_DROP_REASONS; r++) begin
       drops += env.last_dut[ita_counter_model::drop_idx(r, 0)];
     end
-    sum = 0;
-    for (int unsigned p = 0; p < np; p++) begin
-      bytes[p] = env.last_dut[ita_counter_model::port_idx(p, 3)];
-      sum += bytes[p];
-    end
-    worst = 0.0;
-    for (int unsigned p = 0; p < np; p++) begin
-      real e;
-      e = 100.0 * (real'(bytes[p]) * np - real'(sum)) / real'(sum);
-      if (e < 0.0) e = -e;
-      if (e > worst) worst = e;
-    end
+    worst = port_share_error_pct(sum);
     figure("line_rate_64b_ecmp_drops", $sformatf("%0d", drops), "packets", "0", drops == 0);
     figure("ecmp_share_max_error_pct", $sformatf("%0.2f", worst), "pct", "<=5", worst <= 5.0);
     ita_log::info($sformatf(

@@ -43,6 +43,8 @@ package ita_top_tests_pkg;
   `include "ita_test_routing.sv"
   `include "ita_test_ecmp.sv"
   `include "ita_test_line_rate_ecmp.sv"
+  `include "ita_test_lag.sv"
+  `include "ita_test_line_rate_lag.sv"
   `include "ita_test_parse_depth.sv"
   `include "ita_test_acl.sv"
   `include "ita_test_acl_line_rate.sv"
@@ -328,6 +330,17 @@ package ita_top_tests_pkg;
       end
       "line_rate_ecmp": begin
         ita_test_line_rate_ecmp t;
+        if (!edge_cfg) return null;
+        t = new(env, 40000);
+        return t;
+      end
+      "lag": begin
+        ita_test_lag t;
+        t = new(env, edge_cfg ? 300 : 100, 3);
+        return t;
+      end
+      "line_rate_lag": begin
+        ita_test_line_rate_lag t;
         if (!edge_cfg) return null;
         t = new(env, 40000);
         return t;

@@ -533,7 +533,10 @@ module ita_ctrl_regfile
   );
 
   // Flow-hash registers (0x1000 - 0x10FF), decoded and held in their own block.
-  ita_ctrl_hash_regs u_hash_regs (
+  ita_ctrl_hash_regs #(
+      .LAG_GROUPS (CFG.lag_groups),
+      .LAG_MEMBERS(CFG.lag_members)
+  ) u_hash_regs (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
       .i_addr    (8'({req_r.addr, 2'b00})),

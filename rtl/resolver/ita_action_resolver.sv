@@ -383,6 +383,61 @@ module ita_action_resolver
 
 
   // ------------------------------------------------------------------------------------------
+  // Flow hash and link aggregation (load-balancing chapter): the hash at A + 2, every LAG
+  // group's member choice, and the destination-port map at the bridged merge
+  // ------------------------------------------------------------------------------------------
+
+  localparam int unsigned HASH_LATENCY = 2;
+  localparam int unsigned LAG_LATENCY = 3;
+
+  if (HASH_LATENCY + LAG_LATENCY != STAGES) begin : g_check_lag_align
+    $error("%m: the LAG map does not meet the bridged merge");
+  end
+
+  logic         hash_x_valid;
+  ita_hash_t    hash_x;
+  logic         hash_m_valid;
+  ita_hash_t    hash_m;
+  ita_lag_map_t lag_m;
+  ita_tbl_rsp_t ecmp_tbl_rsp;
+  ita_tbl_rsp_t lag_tbl_rsp;
+
+  ita_flow_hash #(
+      .LATENCY(HASH_LATENCY)
+  ) u_flow_hash (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(accept),
+      .i_parse(i_parse),
+      .i_vid  (vid),
+      .i_cfg  (i_hash_cfg),
+      .o_valid(hash_x_valid),
+      .o_hash (hash_x)
+  );
+
+  // Stage 1 of the delay line holds the packet whose hash is out; stage 3 the one whose map is
+  // built.
+  ita_lag_select #(
+      .CFG(CFG)
+  ) u_lag (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_valid        (hash_x_valid),
+      .i_hash         (hash_x),
+      .i_src_port     (ctx_r[HASH_LATENCY-1].src_port),
+      .i_disable      (i_hash_cfg.lag_disable),
+      .i_egress_enable(ctx_r[STAGES-2].egress_enable),
+      .o_valid        (hash_m_valid),
+      .o_hash         (hash_m),
+      .o_map          (lag_m),
+      .i_tbl_req      (i_tbl_req),
+      .o_tbl_rsp      (lag_tbl_rsp)
+  );
+
+  // One access is open at a time to the two multipath table owners.
+  assign o_ecmp_tbl_rsp = lag_tbl_rsp.valid ? lag_tbl_rsp : ecmp_tbl_rsp;
+
+  // ------------------------------------------------------------------------------------------
   // Merge stage: lookup rules, queue, reasons, learning
   // ------------------------------------------------------------------------------------------
 
@@ -395,15 +450,27 @@ module ita_action_resolver
 
   assign ctx_m       = ctx_r[LAST];
   assign ctx_m_valid = ctx_valid_r[LAST];
-  assign dst_is_cpu  = (32'(i_em_rsp.dst_port) == CPU_PORT);
-  assign dst_is_src  = (i_em_rsp.dst_port == ctx_m.src_port);
-  // A port past the CPU port reads as disabled (its enable bit is zero in the context).
-  assign dst_enabled = ctx_m.egress_enable[i_em_rsp.dst_port];
+  // A member port of a LAG group stands for the group's chosen member (the CPU port never is
+  // one); the map gives its port, egress enable, empty group and the ingress group.
+  logic      dst_empty;
+  ita_port_t dst_resolved;
 
-  // The source address is in the table on another port (a static entry included).
+  assign dst_is_cpu   = (32'(i_em_rsp.dst_port) == CPU_PORT);
+  assign dst_is_src   = lag_m.same_src[i_em_rsp.dst_port];
+  assign dst_empty    = lag_m.empty[i_em_rsp.dst_port];
+  // A port past the CPU port reads as disabled (its enable bit is zero in the context).
+  assign dst_enabled  = lag_m.enabled[i_em_rsp.dst_port];
+  assign dst_resolved = lag_m.port[i_em_rsp.dst_port];
+
+  // The port enables reach the merge in the LAG map, built from delay-line stage 3.
+  logic unused_ctx_enable;
+  assign unused_ctx_enable = ^ctx_m.egress_enable;
+
+  // The source address is in the table on another port (a static entry included); the
+  // member ports of one LAG group count as one port.
   logic station_move;
 
-  assign station_move = i_em_rsp.src_hit && (i_em_rsp.src_port != ctx_m.src_port);
+  assign station_move = i_em_rsp.src_hit && !lag_m.same_src[i_em_rsp.src_port];
 
   // 802.1Q: the frame's VLAN entry at the merge; the ingress filter and per-VLAN learning.
   ita_vlan_entry_t                     vlan_m;
@@ -477,14 +544,17 @@ module ita_action_resolver
         dec_rules = set_drop(dec_rules, DROP_SAME_PORT);
       end else if (dst_is_cpu) begin
         dec_rules = set_trap(dec_rules, TRAP_DMAC_CPU);
+      end else if (dst_empty) begin
+        dec_rules = set_drop(dec_rules, DROP_GROUP_EMPTY);
       end else if (!dst_enabled) begin
         dec_rules = set_drop(dec_rules, DROP_EGRESS_DISABLED);
       end else begin
-        dec_rules = set_forward(dec_rules, i_em_rsp.dst_port, ctx_m.vlan_queue);
+        dec_rules = set_forward(dec_rules, dst_resolved, ctx_m.vlan_queue);
       end
     end else if (ctx_m.flood.miss_flood) begin
-      dec_rules             = res_flood(dec_rules, ctx_m.flood, ctx_m.vlan_queue);
-      dec_rules.flood_ports = ctx_m.flood.vlan ? vlan_m.member : '1;
+      dec_rules = res_flood(dec_rules, ctx_m.flood, ctx_m.vlan_queue);
+      // One copy per LAG group, to its chosen member, none to the ingress group.
+      dec_rules.flood_ports = (ctx_m.flood.vlan ? vlan_m.member : '1) & lag_m.flood_ok[MAX_PORTS:0];
     end else if (ctx_m.miss_trap) begin
       dec_rules = set_trap(dec_rules, TRAP_DMAC_MISS);
     end else begin
@@ -559,23 +629,6 @@ module ita_action_resolver
   ita_decision_t            dec_push_data;
   logic          [LONG-1:0] route_stage_valid;
 
-  // Flow hash of every accepted packet, delayed to the bridged merge (load-balancing chapter).
-  logic                     hash_m_valid;
-  ita_hash_t                hash_m;
-
-  ita_flow_hash #(
-      .LATENCY(STAGES)
-  ) u_flow_hash (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(accept),
-      .i_parse(i_parse),
-      .i_vid  (vid),
-      .i_cfg  (i_hash_cfg),
-      .o_valid(hash_m_valid),
-      .o_hash (hash_m)
-  );
-
   ita_res_route #(
       .CFG(CFG)
   ) u_route (
@@ -585,7 +638,7 @@ module ita_action_resolver
       .i_dec          (dec_m),
       .i_route        (ctx_m.route),
       .i_vlan_queue   (ctx_m.vlan_queue),
-      .i_egress_enable(ctx_m.egress_enable),
+      .i_lag          (lag_m),
       .i_mirror       (ctx_m.mirror),
       .i_hash         (hash_m),
       .i_lpm_rsp_valid(i_lpm_rsp_valid),
@@ -599,7 +652,7 @@ module ita_action_resolver
       .i_tbl_req      (i_tbl_req),
       .o_tbl_rsp      (o_tbl_rsp),
       .o_nh_ready     (o_nh_ready),
-      .o_ecmp_tbl_rsp (o_ecmp_tbl_rsp),
+      .o_ecmp_tbl_rsp (ecmp_tbl_rsp),
       .o_trace_lpm    (o_trace_lpm)
   );
 

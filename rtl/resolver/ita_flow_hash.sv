@@ -177,6 +177,10 @@ module ita_flow_hash
                           i_parse.malformed_cause, i_parse.depth_exceeded,
                           i_parse.ipv4_cksum_bad, i_parse.presence};
 
+  // The LAG member disables of the same register record are the member choice's.
+  logic unused_lag_cfg;
+  assign unused_lag_cfg = ^i_cfg.lag_disable;
+
   // ------------------------------------------------------------------------------------------
   // Assertions
   // ------------------------------------------------------------------------------------------

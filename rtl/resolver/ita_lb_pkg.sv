@@ -30,11 +30,17 @@ package ita_lb_pkg;
   } ita_hash_field_e;
   localparam int unsigned HASH_FIELDS_W = 8;
 
-  // Hash registers (0x1000 - 0x10FF) as held in the core clock domain.
+  // Largest link-aggregation sizes of a legal configuration (ita_cfg_legal).
+  localparam int unsigned LAG_GROUPS_MAX = 8;
+  localparam int unsigned LAG_MEMBERS_MAX = 8;
+
+  // Load-balancing registers (0x1000 - 0x10FF) as held in the core clock domain.
   typedef struct packed {
-    ita_hash_t                seed;       // HASH_SEED: starting value of the CRC
-    logic [HASH_FIELDS_W-1:0] fields;     // HASH_FIELDS: field select, reset all ones
-    logic                     symmetric;  // HASH_CTRL[0]: both directions hash alike
+    ita_hash_t seed;  // HASH_SEED: starting value of the CRC
+    logic [HASH_FIELDS_W-1:0] fields;  // HASH_FIELDS: field select, reset all ones
+    logic symmetric;  // HASH_CTRL[0]: both directions hash alike
+    // LAG_MEMBER_DISABLE[k]: member m of LAG group k is never chosen (zero past the sizes)
+    logic [LAG_GROUPS_MAX-1:0][LAG_MEMBERS_MAX-1:0] lag_disable;
   } ita_hash_cfg_t;
 
   // Key byte positions (byte 0 is fed first).
@@ -99,6 +105,26 @@ package ita_lb_pkg;
   // A next-hop entry with action NH_GROUP names an ECMP group (its own index) when this bit of
   // the entry is set (inside the destination-MAC field, unused by a group next hop).
   localparam int unsigned NH_ECMP_BIT = 74;
+
+  // LAG member (TBL_LAG_GROUP data bits 4:0).
+  typedef struct packed {
+    logic               enable;  // 4 the entry is a member: its port is a member port
+    ita_pkg::ita_port_t port;    // 3:0 the member's MAC port
+  } ita_lag_member_t;
+
+  // Bucket bits of the flow hash for a LAG group: above the ECMP bucket bits.
+  localparam int unsigned LAG_HASH_LSB = 16;
+
+  // Destination ports resolved through the LAG groups for one frame, indexed by the port value
+  // of a MAC entry, a next hop or an ECMP member (every value of the port field).
+  localparam int unsigned PORT_VALUES = 1 << ita_pkg::PORT_W;
+  typedef struct packed {
+    ita_pkg::ita_port_t [PORT_VALUES-1:0] port;      // egress port: the chosen member, or itself
+    logic [PORT_VALUES-1:0]               enabled;   // egress enable of that port
+    logic [PORT_VALUES-1:0]               empty;     // names a group with no enabled member
+    logic [PORT_VALUES-1:0]               same_src;  // the ingress port itself or of its group
+    logic [PORT_VALUES-1:0]               flood_ok;  // a flood without a group may copy here
+  } ita_lag_map_t;
 
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic int unsigned lb_ecmp_buckets(ita_pkg::ita_cfg_t cfg);

@@ -303,9 +303,8 @@ module ita_lb_select
   end
 
   logic [ MEMBERS-1:0] enabled;
-  logic [ MEMBERS-1:0] after;  // enabled, rotated so that bit i is member bucket + 1 + i
-  logic [MEMBER_W-1:0] next_ofs;  // first set bit of after
   logic [MEMBER_W-1:0] chosen;
+  logic                empty;
 
   always_comb begin
     for (int unsigned m = 0; m < MEMBERS; m++) begin
@@ -313,23 +312,17 @@ module ita_lb_select
     end
   end
 
-  always_comb begin
-    for (int unsigned i = 0; i < MEMBERS; i++) begin
-      after[i] = enabled[MEMBER_W'(32'(bucket_q_r)+1+i)];
-    end
-  end
+  ita_lb_choice #(
+      .MEMBERS(MEMBERS)
+  ) u_choice (
+      .i_enabled(enabled),
+      .i_member (bucket_q_r),
+      .o_member (chosen),
+      .o_empty  (empty)
+  );
 
-  // Priority encoder: the lowest set bit wins.
-  always_comb begin
-    next_ofs = '0;
-    for (int i = MEMBERS - 1; i >= 0; i--) begin
-      if (after[i]) next_ofs = MEMBER_W'(i);
-    end
-  end
-
-  assign chosen    = enabled[bucket_q_r] ? bucket_q_r : MEMBER_W'(bucket_q_r + 1'b1 + next_ofs);
   assign o_valid   = valid_q_r;
-  assign o_empty   = (enabled == '0);
+  assign o_empty   = empty;
   assign o_member  = chosen;
   assign o_payload = row_q_r[chosen].payload;
 

@@ -19,34 +19,34 @@ module ita_res_route
     parameter  ita_cfg_t    CFG  = ITA_CFG_EDGE_SWITCH,
     localparam int unsigned LONG = lpm_latency(CFG) - 1
 ) (
-    input  logic                                i_clk,
-    input  logic                                i_rst_n,
+    input  logic                            i_clk,
+    input  logic                            i_rst_n,
     // stage E: the bridged merge
-    input  logic                                i_valid,
-    input  ita_decision_t                       i_dec,            // bridged decision
-    input  res_route_ctx_t                      i_route,
-    input  ita_queue_t                          i_vlan_queue,
-    input  logic            [(1 << PORT_W)-1:0] i_egress_enable,
-    input  res_mirror_ctx_t                     i_mirror,
-    input  ita_hash_t                           i_hash,           // flow hash
+    input  logic                            i_valid,
+    input  ita_decision_t                   i_dec,            // bridged decision
+    input  res_route_ctx_t                  i_route,
+    input  ita_queue_t                      i_vlan_queue,
+    input  ita_lag_map_t                    i_lag,            // LAG destination map
+    input  res_mirror_ctx_t                 i_mirror,
+    input  ita_hash_t                       i_hash,           // flow hash
     // route lookup response (LPM_LATENCY after the request of stage A)
-    input  logic                                i_lpm_rsp_valid,
-    input  ita_lpm_rsp_t                        i_lpm_rsp,
+    input  logic                            i_lpm_rsp_valid,
+    input  ita_lpm_rsp_t                    i_lpm_rsp,
     // decisions into the FIFO
-    output logic                                o_push,
-    output ita_decision_t                       o_dec,
-    output logic            [         LONG-1:0] o_stage_valid,    // packets in the path
+    output logic                            o_push,
+    output ita_decision_t                   o_dec,
+    output logic            [     LONG-1:0] o_stage_valid,    // packets in the path
     // next-hop reads of the packet editor (entry three cycles after the request)
-    input  logic                                i_ed_rd_valid,
-    input  logic            [    NEXTHOP_W-1:0] i_ed_rd_index,
-    output ita_nexthop_t                        o_ed_entry,
+    input  logic                            i_ed_rd_valid,
+    input  logic            [NEXTHOP_W-1:0] i_ed_rd_index,
+    output ita_nexthop_t                    o_ed_entry,
     // next-hop table access
-    input  ita_tbl_req_t                        i_tbl_req,
-    output ita_tbl_rsp_t                        o_tbl_rsp,
-    output logic                                o_nh_ready,
-    output ita_tbl_rsp_t                        o_ecmp_tbl_rsp,   // ECMP table access
+    input  ita_tbl_req_t                    i_tbl_req,
+    output ita_tbl_rsp_t                    o_tbl_rsp,
+    output logic                            o_nh_ready,
+    output ita_tbl_rsp_t                    o_ecmp_tbl_rsp,   // ECMP table access
     // trace tap: route response and next-hop entry of a traced frame at stage F (registered)
-    output ita_trace_lpm_t                      o_trace_lpm
+    output ita_trace_lpm_t                  o_trace_lpm
 );
 
   localparam int unsigned CPU_PORT = ita_cpu_port(CFG);
@@ -59,12 +59,12 @@ module ita_res_route
   end
 
   typedef struct packed {
-    ita_decision_t            dec;
-    res_route_ctx_t           route;
-    ita_queue_t               vlan_queue;
-    logic [(1 << PORT_W)-1:0] egress_enable;
-    res_mirror_ctx_t          mirror;
-    ita_hash_t                hash;
+    ita_decision_t   dec;
+    res_route_ctx_t  route;
+    ita_queue_t      vlan_queue;
+    ita_lag_map_t    lag;
+    res_mirror_ctx_t mirror;
+    ita_hash_t       hash;
   } res_long_t;
 
   // ------------------------------------------------------------------------------------------
@@ -81,13 +81,13 @@ module ita_res_route
   assign enter      = i_valid && !early_exit;
 
   always_comb begin
-    stage_in               = '0;
-    stage_in.dec           = i_dec;
-    stage_in.route         = i_route;
-    stage_in.vlan_queue    = i_vlan_queue;
-    stage_in.egress_enable = i_egress_enable;
-    stage_in.mirror        = i_mirror;
-    stage_in.hash          = i_hash;
+    stage_in            = '0;
+    stage_in.dec        = i_dec;
+    stage_in.route      = i_route;
+    stage_in.vlan_queue = i_vlan_queue;
+    stage_in.lag        = i_lag;
+    stage_in.mirror     = i_mirror;
+    stage_in.hash       = i_hash;
   end
 
   always_ff @(posedge i_clk) begin
@@ -203,16 +203,26 @@ module ita_res_route
   ita_decision_t dec_f;
   ita_decision_t routed_base;
   logic          nh_port_enabled;
+  logic          nh_port_empty;
+  ita_port_t     nh_port;
 
+  // A next hop's or ECMP member's port that is a member port of a LAG group stands for the
+  // group's chosen member (load-balancing chapter, "Link aggregation"); the CPU port never is.
   assign last            = stage_r[LONG-1];
-  assign nh_port_enabled = last.egress_enable[nh_entry.port];
+  assign nh_port_enabled = last.lag.enabled[nh_entry.port];
+  assign nh_port_empty   = last.lag.empty[nh_entry.port];
+  assign nh_port         = last.lag.port[nh_entry.port];
 
   // An NH_GROUP entry with the ECMP bit names the ECMP group of its own index.
-  logic nh_ecmp;
-  logic ecmp_port_enabled;
+  logic      nh_ecmp;
+  logic      ecmp_port_enabled;
+  logic      ecmp_port_empty;
+  ita_port_t ecmp_port;
 
   assign nh_ecmp           = nh_entry.dmac[NH_ECMP_BIT-64];
-  assign ecmp_port_enabled = last.egress_enable[ecmp_choice.port];
+  assign ecmp_port_enabled = last.lag.enabled[ecmp_choice.port];
+  assign ecmp_port_empty   = last.lag.empty[ecmp_choice.port];
+  assign ecmp_port         = last.lag.port[ecmp_choice.port];
 
   // A routed decision starts from the bridged one's packet fields, with no reason, no edit, no
   // group and no mirror.
@@ -264,10 +274,12 @@ module ita_res_route
           dec_rules = res_drop(routed_base, DROP_GROUP_EMPTY);
         end else if (32'(ecmp_choice.port) == CPU_PORT) begin
           dec_rules = res_trap(routed_base, TRAP_NEXTHOP, ita_port_t'(CPU_PORT));
+        end else if (ecmp_port_empty) begin
+          dec_rules = res_drop(routed_base, DROP_GROUP_EMPTY);
         end else if (!ecmp_port_enabled) begin
           dec_rules = res_drop(routed_base, DROP_EGRESS_DISABLED);
         end else begin
-          dec_rules                = res_forward(routed_base, ecmp_choice.port, last.vlan_queue);
+          dec_rules                = res_forward(routed_base, ecmp_port, last.vlan_queue);
           dec_rules.edit.l3_routed = 1'b1;
           dec_rules.edit.nexthop   = ecmp_choice.nexthop;
         end
@@ -282,11 +294,13 @@ module ita_res_route
         dec_rules = res_drop(routed_base, DROP_NEXTHOP);
       end else if (32'(nh_entry.port) == CPU_PORT) begin
         dec_rules = res_trap(routed_base, TRAP_NEXTHOP, ita_port_t'(CPU_PORT));
+      end else if (nh_port_empty) begin
+        dec_rules = res_drop(routed_base, DROP_GROUP_EMPTY);
       end else if (!nh_port_enabled) begin
         // A port past the CPU port reads as disabled (its enable bit is zero).
         dec_rules = res_drop(routed_base, DROP_EGRESS_DISABLED);
       end else begin
-        dec_rules                 = res_forward(routed_base, nh_entry.port, last.vlan_queue);
+        dec_rules                 = res_forward(routed_base, nh_port, last.vlan_queue);
         dec_rules.edit.l3_routed  = 1'b1;
         dec_rules.edit.nexthop    = rsp_r[2].nexthop;
         dec_rules.edit.vlan_op    = nh_entry.vlan_op;

@@ -663,7 +663,8 @@ module ita_switch_top #(
       | (32'd1 << TBL_CAPTURE) | (32'd1 << TBL_TRACE) | (32'd1 << TBL_WATERMARK)
       | (32'd1 << TBL_HIST) | (32'd1 << TBL_VLAN) | (32'd1 << TBL_ACL_RULE)
       | (32'd1 << TBL_ACL_COUNTER)
-      | (32'd1 << TBL_ECMP_GROUP) | (32'd1 << TBL_ECMP_BUCKET);
+      | (32'd1 << TBL_ECMP_GROUP) | (32'd1 << TBL_ECMP_BUCKET)
+      | (32'd1 << TBL_LAG_GROUP) | (32'd1 << TBL_LAG_BUCKET);
   // Tables whose owner drops a timed-out access on TBL_OP_ABORT.
   localparam logic [31:0] TBL_ABORTABLE = (32'd1 << TBL_BUFFER_CELL) | (32'd1 << TBL_CELL_LINK)
       | (32'd1 << TBL_FREE_LIST);
