@@ -126,10 +126,11 @@ Features not built yet
     group); two frames of a new station that arrive on two members of its group within the
     learn latency both miss and both ask to learn, so the entry may end on either member and
     the learn counters may count a move (forwarding is the same; not tested);
-  - the hash, the group and the chosen member in the trace record, the hash in the decision
-    record (it is carried in the resolver's routed path only), and driver calls for the hash
-    registers, the ECMP and the LAG tables in ``sw/``; a LAG member has no counter of its own
-    beyond its port's;
+  - the hash, the group and the chosen member in the trace record, and the hash in the
+    decision record (it is carried in the resolver's routed path only); a LAG member has no
+    counter of its own beyond its port's;
+  - the driver calls ``ita_ecmp_member_write`` and ``ita_ecmp_bucket_write`` are not run by a
+    test (``ita_hash_config`` and the LAG calls are, by ``lag``);
   - an ECMP member's egress port is written in its group entry beside its next hop (the next hop
     is not read a second time): software keeps the two equal;
   - ``make synth UNIT=ita_lb_select CONFIG=edge_switch`` (ECMP sizes) fails alone: worst slack

@@ -2360,7 +2360,9 @@ ports of rules 5e2, 5f and 5g.
   every frame's map (resolved port where the group has an enabled member, its egress enable,
   empty, ingress group, flood mask) against the model, every table read against the model's
   entry, range and operation errors and tags, two cycles after each request.
-* ``lag`` (top level, both configurations): group 0 of the lower half of the MAC ports (every
+* ``lag`` (top level, both configurations; the hash seed, the group tables and the member
+  disables written by the software driver through its DPI port, each table entry read back
+  through the table access): group 0 of the lower half of the MAC ports (every
   entry in use; two shares per port at Lab-min), group 1 of the next quarter (half its entries
   enabled, random buckets that fail over), lone ports above; stations on every port, unknown
   destinations flooded, routes to a next hop on a member port and to one on a lone port; flows
@@ -2390,9 +2392,10 @@ the design.
 
 Runs of this change (Lab-min): ``ita_lag_select_tb`` (both configurations, seeds 1 and 2),
 ``ita_lb_select_tb`` (behavioural and macro RAMs) and ``.lab``, ``ita_flow_hash_tb`` (both
-variants), ``ita_ctrl_tb`` (both configurations), ``registers`` (seed 1), ``ecmp`` and ``lag``
-(seeds 1 and 2) passing; ``lag``: 1,617 and 1,652 frames, the three member ports used, 242 and
-184 same-group drops, 235 and 207 floods, 52 and 53 frames to the empty group,
+variants), ``ita_ctrl_tb`` (both configurations), ``registers`` (seed 1), ``sw_driver``,
+``ecmp`` and ``lag`` (seeds 1 and 2) passing on the last commit of the change; ``lag``
+(seeds 1 and 2): 1,654 and 1,645 frames, the three member ports of the groups used, 196 and
+146 same-group drops, 245 and 277 floods, 54 and 45 frames to the empty group,
 ``lag_failover_surviving_flows_moved`` 0 in both. Edge-switch: see the known issues for what
 was not run.
 

@@ -956,6 +956,86 @@ int ita_vlan_enable(const ita_dev_t *dev, int enable)
 }
 
 /* ------------------------------------------------------------------------------------------ */
+/* Flow hash, ECMP and link aggregation                                                       */
+/* ------------------------------------------------------------------------------------------ */
+
+int ita_hash_config(const ita_dev_t *dev, uint32_t seed, uint32_t fields, int symmetric)
+{
+    int rc;
+    rc = ita_reg_write(dev, REG(HASH_SEED), seed);
+    if (rc != ITA_OK) {
+        return rc;
+    }
+    rc = ita_reg_write(dev, REG(HASH_FIELDS), fields & ITA_REGS__HASH_FIELDS__FIELDS_bm);
+    if (rc != ITA_OK) {
+        return rc;
+    }
+    return ita_reg_write(dev, REG(HASH_CTRL), symmetric ? ITA_REGS__HASH_CTRL__SYMMETRIC_bm : 0u);
+}
+
+/* One-word table write; status (optional) takes the block's answer. */
+static int lb_write(const ita_dev_t *dev, ita_table_t table, uint32_t index, uint32_t word,
+                    ita_tbl_status_t *status)
+{
+    ita_tbl_result_t result = {ITA_TBL_OK, 0, {0, 0, 0, 0}};
+    uint32_t words[4] = {0, 0, 0, 0};
+    int rc;
+    words[0] = word;
+    rc = ita_tbl_access(dev, table, ITA_OP_WRITE, index, words, 1, 0, &result);
+    if (status != NULL) {
+        *status = result.status;
+    }
+    return rc;
+}
+
+int ita_ecmp_member_write(const ita_dev_t *dev, uint32_t index, unsigned nexthop, unsigned port,
+                          int enable, ita_tbl_status_t *status)
+{
+    uint32_t w;
+    w = ((nexthop << ITA_TABLES__ECMP_GROUP__W0__NEXTHOP_bp) &
+         ITA_TABLES__ECMP_GROUP__W0__NEXTHOP_bm) |
+        ((port << ITA_TABLES__ECMP_GROUP__W0__PORT_bp) & ITA_TABLES__ECMP_GROUP__W0__PORT_bm) |
+        (enable ? ITA_TABLES__ECMP_GROUP__W0__ENABLE_bm : 0u);
+    return lb_write(dev, ITA_TBL_ECMP_GROUP, index, w, status);
+}
+
+int ita_ecmp_bucket_write(const ita_dev_t *dev, uint32_t index, unsigned member,
+                          ita_tbl_status_t *status)
+{
+    return lb_write(dev, ITA_TBL_ECMP_BUCKET, index,
+                    (member << ITA_TABLES__ECMP_BUCKET__W0__MEMBER_bp) &
+                        ITA_TABLES__ECMP_BUCKET__W0__MEMBER_bm,
+                    status);
+}
+
+int ita_lag_member_write(const ita_dev_t *dev, uint32_t index, unsigned port, int enable,
+                         ita_tbl_status_t *status)
+{
+    uint32_t w;
+    w = ((port << ITA_TABLES__LAG_GROUP__W0__PORT_bp) & ITA_TABLES__LAG_GROUP__W0__PORT_bm) |
+        (enable ? ITA_TABLES__LAG_GROUP__W0__ENABLE_bm : 0u);
+    return lb_write(dev, ITA_TBL_LAG_GROUP, index, w, status);
+}
+
+int ita_lag_bucket_write(const ita_dev_t *dev, uint32_t index, unsigned member,
+                         ita_tbl_status_t *status)
+{
+    return lb_write(dev, ITA_TBL_LAG_BUCKET, index,
+                    (member << ITA_TABLES__LAG_BUCKET__W0__MEMBER_bp) &
+                        ITA_TABLES__LAG_BUCKET__W0__MEMBER_bm,
+                    status);
+}
+
+int ita_lag_member_disable(const ita_dev_t *dev, unsigned group, uint32_t members)
+{
+    if (group >= sizeof(((ita_regs_t *)0)->LAG_MEMBER_DISABLE) / sizeof(uint32_t)) {
+        return ITA_ERR_ARG;
+    }
+    return ita_reg_write(dev, (uint16_t)(REG(LAG_MEMBER_DISABLE) + 4u * group),
+                         members & ITA_REGS__LAG_MEMBER_DISABLEX__DISABLE_bm);
+}
+
+/* ------------------------------------------------------------------------------------------ */
 /* Multicast groups, flooding and mirroring                                                   */
 /* ------------------------------------------------------------------------------------------ */
 

@@ -93,7 +93,11 @@ typedef enum {
     ITA_TBL_HIST = 19,
     ITA_TBL_VLAN = 20,
     ITA_TBL_ACL_RULE = 21,
-    ITA_TBL_ACL_COUNTER = 22
+    ITA_TBL_ACL_COUNTER = 22,
+    ITA_TBL_ECMP_GROUP = 23,
+    ITA_TBL_ECMP_BUCKET = 24,
+    ITA_TBL_LAG_GROUP = 25,
+    ITA_TBL_LAG_BUCKET = 26
 } ita_table_t;
 
 /* Table operations (the package's ita_tbl_op_e). */
@@ -397,6 +401,24 @@ int ita_vlan_read(const ita_dev_t *dev, unsigned vid, ita_vlan_t *vlan,
                   ita_tbl_status_t *status);
 /* VLAN_CTRL.enable: ingress filtering, per-VLAN learning and flooding, egress tagging. */
 int ita_vlan_enable(const ita_dev_t *dev, int enable);
+
+/* Flow hash, ECMP and link aggregation (load-balancing chapter). The hash registers: seed,
+ * field select (HASH_FIELDS bits) and the symmetric option. */
+int ita_hash_config(const ita_dev_t *dev, uint32_t seed, uint32_t fields, int symmetric);
+/* ECMP member (TBL_ECMP_GROUP, index group * ECMP members + member) and bucket
+ * (TBL_ECMP_BUCKET, index group * ECMP buckets + bucket). */
+int ita_ecmp_member_write(const ita_dev_t *dev, uint32_t index, unsigned nexthop, unsigned port,
+                          int enable, ita_tbl_status_t *status);
+int ita_ecmp_bucket_write(const ita_dev_t *dev, uint32_t index, unsigned member,
+                          ita_tbl_status_t *status);
+/* LAG member (TBL_LAG_GROUP, index group * LAG members + member): its MAC port, and whether the
+ * entry is a member; bucket (TBL_LAG_BUCKET, index group * LAG buckets + bucket). */
+int ita_lag_member_write(const ita_dev_t *dev, uint32_t index, unsigned port, int enable,
+                         ita_tbl_status_t *status);
+int ita_lag_bucket_write(const ita_dev_t *dev, uint32_t index, unsigned member,
+                         ita_tbl_status_t *status);
+/* LAG_MEMBER_DISABLE[group]: bit m takes member m out of the member choice (a link down). */
+int ita_lag_member_disable(const ita_dev_t *dev, unsigned group, uint32_t members);
 
 /* Multicast groups, flooding and mirroring. */
 

@@ -83,7 +83,14 @@ enum {
     SW_ADM_LIMITS = 67,
     SW_ADM_PORT = 68,
     SW_ADM_QUEUE = 69,
-    SW_PARSE_DEPTH = 70
+    SW_PARSE_DEPTH = 70,
+    /* Flow hash, ECMP and link aggregation (from 71). */
+    SW_HASH_CONFIG = 71,
+    SW_ECMP_MEMBER = 72,
+    SW_ECMP_BUCKET = 73,
+    SW_LAG_MEMBER = 74,
+    SW_LAG_BUCKET = 75,
+    SW_LAG_DISABLE = 76
 };
 
 /* Mailbox states. */
@@ -347,6 +354,35 @@ static void sw_scenario_call(void)
     case SW_ADM_QUEUE:
         sw_rc = ita_adm_queue(&sw_dev, (unsigned)sw_arg[0], (unsigned)sw_arg[1],
                               (uint32_t)sw_arg[2]);
+        break;
+    /* a0 seed, a1 field select, a2 symmetric */
+    case SW_HASH_CONFIG:
+        sw_rc = ita_hash_config(&sw_dev, (uint32_t)sw_arg[0], (uint32_t)sw_arg[1], sw_arg[2]);
+        break;
+    /* a0 index, a1 next hop, a2 port, a3 enable; out 1 status */
+    case SW_ECMP_MEMBER:
+        sw_rc = ita_ecmp_member_write(&sw_dev, (uint32_t)sw_arg[0], (unsigned)sw_arg[1],
+                                      (unsigned)sw_arg[2], sw_arg[3], &st);
+        sw_out[1] = (uint32_t)st;
+        break;
+    /* a0 index, a1 member; out 1 status (also SW_LAG_BUCKET) */
+    case SW_ECMP_BUCKET:
+        sw_rc = ita_ecmp_bucket_write(&sw_dev, (uint32_t)sw_arg[0], (unsigned)sw_arg[1], &st);
+        sw_out[1] = (uint32_t)st;
+        break;
+    /* a0 index, a1 port, a2 enable; out 1 status */
+    case SW_LAG_MEMBER:
+        sw_rc = ita_lag_member_write(&sw_dev, (uint32_t)sw_arg[0], (unsigned)sw_arg[1], sw_arg[2],
+                                     &st);
+        sw_out[1] = (uint32_t)st;
+        break;
+    case SW_LAG_BUCKET:
+        sw_rc = ita_lag_bucket_write(&sw_dev, (uint32_t)sw_arg[0], (unsigned)sw_arg[1], &st);
+        sw_out[1] = (uint32_t)st;
+        break;
+    /* a0 group, a1 disabled members */
+    case SW_LAG_DISABLE:
+        sw_rc = ita_lag_member_disable(&sw_dev, (unsigned)sw_arg[0], (uint32_t)sw_arg[1]);
         break;
     default:
         sw_rc = ITA_ERR_ARG;

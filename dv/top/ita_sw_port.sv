@@ -88,6 +88,13 @@ class ita_sw_port;
   localparam int SW_ADM_PORT = 68;
   localparam int SW_ADM_QUEUE = 69;
   localparam int SW_PARSE_DEPTH = 70;
+  // Flow hash, ECMP and link aggregation.
+  localparam int SW_HASH_CONFIG = 71;
+  localparam int SW_ECMP_MEMBER = 72;
+  localparam int SW_ECMP_BUCKET = 73;
+  localparam int SW_LAG_MEMBER = 74;
+  localparam int SW_LAG_BUCKET = 75;
+  localparam int SW_LAG_DISABLE = 76;
   // Driver return code of success (ita_driver.h).
   localparam int ITA_OK = 0;
 

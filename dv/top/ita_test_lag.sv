@@ -1,6 +1,8 @@
 // ita_test_lag: link aggregation (load-balancing chapter, "Link aggregation"), every frame and
 // counter against the reference model, which chooses members from the chapter's hash and
-// rules. Set-up through the AXI4-Lite agent: a random hash seed; group 0 of the lower half of
+// rules. Set-up through the software driver (ita_hash_config, ita_lag_member_write,
+// ita_lag_bucket_write, ita_lag_member_disable; each table entry read back through the table
+// access) and the AXI4-Lite agent: a random hash seed; group 0 of the lower half of
 // the MAC ports (every member entry in use, two shares per port at Lab-min), group 1 of the
 // next quarter (half its entries enabled, random buckets that fail over from the disabled
 // entries); the other ports stand alone; stations on every port, unknown destinations flooded;
@@ -43,14 +45,40 @@ class ita_test_lag extends ita_test_l3_base;
   endfunction
 
   // A table write, taken into the model when the block answers TBL_OK, and read back.
+  // A table write through the driver (ita_lag_member_write, ita_lag_bucket_write), taken into
+  // the model when the block answers TBL_OK, then read back through the table access.
   task automatic lag_tbl(ita_pkg::ita_table_e t, int unsigned index, logic [127:0] w);
-    bit           ok;
-    logic [127:0] mask;
+    int                               rc;
+    logic                     [  1:0] resp;
+    ita_pkg::ita_tbl_status_e         st;
+    logic                     [ 23:0] idx;
+    logic                     [127:0] rd;
+    logic                     [127:0] mask;
     mask = (t == ita_pkg::TBL_LAG_BUCKET) ? 128'(members - 1) : 128'h1F;
-    tbl_write_readback(t, index, w, mask, ok);
-    if (!ok) return;
+    if (t == ita_pkg::TBL_LAG_BUCKET) begin
+      ita_sw_port::call(env, ita_sw_port::SW_LAG_BUCKET, int'(index), int'(w[2:0]), 0, 0, 0, rc);
+    end else begin
+      ita_sw_port::call(env, ita_sw_port::SW_LAG_MEMBER, int'(index), int'(w[3:0]), int'(w[4]), 0,
+                        0, rc);
+    end
+    if (rc != ita_sw_port::ITA_OK || ita_sw_out(1) != int'(ita_pkg::TBL_OK)) begin
+      ita_log::error($sformatf(
+                     "table %s index %0d write by the driver: rc %0d status %0d",
+                     t.name(),
+                     index,
+                     rc,
+                     ita_sw_out(
+                         1
+                     )
+                     ));
+      return;
+    end
     if (t == ita_pkg::TBL_LAG_BUCKET) env.model.lag.bucket[index] = int'(w & mask);
     else env.model.lag.member[index] = 5'(w);
+    env.regs.tbl(t, ita_pkg::TBL_OP_READ, 24'(index), '0, 0, 1, 1'b0, resp, st, idx, rd);
+    if (st != ita_pkg::TBL_OK || rd !== (w & mask))
+      ita_log::error($sformatf("table %s index %0d reads %0h (%s)", t.name(), index, rd, st.name()
+                     ));
   endtask
 
   task automatic member_write(int unsigned g, int unsigned m, bit en, int unsigned port);
@@ -61,8 +89,10 @@ class ita_test_lag extends ita_test_l3_base;
   // under traffic sets the old one as the alternative first).
   task automatic set_disable(int unsigned g, logic [7:0] bits);
     logic [31:0] v;
+    int          rc;
     env.model.lag.disable_bits[g] = bits & 8'((1 << members) - 1);
-    env.regs.wr(A_LAG_DISABLE + 16'(4 * g), 32'(bits));
+    ita_sw_port::call(env, ita_sw_port::SW_LAG_DISABLE, int'(g), int'(bits), 0, 0, 0, rc);
+    if (rc != ita_sw_port::ITA_OK) ita_log::error($sformatf("ita_lag_member_disable: rc %0d", rc));
     env.regs.rd(A_LAG_DISABLE + 16'(4 * g), v);
     if (v != 32'(env.model.lag.disable_bits[g]))
       ita_log::error($sformatf("LAG_MEMBER_DISABLE[%0d] reads %0h after %0h", g, v, bits));
@@ -183,6 +213,7 @@ class ita_test_lag extends ita_test_l3_base;
     int unsigned           moved;
     int unsigned           first;
     ita_lb_pkg::ita_hash_t seed;
+    int                    rc;
     np       = env.np;
     members  = env.cfg.lag_members;
     buckets  = ita_lb_pkg::lb_lag_buckets(env.cfg);
@@ -195,8 +226,12 @@ class ita_test_lag extends ita_test_l3_base;
       set_router_mac(p, 48'h02_52_00_00_00_00 | 48'(p + 1) | (48'($urandom_range(255)) << 16));
     end
     configure(32'h1);
+    // The hash registers and the groups through the driver.
+    ita_sw_port::call(env, ita_sw_port::SW_INIT, 0, 0, 0, 0, 0, rc);
+    if (rc != ita_sw_port::ITA_OK) ita_log::error($sformatf("ita_init: rc %0d", rc));
     seed = $urandom();
-    env.regs.wr(A_HASH_SEED, seed);
+    ita_sw_port::call(env, ita_sw_port::SW_HASH_CONFIG, int'(seed), 32'hFF, 0, 0, 0, rc);
+    if (rc != ita_sw_port::ITA_OK) ita_log::error($sformatf("ita_hash_config: rc %0d", rc));
     env.model.l3.hash_cfg.seed = seed;
     // Next hops to port 0 (a member of group 0) and to the last port (alone), their routes.
     for (int unsigned n = NH_LAG; n <= NH_LONE; n++) begin

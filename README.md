@@ -157,15 +157,17 @@ packet against the reference model.
   `HASH_FIELDS`, `HASH_CTRL`), 512 (4) ECMP groups of up to 16 (4) members named by an
   `NH_GROUP` next hop with the ECMP bit, 64 (16) buckets per group with failover to the next
   enabled member (disabling a member moves only its buckets), `DROP_GROUP_EMPTY`;
-  `TBL_ECMP_GROUP`, `TBL_ECMP_BUCKET`, read with the next-hop table (no added cycle). ECMP
-  trace fields and driver calls are not built.
+  `TBL_ECMP_GROUP`, `TBL_ECMP_BUCKET`, read with the next-hop table (no added cycle); driver
+  calls `ita_hash_config`, `ita_ecmp_member_write`, `ita_ecmp_bucket_write`. ECMP trace fields
+  are not built.
 - **Link aggregation**: 8 (2) groups of up to 8 (4) member ports, 32 (16) buckets per group on
   hash bits 16 and up with the ECMP failover; a destination port of a MAC entry, a next hop or
   an ECMP member that is a member port stands for its group's chosen member; floods send one
   copy per group and none back to the ingress group; station moves compare groups;
   `LAG_MEMBER_DISABLE` (one write takes a member out, only its buckets move), `TBL_LAG_GROUP`,
-  `TBL_LAG_BUCKET`, with no cycle added at the merges. One copy per group of a multicast
-  group's list, trace fields and driver calls are not built.
+  `TBL_LAG_BUCKET`, with no cycle added at the merges; driver calls `ita_lag_member_write`,
+  `ita_lag_bucket_write`, `ita_lag_member_disable`. One copy per group of a multicast group's
+  list and trace fields are not built.
 - **Multicast replicator**: 1,024 (8) groups and 9,216 (40) replication-list nodes, so that
   every group can hold every port at once (port,
   queue, edit index), one node read per cycle, copies by reference (one stored packet, its copy
@@ -294,8 +296,8 @@ write, and a compressed trie node that would shrink the prefix-match memory; a r
 and a bridged frame within the 40-cycle idle latency; the abort of a timed-out access in the table owners other
 than the buffer manager, live counter and histogram row writes, free-list repair and writable
 counts of a stopped queue; the port reset in the middle of a frame before any lookup; the RFC
-3443 pipe and uniform TTL models; the trace fields and driver calls of ECMP and link
-aggregation, one copy per LAG group of a multicast group's list.
+3443 pipe and uniform TTL models; the trace fields of ECMP and link aggregation, one copy per
+LAG group of a multicast group's list.
 
 ## Known issues
 
