@@ -129,8 +129,6 @@ Features not built yet
   - the hash, the group and the chosen member in the trace record, and the hash in the
     decision record (it is carried in the resolver's routed path only); a LAG member has no
     counter of its own beyond its port's;
-  - the driver calls ``ita_ecmp_member_write`` and ``ita_ecmp_bucket_write`` are not run by a
-    test (``ita_hash_config`` and the LAG calls are, by ``lag``);
   - an ECMP member's egress port is written in its group entry beside its next hop (the next hop
     is not read a second time): software keeps the two equal;
   - ``make synth UNIT=ita_lb_select CONFIG=edge_switch`` (ECMP sizes) fails alone: worst slack

@@ -2393,7 +2393,9 @@ the design.
 Runs of this change (Lab-min): ``ita_lag_select_tb`` (both configurations, seeds 1 and 2),
 ``ita_lb_select_tb`` (behavioural and macro RAMs) and ``.lab``, ``ita_flow_hash_tb`` (both
 variants), ``ita_ctrl_tb`` (both configurations), ``registers`` (seed 1), ``sw_driver``,
-``ecmp`` and ``lag`` (seeds 1 and 2) passing on the last commit of the change; ``lag``
+``ecmp`` and ``lag`` (seeds 1 and 2) passing on the last commit of the change (``ecmp`` now
+writes its group tables through ``ita_ecmp_member_write`` and ``ita_ecmp_bucket_write``:
+1,715 and 1,743 frames, 1,272 and 1,176 through members on all four ports); ``lag``
 (seeds 1 and 2): 1,654 and 1,645 frames, the three member ports of the groups used, 196 and
 146 same-group drops, 245 and 277 floods, 54 and 45 frames to the empty group,
 ``lag_failover_surviving_flows_moved`` 0 in both. Edge-switch: see the known issues for what

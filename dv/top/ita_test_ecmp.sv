@@ -3,7 +3,8 @@
 // "Flow hash" and "ECMP"; the model computes the hash from the chapter's polynomial). Set-up
 // through the AXI4-Lite agent: router MACs, L3_CTRL, the hash registers (a random seed, a field
 // select with every field, the symmetric option in some seeds), member next hops forwarding to
-// the MAC ports, the ECMP next hops (NH_GROUP with the ECMP bit) of a full group (one member
+// the MAC ports, the group tables through the software driver (ita_ecmp_member_write,
+// ita_ecmp_bucket_write; each entry read back through the table access), the ECMP next hops (NH_GROUP with the ECMP bit) of a full group (one member
 // per bucket class, members on every port) and of a group of two members, an ECMP next hop
 // whose group has no enabled member (DROP_GROUP_EMPTY), and routes of both families to them.
 // Flows: a pool of routed frames (random 5-tuples), each sent several times from one port, so
@@ -39,9 +40,17 @@ class ita_test_ecmp extends ita_test_l3_base;
   endfunction
 
   // Table writes, taken into the model when the block answers TBL_OK.
+  // Table writes through the driver (ita_ecmp_member_write, ita_ecmp_bucket_write), taken
+  // into the model when the block answers TBL_OK, each read back through the table access.
   task automatic ecmp_tbl(ita_pkg::ita_table_e t, int unsigned index, logic [127:0] w);
     bit ok;
-    tbl_write_readback(t, index, w, (t == ita_pkg::TBL_ECMP_BUCKET) ? 128'hF : 128'h1FFFF, ok);
+    if (t == ita_pkg::TBL_ECMP_BUCKET) begin
+      sw_tbl_write(ita_sw_port::SW_ECMP_BUCKET, int'(index), int'(w[3:0]), 0, 0, t, index, w,
+                   128'hF, ok);
+    end else begin
+      sw_tbl_write(ita_sw_port::SW_ECMP_MEMBER, int'(index), int'(w[11:0]), int'(w[15:12]),
+                   int'(w[16]), t, index, w, 128'h1FFFF, ok);
+    end
     if (!ok) return;
     if (t == ita_pkg::TBL_ECMP_BUCKET) env.model.l3.ecmp_bucket[index] = int'(w[3:0]);
     else env.model.l3.ecmp_member[index] = w[16:0];
@@ -100,6 +109,7 @@ class ita_test_ecmp extends ita_test_l3_base;
     buckets = ita_lb_pkg::lb_ecmp_buckets(env.cfg);
     nh_base = env.cfg.ecmp_groups;
     wait_l3_ready();
+    sw_init();
     env.install_stations(2, 1);
     for (int unsigned p = 0; p <= np; p++) begin
       set_router_mac(p, 48'h02_52_00_00_00_00 | 48'(p + 1) | (48'($urandom_range(255)) << 16));

@@ -122,24 +122,41 @@ virtual class ita_test_l3_base extends ita_test_base;
     end
   endtask
 
-  // A table write answered TBL_OK (ok), then read back through the table access: the entry
-  // read must be w under mask.
-  task automatic tbl_write_readback(ita_pkg::ita_table_e t, int unsigned index, logic [127:0] w,
-                                    logic [127:0] mask, output bit ok);
+  // A table write by the software driver (function fn of ita_sw_port, arguments a0 to a3),
+  // answered ITA_OK and TBL_OK (ok), then read back through the table access: the entry read
+  // must be w under mask.
+  task automatic sw_tbl_write(int fn, int a0, int a1, int a2, int a3, ita_pkg::ita_table_e t,
+                              int unsigned index, logic [127:0] w, logic [127:0] mask,
+                              output bit ok);
+    int                               rc;
     logic                     [  1:0] resp;
     ita_pkg::ita_tbl_status_e         st;
     logic                     [ 23:0] idx;
     logic                     [127:0] rd;
-    env.regs.tbl(t, ita_pkg::TBL_OP_WRITE, 24'(index), w, 1, 0, 1'b0, resp, st, idx, rd);
-    ok = (st == ita_pkg::TBL_OK);
+    ita_sw_port::call(env, fn, a0, a1, a2, a3, 0, rc);
+    ok = (rc == ita_sw_port::ITA_OK) && (ita_sw_out(1) == int'(ita_pkg::TBL_OK));
     if (!ok) begin
-      ita_log::error($sformatf("table %s index %0d write: %s", t.name(), index, st.name()));
+      ita_log::error($sformatf(
+                     "table %s index %0d write by the driver: rc %0d status %0d",
+                     t.name(),
+                     index,
+                     rc,
+                     ita_sw_out(
+                         1
+                     )
+                     ));
       return;
     end
     env.regs.tbl(t, ita_pkg::TBL_OP_READ, 24'(index), '0, 0, 1, 1'b0, resp, st, idx, rd);
     if (st != ita_pkg::TBL_OK || rd !== (w & mask))
       ita_log::error($sformatf("table %s index %0d reads %0h (%s)", t.name(), index, rd, st.name()
                      ));
+  endtask
+
+  task automatic sw_init();
+    int rc;
+    ita_sw_port::call(env, ita_sw_port::SW_INIT, 0, 0, 0, 0, 0, rc);
+    if (rc != ita_sw_port::ITA_OK) ita_log::error($sformatf("ita_init: rc %0d", rc));
   endtask
 
   // Port p's next stream frame as a new flow (a random IPv4 source address and UDP source

@@ -48,37 +48,19 @@ class ita_test_lag extends ita_test_l3_base;
   // A table write through the driver (ita_lag_member_write, ita_lag_bucket_write), taken into
   // the model when the block answers TBL_OK, then read back through the table access.
   task automatic lag_tbl(ita_pkg::ita_table_e t, int unsigned index, logic [127:0] w);
-    int                               rc;
-    logic                     [  1:0] resp;
-    ita_pkg::ita_tbl_status_e         st;
-    logic                     [ 23:0] idx;
-    logic                     [127:0] rd;
-    logic                     [127:0] mask;
+    bit           ok;
+    logic [127:0] mask;
     mask = (t == ita_pkg::TBL_LAG_BUCKET) ? 128'(members - 1) : 128'h1F;
     if (t == ita_pkg::TBL_LAG_BUCKET) begin
-      ita_sw_port::call(env, ita_sw_port::SW_LAG_BUCKET, int'(index), int'(w[2:0]), 0, 0, 0, rc);
+      sw_tbl_write(ita_sw_port::SW_LAG_BUCKET, int'(index), int'(w[2:0]), 0, 0, t, index, w, mask,
+                   ok);
     end else begin
-      ita_sw_port::call(env, ita_sw_port::SW_LAG_MEMBER, int'(index), int'(w[3:0]), int'(w[4]), 0,
-                        0, rc);
+      sw_tbl_write(ita_sw_port::SW_LAG_MEMBER, int'(index), int'(w[3:0]), int'(w[4]), 0, t, index,
+                   w, mask, ok);
     end
-    if (rc != ita_sw_port::ITA_OK || ita_sw_out(1) != int'(ita_pkg::TBL_OK)) begin
-      ita_log::error($sformatf(
-                     "table %s index %0d write by the driver: rc %0d status %0d",
-                     t.name(),
-                     index,
-                     rc,
-                     ita_sw_out(
-                         1
-                     )
-                     ));
-      return;
-    end
+    if (!ok) return;
     if (t == ita_pkg::TBL_LAG_BUCKET) env.model.lag.bucket[index] = int'(w & mask);
     else env.model.lag.member[index] = 5'(w);
-    env.regs.tbl(t, ita_pkg::TBL_OP_READ, 24'(index), '0, 0, 1, 1'b0, resp, st, idx, rd);
-    if (st != ita_pkg::TBL_OK || rd !== (w & mask))
-      ita_log::error($sformatf("table %s index %0d reads %0h (%s)", t.name(), index, rd, st.name()
-                     ));
   endtask
 
   task automatic member_write(int unsigned g, int unsigned m, bit en, int unsigned port);
@@ -227,8 +209,7 @@ class ita_test_lag extends ita_test_l3_base;
     end
     configure(32'h1);
     // The hash registers and the groups through the driver.
-    ita_sw_port::call(env, ita_sw_port::SW_INIT, 0, 0, 0, 0, 0, rc);
-    if (rc != ita_sw_port::ITA_OK) ita_log::error($sformatf("ita_init: rc %0d", rc));
+    sw_init();
     seed = $urandom();
     ita_sw_port::call(env, ita_sw_port::SW_HASH_CONFIG, int'(seed), 32'hFF, 0, 0, 0, rc);
     if (rc != ita_sw_port::ITA_OK) ita_log::error($sformatf("ita_hash_config: rc %0d", rc));

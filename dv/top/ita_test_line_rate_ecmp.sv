@@ -29,6 +29,7 @@ class ita_test_line_rate_ecmp extends ita_test_ecmp;
     buckets = ita_lb_pkg::lb_ecmp_buckets(env.cfg);
     nh_base = env.cfg.ecmp_groups;
     wait_l3_ready();
+    sw_init();
     env.install_stations(4, 0);
     env.line_rate_unicast(60);
     for (int unsigned p = 0; p <= np; p++) begin

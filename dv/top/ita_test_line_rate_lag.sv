@@ -27,6 +27,7 @@ class ita_test_line_rate_lag extends ita_test_lag;
     members = env.cfg.lag_members;
     buckets = ita_lb_pkg::lb_lag_buckets(env.cfg);
     wait_l3_ready();
+    sw_init();
     env.install_stations(4, 0);
     env.line_rate_unicast(60);
     for (int unsigned p = 0; p <= np; p++) set_router_mac(p, 48'h02_52_00_00_00_10 + 48'(p));
