@@ -239,11 +239,11 @@ Destination ports. A destination port ``p`` given by a MAC entry (rule 6d), by a
 ``NH_FORWARD`` next hop (rules 5f and 5g) or by the chosen ECMP member (rule 5e2) that is a
 member port of group ``k`` names group ``k``. The rules then read, for such a ``p``:
 
-   L1. the ingress port ``src_port`` is a member port of the same group ``k`` (bridged frames
-       only, rule 6a): drop, ``DROP_SAME_PORT``;
-   L2. group ``k`` has no enabled member: drop, ``DROP_GROUP_EMPTY``;
-   L3. otherwise the rule goes on with the chosen member's port in place of ``p``: its egress
-       enable is checked (``DROP_EGRESS_DISABLED``) and the frame is forwarded to it.
+* L1: the ingress port ``src_port`` is a member port of the same group ``k`` (bridged frames
+  only, rule 6a): drop, ``DROP_SAME_PORT``;
+* L2: group ``k`` has no enabled member: drop, ``DROP_GROUP_EMPTY``;
+* L3: otherwise the rule goes on with the chosen member's port in place of ``p``: its egress
+  enable is checked (``DROP_EGRESS_DISABLED``) and the frame is forwarded to it.
 
 A port that is no member port is a destination as before. (A group is named by a member port
 instead of a port number of its own: the port field is 4 bits wide, and past the CPU port it
