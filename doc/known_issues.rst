@@ -136,10 +136,12 @@ Features not built yet
     multiplexer and the member choice to ``o_payload`` (30 % of the period as input and as output
     delay); the resolver ties that input to zero, and the choice feeds the routed merge in the
     same cycle (the resolver's own figure is in the load-balancing chapter).
-  - not timed: ``make synth UNIT=ita_lag_select`` and ``UNIT=ita_action_resolver`` (both
-    configurations) with the link-aggregation logic; the stage after the member choice (every
-    port value's resolution from the registered group map and choices) and the routed merge's
-    16-to-1 selection of the map by the chosen ECMP member's port are the longest new paths;
+  - ``make synth UNIT=ita_action_resolver CONFIG=edge_switch`` fails: -615.2 ps worst slack,
+    273 failing endpoints, all in the decision FIFO's registers, on the routed merge's path
+    from the ECMP member table's group register through the member-disable multiplexer, the
+    member choice, the LAG map selection, the routed merge and the ACL merge (the ECMP choice
+    needs a register of its own before the merge, a stage the routed path does not have yet);
+    not timed: ``UNIT=ita_lag_select`` alone and the resolver at Lab-min;
   - not run in Edge-switch: ``lag``, ``line_rate_lag`` (the ``make perf`` figures
     ``lag_share_max_error_pct`` and ``lag_failover_surviving_flows_moved`` have no Edge-switch
     value yet), and ``ecmp`` after the member choice moved into ``ita_lb_choice``.

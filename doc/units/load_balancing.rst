@@ -184,9 +184,17 @@ stages with three delay registers fewer). ``make synth UNIT=ita_lb_select CONFIG
 ITA_UNIT_PARAMS="GROUPS 512"`` fails alone: worst slack -415.8 ps (20,717 cells), on paths from
 the member-disable input (480 ps input delay) through the 512-to-1 disable multiplexer and the
 member choice to ``o_payload`` (480 ps output delay); in the resolver that input is tied to
-zero and the choice feeds the routed merge (known issues). ``UNIT=ita_lag_select`` and
-``UNIT=ita_action_resolver`` with the link-aggregation logic have not been timed: their runs
-waited for the machine's synthesis lock past the end of this work (known issues).
+zero and the choice feeds the routed merge (known issues). ``make synth
+UNIT=ita_action_resolver CONFIG=edge_switch`` with the ECMP and link-aggregation logic fails:
+worst slack -615.2 ps, total -150,351.2 ps (93,696 cells, 83,267.2 um2 with the macros; the
+LAG block ``u_lag`` 13,156 cells, 1,605.6 um2), every one of the 273 failing endpoints in the
+decision FIFO's output and write registers; the worst path runs from the ECMP member table's
+group register in ``ita_lb_select`` through the 512-to-1 member-disable multiplexer (the
+input is tied to zero in the resolver, but the hierarchical synthesis keeps the unit's
+boundary), the member choice, the LAG map's 16-to-1 selection by the member's port, the
+routed merge and the ACL merge into the FIFO (2,206.7 ps arrival). No endpoint inside
+``u_lag`` fails. ``UNIT=ita_lag_select`` alone and the resolver at Lab-min have not been
+timed (known issues).
 
 Member table storage: one row per group of ``ecmp_members * 17`` bits (272 bits at
 Edge-switch, 68 at Lab-min), so that one read gives every member for the failover. Bucket table
