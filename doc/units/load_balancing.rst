@@ -193,8 +193,10 @@ group register in ``ita_lb_select`` through the 512-to-1 member-disable multiple
 input is tied to zero in the resolver, but the hierarchical synthesis keeps the unit's
 boundary), the member choice, the LAG map's 16-to-1 selection by the member's port, the
 routed merge and the ACL merge into the FIFO (2,206.7 ps arrival). No endpoint inside
-``u_lag`` fails. ``UNIT=ita_lag_select`` alone and the resolver at Lab-min have not been
-timed (known issues).
+``u_lag`` fails. ``make synth UNIT=ita_lag_select CONFIG=edge_switch`` meets the clock: worst
+slack +476.1 ps (13,143 cells, 1,606.0 um2), on the path from the member-disable input (480 ps
+input delay) through a group's member choice into its chosen-port register. The resolver at
+Lab-min has not been timed (known issues).
 
 Member table storage: one row per group of ``ecmp_members * 17`` bits (272 bits at
 Edge-switch, 68 at Lab-min), so that one read gives every member for the failover. Bucket table
