@@ -141,8 +141,8 @@ Features not built yet
     from the ECMP member table's group register through the member-disable multiplexer, the
     member choice, the LAG map selection, the routed merge and the ACL merge (the ECMP choice
     needs a register of its own before the merge, a stage the routed path does not have yet);
-    not timed: the resolver at Lab-min (``ita_lag_select`` alone meets the clock in
-    Edge-switch, +476.1 ps);
+    at Lab-min the resolver meets the clock (+166.3 ps) and ``ita_lag_select`` alone meets it
+    in Edge-switch (+476.1 ps);
   - not run in Edge-switch: ``lag``, ``line_rate_lag`` (the ``make perf`` figures
     ``lag_share_max_error_pct`` and ``lag_failover_surviving_flows_moved`` have no Edge-switch
     value yet), and ``ecmp`` after the member choice moved into ``ita_lb_choice``.
