@@ -31,9 +31,11 @@ File                          Contents
 ``ita_res_learn_hold.sv``     learn requests held until the packet's end on the bus, dropped
                               for a packet cut by a port reset (see "Learning")
 ``ita_action_resolver.sv``    key building, rules, delay line, merge, learn, FIFO, credits
-``ita_lb_pkg.sv``,            the flow hash and the ECMP group tables, read with the
-``ita_flow_hash.sv``,         next-hop table (:doc:`load_balancing`)
-``ita_lb_select.sv``
+``ita_lb_pkg.sv``,            the flow hash, the ECMP group tables, read with the
+``ita_flow_hash.sv``,         next-hop table, and the link-aggregation groups, whose
+``ita_lb_choice.sv``,         destination map meets the bridged merge (:doc:`load_balancing`)
+``ita_lb_select.sv``,
+``ita_lag_select.sv``
 ============================  ============================================================
 
 Pipeline
@@ -244,6 +246,11 @@ port index ``CFG.num_ports``; ``QPP`` is ``CFG.queues_per_port``.
    c. hit with a disabled egress port (``enable == 0``, or ``dst_port > CPU``): drop,
       ``DROP_EGRESS_DISABLED``;
    d. other hit: ``ACT_FORWARD`` to ``dst_port``;
+
+   A ``dst_port`` that is a member port of a link-aggregation group names the group: rules L1
+   to L3 of :doc:`load_balancing`, "Link aggregation", replace it by the group's chosen member
+   (or drop the frame) before rules 6a to 6d, and a flood leaves one copy per group. The same
+   holds for the port of rules 5e2, 5f and 5g.
    b0. miss of the broadcast address (``dmac`` all ones) with ``FLOOD_CTRL.bcast_flood`` set:
       flood (below), whatever the miss policy;
    e. miss with ``MISS_TRAP``: ``ACT_TRAP``, ``TRAP_DMAC_MISS``;
