@@ -559,9 +559,20 @@ class ita_env;
     return n;
   endfunction
 
-  // Waits until every driver has sent its frames and every expected frame has been seen, or
-  // until nothing has been delivered for idle_limit core cycles (the watchdog: the remaining
-  // frames become missing and must be explained by the counters), or max_cycles pass.
+  // Ingress frames sent but not yet given to the model: a frame leaves its driver's count at
+  // its last beat, but enters the scoreboard's expected frames only at the next service()
+  // (every POLL_PS), so between the two neither count shows it.
+  function int unsigned monitors_pending();
+    int unsigned n;
+    n = cpu.rx_mon.vif.mq_len.size() + cpu.rx_mon.out.size();
+    foreach (ports[p]) n += ports[p].rx_mon.vif.mq_len.size() + ports[p].rx_mon.out.size();
+    return n;
+  endfunction
+
+  // Waits until every driver has sent its frames, the model has taken them (monitors_pending)
+  // and every expected frame has been seen, or until nothing has been delivered for idle_limit
+  // core cycles (the watchdog: the remaining frames become missing and must be explained by
+  // the counters), or max_cycles pass.
   // Without close_at_end the frames still expected stay expected (a pause between phases).
   task automatic drain(input longint unsigned idle_limit = 20000,
                        input longint unsigned max_cycles = 2000000, input bit close_at_end = 1'b1);
@@ -574,8 +585,8 @@ class ita_env;
     while (cyc < max_cycles) begin
       #(100 * 1600ps);
       cyc += 100;
-      if (drivers_pending() == 0 && sb.pending() == 0) break;
-      if (sb.n_matched != last_matched || drivers_pending() != 0) begin
+      if (drivers_pending() == 0 && monitors_pending() == 0 && sb.pending() == 0) break;
+      if (sb.n_matched != last_matched || drivers_pending() != 0 || monitors_pending() != 0) begin
         idle         = 0;
         last_matched = sb.n_matched;
       end else begin
