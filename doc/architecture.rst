@@ -158,11 +158,11 @@ counts. The port clock runs at 5/8 of the core clock, so the two crossings toget
 fixed time at a given port, but the split between them moves with the frame's phase. "Before"
 is the design that measured 44.9 to 45.6 cycles; "budget" is each unit's share of the limit of
 40, measured on this design (``idle_latency``, seed 1: 38.5 to 39.2, in 5.0 to 5.9, parse 6.0,
-resolve 6.0, out 20.7 to 21.5). That measurement included a fetch of the dual-clock FIFOs on
-the synchronized Gray pointer, one read-clock cycle earlier in each stream-mode crossing (the
-egress FIFO row and the descriptor crossing of the ingress row); that fetch was taken out (it
-delayed multicast copies in Lab-min, cause not found; common cells chapter), and the tree
-measures 41.7 cycles (``idle_latency``, seed 1): the budget is not met.
+resolve 6.0, out 20.7 to 21.5), including the fetch of the dual-clock FIFOs on the
+synchronized Gray pointer, one read-clock cycle earlier in each stream-mode crossing (the
+egress FIFO row and the descriptor crossing of the ingress row). The present tree measures
+37.6 to 39.3 cycles (``idle_latency``, seed 1: in 5.1 to 6.0, parse 6.0, resolve 6.0, out
+20.5 to 21.9), 41.7 without that fetch.
 
 ==========================================================  =============  =============
 Segment (unit)                                              Before         Budget
@@ -215,7 +215,7 @@ The resolver's share is that of a bridged frame: a routed frame adds the route l
 next-hop read (``LPM_LATENCY`` and two cycles, :doc:`units/action_resolver`), whose share belongs
 to the prefix-match engine (``idle_latency_routed``, listed in :doc:`known_issues`). The buffer
 manager writes the frame's cells while it is being parsed and looked up, so cell writes are off
-the critical path. The margin is 0.8 cycles at the worst port phase; the levers not built (an
+the critical path. The margin is 0.7 cycles at the worst port phase; the levers not built (an
 exact-match key sent from the VLAN stage, a decision that meets an empty queue without the
 enqueue, the cell read overlapped with the scheduler's decision on an idle port, the egress
 FIFOs' RAM word offered at once) are in :doc:`known_issues`. Each changed unit is timed alone (``make synth UNIT=...``) in its chapter.

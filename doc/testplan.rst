@@ -154,9 +154,9 @@ Figures named here are printed as ``FIGURE`` lines by the tests and collected by
    * - Idle switch: at most 40 core cycles from the last ingress word to the first egress word
      - ``idle_latency`` (Edge-switch)
      - ``idle_latency_cycles``
-     - known fail: 41.7 cycles (seed 1; 45.6 before the changes of the architecture chapter's
-       cycle budget, 39.2 with the dual-clock FIFOs' earlier fetch, taken out); the routed form
-       ``idle_latency_routed`` 72.1 (known issue)
+     - passing: 39.3 cycles (seed 1; 45.6 before the changes of the architecture chapter's
+       cycle budget, 41.7 without the dual-clock FIFOs' earlier fetch); the routed form
+       ``idle_latency_routed`` 69.7 (known issue)
    * - Registers: every register's address, reset value and access type from the table
        generated from the register description; byte strobes; SLVERR with zero data on every
        unmapped word address of 0x0000-0x0FFF and a sample above
@@ -3282,3 +3282,41 @@ each fixed or listed before the next run:
   without a verdict; every top-level run now stops at 100 errors with its FAIL line, and the
   ``acl`` test's cycle watchdog is 800,000 core cycles in Lab-min (its run takes about
   220,000).
+
+Dual-clock FIFO fetch
+---------------------
+
+The stream-mode fetch on the synchronized Gray pointer (common cells chapter) is back; with it
+three Lab-min tests had failed. Each was traced on waveforms of that design (seed 1):
+
+* ``mcast_full_group``: "5 copies not delivered" was reported about 200 core cycles after the
+  frame's last ingress beat, before any copy could leave (the copies left 30 to 190 cycles
+  later; the run's 184 copies were all delivered and every counter matched). The environment's
+  drain ended at once: a frame leaves its driver's count at its last beat but becomes an
+  expected frame only at the next service of the monitors (every eight core cycles), and the
+  drain's check, every 100 cycles, fell between the two. The drain now also waits for frames
+  held in the ingress monitors (``monitors_pending``). Seen failing first: ``mcast_full_group``
+  (Lab-min, seed 1) on the design with the fetch and the old environment; passing with the
+  fixed environment on the same design.
+* ``dwrr_sporadic``: in burst 1 the sporadic queue emptied between its second and third frame
+  (port 0 served each frame as it arrived) with a deficit of +6562, which the egress scheduler
+  chapter's empty-queue rule clears; the third frame was sent from 0 and left the queue at
+  -1466, the figure the test reads as a reset before the charge. The design follows the
+  chapter; the test's premise that a burst waits in its queue whole did not hold. Listed as a
+  known fail in Lab-min (known issues); a test that pauses port 0 until the burst is queued was
+  tried and left out (no progress after burst 0).
+* ``scenario_routing``: frame 235 (port 3, 1,380 bytes) was dropped by an ingress overflow the
+  model does not predict. All four ingress data FIFOs filled together from about core cycle
+  17,500 while the bus took a word nearly every cycle: the scenario sends 60 frames per port
+  back to back on four 25 Gb/s ports, more than Lab-min's 128-bit core bus carries (80 Gb/s
+  less the aligned starts), so whether the last frames fit is timing-dependent. The data FIFOs
+  run in packet mode, which the fetch does not change. Listed as a known fail (known issues).
+
+Run on this state (seed 1 unless named): ``idle_latency`` passes in Edge-switch with 39.3
+cycles at the worst port phase (37.6 to 39.3 for the 60-byte frames) and
+``idle_latency_routed`` measures 69.7 (known fail); in Lab-min ``mcast_full_group``,
+``mcast_full_groups``, ``multicast`` (seeds 1, 2, 3) and ``random_unicast`` (seeds 1, 2) pass,
+``sched_corner`` stays a known fail, and ``dwrr_sporadic`` and ``scenario_routing`` fail as
+listed; every ``ita_async_fifo_tb`` variant passes (its idle-latency check is again at most four
+read-clock edges, three with ``OUT_REG = 0``). Not run on this state: the Edge-switch runs of
+``dwrr_sporadic``, ``scenario_routing``, ``mcast_full_group`` and ``multicast``.

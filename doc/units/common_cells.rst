@@ -84,12 +84,14 @@ Cells
   read cycle less), and enters the buffer unchanged if it is not taken then; the reader treats
   ``o_rd_data`` as a RAM output (selects only before its next register). ``o_wr_free`` and
   ``o_rd_count`` are conservative. ``PACKET_MODE = 0``: the write pointer crosses in Gray
-  code and is converted into a binary pointer register of the read side, which the fetch logic
-  and ``o_rd_count`` use. A word written at a write-clock edge is on ``o_rd_valid`` after four
-  to five read-clock edges (``OUT_REG = 1``). A fetch on the synchronizer's output itself (one
-  read cycle earlier) was built and taken out: with it, multicast copies in Lab-min were
-  delivered thousands of cycles late (``mcast_full_group``) and DWRR and ingress-overflow
-  checks failed (``dwrr_sporadic``, ``scenario_routing``); its fault was not found.
+  code; the fetch logic compares the synchronizer's output with the Gray code of its fetch
+  pointer (equal codes mean equal pointers), so the RAM read starts in the cycle after the
+  second synchronizer edge; ``o_rd_count`` comes from the binary pointer register one cycle
+  later. A word written at a write-clock edge is on ``o_rd_valid`` after three to four
+  read-clock edges (``OUT_REG = 1``). The compare needs no Gray-to-binary conversion in front
+  of the RAM's read enable. The earlier fetch moves
+  every stream-mode crossing by one read cycle; the three Lab-min tests that failed with it
+  were checks that depended on that timing (test plan, "Dual-clock FIFO fetch").
   ``PACKET_MODE = 1``: entries become readable only after ``i_wr_commit`` (a write in the same
   cycle is included); ``i_wr_drop`` rewinds the write pointer to the last commit (a write in
   the same cycle is discarded); commit and drop never come in the same cycle (assertion). The

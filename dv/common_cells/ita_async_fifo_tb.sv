@@ -5,8 +5,7 @@
 // drop cycle); the model appends a packet only at its commit, so any entry seen before its
 // commit is an error. The fill levels must never exceed the model's (conservative) and must
 // equal it once both sides are idle. Phases: idle latency (a word written, or committed, into
-// the empty FIFO is on o_rd_valid after at most four read-clock edges in packet mode, five in
-// stream mode, one fewer with OUT_REG = 0),
+// the empty FIFO is on o_rd_valid after at most four read-clock edges, three with OUT_REG = 0),
 // random traffic, a reset of one side under traffic (both sides must empty and restart), random
 // traffic, a full-rate window (the slower side must transfer on every cycle), fill to full, and
 // drain.
@@ -25,9 +24,8 @@ module ita_async_fifo_tb #(
   localparam int unsigned MAX_PACKET = 12;
   localparam int unsigned FULL_RATE_PACKET = 8;
   // Read-clock edges after the write (commit) edge until the word is on o_rd_valid: two
-  // synchronizer edges, the stream mode's binary pointer register, the RAM read, and the output
-  // register unless OUT_REG = 0.
-  localparam int unsigned IDLE_LATENCY_EDGES = (OUT_REG ? 4 : 3) + (PACKET_MODE ? 0 : 1);
+  // synchronizer edges, the RAM read, and the output register unless OUT_REG = 0.
+  localparam int unsigned IDLE_LATENCY_EDGES = OUT_REG ? 4 : 3;
   localparam int unsigned SLOW_PERIOD_PS = (WR_PERIOD_PS > RD_PERIOD_PS) ? WR_PERIOD_PS
                                                                           : RD_PERIOD_PS;
   localparam longint unsigned WATCHDOG_PS = longint'(NUM_WORDS) * 12 * SLOW_PERIOD_PS

@@ -4,9 +4,9 @@
 // while the output buffer is empty (OUT_REG = 0, one read cycle less). One entry per read clock
 // is sustained (PACKET_MODE: while DEPTH also holds the open packet and one commit round trip).
 // o_wr_free and o_rd_count are conservative: each side sees the other's pointer a few cycles late.
-// PACKET_MODE = 0: the write pointer crosses as a Gray code, converted to binary into a register
-// of the read side; a word is on o_rd_valid 4 to 5 read-clock edges after its write
-// (OUT_REG = 1). PACKET_MODE = 1: entries become readable only after i_wr_commit (a write
+// PACKET_MODE = 0: the write pointer crosses as a Gray code, compared in Gray code with the fetch
+// pointer at the synchronizer output; a word is on o_rd_valid 3 to 4 read-clock edges after its
+// write (OUT_REG = 1). PACKET_MODE = 1: entries become readable only after i_wr_commit (a write
 // in the same cycle is included); i_wr_drop rewinds to the last commit (a write in the same cycle
 // is discarded). The committed pointer crosses as a held bus (ita_cdc_bus), loaded at the commit;
 // the read side uses the held bus in the cycle the toggle arrives. The read (pop) pointer always
@@ -168,8 +168,7 @@ module ita_async_fifo #(
   logic             out_valid;
   logic             out_credit;
 
-  assign rd_avail = (wr_ptr_pub != rd_ptr_r);
-  assign rd_pop   = o_rd_valid && i_rd_ready;
+  assign rd_pop = o_rd_valid && i_rd_ready;
 
   // A fetched word lands in the skid buffer one cycle later; the buffer takes a word only
   // while it holds at most one (see ita_skid_buffer). Held words after this cycle's pop plus
@@ -285,7 +284,11 @@ module ita_async_fifo #(
       end
     end
 
-    assign wr_ptr_pub = wr_ptr_rd_r;
+    // The fetch logic compares the synchronized Gray code itself (equal codes, equal pointers),
+    // one read cycle before the binary register, without the Gray-to-binary chain in front of
+    // the RAM's read enable; the readable count uses the register.
+    assign wr_ptr_pub = gray2bin(wr_gray_rd);
+    assign rd_avail   = (wr_gray_rd != bin2gray(rd_ptr_r));
 
     logic unused_packet_inputs;
     assign unused_packet_inputs = i_wr_commit ^ i_wr_drop;
@@ -330,6 +333,7 @@ module ita_async_fifo #(
     );
 
     assign wr_ptr_pub = capture ? wr_ptr_held_rd : wr_ptr_rd_r;
+    assign rd_avail   = (wr_ptr_pub != rd_ptr_r);
 
 `ifndef SYNTHESIS
     property p_commit_or_drop;

@@ -249,8 +249,8 @@ again in this release outside the suite's runs.
 | Random 60 to 200-byte frames with shared words, 8 ports | 20,000 packets, 0 drops | 0 drops | yes | `make test` (`line_rate_mixed`, also in `make perf`) |
 | Packets accepted per core cycle over a whole backlog, parser / exact match | 0.969 / 0.969 (the aggregator offers no word in about 3 % of the cycles; the parser never stalls) | 1 | **no** | `make test` (`burst_accept`, known fail, also in `make perf`) |
 | Full-stack parse latency | 7 core cycles | at most 10 | yes | `make test` (`idle_latency`, also in `make perf`) |
-| Idle switch, last ingress word to first egress word | 41.7 core cycles (45.6 in the previous release) | at most 40 | **no** | `make test` (`idle_latency`, known fail) |
-| Idle switch, routed and edited frame | 72.1 core cycles | at most 40 | **no** | `make test` (`idle_latency_routed`, known fail) |
+| Idle switch, last ingress word to first egress word | 39.3 core cycles (45.6 in the previous release) | at most 40 | yes | `make test` (`idle_latency`, also in `make perf`) |
+| Idle switch, routed and edited frame | 69.7 core cycles | at most 40 | **no** | `make test` (`idle_latency_routed`, known fail) |
 | Line rate, 64-byte routed frames with MAC rewrite, TTL and checksum | 0 drops of 20,000 | 0 | yes | `make test` (`line_rate_edited`, also in `make perf`) |
 | 7-to-1 incast of 1500-byte frames: congested port idle while the scoreboard holds its frames / other ports' drops | 0 cycles / 0 packets (100 frames per port) | 0 / 0 | yes | `make test` (`incast_7to1`; `make perf` sends 200) |
 | DWRR byte shares against the weights / shaper rates | 0.607 % / 0.106 % largest error (previous release) | 2 % / 1 % | yes | `ita_sched_tb` with `PERF=1` as `make perf` runs it |
@@ -293,8 +293,8 @@ driver calls and Edge-switch figures of ECMP.
 ## Known issues
 
 Every failing test, missed target, feature not built and weakness found is listed, a line and
-a reason each, in `doc/known_issues.rst`. The largest: the idle-switch latency (41.7 core
-cycles bridged, 72.1 routed, against 40), the prefix-match memory for its worst-case capacity and
+a reason each, in `doc/known_issues.rst`. The largest: the idle-switch latency of a routed
+frame (69.7 core cycles against 40), the prefix-match memory for its worst-case capacity and
 its in-place internal-prefix updates, the queue manager at -29.2 ps alone and the packet editor
 at -60.5 ps alone in Lab-min, the Edge-switch `mac_fill` and `sw_driver` runs beyond their CPU
 limits, the CI's CPU budget, and no checked layout of most units.
