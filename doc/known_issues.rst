@@ -89,7 +89,10 @@ Missed targets and failing tests
   Edge-switch meets timing with +264.7 ps (packet editor chapter, "Timing").
 * Queue manager alone at 625 MHz (``make synth UNIT=ita_queue_manager CONFIG=edge_switch``):
   -29.2 ps, from the join's pick into the admission's 72:1 count selects (two attempts: -83.6
-  and -29.2 ps); registering the pick costs a cycle per frame.
+  and -29.2 ps); registering the pick costs a cycle per frame. Not built: the 72:1 selects of
+  both candidates (the head pair's and the head copy's queue) beside the pick, which would then
+  choose between their results; it was written but not synthesized (no synthesis run in time)
+  and is not in the tree.
 * Units below the design margin of 160 ps alone (``make synth UNIT=...``, Edge-switch):
   ``ita_edit_rec`` +136.8 ps (the next-hop entry input into the extra-slot count); the egress
   dispatcher (+75.4 ps) and exact match (+80.9 ps, its ``i_learn`` input path) were not timed
@@ -100,6 +103,10 @@ Missed targets and failing tests
   ``ita_lb_select``, the parser with its result queue falling through into the resolver's first
   cycle (each unit is timed alone with 30 % of the period as port delay; the path through both
   is not timed as one before placement), ``ita_ctrl`` in Edge-switch (Lab-min +201.4 ps).
+  Not timed either: ``ita_async_fifo`` with the fetch on the synchronized Gray pointer (the
+  compare of the synchronizer's output with the fetch pointer's Gray code drives the RAM's read
+  enable) and the units that instantiate it (ingress aggregator, egress dispatcher, control
+  unit).
 * ``make pnr``: of this release's units only the multicast replicator has a checked layout
   (PASS at both corners, integration chapter, "Sign-off: place and route"), on the tree before
   its round-robin pick moved into a common cell; the action resolver, buffer manager and
