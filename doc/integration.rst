@@ -379,6 +379,14 @@ wall time on a long run.
                       10 to 15 no dynamic threshold; a limit left out keeps its value)
   ``egress``          list of ``{"port", "ready_pct": 1..100, "pause"}``: sink back-pressure
                       and pause of a port (the testbench's MAC models)
+  ``ingress_load``    percent of the core bus, 1..100: each port's frames are spaced on the
+                      wire (a fixed gap after every frame, from the configuration's port count
+                      and core bus width) so that all MAC ports sending their longest frames
+                      together offer at most that share of the core bus's bytes; none (default)
+                      sends at the 25G line rate. An ``"exact"`` scenario run in a
+                      configuration whose ports carry more than its core bus (Lab-min: four
+                      25G ports, 80 Gb/s of 128-bit bus at 625 MHz) needs it: an ingress
+                      overflow drop is timing-dependent
   ``traffic``         list of ``{"port", "pcap": <file, relative to the scenario>}``,
                       ``{"port", "random": <frames>}`` or ``{"port", "routed": <frames>}``
                       (``"port": -1`` spreads a pcap); ``random`` draws the test's mixes (every

@@ -34,7 +34,7 @@ L3_BITS = {"ipv4": 0, "ipv6": 1, "trap_ipv4_options": 2, "trap_router_ipv4": 3,
 CHECKS = {"accounted": 0, "exact": 1}
 KEYS = ["description", "check", "miss_policy", "ports", "learning", "aging", "mac_entries", "l3",
         "next_hops", "routes", "mcast_groups", "flooding", "mirror", "scheduler", "admission",
-        "egress", "traffic"]
+        "egress", "ingress_load", "traffic"]
 
 
 class ScenarioError(Exception):
@@ -222,6 +222,8 @@ def set_up(sc, lines):
         scheduler(sc["scheduler"], lines)
     if "admission" in sc:
         admission(sc["admission"], lines)
+    if "ingress_load" in sc:
+        lines.append(f"ingress_load {check(sc['ingress_load'], int, 'ingress_load', 1, 100)}")
     for i, e in items(sc, "egress"):
         where = f"egress[{i}]"
         only(e, {"port", "ready_pct", "pause"}, where)

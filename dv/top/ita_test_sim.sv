@@ -72,6 +72,31 @@ class ita_test_sim extends ita_test_base;
     env.check_counters(1'b0, 1'b1);
   endtask
 
+  // The scenario's ingress_load: the gap after every frame (byte-times on the 25G wire, the
+  // drivers' pace_extra) that keeps all MAC ports, each sending its longest frames, at or
+  // under pct percent of the core bus's bytes. A frame of L bytes takes L + 24 byte-times on
+  // the wire (8 bytes per 390.625 MHz port cycle) and at most L + LANE_BYTES - 1 bytes of the
+  // bus (its start aligned to a lane; core_bytes per 625 MHz core cycle). Shorter frames take
+  // a smaller share; no gap where the ports stay within the share at line rate.
+  function automatic void ingress_load(int unsigned pct);
+    real         port_rate;
+    real         bus_rate;
+    real         wire_bytes;
+    int unsigned extra;
+    port_rate = 8.0 * 390.625;
+    bus_rate = real'(pct) / 100.0 * real'(ita_probe::core_bytes) * 625.0;
+    wire_bytes = real'(env.np) * port_rate * real'(ita_pkg::FRAME_MAX_BYTES
+        + ita_pkg::LANE_BYTES - 1) / bus_rate;
+    extra = 0;
+    if (wire_bytes > real'(ita_pkg::FRAME_MAX_BYTES + 24)) begin
+      extra = int'($ceil(wire_bytes)) - (ita_pkg::FRAME_MAX_BYTES + 24);
+    end
+    foreach (env.ports[p]) env.ports[p].drv.pace_extra = extra;
+    ita_log::info($sformatf(
+                  "ingress load %0d %% of the core bus: %0d byte-times after each frame", pct, extra
+                  ));
+  endfunction
+
   static function string ip_text(logic [127:0] a, bit v6);
     string        s;
     int           best_lo;
@@ -120,6 +145,7 @@ class ita_test_sim extends ita_test_base;
   //   miss_policy <value>                  port <p> <enable> <learn> <default vid>
   //   mac <vid> <mac, 12 hex digits> <port> <static>
   //   egress <p> <ready percent> <pause 0|1>          check <exact 0|1>
+  //   ingress_load <percent of the core bus>
   //   pcap <p, or -1 to spread> <frame file>   random <p> <frames>   routed <p> <frames>
   task automatic scenario_run();
     int              fd;
@@ -193,6 +219,10 @@ class ita_test_sim extends ita_test_base;
         "check": begin
           void'($sscanf(line, "%s %d", cmd, a));
           exact = a[0];
+        end
+        "ingress_load": begin
+          void'($sscanf(line, "%s %d", cmd, a));
+          ingress_load(a);
         end
         "pcap": begin
           void'($sscanf(line, "%s %d %s", cmd, a, file));
