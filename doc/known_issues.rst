@@ -20,23 +20,6 @@ Missed targets and failing tests
   the previous release), a margin of 0.7 cycles. Levers not built: the exact-match key from the
   VLAN stage, a decision meeting an empty queue without the enqueue, the cell read overlapped
   with the scheduler's decision, the egress FIFO's RAM word offered at once.
-* ``scenario_routing`` (Lab-min, known fail by verdict): frame 235 (port 3, 1,380 bytes) is
-  dropped by an ingress overflow that the model does not predict, and the scenario's exact
-  counter check allows none. The scenario sends 60 frames per port back to back on four
-  25 Gb/s ports, more than Lab-min's 128-bit core bus carries (80 Gb/s less the aligned
-  starts); all four ingress data FIFOs fill together near the end of the run, so whether the
-  last frames fit depends on timing (it passed before the dual-clock FIFOs' earlier fetch).
-  The fix is a scenario load within the bus or a model of the ingress overflow; neither is
-  built.
-* ``dwrr_sporadic`` (Lab-min, known fail by verdict): after burst 1 the sporadic queue's
-  deficit is -1466, the test requires 0. The queue emptied between the burst's second and
-  third frame (port 0 served each frame as it arrived) with a deficit of +6562, which the
-  egress scheduler chapter's empty-queue rule clears; the third frame was then sent from 0 and
-  left the queue at minus its charge. The design follows the chapter; the test assumes that a
-  burst waits in its queue whole, which the frames' arrival at port 0's own line rate does not
-  ensure (it held before the dual-clock FIFOs' earlier fetch). A fix of the test (port 0
-  paused until the burst is queued) was tried and left out: with it the run made no progress
-  after burst 0 within 90 s (not analysed). Not run in Edge-switch with the earlier fetch.
 * ``sched_corner`` (Lab-min, known fail by verdict): the merged tree no longer reaches the
   requirements' corner (enqueue and dequeue on a single-cell queue in one cycle while its
   shaper runs out) in Lab-min, though each branch alone did and Edge-switch does; cause not

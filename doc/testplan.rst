@@ -2025,6 +2025,13 @@ this work, and an Edge-switch simulation got about 13 % of a core: the Edge-swit
        ``clear = !is_dwrr[q] || (!i_backlogged[q] && !def_neg[q])``, the rule before the
        fix): Lab-min, seed 1, 8 errors, one per burst: deficits -1184, -215, -1354, -1228,
        -1192, -428, -1003 and -1455 (minus the last frame's charge) where DRR has 0
+     - each burst waits whole in its queue: port 0 paused and the backlog ports held from
+       before the burst until 500 core cycles after its last ingress beat (at port 1's line
+       rate a burst arrives no faster than port 0 serves it); with it, a copy with the reset
+       on empty taken out (``clear = !is_dwrr[q]``): Lab-min, seed 1, 8 errors, deficits
+       6215, 4084, 2449, 1299, 6687, 4876, 2838 and 1225 after the bursts where DRR has 0;
+       the design itself passes (8 bursts, 20 frames, 15,031 of 15,031 bytes, 214 counters
+       equal the model's, accounted)
      - Lab-min, seed 1: passes (deficit 0 after each of the 8 bursts, 23 frames, 18,912 of
        18,912 bytes offered left port 0, 214 counters equal the model's, accounted), also
        after its set-up was shared with ``sched_top`` (``probed_setup``, ``traffic_setup`` of
@@ -3320,3 +3327,29 @@ cycles at the worst port phase (37.6 to 39.3 for the 60-byte frames) and
 listed; every ``ita_async_fifo_tb`` variant passes (its idle-latency check is again at most four
 read-clock edges, three with ``OUT_REG = 0``). Not run on this state: the Edge-switch runs of
 ``dwrr_sporadic``, ``scenario_routing``, ``mcast_full_group`` and ``multicast``.
+
+Paced routing scenario and a queued DWRR burst
+----------------------------------------------
+
+* ``scenario_routing`` (Lab-min) offers what the configuration carries: the scenario's
+  ``ingress_load`` (integration chapter, "Simulation runs") spaces each port's frames so that
+  four ports sending their longest frames offer at most 75 % of the core bus (1,003 byte-times
+  after every frame in Lab-min, none in Edge-switch, where eight 25G ports stay within 75 % of
+  the 512-bit bus). Seen failing first: Lab-min, seed 1, without the pacing, "counter 0x018 :
+  block 59, model 60 (12 errors)" (one ingress overflow drop). Passes with it in Lab-min and
+  Edge-switch (seed 1); ``scenario_check`` passes (the regenerated command file).
+* ``dwrr_sporadic``: port 0 is paused and the backlog ports are held while each burst is
+  queued (planted fault and result in the scheduler section above). Seen failing first:
+  Lab-min, seed 1, the unpaused test, "burst 1: sporadic queue 2 deficit -1466 (rc 0), DRR
+  definition 0" (the queue emptied inside the burst, as the egress scheduler chapter's
+  empty-queue rule allows); with the reset on empty taken out of a copy of the design, the
+  paused test fails with 8 errors. Passes in Lab-min and Edge-switch (seed 1).
+* The earlier attempt that paused port 0 alone (the backlog ports kept sending) was repeated
+  on a copy of the test with a 20,000-cycle wait per burst: port 0 resumed after every pause
+  (the frames of every later burst left it), but 3 of the 24 sporadic frames (bursts 1, 5
+  and 6) never left the block: while port 0 was paused the backlog ports' frames for it
+  filled Lab-min's 256-cell buffer, and those frames were dropped as timing-dependent drops
+  (the counters matched the model in the accounted check, and the buffer was back to 256 free
+  cells at the end). The test then waited for frames that had been dropped, up to 400,000
+  cycles per burst, which was the lack of progress; a test-side mistake, not a hang. The drop
+  reason of each of the three frames was not read out.

@@ -4,8 +4,12 @@
 // in ita_test_sched, with three DWRR queues: weights 1 and 2, kept backlogged by paced long
 // frames from ports 2 and up, and the sporadic queue of weight 127 (a quantum of 8,128 bytes),
 // which gets BURSTS bursts of two to four frames from port 1, each after the previous one has
-// left port 0. A burst of at most 6,088 bytes is served within one quantum, and DRR resets the
-// counter of a queue left without packets after its turn: after each burst the queue's deficit
+// left port 0. Each burst waits whole in its queue: port 0 is paused and the backlog ports hold
+// their next frames (so that the buffer keeps room for the burst) from before the burst is sent
+// until QUEUED_CYCLES after its last frame has entered the block; at port 1's line rate a
+// burst arrives no faster than port 0 serves it, and unpaused the queue could empty between
+// two of its frames. A burst of at most 6,088 bytes is served within one quantum, and DRR
+// resets the counter of a queue left without packets after its turn: after each burst its deficit
 // (ita_sched_queue_state) must be 0 exactly; a deficit left at minus the last frame's charge
 // makes the queue wait for a replenish at its next burst. Shares, from the frames port 0's
 // egress monitor saw: the sporadic queue's egress bytes equal the bytes offered to it, and in
@@ -17,6 +21,9 @@ class ita_test_dwrr_sporadic extends ita_test_sched;
   localparam int unsigned BURSTS = 8;
   localparam int unsigned BACKLOG_PENDING = 12;
   localparam longint unsigned BURST_CYCLES = 400000;
+  // Core cycles from the burst's last ingress beat until port 0 resumes: far more than the
+  // ingress-to-queue latency of a frame (the idle latency is about 40 cycles to the egress).
+  localparam int unsigned QUEUED_CYCLES = 500;
 
   function new(ita_env env, string name, int unsigned level);
     super.new(env, name, 0, level, '{1, 2, 127}, 1'b0);
@@ -32,6 +39,12 @@ class ita_test_dwrr_sporadic extends ita_test_sched;
             ));
       end
     end
+  endfunction
+
+  // Port 0's pause and the backlog ports' hold (no new frame starts) around a burst's arrival.
+  function automatic void hold_for_burst(bit on);
+    env.ports[CONGESTED].sink.force_pause = on;
+    for (int unsigned p = SPORADIC_PORT + 1; p < env.np; p++) env.ports[p].drv.hold = on;
   endfunction
 
   // Frames of the sporadic port the scoreboard matched at port 0.
@@ -126,6 +139,7 @@ class ita_test_dwrr_sporadic extends ita_test_sched;
       top_up();
       n     = $urandom_range(4, 2);
       first = env.verdicts.size();
+      hold_for_burst(1'b1);
       for (int unsigned i = 0; i < n; i++) begin
         ita_frame f;
         f = make_frame(SPORADIC_PORT, sq, $urandom_range(ita_pkg::FRAME_MAX_BYTES, 60));
@@ -133,6 +147,9 @@ class ita_test_dwrr_sporadic extends ita_test_sched;
         env.ports[SPORADIC_PORT].send(f);
       end
       sent += n;
+      while (env.ports[SPORADIC_PORT].drv.pending() > 0) cycles(100);
+      cycles(QUEUED_CYCLES);
+      hold_for_burst(1'b0);
       waited = 0;
       while (sporadic_out() < sent && waited < BURST_CYCLES) begin
         top_up();
