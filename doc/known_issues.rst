@@ -71,11 +71,10 @@ Missed targets and failing tests
   attempts: -137.5 and -60.5 ps); the next step, selecting those values at E0, is not built.
   Edge-switch meets timing with +264.7 ps (packet editor chapter, "Timing").
 * Queue manager alone at 625 MHz (``make synth UNIT=ita_queue_manager CONFIG=edge_switch``):
-  -29.2 ps, from the join's pick into the admission's 72:1 count selects (two attempts: -83.6
-  and -29.2 ps); registering the pick costs a cycle per frame. Not built: the 72:1 selects of
-  both candidates (the head pair's and the head copy's queue) beside the pick, which would then
-  choose between their results; it was written but not synthesized (no synthesis run in time)
-  and is not in the tree.
+  +29.9 ps, below the design margin of 160 ps, from the dequeue's info read-address register
+  (fanout 145) back into itself; the admission path (decision input into ``j_dq_occ_r``, with
+  the 72:1 count selects made for both of the join's candidates beside its pick) has +81.5 ps
+  (-29.2 ps before). Lab-min not timed with this change.
 * Units below the design margin of 160 ps alone (``make synth UNIT=...``, Edge-switch):
   ``ita_edit_rec`` +136.8 ps (the next-hop entry input into the extra-slot count); the egress
   dispatcher (+75.4 ps) and exact match (+80.9 ps, its ``i_learn`` input path) were not timed

@@ -3353,3 +3353,8 @@ Paced routing scenario and a queued DWRR burst
   cells at the end). The test then waited for frames that had been dropped, up to 400,000
   cycles per burst, which was the lack of progress; a test-side mistake, not a hang. The drop
   reason of each of the three frames was not read out.
+* Queue manager with the admission's count selects made for both of the join's candidates
+  (queue manager chapter): ``ita_bufq_tb`` (all three variants, seeds 1 and 2),
+  ``ita_bufq_chain_tb.copies_lab``, ``ita_bufq_chain_tb.copy_adm_lab`` (seeds 1 and 2),
+  ``multicast`` (Lab-min, seeds 1, 2, 3) and ``random_unicast`` (Lab-min, seeds 1 and 2) pass;
+  the other Edge-switch variants of ``ita_bufq_chain_tb`` were not run.

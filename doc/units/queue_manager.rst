@@ -443,9 +443,17 @@ path: the stored-packet input (at 30 % of the period) through the join's pick an
 tree into the ``NQ``:1 selects of the cell and descriptor counts and the add of U's charge. An
 attempt that selected the counters' next states instead (no add after the select) measured
 -83.6 ps (196,130 cells): the select lines' buffer tree, not the add, dominates, and the attempt
-was withdrawn; its Lab-min figure was +31.9 ps (48,609 cells). The target of +160 ps is not met;
-the fix is to register the pick (one cycle on every frame) or to decode it to a one-hot select
-earlier (known issues).
+was withdrawn; its Lab-min figure was +31.9 ps (48,609 cells). The target of +160 ps is not met.
+
+The admission now takes both candidates' queues from the join beside its pick (the pair's queue
+from the decision head, the head copy's queue) and makes the ``NQ``:1 selects of the cell and
+descriptor counts, and the compares with the U and J stages' queues, for each of them; the pick,
+which arrives late from the stored-packet input through the arbiter, only chooses between their
+results. ``make synth UNIT=ita_queue_manager CONFIG=edge_switch``: worst slack +29.9 ps
+(169,933 cells, 84,760.8 um2; no failing endpoint), from the dequeue's info read-address
+register ``d1_info_addr_r`` (fanout 145) back into itself; the decision input into the
+admission's ``j_dq_occ_r`` has +81.5 ps. The design margin of +160 ps is not met (known
+issues); Lab-min not timed with this change.
 
 Selects after the memories and before the admission registers, and what registering them
 would cost:
@@ -460,9 +468,9 @@ would cost:
   ``DEQ_MIN_GAP`` and the flush's one-dequeue-in-flight rule rest on, and one cycle more on
   every frame's latency. Not done; the path starts at the macro's clock-to-out and has no
   logic but the select before D2.
-* The A-stage pick of the join (decision and stored-packet heads, or the copy head) selects
-  the queue whose counts the admission reads through its ``NQ``:1 (72:1) selects into the J
-  registers. Registering the pick would add a cycle between the join and the admission
+* The A-stage pick of the join (decision and stored-packet heads, or the copy head) chooses
+  between the counts that the admission reads for both candidates through its ``NQ``:1 (72:1)
+  selects into the J registers. Registering the pick would add a cycle between the join and the admission
   decision (one more cycle of every frame's latency and of the forwarding distance between
   consecutive decisions, which the J-stage forwarding then has to cover for two records). Not
   done.

@@ -26,7 +26,9 @@ module ita_queue_admit #(
     input logic [ita_pkg::CELL_PTR_W:0] i_free_cells,
     // A stage: candidate
     input logic i_a_load,
-    input logic [NQW-1:0] i_a_qid,
+    input logic [NQW-1:0] i_a_pair_qid,  // the two candidates' queues
+    input logic [NQW-1:0] i_a_copy_qid,
+    input logic i_a_pick_copy,  // the candidate loaded: late, from the join's pick
     input logic [ita_pkg::CELL_CNT_W-1:0] i_a_cells,
     // J stage
     output logic o_admit,  // from the A registers
@@ -192,6 +194,11 @@ module ita_queue_admit #(
   // ------------------------------------------------------------------------------------------
 
   logic [CELL_PTR_W:0] free_r;  // the buffer manager's count, registered here
+  logic [NQW-1:0] a_qid;  // the loaded candidate's queue
+  logic [OCC_W-1:0] a_q_cnt;  // its cell count
+  logic [DW-1:0] a_dq_cnt;  // its descriptor count
+  logic a_u_q_hit;  // U's charge is to its queue
+  logic a_j_q_hit;  // J's record is for its queue
   logic [NAW-1:0] a_port;
   logic [QUEUE_W-1:0] a_queue;
   logic a_cpu;
@@ -240,11 +247,20 @@ module ita_queue_admit #(
     free_r <= i_free_cells;
   end
 
-  assign a_port   = NAW'(i_a_qid >> QPP_LOG2);
-  assign a_queue  = QUEUE_W'(32'(i_a_qid) & (QPP - 1));
-  assign a_cpu    = (a_port == NAW'(NA - 1));
-  assign a_alpha  = i_cfg.alpha[a_queue];
-  assign a_plimit = a_cpu ? i_cfg.trap_limit : i_cfg.port_limit[a_port[$clog2(MAX_PORTS)-1:0]];
+  // The pick arrives late (from the stored-packet input through the join's arbiter): the NQ:1
+  // selects of the queue and descriptor counts, and the compares with U's queue, are made for
+  // both candidates beside it, and the pick chooses between their results.
+  assign a_qid     = i_a_pick_copy ? i_a_copy_qid : i_a_pair_qid;
+  assign a_q_cnt   = i_a_pick_copy ? q_cnt_r[i_a_copy_qid] : q_cnt_r[i_a_pair_qid];
+  assign a_dq_cnt  = i_a_pick_copy ? dq_cnt_r[i_a_copy_qid] : dq_cnt_r[i_a_pair_qid];
+  assign a_u_q_hit = i_a_pick_copy ? (u_qid_r == i_a_copy_qid) : (u_qid_r == i_a_pair_qid);
+  assign a_j_q_hit = i_a_pick_copy ? (j_qid_r == i_a_copy_qid) : (j_qid_r == i_a_pair_qid);
+
+  assign a_port    = NAW'(a_qid >> QPP_LOG2);
+  assign a_queue   = QUEUE_W'(32'(a_qid) & (QPP - 1));
+  assign a_cpu     = (a_port == NAW'(NA - 1));
+  assign a_alpha   = i_cfg.alpha[a_queue];
+  assign a_plimit  = a_cpu ? i_cfg.trap_limit : i_cfg.port_limit[a_port[$clog2(MAX_PORTS)-1:0]];
 
   // alpha * free: a shift left or right of the free count by the code's distance from 1.
   always_comb begin
@@ -258,7 +274,7 @@ module ita_queue_admit #(
   // Descriptors: counts with U's charge, the unused pool and its alpha multiple (at most
   // 2 ** (ALPHA_MAX - ALPHA_ONE) times the pool).
   assign a_dalpha = i_cfg.desc_alpha[a_queue];
-  assign a_dq_occ = dq_cnt_r[i_a_qid] + DW'(u_desc_r && (u_qid_r == i_a_qid));
+  assign a_dq_occ = a_dq_cnt + DW'(u_desc_r && a_u_q_hit);
   assign a_dp_occ = dp_cnt_r[a_port] + DW'(u_desc_r && (u_port_r == a_port));
   assign a_dg_occ = dg_cnt_r + DW'(u_desc_r);
   assign a_dfree  = DW'(NCD) - a_dg_occ;
@@ -277,14 +293,13 @@ module ita_queue_admit #(
 
   // Counts with the charge of the U stage, which reaches the counters only at the end of this
   // cycle.
-  assign a_q_occ = q_cnt_r[i_a_qid]
-                 + ((u_valid_r && (u_qid_r == i_a_qid)) ? OCC_W'(u_cells_r) : '0);
+  assign a_q_occ = a_q_cnt + ((u_valid_r && a_u_q_hit) ? OCC_W'(u_cells_r) : '0);
   assign a_p_occ = p_cnt_r[a_port] + ((u_valid_r && (u_port_r == a_port)) ? OCC_W'(u_cells_r) : '0);
   assign a_g_occ = g_cnt_r + (u_valid_r ? OCC_W'(u_cells_r) : '0);
 
   always_ff @(posedge i_clk) begin
     if (i_a_load) begin
-      j_qid_r       <= i_a_qid;
+      j_qid_r       <= a_qid;
       j_port_r      <= a_port;
       j_cells_r     <= i_a_cells;
       j_cpu_r       <= a_cpu;
@@ -296,7 +311,7 @@ module ita_queue_admit #(
       j_min_room_r  <= $signed(CMP_W'(i_cfg.min_cells[a_queue])) - $signed(CMP_W'(i_a_cells));
       j_p_room_r    <= $signed(CMP_W'(a_plimit)) - $signed(CMP_W'(i_a_cells));
       j_g_room_r    <= $signed(CMP_W'(i_cfg.global_limit)) - $signed(CMP_W'(i_a_cells));
-      j_q_fwd_r     <= (i_charge && (j_qid_r == i_a_qid)) ? j_cells_r : '0;
+      j_q_fwd_r     <= (i_charge && a_j_q_hit) ? j_cells_r : '0;
       j_p_fwd_r     <= (i_charge && (j_port_r == a_port)) ? j_cells_r : '0;
       j_g_fwd_r     <= i_charge ? j_cells_r : '0;
       j_dq_occ_r    <= a_dq_occ;
@@ -307,7 +322,7 @@ module ita_queue_admit #(
       j_dthr_less_r <= a_dthr_less;
       j_dg_fwd_r    <= i_charge_desc;
       j_ddyn_off_r  <= (a_dalpha > ALPHA_W'(ALPHA_MAX));
-      j_dq_fwd_r    <= i_charge_desc && (j_qid_r == i_a_qid);
+      j_dq_fwd_r    <= i_charge_desc && a_j_q_hit;
       j_dp_fwd_r    <= i_charge_desc && (j_port_r == a_port);
     end
   end

@@ -105,7 +105,9 @@ module ita_queue_manager #(
   // ------------------------------------------------------------------------------------------
 
   logic                            a_load;
-  logic           [       NQW-1:0] a_qid;
+  logic           [       NQW-1:0] a_pair_qid;
+  logic           [       NQW-1:0] a_copy_qid;
+  logic                            a_pick_copy;
   logic           [CELL_CNT_W-1:0] a_cells;
   logic                            j_valid;
   ita_qm_jrec_t                    j_r;
@@ -116,25 +118,27 @@ module ita_queue_manager #(
   ita_queue_join #(
       .CFG(CFG)
   ) u_join (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_dec_valid(i_dec_valid),
-      .o_dec_ready(o_dec_ready),
-      .i_dec      (i_dec),
-      .i_pkt_valid(i_pkt_valid),
-      .o_pkt_ready(o_pkt_ready),
-      .i_pkt      (i_pkt),
-      .i_cpy_valid(i_cpy_valid),
-      .o_cpy_ready(o_cpy_ready),
-      .i_cpy      (i_cpy),
-      .i_rep_room (rep_room),
-      .o_a_load   (a_load),
-      .o_a_qid    (a_qid),
-      .o_a_cells  (a_cells),
-      .o_j_valid  (j_valid),
-      .o_j        (j_r),
-      .i_j_fire   (j_fire),
-      .o_timestamp(now)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_dec_valid  (i_dec_valid),
+      .o_dec_ready  (o_dec_ready),
+      .i_dec        (i_dec),
+      .i_pkt_valid  (i_pkt_valid),
+      .o_pkt_ready  (o_pkt_ready),
+      .i_pkt        (i_pkt),
+      .i_cpy_valid  (i_cpy_valid),
+      .o_cpy_ready  (o_cpy_ready),
+      .i_cpy        (i_cpy),
+      .i_rep_room   (rep_room),
+      .o_a_load     (a_load),
+      .o_a_pair_qid (a_pair_qid),
+      .o_a_copy_qid (a_copy_qid),
+      .o_a_pick_copy(a_pick_copy),
+      .o_a_cells    (a_cells),
+      .o_j_valid    (j_valid),
+      .o_j          (j_r),
+      .i_j_fire     (j_fire),
+      .o_timestamp  (now)
   );
 
   // ------------------------------------------------------------------------------------------
@@ -165,7 +169,9 @@ module ita_queue_manager #(
       .i_cfg        (i_adm_cfg),
       .i_free_cells (i_free_cells),
       .i_a_load     (a_load),
-      .i_a_qid      (a_qid),
+      .i_a_pair_qid (a_pair_qid),
+      .i_a_copy_qid (a_copy_qid),
+      .i_a_pick_copy(a_pick_copy),
       .i_a_cells    (a_cells),
       .o_admit      (adm_admit),
       .o_cpu        (adm_cpu),

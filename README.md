@@ -268,7 +268,7 @@ again in this release outside the suite's runs.
 | ECMP: 64-byte frames routed through an 8-member group at line rate, drops / bytes per member against one eighth over random flows | 0 / 2.34 % largest error | 0 / at most 5 % | yes | `make test` (`line_rate_ecmp`, also in `make perf`) |
 | Control-clock cycles per 64-bit counter read through the driver, every counter of a snapshot | 5.62 (Lab-min 5.29) | at most 12 | yes | `make test` (`counter_read`) |
 | Units timed alone at 625 MHz (ASAP7, slow corner, before placement), Edge-switch / Lab-min | buffer manager +190.3 / +377.0 ps; prefix match +130.1 / not run (worst-case level plans); ternary ACL +395.9 / +522.7; VLAN table +885.6 / +852.8; action resolver +347.2 / +372.6 (before the ECMP logic and the decision-FIFO change; not timed after them); replicator +712.6 / +743.5; egress scheduler +293.5 / +473.9; observability +258.3 / +258.3; ingress aggregator +235.9 / +327.5 (Lab-min before the latency change); control unit +327.1 / +201.4 (Edge-switch before the per-owner tracking; 200 MHz side Lab-min +858.2); parser +181.9 / +109.0 (Lab-min before the fixed-part checks); packet editor +264.7 / **-60.5**; egress dispatcher +75.4 / +158.4 and exact match +80.9 / +215.1 (before their register changes, not timed after them); edit record +136.8 / +618.6 | 0 ps (design margin 160 ps) | **no** in Lab-min for the packet editor; below the margin where under +160 | `make synth UNIT=<module> CONFIG=edge_switch`, `CONFIG=lab_min` |
-| Queue manager timed alone at 625 MHz | -29.2 ps in Edge-switch (the join's pick into the admission's count selects; two attempts) | 0 ps | **no** | `make synth UNIT=ita_queue_manager CONFIG=edge_switch` |
+| Queue manager timed alone at 625 MHz | +29.9 ps in Edge-switch (below the 160 ps design margin; Lab-min not timed with the last change) | 0 ps | yes | `make synth UNIT=ita_queue_manager CONFIG=edge_switch` |
 | Whole configurations at 625 MHz (before placement) | Edge-switch +98.9 ps, Lab-min +103.0 ps, 621,432 cells (previous release; not run in this release) | 0 ps; Lab-min at most 300,000 cells | not run | `make synth CONFIG=edge_switch`, `CONFIG=lab_min` |
 | Counters, histogram bins and watermarks equal to the model after a random run / trace records equal to the model's | 0 / 0 mismatches (previous release) | 0 / 0 | yes | `obs_counters`, `obs_trace` (in `make test` and `make perf`) |
 
@@ -295,7 +295,7 @@ driver calls and Edge-switch figures of ECMP.
 Every failing test, missed target, feature not built and weakness found is listed, a line and
 a reason each, in `doc/known_issues.rst`. The largest: the idle-switch latency of a routed
 frame (69.7 core cycles against 40), the prefix-match memory for its worst-case capacity and
-its in-place internal-prefix updates, the queue manager at -29.2 ps alone and the packet editor
+its in-place internal-prefix updates, the packet editor
 at -60.5 ps alone in Lab-min, the Edge-switch `mac_fill` and `sw_driver` runs beyond their CPU
 limits, the CI's CPU budget, and no checked layout of most units.
 
