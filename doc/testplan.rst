@@ -3356,5 +3356,6 @@ Paced routing scenario and a queued DWRR burst
 * Queue manager with the admission's count selects made for both of the join's candidates
   (queue manager chapter): ``ita_bufq_tb`` (all three variants, seeds 1 and 2),
   ``ita_bufq_chain_tb.copies_lab``, ``ita_bufq_chain_tb.copy_adm_lab`` (seeds 1 and 2),
-  ``multicast`` (Lab-min, seeds 1, 2, 3) and ``random_unicast`` (Lab-min, seeds 1 and 2) pass;
-  the other Edge-switch variants of ``ita_bufq_chain_tb`` were not run.
+  ``multicast`` (Lab-min, seeds 1, 2, 3), ``random_unicast`` (Lab-min and Edge-switch, seeds 1
+  and 2) and ``mcast_full_group`` (Edge-switch, seed 1) pass; the other Edge-switch variants of
+  ``ita_bufq_chain_tb`` were not run.
