@@ -11,18 +11,15 @@ release's are in the unit chapters and the test plan.
 Missed targets and failing tests
 --------------------------------
 
-* ``idle_latency_routed`` (Edge-switch, known fail ``idle_latency_routed_cycles``): 72.1 core
+* ``idle_latency_routed`` (Edge-switch, known fail ``idle_latency_routed_cycles``): 69.7 core
   cycles for a routed, edited frame, limit 40: the route lookup (``LPM_LATENCY`` 31 with the
   worst-case level plans) and the next-hop read stand in front of the decision and start only
   at the parse result.
-* ``idle_latency`` (Edge-switch, known fail ``idle_latency_cycles``): 41.7 core cycles from the
-  last ingress word to the first egress word, limit 40 (45.6 before this release's cuts). The
-  dual-clock FIFOs' fetch on the synchronized Gray pointer, which brought it to 39.2, was taken
-  out: with it, multicast copies in Lab-min were delivered thousands of cycles late
-  (``mcast_full_group``) and ``dwrr_sporadic`` and ``scenario_routing`` failed in Lab-min; its
-  fault was not found. Levers not built: the exact-match key from the VLAN stage, a decision
-  meeting an empty queue without the enqueue, the cell read overlapped with the scheduler's
-  decision, the egress FIFO's RAM word offered at once.
+* ``idle_latency`` (Edge-switch) meets its limit with 39.3 core cycles at the worst port phase
+  (seed 1; 41.7 without the dual-clock FIFOs' fetch on the synchronized Gray pointer, 45.6 in
+  the previous release), a margin of 0.7 cycles. Levers not built: the exact-match key from the
+  VLAN stage, a decision meeting an empty queue without the enqueue, the cell read overlapped
+  with the scheduler's decision, the egress FIFO's RAM word offered at once.
 * ``burst_accept`` (Edge-switch, known fail): 0.969 packets accepted per core cycle over the
   whole backlog, target 1: the ingress aggregator offers no bus word in about 4 % of the
   cycles; the parser never stalls.
@@ -77,8 +74,10 @@ Missed targets and failing tests
   ran in Lab-min only; Edge-switch ``edit``, ``line_rate_edited`` and ``idle_latency_routed``
   were not run on this change. No driver call sets ``EDIT_CTRL`` (the register header has it).
 * Queue manager alone at 625 MHz (``make synth UNIT=ita_queue_manager CONFIG=edge_switch``):
-  -29.2 ps, from the join's pick into the admission's 72:1 count selects (two attempts: -83.6
-  and -29.2 ps); registering the pick costs a cycle per frame.
+  +29.9 ps, below the design margin of 160 ps, from the dequeue's info read-address register
+  (fanout 145) back into itself; the admission path (decision input into ``j_dq_occ_r``, with
+  the 72:1 count selects made for both of the join's candidates beside its pick) has +81.5 ps
+  (-29.2 ps before). Lab-min not timed with this change.
 * Units below the design margin of 160 ps alone (``make synth UNIT=...``, Edge-switch):
   ``ita_edit_rec`` +136.8 ps (the next-hop entry input into the extra-slot count); the egress
   dispatcher (+75.4 ps) and exact match (+80.9 ps, its ``i_learn`` input path) were not timed
@@ -89,6 +88,10 @@ Missed targets and failing tests
   ``ita_lb_select``, the parser with its result queue falling through into the resolver's first
   cycle (each unit is timed alone with 30 % of the period as port delay; the path through both
   is not timed as one before placement), ``ita_ctrl`` in Edge-switch (Lab-min +201.4 ps).
+  Not timed either: ``ita_async_fifo`` with the fetch on the synchronized Gray pointer (the
+  compare of the synchronizer's output with the fetch pointer's Gray code drives the RAM's read
+  enable) and the units that instantiate it (ingress aggregator, egress dispatcher, control
+  unit).
 * ``make pnr``: of this release's units only the multicast replicator has a checked layout
   (PASS at both corners, integration chapter, "Sign-off: place and route"), on the tree before
   its round-robin pick moved into a common cell; the action resolver, buffer manager and

@@ -154,9 +154,9 @@ Figures named here are printed as ``FIGURE`` lines by the tests and collected by
    * - Idle switch: at most 40 core cycles from the last ingress word to the first egress word
      - ``idle_latency`` (Edge-switch)
      - ``idle_latency_cycles``
-     - known fail: 41.7 cycles (seed 1; 45.6 before the changes of the architecture chapter's
-       cycle budget, 39.2 with the dual-clock FIFOs' earlier fetch, taken out); the routed form
-       ``idle_latency_routed`` 72.1 (known issue)
+     - passing: 39.3 cycles (seed 1; 45.6 before the changes of the architecture chapter's
+       cycle budget, 41.7 without the dual-clock FIFOs' earlier fetch); the routed form
+       ``idle_latency_routed`` 69.7 (known issue)
    * - Registers: every register's address, reset value and access type from the table
        generated from the register description; byte strobes; SLVERR with zero data on every
        unmapped word address of 0x0000-0x0FFF and a sample above
@@ -2165,6 +2165,13 @@ this work, and an Edge-switch simulation got about 13 % of a core: the Edge-swit
        ``clear = !is_dwrr[q] || (!i_backlogged[q] && !def_neg[q])``, the rule before the
        fix): Lab-min, seed 1, 8 errors, one per burst: deficits -1184, -215, -1354, -1228,
        -1192, -428, -1003 and -1455 (minus the last frame's charge) where DRR has 0
+     - each burst waits whole in its queue: port 0 paused and the backlog ports held from
+       before the burst until 500 core cycles after its last ingress beat (at port 1's line
+       rate a burst arrives no faster than port 0 serves it); with it, a copy with the reset
+       on empty taken out (``clear = !is_dwrr[q]``): Lab-min, seed 1, 8 errors, deficits
+       6215, 4084, 2449, 1299, 6687, 4876, 2838 and 1225 after the bursts where DRR has 0;
+       the design itself passes (8 bursts, 20 frames, 15,031 of 15,031 bytes, 214 counters
+       equal the model's, accounted)
      - Lab-min, seed 1: passes (deficit 0 after each of the 8 bursts, 23 frames, 18,912 of
        18,912 bytes offered left port 0, 214 counters equal the model's, accounted), also
        after its set-up was shared with ``sched_top`` (``probed_setup``, ``traffic_setup`` of
@@ -3560,3 +3567,73 @@ each fixed or listed before the next run:
   without a verdict; every top-level run now stops at 100 errors with its FAIL line, and the
   ``acl`` test's cycle watchdog is 800,000 core cycles in Lab-min (its run takes about
   220,000).
+
+Dual-clock FIFO fetch
+---------------------
+
+The stream-mode fetch on the synchronized Gray pointer (common cells chapter) is back; with it
+three Lab-min tests had failed. Each was traced on waveforms of that design (seed 1):
+
+* ``mcast_full_group``: "5 copies not delivered" was reported about 200 core cycles after the
+  frame's last ingress beat, before any copy could leave (the copies left 30 to 190 cycles
+  later; the run's 184 copies were all delivered and every counter matched). The environment's
+  drain ended at once: a frame leaves its driver's count at its last beat but becomes an
+  expected frame only at the next service of the monitors (every eight core cycles), and the
+  drain's check, every 100 cycles, fell between the two. The drain now also waits for frames
+  held in the ingress monitors (``monitors_pending``). Seen failing first: ``mcast_full_group``
+  (Lab-min, seed 1) on the design with the fetch and the old environment; passing with the
+  fixed environment on the same design.
+* ``dwrr_sporadic``: in burst 1 the sporadic queue emptied between its second and third frame
+  (port 0 served each frame as it arrived) with a deficit of +6562, which the egress scheduler
+  chapter's empty-queue rule clears; the third frame was sent from 0 and left the queue at
+  -1466, the figure the test reads as a reset before the charge. The design follows the
+  chapter; the test's premise that a burst waits in its queue whole did not hold. Listed as a
+  known fail in Lab-min (known issues); a test that pauses port 0 until the burst is queued was
+  tried and left out (no progress after burst 0).
+* ``scenario_routing``: frame 235 (port 3, 1,380 bytes) was dropped by an ingress overflow the
+  model does not predict. All four ingress data FIFOs filled together from about core cycle
+  17,500 while the bus took a word nearly every cycle: the scenario sends 60 frames per port
+  back to back on four 25 Gb/s ports, more than Lab-min's 128-bit core bus carries (80 Gb/s
+  less the aligned starts), so whether the last frames fit is timing-dependent. The data FIFOs
+  run in packet mode, which the fetch does not change. Listed as a known fail (known issues).
+
+Run on this state (seed 1 unless named): ``idle_latency`` passes in Edge-switch with 39.3
+cycles at the worst port phase (37.6 to 39.3 for the 60-byte frames) and
+``idle_latency_routed`` measures 69.7 (known fail); in Lab-min ``mcast_full_group``,
+``mcast_full_groups``, ``multicast`` (seeds 1, 2, 3) and ``random_unicast`` (seeds 1, 2) pass,
+``sched_corner`` stays a known fail, and ``dwrr_sporadic`` and ``scenario_routing`` fail as
+listed; every ``ita_async_fifo_tb`` variant passes (its idle-latency check is again at most four
+read-clock edges, three with ``OUT_REG = 0``). Not run on this state: the Edge-switch runs of
+``dwrr_sporadic``, ``scenario_routing``, ``mcast_full_group`` and ``multicast``.
+
+Paced routing scenario and a queued DWRR burst
+----------------------------------------------
+
+* ``scenario_routing`` (Lab-min) offers what the configuration carries: the scenario's
+  ``ingress_load`` (integration chapter, "Simulation runs") spaces each port's frames so that
+  four ports sending their longest frames offer at most 75 % of the core bus (1,003 byte-times
+  after every frame in Lab-min, none in Edge-switch, where eight 25G ports stay within 75 % of
+  the 512-bit bus). Seen failing first: Lab-min, seed 1, without the pacing, "counter 0x018 :
+  block 59, model 60 (12 errors)" (one ingress overflow drop). Passes with it in Lab-min and
+  Edge-switch (seed 1); ``scenario_check`` passes (the regenerated command file).
+* ``dwrr_sporadic``: port 0 is paused and the backlog ports are held while each burst is
+  queued (planted fault and result in the scheduler section above). Seen failing first:
+  Lab-min, seed 1, the unpaused test, "burst 1: sporadic queue 2 deficit -1466 (rc 0), DRR
+  definition 0" (the queue emptied inside the burst, as the egress scheduler chapter's
+  empty-queue rule allows); with the reset on empty taken out of a copy of the design, the
+  paused test fails with 8 errors. Passes in Lab-min and Edge-switch (seed 1).
+* The earlier attempt that paused port 0 alone (the backlog ports kept sending) was repeated
+  on a copy of the test with a 20,000-cycle wait per burst: port 0 resumed after every pause
+  (the frames of every later burst left it), but 3 of the 24 sporadic frames (bursts 1, 5
+  and 6) never left the block: while port 0 was paused the backlog ports' frames for it
+  filled Lab-min's 256-cell buffer, and those frames were dropped as timing-dependent drops
+  (the counters matched the model in the accounted check, and the buffer was back to 256 free
+  cells at the end). The test then waited for frames that had been dropped, up to 400,000
+  cycles per burst, which was the lack of progress; a test-side mistake, not a hang. The drop
+  reason of each of the three frames was not read out.
+* Queue manager with the admission's count selects made for both of the join's candidates
+  (queue manager chapter): ``ita_bufq_tb`` (all three variants, seeds 1 and 2),
+  ``ita_bufq_chain_tb.copies_lab``, ``ita_bufq_chain_tb.copy_adm_lab`` (seeds 1 and 2),
+  ``multicast`` (Lab-min, seeds 1, 2, 3), ``random_unicast`` (Lab-min and Edge-switch, seeds 1
+  and 2) and ``mcast_full_group`` (Edge-switch, seed 1) pass; the other Edge-switch variants of
+  ``ita_bufq_chain_tb`` were not run.

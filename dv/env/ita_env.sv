@@ -571,13 +571,24 @@ class ita_env;
     return n;
   endfunction
 
-  // Waits until every driver has sent its frames and every expected frame has been seen, or
-  // until nothing has been delivered for idle_limit core cycles (the watchdog: the remaining
-  // frames become missing and must be explained by the counters), or max_cycles pass. Once no
-  // queue has held a cell and no copy descriptor has been in use for QUIET_CYCLES of those
-  // idle cycles (the queue manager's cell counts, ita_queue_occ), no frame can still leave the
-  // block (the ingress and egress paths take far fewer cycles), and the wait ends there: the
-  // frames still expected are missing just the same, and must be explained by the counters.
+  // Ingress frames sent but not yet given to the model: a frame leaves its driver's count at
+  // its last beat, but enters the scoreboard's expected frames only at the next service()
+  // (every POLL_PS), so between the two neither count shows it.
+  function int unsigned monitors_pending();
+    int unsigned n;
+    n = cpu.rx_mon.vif.mq_len.size() + cpu.rx_mon.out.size();
+    foreach (ports[p]) n += ports[p].rx_mon.vif.mq_len.size() + ports[p].rx_mon.out.size();
+    return n;
+  endfunction
+
+  // Waits until every driver has sent its frames, the model has taken them (monitors_pending)
+  // and every expected frame has been seen, or until nothing has been delivered for idle_limit
+  // core cycles (the watchdog: the remaining frames become missing and must be explained by
+  // the counters), or max_cycles pass. Once no queue has held a cell and no copy descriptor
+  // has been in use for QUIET_CYCLES of those idle cycles (the queue manager's cell counts,
+  // ita_queue_occ), no frame can still leave the block (the ingress and egress paths take far
+  // fewer cycles), and the wait ends there: the frames still expected are missing just the
+  // same, and must be explained by the counters.
   // Without close_at_end the frames still expected stay expected (a pause between phases).
   localparam longint unsigned QUIET_CYCLES = 3000;
   task automatic drain(input longint unsigned idle_limit = 20000,
@@ -593,13 +604,13 @@ class ita_env;
     while (cyc < max_cycles) begin
       #(100 * 1600ps);
       cyc += 100;
-      if (drivers_pending() == 0 && sb.pending() == 0) break;
+      if (drivers_pending() == 0 && monitors_pending() == 0 && sb.pending() == 0) break;
       if (ita_queue_occ::queues_holding_cells == 0 && ita_queue_occ::copy_desc_in_use == 0) begin
         quiet += 100;
       end else begin
         quiet = 0;
       end
-      if (sb.n_matched != last_matched || drivers_pending() != 0) begin
+      if (sb.n_matched != last_matched || drivers_pending() != 0 || monitors_pending() != 0) begin
         idle         = 0;
         quiet        = 0;
         last_matched = sb.n_matched;
