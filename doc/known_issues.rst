@@ -23,14 +23,11 @@ Missed targets and failing tests
 * ``burst_accept`` (Edge-switch, known fail): 0.969 packets accepted per core cycle over the
   whole backlog, target 1: the ingress aggregator offers no bus word in about 4 % of the
   cycles; the parser never stalls.
-* ``tbl_owner_stall`` (Lab-min, known fail by verdict): while the buffer manager is the silent
-  owner (its ``TBL_CELL_LINK`` READ held for the table timeout, then every other table read),
-  Lab-min's 256-cell buffer fills and frames are refused (``DROP_BUFFER_FULL``: 84 in a run of
-  that phase alone, ``+stall_only=4``) that the model forwards or drops as destination misses;
-  the whole run then leaves 515 frames undelivered. It is not the way the owner is silenced:
-  the test now holds the table port's link-read request low (no link arbiter sees it, the
-  walker and the egress reads are untouched) instead of the link-read grants, and the
-  refusals stay; every other owner's phase passes alone in Lab-min. Cause not found.
+* ``tbl_owner_stall`` (Lab-min) passes on the merged tree (seed 1), but failed on the branch
+  that made every owner silent in turn: while the buffer manager was the silent owner,
+  Lab-min's 256-cell buffer filled and frames were refused as buffer-full that the model
+  forwards (515 frames undelivered); the merged tree also carries the environment's drain fix
+  (frames still in the ingress monitors), which may explain it. Cause not confirmed.
 * ``ita_lpm_tb`` (all lines, known fail ``lpm_updates_seen_mixed``): an internal prefix's
   insert, delete or next-hop change rewrites its expanded entries in place, one write each (at
   most 8 below the short table at Edge-switch, 128 in the short table and at Lab-min's stride-8

@@ -121,9 +121,11 @@ class ita_test_table_access_live extends ita_test_base;
     logic                     [127:0] rd;
     longint                           lat;
     for (int t = int'(ita_pkg::TBL_VLAN) + 1; t < 32; t++) begin
-      // The ternary ACL's and the ECMP tables have their owner in this design.
+      // The ternary ACL's, the ECMP and the link-aggregation tables have their owner in this
+      // design.
       if (t inside {int'(ita_pkg::TBL_ACL_RULE), int'(ita_pkg::TBL_ACL_COUNTER),
-                    int'(ita_pkg::TBL_ECMP_GROUP), int'(ita_pkg::TBL_ECMP_BUCKET)})
+                    int'(ita_pkg::TBL_ECMP_GROUP), int'(ita_pkg::TBL_ECMP_BUCKET),
+                    int'(ita_pkg::TBL_LAG_GROUP), int'(ita_pkg::TBL_LAG_BUCKET)})
         continue;
       timed_access(ita_pkg::ita_table_e'(t), ita_pkg::TBL_OP_READ, 24'h0, '0, 0, st, rd, lat);
       if (st != ita_pkg::TBL_ERR_OP || rd != '0 || lat > 4)
