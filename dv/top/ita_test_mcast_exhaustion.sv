@@ -37,13 +37,15 @@ class ita_test_mcast_exhaustion extends ita_test_base;
     end
   endtask
 
-  function ita_frame group_frame(int unsigned p, int unsigned len, bit err);
+  // to_group: the frame goes to the group whatever the draw (each round sends one errored
+  // group frame per port so that the corner is reached on every seed).
+  function ita_frame group_frame(int unsigned p, int unsigned len, bit err, bit to_group = 1'b0);
     ita_frame f;
     env.seq[p].fixed_len = len;
     f                    = env.seq[p].next();
     // Four in ten to the group; the unicast frames hold cells but no copy descriptor, so the
     // buffer (not the copy-descriptor pool) runs out.
-    if ($urandom_range(9) < 4) begin
+    if ($urandom_range(9) < 4 || to_group) begin
       for (int unsigned b = 0; b < 6; b++) f.data[b] = GROUP_MAC[47-8*b-:8];
     end
     f.err = err;
@@ -56,8 +58,18 @@ class ita_test_mcast_exhaustion extends ita_test_base;
     cycles(200);
     foreach (env.ports[p]) begin
       for (int unsigned i = 0; i < n; i++) begin
-        env.ports[p].send(
-            group_frame(p, $urandom_range(ita_pkg::FRAME_MAX_BYTES, 700), $urandom_range(9) == 0));
+        // The second frame of each port: a group frame with a tuser error on its last beat,
+        // sent while the buffer still has room for its cells and copy references.
+        env.ports[p].send(group_frame(
+                          p,
+                          $urandom_range(
+                              ita_pkg::FRAME_MAX_BYTES, 700
+                          ),
+                          i == 1 || $urandom_range(
+                              9
+                          ) == 0,
+                          i == 1
+                          ));
       end
     end
     while (env.drivers_pending() > 0) cycles(100);

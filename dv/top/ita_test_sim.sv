@@ -307,14 +307,18 @@ class ita_test_sim extends ita_test_base;
         n_bad++;
       end
       // Every record says whether the model agreed; a parsed one must agree (a mismatch fails
-      // the run as well).
+      // the run as well), except, in a run whose counters are accounted (not exact), a frame
+      // the block lost to a timing-dependent drop (buffer full, admission), which the counter
+      // check has explained: the model cannot foresee those drops.
       if (!has(
               line, "\"model_agrees\": "
           ) || (has(
               line, "\"parsed\": true"
           ) && !has(
               line, "\"model_agrees\": true"
-          ))) begin
+          ) && (exact || !has(
+              line, "\"outcome\": \"lost\""
+          )))) begin
         if (n_bad < 5) ita_log::error($sformatf("decisions.jsonl: no model agreement: %s", line));
         n_bad++;
       end
