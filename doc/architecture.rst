@@ -212,7 +212,8 @@ The budget's changes (the specification of each is in the unit's chapter):
    ingress descriptor FIFOs in flops also offer their RAM word at once (1).
 
 The resolver's share is that of a bridged frame: a routed frame adds the route lookup and the
-next-hop read (``LPM_LATENCY`` and two cycles, :doc:`units/action_resolver`), whose share belongs
+next-hop read (``LPM_LATENCY`` and three cycles, the third for the registered ECMP member
+choice, :doc:`units/action_resolver`), whose share belongs
 to the prefix-match engine (``idle_latency_routed``, listed in :doc:`known_issues`). The buffer
 manager writes the frame's cells while it is being parsed and looked up, so cell writes are off
 the critical path. The margin is 0.8 cycles at the worst port phase; the levers not built (an

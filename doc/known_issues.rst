@@ -84,11 +84,10 @@ Missed targets and failing tests
   dispatcher (+75.4 ps) and exact match (+80.9 ps, its ``i_learn`` input path) were not timed
   again after their idle-port credit register and bucket pin registers; the parser in Lab-min
   +109.0 ps (input sideband into ``STAGE_ETH``'s extractor select; Edge-switch +181.9 ps).
-* Not timed after this release's changes: the action resolver (decision FIFO with its RAM
-  write register, the flow hash and the ECMP member choice in stage F), ``ita_flow_hash``,
-  ``ita_lb_select``, the parser with its result queue falling through into the resolver's first
-  cycle (each unit is timed alone with 30 % of the period as port delay; the path through both
-  is not timed as one before placement), ``ita_ctrl`` in Edge-switch (Lab-min +201.4 ps).
+* Not timed after this release's changes: ``ita_flow_hash`` with the resolver's ``LATENCY`` 2,
+  the parser with its result queue falling through into the resolver's first cycle (each unit
+  is timed alone with 30 % of the period as port delay; the path through both is not timed as
+  one before placement), ``ita_ctrl`` in Edge-switch (Lab-min +201.4 ps).
 * ``make pnr``: of this release's units only the multicast replicator has a checked layout
   (PASS at both corners, integration chapter, "Sign-off: place and route"), on the tree before
   its round-robin pick moved into a common cell; the action resolver, buffer manager and
@@ -143,18 +142,10 @@ Features not built yet
     counter of its own beyond its port's;
   - an ECMP member's egress port is written in its group entry beside its next hop (the next hop
     is not read a second time): software keeps the two equal;
-  - ``make synth UNIT=ita_lb_select CONFIG=edge_switch`` (ECMP sizes) fails alone: worst slack
-    -415.8 ps on the paths from the member-disable input through the 512-to-1 disable
-    multiplexer and the member choice to ``o_payload`` (30 % of the period as input and as output
-    delay); the resolver ties that input to zero, and the choice feeds the routed merge in the
-    same cycle (the resolver's own figure is in the load-balancing chapter).
-  - ``make synth UNIT=ita_action_resolver CONFIG=edge_switch`` fails: -615.2 ps worst slack,
-    273 failing endpoints, all in the decision FIFO's registers, on the routed merge's path
-    from the ECMP member table's group register through the member-disable multiplexer, the
-    member choice, the LAG map selection, the routed merge and the ACL merge (the ECMP choice
-    needs a register of its own before the merge, a stage the routed path does not have yet);
-    at Lab-min the resolver meets the clock (+166.3 ps) and ``ita_lag_select`` alone meets it
-    in Edge-switch (+476.1 ps);
+  - ``ita_lb_select_tb`` pops each result on ``o_valid`` and does not check the four-cycle
+    read latency, and it runs ``ita_lb_select`` with ``MEMBER_DISABLE`` set only: the
+    resolver's build without the disable multiplexer is run by the top-level ``ecmp`` tests
+    alone;
   - not run in Edge-switch: ``lag``, ``line_rate_lag`` (the ``make perf`` figures
     ``lag_share_max_error_pct`` and ``lag_failover_surviving_flows_moved`` have no Edge-switch
     value yet), and ``ecmp`` after the member choice moved into ``ita_lb_choice``.

@@ -61,11 +61,14 @@ E=A+5   Bridged merge: the response and the VLAN entry meet context stage 4. Rul
         taken here or at stage F goes into the FIFO in the same cycle: an empty FIFO takes
         it into its output register, otherwise into the write register of its RAM
         (``ita_fifo_sync`` with ``WR_REG``), so every macro pin comes from a register.
-A+5     Routed path (``ita_res_route``): ``LONG = LPM_LATENCY - 1`` stages carrying the
+A+5     Routed path (``ita_res_route``): ``LONG = LPM_LATENCY`` stages carrying the
 to F-1  bridged decision and the routing context. The route response arrives at
-        A+1+``LPM_LATENCY``; its next-hop index goes to the next-hop table's address register
-        in that cycle's edge, the entry is registered two cycles later.
-F       Routed merge, F = A+4+``LPM_LATENCY`` (A+35 at Edge-switch, A+23 at Lab-min): rules
+        A+1+``LPM_LATENCY``; its next-hop index and the flow hash's bucket go to the ECMP
+        tables' address registers at that cycle's edge (rows registered two cycles later,
+        the member choice registered one cycle after that), and the response's register
+        goes to the next-hop table's address register one cycle later (entry registered two
+        cycles after that), so both meet stage F from registers.
+F       Routed merge, F = A+5+``LPM_LATENCY`` (A+36 at Edge-switch, A+24 at Lab-min): rules
         5d to 5g for a routed frame; a bridged frame that took the routed path keeps its
         bridged decision. The decision goes into the FIFO.
 ======  =====================================================================================
@@ -73,7 +76,7 @@ F       Routed merge, F = A+4+``LPM_LATENCY`` (A+35 at Edge-switch, A+23 at Lab-
 Latency: 6 cycles from the parse-result transfer to ``o_dec_valid`` (empty FIFO, ready
 consumer) for a frame that exits early: every bridged or early-dropped frame on an idle
 switch, and every such frame at line rate that no routed frame precedes by fewer than
-``LONG`` cycles. ``LPM_LATENCY + 5`` cycles (36 at Edge-switch, 24 at Lab-min) for a routed
+``LONG`` cycles. ``LPM_LATENCY + 6`` cycles (37 at Edge-switch, 25 at Lab-min) for a routed
 frame and for a frame behind one. A decision that finds older ones in the FIFO takes the RAM
 path (write register, RAM, output buffer) behind them. Nothing inside stalls: the only back-pressure is the credit.
 
@@ -89,7 +92,11 @@ router-address compare, an 8-bit subtraction and compare for the IPv4 header len
 TTL compare. The bridged merge holds two 4-bit compares, a 16-to-1 enable multiplexer and the
 decision multiplexer; the early-exit condition is the OR of ``LONG`` valid registers. The
 routed merge holds the next-hop entry's action decode, a 4-bit compare, a 16-to-1 enable
-multiplexer and the decision multiplexer, all from registers. The exact-match and route
+multiplexer and the decision multiplexer, all from registers; the ECMP member choice (the
+member-disable multiplexer is not built for ECMP, the rotation, the priority encoder and the
+payload multiplexer) ends in its own register one cycle before it. The route lookup request's
+data register loads with every accepted frame (its valid alone waits for the routing checks),
+so the routing checks feed one register bit. The exact-match and route
 requests leave registers and their responses arrive from the engines' output registers;
 ``o_learn_valid`` and ``o_learn`` are registers too, so no combinational path crosses the
 boundary. A one-off synthesis of the resolver

@@ -113,8 +113,8 @@ An ECMP next hop is a next-hop entry with action ``NH_GROUP`` and bit 74 (``ecmp
 ECMP group is its own next-hop index ``g``, which must be below ``CFG.ecmp_groups``; the
 entry's other fields are unused. A route names the group by naming that next hop. (The
 next-hop entry is full, so the group has its own tables; naming the group by the next-hop
-index lets the group's reads run in the same cycles as the next-hop read, so ECMP adds no
-cycle to the routed path.)
+index lets the group's reads start with the route response, in parallel with the next-hop
+read; the registered member choice adds one cycle to the routed path.)
 
 Bucket index ``b = hash[5:0]`` (Edge-switch) or ``hash[3:0]`` (Lab-min): the low
 ``log2(buckets)`` bits.
@@ -168,31 +168,37 @@ Routed merge (rule 5e of :doc:`action_resolver`, extended): for a next-hop entry
 
 Mirroring is rule 10's ingress mirroring as for every routed forward.
 
-Pipeline and timing: the route response of cycle ``R`` loads the next-hop table's address
-register and, for an index below ``CFG.ecmp_groups``, the address registers of the bucket
-table (``{g, b}``) and of the member table (``g``; a row holds every member of the group);
-all three entries are registered in cycle ``R + 3`` = F. The member choice (a 16-bit
-rotation, a priority encoder and a 16-to-1 multiplexer of 17 bits, all from registers) is in
-stage F in front of the decision multiplexer.
+Pipeline and timing: the route response of cycle ``R`` loads, for an index below
+``CFG.ecmp_groups``, the address registers of the bucket table (``{g, b}``) and of the member
+table (``g``; a row holds every member of the group); both entries are registered in cycle
+``R + 3``. The member choice (a 16-bit rotation, a priority encoder and a 16-to-1 multiplexer
+of 17 bits, all from registers) fills the choice register in that cycle, so ``ita_lb_select``
+gives its result from registers in cycle ``R + 4`` = F. The next-hop table's address register
+is loaded from the registered response in cycle ``R + 1``; its entry is registered in cycle
+``R + 4`` = F. ``ita_lb_select`` with ``MEMBER_DISABLE`` set (its default) samples the
+``i_member_disable`` bits of the read's group with the row, one cycle before its output; the
+resolver instantiates it with ``MEMBER_DISABLE`` clear, and no disable multiplexer is built.
 
 Timing (the OpenROAD flow's synthesis, ASAP7 slow corner, before placement, 1,600 ps, 30 % of
 the period as input and output delay, Edge-switch): ``make synth UNIT=ita_flow_hash
 CONFIG=edge_switch ITA_UNIT_PARAMS="LATENCY 5"`` meets the clock, worst slack +772.8 ps (4,729
 cells, 746.1 um2; the worst path from a parse-result input through the field multiplexers into
 the key register; the resolver now instantiates it with ``LATENCY`` 2, the same key and CRC
-stages with three delay registers fewer). ``make synth UNIT=ita_lb_select CONFIG=edge_switch
-ITA_UNIT_PARAMS="GROUPS 512"`` fails alone: worst slack -415.8 ps (20,717 cells), on paths from
-the member-disable input (480 ps input delay) through the 512-to-1 disable multiplexer and the
-member choice to ``o_payload`` (480 ps output delay); in the resolver that input is tied to
-zero and the choice feeds the routed merge (known issues). ``make synth
-UNIT=ita_action_resolver CONFIG=edge_switch`` with the ECMP and link-aggregation logic fails:
-worst slack -615.2 ps, total -150,351.2 ps (93,696 cells, 83,267.2 um2 with the macros; the
-LAG block ``u_lag`` 13,156 cells, 1,605.6 um2), every one of the 273 failing endpoints in the
-decision FIFO's output and write registers; the worst path runs from the ECMP member table's
-group register in ``ita_lb_select`` through the 512-to-1 member-disable multiplexer (the
-input is tied to zero in the resolver, but the hierarchical synthesis keeps the unit's
-boundary), the member choice, the LAG map's 16-to-1 selection by the member's port, the
-routed merge and the ACL merge into the FIFO (2,206.7 ps arrival). No endpoint inside
+stages with three delay registers fewer). With the registered member choice and the
+member-disable multiplexer sampled with the row, ``make synth UNIT=ita_lb_select
+CONFIG=edge_switch`` (512 groups, 16 members, 64 buckets, ``MEMBER_DISABLE`` set) meets the
+clock alone: worst slack +692.8 ps (23,472 cells, 14,770.2 um2 with the macros), on the path
+from the ``i_rd_valid`` input (480 ps input delay) into the table request's pending register;
+before those two changes it failed at -415.8 ps (member-disable input through the 512-to-1
+multiplexer and the member choice to ``o_payload``). ``make synth UNIT=ita_action_resolver
+CONFIG=edge_switch`` with the registered member choice (and the route lookup request's data
+register loaded with every accepted frame) meets the clock: worst slack +164.9 ps (79,725
+cells, 82,138.8 um2 with the macros; ``u_lag`` 12,989 cells), on the path from the
+exact-match response input (480 ps input delay) through the bridged merge and the ACL merge
+into the decision FIFO's output register. Before these changes it failed at -615.2 ps, total
+-150,351.2 ps (93,696 cells), on 273 endpoints in the decision FIFO's registers, from the ECMP
+member table's group register through the 512-to-1 member-disable multiplexer, the member
+choice, the LAG map's 16-to-1 selection, the routed merge and the ACL merge. No endpoint inside
 ``u_lag`` fails. ``make synth UNIT=ita_lag_select CONFIG=edge_switch`` meets the clock: worst
 slack +476.1 ps (13,143 cells, 1,606.0 um2), on the path from the member-disable input (480 ps
 input delay) through a group's member choice into its chosen-port register. ``make synth

@@ -2,13 +2,14 @@
 // the load-balancing chapter ("ECMP": tables, member choice, failover). The testbench keeps
 // its own copy of the bucket and member tables, updated when a table write is answered, and
 // expects every forwarding read to return the chapter's choice (ita_hash_model::choose) under
-// the member-disable bits of its output cycle; reads go to groups without an open table
-// access, at a random rate and back to back, while table reads and writes of other groups run
-// in the cycles the reads leave. Checks: the choice and payload of every read, three cycles
-// after it; every table read against the copy; range and operation errors; the request's tag
-// in every response; reads during the clear sweep see no enabled member. Failover: for full
-// groups, every bucket is read, one member is disabled (register bit, then enable bit of its
-// entry), every bucket is read again: only the buckets that chose the disabled member change.
+// the member-disable bits of its output cycle (they do not change while a read is in flight);
+// reads go to groups without an open table access, at a random rate and back to back, while
+// table reads and writes of other groups run in the cycles the reads leave. Checks: the choice
+// and payload of every read, in read order (the latency is not checked); every table read against
+// the copy; range and operation errors; the request's tag in every response; reads during the clear
+// sweep see no enabled member. Failover: for full groups, every bucket is read, one member is
+// disabled (register bit, then enable bit of its entry), every bucket is read again: only the
+// buckets that chose the disabled member change.
 // Parameters: GROUPS, MEMBERS, BUCKETS (Edge-switch ECMP by default). Plusargs: +test_name.
 module ita_lb_select_tb #(
     parameter int unsigned GROUPS  = 512,

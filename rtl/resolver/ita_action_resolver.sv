@@ -14,7 +14,7 @@
 // copy (rule 10) at the merge that decides it; the ternary ACL's result then changes a decision
 // of rules 5 and 6 (ita_res_acl_merge, rule 11) before the decision register.
 // Latency: 6 cycles from the parse-result transfer to o_dec_valid (empty FIFO: the decision goes
-// into its output register) for a packet that exits at the bridged merge, LPM_LATENCY + 5 for a
+// into its output register) for a packet that exits at the bridged merge, LPM_LATENCY + 6 for a
 // routed frame and for any packet behind one in the routed path. One packet per cycle.
 // Handshakes: parse results valid/ready with o_parse_ready registered, high while a credit
 // (a free FIFO entry not claimed by a packet in flight) is left; exact match and route lookup
@@ -94,7 +94,7 @@ module ita_action_resolver
   localparam int unsigned CREDIT_W = $clog2(DEC_FIFO_DEPTH + 1);
   // Accept to the same credit usable again, routed frame: the routed path, the push register,
   // the FIFO's RAM path, the pop and the counter's register.
-  localparam int unsigned CREDIT_LOOP = lpm_latency(CFG) + 10;
+  localparam int unsigned CREDIT_LOOP = lpm_latency(CFG) + 11;
 
   // ------------------------------------------------------------------------------------------
   // Parameter checks
@@ -278,8 +278,11 @@ module ita_action_resolver
     end
   end
 
+  // The request's data loads with every accepted packet, not only with a lookup: its enable
+  // then skips the routing checks (the deepest logic of the accept cycle), and the route
+  // lookup engine reads the data only with the valid.
   always_ff @(posedge i_clk) begin
-    if (accept && lpm_lookup_a) begin
+    if (accept) begin
       lpm_req_r <= lpm_req_a;
     end
   end
@@ -622,7 +625,7 @@ module ita_action_resolver
   // ------------------------------------------------------------------------------------------
 
   localparam int unsigned DEC_W = $bits(ita_decision_t);
-  localparam int unsigned LONG = lpm_latency(CFG) - 1;
+  localparam int unsigned LONG = lpm_latency(CFG);
 
   // Routed path: routed frames, and bridged ones behind them, take their decision at stage F;
   // others go into the FIFO from the bridged merge.

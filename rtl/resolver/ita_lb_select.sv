@@ -3,14 +3,15 @@
 // entries of {enable, payload}, read together by {group, bucket}; the member choice takes the
 // bucket's member when it is enabled, else the first enabled member after it (failover), and
 // reports an empty group when none is enabled. A member is enabled when its entry's enable
-// bit is set and its bit of i_member_disable is clear.
+// bit is set and, with MEMBER_DISABLE, its bit of i_member_disable (sampled with the row) is
+// clear; without MEMBER_DISABLE the port is not read and no disable multiplexer is built.
 // Table access (TABLE_GROUP by group * MEMBERS + member, TABLE_BUCKET by group * BUCKETS +
 // bucket; READ and WRITE) takes cycles without a forwarding read; a write reads the member row
 // (or the word of up to 32 / log2(MEMBERS) buckets) and writes it back with the entry changed.
 // A clear sweep after reset zeroes every row (no member enabled); table requests wait for its
 // end. The bucket table is not cleared: every value names a member.
 // Latency: i_rd_valid in cycle X loads the address registers at that edge; o_valid, o_empty,
-// o_member and o_payload are valid in cycle X + 3 (entries registered, choice combinational).
+// o_member and o_payload are registered, valid in cycle X + 4 (entries registered at X + 3).
 // A table access is answered three cycles after its last slot; a malformed one two cycles
 // after its request. TBL_OP_ABORT drops an access that waits for a slot (a write whose read
 // is done gives up its write back: the row is unchanged) and is answered like a malformed one
@@ -19,15 +20,16 @@
 module ita_lb_select
   import ita_pkg::*;
 #(
-    parameter  ita_table_e  TABLE_GROUP  = TBL_ECMP_GROUP,
-    parameter  ita_table_e  TABLE_BUCKET = TBL_ECMP_BUCKET,
-    parameter  int unsigned GROUPS       = 512,
-    parameter  int unsigned MEMBERS      = 16,
-    parameter  int unsigned BUCKETS      = 64,
-    parameter  int unsigned PAYLOAD_W    = 16,
-    localparam int unsigned GROUP_W      = (GROUPS > 1) ? $clog2(GROUPS) : 1,
-    localparam int unsigned MEMBER_W     = $clog2(MEMBERS),
-    localparam int unsigned BUCKET_W     = $clog2(BUCKETS)
+    parameter ita_table_e TABLE_GROUP = TBL_ECMP_GROUP,
+    parameter ita_table_e TABLE_BUCKET = TBL_ECMP_BUCKET,
+    parameter int unsigned GROUPS = 512,
+    parameter int unsigned MEMBERS = 16,
+    parameter int unsigned BUCKETS = 64,
+    parameter int unsigned PAYLOAD_W = 16,
+    parameter bit MEMBER_DISABLE = 1'b1,  // i_member_disable is used
+    localparam int unsigned GROUP_W = (GROUPS > 1) ? $clog2(GROUPS) : 1,
+    localparam int unsigned MEMBER_W = $clog2(MEMBERS),
+    localparam int unsigned BUCKET_W = $clog2(BUCKETS)
 ) (
     input  logic                                      i_clk,
     input  logic                                      i_rst_n,
@@ -37,7 +39,7 @@ module ita_lb_select
     input  logic         [ BUCKET_W-1:0]              i_rd_bucket,
     // members taken out by registers (quasi-static), per group
     input  logic         [   GROUPS-1:0][MEMBERS-1:0] i_member_disable,
-    // member choice, three cycles after the read
+    // member choice, four cycles after the read
     output logic                                      o_valid,
     output logic                                      o_empty,           // no member enabled
     output logic         [ MEMBER_W-1:0]              o_member,
@@ -286,17 +288,28 @@ module ita_lb_select
   );
 
   // ------------------------------------------------------------------------------------------
-  // Forwarding read: entries registered, member choice
+  // Forwarding read: entries registered, member choice registered
   // ------------------------------------------------------------------------------------------
 
+  // The member-disable multiplexer (GROUPS to 1) is selected by the read's group register and
+  // sampled with the row, so that the choice stage starts from registers only.
   logic [         1:0]              rd_r;  // [0] at the memory, [1] data out
-  logic [         1:0][GROUP_W-1:0] grp_r;  // the read's group, to the choice
+  logic [         1:0][GROUP_W-1:0] grp_r;  // the read's group, to the disable multiplexer
   logic [         1:0][  BPR_W-1:0] bslot_r;  // the read's bucket in its word
   logic [         1:0]              sweep_rd_r;  // the read met the sweep: its row reads as zero
   logic                             valid_q_r;
-  logic [ GROUP_W-1:0]              group_q_r;
+  logic [ MEMBERS-1:0]              disable_q_r;
   logic [MEMBER_W-1:0]              bucket_q_r;
   row_t                             row_q_r;
+  logic [ MEMBERS-1:0]              disable_sel;
+
+  if (MEMBER_DISABLE) begin : g_disable
+    assign disable_sel = i_member_disable[grp_r[1]];
+  end else begin : g_no_disable
+    assign disable_sel = '0;
+    logic unused_disable;
+    assign unused_disable = ^{i_member_disable, grp_r[1]};
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -316,9 +329,9 @@ module ita_lb_select
     if (i_rd_valid) bslot_r[0] <= i_rd_bucket[BPR_W-1:0];
     if (rd_r[0]) bslot_r[1] <= bslot_r[0];
     if (rd_r[1]) begin
-      group_q_r  <= grp_r[1];
-      bucket_q_r <= b_rdata[bslot_r[1]];
-      row_q_r    <= sweep_rd_r[1] ? '0 : m_rdata;
+      disable_q_r <= disable_sel;
+      bucket_q_r  <= b_rdata[bslot_r[1]];
+      row_q_r     <= sweep_rd_r[1] ? '0 : m_rdata;
     end
   end
 
@@ -328,7 +341,7 @@ module ita_lb_select
 
   always_comb begin
     for (int unsigned m = 0; m < MEMBERS; m++) begin
-      enabled[m] = row_q_r[m].enable && !i_member_disable[group_q_r][m];
+      enabled[m] = row_q_r[m].enable && !disable_q_r[m];
     end
   end
 
@@ -341,10 +354,37 @@ module ita_lb_select
       .o_empty  (empty)
   );
 
-  assign o_valid   = valid_q_r;
-  assign o_empty   = empty;
-  assign o_member  = chosen;
-  assign o_payload = row_q_r[chosen].payload;
+  // Choice register: the rotation, priority encoder and payload multiplexer end here, so that
+  // the routed merge starts from a register.
+  logic                 out_valid_r;
+  logic                 out_empty_r;
+  logic [ MEMBER_W-1:0] out_member_r;
+  logic [PAYLOAD_W-1:0] out_payload_r;
+  logic [  MEMBERS-1:0] out_enabled_r;  // for the assertions
+  logic [ MEMBER_W-1:0] out_bucket_r;  // for the assertions
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_valid_r <= 1'b0;
+    end else begin
+      out_valid_r <= valid_q_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (valid_q_r) begin
+      out_empty_r   <= empty;
+      out_member_r  <= chosen;
+      out_payload_r <= row_q_r[chosen].payload;
+      out_enabled_r <= enabled;
+      out_bucket_r  <= bucket_q_r;
+    end
+  end
+
+  assign o_valid   = out_valid_r;
+  assign o_empty   = out_empty_r;
+  assign o_member  = out_member_r;
+  assign o_payload = out_payload_r;
 
   // ------------------------------------------------------------------------------------------
   // Table response
@@ -397,7 +437,7 @@ module ita_lb_select
 
   // The choice is an enabled member unless the group is empty.
   property p_choice_enabled;
-    @(posedge i_clk) disable iff (!i_rst_n) o_valid && !o_empty |-> enabled[o_member];
+    @(posedge i_clk) disable iff (!i_rst_n) o_valid && !o_empty |-> out_enabled_r[o_member];
   endproperty
   a_choice_enabled :
   assert property (p_choice_enabled)
@@ -405,7 +445,7 @@ module ita_lb_select
 
   property p_keep_enabled;
     @(posedge i_clk) disable iff (!i_rst_n)
-    o_valid && enabled[bucket_q_r] |-> (o_member == bucket_q_r);
+    o_valid && out_enabled_r[out_bucket_r] |-> (o_member == out_bucket_r);
   endproperty
   a_keep_enabled :
   assert property (p_keep_enabled)

@@ -1,11 +1,13 @@
 // ita_res_route: the routed path of the action resolver. Takes every packet at the bridged merge
 // (stage E) with its bridged decision and routing context. A packet that is not routed leaves
 // at once (early exit) when no packet is in the routed path; otherwise it enters the path,
-// LONG = LPM_LATENCY - 1 stages that meet the route response and then the next-hop entry, and
+// LONG = LPM_LATENCY stages that meet the route response and then the next-hop entry, and
 // leaves at stage F with the routed decision (rules 5a to 5g) or its bridged one. The next-hop
 // table lives here; its table access (TBL_NEXTHOP) passes through. The ECMP group tables
 // (ita_lb_select, TBL_ECMP_GROUP and TBL_ECMP_BUCKET) are read with the next-hop table, by the
-// route's next-hop index and the packet's flow hash, and choose the member of an ECMP next hop.
+// route's next-hop index and the packet's flow hash, and choose the member of an ECMP next hop;
+// the member choice is registered (four cycles), so the next-hop read starts one cycle after the
+// response to meet it, and the routed merge starts from registers only.
 // Order: a packet exits early only when every stage of the path is empty, so all older packets
 // have left; the two exits never fall in one cycle (a valid stage F blocks the early exit).
 // Latency: the early exit is combinational from stage E into the decision FIFO's push; stage F
@@ -17,7 +19,7 @@ module ita_res_route
   import ita_lb_pkg::*;
 #(
     parameter  ita_cfg_t    CFG  = ITA_CFG_EDGE_SWITCH,
-    localparam int unsigned LONG = lpm_latency(CFG) - 1
+    localparam int unsigned LONG = lpm_latency(CFG)
 ) (
     input  logic                            i_clk,
     input  logic                            i_rst_n,
@@ -53,8 +55,10 @@ module ita_res_route
   // Stage of the path in the cycle the route response arrives: stage E is four cycles after
   // the request, the path's stage j is j + 1 cycles after E.
   localparam int unsigned RSP_STAGE = lpm_latency(CFG) - 5;
+  // Cycles from the route response to stage F: the ECMP member choice's four.
+  localparam int unsigned RSP_TO_F = 4;
 
-  if (RSP_STAGE + 3 != LONG - 1) begin : g_check_align
+  if (RSP_STAGE + RSP_TO_F != LONG - 1) begin : g_check_align
     $error("%m: the next-hop entry does not meet stage F");
   end
 
@@ -115,32 +119,37 @@ module ita_res_route
   // Route response and next-hop read
   // ------------------------------------------------------------------------------------------
 
-  // The response's hit and index travel three cycles to stage F with the next-hop read.
-  logic         [2:0] rsp_valid_r;
-  ita_lpm_rsp_t [2:0] rsp_r;
-  ita_nexthop_t       nh_entry;
+  // The response's hit and index travel RSP_TO_F cycles to stage F with the next-hop read, which
+  // starts one cycle after the response (from its register) so that its entry meets stage F.
+  logic         [RSP_TO_F-1:0] rsp_valid_r;
+  ita_lpm_rsp_t [RSP_TO_F-1:0] rsp_r;
+  ita_lpm_rsp_t                rsp_f;
+  ita_nexthop_t                nh_entry;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rsp_valid_r <= '0;
     end else begin
-      rsp_valid_r <= {rsp_valid_r[1:0], i_lpm_rsp_valid};
+      rsp_valid_r <= {rsp_valid_r[RSP_TO_F-2:0], i_lpm_rsp_valid};
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (i_lpm_rsp_valid) rsp_r[0] <= i_lpm_rsp;
-    if (rsp_valid_r[0]) rsp_r[1] <= rsp_r[0];
-    if (rsp_valid_r[1]) rsp_r[2] <= rsp_r[1];
+    for (int unsigned j = 1; j < RSP_TO_F; j++) begin
+      if (rsp_valid_r[j-1]) rsp_r[j] <= rsp_r[j-1];
+    end
   end
+
+  assign rsp_f = rsp_r[RSP_TO_F-1];
 
   ita_nexthop_table #(
       .CFG(CFG)
   ) u_nexthops (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
-      .i_rd_valid   (i_lpm_rsp_valid && i_lpm_rsp.hit),
-      .i_rd_index   (i_lpm_rsp.nexthop),
+      .i_rd_valid   (rsp_valid_r[0] && rsp_r[0].hit),
+      .i_rd_index   (rsp_r[0].nexthop),
       .o_entry      (nh_entry),
       .i_ed_rd_valid(i_ed_rd_valid),
       .i_ed_rd_index(i_ed_rd_index),
@@ -171,12 +180,13 @@ module ita_res_route
   assign ecmp_rd = i_lpm_rsp_valid && i_lpm_rsp.hit && (32'(i_lpm_rsp.nexthop) < ECMP_GROUPS);
 
   ita_lb_select #(
-      .TABLE_GROUP (TBL_ECMP_GROUP),
-      .TABLE_BUCKET(TBL_ECMP_BUCKET),
-      .GROUPS      (ECMP_GROUPS),
-      .MEMBERS     (ECMP_MEMBERS),
-      .BUCKETS     (ECMP_BUCKETS),
-      .PAYLOAD_W   (ECMP_PAYLOAD_W)
+      .TABLE_GROUP   (TBL_ECMP_GROUP),
+      .TABLE_BUCKET  (TBL_ECMP_BUCKET),
+      .GROUPS        (ECMP_GROUPS),
+      .MEMBERS       (ECMP_MEMBERS),
+      .BUCKETS       (ECMP_BUCKETS),
+      .PAYLOAD_W     (ECMP_PAYLOAD_W),
+      .MEMBER_DISABLE(1'b0)
   ) u_ecmp (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
@@ -262,7 +272,7 @@ module ita_res_route
     if (last.route.routed) begin
       if (last.route.trap != TRAP_NONE) begin
         dec_rules = res_trap(routed_base, last.route.trap, ita_port_t'(CPU_PORT));
-      end else if (!rsp_r[2].hit) begin
+      end else if (!rsp_f.hit) begin
         dec_rules = last.route.miss_trap ? res_trap(routed_base, TRAP_NO_ROUTE, ita_port_t'(CPU_PORT
                                                     )) : res_drop(routed_base, DROP_NO_ROUTE);
       end else if (nh_entry.action == NH_TRAP) begin
@@ -289,7 +299,7 @@ module ita_res_route
         // the routed flag and the next-hop index, and no VLAN or MPLS edit of its own.
         dec_rules = res_group(routed_base, nh_entry.dmac[MCAST_GROUP_W-1:0], last.vlan_queue);
         dec_rules.edit.l3_routed = 1'b1;
-        dec_rules.edit.nexthop = rsp_r[2].nexthop;
+        dec_rules.edit.nexthop = rsp_f.nexthop;
       end else if (nh_entry.action != NH_FORWARD) begin
         dec_rules = res_drop(routed_base, DROP_NEXTHOP);
       end else if (32'(nh_entry.port) == CPU_PORT) begin
@@ -302,7 +312,7 @@ module ita_res_route
       end else begin
         dec_rules                 = res_forward(routed_base, nh_port, last.vlan_queue);
         dec_rules.edit.l3_routed  = 1'b1;
-        dec_rules.edit.nexthop    = rsp_r[2].nexthop;
+        dec_rules.edit.nexthop    = rsp_f.nexthop;
         dec_rules.edit.vlan_op    = nh_entry.vlan_op;
         dec_rules.edit.vlan_vid   = nh_entry.vlan_vid;
         dec_rules.edit.mpls_op    = nh_entry.mpls_op;
@@ -332,10 +342,10 @@ module ita_res_route
   always_ff @(posedge i_clk) begin
     if (trace_lpm_take) begin
       trace_lpm_r.tag       <= last.dec.tag;
-      trace_lpm_r.hit       <= rsp_r[2].hit;
-      trace_lpm_r.nexthop   <= rsp_r[2].hit ? rsp_r[2].nexthop : '0;
-      trace_lpm_r.nh_action <= rsp_r[2].hit ? nh_entry.action : NH_DROP;
-      trace_lpm_r.nh_port   <= rsp_r[2].hit ? nh_entry.port : '0;
+      trace_lpm_r.hit       <= rsp_f.hit;
+      trace_lpm_r.nexthop   <= rsp_f.hit ? rsp_f.nexthop : '0;
+      trace_lpm_r.nh_action <= rsp_f.hit ? nh_entry.action : NH_DROP;
+      trace_lpm_r.nh_port   <= rsp_f.hit ? nh_entry.port : '0;
     end
   end
 
@@ -368,7 +378,7 @@ module ita_res_route
 
   property p_rsp_at_f;
     @(posedge i_clk) disable iff (!i_rst_n)
-    valid_r[LONG-1] && last.route.routed && (last.route.trap == TRAP_NONE) |-> rsp_valid_r[2];
+    valid_r[LONG-1] && last.route.routed && (last.route.trap == TRAP_NONE) |-> rsp_valid_r[RSP_TO_F-1];
   endproperty
   a_rsp_at_f :
   assert property (p_rsp_at_f)
