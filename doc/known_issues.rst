@@ -11,10 +11,11 @@ release's are in the unit chapters and the test plan.
 Missed targets and failing tests
 --------------------------------
 
-* ``idle_latency_routed`` (Edge-switch, known fail ``idle_latency_routed_cycles``): 72.1 core
-  cycles for a routed, edited frame, limit 40: the route lookup (``LPM_LATENCY`` 31 with the
-  worst-case level plans) and the next-hop read stand in front of the decision and start only
-  at the parse result.
+* ``idle_latency_routed`` (Edge-switch, known fail ``idle_latency_routed_cycles``): 72.8 core
+  cycles for a routed, edited frame, limit 40 (72.1 before the ECMP member choice was
+  registered): the route lookup (``LPM_LATENCY`` 31 with the worst-case level plans), the
+  next-hop read and the registered ECMP member choice stand in front of the decision and start
+  only at the parse result.
 * ``idle_latency`` (Edge-switch, known fail ``idle_latency_cycles``): 41.7 core cycles from the
   last ingress word to the first egress word, limit 40 (45.6 before this release's cuts). The
   dual-clock FIFOs' fetch on the synchronized Gray pointer, which brought it to 39.2, was taken
@@ -146,9 +147,9 @@ Features not built yet
     read latency, and it runs ``ita_lb_select`` with ``MEMBER_DISABLE`` set only: the
     resolver's build without the disable multiplexer is run by the top-level ``ecmp`` tests
     alone;
-  - not run in Edge-switch: ``lag``, ``line_rate_lag`` (the ``make perf`` figures
-    ``lag_share_max_error_pct`` and ``lag_failover_surviving_flows_moved`` have no Edge-switch
-    value yet), and ``ecmp`` after the member choice moved into ``ita_lb_choice``.
+  - not run in Edge-switch: ``line_rate_lag`` (the ``make perf`` figure
+    ``lag_share_max_error_pct`` has no Edge-switch value yet) and ``line_rate_ecmp`` after the
+    ECMP member choice was registered; ``lag`` and ``ecmp`` ran there (seeds 1 and 2).
 * Table access: every owner aborts a timed-out access (the prefix-match engine's limit is
   above). ``tbl_owner_stall`` makes an owner of each
   kind silent but not the prefix-match engine (its abort is checked by ``ita_lpm_tb`` only),

@@ -156,7 +156,8 @@ Figures named here are printed as ``FIGURE`` lines by the tests and collected by
      - ``idle_latency_cycles``
      - known fail: 41.7 cycles (seed 1; 45.6 before the changes of the architecture chapter's
        cycle budget, 39.2 with the dual-clock FIFOs' earlier fetch, taken out); the routed form
-       ``idle_latency_routed`` 72.1 (known issue)
+       ``idle_latency_routed`` 72.8 (known issue; 72.1 before the ECMP member choice was
+       registered)
    * - Registers: every register's address, reset value and access type from the table
        generated from the register description; byte strobes; SLVERR with zero data on every
        unmapped word address of 0x0000-0x0FFF and a sample above
@@ -2614,6 +2615,15 @@ writes its group tables through ``ita_ecmp_member_write`` and ``ita_ecmp_bucket_
 146 same-group drops, 245 and 277 floods, 54 and 45 frames to the empty group,
 ``lag_failover_surviving_flows_moved`` 0 in both. Edge-switch: see the known issues for what
 was not run.
+
+Runs of the registered ECMP member choice (``dv/run_tests.sh``): ``ita_lb_select_tb``
+(behavioural and macro RAMs) and ``.lab``, ``ita_lag_select_tb`` (both configurations),
+``ita_flow_hash_tb`` (both variants), seeds 1 and 2, passing; Lab-min ``ecmp``, ``lag``,
+``routing``, ``random_unicast`` (seeds 1 and 2) and ``acl`` (seed 1) passing, before and after
+the route request's data-register change; Edge-switch ``ecmp`` and ``lag`` (seeds 1 and 2)
+passing and ``idle_latency_routed`` its known fail at 72.8 cycles (72.1 before). No new test:
+the change keeps every rule and adds a cycle, and ``ita_lb_select_tb`` does not check the
+latency (known issues).
 
 DSCP rewrite (packet editor rule 7): ``acl`` sets four profiles with the DSCP rewrite (profile 8
 a permit with a random queue, 9 to 11 random kinds) and writes rules 0 and 1 to rewrite every

@@ -202,10 +202,10 @@ choice, the LAG map's 16-to-1 selection, the routed merge and the ACL merge. No 
 ``u_lag`` fails. ``make synth UNIT=ita_lag_select CONFIG=edge_switch`` meets the clock: worst
 slack +476.1 ps (13,143 cells, 1,606.0 um2), on the path from the member-disable input (480 ps
 input delay) through a group's member choice into its chosen-port register. ``make synth
-UNIT=ita_action_resolver CONFIG=lab_min`` meets the clock: worst slack +166.3 ps (48,396 cells,
-8,428.2 um2; ``u_lag`` 2,394 cells), on the path from the exact-match response input (480 ps
-input delay) through the bridged merge, its LAG map selection and the ACL merge into the
-decision FIFO's output register.
+UNIT=ita_action_resolver CONFIG=lab_min`` with the registered member choice meets the clock:
+worst slack +176.4 ps (49,878 cells, 8,684.7 um2; ``u_lag`` 2,395 cells; +166.3 ps before),
+on the path from the exact-match response input (480 ps input delay) through the bridged
+merge and the ACL merge into the decision FIFO's output register.
 
 Member table storage: one row per group of ``ecmp_members * 17`` bits (272 bits at
 Edge-switch, 68 at Lab-min), so that one read gives every member for the failover. Bucket table
