@@ -117,6 +117,15 @@ class ita_test_dwrr_sporadic extends ita_test_sched;
     end
     sq = dwrr_q[2];
     traffic_setup(to_congested);
+    // Lab-min's 256 cells: the two backlogged queues get the dynamic threshold alpha = 1/2
+    // (admission chapter), so that together they hold at most half of the buffer and a burst
+    // (at most 96 cells) finds room while port 0 is paused; their refused frames are
+    // timing-dependent drops, accounted by the counter check.
+    if (env.np <= 4) begin
+      for (int unsigned i = 0; i < 2; i++) begin
+        env.regs.wr(ita_reg_addr_pkg::A_ADM_QUEUE + 16'(4 * dwrr_q[i]), 32'd5);
+      end
+    end
     // The backlog ports together offer LOAD times port 0's line rate.
     for (int unsigned p = SPORADIC_PORT + 1; p < env.np; p++) begin
       real duty;
