@@ -2413,7 +2413,7 @@ of index 25 after its placement by a learn: ... rdata 0, expected 1"). ``m15``'s
 Id   Module, line                  Kind     Test (configuration)                         Result
 ===  ============================  =======  ===========================================  ========
 m01  ``ita_stats_bank`` 282        data     ``ita_stats_tb`` (Lab-min)                   killed
-m02  ``ita_res_route`` 75          control  ``routing`` (Lab-min)                        killed
+m02  ``ita_res_route`` 85          control  ``routing`` (Lab-min)                        killed
 m03  ``ita_parse_in_buf`` 54       control  ``ita_parser_tb.lab`` (Lab-min)              waived
 m04  ``ita_res_l3`` 61             data     ``parse_depth`` (Lab-min)                    killed
 m05  ``ita_parse_stage`` 323       data     ``ita_parser_tb.lab`` (Lab-min)              killed
