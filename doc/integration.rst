@@ -229,6 +229,16 @@ the platform's power grid; a unit whose RTL has changed since is placed again be
      - +696.2 / +89.6 ps
      - +939.2 / +20.9 ps
      - 12,061 s (3 cores, machine load 10 to 45, eight other jobs)
+   * - ``ita_buffer_manager`` (this release's RTL, with the table-access abort, project power
+       grid, hold margin 25 ps)
+     - 46,378 (global placement)
+     - not finished
+     - stopped
+     - clock tree and global routing without negative slack at WC
+     - --
+     - stopped in detailed routing after 9,200 s (3 cores, machine load 5 to 30, seven other
+       jobs): 12,748 violations after the first pass, 9,532 at 40 % of the second, at 17 GB;
+       stopped to free the memory for a ``.ci/run``
    * - ``ita_rr_arbiter`` (common cell, ``ITA_UNIT_PARAMS="N 4"``: a check of the flow and the
        script end to end, not a unit of the top level)
      - 88

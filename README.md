@@ -157,7 +157,8 @@ packet against the reference model.
   `HASH_FIELDS`, `HASH_CTRL`), 512 (4) ECMP groups of up to 16 (4) members named by an
   `NH_GROUP` next hop with the ECMP bit, 64 (16) buckets per group with failover to the next
   enabled member (disabling a member moves only its buckets), `DROP_GROUP_EMPTY`;
-  `TBL_ECMP_GROUP`, `TBL_ECMP_BUCKET`, read with the next-hop table (no added cycle); driver
+  `TBL_ECMP_GROUP`, `TBL_ECMP_BUCKET`, read with the next-hop table (the member choice is
+  registered: one cycle on the routed path); driver
   calls `ita_hash_config`, `ita_ecmp_member_write`, `ita_ecmp_bucket_write`. ECMP trace fields
   are not built.
 - **Link aggregation**: 8 (2) groups of up to 8 (4) member ports, 32 (16) buckets per group on
@@ -212,9 +213,9 @@ packet against the reference model.
   packet editor, interrupt status/enable/raw), tagged indirect read and write of the MAC,
   route, next-hop, scheduler, multicast, buffer and queue tables (cells, links, free lists,
   queue state and pointers, descriptors) while traffic runs, an immediate error for a table
-  with no owner and SLVERR on a timeout, each table owner tracked apart so that a silent one
-  holds up only its own tables (the buffer manager's aborts the timed-out access); up to eight reads and eight writes in flight on the
-  AXI4-Lite slave, answered in order; fast reads (a whole table row per read, an index that
+  with no owner and SLVERR on a timeout, each table owner tracked apart, and a timed-out access
+  aborted in its owner (`TBL_OP_ABORT`), which is then ready for the next one; up to eight
+  reads and eight writes in flight on the AXI4-Lite slave, answered in order; fast reads (a whole table row per read, an index that
   advances by itself, `FAST_*`) and a read-only window onto the counter snapshot
   (0x8000-0xDFFF); a control-clock reset that drops the answers the core side still holds, and
   SLVERR at once for an access during a core reset; 64-bit frame and byte counters per port, per queue and per drop
@@ -278,7 +279,7 @@ again in this release outside the suite's runs.
 | Ternary ACL: lookups per cycle from a backlog / drops at line rate with every rule in use / matched rules against the model | 1.000 / 0 of 20,000 / 0 | 1 / 0 / 0 | yes | `make test` (`acl_line_rate`, `acl`, seed 1) |
 | ECMP: 64-byte frames routed through an 8-member group at line rate, drops / bytes per member against one eighth over random flows | 0 / 2.34 % largest error | 0 / at most 5 % | yes | `make test` (`line_rate_ecmp`, also in `make perf`) |
 | Control-clock cycles per 64-bit counter read through the driver, every counter of a snapshot | 5.62 (Lab-min 5.29) | at most 12 | yes | `make test` (`counter_read`) |
-| Units timed alone at 625 MHz (ASAP7, slow corner, before placement), Edge-switch / Lab-min | buffer manager +190.3 / +377.0 ps; prefix match +273.9 / not run (worst-case level plans); ternary ACL +395.9 / +522.7; VLAN table +885.6 / +852.8; action resolver +164.9 / +176.4 with the ECMP member choice registered before the routed merge (**-615.2** / +166.3 before); flow hash +772.8 / not run; ECMP groups alone (`ita_lb_select`) +692.8 / not run; LAG groups (`ita_lag_select`) +476.1 / not run; replicator +712.6 / +743.5; egress scheduler +293.5 / +473.9; observability +258.3 / +258.3; ingress aggregator +235.9 / +327.5 (Lab-min before the latency change); control unit +169.0 / +201.4 (Lab-min before the owners' aborts; 200 MHz side +858.2); parser +181.9 / +109.0 (Lab-min before the fixed-part checks); packet editor +12.3 / +23.6 (with the MPLS TTL models); egress dispatcher +75.4 / +158.4 and exact match +80.9 / +215.1 (before their register changes, not timed after them); edit record +136.8 / +618.6 | 0 ps (design margin 160 ps) | yes; below the margin where under +160 | `make synth UNIT=<module> CONFIG=edge_switch`, `CONFIG=lab_min` |
+| Units timed alone at 625 MHz (ASAP7, slow corner, before placement), Edge-switch / Lab-min | buffer manager +190.3 / +377.0 ps; prefix match +273.9 / not run (worst-case level plans); ternary ACL +395.9 / +522.7; VLAN table +885.6 / +852.8; action resolver +164.9 / +176.4 with the ECMP member choice registered before the routed merge (**-615.2** / +166.3 before); flow hash +772.8 / not run; ECMP groups alone (`ita_lb_select`) +692.8 / not run; LAG groups (`ita_lag_select`) +476.1 / not run; replicator +712.6 / +743.5; egress scheduler +293.5 / +473.9; observability +258.3 / +258.3; ingress aggregator +235.9 / +327.5 (Lab-min before the latency change); control unit +169.0 / +201.4 (Lab-min before the owners' aborts; 200 MHz side +858.2; the owners' table ports changed for the abort not timed); parser +181.9 / +109.0 (Lab-min before the fixed-part checks); packet editor +12.3 / +23.6 (with the MPLS TTL models); egress dispatcher +75.4 / +158.4 and exact match +80.9 / +215.1 (before their register changes, not timed after them); edit record +136.8 / +618.6 | 0 ps (design margin 160 ps) | yes; below the margin where under +160 | `make synth UNIT=<module> CONFIG=edge_switch`, `CONFIG=lab_min` |
 | Queue manager timed alone at 625 MHz | +29.9 ps in Edge-switch (below the 160 ps design margin; Lab-min not timed with the last change) | 0 ps | yes | `make synth UNIT=ita_queue_manager CONFIG=edge_switch` |
 | Whole configurations at 625 MHz (before placement) | Edge-switch +98.9 ps, Lab-min +103.0 ps, 621,432 cells (previous release; not run in this release) | 0 ps; Lab-min at most 300,000 cells | not run | `make synth CONFIG=edge_switch`, `CONFIG=lab_min` |
 | Counters, histogram bins and watermarks equal to the model after a random run / trace records equal to the model's | 0 / 0 mismatches (previous release) | 0 / 0 | yes | `obs_counters`, `obs_trace` (in `make test` and `make perf`) |
@@ -295,11 +296,9 @@ every unit of this release's RTL (the multicast replicator passes, integration c
 within 300,000 cells; the synthesized Lab-min netlist in one top-level test (`make gate` runs it
 out of reset from X in Icarus only); internal-prefix route updates committed by one pointer
 write, and a compressed trie node that would shrink the prefix-match memory; a routed frame
-and a bridged frame within the 40-cycle idle latency; the abort of a timed-out access in the table owners other
-than the buffer manager, live counter and histogram row writes, free-list repair and writable
-counts of a stopped queue; the port reset in the middle of a frame before any lookup; the RFC
-3443 pipe and uniform TTL models; the trace fields of ECMP and link aggregation, one copy per
-LAG group of a multicast group's list.
+within the 40-cycle idle latency; live counter and histogram row writes, free-list repair and
+writable counts of a stopped queue; the trace fields of ECMP and link aggregation, counters per
+group member, and one copy per LAG group of a multicast group's list.
 
 ## Known issues
 
