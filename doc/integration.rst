@@ -76,16 +76,16 @@ tolerates only the miss it names (a figure and its value or bound, or the whole 
 any other failure of that test, and its passing, fail the suite (the comment at the top of
 ``dv/tests.list``).
 
-Measured on this release's merged tree (``.ci/run`` on a clean clone, eight cores shared with
-other jobs at a load of about 9, a compiler cache warm from an earlier build of most benches),
-before the last known-fail line (``tbl_owner_stall`` in Lab-min) and four cover exclusions
-were added: the suite in the coverage build, every run passing or a listed known fail but
-``tbl_owner_stall`` in Lab-min; builds 2,790 CPU s, runs 13,529 CPU s (16,319 in all, over the
-aim); RTL coverage 98.4 % of lines and 98.2 % of branches; 47 of 310 cover bins not hit, 43 of
-them excluded then; lint 282 s, elab 372 s and formal 22 s (14 proofs) beside it, all passing.
-The mutants stage of that run had not finished when these figures were written; the redrawn
-table's own run is recorded in the test plan (Mutants). The whole run was not repeated with the
-last lines.
+Measured on this release's merged tree (``.ci/run`` on a clean clone, an empty ``HOME``, eight
+cores, no other job): the suite in the coverage build, 375 runs, 365 passing and 10 listed
+known fails; RTL coverage 98.2 % of lines and 97.9 % of branches; 45 of 310 cover bins not hit;
+mutants 29 of 30 killed and one waived (309 s); lint, elab and formal (14 proofs) passing beside
+them; CPU seconds 11 set-up, 13,436 suite (builds 3,897, runs 9,494), 1,580 mutants, 211 lint,
+302 elab, 12 formal: 15,552 in all, over the aim; 1,902 s for the suite's stage. Two cover bins
+of that run were not hit and four excluded ones were hit (timing-dependent bins of the
+collision and header-size crosses and the pause cross): ``dv/cov/cover_exclusions.txt`` was
+updated from that run's data, and the script's stage table, which had stopped at the coverage
+stage, was fixed. CI_RERUN
 
 Sign-off: synthesis
 -------------------

@@ -259,10 +259,10 @@ again in this release outside the suite's runs.
 | Back-to-back 65-byte frames (the worst cell rate), 8 ports | 20,000 packets, 0 drops | 0 drops | yes | `make test` (`line_rate_65b`, also in `make perf`) |
 | Every frame length 60 to 1518 bytes, 8 ports | 0 drops at the nine lengths of the suite's sample (60, 64, 65, 66, 128, 129, 192, 193, 1518); the full sweep of `make perf` was not run | 0 drops | sample only | `make test` (`line_rate_sweep`) |
 | Random 60 to 200-byte frames with shared words, 8 ports | 20,000 packets, 0 drops | 0 drops | yes | `make test` (`line_rate_mixed`, also in `make perf`) |
-| Packets accepted per core cycle over a whole backlog, parser / exact match | 0.969 / 0.969 (the aggregator offers no word in about 3 % of the cycles; the parser never stalls) | 1 | **no** | `make test` (`burst_accept`, known fail, also in `make perf`) |
+| Packets accepted per core cycle over a whole backlog, parser / exact match | 0.960 / 0.960 (the aggregator offers no word in about 4 % of the cycles; the parser never stalls) | 1 | **no** | `make test` (`burst_accept`, known fail, also in `make perf`) |
 | Full-stack parse latency | 7 core cycles | at most 10 | yes | `make test` (`idle_latency`, also in `make perf`) |
 | Idle switch, last ingress word to first egress word | 39.3 core cycles (45.6 in the previous release) | at most 40 | yes | `make test` (`idle_latency`, also in `make perf`) |
-| Idle switch, routed and edited frame | 72.8 core cycles (before the dual-clock FIFOs' fetch on the synchronized Gray pointer) | at most 40 | **no** | `make test` (`idle_latency_routed`, known fail) |
+| Idle switch, routed and edited frame | 70.5 core cycles | at most 40 | **no** | `make test` (`idle_latency_routed`, known fail) |
 | Line rate, 64-byte routed frames with MAC rewrite, TTL and checksum | 0 drops of 20,000 | 0 | yes | `make test` (`line_rate_edited`, also in `make perf`) |
 | 7-to-1 incast of 1500-byte frames: congested port idle while the scoreboard holds its frames / other ports' drops | 0 cycles / 0 packets (100 frames per port) | 0 / 0 | yes | `make test` (`incast_7to1`; `make perf` sends 200) |
 | DWRR byte shares against the weights / shaper rates | 0.607 % / 0.106 % largest error (previous release) | 2 % / 1 % | yes | `ita_sched_tb` with `PERF=1` as `make perf` runs it |
@@ -277,7 +277,8 @@ again in this release outside the suite's runs.
 | Stop-and-flush of deep queues under traffic, three rounds of 670 frames of 1,500 bytes | 2,010 frames flushed; free cells, copy descriptors and admission usage back at reset | exact | yes | `make test` (`flush_deep_queue`) |
 | 802.1Q: 64-byte tagged frames leaving untagged / untagged frames of 60 to 200 bytes leaving tagged, at wire rate | 0 drops of 4,000 / 0 drops at nine sample lengths of 2,000 frames | 0 / 0 | sample only | `make test` (`line_rate_vlan_untag`, `line_rate_vlan_tag_sweep`; the full forms are in `make perf`, not run) |
 | Ternary ACL: lookups per cycle from a backlog / drops at line rate with every rule in use / matched rules against the model | 1.000 / 0 of 20,000 / 0 | 1 / 0 / 0 | yes | `make test` (`acl_line_rate`, `acl`, seed 1) |
-| ECMP: 64-byte frames routed through an 8-member group at line rate, drops / bytes per member against one eighth over random flows | 0 / 2.34 % largest error | 0 / at most 5 % | yes | `make test` (`line_rate_ecmp`, also in `make perf`) |
+| ECMP: 64-byte frames routed through an 8-member group at line rate, drops / bytes per member against one eighth over random flows | 0 / 1.74 % largest error | 0 / at most 5 % | yes | `make test` (`line_rate_ecmp`, also in `make perf`) |
+| Link aggregation: bytes per member of an 8-port group against one eighth over random flows / flows of the other members moved when one member is disabled under traffic | 2.26 % largest error / 0 | at most 5 % / 0 | yes | `make test` (`line_rate_lag`, `lag`; also in `make perf`) |
 | Control-clock cycles per 64-bit counter read through the driver, every counter of a snapshot | 5.62 (Lab-min 5.29) | at most 12 | yes | `make test` (`counter_read`) |
 | Units timed alone at 625 MHz (ASAP7, slow corner, before placement), Edge-switch / Lab-min | buffer manager +190.3 / +377.0 ps; prefix match +273.9 / not run (worst-case level plans); ternary ACL +395.9 / +522.7; VLAN table +885.6 / +852.8; action resolver +164.9 / +176.4 with the ECMP member choice registered before the routed merge (**-615.2** / +166.3 before); flow hash +772.8 / not run; ECMP groups alone (`ita_lb_select`) +692.8 / not run; LAG groups (`ita_lag_select`) +476.1 / not run; replicator +712.6 / +743.5; egress scheduler +293.5 / +473.9; observability +258.3 / +258.3; ingress aggregator +235.9 / +327.5 (Lab-min before the latency change); control unit +169.0 / +201.4 (Lab-min before the owners' aborts; 200 MHz side +858.2; the owners' table ports changed for the abort not timed); parser +181.9 / +109.0 (Lab-min before the fixed-part checks); packet editor +12.3 / +23.6 (with the MPLS TTL models); egress dispatcher +75.4 / +158.4 and exact match +80.9 / +215.1 (before their register changes, not timed after them); edit record +136.8 / +618.6 | 0 ps (design margin 160 ps) | yes; below the margin where under +160 | `make synth UNIT=<module> CONFIG=edge_switch`, `CONFIG=lab_min` |
 | Queue manager timed alone at 625 MHz | +29.9 ps in Edge-switch (below the 160 ps design margin; Lab-min not timed with the last change) | 0 ps | yes | `make synth UNIT=ita_queue_manager CONFIG=edge_switch` |
@@ -304,7 +305,7 @@ group member, and one copy per LAG group of a multicast group's list.
 
 Every failing test, missed target, feature not built and weakness found is listed, a line and
 a reason each, in `doc/known_issues.rst`. The largest: the idle-switch latency of a routed
-frame (72.8 core cycles against 40), the prefix-match memory for its worst-case capacity and
+frame (70.5 core cycles against 40), the prefix-match memory for its worst-case capacity and
 its in-place internal-prefix updates, units below the 160 ps timing margin alone (the packet
 editor, the queue manager), the CI's CPU budget, and no checked layout of most units.
 
