@@ -125,7 +125,11 @@ Design limitations
 * Repeats not folded: the table-request capture of ``ita_res_table2`` and ``ita_rep_tables``,
   the release job counter beside ``ita_credit_counter``, the descriptor and cell admission
   counters, the ACL's match and update key handling, two AXI4-Lite masters in dv/, the routed
-  set-up of ``ita_test_edit`` and ``ita_test_routing``; ``ita_env`` is 685 lines.
+  set-up of ``ita_test_edit`` and ``ita_test_routing``, and (``duplicates --change`` over this
+  release) the unit benches' reset and clock preambles (``ita_lag_select_tb``,
+  ``ita_flow_hash_tb``, ``ita_lb_select_tb``), the set-up of ``ita_test_lag`` beside
+  ``ita_test_ecmp``, the table-request capture of ``ita_lag_select`` beside
+  ``ita_res_table2``, and the two batch loops of ``ita_test_edit``; ``ita_env`` is 685 lines.
 
 Verification gaps
 -----------------
