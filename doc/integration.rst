@@ -85,7 +85,11 @@ them; CPU seconds 11 set-up, 13,436 suite (builds 3,897, runs 9,494), 1,580 muta
 of that run were not hit and four excluded ones were hit (timing-dependent bins of the
 collision and header-size crosses and the pause cross): ``dv/cov/cover_exclusions.txt`` was
 updated from that run's data, and the script's stage table, which had stopped at the coverage
-stage, was fixed. CI_RERUN
+stage, was fixed. The ``.ci/run`` of the tree with both changes (clean clone, empty ``HOME``,
+eight cores, the compiler cache warm from the first run) passed every stage, exit 0 in 1,586 s:
+cover bins 45 not hit, all 45 excluded with a reason; mutants 29 killed, one waived (195 s);
+CPU seconds 10 set-up, 9,984 suite (builds 494, runs 9,444), 782 mutants, 197 lint, 280 elab,
+10 formal: 11,263 in all, still over the aim.
 
 Sign-off: synthesis
 -------------------
