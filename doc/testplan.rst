@@ -1810,10 +1810,9 @@ pointers, so the enqueue events no longer name the dequeued packets; it now turn
 off before that rewrite (not run since).
 
 Edge-switch: ``obs_hist`` took 838 CPU seconds in the last whole CI run of the main branch
-(coverage build), ``registers`` 143.5 in the integrator's run of the main branch on this
+(coverage build), ``registers`` 143.5 in a run of the main branch on this
 machine (coverage build); ``mac_fill`` and ``sw_driver`` reach their CPU limits there (600 and
-300 s, known fails by that verdict). None of these was run in Edge-switch on this branch: the
-Edge-switch build could not get the shared build lock before the deadline. With 72 queues
+300 s, known fails by that verdict). None of these was run in Edge-switch with this change. With 72 queues
 (Lab-min 20) the histogram reads are 3.6 times as many there, and the fills 240 times as
 long, so those runs gain more than the Lab-min ones; whether ``mac_fill`` and ``sw_driver``
 now end within their limits (their known-fail lines would then print XPASS) is not known. The
@@ -1865,7 +1864,7 @@ shorter), 3 at 20,000 idle cycles as before (cells still held). ``random_unicast
 at core cycle 34,808 (56,227 before), 6.7 CPU seconds (7.0 to 11.1 in three runs before, at
 other loads). Not measured: the drain's cut in Edge-switch (``random_unicast``, 42 CPU
 seconds there, has no drain that waits; ``queue_tables`` 35.2), the whole suite and
-``.ci/run`` (the integrator runs them). Not shown failing on a fault: the bucket-pair fills of
+``.ci/run`` (integration chapter, "Continuous integration", has their run). Not shown failing on a fault: the bucket-pair fills of
 ``mac_fill`` and ``sw_driver`` (no fault planted; they pass in both configurations).
 
 Runs of these changes (``dv/run_tests.sh``, ``JOBS=2``): Lab-min, the 41 runs above (every
@@ -1884,7 +1883,7 @@ passing (XPASS: its known-fail mark taken out, known issues). Edge-switch, seed 
 ``queue_tables``, ``mac_fill`` and ``sw_driver`` passing, on a testbench built while these
 changes were made (before the watchdog values, the fold of ``sw_driver``'s insert checks into
 one task and, possibly, the drain's rule); the committed tree was not built for Edge-switch
-again (the shared build lock was taken for the rest of the session).
+again.
 
 Make targets
 ------------
@@ -2341,8 +2340,8 @@ failing baseline is no kill. The target passes when every mutant is killed but a
 survivors that the table waives with a reason.
 
 Results (``JOBS=3 nice make mutants`` on this tree, seed 1 of each test, on a machine shared
-with the integrator's CI run and the other work, load 20 to 46 on 8 cores): 47 of its 48 runs
-ended before this release's deadline (the baselines and the 30 mutants; the top-level Lab-min
+with a CI run and other work, load 20 to 46 on 8 cores): 47 of its 48 runs
+ended in the time given to the run (the baselines and the 30 mutants; the top-level Lab-min
 runs took 50 to 60 CPU seconds and 6 to 60 minutes each there, the Lab-min build 435 CPU
 seconds); ``m28``'s run (``acl``) had not ended and has no result (it had used 1,747 CPU
 seconds, its baseline 48, when the run was stopped; not analysed further). Every baseline passed
