@@ -1812,7 +1812,8 @@ off before that rewrite (not run since).
 Edge-switch: ``obs_hist`` took 838 CPU seconds in the last whole CI run of the main branch
 (coverage build), ``registers`` 143.5 in a run of the main branch on this
 machine (coverage build); ``mac_fill`` and ``sw_driver`` reach their CPU limits there (600 and
-300 s, known fails by that verdict). None of these was run in Edge-switch with this change. With 72 queues
+300 s, known fails by that verdict). None of these was run in Edge-switch with this change.
+With 72 queues
 (Lab-min 20) the histogram reads are 3.6 times as many there, and the fills 240 times as
 long, so those runs gain more than the Lab-min ones; whether ``mac_fill`` and ``sw_driver``
 now end within their limits (their known-fail lines would then print XPASS) is not known. The
