@@ -126,11 +126,10 @@ module ita_lag_select
     end else begin
       o_tbl_rsp.valid <= req_valid_r;
       if (req_valid_r) begin
-        o_tbl_rsp.tag <= req_r.tag;
-        o_tbl_rsp.index <= req_r.index;
-        o_tbl_rsp.status <= req_ok_r ? TBL_OK :
-            ((req_r.op inside {TBL_OP_READ, TBL_OP_WRITE}) ? TBL_ERR_RANGE : TBL_ERR_OP);
-        o_tbl_rsp.rdata <= '0;
+        o_tbl_rsp.tag    <= req_r.tag;
+        o_tbl_rsp.index  <= req_r.index;
+        o_tbl_rsp.status <= tbl_err_status(!req_ok_r, req_r.op);
+        o_tbl_rsp.rdata  <= '0;
         if (req_ok_r && !r_write) begin
           o_tbl_rsp.rdata <= r_bucket ? TBL_DATA_W'(bucket_r[r_bgroup][r_bucket_idx])
                                       : TBL_DATA_W'(member_r[r_mgroup][r_member]);
