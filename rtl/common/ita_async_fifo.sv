@@ -280,7 +280,7 @@ module ita_async_fifo #(
       if (!rd_rst_n) begin
         wr_ptr_rd_r <= '0;
       end else begin
-        wr_ptr_rd_r <= gray2bin(wr_gray_rd);
+        wr_ptr_rd_r <= wr_ptr_pub;
       end
     end
 
