@@ -101,6 +101,15 @@ class ita_test_edit extends ita_test_l3_base;
     ita_log::info(msg);
   endtask
 
+  // Puts a case into its slot of the batch; the batch is sent first when that slot is taken or
+  // the case needs the other MPLS TTL model (EDIT_CTRL is one register for all ports).
+  task automatic add_case(ita_edit_case c);
+    if (batch[c.slot] != null || (!batch_empty && c.uniform != batch_uniform)) run_batch();
+    batch[c.slot] = c;
+    batch_uniform = c.uniform;
+    batch_empty   = 1'b0;
+  endtask
+
   task automatic run_batch();
     int unsigned n0;
     int unsigned n_sent;
@@ -279,27 +288,20 @@ class ita_test_edit extends ita_test_l3_base;
       if (c.slot >= SLOTS || (c.edit_idx != 0 && (c.edit_idx != c.slot + 1 ||
                                                  c.rmac != ROUTER_MAC_BASE + 48'(c.slot))))
         ita_log::error($sformatf("corpus case %s breaks the slot conventions", c.name));
-      if (batch[c.slot] != null || (!batch_empty && c.uniform != batch_uniform)) run_batch();
-      batch[c.slot] = c;
-      batch_uniform = c.uniform;
-      batch_empty   = 1'b0;
+      add_case(c);
     end
     run_batch();
     // The VLAN-table cases with 802.1Q bridging on.
     vlan.set_enable(1'b1);
-    foreach (vt_cases[i]) begin
-      ita_edit_case c;
-      c = vt_cases[i];
-      if (batch[c.slot] != null || (!batch_empty && c.uniform != batch_uniform)) run_batch();
-      batch[c.slot] = c;
-      batch_uniform = c.uniform;
-      batch_empty   = 1'b0;
-    end
+    foreach (vt_cases[i]) add_case(vt_cases[i]);
     run_batch();
     vlan.set_enable(1'b0);
     acl.ctrl(1'b0, 1'b0);
     ita_log::info($sformatf(
-                  "corpus: %0d top-level cases, %0d sent, %0d equal to scapy's frame (VLAN table %0d of %0d, DSCP rewrite %0d of %0d)",
+                  {
+                    "corpus: %0d top-level cases, %0d sent, %0d equal to scapy's frame ",
+                    "(VLAN table %0d of %0d, DSCP rewrite %0d of %0d)"
+                  },
                   n_corpus_cnt,
                   n_corpus,
                   n_corpus_ok,
