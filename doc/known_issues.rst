@@ -32,10 +32,13 @@ Missed targets and failing tests
   formed at E0), queue manager +29.9 ps (the dequeue's info read-address register),
   egress dispatcher +75.4 ps and exact match +80.9 ps (not timed after their last register
   changes), edit record +136.8 ps, parser in Lab-min +109.0 ps. Not timed after this
-  release's changes: the learn hold, the table ports changed for the abort, the dual-clock
-  FIFO's fetch and its host units, ``ita_flow_hash`` with the resolver's ``LATENCY`` 2, and
+  release's changes: the table ports changed for the abort outside the action resolver (exact
+  match, queue manager, statistics, observability, replicator, scheduler, ACL; the queue
+  manager's +29.9 ps was taken before its port changed), the dual-clock FIFO's fetch and its
+  host units, ``ita_flow_hash`` with the resolver's ``LATENCY`` 2, and
   ``ita_lpm``, ``ita_queue_manager``, ``ita_lb_select`` and ``ita_lag_select`` in Lab-min.
-  The action resolver meets the margin by 4.9 ps (+164.9 ps), and placement took about 145 ps
+  The action resolver (with the learn hold, its table ports' abort, the LAG map and the
+  registered ECMP choice) meets the margin by 4.9 ps (+164.9 ps), and placement took about 145 ps
   of exact match's slack in the previous release: the resolver is at risk after placement.
 * ``make pnr``: of this release's units only the multicast replicator has a checked layout
   (integration chapter, "Sign-off: place and route"); the buffer manager's layout on this
