@@ -200,50 +200,24 @@ register and, in the search, the captured row's key through a hash unit (six XOR
 an 11-bit compare with the grandparent's bucket into the node table; the hit-bit read adds one
 2-to-1 multiplexer after the register-file macro.
 
-Measured with the breadth-first search in: ``make synth UNIT=ita_exact_match
-CONFIG=edge_switch`` (OpenROAD flow synthesis for ASAP7, timed at the slow corner before
-placement) gives 94,858 cells (120,505 um2 with the bucket and hit-bit macros) and no failing
-endpoint at 1,600 ps; the worst path has +80.9 ps of slack (the ``i_learn`` input through the
-duplicate filter into the learn counters, with the unit constraints' input delay), the worst
-register-to-register path +335.5 ps (a hit-bit RAM write-data pin; read from the same netlist
-with OpenROAD's ``report_checks``, outside the make target). The sequencer with the search is
-50,872 cells, the learn input (filter and queue) 8,131, the counters 2,829, the aging timer
-529. ``CONFIG=lab_min``: 53,451 cells, no failing endpoint, worst path +215.1 ps (the same
-input path), worst register-to-register path +414.8 ps; the sequencer 27,446 cells.
-With the destination index that the response carries for the packet tracer (selected in
-stage 3 with the source index, a constant offset added for a CAM hit), the same target gives no
-failing endpoint and the same worst paths: Edge-switch 95,190 cells (120,557.2 um2), +80.9 ps;
-Lab-min 53,592 cells (8,677.3 um2), +215.1 ps. At Edge-switch the response register, the
-destination index included, has at least +1,084.5 ps and the worst register-to-register path
-is still +335.5 ps (read from the same netlist with OpenROAD's ``report_checks``, outside the
-make target).
-The same reports show that ``o_learn_lost`` is combinational from ``i_learn`` (the duplicate
-filter's compares and the queue-full flag): +150.2 ps at Edge-switch and +226.7 ps at Lab-min
-with the unit constraints' input and output delays (30 % of the period each). At the top level
-that path runs in one core cycle from the resolver's learn register through the filter into the
-control unit's ``IRQ_RAW`` register.
-With the hit-bit commit input (``i_hit_set_valid``, ``i_hit_set_index``, registered before the
-hit-bit RAM's write multiplexer in place of the stage-4 source hit), ``make synth
-UNIT=ita_exact_match CONFIG=edge_switch`` gives no failing endpoint, 97,506 cells (120,982.9 um2),
-worst slack +135.3 ps, and ``CONFIG=lab_min`` 56,429 cells (9,088.1 um2), +139.6 ps, both below the
-design margin of 160 ps and on the same path from the ``i_learn`` input through the duplicate filter
-into the learn counters (``u_learn_in`` and ``u_learn_stats``, which the commit input does not
-touch); the commit input's paths are not among the 20 worst of either report (the 20th has +283.5 ps
-and +270.9 ps). Without the commit input (the stage-4 source hit), ``CONFIG=lab_min`` gives the same
-+139.6 ps on the same path (56,299 cells).
-
-Earlier, before learning and aging: one synthesis of this unit and the action resolver together (Edge-switch, Yosys
-with ABC mapping and buffering onto the ASAP7 slow-corner cells, RAM macros as black boxes),
-timed with OpenSTA at 1.6 ns before placement, outside any make target. Every register endpoint
-met the clock. The only failing endpoints were macro input pins fed by nets that ABC does not
-buffer because it does not see the macro loads: the bucket RAM addresses and enables (four
-gates after a register, nets to seven macros each) and the hit-bit RAM write data (one net to
-128 macro pins); placement-time buffering (``make pnr``) is expected to repair them, which has
-not been run. The drain decision is taken a cycle ahead (``drain_r``) so that the RAM enables
-and address selects leave a register; the remaining delay of those pins is the load of the
-macro pins on unsized drivers. ``make synth`` of the whole top level has not been run for this
-chapter either. Since then every macro pin comes from a register of its own ("RAM pin
-registers"); the unit has not been timed alone with them.
+Measured: ``make synth UNIT=ita_exact_match CONFIG=edge_switch`` (OpenROAD flow synthesis for
+ASAP7, timed at the slow corner before placement, the unit constraints' input and output delays
+of 30 % of the period) gives 98,061 cells (121,051.3 um2 with the bucket and hit-bit macros), no
+failing endpoint at 1,600 ps and a worst slack of +283.5 ps: the hit-bit RAM's write data, the
+maintenance value's register through the select of source hit or maintenance write (one gate)
+into the 128 data pins of a register-file macro, a net buffered only at placement (the 20 worst
+paths of the report are that net). The sequencer with the search is 51,290 cells, the CAM
+14,326, the learn input (input register, filter and queue) 8,385, the counters 2,847, the aging
+timer 529.
+``CONFIG=lab_min``: 56,467 cells (9,100.0 um2), no failing endpoint, worst slack +270.3 ps: the
+sequencer's state register through the probe's bucket select into the bucket RAMs' address
+registers; the 20 worst paths end there, in the bucket RAMs' write-data registers and in the
+learned-entry counters (the 20th +435.2 ps); the sequencer 27,916 cells, the learn input 8,385.
+The learn input's register ("Learn input: duplicate filter and queue") starts the filter's
+compares, the push and the loss events from a register, and ``o_learn_lost`` leaves a register:
+no path of the learn input is among the 20 worst of either report. Placement and routing took
+about 145 ps of this unit's slack in its previous layout (integration chapter, "Sign-off: place
+and route"); the same loss would leave +138.5 ps (Edge-switch) and +125.3 ps (Lab-min).
 
 RAM pin registers
 ~~~~~~~~~~~~~~~~~
@@ -527,8 +501,8 @@ missed or hit a non-static entry of another port (:doc:`action_resolver`, "Learn
 Learn input: duplicate filter and queue
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``ita_em_learn_in`` takes every ``i_learn_valid`` pulse (there is no ready: ``o_learn_ready``
-is gone) and, in the same cycle, from registers only:
+``ita_em_learn_in`` takes every ``i_learn_valid`` pulse (there is no ready) into its input
+register and, in the next cycle, from registers only:
 
 1. **Duplicate filter.** Eight slots of recent learns ``{key, port}``, each with a 2-bit life
    counter. A learn equal to a live slot is discarded and counts ``LEARN_FILTERED``: a station
@@ -539,12 +513,27 @@ is gone) and, in the same cycle, from registers only:
    each in the busiest case), and short enough that a learn lost later (port limit, full
    table) is asked again by the station's next frame within a quarter of a microsecond.
 2. **Queue.** A learn that passes the filter is pushed into a 16-entry ``ita_fifo_sync``. A
-   learn that finds it full is lost: ``LEARN_LOST_QUEUE`` counts it and ``IRQ_RAW.learn_lost``
-   (bit 5) is set. The filter slot is written only for a queued learn, so a lost learn is not
-   filtered when the station asks again.
+   learn that finds it full is lost: ``LEARN_LOST_QUEUE`` counts it and ``o_learn_lost``
+   pulses, which sets ``IRQ_RAW.learn_lost`` (bit 5). The filter slot is written only for a
+   queued learn, so a lost learn is not filtered when the station asks again.
 
-The filter compares the registered learn request (the resolver's output register) with eight
-registered slots: eight 64-bit equalities and an OR into the push, about nine gate levels.
+Timing of a learn pulse in cycle ``t``: the input register holds it in cycle ``t + 1``, where
+the filter and the queue's full flag decide; from cycle ``t + 2`` a filtered or lost learn shows
+in ``LEARN_FILTERED`` or ``LEARN_LOST_QUEUE``, a queued one is at the queue head (when the queue
+was empty) and its filter slot is live. ``o_learn_lost`` is a register: it pulses in cycle
+``t + 2``, the cycle in which ``LEARN_LOST_QUEUE`` shows the loss, and the control unit sets
+``IRQ_RAW.learn_lost`` from it one cycle later (cycle ``t + 3``). The input register adds one
+cycle to every step behind it and leaves the outcome of every learn as the two rules above give
+it: a learn is compared with the slots of every learn queued before it, the one of the cycle
+before included (its slot is written at the end of its decision cycle), so a burst of one station
+in consecutive cycles is queued once; a slot's 128 to 192 cycles run from its learn's decision
+cycle ``t + 1``; a learn is lost when the queue is full in cycle ``t + 1``. No path runs from the
+unit's learn port into the filter, the queue or the counters, or from the filter to an output,
+in one cycle; at the top level the action resolver's learn register feeds the input register
+alone.
+
+The filter compares the learn in the input register with eight registered slots: eight 64-bit
+equalities and an OR into the push, about nine gate levels.
 
 Learn rules in the sequencer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
