@@ -5,8 +5,9 @@
 // the action resolver commits a source hit's index after the packet's end (none for a packet
 // cut by a port reset), and the commit sets the entry's hit bit. Table writes (CPU accesses,
 // learns, cuckoo moves) are sequenced by ita_em_ctrl, read through probes in idle slots and
-// written through pending rows with read-after-write forwarding (ita_em_buckets). Learns pass a duplicate
-// filter into a learn queue (ita_em_learn_in); the aging sweeper (ita_em_age) offers one age
+// written through pending rows with read-after-write forwarding (ita_em_buckets). Learns pass an
+// input register and a duplicate filter into a learn queue (ita_em_learn_in; o_learn_lost is a
+// register, two cycles after the learn's pulse); the aging sweeper (ita_em_age) offers one age
 // step per entry index; ita_em_learn_stats counts learn and age events and learned entries.
 // Pipeline: stage 0 key select and hashes; stage 1 RAM read, CAM compare, forwarding compare;
 // stage 2 way compares, CAM first match; stage 3 first hit and entry index; stage 4 response.
@@ -469,10 +470,9 @@ module ita_exact_match
       .o_lq_head     (lq_head),
       .i_lq_pop      (lq_pop),
       .o_evt_filtered(evt_filtered),
-      .o_evt_lost    (evt_lost_queue)
+      .o_evt_lost    (evt_lost_queue),
+      .o_learn_lost  (o_learn_lost)
   );
-
-  assign o_learn_lost = evt_lost_queue;
 
   // Aging sweeper.
   logic                   age_valid;
