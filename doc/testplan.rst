@@ -194,11 +194,25 @@ Figures named here are printed as ``FIGURE`` lines by the tests and collected by
        under lookups with read-after-write windows, CAM overflow, hit bits, learning, learn
        limit, duplicate filter, aging, reset under traffic; one MAC under several VLANs in
        every way of both sub-tables and in the CAM (an entry of one VLAN never answers a
-       lookup of another)
+       lookup of another); the learn input's timing (exact-match chapter, "Learn input:
+       duplicate filter and queue"): a burst of eight equal learns and 32 learns of new
+       stations in consecutive cycles on a port with learn limit 0 (the queue overflows, the
+       table does not change)
      - ``ita_exact_match_tb`` (unit, ``dv/lookup``; Edge-switch behavioural, Lab-min
        behavioural and macro)
-     - every lookup response, every table response, the learn and age counters
-     - passing (``make test TESTS=^ita_exact_match_tb$``, seeds 1 and 2, both configurations)
+     - every lookup response, every table response, the learn and age counters;
+       ``LEARN_FILTERED`` in every cycle of the burst (grown by ``c - 2`` in cycle ``t + c``
+       after the first pulse in ``t``); in every cycle ``LEARN_LOST_QUEUE`` steps by
+       ``o_learn_lost`` and each pulse follows a learn pulse by two cycles; the 32 learns
+       all lost at the limit or at the queue, at least one at the queue, none filtered, as
+       many ``o_learn_lost`` pulses as losses at the queue
+     - passing (``make test TESTS=^ita_exact_match_tb$``, seeds 1 and 2, both configurations).
+       The learn timing checks, on the design before the learn input register (the filter
+       deciding in the pulse's cycle, ``o_learn_lost`` combinational), fail in all six runs
+       (13 errors in each Lab-min run, 11 in each Edge-switch run): ``burst of 8 learns:
+       LEARN_FILTERED grown by 1 in cycle t + 2, expected 0`` and the six cycles after it,
+       ``LEARN_LOST_QUEUE stepped by 0 in a cycle with o_learn_lost 1`` and ``... stepped by 1
+       in a cycle with o_learn_lost 0``
    * - Indirect access to queue state, queue pointers and descriptors while traffic runs;
        stop-and-flush per queue
      - ``queue_tables`` (Edge-switch, Lab-min)

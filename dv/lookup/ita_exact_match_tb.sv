@@ -24,7 +24,8 @@
 // answered across VLANs; the aging sweeper (chapter "Aging sweeper") with a short age
 // time: every non-static entry deleted, in the buckets and the CAM, except one kept alive by
 // source hits, static entries kept, AGE_DELETED and AGE_SWEEPS counted; a burst of learns of
-// one station filtered to one; reset under traffic empties the table.
+// one station filtered to one (counted two cycles after each pulse); a learn queue overflow
+// (o_learn_lost with LEARN_LOST_QUEUE in every cycle); reset under traffic empties the table.
 // Configuration: parameter CONFIG_SEL (0 Edge-switch, 1 Lab-min). Plusargs: +SEED=<n> (else
 // +verilator+seed+<n>), +test_name=<name> (the verdict line: PASS <name> / FAIL <name>: ...).
 module ita_exact_match_tb #(
@@ -888,6 +889,36 @@ module ita_exact_match_tb #(
     return int'(stats.events[e]);
   endfunction
 
+  // Learn timing (chapter "Learn input: duplicate filter and queue"): o_learn_lost pulses in
+  // the cycle in which LEARN_LOST_QUEUE shows the loss, two cycles after the learn's pulse.
+  // Sampled at the rising edge: the values of the cycle that ends there.
+  int unsigned                   n_learn_lost = 0;  // o_learn_lost pulses
+  logic        [            1:0] learn_hist = '0;  // learn_valid one and two cycles back
+  bit                            lostq_seen = 1'b0;
+  logic        [LEARN_EVT_W-1:0] lostq_prev;
+  logic        [LEARN_EVT_W-1:0] lostq_step;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      learn_hist <= '0;
+      lostq_seen <= 1'b0;
+    end else begin
+      lostq_step = stats.events[LEARN_EVT_LOST_QUEUE] - lostq_prev;
+      if (lostq_seen && lostq_step != LEARN_EVT_W'(learn_lost))
+        fail($sformatf(
+             "LEARN_LOST_QUEUE stepped by %0d in a cycle with o_learn_lost %0d",
+             lostq_step,
+             learn_lost
+             ));
+      if (learn_lost && !learn_hist[1])
+        fail("o_learn_lost without a learn pulse two cycles before");
+      if (learn_lost) n_learn_lost++;
+      lostq_prev <= stats.events[LEARN_EVT_LOST_QUEUE];
+      lostq_seen <= 1'b1;
+      learn_hist <= {learn_hist[0], learn_valid};
+    end
+  end
+
   task automatic learn_one(ita_mac_key_t key, ita_port_t port);
     val_t        old;
     val_t        nv;
@@ -1068,18 +1099,29 @@ module ita_exact_match_tb #(
     hot_pct = 90;
     learn_one(k, p);
     hot_pct = 0;
-    // Burst: the same learn in eight consecutive cycles gives one learn and seven filtered.
+    // Burst: the same learn in eight consecutive cycles gives one learn and seven filtered;
+    // learn i (cycle t + i) is filtered from i = 1 on and shows in LEARN_FILTERED from cycle
+    // t + i + 2, so in cycle t + c the count has grown by c - 2 (c = 2 to 9).
     filt0   = evt(LEARN_EVT_FILTERED);
     new0    = evt(LEARN_EVT_NEW);
     full0   = evt(LEARN_EVT_LOST_FULL);
     k       = random_key();
     @(negedge clk);
     open_window(k, '{1'b1, p, 1'b0});
-    for (int i = 0; i < 8; i++) begin
-      learn_valid <= 1'b1;
+    for (int c = 1; c <= 9; c++) begin
+      learn_valid <= (c <= 8);
       learn.key   <= k;
       learn.port  <= p;
       @(negedge clk);
+      if (c >= 2 && evt(LEARN_EVT_FILTERED) - filt0 != c - 2)
+        fail($sformatf(
+             "burst of 8 learns: LEARN_FILTERED grown by %0d in cycle t + %0d, expected %0d",
+             evt(
+                 LEARN_EVT_FILTERED
+             ) - filt0,
+             c,
+             c - 2
+             ));
     end
     learn_valid <= 1'b0;
     // The learn ends as a new entry or without room; in a full table the search of every path
@@ -1133,6 +1175,90 @@ module ita_exact_match_tb #(
     $display("learn limit, duplicate filter and port range checked");
   endtask
 
+  // Learn queue overflow: NQ learns of new stations in consecutive cycles on a port whose learn
+  // limit is 0, so that each queued learn is lost at the limit and the table does not change.
+  // The queue (16) fills faster than the sequencer takes learns: every learn is queued or lost
+  // at the queue (none filtered), each loss pulses o_learn_lost in the cycle LEARN_LOST_QUEUE
+  // counts it (the monitor above), and at least one is lost.
+  localparam int unsigned NQ = 32;
+
+  task automatic phase_learn_queue();
+    ita_port_t   p;
+    int unsigned filt0;
+    int unsigned lostq0;
+    int unsigned limit0;
+    int unsigned new0;
+    int unsigned pulses0;
+    int unsigned waited;
+    p                       = ita_port_t'(2);
+    port_cfg[p].learn_limit = '0;
+    // Past the life of every filter slot of the learns before.
+    repeat (200) @(negedge clk);
+    filt0   = evt(LEARN_EVT_FILTERED);
+    lostq0  = evt(LEARN_EVT_LOST_QUEUE);
+    limit0  = evt(LEARN_EVT_LOST_LIMIT);
+    new0    = evt(LEARN_EVT_NEW);
+    pulses0 = n_learn_lost;
+    for (int unsigned i = 0; i < NQ; i++) begin
+      ita_mac_key_t k;
+      k = random_key();
+      if (lookup_model(k).hit) fail("learn queue phase: random key already in the table");
+      learn_valid <= 1'b1;
+      learn.key   <= k;
+      learn.port  <= p;
+      @(negedge clk);
+    end
+    learn_valid <= 1'b0;
+    waited = 0;
+    while ((evt(
+        LEARN_EVT_LOST_LIMIT
+    ) - limit0) + (evt(
+        LEARN_EVT_LOST_QUEUE
+    ) - lostq0) < NQ && waited < OP_TIMEOUT) begin
+      @(negedge clk);
+      waited++;
+    end
+    repeat (20) @(negedge clk);
+    if ((evt(
+            LEARN_EVT_LOST_LIMIT
+        ) - limit0) + (evt(
+            LEARN_EVT_LOST_QUEUE
+        ) - lostq0) != NQ || evt(
+            LEARN_EVT_FILTERED
+        ) != filt0 || evt(
+            LEARN_EVT_NEW
+        ) != new0)
+      fail($sformatf(
+           "learn queue: %0d learns, at the limit %0d, at the queue %0d, filtered %0d, new %0d",
+           NQ,
+           evt(
+               LEARN_EVT_LOST_LIMIT
+           ) - limit0,
+           evt(
+               LEARN_EVT_LOST_QUEUE
+           ) - lostq0,
+           evt(
+               LEARN_EVT_FILTERED
+           ) - filt0,
+           evt(
+               LEARN_EVT_NEW
+           ) - new0
+           ));
+    if (evt(LEARN_EVT_LOST_QUEUE) == lostq0) fail("learn queue: no learn lost at the full queue");
+    if (n_learn_lost - pulses0 != evt(LEARN_EVT_LOST_QUEUE) - lostq0)
+      fail($sformatf(
+           "learn queue: %0d o_learn_lost pulses for %0d learns lost at the queue",
+           n_learn_lost - pulses0,
+           evt(
+               LEARN_EVT_LOST_QUEUE
+           ) - lostq0
+           ));
+    port_cfg[p].learn_limit = '1;
+    check_learned("after the learn queue");
+    $display("learn queue: %0d learns, %0d lost at the full queue, %0d at the limit", NQ, evt(
+             LEARN_EVT_LOST_QUEUE) - lostq0, evt(LEARN_EVT_LOST_LIMIT) - limit0);
+  endtask
+
   // Aging with a short age time and no other lookups: the non-static keys kept alive by source
   // hits (one key every 100 cycles in turn: a bucket entry and a CAM entry) survive, every
   // other non-static entry (buckets and CAM) is deleted and counted, static entries stay.
@@ -1163,6 +1289,20 @@ module ita_exact_match_tb #(
     ita_tbl_rsp_t a;
     lookups_on = 1'b0;
     repeat (20) @(negedge clk);
+    // The first two CAM entries are made free for the two written below, whatever the phases
+    // before left there: a valid one is written invalid by index, and its key leaves the model
+    // unless a SEARCH still finds it at another place.
+    for (int unsigned c = 0; c < 2 && c < C; c++) begin
+      ita_mac_entry_t e;
+      bit             ok;
+      cpu_read(N + c, e, ok);
+      if (ok && e.valid) begin
+        tbl_access(TBL_MAC, TBL_OP_WRITE, N + c, entry_data(1'b0, 1'b0, '0, '0), a);
+        if (a.status != TBL_OK) fail("aging: CAM entry cleared by index not TBL_OK");
+        tbl_access(TBL_MAC, TBL_OP_SEARCH, 0, entry_data(1'b0, 1'b0, e.key, '0), a);
+        if (a.status != TBL_OK) model_set(e.key, '0);
+      end
+    end
     have_ping = 1'b0;
     n_dyn     = 0;
     ping_keys.delete();
@@ -1353,6 +1493,7 @@ module ita_exact_match_tb #(
     phase_random(ops / 3);
     check_learned("after random accesses");
     phase_age();
+    phase_learn_queue();
     // Reset under traffic: the table is empty afterwards.
     @(negedge clk);
     rst_n = 1'b0;
