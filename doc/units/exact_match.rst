@@ -211,8 +211,9 @@ paths of the report are that net). The sequencer with the search is 51,290 cells
 timer 529.
 ``CONFIG=lab_min``: 56,467 cells (9,100.0 um2), no failing endpoint, worst slack +270.3 ps: the
 sequencer's state register through the probe's bucket select into the bucket RAMs' address
-registers; the 20 worst paths end there, in the bucket RAMs' write-data registers and in the
-learned-entry counters (the 20th +435.2 ps); the sequencer 27,916 cells, the learn input 8,385.
+registers; the 20 worst paths end there, in the stage-1 bucket register, in the bucket RAMs'
+write-data registers and in the event counters from the sequencer's events (the 20th
++435.2 ps); the sequencer 27,916 cells, the learn input 8,385.
 The learn input's register ("Learn input: duplicate filter and queue") starts the filter's
 compares, the push and the loss events from a register, and ``o_learn_lost`` leaves a register:
 no path of the learn input is among the 20 worst of either report. Placement and routing took
