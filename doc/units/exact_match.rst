@@ -192,7 +192,8 @@ Stage    Deepest path
          equality and valid (XOR and a six-level AND tree), register; CAM prefix-OR of 32
          match bits and the port OR tree
 3        first of 8 hit bits, 8-to-1 multiplexer of the 4-bit port, index concatenation
-4        response registers; hit-bit RAM write port from the commit input register
+4        response registers; hit-bit RAM write request from the commit input register into
+         the RAM wrapper's write register (the macro is written one cycle later)
 =======  ===================================================================================
 
 The sequencer's longest paths are the 32-to-1 multiplexer of a CAM entry into the response
@@ -203,13 +204,15 @@ an 11-bit compare with the grandparent's bucket into the node table; the hit-bit
 Measured: ``make synth UNIT=ita_exact_match CONFIG=edge_switch`` (OpenROAD flow synthesis for
 ASAP7, timed at the slow corner before placement, the unit constraints' input and output delays
 of 30 % of the period) gives 98,061 cells (121,051.3 um2 with the bucket and hit-bit macros), no
-failing endpoint at 1,600 ps and a worst slack of +283.5 ps: the hit-bit RAM's write data, the
-maintenance value's register through the select of source hit or maintenance write (one gate)
-into the 128 data pins of a register-file macro, a net buffered only at placement (the 20 worst
-paths of the report are that net). The sequencer with the search is 51,290 cells, the CAM
+failing endpoint at 1,600 ps and a worst slack of +283.5 ps, measured with the hit-bit RAM's
+write request driving the macro pins through the select of source hit or maintenance write (one
+gate) into the 128 data pins of a register-file macro (the 20 worst paths of the report were that
+net); the write request now passes the RAM wrapper's write register first ("RAM pin registers"),
+and Edge-switch was not timed again with it. The sequencer with the search is 51,290 cells, the CAM
 14,326, the learn input (input register, filter and queue) 8,385, the counters 2,847, the aging
 timer 529.
-``CONFIG=lab_min``: 56,467 cells (9,100.0 um2), no failing endpoint, worst slack +270.3 ps: the
+``CONFIG=lab_min``: 56,467 cells (9,100.0 um2; 56,430 with the hit-bit write register, the same
+worst path and slack), no failing endpoint, worst slack +270.3 ps: the
 sequencer's state register through the probe's bucket select into the bucket RAMs' address
 registers; the 20 worst paths end there, in the stage-1 bucket register, in the bucket RAMs'
 write-data registers and in the event counters from the sequencer's events (the 20th
@@ -226,7 +229,11 @@ RAM pin registers
 Every bucket RAM (two copies of two sub-tables, 32 macros at Edge-switch) takes its enable,
 write enable and address from registers of its own, and each sub-table's two RAMs take their
 write data from one register, so no multiplexer or OR gate lies between a register and a
-macro pin. The registers are loaded in stage 0 with the pins of the next cycle, from the
+macro pin. The hit-bit RAM's write request (source hit or maintenance write, selected after
+their registers) passes the wrapper's write register (``ita_ram_1r1w`` with ``WR_PIPE``, one copy
+per macro row) and reaches the macro a cycle later; the wrapper forwards the pending bit to a
+read of its entry in that cycle, so a ``TBL_MAC_HIT READ`` sees the same bits as with an
+unregistered write. The bucket registers are loaded in stage 0 with the pins of the next cycle, from the
 values that cycle's selects are made of: the sweep state after reset, the drain decided a
 cycle ahead, the pending row and bucket as they will be (a deposit of this cycle included,
 since it can drain in the next idle slot), and the read's stage-0 bucket index. In the reset

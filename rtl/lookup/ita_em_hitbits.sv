@@ -142,10 +142,14 @@ module ita_em_hitbits
     end
   end
 
+  // The write request is registered in the wrapper (one copy per macro row), so the select
+  // above never reaches a macro pin; the wrapper forwards the pending bit to a read of it in the
+  // next cycle, so the port behaves as an unregistered write.
   ita_ram_1r1w #(
       .DEPTH     (N_ENT),
       .WIDTH     (1),
-      .DUAL_CLOCK(1'b0)
+      .DUAL_CLOCK(1'b0),
+      .WR_PIPE   (1'b1)
   ) u_ram (
       .i_clk    (i_clk),
       .i_rd_clk (1'b0),
