@@ -214,7 +214,11 @@ extraction, with the settings of ``syn/config.mk`` (slow corner ``WC`` for optim
 ``CORNERS = WC BC``) and the SDC of ``syn/``. ``UNIT=<module>`` places one unit alone with
 ``syn/ita_unit.sdc`` (its clocks at the stated frequencies, 30 % of the core period as maximum
 and 0 as minimum input and output delay on every port, the reset ports included after
-placement); without it the whole
+placement, every interface delay taken from the clock's arrival at one register of the unit,
+its reference pin: a unit's ports meet registers of other units on the same clock tree at the
+top level, and against the ideal clock edge a minimum input delay of 0 makes hold repair put
+the unit's whole clock insertion delay in delay buffers on every input, which congested global
+routing of ``ita_action_resolver`` (below); the skew between units is the top level's); without it the whole
 ``ita_switch_top`` with ``syn/ita_switch_top.sdc``. The script writes the flow's
 ``config.mk`` into ``build/pnr/<config>[_<unit>]``, runs the flow there, and checks: the router's
 DRC count (its metrics) is zero, every signal net with two or more pins has a wire, and the

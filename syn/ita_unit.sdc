@@ -59,9 +59,16 @@ if {[llength $reset_ports] > 0 && !$time_resets} {
   set_false_path -from $reset_ports
 }
 
-# Minimum delays (hold checks), as at the top level: inputs 0 (a launching register at the
-# boundary on the same edge), outputs 0 (a receiving register at the boundary on the ideal edge
-# with zero hold time).
+# Interface delays. A unit's ports connect, at the top level, to registers of other units on the
+# same clock tree, so every input and output delay is taken from the clock's arrival at a
+# register of this unit (the reference pin; after clock-tree synthesis its propagated latency,
+# before it zero) rather than from the ideal edge at the clock port: against the ideal edge, a
+# minimum input delay of 0 meets the unit's whole clock insertion delay (about 100 ps at BC,
+# 300 to 400 ps at WC) at every input register, and hold repair buries every input under a
+# chain of delay buffers that the top level never needs. Minimum delays: inputs 0 (a launching
+# register with no clock-to-output credit), outputs 0 (a receiving register with zero hold
+# time). The clock skew between this unit's registers and those of its neighbours is not
+# modelled here; it belongs to the top level's clock tree.
 set delay [expr {$core_period * $io_fraction}]
 set min_input_delay 0
 set min_output_delay 0
@@ -72,11 +79,19 @@ foreach in_port [all_inputs] {
     lappend data_inputs $in_port
   }
 }
+set ref_pins [all_registers -clock_pins -clock [get_clocks $io_clock]]
+if {[llength $ref_pins] == 0} {
+  error "ita_unit.sdc: no register of clock $io_clock to reference the interface delays to"
+}
+set ref_pin [lindex $ref_pins 0]
 if {[llength $data_inputs] > 0} {
-  set_input_delay -max $delay -clock [get_clocks $io_clock] $data_inputs
-  set_input_delay -min $min_input_delay -clock [get_clocks $io_clock] $data_inputs
+  set_input_delay -max $delay -clock [get_clocks $io_clock] -reference_pin $ref_pin $data_inputs
+  set_input_delay -min $min_input_delay -clock [get_clocks $io_clock] -reference_pin $ref_pin \
+      $data_inputs
 }
 if {[llength [all_outputs]] > 0} {
-  set_output_delay -max $delay -clock [get_clocks $io_clock] [all_outputs]
-  set_output_delay -min $min_output_delay -clock [get_clocks $io_clock] [all_outputs]
+  set_output_delay -max $delay -clock [get_clocks $io_clock] -reference_pin $ref_pin \
+      [all_outputs]
+  set_output_delay -min $min_output_delay -clock [get_clocks $io_clock] -reference_pin $ref_pin \
+      [all_outputs]
 }
