@@ -29,15 +29,22 @@ Function
   left. A port with a word to read and a credit requests a read; one read per cycle is issued,
   round robin over the requesting ports, through a registered request (``o_rd_valid`` held until
   ``i_rd_ready``). The next cell of the chain arrives with a cell's last word, so a port waits
-  for that response before it reads the next cell. An eight-entry context FIFO pairs responses
-  (in request order) with their port and word.
+  for that response before it reads the next cell. A port does not pick its frame's first read
+  while the read request register holds a slot of the same port (the last slot of its previous
+  frame, until ``i_rd_ready`` takes it), so that two frames of one port are at least one cycle
+  apart in the response stream: the editor writes a shrinking frame's last entry in that cycle
+  (:doc:`packet_editor`, "Slots"). An eight-entry context FIFO pairs responses (in request
+  order) with their port and word.
 * Packet editor (``ita_editor``, :doc:`packet_editor`): every read response, and every extra
   slot with no buffer read behind it, passes through the editor, which rewrites the headers,
   realigns the words through its multi-stage shifter with a carry register per port, and writes
   the edited words into the port's FIFO three cycles after the response, each FIFO's write data
   from the editor's output register of that port (one register per port). The reader adds the
-  frame's extra slots (0 to 2, from the edit record) after its last read; each slot takes one
-  FIFO credit and writes at most one entry. The start threshold, the trap header's
+  frame's extra slots (from the edit record: in Edge-switch 1 for a frame that grows into one
+  more word, else 0; in Lab-min one more than that) after its last read; each slot takes one
+  FIFO credit and ends with at most one entry (a frame that shrinks and keeps its word count
+  writes its last entry in the cycle after its last slot, and its first slot's credit is
+  returned with it). The start threshold, the trap header's
   ``frame_len`` and ``o_evt_tx.bytes`` use the edited length.
 * Width conversion and crossing: every edited word is written as one entry into the port's
   ``ita_async_fifo`` (core clock to port clock): ``{trap-header valid, trap header}`` (CPU port
@@ -268,9 +275,12 @@ the read port carries 80 Gb/s and, without shared words, all four ports at 25G n
 one read per cycle only at 60 to 64, 76 to 80 and 96 bytes; at 65 to 75 and 81 to 95 bytes they
 need more (1.124 at 65). That is below the architecture's four-port guarantee up to 96 bytes,
 which counts the core bus with shared words; the read port, not only the bus, limits Lab-min.
-From 97 bytes up four ports exceed the core in any case; three ports need at most
-``15 * ceil(L / 16) / (L + 24) < 0.94`` reads per cycle at every length. Lab-min carries no
-performance target.
+From 97 bytes up four ports exceed the core in any case. The read port's slots also carry the
+editor's extra slots, one per frame in Lab-min (two for a frame that grows into one more word;
+:doc:`packet_editor`, "Slots"): ``20 * (ceil(L / 16) + 1) / (L + 24)`` slots per cycle for four
+ports, above one at every length (1.136 at 64 bytes, 1.348 at 65), and
+``15 * (ceil(L / 16) + 1) / (L + 24)`` for three, at most one except at 65 bytes (1.011; 1.0 at
+66 and 81). Computed, not measured; Lab-min carries no performance target.
 
 Latency
 -------
@@ -408,7 +418,8 @@ Each port's credit is the cell ``ita_egress_credit`` inside the reader: it count
 issued to the editor for the port and not yet ended (``i_slot_done``), and grants a credit
 while the port's egress FIFO has more free entries than slots in flight, or while the port's
 entries are dropped (FIFO in reset, or the editor discarding the frame). The editor ends each
-slot with at most one FIFO entry, written no earlier than the slot's end, and the FIFO's free
+slot with at most one FIFO entry, written no earlier than the slot's end (the first slot of a
+frame with a tail entry ends with that entry, after the frame's last slot), and the FIFO's free
 count is registered, so it drops by at most the slots ended the cycle before; with that rule
 the slots in flight never exceed the free entries outside a drop interval (from a cycle with
 the drop condition until no slot of that time is in flight), and never exceed the reader's

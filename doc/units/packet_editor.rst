@@ -231,30 +231,41 @@ port's record register, ready at ``t + 4``, the earliest cycle of the frame's fi
 response (pick at ``t``, request register ``t + 1``, ``RD_LATENCY = 3``).
 
 **Slots.** The reader issues one slot per core word of the stored frame (a cell read) and then
-``X`` extra slots with no buffer read behind them: ``X = 2`` in configurations whose core word
-is narrower than a cell (Lab-min: one slot for the one-word look-ahead below, one for the end
-step). Otherwise ``X = 1`` only when the edited frame needs the end step (step ``N``) for its
-last output word, else 0: with ``N = ceil(L / CB)`` and ``N' = ceil(L' / CB)``, a frame that
-grows (``D > 0``) needs it when ``N' > N`` (one more word), a frame that shrinks (``D < 0``)
-when ``N' = N >= 2`` (its output word ``w`` is written at step ``w + 1``, and each step writes
-one entry; a frame that ends a word earlier, ``N' = N - 1``, writes its last word at step
-``N - 1``), a frame with ``D = 0`` never. A frame of one word (``N = 1``, ``L <= CB``) that
-shrinks is *folded*: it has no next word to wait for, so its one output word (60 bytes) is
-written at step 0 and it takes no end step; this is the exact slot count of a one-word frame,
-which cannot take fewer than its one read. A frame of two words or more that shrinks and keeps
-its word count still takes one end step: its last two output words both become known at step
-``N - 1``, and a step writes one FIFO entry. ``D`` is known at ``t + 3`` from the record (the VLAN and MPLS operations, the VLAN
-table's untagged bit, and for rule 3 the pushed or rewritten VID, or the received outer VID,
-which is the copy's ``vid`` for a bridged packet); only for a routed copy without a VLAN
-operation, with a received tag, on an ``untag_default`` port the received VID is not known
-before the first word, and the end step is then taken when either outcome (tag kept or
-removed) needs it. The record gives ``X`` to the reader at ``t + 3``; a port issues its extra slots after its
-last read and is idle only when they are issued. An extra slot goes through the read request
-register like a read, without ``o_rd_valid``; a delay line of ``RD_LATENCY`` cycles returns it in
-the read-response stream, in the hole that its missing read leaves, so responses and extra slots
-stay in request order and share the read context FIFO. Each slot writes at most one FIFO entry:
-every slot takes one egress-FIFO credit, returned when its entry is written or when the slot
-ends without one, so the credit rule of the dispatcher is unchanged.
+``X`` extra slots with no buffer read behind them. With ``N = ceil(L / CB)`` and
+``N' = ceil(L' / CB)``, ``X = F + G``: ``F = 1`` in configurations whose core word is narrower
+than a cell (Lab-min: the slot that flushes the one-word look-ahead below), else 0; ``G = 1``
+only when the edited frame has one more word than the stored one (``N' = N + 1``, a frame that
+grows and needs the end step, step ``N``, for its last output word), else 0. A frame that
+shrinks (``D < 0``) never takes the end step: when it ends a word earlier (``N' = N - 1``) its
+last output word ``N' - 1`` is written at step ``N - 1`` (its output word ``w`` is written at
+step ``w + 1``); when it keeps its word count (``N' = N >= 2``) its last two output words both
+become known at step ``N - 1``, which writes output word ``N - 2``, and the last word is the
+frame's *tail entry*, written one cycle later from the port's carry register (stage T below),
+in a cycle in which the port's output register is free of slots; a frame of one word
+(``N = 1``, ``L <= CB``, Edge-switch) is *folded*: it has no next word to wait for, so its one
+output word (60 bytes) is written at step 0. A frame with ``D = 0`` takes no end step either.
+So a frame takes exactly ``N + F`` slots unless it grows into one more word; in Edge-switch
+every frame that keeps or loses length takes one slot per stored word. ``D`` is known at
+``t + 3`` from the record (the VLAN and MPLS operations, the VLAN table's untagged bit, and for
+rule 3 the pushed or rewritten VID, or the received outer VID, which is the copy's ``vid`` for
+a bridged packet); only for a routed copy without a VLAN operation, with a received tag, on an
+``untag_default`` port the received VID is not known before the first word, and the end step
+is then taken when either outcome (tag kept or removed) needs it (a frame that takes the end
+step without needing it writes no entry at that step). The record gives ``X`` to the reader at
+``t + 3``; a port issues its extra slots after its last read and is idle only when they are
+issued. An extra slot goes through the read request register like a read, without
+``o_rd_valid``; a delay line of ``RD_LATENCY`` cycles returns it in the read-response stream,
+in the hole that its missing read leaves, so responses and extra slots stay in request order
+and share the read context FIFO. The reader does not pick a frame's first slot while its read
+request register holds a slot of the same port (the port's previous frame's last slot), so
+consecutive frames of one port are at least one cycle apart in the response stream and in the
+editor's stages: the cycle after a frame's last slot leaves stage E2 has no slot of that port
+there, and the tail entry takes the port's output register in it. Each slot ends with at most
+one FIFO entry, written no earlier than the slot's end: every slot takes one egress-FIFO
+credit, returned when its entry is written or when the slot ends without one; the step-0 slot
+of a frame with a tail entry (it writes no entry, its output word is ``-1``) ends with the tail
+entry and returns its credit then, so the credit rule of the dispatcher is unchanged and every
+entry is covered by the credit of one slot.
 
 **Steps.** A *step* processes one input word ``k`` of the frame (``k = 0`` to ``N - 1``,
 ``N = ceil(L / CB)``, ``CB`` bytes per word) and, as step ``N``, an all-zero word. In Edge-switch
@@ -314,7 +325,10 @@ Stage E1 (one step per cycle, shared by all ports):
   for the step's word index;
 * at step 0: the untag decision (rule 3: a 12-bit compare of the received VID or of
   ``vlan_vid`` with the default VID), then ``D``, ``L'``, the output word count
-  ``N' = ceil(L' / CB)``, the rotation ``r = D mod CB`` and the *shrink* flag ``D < 0``; the
+  ``N' = ceil(L' / CB)``, the rotation ``r = D mod CB``, the *shrink* flag ``D < 0``, the
+  fold and the *tail* flag (a frame that shrinks and keeps its word count, ``N' = N >= 2``:
+  with ``D`` of -4 or -8, ``(L - 1) mod CB >= -D``, a test of the record's length beside the
+  untag compare, not of ``L'``); the
   header (bytes 0 to 31 with the edits above but the checksum update: the overlay reads the
   header copy below ``14 + 4v`` only, at most byte 21, and the checksum lies at byte 24 or
   later, so the checksum addition stays out of the copy's paths) and these values go into the
@@ -334,7 +348,8 @@ Stage E2 (one step per cycle):
   eight bytes). A step ``k`` yields output word ``w = k`` when the frame grows, keeps its
   length or is folded, ``w = k - 1`` when it shrinks otherwise; it writes an entry when
   ``0 <= w < N'``. A growing frame may need step ``N`` (an extra slot) for its last output
-  word, a shrinking frame of two words or more needs it (Edge-switch) for its last word;
+  word; a frame with a tail writes its output word ``N - 2`` at step ``N - 1`` and its last
+  word from stage T;
 * the header overlay (``ita_edit_overlay``), for a frame that inserts or removes bytes, on
   output bytes below ``14 + 4v' + 4 n_push`` (``v'`` the tags sent, at most 34 bytes): bytes
   0-11 from the header copy
@@ -345,6 +360,21 @@ Stage E2 (one step per cycle):
 * the FIFO entry: ``{trap header (CPU port, frame_len = L'), start threshold
   min(N', START_ENTRIES), last, bytes - 1, word}`` into the output register of the slot's
   port.
+
+Stage T (the tail entry, at most one per cycle; a frame's last slot is in E2 in the cycle
+before): the final step of a frame with a tail loads a shared tail register in E2 (its port,
+the byte mask of the bytes below ``r``, the last word's byte count ``(L' - 1) mod CB``); the
+port's carry register holds that step's rotated word. In the next cycle the port's output
+register loads the tail entry: no trap-header flag, the trap header and start threshold as the
+port's register holds them (those of the same frame), last, the byte count, and the carry
+register's bytes below ``r`` with zeros above (the bytes from ``L'`` on are already zero). The
+FIFO write follows one cycle later, with the step-0 slot's credit back (``o_slot_done``). The
+tail word is output word ``N - 1 >= 1`` (Edge-switch) or ``>= 3`` (Lab-min, whose frames have
+four words or more), past the header overlay's 34 bytes, so it needs no overlay. The reader's
+rule (a frame's first slot never right behind the previous frame's last slot of its port, in
+the read request register) keeps every slot of the port out of E2 in the tail's cycle;
+an assertion checks it. A frame whose entries are being dropped (a FIFO reset met inside it)
+drops its tail entry too; the tail entry ends the frame's drop interval.
 
 The output registers, one per port, drive the egress FIFOs' write ports (RAM inputs) in the
 next cycle: each port's register loads only with that port's slots and drives only that port's
@@ -382,8 +412,9 @@ The editor adds three cycles between the read response and the FIFO write (0 bef
 edit's place: MAC rewrite, TCI rewrite, swap, ethertype, TTL, DSCP and checksum in E1; VLAN push and
 pop, untag and MPLS push and pop in E2 (rotation, merge, overlay); the length and count updates
 in E1. A frame with an extra slot writes its last entry ``RD_LATENCY + 4`` cycles after the
-slot is issued; a one-word frame that shrinks (Edge-switch) is folded and written as early as
-one that keeps its length.
+slot is issued; a frame with a tail entry writes it one cycle after its last slot's entry
+(stage T, ``t_r + 4`` of its last word in Edge-switch); a one-word frame that shrinks
+(Edge-switch) is folded and written as early as one that keeps its length.
 The idle latency with the editor in the path is measured by ``idle_latency`` (bridged) and
 ``idle_latency_routed`` (``make perf``); both keep the limit of 40 cycles as their target.
 
@@ -391,19 +422,24 @@ Throughput
 ----------
 
 One step per cycle: the editor takes every read response and every extra slot at the read
-port's rate. Frames that keep their length use no extra slot in Edge-switch, so the cell-read
-budget of :doc:`egress_dispatcher` ("Throughput") stands for them
-(``line_rate_64b_edited_drops``, ``make perf``). A frame that changes length takes one more
-read-port slot (Edge-switch) only when it needs the end step: a tag pushed onto a frame of 61
-to 64, 125 to 128 or 189 to 192 bytes, or removed from a frame of two words or more whose
-word count it keeps (69 to 128 or 133 to 192 bytes, and so on). A tagged frame of 60 to 64
-bytes untagged to 60 is folded: one slot (0.455 slots per cycle at 64 bytes on eight ports,
-``line_rate_64b_vlan_untag_drops``, ``make perf``). Computed, not measured: with every frame
-untagged on all eight ports at 25G wire timing (frames arriving as ``L`` bytes), the slots per
-cycle are ``40 (ceil(L / 64) + X) / (L + 24)``, above one from 69 to 95 bytes (1.29 at 69) and
-from 133 to 135 bytes (1.02): such a load cannot be sustained (:doc:`../known_issues`); a tag
-pushed on every frame stays at or below 0.90 (61 bytes). Lab-min uses two extra slots per frame
-(it has no throughput target).
+port's rate, and writes at most one entry per cycle into each port's FIFO (the tail entry in
+the cycle after its frame's last slot, which no slot of the port takes). Frames that keep their
+length or shrink use no extra slot in Edge-switch, so the cell-read budget of
+:doc:`egress_dispatcher` ("Throughput") stands for them: every frame untagged on all eight
+ports at 25G wire timing (frames arriving as ``L`` bytes) needs ``40 ceil(L / 64) / (L + 24)``
+slots per cycle, at most 0.899 (65 bytes; computed), measured by
+``line_rate_vlan_untag_sweep_worst_drops`` (every length from 60 to 200 bytes, ``make perf``)
+and at 64 bytes, where the copy is folded, by ``line_rate_64b_vlan_untag_drops``; routed
+frames of 64 bytes with a MAC rewrite, TTL and checksum by ``line_rate_64b_edited_drops``. A
+frame takes one more read-port slot (Edge-switch) only when it grows into one more word (a
+growth of ``D`` bytes on a frame whose last word holds more than ``64 - D`` bytes): a tag
+pushed onto a frame of 61 to 64, 125 to 128 or 189 to 192 bytes, and so on. A tag pushed on every frame, offered at the egress
+wire rate of the tagged frame, stays at or below 0.90 slots per cycle (61 bytes; computed),
+measured by ``line_rate_vlan_tag_sweep_worst_drops``. Lab-min takes ``ceil(L / 16) + 1``
+slots per frame, one more for a frame that grows into one more word; four of its ports at 25G
+need more than one slot per cycle at every length (at least 1.14, at 64 bytes), three need at
+most one but at 65 bytes (1.01; computed, not measured; it has no throughput target,
+:doc:`../known_issues`).
 
 Timing
 ------
@@ -600,7 +636,9 @@ Assertions
 An extra slot never meets a read response in the same cycle; every slot has its context; a step
 for a port whose record is not loaded never happens; at most one entry per slot; the carry is
 used only inside a frame; the output length lies in 60 .. 1534; the number of entries written
-for a frame is ``N'`` (unless the FIFO is in reset); the FIFO is never written while full.
+for a frame is ``N'`` (unless the FIFO is in reset), the tail entry included; the FIFO is
+never written while full; no slot of a port is in E2 in the cycle its tail entry takes the
+port's output register; a frame with a tail entry has no end step.
 
 Verification status
 -------------------
