@@ -55,6 +55,18 @@ class ita_edit_model;
     n_dscp           = 0;
   endfunction
 
+  // Extra slots of the egress read port that a copy of l stream bytes leaving with l_out takes
+  // (packet editor chapter, "Slots"), for a core word of cb bytes: one that flushes the
+  // look-ahead when the word is narrower than a cell, and one for the end step of a copy that
+  // grows into one more word. A copy that keeps or loses length takes no end step.
+  static function int unsigned extra_slots(int unsigned cb, int unsigned l, int unsigned l_out);
+    int unsigned n;
+    int unsigned n_out;
+    n     = (l + cb - 1) / cb;
+    n_out = (l_out + cb - 1) / cb;
+    return ((cb < ita_pkg::CELL_BYTES) ? 1 : 0) + ((n_out > n) ? 1 : 0);
+  endfunction
+
   // The entry an edit index reads (the upper index bits are ignored).
   function logic [127:0] entry_of(int unsigned edit_idx);
     int unsigned i;

@@ -57,6 +57,11 @@ runs+=("line_rate_vlan_untag|line_rate_vlan_untag|+vlan_full")
 for ((i = 0; i < parts; i++)); do
   runs+=("vlan_sweep_$i|line_rate_vlan_tag_sweep|+vlan_lens=all +sweep_part=$i +sweep_parts=$parts")
 done
+# Tagged frames of every length from 60 to 200 bytes that leave untagged (2,000 packets per
+# length, in SWEEP_PARTS parts): no extra read-port slot for a frame that shrinks.
+for ((i = 0; i < parts; i++)); do
+  runs+=("vlan_untag_sweep_$i|line_rate_vlan_untag_sweep|+vlan_lens=all +sweep_part=$i +sweep_parts=$parts")
+done
 # Ternary ACL: line rate with every rule in use and a backlog; random rules against the model.
 runs+=("acl_line_rate|acl_line_rate|" "acl|acl|")
 # ECMP: 40,000 flows of 64-byte frames at line rate on all eight ports, every frame through an
@@ -177,6 +182,7 @@ sweep_figure() {
 }
 sweep_figure line_rate_sweep_worst_drops sweep sweep_figure.log
 sweep_figure line_rate_vlan_tag_sweep_worst_drops vlan_sweep vlan_sweep_figure.log
+sweep_figure line_rate_vlan_untag_sweep_worst_drops vlan_untag_sweep vlan_untag_sweep_figure.log
 fill="$(grep -h "^figure em_fill_fraction .* of 16416 places" "$build/perf_fill/tests/runs/"*.log \
   2> /dev/null | awk '{print $3}' | sort -n | head -1)"
 if [ -n "$fill" ]; then
@@ -220,6 +226,7 @@ for f in line_rate_64b_packets line_rate_64b_drops parser_accept_per_cycle \
          counter_mismatches_after_random_run dwrr_share_max_error_pct_top \
          shaper_rate_max_error_pct_top counter_read_ctrl_cycles_per_counter \
          line_rate_64b_vlan_untag_drops line_rate_vlan_tag_sweep_worst_drops \
+         line_rate_vlan_untag_sweep_worst_drops \
          acl_lookup_accept_per_cycle line_rate_64b_acl_drops acl_rule_mismatches \
          mcast_full_groups_short_packets \
          line_rate_64b_ecmp_drops ecmp_share_max_error_pct \
@@ -227,6 +234,7 @@ for f in line_rate_64b_packets line_rate_64b_drops parser_accept_per_cycle \
   src=("$logs"/*.log)
   [ "$f" = line_rate_sweep_worst_drops ] && src=("$logs/sweep_figure.log")
   [ "$f" = line_rate_vlan_tag_sweep_worst_drops ] && src=("$logs/vlan_sweep_figure.log")
+  [ "$f" = line_rate_vlan_untag_sweep_worst_drops ] && src=("$logs/vlan_untag_sweep_figure.log")
   line="$(grep -h "^FIGURE $f " "${src[@]}" 2>/dev/null | tail -1)"
   if [ -z "$line" ]; then
     printf '  %-44s %-10s %-14s %-8s %s\n' "$f" "-" "-" "-" "FAIL (not measured)"

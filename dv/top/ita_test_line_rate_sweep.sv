@@ -12,8 +12,9 @@
 // i-th, so that make perf can run the whole sweep in parallel parts.
 // Figures: drops_fig (the largest number of packets of one length not delivered) and, when
 // len_fig is not empty, len_fig (that length, informative). A subclass sets the switch up in
-// prepare() (after the stations are installed) and may offer each frame pace_extra byte-times
-// more wire time (an egress frame longer than the ingress frame).
+// prepare() (after the stations are installed), may offer each frame pace_extra byte-times
+// more wire time (an egress frame longer than the ingress frame) and may check each length in
+// length_start() and length_end().
 class ita_test_line_rate_sweep extends ita_test_base;
   string       drops_fig;
   string       len_fig;
@@ -33,6 +34,14 @@ class ita_test_line_rate_sweep extends ita_test_base;
 
   virtual task automatic prepare();
   endtask
+
+  // Per-length checks of a subclass: before the length's frames are sent, and after they have
+  // drained (sent: the frames of the length).
+  virtual function void length_start(int unsigned len);
+  endfunction
+
+  virtual function void length_end(int unsigned len, int unsigned sent);
+  endfunction
 
   static function void all_lens(ref int unsigned l[$]);
     l.delete();
@@ -125,6 +134,7 @@ class ita_test_line_rate_sweep extends ita_test_base;
       sent     = per_port * env.np;
       env.line_rate_unicast(len);
       foreach (env.ports[p]) env.ports[p].drv.pace_extra = pace_extra;
+      length_start(len);
       matched0 = env.sb.n_matched;
       t0       = env.ctl.core_cycle;
       foreach (env.ports[p]) env.send_random(p, per_port);
@@ -134,6 +144,7 @@ class ita_test_line_rate_sweep extends ita_test_base;
       delivered = env.sb.n_matched - matched0;
       drops     = (delivered >= sent) ? 0 : sent - int'(delivered);
       drops_sum += drops;
+      length_end(len, sent);
       if (drops > worst || i == 0) begin
         worst     = drops;
         worst_len = len;

@@ -7,15 +7,71 @@
 //   push = 1: only the VLAN 1 stations, every frame arrives untagged and no port sends VLAN 1
 //             untagged: each frame leaves with a tag pushed, 4 bytes longer, and is offered at
 //             the egress wire rate of the tagged frame (L + 28 byte-times).
-// Besides the sweep's figures, every frame must have been untagged (or tagged) by the editor.
+// Besides the sweep's figures, per length: every frame must have been untagged (or tagged) by
+// the editor, and the editor's extra slots (ita_edit_slot_probe) must equal the reference
+// model's rule (ita_edit_model::extra_slots, packet editor chapter, "Slots") summed over the
+// length's frames: a frame that leaves shorter takes none, one that grows into one more core
+// word one.
 class ita_test_line_rate_vlan extends ita_test_line_rate_sweep;
-  bit push;
+  bit              push;
+  longint unsigned extra0;
+  longint unsigned slots0;
+  int unsigned     edited0;
+  longint unsigned extra_sum;  // extra slots seen over every length
 
   function new(ita_env env, string name, string drops_fig, string len_fig,
                int unsigned pkts_per_len, int unsigned fixed_lens[$], bit push);
     super.new(env, name, drops_fig, len_fig, pkts_per_len, fixed_lens);
     this.push  = push;
     pace_extra = push ? ita_pkg::VLAN_TAG_BYTES : 0;
+    extra_sum  = 0;
+  endfunction
+
+  function int unsigned n_edited();
+    return push ? env.model.edit.n_vlan_pushed : env.model.edit.n_untagged;
+  endfunction
+
+  virtual function void length_start(int unsigned len);
+    extra0  = ita_probe::n_edit_extra;
+    slots0  = ita_probe::n_edit_slots;
+    edited0 = n_edited();
+  endfunction
+
+  // The length's frames leave with len_out bytes: 4 more, or 4 fewer padded to 60.
+  virtual function void length_end(int unsigned len, int unsigned sent);
+    int unsigned     len_out;
+    longint unsigned want;
+    longint unsigned seen;
+    len_out = push ? len + ita_pkg::VLAN_TAG_BYTES : len - ita_pkg::VLAN_TAG_BYTES;
+    if (len_out < ita_pkg::FRAME_MIN_BYTES) len_out = ita_pkg::FRAME_MIN_BYTES;
+    want = longint'(sent)
+         * ita_edit_model::extra_slots(ita_pkg::ita_core_bits(env.cfg) / 8, len, len_out);
+    seen = ita_probe::n_edit_extra - extra0;
+    extra_sum += seen;
+    ita_log::info($sformatf(
+                  "length %0d to %0d: %0d editor slots, %0d extra, %0d by the rule",
+                  len,
+                  len_out,
+                  ita_probe::n_edit_slots - slots0,
+                  seen,
+                  want
+                  ));
+    if (ita_probe::n_edit_slots == slots0) begin
+      ita_log::error($sformatf("length %0d: the slot probe saw no editor slot", len));
+    end
+    if (n_edited() - edited0 != sent) begin
+      ita_log::error($sformatf(
+                     "length %0d: %0d of %0d frames %s by the VLAN table",
+                     len,
+                     n_edited() - edited0,
+                     sent,
+                     push ? "tagged" : "untagged"
+                     ));
+    end
+    if (seen != want) begin
+      ita_log::error($sformatf(
+                     "length %0d: %0d extra editor slots, the rule gives %0d", len, seen, want));
+    end
   endfunction
 
   virtual task automatic prepare();
@@ -48,9 +104,10 @@ class ita_test_line_rate_vlan extends ita_test_line_rate_sweep;
       ita_log::error("check did not run: no frame was untagged by the VLAN table");
     end
     ita_log::info($sformatf(
-                  "VLAN table edits: %0d tags pushed, %0d removed",
+                  "VLAN table edits: %0d tags pushed, %0d removed, %0d extra editor slots",
                   env.model.edit.n_vlan_pushed,
-                  env.model.edit.n_untagged
+                  env.model.edit.n_untagged,
+                  extra_sum
                   ));
   endtask
 endclass

@@ -61,22 +61,6 @@ class ita_test_vlan_bridging extends ita_test_base;
     end
   endfunction
 
-  // Extra slots of a copy of l stream bytes that leaves with l_out (packet editor chapter,
-  // "Slots"): two with a core narrower than a cell; otherwise one for a copy that grows into one
-  // more word, or that shrinks and keeps a word count above one, else none.
-  function int unsigned rule_extra(int unsigned l, int unsigned l_out);
-    int unsigned cb;
-    int unsigned n;
-    int unsigned n_out;
-    cb = ita_pkg::ita_core_bits(env.cfg) / 8;
-    if (cb < ita_pkg::CELL_BYTES) return 2;
-    n     = (l + cb - 1) / cb;
-    n_out = (l_out + cb - 1) / cb;
-    if (l_out > l) return (n_out > n) ? 1 : 0;
-    if (l_out < l) return (n_out == n && n > 1) ? 1 : 0;
-    return 0;
-  endfunction
-
   // The scapy cases of this configuration, sent together, then each case's verdict against
   // scapy's copies, and the editor's extra slots against the rule.
   task automatic run_scapy_cases();
@@ -104,7 +88,8 @@ class ita_test_vlan_bridging extends ita_test_base;
     foreach (mine[i]) begin
       ita_frame f;
       foreach (mine[i].out[k]) begin
-        extra_want += rule_extra(mine[i].in.size(), mine[i].out[k].data.size());
+        extra_want += ita_edit_model::extra_slots(ita_pkg::ita_core_bits(env.cfg) / 8,
+                                                  mine[i].in.size(), mine[i].out[k].data.size());
       end
       f      = new();
       f.data = mine[i].in;

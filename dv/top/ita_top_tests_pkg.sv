@@ -257,33 +257,28 @@ package ita_top_tests_pkg;
         );
         return t;
       end
-      "line_rate_vlan_tag_sweep": begin
+      "line_rate_vlan_tag_sweep", "line_rate_vlan_untag_sweep": begin
         ita_test_line_rate_vlan t;
         int unsigned            lens    [$];
         int unsigned            part;
         int unsigned            parts;
-        int unsigned            per_len;
+        bit                     push;
         if (!edge_cfg) return null;
+        push = (name == "line_rate_vlan_tag_sweep");
         // +vlan_lens=all: every length from 60 to 200 (make perf, in +sweep_parts parts);
-        // otherwise a sample at and around the word boundaries (make test).
+        // otherwise, for make test, a sample at and around the word boundaries (tagging), or
+        // the lengths whose untagged copies keep their word count (69, 95, 128, 133, 135) and
+        // those beside them that end a word earlier (65, 68, 132).
         if ($test$plusargs("vlan_lens=all")) begin
           if (!$value$plusargs("sweep_part=%d", part)) part = 0;
           if (!$value$plusargs("sweep_parts=%d", parts)) parts = 1;
           for (int unsigned n = 60; n <= 200; n++) if ((n - 60) % parts == part) lens.push_back(n);
-          per_len = 2000;
+        end else if (push) begin
+          lens = '{60, 64, 65, 125, 128, 192, 200};
         end else begin
-          lens    = '{60, 64, 65, 125, 128, 192, 200};
-          per_len = 2000;
+          lens = '{65, 68, 69, 95, 128, 132, 133, 135};
         end
-        t = new(
-            env,
-            name,
-            "line_rate_vlan_tag_sweep_worst_drops",
-            "line_rate_vlan_tag_sweep_worst_len",
-            per_len,
-            lens,
-            1'b1
-        );
+        t = new(env, name, {name, "_worst_drops"}, {name, "_worst_len"}, 2000, lens, push);
         return t;
       end
       "line_rate_65b": begin
