@@ -1259,6 +1259,19 @@ byte and the bus probe every decision's ``flood_ports``, ``edit.bridged`` and
   ``line_rate_vlan_tag_sweep_worst_drops`` (target 0): every length from 60 to 200 bytes with
   2,000 packets each in ``make perf`` (in ``SWEEP_PARTS`` parts), lengths 60, 64, 65, 125,
   128, 192 and 200 in ``make test``.
+* ``line_rate_vlan_untag_sweep`` (Edge-switch): tagged frames on all eight ports at 25G wire
+  timing (the drivers book ``L + 24`` byte-times per frame), every port an untagged member of
+  the stations' VLANs, so every frame leaves 4 bytes shorter (padded to 60); figure
+  ``line_rate_vlan_untag_sweep_worst_drops`` (target 0): every length from 60 to 200 bytes with
+  2,000 packets each in ``make perf`` (in ``SWEEP_PARTS`` parts), in ``make test`` the lengths
+  whose copies keep their word count (69, 95, 128, 133, 135: above one read-port slot per cycle
+  at line rate if each took an extra slot) and those beside them that end a word earlier (65,
+  68, 132). At every length the frames untagged by the VLAN table (the model's count) must be
+  all those sent, and the editor's extra slots (``ita_edit_slot_probe``) must equal the
+  reference model's rule (``ita_edit_model::extra_slots``, from the packet editor chapter,
+  "Slots") summed over the length's frames: none for a frame that leaves shorter.
+  ``line_rate_vlan_untag`` and ``line_rate_vlan_tag_sweep`` run the same per-length checks
+  (a tag pushed: one extra slot for a frame that grows into one more word).
 * ``mcast_full_groups`` (Edge-switch): all 1,024 groups with all nine ports (every MAC port
   and the CPU port) at once, 9,216 list nodes, a group MAC entry each, one frame to every group;
   every packet must make nine copies, all delivered, strict counters, free count back at reset.
@@ -3160,21 +3173,21 @@ Packet editor
   route lookup and the next-hop read), the editor the same three cycles as for a bridged frame.
   ``line_rate_edited`` (every frame routed and edited, same length) passes:
   ``line_rate_64b_edited_drops`` 0 of 20,000 (seed 1).
-* Extra read-port slots (Edge-switch): a frame takes the end step only when it grows into one
-  more word, or shrinks and keeps a word count of two or more (packet editor chapter, "Slots";
-  a one-word frame that shrinks is folded, with none); ``vlan_bridging`` counts them against
-  that rule. Untagging every frame on eight ports at 25G exceeds one slot per cycle from 69 to
-  95 bytes and from 133 to 135 bytes (computed, not measured); a tag pushed on every frame stays
-  at or below 0.90 (``line_rate_vlan_tag_sweep_worst_drops`` 0 from 60 to 200 bytes). Lab-min
-  takes two extra slots for every frame (no throughput target there).
+* Extra read-port slots: a frame takes the end step only when it grows into one more word
+  (packet editor chapter, "Slots"); a frame that shrinks and keeps a word count of two or more
+  writes its last word as a tail entry in the cycle after its last slot, a one-word frame that
+  shrinks is folded. ``vlan_bridging``, ``line_rate_vlan_untag``, ``line_rate_vlan_tag_sweep``
+  and ``line_rate_vlan_untag_sweep`` count them against the reference model's rule
+  (``ita_edit_model::extra_slots``). Lab-min takes one more extra slot for every frame (the
+  look-ahead flush; no throughput target there).
 * The egress scheduler charges DWRR deficits and shaper tokens with the stored length, not the
   edited one (the edit is not known at the dequeue).
 * A next-hop table write waits for a cycle in which neither copy is read (routed read or the
   editor's read at every dequeue); under a read in every cycle it can end with the control
   unit's timeout (SLVERR). Line rate leaves free cycles; not measured.
 * Latency: the editor adds three cycles between the cell-read response and the egress FIFO
-  write (stages E0, E1, E2), and a frame that shrinks, or grows past a word, writes its last
-  word from an extra slot (about six cycles later for a one-word frame in Edge-switch).
+  write (stages E0, E1, E2); a frame that grows past a word writes its last word from an extra
+  slot, a frame with a tail entry one cycle after its last slot's entry.
   ``make elab`` was not run on the design with the editor; lint (Verilator ``-Wall``, slang) of
   the top level in both configurations was.
 * Timing: the editor's modules, the egress reader, the next-hop table and the editor's control

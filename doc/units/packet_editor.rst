@@ -382,7 +382,8 @@ FIFO (in Edge-switch about twelve macros per port instead of about 110 from one 
 MAC ports' registers hold no trap header bits, which synthesis removes). The per-port
 registers load in the same cycle as one shared register would: the latency is unchanged.
 Padding needs no stage of its own: the bytes past ``L`` are zero after E1, and the end step
-rotates zeros into the rest of the last output word.
+rotates zeros into the rest of the last output word (a tail entry's mask keeps only the bytes
+below ``r``).
 
 A frame that keeps its stack layout (``D = 0`` and nothing inserted or removed, e.g. a routed
 frame with MAC rewrite, TTL, checksum, VLAN rewrite or label swap) rotates by 0 and is written
@@ -455,7 +456,11 @@ end-around increment (the checksum; its other operand, the sum of the TTL and DS
 from a 6-bit add beside the byte-position multiplexers), and the untag compare followed by small
 adds (``D``, ``L + D``, the 60-byte maximum). E2 holds the 9-to-1 selects of the carry register
 and of the header copy, four 2-to-1 levels of the rotator, the merge multiplexer and the overlay
-multiplexer (at most a 6-to-1 select per byte). The next-hop table's editor copy follows the
+multiplexer (at most a 6-to-1 select per byte); beside them the tail register's byte mask (a
+compare of the byte index with ``r``). T holds the AND of the port's carry register with the
+registered byte mask and a 2-to-1 select in front of the port's output register, whose other
+input is E2's entry. E1's tail flag is a compare of the record's length bits with 4 or 8,
+beside the untag compare. The next-hop table's editor copy follows the
 timing rule of the buffer core: address, enable and data from registers, the read data
 registered before the record logic.
 

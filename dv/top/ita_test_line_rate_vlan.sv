@@ -44,8 +44,8 @@ class ita_test_line_rate_vlan extends ita_test_line_rate_sweep;
     longint unsigned seen;
     len_out = push ? len + ita_pkg::VLAN_TAG_BYTES : len - ita_pkg::VLAN_TAG_BYTES;
     if (len_out < ita_pkg::FRAME_MIN_BYTES) len_out = ita_pkg::FRAME_MIN_BYTES;
-    want = longint'(sent)
-         * ita_edit_model::extra_slots(ita_pkg::ita_core_bits(env.cfg) / 8, len, len_out);
+    want = longint'(sent) *
+        ita_edit_model::extra_slots(ita_pkg::ita_core_bits(env.cfg) / 8, len, len_out);
     seen = ita_probe::n_edit_extra - extra0;
     extra_sum += seen;
     ita_log::info($sformatf(

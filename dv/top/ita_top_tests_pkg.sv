@@ -259,7 +259,7 @@ package ita_top_tests_pkg;
       end
       "line_rate_vlan_tag_sweep", "line_rate_vlan_untag_sweep": begin
         ita_test_line_rate_vlan t;
-        int unsigned            lens    [$];
+        int unsigned            lens  [$];
         int unsigned            part;
         int unsigned            parts;
         bit                     push;

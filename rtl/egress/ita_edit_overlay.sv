@@ -76,6 +76,7 @@ module ita_edit_overlay
 
   // The length and rotation are the merge's business.
   logic unused_frm;
-  assign unused_frm = ^{i_frm.shrink, i_frm.fold, i_frm.rot, i_frm.len_out, i_frm.last_out};
+  assign unused_frm = ^{i_frm.shrink, i_frm.fold, i_frm.tail, i_frm.rot, i_frm.len_out,
+                        i_frm.last_out};
 
 endmodule

@@ -59,6 +59,8 @@ package ita_edit_pkg;
     logic                           moved;     // bytes inserted or removed
     logic                           shrink;    // length change below zero
     logic                           fold;      // shrinks within its one word (no end step)
+    logic                           tail;      // shrinks, two words or more, keeps its word
+                                               // count: the last word is a tail entry
     logic [ita_pkg::BYTE_IDX_W-1:0] rot;       // length change modulo the word bytes
     logic                           push_v;    // a tag is pushed
     logic                           del_v;     // the outer tag is removed

@@ -9,9 +9,9 @@
 // VLAN operation of its VLAN's untagged set for the egress port (a push or a pop of the outer
 // tag) instead of a next-hop edit. Operations that do not apply to the received stack become
 // NONE here; the number of extra slots the reader adds after the frame's last read is decided
-// here too (two with the look-ahead of a core narrower than a cell, else one when the edited
-// frame needs a step past its last word). EDIT_CTRL's MPLS TTL model decides, for a pop, where
-// the popped label's TTL goes.
+// here too (one that flushes the look-ahead of a core narrower than a cell, and one more when
+// the edited frame grows into one more word). EDIT_CTRL's MPLS TTL model decides, for a pop,
+// where the popped label's TTL goes.
 // Latency: descriptor to record register 3 cycles (written at the end of t + 3).
 // Handshakes: valid only; one descriptor per port at a time (the reader's pending rule).
 module ita_edit_rec
@@ -49,7 +49,7 @@ module ita_edit_rec
   localparam int unsigned QPP_LOG2 = $clog2(CFG.queues_per_port);
   localparam int unsigned PORT_IDX_W = $clog2(NA);
   // A core narrower than a cell holds one word of look-ahead per port: one extra slot flushes
-  // it, one more is the end step.
+  // it.
   localparam bit LOOK = (CB < CELL_BYTES);
   localparam int unsigned DELAY = 3;
   localparam int unsigned NBW = $clog2(CB);
@@ -58,10 +58,10 @@ module ita_edit_rec
   localparam int unsigned DELTA_IDX_W = 3;
   localparam int unsigned DELTA_ZERO = 2;
 
-  // The end step is needed for a length change of delta on a frame of len bytes: a growing
-  // frame that needs one more word, a shrinking one of two words or more that keeps its word
-  // count (its output word k is written at step k + 1). A one-word frame that shrinks writes
-  // its word at step 0 (ita_editor, "fold").
+  // The end step is needed for a length change of delta on a frame of len bytes only when the
+  // frame grows into one more word. A shrinking frame writes its last word at its last step
+  // (one word earlier), in the cycle after it (ita_editor's tail entry, a frame that keeps its
+  // word count) or, with one word, at step 0 (the fold).
   function automatic logic end_step(ita_len_t len, logic signed [LEN_CHANGE_W-1:0] delta);
     logic     [LEN_W:0] sum;
     ita_len_t           len_out;
@@ -71,8 +71,7 @@ module ita_edit_rec
     len_out  = (sum < (LEN_W + 1)'(FRAME_MIN_BYTES)) ? LEN_W'(FRAME_MIN_BYTES) : LEN_W'(sum);
     last_in  = LEN_W'((len - 1'b1) >> NBW);
     last_out = LEN_W'((len_out - 1'b1) >> NBW);
-    return delta[LEN_CHANGE_W-1] ? ((last_out == last_in) && (last_in != '0))
-                                 : (last_out != last_in);
+    return !delta[LEN_CHANGE_W-1] && (last_out != last_in);
   endfunction
 
   if (NA > (1 << PORT_W)) begin : g_check_ports
@@ -249,8 +248,7 @@ module ita_edit_rec
   end
 
   // Extra slots. A frame takes the end step (a slot with no read) only when its last output
-  // word needs it: a growing frame that needs one more word than it has, a shrinking one of two
-  // words or more that keeps its word count (its output word k is written at step k + 1). The
+  // word needs it: a growing frame that needs one more word than it has. The
   // length change is known here but for the untag rule on a received outer tag of unknown VID
   // (a routed copy without a VLAN operation, on an untag_default port): then the end step is
   // taken when either outcome needs it. A bridged copy's received outer VID is its VLAN.
@@ -293,7 +291,7 @@ module ita_edit_rec
   always_comb begin
     end_if_untagged = end_step_for(vlan_op_for(1'b1));
     end_if_tagged   = end_step_for(vlan_op_for(1'b0));
-    rec_new.extra   = LOOK ? 2'd2 : {1'b0, vlan_untagged ? end_if_untagged : end_if_tagged};
+    rec_new.extra   = 2'(LOOK) + 2'(vlan_untagged ? end_if_untagged : end_if_tagged);
   end
 
   // ------------------------------------------------------------------------------------------

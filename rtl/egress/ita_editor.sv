@@ -8,12 +8,15 @@
 // header copy; the frame's last slot reports done and the transmit event.
 // E2: the rotation (ita_edit_shift), the merge with the port's carry register, the header
 // overlay (ita_edit_overlay) and the FIFO entry of the output word, if the step yields one.
+// T: the tail entry of a frame that shrinks and keeps its word count (its last word, the bytes
+// of the port's carry register below the rotation), into the port's output register in the
+// cycle after the frame's last step, which no slot of the port takes (the reader's rule).
 // E0 registers the slot with its port's edit record. Output registers, one per port (each
 // drives only its own egress FIFO's write data, a RAM input): the FIFO write, one entry at most
 // per slot, and the slot's credit back to the reader.
-// Latency: slot to FIFO write 3 cycles; last slot to o_done_valid/o_evt_tx 2 cycles.
+// Latency: slot to FIFO write 3 cycles (a tail entry 4); last slot to o_done_valid/o_evt_tx 2.
 // Handshakes: slots valid only, one per cycle; FIFO writes only where the reader reserved a
-// credit for the slot.
+// credit for the slot (a tail entry takes the credit of its frame's step-0 slot).
 module ita_editor
   import ita_pkg::*;
   import ita_edit_pkg::*;
@@ -136,6 +139,7 @@ module ita_editor
   edit_rec_t                               rec;
   ita_len_t                                slot_idx;  // slot of the frame
   ita_len_t                                last_in;  // index of the frame's last stored word
+  logic        [       NBW-1:0]            len_low;
   logic                                    final_slot;
   logic                                    step_valid;
   ita_len_t                                step_idx;  // word of the frame that this step processes
@@ -158,6 +162,7 @@ module ita_editor
   assign slot_idx    = e1_slot_idx_r;
   assign e0_slot_idx = i_slot.first ? '0 : e0_slot_cnt;
   assign last_in     = LEN_W'((rec.frame_len - 1'b1) >> NBW);
+  assign len_low     = NBW'(rec.frame_len - 1'b1);  // bytes in the last stored word, minus one
   assign final_slot  = (slot_idx == last_in + LEN_W'(rec.extra));
   assign data        = e1_data_r;
   // The slot's first and phantom bits have served at E0 (slot index, zeroed word).
@@ -336,6 +341,12 @@ module ita_editor
     // at step 0, with no end step (a core as wide as a cell; a narrower one holds every frame
     // in four words or more).
     frm_new.fold = !LOOK && frm_new.shrink && (last_in == '0);
+    // A frame of two words or more that shrinks by 4 or 8 bytes keeps its word count when its
+    // last word holds more than that many bytes (then the edited length needs no padding): its
+    // last two output words both come from its last step, the last one as the tail entry. The
+    // test reads the record's length, not the edited one, so it stays beside the untag compare.
+    frm_new.tail = frm_new.shrink && (last_in != '0)
+                && ((delta == LEN_CHANGE_W'(-4)) ? (len_low >= NBW'(4)) : (len_low >= NBW'(8)));
     frm_new.rot = BYTE_IDX_W'(NBW'(delta));
     len_sum = {1'b0, rec.frame_len} + {{(LEN_W + 1 - LEN_CHANGE_W) {delta[LEN_CHANGE_W-1]}}, delta};
     frm_new.len_out = (len_sum < (LEN_W + 1)'(FRAME_MIN_BYTES)) ? LEN_W'(FRAME_MIN_BYTES)
@@ -626,6 +637,44 @@ module ita_editor
   end
 
   // ------------------------------------------------------------------------------------------
+  // T: the tail entry
+  // ------------------------------------------------------------------------------------------
+
+  // The last step of a frame with a tail has written its output word N - 2 above; its rotated
+  // word is in the port's carry register, and its bytes below the rotation are the last output
+  // word (the bytes from the edited length on are zero). One frame at most ends per cycle, so
+  // one tail register serves every port; the mask and the byte count are formed here, so that
+  // the tail's path into the output register is an AND and a 2-to-1 select.
+  logic                  tail_valid_r;  // the tail entry loads the port's output register
+  logic [PORT_IDX_W-1:0] tail_port_r;
+  logic [        CB-1:0] tail_mask_r;  // bytes below the rotation
+  logic [       NBW-1:0] tail_nbm1_r;
+  logic                  tail_start;  // the frame's last step has a tail entry
+  logic [        CB-1:0] tail_mask;
+
+  assign tail_start = e2_valid_r && e2_r.final_slot && e2_r.frm.tail;
+
+  always_comb begin
+    for (int b = 0; b < CB; b++) tail_mask[b] = (NBW'(b) < NBW'(e2_r.frm.rot));
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tail_valid_r <= 1'b0;
+    end else begin
+      tail_valid_r <= tail_start;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (tail_start) begin
+      tail_port_r <= e2_r.port;
+      tail_mask_r <= tail_mask;
+      tail_nbm1_r <= NBW'(e2_r.frm.len_out - 1'b1);
+    end
+  end
+
+  // ------------------------------------------------------------------------------------------
   // Output registers: the FIFO write
   // ------------------------------------------------------------------------------------------
 
@@ -634,34 +683,67 @@ module ita_editor
   // loads only with its own port's slots, in the same cycle as the single register did.
   logic                               out_valid_r;
   logic                               out_emit_r;
-  logic                               out_final_r;
+  logic                               out_final_r;  // the frame's last slot
+  logic                               out_tail_r;  // of a frame whose tail entry follows
+  logic                               out_hold_r;  // its credit is returned with the tail
   logic [PORT_IDX_W-1:0]              out_port_r;
   logic [        NA-1:0][ENTRY_W-1:0] out_entry_r;
   logic [   ENTRY_W-1:0]              out_entry;
   logic [        NA-1:0]              disc_r;
+  logic                               tout_valid_r;  // the tail entry is in its output register
+  logic [PORT_IDX_W-1:0]              tout_port_r;
 
   assign out_entry = {out_first, 64'(trap_hdr), out_start, out_last, out_nbm1, edited};
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      out_valid_r <= 1'b0;
-      out_emit_r  <= 1'b0;
+      out_valid_r  <= 1'b0;
+      out_emit_r   <= 1'b0;
+      tout_valid_r <= 1'b0;
     end else begin
-      out_valid_r <= e2_valid_r;
-      out_emit_r  <= emit;
+      out_valid_r  <= e2_valid_r;
+      out_emit_r   <= emit;
+      tout_valid_r <= tail_valid_r;
     end
   end
 
+  // The step-0 slot of a frame with a tail writes no entry (its output word is -1); it keeps its
+  // credit for the tail entry.
   always_ff @(posedge i_clk) begin
     if (e2_valid_r) begin
       out_port_r  <= e2_r.port;
       out_final_r <= e2_r.final_slot;
+      out_tail_r  <= e2_r.frm.tail;
+      out_hold_r  <= e2_r.step0 && e2_r.frm.tail;
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    if (tail_valid_r) tout_port_r <= tail_port_r;
+  end
+
+  // Each port's register loads with its own port's slots, or with its tail entry: no trap
+  // header flag, the trap header and start threshold of the same frame as the register holds
+  // them, last, the byte count and the carry register's bytes below the rotation.
   for (genvar p = 0; p < NA; p++) begin : g_out_entry
+    logic               tail_here;
+    logic [     CW-1:0] tail_word;
+    logic [ENTRY_W-1:0] tail_entry;
+
+    assign tail_here = tail_valid_r && (tail_port_r == PORT_IDX_W'(p));
+
+    always_comb begin
+      for (int b = 0; b < CB; b++) tail_word[8*b+:8] = carry_r[p][8*b+:8] & {8{tail_mask_r[b]}};
+    end
+
+    assign tail_entry = {
+      1'b0, out_entry_r[p][ENTRY_W-2:CW+NBW+1], 1'b1, tail_nbm1_r, tail_word
+    };
+
     always_ff @(posedge i_clk) begin
-      if (e2_valid_r && (e2_r.port == PORT_IDX_W'(p))) begin
+      if (tail_here) begin
+        out_entry_r[p] <= tail_entry;
+      end else if (e2_valid_r && (e2_r.port == PORT_IDX_W'(p))) begin
         out_entry_r[p] <= out_entry;
       end
     end
@@ -669,18 +751,23 @@ module ita_editor
 
   for (genvar p = 0; p < NA; p++) begin : g_out
     logic here;
+    logic tout_here;
     logic drop;
+    logic frame_end;
     assign here            = out_valid_r && (out_port_r == PORT_IDX_W'(p));
+    assign tout_here       = tout_valid_r && (tout_port_r == PORT_IDX_W'(p));
     assign drop            = disc_r[p] || i_fifo_in_reset[p];
-    assign o_fifo_write[p] = here && out_emit_r && !drop;
-    assign o_slot_done[p]  = here;
+    assign o_fifo_write[p] = ((here && out_emit_r) || tout_here) && !drop;
+    assign o_slot_done[p]  = (here && !out_hold_r) || tout_here;
+    assign frame_end       = (here && out_final_r && !out_tail_r) || tout_here;
 
-    // From the first entry that meets a FIFO reset to the frame's end nothing more is written.
+    // From the first entry that meets a FIFO reset to the frame's end (its tail entry, if it
+    // has one) nothing more is written.
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         disc_r[p] <= 1'b0;
-      end else if (here) begin
-        disc_r[p] <= drop && !out_final_r;
+      end else if (here || tout_here) begin
+        disc_r[p] <= drop && !frame_end;
       end
     end
   end
@@ -717,8 +804,28 @@ module ita_editor
   assert property (p_slot_count)
   else $error("%m: port %0d slot %0d past the frame's last slot", port, slot_idx);
 
-  // Entries of a frame: exactly its output words (unless its FIFO was reset).
+  // A frame with a tail entry has no end step, and no slot of its port is in E2 when its tail
+  // entry takes the port's output register (the reader keeps a frame's first slot one cycle
+  // behind the previous frame's last slot of the port).
+  property p_tail_no_end;
+    @(posedge i_clk) disable iff (!i_rst_n) step0 && frm_new.tail |-> (rec.extra == 2'(LOOK));
+  endproperty
+  a_tail_no_end :
+  assert property (p_tail_no_end)
+  else $error("%m: port %0d frame with a tail entry takes %0d extra slots", port, rec.extra);
+
+  property p_tail_free;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    tail_valid_r |-> !(e2_valid_r && (e2_r.port == tail_port_r));
+  endproperty
+  a_tail_free :
+  assert property (p_tail_free)
+  else $error("%m: port %0d slot in E2 in its tail entry's cycle", tail_port_r);
+
+  // Entries of a frame: exactly its output words, the tail entry included (unless its FIFO was
+  // reset).
   ita_len_t [NA-1:0] emitted_r;
+  ita_len_t [NA-1:0] last_out_r;
   logic     [NA-1:0] reset_seen_r;
   ita_len_t          out_last_out_r;
 
@@ -727,16 +834,29 @@ module ita_editor
   end
 
   for (genvar p = 0; p < NA; p++) begin : g_count_checks
-    logic here;
-    assign here = out_valid_r && (out_port_r == PORT_IDX_W'(p));
+    logic     here;
+    logic     tout_here;
+    logic     frame_end;
+    ita_len_t emitted_now;
+    ita_len_t last_out_now;
+    assign here         = out_valid_r && (out_port_r == PORT_IDX_W'(p));
+    assign tout_here    = tout_valid_r && (tout_port_r == PORT_IDX_W'(p));
+    assign frame_end    = (here && out_final_r && !out_tail_r) || tout_here;
+    assign emitted_now  = emitted_r[p] + LEN_W'(here && out_emit_r) + LEN_W'(tout_here);
+    assign last_out_now = here ? out_last_out_r : last_out_r[p];
+
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         emitted_r[p]    <= '0;
         reset_seen_r[p] <= 1'b0;
-      end else if (here) begin
-        emitted_r[p]    <= out_final_r ? '0 : emitted_r[p] + LEN_W'(out_emit_r);
-        reset_seen_r[p] <= !out_final_r && (reset_seen_r[p] || i_fifo_in_reset[p]);
+      end else if (here || tout_here) begin
+        emitted_r[p]    <= frame_end ? '0 : emitted_now;
+        reset_seen_r[p] <= !frame_end && (reset_seen_r[p] || i_fifo_in_reset[p]);
       end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (here) last_out_r[p] <= out_last_out_r;
     end
 
     property p_write_room;
@@ -746,15 +866,15 @@ module ita_editor
     assert property (p_write_room)
     else $error("%m: port %0d FIFO written while full", p);
 
-    // The out entry of the last word carries its last flag; count checked at the final slot.
+    // The out entry of the last word carries its last flag; count checked at the frame's end.
     property p_entry_count;
       @(posedge i_clk) disable iff (!i_rst_n)
-      here && out_final_r && !reset_seen_r[p] && !i_fifo_in_reset[p] |->
-        (emitted_r[p] + LEN_W'(out_emit_r) == out_last_out_r + 1'b1);
+      frame_end && !reset_seen_r[p] && !i_fifo_in_reset[p] |->
+        (emitted_now == last_out_now + 1'b1);
     endproperty
     a_entry_count :
     assert property (p_entry_count)
-    else $error("%m: port %0d frame written with %0d entries", p, emitted_r[p] + out_emit_r);
+    else $error("%m: port %0d frame written with %0d entries", p, emitted_now);
   end
 `endif
 

@@ -1,15 +1,14 @@
 // ita_egress_reader: per-port packet state, cell reads and the packet editor's slots (core
 // clock). Each port holds at most one frame: a dequeued descriptor loads it, and the port issues
 // one read per core word of the frame, walking the cell chain (the next cell arrives with a
-// cell's last word, so a port waits for it before reading the next cell), then the extra slots
-// that the frame's edit record asks for (0 to 2, known three cycles after the descriptor). An
-// extra slot takes the read request register like a read but sends no o_rd_valid; a delay line
-// of RD_LATENCY returns it into the hole its missing read leaves in the response stream, so
-// reads and extra slots share the context FIFO in request order. Reads and extra slots are
-// interleaved round robin among the ports that have one to issue and a free egress FIFO entry,
-// one per cycle. Credits: a slot is issued only while the port's FIFO has more free entries
-// than slots in flight for it; the editor ends each slot with at most one FIFO entry and
-// returns its credit (i_slot_done).
+// cell's last word, so a port waits for it), then the extra slots that the frame's edit record
+// asks for (0 to 2, known three cycles after the descriptor). An extra slot takes the read
+// request register like a read but sends no o_rd_valid; a delay line of RD_LATENCY returns it
+// into the hole its missing read leaves, so reads and extra slots share the context FIFO in
+// request order. One slot per cycle, round robin among the ports with one to issue and a credit
+// (more free FIFO entries than slots in flight; the editor returns each slot's credit on
+// i_slot_done). A frame's first slot waits while the request register holds a slot of its port,
+// so two frames of a port are a cycle apart in the responses (the editor's tail entry).
 // A port may read in the cycle its descriptor arrives (it bypasses the state). The descriptor
 // comes from the queue manager's RAM output: the path from it through the read arbitration's
 // select and the bytes-left subtract into the port registers is the longest of the unit.
@@ -107,7 +106,6 @@ module ita_egress_reader #(
   // Effective state: the stored state, or the descriptor arriving this cycle.
   logic [NA-1:0] arrive;
   logic [NA-1:0] eff_act;
-  logic [NA-1:0] eff_wait;
   logic [NA-1:0] eff_first;
   ita_cell_ptr_t [NA-1:0] eff_cell;
   logic [NA-1:0][1:0] eff_word;
@@ -123,6 +121,9 @@ module ita_egress_reader #(
   logic [NA-1:0] rsp_here;  // read response for the port
   logic [NA-1:0] rsp_next;  // response carries the port's next cell
   logic [NA-1:0] extra_req;  // an extra slot to issue
+  logic [NA-1:0] rd_busy;  // the read request register holds a slot of the port
+  logic rd_valid_r;
+  ita_cell_rd_req_t rd_req_r;
 
   assign deq_port = PORT_W'(i_deq.qid >> QPP_LOG2);
 
@@ -140,7 +141,6 @@ module ita_egress_reader #(
   for (genvar p = 0; p < NA; p++) begin : g_eff
     assign arrive[p]    = i_deq_valid && (deq_port == PORT_W'(p));
     assign eff_act[p]   = arrive[p] || act_r[p];
-    assign eff_wait[p]  = !arrive[p] && wait_r[p];
     assign eff_first[p] = arrive[p] || first_r[p];
     assign eff_cell[p]  = arrive[p] ? i_deq.head_cell : cell_r[p];
     assign eff_word[p]  = arrive[p] ? 2'd0 : word_r[p];
@@ -150,7 +150,12 @@ module ita_egress_reader #(
     assign eff_len[p]   = arrive[p] ? i_deq.frame_len : len_r[p];
     // Extra slots follow the frame's last read, once the record has given their number.
     assign extra_req[p] = !eff_act[p] && !rec_wait_r[p] && (extra_r[p] != 2'd0);
-    assign rd_req[p]    = ((eff_act[p] && !eff_wait[p]) || extra_req[p]) && o_port_credit[p];
+    // A frame's first read waits while the request register holds the port's previous slot.
+    // The arriving descriptor only selects between two terms formed from registers.
+    assign rd_busy[p]   = rd_valid_r && (rd_req_r.tag == PORT_W'(p));
+    assign rd_req[p]    = o_port_credit[p] && (arrive[p] ? !rd_busy[p]
+                        : ((act_r[p] && !wait_r[p] && !(first_r[p] && rd_busy[p]))
+                           || extra_req[p]));
   end
 
   assign eff_hdr = arrive[CPU] ? deq_hdr : hdr_r;
@@ -165,9 +170,7 @@ module ita_egress_reader #(
   logic arb_locked;
   logic issue_ok;  // the request register and the context FIFO have room
   logic accept;
-  logic rd_valid_r;
   logic rd_extra_r;  // the request register holds an extra slot
-  ita_cell_rd_req_t rd_req_r;
   logic ctx_full;
   logic sel_extra;
 
@@ -507,6 +510,14 @@ module ita_egress_reader #(
           inflight_r[p],
           i_fifo_free[p]
       );
+
+    // Two frames of a port are a cycle apart in the responses (the editor's tail entry).
+    property p_first_gap;
+      @(posedge i_clk) disable iff (!i_rst_n) pick[p] && !sel_extra && sel_first |-> !rd_busy[p];
+    endproperty
+    a_first_gap :
+    assert property (p_first_gap)
+    else $error("%m: port %0d first read picked behind its previous slot", p);
 
     property p_next_exclusive;
       @(posedge i_clk) disable iff (!i_rst_n) rsp_next[p] |-> wait_r[p] && !pick[p] && !arrive[p];
