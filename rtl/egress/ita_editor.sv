@@ -736,9 +736,7 @@ module ita_editor
       for (int b = 0; b < CB; b++) tail_word[8*b+:8] = carry_r[p][8*b+:8] & {8{tail_mask_r[b]}};
     end
 
-    assign tail_entry = {
-      1'b0, out_entry_r[p][ENTRY_W-2:CW+NBW+1], 1'b1, tail_nbm1_r, tail_word
-    };
+    assign tail_entry = {1'b0, out_entry_r[p][ENTRY_W-2:CW+NBW+1], 1'b1, tail_nbm1_r, tail_word};
 
     always_ff @(posedge i_clk) begin
       if (tail_here) begin
@@ -749,25 +747,28 @@ module ita_editor
     end
   end
 
+  // Per port: a slot in the output stage, the tail entry there, the frame's end (its last
+  // slot, or its tail entry when it has one).
+  logic [NA-1:0] out_here;
+  logic [NA-1:0] tout_here;
+  logic [NA-1:0] frame_end;
+
   for (genvar p = 0; p < NA; p++) begin : g_out
-    logic here;
-    logic tout_here;
     logic drop;
-    logic frame_end;
-    assign here            = out_valid_r && (out_port_r == PORT_IDX_W'(p));
-    assign tout_here       = tout_valid_r && (tout_port_r == PORT_IDX_W'(p));
+    assign out_here[p]     = out_valid_r && (out_port_r == PORT_IDX_W'(p));
+    assign tout_here[p]    = tout_valid_r && (tout_port_r == PORT_IDX_W'(p));
+    assign frame_end[p]    = (out_here[p] && out_final_r && !out_tail_r) || tout_here[p];
     assign drop            = disc_r[p] || i_fifo_in_reset[p];
-    assign o_fifo_write[p] = ((here && out_emit_r) || tout_here) && !drop;
-    assign o_slot_done[p]  = (here && !out_hold_r) || tout_here;
-    assign frame_end       = (here && out_final_r && !out_tail_r) || tout_here;
+    assign o_fifo_write[p] = ((out_here[p] && out_emit_r) || tout_here[p]) && !drop;
+    assign o_slot_done[p]  = (out_here[p] && !out_hold_r) || tout_here[p];
 
     // From the first entry that meets a FIFO reset to the frame's end (its tail entry, if it
     // has one) nothing more is written.
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         disc_r[p] <= 1'b0;
-      end else if (here || tout_here) begin
-        disc_r[p] <= drop && !frame_end;
+      end else if (out_here[p] || tout_here[p]) begin
+        disc_r[p] <= drop && !frame_end[p];
       end
     end
   end
@@ -834,29 +835,23 @@ module ita_editor
   end
 
   for (genvar p = 0; p < NA; p++) begin : g_count_checks
-    logic     here;
-    logic     tout_here;
-    logic     frame_end;
     ita_len_t emitted_now;
     ita_len_t last_out_now;
-    assign here         = out_valid_r && (out_port_r == PORT_IDX_W'(p));
-    assign tout_here    = tout_valid_r && (tout_port_r == PORT_IDX_W'(p));
-    assign frame_end    = (here && out_final_r && !out_tail_r) || tout_here;
-    assign emitted_now  = emitted_r[p] + LEN_W'(here && out_emit_r) + LEN_W'(tout_here);
-    assign last_out_now = here ? out_last_out_r : last_out_r[p];
+    assign emitted_now  = emitted_r[p] + LEN_W'(out_here[p] && out_emit_r) + LEN_W'(tout_here[p]);
+    assign last_out_now = out_here[p] ? out_last_out_r : last_out_r[p];
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         emitted_r[p]    <= '0;
         reset_seen_r[p] <= 1'b0;
-      end else if (here || tout_here) begin
-        emitted_r[p]    <= frame_end ? '0 : emitted_now;
-        reset_seen_r[p] <= !frame_end && (reset_seen_r[p] || i_fifo_in_reset[p]);
+      end else if (out_here[p] || tout_here[p]) begin
+        emitted_r[p]    <= frame_end[p] ? '0 : emitted_now;
+        reset_seen_r[p] <= !frame_end[p] && (reset_seen_r[p] || i_fifo_in_reset[p]);
       end
     end
 
     always_ff @(posedge i_clk) begin
-      if (here) last_out_r[p] <= out_last_out_r;
+      if (out_here[p]) last_out_r[p] <= out_last_out_r;
     end
 
     property p_write_room;
@@ -869,7 +864,7 @@ module ita_editor
     // The out entry of the last word carries its last flag; count checked at the frame's end.
     property p_entry_count;
       @(posedge i_clk) disable iff (!i_rst_n)
-      frame_end && !reset_seen_r[p] && !i_fifo_in_reset[p] |->
+      frame_end[p] && !reset_seen_r[p] && !i_fifo_in_reset[p] |->
         (emitted_now == last_out_now + 1'b1);
     endproperty
     a_entry_count :

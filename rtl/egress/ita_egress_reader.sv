@@ -122,6 +122,7 @@ module ita_egress_reader #(
   logic [NA-1:0] rsp_next;  // response carries the port's next cell
   logic [NA-1:0] extra_req;  // an extra slot to issue
   logic [NA-1:0] rd_busy;  // the read request register holds a slot of the port
+  logic [NA-1:0] rd_held;  // a slot to issue from the held state (no descriptor arriving)
   logic rd_valid_r;
   ita_cell_rd_req_t rd_req_r;
 
@@ -153,9 +154,8 @@ module ita_egress_reader #(
     // A frame's first read waits while the request register holds the port's previous slot.
     // The arriving descriptor only selects between two terms formed from registers.
     assign rd_busy[p]   = rd_valid_r && (rd_req_r.tag == PORT_W'(p));
-    assign rd_req[p]    = o_port_credit[p] && (arrive[p] ? !rd_busy[p]
-                        : ((act_r[p] && !wait_r[p] && !(first_r[p] && rd_busy[p]))
-                           || extra_req[p]));
+    assign rd_held[p]   = (act_r[p] && !wait_r[p] && !(first_r[p] && rd_busy[p])) || extra_req[p];
+    assign rd_req[p]    = o_port_credit[p] && (arrive[p] ? !rd_busy[p] : rd_held[p]);
   end
 
   assign eff_hdr = arrive[CPU] ? deq_hdr : hdr_r;
@@ -164,15 +164,15 @@ module ita_egress_reader #(
   // Read arbitration and the read request register
   // ------------------------------------------------------------------------------------------
 
-  logic [NA-1:0] arb_grant;
-  logic arb_valid;
+  logic [        NA-1:0] arb_grant;
+  logic                  arb_valid;
   logic [PORT_IDX_W-1:0] arb_idx;
-  logic arb_locked;
-  logic issue_ok;  // the request register and the context FIFO have room
-  logic accept;
-  logic rd_extra_r;  // the request register holds an extra slot
-  logic ctx_full;
-  logic sel_extra;
+  logic                  arb_locked;
+  logic                  issue_ok;  // the request register and the context FIFO have room
+  logic                  accept;
+  logic                  rd_extra_r;  // the request register holds an extra slot
+  logic                  ctx_full;
+  logic                  sel_extra;
 
   assign issue_ok = !ctx_full && (!rd_valid_r || i_rd_ready);
   assign accept   = arb_valid && issue_ok;
