@@ -1272,6 +1272,25 @@ byte and the bus probe every decision's ``flood_ports``, ``edit.bridged`` and
   "Slots") summed over the length's frames: none for a frame that leaves shorter.
   ``line_rate_vlan_untag`` and ``line_rate_vlan_tag_sweep`` run the same per-length checks
   (a tag pushed: one extra slot for a frame that grows into one more word).
+  Seen failing first: on a copy of the tree with this test and today's editor, reader and
+  edit record (a frame of two words or more that shrank and kept its word count took the end
+  step), Edge-switch, seed 1, ``make test`` form: the run fails with 5 errors, one per length
+  whose copies keep their word count, each ``length <L>: 2000 extra editor slots, the rule
+  gives 0`` (69, 95, 128, 133, 135; 65, 68 and 132, which end a word earlier, took none and
+  passed); no packet was lost (``line_rate_vlan_untag_sweep_worst_drops`` 0), so the failure is
+  the slot count, not drops. ``vlan_bridging`` on the same copy (Edge-switch, seed 1)
+  fails with one error, ``scapy cases: 8 extra editor slots, the rule gives 5``.
+  Status on the committed tree (``make test``, seed 1): ``line_rate_vlan_untag_sweep`` passes
+  (every length 0 extra slots, 0 drops, each offered at 0.995 or more of line rate; 54 s of
+  CPU); ``line_rate_vlan_untag`` and ``line_rate_vlan_tag_sweep`` pass with their per-length
+  slot checks (the tag sweep: 2,000 extra slots at each of 64, 125, 128 and 192 bytes, none at
+  60, 65 and 200, as the rule gives). The ``make perf`` form (``+vlan_lens=all
+  +sweep_part=<i> +sweep_parts=8`` for ``i`` 0 to 7, run one after another by
+  ``dv/top/ita_top_run.sh`` on the Edge-switch testbench, seed 1) passes in every part:
+  ``line_rate_vlan_untag_sweep_worst_drops`` 0 at all 141 lengths (282,000 packets), no extra
+  slot at any length, each length offered at 0.9956 or more of line rate (the lowest at 169
+  bytes); the figure as the script's ``sweep_figure`` forms it from the eight part logs: 0,
+  PASS (the whole ``make perf`` was not run).
 * ``mcast_full_groups`` (Edge-switch): all 1,024 groups with all nine ports (every MAC port
   and the CPU port) at once, 9,216 list nodes, a group MAC entry each, one frame to every group;
   every packet must make nine copies, all delivered, strict counters, free count back at reset.
@@ -1337,9 +1356,9 @@ port, an access port's tagged frame of another VLAN, a trunk's untagged frame of
 VLAN 1). The test sends every case of its configuration; each case's verdict must name
 scapy's ports (or drop with ``DROP_VLAN_FILTER``), and each copy must leave byte for byte as
 scapy's frame. Over the phase, the editor's extra slots (``ita_edit_slot_probe``, bound into
-``ita_editor``) must equal the packet editor chapter's rule ("Slots") summed over the copies:
-two per copy in Lab-min; in Edge-switch one for a copy that grows into one more word or that
-shrinks and keeps a word count above one, else none.
+``ita_editor``) must equal the packet editor chapter's rule ("Slots") summed over the copies,
+as the reference model gives it (``ita_edit_model::extra_slots``): one for a copy that grows into
+one more word, else none, and one more per copy in Lab-min (the look-ahead flush).
 
 Seen failing first: (1) Edge-switch, seed 1, on a copy with the editor of the tree before the
 fold (every frame that shrank and kept its word count took the end step) and a tracer fault of
@@ -1356,9 +1375,8 @@ in ``ita_edit_rec`` (never committed): ``7 of 28 copies and drops differ from sc
 copy to the trunk port 2 left wrong: ``port 2 sent no copy`` that matched), 63 errors in all
 with the scoreboard's.
 Status (``make test``, the committed tree): ``vlan_bridging`` passes in Edge-switch (seeds 1
-and 2: 29 cases, 47 copies as scapy's, 5 filtered, 8 extra slots as the rule gives; 18 s of CPU
-each) and Lab-min (seeds 1 and 2: 21 cases, 28 copies and drops; 3 to 4 s), and
-``vlan_corpus_check`` passes (50 cases).
+and 2: 29 cases, 5 extra slots as the rule gives) and Lab-min (seeds 1 and 2: 21 cases, 26
+copies, 26 extra slots as the rule gives), and ``vlan_corpus_check`` passes (50 cases).
 
 Observability unit
 ------------------

@@ -38,7 +38,8 @@ Function
 * Packet editor (``ita_editor``, :doc:`packet_editor`): every read response, and every extra
   slot with no buffer read behind it, passes through the editor, which rewrites the headers,
   realigns the words through its multi-stage shifter with a carry register per port, and writes
-  the edited words into the port's FIFO three cycles after the response, each FIFO's write data
+  the edited words into the port's FIFO three cycles after the response (a tail entry four),
+  each FIFO's write data
   from the editor's output register of that port (one register per port). The reader adds the
   frame's extra slots (from the edit record: in Edge-switch 1 for a frame that grows into one
   more word, else 0; in Lab-min one more than that) after its last read; each slot takes one
@@ -370,7 +371,25 @@ and 390.625 MHz port clocks, 30 % of the core period as input and output delay):
      - +224.2 ps (core), no failing endpoint in any clock
      - core: port 3's FIFO write pointer into the reader's ``rem_r`` (none of the report's
        20 worst core-clock paths is in ``u_editor``)
-
+   * - ``make synth UNIT=ita_egress_dispatcher CONFIG=edge_switch``, with the editor's tail
+       entry, the end step for growth only and the reader's first-slot rule
+       (:doc:`packet_editor`, "Slots")
+     - 258,794
+     - 43,555
+     - +137.1 ps (core), +570.6 ps (port clocks)
+     - core: the descriptor input (``i_deq``) through the reader's arrival select and read
+       arbitration into its port state (``act_r``, ``first_r``, ``word_r``) and read context
+       FIFO, all of the 20 worst core-clock paths (none in ``u_editor``, 91,439 cells); port
+       clocks:
+       ``i_tx_tready`` into the FIFO's output buffer (port 1)
+   * - ``make synth UNIT=ita_egress_dispatcher CONFIG=lab_min``, the same
+     - 89,577
+     - 16,429
+     - +223.9 ps (core), +452.1 ps (port clocks)
+     - core: a port FIFO's write pointer through its credit into the reader's port state
+       (``act_r``, ``rem_r``, ``wait_r``, ``word_r``), all of the 20 worst core-clock paths
+       (none in ``u_editor``, 34,548 cells); port clocks: port 4's FIFO write-side reset
+       synchronizer to ``o_tx_tvalid``
 The descriptor path estimated above as the longest is not the worst one. In the design of the
 table the Edge-switch margin was small before placement: the port FIFO's credit was formed from
 its pointers in the cycle in which it entered ``i_port_eligible``, in front of the scheduler's
@@ -386,8 +405,12 @@ the same in both runs, its netlist is not (32,540 and 32,699 cells), and it miss
 inside the unit in both, although the packet editor chapter gives it as met alone
 (:doc:`packet_editor`). With the editor's slot and step index and the extra slot's zeroing of
 the word formed at its stage E0 (last row), the Lab-min unit meets 625 MHz with +224.2 ps at the
-core clock; Edge-switch was not timed on that tree. ``make pnr`` of the unit is not in this
-text. Of its parts,
+core clock; Edge-switch was not timed on that tree. With the editor's tail entry and the
+reader's first-slot rule (last two rows) both configurations meet 625 MHz with no failing
+endpoint: Edge-switch +137.1 ps at the core clock, below the design margin of 160 ps, on the
+descriptor's arrival path that this section names as the longest (a descriptor register would
+end it at one cycle of latency; not built), Lab-min +223.9 ps. ``make pnr`` of the unit is not
+in this text. Of its parts,
 ``ita_egress_scheduler`` timed alone meets 625 MHz in Edge-switch with +283.0 ps since its
 second attempt (:doc:`egress_scheduler`, "Synthesis"; its queue index is encoded after its grant
 register, so ``o_deq_qid`` is a few gates after a register), and ``ita_egress_reader`` and the
@@ -479,5 +502,5 @@ transmitter's core-reset rule (held beat, closing beat): ``core_reset_egress``,
 39.3 cycles against 40) pass. The editor's own tests are listed in
 :doc:`packet_editor`. The throughput figures of this chapter are computed from the design, not
 measured, except the 60-byte line rate that ``line_rate`` measures. ``ita_egress_reader`` was
-timed alone (``make synth UNIT=ita_egress_reader``): +122.2 ps (Edge-switch), +310.4 ps
-(Lab-min).
+timed alone (``make synth UNIT=ita_egress_reader``), with its first-slot rule: +137.9 ps
+(Edge-switch), +280.4 ps (Lab-min).

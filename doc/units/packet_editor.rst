@@ -470,18 +470,37 @@ ASAP7, slow corner, 1,600 ps, before placement), worst slack:
 =======================  ==========================  ==========================
 Module                   Edge-switch                 Lab-min
 =======================  ==========================  ==========================
-``ita_editor``           +154.7 ps (78,601 cells,    +299.1 ps (32,212 cells,
-                         E0 step index, extra-slot   E0 step index, extra-slot
-                         zeroing and the fold; see   zeroing and the fold)
+``ita_editor``           +223.7 ps (90,356 cells,    +309.5 ps (34,386 cells,
+                         with the tail entry; see    with the tail entry)
                          below)
-``ita_edit_rec``         +222.5 ps (8,384 cells,     +618.6 ps (4,487 cells,
-                         the fold; see below)        the fold)
-``ita_egress_reader``    +122.2 ps                   +310.4 ps
+``ita_edit_rec``         +229.9 ps (8,344 cells,     +219.9 ps (4,914 cells,
+                         end step for growth only)   end step for growth only)
+``ita_egress_reader``    +137.9 ps (8,246 cells,     +280.4 ps (6,185 cells,
+                         the first-slot rule)        the first-slot rule)
 ``ita_nexthop_table``    +880.9 ps (2 x 16           +870.4 ps (flops)
                          ``fakeram_256x128``)
 ``ita_ctrl_edit_regs``   +467.6 ps                   not run (the same logic)
 ``ita_ctrl_regfile``     +572.0 ps                   not run
 =======================  ==========================  ==========================
+
+The tail entry (stage T) and the end step for growth only (the tree of this chapter): ``make
+synth UNIT=ita_editor CONFIG=edge_switch`` +223.7 ps, no failing endpoint, 90,356 cells,
+12,038.3 um2, the worst path from the record register (``e1_rec_r``) through the TTL and
+checksum logic of ``ita_edit_inplace`` into ``e2_r``, the same kind of path as the +154.7 ps of
+the tree before (78,601 cells, 11,049.4 um2); the logic on that path did not change, so the
+difference is not attributed to the change; the cells added are about 11,700, mostly the tail's AND of each
+port's carry register with the byte mask and the 2-to-1 select in front of each port's output
+register (9 x 512 bits); no path through them is among the 20 worst. ``CONFIG=lab_min``
++309.5 ps, no failing endpoint, 34,386 cells, 4,539.9 um2, worst path from ``e1_rec_r`` into
+``e2_r`` (before: +299.1 ps, 32,212 cells). ``UNIT=ita_edit_rec``: Edge-switch +229.9 ps,
+8,344 cells, 1,300.2 um2, worst path from ``i_nh_entry`` (the MPLS operation decode) to
+``o_rec_extra``, an input-to-output path with both 30 % port delays; Lab-min +219.9 ps, 4,914
+cells, 774.0 um2, the same kind of path (its count is no longer the constant 2).
+``UNIT=ita_egress_reader`` with the first-slot rule: Edge-switch +137.9 ps, 8,246 cells,
+1,107.1 um2, worst path from ``i_deq_valid`` (the descriptor's arrival) into the read context
+FIFO, the unit's longest path as its chapter gives it (:doc:`egress_dispatcher`, "Timing"),
+below the design margin of 160 ps (before: +122.2 ps); Lab-min +280.4 ps, 6,185 cells,
+857.3 um2, worst path from ``i_deq_valid`` into the port state ``act_r`` (before: +310.4 ps).
 
 ``ita_edit_rec`` with the VLAN table's egress read and the end-step rule, before the change
 below: +134.1 ps in Edge-switch, below the aim of +160 ps, on the path from the VLAN entry input through the
@@ -715,3 +734,15 @@ lint-top`` passes; Edge-switch (``make test TESTS='^(edit|line_rate_edited|idle_
 CONFIG=edge_switch``, seed 1): ``edit`` and ``line_rate_edited`` (``line_rate_64b_edited_drops``
 0 of 20,000) pass, ``idle_latency`` measures 39.3 cycles at 60 bytes (target met; the longer
 frames' figures stay within its known-fail bounds).
+
+With the tail entry, the end step for growth only and the reader's first-slot rule (``make test
+TESTS=...``, seed 1 unless named): Edge-switch ``line_rate_vlan_untag_sweep`` (no extra slot at
+any of its eight lengths, 0 drops), ``line_rate_vlan_untag`` and ``line_rate_vlan_tag_sweep``
+(extra slots per length equal to the rule), ``vlan_bridging`` seeds 1 and 2 (5 extra slots, as
+the rule gives), ``edit``, ``line_rate_edited``, ``trace_under_load``, ``core_reset_egress`` and
+``random_unicast`` seeds 1 and 2 pass; Lab-min ``edit`` seeds 1 and 2, ``vlan_bridging`` seeds 1
+and 2 (26 copies, 26 extra slots), ``trace_under_load``, ``core_reset_egress``,
+``random_unicast`` seeds 1 and 2, ``ita_edit_model_tb``, ``edit_corpus_check`` and
+``vlan_corpus_check`` pass. ``make lint`` and ``make elab`` pass. The ``make perf`` form of
+``line_rate_vlan_untag_sweep`` (every length from 60 to 200 bytes) passes with 0 drops and no
+extra slot (:doc:`../testplan`).

@@ -11,7 +11,9 @@
 # SWEEP_PARTS parallel parts; make test runs a sample of the lengths only), incast_7to1, the
 # exact-match fill testbench (MAC table fill at the first failed insert, random and sequential
 # keys), learn_rate (stations learned per second at line rate from new sources), line_rate_edited
-# (routed 64-byte frames, each edited, 20,000 packets), sched_top_perf (DWRR shares and shapers
+# (routed 64-byte frames, each edited, 20,000 packets), the 802.1Q tagging and untagging runs
+# (line_rate_vlan_untag, and every length from 60 to 200 bytes tagged and untagged, in
+# SWEEP_PARTS parts), sched_top_perf (DWRR shares and shapers
 # at the top level over 20,000 frames) and the parser's
 # shared-word backlog in its unit testbench (ita_parser_tb.perf), the prefix-match and
 # scheduler unit testbenches (route capacity of five route sets, update time and lookup rate,
