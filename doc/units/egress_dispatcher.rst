@@ -380,8 +380,7 @@ and 390.625 MHz port clocks, 30 % of the core period as input and output delay):
      - core: the descriptor input (``i_deq``) through the reader's arrival select and read
        arbitration into its port state (``act_r``, ``first_r``, ``word_r``) and read context
        FIFO, all of the 20 worst core-clock paths (none in ``u_editor``, 91,439 cells); port
-       clocks:
-       ``i_tx_tready`` into the FIFO's output buffer (port 1)
+       clocks: ``i_tx_tready`` into the FIFO's output buffer (port 1)
    * - ``make synth UNIT=ita_egress_dispatcher CONFIG=lab_min``, the same
      - 89,577
      - 16,429
@@ -390,12 +389,14 @@ and 390.625 MHz port clocks, 30 % of the core period as input and output delay):
        (``act_r``, ``rem_r``, ``wait_r``, ``word_r``), all of the 20 worst core-clock paths
        (none in ``u_editor``, 34,548 cells); port clocks: port 4's FIFO write-side reset
        synchronizer to ``o_tx_tvalid``
-The descriptor path estimated above as the longest is not the worst one. In the design of the
+
+In the first rows of the table the descriptor path estimated above as the longest is not the
+worst one. In the design of the
 table the Edge-switch margin was small before placement: the port FIFO's credit was formed from
 its pointers in the cycle in which it entered ``i_port_eligible``, in front of the scheduler's
 whole decision. Eligibility now takes the registered credit of an idle port ("Egress FIFO
 credit"), which ends that path at a register: with it, the worst core-clock paths of the unit
-are in the packet editor (last two rows; in Lab-min every failing endpoint is there). The
+are in the packet editor (fifth and sixth rows; in Lab-min every failing endpoint is there). The
 transmitter's held beat adds a 2:1 select in front of the stream outputs and a 73-bit register
 per port in the port clock, whose worst path (from ``i_tx_tready``) keeps more than 570 ps. The
 same Lab-min target on the tree without the held beat (the transmitter reset by the FIFO's
@@ -404,7 +405,7 @@ read-side reset) gave 85,635 cells, -71.4 ps at the core clock with 53 failing e
 the same in both runs, its netlist is not (32,540 and 32,699 cells), and it misses 625 MHz
 inside the unit in both, although the packet editor chapter gives it as met alone
 (:doc:`packet_editor`). With the editor's slot and step index and the extra slot's zeroing of
-the word formed at its stage E0 (last row), the Lab-min unit meets 625 MHz with +224.2 ps at the
+the word formed at its stage E0 (seventh row), the Lab-min unit meets 625 MHz with +224.2 ps at the
 core clock; Edge-switch was not timed on that tree. With the editor's tail entry and the
 reader's first-slot rule (last two rows) both configurations meet 625 MHz with no failing
 endpoint: Edge-switch +137.1 ps at the core clock, below the design margin of 160 ps, on the
