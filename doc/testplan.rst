@@ -1273,6 +1273,38 @@ byte and the bus probe every decision's ``flood_ports``, ``edit.bridged`` and
   ``line_rate_vlan_tag_sweep_worst_drops`` (target 0): every length from 60 to 200 bytes with
   2,000 packets each in ``make perf`` (in ``SWEEP_PARTS`` parts), lengths 60, 64, 65, 125,
   128, 192 and 200 in ``make test``.
+* ``line_rate_vlan_untag_sweep`` (Edge-switch): tagged frames on all eight ports at 25G wire
+  timing (the drivers book ``L + 24`` byte-times per frame), every port an untagged member of
+  the stations' VLANs, so every frame leaves 4 bytes shorter (padded to 60); figure
+  ``line_rate_vlan_untag_sweep_worst_drops`` (target 0): every length from 60 to 200 bytes with
+  2,000 packets each in ``make perf`` (in ``SWEEP_PARTS`` parts), in ``make test`` the lengths
+  whose copies keep their word count (69, 95, 128, 133, 135: above one read-port slot per cycle
+  at line rate if each took an extra slot) and those beside them that end a word earlier (65,
+  68, 132). At every length the frames untagged by the VLAN table (the model's count) must be
+  all those sent, and the editor's extra slots (``ita_edit_slot_probe``) must equal the
+  reference model's rule (``ita_edit_model::extra_slots``, from the packet editor chapter,
+  "Slots") summed over the length's frames: none for a frame that leaves shorter.
+  ``line_rate_vlan_untag`` and ``line_rate_vlan_tag_sweep`` run the same per-length checks
+  (a tag pushed: one extra slot for a frame that grows into one more word).
+  Seen failing first: on a copy of the tree with this test and today's editor, reader and
+  edit record (a frame of two words or more that shrank and kept its word count took the end
+  step), Edge-switch, seed 1, ``make test`` form: the run fails with 5 errors, one per length
+  whose copies keep their word count, each ``length <L>: 2000 extra editor slots, the rule
+  gives 0`` (69, 95, 128, 133, 135; 65, 68 and 132, which end a word earlier, took none and
+  passed); no packet was lost (``line_rate_vlan_untag_sweep_worst_drops`` 0), so the failure is
+  the slot count, not drops. ``vlan_bridging`` on the same copy (Edge-switch, seed 1)
+  fails with one error, ``scapy cases: 8 extra editor slots, the rule gives 5``.
+  Status on the committed tree (``make test``, seed 1): ``line_rate_vlan_untag_sweep`` passes
+  (every length 0 extra slots, 0 drops, each offered at 0.995 or more of line rate; 54 s of
+  CPU); ``line_rate_vlan_untag`` and ``line_rate_vlan_tag_sweep`` pass with their per-length
+  slot checks (the tag sweep: 2,000 extra slots at each of 64, 125, 128 and 192 bytes, none at
+  60, 65 and 200, as the rule gives). The ``make perf`` form (``+vlan_lens=all
+  +sweep_part=<i> +sweep_parts=8`` for ``i`` 0 to 7, run one after another by
+  ``dv/top/ita_top_run.sh`` on the Edge-switch testbench, seed 1) passes in every part:
+  ``line_rate_vlan_untag_sweep_worst_drops`` 0 at all 141 lengths (282,000 packets), no extra
+  slot at any length, each length offered at 0.9956 or more of line rate (the lowest at 169
+  bytes); the figure as the script's ``sweep_figure`` forms it from the eight part logs: 0,
+  PASS (the whole ``make perf`` was not run).
 * ``mcast_full_groups`` (Edge-switch): all 1,024 groups with all nine ports (every MAC port
   and the CPU port) at once, 9,216 list nodes, a group MAC entry each, one frame to every group;
   every packet must make nine copies, all delivered, strict counters, free count back at reset.
@@ -1338,9 +1370,9 @@ port, an access port's tagged frame of another VLAN, a trunk's untagged frame of
 VLAN 1). The test sends every case of its configuration; each case's verdict must name
 scapy's ports (or drop with ``DROP_VLAN_FILTER``), and each copy must leave byte for byte as
 scapy's frame. Over the phase, the editor's extra slots (``ita_edit_slot_probe``, bound into
-``ita_editor``) must equal the packet editor chapter's rule ("Slots") summed over the copies:
-two per copy in Lab-min; in Edge-switch one for a copy that grows into one more word or that
-shrinks and keeps a word count above one, else none.
+``ita_editor``) must equal the packet editor chapter's rule ("Slots") summed over the copies,
+as the reference model gives it (``ita_edit_model::extra_slots``): one for a copy that grows into
+one more word, else none, and one more per copy in Lab-min (the look-ahead flush).
 
 Seen failing first: (1) Edge-switch, seed 1, on a copy with the editor of the tree before the
 fold (every frame that shrank and kept its word count took the end step) and a tracer fault of
@@ -1357,9 +1389,8 @@ in ``ita_edit_rec`` (never committed): ``7 of 28 copies and drops differ from sc
 copy to the trunk port 2 left wrong: ``port 2 sent no copy`` that matched), 63 errors in all
 with the scoreboard's.
 Status (``make test``, the committed tree): ``vlan_bridging`` passes in Edge-switch (seeds 1
-and 2: 29 cases, 47 copies as scapy's, 5 filtered, 8 extra slots as the rule gives; 18 s of CPU
-each) and Lab-min (seeds 1 and 2: 21 cases, 28 copies and drops; 3 to 4 s), and
-``vlan_corpus_check`` passes (50 cases).
+and 2: 29 cases, 5 extra slots as the rule gives) and Lab-min (seeds 1 and 2: 21 cases, 26
+copies, 26 extra slots as the rule gives), and ``vlan_corpus_check`` passes (50 cases).
 
 Observability unit
 ------------------
@@ -3174,21 +3205,21 @@ Packet editor
   route lookup and the next-hop read), the editor the same three cycles as for a bridged frame.
   ``line_rate_edited`` (every frame routed and edited, same length) passes:
   ``line_rate_64b_edited_drops`` 0 of 20,000 (seed 1).
-* Extra read-port slots (Edge-switch): a frame takes the end step only when it grows into one
-  more word, or shrinks and keeps a word count of two or more (packet editor chapter, "Slots";
-  a one-word frame that shrinks is folded, with none); ``vlan_bridging`` counts them against
-  that rule. Untagging every frame on eight ports at 25G exceeds one slot per cycle from 69 to
-  95 bytes and from 133 to 135 bytes (computed, not measured); a tag pushed on every frame stays
-  at or below 0.90 (``line_rate_vlan_tag_sweep_worst_drops`` 0 from 60 to 200 bytes). Lab-min
-  takes two extra slots for every frame (no throughput target there).
+* Extra read-port slots: a frame takes the end step only when it grows into one more word
+  (packet editor chapter, "Slots"); a frame that shrinks and keeps a word count of two or more
+  writes its last word as a tail entry in the cycle after its last slot, a one-word frame that
+  shrinks is folded. ``vlan_bridging``, ``line_rate_vlan_untag``, ``line_rate_vlan_tag_sweep``
+  and ``line_rate_vlan_untag_sweep`` count them against the reference model's rule
+  (``ita_edit_model::extra_slots``). Lab-min takes one more extra slot for every frame (the
+  look-ahead flush; no throughput target there).
 * The egress scheduler charges DWRR deficits and shaper tokens with the stored length, not the
   edited one (the edit is not known at the dequeue).
 * A next-hop table write waits for a cycle in which neither copy is read (routed read or the
   editor's read at every dequeue); under a read in every cycle it can end with the control
   unit's timeout (SLVERR). Line rate leaves free cycles; not measured.
 * Latency: the editor adds three cycles between the cell-read response and the egress FIFO
-  write (stages E0, E1, E2), and a frame that shrinks, or grows past a word, writes its last
-  word from an extra slot (about six cycles later for a one-word frame in Edge-switch).
+  write (stages E0, E1, E2); a frame that grows past a word writes its last word from an extra
+  slot, a frame with a tail entry one cycle after its last slot's entry.
   ``make elab`` was not run on the design with the editor; lint (Verilator ``-Wall``, slang) of
   the top level in both configurations was.
 * Timing: the editor's modules, the egress reader, the next-hop table and the editor's control
