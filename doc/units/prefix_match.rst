@@ -5,8 +5,10 @@ The prefix-match engine (``ita_lpm``, ``rtl/lookup``) holds the IPv4 and IPv6 ro
 answers one longest-prefix lookup per core cycle, with a fixed latency, in parallel with the
 exact-match lookups. Each family is a pipelined multibit trie with one SRAM per level. A route
 update is done by the engine's own update sequencer, which builds new nodes in free node memory
-while lookups continue and makes a change visible with one write of an entry (a pointer swap);
-a node that deletes leave with one prefix is merged back into its parent entry (one write
+while lookups continue and makes a change visible with one write of an entry (a pointer swap)
+or, at the root and the short table, one flip of the register that names their live bank; an
+internal prefix's range is built in a spare node or in the other bank first ("Update rule").
+A node that deletes leave with one prefix is merged back into its parent entry (one write
 again), and its memory is reclaimed only after every lookup that could still read it has left
 the pipeline.
 The routes are reached through the table access (``TBL_ROUTE_V4``, ``TBL_ROUTE_V6``) and the
@@ -22,9 +24,10 @@ File                             Contents
 ``ita_lpm_pkg.sv``               level plans of both configurations, entry record, contents
                                  record of a node, lookup request and response, sequencer states,
                                  constant functions of the geometry
-``ita_lpm_level.sv``             one trie level: node memory, port multiplexer between lookup
-                                 and sequencer, the level's part of the lookup (result and leaf
-                                 compare), the clear sweep after reset
+``ita_lpm_level.sv``             one trie level: node memory and second memory (the other bank
+                                 at the root and the short table, the spare node below), their
+                                 ports shared by lookup and sequencer, the level's part of the
+                                 lookup (result and leaf compare), the clear sweep after reset
 ``ita_lpm_update.sv``            update sequencer of one family: the walk's state machine, its
                                  next state split by function (sequence of states, memory
                                  operation, walk position, contents changes and allocation)
@@ -33,13 +36,17 @@ File                             Contents
 ``ita_lpm_update_result.sv``     status, result data, installed-prefix count, default route,
                                  table-access response
 ``ita_lpm_update_range.sv``      range of a new node's or an internal prefix's entries (the
-                                 latter in batches of four, read back to back and buffered), a
-                                 delete's replacement probe, the range entry words
+                                 latter in batches of four, read back to back and buffered; a
+                                 copy pass over the whole node), a delete's replacement probe,
+                                 the range entry words
 ``ita_lpm_update_node.sv``       pushed-down leaf and new node, the entry words the sequencer
                                  writes (new node's entries and contents record, leaf, merged
                                  prefix in the parent entry)
 ``ita_lpm_update_reclaim.sv``    merged nodes awaiting their drain and the entries to clear in
                                  each, drain count, release to the free lists
+``ita_lpm_update_swap.sv``       commit of an internal prefix's range: the pass and the nodes or
+                                 banks it reads and writes, the swap's parent-entry word, the
+                                 live-bank register, the linked spare nodes, the swap's drain
 ``ita_lpm_alloc.sv``             node allocation of one family: never-used counts, free FIFOs
                                  and each level's free-node count
 ``ita_lpm_trie.sv``              one family: short table, levels, default route, sequencer
@@ -230,7 +237,10 @@ Memories
 
 Every memory is an ``ita_ram_1p`` (one-port; ``LATENCY = 1``, the level registers its read data
 itself), so every array over 4,096 bits is tiled onto the platform's one-port SRAM macros; a
-small one stays in flops. Entries (one per node and chunk, ``n * 2^s``) and widths:
+small one stays in flops (or goes onto macros between 1,024 and 4,096 bits where their
+footprint is smaller). Entries (one per node and chunk, ``n * 2^s``) and widths; the second
+memories of the update rule are the root's and the short table's bank 1 and the spare node of
+every level below the root (``2^s`` entries of the level's width):
 
 =========================  ======================================  ==============  ================
 Memory                     Entries x bits                          Bits            Read by
@@ -239,33 +249,48 @@ IPv4 levels, Edge-switch   4096 x 61; 8192 x 59, 57, .., 41 (two   4,345,856    
                            bits fewer a level, levels 1 .. 10)                     sequencer
 IPv6 levels, Edge-switch   4096 x 93; 8192 x 89, 85, .., 41 (four  7,303,168       lookups and
                            bits fewer a level, levels 1 .. 13)                     sequencer
-Short tables               256 x 20 each family                    10,240          lookups and
+Short tables               256 x 20 each family, two banks         20,480          lookups and
                                                                                    sequencer
+Root bank 1, Edge-switch   4096 x 61 (IPv4), 4096 x 93 (IPv6)      630,784         lookups and
+                                                                                   sequencer
+Spare nodes, Edge-switch   4 x 59, 57, .., 41 (IPv4 levels 1 ..    15,520          lookups and
+                           10); 16 x 89, 85, .., 41 (IPv6 levels                   sequencer
+                           1 .. 13)
 IPv4 slots, Edge-switch    8192; 10 x 16384; x 13                  2,236,416       sequencer only
 IPv6 slots, Edge-switch    8192; 13 x 16384; x 13                  2,875,392       sequencer only
 Short-table slots          512 x 13 each family                    13,312          sequencer only
 Records, Edge-switch       (10 x 2048 + 13 x 512) nodes x 44       1,193,984       sequencer only
-**Total, Edge-switch**                                             **17.98 Mbit**
+**Total, Edge-switch**                                             **18.63 Mbit**
 IPv4 levels, Lab-min       256 x 65, 256 x 61, 256 x 57,           415,488         lookups and
                            4096 x 49, 4096 x 41                                    sequencer
 IPv6 levels, Lab-min       256 x 97, 1024 x 89, 81, .., 41         490,752         lookups and
                                                                                    sequencer
-Other memories, Lab-min    short tables, slots, records            453,584         as above
-**Total, Lab-min**                                                 **1.36 Mbit**
+Root bank 1, Lab-min       256 x 65 (IPv4), 256 x 97 (IPv6)        41,472          lookups and
+                                                                                   sequencer
+Spare nodes, Lab-min       16 x 61, 16 x 57, 256 x 49, 256 x 41    141,408         lookups and
+                           (IPv4); 256 x 89, 81, .., 41 (IPv6)                     sequencer
+Other memories, Lab-min    short tables (two banks), slots,        454,224         as above
+                           records
+**Total, Lab-min**                                                 **1.54 Mbit**
 =========================  ======================================  ==============  ================
 
-This is the cost of the worst-case guarantee with fixed ``2^s``-entry nodes: 17.98 Mbit at
+The update rule's second memories cost 656,544 bits at Edge-switch (3.7 %, almost all the root's
+bank 1) and 183,520 bits at Lab-min (13.5 %, mostly the spare nodes of the stride-8 levels). The
+rest is the cost of the worst-case guarantee with fixed ``2^s``-entry nodes: 17.98 Mbit at
 Edge-switch against 4.74 Mbit for the previous plan sized from a uniform model (which refused
-clustered sets at a quarter of the configured counts), about twice the packet buffer (8.4
-Mbit). In the worst case most entries are empty (a node of a host-route chain uses one of its
-entries), so a compressed node format (tree bitmap: a child bitmap and an internal bitmap with
-base pointers, children stored together) would need far fewer bits for the same guarantee if
-its variable-size child and result arrays were allocated with a stated fragmentation bound; that
-allocator is not built. About 35 % of the total is the update-only slot and record memory.
+clustered sets at a quarter of the configured counts), about twice the packet buffer (8.4 Mbit).
+In the worst case most entries are empty (a node of a host-route chain uses one of its entries),
+so a compressed node format (tree bitmap: a child bitmap and an internal bitmap with base
+pointers, children stored together) would need far fewer bits for the same guarantee if its
+variable-size child and result arrays were allocated with a stated fragmentation bound; that
+allocator is not built. About a third of the total is the update-only slot and record memory.
 
-Lookups use the read side of every level memory in every cycle a lookup is at that level; the
+Lookups use the read side of a level's memory in every cycle a lookup is at that level; the
 sequencer takes the cycles in which no lookup is at the level (line rate at Edge-switch leaves
-at least half of the cycles free, "Throughput budget" of :doc:`../architecture`).
+at least half of the cycles free, "Throughput budget" of :doc:`../architecture`). Each memory
+has its own port: one that no lookup can read at the time (the root's and the short table's
+bank that is not live, a spare node that no pointer leads to) takes the sequencer's access in
+every cycle.
 
 Lookup pipeline
 ---------------
@@ -280,14 +305,16 @@ delayed to the common latency. The request cycle is cycle 0:
 ========  =================================================================================
 Cycle     Work (level ``k`` from 0 to ``K - 1``)
 ========  =================================================================================
-0         Root and short-table addresses (key positions) into the level-0 address register,
-          multiplexed with the sequencer's request
+0         Root and short-table addresses (the live-bank register and the key positions) into
+          the address registers of the live bank, multiplexed with the sequencer's request
 2k + 1    Level ``k`` address register at the memory (address, enable and write data all
           from registers)
-2k + 2    Level ``k`` read data (macro output through the macro-row multiplexer) into the
-          entry register; at the same edge the child index field of the read data, joined
-          with the registered key chunk of level ``k + 1`` and multiplexed with the
-          sequencer's request (a 2-to-1 multiplexer), into the level-``k + 1`` address register
+2k + 2    Level ``k`` read data (macro output through the macro-row multiplexer and the 2-to-1
+          multiplexer of the level's two memories, selected by a register) into the entry
+          register; at the same edge the child index field of the read data with the spare
+          bit above it, joined with the registered key chunk of level ``k + 1`` and multiplexed
+          with the sequencer's request (a 2-to-1 multiplexer), into the level-``k + 1``
+          address registers; the spare bit also sets which of the two memories is enabled
 2k + 3    Level ``k`` evaluation from the entry register: result replace, leaf tail compare
           (XOR and mask of at most 56 bits, the mask decoded from the 7-bit length), link
           decode; into the carried best-result and walk-alive registers
@@ -297,31 +324,36 @@ Cycle     Work (level ``k`` from 0 to ``K - 1``)
 ========  =================================================================================
 
 Every macro pin is driven by a register and every macro output goes into a register through at
-most the macro-row multiplexer and one 2-to-1 multiplexer. The next-level address is taken for
-every lookup whatever the link type (the node counts are powers of two, so any index is a legal
-address); the walk-alive bit, evaluated one cycle later, discards what a lookup reads past the
-end of its walk. A lookup reads level ``k`` only while its walk is still alive in the stage
-register of cycle ``2k`` (after level ``k - 2``'s step): a walk that ended there leaves the
-ports of the later levels to the sequencer. Level ``k - 1``'s own step comes one cycle after
-level ``k``'s address register is loaded, so a walk that ends at level ``k - 1`` still takes
-level ``k``'s port.
+most the macro-row multiplexer and two 2-to-1 multiplexers (and the enable's AND-OR). The
+next-level address is taken for every lookup whatever the link type (the node counts are powers
+of two, so any index is a legal address, and the spare bit names the spare node); a walk that
+has ended may so read a level's spare node while the sequencer writes it, and the walk-alive
+bit, evaluated one cycle later, discards what a lookup reads past the end of its walk. A lookup
+reads level ``k`` only while its walk is still alive in the stage register of cycle ``2k``
+(after level ``k - 2``'s step): a walk that ended there leaves the ports of the later levels to
+the sequencer. Level ``k - 1``'s own step comes one cycle after level ``k``'s address register
+is loaded, so a walk that ends at level ``k - 1`` still takes level ``k``'s port.
 
 Update sequencer
 ----------------
 
 One update at a time per family (updates are control-plane operations; the table access has one
 access outstanding). The sequencer reaches the memories through one operation port: a read or
-write of a level's entry memory (granted in a cycle in which no lookup is at that level), of a
-level's slot or count memory, or of the short table. A read's data returns three cycles after
-its grant. Every sequencer access leaves a register. The next operation may be issued at the
-grant edge of the one before, so that runs of operations take one granted cycle each: a new
-node's entries, the clear of a merged node, and the reads of a batch of range entries (reads
-return in order; at most four are outstanding). The exception is an entry access of the root
-or the short table: their lookup valid is the engine's request input (``i_lkp_valid`` with the
-family bit), so their entry grant reaches only their own port registers and the operation
-register's valid, and the next operation is issued in the cycle after such a grant. With a
-lookup in every other cycle this costs nothing (the next grant of that port comes two cycles
-later anyway); on an idle engine a run of root or short-table accesses takes two cycles each.
+write of a level's entry memory or its second memory (granted in a cycle in which no lookup is
+at that level, or in any cycle when no lookup can read that memory: "Memories"), of a level's
+slot or count memory, or of the short table. The root's and the short table's entries are read
+in the live bank; a write of the live bank writes the same word into both banks in that cycle. A
+read's data returns three cycles after its grant. Every sequencer access leaves a register. The
+next operation may be issued at the grant edge of the one before, so that runs of operations
+take one granted cycle each: a new node's entries, the clear of a merged node, and the reads of
+a batch of range entries (reads return in order; at most four are outstanding). The exception is
+an entry access of the root or the short table: their lookup valid is the engine's request input
+(``i_lkp_valid`` with the family bit), so their entry grant reaches only their own port
+registers and the operation register's valid, and the next operation is issued in the cycle
+after such a grant. With a lookup in every other cycle this costs nothing (the next grant of
+that port comes two cycles later anyway); on an idle engine a run of root or short-table
+accesses takes two cycles each. An access of the bank that is not live is granted whatever the
+lookup input, so its runs take one cycle each.
 
 ``INSERT (v, L, nh)``:
 
@@ -339,10 +371,11 @@ later anyway); on an idle engine a run of root or short-table accesses takes two
    and merges the nodes it built back, from the node it stopped in upward, so the table is as
    before the insert.
 3. Internal prefix of a node: write the slot ``{1, nh}`` (the node's record gains the slot if it
-   was empty); then the ``2^(e_k - L)`` entries of the range in batches of four: the batch's
-   reads back to back, the wait for the last one's data, and the write of each entry whose
-   result is empty or has ``res_len <= L`` with ``{1, L, nh}``. Each entry is written at most
-   once, with a word that holds the set before or after the insert.
+   was empty); then the ``2^(e_k - L)`` entries of the range, each entry whose result is empty
+   or has ``res_len <= L`` taking ``{1, L, nh}``, committed as "Update rule" says (in place for
+   a range of one entry, else through the spare node or the other bank). A pass over entries
+   goes in batches of four: the batch's reads back to back, the wait for the last one's data,
+   and the batch's writes.
 4. Empty link: write the leaf into the entry (keeping its result fields); the node's record
    gains the leaf. A leaf of the same prefix: rewrite its next hop.
 
@@ -351,8 +384,10 @@ later anyway); on an idle engine a run of root or short-table accesses takes two
 1. ``L > W``: ``TBL_ERR_RANGE``. ``L = 0``: clear the default route (``TBL_ERR_MISS`` when none).
 2. Internal prefix: read its slot (empty: ``TBL_ERR_MISS``); clear it; read the slots of lengths
    ``L - 1`` down to ``lo_k + 1`` that cover it, and take the first valid one as the
-   replacement (none: an empty result); for each entry of the range whose ``res_len == L``,
-   write the replacement result. The node's record loses the slot.
+   replacement (none: an empty result); each entry of the range whose ``res_len == L`` takes the
+   replacement result, committed as for an insert. The node's record loses the slot. A node
+   of level ``k >= 1`` that the delete leaves with one prefix alone is merged instead (step 4),
+   its range left as it is.
 3. Leaf of the same prefix: write the entry's link empty; the node's record loses the leaf.
    Anything else: ``TBL_ERR_MISS``.
 4. Merge ("Node merge"): a node of level ``k >= 1`` left with one slot or one leaf alone: read
@@ -364,7 +399,8 @@ later anyway); on an idle engine a run of root or short-table accesses takes two
    the grant of the last parent entry's write (the sequencer waits), every lookup that read a
    pointer to a merged node before the merge has left the pipeline; the sequencer then writes
    empty every entry that still holds a merged node's prefix (its leaf entry, or the slot's
-   range of ``2^(e_k - L)`` entries), one per granted cycle, and only then returns the nodes
+   range of ``2^(e_k - L)`` entries; all ``2^s`` entries of the node whose deleted internal
+   prefix's range was left as it was), one per granted cycle, and only then returns the nodes
    to their levels' free lists.
 
 ``SEARCH (v, L)``: the exact prefix: the default-route register, the slot of an internal prefix,
@@ -374,18 +410,24 @@ Update rule
 ~~~~~~~~~~~
 
 A lookup sees the route set before or after the whole update, never a mix: every update
-changes what lookups can read with exactly one write (the commit), and every other write of the
-update goes where no lookup can read at that time (a free node, a bank no lookup reads, a node
-no pointer leads to after the drain) or moves a route without changing the set (a pushed-down
-leaf, a merge). Lookups issued before the commit's grant (counted at the level it writes) see
-the set before, lookups issued after it the set after; for the lookup that reads the entry in
-the cycle of its write, which of the two is not specified. Each sequencer write is one entry
-in one granted memory cycle.
+changes what lookups can read with exactly one step (the commit: one entry write, or the flip
+of the live-bank register), and every other write of the update goes where no lookup can read
+at that time (a free node, the spare node while no pointer leads to it, the bank that is not
+live, a node no pointer leads to after the drain) or moves a route without changing the set (a
+pushed-down leaf, a merge). Lookups issued before the commit (counted at the level it writes,
+or at the request for the flip) see the set before, lookups issued after it the set after; for
+the lookup that reads the entry in the cycle of its write, which of the two is not specified.
+Each sequencer write is one entry in one granted memory cycle (at the root and the short table
+the live bank's write goes into both banks in that cycle).
 
 * **One-entry changes** commit with that write: a leaf placed, removed or given a new next
-  hop; an internal prefix whose range is one entry (``L = e_k``); a push-down (the new node is
-  built in a free node, then the parent entry's pointer is written); a merge (the parent
-  entry's leaf).
+  hop; an internal prefix whose range is one entry (``L = e_k``, or ``L = S`` in the short
+  table); a push-down (the new node is built in a free node, then the parent entry's pointer
+  is written); a merge (the parent entry's leaf); and a delete of an internal prefix that
+  leaves its node ``X`` (level ``k >= 1``) with one prefix alone: ``X`` is merged (one write
+  of its parent entry, which from then on holds the other prefix as a leaf) and the deleted
+  prefix's range in ``X`` is not rewritten; the clear after the drain empties all ``2^s``
+  entries of ``X``.
 * **Internal prefix at a level** ``k >= 1`` with a range of two or more entries (insert,
   delete, next-hop change), in node ``X`` below parent entry ``E``: (1) the slot and the
   contents record are written (memories lookups never read); (2) the level's spare node
@@ -395,47 +437,55 @@ in one granted memory cycle.
   reads any more, gets the change in place (the range's read-modify-write); (6) ``E`` is
   rewritten with the pointer to ``X`` (both nodes now hold the same entries: no change of the
   set); (7) drain again, and the spare is free for the next update. ``X`` keeps its index, so
-  its slots, its record and the walk's parent bookkeeping stay where they are. A delete that
-  leaves ``X`` with one prefix merges it instead (one write of ``E``) and does not rewrite the
-  deleted prefix's range; the clear after the drain empties all of ``X``'s entries.
+  its slots, its record and the walk's parent bookkeeping stay where they are.
 * **Spare node**: every level below the root has one node beyond its pool, index
-  ``2^NODE_LOG2`` (the pointer's bit above the node index), never handed out by the allocator,
-  used only as an update's copy; one update at a time per family, so one spare suffices. Every
-  copy writes all of its entries, so it needs no clear. The node-pool bound of "Capacity bound"
-  is untouched: an update never needs a free node of the pool for its copy, whatever the route
-  set. The cost is ``2^s`` entries a level (4 and 16 at the IPv4 and IPv6 levels of
-  Edge-switch, 16 and 256 at Lab-min's).
-* **Root and short table** (no parent entry): each is stored twice (two banks), and one
-  register per family, read by every lookup at its request, names the live bank of both (the
-  root pointer). A range update writes the changed entries into the other bank (read from the
-  live one), flips the register (the commit), waits for the drain, and writes the same change
-  into the first bank. Every other write of the root or the short table goes to both banks,
-  the live one first (that write is the commit). The cost is one more root and short table per
-  family: 0.64 Mbit at Edge-switch, 42 kbit at Lab-min.
+  ``2^NODE_LOG2`` (the pointer's bit above the node index), in a memory of its own with its
+  own port (``2^s`` entries), never handed out by the allocator, used only as an update's copy;
+  one update at a time per family, so one spare suffices. From the issue of step 3's write to
+  the end of step 7 the spare is linked: lookups may read it, and the sequencer's accesses to
+  it wait for a cycle without a lookup at the level, as at the level's node memory; otherwise
+  no pointer leads to it and its port takes the copy's writes in every cycle (a walk that has
+  already ended may read it then and discards what it reads). Every copy writes all of its
+  entries, so it needs no clear (the sweep after reset writes it too). The node-pool bound of
+  "Capacity bound" is untouched: an update never needs a free node of the pool for its copy,
+  whatever the route set. The cost is ``2^s`` entries a level (4 and 16 at the IPv4 and IPv6
+  levels of Edge-switch, 16 and 256 at Lab-min's).
+* **Root and short table** (no parent entry): each is stored in two memories (banks 0 and 1,
+  each with its own port), and one register per family (the live bank, 0 after reset), read
+  by every lookup at its request, names the live bank of both. Outside a range update the two
+  banks are equal. A range of two or more entries gets the change in the other bank (a
+  read-modify-write of the range there: it equals the live one), the register flips (the
+  commit), and after the drain the same change goes into the first bank (the range's
+  read-modify-write in it, now the bank no lookup reads): the banks are equal again. Every
+  other write of the root or the short table is a write of the live bank and goes into both
+  banks in one cycle (the live bank's write is the commit; the other bank, which no lookup
+  reads, has its own port). The bank that is not live takes the sequencer's accesses in every
+  cycle, so no access of a root or short-table range waits for a lookup. Flipping for a root
+  range also flips the short table's live bank, and the other way round. The cost is one more
+  root and short table per family: 0.64 Mbit at Edge-switch, 42 kbit at Lab-min.
 
-Worst-case cycles of the rule, with a lookup in every other cycle (costs of "Cycle budget":
-a range ``5R``, a copy of a node of ``E = 2^s`` entries ``5E``, a drain ``D = LPM_LATENCY + 2``,
-33 at Edge-switch and 21 at Lab-min): an internal prefix at level ``k >= 1`` takes
-``7(k + 1) + 20 + 5E + 5R + 2D`` (the walk, slot and record, copy, in-place range, two drains),
-at the root or in the short table ``7 + 20 + 10R + D``. The worst of each:
+Worst-case cycles of the rule, with a lookup in every other cycle (costs of "Cycle budget": a
+copy that reads the node's memory and writes the spare about 15 cycles a batch of four, a
+read-modify-write in place about 20 a batch, one in a bank no lookup reads about 12; a drain
+``D = LPM_LATENCY + 2``, 33 at Edge-switch and 21 at Lab-min): an internal prefix at level
+``k >= 1`` takes about ``7(k + 1) + 20 + 15E/4 + 5R + 2D`` (``E = 2^s``: the walk, slot and
+record, copy, in-place range, two drains), at the root or in the short table ``7 + 20 + 6R +
+D`` (the walk, slot, a pass in each bank, one drain). The worst of each:
 
 ==========================  ===============================  ============  ==================
 Family, configuration       deepest level below the root     root          short table /1
                                                              (``R = 8``)   (``R = 2^(S-1)``)
 ==========================  ===============================  ============  ==================
-IPv4 Edge-switch            ``E = 4``, ``R = 2``: 193        140           1,338
-IPv6 Edge-switch            ``E = 16``, ``R = 8``: 304       140           1,338
-IPv4 Lab-min                ``E = 256``, ``R = 128``: 2,017  128           128
-IPv6 Lab-min                ``E = 256``, ``R = 128``: 2,038  128           128
+IPv4 Edge-switch            ``E = 4``, ``R = 2``: 188        108           828
+IPv6 Edge-switch            ``E = 16``, ``R = 8``: 284       108           828
+IPv4 Lab-min                ``E = 256``, ``R = 128``: 1,697  96            96 (``R = 8``)
+IPv6 Lab-min                ``E = 256``, ``R = 128``: 1,718  96            96 (``R = 8``)
 ==========================  ===============================  ============  ==================
 
 Add the walk's push-downs for an INSERT and the merges and clear for a DELETE ("Cycle budget").
-Every case is within the control unit's 4,096-cycle timeout; two exceed the 1,024-cycle target
-of ``lpm_update_max_cycles``: the short table's /1 at Edge-switch (two passes of 128 entries)
-and Lab-min's stride-8 levels (a copy of 256 entries). Not built in this release: the engine
-still rewrites an internal prefix's range in place (each entry at once correct for the set
-before or after, but lookups of one update can see a mix of the two), and neither the spare
-nodes nor the two banks exist; the testbench's check of the rule fails (known issues).
+Every case is within the control unit's 4,096-cycle timeout; Lab-min's stride-8 levels (a copy
+of 256 entries) exceed the 1,024-cycle target of ``lpm_update_max_cycles``, which is measured
+at Edge-switch.
 
 Node allocation: per level, a counter of never-used nodes and a FIFO of freed ones; a node is
 taken from the FIFO when it holds one, else from the counter. Level 0 is never allocated. The
@@ -487,7 +537,9 @@ INSERT     route added, or its next hop replaced                ``OK``, ``ERR_FU
 DELETE     route removed                                        ``OK``, ``ERR_MISS``, ``ERR_RANGE``
 SEARCH     ``rdata`` as the request with the next hop           ``OK``, ``ERR_MISS``, ``ERR_RANGE``
 READ       ``rdata``: the raw entry (``index[23:20]`` level,    ``OK``, ``ERR_RANGE``
-           15 the short table; ``index[19:0]`` address); with
+           15 the short table; ``index[19:0]`` address; the
+           root and the short table in the live bank, a
+           spare node not readable); with
            ``index[23:20]`` 14, ``rdata[11:0]``: the free
            nodes of level ``index[19:0]`` (never handed out
            or returned by a merge; 0 for the root,
@@ -532,34 +584,39 @@ range of a level (2 at the IPv4 levels below the root of Edge-switch, 8 at the I
 in both Edge-switch roots, 128 at a stride-8 level of Lab-min and in the short table for a /1).
 
 * INSERT: the walk, ``7K``; each push-down about ``12`` plus the pushed prefix's entries (1, or
-  up to ``R`` writes at the last one, ``2R``); an internal prefix's range in batches of four,
-  about ``20`` cycles a batch, ``5R``. Worst case: a new prefix that pushes a lone prefix of
-  relative length 1 down to the deepest level and is itself of relative length 1 there:
-  ``7K + 12(K - 1) + 2R + 5R``; or a /1 in the short table, ``5 x 128 = 640`` and the decode.
+  up to ``R`` writes at the last one, ``2R``); an internal prefix's range of ``R`` entries as
+  the update rule commits it: at a level ``k >= 1`` with nodes of ``E = 2^s`` entries the copy
+  (``15E/4``: its reads wait for the lookups, its writes into the spare node do not), the
+  range in place (``5R``) and two drains (``2D``, ``D = LPM_LATENCY + 2``); at the root and in
+  the short table a pass in each bank (``3R`` each: no access waits for a lookup) and one
+  drain. Worst case: a new prefix that pushes a lone prefix of relative length 1 down to the
+  deepest level and is itself of relative length 1 there: ``7K + 12(K - 1) + 2R + 15E/4 + 5R +
+  2D``; or a /1 in the short table, ``R = 2^(S - 1)``: ``6R + D`` and the decode.
 * DELETE: the walk ``7K``, the replacement probe (at most ``s - 1`` slot reads, about 5 each),
-  the range ``5R``, a merge per level (about 15 each), the drain (``LPM_LATENCY + 2``) and the
-  clear of the merged nodes (the lone prefix's range, up to ``R`` writes, and one entry per
-  other level, ``2(R + K)``); or a /1 of the short table: the probe and ``640``.
+  then either the range as for an insert, or, when the node is left with one prefix, a merge
+  per level (about 15 each), the drain (``D``) and the clear of the merged nodes (all ``E``
+  entries of the deleted prefix's node and one entry per other level, ``2(E + K)``); or a /1
+  of the short table: the probe and ``6R + D``.
 * An insert refused after push-downs merges them back (about 15 cycles a level, the drain and
   the clear).
 
-==========================  =====  =====  ===================  ===================
-Family, configuration       K      R      INSERT (push-downs,  DELETE (merges,
-                                          short-table /1)      short-table /1)
-==========================  =====  =====  ===================  ===================
-IPv4 Edge-switch            11     2      211, 660             301, 680
-IPv6 Edge-switch            14     8      310, 660             425, 680
-IPv4 Lab-min                5      128    979, 660             1,057, 680
-IPv6 Lab-min                8      128    1,036, 660           1,129, 680
-==========================  =====  =====  ===================  ===================
+==========================  =====  =====  =====  ===================  ===================
+Family, configuration       K      R      E      INSERT (push-downs,  DELETE (range or
+                                                 short-table /1)      merges, short /1)
+==========================  =====  =====  =====  ===================  ===================
+IPv4 Edge-switch            11     2      4      292, 830             295, 865
+IPv6 Edge-switch            14     8      16     436, 830             401, 865
+IPv4 Lab-min                5      128    256    1,981, 100           1,712, 115
+IPv6 Lab-min                8      128    256    2,038, 100           1,733, 115
+==========================  =====  =====  =====  ===================  ===================
 
-These are estimates from the step costs, each rounded up; the testbench's directed cases build
-exactly these worst cases at every level, and its longest measured INSERT or DELETE is in
-"Figures" (the estimates above the 1,024-cycle target, at Lab-min's stride-8 levels, measured
-821 cycles). At Edge-switch the short table's /1 is the longest update, about 680 cycles, a
-sixth of the control unit's 4,096-cycle timeout. Under a lookup in every cycle a sequencer
-access to the entry memory of a busy level waits, so an update can still time out (SLVERR)
-while the switch accepts one packet per cycle; line rate leaves free cycles.
+These are estimates from the step costs, each rounded up (``R`` is the largest range of a level
+below the root; the short table's /1 has ``R = 128`` at Edge-switch, 8 at Lab-min); the
+testbench's directed cases build exactly these worst cases at every level, and its longest
+measured INSERT or DELETE is in "Figures". At Edge-switch the short table's /1 is the longest
+update, about a fifth of the control unit's 4,096-cycle timeout. Under a lookup in every cycle a
+sequencer access to the entry memory of a busy level waits, so an update can still time out
+(SLVERR) while the switch accepts one packet per cycle; line rate leaves free cycles.
 
 Figures
 -------
@@ -657,4 +714,10 @@ prefix; an unknown operation answered ``TBL_ERR_OP``; a freed node not handed ou
 wait has passed; one table response per request; an operation held unchanged until its grant
 or a withdraw, a withdraw never with an issue, a grant that lets the next operation follow only
 with a grant; an aborted walk has written nothing; no request while an abort waits for its
-answer; the sequencer's response and an abort answered without it never in one cycle.
+answer; the sequencer's response and an abort answered without it never in one cycle; a
+sequencer access of an entry memory never granted over a lookup of that memory; exactly one
+bank of the root and the short table live, lookups reading it, and a write into the other bank
+alone never in a cycle with a lookup of it; a walk still alive at a level never having read its
+spare node while it was not linked; a swap only of a parent entry that points to the range's
+node, below the root; a flip only in a bank pass; at most one spare node linked; a pass other
+than a copy only inside the prefix's range.
