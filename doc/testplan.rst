@@ -654,11 +654,14 @@ Figures named here are printed as ``FIGURE`` lines by the tests and collected by
        responses in issue order: once one has seen the set after, a later one that sees only
        the set before marks the update as seen mixed
      - ``lpm_updates_seen_mixed`` (target 0), the first five such updates printed (``MIXED``)
-     - known fail (the rule is specified, not built). Seen failing on the engine that rewrites
-       an internal prefix's range in place (the design it targets): Lab-min behavioural and
-       macro seeds 1 to 3, 18 to 23 updates (the deletes of /17s, /25s and /9s of Lab-min's
-       stride-8 levels and the short table's /1), ``ita_lpm_tb.init`` 18, Edge-switch seed 2
-       (``+short``) 4 (the /1 inserted and deleted in both families, 128 short-table entries)
+     - passing since the rule is built (spare nodes, two banks of the root and the short
+       table; ``dv/run_tests.sh``, every ``ita_lpm_tb`` line: Lab-min behavioural and macro
+       seeds 1 to 3, ``ita_lpm_tb.init``, Edge-switch seed 2 with ``+short``): 0 updates seen
+       mixed. Seen failing first on the engine that rewrote an internal prefix's range in place
+       (the design it targets; its known-fail line): Lab-min behavioural and macro seeds 1 to
+       3, 18 to 23 updates (the deletes of /17s, /25s and /9s of Lab-min's stride-8 levels and
+       the short table's /1), ``ita_lpm_tb.init`` 18, Edge-switch seed 2 (``+short``) 4 (the /1
+       inserted and deleted in both families, 128 short-table entries)
    * - Prefix-match abort: ``TBL_OP_ABORT`` of the control unit after a timeout
      - ``ita_lpm_tb`` (every line): an abort while idle; an ``INSERT`` held during the clear
        sweep after reset, then its abort; a ``SEARCH`` and an ``INSERT`` of a /32 whose walk
@@ -2636,8 +2639,8 @@ m14  ``ita_queue_tbl`` 243         data     ``queue_tables`` (Lab-min)          
 m15  ``ita_em_ctrl`` 323           data     ``ita_exact_match_tb`` (Lab-min)             killed*
 m16  ``ita_obs_tracer`` 387        control  ``obs_trace`` (Lab-min)                      killed
 m17  ``ita_acl_match`` 266         data     ``acl`` (Lab-min)                            killed
-m18  ``ita_lpm_update_range`` 142  control  ``ita_lpm_tb`` (Lab-min)                     killed
-m19  ``ita_lpm_update_range`` 110  data     ``ita_lpm_tb`` (Lab-min)                     killed
+m18  ``ita_lpm_update_range`` 175  control  ``ita_lpm_tb`` (Lab-min)                     killed
+m19  ``ita_lpm_update_range`` 126  data     ``ita_lpm_tb`` (Lab-min)                     killed
 m20  ``ita_sync_2ff`` 34           data     ``ita_sync_2ff_tb`` (behavioural)            killed
 m21  ``ita_egress_port_tx`` 197    data     ``random_unicast`` (Lab-min)                 killed
 m22  ``ita_ingress_pack`` 210      control  ``ita_ingress_tb`` (Lab-min)                 killed

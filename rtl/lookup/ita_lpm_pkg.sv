@@ -15,7 +15,9 @@ package ita_lpm_pkg;
   localparam int unsigned LPM_KEY_W = 64;  // key container; IPv4 uses bits 31:0
   localparam int unsigned LPM_LEN_W = 7;  // prefix length 0..64
   localparam int unsigned LPM_NH_W = ita_pkg::NEXTHOP_W;
-  localparam int unsigned LPM_PTR_W = 11;  // node index within a level
+  // Node index within a level, with the bit above the widest pool's 11 bits: the spare node of
+  // a level (its index is the level's node count) or, at the root and the short table, the bank.
+  localparam int unsigned LPM_PTR_W = 12;
   localparam int unsigned LPM_TAIL_MAX = 56;  // leaf tail bits of the widest plan
   localparam int unsigned LPM_NODE_IDX_W = 8;  // entry index in a node below the root (stride 8)
   localparam int unsigned LPM_SLOT_IDX_W = LPM_NODE_IDX_W + 1;  // slot index in such a node
@@ -176,8 +178,20 @@ package ita_lpm_pkg;
     ST_RESP       = 5'd22,  // answers the request
     ST_CLEAR      = 5'd23,  // after the drain: clears the merged nodes' entries, frees them
     ST_RANGE_END  = 5'd24,  // waits for the range's last write
-    ST_ABORT      = 5'd25   // an aborted walk: waits for its reads in flight, then answers
+    ST_ABORT      = 5'd25,  // an aborted walk: waits for its reads in flight, then answers
+    ST_RANGE_GO   = 5'd26,  // chooses how an internal prefix's range is changed (a pass)
+    ST_SWAP       = 5'd27,  // writes the parent entry's pointer to the spare node or back
+    ST_FLIP       = 5'd28,  // flips the live bank of the root and the short table
+    ST_SWAP_WAIT  = 5'd29   // waits for the lookups that may still read the old node or bank
   } ita_lpm_seq_st_e;
+
+  // A pass over entries of an internal prefix's range (the chapter's "Update rule").
+  typedef enum logic [1:0] {
+    PASS_IN_PLACE = 2'd0,  // a range of one entry: its read-modify-write is the commit
+    PASS_COPY     = 2'd1,  // the whole node into the level's spare node, the change applied
+    PASS_BANK     = 2'd2,  // the changed entries into the bank no lookup reads
+    PASS_BACK     = 2'd3   // after the drain: the change into the node or bank left behind
+  } ita_lpm_pass_e;
 
   // ------------------------------------------------------------------------------------------
   // Sequencer memory operations
@@ -406,18 +420,41 @@ package ita_lpm_pkg;
     return result;
   endfunction
 
-  // Entry address {node, index}.
+  // Entry address {node, index}; at the root and the short table the node is the bank (the
+  // second memory above the first), at a level below the root node 2^node_log2 is the spare.
   function automatic logic [LPM_ADDR_W-1:0] lpm_entry_addr(
       ita_pkg::ita_cfg_t cfg, bit v6, logic [LPM_LEVEL_W-1:0] lvl, logic [LPM_PTR_W-1:0] node,
       logic [LPM_IDX_W-1:0] idx);
     logic [LPM_ADDR_W-1:0] result;
-    result = LPM_ADDR_W'(idx);
+    result = (LPM_ADDR_W'(node) << lpm_short_bits(cfg)) | LPM_ADDR_W'(idx);
     for (int unsigned k = 0; k < lpm_levels(cfg, v6); k++) begin
       if (32'(lvl) == k) begin
         result = (LPM_ADDR_W'(node) << lpm_stride(cfg, v6, k)) | LPM_ADDR_W'(idx);
       end
     end
     return result;
+  endfunction
+
+  // The root or the short table: two banks, no parent entry.
+  function automatic bit lpm_is_top(ita_pkg::ita_cfg_t cfg, bit v6, logic [LPM_LEVEL_W-1:0] lvl);
+    return lpm_is_short(cfg, v6, lvl) || (lvl == '0);
+  endfunction
+
+  // The spare node of a level below the root: the index one past the pool.
+  function automatic logic [LPM_PTR_W-1:0] lpm_spare_node(ita_pkg::ita_cfg_t cfg, bit v6,
+                                                          logic [LPM_LEVEL_W-1:0] lvl);
+    logic [LPM_PTR_W-1:0] result;
+    result = '0;
+    for (int unsigned k = 1; k < lpm_levels(cfg, v6); k++) begin
+      if (32'(lvl) == k) result = LPM_PTR_W'(1) << lpm_node_log2(cfg, v6, k);
+    end
+    return result;
+  endfunction
+
+  // Last entry index of a node of a level (its stride's entries, less one).
+  function automatic logic [LPM_IDX_W-1:0] lpm_node_last(ita_pkg::ita_cfg_t cfg, bit v6,
+                                                         logic [LPM_LEVEL_W-1:0] lvl);
+    return LPM_IDX_W'((1 << lpm_lvl_stride(cfg, v6, lvl)) - 1);
   endfunction
 
   // Slot index 2^(len - b) + key positions [b, len) of the internal prefix of length len on

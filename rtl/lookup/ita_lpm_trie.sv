@@ -1,6 +1,8 @@
 // ita_lpm_trie: the route table of one family (IPv4 or IPv6): the short table and the levels of
 // the multibit trie (ita_lpm_level), the lookup pipeline that walks them, the default route, and
 // the update sequencer (ita_lpm_update) with its memory-operation routing.
+// The root and the short table are read in the live bank (a register of the sequencer); a level
+// below the root is read in the node its parent entry points to, the spare node included.
 // A lookup presented in cycle 0 loads the short-table and root addresses at that edge; level k
 // reads in cycle 2k + 1, its data is registered at the end of cycle 2k + 2 (when the next
 // level's address is loaded from it), and its step is evaluated in cycle 2k + 3. The response
@@ -121,6 +123,11 @@ module ita_lpm_trie
   ita_lpm_entry_t          short_rdata;
   logic                    mem_valid;
   ita_lpm_mem_op_t         mem_op;
+  logic                    live;  // the live bank of the root and the short table
+  logic            [K-1:0] spare_busy;  // a level's spare node may be read by lookups
+  logic            [  1:0] top_free;  // the root's and the short table's bank no lookup reads
+
+  assign top_free = {!live, live};
 
   for (genvar k = 0; k <= K; k++) begin : g_sel
     assign seq_sel[k] = mem_valid && ((k == K) ? (32'(mem_op.level) == LPM_LEVEL_SHORT) :
@@ -135,11 +142,12 @@ module ita_lpm_trie
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_lkp_valid (i_lkp_valid),
-      .i_lkp_addr  (SHORT'(i_lkp_key >> (W - SHORT))),
+      .i_lkp_addr  ({live, SHORT'(i_lkp_key >> (W - SHORT))}),
       .o_rdata     (short_rdata),
       .o_entry     (short_entry),
       .i_eval      (st_r[3]),
       .o_eval      (short_out),
+      .i_free      (top_free),
       .i_seq_valid (seq_sel[K]),
       .i_seq_op    (mem_op),
       .o_seq_grant (seq_grant[K]),
@@ -154,22 +162,26 @@ module ita_lpm_trie
     localparam int unsigned STRIDE = lpm_stride(CFG, V6, k);
     localparam int unsigned AW = NODE_LOG2 + STRIDE;
 
-    logic          lkp_valid;
-    logic [AW-1:0] lkp_addr;
+    logic        lkp_valid;
+    logic [AW:0] lkp_addr;  // {second memory, node, chunk}
+    logic [ 1:0] free;
 
     // Level 0 is addressed by the request, level k by level k - 1's read data and the key
     // chunk of the lookup in cycle 2k (both registers; the child index is the macro output).
     // A lookup reads level k only while its walk is alive after level k - 2's step (the
     // stage register of cycle 2k): a walk that has ended leaves the later levels' ports to
-    // the sequencer. Level k - 1's step comes too late for level k's address register.
+    // the sequencer. Level k - 1's step comes too late for level k's address register. The
+    // pointer's bit above the node index names the spare node.
     if (k == 0) begin : g_root_addr
       assign lkp_valid = i_lkp_valid;
-      assign lkp_addr  = AW'(chunk(i_lkp_key, 0));
+      assign lkp_addr  = {live, AW'(chunk(i_lkp_key, 0))};
+      assign free      = top_free;
     end else begin : g_child_addr
       logic [LPM_ADDR_W-1:0] node_chunk;
       assign lkp_valid  = st_r[2*k].valid && st_r[2*k].alive;
       assign node_chunk = chunk(st_r[2*k].key, k);
-      assign lkp_addr   = {level_rdata[k-1].link_ref[NODE_LOG2-1:0], node_chunk[STRIDE-1:0]};
+      assign lkp_addr   = {level_rdata[k-1].link_ref[NODE_LOG2:0], node_chunk[STRIDE-1:0]};
+      assign free       = {!spare_busy[k], 1'b0};
 
       // The chunk has STRIDE bits; the rest of the container is zero.
       logic unused_chunk;
@@ -189,6 +201,7 @@ module ita_lpm_trie
         .o_entry     (level_entry[k]),
         .i_eval      (eval_in[k]),
         .o_eval      (eval_out[k]),
+        .i_free      (free),
         .i_seq_valid (seq_sel[k]),
         .i_seq_op    (mem_op),
         .o_seq_grant (seq_grant[k]),
@@ -248,8 +261,14 @@ module ita_lpm_trie
       .i_mem_rvalid   (mem_rvalid),
       .i_mem_rdata    (mem_rdata),
       .o_default_valid(default_valid),
-      .o_default_nh   (default_nh)
+      .o_default_nh   (default_nh),
+      .o_live         (live),
+      .o_spare_busy   (spare_busy)
   );
+
+  // The root has no spare node.
+  logic unused_spare;
+  assign unused_spare  = spare_busy[0];
 
   // ------------------------------------------------------------------------------------------
   // Response

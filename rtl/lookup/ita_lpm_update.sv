@@ -1,29 +1,30 @@
 // ita_lpm_update: update sequencer of one route table (TBL_ROUTE_V4 or TBL_ROUTE_V6).
 // Serves INSERT, DELETE and SEARCH by prefix and READ of a raw entry, one at a time, as the
-// prefix-match chapter's "Update sequencer" describes: a walk from the root, leaves pushed down
-// into new nodes that become visible with one write of their parent entry, internal prefixes
-// recorded in slots and expanded into their entries' results, each node's contents record, and
-// the merge of a node left with one prefix into its parent entry (one write again), whose
-// entries are cleared and which returns to the free list only after every lookup that could
-// still read it has left the pipeline (a free node is empty). Each memory access is one
-// operation on o_mem_op, held until i_mem_grant, the next one at its grant; a read's data
-// comes with the i_mem_rvalid pulse. This module is the walk's state machine; its
-// submodules are the request capture (ita_lpm_update_req), the memory port (ita_lpm_update_mem),
-// status and response (ita_lpm_update_result), entry ranges (ita_lpm_update_range), push-down
-// and merge words (ita_lpm_update_node) and the drain (ita_lpm_update_reclaim).
+// prefix-match chapter's "Update sequencer" and "Update rule" describe: a walk from the root,
+// leaves pushed down into new nodes that become visible with one write of their parent entry,
+// internal prefixes recorded in slots and expanded into their entries' results (a range of two
+// or more entries committed by one swap: a copy in the level's spare node and a parent-entry
+// write, or a write of the other bank and a flip of the live bank), each node's contents
+// record, and the merge of a node left with one prefix into its parent entry, whose entries are
+// cleared and which returns to the free list only after the drain (a free node is empty).
+// Each memory access is one operation on o_mem_op, held until i_mem_grant, the next one at its
+// grant; a read's data comes with the i_mem_rvalid pulse. This module is the walk's state
+// machine; its submodules are ita_lpm_update_req (request), _mem (memory port), _result
+// (status, response), _range (entry ranges), _node (push-down and merge words), _reclaim
+// (drain and release) and _swap (the range's commit).
 // TBL_OP_ABORT: a walk that has not yet read its target entry or slot is dropped (a held read
 // withdrawn, a granted one awaited) and answered TBL_OK; an access past that point runs to its
 // end and its response answers the abort (the chapter's "Table access").
 // Latency: malformed requests are answered two cycles after the request; others after their
 // walk (at least a few tens of cycles, see the chapter's cycle budget).
-// Handshakes: i_tbl_req/o_tbl_rsp pulses, one access outstanding; o_mem_valid/i_mem_grant
-// request held until granted. The default route is a register (o_default_*).
+// Handshakes: i_tbl_req/o_tbl_rsp pulses, one access outstanding; o_mem_valid/i_mem_grant.
 module ita_lpm_update
   import ita_pkg::*;
   import ita_lpm_pkg::*;
 #(
-    parameter ita_cfg_t CFG = ITA_CFG_EDGE_SWITCH,
-    parameter bit       V6  = 1'b0
+    parameter  ita_cfg_t    CFG = ITA_CFG_EDGE_SWITCH,
+    parameter  bit          V6  = 1'b0,
+    localparam int unsigned K   = lpm_levels(CFG, V6)
 ) (
     input  logic                           i_clk,
     input  logic                           i_rst_n,
@@ -40,10 +41,12 @@ module ita_lpm_update
     input  ita_lpm_entry_t                 i_mem_rdata,
     // default route, to the lookup pipeline
     output logic                           o_default_valid,
-    output logic            [LPM_NH_W-1:0] o_default_nh
+    output logic            [LPM_NH_W-1:0] o_default_nh,
+    // live bank of the root and the short table, spare nodes lookups may read
+    output logic                           o_live,
+    output logic            [       K-1:0] o_spare_busy
 );
 
-  localparam int unsigned K = lpm_levels(CFG, V6);
   localparam int unsigned W = lpm_width(V6);
   localparam int unsigned SHORT = lpm_short_bits(CFG);
   localparam int unsigned NEXT_HOPS = CFG.next_hops;
@@ -193,6 +196,22 @@ module ita_lpm_update
 
   logic take;  // the sequencer starts the pending request
 
+  // Commit of a range (ita_lpm_update_swap).
+  ita_lpm_pass_e pass;
+  logic range_go;  // ST_RANGE_GO starts a pass over the range
+  logic merge_skip;  // ST_RANGE_GO: a delete that leaves the node with one prefix merges it
+  logic whole_start;
+  logic back_start;
+  logic range_one;  // the prefix's range is one entry
+  node_t rd_node;  // node or bank the pass reads
+  node_t wr_node;  // and writes
+  ita_lpm_entry_t swap_word;
+  logic swap_drain_done;
+  logic live;
+  logic skip_r;  // the range was not rewritten: the merged node is cleared whole
+  logic skip_nxt;
+  logic top;  // the walk is at the root or the short table
+
   // Abort.
   logic abort_pend;  // the control unit has aborted the access in progress
   logic abort_rsp;  // answer an abort without the sequencer
@@ -242,8 +261,11 @@ module ita_lpm_update
   assign chunk = lpm_key_chunk(CFG, V6, key_r, lvl_r);
   assign slot_idx = LPM_SLOT_IDX_W'(lpm_slot_idx(CFG, V6, lvl_r, key_r, len_r));
   assign finish = (op_r == TBL_OP_DELETE) ? ST_CHECK : ST_RESP;
-  assign range_rd_addr = lpm_entry_addr(CFG, V6, lvl_r, node_r, rng_rd_entry);
-  assign range_wr_addr = lpm_entry_addr(CFG, V6, lvl_r, node_r, rng_wr_entry);
+  assign range_rd_addr = lpm_entry_addr(CFG, V6, lvl_r, rd_node, rng_rd_entry);
+  assign range_wr_addr = lpm_entry_addr(CFG, V6, lvl_r, wr_node, rng_wr_entry);
+  assign top = lpm_is_top(CFG, V6, lvl_r);
+  assign merge_skip = (op_r == TBL_OP_DELETE) && (merge_leaf || merge_slot);
+  assign range_go = (state_r == ST_RANGE_GO) && !merge_skip;
   assign range_wr_go = !range_update || mem_can_issue;
   assign fill_idx = fill_base | rng_idx;
   assign fill_final = (rng_idx == fill_last);
@@ -271,6 +293,11 @@ module ita_lpm_update
     link_word.link     = LINK_CHILD;
     link_word.link_ref = LPM_NH_W'(new_node_r);
   end
+
+  // The live bank as the node of the root and the short table (their walk's node is 0).
+  function automatic node_t live_at(level_t lvl);
+    return node_t'(live && lpm_is_top(CFG, V6, lvl));
+  endfunction
 
   // Slot address {node, slot index}.
   function automatic addr_t slot_at(level_t lvl, node_t node, logic [LPM_SLOT_IDX_W-1:0] idx);
@@ -344,8 +371,8 @@ module ita_lpm_update
         state_nxt = ST_RESP;
         if (op_r == TBL_OP_INSERT) begin
           state_nxt       = ST_MEM;
-          ret_nxt         = (!slot_r.valid && has_count) ? ST_COUNT_RD : ST_RANGE_RD;
-          after_count_nxt = ST_RANGE_RD;
+          ret_nxt         = (!slot_r.valid && has_count) ? ST_COUNT_RD : ST_RANGE_GO;
+          after_count_nxt = ST_RANGE_GO;
         end else if (op_r == TBL_OP_DELETE && slot_r.valid) begin
           state_nxt       = ST_MEM;
           ret_nxt         = has_count ? ST_COUNT_RD : ST_REPLACE;
@@ -353,10 +380,13 @@ module ita_lpm_update
         end
       end
       ST_REPLACE: begin
-        state_nxt = rep_more ? ST_MEM : ST_RANGE_RD;
+        state_nxt = rep_more ? ST_MEM : ST_RANGE_GO;
         ret_nxt   = ST_REPLACE_RD;
       end
-      ST_REPLACE_RD: state_nxt = slot_r.valid ? ST_RANGE_RD : ST_REPLACE;
+      ST_REPLACE_RD: state_nxt = slot_r.valid ? ST_RANGE_GO : ST_REPLACE;
+      // A delete that leaves the node with one prefix alone merges it at once (the merge is the
+      // commit) and leaves the range as it is; otherwise a pass over the range.
+      ST_RANGE_GO:   state_nxt = merge_skip ? ST_CHECK : ST_RANGE_RD;
       // A batch of range entries: its reads back to back (each at the grant of the one
       // before), the wait for the last one's data, then the writes of the entries that change.
       ST_RANGE_RD: begin
@@ -368,7 +398,27 @@ module ita_lpm_update
       ST_RANGE_WR: begin
         if (range_wr_go && rng_wr_batch_last) state_nxt = range_last ? ST_RANGE_END : ST_RANGE_RD;
       end
-      ST_RANGE_END:  if (mem_idle) state_nxt = finish;
+      // After a copy the swap to the spare node, after a bank pass the flip; after the second
+      // pass below the root the swap back.
+      ST_RANGE_END: begin
+        if (mem_idle) begin
+          unique case (pass)
+            PASS_COPY: state_nxt = ST_SWAP;
+            PASS_BANK: state_nxt = ST_FLIP;
+            PASS_BACK: state_nxt = top ? finish : ST_SWAP;
+            default:   state_nxt = finish;
+          endcase
+        end
+      end
+      ST_SWAP: begin
+        state_nxt = ST_MEM;
+        ret_nxt   = ST_SWAP_WAIT;
+      end
+      ST_FLIP:       state_nxt = ST_SWAP_WAIT;
+      // The drain after a commit, then the second pass; the drain after the swap back ends it.
+      ST_SWAP_WAIT: begin
+        if (swap_drain_done) state_nxt = (pass == PASS_BACK) ? finish : ST_RANGE_RD;
+      end
       ST_COUNT_RD: begin
         state_nxt = ST_MEM;
         ret_nxt   = ST_COUNT_WR;
@@ -444,7 +494,16 @@ module ita_lpm_update
   always_comb begin
     mem_op_nxt = o_mem_op;
     unique case (state_r)
-      ST_DECODE: mem_op_nxt = lpm_mem_op(SPACE_ENTRY, read_level, 1'b0, read_addr, '0);
+      ST_DECODE:
+      mem_op_nxt = lpm_mem_op(
+        SPACE_ENTRY,
+        read_level,
+        1'b0,
+        read_addr | lpm_entry_addr(
+          CFG, V6, read_level, live_at(read_level), '0
+        ),
+        '0
+      );
       ST_STEP:
       mem_op_nxt = lpm_mem_op(internal ? SPACE_SLOT : SPACE_ENTRY, lvl_r, 1'b0, cur_addr_nxt, '0);
       ST_ENTRY:
@@ -464,6 +523,9 @@ module ita_lpm_update
       ST_REPLACE: mem_op_nxt = lpm_mem_op(SPACE_SLOT, lvl_r, 1'b0, rep_slot_addr, '0);
       ST_RANGE_RD: mem_op_nxt = lpm_mem_op(SPACE_ENTRY, lvl_r, 1'b0, range_rd_addr, '0);
       ST_RANGE_WR: mem_op_nxt = lpm_mem_op(SPACE_ENTRY, lvl_r, 1'b1, range_wr_addr, range_word);
+      ST_SWAP:
+      mem_op_nxt =
+          lpm_mem_op(SPACE_ENTRY, parent_lvl, 1'b1, par_addr_r[lvl_idx_t'(lvl_r)], swap_word);
       ST_COUNT_RD: mem_op_nxt = lpm_mem_op(SPACE_COUNT, lvl_r, 1'b0, addr_t'(node_r), '0);
       ST_COUNT_WR:
       mem_op_nxt = lpm_mem_op(SPACE_COUNT, lvl_r, 1'b1, addr_t'(node_r), lpm_count_word(count_new));
@@ -506,7 +568,7 @@ module ita_lpm_update
       end
       ST_STEP: begin
         cur_addr_nxt = internal ? lpm_slot_addr(CFG, V6, lvl_r, node_r, key_r, len_r) :
-            lpm_entry_addr(CFG, V6, lvl_r, node_r, chunk);
+            lpm_entry_addr(CFG, V6, lvl_r, node_r | live_at(lvl_r), chunk);
       end
       ST_ENTRY: begin
         if (ent_descend) begin
@@ -567,6 +629,14 @@ module ita_lpm_update
 
   assign count_new = lpm_count_apply(count_rd_r, cnt_op_r);
 
+  // A merge that leaves the deleted prefix's range unwritten clears its whole node after the
+  // drain; the nodes merged above it only their one prefix's entries.
+  always_comb begin
+    skip_nxt = skip_r;
+    if (state_r == ST_DECODE || state_r == ST_MERGE_UP) skip_nxt = 1'b0;
+    if (state_r == ST_RANGE_GO && merge_skip) skip_nxt = 1'b1;
+  end
+
   // ------------------------------------------------------------------------------------------
   // Registers
   // ------------------------------------------------------------------------------------------
@@ -577,11 +647,13 @@ module ita_lpm_update
       ret_r         <= ST_INIT;
       after_count_r <= ST_INIT;
       committed_r   <= 1'b0;
+      skip_r        <= 1'b0;
     end else begin
       state_r       <= state_nxt;
       ret_r         <= ret_nxt;
       after_count_r <= after_count_nxt;
       committed_r   <= committed_nxt;
+      skip_r        <= skip_nxt;
     end
   end
 
@@ -691,6 +763,9 @@ module ita_lpm_update
       .i_rvalid       (i_mem_rvalid),
       .i_rdata        (i_mem_rdata),
       .i_wr_advance   ((state_r == ST_RANGE_WR) && range_wr_go),
+      .i_whole_start  (whole_start),
+      .i_back_start   (back_start),
+      .i_copy         (pass == PASS_COPY),
       .i_op           (op_r),
       .i_len          (len_r),
       .i_nh           (nh_r),
@@ -706,6 +781,7 @@ module ita_lpm_update
       .o_last_batch   (range_last),
       .o_rep_len      (rep_len),
       .o_rep_more     (rep_more),
+      .o_range_one    (range_one),
       .o_range_update (range_update),
       .o_range_word   (range_word)
   );
@@ -752,8 +828,8 @@ module ita_lpm_update
       .i_rst_n     (i_rst_n),
       .i_pend_set  (pend_set),
       .i_node      (node_r),
-      .i_clear_base(merge_clr_base),
-      .i_clear_last(merge_clr_last),
+      .i_clear_base(skip_r ? '0 : merge_clr_base),
+      .i_clear_last(skip_r ? lpm_node_last(CFG, V6, lvl_r) : merge_clr_last),
       .i_release   (release_nodes),
       .o_pending   (pend_any),
       .o_drain_done(drain_done),
@@ -767,6 +843,31 @@ module ita_lpm_update
       .o_free_push (free_push),
       .o_free_node (free_node)
   );
+
+  ita_lpm_update_swap #(
+      .CFG(CFG),
+      .V6 (V6)
+  ) u_swap (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_state      (state_r),
+      .i_go         (range_go),
+      .i_lvl        (lvl_r),
+      .i_node       (node_r),
+      .i_range_one  (range_one),
+      .i_par_word   (par_word_r[lvl_idx_t'(lvl_r)]),
+      .o_pass       (pass),
+      .o_whole_start(whole_start),
+      .o_back_start (back_start),
+      .o_rd_node    (rd_node),
+      .o_wr_node    (wr_node),
+      .o_swap_word  (swap_word),
+      .o_drain_done (swap_drain_done),
+      .o_live       (live),
+      .o_spare_busy (o_spare_busy)
+  );
+
+  assign o_live = live;
 
   // ------------------------------------------------------------------------------------------
   // Assertions

@@ -3,7 +3,9 @@
 // the range of an internal prefix's entries (its base and its last index), read and rewritten
 // in batches of RANGE_BATCH entries (the batch's reads back to back, their words buffered,
 // then the writes of those that change), the probe of shorter slots that finds a delete's
-// replacement, and the range entry as the insert or the delete leaves it.
+// replacement, and the range entry as the insert or the delete leaves it. A pass over the range
+// rewrites its entries in place, or writes them into the other bank; a copy pass reads the whole
+// node and writes every entry into the spare node, the range's entries changed.
 // Latency: the registers follow the state that sets them by one cycle; o_range_word and
 // o_range_update are combinational from them and the buffered word.
 // Handshakes: i_rd_issue, i_rvalid and i_wr_advance are one-cycle pulses of the sequencer.
@@ -22,6 +24,9 @@ module ita_lpm_update_range
     input  logic                              i_rvalid,         // a read's data, i_rdata
     input  ita_lpm_entry_t                    i_rdata,
     input  logic                              i_wr_advance,     // the batch's next word
+    input  logic                              i_whole_start,    // the pass covers the node
+    input  logic                              i_back_start,     // the second pass: the range
+    input  logic                              i_copy,           // every entry is written
     // the request and the walk
     input  ita_tbl_op_e                       i_op,
     input  logic            [  LPM_LEN_W-1:0] i_len,
@@ -39,7 +44,8 @@ module ita_lpm_update_range
     output logic                              o_last_batch,     // the range's last batch
     output logic            [  LPM_LEN_W-1:0] o_rep_len,        // the shorter slot to probe
     output logic                              o_rep_more,       // a shorter slot is left
-    output logic                              o_range_update,   // the buffered word changes
+    output logic                              o_range_one,      // the range is one entry
+    output logic                              o_range_update,   // the buffered word is written
     output ita_lpm_entry_t                    o_range_word
 );
 
@@ -63,6 +69,11 @@ module ita_lpm_update_range
   logic rep_valid_nxt;
   logic [LPM_NH_W-1:0] rep_nh_r;
   logic [LPM_NH_W-1:0] rep_nh_nxt;
+  // The prefix's range: its first entry and its size less one (a pass may cover more).
+  logic [IDX_W-1:0] pfx_base_r;
+  logic [IDX_W-1:0] pfx_last_r;
+  logic in_range;  // the buffered word's entry lies in the prefix's range
+  logic rx_in_range;  // the entry of the word returning now does
 
   // The batch: reads issued, words returned, the word being written, the buffered words.
   batch_idx_t rd_j_r;
@@ -71,6 +82,7 @@ module ita_lpm_update_range
   batch_idx_t batch_last;  // the batch's last index
   logic [IDX_W-1:0] left;  // entries of the range after idx_r, less one
   ita_lpm_entry_t batch_word_r[RANGE_BATCH];
+  logic [RANGE_BATCH-1:0] batch_in_r;  // each buffered word's entry is in the prefix's range
   ita_lpm_entry_t cur_word;  // the buffered word at wr_j_r
   logic batch_start;  // the next batch starts at the next edge
 
@@ -84,7 +96,11 @@ module ita_lpm_update_range
   assign o_wr_batch_last = (wr_j_r == batch_last);
   assign o_last_batch = (left <= IDX_W'(RANGE_BATCH - 1));
   assign cur_word = batch_word_r[wr_j_r];
-  assign batch_start = (i_state == ST_SLOT) || (i_wr_advance && o_wr_batch_last && !o_last_batch);
+  assign batch_start = (i_state == ST_SLOT) || i_whole_start || i_back_start ||
+      (i_wr_advance && o_wr_batch_last && !o_last_batch);
+  assign o_range_one = (pfx_last_r == '0);
+  // Decided as each word returns and kept beside it, off the path of the write's word.
+  assign rx_in_range = ((base_r | (idx_r + IDX_W'(rx_j_r))) & ~pfx_last_r) == pfx_base_r;
   assign o_rep_len = rep_len_r;
   assign o_rep_more = 32'(rep_len_r) > lpm_lvl_low(CFG, V6, i_lvl);
 
@@ -122,6 +138,23 @@ module ita_lpm_update_range
       ST_RANGE_WR:  if (batch_start) idx_nxt = idx_r + IDX_W'(RANGE_BATCH);
       default:      ;
     endcase
+    // A copy reads the whole node from its first entry; the second pass the range again.
+    if (i_whole_start) begin
+      base_nxt = '0;
+      last_nxt = lpm_node_last(CFG, V6, i_lvl);
+    end
+    if (i_back_start) begin
+      base_nxt = pfx_base_r;
+      idx_nxt  = '0;
+      last_nxt = pfx_last_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_state == ST_SLOT) begin
+      pfx_base_r <= base_nxt;
+      pfx_last_r <= last_nxt;
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -146,25 +179,36 @@ module ita_lpm_update_range
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_collect && i_rvalid) batch_word_r[rx_j_r] <= i_rdata;
-  end
-
-  // A range entry takes the inserted prefix when nothing longer covers it; a delete hands the
-  // deleted prefix's entries to the replacement.
-  always_comb begin
-    o_range_word = cur_word;
-    if (i_op == TBL_OP_INSERT) begin
-      o_range_update         = !cur_word.res_valid || (cur_word.res_len <= i_len);
-      o_range_word.res_valid = 1'b1;
-      o_range_word.res_len   = i_len;
-      o_range_word.res_nh    = i_nh;
-    end else begin
-      o_range_update         = cur_word.res_valid && (cur_word.res_len == i_len);
-      o_range_word.res_valid = rep_valid_r;
-      o_range_word.res_len   = rep_valid_r ? rep_len_r : '0;
-      o_range_word.res_nh    = rep_valid_r ? rep_nh_r : '0;
+    if (i_collect && i_rvalid) begin
+      batch_word_r[rx_j_r] <= i_rdata;
+      batch_in_r[rx_j_r]   <= rx_in_range;
     end
   end
+
+  assign in_range = batch_in_r[wr_j_r];
+
+  // A range entry takes the inserted prefix when nothing longer covers it; a delete hands the
+  // deleted prefix's entries to the replacement. A copy writes the other entries as read.
+  logic           take;  // the entry takes the change
+  ita_lpm_entry_t changed;
+
+  always_comb begin
+    changed = cur_word;
+    if (i_op == TBL_OP_INSERT) begin
+      take              = !cur_word.res_valid || (cur_word.res_len <= i_len);
+      changed.res_valid = 1'b1;
+      changed.res_len   = i_len;
+      changed.res_nh    = i_nh;
+    end else begin
+      take              = cur_word.res_valid && (cur_word.res_len == i_len);
+      changed.res_valid = rep_valid_r;
+      changed.res_len   = rep_valid_r ? rep_len_r : '0;
+      changed.res_nh    = rep_valid_r ? rep_nh_r : '0;
+    end
+  end
+
+  assign o_range_update = i_copy || (in_range && take);
+  assign o_range_word   = (in_range && take) ? changed : cur_word;
 
 `ifndef SYNTHESIS
   // A range never runs past its last index, and a replacement is shorter than the prefix.
@@ -197,6 +241,14 @@ module ita_lpm_update_range
   a_rep_shorter :
   assert property (p_rep_shorter)
   else $error("%m: delete's replacement of length %0d not shorter than %0d", rep_len_r, i_len);
+
+  // A pass that is not a copy stays inside the prefix's range.
+  property p_pass_in_range;
+    @(posedge i_clk) (i_state == ST_RANGE_WR && !i_copy) |-> in_range;
+  endproperty
+  a_pass_in_range :
+  assert property (p_pass_in_range)
+  else $error("%m: range write at entry %0d outside the prefix's range", o_wr_entry);
 `endif
 
 endmodule
