@@ -614,7 +614,10 @@ Figures named here are printed as ``FIGURE`` lines by the tests and collected by
        passing, longest INSERT or DELETE 808 to 834 cycles. Edge-switch seed 2 with the
        IPv4 refill and pair chains at the bound's 2,048 nodes: stopped by its 2,400 CPU-second
        limit without a verdict (2,766 s of wall clock); Edge-switch now runs the refill and
-       pair chains for IPv6 only (IPv4's run at Lab-min), not yet run to its verdict
+       pair chains for IPv6 only (IPv4's run at Lab-min), not yet run to its verdict. With the
+       update rule built (the same three lines, Edge-switch with ``+short``): passing, longest
+       INSERT or DELETE at Lab-min 1,714 to 1,742 cycles (the directed IPv6 /57 insert whose
+       range goes through the spare node), at Edge-switch 887 (the short table's /1 delete)
    * - Prefix-match figures: one lookup per cycle, capacity for the realistic mix and for
        clustered sets, update time
      - ``ita_lpm_tb`` with ``PERF=1`` (Edge-switch, ``make perf``: seeds 1 to 4, each figure the
@@ -661,7 +664,15 @@ Figures named here are printed as ``FIGURE`` lines by the tests and collected by
        (the design it targets; its known-fail line): Lab-min behavioural and macro seeds 1 to
        3, 18 to 23 updates (the deletes of /17s, /25s and /9s of Lab-min's stride-8 levels and
        the short table's /1), ``ita_lpm_tb.init`` 18, Edge-switch seed 2 (``+short``) 4 (the /1
-       inserted and deleted in both families, 128 short-table entries)
+       inserted and deleted in both families, 128 short-table entries). On copies of the built
+       engine with one planted fault each: the parent entry left on the node by the swap to the
+       spare (``ita_lpm_tb.init``, Lab-min seed 1): 9 updates seen mixed (deletes of a /17, a /25
+       and a /9); the first pass of a root or short-table range written into the live bank
+       (``ita_lpm_tb.edge``, seed 2, ``+short``): 4 (the /1 in both families); the drain after
+       the swap and the flip cut to one cycle (``ita_lpm_tb.init``): passing, as it must: a
+       lookup reads a node two cycles after its parent entry (the root one cycle after its
+       request), and the second pass's first write comes at least six cycles after the swap's
+       grant or the flip, so the drain of ``LPM_LATENCY + 2`` cycles is a margin at these writes
    * - Prefix-match abort: ``TBL_OP_ABORT`` of the control unit after a timeout
      - ``ita_lpm_tb`` (every line): an abort while idle; an ``INSERT`` held during the clear
        sweep after reset, then its abort; a ``SEARCH`` and an ``INSERT`` of a /32 whose walk

@@ -564,8 +564,12 @@ or ``TBL_ROUTE_V6`` timed out, with that access's tag; :doc:`control_unit`, "Tab
   answered; nothing was written, no node taken, no count changed. This is where an access
   waits when lookups hold a level's port in every cycle.
 * An access that has read its target (the entry or slot it acts on, a ``READ``'s word) runs
-  to its end: its writes are what keep the route set whole, and a node it took or a merged
-  node waiting for its drain must be linked or released. Its response is the abort's answer.
+  to its end: its writes are what keep the route set whole, a node it took or a merged node
+  waiting for its drain must be linked or released, and a range it started must leave the
+  spare node unlinked or the two banks equal again. Its accesses of a level's node memory, and
+  of the live bank of the root and the short table, still wait for a cycle without a lookup
+  there (the passes of a root or short-table range, in the bank no lookup reads, never wait).
+  Its response is the abort's answer.
 
 The answer is ``TBL_OK`` with the abort's tag, zero index and zero data; the engine is then
 ready for the next access. An access dropped by an abort has not changed the route set.
@@ -624,9 +628,11 @@ Figures
 Measured by the prefix-match testbench with ``PERF=1`` at Edge-switch (``make perf``, its
 ``ita_lpm_tb`` part: each set inserted up to twice the configured count with a lookup in every
 other cycle and emptied by deletes after its first ``TBL_ERR_FULL``; seeds 1 to 4, ``make perf``
-reports the worst seed). The runs below are single runs of that build and its four seeds, with
-this release's abort and root grant cut, built and run by hand with the commands of
-``run_perf.sh`` (its aggregation and the rest of ``make perf`` were not run):
+reports the worst seed). The runs below are single runs of that build and its four seeds, on
+the engine that rewrote an internal prefix's range in place (before the update rule was built),
+built and run by hand with the commands of ``run_perf.sh`` (its aggregation and the rest of
+``make perf`` were not run); the ``PERF`` build was not run on the engine with the update rule
+(its update time below comes from the suite's runs):
 
 ==================================================  ================  ========  ===========
 Figure                                              Seeds 1 to 4      Target    Verdict
@@ -647,30 +653,41 @@ clustered sets are consecutive /24s from 10.0.0.0, /32 host routes four per /24 
 quarter) in consecutive /24s from 10.1.0.0, and random /64s inside one random /48. Every set
 fits past its configured count because the bound is a worst case: these sets need fewer nodes
 than ``N / 2`` pairs of host routes (the IPv6 sets stop at twice the configured count, the
-most the test asks, without a refusal). The longest update is the insert or delete of a /1,
-whose range is the short table's 128 entries (the testbench's directed case, 657 cycles on
-every seed; 660 to 680 estimated in "Cycle budget"; the earlier 518 to 531 were measured
-before that case was added); the longest of the trie levels is the directed delete of
-a /61 that merges the 13 nodes of a new IPv6 path back, 448 cycles (seeds 1 and 2 of the
-``PERF`` build before the /1 case and the free-node READ were added). The previous plan, sized from a uniform model, measured
+most the test asks, without a refusal). The previous plan, sized from a uniform model, measured
 (same testbench, seeds 1 to 4): IPv4 realistic 4,785 to 4,907, IPv6 realistic 1,467 to 1,630,
 consecutive /24s 989 to 997, host routes 62 to 65, /64s in one /48 64 to 91, longest update 842
-to 852 cycles. At Lab-min (``dv/run_tests.sh``, ``ita_lpm_tb`` and ``ita_lpm_tb.init``,
-behavioural and macro builds, seeds 1 to 3): every set of the configured counts fits, every
-access within the timeout, the longest INSERT or DELETE 808 to 834 cycles (the directed delete
-of a /57 that merges seven nodes back and clears a 128-entry range; 810 to 829 with this
-release's abort and root grant cut).
+to 852 cycles.
+
+Update time with the update rule (``dv/run_tests.sh``, the three ``ita_lpm_tb`` lines of
+``dv/tests.list``): at Edge-switch (``ita_lpm_tb.edge``, ``+short``, seed 2) the longest INSERT
+or DELETE is the directed delete of the /1 in the short table, 887 cycles (the two bank passes
+of 128 entries; 865 estimated in "Cycle budget"), within the 1,024-cycle target of
+``lpm_update_max_cycles``. At Lab-min
+(``ita_lpm_tb`` behavioural and macro builds, seeds 1 to 3, and ``ita_lpm_tb.init``): every
+set of the configured counts fits, every access within the timeout, 0 updates seen mixed, the
+longest INSERT or DELETE 1,714 to 1,742 cycles (the directed insert of an IPv6 /57 that pushes
+the other /57 down to level 7 and then changes a 128-entry range of its 256-entry node through
+the spare node; 2,038 estimated).
 
 Synthesis
 ~~~~~~~~~
 
-With this release's abort and the root's grant cut (the root's and the short table's entry
-grant no longer selects the sequencer's next operation): ``make synth UNIT=ita_lpm
-CONFIG=edge_switch`` (one run): 201,041 cells, 985,610 um2 with the macros, the 1.6 ns clock
-met with a worst slack of +273.9 ps, above the design margin of 160 ps: the pushed-down leaf's
-level register (``u_node``) through the leaf and fill words into the IPv6 sequencer's
-memory-operation register; the request's family bit is no longer on the worst paths.
-``CONFIG=lab_min`` was not run (the synthesis queue of the machine did not reach it).
+With the update rule (``make synth UNIT=ita_lpm``, one run each; OpenROAD flow synthesis for
+ASAP7, slow corner, before placement): ``CONFIG=edge_switch`` 260,971 cells, 1,025,914 um2 with
+the macros (2,343 macros: 80 ``fakeram7_2048x39``, 650 ``fakeram_256x64``, 1,540
+``fakeram_512x8``, 16 ``fakeram_64x20``, 14 ``fakeram_32x46``, 43 register files), the 1.6 ns
+clock met with a worst slack of +236.3 ps, above the design margin of 160 ps: the pushed-down
+leaf's level register (``u_node``) through the leaf and fill words into the IPv6 sequencer's
+memory-operation register. ``CONFIG=lab_min`` 132,499 cells, 97,845 um2 with the macros (244
+macros: 45 ``fakeram7_256x32``, 20 ``fakeram7_256x34``, 51 ``fakeram_256x64``, 128
+``fakeram_512x8``), worst slack +309.7 ps (the same path, into the IPv4 sequencer's
+memory-operation register). The update rule's second memories take 44 of the Edge-switch macros
+(the IPv4 root's bank 1 on 16 ``fakeram_256x64``, the IPv6 root's on 6 ``fakeram7_2048x39``,
+the short tables' on 8 ``fakeram_64x20``, the spare nodes of IPv6 levels 1 to 7 on 14
+``fakeram_32x46``; the other spare nodes are 6,896 bits of flops) and 21 of Lab-min's (9
+``fakeram7_256x32``, 7 ``fakeram7_256x34``, 5 ``fakeram_256x64``; 2,528 bits of flops). A copy
+pass's in-range test of each entry is decided as its read returns and kept beside the word, off
+the path of the write's word.
 
 Level plans sized from the worst-case bound, before the cut: ``make synth UNIT=ita_lpm
 CONFIG=edge_switch`` (one run): 201,664 cells, 985,652 um2 with the macros (2,299 macros: 74 ``fakeram7_2048x39``,
