@@ -673,7 +673,7 @@ Synthesis
 ~~~~~~~~~
 
 With the update rule (``make synth UNIT=ita_lpm``, one run each; OpenROAD flow synthesis for
-ASAP7, slow corner, before placement): ``CONFIG=edge_switch`` 260,971 cells, 1,025,914 um2 with
+ASAP7, slow corner, before placement): ``CONFIG=edge_switch`` 261,287 cells, 1,025,930 um2 with
 the macros (2,343 macros: 80 ``fakeram7_2048x39``, 650 ``fakeram_256x64``, 1,540
 ``fakeram_512x8``, 16 ``fakeram_64x20``, 14 ``fakeram_32x46``, 43 register files), the 1.6 ns
 clock met with a worst slack of +236.3 ps, above the design margin of 160 ps: the pushed-down
