@@ -317,6 +317,16 @@ the platform's power grid; a unit whose RTL has changed since is placed again be
      - +67.2 / +75.0 ps
      - +631.3 / +37.8 ps
      - 12,874 s (4 cores, machine load about 10 to 25, eight other jobs)
+   * - ``ita_action_resolver`` (this release's RTL, the SDC with minimum interface delays of 0
+       against the ideal clock edge, 40 % utilization)
+     - about 25,000 hold buffers on the inputs after the clock tree
+     - not finished
+     - FAIL (global routing)
+     - --
+     - --
+     - global routing stopped with congestion (``GRT-0116``, total overflow 21,831) after
+       8,616 s (4 cores, machine load about 16); the interface delays have since been taken from
+       a register's clock arrival (above)
    * - ``ita_rr_arbiter`` (common cell, ``ITA_UNIT_PARAMS="N 4"``: a check of the flow and the
        script end to end, not a unit of the top level)
      - 88

@@ -26,11 +26,6 @@ Missed targets and failing tests
   is not built.
 * ``burst_accept`` (Edge-switch, known fail): 0.960 packets per core cycle over the whole
   backlog, target 1: the ingress aggregator offers no bus word in about 4 % of the cycles.
-* ``ita_lpm_tb`` (known fail ``lpm_updates_seen_mixed``, up to 23 per run): an internal
-  prefix's expanded entries are rewritten in place, so the lookups during one update can see a
-  mix of the route sets before and after it; the requirements' commit by one pointer write
-  (spare node per level, two banks of the root and the short table) is specified in the
-  prefix-match chapter, not built.
 * Prefix match: an access that has read its target runs to its end after ``TBL_OP_ABORT``, and
   waits for a free level port if lookups take every cycle.
 * Prefix match: 17.98 Mbit of node memory at Edge-switch for the worst-case bound with fixed
@@ -38,12 +33,11 @@ Missed targets and failing tests
 * ``ita_lpm_tb.edge`` runs ``+short`` in ``make test`` (the full form exceeds 2,400 CPU
   seconds); the clustered sets at Edge-switch run in ``make perf``'s ``PERF`` build only.
 * Timing alone at 625 MHz below the design margin of 160 ps (``make synth UNIT=...``,
-  Edge-switch unless named): packet editor +154.7 ps (the in-place TTL and checksum logic),
-  queue manager +29.9 ps (the dequeue's info read-address register),
-  egress dispatcher +114.2 ps (before the editor's E0 step index; Lab-min +224.2 ps with it),
+  Edge-switch unless named): queue manager +29.9 ps (the dequeue's info read-address register),
+  egress dispatcher +137.1 ps and egress reader +137.9 ps (the descriptor's arrival path from
+  the queue manager's RAM output into the reader's port registers; Lab-min +223.9 and +280.4),
   action resolver +132.6 ps (the exact-match response input with the unit's 480 ps input
-  delay; Lab-min +212.7 ps), exact match +135.3 ps (Lab-min +139.6 ps; the ``i_learn`` input
-  path), parser in Lab-min +109.0 ps. Not timed after this release's changes: the table ports
+  delay; Lab-min +212.7 ps), parser in Lab-min +109.0 ps. Not timed after this release's changes: the table ports
   changed for the abort outside the action resolver (queue manager, statistics, observability,
   replicator, scheduler; the queue manager's +29.9 ps was taken before its port changed), the
   dual-clock FIFO's fetch and its host units, ``ita_flow_hash`` with the resolver's ``LATENCY``
@@ -57,8 +51,11 @@ Missed targets and failing tests
   exact match, ternary ACL, egress dispatcher with the packet editor) were not laid out on their
   final RTL, so hold at their ports is checked in no layout yet (integration chapter, "Sign-off:
   place and route"); the buffer manager's layout on this release's RTL stopped in detailed routing
-  with 9,532 violations left (not finished); the action resolver, buffer manager and exact match
-  passed on the previous release's RTL; the other units have no layout.
+  with 9,532 violations left (not finished); the action resolver's first layout on this
+  release's RTL stopped in global routing with congestion (``GRT-0116``, from about 25,000 hold
+  buffers that the SDC's interface delays against the ideal clock edge asked for); the action
+  resolver, buffer manager and exact match passed on the previous release's RTL; the other units
+  have no layout.
 * Lab-min size: the target of 300,000 cells after synthesis is not met (621,432 in the previous
   release; the ternary ACL's flop memories add 94,561); Lab-min was not synthesized whole in
   this release.
@@ -123,7 +120,8 @@ Design limitations
 * ``ita_reset_sync``'s assertions assume no input pulse shorter than a clock period starts at an
   edge.
 * Lab-min (computed, no target): four ports at 25G exceed the one-read-per-cycle egress cell
-  port at some lengths from 65 to 95 bytes; three fit at every length.
+  port at some lengths from 65 to 95 bytes; three fit at every length (computed with two extra
+  slots per frame, before the packet editor's tail entry; not computed again).
 * Edge-switch with the CPU trap stream saturated: a MAC port gets 0.111 reads per cycle against
   0.1124 for 65-byte frames (up to 1.2 % below line rate until the CPU backlog drains).
 * Observability: of two copies to one port the tracer records the first to reach the editor; a
@@ -131,10 +129,6 @@ Design limitations
   one dequeue short of its counters; the capture records the resolver's decision, not later
   drops; the histogram's age tracker assumes enqueue within 2^21 cycles (not asserted).
 * 802.1Q: a priority-tagged frame (VID 0) is classified into VLAN 0, not the port's default.
-* Edge-switch: a frame of two words or more that is untagged and keeps its word count takes one
-  extra read-port slot (its last two output words come from one editor step); untagging every
-  frame on all eight ports at 25G exceeds one slot per cycle from 69 to 95 and from 133 to 135
-  bytes (computed, not measured).
 * Ternary ACL: 16 action profiles for all rules; a rule update takes lookup-free cycles only
   (768 per rule in Edge-switch, ``TBL_ERR_BUSY`` meanwhile); hit counters cannot be cleared.
 * The queue manager's info memory holds 71-bit entries (the DSCP rewrite): 144

@@ -128,11 +128,12 @@ packet against the reference model.
 - **Prefix-match engine**: a pipelined multibit trie per family with one SRAM per level (IPv4,
   IPv6 up to /64), one lookup per core cycle with a fixed latency, a default route, updates by a
   hardware sequencer (one entry write per granted memory cycle, free nodes kept empty, the
-  longest insert or delete 518 to 531 core cycles with lookups in every other cycle, within the
-  4,096-cycle table timeout), new leaves committed by one pointer write, node reclamation after
-  the pipeline drains; every level sized from a worst-case bound, so the configured counts fit
-  in any distribution (17.98 Mbit at Edge-switch; internal-prefix updates are written in place,
-  known issues); a next-hop table (port, destination MAC, VLAN and MPLS actions, drop, trap or a
+  longest insert or delete 887 core cycles at Edge-switch and 1,742 at Lab-min in `ita_lpm_tb`,
+  within the 4,096-cycle table timeout), every update committed by one pointer write: new
+  leaves in place, an internal prefix's range through a spare node per level and a second bank
+  of the root and the short table, swapped in and back after the pipeline drains, so a lookup
+  never sees a half-written route; every level sized from a worst-case bound, so the
+  configured counts fit in any distribution (17.98 Mbit at Edge-switch); a next-hop table (port, destination MAC, VLAN and MPLS actions, drop, trap or a
   multicast group).
 - **Action resolver**: CPU inject bypass (a pipeline injection naming a port past the CPU port
   dropped as from a disabled port, counted under the CPU port), port enable, tuser-error,
@@ -278,7 +279,7 @@ again in this release outside the suite's runs.
 | DWRR byte shares at the top level, from the egress monitors' bytes, weight 1 included | not measured in this release (0.130 % on the previous release without weight 1) | 2 % | not measured | `sched_top_perf` (`make perf`) |
 | Prefix match: lookups per cycle; IPv4 / IPv6 prefixes at the first refused insert, realistic mix (worst of seeds 1 to 4) | 1.000; 6,902 / 2,048 (none refused) | 1; 4,096 / 1,024 | yes | `ita_lpm_tb` with `PERF=1` (`make perf`) |
 | Prefix match, clustered sets: consecutive /24s / host routes four per /24 / /64s in one /48 (worst of seeds 1 to 4) | 7,918 / 7,921 / 2,048 (none refused) | 4,096 / 4,096 / 1,024 | yes | `ita_lpm_tb` with `PERF=1` (`make perf`) |
-| Prefix match: longest insert or delete with lookups in every other cycle | 657 core cycles (the short table's /1; 852 with the previous level plans) | at most 1,024 | yes | `ita_lpm_tb` with `PERF=1` (`make perf`) |
+| Prefix match: longest insert or delete with lookups in every other cycle | 657 core cycles before the pointer-swap commit of internal prefixes (`make perf`, not run since); with it 887 (the short table's /1, `ita_lpm_tb.edge` `+short`, `make test`) | at most 1,024 | yes | `ita_lpm_tb` with `PERF=1` (`make perf`); `make test` (`ita_lpm_tb.edge`) |
 | MAC table fill at the first failed insert, random / sequential keys | 97.2 % / 99.7 % (previous release) | at least 97 % / 95 % | yes | `make test TESTS=ita_em_fill` |
 | Hardware learning from new sources at line rate | 74.4 million stations per second (previous release) | 50 | yes | `make test` (`learn_rate`) |
 | 1-to-8 multicast of 256-byte frames at line rate from one port, every copy's enqueue timestamp checked | 0 ingress drops, 8.000 copies per packet, 32,000 timestamps | 0 drops, 8 copies | yes | `make test` (`mcast_rate`, seed 1) |
@@ -289,7 +290,7 @@ again in this release outside the suite's runs.
 | ECMP: 64-byte frames routed through an 8-member group at line rate, drops / bytes per member against one eighth over random flows | 0 / 1.74 % largest error | 0 / at most 5 % | yes | `make test` (`line_rate_ecmp`, also in `make perf`) |
 | Link aggregation: bytes per member of an 8-port group against one eighth over random flows / flows of the other members moved when one member is disabled under traffic | 2.26 % largest error / 0 | at most 5 % / 0 | yes | `make test` (`line_rate_lag`, `lag`; also in `make perf`) |
 | Control-clock cycles per 64-bit counter read through the driver, every counter of a snapshot | 5.62 (Lab-min 5.29) | at most 12 | yes | `make test` (`counter_read`) |
-| Units timed alone at 625 MHz (ASAP7, slow corner, before placement), Edge-switch / Lab-min | buffer manager +190.3 / +377.0 ps; prefix match +273.9 / not run (worst-case level plans); ternary ACL +378.9 / +458.4 (Lab-min without the `read_only` refusal, +507.0 with it and without the hit commits); VLAN table +885.6 / +852.8; action resolver +132.6 / +212.7 (the exact-match response input with the unit's 480 ps input delay); flow hash +772.8 / not run; ECMP groups alone (`ita_lb_select`) +692.8 / not run; LAG groups (`ita_lag_select`) +476.1 / not run; replicator +712.6 / +743.5; egress scheduler +293.5 / +473.9; observability +258.3 / +258.3; ingress aggregator +278.5 / +338.0; control unit +169.0 / +201.4 (its logic unchanged since; 200 MHz side +858.2); parser +181.9 / +109.0 (Lab-min before the fixed-part checks); packet editor +154.7 / +299.1 (step index and an extra slot's zero word formed at E0); egress dispatcher +114.2 (before the editor's E0 change) / +224.2 (with it, before the fold of one-word frames); exact match +135.3 / +139.6; edit record +222.5 / +618.6 | 0 ps (design margin 160 ps) | yes; below the margin where under +160 | `make synth UNIT=<module> CONFIG=edge_switch`, `CONFIG=lab_min` |
+| Units timed alone at 625 MHz (ASAP7, slow corner, before placement), Edge-switch / Lab-min | buffer manager +190.3 / +377.0 ps; prefix match +236.3 / +309.7 (with the pointer-swap commit); ternary ACL +378.9 / +458.4 (Lab-min without the `read_only` refusal, +507.0 with it and without the hit commits); VLAN table +885.6 / +852.8; action resolver +132.6 / +212.7 (the exact-match response input with the unit's 480 ps input delay); flow hash +772.8 / not run; ECMP groups alone (`ita_lb_select`) +692.8 / not run; LAG groups (`ita_lag_select`) +476.1 / not run; replicator +712.6 / +743.5; egress scheduler +293.5 / +473.9; observability +258.3 / +258.3; ingress aggregator +278.5 / +338.0; control unit +169.0 / +201.4 (its logic unchanged since; 200 MHz side +858.2); parser +181.9 / +109.0 (Lab-min before the fixed-part checks); packet editor +223.7 / +309.5 (with the tail entry); egress dispatcher +137.1 / +223.9 (the descriptor's arrival path in the egress reader); egress reader +137.9 / +280.4; exact match +283.5 / +270.3 (learn input registered); edit record +229.9 / +219.9 | 0 ps (design margin 160 ps) | yes; below the margin where under +160 | `make synth UNIT=<module> CONFIG=edge_switch`, `CONFIG=lab_min` |
 | Queue manager timed alone at 625 MHz | +29.9 ps in Edge-switch (below the 160 ps design margin; Lab-min not timed with the last change) | 0 ps | yes | `make synth UNIT=ita_queue_manager CONFIG=edge_switch` |
 | Whole configurations at 625 MHz (before placement) | Edge-switch +98.9 ps, Lab-min +103.0 ps, 621,432 cells (previous release; not run in this release) | 0 ps; Lab-min at most 300,000 cells | not run | `make synth CONFIG=edge_switch`, `CONFIG=lab_min` |
 | Counters, histogram bins and watermarks equal to the model after a random run / trace records equal to the model's | 0 / 0 mismatches (previous release) | 0 / 0 | yes | `obs_counters`, `obs_trace` (in `make test` and `make perf`) |
@@ -306,8 +307,8 @@ path alone (0 DRC, every net routed, WC +67.2 / +75.0 ps and BC +631.3 / +37.8 p
 Release 1.0 is not declared: its closure is open (known issues). Not built: a checked layout of
 every unit of this release's RTL (the multicast replicator passes, integration chapter); Lab-min
 within 300,000 cells; the synthesized Lab-min netlist in one top-level test (`make gate` runs it
-out of reset from X in Icarus only); internal-prefix route updates committed by one pointer
-write, and a compressed trie node that would shrink the prefix-match memory; an idle latency within 40 cycles for
+out of reset from X in Icarus only); a compressed trie node that would shrink the prefix-match
+memory; an idle latency within 40 cycles for
 frames of more than 64 bytes and for routed frames; live counter and histogram row writes, free-list repair and
 writable counts of a stopped queue; the trace fields of ECMP and link aggregation, counters per
 group member, and one copy per LAG group of a multicast group's list.
@@ -317,9 +318,8 @@ group member, and one copy per LAG group of a multicast group's list.
 Every failing test, missed target, feature not built and weakness found is listed, a line and
 a reason each, in `doc/known_issues.rst`. The largest: the idle-switch latency of every frame
 of two or more core words (43.3 to 59.3 core cycles bridged, 74.5 to 75.3 routed, against 40;
-only 60 and 64-byte bridged frames meet it), the prefix-match memory for its worst-case capacity and
-its in-place internal-prefix updates, units below the 160 ps timing margin alone (the packet
-editor, the queue manager), the CI's CPU budget, and no checked layout of most units.
+only 60 and 64-byte bridged frames meet it), the prefix-match memory for its worst-case capacity, units below the 160 ps timing margin
+alone (the queue manager, the egress dispatcher, the action resolver), the CI's CPU budget, and no checked layout of most units.
 
 ## Repository
 
