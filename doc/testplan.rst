@@ -3079,8 +3079,10 @@ Missed targets and failing tests
   as loops (``ita_exact_match_tb`` in Edge-switch: 16.3 MB of C++ against 4.6 MB, 83 s of compiler
   CPU against 34 s, runs of seeds 1 and 2 in 1.9 and 2.2 s against 1.6 and 2.7 s); the C++ of every
   testbench through ccache, which ``.ci/run`` installs, in ``/var/tmp/ita_ccache`` shared by every
-  clone on the machine (six common-cell builds: 31 s of CPU, 3 s the second time; a clean clone
-  gains only on a machine that has built the same testbenches before); one top-level build at a time
+  clone on the machine unless ``CCACHE_DIR`` names another (six common-cell builds: 31 s of CPU, 3 s
+  the second time; a clean clone gains only on a machine that has built the same testbenches
+  before; ``.ci/run`` gives it an empty directory of its own, integration chapter, "Continuous
+  integration", so that its figure is that of a cold cache); one top-level build at a time
   (memory), started before any run. ``-O2`` for the top-level C++ of the coverage build: the
   integration chapter, "Continuous integration", has its compile and runs. Measured and not
   taken: ``-O0`` for a unit testbench (``ita_exact_match_tb``: 41 s of compiler CPU against 83 s,
