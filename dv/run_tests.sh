@@ -205,8 +205,19 @@ build_one() {
     return
   fi
   reuse_runtime "$dir"
-  make -C "$dir" -f "V$tb.mk" -j1 OPT_FAST="$unit_opt" OBJCACHE="$objcache" > "$dir/make.log" 2>&1 \
-    && [ -x "$dir/sim" ]
+  # A file list's -CFLAGS -O<n> (a testbench whose own model runs in every cycle) sets the
+  # optimization of the fast-path code alone: make gets it as OPT_FAST and the other -CFLAGS as
+  # they are, so that the cold code (settle, coverage and constructor set-up, run once) stays at
+  # -O0 as in every other build (ita_lpm_tb: its cold C++ is 7 MB).
+  local fast_opt="$unit_opt" user_cflags=() flag
+  for flag in $(sed -n '/^VM_USER_CFLAGS = /,/^$/p' "$dir/V$tb.mk" | tr -d '\\' | tail -n +2); do
+    case "$flag" in
+      -O*) fast_opt="$flag" ;;
+      *) user_cflags+=("$flag") ;;
+    esac
+  done
+  make -C "$dir" -f "V$tb.mk" -j1 OPT_FAST="$fast_opt" VM_USER_CFLAGS="${user_cflags[*]}" \
+    OBJCACHE="$objcache" > "$dir/make.log" 2>&1 && [ -x "$dir/sim" ]
   echo $? > "$dir/status"
 }
 
