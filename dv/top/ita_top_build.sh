@@ -5,16 +5,18 @@
 # Usage: ita_top_build.sh <edge|lab> <build dir> [jobs]; ITA_WAVES=1 builds with FST tracing
 # (+define+ITA_WAVES, see ita_tb_top) and the simulation loop of dv/top/ita_tb_main.cpp, which
 # writes the waveform's window, instead of Verilator's --main.
-# The generated C++ is split into <jobs> groups (--output-groups), its functions at 1,000
-# statements (the compiler's time grows faster than a function's size), and compiled by make
-# with <jobs> jobs, or, when MAKEFLAGS names a jobserver (dv/run_tests.sh), with the
-# jobserver's free slots. ITA_TOP_OPT sets the C++ optimization of the fast-path code, default -O2
-# in the coverage build (its runs take about a quarter less CPU time than with -O1 in Lab-min and
-# a tenth less in Edge-switch, which outweighs the longer compile over the suite's runs; figures
-# in the integration chapter, "Continuous integration") and -O1 otherwise (on the Lab-min
-# testbench it compiled in 13 % less CPU time than Verilator's -Os and ran random_unicast in 10 to
-# 20 % less), and Verilator's run-time library with -O2 (its scheduler and assertion-control
-# calls).
+# The generated C++ is split into two groups (--output-groups 2, whatever the jobs: every further
+# group parses the model's headers again, about 60 s of compiler CPU for the Edge-switch
+# coverage testbench; figures in the integration chapter, "Continuous integration"), its
+# functions at 1,000 statements (the compiler's time grows faster than a function's size), and
+# compiled by make with <jobs> jobs, or, when MAKEFLAGS names a jobserver (dv/run_tests.sh),
+# with the jobserver's free slots. ITA_TOP_OPT sets the C++ optimization of the fast-path code,
+# default -O2 in the coverage build (its runs take about a quarter less CPU time than with -O1
+# in Lab-min and a tenth less in Edge-switch, which outweighs the longer compile over the
+# suite's runs; figures in the integration chapter, "Continuous integration") and -O1 otherwise
+# (on the Lab-min testbench it compiled in 13 % less CPU time than Verilator's -Os and ran
+# random_unicast in 10 to 20 % less), and Verilator's run-time library with -O2 (its scheduler
+# and assertion-control calls).
 set -euo pipefail
 cfg="${1:?configuration: edge or lab}"
 out="${2:?build directory}"
@@ -57,7 +59,7 @@ fi
 rm -f "$stamp"
 echo "$options" > "$out/build.start"
 "${VERILATOR:-/usr/local/bin/verilator}" --cc --exe --timing --assert --coverage-user -O2 \
-  -Wno-fatal -Wno-lint -Wno-style --output-groups "$jobs" --output-split-cfuncs 1000 \
+  -Wno-fatal -Wno-lint -Wno-style --output-groups 2 --output-split-cfuncs 1000 \
   --top-module ita_tb_top +define+ITA_TB_CONFIG=$sel "${waves[@]}" \
   "${table[@]}" -f dv/top/ita_top.f dv/env/ita_tb_wall.c \
   dv/top/ita_sw_dpi.c sw/ita_driver.c \
