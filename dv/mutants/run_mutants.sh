@@ -6,8 +6,9 @@
 # the new one selected by +MUTANT=<row> through dv/mutants/ita_mut_pkg.sv), so each testbench
 # is built once and each mutant is a run of its own. Every test first runs in the copy without
 # +MUTANT (its baseline, which must pass, or fail by its known-fail line's named miss alone:
-# XFAIL, the line kept as dv/tests.list has it); a top-level mutant run of a line without a
-# known-fail mark ends at its first error (+max_errors=1). A mutant is killed when its test
+# XFAIL, the line kept as dv/tests.list has it); a mutant run of a line without a known-fail
+# mark ends at its first error (+max_errors=1: the top-level tests and the unit benches of
+# dv/common/ita_ub_pkg.sv; the other benches run to their end). A mutant is killed when its test
 # fails with a verdict of its own (a check, an assertion, or the testbench's cycle watchdog); a
 # build error, a wall-clock time-out, a crash without an error message, a line that no longer
 # holds the table's old text, or a failing baseline is no kill and is reported as invalid.
@@ -143,12 +144,13 @@ for row in "${rows[@]}"; do
       [ -n "$f" ] && flists[$f]=1
     fi
   fi
-  # A top-level mutant run ends at its first error (+max_errors=1: its verdict is that error's,
-  # a kill), unless the test's line is a known fail, whose named miss is an error that the
-  # baseline has too (the run goes on to its end, as the list line has it).
+  # A mutant run ends at its first error (+max_errors=1: its verdict is that error's, a kill),
+  # unless the test's line is a known fail, whose named miss is an error that the baseline has
+  # too (the run goes on to its end, as the list line has it). A script gets no +max_errors:
+  # its arguments are its own.
   plus="+MUTANT=$num"
   line_text="$(grep -E "^$test[[:space:]]" "$root/dv/tests.list" | head -1)"
-  if [ "$(echo "$line_text" | awk '{print $2}')" = top ] \
+  if [ "$(echo "$line_text" | awk '{print $2}')" != script ] \
     && ! echo "$line_text" | grep -qw known-fail; then
     plus+=" +max_errors=1"
   fi
