@@ -123,10 +123,12 @@ class ita_mcast_cfg;
 
   // The clear sweep after reset (multicast replicator chapter): every group entry and every
   // list node reads zero. All of them in Lab-min; past 256 entries the first and the last 64
-  // of each table, where a sweep that starts or stops early leaves an entry behind.
+  // of each table, where a sweep that starts or stops early leaves an entry behind. Bulk reads
+  // (ita_env::bulk_begin: the port clocks stop on an idle block).
   task automatic check_clear(string when);
     logic                     [31:0] v;
     ita_pkg::ita_tbl_status_e        st;
+    env.bulk_begin();
     for (int unsigned t = 0; t < 2; t++) begin
       ita_pkg::ita_table_e table_id;
       int unsigned         n;
@@ -142,6 +144,7 @@ class ita_mcast_cfg;
         end
       end
     end
+    env.bulk_end();
   endtask
 
   // Group g as the software driver wrote it (the driver picks the list nodes), checked through
@@ -187,10 +190,11 @@ class ita_mcast_cfg;
     end
   endtask
 
-  // Every group and node the model holds, read back through the table access.
+  // Every group and node the model holds, read back through the table access (bulk reads).
   task automatic check_tables(string when);
     logic                     [31:0] v;
     ita_pkg::ita_tbl_status_e        st;
+    env.bulk_begin();
     for (int unsigned g = 0; g < mc.n_groups; g++) begin
       ita_mcast_model::group_t e;
       if (!mc.groups.exists(g)) continue;
@@ -208,6 +212,7 @@ class ita_mcast_cfg;
         ita_log::error($sformatf("%s: node %0d reads %08x (%s)", when, n, v, st.name()));
       end
     end
+    env.bulk_end();
   endtask
 
   // Builds (or rebuilds) group g from (port, queue) members: new nodes first, then the group

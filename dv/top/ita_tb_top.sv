@@ -80,12 +80,24 @@ module ita_tb_top;
     #(1111ps);
     forever #(CTRL_HALF) ctrl_clk = ~ctrl_clk;
   end
+  // A stopped stream clock (ctl.port_run low) holds its level and takes no time step until the
+  // clocks run again; it then waits for the next of its own edge times (first + k * PORT_HALF),
+  // so that a stop moves none of its edges.
+  function automatic realtime to_next_edge(realtime first);
+    longint since;
+    since = longint'($realtime - first);
+    return PORT_HALF - realtime'(since % longint'(PORT_HALF));
+  endfunction
   initial begin
     cpu_clk = 1'b0;
     #(91ps);
     forever begin
       #(PORT_HALF);
-      if (ctl.port_run !== 1'b0) cpu_clk = ~cpu_clk;
+      while (ctl.port_run === 1'b0) begin
+        wait (ctl.port_run !== 1'b0);
+        #(to_next_edge(91ps));
+      end
+      cpu_clk = ~cpu_clk;
     end
   end
 
@@ -118,7 +130,11 @@ module ita_tb_top;
       #(realtime'(173 * p + 37) * 1ps);
       forever begin
         #(PORT_HALF);
-        if (ctl.port_run !== 1'b0) clk = ~clk;
+        while (ctl.port_run === 1'b0) begin
+          wait (ctl.port_run !== 1'b0);
+          #(to_next_edge(realtime'(173 * p + 37) * 1ps));
+        end
+        clk = ~clk;
       end
     end
     assign port_clk[p] = clk;

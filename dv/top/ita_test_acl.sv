@@ -377,7 +377,11 @@ class ita_test_acl extends ita_test_base;
     hot_p    = 16'h5A5A;
     hot_s    = 16'hA5C3;
     env.install_stations(4, 2);
+    // The rule set-up and the hit counter reads run on an idle block: the port clocks stop
+    // meanwhile (the AXI4-Lite master keeps its random delays).
+    env.port_clocks_stop();
     setup_mode(ipv6);
+    env.port_clocks_run();
     stop_hot = 1'b0;
     for (int unsigned p = 0; p < env.np; p++) env.send_random(p, per_port);
     fork
@@ -385,10 +389,12 @@ class ita_test_acl extends ita_test_base;
       hot_rewrites();
     join
     env.drain();
+    env.port_clocks_stop();
     check_hit_counters(ipv6);
     // Mirror copies and the hot traffic oversubscribe some egress ports: frames lost to
     // admission or a full buffer are accounted by their drop counters (not a strict run).
     env.check_counters(1'b0, 1'b0);
+    env.port_clocks_run();
     if (env.model.edit.n_dscp == 0) ita_log::error("check did not run: no DSCP rewrite");
     ita_log::info($sformatf(
                   "acl mode %s: %0d rules written, %0d rewrites of rule %0d, %0d both / %0d neither frames, %0d lookups, %0d DSCP rewrites",

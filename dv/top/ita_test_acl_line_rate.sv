@@ -56,7 +56,10 @@ class ita_test_acl_line_rate extends ita_test_acl;
     longint unsigned                  drops;
     real                              rate;
     env.install_stations(4, 0);
+    // The table fill runs on an idle block: the port clocks stop meanwhile.
+    env.port_clocks_stop();
     fill_table();
+    env.port_clocks_run();
     env.line_rate_unicast(60);
     env.next_port_destinations();
     foreach (env.ports[p]) env.send_random(p, per_port);

@@ -28,6 +28,34 @@ class ita_test_aging extends ita_test_base;
     return {8'h06, 8'($urandom()), $urandom()};
   endfunction
 
+  // Sends one frame of every talker (to unknown destinations, dropped), then waits n core
+  // cycles in all: with the port clocks running until the block has taken the frames and
+  // TAKE_CYCLES more (their way through the ingress FIFOs, the parser and the lookup, which
+  // sets their hit bits), then with the port clocks stopped (an idle block: the sweeper runs on
+  // the core clock).
+  localparam int unsigned TAKE_CYCLES = 400;
+  task automatic talk(ref ita_station talkers[$], input longint unsigned n);
+    longint unsigned waited;
+    foreach (talkers[i]) begin
+      env.ports[talkers[i].port].send(ita_learn_frames::make(
+                                      talkers[i].port, talkers[i].mac, unknown_dst(), 12'd1));
+    end
+    waited = 0;
+    while (waited + 100 <= n
+           && (env.drivers_pending() != 0 || env.monitors_pending() != 0 || env.sb.pending() != 0))
+    begin
+      cycles(100);
+      waited += 100;
+    end
+    if (waited + TAKE_CYCLES <= n) begin
+      cycles(TAKE_CYCLES);
+      waited += TAKE_CYCLES;
+      env.port_clocks_stop();
+    end
+    cycles(n - waited);
+    env.port_clocks_run();
+  endtask
+
   // Writes a learned entry of port 2 into the highest free CAM place by index; the station is
   // silent from then on.
   task automatic direct_cam_entry(ref ita_station silent[$]);
@@ -131,11 +159,7 @@ class ita_test_aging extends ita_test_base;
     env.regs.set_aging(1'b1, 32'd8);
     n = 0;
     do begin
-      foreach (talkers[i]) begin
-        env.ports[talkers[i].port].send(ita_learn_frames::make(
-                                        talkers[i].port, talkers[i].mac, unknown_dst(), 12'd1));
-      end
-      cycles(4000);
+      talk(talkers, 4000);
       env.regs.learn_event(ita_pkg::LEARN_EVT_AGE_SWEEP, sweeps);
       n += 4000;
     end while (sweeps < sweeps0 + 3 && n < 2000000);
@@ -149,11 +173,7 @@ class ita_test_aging extends ita_test_base;
     // disable, and a talker silent from the disable on would be aged there.
     n = 0;
     do begin
-      foreach (talkers[i]) begin
-        env.ports[talkers[i].port].send(ita_learn_frames::make(
-                                        talkers[i].port, talkers[i].mac, unknown_dst(), 12'd1));
-      end
-      cycles(4000);
+      talk(talkers, 4000);
       env.regs.rd(ita_reg_addr_pkg::A_AGE_STATUS, v);
       n += 4000;
     end while (v[0] && n < 400000);

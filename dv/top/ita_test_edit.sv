@@ -132,6 +132,10 @@ class ita_test_edit extends ita_test_l3_base;
     int unsigned n0;
     int unsigned n_sent;
     bit          seen   [SLOTS];
+    // The batch's settings are written on an idle block (the last batch drained): the port
+    // clocks stop meanwhile (the AXI4-Lite master keeps its random delays) and run again for
+    // the batch's frames.
+    env.port_clocks_stop();
     if (!batch_empty && env.model.edit.mpls_ttl_uniform != batch_uniform)
       set_ttl_model(batch_uniform);
     for (int unsigned s = 0; s < SLOTS; s++) begin
@@ -190,6 +194,7 @@ class ita_test_edit extends ita_test_l3_base;
       if (st != ita_pkg::TBL_OK) ita_log::error($sformatf("station insert: %s", st.name()));
       stations.push_back(k);
     end
+    env.port_clocks_run();
     n0     = env.verdicts.size();
     n_sent = 0;
     for (int unsigned s = 0; s < SLOTS; s++) begin
@@ -405,6 +410,9 @@ class ita_test_edit extends ita_test_l3_base;
     int unsigned n_fwd;
     int unsigned n_grow;
     int unsigned n_shrink;
+    // The set-up before the corpus runs on an idle block: the port clocks stop (the first
+    // batch's frames start them again).
+    env.port_clocks_stop();
     sw_init();
     setup_routing();
     if (n_v4 < SLOTS || n_v6 < SLOTS) begin

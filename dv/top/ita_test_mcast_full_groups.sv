@@ -30,6 +30,9 @@ class ita_test_mcast_full_groups extends ita_test_base;
     int unsigned        nf;
     logic        [31:0] v;
     mcfg = new(env);
+    // The table set-up runs on an idle block: the port clocks stop meanwhile (the AXI4-Lite
+    // master keeps its random delays).
+    env.port_clocks_stop();
     mcfg.wait_ready();
     ng = mcfg.mc.n_groups;
     na = env.np + 1;
@@ -53,6 +56,7 @@ class ita_test_mcast_full_groups extends ita_test_base;
       end
     end
     ita_log::info($sformatf("%0d groups of %0d members each written", ng, na));
+    env.port_clocks_run();
     // Ethernet, IPv4 and UDP frames of random lengths: a random header stack can put bytes
     // that start with 4 or 6 under an MPLS label without room for the IP header they announce,
     // which the parser rightly flags as malformed and the resolver drops (no copy to count).

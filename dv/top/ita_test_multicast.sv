@@ -92,6 +92,9 @@ class ita_test_multicast extends ita_test_base;
     int unsigned queues[$];
     int unsigned ng;
     mcfg = new(env);
+    // The set-up runs on an idle block: the port clocks stop meanwhile (the AXI4-Lite master
+    // keeps its random delays).
+    env.port_clocks_stop();
     mcfg.wait_ready();
     mcfg.check_clear("after reset");
     env.install_stations(3, 1);
@@ -134,6 +137,7 @@ class ita_test_multicast extends ita_test_base;
     end
     env.set_miss_policy(ita_pkg::MISS_FLOOD);
     mcfg.check_tables("after set-up");
+    env.port_clocks_run();
   endtask
 
   function void traffic_knobs(bit bp);

@@ -50,8 +50,11 @@ class ita_test_obs_freeze extends ita_test_obs_base;
     return c;
   endfunction
 
+  // Every counter through the indirect TBL_COUNTER access, as bulk reads (ita_env::bulk_begin:
+  // the port clocks stop on an idle block, no AXI4-Lite delays).
   task automatic read_live(output logic [63:0] v[int unsigned]);
     v.delete();
+    env.bulk_begin();
     foreach (idx[i]) begin
       logic [63:0] x;
       env.regs.counter(1'b0, idx[i], x);
@@ -64,6 +67,7 @@ class ita_test_obs_freeze extends ita_test_obs_base;
       env.regs.counter(1'b0, ita_counter_model::port_idx(p, 3), x);
       v[ita_counter_model::port_idx(p, 3)] = x;
     end
+    env.bulk_end();
   endtask
 
   function void tx_counts(output longint unsigned f[], output longint unsigned b[]);
