@@ -109,8 +109,9 @@ JOBS=3`` and ``JOBS=2``, the compiler cache empty for each build): the Edge-swit
 coverage build 788 s of CPU in three C++ groups and 728 s in two, the Lab-min one 505 s in two;
 ``ita_lpm_tb`` (Lab-min, macro models; Verilator with the runner's unit flags, then its ``make -j1``
 without the cache) 294 s, of which Verilator 9 s and the C++ compiler the rest (the fast-path file
-at ``-O1`` about half of the make's wall-clock time, the cold code at ``-O0`` about a third, its two
-precompiled headers about a twentieth). The runs: ``line_rate_mixed`` (Edge-switch) 125 s of CPU for
+about half of the make's wall-clock time, the cold code about a third, its two precompiled headers
+about a twentieth; all at ``-O2`` then, the file list's ``-CFLAGS -O2`` coming after make's own
+options: below). The runs: ``line_rate_mixed`` (Edge-switch) 125 s of CPU for
 104,630 core cycles, 78,025 of them its 20,000 frames, about 19,300 the reset and the station set-up
 through AXI4-Lite, 6,600 the strict counter check; ``flush_deep_queue`` (Edge-switch) 182 s for
 172,593 core cycles. A profile of an Edge-switch run of that build (``acl``, ``perf record`` of 60
@@ -140,15 +141,106 @@ and 11.4 against 16.0, 15.1 and 13.5; ``acl`` 40.5 and 49.5 against 64.8, 69.8 a
 against 13.3 and 15.0 (the pair side by side: 54.4 against 59.7, 9 % less). No other test was run on
 these builds, and no whole suite.
 
-Estimate of ``.ci/run`` with both changes, per stage (CPU seconds; estimated from the figures above,
-not run; a warm compiler cache in brackets): set-up 11 (10); suite 13,436 (9,984) less about 1,000 s
-of top-level runs (9 % of Edge-switch runs and 23 % of Lab-min runs, taking the runs' 9,494 s as
-about 7,400 Edge-switch, 1,500 Lab-min and 600 unit and script runs, a split that was not measured)
-plus about 500 s of compile from a cold cache, so about 12,940 (8,980); mutants 1,580 (782) less the
-19 s measured and perhaps 50 s for the other twelve top-level mutants, about 1,510 (710); lint 211
-(197), elab 302 (280) and formal 12 (10) unchanged. In all about 14,990 from a cold cache and 10,190
-from a warm one: over the aim of about 10,000 either way. The measured run above (with both changes)
-cannot settle the estimate: it ran under contention, which inflates CPU time.
+This release's cuts to the CPU budget, with no test, seed, configuration or check dropped (the
+changed tests in the test plan, "CI CPU budget"):
+
+* The top-level testbenches' C++ in two groups whatever the job count (``dv/top/ita_top_build.sh``;
+  it took as many groups as jobs, six in the run above): every further group compiles the model's
+  headers again, about 60 s of CPU per group for the Edge-switch coverage testbench (788 s in three
+  against 728 s in two, above). On a two-core machine (``JOBS=2``) nothing changes.
+* A unit file list's ``-CFLAGS -O2`` (``ita_lpm_tb``, ``ita_sched_tb``, ``ita_obs_age_tb``) sets
+  the fast-path code's optimization only (``dv/run_tests.sh`` hands it to make as ``OPT_FAST``):
+  it came after make's own options, so the cold code (constructors, settle, coverage set-up)
+  compiled at ``-O2`` as well; it now stays at ``-O0`` as in every other build.
+* A stopped MAC or CPU stream clock takes no time step (``ita_tb_top``): it waits for
+  ``ctl.port_run`` and starts again at its next own edge time, so that no edge moves; before, it
+  woke every half period (nine clocks of unrelated phases) and only skipped its toggle. The
+  register-only set-up of ``acl``, ``acl_line_rate``, ``edit``, ``multicast``,
+  ``mcast_full_groups`` and ``aging``, and ``obs_freeze``'s live counter reads, run with the port
+  clocks stopped.
+* ``make mutants``: the unit benches of the common bench package (``dv/common/ita_ub_pkg.sv``) end
+  a mutant run at its first error too (``+max_errors=1``); other benches run to their end.
+* ``.ci/run`` gives the compiler cache an empty directory of the clone (``build/ci/ccache``), so
+  that its figure is a cold cache's on any machine; within the run, files that several builds
+  share with the same options (Verilator's run-time library, the software driver) compile once.
+
+Measured in a work tree of this release (``make coverage``'s runner, ``ITA_COVERAGE=1
+dv/run_tests.sh`` with ``JOBS=2`` and a name filter, one configuration each; no compiler cache;
+CPU seconds, user and system; the shared machine at a load of 27 to 39 on eight cores, which
+inflates CPU time against the run above, taken at about 12):
+* Builds: the Edge-switch coverage testbench 775 s (1,490 s of wall time) and the Lab-min one 535 s
+  (1,013 s), two groups each; ``ita_sched_tb`` (Lab-min; Verilator with the runner's unit flags
+  and ``--coverage-line``, then its ``make -j1``, the same generated C++ for both) 377 s with the
+  cold code at ``-O2`` as before and 342 s at ``-O0``, 35 s less (9 %). ``ita_lpm_tb`` and
+  ``ita_obs_age_tb`` were not measured with the change.
+* Lab-min runs, all passing: ``edit`` 148.7 and 148.6 (seeds 1 and 2), ``obs_freeze`` 85.6,
+  ``obs_counters`` 66.0 and 65.4, ``acl`` 41.8, ``multicast`` 29.0, 26.6 and 25.3 (seeds 1 to 3),
+  ``obs_hist`` 17.3 and 20.9, ``mcast_full_groups`` 18.4, ``aging`` 14.0, ``random_unicast`` 10.6
+  and 9.8: 728 s for the 15 runs. On the tree before the stopped clocks (its parent commit, built
+  and run later at a load of about 38): ``acl`` 52.0, ``multicast`` 32.4, 33.0 and 31.1, its
+  testbench 635 s for the same compile as the 535 s above: no saving above the load's noise.
+* Edge-switch runs (``dv/top/ita_top_run.sh`` on that build, two at a time, the limits and
+  plusargs of ``dv/tests.list``): ``obs_freeze`` 419 s, ``aging`` 285 s and ``acl`` 254 s, all
+  passing (``obs_freeze`` took 649 s in an earlier release, test plan, "Missed targets and failing
+  tests", on an older tree and before the counter reads' fast path: not a measure of this change).
+  No Edge-switch run was made on the tree before the change, so its saving there is not measured.
+
+Estimate of ``.ci/run`` on this tree, per stage (CPU seconds; the last measured run above less the
+cuts, each estimated from the figures named; not run):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 14 14 58
+
+   * - Stage
+     - Last run (measured)
+     - This tree (estimated)
+     - Basis
+   * - Set-up
+     - 16
+     - 16
+     - unchanged
+   * - Suite: builds
+     - 5,985
+     - about 5,510
+     - less about 400 for the two top-level testbenches in two groups instead of six (Edge-switch
+       four groups of 60 s, measured above; Lab-min four of about 40 s, scaled by its compile time,
+       not measured) and 70 for the two ``ita_sched_tb`` builds (35 s each, measured); the cold code
+       of ``ita_lpm_tb`` (three builds) and ``ita_obs_age_tb`` (two) not counted
+   * - Suite: runs
+     - 12,000
+     - about 12,000
+     - no saving counted: the stopped clocks' saving is not above the load's noise in Lab-min and
+       was not measured in Edge-switch
+   * - Mutants
+     - 1,827
+     - about 1,630
+     - less about 160 for the copy's Lab-min testbench in two groups and 35 for its
+       ``ita_sched_tb``; the unit benches' first-error stop not measured
+   * - Lint
+     - 261
+     - 261
+     - unchanged
+   * - Elab
+     - 388
+     - 388
+     - unchanged
+   * - Formal
+     - 16
+     - 16
+     - unchanged
+   * - All
+     - 20,554
+     - about 19,820
+     - over the aim of about 10,000; the runs are three fifths of it
+
+What is left is the runs, most of them Edge-switch (about 7,400 s of the 9,494 s of runs in the
+estimate of the previous release, a split that was not measured), and the unit testbenches'
+builds (the 30 of an earlier release took 2,510 s in its clean-clone run, test plan, "Missed
+targets and failing tests"): the design's clocked logic, cycle by cycle, under the traffic that
+the checks need, and the C++ of each testbench's parameter set. No further cut that keeps every
+check is made in this release; at these rates a two-core machine would need about 9,900 s (165
+minutes), over the 120-minute limit.
 
 Sign-off: synthesis
 -------------------

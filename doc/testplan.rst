@@ -2038,6 +2038,53 @@ changes were made (before the watchdog values, the fold of ``sw_driver``'s inser
 one task and, possibly, the drain's rule); the committed tree was not built for Edge-switch
 again.
 
+Cuts of this release (integration chapter, "Continuous integration", has the build changes and
+the estimate of the whole run). The tests below changed only in when the MAC and CPU stream
+clocks run: each phase that accesses registers alone on an idle block (no frame to send, none
+expected: ``ita_env::port_clocks_stop`` checks it and leaves the clocks running otherwise) now
+runs with them stopped, and a stopped clock takes no time step (``ita_tb_top``: it waits for
+``ctl.port_run`` and starts again at its next own edge time; before, it woke every half period
+and skipped its toggle). Every check, frame and set-up value is as before; the AXI4-Lite master
+keeps its random delays in these phases, apart from the bulk reads (``ita_env::bulk_begin``),
+which drop them as the counter check's reads already did (the delays are exercised by every
+other access, and the master's protocol checks stay on).
+
+* ``acl``: the rule set-up, and the hit-counter reads with the counter check after the drain.
+* ``acl_line_rate``: the table fill before the line-rate traffic.
+* ``edit``: each batch's settings and stations (after the last batch drained), and the routing
+  set-up before the corpus.
+* ``multicast``: the group set-up with its refused writes and table read-backs; the clear check
+  after reset and the table check (``ita_mcast_cfg``, also used by the other multicast tests)
+  as bulk reads.
+* ``mcast_full_groups``: the writing of every group.
+* ``aging``: each round of talker frames runs with the port clocks until the block has taken
+  every frame and 400 core cycles more (the frames' way through the ingress FIFOs, the parser
+  and the lookup, which sets their hit bits), then stopped for the rest of the round's 4,000
+  core cycles (the age sweeper runs on the core clock); the rounds, the sweeps counted and every
+  check are as before.
+* ``obs_freeze``: the live counter reads as bulk reads.
+
+Runs (coverage build, ``ITA_COVERAGE=1 dv/run_tests.sh`` with ``JOBS=2``, seed 1 unless named,
+CPU seconds; the shared machine at a load of 27 to 39 on eight cores):
+
+* Lab-min, all passing: ``acl`` 41.8, ``multicast`` 29.0, 26.6 and 25.3 (seeds 1 to 3), ``edit``
+  148.7 and 148.6 (seeds 1 and 2), ``mcast_full_groups`` 18.4, ``aging`` 14.0, ``obs_freeze``
+  85.6, and beside them ``obs_hist`` (seeds 1 and 2), ``obs_counters`` (seeds 1 and 2) and
+  ``random_unicast`` (seeds 1 and 2). The tree before the change (its parent commit, the same
+  runner, built and run about 40 minutes later at a load of about 38): ``acl`` 52.0,
+  ``multicast`` 32.4, 33.0 and 31.1, all passing; its testbench took 635 s to build against 535 s
+  for the same compile, so the load alone moved CPU time by about a fifth, and the runs' 16 to
+  20 % difference is not above that noise: the change's saving is not measured.
+* Edge-switch (``dv/top/ita_top_run.sh`` on the coverage testbench): ``acl`` 254,
+  ``obs_freeze`` 419 and ``aging`` 285, all passing; ``edit``, ``multicast``,
+  ``mcast_full_groups`` and ``acl_line_rate`` were not run to their end in Edge-switch on this
+  tree.
+
+Not seen failing first: these changes add no check. Not run on this tree: the other top-level
+tests (the clock change runs in all of them: a phase with the clocks stopped existed before in
+every test that reads counters or installs stations, ``ita_env::bulk_begin``), the unit benches
+and scripts, the whole suite and ``.ci/run``.
+
 Make targets
 ------------
 
