@@ -701,6 +701,21 @@ Figures named here are printed as ``FIGURE`` lines by the tests and collected by
        ``TBL_ERR_OP`` as an unknown operation; the abort in the sweep took the held
        ``INSERT``'s place and was answered only after the sweep (``TBL_ERR_OP``, taken by the
        next access as a wrong tag); the aborts at the root never answered
+   * - Prefix-match reset out of a random initial state: no property judges a register before
+       the first reset edge has set it
+     - ``ita_lpm_tb.rand_init`` (``+rand_init``; Lab-min behavioural and macro, Edge-switch
+       behavioural, seeds 1 to 32): the reset from time 0, the clear sweep, every level's
+       free-node count through the table access, lookups back to back during the sweep and
+       for 200 cycles after it
+     - no assertion or simulator error, both tables ready within the sweep's bound, every free
+       count the plan's node count, every lookup the empty model's miss
+     - Seen failing first on the design it targets (the merged update rule, whose sequencer's
+       range and node modules had properties without ``disable iff``): the Lab-min behavioural
+       and macro builds of this test, seeds 4 to 31, fail at seeds 13, 18 and 25, at the first
+       clock edge (5 ps), each with one assertion on the random initial state: ``a_merge_prefix``
+       (``ita_lpm_update_node``, IPv6) at 13, ``a_batch_complete`` (``ita_lpm_update_range``,
+       IPv4) at 18, ``a_range_bound`` (IPv6) at 25; the full ``ita_lpm_tb`` (macro build)
+       fails the same way at seeds 13, 18 and 25 of 4 to 40. RESULT_PENDING
    * - Routed IPv4 and IPv6 traffic on all ports mixed with bridged traffic; TTL 0 and 1
        traps, router-address and IPv4-options traps, route miss (drop, then trap), default
        routes, next hops of every action; route updates under traffic

@@ -24,7 +24,9 @@
 // Parameters: CONFIG_SEL (0 Edge-switch, 1 Lab-min), PERF. Plusargs: +test_name=<name>;
 // +short: the realistic mix at the configured count in both families and the worst
 // internal-prefix ranges only (the suite's Edge-switch run; the clustered sets at Edge-switch
-// are measured by the PERF build in make perf).
+// are measured by the PERF build in make perf); +rand_init: the reset out of the random
+// initial state alone (no assertion from the first edge on, the clear sweep, every level's
+// free count, lookups missing meanwhile and after), for the suite's runs over many seeds.
 module ita_lpm_tb #(
     parameter int unsigned CONFIG_SEL = 0,
     parameter bit          PERF       = 1'b0
@@ -41,6 +43,8 @@ module ita_lpm_tb #(
   localparam int unsigned TBL_WAIT_MAX = 60000;
   // The update-time target of the chapter's cycle budget, a quarter of the timeout.
   localparam int unsigned UPD_TARGET = 1024;
+  // Lookups back to back after the clear sweep of a +rand_init run.
+  localparam int unsigned RAND_INIT_LOOKUPS = 200;
   // Longest wait for the clear sweep after reset: the longer family's sweep and a margin.
   localparam int unsigned INIT_WAIT = ((lpm_init_cycles(
       CFG, 1'b1
@@ -900,6 +904,17 @@ module ita_lpm_tb #(
     for (int f = 0; f < 2; f++) check_free(f);
   endtask
 
+  // The run's verdict line and exit code.
+  task automatic verdict();
+    if (errors == 0) begin
+      $display("PASS %s", test_name);
+      ita_tb_exit(0);
+    end
+    if (first_miss != "") $display("FAIL %s: %s (%0d errors)", test_name, first_miss, errors);
+    else $display("FAIL %s: %0d errors", test_name, errors);
+    ita_tb_exit(1);
+  endtask
+
   // ------------------------------------------------------------------------------------------
   // Main
   // ------------------------------------------------------------------------------------------
@@ -907,8 +922,10 @@ module ita_lpm_tb #(
   initial begin
     int first_full;
     bit short_run;
+    bit rand_init;
     void'($value$plusargs("test_name=%s", test_name));
     short_run = $test$plusargs("short");
+    rand_init = $test$plusargs("rand_init");
     model     = new();
     lkp_valid = 1'b0;
     lkp       = '0;
@@ -917,6 +934,14 @@ module ita_lpm_tb #(
     repeat (4) @(negedge clk);
     lkp_on = 1'b1;
     do_reset(2);
+    if (rand_init) begin
+      lookup_burst(RAND_INIT_LOOKUPS);
+      lkp_on = 1'b0;
+      settle();
+      $display("%0d cycles out of a random initial state, %0d lookups checked", cycle, n_checked);
+      if (n_checked == 0) fail("no lookup checked");
+      verdict();
+    end
     if (!PERF) abort_cases();
     if (!PERF) begin
       ita_route_gen::mix_e mixes[$];
@@ -1072,12 +1097,6 @@ module ita_lpm_tb #(
       $display("FIGURE lpm_updates_seen_mixed %0d updates target <=0 %s", n_mixed_updates,
                (n_mixed_updates == 0) ? "PASS" : "FAIL");
     end
-    if (errors == 0) begin
-      $display("PASS %s", test_name);
-      ita_tb_exit(0);
-    end
-    if (first_miss != "") $display("FAIL %s: %s (%0d errors)", test_name, first_miss, errors);
-    else $display("FAIL %s: %0d errors", test_name, errors);
-    ita_tb_exit(1);
+    verdict();
   end
 endmodule
