@@ -715,7 +715,14 @@ Figures named here are printed as ``FIGURE`` lines by the tests and collected by
        clock edge (5 ps), each with one assertion on the random initial state: ``a_merge_prefix``
        (``ita_lpm_update_node``, IPv6) at 13, ``a_batch_complete`` (``ita_lpm_update_range``,
        IPv4) at 18, ``a_range_bound`` (IPv6) at 25; the full ``ita_lpm_tb`` (macro build)
-       fails the same way at seeds 13, 18 and 25 of 4 to 40. RESULT_PENDING
+       fails the same way at seeds 13, 18 and 25 of 4 to 40 (the Edge-switch build of the
+       test was not run on that tree). Passing with every property of
+       those two modules disabled in reset (``make test TESTS='^ita_lpm_tb(\..*)?$'``): all
+       96 runs of this test (about 0.1 s of CPU each), and ``ita_lpm_tb`` Lab-min behavioural
+       and macro seeds 1 to 3, ``ita_lpm_tb.init`` and ``ita_lpm_tb.edge`` (seed 2,
+       ``+short``; longest INSERT or DELETE 887 cycles) with it, 0 updates seen mixed;
+       ``routing`` Lab-min seeds 1 and 2 on the same tree (the Edge-switch top level was not
+       rebuilt with it)
    * - Routed IPv4 and IPv6 traffic on all ports mixed with bridged traffic; TTL 0 and 1
        traps, router-address and IPv4-options traps, route miss (drop, then trap), default
        routes, next hops of every action; route updates under traffic
@@ -2710,8 +2717,8 @@ m14  ``ita_queue_tbl`` 243         data     ``queue_tables`` (Lab-min)          
 m15  ``ita_em_ctrl`` 323           data     ``ita_exact_match_tb`` (Lab-min)             killed*
 m16  ``ita_obs_tracer`` 387        control  ``obs_trace`` (Lab-min)                      killed
 m17  ``ita_acl_match`` 266         data     ``acl`` (Lab-min)                            killed
-m18  ``ita_lpm_update_range`` 175  control  ``ita_lpm_tb`` (Lab-min)                     killed
-m19  ``ita_lpm_update_range`` 126  data     ``ita_lpm_tb`` (Lab-min)                     killed
+m18  ``ita_lpm_update_range`` 176  control  ``ita_lpm_tb`` (Lab-min)                     killed
+m19  ``ita_lpm_update_range`` 127  data     ``ita_lpm_tb`` (Lab-min)                     killed
 m20  ``ita_sync_2ff`` 34           data     ``ita_sync_2ff_tb`` (behavioural)            killed
 m21  ``ita_egress_port_tx`` 197    data     ``random_unicast`` (Lab-min)                 killed
 m22  ``ita_ingress_pack`` 210      control  ``ita_ingress_tb`` (Lab-min)                 killed

@@ -737,4 +737,7 @@ bank of the root and the short table live, lookups reading it, and a write into 
 alone never in a cycle with a lookup of it; a walk still alive at a level never having read its
 spare node while it was not linked; a swap only of a parent entry that points to the range's
 node, below the root; a flip only in a bank pass; at most one spare node linked; a pass other
-than a copy only inside the prefix's range.
+than a copy only inside the prefix's range. Every property is disabled while the reset is
+asserted (the sequencer's range and node modules take the reset for their assertions alone): at
+the first clock edge, before the reset has set them, the registers hold random initial values,
+which no property may judge.

@@ -756,6 +756,7 @@ module ita_lpm_update
       .V6 (V6)
   ) u_range (
       .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
       .i_state        (state_r),
       .i_advance      (fill_advance),
       .i_rd_issue     ((state_r == ST_RANGE_RD) && mem_can_issue),
@@ -791,6 +792,7 @@ module ita_lpm_update
       .V6 (V6)
   ) u_node (
       .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
       .i_key       (key_r),
       .i_len       (len_r),
       .i_nh        (nh_r),

@@ -17,6 +17,7 @@ module ita_lpm_update_node
     parameter bit       V6  = 1'b0
 ) (
     input  logic                                i_clk,
+    input  logic                                i_rst_n,       // assertions only
     // the request and the walk
     input  logic           [     LPM_KEY_W-1:0] i_key,         // masked to i_len
     input  logic           [     LPM_LEN_W-1:0] i_len,
@@ -174,7 +175,7 @@ module ita_lpm_update_node
 `ifndef SYNTHESIS
   // Only a leaf is pushed down.
   property p_push_leaf;
-    @(posedge i_clk) i_load |-> (i_word.link == LINK_LEAF);
+    @(posedge i_clk) disable iff (!i_rst_n) i_load |-> (i_word.link == LINK_LEAF);
   endproperty
   a_push_leaf :
   assert property (p_push_leaf)
@@ -182,7 +183,7 @@ module ita_lpm_update_node
 
   // A merge moves a leaf or a valid slot, and the prefix is longer than the parent level ends.
   property p_merge_prefix;
-    @(posedge i_clk) i_merge |->
+    @(posedge i_clk) disable iff (!i_rst_n) i_merge |->
         (i_merge_slot ? (i_slot.valid && merge_rel != '0) : (i_word.link == LINK_LEAF)) &&
         (32'(o_merge_word.link_len) > lpm_lvl_begin(
         CFG, V6, i_lvl
@@ -194,7 +195,7 @@ module ita_lpm_update_node
 
   // The pushed-down prefix is longer than the parent level ends.
   property p_push_length;
-    @(posedge i_clk) i_load |=> (32'(o_q_len) > lpm_lvl_begin(
+    @(posedge i_clk) disable iff (!i_rst_n) i_load |=> (32'(o_q_len) > lpm_lvl_begin(
         CFG, V6, q_lvl_r
     ));
   endproperty

@@ -17,6 +17,7 @@ module ita_lpm_update_range
     parameter bit       V6  = 1'b0
 ) (
     input  logic                              i_clk,
+    input  logic                              i_rst_n,          // assertions only
     input  ita_lpm_seq_st_e                   i_state,
     input  logic                              i_advance,        // a new node's write issued
     input  logic                              i_rd_issue,       // a range read issued
@@ -213,11 +214,12 @@ module ita_lpm_update_range
 `ifndef SYNTHESIS
   // A range never runs past its last index, and a replacement is shorter than the prefix.
   property p_range_bound;
-    @(posedge i_clk) (i_state == ST_RANGE_WR || i_state == ST_NODE_FILL) |-> (idx_r <= last_r) &&
+    @(posedge i_clk) disable iff (!i_rst_n)
+    (i_state == ST_RANGE_WR || i_state == ST_NODE_FILL) |-> (idx_r <= last_r) &&
         ((i_state != ST_RANGE_WR) || (wr_j_r <= batch_last));
   endproperty
   property p_batch_bound;
-    @(posedge i_clk) (i_state == ST_RANGE_RD) |-> (rd_j_r <= batch_last);
+    @(posedge i_clk) disable iff (!i_rst_n) (i_state == ST_RANGE_RD) |-> (rd_j_r <= batch_last);
   endproperty
   a_range_bound :
   assert property (p_range_bound)
@@ -228,14 +230,16 @@ module ita_lpm_update_range
 
   // The batch's words are all back before its writes start.
   property p_batch_complete;
-    @(posedge i_clk) (i_state == ST_RANGE_WR) |-> (rx_j_r == batch_idx_t'(batch_last + 1'b1));
+    @(posedge i_clk) disable iff (!i_rst_n)
+    (i_state == ST_RANGE_WR) |-> (rx_j_r == batch_idx_t'(batch_last + 1'b1));
   endproperty
   a_batch_complete :
   assert property (p_batch_complete)
   else $error("%m: range write before the batch's reads returned");
 
   property p_rep_shorter;
-    @(posedge i_clk) (i_state == ST_RANGE_WR && i_op == TBL_OP_DELETE && rep_valid_r) |->
+    @(posedge i_clk) disable iff (!i_rst_n)
+    (i_state == ST_RANGE_WR && i_op == TBL_OP_DELETE && rep_valid_r) |->
         (rep_len_r < i_len);
   endproperty
   a_rep_shorter :
@@ -244,7 +248,7 @@ module ita_lpm_update_range
 
   // A pass that is not a copy stays inside the prefix's range.
   property p_pass_in_range;
-    @(posedge i_clk) (i_state == ST_RANGE_WR && !i_copy) |-> in_range;
+    @(posedge i_clk) disable iff (!i_rst_n) (i_state == ST_RANGE_WR && !i_copy) |-> in_range;
   endproperty
   a_pass_in_range :
   assert property (p_pass_in_range)
