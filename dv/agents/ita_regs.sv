@@ -55,12 +55,26 @@ class ita_regs;
                      input int unsigned n_wdata, input int unsigned n_rdata, input bit want_index,
                      output logic [1:0] cmd_resp, output ita_pkg::ita_tbl_status_e status,
                      output logic [23:0] result_index, output logic [127:0] rdata);
-    logic [31:0] v;
-    logic [ 1:0] resp;
-    rdata        = '0;
-    result_index = '0;
+    tbl_load(index, wdata, n_wdata);
+    tbl_issue(table_id, op, index, n_rdata, cmd_resp, status, result_index, rdata);
+  endtask
+
+  // The first half of tbl: TBL_INDEX and the data words.
+  task automatic tbl_load(input logic [23:0] index, input logic [127:0] wdata,
+                          input int unsigned n_wdata);
     wr(A_TBL_INDEX, 32'(index));
     for (int unsigned i = 0; i < n_wdata; i++) wr(A_TBL_WDATA0 + 16'(4 * i), wdata[32*i+:32]);
+  endtask
+
+  // The second half of tbl: the TBL_CMD write with go (answered when the access has ended),
+  // then the status, TBL_RESULT_INDEX and n_rdata data words.
+  task automatic tbl_issue(input ita_pkg::ita_table_e table_id, input ita_pkg::ita_tbl_op_e op,
+                           input logic [23:0] index, input int unsigned n_rdata,
+                           output logic [1:0] cmd_resp, output ita_pkg::ita_tbl_status_e status,
+                           output logic [23:0] result_index, output logic [127:0] rdata);
+    logic [31:0] v;
+    rdata        = '0;
+    result_index = '0;
     m.write(A_TBL_CMD, {1'b1, 20'h0, 3'(op), 3'h0, 5'(table_id)}, 4'hF, cmd_resp);
     rd(A_TBL_STATUS, v);
     status = ita_pkg::ita_tbl_status_e'(v[4:2]);
