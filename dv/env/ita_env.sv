@@ -581,45 +581,82 @@ class ita_env;
     return n;
   endfunction
 
+  // Where the block may still hold a frame that can leave it, "" when nowhere (the drain's end
+  // condition), from the statistics events (interfaces chapter, "Statistics events"), the
+  // buffer manager's free-cell count and the testbench's monitors:
+  // - before the core bus: frames the ingress monitors completed, less those the ingress
+  //   aggregator put on the bus (o_evt_rx) or dropped before it (o_evt_idrop);
+  // - on the bus until its decision: a packet the parser took (ita_probe); from its first word
+  //   on it holds cells, unless the buffer refused it, and then it cannot leave;
+  // - in the buffer: a cell held (o_free_cells below every cell), a copy descriptor in use;
+  // - after the dequeue: copies dequeued (o_evt_deq) less the frames the egress monitors
+  //   completed (the editor and the egress ports drop nothing).
+  // Each stage is seen by one of these until the next one sees it. A count that does not
+  // balance (a reset of the core or of a port alone loses frames in flight) is not empty.
+  function string holding();
+    longint n_in;
+    longint n_out;
+    longint n_bus;
+    string  where;
+    if (!ita_queue_occ::cells_seen || !ita_queue_occ::evt_seen) return " (no occupancy probe)";
+    n_in  = cpu.rx_mon.frames + cpu.rx_mon.vif.mq_len.size();
+    n_out = cpu.tx_mon.frames + cpu.tx_mon.vif.mq_len.size();
+    foreach (ports[p]) begin
+      n_in += ports[p].rx_mon.frames + ports[p].rx_mon.vif.mq_len.size();
+      n_out += ports[p].tx_mon.frames + ports[p].tx_mon.vif.mq_len.size();
+    end
+    n_bus = ita_queue_occ::n_evt_rx + ita_queue_occ::n_evt_idrop;
+    where = "";
+    if (n_in != n_bus) where = {where, $sformatf(" %0d frames before the bus", n_in - n_bus)};
+    if (ita_probe::bus_pkts.size() != 0)
+      where = {where, $sformatf(" %0d packets before their decision", ita_probe::bus_pkts.size())};
+    if (ita_queue_occ::free_cells != cfg.buffer_bytes / ita_pkg::CELL_BYTES)
+      where = {where, $sformatf(" %0d free cells", ita_queue_occ::free_cells)};
+    if (ita_queue_occ::copy_desc_in_use != 0)
+      where = {where, $sformatf(" %0d copy descriptors", ita_queue_occ::copy_desc_in_use)};
+    if (ita_queue_occ::n_evt_deq != n_out) begin
+      where = {where, $sformatf(" %0d copies after the dequeue", ita_queue_occ::n_evt_deq - n_out)};
+    end
+    return where;
+  endfunction
+
   // Waits until every driver has sent its frames, the model has taken them (monitors_pending)
-  // and every expected frame has been seen, or until nothing has been delivered for idle_limit
-  // core cycles (the watchdog: the remaining frames become missing and must be explained by
-  // the counters), or max_cycles pass. Once no queue has held a cell and no copy descriptor
-  // has been in use for QUIET_CYCLES of those idle cycles (the queue manager's cell counts,
-  // ita_queue_occ), no frame can still leave the block (the ingress and egress paths take far
-  // fewer cycles), and the wait ends there: the frames still expected are missing just the
-  // same, and must be explained by the counters.
+  // and every expected frame has been seen, or until the block holds no frame that can still
+  // leave it (holding: the frames still expected are missing, and must be explained by the
+  // counters), or until nothing has been delivered for idle_limit core cycles (the watchdog:
+  // a frame held that long is missing just the same), or max_cycles pass.
   // Without close_at_end the frames still expected stay expected (a pause between phases).
-  localparam longint unsigned QUIET_CYCLES = 3000;
   task automatic drain(input longint unsigned idle_limit = 20000,
                        input longint unsigned max_cycles = 2000000, input bit close_at_end = 1'b1);
     longint unsigned cyc;
     longint unsigned idle;
     longint unsigned last_matched;
-    longint unsigned quiet;
+    string           where;
     cyc          = 0;
     idle         = 0;
-    quiet        = 0;
     last_matched = sb.n_matched;
     while (cyc < max_cycles) begin
       #(100 * 1600ps);
       cyc += 100;
       if (drivers_pending() == 0 && monitors_pending() == 0 && sb.pending() == 0) break;
-      if (ita_queue_occ::queues_holding_cells == 0 && ita_queue_occ::copy_desc_in_use == 0) begin
-        quiet += 100;
-      end else begin
-        quiet = 0;
-      end
       if (sb.n_matched != last_matched || drivers_pending() != 0 || monitors_pending() != 0) begin
         idle         = 0;
-        quiet        = 0;
         last_matched = sb.n_matched;
       end else begin
         idle += 100;
-        if (idle >= idle_limit || quiet >= QUIET_CYCLES) begin
-          ita_log::info(
-              $sformatf(
-              "drain: no progress for %0d core cycles, %0d frames pending", idle, sb.pending()));
+        where = holding();
+        if (where == "") begin
+          ita_log::info($sformatf(
+                        "drain: the block holds no frame, %0d frames pending", sb.pending()));
+          break;
+        end
+        if (idle >= idle_limit) begin
+          ita_log::info($sformatf(
+                        "drain: no progress for %0d core cycles, %0d frames pending; held:%s",
+                        idle,
+                        sb.pending(),
+                        where
+                        ));
           break;
         end
       end

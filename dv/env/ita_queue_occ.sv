@@ -5,7 +5,12 @@
 // core reset (ita_desc_probe), zero when every copy has left; copy_descs_free is the queue
 // manager's count of free copy descriptors; copy_ts_checked counts the copies whose enqueue
 // timestamp ita_copy_ts_check compared (uc_ts_checked the unicast packets, uc_ts_exact those
-// two cycles before their enqueue event). Static members: one block per simulation.
+// two cycles before their enqueue event). free_cells is the buffer manager's free-cell count
+// (ita_queue_probe), which also keeps the last cycle with no free cell or no free copy
+// descriptor (last_exhausted_cycle); n_evt_rx, n_evt_idrop and n_evt_deq count the
+// statistics events of frames put on the core bus, frames dropped before it and copies
+// dequeued since the core reset (ita_obs_evt_probe). Static members: one block per
+// simulation.
 class ita_queue_occ;
   static int unsigned     qpp                      = 8;
   static bit              nonempty            [$];
@@ -21,6 +26,31 @@ class ita_queue_occ;
   // Set by a test that reorders a queue's entries through its pointers: the enqueue events no
   // longer name the dequeued packet, so the unicast timestamp check stops.
   static bit              uc_ts_off                = 1'b0;
+  static int unsigned     free_cells               = 0;
+  static bit              cells_seen               = 1'b0;
+  static longint unsigned n_evt_rx                 = 0;
+  static longint unsigned n_evt_idrop              = 0;
+  static longint unsigned n_evt_deq                = 0;
+  static bit              evt_seen                 = 1'b0;
+  // The last core cycle with no free cell in either bank or no free copy descriptor (-1:
+  // none since the core reset), and the buffer-exhaustion drops checked against it.
+  static longint          last_exhausted_cycle     = -1;
+  static longint unsigned n_exh_drops_checked      = 0;
+
+  static function void evt_reset();
+    last_exhausted_cycle = -1;
+    n_evt_rx             = 0;
+    n_evt_idrop          = 0;
+    n_evt_deq            = 0;
+    evt_seen             = 1'b1;
+  endfunction
+
+  static function void evt(bit rx, bit idrop, bit deq);
+    evt_seen = 1'b1;
+    if (rx) n_evt_rx++;
+    if (idrop) n_evt_idrop++;
+    if (deq) n_evt_deq++;
+  endfunction
 
   // In reset (and so at the test's first reset, after the random state before it): nothing
   // in use, nothing counted.

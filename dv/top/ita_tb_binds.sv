@@ -81,7 +81,8 @@ bind ita_queue_manager ita_queue_probe #(
     .rst_n     (i_rst_n),
     .q_nonempty(o_q_nonempty),
     .q_cells   (o_q_cells),
-    .cd_free   (32'(u_copy_free.free_total))
+    .cd_free   (32'(u_copy_free.free_total)),
+    .free_cells(32'(i_free_cells))
 );
 
 // Queue manager: every copy's enqueue timestamp against the cycle of its enqueue event.

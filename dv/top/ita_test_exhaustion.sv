@@ -7,7 +7,8 @@
 // drain ends with the exact leak check (every cell free, no admission usage, no copy
 // descriptor in use: ita_drain_check), so no cell may be lost. The same flood is repeated, and
 // unpaused traffic afterwards must pass with no drop. Both kinds of drop must have occurred
-// over the two floods.
+// over the two floods, each checked at its drop event against the buffer's state (no free cell
+// or no free copy descriptor shortly before it, ita_obs_evt_probe).
 class ita_test_exhaustion extends ita_test_base;
   function new(ita_env env);
     super.new("exhaustion", env);
@@ -84,6 +85,13 @@ class ita_test_exhaustion extends ita_test_base;
       ita_log::info($sformatf("both floods: %0d buffer-full, %0d aborted", full, abort));
       if (abort == 0) ita_log::error("no frame hit exhaustion in its middle (corner not reached)");
       if (full == 0) ita_log::error("no frame found the buffer full at its start");
+      // Every such drop was checked against the buffer's state (ita_obs_evt_probe).
+      if (ita_queue_occ::n_exh_drops_checked < full + abort)
+        ita_log::error($sformatf(
+                       "check did not run: %0d of %0d exhaustion drops checked at their event",
+                       ita_queue_occ::n_exh_drops_checked,
+                       full + abort
+                       ));
       // Unpaused traffic after recovery: no further drop.
       miss0 = env.sb.missing.size();
       foreach (env.ports[p]) env.send_random(p, 40);

@@ -16,6 +16,7 @@ package ita_top_tests_pkg;
   `include "ita_test_burst_accept.sv"
   `include "ita_test_idle_latency.sv"
   `include "ita_test_cpu_write_race.sv"
+  `include "ita_test_drain_held_frame.sv"
   `include "ita_test_counters.sv"
   `include "ita_test_rx_error.sv"
   `include "ita_test_exhaustion.sv"
@@ -200,6 +201,11 @@ package ita_top_tests_pkg;
       end
       "cpu_write_race": begin
         ita_test_cpu_write_race t;
+        t = new(env);
+        return t;
+      end
+      "drain_held_frame": begin
+        ita_test_drain_held_frame t;
         t = new(env);
         return t;
       end
