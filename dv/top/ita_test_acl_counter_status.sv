@@ -3,7 +3,10 @@
 // counters are read only: WRITE answers TBL_ERR_OP at any index (in range: 0, 1, 100, 511 in
 // Edge-switch, 0, 1, 8, 15 in Lab-min; and the first index past the table), and so do INSERT,
 // DELETE and SEARCH; a READ of an index of R4 or more answers TBL_ERR_RANGE; a READ in range
-// answers TBL_OK with the count of the model (no traffic: zero frames and bytes). The
+// answers TBL_OK with the count of the model. Before the accesses, a permit rule on the
+// ingress port field of the key is written at each in-range index (the k-th on port k) and
+// k + 1 frames are sent from port k, so that every in-range counter holds its own non-zero
+// count of frames and bytes: a READ of the wrong row or of zeros differs from the model. The
 // expected status of every access comes from the ACL model (ita_acl_model::counter_status),
 // its AXI response from the register reference (SLVERR for every error but TBL_ERR_MISS and
 // TBL_ERR_FULL). The counters are read again at the end: no refused access changed them.
@@ -65,6 +68,35 @@ class ita_test_acl_counter_status extends ita_test_base;
     if (r4 <= 100) in_range[2] = r4 / 2;
     n_checked = 0;
     n_err     = 0;
+    // Distinct counts in the in-range rows: rule in_range[k] permits the frames of port k.
+    env.install_stations(1, 0);
+    acl.ctrl(1'b1, 1'b0);
+    acl.wait_ready();
+    acl.profile(0, '0);
+    foreach (in_range[k]) begin
+      bit [367:0] value;
+      bit [367:0] mask;
+      value      = '0;
+      mask       = '0;
+      value[3:0] = 4'(k);
+      mask[3:0]  = 4'hF;
+      acl.rule_write(in_range[k], 1'b1, value, mask, 0);
+      acl.wait_ready();
+    end
+    foreach (in_range[k]) begin
+      env.seq[k].w_known   = 100;
+      env.seq[k].w_unknown = 0;
+      env.seq[k].w_cpu     = 0;
+      env.seq[k].w_same    = 0;
+      env.send_random(k, k + 1);
+    end
+    env.drain();
+    foreach (in_range[k]) begin
+      if (!env.model.acl.hits.exists(in_range[k]) || env.model.acl.hits[in_range[k]] != k + 1)
+        ita_log::error(
+            $sformatf(
+            "check did not run: rule %0d not hit %0d times in the model", in_range[k], k + 1));
+    end
     foreach (in_range[i]) check_access(ita_pkg::TBL_OP_WRITE, in_range[i]);
     check_access(ita_pkg::TBL_OP_WRITE, r4);
     check_access(ita_pkg::TBL_OP_INSERT, 0);
@@ -74,6 +106,7 @@ class ita_test_acl_counter_status extends ita_test_base;
     check_access(ita_pkg::TBL_OP_READ, r4 + 1);
     check_access(ita_pkg::TBL_OP_READ, 24'hFF_FFFF);
     foreach (in_range[i]) check_access(ita_pkg::TBL_OP_READ, in_range[i]);
+    env.check_counters(1'b1, 1'b0);
     ita_log::info($sformatf(
                   "%0d TBL_ACL_COUNTER accesses (R4 = %0d), %0d wrong answers", n_checked, r4, n_err
                   ));
