@@ -171,7 +171,10 @@ package ita_top_tests_pkg;
       end
       "tbl_owner_stall": begin
         ita_test_tbl_owner_stall t;
-        t = new(env, edge_cfg ? 400 : 250, edge_cfg ? 100 : 70);
+        // Lab-min: half the frames to known stations, so that each egress port is offered
+        // about 73 % of what it sends of back-to-back 60-byte frames (test plan, "Verification
+        // closure"): with 70 % the buffer fills in a long enough run whatever the owners do.
+        t = new(env, edge_cfg ? 400 : 250, edge_cfg ? 100 : 50);
         return t;
       end
       "fast_table_read": begin
