@@ -62,7 +62,10 @@ configuration (``dv/top/ita_top_build.sh``; ``make test`` runs the lines of ``dv
 * Scoreboard (``ita_scoreboard``): byte-for-byte comparison, in order per (egress port,
   ingress port, queue). A frame passed over is *missing* and must be explained by the block's
   timing-dependent drop counters (ingress overflow, buffer full, abort on exhaustion,
-  admission); strict tests allow no missing frame.
+  admission); strict tests allow no missing frame. Every buffer-full and exhaustion drop event
+  must follow a cycle with no free cell or no free copy descriptor (``ita_obs_evt_probe``).
+  The drain (``ita_env::drain``) waits for the expected frames until the block holds no frame
+  that can still leave it ("Verification closure: checks that can fail").
 * Coverage (``ita_coverage``, read from the ``--coverage-user`` data, since the covergroup API
   returns 0 in this simulator): ``cg_stack`` (VLAN, MPLS, L3, extension headers, L4, malformed
   cause, size, port and their crosses), ``cg_fate`` (drop and trap reasons, delivered),
@@ -741,15 +744,18 @@ Corner cases
      - reached by chance in Edge-switch (6 collisions in seed 1, 2 of 9 stages, all under
        back-pressure); not in Lab-min; no directed test (known issue)
    * - A learn or CPU write to the entry being looked up in the same cycle
-     - ``cpu_write_race`` (Edge-switch, Lab-min): a CPU write; ``learning`` phase 6 (Edge-switch,
-       Lab-min): a station move learned while a stream to the station runs (frames in the
-       window may take either port)
+     - ``cpu_write_race`` (Edge-switch, Lab-min): CPU writes and learns (station moves), each
+       deposited while a stopped-core backlog of frames to the key is looked up at the bus
+       rate; ``learning`` phase 6 (Edge-switch, Lab-min): a station move learned while a stream
+       to the station runs (frames in the window may take either port)
      - every destination lookup of the key against the read-after-write rule at the
        exact-match ports (the port of the last write deposited in cycle ``d`` with ``d - 1`` at
-       or before its request cycle); at the frame level, per ingress port the switch from the
+       or before its request cycle); the lookups read in the deposit cycle (same-cycle) and
+       from the pending register before its drain are counted per deposit, at least three
+       same-cycle reads for each kind; at the frame level, per ingress port the switch from the
        old to the new port happens once
-     - passing (Edge-switch and Lab-min, seed 1; Edge-switch: 1,143 lookups of the key, 6
-       deposits, none against the rule; 449 frames in the frame-level windows)
+     - passing; same-cycle reads counted and required ("Verification closure: checks that can
+       fail"), and the test fails with the forwarding removed in a copy
    * - A tuser error on the last beat after cells were allocated
      - ``rx_error`` (Edge-switch, Lab-min): 129..1522-byte frames, a third errored
      - ``cg_fate`` bin ``DROP_RX_ERROR``; buffer capacity while paused before and after
@@ -1749,9 +1755,10 @@ builds them).
        (deposit cycles). Planted: no read-after-write forwarding at all in the bucket memory
        (and its assertions taken out of the copy): both the old and the new ``cpu_write_race``
        passed (Lab-min, seed 1; new: 671 lookups, 0 against the rule). The rule is checked
-       exactly, but this traffic puts almost no lookup of the key between a deposit and its
-       drain (the drain takes the next idle slot): the stimulus misses the hazard (known
-       issue)
+       exactly, but that traffic put almost no lookup of the key between a deposit and its
+       drain (the drain takes the next idle slot). The test's stimulus is now a stopped-core
+       backlog with a minimum of same-cycle reads ("Verification closure: checks that can
+       fail"), which the same fault fails
    * - The exact-match unit bench accepted old or new until the response
      - ``ita_exact_match_tb`` records, per access, the first and the last deposit that touches
        the access's key (a row deposit into one of its two buckets, or a CAM write) and judges
@@ -1928,10 +1935,11 @@ the simulator from the runner's ``times.txt``, builds without coverage, seed 1):
   its cycle watchdog (1,200,000 and 400,000 core cycles, about three and five times the
   cycles measured), which comes before its CPU limit (1,200 and 600 s) at this machine's
   speed with room to spare, so the verdict no longer depends on the machine's speed.
-* ``ita_env::drain`` ends its wait once no queue has held a cell and no copy descriptor has
-  been in use for 3,000 idle core cycles (it waited 20,000 idle cycles whenever a frame was
-  missing, for example after a reset under traffic); the frames still expected are missing
-  as before and must be explained by the counters.
+* ``ita_env::drain`` ends its wait once the block holds no frame that can still leave it
+  (the exact condition of "Verification closure: checks that can fail"); the frames still
+  expected are missing and must be explained by the counters. The measurements below were
+  made with the condition it replaces: no queue holding a cell and no copy descriptor in use
+  for 3,000 idle core cycles.
 
 .. list-table::
    :header-rows: 1
@@ -3943,3 +3951,211 @@ CONFIG=<edge_switch|lab_min> JOBS=2``, seed 1 unless named.
   clocks in Edge-switch (248,167 cells), and -114.1 ps (49 failing endpoints, all in the packet
   editor's in-place stage) and +616.3 ps in Lab-min (87,331 cells); the tree before the change
   gives -71.4 ps (53 failing endpoints in the same stage) and +697.4 ps in Lab-min.
+
+Verification closure: checks that can fail
+------------------------------------------
+
+Faults planted in a copy of the tree (never committed; each switched on by a plusarg in that
+copy, with the RTL assertion that watches the faulty line switched off with it, so that the
+verdict is the testbench's), Lab-min, seed 1; every run through ``dv/top/ita_top_run.sh`` on
+the copy's testbench (``dv/top/ita_top_build.sh lab``). "Fails" quotes the verdict.
+
+``cpu_write_race``
+~~~~~~~~~~~~~~~~~~
+
+The test makes the requirements' corner case (a learn or CPU write to the entry being looked
+up in the same cycle) by construction. The ports other than the target's two send frames of
+60 to 124 bytes to the target; for each race the testbench stops the core clock for 200 port
+cycles, so the ingress FIFOs fill with about 20 frames a port, and runs it again: the backlog
+reaches the exact-match engine at the bus rate, every lookup of the target key. A CPU race
+issues ``TBL_CMD`` (INSERT, update in place to the other port; index and data written before)
+as the core restarts; a learn race sends one frame with the target as its source from the
+other port during the stop (a station move, the entry made dynamic first, learning on for the
+target's two ports only). From the probes (``ita_em_probe``: request cycles and responses;
+``ita_em_write_probe``: deposit cycles) the test counts, per deposit in cycle ``d``, the
+lookups of the target read in ``d`` (request in ``d - 1``: same-cycle) and those read from the
+pending register (request from ``d`` until the first cycle without a request, so read before
+the first idle slot, which the drain needs). Races of each kind repeat until three same-cycle
+reads are counted (at least 4, at most 40 races); fewer fails the test. Every lookup of the key
+is judged by the read-after-write rule, as before.
+
+* Seen failing first, on the design: with ``TBL_CMD`` issued into the stopped core, no race
+  of 40 of either kind had a same-cycle or pending read: the deposit came in every race one
+  cycle before the backlog's first lookup (Lab-min: 15 and 16 core cycles after the restart),
+  so the count check failed (``CPU writes: 0 same-cycle reads in 40 races, the check needs 3
+  (2 errors)``). With ``TBL_CMD`` issued at the restart, the crossing puts the deposit inside
+  the backlog.
+* Passing on the design, seed 1. Lab-min: 12 CPU races (3 same-cycle and 2 pending reads) and
+  14 learn races (3 same-cycle, 5 pending), 1,040 lookups of the target, 28 deposits, none
+  against the rule, 12.1 CPU seconds. Edge-switch: 12 CPU races (3 same-cycle, 8 pending) and 5
+  learn races (3 same-cycle, 5 pending), 2,040 lookups, 19 deposits, none against the rule,
+  34.3 CPU seconds.
+* Planted: no read-after-write forwarding in ``ita_em_buckets`` (``fwd_r`` 0): fails, ``lookup
+  of the target presented in cycle 7500: hit 1 port 3, the rule says port 2 (10 errors)``, 13
+  lookups against the rule (every same-cycle and pending read). No forwarding of a
+  same-cycle deposit (``fwd_r <= fwd_pend``): fails the same way, 6 lookups against the rule
+  (the six same-cycle reads). The earlier test passed with the first fault (above).
+
+``tbl_owner_stall`` in Lab-min
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+On the branch that made each owner silent in turn the Lab-min run failed (the buffer filled
+during the buffer manager's silent phase); the tree before this change passed. Both were
+run again with ``+stall_only=4`` (the buffer manager's phase alone) on copies with a
+diagnostic probe (not committed) that printed, every 256 core cycles, the buffer manager's
+``o_free_cells`` and the statistics events (frames on the bus, drops by reason, frames sent
+per egress port):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 39 39
+
+   * - Measured
+     - Branch tip (the failing tree)
+     - Tree before this change
+   * - Verdict
+     - fails: ``55 frames were not delivered (strict run) (7 errors)``, 84 ``DROP_BUFFER_FULL``
+     - passes
+   * - Frames offered per egress port (60 bytes, 70 % of line rate to known stations)
+     - 42.5 per 1,024 core cycles
+     - 42.5 per 1,024 core cycles
+   * - Frames sent per egress port once every port is backlogged
+     - 39.4 per 1,024 (one per 26.0 cycles), all four ports alike, from cycle 18,400
+     - 41.7 per 1,024 (one per 24.6 cycles), from cycle 27,600
+   * - Free cells
+     - 240 at cycle 16,384, 163 when the silent READ starts (24,399), 0 at 37,900
+     - 182 at the fewest (end of the phase); in the whole run (every owner), 89 at the fewest
+       (cycle 84,700) before the traffic ends
+
+Finding: the buffer filled with no part played by the silent owner. The test's Lab-min load
+(line-rate 60-byte frames, 70 % to known stations, port ``p`` to the stations of port
+``p + 1``) offers each egress port more than it sends with every port backlogged, on both
+trees, so free cells fall from the first backlog on, before the buffer manager is made silent.
+The tree before this change sends about 6 % more per port, and its table accesses are shorter
+(``TBL_RESULT_INDEX`` and the data words read back to back), so its run ends with cells left:
+its pass was a margin of time, not a fix; a longer run fills its buffer the same way. The test
+kept its teeth for the silent owner itself (every silent READ, abort and answer is checked);
+what it lacked was a load the configuration carries. Lab-min now sends half the frames to
+known stations (``known_pct`` 50), about 73 % of the rate measured above, so that a run of any
+length keeps cells free unless an owner's silence stalls the data path; a stall of the frees
+for the 4,096-cycle timeout would still fill the 256 cells (about 2,100 cycles at that load).
+No fault was planted for it.
+
+The drain's end condition
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``ita_env::drain`` stops waiting for the frames still expected once the block holds no frame
+that can still leave it (``ita_env::holding``), from the statistics events (interfaces
+chapter, "Statistics events", counted by ``ita_obs_evt_probe``), the buffer manager's
+``o_free_cells`` (``ita_queue_probe``) and the testbench's monitors; each stage of a frame's
+way is seen by one of these until the next sees it:
+
+* before the core bus: frames the ingress monitors completed, less the frames the ingress
+  aggregator put on the bus (``o_evt_rx``) or dropped before it (``o_evt_idrop``);
+* on the bus until its decision: a packet the parser took (``ita_probe``'s bus packets); from
+  its first word on it holds cells, unless the buffer refused it, and then it cannot leave;
+* in the buffer: any cell held (``o_free_cells`` below every cell), any copy descriptor in use;
+* after the dequeue: copies dequeued (``o_evt_deq``) less the frames the egress monitors
+  completed (the editor and the egress ports drop nothing).
+
+A count that does not balance (a reset of the core or of a port alone loses frames in flight)
+counts as a frame held, and the drain then waits for its progress watchdog (``idle_limit``,
+20,000 idle core cycles by default), which stays for a frame that is held and does not move.
+
+``drain_held_frame`` (Edge-switch, Lab-min) checks it: one 60-byte frame to port 1 while port 1's
+egress MAC holds ``tready`` low for 8,000 core cycles; the frame waits in the egress FIFO with
+every cell free and no queue holding a cell (checked at 4,000 cycles into the hold and at its
+end), and the drain must wait for it: delivered, every counter strict. Seen failing first with
+the replaced condition (3,000 idle cycles without a cell held in a queue or a copy descriptor in
+use), planted in the copy's environment: fails, ``check did not run: the frame was held past
+the buffer at 0 of 2 points (16 errors)`` (the drain ended after 3,000 cycles, the frame was
+counted missing, and the counters differ from the model's). Passes on the design (seed 1:
+Lab-min 4.5 CPU seconds, Edge-switch 18.8).
+
+Audit of the top-level checks
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 30 30 24
+
+   * - Test
+     - Finding
+     - Check now
+     - Planted fault and result
+   * - ``cpu_write_race``
+     - every lookup was judged by the rule, but almost none fell between a deposit and its
+       drain, so removing the forwarding changed no result
+     - same-cycle and pending reads counted per deposit, at least three same-cycle reads for
+       CPU writes and for learns (above)
+     - no forwarding, no same-cycle forwarding: both fail (above)
+   * - ``acl_counter_status``
+     - its in-range READs read counters that no frame had hit: expected zero, so a READ of the
+       wrong row, or of zeros, passed
+     - a permit rule at each in-range index (0, 1, 8, 15 in Lab-min) on the ingress-port field
+       of the key, ``k + 1`` frames from port ``k``: four different non-zero counts, read
+       against the model; then every counter strict
+     - the hit counters' READ returns row 0 whatever the index: fails, ``TBL_ACL_COUNTER
+       TBL_OP_READ index 1: ... data ...0001, expected ...0002 (3 errors)`` (rows 1, 8 and 15).
+       The earlier test read only zeros, which row 0 also held
+   * - ``sim``, ``random_unicast`` and every test with the accounted counter check
+     - the accounted check takes ``DROP_BUFFER_FULL`` and ``DROP_ABORT_EXHAUSTED`` as
+       timing-dependent drops that the model cannot predict: a buffer that refuses frames
+       with cells free passed
+     - every such drop event is checked against the buffer manager chapter's rule (both free
+       counts zero; for a copy, no copy descriptor left): some cycle within 512 core cycles
+       before the event (the frame's remaining words and the pipeline to the join) had no free
+       cell or no free copy descriptor (``ita_queue_probe``, ``ita_obs_evt_probe``); an error
+       at the event otherwise. ``exhaustion`` requires every exhaustion drop to have been
+       checked
+     - the buffer refuses one frame in 16 at its head cell as if no cell were free:
+       ``sim`` fails, ``DROP_BUFFER_FULL drop (port 1) in cycle 9666 with a free cell and a
+       free copy descriptor in every cycle since 9154 (96 errors)``; ``random_unicast`` fails
+       the same way (29 errors). In both runs no other check failed: the accounted counter check
+       took the refusals as timing-dependent; ``random_unicast`` also passed a coarser rule
+       tried first (some exhausted cycle since the last counter check), since its own buffer
+       runs out at times.
+       On the design ``exhaustion`` passes with all 37 ``DROP_BUFFER_FULL`` and 13
+       ``DROP_ABORT_EXHAUSTED`` drops checked, and so do ``sim``, ``random_unicast`` and
+       ``mcast_exhaustion``
+   * - ``tbl_owner_stall`` (Lab-min)
+     - its pass rested on the run's length: the load exceeds the egress rate (above)
+     - load within the egress rate (above)
+     - none
+   * - the drain (every test)
+     - a frame held past the buffer for more than 3,000 idle cycles was counted missing
+     - exact end condition (above), ``drain_held_frame``
+     - the replaced condition: ``drain_held_frame`` fails (above)
+   * - ``oversize_drop_bytes``, ``inject_bad_src_port``, ``mcast_rate``, ``line_rate``,
+       ``counters``
+     - examined, no weak check found: each compares every frame's drop bytes, the drop
+       counters with the frames sent, the copies per packet with 8, the delivered packets
+       with the packets sent, and every counter strictly with the model's
+     - unchanged
+     - none
+   * - ``incast_7to1`` (Edge-switch only)
+     - the congested port's idle-while-queued figure counts only the backlog of frames that
+       were delivered: an admission that dropped nearly every frame for port 0 would leave no
+       backlog, and the figure would pass
+     - unchanged (a minimum of frames delivered to port 0 needs an Edge-switch copy to be
+       seen failing; not built in this change)
+     - none
+
+Runs of these changes (seed 1 unless named; ``dv/top/ita_top_run.sh`` on testbenches built once
+per configuration by ``dv/top/ita_top_build.sh``, with each test's plusargs from
+``dv/tests.list``), all passing: Lab-min ``cpu_write_race``, ``acl_counter_status``,
+``drain_held_frame``, ``tbl_owner_stall``, ``exhaustion``, ``sim``, ``random_unicast`` (seeds
+1 and 2), ``mcast_exhaustion``, ``counters``, ``rx_error``, ``multicast``, ``mcast_full_group``,
+``mcast_full_groups``, ``mcast_driver``, ``queue_tables``, ``buffer_tables``,
+``port_reset_midframe``, ``core_reset_egress``, ``learning``, ``learn_rx_error``,
+``trace_under_load``, ``obs_watermark``, ``sched_top``, ``ctrl_reset_midaccess``,
+``table_access_live``, ``tbl_timeout``, ``sim_scenario`` and ``vlan_bridging``; Edge-switch
+``cpu_write_race``, ``acl_counter_status``, ``drain_held_frame``, ``tbl_owner_stall``,
+``exhaustion`` (132 buffer-full and 222 aborted drops, each checked at its event), ``sim``,
+``random_unicast`` (seeds 1 and 2), ``mcast_exhaustion``, ``mcast_paused_port``,
+``flush_deep_queue``, ``incast_7to1``, ``trace_under_load``, ``counters``, ``rx_error``,
+``queue_tables``, ``buffer_tables``, ``port_reset_midframe`` and ``core_reset_egress``. In
+these runs every drain that ended before all expected frames were seen ended by the exact
+condition, except ``mcast_paused_port``'s first, which waits for its progress watchdog by design
+(its paused port holds 300 copies). Not run: the rest of the suite, ``make lint`` and ``make
+coverage``.
