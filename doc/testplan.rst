@@ -4134,11 +4134,14 @@ Audit of the top-level checks
      - unchanged
      - none
    * - ``incast_7to1`` (Edge-switch only)
-     - the congested port's idle-while-queued figure counts only the backlog of frames that
-       were delivered: an admission that dropped nearly every frame for port 0 would leave no
-       backlog, and the figure would pass
-     - unchanged (a minimum of frames delivered to port 0 needs an Edge-switch copy to be
-       seen failing; not built in this change)
+     - the figure follows the requirement's words (never idle while its queues hold data),
+       from the backlog of the frames delivered to port 0; its 260 ``DROP_ADMISSION`` drops
+       are accounted as timing-dependent and checked against no admission rule (the
+       top-level model has no admission), so an admission that refuses too early, or nearly
+       every frame for port 0, passes it (port 0 busy for 82,720 port cycles, 286 idle with
+       ``tready`` high, none with a backlog, seed 1)
+     - unchanged: an admission check needs the admission chapter's rule in the top-level
+       model (not written)
      - none
 
 Runs of these changes (seed 1 unless named; ``dv/top/ita_top_run.sh`` on testbenches built once
