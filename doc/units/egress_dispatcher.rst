@@ -29,15 +29,23 @@ Function
   left. A port with a word to read and a credit requests a read; one read per cycle is issued,
   round robin over the requesting ports, through a registered request (``o_rd_valid`` held until
   ``i_rd_ready``). The next cell of the chain arrives with a cell's last word, so a port waits
-  for that response before it reads the next cell. An eight-entry context FIFO pairs responses
-  (in request order) with their port and word.
+  for that response before it reads the next cell. A port does not pick its frame's first read
+  while the read request register holds a slot of the same port (the last slot of its previous
+  frame, until ``i_rd_ready`` takes it), so that two frames of one port are at least one cycle
+  apart in the response stream: the editor writes a shrinking frame's last entry in that cycle
+  (:doc:`packet_editor`, "Slots"). An eight-entry context FIFO pairs responses (in request
+  order) with their port and word.
 * Packet editor (``ita_editor``, :doc:`packet_editor`): every read response, and every extra
   slot with no buffer read behind it, passes through the editor, which rewrites the headers,
   realigns the words through its multi-stage shifter with a carry register per port, and writes
-  the edited words into the port's FIFO three cycles after the response, each FIFO's write data
+  the edited words into the port's FIFO three cycles after the response (a tail entry four),
+  each FIFO's write data
   from the editor's output register of that port (one register per port). The reader adds the
-  frame's extra slots (0 to 2, from the edit record) after its last read; each slot takes one
-  FIFO credit and writes at most one entry. The start threshold, the trap header's
+  frame's extra slots (from the edit record: in Edge-switch 1 for a frame that grows into one
+  more word, else 0; in Lab-min one more than that) after its last read; each slot takes one
+  FIFO credit and ends with at most one entry (a frame that shrinks and keeps its word count
+  writes its last entry in the cycle after its last slot, and its first slot's credit is
+  returned with it). The start threshold, the trap header's
   ``frame_len`` and ``o_evt_tx.bytes`` use the edited length.
 * Width conversion and crossing: every edited word is written as one entry into the port's
   ``ita_async_fifo`` (core clock to port clock): ``{trap-header valid, trap header}`` (CPU port
@@ -268,9 +276,12 @@ the read port carries 80 Gb/s and, without shared words, all four ports at 25G n
 one read per cycle only at 60 to 64, 76 to 80 and 96 bytes; at 65 to 75 and 81 to 95 bytes they
 need more (1.124 at 65). That is below the architecture's four-port guarantee up to 96 bytes,
 which counts the core bus with shared words; the read port, not only the bus, limits Lab-min.
-From 97 bytes up four ports exceed the core in any case; three ports need at most
-``15 * ceil(L / 16) / (L + 24) < 0.94`` reads per cycle at every length. Lab-min carries no
-performance target.
+From 97 bytes up four ports exceed the core in any case. The read port's slots also carry the
+editor's extra slots, one per frame in Lab-min (two for a frame that grows into one more word;
+:doc:`packet_editor`, "Slots"): ``20 * (ceil(L / 16) + 1) / (L + 24)`` slots per cycle for four
+ports, above one at every length (1.136 at 64 bytes, 1.348 at 65), and
+``15 * (ceil(L / 16) + 1) / (L + 24)`` for three, at most one except at 65 bytes (1.011; 1.0 at
+66 and 81). Computed, not measured; Lab-min carries no performance target.
 
 Latency
 -------
@@ -360,13 +371,32 @@ and 390.625 MHz port clocks, 30 % of the core period as input and output delay):
      - +224.2 ps (core), no failing endpoint in any clock
      - core: port 3's FIFO write pointer into the reader's ``rem_r`` (none of the report's
        20 worst core-clock paths is in ``u_editor``)
+   * - ``make synth UNIT=ita_egress_dispatcher CONFIG=edge_switch``, with the editor's tail
+       entry, the end step for growth only and the reader's first-slot rule
+       (:doc:`packet_editor`, "Slots")
+     - 258,794
+     - 43,555
+     - +137.1 ps (core), +570.6 ps (port clocks)
+     - core: the descriptor input (``i_deq``) through the reader's arrival select and read
+       arbitration into its port state (``act_r``, ``first_r``, ``word_r``) and read context
+       FIFO, all of the 20 worst core-clock paths (none in ``u_editor``, 91,439 cells); port
+       clocks: ``i_tx_tready`` into the FIFO's output buffer (port 1)
+   * - ``make synth UNIT=ita_egress_dispatcher CONFIG=lab_min``, the same
+     - 89,577
+     - 16,429
+     - +223.9 ps (core), +452.1 ps (port clocks)
+     - core: a port FIFO's write pointer through its credit into the reader's port state
+       (``act_r``, ``rem_r``, ``wait_r``, ``word_r``), all of the 20 worst core-clock paths
+       (none in ``u_editor``, 34,548 cells); port clocks: port 4's FIFO write-side reset
+       synchronizer to ``o_tx_tvalid``
 
-The descriptor path estimated above as the longest is not the worst one. In the design of the
+In the first rows of the table the descriptor path estimated above as the longest is not the
+worst one. In the design of the
 table the Edge-switch margin was small before placement: the port FIFO's credit was formed from
 its pointers in the cycle in which it entered ``i_port_eligible``, in front of the scheduler's
 whole decision. Eligibility now takes the registered credit of an idle port ("Egress FIFO
 credit"), which ends that path at a register: with it, the worst core-clock paths of the unit
-are in the packet editor (last two rows; in Lab-min every failing endpoint is there). The
+are in the packet editor (fifth and sixth rows; in Lab-min every failing endpoint is there). The
 transmitter's held beat adds a 2:1 select in front of the stream outputs and a 73-bit register
 per port in the port clock, whose worst path (from ``i_tx_tready``) keeps more than 570 ps. The
 same Lab-min target on the tree without the held beat (the transmitter reset by the FIFO's
@@ -375,9 +405,13 @@ read-side reset) gave 85,635 cells, -71.4 ps at the core clock with 53 failing e
 the same in both runs, its netlist is not (32,540 and 32,699 cells), and it misses 625 MHz
 inside the unit in both, although the packet editor chapter gives it as met alone
 (:doc:`packet_editor`). With the editor's slot and step index and the extra slot's zeroing of
-the word formed at its stage E0 (last row), the Lab-min unit meets 625 MHz with +224.2 ps at the
-core clock; Edge-switch was not timed on that tree. ``make pnr`` of the unit is not in this
-text. Of its parts,
+the word formed at its stage E0 (seventh row), the Lab-min unit meets 625 MHz with +224.2 ps at the
+core clock; Edge-switch was not timed on that tree. With the editor's tail entry and the
+reader's first-slot rule (last two rows) both configurations meet 625 MHz with no failing
+endpoint: Edge-switch +137.1 ps at the core clock, below the design margin of 160 ps, on the
+descriptor's arrival path that this section names as the longest (a descriptor register would
+end it at one cycle of latency; not built), Lab-min +223.9 ps. ``make pnr`` of the unit is not
+in this text. Of its parts,
 ``ita_egress_scheduler`` timed alone meets 625 MHz in Edge-switch with +283.0 ps since its
 second attempt (:doc:`egress_scheduler`, "Synthesis"; its queue index is encoded after its grant
 register, so ``o_deq_qid`` is a few gates after a register), and ``ita_egress_reader`` and the
@@ -408,7 +442,8 @@ Each port's credit is the cell ``ita_egress_credit`` inside the reader: it count
 issued to the editor for the port and not yet ended (``i_slot_done``), and grants a credit
 while the port's egress FIFO has more free entries than slots in flight, or while the port's
 entries are dropped (FIFO in reset, or the editor discarding the frame). The editor ends each
-slot with at most one FIFO entry, written no earlier than the slot's end, and the FIFO's free
+slot with at most one FIFO entry, written no earlier than the slot's end (the first slot of a
+frame with a tail entry ends with that entry, after the frame's last slot), and the FIFO's free
 count is registered, so it drops by at most the slots ended the cycle before; with that rule
 the slots in flight never exceed the free entries outside a drop interval (from a cycle with
 the drop condition until no slot of that time is in flight), and never exceed the reader's
@@ -468,5 +503,5 @@ transmitter's core-reset rule (held beat, closing beat): ``core_reset_egress``,
 39.3 cycles against 40) pass. The editor's own tests are listed in
 :doc:`packet_editor`. The throughput figures of this chapter are computed from the design, not
 measured, except the 60-byte line rate that ``line_rate`` measures. ``ita_egress_reader`` was
-timed alone (``make synth UNIT=ita_egress_reader``): +122.2 ps (Edge-switch), +310.4 ps
-(Lab-min).
+timed alone (``make synth UNIT=ita_egress_reader``), with its first-slot rule: +137.9 ps
+(Edge-switch), +280.4 ps (Lab-min).
