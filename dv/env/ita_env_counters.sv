@@ -57,6 +57,20 @@ task automatic ita_env::check_counters(input bit strict, input bit use_snapshot)
   last_exp = exp;
   last_idx = idx;
   n_bad    = 0;
+  // Every ingress overflow drop the block counted since its last reset was checked against
+  // the FIFOs at its last beat (ita_ingress_words_check counts from the simulation's start).
+  begin
+    int unsigned k;
+    k = ita_counter_model::drop_idx(ita_pkg::DROP_INGRESS_OVERFLOW, 0);
+    if (dut.exists(k) && dut[k] > 64'(ita_probe::n_overflow_checked)) begin
+      ita_log::error($sformatf(
+                     "%0d ingress overflow drops counted, %0d checked at their event",
+                     dut[k],
+                     ita_probe::n_overflow_checked
+                     ));
+      n_bad++;
+    end
+  end
   // Transmitted frames and bytes per port: exactly what the egress monitors saw.
   for (int unsigned p = 0; p <= np; p++) begin
     longint unsigned f;

@@ -27,6 +27,8 @@ class ita_probe;
   // the CPU frames among them that were only an inject header.
   static longint unsigned n_port_frames_checked = 0;
   static longint unsigned n_hdr_only_frames = 0;
+  static longint unsigned n_overflow_checked = 0;  // ingress overflow drops checked there
+  static longint unsigned n_overflow_data_full = 0;  // ... with a full data FIFO or a reset
   // Ternary ACL results at the resolver: matched rule (-1: none) by packet tag, and the cycles
   // with a parse result offered to the resolver and with one taken.
   static int acl_rule_of_tag[int unsigned];

@@ -68,6 +68,12 @@ class ita_test_base;
       ita_log::error(forced);
       ita_log::info($sformatf("leak check at the end not run: %s", forced));
     end
+    // The ingress ports' checker (ita_ingress_words_check): what it saw.
+    ita_log::info($sformatf(
+                  "ingress ports: %0d frames checked, %0d overflow drops checked",
+                  ita_probe::n_port_frames_checked,
+                  ita_probe::n_overflow_checked
+                  ));
     foreach (missing_checks[i])
     ita_log::error($sformatf("check did not run: %s", missing_checks[i]));
     // Every packet the parser took is checked against the model (ita_env::check_bus_pkt).

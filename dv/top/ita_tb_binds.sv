@@ -22,17 +22,23 @@ bind ita_parser ita_parser_probe #(
     .result      (o_result)
 );
 
-// Data FIFO writes of every ingress port against its stream (ingress aggregator chapter).
+// Data FIFO writes of every ingress port against its stream, and its overflow drops against
+// the FIFOs' readiness (ingress aggregator chapter).
 bind ita_ingress_port ita_ingress_words_check #(
     .HAS_HDR(IS_CPU),
     .BEATS  (BEATS_PER_WORD)
 ) u_tb_words_check (
-    .clk     (i_clk),
-    .rst_n   (i_rst_n),
-    .tvalid  (i_tvalid),
-    .tready  (o_tready),
-    .tlast   (i_tlast),
-    .wr_valid(o_wr_valid)
+    .clk          (i_clk),
+    .rst_n        (i_rst_n),
+    .tvalid       (i_tvalid),
+    .tready       (o_tready),
+    .tlast        (i_tlast),
+    .wr_valid     (o_wr_valid),
+    .wr_ready     (i_wr_ready),
+    .desc_ready   (i_desc_ready),
+    .fifo_in_reset(fifo_in_reset),
+    .wr_drop      (o_wr_drop),
+    .reason       (reason)
 );
 
 bind ita_exact_match ita_em_probe u_tb_em_probe (

@@ -17,6 +17,7 @@ package ita_top_tests_pkg;
   `include "ita_test_idle_latency.sv"
   `include "ita_test_cpu_write_race.sv"
   `include "ita_test_drain_held_frame.sv"
+  `include "ita_test_ingress_overflow.sv"
   `include "ita_test_counters.sv"
   `include "ita_test_rx_error.sv"
   `include "ita_test_exhaustion.sv"
@@ -209,6 +210,11 @@ package ita_top_tests_pkg;
       end
       "drain_held_frame": begin
         ita_test_drain_held_frame t;
+        t = new(env);
+        return t;
+      end
+      "ingress_overflow": begin
+        ita_test_ingress_overflow t;
         t = new(env);
         return t;
       end
