@@ -63,7 +63,9 @@ configuration (``dv/top/ita_top_build.sh``; ``make test`` runs the lines of ``dv
   ingress port, queue). A frame passed over is *missing* and must be explained by the block's
   timing-dependent drop counters (ingress overflow, buffer full, abort on exhaustion,
   admission); strict tests allow no missing frame. Every buffer-full and exhaustion drop event
-  must follow a cycle with no free cell or no free copy descriptor (``ita_obs_evt_probe``).
+  must follow a cycle with no free cell or no free copy descriptor (``ita_obs_evt_probe``),
+  and every ingress overflow drop must have met a full or resetting FIFO at its port
+  (``ita_ingress_words_check``).
   The drain (``ita_env::drain``) waits for the expected frames until the block holds no frame
   that can still leave it ("Verification closure: checks that can fail").
 * Coverage (``ita_coverage``, read from the ``--coverage-user`` data, since the covergroup API
@@ -109,6 +111,14 @@ Figures named here are printed as ``FIGURE`` lines by the tests and collected by
      - ``cg_bus.cp_lane``, ``cg_bus.x_lane_shared``
      - reached: Edge-switch all 8 start lanes, 8 of 16 lane/shared pairs (a packet starting
        at lane 0 cannot share its word with the previous tail); Lab-min both lanes
+   * - Ingress aggregator: drop on overflow with a counted reason
+     - ``ingress_overflow`` (Edge-switch, Lab-min); the ingress ports' checker in every
+       top-level test
+     - every ``DROP_INGRESS_OVERFLOW`` drop against the FIFOs' readiness at its beats
+       (``ita_ingress_words_check``), the block's count at most the drops checked; per port,
+       the overflow drops equal the frames the block did not take
+     - passing (Edge-switch and Lab-min, seed 1; "Verification closure: checks that can
+       fail")
    * - Full header stack, malformed and fragmented frames (decisions through the model)
      - ``random_unicast``, ``sim``, ``counters``
      - ``cg_stack.x_l2_l3`` (27/27), ``cg_stack.cp_mal`` (8/8), ``cg_stack.x_ext_l4`` (9/9)
@@ -4044,16 +4054,21 @@ is judged by the read-after-write rule, as before.
   so the count check failed (``CPU writes: 0 same-cycle reads in 40 races, the check needs 3
   (2 errors)``). With ``TBL_CMD`` issued at the restart, the crossing puts the deposit inside
   the backlog.
-* Passing on the design, seed 1. Lab-min: 12 CPU races (3 same-cycle and 2 pending reads) and
-  14 learn races (3 same-cycle, 5 pending), 1,040 lookups of the target, 28 deposits, none
-  against the rule, 12.1 CPU seconds. Edge-switch: 12 CPU races (3 same-cycle, 8 pending) and 5
-  learn races (3 same-cycle, 5 pending), 2,040 lookups, 19 deposits, none against the rule,
-  34.3 CPU seconds.
-* Planted: no read-after-write forwarding in ``ita_em_buckets`` (``fwd_r`` 0): fails, ``lookup
-  of the target presented in cycle 7500: hit 1 port 3, the rule says port 2 (10 errors)``, 13
-  lookups against the rule (every same-cycle and pending read). No forwarding of a
-  same-cycle deposit (``fwd_r <= fwd_pend``): fails the same way, 6 lookups against the rule
-  (the six same-cycle reads). The earlier test passed with the first fault (above).
+* Passing on the design, seed 1, on the tree merged with the exact-match engine's registered
+  learn input (one cycle more on the learn path). Lab-min: 12 CPU races (3 same-cycle and 2
+  pending reads) and 16 learn races (3 same-cycle, 3 pending), 1,120 lookups of the target, 30
+  deposits, none against the rule. Edge-switch: 12 CPU races (3 same-cycle, 8 pending) and 4
+  learn races (3 same-cycle, 4 pending), 1,920 lookups, 18 deposits, none against the rule.
+  (Before that merge: Lab-min 14 learn races, 1,040 lookups; Edge-switch 5 learn races, 2,040
+  lookups.)
+* Planted, on the merged tree: no read-after-write forwarding in ``ita_em_buckets``
+  (``fwd_r`` 0): fails, ``lookup of the target presented in cycle 7500: hit 1 port 3, the rule
+  says port 2 (10 errors)``, 11 lookups against the rule (every same-cycle and pending read).
+  No forwarding of a same-cycle deposit (``fwd_r <= fwd_pend``): fails the same way (6 errors),
+  6 lookups against the rule (the six same-cycle reads). The earlier test passed with the
+  first fault (above). The test cannot pass with either fault: it passes only with at least
+  three same-cycle reads of each kind, and each of them reads the RAM before the deposit
+  drains, so without the forwarding it returns the old port. Not planted in Edge-switch.
 
 ``tbl_owner_stall`` in Lab-min
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -4098,7 +4113,8 @@ what it lacked was a load the configuration carries. Lab-min now sends half the 
 known stations (``known_pct`` 50), about 73 % of the rate measured above, so that a run of any
 length keeps cells free unless an owner's silence stalls the data path; a stall of the frees
 for the 4,096-cycle timeout would still fill the 256 cells (about 2,100 cycles at that load).
-No fault was planted for it.
+No fault was planted for it. On the tree merged with main's exact-match, prefix-match and
+packet-editor changes it passes in both configurations (seed 1).
 
 The drain's end condition
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -4129,7 +4145,52 @@ the replaced condition (3,000 idle cycles without a cell held in a queue or a co
 use), planted in the copy's environment: fails, ``check did not run: the frame was held past
 the buffer at 0 of 2 points (16 errors)`` (the drain ended after 3,000 cycles, the frame was
 counted missing, and the counters differ from the model's). Passes on the design (seed 1:
-Lab-min 4.5 CPU seconds, Edge-switch 18.8).
+Lab-min 4.5 CPU seconds, Edge-switch 18.8; passing again on the merged tree in both).
+
+Ingress overflow drops
+~~~~~~~~~~~~~~~~~~~~~~
+
+The accounted counter check takes ``DROP_INGRESS_OVERFLOW`` as a timing-dependent drop: it
+requires per port the overflow drops to equal the frames the block did not take, but no rule
+said when a port may drop a frame as an overflow, so a port that dropped frames with room in
+its FIFOs passed every test. The checker bound into every ingress port
+(``ita_ingress_words_check``, with the data FIFO writes above) now judges each frame that ends
+with ``o_wr_drop`` and the reason ``DROP_INGRESS_OVERFLOW`` by the ingress aggregator chapter's
+rule ("Checks and drop rules"): the frame must have met the data FIFO not ready at a beat that
+ends one of its words (every ``BEATS``-th data beat and the last), a FIFO in reset in any cycle
+from its first beat to its last, or the descriptor FIFO not ready at its last beat; an error at
+the drop otherwise. It counts the drops it checked (``ita_probe::n_overflow_checked``, and
+those that met a full data FIFO or a reset); every counter check requires the block's
+``DROP_INGRESS_OVERFLOW`` count since its last reset to be at most the drops checked since the
+simulation's start (the probe sees each drop before its count crosses into the core), so the
+checker cannot be bypassed by a drop it does not see; every top-level run prints both counts.
+
+``ingress_overflow`` (Edge-switch, Lab-min) makes the drops on purpose: every MAC port sends
+frames at 25G wire timing to known stations of other ports while the core clock is stopped;
+first 120 60-byte frames a port with the core stopped for 600 port cycles (the 32-entry
+descriptor FIFO fills first), then 12 1518-byte frames with it stopped for 1,200 port cycles
+(the data FIFO fills first). After each phase the counters are checked (accounted) and the
+block's overflow count must equal the drops checked; the first phase must have drops that met
+only a full descriptor FIFO, the second drops that met a full data FIFO.
+
+* Planted (in the copy, on its testbench built before the count of drops that met a full data
+  FIFO was added): a port drops every frame of a length of 13 modulo 32 bytes as an overflow,
+  whatever room it has: ``random_unicast`` fails, ``...g_port[3].u_port.u_tb_words_check...: a
+  frame of 34 beats dropped as an overflow with room in both FIFOs (6 errors)``, and ``sim``
+  fails the same way (32 errors); in both runs no other check failed (the accounted counter
+  check took the planted drops as overflows).
+* Planted: a frame that meets a full FIFO dropped as ``DROP_RUNT`` instead: ``ingress_overflow``
+  fails, ``counter 0x802 overflow frames = rx shortfall: block 0, model 105 (8 errors)``, and
+  after each phase also by its own checks (``60-byte frames: 0 overflow drops, none with only
+  the descriptor FIFO full``, ``1518-byte frames: 0 overflow drops, none with the data FIFO
+  full``).
+* On the design (merged tree, seed 1): ``ingress_overflow`` passes in both configurations.
+  Lab-min: 105 overflow drops of 480 60-byte frames, none with a full data FIFO, and 25 of 48
+  1518-byte frames, all with a full data FIFO; Edge-switch: 209 of 960 and 41 of 96, alike; the
+  block's count equal to the drops checked after each phase. Of the other runs below, these
+  have overflow drops, every one checked: Lab-min ``sim`` 37,
+  ``buffer_tables`` 18, ``queue_tables`` 8, ``random_unicast`` 8 (seed 1) and 6 (seed 2),
+  ``rx_error`` 2; the rest, and every Edge-switch run but ``ingress_overflow``, have none.
 
 Audit of the top-level checks
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -4185,6 +4246,13 @@ Audit of the top-level checks
      - a frame held past the buffer for more than 3,000 idle cycles was counted missing
      - exact end condition (above), ``drain_held_frame``
      - the replaced condition: ``drain_held_frame`` fails (above)
+   * - every test with the accounted counter check
+     - ``DROP_INGRESS_OVERFLOW`` drops were accounted as timing-dependent and checked against
+       no rule: a port that dropped frames with room passed
+     - every overflow drop checked at its last beat against the FIFOs' readiness, the block's
+       count at most the drops checked; ``ingress_overflow`` requires both kinds of full FIFO
+       (above)
+     - an overflow with room: ``random_unicast`` and ``sim`` fail (above)
    * - ``oversize_drop_bytes``, ``inject_bad_src_port``, ``mcast_rate``, ``line_rate``,
        ``counters``
      - examined, no weak check found: each compares every frame's drop bytes, the drop
@@ -4203,9 +4271,10 @@ Audit of the top-level checks
        model (not written)
      - none
 
-Runs of these changes (seed 1 unless named; ``dv/top/ita_top_run.sh`` on testbenches built once
-per configuration by ``dv/top/ita_top_build.sh``, with each test's plusargs from
-``dv/tests.list``), all passing: Lab-min ``cpu_write_race``, ``acl_counter_status``,
+Runs of these changes before the merge with main's packet-editor tail entries, prefix-match
+pointer-swap commit and exact-match timing (seed 1 unless named; ``dv/top/ita_top_run.sh`` on
+testbenches built once per configuration by ``dv/top/ita_top_build.sh``, with each test's
+plusargs from ``dv/tests.list``), all passing: Lab-min ``cpu_write_race``, ``acl_counter_status``,
 ``drain_held_frame``, ``tbl_owner_stall``, ``exhaustion``, ``sim``, ``random_unicast`` (seeds
 1 and 2), ``mcast_exhaustion``, ``counters``, ``rx_error``, ``multicast``, ``mcast_full_group``,
 ``mcast_full_groups``, ``mcast_driver``, ``queue_tables``, ``buffer_tables``,
@@ -4219,5 +4288,21 @@ per configuration by ``dv/top/ita_top_build.sh``, with each test's plusargs from
 ``queue_tables``, ``buffer_tables``, ``port_reset_midframe`` and ``core_reset_egress``. In
 these runs every drain that ended before all expected frames were seen ended by the exact
 condition, except ``mcast_paused_port``'s first, which waits for its progress watchdog by design
-(its paused port holds 300 copies). Not run: the rest of the suite, ``make lint`` and ``make
-coverage``.
+(its paused port holds 300 copies).
+
+Runs on the merged tree, in the same way, all passing (seed 1 unless named). On the final
+testbench: Lab-min ``ingress_overflow``, ``cpu_write_race``, ``acl_counter_status``,
+``drain_held_frame``, ``tbl_owner_stall``, ``exhaustion``, ``sim``, ``random_unicast`` (seeds 1
+and 2), ``buffer_tables``, ``queue_tables``, ``rx_error``, ``scenario_routing``,
+``port_reset_midframe``, ``core_reset_egress``, ``table_access_live``, ``tbl_timeout``,
+``tbl_timeout_owner``, ``mcast_exhaustion``, ``counters``, ``learning``, ``learn_rx_error``,
+``multicast``, ``mcast_full_group``, ``mcast_driver``, ``trace_under_load``, ``obs_watermark``,
+``sched_top``, ``ctrl_reset_midaccess``, ``sim_scenario``, ``vlan_bridging``,
+``fast_table_read`` and ``registers``; Edge-switch ``ingress_overflow``, ``cpu_write_race``,
+``sim``, ``drain_held_frame``, ``acl_counter_status``, ``tbl_owner_stall``, ``exhaustion`` and
+``random_unicast``. On the Edge-switch testbench built first (with the overflow check, without
+the count of drops that met a full data FIFO and without ``ingress_overflow``): ``queue_tables``,
+``buffer_tables``, ``random_unicast`` (seed 2), ``core_reset_egress``, ``port_reset_midframe``,
+``tbl_timeout``, ``table_access_live``, ``incast_7to1``, ``mcast_exhaustion``, ``counters``,
+``flush_deep_queue`` and ``mcast_paused_port``. Not run: the rest of the suite, ``make lint``
+but its format check, and ``make coverage``.
