@@ -62,7 +62,12 @@ configuration (``dv/top/ita_top_build.sh``; ``make test`` runs the lines of ``dv
 * Scoreboard (``ita_scoreboard``): byte-for-byte comparison, in order per (egress port,
   ingress port, queue). A frame passed over is *missing* and must be explained by the block's
   timing-dependent drop counters (ingress overflow, buffer full, abort on exhaustion,
-  admission); strict tests allow no missing frame.
+  admission); strict tests allow no missing frame. Every buffer-full and exhaustion drop event
+  must follow a cycle with no free cell or no free copy descriptor (``ita_obs_evt_probe``),
+  and every ingress overflow drop must have met a full or resetting FIFO at its port
+  (``ita_ingress_words_check``).
+  The drain (``ita_env::drain``) waits for the expected frames until the block holds no frame
+  that can still leave it ("Verification closure: checks that can fail").
 * Coverage (``ita_coverage``, read from the ``--coverage-user`` data, since the covergroup API
   returns 0 in this simulator): ``cg_stack`` (VLAN, MPLS, L3, extension headers, L4, malformed
   cause, size, port and their crosses), ``cg_fate`` (drop and trap reasons, delivered),
@@ -106,6 +111,14 @@ Figures named here are printed as ``FIGURE`` lines by the tests and collected by
      - ``cg_bus.cp_lane``, ``cg_bus.x_lane_shared``
      - reached: Edge-switch all 8 start lanes, 8 of 16 lane/shared pairs (a packet starting
        at lane 0 cannot share its word with the previous tail); Lab-min both lanes
+   * - Ingress aggregator: drop on overflow with a counted reason
+     - ``ingress_overflow`` (Edge-switch, Lab-min); the ingress ports' checker in every
+       top-level test
+     - every ``DROP_INGRESS_OVERFLOW`` drop against the FIFOs' readiness at its beats
+       (``ita_ingress_words_check``), the block's count at most the drops checked; per port,
+       the overflow drops equal the frames the block did not take
+     - passing (Edge-switch and Lab-min, seed 1; "Verification closure: checks that can
+       fail")
    * - Full header stack, malformed and fragmented frames (decisions through the model)
      - ``random_unicast``, ``sim``, ``counters``
      - ``cg_stack.x_l2_l3`` (27/27), ``cg_stack.cp_mal`` (8/8), ``cg_stack.x_ext_l4`` (9/9)
@@ -769,15 +782,18 @@ Corner cases
      - reached by chance in Edge-switch (6 collisions in seed 1, 2 of 9 stages, all under
        back-pressure); not in Lab-min; no directed test (known issue)
    * - A learn or CPU write to the entry being looked up in the same cycle
-     - ``cpu_write_race`` (Edge-switch, Lab-min): a CPU write; ``learning`` phase 6 (Edge-switch,
-       Lab-min): a station move learned while a stream to the station runs (frames in the
-       window may take either port)
+     - ``cpu_write_race`` (Edge-switch, Lab-min): CPU writes and learns (station moves), each
+       deposited while a stopped-core backlog of frames to the key is looked up at the bus
+       rate; ``learning`` phase 6 (Edge-switch, Lab-min): a station move learned while a stream
+       to the station runs (frames in the window may take either port)
      - every destination lookup of the key against the read-after-write rule at the
        exact-match ports (the port of the last write deposited in cycle ``d`` with ``d - 1`` at
-       or before its request cycle); at the frame level, per ingress port the switch from the
+       or before its request cycle); the lookups read in the deposit cycle (same-cycle) and
+       from the pending register before its drain are counted per deposit, at least three
+       same-cycle reads for each kind; at the frame level, per ingress port the switch from the
        old to the new port happens once
-     - passing (Edge-switch and Lab-min, seed 1; Edge-switch: 1,143 lookups of the key, 6
-       deposits, none against the rule; 449 frames in the frame-level windows)
+     - passing; same-cycle reads counted and required ("Verification closure: checks that can
+       fail"), and the test fails with the forwarding removed in a copy
    * - A tuser error on the last beat after cells were allocated
      - ``rx_error`` (Edge-switch, Lab-min): 129..1522-byte frames, a third errored
      - ``cg_fate`` bin ``DROP_RX_ERROR``; buffer capacity while paused before and after
@@ -1808,9 +1824,10 @@ builds them).
        (deposit cycles). Planted: no read-after-write forwarding at all in the bucket memory
        (and its assertions taken out of the copy): both the old and the new ``cpu_write_race``
        passed (Lab-min, seed 1; new: 671 lookups, 0 against the rule). The rule is checked
-       exactly, but this traffic puts almost no lookup of the key between a deposit and its
-       drain (the drain takes the next idle slot): the stimulus misses the hazard (known
-       issue)
+       exactly, but that traffic put almost no lookup of the key between a deposit and its
+       drain (the drain takes the next idle slot). The test's stimulus is now a stopped-core
+       backlog with a minimum of same-cycle reads ("Verification closure: checks that can
+       fail"), which the same fault fails
    * - The exact-match unit bench accepted old or new until the response
      - ``ita_exact_match_tb`` records, per access, the first and the last deposit that touches
        the access's key (a row deposit into one of its two buckets, or a CAM write) and judges
@@ -1987,10 +2004,11 @@ the simulator from the runner's ``times.txt``, builds without coverage, seed 1):
   its cycle watchdog (1,200,000 and 400,000 core cycles, about three and five times the
   cycles measured), which comes before its CPU limit (1,200 and 600 s) at this machine's
   speed with room to spare, so the verdict no longer depends on the machine's speed.
-* ``ita_env::drain`` ends its wait once no queue has held a cell and no copy descriptor has
-  been in use for 3,000 idle core cycles (it waited 20,000 idle cycles whenever a frame was
-  missing, for example after a reset under traffic); the frames still expected are missing
-  as before and must be explained by the counters.
+* ``ita_env::drain`` ends its wait once the block holds no frame that can still leave it
+  (the exact condition of "Verification closure: checks that can fail"); the frames still
+  expected are missing and must be explained by the counters. The measurements below were
+  made with the condition it replaces: no queue holding a cell and no copy descriptor in use
+  for 3,000 idle core cycles.
 
 .. list-table::
    :header-rows: 1
@@ -4002,3 +4020,289 @@ CONFIG=<edge_switch|lab_min> JOBS=2``, seed 1 unless named.
   clocks in Edge-switch (248,167 cells), and -114.1 ps (49 failing endpoints, all in the packet
   editor's in-place stage) and +616.3 ps in Lab-min (87,331 cells); the tree before the change
   gives -71.4 ps (53 failing endpoints in the same stage) and +697.4 ps in Lab-min.
+
+Verification closure: checks that can fail
+------------------------------------------
+
+Faults planted in a copy of the tree (never committed; each switched on by a plusarg in that
+copy, with the RTL assertion that watches the faulty line switched off with it, so that the
+verdict is the testbench's), Lab-min, seed 1; every run through ``dv/top/ita_top_run.sh`` on
+the copy's testbench (``dv/top/ita_top_build.sh lab``). "Fails" quotes the verdict.
+
+``cpu_write_race``
+~~~~~~~~~~~~~~~~~~
+
+The test makes the requirements' corner case (a learn or CPU write to the entry being looked
+up in the same cycle) by construction. The ports other than the target's two send frames of
+60 to 124 bytes to the target; for each race the testbench stops the core clock for 200 port
+cycles, so the ingress FIFOs fill with about 20 frames a port, and runs it again: the backlog
+reaches the exact-match engine at the bus rate, every lookup of the target key. A CPU race
+issues ``TBL_CMD`` (INSERT, update in place to the other port; index and data written before)
+as the core restarts; a learn race sends one frame with the target as its source from the
+other port during the stop (a station move, the entry made dynamic first, learning on for the
+target's two ports only). From the probes (``ita_em_probe``: request cycles and responses;
+``ita_em_write_probe``: deposit cycles) the test counts, per deposit in cycle ``d``, the
+lookups of the target read in ``d`` (request in ``d - 1``: same-cycle) and those read from the
+pending register (request from ``d`` until the first cycle without a request, so read before
+the first idle slot, which the drain needs). Races of each kind repeat until three same-cycle
+reads are counted (at least 4, at most 40 races); fewer fails the test. Every lookup of the key
+is judged by the read-after-write rule, as before.
+
+* Seen failing first, on the design: with ``TBL_CMD`` issued into the stopped core, no race
+  of 40 of either kind had a same-cycle or pending read: the deposit came in every race one
+  cycle before the backlog's first lookup (Lab-min: 15 and 16 core cycles after the restart),
+  so the count check failed (``CPU writes: 0 same-cycle reads in 40 races, the check needs 3
+  (2 errors)``). With ``TBL_CMD`` issued at the restart, the crossing puts the deposit inside
+  the backlog.
+* Passing on the design, seed 1, on the tree merged with the exact-match engine's registered
+  learn input (one cycle more on the learn path). Lab-min: 12 CPU races (3 same-cycle and 2
+  pending reads) and 16 learn races (3 same-cycle, 3 pending), 1,120 lookups of the target, 30
+  deposits, none against the rule. Edge-switch: 12 CPU races (3 same-cycle, 8 pending) and 4
+  learn races (3 same-cycle, 4 pending), 1,920 lookups, 18 deposits, none against the rule.
+  (Before that merge: Lab-min 14 learn races, 1,040 lookups; Edge-switch 5 learn races, 2,040
+  lookups.)
+* Planted, on the merged tree: no read-after-write forwarding in ``ita_em_buckets``
+  (``fwd_r`` 0): fails, ``lookup of the target presented in cycle 7500: hit 1 port 3, the rule
+  says port 2 (10 errors)``, 11 lookups against the rule (every same-cycle and pending read).
+  No forwarding of a same-cycle deposit (``fwd_r <= fwd_pend``): fails the same way (6 errors),
+  6 lookups against the rule (the six same-cycle reads). The earlier test passed with the
+  first fault (above). The test cannot pass with either fault: it passes only with at least
+  three same-cycle reads of each kind, and each of them reads the RAM before the deposit
+  drains, so without the forwarding it returns the old port. Not planted in Edge-switch.
+
+``tbl_owner_stall`` in Lab-min
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+On the branch that made each owner silent in turn the Lab-min run failed (the buffer filled
+during the buffer manager's silent phase); the tree before this change passed. Both were
+run again with ``+stall_only=4`` (the buffer manager's phase alone) on copies with a
+diagnostic probe (not committed) that printed, every 256 core cycles, the buffer manager's
+``o_free_cells`` and the statistics events (frames on the bus, drops by reason, frames sent
+per egress port):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 39 39
+
+   * - Measured
+     - Branch tip (the failing tree)
+     - Tree before this change
+   * - Verdict
+     - fails: ``55 frames were not delivered (strict run) (7 errors)``, 84 ``DROP_BUFFER_FULL``
+     - passes
+   * - Frames offered per egress port (60 bytes, 70 % of line rate to known stations)
+     - 42.5 per 1,024 core cycles
+     - 42.5 per 1,024 core cycles
+   * - Frames sent per egress port once every port is backlogged
+     - 39.4 per 1,024 (one per 26.0 cycles), all four ports alike, from cycle 18,400
+     - 41.7 per 1,024 (one per 24.6 cycles), from cycle 27,600
+   * - Free cells
+     - 240 at cycle 16,384, 163 when the silent READ starts (24,399), 0 at 37,900
+     - 182 at the fewest (end of the phase); in the whole run (every owner), 89 at the fewest
+       (cycle 84,700) before the traffic ends
+
+Finding: the buffer filled with no part played by the silent owner. The test's Lab-min load
+(line-rate 60-byte frames, 70 % to known stations, port ``p`` to the stations of port
+``p + 1``) offers each egress port more than it sends with every port backlogged, on both
+trees, so free cells fall from the first backlog on, before the buffer manager is made silent.
+The tree before this change sends about 6 % more per port, and its table accesses are shorter
+(``TBL_RESULT_INDEX`` and the data words read back to back), so its run ends with cells left:
+its pass was a margin of time, not a fix; a longer run fills its buffer the same way. The test
+kept its teeth for the silent owner itself (every silent READ, abort and answer is checked);
+what it lacked was a load the configuration carries. Lab-min now sends half the frames to
+known stations (``known_pct`` 50), about 73 % of the rate measured above, so that a run of any
+length keeps cells free unless an owner's silence stalls the data path; a stall of the frees
+for the 4,096-cycle timeout would still fill the 256 cells (about 2,100 cycles at that load).
+No fault was planted for it. On the tree merged with main's exact-match, prefix-match and
+packet-editor changes it passes in both configurations (seed 1).
+
+The drain's end condition
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``ita_env::drain`` stops waiting for the frames still expected once the block holds no frame
+that can still leave it (``ita_env::holding``), from the statistics events (interfaces
+chapter, "Statistics events", counted by ``ita_obs_evt_probe``), the buffer manager's
+``o_free_cells`` (``ita_queue_probe``) and the testbench's monitors; each stage of a frame's
+way is seen by one of these until the next sees it:
+
+* before the core bus: frames the ingress monitors completed, less the frames the ingress
+  aggregator put on the bus (``o_evt_rx``) or dropped before it (``o_evt_idrop``);
+* on the bus until its decision: a packet the parser took (``ita_probe``'s bus packets); from
+  its first word on it holds cells, unless the buffer refused it, and then it cannot leave;
+* in the buffer: any cell held (``o_free_cells`` below every cell), any copy descriptor in use;
+* after the dequeue: copies dequeued (``o_evt_deq``) less the frames the egress monitors
+  completed (the editor and the egress ports drop nothing).
+
+A count that does not balance (a reset of the core or of a port alone loses frames in flight)
+counts as a frame held, and the drain then waits for its progress watchdog (``idle_limit``,
+20,000 idle core cycles by default), which stays for a frame that is held and does not move.
+
+``drain_held_frame`` (Edge-switch, Lab-min) checks it: one 60-byte frame to port 1 while port 1's
+egress MAC holds ``tready`` low for 8,000 core cycles; the frame waits in the egress FIFO with
+every cell free and no queue holding a cell (checked at 4,000 cycles into the hold and at its
+end), and the drain must wait for it: delivered, every counter strict. Seen failing first with
+the replaced condition (3,000 idle cycles without a cell held in a queue or a copy descriptor in
+use), planted in the copy's environment: fails, ``check did not run: the frame was held past
+the buffer at 0 of 2 points (16 errors)`` (the drain ended after 3,000 cycles, the frame was
+counted missing, and the counters differ from the model's). Passes on the design (seed 1:
+Lab-min 4.5 CPU seconds, Edge-switch 18.8; passing again on the merged tree in both).
+
+Ingress overflow drops
+~~~~~~~~~~~~~~~~~~~~~~
+
+The accounted counter check takes ``DROP_INGRESS_OVERFLOW`` as a timing-dependent drop: it
+requires per port the overflow drops to equal the frames the block did not take, but no rule
+said when a port may drop a frame as an overflow, so a port that dropped frames with room in
+its FIFOs passed every test. The checker bound into every ingress port
+(``ita_ingress_words_check``, with the data FIFO writes above) now judges each frame that ends
+with ``o_wr_drop`` and the reason ``DROP_INGRESS_OVERFLOW`` by the ingress aggregator chapter's
+rule ("Checks and drop rules"): the frame must have met the data FIFO not ready at a beat that
+ends one of its words (every ``BEATS``-th data beat and the last), a FIFO in reset in any cycle
+from its first beat to its last, or the descriptor FIFO not ready at its last beat; an error at
+the drop otherwise. It counts the drops it checked (``ita_probe::n_overflow_checked``, and
+those that met a full data FIFO or a reset); every counter check requires the block's
+``DROP_INGRESS_OVERFLOW`` count since its last reset to be at most the drops checked since the
+simulation's start (the probe sees each drop before its count crosses into the core), so the
+checker cannot be bypassed by a drop it does not see; every top-level run prints both counts.
+
+``ingress_overflow`` (Edge-switch, Lab-min) makes the drops on purpose: every MAC port sends
+frames at 25G wire timing to known stations of other ports while the core clock is stopped;
+first 120 60-byte frames a port with the core stopped for 600 port cycles (the 32-entry
+descriptor FIFO fills first), then 12 1518-byte frames with it stopped for 1,200 port cycles
+(the data FIFO fills first). After each phase the counters are checked (accounted) and the
+block's overflow count must equal the drops checked; the first phase must have drops that met
+only a full descriptor FIFO, the second drops that met a full data FIFO.
+
+* Planted (in the copy, on its testbench built before the count of drops that met a full data
+  FIFO was added): a port drops every frame of a length of 13 modulo 32 bytes as an overflow,
+  whatever room it has: ``random_unicast`` fails, ``...g_port[3].u_port.u_tb_words_check...: a
+  frame of 34 beats dropped as an overflow with room in both FIFOs (6 errors)``, and ``sim``
+  fails the same way (32 errors); in both runs no other check failed (the accounted counter
+  check took the planted drops as overflows).
+* Planted: a frame that meets a full FIFO dropped as ``DROP_RUNT`` instead: ``ingress_overflow``
+  fails, ``counter 0x802 overflow frames = rx shortfall: block 0, model 105 (8 errors)``, and
+  after each phase also by its own checks (``60-byte frames: 0 overflow drops, none with only
+  the descriptor FIFO full``, ``1518-byte frames: 0 overflow drops, none with the data FIFO
+  full``).
+* On the design (merged tree, seed 1): ``ingress_overflow`` passes in both configurations.
+  Lab-min: 105 overflow drops of 480 60-byte frames, none with a full data FIFO, and 25 of 48
+  1518-byte frames, all with a full data FIFO; Edge-switch: 209 of 960 and 41 of 96, alike; the
+  block's count equal to the drops checked after each phase. Of the other runs below, these
+  have overflow drops, every one checked: Lab-min ``sim`` 37,
+  ``buffer_tables`` 18, ``queue_tables`` 8, ``random_unicast`` 8 (seed 1) and 6 (seed 2),
+  ``rx_error`` 2; the rest, and every Edge-switch run but ``ingress_overflow``, have none.
+
+Audit of the top-level checks
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 30 30 24
+
+   * - Test
+     - Finding
+     - Check now
+     - Planted fault and result
+   * - ``cpu_write_race``
+     - every lookup was judged by the rule, but almost none fell between a deposit and its
+       drain, so removing the forwarding changed no result
+     - same-cycle and pending reads counted per deposit, at least three same-cycle reads for
+       CPU writes and for learns (above)
+     - no forwarding, no same-cycle forwarding: both fail (above)
+   * - ``acl_counter_status``
+     - its in-range READs read counters that no frame had hit: expected zero, so a READ of the
+       wrong row, or of zeros, passed
+     - a permit rule at each in-range index (0, 1, 8, 15 in Lab-min) on the ingress-port field
+       of the key, ``k + 1`` frames from port ``k``: four different non-zero counts, read
+       against the model; then every counter strict
+     - the hit counters' READ returns row 0 whatever the index: fails, ``TBL_ACL_COUNTER
+       TBL_OP_READ index 1: ... data ...0001, expected ...0002 (3 errors)`` (rows 1, 8 and 15).
+       The earlier test read only zeros, which row 0 also held
+   * - ``sim``, ``random_unicast`` and every test with the accounted counter check
+     - the accounted check takes ``DROP_BUFFER_FULL`` and ``DROP_ABORT_EXHAUSTED`` as
+       timing-dependent drops that the model cannot predict: a buffer that refuses frames
+       with cells free passed
+     - every such drop event is checked against the buffer manager chapter's rule (both free
+       counts zero; for a copy, no copy descriptor left): some cycle within 512 core cycles
+       before the event (the frame's remaining words and the pipeline to the join) had no free
+       cell or no free copy descriptor (``ita_queue_probe``, ``ita_obs_evt_probe``); an error
+       at the event otherwise. ``exhaustion`` requires every exhaustion drop to have been
+       checked
+     - the buffer refuses one frame in 16 at its head cell as if no cell were free:
+       ``sim`` fails, ``DROP_BUFFER_FULL drop (port 1) in cycle 9666 with a free cell and a
+       free copy descriptor in every cycle since 9154 (96 errors)``; ``random_unicast`` fails
+       the same way (29 errors). In both runs no other check failed: the accounted counter check
+       took the refusals as timing-dependent; ``random_unicast`` also passed a coarser rule
+       tried first (some exhausted cycle since the last counter check), since its own buffer
+       runs out at times.
+       On the design ``exhaustion`` passes with all 37 ``DROP_BUFFER_FULL`` and 13
+       ``DROP_ABORT_EXHAUSTED`` drops checked, and so do ``sim``, ``random_unicast`` and
+       ``mcast_exhaustion``
+   * - ``tbl_owner_stall`` (Lab-min)
+     - its pass rested on the run's length: the load exceeds the egress rate (above)
+     - load within the egress rate (above)
+     - none
+   * - the drain (every test)
+     - a frame held past the buffer for more than 3,000 idle cycles was counted missing
+     - exact end condition (above), ``drain_held_frame``
+     - the replaced condition: ``drain_held_frame`` fails (above)
+   * - every test with the accounted counter check
+     - ``DROP_INGRESS_OVERFLOW`` drops were accounted as timing-dependent and checked against
+       no rule: a port that dropped frames with room passed
+     - every overflow drop checked at its last beat against the FIFOs' readiness, the block's
+       count at most the drops checked; ``ingress_overflow`` requires both kinds of full FIFO
+       (above)
+     - an overflow with room: ``random_unicast`` and ``sim`` fail (above)
+   * - ``oversize_drop_bytes``, ``inject_bad_src_port``, ``mcast_rate``, ``line_rate``,
+       ``counters``
+     - examined, no weak check found: each compares every frame's drop bytes, the drop
+       counters with the frames sent, the copies per packet with 8, the delivered packets
+       with the packets sent, and every counter strictly with the model's
+     - unchanged
+     - none
+   * - ``incast_7to1`` (Edge-switch only)
+     - the figure follows the requirement's words (never idle while its queues hold data),
+       from the backlog of the frames delivered to port 0; its 260 ``DROP_ADMISSION`` drops
+       are accounted as timing-dependent and checked against no admission rule (the
+       top-level model has no admission), so an admission that refuses too early, or nearly
+       every frame for port 0, passes it (port 0 busy for 82,720 port cycles, 286 idle with
+       ``tready`` high, none with a backlog, seed 1)
+     - unchanged: an admission check needs the admission chapter's rule in the top-level
+       model (not written)
+     - none
+
+Runs of these changes before the merge with main's packet-editor tail entries, prefix-match
+pointer-swap commit and exact-match timing (seed 1 unless named; ``dv/top/ita_top_run.sh`` on
+testbenches built once per configuration by ``dv/top/ita_top_build.sh``, with each test's
+plusargs from ``dv/tests.list``), all passing: Lab-min ``cpu_write_race``, ``acl_counter_status``,
+``drain_held_frame``, ``tbl_owner_stall``, ``exhaustion``, ``sim``, ``random_unicast`` (seeds
+1 and 2), ``mcast_exhaustion``, ``counters``, ``rx_error``, ``multicast``, ``mcast_full_group``,
+``mcast_full_groups``, ``mcast_driver``, ``queue_tables``, ``buffer_tables``,
+``port_reset_midframe``, ``core_reset_egress``, ``learning``, ``learn_rx_error``,
+``trace_under_load``, ``obs_watermark``, ``sched_top``, ``ctrl_reset_midaccess``,
+``table_access_live``, ``tbl_timeout``, ``sim_scenario`` and ``vlan_bridging``; Edge-switch
+``cpu_write_race``, ``acl_counter_status``, ``drain_held_frame``, ``tbl_owner_stall``,
+``exhaustion`` (132 buffer-full and 222 aborted drops, each checked at its event), ``sim``,
+``random_unicast`` (seeds 1 and 2), ``mcast_exhaustion``, ``mcast_paused_port``,
+``flush_deep_queue``, ``incast_7to1``, ``trace_under_load``, ``counters``, ``rx_error``,
+``queue_tables``, ``buffer_tables``, ``port_reset_midframe`` and ``core_reset_egress``. In
+these runs every drain that ended before all expected frames were seen ended by the exact
+condition, except ``mcast_paused_port``'s first, which waits for its progress watchdog by design
+(its paused port holds 300 copies).
+
+Runs on the merged tree, in the same way, all passing (seed 1 unless named). On the final
+testbench: Lab-min ``ingress_overflow``, ``cpu_write_race``, ``acl_counter_status``,
+``drain_held_frame``, ``tbl_owner_stall``, ``exhaustion``, ``sim``, ``random_unicast`` (seeds 1
+and 2), ``buffer_tables``, ``queue_tables``, ``rx_error``, ``scenario_routing``,
+``port_reset_midframe``, ``core_reset_egress``, ``table_access_live``, ``tbl_timeout``,
+``tbl_timeout_owner``, ``mcast_exhaustion``, ``counters``, ``learning``, ``learn_rx_error``,
+``multicast``, ``mcast_full_group``, ``mcast_driver``, ``trace_under_load``, ``obs_watermark``,
+``sched_top``, ``ctrl_reset_midaccess``, ``sim_scenario``, ``vlan_bridging``,
+``fast_table_read`` and ``registers``; Edge-switch ``ingress_overflow``, ``cpu_write_race``,
+``sim``, ``drain_held_frame``, ``acl_counter_status``, ``tbl_owner_stall``, ``exhaustion`` and
+``random_unicast``. On the Edge-switch testbench built first (with the overflow check, without
+the count of drops that met a full data FIFO and without ``ingress_overflow``): ``queue_tables``,
+``buffer_tables``, ``random_unicast`` (seed 2), ``core_reset_egress``, ``port_reset_midframe``,
+``tbl_timeout``, ``table_access_live``, ``incast_7to1``, ``mcast_exhaustion``, ``counters``,
+``flush_deep_queue`` and ``mcast_paused_port``. Not run: the rest of the suite, ``make lint``
+but its format check, and ``make coverage``.
