@@ -66,13 +66,10 @@ Missed targets and failing tests
   "Continuous integration"), and 15,552 cold and 11,263 warm on a quiet one for the previous
   release's tree: over the aim of about 10,000. Where it goes: the top-level testbenches' C++
   and the runs' clocked logic under traffic (same chapter).
-* ``cpu_write_race``: it still passes with the exact-match engine's read-after-write forwarding
-  removed (almost no lookup falls in that window); ``ita_exact_match_tb`` catches it.
-* ``tbl_owner_stall`` (Lab-min) passes on the merged tree, but failed on the branch that made
-  each owner silent in turn (the buffer filled during the buffer manager's silent phase, 515
-  frames undelivered); the merged tree's drain fix may explain it, not confirmed.
-* ``ita_env::drain`` stops waiting 3,000 idle cycles after the queues last held a cell: a frame
-  held elsewhere for longer is counted missing, so the counter check, not the drain, fails.
+* ``tbl_owner_stall`` (Lab-min) offers half of line rate to known stations: its former load
+  exceeded what four backlogged egress ports send, so its pass rested on the run's length (test
+  plan, "Verification closure"); no fault was planted for a stall of the frees during an
+  owner's silence.
 * Cover points: bins the suite does not reach are listed with their reason in
   ``dv/cov/cover_exclusions.txt``.
 
@@ -145,7 +142,9 @@ Design limitations
   release) the unit benches' reset and clock preambles (``ita_lag_select_tb``,
   ``ita_flow_hash_tb``, ``ita_lb_select_tb``), the set-up of ``ita_test_lag`` beside
   ``ita_test_ecmp``, the table-request capture of ``ita_lag_select`` beside
-  ``ita_res_table2``, and the two batch loops of ``ita_test_edit``; ``ita_env`` is 685 lines.
+  ``ita_res_table2``, the two batch loops of ``ita_test_edit``, and the known-stations traffic
+  set-up of ``ita_test_ingress_overflow`` beside ``ita_test_burst_accept`` and
+  ``ita_test_multicast``; ``ita_env`` is 722 lines.
 
 Verification gaps
 -----------------
@@ -165,6 +164,9 @@ Verification gaps
   ``tbl_owner_stall`` does not silence the prefix-match engine (``ita_lpm_tb`` checks its
   abort) nor reach an exact-match insert aborted in its search; the ``decisions.jsonl``
   agreement check was not seen failing first.
+* ``incast_7to1``: its ``DROP_ADMISSION`` drops are accounted as timing-dependent and checked
+  against no admission rule (the top-level model has no admission), so an admission that
+  refuses too early passes it.
 * ``lag``'s live failover: the model has no second flood mask for the window in which a member
   is disabled, so the test drops unknown destinations (miss policy) in that window.
 * ``trace_under_load`` in Lab-min holds its traced frame while 4,400 frames to other ports
