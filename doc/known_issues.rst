@@ -144,7 +144,7 @@ Design limitations
   ``ita_test_ecmp``, the table-request capture of ``ita_lag_select`` beside
   ``ita_res_table2``, the two batch loops of ``ita_test_edit``, and the known-stations traffic
   set-up of ``ita_test_ingress_overflow`` beside ``ita_test_burst_accept`` and
-  ``ita_test_multicast``; ``ita_env`` is 722 lines.
+  ``ita_test_multicast``; ``ita_env`` is 758 lines.
 
 Verification gaps
 -----------------
