@@ -16,6 +16,8 @@ package ita_top_tests_pkg;
   `include "ita_test_burst_accept.sv"
   `include "ita_test_idle_latency.sv"
   `include "ita_test_cpu_write_race.sv"
+  `include "ita_test_drain_held_frame.sv"
+  `include "ita_test_ingress_overflow.sv"
   `include "ita_test_counters.sv"
   `include "ita_test_rx_error.sv"
   `include "ita_test_exhaustion.sv"
@@ -170,7 +172,10 @@ package ita_top_tests_pkg;
       end
       "tbl_owner_stall": begin
         ita_test_tbl_owner_stall t;
-        t = new(env, edge_cfg ? 400 : 250, edge_cfg ? 100 : 70);
+        // Lab-min: half the frames to known stations, so that each egress port is offered
+        // about 73 % of what it sends of back-to-back 60-byte frames (test plan, "Verification
+        // closure"): with 70 % the buffer fills in a long enough run whatever the owners do.
+        t = new(env, edge_cfg ? 400 : 250, edge_cfg ? 100 : 50);
         return t;
       end
       "fast_table_read": begin
@@ -200,6 +205,16 @@ package ita_top_tests_pkg;
       end
       "cpu_write_race": begin
         ita_test_cpu_write_race t;
+        t = new(env);
+        return t;
+      end
+      "drain_held_frame": begin
+        ita_test_drain_held_frame t;
+        t = new(env);
+        return t;
+      end
+      "ingress_overflow": begin
+        ita_test_ingress_overflow t;
         t = new(env);
         return t;
       end
