@@ -41,9 +41,8 @@ Missed targets and failing tests
   changed for the abort outside the action resolver (queue manager, statistics, observability,
   replicator, scheduler; the queue manager's +29.9 ps was taken before its port changed), the
   dual-clock FIFO's fetch and its host units, ``ita_flow_hash`` with the resolver's ``LATENCY``
-  2, the egress dispatcher in Edge-switch with the editor's E0 step index, the ternary ACL in
-  Lab-min with the hit commits and the ``read_only`` refusal together, and ``ita_lpm``,
-  ``ita_queue_manager``, ``ita_lb_select`` and ``ita_lag_select`` in Lab-min. Placement took
+  2, the ternary ACL in Lab-min with the hit commits and the ``read_only`` refusal together,
+  and ``ita_queue_manager``, ``ita_lb_select`` and ``ita_lag_select`` in Lab-min. Placement took
   about 145 ps of exact match's slack in the previous release: the units under +160 ps are at
   risk after placement.
 * ``make pnr``: of this release's units only the multicast replicator and the control unit have a
@@ -116,9 +115,9 @@ Design limitations
   bytes); in Lab-min the 715-bit result record passes every stage register.
 * ``ita_reset_sync``'s assertions assume no input pulse shorter than a clock period starts at an
   edge.
-* Lab-min (computed, no target): four ports at 25G exceed the one-read-per-cycle egress cell
-  port at some lengths from 65 to 95 bytes; three fit at every length (computed with two extra
-  slots per frame, before the packet editor's tail entry; not computed again).
+* Lab-min (computed, no target): four ports at 25G need more than one egress read-port slot
+  per cycle at every length (1.136 at 64 bytes, 1.348 at 65: one extra slot per frame, the
+  look-ahead flush); three need at most one except at 65 bytes (1.011); not measured.
 * Edge-switch with the CPU trap stream saturated: a MAC port gets 0.111 reads per cycle against
   0.1124 for 65-byte frames (up to 1.2 % below line rate until the CPU backlog drains).
 * Observability: of two copies to one port the tracer records the first to reach the editor; a
@@ -164,6 +163,10 @@ Verification gaps
   ``tbl_owner_stall`` does not silence the prefix-match engine (``ita_lpm_tb`` checks its
   abort) nor reach an exact-match insert aborted in its search; the ``decisions.jsonl``
   agreement check was not seen failing first.
+* Egress: no test resets an egress port while the editor writes frames with a tail entry; the
+  tail's drop and the end of the drop interval at it are built and asserted, not exercised.
+* Common cells: the RAM wrappers' assertions (``ita_ram_1p``, ``ita_ram_1r1w``) have no reset
+  and see the callers' random enables at the first clock edge; not seen failing, not fixed.
 * ``incast_7to1``: its ``DROP_ADMISSION`` drops are accounted as timing-dependent and checked
   against no admission rule (the top-level model has no admission), so an admission that
   refuses too early passes it.
