@@ -186,7 +186,9 @@ inflates CPU time against the run above, taken at about 12):
   No Edge-switch run was made on the tree before the change, so its saving there is not measured.
 
 Estimate of ``.ci/run`` on this tree, per stage (CPU seconds; the last measured run above less the
-cuts, each estimated from the figures named; not run):
+cuts, each estimated from the figures named; not run). The lines added to ``dv/tests.list`` since
+that run (``drain_held_frame`` and ``ingress_overflow`` in both configurations,
+``ita_lpm_tb.rand_init``) and the drain's new end rule are not counted in it:
 
 .. list-table::
    :header-rows: 1
