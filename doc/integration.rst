@@ -171,8 +171,8 @@ inflates CPU time against the run above, taken at about 12):
 * Builds: the Edge-switch coverage testbench 775 s (1,490 s of wall time) and the Lab-min one 535 s
   (1,013 s), two groups each; ``ita_sched_tb`` (Lab-min; Verilator with the runner's unit flags
   and ``--coverage-line``, then its ``make -j1``, the same generated C++ for both) 377 s with the
-  cold code at ``-O2`` as before and 342 s at ``-O0``, 35 s less (9 %). ``ita_lpm_tb`` and
-  ``ita_obs_age_tb`` were not measured with the change.
+  cold code at ``-O2`` as before and 342 s at ``-O0``, 35 s less (9 %); ``ita_lpm_tb`` (Lab-min,
+  the same way) 231 s and 160 s, 71 s less (31 %). ``ita_obs_age_tb`` was not measured.
 * Lab-min runs, all passing: ``edit`` 148.7 and 148.6 (seeds 1 and 2), ``obs_freeze`` 85.6,
   ``obs_counters`` 66.0 and 65.4, ``acl`` 41.8, ``multicast`` 29.0, 26.6 and 25.3 (seeds 1 to 3),
   ``obs_hist`` 17.3 and 20.9, ``mcast_full_groups`` 18.4, ``aging`` 14.0, ``random_unicast`` 10.6
@@ -204,11 +204,11 @@ that run (``drain_held_frame`` and ``ingress_overflow`` in both configurations,
      - unchanged
    * - Suite: builds
      - 5,985
-     - about 5,510
+     - about 5,300
      - less about 400 for the two top-level testbenches in two groups instead of six (Edge-switch
        four groups of 60 s, measured above; Lab-min four of about 40 s, scaled by its compile time,
-       not measured) and 70 for the two ``ita_sched_tb`` builds (35 s each, measured); the cold code
-       of ``ita_lpm_tb`` (three builds) and ``ita_obs_age_tb`` (two) not counted
+       not measured), 70 for the two ``ita_sched_tb`` builds and 210 for the three ``ita_lpm_tb``
+       builds (35 s and 71 s each, measured on one); ``ita_obs_age_tb`` (two builds) not counted
    * - Suite: runs
      - 12,000
      - about 12,000
@@ -216,9 +216,9 @@ that run (``drain_held_frame`` and ``ingress_overflow`` in both configurations,
        was not measured in Edge-switch
    * - Mutants
      - 1,827
-     - about 1,630
-     - less about 160 for the copy's Lab-min testbench in two groups and 35 for its
-       ``ita_sched_tb``; the unit benches' first-error stop not measured
+     - about 1,560
+     - less about 160 for the copy's Lab-min testbench in two groups, 35 for its ``ita_sched_tb``
+       and 71 for its ``ita_lpm_tb``; the unit benches' first-error stop not measured
    * - Lint
      - 261
      - 261
@@ -233,7 +233,7 @@ that run (``drain_held_frame`` and ``ingress_overflow`` in both configurations,
      - unchanged
    * - All
      - 20,554
-     - about 19,820
+     - about 19,550
      - over the aim of about 10,000; the runs are three fifths of it
 
 What is left is the runs, most of them Edge-switch (about 7,400 s of the 9,494 s of runs in the
@@ -241,7 +241,7 @@ estimate of the previous release, a split that was not measured), and the unit t
 builds (the 30 of an earlier release took 2,510 s in its clean-clone run, test plan, "Missed
 targets and failing tests"): the design's clocked logic, cycle by cycle, under the traffic that
 the checks need, and the C++ of each testbench's parameter set. No further cut that keeps every
-check is made in this release; at these rates a two-core machine would need about 9,900 s (165
+check is made in this release; at these rates a two-core machine would need about 9,800 s (163
 minutes), over the 120-minute limit.
 
 Sign-off: synthesis
