@@ -61,10 +61,12 @@ Missed targets and failing tests
 * The synthesized Lab-min netlist runs in no top-level test (``make gate`` checks only that it
   leaves reset from X): the testbench binds probes into unit internals that the netlist renames.
 * CI's CPU budget: ``.ci/run`` on a clean clone took 20,554 CPU seconds with a cold compiler
-  cache on a loaded machine (builds 5,985, runs 12,000, mutants 1,827; integration chapter,
-  "Continuous integration"), and 15,552 cold and 11,263 warm on a quiet one for the previous
-  release's tree: over the aim of about 10,000. Where it goes: the top-level testbenches' C++
-  and the runs' clocked logic under traffic (same chapter).
+  cache on a loaded machine (builds 5,985, runs 12,000, mutants 1,827); this release's cuts
+  (top-level C++ in two groups, unit benches' cold code at -O0, stopped port clocks without time
+  steps) bring the estimate to about 19,550 (not run; integration chapter, "Continuous
+  integration"): about twice the aim of about 10,000, about 163 minutes on two cores against
+  the 120-minute limit. What is left: the Edge-switch runs' clocked logic under traffic and the
+  unit testbenches' builds.
 * ``tbl_owner_stall`` (Lab-min) offers half of line rate to known stations: its former load
   exceeded what four backlogged egress ports send, so its pass rested on the run's length (test
   plan, "Verification closure"); no fault was planted for a stall of the frees during an
