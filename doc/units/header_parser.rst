@@ -28,13 +28,17 @@ File                               Contents
 ``ita_parse_issue.sv``             packet tracking, slot forming
 ``ita_parse_getbyte.sv``           field extractor of one stage (reduced multiplexers)
 ``ita_parse_stage.sv``             one stage: per packet of the slot an extractor, the
-                                   fixed-part checks and a decoder; capture register; register
+                                   fixed-part checks and a decoder; capture register; the
+                                   optional registers (after the extractors, at the output)
 ``ita_parse_eth.sv``               Ethernet decoder
 ``ita_parse_vlan.sv``              VLAN tag decoder (stages VLAN0, VLAN1)
 ``ita_parse_mpls.sv``              MPLS label decoder (stages MPLS0, MPLS1)
 ``ita_parse_l3.sv``                IPv4 and IPv6 decoder
 ``ita_parse_ext.sv``               IPv6 extension header decoder (stages EXT0, EXT1)
 ``ita_parse_l4.sv``                TCP and UDP decoder
+``ita_parse_slot_reg.sv``          a register of the chain: data word and slot, valid flags
+                                   reset
+``ita_parse_opt_reg.sv``           an optional chain register of a value beside the slot
 ``ita_parse_cksum.sv``             IPv4 header checksum beside the chain (after ``STAGE_L3``)
 ``ita_parse_result_queue.sv``      result queue (each result offered when finished), chain hold
 ``ita_parser.sv``                  top: buffers, issue, nine stages, queue, port checks
@@ -365,7 +369,11 @@ L4 0, 1, 2, 3, 4, 5, 12, 13. Header byte ``i`` of stage ``s`` can only occupy th
 can start at (from the header sizes that can precede it) plus ``i`` plus any start lane,
 modulo the word size. The extractor (``ita_parse_getbyte``) is an AND-OR multiplexer over
 exactly these positions, selected by ``(hdr_bpos + i) % core_bytes``; the byte belongs to the
-current word when ``(hdr_bpos + i) / core_bytes`` equals the word index. A stage with a single
+current word when ``(hdr_bpos + i) / core_bytes`` equals the word index. Both are formed
+without an add per byte: ``hdr_bpos % core_bytes`` is decoded once into a one-hot start (over
+the possible start positions only), position ``p`` of byte ``i`` is selected by start bit
+``(p - i) % core_bytes``, and byte ``i``'s word is the start's word plus ``i / core_bytes``
+plus one where the start lies at ``core_bytes - i % core_bytes`` or later. A stage with a single
 possible header offset (Ethernet 0, VLAN0 14, VLAN1 18) derives ``hdr_bpos`` from the lane
 alone.
 
@@ -478,9 +486,24 @@ stage from the capture register, which is exact since none of them is in the wor
 Register mask and latency
 -------------------------
 
-Bit ``s`` of ``REG_MASK`` places a register after stage ``s`` (``CFG.parser_reg_mask`` by
-default). The register holds the data word, both links and the fields; its valid
-flags are reset, the rest has an enable and no reset.
+Bit ``s`` of ``REG_MASK`` places a register at the boundary after stage ``s``
+(``CFG.parser_reg_mask`` by default). The register holds the data word, both links and the
+fields; its valid flags are reset, the rest has an enable and no reset. Where it sits at that
+boundary is a constant of the design (``ita_parse_reg_place``): after stage ``s``'s decoders,
+except at two boundaries where the neighbouring logic is moved across it so that the chain's
+first and last cycles, which share their cycle with the ports' delays, hold less:
+
+* bit 0 (``STAGE_ETH``): the register sits between the Ethernet stage's extractors and its
+  decoders, and also holds the extracted header bytes of both packets; the Ethernet decode
+  (ethertype to next header type) runs in the next cycle, with the VLAN pair;
+* bit 7 (``STAGE_EXT1``): the register sits between ``STAGE_L4``'s extractors and its
+  decoders, and also holds the L4 header bytes; the L4 extractors and capture register run in
+  the ``STAGE_EXT1`` cycle, and the L4 cycle holds only the TCP and UDP checks and the fields.
+
+Either way the register holds the same slot in the same cycle: latency, results and the
+stage interface are those of a register after the stage. A stage with such a register keeps
+its capture register on the extractors' side (it reads and loads it in the same cycle as the
+extractors).
 
 A packet's result is finished when its last word (the word holding packet offset
 ``min(frame_len, 128) - 1``) has passed the last stage, and it is offered then. Latency from
@@ -529,27 +552,30 @@ buffer). A packet's last parse word issued in cycle ``c`` has its result offered
 =======  ========================================  ==================================
 Cycle    Logic (register at the end)               Critical path (see "Timing")
 =======  ========================================  ==================================
-c        input buffer output, issue (links),     input-buffer select -> 8:1 lane
-         ``STAGE_ETH`` (register, mask bit 0)      byte select -> ethertype compare
-                                                   -> field selects
-c + 1    ``STAGE_VLAN0``, ``STAGE_VLAN1`` (bit 2)  8:1 lane byte selects -> two TPID
-                                                   and inner-type decodes in series
-c + 2    ``STAGE_MPLS0``, ``STAGE_MPLS1`` (bit 4)  header position add (9 bits) ->
+c        input buffer output, issue (links),       input-buffer select -> 8:1 lane
+         ``STAGE_ETH``'s extractors and capture    byte select -> capture select
+         register (register, mask bit 0)
+c + 1    ``STAGE_ETH``'s decoders,                 ethertype decode; 8:1 lane byte
+         ``STAGE_VLAN0``, ``STAGE_VLAN1`` (bit 2)  selects -> two TPID and
+                                                   inner-type decodes in series
+c + 2    ``STAGE_MPLS0``, ``STAGE_MPLS1`` (bit 4)  start position decode ->
                                                    16:1 byte select -> BoS decode ->
-                                                   MPLS1 position add -> 16:1 select
-                                                   -> BoS and nibble decode
-c + 3    ``STAGE_L3`` (bit 5)                      position add -> 16:1 select ->
+                                                   MPLS1 position add -> decode ->
+                                                   16:1 select -> BoS and nibble
+                                                   decode
+c + 3    ``STAGE_L3`` (bit 5)                      start decode -> 16:1 select ->
                                                    IPv4 total-length check (12-bit
                                                    subtract and compare) -> cause and
                                                    next-type select
-c + 4    ``STAGE_EXT0`` (bit 6)                    position add -> 16:1 select ->
+c + 4    ``STAGE_EXT0`` (bit 6)                    start decode -> 16:1 select ->
                                                    header length -> next offset add
                                                    and depth compare
-c + 5    ``STAGE_EXT1`` (bit 7)                    as EXT0
-c + 6    ``STAGE_L4``, ``o_result_valid`` for the  position add -> 16:1 select ->
-         packet's last slot (fall-through), or     data offset and truncation checks
-         the result queue entry write              -> 2:1 fall-through select ->
-                                                   the resolver's cycle A
+c + 5    ``STAGE_EXT1``, ``STAGE_L4``'s            as EXT0 -> L4 start decode ->
+         extractors and capture register (bit 7)   16:1 select -> capture select
+c + 6    ``STAGE_L4``'s decoders,                  TCP and UDP length checks (one
+         ``o_result_valid`` for the packet's last  three-operand add each) -> field
+         slot (fall-through), or the result queue  selects -> 2:1 fall-through
+         entry write                               select -> the resolver's cycle A
 =======  ========================================  ==================================
 
 The VLAN pair fits one cycle because both tags have a single possible offset (14, 18): their
@@ -565,23 +591,28 @@ levels. The parser's arithmetic is narrow: header offsets and length checks are 
 (``CALC_W``), byte positions 9 bits; no stage has an adder wider than 12 bits. Per registered
 cycle (table above):
 
-* cycle ``c`` (issue, ETH): the slot's links and fields are selected by registers and the
-  sideband; there is no issue decision beyond valid and ready. The data path starts at the input buffer's fall-through select (``count_r``
-  drives the select of every data and sideband bit), then the 8:1 byte selects by the start
-  lane (three levels) and the ethertype decode. The fixed-part check compares the frame
-  length with a constant.
-* VLAN0, VLAN1: lane byte selects from registers, then two 16-bit equalities and next-type
-  selects in series.
-* MPLS0, MPLS1: per label one 9-bit add (``hdr_bpos + i``; the low bits of ``i`` are
-  constants), 16:1 byte select (four levels), the capture select and the BoS decode; the
-  second label's position follows the first label's next-offset select.
-* L3: position add and 16:1 select as above, then the IPv4 total-length check
+* cycle ``c`` (issue, ETH's extractors): the slot's links and fields are selected by
+  registers and the sideband; there is no issue decision beyond valid and ready. The data
+  path starts at the input port's delay and the input buffer's fall-through select
+  (``count_r`` drives the select of every data and sideband bit), then the 8:1 byte selects by
+  the start lane (three levels) and the capture select into the register of mask bit 0,
+  which sits before the Ethernet decoders.
+* ETH's decoders, VLAN0, VLAN1: the ethertype decode of the registered Ethernet bytes, lane
+  byte selects from registers, then two 16-bit equalities and next-type selects in series.
+* MPLS0, MPLS1: per label the start decode (``hdr_bpos`` modulo the word, one-hot), 16:1
+  byte select (four levels), the capture select and the BoS decode; the second label's
+  position follows the first label's next-offset select.
+* L3: start decode and 16:1 select as above, then the IPv4 total-length check
   ``TL > frame_len - off`` (12-bit subtract and compare) and the next offset ``off + IHL * 4``
   (8-bit add) in parallel, then the cause and next-type select. This is the longest stage.
-* EXT0, EXT1: position add, 16:1 select, ``(HdrExtLen + 1) * 8`` (a shift), next offset add
-  (12 bits); the next stage's fixed-part compares.
-* L4 and the result queue: position add, 16:1 select, data-offset and truncation compares,
-  ``payload_offset`` add and saturation, then the queue entry write select.
+* EXT0, EXT1: start decode, 16:1 select, ``(HdrExtLen + 1) * 8`` (a shift), next offset add
+  (12 bits) and next byte position (one 6-bit subtract, in 8-byte units); the next stage's
+  fixed-part compares. After EXT1 in the same cycle, L4's start decode, 16:1 selects and
+  capture select into the register of mask bit 7, which sits before the L4 decoders.
+* L4 and the result queue: from the registered L4 bytes and link, the data-offset and UDP
+  length compares and the length checks against ``ip_end`` (the sign of ``ip_end - offset -
+  length``, one three-operand add), ``payload_offset`` add and saturation, then the field
+  selects and the queue's fall-through select to the output, or the entry write select.
 * Common to every stage: ``i_advance`` and the register enables fan out to every slot
   register (``CW`` data bits, the slot record and the capture register, about 1,600 flops
   per stage at Edge-switch) and need a buffer tree; ``advance`` is a register, so the tree
@@ -599,7 +630,12 @@ What keeps the chained stages short (each a rule of ``ita_parse_stage`` and the 
   the next header's type; the second MPLS label, always 4 bytes after the first, is so
   extracted by ``STAGE_MPLS1`` from a position that waits for no byte of the first label;
 * the length checks against ``ip_end`` compare with the room ``ip_end - offset``, a subtract
-  of link fields beside the extractor;
+  of link fields beside the extractor (at L4, whose checks end at the output port, the sign
+  of ``ip_end - offset - length`` instead);
+* an extractor decodes the header's start position in the word once into a one-hot select;
+  header byte ``i`` at word byte ``p`` takes the start bit of ``p - i``, so no byte adds its
+  index to the position before its multiplexer, and whether the byte is in the word follows
+  from the start's word and a carry decoded from the same one-hot;
 * the two fixed-part checks of a stage compare the offset with the fixed-part sizes of the
   stage's own header types, which are constants (one for ETH, VLAN, MPLS and the extension
   headers; IPv4 and IPv6 at L3, TCP and UDP at L4, both compared and the link's type
@@ -646,26 +682,53 @@ unit's SDC: 30 % of the period as input and output delay; wires and placement no
      - VLAN1 register through MPLS0 and MPLS1 into the MPLS1 register's fields, through
        MPLS1's own-type and check selects (their fan-out to the record): each stage's
        fixed-part checks added a size looked up from the link's type
-   * - This design (fixed-part checks on the stage's constant sizes), Edge-switch
+   * - The design with fixed-part checks on the stage's constant sizes, Edge-switch
      - 165,745
      - +181.9 ps
      - input sideband (30 % of the period as input delay) through the input buffer's select
        and the issue into ``STAGE_ETH``'s extractor and ethertype decode; register to
        register +229.0 ps (into the IPv4 checksum's register after ``STAGE_L3``), the MPLS
        pair +253.4 ps
+   * - The same with the result queue's fall-through while empty, every register after its
+       stage's decoders, Edge-switch
+     - 163,436
+     - -84.2 ps
+     - ``STAGE_EXT1``'s register through ``STAGE_L4``'s extractor, length checks and field
+       selects and the queue's fall-through select to ``o_result`` (30 % of the period as
+       output delay); the input sideband into ``STAGE_ETH``'s next-header type +151.5 ps
+   * - The same, Lab-min
+     - 81,697
+     - -91.7 ps
+     - the same output path; the input path +145.0 ps; the checksum's 30-word add +142.1 ps
+   * - This design (the registers of mask bits 0 and 7 before ``STAGE_ETH``'s decoders and
+       after ``STAGE_L4``'s extractors, one-hot extractor starts, the L4 length checks by one
+       three-operand add, the checksum in two halves), Edge-switch
+     - 163,325
+     - +173.2 ps
+     - ``STAGE_MPLS1``'s register through ``STAGE_L3``'s extractor and IPv4 decode into its
+       register; the next, +193.4 ps, ``STAGE_EXT0``'s register through ``STAGE_EXT1``'s
+       extractor and ``STAGE_L4``'s start decode and extractor into L4's capture register;
+       all of the report's 20 worst paths run register to register
+   * - This design, Lab-min
+     - 79,940
+     - +198.6 ps
+     - the register of mask bit 7 (before ``STAGE_L4``'s decoders) through L4's decoders,
+       field selects and the result queue's fall-through select to ``o_result`` (30 % of the
+       period as output delay); all of the report's 20 worst paths end at ``o_result``
 
 A variant in which every stage writes only its own result fields (the other fields of the
 record put back from the stage input, so that its selects fan out to fewer bits) was timed
 too: Edge-switch 158,210 cells but +29.9 ps (VLAN1 register through MPLS0 into MPLS1's
 malformed and depth flags); it was not kept.
 
-In Lab-min the result queue went from 14,720 to 6,235 cells (two entries) and every stage
-from two extractors and decoders to one; the L3 stage's 60-byte extractor (the IPv4 checksum)
-and ``ita_parse_cksum`` (3,100 cells) are new in both configurations. The target of at least
-+160 ps for the unit alone is met at Edge-switch (+181.9 ps, ``make synth UNIT=ita_parser
-CONFIG=edge_switch``). Lab-min was not timed again after the change to the fixed-part checks:
-its last figure, +109.0 ps, is on the input path (input buffer, issue, ``STAGE_ETH``'s
-extractor select), which that change does not touch (:doc:`../known_issues`).
+In Lab-min every stage has one extractor and decoder (two at Edge-switch where a shared word
+can need them) and the result queue two entries. The target of at least +160 ps for the unit
+alone is met in both configurations (``make synth UNIT=ita_parser CONFIG=edge_switch`` and
+``CONFIG=lab_min``, rows "This design"), with the shipped mask ``0x0F5`` and the latency of
+"Register mask and latency" unchanged. The chain's first cycle holds no Ethernet decode (it
+runs in the VLAN cycle) and its last cycle no L4 extractor (they run in the ``STAGE_EXT1``
+cycle), so the two cycles that share their time with the unit's port delays hold less logic
+than the others.
 
 IPv4 header checksum
 --------------------
@@ -676,8 +739,9 @@ header, options included: the L3 extractor takes 60 bytes (``IPV4_MAX_BYTES``), 
 It spreads the work over the stage boundaries that follow, with a register exactly where
 ``REG_MASK`` has one, moving with ``advance``, so the flag meets its own slot at the chain end:
 in the ``STAGE_L3`` cycle the words past ``IHL * 2`` are zeroed; in the ``STAGE_EXT0`` cycle the
-30 words are added (one multi-operand add: a carry-save tree and one 21-bit carry chain); in
-the ``STAGE_EXT1`` cycle one end-around fold and the compare with 0xFFFF (the fold is at most
+two halves of 15 words each are added (two multi-operand adds: a carry-save tree and one
+20-bit carry chain each); in the ``STAGE_EXT1`` cycle the two half sums are added, then one
+end-around fold and the compare with 0xFFFF (the fold is at most
 0xFFFF + 0x1F, and its carry is set only with low bits of at most 0x1E, so the sum is 0xFFFF
 exactly when the fold is 0x0FFFF); nothing in the ``STAGE_L4`` cycle. At the chain end the flag
 is set for a packet whose result has ``presence[PRES_IPV4]``: that packet's last slot decoded
@@ -737,14 +801,17 @@ Concurrent assertions at the end of each clocked module (``ifndef SYNTHESIS``):
   the packet's last slot, for headers whose smallest part fits the depth); a second packet
   only with a first; in a slot with a packet, ``link_b``'s ``sop`` (which selects a single
   extractor and the capture register) equals its valid flag; the chain only moves forward;
-  the register holds while the chain stands.
+  the registers (at the output, after the extractors) hold while the chain stands.
 * ``ita_parse_result_queue``: no push into a full queue; result valid held with stable
   payload.
 * ``ita_parse_in_buf``: no overflow; count in range; input held; stored word held; ready
   high with room.
 
-Elaboration checks: configuration legal, ``REG_MASK`` within nine bits, core width 16, 32 or
-64 bytes, every stage has a possible offset, queue depth in range.
+Elaboration checks: configuration legal, ``REG_MASK`` within nine bits, no stage given the
+registers of both its boundaries after its extractors and none after the last stage's
+decoders moved past a next stage (``ita_parse_reg_place``), core width 16, 32 or 64 bytes,
+every stage has a possible offset, queue depth in range, the checksum's words split in two
+halves.
 
 Verification
 ------------

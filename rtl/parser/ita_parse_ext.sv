@@ -42,6 +42,9 @@ module ita_parse_ext #(
   ita_hdr_e                              next_type;
   logic                                  past_payload;  // the header ends after the IPv6 payload
   logic               [        CALC_W:0] ip_room;  // bytes from the header to the datagram's end
+  localparam int unsigned UNIT_W = BPOS_W - 3;  // byte positions in 8-byte units
+  logic [UNIT_W-1:0] len_units;  // the header length less 8, in 8-byte units
+  logic [BPOS_W-1:0] next_bpos;
 
   always_comb begin
     hdr_be       = ita_parse_hdr_be(i_hdr);
@@ -53,6 +56,11 @@ module ita_parse_ext #(
     frag_offset  = ext.frag_offset;
     // (Hdr Ext Len + 1) * 8: 8 to 2,048 bytes.
     hdr_len      = is_frag ? CALC_W'(FRAG_HDR_BYTES) : CALC_W'({ext_len, 3'b000}) + CALC_W'(8);
+    // The next header's byte position (within the parse depth) in 8-byte units, as the next
+    // stage's extractor waits for it: position + units + 1 as one narrow subtract of the
+    // inverted units (its carry-in adds the first 8 bytes), not an increment and an add.
+    len_units    = is_frag ? '0 : UNIT_W'(ext_len);
+    next_bpos    = {i_link.hdr_bpos[BPOS_W-1:3] - ~len_units, i_link.hdr_bpos[2:0]};
     // The room comes from the link alone (registers), beside the extractor; a header starts
     // within its datagram (the checks before it), so the room is not negative.
     ip_room      = {1'b0, i_link.ip_end} - {1'b0, i_link.hdr_offset};
@@ -70,7 +78,8 @@ module ita_parse_ext #(
     if (i_link.hdr_type == HDR_IPV6_EXT) begin
       // One offset add from the link and the header length; the length compare and the
       // header count select only the type.
-      o_link = ita_parse_link_next(i_link, next_type, hdr_len, {8'd0, next_hdr});
+      o_link          = ita_parse_link_next(i_link, next_type, hdr_len, {8'd0, next_hdr});
+      o_link.hdr_bpos = next_bpos;
       if (past_payload) begin
         o_fields        = ita_parse_malformed(i_fields, MAL_IPV6_EXT_LEN);
         o_link.hdr_type = HDR_NONE;

@@ -4,7 +4,10 @@
 // possible header offsets (ita_stage_offsets) and any 8-byte start lane. Header byte i is at
 // byte position hdr_bpos + i from byte 0 of the packet's sop word; it is in the current word
 // when (hdr_bpos + i) / core_bytes equals the word index, at byte (hdr_bpos + i) % core_bytes.
-// A stage whose header has one possible offset derives the position from the lane alone.
+// The position of byte 0 in the word is decoded once into a one-hot start; byte i's select at
+// word byte p is the start bit of p - i, so no byte adds its index to the position before its
+// multiplexer. A stage whose header has one possible offset derives the position from the
+// lane alone.
 // Combinational; no handshake.
 module ita_parse_getbyte #(
     parameter  ita_pkg::ita_cfg_t         CFG   = ita_pkg::ITA_CFG_EDGE_SWITCH,
@@ -32,9 +35,17 @@ module ita_parse_getbyte #(
   localparam bit SINGLE_OFFSET = ita_parse_set_count(OFFSETS) == 1;
   localparam int unsigned FIRST_OFFSET = ita_parse_set_min(OFFSETS);
 
+  // Word positions header byte 0 can occupy; header byte i's are these plus i.
+  localparam ita_pos_mask_t STARTS = ita_field_positions(CB, OFFSETS, 0);
+  // Words from header byte 0's word to the word of a later header byte: i / core_bytes, plus
+  // one where i % core_bytes carries past the word's end.
+  localparam int unsigned WORD_STEPS = (HDR_BYTES_MAX - 1) / CB + 2;
+
   // Byte position of header byte 0. With one possible offset the header, when present, is at
   // that offset, so the position needs no adder behind the previous stage.
-  logic [BPOS_W-1:0] base;
+  logic [    BPOS_W-1:0] base;
+  logic [        CB-1:0] start_at;  // header byte 0 is at word byte p (possible starts only)
+  logic [WORD_STEPS-1:0] word_at;  // bit k: header byte 0's word plus k is the current word
 
   always_comb begin
     if (SINGLE_OFFSET) begin
@@ -42,30 +53,38 @@ module ita_parse_getbyte #(
     end else begin
       base = i_hdr_bpos;
     end
+    for (int unsigned pos = 0; pos < CB; pos++) begin
+      start_at[pos] = STARTS[pos] && (base[CB_LOG2-1:0] == CB_LOG2'(pos));
+    end
+    for (int unsigned k = 0; k < WORD_STEPS; k++) begin
+      word_at[k] = (WORD_CMP_W'(base[BPOS_W-1:CB_LOG2]) + WORD_CMP_W'(k)) ==
+          WORD_CMP_W'(i_word_idx);
+    end
   end
 
   for (genvar b = 0; b < HDR_BYTES_MAX; b++) begin : g_byte
     if (NEED[b]) begin : g_used
       localparam ita_pos_mask_t POSITIONS = ita_field_positions(CB, OFFSETS, b);
-      logic [ BPOS_W-1:0] bpos;
-      logic [CB_LOG2-1:0] sel;
-      logic [        7:0] value;
+      localparam int unsigned WORD_STEP = b / CB;
+      localparam int unsigned POS_STEP = b % CB;
+      logic       carry;  // the byte lies one word further than WORD_STEP
+      logic [7:0] value;
 
+      // AND-OR multiplexer over the possible positions only, selected by the start bit that
+      // puts header byte b at each.
       always_comb begin
-        bpos = base + BPOS_W'(b);
-        sel  = bpos[CB_LOG2-1:0];
-      end
-
-      // AND-OR multiplexer over the possible positions only.
-      always_comb begin
+        carry = 1'b0;
+        for (int unsigned pos = 0; pos < CB; pos++) begin
+          if ((POS_STEP != 0) && (pos + POS_STEP >= CB)) carry = carry | start_at[pos];
+        end
         value = '0;
         for (int unsigned pos = 0; pos < CB; pos++) begin
-          if (POSITIONS[pos] && (sel == CB_LOG2'(pos))) value = value | i_data[8*pos+:8];
+          if (POSITIONS[pos] && start_at[(pos+CB-POS_STEP)%CB]) value = value | i_data[8*pos+:8];
         end
       end
 
       assign o_bytes[b]   = value;
-      assign o_present[b] = (WORD_CMP_W'(bpos[BPOS_W-1:CB_LOG2]) == WORD_CMP_W'(i_word_idx));
+      assign o_present[b] = carry ? word_at[WORD_STEP+1] : word_at[WORD_STEP];
     end else begin : g_unused
       assign o_bytes[b]   = '0;
       assign o_present[b] = 1'b0;

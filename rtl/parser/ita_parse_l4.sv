@@ -39,8 +39,11 @@ module ita_parse_l4 #(
   logic               [            15:0] udp_len;
   logic                                  tcp_past;  // the TCP header runs past the IP payload
   logic                                  udp_past;  // the UDP datagram runs past the IP payload
-  localparam int unsigned END_W = 17;  // a 16-bit UDP length, and the sign of the room
-  logic [END_W-1:0] ip_room;  // bytes from the header to the datagram's end
+  // The datagram's end less the header's offset and length, with its sign: 12-bit offsets
+  // and a 16-bit UDP length.
+  localparam int unsigned REST_W = 18;
+  logic [REST_W-1:0] tcp_rest;  // bytes of the IP payload after the TCP header
+  logic [REST_W-1:0] udp_rest;  // bytes of the IP payload after the UDP datagram
 
   always_comb begin
     hdr_be      = ita_parse_hdr_be(i_hdr);
@@ -49,12 +52,13 @@ module ita_parse_l4 #(
     data_offset = tcp.data_offset;
     tcp_hdr_len = {2'b00, data_offset, 2'b00};
     udp_len     = udp.length;
-    // The room comes from the link alone (registers), beside the extractor; the header starts
-    // within its datagram (the checks before it), so the room is not negative.
-    ip_room     = END_W'(i_link.ip_end) - END_W'(i_link.hdr_offset);
-    tcp_past    = ip_room[END_W-1] || (END_W'(tcp_hdr_len) > ip_room);
+    // A header or datagram past the IP payload leaves a negative rest: one three-operand add
+    // and its sign, not a subtract of the link fields and then a compare with the length.
+    tcp_rest    = REST_W'(i_link.ip_end) - REST_W'(i_link.hdr_offset) - REST_W'(tcp_hdr_len);
+    udp_rest    = REST_W'(i_link.ip_end) - REST_W'(i_link.hdr_offset) - REST_W'(udp_len);
+    tcp_past    = tcp_rest[REST_W-1];
     // A first fragment's UDP length counts the whole datagram, not this fragment.
-    udp_past    = !i_fields.fragmented && (ip_room[END_W-1] || (END_W'(udp_len) > ip_room));
+    udp_past    = !i_fields.fragmented && udp_rest[REST_W-1];
   end
 
   always_comb begin

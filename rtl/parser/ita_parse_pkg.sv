@@ -335,6 +335,57 @@ package ita_parse_pkg;
     return count;
   endfunction
 
+  // Where the register of REG_MASK bit s (the boundary after stage s) sits. It holds the same
+  // slot in the same cycle wherever it sits; only the logic on either side of it moves:
+  // after stage s's decoder (REG_AFTER_STAGE); between stage s's extractors and its decoders
+  // (REG_BEFORE_DECODER: STAGE_ETH, whose cycle begins at the input port's delay, so its
+  // ethertype decode runs in the cycle of the VLAN pair); between stage s + 1's extractors and
+  // decoders (REG_AFTER_NEXT_EXTRACTOR: before STAGE_L4's decoder, whose cycle ends at the
+  // output port through the result queue's fall-through select, so its extractors run in the
+  // cycle of STAGE_EXT1).
+  typedef enum logic [1:0] {
+    REG_AFTER_STAGE,
+    REG_BEFORE_DECODER,
+    REG_AFTER_NEXT_EXTRACTOR
+  } ita_parse_reg_place_e;
+
+  function automatic ita_parse_reg_place_e ita_parse_reg_place(ita_parse_stage_e stage);
+    unique case (stage)
+      STAGE_ETH:  return REG_BEFORE_DECODER;
+      STAGE_EXT1: return REG_AFTER_NEXT_EXTRACTOR;
+      default:    return REG_AFTER_STAGE;
+    endcase
+  endfunction
+
+  function automatic bit ita_parse_mask_bit(int unsigned reg_mask, int unsigned stage);
+    return ((reg_mask >> stage) & 1) != 0;
+  endfunction
+
+  // Stage s has a register at its output.
+  function automatic bit ita_parse_out_reg(int unsigned reg_mask, ita_parse_stage_e stage);
+    return ita_parse_mask_bit(reg_mask, 32'(stage)) &&
+        (ita_parse_reg_place(stage) == REG_AFTER_STAGE);
+  endfunction
+
+  // Stage s has a register between its extractors and its decoders: its own boundary's,
+  // moved before its decoder, or the previous boundary's, moved after its extractors.
+  function automatic bit ita_parse_extract_reg(int unsigned reg_mask, ita_parse_stage_e stage);
+    bit own;
+    bit prev;
+    own = ita_parse_mask_bit(reg_mask, 32'(stage)) &&
+        (ita_parse_reg_place(stage) == REG_BEFORE_DECODER);
+    prev = (stage != STAGE_ETH) && ita_parse_mask_bit(reg_mask, 32'(stage) - 1) &&
+        (ita_parse_reg_place(ita_parse_stage_e'(32'(stage) - 1)) == REG_AFTER_NEXT_EXTRACTOR);
+    return own || prev;
+  endfunction
+
+  // Both boundaries around a stage would put their registers between its extractors and its
+  // decoders.
+  function automatic bit ita_parse_place_conflict(ita_parse_stage_e stage);
+    return (stage != STAGE_ETH) && (ita_parse_reg_place(stage) == REG_BEFORE_DECODER) &&
+        (ita_parse_reg_place(ita_parse_stage_e'(32'(stage) - 1)) == REG_AFTER_NEXT_EXTRACTOR);
+  endfunction
+
   // Core cycles from the input handshake of a packet's last parse word (input buffer empty) to
   // its o_result_valid, without stalls: the stage registers (the result queue falls through
   // while empty).

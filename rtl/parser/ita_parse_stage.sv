@@ -7,12 +7,15 @@
 // its own extractor, fixed-part checks and decoder, so a shared word never waits; header
 // bytes of earlier words of a packet are kept in a capture register, so headers may span
 // words.
-// Latency: one cycle with REG = 1, none with REG = 0. No handshake: the slot moves when
+// Latency: one cycle for each of REG (at the output) and EXTRACT_REG (between the extractors
+// and the decoders: the capture register and the extractors see the stage input, the decoders
+// the registered slot and header bytes), none without. No handshake: the slot moves when
 // i_advance is high, the stage holds otherwise.
 module ita_parse_stage #(
     parameter ita_pkg::ita_cfg_t CFG = ita_pkg::ITA_CFG_EDGE_SWITCH,
     parameter ita_pkg::ita_parse_stage_e STAGE = ita_pkg::STAGE_ETH,
     parameter bit REG = 1'b1,  // register at this stage's output
+    parameter bit EXTRACT_REG = 1'b0,  // register between the extractors and the decoders
     localparam int unsigned CW = ita_pkg::ita_core_bits(CFG)
 ) (
     // Clock, reset and chain movement
@@ -37,20 +40,26 @@ module ita_parse_stage #(
   localparam int unsigned PKT_B = 1;  // a packet starting after it in a shared word
   localparam int unsigned SLOT_PKTS = 2;
 
-  ita_parse_link_t   link_in   [SLOT_PKTS];
-  ita_parse_link_t   link_out  [SLOT_PKTS];
-  ita_parse_result_t fields_in [SLOT_PKTS];
+  ita_parse_link_t ext_link[SLOT_PKTS];  // the extractors' links (stage input)
+  ita_parse_link_t link_in[SLOT_PKTS];  // the decoders' links
+  ita_parse_link_t link_out[SLOT_PKTS];
+  ita_parse_result_t fields_in[SLOT_PKTS];
   ita_parse_result_t fields_out[SLOT_PKTS];
-  ita_parse_hdr_t    word_bytes[SLOT_PKTS];  // header bytes as found in this word
-  ita_parse_hdr_t    hdr_bytes [SLOT_PKTS];  // header bytes after the capture select
+  ita_parse_hdr_t word_bytes[SLOT_PKTS];  // header bytes as found in this word
+  ita_parse_hdr_t hdr_bytes[SLOT_PKTS];  // header bytes after the capture select
+  ita_parse_hdr_t dec_bytes[SLOT_PKTS];  // the decoders' header bytes
+  ita_parse_slot_t dec_slot;  // the decoders' slot
+  logic [CW-1:0] dec_data;  // the data word beside it
 
   // The link_b packet's fields are rebuilt from the capture registers in its next slot (it
   // always has one: it starts after another packet's end, so fewer than FRAME_MIN_BYTES of it
   // are in this word); it starts from no fields and only its link is used here.
   always_comb begin
-    link_in[PKT_A]   = i_slot.link_a;
-    link_in[PKT_B]   = i_slot.link_b;
-    fields_in[PKT_A] = i_slot.fields_a;
+    ext_link[PKT_A]  = i_slot.link_a;
+    ext_link[PKT_B]  = i_slot.link_b;
+    link_in[PKT_A]   = dec_slot.link_a;
+    link_in[PKT_B]   = dec_slot.link_b;
+    fields_in[PKT_A] = dec_slot.fields_a;
     fields_in[PKT_B] = '0;
   end
 
@@ -78,7 +87,7 @@ module ita_parse_stage #(
     capture_nxt      = i_slot.link_b.sop ? hdr_bytes[PKT_B] : hdr_bytes[PKT_A];
   end
 
-  assign o_hdr_a = hdr_bytes[PKT_A];
+  assign o_hdr_a = dec_bytes[PKT_A];
 
   // A slot with a link_b packet always has a link_a packet.
   always_ff @(posedge i_clk) begin
@@ -103,9 +112,9 @@ module ita_parse_stage #(
           .STAGE(STAGE)
       ) u_getbyte (
           .i_data    (i_data),
-          .i_lane    (link_in[pkt].lane),
-          .i_word_idx(link_in[pkt].word_idx),
-          .i_hdr_bpos(link_in[pkt].hdr_bpos),
+          .i_lane    (ext_link[pkt].lane),
+          .i_word_idx(ext_link[pkt].word_idx),
+          .i_hdr_bpos(ext_link[pkt].hdr_bpos),
           .o_bytes   (word_bytes[pkt]),
           .o_present (present)
       );
@@ -133,9 +142,9 @@ module ita_parse_stage #(
     // issued is ignored by every stage.
     always_comb begin
       serve_b      = i_slot.link_b.sop && B_LANES[i_slot.link_b.lane];
-      sel_lane     = serve_b ? link_in[PKT_B].lane : link_in[PKT_A].lane;
-      sel_word_idx = serve_b ? link_in[PKT_B].word_idx : link_in[PKT_A].word_idx;
-      sel_bpos     = serve_b ? link_in[PKT_B].hdr_bpos : link_in[PKT_A].hdr_bpos;
+      sel_lane     = serve_b ? ext_link[PKT_B].lane : ext_link[PKT_A].lane;
+      sel_word_idx = serve_b ? ext_link[PKT_B].word_idx : ext_link[PKT_A].word_idx;
+      sel_bpos     = serve_b ? ext_link[PKT_B].hdr_bpos : ext_link[PKT_A].hdr_bpos;
     end
 
     ita_parse_getbyte #(
@@ -152,6 +161,43 @@ module ita_parse_stage #(
 
     assign present_a         = serve_b ? '0 : present;
     assign word_bytes[PKT_B] = word_bytes[PKT_A];
+  end
+
+  // ------------------------------------------------------------------------------------------
+  // Optional register between the extractors and the decoders
+  // ------------------------------------------------------------------------------------------
+
+  if (EXTRACT_REG) begin : g_extract_reg
+    ita_parse_slot_reg #(
+        .CW(CW)
+    ) u_slot_reg (
+        .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
+        .i_advance(i_advance),
+        .i_data   (i_data),
+        .i_slot   (i_slot),
+        .o_data   (dec_data),
+        .o_slot   (dec_slot)
+    );
+
+    // The header bytes of both packets beside the slot.
+    for (genvar pkt = 0; pkt < SLOT_PKTS; pkt++) begin : g_bytes
+      ita_parse_opt_reg #(
+          .WIDTH($bits(ita_parse_hdr_t)),
+          .REG  (1'b1)
+      ) u_bytes_reg (
+          .i_clk    (i_clk),
+          .i_advance(i_advance),
+          .i_data   (hdr_bytes[pkt]),
+          .o_data   (dec_bytes[pkt])
+      );
+    end
+  end else begin : g_extract_wire
+    always_comb begin
+      dec_data  = i_data;
+      dec_slot  = i_slot;
+      dec_bytes = hdr_bytes;
+    end
   end
 
   // ------------------------------------------------------------------------------------------
@@ -214,7 +260,7 @@ module ita_parse_stage #(
           .STAGE(STAGE)
       ) u_decode (
           .i_link  (dec_in),
-          .i_hdr   (hdr_bytes[pkt]),
+          .i_hdr   (dec_bytes[pkt]),
           .i_fields(fields_in[pkt]),
           .o_link  (dec_link),
           .o_fields(dec_fields)
@@ -224,7 +270,7 @@ module ita_parse_stage #(
           .STAGE(STAGE)
       ) u_decode (
           .i_link  (dec_in),
-          .i_hdr   (hdr_bytes[pkt]),
+          .i_hdr   (dec_bytes[pkt]),
           .i_fields(fields_in[pkt]),
           .o_link  (dec_link),
           .o_fields(dec_fields)
@@ -234,7 +280,7 @@ module ita_parse_stage #(
           .STAGE(STAGE)
       ) u_decode (
           .i_link  (dec_in),
-          .i_hdr   (hdr_bytes[pkt]),
+          .i_hdr   (dec_bytes[pkt]),
           .i_fields(fields_in[pkt]),
           .o_link  (dec_link),
           .o_fields(dec_fields)
@@ -244,7 +290,7 @@ module ita_parse_stage #(
           .STAGE(STAGE)
       ) u_decode (
           .i_link  (dec_in),
-          .i_hdr   (hdr_bytes[pkt]),
+          .i_hdr   (dec_bytes[pkt]),
           .i_fields(fields_in[pkt]),
           .o_link  (dec_link),
           .o_fields(dec_fields)
@@ -254,7 +300,7 @@ module ita_parse_stage #(
           .STAGE(STAGE)
       ) u_decode (
           .i_link  (dec_in),
-          .i_hdr   (hdr_bytes[pkt]),
+          .i_hdr   (dec_bytes[pkt]),
           .i_fields(fields_in[pkt]),
           .o_link  (dec_link),
           .o_fields(dec_fields)
@@ -264,7 +310,7 @@ module ita_parse_stage #(
           .STAGE(STAGE)
       ) u_decode (
           .i_link  (dec_in),
-          .i_hdr   (hdr_bytes[pkt]),
+          .i_hdr   (dec_bytes[pkt]),
           .i_fields(fields_in[pkt]),
           .o_link  (dec_link),
           .o_fields(dec_fields)
@@ -331,40 +377,20 @@ module ita_parse_stage #(
   // ------------------------------------------------------------------------------------------
 
   if (REG) begin : g_reg
-    logic                     valid_a_r;
-    logic                     valid_b_r;
-    logic            [CW-1:0] data_r;
-    ita_parse_slot_t          slot_r;
-
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        valid_a_r <= 1'b0;
-        valid_b_r <= 1'b0;
-      end else if (i_advance) begin
-        valid_a_r <= slot_nxt.link_a.valid;
-        valid_b_r <= slot_nxt.link_b.valid;
-      end
-    end
-
-    // Written on every move, with or without a packet: the enable is the registered advance
-    // alone, so the slot's valid flags (decided late in the cycle by the issue logic) do not
-    // fan out to the data and slot flops. The reset flags mask the copy until a packet is in.
-    always_ff @(posedge i_clk) begin
-      if (i_advance) begin
-        data_r <= i_data;
-        slot_r <= slot_nxt;
-      end
-    end
-
-    always_comb begin
-      o_data              = data_r;
-      o_slot              = slot_r;
-      o_slot.link_a.valid = valid_a_r && slot_r.link_a.valid;
-      o_slot.link_b.valid = valid_b_r && slot_r.link_b.valid;
-    end
+    ita_parse_slot_reg #(
+        .CW(CW)
+    ) u_slot_reg (
+        .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
+        .i_advance(i_advance),
+        .i_data   (dec_data),
+        .i_slot   (slot_nxt),
+        .o_data   (o_data),
+        .o_slot   (o_slot)
+    );
   end else begin : g_bypass
     always_comb begin
-      o_data = i_data;
+      o_data = dec_data;
       o_slot = slot_nxt;
     end
   end
@@ -412,22 +438,19 @@ module ita_parse_stage #(
   // The chain only moves forward: a stage never announces a header of an earlier stage.
   a_forward :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_slot.link_a.valid && ita_parse_stage_has(
-      STAGE, i_slot.link_a.hdr_type
+    link_in[PKT_A].valid && ita_parse_stage_has(
+      STAGE, link_in[PKT_A].hdr_type
   ) |-> !ita_parse_stage_has(
       STAGE, link_out[PKT_A].hdr_type
   ) || (STAGE inside {STAGE_VLAN0, STAGE_MPLS0, STAGE_EXT0}))
   else $error("%m: stage announced its own header type again");
 
-  // The stage register holds its slot while the chain stands.
-  if (REG) begin : g_reg_checks
-    a_hold :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_advance |=> $stable(
-        o_slot.link_a.valid
-    ) && $stable(
-        o_slot.link_b.valid
-    ))
-    else $error("%m: stage register changed while the chain stood");
+  // The registered header bytes hold while the chain stands (the slot registers check their
+  // own slot).
+  if (EXTRACT_REG) begin : g_extract_reg_checks
+    a_extract_hold :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_advance |=> $stable(o_hdr_a))
+    else $error("%m: registered header bytes changed while the chain stood");
   end
 `endif
 

@@ -124,9 +124,10 @@ module ita_parser #(
 
   for (genvar s = 0; s < PARSE_STAGES; s++) begin : g_stage
     ita_parse_stage #(
-        .CFG  (CFG),
-        .STAGE(ita_parse_stage_e'(s)),
-        .REG  (((REG_MASK >> s) & 1) != 0)
+        .CFG        (CFG),
+        .STAGE      (ita_parse_stage_e'(s)),
+        .REG        (ita_parse_out_reg(REG_MASK, ita_parse_stage_e'(s))),
+        .EXTRACT_REG(ita_parse_extract_reg(REG_MASK, ita_parse_stage_e'(s)))
     ) u_stage (
         .i_clk    (i_clk),
         .i_rst_n  (i_rst_n),
@@ -202,6 +203,16 @@ module ita_parser #(
   end
   if ((REG_MASK >> PARSE_STAGES) != 0) begin : g_check_mask
     $error("%m: REG_MASK 0x%0h has bits above stage %0d", REG_MASK, PARSE_STAGES - 1);
+  end
+  for (genvar s = 0; s < PARSE_STAGES; s++) begin : g_check_place
+    if (ita_parse_place_conflict(ita_parse_stage_e'(s))) begin : g_conflict
+      $error("%m: two boundary registers placed inside stage %0d", s);
+    end
+  end
+  if (ita_parse_reg_place(
+          ita_parse_stage_e'(PARSE_STAGES - 1)
+      ) == REG_AFTER_NEXT_EXTRACTOR) begin : g_check_last_place
+    $error("%m: the last stage's register cannot follow a next stage");
   end
 
   // ------------------------------------------------------------------------------------------

@@ -10,6 +10,7 @@ rtl/parser/ita_parse_ext.sv
 rtl/parser/ita_parse_l4.sv
 rtl/parser/ita_parse_stage.sv
 rtl/parser/ita_parse_opt_reg.sv
+rtl/parser/ita_parse_slot_reg.sv
 rtl/parser/ita_parse_cksum.sv
 rtl/parser/ita_parse_result_queue.sv
 rtl/parser/ita_parser.sv
