@@ -393,20 +393,34 @@ the decision cycle, kept for the record:
      - ``i_q_nonempty[9]`` through port 2's request and the 5-port round robin into its
        held-grant register
    * - Edge-switch
-     - this chapter (the reset on empty after the queue's charge: the charge-in-flight
-       register per queue)
+     - the reset on empty after the queue's charge (the charge-in-flight register per queue),
+       before the table port's abort of an access in flight
      - 92,535
      - 11,961
      - +293.5 ps
      - ``i_q_nonempty[19]`` through port 2's request and the 9-port round robin into port 6's
        hold register
    * - Lab-min
-     - this chapter
+     - as above
      - 32,602
      - 4,126
      - +473.9 ps
      - ``i_q_nonempty[9]`` through the port request and the 5-port round robin into its
        held-grant register
+   * - Edge-switch
+     - this chapter (with the table port's abort)
+     - 95,282
+     - 12,175
+     - +272.3 ps
+     - ``i_q_nonempty[27]`` through the port requests and the 9-port round robin into its
+       held-grant register (``u_port_arb.held_grant_r``)
+   * - Lab-min
+     - this chapter
+     - 31,414
+     - 4,019
+     - +485.3 ps
+     - ``i_q_nonempty[13]`` through the port request and the 5-port round robin into a port's
+       hold register (``hold_r``)
 
 The first attempt met the clock in both configurations with a small Edge-switch margin, and
 missed it by 9.5 ps on the merged design (Lab-min was not timed on the merged design with it).
