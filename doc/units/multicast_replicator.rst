@@ -288,7 +288,12 @@ cells). With the list sized for every group at full membership (9,216 nodes, 14-
 and the flood domain of a flood (``flood_ports``): Edge-switch +712.6 ps (9,090 cells,
 11,575.0 um2), Lab-min +743.5 ps (7,199 cells), the same target. The worst paths start at
 input ports (the port enables into the gather buffers' valid bits, the table request into its
-capture register).
+capture register). With the table port's abort of an access in flight (this chapter's RTL):
+Edge-switch +708.2 ps (9,215 cells, 11,583.2 um2), from a valid flag of the walk's
+group-read pipeline (``u_walk.g_vld_r``) into the group table's address register
+``u_tables.grp_addr_r``; Lab-min +669.8 ps (7,245 cells, 1,116.5 um2), from the same
+register into the emitter's slot register ``u_emit.slot_r``; no failing endpoint
+(``make synth UNIT=ita_replicator CONFIG=edge_switch`` and ``CONFIG=lab_min``).
 
 Assertions
 ----------
