@@ -703,3 +703,10 @@ of the age tracker has more than +274.6 ps. Lab-min (``CONFIG=lab_min``): 128,84
 read path. With the counter engine's row reads (both counters of a row per read):
 Lab-min +258.3 ps, the same worst path, 123,177 cells (``make synth UNIT=ita_observe
 CONFIG=lab_min``, before the age tracker).
+
+With the table ports' abort of an access in flight (this chapter's RTL): Edge-switch 236,072
+cells (63,089.0 um2; ``ita_obs_age`` 43,223 cells, the counter engine
+55,212), worst slack +258.3 ps, no failing endpoint, on the register read path (``i_reg_addr``
+to ``o_reg_rdata``) (``make synth UNIT=ita_observe CONFIG=edge_switch``); Lab-min 130,958 cells
+(31,066.6 um2; ``ita_obs_age`` 7,299, the counter engine 52,372), worst slack +258.3 ps on the
+same path (``CONFIG=lab_min``).
