@@ -133,7 +133,12 @@ forwarding-distance register and end in stage 3 (the frame carry register at Edg
 low-half sum register at Lab-min), through the forwarding selection and the 32-bit add. With
 the row reads (both counters of a row per table read, two 32-bit adds side by side): Lab-min
 52,593 cells, 11,646.6 um2, worst slack +826.6 ps, the same kind of worst path (``make synth
-UNIT=ita_stats_counters CONFIG=lab_min``; Edge-switch not timed again).
+UNIT=ita_stats_counters CONFIG=lab_min``; Edge-switch not timed again). With the table port's
+abort of an access in flight (this chapter's RTL): Edge-switch 54,814 cells, 13,781.1 um2,
+worst slack +790.2 ps; Lab-min 52,594 cells, 11,638.7 um2, worst slack +751.4 ps; no failing
+endpoint; both worst paths from the table-request input (480 ps input delay) into the table
+port's state register ``ts_r`` (``make synth UNIT=ita_stats_counters CONFIG=edge_switch`` and
+``CONFIG=lab_min``).
 
 Snapshot algorithm
 ------------------
