@@ -207,6 +207,20 @@ worst slack +176.4 ps (49,878 cells, 8,684.7 um2; ``u_lag`` 2,395 cells; +166.3 
 on the path from the exact-match response input (480 ps input delay) through the bridged
 merge and the ACL merge into the decision FIFO's output register.
 
+Timed alone on this chapter's RTL (the same flow and constraints; no failing endpoint in any
+run): ``make synth UNIT=ita_flow_hash CONFIG=edge_switch ITA_UNIT_PARAMS="LATENCY 2"`` (the
+resolver's instance) +772.8 ps, 4,353 cells, 685.1 um2, from a parse-result input through the
+field multiplexers into the key register (the unit has no configuration parameter: the same
+logic in Lab-min, not timed there separately); ``make synth UNIT=ita_lb_select
+CONFIG=edge_switch`` (512 groups, 16 members, 64 buckets, ``MEMBER_DISABLE`` set) +692.8 ps,
+23,530 cells, 14,775.9 um2, from the ``i_rd_valid`` input into the table request's pending
+register; the same target with ``CONFIG=lab_min ITA_UNIT_PARAMS="GROUPS 4 MEMBERS 4 BUCKETS
+16"`` (Lab-min's ECMP sizes, ``MEMBER_DISABLE`` set) +783.1 ps, 4,180 cells, 596.3 um2, from
+the table-request input into the same register; ``make synth UNIT=ita_lag_select
+CONFIG=edge_switch`` +465.4 ps, 13,047 cells, 1,595.4 um2, and ``CONFIG=lab_min`` +746.3 ps,
+2,389 cells, 311.7 um2, both from the member-disable input through a group's member choice
+into its chosen-port register.
+
 Member table storage: one row per group of ``ecmp_members * 17`` bits (272 bits at
 Edge-switch, 68 at Lab-min), so that one read gives every member for the failover. Bucket table
 storage: words of 32 bits, ``32 / log2(ecmp_members)`` buckets each (8 at Edge-switch: 4,096
