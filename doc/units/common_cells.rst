@@ -102,7 +102,16 @@ Cells
   flops. Either reset
   input resets both sides (each crosses to the other side through ``ita_sync_2ff``); while in
   reset the write side refuses writes and the read side offers nothing. Storage is an
-  ``ita_ram_1r1w`` with separate clocks.
+  ``ita_ram_1r1w`` with separate clocks. Timed alone with the ingress aggregator's parameters
+  (packet mode, ``OUT_REG = 0``): ``make synth UNIT=ita_async_fifo CONFIG=edge_switch
+  ITA_UNIT_PARAMS="WIDTH 512 DEPTH 64 PACKET_MODE 1 OUT_REG 0"`` 6,086 cells, 2,684.4 um2, and
+  ``CONFIG=lab_min ITA_UNIT_PARAMS="WIDTH 128 DEPTH 256 PACKET_MODE 1 OUT_REG 0"`` 2,128 cells,
+  1,397.4 um2 (the RAM on macros), no failing endpoint. The unit's SDC gives both clock ports
+  the port period (2,560 ps, by their names): read clock worst slack +1,715.4 ps (Edge-switch)
+  and +1,656.6 ps (Lab-min), write clock +1,853.9 ps and +1,952.4 ps, the crossings' max-delay
+  bounds +1,589.4 ps and +1,631.3 ps (583 and 334 paths), the worst from the write pointer
+  into ``o_wr_free``. The read side was not timed at the core period, at which the aggregator
+  runs it.
 
 ``ita_rr_arbiter`` (round-robin arbiter)
   ``N`` requesters, one-hot ``o_grant`` combinational from ``i_req`` and the state; the user
