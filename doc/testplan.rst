@@ -2700,7 +2700,7 @@ m19  ``ita_lpm_update_range`` 126  data     ``ita_lpm_tb`` (Lab-min)            
 m20  ``ita_sync_2ff`` 34           data     ``ita_sync_2ff_tb`` (behavioural)            killed
 m21  ``ita_egress_port_tx`` 197    data     ``random_unicast`` (Lab-min)                 killed
 m22  ``ita_ingress_pack`` 210      control  ``ita_ingress_tb`` (Lab-min)                 killed
-m23  ``ita_queue_lists`` 298       control  ``multicast`` (Lab-min)                      killed
+m23  ``ita_queue_lists`` 297       control  ``multicast`` (Lab-min)                      killed
 m24  ``ita_em_hitbits`` 140        control  ``aging`` (Lab-min)                          killed
 m25  ``ita_ingress_port`` 127      data     ``random_unicast`` (Lab-min)                 killed
 m26  ``ita_egress_scheduler`` 236  control  ``ita_sched_tb`` (Lab-min)                   killed

@@ -456,6 +456,47 @@ register ``d1_info_addr_r`` (fanout 145) back into itself; the decision input in
 admission's ``j_dq_occ_r`` has +81.5 ps. The design margin of +160 ps is not met (known
 issues); Lab-min not timed with this change.
 
+The info RAM's read-address register ``d1_info_addr_r`` is loaded in every cycle (no hold): it
+drives the address pins of every macro of the array (144 in Edge-switch) unbuffered before
+placement, and the hold's select fed that net back into its own input. The address matters only
+with the read enable ``d1_info_rd_r``, which is set exactly in the cycle after a dequeue request
+or a table read of the cell RAMs, so the value it then holds is the one loaded with it. On the
+table ports' abort (this chapter's RTL) and before this change: ``make synth
+UNIT=ita_queue_manager CONFIG=edge_switch`` +25.2 ps (171,020 cells, 84,799.2 um2), on the same
+path, and ``CONFIG=lab_min`` +75.6 ps (49,631 cells, 8,151.1 um2), from the stored-packet input
+``i_pkt`` through the join's pick into the admission's ``j_p_room_r``. With it, and before
+the two changes below: ``CONFIG=edge_switch`` +75.1 ps (173,242 cells, 85,016.1 um2; no failing
+endpoint), from the scheduler's dequeue request ``i_deq_qid`` through its range compare, the
+flush's dequeue arbitration and the lists' enqueue-dequeue hit into the enqueue's link write
+register ``c_link_addr_r``; the J-stage admission registers (``j_dq_occ_r``) to the
+reference-set offer ``o_refset_valid`` +85.8 ps.
+
+Three changes take the pick, the range compare and the charge adds off these paths, with no
+cycle added:
+
+* the admission forms every value its J registers take for both candidates (the pair at the
+  heads and the head copy: queue, port and limits, the ``NQ``:1 selects of the cell and
+  descriptor counts with U's charge, the thresholds, the rooms less the cells, which the join
+  now gives for both), and the pick only selects between the two results at the registers'
+  inputs;
+* every compare of the J-stage rule is the sign of one three-operand sum of J registers
+  (count, forwarded charge, limit or threshold) instead of the add of the charge followed by a
+  compare;
+* the scheduler's dequeue request is taken without a compare of its queue index with ``NQ``
+  (the scheduler requests only queues it sees non-empty; a request outside the configuration
+  is an assertion failure, as before).
+
+With them: ``make synth UNIT=ita_queue_manager CONFIG=edge_switch`` +79.9 ps (171,855 cells,
+84,918.6 um2; no failing endpoint), below the design margin: all of the report's 20 worst paths
+run from the stored-packet input ``i_pkt`` through the join's pick and its buffer tree into the
+admission's J registers (``j_dp_occ_r``, ``j_dq_occ_r``, ``j_q_occ_r``, ``j_p_room_r``, the
+thresholds). In the report the path after the pick's buffer tree still holds about ten logic
+levels ending in an adder's sum bit: the netlist appears to select the two candidates' operands
+by the pick and then add (synthesis sharing one adder between the two candidates), which
+puts the pick back in front of the add. A select that synthesis cannot share (an AND-OR of
+the two results) was not tried. The dequeue request path and the reference-set offer are not
+among the 20 worst paths (+98.6 ps or more).
+
 Selects after the memories and before the admission registers, and what registering them
 would cost:
 

@@ -3,10 +3,11 @@
 // minimum per queue, a limit per egress port, a separate limit for the CPU queues and a global
 // limit, all counted in cells; the same scheme for the copy descriptors of replicated copies,
 // counted in descriptors (o_desc_admit).
-// A (i_a_load): the candidate's queue, port and cells; its queue, port and global counts (with
-//   the charge of the U stage forwarded), the threshold alpha * free, and the limits less the
-//   cells needed are registered. The charge of the J decision of the load cycle is registered
-//   beside them when it names the same queue, port or (always) the global count.
+// A (i_a_load): for both candidates (pair and copy) the queue, port and cells, the queue, port
+//   and global counts (with the charge of the U stage forwarded), the threshold alpha * free and
+//   the limits less the cells; the late pick registers one of the two. The charge of the J
+//   decision of the load cycle is registered beside them when it names the same queue, port or
+//   (always) the global count.
 // J (the cycle after a load, or later while the caller holds): o_admit and o_desc_admit from
 //   one add per count and the comparisons. i_charge (J admits and fires) registers the charge
 //   into U, with i_charge_desc for a copy.
@@ -29,7 +30,8 @@ module ita_queue_admit #(
     input logic [NQW-1:0] i_a_pair_qid,  // the two candidates' queues
     input logic [NQW-1:0] i_a_copy_qid,
     input logic i_a_pick_copy,  // the candidate loaded: late, from the join's pick
-    input logic [ita_pkg::CELL_CNT_W-1:0] i_a_cells,
+    input logic [ita_pkg::CELL_CNT_W-1:0] i_a_pair_cells,  // the two candidates' cells
+    input logic [ita_pkg::CELL_CNT_W-1:0] i_a_copy_cells,
     // J stage
     output logic o_admit,  // from the A registers
     output logic o_cpu,  // a CPU queue
@@ -193,21 +195,29 @@ module ita_queue_admit #(
   // A stage: select and register
   // ------------------------------------------------------------------------------------------
 
+  // The two candidates of the A stage: the pair at the heads and the head copy.
+  localparam int unsigned CANDS = 2;
+  localparam int unsigned CAND_PAIR = 0;
+  localparam int unsigned CAND_COPY = 1;
+
   logic [CELL_PTR_W:0] free_r;  // the buffer manager's count, registered here
-  logic [NQW-1:0] a_qid;  // the loaded candidate's queue
-  logic [OCC_W-1:0] a_q_cnt;  // its cell count
-  logic [DW-1:0] a_dq_cnt;  // its descriptor count
-  logic a_u_q_hit;  // U's charge is to its queue
-  logic a_j_q_hit;  // J's record is for its queue
-  logic [NAW-1:0] a_port;
-  logic [QUEUE_W-1:0] a_queue;
-  logic a_cpu;
-  logic [ALPHA_W-1:0] a_alpha;
-  logic [OCC_W-1:0] a_thr;
-  logic [LIM_W-1:0] a_plimit;
-  logic [OCC_W-1:0] a_q_occ;
-  logic [OCC_W-1:0] a_p_occ;
+  logic [NQW-1:0] c_qid[CANDS];  // the candidate's queue
+  logic [CELL_CNT_W-1:0] c_cells[CANDS];  // its cells
+  logic c_u_q_hit[CANDS];  // U's charge is to its queue
+  logic c_j_q_hit[CANDS];  // J's record is for its queue
+  logic [NAW-1:0] c_port[CANDS];
+  logic [QUEUE_W-1:0] c_queue[CANDS];
+  logic c_cpu[CANDS];
+  logic [ALPHA_W-1:0] c_alpha[CANDS];
+  logic [OCC_W-1:0] c_thr[CANDS];
+  logic [LIM_W-1:0] c_plimit[CANDS];
+  logic [OCC_W-1:0] c_q_occ[CANDS];
+  logic [OCC_W-1:0] c_p_occ[CANDS];
   logic [OCC_W-1:0] a_g_occ;
+  logic signed [CMP_W-1:0] c_min_room[CANDS];  // MIN - cells
+  logic signed [CMP_W-1:0] c_p_room[CANDS];  // port or trap limit - cells
+  logic signed [CMP_W-1:0] c_g_room[CANDS];  // global limit - cells
+  logic c_j_p_hit[CANDS];  // J's record is for its port
   // J registers
   logic [NQW-1:0] j_qid_r;
   logic [NAW-1:0] j_port_r;
@@ -225,13 +235,14 @@ module ita_queue_admit #(
   logic signed [CMP_W-1:0] j_p_room_r;  // port or trap limit - cells
   logic signed [CMP_W-1:0] j_g_room_r;  // global limit - cells
   // Copy descriptors
-  logic [DW-1:0] a_dq_occ;
-  logic [DW-1:0] a_dp_occ;
+  logic [DW-1:0] c_dq_occ[CANDS];
+  logic [DW-1:0] c_dp_occ[CANDS];
   logic [DW-1:0] a_dg_occ;
-  logic [ALPHA_W-1:0] a_dalpha;
+  logic [ALPHA_W-1:0] c_dalpha[CANDS];
   logic [DW-1:0] a_dfree;
-  logic [DTHR_W-1:0] a_dthr;
-  logic [DTHR_W-1:0] a_dthr_less;  // ... of one descriptor less
+  logic [DW-1:0] a_dfree_less;  // ... after one more descriptor
+  logic [DTHR_W-1:0] c_dthr[CANDS];
+  logic [DTHR_W-1:0] c_dthr_less[CANDS];  // ... of one descriptor less
   logic [DW-1:0] j_dq_occ_r;
   logic [DW-1:0] j_dp_occ_r;
   logic [DW-1:0] j_dmin_r;
@@ -247,40 +258,16 @@ module ita_queue_admit #(
     free_r <= i_free_cells;
   end
 
-  // The pick arrives late (from the stored-packet input through the join's arbiter): the NQ:1
-  // selects of the queue and descriptor counts, and the compares with U's queue, are made for
-  // both candidates beside it, and the pick chooses between their results.
-  assign a_qid     = i_a_pick_copy ? i_a_copy_qid : i_a_pair_qid;
-  assign a_q_cnt   = i_a_pick_copy ? q_cnt_r[i_a_copy_qid] : q_cnt_r[i_a_pair_qid];
-  assign a_dq_cnt  = i_a_pick_copy ? dq_cnt_r[i_a_copy_qid] : dq_cnt_r[i_a_pair_qid];
-  assign a_u_q_hit = i_a_pick_copy ? (u_qid_r == i_a_copy_qid) : (u_qid_r == i_a_pair_qid);
-  assign a_j_q_hit = i_a_pick_copy ? (j_qid_r == i_a_copy_qid) : (j_qid_r == i_a_pair_qid);
-
-  assign a_port    = NAW'(a_qid >> QPP_LOG2);
-  assign a_queue   = QUEUE_W'(32'(a_qid) & (QPP - 1));
-  assign a_cpu     = (a_port == NAW'(NA - 1));
-  assign a_alpha   = i_cfg.alpha[a_queue];
-  assign a_plimit  = a_cpu ? i_cfg.trap_limit : i_cfg.port_limit[a_port[$clog2(MAX_PORTS)-1:0]];
-
   // alpha * free: a shift left or right of the free count by the code's distance from 1.
-  always_comb begin
-    if (a_alpha >= ALPHA_W'(ALPHA_ONE)) begin
-      a_thr = OCC_W'(free_r) << (a_alpha - ALPHA_W'(ALPHA_ONE));
-    end else begin
-      a_thr = OCC_W'(free_r) >> (ALPHA_W'(ALPHA_ONE) - a_alpha);
+  function automatic logic [OCC_W-1:0] cell_thr(logic [ALPHA_W-1:0] code,
+                                                logic [CELL_PTR_W:0] free);
+    if (code >= ALPHA_W'(ALPHA_ONE)) begin
+      return OCC_W'(free) << (code - ALPHA_W'(ALPHA_ONE));
     end
-  end
+    return OCC_W'(free) >> (ALPHA_W'(ALPHA_ONE) - code);
+  endfunction
 
-  // Descriptors: counts with U's charge, the unused pool and its alpha multiple (at most
-  // 2 ** (ALPHA_MAX - ALPHA_ONE) times the pool).
-  assign a_dalpha = i_cfg.desc_alpha[a_queue];
-  assign a_dq_occ = a_dq_cnt + DW'(u_desc_r && a_u_q_hit);
-  assign a_dp_occ = dp_cnt_r[a_port] + DW'(u_desc_r && (u_port_r == a_port));
-  assign a_dg_occ = dg_cnt_r + DW'(u_desc_r);
-  assign a_dfree  = DW'(NCD) - a_dg_occ;
-
-  // The threshold of the unused pool as A sees it, and of one descriptor less: J takes the
-  // second when the J decision of the load cycle took a descriptor (a 2:1 select, no add).
+  // The same for the unused descriptor pool (at most 2 ** (ALPHA_MAX - ALPHA_ONE) times it).
   function automatic logic [DTHR_W-1:0] desc_thr(logic [ALPHA_W-1:0] code, logic [DW-1:0] free);
     if (code >= ALPHA_W'(ALPHA_ONE)) begin
       return DTHR_W'(free) << (code - ALPHA_W'(ALPHA_ONE));
@@ -288,42 +275,86 @@ module ita_queue_admit #(
     return DTHR_W'(free) >> (ALPHA_W'(ALPHA_ONE) - code);
   endfunction
 
-  assign a_dthr = desc_thr(a_dalpha, a_dfree);
-  assign a_dthr_less = desc_thr(a_dalpha, a_dfree - DW'(a_dfree != '0));
+  // Global counts with U's charge, the unused descriptor pool: the same for both candidates.
+  assign a_g_occ            = g_cnt_r + (u_valid_r ? OCC_W'(u_cells_r) : '0);
+  assign a_dg_occ           = dg_cnt_r + DW'(u_desc_r);
+  assign a_dfree            = DW'(NCD) - a_dg_occ;
+  assign a_dfree_less       = a_dfree - DW'(a_dfree != '0);
 
-  // Counts with the charge of the U stage, which reaches the counters only at the end of this
-  // cycle.
-  assign a_q_occ = a_q_cnt + ((u_valid_r && a_u_q_hit) ? OCC_W'(u_cells_r) : '0);
-  assign a_p_occ = p_cnt_r[a_port] + ((u_valid_r && (u_port_r == a_port)) ? OCC_W'(u_cells_r) : '0);
-  assign a_g_occ = g_cnt_r + (u_valid_r ? OCC_W'(u_cells_r) : '0);
+  // The pick arrives late (from the stored-packet input through the join's arbiter): every
+  // value the J registers take is formed for both candidates beside it (the NQ:1 selects of
+  // the queue and descriptor counts, the port's limit and counts, the thresholds, the adds of
+  // U's charge and the rooms less the cells), and the pick only chooses between the two
+  // results at the registers' inputs.
+  assign c_qid[CAND_PAIR]   = i_a_pair_qid;
+  assign c_qid[CAND_COPY]   = i_a_copy_qid;
+  assign c_cells[CAND_PAIR] = i_a_pair_cells;
+  assign c_cells[CAND_COPY] = i_a_copy_cells;
+
+  for (genvar c = 0; c < CANDS; c++) begin : g_cand
+    assign c_u_q_hit[c] = (u_qid_r == c_qid[c]);
+    assign c_j_q_hit[c] = (j_qid_r == c_qid[c]);
+    assign c_port[c] = NAW'(c_qid[c] >> QPP_LOG2);
+    assign c_queue[c] = QUEUE_W'(32'(c_qid[c]) & (QPP - 1));
+    assign c_cpu[c] = (c_port[c] == NAW'(NA - 1));
+    assign c_j_p_hit[c] = (j_port_r == c_port[c]);
+    assign c_alpha[c] = i_cfg.alpha[c_queue[c]];
+    assign c_plimit[c] = c_cpu[c] ? i_cfg.trap_limit : i_cfg.port_limit[c_port[c][$clog2(
+        MAX_PORTS
+    )-1:0]];
+    assign c_thr[c] = cell_thr(c_alpha[c], free_r);
+
+    // Counts with the charge of the U stage, which reaches the counters only at the end of
+    // this cycle.
+    assign c_q_occ[c] = q_cnt_r[c_qid[c]] + ((u_valid_r && c_u_q_hit[c]) ? OCC_W'(u_cells_r) : '0);
+    assign c_p_occ[c] = p_cnt_r[c_port[c]] +
+        ((u_valid_r && (u_port_r == c_port[c])) ? OCC_W'(u_cells_r) : '0);
+
+    assign c_min_room[c] = $signed(
+        CMP_W'(i_cfg.min_cells[c_queue[c]])
+    ) - $signed(
+        CMP_W'(c_cells[c])
+    );
+    assign c_p_room[c] = $signed(CMP_W'(c_plimit[c])) - $signed(CMP_W'(c_cells[c]));
+    assign c_g_room[c] = $signed(CMP_W'(i_cfg.global_limit)) - $signed(CMP_W'(c_cells[c]));
+
+    // Descriptors: counts with U's charge and the thresholds of the unused pool as A sees it
+    // and of one descriptor less (J takes the second when the J decision of the load cycle
+    // took a descriptor: a 2:1 select, no add).
+    assign c_dalpha[c] = i_cfg.desc_alpha[c_queue[c]];
+    assign c_dq_occ[c] = dq_cnt_r[c_qid[c]] + DW'(u_desc_r && c_u_q_hit[c]);
+    assign c_dp_occ[c] = dp_cnt_r[c_port[c]] + DW'(u_desc_r && (u_port_r == c_port[c]));
+    assign c_dthr[c] = desc_thr(c_dalpha[c], a_dfree);
+    assign c_dthr_less[c] = desc_thr(c_dalpha[c], a_dfree_less);
+  end
 
   always_ff @(posedge i_clk) begin
     if (i_a_load) begin
-      j_qid_r       <= a_qid;
-      j_port_r      <= a_port;
-      j_cells_r     <= i_a_cells;
-      j_cpu_r       <= a_cpu;
-      j_dyn_off_r   <= (a_alpha > ALPHA_W'(ALPHA_MAX));
-      j_thr_r       <= a_thr;
-      j_q_occ_r     <= a_q_occ;
-      j_p_occ_r     <= a_p_occ;
+      j_qid_r       <= c_qid[i_a_pick_copy];
+      j_port_r      <= c_port[i_a_pick_copy];
+      j_cells_r     <= c_cells[i_a_pick_copy];
+      j_cpu_r       <= c_cpu[i_a_pick_copy];
+      j_dyn_off_r   <= (c_alpha[i_a_pick_copy] > ALPHA_W'(ALPHA_MAX));
+      j_thr_r       <= c_thr[i_a_pick_copy];
+      j_q_occ_r     <= c_q_occ[i_a_pick_copy];
+      j_p_occ_r     <= c_p_occ[i_a_pick_copy];
       j_g_occ_r     <= a_g_occ;
-      j_min_room_r  <= $signed(CMP_W'(i_cfg.min_cells[a_queue])) - $signed(CMP_W'(i_a_cells));
-      j_p_room_r    <= $signed(CMP_W'(a_plimit)) - $signed(CMP_W'(i_a_cells));
-      j_g_room_r    <= $signed(CMP_W'(i_cfg.global_limit)) - $signed(CMP_W'(i_a_cells));
-      j_q_fwd_r     <= (i_charge && a_j_q_hit) ? j_cells_r : '0;
-      j_p_fwd_r     <= (i_charge && (j_port_r == a_port)) ? j_cells_r : '0;
+      j_min_room_r  <= c_min_room[i_a_pick_copy];
+      j_p_room_r    <= c_p_room[i_a_pick_copy];
+      j_g_room_r    <= c_g_room[i_a_pick_copy];
+      j_q_fwd_r     <= (i_charge && c_j_q_hit[i_a_pick_copy]) ? j_cells_r : '0;
+      j_p_fwd_r     <= (i_charge && c_j_p_hit[i_a_pick_copy]) ? j_cells_r : '0;
       j_g_fwd_r     <= i_charge ? j_cells_r : '0;
-      j_dq_occ_r    <= a_dq_occ;
-      j_dp_occ_r    <= a_dp_occ;
-      j_dmin_r      <= i_cfg.desc_min[a_queue];
-      j_dlimit_r    <= i_cfg.desc_port_limit[a_port];
-      j_dthr_r      <= a_dthr;
-      j_dthr_less_r <= a_dthr_less;
+      j_dq_occ_r    <= c_dq_occ[i_a_pick_copy];
+      j_dp_occ_r    <= c_dp_occ[i_a_pick_copy];
+      j_dmin_r      <= i_cfg.desc_min[c_queue[i_a_pick_copy]];
+      j_dlimit_r    <= i_cfg.desc_port_limit[c_port[i_a_pick_copy]];
+      j_dthr_r      <= c_dthr[i_a_pick_copy];
+      j_dthr_less_r <= c_dthr_less[i_a_pick_copy];
       j_dg_fwd_r    <= i_charge_desc;
-      j_ddyn_off_r  <= (a_dalpha > ALPHA_W'(ALPHA_MAX));
-      j_dq_fwd_r    <= i_charge_desc && a_j_q_hit;
-      j_dp_fwd_r    <= i_charge_desc && (j_port_r == a_port);
+      j_ddyn_off_r  <= (c_dalpha[i_a_pick_copy] > ALPHA_W'(ALPHA_MAX));
+      j_dq_fwd_r    <= i_charge_desc && c_j_q_hit[i_a_pick_copy];
+      j_dp_fwd_r    <= i_charge_desc && c_j_p_hit[i_a_pick_copy];
     end
   end
 
@@ -331,35 +362,48 @@ module ita_queue_admit #(
   // J stage: the rule
   // ------------------------------------------------------------------------------------------
 
-  logic [OCC_W-1:0] q_occ;
-  logic [OCC_W-1:0] p_occ;
-  logic [OCC_W-1:0] g_occ;
-  logic             global_ok;
-  logic             min_ok;
-  logic             dyn_ok;
-  logic             port_ok;
+  // Every compare of the rule is the sign of one three-operand sum of J registers (a count,
+  // the forwarded charge and a limit or threshold: a carry-save level and one carry chain),
+  // not an add of the charge followed by a compare: the rule ends in o_admit and
+  // o_desc_admit, which the caller's J outcome carries to the buffer manager's reference-set
+  // offer in the same cycle. RULE_W holds every such sum with its sign.
+  localparam int unsigned RULE_W = ((CMP_W > DTHR_W) ? CMP_W : DTHR_W) + 2;
+
+  logic [ OCC_W-1:0] q_occ;  // Q with the forwarded charge (trace tap)
+  logic [RULE_W-1:0] g_rest;  // global room less G and the charge
+  logic [RULE_W-1:0] min_rest;  // MIN room less Q and the charge
+  logic [RULE_W-1:0] thr_over;  // Q and the charge less the threshold
+  logic [RULE_W-1:0] p_rest;  // port room less P and the charge
+  logic              global_ok;
+  logic              min_ok;
+  logic              dyn_ok;
+  logic              port_ok;
 
   assign q_occ     = j_q_occ_r + OCC_W'(j_q_fwd_r);
-  assign p_occ     = j_p_occ_r + OCC_W'(j_p_fwd_r);
-  assign g_occ     = j_g_occ_r + OCC_W'(j_g_fwd_r);
-  assign global_ok = $signed(CMP_W'(g_occ)) <= j_g_room_r;
-  assign min_ok    = $signed(CMP_W'(q_occ)) <= j_min_room_r;
-  assign dyn_ok    = j_dyn_off_r || (q_occ < j_thr_r);
-  assign port_ok   = $signed(CMP_W'(p_occ)) <= j_p_room_r;
+  assign g_rest    = RULE_W'(j_g_room_r) - RULE_W'(j_g_occ_r) - RULE_W'(j_g_fwd_r);
+  assign min_rest  = RULE_W'(j_min_room_r) - RULE_W'(j_q_occ_r) - RULE_W'(j_q_fwd_r);
+  assign thr_over  = RULE_W'(j_q_occ_r) + RULE_W'(j_q_fwd_r) - RULE_W'(j_thr_r);
+  assign p_rest    = RULE_W'(j_p_room_r) - RULE_W'(j_p_occ_r) - RULE_W'(j_p_fwd_r);
+  assign global_ok = !g_rest[RULE_W-1];
+  assign min_ok    = !min_rest[RULE_W-1];
+  assign dyn_ok    = j_dyn_off_r || thr_over[RULE_W-1];
+  assign port_ok   = !p_rest[RULE_W-1];
   assign o_admit   = global_ok && (min_ok || (dyn_ok && port_ok));
 
-  // Copy descriptors: the same rule, strict compares of counts against the limits.
-  logic [    DW-1:0] dq_occ;
-  logic [    DW-1:0] dp_occ;
-
+  // Copy descriptors: the same rule, strict compares of counts against the limits (the sign of
+  // count + charge - limit).
   logic [DTHR_W-1:0] dthr;
+  logic [RULE_W-1:0] dmin_over;
+  logic [RULE_W-1:0] dthr_over;
+  logic [RULE_W-1:0] dlimit_over;
   logic              ddyn_ok;
 
-  assign dq_occ       = j_dq_occ_r + DW'(j_dq_fwd_r);
-  assign dp_occ       = j_dp_occ_r + DW'(j_dp_fwd_r);
   assign dthr         = j_dg_fwd_r ? j_dthr_less_r : j_dthr_r;
-  assign ddyn_ok      = j_ddyn_off_r || (DTHR_W'(dq_occ) < dthr);
-  assign o_desc_admit = (dq_occ < j_dmin_r) || (ddyn_ok && (dp_occ < j_dlimit_r));
+  assign dmin_over    = RULE_W'(j_dq_occ_r) + RULE_W'(j_dq_fwd_r) - RULE_W'(j_dmin_r);
+  assign dthr_over    = RULE_W'(j_dq_occ_r) + RULE_W'(j_dq_fwd_r) - RULE_W'(dthr);
+  assign dlimit_over  = RULE_W'(j_dp_occ_r) + RULE_W'(j_dp_fwd_r) - RULE_W'(j_dlimit_r);
+  assign ddyn_ok      = j_ddyn_off_r || dthr_over[RULE_W-1];
+  assign o_desc_admit = dmin_over[RULE_W-1] || (ddyn_ok && dlimit_over[RULE_W-1]);
   assign o_cpu        = j_cpu_r;
   assign o_q_occ      = q_occ;
   assign o_thr        = j_thr_r;

@@ -4,10 +4,9 @@
 // are present (their tags are equal: asserted); the arbiter loads the pair or the head copy
 // into J (the copy port first, the pair at least every other cycle while both wait) whenever J
 // is free or fires. A pair that goes to the replicator is loaded only while the caller shows a
-// free hand-off slot (i_rep_room), so J never waits for the replicator. o_a_load with o_a_cells
-// starts the admission read of the loaded record; both candidates' queues go out beside the
-// pick (o_a_pick_copy), which arrives late, so that the admission's queue selects do not wait
-// for it.
+// free hand-off slot (i_rep_room), so J never waits for the replicator. o_a_load starts the
+// admission read of the loaded record; both candidates' queues and cells go out beside the
+// pick (o_a_pick_copy), which arrives late, so that the admission's selects do not wait for it.
 // Latency: A in the cycle both inputs are present (a word bypasses an empty buffer), J the
 // next cycle. Handshakes: decisions, stored packets and copies valid/ready with registered
 // ready; o_j_valid / i_j_fire (the J record is held until it fires).
@@ -36,7 +35,8 @@ module ita_queue_join #(
     output logic [NQW-1:0] o_a_pair_qid,  // queue of the pair at the heads
     output logic [NQW-1:0] o_a_copy_qid,  // queue of the head copy
     output logic o_a_pick_copy,  // the load takes the copy
-    output logic [ita_pkg::CELL_CNT_W-1:0] o_a_cells,
+    output logic [ita_pkg::CELL_CNT_W-1:0] o_a_pair_cells,  // cells of the pair at the heads
+    output logic [ita_pkg::CELL_CNT_W-1:0] o_a_copy_cells,  // cells of the head copy
     // J stage
     output logic o_j_valid,
     output ita_queue_pkg::ita_qm_jrec_t o_j,
@@ -270,15 +270,16 @@ module ita_queue_join #(
     end
   end
 
-  assign o_timestamp   = timestamp_r;
+  assign o_timestamp    = timestamp_r;
 
-  assign o_a_load      = a_load;
-  assign o_a_pair_qid  = NQW'(a_pair.qid);
-  assign o_a_copy_qid  = NQW'(a_copy.qid);
-  assign o_a_pick_copy = pick_copy;
-  assign o_a_cells     = pick_copy ? a_copy.cells : a_pair.cells;
-  assign o_j_valid     = j_valid_r;
-  assign o_j           = j_r;
+  assign o_a_load       = a_load;
+  assign o_a_pair_qid   = NQW'(a_pair.qid);
+  assign o_a_copy_qid   = NQW'(a_copy.qid);
+  assign o_a_pick_copy  = pick_copy;
+  assign o_a_pair_cells = a_pair.cells;
+  assign o_a_copy_cells = a_copy.cells;
+  assign o_j_valid      = j_valid_r;
+  assign o_j            = j_r;
 
   // The decision's mirror port goes to the replicator (mirror copies arrive as copies).
   logic unused_inputs;

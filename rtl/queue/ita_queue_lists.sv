@@ -291,17 +291,23 @@ module ita_queue_lists #(
     if (i_deq_valid) begin
       d1_qid_r       <= i_deq_qid;
       d1_pos_r       <= head_r[i_deq_qid];
-      d1_info_addr_r <= CPW'(head_r[i_deq_qid].next_cell);
       d1_copy_addr_r <= KPW'(head_r[i_deq_qid].next.index);
       f1_qid_r       <= i_deq_qid;
       f1_addr_r      <= nxt_r[i_deq_qid].next.index;
       f1_copy_sel_r  <= nxt_r[i_deq_qid].next.copy;
     end else if (i_tbl_valid) begin
-      d1_info_addr_r <= CPW'(i_tbl_index);
       d1_copy_addr_r <= KPW'(i_tbl_index);
       f1_addr_r      <= i_tbl_index;
       f1_copy_sel_r  <= i_tbl_copy;
     end
+  end
+
+  // The info RAM's read address is loaded in every cycle, without a hold: it drives every macro
+  // of the array (144 in Edge-switch), and a hold would feed that loaded net back into its own
+  // input select. It matters only with d1_info_rd_r, which is set exactly in the cycles after
+  // a dequeue request or a table read of the cell RAMs, whose address it then holds.
+  always_ff @(posedge i_clk) begin
+    d1_info_addr_r <= i_deq_valid ? CPW'(head_r[i_deq_qid].next_cell) : CPW'(i_tbl_index);
   end
 
   // ------------------------------------------------------------------------------------------

@@ -108,7 +108,8 @@ module ita_queue_manager #(
   logic           [       NQW-1:0] a_pair_qid;
   logic           [       NQW-1:0] a_copy_qid;
   logic                            a_pick_copy;
-  logic           [CELL_CNT_W-1:0] a_cells;
+  logic           [CELL_CNT_W-1:0] a_pair_cells;
+  logic           [CELL_CNT_W-1:0] a_copy_cells;
   logic                            j_valid;
   ita_qm_jrec_t                    j_r;
   logic                            j_fire;
@@ -118,27 +119,28 @@ module ita_queue_manager #(
   ita_queue_join #(
       .CFG(CFG)
   ) u_join (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_dec_valid  (i_dec_valid),
-      .o_dec_ready  (o_dec_ready),
-      .i_dec        (i_dec),
-      .i_pkt_valid  (i_pkt_valid),
-      .o_pkt_ready  (o_pkt_ready),
-      .i_pkt        (i_pkt),
-      .i_cpy_valid  (i_cpy_valid),
-      .o_cpy_ready  (o_cpy_ready),
-      .i_cpy        (i_cpy),
-      .i_rep_room   (rep_room),
-      .o_a_load     (a_load),
-      .o_a_pair_qid (a_pair_qid),
-      .o_a_copy_qid (a_copy_qid),
-      .o_a_pick_copy(a_pick_copy),
-      .o_a_cells    (a_cells),
-      .o_j_valid    (j_valid),
-      .o_j          (j_r),
-      .i_j_fire     (j_fire),
-      .o_timestamp  (now)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_dec_valid   (i_dec_valid),
+      .o_dec_ready   (o_dec_ready),
+      .i_dec         (i_dec),
+      .i_pkt_valid   (i_pkt_valid),
+      .o_pkt_ready   (o_pkt_ready),
+      .i_pkt         (i_pkt),
+      .i_cpy_valid   (i_cpy_valid),
+      .o_cpy_ready   (o_cpy_ready),
+      .i_cpy         (i_cpy),
+      .i_rep_room    (rep_room),
+      .o_a_load      (a_load),
+      .o_a_pair_qid  (a_pair_qid),
+      .o_a_copy_qid  (a_copy_qid),
+      .o_a_pick_copy (a_pick_copy),
+      .o_a_pair_cells(a_pair_cells),
+      .o_a_copy_cells(a_copy_cells),
+      .o_j_valid     (j_valid),
+      .o_j           (j_r),
+      .i_j_fire      (j_fire),
+      .o_timestamp   (now)
   );
 
   // ------------------------------------------------------------------------------------------
@@ -164,30 +166,31 @@ module ita_queue_manager #(
   ita_queue_admit #(
       .CFG(CFG)
   ) u_admit (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_cfg        (i_adm_cfg),
-      .i_free_cells (i_free_cells),
-      .i_a_load     (a_load),
-      .i_a_pair_qid (a_pair_qid),
-      .i_a_copy_qid (a_copy_qid),
-      .i_a_pick_copy(a_pick_copy),
-      .i_a_cells    (a_cells),
-      .o_admit      (adm_admit),
-      .o_cpu        (adm_cpu),
-      .o_q_occ      (adm_q_occ),
-      .o_thr        (adm_thr),
-      .o_dyn_off    (adm_dyn_off),
-      .i_charge     (adm_charge),
-      .o_desc_admit (adm_desc_admit),
-      .i_charge_desc(adm_charge && j_r.copy),
-      .i_dis_valid  (dis_valid),
-      .i_dis_qid    (dis_qid),
-      .i_dis_cells  (dis_cells),
-      .i_dis_copy   (dis_copy),
-      .o_q_cells    (o_q_cells),
-      .o_used       (o_adm_used),
-      .o_cpu_used   (o_adm_cpu_used)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_cfg         (i_adm_cfg),
+      .i_free_cells  (i_free_cells),
+      .i_a_load      (a_load),
+      .i_a_pair_qid  (a_pair_qid),
+      .i_a_copy_qid  (a_copy_qid),
+      .i_a_pick_copy (a_pick_copy),
+      .i_a_pair_cells(a_pair_cells),
+      .i_a_copy_cells(a_copy_cells),
+      .o_admit       (adm_admit),
+      .o_cpu         (adm_cpu),
+      .o_q_occ       (adm_q_occ),
+      .o_thr         (adm_thr),
+      .o_dyn_off     (adm_dyn_off),
+      .i_charge      (adm_charge),
+      .o_desc_admit  (adm_desc_admit),
+      .i_charge_desc (adm_charge && j_r.copy),
+      .i_dis_valid   (dis_valid),
+      .i_dis_qid     (dis_qid),
+      .i_dis_cells   (dis_cells),
+      .i_dis_copy    (dis_copy),
+      .o_q_cells     (o_q_cells),
+      .o_used        (o_adm_used),
+      .o_cpu_used    (o_adm_cpu_used)
   );
 
   ita_queue_desc_free #(
@@ -444,8 +447,10 @@ module ita_queue_manager #(
   logic [DEQ_LATENCY-1:0] fl_mark_r;  // the dequeue 1 .. DEQ_LATENCY cycles ago was a flush
   logic fevt_valid_raw;
 
-  // A request outside the configuration's queues is ignored (and flagged by an assertion).
-  assign deq_req   = i_deq_valid && (32'(i_deq_qid) < NQ);
+  // The scheduler requests only queues it sees non-empty, all inside the configuration
+  // (asserted below); the request's queue index, an input, goes to the lists' queue selects
+  // and the flush's port arbitration with no range compare in front of them.
+  assign deq_req   = i_deq_valid;
   assign l_deq     = deq_req || fl_deq;
   assign l_deq_qid = deq_req ? i_deq_qid[NQW-1:0] : fl_deq_qid;
 
