@@ -495,7 +495,10 @@ levels ending in an adder's sum bit: the netlist appears to select the two candi
 by the pick and then add (synthesis sharing one adder between the two candidates), which
 puts the pick back in front of the add. A select that synthesis cannot share (an AND-OR of
 the two results) was not tried. The dequeue request path and the reference-set offer are not
-among the 20 worst paths (+98.6 ps or more).
+among the 20 worst paths (+98.6 ps or more). ``CONFIG=lab_min`` on the same RTL: +98.8 ps
+(50,414 cells, 8,262.6 um2; no failing endpoint), from the decision input ``i_dec`` through the
+pair's queue index, the ``NQ``:1 select of its cell count and the add of U's charge into
+``j_q_occ_r``; the pick's paths +120 ps and more.
 
 Selects after the memories and before the admission registers, and what registering them
 would cost:
