@@ -730,6 +730,12 @@ runs in the VLAN cycle) and its last cycle no L4 extractor (they run in the ``ST
 cycle), so the two cycles that share their time with the unit's port delays hold less logic
 than the others.
 
+On this RTL (``make test TESTS=...``, seeds of ``dv/tests.list``): every ``ita_parser_tb`` line
+(Edge-switch, Lab-min, ``perf`` and the masks ``0x000``, ``0x0FC``, ``0x1FF`` in both) and
+``parser_corpus_check`` pass; at the top level in Edge-switch ``line_rate`` passes (0 drops of
+20,000) and ``idle_latency`` measures ``parse_latency_full_stack_cycles`` 7 (limit 10) and stays
+within its known-fail bounds.
+
 IPv4 header checksum
 --------------------
 

@@ -499,6 +499,12 @@ among the 20 worst paths (+98.6 ps or more). ``CONFIG=lab_min`` on the same RTL:
 (50,414 cells, 8,262.6 um2; no failing endpoint), from the decision input ``i_dec`` through the
 pair's queue index, the ``NQ``:1 select of its cell count and the add of U's charge into
 ``j_q_occ_r``; the pick's paths +120 ps and more.
+On this RTL (``make test TESTS=...``): ``ita_qm_tb``, ``ita_bufq_tb`` and ``ita_bufq_chain_tb``
+(beh Edge-switch and Lab-min, macro Lab-min; seeds 1 and 2) and its ``copies``, ``releases`` and
+``copy_adm`` variants pass; at the top level ``random_unicast`` (seeds 1 and 2) and
+``queue_tables`` pass in both configurations, ``multicast`` in Lab-min (seeds 1 to 3) and
+``line_rate`` in Edge-switch; ``idle_latency`` (Edge-switch) stays within its known-fail bounds
+(39.3 cycles at 60 and 64 bytes).
 
 Selects after the memories and before the admission registers, and what registering them
 would cost:
