@@ -33,18 +33,17 @@ Missed targets and failing tests
 * ``ita_lpm_tb.edge`` runs ``+short`` in ``make test`` (the full form exceeds 2,400 CPU
   seconds); the clustered sets at Edge-switch run in ``make perf``'s ``PERF`` build only.
 * Timing alone at 625 MHz below the design margin of 160 ps (``make synth UNIT=...``,
-  Edge-switch unless named): queue manager +29.9 ps (the dequeue's info read-address register),
-  egress dispatcher +137.1 ps and egress reader +137.9 ps (the descriptor's arrival path from
-  the queue manager's RAM output into the reader's port registers; Lab-min +223.9 and +280.4),
-  action resolver +132.6 ps (the exact-match response input with the unit's 480 ps input
-  delay; Lab-min +212.7 ps), parser in Lab-min +109.0 ps. Not timed after this release's changes: the table ports
-  changed for the abort outside the action resolver (queue manager, statistics, observability,
-  replicator, scheduler; the queue manager's +29.9 ps was taken before its port changed), the
-  dual-clock FIFO's fetch and its host units, ``ita_flow_hash`` with the resolver's ``LATENCY``
-  2, the ternary ACL in Lab-min with the hit commits and the ``read_only`` refusal together,
-  and ``ita_queue_manager``, ``ita_lb_select`` and ``ita_lag_select`` in Lab-min. Placement took
-  about 145 ps of exact match's slack in the previous release: the units under +160 ps are at
-  risk after placement.
+  Edge-switch unless named): queue manager +79.9 ps (the stored-packet input through the
+  join's pick into the admission's J registers: synthesis appears to share the two candidates'
+  adds behind the pick; Lab-min +98.8 ps, the decision input through the pair's queue count
+  select and U's charge add), egress dispatcher +137.1 ps (the descriptor input through the
+  reader's arrival select and read arbitration; its reader ``ita_egress_reader`` +137.9 ps;
+  Lab-min +223.9 ps), action resolver +132.6 ps (the exact-match response input with the
+  unit's 480 ps input delay; Lab-min +212.7 ps). Not timed after this release's changes: the
+  ingress aggregator with the dual-clock FIFO's fetch (the FIFO alone has no failing endpoint
+  in either configuration), and the ternary ACL in Lab-min with the hit commits and the
+  ``read_only`` refusal together. Placement took about 145 ps of exact match's slack in the
+  previous release: the units under +160 ps are at risk after placement.
 * ``make pnr``: of this release's units only the multicast replicator and the control unit have a
   checked layout; the units changed by this release's repairs (ingress aggregator, action resolver,
   exact match, ternary ACL, egress dispatcher with the packet editor) were not laid out on their
