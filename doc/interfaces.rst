@@ -498,8 +498,9 @@ Tables ``TBL_MCAST`` (13, groups) and ``TBL_MCAST_LIST`` (17, replication-list n
 ``[13:0]`` base node, ``[17:14]`` node count, ``[18]`` prune the ingress port.
 ``TBL_MCAST_LIST``: ``[3:0]`` port, ``[6:4]`` queue, ``[18:7]`` edit index.
 
-Table ``TBL_COUNTER`` (live) and ``TBL_SNAPSHOT`` (the last snapshot), ``READ`` only,
-``rdata[63:0]`` one 64-bit counter, counting from zero and wrapping modulo 2^64:
+Table ``TBL_COUNTER`` (live, ``READ`` and ``WRITE``: statistics chapter, "Table writes") and
+``TBL_SNAPSHOT`` (the last snapshot, ``READ`` only), ``rdata[63:0]`` one 64-bit counter,
+counting from zero and wrapping modulo 2^64:
 
 * port counters ``index = p * 8 + k`` for ``p`` from 0 to ``NP``: ``k = 0`` received frames,
   1 received bytes, 2 transmitted frames, 3 transmitted bytes, 4 dropped frames (every drop of a

@@ -634,10 +634,11 @@ Table data layouts
 Tables that stay read-only, and why: ``TBL_CAPTURE`` and ``TBL_TRACE`` hold records of what
 the block saw and decided, written by the capture and the tracer alone (``CAP_CTRL`` and the
 tracer's controls restart them); ``TBL_SNAPSHOT`` is the copy of the live counters at the
-snapshot point, which a write would falsify; a ``TBL_WATERMARK`` read is its clear, and a
-written value would not be a level the block reached. In this release the live counters
-(``TBL_COUNTER``), the histogram bins (``TBL_HIST``), the free list (``TBL_FREE_LIST``) and a
-stopped queue's counts are read-only too (known issues: not built yet).
+snapshot point, which a write would falsify, and so are the histogram's snapshot bins. The live
+counters (``TBL_COUNTER``), the live histogram bins (``TBL_HIST``) and the watermarks
+(``TBL_WATERMARK``) are written by index while traffic runs (:doc:`units/statistics` and
+:doc:`units/observability`, "Queue watermarks" and "Latency histogram"). The free list (``TBL_FREE_LIST``) and a stopped
+queue's counts are read-only in this release (known issues: not built yet).
 
 ``TBL_PORT_CFG`` (0), answered by the control unit
   ``READ`` and ``WRITE``; ``index`` = port (0 to ``NP``, else ``TBL_ERR_RANGE``); other
@@ -657,7 +658,12 @@ stopped queue's counts are read-only too (known issues: not built yet).
   ``TBL_MAC_HIT``: the same index, ``rdata[0]`` the hit bit (a read clears it).
 
 ``TBL_COUNTER`` (8, live) and ``TBL_SNAPSHOT`` (9, last snapshot), answered by the counter engine
-  ``READ`` only (else ``TBL_ERR_OP``); ``rdata[63:0]`` one 64-bit counter, counting from zero
+  ``READ``, and ``WRITE`` of ``TBL_COUNTER`` (else ``TBL_ERR_OP``): a write of an even index
+  sets the row (``wdata[63:0]`` the frame counter, ``wdata[127:64]`` the byte counter), one of
+  an odd index the byte counter alone (``wdata[63:0]``); the counter becomes the written value
+  plus the increments of the write's cycle and every later one, and the answer's ``rdata`` is
+  the counter as a read right after that cycle returns it (:doc:`units/statistics`, "Table
+  writes"). ``rdata[63:0]`` one 64-bit counter, counting from zero
   after reset and wrapping modulo 2^64; for a frame counter (an even index: ``k`` = 0, 2, 4 of
   a port or queue, ``k`` = 0 of a drop reason) ``rdata[127:64]`` is the byte counter of the
   same row (index + 1), so one read returns the whole row; for a byte counter ``rdata[127:64]``

@@ -1267,10 +1267,24 @@ typedef struct __attribute__ ((__packed__)) {
 #define ITA_TABLES__COUNTER__W1__COUNT_HI_bw 32
 #define ITA_TABLES__COUNTER__W1__COUNT_HI_reset 0x0
 
+// reg - ita_tables.COUNTER.W2
+#define ITA_TABLES__COUNTER__W2__ROW_BYTES_LO_bm 0xffffffff
+#define ITA_TABLES__COUNTER__W2__ROW_BYTES_LO_bp 0
+#define ITA_TABLES__COUNTER__W2__ROW_BYTES_LO_bw 32
+#define ITA_TABLES__COUNTER__W2__ROW_BYTES_LO_reset 0x0
+
+// reg - ita_tables.COUNTER.W3
+#define ITA_TABLES__COUNTER__W3__ROW_BYTES_HI_bm 0xffffffff
+#define ITA_TABLES__COUNTER__W3__ROW_BYTES_HI_bp 0
+#define ITA_TABLES__COUNTER__W3__ROW_BYTES_HI_bw 32
+#define ITA_TABLES__COUNTER__W3__ROW_BYTES_HI_reset 0x0
+
 // regfile - ita_tables.COUNTER
 typedef struct __attribute__ ((__packed__)) {
     uint32_t W0;
     uint32_t W1;
+    uint32_t W2;
+    uint32_t W3;
 } ita_tables__COUNTER_t;
 
 // reg - ita_tables.ROUTE_V4.W0
@@ -2312,7 +2326,6 @@ typedef struct __attribute__ ((__packed__)) {
     ita_tables__FREE_LIST_STATUS_t FREE_LIST_STATUS;
     uint8_t RESERVED_74_7f[0xc];
     ita_tables__COUNTER_t COUNTER;
-    uint8_t RESERVED_88_8f[0x8];
     ita_tables__ROUTE_V4_t ROUTE_V4;
     uint8_t RESERVED_9c_9f[0x4];
     ita_tables__ROUTE_V6_t ROUTE_V6;

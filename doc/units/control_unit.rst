@@ -367,9 +367,12 @@ tables): that only makes the rule stricter than it needs to be, never looser.
                           port and the commit wait a bounded time and complete
   queue manager           an idle slot of the descriptor and queue pipeline: dropped
   observability           a counter row's bank reads (``TBL_COUNTER``): the reads not yet
-                          taken are withdrawn, the taken ones return, then the answer; the
-                          capture, trace, watermark and histogram ports' read grant: dropped
-                          (a read-and-clear watermark read not granted clears nothing)
+                          taken are withdrawn, the taken ones return, then the answer; a
+                          counter write's cycle (every bank of the counter in one cycle): a
+                          write not yet taken is withdrawn, nothing written; the capture,
+                          trace, watermark and histogram ports' read or write grant: dropped
+                          (a read-and-clear watermark read not granted clears nothing, a
+                          write not granted writes nothing)
   next hop, VLAN          a cycle without a forwarding read: dropped
   ECMP group and bucket   the same; a member write (row read, then write back) whose read
                           is done gives up its write back (the row is unchanged)

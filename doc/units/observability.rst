@@ -19,7 +19,7 @@ copies, transmit reports, statistics events) and from four registered trace taps
 resolver, the queue manager and the packet editor (section "Packet tracer"); no other unit
 carries logic for it. Registers are ``0x0B00``-``0x0CFF``
 (:doc:`../registers`), tables ``TBL_CAPTURE`` (14), ``TBL_TRACE`` (15), ``TBL_WATERMARK`` (18)
-and ``TBL_HIST`` (19), interrupt bits 6, 7 and 8.
+and ``TBL_HIST`` (19; the last two also written by index), interrupt bits 6, 7 and 8.
 
 Files
 -----
@@ -61,8 +61,9 @@ Counter freeze
 the histogram bank or the watermarks: their event inputs are gated in the cycle they arrive,
 all with the same register, so every counter stops at one cycle boundary and no counter sees
 an event that another one missed. Events presented while frozen are not counted and not kept.
-Table reads, snapshots and read-and-clear of watermarks work while frozen (a read-and-clear
-restarts the watermark at the current occupancy, which it then keeps until the release).
+Table reads, table writes, snapshots and read-and-clear of watermarks work while frozen (a
+read-and-clear restarts the watermark at the current occupancy, which it then keeps until the
+release; a written counter, bin or watermark keeps its written value).
 
 * Set by the capture trigger when ``CAP_CTRL.freeze`` is set, or by software
   (``FREEZE.freeze``). For the trigger: when the trigger frame's decision handshake is in cycle
@@ -98,9 +99,9 @@ Widths: cells 18 bits, bytes 21 bits (the queue manager's counter widths), zero 
 Reset: all watermarks zero. A read of a watermark (``TBL_WATERMARK``, ``READ``) returns the
 maximum including the cycle of the read and restarts that watermark (cells and bytes) from the
 occupancy of the cycle of the read, so no peak is lost between two reads. While frozen the
-watermarks do not change except by a read.
+watermarks do not change except by a read or a write.
 
-``TBL_WATERMARK`` (18), ``READ`` only (else ``TBL_ERR_OP``):
+``TBL_WATERMARK`` (18), ``READ`` and ``WRITE`` (below; else ``TBL_ERR_OP``):
 
 ====================  ===========================================================
 Index                 Watermark
@@ -112,6 +113,16 @@ Index                 Watermark
 
 ``rdata[31:0]`` the highest cells, ``rdata[63:32]`` the highest bytes, the rest zero. Any other
 index answers ``TBL_ERR_RANGE``. Latency: about four cycles; a read is served in any cycle.
+
+``TBL_WATERMARK`` ``WRITE`` (same index): ``wdata[31:0]`` cells, ``wdata[63:32]`` bytes (bits
+above the occupancy widths, cells 18 bits and bytes the buffer's byte width, are ignored). The
+write is served in any cycle ``c``, as a read is, and sets the watermark to the larger of the
+written value and the occupancy of cycle ``c``, cells and bytes apart: the write wins, and the
+occupancy of its own cycle is applied after it, as every later cycle's is. Writing zero
+restarts a watermark from the current occupancy without reading it; a written value above the
+occupancy stays until a read. The answer is ``TBL_OK`` with the watermark so set in the read
+layout. A write while frozen sets the watermark the same way. Other operations answer
+``TBL_ERR_OP``.
 
 Latency histogram
 -----------------
@@ -182,7 +193,8 @@ cycles after a statistics event presented in the same cycle reaches the counter 
 go in cycle ``g``, the snapshot's bins hold the dequeue responses presented before cycle
 ``g - 2``, its counters the statistics events presented before ``g``.
 
-``TBL_HIST`` (19), ``READ`` only (else ``TBL_ERR_OP``): ``index[9:0] = qid * 8 + bin``,
+``TBL_HIST`` (19), ``READ`` and, for a live bin, ``WRITE`` (a snapshot bin's ``WRITE`` and any
+other operation answer ``TBL_ERR_OP``): ``index[9:0] = qid * 8 + bin``,
 ``index[12]`` = 0 live bin, 1 the bin in the last snapshot; every other index bit zero and
 ``qid < NQ``, else ``TBL_ERR_RANGE``. ``rdata[63:0]`` copies, ``rdata[127:64]`` bytes. A
 snapshot read before the first snapshot since the core reset has completed returns zero (the
@@ -190,6 +202,18 @@ reset does not clear the snapshot RAM; a snapshot taken before the reset is not 
 it); a snapshot read while a
 snapshot is being taken answers ``TBL_ERR_BUSY`` (as ``TBL_SNAPSHOT`` does, below). A live read
 takes an idle slot of the bank (a cycle without a dequeue).
+
+A ``WRITE`` of a live bin sets the whole row, ``wdata[63:0]`` copies and ``wdata[127:64]``
+bytes, by the rule of the counter rows (:doc:`statistics`, "Table writes"): it is taken in one
+cycle ``c`` of the dequeue responses, the first in which the bank has no binned dequeue or one
+on the written row; the bin becomes the written value plus the increment of the dequeue
+response presented in cycle ``c`` (if it falls in that bin), then of every later one, and the
+dequeues before ``c`` are overwritten. The answer is ``TBL_OK`` with the bin as right after
+cycle ``c`` (the written value plus that increment), nine cycles after ``c`` (three binning
+stages, the bank's five, the table port's response). A write while frozen sets the bin, which
+then stays until the release; a write that waits is withdrawn by an abort (nothing written), one
+taken by the bank completes and answers it. A snapshot never changes by a write (the bank's
+first operation on a row since the snapshot point copies the row first).
 
 Snapshot reads while busy
 -------------------------
@@ -657,9 +681,11 @@ loaded from values the unit already computes.
 Table access: ``TBL_CAPTURE``, ``TBL_TRACE``, ``TBL_WATERMARK`` and ``TBL_HIST`` each have an
 instance of one sequencer (``ita_obs_tbl_port``): take the request (cycle 0), decode (cycle 1:
 the table's status for the operation and index, a refusal answered in cycle 2), request one
-read and hold it until the table grants it (a memory in a cycle without a record write, the
-histogram bank in an idle slot; the watermarks and the snapshot bins at once), take the read
-data when the table marks it valid, answer in the next cycle. The table supplies only its
+read or write and hold it until the table grants it (a memory in a cycle without a record write,
+the histogram bank in an idle slot or, for a write, a cycle whose dequeue is on the written
+bin; the watermarks and the snapshot bins at once), take the data when the table marks it
+valid, answer in the next cycle. A write's data is taken from the bus by the table itself in
+the request's cycle. The table supplies only its
 decode, its grant and its data; the port's assertions check one request at a time, a grant
 only for a held request, a request held until granted and a one-cycle response.
 

@@ -171,8 +171,8 @@ time, as the bus guarantees); the engine answers each exactly once, one cycle pu
 cycle (so a row read costs one access: :doc:`control_unit`, "Fast table reads and the snapshot
 window"), zero for a byte counter. The response record is zero outside the pulse. Sequence:
 decode the index (``TBL_ERR_OP`` for any
-operation but ``READ``, ``TBL_ERR_RANGE`` for an index outside the layout, answered without
-data), then
+operation but ``READ`` and, for ``TBL_COUNTER``, ``WRITE`` (section "Table writes"),
+``TBL_ERR_RANGE`` for an index outside the layout, answered without data), then
 
 * live: a read request to the one or two banks of the counter, held until each bank's stage 0
   takes it in an idle slot; the value is the row's after all operations ahead of it (forwarded),
@@ -188,6 +188,59 @@ then the two parts are added in two 32-bit stages, the row's two counters side b
 32-bit adds per stage, in parallel). Latency from the request pulse to the
 response pulse, counted from the RTL stages: about 10 cycles for a live read when the bank has
 an idle slot at once, about 6 for a snapshot read.
+
+Table writes
+------------
+
+``TBL_COUNTER`` takes ``WRITE`` as well as ``READ`` (``TBL_SNAPSHOT`` stays ``READ`` only: a
+``WRITE`` answers ``TBL_ERR_OP``), with the index layout of the reads:
+
+* an even index (a frame counter) writes the row: the frame counter takes ``wdata[63:0]`` and
+  the byte counter of the same row (the next index) ``wdata[127:64]``, in one operation, so
+  one access clears or presets both;
+* an odd index (a byte counter) writes that counter alone with ``wdata[63:0]``; the row's frame
+  counter keeps counting undisturbed.
+
+Rule in the cycle of the write. A write is an operation of the row's bank pipeline like an
+update and is taken in one cycle ``c`` of the events: the events presented to the unit's
+inputs before cycle ``c`` are overwritten, the written value replaces the counter, and the
+increment of cycle ``c``'s event on that row is applied after it, then every later one. The
+write wins and no event is lost after it: a counter written with ``w`` in cycle ``c`` holds
+``w`` plus the increments of the events of cycles ``c`` and later. A cycle whose event
+addresses another row of the bank cannot take the write (one operation per bank and cycle),
+so the write takes the first cycle in which the bank has no event or an event on the written
+row; like a live read it waits for such a cycle, and a source that addressed other rows in
+every cycle would hold it off (the table-access timeout then ends it).
+
+Counters summed from two banks (a port's and a reason's drop counters). Both banks take the
+write in the same cycle ``c``, the first in which each of them has no event or an event on the
+row: the bank of drops before the bus takes the written value, the bank of drops at the join
+zero, so the sum is the written value plus the increments of cycle ``c`` from both sources and
+of every later cycle, exactly, whatever lands in the two banks around it.
+
+Answer: ``TBL_OK`` with the data that a read of the same index would return right after cycle
+``c``: the written value plus the increment of cycle ``c`` (the row for an even index, the byte
+counter and zero above it for an odd one), so ``rdata - wdata`` is the increment that the write
+met in its own cycle. The answer leaves the engine nine cycles after cycle ``c`` (``c + 1`` the
+bank takes the operation, ``c + 6`` the written row leaves its stage 4, then the two 32-bit
+adds of the two banks' parts and the response register).
+
+Snapshot. A write is the first operation on its row since the snapshot point or not, as any
+operation: when it is, it copies the row as of the snapshot point into the snapshot memory
+before replacing it, so a snapshot is never changed by a write, and a write during the copy
+is taken like an update (the copier skips a row already copied). With ``SNAP_CTRL.clear`` the
+live rows restart from zero at the snapshot point, and a write after it replaces that zero like
+any other value.
+
+Freeze. While the counters are frozen a write still replaces the counter (events are not
+counted, so the written value stays until the release).
+
+Abort (``TBL_OP_ABORT``): a write that waits for its cycle is withdrawn and nothing is written;
+a write already taken by its banks completes (both banks of a two-bank counter take it in the
+same cycle, so it is never half done) and its answer answers the abort.
+
+Decode: an index outside the layout answers ``TBL_ERR_RANGE`` and another operation
+``TBL_ERR_OP``, both without data and without an operation on the banks.
 
 Idle slots. A live read and the copier wait for a cycle without an event for their bank. Every
 source's sustained event rate is below one per cycle (at most one frame per core word and about
