@@ -7,11 +7,15 @@
 // bin counts are rows qid * 8 + bin of a counter bank (ita_stats_bank: live and snapshot
 // RAMs, read-modify-write with forwarding, one event per cycle), which takes part in the
 // counter snapshot through the counter engine's epoch, clear and copy start.
-// Table access (TBL_HIST, READ only): index[9:0] row, index[12] snapshot; rdata[63:0] copies,
-// [127:64] bytes. A snapshot read while a snapshot runs answers TBL_ERR_BUSY; one before the
-// first snapshot reads zero. While i_freeze is high no dequeue is counted.
+// Table access (TBL_HIST: READ; WRITE of a live bin): index[9:0] row, index[12] snapshot;
+// rdata and wdata [63:0] copies, [127:64] bytes. A write enters the bank in a cycle without a
+// binned dequeue on another row, merged with that cycle's dequeue (the written value, then its
+// increment), and answers the bin as after it. A snapshot read while a snapshot runs answers
+// TBL_ERR_BUSY; one before the first snapshot reads zero. While i_freeze is high no dequeue is
+// counted.
 // Latency: dequeue to bank four cycles; table response about nine cycles (live, bank idle)
-// or five (snapshot). Handshakes: pulses; the bank's live read is held until taken.
+// or five (snapshot); a write's answer nine cycles after the dequeue response it meets.
+// Handshakes: pulses; the bank's live read or write is held until taken.
 module ita_obs_hist #(
     parameter ita_pkg::ita_cfg_t CFG = ita_pkg::ITA_CFG_EDGE_SWITCH
 ) (
@@ -77,6 +81,8 @@ module ita_obs_hist #(
   logic                               rd_grant;
   logic                               snap_cp_r;  // the snapshot row is read
   logic                               rd_taken;
+  logic                               wr_go;  // the write enters the bank
+  logic            [  TBL_DATA_W-1:0] wdata_r;  // the held request's write data
   logic                               rd_valid;
   ita_stats_row_t                     rd_data;
   logic                               snap_rd_en;
@@ -172,6 +178,10 @@ module ita_obs_hist #(
       .o_rd_taken    (rd_taken),
       .o_rd_valid    (rd_valid),
       .o_rd_data     (rd_data),
+      .i_wr_go       (wr_go),
+      .i_wr_frames   (1'b1),
+      .i_wr_bytes    (1'b1),
+      .i_wr_data     (ita_stats_row_t'(wdata_r)),
       .i_epoch       (i_epoch),
       .i_clear       (i_clear),
       .i_copy_start  (i_copy_start),
@@ -194,7 +204,7 @@ module ita_obs_hist #(
     other_bits[SNAP_IDX_BIT]  = 1'b0;
     other_bits[ROW_IDX_W-1:0] = '0;
     dec_status                = TBL_OK;
-    if (req_op != TBL_OP_READ) begin
+    if (!((req_op == TBL_OP_READ) || ((req_op == TBL_OP_WRITE) && !req_snap))) begin
       dec_status = TBL_ERR_OP;
     end else if ((other_bits != '0) || (32'(req_row) >= ROWS)) begin
       dec_status = TBL_ERR_RANGE;
@@ -204,10 +214,19 @@ module ita_obs_hist #(
   end
 
   // A live read waits for an idle slot of the bank (o_rd_taken) and its read-modify-write
-  // pipeline (o_rd_valid); a snapshot read is one RAM read, granted at once.
-  assign live_rd_req = rd_req && !req_snap;
+  // pipeline (o_rd_valid); a write for a cycle whose binned dequeue, if any, is on its row; a
+  // snapshot read is one RAM read, granted at once.
+  assign live_rd_req = rd_req && !req_snap && (req_op == TBL_OP_READ);
+  assign wr_go       = rd_req && (req_op == TBL_OP_WRITE) && (!h3_v_r || (evt_row == req_row));
   assign snap_rd_en  = rd_req && req_snap;
-  assign rd_grant    = rd_req && (req_snap || rd_taken);
+  assign rd_grant    = rd_req && (req_snap || rd_taken || wr_go);
+
+  // The write data of a request (an abort carries none and keeps it).
+  always_ff @(posedge i_clk) begin
+    if (i_tbl_req.valid && (i_tbl_req.table_id == TBL_HIST) && (i_tbl_req.op != TBL_OP_ABORT)) begin
+      wdata_r <= i_tbl_req.wdata;
+    end
+  end
   assign tbl_rd_data = req_snap ? (i_snap_valid ? snap_rd_data : '0) : rd_data;
 
   always_ff @(posedge i_clk) begin

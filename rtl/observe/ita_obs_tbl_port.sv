@@ -3,13 +3,14 @@
 // outstanding at a time on the bus, so a request never finds the port busy: asserted) and
 // holds its operation, index and tag (o_op, o_index). In the decode cycle (o_decode) it takes
 // the table's status for them (i_status, combinational from o_op and o_index); a request that
-// is not TBL_OK is answered at once. Otherwise the port asks for one read (o_rd_req, held
-// until i_rd_grant), waits for the table's read data (i_rd_valid, in the grant cycle or later)
-// and registers it. The response (tag and index echoed, read data zero unless TBL_OK) is driven
-// for one cycle from registers, all fields zero outside the pulse, since the top level ORs
-// every unit's response. TBL_OP_ABORT: a read not yet granted is dropped (a read-and-clear
-// table clears nothing) and the abort answered, TBL_OK with zero data; an abort while idle is
-// answered the same way; in any other state the access's own answer answers it.
+// is not TBL_OK is answered at once. Otherwise the port asks for one read or write (o_rd_req,
+// held until i_rd_grant; the table takes the write data from the bus itself), waits for the
+// table's data (i_rd_valid, in the grant cycle or later) and registers it. The response (tag
+// and index echoed, read data zero unless TBL_OK) is driven for one cycle from registers, all
+// fields zero outside the pulse, since the top level ORs every unit's response. TBL_OP_ABORT:
+// an access not yet granted is dropped (a read-and-clear table clears nothing, a write writes
+// nothing) and the abort answered, TBL_OK with zero data; an abort while idle is answered the
+// same way; in any other state the access's own answer answers it.
 // Latency: decode one cycle after the request; the response two cycles after a refusal's
 // decode, one cycle after i_rd_valid. Handshakes: request, response and i_rd_valid pulses;
 // o_rd_req/i_rd_grant a level held until granted.

@@ -4,9 +4,11 @@
 // port's queues and over every queue come from pipelined adder trees (one add per stage) and
 // are compared the same way, so every maximum is that of one real cycle, whatever the number
 // of queues that change in it. While i_freeze is high no watermark rises.
-// Table access (TBL_WATERMARK, READ only): index qid, 0x100 + port, or 0x200 for the buffer;
-// rdata[31:0] cells, [63:32] bytes. A read returns the maximum including the cycle of the read
-// and restarts that watermark from the occupancy of that cycle, so no peak is lost.
+// Table access (TBL_WATERMARK, READ and WRITE): index qid, 0x100 + port, or 0x200 for the
+// buffer; rdata and wdata [31:0] cells, [63:32] bytes. A read returns the maximum including the
+// cycle of the read and restarts that watermark from the occupancy of that cycle, so no peak is
+// lost. A write sets the watermark to the larger of the written value and the occupancy of its
+// cycle (cells and bytes apart) and answers that value; cycles after it raise it as before.
 // Latency: occupancy to queue watermark two cycles, to a port one tree later, to the buffer
 // one more tree later; table response four cycles after the request (ita_obs_tbl_port: take,
 // decode, read, response). Handshakes: pulses.
@@ -64,6 +66,13 @@ module ita_obs_watermark #(
   ita_tbl_status_e                           dec_status;
   logic            [        E_W-1:0]         dec_entity;
   logic            [        E_W-1:0]         entity_r;
+  logic                                      wr_set;  // the write of this cycle
+  logic            [         CW-1:0]         wr_cells_r;  // written values
+  logic            [         BW-1:0]         wr_bytes_r;
+  logic            [         CW-1:0]         sel_cells;  // the entity's occupancy
+  logic            [         BW-1:0]         sel_bytes;
+  logic            [         CW-1:0]         new_cells;  // written value after this cycle
+  logic            [         BW-1:0]         new_bytes;
 
   // ------------------------------------------------------------------------------------------
   // Occupancy: registered queue values, port and buffer sums
@@ -145,6 +154,14 @@ module ita_obs_watermark #(
     end
   end
 
+  // A read restarts its entity from this cycle's occupancy; a write sets it to the written
+  // value or this cycle's occupancy, whichever is higher (the write, then the cycle applied).
+  assign wr_set    = rd_req && (req_op == TBL_OP_WRITE);
+  assign sel_cells = cur_cells[entity_r];
+  assign sel_bytes = cur_bytes[entity_r];
+  assign new_cells = (sel_cells > wr_cells_r) ? sel_cells : wr_cells_r;
+  assign new_bytes = (sel_bytes > wr_bytes_r) ? sel_bytes : wr_bytes_r;
+
   always_comb begin
     rd_clear = '0;
     if (rd_req) rd_clear[entity_r] = 1'b1;
@@ -156,8 +173,13 @@ module ita_obs_watermark #(
       wm_bytes_r <= '0;
     end else begin
       for (int unsigned e = 0; e < NE; e++) begin
-        wm_cells_r[e] <= rd_clear[e] ? cur_cells[e] : max_cells[e];
-        wm_bytes_r[e] <= rd_clear[e] ? cur_bytes[e] : max_bytes[e];
+        if (rd_clear[e] && wr_set) begin
+          wm_cells_r[e] <= new_cells;
+          wm_bytes_r[e] <= new_bytes;
+        end else begin
+          wm_cells_r[e] <= rd_clear[e] ? cur_cells[e] : max_cells[e];
+          wm_bytes_r[e] <= rd_clear[e] ? cur_bytes[e] : max_bytes[e];
+        end
       end
     end
   end
@@ -170,7 +192,7 @@ module ita_obs_watermark #(
   always_comb begin
     dec_status = TBL_OK;
     dec_entity = '0;
-    if (req_op != TBL_OP_READ) begin
+    if (!(req_op inside {TBL_OP_READ, TBL_OP_WRITE})) begin
       dec_status = TBL_ERR_OP;
     end else if (req_index == IDX_BUFFER) begin
       dec_entity = E_W'(NE - 1);
@@ -183,26 +205,36 @@ module ita_obs_watermark #(
     end
   end
 
-  // The read is granted at once: the maximum of the grant cycle is returned and restarted.
+  // The access is granted at once: the maximum of the grant cycle is returned and restarted, or
+  // the written value set. Written bits above the occupancy widths are ignored.
   always_ff @(posedge i_clk) begin
     if (req_decode) entity_r <= dec_entity;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_tbl_req.valid && (i_tbl_req.table_id == TBL_WATERMARK)
+        && (i_tbl_req.op != TBL_OP_ABORT)) begin
+      wr_cells_r <= i_tbl_req.wdata[CW-1:0];
+      wr_bytes_r <= i_tbl_req.wdata[32+:BW];
+    end
   end
 
   ita_obs_tbl_port #(
       .TABLE(TBL_WATERMARK)
   ) u_tbl_port (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_tbl_req (i_tbl_req),
-      .o_tbl_rsp (o_tbl_rsp),
-      .o_decode  (req_decode),
-      .o_op      (req_op),
-      .o_index   (req_index),
-      .i_status  (dec_status),
-      .o_rd_req  (rd_req),
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_tbl_req(i_tbl_req),
+      .o_tbl_rsp(o_tbl_rsp),
+      .o_decode(req_decode),
+      .o_op(req_op),
+      .o_index(req_index),
+      .i_status(dec_status),
+      .o_rd_req(rd_req),
       .i_rd_grant(rd_req),
       .i_rd_valid(rd_req),
-      .i_rd_data ({64'd0, 32'(max_bytes[entity_r]), 32'(max_cells[entity_r])})
+      .i_rd_data (wr_set ? {64'd0, 32'(new_bytes), 32'(new_cells)}
+                         : {64'd0, 32'(max_bytes[entity_r]), 32'(max_cells[entity_r])})
   );
 
   // ------------------------------------------------------------------------------------------

@@ -15,9 +15,12 @@
 // writes the source value (the row as of the snapshot point) into the snapshot memory, then
 // continues from zero when i_clear is set. i_copy_start walks every row with copy operations
 // in idle slots; o_copy_done pulses when the last one is written.
-// Latency: live read result (o_rd_valid) four cycles after o_rd_taken; snapshot memory read
-// one cycle. Handshakes: event valid (always taken); live read request held until o_rd_taken
-// or withdrawn (an aborted table read).
+// Write: i_wr_go enters a write of row i_rd_row in its cycle, merged with that cycle's event,
+// which the caller guarantees is absent or on the same row; the set counters take i_wr_data
+// (held until o_rd_valid) before the event's increment is added.
+// Latency: live read or write result (o_rd_valid) five cycles after o_rd_taken or i_wr_go;
+// snapshot memory read one cycle. Handshakes: event valid (always taken); live read request
+// held until o_rd_taken or withdrawn (an aborted table read); i_wr_go a pulse.
 module ita_stats_bank
   import ita_pkg::*;
   import ita_stats_pkg::*;
@@ -35,10 +38,16 @@ module ita_stats_bank
     input logic [STAT_BYTES_W-1:0] i_evt_bytes,
     // live row read, held until taken or withdrawn
     input logic i_rd_req,
-    input logic [RW-1:0] i_rd_row,
+    input logic [RW-1:0] i_rd_row,  // row of a table read or write
     output logic o_rd_taken,  // the read entered the pipeline
-    output logic o_rd_valid,  // pulse: the row's value
+    output logic o_rd_valid,  // pulse: the row's value after the read or the write
     output ita_stats_row_t o_rd_data,
+    // live row write, entered in the cycle of i_wr_go (a bank without table writes leaves
+    // these ports unconnected)
+    input logic i_wr_go = 1'b0,
+    input logic i_wr_frames = 1'b0,  // the frame counter takes i_wr_data.frames
+    input logic i_wr_bytes = 1'b0,  // the byte counter takes i_wr_data.bytes
+    input ita_stats_row_t i_wr_data = '0,  // held from i_wr_go until o_rd_valid
     // snapshot
     input logic i_epoch,  // current snapshot epoch
     input logic i_clear,  // the current snapshot clears live rows
@@ -151,7 +160,15 @@ module ita_stats_bank
     o_rd_taken    = 1'b0;
     cp_advance    = 1'b0;
     op0_nxt.epoch = i_epoch;
-    if (i_evt_valid) begin
+    if (i_wr_go) begin
+      // The write takes the event of its cycle, which is on the same row, as its increment.
+      op0_nxt.op         = OP_WRITE;
+      op0_nxt.row        = MAX_ROW_IDX_W'(i_rd_row);
+      op0_nxt.set_frames = i_wr_frames;
+      op0_nxt.set_bytes  = i_wr_bytes;
+      op0_nxt.inc_frames = i_evt_valid;
+      op0_nxt.inc_bytes  = i_evt_valid ? i_evt_bytes : '0;
+    end else if (i_evt_valid) begin
       op0_nxt.op         = OP_UPDATE;
       op0_nxt.row        = MAX_ROW_IDX_W'(i_evt_row);
       op0_nxt.inc_frames = 1'b1;
@@ -322,10 +339,16 @@ module ita_stats_bank
     endcase
   end
 
-  // A row never written since reset counts from zero and gets a zero snapshot.
+  // A row never written since reset counts from zero and gets a zero snapshot. A write's set
+  // counters start from the written value (i_wr_data, held by the caller).
   assign first2 = !src2_init || (src2_epoch != op2_r.epoch);
-  assign zero2 = !src2_init || ((src2_epoch != op2_r.epoch) && i_clear);
-  assign base2_lo = zero2 ? '0 : src2_lo;
+  assign zero2  = !src2_init || ((src2_epoch != op2_r.epoch) && i_clear);
+
+  always_comb begin
+    base2_lo = zero2 ? '0 : src2_lo;
+    if (op2_r.set_frames) base2_lo.frames = i_wr_data.frames[HALF_W-1:0];
+    if (op2_r.set_bytes) base2_lo.bytes = i_wr_data.bytes[HALF_W-1:0];
+  end
   assign {carry2_frames, sum2_lo.frames} = {1'b0, base2_lo.frames}
                                          + (HALF_W + 1)'(op2_r.inc_frames);
   assign {carry2_bytes, sum2_lo.bytes} = {1'b0, base2_lo.bytes} + (HALF_W + 1)'(op2_r.inc_bytes);
@@ -357,8 +380,14 @@ module ita_stats_bank
   // Stage 3: source high halves (the one just ahead forwarded from stage 4), high adds
   // ------------------------------------------------------------------------------------------
 
-  assign hi_src3        = fwd3_next_r ? high_half(new4_r) : hi_src3_r;
-  assign base3_hi       = zero3_r ? '0 : hi_src3;
+  assign hi_src3 = fwd3_next_r ? high_half(new4_r) : hi_src3_r;
+
+  always_comb begin
+    base3_hi = zero3_r ? '0 : hi_src3;
+    if (op3_r.set_frames) base3_hi.frames = i_wr_data.frames[CNT_W-1:HALF_W];
+    if (op3_r.set_bytes) base3_hi.bytes = i_wr_data.bytes[CNT_W-1:HALF_W];
+  end
+
   assign sum3_hi.frames = base3_hi.frames + HALF_W'(carry3_frames_r);
   assign sum3_hi.bytes  = base3_hi.bytes + HALF_W'(carry3_bytes_r);
 
@@ -427,7 +456,7 @@ module ita_stats_bank
     assign o_snap_rd_data = '0;
   end
 
-  assign o_rd_valid  = op4_v_r && (op4_r.op == OP_READ);
+  assign o_rd_valid  = op4_v_r && (op4_r.op inside {OP_READ, OP_WRITE});
   assign o_rd_data   = new4_r;
   assign o_copy_done = op4_v_r && (op4_r.op == OP_COPY) && op4_r.last;
 
@@ -453,7 +482,8 @@ module ita_stats_bank
   // The increments are consumed by stage 3; the rest of the record travels on (synthesis
   // removes the unused stage-4 bits). Row bits above RW are zero.
   logic unused_op;
-  assign unused_op = ^{op4_r.inc_frames, op4_r.inc_bytes, op4_r.row, op0_r.row, op1_r.row};
+  assign unused_op = ^{op4_r.inc_frames, op4_r.inc_bytes, op4_r.row, op0_r.row, op1_r.row,
+                       op4_r.set_frames, op4_r.set_bytes};
 
 `ifndef SYNTHESIS
   property p_evt_row_in_range;
@@ -480,6 +510,22 @@ module ita_stats_bank
   a_rd_row_in_range :
   assert property (p_rd_row_in_range)
   else $error("%m: read row %0d beyond %0d rows", i_rd_row, ROWS);
+
+  // A write shares its cycle only with an event on its own row, and never with a read.
+  property p_wr_go_row;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      i_wr_go |-> !i_rd_req && (!i_evt_valid || (i_evt_row == i_rd_row));
+  endproperty
+  a_wr_go_row :
+  assert property (p_wr_go_row)
+  else $error("%m: write entered with an event on another row or a read");
+
+  property p_wr_row_in_range;
+    @(posedge i_clk) disable iff (!i_rst_n) i_wr_go |-> (32'(i_rd_row) < ROWS);
+  endproperty
+  a_wr_row_in_range :
+  assert property (p_wr_row_in_range)
+  else $error("%m: write row %0d beyond %0d rows", i_rd_row, ROWS);
 
   property p_copy_start_idle;
     @(posedge i_clk) disable iff (!i_rst_n) i_copy_start |-> !cp_active_r;

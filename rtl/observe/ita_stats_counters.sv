@@ -5,12 +5,15 @@
 // reason drops from idrop and from drop, queue enqueue, dequeue and drop. An idrop event
 // updates two banks, a drop event two or three, in the same cycle. A port's or a reason's drop
 // counter is the sum of its two banks, added when it is read.
-// Table access (TBL_COUNTER live, TBL_SNAPSHOT): READ only, index layout of the interfaces
-// chapter; rdata[63:0] the addressed counter and, for a frame counter (even index), rdata
-// [127:64] the byte counter of the same row, so one read returns a whole row. A live read
+// Table access (TBL_COUNTER live: READ and WRITE; TBL_SNAPSHOT: READ), index layout of the
+// interfaces chapter; rdata[63:0] the addressed counter and, for a frame counter (even index),
+// rdata[127:64] the byte counter of the same row, so one read returns a whole row. A live read
 // takes an idle slot of the bank pipelines, a snapshot read uses the snapshot memories' own
-// read ports. Out-of-range indices answer TBL_ERR_RANGE, other ops
-// TBL_ERR_OP. A snapshot read before the first snapshot completes returns zero.
+// read ports. A write of an even index sets the row (frames wdata[63:0], bytes wdata[127:64]),
+// of an odd index the byte counter alone; it enters every bank of the counter in one cycle
+// without an event on another row, merged with that cycle's event (the written value, then the
+// event's increment), and answers the counter as after that cycle. Out-of-range indices answer
+// TBL_ERR_RANGE, other ops TBL_ERR_OP. A snapshot read before the first snapshot returns zero.
 // Snapshot: i_snap_go (ignored while one runs) toggles the epoch, so that every event taken
 // from the next cycle on belongs to the new interval, and starts the copiers; o_snap_done
 // pulses when every bank has copied every row. i_snap_clear (sampled with go) restarts the
@@ -18,7 +21,8 @@
 // part through o_snap_epoch, o_snap_clr, o_copy_start and i_copy_done. A TBL_SNAPSHOT read
 // while a snapshot is being copied answers TBL_ERR_BUSY.
 // Latency: events reach the banks one cycle after the input; a response pulse follows the
-// request by 10 cycles (live, bank idle) or 6 (snapshot). Handshakes: all pulses.
+// request by 10 cycles (live, bank idle) or 6 (snapshot); a write's answer leaves nine cycles
+// after the input cycle of the events it meets. Handshakes: all pulses.
 module ita_stats_counters #(
     parameter ita_pkg::ita_cfg_t CFG = ita_pkg::ITA_CFG_EDGE_SWITCH
 ) (
@@ -95,6 +99,8 @@ module ita_stats_counters #(
   logic            [    NUM_BANKS-1:0]                    bank_rd_taken;
   logic            [    NUM_BANKS-1:0]                    bank_rd_valid;
   ita_stats_row_t  [    NUM_BANKS-1:0]                    bank_rd_data;
+  logic            [    NUM_BANKS-1:0]                    bank_wr_go;
+  logic            [    NUM_BANKS-1:0]                    bank_taken;  // read or write entered
   logic            [    NUM_BANKS-1:0]                    bank_copy_done;
   logic            [    NUM_BANKS-1:0]                    bank_snap_rd_en;
   ita_stats_row_t  [    NUM_BANKS-1:0]                    bank_snap_rd_data;
@@ -116,6 +122,12 @@ module ita_stats_counters #(
   logic                                                   req_snapshot_r;  // TBL_SNAPSHOT
   ita_tbl_op_e                                            req_op_r;
   logic            [  TBL_INDEX_W-1:0]                    req_index_r;
+  ita_stats_row_t                                         wr_row_r;  // the written bank's row
+  logic            [    NUM_BANKS-1:0]                    wr_sel_r;  // banks of the write
+  logic            [    NUM_BANKS-1:0]                    wr_val_r;  // the bank that takes wdata
+  logic                                                   wr_pend_r;  // waits for its cycle
+  logic            [    NUM_BANKS-1:0]                    bank_wr_ok;  // no event on another row
+  logic                                                   wr_go;
   ita_tbl_status_e                                        dec_status;
   ita_stats_bank_e                                        dec_bank_a;
   ita_stats_bank_e                                        dec_bank_b;
@@ -261,6 +273,10 @@ module ita_stats_counters #(
         .o_rd_taken    (bank_rd_taken[bank]),
         .o_rd_valid    (bank_rd_valid[bank]),
         .o_rd_data     (bank_rd_data[bank]),
+        .i_wr_go       (bank_wr_go[bank]),
+        .i_wr_frames   (!bytes_r),
+        .i_wr_bytes    (1'b1),
+        .i_wr_data     (wr_val_r[bank] ? wr_row_r : '0),
         .i_epoch       (epoch_r),
         .i_clear       (clear_r),
         .i_copy_start  (copy_start_r),
@@ -340,7 +356,7 @@ module ita_stats_counters #(
     dec_has_b  = 1'b0;
     dec_bytes  = kind[0];
     dec_row    = MAX_ROW_IDX_W'(entity);
-    if (req_op_r != TBL_OP_READ) begin
+    if (!((req_op_r == TBL_OP_READ) || ((req_op_r == TBL_OP_WRITE) && !req_snapshot_r))) begin
       dec_status = TBL_ERR_OP;
     end else if (req_index_r[TBL_INDEX_W-1:CNT_REGION_LSB+2] != '0) begin
       dec_status = TBL_ERR_RANGE;
@@ -406,6 +422,7 @@ module ita_stats_counters #(
   assign req_abort  = i_tbl_req.valid && (i_tbl_req.op == TBL_OP_ABORT)
                    && (i_tbl_req.table_id inside {TBL_COUNTER, TBL_SNAPSHOT});
   assign abort_live = (ts_r == TS_LIVE) && (req_abort || abort_r);
+  assign bank_taken = bank_rd_taken | bank_wr_go;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -413,7 +430,7 @@ module ita_stats_counters #(
       rd_out_r <= '0;
     end else begin
       abort_r  <= abort_live && (ts_nxt == TS_LIVE);
-      rd_out_r <= (rd_out_r | bank_rd_taken) & ~bank_rd_valid;
+      rd_out_r <= (rd_out_r | bank_taken) & ~bank_rd_valid;
     end
   end
 
@@ -439,8 +456,8 @@ module ita_stats_counters #(
         if ((got_a_r || bank_rd_valid[bank_a_r])
             && (!has_b_r || got_b_r || bank_rd_valid[bank_b_r])) begin
           ts_nxt = TS_ADD_LO;
-        end else if (abort_live && (rd_out_r == '0) && ((bank_rd_req_r & bank_rd_taken) == '0))
-        begin
+        end else if (abort_live && (rd_out_r == '0) && ((bank_rd_req_r & bank_rd_taken) == '0)
+                     && !wr_go) begin
           ts_nxt = TS_ERROR;
         end
       end
@@ -467,9 +484,13 @@ module ita_stats_counters #(
   always_ff @(posedge i_clk) begin
     if (req_take) begin
       req_snapshot_r <= (i_tbl_req.table_id == TBL_SNAPSHOT);
-      req_op_r       <= i_tbl_req.op;
-      req_index_r    <= i_tbl_req.index;
-      req_tag_r      <= i_tbl_req.tag;
+      req_op_r <= i_tbl_req.op;
+      req_index_r <= i_tbl_req.index;
+      req_tag_r <= i_tbl_req.tag;
+      // Every region has the byte counter at the odd indices: an odd index writes it alone.
+      wr_row_r.frames <= i_tbl_req.wdata[CNT_W-1:0];
+      wr_row_r.bytes  <= i_tbl_req.index[0] ? i_tbl_req.wdata[CNT_W-1:0]
+                                            : i_tbl_req.wdata[2*CNT_W-1:CNT_W];
     end
     if (req_take && req_abort) begin
       status_r <= TBL_OK;
@@ -484,6 +505,38 @@ module ita_stats_counters #(
     end
   end
 
+  // A write enters every bank of its counter in one cycle: the first in which each of them has
+  // no event or an event on the written row (that event's increment then follows the written
+  // value). The bank of drops before the bus takes the value, the other one zero.
+  always_comb begin
+    for (int unsigned b = 0; b < NUM_BANKS; b++) begin
+      bank_wr_ok[b] = !bank_evt_valid[b] || (bank_evt_row[b] == row_r);
+    end
+  end
+
+  assign wr_go      = wr_pend_r && ((bank_wr_ok | ~wr_sel_r) == '1) && !abort_live;
+  assign bank_wr_go = wr_go ? wr_sel_r : '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wr_pend_r <= 1'b0;
+    end else if ((ts_r == TS_DECODE) && (dec_status == TBL_OK) && !req_snapshot_r) begin
+      wr_pend_r <= (req_op_r == TBL_OP_WRITE);
+    end else if (wr_go || abort_live) begin
+      wr_pend_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (ts_r == TS_DECODE) begin
+      wr_sel_r             <= '0;
+      wr_val_r             <= '0;
+      wr_sel_r[dec_bank_a] <= 1'b1;
+      wr_val_r[dec_bank_a] <= 1'b1;
+      if (dec_has_b) wr_sel_r[dec_bank_b] <= 1'b1;
+    end
+  end
+
   // Live read requests: raised at decode, held until the bank takes them.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -492,7 +545,8 @@ module ita_stats_counters #(
       got_b_r       <= 1'b0;
     end else begin
       bank_rd_req_r <= bank_rd_req_r & ~bank_rd_taken & ~{NUM_BANKS{abort_live}};
-      if ((ts_r == TS_DECODE) && (dec_status == TBL_OK) && !req_snapshot_r) begin
+      if ((ts_r == TS_DECODE) && (dec_status == TBL_OK) && !req_snapshot_r
+          && (req_op_r == TBL_OP_READ)) begin
         bank_rd_req_r[dec_bank_a] <= 1'b1;
         if (dec_has_b) bank_rd_req_r[dec_bank_b] <= 1'b1;
       end
@@ -596,7 +650,7 @@ module ita_stats_counters #(
   assign unused_evt = ^{rx_r.qid, rx_r.has_qid, rx_r.reason, tx_r.qid, tx_r.has_qid,
                         tx_r.reason, idrop_r.qid, idrop_r.has_qid, enq_r.port, enq_r.has_qid,
                         enq_r.reason, deq_r.port, deq_r.has_qid, deq_r.reason,
-                        i_tbl_req.wdata, row_r};
+                        row_r};
 
 `ifndef SYNTHESIS
   property p_req_when_idle;

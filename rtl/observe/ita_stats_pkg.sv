@@ -77,11 +77,14 @@ package ita_stats_pkg;
 
   // Operations in a bank pipeline. Every operation is a read-modify-write of one row that adds
   // its increment (zero for a read or a copy); the first operation on a row after a snapshot
-  // point also copies the row's value as of that point into the snapshot memory.
+  // point also copies the row's value as of that point into the snapshot memory. A write
+  // replaces the counters it sets with the written value before its increment (the event of
+  // its cycle on the row, if any) is added.
   typedef enum logic [1:0] {
     OP_UPDATE = 2'd0,  // event: frames + 1, bytes + length
     OP_READ   = 2'd1,  // table read of the live row; the result leaves the pipeline
-    OP_COPY   = 2'd2   // background snapshot copy of one row
+    OP_COPY   = 2'd2,  // background snapshot copy of one row
+    OP_WRITE  = 2'd3   // table write of the live row; the result leaves the pipeline
   } ita_stats_op_e;
 
   // Distance to the youngest older operation on the same row that the memory read could not
@@ -102,6 +105,8 @@ package ita_stats_pkg;
     logic [STAT_BYTES_W-1:0]  inc_bytes;   // frame length for an update, 0 otherwise
     logic                     epoch;       // snapshot epoch when the operation entered
     logic                     last;        // the copy of the bank's last row
+    logic                     set_frames;  // a write: the frame counter takes the written value
+    logic                     set_bytes;   // a write: the byte counter takes the written value
   } ita_stats_bank_op_t;
 
   // Low or high halves of a row's two counters.
