@@ -281,6 +281,41 @@ int ita_counter_read(const ita_dev_t *dev, int snapshot, uint32_t index, uint64_
     return rc;
 }
 
+/* The four words of a 128-bit row from two 64-bit values (word 0 holds bits 31:0). */
+static void row_words(uint64_t lo, uint64_t hi, uint32_t w[4])
+{
+    w[0] = (uint32_t)lo;
+    w[1] = (uint32_t)(lo >> 32);
+    w[2] = (uint32_t)hi;
+    w[3] = (uint32_t)(hi >> 32);
+}
+
+int ita_counter_write(const ita_dev_t *dev, uint32_t index, uint64_t frames, uint64_t bytes,
+                      uint64_t *frames_now, uint64_t *bytes_now)
+{
+    ita_tbl_result_t result;
+    uint32_t w[4];
+    uint64_t lo;
+    uint64_t hi;
+    int rc;
+    /* An odd index is a byte counter: its value goes in words 0 and 1. */
+    if ((index & 1u) != 0) {
+        row_words(bytes, 0, w);
+    } else {
+        row_words(frames, bytes, w);
+    }
+    rc = ita_tbl_access(dev, ITA_TBL_COUNTER, ITA_OP_WRITE, index, w, 4, 4, &result);
+    lo = ((uint64_t)result.rdata[1] << 32) | result.rdata[0];
+    hi = ((uint64_t)result.rdata[3] << 32) | result.rdata[2];
+    if (frames_now != NULL) {
+        *frames_now = ((index & 1u) != 0) ? 0 : lo;
+    }
+    if (bytes_now != NULL) {
+        *bytes_now = ((index & 1u) != 0) ? lo : hi;
+    }
+    return rc;
+}
+
 /* n reads, back to back when the device can (read_many), else one at a time. */
 static int read_many(const ita_dev_t *dev, const uint16_t *addr, unsigned n, uint32_t *data)
 {
@@ -1402,6 +1437,24 @@ int ita_watermark_read(const ita_dev_t *dev, uint32_t index, uint32_t *cells, ui
     return rc;
 }
 
+int ita_watermark_write(const ita_dev_t *dev, uint32_t index, uint32_t cells, uint32_t bytes,
+                        uint32_t *cells_now, uint32_t *bytes_now)
+{
+    ita_tbl_result_t result;
+    uint32_t w[4] = {0, 0, 0, 0};
+    int rc;
+    w[0] = FIELD_PUT(ITA_TABLES__WATERMARK__W0__CELLS, cells);
+    w[1] = FIELD_PUT(ITA_TABLES__WATERMARK__W1__BYTES, bytes);
+    rc = ita_tbl_access(dev, ITA_TBL_WATERMARK, ITA_OP_WRITE, index, w, 2, 2, &result);
+    if (cells_now != NULL) {
+        *cells_now = FIELD_GET(ITA_TABLES__WATERMARK__W0__CELLS, result.rdata[0]);
+    }
+    if (bytes_now != NULL) {
+        *bytes_now = FIELD_GET(ITA_TABLES__WATERMARK__W1__BYTES, result.rdata[1]);
+    }
+    return rc;
+}
+
 int ita_hist_config(const ita_dev_t *dev, uint32_t base, unsigned shift)
 {
     uint32_t value;
@@ -1435,6 +1488,19 @@ int ita_hist_read(const ita_dev_t *dev, int snapshot, unsigned qid, unsigned bin
               << ITA_TABLES__HIST__W2__BYTES_LO_bw) |
              FIELD_GET(ITA_TABLES__HIST__W2__BYTES_LO, result.rdata[2]);
     return rc;
+}
+
+int ita_hist_write(const ita_dev_t *dev, unsigned qid, unsigned bin, uint64_t frames,
+                   uint64_t bytes)
+{
+    ita_tbl_result_t result;
+    uint32_t w[4];
+    if (bin >= ITA_HIST_BINS || qid >= (dev->num_ports + 1u) * dev->queues_per_port) {
+        return ITA_ERR_ARG;
+    }
+    row_words(frames, bytes, w);
+    return ita_tbl_access(dev, ITA_TBL_HIST, ITA_OP_WRITE, (uint32_t)qid * ITA_HIST_BINS + bin, w,
+                          4, 0, &result);
 }
 
 int ita_capture_trigger(const ita_dev_t *dev, const uint32_t match[ITA_CAP_KEY_WORDS],

@@ -244,6 +244,14 @@ int ita_counter_snapshot(const ita_dev_t *dev, int clear_live, unsigned max_poll
 /* Reads one 64-bit counter, live (snapshot = 0) or from the last snapshot, through the
  * indirect table access (TBL_CMD). */
 int ita_counter_read(const ita_dev_t *dev, int snapshot, uint32_t index, uint64_t *value);
+/* Writes a live counter row while traffic runs (statistics chapter, "Table writes"): a frame
+ * counter's index (even) sets the row's frame and byte counters together, a byte counter's
+ * index (odd) the byte counter alone (frames ignored). Each counter becomes the written value
+ * plus the increments of the write's cycle and every later one; *frames_now and *bytes_now
+ * (either may be NULL) return the row as right after that cycle (bytes only for an odd
+ * index). Zero values clear the row. */
+int ita_counter_write(const ita_dev_t *dev, uint32_t index, uint64_t frames, uint64_t bytes,
+                      uint64_t *frames_now, uint64_t *bytes_now);
 /* Reads the n counters first .. first + n - 1 through the fast path: from the last snapshot
  * through the snapshot window, live as rows of FAST_RDATA0..3 (both counters of a row per
  * read); several reads in flight when the device has read_many. The indices of a region
@@ -508,6 +516,11 @@ int ita_frozen(const ita_dev_t *dev, int *frozen);
 #define ITA_WM_PORT(port) (0x100u + (uint32_t)(port))
 #define ITA_WM_BUFFER 0x200u
 int ita_watermark_read(const ita_dev_t *dev, uint32_t index, uint32_t *cells, uint32_t *bytes);
+/* Sets a watermark to the larger of (cells, bytes) and the occupancy of the write's cycle;
+ * zero restarts it from the current occupancy. *cells_now and *bytes_now (either may be NULL)
+ * return the value set. */
+int ita_watermark_write(const ita_dev_t *dev, uint32_t index, uint32_t cells, uint32_t bytes,
+                        uint32_t *cells_now, uint32_t *bytes_now);
 
 /* Latency histogram: bin edges (bin 0 below base, bins 1 to 6 of width 2^shift from base, bin
  * 7 the rest; core cycles), and one bin of a queue, live or from the last snapshot. */
@@ -515,6 +528,9 @@ int ita_watermark_read(const ita_dev_t *dev, uint32_t index, uint32_t *cells, ui
 int ita_hist_config(const ita_dev_t *dev, uint32_t base, unsigned shift);
 int ita_hist_read(const ita_dev_t *dev, int snapshot, unsigned qid, unsigned bin,
                   uint64_t *frames, uint64_t *bytes);
+/* Writes one live bin (copies and bytes; zero clears it) by the rule of the counter rows. */
+int ita_hist_write(const ita_dev_t *dev, unsigned qid, unsigned bin, uint64_t frames,
+                   uint64_t bytes);
 
 /* Capture buffer. The trigger key is 512 bits in 16 words (layout in the observability
  * chapter); a frame matches when (key ^ match) & mask is zero. */
