@@ -2,7 +2,9 @@
 // TBL_COUNTER layout) as the reference model counts them. Index = the table index of the
 // counter; absent entries are zero. The update functions follow the event sources of the
 // counter engine: rx (a frame entered the core bus), idrop (dropped before the bus), drop
-// (dropped at the join, with its queue when one was chosen), enq, deq, tx.
+// (dropped at the join, with its queue when one was chosen), enq, deq, tx. write_targets names
+// the counters that a table write sets and their written values (statistics chapter, "Table
+// writes"); each then holds its value plus the increments of its cycle and every later one.
 class ita_counter_model;
   longint unsigned cnt[int unsigned];
 
@@ -83,5 +85,20 @@ class ita_counter_model;
       ita_obs_probe::EVT_DEQ: deq(r.e.qid, r.e.bytes);
       default: tx(r.e.port, r.e.bytes);
     endcase
+  endfunction
+
+  // The counters that a TBL_COUNTER write of index sets and their written values: an even
+  // index (a frame counter) the row's frame counter (wdata[63:0]) and byte counter
+  // (wdata[127:64]), an odd index the byte counter alone (wdata[63:0]).
+  static function void write_targets(int unsigned index, logic [127:0] wdata, ref int unsigned k[$],
+                                     ref longint unsigned v[$]);
+    k.delete();
+    v.delete();
+    k.push_back(index);
+    v.push_back(wdata[63:0]);
+    if (index % 2 == 0) begin
+      k.push_back(index + 1);
+      v.push_back(wdata[127:64]);
+    end
   endfunction
 endclass

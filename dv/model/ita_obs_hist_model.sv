@@ -142,6 +142,33 @@ class ita_obs_hist_model;
     count_bins(snap_from, snap_at, n, bytes);
   endfunction
 
+  // The increments of one bin row (qid * 8 + bin) by the now of their dequeue response, for
+  // the dequeues since reset that are not frozen: n copies and b bytes. A table write of the
+  // row in cycle c (observability chapter, "Latency histogram") leaves the written value plus the
+  // increments of cycle c and every later one.
+  function void row_incs(int unsigned row, ref longint unsigned n[longint],
+                         ref longint unsigned b[longint]);
+    n.delete();
+    b.delete();
+    for (int unsigned i = first_deq; i < ita_obs_probe::deqs.size(); i++) begin
+      ita_obs_probe::deq_rec_t r;
+      longint unsigned         d;
+      int unsigned             base;
+      int unsigned             shift;
+      r = ita_obs_probe::deqs[i];
+      if (is_frozen(r.now) || r.d.qid >= nq || r.d.qid != row / BINS) continue;
+      d = (longint'(r.now) - longint'(r.d.timestamp)) & (TS_MOD - 1);
+      cfg_at(r.now, base, shift);
+      if (bin_of(d, base, shift) != row % BINS) continue;
+      if (!n.exists(r.now)) begin
+        n[r.now] = 0;
+        b[r.now] = 0;
+      end
+      n[r.now] += 1;
+      b[r.now] += r.d.frame_len;
+    end
+  endfunction
+
   // Dequeues counted per queue since reset, for the coverage of the bins.
   function int unsigned n_deqs();
     return ita_obs_probe::deqs.size() - first_deq;

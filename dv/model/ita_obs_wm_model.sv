@@ -9,7 +9,11 @@
 // block's value surely covers), pos since the start of the previous read (cycles it may cover),
 // and next since the start of the read in progress. A read's value must lie in
 // [def at read_begin, pos at read_end]; with the occupancy constant around the reads both are
-// equal and the check is exact. While frozen nothing changes but by a read.
+// equal and the check is exact. While frozen nothing changes but by a read or a write. A write
+// (observability chapter, "Queue watermarks") sets the watermark to the larger of the written value
+// and the occupancy of its cycle, which lies between write_begin and write_end: its answer must
+// lie between the written value maxed with the lowest and with the highest occupancy of that
+// window, and from it on the watermark rises as before.
 class ita_obs_wm_model;
   int unsigned     nq;
   int unsigned     np;  // MAC ports; ports 0 .. np are counted
@@ -27,6 +31,11 @@ class ita_obs_wm_model;
   bit              reading                                     [];
   longint unsigned lo_c                                        [];  // def at read_begin
   longint unsigned lo_b                                        [];
+  bit              writing                                     [];
+  longint unsigned wmin_c                                      [];  // occupancy since write_begin
+  longint unsigned wmin_b                                      [];
+  longint unsigned wmax_c                                      [];
+  longint unsigned wmax_b                                      [];
   longint unsigned n_cycles;
 
   function new(int unsigned np, int unsigned qpp);
@@ -45,6 +54,11 @@ class ita_obs_wm_model;
     reading  = new[nw];
     lo_c     = new[nw];
     lo_b     = new[nw];
+    writing  = new[nw];
+    wmin_c   = new[nw];
+    wmin_b   = new[nw];
+    wmax_c   = new[nw];
+    wmax_b   = new[nw];
     reset();
   endfunction
 
@@ -62,6 +76,7 @@ class ita_obs_wm_model;
       reading[w] = 1'b0;
       lo_c[w]    = 0;
       lo_b[w]    = 0;
+      writing[w] = 1'b0;
     end
     frozen   = 1'b0;
     n_cycles = 0;
@@ -104,6 +119,13 @@ class ita_obs_wm_model;
     cur_c[nq+np+1] = tc;
     cur_b[nq+np+1] = tb;
     n_cycles++;
+    for (int unsigned w = 0; w < nw; w++) begin
+      if (!writing[w]) continue;
+      if (cur_c[w] < wmin_c[w]) wmin_c[w] = cur_c[w];
+      if (cur_b[w] < wmin_b[w]) wmin_b[w] = cur_b[w];
+      if (cur_c[w] > wmax_c[w]) wmax_c[w] = cur_c[w];
+      if (cur_b[w] > wmax_b[w]) wmax_b[w] = cur_b[w];
+    end
     if (frozen) return;
     for (int unsigned w = 0; w < nw; w++) begin
       if (cur_c[w] > def_c[w]) def_c[w] = cur_c[w];
@@ -140,6 +162,48 @@ class ita_obs_wm_model;
     def_c[w]   = cur_c[w];
     def_b[w]   = cur_b[w];
     reading[w] = 1'b0;
+    return s;
+  endfunction
+
+  // Before the table write of watermark w starts.
+  function void write_begin(int w);
+    wmin_c[w]  = cur_c[w];
+    wmin_b[w]  = cur_b[w];
+    wmax_c[w]  = cur_c[w];
+    wmax_b[w]  = cur_b[w];
+    writing[w] = 1'b1;
+  endfunction
+
+  static function longint unsigned max2(longint unsigned a, longint unsigned b);
+    return (a > b) ? a : b;
+  endfunction
+
+  // After the table write of cells and bytes has answered with the watermark it set (rc, rb):
+  // the check, then the new state. Returns "" when the answer lies in the model's range.
+  function string write_end(int w, longint unsigned cells, longint unsigned bytes,
+                            longint unsigned rc, longint unsigned rb);
+    string s;
+    s = "";
+    if (rc < max2(cells, wmin_c[w]) || rc > max2(cells, wmax_c[w]))
+      s = {
+        s,
+        $sformatf(
+            " cells %0d outside [%0d, %0d]", rc, max2(cells, wmin_c[w]), max2(cells, wmax_c[w])
+        )
+      };
+    if (rb < max2(bytes, wmin_b[w]) || rb > max2(bytes, wmax_b[w]))
+      s = {
+        s,
+        $sformatf(
+            " bytes %0d outside [%0d, %0d]", rb, max2(bytes, wmin_b[w]), max2(bytes, wmax_b[w])
+        )
+      };
+    // Cycles after the write's cycle raise it: surely the last one, possibly any of the window.
+    def_c[w]   = max2(rc, cur_c[w]);
+    def_b[w]   = max2(rb, cur_b[w]);
+    pos_c[w]   = max2(rc, wmax_c[w]);
+    pos_b[w]   = max2(rb, wmax_b[w]);
+    writing[w] = 1'b0;
     return s;
   endfunction
 

@@ -5,15 +5,16 @@
 // The bench drives the six event sources and the dequeue responses at up to one event per
 // source per cycle: one row every cycle, every 2nd, 3rd, 4th or 5th cycle or at random gaps,
 // with the cycles between idle or on other rows; random traffic on a few hot rows; live and
-// snapshot table reads, snapshots with and without clear (back to back, and a go while busy,
-// which is ignored), core resets under traffic; a run of 2,047-byte events past the 32-bit
-// carry of the byte counters (+carry=1). Reference: ita_stats_ref (one 64-bit frame and byte
-// count per row). Checks: every table response (tag, index, status, data; one response per
-// request, zero outside the pulse); a live read equals the row's value in some cycle between
-// its request and its response (a two-bank counter: the sum of one such value of each bank),
-// which is the exact value whenever the row saw no event meanwhile; a snapshot read equals the
-// rows as of the accepted go (zero until a snapshot has completed since the core reset);
-// TBL_ERR_BUSY during the copy; o_snap_busy from the go to o_snap_done; latency of the reads.
+// snapshot table reads, live counter and bin writes (rows, byte counters alone, two-bank
+// counters, zero), snapshots with and without clear (back to back, and a go while busy, which
+// is ignored), core resets under traffic; 2,047-byte events past the 32-bit carry (+carry=1).
+// Reference: ita_stats_ref (one 64-bit frame and byte count per row). Checks: every table
+// response (tag, index, status, data; one per request, zero outside the pulse); a live read
+// equals the row's value in some cycle between its request and its response (a two-bank
+// counter: the sum of one such value of each bank); a write's answer equals the written value
+// plus the increment of the events of the cycle nine cycles before it, the reference then goes
+// on from there; a snapshot read equals the rows as of the accepted go; TBL_ERR_BUSY during
+// the copy; o_snap_busy from the go to o_snap_done; latency of the reads.
 // Configuration: parameter CONFIG_SEL (0 Edge-switch, 1 Lab-min). Plusargs: +test_name=<name>,
 // +carry=1 (the byte-counter carry phase).
 module ita_stats_tb #(
@@ -327,6 +328,14 @@ module ita_stats_tb #(
   ita_stats_read_t win_rd;
   logic [127:0] win_a[$];
   logic [127:0] win_b[$];
+  // The write in flight: its rows' values before and after the inputs of every cycle since its
+  // request, by the cycle counter of the rising edge that takes the inputs.
+  bit wr_on = 1'b0;
+  ita_stats_read_t wr_d;
+  logic [127:0] wr_before_a[longint unsigned];
+  logic [127:0] wr_after_a[longint unsigned];
+  logic [127:0] wr_before_b[longint unsigned];
+  logic [127:0] wr_after_b[longint unsigned];
   int unsigned req_count = 0;  // requests presented
   int unsigned rsp_count = 0;  // responses seen
   int unsigned snaps_done = 0;
@@ -369,6 +378,10 @@ module ita_stats_tb #(
       hist_v_d = '{1'b0, 1'b0};
       started  = 1'b1;
     end else if (started) begin
+      if (wr_on) begin
+        wr_before_a[cycle] = row_value(wr_d.group_a, wr_d.row);
+        wr_before_b[cycle] = wr_d.has_b ? row_value(wr_d.group_b, wr_d.row) : '0;
+      end
       if (snap_go && !model.busy) model.snapshot(snap_clear);
       if (ev[S_RX].valid) model.event_rx(ev[S_RX]);
       if (ev[S_TX].valid) model.event_tx(ev[S_TX]);
@@ -388,6 +401,10 @@ module ita_stats_tb #(
       hist_bin_d[0] = aged_now ? 7 : ita_stats_ref::hist_bin(
           int'(ita_timestamp_t'(now - deq.timestamp)), hist_cfg.base, hist_cfg.shift);
       hist_len_d[0] = deq.frame_len;
+      if (wr_on) begin
+        wr_after_a[cycle] = row_value(wr_d.group_a, wr_d.row);
+        wr_after_b[cycle] = wr_d.has_b ? row_value(wr_d.group_b, wr_d.row) : '0;
+      end
     end
     if (win_on) begin
       if (row_value(win_rd.group_a, win_rd.row) != win_a[$]) begin
@@ -450,24 +467,34 @@ module ita_stats_tb #(
 
   // One access on the table bus; the response is checked against the model.
   task automatic tbl_access(ita_table_e table_id, ita_tbl_op_e op, int unsigned index);
-    ita_stats_read_t d;
-    bit              owned;
-    bit              snap_kind;
-    bit              busy_at_req;
-    bit              idle_bank;
-    int unsigned     waited;
-    longint unsigned evts_at_req;
+    ita_stats_read_t         d;
+    bit                      owned;
+    bit                      snap_kind;
+    bit                      busy_at_req;
+    bit                      idle_bank;
+    int unsigned             waited;
+    longint unsigned         evts_at_req;
+    logic            [127:0] wdata;
     owned = table_id inside {TBL_COUNTER, TBL_SNAPSHOT, TBL_HIST};
     snap_kind = (table_id == TBL_SNAPSHOT)
              || (table_id == TBL_HIST && ((index >> HIST_SNAP_BIT) & 1));
-    if (snap_kind) begin
-      snap_rd_hold = 1'b1;  // no go from the next cycle on, until the response
+    // No go from the next cycle on, until the response: a snapshot read must not see the copy
+    // start, and a write is modelled in its cycle with no snapshot point after it.
+    if (snap_kind || op == TBL_OP_WRITE) begin
+      snap_rd_hold = 1'b1;
       @(negedge clk);
     end
     if (table_id == TBL_HIST) d = model.decode_hist(op, index);
     else d = model.decode_counter(table_id == TBL_SNAPSHOT, op, index);
     busy_at_req = model.busy;
-    if (owned && d.status == TBL_OK && !d.snapshot) begin
+    if (owned && d.status == TBL_OK && op == TBL_OP_WRITE) begin
+      wr_d = d;
+      wr_before_a.delete();
+      wr_after_a.delete();
+      wr_before_b.delete();
+      wr_after_b.delete();
+      wr_on = 1'b1;
+    end else if (owned && d.status == TBL_OK && !d.snapshot) begin
       win_rd = d;
       win_a.delete();
       win_b.delete();
@@ -484,6 +511,8 @@ module ita_stats_tb #(
     tbl_req.op       = op;
     tbl_req.index    = TBL_INDEX_W'(index);
     tbl_req.wdata    = {$urandom, $urandom, $urandom, $urandom};
+    if ($urandom_range(0, 3) == 0) tbl_req.wdata = '0;
+    wdata = tbl_req.wdata;
     req_count++;
     @(negedge clk);
     tbl_req       = ita_tbl_req_t'({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom});
@@ -494,6 +523,7 @@ module ita_stats_tb #(
       waited++;
     end
     win_on       = 1'b0;
+    wr_on        = 1'b0;
     snap_rd_hold = 1'b0;
     reads++;
     if (!owned) begin
@@ -536,6 +566,10 @@ module ita_stats_tb #(
         fail($sformatf("table %0d index 0x%0h: data with an error status", table_id, index));
       if (d.status == TBL_ERR_BUSY) reads_busy++;
       else reads_err++;
+      return;
+    end
+    if (op == TBL_OP_WRITE) begin
+      check_write(d, wdata, rsp.rdata, waited);
       return;
     end
     if (d.snapshot) begin
@@ -645,6 +679,104 @@ module ita_stats_tb #(
     end
   endtask
 
+  // A write's answer and its effect on the model (statistics chapter, "Table writes";
+  // observability chapter, "Latency histogram"): it took the inputs of cycle c, nine cycles before
+  // its answer (a dequeue reaches the model's bin two cycles after its cycle), overwrote every
+  // earlier event, set the written counters (of the first bank; the second bank of a two-bank
+  // counter to zero) and the increments of c and later follow.
+  int unsigned writes = 0;
+  int unsigned writes_met = 0;  // an increment in the write's own cycle
+  int unsigned writes_met_two = 0;  // the same for a two-bank counter
+
+  function automatic logic [127:0] row_add(logic [127:0] a, logic [127:0] b);
+    return {a[127:64] + b[127:64], a[63:0] + b[63:0]};
+  endfunction
+
+  function automatic logic [127:0] row_sub(logic [127:0] a, logic [127:0] b);
+    return {a[127:64] - b[127:64], a[63:0] - b[63:0]};
+  endfunction
+
+  task automatic check_write(ita_stats_read_t d, logic [127:0] wdata, logic [127:0] rdata,
+                             int unsigned waited);
+    longint unsigned         k;
+    logic            [127:0] w;  // the first bank's row as written ({bytes, frames})
+    logic            [127:0] inc_a;
+    logic            [127:0] inc_b;
+    logic            [127:0] at_a;
+    logic            [127:0] at_b;
+    logic            [127:0] exp;
+    logic            [127:0] new_a;
+    logic            [127:0] new_b;
+    bit                      set_f;
+    writes++;
+    k = cycle - 9 + (d.hist ? 2 : 0);
+    if (!wr_before_a.exists(k) || !wr_after_a.exists(k)) begin
+      fail($sformatf(
+           "write of group %0d row %0d answered %0d cycles after its request",
+           d.group_a,
+           d.row,
+           waited
+           ));
+      return;
+    end
+    set_f = d.hist || !d.bytes;
+    w     = d.hist ? wdata : {d.bytes ? wdata[63:0] : wdata[127:64], wdata[63:0]};
+    inc_a = row_sub(wr_after_a[k], wr_before_a[k]);
+    inc_b = row_sub(wr_after_b[k], wr_before_b[k]);
+    at_a  = row_add(w, inc_a);
+    at_b  = inc_b;
+    if (!set_f) begin
+      at_a[63:0] = wr_after_a[k][63:0];
+      at_b[63:0] = wr_after_b[k][63:0];
+    end
+    if (d.hist) begin
+      exp = at_a;
+    end else begin
+      exp[63:0]   = pick(at_a, d.bytes) + (d.has_b ? pick(at_b, d.bytes) : 64'h0);
+      exp[127:64] = d.bytes ? 64'h0 : at_a[127:64] + (d.has_b ? at_b[127:64] : 64'h0);
+    end
+    if (inc_a != '0 || inc_b != '0) begin
+      writes_met++;
+      if (d.has_b) writes_met_two++;
+    end
+    if (rdata != exp) begin
+      fail($sformatf(
+           "write of group %0d row %0d (%s): answer 0x%032h, expected 0x%032h (written 0x%032h)",
+           d.group_a,
+           d.row,
+           d.bytes ? "bytes" : "row",
+           rdata,
+           exp,
+           wdata
+           ));
+    end
+    // The model: the written value plus every increment from cycle c on.
+    new_a = row_add(w, row_sub(row_value(d.group_a, d.row), wr_before_a[k]));
+    new_b = row_sub(row_value(d.group_b, d.row), wr_before_b[k]);
+    if (!set_f) begin
+      new_a[63:0] = model.frames[d.group_a][d.row];
+      new_b[63:0] = model.frames[d.group_b][d.row];
+    end
+    model.frames[d.group_a][d.row] = new_a[63:0];
+    model.bytes[d.group_a][d.row]  = new_a[127:64];
+    if (d.has_b) begin
+      model.frames[d.group_b][d.row] = new_b[63:0];
+      model.bytes[d.group_b][d.row]  = new_b[127:64];
+    end
+  endtask
+
+  // A write of a random counter or bin of key k.
+  task automatic write_key(int unsigned k);
+    unique case ($urandom_range(
+        0, 3
+    ))
+      0:       tbl_read(TBL_COUNTER, TBL_OP_WRITE, (k % NA) * 8 + $urandom_range(0, 5));
+      1:       tbl_read(TBL_COUNTER, TBL_OP_WRITE, 'h400 + (k % NQ) * 8 + $urandom_range(0, 5));
+      2:       tbl_read(TBL_COUNTER, TBL_OP_WRITE, 'h800 + (k % 32) * 2 + $urandom_range(0, 1));
+      default: tbl_read(TBL_HIST, TBL_OP_WRITE, (k % NQ) * 8 + k % 8);
+    endcase
+  endtask
+
   // Every counter of the index layout and every bin, live and in the snapshot.
   task automatic read_all(bit live, bit snap);
     for (int unsigned p = 0; p < NA; p++) begin
@@ -691,7 +823,9 @@ module ita_stats_tb #(
     int unsigned pick_kind;
     k         = ($urandom_range(0, 3) != 0) ? hot() : $urandom_range(0, 255);
     pick_kind = $urandom_range(0, 99);
-    if (pick_kind < 35) tbl_read(TBL_COUNTER, TBL_OP_READ, (k % NA) * 8 + $urandom_range(0, 5));
+    if ($urandom_range(0, 5) == 0) write_key(k);
+    else if (pick_kind < 35)
+      tbl_read(TBL_COUNTER, TBL_OP_READ, (k % NA) * 8 + $urandom_range(0, 5));
     else if (pick_kind < 55)
       tbl_read(TBL_COUNTER, TBL_OP_READ, 'h400 + (k % NQ) * 8 + $urandom_range(0, 5));
     else if (pick_kind < 65) tbl_read(TBL_COUNTER, TBL_OP_READ, 'h800 + (k % 32) * 2 + k % 2);
@@ -796,7 +930,8 @@ module ita_stats_tb #(
     tmode     = T_PATTERN;
     while (tmode != T_OFF) begin
       if ($urandom_range(0, 2) == 0) begin
-        tbl_read(TBL_COUNTER, TBL_OP_READ, (pat_key % NA) * 8 + $urandom_range(0, 1));
+        if ($urandom_range(0, 1) == 0) write_key(pat_key);
+        else tbl_read(TBL_COUNTER, TBL_OP_READ, (pat_key % NA) * 8 + $urandom_range(0, 1));
       end else begin
         idle(1);
       end
@@ -983,6 +1118,11 @@ module ita_stats_tb #(
       end
     end
     if (!carry && snaps_done < 10) fail($sformatf("only %0d snapshots completed", snaps_done));
+    $display("  %0d writes, %0d of them met an increment in their cycle (%0d two-bank)", writes,
+             writes_met, writes_met_two);
+    if (!carry && (writes_met == 0 || writes_met_two == 0)) begin
+      fail("cover point: no write met an increment in its cycle (of a two-bank counter)");
+    end
     ita_ub::verdict();
   end
 

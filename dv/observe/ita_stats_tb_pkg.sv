@@ -171,7 +171,8 @@ package ita_stats_tb_pkg;
       region = (index >> 10) & 3;
       entity = (index >> 3) & 127;
       k = index & 7;
-      if (op != TBL_OP_READ) begin
+      // TBL_COUNTER takes READ and WRITE, TBL_SNAPSHOT READ only.
+      if (!(op == TBL_OP_READ || (op == TBL_OP_WRITE && !snap))) begin
         d.status = TBL_ERR_OP;
         return d;
       end
@@ -215,7 +216,8 @@ package ita_stats_tb_pkg;
           bytes: 1'b0,
           row: index & 1023
       };
-      if (op != TBL_OP_READ) d.status = TBL_ERR_OP;
+      // A live bin takes READ and WRITE, a snapshot bin READ only.
+      if (!(op == TBL_OP_READ || (op == TBL_OP_WRITE && !d.snapshot))) d.status = TBL_ERR_OP;
       else if ((index & ~((1 << HIST_SNAP_BIT) | 1023)) != 0 || d.row >= nq * HIST_BINS)
         d.status = TBL_ERR_RANGE;
       else if (d.snapshot && busy) d.status = TBL_ERR_BUSY;

@@ -72,6 +72,9 @@ enum {
     SW_FROZEN = 54,
     SW_CAP_STATUS = 55,
     SW_TRACE_STATUS = 56,
+    SW_COUNTER_WRITE = 57,
+    SW_HIST_WRITE = 58,
+    SW_WM_WRITE = 59,
     /* Scenario set-up (make sim SCENARIO=) */
     SW_NEXTHOP_WRITE = 60,
     SW_ROUTER_MAC = 61,
@@ -538,6 +541,28 @@ static void *sw_worker(void *unused)
     }
     case SW_HIST_CONFIG:
         sw_rc = ita_hist_config(&sw_dev, (uint32_t)sw_arg[0], (unsigned)sw_arg[1]);
+        break;
+    /* Table writes: a0 counter index, a1 frames, a2 bytes -> out0/1 frames after the write's
+     * cycle (low, high), out2/3 bytes; a0 qid, a1 bin, a2 copies, a3 bytes; a0 watermark
+     * index, a1 cells, a2 bytes -> out0 cells, out1 bytes set. */
+    case SW_COUNTER_WRITE: {
+        uint64_t n = 0;
+        uint64_t b = 0;
+        sw_rc = ita_counter_write(&sw_dev, (uint32_t)sw_arg[0], (uint32_t)sw_arg[1],
+                                  (uint32_t)sw_arg[2], &n, &b);
+        sw_out[0] = (uint32_t)n;
+        sw_out[1] = (uint32_t)(n >> 32);
+        sw_out[2] = (uint32_t)b;
+        sw_out[3] = (uint32_t)(b >> 32);
+        break;
+    }
+    case SW_HIST_WRITE:
+        sw_rc = ita_hist_write(&sw_dev, (unsigned)sw_arg[0], (unsigned)sw_arg[1],
+                               (uint32_t)sw_arg[2], (uint32_t)sw_arg[3]);
+        break;
+    case SW_WM_WRITE:
+        sw_rc = ita_watermark_write(&sw_dev, (uint32_t)sw_arg[0], (uint32_t)sw_arg[1],
+                                    (uint32_t)sw_arg[2], &sw_out[0], &sw_out[1]);
         break;
     case SW_FREEZE:
         sw_rc = ita_freeze(&sw_dev, sw_arg[0]);

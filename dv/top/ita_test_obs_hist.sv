@@ -8,8 +8,8 @@
 // counters); base 0 with shift 31 (acts as 23: every copy in bin 1). Each phase checks every
 // live bin, the snapshot's bins, and that a queue's live bins add up to its dequeue counter.
 // Refusals: a queue past the last, an index bit outside the layout (TBL_ERR_RANGE), an
-// operation other than READ (TBL_ERR_OP). Every counter against the model after the first phase
-// (later phases follow snapshots with clear).
+// operation other than READ and WRITE (INSERT: TBL_ERR_OP). Every counter against the model
+// after the first phase (later phases follow snapshots with clear).
 class ita_test_obs_hist extends ita_test_obs_base;
   int unsigned per_port;
 
@@ -160,9 +160,9 @@ class ita_test_obs_hist extends ita_test_obs_base;
     if (st != ita_pkg::TBL_ERR_RANGE)
       ita_log::error($sformatf("TBL_HIST index 0x2000: status %s, expected TBL_ERR_RANGE", st.name()
                      ));
-    orr.tbl_op(ita_obs_regs::TBL_HIST, ita_pkg::TBL_OP_WRITE, 0, st);
+    orr.tbl_op(ita_obs_regs::TBL_HIST, ita_pkg::TBL_OP_INSERT, 0, st);
     if (st != ita_pkg::TBL_ERR_OP)
-      ita_log::error($sformatf("TBL_HIST WRITE: status %s, expected TBL_ERR_OP", st.name()));
+      ita_log::error($sformatf("TBL_HIST INSERT: status %s, expected TBL_ERR_OP", st.name()));
     if (nz == 0) ita_log::error("no histogram bin was above zero after the first phase");
     // Enqueue timestamps (ita_copy_ts_check): unicast packets against their enqueue events.
     ita_log::info($sformatf(

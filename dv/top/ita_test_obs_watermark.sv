@@ -14,7 +14,7 @@
 // watermark equals the cells (64 bytes each, rounded up) and the bytes of its delivered
 // frames, and port 1's the sum, exactly.
 // Refusals: indices outside the table (TBL_ERR_RANGE), an operation other than READ
-// (TBL_ERR_OP). At the end every counter against the model.
+// and WRITE (INSERT: TBL_ERR_OP). At the end every counter against the model.
 class ita_test_obs_watermark extends ita_test_obs_base;
   int unsigned per_port;
 
@@ -180,9 +180,9 @@ class ita_test_obs_watermark extends ita_test_obs_base;
               "watermark index 0x%0x: status %s, expected TBL_ERR_RANGE", bad[i], st.name()));
       end
     end
-    orr.tbl_op(ita_obs_regs::TBL_WATERMARK, ita_pkg::TBL_OP_WRITE, 0, st);
+    orr.tbl_op(ita_obs_regs::TBL_WATERMARK, ita_pkg::TBL_OP_INSERT, 0, st);
     if (st != ita_pkg::TBL_ERR_OP)
-      ita_log::error($sformatf("watermark WRITE: status %s, expected TBL_ERR_OP", st.name()));
+      ita_log::error($sformatf("watermark INSERT: status %s, expected TBL_ERR_OP", st.name()));
     env.check_counters(1'b0, 1'b1);
     ita_log::info($sformatf("%0d watermark reads, %0d non-zero", n_wm_reads, n_wm_nonzero));
     if (n_wm_nonzero == 0) ita_log::error("no watermark read was above zero");

@@ -75,6 +75,7 @@ package ita_top_tests_pkg;
   `include "ita_test_obs_trace.sv"
   `include "ita_test_trace_under_load.sv"
   `include "ita_test_obs_counters.sv"
+  `include "ita_test_counter_write.sv"
   `include "ita_test_sched.sv"
   `include "ita_test_sched_corner.sv"
   `include "ita_test_dwrr_sporadic.sv"
@@ -191,6 +192,11 @@ package ita_top_tests_pkg;
       "axil_reset_stall": begin
         ita_test_axil_reset_stall t;
         t = new(env);
+        return t;
+      end
+      "counter_write": begin
+        ita_test_counter_write t;
+        t = new(env, edge_cfg ? 20 : 30, edge_cfg ? 1500 : 1200);
         return t;
       end
       "counter_read": begin
