@@ -198,11 +198,12 @@ class ita_obs_wm_model;
             " bytes %0d outside [%0d, %0d]", rb, max2(bytes, wmin_b[w]), max2(bytes, wmax_b[w])
         )
       };
-    // Cycles after the write's cycle raise it: surely the last one, possibly any of the window.
-    def_c[w]   = max2(rc, cur_c[w]);
-    def_b[w]   = max2(rb, cur_b[w]);
-    pos_c[w]   = max2(rc, wmax_c[w]);
-    pos_b[w]   = max2(rb, wmax_b[w]);
+    // Cycles after the write's cycle raise it: surely the last one, possibly any of the window;
+    // while frozen none does.
+    def_c[w]   = frozen ? rc : max2(rc, cur_c[w]);
+    def_b[w]   = frozen ? rb : max2(rb, cur_b[w]);
+    pos_c[w]   = frozen ? rc : max2(rc, wmax_c[w]);
+    pos_b[w]   = frozen ? rb : max2(rb, wmax_b[w]);
     writing[w] = 1'b0;
     return s;
   endfunction

@@ -196,7 +196,7 @@ package ita_top_tests_pkg;
       end
       "counter_write": begin
         ita_test_counter_write t;
-        t = new(env, edge_cfg ? 20 : 30, edge_cfg ? 1500 : 1200);
+        t = new(env, edge_cfg ? 20 : 30, edge_cfg ? 4000 : 1200);
         return t;
       end
       "counter_read": begin
