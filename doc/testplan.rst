@@ -1531,6 +1531,46 @@ are not compared (the chapter allows them to have passed before the trigger).
      - passing (Lab-min, seed 1, on the design before the tracer's new fields: 214 counters,
        320 bins, 26 watermarks, 0 mismatches; Edge-switch, seed 1, ``+obs_per_port=16``: 550
        counters, 576 bins live and in the snapshot, 82 watermarks, 0 mismatches)
+   * - Live counter rows, histogram bins and watermarks written by index while traffic runs
+       (statistics chapter, "Table writes"; observability chapter, "Queue watermarks" and
+       "Latency histogram")
+     - ``counter_write`` (Lab-min and Edge-switch)
+     - random row writes (even index), byte-counter writes (odd index), writes of the
+       two-bank port and reason drop counters, of zero and of random values, biased to two
+       ports at line rate; bins of their queues; watermarks (zero and random values). Each
+       answer is the written value plus the model's increment of one cycle of the access
+       window, and after the drain each written counter and bin is that value plus the model's
+       increments from that cycle on (never-written counters: the model's count); a watermark
+       write's answer within the written value maxed with the window's occupancy, later reads in
+       the model's range; writes answered above the written value (an increment or an occupancy
+       in their cycle) required for counters and watermarks; then quiet: exact read-back of a
+       row, a byte counter alone that keeps the frame counter, a bin, a watermark, the three
+       driver calls over DPI-C, and the refusals (``TBL_SNAPSHOT`` and a snapshot bin
+       ``WRITE``, ``INSERT``: ``TBL_ERR_OP``; a port past the last, watermark 0x300:
+       ``TBL_ERR_RANGE``)
+     - passing (Lab-min, seed 1: 26 counter, 13 bin and 17 watermark writes under traffic, 4
+       counter and 6 watermark answers above the written value; 214 counters (28 written) and
+       13 written bins, 0 differ). Edge-switch, seed 1: 115 counter, 35 bin and 35
+       watermark writes under traffic, 3 counter and 12 watermark answers above the written
+       value; 550 counters (80 written) and 34 written bins, 0 differ. The first Edge-switch
+       run, with 1,500 frames on each busy port, failed its cover point alone (38 counter
+       writes, none met an increment in its cycle: a busy port's row has an event about every
+       17 cycles at 25G, and a write takes the first cycle without an event on another row);
+       the Edge-switch form sends 4,000 frames on each. No bin write under traffic met a
+       dequeue in its cycle in either run (not required; ``ita_stats_tb`` reaches it). Seen
+       failing first: with a two-bank counter's second bank given the written value instead
+       of zero (planted in a copy of ``ita_stats_counters``,
+       never committed) it fails in Lab-min, seed 1: 5 errors, the written port and reason
+       drop counters (``0x00c``, ``0x00d``, ``0x82b``, ``0x83d``, ``0x83f``) at about twice
+       the written value, no cycle of the window fits. A write that loses the increment of its
+       own cycle passes this test (the write's cycle is known only to lie in its access
+       window, and a cycle without an increment explains the same answer); ``ita_stats_tb``
+       catches that fault (section "Statistics counters (unit testbench)")
+
+With the table writes (``make test``, ``JOBS=2``): ``obs_hist`` (Lab-min, seeds 1 and 2;
+Edge-switch, seed 1), ``obs_watermark`` (Lab-min and Edge-switch, seed 1) and
+``random_unicast`` (both configurations, seeds 1 and 2) pass; their refused-operation checks
+now use ``INSERT`` (``WRITE`` of a live bin and of a watermark is served).
 
 One-line faults planted in copies of the unit (never committed), Lab-min, seed 1: the tracer's
 decision destination taken from the source port (``obs_trace`` fails: word 5 differs); the
@@ -1561,7 +1601,9 @@ snapshot point), zero after the core reset, and the decode of every index. Phase
   in between, the row read quiet after each; then the same with random snapshots (with and
   without clear) inside the runs;
 * random: 4,000 reads (hot rows, live and snapshot, every table of the engine, out-of-range
-  indices, refused operations, other units' tables that must get no answer) under random
+  indices, refused operations, other units' tables that must get no answer; one access in six
+  a live ``TBL_COUNTER`` or ``TBL_HIST`` ``WRITE`` of a row, a byte counter alone or a
+  two-bank drop counter, a quarter of them of zero) under random
   traffic of 20 to 95 % per source on three hot rows, random snapshots, freeze of the
   dequeues, a random ``HIST_CFG`` set between dequeues;
 * snapshots under 85 % traffic: reads refused with ``TBL_ERR_BUSY`` while the copy runs, a go
@@ -1580,9 +1622,23 @@ from the request to the response (for a two-bank counter the sum of one value of
 exact when the rows took one value, 70 to 90 % of the live reads); a snapshot read equals
 the model's snapshot; ``o_snap_busy`` equal to the model's busy in every cycle; a live read
 of an idle bank within 16 cycles, a snapshot read within 12 (measured: 8 to 10 and 6, the
-chapter's "about 10" and "about 6"). Cover points: updates of the receive bank and of the
-histogram bank at every forwarding distance 1 to 4 (the run fails without one); at least ten
-snapshots.
+chapter's "about 10" and "about 6"). A write (statistics chapter, "Table writes"): its answer
+equals the written value plus the increment of the events presented nine cycles before the
+answer (for a bin the dequeues binned then), a byte-counter write keeps the frame counter, a
+two-bank counter's second bank restarts from zero, and the model goes on from the written
+value plus every later increment, so every later read checks the write too. Cover points:
+updates of the receive bank and of the histogram bank at every forwarding distance 1 to 4 (the
+run fails without one); at least ten snapshots; writes that meet an event of their row in
+their cycle, of a one-bank and of a two-bank counter (the run fails without one).
+
+Table writes (``make test TESTS='^ita_stats_tb$'``, ``JOBS=2``, the four configurations, seeds 1
+and 2): passing, 883 to 940 writes a run, 258 to 337 of them meeting an event in their cycle
+(98 to 142 of a two-bank counter). Seen failing first: on the design before the writes (the
+bench on the engine that refuses ``WRITE``) every run fails, 939 to 1,060 errors (``TBL_ERR_OP``
+where ``TBL_OK`` was expected); with the write's own-cycle increment dropped in
+``ita_stats_bank`` (the event of the write's cycle lost, planted in a copy, never committed)
+every run fails, 928 to 1,336 errors (the answer one event short, and every later read of the
+row).
 
 Results (``make test TESTS='^ita_stats_tb'`` with ``JOBS=2``): passing in
 Lab-min and Edge-switch, behavioural and with the macro models, seeds 1 and 2 (Lab-min seed 1

@@ -130,10 +130,18 @@ configuration. Edge-switch: 53,352 cells, 13,530.0 um2 (36 ``fakeregfile_128x64`
 ``fakeregfile_32x46`` macros), worst slack +822.5 ps; Lab-min: 51,887 cells, 11,507.5 um2 (162
 ``fakeregfile_32x46``), worst slack +826.1 ps. Both worst paths start at a bank's stage-2
 forwarding-distance register and end in stage 3 (the frame carry register at Edge-switch, the
-low-half sum register at Lab-min), through the forwarding selection and the 32-bit add. With
-the row reads (both counters of a row per table read, two 32-bit adds side by side): Lab-min
-52,593 cells, 11,646.6 um2, worst slack +826.6 ps, the same kind of worst path (``make synth
-UNIT=ita_stats_counters CONFIG=lab_min``; Edge-switch not timed again).
+low-half sum register at Lab-min), through the forwarding selection and the 32-bit add. With the
+row reads (both counters of a row per table read, two 32-bit adds side by side): Lab-min 52,593
+cells, 11,646.6 um2, worst slack +826.6 ps, the same kind of worst path (``make synth
+UNIT=ita_stats_counters CONFIG=lab_min``; Edge-switch not timed again). With the table writes
+(``make synth UNIT=ita_stats_counters CONFIG=edge_switch``, ``CONFIG=lab_min``): no failing
+endpoint; Edge-switch 55,624 cells, 13,963.3 um2, worst slack +276.5 ps; Lab-min 52,884 cells,
+11,778.3 um2, worst slack +239.7 ps. Both worst paths are the write's cycle decision: from the
+request's row register (fanout 37) through the compare with each bank's registered event row and
+the AND over the counter's banks into a bank's stage-0 selection, and back to a register of the
+engine (an unnamed flip-flop in the report). Above the design margin of 160 ps, but the unit's
+margin is now this path; a decision registered one cycle ahead (the row compared with the
+events at the engine's inputs) would take the compare off it, and is not built.
 
 Snapshot algorithm
 ------------------
@@ -279,10 +287,17 @@ value in some cycle between its request and its response (the sum of one such va
 bank for a two-bank counter), which is the exact value when the row saw no event meanwhile; a
 snapshot read must equal the rows as of the accepted go, or zero before the first snapshot
 since the reset; ``TBL_ERR_BUSY`` during the copy; ``o_snap_busy`` from the go to
-``o_snap_done``. ``ita_stats_tb.carry`` runs every source on one row with 2,047-byte events
+``o_snap_done``; a live counter or bin ``WRITE`` (section "Table writes") must answer the
+written value plus the increment of the events of the cycle nine cycles before the answer, and
+the model goes on from there, so every later read of the row checks the write again; the run
+fails unless writes met an event of their row in their own cycle, of a one-bank and of a
+two-bank counter. ``ita_stats_tb.carry`` runs every source on one row with 2,047-byte events
 until the byte counters pass 2^32. Configurations and results: ``dv/tests.list`` and the test
 plan. The top-level test ``counters`` compares the counters read through the control unit
-with the reference model's counts.
+with the reference model's counts; ``counter_write`` writes counters, bins and watermarks
+while two ports run at line rate and checks each answer and the final values against the
+model's increments of one cycle of each write's access window.
 Not covered by a test in the suite: a carry of a frame counter past 2^32 (four billion events
-of one row), and the live read of a source that presents an event in every cycle for longer
-than the table-access timeout.
+of one row), the live read or write of a source that presents an event in every cycle for
+longer than the table-access timeout, and a write aborted by the control unit (the abort paths
+of the write are not driven by ``ita_stats_tb``).
