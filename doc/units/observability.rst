@@ -710,7 +710,10 @@ and 2, and in Edge-switch, seed 1, run alone (60 records each, every field equal
 model's, verdicts 1 to 6 among them). ``obs_capture`` passes in Lab-min, seed 1, and in
 Edge-switch, seed 1 (``+obs_per_port=4``), with triggers on the ``mcast`` and ``mirror`` key bits
 among its 28 captures (groups named by MAC entries, a MAC entry's mirror action and ingress
-mirroring). The latency histogram and the counter engine also run
+mirroring). ``counter_write`` writes live bins and watermarks (with the counters) while two
+ports run at line rate: each answer against the model's dequeues or occupancy of the write's
+access window, the written bins after the drain, later watermark reads in the model's range.
+The latency histogram and the counter engine also run
 in the statistics counters' unit testbench (``ita_stats_tb``, chapter :doc:`statistics`,
 "Verification status"): bins and their snapshot against its model, with the dequeue responses
 driven directly (``HIST_CFG`` changed only between dequeues; the freeze input toggled under
@@ -729,3 +732,11 @@ of the age tracker has more than +274.6 ps. Lab-min (``CONFIG=lab_min``): 128,84
 read path. With the counter engine's row reads (both counters of a row per read):
 Lab-min +258.3 ps, the same worst path, 123,177 cells (``make synth UNIT=ita_observe
 CONFIG=lab_min``, before the age tracker).
+With the table writes, the changed parts timed alone (``make synth UNIT=ita_obs_hist`` and
+``UNIT=ita_obs_watermark``, ``CONFIG=edge_switch`` and ``CONFIG=lab_min``; the counter engine in
+:doc:`statistics`), no failing endpoint: ``ita_obs_hist`` Edge-switch 15,666 cells, worst slack
++562.8 ps, Lab-min 9,009 cells, +564.1 ps (both from the ``i_clear`` input through the bank's
+stage-2 selection and low add); ``ita_obs_watermark`` Edge-switch 74,034 cells, +396.7 ps,
+Lab-min 19,694 cells, +476.5 ps (both from the ``i_freeze`` input to the table port's data
+register). Alone, a unit's inputs carry the flow's input delay; ``ita_observe`` as a whole was
+not timed again.
