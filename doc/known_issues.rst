@@ -39,8 +39,10 @@ Missed targets and failing tests
   select and U's charge add), egress dispatcher +137.1 ps (the descriptor input through the
   reader's arrival select and read arbitration; its reader ``ita_egress_reader`` +137.9 ps;
   Lab-min +223.9 ps), action resolver +132.6 ps (the exact-match response input with the
-  unit's 480 ps input delay; Lab-min +212.7 ps). Not timed after this release's changes: the
-  ingress aggregator with the dual-clock FIFO's fetch (the FIFO alone has no failing endpoint
+  unit's 480 ps input delay; Lab-min +212.7 ps); the counter engine's margin (+276.5 ps) is now
+  its table write's cycle decision. Not timed after this release's changes: ``ita_observe``
+  whole (its counter engine, histogram and watermarks were timed alone with the table writes),
+  the ingress aggregator with the dual-clock FIFO's fetch (the FIFO alone has no failing endpoint
   in either configuration), and the ternary ACL in Lab-min with the hit commits and the
   ``read_only`` refusal together. Placement took about 145 ps of exact match's slack in the
   previous release: the units under +160 ps are at risk after placement.
@@ -83,9 +85,9 @@ Features not built yet
 * ECMP and link aggregation: the hash, the group and the chosen member are not in the trace
   record; no counter per group member beyond the port's; an ECMP member's egress port is
   written in its group entry beside its next hop, and software keeps the two equal.
-* Table access: live counter and histogram rows cannot be written or cleared by index, the
-  free list cannot be repaired and a stopped queue's counts are not writable (``tbl_write_all``
-  not written); the snapshot window covers the counter snapshot only.
+* Table access: the free list cannot be repaired and a stopped queue's counts are not writable
+  (``tbl_write_all`` not written; live counter rows, histogram bins and watermarks are written
+  by index, ``counter_write``); the snapshot window covers the counter snapshot only.
 
 Design limitations
 ------------------
@@ -176,6 +178,9 @@ Verification gaps
 * ``trace_under_load`` in Lab-min holds its traced frame while 4,400 frames to other ports
   pass (its 256 cells cannot queue 4,096 frames in one queue); in Edge-switch the traced frame
   is queued behind 4,300 frames in its own paused queue.
+* ``counter_write`` cannot see a write that loses its own cycle's increment (the write's cycle
+  is known only within its access window; ``ita_stats_tb`` catches it); no test aborts a
+  counter or bin write; no bin write under traffic met a dequeue in its cycle at the top level.
 * Copy-descriptor exhaustion is checked only with the egress held (``ita_bufq_chain_tb``).
 * ``flush_deep_queue`` flushes three rounds of 670 frames of 1,500 bytes: the 1 MiB buffer
   holds at most 682, so 2,000 in one queue cannot be.
