@@ -18,8 +18,11 @@ File                         Contents
 ``ita_acl_pkg.sv``           key layouts, flag byte, action profile, registers as held in
                              the core clock, result record, sizes of a configuration
 ``ita_acl_key.sv``           key of a parse result, the eight L4 port range checkers
-``ita_acl_match.sv``         chunk memories, AND of the chunk vectors, override of the rule
-                             under update, priority encoder, action profile
+``ita_acl_match.sv``         match pipeline: the configuration's match structure (chunk
+                             memories, AND of the chunk vectors, override of the rule under
+                             update; or ``ita_acl_direct``), priority encoder, action profile
+``ita_acl_direct.sv``        direct compare of a small table: rule registers, one masked
+                             compare per rule, their one-cycle write
 ``ita_acl_prio.sv``          balanced-tree priority encoder (lowest index wins)
 ``ita_acl_update.sv``        ``TBL_ACL_RULE`` access, staged rule, rule memory, update and
                              clear sequences
@@ -33,18 +36,21 @@ The merge into the decision is ``rtl/resolver/ita_res_acl_merge.sv``; the regist
 Sizes
 -----
 
-==============================  ===================  =================
+==============================  ===================  =======================
 Parameter                       Edge-switch          Lab-min
-==============================  ===================  =================
+==============================  ===================  =======================
 Rules, IPv4 key (``R4``)        512                  16
 Rules, IPv6 key (``W = R4/2``)  256                  8
-Chunk width ``CW``              8 bits               4 bits
-Chunk memories ``NS``           46 of 256 x 256      92 of 16 x 8
+Match structure                 chunk memories       direct compare
+Chunk width ``CW``              8 bits               none
+Chunk memories ``NS``           46 of 256 x 256      none
+Rule registers                  none                 16 rows of 2 x 184 bits
 Rule memory                     512 x 373            16 x 373
 Hit counters                    512 x 128            16 x 128
-==============================  ===================  =================
+==============================  ===================  =======================
 
-``CFG.acl_rules`` (``ita_cfg_t``) gives ``R4``, a power of two from 4 to 512.
+``CFG.acl_rules`` (``ita_cfg_t``) gives ``R4``, a power of two from 4 to 512. The match
+structure follows from ``R4`` at elaboration ("Structure").
 
 Key
 ---
@@ -85,7 +91,49 @@ clear sweep after reset has finished are not looked up and miss.
 Structure
 ---------
 
-ASAP7 has no ternary memory, so each rule's match is split by key chunks. The key is cut into
+ASAP7 has no ternary memory. A table of up to ``ACL_DIRECT_MAX_RULES`` = 64 rules
+(``acl_direct(CFG)`` in ``ita_acl_pkg``; Lab-min) compares the key with every rule's value and
+mask held in flops ("Direct compare"); a larger table (Edge-switch) splits each rule's match by
+key chunks into chunk memories ("Chunk memories"). ``ita_acl_match`` selects one of the two by a
+generate at elaboration; everything around it (key, lookup condition, rule memory and table
+access, profiles, result, hit counters) is the same for both.
+
+Threshold. Up to 64 rules the chunk width is 4 bits, and a chunk memory of ``16 x W`` bits
+(at most 512) is at or below the RAM wrapper's threshold of 1,024 bits for a macro, so the
+chunk memories are flops: ``NS x 16 x W`` = 736 bits per rule, each memory with a 16-to-1
+read select of ``W`` bits. The direct compare holds 368 bits per rule (value and mask of the
+IPv4 key's 184 bits, or half an IPv6 rule) and has no read select: half the flops and a
+fraction of the logic at every size up to 64 (Lab-min: 11,776 flop bits of chunk memories
+against 5,888 rule-register bits). From 128 rules the chunk width is 8 bits and every chunk
+memory (256 x 64 bits or more) maps to macros, while the direct compare would be 47,104 flops
+or more (188,416 at Edge-switch's 512 rules) with a 368-bit compare per rule: there the chunk
+memories stay. ``ita_acl_match`` checks at elaboration that a chunk-memory table has memories
+above the wrapper's flop threshold (else the direct compare applies) and that a direct table
+has at most 64 rules.
+
+Direct compare
+~~~~~~~~~~~~~~
+
+``ita_acl_direct`` holds ``R4`` rows of 184-bit value and mask and a valid bit per rule. Row
+``j`` compares its value and mask with key bits 183:0, except rows ``W`` to ``R4-1`` with the
+IPv6 key, which take key bits 367:184. IPv4 key: row ``r`` is rule ``r``, whose match bit is its
+valid bit AND its row's compare. IPv6 key: rule ``r < W`` is rows ``r`` (low half) and ``r + W``
+(high half), its match bit the valid bit of ``r`` AND both rows' compares; rules ``W`` and up
+do not match. The same rows serve both modes: the mode changes only the key half of rows
+``W`` to ``R4-1`` and the AND, as the chunk memories' halves do.
+
+A rule is written in one cycle, from the update's staged value and mask (``i_up_req`` with
+``i_up_we``, always granted; the registers are not a memory, so a lookup and a write share the
+cycle): IPv4 key, row ``r`` and valid bit ``r``; IPv6 key, rows ``r`` and ``r + W`` with the low and
+high halves, valid bit ``r``, and valid bit ``r + W`` cleared (so that every rule invalid means
+every valid bit clear in both modes). The valid bits are reset; value and mask are datapath
+registers written only with their row's write enable. The rule memory keeps its role (table
+reads; it holds the profile index and the rule as written).
+
+Chunk memories
+~~~~~~~~~~~~~~
+
+Each rule's match is split by key chunks. The key is cut into
 ``NS`` chunks of ``CW`` bits; chunk memory ``s`` has ``2**CW`` entries of ``W`` bits, and bit
 ``c`` of entry ``v`` is set when rule column ``c`` accepts the value ``v`` in that chunk
 (``((v ^ value_chunk) & mask_chunk) == 0``) and the rule is valid. A lookup reads, in every
@@ -107,8 +155,10 @@ profile index and the low 184 bits of value and mask at entry ``r``; with the IP
 Area (memory footprints of ``ita_ram_pkg``, macro outline plus halo): Edge-switch 46 chunk
 macros of 3,278 um2 (150,788 um2), the rule memory and the counter register files on top; the
 flops of the lookup pipeline are dominated by the read-data register of the chunk memories
-(``NS x W`` = 11,776 bits). Lab-min: 11,776 flop bits of chunk memories. The figures measured by
-synthesis are under "Timing".
+(``NS x W`` = 11,776 bits). Lab-min (direct compare): 5,888 flop bits of rule registers and 16
+valid bits, 16 compares of 184 bits (each an XOR, an AND and a 184-input OR reduction per row),
+no chunk memory and no read select; the rule memory (5,968 bits) is on macros as before. The
+figures measured by synthesis are under "Timing".
 
 Lookup pipeline
 ---------------
@@ -118,12 +168,18 @@ Cycle    Work
 =======  ================================================================================
 A        The resolver accepts the parse result. Key, range checkers, chunk addresses of the
          mode; request registers of the chunk memories (every macro pin from a register).
+         Direct compare: the key of the mode registered.
 P1=A+1   Memory access. The rule under update (if any) is compared with its old value and
          mask from the override registers (368-bit XOR, AND, OR-reduce).
+         Direct compare: every row's 184-bit masked compare with its key half (XOR, AND,
+         OR-reduce), the two rows of an IPv6 rule and the valid bit ANDed: ``R4`` match bits,
+         registered. A rule written in this cycle is matched by its old value.
 P2=A+2   Read data registered (the memory output drives nothing but this register and the
          update's column multiplexer in front of it).
+         Direct compare: the match bits pass one register.
 P3=A+3   AND of ``NC4`` (``NS`` with the IPv6 key) vector bits per rule, the override bit put
          in place, priority encoder of ``R4`` bits (a balanced tree of ``log2(R4)`` levels).
+         Direct compare: the priority encoder of ``R4`` bits only.
 P4=A+4   Profile index of the rule (``R4 x 4`` flops), its profile (16 registers); the result
          register.
 A+5      Result at the resolver's bridged merge (cycle E); the resolver commits the hit to
@@ -131,7 +187,8 @@ A+5      Result at the resolver's bridged merge (cycle E); the resolver commits 
 =======  ================================================================================
 
 One packet per cycle, nothing stalls; ``o_res_valid`` follows every accepted parse result by
-five cycles with its tag (assertion), whether or not it was looked up.
+five cycles with its tag (assertion), whether or not it was looked up. Both structures have
+this latency, so the resolver's merge and every other user are unchanged.
 
 Action profiles
 ---------------
@@ -187,7 +244,7 @@ commits the staged value and mask with its valid bit and profile to the rule and
 returns the stored rule. A rule past the mode's rules or a word of 7 is ``TBL_ERR_RANGE``,
 other operations ``TBL_ERR_OP``.
 
-The update of rule ``r``:
+The update of rule ``r`` with chunk memories:
 
 1. Read the old rule from the rule memory into the override registers, then set the override:
    from the next lookup on, the match stage takes rule ``r``'s match bit from the direct
@@ -207,14 +264,32 @@ later). So a lookup sees the old rule or the new one, never a mix (assertion: ev
 of an update is covered by the override).
 
 Update cost: ``2 ** CW`` read-modify-writes of three cycles each when the memories are idle
-(768 cycles, 1.23 us, at Edge-switch; 48 cycles at Lab-min) plus the rule-memory steps (up to
-six cycles). The writes take only cycles without a lookup: at line rate of 64-byte frames
-(about one packet every two core cycles at Edge-switch) they progress; with a lookup in every
-cycle (a backlog of minimum frames) an update waits until the traffic leaves idle cycles.
+(768 cycles, 1.23 us, at Edge-switch) plus the rule-memory steps (up to six cycles). The writes
+take only cycles without a lookup: at line rate of 64-byte frames (about one packet every two
+core cycles at Edge-switch) they progress; with a lookup in every cycle (a backlog of minimum
+frames) an update waits until the traffic leaves idle cycles.
+
+The update of rule ``r`` with the direct compare (no old-rule read, no override):
+
+1. Write the new rule into the rule registers in one cycle ``T`` (row ``r``, with the IPv6 key
+   also row ``r + W``, and the valid bits), and request the new profile index.
+2. Write the new rule into the rule memory (one entry, two with the IPv6 key), in the cycles
+   after ``T``; then the update ends.
+
+The match stage writes the profile index three cycles after the rule registers, in cycle
+``T + 3``. Atomicity: a lookup compares every rule in the one cycle P1. One whose P1 is ``T`` or
+earlier sees the old rule and reads the profile index at P4 (``T + 3`` or earlier), before the
+new index is in place; one whose P1 is ``T + 1`` or later sees the new rule and reads the index
+at ``T + 4`` or later, after it. So a lookup sees the old rule with its old profile or the new
+one with its new profile, never a mix (assertion in ``ita_acl_direct``: no profile write
+without the rule write three cycles before). Update cost: two cycles (three with the IPv6
+key) with ``ACL_STATUS.busy`` set, whatever the traffic: the rule registers take a write in a
+cycle with a lookup.
 
 Clear sweep after reset: the rule memory is written invalid (``R4`` cycles), then every chunk
-entry is cleared by the same read-modify-write; ``ACL_STATUS.ready`` is set at the end, and no
-packet is looked up before. Changing ``ACL_CTRL.ipv6_key`` is defined only while every rule is
+entry is cleared by the same read-modify-write; the direct compare's valid bits are reset and it
+has no entry to clear. ``ACL_STATUS.ready`` is set at the end, and no packet is looked up
+before. Changing ``ACL_CTRL.ipv6_key`` is defined only while every rule is
 invalid (all vectors zero in both modes): after reset, or after every rule was written invalid.
 
 Trace record
@@ -304,5 +379,6 @@ keep the Lab-min size.
 Known limitations
 -----------------
 
-* An update makes progress only in cycles without a lookup.
+* With chunk memories (Edge-switch), an update makes progress only in cycles without a
+  lookup; the direct compare (Lab-min) has no such limit.
 * One key mode for the whole table.
