@@ -3,7 +3,7 @@
 // fields in the same order with 32-bit or 128-bit addresses), the flag byte, the action
 // profiles, the ACL registers as held in the core clock, the per-packet result handed to the
 // action resolver, the table-entry word layout of TBL_ACL_RULE and the sizes derived from a
-// configuration (rules, chunk width, chunk memories).
+// configuration (rules, match structure, chunk width).
 // No logic, no latency, no handshake: types, constants and constant functions only.
 package ita_acl_pkg;
   import ita_pkg::*;
@@ -17,6 +17,8 @@ package ita_acl_pkg;
   localparam int unsigned ACL_WORD_W = 3;  // TBL_ACL_RULE: index = rule * 8 + word
   localparam int unsigned ACL_WORDS = 7;  // words 0 (control), 1-3 (value), 4-6 (mask)
   localparam int unsigned ACL_CNT_ROW_W = 128;  // hit counter row: bytes 127:64, frames 63:0
+  localparam int unsigned ACL_DIRECT_MAX_RULES = 64;  // largest table of the direct compare
+  localparam int unsigned ACL_PROF_DELAY = 3;  // direct compare: rule write to profile write
 
   // Flag byte of the key.
   typedef struct packed {
@@ -126,7 +128,14 @@ package ita_acl_pkg;
 
   // Key bits per chunk: each chunk of the key addresses one memory of 2**chunk rule vectors.
   function automatic int unsigned acl_chunk_w(ita_cfg_t cfg);
-    return (cfg.acl_rules > 64) ? 8 : 4;
+    return (cfg.acl_rules > ACL_DIRECT_MAX_RULES) ? 8 : 4;
+  endfunction
+
+  // Match structure: a direct compare of every rule (rule registers) up to
+  // ACL_DIRECT_MAX_RULES rules, where chunk memories would be flops; chunk memories (macros)
+  // above (ACL chapter, "Structure").
+  function automatic bit acl_direct(ita_cfg_t cfg);
+    return cfg.acl_rules <= ACL_DIRECT_MAX_RULES;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 

@@ -1,20 +1,20 @@
 // ita_acl_update: rule table of the ACL stage: TBL_ACL_RULE access, the staged rule, the rule
 // memory and the update sequence (ACL chapter, "Rule updates").
 // A write of words 1 to 6 of a rule stages its value or mask; a write of word 0 commits the
-// staged value and mask with word 0's valid bit and profile to that rule. The update reads the
-// old rule from the rule memory into the override registers (the match stage then compares
-// the old rule directly), writes the new rule into the rule memory, rewrites the rule's column
-// in every entry of the chunk memories through the match stage's update port (one
-// read-modify-write per entry, in cycles without a lookup, retried when a lookup takes the
-// write cycle), then ends the override and writes the rule's profile index. After reset a clear
-// sweep zeroes the rule memory and every chunk entry before the first lookup (o_ready).
+// staged value and mask with word 0's valid bit and profile to that rule. Chunk memories: the
+// update reads the old rule into the override registers (the match stage then compares it
+// directly), writes the new rule into the rule memory, rewrites the rule's column in every
+// chunk entry through the match stage's update port (one read-modify-write per entry, in cycles
+// without a lookup, retried when a lookup takes the write cycle), then ends the override and
+// writes the profile index. Direct compare (acl_direct(CFG)): the rule and its profile index go
+// through the update port in one cycle (ST_DIRECT), then into the rule memory; no override.
+// After reset a clear sweep zeroes the rule memory and every chunk entry (o_ready).
 // Rule memory: entry r holds rule r's profile, valid bit and the low ACL_KEY4_W bits of value
 // and mask; with the IPv6 key entry r + W holds their high halves.
 // Latency: a table access is answered 2 to 6 cycles after it is taken; a write answered TBL_OK
 // while an update runs is refused TBL_ERR_BUSY (o_busy). TBL_OP_ABORT is answered TBL_OK the
 // cycle after it, unless a table read or its answer is under way (it answers the abort); an
-// update runs on. Handshakes: table request and
-// response pulses; update port request/grant.
+// update runs on. Handshakes: table request and response pulses; update port request/grant.
 module ita_acl_update
   import ita_pkg::*;
   import ita_acl_pkg::*;
@@ -55,6 +55,7 @@ module ita_acl_update
     output logic         [ACL_PROFILE_W-1:0] o_prof_index
 );
 
+  localparam bit DIRECT = acl_direct(CFG);  // rule written in one cycle, no chunk loop
   localparam int unsigned W = R4 / 2;
   localparam int unsigned D = 1 << CW;
   localparam int unsigned HALF_W = ACL_KEY4_W;
@@ -81,7 +82,8 @@ module ita_acl_update
     ST_NEW_LO,      // write the new rule
     ST_NEW_HI,
     ST_VEC,         // rewrite the column in every chunk entry
-    ST_RELEASE      // override off, profile index written
+    ST_RELEASE,     // override off, profile index written
+    ST_DIRECT       // direct compare: rule and profile index written in one cycle
   } state_e;
 
   typedef enum logic [1:0] {
@@ -184,26 +186,29 @@ module ita_acl_update
   always_comb begin : p_state_nxt
     state_nxt = state_r;
     unique case (state_r)
-      ST_INIT_RULES: if (init_idx_r == (RI_W + 1)'(R4 - 1)) state_nxt = ST_INIT_VEC;
-      ST_INIT_VEC:   if (vec_done) state_nxt = ST_IDLE;
+      ST_INIT_RULES: begin
+        if (init_idx_r == (RI_W + 1)'(R4 - 1)) state_nxt = DIRECT ? ST_IDLE : ST_INIT_VEC;
+      end
+      ST_INIT_VEC: if (vec_done) state_nxt = ST_IDLE;
       ST_IDLE: begin
         if (req_pending_r && req_in_range && (req_r.op == TBL_OP_READ)) begin
           state_nxt = ST_RD_LO;
         end else if (stage_write && (req_word == '0)) begin
-          state_nxt = ST_OLD_LO;
+          state_nxt = DIRECT ? ST_DIRECT : ST_OLD_LO;
         end
       end
-      ST_RD_LO:      state_nxt = i_ipv6 ? ST_RD_HI : ST_RD_WAIT;
-      ST_RD_HI:      state_nxt = ST_RD_WAIT;
-      ST_RD_WAIT:    if (!rd_op_r && !rd_data_r) state_nxt = ST_IDLE;
-      ST_OLD_LO:     state_nxt = i_ipv6 ? ST_OLD_HI : ST_OLD_WAIT;
-      ST_OLD_HI:     state_nxt = ST_OLD_WAIT;
-      ST_OLD_WAIT:   if (!rd_op_r && !rd_data_r) state_nxt = ST_NEW_LO;
-      ST_NEW_LO:     state_nxt = i_ipv6 ? ST_NEW_HI : ST_VEC;
-      ST_NEW_HI:     state_nxt = ST_VEC;
-      ST_VEC:        if (vec_done) state_nxt = ST_RELEASE;
-      ST_RELEASE:    state_nxt = ST_IDLE;
-      default:       state_nxt = ST_IDLE;
+      ST_RD_LO:    state_nxt = i_ipv6 ? ST_RD_HI : ST_RD_WAIT;
+      ST_RD_HI:    state_nxt = ST_RD_WAIT;
+      ST_RD_WAIT:  if (!rd_op_r && !rd_data_r) state_nxt = ST_IDLE;
+      ST_OLD_LO:   state_nxt = i_ipv6 ? ST_OLD_HI : ST_OLD_WAIT;
+      ST_OLD_HI:   state_nxt = ST_OLD_WAIT;
+      ST_OLD_WAIT: if (!rd_op_r && !rd_data_r) state_nxt = ST_NEW_LO;
+      ST_DIRECT:   state_nxt = ST_NEW_LO;
+      ST_NEW_LO:   state_nxt = i_ipv6 ? ST_NEW_HI : (DIRECT ? ST_IDLE : ST_VEC);
+      ST_NEW_HI:   state_nxt = DIRECT ? ST_IDLE : ST_VEC;
+      ST_VEC:      if (vec_done) state_nxt = ST_RELEASE;
+      ST_RELEASE:  state_nxt = ST_IDLE;
+      default:     state_nxt = ST_IDLE;
     endcase
   end
 
@@ -248,8 +253,9 @@ module ita_acl_update
     end
   end
 
-  assign o_up_req = vec_loop && ((vs_r == VS_RD) || (vs_r == VS_WR));
-  assign o_up_we = (vs_r == VS_WR);
+  // The direct compare's rule write is the update port's write in ST_DIRECT.
+  assign o_up_req = (vec_loop && ((vs_r == VS_RD) || (vs_r == VS_WR))) || (state_r == ST_DIRECT);
+  assign o_up_we = (vs_r == VS_WR) || (state_r == ST_DIRECT);
   assign o_up_entry = entry_r;
   assign o_up_clear = (state_r == ST_INIT_VEC);
   assign o_up_rule = rule_r;
@@ -316,7 +322,7 @@ module ita_acl_update
         rr_addr_nxt = rule_r | RI_W'(W);
         rr_en_nxt   = i_ipv6;
       end
-      ST_OLD_WAIT: begin
+      ST_OLD_WAIT, ST_DIRECT: begin
         rr_addr_nxt          = rule_r;
         rr_en_nxt            = (state_nxt == ST_NEW_LO);
         rr_we_nxt            = 1'b1;
@@ -405,7 +411,7 @@ module ita_acl_update
   assign o_ovr_value   = cap_value;
   assign o_ovr_mask    = cap_mask;
   assign o_ovr_profile = cap_lo_r.profile;
-  assign o_prof_we     = (state_r == ST_RELEASE);
+  assign o_prof_we     = (state_r == ST_RELEASE) || (state_r == ST_DIRECT);
   assign o_prof_rule   = rule_r;
   assign o_prof_index  = new_prof_r;
 
@@ -484,6 +490,16 @@ module ita_acl_update
   endproperty
   a_one_request :
   assert property (p_one_request);
+
+  // The direct compare's update has no override and no chunk loop.
+  if (DIRECT) begin : g_direct_checks
+    property p_direct_states;
+      @(posedge i_clk) disable iff (!i_rst_n)
+      !ovr_active_r && !vec_loop && !(state_r inside {ST_OLD_LO, ST_OLD_HI, ST_OLD_WAIT});
+    endproperty
+    a_direct_states :
+    assert property (p_direct_states);
+  end
 
   // The chunk loop only runs in the clear sweep and in an update.
   property p_vec_state;
