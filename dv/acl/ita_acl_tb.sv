@@ -111,6 +111,14 @@ module ita_acl_tb #(
     if (errors <= 20) $display("ERROR %s: step %0d: %s", test_name, step_n, msg);
   endfunction
 
+  // A hang (clear sweep, update or table access that does not end) ends the run at once.
+  function void fatal(string msg);
+    fail(msg);
+    $display("FAIL %s: %0d errors, stopped: %s", test_name, errors, msg);
+    ita_tb_exit(1);
+    $finish;
+  endfunction
+
   function automatic ita_parse_result_t random_pr();
     logic              [PR_W-1:0] b;
     ita_parse_result_t            pr;
@@ -248,7 +256,7 @@ module ita_acl_tb #(
     tbl_req.valid = 1'b0;
     for (t = 0; t < TBL_WAIT && !tbl_rsp.valid; t++) step();
     if (!tbl_rsp.valid) begin
-      fail($sformatf("table access op %0d index %0d not answered", op, index));
+      fatal($sformatf("table access op %0d index %0d not answered", op, index));
       rsp = '0;
       return;
     end
@@ -261,7 +269,7 @@ module ita_acl_tb #(
   task automatic wait_idle();
     int unsigned t;
     for (t = 0; t < BUSY_WAIT && status.busy; t++) step();
-    if (status.busy) fail("update did not end");
+    if (status.busy) fatal("update did not end");
     if (acl_direct(CFG) && (t > (acl_cfg.ipv6_key ? 3 : 2))) begin
       fail($sformatf("direct compare: update busy for %0d cycles after its answer", t));
     end
@@ -394,7 +402,7 @@ module ita_acl_tb #(
     begin
       int unsigned t;
       for (t = 0; t < 20000 && !status.ready; t++) step();
-      if (!status.ready) fail("clear sweep did not end");
+      if (!status.ready) fatal("clear sweep did not end");
     end
     n_rules = ipv6 ? R4 / 2 : R4;
     kw      = ipv6 ? ACL_KEY6_W : ACL_KEY4_W;
