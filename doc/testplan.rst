@@ -715,6 +715,17 @@ Figures named here are printed as ``FIGURE`` lines by the tests and collected by
        delivery and counter against the model (``ita_acl_model``); every rule's hit counters;
        ``acl_rule_mismatches`` (target 0)
      - see "Ternary ACL" below
+   * - Ternary ACL unit: random rules and lookups in both key modes, rule read-back, rules
+       rewritten under traffic (a lookup in every cycle with the direct compare), the result
+       latency; both match structures (ACL chapter, "Structure")
+     - ``ita_acl_tb`` (``dv/acl``; Lab-min: direct compare; Edge-switch: chunk memories,
+       behavioural and macro RAMs)
+     - every result's hit, rule and action against the model (``ita_acl_model``), exactly
+       five cycles after its parse result; under an update the old rule with its old profile
+       or the new one with its new profile, never a mix, and never the old after the new;
+       every word of every written rule read back; with the direct compare the update's busy
+       time (two cycles after the answer, three with the IPv6 key)
+     - see "Ternary ACL" below
    * - ACL at line rate with every rule in use; lookups from a backlog
      - ``acl_line_rate`` (Edge-switch)
      - ``line_rate_64b_acl_drops`` (target 0), ``acl_lookup_accept_per_cycle`` (target 1.000)
@@ -2774,6 +2785,62 @@ rounds per key mode, counters with the drops of oversubscribed egress ports acco
 * The planted override fault with the final test (Lab-min, seed 1): ``acl`` fails with 25
   errors, the first a *neither* frame matched by the rule under update (rule 10) and dropped
   with ``DROP_ACL_DENY``.
+
+Ternary ACL unit testbench and the direct compare
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``ita_acl_tb`` (``dv/acl/ita_acl_tb.sv``) is written from the ACL chapter and takes its expected
+results from the reference model's ACL part (``ita_acl_model``, compiled with the environment
+package). Per key mode, after a reset: random range checkers and profiles; rules written
+through ``TBL_ACL_RULE`` from the keys of eight sample parse results with byte masks (so that
+several rules of different priority match one sample), random bits outside the mask, one in
+five with a random value, one in eight invalid (every rule in Lab-min, about 40 spread over
+the table with the last at Edge-switch); every word of every written rule read back; 2,000
+cycles with a lookup in 60 % of them, then 2,000 with one in every cycle; a hot rule rewritten ten times in Lab-min (four at
+Edge-switch) between a version that matches the hot parse result and one that does not (one
+key bit flipped), with different profiles, while the hot parse result is looked up in every
+cycle (Lab-min; half the cycles at Edge-switch, whose update needs idle cycles), then other
+rules rewritten under mixed traffic. A result under an update must be the old rule with its
+old profile or the new one with its new profile, and never the old once the new was seen; with
+the direct compare the update must end two cycles after its answer (three with the IPv6 key)
+even with a lookup in every cycle.
+
+Seen failing first: the first run on the direct compare (Lab-min, seeds 1 and 2) stopped at
+the match stage's assertion that the update port never takes the memories from a lookup,
+which the direct compare's registers do not need (they take a write in a cycle with a lookup);
+the assertion now holds for the chunk memories only. A planted fault in a copy of the tree
+(never committed), the row compare of ``ita_acl_direct`` with its mask shifted by one bit
+(``& (mask_r[j] >> 1)``), Lab-min, seed 1: ``ita_acl_tb`` fails with 2,565 errors, the first a
+lookup that rule 2 matches answered as a miss (IPv4 key: 1,353 hits of 4,300 results against
+3,123 on the design; IPv6 key: no hit).
+
+A second planted fault in a copy (never committed), the profile index passed on one cycle
+after the rule write instead of three (``prof_*_r[0]`` at the outputs of ``ita_acl_direct``),
+Lab-min, seed 1: the run stops at the first rule write on ``ita_acl_direct``'s assertion
+``a_prof_after_rule``; the testbench's own old-or-new check was not run on that fault without
+the assertion.
+
+Runs of the direct compare (single runs of ``make test TESTS=... CONFIG=...``):
+
+* ``ita_acl_tb``, seeds 1 and 2, all three builds: passing. Lab-min (direct compare): IPv4 key
+  16 rules, 4,300 and 4,260 results checked, 3,123 and 3,166 hits, 135 and 123 of them under an
+  update; IPv6 key 8 rules, 4,014 and 4,033 results, 829 and 859 hits, 124 and 123 under an
+  update. Edge-switch, behavioural RAMs: IPv4 key 37 and 33 rules, 59,819 and 54,407 results;
+  IPv6 key 32 and 41 rules, 54,409 and 63,008 results; macro RAMs: IPv4 key 44 and 47 rules,
+  66,715 and 71,715 results; IPv6 key 34 and 31 rules, 56,454 and 52,890 results.
+* ``acl`` (Lab-min, seed 1): passing; IPv4 key: 15 rules written, 10 rewrites of rule 10 under
+  499 *both* and 542 *neither* frames, 1,641 lookups; IPv6 key: 7 rules, 20 rewrites of rule 7,
+  1,015 and 1,084 frames, 1,658 lookups; ``acl_rule_mismatches`` 0. ``acl_counter_status``
+  (Lab-min, same build): passing.
+* ``acl`` (Edge-switch, seed 1): passing; IPv4 key: 64 rules written, 10 rewrites of rule 449
+  under 614 *both* and 683 *neither* frames, 2,257 lookups; IPv6 key: 46 rules, 20 rewrites of
+  rule 147, 1,233 and 1,348 frames, 2,244 lookups; ``acl_rule_mismatches`` 0.
+  ``acl_line_rate`` (same build): passing, ``line_rate_64b_acl_drops`` 0,
+  ``acl_lookup_accept_per_cycle`` 1.000. ``acl_counter_status`` (same build): passing.
+* Mutants ``m17`` and ``m28`` (chunk memories, absent in Lab-min, so they now run in
+  ``ita_acl_tb`` at Edge-switch with behavioural RAMs; ``MUTANTS='^(m17|m28)$'
+  dv/mutants/run_mutants.sh``): both killed, ``m17`` with 36,529 errors, ``m28`` by the
+  testbench's watchdog after 201 s (before the testbench ended the run at the first hang).
 
 Flow hash and ECMP
 ------------------

@@ -147,8 +147,8 @@ rule's match bit.
   ``W-1``; the match vector is the AND of both halves.
 
 The same memories serve both modes: the mode changes only the address multiplexer and the AND.
-Every memory is an ``ita_ram_1p`` (Edge-switch: one ``fakeram7_256x256`` macro each; Lab-min:
-128-bit flop arrays). The rule memory (``ita_ram_1p``, one-port) holds each rule's valid bit,
+Every memory is an ``ita_ram_1p`` (Edge-switch: one ``fakeram7_256x256`` macro each; a table of
+64 rules or fewer has none, "Direct compare"). The rule memory (``ita_ram_1p``, one-port) holds each rule's valid bit,
 profile index and the low 184 bits of value and mask at entry ``r``; with the IPv6 key, entry
 ``r + W`` holds the high halves. It serves table reads and the update only, never a lookup.
 
@@ -330,7 +330,9 @@ Timing
 ------
 
 Every memory pin comes from a register (the request registers of cycle A, the read-data
-register as write data) and every memory output is registered before the AND. The registers
+register as write data) and every memory output is registered before the AND. The direct compare
+starts P1 from the key register and the rule registers and ends in the match-bit register:
+per rule an XOR, an AND and an OR reduction of 184 bits and a three-input AND, no memory. The registers
 (``ACL_CTRL``, ranges, profiles) pass through one register at the stage's input, so the key-mode
 multiplexers, the AND and the priority encoder start from flops. The deepest stage is P3: an AND
 of 23 (IPv6 key: 46) inputs and a 512-bit priority encoder of nine levels.
@@ -355,26 +357,35 @@ match pipeline) and without the ``read_only`` refusal, the same targets give no 
 endpoint: Edge-switch +378.9 ps (105,439 cells, 152,289.2 um2; the
 counter bank 11,459 cells), on the same path into ``p4_use_ovr_r``, and Lab-min +458.4 ps
 (93,807 cells, 13,987.3 um2), from the parse-result input into the update's read-modify-write
-data register. With both (the tree of this chapter), ``CONFIG=edge_switch`` gives +378.9 ps
-with no failing endpoint; ``CONFIG=lab_min`` was not run on it.
+data register. With both and the chunk memories in Lab-min, ``CONFIG=edge_switch`` gives
++378.9 ps with no failing endpoint; ``CONFIG=lab_min`` was not run on it.
+
+With the direct compare in Lab-min (the tree of this chapter), ``make synth UNIT=ita_acl
+CONFIG=lab_min`` (``NUM_CORES=2``, 303 s of wall-clock time on a shared machine): worst slack
++527.1 ps, no failing endpoint, 46,473 cells, 7,944.3 um2 with the macros (the match stage
+29,571 cells and 4,639.5 um2, of them ``ita_acl_direct`` 26,476 cells: 5,947 flops, about 12,300
+cells of the rule registers' write-enable selects, two cells a bit, about 5,000 of the compares
+and 2,700 buffers; the rule table 9,524 cells, the counter bank 4,126, the key 1,517), on the
+path from the parse-result input through the key's L4 range checkers into the key register of
+the match stage (``p1_key_r``). Every path the report lists starts at the parse-result input
+or ends at the table response; the direct compare's stage (P1: the key register through the
+row compares into the match-bit register) is among none of them, so its slack is above
++527.1 ps.
 
 Lab-min size
 ------------
 
-Of the 94,561 cells of ``ita_acl`` in Lab-min, 77,773 are the match stage, whose 92 chunk
-memories (16 x 8 bits, 11,776 bits in all) are flops: each is below the RAM wrapper's threshold
-of 1,024 bits for a macro, and the platform's smallest one-port macro (``fakeram_64x20``,
-1,280 bits) would hold one memory each: 92 macros, about 13,000 um2 of footprint against about
-9,000 um2 of flops by ``ita_ram_pkg``'s figures, so the flops stay.
-What could shrink it (computed here, not built or synthesized): a chunk width of 2 bits (184
-memories of 4 x 8, 5,888 bits, 4-to-1 read selects) halves the stored bits at twice the
-memories; for Lab-min's 16 and 8 rules a direct compare of each rule's value and mask (a small
-TCAM of flops, 16 x 2 x 184 or 8 x 2 x 368 bits, the same 5,888 bits as the rule memory's value
-and mask) needs no chunk memories and no read selects, at one 368-bit masked compare per rule,
-and an update would write the rule in one cycle instead of a read-modify-write of every chunk
-entry; its atomicity rule (old or new rule, never a mix) then holds by that one write. Both
-change the chapter's structure for one configuration; neither is built, and the known issues
-keep the Lab-min size.
+With chunk memories, 77,773 of the 94,561 cells of ``ita_acl`` in Lab-min were the match stage,
+whose 92 chunk memories (16 x 8 bits, 11,776 bits in all) were flops with their 16-to-1 read
+selects: each is below the RAM wrapper's threshold of 1,024 bits for a macro, and 92 of the
+platform's smallest one-port macro (``fakeram_64x20``) would take about 13,000 um2 of footprint
+against about 9,000 um2 of flops by ``ita_ram_pkg``'s figures. The direct compare ("Structure")
+replaces them: 46,473 cells and 7,944.3 um2 ("Timing"), the match stage 29,571 cells.
+What remains of it is mostly the rule registers: 5,947 flops and their write-enable selects
+(about 12,300 cells; the platform's flop has no enable). A clock gate per row
+(``ita_clock_gate``, enabled by the row's write) would drop the selects, about 12,000 cells
+(computed, not built: the design has no clock gate yet, and its synthesis, layout and
+gate-level checks have none).
 
 Known limitations
 -----------------
