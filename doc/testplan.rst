@@ -2827,11 +2827,13 @@ Runs of the direct compare (single runs of ``make test TESTS=... CONFIG=...``):
   update; IPv6 key 8 rules, 4,014 and 4,033 results, 829 and 859 hits, 124 and 123 under an
   update. Edge-switch, behavioural RAMs: IPv4 key 37 and 33 rules, 59,819 and 54,407 results;
   IPv6 key 32 and 41 rules, 54,409 and 63,008 results; macro RAMs: IPv4 key 44 and 47 rules,
-  66,715 and 71,715 results; IPv6 key 34 and 31 rules, 56,454 and 52,890 results.
+  66,715 and 71,715 results; IPv6 key 34 and 31 rules, 56,454 and 52,890 results. Run again
+  after the testbench's stop at the first hang: the same figures in every run.
 * ``acl`` (Lab-min, seed 1): passing; IPv4 key: 15 rules written, 10 rewrites of rule 10 under
   499 *both* and 542 *neither* frames, 1,641 lookups; IPv6 key: 7 rules, 20 rewrites of rule 7,
   1,015 and 1,084 frames, 1,658 lookups; ``acl_rule_mismatches`` 0. ``acl_counter_status``
-  (Lab-min, same build): passing.
+  (Lab-min, same build): passing. Both on the RTL before its formatting (``make format``, no
+  change of logic), not run again after it.
 * ``acl`` (Edge-switch, seed 1): passing; IPv4 key: 64 rules written, 10 rewrites of rule 449
   under 614 *both* and 683 *neither* frames, 2,257 lookups; IPv6 key: 46 rules, 20 rewrites of
   rule 147, 1,233 and 1,348 frames, 2,244 lookups; ``acl_rule_mismatches`` 0.
@@ -2839,8 +2841,9 @@ Runs of the direct compare (single runs of ``make test TESTS=... CONFIG=...``):
   ``acl_lookup_accept_per_cycle`` 1.000. ``acl_counter_status`` (same build): passing.
 * Mutants ``m17`` and ``m28`` (chunk memories, absent in Lab-min, so they now run in
   ``ita_acl_tb`` at Edge-switch with behavioural RAMs; ``MUTANTS='^(m17|m28)$'
-  dv/mutants/run_mutants.sh``): both killed, ``m17`` with 36,529 errors, ``m28`` by the
-  testbench's watchdog after 201 s (before the testbench ended the run at the first hang).
+  dv/mutants/run_mutants.sh``): both killed, ``m17`` with 36,529 errors (7 s), ``m28`` at the
+  clear sweep after reset, which does not end (1 s; 201 s and the testbench's watchdog before
+  the testbench ended a run at its first hang).
 
 Flow hash and ECMP
 ------------------

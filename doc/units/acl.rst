@@ -370,7 +370,14 @@ path from the parse-result input through the key's L4 range checkers into the ke
 the match stage (``p1_key_r``). Every path the report lists starts at the parse-result input
 or ends at the table response; the direct compare's stage (P1: the key register through the
 row compares into the match-bit register) is among none of them, so its slack is above
-+527.1 ps.
++527.1 ps. ``make synth UNIT=ita_acl CONFIG=edge_switch`` on the same tree (chunk memories,
+``NUM_CORES=2``, 947 s of wall-clock time on a shared machine): worst slack +434.0 ps, no
+failing endpoint, 108,850 cells, 152,497.7 um2 with the macros (the match stage 83,926 cells
+and 138,519.6 um2, the rule table 10,438 cells, the counter bank 11,211), on the path from the
+parse-result input through the lookup condition and the update port's grant into the clear of
+the captured rule (``cap_hi_value_r``). The match stage has 2,533 cells more than in the first
+run above (81,393) with the same chunk logic, moved into the generate branch; the difference
+was not analysed.
 
 Lab-min size
 ------------
