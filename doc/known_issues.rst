@@ -26,11 +26,6 @@ Missed targets and failing tests
   is not built.
 * ``burst_accept`` (Edge-switch, known fail): 0.960 packets per core cycle over the whole
   backlog, target 1: the ingress aggregator offers no bus word in about 4 % of the cycles.
-* ``ita_lpm_tb`` (known fail ``lpm_updates_seen_mixed``, up to 23 per run): an internal
-  prefix's expanded entries are rewritten in place, so the lookups during one update can see a
-  mix of the route sets before and after it; the requirements' commit by one pointer write
-  (spare node per level, two banks of the root and the short table) is specified in the
-  prefix-match chapter, not built.
 * Prefix match: an access that has read its target runs to its end after ``TBL_OP_ABORT``, and
   waits for a free level port if lookups take every cycle.
 * Prefix match: 17.98 Mbit of node memory at Edge-switch for the worst-case bound with fixed
@@ -38,18 +33,16 @@ Missed targets and failing tests
 * ``ita_lpm_tb.edge`` runs ``+short`` in ``make test`` (the full form exceeds 2,400 CPU
   seconds); the clustered sets at Edge-switch run in ``make perf``'s ``PERF`` build only.
 * Timing alone at 625 MHz below the design margin of 160 ps (``make synth UNIT=...``,
-  Edge-switch unless named): packet editor +154.7 ps (the in-place TTL and checksum logic),
-  queue manager +29.9 ps (the dequeue's info read-address register),
-  egress dispatcher +114.2 ps (before the editor's E0 step index; Lab-min +224.2 ps with it),
+  Edge-switch unless named): queue manager +29.9 ps (the dequeue's info read-address register),
+  egress dispatcher +137.1 ps and egress reader +137.9 ps (the descriptor's arrival path from
+  the queue manager's RAM output into the reader's port registers; Lab-min +223.9 and +280.4),
   action resolver +132.6 ps (the exact-match response input with the unit's 480 ps input
-  delay; Lab-min +212.7 ps), exact match +135.3 ps (Lab-min +139.6 ps; the ``i_learn`` input
-  path), parser in Lab-min +109.0 ps. Not timed after this release's changes: the table ports
+  delay; Lab-min +212.7 ps), parser in Lab-min +109.0 ps. Not timed after this release's changes: the table ports
   changed for the abort outside the action resolver (queue manager, statistics, observability,
   replicator, scheduler; the queue manager's +29.9 ps was taken before its port changed), the
   dual-clock FIFO's fetch and its host units, ``ita_flow_hash`` with the resolver's ``LATENCY``
-  2, the egress dispatcher in Edge-switch with the editor's E0 step index, the ternary ACL in
-  Lab-min with the hit commits and the ``read_only`` refusal together, and ``ita_lpm``,
-  ``ita_queue_manager``, ``ita_lb_select`` and ``ita_lag_select`` in Lab-min. Placement took
+  2, the ternary ACL in Lab-min with the hit commits and the ``read_only`` refusal together,
+  and ``ita_queue_manager``, ``ita_lb_select`` and ``ita_lag_select`` in Lab-min. Placement took
   about 145 ps of exact match's slack in the previous release: the units under +160 ps are at
   risk after placement.
 * ``make pnr``: of this release's units only the multicast replicator and the control unit have a
@@ -57,8 +50,11 @@ Missed targets and failing tests
   exact match, ternary ACL, egress dispatcher with the packet editor) were not laid out on their
   final RTL, so hold at their ports is checked in no layout yet (integration chapter, "Sign-off:
   place and route"); the buffer manager's layout on this release's RTL stopped in detailed routing
-  with 9,532 violations left (not finished); the action resolver, buffer manager and exact match
-  passed on the previous release's RTL; the other units have no layout.
+  with 9,532 violations left (not finished); the action resolver's first layout on this
+  release's RTL stopped in global routing with congestion (``GRT-0116``, from about 25,000 hold
+  buffers that the SDC's interface delays against the ideal clock edge asked for); the action
+  resolver, buffer manager and exact match passed on the previous release's RTL; the other units
+  have no layout.
 * Lab-min size: the target of 300,000 cells after synthesis is not met (621,432 in the previous
   release; the ternary ACL's flop memories add 94,561); Lab-min was not synthesized whole in
   this release.
@@ -69,13 +65,10 @@ Missed targets and failing tests
   "Continuous integration"), and 15,552 cold and 11,263 warm on a quiet one for the previous
   release's tree: over the aim of about 10,000. Where it goes: the top-level testbenches' C++
   and the runs' clocked logic under traffic (same chapter).
-* ``cpu_write_race``: it still passes with the exact-match engine's read-after-write forwarding
-  removed (almost no lookup falls in that window); ``ita_exact_match_tb`` catches it.
-* ``tbl_owner_stall`` (Lab-min) passes on the merged tree, but failed on the branch that made
-  each owner silent in turn (the buffer filled during the buffer manager's silent phase, 515
-  frames undelivered); the merged tree's drain fix may explain it, not confirmed.
-* ``ita_env::drain`` stops waiting 3,000 idle cycles after the queues last held a cell: a frame
-  held elsewhere for longer is counted missing, so the counter check, not the drain, fails.
+* ``tbl_owner_stall`` (Lab-min) offers half of line rate to known stations: its former load
+  exceeded what four backlogged egress ports send, so its pass rested on the run's length (test
+  plan, "Verification closure"); no fault was planted for a stall of the frees during an
+  owner's silence.
 * Cover points: bins the suite does not reach are listed with their reason in
   ``dv/cov/cover_exclusions.txt``.
 
@@ -122,8 +115,9 @@ Design limitations
   bytes); in Lab-min the 715-bit result record passes every stage register.
 * ``ita_reset_sync``'s assertions assume no input pulse shorter than a clock period starts at an
   edge.
-* Lab-min (computed, no target): four ports at 25G exceed the one-read-per-cycle egress cell
-  port at some lengths from 65 to 95 bytes; three fit at every length.
+* Lab-min (computed, no target): four ports at 25G need more than one egress read-port slot
+  per cycle at every length (1.136 at 64 bytes, 1.348 at 65: one extra slot per frame, the
+  look-ahead flush); three need at most one except at 65 bytes (1.011); not measured.
 * Edge-switch with the CPU trap stream saturated: a MAC port gets 0.111 reads per cycle against
   0.1124 for 65-byte frames (up to 1.2 % below line rate until the CPU backlog drains).
 * Observability: of two copies to one port the tracer records the first to reach the editor; a
@@ -131,10 +125,6 @@ Design limitations
   one dequeue short of its counters; the capture records the resolver's decision, not later
   drops; the histogram's age tracker assumes enqueue within 2^21 cycles (not asserted).
 * 802.1Q: a priority-tagged frame (VID 0) is classified into VLAN 0, not the port's default.
-* Edge-switch: a frame of two words or more that is untagged and keeps its word count takes one
-  extra read-port slot (its last two output words come from one editor step); untagging every
-  frame on all eight ports at 25G exceeds one slot per cycle from 69 to 95 and from 133 to 135
-  bytes (computed, not measured).
 * Ternary ACL: 16 action profiles for all rules; a rule update takes lookup-free cycles only
   (768 per rule in Edge-switch, ``TBL_ERR_BUSY`` meanwhile); hit counters cannot be cleared.
 * The queue manager's info memory holds 71-bit entries (the DSCP rewrite): 144
@@ -151,7 +141,9 @@ Design limitations
   release) the unit benches' reset and clock preambles (``ita_lag_select_tb``,
   ``ita_flow_hash_tb``, ``ita_lb_select_tb``), the set-up of ``ita_test_lag`` beside
   ``ita_test_ecmp``, the table-request capture of ``ita_lag_select`` beside
-  ``ita_res_table2``, and the two batch loops of ``ita_test_edit``; ``ita_env`` is 685 lines.
+  ``ita_res_table2``, the two batch loops of ``ita_test_edit``, and the known-stations traffic
+  set-up of ``ita_test_ingress_overflow`` beside ``ita_test_burst_accept`` and
+  ``ita_test_multicast``; ``ita_env`` is 758 lines.
 
 Verification gaps
 -----------------
@@ -171,6 +163,13 @@ Verification gaps
   ``tbl_owner_stall`` does not silence the prefix-match engine (``ita_lpm_tb`` checks its
   abort) nor reach an exact-match insert aborted in its search; the ``decisions.jsonl``
   agreement check was not seen failing first.
+* Egress: no test resets an egress port while the editor writes frames with a tail entry; the
+  tail's drop and the end of the drop interval at it are built and asserted, not exercised.
+* Common cells: the RAM wrappers' assertions (``ita_ram_1p``, ``ita_ram_1r1w``) have no reset
+  and see the callers' random enables at the first clock edge; not seen failing, not fixed.
+* ``incast_7to1``: its ``DROP_ADMISSION`` drops are accounted as timing-dependent and checked
+  against no admission rule (the top-level model has no admission), so an admission that
+  refuses too early passes it.
 * ``lag``'s live failover: the model has no second flood mask for the window in which a member
   is disabled, so the test drops unknown destinations (miss policy) in that window.
 * ``trace_under_load`` in Lab-min holds its traced frame while 4,400 frames to other ports
