@@ -2884,6 +2884,10 @@ Runs of the direct compare (single runs of ``make test TESTS=... CONFIG=...``):
   dv/mutants/run_mutants.sh``): both killed, ``m17`` with 36,529 errors (7 s), ``m28`` at the
   clear sweep after reset, which does not end (1 s; 201 s and the testbench's watchdog before
   the testbench ended a run at its first hang).
+* After a merge of the main line (changes outside the ACL, the top-level environment's among
+  them): ``ita_acl_tb`` (all three builds, seeds 1 and 2), ``acl`` and ``acl_counter_status``
+  (Lab-min, seed 1) passing, ``acl`` with ``acl_rule_mismatches`` 0 (IPv6 key: 20 rewrites of
+  rule 5); the Edge-switch top-level tests were not run again after the merge.
 
 Flow hash and ECMP
 ------------------
