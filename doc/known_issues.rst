@@ -43,8 +43,7 @@ Missed targets and failing tests
   its table write's cycle decision. Not timed after this release's changes: ``ita_observe``
   whole (its counter engine, histogram and watermarks were timed alone with the table writes),
   the ingress aggregator with the dual-clock FIFO's fetch (the FIFO alone has no failing endpoint
-  in either configuration), and the ternary ACL in Lab-min with the hit commits and the
-  ``read_only`` refusal together. Placement took about 145 ps of exact match's slack in the
+  in either configuration). Placement took about 145 ps of exact match's slack in the
   previous release: the units under +160 ps are at risk after placement.
 * ``make pnr``: of this release's units only the multicast replicator and the control unit have a
   checked layout; the units changed by this release's repairs (ingress aggregator, action resolver,
@@ -57,7 +56,9 @@ Missed targets and failing tests
   resolver, buffer manager and exact match passed on the previous release's RTL; the other units
   have no layout.
 * Lab-min size: the target of 300,000 cells after synthesis is not met (621,432 in the previous
-  release; the ternary ACL's flop memories add 94,561); Lab-min was not synthesized whole in
+  release; the ternary ACL, 94,561 cells with chunk memories, is 46,473 with the direct compare,
+  ``make synth UNIT=ita_acl CONFIG=lab_min``, about 12,300 of them the rule registers'
+  write-enable selects: the design has no clock gate yet); Lab-min was not synthesized whole in
   this release.
 * The synthesized Lab-min netlist runs in no top-level test (``make gate`` checks only that it
   leaves reset from X): the testbench binds probes into unit internals that the netlist renames.
@@ -128,8 +129,10 @@ Design limitations
   one dequeue short of its counters; the capture records the resolver's decision, not later
   drops; the histogram's age tracker assumes enqueue within 2^21 cycles (not asserted).
 * 802.1Q: a priority-tagged frame (VID 0) is classified into VLAN 0, not the port's default.
-* Ternary ACL: 16 action profiles for all rules; a rule update takes lookup-free cycles only
-  (768 per rule in Edge-switch, ``TBL_ERR_BUSY`` meanwhile); hit counters cannot be cleared.
+* Ternary ACL: 16 action profiles for all rules; in Edge-switch a rule update takes lookup-free
+  cycles only (768 per rule, ``TBL_ERR_BUSY`` meanwhile; Lab-min's direct compare updates in 2
+  or 3 cycles); hit counters cannot be cleared; ``ita_acl_tb`` checks neither the hit counters
+  nor the result's mirror fields.
 * The queue manager's info memory holds 71-bit entries (the DSCP rewrite): 144
   ``fakeregfile_128x64`` in Edge-switch instead of 128; its 128:1 read select is not registered.
 * Copy-descriptor refusals are timing-dependent at the top level (the top-level model has no
