@@ -637,8 +637,13 @@ tracer's controls restart them); ``TBL_SNAPSHOT`` is the copy of the live counte
 snapshot point, which a write would falsify, and so are the histogram's snapshot bins. The live
 counters (``TBL_COUNTER``), the live histogram bins (``TBL_HIST``) and the watermarks
 (``TBL_WATERMARK``) are written by index while traffic runs (:doc:`units/statistics` and
-:doc:`units/observability`, "Queue watermarks" and "Latency histogram"). The free list (``TBL_FREE_LIST``) and a stopped
-queue's counts are read-only in this release (known issues: not built yet).
+:doc:`units/observability`, "Queue watermarks" and "Latency histogram"). The free list's
+entries and status words (``TBL_FREE_LIST``) stay read-only (the list's order and counts are
+the hardware's): a leaked cell goes back onto its list by the return word, a ``WRITE`` of
+index ``NUM_CELLS + 3`` that refuses a cell already free with ``TBL_ERR_FULL``
+(:doc:`units/buffer_manager`, "Returning a cell to its free list"). A stopped queue's packet,
+byte and cell counts are written through its ``TBL_QUEUE`` view, ``TBL_ERR_BUSY`` when the
+queue is not stopped or is being flushed (:doc:`units/queue_manager`, "Table access").
 
 ``TBL_PORT_CFG`` (0), answered by the control unit
   ``READ`` and ``WRITE``; ``index`` = port (0 to ``NP``, else ``TBL_ERR_RANGE``); other

@@ -2309,6 +2309,17 @@ typedef struct __attribute__ ((__packed__)) {
     uint32_t W0;
 } ita_tables__LAG_BUCKET_t;
 
+// reg - ita_tables.FREE_LIST_RETURN.W0
+#define ITA_TABLES__FREE_LIST_RETURN__W0__CELL_bm 0x3fff
+#define ITA_TABLES__FREE_LIST_RETURN__W0__CELL_bp 0
+#define ITA_TABLES__FREE_LIST_RETURN__W0__CELL_bw 14
+#define ITA_TABLES__FREE_LIST_RETURN__W0__CELL_reset 0x0
+
+// regfile - ita_tables.FREE_LIST_RETURN
+typedef struct __attribute__ ((__packed__)) {
+    uint32_t W0;
+} ita_tables__FREE_LIST_RETURN_t;
+
 // addrmap - ita_tables
 typedef struct __attribute__ ((__packed__)) {
     ita_tables__PORT_CFG_t PORT_CFG;
@@ -2355,10 +2366,12 @@ typedef struct __attribute__ ((__packed__)) {
     ita_tables__LAG_GROUP_t LAG_GROUP;
     uint8_t RESERVED_2b4_2bf[0xc];
     ita_tables__LAG_BUCKET_t LAG_BUCKET;
+    uint8_t RESERVED_2c4_2cf[0xc];
+    ita_tables__FREE_LIST_RETURN_t FREE_LIST_RETURN;
 } ita_tables_t;
 
 
-static_assert(sizeof(ita_tables_t) == 0x2c4, "Packing error");
+static_assert(sizeof(ita_tables_t) == 0x2d4, "Packing error");
 
 // Codes of the enumerations (ita_regs.rdl enums, the names of ita_pkg)
 

@@ -33,7 +33,8 @@ File                         Contents
 ``ita_buffer_alloc.sv``      cell staging, bank choice one cycle ahead, free-list pops, bank
                              write request, link writes, stored records, abort jobs, write
                              stall count
-``ita_buffer_free_list.sv``  free list of one bank: never-used rows, ring of returned rows
+``ita_buffer_free_list.sv``  free list of one bank: never-used rows, ring of returned rows,
+                             position memory and the table return
 ``ita_buffer_refcount.sv``   refset write buffer, release queue, count memory, decrement
                              pipeline with forwarding
 ``ita_buffer_walker.sv``     done, drop and release job queues, two interleaved chain walks
@@ -426,10 +427,16 @@ Table                Op           ``index``                 ``wdata`` / ``rdata`
                                                             below the bank's free count
                      READ         ``NUM_CELLS + b``         ``b`` = 0, 1: free rows of bank
                                                             ``b``; ``b`` = 2: ``o_wr_stalls``
+                     WRITE        ``NUM_CELLS + 3``         return: ``wdata[CELL_IDX_W-1:0]``
+                                                            the cell (bank in bit 0) pushed
+                                                            back onto its bank's free list
+                                                            unless it is free (below); zero
+                                                            ``rdata``
 ===================  ===========  ========================  ===================================
 
-Another op answers ``TBL_ERR_OP``, an index past the table ``TBL_ERR_RANGE`` (one cycle after
-the request); the response index is the request index. Accesses take idle slots and never
+Another op answers ``TBL_ERR_OP`` (a ``WRITE`` of an entry or a status word and a ``READ`` of
+index ``NUM_CELLS + 3`` too: the list's order and counts are the hardware's), an index past the
+table ``TBL_ERR_RANGE`` (one cycle after the request); the response index is the request index. Accesses take idle slots and never
 expose a half-written entry:
 
 * A cell read waits for a cycle in which the egress side does not request the cell's bank,
@@ -444,14 +451,63 @@ expose a half-written entry:
   returned rows are read from the free list's ring in a cycle without its own read.
 
 Writes to a cell or a link that a stored packet owns change the packet; that is the intended
-debug use. A write never changes which cells are free.
+debug use. A cell or link write never changes which cells are free; a return (below) adds one.
+
+Returning a cell to its free list
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A cell that no packet owns and no list holds (*leaked*: after a table write that shortened a
+packet's cell count, for example) is given back by a ``TBL_FREE_LIST`` ``WRITE`` of index
+``NUM_CELLS + 3`` with the cell in ``wdata``. The cell's bank's free list (``ita_buffer_free_list``)
+runs the return while traffic runs; the allocator's pops and the walker's pushes go on in every
+cycle, nothing is held and the bank port is not used.
+
+* **Rule.** The return is refused with ``TBL_ERR_FULL`` (OKAY on the bus; nothing is written,
+  the free count does not change) when the cell was free in any cycle from the request to the
+  push: a never-used row, a row on the list, or a row that the allocator popped or the walker
+  pushed in that time. Otherwise the cell's row is pushed at the list's tail, like a row the
+  walker returns, and counted from the cycle after the push (``FREE_CELLS`` one higher), and the
+  answer is ``TBL_OK``. A cell already free is therefore never listed twice: no double free. A
+  cell that a stored packet owns is not free and is accepted: software returns only cells it
+  knows to be leaked (a stopped buffer, or a cell whose packet's count it rewrote).
+* **How free is found without a search.** A *position memory* per bank (``ROWS`` words of
+  ``ROW_W`` bits, an ``ita_ram_1r1w`` written with every push of the ring at the row, with the
+  ring slot as data; not initialised) names the ring slot of every row's last push. In order:
+  the position of the row is read (two cycles: registered address, registered output); the ring
+  slot it names is read through the table-read path in a cycle without a prefetch read, and
+  in the cycle the position arrives the list's live part is registered (the oldest slot, that
+  of the output queue's head, and the number of returned rows on the list); the row is free
+  when it is at or above the never-used counter, or its slot lies within the live part and the
+  ring word there is the row. A row never pushed since reset lies in no live slot whatever its
+  position word says. Besides, every pop (``o_row`` with ``i_pop``) and push of the row from the
+  request cycle on is compared with it and makes it free.
+* **Why this is exact.** The live part only advances at its head (pops) and grows at its tail
+  (pushes), and a live slot is not written again before it leaves. A row that is free when
+  the live part is registered is found free (its slot is inside and holds it), unless it was
+  popped since, which the compare sees; a row that was free before only and was popped, or
+  that comes back later, is seen by the compare. So a row that passes was allocated in every
+  cycle from the request to its push, and its push cannot meet its own pop.
+* **Push.** The ring has one write port, which the walker's returned row keeps: the return is
+  pushed in the first cycle after the check without a returned row of that bank (a pop in the
+  same cycle is allowed, as for any push). A push of the row by the walker while the return
+  waits refuses it.
+
+Latency: at least nine cycles from the request to the answer (two for the position, one to
+register it, two or more for the ring read, the check, the push, the answer), more while the
+prefetch keeps the ring's read port or returned rows arrive in every cycle. One access at a
+time; a return issued to its list runs to its end, and an abort (control unit chapter) is
+answered with its answer. Timing: every RAM pin comes from a register (the position memory's
+read address is the return's row register, its write port that of the ring), the position
+memory's output is registered before the subtract and the compare, and the two compares with
+``i_push_row`` and ``o_row`` end in one register.
 
 Abort (control unit chapter, "Request tracking per owner"): a request with op
 ``TBL_OP_ABORT`` for one of these tables drops the access in progress. A step that waits for
 its slot (a cell read or the write of a chunk write, a link read, a link write) is given up;
 a chunk write whose row read is done ends without its write, so the cell is unchanged; a row
 or link read that already has its slot, and a free-list entry read already issued to its
-list, return first and their data are dropped. The abort is answered once, ``TBL_OK`` with its
+list, return first and their data are dropped; a return issued to its list runs to its end
+(pushed or refused) and its answer, ``TBL_OK`` with zero data, answers the abort. The abort is answered once, ``TBL_OK`` with its
 tag, zero data and the access's index: one cycle after it when no read was in flight, else
 when the read returns (at most four cycles after the abort for a cell or link read; a
 free-list read waits for its list's slot). An abort while idle is answered one cycle after it.
@@ -538,6 +594,8 @@ Memory               Edge-sw.    Per cycle      Edge-switch macros      Lab-min
 Bank (x2)            8192 x 512  1 R or 1 W     64 x fakeram7_256x256   128 x 512: 8 x
                                                 each (2 wide, 32 deep)  fakeram7_128x64 each
 Free-list ring (x2)  8192 x 13   1 W, 1 R       14 x regfile each       128 x 7, flops
+Position memory      8192 x 13   1 W, 1 R       14 x regfile each       128 x 7, flops
+(x2)
 Cell link (A and B)  16384 x 14  1 W, 1 R each  28 x regfile each       256 x 8, flops
 Reference counts     16384 x 5   1 W, 1 R       12 x regfile            256 x 5, flops
 Done queue           512 x 19    1 W, 1 R       2 x regfile             256 x 19, 1 x regfile
@@ -634,6 +692,9 @@ Verification
   assertions.
 * ``buffer_tables`` (top level, both configurations): the three tables idle and under random
   unicast traffic (see the test plan).
+* ``ita_bufq_tb``, phase "free-list returns", and ``table_repair`` (top level, both
+  configurations): cells leaked on purpose and returned, returns of free cells refused (see
+  the test plan).
 * The unit assertions (above) run in every test; the top-level tests ``random_unicast``,
   ``line_rate``, ``rx_error`` and ``exhaustion`` exercise the unit in the whole block.
 

@@ -360,14 +360,17 @@ tables): that only makes the rule stricter than it needs to be, never looser.
   ======================  ================================================================
   buffer manager          a bank or link grant: dropped; a chunk write whose read is done
                           gives up its write (the cell is unchanged); a granted read or an
-                          issued free-list read returns first
+                          issued free-list read returns first; a free-list return issued to
+                          its list runs to its end (pushed or refused), then the answer
   exact match             the sequencer (a learn or age step running): the waiting request
                           is dropped; its own probe, not yet taken by an idle lookup slot:
                           dropped, nothing written; an insert's breadth-first search runs
                           on (its moves keep every entry in its old place, its new place or
                           both) and at its end the new entry is not written; the hit-bit
                           port and the commit wait a bounded time and complete
-  queue manager           an idle slot of the descriptor and queue pipeline: dropped
+  queue manager           an idle slot of the descriptor and queue pipeline: dropped; a
+                          count write past its slot runs to its end (the byte and cell
+                          counts written), then the answer
   observability           a counter row's bank reads (``TBL_COUNTER``): the reads not yet
                           taken are withdrawn, the taken ones return, then the answer; a
                           counter write's cycle (every bank of the counter in one cycle): a

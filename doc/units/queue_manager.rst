@@ -181,9 +181,10 @@ Function
 * Statistics events: ``o_evt_drop`` once per dropped pair or refused copy (ingress port,
   reason, bytes, and the queue when one was chosen), ``o_evt_enq`` once per enqueue,
   ``o_evt_deq`` once per dequeue (queue, bytes).
-* Table access in idle slots: ``TBL_QUEUE`` (queue state, read; pointers, read and write
-  while the queue is stopped) and ``TBL_DESC`` (per-packet information and copy descriptors
-  with their link words, read and write); see "Table access".
+* Table access in idle slots: ``TBL_QUEUE`` (queue state, read, and its counts written while
+  the queue is stopped; pointers, read and write while the queue is stopped) and ``TBL_DESC``
+  (per-packet information and copy descriptors with their link words, read and write); see
+  "Table access".
 * Stop and flush: a stopped queue is not dequeued by the scheduler; a flush releases every
   entry it holds through ``o_rel`` with one ``DROP_QUEUE_FLUSH`` drop event each; see "Stop and
   flush".
@@ -320,24 +321,48 @@ Table access
 
 ``ita_queue_tbl`` checks an access (an error is answered two cycles after the request:
 ``TBL_ERR_RANGE`` for an index outside the table, ``TBL_ERR_OP`` for another operation than
-read or write, a write of the queue view, or a pointer write of a queue that is not stopped or
-is being flushed). A *slot* is a cycle without a dequeue request (the scheduler's or a
+read or write, ``TBL_ERR_BUSY`` (SLVERR) for a write of the queue view or of the pointer view of
+a queue that is not stopped (``QUEUE_STOP``) or is being flushed). A *slot* is a cycle without a dequeue request (the scheduler's or a
 flush's), an enqueue in L or an info write; every RAM access and every pointer write takes
 one, so it never meets the traffic's accesses of the same RAM port or queue registers and the
 info RAM is never read in the cycle after its write. Every response copies the request's tag.
 Read data (``RDATA0`` in bits 31:0), and the write data of the same layout:
 
-* ``TBL_QUEUE``, index ``qid`` (read only): ``[15:0]`` head entry, ``[31:16]`` tail entry,
+* ``TBL_QUEUE``, index ``qid``: ``[15:0]`` head entry, ``[31:16]`` tail entry,
   ``[63:32]`` bytes, ``[79:64]`` packets, ``[99:80]`` cells, ``[115:100]`` second entry,
   ``[116]`` ``nxt_ok`` (head, tail and second entry are meaningful while packets is non-zero,
   resp. at least two); entries as ``ita_entry_t`` (``[15]`` copy bit, low bits the index).
   Selected from the registers in the cycle after the request, answered two cycles after it.
+  A write (only while the queue is stopped and no flush runs on it) sets the three counts from
+  ``wdata`` in the same positions (bits above a count's width, 15 bits of packets, 21 of bytes
+  and 18 of cells in Edge-switch, are ignored; the entry fields are not written: they are the
+  pointer view's) and is answered with zero data when the last count is written (see
+  "Count write" below).
+* Count write. Each count is replaced in one cycle and nothing is lost: a change of that count
+  in its cycle is replaced with it, a change in a later cycle is added to the written value.
+  The packet count (``ita_queue_lists``) is written in the slot (no enqueue in L, no dequeue
+  request). The byte count (``ita_queue_bytes``) is written two cycles later, where the byte
+  update of an enqueue in L reaches its R stage: enqueues before the slot are replaced, later
+  ones added, as for the packet count; a dequeue update of the queue in the same R cycle (a
+  dequeue requested before the slot, before the stop took effect) is replaced. The cell count
+  (``ita_queue_admit``) is written after that, in the first cycle that, like the cycle before
+  it, has no admission charge and no discharge (of any queue): the difference to the queue's
+  count is registered in every cycle while the write waits, and the queue's count becomes the
+  written value while its port's count and the global count (``ADM_USED_CELLS``, and
+  ``ADM_TRAP_USED_CELLS`` for a CPU queue) change by that difference, so every sum stays exact
+  and the admission's comparisons see the new count from the next A stage. Charges of a
+  stopped queue continue (enqueues into it do), so software writes the counts while no frame
+  is admitted to the queue, e.g. after stopping the ingress ports that feed it or with no
+  traffic to it; with the count of the list's entries written, the list stays consistent.
+  Latency: at least eight cycles from the slot; a write whose slot has passed runs to its end
+  (an abort is answered with its answer). Use: repair a queue whose entries were rewritten
+  (a packet count, a cell count after a pointer or link rewrite), e.g. after its flush.
 * ``TBL_QUEUE``, index ``256 + qid``: the *pointer view* (``ita_qm_qptr_t`` of
   ``ita_queue_pkg``): ``[33:0]`` head position and ``[67:34]`` second position (each an
   ``ita_qlink_t``: entry, head cell, cell count), ``[68]`` ``nxt_ok``, ``[83:69]`` tail entry.
   Read like the queue view. A write (only while the queue is stopped and no flush runs on it)
   replaces the four registers in a slot and is answered four cycles after it; the packet,
-  byte and cell counts are not writable (they follow the enqueues and dequeues). Software
+  byte and cell counts are written through the queue view (above). Software
   keeps the list consistent: the positions it writes name entries the queue holds, the link
   word of every entry but the head and the last names the next one (``TBL_DESC`` writes), and
   ``nxt_ok`` is 1 when the queue holds two entries or more. Enqueues into the stopped queue
