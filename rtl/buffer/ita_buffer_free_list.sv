@@ -8,13 +8,20 @@
 // Table read: entry k of the list counted from the next row handed out (the never-used rows
 // first, fresh + k; then the returned rows in order, read from the ring in a cycle without a
 // prefetch read). The answer is a snapshot of the list in the cycle of the request.
+// Table return of row i_ret_row (i_ret_req, a pulse): the row is pushed like a returned row
+// unless it was free in some cycle from the request to the push (o_ret_refused). Free is
+// found without a search: a position memory holds the ring slot of every row's last push; the
+// row is free when it is a never-used row or its slot is inside the ring's live part and holds
+// it; a pop or push of the row while the return runs counts as free. The push takes the first
+// cycle after the check without an i_push (the ring's one write port).
 // Handshakes: o_valid/o_row show the next free row (registers); i_pop (only with o_valid)
 // takes it. i_push/i_push_row return a row; the caller never returns a row that is free. One
 // push and one pop per cycle. o_count and o_zero are registered and count a row from the cycle
 // after its push until the cycle after its pop; a returned row takes three cycles (ring write,
 // read, output queue) to show on o_valid. i_tbl_req is a pulse (one request at a time); the
 // response pulse o_tbl_rsp_valid follows one cycle later for a never-used row, four or more
-// cycles later for a returned one.
+// cycles later for a returned one. i_ret_req comes alone (no table read runs); o_ret_done
+// pulses seven or more cycles later (o_ret_push in its cycle when the row was pushed).
 module ita_buffer_free_list #(
     parameter  int unsigned ROWS    = 8192,
     localparam int unsigned ROW_W   = $clog2(ROWS),
@@ -37,7 +44,14 @@ module ita_buffer_free_list #(
     input  logic [  ROW_W-1:0] i_tbl_pos,
     output logic               o_tbl_rsp_valid,
     output logic               o_tbl_rsp_live,   // the entry exists (position below the count)
-    output logic [  ROW_W-1:0] o_tbl_rsp_row
+    output logic [  ROW_W-1:0] o_tbl_rsp_row,
+    // table return of a row that is not free
+    input  logic               i_ret_req,
+    input  logic [  ROW_W-1:0] i_ret_row,
+    output logic               o_ret_push,       // the row is pushed in this cycle
+    output logic [  ROW_W-1:0] o_ret_row,
+    output logic               o_ret_done,       // the return ends (pulse)
+    output logic               o_ret_refused     // with o_ret_done: the row was free, not pushed
 );
 
   localparam int unsigned OQ_DEPTH = 4;
@@ -95,6 +109,12 @@ module ita_buffer_free_list #(
   logic [COUNT_W-1:0] ram_cnt_nxt;
   logic pf_nxt;  // prefetch read in the next cycle
   logic tbl_rd_nxt;  // table read in the next cycle
+  // A push into the ring: a returned row, else a table return in a cycle without one.
+  logic push_any;
+  logic [ROW_W-1:0] push_row;
+
+  assign push_any = i_push || o_ret_push;
+  assign push_row = i_push ? i_push_row : o_ret_row;
 
   ita_ram_1r1w #(
       .DEPTH     (ROWS),
@@ -104,9 +124,9 @@ module ita_buffer_free_list #(
   ) u_ring (
       .i_clk    (i_clk),
       .i_rd_clk (1'b0),
-      .i_wr_en  (i_push),
+      .i_wr_en  (push_any),
       .i_wr_addr(wp_r),
-      .i_wr_data(i_push_row),
+      .i_wr_data(push_row),
       .i_rd_en  (rd_en_r),
       .i_rd_addr(rd_addr_r),
       .o_rd_data(ram_rdata)
@@ -118,7 +138,7 @@ module ita_buffer_free_list #(
   // queue even if nothing is popped: the queue, the word arriving now and the read of this
   // cycle are all counted.
   assign oq_cnt_nxt = oq_cnt_r + OQ_CNT_W'(rd1_pf_r) - OQ_CNT_W'(oq_pop);
-  assign ram_cnt_nxt = ram_cnt_r + COUNT_W'(i_push) - COUNT_W'(rd_en_r && rd_pf_r);
+  assign ram_cnt_nxt = ram_cnt_r + COUNT_W'(push_any) - COUNT_W'(rd_en_r && rd_pf_r);
   assign pf_nxt = (ram_cnt_nxt != '0) && (32'(oq_cnt_nxt) + 32'(rd_en_r && rd_pf_r) < OQ_DEPTH);
 
   always_ff @(posedge i_clk) begin
@@ -134,7 +154,7 @@ module ita_buffer_free_list #(
       oq_tail_r <= '0;
       oq_cnt_r  <= '0;
     end else begin
-      wp_r      <= wp_r + ROW_W'(i_push);
+      wp_r      <= wp_r + ROW_W'(push_any);
       rp_r      <= rp_r + ROW_W'(rd_en_r && rd_pf_r);
       ram_cnt_r <= ram_cnt_nxt;
       rd_en_r   <= pf_nxt || tbl_rd_nxt;
@@ -167,9 +187,9 @@ module ita_buffer_free_list #(
 
   always_comb begin
     count_nxt = count_r;
-    if (i_push && !i_pop) begin
+    if (push_any && !i_pop) begin
       count_nxt = count_r + 1'b1;
-    end else if (i_pop && !i_push) begin
+    end else if (i_pop && !push_any) begin
       count_nxt = count_r - 1'b1;
     end
   end
@@ -203,6 +223,32 @@ module ita_buffer_free_list #(
   logic [  ROW_W-1:0] ret_pos;
   logic [  ROW_W-1:0] oldest_slot;
 
+  typedef enum logic [2:0] {
+    RET_IDLE  = 3'd0,
+    RET_POS1  = 3'd1,  // the position memory reads r's slot
+    RET_POS2  = 3'd2,  // the slot is on the memory output; the live part is registered
+    RET_RING  = 3'd3,  // the ring read of the slot waits for a cycle without a prefetch
+    RET_CHECK = 3'd4,  // the slot's word is registered: free or not
+    RET_PUSH  = 3'd5   // not free: pushed in a cycle without a returned row
+  } ita_fl_ret_state_e;
+
+  ita_fl_ret_state_e               ret_st_r;
+  logic              [  ROW_W-1:0] ret_row_r;
+  logic              [  ROW_W-1:0] pos_rdata;
+  logic                            ret_ring_rd;  // the check's ring read is requested
+  logic                            ret_hit;  // r is pushed or popped in this cycle
+  logic              [  ROW_W-1:0] hit_row;
+  logic                            seen_r;  // r was pushed or popped since the request
+  logic              [  ROW_W-1:0] snap_oldest_r;
+  logic              [COUNT_W-1:0] snap_nret_r;  // returned rows on the list
+  logic                            fresh_hit_r;  // r is a never-used row
+  logic              [  ROW_W-1:0] ret_slot_r;
+  logic              [  ROW_W-1:0] slot_dist_r;  // slot - oldest slot, modulo ROWS
+  logic                            in_live_r;
+  logic                            ret_free;  // RET_CHECK: r is free
+  logic                            ret_done_r;
+  logic                            ret_refused_r;
+
   assign n_fresh     = fresh_left_r ? (COUNT_W'(ROWS) - fresh_r) : '0;
   assign pos         = COUNT_W'(i_tbl_pos);
   assign ret_pos     = ROW_W'(pos - n_fresh);
@@ -214,15 +260,18 @@ module ita_buffer_free_list #(
       tq_pend_r       <= 1'b0;
       o_tbl_rsp_valid <= 1'b0;
     end else begin
-      tq_pend_r       <= (i_tbl_req && (pos >= n_fresh)) || (tq_pend_r && pf_nxt);
-      o_tbl_rsp_valid <= (i_tbl_req && (pos < n_fresh)) || rd1_tbl_r;
+      tq_pend_r       <= (i_tbl_req && (pos >= n_fresh)) || ret_ring_rd || (tq_pend_r && pf_nxt);
+      o_tbl_rsp_valid <= (i_tbl_req && (pos < n_fresh)) || (rd1_tbl_r && (ret_st_r == RET_IDLE));
     end
   end
 
+  // The ring slot of a table read, or of a return's check (straight off the position memory).
   always_ff @(posedge i_clk) begin
     if (i_tbl_req) begin
       tq_slot_r <= oldest_slot + ret_pos;
       tq_live_r <= (pos < count_r);
+    end else if (ret_ring_rd) begin
+      tq_slot_r <= pos_rdata;
     end
   end
 
@@ -243,6 +292,108 @@ module ita_buffer_free_list #(
   assign o_tbl_rsp_row  = tq_row_r;
 
   // ------------------------------------------------------------------------------------------
+  // Table return of a row
+  // ------------------------------------------------------------------------------------------
+
+  // Position memory: the ring slot of every row's last push (written with the ring, never
+  // initialised: a row never pushed since reset is in no live slot, whatever its word says).
+  // A return of row r: the position of r is read (RET_POS1, RET_POS2), its ring slot is read
+  // through the table-read path (RET_RING), and r is free when it is a never-used row, or its
+  // slot lies in the ring's live part (the oldest slot and the returned-row count registered
+  // in RET_POS2) and holds r, or r was pushed or popped in any cycle since the request. The
+  // live part only moves forward and a live slot is not written again, so a row that is free
+  // when checked and not popped since is found free, and one found not free was not free in
+  // any cycle from the request on. Not free: r is pushed in the first cycle without an i_push.
+
+  ita_ram_1r1w #(
+      .DEPTH     (ROWS),
+      .WIDTH     (ROW_W),
+      .DUAL_CLOCK(1'b0),
+      .WR_PIPE   (1'b1)
+  ) u_pos (
+      .i_clk    (i_clk),
+      .i_rd_clk (1'b0),
+      .i_wr_en  (push_any),
+      .i_wr_addr(push_row),
+      .i_wr_data(wp_r),
+      .i_rd_en  (ret_st_r == RET_POS1),
+      .i_rd_addr(ret_row_r),
+      .o_rd_data(pos_rdata)
+  );
+
+  assign ret_ring_rd = (ret_st_r == RET_POS2);
+  assign hit_row     = (ret_st_r == RET_IDLE) ? i_ret_row : ret_row_r;
+  assign ret_hit     = (i_push && (i_push_row == hit_row)) || (i_pop && (o_row == hit_row));
+  assign ret_free    = fresh_hit_r || seen_r || ret_hit || (in_live_r && (tq_row_r == ret_row_r));
+  assign o_ret_push  = (ret_st_r == RET_PUSH) && !i_push;
+  assign o_ret_row   = ret_row_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ret_st_r      <= RET_IDLE;
+      ret_done_r    <= 1'b0;
+      ret_refused_r <= 1'b0;
+    end else begin
+      ret_done_r    <= 1'b0;
+      ret_refused_r <= 1'b0;
+      unique case (ret_st_r)
+        RET_IDLE: if (i_ret_req) ret_st_r <= RET_POS1;
+        RET_POS1: ret_st_r <= RET_POS2;
+        RET_POS2: ret_st_r <= RET_RING;
+        RET_RING: if (rd1_tbl_r) ret_st_r <= RET_CHECK;
+        RET_CHECK: begin
+          if (ret_free) begin
+            ret_st_r      <= RET_IDLE;
+            ret_done_r    <= 1'b1;
+            ret_refused_r <= 1'b1;
+          end else begin
+            ret_st_r <= RET_PUSH;
+          end
+        end
+        RET_PUSH: begin
+          if (seen_r || ret_hit) begin
+            ret_st_r      <= RET_IDLE;
+            ret_done_r    <= 1'b1;
+            ret_refused_r <= 1'b1;
+          end else if (!i_push) begin
+            ret_st_r   <= RET_IDLE;
+            ret_done_r <= 1'b1;
+          end
+        end
+        default:  ret_st_r <= RET_IDLE;
+      endcase
+    end
+  end
+
+  // Pushes and pops of r from the request cycle on.
+  always_ff @(posedge i_clk) begin
+    if (i_ret_req) begin
+      ret_row_r <= i_ret_row;
+    end
+    if (ret_st_r == RET_IDLE) begin
+      seen_r <= ret_hit;
+    end else begin
+      seen_r <= seen_r || ret_hit;
+    end
+  end
+
+  // The live part of the ring and the never-used rows, registered once (RET_POS2); the slot's
+  // distance from the oldest slot one cycle later, its compare with the count one more.
+  always_ff @(posedge i_clk) begin
+    if (ret_st_r == RET_POS2) begin
+      ret_slot_r    <= pos_rdata;
+      snap_oldest_r <= oldest_slot;
+      snap_nret_r   <= ram_cnt_r + COUNT_W'(rd1_pf_r) + COUNT_W'(oq_cnt_r);
+      fresh_hit_r   <= fresh_left_r && (COUNT_W'(ret_row_r) >= fresh_r);
+    end
+    slot_dist_r <= ret_slot_r - snap_oldest_r;
+    in_live_r   <= (COUNT_W'(slot_dist_r) < snap_nret_r);
+  end
+
+  assign o_ret_done    = ret_done_r;
+  assign o_ret_refused = ret_refused_r;
+
+  // ------------------------------------------------------------------------------------------
   // Assertions
   // ------------------------------------------------------------------------------------------
 
@@ -255,7 +406,7 @@ module ita_buffer_free_list #(
   else $error("%m: pop of an empty free list");
 
   property p_push_room;
-    @(posedge i_clk) disable iff (!i_rst_n) i_push |-> (count_r != COUNT_W'(ROWS) || i_pop);
+    @(posedge i_clk) disable iff (!i_rst_n) push_any |-> (count_r != COUNT_W'(ROWS) || i_pop);
   endproperty
   a_push_room :
   assert property (p_push_room)
@@ -293,11 +444,29 @@ module ita_buffer_free_list #(
   else $error("%m: free count %0d does not match the list's parts", count_r);
 
   property p_one_tbl_read;
-    @(posedge i_clk) disable iff (!i_rst_n) i_tbl_req |-> !tq_pend_r;
+    @(posedge i_clk) disable iff (!i_rst_n) i_tbl_req |-> !tq_pend_r && (ret_st_r == RET_IDLE);
   endproperty
   a_one_tbl_read :
   assert property (p_one_tbl_read)
   else $error("%m: free-list table read while one is waiting");
+
+  // A return comes alone, and its ring read is the only table read in flight.
+  property p_ret_alone;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    i_ret_req |-> (ret_st_r == RET_IDLE) && !tq_pend_r && !(rd_en_r && !rd_pf_r) && !rd1_tbl_r
+                  && !i_tbl_req;
+  endproperty
+  a_ret_alone :
+  assert property (p_ret_alone)
+  else $error("%m: free-list return while a table access runs");
+
+  // A pushed return never meets a returned row in its cycle (one ring write port).
+  property p_ret_push_alone;
+    @(posedge i_clk) disable iff (!i_rst_n) o_ret_push |-> !i_push;
+  endproperty
+  a_ret_push_alone :
+  assert property (p_ret_push_alone)
+  else $error("%m: table return pushed with a returned row");
 `endif
 
 endmodule

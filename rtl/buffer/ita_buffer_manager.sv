@@ -179,51 +179,65 @@ module ita_buffer_manager
   logic [     ROW_W-1:0] tbl_bank_addr;
   logic [ CELL_BITS-1:0] tbl_bank_wdata;
   logic [           1:0] tbl_bank_grant;
-  logic [ CELL_BITS-1:0] bank_rdata        [2];
+  logic [ CELL_BITS-1:0] bank_rdata         [2];
   logic [           1:0] tbl_hold;
   logic                  tbl_link_req;
   logic [CELL_IDX_W-1:0] tbl_link_addr;
   logic [           1:0] tbl_link_grant;
-  logic [CELL_IDX_W-1:0] link_rdata        [2];
+  logic [CELL_IDX_W-1:0] link_rdata         [2];
   logic                  tbl_link_wr_req;
   logic [CELL_IDX_W-1:0] tbl_link_wr_data;
   logic                  tbl_link_wr_grant;
-  logic [FREE_CNT_W-1:0] fl_count          [2];
+  logic [FREE_CNT_W-1:0] fl_count           [2];
   logic [           1:0] tbl_fl_req;
   logic [     ROW_W-1:0] tbl_fl_pos;
   logic [           1:0] tbl_fl_rsp_valid;
   logic [           1:0] tbl_fl_rsp_live;
-  logic [     ROW_W-1:0] tbl_fl_rsp_row    [2];
+  logic [     ROW_W-1:0] tbl_fl_rsp_row     [2];
+  logic [           1:0] tbl_fl_ret;
+  logic [     ROW_W-1:0] tbl_fl_ret_row;
+  logic [           1:0] tbl_fl_ret_done;
+  logic [           1:0] tbl_fl_ret_refused;
+  // A table return pushed into a bank's free list (observed by the testbench's checker).
+  logic [           1:0] fl_ret_push;
+  logic [     ROW_W-1:0] fl_ret_row         [2];
+  logic                  unused_fl_ret;
+
+  assign unused_fl_ret = ^{fl_ret_push, fl_ret_row[0], fl_ret_row[1]};
 
   ita_buffer_tbl #(
       .CFG(CFG)
   ) u_tbl (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_tbl_req      (i_tbl_req),
-      .o_tbl_rsp      (o_tbl_rsp),
-      .o_bank_req     (tbl_bank_req),
-      .o_bank_sel     (tbl_bank_sel),
-      .o_bank_we      (tbl_bank_we),
-      .o_bank_addr    (tbl_bank_addr),
-      .o_bank_wdata   (tbl_bank_wdata),
-      .i_bank_grant   (|tbl_bank_grant),
-      .i_bank_rdata   (bank_rdata),
-      .o_hold         (tbl_hold),
-      .o_link_req     (tbl_link_req),
-      .o_link_addr    (tbl_link_addr),
-      .i_link_grant   (tbl_link_grant),
-      .i_link_rdata   (link_rdata),
-      .o_link_wr_req  (tbl_link_wr_req),
-      .o_link_wr_data (tbl_link_wr_data),
-      .i_link_wr_grant(tbl_link_wr_grant),
-      .o_fl_req       (tbl_fl_req),
-      .o_fl_pos       (tbl_fl_pos),
-      .i_fl_rsp_valid (tbl_fl_rsp_valid),
-      .i_fl_rsp_live  (tbl_fl_rsp_live),
-      .i_fl_rsp_row   (tbl_fl_rsp_row),
-      .i_free_cnt     (fl_count),
-      .i_wr_stalls    (o_wr_stalls)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_tbl_req       (i_tbl_req),
+      .o_tbl_rsp       (o_tbl_rsp),
+      .o_bank_req      (tbl_bank_req),
+      .o_bank_sel      (tbl_bank_sel),
+      .o_bank_we       (tbl_bank_we),
+      .o_bank_addr     (tbl_bank_addr),
+      .o_bank_wdata    (tbl_bank_wdata),
+      .i_bank_grant    (|tbl_bank_grant),
+      .i_bank_rdata    (bank_rdata),
+      .o_hold          (tbl_hold),
+      .o_link_req      (tbl_link_req),
+      .o_link_addr     (tbl_link_addr),
+      .i_link_grant    (tbl_link_grant),
+      .i_link_rdata    (link_rdata),
+      .o_link_wr_req   (tbl_link_wr_req),
+      .o_link_wr_data  (tbl_link_wr_data),
+      .i_link_wr_grant (tbl_link_wr_grant),
+      .o_fl_req        (tbl_fl_req),
+      .o_fl_pos        (tbl_fl_pos),
+      .i_fl_rsp_valid  (tbl_fl_rsp_valid),
+      .i_fl_rsp_live   (tbl_fl_rsp_live),
+      .i_fl_rsp_row    (tbl_fl_rsp_row),
+      .o_fl_ret        (tbl_fl_ret),
+      .o_fl_ret_row    (tbl_fl_ret_row),
+      .i_fl_ret_done   (tbl_fl_ret_done),
+      .i_fl_ret_refused(tbl_fl_ret_refused),
+      .i_free_cnt      (fl_count),
+      .i_wr_stalls     (o_wr_stalls)
   );
 
   // ------------------------------------------------------------------------------------------
@@ -523,7 +537,13 @@ module ita_buffer_manager
         .i_tbl_pos      (tbl_fl_pos),
         .o_tbl_rsp_valid(tbl_fl_rsp_valid[b]),
         .o_tbl_rsp_live (tbl_fl_rsp_live[b]),
-        .o_tbl_rsp_row  (tbl_fl_rsp_row[b])
+        .o_tbl_rsp_row  (tbl_fl_rsp_row[b]),
+        .i_ret_req      (tbl_fl_ret[b]),
+        .i_ret_row      (tbl_fl_ret_row),
+        .o_ret_push     (fl_ret_push[b]),
+        .o_ret_row      (fl_ret_row[b]),
+        .o_ret_done     (tbl_fl_ret_done[b]),
+        .o_ret_refused  (tbl_fl_ret_refused[b])
     );
   end
 

@@ -58,17 +58,18 @@ package ita_buffer_pkg;
 
   // Table-access engine states.
   typedef enum logic [3:0] {
-    TBL_ST_IDLE      = 4'd0,  // waiting for a request
-    TBL_ST_CELL_RD   = 4'd1,  // waiting for a read slot on the cell's bank
-    TBL_ST_CELL_WAIT = 4'd2,  // the bank reads the row
-    TBL_ST_CELL_DATA = 4'd3,  // the row arrives from the bank
-    TBL_ST_CELL_WR   = 4'd4,  // waiting for a write slot on the cell's bank
-    TBL_ST_LINK_RD   = 4'd5,  // waiting for a read slot on a link memory copy
-    TBL_ST_LINK_WAIT = 4'd6,  // the link copy reads the word
-    TBL_ST_LINK_DATA = 4'd7,  // the link word arrives
-    TBL_ST_LINK_WR   = 4'd8,  // waiting for a cycle without an allocator link write
-    TBL_ST_FL_WAIT   = 4'd9,  // waiting for a free-list entry
-    TBL_ST_CELL_REG  = 4'd10  // the row is in the bank's output register
+    TBL_ST_IDLE      = 4'd0,   // waiting for a request
+    TBL_ST_CELL_RD   = 4'd1,   // waiting for a read slot on the cell's bank
+    TBL_ST_CELL_WAIT = 4'd2,   // the bank reads the row
+    TBL_ST_CELL_DATA = 4'd3,   // the row arrives from the bank
+    TBL_ST_CELL_WR   = 4'd4,   // waiting for a write slot on the cell's bank
+    TBL_ST_LINK_RD   = 4'd5,   // waiting for a read slot on a link memory copy
+    TBL_ST_LINK_WAIT = 4'd6,   // the link copy reads the word
+    TBL_ST_LINK_DATA = 4'd7,   // the link word arrives
+    TBL_ST_LINK_WR   = 4'd8,   // waiting for a cycle without an allocator link write
+    TBL_ST_FL_WAIT   = 4'd9,   // waiting for a free-list entry
+    TBL_ST_CELL_REG  = 4'd10,  // the row is in the bank's output register
+    TBL_ST_FL_RET    = 4'd11   // a cell returned to its free list: waiting for the end
   } ita_buf_tbl_state_e;
 
 endpackage

@@ -3,7 +3,9 @@
 // 16c .. 16c+15, byte 0 in bits 7:0). TBL_CELL_LINK: READ/WRITE, index = cell, data = next
 // cell. TBL_FREE_LIST: READ, index bank * ROWS + k = entry k of the bank's free list (rdata
 // bit 32 set when the entry exists), NUM_CELLS + 0 / 1 = free rows of bank 0 / 1, NUM_CELLS +
-// 2 = write stall count. Other ops answer TBL_ERR_OP, indices beyond the table TBL_ERR_RANGE.
+// 2 = write stall count; WRITE of NUM_CELLS + 3 returns the cell wdata (bank in bit 0) to its
+// bank's free list: TBL_OK pushed, TBL_ERR_FULL the cell was free (nothing written). Other ops
+// (a WRITE of another index) answer TBL_ERR_OP, indices beyond the table TBL_ERR_RANGE.
 // Other tables are not answered. Every response carries the request's tag.
 // Slots: every grant is for the next cycle (the memories' pins are registers). A bank access
 // takes a cycle in which the egress side does not read that bank (the allocator is kept off
@@ -18,8 +20,9 @@
 // first. The abort is answered once, TBL_OK with its tag, one cycle after it when nothing was
 // issued, else when the issued read returns; an abort while idle is answered at once.
 // Latency: the response pulse comes four cycles after the grant of the last read, one cycle
-// after a write is presented, one cycle after the request for TBL_FREE_LIST and errors. One
-// access at a time.
+// after a write is presented, one cycle after the request for TBL_FREE_LIST and errors, one
+// cycle after the free list ends a return. One access at a time; a return, once issued to its
+// free list, runs to its end (an abort is answered with its answer).
 module ita_buffer_tbl
   import ita_pkg::*;
   import ita_buffer_pkg::*;
@@ -42,13 +45,13 @@ module ita_buffer_tbl
     output logic         [     ROW_W-1:0] o_bank_addr,
     output logic         [ CELL_BITS-1:0] o_bank_wdata,
     input  logic                          i_bank_grant,
-    input  logic         [ CELL_BITS-1:0] i_bank_rdata   [2],
+    input  logic         [ CELL_BITS-1:0] i_bank_rdata    [2],
     output logic         [           1:0] o_hold,
     // link memory read (copy A or B)
     output logic                          o_link_req,
     output logic         [CELL_IDX_W-1:0] o_link_addr,
     input  logic         [           1:0] i_link_grant,
-    input  logic         [CELL_IDX_W-1:0] i_link_rdata   [2],
+    input  logic         [CELL_IDX_W-1:0] i_link_rdata    [2],
     // link memory write (both copies)
     output logic                          o_link_wr_req,
     output logic         [CELL_IDX_W-1:0] o_link_wr_data,
@@ -58,9 +61,14 @@ module ita_buffer_tbl
     output logic         [     ROW_W-1:0] o_fl_pos,
     input  logic         [           1:0] i_fl_rsp_valid,
     input  logic         [           1:0] i_fl_rsp_live,
-    input  logic         [     ROW_W-1:0] i_fl_rsp_row   [2],
+    input  logic         [     ROW_W-1:0] i_fl_rsp_row    [2],
+    // a cell returned to its bank's free list
+    output logic         [           1:0] o_fl_ret,
+    output logic         [     ROW_W-1:0] o_fl_ret_row,
+    input  logic         [           1:0] i_fl_ret_done,
+    input  logic         [           1:0] i_fl_ret_refused,
     // free cells of each bank, write stall count
-    input  logic         [FREE_CNT_W-1:0] i_free_cnt     [2],
+    input  logic         [FREE_CNT_W-1:0] i_free_cnt      [2],
     input  logic         [          31:0] i_wr_stalls
 );
 
@@ -68,6 +76,7 @@ module ita_buffer_tbl
   localparam int unsigned CHUNK_BITS = 128;
   localparam int unsigned CHUNKS = CELL_BITS / CHUNK_BITS;  // chunks per cell (bank row)
   localparam int unsigned FL_STATUS_WORDS = 3;  // free rows of bank 0, bank 1, stall count
+  localparam int unsigned FL_RET_INDEX = NUM_CELLS + FL_STATUS_WORDS;  // the return (WRITE)
 
   if (!ita_cfg_legal(CFG)) begin : g_check_cfg
     $error("%m: illegal configuration record");
@@ -122,10 +131,15 @@ module ita_buffer_tbl
           end
         end
         default: begin
-          if (i_tbl_req.op != TBL_OP_READ) begin
+          if (!(i_tbl_req.op inside {TBL_OP_READ, TBL_OP_WRITE})) begin
             req_status = TBL_ERR_OP;
-          end else if (req_index >= NUM_CELLS + FL_STATUS_WORDS) begin
+          end else if (req_index > FL_RET_INDEX) begin
             req_status = TBL_ERR_RANGE;
+          end else if ((i_tbl_req.op == TBL_OP_WRITE) != (req_index == FL_RET_INDEX)) begin
+            // Entries and status words are read only; the return is written only.
+            req_status = TBL_ERR_OP;
+          end else if (req_index == FL_RET_INDEX) begin
+            req_state = TBL_ST_FL_RET;
           end else if (req_index < NUM_CELLS) begin
             req_state = TBL_ST_FL_WAIT;
           end
@@ -262,6 +276,15 @@ module ita_buffer_tbl
           end
         end
       end
+      // A return issued to its free list runs to its end; its answer answers an abort.
+      TBL_ST_FL_RET: begin
+        if (i_fl_ret_done[bank_r]) begin
+          st_nxt      = TBL_ST_IDLE;
+          done        = 1'b1;
+          done_status = i_fl_ret_refused[bank_r] ? TBL_ERR_FULL : TBL_OK;
+          if (aborted_r || abort_busy) done_status = TBL_OK;
+        end
+      end
       TBL_ST_LINK_DATA: begin
         st_nxt = TBL_ST_IDLE;
         done   = 1'b1;
@@ -290,7 +313,7 @@ module ita_buffer_tbl
       index_r     <= i_tbl_req.index;
       tag_r       <= i_tbl_req.tag;
       wdata_r     <= i_tbl_req.wdata;
-      bank_r      <= req_cell[0];
+      bank_r      <= (req_state == TBL_ST_FL_RET) ? i_tbl_req.wdata[0] : req_cell[0];
       link_addr_r <= CELL_IDX_W'(req_index);
       slice_r     <= req_chunk;
       addr_r      <= req_cell[CELL_IDX_W-1:1];
@@ -316,10 +339,17 @@ module ita_buffer_tbl
   // A free-list entry read is one pulse to the bank's free list in the request cycle.
   logic fl_go;
 
-  assign fl_go          = !busy && mine && (req_state == TBL_ST_FL_WAIT);
-  assign o_fl_req[0]    = fl_go && !req_index[ROW_W];
-  assign o_fl_req[1]    = fl_go && req_index[ROW_W];
-  assign o_fl_pos       = req_index[ROW_W-1:0];
+  assign fl_go       = !busy && mine && (req_state == TBL_ST_FL_WAIT);
+  assign o_fl_req[0] = fl_go && !req_index[ROW_W];
+  assign o_fl_req[1] = fl_go && req_index[ROW_W];
+  assign o_fl_pos    = req_index[ROW_W-1:0];
+  // A return is one pulse to the cell's bank's free list in the request cycle.
+  logic ret_go;
+
+  assign ret_go         = !busy && mine && (req_state == TBL_ST_FL_RET);
+  assign o_fl_ret[0]    = ret_go && !i_tbl_req.wdata[0];
+  assign o_fl_ret[1]    = ret_go && i_tbl_req.wdata[0];
+  assign o_fl_ret_row   = i_tbl_req.wdata[CELL_IDX_W-1:1];
 
   assign o_link_req     = (st_r == TBL_ST_LINK_RD);
   assign o_link_addr    = link_addr_r;
@@ -418,7 +448,7 @@ module ita_buffer_tbl
   // free-list read waits for its list's slot).
   property p_abort_answered;
     @(posedge i_clk) disable iff (!i_rst_n)
-      abort && (st_r != TBL_ST_FL_WAIT) |-> ##[1:4] o_tbl_rsp.valid;
+      abort && !(st_r inside {TBL_ST_FL_WAIT, TBL_ST_FL_RET}) |-> ##[1:4] o_tbl_rsp.valid;
   endproperty
   a_abort_answered :
   assert property (p_abort_answered)
