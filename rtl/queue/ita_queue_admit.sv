@@ -12,6 +12,10 @@
 //   one add per count and the comparisons. i_charge (J admits and fires) registers the charge
 //   into U, with i_charge_desc for a copy.
 // U: the charge reaches the counters. D (i_dis_valid): a dequeued copy's cells leave them.
+// Table write of a queue's cell count (i_cw_valid, a pulse): held until two cycles in a row
+// without a charge (U) or a discharge, then the queue's count becomes i_cw_cells and its port's
+// and the global count change by the same difference (registered in the cycle before), so the
+// sums stay exact; o_cw_done pulses in the cycle after.
 // Latency: o_admit is combinational from the A registers; counts update one cycle after i_charge
 // and after i_dis_valid. No handshake.
 module ita_queue_admit #(
@@ -46,6 +50,11 @@ module ita_queue_admit #(
     input logic [NQW-1:0] i_dis_qid,
     input logic [ita_pkg::CELL_CNT_W-1:0] i_dis_cells,
     input logic i_dis_copy,  // the dequeued entry returns a copy descriptor
+    // table write of a queue's cell count
+    input logic i_cw_valid,
+    input logic [NQW-1:0] i_cw_qid,
+    input logic [OCC_W-1:0] i_cw_cells,
+    output logic o_cw_done,
     // occupancy
     output logic [OCC_W-1:0] o_q_cells[NQ],
     output logic [OCC_W-1:0] o_used,
@@ -103,10 +112,51 @@ module ita_queue_admit #(
     return count + (add ? OCC_W'(add_cells) : '0) - (sub ? OCC_W'(sub_cells) : '0);
   endfunction
 
+  // Table write: the difference to the queue's count is registered in every cycle while the
+  // write waits, and applied in a cycle that, like the one before it, has no charge and no
+  // discharge, so the registered difference is the count's.
+  logic             cw_pend_r;
+  logic [  NQW-1:0] cw_qid_r;
+  logic [  NAW-1:0] cw_port_r;
+  logic [OCC_W-1:0] cw_cells_r;
+  logic [OCC_W-1:0] cw_diff_r;
+  logic             quiet;  // no charge and no discharge in this cycle
+  logic             quiet_r;
+  logic             cw_apply;
+  logic             cw_done_r;
+
+  assign quiet    = !u_valid_r && !i_dis_valid;
+  assign cw_apply = cw_pend_r && quiet && quiet_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cw_pend_r <= 1'b0;
+      quiet_r   <= 1'b0;
+      cw_done_r <= 1'b0;
+    end else begin
+      cw_pend_r <= i_cw_valid || (cw_pend_r && !cw_apply);
+      quiet_r   <= quiet && !i_cw_valid;
+      cw_done_r <= cw_apply;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_cw_valid) begin
+      cw_qid_r   <= i_cw_qid;
+      cw_port_r  <= NAW'(i_cw_qid >> QPP_LOG2);
+      cw_cells_r <= i_cw_cells;
+    end
+    cw_diff_r <= cw_cells_r - q_cnt_r[cw_qid_r];
+  end
+
+  assign o_cw_done = cw_done_r;
+
   for (genvar q = 0; q < NQ; q++) begin : g_q_cnt
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         q_cnt_r[q] <= '0;
+      end else if (cw_apply && (cw_qid_r == NQW'(q))) begin
+        q_cnt_r[q] <= cw_cells_r;
       end else begin
         q_cnt_r[q] <= updated(
             q_cnt_r[q],
@@ -124,6 +174,8 @@ module ita_queue_admit #(
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         p_cnt_r[p] <= '0;
+      end else if (cw_apply && (cw_port_r == NAW'(p))) begin
+        p_cnt_r[p] <= p_cnt_r[p] + cw_diff_r;
       end else begin
         p_cnt_r[p] <= updated(
             p_cnt_r[p],
@@ -139,6 +191,8 @@ module ita_queue_admit #(
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       g_cnt_r <= '0;
+    end else if (cw_apply) begin
+      g_cnt_r <= g_cnt_r + cw_diff_r;
     end else begin
       g_cnt_r <= updated(g_cnt_r, u_valid_r, u_cells_r, i_dis_valid, i_dis_cells);
     end
@@ -486,6 +540,22 @@ module ita_queue_admit #(
   a_desc_charge :
   assert property (p_desc_charge)
   else $error("%m: descriptor charge of a copy not admitted");
+
+  // A count write is applied only where no charge or discharge changes a count, and comes
+  // alone.
+  property p_cw_quiet;
+    @(posedge i_clk) disable iff (!i_rst_n) cw_apply |-> !u_valid_r && !i_dis_valid;
+  endproperty
+  a_cw_quiet :
+  assert property (p_cw_quiet)
+  else $error("%m: cell-count write applied with a charge or discharge");
+
+  property p_cw_alone;
+    @(posedge i_clk) disable iff (!i_rst_n) i_cw_valid |-> !cw_pend_r;
+  endproperty
+  a_cw_alone :
+  assert property (p_cw_alone)
+  else $error("%m: cell-count write while one waits");
 
   property p_charge_after_load;
     @(posedge i_clk) disable iff (!i_rst_n) i_charge |-> o_admit;

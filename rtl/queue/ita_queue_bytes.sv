@@ -3,6 +3,9 @@
 // Read-modify-write in two stages: R reads the counts of both queues (forwarded from the W
 // stage's results of the previous update) and W writes the sums. When E and D name the same
 // queue in one cycle, R forms the net change and W writes once.
+// A table write (i_t_valid, never with i_e_valid) sets a queue's count through the E port's
+// registers: W writes i_t_bytes, and a D of the same queue in the write's R cycle is dropped
+// (the written value replaces it); updates in later cycles apply to the written value.
 // o_e_count is the count of i_e_qid before this cycle's updates (after every earlier one);
 // o_count gives every queue's registered count.
 // Latency: a count updated in cycle t shows on o_e_count from cycle t + 1 on. No handshake.
@@ -23,6 +26,10 @@ module ita_queue_bytes #(
     input  logic                               i_d_valid,
     input  logic              [       NQW-1:0] i_d_qid,
     input  ita_pkg::ita_len_t                  i_d_len,
+    // table write of a queue's count
+    input  logic                               i_t_valid,
+    input  logic              [       NQW-1:0] i_t_qid,
+    input  logic              [BYTE_CNT_W-1:0] i_t_bytes,
     // every queue's count (registered)
     output logic              [BYTE_CNT_W-1:0] o_count  [NQ]
 );
@@ -37,6 +44,8 @@ module ita_queue_bytes #(
   logic [       NQW-1:0] w_e_qid_r;
   logic [BYTE_CNT_W-1:0] w_e_old_r;
   logic [BYTE_CNT_W-1:0] w_e_add_r;  // E length, or E minus D length on one queue
+  logic                  w_e_set_r;  // the E registers carry a table write
+  logic [BYTE_CNT_W-1:0] w_e_set_val_r;
   logic                  w_d_valid_r;  // D alone on its queue
   logic [       NQW-1:0] w_d_qid_r;
   logic [BYTE_CNT_W-1:0] w_d_old_r;
@@ -45,6 +54,7 @@ module ita_queue_bytes #(
   logic [BYTE_CNT_W-1:0] w_d_new;
   // R stage
   logic                  same_queue;
+  logic [       NQW-1:0] ew_qid;  // the queue of E or of the table write
   logic [BYTE_CNT_W-1:0] e_add;
   logic [BYTE_CNT_W-1:0] d_old;
 
@@ -52,7 +62,7 @@ module ita_queue_bytes #(
   // R stage: read with forwarding from W
   // ------------------------------------------------------------------------------------------
 
-  assign w_e_new = w_e_old_r + w_e_add_r;
+  assign w_e_new = w_e_set_r ? w_e_set_val_r : (w_e_old_r + w_e_add_r);
   assign w_d_new = w_d_old_r - w_d_sub_r;
 
   function automatic logic [BYTE_CNT_W-1:0] forwarded(
@@ -68,13 +78,14 @@ module ita_queue_bytes #(
     return stored;
   endfunction
 
+  assign ew_qid = i_t_valid ? i_t_qid : i_e_qid;
   assign o_e_count = forwarded(
       i_e_qid, count_r[i_e_qid], w_e_valid_r, w_e_qid_r, w_e_new, w_d_valid_r, w_d_qid_r, w_d_new
   );
   assign d_old = forwarded(
       i_d_qid, count_r[i_d_qid], w_e_valid_r, w_e_qid_r, w_e_new, w_d_valid_r, w_d_qid_r, w_d_new
   );
-  assign same_queue = i_e_valid && i_d_valid && (i_e_qid == i_d_qid);
+  assign same_queue = (i_e_valid || i_t_valid) && i_d_valid && (ew_qid == i_d_qid);
   assign e_add = same_queue ? BYTE_CNT_W'(i_e_len) - BYTE_CNT_W'(i_d_len) : BYTE_CNT_W'(i_e_len);
 
   always_ff @(posedge i_clk) begin
@@ -82,16 +93,18 @@ module ita_queue_bytes #(
       w_e_valid_r <= 1'b0;
       w_d_valid_r <= 1'b0;
     end else begin
-      w_e_valid_r <= i_e_valid;
+      w_e_valid_r <= i_e_valid || i_t_valid;
       w_d_valid_r <= i_d_valid && !same_queue;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_e_valid) begin
-      w_e_qid_r <= i_e_qid;
-      w_e_old_r <= o_e_count;
-      w_e_add_r <= e_add;
+    if (i_e_valid || i_t_valid) begin
+      w_e_qid_r     <= ew_qid;
+      w_e_old_r     <= o_e_count;
+      w_e_add_r     <= e_add;
+      w_e_set_r     <= i_t_valid;
+      w_e_set_val_r <= i_t_bytes;
     end
   end
 
@@ -126,6 +139,13 @@ module ita_queue_bytes #(
 
 `ifndef SYNTHESIS
   // A queue never gives out more bytes than it holds, nor holds more than the buffer.
+  property p_t_alone;
+    @(posedge i_clk) disable iff (!i_rst_n) i_t_valid |-> !i_e_valid;
+  endproperty
+  a_t_alone :
+  assert property (p_t_alone)
+  else $error("%m: byte-count write with an enqueue in its cycle");
+
   property p_no_underflow;
     @(posedge i_clk) disable iff (!i_rst_n) w_d_valid_r |-> (w_d_sub_r <= w_d_old_r);
   endproperty

@@ -53,6 +53,9 @@ module ita_queue_lists #(
     // table write of a queue's pointers (a stopped queue, in the slot above)
     input logic i_qptr_wr,
     input ita_queue_pkg::ita_qm_qptr_t i_qptr,
+    // table write of a queue's packet count (a stopped queue, in the slot above)
+    input logic i_cnt_wr,
+    input logic [CNT_W-1:0] i_cnt_pkts,
     // table read of a queue's state (combinational select)
     input logic [NQW-1:0] i_tbl_qid,
     output ita_pkg::ita_entry_t o_tbl_head,
@@ -125,22 +128,24 @@ module ita_queue_lists #(
 
   // A pointer write names the queue of the table access (i_tbl_qid).
   logic [NQ-1:0] qptr_hit;
+  logic [NQ-1:0] cnt_wr_hit;
 
   for (genvar q = 0; q < NQ; q++) begin : g_queue
     logic is0;
     logic is1;
     logic is2;
 
-    assign is0          = (cnt_r[q] == CNT_W'(0));
-    assign is1          = (cnt_r[q] == CNT_W'(1));
-    assign is2          = (cnt_r[q] == CNT_W'(2));
-    assign enq_hit[q]   = i_enq_valid && (i_enq_qid == NQW'(q));
-    assign deq_hit[q]   = i_deq_valid && (i_deq_qid == NQW'(q));
-    assign fetch_hit[q] = f3_valid_r && (f3_qid_r == NQW'(q));
-    assign qptr_hit[q]  = i_qptr_wr && (i_tbl_qid == NQW'(q));
+    assign is0           = (cnt_r[q] == CNT_W'(0));
+    assign is1           = (cnt_r[q] == CNT_W'(1));
+    assign is2           = (cnt_r[q] == CNT_W'(2));
+    assign enq_hit[q]    = i_enq_valid && (i_enq_qid == NQW'(q));
+    assign deq_hit[q]    = i_deq_valid && (i_deq_qid == NQW'(q));
+    assign fetch_hit[q]  = f3_valid_r && (f3_qid_r == NQW'(q));
+    assign qptr_hit[q]   = i_qptr_wr && (i_tbl_qid == NQW'(q));
+    assign cnt_wr_hit[q] = i_cnt_wr && (i_tbl_qid == NQW'(q));
     // Entries left after the dequeue of this cycle, before the enqueue of this cycle.
-    assign left0[q]     = is0 || (is1 && deq_hit[q]);
-    assign left1[q]     = (is1 && !deq_hit[q]) || (is2 && deq_hit[q]);
+    assign left0[q]      = is0 || (is1 && deq_hit[q]);
+    assign left1[q]      = (is1 && !deq_hit[q]) || (is2 && deq_hit[q]);
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
@@ -148,12 +153,19 @@ module ita_queue_lists #(
         nonempty_r[q] <= 1'b0;
         nxt_ok_r[q]   <= 1'b0;
       end else begin
-        if (enq_hit[q] && !deq_hit[q]) begin
+        // A count write comes in a slot: no enqueue or dequeue in its cycle.
+        if (cnt_wr_hit[q]) begin
+          cnt_r[q] <= i_cnt_pkts;
+        end else if (enq_hit[q] && !deq_hit[q]) begin
           cnt_r[q] <= cnt_r[q] + 1'b1;
         end else if (deq_hit[q] && !enq_hit[q]) begin
           cnt_r[q] <= cnt_r[q] - 1'b1;
         end
-        nonempty_r[q] <= enq_hit[q] || !left0[q];
+        if (cnt_wr_hit[q]) begin
+          nonempty_r[q] <= (i_cnt_pkts != '0);
+        end else begin
+          nonempty_r[q] <= enq_hit[q] || !left0[q];
+        end
         // nxt is consumed by a dequeue; it is set again directly by an enqueue behind a single
         // entry, or by the prefetch three cycles after a dequeue that left two or more.
         if (qptr_hit[q]) begin
@@ -539,7 +551,8 @@ module ita_queue_lists #(
 
   property p_tbl_slot;
     @(posedge i_clk) disable iff (!i_rst_n)
-    (i_tbl_valid || i_tbl_wr || i_qptr_wr) |-> !i_deq_valid && !i_enq_valid && !i_info_wr;
+    (i_tbl_valid || i_tbl_wr || i_qptr_wr || i_cnt_wr)
+        |-> !i_deq_valid && !i_enq_valid && !i_info_wr;
   endproperty
   a_tbl_slot :
   assert property (p_tbl_slot)

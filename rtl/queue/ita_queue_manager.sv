@@ -163,6 +163,47 @@ module ita_queue_manager #(
   logic          [       KPW-1:0] cd_desc;
   logic                           cd_exhausted;
 
+  // Table write of a stopped queue's counts: packets in the slot (lists), bytes and cells two
+  // cycles later, where an enqueue of the slot's cycle would reach the byte count (none does:
+  // the slot has no enqueue); the cells then wait in the admission for a quiet cycle.
+  logic                           tbl_cnt_wr;
+  logic          [    PKTS_W-1:0] tbl_cnt_pkts;
+  logic          [   BYTES_W-1:0] tbl_cnt_bytes;
+  logic          [     OCC_W-1:0] tbl_cnt_cells;
+  logic                           tbl_cnt_done;
+  logic                           cnt_w1_valid_r;
+  logic                           cnt_w2_valid_r;
+  logic          [       NQW-1:0] cnt_w1_qid_r;
+  logic          [       NQW-1:0] cnt_w2_qid_r;
+  logic          [   BYTES_W-1:0] cnt_w1_bytes_r;
+  logic          [   BYTES_W-1:0] cnt_w2_bytes_r;
+  logic          [     OCC_W-1:0] cnt_w1_cells_r;
+  logic          [     OCC_W-1:0] cnt_w2_cells_r;
+  logic          [       NQW-1:0] tbl_qid;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cnt_w1_valid_r <= 1'b0;
+      cnt_w2_valid_r <= 1'b0;
+    end else begin
+      cnt_w1_valid_r <= tbl_cnt_wr;
+      cnt_w2_valid_r <= cnt_w1_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (tbl_cnt_wr) begin
+      cnt_w1_qid_r   <= tbl_qid;
+      cnt_w1_bytes_r <= tbl_cnt_bytes;
+      cnt_w1_cells_r <= tbl_cnt_cells;
+    end
+    if (cnt_w1_valid_r) begin
+      cnt_w2_qid_r   <= cnt_w1_qid_r;
+      cnt_w2_bytes_r <= cnt_w1_bytes_r;
+      cnt_w2_cells_r <= cnt_w1_cells_r;
+    end
+  end
+
   ita_queue_admit #(
       .CFG(CFG)
   ) u_admit (
@@ -188,6 +229,10 @@ module ita_queue_manager #(
       .i_dis_qid     (dis_qid),
       .i_dis_cells   (dis_cells),
       .i_dis_copy    (dis_copy),
+      .i_cw_valid    (cnt_w2_valid_r),
+      .i_cw_qid      (cnt_w2_qid_r),
+      .i_cw_cells    (cnt_w2_cells_r),
+      .o_cw_done     (tbl_cnt_done),
       .o_q_cells     (o_q_cells),
       .o_used        (o_adm_used),
       .o_cpu_used    (o_adm_cpu_used)
@@ -503,26 +548,25 @@ module ita_queue_manager #(
   // Queue lists
   // ------------------------------------------------------------------------------------------
 
-  logic                     tbl_go;
-  logic                     tbl_wr;
-  logic                     tbl_qptr_wr;
-  logic                     tbl_go_copy;
-  ita_cell_ptr_t            tbl_go_index;
-  logic           [NQW-1:0] tbl_qid;
-  ita_pkt_info_t            tbl_info;
-  ita_copy_desc_t           tbl_copy;
-  ita_qlink_t               tbl_link;
-  ita_pkt_info_t            tbl_wr_info;
-  ita_copy_desc_t           tbl_wr_copy_info;
-  ita_copy_desc_t           enq_copy;
-  ita_qlink_t               tbl_wr_link;
-  ita_qm_qptr_t             tbl_qptr;
-  ita_entry_t               tbl_head;
-  ita_entry_t               tbl_nxt;
-  logic                     tbl_nxt_ok;
-  ita_entry_t               tbl_tail;
-  ita_qlink_t               tbl_head_pos;
-  ita_qlink_t               tbl_nxt_pos;
+  logic           tbl_go;
+  logic           tbl_wr;
+  logic           tbl_qptr_wr;
+  logic           tbl_go_copy;
+  ita_cell_ptr_t  tbl_go_index;
+  ita_pkt_info_t  tbl_info;
+  ita_copy_desc_t tbl_copy;
+  ita_qlink_t     tbl_link;
+  ita_pkt_info_t  tbl_wr_info;
+  ita_copy_desc_t tbl_wr_copy_info;
+  ita_copy_desc_t enq_copy;
+  ita_qlink_t     tbl_wr_link;
+  ita_qm_qptr_t   tbl_qptr;
+  ita_entry_t     tbl_head;
+  ita_entry_t     tbl_nxt;
+  logic           tbl_nxt_ok;
+  ita_entry_t     tbl_tail;
+  ita_qlink_t     tbl_head_pos;
+  ita_qlink_t     tbl_nxt_pos;
 
   // A copy's descriptor takes the cycle of its enqueue (L stage) as its timestamp: every copy of
   // a packet is enqueued in a cycle of its own.
@@ -556,6 +600,8 @@ module ita_queue_manager #(
       .i_tbl_wr_link     (tbl_wr_link),
       .i_qptr_wr         (tbl_qptr_wr),
       .i_qptr            (tbl_qptr),
+      .i_cnt_wr          (tbl_cnt_wr),
+      .i_cnt_pkts        (tbl_cnt_pkts),
       .i_tbl_qid         (tbl_qid),
       .o_tbl_head        (tbl_head),
       .o_tbl_nxt         (tbl_nxt),
@@ -652,6 +698,9 @@ module ita_queue_manager #(
       .i_d_valid(l_out_valid),
       .i_d_qid  (l_out.qid[NQW-1:0]),
       .i_d_len  (l_out.frame_len),
+      .i_t_valid(cnt_w2_valid_r),
+      .i_t_qid  (cnt_w2_qid_r),
+      .i_t_bytes(cnt_w2_bytes_r),
       .o_count  (o_q_bytes)
   );
 
@@ -670,6 +719,11 @@ module ita_queue_manager #(
       .o_go          (tbl_go),
       .o_wr          (tbl_wr),
       .o_qptr_wr     (tbl_qptr_wr),
+      .o_cnt_wr      (tbl_cnt_wr),
+      .o_cnt_pkts    (tbl_cnt_pkts),
+      .o_cnt_bytes   (tbl_cnt_bytes),
+      .o_cnt_cells   (tbl_cnt_cells),
+      .i_cnt_done    (tbl_cnt_done),
       .o_wr_info     (tbl_wr_info),
       .o_wr_copy_info(tbl_wr_copy_info),
       .o_wr_link     (tbl_wr_link),

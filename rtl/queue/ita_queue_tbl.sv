@@ -1,8 +1,10 @@
 // ita_queue_tbl: table access of the queue manager (TBL_QUEUE, TBL_DESC).
 // Checks a new access (op and index; anything else is answered with its error). TBL_QUEUE
-// index q reads the queue's registered state and counts in the cycle after the request; index
-// QPTR_INDEX_BASE + q reads the pointer view at once and writes it (only while the queue is
-// stopped and no flush runs on it, else TBL_ERR_OP) in a slot. TBL_DESC writes like it reads.
+// index q reads the queue's registered state and counts in the cycle after the request and
+// writes the counts (packets in the slot, o_cnt_wr; bytes and cells after it, answered with
+// i_cnt_done); index QPTR_INDEX_BASE + q reads the pointer view at once and writes it in a
+// slot. Both writes only while the queue is stopped and no flush runs on it, else
+// TBL_ERR_BUSY. TBL_DESC writes like it reads.
 // A slot is a cycle without a dequeue request, an enqueue or an info write (i_slot_busy low):
 // TBL_DESC reads the info RAM (head cell index) or the copy RAM (index 0x10000 + copy
 // descriptor) with the entry's link word through the dequeue path of the lists (data three
@@ -32,6 +34,11 @@ module ita_queue_tbl #(
     output logic o_go,  // RAM read in the lists now
     output logic o_wr,  // RAM write in the lists now
     output logic o_qptr_wr,  // pointer write of o_qid now
+    output logic o_cnt_wr,  // count write of o_qid now
+    output logic [PKTS_W-1:0] o_cnt_pkts,
+    output logic [BYTES_W-1:0] o_cnt_bytes,
+    output logic [OCC_W-1:0] o_cnt_cells,
+    input logic i_cnt_done,  // the byte and cell counts are written
     output ita_pkg::ita_pkt_info_t o_wr_info,
     output ita_pkg::ita_copy_desc_t o_wr_copy_info,
     output ita_pkg::ita_qlink_t o_wr_link,
@@ -107,12 +114,13 @@ module ita_queue_tbl #(
   logic            [  TBL_TAG_W-1:0] tag_r;
   logic            [ TBL_DATA_W-1:0] rdata;
   logic                              answer;
+  logic                              cnt_wait_r;  // a count write waits for i_cnt_done
 
   assign tbl_mine = i_tbl_req.valid
                   && ((i_tbl_req.table_id == TBL_QUEUE) || (i_tbl_req.table_id == TBL_DESC));
   assign tbl_abort = tbl_mine && (i_tbl_req.op == TBL_OP_ABORT);
-  assign abort_due = tbl_abort && (o_go || o_wr || o_qptr_wr || (stage_r != '0) || queue_r
-                                   || qptr_r || err_r || rsp_r.valid);
+  assign abort_due = tbl_abort && (o_go || o_wr || o_qptr_wr || o_cnt_wr || (stage_r != '0)
+                                   || cnt_wait_r || queue_r || qptr_r || err_r || rsp_r.valid);
   assign take = tbl_mine && !abort_due;
 
   // ------------------------------------------------------------------------------------------
@@ -122,7 +130,12 @@ module ita_queue_tbl #(
   assign is_qptr = (i_tbl_req.table_id == TBL_QUEUE) && (32'(i_tbl_req.index) >= QPTR_INDEX_BASE);
   assign qptr_qid = NQW'(32'(i_tbl_req.index) - QPTR_INDEX_BASE);
 
-  // A pointer write needs a stopped queue that is not being flushed (no dequeue walks it).
+  // A pointer or count write needs a stopped queue that is not being flushed (no dequeue
+  // walks it).
+  logic [NQW-1:0] wr_qid;
+
+  assign wr_qid = is_qptr ? qptr_qid : NQW'(i_tbl_req.index);
+
   always_comb begin
     check = TBL_OK;
     if ((i_tbl_req.op != TBL_OP_READ) && (i_tbl_req.op != TBL_OP_WRITE)) begin
@@ -132,9 +145,9 @@ module ita_queue_tbl #(
       begin
         check = TBL_ERR_RANGE;
       end else if ((i_tbl_req.op == TBL_OP_WRITE) &&
-                   (!is_qptr || !i_q_stop[qptr_qid] || (i_flush_busy && (i_flush_qid == qptr_qid))))
+                   (!i_q_stop[wr_qid] || (i_flush_busy && (i_flush_qid == wr_qid))))
       begin
-        check = TBL_ERR_OP;
+        check = TBL_ERR_BUSY;
       end
     end else if (i_tbl_req.index[TBL_DESC_COPY_BIT]) begin
       if ((32'(i_tbl_req.index) & ~(32'(1) << TBL_DESC_COPY_BIT)) >= NCD) begin
@@ -152,7 +165,11 @@ module ita_queue_tbl #(
 
   assign o_go           = pend_r && !i_slot_busy && desc_r && !write_r;
   assign o_wr           = pend_r && !i_slot_busy && desc_r && write_r;
-  assign o_qptr_wr      = pend_r && !i_slot_busy && !desc_r;
+  assign o_qptr_wr      = pend_r && !i_slot_busy && !desc_r && qptr_sel_r;
+  assign o_cnt_wr       = pend_r && !i_slot_busy && !desc_r && !qptr_sel_r;
+  assign o_cnt_bytes    = BYTES_W'(wdata_r[63:32]);
+  assign o_cnt_pkts     = PKTS_W'(wdata_r[79:64]);
+  assign o_cnt_cells    = OCC_W'(wdata_r[99:80]);
   assign o_go_copy      = copy_r;
   assign o_go_index     = CELL_PTR_W'(index_r);
   assign o_qid          = qptr_sel_r ? NQW'(32'(index_r) - QPTR_INDEX_BASE) : NQW'(index_r);
@@ -163,20 +180,23 @@ module ita_queue_tbl #(
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      pend_r  <= 1'b0;
-      queue_r <= 1'b0;
-      err_r   <= 1'b0;
-      stage_r <= '0;
+      pend_r     <= 1'b0;
+      cnt_wait_r <= 1'b0;
+      queue_r    <= 1'b0;
+      err_r      <= 1'b0;
+      stage_r    <= '0;
     end else begin
       if (take) begin
         pend_r <= (check == TBL_OK)
                && ((i_tbl_req.table_id == TBL_DESC) || (i_tbl_req.op == TBL_OP_WRITE));
-      end else if (o_go || o_wr || o_qptr_wr) begin
+      end else if (o_go || o_wr || o_qptr_wr || o_cnt_wr) begin
         pend_r <= 1'b0;
       end
-      queue_r <= take && (check == TBL_OK) && (i_tbl_req.table_id == TBL_QUEUE) && !is_qptr;
-      qptr_r  <= take && (check == TBL_OK) && is_qptr && (i_tbl_req.op == TBL_OP_READ);
-      err_r   <= take && (check != TBL_OK);
+      cnt_wait_r <= o_cnt_wr || (cnt_wait_r && !i_cnt_done);
+      queue_r <= take && (check == TBL_OK) && (i_tbl_req.table_id == TBL_QUEUE) && !is_qptr
+              && (i_tbl_req.op == TBL_OP_READ);
+      qptr_r <= take && (check == TBL_OK) && is_qptr && (i_tbl_req.op == TBL_OP_READ);
+      err_r <= take && (check != TBL_OK);
       stage_r <= {stage_r[TBL_STAGES-2:0], o_go || o_wr || o_qptr_wr};
     end
   end
@@ -227,7 +247,7 @@ module ita_queue_tbl #(
     end
   end
 
-  assign answer = err_r || queue_r || qptr_r || stage_r[TBL_STAGES-1];
+  assign answer = err_r || queue_r || qptr_r || stage_r[TBL_STAGES-1] || (cnt_wait_r && i_cnt_done);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -259,14 +279,16 @@ module ita_queue_tbl #(
   // One access outstanding: a new one arrives only after the last was answered.
   property p_one_outstanding;
     @(posedge i_clk) disable iff (!i_rst_n)
-    tbl_mine && !tbl_abort |-> !pend_r && !queue_r && !qptr_r && (stage_r == '0) && !err_r;
+    tbl_mine && !tbl_abort |-> !pend_r && !queue_r && !qptr_r && (stage_r == '0) && !err_r
+                               && !cnt_wait_r;
   endproperty
   a_one_outstanding :
   assert property (p_one_outstanding)
   else $error("%m: table access while another is outstanding");
 
   property p_slot_idle;
-    @(posedge i_clk) disable iff (!i_rst_n) (o_go || o_wr || o_qptr_wr) |-> !i_slot_busy;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    (o_go || o_wr || o_qptr_wr || o_cnt_wr) |-> !i_slot_busy;
   endproperty
   a_slot_idle :
   assert property (p_slot_idle)
