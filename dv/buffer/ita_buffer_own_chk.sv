@@ -9,7 +9,9 @@
 // Packet life, on the unit's ports (interfaces chapter, "Reference counts"): a stored record
 // names a head cell that no live packet holds; a reference set names a stored packet that has
 // had none, with its cell count; a done or a release names a packet with copies left, with
-// its cell count, and comes at the earliest in the cycle after its reference set.
+// its cell count (the count software gave it, when a test rewrote it: ita_buffer_own_pkg), and
+// comes at the earliest in the cycle after its reference set. A free list's push of a table
+// return (ret_push) is a return like the walker's: only of an allocated cell.
 // Measured for the testbench: cycles with an allocation, with both banks possible, the
 // preference checks passed, and the largest difference between the banks' free counts.
 module ita_buffer_own_chk #(
@@ -26,6 +28,9 @@ module ita_buffer_own_chk #(
     input logic [1:0] blocked,  // bank read or held this cycle
     input logic push,  // a cell returned to its free list
     input logic [ROW_W:0] push_cell,  // the returned cell (bank in bit 0)
+    input logic [1:0] ret_push,  // a table return pushed into bank b's free list
+    input logic [ROW_W-1:0] ret_row0,  // its row, bank 0
+    input logic [ROW_W-1:0] ret_row1,  // its row, bank 1
     input logic [FREE_CNT_W-1:0] free_count0,  // bank 0's free count (registered)
     input logic [FREE_CNT_W-1:0] free_count1,  // bank 1's free count (registered)
     input logic stored,  // stored record taken (o_pkt_valid, i_pkt_ready)
@@ -58,23 +63,27 @@ module ita_buffer_own_chk #(
 
   function automatic void decrement(ita_pkg::ita_tx_done_t d, string what);
     int unsigned h;
+    int unsigned cells;
     h = int'(d.head_cell);
     if (!life.exists(h) || life[h] != 2) begin
       report($sformatf("%s for head cell %0d, which holds no referenced packet", what, h));
       return;
     end
-    if (life_cells[h] != int'(d.cell_count)) begin
+    cells = life_cells[h];
+    if (ita_buffer_own_pkg::ita_buffer_own_adj::cells.exists(h)) begin
+      cells = ita_buffer_own_pkg::ita_buffer_own_adj::cells[h];
+    end
+    if (cells != int'(d.cell_count)) begin
       report($sformatf(
-             "%s for head cell %0d with %0d cells, the packet has %0d",
-             what,
-             h,
-             d.cell_count,
-             life_cells[h]
+             "%s for head cell %0d with %0d cells, the packet has %0d", what, h, d.cell_count, cells
              ));
     end
     n_decrements++;
     life_left[h]--;
-    if (life_left[h] == 0) life.delete(h);
+    if (life_left[h] == 0) begin
+      life.delete(h);
+      ita_buffer_own_pkg::ita_buffer_own_adj::cells.delete(h);
+    end
   endfunction
 
   // The checks start after the first reset: from a random initial state the synchronized reset
@@ -165,11 +174,20 @@ module ita_buffer_own_chk #(
           if (blocked[b]) report($sformatf("cell allocated in blocked bank %0d", b));
         end
       end
-      // Return.
+      // Returns: the walker's, and table returns pushed by the free lists.
       if (push) begin
         if (!owned[push_cell]) report($sformatf("cell %0d returned while free", push_cell));
         owned[push_cell] = 1'b0;
         n_owned--;
+      end
+      for (int b = 0; b < 2; b++) begin
+        if (ret_push[b]) begin
+          int unsigned c;
+          c = ((b == 0) ? int'(ret_row0) : int'(ret_row1)) * 2 + b;
+          if (!owned[c]) report($sformatf("cell %0d returned through the table while free", c));
+          owned[c] = 1'b0;
+          n_owned--;
+        end
       end
       imb = (free_count0 > free_count1) ? free_count0 - free_count1 : free_count1 - free_count0;
       if (imb > max_imbalance) max_imbalance = imb;

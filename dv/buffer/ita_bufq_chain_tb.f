@@ -6,6 +6,7 @@ rtl/pkg/ita_pkg.sv
 +incdir+dv/buffer
 dv/buffer/ita_bufq_if.sv
 dv/buffer/ita_bufq_env_pkg.sv
+dv/buffer/ita_buffer_own_pkg.sv
 dv/buffer/ita_buffer_own_chk.sv
 dv/buffer/ita_buffer_own_chk_bind.sv
 dv/buffer/ita_bufq_chain_tb.sv

@@ -14,6 +14,13 @@
 // request and never writing in
 // it (a write goes to the other bank), and o_free_cells back to every cell of the buffer
 // after each phase, including phases with aborts and with buffer exhaustion mid-packet.
+// Free-list returns (buffer manager chapter, "Returning a cell to its free list"): in one
+// phase the egress side leaks the last cell of packets on purpose (a done with one cell less);
+// the bench then returns each leaked cell through TBL_FREE_LIST (index NUM_CELLS + 3) while
+// random traffic runs, expecting TBL_OK, and at once again, expecting TBL_ERR_FULL (the cell is
+// free now); with the buffer quiet it returns cells that are free (never used or on a list),
+// expecting TBL_ERR_FULL, and reads a returned cell back as the last entry of its bank's list.
+// The free count is back to every cell only if every leaked cell was returned exactly once.
 // The queue manager is not part of this bench (its decision join needs the resolver records).
 // Configuration: parameter CONFIG_SEL (0 Edge-switch, 1 Lab-min). Plusargs: +SEED=<n> (else
 // +verilator+seed+<n>), +test_name=<name> (the verdict line: PASS <name> / FAIL <name>: ...).
@@ -384,13 +391,15 @@ module ita_bufq_tb #(
     ita_cell_ptr_t     ptr;
     logic [PORT_W-1:0] tag;
   } rd_t;
-  rd_t          rd_q              [        $];
-  ita_tx_done_t done_q            [        $];
-  int unsigned  n_reads = 0;
-  int unsigned  n_copies_read = 0;
-  int unsigned  rd_idle_pct = 0;
-  bit           cell_owner_valid  [NUM_CELLS];
-  int unsigned  cell_owner        [NUM_CELLS];
+  rd_t           rd_q                                                         [        $];
+  ita_tx_done_t  done_q                                                       [        $];
+  int unsigned   n_reads = 0;
+  int unsigned   n_copies_read = 0;
+  int unsigned   rd_idle_pct = 0;
+  bit            cell_owner_valid                                             [NUM_CELLS];
+  int unsigned   cell_owner                                                   [NUM_CELLS];
+  bit            leak_on = 1'b0;  // leak the last cell of single-copy packets
+  ita_cell_ptr_t leaked                                                       [        $];
 
   // Issue: one read per cycle from the next slot that can issue.
   always @(negedge clk) begin
@@ -512,7 +521,13 @@ module ita_bufq_tb #(
             // Copy complete.
             f.copies_done++;
             n_copies_read++;
-            done_q.push_back('{f.rec.head_cell, f.rec.cell_count});
+            if (leak_on && f.copies == 1 && f.rec.cell_count >= 2) begin
+              // The last cell is left out of the done: it stays allocated with no owner.
+              done_q.push_back('{f.rec.head_cell, f.rec.cell_count - 1'b1});
+              leaked.push_back(f.cells[$]);
+            end else begin
+              done_q.push_back('{f.rec.head_cell, f.rec.cell_count});
+            end
             if (f.copies_done == f.copies) begin
               foreach (f.cells[i]) cell_owner_valid[f.cells[i]] = 1'b0;
               live_cells -= f.rec.cell_count;
@@ -624,6 +639,158 @@ module ita_bufq_tb #(
     wait_quiet("after reset under traffic", 50000);
   endtask
 
+  // ------------------------------------------------------------------------------------------
+  // Table access and free-list returns
+  // ------------------------------------------------------------------------------------------
+
+  localparam int unsigned ROWS = NUM_CELLS / 2;
+  localparam int unsigned FL_RET_INDEX = NUM_CELLS + 3;
+  localparam int unsigned ROWS_W = $clog2(ROWS);
+  logic [TBL_TAG_W-1:0] tbl_tag = '0;
+
+  task automatic tbl_access(ita_table_e t, ita_tbl_op_e op, int unsigned index,
+                            logic [TBL_DATA_W-1:0] wdata, output ita_tbl_status_e st,
+                            output logic [TBL_DATA_W-1:0] rdata);
+    int unsigned n;
+    tbl_tag++;
+    @(negedge clk);
+    tbl_req <= '{
+        valid: 1'b1,
+        tag: tbl_tag,
+        table_id: t,
+        op: op,
+        index: TBL_INDEX_W'(index),
+        wdata: wdata
+    };
+    @(negedge clk);
+    tbl_req <= '0;
+    n = 0;
+    while (!(tbl_rsp.valid && tbl_rsp.tag == tbl_tag) && n < 2000) begin
+      @(posedge clk);
+      #1;
+      n++;
+    end
+    if (n >= 2000)
+      fail($sformatf("table access %s %s %0d not answered", t.name(), op.name(), index));
+    st    = tbl_rsp.status;
+    rdata = tbl_rsp.rdata;
+    // The next request comes after the response cycle (as from the control unit).
+    @(posedge clk);
+  endtask
+
+  task automatic expect_ret(ita_cell_ptr_t c, ita_tbl_status_e exp, string why);
+    ita_tbl_status_e                  st;
+    logic            [TBL_DATA_W-1:0] d;
+    tbl_access(TBL_FREE_LIST, TBL_OP_WRITE, FL_RET_INDEX, TBL_DATA_W'(c), st, d);
+    if (st != exp)
+      fail($sformatf("return of cell %0d (%s): %s, expected %s", c, why, st.name(), exp.name()));
+  endtask
+
+  int unsigned n_returned = 0;
+  int unsigned n_refused = 0;
+
+  // Leaks the last cell of single-copy packets during random traffic, then returns every
+  // leaked cell (and each once more) while more traffic runs.
+  task automatic phase_free_list_returns();
+    ita_tbl_status_e                  st;
+    logic            [TBL_DATA_W-1:0] d;
+    int unsigned                      n_leaked;
+    // Operations and indices: entries and status words are read only, the return write only.
+    tbl_access(TBL_FREE_LIST, TBL_OP_READ, FL_RET_INDEX, '0, st, d);
+    if (st != TBL_ERR_OP) fail($sformatf("read of the return index: %s", st.name()));
+    tbl_access(TBL_FREE_LIST, TBL_OP_WRITE, 0, '0, st, d);
+    if (st != TBL_ERR_OP) fail($sformatf("write of a free-list entry: %s", st.name()));
+    tbl_access(TBL_FREE_LIST, TBL_OP_WRITE, NUM_CELLS, '0, st, d);
+    if (st != TBL_ERR_OP) fail($sformatf("write of a status word: %s", st.name()));
+    tbl_access(TBL_FREE_LIST, TBL_OP_WRITE, FL_RET_INDEX + 1, '0, st, d);
+    if (st != TBL_ERR_RANGE) fail($sformatf("write past the table: %s", st.name()));
+    // Every cell is free now: returns of free cells (never used or listed) are refused.
+    for (int unsigned i = 0; i < 16; i++) begin
+      expect_ret(ita_cell_ptr_t'($urandom_range(NUM_CELLS - 1)), TBL_ERR_FULL, "free, idle");
+      n_refused++;
+    end
+    expect_ret(ita_cell_ptr_t'(NUM_CELLS - 1), TBL_ERR_FULL, "free, idle");
+    if (free_cells != (CELL_PTR_W + 1)'(NUM_CELLS)) fail("a refused return changed the free count");
+    leak_on = 1'b1;
+    phase_random_no_wait((CONFIG_SEL == 0) ? 200 : 100);
+    wait_sent(100000);
+    leak_on  = 1'b0;
+    n_leaked = leaked.size();
+    $display("free-list returns: %0d cells leaked, %0d free", n_leaked, free_cells);
+    if (n_leaked < 10) fail($sformatf("only %0d cells leaked", n_leaked));
+    // Returns while traffic runs: each leaked cell once (accepted) and again (refused).
+    fork
+      phase_random_no_wait((CONFIG_SEL == 0) ? 300 : 150);
+      begin
+        while (leaked.size() != 0) begin
+          ita_cell_ptr_t c;
+          c = leaked.pop_front();
+          repeat ($urandom_range(0, 20)) @(posedge clk);
+          expect_ret(c, TBL_OK, "leaked");
+          n_returned++;
+          // Now at the tail of its bank's list: free for at least as many pops as the bank
+          // has free rows, far more than the next access takes.
+          if (bank_free[c[0]] > 32) begin
+            expect_ret(c, TBL_ERR_FULL, "just returned");
+            n_refused++;
+          end
+        end
+      end
+    join
+    wait_quiet("free-list returns under traffic", 200000);
+    // Quiet again: a leak and its return, read back as the last entry of its bank's list.
+    leak_on = 1'b1;
+    while (leaked.size() == 0) phase_random_no_wait(4);
+    wait_sent(100000);
+    leak_on = 1'b0;
+    begin
+      ita_cell_ptr_t                  c;
+      logic          [TBL_DATA_W-1:0] cnt;
+      repeat (200) @(posedge clk);
+      while (leaked.size() != 0) begin
+        c = leaked.pop_front();
+        expect_ret(c, TBL_OK, "leaked, idle");
+        n_returned++;
+      end
+      tbl_access(TBL_FREE_LIST, TBL_OP_READ, NUM_CELLS + c[0], '0, st, cnt);
+      tbl_access(TBL_FREE_LIST, TBL_OP_READ, c[0] * ROWS + int'(cnt[31:0]) - 1, '0, st, d);
+      if (st != TBL_OK || !d[32] || d[ROWS_W-1:0] != c[CELL_PTR_W-1:1])
+        fail($sformatf(
+             "returned cell %0d: last entry of bank %0d reads row %0d (listed %0d)",
+             c,
+             c[0],
+             d[ROWS_W-1:0],
+             d[32]
+             ));
+    end
+    wait_quiet("free-list returns", 20000);
+    $display("free-list returns: %0d accepted, %0d refused", n_returned, n_refused);
+  endtask
+
+  task automatic phase_random_no_wait(int unsigned n);
+    for (int unsigned i = 0; i < n; i++) begin
+      int unsigned len;
+      len = ($urandom_range(3) == 0) ? $urandom_range(FRAME_MIN_BYTES, 128) :
+          $urandom_range(FRAME_MIN_BYTES, 1518);
+      add_frame(new_frame(len, 0));
+    end
+    drive_words();
+  endtask
+
+  // Every packet sent has been read and its done issued.
+  task automatic wait_sent(int unsigned limit);
+    int unsigned n;
+    n = 0;
+    while ((sent.size() != 0 || to_refset.size() != 0 || to_read.size() != 0 ||
+            done_q.size() != 0 || rd_q.size() != 0 || slots[0].busy || slots[1].busy ||
+            slots[2].busy || slots[3].busy) && n < limit) begin
+      @(posedge clk);
+      n++;
+    end
+    if (n >= limit) fail("packets still in flight");
+    repeat (100) @(posedge clk);
+  endtask
+
   initial begin
     int seed;
     // +test_name=<name> and the seed (+verilator+seed+<n> from the test list, +SEED=<n>).
@@ -656,6 +823,7 @@ module ita_bufq_tb #(
     phase_random("random frames after exhaustion", 100, 10);
     phase_reset_under_traffic();
     phase_random("random frames after reset", 100, 10);
+    phase_free_list_returns();
     $display("records %0d: RX_ERROR aborts %0d (%0d with cells), BUFFER_FULL %0d,", n_stored,
              n_err_abort, n_err_abort_cells, n_full_abort);
     $display("ABORT_EXHAUSTED %0d; copies read %0d, cell words read %0d, read+write cycles %0d",
