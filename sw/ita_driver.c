@@ -482,6 +482,48 @@ int ita_queue_state(const ita_dev_t *dev, unsigned qid, ita_queue_state_t *state
     return rc;
 }
 
+int ita_queue_set_counts(const ita_dev_t *dev, unsigned qid, uint32_t packets, uint32_t bytes,
+                         uint32_t cells, ita_tbl_status_t *status)
+{
+    ita_tbl_result_t result;
+    uint32_t w[4] = {0, 0, 0, 0};
+    int rc;
+    w[1] = bytes;
+    w[2] = (packets << ITA_TABLES__QUEUE__W2__PACKETS_bp) & ITA_TABLES__QUEUE__W2__PACKETS_bm;
+    w[2] |= (cells << ITA_TABLES__QUEUE__W2__CELLS_LO_bp) & ITA_TABLES__QUEUE__W2__CELLS_LO_bm;
+    w[3] = (cells >> ITA_TABLES__QUEUE__W2__CELLS_LO_bw) & ITA_TABLES__QUEUE__W3__CELLS_HI_bm;
+    rc = ita_tbl_access(dev, ITA_TBL_QUEUE, ITA_OP_WRITE, qid, w, 4, 0, &result);
+    if (status != NULL) {
+        *status = result.status;
+    }
+    return rc;
+}
+
+/* Status words of TBL_FREE_LIST before the return word (free rows of each bank, stalls). */
+#define ITA_FREE_LIST_STATUS_WORDS 3u
+#define ITA_CELL_BYTES 64u
+
+int ita_free_list_return(const ita_dev_t *dev, uint32_t cell, ita_tbl_status_t *status)
+{
+    ita_tbl_result_t result;
+    uint32_t w[4] = {0, 0, 0, 0};
+    uint32_t buffer_bytes = 0;
+    int rc;
+    rc = ita_reg_read(dev, REG(CFG_BUFFER), &buffer_bytes);
+    if (rc != ITA_OK) {
+        return rc;
+    }
+    w[0] = (cell << ITA_TABLES__FREE_LIST_RETURN__W0__CELL_bp) &
+           ITA_TABLES__FREE_LIST_RETURN__W0__CELL_bm;
+    rc = ita_tbl_access(dev, ITA_TBL_FREE_LIST, ITA_OP_WRITE,
+                        buffer_bytes / ITA_CELL_BYTES + ITA_FREE_LIST_STATUS_WORDS, w, 1, 0,
+                        &result);
+    if (status != NULL) {
+        *status = result.status;
+    }
+    return rc;
+}
+
 int ita_irq_enable(const ita_dev_t *dev, uint32_t mask)
 {
     return ita_reg_write(dev, REG(IRQ_ENABLE), mask & ITA_IRQ_ALL);

@@ -72,7 +72,8 @@ const char *ita_strerror(int rc);
 /* Tables (the package's ita_table_e). Read-only, and stay so (register reference, "Table data
  * layouts"): ITA_TBL_CAPTURE and ITA_TBL_TRACE (records of what the block saw and decided),
  * ITA_TBL_SNAPSHOT (the counters at the snapshot point), ITA_TBL_WATERMARK (a read is its
- * clear). Read-only in this release: ITA_TBL_COUNTER, ITA_TBL_HIST, ITA_TBL_FREE_LIST. */
+ * clear). ITA_TBL_FREE_LIST: its entries and status words are read only; a cell goes back
+ * onto its list by ita_free_list_return. */
 typedef enum {
     ITA_TBL_PORT_CFG = 0,
     ITA_TBL_MAC = 1,
@@ -384,6 +385,15 @@ typedef struct {
 } ita_queue_state_t;
 int ita_queue_state(const ita_dev_t *dev, unsigned qid, ita_queue_state_t *state,
                     ita_tbl_status_t *status);
+/* Writes the packet, byte and cell counts of a stopped queue (TBL_QUEUE index qid; the head,
+ * tail and second entries are not written). *status is TBL_ERR_BUSY (and the return code
+ * SLVERR) when the queue is not stopped or is being flushed. */
+int ita_queue_set_counts(const ita_dev_t *dev, unsigned qid, uint32_t packets, uint32_t bytes,
+                         uint32_t cells, ita_tbl_status_t *status);
+/* Returns a leaked cell (bank in bit 0) to its bank's free list (TBL_FREE_LIST index
+ * NUM_CELLS + 3, NUM_CELLS from CFG_BUFFER). *status is TBL_OK when the cell was pushed,
+ * TBL_ERR_FULL when it was free already and nothing was written. */
+int ita_free_list_return(const ita_dev_t *dev, uint32_t cell, ita_tbl_status_t *status);
 /* Header parser: the policy for a routed frame past the parse depth (PARSE_CTRL.depth_drop):
  * drop nonzero drops it (DROP_PARSE_DEPTH), zero traps it to the CPU port. */
 int ita_parse_depth_policy(const ita_dev_t *dev, int drop);

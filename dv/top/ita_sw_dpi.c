@@ -96,7 +96,10 @@ enum {
     SW_LAG_DISABLE = 76,
     /* Packet editor, every port (from 77). */
     SW_EDIT_CTRL = 77,
-    SW_EDIT_CTRL_GET = 78
+    SW_EDIT_CTRL_GET = 78,
+    /* Table repair (from 79). */
+    SW_QUEUE_SET_COUNTS = 79,
+    SW_FREE_LIST_RETURN = 80
 };
 
 /* Mailbox states. */
@@ -398,6 +401,20 @@ static void sw_scenario_call(void)
         int uniform = 0;
         sw_rc = ita_edit_ctrl_get(&sw_dev, &uniform);
         sw_out[0] = (uint32_t)uniform;
+        break;
+    }
+    /* a0 qid, a1 packets, a2 bytes, a3 cells -> out0 status; a0 cell -> out0 status. */
+    case SW_QUEUE_SET_COUNTS: {
+        ita_tbl_status_t st = ITA_TBL_OK;
+        sw_rc = ita_queue_set_counts(&sw_dev, (unsigned)sw_arg[0], (uint32_t)sw_arg[1],
+                                     (uint32_t)sw_arg[2], (uint32_t)sw_arg[3], &st);
+        sw_out[0] = (uint32_t)st;
+        break;
+    }
+    case SW_FREE_LIST_RETURN: {
+        ita_tbl_status_t st = ITA_TBL_OK;
+        sw_rc = ita_free_list_return(&sw_dev, (uint32_t)sw_arg[0], &st);
+        sw_out[0] = (uint32_t)st;
         break;
     }
     default:

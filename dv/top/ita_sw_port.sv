@@ -101,6 +101,9 @@ class ita_sw_port;
   // Packet editor, every port.
   localparam int SW_EDIT_CTRL = 77;
   localparam int SW_EDIT_CTRL_GET = 78;
+  // Table repair.
+  localparam int SW_QUEUE_SET_COUNTS = 79;
+  localparam int SW_FREE_LIST_RETURN = 80;
   // Driver return code of success (ita_driver.h).
   localparam int ITA_OK = 0;
 
