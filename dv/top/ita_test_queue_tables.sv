@@ -1,18 +1,18 @@
 // ita_test_queue_tables: the queue manager's tables and the stop-and-flush command through
-// AXI4-Lite (queue manager chapter, "Table access" and "Stop and flush"), against the model.
-// Idle: every queue reads empty; an index past TBL_QUEUE, TBL_DESC or the pointer view answers
-// TBL_ERR_RANGE, a write of the queue view or of the pointers of a running queue TBL_ERR_OP, a
+// AXI4-Lite (queue manager chapter, "Table access" and "Stop and flush"), against the model. Idle:
+// every queue reads empty; an index past TBL_QUEUE, TBL_DESC or the pointer view answers
+// TBL_ERR_RANGE, a write of the queue view or of the pointers of a running queue TBL_ERR_BUSY, a
 // flush of a running queue is refused. Then the queues of port 1 are stopped and frames of one
-// ingress port (0) are sent to its stations: each stopped queue must hold the packets, bytes
-// and cells of the frames the model sends to it, in the model's order: the busiest queue is
-// walked through its pointer view and the link words (TBL_DESC), each entry's frame length
-// and ingress port read from its information. A TBL_DESC write is read back. The first two
-// entries of the busiest queue are swapped by a pointer write and a link write (the
-// scoreboard's expectations swapped the same way); every other stopped queue is flushed: the
-// packets released equal the model's, the queue reads empty, IRQ_RAW.queue_flush is set and
-// cleared. The queues restart, random traffic runs on every port while TBL_QUEUE and TBL_DESC
-// are read (every access answered TBL_OK), and after the drain the counters (flushed frames
-// counted as DROP_QUEUE_FLUSH drops of their queue) and FREE_CELLS match the model.
+// ingress port (0) are sent to its stations: each stopped queue must hold the packets, bytes and
+// cells of the frames the model sends to it, in the model's order: the busiest queue is walked
+// through its pointer view and the link words (TBL_DESC), each entry's frame length and ingress
+// port read from its information. A TBL_DESC write is read back. The first two entries of the
+// busiest queue are swapped by a pointer write and a link write (the scoreboard's expectations
+// swapped the same way); every other stopped queue is flushed: the packets released equal the
+// model's, the queue reads empty, IRQ_RAW.queue_flush is set and cleared. The queues restart,
+// random traffic runs on every port while TBL_QUEUE and TBL_DESC are read (every access answered
+// TBL_OK), and after the drain the counters (flushed frames counted as DROP_QUEUE_FLUSH drops of
+// their queue) and FREE_CELLS match the model.
 class ita_test_queue_tables extends ita_test_base;
   int unsigned frames_stopped;
   int unsigned frames_per_port;
@@ -24,8 +24,9 @@ class ita_test_queue_tables extends ita_test_base;
   localparam int unsigned QPTR_BASE = 256;  // TBL_QUEUE pointer view
   localparam int unsigned IRQ_QUEUE_FLUSH = 10;
 
-  function new(ita_env env, int unsigned frames_stopped, int unsigned frames_per_port);
-    super.new("queue_tables", env);
+  function new(ita_env env, int unsigned frames_stopped, int unsigned frames_per_port,
+               string name = "queue_tables");
+    super.new(name, env);
     this.frames_stopped  = frames_stopped;
     this.frames_per_port = frames_per_port;
     nq                   = (env.np + 1) * env.qpp;
@@ -122,8 +123,8 @@ class ita_test_queue_tables extends ita_test_base;
     end
     expect_status(ita_pkg::TBL_QUEUE, ita_pkg::TBL_OP_READ, nq, ita_pkg::TBL_ERR_RANGE);
     expect_status(ita_pkg::TBL_QUEUE, ita_pkg::TBL_OP_READ, QPTR_BASE + nq, ita_pkg::TBL_ERR_RANGE);
-    expect_status(ita_pkg::TBL_QUEUE, ita_pkg::TBL_OP_WRITE, 0, ita_pkg::TBL_ERR_OP);
-    expect_status(ita_pkg::TBL_QUEUE, ita_pkg::TBL_OP_WRITE, QPTR_BASE, ita_pkg::TBL_ERR_OP);
+    expect_status(ita_pkg::TBL_QUEUE, ita_pkg::TBL_OP_WRITE, 0, ita_pkg::TBL_ERR_BUSY);
+    expect_status(ita_pkg::TBL_QUEUE, ita_pkg::TBL_OP_WRITE, QPTR_BASE, ita_pkg::TBL_ERR_BUSY);
     expect_status(ita_pkg::TBL_QUEUE, ita_pkg::TBL_OP_INSERT, 0, ita_pkg::TBL_ERR_OP);
     expect_status(ita_pkg::TBL_DESC, ita_pkg::TBL_OP_READ, num_cells, ita_pkg::TBL_ERR_RANGE);
     flush(dst * env.qpp, rel, refused);

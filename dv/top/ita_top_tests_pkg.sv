@@ -32,6 +32,7 @@ package ita_top_tests_pkg;
   `include "ita_test_learn_rate.sv"
   `include "ita_test_buffer_tables.sv"
   `include "ita_test_queue_tables.sv"
+  `include "ita_test_table_repair.sv"
   `include "ita_test_flush_deep_queue.sv"
   `include "ita_test_l3_base.sv"
   `include "ita_test_snapshot_live.sv"
@@ -148,6 +149,11 @@ package ita_top_tests_pkg;
       "queue_tables": begin
         ita_test_queue_tables t;
         t = new(env, edge_cfg ? 40 : 24, edge_cfg ? 100 : 120);
+        return t;
+      end
+      "table_repair": begin
+        ita_test_table_repair t;
+        t = new(env, edge_cfg ? 12 : 8, edge_cfg ? 60 : 60);
         return t;
       end
       "flush_deep_queue": begin
