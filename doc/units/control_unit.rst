@@ -90,10 +90,12 @@ for the oldest pending entry (its direction and tag match); any other response i
 (of an access that already ended) and is dropped. B and R are sent from the queues' heads in
 order, each held until the master's ready, independently of each other: the master may hold
 ``BREADY`` low until it has its read data, or ``RREADY`` until it has its write responses,
-without deadlock. The AMBA AXI4-Lite rules that this follows: one response per access, write
-responses in the order of the writes and read data in the order of the reads (no IDs), a
-write response only after both its address and data handshakes, a read response only after
-its address.
+without deadlock. While a channel offers no response (``BVALID`` or ``RVALID`` low) its
+response code is OKAY: the queue entries hold no reset value, and every control output is
+known out of reset (integration chapter, "Sign-off: gate level"). The AMBA AXI4-Lite rules
+that this follows: one response per access, write responses in the order of the writes and
+read data in the order of the reads (no IDs), a write response only after both its address and
+data handshakes, a read response only after its address.
 
 Order of write responses: the register file answers every access in the order it takes them,
 except a ``TBL_CMD`` write with go, which the table engine answers when its access completes

@@ -111,8 +111,8 @@ Memory                         Accesses per cycle
 =============================  =============================================================
 Bucket RAM, destination copy   1 read (destination lookup, or a probe in a slot without a
 (sub-table 0 and 1)            request) or 1 write (drain of the sub-table's pending row)
-Bucket RAM, source copy        1 read (source lookup) or 1 write (the same drain)
-(sub-table 0 and 1)
+Bucket RAM, source copy        1 read (source lookup, or the probe key's row, not used, in a
+(sub-table 0 and 1)            probe's slot) or 1 write (the same drain)
 Hit-bit RAM                    1 write (committed source hit, else the maintenance register),
                                1 read (``TBL_MAC_HIT READ``)
 CAM                            2 compares (destination and source key), 1 write
@@ -145,8 +145,10 @@ A request in cycle ``t`` (stage 0) is answered in cycle ``t + EM_LATENCY``, ``EM
 Stage   Work
 ======  ============================================================================
 0       Key select: the request's keys, or in a cycle without a request the
-        sequencer's probe key. Four hashes (two keys, two polynomials); a probe by
-        index replaces the destination bucket indices. Registered.
+        sequencer's probe key for both copies (the source copies' rows of a probe are
+        not used; no RAM is read at an address from a request register that no request
+        has loaded). Four hashes (two keys, two polynomials); a probe by index replaces
+        the destination bucket indices. Registered.
 1       Four RAM reads (destination and source copy of both sub-tables). CAM compare
         of both keys against all entries, a CAM write of this cycle in place of the
         entry it replaces (match vectors registered with a snapshot of the CAM's port

@@ -120,8 +120,10 @@ module ita_ctrl_axil_rspq
     end
   end
 
+  // The entries have no reset value: with no response on offer the code is OKAY, so that the
+  // response output is known out of reset.
   assign o_resp_valid = (head_r != pend_r);
-  assign o_resp       = slverr_r[head_r[IDX_W-1:0]] ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+  assign o_resp = (o_resp_valid && slverr_r[head_r[IDX_W-1:0]]) ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
 
   if (WRITE) begin : g_no_data
     logic unused_rdata;

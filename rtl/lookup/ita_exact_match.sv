@@ -95,10 +95,12 @@ module ita_exact_match
   logic                                                 unused_req_port;
   assign unused_req_port = ^i_req.src_port;
 
-  // A probe enters only in a slot without a request: lookups are never delayed.
+  // A probe enters only in a slot without a request: lookups are never delayed. The source
+  // copies read the probe key's rows in a probe's slot (nothing uses them), so that no RAM is
+  // read at an address hashed from a request register that no request has loaded.
   assign prb_take        = prb_valid && !i_req_valid;
   assign s0_key[DST]     = i_req_valid ? i_req.dst_key : prb_key;
-  assign s0_key[SRC]     = i_req.src_key;
+  assign s0_key[SRC]     = i_req_valid ? i_req.src_key : prb_key;
 
   for (genvar copy = 0; copy < EM_COPIES; copy++) begin : g_hash_copy
     for (genvar sub = 0; sub < EM_SUBS; sub++) begin : g_hash_sub
