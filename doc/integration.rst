@@ -214,7 +214,11 @@ extraction, with the settings of ``syn/config.mk`` (slow corner ``WC`` for optim
 ``CORNERS = WC BC``) and the SDC of ``syn/``. ``UNIT=<module>`` places one unit alone with
 ``syn/ita_unit.sdc`` (its clocks at the stated frequencies, 30 % of the core period as maximum
 and 0 as minimum input and output delay on every port, the reset ports included after
-placement); without it the whole
+placement, every interface delay taken from the clock's arrival at one register of the unit,
+its reference pin: a unit's ports meet registers of other units on the same clock tree at the
+top level, and against the ideal clock edge a minimum input delay of 0 makes hold repair put
+the unit's whole clock insertion delay in delay buffers on every input, which congested global
+routing of ``ita_action_resolver`` (below); the skew between units is the top level's); without it the whole
 ``ita_switch_top`` with ``syn/ita_switch_top.sdc``. The script writes the flow's
 ``config.mk`` into ``build/pnr/<config>[_<unit>]``, runs the flow there, and checks: the router's
 DRC count (its metrics) is zero, every signal net with two or more pins has a wire, and the
@@ -313,6 +317,16 @@ the platform's power grid; a unit whose RTL has changed since is placed again be
      - +67.2 / +75.0 ps
      - +631.3 / +37.8 ps
      - 12,874 s (4 cores, machine load about 10 to 25, eight other jobs)
+   * - ``ita_action_resolver`` (this release's RTL, the SDC with minimum interface delays of 0
+       against the ideal clock edge, 40 % utilization)
+     - about 25,000 hold buffers on the inputs after the clock tree
+     - not finished
+     - FAIL (global routing)
+     - --
+     - --
+     - global routing stopped with congestion (``GRT-0116``, total overflow 21,831) after
+       8,616 s (4 cores, machine load about 16); the interface delays have since been taken from
+       a register's clock arrival (above)
    * - ``ita_rr_arbiter`` (common cell, ``ITA_UNIT_PARAMS="N 4"``: a check of the flow and the
        script end to end, not a unit of the top level)
      - 88
