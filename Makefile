@@ -78,8 +78,10 @@ help:
 	@echo "make mutants   the deliberate test bugs of dv/mutants/mutants.tsv, each on a copy"
 	@echo "make pnr       OpenROAD flow to a routed layout of lab_min (CONFIG=...), UNIT=<module>"
 	@echo "               for one unit alone; routed nets, DRC, WC and BC setup and hold slack"
-	@echo "make gate      the lab_min netlist of make synth (CONFIG=...) in Icarus out of reset"
-	@echo "               from X: every control output known"
+	@echo "make gate      the lab_min netlist of make synth (CONFIG=...) in Icarus: out of reset"
+	@echo "               from X every control output known, then the top-level test through"
+	@echo "               the ports (frames, AXI4-Lite set-up and counters against scapy's"
+	@echo "               cases, dv/tests/cases/gate_top_lab.hex); GATE_TESTS='reset|top' one"
 	@echo "variables: CONFIG=$(CONFIG) (edge_switch|lab_min), BUILD=$(BUILD)"
 
 # ----------------------------------------------------------------------------------------------
@@ -273,10 +275,12 @@ pnr: | $(BUILD)
 	  $(BUILD)/pnr/$(PNR_CONFIG)$(if $(UNIT),_$(UNIT)) $(UNIT)
 
 # gate: the netlist of `make synth` of the smallest configuration (lab_min unless CONFIG is
-# given; run make synth first) in Icarus out of reset from X, every control output checked
-# known (dv/gate/run_gate.sh). Not part of CI.
+# given; run make synth first) in Icarus: out of reset from X, every control output checked
+# known, then the top-level test of the netlist through its ports (dv/gate/run_gate.sh;
+# GATE_TESTS=reset or top runs one). Not part of CI.
+GATE_TESTS ?= reset top
 gate: | $(BUILD)
-	@FLOW_HOME=$(FLOW_HOME) bash dv/gate/run_gate.sh $(PNR_CONFIG) \
+	@FLOW_HOME=$(FLOW_HOME) GATE_TESTS='$(GATE_TESTS)' bash dv/gate/run_gate.sh $(PNR_CONFIG) \
 	  $(BUILD)/synth/$(PNR_CONFIG) $(BUILD)/gate/$(PNR_CONFIG)
 
 clean:
