@@ -350,15 +350,17 @@ Units not placed in this release are listed in :doc:`known_issues`.
 Sign-off: gate level
 --------------------
 
-``make gate`` (``dv/gate/run_gate.sh``, ``dv/gate/ita_gate_reset_tb.sv``; Lab-min unless
-``CONFIG=`` is given) takes the netlist that ``make synth`` left in its build directory (the
-flow's ``1_2_yosys.v``; run ``make synth CONFIG=lab_min`` first, a missing netlist fails) and
-compiles it in Icarus with the ASAP7 platform's standard-cell Verilog models (the ``*RVT*.v``
-files and ``empty.v`` of ``$FLOW_HOME/platforms/asap7/verilog/stdcell``, read in place; their
-clock-gate model replaces the project's) and the project's macro models
+``make gate`` (``dv/gate/run_gate.sh``, ``dv/gate/ita_gate_reset_tb.sv`` and
+``dv/gate/ita_gate_top_tb.sv``; Lab-min unless ``CONFIG=`` is given) takes the netlist that
+``make synth`` left in its build directory (the flow's ``1_2_yosys.v``; run ``make synth
+CONFIG=lab_min`` first, a missing netlist fails) and compiles it in Icarus with the ASAP7
+platform's standard-cell Verilog models (the ``*RVT*.v`` files and ``empty.v`` of
+``$FLOW_HOME/platforms/asap7/verilog/stdcell``, read in place; their clock-gate model replaces
+the project's) and the project's macro models
 (``dv/common_cells/macro_models.f``). A cell without a model stops the compilation and fails
 the check. Every register and memory starts at X, as Icarus starts them; a macro read with an
-unknown enable gives unknown data. The testbench runs every clock at its stated frequency,
+unknown enable gives unknown data. The reset check (``GATE_TESTS=reset``) runs every clock at
+its stated frequency,
 holds every reset input low for four control-clock cycles (the reset length of "Clocks and
 resets"), releases them together and runs 400 core cycles with every input idle (no frame, no
 register access, every sink ready, no pause). From the release on, every control output must
@@ -386,8 +388,66 @@ Results (Lab-min):
   does not use (timing is not simulated). Compilation about 3 minutes and 6 GB of memory,
   simulation about 3 minutes.
 
-Not done: the synthesized netlist in a top-level test (the requirement's "passes one top-level
-test"); see :doc:`known_issues`.
+The top-level test of the netlist (``GATE_TESTS=top``, ``dv/gate/ita_gate_top_tb.sv``) drives
+the block through its ports alone: no probe, bind or hierarchical reference, so that the same
+bench runs on the netlist and on the RTL. Its cases, ``dv/tests/cases/gate_top_lab.hex``, are
+written by ``dv/corpus/gen_gate_cases.py`` (generated, committed with its generator;
+``gate_corpus_check`` of ``make test`` regenerates them and fails when the file differs):
+register addresses and fields from the register description elaborated with the Lab-min
+parameters, table and operation codes from the driver's header, every frame sent and every
+frame expected built by scapy from the action resolver chapter's priority rules and the packet
+editor chapter's edit rules, and the expected counts summed by the generator over the frames it
+builds. Nothing expected comes from the design or the reference model. After the reset of the
+check above (every reset low for four control-clock cycles, from X):
+
+* AXI4-Lite set-up, one access at a time: the identification register read; a static MAC entry
+  (VLAN 1) for a station on each MAC port and on the CPU port (``TBL_INDEX``, ``TBL_WDATA``,
+  ``TBL_CMD``, then ``TBL_STATUS`` read back done and OK); port 3 sending VLAN 1 untagged;
+  broadcast flooding; router MACs of ports 0 and 2; after the IPv6 route and next-hop tables'
+  clear sweeps (``L3_STATUS`` polled), next hop 1 (port 2, new destination MAC), the route
+  2001:db8:2::/48 to it and IPv6 routing on; the multicast and ACL tables polled ready.
+* 18 frames (60 to 1,518 bytes) on every MAC port and the CPU inject port at once: bridged,
+  tagged and untagged; one routed IPv6 frame (MAC rewrite, hop limit - 1); a broadcast flooded
+  to the three other MAC ports; a tagged frame to the untagging port; traps on a destination
+  miss, a destination on the CPU port and hop limit 1 (on the CPU trap stream after the trap
+  header, whose timestamp bytes are not compared); drops on the same port and on a route miss;
+  a CPU injection bypassing the pipeline and one through it. Every egress frame must equal one
+  expected frame of its port byte for byte, with a valid ``tkeep``, within its group's order
+  and 6,000 core cycles; a frame not expected, or an expected frame not seen, is an error.
+* Counters read back through the fast read path (the low 32 bits): received, transmitted and
+  dropped frames and bytes of every MAC port and the CPU port, frames and bytes of the two drop
+  reasons used; then every cell free, no admission usage, no overflow, exhaustion, timeout or
+  insert-failure interrupt bit.
+* Every control output (the list above) 0 or 1 at every core-clock fall from the reset release
+  to the end; every AXI4-Lite response OKAY.
+
+``GATE_TESTS=rtl`` runs the same bench and cases on the RTL in Verilator (Lab-min, behavioural
+memories, random initial state, seed 1, the RTL's assertions on): the reference run of the
+bench.
+
+Results of the top-level test (Lab-min):
+
+* RTL (``GATE_TESTS=rtl``, seed 1): PASS, 136 records (51 writes, 48 reads and polls checked),
+  18 frames in and 18 expected frames out matched, in 6,079 core cycles; compilation 449 s,
+  run 4 s.
+* Seen failing on the RTL, with a fault planted in a copy of the tree (the packet editor's
+  in-place edit sends the received hop limit, ``ita_edit_inplace``: ``ttl_new`` without
+  ``ttl_dec``): FAIL, 2 errors: port 2 sent a frame of 100 bytes that matches no expected frame
+  (nearest ``p0_routed_to_p2``: byte 21, the hop limit, 0x40 where 0x3f is expected), and
+  ``p0_routed_to_p2`` was not seen.
+* Two changes for known control outputs from X were made from the RTL, before this netlist,
+  and were not seen failing at gate level: the AXI4-Lite response code is OKAY while no
+  response is on offer (control unit chapter, "AXI4-Lite slave (control clock)"; the response
+  queue's entries have no reset), and the exact-match source copies read the probe key's rows
+  in a probe's slot (exact-match chapter, "Pipeline"; no macro read at an address hashed from
+  an unloaded request register).
+* Netlist: ``make synth CONFIG=lab_min`` of this release's RTL (837,173 cells; worst core-clock
+  slack at the slow corner before placement -156.9 ps, ``u_acl`` and ``u_action_resolver``;
+  4,298 s of synthesis and timing on a machine with a load of about 35). Compilation of the
+  netlist under the bench: about 9.5 minutes and 6 GB. The run on the netlist and the run on a
+  copy of the netlist with the same fault planted (the edit record's ``ttl_edit`` input of both
+  ``ita_edit_inplace`` modules tied to 0, ``+max_errors=1``) were started and had not ended
+  when this was written: see :doc:`known_issues`.
 
 Simulation runs
 ---------------

@@ -2093,11 +2093,17 @@ Make targets
 * ``make pnr`` (``syn/run_pnr.sh``): the OpenROAD flow on Lab-min or one unit of it, checked
   for routed nets, the router's DRC count and setup and hold slack at both corners
   (integration chapter, "Sign-off: place and route").
-* ``make gate`` (``dv/gate/run_gate.sh``, ``dv/gate/ita_gate_reset_tb.sv``): the Lab-min
-  netlist of ``make synth`` in Icarus, every register and memory starting from X, out of reset
-  after the chapter's reset length and a few hundred idle core cycles; fails on any X or Z on a
-  control output, on a netlist cell without a model, or when the netlist is missing
-  (integration chapter, "Sign-off: gate level").
+* ``make gate`` (``dv/gate/run_gate.sh``, ``dv/gate/ita_gate_reset_tb.sv``,
+  ``dv/gate/ita_gate_top_tb.sv``): the Lab-min netlist of ``make synth`` in Icarus, every
+  register and memory starting from X. ``reset``: out of reset after the chapter's reset length
+  and a few hundred idle core cycles; fails on any X or Z on a control output. ``top``: the
+  top-level test through the ports alone (AXI4-Lite set-up, 18 frames on every MAC port and the
+  CPU port, every egress frame against scapy's, counters against the generator's counts,
+  ``dv/tests/cases/gate_top_lab.hex``); fails on a frame or count that differs, a missing
+  frame, a non-OKAY response, a time-out or an unknown control output. Both fail on a netlist
+  cell without a model or a missing netlist or cases file (integration chapter, "Sign-off: gate
+  level"). ``gate_corpus_check`` (``make test``) regenerates the cases and fails when the
+  committed file differs.
 * ``make sim`` (``dv/sim/run_sim.sh``): builds Edge-switch (Lab-min with ``CONFIG=lab_min``)
   and runs ``sim``: frames in and out per port, drops by reason, throughput, latency minimum,
   mean and maximum; with ``PCAP=`` or ``SCENARIO=`` also the egress pcaps, ``decisions.jsonl``
@@ -3023,22 +3029,32 @@ Missed targets and failing tests
   ``ita_parser``, ``ita_ingress_aggregator``, ``ita_exact_match``, ``ita_egress_dispatcher``,
   ``ita_ctrl`` and ``ita_observe`` (integration chapter, "Sign-off: place and route"; about
   30,000 cells route in an hour, one layout at a time).
-* Gate level (``make gate``, integration chapter, "Sign-off: gate level"): passes on the
-  Lab-min netlist (every control output known for 400 core cycles after a four-control-cycle
-  reset from X), after ``tlast`` was made low while the egress FIFO offers no entry; before
+* Gate level (``make gate``, integration chapter, "Sign-off: gate level"): the reset check
+  passed on an earlier Lab-min netlist, not run on this release's (every control output known
+  for 400 core cycles after a four-control-cycle reset from X), after ``tlast`` was made low while the egress FIFO offers no entry; before
   that change ``o_tx_tlast`` and ``o_cpu_tx_tlast`` stayed X out of reset. The change was
   checked by ``random_unicast`` (seeds 1 and 2, both configurations), ``line_rate``
   (Edge-switch), ``sim_scenario``, ``multicast``, ``sched_top``, ``edit``, ``obs_trace``,
   ``rx_error``, ``exhaustion`` and ``sw_driver`` (Lab-min), seed 1 unless named, not by the
   whole suite. The check holds the inputs idle: no frame and no register access runs at gate
-  level. Not done: the synthesized Lab-min netlist in one top-level test (the requirement's
-  "passes one top-level test"). The top-level testbench binds its probes into the units'
-  modules (parser, exact match, resolver, queue manager, replicator, observability unit,
-  egress dispatcher), which the netlist keeps only under other names
-  (``ita_parser$ita_switch_top.u_parser``) with their ports flattened to bit vectors, and its
-  scoreboard binds every parsed packet to its frame through the parser probe; a netlist build
-  needs a testbench variant without those binds, and a Verilator build of about 620,000 cells
-  was not tried in this release.
+  level there. The top-level test of the netlist (``make gate GATE_TESTS=top``,
+  ``dv/gate/ita_gate_top_tb.sv``, cases ``dv/tests/cases/gate_top_lab.hex`` from
+  ``dv/corpus/gen_gate_cases.py``) drives the block through its ports alone, without the
+  top-level testbench's probes and binds (which the netlist renames): AXI4-Lite set-up, 18
+  scapy frames on every MAC port and the CPU port, every egress frame against scapy's, the
+  port and drop-reason counters against the generator's counts, every control output known
+  from the reset release on. Run: on the RTL (``GATE_TESTS=rtl``, Lab-min, seed 1) PASS, 18 of
+  18 expected frames, 6,079 core cycles; seen failing on the RTL with a fault planted in a copy
+  of the tree (``ita_edit_inplace`` sends the received hop limit): FAIL, the routed IPv6 frame
+  on port 2 matches no expected frame (byte 21 0x40, 0x3f expected) and is missing. On the
+  netlist of ``make synth CONFIG=lab_min`` (837,173 cells) the run and the run of a copy of
+  the netlist with the same fault planted (``ttl_edit`` of both ``ita_edit_inplace`` modules
+  tied to 0) were started and had not ended when this was written; the bench was first built
+  against a placeholder top level in Icarus, where its unknown-output check fired on every
+  cycle: Icarus 13's ``$isunknown`` of a concatenation of variables is 1 with every bit known,
+  so the outputs are gathered in one vector first. ``gate_corpus_check`` (``make test``):
+  PASS on the committed cases; FAIL ("differs from the generator's output") on a copy of the
+  tree whose cases file had one byte of the routed frame's destination MAC changed.
 * CI time: the aim of ten minutes on eight cores is missed, after three attempts. First: one
   jobserver for the builds and the runs (a top-level build compiles its C++ in eight groups on the
   free slots, and gets half of the slots until both top-level testbenches are built), model
