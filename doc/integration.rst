@@ -447,7 +447,10 @@ Results of the top-level test (Lab-min):
   netlist under the bench: about 9.5 minutes and 6 GB. The run on the netlist and the run on a
   copy of the netlist with the same fault planted (the edit record's ``ttl_edit`` input of both
   ``ita_edit_inplace`` modules tied to 0, ``+max_errors=1``) were started and had not ended
-  when this was written: see :doc:`known_issues`.
+  when this was written: after about 35 minutes of Icarus each had passed the set-up's first
+  poll (the IPv6 route and next-hop clear sweeps, 17 reads), done at core cycle 2,079 as on
+  the RTL, with no error; the traffic starts at core cycle 2,700 on the RTL. See
+  :doc:`known_issues`.
 
 Simulation runs
 ---------------
