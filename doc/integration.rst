@@ -446,11 +446,13 @@ Results of the top-level test (Lab-min):
   4,298 s of synthesis and timing on a machine with a load of about 35). Compilation of the
   netlist under the bench: about 9.5 minutes and 6 GB. The run on the netlist and the run on a
   copy of the netlist with the same fault planted (the edit record's ``ttl_edit`` input of both
-  ``ita_edit_inplace`` modules tied to 0, ``+max_errors=1``) were started and had not ended
-  when this was written: after about 35 minutes of Icarus each had passed the set-up's first
-  poll (the IPv6 route and next-hop clear sweeps, 17 reads), done at core cycle 2,079 as on
-  the RTL, with no error; the traffic starts at core cycle 2,700 on the RTL. See
-  :doc:`known_issues`.
+  ``ita_edit_inplace`` modules tied to 0, ``+max_errors=1``): FAIL, not finished. Both passed
+  the set-up's first poll (the IPv6 route and next-hop clear sweeps, 17 reads) at core cycle
+  2,079, as on the RTL; from core cycle 2,540 (later set-up writes, before the multicast
+  poll, which the RTL ends at 2,663) ``o_axil_bvalid`` and ``o_axil_bresp[1]`` were unknown,
+  and the bench waited on that write's response (its time-out is 20,000 control cycles); both
+  runs were stopped after about 37 minutes at core cycle 4,000 or more. The source of the X
+  was not looked for. See :doc:`known_issues`.
 
 Simulation runs
 ---------------

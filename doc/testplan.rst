@@ -3049,8 +3049,9 @@ Missed targets and failing tests
   on port 2 matches no expected frame (byte 21 0x40, 0x3f expected) and is missing. On the
   netlist of ``make synth CONFIG=lab_min`` (837,173 cells) the run and the run of a copy of
   the netlist with the same fault planted (``ttl_edit`` of both ``ita_edit_inplace`` modules
-  tied to 0) were started and had not ended when this was written (each past the set-up's
-  first poll at core cycle 2,079, as on the RTL, no error yet); the bench was first built
+  tied to 0) fail unfinished: past the set-up's first poll at core cycle 2,079, as on the
+  RTL, ``o_axil_bvalid`` and ``o_axil_bresp[1]`` turn unknown at core cycle 2,540 and the bench
+  waits on that write's response (stopped; the X's source not looked for); the bench was first built
   against a placeholder top level in Icarus, where its unknown-output check fired on every
   cycle: Icarus 13's ``$isunknown`` of a concatenation of variables is 1 with every bit known,
   so the outputs are gathered in one vector first. ``gate_corpus_check`` (``make test``):
