@@ -60,8 +60,14 @@ Missed targets and failing tests
   ``make synth UNIT=ita_acl CONFIG=lab_min``, about 12,300 of them the rule registers'
   write-enable selects: the design has no clock gate yet); Lab-min was not synthesized whole in
   this release.
-* The synthesized Lab-min netlist runs in no top-level test (``make gate`` checks only that it
-  leaves reset from X): the testbench binds probes into unit internals that the netlist renames.
+* The synthesized Lab-min netlist fails its top-level test: ``make gate GATE_TESTS=top``
+  (``dv/gate/ita_gate_top_tb.sv``, through the ports alone: AXI4-Lite set-up, 18 scapy frames,
+  counters) passes on the RTL and fails there on a planted hop-limit fault, but on the netlist
+  (837,173 cells, before the ACL's direct compare) ``o_axil_bvalid`` and ``o_axil_bresp[1]``
+  turn unknown at core cycle 2,540 during the set-up's table writes and the run does not
+  finish; the unknown's source is not found, and the reset check was not run on this netlist.
+  That synthesis (``make synth CONFIG=lab_min``) had a worst slack of -156.9 ps before
+  placement, in ``u_acl`` (40 endpoints) and ``u_action_resolver`` (5).
 * CI's CPU budget: ``.ci/run`` on a clean clone took 20,554 CPU seconds with a cold compiler
   cache on a loaded machine (builds 5,985, runs 12,000, mutants 1,827); this release's cuts
   (top-level C++ in two groups, unit benches' cold code at -O0, stopped port clocks without time

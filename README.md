@@ -68,7 +68,7 @@ The integration chapter ("Simulation runs") has the details.
 `make perf` runs the performance tests, `make synth` synthesizes and
 times a configuration (`CONFIG=edge_switch` or `lab_min`) or one unit alone (`UNIT=<module>`),
 `make pnr` places and routes Lab-min or one unit of it (`UNIT=<module>`) and checks the
-layout, `make gate` runs the Lab-min netlist of `make synth` in Icarus out of reset from X, `make coverage` runs the suite with line and branch coverage. `make help` lists every target.
+layout, `make gate` runs the Lab-min netlist of `make synth` in Icarus: out of reset from X, then a top-level test through the ports (AXI4-Lite set-up, frames and counters against scapy's cases), `make coverage` runs the suite with line and branch coverage. `make help` lists every target.
 
 ## Configurations
 
@@ -308,8 +308,8 @@ path alone (0 DRC, every net routed, WC +67.2 / +75.0 ps and BC +631.3 / +37.8 p
 
 Release 1.0 is not declared: its closure is open (known issues). Not built: a checked layout of
 every unit of this release's RTL (the multicast replicator passes, integration chapter); Lab-min
-within 300,000 cells; the synthesized Lab-min netlist in one top-level test (`make gate` runs it
-out of reset from X in Icarus only); a compressed trie node that would shrink the prefix-match
+within 300,000 cells; the synthesized Lab-min netlist in one top-level test (`make gate GATE_TESTS=top` passes on
+the RTL; on the netlist BVALID turns unknown during the set-up); a compressed trie node that would shrink the prefix-match
 memory; an idle latency within 40 cycles for
 frames of more than 64 bytes and for routed frames; free-list repair and
 writable counts of a stopped queue; the trace fields of ECMP and link aggregation, counters per
