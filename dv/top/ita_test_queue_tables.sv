@@ -106,6 +106,35 @@ class ita_test_queue_tables extends ita_test_base;
     end
   endfunction
 
+  // Stations installed, the queues of port dst stopped, frames_stopped frames of len bytes
+  // sent from port src to dst's stations: their order in each queue is the order they were
+  // sent in.
+  task automatic stop_and_send(int unsigned len);
+    ita_station to_dst[$];
+    env.install_stations(4, 0);
+    foreach (env.stations[i]) if (env.stations[i].port == dst) to_dst.push_back(env.stations[i]);
+    for (int unsigned k = 0; k < env.qpp; k++) set_stop(dst * env.qpp + k, 1'b1);
+    env.seq[src].stations  = to_dst;
+    env.seq[src].w_unknown = 0;
+    env.seq[src].w_cpu     = 0;
+    env.seq[src].w_same    = 0;
+    env.seq[src].fixed_len = len;
+    env.send_random(src, frames_stopped);
+  endtask
+
+  // The model: the frames l of queue q are dropped by its flush, not delivered.
+  function automatic void mark_flushed(int unsigned q, ref ita_expect l[$]);
+    int unsigned key;
+    foreach (l[i]) l[i].flushed = 1'b1;
+    key = ita_scoreboard::key(dst, src, q);
+    if (env.sb.fifo.exists(key)) begin
+      ita_expect kept[$];
+      foreach (env.sb.fifo[key][i])
+      if (!env.sb.fifo[key][i].flushed) kept.push_back(env.sb.fifo[key][i]);
+      env.sb.fifo[key] = kept;
+    end
+  endfunction
+
   function automatic int unsigned cells_of(int unsigned len);
     return (len + ita_pkg::CELL_BYTES - 1) / ita_pkg::CELL_BYTES;
   endfunction
@@ -221,7 +250,6 @@ class ita_test_queue_tables extends ita_test_base;
   endtask
 
   virtual task body();
-    ita_station          to_dst    [$];
     ita_expect           l         [$];
     int unsigned         busiest;
     int unsigned         best;
@@ -234,17 +262,7 @@ class ita_test_queue_tables extends ita_test_base;
     ita_qlink_t          pos       [$];
     ita_expect           swapped   [$];
     idle_checks();
-    env.install_stations(4, 0);
-    foreach (env.stations[i]) if (env.stations[i].port == dst) to_dst.push_back(env.stations[i]);
-    for (int unsigned k = 0; k < env.qpp; k++) set_stop(dst * env.qpp + k, 1'b1);
-    // Frames of one ingress port to the stopped port: their order in each queue is the order
-    // they were sent in.
-    env.seq[src].stations  = to_dst;
-    env.seq[src].w_unknown = 0;
-    env.seq[src].w_cpu     = 0;
-    env.seq[src].w_same    = 0;
-    env.seq[src].fixed_len = 200;
-    env.send_random(src, frames_stopped);
+    stop_and_send(200);
     // Every frame the model sends to port dst is enqueued: the queue counts say so.
     waited = 0;
     do begin
@@ -313,7 +331,6 @@ class ita_test_queue_tables extends ita_test_base;
       int unsigned p;
       int unsigned b;
       int unsigned c;
-      int unsigned key;
       q = dst * env.qpp + k;
       if (q == busiest) continue;
       model_queue(q, l);
@@ -333,15 +350,7 @@ class ita_test_queue_tables extends ita_test_base;
       if (p != 0 || b != 0 || c != 0)
         ita_log::error($sformatf("flushed queue %0d: %0d packets, %0d bytes, %0d cells", q, p, b, c
                        ));
-      // The model: those frames are dropped by the flush, not delivered.
-      foreach (l[i]) l[i].flushed = 1'b1;
-      key = ita_scoreboard::key(dst, src, q);
-      if (env.sb.fifo.exists(key)) begin
-        ita_expect kept[$];
-        foreach (env.sb.fifo[key][i])
-        if (!env.sb.fifo[key][i].flushed) kept.push_back(env.sb.fifo[key][i]);
-        env.sb.fifo[key] = kept;
-      end
+      mark_flushed(q, l);
       n_flushed += l.size();
     end
     for (int unsigned k = 0; k < env.qpp; k++) set_stop(dst * env.qpp + k, 1'b0);

@@ -69,7 +69,6 @@ class ita_test_table_repair extends ita_test_queue_tables;
   endtask
 
   virtual task body();
-    ita_station          to_dst   [$];
     ita_expect           l        [$];
     ita_qlink_t          pos      [$];
     logic        [127:0] d;
@@ -85,17 +84,8 @@ class ita_test_table_repair extends ita_test_queue_tables;
     int unsigned         c;
     int unsigned         rel;
     bit                  refused;
-    int unsigned         key;
     int                  rc;
-    env.install_stations(4, 0);
-    foreach (env.stations[i]) if (env.stations[i].port == dst) to_dst.push_back(env.stations[i]);
-    for (int unsigned k = 0; k < env.qpp; k++) set_stop(dst * env.qpp + k, 1'b1);
-    env.seq[src].stations  = to_dst;
-    env.seq[src].w_unknown = 0;
-    env.seq[src].w_cpu     = 0;
-    env.seq[src].w_same    = 0;
-    env.seq[src].fixed_len = LEN;
-    env.send_random(src, frames_stopped);
+    stop_and_send(LEN);
     // The queue that the model gives the first frame: wait until it holds all of its frames.
     waited = 0;
     q      = 0;
@@ -135,14 +125,7 @@ class ita_test_table_repair extends ita_test_queue_tables;
       ita_log::error(
           $sformatf(
           "flush of queue %0d: released %0d (refused %0d), model %0d", q, rel, refused, l.size()));
-    foreach (l[i]) l[i].flushed = 1'b1;
-    key = ita_scoreboard::key(dst, src, q);
-    if (env.sb.fifo.exists(key)) begin
-      ita_expect kept[$];
-      foreach (env.sb.fifo[key][i])
-      if (!env.sb.fifo[key][i].flushed) kept.push_back(env.sb.fifo[key][i]);
-      env.sb.fifo[key] = kept;
-    end
+    mark_flushed(q, l);
     waited = 0;
     do begin
       cycles(1000);
