@@ -576,5 +576,8 @@ single-entry case at every offset, reset under traffic) and ``ita_bufq_chain_tb`
 the buffer manager against its model; phases ``copies`` and ``releases`` for the replicator
 ports and the release back-pressure) pass in both configurations (:doc:`../testplan`). The
 top-level test ``queue_tables`` checks the table access, the queue-pointer and descriptor
-writes and the stop-and-flush against the reference model; the replicator ports have no
-partner at the top level yet (:doc:`../known_issues`).
+writes and the stop-and-flush against the reference model. ``table_repair`` writes a stopped
+queue's counts (a running queue refused with ``TBL_ERR_BUSY``) after a flush that a rewritten
+cell count left with three cells charged, and checks the admission's used cells back at zero;
+no test writes the counts while an enqueue or a charge of the same queue is in flight. The
+replicator ports have no partner at the top level yet (:doc:`../known_issues`).

@@ -3,7 +3,8 @@
 // entry k of a bank is row k (never-used rows in order) and the entry at the free count is not
 // live, the status words give the free rows of each bank and a zero write-stall count; cell
 // chunks and cell links of free cells written and read back; an index past the table answers
-// TBL_ERR_RANGE and an unsupported op TBL_ERR_OP. Then random unicast traffic runs while the
+// TBL_ERR_RANGE and an unsupported op TBL_ERR_OP (a read of the free list's return word
+// too). Then random unicast traffic runs while the
 // free lists, their status words, cells and links are read (every access answered TBL_OK);
 // after the drain both banks hold every row once (all entries of Lab-min, a sample of
 // Edge-switch), the status words add up to FREE_CELLS and the stall count never went down.
@@ -134,7 +135,9 @@ class ita_test_buffer_tables extends ita_test_base;
       tbl_rd(ita_pkg::TBL_CELL_LINK, cell_i, d);
       if (d != w) ita_log::error($sformatf("link of cell %0d: read %0d, wrote %0d", cell_i, d, w));
     end
-    expect_status(ita_pkg::TBL_FREE_LIST, ita_pkg::TBL_OP_READ, num_cells + 3,
+    // NUM_CELLS + 3 is the return word (written only), the table ends after it.
+    expect_status(ita_pkg::TBL_FREE_LIST, ita_pkg::TBL_OP_READ, num_cells + 3, ita_pkg::TBL_ERR_OP);
+    expect_status(ita_pkg::TBL_FREE_LIST, ita_pkg::TBL_OP_READ, num_cells + 4,
                   ita_pkg::TBL_ERR_RANGE);
     expect_status(ita_pkg::TBL_FREE_LIST, ita_pkg::TBL_OP_WRITE, 0, ita_pkg::TBL_ERR_OP);
     expect_status(ita_pkg::TBL_CELL_LINK, ita_pkg::TBL_OP_READ, num_cells, ita_pkg::TBL_ERR_RANGE);

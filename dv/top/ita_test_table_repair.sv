@@ -1,19 +1,20 @@
 // ita_test_table_repair: a stopped queue's counts written and a leaked cell returned to its free
 // list, through AXI4-Lite (queue manager chapter, "Table access"; buffer manager chapter,
 // "Returning a cell to its free list"). The queues of port 1 are stopped and frames of 200 bytes
-// (four cells each) from port 0 queue there. The head entry's cell count is rewritten to one in the
-// pointer view (the bound cell checker told of the new count): the queue's flush then releases the
-// head packet with one cell, its other three cells stay allocated with no owner (FREE_CELLS three
-// short once the flush is done) and the queue's cell count stays at three. The counts are written:
-// on a running queue TBL_ERR_BUSY; on the stopped queue a test value read back, then zero, after
-// which the admission's used cells (ADM_USED_CELLS) are back at zero (the zero written through the
-// driver, ita_queue_set_counts over DPI-C, which a running queue refuses). The leaked cells are
-// returned through TBL_FREE_LIST (one through the driver, ita_free_list_return): a free cell (the
-// head) and a cell returned already are refused with TBL_ERR_FULL and change nothing, a leaked one
-// is accepted and read back as the last entry of its bank's list; the last leaked cell is returned
-// while random traffic runs on every port. After the drain FREE_CELLS is every cell, the counters
-// match the model (flushed frames as DROP_QUEUE_FLUSH drops), and the run's leak check (cells,
-// admission usage, copy descriptors) passes.
+// (four cells each) from port 0 queue there; every queue but the first frame's is flushed. The head
+// entry's cell count is rewritten to one in the pointer view (the bound cell checker told of the
+// new count): the queue's flush then releases the head packet with one cell, its other three cells
+// stay allocated with no owner (FREE_CELLS three short once the flush is done) and the queue's cell
+// count stays at three. The counts are written: on a running queue TBL_ERR_BUSY; on the stopped
+// queue a test value read back, then zero, after which the admission's used cells (ADM_USED_CELLS)
+// are back at zero (the zero written through the driver, ita_queue_set_counts over DPI-C, which a
+// running queue refuses). The leaked cells are returned through TBL_FREE_LIST (one through the
+// driver, ita_free_list_return): a free cell (the head) and a cell returned already are refused
+// with TBL_ERR_FULL and change nothing, a leaked one is accepted and read back as the last entry of
+// its bank's list; the last leaked cell is returned while random traffic runs on every port. After
+// the drain FREE_CELLS is every cell, the counters match the model (flushed frames as
+// DROP_QUEUE_FLUSH drops), and the run's leak check (cells, admission usage, copy descriptors)
+// passes.
 class ita_test_table_repair extends ita_test_queue_tables;
   localparam int unsigned FL_STATUS_WORDS = 3;  // TBL_FREE_LIST status words before the return
   localparam int unsigned LEN = 200;  // frame bytes: four cells
@@ -106,6 +107,21 @@ class ita_test_table_repair extends ita_test_queue_tables;
       ita_log::error(
           $sformatf(
           "stopped queue %0d: %0d packets, %0d bytes, %0d cells; model %0d", q, p, b, c, l.size()));
+    // The other stopped queues are flushed: only queue q holds cells from here on.
+    for (int unsigned k = 0; k < env.qpp; k++) begin
+      int unsigned oq;
+      ita_expect   ol [$];
+      oq = dst * env.qpp + k;
+      if (oq == q) continue;
+      model_queue(oq, ol);
+      flush(oq, rel, refused);
+      if (refused || rel != ol.size())
+        ita_log::error(
+            $sformatf(
+            "flush of queue %0d: released %0d (refused %0d), model %0d", oq, rel, refused, ol.size()
+            ));
+      mark_flushed(oq, ol);
+    end
     // Counts of a running queue are not written.
     expect_status(ita_pkg::TBL_QUEUE, ita_pkg::TBL_OP_WRITE, src * env.qpp, ita_pkg::TBL_ERR_BUSY);
     // The head packet's cell chain (TBL_CELL_LINK), then its count rewritten to one.
