@@ -236,7 +236,57 @@ Figures named here are printed as ``FIGURE`` lines by the tests and collected by
        ``DROP_QUEUE_FLUSH``
      - passing (seed 1; Edge-switch: 37 frames to the stopped port, the busiest queue of 7
        entries walked and swapped, 30 entries flushed, 550 counters against the model;
-       Lab-min: 23 frames, 12 entries walked and swapped, 11 flushed, 214 counters)
+       Lab-min: 23 frames, 12 entries walked and swapped, 11 flushed, 214 counters). With the
+       count write, writes of a running queue answer ``TBL_ERR_BUSY`` (was ``TBL_ERR_OP``) and
+       the test expects that: passing in Lab-min (seed 1); Edge-switch not run since
+   * - Table repair through AXI4-Lite: a stopped queue's counts written (queue manager
+       chapter, "Table access") and cells leaked on purpose returned to their free lists
+       (buffer manager chapter, "Returning a cell to its free list"), one of them while
+       traffic runs
+     - ``table_repair`` (Edge-switch, Lab-min)
+     - frames of 200 bytes to the stopped queues of port 1; the other queues flushed; the head
+       entry's cell count rewritten to one (pointer view) and the queue flushed: FREE_CELLS
+       three short (the three cells after the head, found through ``TBL_CELL_LINK``) and the
+       queue's cells three; count writes: a running queue ``TBL_ERR_BUSY`` (raw and through
+       ``ita_queue_set_counts``), the stopped queue's test value (5, 1234, 7) read back with
+       ``ADM_USED_CELLS`` 7, zero through the driver with ``ADM_USED_CELLS`` 0; returns: the
+       free head cell and a cell returned already ``TBL_ERR_FULL``, two leaked cells ``TBL_OK``
+       (one through ``ita_free_list_return``), the second read back as the last entry of its
+       bank's list, FREE_CELLS one short; the last leaked cell returned under random traffic
+       on every port; after the drain the counters against the model, FREE_CELLS every cell
+       and the run's leak check (cells, admission usage, copy descriptors); the bound cell
+       checker sees every return and the rewritten count
+     - passing in Lab-min (seed 1, ``make test TESTS='^table_repair$' CONFIG=lab_min``: queue
+       7, two frames flushed with it, cells 1, 2 and 4 leaked and returned; the other stopped
+       queues flushed first). Edge-switch not run (no build slot within the memory limit
+       before the report). Its first Lab-min run on this design failed by an error of the test
+       (it counted the cells of the other stopped queues as leaked: ``FREE_CELLS 233, expected
+       253``), which flushing those queues first removed. Not yet seen failing on the design
+       before the change (not run: that needs its own Lab-min build); the unit test of the
+       return was (``ita_bufq_tb``, below)
+   * - Free-list return of a leaked cell (buffer manager chapter, "Returning a cell to its free
+       list") in the buffer manager alone, against the bench's model of allocated cells
+     - ``ita_bufq_tb`` (unit, ``dv/buffer``; Edge-switch behavioural, Lab-min behavioural and
+       macro), phase "free-list returns"
+     - the egress side leaks the last cell of every single-copy packet of two cells or more
+       (a done one cell short) for a phase of random traffic; each leaked cell is returned
+       while more random traffic runs (``TBL_OK``) and again at once (``TBL_ERR_FULL``, when
+       its bank has more than 32 free rows), returns of free cells (never used or listed) with
+       the buffer idle are refused (``TBL_ERR_FULL``, the free count unchanged), a returned
+       cell reads back as the last entry of its bank's list, a read of the return index and a
+       write of an entry or a status word answer ``TBL_ERR_OP``, a write past the table
+       ``TBL_ERR_RANGE``; the free count back to every cell after the phase (a leaked cell not
+       returned, or returned twice, breaks it) and every byte read back as sent
+     - passing (``make test TESTS=^ita_bufq_tb$``, seeds 1 and 2, all three builds: Lab-min 60
+       to 62 cells leaked, 62 to 65 returns accepted and 76 to 78 refused per run; Edge-switch
+       115 and 122 cells leaked, 116 and 127 accepted, 131 and 138 refused). Seen failing first: the bench on the design
+       before the return (the main line's RTL in a copy, all three builds, seeds 1 and 2)
+       fails in every run, with 147 to 166 errors in Lab-min and 256 and 259 in Edge-switch (``read of the return index: TBL_ERR_RANGE``,
+       ``return of cell 85 (free, idle): TBL_ERR_OP, expected TBL_ERR_FULL``, ...); with the
+       ring check removed from the free test (a fault in a copy, ``ret_free`` without the live
+       part's compare; Lab-min behavioural, seed 1) the first return of a free cell is
+       accepted and the free list's assertion ``a_push_room`` (row returned to a full list)
+       stops the run
    * - Stop-and-flush of a deep queue under traffic: the free walker's done queue bounded
        (releases take slots of the release job queue by credit)
      - ``flush_deep_queue`` (Edge-switch); ``ita_buffer_rel_jobs`` (``make formal``, 8 and 3
@@ -3712,7 +3762,12 @@ Verification gaps
   together, a stopped core clock and a core reset during an access are tested in
   ``ita_ctrl_tb`` only.
 * The buffer tables are tested by ``buffer_tables``; cell and link writes there go to free
-  cells only. The queue tables are tested by ``queue_tables`` (queue, pointer view and
+  cells only. ``buffer_tables`` now expects ``TBL_ERR_OP`` for a read of ``NUM_CELLS + 3`` (the
+  free list's return word) and ``TBL_ERR_RANGE`` past it: passing in Lab-min (seed 1) on this
+  design, Edge-switch not run since. The free-list return is tested by ``ita_bufq_tb`` and
+  ``table_repair``; no test returns a cell at the exact cycle the allocator pops it or the
+  walker pushes it (the compare that refuses it then is not exercised by a planted race), and
+  no test writes every writable table and reads it back (``tbl_write_all`` not written). The queue tables are tested by ``queue_tables`` (queue, pointer view and
   descriptor reads against the model, a pointer and a link write that swap two queued
   packets, flushes); copy descriptors (``TBL_DESC`` index ``0x10000 + k``) are read by no test
   because no copy exists until the replicator lands.

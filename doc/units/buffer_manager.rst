@@ -667,6 +667,10 @@ Edge-switch    248,897    413,297         met, worst slack +190.3 ps, no failing
 Lab-min        45,944     12,638          met, worst slack +377.0 ps, no failing endpoint
 =============  =========  ==============  ==================================================
 
+The table return (the position memories and the return pipeline of the free lists) came after
+these figures: ``make synth UNIT=ita_buffer_manager`` has not been run with it in either
+configuration (it adds two position memories, 14 register files each in Edge-switch).
+
 Both figures are of this release, with the release job queue and the banks' output registers
 (before them: Edge-switch +155.8 ps, 234,896 cells; Lab-min +285.4 ps, 42,179 cells;
 ``make synth UNIT=ita_buffer_manager CONFIG=edge_switch`` and ``CONFIG=lab_min``). The worst

@@ -452,6 +452,8 @@ write bypass (``RD_BYPASS = 0`` of ``ita_ram_1r1w``): a packet's information is 
 ``J + 1`` and first read by a dequeue's D1 in ``J + 3`` or later, and a table access takes a
 slot without an info write in the cycle before, so no read meets the pending write (asserted)
 and the read-address register, which fans out to every macro of the array, drives no compare.
+The count write of a stopped queue (the byte count's set path, the admission's count write)
+came after the figures below; ``make synth UNIT=ita_queue_manager`` has not been run with it.
 Measured with ``make synth UNIT=ita_queue_manager`` (ASAP7, slow corner, before placement,
 625 MHz), with the stop-and-flush and the table writes: Edge-switch worst slack +19.5 ps
 (182,902 cells), Lab-min +88.3 ps (45,412 cells), both from the decision input through the
