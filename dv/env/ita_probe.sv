@@ -29,6 +29,15 @@ class ita_probe;
   static longint unsigned n_hdr_only_frames = 0;
   static longint unsigned n_overflow_checked = 0;  // ingress overflow drops checked there
   static longint unsigned n_overflow_data_full = 0;  // ... with a full data FIFO or a reset
+  // Admission outcomes judged against the admission rule (ita_adm_check): all, kept, refused
+  // by the cell rule, refused for copy descriptors (DROP_COPY_ADMISSION, DROP_BUFFER_FULL),
+  // those inside the documented slack, and those not judged (a register change nearby).
+  static longint unsigned n_adm_checked = 0;
+  static longint unsigned n_adm_kept = 0;
+  static longint unsigned n_adm_refused = 0;
+  static longint unsigned n_adm_desc_refused = 0;
+  static longint unsigned n_adm_slack = 0;
+  static longint unsigned n_adm_skipped = 0;
   // Ternary ACL results at the resolver: matched rule (-1: none) by packet tag, and the cycles
   // with a parse result offered to the resolver and with one taken.
   static int acl_rule_of_tag[int unsigned];

@@ -32,6 +32,28 @@ class ita_test_base;
     if (!ok) ita_log::error($sformatf("%s %s %s misses its target %s", fig, value, unit_s, target));
   endfunction
 
+  // The admission checker (ita_adm_check) must have judged outcomes, and refusals by the cell
+  // rule or for copy descriptors where the test expects them (a check that saw nothing fails).
+  function void require_adm_checks(bit refusals, bit desc_refusals);
+    ita_log::info($sformatf(
+                  {
+                    "admission outcomes judged: %0d (%0d kept, %0d refused, ",
+                    "%0d refused for descriptors, %0d in the slack), %0d not judged"
+                  },
+                  ita_probe::n_adm_checked,
+                  ita_probe::n_adm_kept,
+                  ita_probe::n_adm_refused,
+                  ita_probe::n_adm_desc_refused,
+                  ita_probe::n_adm_slack,
+                  ita_probe::n_adm_skipped
+                  ));
+    if (ita_probe::n_adm_checked == 0) ita_log::error("admission check did not run: no outcome");
+    if (refusals && ita_probe::n_adm_refused == 0)
+      ita_log::error("admission check did not run: no refusal by the cell rule judged");
+    if (desc_refusals && ita_probe::n_adm_desc_refused == 0)
+      ita_log::error("admission check did not run: no descriptor refusal judged");
+  endfunction
+
   // Waits n core-clock periods (a time delay: cheaper than waiting on clock edges).
   task automatic cycles(longint unsigned n);
     #(n * 1600ps);

@@ -103,6 +103,27 @@ bind ita_queue_manager ita_copy_ts_check #(
     .deq      (o_deq)
 );
 
+// Every admission outcome against the admission rule (admission chapter): the tap of J's
+// outcomes, the A-stage loads, the D1 discharges, the stored records (cells of a head cell),
+// the registers and the buffer manager's free-cell count.
+bind ita_queue_manager ita_adm_check #(
+    .CFG(CFG)
+) u_tb_adm_check (
+    .clk       (i_clk),
+    .rst_n     (i_rst_n),
+    .cfg       (i_adm_cfg),
+    .free_cells(32'(i_free_cells)),
+    .pkt_valid (i_pkt_valid),
+    .pkt_ready (o_pkt_ready),
+    .pkt       (i_pkt),
+    .a_load    (a_load),
+    .dis_valid (dis_valid),
+    .dis_qid   (32'(dis_qid)),
+    .dis_cells (32'(dis_cells)),
+    .dis_copy  (dis_copy),
+    .trace     (o_trace_adm)
+);
+
 // Copy descriptors in use (the end-of-test leak check of ita_env).
 bind ita_queue_desc_free ita_desc_probe u_tb_desc_probe (
     .clk      (i_clk),

@@ -101,5 +101,7 @@ class ita_test_exhaustion extends ita_test_base;
       end
       env.check_counters(1'b0, 1'b1);
     end
+    // Every admission outcome was judged against the rule.
+    require_adm_checks(1'b0, 1'b0);
   endtask
 endclass

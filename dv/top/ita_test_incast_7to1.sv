@@ -4,8 +4,11 @@
 // (uniform), so that every egress port carries traffic while port 0's queue builds up and the
 // buffer's admission decides what is kept. Every egress MAC takes frames at 25G wire timing
 // (tready held low between frames for the preamble, FCS and gap). Admission runs the dynamic
-// threshold with alpha = 1 on every queue. Frames for port 0 may be dropped by admission; each such drop must be explained by the block's drop counters (the
-// counter check accounts every frame not delivered against the timing-dependent reasons).
+// threshold with alpha = 1 on every queue. Frames for port 0 may be dropped by admission; each
+// such drop must be explained by the block's drop counters (the counter check accounts every
+// frame not delivered against the timing-dependent reasons), and every admission outcome, kept
+// or refused, is judged against the admission rule by ita_adm_check, which must have judged
+// refusals.
 // Figures:
 //   incast_7to1_congested_port_idle_cycles_while_queued: port-clock cycles of port 0's egress,
 //     from its first beat to the end of the run, in which the MAC was ready and no beat was
@@ -131,6 +134,8 @@ class ita_test_incast_7to1 extends ita_test_base;
         ita_log::info($sformatf("  block's drop counter %s: %0d", reason.name(), d));
       end
     end
+    // Every admission outcome was judged against the rule, the refusals included.
+    require_adm_checks(1'b1, 1'b0);
     ita_log::info(env.summary());
   endtask
 endclass

@@ -146,5 +146,7 @@ class ita_test_mcast_paused_port extends ita_test_base;
                   n_paused - n_refused,
                   n_refused
                   ));
+    // Every admission outcome was judged against the rule, the descriptor refusals included.
+    require_adm_checks(1'b0, 1'b1);
   endtask
 endclass

@@ -16,6 +16,7 @@ dv/env/ita_resolver_probe.sv
 dv/env/ita_queue_probe.sv
 dv/env/ita_copy_ts_check.sv
 dv/env/ita_ingress_words_check.sv
+dv/env/ita_adm_check.sv
 dv/env/ita_em_write_probe.sv
 dv/env/ita_desc_probe.sv
 dv/env/ita_rep_probe.sv
