@@ -3474,7 +3474,10 @@ Verification gaps
   occurrence depends on timing are accounted (the scoreboard marks a frame missing only in
   order, and the counters of those reasons must add up to the missing frames); the strict
   tests (``line_rate``, ``burst_accept``, ``idle_latency``, ``counters``, ``cpu_write_race``,
-  ``rx_error`` at Edge-switch) allow none.
+  ``rx_error`` at Edge-switch) allow none. Each admission outcome itself (kept or refused) is
+  judged against the admission chapter's rule at the queue manager (``ita_adm_check``,
+  "Admission outcomes"), within the chapter's slack (a late discharge, a late ``F``); which
+  frame a refusal hits is not predicted.
 * ``mac_fill`` measures the fill figure in Lab-min only; in Edge-switch the whole fill (16,416
   places through AXI4-Lite) does not fit a test's time at Edge-switch simulation speed, and
   the figure is the unit testbench's (``ita_em_fill_tb``). There the test inserts 1,024 random
@@ -4192,6 +4195,42 @@ only a full descriptor FIFO, the second drops that met a full data FIFO.
   ``buffer_tables`` 18, ``queue_tables`` 8, ``random_unicast`` 8 (seed 1) and 6 (seed 2),
   ``rx_error`` 2; the rest, and every Edge-switch run but ``ingress_overflow``, have none.
 
+Admission outcomes
+~~~~~~~~~~~~~~~~~~
+
+The top-level model has no admission: the accounted counter check takes ``DROP_ADMISSION``,
+``DROP_TRAP_OVERFLOW`` and ``DROP_COPY_ADMISSION`` as timing-dependent drops, so an admission
+that refused too early or too late passed ``incast_7to1``. A checker bound into the queue
+manager (``ita_adm_check``, written from the admission chapter's "Rule", "Copy descriptors" and
+"Timing of the values used") now judges every outcome of the admission tap (``o_trace_adm``,
+one per pair or copy to which admission applies): it keeps its own cell and descriptor counts
+per queue, per port and in total from the kept outcomes (the cells of the head cell's stored
+record) and the D1 discharges, takes ``F`` from the buffer manager's free-cell count, and for an
+outcome of J at ``t`` loaded by A at ``a`` requires a refusal to be refused by the rule with
+the charges before ``t``, the discharges before ``a`` and the smallest ``F`` of cycles ``a - 3``
+to ``a - 1``, and a kept outcome to be admitted with the discharges up to ``t`` and the largest
+of those ``F``; outcomes between the two pass and are counted as in the slack. It also checks
+the reason (``DROP_TRAP_OVERFLOW`` for a CPU queue, ``DROP_ADMISSION`` otherwise, the descriptor
+reasons only for a copy the cell rule admits), a ``DROP_BUFFER_FULL`` copy against the
+descriptors in use (all but those released in the seven cycles before) and that no queue is
+discharged below zero. Outcomes within eight cycles of an admission register change are
+counted and not judged. It runs in every top-level test; ``incast_7to1`` requires judged
+refusals of the cell rule, ``mcast_paused_port`` judged descriptor refusals, ``exhaustion`` and
+``mcast_exhaustion`` judged outcomes (``ita_test_base::require_adm_checks``), and each prints
+the counts (``ita_probe::n_adm_*``).
+
+Faults planted in copies of the tree (``rtl/queue/ita_queue_admit.sv``, the threshold
+``alpha * F`` of the A stage; ``make test`` in the copy, seed 1):
+
+* alpha doubled (each shift one place further left): Lab-min ``sched_top`` (alpha 1 on every
+  queue index) fails, ``...u_tb_adm_check.judge: the cell rule forbids the packet of 17 cells
+  to queue 2 (Q 95..95, P 143..143, G 143..143, F 73..74) (100 errors; stopped at the error
+  limit)``; Lab-min ``exhaustion`` passes (alpha off at the reset values: the fault changes no
+  outcome). RESULT_EDGE_ALPHA
+* alpha halved (each shift one place further right: refusals one step early): RESULT_EARLY
+
+On the design (seed 1 unless named): RESULT_GOOD
+
 Audit of the top-level checks
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -4267,9 +4306,9 @@ Audit of the top-level checks
        top-level model has no admission), so an admission that refuses too early, or nearly
        every frame for port 0, passes it (port 0 busy for 82,720 port cycles, 286 idle with
        ``tready`` high, none with a backlog, seed 1)
-     - unchanged: an admission check needs the admission chapter's rule in the top-level
-       model (not written)
-     - none
+     - every admission outcome judged against the admission chapter's rule
+       (``ita_adm_check``, "Admission outcomes" above); judged refusals required
+     - alpha doubled and alpha halved: ``incast_7to1`` fails (above)
 
 Runs of these changes before the merge with main's packet-editor tail entries, prefix-match
 pointer-swap commit and exact-match timing (seed 1 unless named; ``dv/top/ita_top_run.sh`` on

@@ -169,3 +169,18 @@ phase ``copy_admission`` (random descriptor registers, the egress held) predicts
 every copy, and the top-level test ``mcast_paused_port`` (Edge-switch) checks a paused port's
 port limit with 1-to-8 multicast at line rate to the other seven ports
 (:doc:`../testplan`).
+
+At the top level the model has no admission; a checker bound into the queue manager
+(``dv/env/ita_adm_check.sv``) judges every outcome of the admission tap (``o_trace_adm``,
+observability chapter, "Trace taps") against the rule above. It keeps its own ``Q``, ``P``,
+``G``, ``T``, ``DQ``, ``DP`` and ``DG`` from the kept outcomes (each charges the cells of its
+head cell's stored record) and the D1 discharges, and takes ``F`` from ``i_free_cells``. With the
+timing of the values used (above), for an outcome of J at ``t`` loaded by A at ``a``: a refusal
+must be refused by the rule with every charge before ``t``, the discharges before ``a`` and the
+smallest ``F`` of cycles ``a - 3`` to ``a - 1``; a kept outcome must be admitted with every
+discharge up to ``t`` and the largest of those ``F``; an outcome between the two (the late
+discharge and the late ``F``) passes and is counted. A copy refused with ``DROP_BUFFER_FULL``
+must find every descriptor in use but those released in the seven cycles before (a released
+descriptor is handed out five cycles later, queue manager chapter); the order of the reasons
+is checked. Outcomes within eight cycles of a register change are counted, not judged. The
+tests that expect refusals require judged refusals (test plan, "Admission outcomes").

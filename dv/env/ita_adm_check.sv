@@ -69,6 +69,7 @@ module ita_adm_check #(
   longint fire_load;  // A stage of the candidate that fired last cycle
   longint cfg_change;
   ita_pkg::ita_adm_cfg_t cfg_r;
+  bit reset_seen = 1'b0;  // nothing is judged before the first reset
 
   // alpha(code) * f as the chapter computes it; -1 when the threshold is off.
   function automatic longint thr(int unsigned code, longint f);
@@ -267,7 +268,8 @@ module ita_adm_check #(
   endtask
 
   always @(posedge clk) begin
-    if (rst_n !== 1'b1) begin
+    if (rst_n !== 1'b1 || !reset_seen) begin
+      if (rst_n === 1'b0) reset_seen = 1'b1;
       clear();
       cyc        = 0;
       load_cyc   = 0;

@@ -71,6 +71,29 @@ task automatic ita_env::check_counters(input bit strict, input bit use_snapshot)
       n_bad++;
     end
   end
+  // Every admission refusal the block counted since its last reset was judged against the
+  // admission rule (ita_adm_check counts from the simulation's start; outcomes next to a
+  // register change are counted there and not judged).
+  begin
+    longint unsigned           n;
+    ita_pkg::ita_drop_reason_e adm[3];
+    adm = '{ita_pkg::DROP_ADMISSION, ita_pkg::DROP_TRAP_OVERFLOW, ita_pkg::DROP_COPY_ADMISSION};
+    n   = 0;
+    foreach (adm[i]) begin
+      int unsigned k;
+      k = ita_counter_model::drop_idx(adm[i], 0);
+      if (dut.exists(k)) n += dut[k];
+    end
+    if (n > ita_probe::n_adm_refused + ita_probe::n_adm_desc_refused + ita_probe::n_adm_skipped)
+    begin
+      ita_log::error($sformatf(
+                     "%0d admission refusals counted, %0d judged against the rule",
+                     n,
+                     ita_probe::n_adm_refused + ita_probe::n_adm_desc_refused
+                     ));
+      n_bad++;
+    end
+  end
   // Transmitted frames and bytes per port: exactly what the egress monitors saw.
   for (int unsigned p = 0; p <= np; p++) begin
     longint unsigned f;

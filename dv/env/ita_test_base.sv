@@ -96,6 +96,13 @@ class ita_test_base;
                   ita_probe::n_port_frames_checked,
                   ita_probe::n_overflow_checked
                   ));
+    // The admission checker (ita_adm_check): what it judged.
+    ita_log::info($sformatf(
+                  "admission: %0d outcomes judged, %0d refusals, %0d descriptor refusals",
+                  ita_probe::n_adm_checked,
+                  ita_probe::n_adm_refused,
+                  ita_probe::n_adm_desc_refused
+                  ));
     foreach (missing_checks[i])
     ita_log::error($sformatf("check did not run: %s", missing_checks[i]));
     // Every packet the parser took is checked against the model (ita_env::check_bus_pkt).
