@@ -24,8 +24,10 @@ module ita_obs_evt_probe (
     input logic                   snap_go     // counter snapshot go (control unit)
 );
   localparam longint EXH_WINDOW = 512;
+  bit reset_seen = 1'b0;  // events before the first reset come from the random initial state
   always @(posedge clk) begin
-    if (rst_n === 1'b1 && evt_drop.valid === 1'b1
+    if (rst_n === 1'b0) reset_seen = 1'b1;
+    if (reset_seen && rst_n === 1'b1 && evt_drop.valid === 1'b1
         && evt_drop.reason inside {ita_pkg::DROP_BUFFER_FULL, ita_pkg::DROP_ABORT_EXHAUSTED}) begin
       ita_env_pkg::ita_queue_occ::n_exh_drops_checked++;
       if (ita_env_pkg::ita_queue_occ::last_exhausted_cycle < 0
