@@ -224,7 +224,7 @@ module ita_adm_check #(
                                       c_now.dg
                                       ));
       end
-      if (!cell_must || (trace.copy && !desc_rule(qid, c_late)))
+      if (cell_may && (!cell_must || (trace.copy && !desc_rule(qid, c_late))))
         ita_env_pkg::ita_probe::n_adm_slack++;
     end else if (trace.reason == DROP_ADMISSION || trace.reason == DROP_TRAP_OVERFLOW) begin
       ita_env_pkg::ita_probe::n_adm_refused++;
