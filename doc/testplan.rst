@@ -4220,16 +4220,41 @@ refusals of the cell rule, ``mcast_paused_port`` judged descriptor refusals, ``e
 the counts (``ita_probe::n_adm_*``).
 
 Faults planted in copies of the tree (``rtl/queue/ita_queue_admit.sv``, the threshold
-``alpha * F`` of the A stage; ``make test`` in the copy, seed 1):
+``alpha * F`` of the A stage; ``make test`` in the copy, seed 1, on the checker before the
+counter bound and the slack count of kept outcomes were added):
 
-* alpha doubled (each shift one place further left): Lab-min ``sched_top`` (alpha 1 on every
-  queue index) fails, ``...u_tb_adm_check.judge: the cell rule forbids the packet of 17 cells
-  to queue 2 (Q 95..95, P 143..143, G 143..143, F 73..74) (100 errors; stopped at the error
-  limit)``; Lab-min ``exhaustion`` passes (alpha off at the reset values: the fault changes no
-  outcome). RESULT_EDGE_ALPHA
-* alpha halved (each shift one place further right: refusals one step early): RESULT_EARLY
+* alpha doubled (each shift one place further left: admissions past the threshold):
+  ``incast_7to1`` (Edge-switch, alpha 1 on every queue index) fails, ``...u_tb_adm_check.judge:
+  the cell rule forbids the packet of 24 cells to queue 0 (Q 8160..8160, P 8160..8160, G
+  8160..8160, F 8154..8156)`` (157 errors, run again with ``+max_errors=1000000``); every other
+  check and figure of the run passed (0 idle cycles with a backlog, 0 drops for other ports,
+  146 of 700 incast frames refused against 260 on the design), so without the checker the
+  fault passes. Lab-min ``sched_top`` (alpha 1 on every queue index) fails, ``the cell rule
+  forbids the packet of 17 cells to queue 2 (Q 95..95, P 143..143, G 143..143, F 73..74) (100
+  errors; stopped at the error limit)``; Lab-min ``exhaustion`` passes (alpha off at the reset
+  values: the fault changes no outcome).
+* alpha halved (each shift one place further right: refusals below the threshold): Lab-min
+  ``sched_top`` fails, ``the cell rule admits the refused packet of 16 cells to queue 2 (Q
+  83..83, P 83..83, G 83..83, F 137..138)`` (941 errors with ``+max_errors=1000000``, no error
+  of another check: its DWRR and shaper figures passed); ``incast_7to1`` (Edge-switch) fails,
+  ``the cell rule admits the refused packet of 24 cells to queue 0 (Q 5448..5448, P
+  5448..5448, G 5448..5448, F 10866..10868) (100 errors; stopped at the error limit)``.
 
-On the design (seed 1 unless named): RESULT_GOOD
+On the design (``make test``, seed 1 unless named), outcomes judged, refusals by the cell rule
+and descriptor refusals: Lab-min ``sched_top`` 2,100, 934, 0; ``sched_corner`` 3,000, 379, 0;
+``dwrr_sporadic`` 168, 68, 0; ``scenario_sched`` 203, 21, 0; ``obs_trace`` 69, 5, 0;
+``multicast`` seeds 1 and 2: 1,592, 2, 494 and 1,744, 7, 738; ``sim`` 1,319; ``random_unicast``
+seeds 1 and 2: 426 and 494; ``queue_tables`` 425; ``exhaustion`` 188; ``mcast_full_group`` 184;
+``mcast_exhaustion`` 99; ``core_reset_egress`` 10 (no refusals in these), all passing.
+Lab-min ``multicast`` seed 3 failed on that testbench by the exhaustion drop check
+(``DROP_ABORT_EXHAUSTED drop (port 1) in cycle 2``: an event of the random initial state before
+the first reset, which the bound checker's own state had moved into view); that check now
+ignores events before the first reset. RESULT_FINAL
+Edge-switch, on the first form of the checker (before the reset guard, the counter bound and
+the slack count of kept outcomes): ``incast_7to1`` 800 judged (540 kept, 260 refused, none in
+the slack), ``mcast_paused_port`` 24,000 (21,300 kept, 2,700 descriptor refusals),
+``exhaustion`` 2,151 and ``mcast_exhaustion`` 2,224 (all kept), all passing. RESULT_EDGE_FINAL
+
 
 Audit of the top-level checks
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
