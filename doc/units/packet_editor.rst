@@ -219,7 +219,10 @@ File                         Contents
                              TTL, DSCP, checksum, zeroing past the frame end
 ``ita_edit_shift.sv``        the multi-stage byte rotator (log2 stages of 4-byte multiples)
 ``ita_edit_overlay.sv``      output header assembly (pushed tag and labels, moved tags)
-``ita_editor.sv``            slot pipeline: steps, untag decision, carry, merge, FIFO entries
+``ita_editor.sv``            slot pipeline E0 to E2: steps, untag decision, carry, merge, FIFO
+                             entries
+``ita_edit_out.sv``          stage T (the tail entry) and the output registers, one per port:
+                             the FIFO write, the slot's credit back, the drop after a FIFO reset
 ===========================  =================================================================
 
 **Record.** When a descriptor arrives (cycle ``t``, the reader's arrival cycle), its edit index
@@ -361,8 +364,9 @@ Stage E2 (one step per cycle):
   min(N', START_ENTRIES), last, bytes - 1, word}`` into the output register of the slot's
   port.
 
-Stage T (the tail entry, at most one per cycle; a frame's last slot is in E2 in the cycle
-before): the final step of a frame with a tail loads a shared tail register in E2 (its port,
+Stage T and the output registers are ``ita_edit_out``, below E2 of ``ita_editor``. Stage T
+(the tail entry, at most one per cycle; a frame's last slot is in E2 in the cycle before): the
+final step of a frame with a tail loads a shared tail register in E2 (its port,
 the byte mask of the bytes below ``r``, the last word's byte count ``(L' - 1) mod CB``); the
 port's carry register holds that step's rotated word. In the next cycle the port's output
 register loads the tail entry: no trap-header flag, the trap header and start threshold as the
@@ -470,9 +474,9 @@ ASAP7, slow corner, 1,600 ps, before placement), worst slack:
 =======================  ==========================  ==========================
 Module                   Edge-switch                 Lab-min
 =======================  ==========================  ==========================
-``ita_editor``           +223.7 ps (90,356 cells,    +309.5 ps (34,386 cells,
-                         with the tail entry; see    with the tail entry)
-                         below)
+``ita_editor``           +180.8 ps (91,394 cells,    +287.4 ps (35,072 cells,
+                         with ``ita_edit_out``; see  with ``ita_edit_out``;
+                         below)                      see below)
 ``ita_edit_rec``         +229.9 ps (8,344 cells,     +219.9 ps (4,914 cells,
                          end step for growth only)   end step for growth only)
 ``ita_egress_reader``    +137.9 ps (8,246 cells,     +280.4 ps (6,185 cells,
@@ -482,6 +486,25 @@ Module                   Edge-switch                 Lab-min
 ``ita_ctrl_edit_regs``   +467.6 ps                   not run (the same logic)
 ``ita_ctrl_regfile``     +572.0 ps                   not run
 =======================  ==========================  ==========================
+
+Stage T and the output registers in their own module, ``ita_edit_out`` (the same logic and
+registers; a Yosys ``equiv_make``/``equiv_simple``/``equiv_induct`` run on the flattened
+``ita_editor`` of the tree before and after proved all 15,559 compared nets equal at Lab-min;
+the Edge-switch run, 50,591 nets, had not ended when this was written): ``make synth
+UNIT=ita_editor CONFIG=lab_min`` +287.4 ps, no failing endpoint, 35,072 cells, 4,615.8 um2
+(``u_out`` 5,448 cells); the tree before the split, run the same day, gave +309.5 ps, 34,386
+cells, 4,539.9 um2. Both worst paths run from ``e1_rec_r`` through the TTL and checksum logic
+of ``u_inplace_cur`` into ``e2_r``; that module's source did not change, but the flow mapped it
+to 2,820 cells after the split against 2,880 before, with another chain of cells on the path,
+so the 22 ps are not attributed to the split. The 686 cells more were not broken down (the
+flow keeps every module's hierarchy, so logic shared inside ``ita_editor`` before may now be in
+both modules; the unchanged modules vary too: ``u_overlay`` 1,514 cells against 1,373,
+``g_inplace_next`` 2,788 against 2,958). ``CONFIG=edge_switch`` after the split: +180.8 ps, no
+failing endpoint, 91,394 cells, 12,239.5 um2 (``u_out`` 29,456 cells), the worst path again
+from ``e1_rec_r`` through ``u_inplace_cur`` into ``e2_r``, all of its cells inside that
+unchanged module; the tree before the split was not synthesized again at Edge-switch (the
++223.7 ps and 90,356 cells below are from its last run). The 160 ps design margin holds in
+both configurations.
 
 The tail entry (stage T) and the end step for growth only (the tree of this chapter): ``make
 synth UNIT=ita_editor CONFIG=edge_switch`` +223.7 ps, no failing endpoint, 90,356 cells,

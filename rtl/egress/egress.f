@@ -10,6 +10,7 @@ rtl/egress/ita_edit_rec.sv
 rtl/egress/ita_edit_inplace.sv
 rtl/egress/ita_edit_shift.sv
 rtl/egress/ita_edit_overlay.sv
+rtl/egress/ita_edit_out.sv
 rtl/egress/ita_editor.sv
 rtl/egress/ita_egress_port_tx.sv
 rtl/egress/ita_egress_dispatcher.sv

@@ -8,12 +8,9 @@
 // header copy; the frame's last slot reports done and the transmit event.
 // E2: the rotation (ita_edit_shift), the merge with the port's carry register, the header
 // overlay (ita_edit_overlay) and the FIFO entry of the output word, if the step yields one.
-// T: the tail entry of a frame that shrinks and keeps its word count (its last word, the bytes
-// of the port's carry register below the rotation), into the port's output register in the
-// cycle after the frame's last step, which no slot of the port takes (the reader's rule).
-// E0 registers the slot with its port's edit record. Output registers, one per port (each
-// drives only its own egress FIFO's write data, a RAM input): the FIFO write, one entry at most
-// per slot, and the slot's credit back to the reader.
+// E0 registers the slot with its port's edit record. Stage T (the tail entry of a frame that
+// shrinks and keeps its word count) and the output registers, one per port, with the FIFO
+// write and the slot's credit back to the reader, are ita_edit_out.
 // Latency: slot to FIFO write 3 cycles (a tail entry 4); last slot to o_done_valid/o_evt_tx 2.
 // Handshakes: slots valid only, one per cycle; FIFO writes only where the reader reserved a
 // credit for the slot (a tail entry takes the credit of its frame's step-0 slot).
@@ -636,145 +633,38 @@ module ita_editor
     trap_hdr.frame_len = e2_r.frm.len_out;
   end
 
-  // ------------------------------------------------------------------------------------------
-  // T: the tail entry
-  // ------------------------------------------------------------------------------------------
-
-  // The last step of a frame with a tail has written its output word N - 2 above; its rotated
-  // word is in the port's carry register, and its bytes below the rotation are the last output
-  // word (the bytes from the edited length on are zero). One frame at most ends per cycle, so
-  // one tail register serves every port; the mask and the byte count are formed here, so that
-  // the tail's path into the output register is an AND and a 2-to-1 select.
-  logic                  tail_valid_r;  // the tail entry loads the port's output register
-  logic [PORT_IDX_W-1:0] tail_port_r;
-  logic [        CB-1:0] tail_mask_r;  // bytes below the rotation
-  logic [       NBW-1:0] tail_nbm1_r;
-  logic                  tail_start;  // the frame's last step has a tail entry
-  logic [        CB-1:0] tail_mask;
-
-  assign tail_start = e2_valid_r && e2_r.final_slot && e2_r.frm.tail;
-
-  always_comb begin
-    for (int b = 0; b < CB; b++) tail_mask[b] = (NBW'(b) < NBW'(e2_r.frm.rot));
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      tail_valid_r <= 1'b0;
-    end else begin
-      tail_valid_r <= tail_start;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (tail_start) begin
-      tail_port_r <= e2_r.port;
-      tail_mask_r <= tail_mask;
-      tail_nbm1_r <= NBW'(e2_r.frm.len_out - 1'b1);
-    end
-  end
-
-  // ------------------------------------------------------------------------------------------
-  // Output registers: the FIFO write
-  // ------------------------------------------------------------------------------------------
-
-  // The entry register is one per port: a single register would drive the write data of every
-  // port's FIFO macros (about 110 in Edge-switch) from one flop per bit. Each port's register
-  // loads only with its own port's slots, in the same cycle as the single register did.
-  logic                               out_valid_r;
-  logic                               out_emit_r;
-  logic                               out_final_r;  // the frame's last slot
-  logic                               out_tail_r;  // of a frame whose tail entry follows
-  logic                               out_hold_r;  // its credit is returned with the tail
-  logic [PORT_IDX_W-1:0]              out_port_r;
-  logic [        NA-1:0][ENTRY_W-1:0] out_entry_r;
-  logic [   ENTRY_W-1:0]              out_entry;
-  logic [        NA-1:0]              disc_r;
-  logic                               tout_valid_r;  // the tail entry is in its output register
-  logic [PORT_IDX_W-1:0]              tout_port_r;
+  logic [ENTRY_W-1:0] out_entry;
 
   assign out_entry = {out_first, 64'(trap_hdr), out_start, out_last, out_nbm1, edited};
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      out_valid_r  <= 1'b0;
-      out_emit_r   <= 1'b0;
-      tout_valid_r <= 1'b0;
-    end else begin
-      out_valid_r  <= e2_valid_r;
-      out_emit_r   <= emit;
-      tout_valid_r <= tail_valid_r;
-    end
-  end
+  // ------------------------------------------------------------------------------------------
+  // T and the output registers (ita_edit_out)
+  // ------------------------------------------------------------------------------------------
 
-  // The step-0 slot of a frame with a tail writes no entry (its output word is -1); it keeps its
-  // credit for the tail entry.
-  always_ff @(posedge i_clk) begin
-    if (e2_valid_r) begin
-      out_port_r  <= e2_r.port;
-      out_final_r <= e2_r.final_slot;
-      out_tail_r  <= e2_r.frm.tail;
-      out_hold_r  <= e2_r.step0 && e2_r.frm.tail;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (tail_valid_r) tout_port_r <= tail_port_r;
-  end
-
-  // Each port's register loads with its own port's slots, or with its tail entry: no trap
-  // header flag, the trap header and start threshold of the same frame as the register holds
-  // them, last, the byte count and the carry register's bytes below the rotation.
-  for (genvar p = 0; p < NA; p++) begin : g_out_entry
-    logic               tail_here;
-    logic [     CW-1:0] tail_word;
-    logic [ENTRY_W-1:0] tail_entry;
-
-    assign tail_here = tail_valid_r && (tail_port_r == PORT_IDX_W'(p));
-
-    always_comb begin
-      for (int b = 0; b < CB; b++) tail_word[8*b+:8] = carry_r[p][8*b+:8] & {8{tail_mask_r[b]}};
-    end
-
-    assign tail_entry = {1'b0, out_entry_r[p][ENTRY_W-2:CW+NBW+1], 1'b1, tail_nbm1_r, tail_word};
-
-    always_ff @(posedge i_clk) begin
-      if (tail_here) begin
-        out_entry_r[p] <= tail_entry;
-      end else if (e2_valid_r && (e2_r.port == PORT_IDX_W'(p))) begin
-        out_entry_r[p] <= out_entry;
-      end
-    end
-  end
-
-  // Per port: a slot in the output stage, the tail entry there, the frame's end (its last
-  // slot, or its tail entry when it has one).
-  logic [NA-1:0] out_here;
-  logic [NA-1:0] tout_here;
-  logic [NA-1:0] frame_end;
-
-  for (genvar p = 0; p < NA; p++) begin : g_out
-    logic drop;
-    assign out_here[p]     = out_valid_r && (out_port_r == PORT_IDX_W'(p));
-    assign tout_here[p]    = tout_valid_r && (tout_port_r == PORT_IDX_W'(p));
-    assign frame_end[p]    = (out_here[p] && out_final_r && !out_tail_r) || tout_here[p];
-    assign drop            = disc_r[p] || i_fifo_in_reset[p];
-    assign o_fifo_write[p] = ((out_here[p] && out_emit_r) || tout_here[p]) && !drop;
-    assign o_slot_done[p]  = (out_here[p] && !out_hold_r) || tout_here[p];
-
-    // From the first entry that meets a FIFO reset to the frame's end (its tail entry, if it
-    // has one) nothing more is written.
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        disc_r[p] <= 1'b0;
-      end else if (out_here[p] || tout_here[p]) begin
-        disc_r[p] <= drop && !frame_end[p];
-      end
-    end
-  end
-
-  assign o_fifo_entry = out_entry_r;
-  assign o_discard    = disc_r;
+  ita_edit_out #(
+      .CFG          (CFG),
+      .START_ENTRIES(START_ENTRIES)
+  ) u_out (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_e2_valid     (e2_valid_r),
+      .i_port         (e2_r.port),
+      .i_step0        (e2_r.step0),
+      .i_final_slot   (e2_r.final_slot),
+      .i_tail         (e2_r.frm.tail),
+      .i_rot          (NBW'(e2_r.frm.rot)),
+      .i_len_out      (e2_r.frm.len_out),
+      .i_last_out     (e2_r.frm.last_out),
+      .i_emit         (emit),
+      .i_entry        (out_entry),
+      .i_carry        (carry_r),
+      .i_fifo_ready   (i_fifo_ready),
+      .i_fifo_in_reset(i_fifo_in_reset),
+      .o_fifo_write   (o_fifo_write),
+      .o_fifo_entry   (o_fifo_entry),
+      .o_slot_done    (o_slot_done),
+      .o_discard      (o_discard)
+  );
 
   // ------------------------------------------------------------------------------------------
   // Assertions
@@ -805,9 +695,7 @@ module ita_editor
   assert property (p_slot_count)
   else $error("%m: port %0d slot %0d past the frame's last slot", port, slot_idx);
 
-  // A frame with a tail entry has no end step, and no slot of its port is in E2 when its tail
-  // entry takes the port's output register (the reader keeps a frame's first slot one cycle
-  // behind the previous frame's last slot of the port).
+  // A frame with a tail entry has no end step.
   property p_tail_no_end;
     @(posedge i_clk) disable iff (!i_rst_n) step0 && frm_new.tail |-> (rec.extra == 2'(LOOK));
   endproperty
@@ -815,62 +703,6 @@ module ita_editor
   assert property (p_tail_no_end)
   else $error("%m: port %0d frame with a tail entry takes %0d extra slots", port, rec.extra);
 
-  property p_tail_free;
-    @(posedge i_clk) disable iff (!i_rst_n)
-    tail_valid_r |-> !(e2_valid_r && (e2_r.port == tail_port_r));
-  endproperty
-  a_tail_free :
-  assert property (p_tail_free)
-  else $error("%m: port %0d slot in E2 in its tail entry's cycle", tail_port_r);
-
-  // Entries of a frame: exactly its output words, the tail entry included (unless its FIFO was
-  // reset).
-  ita_len_t [NA-1:0] emitted_r;
-  ita_len_t [NA-1:0] last_out_r;
-  logic     [NA-1:0] reset_seen_r;
-  ita_len_t          out_last_out_r;
-
-  always_ff @(posedge i_clk) begin
-    if (e2_valid_r) out_last_out_r <= e2_r.frm.last_out;
-  end
-
-  for (genvar p = 0; p < NA; p++) begin : g_count_checks
-    ita_len_t emitted_now;
-    ita_len_t last_out_now;
-    assign emitted_now  = emitted_r[p] + LEN_W'(out_here[p] && out_emit_r) + LEN_W'(tout_here[p]);
-    assign last_out_now = out_here[p] ? out_last_out_r : last_out_r[p];
-
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        emitted_r[p]    <= '0;
-        reset_seen_r[p] <= 1'b0;
-      end else if (out_here[p] || tout_here[p]) begin
-        emitted_r[p]    <= frame_end[p] ? '0 : emitted_now;
-        reset_seen_r[p] <= !frame_end[p] && (reset_seen_r[p] || i_fifo_in_reset[p]);
-      end
-    end
-
-    always_ff @(posedge i_clk) begin
-      if (out_here[p]) last_out_r[p] <= out_last_out_r;
-    end
-
-    property p_write_room;
-      @(posedge i_clk) disable iff (!i_rst_n) o_fifo_write[p] |-> i_fifo_ready[p];
-    endproperty
-    a_write_room :
-    assert property (p_write_room)
-    else $error("%m: port %0d FIFO written while full", p);
-
-    // The out entry of the last word carries its last flag; count checked at the frame's end.
-    property p_entry_count;
-      @(posedge i_clk) disable iff (!i_rst_n)
-      frame_end[p] && !reset_seen_r[p] && !i_fifo_in_reset[p] |->
-        (emitted_now == last_out_now + 1'b1);
-    endproperty
-    a_entry_count :
-    assert property (p_entry_count)
-    else $error("%m: port %0d frame written with %0d entries", p, emitted_now);
-  end
 `endif
 
 endmodule
