@@ -29,8 +29,11 @@ File                             Contents
                                  ports shared by lookup and sequencer, the level's part of the
                                  lookup (result and leaf compare), the clear sweep after reset
 ``ita_lpm_update.sv``            update sequencer of one family: the walk's state machine, its
-                                 next state split by function (sequence of states, memory
-                                 operation, walk position, contents changes and allocation)
+                                 next state split by function (memory operation, walk
+                                 position, contents changes and allocation), its submodules
+``ita_lpm_update_seq.sv``        sequencer's sequence of states: the state, the state after the
+                                 memory operation and after a contents update, the memory
+                                 port's issue, the abort and its commit flag
 ``ita_lpm_update_req.sv``        sequencer's request capture and decode, the request's fields
 ``ita_lpm_update_mem.sv``        sequencer's memory-operation port and read-data capture
 ``ita_lpm_update_result.sv``     status, result data, installed-prefix count, default route,
@@ -671,6 +674,14 @@ the spare node; 2,038 estimated).
 
 Synthesis
 ~~~~~~~~~
+
+The sequencer's sequence of states in its own module, ``ita_lpm_update_seq``, is the same
+logic with the same registers: a Yosys ``equiv_make``/``equiv_simple``/``equiv_induct`` run on
+the flattened ``ita_lpm_update`` of the tree before and after proved all 8,680 compared nets
+equal at Lab-min (IPv4) and all 22,642 at Edge-switch (IPv6), and left three bits of the next
+state unproven on a fault planted in a copy (``ST_FLIP`` followed by ``ST_RESP``). ``make synth
+UNIT=ita_lpm`` was not run after the split;
+the figures below are from the tree before it.
 
 With the update rule (``make synth UNIT=ita_lpm``, one run each; OpenROAD flow synthesis for
 ASAP7, slow corner, before placement): ``CONFIG=edge_switch`` 261,287 cells, 1,025,930 um2 with

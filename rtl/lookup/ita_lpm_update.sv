@@ -9,9 +9,9 @@
 // cleared and which returns to the free list only after the drain (a free node is empty).
 // Each memory access is one operation on o_mem_op, held until i_mem_grant, the next one at its
 // grant; a read's data comes with the i_mem_rvalid pulse. This module is the walk's state
-// machine; its submodules are ita_lpm_update_req (request), _mem (memory port), _result
-// (status, response), _range (entry ranges), _node (push-down and merge words), _reclaim
-// (drain and release) and _swap (the range's commit).
+// machine; its submodules are ita_lpm_update_seq (sequence of states, issue, abort), _req
+// (request), _mem (memory port), _result (status, response), _range (entry ranges), _node
+// (push-down and merge words), _reclaim (drain and release) and _swap (the range's commit).
 // TBL_OP_ABORT: a walk that has not yet read its target entry or slot is dropped (a held read
 // withdrawn, a granted one awaited) and answered TBL_OK; an access past that point runs to its
 // end and its response answers the abort (the chapter's "Table access").
@@ -99,11 +99,7 @@ module ita_lpm_update
 
 
   ita_lpm_seq_st_e state_r;
-  ita_lpm_seq_st_e state_nxt;
   ita_lpm_seq_st_e ret_r;  // state after the memory operation
-  ita_lpm_seq_st_e ret_nxt;
-  ita_lpm_seq_st_e after_count_r;  // state after a contents update
-  ita_lpm_seq_st_e after_count_nxt;
 
   // Request fields.
   ita_tbl_op_e op_r;
@@ -217,8 +213,6 @@ module ita_lpm_update
   logic abort_rsp;  // answer an abort without the sequencer
   logic [TBL_TAG_W-1:0] abort_tag;
   logic busy;  // an access is in progress
-  logic committed_r;  // the access has read its target or changed the table: it runs to its end
-  logic committed_nxt;
   logic abort_go;  // drop the walk now
 
   // ------------------------------------------------------------------------------------------
@@ -234,7 +228,6 @@ module ita_lpm_update
   level_t parent_lvl;
   logic [IDX_W-1:0] chunk;  // the key's entry index in the current node
   logic [LPM_SLOT_IDX_W-1:0] slot_idx;  // the prefix's slot index (levels 1 and up)
-  ita_lpm_seq_st_e finish;  // state after an internal prefix's range
   logic ent_descend;  // ST_ENTRY: a child link to follow
   logic ent_place;  // the insert's leaf goes into this entry
   logic ent_push;  // another prefix's leaf is in the way
@@ -260,7 +253,6 @@ module ita_lpm_update
   assign parent_lvl = lvl_r - 1'b1;
   assign chunk = lpm_key_chunk(CFG, V6, key_r, lvl_r);
   assign slot_idx = LPM_SLOT_IDX_W'(lpm_slot_idx(CFG, V6, lvl_r, key_r, len_r));
-  assign finish = (op_r == TBL_OP_DELETE) ? ST_CHECK : ST_RESP;
   assign range_rd_addr = lpm_entry_addr(CFG, V6, lvl_r, rd_node, rng_rd_entry);
   assign range_wr_addr = lpm_entry_addr(CFG, V6, lvl_r, wr_node, rng_wr_entry);
   assign top = lpm_is_top(CFG, V6, lvl_r);
@@ -305,187 +297,63 @@ module ita_lpm_update
   endfunction
 
   // ------------------------------------------------------------------------------------------
-  // Next state: the sequence of states
+  // Next state: the sequence of states, the memory port's issue, the abort (ita_lpm_update_seq)
   // ------------------------------------------------------------------------------------------
 
-  always_comb begin
-    state_nxt       = state_r;
-    ret_nxt         = ret_r;
-    after_count_nxt = after_count_r;
-    unique case (state_r)
-      ST_INIT:       if (i_ready) state_nxt = ST_IDLE;
-      ST_IDLE:       if (pend) state_nxt = ST_DECODE;
-      // Malformed requests, READ and the default route are answered from here.
-      ST_DECODE: begin
-        state_nxt = ST_RESP;
-        ret_nxt   = ST_RESP;
-        if (op_r == TBL_OP_READ && read_ok && !read_free) state_nxt = ST_MEM;
-        else if (dec_op_ok && dec_range_ok && len_r != '0) state_nxt = ST_STEP;
-      end
-      ST_STEP: begin
-        state_nxt = ST_MEM;
-        ret_nxt   = internal ? ST_SLOT : ST_ENTRY;
-      end
-      ST_MEM:        if (mem_idle) state_nxt = ret_r;
-      // Follow a child, place or find a leaf, or push a leaf down; a push-down that finds no
-      // free node ends the insert, and the nodes it built on the way are merged back.
-      ST_ENTRY: begin
-        state_nxt       = ST_RESP;
-        after_count_nxt = ST_CHECK;
-        if (ent_descend) begin
-          state_nxt = ST_STEP;
-        end else if (ent_place) begin
-          state_nxt       = ST_MEM;
-          ret_nxt         = (word_r.link == LINK_EMPTY && has_count) ? ST_COUNT_RD : ST_RESP;
-          after_count_nxt = ST_RESP;
-        end else if (ent_push_ok) begin
-          state_nxt       = has_count ? ST_COUNT_RD : ST_NODE_FILL;
-          after_count_nxt = ST_NODE_FILL;
-        end else if (ent_push) begin
-          state_nxt = has_count ? ST_COUNT_RD : ST_RESP;
-        end else if (ent_found && op_r == TBL_OP_DELETE) begin
-          state_nxt = ST_MEM;
-          ret_nxt   = has_count ? ST_COUNT_RD : ST_RESP;
-        end
-      end
-      // One write per granted cycle: the next is issued at the grant of the one before.
-      ST_NODE_FILL: begin
-        if (mem_can_issue && fill_final) begin
-          state_nxt = ST_MEM;
-          ret_nxt   = q_internal ? ST_NODE_SLOT : ST_NODE_COUNT;
-        end
-      end
-      ST_NODE_SLOT: begin
-        state_nxt = ST_MEM;
-        ret_nxt   = ST_NODE_COUNT;
-      end
-      ST_NODE_COUNT: begin
-        state_nxt = ST_MEM;
-        ret_nxt   = ST_NODE_LINK;
-      end
-      ST_NODE_LINK: begin
-        state_nxt = ST_MEM;
-        ret_nxt   = ST_STEP;
-      end
-      ST_SLOT: begin
-        state_nxt = ST_RESP;
-        if (op_r == TBL_OP_INSERT) begin
-          state_nxt       = ST_MEM;
-          ret_nxt         = (!slot_r.valid && has_count) ? ST_COUNT_RD : ST_RANGE_GO;
-          after_count_nxt = ST_RANGE_GO;
-        end else if (op_r == TBL_OP_DELETE && slot_r.valid) begin
-          state_nxt       = ST_MEM;
-          ret_nxt         = has_count ? ST_COUNT_RD : ST_REPLACE;
-          after_count_nxt = ST_REPLACE;
-        end
-      end
-      ST_REPLACE: begin
-        state_nxt = rep_more ? ST_MEM : ST_RANGE_GO;
-        ret_nxt   = ST_REPLACE_RD;
-      end
-      ST_REPLACE_RD: state_nxt = slot_r.valid ? ST_RANGE_GO : ST_REPLACE;
-      // A delete that leaves the node with one prefix alone merges it at once (the merge is the
-      // commit) and leaves the range as it is; otherwise a pass over the range.
-      ST_RANGE_GO:   state_nxt = merge_skip ? ST_CHECK : ST_RANGE_RD;
-      // A batch of range entries: its reads back to back (each at the grant of the one
-      // before), the wait for the last one's data, then the writes of the entries that change.
-      ST_RANGE_RD: begin
-        if (mem_can_issue && rng_rd_batch_last) begin
-          state_nxt = ST_MEM;
-          ret_nxt   = ST_RANGE_WR;
-        end
-      end
-      ST_RANGE_WR: begin
-        if (range_wr_go && rng_wr_batch_last) state_nxt = range_last ? ST_RANGE_END : ST_RANGE_RD;
-      end
-      // After a copy the swap to the spare node, after a bank pass the flip; after the second
-      // pass below the root the swap back.
-      ST_RANGE_END: begin
-        if (mem_idle) begin
-          unique case (pass)
-            PASS_COPY: state_nxt = ST_SWAP;
-            PASS_BANK: state_nxt = ST_FLIP;
-            PASS_BACK: state_nxt = top ? finish : ST_SWAP;
-            default:   state_nxt = finish;
-          endcase
-        end
-      end
-      ST_SWAP: begin
-        state_nxt = ST_MEM;
-        ret_nxt   = ST_SWAP_WAIT;
-      end
-      ST_FLIP:       state_nxt = ST_SWAP_WAIT;
-      // The drain after a commit, then the second pass; the drain after the swap back ends it.
-      ST_SWAP_WAIT: begin
-        if (swap_drain_done) state_nxt = (pass == PASS_BACK) ? finish : ST_RANGE_RD;
-      end
-      ST_COUNT_RD: begin
-        state_nxt = ST_MEM;
-        ret_nxt   = ST_COUNT_WR;
-      end
-      ST_COUNT_WR: begin
-        state_nxt = ST_MEM;
-        ret_nxt   = after_count_r;
-      end
-      ST_CHECK: begin
-        state_nxt = pend_any ? ST_DRAIN : ST_RESP;
-        ret_nxt   = ST_MERGE;
-        if (merge_leaf || merge_slot) state_nxt = ST_MEM;
-      end
-      ST_MERGE: begin
-        state_nxt = ST_MEM;
-        ret_nxt   = merge_slot ? ST_MERGE_CLR : ST_MERGE_UP;
-      end
-      ST_MERGE_CLR: begin
-        state_nxt = ST_MEM;
-        ret_nxt   = ST_MERGE_UP;
-      end
-      // The parent's contents change from a child to a leaf; a parent at the root keeps none.
-      ST_MERGE_UP: begin
-        state_nxt       = (lvl_r == level_t'(1)) ? ST_DRAIN : ST_COUNT_RD;
-        after_count_nxt = ST_CHECK;
-      end
-      // Every lookup that read a pointer to a merged node leaves the pipeline before the node
-      // returns to its free list.
-      ST_DRAIN:      if (drain_done) state_nxt = ST_CLEAR;
-      // The merged nodes' entries are cleared, one write per granted cycle, then the nodes go
-      // to their free lists.
-      ST_CLEAR: begin
-        if (mem_can_issue && clr_final && !clr_more) begin
-          state_nxt = ST_MEM;
-          ret_nxt   = ST_RESP;
-        end
-      end
-      ST_ABORT:      if (mem_idle) state_nxt = ST_RESP;
-      ST_RESP:       state_nxt = ST_IDLE;
-      default:       state_nxt = ST_INIT;
-    endcase
-    if (abort_go) state_nxt = ST_ABORT;
-  end
+  ita_lpm_update_seq u_seq (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_ready          (i_ready),
+      .i_pend           (pend),
+      .i_op             (op_r),
+      .i_len            (len_r),
+      .i_read_ok        (read_ok),
+      .i_read_free      (read_free),
+      .i_op_ok          (dec_op_ok),
+      .i_range_ok       (dec_range_ok),
+      .i_abort          (abort_pend),
+      .o_take           (take),
+      .o_busy           (busy),
+      .i_lvl            (lvl_r),
+      .i_top            (top),
+      .i_internal       (internal),
+      .i_has_count      (has_count),
+      .i_word_link      (word_r.link),
+      .i_slot_valid     (slot_r.valid),
+      .i_ent_descend    (ent_descend),
+      .i_ent_place      (ent_place),
+      .i_ent_push       (ent_push),
+      .i_ent_push_ok    (ent_push_ok),
+      .i_ent_found      (ent_found),
+      .i_merge_leaf     (merge_leaf),
+      .i_merge_slot     (merge_slot),
+      .i_merge_skip     (merge_skip),
+      .i_q_internal     (q_internal),
+      .i_fill_final     (fill_final),
+      .i_rep_more       (rep_more),
+      .i_rd_batch_last  (rng_rd_batch_last),
+      .i_wr_batch_last  (rng_wr_batch_last),
+      .i_range_last     (range_last),
+      .i_range_wr_go    (range_wr_go),
+      .i_range_update   (range_update),
+      .i_pass           (pass),
+      .i_swap_drain_done(swap_drain_done),
+      .i_pend_any       (pend_any),
+      .i_drain_done     (drain_done),
+      .i_clr_final      (clr_final),
+      .i_clr_more       (clr_more),
+      .i_mem_idle       (mem_idle),
+      .i_mem_can_issue  (mem_can_issue),
+      .i_mem_we         (mem_op_nxt.we),
+      .i_write_held     (o_mem_valid && o_mem_op.we),
+      .o_mem_issue      (mem_issue),
+      .o_abort_go       (abort_go),
+      .o_state          (state_r),
+      .o_ret            (ret_r)
+  );
 
-  // An aborted walk is dropped only while it is still reading its way down: from its target's
-  // read on (the entry or slot it acts on, a READ's word) the access has decided its result and
-  // may have taken a node or changed a count, so it runs to its end.
-  assign busy     = !(state_r inside {ST_IDLE, ST_INIT, ST_RESP});
-  assign abort_go = abort_pend && !committed_r && (state_r inside {ST_STEP, ST_MEM});
-
-  always_comb begin
-    committed_nxt = committed_r;
-    if (state_r == ST_IDLE) begin
-      committed_nxt = 1'b0;
-    end else if (state_r inside {ST_ENTRY, ST_SLOT} && !(state_r == ST_ENTRY && ent_descend)) begin
-      committed_nxt = 1'b1;
-    end else if (mem_issue && mem_op_nxt.we) begin
-      committed_nxt = 1'b1;
-    end
-  end
-
-  assign take = (state_r == ST_IDLE) && pend;
   assign release_nodes = (state_r == ST_CLEAR) && mem_can_issue && clr_final && !clr_more;
-  assign mem_issue     = (!abort_go && (state_nxt == ST_MEM) && (state_r != ST_MEM)) ||
-      (((state_r == ST_NODE_FILL) || (state_r == ST_CLEAR)) && mem_can_issue) ||
-      ((state_r == ST_RANGE_RD) && mem_can_issue) ||
-      ((state_r == ST_RANGE_WR) && range_update && mem_can_issue);
+
 
   // ------------------------------------------------------------------------------------------
   // Next state: the memory operation of each state that leads to ST_MEM
@@ -643,17 +511,9 @@ module ita_lpm_update
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r       <= ST_INIT;
-      ret_r         <= ST_INIT;
-      after_count_r <= ST_INIT;
-      committed_r   <= 1'b0;
-      skip_r        <= 1'b0;
+      skip_r <= 1'b0;
     end else begin
-      state_r       <= state_nxt;
-      ret_r         <= ret_nxt;
-      after_count_r <= after_count_nxt;
-      committed_r   <= committed_nxt;
-      skip_r        <= skip_nxt;
+      skip_r <= skip_nxt;
     end
   end
 
@@ -876,15 +736,6 @@ module ita_lpm_update
   // ------------------------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  // An aborted walk has issued no write.
-  property p_abort_clean;
-    @(posedge i_clk) disable iff (!i_rst_n)
-    abort_go |-> !(o_mem_valid && o_mem_op.we) && !committed_r;
-  endproperty
-  a_abort_clean :
-  assert property (p_abort_clean)
-  else $error("%m: abort after the access changed the table");
-
   // A child link never leaves the last level.
   property p_child_in_range;
     @(posedge i_clk) disable iff (!i_rst_n)

@@ -22,6 +22,7 @@ rtl/lookup/ita_lpm_update_range.sv
 rtl/lookup/ita_lpm_update_result.sv
 rtl/lookup/ita_lpm_update_reclaim.sv
 rtl/lookup/ita_lpm_update_swap.sv
+rtl/lookup/ita_lpm_update_seq.sv
 rtl/lookup/ita_lpm_update.sv
 rtl/lookup/ita_lpm_trie.sv
 rtl/lookup/ita_lpm.sv
