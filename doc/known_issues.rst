@@ -146,6 +146,8 @@ Design limitations
 * The register reference and the register test's table are written by ``sw/ita_reg_gen.py``
   through the systemrdl-compiler API (PeakRDL has no reStructuredText or SystemVerilog-table
   exporter on PyPI); the snapshot window's base and size are written in ``sw/ita_driver.h``.
+* ``ita_lpm_update`` has about 650 lines of logic (226 of them port connections), past the
+  coding standard's 600; the next cut is the memory-operation next state.
 * Repeats not folded: the table-request capture of ``ita_res_table2`` and ``ita_rep_tables``,
   the release job counter beside ``ita_credit_counter``, the descriptor and cell admission
   counters, the ACL's match and update key handling, two AXI4-Lite masters in dv/, the routed
@@ -190,6 +192,12 @@ Verification gaps
 * ``counter_write`` cannot see a write that loses its own cycle's increment (the write's cycle
   is known only within its access window; ``ita_stats_tb`` catches it); no test aborts a
   counter or bin write; no bin write under traffic met a dequeue in its cycle at the top level.
+* The module splits of ``ita_editor`` (``ita_edit_out``) and ``ita_lpm_update``
+  (``ita_lpm_update_seq``) were proven equivalent by Yosys' ``equiv_induct`` for Lab-min (the
+  editor) and Lab-min IPv4 and Edge-switch IPv6 (the sequencer) only; the Edge-switch editor's
+  proof did not finish. ``make synth UNIT=ita_editor`` after the split: Lab-min +287.4 ps
+  (+309.5 before, the worst path inside the unchanged ``ita_edit_inplace``), Edge-switch
+  +180.8 ps.
 * Copy-descriptor exhaustion is checked only with the egress held (``ita_bufq_chain_tb``).
 * ``flush_deep_queue`` flushes three rounds of 670 frames of 1,500 bytes: the 1 MiB buffer
   holds at most 682, so 2,000 in one queue cannot be.
