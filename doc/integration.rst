@@ -109,8 +109,9 @@ JOBS=3`` and ``JOBS=2``, the compiler cache empty for each build): the Edge-swit
 coverage build 788 s of CPU in three C++ groups and 728 s in two, the Lab-min one 505 s in two;
 ``ita_lpm_tb`` (Lab-min, macro models; Verilator with the runner's unit flags, then its ``make -j1``
 without the cache) 294 s, of which Verilator 9 s and the C++ compiler the rest (the fast-path file
-at ``-O1`` about half of the make's wall-clock time, the cold code at ``-O0`` about a third, its two
-precompiled headers about a twentieth). The runs: ``line_rate_mixed`` (Edge-switch) 125 s of CPU for
+about half of the make's wall-clock time, the cold code about a third, its two precompiled headers
+about a twentieth; all at ``-O2`` then, the file list's ``-CFLAGS -O2`` coming after make's own
+options: below). The runs: ``line_rate_mixed`` (Edge-switch) 125 s of CPU for
 104,630 core cycles, 78,025 of them its 20,000 frames, about 19,300 the reset and the station set-up
 through AXI4-Lite, 6,600 the strict counter check; ``flush_deep_queue`` (Edge-switch) 182 s for
 172,593 core cycles. A profile of an Edge-switch run of that build (``acl``, ``perf record`` of 60
@@ -140,15 +141,108 @@ and 11.4 against 16.0, 15.1 and 13.5; ``acl`` 40.5 and 49.5 against 64.8, 69.8 a
 against 13.3 and 15.0 (the pair side by side: 54.4 against 59.7, 9 % less). No other test was run on
 these builds, and no whole suite.
 
-Estimate of ``.ci/run`` with both changes, per stage (CPU seconds; estimated from the figures above,
-not run; a warm compiler cache in brackets): set-up 11 (10); suite 13,436 (9,984) less about 1,000 s
-of top-level runs (9 % of Edge-switch runs and 23 % of Lab-min runs, taking the runs' 9,494 s as
-about 7,400 Edge-switch, 1,500 Lab-min and 600 unit and script runs, a split that was not measured)
-plus about 500 s of compile from a cold cache, so about 12,940 (8,980); mutants 1,580 (782) less the
-19 s measured and perhaps 50 s for the other twelve top-level mutants, about 1,510 (710); lint 211
-(197), elab 302 (280) and formal 12 (10) unchanged. In all about 14,990 from a cold cache and 10,190
-from a warm one: over the aim of about 10,000 either way. The measured run above (with both changes)
-cannot settle the estimate: it ran under contention, which inflates CPU time.
+This release's cuts to the CPU budget, with no test, seed, configuration or check dropped (the
+changed tests in the test plan, "CI CPU budget"):
+
+* The top-level testbenches' C++ in two groups whatever the job count (``dv/top/ita_top_build.sh``;
+  it took as many groups as jobs, six in the run above): every further group compiles the model's
+  headers again, about 60 s of CPU per group for the Edge-switch coverage testbench (788 s in three
+  against 728 s in two, above). On a two-core machine (``JOBS=2``) nothing changes.
+* A unit file list's ``-CFLAGS -O2`` (``ita_lpm_tb``, ``ita_sched_tb``, ``ita_obs_age_tb``) sets
+  the fast-path code's optimization only (``dv/run_tests.sh`` hands it to make as ``OPT_FAST``):
+  it came after make's own options, so the cold code (constructors, settle, coverage set-up)
+  compiled at ``-O2`` as well; it now stays at ``-O0`` as in every other build.
+* A stopped MAC or CPU stream clock takes no time step (``ita_tb_top``): it waits for
+  ``ctl.port_run`` and starts again at its next own edge time, so that no edge moves; before, it
+  woke every half period (nine clocks of unrelated phases) and only skipped its toggle. The
+  register-only set-up of ``acl``, ``acl_line_rate``, ``edit``, ``multicast``,
+  ``mcast_full_groups`` and ``aging``, and ``obs_freeze``'s live counter reads, run with the port
+  clocks stopped.
+* ``make mutants``: the unit benches of the common bench package (``dv/common/ita_ub_pkg.sv``) end
+  a mutant run at its first error too (``+max_errors=1``); other benches run to their end.
+* ``.ci/run`` gives the compiler cache an empty directory of the clone (``build/ci/ccache``), so
+  that its figure is a cold cache's on any machine; within the run, files that several builds
+  share with the same options (Verilator's run-time library, the software driver) compile once.
+
+Measured in a work tree of this release (``make coverage``'s runner, ``ITA_COVERAGE=1
+dv/run_tests.sh`` with ``JOBS=2`` and a name filter, one configuration each; no compiler cache;
+CPU seconds, user and system; the shared machine at a load of 27 to 39 on eight cores, which
+inflates CPU time against the run above, taken at about 12):
+* Builds: the Edge-switch coverage testbench 775 s (1,490 s of wall time) and the Lab-min one 535 s
+  (1,013 s), two groups each; ``ita_sched_tb`` (Lab-min; Verilator with the runner's unit flags
+  and ``--coverage-line``, then its ``make -j1``, the same generated C++ for both) 377 s with the
+  cold code at ``-O2`` as before and 342 s at ``-O0``, 35 s less (9 %); ``ita_lpm_tb`` (Lab-min,
+  the same way) 231 s and 160 s, 71 s less (31 %). ``ita_obs_age_tb`` was not measured.
+* Lab-min runs, all passing: ``edit`` 148.7 and 148.6 (seeds 1 and 2), ``obs_freeze`` 85.6,
+  ``obs_counters`` 66.0 and 65.4, ``acl`` 41.8, ``multicast`` 29.0, 26.6 and 25.3 (seeds 1 to 3),
+  ``obs_hist`` 17.3 and 20.9, ``mcast_full_groups`` 18.4, ``aging`` 14.0, ``random_unicast`` 10.6
+  and 9.8: 728 s for the 15 runs. On the tree before the stopped clocks (its parent commit, built
+  and run later at a load of about 38): ``acl`` 52.0, ``multicast`` 32.4, 33.0 and 31.1, its
+  testbench 635 s for the same compile as the 535 s above: no saving above the load's noise.
+* Edge-switch runs (``dv/top/ita_top_run.sh`` on that build, two at a time, the limits and
+  plusargs of ``dv/tests.list``): ``obs_freeze`` 419 s, ``aging`` 285 s and ``acl`` 254 s, all
+  passing (``obs_freeze`` took 649 s in an earlier release, test plan, "Missed targets and failing
+  tests", on an older tree and before the counter reads' fast path: not a measure of this change).
+  No Edge-switch run was made on the tree before the change, so its saving there is not measured.
+
+Estimate of ``.ci/run`` on this tree, per stage (CPU seconds; the last measured run above less the
+cuts, each estimated from the figures named; not run). The lines added to ``dv/tests.list`` since
+that run (``drain_held_frame`` and ``ingress_overflow`` in both configurations,
+``ita_lpm_tb.rand_init``) and the drain's new end rule are not counted in it:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 14 14 58
+
+   * - Stage
+     - Last run (measured)
+     - This tree (estimated)
+     - Basis
+   * - Set-up
+     - 16
+     - 16
+     - unchanged
+   * - Suite: builds
+     - 5,985
+     - about 5,300
+     - less about 400 for the two top-level testbenches in two groups instead of six (Edge-switch
+       four groups of 60 s, measured above; Lab-min four of about 40 s, scaled by its compile time,
+       not measured), 70 for the two ``ita_sched_tb`` builds and 210 for the three ``ita_lpm_tb``
+       builds (35 s and 71 s each, measured on one); ``ita_obs_age_tb`` (two builds) not counted
+   * - Suite: runs
+     - 12,000
+     - about 12,000
+     - no saving counted: the stopped clocks' saving is not above the load's noise in Lab-min and
+       was not measured in Edge-switch
+   * - Mutants
+     - 1,827
+     - about 1,560
+     - less about 160 for the copy's Lab-min testbench in two groups, 35 for its ``ita_sched_tb``
+       and 71 for its ``ita_lpm_tb``; the unit benches' first-error stop not measured
+   * - Lint
+     - 261
+     - 261
+     - unchanged
+   * - Elab
+     - 388
+     - 388
+     - unchanged
+   * - Formal
+     - 16
+     - 16
+     - unchanged
+   * - All
+     - 20,554
+     - about 19,550
+     - over the aim of about 10,000; the runs are three fifths of it
+
+What is left is the runs, most of them Edge-switch (about 7,400 s of the 9,494 s of runs in the
+estimate of the previous release, a split that was not measured), and the unit testbenches'
+builds (the 30 of an earlier release took 2,510 s in its clean-clone run, test plan, "Missed
+targets and failing tests"): the design's clocked logic, cycle by cycle, under the traffic that
+the checks need, and the C++ of each testbench's parameter set. No further cut that keeps every
+check is made in this release; at these rates a two-core machine would need about 9,800 s (163
+minutes), over the 120-minute limit.
 
 Sign-off: synthesis
 -------------------
@@ -350,15 +444,17 @@ Units not placed in this release are listed in :doc:`known_issues`.
 Sign-off: gate level
 --------------------
 
-``make gate`` (``dv/gate/run_gate.sh``, ``dv/gate/ita_gate_reset_tb.sv``; Lab-min unless
-``CONFIG=`` is given) takes the netlist that ``make synth`` left in its build directory (the
-flow's ``1_2_yosys.v``; run ``make synth CONFIG=lab_min`` first, a missing netlist fails) and
-compiles it in Icarus with the ASAP7 platform's standard-cell Verilog models (the ``*RVT*.v``
-files and ``empty.v`` of ``$FLOW_HOME/platforms/asap7/verilog/stdcell``, read in place; their
-clock-gate model replaces the project's) and the project's macro models
+``make gate`` (``dv/gate/run_gate.sh``, ``dv/gate/ita_gate_reset_tb.sv`` and
+``dv/gate/ita_gate_top_tb.sv``; Lab-min unless ``CONFIG=`` is given) takes the netlist that
+``make synth`` left in its build directory (the flow's ``1_2_yosys.v``; run ``make synth
+CONFIG=lab_min`` first, a missing netlist fails) and compiles it in Icarus with the ASAP7
+platform's standard-cell Verilog models (the ``*RVT*.v`` files and ``empty.v`` of
+``$FLOW_HOME/platforms/asap7/verilog/stdcell``, read in place; their clock-gate model replaces
+the project's) and the project's macro models
 (``dv/common_cells/macro_models.f``). A cell without a model stops the compilation and fails
 the check. Every register and memory starts at X, as Icarus starts them; a macro read with an
-unknown enable gives unknown data. The testbench runs every clock at its stated frequency,
+unknown enable gives unknown data. The reset check (``GATE_TESTS=reset``) runs every clock at
+its stated frequency,
 holds every reset input low for four control-clock cycles (the reset length of "Clocks and
 resets"), releases them together and runs 400 core cycles with every input idle (no frame, no
 register access, every sink ready, no pause). From the release on, every control output must
@@ -386,8 +482,71 @@ Results (Lab-min):
   does not use (timing is not simulated). Compilation about 3 minutes and 6 GB of memory,
   simulation about 3 minutes.
 
-Not done: the synthesized netlist in a top-level test (the requirement's "passes one top-level
-test"); see :doc:`known_issues`.
+The top-level test of the netlist (``GATE_TESTS=top``, ``dv/gate/ita_gate_top_tb.sv``) drives
+the block through its ports alone: no probe, bind or hierarchical reference, so that the same
+bench runs on the netlist and on the RTL. Its cases, ``dv/tests/cases/gate_top_lab.hex``, are
+written by ``dv/corpus/gen_gate_cases.py`` (generated, committed with its generator;
+``gate_corpus_check`` of ``make test`` regenerates them and fails when the file differs):
+register addresses and fields from the register description elaborated with the Lab-min
+parameters, table and operation codes from the driver's header, every frame sent and every
+frame expected built by scapy from the action resolver chapter's priority rules and the packet
+editor chapter's edit rules, and the expected counts summed by the generator over the frames it
+builds. Nothing expected comes from the design or the reference model. After the reset of the
+check above (every reset low for four control-clock cycles, from X):
+
+* AXI4-Lite set-up, one access at a time: the identification register read; a static MAC entry
+  (VLAN 1) for a station on each MAC port and on the CPU port (``TBL_INDEX``, ``TBL_WDATA``,
+  ``TBL_CMD``, then ``TBL_STATUS`` read back done and OK); port 3 sending VLAN 1 untagged;
+  broadcast flooding; router MACs of ports 0 and 2; after the IPv6 route and next-hop tables'
+  clear sweeps (``L3_STATUS`` polled), next hop 1 (port 2, new destination MAC), the route
+  2001:db8:2::/48 to it and IPv6 routing on; the multicast and ACL tables polled ready.
+* 18 frames (60 to 1,518 bytes) on every MAC port and the CPU inject port at once: bridged,
+  tagged and untagged; one routed IPv6 frame (MAC rewrite, hop limit - 1); a broadcast flooded
+  to the three other MAC ports; a tagged frame to the untagging port; traps on a destination
+  miss, a destination on the CPU port and hop limit 1 (on the CPU trap stream after the trap
+  header, whose timestamp bytes are not compared); drops on the same port and on a route miss;
+  a CPU injection bypassing the pipeline and one through it. Every egress frame must equal one
+  expected frame of its port byte for byte, with a valid ``tkeep``, within its group's order
+  and 6,000 core cycles; a frame not expected, or an expected frame not seen, is an error.
+* Counters read back through the fast read path (the low 32 bits): received, transmitted and
+  dropped frames and bytes of every MAC port and the CPU port, frames and bytes of the two drop
+  reasons used; then every cell free, no admission usage, no overflow, exhaustion, timeout or
+  insert-failure interrupt bit.
+* Every control output (the list above) 0 or 1 at every core-clock fall from the reset release
+  to the end; every AXI4-Lite response OKAY.
+
+``GATE_TESTS=rtl`` runs the same bench and cases on the RTL in Verilator (Lab-min, behavioural
+memories, random initial state, seed 1, the RTL's assertions on): the reference run of the
+bench.
+
+Results of the top-level test (Lab-min):
+
+* RTL (``GATE_TESTS=rtl``, seed 1): PASS, 136 records (51 writes, 48 reads and polls checked),
+  18 frames in and 18 expected frames out matched, in 6,079 core cycles; compilation 449 s,
+  run 4 s.
+* Seen failing on the RTL, with a fault planted in a copy of the tree (the packet editor's
+  in-place edit sends the received hop limit, ``ita_edit_inplace``: ``ttl_new`` without
+  ``ttl_dec``): FAIL, 2 errors: port 2 sent a frame of 100 bytes that matches no expected frame
+  (nearest ``p0_routed_to_p2``: byte 21, the hop limit, 0x40 where 0x3f is expected), and
+  ``p0_routed_to_p2`` was not seen.
+* Two changes for known control outputs from X were made from the RTL, before this netlist,
+  and were not seen failing at gate level: the AXI4-Lite response code is OKAY while no
+  response is on offer (control unit chapter, "AXI4-Lite slave (control clock)"; the response
+  queue's entries have no reset), and the exact-match source copies read the probe key's rows
+  in a probe's slot (exact-match chapter, "Pipeline"; no macro read at an address hashed from
+  an unloaded request register).
+* Netlist: ``make synth CONFIG=lab_min`` of this release's RTL (837,173 cells; worst core-clock
+  slack at the slow corner before placement -156.9 ps, ``u_acl`` and ``u_action_resolver``;
+  4,298 s of synthesis and timing on a machine with a load of about 35). Compilation of the
+  netlist under the bench: about 9.5 minutes and 6 GB. The run on the netlist and the run on a
+  copy of the netlist with the same fault planted (the edit record's ``ttl_edit`` input of both
+  ``ita_edit_inplace`` modules tied to 0, ``+max_errors=1``): FAIL, not finished. Both passed
+  the set-up's first poll (the IPv6 route and next-hop clear sweeps, 17 reads) at core cycle
+  2,079, as on the RTL; from core cycle 2,540 (later set-up writes, before the multicast
+  poll, which the RTL ends at 2,663) ``o_axil_bvalid`` and ``o_axil_bresp[1]`` were unknown,
+  and the bench waited on that write's response (its time-out is 20,000 control cycles); both
+  runs were stopped after about 37 minutes at core cycle 4,000 or more. The source of the X
+  was not looked for. See :doc:`known_issues`.
 
 Simulation runs
 ---------------

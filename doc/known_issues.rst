@@ -33,19 +33,18 @@ Missed targets and failing tests
 * ``ita_lpm_tb.edge`` runs ``+short`` in ``make test`` (the full form exceeds 2,400 CPU
   seconds); the clustered sets at Edge-switch run in ``make perf``'s ``PERF`` build only.
 * Timing alone at 625 MHz below the design margin of 160 ps (``make synth UNIT=...``,
-  Edge-switch unless named): queue manager +29.9 ps (the dequeue's info read-address register),
-  egress dispatcher +137.1 ps and egress reader +137.9 ps (the descriptor's arrival path from
-  the queue manager's RAM output into the reader's port registers; Lab-min +223.9 and +280.4),
-  action resolver +132.6 ps (the exact-match response input with the unit's 480 ps input
-  delay; Lab-min +212.7 ps), parser in Lab-min +109.0 ps. Not timed after this release's changes: the table ports
-  changed for the abort outside the action resolver (queue manager, statistics, observability,
-  replicator, scheduler; the queue manager's +29.9 ps was taken before its port changed), the
-  dual-clock FIFO's fetch and its host units, ``ita_flow_hash`` with the resolver's ``LATENCY``
-  2, the egress dispatcher in Edge-switch with the editor's E0 step index, the ternary ACL in
-  Lab-min with the hit commits and the ``read_only`` refusal together, and ``ita_lpm``,
-  ``ita_queue_manager``, ``ita_lb_select`` and ``ita_lag_select`` in Lab-min. Placement took
-  about 145 ps of exact match's slack in the previous release: the units under +160 ps are at
-  risk after placement.
+  Edge-switch unless named): queue manager +79.9 ps (the stored-packet input through the
+  join's pick into the admission's J registers: synthesis appears to share the two candidates'
+  adds behind the pick; Lab-min +98.8 ps, the decision input through the pair's queue count
+  select and U's charge add), egress dispatcher +137.1 ps (the descriptor input through the
+  reader's arrival select and read arbitration; its reader ``ita_egress_reader`` +137.9 ps;
+  Lab-min +223.9 ps), action resolver +132.6 ps (the exact-match response input with the
+  unit's 480 ps input delay; Lab-min +212.7 ps); the counter engine's margin (+276.5 ps) is now
+  its table write's cycle decision. Not timed after this release's changes: ``ita_observe``
+  whole (its counter engine, histogram and watermarks were timed alone with the table writes),
+  the ingress aggregator with the dual-clock FIFO's fetch (the FIFO alone has no failing endpoint
+  in either configuration). Placement took about 145 ps of exact match's slack in the
+  previous release: the units under +160 ps are at risk after placement.
 * ``make pnr``: of this release's units only the multicast replicator and the control unit have a
   checked layout; the units changed by this release's repairs (ingress aggregator, action resolver,
   exact match, ternary ACL, egress dispatcher with the packet editor) were not laid out on their
@@ -57,15 +56,25 @@ Missed targets and failing tests
   resolver, buffer manager and exact match passed on the previous release's RTL; the other units
   have no layout.
 * Lab-min size: the target of 300,000 cells after synthesis is not met (621,432 in the previous
-  release; the ternary ACL's flop memories add 94,561); Lab-min was not synthesized whole in
+  release; the ternary ACL, 94,561 cells with chunk memories, is 46,473 with the direct compare,
+  ``make synth UNIT=ita_acl CONFIG=lab_min``, about 12,300 of them the rule registers'
+  write-enable selects: the design has no clock gate yet); Lab-min was not synthesized whole in
   this release.
-* The synthesized Lab-min netlist runs in no top-level test (``make gate`` checks only that it
-  leaves reset from X): the testbench binds probes into unit internals that the netlist renames.
+* The synthesized Lab-min netlist fails its top-level test: ``make gate GATE_TESTS=top``
+  (``dv/gate/ita_gate_top_tb.sv``, through the ports alone: AXI4-Lite set-up, 18 scapy frames,
+  counters) passes on the RTL and fails there on a planted hop-limit fault, but on the netlist
+  (837,173 cells, before the ACL's direct compare) ``o_axil_bvalid`` and ``o_axil_bresp[1]``
+  turn unknown at core cycle 2,540 during the set-up's table writes and the run does not
+  finish; the unknown's source is not found, and the reset check was not run on this netlist.
+  That synthesis (``make synth CONFIG=lab_min``) had a worst slack of -156.9 ps before
+  placement, in ``u_acl`` (40 endpoints) and ``u_action_resolver`` (5).
 * CI's CPU budget: ``.ci/run`` on a clean clone took 20,554 CPU seconds with a cold compiler
-  cache on a loaded machine (builds 5,985, runs 12,000, mutants 1,827; integration chapter,
-  "Continuous integration"), and 15,552 cold and 11,263 warm on a quiet one for the previous
-  release's tree: over the aim of about 10,000. Where it goes: the top-level testbenches' C++
-  and the runs' clocked logic under traffic (same chapter).
+  cache on a loaded machine (builds 5,985, runs 12,000, mutants 1,827); this release's cuts
+  (top-level C++ in two groups, unit benches' cold code at -O0, stopped port clocks without time
+  steps) bring the estimate to about 19,550 (not run; integration chapter, "Continuous
+  integration"): about twice the aim of about 10,000, about 163 minutes on two cores against
+  the 120-minute limit. What is left: the Edge-switch runs' clocked logic under traffic and the
+  unit testbenches' builds.
 * ``tbl_owner_stall`` (Lab-min) offers half of line rate to known stations: its former load
   exceeded what four backlogged egress ports send, so its pass rested on the run's length (test
   plan, "Verification closure"); no fault was planted for a stall of the frees during an
@@ -83,9 +92,9 @@ Features not built yet
 * ECMP and link aggregation: the hash, the group and the chosen member are not in the trace
   record; no counter per group member beyond the port's; an ECMP member's egress port is
   written in its group entry beside its next hop, and software keeps the two equal.
-* Table access: live counter and histogram rows cannot be written or cleared by index, the
-  free list cannot be repaired and a stopped queue's counts are not writable (``tbl_write_all``
-  not written); the snapshot window covers the counter snapshot only.
+* Table access: the free list cannot be repaired and a stopped queue's counts are not writable
+  (``tbl_write_all`` not written; live counter rows, histogram bins and watermarks are written
+  by index, ``counter_write``); the snapshot window covers the counter snapshot only.
 
 Design limitations
 ------------------
@@ -116,9 +125,9 @@ Design limitations
   bytes); in Lab-min the 715-bit result record passes every stage register.
 * ``ita_reset_sync``'s assertions assume no input pulse shorter than a clock period starts at an
   edge.
-* Lab-min (computed, no target): four ports at 25G exceed the one-read-per-cycle egress cell
-  port at some lengths from 65 to 95 bytes; three fit at every length (computed with two extra
-  slots per frame, before the packet editor's tail entry; not computed again).
+* Lab-min (computed, no target): four ports at 25G need more than one egress read-port slot
+  per cycle at every length (1.136 at 64 bytes, 1.348 at 65: one extra slot per frame, the
+  look-ahead flush); three need at most one except at 65 bytes (1.011); not measured.
 * Edge-switch with the CPU trap stream saturated: a MAC port gets 0.111 reads per cycle against
   0.1124 for 65-byte frames (up to 1.2 % below line rate until the CPU backlog drains).
 * Observability: of two copies to one port the tracer records the first to reach the editor; a
@@ -126,8 +135,10 @@ Design limitations
   one dequeue short of its counters; the capture records the resolver's decision, not later
   drops; the histogram's age tracker assumes enqueue within 2^21 cycles (not asserted).
 * 802.1Q: a priority-tagged frame (VID 0) is classified into VLAN 0, not the port's default.
-* Ternary ACL: 16 action profiles for all rules; a rule update takes lookup-free cycles only
-  (768 per rule in Edge-switch, ``TBL_ERR_BUSY`` meanwhile); hit counters cannot be cleared.
+* Ternary ACL: 16 action profiles for all rules; in Edge-switch a rule update takes lookup-free
+  cycles only (768 per rule, ``TBL_ERR_BUSY`` meanwhile; Lab-min's direct compare updates in 2
+  or 3 cycles); hit counters cannot be cleared; ``ita_acl_tb`` checks neither the hit counters
+  nor the result's mirror fields.
 * The queue manager's info memory holds 71-bit entries (the DSCP rewrite): 144
   ``fakeregfile_128x64`` in Edge-switch instead of 128; its 128:1 read select is not registered.
 * Copy-descriptor refusals are timing-dependent at the top level (the top-level model has no
@@ -135,6 +146,8 @@ Design limitations
 * The register reference and the register test's table are written by ``sw/ita_reg_gen.py``
   through the systemrdl-compiler API (PeakRDL has no reStructuredText or SystemVerilog-table
   exporter on PyPI); the snapshot window's base and size are written in ``sw/ita_driver.h``.
+* ``ita_lpm_update`` has about 650 lines of logic (226 of them port connections), past the
+  coding standard's 600; the next cut is the memory-operation next state.
 * Repeats not folded: the table-request capture of ``ita_res_table2`` and ``ita_rep_tables``,
   the release job counter beside ``ita_credit_counter``, the descriptor and cell admission
   counters, the ACL's match and update key handling, two AXI4-Lite masters in dv/, the routed
@@ -164,6 +177,10 @@ Verification gaps
   ``tbl_owner_stall`` does not silence the prefix-match engine (``ita_lpm_tb`` checks its
   abort) nor reach an exact-match insert aborted in its search; the ``decisions.jsonl``
   agreement check was not seen failing first.
+* Egress: no test resets an egress port while the editor writes frames with a tail entry; the
+  tail's drop and the end of the drop interval at it are built and asserted, not exercised.
+* Common cells: the RAM wrappers' assertions (``ita_ram_1p``, ``ita_ram_1r1w``) have no reset
+  and see the callers' random enables at the first clock edge; not seen failing, not fixed.
 * ``incast_7to1``: its ``DROP_ADMISSION`` drops are accounted as timing-dependent and checked
   against no admission rule (the top-level model has no admission), so an admission that
   refuses too early passes it.
@@ -172,6 +189,15 @@ Verification gaps
 * ``trace_under_load`` in Lab-min holds its traced frame while 4,400 frames to other ports
   pass (its 256 cells cannot queue 4,096 frames in one queue); in Edge-switch the traced frame
   is queued behind 4,300 frames in its own paused queue.
+* ``counter_write`` cannot see a write that loses its own cycle's increment (the write's cycle
+  is known only within its access window; ``ita_stats_tb`` catches it); no test aborts a
+  counter or bin write; no bin write under traffic met a dequeue in its cycle at the top level.
+* The module splits of ``ita_editor`` (``ita_edit_out``) and ``ita_lpm_update``
+  (``ita_lpm_update_seq``) were proven equivalent by Yosys' ``equiv_induct`` for Lab-min (the
+  editor) and Lab-min IPv4 and Edge-switch IPv6 (the sequencer) only; the Edge-switch editor's
+  proof did not finish. ``make synth UNIT=ita_editor`` after the split: Lab-min +287.4 ps
+  (+309.5 before, the worst path inside the unchanged ``ita_edit_inplace``), Edge-switch
+  +180.8 ps.
 * Copy-descriptor exhaustion is checked only with the egress held (``ita_bufq_chain_tb``).
 * ``flush_deep_queue`` flushes three rounds of 670 frames of 1,500 bytes: the 1 MiB buffer
   holds at most 682, so 2,000 in one queue cannot be.

@@ -714,6 +714,28 @@ Figures named here are printed as ``FIGURE`` lines by the tests and collected by
        ``TBL_ERR_OP`` as an unknown operation; the abort in the sweep took the held
        ``INSERT``'s place and was answered only after the sweep (``TBL_ERR_OP``, taken by the
        next access as a wrong tag); the aborts at the root never answered
+   * - Prefix-match reset out of a random initial state: no property judges a register before
+       the first reset edge has set it
+     - ``ita_lpm_tb.rand_init`` (``+rand_init``; Lab-min behavioural and macro, Edge-switch
+       behavioural, seeds 1 to 32): the reset from time 0, the clear sweep, every level's
+       free-node count through the table access, lookups back to back during the sweep and
+       for 200 cycles after it
+     - no assertion or simulator error, both tables ready within the sweep's bound, every free
+       count the plan's node count, every lookup the empty model's miss
+     - Seen failing first on the design it targets (the merged update rule, whose sequencer's
+       range and node modules had properties without ``disable iff``): the Lab-min behavioural
+       and macro builds of this test, seeds 4 to 31, fail at seeds 13, 18 and 25, at the first
+       clock edge (5 ps), each with one assertion on the random initial state: ``a_merge_prefix``
+       (``ita_lpm_update_node``, IPv6) at 13, ``a_batch_complete`` (``ita_lpm_update_range``,
+       IPv4) at 18, ``a_range_bound`` (IPv6) at 25; the full ``ita_lpm_tb`` (macro build)
+       fails the same way at seeds 13, 18 and 25 of 4 to 40 (the Edge-switch build of the
+       test was not run on that tree). Passing with every property of
+       those two modules disabled in reset (``make test TESTS='^ita_lpm_tb(\..*)?$'``): all
+       96 runs of this test (about 0.1 s of CPU each), and ``ita_lpm_tb`` Lab-min behavioural
+       and macro seeds 1 to 3, ``ita_lpm_tb.init`` and ``ita_lpm_tb.edge`` (seed 2,
+       ``+short``; longest INSERT or DELETE 887 cycles) with it, 0 updates seen mixed;
+       ``routing`` Lab-min seeds 1 and 2 on the same tree (the Edge-switch top level was not
+       rebuilt with it)
    * - Routed IPv4 and IPv6 traffic on all ports mixed with bridged traffic; TTL 0 and 1
        traps, router-address and IPv4-options traps, route miss (drop, then trap), default
        routes, next hops of every action; route updates under traffic
@@ -727,6 +749,17 @@ Figures named here are printed as ``FIGURE`` lines by the tests and collected by
      - every packet's matched rule (bound probe at the resolver's ACL input), decision,
        delivery and counter against the model (``ita_acl_model``); every rule's hit counters;
        ``acl_rule_mismatches`` (target 0)
+     - see "Ternary ACL" below
+   * - Ternary ACL unit: random rules and lookups in both key modes, rule read-back, rules
+       rewritten under traffic (a lookup in every cycle with the direct compare), the result
+       latency; both match structures (ACL chapter, "Structure")
+     - ``ita_acl_tb`` (``dv/acl``; Lab-min: direct compare; Edge-switch: chunk memories,
+       behavioural and macro RAMs)
+     - every result's hit, rule and action against the model (``ita_acl_model``), exactly
+       five cycles after its parse result; under an update the old rule with its old profile
+       or the new one with its new profile, never a mix, and never the old after the new;
+       every word of every written rule read back; with the direct compare the update's busy
+       time (two cycles after the answer, three with the IPv6 key)
      - see "Ternary ACL" below
    * - ACL at line rate with every rule in use; lookups from a backlog
      - ``acl_line_rate`` (Edge-switch)
@@ -1547,6 +1580,46 @@ are not compared (the chapter allows them to have passed before the trigger).
      - passing (Lab-min, seed 1, on the design before the tracer's new fields: 214 counters,
        320 bins, 26 watermarks, 0 mismatches; Edge-switch, seed 1, ``+obs_per_port=16``: 550
        counters, 576 bins live and in the snapshot, 82 watermarks, 0 mismatches)
+   * - Live counter rows, histogram bins and watermarks written by index while traffic runs
+       (statistics chapter, "Table writes"; observability chapter, "Queue watermarks" and
+       "Latency histogram")
+     - ``counter_write`` (Lab-min and Edge-switch)
+     - random row writes (even index), byte-counter writes (odd index), writes of the
+       two-bank port and reason drop counters, of zero and of random values, biased to two
+       ports at line rate; bins of their queues; watermarks (zero and random values). Each
+       answer is the written value plus the model's increment of one cycle of the access
+       window, and after the drain each written counter and bin is that value plus the model's
+       increments from that cycle on (never-written counters: the model's count); a watermark
+       write's answer within the written value maxed with the window's occupancy, later reads in
+       the model's range; writes answered above the written value (an increment or an occupancy
+       in their cycle) required for counters and watermarks; then quiet: exact read-back of a
+       row, a byte counter alone that keeps the frame counter, a bin, a watermark, the three
+       driver calls over DPI-C, and the refusals (``TBL_SNAPSHOT`` and a snapshot bin
+       ``WRITE``, ``INSERT``: ``TBL_ERR_OP``; a port past the last, watermark 0x300:
+       ``TBL_ERR_RANGE``)
+     - passing (Lab-min, seed 1: 26 counter, 13 bin and 17 watermark writes under traffic, 4
+       counter and 6 watermark answers above the written value; 214 counters (28 written) and
+       13 written bins, 0 differ). Edge-switch, seed 1: 115 counter, 35 bin and 35
+       watermark writes under traffic, 3 counter and 12 watermark answers above the written
+       value; 550 counters (80 written) and 34 written bins, 0 differ. The first Edge-switch
+       run, with 1,500 frames on each busy port, failed its cover point alone (38 counter
+       writes, none met an increment in its cycle: a busy port's row has an event about every
+       17 cycles at 25G, and a write takes the first cycle without an event on another row);
+       the Edge-switch form sends 4,000 frames on each. No bin write under traffic met a
+       dequeue in its cycle in either run (not required; ``ita_stats_tb`` reaches it). Seen
+       failing first: with a two-bank counter's second bank given the written value instead
+       of zero (planted in a copy of ``ita_stats_counters``,
+       never committed) it fails in Lab-min, seed 1: 5 errors, the written port and reason
+       drop counters (``0x00c``, ``0x00d``, ``0x82b``, ``0x83d``, ``0x83f``) at about twice
+       the written value, no cycle of the window fits. A write that loses the increment of its
+       own cycle passes this test (the write's cycle is known only to lie in its access
+       window, and a cycle without an increment explains the same answer); ``ita_stats_tb``
+       catches that fault (section "Statistics counters (unit testbench)")
+
+With the table writes (``make test``, ``JOBS=2``): ``obs_hist`` (Lab-min, seeds 1 and 2;
+Edge-switch, seed 1), ``obs_watermark`` (Lab-min and Edge-switch, seed 1) and
+``random_unicast`` (both configurations, seeds 1 and 2) pass; their refused-operation checks
+now use ``INSERT`` (``WRITE`` of a live bin and of a watermark is served).
 
 One-line faults planted in copies of the unit (never committed), Lab-min, seed 1: the tracer's
 decision destination taken from the source port (``obs_trace`` fails: word 5 differs); the
@@ -1577,7 +1650,9 @@ snapshot point), zero after the core reset, and the decode of every index. Phase
   in between, the row read quiet after each; then the same with random snapshots (with and
   without clear) inside the runs;
 * random: 4,000 reads (hot rows, live and snapshot, every table of the engine, out-of-range
-  indices, refused operations, other units' tables that must get no answer) under random
+  indices, refused operations, other units' tables that must get no answer; one access in six
+  a live ``TBL_COUNTER`` or ``TBL_HIST`` ``WRITE`` of a row, a byte counter alone or a
+  two-bank drop counter, a quarter of them of zero) under random
   traffic of 20 to 95 % per source on three hot rows, random snapshots, freeze of the
   dequeues, a random ``HIST_CFG`` set between dequeues;
 * snapshots under 85 % traffic: reads refused with ``TBL_ERR_BUSY`` while the copy runs, a go
@@ -1596,9 +1671,23 @@ from the request to the response (for a two-bank counter the sum of one value of
 exact when the rows took one value, 70 to 90 % of the live reads); a snapshot read equals
 the model's snapshot; ``o_snap_busy`` equal to the model's busy in every cycle; a live read
 of an idle bank within 16 cycles, a snapshot read within 12 (measured: 8 to 10 and 6, the
-chapter's "about 10" and "about 6"). Cover points: updates of the receive bank and of the
-histogram bank at every forwarding distance 1 to 4 (the run fails without one); at least ten
-snapshots.
+chapter's "about 10" and "about 6"). A write (statistics chapter, "Table writes"): its answer
+equals the written value plus the increment of the events presented nine cycles before the
+answer (for a bin the dequeues binned then), a byte-counter write keeps the frame counter, a
+two-bank counter's second bank restarts from zero, and the model goes on from the written
+value plus every later increment, so every later read checks the write too. Cover points:
+updates of the receive bank and of the histogram bank at every forwarding distance 1 to 4 (the
+run fails without one); at least ten snapshots; writes that meet an event of their row in
+their cycle, of a one-bank and of a two-bank counter (the run fails without one).
+
+Table writes (``make test TESTS='^ita_stats_tb$'``, ``JOBS=2``, the four configurations, seeds 1
+and 2): passing, 883 to 940 writes a run, 258 to 337 of them meeting an event in their cycle
+(98 to 142 of a two-bank counter). Seen failing first: on the design before the writes (the
+bench on the engine that refuses ``WRITE``) every run fails, 939 to 1,060 errors (``TBL_ERR_OP``
+where ``TBL_OK`` was expected); with the write's own-cycle increment dropped in
+``ita_stats_bank`` (the event of the write's cycle lost, planted in a copy, never committed)
+every run fails, 928 to 1,336 errors (the answer one event short, and every later read of the
+row).
 
 Results (``make test TESTS='^ita_stats_tb'`` with ``JOBS=2``): passing in
 Lab-min and Edge-switch, behavioural and with the macro models, seeds 1 and 2 (Lab-min seed 1
@@ -2056,6 +2145,53 @@ changes were made (before the watchdog values, the fold of ``sw_driver``'s inser
 one task and, possibly, the drain's rule); the committed tree was not built for Edge-switch
 again.
 
+Cuts of this release (integration chapter, "Continuous integration", has the build changes and
+the estimate of the whole run). The tests below changed only in when the MAC and CPU stream
+clocks run: each phase that accesses registers alone on an idle block (no frame to send, none
+expected: ``ita_env::port_clocks_stop`` checks it and leaves the clocks running otherwise) now
+runs with them stopped, and a stopped clock takes no time step (``ita_tb_top``: it waits for
+``ctl.port_run`` and starts again at its next own edge time; before, it woke every half period
+and skipped its toggle). Every check, frame and set-up value is as before; the AXI4-Lite master
+keeps its random delays in these phases, apart from the bulk reads (``ita_env::bulk_begin``),
+which drop them as the counter check's reads already did (the delays are exercised by every
+other access, and the master's protocol checks stay on).
+
+* ``acl``: the rule set-up, and the hit-counter reads with the counter check after the drain.
+* ``acl_line_rate``: the table fill before the line-rate traffic.
+* ``edit``: each batch's settings and stations (after the last batch drained), and the routing
+  set-up before the corpus.
+* ``multicast``: the group set-up with its refused writes and table read-backs; the clear check
+  after reset and the table check (``ita_mcast_cfg``, also used by the other multicast tests)
+  as bulk reads.
+* ``mcast_full_groups``: the writing of every group.
+* ``aging``: each round of talker frames runs with the port clocks until the block has taken
+  every frame and 400 core cycles more (the frames' way through the ingress FIFOs, the parser
+  and the lookup, which sets their hit bits), then stopped for the rest of the round's 4,000
+  core cycles (the age sweeper runs on the core clock); the rounds, the sweeps counted and every
+  check are as before.
+* ``obs_freeze``: the live counter reads as bulk reads.
+
+Runs (coverage build, ``ITA_COVERAGE=1 dv/run_tests.sh`` with ``JOBS=2``, seed 1 unless named,
+CPU seconds; the shared machine at a load of 27 to 39 on eight cores):
+
+* Lab-min, all passing: ``acl`` 41.8, ``multicast`` 29.0, 26.6 and 25.3 (seeds 1 to 3), ``edit``
+  148.7 and 148.6 (seeds 1 and 2), ``mcast_full_groups`` 18.4, ``aging`` 14.0, ``obs_freeze``
+  85.6, and beside them ``obs_hist`` (seeds 1 and 2), ``obs_counters`` (seeds 1 and 2) and
+  ``random_unicast`` (seeds 1 and 2). The tree before the change (its parent commit, the same
+  runner, built and run about 40 minutes later at a load of about 38): ``acl`` 52.0,
+  ``multicast`` 32.4, 33.0 and 31.1, all passing; its testbench took 635 s to build against 535 s
+  for the same compile, so the load alone moved CPU time by about a fifth, and the runs' 16 to
+  20 % difference is not above that noise: the change's saving is not measured.
+* Edge-switch (``dv/top/ita_top_run.sh`` on the coverage testbench): ``acl`` 254,
+  ``obs_freeze`` 419 and ``aging`` 285, all passing; ``edit``, ``multicast``,
+  ``mcast_full_groups`` and ``acl_line_rate`` were not run to their end in Edge-switch on this
+  tree.
+
+Not seen failing first: these changes add no check. Not run on this tree: the other top-level
+tests (the clock change runs in all of them: a phase with the clocks stopped existed before in
+every test that reads counters or installs stations, ``ita_env::bulk_begin``), the unit benches
+and scripts, the whole suite and ``.ci/run``.
+
 Make targets
 ------------
 
@@ -2111,11 +2247,17 @@ Make targets
 * ``make pnr`` (``syn/run_pnr.sh``): the OpenROAD flow on Lab-min or one unit of it, checked
   for routed nets, the router's DRC count and setup and hold slack at both corners
   (integration chapter, "Sign-off: place and route").
-* ``make gate`` (``dv/gate/run_gate.sh``, ``dv/gate/ita_gate_reset_tb.sv``): the Lab-min
-  netlist of ``make synth`` in Icarus, every register and memory starting from X, out of reset
-  after the chapter's reset length and a few hundred idle core cycles; fails on any X or Z on a
-  control output, on a netlist cell without a model, or when the netlist is missing
-  (integration chapter, "Sign-off: gate level").
+* ``make gate`` (``dv/gate/run_gate.sh``, ``dv/gate/ita_gate_reset_tb.sv``,
+  ``dv/gate/ita_gate_top_tb.sv``): the Lab-min netlist of ``make synth`` in Icarus, every
+  register and memory starting from X. ``reset``: out of reset after the chapter's reset length
+  and a few hundred idle core cycles; fails on any X or Z on a control output. ``top``: the
+  top-level test through the ports alone (AXI4-Lite set-up, 18 frames on every MAC port and the
+  CPU port, every egress frame against scapy's, counters against the generator's counts,
+  ``dv/tests/cases/gate_top_lab.hex``); fails on a frame or count that differs, a missing
+  frame, a non-OKAY response, a time-out or an unknown control output. Both fail on a netlist
+  cell without a model or a missing netlist or cases file (integration chapter, "Sign-off: gate
+  level"). ``gate_corpus_check`` (``make test``) regenerates the cases and fails when the
+  committed file differs.
 * ``make sim`` (``dv/sim/run_sim.sh``): builds Edge-switch (Lab-min with ``CONFIG=lab_min``)
   and runs ``sim``: frames in and out per port, drops by reason, throughput, latency minimum,
   mean and maximum; with ``PCAP=`` or ``SCENARIO=`` also the egress pcaps, ``decisions.jsonl``
@@ -2696,12 +2838,12 @@ of index 25 after its placement by a learn: ... rdata 0, expected 1"). ``m15``'s
 ===  ============================  =======  ===========================================  ========
 Id   Module, line                  Kind     Test (configuration)                         Result
 ===  ============================  =======  ===========================================  ========
-m01  ``ita_stats_bank`` 282        data     ``ita_stats_tb`` (Lab-min)                   killed
+m01  ``ita_stats_bank`` 299        data     ``ita_stats_tb`` (Lab-min)                   killed
 m02  ``ita_res_route`` 85          control  ``routing`` (Lab-min)                        killed
 m03  ``ita_parse_in_buf`` 54       control  ``ita_parser_tb.lab`` (Lab-min)              waived
 m04  ``ita_res_l3`` 61             data     ``parse_depth`` (Lab-min)                    killed
-m05  ``ita_parse_stage`` 325       data     ``ita_parser_tb.lab`` (Lab-min)              killed
-m06  ``ita_egress_reader`` 149     control  ``random_unicast`` (Lab-min)                 killed
+m05  ``ita_parse_stage`` 371       data     ``ita_parser_tb.lab`` (Lab-min)              killed
+m06  ``ita_egress_reader`` 150     control  ``random_unicast`` (Lab-min)                 killed
 m07  ``ita_ctrl_port_regs`` 78     data     ``ita_ctrl_tb`` (Lab-min)                    killed
 m08  ``ita_rep_tables`` 105        control  ``multicast`` (Lab-min)                      killed
 m09  ``ita_buffer_manager`` 337    control  ``buffer_tables`` (Lab-min)                  killed
@@ -2713,12 +2855,12 @@ m14  ``ita_queue_tbl`` 243         data     ``queue_tables`` (Lab-min)          
 m15  ``ita_em_ctrl`` 323           data     ``ita_exact_match_tb`` (Lab-min)             killed*
 m16  ``ita_obs_tracer`` 387        control  ``obs_trace`` (Lab-min)                      killed
 m17  ``ita_acl_match`` 266         data     ``acl`` (Lab-min)                            killed
-m18  ``ita_lpm_update_range`` 175  control  ``ita_lpm_tb`` (Lab-min)                     killed
-m19  ``ita_lpm_update_range`` 126  data     ``ita_lpm_tb`` (Lab-min)                     killed
+m18  ``ita_lpm_update_range`` 176  control  ``ita_lpm_tb`` (Lab-min)                     killed
+m19  ``ita_lpm_update_range`` 127  data     ``ita_lpm_tb`` (Lab-min)                     killed
 m20  ``ita_sync_2ff`` 34           data     ``ita_sync_2ff_tb`` (behavioural)            killed
 m21  ``ita_egress_port_tx`` 197    data     ``random_unicast`` (Lab-min)                 killed
 m22  ``ita_ingress_pack`` 210      control  ``ita_ingress_tb`` (Lab-min)                 killed
-m23  ``ita_queue_lists`` 298       control  ``multicast`` (Lab-min)                      killed
+m23  ``ita_queue_lists`` 297       control  ``multicast`` (Lab-min)                      killed
 m24  ``ita_em_hitbits`` 140        control  ``aging`` (Lab-min)                          killed
 m25  ``ita_ingress_port`` 127      data     ``random_unicast`` (Lab-min)                 killed
 m26  ``ita_egress_scheduler`` 236  control  ``ita_sched_tb`` (Lab-min)                   killed
@@ -2792,6 +2934,69 @@ rounds per key mode, counters with the drops of oversubscribed egress ports acco
 * The planted override fault with the final test (Lab-min, seed 1): ``acl`` fails with 25
   errors, the first a *neither* frame matched by the rule under update (rule 10) and dropped
   with ``DROP_ACL_DENY``.
+
+Ternary ACL unit testbench and the direct compare
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``ita_acl_tb`` (``dv/acl/ita_acl_tb.sv``) is written from the ACL chapter and takes its expected
+results from the reference model's ACL part (``ita_acl_model``, compiled with the environment
+package). Per key mode, after a reset: random range checkers and profiles; rules written
+through ``TBL_ACL_RULE`` from the keys of eight sample parse results with byte masks (so that
+several rules of different priority match one sample), random bits outside the mask, one in
+five with a random value, one in eight invalid (every rule in Lab-min, about 40 spread over
+the table with the last at Edge-switch); every word of every written rule read back; 2,000
+cycles with a lookup in 60 % of them, then 2,000 with one in every cycle; a hot rule rewritten ten times in Lab-min (four at
+Edge-switch) between a version that matches the hot parse result and one that does not (one
+key bit flipped), with different profiles, while the hot parse result is looked up in every
+cycle (Lab-min; half the cycles at Edge-switch, whose update needs idle cycles), then other
+rules rewritten under mixed traffic. A result under an update must be the old rule with its
+old profile or the new one with its new profile, and never the old once the new was seen; with
+the direct compare the update must end two cycles after its answer (three with the IPv6 key)
+even with a lookup in every cycle.
+
+Seen failing first: the first run on the direct compare (Lab-min, seeds 1 and 2) stopped at
+the match stage's assertion that the update port never takes the memories from a lookup,
+which the direct compare's registers do not need (they take a write in a cycle with a lookup);
+the assertion now holds for the chunk memories only. A planted fault in a copy of the tree
+(never committed), the row compare of ``ita_acl_direct`` with its mask shifted by one bit
+(``& (mask_r[j] >> 1)``), Lab-min, seed 1: ``ita_acl_tb`` fails with 2,565 errors, the first a
+lookup that rule 2 matches answered as a miss (IPv4 key: 1,353 hits of 4,300 results against
+3,123 on the design; IPv6 key: no hit).
+
+A second planted fault in a copy (never committed), the profile index passed on one cycle
+after the rule write instead of three (``prof_*_r[0]`` at the outputs of ``ita_acl_direct``),
+Lab-min, seed 1: the run stops at the first rule write on ``ita_acl_direct``'s assertion
+``a_prof_after_rule``; the testbench's own old-or-new check was not run on that fault without
+the assertion.
+
+Runs of the direct compare (single runs of ``make test TESTS=... CONFIG=...``):
+
+* ``ita_acl_tb``, seeds 1 and 2, all three builds: passing. Lab-min (direct compare): IPv4 key
+  16 rules, 4,300 and 4,260 results checked, 3,123 and 3,166 hits, 135 and 123 of them under an
+  update; IPv6 key 8 rules, 4,014 and 4,033 results, 829 and 859 hits, 124 and 123 under an
+  update. Edge-switch, behavioural RAMs: IPv4 key 37 and 33 rules, 59,819 and 54,407 results;
+  IPv6 key 32 and 41 rules, 54,409 and 63,008 results; macro RAMs: IPv4 key 44 and 47 rules,
+  66,715 and 71,715 results; IPv6 key 34 and 31 rules, 56,454 and 52,890 results. Run again
+  after the testbench's stop at the first hang: the same figures in every run.
+* ``acl`` (Lab-min, seed 1): passing; IPv4 key: 15 rules written, 10 rewrites of rule 10 under
+  499 *both* and 542 *neither* frames, 1,641 lookups; IPv6 key: 7 rules, 20 rewrites of rule 7,
+  1,015 and 1,084 frames, 1,658 lookups; ``acl_rule_mismatches`` 0. ``acl_counter_status``
+  (Lab-min, same build): passing. Both on the RTL before its formatting (``make format``, no
+  change of logic), not run again after it.
+* ``acl`` (Edge-switch, seed 1): passing; IPv4 key: 64 rules written, 10 rewrites of rule 449
+  under 614 *both* and 683 *neither* frames, 2,257 lookups; IPv6 key: 46 rules, 20 rewrites of
+  rule 147, 1,233 and 1,348 frames, 2,244 lookups; ``acl_rule_mismatches`` 0.
+  ``acl_line_rate`` (same build): passing, ``line_rate_64b_acl_drops`` 0,
+  ``acl_lookup_accept_per_cycle`` 1.000. ``acl_counter_status`` (same build): passing.
+* Mutants ``m17`` and ``m28`` (chunk memories, absent in Lab-min, so they now run in
+  ``ita_acl_tb`` at Edge-switch with behavioural RAMs; ``MUTANTS='^(m17|m28)$'
+  dv/mutants/run_mutants.sh``): both killed, ``m17`` with 36,529 errors (7 s), ``m28`` at the
+  clear sweep after reset, which does not end (1 s; 201 s and the testbench's watchdog before
+  the testbench ended a run at its first hang).
+* After a merge of the main line (changes outside the ACL, the top-level environment's among
+  them): ``ita_acl_tb`` (all three builds, seeds 1 and 2), ``acl`` and ``acl_counter_status``
+  (Lab-min, seed 1) passing, ``acl`` with ``acl_rule_mismatches`` 0 (IPv6 key: 20 rewrites of
+  rule 5); the Edge-switch top-level tests were not run again after the merge.
 
 Flow hash and ECMP
 ------------------
@@ -3041,22 +3246,34 @@ Missed targets and failing tests
   ``ita_parser``, ``ita_ingress_aggregator``, ``ita_exact_match``, ``ita_egress_dispatcher``,
   ``ita_ctrl`` and ``ita_observe`` (integration chapter, "Sign-off: place and route"; about
   30,000 cells route in an hour, one layout at a time).
-* Gate level (``make gate``, integration chapter, "Sign-off: gate level"): passes on the
-  Lab-min netlist (every control output known for 400 core cycles after a four-control-cycle
-  reset from X), after ``tlast`` was made low while the egress FIFO offers no entry; before
+* Gate level (``make gate``, integration chapter, "Sign-off: gate level"): the reset check
+  passed on an earlier Lab-min netlist, not run on this release's (every control output known
+  for 400 core cycles after a four-control-cycle reset from X), after ``tlast`` was made low while the egress FIFO offers no entry; before
   that change ``o_tx_tlast`` and ``o_cpu_tx_tlast`` stayed X out of reset. The change was
   checked by ``random_unicast`` (seeds 1 and 2, both configurations), ``line_rate``
   (Edge-switch), ``sim_scenario``, ``multicast``, ``sched_top``, ``edit``, ``obs_trace``,
   ``rx_error``, ``exhaustion`` and ``sw_driver`` (Lab-min), seed 1 unless named, not by the
   whole suite. The check holds the inputs idle: no frame and no register access runs at gate
-  level. Not done: the synthesized Lab-min netlist in one top-level test (the requirement's
-  "passes one top-level test"). The top-level testbench binds its probes into the units'
-  modules (parser, exact match, resolver, queue manager, replicator, observability unit,
-  egress dispatcher), which the netlist keeps only under other names
-  (``ita_parser$ita_switch_top.u_parser``) with their ports flattened to bit vectors, and its
-  scoreboard binds every parsed packet to its frame through the parser probe; a netlist build
-  needs a testbench variant without those binds, and a Verilator build of about 620,000 cells
-  was not tried in this release.
+  level there. The top-level test of the netlist (``make gate GATE_TESTS=top``,
+  ``dv/gate/ita_gate_top_tb.sv``, cases ``dv/tests/cases/gate_top_lab.hex`` from
+  ``dv/corpus/gen_gate_cases.py``) drives the block through its ports alone, without the
+  top-level testbench's probes and binds (which the netlist renames): AXI4-Lite set-up, 18
+  scapy frames on every MAC port and the CPU port, every egress frame against scapy's, the
+  port and drop-reason counters against the generator's counts, every control output known
+  from the reset release on. Run: on the RTL (``GATE_TESTS=rtl``, Lab-min, seed 1) PASS, 18 of
+  18 expected frames, 6,079 core cycles; seen failing on the RTL with a fault planted in a copy
+  of the tree (``ita_edit_inplace`` sends the received hop limit): FAIL, the routed IPv6 frame
+  on port 2 matches no expected frame (byte 21 0x40, 0x3f expected) and is missing. On the
+  netlist of ``make synth CONFIG=lab_min`` (837,173 cells) the run and the run of a copy of
+  the netlist with the same fault planted (``ttl_edit`` of both ``ita_edit_inplace`` modules
+  tied to 0) fail unfinished: past the set-up's first poll at core cycle 2,079, as on the
+  RTL, ``o_axil_bvalid`` and ``o_axil_bresp[1]`` turn unknown at core cycle 2,540 and the bench
+  waits on that write's response (stopped; the X's source not looked for); the bench was first built
+  against a placeholder top level in Icarus, where its unknown-output check fired on every
+  cycle: Icarus 13's ``$isunknown`` of a concatenation of variables is 1 with every bit known,
+  so the outputs are gathered in one vector first. ``gate_corpus_check`` (``make test``):
+  PASS on the committed cases; FAIL ("differs from the generator's output") on a copy of the
+  tree whose cases file had one byte of the routed frame's destination MAC changed.
 * CI time: the aim of ten minutes on eight cores is missed, after three attempts. First: one
   jobserver for the builds and the runs (a top-level build compiles its C++ in eight groups on the
   free slots, and gets half of the slots until both top-level testbenches are built), model
@@ -3097,8 +3314,10 @@ Missed targets and failing tests
   as loops (``ita_exact_match_tb`` in Edge-switch: 16.3 MB of C++ against 4.6 MB, 83 s of compiler
   CPU against 34 s, runs of seeds 1 and 2 in 1.9 and 2.2 s against 1.6 and 2.7 s); the C++ of every
   testbench through ccache, which ``.ci/run`` installs, in ``/var/tmp/ita_ccache`` shared by every
-  clone on the machine (six common-cell builds: 31 s of CPU, 3 s the second time; a clean clone
-  gains only on a machine that has built the same testbenches before); one top-level build at a time
+  clone on the machine unless ``CCACHE_DIR`` names another (six common-cell builds: 31 s of CPU, 3 s
+  the second time; a clean clone gains only on a machine that has built the same testbenches
+  before; ``.ci/run`` gives it an empty directory of its own, integration chapter, "Continuous
+  integration", so that its figure is that of a cold cache); one top-level build at a time
   (memory), started before any run. ``-O2`` for the top-level C++ of the coverage build: the
   integration chapter, "Continuous integration", has its compile and runs. Measured and not
   taken: ``-O0`` for a unit testbench (``ita_exact_match_tb``: 41 s of compiler CPU against 83 s,

@@ -133,7 +133,19 @@ forwarding-distance register and end in stage 3 (the frame carry register at Edg
 low-half sum register at Lab-min), through the forwarding selection and the 32-bit add. With
 the row reads (both counters of a row per table read, two 32-bit adds side by side): Lab-min
 52,593 cells, 11,646.6 um2, worst slack +826.6 ps, the same kind of worst path (``make synth
-UNIT=ita_stats_counters CONFIG=lab_min``; Edge-switch not timed again).
+UNIT=ita_stats_counters CONFIG=lab_min``; Edge-switch not timed again). With the table port's
+abort of an access in flight (before the table writes): Edge-switch 54,814 cells, 13,781.1 um2,
+worst slack +790.2 ps; Lab-min 52,594 cells, 11,638.7 um2, worst slack +751.4 ps; no failing
+endpoint; both worst paths from the table-request input (480 ps input delay) into the table
+port's state register ``ts_r`` (``make synth UNIT=ita_stats_counters CONFIG=edge_switch`` and
+``CONFIG=lab_min``). With the table writes (``make synth UNIT=ita_stats_counters
+CONFIG=edge_switch``, ``CONFIG=lab_min``): no failing endpoint; Edge-switch 55,624 cells, 13,963.3 um2, worst slack +276.5 ps; Lab-min 52,884 cells,
+11,778.3 um2, worst slack +239.7 ps. Both worst paths are the write's cycle decision: from the
+request's row register (fanout 37) through the compare with each bank's registered event row and
+the AND over the counter's banks into a bank's stage-0 selection, and back to a register of the
+engine (an unnamed flip-flop in the report). Above the design margin of 160 ps, but the unit's
+margin is now this path; a decision registered one cycle ahead (the row compared with the
+events at the engine's inputs) would take the compare off it, and is not built.
 
 Snapshot algorithm
 ------------------
@@ -171,8 +183,8 @@ time, as the bus guarantees); the engine answers each exactly once, one cycle pu
 cycle (so a row read costs one access: :doc:`control_unit`, "Fast table reads and the snapshot
 window"), zero for a byte counter. The response record is zero outside the pulse. Sequence:
 decode the index (``TBL_ERR_OP`` for any
-operation but ``READ``, ``TBL_ERR_RANGE`` for an index outside the layout, answered without
-data), then
+operation but ``READ`` and, for ``TBL_COUNTER``, ``WRITE`` (section "Table writes"),
+``TBL_ERR_RANGE`` for an index outside the layout, answered without data), then
 
 * live: a read request to the one or two banks of the counter, held until each bank's stage 0
   takes it in an idle slot; the value is the row's after all operations ahead of it (forwarded),
@@ -188,6 +200,59 @@ then the two parts are added in two 32-bit stages, the row's two counters side b
 32-bit adds per stage, in parallel). Latency from the request pulse to the
 response pulse, counted from the RTL stages: about 10 cycles for a live read when the bank has
 an idle slot at once, about 6 for a snapshot read.
+
+Table writes
+------------
+
+``TBL_COUNTER`` takes ``WRITE`` as well as ``READ`` (``TBL_SNAPSHOT`` stays ``READ`` only: a
+``WRITE`` answers ``TBL_ERR_OP``), with the index layout of the reads:
+
+* an even index (a frame counter) writes the row: the frame counter takes ``wdata[63:0]`` and
+  the byte counter of the same row (the next index) ``wdata[127:64]``, in one operation, so
+  one access clears or presets both;
+* an odd index (a byte counter) writes that counter alone with ``wdata[63:0]``; the row's frame
+  counter keeps counting undisturbed.
+
+Rule in the cycle of the write. A write is an operation of the row's bank pipeline like an
+update and is taken in one cycle ``c`` of the events: the events presented to the unit's
+inputs before cycle ``c`` are overwritten, the written value replaces the counter, and the
+increment of cycle ``c``'s event on that row is applied after it, then every later one. The
+write wins and no event is lost after it: a counter written with ``w`` in cycle ``c`` holds
+``w`` plus the increments of the events of cycles ``c`` and later. A cycle whose event
+addresses another row of the bank cannot take the write (one operation per bank and cycle),
+so the write takes the first cycle in which the bank has no event or an event on the written
+row; like a live read it waits for such a cycle, and a source that addressed other rows in
+every cycle would hold it off (the table-access timeout then ends it).
+
+Counters summed from two banks (a port's and a reason's drop counters). Both banks take the
+write in the same cycle ``c``, the first in which each of them has no event or an event on the
+row: the bank of drops before the bus takes the written value, the bank of drops at the join
+zero, so the sum is the written value plus the increments of cycle ``c`` from both sources and
+of every later cycle, exactly, whatever lands in the two banks around it.
+
+Answer: ``TBL_OK`` with the data that a read of the same index would return right after cycle
+``c``: the written value plus the increment of cycle ``c`` (the row for an even index, the byte
+counter and zero above it for an odd one), so ``rdata - wdata`` is the increment that the write
+met in its own cycle. The answer leaves the engine nine cycles after cycle ``c`` (``c + 1`` the
+bank takes the operation, ``c + 6`` the written row leaves its stage 4, then the two 32-bit
+adds of the two banks' parts and the response register).
+
+Snapshot. A write is the first operation on its row since the snapshot point or not, as any
+operation: when it is, it copies the row as of the snapshot point into the snapshot memory
+before replacing it, so a snapshot is never changed by a write, and a write during the copy
+is taken like an update (the copier skips a row already copied). With ``SNAP_CTRL.clear`` the
+live rows restart from zero at the snapshot point, and a write after it replaces that zero like
+any other value.
+
+Freeze. While the counters are frozen a write still replaces the counter (events are not
+counted, so the written value stays until the release).
+
+Abort (``TBL_OP_ABORT``): a write that waits for its cycle is withdrawn and nothing is written;
+a write already taken by its banks completes (both banks of a two-bank counter take it in the
+same cycle, so it is never half done) and its answer answers the abort.
+
+Decode: an index outside the layout answers ``TBL_ERR_RANGE`` and another operation
+``TBL_ERR_OP``, both without data and without an operation on the banks.
 
 Idle slots. A live read and the copier wait for a cycle without an event for their bank. Every
 source's sustained event rate is below one per cycle (at most one frame per core word and about
@@ -226,10 +291,17 @@ value in some cycle between its request and its response (the sum of one such va
 bank for a two-bank counter), which is the exact value when the row saw no event meanwhile; a
 snapshot read must equal the rows as of the accepted go, or zero before the first snapshot
 since the reset; ``TBL_ERR_BUSY`` during the copy; ``o_snap_busy`` from the go to
-``o_snap_done``. ``ita_stats_tb.carry`` runs every source on one row with 2,047-byte events
+``o_snap_done``; a live counter or bin ``WRITE`` (section "Table writes") must answer the
+written value plus the increment of the events of the cycle nine cycles before the answer, and
+the model goes on from there, so every later read of the row checks the write again; the run
+fails unless writes met an event of their row in their own cycle, of a one-bank and of a
+two-bank counter. ``ita_stats_tb.carry`` runs every source on one row with 2,047-byte events
 until the byte counters pass 2^32. Configurations and results: ``dv/tests.list`` and the test
 plan. The top-level test ``counters`` compares the counters read through the control unit
-with the reference model's counts.
+with the reference model's counts; ``counter_write`` writes counters, bins and watermarks
+while two ports run at line rate and checks each answer and the final values against the
+model's increments of one cycle of each write's access window.
 Not covered by a test in the suite: a carry of a frame counter past 2^32 (four billion events
-of one row), and the live read of a source that presents an event in every cycle for longer
-than the table-access timeout.
+of one row), the live read or write of a source that presents an event in every cycle for
+longer than the table-access timeout, and a write aborted by the control unit (the abort paths
+of the write are not driven by ``ita_stats_tb``).
