@@ -4460,19 +4460,26 @@ counter bound and the slack count of kept outcomes were added):
   5448..5448, G 5448..5448, F 10866..10868) (100 errors; stopped at the error limit)``.
 
 On the design (``make test``, seed 1 unless named), outcomes judged, refusals by the cell rule
-and descriptor refusals: Lab-min ``sched_top`` 2,100, 934, 0; ``sched_corner`` 3,000, 379, 0;
+and descriptor refusals; Lab-min on the checker with the reset guard and the counter bound
+(before the slack count of kept outcomes): ``sched_top`` 2,100, 934, 0; ``sched_corner`` 3,000, 379, 0;
 ``dwrr_sporadic`` 168, 68, 0; ``scenario_sched`` 203, 21, 0; ``obs_trace`` 69, 5, 0;
 ``multicast`` seeds 1 and 2: 1,592, 2, 494 and 1,744, 7, 738; ``sim`` 1,319; ``random_unicast``
 seeds 1 and 2: 426 and 494; ``queue_tables`` 425; ``exhaustion`` 188; ``mcast_full_group`` 184;
 ``mcast_exhaustion`` 99; ``core_reset_egress`` 10 (no refusals in these), all passing.
 Lab-min ``multicast`` seed 3 failed on that testbench by the exhaustion drop check
 (``DROP_ABORT_EXHAUSTED drop (port 1) in cycle 2``: an event of the random initial state before
-the first reset, which the bound checker's own state had moved into view); that check now
-ignores events before the first reset. RESULT_FINAL
+the first reset, brought out by the random initial values that the added checker's
+variables shift); that check now
+ignores events before the first reset (not run again after that change).
 Edge-switch, on the first form of the checker (before the reset guard, the counter bound and
 the slack count of kept outcomes): ``incast_7to1`` 800 judged (540 kept, 260 refused, none in
 the slack), ``mcast_paused_port`` 24,000 (21,300 kept, 2,700 descriptor refusals),
-``exhaustion`` 2,151 and ``mcast_exhaustion`` 2,224 (all kept), all passing. RESULT_EDGE_FINAL
+``exhaustion`` 2,151 and ``mcast_exhaustion`` 2,224 (all kept), all passing; the build on the
+final checker was stopped by the machine's memory and not repeated.
+These runs and the planted faults are of the tree before its merge with the queue manager's
+change that forms both candidates' admission before the pick; on the merged tree the
+checker and the testbench were elaborated (Verilator ``--lint-only``, Lab-min) and no test was
+run.
 
 
 Audit of the top-level checks
