@@ -4477,9 +4477,11 @@ the slack), ``mcast_paused_port`` 24,000 (21,300 kept, 2,700 descriptor refusals
 ``exhaustion`` 2,151 and ``mcast_exhaustion`` 2,224 (all kept), all passing; the build on the
 final checker was stopped by the machine's memory and not repeated.
 These runs and the planted faults are of the tree before its merge with the queue manager's
-change that forms both candidates' admission before the pick; on the merged tree the
-checker and the testbench were elaborated (Verilator ``--lint-only``, Lab-min) and no test was
-run.
+change that forms both candidates' admission before the pick. On the merged tree with the
+final checker (``make test CONFIG=lab_min``), all passing: Lab-min ``sched_top`` 2,100, 934, 0;
+``multicast`` seeds 1, 2 and 3: 1,550, 6, 584; 1,676, 7, 573; 1,755, 8, 740;
+``random_unicast`` seeds 1 and 2: 426 and 494; ``exhaustion`` 188; ``mcast_full_group`` 184;
+``mcast_exhaustion`` 99 (none in the slack). Edge-switch was not run on the merged tree.
 
 
 Audit of the top-level checks
