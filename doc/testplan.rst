@@ -3693,7 +3693,10 @@ Verification gaps
   occurrence depends on timing are accounted (the scoreboard marks a frame missing only in
   order, and the counters of those reasons must add up to the missing frames); the strict
   tests (``line_rate``, ``burst_accept``, ``idle_latency``, ``counters``, ``cpu_write_race``,
-  ``rx_error`` at Edge-switch) allow none.
+  ``rx_error`` at Edge-switch) allow none. Each admission outcome itself (kept or refused) is
+  judged against the admission chapter's rule at the queue manager (``ita_adm_check``,
+  "Admission outcomes"), within the chapter's slack (a late discharge, a late ``F``); which
+  frame a refusal hits is not predicted.
 * ``mac_fill`` measures the fill figure in Lab-min only; in Edge-switch the whole fill (16,416
   places through AXI4-Lite) does not fit a test's time at Edge-switch simulation speed, and
   the figure is the unit testbench's (``ita_em_fill_tb``). There the test inserts 1,024 random
@@ -4411,6 +4414,76 @@ only a full descriptor FIFO, the second drops that met a full data FIFO.
   ``buffer_tables`` 18, ``queue_tables`` 8, ``random_unicast`` 8 (seed 1) and 6 (seed 2),
   ``rx_error`` 2; the rest, and every Edge-switch run but ``ingress_overflow``, have none.
 
+Admission outcomes
+~~~~~~~~~~~~~~~~~~
+
+The top-level model has no admission: the accounted counter check takes ``DROP_ADMISSION``,
+``DROP_TRAP_OVERFLOW`` and ``DROP_COPY_ADMISSION`` as timing-dependent drops, so an admission
+that refused too early or too late passed ``incast_7to1``. A checker bound into the queue
+manager (``ita_adm_check``, written from the admission chapter's "Rule", "Copy descriptors" and
+"Timing of the values used") now judges every outcome of the admission tap (``o_trace_adm``,
+one per pair or copy to which admission applies): it keeps its own cell and descriptor counts
+per queue, per port and in total from the kept outcomes (the cells of the head cell's stored
+record) and the D1 discharges, takes ``F`` from the buffer manager's free-cell count, and for an
+outcome of J at ``t`` loaded by A at ``a`` requires a refusal to be refused by the rule with
+the charges before ``t``, the discharges before ``a`` and the smallest ``F`` of cycles ``a - 3``
+to ``a - 1``, and a kept outcome to be admitted with the discharges up to ``t`` and the largest
+of those ``F``; outcomes between the two pass and are counted as in the slack. It also checks
+the reason (``DROP_TRAP_OVERFLOW`` for a CPU queue, ``DROP_ADMISSION`` otherwise, the descriptor
+reasons only for a copy the cell rule admits), a ``DROP_BUFFER_FULL`` copy against the
+descriptors in use (all but those released in the seven cycles before) and that no queue is
+discharged below zero. Outcomes within eight cycles of an admission register change are
+counted and not judged. It runs in every top-level test; ``incast_7to1`` requires judged
+refusals of the cell rule, ``mcast_paused_port`` judged descriptor refusals, ``exhaustion`` and
+``mcast_exhaustion`` judged outcomes (``ita_test_base::require_adm_checks``), and each prints
+the counts (``ita_probe::n_adm_*``).
+
+Faults planted in copies of the tree (``rtl/queue/ita_queue_admit.sv``, the threshold
+``alpha * F`` of the A stage; ``make test`` in the copy, seed 1, on the checker before the
+counter bound and the slack count of kept outcomes were added):
+
+* alpha doubled (each shift one place further left: admissions past the threshold):
+  ``incast_7to1`` (Edge-switch, alpha 1 on every queue index) fails, ``...u_tb_adm_check.judge:
+  the cell rule forbids the packet of 24 cells to queue 0 (Q 8160..8160, P 8160..8160, G
+  8160..8160, F 8154..8156)`` (157 errors, run again with ``+max_errors=1000000``); every other
+  check and figure of the run passed (0 idle cycles with a backlog, 0 drops for other ports,
+  146 of 700 incast frames refused against 260 on the design), so without the checker the
+  fault passes. Lab-min ``sched_top`` (alpha 1 on every queue index) fails, ``the cell rule
+  forbids the packet of 17 cells to queue 2 (Q 95..95, P 143..143, G 143..143, F 73..74) (100
+  errors; stopped at the error limit)``; Lab-min ``exhaustion`` passes (alpha off at the reset
+  values: the fault changes no outcome).
+* alpha halved (each shift one place further right: refusals below the threshold): Lab-min
+  ``sched_top`` fails, ``the cell rule admits the refused packet of 16 cells to queue 2 (Q
+  83..83, P 83..83, G 83..83, F 137..138)`` (941 errors with ``+max_errors=1000000``, no error
+  of another check: its DWRR and shaper figures passed); ``incast_7to1`` (Edge-switch) fails,
+  ``the cell rule admits the refused packet of 24 cells to queue 0 (Q 5448..5448, P
+  5448..5448, G 5448..5448, F 10866..10868) (100 errors; stopped at the error limit)``.
+
+On the design (``make test``, seed 1 unless named), outcomes judged, refusals by the cell rule
+and descriptor refusals; Lab-min on the checker with the reset guard and the counter bound
+(before the slack count of kept outcomes): ``sched_top`` 2,100, 934, 0; ``sched_corner`` 3,000, 379, 0;
+``dwrr_sporadic`` 168, 68, 0; ``scenario_sched`` 203, 21, 0; ``obs_trace`` 69, 5, 0;
+``multicast`` seeds 1 and 2: 1,592, 2, 494 and 1,744, 7, 738; ``sim`` 1,319; ``random_unicast``
+seeds 1 and 2: 426 and 494; ``queue_tables`` 425; ``exhaustion`` 188; ``mcast_full_group`` 184;
+``mcast_exhaustion`` 99; ``core_reset_egress`` 10 (no refusals in these), all passing.
+Lab-min ``multicast`` seed 3 failed on that testbench by the exhaustion drop check
+(``DROP_ABORT_EXHAUSTED drop (port 1) in cycle 2``: an event of the random initial state before
+the first reset, brought out by the random initial values that the added checker's
+variables shift); that check now
+ignores events before the first reset (not run again after that change).
+Edge-switch, on the first form of the checker (before the reset guard, the counter bound and
+the slack count of kept outcomes): ``incast_7to1`` 800 judged (540 kept, 260 refused, none in
+the slack), ``mcast_paused_port`` 24,000 (21,300 kept, 2,700 descriptor refusals),
+``exhaustion`` 2,151 and ``mcast_exhaustion`` 2,224 (all kept), all passing; the build on the
+final checker was stopped by the machine's memory and not repeated.
+These runs and the planted faults are of the tree before its merge with the queue manager's
+change that forms both candidates' admission before the pick. On the merged tree with the
+final checker (``make test CONFIG=lab_min``), all passing: Lab-min ``sched_top`` 2,100, 934, 0;
+``multicast`` seeds 1, 2 and 3: 1,550, 6, 584; 1,676, 7, 573; 1,755, 8, 740;
+``random_unicast`` seeds 1 and 2: 426 and 494; ``exhaustion`` 188; ``mcast_full_group`` 184;
+``mcast_exhaustion`` 99 (none in the slack). Edge-switch was not run on the merged tree.
+
+
 Audit of the top-level checks
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -4486,9 +4559,9 @@ Audit of the top-level checks
        top-level model has no admission), so an admission that refuses too early, or nearly
        every frame for port 0, passes it (port 0 busy for 82,720 port cycles, 286 idle with
        ``tready`` high, none with a backlog, seed 1)
-     - unchanged: an admission check needs the admission chapter's rule in the top-level
-       model (not written)
-     - none
+     - every admission outcome judged against the admission chapter's rule
+       (``ita_adm_check``, "Admission outcomes" above); judged refusals required
+     - alpha doubled and alpha halved: ``incast_7to1`` fails (above)
 
 Runs of these changes before the merge with main's packet-editor tail entries, prefix-match
 pointer-swap commit and exact-match timing (seed 1 unless named; ``dv/top/ita_top_run.sh`` on
