@@ -141,8 +141,9 @@ Design limitations
   nor the result's mirror fields.
 * The queue manager's info memory holds 71-bit entries (the DSCP rewrite): 144
   ``fakeregfile_128x64`` in Edge-switch instead of 128; its 128:1 read select is not registered.
-* Copy-descriptor refusals are timing-dependent at the top level (the top-level model has no
-  admission); ``mcast_paused_port`` predicts them exactly.
+* Which copies admission refuses is not predicted by the top-level model (accounted as
+  timing-dependent); each refusal is judged against the rule (``ita_adm_check``), and
+  ``mcast_paused_port`` predicts its copies exactly.
 * The register reference and the register test's table are written by ``sw/ita_reg_gen.py``
   through the systemrdl-compiler API (PeakRDL has no reStructuredText or SystemVerilog-table
   exporter on PyPI); the snapshot window's base and size are written in ``sw/ita_driver.h``.
@@ -181,9 +182,12 @@ Verification gaps
   tail's drop and the end of the drop interval at it are built and asserted, not exercised.
 * Common cells: the RAM wrappers' assertions (``ita_ram_1p``, ``ita_ram_1r1w``) have no reset
   and see the callers' random enables at the first clock edge; not seen failing, not fixed.
-* ``incast_7to1``: its ``DROP_ADMISSION`` drops are accounted as timing-dependent and checked
-  against no admission rule (the top-level model has no admission), so an admission that
-  refuses too early passes it.
+* Admission at the top level: the model does not predict which frames admission refuses
+  (accounted as timing-dependent); ``ita_adm_check`` judges every outcome against the admission
+  chapter's rule with its slack (discharges before A, ``F`` from the three cycles before A),
+  judges none within eight cycles of a register change, and takes the discharges from the queue
+  manager's D1 stage (a wrong discharge size is found only by the leak check); its planted-fault
+  runs were made before the queue manager's two-candidate admission.
 * ``lag``'s live failover: the model has no second flood mask for the window in which a member
   is disabled, so the test drops unknown destinations (miss policy) in that window.
 * ``trace_under_load`` in Lab-min holds its traced frame while 4,400 frames to other ports
