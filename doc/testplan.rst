@@ -4481,7 +4481,11 @@ change that forms both candidates' admission before the pick. On the merged tree
 final checker (``make test CONFIG=lab_min``), all passing: Lab-min ``sched_top`` 2,100, 934, 0;
 ``multicast`` seeds 1, 2 and 3: 1,550, 6, 584; 1,676, 7, 573; 1,755, 8, 740;
 ``random_unicast`` seeds 1 and 2: 426 and 494; ``exhaustion`` 188; ``mcast_full_group`` 184;
-``mcast_exhaustion`` 99 (none in the slack). Edge-switch was not run on the merged tree.
+``mcast_exhaustion`` 99 (none in the slack). Edge-switch on the merged tree with the final
+checker (``make test CONFIG=edge_switch``, seed 1 unless named), all passing: ``incast_7to1``
+800 judged, 260 refused, none in the slack; ``mcast_paused_port``, ``exhaustion``,
+``mcast_exhaustion`` and ``random_unicast`` seeds 1 and 2 (``mcast_exhaustion`` 2,151 judged,
+none refused).
 
 
 Audit of the top-level checks
