@@ -4483,9 +4483,9 @@ final checker (``make test CONFIG=lab_min``), all passing: Lab-min ``sched_top``
 ``random_unicast`` seeds 1 and 2: 426 and 494; ``exhaustion`` 188; ``mcast_full_group`` 184;
 ``mcast_exhaustion`` 99 (none in the slack). Edge-switch on the merged tree with the final
 checker (``make test CONFIG=edge_switch``, seed 1 unless named), all passing: ``incast_7to1``
-800 judged, 260 refused, none in the slack; ``mcast_paused_port``, ``exhaustion``,
-``mcast_exhaustion`` and ``random_unicast`` seeds 1 and 2 (``mcast_exhaustion`` 2,151 judged,
-none refused).
+800 judged, 260 refused, none in the slack; ``mcast_paused_port`` 24,000 judged, 2,700
+refused for descriptors; ``exhaustion`` 2,151 and ``mcast_exhaustion`` 2,224 judged, none
+refused; ``random_unicast`` seeds 1 and 2.
 
 
 Audit of the top-level checks
