@@ -141,11 +141,14 @@ Design limitations
   nor the result's mirror fields.
 * The queue manager's info memory holds 71-bit entries (the DSCP rewrite): 144
   ``fakeregfile_128x64`` in Edge-switch instead of 128; its 128:1 read select is not registered.
-* Copy-descriptor refusals are timing-dependent at the top level (the top-level model has no
-  admission); ``mcast_paused_port`` predicts them exactly.
+* Which copies admission refuses is not predicted by the top-level model (accounted as
+  timing-dependent); each refusal is judged against the rule (``ita_adm_check``), and
+  ``mcast_paused_port`` predicts its copies exactly.
 * The register reference and the register test's table are written by ``sw/ita_reg_gen.py``
   through the systemrdl-compiler API (PeakRDL has no reStructuredText or SystemVerilog-table
   exporter on PyPI); the snapshot window's base and size are written in ``sw/ita_driver.h``.
+* ``ita_lpm_update`` has about 650 lines of logic (226 of them port connections), past the
+  coding standard's 600; the next cut is the memory-operation next state.
 * Repeats not folded: the table-request capture of ``ita_res_table2`` and ``ita_rep_tables``,
   the release job counter beside ``ita_credit_counter``, the descriptor and cell admission
   counters, the ACL's match and update key handling, two AXI4-Lite masters in dv/, the routed
@@ -179,9 +182,12 @@ Verification gaps
   tail's drop and the end of the drop interval at it are built and asserted, not exercised.
 * Common cells: the RAM wrappers' assertions (``ita_ram_1p``, ``ita_ram_1r1w``) have no reset
   and see the callers' random enables at the first clock edge; not seen failing, not fixed.
-* ``incast_7to1``: its ``DROP_ADMISSION`` drops are accounted as timing-dependent and checked
-  against no admission rule (the top-level model has no admission), so an admission that
-  refuses too early passes it.
+* Admission at the top level: the model does not predict which frames admission refuses
+  (accounted as timing-dependent); ``ita_adm_check`` judges every outcome against the admission
+  chapter's rule with its slack (discharges before A, ``F`` from the three cycles before A),
+  judges none within eight cycles of a register change, and takes the discharges from the queue
+  manager's D1 stage (a wrong discharge size is found only by the leak check); its planted-fault
+  runs were made before the queue manager's two-candidate admission.
 * ``lag``'s live failover: the model has no second flood mask for the window in which a member
   is disabled, so the test drops unknown destinations (miss policy) in that window.
 * ``trace_under_load`` in Lab-min holds its traced frame while 4,400 frames to other ports
@@ -190,6 +196,12 @@ Verification gaps
 * ``counter_write`` cannot see a write that loses its own cycle's increment (the write's cycle
   is known only within its access window; ``ita_stats_tb`` catches it); no test aborts a
   counter or bin write; no bin write under traffic met a dequeue in its cycle at the top level.
+* The module splits of ``ita_editor`` (``ita_edit_out``) and ``ita_lpm_update``
+  (``ita_lpm_update_seq``) were proven equivalent by Yosys' ``equiv_induct`` for Lab-min (the
+  editor) and Lab-min IPv4 and Edge-switch IPv6 (the sequencer) only; the Edge-switch editor's
+  proof did not finish. ``make synth UNIT=ita_editor`` after the split: Lab-min +287.4 ps
+  (+309.5 before, the worst path inside the unchanged ``ita_edit_inplace``), Edge-switch
+  +180.8 ps.
 * Copy-descriptor exhaustion is checked only with the egress held (``ita_bufq_chain_tb``).
 * ``flush_deep_queue`` flushes three rounds of 670 frames of 1,500 bytes: the 1 MiB buffer
   holds at most 682, so 2,000 in one queue cannot be.
