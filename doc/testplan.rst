@@ -263,7 +263,11 @@ Figures named here are printed as ``FIGURE`` lines by the tests and collected by
        (it counted the cells of the other stopped queues as leaked: ``FREE_CELLS 233, expected
        253``), which flushing those queues first removed. Not yet seen failing on the design
        before the change (not run: that needs its own Lab-min build); the unit test of the
-       return was (``ita_bufq_tb``, below)
+       return was (``ita_bufq_tb``, below). The runs above were on the tree before the merge
+       of the admission checker (``ita_adm_check``); the checker now follows a table write of
+       a queue's cell count (its counts set like the queue manager's, the decisions around it
+       not judged), which compiles in both configurations (``verilator --lint-only`` of the
+       top-level testbench) but has not been run
    * - Free-list return of a leaked cell (buffer manager chapter, "Returning a cell to its free
        list") in the buffer manager alone, against the bench's model of allocated cells
      - ``ita_bufq_tb`` (unit, ``dv/buffer``; Edge-switch behavioural, Lab-min behavioural and

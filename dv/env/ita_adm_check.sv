@@ -12,8 +12,9 @@
 // documented late discharge and late F) either outcome passes. A copy refused as
 // DROP_BUFFER_FULL must find no descriptor left but those released in the last seven cycles
 // (queue manager chapter: a released descriptor is handed out five cycles later, behind the
-// prefetch). Decisions within a few cycles of an admission register change are counted and
-// not judged. Counts in ita_env_pkg::ita_probe. Drives nothing.
+// prefetch). Decisions within a few cycles of an admission register change, or of a table
+// write of a queue's cell count (which sets the checker's counts as it sets the queue
+// manager's), are counted and not judged. Counts in ita_env_pkg::ita_probe. Drives nothing.
 `timescale 1ps / 1ps
 module ita_adm_check #(
     parameter ita_pkg::ita_cfg_t CFG = ita_pkg::ITA_CFG_EDGE_SWITCH
@@ -30,7 +31,10 @@ module ita_adm_check #(
     input logic                     [31:0] dis_qid,
     input logic                     [31:0] dis_cells,
     input logic                            dis_copy,    // ... returns a copy descriptor
-    input ita_pkg::ita_trace_adm_t         trace        // admission outcome of J, one cycle later
+    input ita_pkg::ita_trace_adm_t         trace,       // admission outcome of J, one cycle later
+    input logic                            cw_apply,    // a table write sets a queue's cells
+    input logic                     [31:0] cw_qid,
+    input logic                     [31:0] cw_cells
 );
   import ita_pkg::*;
 
@@ -297,6 +301,19 @@ module ita_adm_check #(
             g_desc++;
           end
         end
+      end
+      // A table write of a stopped queue's cell count (queue manager chapter, "Table access"):
+      // the queue's count becomes the written value, its port's and the global count move by
+      // the difference; decisions around it are not judged (as around a register change).
+      if (cw_apply === 1'b1) begin
+        int unsigned q;
+        longint      d;
+        q          = int'(cw_qid);
+        d          = longint'(cw_cells) - q_cells[q];
+        q_cells[q] = longint'(cw_cells);
+        p_cells[q/QPP] += d;
+        g_cells += d;
+        cfg_change = cyc;
       end
       if (dis_valid === 1'b1) begin
         int unsigned q;

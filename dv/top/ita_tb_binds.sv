@@ -121,7 +121,10 @@ bind ita_queue_manager ita_adm_check #(
     .dis_qid   (32'(dis_qid)),
     .dis_cells (32'(dis_cells)),
     .dis_copy  (dis_copy),
-    .trace     (o_trace_adm)
+    .trace     (o_trace_adm),
+    .cw_apply  (u_admit.cw_apply),
+    .cw_qid    (32'(u_admit.cw_qid_r)),
+    .cw_cells  (32'(u_admit.cw_cells_r))
 );
 
 // Copy descriptors in use (the end-of-test leak check of ita_env).
