@@ -26,10 +26,10 @@ class ita_port_driver;
   endfunction
 
   function void sync();
-    vif.src_en     = 1'b1;
-    vif.pace_wire  = pace_wire && !is_cpu;
-    vif.pace_extra = pace_extra;
-    vif.hold       = hold;
+    vif.knobs.src_en     = 1'b1;
+    vif.knobs.pace_wire  = pace_wire && !is_cpu;
+    vif.knobs.pace_extra = pace_extra;
+    vif.knobs.hold       = hold;
   endfunction
 
   // Frames queued and neither sent nor lost to a reset.

@@ -11,11 +11,11 @@ class ita_port_rx_monitor;
   longint unsigned    frames      = 0;
 
   function new(virtual ita_axis_if vif, int unsigned port, bit is_cpu);
-    this.vif        = vif;
-    this.port       = port;
-    this.is_cpu     = is_cpu;
-    vif.hdr_first   = is_cpu;
-    vif.hdr_only_ok = is_cpu;
+    this.vif              = vif;
+    this.port             = port;
+    this.is_cpu           = is_cpu;
+    vif.knobs.hdr_first   = is_cpu;
+    vif.knobs.hdr_only_ok = is_cpu;
   endfunction
 
   // Takes one complete frame out of the interface's monitor queue.

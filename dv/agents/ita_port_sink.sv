@@ -22,15 +22,15 @@ class ita_port_sink;
   endfunction
 
   function void sync();
-    vif.snk_en        = 1'b1;
-    vif.ready_pct     = ready_pct;
-    vif.pause_en      = pause_en;
-    vif.force_pause   = force_pause;
-    vif.snk_pace_wire = pace_wire;
-    vif.pause_on_min  = pause_on_min;
-    vif.pause_on_max  = pause_on_max;
-    vif.pause_off_min = pause_off_min;
-    vif.pause_off_max = pause_off_max;
+    vif.knobs.snk_en        = 1'b1;
+    vif.knobs.ready_pct     = ready_pct;
+    vif.knobs.pause_en      = pause_en;
+    vif.knobs.force_pause   = force_pause;
+    vif.knobs.snk_pace_wire = pace_wire;
+    vif.knobs.pause_on_min  = pause_on_min;
+    vif.knobs.pause_on_max  = pause_on_max;
+    vif.knobs.pause_off_min = pause_off_min;
+    vif.knobs.pause_off_max = pause_off_max;
   endfunction
 
   function longint unsigned bp_cycles();

@@ -20,14 +20,14 @@ class ita_port_tx_monitor;
   longint unsigned    bytes           = 0;
 
   function new(virtual ita_axis_if vif, int unsigned port, bit is_cpu);
-    this.vif      = vif;
-    this.port     = port;
-    this.is_cpu   = is_cpu;
-    vif.hdr_first = is_cpu;
+    this.vif            = vif;
+    this.port           = port;
+    this.is_cpu         = is_cpu;
+    vif.knobs.hdr_first = is_cpu;
   endfunction
 
   function void poll();
-    vif.pause_lag = pause_lag;
+    vif.knobs.pause_lag = pause_lag;
     while (vif.mq_len.size() > 0) begin
       ita_frame f;
       f = ita_port_rx_monitor::take(vif, port, is_cpu);

@@ -1,5 +1,5 @@
 // ita_axis_if: one 64-bit AXI4-Stream link of the block with the testbench's bus-functional
-// logic for it (module-level processes: the class agents only queue and collect frames).
+// logic for it (module-level processes: the class agents queue and collect frames, set knobs).
 // Source side (src_en, a MAC ingress or the CPU inject stream): beats queued by the driver
 // class are sent in order; the first beat of a frame waits for the 25G wire to be free when
 // pace_wire is set (a frame of L stream bytes occupies L + 24 byte-times at 8 bytes per cycle;
@@ -39,25 +39,8 @@ interface ita_axis_if (
   logic drv_tready;
   logic drv_pause;
 
-  // Role and knobs, set by the agent classes.
-  bit src_en = 1'b0;
-  bit snk_en = 1'b0;
-  bit hdr_first = 1'b0;
-  // With hdr_first: a header beat with tlast is a frame of 0 bytes (the CPU inject stream, where
-  // the block drops it as a runt), not a protocol error (the trap stream).
-  bit hdr_only_ok = 1'b0;
-  bit pace_wire = 1'b1;
-  int unsigned pace_extra = 0;  // byte-times added to every frame's wire time (pace_wire)
-  int unsigned ready_pct = 100;
-  bit pause_en = 1'b0;
-  bit force_pause = 1'b0;
-  bit snk_pace_wire = 1'b0;
-  int unsigned pause_on_min = 200;
-  int unsigned pause_on_max = 2000;
-  int unsigned pause_off_min = 200;
-  int unsigned pause_off_max = 4000;
-  int unsigned pause_lag = 1;
-  bit hold = 1'b0;
+  // Role and knobs, set by the agent classes (ita_axis_knobs_pkg).
+  ita_axis_knobs_pkg::ita_axis_knobs knobs = new();
 
   // Source queue: one entry per beat.
   logic [63:0] sq_data[$];
@@ -129,7 +112,7 @@ interface ita_axis_if (
   endfunction
 
   always @(posedge clk) begin
-    if (src_en) begin
+    if (knobs.src_en) begin
       cyc++;
       if (rst_n !== 1'b1) begin
         if (in_src_frame) begin
@@ -160,8 +143,8 @@ interface ita_axis_if (
           end
         end
         // Next beat.
-        if (!src_busy && sq_data.size() > 0 && !(hold && !in_src_frame)) begin
-          if (sq_len[0] != 0 && pace_wire) begin
+        if (!src_busy && sq_data.size() > 0 && !(knobs.hold && !in_src_frame)) begin
+          if (sq_len[0] != 0 && knobs.pace_wire) begin
             // wire_free is the byte-time at which the wire is free for the next frame. A
             // frame that starts in the first port cycle at or after it (on time) books its
             // L + 24 byte-times from wire_free itself, so the fraction of a port cycle left
@@ -171,7 +154,7 @@ interface ita_axis_if (
             // start.
             if (8 * cyc >= wire_free) begin
               wire_free = ((8 * cyc >= wire_free + 8) ? 8 * cyc : wire_free) + sq_len[0] + 24
-                        + pace_extra;
+                        + knobs.pace_extra;
               src_busy = 1'b1;
               gap_left = sq_gap[0];
             end
@@ -201,7 +184,7 @@ interface ita_axis_if (
   // Sink
   // ---------------------------------------------------------------------------------------
   always @(posedge clk) begin
-    if (snk_en) begin
+    if (knobs.snk_en) begin
       if (tvalid === 1'b1 && !cur_ready) bp_cycles++;
       if (tvalid === 1'b1 && cur_pause) pause_cycles++;
       snk_cyc++;
@@ -219,16 +202,17 @@ interface ita_axis_if (
         for (int i = 0; i < 8; i++) if (tkeep[i]) snk_wire_free++;
         if (tlast === 1'b1) snk_in_frame = 1'b0;
       end
-      cur_ready = (ready_pct >= 100) ? 1'b1 : ($urandom_range(99) < ready_pct);
-      if (snk_pace_wire && !snk_in_frame && 8 * (snk_cyc + 1) < snk_wire_free) cur_ready = 1'b0;
-      if (force_pause) begin
+      cur_ready = (knobs.ready_pct >= 100) ? 1'b1 : ($urandom_range(99) < knobs.ready_pct);
+      if (knobs.snk_pace_wire && !snk_in_frame && 8 * (snk_cyc + 1) < snk_wire_free)
+        cur_ready = 1'b0;
+      if (knobs.force_pause) begin
         cur_pause = 1'b1;
-      end else if (!pause_en) begin
+      end else if (!knobs.pause_en) begin
         cur_pause = 1'b0;
       end else if (pause_left == 0) begin
         cur_pause = !cur_pause;
-        pause_left = cur_pause ? $urandom_range(pause_on_max, pause_on_min) :
-            $urandom_range(pause_off_max, pause_off_min);
+        pause_left = cur_pause ? $urandom_range(knobs.pause_on_max, knobs.pause_on_min) :
+            $urandom_range(knobs.pause_off_max, knobs.pause_off_min);
       end else begin
         pause_left--;
       end
@@ -262,7 +246,7 @@ interface ita_axis_if (
         mon_discarded++;
         repeat (m_len) void'(mq_bytes.pop_back());
         // The header beat of the cut frame was queued already.
-        if (hdr_first && !m_hdr_next) void'(mq_hdr.pop_back());
+        if (knobs.hdr_first && !m_hdr_next) void'(mq_hdr.pop_back());
       end
       m_in_frame      = 1'b0;
       m_hdr_next      = 1'b1;
@@ -270,14 +254,14 @@ interface ita_axis_if (
       m_stalled       = 1'b0;
       m_first_offered = 1'b0;
     end else begin
-      if (snk_en) begin
+      if (knobs.snk_en) begin
         // Pause is a level; the port sees it pause_lag cycles late (its input register), so a
         // frame whose first beat is first offered after pause has been high for longer
         // started while paused. A first beat offered earlier and held by tready is not new.
         if (pause === 1'b1) m_pause_run++;
         else m_pause_run = 0;
         if (tvalid === 1'b1 && !m_in_frame && !m_first_offered) begin
-          if (m_pause_run > pause_lag) begin
+          if (m_pause_run > knobs.pause_lag) begin
             m_pause_starts++;
             proto_error($sformatf(
                         "frame offered after pause had been high for %0d cycles", m_pause_run));
@@ -301,12 +285,12 @@ interface ita_axis_if (
           m_len      = 0;
           m_t_first  = $realtime;
         end
-        if (hdr_first && m_hdr_next) begin
+        if (knobs.hdr_first && m_hdr_next) begin
           mq_hdr.push_back(tdata);
           m_hdr_next = 1'b0;
-          if (tkeep !== 8'hFF || (tlast === 1'b1 && !hdr_only_ok))
+          if (tkeep !== 8'hFF || (tlast === 1'b1 && !knobs.hdr_only_ok))
             proto_error("header beat with tlast or tkeep");
-          if (tlast === 1'b1 && hdr_only_ok) begin
+          if (tlast === 1'b1 && knobs.hdr_only_ok) begin
             // An inject frame that is only its header: a frame of 0 bytes (a runt).
             mq_len.push_back(0);
             mq_err.push_back(1'b0);
@@ -336,7 +320,7 @@ interface ita_axis_if (
             mq_err.push_back(tuser === 1'b1);
             mq_t_first.push_back(m_t_first);
             mq_t_last.push_back($realtime);
-            if (!hdr_first) mq_hdr.push_back('0);
+            if (!knobs.hdr_first) mq_hdr.push_back('0);
             mon_frames++;
             mon_bytes += m_len;
             m_in_frame = 1'b0;
