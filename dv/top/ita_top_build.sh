@@ -43,6 +43,8 @@ stamp="$out/build.stamp"
 waves=(--main dv/env/ita_tb_exit.c)
 [ "${ITA_WAVES:-0}" = 1 ] \
   && waves=(--trace-fst --trace-structs +define+ITA_WAVES dv/top/ita_tb_main.cpp)
+# dv/top/ita_top_sched.vlt splits the variables that Verilator would otherwise evaluate as
+# circular logic (its comment says which and why).
 # ITA_COVERAGE=1 (make coverage) adds line and branch coverage of the RTL only
 # (dv/cov/coverage_rtl.vlt, read before the sources: no counters in the testbench's code).
 [ "${ITA_COVERAGE:-0}" = 1 ] && waves+=(--coverage-line dv/cov/coverage_rtl.vlt)
@@ -61,7 +63,7 @@ echo "$options" > "$out/build.start"
 "${VERILATOR:-/usr/local/bin/verilator}" --cc --exe --timing --assert --coverage-user -O2 \
   -Wno-fatal -Wno-lint -Wno-style --output-groups 2 --output-split-cfuncs 1000 \
   --top-module ita_tb_top +define+ITA_TB_CONFIG=$sel "${waves[@]}" \
-  "${table[@]}" -f dv/top/ita_top.f dv/env/ita_tb_wall.c \
+  "${table[@]}" dv/top/ita_top_sched.vlt -f dv/top/ita_top.f dv/env/ita_tb_wall.c \
   dv/top/ita_sw_dpi.c sw/ita_driver.c \
   -Mdir "$out" -o sim > "$out/build.log" 2>&1 || {
     tail -40 "$out/build.log" >&2
