@@ -80,24 +80,81 @@ module ita_tb_top;
     #(1111ps);
     forever #(CTRL_HALF) ctrl_clk = ~ctrl_clk;
   end
-  // A stopped stream clock (ctl.port_run low) holds its level and takes no time step until the
-  // clocks run again; it then waits for the next of its own edge times (first + k * PORT_HALF),
-  // so that a stop moves none of its edges.
-  function automatic realtime to_next_edge(realtime first);
-    longint since;
-    since = longint'($realtime - first);
-    return PORT_HALF - realtime'(since % longint'(PORT_HALF));
+  // MAC port and CPU stream clocks (all 390.625 MHz), from one process. Each rises at its own
+  // times, with unrelated phases: port p first at 173 * p + 37 ps plus half a period, the CPU
+  // stream at 91 ps plus half a period, then every period. All of them fall together once per
+  // period, half-way between the period's last rise and the next period's first: the block and
+  // the testbench use their rising edges only, and one common falling edge is one time step per
+  // period where a falling edge per clock took nine (every time step samples the assertions'
+  // signals and evaluates the scheduler's triggers; integration chapter, "Continuous
+  // integration"). While ctl.port_run is low (an idle block only) every stream clock holds its
+  // level and takes no time step; when it rises again the clocks go on at the next of their edge
+  // times, so that a stop moves no edge (a clock stopped high rises again after the next fall).
+  localparam int unsigned NS = NP + 1;  // stream clocks: the MAC ports, then the CPU stream
+  localparam longint PORT_PERIOD = 2 * longint'(PORT_HALF / 1ps);
+
+  function automatic longint stream_first_rise(int unsigned i);
+    return ((i < NP) ? longint'(173 * i + 37) : longint'(91)) + longint'(PORT_HALF / 1ps);
   endfunction
+
+  logic [NS-1:0] stream_clk;
+  assign port_clk = stream_clk[NP-1:0];
+  assign cpu_clk  = stream_clk[NP];
+
   initial begin
-    cpu_clk = 1'b0;
-    #(91ps);
-    forever begin
-      #(PORT_HALF);
-      while (ctl.port_run === 1'b0) begin
-        wait (ctl.port_run !== 1'b0);
-        #(to_next_edge(91ps));
+    longint               ev_at  [$];  // edge times of the first period, in ps
+    logic        [NS-1:0] ev_rise[$];  // clocks rising at each edge time (none: the common fall)
+    longint               lo;
+    longint               hi;
+    longint               base;
+    int unsigned          j;
+    lo = stream_first_rise(0);
+    hi = lo;
+    for (int unsigned i = 0; i < NS; i++) begin
+      longint      t;
+      int unsigned at;
+      t  = stream_first_rise(i);
+      lo = (t < lo) ? t : lo;
+      hi = (t > hi) ? t : hi;
+      at = ev_at.size();
+      foreach (ev_at[k]) begin
+        if (ev_at[k] >= t) begin
+          at = k;
+          break;
+        end
       end
-      cpu_clk = ~cpu_clk;
+      if (at < ev_at.size() && ev_at[at] == t) begin
+        ev_rise[at] = ev_rise[at] | (NS'(1) << i);
+      end else begin
+        ev_at.insert(at, t);
+        ev_rise.insert(at, NS'(1) << i);
+      end
+    end
+    if (hi - lo >= PORT_PERIOD) $fatal(1, "stream clock phases span more than a period");
+    ev_at.push_back((hi + lo + PORT_PERIOD) / 2);
+    ev_rise.push_back('0);
+    stream_clk = '0;
+    base       = 0;
+    j          = 0;
+    forever begin
+      if (longint'($time) < base + ev_at[j]) #(base + ev_at[j] - longint'($time));
+      if (ctl.port_run === 1'b0) begin
+        wait (ctl.port_run !== 1'b0);
+        while (base + ev_at[j] <= longint'($time)) begin
+          j++;
+          if (j == ev_at.size()) begin
+            j = 0;
+            base += PORT_PERIOD;
+          end
+        end
+      end else begin
+        stream_clk = (ev_rise[j] == '0) ? '0 : (stream_clk | ev_rise[j]);
+        j++;
+        if (j == ev_at.size()) begin
+          j = 0;
+          base += PORT_PERIOD;
+        end
+      end
     end
   end
 
@@ -125,19 +182,7 @@ module ita_tb_top;
 
   for (genvar p = 0; p < NP; p++) begin : g_port
     logic clk;
-    initial begin
-      clk = 1'b0;
-      #(realtime'(173 * p + 37) * 1ps);
-      forever begin
-        #(PORT_HALF);
-        while (ctl.port_run === 1'b0) begin
-          wait (ctl.port_run !== 1'b0);
-          #(to_next_edge(realtime'(173 * p + 37) * 1ps));
-        end
-        clk = ~clk;
-      end
-    end
-    assign port_clk[p] = clk;
+    assign clk = port_clk[p];
     ita_axis_if rx_if (.clk(clk));
     ita_axis_if tx_if (.clk(clk));
     assign rx_if.tdata   = rx_if.drv_tdata;
