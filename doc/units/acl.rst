@@ -18,8 +18,11 @@ File                         Contents
 ``ita_acl_pkg.sv``           key layouts, flag byte, action profile, registers as held in
                              the core clock, result record, sizes of a configuration
 ``ita_acl_key.sv``           key of a parse result, the eight L4 port range checkers
-``ita_acl_match.sv``         chunk memories, AND of the chunk vectors, override of the rule
-                             under update, priority encoder, action profile
+``ita_acl_match.sv``         match pipeline: the configuration's match structure (chunk
+                             memories, AND of the chunk vectors, override of the rule under
+                             update; or ``ita_acl_direct``), priority encoder, action profile
+``ita_acl_direct.sv``        direct compare of a small table: rule registers, one masked
+                             compare per rule, their one-cycle write
 ``ita_acl_prio.sv``          balanced-tree priority encoder (lowest index wins)
 ``ita_acl_update.sv``        ``TBL_ACL_RULE`` access, staged rule, rule memory, update and
                              clear sequences
@@ -33,18 +36,21 @@ The merge into the decision is ``rtl/resolver/ita_res_acl_merge.sv``; the regist
 Sizes
 -----
 
-==============================  ===================  =================
+==============================  ===================  =======================
 Parameter                       Edge-switch          Lab-min
-==============================  ===================  =================
+==============================  ===================  =======================
 Rules, IPv4 key (``R4``)        512                  16
 Rules, IPv6 key (``W = R4/2``)  256                  8
-Chunk width ``CW``              8 bits               4 bits
-Chunk memories ``NS``           46 of 256 x 256      92 of 16 x 8
+Match structure                 chunk memories       direct compare
+Chunk width ``CW``              8 bits               none
+Chunk memories ``NS``           46 of 256 x 256      none
+Rule registers                  none                 16 rows of 2 x 184 bits
 Rule memory                     512 x 373            16 x 373
 Hit counters                    512 x 128            16 x 128
-==============================  ===================  =================
+==============================  ===================  =======================
 
-``CFG.acl_rules`` (``ita_cfg_t``) gives ``R4``, a power of two from 4 to 512.
+``CFG.acl_rules`` (``ita_cfg_t``) gives ``R4``, a power of two from 4 to 512. The match
+structure follows from ``R4`` at elaboration ("Structure").
 
 Key
 ---
@@ -85,7 +91,49 @@ clear sweep after reset has finished are not looked up and miss.
 Structure
 ---------
 
-ASAP7 has no ternary memory, so each rule's match is split by key chunks. The key is cut into
+ASAP7 has no ternary memory. A table of up to ``ACL_DIRECT_MAX_RULES`` = 64 rules
+(``acl_direct(CFG)`` in ``ita_acl_pkg``; Lab-min) compares the key with every rule's value and
+mask held in flops ("Direct compare"); a larger table (Edge-switch) splits each rule's match by
+key chunks into chunk memories ("Chunk memories"). ``ita_acl_match`` selects one of the two by a
+generate at elaboration; everything around it (key, lookup condition, rule memory and table
+access, profiles, result, hit counters) is the same for both.
+
+Threshold. Up to 64 rules the chunk width is 4 bits, and a chunk memory of ``16 x W`` bits
+(at most 512) is at or below the RAM wrapper's threshold of 1,024 bits for a macro, so the
+chunk memories are flops: ``NS x 16 x W`` = 736 bits per rule, each memory with a 16-to-1
+read select of ``W`` bits. The direct compare holds 368 bits per rule (value and mask of the
+IPv4 key's 184 bits, or half an IPv6 rule) and has no read select: half the flops and a
+fraction of the logic at every size up to 64 (Lab-min: 11,776 flop bits of chunk memories
+against 5,888 rule-register bits). From 128 rules the chunk width is 8 bits and every chunk
+memory (256 x 64 bits or more) maps to macros, while the direct compare would be 47,104 flops
+or more (188,416 at Edge-switch's 512 rules) with a 368-bit compare per rule: there the chunk
+memories stay. ``ita_acl_match`` checks at elaboration that a chunk-memory table has memories
+above the wrapper's flop threshold (else the direct compare applies) and that a direct table
+has at most 64 rules.
+
+Direct compare
+~~~~~~~~~~~~~~
+
+``ita_acl_direct`` holds ``R4`` rows of 184-bit value and mask and a valid bit per rule. Row
+``j`` compares its value and mask with key bits 183:0, except rows ``W`` to ``R4-1`` with the
+IPv6 key, which take key bits 367:184. IPv4 key: row ``r`` is rule ``r``, whose match bit is its
+valid bit AND its row's compare. IPv6 key: rule ``r < W`` is rows ``r`` (low half) and ``r + W``
+(high half), its match bit the valid bit of ``r`` AND both rows' compares; rules ``W`` and up
+do not match. The same rows serve both modes: the mode changes only the key half of rows
+``W`` to ``R4-1`` and the AND, as the chunk memories' halves do.
+
+A rule is written in one cycle, from the update's staged value and mask (``i_up_req`` with
+``i_up_we``, always granted; the registers are not a memory, so a lookup and a write share the
+cycle): IPv4 key, row ``r`` and valid bit ``r``; IPv6 key, rows ``r`` and ``r + W`` with the low and
+high halves, valid bit ``r``, and valid bit ``r + W`` cleared (so that every rule invalid means
+every valid bit clear in both modes). The valid bits are reset; value and mask are datapath
+registers written only with their row's write enable. The rule memory keeps its role (table
+reads; it holds the profile index and the rule as written).
+
+Chunk memories
+~~~~~~~~~~~~~~
+
+Each rule's match is split by key chunks. The key is cut into
 ``NS`` chunks of ``CW`` bits; chunk memory ``s`` has ``2**CW`` entries of ``W`` bits, and bit
 ``c`` of entry ``v`` is set when rule column ``c`` accepts the value ``v`` in that chunk
 (``((v ^ value_chunk) & mask_chunk) == 0``) and the rule is valid. A lookup reads, in every
@@ -99,16 +147,18 @@ rule's match bit.
   ``W-1``; the match vector is the AND of both halves.
 
 The same memories serve both modes: the mode changes only the address multiplexer and the AND.
-Every memory is an ``ita_ram_1p`` (Edge-switch: one ``fakeram7_256x256`` macro each; Lab-min:
-128-bit flop arrays). The rule memory (``ita_ram_1p``, one-port) holds each rule's valid bit,
+Every memory is an ``ita_ram_1p`` (Edge-switch: one ``fakeram7_256x256`` macro each; a table of
+64 rules or fewer has none, "Direct compare"). The rule memory (``ita_ram_1p``, one-port) holds each rule's valid bit,
 profile index and the low 184 bits of value and mask at entry ``r``; with the IPv6 key, entry
 ``r + W`` holds the high halves. It serves table reads and the update only, never a lookup.
 
 Area (memory footprints of ``ita_ram_pkg``, macro outline plus halo): Edge-switch 46 chunk
 macros of 3,278 um2 (150,788 um2), the rule memory and the counter register files on top; the
 flops of the lookup pipeline are dominated by the read-data register of the chunk memories
-(``NS x W`` = 11,776 bits). Lab-min: 11,776 flop bits of chunk memories. The figures measured by
-synthesis are under "Timing".
+(``NS x W`` = 11,776 bits). Lab-min (direct compare): 5,888 flop bits of rule registers and 16
+valid bits, 16 compares of 184 bits (each an XOR, an AND and a 184-input OR reduction per row),
+no chunk memory and no read select; the rule memory (5,968 bits) is on macros as before. The
+figures measured by synthesis are under "Timing".
 
 Lookup pipeline
 ---------------
@@ -118,12 +168,18 @@ Cycle    Work
 =======  ================================================================================
 A        The resolver accepts the parse result. Key, range checkers, chunk addresses of the
          mode; request registers of the chunk memories (every macro pin from a register).
+         Direct compare: the key of the mode registered.
 P1=A+1   Memory access. The rule under update (if any) is compared with its old value and
          mask from the override registers (368-bit XOR, AND, OR-reduce).
+         Direct compare: every row's 184-bit masked compare with its key half (XOR, AND,
+         OR-reduce), the two rows of an IPv6 rule and the valid bit ANDed: ``R4`` match bits,
+         registered. A rule written in this cycle is matched by its old value.
 P2=A+2   Read data registered (the memory output drives nothing but this register and the
          update's column multiplexer in front of it).
+         Direct compare: the match bits pass one register.
 P3=A+3   AND of ``NC4`` (``NS`` with the IPv6 key) vector bits per rule, the override bit put
          in place, priority encoder of ``R4`` bits (a balanced tree of ``log2(R4)`` levels).
+         Direct compare: the priority encoder of ``R4`` bits only.
 P4=A+4   Profile index of the rule (``R4 x 4`` flops), its profile (16 registers); the result
          register.
 A+5      Result at the resolver's bridged merge (cycle E); the resolver commits the hit to
@@ -131,7 +187,8 @@ A+5      Result at the resolver's bridged merge (cycle E); the resolver commits 
 =======  ================================================================================
 
 One packet per cycle, nothing stalls; ``o_res_valid`` follows every accepted parse result by
-five cycles with its tag (assertion), whether or not it was looked up.
+five cycles with its tag (assertion), whether or not it was looked up. Both structures have
+this latency, so the resolver's merge and every other user are unchanged.
 
 Action profiles
 ---------------
@@ -187,7 +244,7 @@ commits the staged value and mask with its valid bit and profile to the rule and
 returns the stored rule. A rule past the mode's rules or a word of 7 is ``TBL_ERR_RANGE``,
 other operations ``TBL_ERR_OP``.
 
-The update of rule ``r``:
+The update of rule ``r`` with chunk memories:
 
 1. Read the old rule from the rule memory into the override registers, then set the override:
    from the next lookup on, the match stage takes rule ``r``'s match bit from the direct
@@ -207,14 +264,32 @@ later). So a lookup sees the old rule or the new one, never a mix (assertion: ev
 of an update is covered by the override).
 
 Update cost: ``2 ** CW`` read-modify-writes of three cycles each when the memories are idle
-(768 cycles, 1.23 us, at Edge-switch; 48 cycles at Lab-min) plus the rule-memory steps (up to
-six cycles). The writes take only cycles without a lookup: at line rate of 64-byte frames
-(about one packet every two core cycles at Edge-switch) they progress; with a lookup in every
-cycle (a backlog of minimum frames) an update waits until the traffic leaves idle cycles.
+(768 cycles, 1.23 us, at Edge-switch) plus the rule-memory steps (up to six cycles). The writes
+take only cycles without a lookup: at line rate of 64-byte frames (about one packet every two
+core cycles at Edge-switch) they progress; with a lookup in every cycle (a backlog of minimum
+frames) an update waits until the traffic leaves idle cycles.
+
+The update of rule ``r`` with the direct compare (no old-rule read, no override):
+
+1. Write the new rule into the rule registers in one cycle ``T`` (row ``r``, with the IPv6 key
+   also row ``r + W``, and the valid bits), and request the new profile index.
+2. Write the new rule into the rule memory (one entry, two with the IPv6 key), in the cycles
+   after ``T``; then the update ends.
+
+The match stage writes the profile index three cycles after the rule registers, in cycle
+``T + 3``. Atomicity: a lookup compares every rule in the one cycle P1. One whose P1 is ``T`` or
+earlier sees the old rule and reads the profile index at P4 (``T + 3`` or earlier), before the
+new index is in place; one whose P1 is ``T + 1`` or later sees the new rule and reads the index
+at ``T + 4`` or later, after it. So a lookup sees the old rule with its old profile or the new
+one with its new profile, never a mix (assertion in ``ita_acl_direct``: no profile write
+without the rule write three cycles before). Update cost: two cycles (three with the IPv6
+key) with ``ACL_STATUS.busy`` set, whatever the traffic: the rule registers take a write in a
+cycle with a lookup.
 
 Clear sweep after reset: the rule memory is written invalid (``R4`` cycles), then every chunk
-entry is cleared by the same read-modify-write; ``ACL_STATUS.ready`` is set at the end, and no
-packet is looked up before. Changing ``ACL_CTRL.ipv6_key`` is defined only while every rule is
+entry is cleared by the same read-modify-write; the direct compare's valid bits are reset and it
+has no entry to clear. ``ACL_STATUS.ready`` is set at the end, and no packet is looked up
+before. Changing ``ACL_CTRL.ipv6_key`` is defined only while every rule is
 invalid (all vectors zero in both modes): after reset, or after every rule was written invalid.
 
 Trace record
@@ -255,7 +330,9 @@ Timing
 ------
 
 Every memory pin comes from a register (the request registers of cycle A, the read-data
-register as write data) and every memory output is registered before the AND. The registers
+register as write data) and every memory output is registered before the AND. The direct compare
+starts P1 from the key register and the rule registers and ends in the match-bit register:
+per rule an XOR, an AND and an OR reduction of 184 bits and a three-input AND, no memory. The registers
 (``ACL_CTRL``, ranges, profiles) pass through one register at the stage's input, so the key-mode
 multiplexers, the AND and the priority encoder start from flops. The deepest stage is P3: an AND
 of 23 (IPv6 key: 46) inputs and a 512-bit priority encoder of nine levels.
@@ -280,29 +357,46 @@ match pipeline) and without the ``read_only`` refusal, the same targets give no 
 endpoint: Edge-switch +378.9 ps (105,439 cells, 152,289.2 um2; the
 counter bank 11,459 cells), on the same path into ``p4_use_ovr_r``, and Lab-min +458.4 ps
 (93,807 cells, 13,987.3 um2), from the parse-result input into the update's read-modify-write
-data register. With both (the tree of this chapter), ``CONFIG=edge_switch`` gives +378.9 ps
-with no failing endpoint; ``CONFIG=lab_min`` was not run on it.
+data register. With both and the chunk memories in Lab-min, ``CONFIG=edge_switch`` gives
++378.9 ps with no failing endpoint; ``CONFIG=lab_min`` was not run on it.
+
+With the direct compare in Lab-min (the tree of this chapter), ``make synth UNIT=ita_acl
+CONFIG=lab_min`` (``NUM_CORES=2``, 303 s of wall-clock time on a shared machine): worst slack
++527.1 ps, no failing endpoint, 46,473 cells, 7,944.3 um2 with the macros (the match stage
+29,571 cells and 4,639.5 um2, of them ``ita_acl_direct`` 26,476 cells: 5,947 flops, about 12,300
+cells of the rule registers' write-enable selects, two cells a bit, about 5,000 of the compares
+and 2,700 buffers; the rule table 9,524 cells, the counter bank 4,126, the key 1,517), on the
+path from the parse-result input through the key's L4 range checkers into the key register of
+the match stage (``p1_key_r``). Every path the report lists starts at the parse-result input
+or ends at the table response; the direct compare's stage (P1: the key register through the
+row compares into the match-bit register) is among none of them, so its slack is above
++527.1 ps. ``make synth UNIT=ita_acl CONFIG=edge_switch`` on the same tree (chunk memories,
+``NUM_CORES=2``, 947 s of wall-clock time on a shared machine): worst slack +434.0 ps, no
+failing endpoint, 108,850 cells, 152,497.7 um2 with the macros (the match stage 83,926 cells
+and 138,519.6 um2, the rule table 10,438 cells, the counter bank 11,211), on the path from the
+parse-result input through the lookup condition and the update port's grant into the clear of
+the captured rule (``cap_hi_value_r``). The match stage has 2,533 cells more than in the first
+run above (81,393) with the same chunk logic, moved into the generate branch; the difference
+was not analysed.
 
 Lab-min size
 ------------
 
-Of the 94,561 cells of ``ita_acl`` in Lab-min, 77,773 are the match stage, whose 92 chunk
-memories (16 x 8 bits, 11,776 bits in all) are flops: each is below the RAM wrapper's threshold
-of 1,024 bits for a macro, and the platform's smallest one-port macro (``fakeram_64x20``,
-1,280 bits) would hold one memory each: 92 macros, about 13,000 um2 of footprint against about
-9,000 um2 of flops by ``ita_ram_pkg``'s figures, so the flops stay.
-What could shrink it (computed here, not built or synthesized): a chunk width of 2 bits (184
-memories of 4 x 8, 5,888 bits, 4-to-1 read selects) halves the stored bits at twice the
-memories; for Lab-min's 16 and 8 rules a direct compare of each rule's value and mask (a small
-TCAM of flops, 16 x 2 x 184 or 8 x 2 x 368 bits, the same 5,888 bits as the rule memory's value
-and mask) needs no chunk memories and no read selects, at one 368-bit masked compare per rule,
-and an update would write the rule in one cycle instead of a read-modify-write of every chunk
-entry; its atomicity rule (old or new rule, never a mix) then holds by that one write. Both
-change the chapter's structure for one configuration; neither is built, and the known issues
-keep the Lab-min size.
+With chunk memories, 77,773 of the 94,561 cells of ``ita_acl`` in Lab-min were the match stage,
+whose 92 chunk memories (16 x 8 bits, 11,776 bits in all) were flops with their 16-to-1 read
+selects: each is below the RAM wrapper's threshold of 1,024 bits for a macro, and 92 of the
+platform's smallest one-port macro (``fakeram_64x20``) would take about 13,000 um2 of footprint
+against about 9,000 um2 of flops by ``ita_ram_pkg``'s figures. The direct compare ("Structure")
+replaces them: 46,473 cells and 7,944.3 um2 ("Timing"), the match stage 29,571 cells.
+What remains of it is mostly the rule registers: 5,947 flops and their write-enable selects
+(about 12,300 cells; the platform's flop has no enable). A clock gate per row
+(``ita_clock_gate``, enabled by the row's write) would drop the selects, about 12,000 cells
+(computed, not built: the design has no clock gate yet, and its synthesis, layout and
+gate-level checks have none).
 
 Known limitations
 -----------------
 
-* An update makes progress only in cycles without a lookup.
+* With chunk memories (Edge-switch), an update makes progress only in cycles without a
+  lookup; the direct compare (Lab-min) has no such limit.
 * One key mode for the whole table.
