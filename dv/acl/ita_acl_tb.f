@@ -21,6 +21,7 @@ rtl/observe/ita_stats_bank.sv
 +incdir+dv/env
 +incdir+dv/agents
 +incdir+dv/model
+dv/env/ita_axis_knobs_pkg.sv
 dv/env/ita_axis_if.sv
 dv/env/ita_axil_if.sv
 dv/env/ita_tb_ctl_if.sv
