@@ -138,23 +138,16 @@ module ita_tb_top;
     j          = 0;
     forever begin
       if (longint'($time) < base + ev_at[j]) #(base + ev_at[j] - longint'($time));
-      if (ctl.port_run === 1'b0) begin
-        wait (ctl.port_run !== 1'b0);
-        while (base + ev_at[j] <= longint'($time)) begin
-          j++;
-          if (j == ev_at.size()) begin
-            j = 0;
-            base += PORT_PERIOD;
-          end
-        end
-      end else begin
-        stream_clk = (ev_rise[j] == '0) ? '0 : (stream_clk | ev_rise[j]);
+      if (ctl.port_run === 1'b0) wait (ctl.port_run !== 1'b0);
+      else stream_clk = (ev_rise[j] == '0) ? '0 : (stream_clk | ev_rise[j]);
+      // On to the next edge time after now (after a stop, the first one after its end).
+      do begin
         j++;
         if (j == ev_at.size()) begin
           j = 0;
           base += PORT_PERIOD;
         end
-      end
+      end while (base + ev_at[j] <= longint'($time));
     end
   end
 
