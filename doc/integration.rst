@@ -153,11 +153,11 @@ changed tests in the test plan, "CI CPU budget"):
   it came after make's own options, so the cold code (constructors, settle, coverage set-up)
   compiled at ``-O2`` as well; it now stays at ``-O0`` as in every other build.
 * A stopped MAC or CPU stream clock takes no time step (``ita_tb_top``): it waits for
-  ``ctl.port_run`` and starts again at its next own edge time, so that no edge moves; before, it
-  woke every half period (nine clocks of unrelated phases) and only skipped its toggle. The
-  register-only set-up of ``acl``, ``acl_line_rate``, ``edit``, ``multicast``,
-  ``mcast_full_groups`` and ``aging``, and ``obs_freeze``'s live counter reads, run with the port
-  clocks stopped.
+  ``ctl.port_run`` and starts again at its next own edge time (which moved its rising edges after
+  an odd number of skipped edges: below); before, it woke every half period (nine clocks of
+  unrelated phases) and only skipped its toggle. The register-only set-up of ``acl``,
+  ``acl_line_rate``, ``edit``, ``multicast``, ``mcast_full_groups`` and ``aging``, and
+  ``obs_freeze``'s live counter reads, run with the port clocks stopped.
 * ``make mutants``: the unit benches of the common bench package (``dv/common/ita_ub_pkg.sv``) end
   a mutant run at its first error too (``+max_errors=1``); other benches run to their end.
 * ``.ci/run`` gives the compiler cache an empty directory of the clone (``build/ci/ccache``), so
@@ -240,9 +240,168 @@ What is left is the runs, most of them Edge-switch (about 7,400 s of the 9,494 s
 estimate of the previous release, a split that was not measured), and the unit testbenches'
 builds (the 30 of an earlier release took 2,510 s in its clean-clone run, test plan, "Missed
 targets and failing tests"): the design's clocked logic, cycle by cycle, under the traffic that
-the checks need, and the C++ of each testbench's parameter set. No further cut that keeps every
-check is made in this release; at these rates a two-core machine would need about 9,800 s (163
-minutes), over the 120-minute limit.
+the checks need, and the C++ of each testbench's parameter set. At these rates a two-core machine
+would need about 9,800 s (163 minutes), over the 120-minute limit; the profile and the cuts below
+came after this estimate.
+
+Where an Edge-switch run's CPU goes, profiled (measured): ``perf record -F 499 -e cpu-clock`` of
+the Edge-switch coverage testbench (``ITA_COVERAGE=1 bash dv/top/ita_top_build.sh edge <dir> 2``,
+the tree before the cuts below) running ``line_rate`` (69,000 core cycles, 38 s of CPU),
+``aging`` (589,000 core cycles, 238 s) and ``obs_freeze`` (``+obs_per_port=8``, 928,000 core
+cycles, 319 s), seed 1, the plusargs of ``dv/tests.list``. Share of the samples, the generated
+C++ functions grouped by what they do, the design's functions by the unit whose variables they
+use most:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 16 16 16
+
+   * - Part
+     - ``line_rate``
+     - ``aging``
+     - ``obs_freeze``
+   * - The design's logic, with its line and branch counters (the prefix-match engine 13 to 18,
+       the parser 12 to 16, the egress dispatcher about 10, the queue manager 6 to 8, the
+       observability unit 6 to 7, the ingress aggregator about 4, every other unit 3 or less)
+     - 63.9
+     - 75.0
+     - 79.0
+   * - Sampled values of the concurrent assertions (every signal that an assertion reads, copied
+       in every time step)
+     - 8.7
+     - 6.6
+     - 3.9
+   * - Trigger evaluation of the scheduler (the active and the input regions)
+     - 8.1
+     - 6.0
+     - 3.9
+   * - The scheduler's region bodies (which trigger runs which function)
+     - 3.8
+     - 4.0
+     - 3.9
+   * - Assertion control (a library call for every assertion evaluation)
+     - 2.2
+     - 3.2
+     - 3.0
+   * - Verilator's run-time library (timing coroutines, queues), the C++ library, ``malloc``
+       and the kernel
+     - 8.6
+     - 3.4
+     - 3.4
+   * - The testbench's classes (model, scoreboard, probe records, covergroups) and the stream
+       interfaces' processes
+     - 5.1
+     - 1.0
+     - 2.4
+
+``aging`` and ``obs_freeze`` spend most of their cycles with no frame in the block (age sweeps,
+register reads), where the design's logic still runs in full every core cycle: the runs' CPU is
+the design's logic first, which the testbench cannot make cheaper without running fewer cycles.
+The parts around it were larger than they need be:
+
+* Trigger evaluation: of the active region's triggers (eight 64-bit words), 288 compared the 16
+  settings of each of the 18 stream links (``ita_axis_if``: role, pacing, ``tready`` and pause
+  generation, monitor options) with their previous values, in every evaluation of the active
+  and the input regions: Verilator keeps a change trigger for every variable that a class writes
+  through a virtual interface, whether or not a process waits on it. One more trigger
+  compared the packet editor's 2,560-bit rotator stage vector (``ita_edit_shift``), which
+  Verilator reported as circular logic (``UNOPTFLAT``) and evaluated again until it settled, as
+  it did ``ita_edit_rec``'s edit record.
+* Time steps: about 13.9 per core cycle, 11.25 of them the edges of the nine stream clocks (eight
+  MAC ports and the CPU stream, 390.625 MHz, unrelated phases), half of those falling edges that
+  nothing uses; every time step copies the assertions' sampled values and evaluates the triggers.
+
+Cuts of this round, none of which changes a check, a frame, a set-up value or a rising clock
+edge (test plan, "CI CPU budget"):
+
+* The stream links' settings are in a class object (``ita_axis_knobs_pkg``) that the interface
+  holds, which no trigger watches (the interface's processes read it at every clock edge, as
+  before): the active region's trigger vector went from eight 64-bit words to four and its
+  trigger function from 2,792 to 428 lines of C++, the input region's from 2,394 to 238.
+* ``dv/top/ita_top_sched.vlt`` (read by ``dv/top/ita_top_build.sh``) splits the rotator's stage
+  vector and the edit record into one variable per part (``split_var``, a simulation hint that
+  lint and synthesis do not read): both ``UNOPTFLAT`` warnings are gone. Four remain: the
+  parser's ``in_valid``, exact match's ``commit_ready`` and the buffer manager's
+  ``walk_tbl_grant`` (one-bit loops through module ports), and the resolver's ``route_a`` (the
+  context ``ctx_a`` that holds it cannot be split: a dynamic bit range).
+* The stream clocks come from one process (``ita_tb_top``): each rises at its own times as
+  before and all of them fall together once per period, half-way between the period's last rise
+  and the next period's first, one time step per period where there were nine (about 8.9 time
+  steps per core cycle in Edge-switch instead of 13.9, computed). Before and after are the same
+  rising edges, checked for all nine clocks (and the five of Lab-min) over 391 periods by a
+  scratch bench that ran both generators side by side (not committed). A stop
+  (``ctl.port_run`` low) still holds every level and takes no time step, and the clocks go on
+  at the next of their edge times; the previous generator toggled a restarted clock at its next
+  edge time, so after an odd number of skipped edges its rising edges fell on its falling-edge
+  times (18,601 of about 40,800 rises in the same bench after 200 random stops), which the
+  previous round's item above said it did not. With rising edges that no longer move at a stop,
+  a run's later cycle numbers can differ by a few cycles from before (``line_rate`` ends 3 core
+  cycles later, ``flush_deep_queue`` 284 earlier, each with the same frames, checks and
+  verdict).
+
+Measured (CPU seconds, user and system, of ``dv/top/ita_top_run.sh``'s command line with the
+plusargs of ``dv/tests.list``, seed 1, each pair run side by side on the shared machine at a load
+of 14 to 32 on eight cores; coverage testbenches, Edge-switch, on the tree of the previous round,
+before the packet editor's and the prefix-match sequencer's splits; *before* is that tree,
+*knobs and split* the first two cuts on it, *all* the three). With the first two
+cuts the logs of the three runs made with them were the same as before, line for line, and so was
+every coverage point's hit or miss (11,148 points; only the execution counts of the editor's
+split logic changed):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 26 26
+
+   * - Run
+     - Before, knobs and split
+     - Before, all
+     - Saving with all
+   * - ``line_rate``
+     - 39.9, 35.1 (12 %)
+     - 35.1, 27.9
+     - 21 %
+   * - ``flush_deep_queue``
+     - 92.3, 80.0 (13 %)
+     - 89.6, 74.6
+     - 17 %
+   * - ``aging``
+     - 273.2, 250.7 (user 237.4, 220.3: 7 %; system time from a memory shortage of the machine)
+     - 215.7, 181.6
+     - 16 %
+   * - ``obs_freeze``
+     - not run
+     - 313.4, 296.5
+     - 5 %
+
+Lab-min (``ITA_COVERAGE=1 bash dv/top/ita_top_build.sh lab <dir> 2`` of the main branch with the
+packet editor's and the sequencer's splits, *before*, and of this branch merged with it,
+*after*; each pair side by side as above): ``random_unicast`` 8.2 and 6.5 (20 %),
+``multicast`` 22.9 and 19.3 (16 %), ``acl`` 34.6 and 35.7 (3 % more: noise), ``obs_freeze`` 83.4
+and 76.8 (8 %), ``edit`` 132.5 and 121.9 (8 %): 281.7 and 260.2 in all, 8 % less. Lab-min has
+five stream clocks and ten stream links, so the stream clocks' time steps and the links'
+triggers were a smaller part there. Its builds took 514 s and 479 s of CPU.
+
+``obs_freeze`` spends most of its cycles in bulk register reads with the stream clocks stopped,
+where neither the stream clocks' time steps nor the triggers' share was large; with all three
+cuts its drain between two phases ended with one frame still expected, which before it did not
+(after a stop the stream clocks keep their own phases now, which the previous generator moved),
+and the test passes with every check.
+The same profile of ``line_rate`` with the three cuts (26.1 s of CPU under the profiler, 38.4 s
+before): trigger evaluation 1.4 % (8.1), sampled values 6.9 % (8.7), assertion control 3.0, the
+region bodies 3.1, the design's logic 73.4 %.
+The builds: the Edge-switch coverage testbench took 722 s of CPU before the cuts and 711 s with
+the first two (``ITA_COVERAGE=1 bash dv/top/ita_top_build.sh edge <dir> 2``, no compiler cache,
+the same machine 30 minutes apart): no change above the noise.
+
+Estimate after this round (not run): the four Edge-switch runs above took 653.8 CPU seconds
+before and 580.6 with the cuts, 11 % less in all (5 to 21 % a run, the runs with traffic gaining
+most). Applied to the Edge-switch runs' share of the suite (about 7,400 s of the 12,000 s of runs,
+the unmeasured split above) and the Lab-min runs' 8 % to the rest (about 4,600 s), the runs come
+to about 10,800 s (about 830 and 370 s less) and ``.ci/run`` to about 18,350 CPU seconds
+(builds about 5,300, mutants about 1,560, neither measured again; the mutants' Lab-min runs
+would gain too, not counted). That is still about 1.8 times the aim of about 10,000 (about 153
+minutes on two cores): what is left is the design's logic, which runs in full every core cycle,
+with traffic or without, and the builds.
 
 Sign-off: synthesis
 -------------------
