@@ -311,8 +311,9 @@ The parts around it were larger than they need be:
   MAC ports and the CPU stream, 390.625 MHz, unrelated phases), half of those falling edges that
   nothing uses; every time step copies the assertions' sampled values and evaluates the triggers.
 
-Cuts of this round, none of which changes a check, a frame, a set-up value or a rising clock
-edge (test plan, "CI CPU budget"):
+Cuts of this round, none of which changes a check, a frame or a set-up value; every rising clock
+edge is where the testbench top sets it (the third cut keeps the stream clocks' rising edges
+there after a stop too, which the previous generator did not; test plan, "CI CPU budget"):
 
 * The stream links' settings are in a class object (``ita_axis_knobs_pkg``) that the interface
   holds, which no trigger watches (the interface's processes read it at every clock edge, as
@@ -337,7 +338,9 @@ edge (test plan, "CI CPU budget"):
   previous round's item above said it did not. With rising edges that no longer move at a stop,
   a run's later cycle numbers can differ by a few cycles from before (``line_rate`` ends 3 core
   cycles later, ``flush_deep_queue`` 284 earlier, each with the same frames, checks and
-  verdict).
+  verdict), and figures that sample the stream clocks' phase against the core clock move:
+  ``idle_latency`` and ``idle_latency_routed`` by up to 0.8 core cycles a frame size, up or
+  down, ``burst_accept`` from 0.960 to 0.968 packets per cycle (test plan, "CI CPU budget").
 
 Measured (CPU seconds, user and system, of ``dv/top/ita_top_run.sh``'s command line with the
 plusargs of ``dv/tests.list``, seed 1, each pair run side by side on the shared machine at a load

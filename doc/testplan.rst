@@ -2226,18 +2226,26 @@ Runs (coverage testbenches, seed 1, the plusargs and limits of ``dv/tests.list``
   ``sched_top``, ``line_rate_65b``, ``line_rate_mixed``, ``dwrr_sporadic`` and ``mcast_rate``
   pass with all three; ``burst_accept``, ``idle_latency`` and ``idle_latency_routed`` fail by
   their known misses alone (within the bounds above).
+* Edge-switch, on this branch merged with the main branch: ``line_rate``, ``random_unicast``,
+  ``flush_deep_queue``, ``core_reset_egress``, ``port_reset_midframe``, ``mcast_paused_port``,
+  ``sched_top``, ``counter_write``, ``rx_error``, ``ingress_overflow``, ``incast_7to1``,
+  ``mcast_rate``, ``line_rate_65b``, ``dwrr_sporadic``, ``obs_trace`` and ``trace_under_load``
+  pass; ``burst_accept``, ``idle_latency`` and ``idle_latency_routed`` fail by their known misses
+  alone, with the same figures as on the earlier tree above.
 * Lab-min, on this branch merged with the main branch: ``random_unicast``, ``multicast``,
   ``acl``, ``obs_freeze`` and ``edit`` (beside the main branch's testbench, integration
   chapter), ``sched_top``, ``sched_corner``, ``port_reset_midframe``, ``core_reset_egress``,
   ``ingress_overflow``, ``rx_error``, ``drain_held_frame``, ``counters``, ``aging``,
   ``learning``, ``vlan_bridging`` (seeds 1 and 2), ``trace_under_load``, ``registers``,
-  ``counter_write`` and ``exhaustion`` pass.
+  ``counter_write``, ``exhaustion``, ``obs_hist``, ``obs_counters``, ``ecmp``, ``lag``,
+  ``routing``, ``mac_fill`` and ``sw_driver`` (seeds 1 and 2 each), ``obs_watermark``,
+  ``obs_capture``, ``obs_trace``, ``mcast_exhaustion``, ``mcast_driver``, ``mcast_full_group``,
+  ``tbl_owner_stall``, ``snapshot_live`` and ``table_access_live`` pass.
 * ``ita_acl_tb`` (its three builds, seeds 1 and 2) and ``ita_edit_model_tb``, whose file lists
   take the new package, pass (``make test``).
 
-Not seen failing first: these changes add no check. Not run: the Edge-switch testbench of the
-merged tree (the machine's memory did not allow its build in time), the other top-level tests
-in either configuration, ``make mutants`` (whose top-level mutant runs see the new clocks too),
+Not seen failing first: these changes add no check. Not run: the other top-level tests in
+either configuration, ``make mutants`` (whose top-level mutant runs see the new clocks too),
 the whole suite and ``.ci/run``.
 
 Make targets
