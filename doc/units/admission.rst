@@ -92,19 +92,20 @@ caps the port as a whole, so the copies to the other ports keep finding descript
 values admit every copy a descriptor exists for: ``DALPHA = 15`` (off), ``DMIN = 0``, every
 ``DPORT_LIMIT`` ``NCD``.
 
-The descriptor counts follow the cell counts' timing (below): the values of A with U's charge,
-the previous J's charge forwarded, also into ``FD`` (J takes ``alpha * FD`` or, after a charge,
-``alpha * (FD - 1)``, both shifted in A), so the rule is exact for consecutive copies;
-discharges are seen one cycle late.
+The descriptor counts follow the cell counts' timing (below): the counts as A reads them with
+U's and the previous J's charges forwarded, and ``FD`` with U's charge (J takes ``alpha * FD``
+or, after a charge of the previous J, ``alpha * (FD - 1)``, both shifted in A), so the rule is
+exact for consecutive copies; discharges are seen one cycle late.
 
 Timing of the values used
 -------------------------
 
-The admission of the copy in J at cycle ``t`` uses ``Q``, ``P``, ``G`` and ``T`` as registered at
-the start of cycle ``t - 1`` (the A stage selects them) plus the charge of the copy admitted in
-J at cycle ``t - 1``, so consecutive copies to one queue or port see each other's charges
-exactly; discharges of dequeues in cycle ``t - 1`` are seen one cycle late (for these the
-unit admits slightly less, never more). ``F`` is the buffer manager's free-cell count of two
+The admission of the copy in J at cycle ``t`` uses ``Q``, ``P``, ``G`` and ``T`` as the counters
+hold them in cycle ``t - 1`` (the A stage selects them) plus the charges of the copies
+admitted in J at cycles ``t - 2`` (in U at ``t - 1``, reaching the counters at its end) and
+``t - 1``, so consecutive copies to one queue or port see each other's charges exactly;
+discharges of dequeues in cycle ``t - 1`` are seen one cycle late (for these the unit admits
+slightly less, never more). ``F`` is the buffer manager's free-cell count of two
 cycles before A: cells taken from the free lists in those two cycles (a long packet's own last
 two among them) still count as free, so the rule may admit up to alpha x 2 cells more than
 with the exact count. A register write takes effect for copies whose A stage comes two cycles
@@ -143,16 +144,26 @@ The control unit holds these registers in the core clock domain and sends them a
 Pipeline
 --------
 
-A (select, registered): the candidate's queue ``q``, port ``p``, cells ``n``; ``Q[q]``,
-``P[p]``, ``G``, ``T``, ``MIN[k]``, ``ALPHA[k]``, ``PORT_LIMIT[p]`` (``NQ``:1 and ``NA``:1
-selects); the threshold ``alpha * F`` (a shift of the sampled ``F``); the previous J's charge
-when it names the same queue or port (``n`` or 0, selected by that J's admit, registered).
-J (decide): one 16-bit add per quantity (value plus forwarded charge plus ``n``), the
-comparisons, the rule; the charge is registered into the counters at the end of J. The
-descriptor counts take the same path: ``DQ[q]``, ``DP[p]`` and the threshold ``alpha * FD``
-selected and registered in A, one add of the forwarded charge and the compares in J. D1
-(discharge): the dequeued copy's cells are subtracted from its queue, port and the totals. A
-counter with a charge and a discharge in one cycle takes their difference (one add).
+A (select, registered), formed for both candidates of the queue manager's A stage (the pair
+at the heads and the head copy): the candidate's queue ``q``, port ``p``, cells ``n``;
+``Q[q]``, ``P[p]``, ``G``, ``T`` as the counters hold them (``NQ``:1 and ``NA``:1 selects, no
+add after them); ``MIN[k] - n``, ``ALPHA[k]``, ``PORT_LIMIT[p] - n`` (or ``TRAP_LIMIT - n``),
+``GLOBAL_LIMIT - n``; the threshold ``alpha * F`` (a shift of the sampled ``F``); one forwarded
+charge per count: U's charge when it names the same queue or port (always for ``G``) plus the
+previous J's when it does and that J charges in this cycle (a compare of registered queue
+indices and one add of two cell counts for each case; the previous J's charge signal selects
+between them). The join's pick, which arrives late, only selects between the two candidates'
+results at the J registers' inputs, as an AND-OR (a multiplexer after two operators of one
+kind lets synthesis share one operator behind a multiplexer of the operands, which puts the
+pick in front of the add). J (decide): every comparison of the rule is the sign of one
+three-operand sum of J registers (a count, its forwarded charge, a limit less ``n`` or a
+threshold), then the rule; U: the charge is registered at the end of J and reaches the
+counters at the end of U. The descriptor counts take the same path: ``DQ[q]``, ``DP[p]`` with
+their forwarded charges (0 to 2 descriptors), ``DMIN[k]``, ``DPORT_LIMIT[p]`` and the
+thresholds ``alpha * FD`` and ``alpha * (FD - 1)`` (``FD`` with U's charge) selected and
+registered in A, the compares in J. D1 (discharge): the dequeued copy's cells are subtracted
+from its queue, port and the totals. A counter with a charge and a discharge in one cycle
+takes their difference (one add).
 
 Assertions: no counter goes below zero or above ``NC`` times the largest number of copies;
 ``G`` equals the sum of the port counters (checked every cycle in simulation); a refusal has a
