@@ -3,11 +3,10 @@
 // minimum per queue, a limit per egress port, a separate limit for the CPU queues and a global
 // limit, all counted in cells; the same scheme for the copy descriptors of replicated copies,
 // counted in descriptors (o_desc_admit).
-// A (i_a_load): for both candidates (pair and copy) the queue, port and cells, the queue, port
-//   and global counts (with the charge of the U stage forwarded), the threshold alpha * free and
-//   the limits less the cells; the late pick registers one of the two. The charge of the J
-//   decision of the load cycle is registered beside them when it names the same queue, port or
-//   (always) the global count.
+// A (i_a_load): for both candidates (pair and copy) the queue, port and cells, the queue and
+//   port counts as the counters hold them, the charges of U and of the J decision of the load
+//   cycle that they do not hold yet (one forwarded charge per count), the thresholds and the
+//   limits less the cells; the late pick registers one of the two (an AND-OR).
 // J (the cycle after a load, or later while the caller holds): o_admit and o_desc_admit from
 //   one add per count and the comparisons. i_charge (J admits and fires) registers the charge
 //   into U, with i_charge_desc for a copy.
@@ -199,25 +198,64 @@ module ita_queue_admit #(
   localparam int unsigned CANDS = 2;
   localparam int unsigned CAND_PAIR = 0;
   localparam int unsigned CAND_COPY = 1;
+  // Charges not yet in the counters when A reads them: U's and J's, of at most one frame each.
+  localparam int unsigned FWD_W = CELL_CNT_W + 1;
+  localparam int unsigned DFWD_W = 2;
+
+  // Everything the J registers take from one candidate. The "_u" charges are U's alone, the
+  // "_uj" ones U's and J's, for the case that J charges in the load cycle (i_charge).
+  typedef struct packed {
+    logic [NQW-1:0]          qid;
+    logic [NAW-1:0]          port;
+    logic [CELL_CNT_W-1:0]   cells;
+    logic                    cpu;
+    logic                    dyn_off;
+    logic [OCC_W-1:0]        thr;
+    logic [OCC_W-1:0]        q_occ;
+    logic [OCC_W-1:0]        p_occ;
+    logic [FWD_W-1:0]        q_fwd_u;
+    logic [FWD_W-1:0]        q_fwd_uj;
+    logic [FWD_W-1:0]        p_fwd_u;
+    logic [FWD_W-1:0]        p_fwd_uj;
+    logic signed [CMP_W-1:0] min_room;   // MIN - cells
+    logic signed [CMP_W-1:0] p_room;     // port or trap limit - cells
+    logic signed [CMP_W-1:0] g_room;     // global limit - cells
+    logic [DW-1:0]           dq_occ;
+    logic [DW-1:0]           dp_occ;
+    logic [DFWD_W-1:0]       dq_fwd_u;
+    logic [DFWD_W-1:0]       dq_fwd_uj;
+    logic [DFWD_W-1:0]       dp_fwd_u;
+    logic [DFWD_W-1:0]       dp_fwd_uj;
+    logic [DW-1:0]           dmin;
+    logic [DW-1:0]           dlimit;
+    logic [DTHR_W-1:0]       dthr;
+    logic [DTHR_W-1:0]       dthr_less;  // ... of one descriptor less
+    logic                    ddyn_off;
+  } adm_cand_t;
+
+  localparam int unsigned CAND_W = $bits(adm_cand_t);
 
   logic [CELL_PTR_W:0] free_r;  // the buffer manager's count, registered here
   logic [NQW-1:0] c_qid[CANDS];  // the candidate's queue
   logic [CELL_CNT_W-1:0] c_cells[CANDS];  // its cells
-  logic c_u_q_hit[CANDS];  // U's charge is to its queue
-  logic c_j_q_hit[CANDS];  // J's record is for its queue
   logic [NAW-1:0] c_port[CANDS];
-  logic [QUEUE_W-1:0] c_queue[CANDS];
   logic c_cpu[CANDS];
+  logic [QUEUE_W-1:0] c_queue[CANDS];
   logic [ALPHA_W-1:0] c_alpha[CANDS];
-  logic [OCC_W-1:0] c_thr[CANDS];
+  logic [ALPHA_W-1:0] c_dalpha[CANDS];
   logic [LIM_W-1:0] c_plimit[CANDS];
-  logic [OCC_W-1:0] c_q_occ[CANDS];
-  logic [OCC_W-1:0] c_p_occ[CANDS];
-  logic [OCC_W-1:0] a_g_occ;
-  logic signed [CMP_W-1:0] c_min_room[CANDS];  // MIN - cells
-  logic signed [CMP_W-1:0] c_p_room[CANDS];  // port or trap limit - cells
-  logic signed [CMP_W-1:0] c_g_room[CANDS];  // global limit - cells
-  logic c_j_p_hit[CANDS];  // J's record is for its port
+  logic c_u_q_hit[CANDS];  // U's charge is to its queue
+  logic c_u_p_hit[CANDS];  // ... to its port
+  logic c_j_q_hit[CANDS];  // J's record is for its queue
+  logic c_j_p_hit[CANDS];  // ... for its port
+  adm_cand_t cand[CANDS];
+  adm_cand_t a_sel;  // the picked candidate
+  logic [FWD_W-1:0] u_fwd;  // U's charge
+  logic [FWD_W-1:0] a_g_fwd_u;
+  logic [FWD_W-1:0] a_g_fwd_uj;
+  logic [DW-1:0] a_dg_occ;
+  logic [DW-1:0] a_dfree;
+  logic [DW-1:0] a_dfree_less;  // ... after one more descriptor
   // J registers
   logic [NQW-1:0] j_qid_r;
   logic [NAW-1:0] j_port_r;
@@ -228,21 +266,13 @@ module ita_queue_admit #(
   logic [OCC_W-1:0] j_q_occ_r;
   logic [OCC_W-1:0] j_p_occ_r;
   logic [OCC_W-1:0] j_g_occ_r;
-  logic [CELL_CNT_W-1:0] j_q_fwd_r;  // charge of the J decision of the load cycle
-  logic [CELL_CNT_W-1:0] j_p_fwd_r;
-  logic [CELL_CNT_W-1:0] j_g_fwd_r;
+  logic [FWD_W-1:0] j_q_fwd_r;  // charges of U and J not yet in the counters
+  logic [FWD_W-1:0] j_p_fwd_r;
+  logic [FWD_W-1:0] j_g_fwd_r;
   logic signed [CMP_W-1:0] j_min_room_r;  // MIN - cells
   logic signed [CMP_W-1:0] j_p_room_r;  // port or trap limit - cells
   logic signed [CMP_W-1:0] j_g_room_r;  // global limit - cells
   // Copy descriptors
-  logic [DW-1:0] c_dq_occ[CANDS];
-  logic [DW-1:0] c_dp_occ[CANDS];
-  logic [DW-1:0] a_dg_occ;
-  logic [ALPHA_W-1:0] c_dalpha[CANDS];
-  logic [DW-1:0] a_dfree;
-  logic [DW-1:0] a_dfree_less;  // ... after one more descriptor
-  logic [DTHR_W-1:0] c_dthr[CANDS];
-  logic [DTHR_W-1:0] c_dthr_less[CANDS];  // ... of one descriptor less
   logic [DW-1:0] j_dq_occ_r;
   logic [DW-1:0] j_dp_occ_r;
   logic [DW-1:0] j_dmin_r;
@@ -251,8 +281,8 @@ module ita_queue_admit #(
   logic [DTHR_W-1:0] j_dthr_less_r;
   logic j_dg_fwd_r;  // the J decision of the load cycle took a descriptor
   logic j_ddyn_off_r;
-  logic j_dq_fwd_r;  // descriptor charge of the J decision of the load cycle
-  logic j_dp_fwd_r;
+  logic [DFWD_W-1:0] j_dq_fwd_r;  // descriptor charges of U and J not yet in the counters
+  logic [DFWD_W-1:0] j_dp_fwd_r;
 
   always_ff @(posedge i_clk) begin
     free_r <= i_free_cells;
@@ -275,86 +305,105 @@ module ita_queue_admit #(
     return DTHR_W'(free) >> (ALPHA_W'(ALPHA_ONE) - code);
   endfunction
 
-  // Global counts with U's charge, the unused descriptor pool: the same for both candidates.
-  assign a_g_occ            = g_cnt_r + (u_valid_r ? OCC_W'(u_cells_r) : '0);
+  // U's charge, and the global counts' forwarded charges; the unused descriptor pool as A sees
+  // it (with U's charge, for the thresholds shifted here): the same for both candidates.
+  assign u_fwd              = u_valid_r ? FWD_W'(u_cells_r) : '0;
+  assign a_g_fwd_u          = u_fwd;
+  assign a_g_fwd_uj         = u_fwd + FWD_W'(j_cells_r);
   assign a_dg_occ           = dg_cnt_r + DW'(u_desc_r);
   assign a_dfree            = DW'(NCD) - a_dg_occ;
   assign a_dfree_less       = a_dfree - DW'(a_dfree != '0);
 
-  // The pick arrives late (from the stored-packet input through the join's arbiter): every
-  // value the J registers take is formed for both candidates beside it (the NQ:1 selects of
-  // the queue and descriptor counts, the port's limit and counts, the thresholds, the adds of
-  // U's charge and the rooms less the cells), and the pick only chooses between the two
-  // results at the registers' inputs.
   assign c_qid[CAND_PAIR]   = i_a_pair_qid;
   assign c_qid[CAND_COPY]   = i_a_copy_qid;
   assign c_cells[CAND_PAIR] = i_a_pair_cells;
   assign c_cells[CAND_COPY] = i_a_copy_cells;
 
+  // The pick arrives late (from the stored-packet input through the join's arbiter): every
+  // value the J registers take is formed for both candidates beside it. A count is taken as
+  // its counter holds it (an NQ:1 or NA:1 select and nothing after it); the charges of U and
+  // J that it does not hold yet are formed apart (compares of registered queue indices and
+  // one small add) and added in J.
   for (genvar c = 0; c < CANDS; c++) begin : g_cand
-    assign c_u_q_hit[c] = (u_qid_r == c_qid[c]);
-    assign c_j_q_hit[c] = (j_qid_r == c_qid[c]);
     assign c_port[c] = NAW'(c_qid[c] >> QPP_LOG2);
     assign c_queue[c] = QUEUE_W'(32'(c_qid[c]) & (QPP - 1));
     assign c_cpu[c] = (c_port[c] == NAW'(NA - 1));
-    assign c_j_p_hit[c] = (j_port_r == c_port[c]);
     assign c_alpha[c] = i_cfg.alpha[c_queue[c]];
+    assign c_dalpha[c] = i_cfg.desc_alpha[c_queue[c]];
+    assign c_u_q_hit[c] = (u_qid_r == c_qid[c]);
+    assign c_j_q_hit[c] = (j_qid_r == c_qid[c]);
+    assign c_u_p_hit[c] = (u_port_r == c_port[c]);
+    assign c_j_p_hit[c] = (j_port_r == c_port[c]);
     assign c_plimit[c] = c_cpu[c] ? i_cfg.trap_limit : i_cfg.port_limit[c_port[c][$clog2(
         MAX_PORTS
     )-1:0]];
-    assign c_thr[c] = cell_thr(c_alpha[c], free_r);
 
-    // Counts with the charge of the U stage, which reaches the counters only at the end of
-    // this cycle.
-    assign c_q_occ[c] = q_cnt_r[c_qid[c]] + ((u_valid_r && c_u_q_hit[c]) ? OCC_W'(u_cells_r) : '0);
-    assign c_p_occ[c] = p_cnt_r[c_port[c]] +
-        ((u_valid_r && (u_port_r == c_port[c])) ? OCC_W'(u_cells_r) : '0);
-
-    assign c_min_room[c] = $signed(
-        CMP_W'(i_cfg.min_cells[c_queue[c]])
-    ) - $signed(
-        CMP_W'(c_cells[c])
-    );
-    assign c_p_room[c] = $signed(CMP_W'(c_plimit[c])) - $signed(CMP_W'(c_cells[c]));
-    assign c_g_room[c] = $signed(CMP_W'(i_cfg.global_limit)) - $signed(CMP_W'(c_cells[c]));
-
-    // Descriptors: counts with U's charge and the thresholds of the unused pool as A sees it
-    // and of one descriptor less (J takes the second when the J decision of the load cycle
-    // took a descriptor: a 2:1 select, no add).
-    assign c_dalpha[c] = i_cfg.desc_alpha[c_queue[c]];
-    assign c_dq_occ[c] = dq_cnt_r[c_qid[c]] + DW'(u_desc_r && c_u_q_hit[c]);
-    assign c_dp_occ[c] = dp_cnt_r[c_port[c]] + DW'(u_desc_r && (u_port_r == c_port[c]));
-    assign c_dthr[c] = desc_thr(c_dalpha[c], a_dfree);
-    assign c_dthr_less[c] = desc_thr(c_dalpha[c], a_dfree_less);
+    always_comb begin
+      cand[c] = '0;
+      cand[c].qid = c_qid[c];
+      cand[c].port = c_port[c];
+      cand[c].cells = c_cells[c];
+      cand[c].cpu = c_cpu[c];
+      cand[c].dyn_off = (c_alpha[c] > ALPHA_W'(ALPHA_MAX));
+      cand[c].thr = cell_thr(c_alpha[c], free_r);
+      cand[c].q_occ = q_cnt_r[c_qid[c]];
+      cand[c].p_occ = p_cnt_r[c_port[c]];
+      cand[c].q_fwd_u = c_u_q_hit[c] ? u_fwd : '0;
+      cand[c].q_fwd_uj = cand[c].q_fwd_u + (c_j_q_hit[c] ? FWD_W'(j_cells_r) : '0);
+      cand[c].p_fwd_u = c_u_p_hit[c] ? u_fwd : '0;
+      cand[c].p_fwd_uj = cand[c].p_fwd_u + (c_j_p_hit[c] ? FWD_W'(j_cells_r) : '0);
+      cand[c].min_room = $signed(CMP_W'(i_cfg.min_cells[c_queue[c]])) - $signed(CMP_W'(c_cells[c]));
+      cand[c].p_room = $signed(CMP_W'(c_plimit[c])) - $signed(CMP_W'(c_cells[c]));
+      cand[c].g_room = $signed(CMP_W'(i_cfg.global_limit)) - $signed(CMP_W'(c_cells[c]));
+      cand[c].dq_occ = dq_cnt_r[c_qid[c]];
+      cand[c].dp_occ = dp_cnt_r[c_port[c]];
+      cand[c].dq_fwd_u = DFWD_W'(u_desc_r && c_u_q_hit[c]);
+      cand[c].dq_fwd_uj = cand[c].dq_fwd_u + DFWD_W'(c_j_q_hit[c]);
+      cand[c].dp_fwd_u = DFWD_W'(u_desc_r && c_u_p_hit[c]);
+      cand[c].dp_fwd_uj = cand[c].dp_fwd_u + DFWD_W'(c_j_p_hit[c]);
+      cand[c].dmin = i_cfg.desc_min[c_queue[c]];
+      cand[c].dlimit = i_cfg.desc_port_limit[c_port[c]];
+      // The thresholds of the unused pool as A sees it and of one descriptor less (J takes the
+      // second when the J decision of the load cycle took a descriptor: a 2:1 select, no add).
+      cand[c].dthr = desc_thr(c_dalpha[c], a_dfree);
+      cand[c].dthr_less = desc_thr(c_dalpha[c], a_dfree_less);
+      cand[c].ddyn_off = (c_dalpha[c] > ALPHA_W'(ALPHA_MAX));
+    end
   end
+
+  // The pick as an AND-OR of the two results: synthesis merges two operators of one kind that
+  // feed one multiplexer into one operator after a multiplexer of their inputs, which would
+  // put the late pick back in front of the selects and adds; an AND-OR it does not merge.
+  assign a_sel = adm_cand_t'(({CAND_W{!i_a_pick_copy}} & cand[CAND_PAIR]) |
+                             ({CAND_W{i_a_pick_copy}} & cand[CAND_COPY]));
 
   always_ff @(posedge i_clk) begin
     if (i_a_load) begin
-      j_qid_r       <= c_qid[i_a_pick_copy];
-      j_port_r      <= c_port[i_a_pick_copy];
-      j_cells_r     <= c_cells[i_a_pick_copy];
-      j_cpu_r       <= c_cpu[i_a_pick_copy];
-      j_dyn_off_r   <= (c_alpha[i_a_pick_copy] > ALPHA_W'(ALPHA_MAX));
-      j_thr_r       <= c_thr[i_a_pick_copy];
-      j_q_occ_r     <= c_q_occ[i_a_pick_copy];
-      j_p_occ_r     <= c_p_occ[i_a_pick_copy];
-      j_g_occ_r     <= a_g_occ;
-      j_min_room_r  <= c_min_room[i_a_pick_copy];
-      j_p_room_r    <= c_p_room[i_a_pick_copy];
-      j_g_room_r    <= c_g_room[i_a_pick_copy];
-      j_q_fwd_r     <= (i_charge && c_j_q_hit[i_a_pick_copy]) ? j_cells_r : '0;
-      j_p_fwd_r     <= (i_charge && c_j_p_hit[i_a_pick_copy]) ? j_cells_r : '0;
-      j_g_fwd_r     <= i_charge ? j_cells_r : '0;
-      j_dq_occ_r    <= c_dq_occ[i_a_pick_copy];
-      j_dp_occ_r    <= c_dp_occ[i_a_pick_copy];
-      j_dmin_r      <= i_cfg.desc_min[c_queue[i_a_pick_copy]];
-      j_dlimit_r    <= i_cfg.desc_port_limit[c_port[i_a_pick_copy]];
-      j_dthr_r      <= c_dthr[i_a_pick_copy];
-      j_dthr_less_r <= c_dthr_less[i_a_pick_copy];
+      j_qid_r       <= a_sel.qid;
+      j_port_r      <= a_sel.port;
+      j_cells_r     <= a_sel.cells;
+      j_cpu_r       <= a_sel.cpu;
+      j_dyn_off_r   <= a_sel.dyn_off;
+      j_thr_r       <= a_sel.thr;
+      j_q_occ_r     <= a_sel.q_occ;
+      j_p_occ_r     <= a_sel.p_occ;
+      j_g_occ_r     <= g_cnt_r;
+      j_min_room_r  <= a_sel.min_room;
+      j_p_room_r    <= a_sel.p_room;
+      j_g_room_r    <= a_sel.g_room;
+      j_q_fwd_r     <= i_charge ? a_sel.q_fwd_uj : a_sel.q_fwd_u;
+      j_p_fwd_r     <= i_charge ? a_sel.p_fwd_uj : a_sel.p_fwd_u;
+      j_g_fwd_r     <= i_charge ? a_g_fwd_uj : a_g_fwd_u;
+      j_dq_occ_r    <= a_sel.dq_occ;
+      j_dp_occ_r    <= a_sel.dp_occ;
+      j_dmin_r      <= a_sel.dmin;
+      j_dlimit_r    <= a_sel.dlimit;
+      j_dthr_r      <= a_sel.dthr;
+      j_dthr_less_r <= a_sel.dthr_less;
       j_dg_fwd_r    <= i_charge_desc;
-      j_ddyn_off_r  <= (c_dalpha[i_a_pick_copy] > ALPHA_W'(ALPHA_MAX));
-      j_dq_fwd_r    <= i_charge_desc && c_j_q_hit[i_a_pick_copy];
-      j_dp_fwd_r    <= i_charge_desc && c_j_p_hit[i_a_pick_copy];
+      j_ddyn_off_r  <= a_sel.ddyn_off;
+      j_dq_fwd_r    <= i_charge_desc ? a_sel.dq_fwd_uj : a_sel.dq_fwd_u;
+      j_dp_fwd_r    <= i_charge_desc ? a_sel.dp_fwd_uj : a_sel.dp_fwd_u;
     end
   end
 
