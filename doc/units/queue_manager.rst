@@ -493,18 +493,41 @@ admission's J registers (``j_dp_occ_r``, ``j_dq_occ_r``, ``j_q_occ_r``, ``j_p_ro
 thresholds). In the report the path after the pick's buffer tree still holds about ten logic
 levels ending in an adder's sum bit: the netlist appears to select the two candidates' operands
 by the pick and then add (synthesis sharing one adder between the two candidates), which
-puts the pick back in front of the add. A select that synthesis cannot share (an AND-OR of
-the two results) was not tried. The dequeue request path and the reference-set offer are not
-among the 20 worst paths (+98.6 ps or more). ``CONFIG=lab_min`` on the same RTL: +98.8 ps
-(50,414 cells, 8,262.6 um2; no failing endpoint), from the decision input ``i_dec`` through the
-pair's queue index, the ``NQ``:1 select of its cell count and the add of U's charge into
-``j_q_occ_r``; the pick's paths +120 ps and more.
+puts the pick back in front of the add (taken out by the two changes below). The dequeue request
+path and the reference-set offer are not among the 20 worst paths (+98.6 ps or more).
+``CONFIG=lab_min`` on the same RTL: +98.8 ps (50,414 cells, 8,262.6 um2; no failing endpoint), from
+the decision input ``i_dec`` through the pair's queue index, the ``NQ``:1 select of its cell count
+and the add of U's charge into ``j_q_occ_r``; the pick's paths +120 ps and more.
 On this RTL (``make test TESTS=...``): ``ita_qm_tb``, ``ita_bufq_tb`` and ``ita_bufq_chain_tb``
 (beh Edge-switch and Lab-min, macro Lab-min; seeds 1 and 2) and its ``copies``, ``releases`` and
 ``copy_adm`` variants pass; at the top level ``random_unicast`` (seeds 1 and 2) and
 ``queue_tables`` pass in both configurations, ``multicast`` in Lab-min (seeds 1 to 3) and
 ``line_rate`` in Edge-switch; ``idle_latency`` (Edge-switch) stays within its known-fail bounds
 (39.3 cycles at 60 and 64 bytes).
+
+Two more changes take the pick and the add of U's charge off the A stage, with no cycle added
+and the admission rule unchanged (:doc:`admission`, "Pipeline"):
+
+* every count goes from its ``NQ``:1 or ``NA``:1 select to its J register with nothing after
+  it; U's charge joins the previous J's in the count's forwarded charge, formed beside the
+  select (compares of registered queue indices and one add of two cell counts, the previous
+  J's charge signal selecting between U's charge alone and both), which the J stage's
+  three-operand sums already take;
+* each candidate's values (queue, port, cells, counts, forwarded charges, limits less the
+  cells, thresholds, descriptor minimum and port limit) are one packed record, and the pick is
+  an AND-OR of the two records: a multiplexer after two operators of one kind is what synthesis
+  merges into one operator behind a multiplexer of the operands, an AND-OR it leaves alone.
+
+With them: ``make synth UNIT=ita_queue_manager CONFIG=lab_min`` +229.9 ps (51,872 cells,
+8,344.5 um2; no failing endpoint), from the admission's J registers (``j_q_occ_r``) through the
+rule and the J outcome to the reference-set offer ``o_refset_valid``; the A-stage paths from
+the decision input ``i_dec`` into the J registers (``j_p_room_r``, the limit less the cells)
++290.0 ps and more. ``CONFIG=edge_switch``: +165.3 ps (176,521 cells, 85,268.1 um2; no failing
+endpoint), from the J registers (``j_dq_occ_r``) through the descriptor rule and the J outcome
+to ``o_refset_valid``; then the decision input ``i_dec`` through the pair's queue index and the
+``NQ``:1 select into ``j_dp_occ_r`` +193.4 ps and the scheduler's dequeue request
+``i_deq_valid`` into the enqueue's link write register ``c_link_addr_r`` +194.2 ps. Both meet
+the design margin of +160 ps before placement.
 
 Selects after the memories and before the admission registers, and what registering them
 would cost:
@@ -519,12 +542,12 @@ would cost:
   ``DEQ_MIN_GAP`` and the flush's one-dequeue-in-flight rule rest on, and one cycle more on
   every frame's latency. Not done; the path starts at the macro's clock-to-out and has no
   logic but the select before D2.
-* The A-stage pick of the join (decision and stored-packet heads, or the copy head) chooses
-  between the counts that the admission reads for both candidates through its ``NQ``:1 (72:1)
-  selects into the J registers. Registering the pick would add a cycle between the join and the admission
-  decision (one more cycle of every frame's latency and of the forwarding distance between
-  consecutive decisions, which the J-stage forwarding then has to cover for two records). Not
-  done.
+* The A-stage pick of the join (decision and stored-packet heads, or the copy head) chooses, as an
+  AND-OR, between the values that the admission forms for both candidates (the counts through its
+  ``NQ``:1 (72:1) selects) at the J registers' inputs. Registering the pick would add a cycle
+  between the join and the admission decision (one more cycle of every frame's latency and of the
+  forwarding distance between consecutive decisions, which the J-stage forwarding then has to cover
+  for two records). Not done.
 * The copy descriptor free list's ring (``ita_queue_desc_free``): the read enable and the
   write are registered (the two cycles are covered by two more prefetch entries, at no cost
   in throughput).
