@@ -528,6 +528,16 @@ to ``o_refset_valid``; then the decision input ``i_dec`` through the pair's queu
 ``NQ``:1 select into ``j_dp_occ_r`` +193.4 ps and the scheduler's dequeue request
 ``i_deq_valid`` into the enqueue's link write register ``c_link_addr_r`` +194.2 ps. Both meet
 the design margin of +160 ps before placement.
+On this RTL (``make test TESTS=...``): ``ita_qm_tb``, ``ita_bufq_tb`` and ``ita_bufq_chain_tb``
+(beh Edge-switch and Lab-min, macro Lab-min; seeds 1 and 2) and its ``copies``,
+``copies_lab``, ``releases``, ``copy_adm`` and ``copy_adm_lab`` variants pass; at the top level
+in Edge-switch ``incast_7to1``, ``mcast_paused_port``, ``exhaustion``, ``mcast_exhaustion``,
+``random_unicast`` (seeds 1 and 2), ``queue_tables`` and ``line_rate`` pass, in Lab-min
+``exhaustion``, ``random_unicast`` (seeds 1 and 2), ``queue_tables``, ``mcast_exhaustion`` and
+``multicast`` seeds 1 and 2 pass. ``multicast`` seed 3 (Lab-min) fails in the testbench's
+statistics-event probe at core cycle 2: a drop event (``DROP_ABORT_EXHAUSTED``) of the random
+initial state, seen before the two-flop reset synchronizers have passed the asserted reset
+on, not a queue manager outcome.
 
 Selects after the memories and before the admission registers, and what registering them
 would cost:
