@@ -4438,7 +4438,13 @@ Audit of the top-level checks
        runs out at times.
        On the design ``exhaustion`` passes with all 37 ``DROP_BUFFER_FULL`` and 13
        ``DROP_ABORT_EXHAUSTED`` drops checked, and so do ``sim``, ``random_unicast`` and
-       ``mcast_exhaustion``
+       ``mcast_exhaustion``. From a random initial state the probe also checked the first two
+       core edges, before the two-flop reset synchronizers had passed the asserted reset on:
+       ``multicast`` seed 3 (Lab-min) failed with ``DROP_ABORT_EXHAUSTED drop (port 1) in cycle
+       2 with a free cell and a free copy descriptor in every cycle since -510 (1 errors)``, a
+       drop event of the random state. The probe now checks drops only once it has seen the
+       reset asserted; then ``multicast`` seeds 1 to 3, ``exhaustion`` and ``mcast_exhaustion``
+       pass in Lab-min (``make test TESTS=... CONFIG=lab_min``)
    * - ``tbl_owner_stall`` (Lab-min)
      - its pass rested on the run's length: the load exceeds the egress rate (above)
      - load within the egress rate (above)

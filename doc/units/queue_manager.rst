@@ -534,10 +534,12 @@ On this RTL (``make test TESTS=...``): ``ita_qm_tb``, ``ita_bufq_tb`` and ``ita_
 in Edge-switch ``incast_7to1``, ``mcast_paused_port``, ``exhaustion``, ``mcast_exhaustion``,
 ``random_unicast`` (seeds 1 and 2), ``queue_tables`` and ``line_rate`` pass, in Lab-min
 ``exhaustion``, ``random_unicast`` (seeds 1 and 2), ``queue_tables``, ``mcast_exhaustion`` and
-``multicast`` seeds 1 and 2 pass. ``multicast`` seed 3 (Lab-min) fails in the testbench's
+``multicast`` seeds 1 and 2 pass. ``multicast`` seed 3 (Lab-min) failed in the testbench's
 statistics-event probe at core cycle 2: a drop event (``DROP_ABORT_EXHAUSTED``) of the random
-initial state, seen before the two-flop reset synchronizers have passed the asserted reset
-on, not a queue manager outcome.
+initial state, seen before the two-flop reset synchronizers had passed the asserted reset on,
+not a queue manager outcome; with the probe checking only after it has seen the reset
+(:doc:`../testplan`), ``multicast`` seeds 1 to 3, ``exhaustion`` and ``mcast_exhaustion`` pass
+in Lab-min.
 
 Selects after the memories and before the admission registers, and what registering them
 would cost:

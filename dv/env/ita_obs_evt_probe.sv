@@ -24,8 +24,13 @@ module ita_obs_evt_probe (
     input logic                   snap_go     // counter snapshot go (control unit)
 );
   localparam longint EXH_WINDOW = 512;
+  // From a random initial state the synchronized reset is itself random until the two-flop
+  // synchronizers have passed the asserted reset on (the first two edges), and so are the event
+  // registers: drops are checked only once the reset has been seen asserted.
+  bit rst_seen = 1'b0;
   always @(posedge clk) begin
-    if (rst_n === 1'b1 && evt_drop.valid === 1'b1
+    if (rst_n === 1'b0) rst_seen = 1'b1;
+    if (rst_seen && rst_n === 1'b1 && evt_drop.valid === 1'b1
         && evt_drop.reason inside {ita_pkg::DROP_BUFFER_FULL, ita_pkg::DROP_ABORT_EXHAUSTED}) begin
       ita_env_pkg::ita_queue_occ::n_exh_drops_checked++;
       if (ita_env_pkg::ita_queue_occ::last_exhausted_cycle < 0
