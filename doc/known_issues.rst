@@ -60,8 +60,14 @@ Missed targets and failing tests
   ``make synth UNIT=ita_acl CONFIG=lab_min``, about 12,300 of them the rule registers'
   write-enable selects: the design has no clock gate yet); Lab-min was not synthesized whole in
   this release.
-* The synthesized Lab-min netlist runs in no top-level test (``make gate`` checks only that it
-  leaves reset from X): the testbench binds probes into unit internals that the netlist renames.
+* The synthesized Lab-min netlist fails its top-level test: ``make gate GATE_TESTS=top``
+  (``dv/gate/ita_gate_top_tb.sv``, through the ports alone: AXI4-Lite set-up, 18 scapy frames,
+  counters) passes on the RTL and fails there on a planted hop-limit fault, but on the netlist
+  (837,173 cells, before the ACL's direct compare) ``o_axil_bvalid`` and ``o_axil_bresp[1]``
+  turn unknown at core cycle 2,540 during the set-up's table writes and the run does not
+  finish; the unknown's source is not found, and the reset check was not run on this netlist.
+  That synthesis (``make synth CONFIG=lab_min``) had a worst slack of -156.9 ps before
+  placement, in ``u_acl`` (40 endpoints) and ``u_action_resolver`` (5).
 * CI's CPU budget: ``.ci/run`` on a clean clone took 20,554 CPU seconds with a cold compiler
   cache on a loaded machine (builds 5,985, runs 12,000, mutants 1,827); this release's cuts
   (top-level C++ in two groups, unit benches' cold code at -O0, stopped port clocks without time
@@ -140,6 +146,8 @@ Design limitations
 * The register reference and the register test's table are written by ``sw/ita_reg_gen.py``
   through the systemrdl-compiler API (PeakRDL has no reStructuredText or SystemVerilog-table
   exporter on PyPI); the snapshot window's base and size are written in ``sw/ita_driver.h``.
+* ``ita_lpm_update`` has about 650 lines of logic (226 of them port connections), past the
+  coding standard's 600; the next cut is the memory-operation next state.
 * Repeats not folded: the table-request capture of ``ita_res_table2`` and ``ita_rep_tables``,
   the release job counter beside ``ita_credit_counter``, the descriptor and cell admission
   counters, the ACL's match and update key handling, two AXI4-Lite masters in dv/, the routed
@@ -184,6 +192,12 @@ Verification gaps
 * ``counter_write`` cannot see a write that loses its own cycle's increment (the write's cycle
   is known only within its access window; ``ita_stats_tb`` catches it); no test aborts a
   counter or bin write; no bin write under traffic met a dequeue in its cycle at the top level.
+* The module splits of ``ita_editor`` (``ita_edit_out``) and ``ita_lpm_update``
+  (``ita_lpm_update_seq``) were proven equivalent by Yosys' ``equiv_induct`` for Lab-min (the
+  editor) and Lab-min IPv4 and Edge-switch IPv6 (the sequencer) only; the Edge-switch editor's
+  proof did not finish. ``make synth UNIT=ita_editor`` after the split: Lab-min +287.4 ps
+  (+309.5 before, the worst path inside the unchanged ``ita_edit_inplace``), Edge-switch
+  +180.8 ps.
 * Copy-descriptor exhaustion is checked only with the egress held (``ita_bufq_chain_tb``).
 * ``flush_deep_queue`` flushes three rounds of 670 frames of 1,500 bytes: the 1 MiB buffer
   holds at most 682, so 2,000 in one queue cannot be.
