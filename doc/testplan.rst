@@ -4462,7 +4462,8 @@ Audit of the top-level checks
        2 with a free cell and a free copy descriptor in every cycle since -510 (1 errors)``, a
        drop event of the random state. The probe now checks drops only once it has seen the
        reset asserted; then ``multicast`` seeds 1 to 3, ``exhaustion`` and ``mcast_exhaustion``
-       pass in Lab-min (``make test TESTS=... CONFIG=lab_min``)
+       pass in Lab-min (``make test TESTS=... CONFIG=lab_min``), ``exhaustion`` and
+       ``mcast_exhaustion`` in Edge-switch
    * - ``tbl_owner_stall`` (Lab-min)
      - its pass rested on the run's length: the load exceeds the egress rate (above)
      - load within the egress rate (above)
