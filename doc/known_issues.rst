@@ -33,10 +33,7 @@ Missed targets and failing tests
 * ``ita_lpm_tb.edge`` runs ``+short`` in ``make test`` (the full form exceeds 2,400 CPU
   seconds); the clustered sets at Edge-switch run in ``make perf``'s ``PERF`` build only.
 * Timing alone at 625 MHz below the design margin of 160 ps (``make synth UNIT=...``,
-  Edge-switch unless named): queue manager +79.9 ps (the stored-packet input through the
-  join's pick into the admission's J registers: synthesis appears to share the two candidates'
-  adds behind the pick; Lab-min +98.8 ps, the decision input through the pair's queue count
-  select and U's charge add), egress dispatcher +137.1 ps (the descriptor input through the
+  Edge-switch unless named): egress dispatcher +137.1 ps (the descriptor input through the
   reader's arrival select and read arbitration; its reader ``ita_egress_reader`` +137.9 ps;
   Lab-min +223.9 ps), action resolver +132.6 ps (the exact-match response input with the
   unit's 480 ps input delay; Lab-min +212.7 ps); the counter engine's margin (+276.5 ps) is now
