@@ -11,7 +11,7 @@ Missed targets and failing tests
 --------------------------------
 
 * ``idle_latency`` (Edge-switch, known fail ``idle_latency_<N>b_cycles`` from 65 bytes and
-  ``idle_latency_cycles``): 39.3 core cycles at 60 and 64 bytes, 43.3 to 44.9 from 65 to 640
+  ``idle_latency_cycles``): 39.2 core cycles at 60 and 64 bytes, 43.3 to 44.9 from 65 to 640
   bytes, 51.3 at 1024 and 59.3 at 1518 (limit 40): a frame of two or more core words has its
   parse result one cycle later and waits in the egress dispatcher for its second FIFO entry
   (``ita_egress_port_tx``'s start threshold of two words; ``ita_egress_reader`` reads the
@@ -20,12 +20,13 @@ Missed targets and failing tests
   record, 4 cycles after the last core-bus word, which the ingress aggregator sends only after
   the frame's last beat: one cycle per 64 bytes.
 * ``idle_latency_routed`` (Edge-switch, known fail at every size): 70.5 core cycles at 60 and
-  64 bytes, 74.5 to 75.3 from 65 to 1518 bytes (limit 40): the routed decision leaves the
+  64 bytes, 74.4 to 75.3 from 65 to 1518 bytes (limit 40): the routed decision leaves the
   action resolver's routed path ``LPM_LATENCY`` (31) cycles after the bridged exit (the
   prefix-match lookup), on top of the bridged two-word step; the early start from the parser
   is not built.
-* ``burst_accept`` (Edge-switch, known fail): 0.960 packets per core cycle over the whole
-  backlog, target 1: the ingress aggregator offers no bus word in about 4 % of the cycles.
+* ``burst_accept`` (Edge-switch, known fail): 0.968 packets per core cycle over the whole
+  backlog (0.960 before the stream clocks kept their phases after a stop), target 1: the
+  ingress aggregator offers no bus word in about 3 % of the cycles.
 * Prefix match: an access that has read its target runs to its end after ``TBL_OP_ABORT``, and
   waits for a free level port if lookups take every cycle.
 * Prefix match: 17.98 Mbit of node memory at Edge-switch for the worst-case bound with fixed
@@ -66,12 +67,15 @@ Missed targets and failing tests
   That synthesis (``make synth CONFIG=lab_min``) had a worst slack of -156.9 ps before
   placement, in ``u_acl`` (40 endpoints) and ``u_action_resolver`` (5).
 * CI's CPU budget: ``.ci/run`` on a clean clone took 20,554 CPU seconds with a cold compiler
-  cache on a loaded machine (builds 5,985, runs 12,000, mutants 1,827); this release's cuts
+  cache on a loaded machine (builds 5,985, runs 12,000, mutants 1,827). The cuts since then
   (top-level C++ in two groups, unit benches' cold code at -O0, stopped port clocks without time
-  steps) bring the estimate to about 19,550 (not run; integration chapter, "Continuous
-  integration"): about twice the aim of about 10,000, about 163 minutes on two cores against
-  the 120-minute limit. What is left: the Edge-switch runs' clocked logic under traffic and the
-  unit testbenches' builds.
+  steps; the stream links' settings out of the virtual interface, the editor's two split
+  variables, one common falling edge of the stream clocks: 5 to 21 % less per Edge-switch run,
+  8 % in Lab-min, measured) bring the estimate to about 18,350 (integration chapter,
+  "Continuous integration"): about 1.8 times the aim of about 10,000, about 153 minutes on two
+  cores against the 120-minute limit. What is left: the design's logic, which runs in full
+  every core cycle (prefix match and the parser the largest), and the unit testbenches'
+  builds.
 * ``tbl_owner_stall`` (Lab-min) offers half of line rate to known stations: its former load
   exceeded what four backlogged egress ports send, so its pass rested on the run's length (test
   plan, "Verification closure"); no fault was planted for a stall of the frees during an

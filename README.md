@@ -271,10 +271,10 @@ again in this release outside the suite's runs.
 | Back-to-back 65-byte frames (the worst cell rate), 8 ports | 20,000 packets, 0 drops | 0 drops | yes | `make test` (`line_rate_65b`, also in `make perf`) |
 | Every frame length 60 to 1518 bytes, 8 ports | 0 drops at the nine lengths of the suite's sample (60, 64, 65, 66, 128, 129, 192, 193, 1518); the full sweep of `make perf` was not run | 0 drops | sample only | `make test` (`line_rate_sweep`) |
 | Random 60 to 200-byte frames with shared words, 8 ports | 20,000 packets, 0 drops | 0 drops | yes | `make test` (`line_rate_mixed`, also in `make perf`) |
-| Packets accepted per core cycle over a whole backlog, parser / exact match | 0.960 / 0.960 (the aggregator offers no word in about 4 % of the cycles; the parser never stalls) | 1 | **no** | `make test` (`burst_accept`, known fail, also in `make perf`) |
+| Packets accepted per core cycle over a whole backlog, parser / exact match | 0.968 / 0.968 (the aggregator offers no word in about 3 % of the cycles; the parser never stalls) | 1 | **no** | `make test` (`burst_accept`, known fail, also in `make perf`) |
 | Full-stack parse latency | 7 core cycles | at most 10 | yes | `make test` (`idle_latency`, also in `make perf`) |
-| Idle switch, last ingress word to first egress word, bridged: 60 and 64-byte frames / 65 to 640 / 1024 / 1518 bytes (worst of 14 sizes, 16 to 24 frames each) | 39.3 / 43.3 to 44.9 / 51.3 / 59.3 core cycles | at most 40 | yes / **no** / **no** / **no** | `make test` (`idle_latency`, known fail; also in `make perf`) |
-| Idle switch, routed and edited IPv4 frame: 60 and 64 bytes / 65 to 1518 bytes | 70.5 / 74.5 to 75.3 core cycles | at most 40 | **no** / **no** | `make test` (`idle_latency_routed`, known fail; also in `make perf`) |
+| Idle switch, last ingress word to first egress word, bridged: 60 and 64-byte frames / 65 to 640 / 1024 / 1518 bytes (worst of 14 sizes, 16 to 24 frames each) | 39.2 / 43.3 to 44.9 / 51.3 / 59.3 core cycles | at most 40 | yes / **no** / **no** / **no** | `make test` (`idle_latency`, known fail; also in `make perf`) |
+| Idle switch, routed and edited IPv4 frame: 60 and 64 bytes / 65 to 1518 bytes | 70.5 / 74.4 to 75.3 core cycles | at most 40 | **no** / **no** | `make test` (`idle_latency_routed`, known fail; also in `make perf`) |
 | Line rate, 64-byte routed frames with MAC rewrite, TTL and checksum | 0 drops of 20,000 | 0 | yes | `make test` (`line_rate_edited`, also in `make perf`) |
 | 7-to-1 incast of 1500-byte frames: congested port idle while the scoreboard holds its frames / other ports' drops | 0 cycles / 0 packets (100 frames per port) | 0 / 0 | yes | `make test` (`incast_7to1`; `make perf` sends 200) |
 | DWRR byte shares against the weights / shaper rates | 0.607 % / 0.106 % largest error (previous release) | 2 % / 1 % | yes | `ita_sched_tb` with `PERF=1` as `make perf` runs it |
@@ -319,7 +319,7 @@ group member, and one copy per LAG group of a multicast group's list.
 
 Every failing test, missed target, feature not built and weakness found is listed, a line and
 a reason each, in `doc/known_issues.rst`. The largest: the idle-switch latency of every frame
-of two or more core words (43.3 to 59.3 core cycles bridged, 74.5 to 75.3 routed, against 40;
+of two or more core words (43.3 to 59.3 core cycles bridged, 74.4 to 75.3 routed, against 40;
 only 60 and 64-byte bridged frames meet it), the prefix-match memory for its worst-case capacity, units below the 160 ps timing margin
 alone (the egress dispatcher, the action resolver), the CI's CPU budget, and no checked layout of most units.
 
