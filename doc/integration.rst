@@ -583,6 +583,17 @@ the platform's power grid; a unit whose RTL has changed since is placed again be
      - global routing stopped with congestion (``GRT-0116``, total overflow 21,831) after
        8,616 s (4 cores, machine load about 16); the interface delays have since been taken from
        a register's clock arrival (above)
+   * - ``ita_action_resolver`` (this release's RTL, the SDC with the interface delays taken from
+       a register's clock arrival, ``PNR_UTILIZATION=35``)
+     - 40,989 (9 macros; 1,822 hold buffers after the clock tree)
+     - all nets / 0
+     - PASS
+     - +91.1 / +48.7 ps
+     - +587.5 / +26.9 ps
+     - 16,086 s (4 cores, machine load 10 to 40, seven other jobs and a ``.ci/run``): the first
+       detailed routing was stopped by the out-of-memory killer after 5,617 s of flow, and the
+       flow went on from its global-routing result (10,469 s more; detailed routing 10,281 s,
+       peak about 11.5 GB)
    * - ``ita_rr_arbiter`` (common cell, ``ITA_UNIT_PARAMS="N 4"``: a check of the flow and the
        script end to end, not a unit of the top level)
      - 88

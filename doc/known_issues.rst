@@ -43,16 +43,20 @@ Missed targets and failing tests
   the ingress aggregator with the dual-clock FIFO's fetch (the FIFO alone has no failing endpoint
   in either configuration). Placement took about 145 ps of exact match's slack in the
   previous release: the units under +160 ps are at risk after placement.
-* ``make pnr``: of this release's units only the multicast replicator and the control unit have a
-  checked layout; the units changed by this release's repairs (ingress aggregator, action resolver,
-  exact match, ternary ACL, egress dispatcher with the packet editor) were not laid out on their
-  final RTL, so hold at their ports is checked in no layout yet (integration chapter, "Sign-off:
-  place and route"); the buffer manager's layout on this release's RTL stopped in detailed routing
-  with 9,532 violations left (not finished); the action resolver's first layout on this
-  release's RTL stopped in global routing with congestion (``GRT-0116``, from about 25,000 hold
-  buffers that the SDC's interface delays against the ideal clock edge asked for); the action
-  resolver, buffer manager and exact match passed on the previous release's RTL; the other units
-  have no layout.
+* ``make pnr``: of this release's units the multicast replicator, the control unit and the
+  action resolver have a checked layout (integration chapter, "Sign-off: place and route"):
+  the action resolver on its final RTL with hold checked at its ports (WC +91.1 / +48.7 ps, BC
+  +587.5 / +26.9 ps setup / hold, after a first attempt that stopped in global routing with
+  congestion, ``GRT-0116``, from about 25,000 hold buffers that the SDC's interface delays
+  against the ideal clock edge asked for); the control unit on its RTL before the AXI4-Lite
+  response code's change (OKAY while no response is offered) and with the older SDC whose
+  minimum input delays stood against the ideal clock edge. Not laid out on their final RTL, so
+  hold at their ports is checked in no layout yet: the ingress aggregator, exact match, ternary
+  ACL and egress dispatcher with the packet editor (not attempted: one layout of about 50,000
+  cells took 16,086 s and about 11.5 GB here beside the other work); the buffer manager's
+  layout on this release's RTL stopped in detailed routing with 9,532 violations left (not
+  finished); the buffer manager and exact match passed on the previous release's RTL; the other
+  units have no layout.
 * Lab-min size: the target of 300,000 cells after synthesis is not met (621,432 in the previous
   release; the ternary ACL, 94,561 cells with chunk memories, is 46,473 with the direct compare,
   ``make synth UNIT=ita_acl CONFIG=lab_min``, about 12,300 of them the rule registers'

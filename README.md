@@ -300,14 +300,18 @@ again in this release outside the suite's runs.
 The units were timed alone on their own branches before the merge; the merged units were not
 timed again. `make pnr` places and routes Lab-min unit by unit (integration chapter, "Sign-off:
 place and route"): of this release's units the multicast replicator passes (0 DRC, every net
-routed, WC +696.2 / +89.6 ps and BC +939.2 / +20.9 ps setup / hold), and the control unit with
-hold checked at its ports (minimum interface delays of 0) and the crossings bounded on the data
-path alone (0 DRC, every net routed, WC +67.2 / +75.0 ps and BC +631.3 / +37.8 ps).
+routed, WC +696.2 / +89.6 ps and BC +939.2 / +20.9 ps setup / hold), the action resolver with
+hold checked at its ports (interface delays taken from a register's clock arrival; 0 DRC, every
+net routed, WC +91.1 / +48.7 ps and BC +587.5 / +26.9 ps), and the control unit on its RTL before
+the response-code change (minimum interface delays of 0 against the ideal clock edge, the
+crossings bounded on the data path alone; 0 DRC, every net routed, WC +67.2 / +75.0 ps and BC
++631.3 / +37.8 ps).
 
 ## Not built yet
 
 Release 1.0 is not declared: its closure is open (known issues). Not built: a checked layout of
-every unit of this release's RTL (the multicast replicator passes, integration chapter); Lab-min
+every unit of this release's RTL (the multicast replicator and the action resolver pass,
+integration chapter); Lab-min
 within 300,000 cells; the synthesized Lab-min netlist in one top-level test (`make gate GATE_TESTS=top` passes on
 the RTL; on the netlist BVALID turns unknown during the set-up); a compressed trie node that would shrink the prefix-match
 memory; an idle latency within 40 cycles for
