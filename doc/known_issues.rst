@@ -11,7 +11,7 @@ Missed targets and failing tests
 --------------------------------
 
 * ``idle_latency`` (Edge-switch, known fail ``idle_latency_<N>b_cycles`` from 65 bytes and
-  ``idle_latency_cycles``): 39.3 core cycles at 60 and 64 bytes, 43.3 to 44.9 from 65 to 640
+  ``idle_latency_cycles``): 39.2 core cycles at 60 and 64 bytes, 43.3 to 44.9 from 65 to 640
   bytes, 51.3 at 1024 and 59.3 at 1518 (limit 40): a frame of two or more core words has its
   parse result one cycle later and waits in the egress dispatcher for its second FIFO entry
   (``ita_egress_port_tx``'s start threshold of two words; ``ita_egress_reader`` reads the
@@ -20,12 +20,13 @@ Missed targets and failing tests
   record, 4 cycles after the last core-bus word, which the ingress aggregator sends only after
   the frame's last beat: one cycle per 64 bytes.
 * ``idle_latency_routed`` (Edge-switch, known fail at every size): 70.5 core cycles at 60 and
-  64 bytes, 74.5 to 75.3 from 65 to 1518 bytes (limit 40): the routed decision leaves the
+  64 bytes, 74.4 to 75.3 from 65 to 1518 bytes (limit 40): the routed decision leaves the
   action resolver's routed path ``LPM_LATENCY`` (31) cycles after the bridged exit (the
   prefix-match lookup), on top of the bridged two-word step; the early start from the parser
   is not built.
-* ``burst_accept`` (Edge-switch, known fail): 0.960 packets per core cycle over the whole
-  backlog, target 1: the ingress aggregator offers no bus word in about 4 % of the cycles.
+* ``burst_accept`` (Edge-switch, known fail): 0.968 packets per core cycle over the whole
+  backlog (0.960 before the stream clocks kept their phases after a stop), target 1: the
+  ingress aggregator offers no bus word in about 3 % of the cycles.
 * Prefix match: an access that has read its target runs to its end after ``TBL_OP_ABORT``, and
   waits for a free level port if lookups take every cycle.
 * Prefix match: 17.98 Mbit of node memory at Edge-switch for the worst-case bound with fixed
@@ -33,10 +34,7 @@ Missed targets and failing tests
 * ``ita_lpm_tb.edge`` runs ``+short`` in ``make test`` (the full form exceeds 2,400 CPU
   seconds); the clustered sets at Edge-switch run in ``make perf``'s ``PERF`` build only.
 * Timing alone at 625 MHz below the design margin of 160 ps (``make synth UNIT=...``,
-  Edge-switch unless named): queue manager +79.9 ps (the stored-packet input through the
-  join's pick into the admission's J registers: synthesis appears to share the two candidates'
-  adds behind the pick; Lab-min +98.8 ps, the decision input through the pair's queue count
-  select and U's charge add), egress dispatcher +137.1 ps (the descriptor input through the
+  Edge-switch unless named): egress dispatcher +137.1 ps (the descriptor input through the
   reader's arrival select and read arbitration; its reader ``ita_egress_reader`` +137.9 ps;
   Lab-min +223.9 ps), action resolver +132.6 ps (the exact-match response input with the
   unit's 480 ps input delay; Lab-min +212.7 ps); the counter engine's margin (+276.5 ps) is now
@@ -45,16 +43,20 @@ Missed targets and failing tests
   the ingress aggregator with the dual-clock FIFO's fetch (the FIFO alone has no failing endpoint
   in either configuration). Placement took about 145 ps of exact match's slack in the
   previous release: the units under +160 ps are at risk after placement.
-* ``make pnr``: of this release's units only the multicast replicator and the control unit have a
-  checked layout; the units changed by this release's repairs (ingress aggregator, action resolver,
-  exact match, ternary ACL, egress dispatcher with the packet editor) were not laid out on their
-  final RTL, so hold at their ports is checked in no layout yet (integration chapter, "Sign-off:
-  place and route"); the buffer manager's layout on this release's RTL stopped in detailed routing
-  with 9,532 violations left (not finished); the action resolver's first layout on this
-  release's RTL stopped in global routing with congestion (``GRT-0116``, from about 25,000 hold
-  buffers that the SDC's interface delays against the ideal clock edge asked for); the action
-  resolver, buffer manager and exact match passed on the previous release's RTL; the other units
-  have no layout.
+* ``make pnr``: of this release's units the multicast replicator, the control unit and the
+  action resolver have a checked layout (integration chapter, "Sign-off: place and route"):
+  the action resolver on its final RTL with hold checked at its ports (WC +91.1 / +48.7 ps, BC
+  +587.5 / +26.9 ps setup / hold, after a first attempt that stopped in global routing with
+  congestion, ``GRT-0116``, from about 25,000 hold buffers that the SDC's interface delays
+  against the ideal clock edge asked for); the control unit on its RTL before the AXI4-Lite
+  response code's change (OKAY while no response is offered) and with the older SDC whose
+  minimum input delays stood against the ideal clock edge. Not laid out on their final RTL, so
+  hold at their ports is checked in no layout yet: the ingress aggregator, exact match, ternary
+  ACL and egress dispatcher with the packet editor (not attempted: one layout of about 50,000
+  cells took 16,086 s and about 11.5 GB here beside the other work); the buffer manager's
+  layout on this release's RTL stopped in detailed routing with 9,532 violations left (not
+  finished); the buffer manager and exact match passed on the previous release's RTL; the other
+  units have no layout.
 * Lab-min size: the target of 300,000 cells after synthesis is not met (621,432 in the previous
   release; the ternary ACL, 94,561 cells with chunk memories, is 46,473 with the direct compare,
   ``make synth UNIT=ita_acl CONFIG=lab_min``, about 12,300 of them the rule registers'
@@ -69,12 +71,15 @@ Missed targets and failing tests
   That synthesis (``make synth CONFIG=lab_min``) had a worst slack of -156.9 ps before
   placement, in ``u_acl`` (40 endpoints) and ``u_action_resolver`` (5).
 * CI's CPU budget: ``.ci/run`` on a clean clone took 20,554 CPU seconds with a cold compiler
-  cache on a loaded machine (builds 5,985, runs 12,000, mutants 1,827); this release's cuts
+  cache on a loaded machine (builds 5,985, runs 12,000, mutants 1,827). The cuts since then
   (top-level C++ in two groups, unit benches' cold code at -O0, stopped port clocks without time
-  steps) bring the estimate to about 19,550 (not run; integration chapter, "Continuous
-  integration"): about twice the aim of about 10,000, about 163 minutes on two cores against
-  the 120-minute limit. What is left: the Edge-switch runs' clocked logic under traffic and the
-  unit testbenches' builds.
+  steps; the stream links' settings out of the virtual interface, the editor's two split
+  variables, one common falling edge of the stream clocks: 5 to 21 % less per Edge-switch run,
+  8 % in Lab-min, measured) bring the estimate to about 18,350 (integration chapter,
+  "Continuous integration"): about 1.8 times the aim of about 10,000, about 153 minutes on two
+  cores against the 120-minute limit. What is left: the design's logic, which runs in full
+  every core cycle (prefix match and the parser the largest), and the unit testbenches'
+  builds.
 * ``tbl_owner_stall`` (Lab-min) offers half of line rate to known stations: its former load
   exceeded what four backlogged egress ports send, so its pass rested on the run's length (test
   plan, "Verification closure"); no fault was planted for a stall of the frees during an

@@ -271,10 +271,10 @@ again in this release outside the suite's runs.
 | Back-to-back 65-byte frames (the worst cell rate), 8 ports | 20,000 packets, 0 drops | 0 drops | yes | `make test` (`line_rate_65b`, also in `make perf`) |
 | Every frame length 60 to 1518 bytes, 8 ports | 0 drops at the nine lengths of the suite's sample (60, 64, 65, 66, 128, 129, 192, 193, 1518); the full sweep of `make perf` was not run | 0 drops | sample only | `make test` (`line_rate_sweep`) |
 | Random 60 to 200-byte frames with shared words, 8 ports | 20,000 packets, 0 drops | 0 drops | yes | `make test` (`line_rate_mixed`, also in `make perf`) |
-| Packets accepted per core cycle over a whole backlog, parser / exact match | 0.960 / 0.960 (the aggregator offers no word in about 4 % of the cycles; the parser never stalls) | 1 | **no** | `make test` (`burst_accept`, known fail, also in `make perf`) |
+| Packets accepted per core cycle over a whole backlog, parser / exact match | 0.968 / 0.968 (the aggregator offers no word in about 3 % of the cycles; the parser never stalls) | 1 | **no** | `make test` (`burst_accept`, known fail, also in `make perf`) |
 | Full-stack parse latency | 7 core cycles | at most 10 | yes | `make test` (`idle_latency`, also in `make perf`) |
-| Idle switch, last ingress word to first egress word, bridged: 60 and 64-byte frames / 65 to 640 / 1024 / 1518 bytes (worst of 14 sizes, 16 to 24 frames each) | 39.3 / 43.3 to 44.9 / 51.3 / 59.3 core cycles | at most 40 | yes / **no** / **no** / **no** | `make test` (`idle_latency`, known fail; also in `make perf`) |
-| Idle switch, routed and edited IPv4 frame: 60 and 64 bytes / 65 to 1518 bytes | 70.5 / 74.5 to 75.3 core cycles | at most 40 | **no** / **no** | `make test` (`idle_latency_routed`, known fail; also in `make perf`) |
+| Idle switch, last ingress word to first egress word, bridged: 60 and 64-byte frames / 65 to 640 / 1024 / 1518 bytes (worst of 14 sizes, 16 to 24 frames each) | 39.2 / 43.3 to 44.9 / 51.3 / 59.3 core cycles | at most 40 | yes / **no** / **no** / **no** | `make test` (`idle_latency`, known fail; also in `make perf`) |
+| Idle switch, routed and edited IPv4 frame: 60 and 64 bytes / 65 to 1518 bytes | 70.5 / 74.4 to 75.3 core cycles | at most 40 | **no** / **no** | `make test` (`idle_latency_routed`, known fail; also in `make perf`) |
 | Line rate, 64-byte routed frames with MAC rewrite, TTL and checksum | 0 drops of 20,000 | 0 | yes | `make test` (`line_rate_edited`, also in `make perf`) |
 | 7-to-1 incast of 1500-byte frames: congested port idle while the scoreboard holds its frames / other ports' drops | 0 cycles / 0 packets (100 frames per port) | 0 / 0 | yes | `make test` (`incast_7to1`; `make perf` sends 200) |
 | DWRR byte shares against the weights / shaper rates | 0.607 % / 0.106 % largest error (previous release) | 2 % / 1 % | yes | `ita_sched_tb` with `PERF=1` as `make perf` runs it |
@@ -292,7 +292,7 @@ again in this release outside the suite's runs.
 | ECMP: 64-byte frames routed through an 8-member group at line rate, drops / bytes per member against one eighth over random flows | 0 / 1.74 % largest error | 0 / at most 5 % | yes | `make test` (`line_rate_ecmp`, also in `make perf`) |
 | Link aggregation: bytes per member of an 8-port group against one eighth over random flows / flows of the other members moved when one member is disabled under traffic | 2.26 % largest error / 0 | at most 5 % / 0 | yes | `make test` (`line_rate_lag`, `lag`; also in `make perf`) |
 | Control-clock cycles per 64-bit counter read through the driver, every counter of a snapshot | 5.62 (Lab-min 5.29) | at most 12 | yes | `make test` (`counter_read`) |
-| Units timed alone at 625 MHz (ASAP7, slow corner, before placement), Edge-switch / Lab-min | buffer manager +190.3 / +377.0 ps; prefix match +236.3 / +309.7 (with the pointer-swap commit); ternary ACL +434.0 / +527.1 (Lab-min: the direct compare, 46,473 cells); VLAN table +885.6 / +852.8; action resolver +132.6 / +212.7 (the exact-match response input with the unit's 480 ps input delay); flow hash +772.8 / not run; ECMP groups alone (`ita_lb_select`) +692.8 / +783.1; LAG groups (`ita_lag_select`) +465.4 / +746.3; replicator +708.2 / +669.8; egress scheduler +272.3 / +485.3; observability +258.3 / +258.3; ingress aggregator +278.5 / +338.0; control unit +169.0 / +201.4 (its logic unchanged since; 200 MHz side +858.2); statistics counters +276.5 / +239.7 (with the table writes); histogram +562.8 / +564.1; watermarks +396.7 / +476.5; parser +173.2 / +198.6; queue manager +79.9 / +98.8 (the admission's two candidates); packet editor +180.8 / +287.4 (stage T and the output registers in `ita_edit_out`); egress dispatcher +137.1 / +223.9 (the descriptor's arrival path in the egress reader); egress reader +137.9 / +280.4; exact match +283.5 / +270.3 (learn input registered); edit record +229.9 / +219.9 | 0 ps (design margin 160 ps) | yes; below the margin where under +160 | `make synth UNIT=<module> CONFIG=edge_switch`, `CONFIG=lab_min` |
+| Units timed alone at 625 MHz (ASAP7, slow corner, before placement), Edge-switch / Lab-min | buffer manager +190.3 / +377.0 ps; prefix match +236.3 / +309.7 (with the pointer-swap commit); ternary ACL +434.0 / +527.1 (Lab-min: the direct compare, 46,473 cells); VLAN table +885.6 / +852.8; action resolver +132.6 / +212.7 (the exact-match response input with the unit's 480 ps input delay); flow hash +772.8 / not run; ECMP groups alone (`ita_lb_select`) +692.8 / +783.1; LAG groups (`ita_lag_select`) +465.4 / +746.3; replicator +708.2 / +669.8; egress scheduler +272.3 / +485.3; observability +258.3 / +258.3; ingress aggregator +278.5 / +338.0; control unit +169.0 / +201.4 (its logic unchanged since; 200 MHz side +858.2); statistics counters +276.5 / +239.7 (with the table writes); histogram +562.8 / +564.1; watermarks +396.7 / +476.5; parser +173.2 / +198.6; queue manager +165.3 / +229.9 (the admission's pick as an AND-OR); packet editor +180.8 / +287.4 (stage T and the output registers in `ita_edit_out`); egress dispatcher +137.1 / +223.9 (the descriptor's arrival path in the egress reader); egress reader +137.9 / +280.4; exact match +283.5 / +270.3 (learn input registered); edit record +229.9 / +219.9 | 0 ps (design margin 160 ps) | yes; below the margin where under +160 | `make synth UNIT=<module> CONFIG=edge_switch`, `CONFIG=lab_min` |
 | Queue manager timed alone at 625 MHz | +29.9 ps in Edge-switch (below the 160 ps design margin; Lab-min not timed with the last change) | 0 ps | yes | `make synth UNIT=ita_queue_manager CONFIG=edge_switch` |
 | Whole configurations at 625 MHz (before placement) | Edge-switch +98.9 ps, Lab-min +103.0 ps, 621,432 cells (previous release; not run in this release) | 0 ps; Lab-min at most 300,000 cells | not run | `make synth CONFIG=edge_switch`, `CONFIG=lab_min` |
 | Counters, histogram bins and watermarks equal to the model after a random run / trace records equal to the model's | 0 / 0 mismatches (previous release) | 0 / 0 | yes | `obs_counters`, `obs_trace` (in `make test` and `make perf`) |
@@ -300,14 +300,18 @@ again in this release outside the suite's runs.
 The units were timed alone on their own branches before the merge; the merged units were not
 timed again. `make pnr` places and routes Lab-min unit by unit (integration chapter, "Sign-off:
 place and route"): of this release's units the multicast replicator passes (0 DRC, every net
-routed, WC +696.2 / +89.6 ps and BC +939.2 / +20.9 ps setup / hold), and the control unit with
-hold checked at its ports (minimum interface delays of 0) and the crossings bounded on the data
-path alone (0 DRC, every net routed, WC +67.2 / +75.0 ps and BC +631.3 / +37.8 ps).
+routed, WC +696.2 / +89.6 ps and BC +939.2 / +20.9 ps setup / hold), the action resolver with
+hold checked at its ports (interface delays taken from a register's clock arrival; 0 DRC, every
+net routed, WC +91.1 / +48.7 ps and BC +587.5 / +26.9 ps), and the control unit on its RTL before
+the response-code change (minimum interface delays of 0 against the ideal clock edge, the
+crossings bounded on the data path alone; 0 DRC, every net routed, WC +67.2 / +75.0 ps and BC
++631.3 / +37.8 ps).
 
 ## Not built yet
 
 Release 1.0 is not declared: its closure is open (known issues). Not built: a checked layout of
-every unit of this release's RTL (the multicast replicator passes, integration chapter); Lab-min
+every unit of this release's RTL (the multicast replicator and the action resolver pass,
+integration chapter); Lab-min
 within 300,000 cells; the synthesized Lab-min netlist in one top-level test (`make gate GATE_TESTS=top` passes on
 the RTL; on the netlist BVALID turns unknown during the set-up); a compressed trie node that would shrink the prefix-match
 memory; an idle latency within 40 cycles for
@@ -319,9 +323,9 @@ group member, and one copy per LAG group of a multicast group's list.
 
 Every failing test, missed target, feature not built and weakness found is listed, a line and
 a reason each, in `doc/known_issues.rst`. The largest: the idle-switch latency of every frame
-of two or more core words (43.3 to 59.3 core cycles bridged, 74.5 to 75.3 routed, against 40;
+of two or more core words (43.3 to 59.3 core cycles bridged, 74.4 to 75.3 routed, against 40;
 only 60 and 64-byte bridged frames meet it), the prefix-match memory for its worst-case capacity, units below the 160 ps timing margin
-alone (the queue manager, the egress dispatcher, the action resolver), the CI's CPU budget, and no checked layout of most units.
+alone (the egress dispatcher, the action resolver), the CI's CPU budget, and no checked layout of most units.
 
 ## Repository
 
