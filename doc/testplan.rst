@@ -238,7 +238,7 @@ Figures named here are printed as ``FIGURE`` lines by the tests and collected by
        entries walked and swapped, 30 entries flushed, 550 counters against the model;
        Lab-min: 23 frames, 12 entries walked and swapped, 11 flushed, 214 counters). With the
        count write, writes of a running queue answer ``TBL_ERR_BUSY`` (was ``TBL_ERR_OP``) and
-       the test expects that: passing in Lab-min (seed 1); Edge-switch not run since
+       the test expects that: passing (seed 1, Lab-min and Edge-switch)
    * - Table repair through AXI4-Lite: a stopped queue's counts written (queue manager
        chapter, "Table access") and cells leaked on purpose returned to their free lists
        (buffer manager chapter, "Returning a cell to its free list"), one of them while
@@ -256,18 +256,18 @@ Figures named here are printed as ``FIGURE`` lines by the tests and collected by
        on every port; after the drain the counters against the model, FREE_CELLS every cell
        and the run's leak check (cells, admission usage, copy descriptors); the bound cell
        checker sees every return and the rewritten count
-     - passing in Lab-min (seed 1, ``make test TESTS='^table_repair$' CONFIG=lab_min``: queue
-       7, two frames flushed with it, cells 1, 2 and 4 leaked and returned; the other stopped
-       queues flushed first). Edge-switch not run (no build slot within the memory limit
-       before the report). Its first Lab-min run on this design failed by an error of the test
-       (it counted the cells of the other stopped queues as leaked: ``FREE_CELLS 233, expected
-       253``), which flushing those queues first removed. Not yet seen failing on the design
-       before the change (not run: that needs its own Lab-min build); the unit test of the
-       return was (``ita_bufq_tb``, below). The runs above were on the tree before the merge
-       of the admission checker (``ita_adm_check``); the checker now follows a table write of
-       a queue's cell count (its counts set like the queue manager's, the decisions around it
-       not judged), which compiles in both configurations (``verilator --lint-only`` of the
-       top-level testbench) but has not been run
+     - passing (seed 1, ``make test TESTS='^(table_repair|queue_tables|buffer_tables|random_unicast)$'``
+       with ``CONFIG=lab_min``, on the tree merged with the main line, the admission checker
+       following the count write: queue 7, two frames flushed with it, cells 1, 2 and 4 leaked
+       and returned; Edge-switch seed 1 on the tree before the last merge, with the admission
+       checker, and ``flush_deep_queue``: passing). Its first Lab-min run failed by an error
+       of the test (it counted the cells of the other stopped queues as leaked:
+       ``FREE_CELLS 233, expected 253``), which flushing those queues first removed.
+       Seen failing first: on the design before the change (the main line's RTL in a copy
+       of the tree with these tests, the checkers' new observation points tied off; Lab-min,
+       seed 1) it fails with 18 errors: ``TBL_QUEUE TBL_OP_WRITE of 0: TBL_ERR_OP, expected
+       TBL_ERR_BUSY``, the count writes refused, every return ``TBL_ERR_OP``, and the leak
+       check at the end (``FREE_CELLS 253 of 256, ADM_USED_CELLS 3``)
    * - Free-list return of a leaked cell (buffer manager chapter, "Returning a cell to its free
        list") in the buffer manager alone, against the bench's model of allocated cells
      - ``ita_bufq_tb`` (unit, ``dv/buffer``; Edge-switch behavioural, Lab-min behavioural and
@@ -3826,8 +3826,8 @@ Verification gaps
   ``ita_ctrl_tb`` only.
 * The buffer tables are tested by ``buffer_tables``; cell and link writes there go to free
   cells only. ``buffer_tables`` now expects ``TBL_ERR_OP`` for a read of ``NUM_CELLS + 3`` (the
-  free list's return word) and ``TBL_ERR_RANGE`` past it: passing in Lab-min (seed 1) on this
-  design, Edge-switch not run since. The free-list return is tested by ``ita_bufq_tb`` and
+  free list's return word) and ``TBL_ERR_RANGE`` past it: passing (seed 1, Lab-min and
+  Edge-switch) on this design. The free-list return is tested by ``ita_bufq_tb`` and
   ``table_repair``; no test returns a cell at the exact cycle the allocator pops it or the
   walker pushes it (the compare that refuses it then is not exercised by a planted race), and
   no test writes every writable table and reads it back (``tbl_write_all`` not written). The queue tables are tested by ``queue_tables`` (queue, pointer view and

@@ -668,8 +668,13 @@ Lab-min        45,944     12,638          met, worst slack +377.0 ps, no failing
 =============  =========  ==============  ==================================================
 
 The table return (the position memories and the return pipeline of the free lists) came after
-these figures: ``make synth UNIT=ita_buffer_manager`` has not been run with it in either
-configuration (it adds two position memories, 14 register files each in Edge-switch).
+these figures. With it, ``make synth UNIT=ita_buffer_manager CONFIG=lab_min``: 56,804 cells,
+14,117.2 um2, met, worst slack +246.5 ps, no failing endpoint (each free list 11,550 cells; the
+worst path as before, from ``i_rd_valid`` through the bank choice and the pop into the free
+list's ring read address). ``CONFIG=edge_switch``: 254,425 cells, 421,641.3 um2, met, worst slack +152.1 ps, below the
+160 ps design margin (was +190.3 ps), from ``i_rd_valid`` through the bank choice and the pop
+into the free list's ``o_zero`` register: the count's push term now ORs the return's push
+state in.
 
 Both figures are of this release, with the release job queue and the banks' output registers
 (before them: Edge-switch +155.8 ps, 234,896 cells; Lab-min +285.4 ps, 42,179 cells;

@@ -453,7 +453,11 @@ write bypass (``RD_BYPASS = 0`` of ``ita_ram_1r1w``): a packet's information is 
 slot without an info write in the cycle before, so no read meets the pending write (asserted)
 and the read-address register, which fans out to every macro of the array, drives no compare.
 The count write of a stopped queue (the byte count's set path, the admission's count write)
-came after the figures below; ``make synth UNIT=ita_queue_manager`` has not been run with it.
+came after the figures below. With it, on the tree before the admission pick's AND-OR form,
+``make synth UNIT=ita_queue_manager CONFIG=lab_min``: 53,595 cells, 8,589.9 um2, met, worst
+slack +86.2 ps (below the 160 ps margin), from the stored-packet input into the admission's
+``j_q_occ_r``, the path of the figures below; Edge-switch not run with it, nor either
+configuration on the merged tree.
 Measured with ``make synth UNIT=ita_queue_manager`` (ASAP7, slow corner, before placement,
 625 MHz), with the stop-and-flush and the table writes: Edge-switch worst slack +19.5 ps
 (182,902 cells), Lab-min +88.3 ps (45,412 cells), both from the decision input through the
