@@ -236,7 +236,61 @@ Figures named here are printed as ``FIGURE`` lines by the tests and collected by
        ``DROP_QUEUE_FLUSH``
      - passing (seed 1; Edge-switch: 37 frames to the stopped port, the busiest queue of 7
        entries walked and swapped, 30 entries flushed, 550 counters against the model;
-       Lab-min: 23 frames, 12 entries walked and swapped, 11 flushed, 214 counters)
+       Lab-min: 23 frames, 12 entries walked and swapped, 11 flushed, 214 counters). With the
+       count write, writes of a running queue answer ``TBL_ERR_BUSY`` (was ``TBL_ERR_OP``) and
+       the test expects that: passing (seed 1, Lab-min and Edge-switch)
+   * - Table repair through AXI4-Lite: a stopped queue's counts written (queue manager
+       chapter, "Table access") and cells leaked on purpose returned to their free lists
+       (buffer manager chapter, "Returning a cell to its free list"), one of them while
+       traffic runs
+     - ``table_repair`` (Edge-switch, Lab-min)
+     - frames of 200 bytes to the stopped queues of port 1; the other queues flushed; the head
+       entry's cell count rewritten to one (pointer view) and the queue flushed: FREE_CELLS
+       three short (the three cells after the head, found through ``TBL_CELL_LINK``) and the
+       queue's cells three; count writes: a running queue ``TBL_ERR_BUSY`` (raw and through
+       ``ita_queue_set_counts``), the stopped queue's test value (5, 1234, 7) read back with
+       ``ADM_USED_CELLS`` 7, zero through the driver with ``ADM_USED_CELLS`` 0; returns: the
+       free head cell and a cell returned already ``TBL_ERR_FULL``, two leaked cells ``TBL_OK``
+       (one through ``ita_free_list_return``), the second read back as the last entry of its
+       bank's list, FREE_CELLS one short; the last leaked cell returned under random traffic
+       on every port; after the drain the counters against the model, FREE_CELLS every cell
+       and the run's leak check (cells, admission usage, copy descriptors); the bound cell
+       checker sees every return and the rewritten count
+     - passing (seed 1, ``make test TESTS='^(table_repair|queue_tables|buffer_tables|random_unicast)$'``
+       with ``CONFIG=lab_min``, on the tree merged with the main line, the admission checker
+       following the count write: queue 7, two frames flushed with it, cells 1, 2 and 4 leaked
+       and returned; Edge-switch seed 1 on the tree before the last merge, with the admission
+       checker, and ``flush_deep_queue``: passing). Its first Lab-min run failed by an error
+       of the test (it counted the cells of the other stopped queues as leaked:
+       ``FREE_CELLS 233, expected 253``), which flushing those queues first removed.
+       Seen failing first: on the design before the change (the main line's RTL in a copy
+       of the tree with these tests, the checkers' new observation points tied off; Lab-min,
+       seed 1) it fails with 18 errors: ``TBL_QUEUE TBL_OP_WRITE of 0: TBL_ERR_OP, expected
+       TBL_ERR_BUSY``, the count writes refused, every return ``TBL_ERR_OP``, and the leak
+       check at the end (``FREE_CELLS 253 of 256, ADM_USED_CELLS 3``)
+   * - Free-list return of a leaked cell (buffer manager chapter, "Returning a cell to its free
+       list") in the buffer manager alone, against the bench's model of allocated cells
+     - ``ita_bufq_tb`` (unit, ``dv/buffer``; Edge-switch behavioural, Lab-min behavioural and
+       macro), phase "free-list returns"
+     - the egress side leaks the last cell of every single-copy packet of two cells or more
+       (a done one cell short) for a phase of random traffic; each leaked cell is returned
+       while more random traffic runs (``TBL_OK``) and again at once (``TBL_ERR_FULL``, when
+       its bank has more than 32 free rows), returns of free cells (never used or listed) with
+       the buffer idle are refused (``TBL_ERR_FULL``, the free count unchanged), a returned
+       cell reads back as the last entry of its bank's list, a read of the return index and a
+       write of an entry or a status word answer ``TBL_ERR_OP``, a write past the table
+       ``TBL_ERR_RANGE``; the free count back to every cell after the phase (a leaked cell not
+       returned, or returned twice, breaks it) and every byte read back as sent
+     - passing (``make test TESTS=^ita_bufq_tb$``, seeds 1 and 2, all three builds: Lab-min 60
+       to 62 cells leaked, 62 to 65 returns accepted and 76 to 78 refused per run; Edge-switch
+       115 and 122 cells leaked, 116 and 127 accepted, 131 and 138 refused). Seen failing first: the bench on the design
+       before the return (the main line's RTL in a copy, all three builds, seeds 1 and 2)
+       fails in every run, with 147 to 166 errors in Lab-min and 256 and 259 in Edge-switch (``read of the return index: TBL_ERR_RANGE``,
+       ``return of cell 85 (free, idle): TBL_ERR_OP, expected TBL_ERR_FULL``, ...); with the
+       ring check removed from the free test (a fault in a copy, ``ret_free`` without the live
+       part's compare; Lab-min behavioural, seed 1) the first return of a free cell is
+       accepted and the free list's assertion ``a_push_room`` (row returned to a full list)
+       stops the run
    * - Stop-and-flush of a deep queue under traffic: the free walker's done queue bounded
        (releases take slots of the release job queue by credit)
      - ``flush_deep_queue`` (Edge-switch); ``ita_buffer_rel_jobs`` (``make formal``, 8 and 3
@@ -3771,7 +3825,12 @@ Verification gaps
   together, a stopped core clock and a core reset during an access are tested in
   ``ita_ctrl_tb`` only.
 * The buffer tables are tested by ``buffer_tables``; cell and link writes there go to free
-  cells only. The queue tables are tested by ``queue_tables`` (queue, pointer view and
+  cells only. ``buffer_tables`` now expects ``TBL_ERR_OP`` for a read of ``NUM_CELLS + 3`` (the
+  free list's return word) and ``TBL_ERR_RANGE`` past it: passing (seed 1, Lab-min and
+  Edge-switch) on this design. The free-list return is tested by ``ita_bufq_tb`` and
+  ``table_repair``; no test returns a cell at the exact cycle the allocator pops it or the
+  walker pushes it (the compare that refuses it then is not exercised by a planted race), and
+  no test writes every writable table and reads it back (``tbl_write_all`` not written). The queue tables are tested by ``queue_tables`` (queue, pointer view and
   descriptor reads against the model, a pointer and a link write that swap two queued
   packets, flushes); copy descriptors (``TBL_DESC`` index ``0x10000 + k``) are read by no test
   because no copy exists until the replicator lands.

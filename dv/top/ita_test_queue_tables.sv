@@ -1,18 +1,18 @@
 // ita_test_queue_tables: the queue manager's tables and the stop-and-flush command through
-// AXI4-Lite (queue manager chapter, "Table access" and "Stop and flush"), against the model.
-// Idle: every queue reads empty; an index past TBL_QUEUE, TBL_DESC or the pointer view answers
-// TBL_ERR_RANGE, a write of the queue view or of the pointers of a running queue TBL_ERR_OP, a
+// AXI4-Lite (queue manager chapter, "Table access" and "Stop and flush"), against the model. Idle:
+// every queue reads empty; an index past TBL_QUEUE, TBL_DESC or the pointer view answers
+// TBL_ERR_RANGE, a write of the queue view or of the pointers of a running queue TBL_ERR_BUSY, a
 // flush of a running queue is refused. Then the queues of port 1 are stopped and frames of one
-// ingress port (0) are sent to its stations: each stopped queue must hold the packets, bytes
-// and cells of the frames the model sends to it, in the model's order: the busiest queue is
-// walked through its pointer view and the link words (TBL_DESC), each entry's frame length
-// and ingress port read from its information. A TBL_DESC write is read back. The first two
-// entries of the busiest queue are swapped by a pointer write and a link write (the
-// scoreboard's expectations swapped the same way); every other stopped queue is flushed: the
-// packets released equal the model's, the queue reads empty, IRQ_RAW.queue_flush is set and
-// cleared. The queues restart, random traffic runs on every port while TBL_QUEUE and TBL_DESC
-// are read (every access answered TBL_OK), and after the drain the counters (flushed frames
-// counted as DROP_QUEUE_FLUSH drops of their queue) and FREE_CELLS match the model.
+// ingress port (0) are sent to its stations: each stopped queue must hold the packets, bytes and
+// cells of the frames the model sends to it, in the model's order: the busiest queue is walked
+// through its pointer view and the link words (TBL_DESC), each entry's frame length and ingress
+// port read from its information. A TBL_DESC write is read back. The first two entries of the
+// busiest queue are swapped by a pointer write and a link write (the scoreboard's expectations
+// swapped the same way); every other stopped queue is flushed: the packets released equal the
+// model's, the queue reads empty, IRQ_RAW.queue_flush is set and cleared. The queues restart,
+// random traffic runs on every port while TBL_QUEUE and TBL_DESC are read (every access answered
+// TBL_OK), and after the drain the counters (flushed frames counted as DROP_QUEUE_FLUSH drops of
+// their queue) and FREE_CELLS match the model.
 class ita_test_queue_tables extends ita_test_base;
   int unsigned frames_stopped;
   int unsigned frames_per_port;
@@ -24,8 +24,9 @@ class ita_test_queue_tables extends ita_test_base;
   localparam int unsigned QPTR_BASE = 256;  // TBL_QUEUE pointer view
   localparam int unsigned IRQ_QUEUE_FLUSH = 10;
 
-  function new(ita_env env, int unsigned frames_stopped, int unsigned frames_per_port);
-    super.new("queue_tables", env);
+  function new(ita_env env, int unsigned frames_stopped, int unsigned frames_per_port,
+               string name = "queue_tables");
+    super.new(name, env);
     this.frames_stopped  = frames_stopped;
     this.frames_per_port = frames_per_port;
     nq                   = (env.np + 1) * env.qpp;
@@ -105,6 +106,35 @@ class ita_test_queue_tables extends ita_test_base;
     end
   endfunction
 
+  // Stations installed, the queues of port dst stopped, frames_stopped frames of len bytes
+  // sent from port src to dst's stations: their order in each queue is the order they were
+  // sent in.
+  task automatic stop_and_send(int unsigned len);
+    ita_station to_dst[$];
+    env.install_stations(4, 0);
+    foreach (env.stations[i]) if (env.stations[i].port == dst) to_dst.push_back(env.stations[i]);
+    for (int unsigned k = 0; k < env.qpp; k++) set_stop(dst * env.qpp + k, 1'b1);
+    env.seq[src].stations  = to_dst;
+    env.seq[src].w_unknown = 0;
+    env.seq[src].w_cpu     = 0;
+    env.seq[src].w_same    = 0;
+    env.seq[src].fixed_len = len;
+    env.send_random(src, frames_stopped);
+  endtask
+
+  // The model: the frames l of queue q are dropped by its flush, not delivered.
+  function automatic void mark_flushed(int unsigned q, ref ita_expect l[$]);
+    int unsigned key;
+    foreach (l[i]) l[i].flushed = 1'b1;
+    key = ita_scoreboard::key(dst, src, q);
+    if (env.sb.fifo.exists(key)) begin
+      ita_expect kept[$];
+      foreach (env.sb.fifo[key][i])
+      if (!env.sb.fifo[key][i].flushed) kept.push_back(env.sb.fifo[key][i]);
+      env.sb.fifo[key] = kept;
+    end
+  endfunction
+
   function automatic int unsigned cells_of(int unsigned len);
     return (len + ita_pkg::CELL_BYTES - 1) / ita_pkg::CELL_BYTES;
   endfunction
@@ -122,8 +152,8 @@ class ita_test_queue_tables extends ita_test_base;
     end
     expect_status(ita_pkg::TBL_QUEUE, ita_pkg::TBL_OP_READ, nq, ita_pkg::TBL_ERR_RANGE);
     expect_status(ita_pkg::TBL_QUEUE, ita_pkg::TBL_OP_READ, QPTR_BASE + nq, ita_pkg::TBL_ERR_RANGE);
-    expect_status(ita_pkg::TBL_QUEUE, ita_pkg::TBL_OP_WRITE, 0, ita_pkg::TBL_ERR_OP);
-    expect_status(ita_pkg::TBL_QUEUE, ita_pkg::TBL_OP_WRITE, QPTR_BASE, ita_pkg::TBL_ERR_OP);
+    expect_status(ita_pkg::TBL_QUEUE, ita_pkg::TBL_OP_WRITE, 0, ita_pkg::TBL_ERR_BUSY);
+    expect_status(ita_pkg::TBL_QUEUE, ita_pkg::TBL_OP_WRITE, QPTR_BASE, ita_pkg::TBL_ERR_BUSY);
     expect_status(ita_pkg::TBL_QUEUE, ita_pkg::TBL_OP_INSERT, 0, ita_pkg::TBL_ERR_OP);
     expect_status(ita_pkg::TBL_DESC, ita_pkg::TBL_OP_READ, num_cells, ita_pkg::TBL_ERR_RANGE);
     flush(dst * env.qpp, rel, refused);
@@ -220,7 +250,6 @@ class ita_test_queue_tables extends ita_test_base;
   endtask
 
   virtual task body();
-    ita_station          to_dst    [$];
     ita_expect           l         [$];
     int unsigned         busiest;
     int unsigned         best;
@@ -233,17 +262,7 @@ class ita_test_queue_tables extends ita_test_base;
     ita_qlink_t          pos       [$];
     ita_expect           swapped   [$];
     idle_checks();
-    env.install_stations(4, 0);
-    foreach (env.stations[i]) if (env.stations[i].port == dst) to_dst.push_back(env.stations[i]);
-    for (int unsigned k = 0; k < env.qpp; k++) set_stop(dst * env.qpp + k, 1'b1);
-    // Frames of one ingress port to the stopped port: their order in each queue is the order
-    // they were sent in.
-    env.seq[src].stations  = to_dst;
-    env.seq[src].w_unknown = 0;
-    env.seq[src].w_cpu     = 0;
-    env.seq[src].w_same    = 0;
-    env.seq[src].fixed_len = 200;
-    env.send_random(src, frames_stopped);
+    stop_and_send(200);
     // Every frame the model sends to port dst is enqueued: the queue counts say so.
     waited = 0;
     do begin
@@ -312,7 +331,6 @@ class ita_test_queue_tables extends ita_test_base;
       int unsigned p;
       int unsigned b;
       int unsigned c;
-      int unsigned key;
       q = dst * env.qpp + k;
       if (q == busiest) continue;
       model_queue(q, l);
@@ -332,15 +350,7 @@ class ita_test_queue_tables extends ita_test_base;
       if (p != 0 || b != 0 || c != 0)
         ita_log::error($sformatf("flushed queue %0d: %0d packets, %0d bytes, %0d cells", q, p, b, c
                        ));
-      // The model: those frames are dropped by the flush, not delivered.
-      foreach (l[i]) l[i].flushed = 1'b1;
-      key = ita_scoreboard::key(dst, src, q);
-      if (env.sb.fifo.exists(key)) begin
-        ita_expect kept[$];
-        foreach (env.sb.fifo[key][i])
-        if (!env.sb.fifo[key][i].flushed) kept.push_back(env.sb.fifo[key][i]);
-        env.sb.fifo[key] = kept;
-      end
+      mark_flushed(q, l);
       n_flushed += l.size();
     end
     for (int unsigned k = 0; k < env.qpp; k++) set_stop(dst * env.qpp + k, 1'b0);
