@@ -34,12 +34,16 @@ Missed targets and failing tests
 * ``ita_lpm_tb.edge`` runs ``+short`` in ``make test`` (the full form exceeds 2,400 CPU
   seconds); the clustered sets at Edge-switch run in ``make perf``'s ``PERF`` build only.
 * Timing alone at 625 MHz below the design margin of 160 ps (``make synth UNIT=...``,
-  Edge-switch unless named): egress dispatcher +137.1 ps (the descriptor input through the
+  Edge-switch unless named): buffer manager +152.1 ps with the free-list return (from
+  ``i_rd_valid`` through the bank choice into the free list's ``o_zero`` register; Lab-min
+  +246.5 ps), egress dispatcher +137.1 ps (the descriptor input through the
   reader's arrival select and read arbitration; its reader ``ita_egress_reader`` +137.9 ps;
   Lab-min +223.9 ps), action resolver +132.6 ps (the exact-match response input with the
   unit's 480 ps input delay; Lab-min +212.7 ps); the counter engine's margin (+276.5 ps) is now
-  its table write's cycle decision. Not timed after this release's changes: ``ita_observe``
-  whole (its counter engine, histogram and watermarks were timed alone with the table writes),
+  its table write's cycle decision. Not timed after this release's changes:
+  ``ita_queue_manager`` with both the admission's AND-OR pick and the count write (each timed
+  alone without the other: Edge-switch +165.3 ps with the pick; Lab-min +86.2 ps with the count
+  write, before the pick), ``ita_observe`` whole (its counter engine, histogram and watermarks were timed alone with the table writes),
   the ingress aggregator with the dual-clock FIFO's fetch (the FIFO alone has no failing endpoint
   in either configuration). Placement took about 145 ps of exact match's slack in the
   previous release: the units under +160 ps are at risk after placement.
@@ -97,13 +101,13 @@ Features not built yet
 * ECMP and link aggregation: the hash, the group and the chosen member are not in the trace
   record; no counter per group member beyond the port's; an ECMP member's egress port is
   written in its group entry beside its next hop, and software keeps the two equal.
-* Table access: the free list cannot be repaired and a stopped queue's counts are not writable
-  (``tbl_write_all`` not written; live counter rows, histogram bins and watermarks are written
-  by index, ``counter_write``); the snapshot window covers the counter snapshot only.
-
-Design limitations
-------------------
-
+* Table access: no test writes every writable table through the control unit and reads it
+  back (``tbl_write_all`` not written; the free-list return and a stopped queue's count write
+  are tested by ``ita_bufq_tb`` and ``table_repair``, live counter rows, histogram bins and
+  watermarks by ``counter_write``); a free-list return refuses only a cell that is free, so one
+  that a stored packet owns is accepted (software returns only cells it knows are leaked); no
+  test returns a cell in the cycle of its pop or push, or writes a queue's counts with an
+  enqueue to it in flight; the snapshot window covers the counter snapshot only.
 * A core reset under traffic ends each frame in flight on an egress stream short (the whole
   beats sent, then eight zero bytes with ``tlast``): the MAC-client egress has no error bit, so
   the MAC sends it with a good FCS and the next hop receives a valid, truncated frame.
