@@ -222,7 +222,8 @@ packet against the reference model.
   default VLAN and learning, miss policy, admission, learning and aging, routing, scheduler,
   packet editor, interrupt status/enable/raw), tagged indirect read and write of the MAC,
   route, next-hop, scheduler, multicast, buffer and queue tables (cells, links, free lists,
-  queue state and pointers, descriptors) while traffic runs, an immediate error for a table
+  queue state and pointers, descriptors) while traffic runs, a leaked cell returned to its free
+  list (a free cell refused) and a stopped queue's counts written, an immediate error for a table
   with no owner and SLVERR on a timeout, each table owner tracked apart, and a timed-out access
   aborted in its owner (`TBL_OP_ABORT`), which is then ready for the next one; up to eight
   reads and eight writes in flight on the AXI4-Lite slave, answered in order; fast reads (a whole table row per read, an index that
