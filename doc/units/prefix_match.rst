@@ -344,7 +344,10 @@ at that level, or in any cycle when no lookup can read that memory: "Memories"),
 slot or count memory, or of the short table. The root's and the short table's entries are read
 in the live bank; a write of the live bank writes the same word into both banks in that cycle. A
 read's data returns three cycles after its grant. Every sequencer access leaves a register. The
-next operation may be issued at the grant edge of the one before, so that runs of operations
+sequencer's state and the walk's level (which names the level of every operation, and so the
+grant the state machine waits on) are control state and are reset, the level to the root; the
+walk's node, address and word registers are datapath, loaded at the decode and at each step.
+The next operation may be issued at the grant edge of the one before, so that runs of operations
 take one granted cycle each: a new node's entries, the clear of a merged node, and the reads of
 a batch of range entries (reads return in order; at most four are outstanding). The exception is
 an entry access of the root or the short table: their lookup valid is the engine's request input

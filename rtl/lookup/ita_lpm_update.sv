@@ -120,7 +120,7 @@ module ita_lpm_update
   logic read_free;
 
   // Walk.
-  level_t lvl_r;
+  level_t lvl_r;  // control state: selects the memory of every operation
   level_t lvl_nxt;
   node_t node_r;
   node_t node_nxt;
@@ -641,6 +641,10 @@ module ita_lpm_update
   // Registers
   // ------------------------------------------------------------------------------------------
 
+  // The walk's level is control state (it names the level of every operation and so the
+  // grant the state machine waits on), reset to the root: the decode's next level does not
+  // depend on it, but the synthesized select can (a mux with it as select and equal data
+  // inputs), so an unknown level out of reset would make the first access's operation unknown.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r       <= ST_INIT;
@@ -648,17 +652,18 @@ module ita_lpm_update
       after_count_r <= ST_INIT;
       committed_r   <= 1'b0;
       skip_r        <= 1'b0;
+      lvl_r         <= '0;
     end else begin
       state_r       <= state_nxt;
       ret_r         <= ret_nxt;
       after_count_r <= after_count_nxt;
       committed_r   <= committed_nxt;
       skip_r        <= skip_nxt;
+      lvl_r         <= lvl_nxt;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    lvl_r      <= lvl_nxt;
     node_r     <= node_nxt;
     cur_addr_r <= cur_addr_nxt;
     cnt_op_r   <= cnt_op_nxt;
