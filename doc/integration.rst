@@ -545,8 +545,32 @@ Results of the top-level test (Lab-min):
   2,079, as on the RTL; from core cycle 2,540 (later set-up writes, before the multicast
   poll, which the RTL ends at 2,663) ``o_axil_bvalid`` and ``o_axil_bresp[1]`` were unknown,
   and the bench waited on that write's response (its time-out is 20,000 control cycles); both
-  runs were stopped after about 37 minutes at core cycle 4,000 or more. The source of the X
-  was not looked for. See :doc:`known_issues`.
+  runs were stopped after about 37 minutes at core cycle 4,000 or more.
+* Source of that unknown, on the same netlist: a run of it again under the same bench, with a
+  VCD of the whole of ``u_dut`` from core cycle 2,085 (vvp's interactive stop after the first
+  poll, ``$dumpvars``; not committed), against an FST of the RTL run (``GATE_TESTS=rtl``'s
+  bench and seed). The write is the IPv6 route insert's ``TBL_CMD`` (0x8000020b, from core
+  cycle 2,497; the RTL answers it at 2,528). The prefix-match update sequencer takes it at
+  2,516 with every request field known (length 48, next hop 1). Its walk level register
+  (``lvl_r`` of ``ita_lpm_update``) had no reset and was still unknown from reset: in the
+  decode state the next level is a constant (the root, for a length over the short table's),
+  but the netlist builds its two low bits from terms of ``lvl_r``'s own bits that cancel only
+  logically (bit 0 is ``(!lvl_r[0] | a) & (lvl_r[0] | b)`` with ``a`` and ``b`` both 0: a
+  multiplexer with the register's own bit as select and equal data inputs), which gate-level
+  simulation does not resolve. So the level stayed unknown into the
+  walk's first step (2,518): the operation's level field, and with it the sequencer valid,
+  grant and follow of the root and levels 1 to 3 (2,519), the sequencer's state (2,521), the
+  control unit's table-engine state (2,524) and then BVALID and BRESP[1] (2,540) went
+  unknown. Every register and input on the path was known on the RTL run. Change: the walk
+  level is control state and is reset to the root (prefix-match chapter, "Update
+  sequencer"); the walk's node, address and word registers stay datapath registers without
+  reset. The same change goes to both families' sequencers.
+* The bench now ends at once when BVALID or RVALID is unknown while it waits for a response
+  (an error naming the access; the records stop), instead of waiting for the 20,000-cycle
+  time-out. Seen failing in Icarus against a stand-in for ``ita_switch_top`` (not committed)
+  whose BVALID is X from its third write: FAIL at core cycle 35, "write 0814 00102000: BVALID
+  unknown", the run ended there; and with RVALID X from its fifth write: FAIL, "read 0830:
+  RVALID unknown".
 
 Simulation runs
 ---------------

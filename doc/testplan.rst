@@ -3268,7 +3268,19 @@ Missed targets and failing tests
   the netlist with the same fault planted (``ttl_edit`` of both ``ita_edit_inplace`` modules
   tied to 0) fail unfinished: past the set-up's first poll at core cycle 2,079, as on the
   RTL, ``o_axil_bvalid`` and ``o_axil_bresp[1]`` turn unknown at core cycle 2,540 and the bench
-  waits on that write's response (stopped; the X's source not looked for); the bench was first built
+  waits on that write's response (stopped). Source (a VCD of that netlist's run from core cycle
+  2,085 against the RTL run's FST): the IPv6 route insert's walk level in the prefix-match
+  update sequencer had no reset, and the netlist's decode of the next level (a constant)
+  selects on that register's own bits, so the first access's operation level, the level
+  grants, the sequencer and table-engine states and then BVALID went unknown; the level is now
+  reset to the root (prefix-match chapter, "Update sequencer"). Checked after that change by
+  ``ita_lpm_tb`` (behavioural and macro builds, Lab-min, seeds 1 to 3), ``ita_lpm_tb.edge``
+  (seed 2), ``ita_lpm_tb.init`` (seed 1) and ``ita_lpm_tb.rand_init`` (32 seeds, both
+  configurations, the macro build at Lab-min): 104 passed. The bench ends at once on an
+  unknown BVALID or RVALID while it waits for a response (seen failing against a stand-in
+  top level in Icarus whose BVALID, or RVALID, is X from its third, or fifth, access: FAIL with
+  "write 0814 00102000: BVALID unknown" at core cycle 35, and "read 0830: RVALID unknown").
+  The bench was first built
   against a placeholder top level in Icarus, where its unknown-output check fired on every
   cycle: Icarus 13's ``$isunknown`` of a concatenation of variables is 1 with every bit known,
   so the outputs are gathered in one vector first. ``gate_corpus_check`` (``make test``):

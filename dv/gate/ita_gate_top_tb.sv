@@ -8,8 +8,9 @@
 // the CPU trap port must send, compared byte for byte (but the bytes a record skips), in file
 // order within a group, within the record's timeout in core cycles. A frame that matches no
 // expected frame, an expected frame not seen, a wrong tkeep, an AXI4-Lite response other than
-// OKAY, a read or poll mismatch, a handshake or poll timeout and an unknown control output
-// (from the reset release on, at every core-clock fall) are errors. Sinks are always ready, no
+// OKAY, a read or poll mismatch, a handshake or poll timeout, an unknown BVALID or RVALID
+// while a response is awaited (the records stop there) and an unknown control output (from
+// the reset release on, at every core-clock fall) are errors. Sinks are always ready, no
 // pause. Every clock runs at its stated frequency, each MAC port clock with its own phase;
 // every reset is held low for RESET_CTRL_CYCLES control cycles and released together.
 // Ends with "gate_top PASS: ..." or "gate_top FAIL: <errors> errors" ($fatal, non-zero exit;
@@ -454,8 +455,10 @@ module ita_gate_top_tb #(
   // AXI4-Lite master (control clock): one access at a time, every response taken at once.
   // ------------------------------------------------------------------------------------------
 
+  // An unknown response valid (BVALID, RVALID) ends the access at once with "unknown" set: no
+  // known handshake can follow it, so the run ends there instead of at the time-out.
   task automatic axil_write(input logic [15:0] addr, input logic [31:0] data,
-                            output logic [1:0] resp, output bit timeout);
+                            output logic [1:0] resp, output bit timeout, output bit unknown);
     bit          aw_done;
     bit          w_done;
     bit          b_done;
@@ -470,9 +473,11 @@ module ita_gate_top_tb #(
     b_done       = 1'b0;
     waited       = 0;
     timeout      = 1'b0;
+    unknown      = 1'b0;
     resp         = 2'bxx;
-    while (!b_done && !timeout) begin
+    while (!b_done && !timeout && !unknown) begin
       #(SampleAt * CtrlHalf);
+      unknown = $isunknown(o_axil_bvalid);
       if (aw_done && w_done && o_axil_bvalid === 1'b1) begin
         resp   = o_axil_bresp;
         b_done = 1'b1;
@@ -494,7 +499,7 @@ module ita_gate_top_tb #(
   endtask
 
   task automatic axil_read(input logic [15:0] addr, output logic [31:0] data,
-                           output logic [1:0] resp, output bit timeout);
+                           output logic [1:0] resp, output bit timeout, output bit unknown);
     bit          ar_done;
     bit          r_done;
     int unsigned waited;
@@ -505,10 +510,12 @@ module ita_gate_top_tb #(
     r_done       = 1'b0;
     waited       = 0;
     timeout      = 1'b0;
+    unknown      = 1'b0;
     resp         = 2'bxx;
     data         = 'x;
-    while (!r_done && !timeout) begin
+    while (!r_done && !timeout && !unknown) begin
       #(SampleAt * CtrlHalf);
+      unknown = $isunknown(o_axil_rvalid);
       if (ar_done && o_axil_rvalid === 1'b1) begin
         resp   = o_axil_rresp;
         data   = o_axil_rdata;
@@ -544,6 +551,7 @@ module ita_gate_top_tb #(
     logic        [        31:0] rdata;
     logic        [         1:0] resp;
     bit                         timeout;
+    bit                         unknown;
     bit                         stop;
     bit                         ok;
     int unsigned                index;
@@ -597,10 +605,13 @@ module ita_gate_top_tb #(
         got = $fgets(line, fd);
       end else if (token == "write") begin
         got = $fscanf(fd, "%h %h", addr, value);
-        axil_write(addr, value, resp, timeout);
+        axil_write(addr, value, resp, timeout, unknown);
         records++;
         writes_done++;
-        if (timeout) begin
+        if (unknown) begin
+          error($sformatf("write %h %h: BVALID unknown", addr, value));
+          stop = 1'b1;
+        end else if (timeout) begin
           error($sformatf("write %h %h: no response", addr, value));
           stop = 1'b1;
         end else if (resp !== 2'b00) begin
@@ -616,9 +627,12 @@ module ita_gate_top_tb #(
         ok    = 1'b0;
         polls = 0;
         while (!ok && polls < limit && !stop) begin
-          axil_read(addr, rdata, resp, timeout);
+          axil_read(addr, rdata, resp, timeout, unknown);
           polls++;
-          if (timeout) begin
+          if (unknown) begin
+            error($sformatf("read %h: RVALID unknown", addr));
+            stop = 1'b1;
+          end else if (timeout) begin
             error($sformatf("read %h: no response", addr));
             stop = 1'b1;
           end else if (resp === 2'b00 && (rdata & mask) === (value & mask)) begin
