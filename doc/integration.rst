@@ -298,6 +298,17 @@ dispatcher 78,935, prefix-match engine 78,845 (the largest area, 38,645.5 µm²)
 aggregator 60,493, exact-match engine 53,821, queue manager 46,074, buffer manager 41,890,
 action resolver 20,339, control unit 16,552, multicast replicator 7,118.
 
+A later ``make synth CONFIG=lab_min``, of the tree with the prefix-match walk level reset (the
+netlist of the gate-level runs after it, "Sign-off: gate level"; 2,013 s on the loaded
+machine, ``NUM_CORES=2``): 786,881 cells, 221,975.9 µm²; worst core-clock slack -43.2 ps, 2
+failing endpoints, both in the action resolver (a parser slot register,
+``u_parser/g_stage[8].u_stage/g_extract_reg.u_slot_reg.o_slot[833]``, into
+``u_action_resolver/ctx_r[25]``); no negative slack in the port, CPU and control clocks. Units
+by cells: observability unit 134,106, prefix-match engine 131,928 (the largest area, 97,798.0
+µm²), egress dispatcher 90,340, parser 77,046, ingress aggregator 63,115, exact-match engine
+57,135, action resolver 50,384, queue manager 49,955, ternary ACL 45,939, buffer manager
+45,844, control unit 33,018, multicast replicator 7,356.
+
 Sign-off: place and route
 -------------------------
 
