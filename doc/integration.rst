@@ -576,6 +576,15 @@ Results of the top-level test (Lab-min):
   level is control state and is reset to the root (prefix-match chapter, "Update
   sequencer"); the walk's node, address and word registers stay datapath registers without
   reset. The same change goes to both families' sequencers.
+* The change at gate level on the IPv6 trie alone (a run by hand, not a make target: the
+  netlist's ``u_lpm.u_v6`` module and its submodules taken from each netlist, in Icarus with
+  the same cell and macro models, a small bench, not committed, that resets it from X, waits
+  for ``o_ready`` and sends the set-up's route insert, the request word of the VCD above): on
+  the netlist before the change the response valid is unknown 7 cycles after the request
+  (FAIL); on the netlist after it (the ``make synth CONFIG=lab_min`` run of "Sign-off:
+  synthesis" with 786,881 cells) the response comes 12 cycles after the request with every
+  field known, the request's tag, ``TBL_OK`` and result index 1 (PASS; ``o_ready`` after 2,057
+  cycles in both).
 * The bench now ends at once when BVALID or RVALID is unknown while it waits for a response
   (an error naming the access; the records stop), instead of waiting for the 20,000-cycle
   time-out. Seen failing in Icarus against a stand-in for ``ita_switch_top`` (not committed)

@@ -3276,7 +3276,9 @@ Missed targets and failing tests
   reset to the root (prefix-match chapter, "Update sequencer"). Checked after that change by
   ``ita_lpm_tb`` (behavioural and macro builds, Lab-min, seeds 1 to 3), ``ita_lpm_tb.edge``
   (seed 2), ``ita_lpm_tb.init`` (seed 1) and ``ita_lpm_tb.rand_init`` (32 seeds, both
-  configurations, the macro build at Lab-min): 104 passed. The bench ends at once on an
+  configurations, the macro build at Lab-min): 104 passed; ``routing`` (Lab-min, seeds 1 and
+  2): PASS; ``make gate GATE_TESTS=rtl`` (Lab-min, seed 1, the changed bench): PASS, 136
+  records, 18 of 18 expected frames, 6,079 core cycles. The bench ends at once on an
   unknown BVALID or RVALID while it waits for a response (seen failing against a stand-in
   top level in Icarus whose BVALID, or RVALID, is X from its third, or fifth, access: FAIL with
   "write 0814 00102000: BVALID unknown" at core cycle 35, and "read 0830: RVALID unknown").
