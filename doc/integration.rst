@@ -460,6 +460,17 @@ dispatcher 78,935, prefix-match engine 78,845 (the largest area, 38,645.5 µm²)
 aggregator 60,493, exact-match engine 53,821, queue manager 46,074, buffer manager 41,890,
 action resolver 20,339, control unit 16,552, multicast replicator 7,118.
 
+A later ``make synth CONFIG=lab_min``, of the tree with the prefix-match walk level reset (the
+netlist of the gate-level runs after it, "Sign-off: gate level"; 2,013 s on the loaded
+machine, ``NUM_CORES=2``): 786,881 cells, 221,975.9 µm²; worst core-clock slack -43.2 ps, 2
+failing endpoints, both in the action resolver (a parser slot register,
+``u_parser/g_stage[8].u_stage/g_extract_reg.u_slot_reg.o_slot[833]``, into
+``u_action_resolver/ctx_r[25]``); no negative slack in the port, CPU and control clocks. Units
+by cells: observability unit 134,106, prefix-match engine 131,928 (the largest area, 97,798.0
+µm²), egress dispatcher 90,340, parser 77,046, ingress aggregator 63,115, exact-match engine
+57,135, action resolver 50,384, queue manager 49,955, ternary ACL 45,939, buffer manager
+45,844, control unit 33,018, multicast replicator 7,356.
+
 Sign-off: place and route
 -------------------------
 
@@ -718,8 +729,41 @@ Results of the top-level test (Lab-min):
   2,079, as on the RTL; from core cycle 2,540 (later set-up writes, before the multicast
   poll, which the RTL ends at 2,663) ``o_axil_bvalid`` and ``o_axil_bresp[1]`` were unknown,
   and the bench waited on that write's response (its time-out is 20,000 control cycles); both
-  runs were stopped after about 37 minutes at core cycle 4,000 or more. The source of the X
-  was not looked for. See :doc:`known_issues`.
+  runs were stopped after about 37 minutes at core cycle 4,000 or more.
+* Source of that unknown, on the same netlist: a run of it again under the same bench, with a
+  VCD of the whole of ``u_dut`` from core cycle 2,085 (vvp's interactive stop after the first
+  poll, ``$dumpvars``; not committed), against an FST of the RTL run (``GATE_TESTS=rtl``'s
+  bench and seed). The write is the IPv6 route insert's ``TBL_CMD`` (0x8000020b, from core
+  cycle 2,497; the RTL answers it at 2,528). The prefix-match update sequencer takes it at
+  2,516 with every request field known (length 48, next hop 1). Its walk level register
+  (``lvl_r`` of ``ita_lpm_update``) had no reset and was still unknown from reset: in the
+  decode state the next level is a constant (the root, for a length over the short table's),
+  but the netlist builds its two low bits from terms of ``lvl_r``'s own bits that cancel only
+  logically (bit 0 is ``(!lvl_r[0] | a) & (lvl_r[0] | b)`` with ``a`` and ``b`` both 0: a
+  multiplexer with the register's own bit as select and equal data inputs), which gate-level
+  simulation does not resolve. So the level stayed unknown into the
+  walk's first step (2,518): the operation's level field, and with it the sequencer valid,
+  grant and follow of the root and levels 1 to 3 (2,519), the sequencer's state (2,521), the
+  control unit's table-engine state (2,524) and then BVALID and BRESP[1] (2,540) went
+  unknown. Every register and input on the path was known on the RTL run. Change: the walk
+  level is control state and is reset to the root (prefix-match chapter, "Update
+  sequencer"); the walk's node, address and word registers stay datapath registers without
+  reset. The same change goes to both families' sequencers.
+* The change at gate level on the IPv6 trie alone (a run by hand, not a make target: the
+  netlist's ``u_lpm.u_v6`` module and its submodules taken from each netlist, in Icarus with
+  the same cell and macro models, a small bench, not committed, that resets it from X, waits
+  for ``o_ready`` and sends the set-up's route insert, the request word of the VCD above): on
+  the netlist before the change the response valid is unknown 7 cycles after the request
+  (FAIL); on the netlist after it (the ``make synth CONFIG=lab_min`` run of "Sign-off:
+  synthesis" with 786,881 cells) the response comes 12 cycles after the request with every
+  field known, the request's tag, ``TBL_OK`` and result index 1 (PASS; ``o_ready`` after 2,057
+  cycles in both).
+* The bench now ends at once when BVALID or RVALID is unknown while it waits for a response
+  (an error naming the access; the records stop), instead of waiting for the 20,000-cycle
+  time-out. Seen failing in Icarus against a stand-in for ``ita_switch_top`` (not committed)
+  whose BVALID is X from its third write: FAIL at core cycle 35, "write 0814 00102000: BVALID
+  unknown", the run ended there; and with RVALID X from its fifth write: FAIL, "read 0830:
+  RVALID unknown".
 
 Simulation runs
 ---------------

@@ -509,16 +509,21 @@ module ita_lpm_update
   // Registers
   // ------------------------------------------------------------------------------------------
 
+  // The walk's level is control state (it names the level of every operation and so the
+  // grant the state machine waits on), reset to the root: the decode's next level does not
+  // depend on it, but the synthesized select can (a mux with it as select and equal data
+  // inputs), so an unknown level out of reset would make the first access's operation unknown.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       skip_r <= 1'b0;
+      lvl_r  <= '0;
     end else begin
       skip_r <= skip_nxt;
+      lvl_r  <= lvl_nxt;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    lvl_r      <= lvl_nxt;
     node_r     <= node_nxt;
     cur_addr_r <= cur_addr_nxt;
     cnt_op_r   <= cnt_op_nxt;
