@@ -11,15 +11,18 @@ module ita_parse_l4 #(
     parameter ita_pkg::ita_parse_stage_e STAGE = ita_pkg::STAGE_L4
 ) (
     // Stage interface in: this header and the fields so far
-    input  ita_parse_pkg::ita_parse_link_t i_link,    // header type, offset, packet position
+    input ita_parse_pkg::ita_parse_link_t i_link,  // header type, offset, packet position
+    // i_link's room to the datagram's end, ip_end - hdr_offset (negative in the top bit),
+    // computed by the stage from the link before its register
+    input logic [ita_parse_pkg::CALC_W:0] i_room,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  ita_parse_pkg::ita_parse_hdr_t  i_hdr,     // header bytes (TCP sequence numbers and
-                                                      // reserved bits are not read)
+    input ita_parse_pkg::ita_parse_hdr_t i_hdr,  // header bytes (TCP sequence numbers and
+                                                 // reserved bits are not read)
     /* verilator lint_on UNUSEDSIGNAL */
-    input  ita_pkg::ita_parse_result_t     i_fields,  // result fields of earlier stages
+    input ita_pkg::ita_parse_result_t i_fields,  // result fields of earlier stages
     // Stage interface out: next header and fields
-    output ita_parse_pkg::ita_parse_link_t o_link,    // HDR_NONE after this header
-    output ita_pkg::ita_parse_result_t     o_fields   // fields with this header's added
+    output ita_parse_pkg::ita_parse_link_t o_link,  // HDR_NONE after this header
+    output ita_pkg::ita_parse_result_t o_fields  // fields with this header's added
 );
 
   import ita_pkg::*;
@@ -39,11 +42,7 @@ module ita_parse_l4 #(
   logic               [            15:0] udp_len;
   logic                                  tcp_past;  // the TCP header runs past the IP payload
   logic                                  udp_past;  // the UDP datagram runs past the IP payload
-  // The datagram's end less the header's offset and length, with its sign: 12-bit offsets
-  // and a 16-bit UDP length.
-  localparam int unsigned REST_W = 18;
-  logic [REST_W-1:0] tcp_rest;  // bytes of the IP payload after the TCP header
-  logic [REST_W-1:0] udp_rest;  // bytes of the IP payload after the UDP datagram
+  logic               [      CALC_W-1:0] room;  // the room when not negative
 
   always_comb begin
     hdr_be      = ita_parse_hdr_be(i_hdr);
@@ -52,13 +51,12 @@ module ita_parse_l4 #(
     data_offset = tcp.data_offset;
     tcp_hdr_len = {2'b00, data_offset, 2'b00};
     udp_len     = udp.length;
-    // A header or datagram past the IP payload leaves a negative rest: one three-operand add
-    // and its sign, not a subtract of the link fields and then a compare with the length.
-    tcp_rest    = REST_W'(i_link.ip_end) - REST_W'(i_link.hdr_offset) - REST_W'(tcp_hdr_len);
-    udp_rest    = REST_W'(i_link.ip_end) - REST_W'(i_link.hdr_offset) - REST_W'(udp_len);
-    tcp_past    = tcp_rest[REST_W-1];
+    // A header or datagram past the IP payload is longer than the room (the link's subtract
+    // was made in the cycle before): one compare with the length, no add in this cycle.
+    room        = i_room[CALC_W-1:0];
+    tcp_past    = i_room[CALC_W] || (CALC_W'(tcp_hdr_len) > room);
     // A first fragment's UDP length counts the whole datagram, not this fragment.
-    udp_past    = !i_fields.fragmented && udp_rest[REST_W-1];
+    udp_past    = !i_fields.fragmented && (i_room[CALC_W] || (udp_len > 16'(room)));
   end
 
   always_comb begin

@@ -475,6 +475,31 @@ package ita_parse_pkg;
     return result;
   endfunction
 
+  // The result fields of the last stage (STAGE_L4): those its decoder and checks write taken
+  // from its result, every other field from its input. The last stage's fields leave the
+  // parser, so a field the stage does not write reaches o_result from the stage's register
+  // through the result queue's 2:1 select alone, not through the decode select (the decoder is
+  // a module of its own in a hierarchical netlist, where its pass-through is not seen).
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic ita_parse_result_t ita_parse_l4_fields(ita_parse_result_t passed,
+                                                            ita_parse_result_t decoded);
+    ita_parse_result_t result;
+    result                      = passed;
+    result.presence[PRES_TCP]   = decoded.presence[PRES_TCP];
+    result.presence[PRES_UDP]   = decoded.presence[PRES_UDP];
+    result.hdr_offset[PRES_TCP] = decoded.hdr_offset[PRES_TCP];
+    result.hdr_offset[PRES_UDP] = decoded.hdr_offset[PRES_UDP];
+    result.payload_offset       = decoded.payload_offset;
+    result.l4_src_port          = decoded.l4_src_port;
+    result.l4_dst_port          = decoded.l4_dst_port;
+    result.tcp_flags            = decoded.tcp_flags;
+    result.malformed            = decoded.malformed;
+    result.malformed_cause      = decoded.malformed_cause;
+    result.depth_exceeded       = decoded.depth_exceeded;
+    return result;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Marks the packet malformed with its first cause.
   function automatic ita_parse_result_t ita_parse_malformed(ita_parse_result_t fields,
                                                             ita_malformed_e cause);

@@ -223,13 +223,62 @@ module ita_parse_stage #(
   localparam int unsigned MAIN_BYTES = ita_parse_fixed_bytes(ita_parse_stage_hdr(STAGE));
   localparam int unsigned ALT_BYTES = ita_parse_fixed_bytes(ALT_HDR);
 
+  // The fixed-part checks of a link ({truncated, too deep}) and, at STAGE_L4, the room from the
+  // header to the datagram's end (ip_end - offset, negative in its top bit) that the L4 length
+  // checks compare with. Each needs the link alone, not the header bytes.
+  localparam int unsigned CHK_W = 2 + CALC_W + 1;
+
+  // A stage reads only the link fields its checks need.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [CHK_W-1:0] link_checks(ita_parse_link_t link);
+    ita_parse_off_t            offset;
+    logic                      alt;
+    logic                      truncated;
+    logic                      too_deep;
+    logic           [CALC_W:0] room;
+    offset    = SINGLE_OFFSET ? CALC_W'(FIRST_OFFSET) : link.hdr_offset;
+    alt       = (link.hdr_type == ALT_HDR);
+    truncated = 1'b0;
+    too_deep  = 1'b0;
+    room      = '0;
+    if (FIXED_CHECKS) begin
+      truncated = alt ? ita_parse_beyond(offset, ALT_BYTES, CALC_W'(link.frame_len)) :
+          ita_parse_beyond(offset, MAIN_BYTES, CALC_W'(link.frame_len));
+      too_deep = alt ? ita_parse_beyond(offset, ALT_BYTES, CALC_W'(PARSE_DEPTH_BYTES)) :
+          ita_parse_beyond(offset, MAIN_BYTES, CALC_W'(PARSE_DEPTH_BYTES));
+    end
+    if (STAGE == STAGE_L4) begin
+      room = {1'b0, link.ip_end} - {1'b0, offset};
+    end
+    return {truncated, too_deep, room};
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   for (genvar pkt = 0; pkt < SLOT_PKTS; pkt++) begin : g_pkt
-    ita_parse_link_t   dec_in;
-    ita_parse_link_t   dec_link;
-    ita_parse_result_t dec_fields;
-    logic              own_type;
-    logic              truncated;
-    logic              too_deep;
+    ita_parse_link_t               dec_in;
+    ita_parse_link_t               dec_link;
+    ita_parse_result_t             dec_fields;
+    logic                          own_type;
+    logic                          truncated;
+    logic                          too_deep;
+    logic              [CHK_W-1:0] dec_checks;  // link_checks of the decoders' link
+
+    // A stage with a register before its decoders computes the link checks from its input
+    // link, beside the extractors, and registers them with the header bytes: its decoder
+    // cycle (at STAGE_L4 the parser's last, which ends at the output port) starts from them.
+    if (EXTRACT_REG) begin : g_checks_reg
+      ita_parse_opt_reg #(
+          .WIDTH(CHK_W),
+          .REG  (1'b1)
+      ) u_checks_reg (
+          .i_clk    (i_clk),
+          .i_advance(i_advance),
+          .i_data   (link_checks(ext_link[pkt])),
+          .o_data   (dec_checks)
+      );
+    end else begin : g_checks_wire
+      assign dec_checks = link_checks(link_in[pkt]);
+    end
 
     always_comb begin
       dec_in = link_in[pkt];
@@ -249,12 +298,13 @@ module ita_parse_stage #(
       /* verilator lint_off UNUSEDSIGNAL */
       logic unused_dec;
       /* verilator lint_on UNUSEDSIGNAL */
-      assign dec_link   = '0;
+      assign dec_link = '0;
       assign dec_fields = '0;
-      assign own_type   = 1'b0;
-      assign truncated  = 1'b0;
-      assign too_deep   = 1'b0;
-      assign unused_dec = ^{dec_in, dec_link, dec_fields, own_type, truncated, too_deep};
+      assign own_type = 1'b0;
+      assign truncated = 1'b0;
+      assign too_deep = 1'b0;
+      assign unused_dec = ^{dec_in, dec_link, dec_fields, own_type, truncated, too_deep,
+                            dec_checks};
     end else if (STAGE == STAGE_ETH) begin : g_eth
       ita_parse_eth #(
           .STAGE(STAGE)
@@ -310,6 +360,7 @@ module ita_parse_stage #(
           .STAGE(STAGE)
       ) u_decode (
           .i_link  (dec_in),
+          .i_room  (dec_checks[CALC_W:0]),
           .i_hdr   (dec_bytes[pkt]),
           .i_fields(fields_in[pkt]),
           .o_link  (dec_link),
@@ -321,22 +372,10 @@ module ita_parse_stage #(
     // malformed), then within the parse depth (else the chain ends there, not malformed). The
     // decoder's result is used only when both pass.
     if ((pkt == PKT_A) || B_DECODER) begin : g_checks
-      logic alt_type;  // the link announces the stage's other header type
-
       always_comb begin
-        own_type = ita_parse_stage_has(STAGE, link_in[pkt].hdr_type);
-        alt_type = (link_in[pkt].hdr_type == ALT_HDR);
-        if (FIXED_CHECKS) begin
-          truncated = alt_type ?
-              ita_parse_beyond(dec_in.hdr_offset, ALT_BYTES, CALC_W'(link_in[pkt].frame_len)) :
-              ita_parse_beyond(dec_in.hdr_offset, MAIN_BYTES, CALC_W'(link_in[pkt].frame_len));
-          too_deep = alt_type ?
-              ita_parse_beyond(dec_in.hdr_offset, ALT_BYTES, CALC_W'(PARSE_DEPTH_BYTES)) :
-              ita_parse_beyond(dec_in.hdr_offset, MAIN_BYTES, CALC_W'(PARSE_DEPTH_BYTES));
-        end else begin
-          truncated = 1'b0;
-          too_deep  = 1'b0;
-        end
+        own_type        = ita_parse_stage_has(STAGE, link_in[pkt].hdr_type);
+        truncated       = dec_checks[CHK_W-1];
+        too_deep        = dec_checks[CHK_W-2];
         link_out[pkt]   = own_type ? dec_link : link_in[pkt];
         fields_out[pkt] = own_type ? dec_fields : fields_in[pkt];
         // A header that fails the checks ends the chain: only the type changes, so the next
@@ -370,6 +409,11 @@ module ita_parse_stage #(
     slot_nxt.link_a   = link_out[PKT_A];
     slot_nxt.link_b   = link_out[PKT_B];
     slot_nxt.fields_a = fields_out[PKT_A];
+    // The last stage's fields go to the result queue and out of the parser: the fields it does
+    // not write come from its input (a register), not through the decode select.
+    if (STAGE == STAGE_L4) begin
+      slot_nxt.fields_a = ita_parse_l4_fields(fields_in[PKT_A], fields_out[PKT_A]);
+    end
   end
 
   // ------------------------------------------------------------------------------------------
@@ -434,6 +478,26 @@ module ita_parse_stage #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_slot.link_a.valid |-> (i_slot.link_b.sop == i_slot.link_b.valid))
   else $error("%m: link_b sop and valid disagree in a slot with a packet");
+
+  // The registered link checks are those of the registered link.
+  if (EXTRACT_REG) begin : g_checks_reg_checks
+    for (genvar pkt = 0; pkt < SLOT_PKTS; pkt++) begin : g_pkt_check
+      a_checks_reg :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        link_in[pkt].valid |-> (g_pkt[pkt].dec_checks == link_checks(
+          link_in[pkt]
+      )))
+      else $error("%m: registered link checks disagree with the registered link");
+    end
+  end
+
+  // The last stage writes no field but those that ita_parse_l4_fields takes from its result.
+  if (STAGE == STAGE_L4) begin : g_l4_field_checks
+    a_l4_fields :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      link_in[PKT_A].valid |-> (slot_nxt.fields_a == fields_out[PKT_A]))
+    else $error("%m: the last stage changed a field outside its own");
+  end
 
   // The chain only moves forward: a stage never announces a header of an earlier stage.
   a_forward :
