@@ -244,6 +244,64 @@ the checks need, and the C++ of each testbench's parameter set. No further cut t
 check is made in this release; at these rates a two-core machine would need about 9,800 s (163
 minutes), over the 120-minute limit.
 
+Timing between units
+--------------------
+
+A unit timed alone (``make synth UNIT=<module>``, ``syn/ita_unit.sdc``) has 30 % of the core
+period, 480 ps, as input and output delay on every data port: it may spend up to 1,120 ps from a
+register to an output, and its receiver up to 1,120 ps from that input to a register. A path
+through two units can so need 2,240 ps, and no unit run sees it; only the whole top
+(``make synth CONFIG=<cfg>``, "Sign-off: synthesis") times it. Rule for every interface between
+units in the core clock:
+
+* A unit output comes from a register, directly or through a small multiplexer (a 2:1 or 4:1
+  select, a valid qualifier): about 300 ps after the clock edge at most at the slow corner,
+  which leaves the receiver about 1,100 ps to its first register.
+* An output with more logic than that after its last register is named in the producing unit's
+  chapter and in the table below, with its arrival in the producer's synthesis (``make synth
+  UNIT=<module>``: the output delay of 1,120 ps less the slack of its worst field). Every
+  receiver's chapter states the depth of its own logic from that input to its first register
+  (its synthesis: 1,120 ps less the slack of the worst path from that input), and the sum of
+  the two stays within the period less the design margin of 160 ps (1,440 ps; setup time
+  included). A change on either side is timed against the other's figure.
+
+Named outputs (the figures of the chapters named; Lab-min and Edge-switch):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 30 16 36
+
+   * - Output
+     - Logic after the last register
+     - Arrival (producer)
+     - Receivers: logic to their first register, depth
+   * - ``ita_parser`` ``o_result``: the fields ``STAGE_L4`` writes (``presence`` bits TCP and
+       UDP, their ``hdr_offset`` entries, ``payload_offset``, ``l4_src_port``,
+       ``l4_dst_port``, ``tcp_flags``, ``malformed``, ``malformed_cause``,
+       ``depth_exceeded``)
+     - ``STAGE_L4``'s decoders (header checks against the registered link checks, field
+       selects) and the result queue's 2:1 fall-through select (:doc:`units/header_parser`,
+       "Timing")
+     - Lab-min 634.8 ps (``make synth UNIT=ita_parser CONFIG=lab_min``; the L4 ports);
+       Edge-switch not timed alone on this tree (870 to 878 ps before the change, from the
+       previous design's netlist)
+     - the action resolver's cycle A (rule chain, IPv4 options check into the route context
+       and the route request's valid; :doc:`units/action_resolver`, "Pipeline"): 563.3 ps at most
+       (Edge-switch), 1,198 ps in all with Lab-min's arrival;
+       the ACL's cycle A (key, L4 port range checkers, chunk addresses or the key register;
+       :doc:`units/acl`, "Timing"): 592.9 ps (Lab-min) and 578.5 ps (Edge-switch), 1,228 ps in
+       all in Lab-min; the observability unit registers the result
+       first (capture match, tracer)
+
+Every other field of ``o_result`` leaves ``STAGE_L4``'s register through the queue's 2:1
+select alone (Lab-min at most 340.2 ps; Edge-switch not timed alone on this tree), and the resolver's deepest
+logic from them, the routing checks from ``src_port`` into the route request's valid (879.0 ps
+in Edge-switch), makes at most about 1,220 ps. Before that rule the whole record passed ``STAGE_L4``'s decode
+select (about 800 ps in both configurations), and the resolver's routing checks from
+``src_port`` (the router-MAC select and compare into the route request's valid, about 870 ps
+in ``make synth UNIT=ita_action_resolver CONFIG=edge_switch``) made a path of about 1,670 ps
+through the two units.
+
 Sign-off: synthesis
 -------------------
 
@@ -268,35 +326,57 @@ of the whole block in this release (run time on the shared, loaded machine, ``NU
      - Failing endpoints
      - Worst path
      - Run time
-   * - ``CONFIG=lab_min``
-     - 621,432
-     - 144,773.4 µm²
-     - +103.0 ps (core clock); port clocks +800.5 ps, CPU clock +801.4 ps, control clock
-       +1,343.0 ps
+   * - ``CONFIG=lab_min``, the tree before "Timing between units" (the parser's whole record
+       behind its last stage's decode select)
+     - 787,045
+     - 221,984.0 µm²
+     - -43.2 ps (core clock, total -47.1 ps); port clocks +1,026.9 ps, CPU clock +1,137.2 ps,
+       control clock +3,096.8 ps, crossings +789.8 ps
+     - 2 (``u_action_resolver``)
+     - ``STAGE_L4``'s register (``u_parser/g_stage[8].u_stage/g_extract_reg``) through the
+       stage's decode select and the result queue's fall-through out of the parser at 778 ps,
+       then the resolver's routing checks (router-MAC select and compare) into the route
+       context (``u_action_resolver/ctx_r[25]``) at 1,623.8 ps; next the route request's valid
+       (-3.8 ps). Below the margin: the resolver's context and exact-match request valid from
+       the same start (+16.6 to +55.9 ps), the ACL's key register from the L4 ports through its
+       range checkers (``u_acl/u_match/p1_key_r[165]``, +124.3 ps), and inside the egress
+       dispatcher the packet editor's ``e1_rec_r`` into ``e2_r`` (+127.4 ps)
+     - 65 min (synthesis 61, timing 4)
+   * - Lab-min, this tree: not run as ``make synth CONFIG=lab_min``; estimate: the netlist of
+       the row above with its parser replaced by the netlist of ``make synth UNIT=ita_parser
+       CONFIG=lab_min`` of this tree (the same flow and settings; the hierarchical netlist keeps
+       the parser a module of its own), timed by ``syn/sta_synth.tcl`` with
+       ``syn/ita_switch_top.sdc``
+     - 788,968
+     - 222,197.0 µm²
+     - +127.4 ps (core clock); the other clocks as above
      - 0
-     - parser: a slot register of stage 0 through the unregistered stage 1 into a slot
-       register of stage 2 (``u_parser/g_stage[0].u_stage/o_slot[813]`` to
-       ``u_parser/g_stage[2].u_stage/o_slot[584]``)
-     - 27 min (synthesis 24, timing 3)
-   * - ``CONFIG=edge_switch``
-     - 1,404,367
-     - 1,089,210.8 µm²
-     - +98.9 ps (core clock); no negative slack in any clock (worst and total negative slack 0
-       in the core, port, CPU and control clocks)
-     - 0
-     - parser: a slot register of stage 2 into a slot register of stage 4
-       (``u_parser.g_stage[2].u_stage/o_slot[812]`` to ``u_parser.g_stage[4].u_stage/o_slot[390]``)
-     - about 54 min (synthesis 46), on the final RTL of this release
+     - inside the egress dispatcher: the packet editor's ``e1_rec_r[36]`` into ``e2_r[104]``
+       (``u_egress_dispatcher/u_editor``; ``rtl/egress``, not changed here); the report's 20 worst core-clock paths are all of it (to +167.1 ps), no path
+       between units among them
+     - timing only, 5 min
+   * - ``CONFIG=edge_switch``, this tree
+     - not finished
+     - --
+     - --
+     - --
+     - --
+     - the first run was stopped by the machine's out-of-memory killer after 35 minutes of
+       synthesis (in its technology mapping; the machine shared with a layout of about 15 GB
+       and other jobs); the second did not finish before this chapter was written
 
-Units of Edge-switch by cells: buffer manager 235,247 (the largest area, 412,045.6 µm²),
-egress dispatcher 221,819, observability unit 190,092, queue manager 184,226, ingress
-aggregator 172,290, parser 140,008, prefix-match engine 104,933, exact-match engine 95,044,
-action resolver 30,197, control unit 19,461, multicast replicator 8,152.
+The older rows (Lab-min 621,432 cells, +103.0 ps; Edge-switch 1,404,367 cells, +98.9 ps) were
+run on the previous release's tree, before the ACL and the later timing changes; a run of this
+release before the parser's last timing change and the ACL's direct compare gave Lab-min
+837,173 cells and -156.9 ps (45 failing endpoints: ``u_acl`` 40, ``u_action_resolver`` 5),
+the worst path from ``STAGE_L4``'s extractor through its decode and the queue out of the
+parser at about 1,176 ps, into the ACL's range checkers and chunk-memory request register at
+1,748 ps.
 
-Units of Lab-min by cells (its run in the table): observability unit 120,777, parser 93,692, egress
-dispatcher 78,935, prefix-match engine 78,845 (the largest area, 38,645.5 µm²), ingress
-aggregator 60,493, exact-match engine 53,821, queue manager 46,074, buffer manager 41,890,
-action resolver 20,339, control unit 16,552, multicast replicator 7,118.
+Units of Lab-min by cells (the first row): observability unit 134,131, prefix-match engine
+132,067 (the largest area, 97,807.3 µm²), egress dispatcher 90,340, parser 77,046, ingress
+aggregator 63,115, exact-match engine 57,135, action resolver 50,384, queue manager 49,955,
+ternary ACL 45,939, buffer manager 45,844, control unit 33,018, multicast replicator 7,356.
 
 Sign-off: place and route
 -------------------------

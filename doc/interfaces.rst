@@ -181,7 +181,11 @@ packet, in bus order, at most one per cycle. The result's latency from the packe
 parse word (the word holding its byte ``min(frame_len, 128) - 1``) is constant for a given
 stage-register mask (stalls excepted), whatever headers are present; the parser never holds a
 word. ``i_result_ready`` low stalls the parser, which in
-turn stalls the bus.
+turn stalls the bus. Timing: the fields that the parser's last stage writes (L4 ports, TCP flags,
+the TCP and UDP presence bits and offsets, ``payload_offset``, ``malformed``,
+``malformed_cause``, ``depth_exceeded``) leave it after that stage's decode, a named output of
+:doc:`integration`, "Timing between units", which its receivers budget for; every other field
+comes from a register through a 2:1 select.
 
 Exact-match lookup (action resolver to exact-match engine)
 ----------------------------------------------------------

@@ -379,6 +379,19 @@ the captured rule (``cap_hi_value_r``). The match stage has 2,533 cells more tha
 run above (81,393) with the same chunk logic, moved into the generate branch; the difference
 was not analysed.
 
+Inputs from the parser. The parse result's fields that ``STAGE_L4`` writes (L4 ports, TCP
+flags, the TCP and UDP presence bits, ``malformed``) leave the parser after its L4 decode, the
+other fields from a register through a 2:1 select (:doc:`../integration`, "Timing between
+units"). Cycle A budgets for them: its deepest logic from the parse result is the L4 port range
+checkers into the key register (Lab-min, ``p1_key_r``) or the chunk-memory request registers
+(Edge-switch, ``req_addr_r``), 592.9 ps in Lab-min and 578.5 ps in Edge-switch (1,120 ps less
+the slack from ``i_parse.l4_dst_port`` in the two runs of ``make synth UNIT=ita_acl`` on the
+direct-compare tree above, read from their netlists with OpenROAD's timer, outside the make
+target); from the presence bits, flags and every other field 226 ps or less into the same
+registers, and from the inject bits 690 ps into the update port's captured rule (Edge-switch,
+``cap_hi_value_r``, through the lookup condition and the grant). With the parser's arrival of
+its L4 fields (header parser chapter, "Timing") the sum stays within 1,440 ps.
+
 Lab-min size
 ------------
 

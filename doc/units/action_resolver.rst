@@ -141,6 +141,21 @@ response comes from the exact-match engine's stage-4 output register. The same u
 about 100 ps between runs of a changed tree: each change alone gave +238.4 ps (the hold) and
 +164.7 ps (the rule-2 term) in Edge-switch.
 
+Inputs from the parser. The parse result's fields that the parser's last stage writes (the TCP
+and UDP presence bits and offsets, ``payload_offset``, ``malformed``, the L4 ports) leave the
+parser after its L4 decode; every other field comes from a register through a 2:1 select
+(:doc:`../integration`, "Timing between units"). Cycle A budgets for both: from ``make synth
+UNIT=ita_action_resolver CONFIG=edge_switch`` on this chapter's tree (read from its netlist
+with OpenROAD's timer, outside the make target; 1,120 ps less the slack of the worst path from
+each input), the L4 fields' deepest logic is the IPv4 options check of rule 5c (the presence
+bits, the TCP or UDP offset or ``payload_offset`` select, the 8-bit subtract and compare, the
+trap priority) into the route context register: 563.3 ps from ``presence``, 541.6 ps from
+``hdr_offset``, 514.1 ps from ``payload_offset``; ``malformed`` into the route request's valid
+276.6 ps. The other fields' deepest is the routing checks from ``src_port`` (the router-MAC
+select and its 48-bit compare, the port-enable select and the rule chain) into the route
+request's valid, 879.0 ps, and from ``dmac`` 745.7 ps; the flow hash's key register takes the
+L4 ports with 132 ps or less.
+
 Groups, floods and mirrors need no memory read in the resolver: a group is named by the
 destination entry at the bridged merge or by the next-hop entry at the routed merge, the flood
 group and the mirror settings are registers sampled in cycle A, and the multicast replicator

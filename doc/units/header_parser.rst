@@ -173,7 +173,9 @@ Inside a stage the protocol work is done by a decoder module (``ita_parse_eth``,
 ``ita_parse_vlan``, ``ita_parse_mpls``, ``ita_parse_l3``, ``ita_parse_ext``,
 ``ita_parse_l4``). All decoders have the same ports: ``i_link`` (header type, offset and the
 packet's position), ``i_hdr`` (the header's bytes as extracted, ``ita_parse_hdr_t``, 40
-bytes), ``i_fields`` (fields so far), ``o_link`` (next header type and offset), ``o_fields``.
+bytes), ``i_fields`` (fields so far), ``o_link`` (next header type and offset), ``o_fields``;
+``ita_parse_l4`` also takes ``i_room``, the link's room to the datagram's end, which its stage
+computes a cycle earlier ("Register mask and latency").
 Adding a protocol means writing a decoder with these ports and a stage in the chain. A
 decoder reads its header's fields by name, never by byte offset: ``ita_parse_pkg`` has the
 layout of every header's first bytes as a packed structure in wire order
@@ -497,8 +499,18 @@ first and last cycles, which share their cycle with the ports' delays, hold less
   decoders, and also holds the extracted header bytes of both packets; the Ethernet decode
   (ethertype to next header type) runs in the next cycle, with the VLAN pair;
 * bit 7 (``STAGE_EXT1``): the register sits between ``STAGE_L4``'s extractors and its
-  decoders, and also holds the L4 header bytes; the L4 extractors and capture register run in
-  the ``STAGE_EXT1`` cycle, and the L4 cycle holds only the TCP and UDP checks and the fields.
+  decoders, and also holds the L4 header bytes and the L4 link checks (below); the L4
+  extractors, capture register and link checks run in the ``STAGE_EXT1`` cycle, and the L4
+  cycle holds only the TCP and UDP header checks and the fields.
+
+A stage with its register before its decoders (bit 0's ``STAGE_ETH``, bit 7's ``STAGE_L4``)
+also computes its link checks before that register, from its input link, beside the
+extractors: the two fixed-part checks of "Result rules" (within the frame, within the parse
+depth) and, at ``STAGE_L4``, the room ``ip_end - offset`` (13 bits, negative in its top bit)
+that the TCP and UDP length checks compare with. Each needs the link alone; the register
+holds them with the header bytes (assertion: they equal the checks of the registered link),
+so the decoder cycle starts from them. ``STAGE_ETH`` has no fixed-part check (its header has
+one offset, "Timing") and no room.
 
 Either way the register holds the same slot in the same cycle: latency, results and the
 stage interface are those of a register after the stage. A stage with such a register keeps
@@ -571,11 +583,16 @@ c + 4    ``STAGE_EXT0`` (bit 6)                    start decode -> 16:1 select -
                                                    header length -> next offset add
                                                    and depth compare
 c + 5    ``STAGE_EXT1``, ``STAGE_L4``'s            as EXT0 -> L4 start decode ->
-         extractors and capture register (bit 7)   16:1 select -> capture select
-c + 6    ``STAGE_L4``'s decoders,                  TCP and UDP length checks (one
-         ``o_result_valid`` for the packet's last  three-operand add each) -> field
-         slot (fall-through), or the result queue  selects -> 2:1 fall-through
-         entry write                               select -> the resolver's cycle A
+         extractors, capture register and link     16:1 select -> capture select;
+         checks (bit 7)                            beside it the L4 fixed-part checks
+                                                   and the room subtract
+c + 6    ``STAGE_L4``'s decoders,                  TCP and UDP header checks (data
+         ``o_result_valid`` for the packet's last  offset and length, each compared
+         slot (fall-through), or the result queue  with the registered room) -> L4
+         entry write                               field selects -> 2:1 fall-through
+                                                   select -> the receivers' cycle A;
+                                                   every other field: register -> 2:1
+                                                   select
 =======  ========================================  ==================================
 
 The VLAN pair fits one cycle because both tags have a single possible offset (14, 18): their
@@ -609,10 +626,15 @@ cycle (table above):
   (12 bits) and next byte position (one 6-bit subtract, in 8-byte units); the next stage's
   fixed-part compares. After EXT1 in the same cycle, L4's start decode, 16:1 selects and
   capture select into the register of mask bit 7, which sits before the L4 decoders.
-* L4 and the result queue: from the registered L4 bytes and link, the data-offset and UDP
-  length compares and the length checks against ``ip_end`` (the sign of ``ip_end - offset -
-  length``, one three-operand add), ``payload_offset`` add and saturation, then the field
-  selects and the queue's fall-through select to the output, or the entry write select.
+* L4 and the result queue: from the registered L4 bytes, link and link checks, the
+  data-offset and UDP length compares and the length checks (the header length or UDP length
+  against the registered room ``ip_end - offset``, one compare each), ``payload_offset`` add
+  and saturation, then the field selects of the fields L4 writes and the queue's fall-through
+  select to the output, or the entry write select. The fields L4 does not write leave the
+  stage's register through the queue's 2:1 select alone (``ita_parse_l4_fields``: the
+  decoder is a module of its own in the hierarchical netlist, so the stage's select between
+  the decoder's record and its input is not removed by synthesis and put every field behind
+  the L4 checks). These outputs are named in :doc:`../integration`, "Timing between units".
 * Common to every stage: ``i_advance`` and the register enables fan out to every slot
   register (``CW`` data bits, the slot record and the capture register, about 1,600 flops
   per stage at Edge-switch) and need a buffer tree; ``advance`` is a register, so the tree
@@ -630,8 +652,8 @@ What keeps the chained stages short (each a rule of ``ita_parse_stage`` and the 
   the next header's type; the second MPLS label, always 4 bytes after the first, is so
   extracted by ``STAGE_MPLS1`` from a position that waits for no byte of the first label;
 * the length checks against ``ip_end`` compare with the room ``ip_end - offset``, a subtract
-  of link fields beside the extractor (at L4, whose checks end at the output port, the sign
-  of ``ip_end - offset - length`` instead);
+  of link fields beside the extractor (at L4, whose checks end at the output port, made in the
+  cycle before, with the fixed-part checks, and registered);
 * an extractor decodes the header's start position in the word once into a one-hot select;
   header byte ``i`` at word byte ``p`` takes the start bit of ``p - i``, so no byte adds its
   index to the position before its multiplexer, and whether the byte is in the word follows
@@ -700,21 +722,37 @@ unit's SDC: 30 % of the period as input and output delay; wires and placement no
      - 81,697
      - -91.7 ps
      - the same output path; the input path +145.0 ps; the checksum's 30-word add +142.1 ps
-   * - This design (the registers of mask bits 0 and 7 before ``STAGE_ETH``'s decoders and
-       after ``STAGE_L4``'s extractors, one-hot extractor starts, the L4 length checks by one
-       three-operand add, the checksum in two halves), Edge-switch
+   * - The previous design (the registers of mask bits 0 and 7 before ``STAGE_ETH``'s
+       decoders and after ``STAGE_L4``'s extractors, one-hot extractor starts, the L4 length
+       checks by one three-operand add, the checksum in two halves), Edge-switch
      - 163,325
      - +173.2 ps
      - ``STAGE_MPLS1``'s register through ``STAGE_L3``'s extractor and IPv4 decode into its
        register; the next, +193.4 ps, ``STAGE_EXT0``'s register through ``STAGE_EXT1``'s
        extractor and ``STAGE_L4``'s start decode and extractor into L4's capture register;
        all of the report's 20 worst paths run register to register
-   * - This design, Lab-min
+   * - The same, Lab-min
      - 79,940
      - +198.6 ps
      - the register of mask bit 7 (before ``STAGE_L4``'s decoders) through L4's decoders,
        field selects and the result queue's fall-through select to ``o_result`` (30 % of the
-       period as output delay); all of the report's 20 worst paths end at ``o_result``
+       period as output delay); all of the report's 20 worst paths end at ``o_result``. Every
+       field of ``o_result`` passed ``STAGE_L4``'s decode select: the L4 fields left at about
+       920 ps, the others at about 760 ps (Edge-switch 870 and 800 ps)
+   * - This design (``STAGE_L4``'s unwritten fields from its register,
+       ``ita_parse_l4_fields``; the L4 link checks and room registered before its decoders),
+       Edge-switch
+     - not run
+     - --
+     - ``make synth UNIT=ita_parser CONFIG=edge_switch`` not run on this design (the machine's
+       memory was taken by a layout and the whole-top runs)
+   * - This design, Lab-min
+     - 78,969
+     - +208.2 ps
+     - ``STAGE_EXT0``'s register through ``STAGE_EXT1``'s decoder (header length, next offset)
+       and ``STAGE_L4``'s fixed-part checks into their register (``g_checks_reg``); the
+       outputs: the L4 fields at +485.2 ps (634.8 ps after the clock edge), every other field
+       at +779.8 ps or more (340.2 ps at most)
 
 A variant in which every stage writes only its own result fields (the other fields of the
 record put back from the stage input, so that its selects fan out to fewer bits) was timed
@@ -723,18 +761,22 @@ malformed and depth flags); it was not kept.
 
 In Lab-min every stage has one extractor and decoder (two at Edge-switch where a shared word
 can need them) and the result queue two entries. The target of at least +160 ps for the unit
-alone is met in both configurations (``make synth UNIT=ita_parser CONFIG=edge_switch`` and
-``CONFIG=lab_min``, rows "This design"), with the shipped mask ``0x0F5`` and the latency of
-"Register mask and latency" unchanged. The chain's first cycle holds no Ethernet decode (it
+alone is met in Lab-min on this design (``make synth UNIT=ita_parser CONFIG=lab_min``, row
+"This design"; the output arrivals read from its netlist with OpenROAD's timer, outside the make
+target) and was met in both configurations by the previous design (rows "The previous design"
+and "The same, Lab-min"); Edge-switch was not timed alone on this design. The shipped mask
+``0x0F5`` and the latency of "Register mask and latency" are unchanged. The chain's first cycle holds no Ethernet decode (it
 runs in the VLAN cycle) and its last cycle no L4 extractor (they run in the ``STAGE_EXT1``
 cycle), so the two cycles that share their time with the unit's port delays hold less logic
 than the others.
 
-On this RTL (``make test TESTS=...``, seeds of ``dv/tests.list``): every ``ita_parser_tb`` line
+On the previous design (``make test TESTS=...``, seeds of ``dv/tests.list``): every ``ita_parser_tb`` line
 (Edge-switch, Lab-min, ``perf`` and the masks ``0x000``, ``0x0FC``, ``0x1FF`` in both) and
 ``parser_corpus_check`` pass; at the top level in Edge-switch ``line_rate`` passes (0 drops of
 20,000) and ``idle_latency`` measures ``parse_latency_full_stack_cycles`` 7 (limit 10) and stays
-within its known-fail bounds.
+within its known-fail bounds. On this design: every ``ita_parser_tb`` line above (seeds of
+``dv/tests.list``) and ``parser_corpus_check`` pass, and ``make lint`` passes; no top-level test
+was run on it (the machine's memory was taken by a layout and the whole-top syntheses).
 
 IPv4 header checksum
 --------------------
