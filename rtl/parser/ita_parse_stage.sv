@@ -230,27 +230,35 @@ module ita_parse_stage #(
 
   // A stage reads only the link fields its checks need.
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic [CHK_W-1:0] link_checks(ita_parse_link_t link);
-    ita_parse_off_t            offset;
-    logic                      alt;
-    logic                      truncated;
-    logic                      too_deep;
-    logic           [CALC_W:0] room;
+  function automatic logic [1:0] fixed_checks(ita_parse_link_t link);
+    ita_parse_off_t offset;
+    logic           alt;
+    logic           truncated;
+    logic           too_deep;
     offset    = SINGLE_OFFSET ? CALC_W'(FIRST_OFFSET) : link.hdr_offset;
     alt       = (link.hdr_type == ALT_HDR);
     truncated = 1'b0;
     too_deep  = 1'b0;
-    room      = '0;
     if (FIXED_CHECKS) begin
       truncated = alt ? ita_parse_beyond(offset, ALT_BYTES, CALC_W'(link.frame_len)) :
           ita_parse_beyond(offset, MAIN_BYTES, CALC_W'(link.frame_len));
       too_deep = alt ? ita_parse_beyond(offset, ALT_BYTES, CALC_W'(PARSE_DEPTH_BYTES)) :
           ita_parse_beyond(offset, MAIN_BYTES, CALC_W'(PARSE_DEPTH_BYTES));
     end
+    return {truncated, too_deep};
+  endfunction
+
+  function automatic logic [CALC_W:0] link_room(ita_parse_link_t link);
+    logic [CALC_W:0] room;
+    room = '0;
     if (STAGE == STAGE_L4) begin
-      room = {1'b0, link.ip_end} - {1'b0, offset};
+      room = {1'b0, link.ip_end} - {1'b0, link.hdr_offset};
     end
-    return {truncated, too_deep, room};
+    return room;
+  endfunction
+
+  function automatic logic [CHK_W-1:0] link_checks(ita_parse_link_t link);
+    return {fixed_checks(link), link_room(link)};
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -263,19 +271,23 @@ module ita_parse_stage #(
     logic                          too_deep;
     logic              [CHK_W-1:0] dec_checks;  // link_checks of the decoders' link
 
-    // A stage with a register before its decoders computes the link checks from its input
-    // link, beside the extractors, and registers them with the header bytes: its decoder
-    // cycle (at STAGE_L4 the parser's last, which ends at the output port) starts from them.
+    // The fixed-part checks come from the decoders' link. A stage with a register before its
+    // decoders computes the room from its input link, beside the extractors, and registers it
+    // with the header bytes, so that the L4 length checks of the parser's last cycle, which
+    // ends at the output port, start from it; the fixed-part checks stay after the register,
+    // where the offset is a register (before it, they would follow EXT1's offset add).
     if (EXTRACT_REG) begin : g_checks_reg
+      logic [CALC_W:0] room_r;
       ita_parse_opt_reg #(
-          .WIDTH(CHK_W),
+          .WIDTH(CALC_W + 1),
           .REG  (1'b1)
-      ) u_checks_reg (
+      ) u_room_reg (
           .i_clk    (i_clk),
           .i_advance(i_advance),
-          .i_data   (link_checks(ext_link[pkt])),
-          .o_data   (dec_checks)
+          .i_data   (link_room(ext_link[pkt])),
+          .o_data   (room_r)
       );
+      assign dec_checks = {fixed_checks(link_in[pkt]), room_r};
     end else begin : g_checks_wire
       assign dec_checks = link_checks(link_in[pkt]);
     end
@@ -479,7 +491,7 @@ module ita_parse_stage #(
     i_slot.link_a.valid |-> (i_slot.link_b.sop == i_slot.link_b.valid))
   else $error("%m: link_b sop and valid disagree in a slot with a packet");
 
-  // The registered link checks are those of the registered link.
+  // The registered room is that of the registered link.
   if (EXTRACT_REG) begin : g_checks_reg_checks
     for (genvar pkt = 0; pkt < SLOT_PKTS; pkt++) begin : g_pkt_check
       a_checks_reg :
@@ -487,7 +499,7 @@ module ita_parse_stage #(
         link_in[pkt].valid |-> (g_pkt[pkt].dec_checks == link_checks(
           link_in[pkt]
       )))
-      else $error("%m: registered link checks disagree with the registered link");
+      else $error("%m: registered room disagrees with the registered link");
     end
   end
 
