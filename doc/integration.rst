@@ -282,21 +282,20 @@ Named outputs (the figures of the chapters named; Lab-min and Edge-switch):
      - ``STAGE_L4``'s decoders (header checks against the registered link checks, field
        selects) and the result queue's 2:1 fall-through select (:doc:`units/header_parser`,
        "Timing")
-     - Lab-min 634.8 ps (``make synth UNIT=ita_parser CONFIG=lab_min``; the L4 ports);
-       Edge-switch not timed alone on this tree (870 to 878 ps before the change, from the
-       previous design's netlist)
+     - Lab-min 721.1 ps, Edge-switch 736.8 ps (``make synth UNIT=ita_parser``; 870 to 920 ps
+       in the previous design)
      - the action resolver's cycle A (rule chain, IPv4 options check into the route context
        and the route request's valid; :doc:`units/action_resolver`, "Pipeline"): 563.3 ps at most
-       (Edge-switch), 1,198 ps in all with Lab-min's arrival;
+       (Edge-switch), 1,300 ps in all;
        the ACL's cycle A (key, L4 port range checkers, chunk addresses or the key register;
-       :doc:`units/acl`, "Timing"): 592.9 ps (Lab-min) and 578.5 ps (Edge-switch), 1,228 ps in
-       all in Lab-min; the observability unit registers the result
+       :doc:`units/acl`, "Timing"): 592.9 ps (Lab-min) and 578.5 ps (Edge-switch), 1,314 and
+       1,315 ps in all; the observability unit registers the result
        first (capture match, tracer)
 
 Every other field of ``o_result`` leaves ``STAGE_L4``'s register through the queue's 2:1
-select alone (Lab-min at most 340.2 ps; Edge-switch not timed alone on this tree), and the resolver's deepest
-logic from them, the routing checks from ``src_port`` into the route request's valid (879.0 ps
-in Edge-switch), makes at most about 1,220 ps. Before that rule the whole record passed ``STAGE_L4``'s decode
+select alone (at most 340.2 ps in Lab-min, 405.4 ps in Edge-switch), and the resolver's deepest logic from
+them, the routing checks from ``src_port`` into the route request's valid (879.0 ps in
+Edge-switch), makes at most 1,284 ps. Before that rule the whole record passed ``STAGE_L4``'s decode
 select (about 800 ps in both configurations), and the resolver's routing checks from
 ``src_port`` (the router-MAC select and compare into the route request's valid, about 870 ps
 in ``make synth UNIT=ita_action_resolver CONFIG=edge_switch``) made a path of about 1,670 ps
@@ -342,11 +341,12 @@ of the whole block in this release (run time on the shared, loaded machine, ``NU
        range checkers (``u_acl/u_match/p1_key_r[165]``, +124.3 ps), and inside the egress
        dispatcher the packet editor's ``e1_rec_r`` into ``e2_r`` (+127.4 ps)
      - 65 min (synthesis 61, timing 4)
-   * - Lab-min, this tree: not run as ``make synth CONFIG=lab_min``; estimate: the netlist of
-       the row above with its parser replaced by the netlist of ``make synth UNIT=ita_parser
-       CONFIG=lab_min`` of this tree (the same flow and settings; the hierarchical netlist keeps
-       the parser a module of its own), timed by ``syn/sta_synth.tcl`` with
-       ``syn/ita_switch_top.sdc``
+   * - Lab-min with this change's parser: not run as ``make synth CONFIG=lab_min``; estimate:
+       the netlist of the row above with its parser replaced by the netlist of ``make synth
+       UNIT=ita_parser CONFIG=lab_min`` of the change's first form (the fixed-part checks also
+       registered; its L4 fields at 634.8 ps, the final form's at 721.1 ps), with the same flow
+       and settings (the hierarchical netlist keeps the parser a module of its own), timed by
+       ``syn/sta_synth.tcl`` with ``syn/ita_switch_top.sdc``
      - 788,968
      - 222,197.0 µm²
      - +127.4 ps (core clock); the other clocks as above
@@ -361,9 +361,10 @@ of the whole block in this release (run time on the shared, loaded machine, ``NU
      - --
      - --
      - --
-     - the first run was stopped by the machine's out-of-memory killer after 35 minutes of
-       synthesis (in its technology mapping; the machine shared with a layout of about 15 GB
-       and other jobs); the second did not finish before this chapter was written
+     - on the tree with this change's first form: the first run was stopped by the machine's
+       out-of-memory killer after 35 minutes of synthesis (in its technology mapping; the
+       machine shared with a layout of about 15 GB and other jobs), the second was stopped
+       after 41 minutes, still in synthesis, for lack of time
 
 The older rows (Lab-min 621,432 cells, +103.0 ps; Edge-switch 1,404,367 cells, +98.9 ps) were
 run on the previous release's tree, before the ACL and the later timing changes; a run of this

@@ -1192,14 +1192,14 @@ configurations) and ``random_unicast`` (Lab-min, seeds 1 and 2) were run again a
 the suite was not run.
 
 The parser's last-cycle timing change (header parser chapter, "Register mask and latency" and
-"Timing": ``STAGE_L4``'s unwritten fields from its register, the L4 link checks registered
-before its decoders) changes no result, latency or handshake; the tests above check it. Its two
+"Timing": ``STAGE_L4``'s unwritten fields from its register, the L4 room registered before
+its decoders) changes no result, latency or handshake; the tests above check it. Its two
 new assertions in ``ita_parse_stage`` were each seen failing first on a fault planted in a copy
 of the tree, with the unit testbench: ``a_l4_fields`` (the last stage changes no field but its
 own) with the TCP decoder also clearing ``ip_ttl`` (``ita_parser_tb.lab``, seeds 1 and 2: both runs
-stopped by the assertion); ``a_checks_reg`` (the registered link checks equal those of
-the registered link) with the checks' register loading in every cycle instead of with the
-chain's ``advance`` (``ita_parser_tb.edge`` and ``.lab``, seeds 1 and 2: all four runs stopped by
+stopped by the assertion); ``a_checks_reg`` (the registered room equals that of the
+registered link; first written for the room and the fixed-part checks together) with the
+register loading in every cycle instead of with the chain's ``advance`` (``ita_parser_tb.edge`` and ``.lab``, seeds 1 and 2: all four runs stopped by
 the assertion). On the tree of the change: every ``ita_parser_tb`` line (seeds of
 ``dv/tests.list``: ``edge`` and ``lab`` seeds 1 and 2, ``perf``, the six mask variants) and
 ``parser_corpus_check`` pass; no top-level test was run on it.

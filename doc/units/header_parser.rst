@@ -499,18 +499,17 @@ first and last cycles, which share their cycle with the ports' delays, hold less
   decoders, and also holds the extracted header bytes of both packets; the Ethernet decode
   (ethertype to next header type) runs in the next cycle, with the VLAN pair;
 * bit 7 (``STAGE_EXT1``): the register sits between ``STAGE_L4``'s extractors and its
-  decoders, and also holds the L4 header bytes and the L4 link checks (below); the L4
-  extractors, capture register and link checks run in the ``STAGE_EXT1`` cycle, and the L4
-  cycle holds only the TCP and UDP header checks and the fields.
+  decoders, and also holds the L4 header bytes and the L4 room (below); the L4 extractors,
+  capture register and room subtract run in the ``STAGE_EXT1`` cycle, and the L4 cycle holds
+  only the fixed-part checks, the TCP and UDP header checks and the fields.
 
-A stage with its register before its decoders (bit 0's ``STAGE_ETH``, bit 7's ``STAGE_L4``)
-also computes its link checks before that register, from its input link, beside the
-extractors: the two fixed-part checks of "Result rules" (within the frame, within the parse
-depth) and, at ``STAGE_L4``, the room ``ip_end - offset`` (13 bits, negative in its top bit)
-that the TCP and UDP length checks compare with. Each needs the link alone; the register
-holds them with the header bytes (assertion: they equal the checks of the registered link),
-so the decoder cycle starts from them. ``STAGE_ETH`` has no fixed-part check (its header has
-one offset, "Timing") and no room.
+``STAGE_L4``, with its register before its decoders, also computes before that register, from
+its input link and beside the extractors, the room ``ip_end - offset`` (13 bits, negative in
+its top bit) that the TCP and UDP length checks compare with; the register holds it with the
+header bytes (assertion: it equals the room of the registered link), so the length checks of
+the last cycle need one compare each and no add. The fixed-part checks stay after the register:
+before it they would follow ``STAGE_EXT1``'s next-offset add in the same cycle (timed so, they
+left +112.7 ps in Edge-switch, "Timing").
 
 Either way the register holds the same slot in the same cycle: latency, results and the
 stage interface are those of a register after the stage. A stage with such a register keeps
@@ -583,13 +582,13 @@ c + 4    ``STAGE_EXT0`` (bit 6)                    start decode -> 16:1 select -
                                                    header length -> next offset add
                                                    and depth compare
 c + 5    ``STAGE_EXT1``, ``STAGE_L4``'s            as EXT0 -> L4 start decode ->
-         extractors, capture register and link     16:1 select -> capture select;
-         checks (bit 7)                            beside it the L4 fixed-part checks
-                                                   and the room subtract
-c + 6    ``STAGE_L4``'s decoders,                  TCP and UDP header checks (data
-         ``o_result_valid`` for the packet's last  offset and length, each compared
-         slot (fall-through), or the result queue  with the registered room) -> L4
-         entry write                               field selects -> 2:1 fall-through
+         extractors, capture register and room     16:1 select -> capture select;
+         subtract (bit 7)                          beside it the room subtract
+c + 6    ``STAGE_L4``'s decoders,                  fixed-part checks; TCP and UDP
+         ``o_result_valid`` for the packet's last  header checks (data offset and
+         slot (fall-through), or the result queue  length, each compared with the
+         entry write                               registered room) -> L4 field
+                                                   selects -> 2:1 fall-through
                                                    select -> the receivers' cycle A;
                                                    every other field: register -> 2:1
                                                    select
@@ -626,9 +625,9 @@ cycle (table above):
   (12 bits) and next byte position (one 6-bit subtract, in 8-byte units); the next stage's
   fixed-part compares. After EXT1 in the same cycle, L4's start decode, 16:1 selects and
   capture select into the register of mask bit 7, which sits before the L4 decoders.
-* L4 and the result queue: from the registered L4 bytes, link and link checks, the
-  data-offset and UDP length compares and the length checks (the header length or UDP length
-  against the registered room ``ip_end - offset``, one compare each), ``payload_offset`` add
+* L4 and the result queue: from the registered L4 bytes, link and room, the fixed-part
+  checks, the data-offset and UDP length compares and the length checks (the header length or
+  UDP length against the registered room ``ip_end - offset``, one compare each), ``payload_offset`` add
   and saturation, then the field selects of the fields L4 writes and the queue's fall-through
   select to the output, or the entry write select. The fields L4 does not write leave the
   stage's register through the queue's 2:1 select alone (``ita_parse_l4_fields``: the
@@ -653,7 +652,7 @@ What keeps the chained stages short (each a rule of ``ita_parse_stage`` and the 
   extracted by ``STAGE_MPLS1`` from a position that waits for no byte of the first label;
 * the length checks against ``ip_end`` compare with the room ``ip_end - offset``, a subtract
   of link fields beside the extractor (at L4, whose checks end at the output port, made in the
-  cycle before, with the fixed-part checks, and registered);
+  cycle before and registered);
 * an extractor decodes the header's start position in the word once into a one-hot select;
   header byte ``i`` at word byte ``p`` takes the start bit of ``p - i``, so no byte adds its
   index to the position before its multiplexer, and whether the byte is in the word follows
@@ -740,19 +739,22 @@ unit's SDC: 30 % of the period as input and output delay; wires and placement no
        field of ``o_result`` passed ``STAGE_L4``'s decode select: the L4 fields left at about
        920 ps, the others at about 760 ps (Edge-switch 870 and 800 ps)
    * - This design (``STAGE_L4``'s unwritten fields from its register,
-       ``ita_parse_l4_fields``; the L4 link checks and room registered before its decoders),
-       Edge-switch
-     - not run
-     - --
-     - ``make synth UNIT=ita_parser CONFIG=edge_switch`` not run on this design (the machine's
-       memory was taken by a layout and the whole-top runs)
+       ``ita_parse_l4_fields``; the L4 room registered before its decoders, the fixed-part
+       checks after it), Edge-switch
+     - 160,696
+     - +130.8 ps
+     - ``STAGE_EXT0``'s register through ``STAGE_EXT1``'s decoder and ``STAGE_L4``'s start
+       decode and extractor into L4's capture register (+193.4 ps in the previous design: the
+       room subtract hangs on the same L4 offset); the outputs: the L4 fields at +383.2 ps
+       (736.8 ps after the clock edge), every other field at +714.6 ps or more (405.4 ps at
+       most). With the fixed-part checks also registered before the decoders: +112.7 ps, into
+       that register (not kept)
    * - This design, Lab-min
-     - 78,969
-     - +208.2 ps
-     - ``STAGE_EXT0``'s register through ``STAGE_EXT1``'s decoder (header length, next offset)
-       and ``STAGE_L4``'s fixed-part checks into their register (``g_checks_reg``); the
-       outputs: the L4 fields at +485.2 ps (634.8 ps after the clock edge), every other field
-       at +779.8 ps or more (340.2 ps at most)
+     - 79,189
+     - +269.9 ps
+     - ``STAGE_MPLS1``'s register through ``STAGE_L3`` into its register; the outputs: the L4
+       fields at +398.9 ps (721.1 ps after the clock edge), every other field at +779.8 ps or
+       more (340.2 ps at most)
 
 A variant in which every stage writes only its own result fields (the other fields of the
 record put back from the stage input, so that its selects fan out to fewer bits) was timed
@@ -762,9 +764,11 @@ malformed and depth flags); it was not kept.
 In Lab-min every stage has one extractor and decoder (two at Edge-switch where a shared word
 can need them) and the result queue two entries. The target of at least +160 ps for the unit
 alone is met in Lab-min on this design (``make synth UNIT=ita_parser CONFIG=lab_min``, row
-"This design"; the output arrivals read from its netlist with OpenROAD's timer, outside the make
-target) and was met in both configurations by the previous design (rows "The previous design"
-and "The same, Lab-min"); Edge-switch was not timed alone on this design. The shipped mask
+"This design"; the output arrivals read from the netlists with OpenROAD's timer, outside the
+make target) and missed in Edge-switch (+130.8 ps, ``CONFIG=edge_switch``: the room subtract
+beside ``STAGE_L4``'s extractor costs the ``STAGE_EXT1`` cycle about 60 ps); the previous design
+met it in both (rows "The previous design" and "The same, Lab-min") with its outputs at 870 to
+920 ps. The shipped mask
 ``0x0F5`` and the latency of "Register mask and latency" are unchanged. The chain's first cycle holds no Ethernet decode (it
 runs in the VLAN cycle) and its last cycle no L4 extractor (they run in the ``STAGE_EXT1``
 cycle), so the two cycles that share their time with the unit's port delays hold less logic
