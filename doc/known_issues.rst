@@ -34,7 +34,9 @@ Missed targets and failing tests
 * ``ita_lpm_tb.edge`` runs ``+short`` in ``make test`` (the full form exceeds 2,400 CPU
   seconds); the clustered sets at Edge-switch run in ``make perf``'s ``PERF`` build only.
 * Timing alone at 625 MHz below the design margin of 160 ps (``make synth UNIT=...``,
-  Edge-switch unless named): buffer manager +152.1 ps with the free-list return (from
+  Edge-switch unless named): header parser +130.8 ps (``STAGE_EXT0``'s register through
+  ``STAGE_EXT1``'s decoder into ``STAGE_L4``'s capture register, beside the L4 room subtract;
+  Lab-min +269.9 ps), buffer manager +152.1 ps with the free-list return (from
   ``i_rd_valid`` through the bank choice into the free list's ``o_zero`` register; Lab-min
   +246.5 ps), egress dispatcher +137.1 ps (the descriptor input through the
   reader's arrival select and read arbitration; its reader ``ita_egress_reader`` +137.9 ps;
@@ -71,9 +73,10 @@ Missed targets and failing tests
   counters) passes on the RTL and fails there on a planted hop-limit fault, but on the netlist
   (837,173 cells, before the ACL's direct compare) ``o_axil_bvalid`` and ``o_axil_bresp[1]``
   turn unknown at core cycle 2,540 during the set-up's table writes and the run does not
-  finish; the unknown's source is not found, and the reset check was not run on this netlist.
-  That synthesis (``make synth CONFIG=lab_min``) had a worst slack of -156.9 ps before
-  placement, in ``u_acl`` (40 endpoints) and ``u_action_resolver`` (5).
+  finish. The unknown's source, the prefix-match update sequencer's walk level without reset,
+  is now reset (integration chapter, "Sign-off: gate level": the IPv6 trie's netlist alone
+  passes after it); the whole top-level test and the reset check were not run on a netlist of
+  this tree.
 * CI's CPU budget: ``.ci/run`` on a clean clone took 20,554 CPU seconds with a cold compiler
   cache on a loaded machine (builds 5,985, runs 12,000, mutants 1,827). The cuts since then
   (top-level C++ in two groups, unit benches' cold code at -O0, stopped port clocks without time
