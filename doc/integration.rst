@@ -694,6 +694,60 @@ the platform's power grid; a unit whose RTL has changed since is placed again be
      - +325.0 / +134.0 ps
      - +498.9 / +64.7 ps
      - 49 min
+   * - ``ita_egress_port_tx``, the MAC ports' stream transmitter of the egress dispatcher (a
+       repeated unit, once; Lab-min's instance: ``ITA_UNIT_PARAMS="CFG
+       ita_pkg::ITA_CFG_LAB_MIN HAS_HDR 0 FIFO_DEPTH 128 START_ENTRIES 96"``)
+     - 744
+     - all nets / 0
+     - PASS
+     - +339.9 / +50.8 ps
+     - +500.7 / +23.7 ps
+     - 351 s (2 cores, machine load about 25)
+   * - ``ita_egress_port_tx``, the CPU trap stream's transmitter (``HAS_HDR 1``, the same
+       depth and threshold)
+     - 1,008
+     - all nets / 0
+     - PASS
+     - +239.5 / +51.1 ps
+     - +461.5 / +23.9 ps
+     - 739 s (2 cores, load about 25)
+   * - ``ita_ingress_port``, a MAC port's receiver of the ingress aggregator (a repeated unit,
+       once; ``CFG ita_pkg::ITA_CFG_LAB_MIN``, the default parameters otherwise)
+     - 878
+     - all nets / 0
+     - PASS
+     - +79.9 / +56.5 ps
+     - +387.1 / +26.7 ps
+     - 367 s (2 cores, load about 25)
+   * - ``ita_ingress_port``, the CPU inject port's receiver (``IS_CPU 1``)
+     - 971
+     - all nets / 0
+     - PASS
+     - +150.8 / +55.2 ps
+     - +414.4 / +25.9 ps
+     - 414 s (2 cores, load about 25)
+   * - ``ita_ctrl_axil_slave``, the control unit's AXI4-Lite slave (its default parameters)
+     - 3,126
+     - all nets / 0
+     - PASS
+     - +450.7 / +49.8 ps
+     - +824.1 / +23.1 ps
+     - 1,080 s (2 cores, load about 25)
+
+The five rows after the arbiter are the modules that carry this release's repairs of the
+egress streams at a core reset, the AXI4-Lite channel checks and the ingress drop bytes and
+inject source port, each laid out alone on this release's final RTL with the SDC of this
+chapter (interface delays from a register's clock arrival, minimum delays of 0, the crossings'
+bounds without clock latency), so that hold at their ports is checked: their units
+(``ita_egress_dispatcher`` 90,340 cells in Lab-min, ``ita_ingress_aggregator`` 63,115,
+``ita_ctrl`` 33,018) are past what one layout of this machine's memory holds beside the other
+work (about 60,000 cells take 18 GB). Each was run by ``syn/run_pnr.sh lab_min <build dir>
+<module>`` (the script that ``make pnr UNIT=<module>`` calls) with ``ITA_UNIT_PARAMS`` for the
+parameters of the instance. Their clock port is named ``i_clk``, so ``syn/ita_unit.sdc`` times
+them at the core period (1,600 ps), stricter than the port clock (2,560 ps) of the transmitters
+and receivers and the control clock (5,000 ps) of the slave. The units' own logic around them
+(the dispatcher's reader, scheduler and editor, the aggregator's scheduler and packer, the
+control unit's table engine) has no layout on this RTL.
 
 Order of the remaining units by their synthesized cell count in Lab-min (unit chapters,
 ``make synth UNIT=<module> CONFIG=lab_min``): ``ita_action_resolver`` 19,490,

@@ -56,10 +56,14 @@ Missed targets and failing tests
   congestion, ``GRT-0116``, from about 25,000 hold buffers that the SDC's interface delays
   against the ideal clock edge asked for); the control unit on its RTL before the AXI4-Lite
   response code's change (OKAY while no response is offered) and with the older SDC whose
-  minimum input delays stood against the ideal clock edge. Not laid out on their final RTL, so
-  hold at their ports is checked in no layout yet: the ingress aggregator, exact match, ternary
-  ACL and egress dispatcher with the packet editor (not attempted: one layout of about 50,000
-  cells took 16,086 s and about 11.5 GB here beside the other work); the buffer manager's
+  minimum input delays stood against the ideal clock edge. The modules that carry this
+  release's repairs of the egress streams, the AXI4-Lite checks and the ingress drop bytes and
+  inject port (``ita_egress_port_tx`` in both variants, ``ita_ingress_port`` in both,
+  ``ita_ctrl_axil_slave``) pass alone on the final RTL with hold checked at their ports, timed
+  at the core period; their units as a whole (the egress dispatcher with the packet editor,
+  90,340 cells in Lab-min, the ingress aggregator, 63,115, and the control unit) and exact match
+  have no layout on the final RTL (not attempted: about 60,000 cells take 18 GB, past what this
+  machine holds beside the other work); the buffer manager's
   layout on this release's RTL stopped in detailed routing with 9,532 violations left (not
   finished); the buffer manager and exact match passed on the previous release's RTL; the other
   units have no layout.

@@ -306,7 +306,11 @@ hold checked at its ports (interface delays taken from a register's clock arriva
 net routed, WC +91.1 / +48.7 ps and BC +587.5 / +26.9 ps), and the control unit on its RTL before
 the response-code change (minimum interface delays of 0 against the ideal clock edge, the
 crossings bounded on the data path alone; 0 DRC, every net routed, WC +67.2 / +75.0 ps and BC
-+631.3 / +37.8 ps).
++631.3 / +37.8 ps). The modules of this release's egress-stream, AXI4-Lite and ingress repairs
+pass alone on the final RTL with hold checked at their ports (the egress stream transmitter,
+MAC and CPU variants, the ingress port receiver, MAC and CPU, the AXI4-Lite slave: 0 DRC, every
+net routed, worst WC setup +79.9 ps, worst hold +23.1 ps at BC); their whole units have no
+layout on this RTL.
 
 ## Not built yet
 
