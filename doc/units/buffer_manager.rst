@@ -234,6 +234,18 @@ counts a row from the cycle after its push to the cycle after its pop; a returne
 three cycles (ring write, ring read, output queue) to show on ``o_valid``. The ring keeps a
 slot's word after the prefetch until it is written again, which is what the table reads of
 free-list entries use (below).
+
+The pop comes late in its cycle: it follows the egress read request (an input) through the
+bank choice (the allocator, above). Every register of the free list that a pop changes takes
+it as its last select, over values formed from registers alone: the count's increment and
+decrement and its zero tests (``o_zero`` after a pop is ``count == 1`` with no push, without
+one ``count == 0`` with no push), the never-used counter's increment and its last-row test,
+and the output queue's fill level and the prefetch decision for the next cycle, each for a pop
+and for none; no adder's carry and no compare waits for the pop in the RTL. Synthesis still
+merges the pop into some of these cones (it sees every input of the module arriving at once),
+but it crosses at most six gates after its fan-out buffer there (``make synth
+UNIT=ita_buffer_manager CONFIG=edge_switch``: about 250 ps to ``o_zero``, 330 ps to the
+never-used counter, against 540 ps to ``o_zero`` before; see "Timing").
 ``o_free_cells`` is the registered sum of the two counts (reset: all cells), read by software as
 the ``FREE_CELLS`` register.
 
@@ -479,14 +491,19 @@ cycle, nothing is held and the bank port is not used.
   of the output queue's head, and the number of returned rows on the list); the row is free
   when it is at or above the never-used counter, or its slot lies within the live part and the
   ring word there is the row. A row never pushed since reset lies in no live slot whatever its
-  position word says. Besides, every pop (``o_row`` with ``i_pop``) and push of the row from the
-  request cycle on is compared with it and makes it free.
+  position word says. Besides, every push of the row from the request cycle on, and every pop
+  of it (``o_row`` with ``i_pop``) from the request cycle to the cycle before the push, is
+  compared with it and makes it free. A pop is compared in its cycle into a register of its
+  own and counted from the next cycle, so the return's check is not on the pop's path.
 * **Why this is exact.** The live part only advances at its head (pops) and grows at its tail
   (pushes), and a live slot is not written again before it leaves. A row that is free when
   the live part is registered is found free (its slot is inside and holds it), unless it was
   popped since, which the compare sees; a row that was free before only and was popped, or
   that comes back later, is seen by the compare. So a row that passes was allocated in every
-  cycle from the request to its push, and its push cannot meet its own pop.
+  cycle from the request to its push, and its push cannot meet its own pop. A pop of the row
+  after the live part is registered is of a row that the live part holds or that was pushed
+  since, so neither the check nor the push needs the compare of a pop in its own cycle; a pop
+  up to the cycle before the check is counted in the check.
 * **Push.** The ring has one write port, which the walker's returned row keeps: the return is
   pushed in the first cycle after the check without a returned row of that bank (a pop in the
   same cycle is allowed, as for any push). A push of the row by the walker while the return
@@ -498,8 +515,9 @@ prefetch keeps the ring's read port or returned rows arrive in every cycle. One 
 time; a return issued to its list runs to its end, and an abort (control unit chapter) is
 answered with its answer. Timing: every RAM pin comes from a register (the position memory's
 read address is the return's row register, its write port that of the ring), the position
-memory's output is registered before the subtract and the compare, and the two compares with
-``i_push_row`` and ``o_row`` end in one register.
+memory's output is registered before the subtract and the compare, the compare with
+``o_row`` ends with the pop in a register of its own, and the compare with ``i_push_row`` in
+the register of rows seen; the return's state takes no pop of its own cycle.
 
 Abort (control unit chapter, "Request tracking per owner"): a request with op
 ``TBL_OP_ABORT`` for one of these tables drops the access in progress. A step that waits for
@@ -658,32 +676,43 @@ Timing
 ------
 
 ``make synth UNIT=ita_buffer_manager`` (the unit alone, OpenROAD flow synthesis for ASAP7,
-slow corner, before placement, inputs and outputs constrained at 30 % of the period):
+slow corner, before placement, inputs and outputs constrained at 30 % of the period), with the
+free list's late pop ("Free lists") and the pop's compare of a table return counted one cycle
+later ("Returning a cell to its free list"):
 
 =============  =========  ==============  ==================================================
 Config         Cells      Area (um2)      Core clock at 625 MHz
 =============  =========  ==============  ==================================================
-Edge-switch    248,897    413,297         met, worst slack +190.3 ps, no failing endpoint
-Lab-min        45,944     12,638          met, worst slack +377.0 ps, no failing endpoint
+Edge-switch    254,533    421,651.6       met, worst slack +313.3 ps, no failing endpoint
+Lab-min        56,789     14,115.4        met, worst slack +380.7 ps, no failing endpoint
 =============  =========  ==============  ==================================================
 
-The table return (the position memories and the return pipeline of the free lists) came after
-these figures. With it, ``make synth UNIT=ita_buffer_manager CONFIG=lab_min``: 56,804 cells,
-14,117.2 um2, met, worst slack +246.5 ps, no failing endpoint (each free list 11,550 cells; the
-worst path as before, from ``i_rd_valid`` through the bank choice and the pop into the free
-list's ring read address). ``CONFIG=edge_switch``: 254,425 cells, 421,641.3 um2, met, worst slack +152.1 ps, below the
-160 ps design margin (was +190.3 ps), from ``i_rd_valid`` through the bank choice and the pop
-into the free list's ``o_zero`` register: the count's push term now ORs the return's push
-state in.
+Both are above the design margin of 160 ps. The worst path of Edge-switch runs from the egress
+read request (``i_rd_valid``, an input at 30 % of the period) through the bank port
+arbitration into the request registers of one macro row of bank 1 (address and write data,
+loaded on the row's hit; 32 rows of two ``fakeram7_256x256`` per bank), the same path and slack
+as before the change (+313.2 ps); the free lists' worst endpoints are now at +382.2 ps (bank
+1's count) and +394.6 ps (bank 0's never-used counter), ``o_zero`` at +462.9 ps. The worst
+path of Lab-min runs from ``i_rd_valid`` through the bank choice and the pop into a free list's
+ring read address (the prefetch decision). The unit's depth from ``i_rd_valid`` to its first
+register is thus 806.7 ps in Edge-switch and 739.3 ps in Lab-min (1,120 ps less the slack;
+integration chapter, "Timing between units"). The banks' request registers take most of the
+cells of the two bank instances (88,737 each in Edge-switch).
 
-Both figures are of this release, with the release job queue and the banks' output registers
-(before them: Edge-switch +155.8 ps, 234,896 cells; Lab-min +285.4 ps, 42,179 cells;
-``make synth UNIT=ita_buffer_manager CONFIG=edge_switch`` and ``CONFIG=lab_min``). The worst
-paths in both run from the egress read request
-(``i_rd_valid``, an input at 30 % of the period) through the bank choice and the free-list pop
-into the free list's count and never-used-row registers. The banks' request registers (one copy per macro row: 32 rows of
-two ``fakeram7_256x256`` per bank in Edge-switch) take most of the cells of the two bank
-instances (81,164 each).
+Before the change (the same targets; Edge-switch run again on the tree before it, with the
+same figures, Lab-min not run again): Edge-switch 254,425 cells, 421,641.3 um2, worst slack +152.1 ps, below the
+margin, from ``i_rd_valid`` through the bank choice and the pop into bank 0's free list's
+``o_zero`` register (the pop reached the free list 404 ps after ``i_rd_valid`` and then passed
+the count's borrow chain and its zero compare, 543 ps); Lab-min 56,804 cells, 14,117.2 um2,
++246.5 ps, into the ring read address. Earlier figures of the unit: +190.3 ps and +377.0 ps
+(248,897 and 45,944 cells) before the table return, +155.8 ps and +285.4 ps (234,896 and 42,179
+cells) before the release job queue and the banks' output registers.
+
+The free list alone (``ITA_UNIT_PARAMS="ROWS 8192" make synth UNIT=ita_buffer_free_list
+CONFIG=edge_switch``, after the change): 6,028 cells, 8,428.3 um2, worst slack +468.7 ps
+(``i_tbl_pos`` into the table read's slot register). It does not reproduce the unit's path:
+alone, ``i_pop`` is an input at 480 ps, where in the unit it arrives after the bank choice;
+from ``i_pop`` its worst path takes 333 ps, into the ring read address (+767.8 ps).
 
 Verification
 ------------

@@ -1,27 +1,23 @@
 // ita_buffer_free_list: free list of the rows of one packet-buffer bank.
-// Out of reset every row is free without any RAM initialisation: a counter hands out the rows
-// never used since reset (0, 1, ... ROWS-1) first; returned rows go into a ring of ROWS
-// entries (an ita_ram_1r1w with its registered write stage) and are handed out after the
-// counter is exhausted, through a four-entry output queue that the ring prefetches into.
-// Every ring pin comes from a register: the prefetch read is decided one cycle ahead from the
-// registered fill levels, so it never depends on this cycle's pop.
-// Table read: entry k of the list counted from the next row handed out (the never-used rows
-// first, fresh + k; then the returned rows in order, read from the ring in a cycle without a
-// prefetch read). The answer is a snapshot of the list in the cycle of the request.
-// Table return of row i_ret_row (i_ret_req, a pulse): the row is pushed like a returned row
-// unless it was free in some cycle from the request to the push (o_ret_refused). Free is
-// found without a search: a position memory holds the ring slot of every row's last push; the
-// row is free when it is a never-used row or its slot is inside the ring's live part and holds
-// it; a pop or push of the row while the return runs counts as free. The push takes the first
-// cycle after the check without an i_push (the ring's one write port).
-// Handshakes: o_valid/o_row show the next free row (registers); i_pop (only with o_valid)
-// takes it. i_push/i_push_row return a row; the caller never returns a row that is free. One
-// push and one pop per cycle. o_count and o_zero are registered and count a row from the cycle
-// after its push until the cycle after its pop; a returned row takes three cycles (ring write,
-// read, output queue) to show on o_valid. i_tbl_req is a pulse (one request at a time); the
-// response pulse o_tbl_rsp_valid follows one cycle later for a never-used row, four or more
-// cycles later for a returned one. i_ret_req comes alone (no table read runs); o_ret_done
-// pulses seven or more cycles later (o_ret_push in its cycle when the row was pushed).
+// Out of reset every row is free without RAM initialisation: a counter hands out the rows never
+// used since reset (0, 1, ... ROWS-1) first; returned rows go into a ring of ROWS entries (an
+// ita_ram_1r1w, registered write stage), handed out after the counter through a four-entry
+// output queue that the ring prefetches into, decided one cycle ahead from registered fill
+// levels (every ring pin from a register). i_pop comes late: it is the last select of every
+// register it changes.
+// Table read: entry k counted from the next row handed out (never-used rows fresh + k, then the
+// returned rows in order, read from the ring in a cycle without a prefetch): a snapshot of the
+// list in the request cycle. Table return of row i_ret_row (i_ret_req): pushed like a returned
+// row unless it was free in some cycle from the request to the push (o_ret_refused): a
+// never-used row, a row whose slot (from a position memory of every row's last push) is inside
+// the ring's live part and holds it, or a row pushed or popped (a pop counted a cycle late)
+// meanwhile; the push takes the first cycle after the check without an i_push.
+// Handshakes: o_valid/o_row show the next free row (registers), i_pop (only with o_valid) takes
+// it; i_push/i_push_row return a row that is not free; one push and one pop per cycle. o_count
+// and o_zero are registered: a row counts from the cycle after its push to the cycle after its
+// pop, and shows on o_valid three cycles after its push. i_tbl_req (a pulse, one at a time):
+// o_tbl_rsp_valid one cycle later for a never-used row, four or more for a returned one.
+// i_ret_req comes alone; o_ret_done seven or more cycles later (o_ret_push in its cycle if pushed).
 module ita_buffer_free_list #(
     parameter  int unsigned ROWS    = 8192,
     localparam int unsigned ROW_W   = $clog2(ROWS),
@@ -66,21 +62,23 @@ module ita_buffer_free_list #(
   // Rows never used since reset
   // ------------------------------------------------------------------------------------------
 
+  // i_pop comes late (it follows the egress read request through the bank choice): every
+  // register it changes takes it as the last select, over values computed from registers.
   logic [COUNT_W-1:0] fresh_r;  // next never-used row; ROWS when all were used
   logic               fresh_left_r;  // fresh_r < ROWS
   logic               fresh_pop;
-  logic [COUNT_W-1:0] fresh_nxt;
+  logic [COUNT_W-1:0] fresh_inc;
 
   assign fresh_pop = i_pop && fresh_left_r;
-  assign fresh_nxt = fresh_r + COUNT_W'(fresh_pop);
+  assign fresh_inc = fresh_r + 1'b1;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       fresh_r      <= '0;
       fresh_left_r <= 1'b1;
-    end else begin
-      fresh_r      <= fresh_nxt;
-      fresh_left_r <= (fresh_nxt != COUNT_W'(ROWS));
+    end else if (fresh_pop) begin
+      fresh_r      <= fresh_inc;
+      fresh_left_r <= (fresh_r != COUNT_W'(ROWS - 1));
     end
   end
 
@@ -105,8 +103,12 @@ module ita_buffer_free_list #(
   logic [OQ_PTR_W-1:0] oq_tail_r;
   logic [OQ_CNT_W-1:0] oq_cnt_r;
   logic oq_pop;
+  logic [OQ_CNT_W-1:0] oq_cnt_keep;  // output-queue fill after this cycle without a pop
+  logic [OQ_CNT_W-1:0] oq_cnt_take;  // ... with one
   logic [OQ_CNT_W-1:0] oq_cnt_nxt;
   logic [COUNT_W-1:0] ram_cnt_nxt;
+  logic pf_keep;  // prefetch read in the next cycle without a pop in this one
+  logic pf_take;  // ... with one
   logic pf_nxt;  // prefetch read in the next cycle
   logic tbl_rd_nxt;  // table read in the next cycle
   // A push into the ring: a returned row, else a table return in a cycle without one.
@@ -137,9 +139,15 @@ module ita_buffer_free_list #(
   // Fill levels after this cycle. A prefetch of the next cycle must find room in the output
   // queue even if nothing is popped: the queue, the word arriving now and the read of this
   // cycle are all counted.
-  assign oq_cnt_nxt = oq_cnt_r + OQ_CNT_W'(rd1_pf_r) - OQ_CNT_W'(oq_pop);
+  // Both outcomes of the pop are computed from registers; oq_pop selects at the end.
+  assign oq_cnt_keep = oq_cnt_r + OQ_CNT_W'(rd1_pf_r);
+  assign oq_cnt_take = oq_cnt_keep - 1'b1;
+  assign oq_cnt_nxt = oq_pop ? oq_cnt_take : oq_cnt_keep;
   assign ram_cnt_nxt = ram_cnt_r + COUNT_W'(push_any) - COUNT_W'(rd_en_r && rd_pf_r);
-  assign pf_nxt = (ram_cnt_nxt != '0) && (32'(oq_cnt_nxt) + 32'(rd_en_r && rd_pf_r) < OQ_DEPTH);
+  assign pf_keep = (ram_cnt_nxt != '0) && (32'(oq_cnt_keep) + 32'(rd_en_r && rd_pf_r) < OQ_DEPTH);
+  assign pf_take = (ram_cnt_nxt != '0)
+                   && (32'(oq_cnt_keep) + 32'(rd_en_r && rd_pf_r) < OQ_DEPTH + 1);
+  assign pf_nxt = oq_pop ? pf_take : pf_keep;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -161,7 +169,7 @@ module ita_buffer_free_list #(
       rd_pf_r   <= pf_nxt;
       rd1_pf_r  <= rd_en_r && rd_pf_r;
       rd1_tbl_r <= rd_en_r && !rd_pf_r;
-      oq_head_r <= oq_head_r + OQ_PTR_W'(oq_pop);
+      oq_head_r <= oq_pop ? (oq_head_r + 1'b1) : oq_head_r;
       oq_tail_r <= oq_tail_r + OQ_PTR_W'(rd1_pf_r);
       oq_cnt_r  <= oq_cnt_nxt;
     end
@@ -182,25 +190,30 @@ module ita_buffer_free_list #(
   // Free-row count
   // ------------------------------------------------------------------------------------------
 
+  // The count's increment, decrement and zero tests come from registers; the push and then
+  // the late pop select among them (a pop only with a row shown: count_r > 0).
   logic [COUNT_W-1:0] count_r;
-  logic [COUNT_W-1:0] count_nxt;
+  logic [COUNT_W-1:0] count_inc;
+  logic [COUNT_W-1:0] count_dec;
+  logic [COUNT_W-1:0] count_keep;  // the count after this cycle without a pop
+  logic [COUNT_W-1:0] count_take;  // ... with one
+  logic               zero_keep;
+  logic               zero_take;
 
-  always_comb begin
-    count_nxt = count_r;
-    if (push_any && !i_pop) begin
-      count_nxt = count_r + 1'b1;
-    end else if (i_pop && !push_any) begin
-      count_nxt = count_r - 1'b1;
-    end
-  end
+  assign count_inc  = count_r + 1'b1;
+  assign count_dec  = count_r - 1'b1;
+  assign count_keep = push_any ? count_inc : count_r;
+  assign count_take = push_any ? count_r : count_dec;
+  assign zero_keep  = !push_any && (count_r == '0);
+  assign zero_take  = !push_any && (count_r == COUNT_W'(1));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       count_r <= COUNT_W'(ROWS);
       o_zero  <= 1'b0;
     end else begin
-      count_r <= count_nxt;
-      o_zero  <= (count_nxt == '0);
+      count_r <= i_pop ? count_take : count_keep;
+      o_zero  <= i_pop ? zero_take : zero_keep;
     end
   end
 
@@ -236,7 +249,9 @@ module ita_buffer_free_list #(
   logic              [  ROW_W-1:0] ret_row_r;
   logic              [  ROW_W-1:0] pos_rdata;
   logic                            ret_ring_rd;  // the check's ring read is requested
-  logic                            ret_hit;  // r is pushed or popped in this cycle
+  logic                            ret_hit;  // r is pushed now or was popped in the last cycle
+  logic                            push_hit;  // r is pushed in this cycle
+  logic                            pop_hit_r;  // r was popped in the last cycle
   logic              [  ROW_W-1:0] hit_row;
   logic                            seen_r;  // r was pushed or popped since the request
   logic              [  ROW_W-1:0] snap_oldest_r;
@@ -300,10 +315,14 @@ module ita_buffer_free_list #(
   // A return of row r: the position of r is read (RET_POS1, RET_POS2), its ring slot is read
   // through the table-read path (RET_RING), and r is free when it is a never-used row, or its
   // slot lies in the ring's live part (the oldest slot and the returned-row count registered
-  // in RET_POS2) and holds r, or r was pushed or popped in any cycle since the request. The
-  // live part only moves forward and a live slot is not written again, so a row that is free
-  // when checked and not popped since is found free, and one found not free was not free in
-  // any cycle from the request on. Not free: r is pushed in the first cycle without an i_push.
+  // in RET_POS2) and holds r, or r was pushed in any cycle since the request, or popped in
+  // any cycle from the request to the one before the check (a pop is counted one cycle after
+  // it, off the pop path). The live part only moves forward and a live slot is not written
+  // again, so a row that is free when checked and not popped since is found free, and one
+  // found not free was not free in any cycle from the request on: a pop of r after RET_POS2 is
+  // of a row that the live part held or that was pushed since, so the check and the push need
+  // no compare with the pop of their own cycle. Not free: r is pushed in the first cycle
+  // without an i_push.
 
   ita_ram_1r1w #(
       .DEPTH     (ROWS),
@@ -323,7 +342,8 @@ module ita_buffer_free_list #(
 
   assign ret_ring_rd = (ret_st_r == RET_POS2);
   assign hit_row     = (ret_st_r == RET_IDLE) ? i_ret_row : ret_row_r;
-  assign ret_hit     = (i_push && (i_push_row == hit_row)) || (i_pop && (o_row == hit_row));
+  assign push_hit    = i_push && (i_push_row == hit_row);
+  assign ret_hit     = push_hit || pop_hit_r;
   assign ret_free    = fresh_hit_r || seen_r || ret_hit || (in_live_r && (tq_row_r == ret_row_r));
   assign o_ret_push  = (ret_st_r == RET_PUSH) && !i_push;
   assign o_ret_row   = ret_row_r;
@@ -370,8 +390,11 @@ module ita_buffer_free_list #(
     if (i_ret_req) begin
       ret_row_r <= i_ret_row;
     end
+    // A pop of r is compared in its cycle and counted from the next one, off the pop path;
+    // the pop of the request cycle is counted from RET_POS1.
+    pop_hit_r <= i_pop && (o_row == hit_row);
     if (ret_st_r == RET_IDLE) begin
-      seen_r <= ret_hit;
+      seen_r <= push_hit;
     end else begin
       seen_r <= seen_r || ret_hit;
     end
