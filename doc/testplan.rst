@@ -291,6 +291,29 @@ Figures named here are printed as ``FIGURE`` lines by the tests and collected by
        part's compare; Lab-min behavioural, seed 1) the first return of a free cell is
        accepted and the free list's assertion ``a_push_room`` (row returned to a full list)
        stops the run
+   * - Free-list return of a cell that the allocator pops while the return runs (buffer
+       manager chapter, "Returning a cell to its free list": a pop of the row from the request
+       cycle on makes it free)
+     - ``ita_bufq_tb`` (all three builds), phase "return and pop"
+     - with the buffer quiet, the cell the allocator takes next (entry 0 of the list of the
+       bank with more free rows, read through ``TBL_FREE_LIST``) is returned while a one-cell
+       frame arrives whose cell is popped 0, 1, 2 and 3 cycles after the return's request
+       cycle (the bus-to-pop latency measured first, each pop's cycle and cell checked against
+       the plan), twice each, the frame's packet kept until the answer; the cell was free in
+       the request cycle, so every return must answer ``TBL_ERR_FULL``; with 0 and 1 the pop
+       comes before the list's live part is registered, where only the compare with the pops
+       finds the cell free
+     - passing (``make test TESTS=^ita_bufq_tb$``, seeds 1 and 2, all three builds: 8 returns
+       refused per run), on the design with the pop compare counted one cycle late and on
+       the tree before that change (its free list in a copy). Seen failing first: with the
+       pop compare removed (a fault in a copy, ``ret_hit`` without ``pop_hit_r``) all six
+       runs fail at the first return popped in its request cycle (``return of cell 78
+       (popped 0 cycles after the request): TBL_OK, expected TBL_ERR_FULL``), then the free
+       list's ``a_push_room``; before the frame's packet was kept until the answer, one of
+       the six (Lab-min behavioural, seed 2) passed with that fault, the cell freed and
+       pushed back by the walker within the return and refused by the push's compare. The
+       same fault passes the bench without this phase (all six runs): no earlier test made
+       a pop meet a return of its cell
    * - Stop-and-flush of a deep queue under traffic: the free walker's done queue bounded
        (releases take slots of the release job queue by credit)
      - ``flush_deep_queue`` (Edge-switch); ``ita_buffer_rel_jobs`` (``make formal``, 8 and 3

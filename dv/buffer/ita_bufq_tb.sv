@@ -1,25 +1,19 @@
-// ita_bufq_tb: unit testbench of the buffer manager (ita_buffer_manager), written from the
-// architecture chapter ("Buffer manager", "Throughput budget", "Memories") and the interfaces
-// chapter ("Core packet bus", "Stored packets", "Reference counts", "Cell reads"). The
-// testbench plays the parser's pass-through (bus words by the packet-convey rules: any start
-// lane, shared words, random gaps), the queue manager (refsets of 0, 1 or 2 copies, in stored
-// order, with back-pressure) and the egress dispatcher (cell reads of every copy, several
-// packets interleaved so that a read can be issued in every cycle, and a done per copy).
-// Checks: one stored record per bus packet in bus order (length, port, cell count =
-// ceil(length / 64), abort reason RX_ERROR for a tuser error on the last beat, BUFFER_FULL or
-// ABORT_EXHAUSTED only while the buffer is held full), every byte read back equals the byte
-// sent (byte 0 of the frame at byte 0 of its head cell), no cell held by two live packets,
+// ita_bufq_tb: unit testbench of the buffer manager (ita_buffer_manager), from the architecture
+// chapter ("Buffer manager", "Throughput budget", "Memories") and the interfaces chapter ("Core
+// packet bus", "Stored packets", "Reference counts", "Cell reads"). It plays the parser's
+// pass-through (any start lane, shared words, random gaps), the queue manager (refsets of 0, 1
+// or 2 copies in stored order, back-pressure) and the egress dispatcher (cell reads of every
+// copy, packets interleaved so that a read can issue in every cycle, a done per copy).
+// Checks: one stored record per bus packet in bus order (length, port, cells = ceil(length /
+// 64), RX_ERROR for a tuser error on the last beat, BUFFER_FULL or ABORT_EXHAUSTED only while
+// the buffer is held full), every byte read back as sent, no cell held by two live packets,
 // o_rd_ready high and each read answered RD_LATENCY = 3 cycles later with its tag, the read
-// bank's RAM request (registered at its pins) reading the requested row in the cycle of the
-// request and never writing in
-// it (a write goes to the other bank), and o_free_cells back to every cell of the buffer
-// after each phase, including phases with aborts and with buffer exhaustion mid-packet.
-// Free-list returns (buffer manager chapter, "Returning a cell to its free list"): in one
-// phase the egress side leaks the last cell of packets on purpose (a done with one cell less);
-// the bench then returns each leaked cell through TBL_FREE_LIST (index NUM_CELLS + 3) while
-// random traffic runs, expecting TBL_OK, and at once again, expecting TBL_ERR_FULL (the cell is
-// free now); with the buffer quiet it returns cells that are free (never used or on a list),
-// expecting TBL_ERR_FULL, and reads a returned cell back as the last entry of its bank's list.
+// bank's registered request reading the row in the request's cycle and not writing (the write
+// goes to the other bank), and o_free_cells back to every cell after each phase.
+// Free-list returns (buffer manager chapter, "Returning a cell to its free list"): leaked cells
+// (a done one cell short) returned under traffic (TBL_OK) and again (TBL_ERR_FULL), free cells
+// returned with the buffer quiet (TBL_ERR_FULL), a returned cell read back as its list's last
+// entry; returns of the cell the allocator pops 0 to 3 cycles after the request (TBL_ERR_FULL).
 // The free count is back to every cell only if every leaked cell was returned exactly once.
 // The queue manager is not part of this bench (its decision join needs the resolver records).
 // Configuration: parameter CONFIG_SEL (0 Edge-switch, 1 Lab-min). Plusargs: +SEED=<n> (else
@@ -767,6 +761,92 @@ module ita_bufq_tb #(
     $display("free-list returns: %0d accepted, %0d refused", n_returned, n_refused);
   endtask
 
+  // Returns racing the allocator's pop of the same cell (buffer manager chapter, "Returning a
+  // cell to its free list"): with the buffer quiet, the next cell the allocator takes (entry 0
+  // of the list of the bank with more free rows) is returned while a one-cell frame arrives
+  // whose cell is popped d = 0 .. 3 cycles after the return's request cycle. The cell is free
+  // in the request cycle in every trial, so every return is refused (TBL_ERR_FULL); with d = 0
+  // and 1 the pop comes before the list's live part is registered, and only the return's
+  // compare with the pops can find the cell free.
+  longint        race_pop_cycle = -1;
+  ita_cell_ptr_t race_pop_cell;
+  longint        race_bus_cycle = -1;
+  longint        race_req_cycle = -1;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.u_alloc.o_fl_pop != 2'b00) begin
+      race_pop_cycle <= cycle;
+      race_pop_cell <= ita_cell_ptr_t'({
+        dut.u_alloc.i_fl_row[dut.u_alloc.o_fl_pop[1]], dut.u_alloc.o_fl_pop[1]
+      });
+    end
+    if (rst_n && bus_valid && bus_ready && bus_side.sop) race_bus_cycle <= cycle;
+    if (tbl_req.valid && tbl_req.table_id == TBL_FREE_LIST && tbl_req.op == TBL_OP_WRITE)
+      race_req_cycle <= cycle;
+  end
+
+  // Queues one frame of one cell (lane 0, no gap) for drive_words and returns the cell that
+  // the allocator is due to take for it.
+  task automatic race_frame(output ita_cell_ptr_t c);
+    ita_tbl_status_e                  st;
+    logic            [TBL_DATA_W-1:0] d;
+    logic                             b;
+    frame_c                           f;
+    b = (bank_free[1] > bank_free[0]);
+    tbl_access(TBL_FREE_LIST, TBL_OP_READ, int'(b) * ROWS, '0, st, d);
+    if (st != TBL_OK || !d[32]) fail($sformatf("entry 0 of bank %0d: %s", b, st.name()));
+    c = ita_cell_ptr_t'({d[ROWS_W-1:0], b});
+    f = new_frame(CELL_BYTES, 0);
+    pack(f, 1'b0, 0, 0);
+    sent.push_back(f);
+  endtask
+
+  task automatic phase_return_pop_race();
+    ita_cell_ptr_t c;
+    int            lat;
+    int unsigned   n_race = 0;
+    // Calibration: the cycles from a frame's first bus word to its cell's pop, buffer quiet.
+    race_frame(c);
+    drive_words();
+    wait_quiet("return and pop: calibration", 20000);
+    lat = int'(race_pop_cycle - race_bus_cycle);
+    if (race_pop_cell != c || lat < 3)
+      fail($sformatf(
+           "calibration: cell %0d popped %0d cycles after its word, expected cell %0d",
+           race_pop_cell,
+           lat,
+           c
+           ));
+    for (int rep = 0; rep < 2; rep++) begin
+      for (int d = 0; d <= 3; d++) begin
+        race_frame(c);
+        // The frame's packet is kept until the answer: a cell freed and pushed back meanwhile
+        // would be refused by the push's compare alone.
+        hold_refsets = 1'b1;
+        fork
+          drive_words();
+          begin
+            repeat (lat - d) @(negedge clk);
+            expect_ret(c, TBL_ERR_FULL, $sformatf("popped %0d cycles after the request", d));
+            n_race++;
+          end
+        join
+        hold_refsets = 1'b0;
+        if (race_pop_cell != c || race_pop_cycle != race_req_cycle + d)
+          fail($sformatf(
+               "race %0d: cell %0d popped %0d cycles after the request, planned %0d %0d",
+               d,
+               race_pop_cell,
+               race_pop_cycle - race_req_cycle,
+               c,
+               d
+               ));
+        wait_quiet($sformatf("return and pop %0d cycles apart", d), 20000);
+      end
+    end
+    $display("return and pop: %0d returns refused (pop 0 to 3 cycles after the request)", n_race);
+  endtask
+
   task automatic phase_random_no_wait(int unsigned n);
     for (int unsigned i = 0; i < n; i++) begin
       int unsigned len;
@@ -824,6 +904,7 @@ module ita_bufq_tb #(
     phase_reset_under_traffic();
     phase_random("random frames after reset", 100, 10);
     phase_free_list_returns();
+    phase_return_pop_race();
     $display("records %0d: RX_ERROR aborts %0d (%0d with cells), BUFFER_FULL %0d,", n_stored,
              n_err_abort, n_err_abort_cells, n_full_abort);
     $display("ABORT_EXHAUSTED %0d; copies read %0d, cell words read %0d, read+write cycles %0d",
