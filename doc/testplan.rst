@@ -4774,3 +4774,30 @@ the count of drops that met a full data FIFO and without ``ingress_overflow``): 
 ``tbl_timeout``, ``table_access_live``, ``incast_7to1``, ``mcast_exhaustion``, ``counters``,
 ``flush_deep_queue`` and ``mcast_paused_port``. Not run: the rest of the suite, ``make lint``
 but its format check, and ``make coverage``.
+
+Buffer manager: the free list's late pop
+----------------------------------------
+
+The free list takes the allocator's pop as the last select of every register it changes, and a
+table return counts a pop of its row one cycle after it (buffer manager chapter, "Free lists",
+"Returning a cell to its free list" and "Timing"). No check changed with it; one phase was added
+to ``ita_bufq_tb`` (the row "Free-list return of a cell that the allocator pops while the return
+runs" above).
+
+* Timing (``make synth UNIT=ita_buffer_manager``, slow corner, before placement): Edge-switch
+  +313.3 ps (was +152.1 ps, run again on the tree before the change), Lab-min +380.7 ps (was
+  +246.5 ps); both above the design margin of 160 ps, no failing endpoint.
+* Unit benches on the change (``make test``, seeds 1 and 2 as listed): ``ita_bufq_tb`` (three
+  builds), ``ita_buffer_refcount_tb`` (three builds), ``ita_bufq_chain_tb`` (three builds) and
+  its variants ``copies``, ``copies_lab``, ``releases``, ``copy_adm`` and ``copy_adm_lab``: all
+  28 runs pass (the bench before the new phase); ``ita_bufq_tb`` with the new phase: all six
+  runs pass, with the same counts as before the change in phase "free-list returns" (Edge-switch
+  115 and 122 cells leaked, 116 and 127 returns accepted, 131 and 138 refused; Lab-min 60 to 62
+  leaked, 62 to 65 accepted, 76 to 78 refused) and 8 returns refused in phase "return and pop".
+* Top level (``make test``, the tests' plusargs of ``dv/tests.list``), all passing:
+  Edge-switch ``flush_deep_queue`` (3 rounds, 2,010 frames of 1,500 bytes flushed),
+  ``exhaustion``, ``mcast_exhaustion``, ``table_repair``, ``incast_7to1`` (0 idle cycles of the
+  congested port while queued, 0 drops on the other ports) and ``random_unicast`` (seeds 1 and
+  2), seed 1 unless named; Lab-min ``table_repair``, ``exhaustion``, ``mcast_exhaustion`` and
+  ``random_unicast`` (seeds 1 and 2). Not run on the change: the rest of the suite, ``make
+  coverage``, ``make mutants`` and the whole configurations' ``make synth``.

@@ -699,12 +699,12 @@ register is thus 806.7 ps in Edge-switch and 739.3 ps in Lab-min (1,120 ps less 
 integration chapter, "Timing between units"). The banks' request registers take most of the
 cells of the two bank instances (88,737 each in Edge-switch).
 
-Before the change (the same targets; Edge-switch run again on the tree before it, with the
-same figures, Lab-min not run again): Edge-switch 254,425 cells, 421,641.3 um2, worst slack +152.1 ps, below the
-margin, from ``i_rd_valid`` through the bank choice and the pop into bank 0's free list's
-``o_zero`` register (the pop reached the free list 404 ps after ``i_rd_valid`` and then passed
-the count's borrow chain and its zero compare, 543 ps); Lab-min 56,804 cells, 14,117.2 um2,
-+246.5 ps, into the ring read address. Earlier figures of the unit: +190.3 ps and +377.0 ps
+Before the change (the same targets; Edge-switch run again on the tree before it, with the same
+figures, Lab-min not run again): Edge-switch 254,425 cells, 421,641.3 um2, worst slack +152.1
+ps, below the margin, from ``i_rd_valid`` through the bank choice and the pop into bank 0's free
+list's ``o_zero`` register (the pop reached the free list 404 ps after ``i_rd_valid`` and then
+passed the count's borrow chain and its zero compare, 543 ps); Lab-min 56,804 cells, 14,117.2
+um2, +246.5 ps, into the ring read address. Earlier figures of the unit: +190.3 ps and +377.0 ps
 (248,897 and 45,944 cells) before the table return, +155.8 ps and +285.4 ps (234,896 and 42,179
 cells) before the release job queue and the banks' output registers.
 
@@ -732,7 +732,8 @@ Verification
   unicast traffic (see the test plan).
 * ``ita_bufq_tb``, phase "free-list returns", and ``table_repair`` (top level, both
   configurations): cells leaked on purpose and returned, returns of free cells refused (see
-  the test plan).
+  the test plan); ``ita_bufq_tb``, phase "return and pop": returns of the cell that the
+  allocator pops 0 to 3 cycles after the request, all refused.
 * The unit assertions (above) run in every test; the top-level tests ``random_unicast``,
   ``line_rate``, ``rx_error`` and ``exhaustion`` exercise the unit in the whole block.
 
