@@ -36,9 +36,7 @@ Missed targets and failing tests
 * Timing alone at 625 MHz below the design margin of 160 ps (``make synth UNIT=...``,
   Edge-switch unless named): header parser +130.8 ps (``STAGE_EXT0``'s register through
   ``STAGE_EXT1``'s decoder into ``STAGE_L4``'s capture register, beside the L4 room subtract;
-  Lab-min +269.9 ps), buffer manager +152.1 ps with the free-list return (from
-  ``i_rd_valid`` through the bank choice into the free list's ``o_zero`` register; Lab-min
-  +246.5 ps), egress dispatcher +137.1 ps (the descriptor input through the
+  Lab-min +269.9 ps), egress dispatcher +137.1 ps (the descriptor input through the
   reader's arrival select and read arbitration; its reader ``ita_egress_reader`` +137.9 ps;
   Lab-min +223.9 ps), action resolver +132.6 ps (the exact-match response input with the
   unit's 480 ps input delay; Lab-min +212.7 ps); the counter engine's margin (+276.5 ps) is now
@@ -113,7 +111,8 @@ Features not built yet
   are tested by ``ita_bufq_tb`` and ``table_repair``, live counter rows, histogram bins and
   watermarks by ``counter_write``); a free-list return refuses only a cell that is free, so one
   that a stored packet owns is accepted (software returns only cells it knows are leaked); no
-  test returns a cell in the cycle of its pop or push, or writes a queue's counts with an
+  test returns a cell in the cycle of the walker's push of it (a return racing the allocator's
+  pop is tested: ``ita_bufq_tb``, phase "return and pop"), or writes a queue's counts with an
   enqueue to it in flight; the snapshot window covers the counter snapshot only.
 * A core reset under traffic ends each frame in flight on an egress stream short (the whole
   beats sent, then eight zero bytes with ``tlast``): the MAC-client egress has no error bit, so
