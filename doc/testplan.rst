@@ -2966,7 +2966,7 @@ m02  ``ita_res_route`` 85          control  ``routing`` (Lab-min)               
 m03  ``ita_parse_in_buf`` 54       control  ``ita_parser_tb.lab`` (Lab-min)              waived
 m04  ``ita_res_l3`` 61             data     ``parse_depth`` (Lab-min)                    killed
 m05  ``ita_parse_stage`` 371       data     ``ita_parser_tb.lab`` (Lab-min)              killed
-m06  ``ita_egress_reader`` 150     control  ``random_unicast`` (Lab-min)                 killed
+m06  ``ita_egress_reader`` 168     control  ``random_unicast`` (Lab-min)                 killed
 m07  ``ita_ctrl_port_regs`` 78     data     ``ita_ctrl_tb`` (Lab-min)                    killed
 m08  ``ita_rep_tables`` 105        control  ``multicast`` (Lab-min)                      killed
 m09  ``ita_buffer_manager`` 337    control  ``buffer_tables`` (Lab-min)                  killed

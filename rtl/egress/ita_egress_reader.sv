@@ -9,9 +9,9 @@
 // (more free FIFO entries than slots in flight; the editor returns each slot's credit on
 // i_slot_done). A frame's first slot waits while the request register holds a slot of its port,
 // so two frames of a port are a cycle apart in the responses (the editor's tail entry).
-// A port may read in the cycle its descriptor arrives (it bypasses the state). The descriptor
-// comes from the queue manager's RAM output: the path from it through the read arbitration's
-// select and the bytes-left subtract into the port registers is the longest of the unit.
+// A port may read in the cycle its descriptor arrives (it bypasses the state). A descriptor
+// arrives DEQ_LATENCY cycles after its grant, so its port is known from a delay line of the
+// grants: the read arbitration sees no descriptor input, whose fields enter 2:1 selects behind it.
 // Latency: descriptor to o_rd_valid one cycle (the request register); response to slot none.
 // Handshakes: o_rd_valid/i_rd_ready (registered valid and request, held until ready); read
 // responses, descriptors, grants and slots valid only; responses come in request order.
@@ -19,6 +19,7 @@ module ita_egress_reader #(
     parameter ita_pkg::ita_cfg_t CFG = ita_pkg::ITA_CFG_EDGE_SWITCH,
     parameter int unsigned FIFO_DEPTH = 8,
     parameter int unsigned RD_LATENCY = 3,  // the buffer manager's read latency
+    parameter int unsigned DEQ_LATENCY = ita_pkg::DEQ_LATENCY,  // grant to descriptor, fixed
     localparam int unsigned NA = ita_pkg::ita_num_all_ports(CFG),
     localparam int unsigned CW = ita_pkg::ita_core_bits(CFG),
     localparam int unsigned FREE_W = $clog2(FIFO_DEPTH) + 1
@@ -83,6 +84,9 @@ module ita_egress_reader #(
   if (RD_LATENCY < 1) begin : g_check_latency
     $error("%m: read latency of %0d cycles not supported", RD_LATENCY);
   end
+  if (DEQ_LATENCY < 1) begin : g_check_deq_latency
+    $error("%m: dequeue latency of %0d cycles not supported", DEQ_LATENCY);
+  end
 
   // ------------------------------------------------------------------------------------------
   // Per-port frame state
@@ -104,7 +108,7 @@ module ita_egress_reader #(
   logic [NA-1:0][1:0] extra_r;  // extra slots still to issue
 
   // Effective state: the stored state, or the descriptor arriving this cycle.
-  logic [NA-1:0] arrive;
+  logic [NA-1:0] arrive;  // the port's descriptor arrives this cycle (from the grants' delay)
   logic [NA-1:0] eff_act;
   logic [NA-1:0] eff_first;
   ita_cell_ptr_t [NA-1:0] eff_cell;
@@ -139,8 +143,22 @@ module ita_egress_reader #(
     deq_hdr.src_port    = i_deq.src_port;
   end
 
+  // Arrivals: a granted port's descriptor comes exactly DEQ_LATENCY cycles after the grant (the
+  // queue manager's fixed latency; a_deq_expected checks i_deq_valid and the port against it),
+  // so the arriving port is a register and not decoded from the descriptor's queue.
+  logic [DEQ_LATENCY-1:0][NA-1:0] grant_dly_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      grant_dly_r <= '0;
+    end else begin
+      grant_dly_r <= (DEQ_LATENCY * NA)'({grant_dly_r, i_grant_port & {NA{i_grant_valid}}});
+    end
+  end
+
+  assign arrive = grant_dly_r[DEQ_LATENCY-1];
+
   for (genvar p = 0; p < NA; p++) begin : g_eff
-    assign arrive[p]    = i_deq_valid && (deq_port == PORT_W'(p));
     assign eff_act[p]   = arrive[p] || act_r[p];
     assign eff_first[p] = arrive[p] || first_r[p];
     assign eff_cell[p]  = arrive[p] ? i_deq.head_cell : cell_r[p];
@@ -193,25 +211,39 @@ module ita_egress_reader #(
       .o_locked     (arb_locked)
   );
 
-  // The granted port's word: its byte count and whether it ends the cell or the frame.
-  ita_cell_ptr_t       sel_cell;
-  logic          [1:0] sel_word;
-  ita_len_t            sel_rem;
-  logic                sel_first;
-  logic                sel_frame_last;
-  logic                sel_cell_last;
-  ita_len_t            adv_rem;
-  logic          [1:0] adv_word;
+  // Each port's word: its byte count and whether it ends the cell or the frame, formed from the
+  // port's own state (or its arriving descriptor, a late input that enters a 2:1 select at the
+  // end) beside the arbitration. The grant only enables a port's update and selects the
+  // request and context fields; no compare or subtract follows it.
+  logic          [NA-1:0]      port_frame_last;
+  logic          [NA-1:0]      port_cell_last;
+  ita_len_t      [NA-1:0]      port_adv_rem;
+  logic          [NA-1:0][1:0] port_adv_word;
+  logic                        deq_frame_last;
+  ita_len_t                    deq_adv_rem;
+  ita_cell_ptr_t               sel_cell;
+  logic          [   1:0]      sel_word;
+  logic                        sel_first;
+  logic                        sel_frame_last;
+  logic                        sel_cell_last;
 
-  assign sel_extra      = !eff_act[arb_idx];
+  assign deq_frame_last = (i_deq.frame_len <= LEN_W'(CB));
+  assign deq_adv_rem    = i_deq.frame_len - LEN_W'(CB);
+
+  for (genvar p = 0; p < NA; p++) begin : g_word
+    assign port_frame_last[p] = arrive[p] ? deq_frame_last : (rem_r[p] <= LEN_W'(CB));
+    assign port_cell_last[p]  = port_frame_last[p] || (32'(eff_word[p]) == CELL_WORDS - 1);
+    assign port_adv_rem[p]    = arrive[p] ? deq_adv_rem : rem_r[p] - LEN_W'(CB);
+    assign port_adv_word[p]   = port_cell_last[p] ? 2'd0 : eff_word[p] + 1'b1;
+  end
+
+  // The granted port's fields (arb_grant is one-hot or zero; nothing is taken without a grant).
+  assign sel_extra      = (arb_grant & eff_act) == '0;
+  assign sel_frame_last = (arb_grant & port_frame_last) != '0;
+  assign sel_cell_last  = (arb_grant & port_cell_last) != '0;
   assign sel_cell       = eff_cell[arb_idx];
   assign sel_word       = eff_word[arb_idx];
-  assign sel_rem        = eff_rem[arb_idx];
   assign sel_first      = eff_first[arb_idx];
-  assign sel_frame_last = (sel_rem <= LEN_W'(CB));
-  assign sel_cell_last  = sel_frame_last || (32'(sel_word) == CELL_WORDS - 1);
-  assign adv_rem        = sel_rem - LEN_W'(CB);
-  assign adv_word       = sel_cell_last ? 2'd0 : sel_word + 1'b1;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -273,7 +305,7 @@ module ita_egress_reader #(
     sel_slot.first      = sel_first && !sel_extra;
     sel_slot.head_cell  = eff_head[arb_idx];
     sel_slot.cell_count = eff_count[arb_idx];
-    sel_slot.trap_hdr   = (32'(arb_idx) == CPU) ? 64'(eff_hdr) : '0;
+    sel_slot.trap_hdr   = arb_grant[CPU] ? 64'(eff_hdr) : '0;
   end
 
   assign ctx_push_data = {sel_cell_last && !sel_extra, sel_frame_last && !sel_extra, sel_slot};
@@ -325,9 +357,9 @@ module ita_egress_reader #(
         first_r[p] <= 1'b0;
         pend_r[p]  <= 1'b0;
       end else begin
-        if (pick[p] && !sel_extra) begin
-          act_r[p]   <= !sel_frame_last;
-          wait_r[p]  <= sel_cell_last && !sel_frame_last;
+        if (pick[p] && eff_act[p]) begin
+          act_r[p]   <= !port_frame_last[p];
+          wait_r[p]  <= port_cell_last[p] && !port_frame_last[p];
           first_r[p] <= 1'b0;
         end else if (arrive[p]) begin
           act_r[p]   <= 1'b1;
@@ -357,7 +389,7 @@ module ita_egress_reader #(
         end
         if (i_rec_load[p]) begin
           extra_r[p] <= i_rec_extra;
-        end else if (pick[p] && sel_extra) begin
+        end else if (pick[p] && !eff_act[p]) begin
           extra_r[p] <= extra_r[p] - 1'b1;
         end
       end
@@ -383,15 +415,15 @@ module ita_egress_reader #(
     always_ff @(posedge i_clk) begin
       if (rsp_next[p]) begin
         cell_r[p] <= i_rd_rsp.next_cell;
-      end else if ((pick[p] && !sel_extra) || arrive[p]) begin
-        cell_r[p] <= eff_cell[p];
+      end else if (arrive[p]) begin
+        cell_r[p] <= i_deq.head_cell;
       end
     end
 
     always_ff @(posedge i_clk) begin
-      if (pick[p] && !sel_extra) begin
-        word_r[p] <= adv_word;
-        rem_r[p]  <= adv_rem;
+      if (pick[p] && eff_act[p]) begin
+        word_r[p] <= port_adv_word[p];
+        rem_r[p]  <= port_adv_rem[p];
       end else if (arrive[p]) begin
         word_r[p] <= eff_word[p];
         rem_r[p]  <= eff_rem[p];
@@ -476,14 +508,16 @@ module ita_egress_reader #(
   assert property (p_pick_onehot)
   else $error("%m: read pick %b not one-hot or not requested", pick);
 
+  // A descriptor comes exactly when the grants' delay line expects it, for the expected port.
   property p_deq_expected;
     @(posedge i_clk) disable iff (!i_rst_n)
-    i_deq_valid |-> (32'(deq_port) < NA) && pend_r[PORT_IDX_W'(deq_port)]
-                    && !act_r[PORT_IDX_W'(deq_port)];
+    (i_deq_valid == (arrive != '0)) && (!i_deq_valid || ((32'(deq_port) < NA)
+    && arrive[PORT_IDX_W'(deq_port)] && pend_r[PORT_IDX_W'(deq_port)]
+    && !act_r[PORT_IDX_W'(deq_port)]));
   endproperty
   a_deq_expected :
   assert property (p_deq_expected)
-  else $error("%m: descriptor for port %0d that has no dequeue pending", deq_port);
+  else $error("%m: descriptor for port %0d not DEQ_LATENCY after its grant", deq_port);
 
   property p_grant_idle;
     @(posedge i_clk) disable iff (!i_rst_n) i_grant_valid |-> $onehot(
@@ -513,7 +547,7 @@ module ita_egress_reader #(
 
     // Two frames of a port are a cycle apart in the responses (the editor's tail entry).
     property p_first_gap;
-      @(posedge i_clk) disable iff (!i_rst_n) pick[p] && !sel_extra && sel_first |-> !rd_busy[p];
+      @(posedge i_clk) disable iff (!i_rst_n) pick[p] && eff_act[p] && eff_first[p] |-> !rd_busy[p];
     endproperty
     a_first_gap :
     assert property (p_first_gap)
