@@ -4751,3 +4751,40 @@ the count of drops that met a full data FIFO and without ``ingress_overflow``): 
 ``tbl_timeout``, ``table_access_live``, ``incast_7to1``, ``mcast_exhaustion``, ``counters``,
 ``flush_deep_queue`` and ``mcast_paused_port``. Not run: the rest of the suite, ``make lint``
 but its format check, and ``make coverage``.
+
+Egress reader: the arrival port from the grants
+-----------------------------------------------
+
+The egress dispatcher chapter's "Timing": the reader takes the port whose descriptor arrives
+from a delay line of its dequeue grants (a descriptor comes exactly ``DEQ_LATENCY`` cycles
+after its grant), not from the descriptor's queue, and forms each port's next state beside the
+read arbitration. No new test: the requests, grants, slots and cycles are those of the design
+before. Commands ``make test TESTS='^(<names>)$' CONFIG=<edge_switch|lab_min> JOBS=2``.
+
+* The assertion ``a_deq_expected`` now checks that ``i_deq_valid`` comes exactly when the delay
+  line expects a descriptor, for the expected port (before: only that the descriptor's port had
+  a dequeue pending). Seen failing first on a fault planted in a copy of the tree (the reader
+  instantiated with a delay line one stage longer than the queue manager's latency): Lab-min
+  ``random_unicast`` seed 1 (``dv/top/ita_top_run.sh`` on the copy's testbench, built by
+  ``dv/top/ita_top_build.sh lab``) stops at 15,210,400 ps, the first descriptor, with
+  ``a_deq_expected: descriptor for port 0 not DEQ_LATENCY after its grant``.
+* On the change, all passing (seed 1 unless named): Edge-switch ``line_rate``
+  (``line_rate_64b_drops`` 0 of 20,000 60-byte frames; the list has no ``line_rate_64b``),
+  ``multicast``, ``edit``, ``vlan_bridging`` (seeds 1 and 2), ``core_reset_egress``,
+  ``ita_sched_tb``, ``ita_sched_tb.cover`` (both configurations), ``ita_sched_tb.edge1`` and
+  ``ita_edit_model_tb``; ``idle_latency`` fails as its known-fail line names, every figure
+  within its bound (60 and 64 bytes 39.2 cycles; 65 to 512 bytes 43.3 to 44.0; 640 bytes 44.9;
+  1,024 bytes 51.3; 1,518 bytes 59.3), so no latency moved. Lab-min ``random_unicast`` (seeds
+  1 and 2) and ``core_reset_egress``.
+* ``make lint-top`` (Verilator ``-Wall`` and slang, both configurations, behavioural and macro
+  models) and ``make lint-format`` pass. The mutant row ``m06`` (the reader's arrival cell count)
+  follows its line to 168 and is still killed by ``random_unicast`` in Lab-min
+  (``MUTANTS='^m06$'`` with the script of ``make mutants``: the buffer ownership checker's
+  report at 15,388,000 ps). Not run on the change: ``make elab``, ``make formal`` (the credit
+  cell ``ita_egress_credit`` and its rules are unchanged), ``make coverage`` and the rest of
+  the suite.
+* Timing (egress dispatcher chapter, "Timing"): ``make synth UNIT=ita_egress_dispatcher``
+  +244.4 ps at the core clock in Edge-switch (before +137.1 ps; the worst paths now in the
+  egress scheduler) and +274.4 ps in Lab-min (before +223.9 ps); ``make synth
+  UNIT=ita_egress_reader`` +313.3 ps in Edge-switch (before +137.9 ps) and +423.9 ps in Lab-min
+  (before +280.4 ps).

@@ -26,10 +26,15 @@ Function
   arrive from the control unit as ``i_sched_cfg``.
 * Cell reads (``ita_egress_reader``): each port holds at most one frame. Its descriptor
   loads the port's state (and may issue the frame's first read in its arrival cycle): current cell, word within the cell, bytes
-  left. A port with a word to read and a credit requests a read; one read per cycle is issued,
-  round robin over the requesting ports, through a registered request (``o_rd_valid`` held until
-  ``i_rd_ready``). The next cell of the chain arrives with a cell's last word, so a port waits
-  for that response before it reads the next cell. A port does not pick its frame's first read
+  left. The reader does not decode the arriving descriptor's port: a descriptor comes exactly
+  ``DEQ_LATENCY`` (3) cycles after its grant (:doc:`queue_manager`, "Function"), so a delay
+  line of the grants (``DEQ_LATENCY`` registers of ``NA`` bits) names the port whose
+  descriptor arrives, and the assertion ``a_deq_expected`` checks ``i_deq_valid`` and the
+  descriptor's port against it in every simulation ("Timing"). A port with a word to read and
+  a credit requests a read; one read per cycle is issued, round robin over the requesting
+  ports, through a registered request (``o_rd_valid`` held until ``i_rd_ready``). The next
+  cell of the chain arrives with a cell's last word, so a port waits for that response before
+  it reads the next cell. A port does not pick its frame's first read
   while the read request register holds a slot of the same port (the last slot of its previous
   frame, until ``i_rd_ready`` takes it), so that two frames of one port are at least one cycle
   apart in the response stream: the editor writes a shrinking frame's last entry in that cycle
@@ -90,6 +95,7 @@ Port                  Dir    Type / width                 Meaning
 ``o_deq_valid``       out    1                            dequeue request (pulse, registered)
 ``o_deq_qid``         out    ``ita_qid_t``                encoded from registers
 ``i_deq_valid``       in     1                            descriptor, ``DEQ_LATENCY`` later
+                                                          (checked against the grants)
 ``i_deq``             in     ``ita_deq_desc_t``           used in its arrival cycle
 ``o_rd_valid``        out    1                            cell read request, registered
 ``i_rd_ready``        in     1
@@ -303,14 +309,24 @@ Timing
 Registered at the unit's outputs: the grant (its queue index encoded from the scheduler's
 one-hot grant and choice registers, a few gates), the read request, the FIFO write data (a RAM
 input), the done and event outputs; stream outputs are a beat multiplexer on the FIFO's output
-register. The descriptor input is used in its arrival cycle: it comes from the queue manager's
-descriptor RAM output (register-file clock-to-out of about 0.22 ns and the packed-row entry
-select), then the arrival select, the 9-to-1 select of the granted port's state and an 11-bit
-subtract of the bytes left into the port registers. That is the longest core-clock path of the
-unit, about one 32-bit add after the RAM output; if synthesis finds it too long, a descriptor
-register fixes it at one cycle of latency. Next are the read arbitration (a 9-way round robin
-into the same selects) and the scheduler's strict-priority select and round robin into the
-grant register. These are estimates from the stage contents. The unit as a whole was timed
+register. The descriptor input (the queue manager's output register ``o_deq``,
+:doc:`../interfaces`) is used in its arrival cycle, but no decision of the reader waits for it:
+the port whose descriptor arrives is a register (the reader's delay line of the grants,
+"Function"), so the read requests and the read arbitration are formed from registers and the
+credits, and the descriptor's fields enter 2:1 selects only, its length's compare with one word
+and its bytes-left subtract beside the arbitration into the port registers, its head cell, cell
+count and trap header through the granted port's select into the read request register and the
+context FIFO. Each port's next state (frame-last and cell-last compares, bytes-left subtract,
+word step) is formed from the port's own state beside the arbitration; the read grant only
+enables one port's update and selects the request's and the context's fields. The longest
+core-clock paths are then the scheduler's strict-priority select and port round robin into its
+grant registers (the unit's worst in Edge-switch, table below) and, in the reader, a FIFO's free
+count (a subtract of its pointers) or its reset through the port's credit compare, the read
+round robin and the granted port's select into the context FIFO (the unit's worst in Lab-min,
+and the reader's when timed alone, "Verification status"). Before this structure the arriving
+port was decoded from the descriptor's queue in front of the read requests, and the path from
+the descriptor through the read arbitration, the 9-to-1 select of the granted port's state and
+its compare and subtract was the unit's longest. The unit as a whole was timed
 alone (OpenROAD flow synthesis for ASAP7, slow corner, before placement, 625 MHz core
 and 390.625 MHz port clocks, 30 % of the core period as input and output delay):
 
@@ -389,8 +405,27 @@ and 390.625 MHz port clocks, 30 % of the core period as input and output delay):
        (``act_r``, ``rem_r``, ``wait_r``, ``word_r``), all of the 20 worst core-clock paths
        (none in ``u_editor``, 34,548 cells); port clocks: port 4's FIFO write-side reset
        synchronizer to ``o_tx_tvalid``
+   * - ``make synth UNIT=ita_egress_dispatcher CONFIG=edge_switch``, with the reader's
+       arrival port from its delay line of the grants and each port's next state formed
+       beside the read arbitration ("Timing" above)
+     - 260,241
+     - 43,860
+     - +244.4 ps (core), +570.6 ps (port clocks)
+     - core: a queue's ``i_q_nonempty`` through the scheduler's port requests and 9-port
+       round robin into its held-grant, last-served and gap registers (``u_port_arb``,
+       ``gap_r``), all of the 20 worst core-clock paths (none in ``u_reader``, 8,207 cells,
+       or ``u_editor``, 91,334 cells); port clocks: ``i_tx_tready`` into the FIFO's output
+       buffer (port 1)
+   * - ``make synth UNIT=ita_egress_dispatcher CONFIG=lab_min``, the same
+     - 90,915
+     - 16,586
+     - +274.4 ps (core), +438.9 ps (port clocks)
+     - core: port 2's FIFO write pointer through its free count and credit, the 5-port read
+       round robin and the granted port's select into the reader's context FIFO, all of the
+       20 worst core-clock paths; port clocks: port 4's FIFO write-side reset synchronizer to
+       ``o_tx_tvalid``
 
-In the first rows of the table the descriptor path estimated above as the longest is not the
+In the first rows of the table the descriptor path, then estimated as the longest, is not the
 worst one. In the design of the
 table the Edge-switch margin was small before placement: the port FIFO's credit was formed from
 its pointers in the cycle in which it entered ``i_port_eligible``, in front of the scheduler's
@@ -407,11 +442,18 @@ inside the unit in both, although the packet editor chapter gives it as met alon
 (:doc:`packet_editor`). With the editor's slot and step index and the extra slot's zeroing of
 the word formed at its stage E0 (seventh row), the Lab-min unit meets 625 MHz with +224.2 ps at the
 core clock; Edge-switch was not timed on that tree. With the editor's tail entry and the
-reader's first-slot rule (last two rows) both configurations meet 625 MHz with no failing
+reader's first-slot rule (eighth and ninth rows) both configurations meet 625 MHz with no failing
 endpoint: Edge-switch +137.1 ps at the core clock, below the design margin of 160 ps, on the
 descriptor's arrival path that this section names as the longest (a descriptor register would
-end it at one cycle of latency; not built), Lab-min +223.9 ps. ``make pnr`` of the unit is not
-in this text. Of its parts,
+end it at one cycle of latency; not built), Lab-min +223.9 ps. With the reader's arrival port
+from its delay line of the grants and each port's next state formed beside the read
+arbitration (last two rows; no cycle added, the same requests, grants and state) the
+descriptor no longer reaches the read arbitration: the Edge-switch unit keeps +244.4 ps at the
+core clock, above the design margin, its worst paths in the egress scheduler
+(:doc:`egress_scheduler`), and Lab-min +274.4 ps, its worst paths the FIFO credit into the
+read arbitration. The port-clock figures are the worst of the report's crossings group; the
+transmitters and FIFOs did not change. ``make pnr`` of the unit is not in this text. Of its
+parts,
 ``ita_egress_scheduler`` timed alone meets 625 MHz in Edge-switch with +283.0 ps since its
 second attempt (:doc:`egress_scheduler`, "Synthesis"; its queue index is encoded after its grant
 register, so ``o_deq_qid`` is a few gates after a register), and ``ita_egress_reader`` and the
@@ -430,6 +472,7 @@ Egress FIFO, CPU       8 x 586: 13 x regfile      1 W core, 1 R port   128 x 205
 Read context FIFO      8 x 107, flops             1 push, 1 pop        8 x 104, flops
 Port state             9 x 66 + 64 (trap                               5 x 66 + 64, flops
                        header), flops
+Grant delay line       3 x 9, flops               1 shift              3 x 5, flops
 =====================  =========================  ===================  =======================
 
 The FIFOs use ``ita_async_fifo`` storage (``ita_ram_1r1w`` with separate read and write
@@ -476,7 +519,8 @@ Assertions
 ----------
 
 Read request held until ready; every response has its context (tag = port); the read pick is
-one-hot and requested; a descriptor arrives only for a port with a dequeue pending and no frame;
+one-hot and requested; a descriptor arrives exactly ``DEQ_LATENCY`` cycles after its grant, for
+the granted port, which has a dequeue pending and no frame (``a_deq_expected``);
 a grant is one-hot and goes to an idle, eligible port; no two grants in a row to one port; a
 dequeue names a non-empty queue (the scheduler's own assertions are in its chapter); credits: reads in flight never exceed the FIFO's free
 entries, which never exceed its depth; no FIFO write while full; a next-cell response only
@@ -504,4 +548,15 @@ transmitter's core-reset rule (held beat, closing beat): ``core_reset_egress``,
 :doc:`packet_editor`. The throughput figures of this chapter are computed from the design, not
 measured, except the 60-byte line rate that ``line_rate`` measures. ``ita_egress_reader`` was
 timed alone (``make synth UNIT=ita_egress_reader``), with its first-slot rule: +137.9 ps
-(Edge-switch), +280.4 ps (Lab-min).
+(Edge-switch), +280.4 ps (Lab-min). With the arrival port from its delay line of the grants
+and each port's next state formed beside the read arbitration ("Timing"): +313.3 ps
+(Edge-switch, 8,446 cells; worst path a port's ``i_fifo_in_reset``, an input with the unit's
+480 ps input delay, through its credit, the 9-port read round robin and the granted port's
+select into the context FIFO), +423.9 ps (Lab-min, 6,177 cells; ``i_fifo_in_reset`` through the
+credit to ``o_port_credit``). Run on that change (``make test``, seed 1 unless named), all
+passing: Edge-switch ``line_rate`` (``line_rate_64b_drops`` 0 of 20,000), ``multicast``,
+``edit``, ``vlan_bridging`` (seeds 1 and 2), ``core_reset_egress``, ``ita_sched_tb`` and its
+variants, ``ita_edit_model_tb``, and ``idle_latency`` as its known fail with every figure
+within its bound (39.2 cycles at 60 and 64 bytes, 59.3 the largest); Lab-min ``random_unicast``
+(seeds 1 and 2) and ``core_reset_egress`` (:doc:`../testplan`, "Egress reader: the arrival
+port from the grants").

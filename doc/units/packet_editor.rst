@@ -479,8 +479,9 @@ Module                   Edge-switch                 Lab-min
                          below)                      see below)
 ``ita_edit_rec``         +229.9 ps (8,344 cells,     +219.9 ps (4,914 cells,
                          end step for growth only)   end step for growth only)
-``ita_egress_reader``    +137.9 ps (8,246 cells,     +280.4 ps (6,185 cells,
-                         the first-slot rule)        the first-slot rule)
+``ita_egress_reader``    +313.3 ps (8,446 cells,     +423.9 ps (6,177 cells,
+                         arrival port from the       the same)
+                         grants; see below)
 ``ita_nexthop_table``    +880.9 ps (2 x 16           +870.4 ps (flops)
                          ``fakeram_256x128``)
 ``ita_ctrl_edit_regs``   +467.6 ps                   not run (the same logic)
@@ -524,6 +525,12 @@ cells, 774.0 um2, the same kind of path (its count is no longer the constant 2).
 FIFO, the unit's longest path as its chapter gives it (:doc:`egress_dispatcher`, "Timing"),
 below the design margin of 160 ps (before: +122.2 ps); Lab-min +280.4 ps, 6,185 cells,
 857.3 um2, worst path from ``i_deq_valid`` into the port state ``act_r`` (before: +310.4 ps).
+With the arriving port from the reader's delay line of the grants and each port's next state
+formed beside the read arbitration (:doc:`egress_dispatcher`, "Timing"): Edge-switch
++313.3 ps, 8,446 cells, 1,142.9 um2, worst path from a port's ``i_fifo_in_reset`` through its
+credit and the read round robin into the read context FIFO (no path from the descriptor among
+the 20 worst); Lab-min +423.9 ps, 6,177 cells, 876.3 um2, worst path from ``i_fifo_in_reset``
+through the credit to ``o_port_credit``.
 
 ``ita_edit_rec`` with the VLAN table's egress read and the end-step rule, before the change
 below: +134.1 ps in Edge-switch, below the aim of +160 ps, on the path from the VLAN entry input through the
