@@ -4780,9 +4780,11 @@ before. Commands ``make test TESTS='^(<names>)$' CONFIG=<edge_switch|lab_min> JO
   models) and ``make lint-format`` pass. The mutant row ``m06`` (the reader's arrival cell count)
   follows its line to 168 and is still killed by ``random_unicast`` in Lab-min
   (``MUTANTS='^m06$'`` with the script of ``make mutants``: the buffer ownership checker's
-  report at 15,388,000 ps). Not run on the change: ``make elab``, ``make formal`` (the credit
-  cell ``ita_egress_credit`` and its rules are unchanged), ``make coverage`` and the rest of
-  the suite.
+  report at 15,388,000 ps). ``make elab-top`` passes in both configurations (Yosys: no latch,
+  loop, undriven or multiply driven net; the first Lab-min run was killed for the machine's
+  memory, the second passed). Not run on the change: ``make formal`` (the credit cell
+  ``ita_egress_credit`` and its rules are unchanged), ``make coverage`` and the rest of the
+  suite.
 * Timing (egress dispatcher chapter, "Timing"): ``make synth UNIT=ita_egress_dispatcher``
   +244.4 ps at the core clock in Edge-switch (before +137.1 ps; the worst paths now in the
   egress scheduler) and +274.4 ps in Lab-min (before +223.9 ps); ``make synth
