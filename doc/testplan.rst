@@ -4775,7 +4775,11 @@ before. Commands ``make test TESTS='^(<names>)$' CONFIG=<edge_switch|lab_min> JO
   ``ita_edit_model_tb``; ``idle_latency`` fails as its known-fail line names, every figure
   within its bound (60 and 64 bytes 39.2 cycles; 65 to 512 bytes 43.3 to 44.0; 640 bytes 44.9;
   1,024 bytes 51.3; 1,518 bytes 59.3), so no latency moved. Lab-min ``random_unicast`` (seeds
-  1 and 2) and ``core_reset_egress``.
+  1 and 2) and ``core_reset_egress``. Also passing, seed 1, through ``dv/top/ita_top_run.sh`` on
+  the testbenches that these ``make test`` runs had built: Edge-switch ``line_rate_65b``
+  (``line_rate_65b_drops`` 0, the largest read rate), ``line_rate_edited``
+  (``line_rate_64b_edited_drops`` 0 of 20,000) and ``port_reset_midframe``; Lab-min ``edit``,
+  ``multicast``, ``vlan_bridging``, ``port_reset_midframe`` and ``drain_held_frame``.
 * ``make lint-top`` (Verilator ``-Wall`` and slang, both configurations, behavioural and macro
   models) and ``make lint-format`` pass. The mutant row ``m06`` (the reader's arrival cell count)
   follows its line to 168 and is still killed by ``random_unicast`` in Lab-min
