@@ -7,12 +7,13 @@
 // The position of byte 0 in the word is decoded once into a one-hot start; byte i's select at
 // word byte p is the start bit of p - i, so no byte adds its index to the position before its
 // multiplexer. A stage whose header has one possible offset derives the position from the
-// lane alone.
+// lane alone. LATE_POS: the position follows the previous stage's add in the same cycle.
 // Combinational; no handshake.
 module ita_parse_getbyte #(
-    parameter  ita_pkg::ita_cfg_t         CFG   = ita_pkg::ITA_CFG_EDGE_SWITCH,
-    parameter  ita_pkg::ita_parse_stage_e STAGE = ita_pkg::STAGE_ETH,
-    localparam int unsigned               CW    = ita_pkg::ita_core_bits(CFG)
+    parameter  ita_pkg::ita_cfg_t         CFG      = ita_pkg::ITA_CFG_EDGE_SWITCH,
+    parameter  ita_pkg::ita_parse_stage_e STAGE    = ita_pkg::STAGE_ETH,
+    parameter  bit                        LATE_POS = 1'b0,
+    localparam int unsigned               CW       = ita_pkg::ita_core_bits(CFG)
 ) (
     // Data word and the position of the header in the packet's words
     input logic [CW-1:0] i_data,  // current core word
@@ -56,9 +57,17 @@ module ita_parse_getbyte #(
     for (int unsigned pos = 0; pos < CB; pos++) begin
       start_at[pos] = STARTS[pos] && (base[CB_LOG2-1:0] == CB_LOG2'(pos));
     end
+    // The word step k is added on the side that arrives first: to a position from a register,
+    // and taken off the word index (a register) when the position follows the previous
+    // stage's add in the same cycle, so that the late position meets one equality.
     for (int unsigned k = 0; k < WORD_STEPS; k++) begin
-      word_at[k] = (WORD_CMP_W'(base[BPOS_W-1:CB_LOG2]) + WORD_CMP_W'(k)) ==
-          WORD_CMP_W'(i_word_idx);
+      if (LATE_POS) begin
+        word_at[k] = WORD_CMP_W'(base[BPOS_W-1:CB_LOG2]) ==
+            (WORD_CMP_W'(i_word_idx) - WORD_CMP_W'(k));
+      end else begin
+        word_at[k] = (WORD_CMP_W'(base[BPOS_W-1:CB_LOG2]) + WORD_CMP_W'(k)) ==
+            WORD_CMP_W'(i_word_idx);
+      end
     end
   end
 

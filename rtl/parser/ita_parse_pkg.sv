@@ -379,6 +379,12 @@ package ita_parse_pkg;
     return own || prev;
   endfunction
 
+  // Stage s's extractors take a header position that stage s - 1's decoder computes in the
+  // same cycle (no output register after stage s - 1; STAGE_ETH's comes from the issue logic).
+  function automatic bit ita_parse_late_pos(int unsigned reg_mask, ita_parse_stage_e stage);
+    return (stage != STAGE_ETH) && !ita_parse_out_reg(reg_mask, ita_parse_stage_e'(32'(stage) - 1));
+  endfunction
+
   // Both boundaries around a stage would put their registers between its extractors and its
   // decoders.
   function automatic bit ita_parse_place_conflict(ita_parse_stage_e stage);

@@ -16,6 +16,7 @@ module ita_parse_stage #(
     parameter ita_pkg::ita_parse_stage_e STAGE = ita_pkg::STAGE_ETH,
     parameter bit REG = 1'b1,  // register at this stage's output
     parameter bit EXTRACT_REG = 1'b0,  // register between the extractors and the decoders
+    parameter bit LATE_POS = 1'b0,  // the previous stage's decoder gives the position this cycle
     localparam int unsigned CW = ita_pkg::ita_core_bits(CFG)
 ) (
     // Clock, reset and chain movement
@@ -108,8 +109,9 @@ module ita_parse_stage #(
       ita_parse_byte_mask_t present;
 
       ita_parse_getbyte #(
-          .CFG  (CFG),
-          .STAGE(STAGE)
+          .CFG     (CFG),
+          .STAGE   (STAGE),
+          .LATE_POS(LATE_POS)
       ) u_getbyte (
           .i_data    (i_data),
           .i_lane    (ext_link[pkt].lane),
@@ -148,8 +150,9 @@ module ita_parse_stage #(
     end
 
     ita_parse_getbyte #(
-        .CFG  (CFG),
-        .STAGE(STAGE)
+        .CFG     (CFG),
+        .STAGE   (STAGE),
+        .LATE_POS(LATE_POS)
     ) u_getbyte (
         .i_data    (i_data),
         .i_lane    (sel_lane),

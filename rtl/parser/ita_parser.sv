@@ -127,7 +127,8 @@ module ita_parser #(
         .CFG        (CFG),
         .STAGE      (ita_parse_stage_e'(s)),
         .REG        (ita_parse_out_reg(REG_MASK, ita_parse_stage_e'(s))),
-        .EXTRACT_REG(ita_parse_extract_reg(REG_MASK, ita_parse_stage_e'(s)))
+        .EXTRACT_REG(ita_parse_extract_reg(REG_MASK, ita_parse_stage_e'(s))),
+        .LATE_POS   (ita_parse_late_pos(REG_MASK, ita_parse_stage_e'(s)))
     ) u_stage (
         .i_clk    (i_clk),
         .i_rst_n  (i_rst_n),
