@@ -444,13 +444,14 @@ Named outputs (the figures of the chapters named; Lab-min and Edge-switch):
      - ``STAGE_L4``'s decoders (header checks against the registered link checks, field
        selects) and the result queue's 2:1 fall-through select (:doc:`units/header_parser`,
        "Timing")
-     - Lab-min 721.1 ps, Edge-switch 736.8 ps (``make synth UNIT=ita_parser``; 870 to 920 ps
-       in the previous design)
+     - Lab-min 717.7 ps, Edge-switch 736.8 ps (``make synth UNIT=ita_parser``, read from its
+       netlists with OpenROAD's timer; Lab-min 721.1 ps before the late-position word compare
+       of the header parser chapter, "Timing"; 870 to 920 ps in the design before that)
      - the action resolver's cycle A (rule chain, IPv4 options check into the route context
        and the route request's valid; :doc:`units/action_resolver`, "Pipeline"): 563.3 ps at most
        (Edge-switch), 1,300 ps in all;
        the ACL's cycle A (key, L4 port range checkers, chunk addresses or the key register;
-       :doc:`units/acl`, "Timing"): 592.9 ps (Lab-min) and 578.5 ps (Edge-switch), 1,314 and
+       :doc:`units/acl`, "Timing"): 592.9 ps (Lab-min) and 578.5 ps (Edge-switch), 1,311 and
        1,315 ps in all; the observability unit registers the result
        first (capture match, tracer)
 

@@ -1258,6 +1258,22 @@ the assertion). On the tree of the change: every ``ita_parser_tb`` line (seeds o
 ``dv/tests.list``: ``edge`` and ``lab`` seeds 1 and 2, ``perf``, the six mask variants) and
 ``parser_corpus_check`` pass; no top-level test was run on it.
 
+The parser's word compare of a late position (header parser chapter, "Timing": the word step
+taken off the word index, not added to the position, in the extractors whose position follows
+the previous stage's decoder in the same cycle, ``ita_parse_late_pos``: ``STAGE_MPLS1`` and
+``STAGE_L4`` at the shipped mask) changes no result, latency or handshake and adds no test or
+assertion; the tests above check it. With a fault planted in a copy of the tree (the step
+added to the word index instead of taken off it in that compare), ``ita_parser_tb.edge`` and
+``.lab`` failed, seeds 1 and 2 (551 and 554 errors at Edge-switch, 1,628 and 1,640 at Lab-min).
+Outside the suite, a Yosys SAT equivalence check (``miter -equiv``, ``sat -prove``, run by
+hand) of ``ita_parse_getbyte`` with the late-position compare against the compare with the
+add, for ``STAGE_MPLS1``, ``STAGE_L3`` and ``STAGE_L4`` in both configurations, found no
+difference; with the planted fault it found one (Lab-min, ``STAGE_L4``).
+On the tree of the change: every ``ita_parser_tb`` line (seeds of ``dv/tests.list``: ``edge`` and
+``lab`` seeds 1 and 2, ``perf``, the six mask variants) and ``parser_corpus_check`` pass; at the
+top level ``parse_depth`` (Edge-switch and Lab-min, seed 1) and ``acl`` (Edge-switch, seed 1)
+pass; ``make lint`` passes. The rest of the suite was not run on it.
+
 Packet editor
 -------------
 

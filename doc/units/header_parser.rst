@@ -581,9 +581,10 @@ c + 3    ``STAGE_L3`` (bit 5)                      start decode -> 16:1 select -
 c + 4    ``STAGE_EXT0`` (bit 6)                    start decode -> 16:1 select ->
                                                    header length -> next offset add
                                                    and depth compare
-c + 5    ``STAGE_EXT1``, ``STAGE_L4``'s            as EXT0 -> L4 start decode ->
-         extractors, capture register and room     16:1 select -> capture select;
-         subtract (bit 7)                          beside it the room subtract
+c + 5    ``STAGE_EXT1``, ``STAGE_L4``'s            as EXT0 -> L4 start decode and
+         extractors, capture register and room     word compare -> 16:1 select ->
+         subtract (bit 7)                          capture select; beside it the
+                                                   room subtract
 c + 6    ``STAGE_L4``'s decoders,                  fixed-part checks; TCP and UDP
          ``o_result_valid`` for the packet's last  header checks (data offset and
          slot (fall-through), or the result queue  length, each compared with the
@@ -623,8 +624,9 @@ cycle (table above):
   (8-bit add) in parallel, then the cause and next-type select. This is the longest stage.
 * EXT0, EXT1: start decode, 16:1 select, ``(HdrExtLen + 1) * 8`` (a shift), next offset add
   (12 bits) and next byte position (one 6-bit subtract, in 8-byte units); the next stage's
-  fixed-part compares. After EXT1 in the same cycle, L4's start decode, 16:1 selects and
-  capture select into the register of mask bit 7, which sits before the L4 decoders.
+  fixed-part compares. After EXT1 in the same cycle, L4's start decode and word compares (one
+  equality each, below), 16:1 selects and capture select into the register of mask bit 7,
+  which sits before the L4 decoders.
 * L4 and the result queue: from the registered L4 bytes, link and room, the fixed-part
   checks, the data-offset and UDP length compares and the length checks (the header length or
   UDP length against the registered room ``ip_end - offset``, one compare each), ``payload_offset`` add
@@ -657,6 +659,14 @@ What keeps the chained stages short (each a rule of ``ita_parse_stage`` and the 
   header byte ``i`` at word byte ``p`` takes the start bit of ``p - i``, so no byte adds its
   index to the position before its multiplexer, and whether the byte is in the word follows
   from the start's word and a carry decoded from the same one-hot;
+* the start's word is compared with the current word index once per word step ``k`` (header
+  byte ``i`` lies ``i / core_bytes`` words, or one more, after the start), and ``k`` is added
+  on the side that arrives first: to the position where it comes from a register, and taken
+  off the word index (a register) where the position follows the previous stage's decoder in
+  the same cycle (``ita_parse_late_pos``: no output register after the previous stage;
+  ``STAGE_MPLS1`` and ``STAGE_L4`` at the shipped mask), so that a late position meets one
+  equality, not an add and an equality. At ``STAGE_L4`` this is the path that follows
+  ``STAGE_EXT1``'s next byte position (the worst path of the design before this rule);
 * the two fixed-part checks of a stage compare the offset with the fixed-part sizes of the
   stage's own header types, which are constants (one for ETH, VLAN, MPLS and the extension
   headers; IPv4 and IPv6 at L3, TCP and UDP at L4, both compared and the link's type
@@ -738,49 +748,79 @@ unit's SDC: 30 % of the period as input and output delay; wires and placement no
        period as output delay); all of the report's 20 worst paths end at ``o_result``. Every
        field of ``o_result`` passed ``STAGE_L4``'s decode select: the L4 fields left at about
        920 ps, the others at about 760 ps (Edge-switch 870 and 800 ps)
-   * - This design (``STAGE_L4``'s unwritten fields from its register,
-       ``ita_parse_l4_fields``; the L4 room registered before its decoders, the fixed-part
-       checks after it), Edge-switch
+   * - The design before the late-position word compare (``STAGE_L4``'s unwritten fields
+       from its register, ``ita_parse_l4_fields``; the L4 room registered before its
+       decoders, the fixed-part checks after it), Edge-switch
      - 160,696
      - +130.8 ps
-     - ``STAGE_EXT0``'s register through ``STAGE_EXT1``'s decoder and ``STAGE_L4``'s start
-       decode and extractor into L4's capture register (+193.4 ps in the previous design: the
-       room subtract hangs on the same L4 offset); the outputs: the L4 fields at +383.2 ps
-       (736.8 ps after the clock edge), every other field at +714.6 ps or more (405.4 ps at
-       most). With the fixed-part checks also registered before the decoders: +112.7 ps, into
-       that register (not kept)
-   * - This design, Lab-min
+     - ``STAGE_EXT0``'s register through ``STAGE_EXT1``'s decoder (its next byte position)
+       and ``STAGE_L4``'s start decode, word compares (add of the word step, then the
+       equality) and extractor into L4's capture register (+193.4 ps in the previous design);
+       the room subtract beside it was not on that path (its register +313.7 ps); the
+       outputs: the L4 fields at +383.2 ps (736.8 ps after the clock edge), every other field
+       at +714.6 ps or more (405.4 ps at most). With the fixed-part checks also registered
+       before the decoders: +112.7 ps, into that register (not kept)
+   * - The same, Lab-min
      - 79,189
      - +269.9 ps
-     - ``STAGE_MPLS1``'s register through ``STAGE_L3`` into its register; the outputs: the L4
-       fields at +398.9 ps (721.1 ps after the clock edge), every other field at +779.8 ps or
-       more (340.2 ps at most)
+     - ``STAGE_MPLS1``'s register through ``STAGE_L3`` into its register (the L4 capture
+       register +316.9 ps); the outputs: the L4 fields at +398.9 ps (721.1 ps after the clock
+       edge), every other field at +779.8 ps or more (340.2 ps at most)
+   * - This design (the word step taken off the word index where the position is late,
+       ``ita_parse_late_pos``: ``STAGE_MPLS1`` and ``STAGE_L4``), Edge-switch
+     - 160,515
+     - +189.0 ps
+     - inside the IPv4 checksum, ``STAGE_L3``'s register into ``STAGE_EXT0``'s (the half
+       sums; logic unchanged); next ``STAGE_EXT0``'s register through ``STAGE_EXT1``'s
+       decoder and ``STAGE_L4``'s start decode, word compares and extractor into L4's
+       capture register +192.9 ps, ``STAGE_MPLS1``'s register through ``STAGE_L3`` +193.9 ps;
+       the L4 room's register +313.7 ps; the outputs: the L4 fields at +383.2 ps (736.8 ps
+       after the clock edge), every other field at +714.6 ps or more (405.4 ps at most)
+   * - This design, Lab-min
+     - 80,055
+     - +269.9 ps
+     - ``STAGE_MPLS1``'s register through ``STAGE_L3`` into its register (logic unchanged);
+       the L4 capture register +312.4 ps; the outputs: the L4 fields at +402.3 ps (717.7 ps
+       after the clock edge), every other field at +779.8 ps or more (340.2 ps at most)
 
 A variant in which every stage writes only its own result fields (the other fields of the
 record put back from the stage input, so that its selects fan out to fewer bits) was timed
 too: Edge-switch 158,210 cells but +29.9 ps (VLAN1 register through MPLS0 into MPLS1's
-malformed and depth flags); it was not kept.
+malformed and depth flags); it was not kept. Two variants of this design's change were timed
+and not kept: the word step taken off the word index in every stage's extractor, Edge-switch
+at +180.4 ps (into ``STAGE_L3``'s register; the L4 capture register at +206.0 ps) and Lab-min
+at +254.9 ps on the L4 capture path (``STAGE_EXT1``'s own word compares, whose position comes
+from a register, came out about 57 ps slower than with the add on the position; ``STAGE_L3``
+at +257.4 ps); and with it, ``ita_parse_ext``'s next byte position as a carry-select add (each
+upper half added for both carries of the lower half, then a select), Edge-switch at +156.0 ps
+and Lab-min at +179.2 ps, both on the L4 capture path (after technology mapping the select's
+path was no shorter than the 6-bit add's).
 
 In Lab-min every stage has one extractor and decoder (two at Edge-switch where a shared word
 can need them) and the result queue two entries. The target of at least +160 ps for the unit
-alone is met in Lab-min on this design (``make synth UNIT=ita_parser CONFIG=lab_min``, row
-"This design"; the output arrivals read from the netlists with OpenROAD's timer, outside the
-make target) and missed in Edge-switch (+130.8 ps, ``CONFIG=edge_switch``: the room subtract
-beside ``STAGE_L4``'s extractor costs the ``STAGE_EXT1`` cycle about 60 ps); the previous design
-met it in both (rows "The previous design" and "The same, Lab-min") with its outputs at 870 to
-920 ps. The shipped mask
-``0x0F5`` and the latency of "Register mask and latency" are unchanged. The chain's first cycle holds no Ethernet decode (it
-runs in the VLAN cycle) and its last cycle no L4 extractor (they run in the ``STAGE_EXT1``
-cycle), so the two cycles that share their time with the unit's port delays hold less logic
-than the others.
+alone is met in both configurations on this design (``make synth UNIT=ita_parser
+CONFIG=edge_switch``: +189.0 ps; ``CONFIG=lab_min``: +269.9 ps; rows "This design"; the
+figures of other endpoints and the output arrivals read from the same netlists with
+OpenROAD's timer, outside the make target); the design before it missed it in Edge-switch
+(+130.8 ps). The shipped mask ``0x0F5``, the latency of "Register mask and latency" and every
+result are unchanged: the two forms of the word compare are the same modulo the compare's
+width. The chain's first cycle holds no Ethernet decode (it runs in the VLAN cycle) and its
+last cycle no L4 extractor (they run in the ``STAGE_EXT1`` cycle), so the two cycles that
+share their time with the unit's port delays hold less logic than the others. The last
+cycle's logic is that of the design before: the L4 fields arrive at 736.8 ps in Edge-switch,
+as before, and at 717.7 ps in Lab-min (721.1 ps before).
 
-On the previous design (``make test TESTS=...``, seeds of ``dv/tests.list``): every ``ita_parser_tb`` line
-(Edge-switch, Lab-min, ``perf`` and the masks ``0x000``, ``0x0FC``, ``0x1FF`` in both) and
-``parser_corpus_check`` pass; at the top level in Edge-switch ``line_rate`` passes (0 drops of
-20,000) and ``idle_latency`` measures ``parse_latency_full_stack_cycles`` 7 (limit 10) and stays
-within its known-fail bounds. On this design: every ``ita_parser_tb`` line above (seeds of
-``dv/tests.list``) and ``parser_corpus_check`` pass, and ``make lint`` passes; no top-level test
-was run on it (the machine's memory was taken by a layout and the whole-top syntheses).
+On the previous design (``make test TESTS=...``, seeds of ``dv/tests.list``): every
+``ita_parser_tb`` line (Edge-switch, Lab-min, ``perf`` and the masks ``0x000``, ``0x0FC``,
+``0x1FF`` in both) and ``parser_corpus_check`` pass; at the top level in Edge-switch
+``line_rate`` passes (0 drops of 20,000) and ``idle_latency`` measures
+``parse_latency_full_stack_cycles`` 7 (limit 10) and stays within its known-fail bounds. On
+the design before the late-position word compare: every ``ita_parser_tb`` line and
+``parser_corpus_check`` pass, and ``make lint``; no top-level test was run on it. On this
+design (``JOBS=2``): every ``ita_parser_tb`` line (``edge`` and ``lab`` seeds 1 and 2,
+``perf``, the six mask variants) and ``parser_corpus_check`` pass; at the top level
+``parse_depth`` (Edge-switch and Lab-min, seed 1) and ``acl`` (Edge-switch, seed 1) pass;
+``make lint`` passes. The rest of the suite was not run on it.
 
 IPv4 header checksum
 --------------------
