@@ -1268,7 +1268,10 @@ added to the word index instead of taken off it in that compare), ``ita_parser_t
 Outside the suite, a Yosys SAT equivalence check (``miter -equiv``, ``sat -prove``, run by
 hand) of ``ita_parse_getbyte`` with the late-position compare against the compare with the
 add, for ``STAGE_MPLS1``, ``STAGE_L3`` and ``STAGE_L4`` in both configurations, found no
-difference; with the planted fault it found one (Lab-min, ``STAGE_L4``).
+difference; with the planted fault it found one (Lab-min, ``STAGE_L4``). Mutant ``m05``'s line
+in ``ita_parse_stage`` had moved with the earlier last-cycle change (its row no longer applied);
+its row names the line again (425), and ``MUTANTS='^m05$' make mutants`` kills it (the
+stage's assertion on the second packet's start, ``ita_parser_tb.lab``, baseline passing).
 On the tree of the change: every ``ita_parser_tb`` line (seeds of ``dv/tests.list``: ``edge`` and
 ``lab`` seeds 1 and 2, ``perf``, the six mask variants) and ``parser_corpus_check`` pass; at the
 top level ``parse_depth`` (Edge-switch and Lab-min, seed 1) and ``acl`` (Edge-switch, seed 1)
@@ -2981,7 +2984,7 @@ m01  ``ita_stats_bank`` 299        data     ``ita_stats_tb`` (Lab-min)          
 m02  ``ita_res_route`` 85          control  ``routing`` (Lab-min)                        killed
 m03  ``ita_parse_in_buf`` 54       control  ``ita_parser_tb.lab`` (Lab-min)              waived
 m04  ``ita_res_l3`` 61             data     ``parse_depth`` (Lab-min)                    killed
-m05  ``ita_parse_stage`` 371       data     ``ita_parser_tb.lab`` (Lab-min)              killed
+m05  ``ita_parse_stage`` 425       data     ``ita_parser_tb.lab`` (Lab-min)              killed
 m06  ``ita_egress_reader`` 150     control  ``random_unicast`` (Lab-min)                 killed
 m07  ``ita_ctrl_port_regs`` 78     data     ``ita_ctrl_tb`` (Lab-min)                    killed
 m08  ``ita_rep_tables`` 105        control  ``multicast`` (Lab-min)                      killed
