@@ -34,9 +34,7 @@ Missed targets and failing tests
 * ``ita_lpm_tb.edge`` runs ``+short`` in ``make test`` (the full form exceeds 2,400 CPU
   seconds); the clustered sets at Edge-switch run in ``make perf``'s ``PERF`` build only.
 * Timing alone at 625 MHz below the design margin of 160 ps (``make synth UNIT=...``,
-  Edge-switch unless named): header parser +130.8 ps (``STAGE_EXT0``'s register through
-  ``STAGE_EXT1``'s decoder into ``STAGE_L4``'s capture register, beside the L4 room subtract;
-  Lab-min +269.9 ps), action resolver +132.6 ps (the exact-match response input with the
+  Edge-switch unless named): action resolver +132.6 ps (the exact-match response input with the
   unit's 480 ps input delay; Lab-min +212.7 ps); the counter engine's margin (+276.5 ps) is now
   its table write's cycle decision. Not timed after this release's changes:
   ``ita_queue_manager`` with both the admission's AND-OR pick and the count write (each timed
