@@ -4751,3 +4751,38 @@ the count of drops that met a full data FIFO and without ``ingress_overflow``): 
 ``tbl_timeout``, ``table_access_live``, ``incast_7to1``, ``mcast_exhaustion``, ``counters``,
 ``flush_deep_queue`` and ``mcast_paused_port``. Not run: the rest of the suite, ``make lint``
 but its format check, and ``make coverage``.
+
+RAM wrapper assertions in reset
+-------------------------------
+
+The assertions of ``ita_ram_1p`` and ``ita_ram_1r1w`` had no reset: a caller's enables and
+addresses are random at the first clock edges, before the caller's own reset reaches its
+registers, and the wrappers' address checks saw them. The wrappers now have reset inputs for
+their assertions only (common cells chapter, "Cells": ``i_rst_n``, and ``i_rd_rst_n`` of the
+read clock's domain), connected by every caller to its synchronized reset; every property is
+``disable iff`` on its clock domain's reset. Contents and logic are unchanged (the inputs
+reach no logic). The benches ``ita_ram_1p_tb`` and ``ita_ram_1r1w_tb`` now hold the reset low
+for their first 16 cycles with random enables, write enables and addresses from time 0
+(beyond ``DEPTH`` where it is not a power of two) and model nothing before the release; two
+variants are new, ``ita_ram_1r1w_tb.depth300`` and ``ita_ram_1r1w_tb.wr_pipe_300_dual``.
+Commands ``make test TESTS='<regex>' JOBS=2``.
+
+* Seen failing first, on a copy of the tree with the ``disable iff`` taken out of both wrappers
+  (the assertions as they were, with the new benches): all 12 runs of ``ita_ram_1p_tb.lat2``,
+  ``.reqpipe``, ``.macro_300x64``, ``ita_ram_1r1w_tb.depth300``, ``.wr_pipe_300_dual`` and
+  ``.force_9x128`` (seeds 1 and 2) fail in the reset cycles, for example ``a_addr_in_range:
+  access at address 479 beyond DEPTH 300`` at 4,000 ps and ``a_rd_addr_in_range: read at
+  address 499 beyond DEPTH 300``.
+* The assertions still fire after the reset, on two planted faults in copies of the tree: the
+  bypass compare of ``ita_ram_1r1w`` (``WR_PIPE``) limited to odd addresses
+  (``byp_hit = wr_en_q && (wr_addr_q == i_rd_addr) && wr_addr_q[0]``): ``ita_ram_1r1w_tb.wr_pipe``
+  fails in all three seeds with ``a_bypass_returns_pending: read of the pending write returned
+  another word``; a caller that runs one word past the array (the 1p bench's upper-end
+  addresses ``DEPTH - x`` for ``x`` from 0 to 7 instead of ``DEPTH - 1 - x``):
+  ``ita_ram_1p_tb.lat2`` and ``.reqpipe`` fail in both seeds with ``a_addr_in_range: access at
+  address 300 beyond DEPTH 300``. A read and a write of a one-port RAM in one cycle cannot be
+  planted: the one-port interface has one enable and one write-enable bit.
+* On the tree: every ``ita_ram_1p_tb.*`` and ``ita_ram_1r1w_tb.*`` line passes (48 runs);
+  ``make lint-common``, ``make lint-top`` (both configurations, behavioural and macro models)
+  and ``make formal`` (14 tasks, ``ita_fifo_sync`` and ``ita_buffer_rel_jobs`` read the
+  wrapper) pass.

@@ -158,6 +158,16 @@ Cells
   (the macro models scramble it). No reset of the contents. See the next section for the
   storage.
 
+  Reset inputs for the assertions only: ``ita_ram_1p`` has ``i_rst_n`` and ``ita_ram_1r1w``
+  has ``i_rst_n`` (its ``i_clk`` domain) and ``i_rd_rst_n`` (the read clock's domain, used
+  only with ``DUAL_CLOCK = 1``; a single-clock caller connects its own reset to both). Each
+  caller connects its synchronized reset of that domain (``ita_async_fifo`` its internal
+  write-side and read-side resets). They reset no state and reach no logic: every
+  concurrent assertion of the wrappers is ``disable iff`` on the reset of its clock's
+  domain, because a caller's enables and addresses may be random at the first clock edges,
+  before its own reset has reached its registers. Synthesis leaves the inputs unconnected
+  (the assertions are outside ``SYNTHESIS``).
+
 Registered write stage of ``ita_ram_1r1w`` (``WR_PIPE``)
   With ``WR_PIPE = 0`` (default) the write request goes from the ports straight to the array.
   In macro mode one address or enable bit then drives a pin of every macro (284 macros for a
@@ -187,8 +197,9 @@ Registered write stage of ``ita_ram_1r1w`` (``WR_PIPE``)
     The bypass adds one 2:1 multiplexer after the read-side entry multiplexer.
   * ``DUAL_CLOCK = 1``: no bypass across clocks; the caller's window without reads of a word
     being written grows by one write-clock cycle.
-  * The write-stage enables are not reset (the wrapper has no reset): before the first clock
-    edge a pending write may store an undefined word at an undefined address. Every word is
+  * The write-stage enables are not reset (the wrapper's reset inputs only gate its
+    assertions): before the first clock edge a pending write may store an undefined word at an
+    undefined address. Every word is
     undefined until written and every write of the caller lands at a later edge, so this is
     not visible at the ports.
   * Cost: ``rows * (1 + macro address bits + WIDTH + 2**k)`` flops for the row copies plus
@@ -336,7 +347,12 @@ fixed seeds with ``+verilator+rand+reset+2`` and ``--assert``, with stalls on bo
 reset under traffic where the cell has state, and ends with one ``PASS``/``FAIL`` line. The
 async FIFO runs at the port and core clock periods in both directions and from the control to
 the core clock, in stream and packet mode, behavioural and with macros; the reset synchronizer test places about one
-input change in eight exactly on a clock edge.
+input change in eight exactly on a clock edge. The RAM wrappers' benches hold the wrapper's
+reset inputs low for their first 16 cycles (each port's clock) with random enables, write
+enables and addresses from time 0, beyond ``DEPTH`` where it is not a power of two
+(``ita_ram_1p_tb.lat2``, ``.reqpipe``, ``.macro_300x64``, ``ita_ram_1r1w_tb.depth300``,
+``.wr_pipe_300_dual``, ``.force_9x128``): the assertions must stay quiet in reset and still
+fire after it (test plan, "RAM wrapper assertions in reset").
 
 Formal proofs (``make formal``, ``dv/formal/*.sby``, SymbiYosys with k-induction, every task
 must end in PASS): ``ita_rr_arbiter`` (one-hot grant, grant only to requesters, held offers,

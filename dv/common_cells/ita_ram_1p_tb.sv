@@ -5,16 +5,21 @@
 // output is undefined at other times, and the macro models scramble it). EXP_MACROS states
 // whether the build must map the array onto macros; when it does, the tiling chosen by
 // ita_ram_pkg is compared with the expected macro type and grid (worked out by hand).
+// The first RESET_CYCLES cycles hold the wrapper's reset low (i_rst_n, which only gates its
+// assertions) while the enables, write enable and every address bit are random, from time 0,
+// as a caller's are before its own reset reaches them: with a DEPTH that is not a power of
+// two, out-of-range accesses then reach the wrapper, and its assertions must stay quiet.
 module ita_ram_1p_tb #(
-    parameter int unsigned DEPTH      = 1024,
-    parameter int unsigned WIDTH      = 40,
-    parameter int unsigned LATENCY    = 1,
-    parameter bit          REQ_PIPE   = 1'b0,
-    parameter int unsigned NUM_OPS    = 20000,
-    parameter bit          EXP_MACROS = 1'b0,
-    parameter int unsigned EXP_MACRO  = 0,
-    parameter int unsigned EXP_COLS   = 1,
-    parameter int unsigned EXP_ROWS   = 1
+    parameter int unsigned DEPTH        = 1024,
+    parameter int unsigned WIDTH        = 40,
+    parameter int unsigned LATENCY      = 1,
+    parameter bit          REQ_PIPE     = 1'b0,
+    parameter int unsigned NUM_OPS      = 20000,
+    parameter bit          EXP_MACROS   = 1'b0,
+    parameter int unsigned EXP_MACRO    = 0,
+    parameter int unsigned EXP_COLS     = 1,
+    parameter int unsigned EXP_ROWS     = 1,
+    parameter int unsigned RESET_CYCLES = 16
 );
   import ita_cc_tb_pkg::*;
   import ita_ram_pkg::*;
@@ -28,6 +33,7 @@ module ita_ram_1p_tb #(
   } expect_t;
 
   logic                      clk;
+  logic                      rst_n;
   logic                      en;
   logic                      we;
   logic         [ADDR_W-1:0] addr;
@@ -48,6 +54,7 @@ module ita_ram_1p_tb #(
       .REQ_PIPE(REQ_PIPE)
   ) dut (
       .i_clk  (clk),
+      .i_rst_n(rst_n),
       .i_en   (en),
       .i_we   (we),
       .i_addr (addr),
@@ -76,7 +83,10 @@ module ita_ram_1p_tb #(
                    "read of %0d: %h, expected %h", expect_q[0].addr, rdata, expect_q[0].data));
       void'(expect_q.pop_front());
     end
-    if (en && we) begin
+    if (rst_n !== 1'b1) begin
+      // The accesses of the reset cycles are not modelled: nothing has been written yet, and
+      // what they write is overwritten before it is read back as a checked word.
+    end else if (en && we) begin
       if (!model.exists(32'(addr))) begin
         written.push_back(32'(addr));
       end
@@ -105,10 +115,11 @@ module ita_ram_1p_tb #(
     report        = new("ita_ram_1p");
     cycle         = 0;
     reads_checked = 0;
-    en            = 1'b0;
-    we            = 1'b0;
-    addr          = '0;
-    wdata         = '0;
+    rst_n         = 1'b0;
+    en            = 1'($urandom);
+    we            = 1'($urandom);
+    addr          = ADDR_W'($urandom);
+    wdata         = random_word();
     report.check(dut.USE_MACROS == EXP_MACROS, $sformatf(
                  "macro mapping %0d, expected %0d", dut.USE_MACROS, EXP_MACROS));
     if (EXP_MACROS) begin
@@ -125,9 +136,18 @@ module ita_ram_1p_tb #(
                    EXP_ROWS
                    ));
     end
+    // Reset: random requests on every address bit, beyond DEPTH too.
+    for (int unsigned i = 1; i < RESET_CYCLES; i++) begin
+      @(negedge clk);
+      en    = 1'($urandom);
+      we    = 1'($urandom);
+      addr  = ADDR_W'($urandom);
+      wdata = random_word();
+    end
     // Sequential fill of both ends, then random traffic.
     for (int unsigned i = 0; i < 16; i++) begin
       @(negedge clk);
+      rst_n = 1'b1;
       en    = 1'b1;
       we    = 1'b1;
       addr  = (i < 8) ? ADDR_W'(i) : ADDR_W'(DEPTH - 16 + i);

@@ -7,7 +7,11 @@
 // used within three periods of the slower clock (the wrapper's usage rule). Each read is
 // checked exactly one read-clock cycle later. EXP_MACROS and the expected tiling are checked
 // as in ita_ram_1p_tb, including the number of entries packed per macro row; FORCE_MACROS
-// maps an array of any size onto the macros.
+// maps an array of any size onto the macros. The first RESET_CYCLES cycles of each port's
+// clock hold its reset low (i_rst_n, i_rd_rst_n: they only gate the wrapper's assertions)
+// while its enable and every address bit are random from time 0, as a caller's are before its
+// own reset reaches them (beyond DEPTH when it is not a power of two): the wrapper's
+// assertions must stay quiet; nothing is modelled or checked before the reset's release.
 module ita_ram_1r1w_tb #(
     parameter int unsigned DEPTH         = 1024,
     parameter int unsigned WIDTH         = 20,
@@ -21,7 +25,8 @@ module ita_ram_1r1w_tb #(
     parameter int unsigned EXP_MACRO     = 0,
     parameter int unsigned EXP_COLS      = 1,
     parameter int unsigned EXP_ROWS      = 1,
-    parameter int unsigned EXP_PACK_LOG2 = 0
+    parameter int unsigned EXP_PACK_LOG2 = 0,
+    parameter int unsigned RESET_CYCLES  = 16
 );
   import ita_cc_tb_pkg::*;
   import ita_ram_pkg::*;
@@ -33,6 +38,8 @@ module ita_ram_1r1w_tb #(
   logic wr_clk;
   logic rd_clk;
   logic rd_clk_port;
+  logic wr_rst_n;
+  logic rd_rst_n;
   logic wr_en;
   logic [ADDR_W-1:0] wr_addr;
   logic [WIDTH-1:0] wr_data;
@@ -65,14 +72,16 @@ module ita_ram_1r1w_tb #(
       .WR_PIPE     (WR_PIPE),
       .FORCE_MACROS(FORCE_MACROS)
   ) dut (
-      .i_clk    (wr_clk),
-      .i_rd_clk (rd_clk_port),
-      .i_wr_en  (wr_en),
-      .i_wr_addr(wr_addr),
-      .i_wr_data(wr_data),
-      .i_rd_en  (rd_en),
-      .i_rd_addr(rd_addr),
-      .o_rd_data(rd_data)
+      .i_clk     (wr_clk),
+      .i_rd_clk  (rd_clk_port),
+      .i_rst_n   (wr_rst_n),
+      .i_rd_rst_n(rd_rst_n),
+      .i_wr_en   (wr_en),
+      .i_wr_addr (wr_addr),
+      .i_wr_data (wr_data),
+      .i_rd_en   (rd_en),
+      .i_rd_addr (rd_addr),
+      .o_rd_data (rd_data)
   );
 
   initial begin
@@ -105,6 +114,10 @@ module ita_ram_1r1w_tb #(
   // Read check and model update of the read port. In single-clock mode this runs before the
   // write update of the same edge, so a same-address read sees the old word.
   task automatic read_port_edge();
+    if (rd_rst_n !== 1'b1) begin
+      expect_valid = 1'b0;
+      return;
+    end
     if (expect_valid) begin
       reads_checked++;
       report.check(rd_data == expect_data, $sformatf(
@@ -121,6 +134,7 @@ module ita_ram_1r1w_tb #(
   endtask
 
   task automatic write_port_edge();
+    if (wr_rst_n !== 1'b1) return;
     prev_wr_en[1]   = prev_wr_en[0];
     prev_wr_addr[1] = prev_wr_addr[0];
     prev_wr_en[0]   = wr_en;
@@ -153,12 +167,22 @@ module ita_ram_1r1w_tb #(
     return ADDR_W'($urandom_range(DEPTH - 1));
   endfunction
 
-  // Writer.
+  // Writer, after its reset cycles of random requests.
   initial begin
-    wr_en       = 1'b0;
-    wr_addr     = '0;
-    wr_data     = '0;
+    wr_rst_n    = 1'b0;
+    wr_en       = 1'($urandom);
+    wr_addr     = ADDR_W'($urandom);
+    wr_data     = random_word();
     writer_done = 1'b0;
+    for (int unsigned i = 1; i < RESET_CYCLES; i++) begin
+      @(negedge wr_clk);
+      wr_en   = 1'($urandom);
+      wr_addr = ADDR_W'($urandom);
+      wr_data = random_word();
+    end
+    @(negedge wr_clk);
+    wr_rst_n = 1'b1;
+    wr_en    = 1'b0;
     for (int unsigned op = 0; op < NUM_OPS; op++) begin
       @(negedge wr_clk);
       wr_en   = ($urandom_range(99) < 60);
@@ -181,11 +205,22 @@ module ita_ram_1r1w_tb #(
     writer_done = 1'b1;
   end
 
-  // Reader (on the write clock when single-clock).
+  // Reader (on the write clock when single-clock), after its reset cycles of random requests.
   initial begin
-    rd_en       = 1'b0;
-    rd_addr     = '0;
+    rd_rst_n    = 1'b0;
+    rd_en       = 1'($urandom);
+    rd_addr     = ADDR_W'($urandom);
     reader_done = 1'b0;
+    for (int unsigned i = 1; i < RESET_CYCLES; i++) begin
+      if (DUAL_CLOCK) @(negedge rd_clk);
+      else @(negedge wr_clk);
+      rd_en   = 1'($urandom);
+      rd_addr = ADDR_W'($urandom);
+    end
+    if (DUAL_CLOCK) @(negedge rd_clk);
+    else @(negedge wr_clk);
+    rd_rst_n = 1'b1;
+    rd_en    = 1'b0;
     for (int unsigned op = 0; op < NUM_OPS; op++) begin
       if (DUAL_CLOCK) begin
         @(negedge rd_clk);

@@ -287,6 +287,7 @@ module ita_acl_match
           .REQ_PIPE(1'b0)
       ) u_chunk (
           .i_clk  (i_clk),
+          .i_rst_n(i_rst_n),
           .i_en   (req_en_r),
           .i_we   (req_we_r),
           .i_addr (req_addr_r[s]),

@@ -371,6 +371,7 @@ module ita_acl_update
       .REQ_PIPE(1'b0)
   ) u_rules (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_en   (rr_en_r),
       .i_we   (rr_we_r),
       .i_addr (rr_addr_r),

@@ -122,14 +122,16 @@ module ita_buffer_free_list #(
       .DUAL_CLOCK(1'b0),
       .WR_PIPE   (1'b1)
   ) u_ring (
-      .i_clk    (i_clk),
-      .i_rd_clk (1'b0),
-      .i_wr_en  (push_any),
-      .i_wr_addr(wp_r),
-      .i_wr_data(push_row),
-      .i_rd_en  (rd_en_r),
-      .i_rd_addr(rd_addr_r),
-      .o_rd_data(ram_rdata)
+      .i_clk     (i_clk),
+      .i_rd_clk  (1'b0),
+      .i_rst_n   (i_rst_n),
+      .i_rd_rst_n(i_rst_n),
+      .i_wr_en   (push_any),
+      .i_wr_addr (wp_r),
+      .i_wr_data (push_row),
+      .i_rd_en   (rd_en_r),
+      .i_rd_addr (rd_addr_r),
+      .o_rd_data (ram_rdata)
   );
 
   assign oq_pop = i_pop && !fresh_left_r;
@@ -311,14 +313,16 @@ module ita_buffer_free_list #(
       .DUAL_CLOCK(1'b0),
       .WR_PIPE   (1'b1)
   ) u_pos (
-      .i_clk    (i_clk),
-      .i_rd_clk (1'b0),
-      .i_wr_en  (push_any),
-      .i_wr_addr(push_row),
-      .i_wr_data(wp_r),
-      .i_rd_en  (ret_st_r == RET_POS1),
-      .i_rd_addr(ret_row_r),
-      .o_rd_data(pos_rdata)
+      .i_clk     (i_clk),
+      .i_rd_clk  (1'b0),
+      .i_rst_n   (i_rst_n),
+      .i_rd_rst_n(i_rst_n),
+      .i_wr_en   (push_any),
+      .i_wr_addr (push_row),
+      .i_wr_data (wp_r),
+      .i_rd_en   (ret_st_r == RET_POS1),
+      .i_rd_addr (ret_row_r),
+      .o_rd_data (pos_rdata)
   );
 
   assign ret_ring_rd = (ret_st_r == RET_POS2);

@@ -328,6 +328,7 @@ module ita_buffer_manager
         .REQ_PIPE(1'b1)
     ) u_ram (
         .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
         .i_en   (en),
         .i_we   (we),
         .i_addr (addr),
@@ -414,14 +415,16 @@ module ita_buffer_manager
       .DUAL_CLOCK(1'b0),
       .WR_PIPE   (1'b1)
   ) u_link_a (
-      .i_clk    (i_clk),
-      .i_rd_clk (1'b0),
-      .i_wr_en  (lw_en),
-      .i_wr_addr(lw_addr),
-      .i_wr_data(lw_data),
-      .i_rd_en  (link_a_en_r),
-      .i_rd_addr(link_a_addr_r),
-      .o_rd_data(link_rdata[0])
+      .i_clk     (i_clk),
+      .i_rd_clk  (1'b0),
+      .i_rst_n   (i_rst_n),
+      .i_rd_rst_n(i_rst_n),
+      .i_wr_en   (lw_en),
+      .i_wr_addr (lw_addr),
+      .i_wr_data (lw_data),
+      .i_rd_en   (link_a_en_r),
+      .i_rd_addr (link_a_addr_r),
+      .o_rd_data (link_rdata[0])
   );
 
   ita_ram_1r1w #(
@@ -430,14 +433,16 @@ module ita_buffer_manager
       .DUAL_CLOCK(1'b0),
       .WR_PIPE   (1'b1)
   ) u_link_b (
-      .i_clk    (i_clk),
-      .i_rd_clk (1'b0),
-      .i_wr_en  (lw_en),
-      .i_wr_addr(lw_addr),
-      .i_wr_data(lw_data),
-      .i_rd_en  (walk_link_en),
-      .i_rd_addr(walk_link_addr),
-      .o_rd_data(link_rdata[1])
+      .i_clk     (i_clk),
+      .i_rd_clk  (1'b0),
+      .i_rst_n   (i_rst_n),
+      .i_rd_rst_n(i_rst_n),
+      .i_wr_en   (lw_en),
+      .i_wr_addr (lw_addr),
+      .i_wr_data (lw_data),
+      .i_rd_en   (walk_link_en),
+      .i_rd_addr (walk_link_addr),
+      .o_rd_data (link_rdata[1])
   );
 
   // ------------------------------------------------------------------------------------------

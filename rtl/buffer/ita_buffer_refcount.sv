@@ -329,14 +329,16 @@ module ita_buffer_refcount
       .DUAL_CLOCK(1'b0),
       .WR_PIPE   (1'b1)
   ) u_counts (
-      .i_clk    (i_clk),
-      .i_rd_clk (1'b0),
-      .i_wr_en  (wr_en),
-      .i_wr_addr(wr_addr),
-      .i_wr_data(wr_data),
-      .i_rd_en  (op1_valid_r),
-      .i_rd_addr(op1_r.head[CELL_IDX_W-1:0]),
-      .o_rd_data(rc_rd_data)
+      .i_clk     (i_clk),
+      .i_rd_clk  (1'b0),
+      .i_rst_n   (i_rst_n),
+      .i_rd_rst_n(i_rst_n),
+      .i_wr_en   (wr_en),
+      .i_wr_addr (wr_addr),
+      .i_wr_data (wr_data),
+      .i_rd_en   (op1_valid_r),
+      .i_rd_addr (op1_r.head[CELL_IDX_W-1:0]),
+      .o_rd_data (rc_rd_data)
   );
 
   // The count read in D1 misses the writes presented in that cycle and in the next one (a

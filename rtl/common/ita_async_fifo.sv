@@ -206,14 +206,16 @@ module ita_async_fifo #(
       .WIDTH     (WIDTH),
       .DUAL_CLOCK(1'b1)
   ) u_ram (
-      .i_clk    (i_wr_clk),
-      .i_rd_clk (i_rd_clk),
-      .i_wr_en  (wr_push),
-      .i_wr_addr(wr_ptr_r[ADDR_W-1:0]),
-      .i_wr_data(i_wr_data),
-      .i_rd_en  (rd_avail),
-      .i_rd_addr(rd_ptr_r[ADDR_W-1:0]),
-      .o_rd_data(ram_rd_data)
+      .i_clk     (i_wr_clk),
+      .i_rd_clk  (i_rd_clk),
+      .i_rst_n   (wr_rst_n),
+      .i_rd_rst_n(rd_rst_n),
+      .i_wr_en   (wr_push),
+      .i_wr_addr (wr_ptr_r[ADDR_W-1:0]),
+      .i_wr_data (i_wr_data),
+      .i_rd_en   (rd_avail),
+      .i_rd_addr (rd_ptr_r[ADDR_W-1:0]),
+      .o_rd_data (ram_rd_data)
   );
 
   logic             out_push;  // the fetched word enters the output buffer

@@ -234,14 +234,16 @@ module ita_fifo_sync #(
         .WR_PIPE   (WR_REG),
         .RD_BYPASS (1'b0)
     ) u_ram (
-        .i_clk    (i_clk),
-        .i_rd_clk (1'b0),
-        .i_wr_en  (storage_wr),
-        .i_wr_addr(wr_ptr_r),
-        .i_wr_data(i_data),
-        .i_rd_en  (ram_nonempty_r),
-        .i_rd_addr(rd_ptr_r),
-        .o_rd_data(ram_rd_data)
+        .i_clk     (i_clk),
+        .i_rd_clk  (1'b0),
+        .i_rst_n   (i_rst_n),
+        .i_rd_rst_n(i_rst_n),
+        .i_wr_en   (storage_wr),
+        .i_wr_addr (wr_ptr_r),
+        .i_wr_data (i_data),
+        .i_rd_en   (ram_nonempty_r),
+        .i_rd_addr (rd_ptr_r),
+        .o_rd_data (ram_rd_data)
     );
 
     assign out_in_valid = fetch_inflight_r || bypass;

@@ -11,7 +11,8 @@
 // macro type that needs the least area (ita_ram_pkg::ita_sram_1p_tiling); the high address bits
 // select the macro row, whose macros all see the same address. Without the define, arrays over
 // FLOP_MAX_BITS are a behavioural model (simulation only: synthesis stops with an error).
-// No reset: the contents are undefined until written.
+// No reset: the contents are undefined until written. i_rst_n (the caller's synchronized reset
+// of i_clk's domain) only disables the assertions while it is low.
 module ita_ram_1p
   import ita_ram_pkg::*;
 #(
@@ -22,6 +23,7 @@ module ita_ram_1p
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              i_clk,
+    input  logic              i_rst_n,  // assertions only: the caller's reset, no state reset
     // access port
     input  logic              i_en,     // access this cycle
     input  logic              i_we,     // with i_en: 1 writes, 0 reads
@@ -271,9 +273,10 @@ module ita_ram_1p
   // ------------------------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  // Every access addresses an existing word.
+  // Every access addresses an existing word. Off while the caller's reset is low: its enables
+  // may be random before its own reset has reached them.
   property p_addr_in_range;
-    @(posedge i_clk) i_en |-> (32'(i_addr) < DEPTH);
+    @(posedge i_clk) disable iff (!i_rst_n) i_en |-> (32'(i_addr) < DEPTH);
   endproperty
   a_addr_in_range :
   assert property (p_addr_in_range)

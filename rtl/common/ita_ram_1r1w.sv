@@ -16,8 +16,8 @@
 // so (always over FLOP_MAX_BITS) or FORCE_MACROS is set, a tiling onto the ASAP7 1R1W register
 // files (ita_ram_pkg::ita_regfile_tiling). Narrow entries are packed 2**k per row of side-by-side
 // macros and written under the per-bit mask; the read selects the entry of the row after the
-// macro output. Without the define, arrays over FLOP_MAX_BITS are a behavioural model.
-// No reset: the contents are undefined until written.
+// macro output. Without the define, arrays over FLOP_MAX_BITS are a behavioural model. No
+// reset: the contents are undefined until written; i_rst_n and i_rd_rst_n only gate assertions.
 module ita_ram_1r1w
   import ita_ram_pkg::*;
 #(
@@ -29,16 +29,20 @@ module ita_ram_1r1w
     parameter bit FORCE_MACROS = 1'b0,  // with the macros enabled, use them at any size
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
-    input  logic              i_clk,      // write port; read port too when DUAL_CLOCK = 0
-    input  logic              i_rd_clk,   // read port when DUAL_CLOCK = 1
+    input  logic              i_clk,       // write port; read port too when DUAL_CLOCK = 0
+    input  logic              i_rd_clk,    // read port when DUAL_CLOCK = 1
+    // resets, assertions only (no state reset): i_clk's domain; the read clock's domain when
+    // DUAL_CLOCK = 1 (unused when DUAL_CLOCK = 0)
+    input  logic              i_rst_n,
+    input  logic              i_rd_rst_n,
     // write port
     input  logic              i_wr_en,
-    input  logic [ADDR_W-1:0] i_wr_addr,  // below DEPTH
+    input  logic [ADDR_W-1:0] i_wr_addr,   // below DEPTH
     input  logic [ WIDTH-1:0] i_wr_data,
     // read port
     input  logic              i_rd_en,
-    input  logic [ADDR_W-1:0] i_rd_addr,  // below DEPTH
-    output logic [ WIDTH-1:0] o_rd_data   // one read-clock cycle after i_rd_en
+    input  logic [ADDR_W-1:0] i_rd_addr,   // below DEPTH
+    output logic [ WIDTH-1:0] o_rd_data    // one read-clock cycle after i_rd_en
 );
 
 `ifdef ITA_USE_ASAP7_MACROS
@@ -67,15 +71,18 @@ module ita_ram_1r1w
   end
 `endif
 
-  // Read-port clock.
+  // Read-port clock and the reset of its domain (the assertions' only).
   logic rd_clk;
+  logic rd_rst_n;
 
   if (DUAL_CLOCK) begin : g_dual_clock
-    assign rd_clk = i_rd_clk;
+    assign rd_clk   = i_rd_clk;
+    assign rd_rst_n = i_rd_rst_n;
   end else begin : g_single_clock
     logic unused_rd_clk;
-    assign unused_rd_clk = i_rd_clk;
+    assign unused_rd_clk = i_rd_clk ^ i_rd_rst_n;
     assign rd_clk        = i_clk;
+    assign rd_rst_n      = i_rst_n;
   end
 
   // ------------------------------------------------------------------------------------------
@@ -320,15 +327,17 @@ module ita_ram_1r1w
   // ------------------------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
+  // Every property is off while its port's reset is low: the callers' enables may be random
+  // before their own reset has reached them.
   property p_wr_addr_in_range;
-    @(posedge i_clk) i_wr_en |-> (32'(i_wr_addr) < DEPTH);
+    @(posedge i_clk) disable iff (!i_rst_n) i_wr_en |-> (32'(i_wr_addr) < DEPTH);
   endproperty
   a_wr_addr_in_range :
   assert property (p_wr_addr_in_range)
   else $error("%m: write at address %0d beyond DEPTH %0d", i_wr_addr, DEPTH);
 
   property p_rd_addr_in_range;
-    @(posedge rd_clk) i_rd_en |-> (32'(i_rd_addr) < DEPTH);
+    @(posedge rd_clk) disable iff (!rd_rst_n) i_rd_en |-> (32'(i_rd_addr) < DEPTH);
   endproperty
   a_rd_addr_in_range :
   assert property (p_rd_addr_in_range)
@@ -337,7 +346,7 @@ module ita_ram_1r1w
   if (BYPASS) begin : g_assert_bypass
     // A read of the word written in the previous cycle returns that word.
     property p_bypass_returns_pending;
-      @(posedge i_clk) (i_rd_en && wr_en_q && (wr_addr_q == i_rd_addr)) |=> (o_rd_data == $past(
+      @(posedge i_clk) disable iff (!i_rst_n) (i_rd_en && wr_en_q && (wr_addr_q == i_rd_addr)) |=> (o_rd_data == $past(
           wr_data_q
       ));
     endproperty
@@ -349,7 +358,7 @@ module ita_ram_1r1w
   if (WR_PIPE && !DUAL_CLOCK && !RD_BYPASS) begin : g_assert_no_bypass
     // Without the bypass the array would return the old word: the caller keeps off it.
     property p_no_read_of_pending;
-      @(posedge i_clk) i_rd_en && wr_en_q |-> (wr_addr_q != i_rd_addr);
+      @(posedge i_clk) disable iff (!i_rst_n) i_rd_en && wr_en_q |-> (wr_addr_q != i_rd_addr);
     endproperty
     a_no_read_of_pending :
     assert property (p_no_read_of_pending)
@@ -359,7 +368,7 @@ module ita_ram_1r1w
   if (WR_PIPE) begin : g_assert_pipe
     // The pending write is the port write of the previous cycle.
     property p_pipe_follows_port;
-      @(posedge i_clk) i_wr_en |=> (wr_en_q && (wr_addr_q == $past(
+      @(posedge i_clk) disable iff (!i_rst_n) i_wr_en |=> (wr_en_q && (wr_addr_q == $past(
           i_wr_addr
       )));
     endproperty

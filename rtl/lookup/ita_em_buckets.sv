@@ -200,6 +200,7 @@ module ita_em_buckets
           .LATENCY(1)
       ) u_ram (
           .i_clk  (i_clk),
+          .i_rst_n(i_rst_n),
           .i_en   (ram_en_r),
           .i_we   (ram_we_r),
           .i_addr (ram_addr_r),

@@ -151,14 +151,16 @@ module ita_em_hitbits
       .DUAL_CLOCK(1'b0),
       .WR_PIPE   (1'b1)
   ) u_ram (
-      .i_clk    (i_clk),
-      .i_rd_clk (1'b0),
-      .i_wr_en  (ram_wr_en),
-      .i_wr_addr(ram_wr_addr),
-      .i_wr_data(ram_wr_data),
-      .i_rd_en  (i_rd_valid && !is_cam(i_rd_index)),
-      .i_rd_addr(i_rd_index[ENT_W-1:0]),
-      .o_rd_data(ram_rd_data)
+      .i_clk     (i_clk),
+      .i_rd_clk  (1'b0),
+      .i_rst_n   (i_rst_n),
+      .i_rd_rst_n(i_rst_n),
+      .i_wr_en   (ram_wr_en),
+      .i_wr_addr (ram_wr_addr),
+      .i_wr_data (ram_wr_data),
+      .i_rd_en   (i_rd_valid && !is_cam(i_rd_index)),
+      .i_rd_addr (i_rd_index[ENT_W-1:0]),
+      .o_rd_data (ram_rd_data)
   );
 
   // ------------------------------------------------------------------------------------------

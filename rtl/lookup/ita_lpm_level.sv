@@ -227,6 +227,7 @@ module ita_lpm_level
         .LATENCY(1)
     ) u_entries (
         .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
         .i_en   (en_r),
         .i_we   (we_r),
         .i_addr (addr_r),
@@ -311,6 +312,7 @@ module ita_lpm_level
       .LATENCY(1)
   ) u_slots (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_en   (slot_en_r),
       .i_we   (side_we_r),
       .i_addr (side_addr_r),
@@ -325,6 +327,7 @@ module ita_lpm_level
         .LATENCY(1)
     ) u_counts (
         .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
         .i_en   (count_en_r),
         .i_we   (side_we_r),
         .i_addr (side_addr_r[COUNT_AW-1:0]),

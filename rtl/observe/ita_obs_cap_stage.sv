@@ -169,14 +169,16 @@ module ita_obs_cap_stage #(
         .DEPTH(ROWS),
         .WIDTH(LANE_BITS)
     ) u_ram (
-        .i_clk    (i_clk),
-        .i_rd_clk (i_clk),
-        .i_wr_en  (col_en_r[c]),
-        .i_wr_addr(col_row_r[c]),
-        .i_wr_data(col_data_r[c]),
-        .i_rd_en  (i_rd_en),
-        .i_rd_addr(i_rd_row),
-        .o_rd_data(o_rd_data[c*LANE_BITS+:LANE_BITS])
+        .i_clk     (i_clk),
+        .i_rd_clk  (i_clk),
+        .i_rst_n   (i_rst_n),
+        .i_rd_rst_n(i_rst_n),
+        .i_wr_en   (col_en_r[c]),
+        .i_wr_addr (col_row_r[c]),
+        .i_wr_data (col_data_r[c]),
+        .i_rd_en   (i_rd_en),
+        .i_rd_addr (i_rd_row),
+        .o_rd_data (o_rd_data[c*LANE_BITS+:LANE_BITS])
     );
   end
 
@@ -184,14 +186,16 @@ module ita_obs_cap_stage #(
       .DEPTH(ROWS),
       .WIDTH(PKT_TAG_W)
   ) u_tag_ram (
-      .i_clk    (i_clk),
-      .i_rd_clk (i_clk),
-      .i_wr_en  (tag_en_r),
-      .i_wr_addr(tag_row_r),
-      .i_wr_data(tag_r),
-      .i_rd_en  (i_rd_en),
-      .i_rd_addr(i_rd_row),
-      .o_rd_data(o_rd_tag)
+      .i_clk     (i_clk),
+      .i_rd_clk  (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_rd_rst_n(i_rst_n),
+      .i_wr_en   (tag_en_r),
+      .i_wr_addr (tag_row_r),
+      .i_wr_data (tag_r),
+      .i_rd_en   (i_rd_en),
+      .i_rd_addr (i_rd_row),
+      .o_rd_data (o_rd_tag)
   );
 
   // ------------------------------------------------------------------------------------------

@@ -621,6 +621,7 @@ module ita_obs_tracer #(
       .LATENCY(1)
   ) u_mem (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_en   (mem_en_r),
       .i_we   (mem_we_r),
       .i_addr (mem_addr_r),

@@ -243,14 +243,16 @@ module ita_stats_bank
       .DUAL_CLOCK  (1'b0),
       .FORCE_MACROS(1'b1)
   ) u_live_ram (
-      .i_clk    (i_clk),
-      .i_rd_clk (i_clk),
-      .i_wr_en  (live_wr_en),
-      .i_wr_addr(RW'(op4_r.row)),
-      .i_wr_data(new4_r),
-      .i_rd_en  (live_rd_en),
-      .i_rd_addr(RW'(op0_r.row)),
-      .o_rd_data(ram_rd_data)
+      .i_clk     (i_clk),
+      .i_rd_clk  (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_rd_rst_n(i_rst_n),
+      .i_wr_en   (live_wr_en),
+      .i_wr_addr (RW'(op4_r.row)),
+      .i_wr_data (new4_r),
+      .i_rd_en   (live_rd_en),
+      .i_rd_addr (RW'(op0_r.row)),
+      .o_rd_data (ram_rd_data)
   );
 
   always_ff @(posedge i_clk) begin
@@ -441,14 +443,16 @@ module ita_stats_bank
         .DUAL_CLOCK  (1'b0),
         .FORCE_MACROS(1'b1)
     ) u_snap_ram (
-        .i_clk    (i_clk),
-        .i_rd_clk (i_clk),
-        .i_wr_en  (snap_wr_en),
-        .i_wr_addr(RW'(op4_r.row)),
-        .i_wr_data(old4_r),
-        .i_rd_en  (snap_rd_en),
-        .i_rd_addr(i_snap_rd_row),
-        .o_rd_data(o_snap_rd_data)
+        .i_clk     (i_clk),
+        .i_rd_clk  (i_clk),
+        .i_rst_n   (i_rst_n),
+        .i_rd_rst_n(i_rst_n),
+        .i_wr_en   (snap_wr_en),
+        .i_wr_addr (RW'(op4_r.row)),
+        .i_wr_data (old4_r),
+        .i_rd_en   (snap_rd_en),
+        .i_rd_addr (i_snap_rd_row),
+        .o_rd_data (o_snap_rd_data)
     );
   end else begin : g_no_snap
     logic unused_snap;

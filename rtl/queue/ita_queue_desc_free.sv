@@ -127,14 +127,16 @@ module ita_queue_desc_free #(
       .WIDTH     (DPW),
       .DUAL_CLOCK(1'b0)
   ) u_ring (
-      .i_clk    (i_clk),
-      .i_rd_clk (1'b0),
-      .i_wr_en  (wr_valid_r),
-      .i_wr_addr(ring_wr_ptr_r),
-      .i_wr_data(wr_desc_r),
-      .i_rd_en  (ring_rd_r),
-      .i_rd_addr(ring_rd_ptr_r),
-      .o_rd_data(ring_rd_data)
+      .i_clk     (i_clk),
+      .i_rd_clk  (1'b0),
+      .i_rst_n   (i_rst_n),
+      .i_rd_rst_n(i_rst_n),
+      .i_wr_en   (wr_valid_r),
+      .i_wr_addr (ring_wr_ptr_r),
+      .i_wr_data (wr_desc_r),
+      .i_rd_en   (ring_rd_r),
+      .i_rd_addr (ring_rd_ptr_r),
+      .o_rd_data (ring_rd_data)
   );
 
   ita_fifo_sync #(

@@ -346,14 +346,16 @@ module ita_queue_lists #(
       .WR_PIPE   (1'b1),
       .RD_BYPASS (1'b0)
   ) u_info_ram (
-      .i_clk    (i_clk),
-      .i_rd_clk (1'b0),
-      .i_wr_en  (info_wr_en),
-      .i_wr_addr(info_wr_addr),
-      .i_wr_data(info_wr_data),
-      .i_rd_en  (d1_info_rd_r),
-      .i_rd_addr(d1_info_addr_r),
-      .o_rd_data(info_rd_data)
+      .i_clk     (i_clk),
+      .i_rd_clk  (1'b0),
+      .i_rst_n   (i_rst_n),
+      .i_rd_rst_n(i_rst_n),
+      .i_wr_en   (info_wr_en),
+      .i_wr_addr (info_wr_addr),
+      .i_wr_data (info_wr_data),
+      .i_rd_en   (d1_info_rd_r),
+      .i_rd_addr (d1_info_addr_r),
+      .o_rd_data (info_rd_data)
   );
 
   ita_ram_1r1w #(
@@ -362,14 +364,16 @@ module ita_queue_lists #(
       .DUAL_CLOCK(1'b0),
       .WR_PIPE   (1'b1)
   ) u_copy_ram (
-      .i_clk    (i_clk),
-      .i_rd_clk (1'b0),
-      .i_wr_en  (c_copy_wr_r),
-      .i_wr_addr(c_copy_addr_r),
-      .i_wr_data(c_copy_data_r),
-      .i_rd_en  (d1_copy_rd_r),
-      .i_rd_addr(d1_copy_addr_r),
-      .o_rd_data(copy_rd_data)
+      .i_clk     (i_clk),
+      .i_rd_clk  (1'b0),
+      .i_rst_n   (i_rst_n),
+      .i_rd_rst_n(i_rst_n),
+      .i_wr_en   (c_copy_wr_r),
+      .i_wr_addr (c_copy_addr_r),
+      .i_wr_data (c_copy_data_r),
+      .i_rd_en   (d1_copy_rd_r),
+      .i_rd_addr (d1_copy_addr_r),
+      .o_rd_data (copy_rd_data)
   );
 
   ita_ram_1r1w #(
@@ -378,14 +382,16 @@ module ita_queue_lists #(
       .DUAL_CLOCK(1'b0),
       .WR_PIPE   (1'b1)
   ) u_cell_link_ram (
-      .i_clk    (i_clk),
-      .i_rd_clk (1'b0),
-      .i_wr_en  (c_link_wr_r && !c_link_addr_r.copy),
-      .i_wr_addr(CPW'(c_link_addr_r.index)),
-      .i_wr_data(c_link_data_r),
-      .i_rd_en  (f1_cell_rd_r),
-      .i_rd_addr(CPW'(f1_addr_r)),
-      .o_rd_data(cell_link_rd_data)
+      .i_clk     (i_clk),
+      .i_rd_clk  (1'b0),
+      .i_rst_n   (i_rst_n),
+      .i_rd_rst_n(i_rst_n),
+      .i_wr_en   (c_link_wr_r && !c_link_addr_r.copy),
+      .i_wr_addr (CPW'(c_link_addr_r.index)),
+      .i_wr_data (c_link_data_r),
+      .i_rd_en   (f1_cell_rd_r),
+      .i_rd_addr (CPW'(f1_addr_r)),
+      .o_rd_data (cell_link_rd_data)
   );
 
   ita_ram_1r1w #(
@@ -394,14 +400,16 @@ module ita_queue_lists #(
       .DUAL_CLOCK(1'b0),
       .WR_PIPE   (1'b1)
   ) u_copy_link_ram (
-      .i_clk    (i_clk),
-      .i_rd_clk (1'b0),
-      .i_wr_en  (c_link_wr_r && c_link_addr_r.copy),
-      .i_wr_addr(KPW'(c_link_addr_r.index)),
-      .i_wr_data(c_link_data_r),
-      .i_rd_en  (f1_copy_rd_r),
-      .i_rd_addr(KPW'(f1_addr_r)),
-      .o_rd_data(copy_link_rd_data)
+      .i_clk     (i_clk),
+      .i_rd_clk  (1'b0),
+      .i_rst_n   (i_rst_n),
+      .i_rd_rst_n(i_rst_n),
+      .i_wr_en   (c_link_wr_r && c_link_addr_r.copy),
+      .i_wr_addr (KPW'(c_link_addr_r.index)),
+      .i_wr_data (c_link_data_r),
+      .i_rd_en   (f1_copy_rd_r),
+      .i_rd_addr (KPW'(f1_addr_r)),
+      .o_rd_data (copy_link_rd_data)
   );
 
   // Discharge and copy-descriptor release from the D1 registers.

@@ -207,6 +207,7 @@ module ita_rep_tables
       .LATENCY(1)
   ) u_groups (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_en   (grp_en_r),
       .i_we   (grp_we_r),
       .i_addr (grp_addr_r),
@@ -220,6 +221,7 @@ module ita_rep_tables
       .LATENCY(1)
   ) u_nodes (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_en   (node_en_r),
       .i_we   (node_we_r),
       .i_addr (node_addr_r),

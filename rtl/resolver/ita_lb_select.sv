@@ -267,6 +267,7 @@ module ita_lb_select
       .LATENCY(1)
   ) u_buckets (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_en   (b_en_r),
       .i_we   (b_we_r),
       .i_addr (b_addr_r),
@@ -280,6 +281,7 @@ module ita_lb_select
       .LATENCY(1)
   ) u_members (
       .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
       .i_en   (m_en_r),
       .i_we   (m_we_r),
       .i_addr (m_addr_r),

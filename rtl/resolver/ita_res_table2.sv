@@ -177,6 +177,7 @@ module ita_res_table2
         .LATENCY(1)
     ) u_entries (
         .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
         .i_en   (en_r),
         .i_we   (mem_we_r),
         .i_addr (addr_r),
