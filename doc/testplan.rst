@@ -4786,3 +4786,55 @@ Commands ``make test TESTS='<regex>' JOBS=2``.
   ``make lint-common``, ``make lint-top`` (both configurations, behavioural and macro models)
   and ``make formal`` (14 tasks, ``ita_fifo_sync`` and ``ita_buffer_rel_jobs`` read the
   wrapper) pass.
+
+Egress port reset with tail entries
+-----------------------------------
+
+The egress dispatcher chapter's reset of a port domain ("Function") and the packet editor
+chapter's tail entry (stage T: a frame that shrinks and keeps a word count of two or more
+writes its last word one cycle after its last slot; a frame whose entries are dropped drops its
+tail entry too, and the tail entry ends the drop interval). Command ``make test
+TESTS='^egress_port_reset_tail$' CONFIG=edge_switch JOBS=2``, seed 1.
+
+* ``egress_port_reset_tail`` (top, Edge-switch): 802.1Q on, VLAN 1 with every port a member
+  and sent untagged by every port; the MAC ports but port 3 send VLAN 1 tagged IPv4/UDP frames
+  (420 each) at 25G wire pacing to the station of the next port, so every copy loses its tag
+  in the editor: 60 % of the lengths 69 to 192 bytes, 25 % 193 to 700, 7 % 1,000 to 1,518, the
+  rest 60, 64, 65, 68, 129 or 132 (one word kept, folded, or a word earlier); by the chapter's
+  rule (``L > 64`` and ``(L - 1) mod 64 >= 4``) most copies have a tail entry. Port 2 is the one
+  source of port 3's frames (one queue). 16 rounds: port 3's sink holds ``tready`` low for 150
+  to 450 core cycles (a backlog in its queue and FIFO), then port 3's reset input alone is low
+  for 4 to 6 control cycles (the testbench's ``port_rst_one_n``, both edges 1,001 ps after a
+  control-clock edge), then ``tready`` is high for 700 to 1,200 core cycles. Probes: the time
+  of each descriptor for port 3 at the dispatcher (``ita_egress_deq_probe``) and of each edge
+  of port 3's FIFO write-side reset as the editor sees it, and per port the tail entries
+  written or dropped, with the FIFO in reset or after it (``ita_edit_tail_probe``, in
+  ``ita_edit_out``).
+* Checks: a frame of port 3 dequeued outside every reset's window (from the round's hold less
+  500 core cycles, the time a frame needs to leave, to the end of the round's FIFO reset) must
+  leave whole, equal to the model's (scoreboard); one dequeued in a window may be lost; every
+  frame of port 3 has one descriptor, and all are in one queue; the other ports lose nothing
+  and send only the model's frames; the drop as the dispatcher chapter gives it (the frame is
+  still reported done and counted): port 3's transmitted frames and bytes equal the monitor's
+  plus the lost frames' (their edited length), every other port's the monitor's, the dequeue
+  count of port 3's queue every frame, and no drop counter of any port or reason moves; the
+  leak check (cells, admission usage and copy descriptors back at reset) at the end. Required:
+  at least half of port 3's frames outside the windows, a lost frame, a tail entry dropped
+  with the FIFO in reset and one dropped after the reset (a drop interval ended by a tail
+  entry), and no other port's tail entry dropped.
+* Seen failing first, on a copy of the tree where the tail entry does not end the drop
+  interval (``ita_edit_out``: ``disc_r[p] <= drop && !(out_here[p] && out_final_r &&
+  !out_tail_r)``, so the drop runs on into the port's next frame until a frame without a tail
+  ends): fails with ``port 3: 47 descriptors at the egress for 420 frames (7 errors)``: the
+  drop interval that the tail entry of the first round should have ended stays open, and since
+  the dispatcher gives no new frame to a port whose frame is being dropped, port 3 takes no
+  frame after its 47th; 379 frames are not delivered outside the reset windows, port 3's
+  transmitted frames (47, the monitor saw 41) and its queue's dequeue count (47 of 420) fail,
+  a tail entry dropped with the FIFO in reset is not seen, and the leak check finds 1,673 cells
+  held.
+* On the tree (Edge-switch, seed 1): passes; 420 frames to port 3, 270 of them outside the
+  reset windows (all whole), 33 lost in the windows (30 of them with a tail entry), 1 to 4 per
+  round; port 3's transmitted counters 387 frames by its monitor plus the 33 lost (13,449 bytes),
+  no drop counted; port 3's tail entries 354 written and 13 dropped, 5 with the FIFO in reset and
+  8 after it (each ending a drop interval); 2,907 of 2,940 frames delivered; the leak check
+  passes (16,384 cells).

@@ -769,3 +769,10 @@ and 2 (26 copies, 26 extra slots), ``trace_under_load``, ``core_reset_egress``,
 ``vlan_corpus_check`` pass. ``make lint`` and ``make elab`` pass. The ``make perf`` form of
 ``line_rate_vlan_untag_sweep`` (every length from 60 to 200 bytes) passes with 0 drops and no
 extra slot (:doc:`../testplan`).
+
+The tail entry's drop and the end of the drop interval at it ("Microarchitecture", stage T) are
+exercised by ``egress_port_reset_tail`` (Edge-switch; :doc:`egress_dispatcher`, "Verification
+status"): a probe bound into ``ita_edit_out`` counts, for the reset port, the tail entries
+written, dropped with the FIFO in reset and dropped after it (a drop interval that outlived the
+reset, ended by the tail entry), and requires both kinds of drop; no other port's tail entry
+may be dropped.

@@ -431,6 +431,13 @@ class ita_env;
     foreach (seq[p]) seq[p].stations = stations;
   endtask
 
+  // The installed station of port p in VLAN vid, null when there is none.
+  function ita_station station_on(int unsigned port, logic [11:0] vid = 12'd1);
+    foreach (stations[i])
+    if (stations[i].port == port && stations[i].vid == vid) return stations[i];
+    return null;
+  endfunction
+
   // ---------------------------------------------------------------------------------------
   // Traffic
   // ---------------------------------------------------------------------------------------

@@ -23,6 +23,20 @@ class ita_probe;
   // Packet editor slots (ita_edit_slot_probe): every slot, and the extra slots among them.
   static longint unsigned n_edit_slots = 0;
   static longint unsigned n_edit_extra = 0;
+  // Packet editor tail entries per port (ita_edit_tail_probe): written or dropped, dropped with
+  // the port's FIFO in reset, and dropped after the reset's release (a drop interval that
+  // outlived the reset, ended by the tail entry).
+  static longint unsigned n_tail_written[16];
+  static longint unsigned n_tail_dropped[16];
+  static longint unsigned n_tail_in_reset[16];
+  static longint unsigned n_tail_drop_end[16];
+  // One egress port watched by egress_port_reset_tail (-1: none): the times of its descriptors'
+  // arrivals at the egress dispatcher (ita_egress_deq_probe) and of the edges of its egress
+  // FIFO's write-side reset as the editor sees it (ita_edit_tail_probe).
+  static int watch_port = -1;
+  static realtime watch_deq_t[$];
+  static realtime watch_fifo_rst_rise_t[$];
+  static realtime watch_fifo_rst_fall_t[$];
   // Ingress ports' frames whose data FIFO writes were checked (ita_ingress_words_check), and
   // the CPU frames among them that were only an inject header.
   static longint unsigned n_port_frames_checked = 0;

@@ -223,3 +223,21 @@ bind ita_editor ita_edit_slot_probe u_tb_edit_slot_probe (
     .slot_valid(i_slot_valid),
     .slot      (i_slot)
 );
+bind ita_egress_dispatcher ita_egress_deq_probe #(
+    .QPP(CFG.queues_per_port)
+) u_tb_egress_deq_probe (
+    .clk      (i_core_clk),
+    .rst_n    (i_core_rst_n),
+    .deq_valid(i_deq_valid),
+    .deq_qid  (i_deq.qid)
+);
+bind ita_edit_out ita_edit_tail_probe #(
+    .NA(NA)
+) u_tb_edit_tail_probe (
+    .clk        (i_clk),
+    .rst_n      (i_rst_n),
+    .tail_here  (tout_here),
+    .discarding (disc_r),
+    .fifo_in_rst(i_fifo_in_reset),
+    .fifo_write (o_fifo_write)
+);

@@ -68,17 +68,10 @@ class ita_test_core_reset_egress extends ita_test_base;
     end
   endtask
 
-  function ita_station station_on(int unsigned port);
-    foreach (env.stations[i]) begin
-      if (env.stations[i].port == port && env.stations[i].vid == 12'd1) return env.stations[i];
-    end
-    return null;
-  endfunction
-
   // A frame of len bytes from port src to the VLAN 1 station on port dst (the CPU port: np).
   function ita_frame make(int unsigned src, int unsigned dst, int unsigned len);
     ita_station st;
-    st = station_on(dst);
+    st = env.station_on(dst);
     if (st == null) begin
       ita_log::error($sformatf("no station on port %0d", dst));
       return null;

@@ -27,6 +27,8 @@ dv/env/ita_obs_evt_probe.sv
 dv/env/ita_sched_probe.sv
 dv/env/ita_pause_probe.sv
 dv/env/ita_edit_slot_probe.sv
+dv/env/ita_edit_tail_probe.sv
+dv/env/ita_egress_deq_probe.sv
 dv/buffer/ita_buffer_own_pkg.sv
 dv/buffer/ita_buffer_own_chk.sv
 dv/buffer/ita_buffer_own_chk_bind.sv
