@@ -194,7 +194,10 @@ class ita_test_egress_port_reset_tail extends ita_test_base;
         n_req++;
         if (!xs[j].matched) begin
           ita_log::error($sformatf(
-                         "port %0d: frame %0d, dequeued at core cycle %0.0f outside every reset's window, did not leave whole (%s)",
+                         {
+                           "port %0d: frame %0d, dequeued at core cycle %0.0f outside ",
+                           "every reset's window, did not leave whole (%s)"
+                         },
                          RST_PORT,
                          j,
                          deq_t[j] / CORE_PERIOD,
@@ -208,7 +211,10 @@ class ita_test_egress_port_reset_tail extends ita_test_base;
       end
     end
     ita_log::info($sformatf(
-                  "port %0d: %0d frames, %0d outside the reset windows (all whole), %0d lost in the windows (%0d with a tail entry)",
+                  {
+                    "port %0d: %0d frames, %0d outside the reset windows (all whole), ",
+                    "%0d lost in the windows (%0d with a tail entry)"
+                  },
                   RST_PORT,
                   xs.size(),
                   n_req,
@@ -217,7 +223,10 @@ class ita_test_egress_port_reset_tail extends ita_test_base;
                   ));
     for (int r = 0; r < NUM_RESETS; r++) begin
       ita_log::info($sformatf(
-                    "  round %0d: hold at core cycle %0.0f, reset %0.0f to %0.0f, FIFO out of reset at %0.0f, %0d frames lost",
+                    {
+                      "  round %0d: hold at core cycle %0.0f, reset %0.0f to %0.0f, ",
+                      "FIFO out of reset at %0.0f, %0d frames lost"
+                    },
                     r,
                     hold_t[r] / CORE_PERIOD,
                     rst_t[r] / CORE_PERIOD,
@@ -268,7 +277,10 @@ class ita_test_egress_port_reset_tail extends ita_test_base;
     end
     if (n_frames > 0) void'(env.cmp(dut, int'(qdeq), n_frames, "dequeued frames"));
     ita_log::info($sformatf(
-                  "port %0d: %0d frames sent by the monitor's count, %0d lost and counted as sent (%0d bytes)",
+                  {
+                    "port %0d: %0d frames sent by the monitor's count, %0d ",
+                    "lost and counted as sent (%0d bytes)"
+                  },
                   RST_PORT,
                   env.ports[RST_PORT].tx_mon.frames,
                   lost.size(),
@@ -308,7 +320,10 @@ class ita_test_egress_port_reset_tail extends ita_test_base;
     check_counters(lost, xs.size());
     // Tail entries: dropped in and after the reset on RST_PORT, none elsewhere.
     ita_log::info($sformatf(
-                  "port %0d tail entries: %0d written, %0d dropped (%0d with the FIFO in reset, %0d after it, ending a drop interval)",
+                  {
+                    "port %0d tail entries: %0d written, %0d dropped (%0d with the FIFO ",
+                    "in reset, %0d after it, ending a drop interval)"
+                  },
                   RST_PORT,
                   ita_probe::n_tail_written[RST_PORT],
                   ita_probe::n_tail_dropped[RST_PORT],
