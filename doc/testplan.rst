@@ -4838,3 +4838,60 @@ TESTS='^egress_port_reset_tail$' CONFIG=edge_switch JOBS=2``, seed 1.
   no drop counted; port 3's tail entries 354 written and 13 dropped, 5 with the FIFO in reset and
   8 after it (each ending a drop interval); 2,907 of 2,940 frames delivered; the leak check
   passes (16,384 cells).
+
+Copy descriptor exhaustion under dequeue
+----------------------------------------
+
+``ita_bufq_chain_tb`` phase ``copy_admission`` predicts every copy's fate with the egress held,
+where no descriptor comes back; the queue manager chapter's free list ("Copy descriptor free
+list": a released descriptor is handed out from five cycles later, recycled through the ring
+once the never-used ones are gone) and the admission chapter's ``DROP_BUFFER_FULL`` are here
+exercised while the egress dequeues. Commands ``make test TESTS='^mcast_desc_exhaustion$'
+CONFIG=<edge_switch|lab_min> JOBS=2``, seed 1.
+
+* ``mcast_desc_exhaustion`` (top, both configurations): every admission register at its reset
+  value (the descriptor rule refuses no copy while one is left, but in a discharge's cycle,
+  below); port 0 sends 64-byte frames at
+  25G wire pacing (4,000 in Edge-switch, 1,500 in Lab-min) to a group of one node on every MAC
+  port (no pruning: 1-to-8, 1-to-4). While it sends, the egress sinks alternate between slow
+  phases (``tready`` high in 5 % of the cycles; 5,000 to 10,000 core cycles in Edge-switch, 200
+  to 400 in Lab-min), in which the copies queue faster than they leave and the pool (2,048 and
+  32 descriptors) runs out, and fast phases (every beat taken; 1,500 to 3,000 and 150 to 300
+  cycles), in which every port dequeues at its line rate and the descriptors come back in
+  bursts while copies keep taking them; then the sinks take every beat and the queues drain.
+* Checks: every copy kept leaves in order, byte for byte (scoreboard); every admission outcome
+  is judged by ``ita_adm_check`` against the rule (a copy refused as ``DROP_BUFFER_FULL`` must
+  find every descriptor in use but those released in the seven cycles before, a copy kept must
+  find one), and descriptor refusals are required; on each port the copies kept right after a
+  refused copy of that port are counted (the pool recovered under dequeue): 20 in all and one
+  on every port required (a returned descriptor goes to the next copy the replicator offers,
+  most often the one to the list's first port); the counters (``check_counters``, accounted)
+  give every refused copy as ``DROP_BUFFER_FULL`` or ``DROP_COPY_ADMISSION`` (below),
+  ``DROP_BUFFER_FULL`` required, and no other drop; after the drain every copy
+  descriptor is free (``copy_descs_free`` of the queue manager's free list) and the leak check
+  passes.
+* The planted fault: a copy of the tree whose free list loses a released descriptor when its
+  write and a fetch from the ring fall in one cycle (``ita_queue_desc_free``: ``end else if
+  (ring_rd) begin`` for ``end else if (ring_rd && !wr_valid_r) begin`` in the ring count; with
+  the egress held no descriptor is released, so ``copy_admission`` cannot reach it).
+* The test's first form (256-byte frames, 700 and 400, the sinks at 20 % throughout, then the
+  drain) did not see that fault: Lab-min, seed 1, it passed on the faulty copy with the same
+  figures as on the tree (1,396 of 1,600 copies refused, 1,600 outcomes judged, 107
+  recoveries): its releases came one at a time, never in the cycle of a fetch. On the tree it
+  passed in Edge-switch (2,310 of 5,600 copies refused, 316 recoveries) and Lab-min (after its
+  first run had asked for 10 recoveries on every port: ports 2 and 3 had 3 and 2). The fast
+  phases were added for the fault.
+* The second form's first run on the tree (Lab-min, seed 1) failed with ``DROP_BUFFER_FULL
+  counts 2975, 2977 copies refused (2 errors)``: two refusals were ``DROP_COPY_ADMISSION``,
+  both judged by ``ita_adm_check`` and put in its slack (6,000 outcomes, 2,977 refused for
+  descriptors, 2 in the slack). At the reset values only the port limit (``DP[p] <
+  DPORT_LIMIT[p] = NCD``) can refuse: a port held every descriptor while its discharge, seen
+  one cycle late, had freed one (admission chapter, "Copy descriptors", now says so). The test
+  now takes either reason, requires ``DROP_BUFFER_FULL``, and the two counters together must
+  equal the refused copies.
+* Seen failing first, on the faulty copy (Lab-min, seed 1): fails with ``copy of 1 cells to
+  queue 15 (Q 4..4, P 4..4, G 18..18, F 248..248) refused as DROP_BUFFER_FULL with 18
+  descriptors in use (100 errors; stopped at the error limit, leak check not run)``: the
+  descriptors lost in the ring leave the pool empty while the checker counts 18, then 17, 16,
+  ... of the 32 in use.
+* On the tree: RESULT_CD_OK.

@@ -84,7 +84,12 @@ dropped with ``DROP_COPY_ADMISSION`` (also for a CPU queue); its drop event carr
 port, queue and bytes. Unicast packets take no descriptor and are not subject to the rule.
 Order of the reasons: the cell rule's (``DROP_TRAP_OVERFLOW``, ``DROP_ADMISSION``), then
 ``DROP_BUFFER_FULL`` (no descriptor left), then ``DROP_COPY_ADMISSION``. At the reset values
-the rule refuses no copy while a descriptor is left.
+the rule refuses no copy while a descriptor is left, but for the late discharge ("Timing of the
+values used"): a port that holds every descriptor is at its ``DPORT_LIMIT`` of ``NCD`` (the
+only term of the rule that can refuse at the reset values) until its dequeue's discharge
+reaches the counts, one cycle late, so a copy to that port in that cycle is refused with
+``DROP_COPY_ADMISSION`` although the released descriptor is on its way in the free list (seen
+twice in ``mcast_desc_exhaustion``, Lab-min, seed 1, both within ``ita_adm_check``'s slack).
 
 With a dynamic threshold, a paused or congested port's queues hold at most ``alpha / (1 +
 alpha)`` of the pool each (the fixed point of ``DQ = alpha * (NCD - DQ)``), and a port limit
@@ -179,7 +184,9 @@ counts and the free count, and checks each refusal's reason and counters. Its re
 phase ``copy_admission`` (random descriptor registers, the egress held) predicts the fate of
 every copy, and the top-level test ``mcast_paused_port`` (Edge-switch) checks a paused port's
 port limit with 1-to-8 multicast at line rate to the other seven ports
-(:doc:`../testplan`).
+(:doc:`../testplan`); ``mcast_desc_exhaustion`` (both configurations) runs the pool out while
+the egress dequeues, where the outcomes at the pool's edge depend on the release timing and
+are judged by the checker below rather than predicted.
 
 At the top level the model has no admission; a checker bound into the queue manager
 (``dv/env/ita_adm_check.sv``) judges every outcome of the admission tap (``o_trace_adm``,

@@ -622,3 +622,12 @@ queue's counts (a running queue refused with ``TBL_ERR_BUSY``) after a flush tha
 cell count left with three cells charged, and checks the admission's used cells back at zero;
 no test writes the counts while an enqueue or a charge of the same queue is in flight. The
 replicator ports have no partner at the top level yet (:doc:`../known_issues`).
+Copy descriptor exhaustion with the egress held (no descriptor comes back) is predicted copy
+by copy by ``ita_bufq_chain_tb`` phase ``copy_admission``; exhaustion and recovery while the
+egress dequeues is ``mcast_desc_exhaustion`` (top level, both configurations;
+:doc:`../testplan`, "Copy descriptor exhaustion under dequeue"): line-rate multicast into
+sinks that alternate between slow and fast phases runs the pool out again and again, the
+dequeued copies' descriptors come back in bursts and are recycled through the free list's ring
+to later copies, and every outcome is judged by ``ita_adm_check`` (a copy refused as
+``DROP_BUFFER_FULL`` must find every descriptor in use but those released in the seven cycles
+before; a copy kept must find one).

@@ -270,6 +270,29 @@ class ita_mcast_cfg;
     group_nodes[g] = nodes;
   endtask
 
+  // Group g of one node on each of the first n MAC ports (queue p mod the queues per port, no
+  // pruning), named by the static VLAN 1 MAC entry of address mac.
+  task automatic group_every_port(int unsigned g, logic [47:0] mac, int unsigned n);
+    int unsigned ports [$];
+    int unsigned queues[$];
+    for (int unsigned p = 0; p < n; p++) begin
+      ports.push_back(p);
+      queues.push_back(p % env.qpp);
+    end
+    set_group(g, ports, queues, 1'b0);
+    mac_entry(12'd1, mac, g, 0, 1'b0);
+  endtask
+
+  // n frames of port src's sequence, each to the group address mac.
+  function void send_to_group(int unsigned src, logic [47:0] mac, int unsigned n);
+    for (int unsigned i = 0; i < n; i++) begin
+      ita_frame f;
+      f = env.seq[src].next();
+      for (int unsigned b = 0; b < 6; b++) f.data[b] = mac[47-8*b-:8];
+      env.ports[src].send(f);
+    end
+  endfunction
+
   // A MAC entry naming group g (or port port when g < 0), with the entry's mirror bit.
   task automatic mac_entry(logic [11:0] vid, logic [47:0] mac, int g, int unsigned port,
                            bit mirror);

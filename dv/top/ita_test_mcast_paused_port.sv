@@ -27,8 +27,6 @@ class ita_test_mcast_paused_port extends ita_test_base;
 
   virtual task body();
     ita_mcast_cfg           mcfg;
-    int unsigned            ports     [$];
-    int unsigned            queues    [$];
     ita_expect              sent      [$];
     logic            [31:0] v;
     int unsigned            n_paused;
@@ -40,23 +38,13 @@ class ita_test_mcast_paused_port extends ita_test_base;
     if (total <= ncd) ita_log::error("fewer frames than copy descriptors");
     mcfg = new(env);
     mcfg.wait_ready();
-    for (int unsigned p = 0; p < 8; p++) begin
-      ports.push_back(p);
-      queues.push_back(p % env.qpp);
-    end
-    mcfg.set_group(GROUP, ports, queues, 1'b0);
-    mcfg.mac_entry(12'd1, GROUP_MAC, GROUP, 0, 1'b0);
+    mcfg.group_every_port(GROUP, GROUP_MAC, 8);
     env.regs.wr(A_ADM_DESC_PORT_LIMIT + 16'(4 * PAUSED), 32'(LIMIT));
     env.regs.rd(A_ADM_DESC_PORT_LIMIT + 16'(4 * PAUSED), v);
     if (v != LIMIT) ita_log::error($sformatf("ADM_DESC_PORT_LIMIT[%0d] reads %0d", PAUSED, v));
     env.ports[PAUSED].sink.force_pause = 1'b1;
     env.line_rate_unicast(LEN);
-    for (int unsigned i = 0; i < total; i++) begin
-      ita_frame f;
-      f = env.seq[0].next();
-      for (int unsigned b = 0; b < 6; b++) f.data[b] = GROUP_MAC[47-8*b-:8];
-      env.ports[0].send(f);
-    end
+    mcfg.send_to_group(0, GROUP_MAC, total);
     env.drain(20000, 3000000, 1'b0);
     // The model's verdicts of the group frames, in the order sent.
     foreach (env.verdicts[i])

@@ -20,8 +20,6 @@ class ita_test_mcast_rate extends ita_test_base;
 
   virtual task body();
     ita_mcast_cfg    mcfg;
-    int unsigned     ports      [$];
-    int unsigned     queues     [$];
     longint unsigned drops;
     longint unsigned t0;
     longint unsigned t1;
@@ -29,20 +27,10 @@ class ita_test_mcast_rate extends ita_test_base;
     real             per_packet;
     mcfg = new(env);
     mcfg.wait_ready();
-    for (int unsigned p = 0; p < 8; p++) begin
-      ports.push_back(p);
-      queues.push_back(p % env.qpp);
-    end
-    mcfg.set_group(GROUP, ports, queues, 1'b0);
-    mcfg.mac_entry(12'd1, GROUP_MAC, GROUP, 0, 1'b0);
+    mcfg.group_every_port(GROUP, GROUP_MAC, 8);
     env.line_rate_unicast(LEN);
     t0 = env.ctl.core_cycle;
-    for (int unsigned i = 0; i < total; i++) begin
-      ita_frame f;
-      f = env.seq[0].next();
-      for (int unsigned b = 0; b < 6; b++) f.data[b] = GROUP_MAC[47-8*b-:8];
-      env.ports[0].send(f);
-    end
+    mcfg.send_to_group(0, GROUP_MAC, total);
     env.drain(20000, 3000000);
     t1 = env.ctl.core_cycle;
     env.check_counters(1'b1, 1'b1);

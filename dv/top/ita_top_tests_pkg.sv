@@ -60,6 +60,7 @@ package ita_top_tests_pkg;
   `include "ita_test_multicast.sv"
   `include "ita_test_mcast_rate.sv"
   `include "ita_test_mcast_paused_port.sv"
+  `include "ita_test_mcast_desc_exhaustion.sv"
   `include "ita_test_mcast_exhaustion.sv"
   `include "ita_test_mcast_driver.sv"
   `include "ita_test_mcast_full_group.sv"
@@ -405,6 +406,11 @@ package ita_top_tests_pkg;
       "multicast": begin
         ita_test_multicast t;
         t = new(env, edge_cfg ? 40 : 60);
+        return t;
+      end
+      "mcast_desc_exhaustion": begin
+        ita_test_mcast_desc_exhaustion t;
+        t = new(env, edge_cfg ? 4000 : 1500, edge_cfg ? 5000 : 200, edge_cfg ? 1500 : 150);
         return t;
       end
       "mcast_paused_port": begin
