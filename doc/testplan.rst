@@ -4894,4 +4894,10 @@ CONFIG=<edge_switch|lab_min> JOBS=2``, seed 1.
   descriptors in use (100 errors; stopped at the error limit, leak check not run)``: the
   descriptors lost in the ring leave the pool empty while the checker counts 18, then 17, 16,
   ... of the 32 in use.
-* On the tree: RESULT_CD_OK.
+* On the tree (seed 1) it passes in both configurations. Edge-switch: 8 slow and fast phases,
+  19,305 of 32,000 copies refused, all ``DROP_BUFFER_FULL``, every one of the 32,000 outcomes
+  judged (none in the slack), 1,293 recoveries (port 0 521, ports 1 to 7 87 to 174); Lab-min: 50
+  phases, 2,977 of 6,000 copies refused (2,975 ``DROP_BUFFER_FULL``, 2 ``DROP_COPY_ADMISSION``,
+  in the checker's slack), 386 recoveries (ports 0 to 3: 117, 89, 94, 86); in both the kept
+  copies are delivered in order, the counters account for every refusal, and every descriptor
+  is free after the drain. The faulty copy was run in Lab-min only.
