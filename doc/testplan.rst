@@ -4785,7 +4785,11 @@ Commands ``make test TESTS='<regex>' JOBS=2``.
 * On the tree: every ``ita_ram_1p_tb.*`` and ``ita_ram_1r1w_tb.*`` line passes (48 runs);
   ``make lint-common``, ``make lint-top`` (both configurations, behavioural and macro models)
   and ``make formal`` (14 tasks, ``ita_fifo_sync`` and ``ita_buffer_rel_jobs`` read the
-  wrapper) pass.
+  wrapper) pass; ``make elab-top`` passes in both configurations; every line of
+  ``ita_async_fifo_tb``, ``ita_fifo_sync_tb`` and ``ita_qm_tb`` and the Lab-min variants
+  ``ita_bufq_chain_tb.copy_adm_lab`` and ``.copies_lab`` pass (53 runs). The other unit
+  benches of units with RAMs were not run (the change reaches no logic); the top-level runs
+  below were made with it.
 
 Egress port reset with tail entries
 -----------------------------------
@@ -4832,6 +4836,11 @@ TESTS='^egress_port_reset_tail$' CONFIG=edge_switch JOBS=2``, seed 1.
   transmitted frames (47, the monitor saw 41) and its queue's dequeue count (47 of 420) fail,
   a tail entry dropped with the FIFO in reset is not seen, and the leak check finds 1,673 cells
   held.
+* A second planted fault, the tail entry written whatever the drop (``assign o_fifo_write[p] =
+  ((out_here[p] && out_emit_r) && !drop) || tout_here[p];``): the scoreboard finds stray frames
+  of 13 to 49 bytes on port 3 (``port 3: unexpected frame ... len 46``, four of them), then the
+  editor's assertion ``a_write_room`` stops the run (``port 3 FIFO written while full``, a tail
+  entry into the FIFO in reset).
 * On the tree (Edge-switch, seed 1): passes; 420 frames to port 3, 270 of them outside the
   reset windows (all whole), 33 lost in the windows (30 of them with a tail entry), 1 to 4 per
   round; port 3's transmitted counters 387 frames by its monitor plus the 33 lost (13,449 bytes),
@@ -4901,3 +4910,10 @@ CONFIG=<edge_switch|lab_min> JOBS=2``, seed 1.
   in the checker's slack), 386 recoveries (ports 0 to 3: 117, 89, 94, 86); in both the kept
   copies are delivered in order, the counters account for every refusal, and every descriptor
   is free after the drain. The faulty copy was run in Lab-min only.
+
+Runs with these three changes (``make test TESTS=... JOBS=2``, seed 1 unless named), all
+passing: Edge-switch ``egress_port_reset_tail``, ``mcast_desc_exhaustion``, ``multicast``,
+``edit``, ``mcast_rate``, ``mcast_paused_port`` (whose group set-up and traffic now come from
+``ita_mcast_cfg``), ``core_reset_egress`` and ``port_reset_midframe``; Lab-min
+``mcast_desc_exhaustion``, ``multicast`` (seeds 1, 2 and 3), ``core_reset_egress`` and
+``port_reset_midframe``. Not run: the rest of the suite, ``make coverage`` and ``make mutants``.
