@@ -4790,6 +4790,11 @@ Commands ``make test TESTS='<regex>' JOBS=2``.
   ``ita_bufq_chain_tb.copy_adm_lab`` and ``.copies_lab`` pass (53 runs). The other unit
   benches of units with RAMs were not run (the change reaches no logic); the top-level runs
   below were made with it.
+* The mutant rows ``m01``, ``m10`` and ``m17`` moved with the reset connections (their lines
+  updated in ``dv/mutants/mutants.tsv``); run alone with the script of ``make mutants``
+  (``MUTANTS='^(m01|m10)$'``, ``MUTANTS='^m17$'``) all three are killed. ``MUTANTS_CHECK=1``
+  finds four rows that no longer hold their old text, as on the tree before this change:
+  ``m05``, ``m09``, ``m14`` and ``m23``.
 
 Egress port reset with tail entries
 -----------------------------------
