@@ -4803,9 +4803,10 @@ The egress dispatcher chapter's reset of a port domain ("Function") and the pack
 chapter's tail entry (stage T: a frame that shrinks and keeps a word count of two or more
 writes its last word one cycle after its last slot; a frame whose entries are dropped drops its
 tail entry too, and the tail entry ends the drop interval). Command ``make test
-TESTS='^egress_port_reset_tail$' CONFIG=edge_switch JOBS=2``, seed 1.
+TESTS='^egress_port_reset_tail$' CONFIG=<edge_switch|lab_min> JOBS=2``, seed 1.
 
-* ``egress_port_reset_tail`` (top, Edge-switch): 802.1Q on, VLAN 1 with every port a member
+* ``egress_port_reset_tail`` (top, both configurations): 802.1Q on, VLAN 1 with every port a
+  member
   and sent untagged by every port; the MAC ports but port 3 send VLAN 1 tagged IPv4/UDP frames
   (420 each) at 25G wire pacing to the station of the next port, so every copy loses its tag
   in the editor: 60 % of the lengths 69 to 192 bytes, 25 % 193 to 700, 7 % 1,000 to 1,518, the
@@ -4851,7 +4852,12 @@ TESTS='^egress_port_reset_tail$' CONFIG=edge_switch JOBS=2``, seed 1.
   round; port 3's transmitted counters 387 frames by its monitor plus the 33 lost (13,449 bytes),
   no drop counted; port 3's tail entries 354 written and 13 dropped, 5 with the FIFO in reset and
   8 after it (each ending a drop interval); 2,907 of 2,940 frames delivered; the leak check
-  passes (16,384 cells).
+  passes (16,384 cells). Lab-min (seed 1, ``dv/top/ita_top_run.sh`` on a testbench built by
+  ``dv/top/ita_top_build.sh lab``; its frames have four words or more, so the tail rule there
+  is ``(L - 1) mod 16 >= 4``): passes; three sources, 420 frames to port 3, 237 outside the
+  windows (all whole), 120 lost in them (3 to 13 per round), counted as sent (39,357 bytes), 13
+  tail entries dropped (2 with the FIFO in reset, 11 after it), 1,140 of 1,260 frames
+  delivered. The planted faults were run in Edge-switch only.
 
 Copy descriptor exhaustion under dequeue
 ----------------------------------------

@@ -506,10 +506,10 @@ measured, except the 60-byte line rate that ``line_rate`` measures. ``ita_egress
 timed alone (``make synth UNIT=ita_egress_reader``), with its first-slot rule: +137.9 ps
 (Edge-switch), +280.4 ps (Lab-min).
 
-The reset of one port domain under traffic ("Function", reset of a port domain) is exercised
-by ``egress_port_reset_tail`` (Edge-switch, :doc:`../testplan`, "Egress port reset with tail
-entries"): port 3 alone is reset 16 times while the editor untags the VLAN 1 frames sent to
-it, most of them with a tail entry (:doc:`packet_editor`, "Slots"), each time after its sink
+The reset of one port domain under traffic ("Function", reset of a port domain) is exercised by
+``egress_port_reset_tail`` (both configurations, :doc:`../testplan`, "Egress port reset with
+tail entries"): port 3 alone is reset 16 times while the editor untags the VLAN 1 frames sent
+to it, most of them with a tail entry (:doc:`packet_editor`, "Slots"), each time after its sink
 has held ``tready`` low for 150 to 450 core cycles, so that the reader drops frames back to
 back during the reset. The frames dequeued for the port outside each reset's window (from the
 hold, less the 500 cycles a frame needs to leave, to the end of the FIFO's reset as the editor

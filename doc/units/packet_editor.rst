@@ -771,8 +771,8 @@ and 2 (26 copies, 26 extra slots), ``trace_under_load``, ``core_reset_egress``,
 extra slot (:doc:`../testplan`).
 
 The tail entry's drop and the end of the drop interval at it ("Microarchitecture", stage T) are
-exercised by ``egress_port_reset_tail`` (Edge-switch; :doc:`egress_dispatcher`, "Verification
-status"): a probe bound into ``ita_edit_out`` counts, for the reset port, the tail entries
-written, dropped with the FIFO in reset and dropped after it (a drop interval that outlived the
-reset, ended by the tail entry), and requires both kinds of drop; no other port's tail entry
-may be dropped.
+exercised by ``egress_port_reset_tail`` (both configurations; :doc:`egress_dispatcher`,
+"Verification status"): a probe bound into ``ita_edit_out`` counts, for the reset port, the
+tail entries written, dropped with the FIFO in reset and dropped after it (a drop interval that
+outlived the reset, ended by the tail entry), and requires both kinds of drop; no other port's
+tail entry may be dropped.
