@@ -4857,7 +4857,8 @@ TESTS='^egress_port_reset_tail$' CONFIG=<edge_switch|lab_min> JOBS=2``, seed 1.
   is ``(L - 1) mod 16 >= 4``): passes; three sources, 420 frames to port 3, 237 outside the
   windows (all whole), 120 lost in them (3 to 13 per round), counted as sent (39,357 bytes), 13
   tail entries dropped (2 with the FIFO in reset, 11 after it), 1,140 of 1,260 frames
-  delivered. The planted faults were run in Edge-switch only.
+  delivered. The first planted fault fails in Lab-min too (``port 3: 34 descriptors at the
+  egress for 420 frames (15 errors)``); the second was run in Edge-switch only.
 
 Copy descriptor exhaustion under dequeue
 ----------------------------------------
