@@ -4863,3 +4863,181 @@ before. Commands ``make test TESTS='^(<names>)$' CONFIG=<edge_switch|lab_min> JO
   egress scheduler) and +274.4 ps in Lab-min (before +223.9 ps); ``make synth
   UNIT=ita_egress_reader`` +313.3 ps in Edge-switch (before +137.9 ps) and +423.9 ps in Lab-min
   (before +280.4 ps).
+
+RAM wrapper assertions in reset
+-------------------------------
+
+The assertions of ``ita_ram_1p`` and ``ita_ram_1r1w`` had no reset: a caller's enables and
+addresses are random at the first clock edges, before the caller's own reset reaches its
+registers, and the wrappers' address checks saw them. The wrappers now have reset inputs for
+their assertions only (common cells chapter, "Cells": ``i_rst_n``, and ``i_rd_rst_n`` of the
+read clock's domain), connected by every caller to its synchronized reset; every property is
+``disable iff`` on its clock domain's reset. Contents and logic are unchanged (the inputs
+reach no logic). The benches ``ita_ram_1p_tb`` and ``ita_ram_1r1w_tb`` now hold the reset low
+for their first 16 cycles with random enables, write enables and addresses from time 0
+(beyond ``DEPTH`` where it is not a power of two) and model nothing before the release; two
+variants are new, ``ita_ram_1r1w_tb.depth300`` and ``ita_ram_1r1w_tb.wr_pipe_300_dual``.
+Commands ``make test TESTS='<regex>' JOBS=2``.
+
+* Seen failing first, on a copy of the tree with the ``disable iff`` taken out of both wrappers
+  (the assertions as they were, with the new benches): all 12 runs of ``ita_ram_1p_tb.lat2``,
+  ``.reqpipe``, ``.macro_300x64``, ``ita_ram_1r1w_tb.depth300``, ``.wr_pipe_300_dual`` and
+  ``.force_9x128`` (seeds 1 and 2) fail in the reset cycles, for example ``a_addr_in_range:
+  access at address 479 beyond DEPTH 300`` at 4,000 ps and ``a_rd_addr_in_range: read at
+  address 499 beyond DEPTH 300``.
+* The assertions still fire after the reset, on two planted faults in copies of the tree: the
+  bypass compare of ``ita_ram_1r1w`` (``WR_PIPE``) limited to odd addresses
+  (``byp_hit = wr_en_q && (wr_addr_q == i_rd_addr) && wr_addr_q[0]``): ``ita_ram_1r1w_tb.wr_pipe``
+  fails in all three seeds with ``a_bypass_returns_pending: read of the pending write returned
+  another word``; a caller that runs one word past the array (the 1p bench's upper-end
+  addresses ``DEPTH - x`` for ``x`` from 0 to 7 instead of ``DEPTH - 1 - x``):
+  ``ita_ram_1p_tb.lat2`` and ``.reqpipe`` fail in both seeds with ``a_addr_in_range: access at
+  address 300 beyond DEPTH 300``. A read and a write of a one-port RAM in one cycle cannot be
+  planted: the one-port interface has one enable and one write-enable bit.
+* On the tree: every ``ita_ram_1p_tb.*`` and ``ita_ram_1r1w_tb.*`` line passes (48 runs);
+  ``make lint-common``, ``make lint-top`` (both configurations, behavioural and macro models)
+  and ``make formal`` (14 tasks, ``ita_fifo_sync`` and ``ita_buffer_rel_jobs`` read the
+  wrapper) pass; ``make elab-top`` passes in both configurations; every line of
+  ``ita_async_fifo_tb``, ``ita_fifo_sync_tb`` and ``ita_qm_tb`` and the Lab-min variants
+  ``ita_bufq_chain_tb.copy_adm_lab`` and ``.copies_lab`` pass (53 runs). The other unit
+  benches of units with RAMs were not run (the change reaches no logic); the top-level runs
+  below were made with it.
+* The mutant rows ``m01``, ``m10`` and ``m17`` moved with the reset connections (their lines
+  updated in ``dv/mutants/mutants.tsv``); run alone with the script of ``make mutants``
+  (``MUTANTS='^(m01|m10)$'``, ``MUTANTS='^m17$'``) all three are killed. ``MUTANTS_CHECK=1``
+  finds four rows that no longer hold their old text, as on the tree before this change:
+  ``m05``, ``m09``, ``m14`` and ``m23``.
+
+Egress port reset with tail entries
+-----------------------------------
+
+The egress dispatcher chapter's reset of a port domain ("Function") and the packet editor
+chapter's tail entry (stage T: a frame that shrinks and keeps a word count of two or more
+writes its last word one cycle after its last slot; a frame whose entries are dropped drops its
+tail entry too, and the tail entry ends the drop interval). Command ``make test
+TESTS='^egress_port_reset_tail$' CONFIG=<edge_switch|lab_min> JOBS=2``, seed 1.
+
+* ``egress_port_reset_tail`` (top, both configurations): 802.1Q on, VLAN 1 with every port a
+  member
+  and sent untagged by every port; the MAC ports but port 3 send VLAN 1 tagged IPv4/UDP frames
+  (420 each) at 25G wire pacing to the station of the next port, so every copy loses its tag
+  in the editor: 60 % of the lengths 69 to 192 bytes, 25 % 193 to 700, 7 % 1,000 to 1,518, the
+  rest 60, 64, 65, 68, 129 or 132 (one word kept, folded, or a word earlier); by the chapter's
+  rule (``L > 64`` and ``(L - 1) mod 64 >= 4``) most copies have a tail entry. Port 2 is the one
+  source of port 3's frames (one queue). 16 rounds: port 3's sink holds ``tready`` low for 150
+  to 450 core cycles (a backlog in its queue and FIFO), then port 3's reset input alone is low
+  for 4 to 6 control cycles (the testbench's ``port_rst_one_n``, both edges 1,001 ps after a
+  control-clock edge), then ``tready`` is high for 700 to 1,200 core cycles. Probes: the time
+  of each descriptor for port 3 at the dispatcher (``ita_egress_deq_probe``) and of each edge
+  of port 3's FIFO write-side reset as the editor sees it, and per port the tail entries
+  written or dropped, with the FIFO in reset or after it (``ita_edit_tail_probe``, in
+  ``ita_edit_out``).
+* Checks: a frame of port 3 dequeued outside every reset's window (from the round's hold less
+  500 core cycles, the time a frame needs to leave, to the end of the round's FIFO reset) must
+  leave whole, equal to the model's (scoreboard); one dequeued in a window may be lost; every
+  frame of port 3 has one descriptor, and all are in one queue; the other ports lose nothing
+  and send only the model's frames; the drop as the dispatcher chapter gives it (the frame is
+  still reported done and counted): port 3's transmitted frames and bytes equal the monitor's
+  plus the lost frames' (their edited length), every other port's the monitor's, the dequeue
+  count of port 3's queue every frame, and no drop counter of any port or reason moves; the
+  leak check (cells, admission usage and copy descriptors back at reset) at the end. Required:
+  at least half of port 3's frames outside the windows, a lost frame, a tail entry dropped
+  with the FIFO in reset and one dropped after the reset (a drop interval ended by a tail
+  entry), and no other port's tail entry dropped.
+* Seen failing first, on a copy of the tree where the tail entry does not end the drop
+  interval (``ita_edit_out``: ``disc_r[p] <= drop && !(out_here[p] && out_final_r &&
+  !out_tail_r)``, so the drop runs on into the port's next frame until a frame without a tail
+  ends): fails with ``port 3: 47 descriptors at the egress for 420 frames (7 errors)``: the
+  drop interval that the tail entry of the first round should have ended stays open, and since
+  the dispatcher gives no new frame to a port whose frame is being dropped, port 3 takes no
+  frame after its 47th; 379 frames are not delivered outside the reset windows, port 3's
+  transmitted frames (47, the monitor saw 41) and its queue's dequeue count (47 of 420) fail,
+  a tail entry dropped with the FIFO in reset is not seen, and the leak check finds 1,673 cells
+  held.
+* A second planted fault, the tail entry written whatever the drop (``assign o_fifo_write[p] =
+  ((out_here[p] && out_emit_r) && !drop) || tout_here[p];``): the scoreboard finds stray frames
+  of 13 to 49 bytes on port 3 (``port 3: unexpected frame ... len 46``, four of them), then the
+  editor's assertion ``a_write_room`` stops the run (``port 3 FIFO written while full``, a tail
+  entry into the FIFO in reset).
+* On the tree (Edge-switch, seed 1): passes; 420 frames to port 3, 270 of them outside the
+  reset windows (all whole), 33 lost in the windows (30 of them with a tail entry), 1 to 4 per
+  round; port 3's transmitted counters 387 frames by its monitor plus the 33 lost (13,449 bytes),
+  no drop counted; port 3's tail entries 354 written and 13 dropped, 5 with the FIFO in reset and
+  8 after it (each ending a drop interval); 2,907 of 2,940 frames delivered; the leak check
+  passes (16,384 cells). Lab-min (seed 1, ``dv/top/ita_top_run.sh`` on a testbench built by
+  ``dv/top/ita_top_build.sh lab``; its frames have four words or more, so the tail rule there
+  is ``(L - 1) mod 16 >= 4``): passes; three sources, 420 frames to port 3, 237 outside the
+  windows (all whole), 120 lost in them (3 to 13 per round), counted as sent (39,357 bytes), 13
+  tail entries dropped (2 with the FIFO in reset, 11 after it), 1,140 of 1,260 frames
+  delivered. The first planted fault fails in Lab-min too (``port 3: 34 descriptors at the
+  egress for 420 frames (15 errors)``); the second was run in Edge-switch only.
+
+Copy descriptor exhaustion under dequeue
+----------------------------------------
+
+``ita_bufq_chain_tb`` phase ``copy_admission`` predicts every copy's fate with the egress held,
+where no descriptor comes back; the queue manager chapter's free list ("Copy descriptor free
+list": a released descriptor is handed out from five cycles later, recycled through the ring
+once the never-used ones are gone) and the admission chapter's ``DROP_BUFFER_FULL`` are here
+exercised while the egress dequeues. Commands ``make test TESTS='^mcast_desc_exhaustion$'
+CONFIG=<edge_switch|lab_min> JOBS=2``, seed 1.
+
+* ``mcast_desc_exhaustion`` (top, both configurations): every admission register at its reset
+  value (the descriptor rule refuses no copy while one is left, but in a discharge's cycle,
+  below); port 0 sends 64-byte frames at
+  25G wire pacing (4,000 in Edge-switch, 1,500 in Lab-min) to a group of one node on every MAC
+  port (no pruning: 1-to-8, 1-to-4). While it sends, the egress sinks alternate between slow
+  phases (``tready`` high in 5 % of the cycles; 5,000 to 10,000 core cycles in Edge-switch, 200
+  to 400 in Lab-min), in which the copies queue faster than they leave and the pool (2,048 and
+  32 descriptors) runs out, and fast phases (every beat taken; 1,500 to 3,000 and 150 to 300
+  cycles), in which every port dequeues at its line rate and the descriptors come back in
+  bursts while copies keep taking them; then the sinks take every beat and the queues drain.
+* Checks: every copy kept leaves in order, byte for byte (scoreboard); every admission outcome
+  is judged by ``ita_adm_check`` against the rule (a copy refused as ``DROP_BUFFER_FULL`` must
+  find every descriptor in use but those released in the seven cycles before, a copy kept must
+  find one), and descriptor refusals are required; on each port the copies kept right after a
+  refused copy of that port are counted (the pool recovered under dequeue): 20 in all and one
+  on every port required (a returned descriptor goes to the next copy the replicator offers,
+  most often the one to the list's first port); the counters (``check_counters``, accounted)
+  give every refused copy as ``DROP_BUFFER_FULL`` or ``DROP_COPY_ADMISSION`` (below),
+  ``DROP_BUFFER_FULL`` required, and no other drop; after the drain every copy
+  descriptor is free (``copy_descs_free`` of the queue manager's free list) and the leak check
+  passes.
+* The planted fault: a copy of the tree whose free list loses a released descriptor when its
+  write and a fetch from the ring fall in one cycle (``ita_queue_desc_free``: ``end else if
+  (ring_rd) begin`` for ``end else if (ring_rd && !wr_valid_r) begin`` in the ring count; with
+  the egress held no descriptor is released, so ``copy_admission`` cannot reach it).
+* The test's first form (256-byte frames, 700 and 400, the sinks at 20 % throughout, then the
+  drain) did not see that fault: Lab-min, seed 1, it passed on the faulty copy with the same
+  figures as on the tree (1,396 of 1,600 copies refused, 1,600 outcomes judged, 107
+  recoveries): its releases came one at a time, never in the cycle of a fetch. On the tree it
+  passed in Edge-switch (2,310 of 5,600 copies refused, 316 recoveries) and Lab-min (after its
+  first run had asked for 10 recoveries on every port: ports 2 and 3 had 3 and 2). The fast
+  phases were added for the fault.
+* The second form's first run on the tree (Lab-min, seed 1) failed with ``DROP_BUFFER_FULL
+  counts 2975, 2977 copies refused (2 errors)``: two refusals were ``DROP_COPY_ADMISSION``,
+  both judged by ``ita_adm_check`` and put in its slack (6,000 outcomes, 2,977 refused for
+  descriptors, 2 in the slack). At the reset values only the port limit (``DP[p] <
+  DPORT_LIMIT[p] = NCD``) can refuse: a port held every descriptor while its discharge, seen
+  one cycle late, had freed one (admission chapter, "Copy descriptors", now says so). The test
+  now takes either reason, requires ``DROP_BUFFER_FULL``, and the two counters together must
+  equal the refused copies.
+* Seen failing first, on the faulty copy (Lab-min, seed 1): fails with ``copy of 1 cells to
+  queue 15 (Q 4..4, P 4..4, G 18..18, F 248..248) refused as DROP_BUFFER_FULL with 18
+  descriptors in use (100 errors; stopped at the error limit, leak check not run)``: the
+  descriptors lost in the ring leave the pool empty while the checker counts 18, then 17, 16,
+  ... of the 32 in use.
+* On the tree (seed 1) it passes in both configurations. Edge-switch: 8 slow and fast phases,
+  19,305 of 32,000 copies refused, all ``DROP_BUFFER_FULL``, every one of the 32,000 outcomes
+  judged (none in the slack), 1,293 recoveries (port 0 521, ports 1 to 7 87 to 174); Lab-min: 50
+  phases, 2,977 of 6,000 copies refused (2,975 ``DROP_BUFFER_FULL``, 2 ``DROP_COPY_ADMISSION``,
+  in the checker's slack), 386 recoveries (ports 0 to 3: 117, 89, 94, 86); in both the kept
+  copies are delivered in order, the counters account for every refusal, and every descriptor
+  is free after the drain. The faulty copy was run in Lab-min only.
+
+Runs with these three changes (``make test TESTS=... JOBS=2``, seed 1 unless named), all
+passing: Edge-switch ``egress_port_reset_tail``, ``mcast_desc_exhaustion``, ``multicast``,
+``edit``, ``mcast_rate``, ``mcast_paused_port`` (whose group set-up and traffic now come from
+``ita_mcast_cfg``), ``core_reset_egress`` and ``port_reset_midframe``; Lab-min
+``mcast_desc_exhaustion``, ``multicast`` (seeds 1, 2 and 3), ``core_reset_egress`` and
+``port_reset_midframe``. Not run: the rest of the suite, ``make coverage`` and ``make mutants``.

@@ -60,6 +60,7 @@ package ita_top_tests_pkg;
   `include "ita_test_multicast.sv"
   `include "ita_test_mcast_rate.sv"
   `include "ita_test_mcast_paused_port.sv"
+  `include "ita_test_mcast_desc_exhaustion.sv"
   `include "ita_test_mcast_exhaustion.sv"
   `include "ita_test_mcast_driver.sv"
   `include "ita_test_mcast_full_group.sv"
@@ -86,6 +87,7 @@ package ita_top_tests_pkg;
   `include "ita_test_oversize_drop_bytes.sv"
   `include "ita_test_inject_bad_src_port.sv"
   `include "ita_test_core_reset_egress.sv"
+  `include "ita_test_egress_port_reset_tail.sv"
   // Simulation runs (make sim): pcap files and scenarios.
   `include "ita_scenario_cfg.sv"
   `include "ita_test_sim.sv"
@@ -406,6 +408,11 @@ package ita_top_tests_pkg;
         t = new(env, edge_cfg ? 40 : 60);
         return t;
       end
+      "mcast_desc_exhaustion": begin
+        ita_test_mcast_desc_exhaustion t;
+        t = new(env, edge_cfg ? 4000 : 1500, edge_cfg ? 5000 : 200, edge_cfg ? 1500 : 150);
+        return t;
+      end
       "mcast_paused_port": begin
         ita_test_mcast_paused_port t;
         if (!edge_cfg) return null;
@@ -518,6 +525,11 @@ package ita_top_tests_pkg;
       end
       "core_reset_egress": begin
         ita_test_core_reset_egress t;
+        t = new(env);
+        return t;
+      end
+      "egress_port_reset_tail": begin
+        ita_test_egress_port_reset_tail t;
         t = new(env);
         return t;
       end
