@@ -3003,7 +3003,7 @@ of index 25 after its placement by a learn: ... rdata 0, expected 1"). ``m15``'s
 ===  ============================  =======  ===========================================  ========
 Id   Module, line                  Kind     Test (configuration)                         Result
 ===  ============================  =======  ===========================================  ========
-m01  ``ita_stats_bank`` 299        data     ``ita_stats_tb`` (Lab-min)                   killed
+m01  ``ita_stats_bank`` 301        data     ``ita_stats_tb`` (Lab-min)                   killed
 m02  ``ita_res_route`` 85          control  ``routing`` (Lab-min)                        killed
 m03  ``ita_parse_in_buf`` 54       control  ``ita_parser_tb.lab`` (Lab-min)              waived
 m04  ``ita_res_l3`` 61             data     ``parse_depth`` (Lab-min)                    killed
@@ -3011,15 +3011,15 @@ m05  ``ita_parse_stage`` 425       data     ``ita_parser_tb.lab`` (Lab-min)     
 m06  ``ita_egress_reader`` 168     control  ``random_unicast`` (Lab-min)                 killed
 m07  ``ita_ctrl_port_regs`` 78     data     ``ita_ctrl_tb`` (Lab-min)                    killed
 m08  ``ita_rep_tables`` 105        control  ``multicast`` (Lab-min)                      killed
-m09  ``ita_buffer_manager`` 351    control  ``buffer_tables`` (Lab-min)                  killed
-m10  ``ita_ram_1r1w`` 165          control  ``ita_ram_1r1w_tb.macro_16384x14`` (4 rows)  killed
+m09  ``ita_buffer_manager`` 352    control  ``buffer_tables`` (Lab-min)                  killed
+m10  ``ita_ram_1r1w`` 172          control  ``ita_ram_1r1w_tb.macro_16384x14`` (4 rows)  killed
 m11  ``ita_switch_top`` 160        data     ``multicast`` (Lab-min)                      killed
 m12  ``ita_rep_walk`` 135          data     ``multicast`` (Lab-min)                      killed
 m13  ``ita_ctrl_vlan_regs`` 34     control  ``ita_ctrl_tb`` (Lab-min)                    killed
 m14  ``ita_queue_tbl`` 263         data     ``queue_tables`` (Lab-min)                   killed
 m15  ``ita_em_ctrl`` 323           data     ``ita_exact_match_tb`` (Lab-min)             killed*
 m16  ``ita_obs_tracer`` 387        control  ``obs_trace`` (Lab-min)                      killed
-m17  ``ita_acl_match`` 266         data     ``acl`` (Lab-min)                            killed
+m17  ``ita_acl_match`` 318         data     ``acl`` (Lab-min)                            killed
 m18  ``ita_lpm_update_range`` 176  control  ``ita_lpm_tb`` (Lab-min)                     killed
 m19  ``ita_lpm_update_range`` 127  data     ``ita_lpm_tb`` (Lab-min)                     killed
 m20  ``ita_sync_2ff`` 34           data     ``ita_sync_2ff_tb`` (behavioural)            killed
@@ -3030,7 +3030,7 @@ m24  ``ita_em_hitbits`` 140        control  ``aging`` (Lab-min)                 
 m25  ``ita_ingress_port`` 127      data     ``random_unicast`` (Lab-min)                 killed
 m26  ``ita_egress_scheduler`` 236  control  ``ita_sched_tb`` (Lab-min)                   killed
 m27  ``ita_egress_scheduler`` 166  data     ``ita_sched_tb`` (Lab-min)                   killed
-m28  ``ita_acl_update`` 236        control  ``acl`` (Lab-min)                            not run
+m28  ``ita_acl_update`` 241        control  ``acl`` (Lab-min)                            not run
 m29  ``ita_buffer_alloc`` 127      data     ``ita_bufq_tb`` (Lab-min)                    killed
 m30  ``ita_switch_top`` 669        control  ``acl`` (Lab-min)                            killed
 ===  ============================  =======  ===========================================  ========
