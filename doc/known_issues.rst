@@ -125,6 +125,10 @@ Features not built yet
   cycles), and learns queued behind it may be lost (counted).
 * Aging visits every index, one probe per entry (about 132,000 core cycles in Edge-switch).
 * Exact match, Lab-min: fill at the first failed insert as low as 91.2 % over 40 seeds.
+* Admission: at the reset values a copy can be refused with ``DROP_COPY_ADMISSION`` while a
+  descriptor is left, when one port holds every descriptor and its discharge is seen one cycle
+  late (twice in ``mcast_desc_exhaustion``, Lab-min, seed 1): the rule admits slightly less,
+  never more.
 * Admission's alpha and minimum are per queue index within a port (64 registers, 72 queues),
   and it sees a dequeue's discharge one cycle late (it admits slightly less, never more).
 * Statistics: a live counter summed from two banks may be read in different cycles; the
@@ -169,7 +173,8 @@ Features not built yet
   ``ita_test_ecmp``, the table-request capture of ``ita_lag_select`` beside
   ``ita_res_table2``, the two batch loops of ``ita_test_edit``, and the known-stations traffic
   set-up of ``ita_test_ingress_overflow`` beside ``ita_test_burst_accept`` and
-  ``ita_test_multicast``; ``ita_env`` is 758 lines.
+  ``ita_test_multicast``, ``ita_test_obs_trace``'s own ``station_on`` beside ``ita_env``'s;
+  ``ita_env`` is 764 lines.
 
 Verification gaps
 -----------------
@@ -189,10 +194,10 @@ Verification gaps
   ``tbl_owner_stall`` does not silence the prefix-match engine (``ita_lpm_tb`` checks its
   abort) nor reach an exact-match insert aborted in its search; the ``decisions.jsonl``
   agreement check was not seen failing first.
-* Egress: no test resets an egress port while the editor writes frames with a tail entry; the
-  tail's drop and the end of the drop interval at it are built and asserted, not exercised.
-* Common cells: the RAM wrappers' assertions (``ita_ram_1p``, ``ita_ram_1r1w``) have no reset
-  and see the callers' random enables at the first clock edge; not seen failing, not fixed.
+* Egress port reset: ``egress_port_reset_tail`` (both configurations) resets port 3 alone 16
+  times under VLAN-untag traffic with tail entries; which frames dequeued inside a reset's
+  window are lost is not predicted (only those outside it must leave whole), and no test puts
+  a growing frame's extra slot (the end step) under a port reset.
 * Admission at the top level: the model does not predict which frames admission refuses
   (accounted as timing-dependent); ``ita_adm_check`` judges every outcome against the admission
   chapter's rule with its slack (discharges before A, ``F`` from the three cycles before A),
@@ -213,7 +218,9 @@ Verification gaps
   proof did not finish. ``make synth UNIT=ita_editor`` after the split: Lab-min +287.4 ps
   (+309.5 before, the worst path inside the unchanged ``ita_edit_inplace``), Edge-switch
   +180.8 ps.
-* Copy-descriptor exhaustion is checked only with the egress held (``ita_bufq_chain_tb``).
+* Copy descriptors: exhaustion with the egress running (``mcast_desc_exhaustion``, both
+  configurations) is judged outcome by outcome by ``ita_adm_check`` with its release slack, not
+  predicted; ``ita_bufq_chain_tb`` predicts exhaustion only with the egress held.
 * ``flush_deep_queue`` flushes three rounds of 670 frames of 1,500 bytes: the 1 MiB buffer
   holds at most 682, so 2,000 in one queue cannot be.
 * ``make perf`` was not run as a whole in this release (its full sweeps and 20,000-packet

@@ -198,7 +198,8 @@ packet against the reference model.
   (`ADM_DESC_*`, `DROP_COPY_ADMISSION`); per-queue stop and a stop-and-flush command (entries released through the buffer's
   release path, counted as `DROP_QUEUE_FLUSH`, interrupt on completion); queue state, queue
   pointers (writable while stopped), per-packet information, copy descriptors and their links
-  through the table access.
+  through the table access; copy-descriptor exhaustion and recovery while the egress dequeues
+  (`mcast_desc_exhaustion`).
 - **Egress scheduler and dispatcher**: per port a strict-priority group and a DWRR group
   (quantum per queue, signed deficits charged with the dequeued length, a queue that empties
   keeping min(deficit - charge, 0) as the DRR definition gives, the group's place among the
@@ -207,7 +208,9 @@ packet against the reference model.
   conversion to 64 bits, an asynchronous FIFO into each port clock, the trap stream. A core
   reset under traffic keeps each egress stream's beat on offer until it is taken and ends the
   frame in flight with one closing beat (eight zero bytes, `tlast`); every frame after the
-  reset leaves whole.
+  reset leaves whole. A port reset drops the frames in that port's egress path (each still
+  reported done and counted as sent); every frame dequeued after it leaves whole
+  (`egress_port_reset_tail`).
 - **Packet editor**: per copy from its next-hop entry (edit index): MAC rewrite with the egress
   port's router MAC, VLAN push (TPID 0x8100 or 0x88A8, PCP, DEI, VID), pop and VID/PCP
   rewrite, MPLS push of one or two labels (TC, TTL copied or set), swap (the label's TTL only)
@@ -248,7 +251,8 @@ packet against the reference model.
   and observability calls against the simulated block through DPI-C (its learning calls are
   not yet run by a test).
 - **Technology**: every RAM behind a wrapper that maps it onto the ASAP7 macros, clock gates and
-  synchronizers behind common cells; both configurations lint clean (Verilator -Wall, slang),
+  synchronizers behind common cells (the RAM wrappers' assertions off in their callers' reset,
+  through reset inputs that drive no logic); both configurations lint clean (Verilator -Wall, slang),
   elaborate in Yosys without latches, loops or undriven nets, and pass their tests apart from
   the known fails listed in the known issues.
 - **Deliberate test bugs**: `make mutants` runs 30 one-line RTL faults (drawn once with `shuf`
