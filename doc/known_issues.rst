@@ -131,6 +131,9 @@ Features not built yet
   never more.
 * Admission's alpha and minimum are per queue index within a port (64 registers, 72 queues),
   and it sees a dequeue's discharge one cycle late (it admits slightly less, never more).
+* Statistics: a frame that a port reset drops in the port's egress path is counted as
+  transmitted (the TX event marks the end of its reads in the editor), not under a drop
+  reason; ``egress_port_reset_tail`` checks that count.
 * Statistics: a live counter summed from two banks may be read in different cycles; the
   snapshot is exact.
 * Header parser: a word carrying the same header type for two packets is never held; every
