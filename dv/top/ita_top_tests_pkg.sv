@@ -86,6 +86,7 @@ package ita_top_tests_pkg;
   `include "ita_test_oversize_drop_bytes.sv"
   `include "ita_test_inject_bad_src_port.sv"
   `include "ita_test_core_reset_egress.sv"
+  `include "ita_test_tbl_write_all.sv"
   // Simulation runs (make sim): pcap files and scenarios.
   `include "ita_scenario_cfg.sv"
   `include "ita_test_sim.sv"
@@ -518,6 +519,11 @@ package ita_top_tests_pkg;
       end
       "core_reset_egress": begin
         ita_test_core_reset_egress t;
+        t = new(env);
+        return t;
+      end
+      "tbl_write_all": begin
+        ita_test_tbl_write_all t;
         t = new(env);
         return t;
       end
