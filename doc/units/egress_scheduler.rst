@@ -194,9 +194,10 @@ TBL_SCHED
 ---------
 
 Owned by the scheduler; ``READ`` and ``WRITE`` by index, other operations ``TBL_ERR_OP``, an
-index outside the three ranges ``TBL_ERR_RANGE``. The response echoes the request's tag and is
-a pulse two cycles after the request. A write is in force from the cycle of its response and
-does not touch the token counts or deficits; the read fields marked RO report the live state.
+index outside the three ranges ``TBL_ERR_RANGE``. The response echoes the request's tag and
+index (``TBL_RESULT_INDEX``) and is a pulse two cycles after the request. A write is in force
+from the cycle of its response and does not touch the token counts or deficits; the read
+fields marked RO report the live state.
 
 =================  ===============================  ==================================
 Index              Entry                            Count

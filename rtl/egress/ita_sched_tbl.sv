@@ -222,7 +222,7 @@ module ita_sched_tbl
       rsp_r.valid  <= 1'b1;
       rsp_r.tag    <= a_tag_r;
       rsp_r.status <= a_status_r;
-      rsp_r.index  <= '0;
+      rsp_r.index  <= TBL_INDEX_W'({a_kind_r, a_low_r});
       rsp_r.rdata  <= (a_write_r || a_abort_r || (a_status_r != TBL_OK)) ? '0 : rdata;
     end
   end
