@@ -25,6 +25,11 @@ class ita_test_tbl_write_all extends ita_test_base;
   int unsigned ncd;  // copy descriptors
   int unsigned n_written[string];  // entries written and read back, per table
   int unsigned n_refused[string];  // range and operation refusals checked, per table
+  ita_pkg::ita_table_e pend_table;  // the entries written and not yet read back (put)
+  bit wd_known = 1'b0;  // last_index and last_wd are in TBL_INDEX and TBL_WDATA0..3
+  int unsigned last_index;
+  logic [127:0] last_wd;
+  logic [127:0] pend_exp[int unsigned];
 
   function new(ita_env env);
     super.new("tbl_write_all", env);
@@ -47,26 +52,37 @@ class ita_test_tbl_write_all extends ita_test_base;
     return {$urandom, $urandom, $urandom, $urandom};
   endfunction
 
-  // One access with all four data words written and read.
+  // One access, all four data words read back. TBL_INDEX and TBL_WDATA0..3 keep their values
+  // between accesses (register reference), so only the words that differ from the last ones
+  // written are written again (wd_known: the test wrote them all since the last access made
+  // by other code).
   task automatic acc(input ita_pkg::ita_table_e t, input ita_pkg::ita_tbl_op_e op,
                      input int unsigned index, input logic [127:0] wd,
                      output ita_pkg::ita_tbl_status_e st, output logic [127:0] rd,
                      output logic [23:0] ri);
     logic [1:0] resp;
-    env.regs.tbl(t, op, 24'(index), wd, 4, 4, 1'b0, resp, st, ri, rd);
+    if (!wd_known || index != last_index) env.regs.wr(A_TBL_INDEX, 32'(index));
+    for (int unsigned i = 0; i < 4; i++) begin
+      if (!wd_known || wd[32*i+:32] != last_wd[32*i+:32])
+        env.regs.wr(A_TBL_WDATA0 + 16'(4 * i), wd[32*i+:32]);
+    end
+    wd_known   = 1'b1;
+    last_index = index;
+    last_wd    = wd;
+    env.regs.tbl_issue(t, op, 24'(index), 4, resp, st, ri, rd);
   endtask
 
-  task automatic expect_status(ita_pkg::ita_table_e t, ita_pkg::ita_tbl_op_e op,
-                               int unsigned index, logic [127:0] wd,
-                               ita_pkg::ita_tbl_status_e exp);
+  task automatic expect_status(ita_pkg::ita_table_e t, ita_pkg::ita_tbl_op_e op, int unsigned index,
+                               logic [127:0] wd, ita_pkg::ita_tbl_status_e exp);
     ita_pkg::ita_tbl_status_e         st;
     logic                     [127:0] rd;
     logic                     [ 23:0] ri;
     acc(t, op, index, wd, st, rd, ri);
     if (st != exp)
-      ita_log::error($sformatf(
-                     "%s %s index 0x%06x: %s, expected %s", t.name(), op.name(), index, st.name(),
-                     exp.name()));
+      ita_log::error(
+          $sformatf(
+          "%s %s index 0x%06x: %s, expected %s", t.name(), op.name(), index, st.name(), exp.name()
+          ));
     n_refused[t.name()]++;
   endtask
 
@@ -100,6 +116,24 @@ class ita_test_tbl_write_all extends ita_test_base;
     ok(t, ita_pkg::TBL_OP_WRITE, index, wd, rd);
     expect_read(t, index, exp);
     n_written[t.name()]++;
+  endtask
+
+  // WRITE of wd whose read-back exp verify() checks once every entry of the table has been
+  // written: a write that lands on another entry, or a read of another entry, is then seen.
+  task automatic put(ita_pkg::ita_table_e t, int unsigned index, logic [127:0] wd,
+                     logic [127:0] exp);
+    logic [127:0] rd;
+    ok(t, ita_pkg::TBL_OP_WRITE, index, wd, rd);
+    pend_table      = t;
+    pend_exp[index] = exp;
+  endtask
+
+  task automatic verify();
+    foreach (pend_exp[i]) begin
+      expect_read(pend_table, i, pend_exp[i]);
+      n_written[pend_table.name()]++;
+    end
+    pend_exp.delete();
   endtask
 
   // The indices of a range base .. base + size - 1 that the test writes: the first, the last
@@ -169,8 +203,9 @@ class ita_test_tbl_write_all extends ita_test_base;
       w[13]    = $urandom_range(0, 1);  // enable
       w[14]    = $urandom_range(0, 1);  // move_trap
       w[30:15] = 16'($urandom);  // learn_limit
-      write_read(ita_pkg::TBL_PORT_CFG, idx[i], w, w);
+      put(ita_pkg::TBL_PORT_CFG, idx[i], w, w);
     end
+    verify();
     refusals(ita_pkg::TBL_PORT_CFG, na);
     for (int unsigned p = 0; p < na; p++) begin
       logic [127:0] rd;
@@ -182,9 +217,9 @@ class ita_test_tbl_write_all extends ita_test_base;
   // TBL_MAC (raw entries by index) and TBL_MAC_HIT: a WRITE of a valid entry sets the place's
   // hit bit; a hit READ answers hit and valid and clears it; a hit WRITE sets or clears it.
   task automatic t_mac();
-    int unsigned  idx [$];
-    int unsigned  size;
-    logic [127:0] rd;
+    int unsigned         idx  [$];
+    int unsigned         size;
+    logic        [127:0] rd;
     size = env.cfg.mac_entries + env.cfg.mac_cam_entries;
     pick(0, size, idx);
     foreach (idx[i]) begin
@@ -198,7 +233,10 @@ class ita_test_tbl_write_all extends ita_test_base;
       w[66]    = $urandom_range(0, 1);  // mcast
       w[76:67] = 10'($urandom);  // group
       w[77]    = $urandom_range(0, 1);  // mirror
-      write_read(ita_pkg::TBL_MAC, idx[i], w, w);
+      put(ita_pkg::TBL_MAC, idx[i], w, w);
+    end
+    verify();
+    foreach (idx[i]) begin
       expect_read(ita_pkg::TBL_MAC_HIT, idx[i], 128'd1, " (after the write)");
       expect_read(ita_pkg::TBL_MAC_HIT, idx[i], 128'd0, " (after a read)");
       ok(ita_pkg::TBL_MAC_HIT, ita_pkg::TBL_OP_WRITE, idx[i], 128'd1, rd);
@@ -214,6 +252,7 @@ class ita_test_tbl_write_all extends ita_test_base;
     // A valid entry whose port is past the CPU port is refused.
     expect_status(ita_pkg::TBL_MAC, ita_pkg::TBL_OP_WRITE, 0, 128'(1) << 65 | 128'(na),
                   ita_pkg::TBL_ERR_RANGE);
+    expect_read(ita_pkg::TBL_MAC, 0, '0, " (after a refused write)");
     refusals(ita_pkg::TBL_MAC, size, 1'b0);
     refusals(ita_pkg::TBL_MAC_HIT, size);
   endtask
@@ -221,28 +260,30 @@ class ita_test_tbl_write_all extends ita_test_base;
   // TBL_BUFFER_CELL (16 bytes, index cell * 4 + chunk), TBL_CELL_LINK (index the cell) and the
   // read-only TBL_FREE_LIST.
   task automatic t_buffer();
-    int unsigned idx[$];
-    logic [31:0] v;
+    int unsigned        idx[$];
+    logic        [31:0] v;
     pick(0, 4 * nc, idx);
     foreach (idx[i]) begin
       logic [127:0] w;
       w = r128();
-      write_read(ita_pkg::TBL_BUFFER_CELL, idx[i], w, w);
+      put(ita_pkg::TBL_BUFFER_CELL, idx[i], w, w);
     end
+    verify();
     refusals(ita_pkg::TBL_BUFFER_CELL, 4 * nc);
     pick(0, nc, idx);
     foreach (idx[i]) begin
       logic [127:0] w;
       w = 128'($urandom_range(0, nc - 1));
-      write_read(ita_pkg::TBL_CELL_LINK, idx[i], w, w);
+      put(ita_pkg::TBL_CELL_LINK, idx[i], w, w);
     end
+    verify();
     refusals(ita_pkg::TBL_CELL_LINK, nc);
     // Entries and status words are read only; a free cell's return is refused.
     expect_status(ita_pkg::TBL_FREE_LIST, ita_pkg::TBL_OP_WRITE, 0, '0, ita_pkg::TBL_ERR_OP);
     expect_status(ita_pkg::TBL_FREE_LIST, ita_pkg::TBL_OP_WRITE, nc - 1, '0, ita_pkg::TBL_ERR_OP);
     expect_status(ita_pkg::TBL_FREE_LIST, ita_pkg::TBL_OP_WRITE, nc, '0, ita_pkg::TBL_ERR_OP);
-    expect_status(ita_pkg::TBL_FREE_LIST, ita_pkg::TBL_OP_WRITE, nc + 3,
-                  128'($urandom_range(0, nc - 1)), ita_pkg::TBL_ERR_FULL);
+    expect_status(ita_pkg::TBL_FREE_LIST, ita_pkg::TBL_OP_WRITE, nc + 3, 128'($urandom_range(
+                  0, nc - 1)), ita_pkg::TBL_ERR_FULL);
     expect_status(ita_pkg::TBL_FREE_LIST, ita_pkg::TBL_OP_READ, nc + 3, '0, ita_pkg::TBL_ERR_OP);
     expect_status(ita_pkg::TBL_FREE_LIST, ita_pkg::TBL_OP_READ, nc + 4, '0, ita_pkg::TBL_ERR_RANGE);
     env.regs.rd(A_FREE_CELLS, v);
@@ -253,21 +294,20 @@ class ita_test_tbl_write_all extends ita_test_base;
   // counts of the queue view written and read, ADM_USED_CELLS following the cell count, then
   // zero again. A running queue's write is refused with TBL_ERR_BUSY.
   task automatic t_queue();
-    int unsigned idx[$];
-    logic [31:0] v;
+    int unsigned        idx[$];
+    logic        [31:0] v;
     pick(0, nq, idx);
     foreach (idx[i]) begin
-      int unsigned  q;
-      logic [127:0] orig;
-      logic [127:0] w;
-      logic [127:0] rd;
-      int unsigned  pk;
-      int unsigned  by;
-      int unsigned  ce;
+      int unsigned         q;
+      logic        [127:0] orig;
+      logic        [127:0] w;
+      logic        [127:0] rd;
+      int unsigned         pk;
+      int unsigned         by;
+      int unsigned         ce;
       q = idx[i];
       expect_status(ita_pkg::TBL_QUEUE, ita_pkg::TBL_OP_WRITE, q, '0, ita_pkg::TBL_ERR_BUSY);
-      expect_status(ita_pkg::TBL_QUEUE, ita_pkg::TBL_OP_WRITE, 256 + q, '0,
-                    ita_pkg::TBL_ERR_BUSY);
+      expect_status(ita_pkg::TBL_QUEUE, ita_pkg::TBL_OP_WRITE, 256 + q, '0, ita_pkg::TBL_ERR_BUSY);
       set_stop(q, 1'b1);
       ok(ita_pkg::TBL_QUEUE, ita_pkg::TBL_OP_READ, 256 + q, '0, orig);
       w = 128'({rand_entry(), 1'($urandom_range(0, 1)), rand_qlink(), rand_qlink()});
@@ -284,8 +324,15 @@ class ita_test_tbl_write_all extends ita_test_base;
       ok(ita_pkg::TBL_QUEUE, ita_pkg::TBL_OP_READ, q, '0, rd);
       if (rd[99:32] != w[99:32])
         ita_log::error($sformatf(
-                       "TBL_QUEUE %0d counts read %0d packets %0d bytes %0d cells, written %0d %0d %0d",
-                       q, rd[79:64], rd[63:32], rd[99:80], pk, by, ce));
+                       "TBL_QUEUE %0d: packets, bytes, cells %0d %0d %0d, written %0d %0d %0d",
+                       q,
+                       rd[79:64],
+                       rd[63:32],
+                       rd[99:80],
+                       pk,
+                       by,
+                       ce
+                       ));
       n_written["TBL_QUEUE"]++;
       env.regs.rd(A_ADM_USED_CELLS, v);
       if (v[15:0] != ce)
@@ -316,33 +363,34 @@ class ita_test_tbl_write_all extends ita_test_base;
     pick(0, nc, idx);
     foreach (idx[i]) begin
       logic [127:0] w;
-      w          = '0;
-      w[1:0]     = 2'($urandom_range(0, 2));  // hdr_l3
-      w[3:2]     = 2'($urandom_range(0, 2));  // MPLS labels
-      w[5:4]     = 2'($urandom_range(0, 2));  // VLAN tags
-      w[17:6]    = 12'($urandom);  // edit_idx
-      w[18]      = $urandom_range(0, 1);  // trace
-      w[22:19]   = 4'($urandom_range(0, 13));  // trap_reason
-      w[23]      = $urandom_range(0, 1);  // trap
-      w[47:24]   = 24'($urandom);  // timestamp
-      w[51:48]   = 4'($urandom_range(0, na - 1));  // src_port
-      w[62:52]   = 11'($urandom_range(60, 1522));  // frame_len
-      w[63]      = $urandom_range(0, 1);  // bridged
-      w[97:64]   = rand_qlink();  // link word
-      w[103:98]  = 6'($urandom);  // dscp
-      w[104]     = $urandom_range(0, 1);  // dscp_set
-      write_read(ita_pkg::TBL_DESC, idx[i], w, w);
+      w         = '0;
+      w[1:0]    = 2'($urandom_range(0, 2));  // hdr_l3
+      w[3:2]    = 2'($urandom_range(0, 2));  // MPLS labels
+      w[5:4]    = 2'($urandom_range(0, 2));  // VLAN tags
+      w[17:6]   = 12'($urandom);  // edit_idx
+      w[18]     = $urandom_range(0, 1);  // trace
+      w[22:19]  = 4'($urandom_range(0, 13));  // trap_reason
+      w[23]     = $urandom_range(0, 1);  // trap
+      w[47:24]  = 24'($urandom);  // timestamp
+      w[51:48]  = 4'($urandom_range(0, na - 1));  // src_port
+      w[62:52]  = 11'($urandom_range(60, 1522));  // frame_len
+      w[63]     = $urandom_range(0, 1);  // bridged
+      w[97:64]  = rand_qlink();  // link word
+      w[103:98] = 6'($urandom);  // dscp
+      w[104]    = $urandom_range(0, 1);  // dscp_set
+      put(ita_pkg::TBL_DESC, idx[i], w, w);
     end
     pick(32'h10000, ncd, idx);
     foreach (idx[i]) begin
       logic [127:0] w;
-      w         = '0;
-      w[11:0]   = 12'($urandom);  // edit_idx
-      w[12]     = $urandom_range(0, 1);  // mirror
-      w[36:13]  = 24'($urandom);  // timestamp (queue manager chapter, "Table access")
-      w[97:64]  = rand_qlink();
-      write_read(ita_pkg::TBL_DESC, idx[i], w, w);
+      w        = '0;
+      w[11:0]  = 12'($urandom);  // edit_idx
+      w[12]    = $urandom_range(0, 1);  // mirror
+      w[36:13] = 24'($urandom);  // timestamp (queue manager chapter, "Table access")
+      w[97:64] = rand_qlink();
+      put(ita_pkg::TBL_DESC, idx[i], w, w);
     end
+    verify();
     refusals(ita_pkg::TBL_DESC, nc);
     expect_status(ita_pkg::TBL_DESC, ita_pkg::TBL_OP_READ, 32'h10000 + ncd, '0,
                   ita_pkg::TBL_ERR_RANGE);
@@ -351,9 +399,9 @@ class ita_test_tbl_write_all extends ita_test_base;
   // TBL_COUNTER: rows written at even indices, byte counters alone at odd ones, each put back
   // to zero; TBL_SNAPSHOT is read only.
   task automatic t_counter();
-    int unsigned idx[$];
-    int unsigned rows[$];
-    logic [127:0] rd;
+    int unsigned         idx [$];
+    int unsigned         rows[$];
+    logic        [127:0] rd;
     // Rows: port p frame counters (k = 0, 2, 4), queue rows, drop-reason rows; the first
     // and last row of each region.
     rows.push_back(0);
@@ -370,16 +418,17 @@ class ita_test_tbl_write_all extends ita_test_base;
       w = {r64() >> $urandom_range(0, 40), r64() >> $urandom_range(0, 40)};
       ok(ita_pkg::TBL_COUNTER, ita_pkg::TBL_OP_WRITE, rows[i], w, rd);
       if (rd !== w)
-        ita_log::error($sformatf("TBL_COUNTER WRITE 0x%03x answered %032x, written %032x", rows[i],
-                                 rd, w));
+        ita_log::error($sformatf(
+                       "TBL_COUNTER WRITE 0x%03x answered %032x, written %032x", rows[i], rd, w));
       expect_read(ita_pkg::TBL_COUNTER, rows[i], w);
       expect_read(ita_pkg::TBL_COUNTER, rows[i] + 1, {64'h0, w[127:64]});
       // The byte counter alone: the frame counter keeps its value.
       b = r64();
       ok(ita_pkg::TBL_COUNTER, ita_pkg::TBL_OP_WRITE, rows[i] + 1, {64'h0, b}, rd);
       if (rd !== {64'h0, b})
-        ita_log::error($sformatf("TBL_COUNTER WRITE 0x%03x answered %032x, written %016x",
-                                 rows[i] + 1, rd, b));
+        ita_log::error($sformatf(
+                       "TBL_COUNTER WRITE 0x%03x answered %032x, written %016x", rows[i] + 1, rd, b
+                       ));
       expect_read(ita_pkg::TBL_COUNTER, rows[i], {b, w[63:0]}, " (after the byte write)");
       n_written["TBL_COUNTER"]++;
       write_read(ita_pkg::TBL_COUNTER, rows[i], '0, '0);
@@ -400,7 +449,7 @@ class ita_test_tbl_write_all extends ita_test_base;
   task automatic t_route(bit v6);
     ita_pkg::ita_table_e              t;
     int unsigned                      w_bits;
-    logic                     [127:0] req      [$];
+    logic                     [127:0] req    [$];
     logic                     [127:0] rd;
     logic                     [ 23:0] ri;
     ita_pkg::ita_tbl_status_e         st;
@@ -422,17 +471,23 @@ class ita_test_tbl_write_all extends ita_test_base;
         dup = 1'b0;
         foreach (req[j]) if (req[j][70:0] == {7'(len), key}) dup = 1'b1;
       end while (dup);
-      nh        = (i == 0) ? 0 : (i == 1) ? env.cfg.next_hops - 1 :
-          $urandom_range(0, env.cfg.next_hops - 1);
-      w         = '0;
-      w[63:0]   = key;
-      w[70:64]  = 7'(len);
-      w[91:80]  = 12'(nh);
+      nh = (i == 0) ?
+          0 : (i == 1) ? env.cfg.next_hops - 1 : $urandom_range(0, env.cfg.next_hops - 1);
+      w = '0;
+      w[63:0] = key;
+      w[70:64] = 7'(len);
+      w[91:80] = 12'(nh);
       req.push_back(w);
       acc(t, ita_pkg::TBL_OP_INSERT, 0, w, st, rd, ri);
       if (st != ita_pkg::TBL_OK || ri != base + i + 1)
-        ita_log::error($sformatf("%s INSERT %032x: %s, %0d prefixes (expected %0d)", t.name(), w,
-                                 st.name(), ri, base + i + 1));
+        ita_log::error($sformatf(
+                       "%s INSERT %032x: %s, %0d prefixes (expected %0d)",
+                       t.name(),
+                       w,
+                       st.name(),
+                       ri,
+                       base + i + 1
+                       ));
     end
     foreach (req[i]) begin
       logic [127:0] q;
@@ -440,24 +495,25 @@ class ita_test_tbl_write_all extends ita_test_base;
       q[91:80] = '0;
       acc(t, ita_pkg::TBL_OP_SEARCH, 0, q, st, rd, ri);
       if (st != ita_pkg::TBL_OK || rd !== req[i])
-        ita_log::error($sformatf("%s SEARCH %032x: %s, %032x, expected %032x", t.name(), q,
-                                 st.name(), rd, req[i]));
+        ita_log::error(
+            $sformatf(
+            "%s SEARCH %032x: %s, %032x, expected %032x", t.name(), q, st.name(), rd, req[i]));
       n_written[t.name()]++;
     end
     foreach (req[i]) begin
       acc(t, ita_pkg::TBL_OP_DELETE, 0, req[i], st, rd, ri);
       if (st != ita_pkg::TBL_OK || ri != base + ROUTES - i - 1)
-        ita_log::error($sformatf("%s DELETE %032x: %s, %0d prefixes left", t.name(), req[i],
-                                 st.name(), ri));
+        ita_log::error($sformatf(
+                       "%s DELETE %032x: %s, %0d prefixes left", t.name(), req[i], st.name(), ri));
       expect_status(t, ita_pkg::TBL_OP_SEARCH, 0, req[i], ita_pkg::TBL_ERR_MISS);
     end
     begin
       logic [127:0] w;
-      w = req[0];
+      w        = req[0];
       w[91:80] = 12'(env.cfg.next_hops);
-      if (env.cfg.next_hops < 4096) expect_status(t, ita_pkg::TBL_OP_INSERT, 0, w,
-                                                  ita_pkg::TBL_ERR_RANGE);
-      w = req[0];
+      if (env.cfg.next_hops < 4096)
+        expect_status(t, ita_pkg::TBL_OP_INSERT, 0, w, ita_pkg::TBL_ERR_RANGE);
+      w        = req[0];
       w[70:64] = 7'(w_bits + 1);
       expect_status(t, ita_pkg::TBL_OP_INSERT, 0, w, ita_pkg::TBL_ERR_RANGE);
       expect_status(t, ita_pkg::TBL_OP_WRITE, 0, req[0], ita_pkg::TBL_ERR_OP);
@@ -486,20 +542,21 @@ class ita_test_tbl_write_all extends ita_test_base;
       w[118:116] = 3'($urandom);  // mpls_tc
       w[119]     = $urandom_range(0, 1);  // mpls_ttl_set
       w[127:120] = 8'($urandom);  // mpls_ttl
-      write_read(ita_pkg::TBL_NEXTHOP, idx[i], w, w);
+      put(ita_pkg::TBL_NEXTHOP, idx[i], w, w);
     end
+    verify();
     refusals(ita_pkg::TBL_NEXTHOP, env.cfg.next_hops);
   endtask
 
   // TBL_MCAST and TBL_MCAST_LIST, with the list nodes and nodes per group of MCAST_INFO;
   // writes outside the legal ranges are refused and write nothing.
   task automatic t_mcast();
-    int unsigned  idx [$];
-    int unsigned  g;
-    int unsigned  nmax;
-    int unsigned  nl;
-    logic [127:0] last;
-    logic [ 31:0] v;
+    int unsigned         idx  [$];
+    int unsigned         g;
+    int unsigned         nmax;
+    int unsigned         nl;
+    logic        [127:0] last;
+    logic        [ 31:0] v;
     env.regs.rd(A_MCAST_INFO, v);
     g    = env.cfg.mcast_groups;
     nmax = v[19:16];
@@ -509,26 +566,27 @@ class ita_test_tbl_write_all extends ita_test_base;
       int unsigned cnt;
       cnt  = $urandom_range(0, nmax);
       last = 128'({1'($urandom_range(0, 1)), 4'(cnt), 14'($urandom_range(0, nl - cnt))});
-      write_read(ita_pkg::TBL_MCAST, idx[i], last, last);
+      put(ita_pkg::TBL_MCAST, idx[i], last, last);
     end
     expect_status(ita_pkg::TBL_MCAST, ita_pkg::TBL_OP_WRITE, idx[$], 128'({4'(nmax + 1), 14'd0}),
                   ita_pkg::TBL_ERR_RANGE);
-    expect_status(ita_pkg::TBL_MCAST, ita_pkg::TBL_OP_WRITE, idx[$],
-                  128'({4'(1), 14'(nl)}), ita_pkg::TBL_ERR_RANGE);
-    expect_read(ita_pkg::TBL_MCAST, idx[$], last, " (after refused writes)");
+    expect_status(ita_pkg::TBL_MCAST, ita_pkg::TBL_OP_WRITE, idx[$], 128'({4'(1), 14'(nl)}),
+                  ita_pkg::TBL_ERR_RANGE);
+    verify();
     refusals(ita_pkg::TBL_MCAST, g);
     pick(0, nl, idx);
     foreach (idx[i]) begin
-      last = 128'({12'($urandom), 3'($urandom_range(0, env.qpp - 1)), 4'($urandom_range(0, na - 1))
-                   });
-      write_read(ita_pkg::TBL_MCAST_LIST, idx[i], last, last);
+      last = 128'({
+        12'($urandom), 3'($urandom_range(0, env.qpp - 1)), 4'($urandom_range(0, na - 1))
+      });
+      put(ita_pkg::TBL_MCAST_LIST, idx[i], last, last);
     end
     expect_status(ita_pkg::TBL_MCAST_LIST, ita_pkg::TBL_OP_WRITE, idx[$], 128'(na),
                   ita_pkg::TBL_ERR_RANGE);
     if (env.qpp < 8)
-      expect_status(ita_pkg::TBL_MCAST_LIST, ita_pkg::TBL_OP_WRITE, idx[$],
-                    128'({3'(env.qpp), 4'd0}), ita_pkg::TBL_ERR_RANGE);
-    expect_read(ita_pkg::TBL_MCAST_LIST, idx[$], last, " (after refused writes)");
+      expect_status(ita_pkg::TBL_MCAST_LIST, ita_pkg::TBL_OP_WRITE, idx[$], 128'({3'(env.qpp), 4'd0
+                    }), ita_pkg::TBL_ERR_RANGE);
+    verify();
     refusals(ita_pkg::TBL_MCAST_LIST, nl);
   endtask
 
@@ -548,17 +606,17 @@ class ita_test_tbl_write_all extends ita_test_base;
         logic [127:0] exp;
         logic [127:0] rd;
         int           tokens;
-        w          = '0;
-        w[0]       = $urandom_range(0, 1);  // enable
-        w[14:8]    = 7'($urandom_range(1, 127));  // weight
-        w[15]      = $urandom_range(0, 1);  // dwrr
-        w[19:16]   = 4'($urandom_range(0, env.qpp));  // level
-        w[57:32]   = 26'($urandom);  // rate
-        w[79:64]   = 16'($urandom);  // burst
-        exp        = w;
+        w        = '0;
+        w[0]     = $urandom_range(0, 1);  // enable
+        w[14:8]  = 7'($urandom_range(1, 127));  // weight
+        w[15]    = $urandom_range(0, 1);  // dwrr
+        w[19:16] = 4'($urandom_range(0, env.qpp));  // level
+        w[57:32] = 26'($urandom);  // rate
+        w[79:64] = 16'($urandom);  // burst
+        exp      = w;
         if (k != 0) exp[15:8] = '0;
         if (k != 2) exp[19:16] = '0;
-        w[127:80]  = {$urandom, 16'($urandom)};  // deficit and tokens: read only
+        w[127:80] = {$urandom, 16'($urandom)};  // deficit and tokens: read only
         ok(ita_pkg::TBL_SCHED, ita_pkg::TBL_OP_WRITE, idx[i], w, rd);
         ok(ita_pkg::TBL_SCHED, ita_pkg::TBL_OP_READ, idx[i], '0, rd);
         tokens = int'(rd[127:96]);
@@ -590,8 +648,8 @@ class ita_test_tbl_write_all extends ita_test_base;
         w = 128'({32'($urandom_range(0, env.cfg.buffer_bytes)), 32'($urandom_range(0, nc))});
         ok(ita_pkg::TBL_WATERMARK, ita_pkg::TBL_OP_WRITE, idx[i], w, rd);
         if (rd !== w)
-          ita_log::error($sformatf("TBL_WATERMARK WRITE 0x%03x answered %032x, written %032x",
-                                   idx[i], rd, w));
+          ita_log::error(
+              $sformatf("TBL_WATERMARK WRITE 0x%03x answered %032x, written %032x", idx[i], rd, w));
         expect_read(ita_pkg::TBL_WATERMARK, idx[i], w);
         expect_read(ita_pkg::TBL_WATERMARK, idx[i], '0, " (after a read)");
         n_written["TBL_WATERMARK"]++;
@@ -613,8 +671,8 @@ class ita_test_tbl_write_all extends ita_test_base;
       w = {r64() >> $urandom_range(0, 40), r64() >> $urandom_range(0, 40)};
       ok(ita_pkg::TBL_HIST, ita_pkg::TBL_OP_WRITE, idx[i], w, rd);
       if (rd !== w)
-        ita_log::error($sformatf("TBL_HIST WRITE 0x%03x answered %032x, written %032x", idx[i],
-                                 rd, w));
+        ita_log::error($sformatf(
+                       "TBL_HIST WRITE 0x%03x answered %032x, written %032x", idx[i], rd, w));
       expect_read(ita_pkg::TBL_HIST, idx[i], w);
       n_written["TBL_HIST"]++;
       write_read(ita_pkg::TBL_HIST, idx[i], '0, '0);
@@ -626,22 +684,23 @@ class ita_test_tbl_write_all extends ita_test_base;
 
   // TBL_VLAN (index the VID): port bits past the CPU port read zero.
   task automatic t_vlan();
-    int unsigned idx[$];
-    logic [8:0] ports;
+    int unsigned       idx   [$];
+    logic        [8:0] ports;
     ports = 9'((1 << na) - 1);
     pick(0, env.cfg.vlans, idx);
     foreach (idx[i]) begin
       logic [127:0] w;
       logic [127:0] exp;
-      w          = '0;
-      w[8:0]     = 9'($urandom);  // member
-      w[17:9]    = 9'($urandom);  // untagged
-      w[18]      = $urandom_range(0, 1);  // learn
-      exp        = w;
-      exp[8:0]   = w[8:0] & ports;
-      exp[17:9]  = w[17:9] & ports;
-      write_read(ita_pkg::TBL_VLAN, idx[i], w, exp);
+      w         = '0;
+      w[8:0]    = 9'($urandom);  // member
+      w[17:9]   = 9'($urandom);  // untagged
+      w[18]     = $urandom_range(0, 1);  // learn
+      exp       = w;
+      exp[8:0]  = w[8:0] & ports;
+      exp[17:9] = w[17:9] & ports;
+      put(ita_pkg::TBL_VLAN, idx[i], w, exp);
     end
+    verify();
     refusals(ita_pkg::TBL_VLAN, env.cfg.vlans);
   endtask
 
@@ -650,22 +709,23 @@ class ita_test_tbl_write_all extends ita_test_base;
   // TBL_ACL_COUNTER is read only.
   task automatic t_acl();
     ita_acl_cfg  acl;
-    int unsigned idx[$];
+    int unsigned idx [$];
     int unsigned nr;
     acl = new(env);
     nr  = env.cfg.acl_rules;
     acl.wait_ready();
     pick(0, nr, idx);
     foreach (idx[i]) begin
-      bit [367:0] value;
-      bit [367:0] mask;
-      int unsigned r;
-      r     = idx[i];
-      value = 368'({r64(), r64(), r64()});
-      mask  = 368'({r64(), r64(), r64()});
+      bit          [367:0] value;
+      bit          [367:0] mask;
+      int unsigned         r;
+      r              = idx[i];
+      value          = 368'({r64(), r64(), r64()});
+      mask           = 368'({r64(), r64(), r64()});
       value[367:184] = '0;
       mask[367:184]  = '0;
       acl.rule_write(r, $urandom_range(0, 1), value, mask, $urandom_range(0, 15));
+      wd_known = 1'b0;  // ita_acl_cfg wrote TBL_INDEX and TBL_WDATA0..3
       acl.wait_ready();
       for (int unsigned word = 0; word <= 6; word++) begin
         logic [127:0] exp;
@@ -680,64 +740,66 @@ class ita_test_tbl_write_all extends ita_test_base;
     expect_status(ita_pkg::TBL_ACL_RULE, ita_pkg::TBL_OP_WRITE, 7, '0, ita_pkg::TBL_ERR_RANGE);
     refusals(ita_pkg::TBL_ACL_RULE, nr * 8);
     expect_status(ita_pkg::TBL_ACL_COUNTER, ita_pkg::TBL_OP_WRITE, 0, '0, ita_pkg::TBL_ERR_OP);
-    expect_status(ita_pkg::TBL_ACL_COUNTER, ita_pkg::TBL_OP_WRITE, nr - 1, '0,
-                  ita_pkg::TBL_ERR_OP);
+    expect_status(ita_pkg::TBL_ACL_COUNTER, ita_pkg::TBL_OP_WRITE, nr - 1, '0, ita_pkg::TBL_ERR_OP);
     expect_status(ita_pkg::TBL_ACL_COUNTER, ita_pkg::TBL_OP_READ, nr, '0, ita_pkg::TBL_ERR_RANGE);
     expect_read(ita_pkg::TBL_ACL_COUNTER, nr - 1, '0);
   endtask
 
   // ECMP and link-aggregation tables (load-balancing chapter). A member write rewrites its
-  // group's row: the neighbour member written before must keep its entry.
+  // group's row: member 1 is written after member 0 of the same group, which must keep its entry.
   task automatic t_multipath();
-    int unsigned  idx [$];
-    int unsigned  size;
-    int unsigned  buckets;
-    logic [127:0] w0;
+    int unsigned idx     [$];
+    int unsigned size;
+    int unsigned buckets;
     // ECMP groups: 64 buckets each at Edge-switch, 16 at Lab-min.
     buckets = (env.cfg.num_ports == 8) ? 64 : 16;
     size    = env.cfg.ecmp_groups * env.cfg.ecmp_members;
     pick(0, size, idx);
-    w0 = '0;
+    idx.push_back(1);
     foreach (idx[i]) begin
       logic [127:0] w;
-      w = 128'({1'($urandom_range(0, 1)), 4'($urandom_range(0, na - 1)),
-                12'($urandom_range(0, env.cfg.next_hops - 1))});
-      write_read(ita_pkg::TBL_ECMP_GROUP, idx[i], w, w);
-      if (i == 0) w0 = w;
+      w = 128'({
+        1'($urandom_range(0, 1)),
+        4'($urandom_range(0, na - 1)),
+        12'($urandom_range(0, env.cfg.next_hops - 1))
+      });
+      put(ita_pkg::TBL_ECMP_GROUP, idx[i], w, w);
     end
-    begin
-      logic [127:0] w;
-      w = 128'({1'b1, 4'($urandom_range(0, na - 1)), 12'($urandom_range(0, env.cfg.next_hops - 1))
-                });
-      write_read(ita_pkg::TBL_ECMP_GROUP, 1, w, w);
-      expect_read(ita_pkg::TBL_ECMP_GROUP, 0, w0, " (after a write of member 1)");
-    end
+    verify();
     refusals(ita_pkg::TBL_ECMP_GROUP, size);
     size = env.cfg.ecmp_groups * buckets;
     pick(0, size, idx);
     foreach (idx[i]) begin
       logic [127:0] w;
       w = 128'($urandom_range(0, env.cfg.ecmp_members - 1));
-      write_read(ita_pkg::TBL_ECMP_BUCKET, idx[i], w, w);
+      put(ita_pkg::TBL_ECMP_BUCKET, idx[i], w, w);
     end
+    verify();
     refusals(ita_pkg::TBL_ECMP_BUCKET, size);
     size = env.cfg.lag_groups * env.cfg.lag_members;
     pick(0, size, idx);
     foreach (idx[i]) begin
       logic [127:0] w;
       w = 128'({1'($urandom_range(0, 1)), 4'($urandom_range(0, env.np - 1))});
-      write_read(ita_pkg::TBL_LAG_GROUP, idx[i], w, w);
+      put(ita_pkg::TBL_LAG_GROUP, idx[i], w, w);
     end
+    verify();
     refusals(ita_pkg::TBL_LAG_GROUP, size);
     size = env.cfg.lag_groups * 4 * env.cfg.lag_members;
     pick(0, size, idx);
     foreach (idx[i]) begin
       logic [127:0] w;
       w = 128'($urandom_range(0, env.cfg.lag_members - 1));
-      write_read(ita_pkg::TBL_LAG_BUCKET, idx[i], w, w);
+      put(ita_pkg::TBL_LAG_BUCKET, idx[i], w, w);
     end
+    verify();
     refusals(ita_pkg::TBL_LAG_BUCKET, size);
   endtask
+
+  // The start of a group of tables, with the core cycle (for the run's time per table).
+  function void phase(string what);
+    ita_log::info($sformatf("%s from core cycle %0d", what, $time / 1600));
+  endfunction
 
   // The read-only record tables.
   task automatic t_read_only();
@@ -748,34 +810,75 @@ class ita_test_tbl_write_all extends ita_test_base;
   virtual task body();
     // The tables whose entries are written and read back (route tables: INSERT and SEARCH).
     string written[$] = '{
-        "TBL_PORT_CFG", "TBL_MAC", "TBL_MAC_HIT", "TBL_BUFFER_CELL", "TBL_CELL_LINK", "TBL_QUEUE",
-        "TBL_DESC", "TBL_COUNTER", "TBL_ROUTE_V4", "TBL_ROUTE_V6", "TBL_NEXTHOP", "TBL_MCAST",
-        "TBL_MCAST_LIST", "TBL_SCHED", "TBL_WATERMARK", "TBL_HIST", "TBL_VLAN", "TBL_ACL_RULE",
-        "TBL_ECMP_GROUP", "TBL_ECMP_BUCKET", "TBL_LAG_GROUP", "TBL_LAG_BUCKET"
+        "TBL_PORT_CFG",
+        "TBL_MAC",
+        "TBL_MAC_HIT",
+        "TBL_BUFFER_CELL",
+        "TBL_CELL_LINK",
+        "TBL_QUEUE",
+        "TBL_DESC",
+        "TBL_COUNTER",
+        "TBL_ROUTE_V4",
+        "TBL_ROUTE_V6",
+        "TBL_NEXTHOP",
+        "TBL_MCAST",
+        "TBL_MCAST_LIST",
+        "TBL_SCHED",
+        "TBL_WATERMARK",
+        "TBL_HIST",
+        "TBL_VLAN",
+        "TBL_ACL_RULE",
+        "TBL_ECMP_GROUP",
+        "TBL_ECMP_BUCKET",
+        "TBL_LAG_GROUP",
+        "TBL_LAG_BUCKET"
     };
     wait_bits(A_L3_STATUS, 32'h7, "L3_STATUS");
     wait_bits(A_MCAST_STATUS, 32'h1, "MCAST_STATUS");
+    phase("port_cfg");
     t_port_cfg();
+    phase("mac");
     t_mac();
+    phase("buffer");
     t_buffer();
     // Watermarks before the queue counts, which move the occupancy they follow.
+    phase("watermark");
     t_watermark();
+    phase("queue");
     t_queue();
+    phase("desc");
     t_desc();
+    phase("counter");
     t_counter();
+    phase("route");
     t_route(1'b0);
+    phase("route");
     t_route(1'b1);
+    phase("nexthop");
     t_nexthop();
+    phase("mcast");
     t_mcast();
+    phase("sched");
     t_sched();
+    phase("hist");
     t_hist();
+    phase("vlan");
     t_vlan();
+    phase("acl");
     t_acl();
+    phase("multipath");
     t_multipath();
+    phase("read_only");
     t_read_only();
     foreach (n_written[t])
-      ita_log::info($sformatf("%s: %0d entries written and read back, %0d refusals checked", t,
-                              n_written[t], n_refused.exists(t) ? n_refused[t] : 0));
+      ita_log::info($sformatf(
+                    "%s: %0d entries written and read back, %0d refusals checked",
+                    t,
+                    n_written[t],
+                    n_refused.exists(
+                        t
+                    ) ? n_refused[t] : 0
+                    ));
     foreach (written[i])
       if (!n_written.exists(written[i]))
         ita_log::error($sformatf("check did not run: no entry of %s written", written[i]));
