@@ -338,6 +338,17 @@ Figures named here are printed as ``FIGURE`` lines by the tests and collected by
        for Edge-switch but for the destination selection moved into the environment; after its
        traffic set-up moved into a task that ``tbl_timeout`` shares, it was run again in Lab-min
        only (seed 1, passing)
+   * - Every writable table written through the control unit and read back (register
+       reference, "Table data layouts"; each owner's chapter), an index at each range's size
+       and the read-only tables' writes refused
+     - ``tbl_write_all`` (Edge-switch, Lab-min)
+     - first, last and three random indices of each range, the first entry at every field's
+       largest legal value, all written before any is read back, every bit against the layout
+       or the owner's rule; routes by ``INSERT``, ``SEARCH`` and ``DELETE``; ``TBL_ERR_RANGE``
+       and ``TBL_ERR_OP`` answers ("Verification closure: checks that can fail")
+     - passing (seeds 1 to 3, both configurations) after the scheduler's response index fix;
+       seen failing first on the design (``TBL_SCHED`` answered index 0) and with two planted
+       faults
    * - Table-access timeout, late response and one request outstanding at the top level
        under line-rate traffic (the control unit chapter, "Indirect table access", "One
        request outstanding" and "Interrupts"): the testbench keeps the next-hop table's
@@ -3856,11 +3867,12 @@ Verification gaps
   free list's return word) and ``TBL_ERR_RANGE`` past it: passing (seed 1, Lab-min and
   Edge-switch) on this design. The free-list return is tested by ``ita_bufq_tb`` and
   ``table_repair``; no test returns a cell at the exact cycle the allocator pops it or the
-  walker pushes it (the compare that refuses it then is not exercised by a planted race), and
-  no test writes every writable table and reads it back (``tbl_write_all`` not written). The queue tables are tested by ``queue_tables`` (queue, pointer view and
-  descriptor reads against the model, a pointer and a link write that swap two queued
-  packets, flushes); copy descriptors (``TBL_DESC`` index ``0x10000 + k``) are read by no test
-  because no copy exists until the replicator lands.
+  walker pushes it (the compare that refuses it then is not exercised by a planted race);
+  ``tbl_write_all`` writes every writable table and reads it back, with no traffic
+  ("Verification closure: checks that can fail"). The queue tables are tested by
+  ``queue_tables`` (queue, pointer view and descriptor reads against the model, a pointer and
+  a link write that swap two queued packets, flushes); copy descriptors (``TBL_DESC`` index
+  ``0x10000 + k``) are written and read back by ``tbl_write_all`` only, with no copy queued.
 * ``ita_bufq_tb`` and ``ita_qm_tb`` test the buffer and queue managers apart (chained:
   ``ita_bufq_chain_tb``, below); more than two copies, releases and the buffer and queue tables
   are not exercised in ``ita_bufq_tb`` (releases and up to ``NA + 1`` copies are, in
@@ -4479,6 +4491,104 @@ length keeps cells free unless an owner's silence stalls the data path; a stall 
 for the 4,096-cycle timeout would still fill the 256 cells (about 2,100 cycles at that load).
 No fault was planted for it. On the tree merged with main's exact-match, prefix-match and
 packet-editor changes it passes in both configurations (seed 1).
+
+``tbl_write_all``
+~~~~~~~~~~~~~~~~~
+
+Written from the register reference ("Table data layouts", the generated layouts of the
+SystemRDL description and "Indirect table access"), the control unit chapter ("Indirect table
+access") and each owner's chapter, not from the RTL; both configurations, no traffic. Every
+table that the register description lists as writable is written through ``TBL_INDEX``,
+``TBL_WDATA0..3`` and ``TBL_CMD`` and read back through ``TBL_RDATA0..3``, all 128 bits
+compared: the first and the last index of each index range and three random ones, the first
+with every field at its largest legal value, the others with random legal values (reserved
+bits zero); all entries of a table are written before the first is read back, so a write that
+lands on another entry, or a read of another entry, is seen. ``TBL_RESULT_INDEX`` is checked
+after every access by the environment (the request's index after a ``READ`` or ``WRITE``
+answered ``TBL_OK``). Tables and the owner chapter's rule where it differs from "reads what
+was written":
+
+* ``TBL_PORT_CFG``; ``TBL_MAC`` (raw entries by index, a valid entry with a port past the CPU
+  port refused with ``TBL_ERR_RANGE`` and nothing written) and ``TBL_MAC_HIT`` (a ``WRITE`` of
+  a valid entry sets the hit bit; a hit ``READ`` answers it and clears it; a hit ``WRITE`` of 1
+  and of 0; a place without a valid entry reads 0);
+* ``TBL_BUFFER_CELL``, ``TBL_CELL_LINK``; ``TBL_FREE_LIST`` read only (``WRITE`` of an entry
+  and of a status word, ``READ`` of the return word ``TBL_ERR_OP``, the return of a free cell
+  ``TBL_ERR_FULL``, ``FREE_CELLS`` unchanged);
+* ``TBL_QUEUE`` on stopped queues (a running queue's write ``TBL_ERR_BUSY``): the pointer view
+  written, read and put back, the counts written and read, ``ADM_USED_CELLS`` equal to the
+  written cell count, then zero; ``TBL_DESC`` packet entries and copy descriptors (the copy
+  descriptor's ``timestamp``, bits 36:13, as the queue manager chapter gives it);
+* ``TBL_COUNTER`` rows (the write's answer the written value; a byte-counter write at the odd
+  index keeps the frame counter), put back to zero; ``TBL_SNAPSHOT`` ``WRITE`` ``TBL_ERR_OP``;
+* ``TBL_ROUTE_V4`` and ``TBL_ROUTE_V6``: five routes each (next hops 0, the last and random)
+  by ``INSERT``, read back by ``SEARCH``, removed by ``DELETE`` (then ``TBL_ERR_MISS``),
+  ``TBL_RESULT_INDEX`` the family's prefix count after each; a length past the family's and a
+  next hop past the table (Lab-min) ``TBL_ERR_RANGE``, ``WRITE`` ``TBL_ERR_OP``;
+* ``TBL_NEXTHOP``, ``TBL_MCAST`` and ``TBL_MCAST_LIST`` (list nodes and nodes per group from
+  ``MCAST_INFO``; a group with ``count`` past ``NA`` or past the last node, a node with a port
+  past the CPU port or, in Lab-min, a queue past the port's, refused and nothing written);
+* ``TBL_SCHED`` queue, port and group entries: a field of another entry kind reads 0, the
+  deficit 0, the token count 0 with the shaper off and within 0 to ``burst + rate / 2^13 + 1``
+  bytes with it on; ``TBL_WATERMARK`` (the answer and the read the written value, the next
+  read 0: a read restarts it from the occupancy); ``TBL_HIST`` live bins (answer and read the
+  written value; the snapshot bin's ``WRITE`` ``TBL_ERR_OP``);
+* ``TBL_VLAN`` (port bits past the CPU port read 0); ``TBL_ACL_RULE`` through the ACL set-up
+  class, every word read back against the ACL model's rule (IPv4 key); ``TBL_ACL_COUNTER``
+  ``WRITE`` ``TBL_ERR_OP``; ``TBL_ECMP_GROUP`` (member 1 written after member 0 of its group,
+  which keeps its entry: the member write rewrites the group's row), ``TBL_ECMP_BUCKET``,
+  ``TBL_LAG_GROUP``, ``TBL_LAG_BUCKET``; ``TBL_CAPTURE`` and ``TBL_TRACE`` ``WRITE``
+  ``TBL_ERR_OP``.
+
+An index at the size of each range answers ``TBL_ERR_RANGE`` for ``READ`` and ``WRITE``, and
+an operation the table does not serve (``INSERT`` of a table by index) ``TBL_ERR_OP``. A check
+that did not run fails the test (every one of the 22 tables written). The unchanged
+``TBL_INDEX`` and ``TBL_WDATA`` words are not written again (they keep their values between
+accesses, register reference).
+
+* Seen failing first, on the design: in both configurations every ``TBL_SCHED`` ``READ`` and
+  ``WRITE`` left ``TBL_RESULT_INDEX`` at zero (the scheduler's response carried index 0):
+  fails, Lab-min ``table 16 op 1 index 0x000013 status 0: TBL_RESULT_INDEX 0x000000, expected
+  0x000013 (28 errors)``, Edge-switch ``table 16 op 1 index 0x000047 ... (28 errors)`` (seed 1,
+  the first version of the test: each entry read right after its write); the 28 accesses are
+  those of the scheduler entries at non-zero indices, and every other table passed. No test
+  had read ``TBL_RESULT_INDEX`` after a ``TBL_SCHED`` access (the scheduler tests use the
+  driver). Fixed in ``ita_sched_tbl`` (one line: the response's index from the registered
+  entry kind and low index bits, which are the request's index whenever it is in range; the
+  egress scheduler chapter, "TBL_SCHED", says so); ``ita_sched_tb`` (its four runs in the suite),
+  ``sched_top``, ``sched_corner``, ``scenario_sched`` and ``table_access_live`` pass after it
+  (@@SCHEDRUN@@).
+* Planted on copies of the tree (never committed), Lab-min, seed 1, the final test:
+  (A) ``ita_res_table2`` (the next-hop and VLAN tables) writes nothing for the last index
+  (``mem_we_r`` also requires ``req_r.index != ENTRIES - 1``): @@FAULTA@@; (B) ``ita_rep_tables``
+  answers a ``TBL_MCAST_LIST`` read with node bits 17:0 (``o_node_rdata[REP_NODE_W-2:0]``: the
+  top bit of ``edit_idx`` lost): fails, ``TBL_MCAST_LIST index 0x000000 reads
+  0000000000000000000000000003ffb4, expected 0000000000000000000000000007ffb4 (4 errors)`` (the
+  entry of largest values and three of the other four). With random values alone (the test
+  before the entry of largest values) (B) failed on one node of five (``... index 0x000000
+  reads ...28ba0, expected ...68ba0 (1 errors)``): a lost field bit was caught only when a
+  random value set it; the first entry of every table now sets every field bit. The first
+  version of the test (each entry read right after its write) also failed with both faults.
+* Passing on the design with the fix: seeds 1 to 3 in both configurations
+  (``dv/top/ita_top_run.sh`` on testbenches built by ``dv/top/ita_top_build.sh``);
+  51.9 CPU seconds at Edge-switch and 28.1 at Lab-min (seed 1, ``dv/top/ita_top_run.sh`` under
+  ``/usr/bin/time`` on the loaded machine; ``make test TESTS='^tbl_write_all$'`` measured 51.5
+  and 22.1 on the version before the entry of largest values); 166,980 core cycles at
+  Edge-switch and 153,067 at Lab-min before the last group of tables (seed 1), no frame sent.
+
+Not covered: tables written while traffic runs (``counter_write``, ``table_access_live`` and
+the repair tests do that for their tables); the queue view's entry fields (they are the
+pointer view's) and a queue's counts with packets queued; ``TBL_ROUTE_*`` ``READ`` of raw trie
+entries; the ACL rules with the IPv6 key; ``TBL_MAC`` ``INSERT``, ``DELETE`` and ``SEARCH``
+(tested by ``sw_driver``, ``mac_fill`` and ``cpu_write_race``); the ECMP bucket count per
+group (64 at Edge-switch, 16 at Lab-min) is the load-balancing chapter's figure, typed in the
+test, as no register gives it.
+
+Found beside it, in the documents (not changed here): the SystemRDL description's ``TBL_DESC``
+copy descriptor has no ``timestamp`` field, which the queue manager chapter gives (bits 36:13)
+and the block stores and returns (the test writes and reads it); the control unit chapter,
+"Indirect table access", still says that tables 23 to 26 have no owner in the design (every
+access to them is served).
 
 The drain's end condition
 ~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -606,7 +606,10 @@ Under traffic at the top level:
 refused while busy, ``TBL_ERR_BUSY`` of a snapshot read during the copy) and
 ``table_access_live`` (a read of every table at line rate, the undefined codes' immediate
 ``TBL_ERR_OP``, ``TBL_PORT_CFG`` against the per-port registers, the MAC hit bits); results in
-:doc:`../testplan`. At the top level, where every defined table has an owner that answers in
+:doc:`../testplan`. ``tbl_write_all`` (both configurations, no traffic) writes every table that
+the register description lists as writable through ``TBL_CMD`` and reads it back (the first,
+last and random indices of each range, every bit against the layout or the owner's rule), with
+``TBL_ERR_RANGE`` at each range's size and ``TBL_ERR_OP`` for the read-only tables' writes. At the top level, where every defined table has an owner that answers in
 time, ``tbl_timeout`` makes one next-hop table answer late from the testbench (kept from the
 control unit past the timeout and given to it while the next access waits) and checks the
 timed-out access's SLVERR and status, the timeout interrupt raised and cleared, no request on

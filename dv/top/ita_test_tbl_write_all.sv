@@ -2,9 +2,10 @@
 // through the indirect table access (TBL_INDEX, TBL_WDATA0..3, TBL_CMD) and read back, with no
 // traffic (register reference, "Table data layouts"; control unit chapter, "Indirect table
 // access"; each owner's chapter for its layout, operations and status codes). For each table:
-// the first and last index of each of its index ranges and RANDOM_INDICES random ones, each
-// written with random legal contents (every field the layout defines, in its legal range;
-// reserved bits zero) and read back through TBL_RDATA0..3, every one of the 128 bits compared;
+// the first and last index of each of its index ranges and RANDOM_INDICES random ones, written
+// with legal contents (every field the layout defines, in its legal range, the first entry at
+// each field's largest value, the others random; reserved bits zero), all of them before the
+// first is read back through TBL_RDATA0..3, every one of the 128 bits compared;
 // fields that the owner's chapter says read differently follow its rule (VLAN port bits past
 // the CPU port read zero, scheduler fields of another entry kind read zero and the token count
 // lies within its bucket, a watermark read restarts it, a MAC hit bit reads hit and valid and
@@ -26,6 +27,7 @@ class ita_test_tbl_write_all extends ita_test_base;
   int unsigned n_written[string];  // entries written and read back, per table
   int unsigned n_refused[string];  // range and operation refusals checked, per table
   ita_pkg::ita_table_e pend_table;  // the entries written and not yet read back (put)
+  bit max_entry = 1'b0;  // the entry being made takes every field's largest legal value
   bit wd_known = 1'b0;  // last_index and last_wd are in TBL_INDEX and TBL_WDATA0..3
   int unsigned last_index;
   logic [127:0] last_wd;
@@ -44,12 +46,23 @@ class ita_test_tbl_write_all extends ita_test_base;
   // Access helpers
   // ------------------------------------------------------------------------------------------
 
+  // Random field values; with max_entry set (the first entry written of each table or range)
+  // every field takes its largest legal value instead, so that each bit a field can hold is
+  // written as a one at least once.
+  function automatic int unsigned rv(int unsigned lo, int unsigned hi);
+    return max_entry ? hi : $urandom_range(hi, lo);
+  endfunction
+
+  function automatic int unsigned ru();
+    return max_entry ? 32'hFFFF_FFFF : $urandom;
+  endfunction
+
   function automatic logic [63:0] r64();
-    return {$urandom, $urandom};
+    return {ru(), ru()};
   endfunction
 
   function automatic logic [127:0] r128();
-    return {$urandom, $urandom, $urandom, $urandom};
+    return {ru(), ru(), ru(), ru()};
   endfunction
 
   // One access, all four data words read back. TBL_INDEX and TBL_WDATA0..3 keep their values
@@ -126,6 +139,7 @@ class ita_test_tbl_write_all extends ita_test_base;
     ok(t, ita_pkg::TBL_OP_WRITE, index, wd, rd);
     pend_table      = t;
     pend_exp[index] = exp;
+    max_entry       = 1'b0;
   endtask
 
   task automatic verify();
@@ -178,13 +192,13 @@ class ita_test_tbl_write_all extends ita_test_base;
   // entry below ncd.
   function automatic logic [14:0] rand_entry();
     bit copy;
-    copy = $urandom_range(0, 1);
-    return {copy, 14'(copy ? $urandom_range(0, ncd - 1) : $urandom_range(0, nc - 1))};
+    copy = rv(0, 1);
+    return {copy, 14'(copy ? rv(0, ncd - 1) : rv(0, nc - 1))};
   endfunction
 
   // ita_qlink_t: entry, head cell, cell count (1 to 24).
   function automatic logic [33:0] rand_qlink();
-    return {rand_entry(), 14'($urandom_range(0, nc - 1)), 5'($urandom_range(1, 24))};
+    return {rand_entry(), 14'(rv(0, nc - 1)), 5'(rv(1, 24))};
   endfunction
 
   // ------------------------------------------------------------------------------------------
@@ -197,12 +211,13 @@ class ita_test_tbl_write_all extends ita_test_base;
     pick(0, na, idx);
     foreach (idx[i]) begin
       logic [127:0] w;
-      w        = '0;
-      w[0]     = $urandom_range(0, 1);  // learn_enable
-      w[12:1]  = 12'($urandom);  // default_vid
-      w[13]    = $urandom_range(0, 1);  // enable
-      w[14]    = $urandom_range(0, 1);  // move_trap
-      w[30:15] = 16'($urandom);  // learn_limit
+      max_entry = (i == 0);
+      w         = '0;
+      w[0]      = rv(0, 1);  // learn_enable
+      w[12:1]   = 12'(ru());  // default_vid
+      w[13]     = rv(0, 1);  // enable
+      w[14]     = rv(0, 1);  // move_trap
+      w[30:15]  = 16'(ru());  // learn_limit
       put(ita_pkg::TBL_PORT_CFG, idx[i], w, w);
     end
     verify();
@@ -224,15 +239,16 @@ class ita_test_tbl_write_all extends ita_test_base;
     pick(0, size, idx);
     foreach (idx[i]) begin
       logic [127:0] w;
-      w        = '0;
-      w[3:0]   = 4'($urandom_range(0, na - 1));  // port
-      w[51:4]  = 48'(r64());  // MAC
-      w[63:52] = 12'($urandom);  // VID
-      w[64]    = $urandom_range(0, 1);  // static
-      w[65]    = 1'b1;  // valid
-      w[66]    = $urandom_range(0, 1);  // mcast
-      w[76:67] = 10'($urandom);  // group
-      w[77]    = $urandom_range(0, 1);  // mirror
+      max_entry = (i == 0);
+      w         = '0;
+      w[3:0]    = 4'(rv(0, na - 1));  // port
+      w[51:4]   = 48'(r64());  // MAC
+      w[63:52]  = 12'(ru());  // VID
+      w[64]     = rv(0, 1);  // static
+      w[65]     = 1'b1;  // valid
+      w[66]     = rv(0, 1);  // mcast
+      w[76:67]  = 10'(ru());  // group
+      w[77]     = rv(0, 1);  // mirror
       put(ita_pkg::TBL_MAC, idx[i], w, w);
     end
     verify();
@@ -265,7 +281,8 @@ class ita_test_tbl_write_all extends ita_test_base;
     pick(0, 4 * nc, idx);
     foreach (idx[i]) begin
       logic [127:0] w;
-      w = r128();
+      max_entry = (i == 0);
+      w         = r128();
       put(ita_pkg::TBL_BUFFER_CELL, idx[i], w, w);
     end
     verify();
@@ -273,7 +290,8 @@ class ita_test_tbl_write_all extends ita_test_base;
     pick(0, nc, idx);
     foreach (idx[i]) begin
       logic [127:0] w;
-      w = 128'($urandom_range(0, nc - 1));
+      max_entry = (i == 0);
+      w         = 128'(rv(0, nc - 1));
       put(ita_pkg::TBL_CELL_LINK, idx[i], w, w);
     end
     verify();
@@ -282,8 +300,8 @@ class ita_test_tbl_write_all extends ita_test_base;
     expect_status(ita_pkg::TBL_FREE_LIST, ita_pkg::TBL_OP_WRITE, 0, '0, ita_pkg::TBL_ERR_OP);
     expect_status(ita_pkg::TBL_FREE_LIST, ita_pkg::TBL_OP_WRITE, nc - 1, '0, ita_pkg::TBL_ERR_OP);
     expect_status(ita_pkg::TBL_FREE_LIST, ita_pkg::TBL_OP_WRITE, nc, '0, ita_pkg::TBL_ERR_OP);
-    expect_status(ita_pkg::TBL_FREE_LIST, ita_pkg::TBL_OP_WRITE, nc + 3, 128'($urandom_range(
-                  0, nc - 1)), ita_pkg::TBL_ERR_FULL);
+    expect_status(ita_pkg::TBL_FREE_LIST, ita_pkg::TBL_OP_WRITE, nc + 3, 128'(rv(0, nc - 1)),
+                  ita_pkg::TBL_ERR_FULL);
     expect_status(ita_pkg::TBL_FREE_LIST, ita_pkg::TBL_OP_READ, nc + 3, '0, ita_pkg::TBL_ERR_OP);
     expect_status(ita_pkg::TBL_FREE_LIST, ita_pkg::TBL_OP_READ, nc + 4, '0, ita_pkg::TBL_ERR_RANGE);
     env.regs.rd(A_FREE_CELLS, v);
@@ -305,17 +323,18 @@ class ita_test_tbl_write_all extends ita_test_base;
       int unsigned         pk;
       int unsigned         by;
       int unsigned         ce;
-      q = idx[i];
+      max_entry = (i == 0);
+      q         = idx[i];
       expect_status(ita_pkg::TBL_QUEUE, ita_pkg::TBL_OP_WRITE, q, '0, ita_pkg::TBL_ERR_BUSY);
       expect_status(ita_pkg::TBL_QUEUE, ita_pkg::TBL_OP_WRITE, 256 + q, '0, ita_pkg::TBL_ERR_BUSY);
       set_stop(q, 1'b1);
       ok(ita_pkg::TBL_QUEUE, ita_pkg::TBL_OP_READ, 256 + q, '0, orig);
-      w = 128'({rand_entry(), 1'($urandom_range(0, 1)), rand_qlink(), rand_qlink()});
+      w = 128'({rand_entry(), 1'(rv(0, 1)), rand_qlink(), rand_qlink()});
       write_read(ita_pkg::TBL_QUEUE, 256 + q, w, w);
       write_read(ita_pkg::TBL_QUEUE, 256 + q, orig, orig);
-      pk       = $urandom_range(1, nc - 1);
-      by       = $urandom_range(1, env.cfg.buffer_bytes - 1);
-      ce       = $urandom_range(1, nc - 1);
+      pk       = rv(1, nc - 1);
+      by       = rv(1, env.cfg.buffer_bytes - 1);
+      ce       = rv(1, nc - 1);
       w        = '0;
       w[63:32] = 32'(by);
       w[79:64] = 16'(pk);
@@ -363,31 +382,33 @@ class ita_test_tbl_write_all extends ita_test_base;
     pick(0, nc, idx);
     foreach (idx[i]) begin
       logic [127:0] w;
+      max_entry = (i == 0);
       w         = '0;
-      w[1:0]    = 2'($urandom_range(0, 2));  // hdr_l3
-      w[3:2]    = 2'($urandom_range(0, 2));  // MPLS labels
-      w[5:4]    = 2'($urandom_range(0, 2));  // VLAN tags
-      w[17:6]   = 12'($urandom);  // edit_idx
-      w[18]     = $urandom_range(0, 1);  // trace
-      w[22:19]  = 4'($urandom_range(0, 13));  // trap_reason
-      w[23]     = $urandom_range(0, 1);  // trap
-      w[47:24]  = 24'($urandom);  // timestamp
-      w[51:48]  = 4'($urandom_range(0, na - 1));  // src_port
-      w[62:52]  = 11'($urandom_range(60, 1522));  // frame_len
-      w[63]     = $urandom_range(0, 1);  // bridged
+      w[1:0]    = 2'(rv(0, 2));  // hdr_l3
+      w[3:2]    = 2'(rv(0, 2));  // MPLS labels
+      w[5:4]    = 2'(rv(0, 2));  // VLAN tags
+      w[17:6]   = 12'(ru());  // edit_idx
+      w[18]     = rv(0, 1);  // trace
+      w[22:19]  = 4'(rv(0, 13));  // trap_reason
+      w[23]     = rv(0, 1);  // trap
+      w[47:24]  = 24'(ru());  // timestamp
+      w[51:48]  = 4'(rv(0, na - 1));  // src_port
+      w[62:52]  = 11'(rv(60, 1522));  // frame_len
+      w[63]     = rv(0, 1);  // bridged
       w[97:64]  = rand_qlink();  // link word
-      w[103:98] = 6'($urandom);  // dscp
-      w[104]    = $urandom_range(0, 1);  // dscp_set
+      w[103:98] = 6'(ru());  // dscp
+      w[104]    = rv(0, 1);  // dscp_set
       put(ita_pkg::TBL_DESC, idx[i], w, w);
     end
     pick(32'h10000, ncd, idx);
     foreach (idx[i]) begin
       logic [127:0] w;
-      w        = '0;
-      w[11:0]  = 12'($urandom);  // edit_idx
-      w[12]    = $urandom_range(0, 1);  // mirror
-      w[36:13] = 24'($urandom);  // timestamp (queue manager chapter, "Table access")
-      w[97:64] = rand_qlink();
+      max_entry = (i == 0);
+      w         = '0;
+      w[11:0]   = 12'(ru());  // edit_idx
+      w[12]     = rv(0, 1);  // mirror
+      w[36:13]  = 24'(ru());  // timestamp (queue manager chapter, "Table access")
+      w[97:64]  = rand_qlink();
       put(ita_pkg::TBL_DESC, idx[i], w, w);
     end
     verify();
@@ -411,11 +432,12 @@ class ita_test_tbl_write_all extends ita_test_base;
     rows.push_back(32'h800);
     rows.push_back(32'h800 + 31 * 2);
     for (int unsigned i = 0; i < RANDOM_INDICES; i++)
-      rows.push_back(32'h400 + $urandom_range(0, nq - 1) * 8 + 2 * $urandom_range(0, 2));
+      rows.push_back(32'h400 + rv(0, nq - 1) * 8 + 2 * rv(0, 2));
     foreach (rows[i]) begin
       logic [127:0] w;
       logic [ 63:0] b;
-      w = {r64() >> $urandom_range(0, 40), r64() >> $urandom_range(0, 40)};
+      max_entry = (i == 0);
+      w         = max_entry ? '1 : {r64() >> rv(0, 40), r64() >> rv(0, 40)};
       ok(ita_pkg::TBL_COUNTER, ita_pkg::TBL_OP_WRITE, rows[i], w, rd);
       if (rd !== w)
         ita_log::error($sformatf(
@@ -464,17 +486,17 @@ class ita_test_tbl_write_all extends ita_test_base;
       int unsigned         len;
       int unsigned         nh;
       bit                  dup;
+      max_entry = (i == 0);
       do begin
-        len = $urandom_range(1, w_bits);
+        len = rv(1, w_bits);
         key = r64() & ~(64'hFFFF_FFFF_FFFF_FFFF >> len);  // the first len bits of the key
         if (!v6) key = key >> 32;
         dup = 1'b0;
         foreach (req[j]) if (req[j][70:0] == {7'(len), key}) dup = 1'b1;
       end while (dup);
-      nh = (i == 0) ?
-          0 : (i == 1) ? env.cfg.next_hops - 1 : $urandom_range(0, env.cfg.next_hops - 1);
-      w = '0;
-      w[63:0] = key;
+      nh       = (i == 0) ? 0 : (i == 1) ? env.cfg.next_hops - 1 : rv(0, env.cfg.next_hops - 1);
+      w        = '0;
+      w[63:0]  = key;
       w[70:64] = 7'(len);
       w[91:80] = 12'(nh);
       req.push_back(w);
@@ -526,22 +548,23 @@ class ita_test_tbl_write_all extends ita_test_base;
     pick(0, env.cfg.next_hops, idx);
     foreach (idx[i]) begin
       logic [127:0] w;
+      max_entry  = (i == 0);
       w          = '0;
-      w[1:0]     = 2'($urandom);  // action
-      w[3:2]     = 2'($urandom);  // vlan_op
-      w[7:4]     = 4'($urandom_range(0, na - 1));  // port
-      w[19:8]    = 12'($urandom);  // vlan_vid
-      w[21:20]   = 2'($urandom);  // mpls_op
-      w[22]      = $urandom_range(0, 1);  // mpls_two
-      w[23]      = $urandom_range(0, 1);  // vlan_tpid
-      w[43:24]   = 20'($urandom);  // label0
-      w[63:44]   = 20'($urandom);  // label1
+      w[1:0]     = 2'(ru());  // action
+      w[3:2]     = 2'(ru());  // vlan_op
+      w[7:4]     = 4'(rv(0, na - 1));  // port
+      w[19:8]    = 12'(ru());  // vlan_vid
+      w[21:20]   = 2'(ru());  // mpls_op
+      w[22]      = rv(0, 1);  // mpls_two
+      w[23]      = rv(0, 1);  // vlan_tpid
+      w[43:24]   = 20'(ru());  // label0
+      w[63:44]   = 20'(ru());  // label1
       w[111:64]  = 48'(r64());  // dmac
-      w[114:112] = 3'($urandom);  // vlan_pcp
-      w[115]     = $urandom_range(0, 1);  // vlan_dei
-      w[118:116] = 3'($urandom);  // mpls_tc
-      w[119]     = $urandom_range(0, 1);  // mpls_ttl_set
-      w[127:120] = 8'($urandom);  // mpls_ttl
+      w[114:112] = 3'(ru());  // vlan_pcp
+      w[115]     = rv(0, 1);  // vlan_dei
+      w[118:116] = 3'(ru());  // mpls_tc
+      w[119]     = rv(0, 1);  // mpls_ttl_set
+      w[127:120] = 8'(ru());  // mpls_ttl
       put(ita_pkg::TBL_NEXTHOP, idx[i], w, w);
     end
     verify();
@@ -564,8 +587,9 @@ class ita_test_tbl_write_all extends ita_test_base;
     pick(0, g, idx);
     foreach (idx[i]) begin
       int unsigned cnt;
-      cnt  = $urandom_range(0, nmax);
-      last = 128'({1'($urandom_range(0, 1)), 4'(cnt), 14'($urandom_range(0, nl - cnt))});
+      max_entry = (i == 0);
+      cnt       = rv(0, nmax);
+      last      = 128'({1'(rv(0, 1)), 4'(cnt), 14'(rv(0, nl - cnt))});
       put(ita_pkg::TBL_MCAST, idx[i], last, last);
     end
     expect_status(ita_pkg::TBL_MCAST, ita_pkg::TBL_OP_WRITE, idx[$], 128'({4'(nmax + 1), 14'd0}),
@@ -576,9 +600,8 @@ class ita_test_tbl_write_all extends ita_test_base;
     refusals(ita_pkg::TBL_MCAST, g);
     pick(0, nl, idx);
     foreach (idx[i]) begin
-      last = 128'({
-        12'($urandom), 3'($urandom_range(0, env.qpp - 1)), 4'($urandom_range(0, na - 1))
-      });
+      max_entry = (i == 0);
+      last      = 128'({12'(ru()), 3'(rv(0, env.qpp - 1)), 4'(rv(0, na - 1))});
       put(ita_pkg::TBL_MCAST_LIST, idx[i], last, last);
     end
     expect_status(ita_pkg::TBL_MCAST_LIST, ita_pkg::TBL_OP_WRITE, idx[$], 128'(na),
@@ -606,17 +629,18 @@ class ita_test_tbl_write_all extends ita_test_base;
         logic [127:0] exp;
         logic [127:0] rd;
         int           tokens;
-        w        = '0;
-        w[0]     = $urandom_range(0, 1);  // enable
-        w[14:8]  = 7'($urandom_range(1, 127));  // weight
-        w[15]    = $urandom_range(0, 1);  // dwrr
-        w[19:16] = 4'($urandom_range(0, env.qpp));  // level
-        w[57:32] = 26'($urandom);  // rate
-        w[79:64] = 16'($urandom);  // burst
-        exp      = w;
+        max_entry = (i == 0);
+        w         = '0;
+        w[0]      = rv(0, 1);  // enable
+        w[14:8]   = 7'(rv(1, 127));  // weight
+        w[15]     = rv(0, 1);  // dwrr
+        w[19:16]  = 4'(rv(0, env.qpp));  // level
+        w[57:32]  = 26'(ru());  // rate
+        w[79:64]  = 16'(ru());  // burst
+        exp       = w;
         if (k != 0) exp[15:8] = '0;
         if (k != 2) exp[19:16] = '0;
-        w[127:80] = {$urandom, 16'($urandom)};  // deficit and tokens: read only
+        w[127:80] = {$urandom, 16'(ru())};  // deficit and tokens: read only
         ok(ita_pkg::TBL_SCHED, ita_pkg::TBL_OP_WRITE, idx[i], w, rd);
         ok(ita_pkg::TBL_SCHED, ita_pkg::TBL_OP_READ, idx[i], '0, rd);
         tokens = int'(rd[127:96]);
@@ -645,7 +669,8 @@ class ita_test_tbl_write_all extends ita_test_base;
       foreach (idx[i]) begin
         logic [127:0] w;
         logic [127:0] rd;
-        w = 128'({32'($urandom_range(0, env.cfg.buffer_bytes)), 32'($urandom_range(0, nc))});
+        max_entry = (i == 0);
+        w         = 128'({32'(rv(0, env.cfg.buffer_bytes)), 32'(rv(0, nc))});
         ok(ita_pkg::TBL_WATERMARK, ita_pkg::TBL_OP_WRITE, idx[i], w, rd);
         if (rd !== w)
           ita_log::error(
@@ -668,7 +693,8 @@ class ita_test_tbl_write_all extends ita_test_base;
     foreach (idx[i]) begin
       logic [127:0] w;
       logic [127:0] rd;
-      w = {r64() >> $urandom_range(0, 40), r64() >> $urandom_range(0, 40)};
+      max_entry = (i == 0);
+      w         = max_entry ? '1 : {r64() >> rv(0, 40), r64() >> rv(0, 40)};
       ok(ita_pkg::TBL_HIST, ita_pkg::TBL_OP_WRITE, idx[i], w, rd);
       if (rd !== w)
         ita_log::error($sformatf(
@@ -691,10 +717,11 @@ class ita_test_tbl_write_all extends ita_test_base;
     foreach (idx[i]) begin
       logic [127:0] w;
       logic [127:0] exp;
+      max_entry = (i == 0);
       w         = '0;
-      w[8:0]    = 9'($urandom);  // member
-      w[17:9]   = 9'($urandom);  // untagged
-      w[18]     = $urandom_range(0, 1);  // learn
+      w[8:0]    = 9'(ru());  // member
+      w[17:9]   = 9'(ru());  // untagged
+      w[18]     = rv(0, 1);  // learn
       exp       = w;
       exp[8:0]  = w[8:0] & ports;
       exp[17:9] = w[17:9] & ports;
@@ -719,12 +746,13 @@ class ita_test_tbl_write_all extends ita_test_base;
       bit          [367:0] value;
       bit          [367:0] mask;
       int unsigned         r;
+      max_entry      = (i == 0);
       r              = idx[i];
       value          = 368'({r64(), r64(), r64()});
       mask           = 368'({r64(), r64(), r64()});
       value[367:184] = '0;
       mask[367:184]  = '0;
-      acl.rule_write(r, $urandom_range(0, 1), value, mask, $urandom_range(0, 15));
+      acl.rule_write(r, rv(0, 1), value, mask, rv(0, 15));
       wd_known = 1'b0;  // ita_acl_cfg wrote TBL_INDEX and TBL_WDATA0..3
       acl.wait_ready();
       for (int unsigned word = 0; word <= 6; word++) begin
@@ -758,11 +786,8 @@ class ita_test_tbl_write_all extends ita_test_base;
     idx.push_back(1);
     foreach (idx[i]) begin
       logic [127:0] w;
-      w = 128'({
-        1'($urandom_range(0, 1)),
-        4'($urandom_range(0, na - 1)),
-        12'($urandom_range(0, env.cfg.next_hops - 1))
-      });
+      max_entry = (i == 0);
+      w         = 128'({1'(rv(0, 1)), 4'(rv(0, na - 1)), 12'(rv(0, env.cfg.next_hops - 1))});
       put(ita_pkg::TBL_ECMP_GROUP, idx[i], w, w);
     end
     verify();
@@ -771,7 +796,8 @@ class ita_test_tbl_write_all extends ita_test_base;
     pick(0, size, idx);
     foreach (idx[i]) begin
       logic [127:0] w;
-      w = 128'($urandom_range(0, env.cfg.ecmp_members - 1));
+      max_entry = (i == 0);
+      w         = 128'(rv(0, env.cfg.ecmp_members - 1));
       put(ita_pkg::TBL_ECMP_BUCKET, idx[i], w, w);
     end
     verify();
@@ -780,7 +806,8 @@ class ita_test_tbl_write_all extends ita_test_base;
     pick(0, size, idx);
     foreach (idx[i]) begin
       logic [127:0] w;
-      w = 128'({1'($urandom_range(0, 1)), 4'($urandom_range(0, env.np - 1))});
+      max_entry = (i == 0);
+      w         = 128'({1'(rv(0, 1)), 4'(rv(0, env.np - 1))});
       put(ita_pkg::TBL_LAG_GROUP, idx[i], w, w);
     end
     verify();
@@ -789,7 +816,8 @@ class ita_test_tbl_write_all extends ita_test_base;
     pick(0, size, idx);
     foreach (idx[i]) begin
       logic [127:0] w;
-      w = 128'($urandom_range(0, env.cfg.lag_members - 1));
+      max_entry = (i == 0);
+      w         = 128'(rv(0, env.cfg.lag_members - 1));
       put(ita_pkg::TBL_LAG_BUCKET, idx[i], w, w);
     end
     verify();
@@ -798,6 +826,7 @@ class ita_test_tbl_write_all extends ita_test_base;
 
   // The start of a group of tables, with the core cycle (for the run's time per table).
   function void phase(string what);
+    max_entry = 1'b0;
     ita_log::info($sformatf("%s from core cycle %0d", what, $time / 1600));
   endfunction
 
