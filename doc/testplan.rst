@@ -4547,28 +4547,37 @@ that did not run fails the test (every one of the 22 tables written). The unchan
 accesses, register reference).
 
 * Seen failing first, on the design: in both configurations every ``TBL_SCHED`` ``READ`` and
-  ``WRITE`` left ``TBL_RESULT_INDEX`` at zero (the scheduler's response carried index 0):
-  fails, Lab-min ``table 16 op 1 index 0x000013 status 0: TBL_RESULT_INDEX 0x000000, expected
-  0x000013 (28 errors)``, Edge-switch ``table 16 op 1 index 0x000047 ... (28 errors)`` (seed 1,
-  the first version of the test: each entry read right after its write); the 28 accesses are
-  those of the scheduler entries at non-zero indices, and every other table passed. No test
-  had read ``TBL_RESULT_INDEX`` after a ``TBL_SCHED`` access (the scheduler tests use the
-  driver). Fixed in ``ita_sched_tbl`` (one line: the response's index from the registered
-  entry kind and low index bits, which are the request's index whenever it is in range; the
-  egress scheduler chapter, "TBL_SCHED", says so); ``ita_sched_tb`` (its four runs in the suite),
-  ``sched_top``, ``sched_corner``, ``scenario_sched`` and ``table_access_live`` pass after it
-  (@@SCHEDRUN@@).
+  ``WRITE`` left ``TBL_RESULT_INDEX`` at zero (the scheduler's response carried index 0): fails,
+  Lab-min ``table 16 op 1 index 0x000013 status 0: TBL_RESULT_INDEX 0x000000, expected 0x000013 (28
+  errors)``, Edge-switch ``table 16 op 1 index 0x000047 ... (28 errors)`` (seed 1, the first version
+  of the test: each entry read right after its write); the 28 accesses are those of the scheduler
+  entries at non-zero indices, and every other table passed. No test had checked
+  ``TBL_RESULT_INDEX`` after a ``TBL_SCHED`` access at a non-zero index (``table_access_live`` reads
+  entry 0; the scheduler tests go through the driver, which returns the index without a check).
+  Fixed in ``ita_sched_tbl`` (one line: the response's index from the registered entry kind and low
+  index bits, which are the request's index whenever it is in range; the egress scheduler chapter,
+  "TBL_SCHED", says so); ``ita_sched_tb`` (its four runs in the suite), ``sched_top``,
+  ``sched_corner``, ``scenario_sched`` and ``table_access_live`` pass after it (seed 1; Lab-min
+  through ``make test``, Edge-switch: ``ita_sched_tb`` through ``make test``, the top-level tests
+  through ``dv/top/ita_top_run.sh`` on a testbench built by ``dv/top/ita_top_build.sh edge``).
 * Planted on copies of the tree (never committed), Lab-min, seed 1, the final test:
-  (A) ``ita_res_table2`` (the next-hop and VLAN tables) writes nothing for the last index
-  (``mem_we_r`` also requires ``req_r.index != ENTRIES - 1``): @@FAULTA@@; (B) ``ita_rep_tables``
-  answers a ``TBL_MCAST_LIST`` read with node bits 17:0 (``o_node_rdata[REP_NODE_W-2:0]``: the
-  top bit of ``edit_idx`` lost): fails, ``TBL_MCAST_LIST index 0x000000 reads
-  0000000000000000000000000003ffb4, expected 0000000000000000000000000007ffb4 (4 errors)`` (the
-  entry of largest values and three of the other four). With random values alone (the test
-  before the entry of largest values) (B) failed on one node of five (``... index 0x000000
-  reads ...28ba0, expected ...68ba0 (1 errors)``): a lost field bit was caught only when a
-  random value set it; the first entry of every table now sets every field bit. The first
-  version of the test (each entry read right after its write) also failed with both faults.
+
+  - (A) ``ita_res_table2`` (the next-hop and VLAN tables) writes nothing for the last index
+    (``mem_we_r`` also requires ``req_r.index != ENTRIES - 1``): fails, ``TBL_NEXTHOP index
+    0x00000f reads 00000000000000000000000000000000, expected
+    45edde3db856cc9f89f44e818fc69a27 (2 errors)``, the second ``TBL_VLAN index 0x00000f reads
+    00000000000000000000000000000000, expected 00000000000000000000000000040c12``;
+  - (B) ``ita_rep_tables`` answers a ``TBL_MCAST_LIST`` read with node bits 17:0
+    (``o_node_rdata[REP_NODE_W-2:0]``: the top bit of ``edit_idx`` lost): fails,
+    ``TBL_MCAST_LIST index 0x000000 reads 0000000000000000000000000003ffb4, expected
+    0000000000000000000000000007ffb4 (4 errors)`` (the entry of largest values and three of
+    the other four).
+
+  With random values alone (the test before the entry of largest values) (B) failed on one
+  node of five (``... index 0x000000 reads ...28ba0, expected ...68ba0 (1 errors)``): a lost
+  field bit was caught only when a random value set it; the first entry of every table now
+  sets every field bit. The first version of the test (each entry read right after its write)
+  also failed with both faults.
 * Passing on the design with the fix: seeds 1 to 3 in both configurations
   (``dv/top/ita_top_run.sh`` on testbenches built by ``dv/top/ita_top_build.sh``);
   51.9 CPU seconds at Edge-switch and 28.1 at Lab-min (seed 1, ``dv/top/ita_top_run.sh`` under

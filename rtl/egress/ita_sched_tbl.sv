@@ -8,7 +8,8 @@
 // Latency: the response is a pulse two cycles after the request; a write is in force from the
 // cycle after stage B. TBL_OP_ABORT (nothing waits here) is answered like a read, TBL_OK with
 // zero data, unless the aborted access's answer is in stage A or B (it answers the abort).
-// Handshakes: i_tbl_req and o_tbl_rsp pulses, one access outstanding.
+// Handshakes: i_tbl_req and o_tbl_rsp pulses (the response with the request's tag and index),
+// one access outstanding.
 module ita_sched_tbl
   import ita_pkg::*;
   import ita_sched_pkg::*;
