@@ -4580,10 +4580,10 @@ accesses, register reference).
   also failed with both faults.
 * Passing on the design with the fix: seeds 1 to 3 in both configurations
   (``dv/top/ita_top_run.sh`` on testbenches built by ``dv/top/ita_top_build.sh``);
-  51.9 CPU seconds at Edge-switch and 28.1 at Lab-min (seed 1, ``dv/top/ita_top_run.sh`` under
-  ``/usr/bin/time`` on the loaded machine; ``make test TESTS='^tbl_write_all$'`` measured 51.5
-  and 22.1 on the version before the entry of largest values); 166,980 core cycles at
-  Edge-switch and 153,067 at Lab-min before the last group of tables (seed 1), no frame sent.
+  ``make test TESTS='^tbl_write_all$'``: 36.1 CPU seconds at Edge-switch and 20.4 at Lab-min
+  (seed 1; 51.9 and 28.1 measured earlier under ``/usr/bin/time`` on the machine under a load of
+  about 10); 166,980 core cycles at Edge-switch and 153,067 at Lab-min before the last group of
+  tables (seed 1), no frame sent.
 
 Not covered: tables written while traffic runs (``counter_write``, ``table_access_live`` and
 the repair tests do that for their tables); the queue view's entry fields (they are the
