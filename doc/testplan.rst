@@ -4585,13 +4585,16 @@ accesses, register reference).
   about 10); 166,980 core cycles at Edge-switch and 153,067 at Lab-min before the last group of
   tables (seed 1), no frame sent.
 
-Not covered: tables written while traffic runs (``counter_write``, ``table_access_live`` and
-the repair tests do that for their tables); the queue view's entry fields (they are the
-pointer view's) and a queue's counts with packets queued; ``TBL_ROUTE_*`` ``READ`` of raw trie
-entries; the ACL rules with the IPv6 key; ``TBL_MAC`` ``INSERT``, ``DELETE`` and ``SEARCH``
-(tested by ``sw_driver``, ``mac_fill`` and ``cpu_write_race``); the ECMP bucket count per
-group (64 at Edge-switch, 16 at Lab-min) is the load-balancing chapter's figure, typed in the
-test, as no register gives it.
+Not covered: tables written while traffic runs (``counter_write`` and the repair tests write
+theirs under traffic, ``table_access_live`` reads every table under traffic); the queue view's
+entry fields (they are the pointer view's) and a queue's counts with packets queued;
+``TBL_ROUTE_*`` ``READ`` of raw trie entries; the ACL rules with the IPv6 key; ``TBL_MAC``
+``INSERT``, ``DELETE`` and ``SEARCH`` (tested by ``sw_driver``, ``mac_fill`` and
+``cpu_write_race``); an index decode that drops an address bit for writes and reads alike is
+seen only where two of the picked indices differ in that bit alone (no walking-address
+pattern: it would cost about half the run again). The ECMP bucket count per group (64 at
+Edge-switch, 16 at Lab-min) is the load-balancing chapter's figure, typed in the test, as no
+register gives it.
 
 Found beside it, in the documents (not changed here): the SystemRDL description's ``TBL_DESC``
 copy descriptor has no ``timestamp`` field, which the queue manager chapter gives (bits 36:13)
