@@ -4591,8 +4591,8 @@ entry fields (they are the pointer view's) and a queue's counts with packets que
 ``TBL_ROUTE_*`` ``READ`` of raw trie entries; the ACL rules with the IPv6 key; ``TBL_MAC``
 ``INSERT``, ``DELETE`` and ``SEARCH`` (tested by ``sw_driver``, ``mac_fill`` and
 ``cpu_write_race``); an index decode that drops an address bit for writes and reads alike is
-seen only where two of the picked indices differ in that bit alone (no walking-address
-pattern, which would add an entry per index bit to every range). The ECMP bucket count per group (64 at
+seen only where two of the picked indices differ in that bit alone (no walking-address pattern,
+which would add an entry per index bit to every range). The ECMP bucket count per group (64 at
 Edge-switch, 16 at Lab-min) is the load-balancing chapter's figure, typed in the test, as no
 register gives it.
 
