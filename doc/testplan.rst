@@ -4571,7 +4571,12 @@ accesses, register reference).
     (``o_node_rdata[REP_NODE_W-2:0]``: the top bit of ``edit_idx`` lost): fails,
     ``TBL_MCAST_LIST index 0x000000 reads 0000000000000000000000000003ffb4, expected
     0000000000000000000000000007ffb4 (4 errors)`` (the entry of largest values and three of
-    the other four).
+    the other four);
+  - (C) mutant ``m08`` of the mutant table (``ita_rep_tables`` takes a list node's write data
+    from ``wdata[REP_NODE_W:1]``; its test is ``multicast``): fails, ``TBL_MCAST_LIST
+    TBL_OP_WRITE index 0x000000 data 0000000000000000000000000007ffb4: TBL_ERR_RANGE (12
+    errors)`` (every node write refused or misplaced, the refused writes of a bad port and
+    queue accepted, every node read back wrong).
 
   With random values alone (the test before the entry of largest values) (B) failed on one
   node of five (``... index 0x000000 reads ...28ba0, expected ...68ba0 (1 errors)``): a lost
