@@ -102,10 +102,12 @@ Features not built yet
 * ECMP and link aggregation: the hash, the group and the chosen member are not in the trace
   record; no counter per group member beyond the port's; an ECMP member's egress port is
   written in its group entry beside its next hop, and software keeps the two equal.
-* Table access: no test writes every writable table through the control unit and reads it
-  back (``tbl_write_all`` not written; the free-list return and a stopped queue's count write
-  are tested by ``ita_bufq_tb`` and ``table_repair``, live counter rows, histogram bins and
-  watermarks by ``counter_write``); a free-list return refuses only a cell that is free, so one
+* Table access: ``tbl_write_all`` writes every writable table through the control unit and
+  reads it back with no traffic only (the first, last and three random indices of each range;
+  an index decode that drops an address bit is seen only where two picked indices differ in
+  that bit alone); the free-list return and a stopped queue's count write are tested by
+  ``ita_bufq_tb`` and ``table_repair``, live counter rows, histogram bins and watermarks under
+  traffic by ``counter_write``; a free-list return refuses only a cell that is free, so one
   that a stored packet owns is accepted (software returns only cells it knows are leaked); no
   test returns a cell in the cycle of the walker's push of it (a return racing the allocator's
   pop is tested: ``ita_bufq_tb``, phase "return and pop"), or writes a queue's counts with an

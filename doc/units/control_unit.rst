@@ -232,7 +232,7 @@ when the access completes, while the register file goes on serving other accesse
   ``TBL_ERR_OP``. Undefined table codes (27-31) and operation codes (5-7) have no owner and end
   at once with ``TBL_ERR_OP``, and so do the tables whose owner is absent from the design: the
   top level passes the set of owned tables as the parameter ``TBL_OWNED`` (one bit per
-  ``ita_table_e``; tables 0 to 22 have their owners in the design, 23 to 26 not;
+  ``ita_table_e``; every defined table, 0 to 26, has its owner in the design;
   a unit that adds a table adds its bit where it is instantiated, and a configuration without
   a unit clears its bits). These accesses do not appear on the table-access bus.
 * Any other table: ``ita_ctrl_tbl_engine`` drives one ``o_tbl_req`` pulse (table, op, index,

@@ -176,7 +176,7 @@ packet against the reference model.
   `TBL_LAG_BUCKET`, with no cycle added at the merges; driver calls `ita_lag_member_write`,
   `ita_lag_bucket_write`, `ita_lag_member_disable`. One copy per group of a multicast group's
   list and trace fields are not built.
-- **Multicast replicator**: 1,024 (8) groups and 9,216 (40) replication-list nodes, so that
+- **Multicast replicator**: 1,024 (8) groups and 9,216 (64) replication-list nodes, so that
   every group can hold every port at once (port,
   queue, edit index), one node read per cycle, copies by reference (one stored packet, its copy
   count on the first copy, a per-copy descriptor each), all copies of a packet before the next
@@ -225,7 +225,8 @@ packet against the reference model.
   default VLAN and learning, miss policy, admission, learning and aging, routing, scheduler,
   packet editor, interrupt status/enable/raw), tagged indirect read and write of the MAC,
   route, next-hop, scheduler, multicast, buffer and queue tables (cells, links, free lists,
-  queue state and pointers, descriptors) while traffic runs, a leaked cell returned to its free
+  queue state and pointers, descriptors) while traffic runs, every writable table written and
+  read back by index (`tbl_write_all`, no traffic), a leaked cell returned to its free
   list (a free cell refused) and a stopped queue's counts written, an immediate error for a table
   with no owner and SLVERR on a timeout, each table owner tracked apart, and a timed-out access
   aborted in its owner (`TBL_OP_ABORT`), which is then ready for the next one; up to eight
@@ -325,8 +326,7 @@ within 300,000 cells; the synthesized Lab-min netlist in one top-level test (`ma
 the RTL; on an older netlist BVALID turned unknown during the set-up, from the prefix-match update
 sequencer's walk level without reset, now reset; the whole test on a new netlist not run yet); a compressed trie node that would shrink the prefix-match
 memory; an idle latency within 40 cycles for
-frames of more than 64 bytes and for routed frames; a test that writes and reads back every writable table
-(`tbl_write_all`); the trace fields of ECMP and link aggregation, counters per
+frames of more than 64 bytes and for routed frames; the trace fields of ECMP and link aggregation, counters per
 group member, and one copy per LAG group of a multicast group's list.
 
 ## Known issues
