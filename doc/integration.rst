@@ -687,6 +687,16 @@ the platform's power grid; a unit whose RTL has changed since is placed again be
        detailed routing was stopped by the out-of-memory killer after 5,617 s of flow, and the
        flow went on from its global-routing result (10,469 s more; detailed routing 10,281 s,
        peak about 11.5 GB)
+   * - ``ita_acl`` (this release's final RTL: the direct compare in Lab-min, the counters'
+       WRITE answered ``TBL_ERR_OP``; the SDC with the interface delays from a register's clock
+       arrival, ``PNR_UTILIZATION=35``)
+     - 48,361 (12 macros)
+     - all nets / 0
+     - PASS
+     - +254.9 / +39.0 ps
+     - +749.6 / +20.1 ps
+     - 10,718 s (5 cores, machine load 7 to 27, seven other jobs): detailed routing from 16,553
+       violations after its first pass to 0, at about 17 GB
    * - ``ita_rr_arbiter`` (common cell, ``ITA_UNIT_PARAMS="N 4"``: a check of the flow and the
        script end to end, not a unit of the top level)
      - 88

@@ -43,12 +43,13 @@ Missed targets and failing tests
   the ingress aggregator with the dual-clock FIFO's fetch (the FIFO alone has no failing endpoint
   in either configuration). Placement took about 145 ps of exact match's slack in the
   previous release: the units under +160 ps are at risk after placement.
-* ``make pnr``: of this release's units the multicast replicator, the control unit and the
-  action resolver have a checked layout (integration chapter, "Sign-off: place and route"):
+* ``make pnr``: of this release's units the multicast replicator, the control unit, the
+  action resolver and the ternary ACL have a checked layout (integration chapter, "Sign-off: place and route"):
   the action resolver on its final RTL with hold checked at its ports (WC +91.1 / +48.7 ps, BC
   +587.5 / +26.9 ps setup / hold, after a first attempt that stopped in global routing with
   congestion, ``GRT-0116``, from about 25,000 hold buffers that the SDC's interface delays
-  against the ideal clock edge asked for); the control unit on its RTL before the AXI4-Lite
+  against the ideal clock edge asked for), the ternary ACL likewise (WC +254.9 / +39.0 ps, BC
+  +749.6 / +20.1 ps); the control unit on its RTL before the AXI4-Lite
   response code's change (OKAY while no response is offered) and with the older SDC whose
   minimum input delays stood against the ideal clock edge. The modules that carry this
   release's repairs of the egress streams, the AXI4-Lite checks and the ingress drop bytes and

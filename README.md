@@ -311,8 +311,9 @@ hold checked at its ports (interface delays taken from a register's clock arriva
 net routed, WC +91.1 / +48.7 ps and BC +587.5 / +26.9 ps), and the control unit on its RTL before
 the response-code change (minimum interface delays of 0 against the ideal clock edge, the
 crossings bounded on the data path alone; 0 DRC, every net routed, WC +67.2 / +75.0 ps and BC
-+631.3 / +37.8 ps). The modules of this release's egress-stream, AXI4-Lite and ingress repairs
-pass alone on the final RTL with hold checked at their ports (the egress stream transmitter,
++631.3 / +37.8 ps). The ternary ACL passes on its final RTL with hold checked at its ports (48,361
+cells, 0 DRC, every net routed, WC +254.9 / +39.0 ps and BC +749.6 / +20.1 ps). The modules of
+this release's egress-stream, AXI4-Lite and ingress repairs pass alone on the final RTL with hold checked at their ports (the egress stream transmitter,
 MAC and CPU variants, the ingress port receiver, MAC and CPU, the AXI4-Lite slave: 0 DRC, every
 net routed, worst WC setup +79.9 ps, worst hold +23.1 ps at BC); their whole units have no
 layout on this RTL.
@@ -320,7 +321,7 @@ layout on this RTL.
 ## Not built yet
 
 Release 1.0 is not declared: its closure is open (known issues). Not built: a checked layout of
-every unit of this release's RTL (the multicast replicator and the action resolver pass,
+every unit of this release's RTL (the multicast replicator, the action resolver and the ternary ACL pass,
 integration chapter); Lab-min
 within 300,000 cells; the synthesized Lab-min netlist in one top-level test (`make gate GATE_TESTS=top` passes on
 the RTL; on an older netlist BVALID turned unknown during the set-up, from the prefix-match update
