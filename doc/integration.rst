@@ -453,6 +453,15 @@ Named outputs (the figures of the chapters named; Lab-min and Edge-switch):
        :doc:`units/acl`, "Timing"): 592.9 ps (Lab-min) and 578.5 ps (Edge-switch), 1,314 and
        1,315 ps in all; the observability unit registers the result
        first (capture match, tracer)
+   * - ``ita_queue_manager`` ``o_refset``: ``copies`` of a unicast pair's reference set (1 if
+       admitted, else 0); ``o_refset_valid`` no longer (it waited for the admission decision
+       of a copy before this release's last queue manager change: 997.7 ps in Edge-switch)
+     - J's admission rule (the signs of the three-operand sums of the J registers) and the
+       keep decision, then the reference-set FIFO's direct-offer select
+       (:doc:`units/queue_manager`, "Timing")
+     - Lab-min 869.6 ps, Edge-switch 930.2 ps (``make synth UNIT=ita_queue_manager``)
+     - the buffer manager's refset write buffer and drop queue (:doc:`units/buffer_manager`):
+       depth from ``i_refset`` not measured, so the sum is not checked
 
 Every other field of ``o_result`` leaves ``STAGE_L4``'s register through the queue's 2:1
 select alone (at most 340.2 ps in Lab-min, 405.4 ps in Edge-switch), and the resolver's deepest logic from

@@ -144,15 +144,18 @@ The control unit holds these registers in the core clock domain and sends them a
 Pipeline
 --------
 
-A (select, registered), formed for both candidates of the queue manager's A stage (the pair
-at the heads and the head copy): the candidate's queue ``q``, port ``p``, cells ``n``;
+A (select, registered), formed for each candidate of the queue manager's A stage (the pair
+at the heads at the queue of its decision's ``dst_port``, the same pair as a trap at the CPU
+port's queue of its ``queue_id``, and the head copy): the candidate's queue ``q``, port ``p``,
+cells ``n``;
 ``Q[q]``, ``P[p]``, ``G``, ``T`` as the counters hold them (``NQ``:1 and ``NA``:1 selects, no
 add after them); ``MIN[k] - n``, ``ALPHA[k]``, ``PORT_LIMIT[p] - n`` (or ``TRAP_LIMIT - n``),
 ``GLOBAL_LIMIT - n``; the threshold ``alpha * F`` (a shift of the sampled ``F``); one forwarded
 charge per count: U's charge when it names the same queue or port (always for ``G``) plus the
 previous J's when it does and that J charges in this cycle (a compare of registered queue
 indices and one add of two cell counts for each case; the previous J's charge signal selects
-between them). The join's pick, which arrives late, only selects between the two candidates'
+between them). The join's pick and the pair's trap flag (a compare of the decision's action),
+which arrive late, only select between the candidates'
 results at the J registers' inputs, as an AND-OR (a multiplexer after two operators of one
 kind lets synthesis share one operator behind a multiplexer of the operands, which puts the
 pick in front of the add). J (decide): every comparison of the rule is the sign of one

@@ -147,6 +147,10 @@ Function
   entry with a release pushes it into a two-entry release FIFO whose output is ``o_rel``; the
   entry executes (and its reference set, if it carries one, is offered) only while that FIFO
   is not full (a register), so the offer of ``o_refset`` never depends on ``i_rel_ready``.
+  J's direct offer of an entry that may carry a release (a copy to which admission applies)
+  waits for that whether or not the admission refuses it, so the offer does not depend on the
+  admission decision either: while the release FIFO is full such an entry enters the FIFO and
+  is offered from its head, on its registered release flag.
   While the buffer manager's release queue is full, releases wait in this FIFO, then in the
   reference-set FIFO and in J: nothing is lost, and J stops only while a release or a
   reference set is held (asserted: a release is held until taken and never pushed into a full
@@ -456,8 +460,54 @@ The count write of a stopped queue (the byte count's set path, the admission's c
 came after the figures below. With it, on the tree before the admission pick's AND-OR form,
 ``make synth UNIT=ita_queue_manager CONFIG=lab_min``: 53,595 cells, 8,589.9 um2, met, worst
 slack +86.2 ps (below the 160 ps margin), from the stored-packet input into the admission's
-``j_q_occ_r``, the path of the figures below; Edge-switch not run with it, nor either
-configuration on the merged tree.
+``j_q_occ_r``, the path of the figures below.
+
+With both the count write and the pick's AND-OR form (``make synth UNIT=ita_queue_manager
+NUM_CORES=2``, ASAP7, slow corner, before placement, 625 MHz): ``CONFIG=lab_min`` 55,349 cells,
+8,700.8 um2, worst slack +165.6 ps (no failing endpoint), from the J registers
+(``j_dq_fwd_r``) through the descriptor rule, the copy's release flag and the reference-set
+FIFO's direct offer to ``o_refset_valid``; then the decision input ``i_dec`` (its action)
+through the join's trap select of the port into ``j_p_room_r`` +169.6 ps. ``CONFIG=edge_switch``
+185,211 cells, 86,287.8 um2, worst slack +122.3 ps, below the design margin, on the same path
+to ``o_refset_valid`` (arrival 997.7 ps); then the decision input into ``j_dp_occ_r`` and
+``j_p_occ_r`` +175.0 ps, ``o_refset[0]`` +233.5 ps.
+
+Two changes take the admission decision off the reference-set offer and the action's compare
+off the select lines, with no cycle added:
+
+* the reference-set FIFO's direct offer of an entry that may carry a release (a copy to which
+  admission applies, known before the admission decides) waits for a free release slot
+  whether or not the admission refuses the copy ("Function", releases), so ``o_refset_valid``
+  no longer depends on the rule; a kept copy waits in the FIFO instead only while the release
+  FIFO is full;
+* the join gives the admission the pair's queue as its decision's ``dst_port`` names it and
+  the trap flag apart, and the admission forms a third candidate, the pair at the CPU port's
+  queue of its ``queue_id``: the flag, a compare of the decision's action, only takes part in
+  the pick's AND-OR (:doc:`admission`, "Pipeline").
+
+With them: ``CONFIG=lab_min`` 55,378 cells, 8,735.5 um2, worst slack +208.0 ps (no failing
+endpoint), from the decision input ``i_dec`` (``dst_port``) through the dec buffer's bypass
+select and the select lines' buffer tree (ten buffers in a row in the netlist, about 585 ps)
+into ``j_dlimit_r``; the report's 20 worst paths are all from ``i_dec`` into the A-stage J
+registers (``j_dlimit_r``, ``j_p_occ_r``, ``j_dp_occ_r``, up to +222.3 ps).
+``CONFIG=edge_switch`` 184,953 cells, 86,292.5 um2, worst slack +189.8 ps (no failing endpoint),
+from ``j_q_occ_r`` through the cell rule and the unicast reference set's ``copies`` (``j_keep``)
+to ``o_refset[0]`` (arrival 930.2 ps, Lab-min 869.6 ps: a named output, :doc:`../integration`,
+"Timing between units"; ``o_refset_valid`` arrives before 448 ps in Lab-min); then the
+scheduler's dequeue request ``i_deq_valid`` into the lists' ``nxt_r`` +205.1 ps; the decision
+input into the A-stage J registers +217.6 ps (``j_dmin_r``), the copy input +224.3 ps
+(``j_q_occ_r``). Both meet the design margin of +160 ps before placement. The select lines'
+buffer trees are the synthesis's (its mapper sees a unit input as arriving at the clock edge and
+chains buffers on the high-fanout queue index bits: nine to eleven deep on the pair's queue
+index in both configurations, before and after the change), so the A-stage figures move by tens
+of picoseconds between netlists of the same RTL (Lab-min, decision input into the A stage:
++169.6 ps before the first change, +130.4 ps with it alone, the A stage's RTL unchanged).
+On this RTL (``make test TESTS=...``, ``JOBS=2``): ``ita_qm_tb``, ``ita_bufq_tb`` and
+``ita_bufq_chain_tb`` (beh Edge-switch and Lab-min, macro Lab-min; seeds 1 and 2) and its
+``copies``, ``copies_lab``, ``releases``, ``copy_adm`` and ``copy_adm_lab`` variants pass (28
+runs); at the top level in Edge-switch, seed 1, ``incast_7to1`` (idle cycles of the congested
+port while queued 0, other ports' drops 0), ``flush_deep_queue``, ``mcast_paused_port`` and
+``table_repair`` pass; Lab-min top-level tests not run on it.
 Measured with ``make synth UNIT=ita_queue_manager`` (ASAP7, slow corner, before placement,
 625 MHz), with the stop-and-flush and the table writes: Edge-switch worst slack +19.5 ps
 (182,902 cells), Lab-min +88.3 ps (45,412 cells), both from the decision input through the
@@ -585,9 +635,11 @@ would cost:
   ``DEQ_MIN_GAP`` and the flush's one-dequeue-in-flight rule rest on, and one cycle more on
   every frame's latency. Not done; the path starts at the macro's clock-to-out and has no
   logic but the select before D2.
-* The A-stage pick of the join (decision and stored-packet heads, or the copy head) chooses, as an
-  AND-OR, between the values that the admission forms for both candidates (the counts through its
-  ``NQ``:1 (72:1) selects) at the J registers' inputs. Registering the pick would add a cycle
+* The A-stage pick of the join (decision and stored-packet heads, or the copy head) and the
+  pair's trap flag choose, as an AND-OR, between the values that the admission forms for its
+  three candidates (the pair at the queue of its decision's ``dst_port``, the pair as a trap at
+  the CPU port's queue, the copy; the counts through its ``NQ``:1 (72:1) selects) at the J
+  registers' inputs. Registering the pick would add a cycle
   between the join and the admission decision (one more cycle of every frame's latency and of the
   forwarding distance between consecutive decisions, which the J-stage forwarding then has to cover
   for two records). Not done.

@@ -3,10 +3,10 @@
 // minimum per queue, a limit per egress port, a separate limit for the CPU queues and a global
 // limit, all counted in cells; the same scheme for the copy descriptors of replicated copies,
 // counted in descriptors (o_desc_admit).
-// A (i_a_load): for both candidates (pair and copy) the queue, port and cells, the queue and
-//   port counts as the counters hold them, the charges of U and of the J decision of the load
-//   cycle that they do not hold yet (one forwarded charge per count), the thresholds and the
-//   limits less the cells; the late pick registers one of the two (an AND-OR).
+// A (i_a_load): for every candidate (the pair forwarded, the pair trapped, the copy) the queue,
+//   port and cells, the queue and port counts as the counters hold them, the charges of U and
+//   of the J decision of the load cycle that they do not hold yet (one forwarded charge per
+//   count), the thresholds and the limits less the cells; the late pick registers one (AND-OR).
 // J (the cycle after a load, or later while the caller holds): o_admit and o_desc_admit from
 //   one add per count and the comparisons. i_charge (J admits and fires) registers the charge
 //   into U, with i_charge_desc for a copy.
@@ -30,10 +30,11 @@ module ita_queue_admit #(
     input logic [ita_pkg::CELL_PTR_W:0] i_free_cells,
     // A stage: candidate
     input logic i_a_load,
-    input logic [NQW-1:0] i_a_pair_qid,  // the two candidates' queues
+    input logic [NQW-1:0] i_a_pair_qid,  // the candidates' queues: the pair by its dst_port
+    input logic i_a_pair_trap,  // the pair is a trap (its queue_id at the CPU port): late
     input logic [NQW-1:0] i_a_copy_qid,
     input logic i_a_pick_copy,  // the candidate loaded: late, from the join's pick
-    input logic [ita_pkg::CELL_CNT_W-1:0] i_a_pair_cells,  // the two candidates' cells
+    input logic [ita_pkg::CELL_CNT_W-1:0] i_a_pair_cells,  // the candidates' cells
     input logic [ita_pkg::CELL_CNT_W-1:0] i_a_copy_cells,
     // J stage
     output logic o_admit,  // from the A registers
@@ -248,10 +249,14 @@ module ita_queue_admit #(
   // A stage: select and register
   // ------------------------------------------------------------------------------------------
 
-  // The two candidates of the A stage: the pair at the heads and the head copy.
-  localparam int unsigned CANDS = 2;
+  // The candidates of the A stage: the pair at the heads at the queue of its decision's
+  // dst_port, the same pair trapped (the decision's queue_id at the CPU port) and the head copy.
+  // The pair's trap flag, a compare of the decision's action, chooses between the first two
+  // with the pick, after the selects, instead of in front of every select line.
+  localparam int unsigned CANDS = 3;
   localparam int unsigned CAND_PAIR = 0;
-  localparam int unsigned CAND_COPY = 1;
+  localparam int unsigned CAND_TRAP = 1;
+  localparam int unsigned CAND_COPY = 2;
   // Charges not yet in the counters when A reads them: U's and J's, of at most one frame each.
   localparam int unsigned FWD_W = CELL_CNT_W + 1;
   localparam int unsigned DFWD_W = 2;
@@ -290,6 +295,7 @@ module ita_queue_admit #(
   localparam int unsigned CAND_W = $bits(adm_cand_t);
 
   logic [CELL_PTR_W:0] free_r;  // the buffer manager's count, registered here
+  logic [CANDS-1:0] c_pick;  // the candidate loaded, one-hot
   logic [NQW-1:0] c_qid[CANDS];  // the candidate's queue
   logic [CELL_CNT_W-1:0] c_cells[CANDS];  // its cells
   logic [NAW-1:0] c_port[CANDS];
@@ -369,12 +375,17 @@ module ita_queue_admit #(
   assign a_dfree_less       = a_dfree - DW'(a_dfree != '0);
 
   assign c_qid[CAND_PAIR]   = i_a_pair_qid;
+  assign c_qid[CAND_TRAP]   = NQW'(((NA - 1) << QPP_LOG2) | (32'(i_a_pair_qid) & (QPP - 1)));
   assign c_qid[CAND_COPY]   = i_a_copy_qid;
   assign c_cells[CAND_PAIR] = i_a_pair_cells;
+  assign c_cells[CAND_TRAP] = i_a_pair_cells;
   assign c_cells[CAND_COPY] = i_a_copy_cells;
+  assign c_pick[CAND_PAIR]  = !i_a_pick_copy && !i_a_pair_trap;
+  assign c_pick[CAND_TRAP]  = !i_a_pick_copy && i_a_pair_trap;
+  assign c_pick[CAND_COPY]  = i_a_pick_copy;
 
   // The pick arrives late (from the stored-packet input through the join's arbiter): every
-  // value the J registers take is formed for both candidates beside it. A count is taken as
+  // value the J registers take is formed for every candidate beside it. A count is taken as
   // its counter holds it (an NQ:1 or NA:1 select and nothing after it); the charges of U and
   // J that it does not hold yet are formed apart (compares of registered queue indices and
   // one small add) and added in J.
@@ -425,11 +436,15 @@ module ita_queue_admit #(
     end
   end
 
-  // The pick as an AND-OR of the two results: synthesis merges two operators of one kind that
-  // feed one multiplexer into one operator after a multiplexer of their inputs, which would
-  // put the late pick back in front of the selects and adds; an AND-OR it does not merge.
-  assign a_sel = adm_cand_t'(({CAND_W{!i_a_pick_copy}} & cand[CAND_PAIR]) |
-                             ({CAND_W{i_a_pick_copy}} & cand[CAND_COPY]));
+  // The pick as an AND-OR of the results: synthesis merges operators of one kind that feed
+  // one multiplexer into one operator after a multiplexer of their inputs, which would put the
+  // late pick back in front of the selects and adds; an AND-OR it does not merge.
+  always_comb begin
+    a_sel = '0;
+    for (int c = 0; c < CANDS; c++) begin
+      a_sel = adm_cand_t'(a_sel | ({CAND_W{c_pick[c]}} & cand[c]));
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (i_a_load) begin

@@ -6,7 +6,10 @@
 // is free or fires. A pair that goes to the replicator is loaded only while the caller shows a
 // free hand-off slot (i_rep_room), so J never waits for the replicator. o_a_load starts the
 // admission read of the loaded record; both candidates' queues and cells go out beside the
-// pick (o_a_pick_copy), which arrives late, so that the admission's selects do not wait for it.
+// pick (o_a_pick_copy), which arrives late, so that the admission's selects do not wait for it;
+// the pair's queue as its decision's dst_port names it and the trap flag apart (o_a_pair_trap:
+// the admission forms the CPU port's queue itself), so that no compare of the action stands in
+// front of the selects.
 // Latency: A in the cycle both inputs are present (a word bypasses an empty buffer), J the
 // next cycle. Handshakes: decisions, stored packets and copies valid/ready with registered
 // ready; o_j_valid / i_j_fire (the J record is held until it fires).
@@ -32,7 +35,8 @@ module ita_queue_join #(
     // A stage: the record loaded into J this cycle, for the admission read
     input logic i_rep_room,  // a hand-off slot is free for a pair loaded now
     output logic o_a_load,
-    output logic [NQW-1:0] o_a_pair_qid,  // queue of the pair at the heads
+    output logic [NQW-1:0] o_a_pair_qid,  // queue of the pair at the heads by its dst_port
+    output logic o_a_pair_trap,  // ... a trap: the decision's queue_id at the CPU port
     output logic [NQW-1:0] o_a_copy_qid,  // queue of the head copy
     output logic o_a_pick_copy,  // the load takes the copy
     output logic [ita_pkg::CELL_CNT_W-1:0] o_a_pair_cells,  // cells of the pair at the heads
@@ -164,17 +168,19 @@ module ita_queue_join #(
   // A stage: arbitration and the J record
   // ------------------------------------------------------------------------------------------
 
-  logic           j_valid_r;
-  ita_qm_jrec_t   j_r;
-  logic           last_copy_r;  // the last A pick was a copy
-  logic           pair_avail;  // a joined pair can be loaded
-  logic           pair_to_rep;  // the pair at the heads goes to the replicator
-  logic           pick_copy;
-  logic           a_load;
-  ita_qm_jrec_t   a_pair;
-  ita_qm_jrec_t   a_copy;
-  ita_port_t      pair_dst_port;
-  ita_timestamp_t timestamp_r;
+  logic                     j_valid_r;
+  ita_qm_jrec_t             j_r;
+  logic                     last_copy_r;  // the last A pick was a copy
+  logic                     pair_avail;  // a joined pair can be loaded
+  logic                     pair_to_rep;  // the pair at the heads goes to the replicator
+  logic                     pick_copy;
+  logic                     a_load;
+  ita_qm_jrec_t             a_pair;
+  ita_qm_jrec_t             a_copy;
+  ita_port_t                pair_dst_port;
+  logic                     pair_trap;
+  logic           [NQW-1:0] pair_fwd_qid;  // the pair's queue by its dst_port (trap or not)
+  ita_timestamp_t           timestamp_r;
 
   // A pair that goes to the replicator is loaded only with a hand-off FIFO slot reserved for it
   // (the FIFO's fill plus the hand-off J holds, i_rep_room), so J never waits for the
@@ -188,9 +194,10 @@ module ita_queue_join #(
   assign cpy_take = a_load && pick_copy;
 
   // Queue index of a pair: a trap goes to the CPU port's queue named by the decision.
-  assign pair_dst_port = (dec_head.action == ACT_TRAP) ? ita_port_t'(ita_cpu_port(
-      CFG
-  )) : dec_head.dst_port;
+  assign pair_trap = (dec_head.action == ACT_TRAP);
+  assign pair_dst_port = pair_trap ? ita_port_t'(ita_cpu_port(CFG)) : dec_head.dst_port;
+  assign pair_fwd_qid = NQW'((32'(dec_head.dst_port) << QPP_LOG2)
+                             | (32'(dec_head.queue_id) & (QPP - 1)));
 
   always_comb begin
     a_pair = '0;
@@ -273,7 +280,8 @@ module ita_queue_join #(
   assign o_timestamp    = timestamp_r;
 
   assign o_a_load       = a_load;
-  assign o_a_pair_qid   = NQW'(a_pair.qid);
+  assign o_a_pair_qid   = pair_fwd_qid;
+  assign o_a_pair_trap  = pair_trap;
   assign o_a_copy_qid   = NQW'(a_copy.qid);
   assign o_a_pick_copy  = pick_copy;
   assign o_a_pair_cells = a_pair.cells;
@@ -351,6 +359,19 @@ module ita_queue_join #(
         pair_dst_port,
         dec_head.queue_id
     );
+
+  // The admission's trap candidate is the pair's queue (the decision's queue_id at the CPU
+  // port), its pair candidate the queue of the decision's dst_port.
+  logic [NQW-1:0] pair_cpu_qid;
+  assign pair_cpu_qid = NQW'((ita_cpu_port(CFG) << QPP_LOG2) | (32'(o_a_pair_qid) & (QPP - 1)));
+
+  property p_pair_queue_split;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    pair_take |-> (NQW'(a_pair.qid) == (pair_trap ? pair_cpu_qid : o_a_pair_qid));
+  endproperty
+  a_pair_queue_split :
+  assert property (p_pair_queue_split)
+  else $error("%m: pair queue %0d not the admission's candidate", a_pair.qid);
 
   property p_copy_queue;
     @(posedge i_clk) disable iff (!i_rst_n)

@@ -106,6 +106,7 @@ module ita_queue_manager #(
 
   logic                            a_load;
   logic           [       NQW-1:0] a_pair_qid;
+  logic                            a_pair_trap;
   logic           [       NQW-1:0] a_copy_qid;
   logic                            a_pick_copy;
   logic           [CELL_CNT_W-1:0] a_pair_cells;
@@ -133,6 +134,7 @@ module ita_queue_manager #(
       .i_rep_room    (rep_room),
       .o_a_load      (a_load),
       .o_a_pair_qid  (a_pair_qid),
+      .o_a_pair_trap (a_pair_trap),
       .o_a_copy_qid  (a_copy_qid),
       .o_a_pick_copy (a_pick_copy),
       .o_a_pair_cells(a_pair_cells),
@@ -213,6 +215,7 @@ module ita_queue_manager #(
       .i_free_cells  (i_free_cells),
       .i_a_load      (a_load),
       .i_a_pair_qid  (a_pair_qid),
+      .i_a_pair_trap (a_pair_trap),
       .i_a_copy_qid  (a_copy_qid),
       .i_a_pick_copy (a_pick_copy),
       .i_a_pair_cells(a_pair_cells),
@@ -260,6 +263,7 @@ module ita_queue_manager #(
   logic             j_keep;  // admitted (and, for a copy, a descriptor taken)
   logic             j_refset;  // J sends a reference set
   logic             j_rel;
+  logic             j_may_rel;  // J's entry may carry a release (before the admission)
   logic             j_entry;  // J needs a refset FIFO slot (or its direct offer)
   logic             j_rep;  // hand-off to the replicator
   logic             j_info;  // write the packet's information
@@ -276,7 +280,8 @@ module ita_queue_manager #(
   assign j_desc_wait = j_r.copy && j_wants_adm && !cd_avail && !cd_exhausted;
   assign j_keep      = j_wants_adm && adm_admit && (!j_r.copy || (adm_desc_admit && cd_avail));
   assign j_refset    = j_r.copy ? j_r.first : (!j_r.aborted && !j_rep);
-  assign j_rel       = j_r.copy && j_wants_adm && !j_keep;
+  assign j_may_rel   = j_r.copy && j_wants_adm;
+  assign j_rel       = j_may_rel && !j_keep;
   assign j_entry     = j_refset || (j_r.copy && j_wants_adm);
   assign j_rep       = !j_r.copy && !j_r.aborted && !j_r.dec_drop && j_r.mcast;
   assign j_info      = j_rep || (!j_r.copy && j_keep);
@@ -363,6 +368,7 @@ module ita_queue_manager #(
       .i_rst_n       (i_rst_n),
       .i_push        (j_fire && j_entry),
       .i_entry       (rs_new),
+      .i_may_rel     (j_may_rel),
       .o_full        (rs_full),
       .o_refset_valid(o_refset_valid),
       .i_refset_ready(i_refset_ready),

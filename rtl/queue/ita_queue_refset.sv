@@ -6,8 +6,10 @@
 // before its count is set. While the FIFO is empty J's entry is offered directly (valid from J,
 // not from i_refset_ready); one not taken enters the FIFO and is offered from there, unchanged,
 // until taken. An entry with a release executes only while the release FIFO is not full (a
-// register), so the offer never depends on i_rel_ready. o_rel merges that FIFO with the flush
-// releases (i_frel); an offer not taken keeps its source.
+// register), so the offer never depends on i_rel_ready; J's direct offer waits for that on
+// i_may_rel (the entry may carry a release), known before the admission that decides the
+// release, so the offer does not wait for the admission either. o_rel merges that FIFO with
+// the flush releases (i_frel); an offer not taken keeps its source.
 // Latency: an entry taken in cycle t shows on o_enq_valid in t + 1 and its release on o_rel in
 // t + 1. Handshakes: i_push requires !o_full; reference sets, releases and flush releases
 // valid/ready, held until taken (asserted).
@@ -20,6 +22,7 @@ module ita_queue_refset #(
     // entries from J
     input  logic                            i_push,          // J fires with an entry
     input  ita_queue_pkg::ita_qm_rs_entry_t i_entry,
+    input  logic                            i_may_rel,       // i_entry.rel may be set
     output logic                            o_full,          // registered
     // reference sets to the buffer manager
     output logic                            o_refset_valid,
@@ -66,7 +69,10 @@ module ita_queue_refset #(
 
   assign rs_head = ita_qm_rs_entry_t'(rs_data);
   assign rs_direct = !rs_fifo_valid && i_push;
-  assign rs_direct_ok = rs_direct && (!i_entry.rel || !rel_full);
+  // The direct offer does not wait for the admission decision behind i_entry.rel (the longest
+  // path into o_refset_valid): an entry that may carry a release waits in the FIFO while the
+  // release FIFO is full, where its head then offers on its own registered rel.
+  assign rs_direct_ok = rs_direct && (!i_may_rel || !rel_full);
   assign rs_head_ok = rs_fifo_valid && (!rs_head.rel || !rel_full);
   assign rs_direct_take = rs_direct_ok && (!i_entry.has_refset || i_refset_ready);
   assign rs_head_take = rs_head_ok && (!rs_head.has_refset || i_refset_ready);
@@ -198,6 +204,14 @@ module ita_queue_refset #(
   a_rel_held :
   assert property (p_rel_held)
   else $error("%m: release changed before i_rel_ready");
+
+  // An entry with a release is one that J announced as possibly carrying one.
+  property p_may_rel;
+    @(posedge i_clk) disable iff (!i_rst_n) i_push && i_entry.rel |-> i_may_rel;
+  endproperty
+  a_may_rel :
+  assert property (p_may_rel)
+  else $error("%m: entry with a release not announced on i_may_rel");
 
   // A release is pushed only with a slot free (the entry waits otherwise).
   property p_rel_room;
