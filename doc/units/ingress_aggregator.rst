@@ -376,6 +376,15 @@ Timing
   pending frame counts). The drop record is registered before the drop counts, so the frame's
   byte count (with the saturation flag, a register) ends at that register.
 
+  These figures were taken on a tree that already had the dual-clock FIFO's fetch on the
+  synchronized Gray pointer (:doc:`../architecture`, "Cycle budget"; the files of the FIFO and
+  this unit have not changed since, nor any package definition they use). Timed again on this
+  release's tree (``make synth UNIT=ita_ingress_aggregator CONFIG=lab_min NUM_CORES=2``): the same
+  netlist size, 62,715 cells, 14,326.1 um2, no failing endpoint; worst slack +338.0 ps (the
+  ``tkeep`` input of a MAC port through the length checks into its descriptor FIFO, a port-clock
+  register against the input delay of the core clock), core clock +366.4 ps (a port's drop counts
+  into ``pend_frames_r``), the port clocks' own paths +1,649.7 ps and more.
+
 Throughput
   * One packet start per word. At Edge-switch a 60-byte frame is one word and starts at lane
     0, so a packet per core cycle is sustained when two or more ports are backed up (a port

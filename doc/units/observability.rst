@@ -746,5 +746,13 @@ With the table writes, the changed parts timed alone (``make synth UNIT=ita_obs_
 +562.8 ps, Lab-min 9,009 cells, +564.1 ps (both from the ``i_clear`` input through the bank's
 stage-2 selection and low add); ``ita_obs_watermark`` Edge-switch 74,034 cells, +396.7 ps,
 Lab-min 19,694 cells, +476.5 ps (both from the ``i_freeze`` input to the table port's data
-register). Alone, a unit's inputs carry the flow's input delay; ``ita_observe`` as a whole was
-not timed again.
+register). Alone, a unit's inputs carry the flow's input delay.
+
+The whole unit with the table writes (``make synth UNIT=ita_observe NUM_CORES=2``, slow corner,
+before placement, 625 MHz): ``CONFIG=lab_min`` 135,533 cells, 31,656.4 um2 (the counter engine
+53,532 cells, ``ita_obs_watermark`` 19,518, ``ita_obs_capture`` 15,431, ``ita_obs_tracer``
+10,693, ``ita_obs_hist`` 9,458, ``ita_obs_age`` 7,304), worst slack +251.4 ps, no failing
+endpoint: the counter engine's table write's cycle decision (:doc:`statistics`), from its row
+register ``row_r`` (fanout 37 with the macro address pins, 325.9 ps to its output) through the
+compare with the banks' event rows into the table port's ``abort_r``; then the register read
+path (``i_reg_addr`` to ``o_reg_rdata``) +258.3 ps, as before.
