@@ -379,11 +379,15 @@ Timing
   These figures were taken on a tree that already had the dual-clock FIFO's fetch on the
   synchronized Gray pointer (:doc:`../architecture`, "Cycle budget"; the files of the FIFO and
   this unit have not changed since, nor any package definition they use). Timed again on this
-  release's tree (``make synth UNIT=ita_ingress_aggregator CONFIG=lab_min NUM_CORES=2``): the same
-  netlist size, 62,715 cells, 14,326.1 um2, no failing endpoint; worst slack +338.0 ps (the
-  ``tkeep`` input of a MAC port through the length checks into its descriptor FIFO, a port-clock
-  register against the input delay of the core clock), core clock +366.4 ps (a port's drop counts
-  into ``pend_frames_r``), the port clocks' own paths +1,649.7 ps and more.
+  release's tree (``make synth UNIT=ita_ingress_aggregator NUM_CORES=2``), both configurations
+  give the netlist size and worst paths above, no failing endpoint. ``CONFIG=lab_min``: 62,715
+  cells, 14,326.1 um2; worst slack +338.0 ps (the ``tkeep`` input of a MAC port through the length
+  checks into its descriptor FIFO, a port-clock register against the input delay of the core
+  clock), core clock +366.4 ps (a port's drop counts into ``pend_frames_r``), the port clocks' own
+  paths +1,649.7 ps and more. ``CONFIG=edge_switch``: 185,926 cells, 42,479.6 um2; worst slack
+  +278.5 ps in the core clock (the CPU port's data FIFO reset synchronizer on the read side into
+  another port's FIFO output register ``u_out/o_data``), +372.3 ps from a ``tkeep`` input into a
+  MAC port's data FIFO commit pointer.
 
 Throughput
   * One packet start per word. At Edge-switch a 60-byte frame is one word and starts at lane
