@@ -755,4 +755,9 @@ before placement, 625 MHz): ``CONFIG=lab_min`` 135,533 cells, 31,656.4 um2 (the 
 endpoint: the counter engine's table write's cycle decision (:doc:`statistics`), from its row
 register ``row_r`` (fanout 37 with the macro address pins, 325.9 ps to its output) through the
 compare with the banks' event rows into the table port's ``abort_r``; then the register read
-path (``i_reg_addr`` to ``o_reg_rdata``) +258.3 ps, as before.
+path (``i_reg_addr`` to ``o_reg_rdata``) +258.3 ps, as before. ``CONFIG=edge_switch`` 243,014
+cells, 63,980.2 um2 (``ita_obs_watermark`` 72,838 cells, the counter engine 56,159,
+``ita_obs_age`` 42,615, ``ita_obs_cap_stage`` 18,758, ``ita_obs_hist`` 15,927,
+``ita_obs_capture`` 15,097), worst slack +258.3 ps, no failing endpoint, on the register read
+path (``i_reg_addr`` to ``o_reg_rdata``); the report's 20 worst paths are all on it (to
++273.5 ps). Both meet the design margin of 160 ps before placement.
