@@ -507,7 +507,8 @@ On this RTL (``make test TESTS=...``, ``JOBS=2``): ``ita_qm_tb``, ``ita_bufq_tb`
 ``copies``, ``copies_lab``, ``releases``, ``copy_adm`` and ``copy_adm_lab`` variants pass (28
 runs); at the top level in Edge-switch, seed 1, ``incast_7to1`` (idle cycles of the congested
 port while queued 0, other ports' drops 0), ``flush_deep_queue``, ``mcast_paused_port`` and
-``table_repair`` pass; Lab-min top-level tests not run on it.
+``table_repair`` pass; in Lab-min ``random_unicast`` (seeds 1 and 2), ``table_repair``,
+``exhaustion`` and ``mcast_exhaustion`` (seed 1) pass.
 Measured with ``make synth UNIT=ita_queue_manager`` (ASAP7, slow corner, before placement,
 625 MHz), with the stop-and-flush and the table writes: Edge-switch worst slack +19.5 ps
 (182,902 cells), Lab-min +88.3 ps (45,412 cells), both from the decision input through the
