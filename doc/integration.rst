@@ -460,8 +460,11 @@ Named outputs (the figures of the chapters named; Lab-min and Edge-switch):
        keep decision, then the reference-set FIFO's direct-offer select
        (:doc:`units/queue_manager`, "Timing")
      - Lab-min 869.6 ps, Edge-switch 930.2 ps (``make synth UNIT=ita_queue_manager``)
-     - the buffer manager's refset write buffer and drop queue (:doc:`units/buffer_manager`):
-       depth from ``i_refset`` not measured, so the sum is not checked
+     - the buffer manager's reference counts (:doc:`units/buffer_manager`): from ``i_refset``
+       and ``i_refset_valid`` into the zero buffer's flops, 353.4 ps at most in Lab-min
+       (``make synth UNIT=ita_buffer_manager CONFIG=lab_min``: 56,804 cells, the worst path
+       from those inputs +766.6 ps), 1,223.0 ps in all; Edge-switch's depth not measured, so
+       that sum is not checked
 
 Every other field of ``o_result`` leaves ``STAGE_L4``'s register through the queue's 2:1
 select alone (at most 340.2 ps in Lab-min, 405.4 ps in Edge-switch), and the resolver's deepest logic from
