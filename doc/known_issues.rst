@@ -27,6 +27,10 @@ Missed targets and failing tests
 * ``burst_accept`` (Edge-switch, known fail): 0.968 packets per core cycle over the whole
   backlog (0.960 before the stream clocks kept their phases after a stop), target 1: the
   ingress aggregator offers no bus word in about 3 % of the cycles.
+* The queue manager's ``o_refset`` (a unicast pair's reference set) leaves through J's
+  admission rule at 930.2 ps in Edge-switch (869.6 ps in Lab-min, ``make synth
+  UNIT=ita_queue_manager``); with the buffer manager's depth from ``i_refset`` the sum is
+  1,223.0 ps in Lab-min; the Edge-switch depth is not measured, so that sum is not checked.
 * Prefix match: an access that has read its target runs to its end after ``TBL_OP_ABORT``, and
   waits for a free level port if lookups take every cycle.
 * Prefix match: 17.98 Mbit of node memory at Edge-switch for the worst-case bound with fixed
@@ -36,12 +40,14 @@ Missed targets and failing tests
 * Timing alone at 625 MHz below the design margin of 160 ps (``make synth UNIT=...``,
   Edge-switch unless named): action resolver +132.6 ps (the exact-match response input with the
   unit's 480 ps input delay; Lab-min +212.7 ps); the counter engine's margin (+276.5 ps) is now
-  its table write's cycle decision. Not timed after this release's changes:
-  ``ita_queue_manager`` with both the admission's AND-OR pick and the count write (each timed
-  alone without the other: Edge-switch +165.3 ps with the pick; Lab-min +86.2 ps with the count
-  write, before the pick), ``ita_observe`` whole (its counter engine, histogram and watermarks were timed alone with the table writes),
-  the ingress aggregator with the dual-clock FIFO's fetch (the FIFO alone has no failing endpoint
-  in either configuration). Placement took about 145 ps of exact match's slack in the
+  its table write's cycle decision. Timed after this release's changes (``make synth UNIT=<module>``,
+  Edge-switch / Lab-min): ``ita_queue_manager`` with the admission's AND-OR pick and the count
+  write +189.8 / +208.0 ps, after the reference-set offer stopped waiting for a copy's admission
+  and the pair's trap became a third admission candidate (before them +122.3 / +165.6 ps, from
+  the J registers to ``o_refset_valid``); its A-stage paths move by tens of picoseconds between
+  netlists of one RTL (the synthesis chains nine to eleven buffers on the pair's queue index);
+  ``ita_observe`` whole with the table writes +258.3 / +251.4 ps; the ingress aggregator +278.5
+  / +338.0 ps (with the dual-clock FIFO's fetch). Placement took about 145 ps of exact match's slack in the
   previous release: the units under +160 ps are at risk after placement.
 * ``make pnr``: of this release's units the multicast replicator, the control unit, the
   action resolver and the ternary ACL have a checked layout (integration chapter, "Sign-off: place and route"):
