@@ -709,6 +709,23 @@ the platform's power grid; a unit whose RTL has changed since is placed again be
      - +749.6 / +20.1 ps
      - 10,718 s (5 cores, machine load 7 to 27, seven other jobs): detailed routing from 16,553
        violations after its first pass to 0, at about 17 GB
+   * - ``ita_egress_reader``, the egress dispatcher's cell reader (its arrival port from a delay
+       line of its grants, on the final RTL; Lab-min's instance: ``ITA_UNIT_PARAMS="CFG
+       ita_pkg::ITA_CFG_LAB_MIN FIFO_DEPTH 128"``)
+     - 6,761
+     - all nets / 0
+     - PASS
+     - +167.5 / +60.8 ps
+     - +502.5 / +27.3 ps
+     - 1,080 s (3 cores, load about 15)
+   * - ``ita_buffer_free_list``, a bank's free list of the buffer manager (the late pop, on the
+       final RTL; Lab-min's instance: ``ITA_UNIT_PARAMS="ROWS 128"``)
+     - 10,934
+     - all nets / 0
+     - PASS
+     - +456.9 / +60.2 ps
+     - +557.2 / +26.4 ps
+     - 1,744 s (3 cores, load about 15)
    * - ``ita_rr_arbiter`` (common cell, ``ITA_UNIT_PARAMS="N 4"``: a check of the flow and the
        script end to end, not a unit of the top level)
      - 88
@@ -770,7 +787,9 @@ parameters of the instance. Their clock port is named ``i_clk``, so ``syn/ita_un
 them at the core period (1,600 ps), stricter than the port clock (2,560 ps) of the transmitters
 and receivers and the control clock (5,000 ps) of the slave. The units' own logic around them
 (the dispatcher's reader, scheduler and editor, the aggregator's scheduler and packer, the
-control unit's table engine) has no layout on this RTL.
+control unit's table engine) has no layout on this RTL. The egress reader and the buffer
+manager's free list, changed for timing in this release, were laid out alone the same way
+(the two rows before the arbiter); their units have no layout on this RTL.
 
 Order of the remaining units by their synthesized cell count in Lab-min (unit chapters,
 ``make synth UNIT=<module> CONFIG=lab_min``): ``ita_action_resolver`` 19,490,

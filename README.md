@@ -315,8 +315,9 @@ crossings bounded on the data path alone; 0 DRC, every net routed, WC +67.2 / +7
 cells, 0 DRC, every net routed, WC +254.9 / +39.0 ps and BC +749.6 / +20.1 ps). The modules of
 this release's egress-stream, AXI4-Lite and ingress repairs pass alone on the final RTL with hold checked at their ports (the egress stream transmitter,
 MAC and CPU variants, the ingress port receiver, MAC and CPU, the AXI4-Lite slave: 0 DRC, every
-net routed, worst WC setup +79.9 ps, worst hold +23.1 ps at BC); their whole units have no
-layout on this RTL.
+net routed, worst WC setup +79.9 ps, worst hold +23.1 ps at BC), and so do the egress reader and
+the buffer manager's free list, changed for timing (WC +167.5 and +456.9 ps setup); their whole
+units have no layout on this RTL.
 
 ## Not built yet
 
