@@ -13,9 +13,15 @@
 // one that does not, with different profiles, while the hot parse result is looked up in most
 // cycles; a lookup during the update must see the old rule with its old profile or the new one
 // with its new profile, and once one has seen the new rule every later one must (monotonic).
+// Mirror fields: MIRROR_CTRL's enable and port (every port number, past the CPU port too) and
+// the ports' enables change at random between lookups; every result must carry the port and
+// rule 10's mirror-port condition as they were at its parse result (cycle A). Hit counters:
+// the testbench commits each hit as the resolver does (the model's rule, the frame length,
+// one cycle after the result; one in sixteen left out as a packet cut by a port reset), and
+// after each mode's run every rule's TBL_ACL_COUNTER must equal the count of the commits; the
+// last rule of the mode is a whole-key rule of its own parse result, so that it is hit.
 // Parameters: CONFIG_SEL (0 Edge-switch: chunk memories, 1 Lab-min: direct compare).
-// Plusargs: +test_name=<name>. Not checked here: the hit counters and TBL_ACL_COUNTER, the
-// mirror fields of the result (top-level tests).
+// Plusargs: +test_name=<name>.
 `timescale 1ps / 1ps
 module ita_acl_tb #(
     parameter int unsigned CONFIG_SEL = 1
@@ -34,12 +40,15 @@ module ita_acl_tb #(
   localparam int unsigned TBL_WAIT = 64;
   localparam int unsigned BUSY_WAIT = 100000;  // an update under traffic at Edge-switch
   localparam int unsigned PR_W = $bits(ita_parse_result_t);
+  localparam int unsigned CPU_PORT = ita_cpu_port(CFG);
 
   string                      test_name = "ita_acl_tb";
   int unsigned                errors = 0;
   longint unsigned            n_checked = 0;
   longint unsigned            n_hits = 0;
   longint unsigned            n_window = 0;
+  longint unsigned            n_mirror_ok = 0;
+  longint unsigned            n_commits = 0;
 
   logic                       clk = 1'b0;
   logic                       rst_n = 1'b0;
@@ -53,6 +62,9 @@ module ita_acl_tb #(
   ita_acl_result_t            res;
   ita_tbl_req_t               tbl_req = '0;
   ita_tbl_rsp_t               tbl_rsp;
+  logic                       hit_valid = 1'b0;
+  logic              [   8:0] hit_rule = '0;
+  ita_len_t                   hit_bytes = '0;
 
   always #800 clk = !clk;
 
@@ -69,9 +81,9 @@ module ita_acl_tb #(
       .o_status   (status),
       .o_res_valid(res_valid),
       .o_res      (res),
-      .i_hit_valid(1'b0),
-      .i_hit_rule ('0),
-      .i_hit_bytes('0),
+      .i_hit_valid(hit_valid),
+      .i_hit_rule (hit_rule[ACL_RULE_W-1:0]),
+      .i_hit_bytes(hit_bytes),
       .i_tbl_req  (tbl_req),
       .o_tbl_rsp  (tbl_rsp)
   );
@@ -82,18 +94,25 @@ module ita_acl_tb #(
 
   ita_acl_model      m_old;
   ita_acl_model      m_new;
-  ita_parse_result_t pool   [POOL];
+  ita_parse_result_t pool      [POOL];
   ita_parse_result_t hot_pr;
+  ita_parse_result_t last_pr;
+  // Expected hit counters: the commits of this mode (frames, bytes) per rule.
+  longint unsigned   exp_frames[int unsigned];
+  longint unsigned   exp_bytes [int unsigned];
 
   typedef struct {
     longint unsigned step;
     int unsigned     tag;
-    int              rule_a;     // expected rule (-1 miss), old rules
+    int              rule_a;       // expected rule (-1 miss), old rules
     logic [13:0]     act_a;
-    int              rule_b;     // new rules (equal to a outside an update)
+    int              rule_b;       // new rules (equal to a outside an update)
     logic [13:0]     act_b;
-    bit              window;     // issued while an update ran
+    bit              window;       // issued while an update ran
     int unsigned     window_id;
+    logic            mirror_ok;    // rule 10's mirror-port condition at cycle A
+    ita_port_t       mirror_port;
+    ita_len_t        frame_len;
   } exp_t;
 
   exp_t            expq                                                              [$];
@@ -138,6 +157,38 @@ module ita_acl_tb #(
   // One cycle: results checked, a lookup offered or not
   // ------------------------------------------------------------------------------------------
 
+  // One hit commit in the next cycle (at most one a cycle, as from the resolver's register);
+  // one in sixteen is left out, as for a packet cut by a port reset, and not counted.
+  function automatic void commit(int rule, ita_len_t len);
+    if ($urandom_range(0, 15) == 0) return;
+    hit_valid = 1'b1;
+    hit_rule  = 9'(rule);
+    hit_bytes = len;
+    n_commits++;
+    exp_frames[rule] = (exp_frames.exists(rule) ? exp_frames[rule] : 0) + 1;
+    exp_bytes[rule]  = (exp_bytes.exists(rule) ? exp_bytes[rule] : 0) + longint'(len);
+  endfunction
+
+  // Rule 10's mirror-port condition (action resolver chapter): MIRROR_CTRL.enable, the port
+  // at most the CPU port, and that port enabled.
+  function automatic logic mirror_cond();
+    if (!mcast_cfg.mirror_enable || int'(mcast_cfg.mirror_port) > int'(CPU_PORT)) return 1'b0;
+    return port_cfg[int'(mcast_cfg.mirror_port)].enable;
+  endfunction
+
+  // Between lookups, now and then: MIRROR_CTRL's enable or port, or one port's enable.
+  function automatic void mirror_churn();
+    int unsigned pick;
+    pick = $urandom_range(0, 15);
+    unique case (pick)
+      0:       mcast_cfg.mirror_enable = !mcast_cfg.mirror_enable;
+      1:       mcast_cfg.mirror_port = ita_port_t'($urandom_range(0, 2 ** PORT_W - 1));
+      2:       mcast_cfg.mirror_port = ita_port_t'($urandom_range(0, CPU_PORT));
+      3:       port_cfg[$urandom_range(0, NA-1)].enable = 1'($urandom);
+      default: ;
+    endcase
+  endfunction
+
   task automatic check_result();
     exp_t e;
     bit   ok_a;
@@ -159,6 +210,20 @@ module ita_acl_tb #(
     ok_b = (res.hit == (e.rule_b >= 0)) && (int'(res.rule) == ((e.rule_b < 0) ? 0 : e.rule_b))
         && (14'(res.action) == e.act_b);
     if (res.hit) n_hits++;
+    if (res.mirror_ok != e.mirror_ok || res.mirror_port != e.mirror_port) begin
+      fail($sformatf(
+           "tag %0d: mirror_ok %0b mirror_port %0d, expected %0b %0d",
+           e.tag,
+           res.mirror_ok,
+           res.mirror_port,
+           e.mirror_ok,
+           e.mirror_port
+           ));
+    end
+    if (e.mirror_ok) n_mirror_ok++;
+    // The hit the resolver would commit: the model's rule that the result agreed with.
+    if (ok_a && e.rule_a >= 0) commit(e.rule_a, e.frame_len);
+    else if (!ok_a && ok_b && e.window && e.rule_b >= 0) commit(e.rule_b, e.frame_len);
     if (!e.window) begin
       if (!ok_a) begin
         fail($sformatf(
@@ -200,8 +265,10 @@ module ita_acl_tb #(
     @(posedge clk);
     #1;
     step_n++;
+    hit_valid = 1'b0;
     check_result();
     in_valid = 1'b0;
+    mirror_churn();
     if (rst_n && ($urandom_range(1, 100) <= lookup_pct)) begin
       exp_t              e;
       ita_parse_result_t pr;
@@ -209,6 +276,8 @@ module ita_acl_tb #(
       pick = $urandom_range(0, 9);
       if (hot_only || pick < 3) begin
         pr = hot_pr;
+      end else if (pick == 9 && $urandom_range(0, 1) == 0) begin
+        pr = last_pr;
       end else if (pick < 6) begin
         pr = pool[$urandom_range(0, POOL-1)];
       end else if (pick < 8) begin
@@ -220,15 +289,18 @@ module ita_acl_tb #(
       end else begin
         pr = random_pr();
       end
-      pr.tag      = ita_pkt_tag_t'(tag_n);
-      e.step      = step_n;
-      e.tag       = 32'(pr.tag);
-      e.rule_a    = m_old.lookup(pr);
-      e.act_a     = action_of(m_old, e.rule_a);
-      e.rule_b    = m_new.lookup(pr);
-      e.act_b     = action_of(m_new, e.rule_b);
-      e.window    = in_window;
-      e.window_id = window_id;
+      pr.tag        = ita_pkt_tag_t'(tag_n);
+      e.step        = step_n;
+      e.tag         = 32'(pr.tag);
+      e.rule_a      = m_old.lookup(pr);
+      e.act_a       = action_of(m_old, e.rule_a);
+      e.rule_b      = m_new.lookup(pr);
+      e.act_b       = action_of(m_new, e.rule_b);
+      e.window      = in_window;
+      e.window_id   = window_id;
+      e.mirror_ok   = mirror_cond();
+      e.mirror_port = mcast_cfg.mirror_port;
+      e.frame_len   = pr.frame_len;
       expq.push_back(e);
       tag_n++;
       in_valid = 1'b1;
@@ -241,14 +313,14 @@ module ita_acl_tb #(
   // ------------------------------------------------------------------------------------------
 
   task automatic tbl(ita_tbl_op_e op, int unsigned index, logic [TBL_DATA_W-1:0] wdata,
-                     output ita_tbl_rsp_t rsp);
+                     output ita_tbl_rsp_t rsp, input ita_table_e table_id = TBL_ACL_RULE);
     int unsigned t;
     tbl_tag++;
     step();
     tbl_req          = '0;
     tbl_req.valid    = 1'b1;
     tbl_req.tag      = TBL_TAG_W'(tbl_tag);
-    tbl_req.table_id = TBL_ACL_RULE;
+    tbl_req.table_id = table_id;
     tbl_req.op       = op;
     tbl_req.index    = TBL_INDEX_W'(index);
     tbl_req.wdata    = wdata;
@@ -349,22 +421,55 @@ module ita_acl_tb #(
     end
   endfunction
 
+  // Every rule's TBL_ACL_COUNTER (index 0 to R4-1 in both modes: the IPv6 key's rules W and up
+  // are never hit) against the commits; returns the number of rules with a count.
+  task automatic check_counters(output int unsigned n_counted);
+    ita_tbl_rsp_t    rsp;
+    longint unsigned ef;
+    longint unsigned eb;
+    n_counted = 0;
+    for (int unsigned r = 0; r < R4; r++) begin
+      ef = exp_frames.exists(r) ? exp_frames[r] : 0;
+      eb = exp_bytes.exists(r) ? exp_bytes[r] : 0;
+      if (ef != 0) n_counted++;
+      tbl(TBL_OP_READ, r, '0, rsp, TBL_ACL_COUNTER);
+      if (rsp.status != TBL_OK || rsp.rdata[63:0] != ef || rsp.rdata[127:64] != eb) begin
+        fail($sformatf(
+             "rule %0d counter: status %0d frames %0d bytes %0d, expected %0d %0d",
+             r,
+             rsp.status,
+             rsp.rdata[63:0],
+             rsp.rdata[127:64],
+             ef,
+             eb
+             ));
+      end
+    end
+  endtask
+
   task automatic run_mode(bit ipv6, int unsigned n_rewrites);
+    int unsigned                  n_counted;
     int unsigned                  n_rules;
     int unsigned                  hot;
-    int unsigned                  hot_prof[2];
+    int unsigned                  hot_prof  [2];
     logic        [ACL_KEY6_W-1:0] val;
     logic        [ACL_KEY6_W-1:0] msk;
-    logic        [ACL_KEY6_W-1:0] hot_val [2];
+    logic        [ACL_KEY6_W-1:0] hot_val   [2];
     logic        [ACL_KEY6_W-1:0] hot_msk;
     logic        [ACL_KEY6_W-1:0] hot_key;
-    int unsigned                  rules   [$];
+    int unsigned                  rules     [$];
     int unsigned                  kw;
 
     // Reset with the mode's configuration (the key mode changes with every rule invalid).
     rst_n    = 1'b0;
     in_valid = 1'b0;
     expq.delete();
+    exp_frames.delete();
+    exp_bytes.delete();
+    n_commits               = 0;
+    n_mirror_ok             = 0;
+    mcast_cfg.mirror_enable = 1'b1;
+    mcast_cfg.mirror_port   = ita_port_t'($urandom_range(0, CPU_PORT));
     m_old.reset();
     m_new.reset();
     acl_cfg           = '0;
@@ -396,7 +501,9 @@ module ita_acl_tb #(
     m_new.ipv6      = ipv6;
     for (int unsigned i = 0; i < POOL; i++) pool[i] = random_pr();
     for (int unsigned i = 0; i < POOL; i++) pool[i].inject.bypass = 1'b0;
-    hot_pr = pool[0];
+    hot_pr                = pool[0];
+    last_pr               = random_pr();
+    last_pr.inject.bypass = 1'b0;
     repeat (4) step();
     rst_n = 1'b1;
     begin
@@ -414,8 +521,21 @@ module ita_acl_tb #(
     end
     lookup_pct = 50;
     foreach (rules[i]) begin
-      make_rule(pool[$urandom_range(0, POOL-1)], val, msk);
-      write_rule(rules[i], $urandom_range(0, 7) != 0, val, msk, $urandom_range(0, 15));
+      if (rules[i] == n_rules - 1) begin
+        // The last rule: the whole key of its own parse result, which no lower rule matches.
+        for (int unsigned t = 0; t < 100 && m_new.lookup(last_pr) >= 0; t++) begin
+          last_pr               = random_pr();
+          last_pr.inject.bypass = 1'b0;
+        end
+        if (m_new.lookup(last_pr) >= 0) fail("no parse result for the last rule alone");
+        val = m_new.key(last_pr);
+        msk = '0;
+        for (int unsigned b = 0; b < kw; b++) msk[b] = 1'b1;
+        write_rule(rules[i], 1'b1, val, msk, $urandom_range(0, 15));
+      end else begin
+        make_rule(pool[$urandom_range(0, POOL-1)], val, msk);
+        write_rule(rules[i], $urandom_range(0, 7) != 0, val, msk, $urandom_range(0, 15));
+      end
     end
     foreach (rules[i]) read_back(rules[i]);
 
@@ -462,8 +582,18 @@ module ita_acl_tb #(
     lookup_pct = 0;
     repeat (LATENCY + 2) step();
     if (expq.size() != 0) fail($sformatf("%0d parse results without a result", expq.size()));
-    $display("%s: %s key: %0d rules written, %0d results checked, %0d hits, %0d under update",
-             test_name, ipv6 ? "IPv6" : "IPv4", rules.size(), n_checked, n_hits, n_window);
+    // The last commits have passed the counter bank (a few cycles).
+    repeat (8) step();
+    check_counters(n_counted);
+    if (!exp_frames.exists(n_rules - 1)) fail("check did not run: the last rule was not hit");
+    if (n_mirror_ok == 0 || n_mirror_ok == n_checked)
+      fail("check did not run: the mirror-port condition did not change");
+    $display("%s",
+             $sformatf(
+                 {"%s: %s key: %0d rules written, %0d results checked, %0d hits, %0d under ",
+                  "update, %0d with the mirror-port condition, %0d commits over %0d rules counted"
+                   }, test_name, ipv6 ? "IPv6" : "IPv4", rules.size(), n_checked, n_hits, n_window,
+                   n_mirror_ok, n_commits, n_counted));
     n_checked = 0;
     n_hits    = 0;
     n_window  = 0;
