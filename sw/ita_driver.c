@@ -1872,6 +1872,47 @@ void ita_trace_decode(const uint32_t words[4 * ITA_TRACE_WORDS], ita_trace_recor
 #define ACL_W0_PROFILE_BP 4u
 #define ACL_W0_PROFILE_BM 0xF0u
 
+#define ACL_PROF(name) ITA_REGS__ACL_PROFILEX__##name
+
+int ita_acl_config(const ita_dev_t *dev, int enable, int ipv6_key)
+{
+    return ita_reg_write(dev, REG(ACL_CTRL),
+                         (enable ? ITA_REGS__ACL_CTRL__ENABLE_bm : 0u) |
+                             (ipv6_key ? ITA_REGS__ACL_CTRL__IPV6_KEY_bm : 0u));
+}
+
+int ita_acl_profile_set(const ita_dev_t *dev, unsigned n, const ita_acl_profile_t *p)
+{
+    uint32_t v;
+    if (n >= 16u || p->kind > (ACL_PROF(KIND_bm) >> ACL_PROF(KIND_bp)) ||
+        p->egress_queue > (ACL_PROF(EGRESS_QUEUE_bm) >> ACL_PROF(EGRESS_QUEUE_bp)) ||
+        p->dscp > (ACL_PROF(DSCP_bm) >> ACL_PROF(DSCP_bp))) {
+        return ITA_ERR_ARG;
+    }
+    v = (p->kind << ACL_PROF(KIND_bp)) | (p->mirror ? ACL_PROF(MIRROR_bm) : 0u) |
+        (p->queue_set ? ACL_PROF(QUEUE_SET_bm) : 0u) |
+        (p->egress_queue << ACL_PROF(EGRESS_QUEUE_bp)) |
+        (p->dscp_set ? ACL_PROF(DSCP_SET_bm) : 0u) | (p->dscp << ACL_PROF(DSCP_bp));
+    return ita_reg_write(dev, (uint16_t)(REG(ACL_PROFILE) + 4u * n), v);
+}
+
+int ita_acl_profile_get(const ita_dev_t *dev, unsigned n, ita_acl_profile_t *p)
+{
+    uint32_t v = 0;
+    int rc;
+    if (n >= 16u) {
+        return ITA_ERR_ARG;
+    }
+    rc = ita_reg_read(dev, (uint16_t)(REG(ACL_PROFILE) + 4u * n), &v);
+    p->kind = FIELD(v, ITA_REGS__ACL_PROFILEX__KIND);
+    p->mirror = (v & ACL_PROF(MIRROR_bm)) != 0;
+    p->queue_set = (v & ACL_PROF(QUEUE_SET_bm)) != 0;
+    p->egress_queue = FIELD(v, ITA_REGS__ACL_PROFILEX__EGRESS_QUEUE);
+    p->dscp_set = (v & ACL_PROF(DSCP_SET_bm)) != 0;
+    p->dscp = FIELD(v, ITA_REGS__ACL_PROFILEX__DSCP);
+    return rc;
+}
+
 int ita_acl_wait_idle(const ita_dev_t *dev, unsigned max_polls)
 {
     uint32_t value = 0;

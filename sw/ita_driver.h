@@ -658,6 +658,24 @@ typedef struct {
     uint32_t mask[ITA_ACL_KEY_WORDS];
 } ita_acl_rule_t;
 
+/* One of the 16 action profiles (ACL_PROFILE[n]): kind 0 permit, 1 deny, 2 trap, 3 permit; a
+ * permitted forward takes egress_queue with queue_set, a mirror copy with mirror, and the DSCP
+ * rewrite to dscp with dscp_set. */
+typedef struct {
+    unsigned kind;
+    int mirror;
+    int queue_set;
+    unsigned egress_queue; /* 0 to 7 */
+    int dscp_set;
+    unsigned dscp; /* 0 to 63 */
+} ita_acl_profile_t;
+
+/* ACL_CTRL: lookups on or off, and the key mode (defined only while every rule is invalid). */
+int ita_acl_config(const ita_dev_t *dev, int enable, int ipv6_key);
+/* Writes profile n (0 to 15); ITA_ERR_ARG for a field out of range. */
+int ita_acl_profile_set(const ita_dev_t *dev, unsigned n, const ita_acl_profile_t *p);
+/* Reads profile n back. */
+int ita_acl_profile_get(const ita_dev_t *dev, unsigned n, ita_acl_profile_t *p);
 /* Waits for the clear sweep after reset and for a running rule update to end. */
 int ita_acl_wait_idle(const ita_dev_t *dev, unsigned max_polls);
 /* Writes a rule (stages value and mask, then commits); retries while an update runs. */
