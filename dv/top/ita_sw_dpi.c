@@ -99,7 +99,15 @@ enum {
     SW_EDIT_CTRL_GET = 78,
     /* Table repair (from 79). */
     SW_QUEUE_SET_COUNTS = 79,
-    SW_FREE_LIST_RETURN = 80
+    SW_FREE_LIST_RETURN = 80,
+    /* Ternary ACL (from 81). */
+    SW_ACL_CONFIG = 81,
+    SW_ACL_PROFILE_SET = 82,
+    SW_ACL_PROFILE_GET = 83,
+    SW_ACL_WAIT_IDLE = 84,
+    SW_ACL_RULE_WRITE = 85,
+    SW_ACL_RULE_READ = 86,
+    SW_ACL_COUNTER_READ = 87
 };
 
 /* Mailbox states. */
@@ -139,6 +147,10 @@ static uint64_t sw_arg64;
 static int sw_rc;
 static uint32_t sw_out[SW_NUM_OUT];
 static uint64_t sw_out64;
+/* The rule of SW_ACL_RULE_WRITE (value and mask words set by ita_sw_acl_word()) and of the
+ * last SW_ACL_RULE_READ (ita_sw_acl_read_word()). */
+static ita_acl_rule_t sw_acl_wr;
+static ita_acl_rule_t sw_acl_rd;
 
 /* Posts one access and blocks until the simulation has answered it. */
 static int mb_access(int kind, uint16_t addr, uint32_t *data)
@@ -291,6 +303,70 @@ static void sw_mcast_call(void)
     }
 }
 
+/* The ternary ACL functions. Arguments: ACL_CONFIG a0 enable, a1 IPv6 key; PROFILE_SET a0
+ * profile, a1 kind, a2 bit 0 mirror, bit 1 queue_set, bit 2 dscp_set, a3 bits 2:0 egress
+ * queue, bits 13:8 DSCP (PROFILE_GET: out0 kind, out1 the a2 bits, out2 the a3 bits);
+ * WAIT_IDLE a0 polls; RULE_WRITE a0 rule, a1 valid, a2 profile, a3 polls, value and mask from
+ * ita_sw_acl_word() (out1 status); RULE_READ a0 rule (out0 valid, out1 status, out2 profile,
+ * value and mask by ita_sw_acl_read_word()); COUNTER_READ a0 rule (out0/1 frames, low and
+ * high, out2/3 bytes, out4 status). Any other code is ITA_ERR_ARG. */
+static void sw_acl_call(void)
+{
+    ita_acl_profile_t p;
+    ita_tbl_status_t st = ITA_TBL_OK;
+    uint64_t frames = 0;
+    uint64_t bytes = 0;
+    memset(&p, 0, sizeof(p));
+    switch (sw_fn) {
+    case SW_ACL_CONFIG:
+        sw_rc = ita_acl_config(&sw_dev, sw_arg[0], sw_arg[1]);
+        break;
+    case SW_ACL_PROFILE_SET:
+        p.kind = (unsigned)sw_arg[1];
+        p.mirror = sw_arg[2] & 1;
+        p.queue_set = (sw_arg[2] >> 1) & 1;
+        p.dscp_set = (sw_arg[2] >> 2) & 1;
+        p.egress_queue = (unsigned)sw_arg[3] & 0xFFu;
+        p.dscp = ((unsigned)sw_arg[3] >> 8) & 0xFFu;
+        sw_rc = ita_acl_profile_set(&sw_dev, (unsigned)sw_arg[0], &p);
+        break;
+    case SW_ACL_PROFILE_GET:
+        sw_rc = ita_acl_profile_get(&sw_dev, (unsigned)sw_arg[0], &p);
+        sw_out[0] = p.kind;
+        sw_out[1] = (uint32_t)((p.mirror ? 1 : 0) | (p.queue_set ? 2 : 0) | (p.dscp_set ? 4 : 0));
+        sw_out[2] = p.egress_queue | (p.dscp << 8);
+        break;
+    case SW_ACL_WAIT_IDLE:
+        sw_rc = ita_acl_wait_idle(&sw_dev, (unsigned)sw_arg[0]);
+        break;
+    case SW_ACL_RULE_WRITE:
+        sw_acl_wr.valid = sw_arg[1];
+        sw_acl_wr.profile = (unsigned)sw_arg[2];
+        sw_rc = ita_acl_rule_write(&sw_dev, (unsigned)sw_arg[0], &sw_acl_wr, (unsigned)sw_arg[3],
+                                   &st);
+        sw_out[1] = (uint32_t)st;
+        break;
+    case SW_ACL_RULE_READ:
+        memset(&sw_acl_rd, 0, sizeof(sw_acl_rd));
+        sw_rc = ita_acl_rule_read(&sw_dev, (unsigned)sw_arg[0], &sw_acl_rd, &st);
+        sw_out[0] = (uint32_t)sw_acl_rd.valid;
+        sw_out[1] = (uint32_t)st;
+        sw_out[2] = sw_acl_rd.profile;
+        break;
+    case SW_ACL_COUNTER_READ:
+        sw_rc = ita_acl_counter_read(&sw_dev, (unsigned)sw_arg[0], &frames, &bytes, &st);
+        sw_out[0] = (uint32_t)frames;
+        sw_out[1] = (uint32_t)(frames >> 32);
+        sw_out[2] = (uint32_t)bytes;
+        sw_out[3] = (uint32_t)(bytes >> 32);
+        sw_out[4] = (uint32_t)st;
+        break;
+    default:
+        sw_rc = ITA_ERR_ARG;
+        break;
+    }
+}
+
 /* The scenario set-up functions. Arguments: NEXTHOP_WRITE a0 index, a1 bits 1:0 action, 5:2
  * port, 7:6 VLAN op, 9:8 MPLS op, bit 10 two labels, bit 11 QinQ TPID, 14:12 PCP, bit 15 DEI,
  * 18:16 MPLS TC, bit 19 MPLS TTL given, 27:20 MPLS TTL; a2 bits 11:0 VID, 31:12 label 0; a3
@@ -418,7 +494,7 @@ static void sw_scenario_call(void)
         break;
     }
     default:
-        sw_rc = ITA_ERR_ARG;
+        sw_acl_call();
         break;
     }
 }
@@ -755,6 +831,28 @@ void ita_sw_many_data(int k, int data)
 long long ita_sw_value(int k)
 {
     return (k >= 0 && k < SW_VALUES_MAX) ? (long long)sw_values[k] : 0;
+}
+
+/* Word k of the rule SW_ACL_RULE_WRITE writes: 0 to 11 value, 12 to 23 mask (key bits
+ * 32k + 31 to 32k); and the same word of the rule SW_ACL_RULE_READ read. */
+void ita_sw_acl_word(int k, int data)
+{
+    if (k >= 0 && k < ITA_ACL_KEY_WORDS) {
+        sw_acl_wr.value[k] = (uint32_t)data;
+    } else if (k >= ITA_ACL_KEY_WORDS && k < 2 * ITA_ACL_KEY_WORDS) {
+        sw_acl_wr.mask[k - ITA_ACL_KEY_WORDS] = (uint32_t)data;
+    }
+}
+
+int ita_sw_acl_read_word(int k)
+{
+    if (k >= 0 && k < ITA_ACL_KEY_WORDS) {
+        return (int)sw_acl_rd.value[k];
+    }
+    if (k >= ITA_ACL_KEY_WORDS && k < 2 * ITA_ACL_KEY_WORDS) {
+        return (int)sw_acl_rd.mask[k - ITA_ACL_KEY_WORDS];
+    }
+    return 0;
 }
 
 /* The name of a driver return code (ita_strerror). */

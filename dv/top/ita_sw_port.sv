@@ -29,6 +29,11 @@ import "DPI-C" function string ita_sw_rc_name(input int rc);
 import "DPI-C" function int ita_sw_rc();
 import "DPI-C" function int ita_sw_out(input int k);
 import "DPI-C" function longint ita_sw_out64();
+import "DPI-C" function void ita_sw_acl_word(
+  input int k,
+  input int data
+);
+import "DPI-C" function int ita_sw_acl_read_word(input int k);
 
 class ita_sw_port;
   // Driver functions of ita_sw_dpi.c.
@@ -104,6 +109,14 @@ class ita_sw_port;
   // Table repair.
   localparam int SW_QUEUE_SET_COUNTS = 79;
   localparam int SW_FREE_LIST_RETURN = 80;
+  // Ternary ACL.
+  localparam int SW_ACL_CONFIG = 81;
+  localparam int SW_ACL_PROFILE_SET = 82;
+  localparam int SW_ACL_PROFILE_GET = 83;
+  localparam int SW_ACL_WAIT_IDLE = 84;
+  localparam int SW_ACL_RULE_WRITE = 85;
+  localparam int SW_ACL_RULE_READ = 86;
+  localparam int SW_ACL_COUNTER_READ = 87;
   // Driver return code of success (ita_driver.h).
   localparam int ITA_OK = 0;
 

@@ -31,8 +31,8 @@ class ita_test_acl extends ita_test_base;
   bit                 stop_hot;
   ita_acl_cfg         acl;
 
-  function new(ita_env env, int unsigned per_port);
-    super.new("acl", env);
+  function new(ita_env env, int unsigned per_port, string name = "acl");
+    super.new(name, env);
     this.per_port   = per_port;
     acl             = new(env);
     // Lab-min's run takes about 220,000 core cycles (seed 1): its watchdog at 800,000 ends a
@@ -326,11 +326,12 @@ class ita_test_acl extends ita_test_base;
   // Counters
   // ------------------------------------------------------------------------------------------
 
-  task automatic check_hit_counters(bit ipv6);
-    longint unsigned exp_f[int unsigned];
-    longint unsigned exp_b[int unsigned];
-    int unsigned     nr;
-    nr = ipv6 ? env.cfg.acl_rules / 2 : env.cfg.acl_rules;
+  // The model's hit counts (frames, bytes) per rule over the frames the block saw; returns the
+  // number of rules of the key mode.
+  function automatic int unsigned expected_hits(bit ipv6, ref longint unsigned exp_f[int unsigned],
+                                                ref longint unsigned exp_b[int unsigned]);
+    exp_f.delete();
+    exp_b.delete();
     foreach (env.verdicts[i]) begin
       ita_expect e;
       e = env.verdicts[i];
@@ -339,6 +340,14 @@ class ita_test_acl extends ita_test_base;
         exp_b[e.acl_rule] = (exp_b.exists(e.acl_rule) ? exp_b[e.acl_rule] : 0) + e.in.len();
       end
     end
+    return ipv6 ? env.cfg.acl_rules / 2 : env.cfg.acl_rules;
+  endfunction
+
+  task automatic check_hit_counters(bit ipv6);
+    longint unsigned exp_f[int unsigned];
+    longint unsigned exp_b[int unsigned];
+    int unsigned     nr;
+    nr = expected_hits(ipv6, exp_f, exp_b);
     for (int unsigned r = 0; r < nr; r++) begin
       logic                     [  1:0] resp;
       logic                     [ 23:0] ri;

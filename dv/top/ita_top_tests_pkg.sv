@@ -66,6 +66,7 @@ package ita_top_tests_pkg;
   `include "ita_test_mcast_full_group.sv"
   `include "ita_test_mcast_full_groups.sv"
   `include "ita_vlan_case.sv"
+  `include "ita_test_acl_driver.sv"
   `include "ita_test_vlan_bridging.sv"
   `include "ita_test_line_rate_vlan.sv"
   `include "ita_test_edit.sv"
@@ -347,6 +348,11 @@ package ita_top_tests_pkg;
       "acl": begin
         ita_test_acl t;
         t = new(env, edge_cfg ? 120 : 150);
+        return t;
+      end
+      "acl_driver": begin
+        ita_test_acl_driver t;
+        t = new(env);
         return t;
       end
       "acl_counter_status": begin
