@@ -847,7 +847,11 @@ Figures named here are printed as ``FIGURE`` lines by the tests and collected by
        five cycles after its parse result; under an update the old rule with its old profile
        or the new one with its new profile, never a mix, and never the old after the new;
        every word of every written rule read back; with the direct compare the update's busy
-       time (two cycles after the answer, three with the IPv6 key)
+       time (two cycles after the answer, three with the IPv6 key); every result's mirror
+       fields (``mirror_ok``, ``mirror_port``) against rule 10's mirror-port condition at its
+       cycle A under changing mirror and port settings; every rule's hit counters
+       (``TBL_ACL_COUNTER``, frames and bytes) after each mode's run against the commits of
+       the model's hits, the last rule of the mode hit
      - see "Ternary ACL" below
    * - ACL at line rate with every rule in use; lookups from a backlog
      - ``acl_line_rate`` (Edge-switch)
@@ -865,6 +869,19 @@ Figures named here are printed as ``FIGURE`` lines by the tests and collected by
        configuration): every ``WRITE`` (Lab-min at 0, 1, 8, 15 and 16, Edge-switch at 0, 1,
        100, 511 and 512) answered SLVERR with ``TBL_ERR_RANGE``; the other operations and the
        reads were answered as expected
+   * - The ACL through the C driver over DPI-C: profiles, ``ACL_CTRL``, rules and hit
+       counters (``ita_acl_config``, ``ita_acl_profile_set``, ``ita_acl_profile_get``,
+       ``ita_acl_wait_idle``, ``ita_acl_rule_write``, ``ita_acl_rule_read``,
+       ``ita_acl_counter_read``), both key modes, scapy frames
+     - ``acl_driver`` (top level, Lab-min and Edge-switch); ``acl_corpus_check`` (the frames'
+       file against its generator)
+     - every profile read back through the driver and as the register (the register
+       reference's field layout, computed in the test), ``ACL_CTRL`` read back, out-of-range
+       arguments ``ITA_ERR_ARG``; every written rule read back through the driver; every
+       frame's decision, matched rule and delivery against the model; every written rule's
+       hit counters through the driver against the model's count, a read past the rules
+       ``TBL_ERR_RANGE``; ``acl_driver_mismatches`` (target 0)
+     - see "Ternary ACL through the software driver" below
    * - Routes through the C driver over DPI-C
      - not yet written (``sw_driver`` exercises the MAC table only)
      - --
@@ -3139,6 +3156,46 @@ the assertion now holds for the chunk memories only. A planted fault in a copy o
 lookup that rule 2 matches answered as a miss (IPv4 key: 1,353 hits of 4,300 results against
 3,123 on the design; IPv6 key: no hit).
 
+Mirror fields and hit counters. Between lookups the testbench changes, now and then,
+``MIRROR_CTRL.enable``, ``MIRROR_CTRL.port`` (any 4-bit value, past the CPU port too, or one
+up to it) and one port's enable; every result must carry ``mirror_port`` and ``mirror_ok`` as
+rule 10's mirror-port condition (action resolver chapter: enable set, port at most the CPU
+port, that port enabled) gives them at the result's parse result (cycle A), computed in the
+testbench. The testbench commits every hit as the action resolver does (ACL chapter, "Hit
+counters": the rule that the result agreed with in the model, old or new under an update, and
+the parse result's ``frame_len``, one cycle after the result, at most one a cycle), leaving one
+in sixteen out as for a packet cut by a port reset; after each mode's run it reads
+``TBL_ACL_COUNTER`` of every index below ``R4`` (both modes) and compares frames and bytes
+with the commits. The mode's last rule is a whole-key rule of its own parse result, which no
+lower rule matches and which is looked up in about one cycle in twenty, so that the last rule
+is hit (a run where it is not, or where the mirror-port condition never changes, fails as a
+check that did not run).
+
+Seen failing first, on planted faults in copies of the tree (never committed), ``make test
+TESTS='^ita_acl_tb$'`` (all three builds, seeds 1 and 2):
+
+* the hit counter does not count the last rule (``hit_valid_r <= i_hit_valid && (i_hit_rule
+  != R4 - 1)`` in ``ita_acl``): every run fails with 1 error, the IPv4 key's last rule
+  (Lab-min: rule 15 read 0 frames and 0 bytes, expected 166 frames and 294,816 bytes, seed 1;
+  Edge-switch, macro RAMs: rule 511, 0 against 759 frames and 1,347,984 bytes, seed 1; the
+  behavioural-RAM build the same way); the IPv6 key's last rule (``W - 1``) is counted and
+  passes;
+* the mirror-port condition without the port's enable (``mirror_ok`` of ``ita_acl`` with the
+  ``i_port_cfg[...].enable`` term dropped): every run fails (Lab-min 1,328 and 1,438 errors,
+  Edge-switch macro RAMs 22,764 and 23,320, behavioural RAMs 24,226 and 22,978, seeds 1 and
+  2), the first at step 52 (Lab-min, seed 1): ``mirror_ok`` 1 for the mirror port 1 while
+  that port was disabled.
+
+Runs on this tree (``make test TESTS='^ita_acl_tb$'``, seeds 1 and 2, all three builds):
+passing. Lab-min: IPv4 key 16 rules, 4,266 and 4,317 results, 3,068 and 3,078 commits over 11
+rules, 735 and 659 results with the mirror-port condition; IPv6 key 8 rules, 4,023 and 4,021
+results, 2,439 and 2,487 commits over 8 and 7 rules. Edge-switch, macro RAMs: IPv4 key 35 and
+33 rules, 57,502 and 54,836 results, 30,801 and 32,165 commits over 21 rules; IPv6 key 37 and
+47 rules, 58,000 and 70,010 results, 37,353 and 42,358 commits over 20 and 24 rules.
+Edge-switch, behavioural RAMs: IPv4 key 45 and 28 rules, 67,867 and 49,194 results, 41,998 and
+25,891 commits over 20 and 16 rules; IPv6 key 36 and 41 rules, 57,945 and 62,819 results,
+33,420 and 37,598 commits over 26 and 24 rules.
+
 A second planted fault in a copy (never committed), the profile index passed on one cycle
 after the rule write instead of three (``prof_*_r[0]`` at the outputs of ``ita_acl_direct``),
 Lab-min, seed 1: the run stops at the first rule write on ``ita_acl_direct``'s assertion
@@ -3173,6 +3230,80 @@ Runs of the direct compare (single runs of ``make test TESTS=... CONFIG=...``):
   them): ``ita_acl_tb`` (all three builds, seeds 1 and 2), ``acl`` and ``acl_counter_status``
   (Lab-min, seed 1) passing, ``acl`` with ``acl_rule_mismatches`` 0 (IPv6 key: 20 rewrites of
   rule 5); the Edge-switch top-level tests were not run again after the merge.
+
+Ternary ACL through the software driver
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``acl_driver`` (``dv/top/ita_test_acl_driver.sv``) sets the ACL up and reads it only through
+the software driver over DPI-C (``ita_sw_port``; the DPI-C side's ACL calls take the rule's
+value and mask words from ``ita_sw_acl_word`` and return a read rule's by
+``ita_sw_acl_read_word``). Per key mode (IPv4 key, then after a reset the IPv6 key):
+``ita_acl_wait_idle``; ``ita_acl_config`` with lookups off (``ACL_CTRL`` read back);
+``ita_acl_profile_set`` of the sixteen profiles (0 permit, 1 deny, 2 trap, 3 a queue with the
+DSCP rewrite, 4 mirror, 5 kind 3 with a queue, 6 to 15 random fields), each read back by
+``ita_acl_profile_get`` and as the register against the field layout of the register
+reference (kind 1:0, mirror 2, queue_set 3, egress_queue 6:4, dscp_set 7, dscp 13:8, computed
+in the test), and ``ITA_ERR_ARG`` for profile 16, DSCP 64 and queue 8; ``ita_mirror_config``
+(a MAC port, then the CPU port). ``ita_acl_rule_write`` installs rule 0 (UDP and L4
+destination port of the ``udp_deny`` class, IPv6 key ``v6_deny``: deny), rule 1 (protocol and
+destination port of ``tcp_trap``: trap), rule 2 (IPv4 flag and the destination's /24 of
+``qos``; IPv6 key: IPv6 flag and the /64 of ``v6_qos``: queue and DSCP), rule 3 (ingress port
+and L4 source port of ``mirror``: mirror), rule 4 invalid with an empty mask (it would take
+every frame), rules from random frames of the file with random masks and their frame's L4
+source port (every remaining index of Lab-min; rules 5 to 7 and each other index with a
+chance of 5 in ``nr`` at Edge-switch, one in eight invalid),
+and at the mode's last rule a permit of every frame of the mode's IP version; every written
+rule is read back by ``ita_acl_rule_read`` after ``ita_acl_wait_idle``. The model takes the
+rules and profiles as the test wrote them. The frames are scapy's
+(``dv/tests/cases/acl_driver.hex``, written by ``dv/corpus/gen_acl_cases.py`` and checked by
+``acl_corpus_check``: 30 frames of ten classes, ingress and station ports 0 to 3, so that one
+file serves both configurations); each is sent twice per mode on its ingress port and
+checked by the scoreboard (decision, matched rule at the resolver's bound probe, delivered
+frames with the DSCP rewrite). After the drain ``ita_acl_counter_read`` reads every written
+rule, every hit rule and one in eight of the others (frames and bytes against the model's
+count over the frames the block saw), and index ``R4`` must end ``ITA_ERR_TBL_RANGE`` with
+``TBL_ERR_RANGE``; the counters as in ``acl`` (``check_counters``, not strict). Figure
+``acl_driver_mismatches`` (target 0): ACL result mismatches, counter mismatches and failed
+driver calls; a run in which rule 0 or the last rule has no hit, or no counter or rule was
+read, fails as a check that did not run.
+
+Seen failing first, on planted faults in copies of the tree (never committed), ``make test
+TESTS='^acl_driver$' CONFIG=lab_min``, seed 1:
+
+* ``ita_acl_rule_write`` with the profile index one bit off (``ACL_W0_PROFILE_BP`` 5 in
+  ``sw/ita_driver.c``, read and write): 100 errors (the run stopped at the error limit), the
+  first ``ita_acl_rule_read`` of rule 7 (profile 7 read back for a profile of 8 or more), then
+  the decisions (frame 1 of port 0, model trap by rule 1, block drop: the block took profile
+  4 for the rule's profile 2);
+* ``ita_acl_counter_read`` taking the frames' low word from the high word (``rdata[1]`` for
+  ``rdata[0]``): 11 errors, the first ``ita_acl_counter_read 0``: 0 frames and 1,632 bytes,
+  model 18 and 1,632;
+* the hit counter of ``ita_acl`` not counting the last rule (as for ``ita_acl_tb`` above):
+  2 errors, ``ita_acl_counter_read 15``: 0 frames and 0 bytes, model 6 and 684, and the figure
+  ``acl_driver_mismatches`` 1.
+
+``acl_corpus_check`` on a copy of the frames' file with one destination address byte changed
+(the first frame's station 02:aa:00:01 made 02:aa:00:02): ``FAIL acl_corpus_check:
+dv/tests/cases/acl_driver.hex differs from the generator's output``, exit 1.
+
+Runs on this tree, seed 1:
+
+* ``make test TESTS='^(acl|acl_driver|acl_counter_status|mcast_driver|sw_driver|acl_corpus_check)$'
+  CONFIG=lab_min``: all passing. ``acl_driver``: IPv4 key 16 rules written, 5 of them hit
+  (rule 0 18 frames, the last rule 6), IPv6 key 8 rules, 5 hit (18 and 6), 60 frames per mode,
+  176 driver calls, 24 rules read back, 24 counters read, ``acl_driver_mismatches`` 0, 15.1 CPU
+  seconds. ``acl``: IPv4 key 15 rules, 1,647 lookups; IPv6 key 7 rules, 1,651 lookups;
+  ``acl_rule_mismatches`` 0, 17.5 CPU seconds. ``sw_driver`` also seed 2.
+* ``make test TESTS='^(acl|acl_driver|acl_line_rate)$' CONFIG=edge_switch``: all passing.
+  ``acl_driver``: IPv4 key 16 rules written, 8 hit (rule 0 18 frames, the last rule, 511, 4),
+  IPv6 key 14 rules, 7 hit (18 and 6), 285 driver calls, 30 rules read back, 115 counters
+  read, ``acl_driver_mismatches`` 0, 45.0 CPU seconds. ``acl``: IPv4 key 66 rules, 10 rewrites
+  of rule 449, 2,242 lookups; IPv6 key 48 rules, 20 rewrites of rule 234, 2,234 lookups;
+  ``acl_rule_mismatches`` 0, 94.9 CPU seconds. ``acl_line_rate``: ``line_rate_64b_acl_drops``
+  0, ``acl_lookup_accept_per_cycle`` 1.000.
+* Not run: ``acl_driver`` with other seeds; rule writes through the driver under traffic (the
+  driver's retry on ``TBL_ERR_BUSY`` was not counted); the range checkers have no driver call
+  and stay at their reset values in ``acl_driver``.
 
 Flow hash and ECMP
 ------------------

@@ -326,6 +326,13 @@ bit 0 ``ready``, bit 1 ``busy``), ``ACL_RANGE_SEL`` (0x1108), ``ACL_RANGE[n]`` (
 ``lo`` 15:0, ``hi`` 31:16), ``ACL_PROFILE[n]`` (0x1180 + 4n). Every field resets to 0. The
 register reference has the fields (:doc:`../registers`).
 
+The software driver's ACL calls: ``ita_acl_config`` (``ACL_CTRL``), ``ita_acl_profile_set`` and
+``ita_acl_profile_get`` (one profile's fields, ``ITA_ERR_ARG`` for a profile past 15 or a
+queue or DSCP past its field), ``ita_acl_wait_idle`` (``ACL_STATUS.ready`` and not ``busy``),
+``ita_acl_rule_write`` (words 1 to 6, then word 0; each access retried while
+``TBL_ERR_BUSY``), ``ita_acl_rule_read`` and ``ita_acl_counter_read``. The range checkers have
+no call (``ACL_RANGE_SEL`` and ``ACL_RANGE[n]`` are plain register writes).
+
 Timing
 ------
 
