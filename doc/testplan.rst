@@ -3276,11 +3276,15 @@ TESTS='^acl_driver$' CONFIG=lab_min``, seed 1:
   the decisions (frame 1 of port 0, model trap by rule 1, block drop: the block took profile
   4 for the rule's profile 2);
 * ``ita_acl_counter_read`` taking the frames' low word from the high word (``rdata[1]`` for
-  ``rdata[0]``): 11 errors, the first ``ita_acl_counter_read 0``: 0 frames and 1,632 bytes,
-  model 18 and 1,632;
+  ``rdata[0]``): 11 errors, the first ``ACL rule 0 hit counter: status TBL_OK, 0 frames 1632
+  bytes, model 18 1632``;
 * the hit counter of ``ita_acl`` not counting the last rule (as for ``ita_acl_tb`` above):
-  2 errors, ``ita_acl_counter_read 15``: 0 frames and 0 bytes, model 6 and 684, and the figure
-  ``acl_driver_mismatches`` 1.
+  2 errors, ``ACL rule 15 hit counter: status TBL_OK, 0 frames 0 bytes, model 6 684``, and the
+  figure ``acl_driver_mismatches`` 1.
+
+The last two were run again on the final test, whose counter check is ``acl``'s
+(``check_hit_counters`` with the driver's read in place of the table access), with the
+messages above; the first on the test before that change.
 
 ``acl_corpus_check`` on a copy of the frames' file with one destination address byte changed
 (the first frame's station 02:aa:00:01 made 02:aa:00:02): ``FAIL acl_corpus_check:
@@ -3288,19 +3292,21 @@ dv/tests/cases/acl_driver.hex differs from the generator's output``, exit 1.
 
 Runs on this tree, seed 1:
 
-* ``make test TESTS='^(acl|acl_driver|acl_counter_status|mcast_driver|sw_driver|acl_corpus_check)$'
-  CONFIG=lab_min``: all passing. ``acl_driver``: IPv4 key 16 rules written, 5 of them hit
-  (rule 0 18 frames, the last rule 6), IPv6 key 8 rules, 5 hit (18 and 6), 60 frames per mode,
-  176 driver calls, 24 rules read back, 24 counters read, ``acl_driver_mismatches`` 0, 15.1 CPU
-  seconds. ``acl``: IPv4 key 15 rules, 1,647 lookups; IPv6 key 7 rules, 1,651 lookups;
-  ``acl_rule_mismatches`` 0, 17.5 CPU seconds. ``sw_driver`` also seed 2.
+* ``make test TESTS='^(acl|acl_driver|acl_counter_status)$' CONFIG=lab_min``: all passing.
+  ``acl_driver``: IPv4 key 16 rules written, 5 of them hit (rule 0 18 frames, the last rule
+  6), IPv6 key 8 rules, 5 hit (18 and 6), 60 frames per mode, 176 driver calls, 24 rules read
+  back, 24 counters read, ``acl_driver_mismatches`` 0, 15.9 CPU seconds. ``acl``: IPv4 key 15
+  rules, 1,647 lookups; IPv6 key 7 rules, 1,651 lookups; ``acl_rule_mismatches`` 0, 18.1 CPU
+  seconds. Before the counter check was shared with ``acl`` (same figures):
+  ``TESTS='^(acl|acl_driver|acl_counter_status|mcast_driver|sw_driver|acl_corpus_check)$'``,
+  all passing, ``sw_driver`` seeds 1 and 2.
 * ``make test TESTS='^(acl|acl_driver|acl_line_rate)$' CONFIG=edge_switch``: all passing.
   ``acl_driver``: IPv4 key 16 rules written, 8 hit (rule 0 18 frames, the last rule, 511, 4),
   IPv6 key 14 rules, 7 hit (18 and 6), 285 driver calls, 30 rules read back, 115 counters
-  read, ``acl_driver_mismatches`` 0, 45.0 CPU seconds. ``acl``: IPv4 key 66 rules, 10 rewrites
+  read, ``acl_driver_mismatches`` 0, 48.0 CPU seconds. ``acl``: IPv4 key 66 rules, 10 rewrites
   of rule 449, 2,242 lookups; IPv6 key 48 rules, 20 rewrites of rule 234, 2,234 lookups;
-  ``acl_rule_mismatches`` 0, 94.9 CPU seconds. ``acl_line_rate``: ``line_rate_64b_acl_drops``
-  0, ``acl_lookup_accept_per_cycle`` 1.000.
+  ``acl_rule_mismatches`` 0, 107.5 CPU seconds. ``acl_line_rate``: ``line_rate_64b_acl_drops``
+  0, ``acl_lookup_accept_per_cycle`` 1.000. The same figures before the shared counter check.
 * Not run: ``acl_driver`` with other seeds; rule writes through the driver under traffic (the
   driver's retry on ``TBL_ERR_BUSY`` was not counted); the range checkers have no driver call
   and stay at their reset values in ``acl_driver``.

@@ -343,31 +343,43 @@ class ita_test_acl extends ita_test_base;
     return ipv6 ? env.cfg.acl_rules / 2 : env.cfg.acl_rules;
   endfunction
 
+  // One rule's hit counters through the table access (acl_driver: through the driver).
+  virtual task read_counter(int unsigned r, output longint unsigned frames,
+                            output longint unsigned bytes, output ita_pkg::ita_tbl_status_e st);
+    logic [  1:0] resp;
+    logic [ 23:0] ri;
+    logic [127:0] rd;
+    env.regs.tbl(ita_pkg::TBL_ACL_COUNTER, ita_pkg::TBL_OP_READ, 24'(r), '0, 0, 4, 1'b0, resp, st,
+                 ri, rd);
+    frames = rd[63:0];
+    bytes  = rd[127:64];
+  endtask
+
+  // Every written or hit rule's counters and one in eight of the others against the model.
   task automatic check_hit_counters(bit ipv6);
     longint unsigned exp_f[int unsigned];
     longint unsigned exp_b[int unsigned];
     int unsigned     nr;
     nr = expected_hits(ipv6, exp_f, exp_b);
     for (int unsigned r = 0; r < nr; r++) begin
-      logic                     [  1:0] resp;
-      logic                     [ 23:0] ri;
-      logic                     [127:0] rd;
-      ita_pkg::ita_tbl_status_e         st;
-      longint unsigned                  ef;
-      longint unsigned                  eb;
+      ita_pkg::ita_tbl_status_e st;
+      longint unsigned          ef;
+      longint unsigned          eb;
+      longint unsigned          f;
+      longint unsigned          b;
       if (!exp_f.exists(r) && !env.model.acl.valid.exists(r) && $urandom_range(7) != 0) continue;
       ef = exp_f.exists(r) ? exp_f[r] : 0;
       eb = exp_b.exists(r) ? exp_b[r] : 0;
-      env.regs.tbl(ita_pkg::TBL_ACL_COUNTER, ita_pkg::TBL_OP_READ, 24'(r), '0, 0, 4, 1'b0, resp, st,
-                   ri, rd);
+      read_counter(r, f, b, st);
       n_cnt_checked++;
-      if (st != ita_pkg::TBL_OK || rd[63:0] != ef || rd[127:64] != eb) begin
+      if (st != ita_pkg::TBL_OK || f != ef || b != eb) begin
         n_cnt_mismatch++;
         ita_log::error($sformatf(
-                       "ACL rule %0d hit counter %0d frames %0d bytes, model %0d %0d",
+                       "ACL rule %0d hit counter: status %s, %0d frames %0d bytes, model %0d %0d",
                        r,
-                       rd[63:0],
-                       rd[127:64],
+                       st.name(),
+                       f,
+                       b,
                        ef,
                        eb
                        ));

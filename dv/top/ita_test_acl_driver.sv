@@ -10,21 +10,19 @@
 // frames with random masks, and at the mode's last rule a catch-all of the mode's IP version;
 // each rule is read back by ita_acl_rule_read against what was written. Every frame of the
 // file is sent twice on its ingress port and checked against the model (decision, matched
-// rule at the resolver, delivered frames); then ita_acl_counter_read reads every rule's hit
-// counter (frames and bytes) against the model's count over the frames the block saw, and a
-// read past the rules must end TBL_ERR_RANGE. Plusargs: +ACL_CASES=<file>.
+// rule at the resolver, delivered frames); then ita_acl_counter_read reads the hit counters
+// (frames and bytes) of every written or hit rule and of one in eight of the others against
+// the model's count over the frames the block saw (acl's check_hit_counters), and a read past
+// the rules must end TBL_ERR_RANGE. Plusargs: +ACL_CASES=<file>.
 class ita_test_acl_driver extends ita_test_acl;
   localparam int unsigned ROUNDS = 2;  // sends of every frame per key mode
   string        cases_path;
-  ita_vlan_case cases                    [$];
+  ita_vlan_case cases           [$];
   int unsigned  n_drv_calls;
   int unsigned  n_drv_errors;
   int unsigned  n_rules_checked;
-  int unsigned  n_drv_counters;
-  int unsigned  n_drv_cnt_mismatch;
   int unsigned  n_last_hits;
-  int unsigned  written                  [$];
-  bit           is_written[int unsigned];
+  int unsigned  written         [$];
 
   function new(ita_env env);
     super.new(env, 0, "acl_driver");
@@ -185,7 +183,6 @@ class ita_test_acl_driver extends ita_test_acl;
     end
     env.model.acl.set_rule(r, v, value, mask, prof);
     written.push_back(r);
-    is_written[r] = 1'b1;
   endtask
 
   // Reads rule r back through ita_acl_rule_read (after the update: ita_acl_wait_idle).
@@ -233,7 +230,6 @@ class ita_test_acl_driver extends ita_test_acl;
     np = env.np;
     nr = ipv6 ? env.cfg.acl_rules / 2 : env.cfg.acl_rules;
     written.delete();
-    is_written.delete();
     drv(ita_sw_port::SW_INIT, .what("ita_init"));
     drv(ita_sw_port::SW_ACL_WAIT_IDLE, 1000, .what("ita_acl_wait_idle"));
     set_ctrl(1'b0, ipv6);
@@ -293,10 +289,20 @@ class ita_test_acl_driver extends ita_test_acl;
   // Counters through the driver
   // ------------------------------------------------------------------------------------------
 
+  virtual task read_counter(int unsigned r, output longint unsigned frames,
+                            output longint unsigned bytes, output ita_pkg::ita_tbl_status_e st);
+    drv(ita_sw_port::SW_ACL_COUNTER_READ, r, .what($sformatf("ita_acl_counter_read %0d", r)));
+    frames = {32'(ita_sw_out(1)), 32'(ita_sw_out(0))};
+    bytes  = {32'(ita_sw_out(3)), 32'(ita_sw_out(2))};
+    st     = ita_pkg::ita_tbl_status_e'(ita_sw_out(4));
+  endtask
+
+  // The hit counters through the driver (read_counter), then a read past the rules.
   task automatic drv_counters(bit ipv6);
     longint unsigned exp_f[int unsigned];
     longint unsigned exp_b[int unsigned];
     int unsigned     nr;
+    int              rc;
     nr = expected_hits(ipv6, exp_f, exp_b);
     n_last_hits += exp_f.exists(nr - 1) ? exp_f[nr-1] : 0;
     ita_log::info($sformatf(
@@ -312,42 +318,13 @@ class ita_test_acl_driver extends ita_test_acl;
                   ));
     if (!exp_f.exists(0) || !exp_f.exists(nr - 1))
       ita_log::error("check did not run: the first or the last rule was not hit");
-    for (int unsigned r = 0; r < nr; r++) begin
-      longint unsigned ef;
-      longint unsigned eb;
-      longint unsigned f;
-      longint unsigned b;
-      if (!is_written.exists(r) && !exp_f.exists(r) && $urandom_range(7) != 0) continue;
-      ef = exp_f.exists(r) ? exp_f[r] : 0;
-      eb = exp_b.exists(r) ? exp_b[r] : 0;
-      drv(ita_sw_port::SW_ACL_COUNTER_READ, r, .what($sformatf("ita_acl_counter_read %0d", r)));
-      f = {32'(ita_sw_out(1)), 32'(ita_sw_out(0))};
-      b = {32'(ita_sw_out(3)), 32'(ita_sw_out(2))};
-      n_drv_counters++;
-      if (ita_sw_out(4) != ita_pkg::TBL_OK || f != ef || b != eb) begin
-        n_drv_cnt_mismatch++;
-        ita_log::error($sformatf(
-                       "ita_acl_counter_read %0d: status %0d, %0d frames %0d bytes, model %0d %0d",
-                       r,
-                       ita_sw_out(
-                           4
-                       ),
-                       f,
-                       b,
-                       ef,
-                       eb
-                       ));
-      end
-    end
+    check_hit_counters(ipv6);
     // Past the rules: TBL_ERR_RANGE (the driver's ITA_ERR_TBL_RANGE).
-    begin
-      int rc;
-      ita_sw_port::call(env, ita_sw_port::SW_ACL_COUNTER_READ, env.cfg.acl_rules, 0, 0, 0, 0, rc);
-      if (ita_sw_out(4) != ita_pkg::TBL_ERR_RANGE || rc != -11) begin
-        ita_log::error(
-            $sformatf(
-            "ita_acl_counter_read %0d: rc %0d status %0d", env.cfg.acl_rules, rc, ita_sw_out(4)));
-      end
+    ita_sw_port::call(env, ita_sw_port::SW_ACL_COUNTER_READ, env.cfg.acl_rules, 0, 0, 0, 0, rc);
+    if (ita_sw_out(4) != ita_pkg::TBL_ERR_RANGE || rc != -11) begin
+      ita_log::error(
+          $sformatf(
+          "ita_acl_counter_read %0d: rc %0d status %0d", env.cfg.acl_rules, rc, ita_sw_out(4)));
     end
   endtask
 
@@ -401,14 +378,14 @@ class ita_test_acl_driver extends ita_test_acl;
     begin
       longint unsigned miss;
       bit              ran;
-      miss = env.n_acl_mismatch + n_drv_cnt_mismatch + n_drv_errors;
-      ran  = n_drv_counters > 0 && n_rules_checked > 0 && env.n_acl_checked > 0 && n_last_hits > 0;
+      miss = env.n_acl_mismatch + n_cnt_mismatch + n_drv_errors;
+      ran  = n_cnt_checked > 0 && n_rules_checked > 0 && env.n_acl_checked > 0 && n_last_hits > 0;
       if (env.n_acl_checked == 0) ita_log::error("check did not run: no ACL result compared");
       ita_log::info($sformatf(
                     "acl_driver: %0d driver calls, %0d rules read back, %0d counters read",
                     n_drv_calls,
                     n_rules_checked,
-                    n_drv_counters
+                    n_cnt_checked
                     ));
       figure("acl_driver_mismatches", $sformatf("%0d", miss), "mismatches", "0", miss == 0 && ran);
     end
