@@ -164,8 +164,8 @@ Features not built yet
 * 802.1Q: a priority-tagged frame (VID 0) is classified into VLAN 0, not the port's default.
 * Ternary ACL: 16 action profiles for all rules; in Edge-switch a rule update takes lookup-free
   cycles only (768 per rule, ``TBL_ERR_BUSY`` meanwhile; Lab-min's direct compare updates in 2
-  or 3 cycles); hit counters cannot be cleared; ``ita_acl_tb`` checks neither the hit counters
-  nor the result's mirror fields.
+  or 3 cycles); hit counters cannot be cleared; the range checkers have no driver call (plain register
+  writes).
 * The queue manager's info memory holds 71-bit entries (the DSCP rewrite): 144
   ``fakeregfile_128x64`` in Edge-switch instead of 128; its 128:1 read select is not registered.
 * Which copies admission refuses is not predicted by the top-level model (accounted as
@@ -176,7 +176,8 @@ Features not built yet
   exporter on PyPI); the snapshot window's base and size are written in ``sw/ita_driver.h``.
 * ``ita_lpm_update`` has about 650 lines of logic (226 of them port connections), past the
   coding standard's 600; the next cut is the memory-operation next state.
-* Repeats not folded: the table-request capture of ``ita_res_table2`` and ``ita_rep_tables``,
+* Repeats not folded: the case-file writer of ``gen_acl_cases.py`` beside ``gen_vlan_cases.py``,
+  the table-request capture of ``ita_res_table2`` and ``ita_rep_tables``,
   the release job counter beside ``ita_credit_counter``, the descriptor and cell admission
   counters, the ACL's match and update key handling, two AXI4-Lite masters in dv/, the routed
   set-up of ``ita_test_edit`` and ``ita_test_routing``, and (``duplicates --change`` over this
@@ -201,7 +202,9 @@ Verification gaps
   expect the model's frames. The ACL and DSCP model and tests
   were written by the stage's designer.
 * ``ita_ctrl_tb`` does not cover the fast table path, the snapshot window or accesses in flight
-  (top-level tests do); the ACL driver calls run in no test; ``ita_lb_select_tb`` checks only
+  (top-level tests do); ``acl_driver`` runs the driver's ACL calls in one seed, with no rule write under traffic and
+  the range checkers at reset; ``ita_acl_tb`` drives the hit commits itself (the resolver's
+  commit is checked at the top level); ``ita_lb_select_tb`` checks only
   the build with the member-disable multiplexer (ECMP's build without it runs in ``ecmp``);
   ``tbl_owner_stall`` does not silence the prefix-match engine (``ita_lpm_tb`` checks its
   abort) nor reach an exact-match insert aborted in its search; the ``decisions.jsonl``

@@ -245,11 +245,11 @@ packet against the reference model.
   description (registers, the entry layout of every table and the codes of the enumerations
   software reads, checked against the RTL package by the generator) and a small C driver (MAC
   table, routes and next hops with their edit fields, the editor's port settings and MPLS TTL
-  model, VLAN table, ACL rules, learning and aging, scheduler, counters through the fast path,
+  model, VLAN table, ACL rules, profiles, control and hit counters, learning and aging, scheduler, counters through the fast path,
   interrupts; table status returned by name); the top-level tests `sw_driver`, `routing`,
-  `sim_scenario`, `sched_top`, `sched_corner`, `mcast_driver`, `queue_tables`, `obs_counters`
-  and `edit` run its MAC, route, port, editor, counter, interrupt, scheduler, multicast, queue
-  and observability calls against the simulated block through DPI-C (its learning calls are
+  `sim_scenario`, `sched_top`, `sched_corner`, `mcast_driver`, `queue_tables`, `obs_counters`,
+  `edit` and `acl_driver` run its MAC, route, port, editor, counter, interrupt, scheduler,
+  multicast, queue, observability and ACL calls against the simulated block through DPI-C (its learning calls are
   not yet run by a test).
 - **Technology**: every RAM behind a wrapper that maps it onto the ASAP7 macros, clock gates and
   synchronizers behind common cells (the RAM wrappers' assertions off in their callers' reset,
