@@ -29,6 +29,7 @@ class ita_ctrl_axil_drv;
   longint unsigned last_b_valid_time = 0;  // $time at which BVALID was first seen
   longint unsigned last_b_cycles = 0;  // control cycles from the later of AW/W to BVALID
   longint unsigned last_r_cycles = 0;  // control cycles from AR to RVALID
+  longint unsigned last_r_valid_time = 0;  // $time at which RVALID was first seen
 
   task automatic send_aw(input logic [15:0] addr, output longint unsigned hs_cyc);
     longint unsigned since;
@@ -140,8 +141,9 @@ class ita_ctrl_axil_drv;
     forever begin
       #1;
       if (vif.rvalid && !seen) begin
-        seen          = 1'b1;
-        last_r_cycles = vif.cyc - ar_cyc;
+        seen              = 1'b1;
+        last_r_cycles     = vif.cyc - ar_cyc;
+        last_r_valid_time = $time;
       end
       if (vif.rvalid && vif.rready) break;
       if (!seen) watch(ar_cyc, $sformatf("read %04h: RVALID", addr));

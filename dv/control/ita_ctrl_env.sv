@@ -8,16 +8,17 @@
 class ita_ctrl_env;
   virtual ita_ctrl_if vif;
   virtual ita_axil_if axil;
-  ita_cfg_t           cfg;
-  int unsigned        np;
-  int unsigned        na;
-  int unsigned        num_cells;
-  int unsigned        mac_places;
-  ita_ctrl_axil_drv   drv;
-  ita_ctrl_reg_model  m;
-  ita_ctrl_tbl_resp   rsp;
-  int unsigned        n_b_held    = 0;  // write/read pairs with BREADY held until the read data
-  int unsigned        n_r_held    = 0;  // and with RREADY held until the write response
+  ita_cfg_t cfg;
+  int unsigned np;
+  int unsigned na;
+  int unsigned num_cells;
+  int unsigned mac_places;
+  ita_ctrl_axil_drv drv;
+  ita_ctrl_reg_model m;
+  ita_ctrl_tbl_resp rsp;
+  ita_ctrl_fast_model fast;  // the fast-path model, shared by the phases that use it
+  int unsigned n_b_held = 0;  // write/read pairs with BREADY held until the read data
+  int unsigned n_r_held = 0;  // and with RREADY held until the write response
 
   function new(virtual ita_ctrl_if vif, virtual ita_axil_if axil, ita_cfg_t cfg);
     this.vif   = vif;
@@ -29,7 +30,8 @@ class ita_ctrl_env;
     mac_places = cfg.mac_entries + cfg.mac_cam_entries;
     drv        = new(axil);
     m          = new(vif, cfg);
-    rsp        = new(vif, mac_places);
+    rsp        = new(vif, mac_places, np, cfg.queues_per_port);
+    fast       = new(rsp, m);
   endfunction
 
   // Every bench-driven signal gets a value before the resets are released; then the seed

@@ -51,7 +51,9 @@ module ita_ctrl_tb #(
   end
 
   ita_ctrl #(
-      .CFG(CFG)
+      .CFG          (CFG),
+      .TBL_OWNED    (BENCH_OWNED),
+      .TBL_ABORTABLE(BENCH_ABORTABLE)
   ) dut (
       .i_ctrl_clk    (ctrl_clk),
       .i_ctrl_rst_n  (cif.ctrl_rst_n),

@@ -28,6 +28,19 @@ package ita_ctrl_tb_pkg;
   localparam longint unsigned TEST_CYCLES = 500_000;
   localparam int unsigned MODEL_MAC_CAP = 6;  // places the responder's INSERT may use
   localparam ita_table_e SILENT_TABLE = TBL_NEXTHOP;
+  // The bench's TBL_OWNED: every defined table but two, whose owners are absent (the capture
+  // unit's tracer and the link-aggregation buckets), and its TBL_ABORTABLE: the VLAN and prefix
+  // tables (control unit chapter, "Indirect table access", "Request tracking per owner").
+  localparam logic [31:0] BENCH_OWNED = 32'h07FF_FFFF & ~(32'h1 << TBL_TRACE)
+      & ~(32'h1 << TBL_LAG_BUCKET);
+  localparam logic [31:0] BENCH_ABORTABLE = (32'h1 << TBL_VLAN) | (32'h1 << TBL_ROUTE_V4)
+      | (32'h1 << TBL_ROUTE_V6);
+  // Latency bounds of the control unit chapter ("Latency"): a plain register access about 12 to
+  // 14 control cycles from ARVALID, taken here as at most PLAIN_READ_CYCLES from the address
+  // handshake; a row read about 15 core cycles more besides its owner's latency, taken as at
+  // most ROW_EXTRA_CORE.
+  localparam int unsigned PLAIN_READ_CYCLES = 16;
+  localparam int unsigned ROW_EXTRA_CORE = 19;
   localparam logic [31:0] ID_VALUE = 32'h4954_4153;
   localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
   localparam int unsigned IRQ_TIMEOUT = 0;
@@ -43,9 +56,12 @@ package ita_ctrl_tb_pkg;
 
   `include "ita_reg_table.svh"
   `include "ita_ctrl_axil_drv.sv"
+  `include "ita_ctrl_axil_pipe.sv"
   `include "ita_ctrl_reg_model.sv"
   `include "ita_ctrl_tbl_resp.sv"
+  typedef class ita_ctrl_fast_model;
   `include "ita_ctrl_env.sv"
+  `include "ita_ctrl_fast_model.sv"
   `include "ita_ctrl_phase.sv"
   `include "ita_ctrl_phase_reset_values.sv"
   `include "ita_ctrl_phase_access_types.sv"
@@ -62,5 +78,9 @@ package ita_ctrl_tb_pkg;
   `include "ita_ctrl_phase_clock_stop.sv"
   `include "ita_ctrl_phase_go_while_busy.sv"
   `include "ita_ctrl_phase_core_reset.sv"
+  `include "ita_ctrl_phase_fast.sv"
+  `include "ita_ctrl_phase_window.sv"
+  `include "ita_ctrl_phase_inflight.sv"
+  `include "ita_ctrl_phase_fast_miss.sv"
   `include "ita_ctrl_test.sv"
 endpackage

@@ -1,13 +1,15 @@
 // ita_ctrl_test: the sequence of phases of the control testbench, each on the state the one
 // before left: reset values, access types, unmapped addresses, FREE_CELLS, table access, busy
 // status, late response, write and read in flight, interrupts, status inputs, snapshot,
-// counter freeze, core clock stopped, go while busy, core reset; before each phase the status inputs of the other
-// units' blocks take new random values (checked wherever a phase reads them). At the end it
-// requires that both held-ready modes, a snapshot and a table response were reached, and
-// prints the verdict.
+// counter freeze, core clock stopped, go while busy, core reset; with +ctrl_phases=new instead
+// fast table reads, snapshot window, accesses in flight. Before each phase the status inputs
+// of the other units' blocks take new random values (checked wherever a phase reads them). At
+// the end it requires that a snapshot and a table response were reached (and both held-ready
+// modes, in the first list), and prints the verdict.
 class ita_ctrl_test;
   ita_ctrl_env   env;
-  ita_ctrl_phase phases[$];
+  ita_ctrl_phase phases    [$];
+  bit            new_phases     = 1'b0;
 
   function new(ita_ctrl_env env);
     ita_ctrl_phase_reset_values  p_reset_values;
@@ -25,6 +27,11 @@ class ita_ctrl_test;
     ita_ctrl_phase_clock_stop    p_clock_stop;
     ita_ctrl_phase_go_while_busy p_go_while_busy;
     ita_ctrl_phase_core_reset    p_core_reset;
+    ita_ctrl_phase_fast          p_fast;
+    ita_ctrl_phase_window        p_window;
+    ita_ctrl_phase_inflight      p_inflight;
+    ita_ctrl_phase_fast_miss     p_fast_miss;
+    string                       sel;
     this.env        = env;
     p_reset_values  = new(env);
     p_access_types  = new(env);
@@ -41,6 +48,25 @@ class ita_ctrl_test;
     p_clock_stop    = new(env);
     p_go_while_busy = new(env);
     p_core_reset    = new(env);
+    p_fast          = new(env);
+    p_window        = new(env);
+    p_inflight      = new(env);
+    p_fast_miss     = new(env);
+    // +ctrl_phases=new: the fast table reads, the snapshot window and the accesses in flight
+    // only (a line of their own in the test list); else the other phases.
+    if ($value$plusargs("ctrl_phases=%s", sel) && sel == "new") begin
+      new_phases = 1'b1;
+      phases.push_back(p_fast);
+      phases.push_back(p_window);
+      phases.push_back(p_inflight);
+      return;
+    end
+    // +ctrl_phases=miss: the fast reads that end TBL_ERR_MISS or TBL_ERR_FULL.
+    if ($value$plusargs("ctrl_phases=%s", sel) && sel == "miss") begin
+      new_phases = 1'b1;
+      phases.push_back(p_fast_miss);
+      return;
+    end
     phases.push_back(p_reset_values);
     phases.push_back(p_access_types);
     phases.push_back(p_unmapped);
@@ -70,8 +96,11 @@ class ita_ctrl_test;
     $display("pairs with BREADY held until the read data %0d, RREADY held until B %0d",
              env.n_b_held, env.n_r_held);
     $display("control cycles %0d (cycle watchdog at %0d)", env.axil.cyc, TEST_CYCLES);
-    if (env.n_b_held == 0 || env.n_r_held == 0) ita_ub::fail("a held-ready mode was not reached");
-    if (env.vif.n_snap_go == 0 || env.rsp.n_rsp == 0)
+    $display("table aborts %0d (answered %0d), decoy responses %0d", env.rsp.n_abort,
+             env.rsp.n_abort_rsp, env.rsp.n_decoy);
+    if (!new_phases && (env.n_b_held == 0 || env.n_r_held == 0))
+      ita_ub::fail("a held-ready mode was not reached");
+    if ((env.vif.n_snap_go == 0 && phases.size() > 1) || env.rsp.n_rsp == 0)
       ita_ub::fail("no snapshot or no table response in the run");
     ita_ub::verdict();
   endtask
