@@ -1,8 +1,9 @@
 // ita_ctrl_axil_pipe: pipelined AXI4-Lite master of the control testbench. A run posts a list
 // of writes and a list of reads back to back, each channel in its own thread (AW, W, B, AR, R),
 // with up to max_w writes and max_r reads outstanding (more than the slave holds, so that its
-// readies limit them), VALID offered with k_valid_pct per cycle and BREADY / RREADY with
-// k_bready_pct / k_rready_pct; each response is recorded with the access it answers in order
+// readies limit them), VALID offered with k_valid_pct per cycle (the first burst of each
+// direction at once, writes from w_delay cycles on) and BREADY / RREADY with k_bready_pct /
+// k_rready_pct; each response is recorded with the access it answers in order
 // (AXI4-Lite: write responses in the order of the writes, read data in the order of the reads).
 // stop ends every thread at the next falling edge with every VALID low (the caller asserts the
 // control reset in the same cycle). Signals are driven just after a falling edge of the control
@@ -29,7 +30,13 @@ class ita_ctrl_axil_pipe;
   int unsigned        k_bready_pct     = 100;
   int unsigned        k_rready_pct     = 100;
   bit                 stop             = 1'b0;
-  int unsigned        n_aw,                      n_w, n_b, n_ar, n_r;
+  int unsigned        burst            = 0;  // the first addresses of each direction at once
+  int unsigned        w_delay          = 0;  // control cycles before the first write
+  int unsigned        n_aw;
+  int unsigned        n_w;
+  int unsigned        n_b;
+  int unsigned        n_ar;
+  int unsigned        n_r;
   int unsigned        max_out_w        = 0;
   int unsigned        max_out_r        = 0;
   longint unsigned    start_cyc;
@@ -42,12 +49,14 @@ class ita_ctrl_axil_pipe;
   function automatic void clear();
     wr.delete();
     rd.delete();
-    stop = 1'b0;
-    n_aw = 0;
-    n_w  = 0;
-    n_b  = 0;
-    n_ar = 0;
-    n_r  = 0;
+    stop    = 1'b0;
+    burst   = 0;
+    w_delay = 0;
+    n_aw    = 0;
+    n_w     = 0;
+    n_b     = 0;
+    n_ar    = 0;
+    n_r     = 0;
   endfunction
 
   function automatic void add_write(logic [15:0] a, logic [31:0] d, logic [3:0] s);
@@ -70,14 +79,17 @@ class ita_ctrl_axil_pipe;
 
   // AW (w) or AR: the addresses of the list in order, each held until its ready.
   task automatic addr_thread(input bit w);
-    int unsigned n;
+    if (w) repeat (w_delay) @(negedge vif.clk);
     while ((w ? n_aw < wr.size() : n_ar < rd.size()) && !stop) begin
       @(negedge vif.clk);
       if (w) vif.awvalid = 1'b0;
       else vif.arvalid = 1'b0;
       watch(w ? "writes" : "reads");
       if (stop) break;
-      if ((w ? n_aw - n_b >= max_w : n_ar - n_r >= max_r) || $urandom_range(99) >= k_valid_pct)
+      if ((w ? n_aw - n_b >= max_w : n_ar - n_r >= max_r) ||
+          ((w ? n_aw : n_ar) >= burst && $urandom_range(
+              99
+          ) >= k_valid_pct))
         continue;
       if (w) begin
         vif.awaddr  = wr[n_aw].addr;
@@ -111,11 +123,12 @@ class ita_ctrl_axil_pipe;
   endtask
 
   task automatic w_thread();
+    repeat (w_delay) @(negedge vif.clk);
     while (n_w < wr.size() && !stop) begin
       @(negedge vif.clk);
       vif.wvalid = 1'b0;
       if (stop) break;
-      if (n_w - n_b >= max_w || $urandom_range(99) >= k_valid_pct) continue;
+      if (n_w - n_b >= max_w || (n_w >= burst && $urandom_range(99) >= k_valid_pct)) continue;
       vif.wdata  = wr[n_w].data;
       vif.wstrb  = wr[n_w].strb;
       vif.wvalid = 1'b1;

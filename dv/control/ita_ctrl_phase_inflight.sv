@@ -268,11 +268,14 @@ class ita_ctrl_phase_inflight extends ita_ctrl_phase;
     rsp.k_lat_min = 150;
     rsp.k_lat_max = 500;
     if (with_cmd) rsp.lat_once[ita_ctrl_tbl_resp::spec_owner(TBL_MAC)] = 700 + $urandom_range(500);
+    // A control reset with nothing in flight: the accesses below take the sequence tags from
+    // zero, the ones the accesses after the cut take again.
+    ctrl_reset(2 + $urandom_range(5));
     base = rsp.ent.size();
     pipe.clear();
     pipe.k_valid_pct  = 100;
     pipe.k_bready_pct = 50;
-    pipe.k_rready_pct = 50;
+    pipe.k_rready_pct = 10 + $urandom_range(40);
     for (int i = 0; i < 10; i++)
       pipe.add_read(($urandom_range(1) == 0) ? A_FAST_RDATA0 : mix_read());
     if (with_cmd) pipe.add_write(A_TBL_CMD, env.cmd_word(TBL_MAC, TBL_OP_READ, 1'b1), 4'hF);
@@ -304,16 +307,22 @@ class ita_ctrl_phase_inflight extends ita_ctrl_phase;
     vif.ctrl_rst_n = 1'b1;
     t_rel          = $time;
     // The pre-reset accesses' state: the TBL_CMD access, if it was issued, runs to its end;
-    // FAST_INDEX does not move (step 0); FAST_RDATA0 first reloads the row buffer.
+    // FAST_INDEX does not move (step 0); FAST_RDATA0 first reloads the row buffer. After the
+    // reset: reads at once (tags from zero again, while answers of the accesses before it may
+    // still come), the first a row read that waits for the engine, then the writes behind it,
+    // the first (unmapped: SLVERR) while the TBL_CMD access before the reset ends.
     rsp.k_lat_min  = 0;
     rsp.k_lat_max  = 60;
     pipe.clear();
     pipe.k_valid_pct  = 4;
     pipe.k_bready_pct = 100;
     pipe.k_rready_pct = 100;
+    pipe.burst        = 6;
+    pipe.w_delay      = 30;
     // The first read reloads the row buffer, whose content before the reset is not known.
     pipe.add_read(A_FAST_RDATA0);
     for (int i = 0; i < 14; i++) pipe.add_read(mix_read());
+    pipe.add_write(unmapped(), $urandom, 4'hF);
     pipe.add_write(A_SCRATCH, $urandom, 4'hF);
     for (int i = 0; i < 8; i++) begin
       case ($urandom_range(
@@ -365,6 +374,14 @@ class ita_ctrl_phase_inflight extends ita_ctrl_phase;
     $display("%s: cut with %0d reads and %0d writes outstanding, TBL_CMD access %s", what, cut_r,
              cut_w, (mac_i >= 0) ? "sent" : "not sent");
     if (with_cmd && mac_i < 0) ita_ub::fail($sformatf("%s: check did not run (no TBL_CMD)", what));
+  endtask
+
+  task automatic ctrl_reset(input int unsigned cycles);
+    @(negedge vif.ctrl_clk);
+    vif.ctrl_rst_n = 1'b0;
+    repeat (cycles) @(negedge vif.ctrl_clk);
+    vif.ctrl_rst_n = 1'b1;
+    repeat (10) @(negedge vif.ctrl_clk);
   endtask
 
   task automatic run();

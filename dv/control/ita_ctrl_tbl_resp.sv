@@ -5,7 +5,7 @@
 // first since the core reset, TBL_ERR_BUSY during the copy, TBL_ERR_RANGE off the register
 // reference's counter layout); every other table with data derived from the request (row_data:
 // table, index, tag, op), so that a late, stale or misrouted answer taken shows; index bits
-// 23:20 of 0xF / 0xE / 0xD answer RANGE / MISS / FULL (data only with miss_data). While
+// 23:20 of 0xF / 0xE / 0xD answer RANGE (with data) / MISS / FULL (data with miss_data). While
 // silent_on, SILENT_TABLE answers only on silent_release. Plans of an owner's next request:
 // lat_once, hold_once (no answer until its abort: the abort answered once, one or two cycles
 // later; at once when idle; not when the answer leaves in its cycle). decoys: with a request, a
@@ -239,10 +239,7 @@ class ita_ctrl_tbl_resp;
     r = echo(q);
     r.rdata = row_data(q);
     case (q.index[23:20])
-      4'hF: begin
-        r.status = TBL_ERR_RANGE;
-        r.rdata  = '0;
-      end
+      4'hF:    r.status = TBL_ERR_RANGE;  // with data, which the control unit must not pass
       4'hE:    r.status = TBL_ERR_MISS;
       4'hD:    r.status = TBL_ERR_FULL;
       default: r.status = TBL_OK;
