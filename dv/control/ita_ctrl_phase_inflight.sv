@@ -384,6 +384,70 @@ class ita_ctrl_phase_inflight extends ita_ctrl_phase;
     repeat (10) @(negedge vif.ctrl_clk);
   endtask
 
+  // Control resets at the end of a row read, d core cycles before its owner's answer (which
+  // the bench times), then a read of ID at once: it takes ID, not the row read's word (both
+  // have tag zero after the quiet reset before).
+  task automatic reset_at_answer(input int unsigned d, input string what);
+    logic        [ 4:0] t3;
+    int unsigned        base;
+    int unsigned        lat;
+    logic        [31:0] d0;
+    logic        [ 1:0] r0;
+    logic        [31:0] ed;
+    logic        [ 1:0] er;
+    bit                 made_row;
+    t3 = generic_tbls[$urandom_range(generic_tbls.size()-1)];
+    seq_write(A_FAST_CTRL, {6'd0, 2'd3, 8'd0, 11'd0, t3}, what);
+    seq_write(A_FAST_INDEX, {12'd0, 20'($urandom)}, what);
+    ctrl_reset(2);
+    lat                                                           = 40 + $urandom_range(20);
+    rsp.lat_once[ita_ctrl_tbl_resp::spec_owner(ita_table_e'(t3))] = lat;
+    base                                                          = rsp.ent.size();
+    pipe.clear();
+    pipe.add_read(A_FAST_RDATA0);
+    fork
+      pipe.run();
+      begin
+        while (rsp.ent.size() == base) @(negedge vif.core_clk);
+        repeat (lat - d) @(negedge vif.core_clk);
+        @(negedge vif.ctrl_clk);
+        vif.ctrl_rst_n = 1'b0;
+        pipe.stop      = 1'b1;
+      end
+    join
+    repeat (3) @(negedge vif.ctrl_clk);
+    vif.ctrl_rst_n = 1'b1;
+    pipe.clear();
+    pipe.burst = 2;
+    pipe.add_read(A_ID);
+    pipe.add_read(A_VERSION);
+    pipe.run();
+    if (pipe.rd[0].data !== ID_VALUE || pipe.rd[0].resp !== OKAY ||
+        pipe.rd[1].data !== VERSION_VALUE || pipe.rd[1].resp !== OKAY)
+      ita_ub::fail($sformatf(
+                   "%s: ID, VERSION read %08h %08h (responses %0d %0d) after the reset",
+                   what,
+                   pipe.rd[0].data,
+                   pipe.rd[1].data,
+                   pipe.rd[0].resp,
+                   pipe.rd[1].resp
+                   ));
+    // The row read before the reset may have loaded the row buffer and FAST_STATUS: a row
+    // read now sets both again.
+    while (rsp.rsp_pending) @(negedge vif.core_clk);
+    repeat (20) @(negedge vif.ctrl_clk);
+    if (env.axil.bvalid || env.axil.rvalid)
+      ita_ub::fail($sformatf("%s: a response left over", what));
+    f.ptr = rsp.ent.size();
+    env.rd(A_FAST_RDATA0, d0, r0);
+    f.read(A_FAST_RDATA0, what, ed, er, made_row);
+    if (d0 !== ed || r0 !== er)
+      ita_ub::fail(
+          $sformatf(
+          "%s: FAST_RDATA0 = %08h response %0d, expected %08h response %0d", what, d0, r0, ed, er));
+    f.check_all_matched(what);
+  endtask
+
   task automatic run();
     logic [4:0] abortable[$];
     // Not the window's owner, whose reads are to pass the late one, nor the TBL_CMD table's.
@@ -422,6 +486,8 @@ class ita_ctrl_phase_inflight extends ita_ctrl_phase;
                 "in flight, TBL_CMD timeout");
     end
     for (int k = 0; k < 4; k++) reset_round(k % 2 == 0, $sformatf("control reset %0d", k));
+    for (int d = 0; d < 24; d++)
+      reset_at_answer(d % 12, $sformatf("control reset at an answer %0d", d));
     $display("accesses in flight: %0d reads, %0d writes, %0d row reads, %0d answers out of order",
              n_reads, n_writes, f.n_rows, n_ooo);
     env.check_all("after accesses in flight");
