@@ -239,6 +239,14 @@ class ita_ctrl_phase_inflight extends ita_ctrl_phase;
     n_ooo += count_ooo(base);
     if (pipe.max_out_r < 4)
       ita_ub::fail($sformatf("%s: at most %0d reads outstanding", what, pipe.max_out_r));
+    // The slave holds AXIL_OUTSTANDING (8) accesses per direction and its address FIFO two.
+    if (pipe.max_out_r > 10 || pipe.max_out_w > 10)
+      ita_ub::fail($sformatf(
+                   "%s: %0d reads / %0d writes accepted without a response",
+                   what,
+                   pipe.max_out_r,
+                   pipe.max_out_w
+                   ));
     env.rd_check(A_IRQ_RAW, what);
     env.wr_model(A_IRQ_STATUS, 32'h1, 4'hF, what);
     $display(
