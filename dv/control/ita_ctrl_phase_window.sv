@@ -90,6 +90,7 @@ class ita_ctrl_phase_window extends ita_ctrl_phase;
     int unsigned        n_busy;
     bit                 seen_busy;
     logic        [63:0] c;
+    logic        [31:0] ctl;
     f             = env.fast;
     rsp.silent_on = 1'b0;
     rsp.k_lat_min = 0;
@@ -121,9 +122,10 @@ class ita_ctrl_phase_window extends ita_ctrl_phase;
     for (int w = 1; w < 4; w++) win_read(A_FAST_RDATA0 + 16'(4 * w), "FAST_RDATA after window");
     win_read(A_FAST_INDEX, "FAST_INDEX after window");
     win_read(A_FAST_STATUS, "FAST_STATUS after window");
-    // A FAST_RDATA0 row of TBL_SNAPSHOT serves the window.
-    env.wr(A_FAST_CTRL, {6'd0, 2'd3, 8'd2, 11'd0, 5'(TBL_SNAPSHOT)}, 4'hF, f.write(
-           A_FAST_CTRL, {6'd0, 2'd3, 8'd2, 11'd0, 5'(TBL_SNAPSHOT)}, 4'hF), "window");
+    // A FAST_RDATA0 row of TBL_SNAPSHOT serves the window. Last word 0: FAST_RDATA0 advances
+    // FAST_INDEX, the window's row reads (below) do not.
+    ctl = {6'd0, 2'd0, 8'd2, 11'd0, 5'(TBL_SNAPSHOT)};
+    env.wr(A_FAST_CTRL, ctl, 4'hF, f.write(A_FAST_CTRL, ctl, 4'hF), "window");
     env.wr(A_FAST_INDEX, 24'(rows[2]), 4'hF, f.write(A_FAST_INDEX, 24'(rows[2]), 4'hF), "window");
     win_read(A_FAST_RDATA0, "FAST_RDATA0 of TBL_SNAPSHOT", 1);
     win_read(win(rows[2], 3), "window after FAST_RDATA0 of TBL_SNAPSHOT", 0);
@@ -149,6 +151,7 @@ class ita_ctrl_phase_window extends ita_ctrl_phase;
       win_read(win(r0, 2), "window atomicity new snapshot", 1);
       win_read(win(r0, 3), "window atomicity new snapshot", 0);
       win_read(win(r0, $urandom_range(1)), "window atomicity new snapshot", 0);
+      win_read(A_FAST_INDEX, "FAST_INDEX after window row reads");
       env.wr_model(A_IRQ_STATUS, 32'h10, 4'hF, "window: clear snap_done");
     end
     // The go write in flight among back-to-back reads of one row's words.
