@@ -3327,7 +3327,10 @@ Unit testbenches (``dv/ingress``, ``dv/parser``, ``dv/lookup``, ``dv/buffer``, `
 ``dv/observe``) and the common-cell testbenches are listed in ``dv/tests.list`` and described with their units. The
 control unit's testbench (``ita_ctrl_tb``) covers what the top-level AXI4-Lite agent does not:
 a write and a read in flight at once in every issue order, response back-pressure, a stopped
-core clock, a core reset during an access, and ``FREEZE.frozen`` (phase ``counter freeze``:
+core clock, a core reset during an access, the fast path, the snapshot window, accesses posted
+back to back with owners answering late and out of order, and control resets in the middle of
+them ("Control unit testbench: fast path, snapshot window, accesses in flight"), and
+``FREEZE.frozen`` (phase ``counter freeze``:
 software freeze and release, the capture trigger's freeze input driven by the bench, a release
 and a set together, strobes, random writes and pulses, predicted by the register model; two
 faults of ``ita_obs_regs`` applied to a copy, the freeze input ignored and a release winning
@@ -3965,9 +3968,13 @@ Verification gaps
   by a test.
 * ``parser_corpus_check`` fails where its Python has no scapy (a check that cannot run fails);
   ``.ci/run`` installs scapy 2.8.0, the version the committed corpus was generated with.
-* ``ita_ctrl_tb``: the table responder serves ``TBL_MAC`` and ``TBL_COUNTER`` and leaves one
-  table silent; values the register reference leaves open (``TBL_STATUS`` while busy, read
-  data after an error) are not checked; no control-clock reset during an access.
+* ``ita_ctrl_tb``: the phases of the first line drive ``TBL_MAC``, ``TBL_COUNTER`` and one
+  silent table; those of ``ita_ctrl_tb.inflight`` read every table code through the fast path
+  and the window, with the owners' stand-ins ("Control unit testbench: fast path, snapshot
+  window, accesses in flight"). Values the register reference leaves open (``TBL_STATUS`` while
+  busy, read data after an error) are not checked. The latency bound of a row read is the
+  chapter's "about" figures with a margin (16 control cycles for a register access, 19 core
+  cycles for a row read besides the owner's latency), not a requirement's figure.
   The capture trigger's freeze input is driven only in the ``counter freeze`` phase (one to
   three core cycles at a time, or held across a whole ``FREEZE`` release write), never during a
   table access, a stopped core clock or a core reset. The learn and age status inputs keep the
@@ -5168,3 +5175,151 @@ passing: Edge-switch ``egress_port_reset_tail``, ``mcast_desc_exhaustion``, ``mu
 ``ita_mcast_cfg``), ``core_reset_egress`` and ``port_reset_midframe``; Lab-min
 ``mcast_desc_exhaustion``, ``multicast`` (seeds 1, 2 and 3), ``core_reset_egress`` and
 ``port_reset_midframe``. Not run: the rest of the suite, ``make coverage`` and ``make mutants``.
+
+Control unit testbench: fast path, snapshot window, accesses in flight
+-----------------------------------------------------------------------
+
+``ita_ctrl_tb.inflight`` (``dv/tests.list``, both configurations, seeds 1 and 2,
+``+ctrl_phases=new``) and ``ita_ctrl_tb.fast_miss`` (both configurations, seed 1,
+``+ctrl_phases=miss``), written from the control unit chapter ("AXI4-Lite slave", "Crossing
+into the core clock", "Timeouts and resets", "Fast table reads and the snapshot window",
+"Request tracking per owner", "Latency"), the register reference ("Table access, fast path",
+"Snapshot window", "Table data layouts") and the statistics chapter ("Table reads"), not from
+the RTL. The bench stands in for the owners: one stand-in per owner of the chapter's table (the
+bench's own table), on its own response input, answering with data derived from the request
+(table, index, tag, operation); the counter engine's stand-in follows ``o_snap_go`` and the
+bench's ``i_snap_done`` (zero before the first snapshot since the core reset, ``TBL_ERR_BUSY``
+during the copy, data of the row and the snapshot's number after it). The stand-ins fail on a
+request pulse longer than a cycle, a request to an owner whose request or abort is unanswered,
+a request while another access's request is younger than the table timeout, a tag that is not
+one more than the last, a request for a table without an owner on the bus (the bench's
+``TBL_OWNED`` leaves out ``TBL_TRACE`` and ``TBL_LAG_BUCKET``), and an abort of a table not in
+the bench's ``TBL_ABORTABLE`` (``TBL_VLAN``, ``TBL_ROUTE_V4``, ``TBL_ROUTE_V6``) or one that does
+not name the outstanding request. Each read is checked in order against the bench's model of
+``FAST_CTRL``, ``FAST_INDEX``, ``FAST_STATUS`` and the row buffer, which takes each row read's
+request from the stand-ins' log (table, ``READ``, index) and its answer.
+
+* ``fast table reads``: the fast registers' reset values, fields and strobes, ignored writes,
+  the holes of 0x1200 - 0x12FF; every table code 0 to 31 in a random order with a random step
+  and last word: ``FAST_RDATA0`` on the bus or answered ``TBL_ERR_OP`` at once (``TBL_PORT_CFG``,
+  27 to 31, the absent owners), ``FAST_RDATA1..3``, the index steps, ``TBL_ERR_RANGE`` answers
+  (the stand-ins send data with them: words 0 to 3 must read zero), ``TBL_ERR_MISS`` and
+  ``TBL_ERR_FULL`` (OKAY); each read's latency from the address handshake to ``RVALID`` at most
+  16 control cycles without a row read and 16 control cycles plus the owner's latency plus 19
+  core cycles with one (the chapter's "about 12 to 14" and "about 15 core cycles more", with a
+  margin); a row read while a ``TBL_CMD`` access runs (sent after its answer; ``TBL_STATUS``,
+  ``TBL_RDATA*`` and ``TBL_RESULT_INDEX`` those of the ``TBL_CMD`` access); a late owner
+  (``TBL_NEXTHOP``): SLVERR, zero, ``FAST_STATUS`` 5, interrupt source 0, no abort, the next row
+  read sent after the late answer with its own data; each abortable table held until its
+  abort: one abort pulse with the request's table, index and tag, 4,094 to 4,098 core cycles
+  after the request, answered once, and the next row read with its own data.
+* ``snapshot window``: reads before the first snapshot (zero), of rows that are no counter
+  (port past the last, ``k`` = 6: SLVERR, zero, ``TBL_ERR_RANGE``), reads during the copy (one
+  row read each, SLVERR, ``TBL_ERR_BUSY``); after it the four words of a row from one row read,
+  ``FAST_RDATA1..3`` the window's row, ``FAST_INDEX`` unchanged, a ``FAST_RDATA0`` row of
+  ``TBL_SNAPSHOT`` serving the window, writes (SLVERR) and 0xE000 - 0xFFFF (SLVERR, no access);
+  the atomicity rule: words 0 and 1 of a row read, a go, then words 2 and 3: from a new row read
+  of the new snapshot (or ``TBL_ERR_BUSY`` during its copy), never from the row read before the
+  go; and the go written in flight among 16 back-to-back reads of one row's words, the done held
+  until they end: each read answers the old snapshot's word up to a point and SLVERR with zero
+  after it, never the old snapshot again, one row read per refused read.
+* ``accesses in flight``: the pipelined master (``ita_ctrl_axil_pipe``) posts 45 reads and 15
+  writes a round, up to 12 a direction outstanding (the slave's readies limit them: at most 10
+  accepted without a response, its 8 in flight and its address FIFO's 2, checked), random
+  ``VALID``, ``BREADY`` and ``RREADY``; reads of fast registers, row words, window rows and
+  plain registers, writes of ``SCRATCH``, read-only and unmapped addresses and two ``TBL_CMD``
+  accesses (held write responses, writes behind them); decoy answers with each request (the
+  access's tag on an idle owner's input, the previous tag on its own), which must be ignored.
+  Rounds: a late owner's row read (answered 150 to 550 core cycles after the timeout; window
+  reads behind it answered first, out of request order, and the next row read of that owner
+  held for the late answer), an abortable owner's row read held until its abort, and the first
+  ``TBL_CMD`` access timing out (SLVERR, ``TBL_ERR_TIMEOUT``), each twice. Then four control
+  resets that cut back-to-back accesses while a ``TBL_CMD`` access or a row read is at its owner,
+  each after a quiet control reset so that the cut accesses' tags are the ones the accesses
+  after the cut take again: after it a row read first (it waits for the engine), a write to an
+  unmapped address behind it (SLVERR, while the ``TBL_CMD`` access before the reset ends), reads
+  and writes spread over the owners' late answers, each with its own data and response, nothing
+  left over on B or R; and 24 control resets at the end of a row read, 0 to 11 core cycles
+  before its owner's answer, each followed at once by reads of ``ID`` and ``VERSION`` with the
+  cut read's tag.
+
+Runs (``make test TESTS='^ita_ctrl_tb' JOBS=2``): ``ita_ctrl_tb`` and ``ita_ctrl_tb.inflight``
+pass in both configurations on seeds 1 and 2; ``ita_ctrl_tb.fast_miss`` fails as listed
+(XFAIL, below). Seed 1, Edge-switch: 473 fast-path reads (103 row reads, 4 timed out, 3
+aborts), 108 window reads (132 row reads, 7 snapshots), 342 reads and 130 writes in flight
+(347 row reads, 18 answers out of request order, 308 decoy answers ignored), 45,345 control
+cycles, 1.0 CPU seconds a run (``ita_ctrl_tb``, the first line: 1.8 to 2.3). The
+slave accepted at most 10 reads and 10 writes without a response. ``ita_ctrl_tb.inflight``
+also passed on seeds 3 to 40 and the first line on seeds 3 to 14, both configurations (the
+simulation run directly, not in the list).
+
+The real fault found, kept as ``ita_ctrl_tb.fast_miss`` (known-fail in ``dv/tests.list``): the
+stand-ins answer a row read ``TBL_ERR_MISS`` or ``TBL_ERR_FULL`` with data; ``FAST_RDATA0``
+answers OKAY with word 0 zero in both configurations (``FAST_RDATA0 word 0 not the row's bits
+31:0 in 4 of 4 MISS/FULL row reads``, ``TBL_VLAN`` and ``TBL_MCAST``), where the register
+reference gives bits 31:0 of the row's data for those codes; ``ita_ctrl_fast_regs`` passes the
+data for ``TBL_OK`` only. The response code, ``FAST_STATUS`` and the zero of
+``FAST_RDATA1..3`` pass. Not changed: the register reference or the fast path's word select
+has to give way (one line either way).
+
+Each new check first seen failing on a fault planted in a copy of the tree (the committed tree
+with one edit, Lab-min, ``+ctrl_phases=new`` seeds 1 and 2; the first line, seed 1, passed on
+every one of them but m12 and m16; "assertion" names the unit's own assertion that stops the
+run, and a second copy with that assertion taken out, or built with ``--no-assert``, shows the
+bench's check):
+
+=====  ===================================================  ===================================
+Fault  Planted (module: change)                             First failing check (both seeds)
+=====  ===================================================  ===================================
+m1     engine: a response taken without its tag compare     a decoy taken: "table request
+                                                            (table 1) while table 21's, 29
+                                                            cycles old, waits"
+m2     engine: a response with the tag taken from any       the same (a decoy on another
+       owner's input                                        owner's input)
+m3     fast regs: word 0 from the buffer before the row     fast read data ("table 21 word 0:
+       read (the previous access's data)                    read 1210 = 7945a362, expected
+                                                            25dcf85f")
+m4     fast regs: a snapshot go keeps the row buffer        atomicity: "window atomicity new
+                                                            snapshot: no table request for the
+                                                            row read", old snapshot's word
+m5     fast regs: a window read hits on any buffered        "window before a snapshot: no table
+       snapshot row (two rows mixed)                        request for the row read"
+m6     engine: no abort pulse                               "fast abort table 10: 0 abort
+                                                            pulses, expected 1"
+m7     engine: the abort pulse with the next tag            "abort (table 10 ...) for a request
+                                                            it does not name"
+m8     engine: the held ``TBL_CMD`` response not dropped    "control reset 0: write 0 after the
+       in a control reset                                   reset response 0, expected 2"
+m9     register file: its response register kept in a       assertion ``a_no_rsp_in_flush``;
+       control reset                                        without it: "control reset at an
+                                                            answer 1: ID, VERSION read
+                                                            e07f558b" (the row read's word)
+m10    register file: a row read started while the          assertion ``a_start_when_idle``;
+       engine is busy                                       ``--no-assert``: "fast during
+                                                            TBL_CMD: no table request for the
+                                                            row read"
+m11    fast regs: ``TBL_OWNED`` ignored                     "table request for table 15, which
+                                                            has no owner on the bus"
+m12    engine: no hold for a stale owner                    "after fast timeout: no table
+                                                            request for the row read"
+m13    fast regs: the row kept after an error               "row words: read 1214 = 2408b1f2,
+                                                            expected 00000000 (status 1)"
+m14    engine: the tag not advanced for fast reads          "table request tag 0 after 0"
+m15    fast regs: a window read advances ``FAST_INDEX``     "FAST_INDEX after window row reads:
+       (last word 0)                                        read 1204 = 00000018, expected
+                                                            00000014"
+m16    slave: a response taken without its tag compare      not seen by the new line (seeds 1
+                                                            and 2 pass); the first line's
+                                                            ``core clock stopped`` fails
+m17    fast regs: the local ``TBL_ERR_OP`` decision         "table request for table 27, which
+       dropped                                              has no owner on the bus"
+m18    slave: the read address FIFO four deep               assertion ``a_owed_bound``;
+                                                            ``--no-assert``: "12 reads / 10
+                                                            writes accepted without a response"
+=====  ===================================================  ===================================
+
+Not covered: the latency bound is not shown failing on a planted delay; the response codes of
+``FAST_RDATA0`` for a ``TBL_ERR_OP`` answer of an owner (only the local one is checked); a
+snapshot go during a row read of the window (the register file serves one access at a time,
+so the go waits) and a core reset in the new phases (the first line's ``core reset`` phase has
+it); ``ita_ctrl_tb.fast_miss`` runs seed 1 only.

@@ -581,8 +581,7 @@ request tracking per owner (the table responder answers each owner on its own in
 a request to an owner whose request is unanswered; after a MAC timeout a counter read is sent
 at once and completes before the late answer, a MAC access waits for the late answer and
 returns its own data, one whose own timeout comes first ends with ``TBL_ERR_TIMEOUT`` without a
-request, and a core reset clears the outstanding request; the bench sets no ``TBL_ABORTABLE``
-table, so the abort is checked at the top level only), a write and a read in flight
+request, and a core reset clears the outstanding request), a write and a read in flight
 at once in every issue order and response back-pressure mode, interrupts, the status registers
 of the other units' blocks (``ADM_USED_CELLS``, ``ADM_TRAP_CELLS``, ``L3_STATUS``,
 ``MCAST_STATUS``, ``CAP_STATUS``, ``CAP_INDEX``, ``CAP_MATCHES``, ``TRACE_STATUS``,
@@ -635,9 +634,35 @@ reads and writes with several in flight through the pipelined master of the envi
 still holds answers and checks that the accesses after each reset get only their own, and
 that accesses in a core reset answer SLVERR at once; ``counter_read`` (both, and ``make
 perf``) reads every counter of a snapshot through the driver's fast path against the model.
-The unit testbench leaves the fast-path registers and the snapshot window out of its register
-model (their rows come from the owners, which it does not model); they are checked at the top
-level. Formal: ``make formal`` proves the engine's request rule (``dv/formal/
+The same bench's line ``ita_ctrl_tb.inflight`` (both configurations, seeds 1 and 2; plusarg
+``+ctrl_phases=new``) checks the fast table reads, the snapshot window and accesses in flight
+against its own model of the fast path (``ita_ctrl_fast_model``) and stand-ins of every owner of
+the table above (``ita_ctrl_tbl_resp``, with the owner table written from this chapter, not
+taken from ``tbl_owner``), whose answers are derived from the request (table, index, tag and
+operation), so that a late, stale or misrouted answer taken for an access shows in its data;
+the bench's ``TBL_OWNED`` leaves out ``TBL_TRACE`` and ``TBL_LAG_BUCKET`` and its
+``TBL_ABORTABLE`` holds ``TBL_VLAN``, ``TBL_ROUTE_V4`` and ``TBL_ROUTE_V6``. Phases: ``fast
+table reads`` (every table code through ``FAST_RDATA0``: the row read's request, the next tag,
+the local ``TBL_ERR_OP`` of ``TBL_PORT_CFG``, the undefined codes and the absent owners, row
+words, index steps, ``TBL_ERR_RANGE`` answers with data not passed on, each read's latency
+within about 14 control cycles plus the owner's latency plus about 15 core cycles ("Latency",
+taken as 16 control cycles and 19 core cycles), a row read behind a running ``TBL_CMD`` access
+that leaves its results, the timeout at a late owner and at an abortable owner with one abort
+pulse naming the request the cycle after the timeout); ``snapshot window`` (zero before the
+first snapshot, ``TBL_ERR_RANGE`` rows, one row read per row until a go, ``TBL_ERR_BUSY``
+during the copy, the row of a counter read before a go read again from the new snapshot, the
+go write in flight among reads of one row: the old snapshot up to a point, refused after it);
+``accesses in flight`` (reads and writes posted back to back by a pipelined master, up to the
+slave's limits, with ``TBL_CMD`` accesses, late, out-of-order and decoy owner answers, a
+timeout, an abort and a ``TBL_CMD`` timeout in flight; control resets that cut accesses while a
+``TBL_CMD`` access or a row read is at its owner, or at the end of a row read, each followed by
+accesses that reuse the cut ones' tags and must get their own answers).
+``ita_ctrl_tb.fast_miss`` (known-fail) gives the owners' ``TBL_ERR_MISS`` and ``TBL_ERR_FULL``
+row answers data: ``FAST_RDATA0`` answers word 0 as zero (OKAY), where :doc:`../registers`
+("Table access, fast path") gives bits 31:0 of the row's data; the row buffer and the word
+answered take the data for ``TBL_OK`` only (``ita_ctrl_fast_regs``). The faults planted to see
+each new check fail are in :doc:`../testplan` ("Control unit testbench: fast path, snapshot
+window, accesses in flight"). Formal: ``make formal`` proves the engine's request rule (``dv/formal/
 ita_ctrl_tbl_engine.sby``: no request to an owner while one is outstanding there, against the
 bus's own record per owner, and the stale flags, their tags, the held request and the access's
 owner consistent with it; k-induction, passed by sby on this version), and the same

@@ -4,13 +4,13 @@
 // clock 625 MHz with an unrelated phase (the core clock can be stopped and slowed). The
 // classes of ita_ctrl_tb_pkg drive the DUT through ita_ctrl_if and ita_axil_if: an AXI4-Lite
 // master that issues AW and W in any order or in one cycle, AR alongside a write, and holds
-// BREADY or RREADY low at random; a table responder (TBL_MAC, TBL_COUNTER, a silent table); the
-// register model; one class per phase (ita_ctrl_test lists them). Expected values come from
-// the register model of this bench, the register table and the responder, never from the
-// design. This module holds the clocks, the DUT, the AXI4-Lite protocol assertions and the
-// cycle watchdogs: the bus's (an outstanding access without a response for WATCHDOG_CYCLES),
-// the whole test's (TEST_CYCLES control cycles) and a simulation time limit; the driver has the
-// per-access watchdog.
+// BREADY or RREADY low at random, and a pipelined master; stand-ins of every table owner
+// (ita_ctrl_tbl_resp); the register model and the fast-path model; one class per phase
+// (ita_ctrl_test lists them). Expected values come from the models of this bench, the register
+// table and the stand-ins, never from the design (TBL_OWNED, TBL_ABORTABLE: the bench's). This
+// module holds the clocks, the DUT, the AXI4-Lite protocol assertions and the cycle watchdogs:
+// the bus's (an outstanding access without a response for WATCHDOG_CYCLES), the whole test's
+// (TEST_CYCLES control cycles) and a simulation time limit; the driver has the per-access one.
 // Configuration: parameter CONFIG_SEL (0 Edge-switch, 1 Lab-min). Plusargs: +SEED=<n> (else
 // +verilator+seed+<n>), +test_name=<name> (the verdict line: PASS <name> / FAIL <name>: ...).
 module ita_ctrl_tb #(

@@ -159,7 +159,7 @@ class ita_ctrl_tbl_resp;
     bit           found;
     r     = echo(q);
     found = 1'b0;
-    idx     = 0;
+    idx   = 0;
     if (q.op inside {TBL_OP_INSERT, TBL_OP_DELETE, TBL_OP_SEARCH}) begin
       foreach (mac_mem[i]) begin
         if (!found && mac_key_match(mac_mem[i], q.wdata)) begin
@@ -236,7 +236,7 @@ class ita_ctrl_tbl_resp;
 
   function automatic ita_tbl_rsp_t generic_answer(ita_tbl_req_t q);
     ita_tbl_rsp_t r;
-    r = echo(q);
+    r       = echo(q);
     r.rdata = row_data(q);
     case (q.index[23:20])
       4'hF:    r.status = TBL_ERR_RANGE;  // with data, which the control unit must not pass
