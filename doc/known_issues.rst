@@ -201,8 +201,8 @@ Verification gaps
   replay cases check VLAN-table tagging and DSCP rewrites; ``vlan_bridging``'s other phases
   expect the model's frames. The ACL and DSCP model and tests
   were written by the stage's designer.
-* ``ita_ctrl_tb`` does not cover the fast table path, the snapshot window or accesses in flight
-  (top-level tests do); ``acl_driver`` runs the driver's ACL calls in one seed, with no rule write under traffic and
+* ``ita_ctrl_tb``'s latency bound for the fast path is the control unit chapter's "about"
+  figures with a margin, not a requirement's figure, and its new phases have no core reset; ``acl_driver`` runs the driver's ACL calls in one seed, with no rule write under traffic and
   the range checkers at reset; ``ita_acl_tb`` drives the hit commits itself (the resolver's
   commit is checked at the top level); ``ita_lb_select_tb`` checks only
   the build with the member-disable multiplexer (ECMP's build without it runs in ``ecmp``);

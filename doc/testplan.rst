@@ -5381,8 +5381,8 @@ request from the stand-ins' log (table, ``READ``, index) and its answer.
   cut read's tag.
 
 Runs (``make test TESTS='^ita_ctrl_tb' JOBS=2``): ``ita_ctrl_tb`` and ``ita_ctrl_tb.inflight``
-pass in both configurations on seeds 1 and 2; ``ita_ctrl_tb.fast_miss`` fails as listed
-(XFAIL, below). Seed 1, Edge-switch: 473 fast-path reads (103 row reads, 4 timed out, 3
+pass in both configurations on seeds 1 and 2; ``ita_ctrl_tb.fast_miss`` failed on the design
+before its change (below) and passes after it. Seed 1, Edge-switch: 473 fast-path reads (103 row reads, 4 timed out, 3
 aborts), 108 window reads (132 row reads, 7 snapshots), 342 reads and 130 writes in flight
 (347 row reads, 18 answers out of request order, 308 decoy answers ignored), 45,345 control
 cycles, 1.0 CPU seconds a run (``ita_ctrl_tb``, the first line: 1.8 to 2.3). The
@@ -5390,14 +5390,17 @@ slave accepted at most 10 reads and 10 writes without a response. ``ita_ctrl_tb.
 also passed on seeds 3 to 40 and the first line on seeds 3 to 14, both configurations (the
 simulation run directly, not in the list).
 
-The real fault found, kept as ``ita_ctrl_tb.fast_miss`` (known-fail in ``dv/tests.list``): the
+The real fault found, kept as ``ita_ctrl_tb.fast_miss``: the
 stand-ins answer a row read ``TBL_ERR_MISS`` or ``TBL_ERR_FULL`` with data; ``FAST_RDATA0``
 answers OKAY with word 0 zero in both configurations (``FAST_RDATA0 word 0 not the row's bits
 31:0 in 4 of 4 MISS/FULL row reads``, ``TBL_VLAN`` and ``TBL_MCAST``), where the register
 reference gives bits 31:0 of the row's data for those codes; ``ita_ctrl_fast_regs`` passes the
 data for ``TBL_OK`` only. The response code, ``FAST_STATUS`` and the zero of
-``FAST_RDATA1..3`` pass. Not changed: the register reference or the fast path's word select
-has to give way (one line either way).
+``FAST_RDATA1..3`` pass. The register reference stands: the word answered now takes the data
+whenever the read answers OKAY (``ita_ctrl_fast_regs``; the row buffer, which words 1 to 3
+read, keeps a ``TBL_OK`` row only). After that change every ``ita_ctrl_tb`` line passes
+(``make test TESTS='^ita_ctrl_tb'``: ``ita_ctrl_tb`` seeds 1 and 2, ``.inflight`` seeds 1 and
+2, ``.fast_miss`` seed 1, both configurations).
 
 Each new check first seen failing on a fault planted in a copy of the tree (the committed tree
 with one edit, Lab-min, ``+ctrl_phases=new`` seeds 1 and 2; the first line, seed 1, passed on

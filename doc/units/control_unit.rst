@@ -657,10 +657,10 @@ slave's limits, with ``TBL_CMD`` accesses, late, out-of-order and decoy owner an
 timeout, an abort and a ``TBL_CMD`` timeout in flight; control resets that cut accesses while a
 ``TBL_CMD`` access or a row read is at its owner, or at the end of a row read, each followed by
 accesses that reuse the cut ones' tags and must get their own answers).
-``ita_ctrl_tb.fast_miss`` (known-fail) gives the owners' ``TBL_ERR_MISS`` and ``TBL_ERR_FULL``
-row answers data: ``FAST_RDATA0`` answers word 0 as zero (OKAY), where :doc:`../registers`
-("Table access, fast path") gives bits 31:0 of the row's data; the row buffer and the word
-answered take the data for ``TBL_OK`` only (``ita_ctrl_fast_regs``). The faults planted to see
+``ita_ctrl_tb.fast_miss`` gives the owners' ``TBL_ERR_MISS`` and ``TBL_ERR_FULL`` row answers
+data and checks that ``FAST_RDATA0`` answers bits 31:0 of it, OKAY, as :doc:`../registers`
+("Table access, fast path") gives (``ita_ctrl_fast_regs`` answered zero before; seen failing
+there). The faults planted to see
 each new check fail are in :doc:`../testplan` ("Control unit testbench: fast path, snapshot
 window, accesses in flight"). Formal: ``make formal`` proves the engine's request rule (``dv/formal/
 ita_ctrl_tbl_engine.sby``: no request to an owner while one is outstanding there, against the

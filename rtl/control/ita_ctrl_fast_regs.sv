@@ -188,8 +188,10 @@ module ita_ctrl_fast_regs
     end
   end
 
-  assign o_row_word  = (i_row_status == TBL_OK) ? i_row_rdata[DW*row_word_r+:DW] : '0;
+  // Word 0 answers the row's data whenever the read answers OKAY (TBL_OK, TBL_ERR_MISS,
+  // TBL_ERR_FULL); the row buffer, which words 1 to 3 read, keeps a TBL_OK row only.
   assign o_row_error = !(i_row_status inside {TBL_OK, TBL_ERR_MISS, TBL_ERR_FULL});
+  assign o_row_word  = o_row_error ? '0 : i_row_rdata[DW*row_word_r+:DW];
 
   // ------------------------------------------------------------------------------------------
   // Read data
