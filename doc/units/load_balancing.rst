@@ -333,6 +333,48 @@ operation ``TBL_ERR_OP``. The tables are flops (Edge-switch 64 x 5 and 256 x 3 b
 traffic runs. A frame uses the entries of its cycle A+2 (bucket) and A+3 (members); the
 per-port group map follows a member write by one cycle.
 
+Trace
+-----
+
+For a frame with the trace flag the resolver presents its load-balancing choices to the packet
+tracer (:doc:`observability`, "Packet tracer"; record words 0 and 5): a tap register
+(``ita_res_route`` ``o_trace_lb``, ``ita_trace_lb_t``) loaded in the cycle the frame's
+decision is pushed towards the decision FIFO (the early exit at the bridged merge or stage F)
+and valid for one cycle after it, with the frame's tag and:
+
+* ``hash``: the frame's flow hash, the value carried with the packet from cycle A+2 (every
+  frame's, also of a frame that no group balanced);
+* ``ecmp``: rule 5e2 was reached (a route hit on an ``NH_GROUP`` next hop with ``ecmp`` set,
+  not trapped or dropped before); ``ecmp_group``: that next hop's index ``g`` (the group);
+  ``ecmp_chosen``: ``g`` is below ``CFG.ecmp_groups`` and the group has an enabled member;
+  ``ecmp_member``: the chosen member ``m`` (rules 1 to 3 of "Member choice"), zero otherwise;
+* ``lag``: the destination port ``p`` of the rule that decided the frame is a member port of
+  group ``k``, where ``p`` is the MAC entry's port of a unicast destination hit that passed
+  rule L1 and the CPU-port rule (rule 6d), the ``NH_FORWARD`` next hop's port that is not the
+  CPU port (rules 5f, 5g), or the chosen ECMP member's port that is not the CPU port (rule
+  5e2); ``lag_group``: ``k``; ``lag_chosen``: the group has an enabled member (rule L3, else
+  rule L2's drop); ``lag_member``: the chosen member ``m`` of group ``k``, zero otherwise. A
+  flood, a group forward, a bypass and every other decision have ``lag`` clear: a flood's one
+  copy per group is not recorded.
+
+The fields are those of the lookup rules (rules 5 and 6); rule 11 (the ACL) may then turn the
+decision into a drop or a trap, and the tap still shows the choice made. The values are the
+ones the decision used: the member index of an ECMP group is the one ``ita_lb_select``
+registered with its choice, and the LAG group and member travel in the frame's LAG map
+(``ita_lag_map_t``: per port value, ``lag_named``, ``group`` and ``member``, the chosen member
+index of the port's group, registered beside ``port``), so a member write after the frame's
+cycle A+3 does not change them.
+
+Cost and timing: the LAG map grows by 7 bits per MAC port (``lag_named``, three group and
+three member bits; the bits of the port values past the MAC ports are constants and the
+flow's synthesis removes them), carried with the map through the routed path's stages; the
+LAG choice adds a member-index register per group (cycle A+3) and the map's member field a
+``lag_groups``-to-1 multiplexer of 3 bits from registers (cycle A+4), beside the chosen port's
+existing one. The tap register is loaded from registers of stage F (the next-hop entry, the
+ECMP choice, the carried map) through a 16-to-1 multiplexer of the port's 7 map bits, or at
+the early exit from the exact-match response's destination port through the same multiplexer;
+no decision path passes through it.
+
 Registers
 ---------
 
@@ -362,4 +404,5 @@ Assertions
 One hash per accepted parse result, valid exactly with the context at the bridged merge; the
 member choice returns an enabled member or ``empty``; one table access outstanding; a LAG
 group's chosen port is one of its member ports; a resolved destination that names a group is
-an enabled member's port.
+an enabled member's port; a map entry of a port that is no member port has ``lag_named``,
+``group`` and ``member`` zero.

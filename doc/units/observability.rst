@@ -15,7 +15,7 @@ see inside the block. Besides the 64-bit counters with their atomic snapshot (ch
 
 It takes its inputs from interfaces that exist between the other units at the top level
 (core bus, parse results, decisions, stored packets, queue occupancy, dequeues, replicator
-copies, transmit reports, statistics events) and from four registered trace taps in the action
+copies, transmit reports, statistics events) and from five registered trace taps in the action
 resolver, the queue manager and the packet editor (section "Packet tracer"); no other unit
 carries logic for it. Registers are ``0x0B00``-``0x0CFF``
 (:doc:`../registers`), tables ``TBL_CAPTURE`` (14), ``TBL_TRACE`` (15), ``TBL_WATERMARK`` (18)
@@ -368,7 +368,7 @@ Trace taps
 ~~~~~~~~~~
 
 The aggregator, parser, resolver decision, stored packet, dequeue, copy and transmit reports
-are interfaces between units at the top level. Four reports come from small registered taps in
+are interfaces between units at the top level. Five reports come from small registered taps in
 the units (``ita_pkg``, "Trace taps"); each is a register loaded from values the unit already
 computes, valid for one cycle, and adds no logic to the unit's datapath:
 
@@ -395,6 +395,11 @@ admission                  every J-stage outcome of the queue manager to which a
                            when kept; ``DROP_ADMISSION``, ``DROP_TRAP_OVERFLOW``, or
                            ``DROP_BUFFER_FULL`` for a copy refused for want of a copy
                            descriptor)
+load balancing             the decision of a frame with the trace flag as the resolver pushes
+(``ita_res_route``,        it into its decision FIFO (either exit of the routed path), one
+``o_trace_lb``)            cycle later: tag, the frame's flow hash, the ECMP group and the
+                           chosen member (or none), the LAG group and the chosen member (or
+                           none), as the load-balancing chapter ("Trace") defines them
 editor                     every frame copy's step 0 in the packet editor (E1): egress port,
 (``ita_editor`` through    head cell, and the edits applied (effective operations, below)
 ``ita_egress_dispatcher``,
@@ -427,6 +432,11 @@ exact match (2)      the exact-match tap with the trace's tag
 prefix match (3)     the prefix-match tap with the trace's tag
 resolver (4)         the decision with the trace's tag: action, ports, queue, reasons, group,
                      mirror, edit next hop, cycle
+load balancing       the resolver's load-balancing tap with the trace's tag (one per
+(``lb_seen``)        decision, presented before the decision leaves the decision FIFO): flow
+                     hash, ECMP and LAG groups and members; recorded once, guarded by
+                     ``lb_seen`` (word 0) as the other stages by their bits; part of the
+                     resolver's report, so a trigger trace has none
 buffer (5)           the stored-packet record with the trace's tag: head cell, cells, abort,
                      cycle
 admission (6)        the admission tap of a pair with the trace's tag, or, for a frame
@@ -507,6 +517,17 @@ w     Bits      Field                Meaning
 0     41:39     agg_lane             start lane on the core bus
 0     65:42     agg_cycle            cycle of the starting word
 0     76:66     frame_len            frame bytes
+0     108:77    flow_hash            the frame's flow hash (load-balancing chapter, "Flow
+                                     hash"), every frame's, load-balanced or not
+0     109       lb_seen              the load-balancing tap with the trace's tag was
+                                     recorded (section "Stages")
+0     110       ecmp                 the routed rules reached an ECMP next hop (rule 5e2)
+0     111       ecmp_chosen          a member of its group was chosen (clear: the group
+                                     index past ``CFG.ecmp_groups`` or no enabled member)
+0     115:112   ecmp_member          the chosen member ``m`` (``TBL_ECMP_GROUP`` index
+                                     ``g * ecmp_members + m``), zero unless ``ecmp_chosen``
+0     127:116   ecmp_group           the group ``g``: the ECMP next hop's index, zero unless
+                                     ``ecmp``
 1     10:0      presence             parse presence vector
 1     11        malformed
 1     15:12     malformed_cause
@@ -552,6 +573,13 @@ w     Bits      Field                Meaning
 5     90        aborted
 5     95:91     abort_reason
 5     119:96    stored_cycle
+5     120       lag                  the destination port of the deciding rule is a member
+                                     port of a LAG group (rule L2 or L3 applied)
+5     121       lag_chosen           a member of that group was chosen (clear: rule L2,
+                                     no enabled member)
+5     124:122   lag_group            the group ``k``, zero unless ``lag``
+5     127:125   lag_member           the chosen member ``m`` (``TBL_LAG_GROUP`` index
+                                     ``k * lag_members + m``), zero unless ``lag_chosen``
 6     6:0       qid                  queue of the dequeued copy
 6     30:7      enq_cycle            enqueue timestamp (join)
 6     31        acl_seen             the ternary ACL result with the trace's tag was
@@ -595,6 +623,13 @@ w     Bits      Field                Meaning
 7     105       adm_kept             admitted
 7     110:106   adm_reason           ``ita_drop_reason_e`` of a refusal, else ``DROP_NONE``
 ====  ========  ===================  ======================================================
+
+Load-balancing fields (words 0 and 5, ``lb_seen``) are the choices the lookup rules (rules 5
+and 6 of :doc:`action_resolver`) made for the frame, as the load-balancing chapter ("Trace")
+defines them, whether or not rule 11 (the ACL) then changed the decision; with ``dst_port``
+(word 5) and the bucket tables they show why a flow took its member: the ECMP bucket is
+``flow_hash[log2(ecmp_buckets)-1:0]``, the LAG bucket ``flow_hash[16 +: log2(lag_buckets)]``,
+and a chosen member other than the bucket's member is a failover.
 
 Editor fields are those of the frame copy as the packet editor chapter defines its effective
 operations: ``ed_mac`` is the copy's routed flag (edit index above 0), ``ed_ttl`` its
