@@ -30,6 +30,16 @@ class ita_expect;
   int unsigned nexthop;  // the route's next hop, when one was found
   int unsigned stack_class;
   int acl_rule = -1;  // the ternary ACL rule the frame matched (-1: none or not looked up)
+  // Load balancing (load-balancing chapter, "Trace"): the frame's flow hash; the ECMP group of
+  // rule 5e2 and its chosen member (-1: none); the LAG group the deciding rule's destination
+  // port named and its chosen member (-1: none).
+  logic [31:0] flow_hash;
+  bit ecmp;
+  int unsigned ecmp_group;
+  int ecmp_member = -1;
+  bit lag;
+  int unsigned lag_group;
+  int lag_member = -1;
   bit dscp_set;  // a forward whose ACL rule rewrites the DSCP (packet editor rule 7)
   logic [5:0] dscp;
   // Replication (multicast replicator chapter): the decision's group, flood and mirror

@@ -87,21 +87,28 @@ class ita_l3_model;
     return ecmp_member.exists(i) ? ecmp_member[i] : '0;
   endfunction
 
-  // The member that ECMP group g chooses for a frame of hash h ("ECMP", member choice), from
-  // the entries with (alt) or without the change in progress; 0 when no member is enabled.
-  function bit ecmp_choose(int unsigned g, logic [31:0] h, bit alt, output logic [16:0] me);
+  // The index of the member that ECMP group g chooses for a frame of hash h, or -1 when no
+  // member is enabled.
+  function int ecmp_member_of(int unsigned g, logic [31:0] h, bit alt);
     int unsigned        buckets;
     int unsigned        b;
     logic        [15:0] en;
-    int                 m;
     buckets = ita_lb_pkg::lb_ecmp_buckets(cfg);
     b       = h & (buckets - 1);
     en      = '0;
     for (int unsigned k = 0; k < cfg.ecmp_members; k++) begin
       en[k] = ecmp_entry(g * cfg.ecmp_members + k, alt) [16];
     end
-    m = ita_hash_model::choose(ecmp_bucket.exists(g * buckets + b) ? ecmp_bucket[g*buckets+b] : 0,
-                               en, cfg.ecmp_members);
+    return ita_hash_model::choose(
+        ecmp_bucket.exists(g * buckets + b) ? ecmp_bucket[g*buckets+b] : 0, en, cfg.ecmp_members
+    );
+  endfunction
+
+  // The member that ECMP group g chooses for a frame of hash h ("ECMP", member choice), from
+  // the entries with (alt) or without the change in progress; 0 when no member is enabled.
+  function bit ecmp_choose(int unsigned g, logic [31:0] h, bit alt, output logic [16:0] me);
+    int m;
+    m = ecmp_member_of(g, h, alt);
     if (m < 0) return 1'b0;
     me = ecmp_entry(g * cfg.ecmp_members + int'(m), alt);
     return 1'b1;
@@ -113,7 +120,11 @@ class ita_l3_model;
     logic [31:0] h;
     logic [16:0] me;
     logic [16:0] mo;
-    h = ita_hash_model::hash(pr, res.lookup_vid(pr, lport), hash_cfg);
+    h            = ita_hash_model::hash(pr, res.lookup_vid(pr, lport), hash_cfg);
+    // The packet trace's ECMP fields: the group and its chosen member.
+    e.ecmp       = 1'b1;
+    e.ecmp_group = g;
+    if (g < cfg.ecmp_groups) e.ecmp_member = ecmp_member_of(g, h, 1'b0);
     if (g >= cfg.ecmp_groups || !ecmp_choose(g, h, 1'b0, me)) begin
       res.drop(e, ita_pkg::DROP_GROUP_EMPTY);
       return;

@@ -2,7 +2,7 @@
 // chapter defines them ("Link aggregation"): the member entries and buckets as written through
 // TBL_LAG_GROUP and TBL_LAG_BUCKET (an entry never written is zero), the member disables of
 // LAG_MEMBER_DISABLE, the member port map (the lowest group wins), the member choice of a
-// frame's hash on bits 16 and up, and the flood mask. While a disable register changes under
+// frame's hash on bits 16 and up (the member and its port), and the flood mask. While a disable register changes under
 // traffic, disable_alt holds its other value: a frame may take the member of either.
 class ita_lag_model;
   ita_pkg::ita_cfg_t       cfg;
@@ -52,9 +52,9 @@ class ita_lag_model;
     return ga >= 0 && ga == group_of(b);
   endfunction
 
-  // The port group g's chosen member sends a frame of hash h to, or -1 (no enabled member);
-  // alt: under the other value of a disable register in change.
-  function int choose(int unsigned g, logic [31:0] h, bit alt);
+  // The member of group g chosen for a frame of hash h, or -1 (no enabled member); alt: under
+  // the other value of a disable register in change.
+  function int choose_member(int unsigned g, logic [31:0] h, bit alt);
     logic        [15:0] en;
     logic        [ 7:0] dis;
     int unsigned        b;
@@ -70,6 +70,13 @@ class ita_lag_model;
     b = (h >> ita_lb_pkg::LAG_HASH_LSB) & (buckets - 1);
     m = ita_hash_model::choose(bucket.exists(g * buckets + b) ? bucket[g*buckets+b] : 0, en,
                                members);
+    return m;
+  endfunction
+
+  // The port group g's chosen member sends a frame of hash h to, or -1 (no enabled member).
+  function int choose(int unsigned g, logic [31:0] h, bit alt);
+    int m;
+    m = choose_member(g, h, alt);
     if (m < 0) return -1;
     return int'(entry(g, m) [3:0]);
   endfunction

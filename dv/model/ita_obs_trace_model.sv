@@ -2,10 +2,10 @@
 // reference model predicts its records: the trace numbering, the record ring of TRACE_RECORDS, the
 // verdict and stages of a traced frame, and its expected record. Every decision field (action,
 // reasons, ports, queue, group, mirror, routing and next hop), the parse fields, the ternary ACL's
-// rule and action, the exact-match and prefix-match results, the admission outcome on a quiet
-// switch, the number of copies, the dequeued copy's queue, its edits and edited length come from
-// the switch model (its verdict on the frame, its MAC table, routing, multicast, ACL and editor
-// models). Taken from the interfaces where the block assigns them: the packet tag and start lane
+// rule and action, the flow hash and the ECMP and LAG groups and members, the exact-match and
+// prefix-match results, the admission outcome on a quiet switch, the number of copies, the
+// dequeued copy's queue, its edits and edited length come from the switch model (its verdict on
+// the frame, its MAC table, routing, multicast, ACL and editor models). Taken from the interfaces where the block assigns them: the packet tag and start lane
 // (core bus), the head cell (stored-packet record), the MAC entry indices (the table access's
 // answers to the inserts), and the enqueue timestamp and dequeue cycle (dequeue response); every
 // other cycle field is checked against the cycle of the handshake the probes saw at its interface
@@ -354,6 +354,21 @@ class ita_obs_trace_model;
     r.w[1] = setf(r.w[1], 122, 1, 128'(e.pr.ipv4_cksum_bad));
   endfunction
 
+  // The load-balancing fields of words 0 and 5 (load-balancing chapter, "Trace"): the frame's
+  // flow hash, and the ECMP and LAG groups and chosen members the switch model's rules took.
+  static function void lb_fields(ref rec_t r, input ita_expect e);
+    r.w[0] = setf(r.w[0], 77, 32, 128'(e.flow_hash));
+    r.w[0] = setf(r.w[0], 109, 1, 128'(1));
+    r.w[0] = setf(r.w[0], 110, 1, 128'(e.ecmp));
+    r.w[0] = setf(r.w[0], 111, 1, 128'(e.ecmp && e.ecmp_member >= 0));
+    r.w[0] = setf(r.w[0], 112, 4, (e.ecmp && e.ecmp_member >= 0) ? 128'(e.ecmp_member) : 128'(0));
+    r.w[0] = setf(r.w[0], 116, 12, e.ecmp ? 128'(e.ecmp_group) : 128'(0));
+    r.w[5] = setf(r.w[5], 120, 1, 128'(e.lag));
+    r.w[5] = setf(r.w[5], 121, 1, 128'(e.lag && e.lag_member >= 0));
+    r.w[5] = setf(r.w[5], 122, 3, e.lag ? 128'(e.lag_group) : 128'(0));
+    r.w[5] = setf(r.w[5], 125, 3, (e.lag && e.lag_member >= 0) ? 128'(e.lag_member) : 128'(0));
+  endfunction
+
   // The decision fields of word 5 that the capture metadata also holds.
   static function void dec_fields(ref rec_t r, input ita_pkg::ita_decision_t md);
     r.w[5] = setf(r.w[5], 0, 2, 128'(md.action));
@@ -483,6 +498,8 @@ class ita_obs_trace_model;
         r.w[4] = setf(r.w[4], 122, 4, 128'(n.port));
       end
     end
+    // Words 0 and 5: the resolver's load-balancing tap.
+    lb_fields(r, e);
     // Word 5: decision and stored packet.
     dec_fields(r, md);
     r.w[5] = setf(r.w[5], 21, 4, 128'(md.mirror_port));

@@ -125,9 +125,15 @@ class ita_resolver_model;
     logic                    [11:0] vid;
     ita_pkg::ita_mac_entry_t        src;
     bit                             src_hit;
-    lport       = e.logical_port;
-    e.queue_id  = 0;
-    learn_valid = 1'b0;
+    lport         = e.logical_port;
+    e.queue_id    = 0;
+    learn_valid   = 1'b0;
+    // Every frame's flow hash (the packet trace records it); no load-balancing choice yet.
+    e.flow_hash   = flow_hash(pr, lport);
+    e.ecmp        = 1'b0;
+    e.ecmp_member = -1;
+    e.lag         = 1'b0;
+    e.lag_member  = -1;
     // Bypassed injections skip the lookup.
     if (pr.inject.injected && pr.inject.bypass) begin
       if (pr.inject.dst_port > cpu_port() || pr.inject.queue_id >= cfg.queues_per_port) begin
@@ -271,9 +277,17 @@ class ita_resolver_model;
     q  = int'(p);
     qa = int'(p);
     if (lag != null) begin
+      int g;
       h  = flow_hash(pr, lport);
       q  = lag.resolve(p, h, 1'b0);
       qa = lag.resolve(p, h, 1'b1);
+      // The packet trace's LAG fields: the group p names and its chosen member.
+      g  = lag.group_of(p);
+      if (g >= 0) begin
+        e.lag        = 1'b1;
+        e.lag_group  = g;
+        e.lag_member = lag.choose_member(g, h, 1'b0);
+      end
     end
     if (q < 0) begin
       drop(e, ita_pkg::DROP_GROUP_EMPTY);

@@ -6,8 +6,8 @@
 // port enables are written; then frames of random hashes and ingress ports (MAC ports, the CPU
 // port, a value past it) at a random rate and back to back. Checks, for every frame three
 // cycles after it and every value of the port field: the resolved port (where its group has an
-// enabled member), its egress enable, the empty flag, the ingress-group flag and the flood mask
-// against the model; every table read against the model's entry; range and operation errors
+// enabled member), its egress enable, the empty flag, the ingress-group flag, the flood mask and
+// the trace fields (group named, group, chosen member's index) against the model; every table read against the model's entry; range and operation errors
 // and the request's tag in every response, each two cycles after its request.
 // Parameters: CONFIG_SEL (0 Edge-switch, 1 Lab-min). Plusargs: +test_name.
 module ita_lag_select_tb #(
@@ -67,9 +67,10 @@ module ita_lag_select_tb #(
   int unsigned  frames_checked = 0;
   int unsigned  resolved_checked = 0;  // member ports resolved to a chosen member
   int unsigned  empty_checked = 0;
+  int unsigned  member_checked = 0;  // member ports whose chosen member's index was checked
   // Expected outputs of the frames in flight: hash and ingress port.
-  ita_hash_t    exp_hash                                                          [$];
-  ita_port_t    exp_src                                                           [$];
+  ita_hash_t    exp_hash                                                                    [$];
+  ita_port_t    exp_src                                                                     [$];
 
   function automatic void fail(string msg);
     errors++;
@@ -83,6 +84,7 @@ module ita_lag_select_tb #(
     for (int unsigned v = 0; v < PORT_VALUES; v++) begin
       int q;
       int g;
+      int m;
       bit empty;
       bit same;
       g     = lm.group_of(v);
@@ -95,6 +97,21 @@ module ita_lag_select_tb #(
         fail($sformatf("hash %h src %0d port %0d: same %0b", h, src, v, map.same_src[v]));
       if (map.flood_ok[v] !== mask[v])
         fail($sformatf("hash %h src %0d port %0d: flood %0b", h, src, v, map.flood_ok[v]));
+      // The trace fields: the group a member port names and its chosen member's index.
+      m = (g >= 0) ? lm.choose_member(g, h, 1'b0) : -1;
+      if (map.lag_named[v] !== (g >= 0) || map.group[v] !== LAG_GROUP_W'((g >= 0) ? g : 0) ||
+          map.member[v] !== LAG_MEMBER_W'((m >= 0) ? m : 0))
+        fail($sformatf(
+             "hash %h port %0d: named %0b group %0d member %0d, model group %0d member %0d",
+             h,
+             v,
+             map.lag_named[v],
+             map.group[v],
+             map.member[v],
+             g,
+             m
+             ));
+      if (g >= 0 && m >= 0) member_checked++;
       if (!empty) begin
         if (map.port[v] !== ita_port_t'(q))
           fail($sformatf("hash %h port %0d: resolved %0d, model %0d", h, v, map.port[v], q));
@@ -250,14 +267,15 @@ module ita_lag_select_tb #(
       frames($urandom_range(100, 20), (r % 3 == 0) ? 100 : $urandom_range(90, 10));
       if (r % 50 == 0) errors_of_access();
     end
-    if (resolved_checked == 0 || empty_checked == 0)
+    if (resolved_checked == 0 || empty_checked == 0 || member_checked == 0)
       fail($sformatf(
-           "%0d member ports resolved, %0d empty: a case not reached",
+           "%0d member ports resolved, %0d empty, %0d member indices: a case not reached",
            resolved_checked,
-           empty_checked
+           empty_checked,
+           member_checked
            ));
-    $display("%s: %0d frames, %0d member ports resolved, %0d empty", test_name, frames_checked,
-             resolved_checked, empty_checked);
+    $display("%s: %0d frames, %0d member ports resolved, %0d empty, %0d member indices", test_name,
+             frames_checked, resolved_checked, empty_checked, member_checked);
     if (errors == 0) begin
       $display("PASS %s", test_name);
     end else begin

@@ -14,6 +14,9 @@
 // or the new member (its frames in flight), every other frame on its member; nothing is lost.
 // Then only members 0 and members / 2 stay enabled (each disabled member's buckets take the
 // first enabled member after it, wrapping to member 0), then one member: every frame takes it.
+// After phase 1 and with members 0 and members / 2, traced injections to each group: the trace
+// record's flow hash, ECMP group and chosen member (or none) against the model's (figure
+// trace_lb_mismatches, target 0).
 class ita_test_ecmp extends ita_test_l3_base;
   localparam logic [15:0] A_HASH_SEED = 16'h1000;
   localparam logic [15:0] A_HASH_FIELDS = 16'h1004;
@@ -99,6 +102,26 @@ class ita_test_ecmp extends ita_test_l3_base;
     send_pool(pool, pool_port, repeats, batch, 5, wait_batches);
   endtask
 
+  // Traced routed frames from the first ports (injected as theirs) to the full group, the group
+  // of two and the empty group: the record's flow hash, ECMP group and chosen member against
+  // the model's (traced_lb).
+  task automatic trace_groups(string phase);
+    for (int unsigned k = 0; k < 3; k++) begin
+      int unsigned p;
+      ita_frame    f;
+      p = k % env.np;
+      do f = flow_frame(p, G_FULL); while (f == null);
+      traced_lb($sformatf("%s: full group", phase), f, p, 1'b1, 1'b0, 1'b1);
+      do f = flow_frame(p, G_TWO); while (f == null);
+      traced_lb($sformatf("%s: group of two", phase), f, p, 1'b1, 1'b0, 1'b1);
+    end
+    begin
+      ita_frame f;
+      do f = flow_frame(0, G_EMPTY); while (f == null);
+      traced_lb($sformatf("%s: group without a member", phase), f, 0, 1'b1, 1'b0, 1'b0);
+    end
+  endtask
+
   virtual task body();
     int unsigned np;
     bit          ok;
@@ -167,6 +190,7 @@ class ita_test_ecmp extends ita_test_l3_base;
     send_flows();
     env.drain(20000, 2000000, 1'b0);
     env.check_counters(1'b0, 1'b1);
+    trace_groups("every member enabled");
     // Phase 2: a member of the full group disabled under traffic; its frames in flight may take
     // the old member.
     // A victim whose successor is not member 0, so that the failover order shows.
@@ -190,6 +214,7 @@ class ita_test_ecmp extends ita_test_l3_base;
     end
     send_flows();
     env.drain(20000, 2000000, 1'b0);
+    trace_groups("members 0 and members / 2 enabled");
     // Phase 4: one member left; every frame of the full group takes it.
     for (int unsigned m = 0; m < members; m++) begin
       member_write(G_FULL, m, (m == victim + 1), member_port[m], nh_base + m);
@@ -221,5 +246,6 @@ class ita_test_ecmp extends ita_test_l3_base;
       if (per_port.num() < np) ita_log::error("ECMP traffic did not reach every member port");
       if (n_empty == 0) ita_log::error("no frame met the empty group");
     end
+    lb_trace_figure(14);
   endtask
 endclass

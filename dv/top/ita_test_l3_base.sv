@@ -2,8 +2,9 @@
 // the AXI4-Lite agent and the indirect table access, each write taken into the model only when
 // the block took it: the wait for the end of the route and next-hop tables' clear sweep
 // (L3_STATUS), router MACs and addresses, L3_CTRL, next-hop entries, route inserts and
-// deletes; and the mixed traffic of routed frames (routed_frame, drawn by each test) and
-// bridged frames of the ports' sequences.
+// deletes; the mixed traffic of routed frames (routed_frame, drawn by each test) and bridged
+// frames of the ports' sequences; and traced injections whose load-balancing record fields are
+// checked against the model (ecmp, lag).
 virtual class ita_test_l3_base extends ita_test_base;
 
   function new(string name, ita_env env);
@@ -206,5 +207,112 @@ virtual class ita_test_l3_base extends ita_test_base;
         env.ports[p].send(f);
       end
     end
+  endfunction
+  // ---------------------------------------------------------------------------------------
+  // Packet trace of the load-balancing choices (load-balancing chapter, "Trace")
+  // ---------------------------------------------------------------------------------------
+
+  int unsigned lb_traced           = 0;  // traced frames whose load-balancing fields were checked
+  int unsigned lb_trace_mismatches = 0;  // records that differ from the model, or missing
+
+  // Frame f injected from the CPU port with the trace flag as a frame of MAC port src; once
+  // the trace completes (TRACE_STATUS.done_count one past the model's count of traces), the
+  // record's flow hash, ECMP and LAG fields (words 0 and 5) against the model's choices for
+  // the frame (ita_obs_trace_model::lb_fields). exp_ecmp and exp_lag name the kind: the model
+  // must have taken the ECMP group, or the LAG group, with a member chosen (exp_chosen) or none.
+  task automatic traced_lb(string kind, ita_frame f, int unsigned src, bit exp_ecmp, bit exp_lag,
+                           bit exp_chosen);
+    ita_obs_model                      om;
+    ita_pkg::ita_inject_hdr_t          h;
+    logic                      [ 31:0] v;
+    logic                      [127:0] w      [8];
+    logic                      [127:0] mask0;
+    logic                      [127:0] mask5;
+    ita_obs_trace_model::rec_t         r;
+    ita_expect                         e;
+    int unsigned                       n0;
+    bit                                ok;
+    bit                                chosen;
+    om         = env.model.obs;
+    n0         = om.traced.size();
+    h          = '0;
+    h.trace    = 1'b1;
+    h.src_port = ita_pkg::ita_port_t'(src);
+    env.cpu.inject(f, h);
+    env.drain(20000, 2000000, 1'b0);
+    ok = 1'b0;
+    for (int i = 0; i < 100 && !ok; i++) begin
+      env.obs_regs.rd(ita_reg_addr_pkg::A_TRACE_STATUS, v);
+      ok = (v[15:8] == 8'(om.trace.n_traces + 1));
+      if (!ok) cycles(200);
+    end
+    if (!ok || om.traced.size() != n0 + 1) begin
+      ita_log::error(
+          $sformatf(
+          "%s: no trace completed (TRACE_STATUS %08x, %0d traced)", kind, v, om.traced.size() - n0
+          ));
+      lb_trace_mismatches++;
+      return;
+    end
+    e      = om.traced[$];
+    chosen = exp_ecmp ? (e.ecmp_member >= 0) : (e.lag_member >= 0);
+    if (e.ecmp != exp_ecmp || e.lag != exp_lag || ((exp_ecmp || exp_lag) && chosen != exp_chosen))
+      ita_log::error($sformatf(
+                     "%s: set-up: the model took ECMP %0d member %0d, LAG %0d member %0d",
+                     kind,
+                     e.ecmp,
+                     e.ecmp_member,
+                     e.lag,
+                     e.lag_member
+                     ));
+    for (int unsigned i = 0; i < 8; i++) begin
+      ita_pkg::ita_tbl_status_e st;
+      env.obs_regs.tbl_read(ita_obs_regs::TBL_TRACE,
+                            (om.trace.n_traces % ita_obs_trace_model::RECORDS) * 8 + i, st, w[i]);
+      if (st != ita_pkg::TBL_OK)
+        ita_log::error($sformatf("%s: trace record word %0d: %s", kind, i, st.name()));
+    end
+    om.trace.n_traces++;
+    foreach (r.w[i]) r.w[i] = '0;
+    ita_obs_trace_model::lb_fields(r, e);
+    mask0 = ita_obs_trace_model::ones(77, 51);
+    mask5 = ita_obs_trace_model::ones(120, 8);
+    if (((w[0] ^ r.w[0]) & mask0) != '0 || ((w[5] ^ r.w[5]) & mask5) != '0) begin
+      ita_log::error({
+                     $sformatf(
+                         "%s: trace record of %s: word 0 bits 127:77 %013x, model %013x;",
+                         kind,
+                         f.sprint(),
+                         w[0][127:77],
+                         r.w[0][127:77]
+                     ),
+                     $sformatf(
+                         " word 5 bits 127:120 %02x, model %02x", w[5][127:120], r.w[5][127:120]
+                     )
+                     });
+      lb_trace_mismatches++;
+    end else begin
+      ita_log::info($sformatf(
+                    "%s: hash %08x, ECMP %0d group %0d member %0d, LAG %0d group %0d member %0d",
+                    kind,
+                    e.flow_hash,
+                    e.ecmp,
+                    e.ecmp_group,
+                    e.ecmp_member,
+                    e.lag,
+                    e.lag_group,
+                    e.lag_member
+                    ));
+    end
+    lb_traced++;
+    env.obs_regs.irq_clear(32'h1 << ita_obs_regs::IRQ_TRACE_DONE);
+  endtask
+
+  // The figure of the traced frames checked by traced_lb (target: none differs, n_min checked).
+  function automatic void lb_trace_figure(int unsigned n_min);
+    figure("trace_lb_mismatches", $sformatf("%0d", lb_trace_mismatches), "records", "0",
+           lb_trace_mismatches == 0 && lb_traced >= n_min);
+    if (lb_traced < n_min)
+      ita_log::error($sformatf("%0d load-balancing traces checked, not %0d", lb_traced, n_min));
   endfunction
 endclass

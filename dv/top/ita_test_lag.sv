@@ -20,6 +20,10 @@
 //    another port than the disabled member's in phase 1 and on another port in phase 3;
 //    target 0);
 // 4. every member of group 1 disabled: its frames drop with DROP_GROUP_EMPTY and floods skip it.
+// After phases 1 and 3 and in phase 4, traced injections (bridged and routed to group 0, routed
+// to a lone port, bridged into the ingress port's own group, bridged to group 1): the trace
+// record's flow hash and LAG group and chosen member (or none) against the model's (figure
+// trace_lb_mismatches, target 0).
 class ita_test_lag extends ita_test_l3_base;
   localparam logic [15:0] A_HASH_SEED = 16'h1000;
   localparam logic [15:0] A_LAG_DISABLE = 16'h1010;
@@ -185,6 +189,28 @@ class ita_test_lag extends ita_test_l3_base;
     for (int unsigned p = 0; p < np; p++) env.set_port(p, 1'b1, 1'b0);
   endtask
 
+  // Traced injections (as frames of MAC ports): bridged and routed to members of group 0, routed
+  // to the lone port, bridged back into the ingress port's group, bridged to group 1 (empty:
+  // want_empty): the record's flow hash, LAG group and chosen member (or none) against the
+  // model's (traced_lb).
+  task automatic trace_groups(string phase, bit want_empty);
+    int unsigned lone;
+    ita_frame    f;
+    lone = g0_ports + g1_ports;
+    if (!want_empty) begin
+      f = l2_frame(lone, env.station_on(0).mac, 48'h02_CC_00_00_00_01);
+      traced_lb($sformatf("%s: bridged to group 0", phase), f, lone, 1'b0, 1'b1, 1'b1);
+      do f = to_nexthop(lone, NH_LAG); while (f == null);
+      traced_lb($sformatf("%s: routed to group 0", phase), f, lone, 1'b0, 1'b1, 1'b1);
+      do f = to_nexthop(0, NH_LONE); while (f == null);
+      traced_lb($sformatf("%s: routed to a lone port", phase), f, 0, 1'b0, 1'b0, 1'b0);
+      f = l2_frame(0, env.station_on(1).mac, 48'h02_CC_00_00_00_02);
+      traced_lb($sformatf("%s: bridged into its own group", phase), f, 0, 1'b0, 1'b0, 1'b0);
+    end
+    f = l2_frame(lone, env.station_on(g0_ports).mac, 48'h02_CC_00_00_00_03);
+    traced_lb($sformatf("%s: bridged to group 1", phase), f, lone, 1'b0, 1'b1, !want_empty);
+  endtask
+
   virtual task body();
     bit                    ok;
     int unsigned           count;
@@ -248,6 +274,7 @@ class ita_test_lag extends ita_test_l3_base;
     env.drain(20000, 2000000, 1'b0);
     env.check_counters(1'b0, 1'b1);
     flow_ports(0, first_ports);
+    trace_groups("every member enabled", 1'b0);
     // Phase 2.
     learning_phase();
     // Phase 3: a member of group 0 disabled under traffic, then the flows once more.
@@ -278,6 +305,7 @@ class ita_test_lag extends ita_test_l3_base;
     send_flows();
     env.drain(20000, 2000000, 1'b0);
     flow_ports(first, last_ports);
+    trace_groups("a member of group 0 disabled", 1'b0);
     moved = 0;
     foreach (first_ports[k]) begin
       if (first_ports[k] != victim_port && last_ports.exists(k) && last_ports[k] != first_ports[k])
@@ -289,6 +317,8 @@ class ita_test_lag extends ita_test_l3_base;
     // Phase 4: group 1 without an enabled member.
     set_disable(1, 8'hFF);
     send_flows();
+    env.drain(20000, 2000000, 1'b0);
+    trace_groups("group 1 without an enabled member", 1'b1);
     env.drain(20000, 2000000, 1'b1);
     env.check_counters(1'b0, 1'b1);
     begin
@@ -321,5 +351,6 @@ class ita_test_lag extends ita_test_l3_base;
       if (n_same == 0) ita_log::error("no frame met its own group");
       if (n_flood == 0) ita_log::error("no flood");
     end
+    lb_trace_figure(11);
   endtask
 endclass

@@ -227,16 +227,22 @@ package ita_obs_pkg;
   } ita_trace_verdict_e;
 
   typedef struct packed {
-    logic [50:0]          reserved;
-    ita_len_t             frame_len;
-    ita_timestamp_t       agg_cycle;
-    logic [LANE_W-1:0]    agg_lane;
-    ita_port_t            agg_port;
-    ita_trace_verdict_e   verdict;
-    logic                 by_trigger;
-    logic [TR_STAGES-1:0] stages;
-    logic [7:0]           seq;
-    ita_pkt_tag_t         tag;
+    // load-balancing tap (the resolver's report)
+    logic [NEXTHOP_W-1:0]           ecmp_group;
+    logic [TRACE_ECMP_MEMBER_W-1:0] ecmp_member;
+    logic                           ecmp_chosen;
+    logic                           ecmp;
+    logic                           lb_seen;
+    logic [TRACE_HASH_W-1:0]        flow_hash;
+    ita_len_t                       frame_len;
+    ita_timestamp_t                 agg_cycle;
+    logic [LANE_W-1:0]              agg_lane;
+    ita_port_t                      agg_port;
+    ita_trace_verdict_e             verdict;
+    logic                           by_trigger;
+    logic [TR_STAGES-1:0]           stages;
+    logic [7:0]                     seq;
+    ita_pkt_tag_t                   tag;
   } ita_trace_w0_t;
 
   typedef struct packed {
@@ -272,24 +278,28 @@ package ita_obs_pkg;
   } ita_trace_w4_t;
 
   typedef struct packed {
-    logic [7:0]               reserved;
-    ita_timestamp_t           stored_cycle;
-    ita_drop_reason_e         abort_reason;
-    logic                     aborted;
-    logic [CELL_CNT_W-1:0]    cells;
-    ita_cell_ptr_t            head_cell;
-    ita_timestamp_t           dec_cycle;
-    logic [NEXTHOP_W-1:0]     nexthop;
-    logic                     l3_routed;
-    ita_trap_reason_e         trap_reason;
-    ita_drop_reason_e         drop_reason;
-    ita_port_t                mirror_port;
-    logic                     mirror;
-    logic [MCAST_GROUP_W-1:0] mcast_group;
-    logic                     mcast;
-    ita_queue_t               queue_id;
-    ita_port_t                dst_port;
-    ita_action_e              action;
+    // load-balancing tap: the LAG choice
+    logic [TRACE_LAG_MEMBER_W-1:0] lag_member;
+    logic [TRACE_LAG_GROUP_W-1:0]  lag_group;
+    logic                          lag_chosen;
+    logic                          lag;
+    ita_timestamp_t                stored_cycle;
+    ita_drop_reason_e              abort_reason;
+    logic                          aborted;
+    logic [CELL_CNT_W-1:0]         cells;
+    ita_cell_ptr_t                 head_cell;
+    ita_timestamp_t                dec_cycle;
+    logic [NEXTHOP_W-1:0]          nexthop;
+    logic                          l3_routed;
+    ita_trap_reason_e              trap_reason;
+    ita_drop_reason_e              drop_reason;
+    ita_port_t                     mirror_port;
+    logic                          mirror;
+    logic [MCAST_GROUP_W-1:0]      mcast_group;
+    logic                          mcast;
+    ita_queue_t                    queue_id;
+    ita_port_t                     dst_port;
+    ita_action_e                   action;
   } ita_trace_w5_t;
 
   // The ternary ACL's result of the traced packet (word 6, bits 55:31).

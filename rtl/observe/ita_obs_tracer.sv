@@ -2,9 +2,8 @@
 // Follows one frame at a time: a frame that starts on the core bus with its inject metadata's
 // trace bit (while enabled), or the capture trigger frame (on request of the capture unit).
 // Its record is filled from the reports of the units as the frame passes them: by the packet
-// tag (core bus start, parse result, ternary ACL result, exact-match and prefix-match taps,
-// decision, stored
-// packet, admission of the pair), then by the stored head cell (admission of a copy, the
+// tag (core bus start, parse result, ternary ACL result, exact-match, prefix-match and
+// load-balancing taps, decision, stored packet, admission of the pair), then by the stored head cell (admission of a copy, the
 // replicator's first copy, the dequeue with the ingress port and length; trigger frames whose
 // stored record came before the trigger: by queue, ingress port and length), then by the
 // dequeued copy's head cell and egress port (editor tap, transmit report). The trace ends at
@@ -16,8 +15,8 @@
 // traced frame that arrives while a trace is in progress or being written is counted as missed.
 // The dequeue stage's latency saturates at 2^24 - 1 for a copy that waited 2^24 cycles or more
 // (i_aged, one cycle after the stage). Latency: reports registered once; a record is written in
-// eight cycles after the end. Table
-// response at least five cycles after the request. Handshakes: observed and pulses.
+// eight cycles after the end. Table response at least five cycles after the request.
+// Handshakes: observed and pulses.
 module ita_obs_tracer #(
     parameter ita_pkg::ita_cfg_t CFG = ita_pkg::ITA_CFG_EDGE_SWITCH
 ) (
@@ -43,6 +42,7 @@ module ita_obs_tracer #(
     input ita_pkg::ita_stat_evt_t i_tx_evt,  // with i_tx_valid: port and bytes
     input ita_pkg::ita_trace_em_t i_trace_em,  // trace taps
     input ita_pkg::ita_trace_lpm_t i_trace_lpm,
+    input ita_pkg::ita_trace_lb_t i_trace_lb,
     input ita_pkg::ita_trace_adm_t i_trace_adm,
     input ita_pkg::ita_trace_edit_t i_trace_edit,
     input ita_pkg::ita_timestamp_t i_now,
@@ -110,6 +110,8 @@ module ita_obs_tracer #(
   ita_trace_em_t em_r;
   logic lpm_v_r;
   ita_trace_lpm_t lpm_r;
+  logic lb_v_r;
+  ita_trace_lb_t lb_r;
   logic adm_v_r;
   ita_trace_adm_t adm_r;
   logic edit_v_r;
@@ -147,6 +149,7 @@ module ita_obs_tracer #(
   logic hit_acl;
   logic hit_em;
   logic hit_lpm;
+  logic hit_lb;
   logic hit_dec;
   logic hit_pkt;
   logic hit_adm;
@@ -196,6 +199,7 @@ module ita_obs_tracer #(
       tx_v_r    <= 1'b0;
       em_v_r    <= 1'b0;
       lpm_v_r   <= 1'b0;
+      lb_v_r    <= 1'b0;
       adm_v_r   <= 1'b0;
       edit_v_r  <= 1'b0;
       trig_v_r  <= 1'b0;
@@ -210,6 +214,7 @@ module ita_obs_tracer #(
       tx_v_r    <= i_tx_valid;
       em_v_r    <= i_trace_em.valid;
       lpm_v_r   <= i_trace_lpm.valid;
+      lb_v_r    <= i_trace_lb.valid;
       adm_v_r   <= i_trace_adm.valid;
       edit_v_r  <= i_trace_edit.valid;
       trig_v_r  <= i_trig;
@@ -246,6 +251,7 @@ module ita_obs_tracer #(
     end
     if (i_trace_em.valid) em_r <= i_trace_em;
     if (i_trace_lpm.valid) lpm_r <= i_trace_lpm;
+    if (i_trace_lb.valid) lb_r <= i_trace_lb;
     if (i_trace_adm.valid) adm_r <= i_trace_adm;
     if (i_trace_edit.valid) edit_r <= i_trace_edit;
     if (i_trig) trig_r <= i_trig_meta;
@@ -278,6 +284,7 @@ module ita_obs_tracer #(
     hit_acl   = by_tag && acl_v_r && (acl_r.tag == w0_r.tag) && !w6_r.acl.seen;
     hit_em    = by_tag && em_v_r && (em_r.tag == w0_r.tag) && !w0_r.stages[TR_STAGE_EM];
     hit_lpm   = by_tag && lpm_v_r && (lpm_r.tag == w0_r.tag) && !w0_r.stages[TR_STAGE_LPM];
+    hit_lb    = by_tag && lb_v_r && (lb_r.tag == w0_r.tag) && !w0_r.lb_seen;
     hit_dec   = by_tag && dec_v_r && (dec_r.tag == w0_r.tag) && !w0_r.stages[TR_STAGE_RESOLVE];
     hit_pkt   = active && pkt_v_r && (pkt_r.tag == w0_r.tag) && !seen_pkt_r;
   end
@@ -487,6 +494,16 @@ module ita_obs_tracer #(
       w4_r.nh_action            <= lpm_r.nh_action;
       w4_r.nh_port              <= lpm_r.nh_port;
     end
+    // The load-balancing tap, part of the resolver's report (the decision leaves the FIFO
+    // later).
+    if (hit_lb) begin
+      w0_r.lb_seen     <= 1'b1;
+      w0_r.flow_hash   <= lb_r.hash;
+      w0_r.ecmp        <= lb_r.ecmp;
+      w0_r.ecmp_chosen <= lb_r.ecmp_chosen;
+      w0_r.ecmp_member <= lb_r.ecmp_member;
+      w0_r.ecmp_group  <= lb_r.ecmp_group;
+    end
     if (hit_dec) w0_r.stages[TR_STAGE_RESOLVE] <= 1'b1;
     if (hit_pkt) w0_r.stages[TR_STAGE_BUFFER] <= 1'b1;
     if (hit_adm) w0_r.stages[TR_STAGE_ADM] <= 1'b1;
@@ -531,6 +548,12 @@ module ita_obs_tracer #(
       w5_r.l3_routed   <= dec_r.edit.l3_routed;
       w5_r.nexthop     <= dec_r.edit.nexthop;
       w5_r.dec_cycle   <= dec_now_r;
+    end
+    if (hit_lb) begin
+      w5_r.lag        <= lb_r.lag;
+      w5_r.lag_chosen <= lb_r.lag_chosen;
+      w5_r.lag_group  <= lb_r.lag_group;
+      w5_r.lag_member <= lb_r.lag_member;
     end
     if (hit_pkt) begin
       w5_r.head_cell    <= pkt_r.head_cell;
@@ -695,8 +718,8 @@ module ita_obs_tracer #(
   // Fields of the observed records that the trace record does not hold.
   logic unused_fields;
   assign unused_fields = ^{bus_r, parse_r, dec_r, pkt_r, deq_r, trig_r, cpy_r, tx_r, tx_evt_r,
-                           em_r.valid, lpm_r.valid, adm_r.valid, edit_r.valid, req_decode,
-                           acl_r.mirror_ok, acl_r.mirror_port};
+                           em_r.valid, lpm_r.valid, lb_r.valid, adm_r.valid, edit_r.valid,
+                           req_decode, acl_r.mirror_ok, acl_r.mirror_port};
 
 `ifndef SYNTHESIS
 

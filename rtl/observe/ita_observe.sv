@@ -59,6 +59,7 @@ module ita_observe #(
     input ita_pkg::ita_tx_done_t i_tx,
     input ita_pkg::ita_trace_em_t i_trace_em,
     input ita_pkg::ita_trace_lpm_t i_trace_lpm,
+    input ita_pkg::ita_trace_lb_t i_trace_lb,
     input ita_pkg::ita_trace_adm_t i_trace_adm,
     input ita_pkg::ita_trace_edit_t i_trace_edit,
     // register port (0x0B00 - 0x0CFF) from the control unit
@@ -356,6 +357,7 @@ module ita_observe #(
       .i_tx_evt    (i_evt_tx),
       .i_trace_em  (i_trace_em),
       .i_trace_lpm (i_trace_lpm),
+      .i_trace_lb  (i_trace_lb),
       .i_trace_adm (i_trace_adm),
       .i_trace_edit(i_trace_edit),
       .i_now       (now_r),

@@ -842,6 +842,26 @@ package ita_pkg;
     ita_port_t            nh_port;    // next-hop entry's port, zero on a miss
   } ita_trace_lpm_t;
 
+  // Load-balancing choices of a traced frame's decision (load-balancing chapter, "Trace"),
+  // registered with the decision's push; widths of the largest legal configuration.
+  localparam int unsigned TRACE_HASH_W = 32;
+  localparam int unsigned TRACE_ECMP_MEMBER_W = 4;
+  localparam int unsigned TRACE_LAG_GROUP_W = 3;
+  localparam int unsigned TRACE_LAG_MEMBER_W = 3;
+  typedef struct packed {
+    logic                           valid;
+    ita_pkt_tag_t                   tag;
+    logic [TRACE_HASH_W-1:0]        hash;         // the frame's flow hash
+    logic                           ecmp;         // rule 5e2 reached
+    logic                           ecmp_chosen;  // a member of the group was chosen
+    logic [TRACE_ECMP_MEMBER_W-1:0] ecmp_member;  // zero unless ecmp_chosen
+    logic [NEXTHOP_W-1:0]           ecmp_group;   // the ECMP next hop's index, zero unless ecmp
+    logic                           lag;          // the destination port names a LAG group
+    logic                           lag_chosen;   // the group had an enabled member
+    logic [TRACE_LAG_GROUP_W-1:0]   lag_group;    // zero unless lag
+    logic [TRACE_LAG_MEMBER_W-1:0]  lag_member;   // zero unless lag_chosen
+  } ita_trace_lb_t;
+
   // Admission outcome of the queue manager's J stage (a pair or a copy).
   typedef struct packed {
     logic                 valid;

@@ -88,7 +88,8 @@ module ita_action_resolver
     output ita_decision_t                       o_dec,
     // trace taps to the packet tracer (registered)
     output ita_trace_em_t                       o_trace_em,
-    output ita_trace_lpm_t                      o_trace_lpm
+    output ita_trace_lpm_t                      o_trace_lpm,
+    output ita_trace_lb_t                       o_trace_lb
 );
 
   localparam int unsigned EM_LAT = RES_EM_LATENCY;
@@ -580,6 +581,17 @@ module ita_action_resolver
     end
   end
 
+  // Packet trace: the LAG choice of a unicast destination hit that passed the same-port and
+  // CPU-port rules (rule 6d; load-balancing chapter, "Trace"), for the tap of the routed path.
+  logic           lag_dst_m;
+  res_lag_trace_t lag_trace_m;
+
+  assign lag_dst_m = (ctx_m.pre == RES_PRE_LOOKUP) && !vlan_filtered
+                  && !(station_move && ctx_m.move_trap) && i_em_rsp.dst_hit
+                  && !i_em_rsp.dst_mcast && !dst_is_src && !dst_is_cpu;
+
+  assign lag_trace_m = res_lag_trace(lag_m, i_em_rsp.dst_port, lag_dst_m);
+
   // Learning: a source miss, or a station move of a non-static entry. The request, the source
   // hit and the ACL hit wait for the packet's end on the bus and are dropped for a packet cut
   // by a port reset.
@@ -665,6 +677,7 @@ module ita_action_resolver
       .i_lag          (lag_m),
       .i_mirror       (ctx_m.mirror),
       .i_hash         (hash_m),
+      .i_lag_trace    (lag_trace_m),
       .i_lpm_rsp_valid(i_lpm_rsp_valid),
       .i_lpm_rsp      (i_lpm_rsp),
       .o_push         (route_push),
@@ -677,7 +690,8 @@ module ita_action_resolver
       .o_tbl_rsp      (o_tbl_rsp),
       .o_nh_ready     (o_nh_ready),
       .o_ecmp_tbl_rsp (ecmp_tbl_rsp),
-      .o_trace_lpm    (o_trace_lpm)
+      .o_trace_lpm    (o_trace_lpm),
+      .o_trace_lb     (o_trace_lb)
   );
 
   // Rule 11: the ACL result of the same packet, in packet order (at most one per credit).

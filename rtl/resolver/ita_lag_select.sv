@@ -3,8 +3,8 @@
 // (TBL_LAG_BUCKET) in flops, chooses for every frame one member per group from its flow hash
 // (the bucket's member, else the first enabled member after it), and resolves every value of
 // the destination-port field: a member port stands for its group's chosen member; its
-// egress enable, an empty group, the ingress port's group and the flood mask come with it.
-// The per-port group map is recomputed from the member entries after every member write.
+// egress enable, an empty group, the ingress port's group and the flood mask come with it,
+// and, for the packet trace, the group and its chosen member's index. The per-port group map is recomputed from the member entries after every member write.
 // Latency: i_valid, i_hash and i_src_port in cycle X (A+2 of the resolver) give o_valid,
 // o_hash and o_map in X + 3 (the bridged merge); i_egress_enable is taken in X + 2 and
 // i_disable in X + 1. A table access is answered two cycles after its request.
@@ -225,6 +225,7 @@ module ita_lag_select
   logic      [G-1:0][MW-1:0] chosen;
   logic      [G-1:0]         empty;
   ita_port_t [G-1:0]         chosen_port_r;
+  logic      [G-1:0][MW-1:0] chosen_r;  // the chosen member's index, for the packet trace
   logic      [G-1:0]         empty_r;
 
   always_comb begin
@@ -251,6 +252,7 @@ module ita_lag_select
     if (valid_r[0]) begin
       for (int unsigned g = 0; g < G; g++) begin
         chosen_port_r[g] <= member_r[g][chosen[g]].port;
+        chosen_r[g]      <= empty[g] ? '0 : chosen[g];
         empty_r[g]       <= empty[g];
       end
     end
@@ -276,11 +278,17 @@ module ita_lag_select
 
   always_comb begin
     for (int unsigned v = 0; v < PORT_VALUES; v++) begin
-      map_nxt.port[v]     = ita_port_t'(v);
-      map_nxt.empty[v]    = 1'b0;
-      map_nxt.same_src[v] = (ita_port_t'(v) == src_r[1]);
-      map_nxt.flood_ok[v] = 1'b1;
+      map_nxt.port[v]      = ita_port_t'(v);
+      map_nxt.empty[v]     = 1'b0;
+      map_nxt.same_src[v]  = (ita_port_t'(v) == src_r[1]);
+      map_nxt.flood_ok[v]  = 1'b1;
+      map_nxt.lag_named[v] = 1'b0;
+      map_nxt.group[v]     = '0;
+      map_nxt.member[v]    = '0;
       if (v < NP && in_group_r[v]) begin
+        map_nxt.lag_named[v] = 1'b1;
+        map_nxt.group[v] = LAG_GROUP_W'(group_of_r[v]);
+        map_nxt.member[v] = LAG_MEMBER_W'(chosen_r[group_of_r[v]]);
         map_nxt.port[v] = chosen_port_r[group_of_r[v]];
         map_nxt.empty[v] = empty_r[group_of_r[v]];
         map_nxt.same_src[v] = src_in_group && (src_group == group_of_r[v]);
@@ -335,6 +343,18 @@ module ita_lag_select
     assert property (p_keep_bucket)
     else $error("%m: group %0d left its bucket's enabled member", g);
 
+    // The member index registered beside the chosen port is the choice's.
+    property p_chosen_index;
+      @(posedge i_clk) disable iff (!i_rst_n) valid_r[0] |=> (chosen_r[g] == ($past(
+          empty[g]
+      ) ? '0 : $past(
+          chosen[g]
+      )));
+    endproperty
+    a_chosen_index :
+    assert property (p_chosen_index)
+    else $error("%m: group %0d: member index register out of step with the choice", g);
+
     // The chosen member of a group with an enabled member is a MAC port.
     property p_chosen_mac_port;
       @(posedge i_clk) disable iff (!i_rst_n)
@@ -343,6 +363,26 @@ module ita_lag_select
     a_chosen_mac_port :
     assert property (p_chosen_mac_port)
     else $error("%m: group %0d chose port %0d, not a MAC port", g, chosen_port_r[g]);
+  end
+
+  // A port value that is no member port carries no group and no member in the map.
+  for (genvar v = 0; v < PORT_VALUES; v++) begin : g_assert_map
+    property p_map_not_named;
+      @(posedge i_clk) disable iff (!i_rst_n)
+      valid_r[2] && !map_r.lag_named[v] |-> (map_r.group[v] == '0) && (map_r.member[v] == '0);
+    endproperty
+    a_map_not_named :
+    assert property (p_map_not_named)
+    else $error("%m: port value %0d names no group but carries a group or a member", v);
+
+    if (v >= NP) begin : g_past_mac
+      property p_map_named_mac;
+        @(posedge i_clk) disable iff (!i_rst_n) valid_r[2] |-> !map_r.lag_named[v];
+      endproperty
+      a_map_named_mac :
+      assert property (p_map_named_mac)
+      else $error("%m: port value %0d past the MAC ports names a group", v);
+    end
   end
 `endif
 

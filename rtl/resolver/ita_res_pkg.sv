@@ -73,6 +73,31 @@ package ita_res_pkg;
     logic                      miss_trap;  // a route miss traps (L3 configuration)
   } res_route_ctx_t;
 
+  // The LAG choice of a bridged decision for the packet trace (load-balancing chapter,
+  // "Trace"): the destination entry's port named group lag_group, whose chosen member is
+  // lag_member (lag_chosen clear: the group had no enabled member).
+  typedef struct packed {
+    logic                                   lag;
+    logic                                   lag_chosen;
+    logic [ita_pkg::TRACE_LAG_GROUP_W-1:0]  lag_group;
+    logic [ita_pkg::TRACE_LAG_MEMBER_W-1:0] lag_member;
+  } res_lag_trace_t;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The LAG choice of destination port value port of a frame's LAG map, when the deciding rule
+  // named it (named): its group and the group's chosen member (none if the group is empty).
+  function automatic res_lag_trace_t res_lag_trace(ita_lb_pkg::ita_lag_map_t map,
+                                                   ita_pkg::ita_port_t port, logic named);
+    res_lag_trace_t t;
+    t            = '0;
+    t.lag        = named && map.lag_named[port];
+    t.lag_chosen = t.lag && !map.empty[port];
+    if (t.lag) t.lag_group = map.group[port];
+    if (t.lag_chosen) t.lag_member = map.member[port];
+    return t;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Mirror settings of a packet, sampled at its accept (rule 10).
   typedef struct packed {
     logic               ok;       // mirroring enabled and the mirror port enabled

@@ -8,6 +8,8 @@
 // route's next-hop index and the packet's flow hash, and choose the member of an ECMP next hop;
 // the member choice is registered (four cycles), so the next-hop read starts one cycle after the
 // response to meet it, and the routed merge starts from registers only.
+// Trace taps (registered): the route response and next-hop entry of a traced frame at stage F,
+// and the load-balancing choices (flow hash, ECMP and LAG members) of every traced decision.
 // Order: a packet exits early only when every stage of the path is empty, so all older packets
 // have left; the two exits never fall in one cycle (a valid stage F blocks the early exit).
 // Latency: the early exit is combinational from stage E into the decision FIFO's push; stage F
@@ -31,6 +33,7 @@ module ita_res_route
     input  ita_lag_map_t                    i_lag,            // LAG destination map
     input  res_mirror_ctx_t                 i_mirror,
     input  ita_hash_t                       i_hash,           // flow hash
+    input  res_lag_trace_t                  i_lag_trace,      // bridged LAG choice (trace)
     // route lookup response (LPM_LATENCY after the request of stage A)
     input  logic                            i_lpm_rsp_valid,
     input  ita_lpm_rsp_t                    i_lpm_rsp,
@@ -48,7 +51,9 @@ module ita_res_route
     output logic                            o_nh_ready,
     output ita_tbl_rsp_t                    o_ecmp_tbl_rsp,   // ECMP table access
     // trace tap: route response and next-hop entry of a traced frame at stage F (registered)
-    output ita_trace_lpm_t                  o_trace_lpm
+    output ita_trace_lpm_t                  o_trace_lpm,
+    // trace tap: load-balancing choices of a traced frame's decision (registered)
+    output ita_trace_lb_t                   o_trace_lb
 );
 
   localparam int unsigned CPU_PORT = ita_cpu_port(CFG);
@@ -69,6 +74,7 @@ module ita_res_route
     ita_lag_map_t    lag;
     res_mirror_ctx_t mirror;
     ita_hash_t       hash;
+    res_lag_trace_t  lag_trace;
   } res_long_t;
 
   // ------------------------------------------------------------------------------------------
@@ -92,6 +98,7 @@ module ita_res_route
     stage_in.lag        = i_lag;
     stage_in.mirror     = i_mirror;
     stage_in.hash       = i_hash;
+    stage_in.lag_trace  = i_lag_trace;
   end
 
   always_ff @(posedge i_clk) begin
@@ -357,9 +364,80 @@ module ita_res_route
                       nh_entry.vlan_pcp, nh_entry.vlan_dei, nh_entry.mpls_tc,
                       nh_entry.mpls_ttl_set, nh_entry.mpls_ttl};
 
-  // The chosen member's index and the hash past the read are for the trace, not built yet.
+  // Trace tap: the load-balancing choices of a traced frame's decision (load-balancing
+  // chapter, "Trace"), from stage F's registers or, at the early exit, from the bridged merge.
+  // Stage F: the ECMP choice of rule 5e2, and the LAG group of the port the rule named (the
+  // chosen ECMP member's, or an NH_FORWARD next hop's), none that is the CPU port.
+  logic           f_routed;
+  logic           f_ecmp;
+  logic           f_ecmp_chosen;
+  logic           f_nh_fwd;
+  logic           f_lag_dst;
+  ita_port_t      f_lag_port;
+  res_lag_trace_t f_lag_trace;
+  res_lag_trace_t lag_pick;
+  ita_trace_lb_t  trace_lb_nxt;
+  ita_trace_lb_t  trace_lb_r;
+  logic           trace_lb_valid_r;
+  logic           trace_lb_take;
+
+  assign f_routed      = last.route.routed && !vlan_filtered && (last.route.trap == TRAP_NONE)
+                      && rsp_f.hit;
+  assign f_ecmp = f_routed && (nh_entry.action == NH_GROUP) && nh_ecmp;
+  assign f_ecmp_chosen = f_ecmp && ecmp_valid && !ecmp_empty;
+  assign f_nh_fwd = f_routed && (nh_entry.action == NH_FORWARD);
+  assign f_lag_port = f_ecmp ? ecmp_choice.port : nh_entry.port;
+  assign f_lag_dst = (f_ecmp_chosen || f_nh_fwd) && (32'(f_lag_port) != CPU_PORT);
+
+  assign f_lag_trace = res_lag_trace(last.lag, f_lag_port, f_lag_dst);
+
+  // A routed frame's choices replace the bridged ones.
+  always_comb begin
+    trace_lb_nxt = '0;
+    if (early_exit) begin
+      trace_lb_nxt.tag  = i_dec.tag;
+      trace_lb_nxt.hash = i_hash;
+      lag_pick          = i_lag_trace;
+    end else if (last.route.routed && !vlan_filtered) begin
+      trace_lb_nxt.tag         = last.dec.tag;
+      trace_lb_nxt.hash        = last.hash;
+      trace_lb_nxt.ecmp        = f_ecmp;
+      trace_lb_nxt.ecmp_chosen = f_ecmp_chosen;
+      trace_lb_nxt.ecmp_group  = f_ecmp ? rsp_f.nexthop : '0;
+      trace_lb_nxt.ecmp_member = f_ecmp_chosen ? TRACE_ECMP_MEMBER_W'(ecmp_member_idx) : '0;
+      lag_pick                 = f_lag_trace;
+    end else begin
+      trace_lb_nxt.tag  = last.dec.tag;
+      trace_lb_nxt.hash = last.hash;
+      lag_pick          = last.lag_trace;
+    end
+    {trace_lb_nxt.lag, trace_lb_nxt.lag_chosen, trace_lb_nxt.lag_group, trace_lb_nxt.lag_member} =
+        lag_pick;
+  end
+
+  assign trace_lb_take = o_push && o_dec.trace;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      trace_lb_valid_r <= 1'b0;
+    end else begin
+      trace_lb_valid_r <= trace_lb_take;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (trace_lb_take) trace_lb_r <= trace_lb_nxt;
+  end
+
+  always_comb begin
+    o_trace_lb       = trace_lb_r;
+    o_trace_lb.valid = trace_lb_valid_r;
+  end
+
+  // The member entry's enable bit is known set for a chosen member; the sweep is short next to
+  // any configuration step; the tap's valid is its own register.
   logic unused_ecmp;
-  assign unused_ecmp = ^{ecmp_member_idx, ecmp_choice.enable, last.hash, ecmp_ready};
+  assign unused_ecmp = ^{ecmp_choice.enable, ecmp_ready, trace_lb_r.valid};
 
   // ------------------------------------------------------------------------------------------
   // Assertions

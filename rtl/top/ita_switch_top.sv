@@ -275,6 +275,7 @@ module ita_switch_top #(
   // Trace taps of the units to the packet tracer
   ita_trace_em_t trace_em;
   ita_trace_lpm_t trace_lpm;
+  ita_trace_lb_t trace_lb;
   ita_trace_adm_t trace_adm;
   ita_trace_edit_t trace_edit;
 
@@ -383,7 +384,8 @@ module ita_switch_top #(
       .i_dec_ready    (dec_ready),
       .o_dec          (decision),
       .o_trace_em     (trace_em),
-      .o_trace_lpm    (trace_lpm)
+      .o_trace_lpm    (trace_lpm),
+      .o_trace_lb     (trace_lb)
   );
 
   // Ternary ACL: looks up every parse result the resolver accepts, beside the exact-match and
@@ -804,6 +806,7 @@ module ita_switch_top #(
       .i_tx         (tx_done),
       .i_trace_em   (trace_em),
       .i_trace_lpm  (trace_lpm),
+      .i_trace_lb   (trace_lb),
       .i_trace_adm  (trace_adm),
       .i_trace_edit (trace_edit),
       .i_reg_addr   (obs_reg_addr),
