@@ -7,7 +7,8 @@
 // port, a value past it) at a random rate and back to back. Checks, for every frame three
 // cycles after it and every value of the port field: the resolved port (where its group has an
 // enabled member), its egress enable, the empty flag, the ingress-group flag, the flood mask and
-// the trace fields (group named, group, chosen member's index) against the model; every table read against the model's entry; range and operation errors
+// every MAC port's trace-map entry (group named, group, chosen member's index) against the
+// model; every table read against the model's entry; range and operation errors
 // and the request's tag in every response, each two cycles after its request.
 // Parameters: CONFIG_SEL (0 Edge-switch, 1 Lab-min). Plusargs: +test_name.
 module ita_lag_select_tb #(
@@ -28,19 +29,20 @@ module ita_lag_select_tb #(
   localparam int unsigned B = lb_lag_buckets(CFG);
   localparam int unsigned ROUNDS = 300;
 
-  string                                                  test_name = "ita_lag_select_tb";
-  logic                                                   clk;
-  logic                                                   rst_n;
-  logic                                                   in_valid;
-  ita_hash_t                                              in_hash;
-  ita_port_t                                              in_src;
-  logic         [LAG_GROUPS_MAX-1:0][LAG_MEMBERS_MAX-1:0] dis;
-  logic         [   PORT_VALUES-1:0]                      egress_enable;
-  logic                                                   out_valid;
-  ita_hash_t                                              out_hash;
-  ita_lag_map_t                                           out_map;
-  ita_tbl_req_t                                           tbl_req;
-  ita_tbl_rsp_t                                           tbl_rsp;
+  string                                                          test_name = "ita_lag_select_tb";
+  logic                                                           clk;
+  logic                                                           rst_n;
+  logic                                                           in_valid;
+  ita_hash_t                                                      in_hash;
+  ita_port_t                                                      in_src;
+  logic                 [LAG_GROUPS_MAX-1:0][LAG_MEMBERS_MAX-1:0] dis;
+  logic                 [   PORT_VALUES-1:0]                      egress_enable;
+  logic                                                           out_valid;
+  ita_hash_t                                                      out_hash;
+  ita_lag_map_t                                                   out_map;
+  ita_lag_trace_entry_t [ CFG.num_ports-1:0]                      out_tmap;
+  ita_tbl_req_t                                                   tbl_req;
+  ita_tbl_rsp_t                                                   tbl_rsp;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -58,6 +60,7 @@ module ita_lag_select_tb #(
       .o_valid        (out_valid),
       .o_hash         (out_hash),
       .o_map          (out_map),
+      .o_trace_map    (out_tmap),
       .i_tbl_req      (tbl_req),
       .o_tbl_rsp      (tbl_rsp)
   );
@@ -78,7 +81,8 @@ module ita_lag_select_tb #(
   endfunction
 
   // The map of one frame against the model.
-  function automatic void check_map(ita_hash_t h, ita_port_t src, ita_lag_map_t map);
+  function automatic void check_map(ita_hash_t h, ita_port_t src, ita_lag_map_t map,
+                                    ita_lag_trace_entry_t [CFG.num_ports-1:0] tmap);
     bit [15:0] mask;
     mask = lm.flood_mask(h, src);
     for (int unsigned v = 0; v < PORT_VALUES; v++) begin
@@ -97,21 +101,23 @@ module ita_lag_select_tb #(
         fail($sformatf("hash %h src %0d port %0d: same %0b", h, src, v, map.same_src[v]));
       if (map.flood_ok[v] !== mask[v])
         fail($sformatf("hash %h src %0d port %0d: flood %0b", h, src, v, map.flood_ok[v]));
-      // The trace fields: the group a member port names and its chosen member's index.
+      // The trace map of a MAC port: the group it names and its chosen member's index.
       m = (g >= 0) ? lm.choose_member(g, h, 1'b0) : -1;
-      if (map.lag_named[v] !== (g >= 0) || map.group[v] !== LAG_GROUP_W'((g >= 0) ? g : 0) ||
-          map.member[v] !== LAG_MEMBER_W'((m >= 0) ? m : 0))
-        fail($sformatf(
-             "hash %h port %0d: named %0b group %0d member %0d, model group %0d member %0d",
-             h,
-             v,
-             map.lag_named[v],
-             map.group[v],
-             map.member[v],
-             g,
-             m
-             ));
-      if (g >= 0 && m >= 0) member_checked++;
+      if (v < CFG.num_ports) begin
+        if (tmap[v].named !== (g >= 0) || tmap[v].group !== LAG_GROUP_W'((g >= 0) ? g : 0) ||
+            tmap[v].member !== LAG_MEMBER_W'((m >= 0) ? m : 0))
+          fail($sformatf(
+               "hash %h port %0d: named %0b group %0d member %0d, model group %0d member %0d",
+               h,
+               v,
+               tmap[v].named,
+               tmap[v].group,
+               tmap[v].member,
+               g,
+               m
+               ));
+        if (g >= 0 && m >= 0) member_checked++;
+      end
       if (!empty) begin
         if (map.port[v] !== ita_port_t'(q))
           fail($sformatf("hash %h port %0d: resolved %0d, model %0d", h, v, map.port[v], q));
@@ -135,7 +141,7 @@ module ita_lag_select_tb #(
         h = exp_hash.pop_front();
         s = exp_src.pop_front();
         if (out_hash !== h) fail($sformatf("hash %h out, %h in", out_hash, h));
-        check_map(h, s, out_map);
+        check_map(h, s, out_map, out_tmap);
       end
     end
   end

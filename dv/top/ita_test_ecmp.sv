@@ -102,24 +102,21 @@ class ita_test_ecmp extends ita_test_l3_base;
     send_pool(pool, pool_port, repeats, batch, 5, wait_batches);
   endtask
 
-  // Traced routed frames from the first ports (injected as theirs) to the full group, the group
-  // of two and the empty group: the record's flow hash, ECMP group and chosen member against
-  // the model's (traced_lb).
+  // A traced frame (trace_lb): a routed frame of a random MAC port to group `what`.
+  virtual function ita_frame lb_trace_frame(int unsigned what, output int unsigned src);
+    src = $urandom_range(env.np - 1);
+    return flow_frame(src, what);
+  endfunction
+
+  // Traced routed frames (injected as frames of MAC ports) to the full group, the group of two
+  // and the empty group: the record's flow hash, ECMP group and chosen member against the
+  // model's (trace_lb).
   task automatic trace_groups(string phase);
     for (int unsigned k = 0; k < 3; k++) begin
-      int unsigned p;
-      ita_frame    f;
-      p = k % env.np;
-      do f = flow_frame(p, G_FULL); while (f == null);
-      traced_lb($sformatf("%s: full group", phase), f, p, 1'b1, 1'b0, 1'b1);
-      do f = flow_frame(p, G_TWO); while (f == null);
-      traced_lb($sformatf("%s: group of two", phase), f, p, 1'b1, 1'b0, 1'b1);
+      trace_lb($sformatf("%s: full group", phase), G_FULL, 1'b1, 1'b0, 1'b1);
+      trace_lb($sformatf("%s: group of two", phase), G_TWO, 1'b1, 1'b0, 1'b1);
     end
-    begin
-      ita_frame f;
-      do f = flow_frame(0, G_EMPTY); while (f == null);
-      traced_lb($sformatf("%s: group without a member", phase), f, 0, 1'b1, 1'b0, 1'b0);
-    end
+    trace_lb($sformatf("%s: group without a member", phase), G_EMPTY, 1'b1, 1'b0, 1'b0);
   endtask
 
   virtual task body();

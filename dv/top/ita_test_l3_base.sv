@@ -215,13 +215,39 @@ virtual class ita_test_l3_base extends ita_test_base;
   int unsigned lb_traced           = 0;  // traced frames whose load-balancing fields were checked
   int unsigned lb_trace_mismatches = 0;  // records that differ from the model, or missing
 
+  // The frame of kind `what` that a test traces (trace_lb), as a frame of MAC port src; null
+  // when none could be drawn.
+  virtual function ita_frame lb_trace_frame(int unsigned what, output int unsigned src);
+    src = 0;
+    return null;
+  endfunction
+
+  // Frames of kind `what` (lb_trace_frame) traced until the model's choice for one is of the
+  // kind named (exp_ecmp, exp_lag, exp_chosen; a random frame may meet an earlier rule, for
+  // example a trap past the parse depth), at most eight; every record is checked (traced_lb).
+  task automatic trace_lb(string kind, int unsigned what, bit exp_ecmp, bit exp_lag,
+                          bit exp_chosen);
+    bit kind_ok;
+    kind_ok = 1'b0;
+    for (int attempt = 0; attempt < 8 && !kind_ok; attempt++) begin
+      ita_frame    f;
+      int unsigned src;
+      f = lb_trace_frame(what, src);
+      if (f == null) continue;
+      traced_lb(kind, f, src, exp_ecmp, exp_lag, exp_chosen, kind_ok);
+    end
+    if (!kind_ok) ita_log::error($sformatf("%s: set-up: no traced frame of the kind", kind));
+  endtask
+
   // Frame f injected from the CPU port with the trace flag as a frame of MAC port src; once
   // the trace completes (TRACE_STATUS.done_count one past the model's count of traces), the
   // record's flow hash, ECMP and LAG fields (words 0 and 5) against the model's choices for
-  // the frame (ita_obs_trace_model::lb_fields). exp_ecmp and exp_lag name the kind: the model
-  // must have taken the ECMP group, or the LAG group, with a member chosen (exp_chosen) or none.
-  task automatic traced_lb(string kind, ita_frame f, int unsigned src, bit exp_ecmp, bit exp_lag,
-                           bit exp_chosen);
+  // the frame (ita_obs_trace_model::lb_fields). kind_ok: the model took the kind named by
+  // exp_ecmp and exp_lag (the ECMP group, or the LAG group, with a member chosen, exp_chosen, or
+  // none).
+  task automatic traced_lb(input string kind, input ita_frame f, input int unsigned src,
+                           input bit exp_ecmp, input bit exp_lag, input bit exp_chosen,
+                           output bit kind_ok);
     ita_obs_model                      om;
     ita_pkg::ita_inject_hdr_t          h;
     logic                      [ 31:0] v;
@@ -240,7 +266,8 @@ virtual class ita_test_l3_base extends ita_test_base;
     h.src_port = ita_pkg::ita_port_t'(src);
     env.cpu.inject(f, h);
     env.drain(20000, 2000000, 1'b0);
-    ok = 1'b0;
+    ok      = 1'b0;
+    kind_ok = 1'b0;
     for (int i = 0; i < 100 && !ok; i++) begin
       env.obs_regs.rd(ita_reg_addr_pkg::A_TRACE_STATUS, v);
       ok = (v[15:8] == 8'(om.trace.n_traces + 1));
@@ -254,17 +281,19 @@ virtual class ita_test_l3_base extends ita_test_base;
       lb_trace_mismatches++;
       return;
     end
-    e      = om.traced[$];
+    e = om.traced[$];
     chosen = exp_ecmp ? (e.ecmp_member >= 0) : (e.lag_member >= 0);
-    if (e.ecmp != exp_ecmp || e.lag != exp_lag || ((exp_ecmp || exp_lag) && chosen != exp_chosen))
-      ita_log::error($sformatf(
-                     "%s: set-up: the model took ECMP %0d member %0d, LAG %0d member %0d",
-                     kind,
-                     e.ecmp,
-                     e.ecmp_member,
-                     e.lag,
-                     e.lag_member
-                     ));
+    kind_ok = (e.ecmp == exp_ecmp) && (e.lag == exp_lag)
+           && (!(exp_ecmp || exp_lag) || chosen == exp_chosen);
+    if (!kind_ok)
+      ita_log::info($sformatf(
+                    "%s: another kind, drawn again: ECMP %0d member %0d, LAG %0d member %0d",
+                    kind,
+                    e.ecmp,
+                    e.ecmp_member,
+                    e.lag,
+                    e.lag_member
+                    ));
     for (int unsigned i = 0; i < 8; i++) begin
       ita_pkg::ita_tbl_status_e st;
       env.obs_regs.tbl_read(ita_obs_regs::TBL_TRACE,

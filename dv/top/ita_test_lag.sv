@@ -192,23 +192,36 @@ class ita_test_lag extends ita_test_l3_base;
   // Traced injections (as frames of MAC ports): bridged and routed to members of group 0, routed
   // to the lone port, bridged back into the ingress port's group, bridged to group 1 (empty:
   // want_empty): the record's flow hash, LAG group and chosen member (or none) against the
-  // model's (traced_lb).
-  task automatic trace_groups(string phase, bit want_empty);
+  // model's (trace_lb).
+  localparam int unsigned TR_BRIDGED_G0 = 0;  // bridged to a station of group 0's port 0
+  localparam int unsigned TR_ROUTED_G0 = 1;  // routed to NH_LAG (port 0, group 0)
+  localparam int unsigned TR_ROUTED_LONE = 2;  // routed to NH_LONE
+  localparam int unsigned TR_OWN_GROUP = 3;  // bridged from port 0 to port 1's station (group 0)
+  localparam int unsigned TR_BRIDGED_G1 = 4;  // bridged to a station of group 1's first port
+
+  // A traced frame (trace_lb) of kind `what` (TR_*), from the lone port above the groups or
+  // from port 0.
+  virtual function ita_frame lb_trace_frame(int unsigned what, output int unsigned src);
     int unsigned lone;
-    ita_frame    f;
     lone = g0_ports + g1_ports;
+    src  = (what == TR_ROUTED_LONE || what == TR_OWN_GROUP) ? 0 : lone;
+    case (what)
+      TR_BRIDGED_G0:  return l2_frame(src, env.station_on(0).mac, 48'h02_CC_00_00_00_01);
+      TR_ROUTED_G0:   return to_nexthop(src, NH_LAG);
+      TR_ROUTED_LONE: return to_nexthop(src, NH_LONE);
+      TR_OWN_GROUP:   return l2_frame(src, env.station_on(1).mac, 48'h02_CC_00_00_00_02);
+      default:        return l2_frame(src, env.station_on(g0_ports).mac, 48'h02_CC_00_00_00_03);
+    endcase
+  endfunction
+
+  task automatic trace_groups(string phase, bit want_empty);
     if (!want_empty) begin
-      f = l2_frame(lone, env.station_on(0).mac, 48'h02_CC_00_00_00_01);
-      traced_lb($sformatf("%s: bridged to group 0", phase), f, lone, 1'b0, 1'b1, 1'b1);
-      do f = to_nexthop(lone, NH_LAG); while (f == null);
-      traced_lb($sformatf("%s: routed to group 0", phase), f, lone, 1'b0, 1'b1, 1'b1);
-      do f = to_nexthop(0, NH_LONE); while (f == null);
-      traced_lb($sformatf("%s: routed to a lone port", phase), f, 0, 1'b0, 1'b0, 1'b0);
-      f = l2_frame(0, env.station_on(1).mac, 48'h02_CC_00_00_00_02);
-      traced_lb($sformatf("%s: bridged into its own group", phase), f, 0, 1'b0, 1'b0, 1'b0);
+      trace_lb($sformatf("%s: bridged to group 0", phase), TR_BRIDGED_G0, 1'b0, 1'b1, 1'b1);
+      trace_lb($sformatf("%s: routed to group 0", phase), TR_ROUTED_G0, 1'b0, 1'b1, 1'b1);
+      trace_lb($sformatf("%s: routed to a lone port", phase), TR_ROUTED_LONE, 1'b0, 1'b0, 1'b0);
+      trace_lb($sformatf("%s: bridged into its own group", phase), TR_OWN_GROUP, 1'b0, 1'b0, 1'b0);
     end
-    f = l2_frame(lone, env.station_on(g0_ports).mac, 48'h02_CC_00_00_00_03);
-    traced_lb($sformatf("%s: bridged to group 1", phase), f, lone, 1'b0, 1'b1, !want_empty);
+    trace_lb($sformatf("%s: bridged to group 1", phase), TR_BRIDGED_G1, 1'b0, 1'b1, !want_empty);
   endtask
 
   virtual task body();

@@ -96,6 +96,7 @@ module ita_action_resolver
   localparam int unsigned LAST = EM_LAT;  // delay-line stage that meets the response
   localparam int unsigned STAGES = EM_LAT + 1;
   localparam int unsigned CPU_PORT = ita_cpu_port(CFG);
+  localparam int unsigned NUM_MAC = CFG.num_ports;
   localparam int unsigned QPP = CFG.queues_per_port;
   localparam int unsigned QUEUE_SHIFT = 3 - $clog2(QPP);  // PCP is 3 bits
   localparam int unsigned CREDIT_W = $clog2(DEC_FIFO_DEPTH + 1);
@@ -408,13 +409,14 @@ module ita_action_resolver
     $error("%m: the LAG map does not meet the bridged merge");
   end
 
-  logic         hash_x_valid;
-  ita_hash_t    hash_x;
-  logic         hash_m_valid;
-  ita_hash_t    hash_m;
-  ita_lag_map_t lag_m;
-  ita_tbl_rsp_t ecmp_tbl_rsp;
-  ita_tbl_rsp_t lag_tbl_rsp;
+  logic                               hash_x_valid;
+  ita_hash_t                          hash_x;
+  logic                               hash_m_valid;
+  ita_hash_t                          hash_m;
+  ita_lag_map_t                       lag_m;
+  ita_lag_trace_entry_t [NUM_MAC-1:0] lag_tmap_m;  // the packet trace's per-port LAG choices
+  ita_tbl_rsp_t                       ecmp_tbl_rsp;
+  ita_tbl_rsp_t                       lag_tbl_rsp;
 
   ita_flow_hash #(
       .LATENCY(HASH_LATENCY)
@@ -444,6 +446,7 @@ module ita_action_resolver
       .o_valid        (hash_m_valid),
       .o_hash         (hash_m),
       .o_map          (lag_m),
+      .o_trace_map    (lag_tmap_m),
       .i_tbl_req      (i_tbl_req),
       .o_tbl_rsp      (lag_tbl_rsp)
   );
@@ -581,16 +584,20 @@ module ita_action_resolver
     end
   end
 
-  // Packet trace: the LAG choice of a unicast destination hit that passed the same-port and
-  // CPU-port rules (rule 6d; load-balancing chapter, "Trace"), for the tap of the routed path.
-  logic           lag_dst_m;
-  res_lag_trace_t lag_trace_m;
+  // Packet trace: the destination port of a unicast destination hit that passed the same-port
+  // and CPU-port rules (rule 6d; load-balancing chapter, "Trace"), for the tap of the routed
+  // path.
+  logic         lag_dst_m;
+  res_lag_dst_t lag_dst_port_m;
 
   assign lag_dst_m = (ctx_m.pre == RES_PRE_LOOKUP) && !vlan_filtered
                   && !(station_move && ctx_m.move_trap) && i_em_rsp.dst_hit
                   && !i_em_rsp.dst_mcast && !dst_is_src && !dst_is_cpu;
 
-  assign lag_trace_m = res_lag_trace(lag_m, i_em_rsp.dst_port, lag_dst_m);
+  // The tap selects the port's entry of the trace map after the merge (ita_res_route), so the
+  // merge only registers the port and the condition.
+  assign lag_dst_port_m.named = lag_dst_m;
+  assign lag_dst_port_m.port = i_em_rsp.dst_port;
 
   // Learning: a source miss, or a station move of a non-static entry. The request, the source
   // hit and the ACL hit wait for the packet's end on the bus and are dropped for a packet cut
@@ -677,7 +684,8 @@ module ita_action_resolver
       .i_lag          (lag_m),
       .i_mirror       (ctx_m.mirror),
       .i_hash         (hash_m),
-      .i_lag_trace    (lag_trace_m),
+      .i_lag_dst      (lag_dst_port_m),
+      .i_lag_tmap     (lag_tmap_m),
       .i_lpm_rsp_valid(i_lpm_rsp_valid),
       .i_lpm_rsp      (i_lpm_rsp),
       .o_push         (route_push),

@@ -3,10 +3,11 @@
 // (TBL_LAG_BUCKET) in flops, chooses for every frame one member per group from its flow hash
 // (the bucket's member, else the first enabled member after it), and resolves every value of
 // the destination-port field: a member port stands for its group's chosen member; its
-// egress enable, an empty group, the ingress port's group and the flood mask come with it,
-// and, for the packet trace, the group and its chosen member's index. The per-port group map is recomputed from the member entries after every member write.
+// egress enable, an empty group, the ingress port's group and the flood mask come with it;
+// for the packet trace, each MAC port's group and its chosen member's index (o_trace_map).
+// The per-port group map is recomputed from the member entries after every member write.
 // Latency: i_valid, i_hash and i_src_port in cycle X (A+2 of the resolver) give o_valid,
-// o_hash and o_map in X + 3 (the bridged merge); i_egress_enable is taken in X + 2 and
+// o_hash, o_map and o_trace_map in X + 3 (the bridged merge); i_egress_enable is taken in X + 2 and
 // i_disable in X + 1. A table access is answered two cycles after its request.
 // Handshakes: valid only, never stalled; table request and response pulses, one outstanding.
 module ita_lag_select
@@ -15,22 +16,23 @@ module ita_lag_select
 #(
     parameter ita_cfg_t CFG = ITA_CFG_EDGE_SWITCH
 ) (
-    input  logic                                                   i_clk,
-    input  logic                                                   i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
     // frame: its flow hash and ingress port
-    input  logic                                                   i_valid,
-    input  ita_hash_t                                              i_hash,
-    input  ita_port_t                                              i_src_port,
+    input logic i_valid,
+    input ita_hash_t i_hash,
+    input ita_port_t i_src_port,
     // quasi-static configuration: members disabled by register, port enables of the frame
-    input  logic         [LAG_GROUPS_MAX-1:0][LAG_MEMBERS_MAX-1:0] i_disable,
-    input  logic         [   PORT_VALUES-1:0]                      i_egress_enable,
+    input logic [LAG_GROUPS_MAX-1:0][LAG_MEMBERS_MAX-1:0] i_disable,
+    input logic [PORT_VALUES-1:0] i_egress_enable,
     // the frame's hash and destination map, three cycles later
-    output logic                                                   o_valid,
-    output ita_hash_t                                              o_hash,
-    output ita_lag_map_t                                           o_map,
+    output logic o_valid,
+    output ita_hash_t o_hash,
+    output ita_lag_map_t o_map,
+    output ita_lag_trace_entry_t [CFG.num_ports-1:0] o_trace_map,  // per MAC port
     // table access
-    input  ita_tbl_req_t                                           i_tbl_req,
-    output ita_tbl_rsp_t                                           o_tbl_rsp
+    input ita_tbl_req_t i_tbl_req,
+    output ita_tbl_rsp_t o_tbl_rsp
 );
 
   localparam int unsigned NP = CFG.num_ports;
@@ -278,17 +280,11 @@ module ita_lag_select
 
   always_comb begin
     for (int unsigned v = 0; v < PORT_VALUES; v++) begin
-      map_nxt.port[v]      = ita_port_t'(v);
-      map_nxt.empty[v]     = 1'b0;
-      map_nxt.same_src[v]  = (ita_port_t'(v) == src_r[1]);
-      map_nxt.flood_ok[v]  = 1'b1;
-      map_nxt.lag_named[v] = 1'b0;
-      map_nxt.group[v]     = '0;
-      map_nxt.member[v]    = '0;
+      map_nxt.port[v]     = ita_port_t'(v);
+      map_nxt.empty[v]    = 1'b0;
+      map_nxt.same_src[v] = (ita_port_t'(v) == src_r[1]);
+      map_nxt.flood_ok[v] = 1'b1;
       if (v < NP && in_group_r[v]) begin
-        map_nxt.lag_named[v] = 1'b1;
-        map_nxt.group[v] = LAG_GROUP_W'(group_of_r[v]);
-        map_nxt.member[v] = LAG_MEMBER_W'(chosen_r[group_of_r[v]]);
         map_nxt.port[v] = chosen_port_r[group_of_r[v]];
         map_nxt.empty[v] = empty_r[group_of_r[v]];
         map_nxt.same_src[v] = src_in_group && (src_group == group_of_r[v]);
@@ -300,15 +296,33 @@ module ita_lag_select
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (valid_r[1]) begin
-      map_r <= map_nxt;
+  // The trace map: every MAC port's group and that group's chosen member.
+  ita_lag_trace_entry_t [NP-1:0] tmap_nxt;
+  ita_lag_trace_entry_t [NP-1:0] tmap_r;
+
+  always_comb begin
+    for (int unsigned p = 0; p < NP; p++) begin
+      tmap_nxt[p] = '0;
+      if (in_group_r[p]) begin
+        tmap_nxt[p].named  = 1'b1;
+        tmap_nxt[p].group  = LAG_GROUP_W'(group_of_r[p]);
+        tmap_nxt[p].member = LAG_MEMBER_W'(chosen_r[group_of_r[p]]);
+      end
     end
   end
 
-  assign o_valid = valid_r[2];
-  assign o_hash  = hash_r[2];
-  assign o_map   = map_r;
+  always_ff @(posedge i_clk) begin
+    if (valid_r[1]) begin
+      map_r  <= map_nxt;
+      tmap_r <= tmap_nxt;
+    end
+  end
+
+  assign o_trace_map = tmap_r;
+
+  assign o_valid     = valid_r[2];
+  assign o_hash      = hash_r[2];
+  assign o_map       = map_r;
 
   // Disable bits past the configuration's groups and members are stored as zero.
   logic unused_disable;
@@ -365,24 +379,15 @@ module ita_lag_select
     else $error("%m: group %0d chose port %0d, not a MAC port", g, chosen_port_r[g]);
   end
 
-  // A port value that is no member port carries no group and no member in the map.
-  for (genvar v = 0; v < PORT_VALUES; v++) begin : g_assert_map
-    property p_map_not_named;
+  // A port that is no member port carries no group and no member in the trace map.
+  for (genvar p = 0; p < NP; p++) begin : g_assert_tmap
+    property p_tmap_not_named;
       @(posedge i_clk) disable iff (!i_rst_n)
-      valid_r[2] && !map_r.lag_named[v] |-> (map_r.group[v] == '0) && (map_r.member[v] == '0);
+      valid_r[2] && !tmap_r[p].named |-> (tmap_r[p].group == '0) && (tmap_r[p].member == '0);
     endproperty
-    a_map_not_named :
-    assert property (p_map_not_named)
-    else $error("%m: port value %0d names no group but carries a group or a member", v);
-
-    if (v >= NP) begin : g_past_mac
-      property p_map_named_mac;
-        @(posedge i_clk) disable iff (!i_rst_n) valid_r[2] |-> !map_r.lag_named[v];
-      endproperty
-      a_map_named_mac :
-      assert property (p_map_named_mac)
-      else $error("%m: port value %0d past the MAC ports names a group", v);
-    end
+    a_tmap_not_named :
+    assert property (p_tmap_not_named)
+    else $error("%m: port %0d names no group but carries a group or a member", p);
   end
 `endif
 

@@ -117,21 +117,24 @@ package ita_lb_pkg;
 
   // Destination ports resolved through the LAG groups for one frame, indexed by the port value
   // of a MAC entry, a next hop or an ECMP member (every value of the port field).
-  // The group and member fields are for the packet trace ("Trace"); zero for a port value that
-  // is no member port.
   localparam int unsigned PORT_VALUES = 1 << ita_pkg::PORT_W;
+  typedef struct packed {
+    ita_pkg::ita_port_t [PORT_VALUES-1:0] port;      // egress port: the chosen member, or itself
+    logic [PORT_VALUES-1:0]               enabled;   // egress enable of that port
+    logic [PORT_VALUES-1:0]               empty;     // names a group with no enabled member
+    logic [PORT_VALUES-1:0]               same_src;  // the ingress port itself or of its group
+    logic [PORT_VALUES-1:0]               flood_ok;  // a flood without a group may copy here
+  } ita_lag_map_t;
+
+  // For the packet trace ("Trace"): the LAG group of a MAC port and its chosen member's index
+  // for one frame, one entry per MAC port (all zero for a port that is no member port).
   localparam int unsigned LAG_GROUP_W = $clog2(LAG_GROUPS_MAX);
   localparam int unsigned LAG_MEMBER_W = $clog2(LAG_MEMBERS_MAX);
   typedef struct packed {
-    ita_pkg::ita_port_t [PORT_VALUES-1:0] port;  // egress port: the chosen member, or itself
-    logic [PORT_VALUES-1:0] enabled;  // egress enable of that port
-    logic [PORT_VALUES-1:0] empty;  // names a group with no enabled member
-    logic [PORT_VALUES-1:0] same_src;  // the ingress port itself or of its group
-    logic [PORT_VALUES-1:0] flood_ok;  // a flood without a group may copy here
-    logic [PORT_VALUES-1:0] lag_named;  // a member port: names its group
-    logic [PORT_VALUES-1:0][LAG_GROUP_W-1:0] group;  // that group
-    logic [PORT_VALUES-1:0][LAG_MEMBER_W-1:0] member;  // its chosen member (zero when empty)
-  } ita_lag_map_t;
+    logic                    named;   // a member port: it names its group
+    logic [LAG_GROUP_W-1:0]  group;
+    logic [LAG_MEMBER_W-1:0] member;  // the group's chosen member (zero when it has none)
+  } ita_lag_trace_entry_t;
 
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic int unsigned lb_ecmp_buckets(ita_pkg::ita_cfg_t cfg);

@@ -73,9 +73,9 @@ package ita_res_pkg;
     logic                      miss_trap;  // a route miss traps (L3 configuration)
   } res_route_ctx_t;
 
-  // The LAG choice of a bridged decision for the packet trace (load-balancing chapter,
-  // "Trace"): the destination entry's port named group lag_group, whose chosen member is
-  // lag_member (lag_chosen clear: the group had no enabled member).
+  // The LAG choice of a decision for the packet trace (load-balancing chapter, "Trace"): the
+  // deciding rule's destination port named group lag_group, whose chosen member is lag_member
+  // (lag_chosen clear: the group had no enabled member).
   typedef struct packed {
     logic                                   lag;
     logic                                   lag_chosen;
@@ -83,17 +83,25 @@ package ita_res_pkg;
     logic [ita_pkg::TRACE_LAG_MEMBER_W-1:0] lag_member;
   } res_lag_trace_t;
 
+  // The destination port of the rule that decided a frame, for the packet trace's LAG choice:
+  // named when the rule resolved it through the LAG groups (load-balancing chapter, "Trace").
+  typedef struct packed {
+    logic               named;
+    ita_pkg::ita_port_t port;
+  } res_lag_dst_t;
+
   /* verilator lint_off UNUSEDSIGNAL */
-  // The LAG choice of destination port value port of a frame's LAG map, when the deciding rule
-  // named it (named): its group and the group's chosen member (none if the group is empty).
-  function automatic res_lag_trace_t res_lag_trace(ita_lb_pkg::ita_lag_map_t map,
-                                                   ita_pkg::ita_port_t port, logic named);
+  // The LAG choice of a destination port, from its trace-map entry and the map's empty flag,
+  // when the deciding rule named the port (named): its group and the group's chosen member
+  // (none if the group is empty).
+  function automatic res_lag_trace_t res_lag_trace(ita_lb_pkg::ita_lag_trace_entry_t ent,
+                                                   logic empty, logic named);
     res_lag_trace_t t;
     t            = '0;
-    t.lag        = named && map.lag_named[port];
-    t.lag_chosen = t.lag && !map.empty[port];
-    if (t.lag) t.lag_group = map.group[port];
-    if (t.lag_chosen) t.lag_member = map.member[port];
+    t.lag        = named && ent.named;
+    t.lag_chosen = t.lag && !empty;
+    if (t.lag) t.lag_group = ent.group;
+    if (t.lag_chosen) t.lag_member = ent.member;
     return t;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */

@@ -23,37 +23,38 @@ module ita_res_route
     parameter  ita_cfg_t    CFG  = ITA_CFG_EDGE_SWITCH,
     localparam int unsigned LONG = lpm_latency(CFG)
 ) (
-    input  logic                            i_clk,
-    input  logic                            i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
     // stage E: the bridged merge
-    input  logic                            i_valid,
-    input  ita_decision_t                   i_dec,            // bridged decision
-    input  res_route_ctx_t                  i_route,
-    input  ita_queue_t                      i_vlan_queue,
-    input  ita_lag_map_t                    i_lag,            // LAG destination map
-    input  res_mirror_ctx_t                 i_mirror,
-    input  ita_hash_t                       i_hash,           // flow hash
-    input  res_lag_trace_t                  i_lag_trace,      // bridged LAG choice (trace)
+    input logic i_valid,
+    input ita_decision_t i_dec,  // bridged decision
+    input res_route_ctx_t i_route,
+    input ita_queue_t i_vlan_queue,
+    input ita_lag_map_t i_lag,  // LAG destination map
+    input res_mirror_ctx_t i_mirror,
+    input ita_hash_t i_hash,  // flow hash
+    input res_lag_dst_t i_lag_dst,  // bridged destination port (trace)
+    input ita_lag_trace_entry_t [CFG.num_ports-1:0] i_lag_tmap,  // per-port LAG choices (trace)
     // route lookup response (LPM_LATENCY after the request of stage A)
-    input  logic                            i_lpm_rsp_valid,
-    input  ita_lpm_rsp_t                    i_lpm_rsp,
+    input logic i_lpm_rsp_valid,
+    input ita_lpm_rsp_t i_lpm_rsp,
     // decisions into the FIFO
-    output logic                            o_push,
-    output ita_decision_t                   o_dec,
-    output logic            [     LONG-1:0] o_stage_valid,    // packets in the path
+    output logic o_push,
+    output ita_decision_t o_dec,
+    output logic [LONG-1:0] o_stage_valid,  // packets in the path
     // next-hop reads of the packet editor (entry three cycles after the request)
-    input  logic                            i_ed_rd_valid,
-    input  logic            [NEXTHOP_W-1:0] i_ed_rd_index,
-    output ita_nexthop_t                    o_ed_entry,
+    input logic i_ed_rd_valid,
+    input logic [NEXTHOP_W-1:0] i_ed_rd_index,
+    output ita_nexthop_t o_ed_entry,
     // next-hop table access
-    input  ita_tbl_req_t                    i_tbl_req,
-    output ita_tbl_rsp_t                    o_tbl_rsp,
-    output logic                            o_nh_ready,
-    output ita_tbl_rsp_t                    o_ecmp_tbl_rsp,   // ECMP table access
+    input ita_tbl_req_t i_tbl_req,
+    output ita_tbl_rsp_t o_tbl_rsp,
+    output logic o_nh_ready,
+    output ita_tbl_rsp_t o_ecmp_tbl_rsp,  // ECMP table access
     // trace tap: route response and next-hop entry of a traced frame at stage F (registered)
-    output ita_trace_lpm_t                  o_trace_lpm,
+    output ita_trace_lpm_t o_trace_lpm,
     // trace tap: load-balancing choices of a traced frame's decision (registered)
-    output ita_trace_lb_t                   o_trace_lb
+    output ita_trace_lb_t o_trace_lb
 );
 
   localparam int unsigned CPU_PORT = ita_cpu_port(CFG);
@@ -68,13 +69,14 @@ module ita_res_route
   end
 
   typedef struct packed {
-    ita_decision_t   dec;
-    res_route_ctx_t  route;
-    ita_queue_t      vlan_queue;
-    ita_lag_map_t    lag;
-    res_mirror_ctx_t mirror;
-    ita_hash_t       hash;
-    res_lag_trace_t  lag_trace;
+    ita_decision_t                            dec;
+    res_route_ctx_t                           route;
+    ita_queue_t                               vlan_queue;
+    ita_lag_map_t                             lag;
+    res_mirror_ctx_t                          mirror;
+    ita_hash_t                                hash;
+    res_lag_dst_t                             lag_dst;
+    ita_lag_trace_entry_t [CFG.num_ports-1:0] lag_tmap;
   } res_long_t;
 
   // ------------------------------------------------------------------------------------------
@@ -98,7 +100,8 @@ module ita_res_route
     stage_in.lag        = i_lag;
     stage_in.mirror     = i_mirror;
     stage_in.hash       = i_hash;
-    stage_in.lag_trace  = i_lag_trace;
+    stage_in.lag_dst    = i_lag_dst;
+    stage_in.lag_tmap   = i_lag_tmap;
   end
 
   always_ff @(posedge i_clk) begin
@@ -365,68 +368,99 @@ module ita_res_route
                       nh_entry.mpls_ttl_set, nh_entry.mpls_ttl};
 
   // Trace tap: the load-balancing choices of a traced frame's decision (load-balancing
-  // chapter, "Trace"), from stage F's registers or, at the early exit, from the bridged merge.
+  // chapter, "Trace"), from stage F's registers or, at the early exit, from the bridged merge,
+  // in two register stages: the second selects the destination port's LAG choice.
   // Stage F: the ECMP choice of rule 5e2, and the LAG group of the port the rule named (the
   // chosen ECMP member's, or an NH_FORWARD next hop's), none that is the CPU port.
-  logic           f_routed;
-  logic           f_ecmp;
-  logic           f_ecmp_chosen;
-  logic           f_nh_fwd;
-  logic           f_lag_dst;
-  ita_port_t      f_lag_port;
-  res_lag_trace_t f_lag_trace;
-  res_lag_trace_t lag_pick;
-  ita_trace_lb_t  trace_lb_nxt;
-  ita_trace_lb_t  trace_lb_r;
-  logic           trace_lb_valid_r;
-  logic           trace_lb_take;
+  logic                                     f_routed;
+  logic                                     f_ecmp;
+  logic                                     f_ecmp_chosen;
+  logic                                     f_nh_fwd;
+  res_lag_dst_t                             f_lag_dst;
+  // Stage 1 of the tap (loaded with the decision's push), stage 2 the tap register.
+  ita_trace_lb_t                            lb1_nxt;
+  res_lag_dst_t                             lb1_dst_nxt;
+  logic                                     lb1_valid_r;
+  ita_trace_lb_t                            lb1_r;
+  res_lag_dst_t                             lb1_dst_r;
+  ita_lag_trace_entry_t [CFG.num_ports-1:0] lb1_tmap_r;
+  logic                 [  PORT_VALUES-1:0] lb1_empty_r;
+  logic                                     trace_lb_take;
+  logic                                     trace_lb_valid_r;
+  ita_trace_lb_t                            trace_lb_r;
 
   assign f_routed      = last.route.routed && !vlan_filtered && (last.route.trap == TRAP_NONE)
                       && rsp_f.hit;
   assign f_ecmp = f_routed && (nh_entry.action == NH_GROUP) && nh_ecmp;
   assign f_ecmp_chosen = f_ecmp && ecmp_valid && !ecmp_empty;
   assign f_nh_fwd = f_routed && (nh_entry.action == NH_FORWARD);
-  assign f_lag_port = f_ecmp ? ecmp_choice.port : nh_entry.port;
-  assign f_lag_dst = (f_ecmp_chosen || f_nh_fwd) && (32'(f_lag_port) != CPU_PORT);
+  assign f_lag_dst.port = f_ecmp ? ecmp_choice.port : nh_entry.port;
+  assign f_lag_dst.named = (f_ecmp_chosen || f_nh_fwd) && (32'(f_lag_dst.port) != CPU_PORT);
 
-  assign f_lag_trace = res_lag_trace(last.lag, f_lag_port, f_lag_dst);
-
-  // A routed frame's choices replace the bridged ones.
+  // Stage 1: the hash and the ECMP choice, the destination port whose LAG choice is taken and
+  // the frame's maps, from the early exit or stage F; a routed frame's choices replace the
+  // bridged ones.
   always_comb begin
-    trace_lb_nxt = '0;
+    lb1_nxt = '0;
     if (early_exit) begin
-      trace_lb_nxt.tag  = i_dec.tag;
-      trace_lb_nxt.hash = i_hash;
-      lag_pick          = i_lag_trace;
+      lb1_nxt.tag  = i_dec.tag;
+      lb1_nxt.hash = i_hash;
+      lb1_dst_nxt  = i_lag_dst;
     end else if (last.route.routed && !vlan_filtered) begin
-      trace_lb_nxt.tag         = last.dec.tag;
-      trace_lb_nxt.hash        = last.hash;
-      trace_lb_nxt.ecmp        = f_ecmp;
-      trace_lb_nxt.ecmp_chosen = f_ecmp_chosen;
-      trace_lb_nxt.ecmp_group  = f_ecmp ? rsp_f.nexthop : '0;
-      trace_lb_nxt.ecmp_member = f_ecmp_chosen ? TRACE_ECMP_MEMBER_W'(ecmp_member_idx) : '0;
-      lag_pick                 = f_lag_trace;
+      lb1_nxt.tag         = last.dec.tag;
+      lb1_nxt.hash        = last.hash;
+      lb1_nxt.ecmp        = f_ecmp;
+      lb1_nxt.ecmp_chosen = f_ecmp_chosen;
+      lb1_nxt.ecmp_group  = f_ecmp ? rsp_f.nexthop : '0;
+      lb1_nxt.ecmp_member = f_ecmp_chosen ? TRACE_ECMP_MEMBER_W'(ecmp_member_idx) : '0;
+      lb1_dst_nxt         = f_lag_dst;
     end else begin
-      trace_lb_nxt.tag  = last.dec.tag;
-      trace_lb_nxt.hash = last.hash;
-      lag_pick          = last.lag_trace;
+      lb1_nxt.tag  = last.dec.tag;
+      lb1_nxt.hash = last.hash;
+      lb1_dst_nxt  = last.lag_dst;
     end
-    {trace_lb_nxt.lag, trace_lb_nxt.lag_chosen, trace_lb_nxt.lag_group, trace_lb_nxt.lag_member} =
-        lag_pick;
   end
 
   assign trace_lb_take = o_push && o_dec.trace;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      lb1_valid_r      <= 1'b0;
       trace_lb_valid_r <= 1'b0;
     end else begin
-      trace_lb_valid_r <= trace_lb_take;
+      lb1_valid_r      <= trace_lb_take;
+      trace_lb_valid_r <= lb1_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (trace_lb_take) trace_lb_r <= trace_lb_nxt;
+    if (trace_lb_take) begin
+      lb1_r       <= lb1_nxt;
+      lb1_dst_r   <= lb1_dst_nxt;
+      lb1_tmap_r  <= early_exit ? i_lag_tmap : last.lag_tmap;
+      lb1_empty_r <= early_exit ? i_lag.empty : last.lag.empty;
+    end
+  end
+
+  // Stage 2: the LAG choice of the port, from its entry of the trace map (zero past the MAC
+  // ports).
+  localparam int unsigned TMAP_W = $bits(ita_lag_trace_entry_t);
+  logic           [PORT_VALUES-1:0][TMAP_W-1:0] lb1_tmap_pad;
+  res_lag_trace_t                               lb2_lag;
+
+  assign lb1_tmap_pad = (PORT_VALUES * TMAP_W)'(lb1_tmap_r);
+  assign lb2_lag = res_lag_trace(
+      ita_lag_trace_entry_t'(lb1_tmap_pad[lb1_dst_r.port]),
+      lb1_empty_r[lb1_dst_r.port],
+      lb1_dst_r.named
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (lb1_valid_r) begin
+      trace_lb_r <= lb1_r;
+      {trace_lb_r.lag, trace_lb_r.lag_chosen, trace_lb_r.lag_group, trace_lb_r.lag_member} <=
+          lb2_lag;
+    end
   end
 
   always_comb begin
@@ -437,7 +471,8 @@ module ita_res_route
   // The member entry's enable bit is known set for a chosen member; the sweep is short next to
   // any configuration step; the tap's valid is its own register.
   logic unused_ecmp;
-  assign unused_ecmp = ^{ecmp_choice.enable, ecmp_ready, trace_lb_r.valid};
+  assign unused_ecmp = ^{ecmp_choice.enable, ecmp_ready, trace_lb_r.valid, lb1_r.valid,
+                        lb1_r.lag, lb1_r.lag_chosen, lb1_r.lag_group, lb1_r.lag_member};
 
   // ------------------------------------------------------------------------------------------
   // Assertions
