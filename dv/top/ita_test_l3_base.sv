@@ -224,12 +224,13 @@ virtual class ita_test_l3_base extends ita_test_base;
 
   // Frames of kind `what` (lb_trace_frame) traced until the model's choice for one is of the
   // kind named (exp_ecmp, exp_lag, exp_chosen; a random frame may meet an earlier rule, for
-  // example a trap past the parse depth), at most eight; every record is checked (traced_lb).
+  // example a trap past the parse depth), at most sixteen; every record is checked
+  // (traced_lb).
   task automatic trace_lb(string kind, int unsigned what, bit exp_ecmp, bit exp_lag,
                           bit exp_chosen);
     bit kind_ok;
     kind_ok = 1'b0;
-    for (int attempt = 0; attempt < 8 && !kind_ok; attempt++) begin
+    for (int attempt = 0; attempt < 16 && !kind_ok; attempt++) begin
       ita_frame    f;
       int unsigned src;
       f = lb_trace_frame(what, src);

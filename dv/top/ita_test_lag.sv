@@ -199,6 +199,19 @@ class ita_test_lag extends ita_test_l3_base;
   localparam int unsigned TR_OWN_GROUP = 3;  // bridged from port 0 to port 1's station (group 0)
   localparam int unsigned TR_BRIDGED_G1 = 4;  // bridged to a station of group 1's first port
 
+  // A routed frame of port p to next hop n that is IPv4 (the routes are IPv4 only), or null.
+  function automatic ita_frame ipv4_to_nexthop(int unsigned p, int unsigned n);
+    for (int attempt = 0; attempt < 100; attempt++) begin
+      ita_frame                   f;
+      ita_pkg::ita_parse_result_t pr;
+      f = to_nexthop(p, n);
+      if (f == null) continue;
+      pr = ita_parse_model::parse(f.data, p, '0);
+      if (pr.presence[ita_pkg::PRES_IPV4]) return f;
+    end
+    return null;
+  endfunction
+
   // A traced frame (trace_lb) of kind `what` (TR_*), from the lone port above the groups or
   // from port 0.
   virtual function ita_frame lb_trace_frame(int unsigned what, output int unsigned src);
@@ -207,8 +220,8 @@ class ita_test_lag extends ita_test_l3_base;
     src  = (what == TR_ROUTED_LONE || what == TR_OWN_GROUP) ? 0 : lone;
     case (what)
       TR_BRIDGED_G0:  return l2_frame(src, env.station_on(0).mac, 48'h02_CC_00_00_00_01);
-      TR_ROUTED_G0:   return to_nexthop(src, NH_LAG);
-      TR_ROUTED_LONE: return to_nexthop(src, NH_LONE);
+      TR_ROUTED_G0:   return ipv4_to_nexthop(src, NH_LAG);
+      TR_ROUTED_LONE: return ipv4_to_nexthop(src, NH_LONE);
       TR_OWN_GROUP:   return l2_frame(src, env.station_on(1).mac, 48'h02_CC_00_00_00_02);
       default:        return l2_frame(src, env.station_on(g0_ports).mac, 48'h02_CC_00_00_00_03);
     endcase

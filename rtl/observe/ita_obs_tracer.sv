@@ -494,8 +494,9 @@ module ita_obs_tracer #(
       w4_r.nh_action            <= lpm_r.nh_action;
       w4_r.nh_port              <= lpm_r.nh_port;
     end
-    // The load-balancing tap, part of the resolver's report (the decision leaves the FIFO
-    // later).
+    // The load-balancing tap, part of the resolver's report: two cycles after the decision's
+    // push, so at the latest in the cycle in which a drop decision ends the trace (the decision
+    // reaches dec_r two cycles after its push at the earliest, end_drop one cycle later).
     if (hit_lb) begin
       w0_r.lb_seen     <= 1'b1;
       w0_r.flow_hash   <= lb_r.hash;

@@ -398,11 +398,11 @@ module ita_res_route
   assign f_lag_dst.named = (f_ecmp_chosen || f_nh_fwd) && (32'(f_lag_dst.port) != CPU_PORT);
 
   // Stage 1: the hash and the ECMP choice, the destination port whose LAG choice is taken and
-  // the frame's maps, from the early exit or stage F; a routed frame's choices replace the
-  // bridged ones.
+  // the frame's maps, from the early exit or stage F (selected by stage F's valid register); a
+  // routed frame's choices replace the bridged ones.
   always_comb begin
     lb1_nxt = '0;
-    if (early_exit) begin
+    if (!valid_r[LONG-1]) begin
       lb1_nxt.tag  = i_dec.tag;
       lb1_nxt.hash = i_hash;
       lb1_dst_nxt  = i_lag_dst;
@@ -421,7 +421,10 @@ module ita_res_route
     end
   end
 
-  assign trace_lb_take = o_push && o_dec.trace;
+  // The two exits never fall in one cycle, so a valid stage F selects F's values: the tap
+  // adds no load to the early-exit select, which is on the decision's path.
+  assign trace_lb_take = valid_r[LONG-1] ? last.dec.trace
+                                         : (i_valid && !i_route.routed && !(|valid_r) && i_dec.trace);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -437,8 +440,8 @@ module ita_res_route
     if (trace_lb_take) begin
       lb1_r       <= lb1_nxt;
       lb1_dst_r   <= lb1_dst_nxt;
-      lb1_tmap_r  <= early_exit ? i_lag_tmap : last.lag_tmap;
-      lb1_empty_r <= early_exit ? i_lag.empty : last.lag.empty;
+      lb1_tmap_r  <= valid_r[LONG-1] ? last.lag_tmap : i_lag_tmap;
+      lb1_empty_r <= valid_r[LONG-1] ? last.lag.empty : i_lag.empty;
     end
   end
 
@@ -503,6 +506,14 @@ module ita_res_route
   a_one_exit :
   assert property (p_one_exit)
   else $error("%m: early exit and routed merge in one cycle");
+
+  // The tap takes exactly the traced decisions that are pushed.
+  property p_trace_lb_take;
+    @(posedge i_clk) disable iff (!i_rst_n) trace_lb_take == (o_push && o_dec.trace);
+  endproperty
+  a_trace_lb_take :
+  assert property (p_trace_lb_take)
+  else $error("%m: load-balancing tap out of step with the traced decisions");
 
   property p_routed_forward;
     @(posedge i_clk) disable iff (!i_rst_n)
