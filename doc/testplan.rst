@@ -1690,7 +1690,10 @@ are not compared (the chapter allows them to have passed before the trigger).
        794 s); ``trace_under_load`` passing
        in Lab-min, seed 1; not run in Edge-switch. Seen failing first: with the tracer's ACL
        hit tied to 0 in a copy (never committed), ``obs_trace`` fails at its first record
-       (word 6 differs in ``acl_seen``) and at every record after it (run stopped after three)
+       (word 6 differs in ``acl_seen``) and at every record after it (run stopped after three).
+       With the load-balancing fields (word 0 ``flow_hash`` to ``ecmp_group``, word 5 ``lag``
+       to ``lag_member``): passing in Lab-min and Edge-switch, seed 1, 63 records each
+       (section "Packet trace of load balancing")
    * - Every counter, histogram bin and watermark after a random run, through the C driver
      - ``obs_counters`` (Lab-min, seeds 1, 2; Edge-switch ``+obs_per_port=16``)
      - the environment's counter check; ``ita_counter_snapshot``/``ita_counter_read`` of every
@@ -3296,6 +3299,55 @@ the route request's data-register change; Edge-switch ``ecmp`` and ``lag`` (seed
 passing and ``idle_latency_routed`` its known fail at 72.8 cycles (72.1 before). No new test:
 the change keeps every rule and adds a cycle, and ``ita_lb_select_tb`` does not check the
 latency (known issues).
+
+Packet trace of load balancing
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Written from :doc:`units/load_balancing`, "Trace", and :doc:`units/observability`, "Packet
+tracer" (record words 0 and 5). The model records its own choices as it decides each frame
+(``ita_expect``: the flow hash of every frame from ``ita_hash_model``, the ECMP group of rule
+5e2 and its chosen member from ``ita_l3_model::ecmp_member_of``, the LAG group the deciding
+rule's destination port names and its chosen member from ``ita_lag_model::choose_member``,
+each -1 when none); ``ita_obs_trace_model::lb_fields`` turns them into the record's fields.
+
+* ``obs_trace`` and ``trace_under_load``: every record's ``flow_hash``, ``lb_seen``, ECMP and
+  LAG fields are compared with the rest of the record (63 records of every decision kind in
+  ``obs_trace``: hash and ``lb_seen`` set, no group; the capture-trigger records all zero).
+* ``ecmp``: after phase 1 and with members 0 and ``members / 2`` enabled (failover), traced
+  injections of routed frames (as frames of random MAC ports) to the full group and to the
+  group of two (three each) and to the group without an enabled member; each kind is drawn
+  again, up to sixteen times, until the model's choice is of the kind named (a random frame may
+  meet an earlier rule), every record checked: word 0 bits 127:77 and word 5 bits 127:120
+  against the model; figure ``trace_lb_mismatches`` (target 0, and at least 14 records).
+* ``lag``: after phase 1, after the failover of phase 3 and in phase 4, traced injections
+  bridged and routed (IPv4) to group 0 from the lone port, routed to the lone port, bridged
+  from port 0 into its own group (``DROP_SAME_PORT``: no LAG fields), bridged to group 1 (in
+  phase 4 without an enabled member: ``lag_chosen`` clear); the same checks and figure (at
+  least 11 records).
+* ``ita_lag_select_tb``: every MAC port's trace-map entry of every frame (group named, group,
+  chosen member's index) against ``ita_lag_model``.
+
+Seen failing first, on a copy of the tree with three planted faults (never committed; the
+form of the tap before its stage-1 select was moved to stage F's valid register): the
+trace map's member taken from the next group's choice (``ita_lag_select``), the ECMP
+``ecmp_chosen`` bit set for a group without an enabled member, and the early exit's hash
+taken from stage F's register (both ``ita_res_route``). Lab-min, seed 1: ``ita_lag_select_tb``
+82,810 errors (Edge-switch sizes) and 28,620 (Lab-min sizes), the first a member index of 0
+where the model's group chose member 6; ``lag`` 10 errors, the first at "bridged to group 0"
+(word 5 bits 127:120 0x23, member 1, model 0x63, member 3; word 0's hash differs too);
+``ecmp`` 3 errors, the first at the group without a member (word 0 bit 111 set, model clear);
+``obs_trace`` 42 errors, every record of a frame that exits at the bridged merge (word 0's
+``flow_hash``). An earlier form of the ``ecmp`` and ``lag`` checks, which took a single frame
+per kind, failed on the unchanged design for want of a frame of the kind (a routed IPv6 frame
+past the parse depth; an IPv6 frame to an IPv4-only route), hence the redraw.
+
+Runs (``make test``, seed 1, both configurations, on the last RTL of the change):
+``obs_trace`` and ``trace_under_load`` passing (``trace_record_mismatches`` 0); ``ecmp``
+passing, 15 records checked in Edge-switch and 17 in Lab-min, ``trace_lb_mismatches`` 0;
+``lag`` passing, 11 records in each, ``trace_lb_mismatches`` 0; ``ita_lag_select_tb`` (both
+sizes, seeds 1 and 2) passing; ``make lint-top`` clean. Not run with the change: seed 2 of
+``ecmp`` and ``lag`` (listed), the other top-level tests, ``make coverage`` and ``make
+mutants``.
 
 DSCP rewrite (packet editor rule 7): ``acl`` sets four profiles with the DSCP rewrite (profile 8
 a permit with a random queue, 9 to 11 random kinds) and writes rules 0 and 1 to rewrite every

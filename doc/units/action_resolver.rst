@@ -73,9 +73,10 @@ F       Routed merge, F = A+5+``LPM_LATENCY`` (A+36 at Edge-switch, A+24 at Lab-
         5d to 5g for a routed frame; a bridged frame that took the routed path keeps its
         bridged decision. The decision goes into the FIFO.
 E or F  Trace taps: for a frame with the trace flag, the load-balancing tap
-+1      (``o_trace_lb``: flow hash, ECMP and LAG groups and chosen members,
++1, +2  (``o_trace_lb``: flow hash, ECMP and LAG groups and chosen members,
         :doc:`load_balancing`, "Trace") is registered with the decision's push (E for the
-        early exit, F otherwise), beside the exact-match tap (E) and the prefix-match tap (F).
+        early exit, F otherwise) and its LAG choice selected one cycle later, beside the
+        exact-match tap (E) and the prefix-match tap (F).
 ======  =====================================================================================
 
 Latency: 6 cycles from the parse-result transfer to ``o_dec_valid`` (empty FIFO, ready

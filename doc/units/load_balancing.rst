@@ -221,6 +221,25 @@ CONFIG=edge_switch`` +465.4 ps, 13,047 cells, 1,595.4 um2, and ``CONFIG=lab_min`
 2,389 cells, 311.7 um2, both from the member-disable input through a group's member choice
 into its chosen-port register.
 
+With the packet trace's load-balancing tap ("Trace"; the same flow and constraints, no failing
+endpoint in any run): ``make synth UNIT=ita_lag_select CONFIG=edge_switch`` +448.4 ps, 13,984
+cells, 1,705.2 um2, and ``CONFIG=lab_min`` +744.0 ps, 2,473 cells, 325.2 um2, both from the
+member-disable input through a group's member choice into its chosen-port register (the trace
+map's member-index registers and multiplexers are off that path). ``make synth
+UNIT=ita_action_resolver CONFIG=lab_min`` +230.6 ps, 55,070 cells, 9,529.6 um2, against
++212.7 ps, 50,364 cells, 8,741.8 um2 for the same target on the tree before the tap, both from
+the exact-match response input through the bridged merge and the ACL merge into the decision
+FIFO's output register; the routed path's stage registers grow from 5,133 to 6,308 flip-flops
+there (the trace map, the destination port and the hash carried to stage F). ``make synth
+UNIT=ita_action_resolver CONFIG=edge_switch`` +199.0 ps, 90,342 cells, 83,899.8 um2 (``u_route``
+54,179 cells, ``u_lag`` 13,502), against +195.9 ps, 80,065 cells, 82,184.5 um2 before the tap
+(``u_route`` 44,366, ``u_lag`` 12,924), on the same path; the routed path's stage registers
+grow from 8,439 to 11,160 flip-flops. Two earlier forms of the tap lost slack on that path: one
+that selected the port's trace-map entry in the merge cycle (a second 16-to-1 multiplexer on
+the exact-match response's destination port) +187.5 ps at Lab-min, and one whose first
+register took the early-exit select (the decision's own multiplexer select, then driving the
+tap's 130 more bits) +154.8 ps at Edge-switch.
+
 Member table storage: one row per group of ``ecmp_members * 17`` bits (272 bits at
 Edge-switch, 68 at Lab-min), so that one read gives every member for the failover. Bucket table
 storage: words of 32 bits, ``32 / log2(ecmp_members)`` buckets each (8 at Edge-switch: 4,096
@@ -337,10 +356,11 @@ Trace
 -----
 
 For a frame with the trace flag the resolver presents its load-balancing choices to the packet
-tracer (:doc:`observability`, "Packet tracer"; record words 0 and 5): a tap register
-(``ita_res_route`` ``o_trace_lb``, ``ita_trace_lb_t``) loaded in the cycle the frame's
-decision is pushed towards the decision FIFO (the early exit at the bridged merge or stage F)
-and valid for one cycle after it, with the frame's tag and:
+tracer (:doc:`observability`, "Packet tracer"; record words 0 and 5): a tap of two registers
+(``ita_res_route`` ``o_trace_lb``, ``ita_trace_lb_t``), the first loaded in the cycle the
+frame's decision is pushed towards the decision FIFO (the early exit at the bridged merge or
+stage F), the second one cycle later and valid for one cycle (two cycles after the push), with
+the frame's tag and:
 
 * ``hash``: the frame's flow hash, the value carried with the packet from cycle A+2 (every
   frame's, also of a frame that no group balanced);
@@ -360,20 +380,27 @@ and valid for one cycle after it, with the frame's tag and:
 The fields are those of the lookup rules (rules 5 and 6); rule 11 (the ACL) may then turn the
 decision into a drop or a trap, and the tap still shows the choice made. The values are the
 ones the decision used: the member index of an ECMP group is the one ``ita_lb_select``
-registered with its choice, and the LAG group and member travel in the frame's LAG map
-(``ita_lag_map_t``: per port value, ``lag_named``, ``group`` and ``member``, the chosen member
-index of the port's group, registered beside ``port``), so a member write after the frame's
-cycle A+3 does not change them.
+registered with its choice, and the LAG group and member come from a trace map that
+``ita_lag_select`` registers beside the LAG map in cycle A+4 (``o_trace_map``, one
+``ita_lag_trace_entry_t`` per MAC port: ``named``, the port's ``group`` and that group's
+chosen ``member``, all zero for a port that is no member port), carried with the frame to the
+merge that decides it, so a member write after the frame's cycle A+3 does not change them.
 
-Cost and timing: the LAG map grows by 7 bits per MAC port (``lag_named``, three group and
-three member bits; the bits of the port values past the MAC ports are constants and the
-flow's synthesis removes them), carried with the map through the routed path's stages; the
-LAG choice adds a member-index register per group (cycle A+3) and the map's member field a
-``lag_groups``-to-1 multiplexer of 3 bits from registers (cycle A+4), beside the chosen port's
-existing one. The tap register is loaded from registers of stage F (the next-hop entry, the
-ECMP choice, the carried map) through a 16-to-1 multiplexer of the port's 7 map bits, or at
-the early exit from the exact-match response's destination port through the same multiplexer;
-no decision path passes through it.
+Cost and timing: the trace map is 7 bits per MAC port (56 at Edge-switch, 28 at Lab-min), and
+with the bridged LAG choice (8 bits) it is carried through the routed path's ``LONG`` stages;
+the LAG choice adds a member-index register per group (cycle A+3) and the trace map a
+``lag_groups``-to-1 multiplexer of 3 bits from registers (cycle A+4). The tap register is
+tap's first register takes, besides the hash and the ECMP choice (from stage F's registers:
+the next-hop entry, the ECMP choice), the destination port whose LAG choice is wanted, its
+condition and the frame's trace map and empty flags, from stage F's registers or, at the early
+exit, from the bridged merge (the exact-match response's 4-bit destination port and one
+condition term, beside the decision that the merge computes anyway); the second takes the
+port's entry through a 16-to-1 multiplexer from the first's registers. No decision path passes
+through the tap, and the merge gains no multiplexer. A first form that carried the three fields in the LAG map for all 16 port
+values (112 bits a stage) added 2,828 flip-flops to the routed path's stage registers at
+Lab-min (flip-flops of the ``make synth UNIT=ita_action_resolver CONFIG=lab_min`` netlist,
+against the same target before the change): the flow keeps the constant bits of the port
+values past the MAC ports.
 
 Registers
 ---------
@@ -404,5 +431,5 @@ Assertions
 One hash per accepted parse result, valid exactly with the context at the bridged merge; the
 member choice returns an enabled member or ``empty``; one table access outstanding; a LAG
 group's chosen port is one of its member ports; a resolved destination that names a group is
-an enabled member's port; a map entry of a port that is no member port has ``lag_named``,
+an enabled member's port; a trace-map entry of a port that is no member port has ``named``,
 ``group`` and ``member`` zero.

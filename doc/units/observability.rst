@@ -370,7 +370,9 @@ Trace taps
 The aggregator, parser, resolver decision, stored packet, dequeue, copy and transmit reports
 are interfaces between units at the top level. Five reports come from small registered taps in
 the units (``ita_pkg``, "Trace taps"); each is a register loaded from values the unit already
-computes, valid for one cycle, and adds no logic to the unit's datapath:
+computes, valid for one cycle, and adds no logic to the unit's datapath (the load-balancing
+tap's per-port LAG choices travel beside it through the routed path: load-balancing chapter,
+"Trace"):
 
 =========================  ==============================================================
 Tap (unit, signal)         Valid, and what it carries
@@ -396,8 +398,8 @@ admission                  every J-stage outcome of the queue manager to which a
                            ``DROP_BUFFER_FULL`` for a copy refused for want of a copy
                            descriptor)
 load balancing             the decision of a frame with the trace flag as the resolver pushes
-(``ita_res_route``,        it into its decision FIFO (either exit of the routed path), one
-``o_trace_lb``)            cycle later: tag, the frame's flow hash, the ECMP group and the
+(``ita_res_route``,        it into its decision FIFO (either exit of the routed path), two
+``o_trace_lb``)            cycles later: tag, the frame's flow hash, the ECMP group and the
                            chosen member (or none), the LAG group and the chosen member (or
                            none), as the load-balancing chapter ("Trace") defines them
 editor                     every frame copy's step 0 in the packet editor (E1): egress port,
@@ -433,10 +435,13 @@ prefix match (3)     the prefix-match tap with the trace's tag
 resolver (4)         the decision with the trace's tag: action, ports, queue, reasons, group,
                      mirror, edit next hop, cycle
 load balancing       the resolver's load-balancing tap with the trace's tag (one per
-(``lb_seen``)        decision, presented before the decision leaves the decision FIFO): flow
-                     hash, ECMP and LAG groups and members; recorded once, guarded by
-                     ``lb_seen`` (word 0) as the other stages by their bits; part of the
-                     resolver's report, so a trigger trace has none
+(``lb_seen``)        decision, two cycles after the resolver pushes it): flow hash, ECMP and
+                     LAG groups and members; recorded once, guarded by ``lb_seen`` (word 0)
+                     as the other stages by their bits; part of the resolver's report, so a
+                     trigger trace has none. It comes no later than a drop can end the trace:
+                     the decision leaves the FIFO's output register one cycle after its push
+                     at the earliest, its tracer register takes it one cycle later and the
+                     drop ends the trace in the cycle after that, with the tap's stage
 buffer (5)           the stored-packet record with the trace's tag: head cell, cells, abort,
                      cycle
 admission (6)        the admission tap of a pair with the trace's tag, or, for a frame
@@ -783,3 +788,8 @@ stage-2 selection and low add); ``ita_obs_watermark`` Edge-switch 74,034 cells, 
 Lab-min 19,694 cells, +476.5 ps (both from the ``i_freeze`` input to the table port's data
 register). Alone, a unit's inputs carry the flow's input delay; ``ita_observe`` as a whole was
 not timed again.
+
+With the load-balancing fields of the trace record (the tap register and its stage guard):
+``make synth UNIT=ita_obs_tracer CONFIG=lab_min`` meets the clock, worst slack +695.5 ps,
+11,298 cells, 1,923.8 um2, from the ``i_timeout`` input into the trace state register; the
+tracer was not timed alone before the change, nor in Edge-switch.
