@@ -3345,9 +3345,9 @@ Runs (``make test``, seed 1, both configurations, on the last RTL of the change)
 ``obs_trace`` and ``trace_under_load`` passing (``trace_record_mismatches`` 0); ``ecmp``
 passing, 15 records checked in Edge-switch and 17 in Lab-min, ``trace_lb_mismatches`` 0;
 ``lag`` passing, 11 records in each, ``trace_lb_mismatches`` 0; ``ita_lag_select_tb`` (both
-sizes, seeds 1 and 2) passing; ``make lint-top`` clean. Not run with the change: seed 2 of
-``ecmp`` and ``lag`` (listed), the other top-level tests, ``make coverage`` and ``make
-mutants``.
+sizes, seeds 1 and 2) passing; ``make lint-top`` clean. Seed 2 of ``ecmp`` and ``lag``, both
+configurations: passing, 14 records each in ``ecmp`` and 11 in ``lag``, no kind drawn again.
+Not run with the change: the other top-level tests, ``make coverage`` and ``make mutants``.
 
 DSCP rewrite (packet editor rule 7): ``acl`` sets four profiles with the DSCP rewrite (profile 8
 a permit with a random queue, 9 to 11 random kinds) and writes rules 0 and 1 to rewrite every
