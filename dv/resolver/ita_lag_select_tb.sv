@@ -6,8 +6,9 @@
 // port enables are written; then frames of random hashes and ingress ports (MAC ports, the CPU
 // port, a value past it) at a random rate and back to back. Checks, for every frame three
 // cycles after it and every value of the port field: the resolved port (where its group has an
-// enabled member), its egress enable, the empty flag, the ingress-group flag and the flood mask
-// against the model; every table read against the model's entry; range and operation errors
+// enabled member), its egress enable, the empty flag, the ingress-group flag, the flood mask and
+// every MAC port's trace-map entry (group named, group, chosen member's index) against the
+// model; every table read against the model's entry; range and operation errors
 // and the request's tag in every response, each two cycles after its request.
 // Parameters: CONFIG_SEL (0 Edge-switch, 1 Lab-min). Plusargs: +test_name.
 module ita_lag_select_tb #(
@@ -28,19 +29,20 @@ module ita_lag_select_tb #(
   localparam int unsigned B = lb_lag_buckets(CFG);
   localparam int unsigned ROUNDS = 300;
 
-  string                                                  test_name = "ita_lag_select_tb";
-  logic                                                   clk;
-  logic                                                   rst_n;
-  logic                                                   in_valid;
-  ita_hash_t                                              in_hash;
-  ita_port_t                                              in_src;
-  logic         [LAG_GROUPS_MAX-1:0][LAG_MEMBERS_MAX-1:0] dis;
-  logic         [   PORT_VALUES-1:0]                      egress_enable;
-  logic                                                   out_valid;
-  ita_hash_t                                              out_hash;
-  ita_lag_map_t                                           out_map;
-  ita_tbl_req_t                                           tbl_req;
-  ita_tbl_rsp_t                                           tbl_rsp;
+  string                                                          test_name = "ita_lag_select_tb";
+  logic                                                           clk;
+  logic                                                           rst_n;
+  logic                                                           in_valid;
+  ita_hash_t                                                      in_hash;
+  ita_port_t                                                      in_src;
+  logic                 [LAG_GROUPS_MAX-1:0][LAG_MEMBERS_MAX-1:0] dis;
+  logic                 [   PORT_VALUES-1:0]                      egress_enable;
+  logic                                                           out_valid;
+  ita_hash_t                                                      out_hash;
+  ita_lag_map_t                                                   out_map;
+  ita_lag_trace_entry_t [ CFG.num_ports-1:0]                      out_tmap;
+  ita_tbl_req_t                                                   tbl_req;
+  ita_tbl_rsp_t                                                   tbl_rsp;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -58,6 +60,7 @@ module ita_lag_select_tb #(
       .o_valid        (out_valid),
       .o_hash         (out_hash),
       .o_map          (out_map),
+      .o_trace_map    (out_tmap),
       .i_tbl_req      (tbl_req),
       .o_tbl_rsp      (tbl_rsp)
   );
@@ -67,9 +70,10 @@ module ita_lag_select_tb #(
   int unsigned  frames_checked = 0;
   int unsigned  resolved_checked = 0;  // member ports resolved to a chosen member
   int unsigned  empty_checked = 0;
+  int unsigned  member_checked = 0;  // member ports whose chosen member's index was checked
   // Expected outputs of the frames in flight: hash and ingress port.
-  ita_hash_t    exp_hash                                                          [$];
-  ita_port_t    exp_src                                                           [$];
+  ita_hash_t    exp_hash                                                                    [$];
+  ita_port_t    exp_src                                                                     [$];
 
   function automatic void fail(string msg);
     errors++;
@@ -77,12 +81,14 @@ module ita_lag_select_tb #(
   endfunction
 
   // The map of one frame against the model.
-  function automatic void check_map(ita_hash_t h, ita_port_t src, ita_lag_map_t map);
+  function automatic void check_map(ita_hash_t h, ita_port_t src, ita_lag_map_t map,
+                                    ita_lag_trace_entry_t [CFG.num_ports-1:0] tmap);
     bit [15:0] mask;
     mask = lm.flood_mask(h, src);
     for (int unsigned v = 0; v < PORT_VALUES; v++) begin
       int q;
       int g;
+      int m;
       bit empty;
       bit same;
       g     = lm.group_of(v);
@@ -95,6 +101,23 @@ module ita_lag_select_tb #(
         fail($sformatf("hash %h src %0d port %0d: same %0b", h, src, v, map.same_src[v]));
       if (map.flood_ok[v] !== mask[v])
         fail($sformatf("hash %h src %0d port %0d: flood %0b", h, src, v, map.flood_ok[v]));
+      // The trace map of a MAC port: the group it names and its chosen member's index.
+      m = (g >= 0) ? lm.choose_member(g, h, 1'b0) : -1;
+      if (v < CFG.num_ports) begin
+        if (tmap[v].named !== (g >= 0) || tmap[v].group !== LAG_GROUP_W'((g >= 0) ? g : 0) ||
+            tmap[v].member !== LAG_MEMBER_W'((m >= 0) ? m : 0))
+          fail($sformatf(
+               "hash %h port %0d: named %0b group %0d member %0d, model group %0d member %0d",
+               h,
+               v,
+               tmap[v].named,
+               tmap[v].group,
+               tmap[v].member,
+               g,
+               m
+               ));
+        if (g >= 0 && m >= 0) member_checked++;
+      end
       if (!empty) begin
         if (map.port[v] !== ita_port_t'(q))
           fail($sformatf("hash %h port %0d: resolved %0d, model %0d", h, v, map.port[v], q));
@@ -118,7 +141,7 @@ module ita_lag_select_tb #(
         h = exp_hash.pop_front();
         s = exp_src.pop_front();
         if (out_hash !== h) fail($sformatf("hash %h out, %h in", out_hash, h));
-        check_map(h, s, out_map);
+        check_map(h, s, out_map, out_tmap);
       end
     end
   end
@@ -250,14 +273,15 @@ module ita_lag_select_tb #(
       frames($urandom_range(100, 20), (r % 3 == 0) ? 100 : $urandom_range(90, 10));
       if (r % 50 == 0) errors_of_access();
     end
-    if (resolved_checked == 0 || empty_checked == 0)
+    if (resolved_checked == 0 || empty_checked == 0 || member_checked == 0)
       fail($sformatf(
-           "%0d member ports resolved, %0d empty: a case not reached",
+           "%0d member ports resolved, %0d empty, %0d member indices: a case not reached",
            resolved_checked,
-           empty_checked
+           empty_checked,
+           member_checked
            ));
-    $display("%s: %0d frames, %0d member ports resolved, %0d empty", test_name, frames_checked,
-             resolved_checked, empty_checked);
+    $display("%s: %0d frames, %0d member ports resolved, %0d empty, %0d member indices", test_name,
+             frames_checked, resolved_checked, empty_checked, member_checked);
     if (errors == 0) begin
       $display("PASS %s", test_name);
     end else begin

@@ -14,6 +14,9 @@
 // or the new member (its frames in flight), every other frame on its member; nothing is lost.
 // Then only members 0 and members / 2 stay enabled (each disabled member's buckets take the
 // first enabled member after it, wrapping to member 0), then one member: every frame takes it.
+// After phase 1 and with members 0 and members / 2, traced injections to each group: the trace
+// record's flow hash, ECMP group and chosen member (or none) against the model's (figure
+// trace_lb_mismatches, target 0).
 class ita_test_ecmp extends ita_test_l3_base;
   localparam logic [15:0] A_HASH_SEED = 16'h1000;
   localparam logic [15:0] A_HASH_FIELDS = 16'h1004;
@@ -99,6 +102,23 @@ class ita_test_ecmp extends ita_test_l3_base;
     send_pool(pool, pool_port, repeats, batch, 5, wait_batches);
   endtask
 
+  // A traced frame (trace_lb): a routed frame of a random MAC port to group `what`.
+  virtual function ita_frame lb_trace_frame(int unsigned what, output int unsigned src);
+    src = $urandom_range(env.np - 1);
+    return flow_frame(src, what);
+  endfunction
+
+  // Traced routed frames (injected as frames of MAC ports) to the full group, the group of two
+  // and the empty group: the record's flow hash, ECMP group and chosen member against the
+  // model's (trace_lb).
+  task automatic trace_groups(string phase);
+    for (int unsigned k = 0; k < 3; k++) begin
+      trace_lb($sformatf("%s: full group", phase), G_FULL, 1'b1, 1'b0, 1'b1);
+      trace_lb($sformatf("%s: group of two", phase), G_TWO, 1'b1, 1'b0, 1'b1);
+    end
+    trace_lb($sformatf("%s: group without a member", phase), G_EMPTY, 1'b1, 1'b0, 1'b0);
+  endtask
+
   virtual task body();
     int unsigned np;
     bit          ok;
@@ -167,6 +187,7 @@ class ita_test_ecmp extends ita_test_l3_base;
     send_flows();
     env.drain(20000, 2000000, 1'b0);
     env.check_counters(1'b0, 1'b1);
+    trace_groups("every member enabled");
     // Phase 2: a member of the full group disabled under traffic; its frames in flight may take
     // the old member.
     // A victim whose successor is not member 0, so that the failover order shows.
@@ -190,6 +211,7 @@ class ita_test_ecmp extends ita_test_l3_base;
     end
     send_flows();
     env.drain(20000, 2000000, 1'b0);
+    trace_groups("members 0 and members / 2 enabled");
     // Phase 4: one member left; every frame of the full group takes it.
     for (int unsigned m = 0; m < members; m++) begin
       member_write(G_FULL, m, (m == victim + 1), member_port[m], nh_base + m);
@@ -221,5 +243,6 @@ class ita_test_ecmp extends ita_test_l3_base;
       if (per_port.num() < np) ita_log::error("ECMP traffic did not reach every member port");
       if (n_empty == 0) ita_log::error("no frame met the empty group");
     end
+    lb_trace_figure(14);
   endtask
 endclass

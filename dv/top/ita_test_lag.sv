@@ -20,6 +20,10 @@
 //    another port than the disabled member's in phase 1 and on another port in phase 3;
 //    target 0);
 // 4. every member of group 1 disabled: its frames drop with DROP_GROUP_EMPTY and floods skip it.
+// After phases 1 and 3 and in phase 4, traced injections (bridged and routed to group 0, routed
+// to a lone port, bridged into the ingress port's own group, bridged to group 1): the trace
+// record's flow hash and LAG group and chosen member (or none) against the model's (figure
+// trace_lb_mismatches, target 0).
 class ita_test_lag extends ita_test_l3_base;
   localparam logic [15:0] A_HASH_SEED = 16'h1000;
   localparam logic [15:0] A_LAG_DISABLE = 16'h1010;
@@ -185,6 +189,54 @@ class ita_test_lag extends ita_test_l3_base;
     for (int unsigned p = 0; p < np; p++) env.set_port(p, 1'b1, 1'b0);
   endtask
 
+  // Traced injections (as frames of MAC ports): bridged and routed to members of group 0, routed
+  // to the lone port, bridged back into the ingress port's group, bridged to group 1 (empty:
+  // want_empty): the record's flow hash, LAG group and chosen member (or none) against the
+  // model's (trace_lb).
+  localparam int unsigned TR_BRIDGED_G0 = 0;  // bridged to a station of group 0's port 0
+  localparam int unsigned TR_ROUTED_G0 = 1;  // routed to NH_LAG (port 0, group 0)
+  localparam int unsigned TR_ROUTED_LONE = 2;  // routed to NH_LONE
+  localparam int unsigned TR_OWN_GROUP = 3;  // bridged from port 0 to port 1's station (group 0)
+  localparam int unsigned TR_BRIDGED_G1 = 4;  // bridged to a station of group 1's first port
+
+  // A routed frame of port p to next hop n that is IPv4 (the routes are IPv4 only), or null.
+  function automatic ita_frame ipv4_to_nexthop(int unsigned p, int unsigned n);
+    for (int attempt = 0; attempt < 100; attempt++) begin
+      ita_frame                   f;
+      ita_pkg::ita_parse_result_t pr;
+      f = to_nexthop(p, n);
+      if (f == null) continue;
+      pr = ita_parse_model::parse(f.data, p, '0);
+      if (pr.presence[ita_pkg::PRES_IPV4]) return f;
+    end
+    return null;
+  endfunction
+
+  // A traced frame (trace_lb) of kind `what` (TR_*), from the lone port above the groups or
+  // from port 0.
+  virtual function ita_frame lb_trace_frame(int unsigned what, output int unsigned src);
+    int unsigned lone;
+    lone = g0_ports + g1_ports;
+    src  = (what == TR_ROUTED_LONE || what == TR_OWN_GROUP) ? 0 : lone;
+    case (what)
+      TR_BRIDGED_G0:  return l2_frame(src, env.station_on(0).mac, 48'h02_CC_00_00_00_01);
+      TR_ROUTED_G0:   return ipv4_to_nexthop(src, NH_LAG);
+      TR_ROUTED_LONE: return ipv4_to_nexthop(src, NH_LONE);
+      TR_OWN_GROUP:   return l2_frame(src, env.station_on(1).mac, 48'h02_CC_00_00_00_02);
+      default:        return l2_frame(src, env.station_on(g0_ports).mac, 48'h02_CC_00_00_00_03);
+    endcase
+  endfunction
+
+  task automatic trace_groups(string phase, bit want_empty);
+    if (!want_empty) begin
+      trace_lb($sformatf("%s: bridged to group 0", phase), TR_BRIDGED_G0, 1'b0, 1'b1, 1'b1);
+      trace_lb($sformatf("%s: routed to group 0", phase), TR_ROUTED_G0, 1'b0, 1'b1, 1'b1);
+      trace_lb($sformatf("%s: routed to a lone port", phase), TR_ROUTED_LONE, 1'b0, 1'b0, 1'b0);
+      trace_lb($sformatf("%s: bridged into its own group", phase), TR_OWN_GROUP, 1'b0, 1'b0, 1'b0);
+    end
+    trace_lb($sformatf("%s: bridged to group 1", phase), TR_BRIDGED_G1, 1'b0, 1'b1, !want_empty);
+  endtask
+
   virtual task body();
     bit                    ok;
     int unsigned           count;
@@ -248,6 +300,7 @@ class ita_test_lag extends ita_test_l3_base;
     env.drain(20000, 2000000, 1'b0);
     env.check_counters(1'b0, 1'b1);
     flow_ports(0, first_ports);
+    trace_groups("every member enabled", 1'b0);
     // Phase 2.
     learning_phase();
     // Phase 3: a member of group 0 disabled under traffic, then the flows once more.
@@ -278,6 +331,7 @@ class ita_test_lag extends ita_test_l3_base;
     send_flows();
     env.drain(20000, 2000000, 1'b0);
     flow_ports(first, last_ports);
+    trace_groups("a member of group 0 disabled", 1'b0);
     moved = 0;
     foreach (first_ports[k]) begin
       if (first_ports[k] != victim_port && last_ports.exists(k) && last_ports[k] != first_ports[k])
@@ -289,6 +343,8 @@ class ita_test_lag extends ita_test_l3_base;
     // Phase 4: group 1 without an enabled member.
     set_disable(1, 8'hFF);
     send_flows();
+    env.drain(20000, 2000000, 1'b0);
+    trace_groups("group 1 without an enabled member", 1'b1);
     env.drain(20000, 2000000, 1'b1);
     env.check_counters(1'b0, 1'b1);
     begin
@@ -321,5 +377,6 @@ class ita_test_lag extends ita_test_l3_base;
       if (n_same == 0) ita_log::error("no frame met its own group");
       if (n_flood == 0) ita_log::error("no flood");
     end
+    lb_trace_figure(11);
   endtask
 endclass

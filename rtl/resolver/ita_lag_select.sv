@@ -3,10 +3,11 @@
 // (TBL_LAG_BUCKET) in flops, chooses for every frame one member per group from its flow hash
 // (the bucket's member, else the first enabled member after it), and resolves every value of
 // the destination-port field: a member port stands for its group's chosen member; its
-// egress enable, an empty group, the ingress port's group and the flood mask come with it.
+// egress enable, an empty group, the ingress port's group and the flood mask come with it;
+// for the packet trace, each MAC port's group and its chosen member's index (o_trace_map).
 // The per-port group map is recomputed from the member entries after every member write.
 // Latency: i_valid, i_hash and i_src_port in cycle X (A+2 of the resolver) give o_valid,
-// o_hash and o_map in X + 3 (the bridged merge); i_egress_enable is taken in X + 2 and
+// o_hash, o_map and o_trace_map in X + 3 (the bridged merge); i_egress_enable is taken in X + 2 and
 // i_disable in X + 1. A table access is answered two cycles after its request.
 // Handshakes: valid only, never stalled; table request and response pulses, one outstanding.
 module ita_lag_select
@@ -15,22 +16,23 @@ module ita_lag_select
 #(
     parameter ita_cfg_t CFG = ITA_CFG_EDGE_SWITCH
 ) (
-    input  logic                                                   i_clk,
-    input  logic                                                   i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
     // frame: its flow hash and ingress port
-    input  logic                                                   i_valid,
-    input  ita_hash_t                                              i_hash,
-    input  ita_port_t                                              i_src_port,
+    input logic i_valid,
+    input ita_hash_t i_hash,
+    input ita_port_t i_src_port,
     // quasi-static configuration: members disabled by register, port enables of the frame
-    input  logic         [LAG_GROUPS_MAX-1:0][LAG_MEMBERS_MAX-1:0] i_disable,
-    input  logic         [   PORT_VALUES-1:0]                      i_egress_enable,
+    input logic [LAG_GROUPS_MAX-1:0][LAG_MEMBERS_MAX-1:0] i_disable,
+    input logic [PORT_VALUES-1:0] i_egress_enable,
     // the frame's hash and destination map, three cycles later
-    output logic                                                   o_valid,
-    output ita_hash_t                                              o_hash,
-    output ita_lag_map_t                                           o_map,
+    output logic o_valid,
+    output ita_hash_t o_hash,
+    output ita_lag_map_t o_map,
+    output ita_lag_trace_entry_t [CFG.num_ports-1:0] o_trace_map,  // per MAC port
     // table access
-    input  ita_tbl_req_t                                           i_tbl_req,
-    output ita_tbl_rsp_t                                           o_tbl_rsp
+    input ita_tbl_req_t i_tbl_req,
+    output ita_tbl_rsp_t o_tbl_rsp
 );
 
   localparam int unsigned NP = CFG.num_ports;
@@ -225,6 +227,7 @@ module ita_lag_select
   logic      [G-1:0][MW-1:0] chosen;
   logic      [G-1:0]         empty;
   ita_port_t [G-1:0]         chosen_port_r;
+  logic      [G-1:0][MW-1:0] chosen_r;  // the chosen member's index, for the packet trace
   logic      [G-1:0]         empty_r;
 
   always_comb begin
@@ -251,6 +254,7 @@ module ita_lag_select
     if (valid_r[0]) begin
       for (int unsigned g = 0; g < G; g++) begin
         chosen_port_r[g] <= member_r[g][chosen[g]].port;
+        chosen_r[g]      <= empty[g] ? '0 : chosen[g];
         empty_r[g]       <= empty[g];
       end
     end
@@ -292,15 +296,33 @@ module ita_lag_select
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (valid_r[1]) begin
-      map_r <= map_nxt;
+  // The trace map: every MAC port's group and that group's chosen member.
+  ita_lag_trace_entry_t [NP-1:0] tmap_nxt;
+  ita_lag_trace_entry_t [NP-1:0] tmap_r;
+
+  always_comb begin
+    for (int unsigned p = 0; p < NP; p++) begin
+      tmap_nxt[p] = '0;
+      if (in_group_r[p]) begin
+        tmap_nxt[p].named  = 1'b1;
+        tmap_nxt[p].group  = LAG_GROUP_W'(group_of_r[p]);
+        tmap_nxt[p].member = LAG_MEMBER_W'(chosen_r[group_of_r[p]]);
+      end
     end
   end
 
-  assign o_valid = valid_r[2];
-  assign o_hash  = hash_r[2];
-  assign o_map   = map_r;
+  always_ff @(posedge i_clk) begin
+    if (valid_r[1]) begin
+      map_r  <= map_nxt;
+      tmap_r <= tmap_nxt;
+    end
+  end
+
+  assign o_trace_map = tmap_r;
+
+  assign o_valid     = valid_r[2];
+  assign o_hash      = hash_r[2];
+  assign o_map       = map_r;
 
   // Disable bits past the configuration's groups and members are stored as zero.
   logic unused_disable;
@@ -335,6 +357,18 @@ module ita_lag_select
     assert property (p_keep_bucket)
     else $error("%m: group %0d left its bucket's enabled member", g);
 
+    // The member index registered beside the chosen port is the choice's.
+    property p_chosen_index;
+      @(posedge i_clk) disable iff (!i_rst_n) valid_r[0] |=> (chosen_r[g] == ($past(
+          empty[g]
+      ) ? '0 : $past(
+          chosen[g]
+      )));
+    endproperty
+    a_chosen_index :
+    assert property (p_chosen_index)
+    else $error("%m: group %0d: member index register out of step with the choice", g);
+
     // The chosen member of a group with an enabled member is a MAC port.
     property p_chosen_mac_port;
       @(posedge i_clk) disable iff (!i_rst_n)
@@ -343,6 +377,17 @@ module ita_lag_select
     a_chosen_mac_port :
     assert property (p_chosen_mac_port)
     else $error("%m: group %0d chose port %0d, not a MAC port", g, chosen_port_r[g]);
+  end
+
+  // A port that is no member port carries no group and no member in the trace map.
+  for (genvar p = 0; p < NP; p++) begin : g_assert_tmap
+    property p_tmap_not_named;
+      @(posedge i_clk) disable iff (!i_rst_n)
+      valid_r[2] && !tmap_r[p].named |-> (tmap_r[p].group == '0) && (tmap_r[p].member == '0);
+    endproperty
+    a_tmap_not_named :
+    assert property (p_tmap_not_named)
+    else $error("%m: port %0d names no group but carries a group or a member", p);
   end
 `endif
 

@@ -126,6 +126,16 @@ package ita_lb_pkg;
     logic [PORT_VALUES-1:0]               flood_ok;  // a flood without a group may copy here
   } ita_lag_map_t;
 
+  // For the packet trace ("Trace"): the LAG group of a MAC port and its chosen member's index
+  // for one frame, one entry per MAC port (all zero for a port that is no member port).
+  localparam int unsigned LAG_GROUP_W = $clog2(LAG_GROUPS_MAX);
+  localparam int unsigned LAG_MEMBER_W = $clog2(LAG_MEMBERS_MAX);
+  typedef struct packed {
+    logic                    named;   // a member port: it names its group
+    logic [LAG_GROUP_W-1:0]  group;
+    logic [LAG_MEMBER_W-1:0] member;  // the group's chosen member (zero when it has none)
+  } ita_lag_trace_entry_t;
+
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic int unsigned lb_ecmp_buckets(ita_pkg::ita_cfg_t cfg);
     return BUCKETS_PER_MEMBER * cfg.ecmp_members;

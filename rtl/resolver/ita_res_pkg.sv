@@ -73,6 +73,39 @@ package ita_res_pkg;
     logic                      miss_trap;  // a route miss traps (L3 configuration)
   } res_route_ctx_t;
 
+  // The LAG choice of a decision for the packet trace (load-balancing chapter, "Trace"): the
+  // deciding rule's destination port named group lag_group, whose chosen member is lag_member
+  // (lag_chosen clear: the group had no enabled member).
+  typedef struct packed {
+    logic                                   lag;
+    logic                                   lag_chosen;
+    logic [ita_pkg::TRACE_LAG_GROUP_W-1:0]  lag_group;
+    logic [ita_pkg::TRACE_LAG_MEMBER_W-1:0] lag_member;
+  } res_lag_trace_t;
+
+  // The destination port of the rule that decided a frame, for the packet trace's LAG choice:
+  // named when the rule resolved it through the LAG groups (load-balancing chapter, "Trace").
+  typedef struct packed {
+    logic               named;
+    ita_pkg::ita_port_t port;
+  } res_lag_dst_t;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The LAG choice of a destination port, from its trace-map entry and the map's empty flag,
+  // when the deciding rule named the port (named): its group and the group's chosen member
+  // (none if the group is empty).
+  function automatic res_lag_trace_t res_lag_trace(ita_lb_pkg::ita_lag_trace_entry_t ent,
+                                                   logic empty, logic named);
+    res_lag_trace_t t;
+    t            = '0;
+    t.lag        = named && ent.named;
+    t.lag_chosen = t.lag && !empty;
+    if (t.lag) t.lag_group = ent.group;
+    if (t.lag_chosen) t.lag_member = ent.member;
+    return t;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Mirror settings of a packet, sampled at its accept (rule 10).
   typedef struct packed {
     logic               ok;       // mirroring enabled and the mirror port enabled

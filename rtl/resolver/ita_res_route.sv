@@ -8,6 +8,8 @@
 // route's next-hop index and the packet's flow hash, and choose the member of an ECMP next hop;
 // the member choice is registered (four cycles), so the next-hop read starts one cycle after the
 // response to meet it, and the routed merge starts from registers only.
+// Trace taps (registered): the route response and next-hop entry of a traced frame at stage F,
+// and the load-balancing choices (flow hash, ECMP and LAG members) of every traced decision.
 // Order: a packet exits early only when every stage of the path is empty, so all older packets
 // have left; the two exits never fall in one cycle (a valid stage F blocks the early exit).
 // Latency: the early exit is combinational from stage E into the decision FIFO's push; stage F
@@ -21,34 +23,38 @@ module ita_res_route
     parameter  ita_cfg_t    CFG  = ITA_CFG_EDGE_SWITCH,
     localparam int unsigned LONG = lpm_latency(CFG)
 ) (
-    input  logic                            i_clk,
-    input  logic                            i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
     // stage E: the bridged merge
-    input  logic                            i_valid,
-    input  ita_decision_t                   i_dec,            // bridged decision
-    input  res_route_ctx_t                  i_route,
-    input  ita_queue_t                      i_vlan_queue,
-    input  ita_lag_map_t                    i_lag,            // LAG destination map
-    input  res_mirror_ctx_t                 i_mirror,
-    input  ita_hash_t                       i_hash,           // flow hash
+    input logic i_valid,
+    input ita_decision_t i_dec,  // bridged decision
+    input res_route_ctx_t i_route,
+    input ita_queue_t i_vlan_queue,
+    input ita_lag_map_t i_lag,  // LAG destination map
+    input res_mirror_ctx_t i_mirror,
+    input ita_hash_t i_hash,  // flow hash
+    input res_lag_dst_t i_lag_dst,  // bridged destination port (trace)
+    input ita_lag_trace_entry_t [CFG.num_ports-1:0] i_lag_tmap,  // per-port LAG choices (trace)
     // route lookup response (LPM_LATENCY after the request of stage A)
-    input  logic                            i_lpm_rsp_valid,
-    input  ita_lpm_rsp_t                    i_lpm_rsp,
+    input logic i_lpm_rsp_valid,
+    input ita_lpm_rsp_t i_lpm_rsp,
     // decisions into the FIFO
-    output logic                            o_push,
-    output ita_decision_t                   o_dec,
-    output logic            [     LONG-1:0] o_stage_valid,    // packets in the path
+    output logic o_push,
+    output ita_decision_t o_dec,
+    output logic [LONG-1:0] o_stage_valid,  // packets in the path
     // next-hop reads of the packet editor (entry three cycles after the request)
-    input  logic                            i_ed_rd_valid,
-    input  logic            [NEXTHOP_W-1:0] i_ed_rd_index,
-    output ita_nexthop_t                    o_ed_entry,
+    input logic i_ed_rd_valid,
+    input logic [NEXTHOP_W-1:0] i_ed_rd_index,
+    output ita_nexthop_t o_ed_entry,
     // next-hop table access
-    input  ita_tbl_req_t                    i_tbl_req,
-    output ita_tbl_rsp_t                    o_tbl_rsp,
-    output logic                            o_nh_ready,
-    output ita_tbl_rsp_t                    o_ecmp_tbl_rsp,   // ECMP table access
+    input ita_tbl_req_t i_tbl_req,
+    output ita_tbl_rsp_t o_tbl_rsp,
+    output logic o_nh_ready,
+    output ita_tbl_rsp_t o_ecmp_tbl_rsp,  // ECMP table access
     // trace tap: route response and next-hop entry of a traced frame at stage F (registered)
-    output ita_trace_lpm_t                  o_trace_lpm
+    output ita_trace_lpm_t o_trace_lpm,
+    // trace tap: load-balancing choices of a traced frame's decision (registered)
+    output ita_trace_lb_t o_trace_lb
 );
 
   localparam int unsigned CPU_PORT = ita_cpu_port(CFG);
@@ -63,12 +69,14 @@ module ita_res_route
   end
 
   typedef struct packed {
-    ita_decision_t   dec;
-    res_route_ctx_t  route;
-    ita_queue_t      vlan_queue;
-    ita_lag_map_t    lag;
-    res_mirror_ctx_t mirror;
-    ita_hash_t       hash;
+    ita_decision_t                            dec;
+    res_route_ctx_t                           route;
+    ita_queue_t                               vlan_queue;
+    ita_lag_map_t                             lag;
+    res_mirror_ctx_t                          mirror;
+    ita_hash_t                                hash;
+    res_lag_dst_t                             lag_dst;
+    ita_lag_trace_entry_t [CFG.num_ports-1:0] lag_tmap;
   } res_long_t;
 
   // ------------------------------------------------------------------------------------------
@@ -92,6 +100,8 @@ module ita_res_route
     stage_in.lag        = i_lag;
     stage_in.mirror     = i_mirror;
     stage_in.hash       = i_hash;
+    stage_in.lag_dst    = i_lag_dst;
+    stage_in.lag_tmap   = i_lag_tmap;
   end
 
   always_ff @(posedge i_clk) begin
@@ -357,9 +367,115 @@ module ita_res_route
                       nh_entry.vlan_pcp, nh_entry.vlan_dei, nh_entry.mpls_tc,
                       nh_entry.mpls_ttl_set, nh_entry.mpls_ttl};
 
-  // The chosen member's index and the hash past the read are for the trace, not built yet.
+  // Trace tap: the load-balancing choices of a traced frame's decision (load-balancing
+  // chapter, "Trace"), from stage F's registers or, at the early exit, from the bridged merge,
+  // in two register stages: the second selects the destination port's LAG choice.
+  // Stage F: the ECMP choice of rule 5e2, and the LAG group of the port the rule named (the
+  // chosen ECMP member's, or an NH_FORWARD next hop's), none that is the CPU port.
+  logic                                     f_routed;
+  logic                                     f_ecmp;
+  logic                                     f_ecmp_chosen;
+  logic                                     f_nh_fwd;
+  res_lag_dst_t                             f_lag_dst;
+  // Stage 1 of the tap (loaded with the decision's push), stage 2 the tap register.
+  ita_trace_lb_t                            lb1_nxt;
+  res_lag_dst_t                             lb1_dst_nxt;
+  logic                                     lb1_valid_r;
+  ita_trace_lb_t                            lb1_r;
+  res_lag_dst_t                             lb1_dst_r;
+  ita_lag_trace_entry_t [CFG.num_ports-1:0] lb1_tmap_r;
+  logic                 [  PORT_VALUES-1:0] lb1_empty_r;
+  logic                                     trace_lb_take;
+  logic                                     trace_lb_valid_r;
+  ita_trace_lb_t                            trace_lb_r;
+
+  assign f_routed      = last.route.routed && !vlan_filtered && (last.route.trap == TRAP_NONE)
+                      && rsp_f.hit;
+  assign f_ecmp = f_routed && (nh_entry.action == NH_GROUP) && nh_ecmp;
+  assign f_ecmp_chosen = f_ecmp && ecmp_valid && !ecmp_empty;
+  assign f_nh_fwd = f_routed && (nh_entry.action == NH_FORWARD);
+  assign f_lag_dst.port = f_ecmp ? ecmp_choice.port : nh_entry.port;
+  assign f_lag_dst.named = (f_ecmp_chosen || f_nh_fwd) && (32'(f_lag_dst.port) != CPU_PORT);
+
+  // Stage 1: the hash and the ECMP choice, the destination port whose LAG choice is taken and
+  // the frame's maps, from the early exit or stage F (selected by stage F's valid register); a
+  // routed frame's choices replace the bridged ones.
+  always_comb begin
+    lb1_nxt = '0;
+    if (!valid_r[LONG-1]) begin
+      lb1_nxt.tag  = i_dec.tag;
+      lb1_nxt.hash = i_hash;
+      lb1_dst_nxt  = i_lag_dst;
+    end else if (last.route.routed && !vlan_filtered) begin
+      lb1_nxt.tag         = last.dec.tag;
+      lb1_nxt.hash        = last.hash;
+      lb1_nxt.ecmp        = f_ecmp;
+      lb1_nxt.ecmp_chosen = f_ecmp_chosen;
+      lb1_nxt.ecmp_group  = f_ecmp ? rsp_f.nexthop : '0;
+      lb1_nxt.ecmp_member = f_ecmp_chosen ? TRACE_ECMP_MEMBER_W'(ecmp_member_idx) : '0;
+      lb1_dst_nxt         = f_lag_dst;
+    end else begin
+      lb1_nxt.tag  = last.dec.tag;
+      lb1_nxt.hash = last.hash;
+      lb1_dst_nxt  = last.lag_dst;
+    end
+  end
+
+  // The two exits never fall in one cycle, so a valid stage F selects F's values: the tap
+  // adds no load to the early-exit select, which is on the decision's path.
+  assign trace_lb_take = valid_r[LONG-1] ? last.dec.trace
+                                         : (i_valid && !i_route.routed && !(|valid_r) && i_dec.trace);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lb1_valid_r      <= 1'b0;
+      trace_lb_valid_r <= 1'b0;
+    end else begin
+      lb1_valid_r      <= trace_lb_take;
+      trace_lb_valid_r <= lb1_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (trace_lb_take) begin
+      lb1_r       <= lb1_nxt;
+      lb1_dst_r   <= lb1_dst_nxt;
+      lb1_tmap_r  <= valid_r[LONG-1] ? last.lag_tmap : i_lag_tmap;
+      lb1_empty_r <= valid_r[LONG-1] ? last.lag.empty : i_lag.empty;
+    end
+  end
+
+  // Stage 2: the LAG choice of the port, from its entry of the trace map (zero past the MAC
+  // ports).
+  localparam int unsigned TMAP_W = $bits(ita_lag_trace_entry_t);
+  logic           [PORT_VALUES-1:0][TMAP_W-1:0] lb1_tmap_pad;
+  res_lag_trace_t                               lb2_lag;
+
+  assign lb1_tmap_pad = (PORT_VALUES * TMAP_W)'(lb1_tmap_r);
+  assign lb2_lag = res_lag_trace(
+      ita_lag_trace_entry_t'(lb1_tmap_pad[lb1_dst_r.port]),
+      lb1_empty_r[lb1_dst_r.port],
+      lb1_dst_r.named
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (lb1_valid_r) begin
+      trace_lb_r <= lb1_r;
+      {trace_lb_r.lag, trace_lb_r.lag_chosen, trace_lb_r.lag_group, trace_lb_r.lag_member} <=
+          lb2_lag;
+    end
+  end
+
+  always_comb begin
+    o_trace_lb       = trace_lb_r;
+    o_trace_lb.valid = trace_lb_valid_r;
+  end
+
+  // The member entry's enable bit is known set for a chosen member; the sweep is short next to
+  // any configuration step; the tap's valid is its own register.
   logic unused_ecmp;
-  assign unused_ecmp = ^{ecmp_member_idx, ecmp_choice.enable, last.hash, ecmp_ready};
+  assign unused_ecmp = ^{ecmp_choice.enable, ecmp_ready, trace_lb_r.valid, lb1_r.valid,
+                        lb1_r.lag, lb1_r.lag_chosen, lb1_r.lag_group, lb1_r.lag_member};
 
   // ------------------------------------------------------------------------------------------
   // Assertions
@@ -390,6 +506,14 @@ module ita_res_route
   a_one_exit :
   assert property (p_one_exit)
   else $error("%m: early exit and routed merge in one cycle");
+
+  // The tap takes exactly the traced decisions that are pushed.
+  property p_trace_lb_take;
+    @(posedge i_clk) disable iff (!i_rst_n) trace_lb_take == (o_push && o_dec.trace);
+  endproperty
+  a_trace_lb_take :
+  assert property (p_trace_lb_take)
+  else $error("%m: load-balancing tap out of step with the traced decisions");
 
   property p_routed_forward;
     @(posedge i_clk) disable iff (!i_rst_n)
