@@ -37,10 +37,10 @@ Missed targets and failing tests
   ``2^s``-entry nodes (about twice the packet buffer); a compressed node format is not built.
 * ``ita_lpm_tb.edge`` runs ``+short`` in ``make test`` (the full form exceeds 2,400 CPU
   seconds); the clustered sets at Edge-switch run in ``make perf``'s ``PERF`` build only.
-* Timing alone at 625 MHz below the design margin of 160 ps (``make synth UNIT=...``,
-  Edge-switch unless named): action resolver +132.6 ps (the exact-match response input with the
-  unit's 480 ps input delay; Lab-min +212.7 ps); the counter engine's margin (+276.5 ps) is now
-  its table write's cycle decision. Timed after this release's changes (``make synth UNIT=<module>``,
+* Timing alone at 625 MHz (``make synth UNIT=...``): no unit is below the design margin of
+  160 ps before placement; the action resolver is +199.0 / +230.6 ps (Edge-switch / Lab-min,
+  with the load-balancing trace tap; +195.9 / +212.7 ps on the tree before it), the counter
+  engine's margin (+276.5 ps) is its table write's cycle decision. Timed after this release's changes (``make synth UNIT=<module>``,
   Edge-switch / Lab-min): ``ita_queue_manager`` with the admission's AND-OR pick and the count
   write +189.8 / +208.0 ps, after the reference-set offer stopped waiting for a copy's admission
   and the pair's trap became a third admission candidate (before them +122.3 / +165.6 ps, from
@@ -51,7 +51,8 @@ Missed targets and failing tests
   previous release: the units under +160 ps are at risk after placement.
 * ``make pnr``: of this release's units the multicast replicator, the control unit, the
   action resolver and the ternary ACL have a checked layout (integration chapter, "Sign-off: place and route"):
-  the action resolver on its final RTL with hold checked at its ports (WC +91.1 / +48.7 ps, BC
+  the action resolver on its RTL before the load-balancing trace tap (the resolver's routed
+  path and ``ita_lag_select`` changed since; not laid out again) with hold checked at its ports (WC +91.1 / +48.7 ps, BC
   +587.5 / +26.9 ps setup / hold, after a first attempt that stopped in global routing with
   congestion, ``GRT-0116``, from about 25,000 hold buffers that the SDC's interface delays
   against the ideal clock edge asked for), the ternary ACL likewise (WC +254.9 / +39.0 ps, BC
@@ -106,9 +107,11 @@ Features not built yet
   every port its list names; software lists one member per group).
 * Link aggregation: a station learned on a member port keeps that port in its MAC entry (it
   names the group); two first frames on two members may count a move (not tested).
-* ECMP and link aggregation: the hash, the group and the chosen member are not in the trace
-  record; no counter per group member beyond the port's; an ECMP member's egress port is
+* ECMP and link aggregation: no counter per group member beyond the port's; an ECMP member's egress port is
   written in its group entry beside its next hop, and software keeps the two equal.
+* Packet trace of load balancing: a flood's one copy per LAG group is not recorded (the
+  record's LAG fields describe a unicast destination only); the tracer was timed alone in
+  Lab-min only.
 * Table access: ``tbl_write_all`` writes every writable table through the control unit and
   reads it back with no traffic only (the first, last and three random indices of each range;
   an index decode that drops an address bit is seen only where two picked indices differ in

@@ -166,16 +166,17 @@ packet against the reference model.
   enabled member (disabling a member moves only its buckets), `DROP_GROUP_EMPTY`;
   `TBL_ECMP_GROUP`, `TBL_ECMP_BUCKET`, read with the next-hop table (the member choice is
   registered: one cycle on the routed path); driver
-  calls `ita_hash_config`, `ita_ecmp_member_write`, `ita_ecmp_bucket_write`. ECMP trace fields
-  are not built.
+  calls `ita_hash_config`, `ita_ecmp_member_write`, `ita_ecmp_bucket_write`. The packet trace records each frame's
+  flow hash, the ECMP group and the chosen member (or none), trace record words 0 and 5.
 - **Link aggregation**: 8 (2) groups of up to 8 (4) member ports, 32 (16) buckets per group on
   hash bits 16 and up with the ECMP failover; a destination port of a MAC entry, a next hop or
   an ECMP member that is a member port stands for its group's chosen member; floods send one
   copy per group and none back to the ingress group; station moves compare groups;
   `LAG_MEMBER_DISABLE` (one write takes a member out, only its buckets move), `TBL_LAG_GROUP`,
   `TBL_LAG_BUCKET`, with no cycle added at the merges; driver calls `ita_lag_member_write`,
-  `ita_lag_bucket_write`, `ita_lag_member_disable`. One copy per group of a multicast group's
-  list and trace fields are not built.
+  `ita_lag_bucket_write`, `ita_lag_member_disable`. The packet trace records the LAG group of the deciding rule's
+  destination port and its chosen member (or none). One copy per group of a multicast group's
+  list is not built.
 - **Multicast replicator**: 1,024 (8) groups and 9,216 (64) replication-list nodes, so that
   every group can hold every port at once (port,
   queue, edit index), one node read per cycle, copies by reference (one stored packet, its copy
@@ -238,7 +239,8 @@ packet against the reference model.
   traffic runs; queue, port and buffer watermarks (set by index), latency histograms per queue
   in the snapshot (live bins written by index), a capture buffer (match-and-mask trigger, until-full and ring modes, counter
   freeze) and a packet tracer for injected frames (every stage's decision: aggregator, parser,
-  exact and prefix match, resolver, buffer, admission, queue times, replication, editor and
+  exact and prefix match, resolver (with the flow hash and the ECMP and LAG groups and chosen
+  members), buffer, admission, queue times, replication, editor and
   egress port; its stage hits guarded against packet-tag wrap), latency histograms and trace
   latencies saturating at their top bin, with interrupts (observability chapter).
   `sw/` has the register header generated from the SystemRDL
@@ -298,7 +300,7 @@ again in this release outside the suite's runs.
 | ECMP: 64-byte frames routed through an 8-member group at line rate, drops / bytes per member against one eighth over random flows | 0 / 1.74 % largest error | 0 / at most 5 % | yes | `make test` (`line_rate_ecmp`, also in `make perf`) |
 | Link aggregation: bytes per member of an 8-port group against one eighth over random flows / flows of the other members moved when one member is disabled under traffic | 2.26 % largest error / 0 | at most 5 % / 0 | yes | `make test` (`line_rate_lag`, `lag`; also in `make perf`) |
 | Control-clock cycles per 64-bit counter read through the driver, every counter of a snapshot | 5.62 (Lab-min 5.29) | at most 12 | yes | `make test` (`counter_read`) |
-| Units timed alone at 625 MHz (ASAP7, slow corner, before placement), Edge-switch / Lab-min | buffer manager +313.3 / +380.7 ps (the free list's late pop); prefix match +236.3 / +309.7 (with the pointer-swap commit); ternary ACL +434.0 / +527.1 (Lab-min: the direct compare, 46,473 cells); VLAN table +885.6 / +852.8; action resolver +132.6 / +212.7 (the exact-match response input with the unit's 480 ps input delay); flow hash +772.8 / not run; ECMP groups alone (`ita_lb_select`) +692.8 / +783.1; LAG groups (`ita_lag_select`) +465.4 / +746.3; replicator +708.2 / +669.8; egress scheduler +272.3 / +485.3; observability +258.3 / +251.4 (whole, with the table writes); ingress aggregator +278.5 / +338.0 (with the dual-clock FIFO's fetch); control unit +169.0 / +201.4 (its logic unchanged since; 200 MHz side +858.2); statistics counters +276.5 / +239.7 (with the table writes); histogram +562.8 / +564.1; watermarks +396.7 / +476.5; parser +189.0 / +269.9 (the L4 room registered before the last stage's decoders; the word step taken off the word index where an extractor's position is late; its L4 fields leave at 736.8 / 717.7 ps, integration chapter, "Timing between units"); queue manager +189.8 / +208.0 (with the count write and the AND-OR pick; the reference-set offer without a copy's admission, the trap a third admission candidate); packet editor +180.8 / +287.4 (stage T and the output registers in `ita_edit_out`); egress dispatcher +244.4 / +274.4 (the reader's arrival port from its delay line of the grants; worst paths in the egress scheduler / the FIFO credit into the read arbitration); egress reader +313.3 / +423.9; exact match +283.5 / +270.3 (learn input registered); edit record +229.9 / +219.9 | 0 ps (design margin 160 ps) | yes; below the margin where under +160 | `make synth UNIT=<module> CONFIG=edge_switch`, `CONFIG=lab_min` |
+| Units timed alone at 625 MHz (ASAP7, slow corner, before placement), Edge-switch / Lab-min | buffer manager +313.3 / +380.7 ps (the free list's late pop); prefix match +236.3 / +309.7 (with the pointer-swap commit); ternary ACL +434.0 / +527.1 (Lab-min: the direct compare, 46,473 cells); VLAN table +885.6 / +852.8; action resolver +199.0 / +230.6 (with the load-balancing trace tap; the exact-match response input with the unit's 480 ps input delay); flow hash +772.8 / not run; ECMP groups alone (`ita_lb_select`) +692.8 / +783.1; LAG groups (`ita_lag_select`) +448.4 / +744.0 (with the trace map); replicator +708.2 / +669.8; egress scheduler +272.3 / +485.3; observability +258.3 / +251.4 (whole, with the table writes); ingress aggregator +278.5 / +338.0 (with the dual-clock FIFO's fetch); control unit +169.0 / +201.4 (its logic unchanged since; 200 MHz side +858.2); statistics counters +276.5 / +239.7 (with the table writes); histogram +562.8 / +564.1; watermarks +396.7 / +476.5; parser +189.0 / +269.9 (the L4 room registered before the last stage's decoders; the word step taken off the word index where an extractor's position is late; its L4 fields leave at 736.8 / 717.7 ps, integration chapter, "Timing between units"); queue manager +189.8 / +208.0 (with the count write and the AND-OR pick; the reference-set offer without a copy's admission, the trap a third admission candidate); packet editor +180.8 / +287.4 (stage T and the output registers in `ita_edit_out`); egress dispatcher +244.4 / +274.4 (the reader's arrival port from its delay line of the grants; worst paths in the egress scheduler / the FIFO credit into the read arbitration); egress reader +313.3 / +423.9; exact match +283.5 / +270.3 (learn input registered); edit record +229.9 / +219.9 | 0 ps (design margin 160 ps) | yes; below the margin where under +160 | `make synth UNIT=<module> CONFIG=edge_switch`, `CONFIG=lab_min` |
 | Queue manager timed alone at 625 MHz | +189.8 ps Edge-switch, +208.0 ps Lab-min | 0 ps (design margin 160 ps) | yes | `make synth UNIT=ita_queue_manager CONFIG=edge_switch`, `CONFIG=lab_min` |
 | Whole configurations at 625 MHz (before placement) | Edge-switch +98.9 ps, Lab-min +103.0 ps, 621,432 cells (previous release; not run in this release) | 0 ps; Lab-min at most 300,000 cells | not run | `make synth CONFIG=edge_switch`, `CONFIG=lab_min` |
 | Counters, histogram bins and watermarks equal to the model after a random run / trace records equal to the model's | 0 / 0 mismatches (previous release) | 0 / 0 | yes | `obs_counters`, `obs_trace` (in `make test` and `make perf`) |
@@ -306,8 +308,8 @@ again in this release outside the suite's runs.
 The units were timed alone on their own branches before the merge; the merged units were not
 timed again. `make pnr` places and routes Lab-min unit by unit (integration chapter, "Sign-off:
 place and route"): of this release's units the multicast replicator passes (0 DRC, every net
-routed, WC +696.2 / +89.6 ps and BC +939.2 / +20.9 ps setup / hold), the action resolver with
-hold checked at its ports (interface delays taken from a register's clock arrival; 0 DRC, every
+routed, WC +696.2 / +89.6 ps and BC +939.2 / +20.9 ps setup / hold), the action resolver (on its RTL before the
+load-balancing trace tap) with hold checked at its ports (interface delays taken from a register's clock arrival; 0 DRC, every
 net routed, WC +91.1 / +48.7 ps and BC +587.5 / +26.9 ps), and the control unit on its RTL before
 the response-code change (minimum interface delays of 0 against the ideal clock edge, the
 crossings bounded on the data path alone; 0 DRC, every net routed, WC +67.2 / +75.0 ps and BC
@@ -328,7 +330,7 @@ within 300,000 cells; the synthesized Lab-min netlist in one top-level test (`ma
 the RTL; on an older netlist BVALID turned unknown during the set-up, from the prefix-match update
 sequencer's walk level without reset, now reset; the whole test on a new netlist not run yet); a compressed trie node that would shrink the prefix-match
 memory; an idle latency within 40 cycles for
-frames of more than 64 bytes and for routed frames; the trace fields of ECMP and link aggregation, counters per
+frames of more than 64 bytes and for routed frames; counters per
 group member, and one copy per LAG group of a multicast group's list.
 
 ## Known issues
@@ -336,8 +338,8 @@ group member, and one copy per LAG group of a multicast group's list.
 Every failing test, missed target, feature not built and weakness found is listed, a line and
 a reason each, in `doc/known_issues.rst`. The largest: the idle-switch latency of every frame
 of two or more core words (43.3 to 59.3 core cycles bridged, 74.4 to 75.3 routed, against 40;
-only 60 and 64-byte bridged frames meet it), the prefix-match memory for its worst-case capacity, units below the 160 ps timing margin
-alone (the action resolver), the CI's CPU budget, and no checked layout of most units.
+only 60 and 64-byte bridged frames meet it), the prefix-match memory for its worst-case capacity, Lab-min's size after synthesis, the CI's
+CPU budget, and no checked layout of most units as a whole.
 
 ## Repository
 
