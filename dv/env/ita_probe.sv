@@ -79,6 +79,13 @@ class ita_probe;
   static longint unsigned n_collisions = 0;
   static int unsigned collision_stage_q[$];  // drained by the environment into coverage
   static bit collision_bp_q[$];  // an egress port held back or paused in its start word's cycle
+  // Collisions by stage and back-pressure (index 1: held), kept for the tests (not drained).
+  static longint unsigned n_collision_at[9][2];
+  // With keep_sops: the bus word number, lane and port of every start word (for the tests).
+  static bit keep_sops = 1'b0;
+  static longint unsigned sop_log_word[$];
+  static int unsigned sop_log_lane[$];
+  static int unsigned sop_log_port[$];
   // Set by the testbench top every core cycle: some egress port has a beat waiting with tready
   // low, or its pause input high.
   static bit egress_held = 1'b0;
@@ -125,6 +132,7 @@ class ita_probe;
     collision_bp_q.delete();
     foreach (prev_stage_word[i]) prev_stage_word[i] = -1;
     n_collisions = 0;
+    foreach (n_collision_at[i, j]) n_collision_at[i][j] = 0;
     collision_stage_q.delete();
     bus_lane_q.delete();
     bus_shared_q.delete();
@@ -156,6 +164,11 @@ class ita_probe;
       sop_word.push_back(word_no);
       sop_lane_q.push_back(side.sop_lane);
       sop_bp_q.push_back(egress_held);
+      if (keep_sops) begin
+        sop_log_word.push_back(word_no);
+        sop_log_lane.push_back(side.sop_lane);
+        sop_log_port.push_back(side.sop_port);
+      end
       if (record_cycles) accept_cycles.push_back(cyc);
       shared = side.eop && side.eop_byte < 8 * side.sop_lane;
       if (shared) n_shared_words++;
@@ -269,6 +282,7 @@ class ita_probe;
     for (int unsigned st = 0; st < 9; st++) begin
       if (cur[st] >= 0 && cur[st] == prev_stage_word[st]) begin
         n_collisions++;
+        n_collision_at[st][bp]++;
         if (collision_stage_q.size() < 4096) begin
           collision_stage_q.push_back(st);
           // The state when the second packet's start word (the colliding word) was on the bus.

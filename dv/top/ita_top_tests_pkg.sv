@@ -14,6 +14,7 @@ package ita_top_tests_pkg;
   `include "ita_test_random_unicast.sv"
   `include "ita_test_line_rate.sv"
   `include "ita_test_burst_accept.sv"
+  `include "ita_test_collision_bp.sv"
   `include "ita_test_idle_latency.sv"
   `include "ita_test_cpu_write_race.sv"
   `include "ita_test_drain_held_frame.sv"
@@ -125,6 +126,12 @@ package ita_top_tests_pkg;
         ita_test_line_rate t;
         if (!edge_cfg) return null;
         t = new(env, name, 20000, 1'b1);
+        return t;
+      end
+      "collision_bp": begin
+        ita_test_collision_bp t;
+        if (!edge_cfg) return null;
+        t = new(env);
         return t;
       end
       "burst_accept": begin
