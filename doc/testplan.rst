@@ -914,11 +914,27 @@ Corner cases
      - Cover point
      - Status
    * - Same-type header collision in one word while egress applies back-pressure
-     - ``random_unicast`` (random; no directed test)
+     - ``collision_bp`` (Edge-switch, directed): pairs of frames A then B from two ports,
+       packed by the aggregator into one shared word from a stopped-core backlog (a leading
+       frame that ends one lane before A's lane, so that A starts at the lane that puts the
+       stage's header of both in one word, chosen from the reference model's header offsets);
+       B's stack before the stage is shorter than A's. Stage 3 (first MPLS label: A with two
+       tags and one label at lane 6, B with one label), stage 4 with stage 5 (second label and
+       the IPv4 header: two tags and two labels at lane 5, B with two labels) and stage 8 (UDP:
+       two tags and two labels at lane 2, B untagged), each once with every sink ready and once
+       with the destination port paused across the backlog; then one 1522-byte IPv4 frame with
+       no TCP or UDP header (ICMP). ``random_unicast`` also reaches collisions by chance
      - ``cg_collision.x_stage_bp`` (computed from the results' header offsets and start lanes
-       at the parser probe)
-     - reached by chance in Edge-switch (6 collisions in seed 1, 2 of 9 stages, all under
-       back-pressure); not in Lab-min; no directed test (known issue)
+       at the parser probe); the test requires each case's collision at its stage with its
+       back-pressure flag, and none with the other flag, in the probe's counts
+       (``ita_probe::n_collision_at``); ``cg_stack.x_l3_l4_size`` ``ipv4_x_none_x_max``
+     - passing (seed 1, Edge-switch: A at lanes 6, 5 and 2 as planned; stages 3, 4, 5 and 8
+       each collided once without and once with back-pressure; 25 frames against the model,
+       strict counters). Seen failing on faults planted in a copy ("Verification closure",
+       ``collision_bp``). Stages 0 to 2 cannot collide (their header offset is the same in
+       every packet and B starts at least 64 bytes after A); 6 and 7 are not reached (excluded
+       with their reason). Lab-min: the collision cannot occur in a 128-bit word (header
+       parser chapter, "Where the second extractor is built"); no Lab-min run
    * - A learn or CPU write to the entry being looked up in the same cycle
      - ``cpu_write_race`` (Edge-switch, Lab-min): CPU writes and learns (station moves), each
        deposited while a stopped-core backlog of frames to the key is looked up at the bus
@@ -4092,7 +4108,9 @@ Verification gaps
   parser too); a hold inside the aggregator's RTL for the test is not wanted in the product.
 * The same-type header collision under egress back-pressure is a directed case of the parser
   unit testbench (``ita_parser_tb``, 60-byte frames in the last lane under pass-through and
-  result back-pressure); at the top level ``random_unicast`` reaches it by chance only.
+  result back-pressure) and of ``collision_bp`` at the top level (Edge-switch: the first and
+  second MPLS stages, the IP and the TCP/UDP stage, each with and without a paused egress
+  port). The extension-header stages (6 and 7) are reached by neither.
 * The top-level AXI4-Lite agent runs one access at a time; a write and a read in flight
   together, a stopped core clock and a core reset during an access are tested in
   ``ita_ctrl_tb`` only.
@@ -4844,6 +4862,39 @@ copy descriptor has no ``timestamp`` field, which the queue manager chapter give
 and the block stores and returns (the test writes and reads it); the control unit chapter,
 "Indirect table access", still says that tables 23 to 26 have no owner in the design (every
 access to them is served).
+
+``collision_bp``
+~~~~~~~~~~~~~~~~
+
+The test makes the requirements' same-type header collision at the top level by
+construction, Edge-switch, seed 1 (``make test TESTS='^collision_bp$'``). The backlog: a frame
+of port 7 first (the round robin then serves ports 0, 1 and 2 in that order), the core clock
+stopped for 600 port cycles while ports 0, 1 and 2 receive P, A and B, then run again. P must
+span three words: the idle planner starts P in its grant cycle and the next candidate is
+planned two cycles after its grant at the earliest, so a two-word P (tried first) ended with
+no candidate and A and B started fresh at lane 0 (no collision: the test failed with "no
+collision at stage 3 with back-pressure 0" for every case). With P of ``8 * (16 + lane) - 4``
+bytes, A started at the planned lane (6, 5 and 2) of P's third word and B at the same lane of
+the next word, in all six cases. The test passed on the tree (also seeds 2 and 3, through
+``dv/top/ita_top_run.sh`` on the same testbench); in the coverage build
+(``COV_TESTS='^collision_bp$' make coverage``, this test alone) it hit every ``cg_collision``
+bin that is not excluded (``s[3]``, ``s[4]``, ``s[5]``, ``s[8]``, each with back-pressure 0
+and 1) and ``cg_stack.x_l3_l4_size`` ``ipv4_x_none_x_max``; that run's overall verdict is a
+fail, as a run of one test must be (line and branch coverage, other cover points). The whole
+``make coverage`` (the suite) was not run with the test.
+
+Faults planted in a copy of the tree (never committed), the same run:
+
+* The parser's second-packet extractor takes the first packet's position in a word where the
+  first packet has bytes of the stage's header (``ita_parse_stage``, two-extractor stages:
+  B's lane, word index and header position replaced by A's when A's bytes are present): fails,
+  "parse result of frame#9 port 2 len 60 err 0 [...] differs from the model: mpls[0] (model
+  0x2784c340, block 0x6f85c340)" (17 errors: B's parse result in every case, its decision
+  where the corrupted IPv4 header changed it, and the UDP case's collision check).
+* The test's own collision check, with A placed one lane earlier (P one lane shorter):
+  fails, "first MPLS label: no collision at stage 3 with back-pressure 0" (8 errors: every
+  case's collision missing, with and without back-pressure; A and B started at lanes 5, 4 and
+  1; the first case collided at the IP stage instead, which the test does not count for it).
 
 The drain's end condition
 ~~~~~~~~~~~~~~~~~~~~~~~~~
