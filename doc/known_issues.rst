@@ -99,6 +99,11 @@ Missed targets and failing tests
   owner's silence.
 * Cover points: bins the suite does not reach are listed with their reason in
   ``dv/cov/cover_exclusions.txt``.
+* The same-type header collision is made by construction at the top level by ``collision_bp``
+  (Edge-switch): the first and second MPLS stages, the IP and the TCP/UDP stage, each with and
+  without a paused egress port. The extension-header stages are reached by no test; the
+  Ethernet and VLAN stages cannot collide (one offset in every packet), nor can any stage in
+  Lab-min's 128-bit word.
 
 Features not built yet
 ----------------------
