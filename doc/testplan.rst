@@ -2367,6 +2367,15 @@ Make targets
   Both seen at 0 in Edge-switch, seed 1, run alone (``obs_counters`` with
   ``+obs_per_port=16``, 16 frames per port instead of ``make perf``'s 60); the trace figure
   read 10, FAIL, with a planted tracer fault (above); the counter figure was not probed.
+* ``make elab`` (``lint/elab.sh``, Yosys with ``read_slang`` on the common cells and on the top
+  level in both configurations): fails on a latch, a logic loop, an undriven or multiply driven
+  net, and on an array that is reset through memory write ports (an unpacked array given a
+  constant by a register write, which synthesis maps to flops that keep the reset only inside
+  their data logic, unknown from X at gate level). Seen failing on the tree before the queue
+  manager's counters were packed (``make elab-top CONFIGS=lab_min``: "arrays reset through
+  memory write ports", ``u_queue_manager.u_admit`` ``dp_cnt_r``, ``dq_cnt_r``, ``p_cnt_r``,
+  ``q_cnt_r``, ``u_bytes.count_r``, ``u_lists.cnt_r``) and passing after it (Lab-min; the
+  same check on a toy module fails with the array unpacked and passes with it packed).
 * ``make pnr`` (``syn/run_pnr.sh``): the OpenROAD flow on Lab-min or one unit of it, checked
   for routed nets, the router's DRC count and setup and hold slack at both corners
   (integration chapter, "Sign-off: place and route").

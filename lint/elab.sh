@@ -3,7 +3,10 @@
 # macros and technology cells as black boxes from the Liberty files in ELAB_LIBS) and fails on
 # any latch, logic loop, undriven or multiply driven net (check -assert). The slang front end
 # ties an undriven variable to x through a buffer, so every buffer of an x constant is
-# reported as undriven (the RTL itself never assigns x).
+# reported as undriven (the RTL itself never assigns x). Also fails on an array given a
+# constant by a register write (a reset): Yosys builds an unpacked array as a memory, writes
+# the reset as write ports, and the flops it maps it to keep the reset only inside their data
+# logic, which a gate-level run out of X does not resolve; such arrays are packed.
 # Usage: lint/elab.sh <log file> <top module> [read_slang arguments...]
 set -euo pipefail
 log=$1
@@ -30,5 +33,13 @@ undriven=$(awk '/^ *cell /{buf=($2 == "$buf")} /^ *connect \\A .*'"'"'[01]*x/{ba
   /^ *connect \\Y /{if (bad) print $3; bad=0} /^ *end$/{bad=0; buf=0}' "${log%.log}.il" | sort -u)
 if [ -n "$undriven" ]; then
   echo "elab: undriven (tied to x by the front end):" $undriven | cut -c1-400
+  exit 1
+fi
+const_mem=$(awk '/^ *cell \$memwr_v2 /{wr=1; id=""; data=""} wr && /parameter \\MEMID /{id=$3}
+  wr && /connect \\DATA /{data=$3} /^ *end$/{if (wr && data ~ /^[0-9]+.[01]+$/) print id; wr=0}' \
+  "${log%.log}.il" | tr -d '"\\' | sort -u)
+if [ -n "$const_mem" ]; then
+  echo "elab: arrays reset through memory write ports (make them packed):" $const_mem \
+    | cut -c1-400
   exit 1
 fi

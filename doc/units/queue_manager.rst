@@ -435,6 +435,15 @@ Copy free ring     2048 x 11        1 W, 1 R                RAM wrapper tiling  
 Queue state        72 x 99          per queue               flops                     20 x 99
 =================  ===============  ======================  ========================  ==========
 
+The per-queue, per-port and global counters that are reset (the lists' packet counts, the byte
+counts, the admission's cell and copy-descriptor counts) are packed arrays. Yosys builds an
+unpacked array as a memory and its reset as write ports; the flops it maps it to then keep the
+reset only inside their data logic (a term and its complement of the register's own bit), which
+a gate-level run from X does not resolve: in the Lab-min netlist of ``make synth
+CONFIG=lab_min`` the packet counts of six queues stayed unknown through reset, and with them
+``o_q_nonempty`` (integration chapter, "Sign-off: gate level"). ``make elab`` fails on an array
+that is reset through memory write ports.
+
 Compared with the previous descriptor lists (16384 x 142 descriptor data, 16384 x 14 links,
 16384 x 14 descriptor free ring: 2.79 Mbit), the lists hold 1.72 Mbit in Edge-switch.
 The widths are the package's (sized for Edge-switch); Lab-min leaves the upper index bits

@@ -46,15 +46,18 @@ module ita_ctrl_qm_regs
     $error("%m: %0d queues do not fit the stop registers", NQ);
   end
 
-  logic [     31:0] stop_r    [STOP_REGS];
-  logic [QID_W-1:0] qid_r;
-  logic             go_r;
-  logic             done_r;
-  logic             refused_r;
-  logic [     15:0] pkts_r;
-  logic             is_stop;
-  logic [      1:0] stop_word;
-  logic             go_write;
+  // Packed arrays: an unpacked array that is reset becomes a memory in synthesis, whose flops
+  // keep the reset only inside their data logic, which a gate-level run from X does not resolve.
+  typedef logic [31:0] stop_word_t;
+  stop_word_t [STOP_REGS-1:0] stop_r;
+  logic       [    QID_W-1:0] qid_r;
+  logic                       go_r;
+  logic                       done_r;
+  logic                       refused_r;
+  logic       [         15:0] pkts_r;
+  logic                       is_stop;
+  logic       [          1:0] stop_word;
+  logic                       go_write;
 
   // QUEUE_STOP_0..2 start at offset 0 (OFS_STOP).
   assign is_stop   = (i_addr < OFS_STOP + 8'(4 * STOP_REGS));

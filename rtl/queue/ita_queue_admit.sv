@@ -92,8 +92,11 @@ module ita_queue_admit #(
   // Counters
   // ------------------------------------------------------------------------------------------
 
-  logic [     OCC_W-1:0] q_cnt_r   [NQ];
-  logic [     OCC_W-1:0] p_cnt_r   [NA];
+  // Packed arrays: an unpacked array that is reset becomes a memory in synthesis, whose flops
+  // keep the reset only inside their data logic, which a gate-level run from X does not resolve.
+  typedef logic [OCC_W-1:0] occ_t;
+  occ_t [        NQ-1:0] q_cnt_r;
+  occ_t [        NA-1:0] p_cnt_r;
   logic [     OCC_W-1:0] g_cnt_r;
   // U stage: the charge of the last J
   logic                  u_valid_r;
@@ -202,11 +205,12 @@ module ita_queue_admit #(
 
   // Copy descriptors held per queue, per port and in all, charged with a copy's admission (U)
   // and discharged by its dequeue.
-  logic [DW-1:0] dq_cnt_r                                        [NQ];
-  logic [DW-1:0] dp_cnt_r                                        [NA];
-  logic [DW-1:0] dg_cnt_r;
-  logic          u_desc_r;  // the charge of U takes a descriptor
-  logic          dis_desc;
+  typedef logic [DW-1:0] desc_cnt_t;
+  desc_cnt_t [NQ-1:0] dq_cnt_r;  // packed, as the cell counters
+  desc_cnt_t [NA-1:0] dp_cnt_r;
+  logic      [DW-1:0] dg_cnt_r;
+  logic               u_desc_r;  // the charge of U takes a descriptor
+  logic               dis_desc;
 
   assign dis_desc = i_dis_valid && i_dis_copy;
 

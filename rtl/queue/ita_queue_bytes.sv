@@ -38,25 +38,28 @@ module ita_queue_bytes #(
     $error("%m: byte count of %0d bits cannot hold a frame", BYTE_CNT_W);
   end
 
-  logic [BYTE_CNT_W-1:0] count_r                                                  [NQ];
+  // Packed arrays: an unpacked array that is reset becomes a memory in synthesis, whose flops
+  // keep the reset only inside their data logic, which a gate-level run from X does not resolve.
+  typedef logic [BYTE_CNT_W-1:0] byte_cnt_t;
+  byte_cnt_t [        NQ-1:0] count_r;
   // W stage
-  logic                  w_e_valid_r;
-  logic [       NQW-1:0] w_e_qid_r;
-  logic [BYTE_CNT_W-1:0] w_e_old_r;
-  logic [BYTE_CNT_W-1:0] w_e_add_r;  // E length, or E minus D length on one queue
-  logic                  w_e_set_r;  // the E registers carry a table write
-  logic [BYTE_CNT_W-1:0] w_e_set_val_r;
-  logic                  w_d_valid_r;  // D alone on its queue
-  logic [       NQW-1:0] w_d_qid_r;
-  logic [BYTE_CNT_W-1:0] w_d_old_r;
-  logic [BYTE_CNT_W-1:0] w_d_sub_r;
-  logic [BYTE_CNT_W-1:0] w_e_new;
-  logic [BYTE_CNT_W-1:0] w_d_new;
+  logic                       w_e_valid_r;
+  logic      [       NQW-1:0] w_e_qid_r;
+  logic      [BYTE_CNT_W-1:0] w_e_old_r;
+  logic      [BYTE_CNT_W-1:0] w_e_add_r;  // E length, or E minus D length on one queue
+  logic                       w_e_set_r;  // the E registers carry a table write
+  logic      [BYTE_CNT_W-1:0] w_e_set_val_r;
+  logic                       w_d_valid_r;  // D alone on its queue
+  logic      [       NQW-1:0] w_d_qid_r;
+  logic      [BYTE_CNT_W-1:0] w_d_old_r;
+  logic      [BYTE_CNT_W-1:0] w_d_sub_r;
+  logic      [BYTE_CNT_W-1:0] w_e_new;
+  logic      [BYTE_CNT_W-1:0] w_d_new;
   // R stage
-  logic                  same_queue;
-  logic [       NQW-1:0] ew_qid;  // the queue of E or of the table write
-  logic [BYTE_CNT_W-1:0] e_add;
-  logic [BYTE_CNT_W-1:0] d_old;
+  logic                       same_queue;
+  logic      [       NQW-1:0] ew_qid;  // the queue of E or of the table write
+  logic      [BYTE_CNT_W-1:0] e_add;
+  logic      [BYTE_CNT_W-1:0] d_old;
 
   // ------------------------------------------------------------------------------------------
   // R stage: read with forwarding from W

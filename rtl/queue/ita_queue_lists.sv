@@ -107,22 +107,26 @@ module ita_queue_lists #(
   // A queue position: the entry with its head cell and cell count (the link word's layout).
   // Packed arrays: the queue state is flops read at any index and written per queue, never a
   // RAM (at 72 queues of 34 bits it would exceed the 4,096-bit limit on inferred memories).
-  ita_qlink_t [   NQ-1:0] head_r;  // meaningful while the queue holds an entry
-  ita_qlink_t [   NQ-1:0] nxt_r;  // the second entry, meaningful while nxt_ok_r
-  logic       [   NQ-1:0] nxt_ok_r;
-  ita_entry_t [   NQ-1:0] tail_r;
-  logic       [CNT_W-1:0] cnt_r                                                 [NQ];
-  logic       [   NQ-1:0] nonempty_r;
-  logic       [   NQ-1:0] enq_hit;
-  logic       [   NQ-1:0] deq_hit;
-  logic       [   NQ-1:0] fetch_hit;  // the F3 link word lands in this queue
-  logic       [   NQ-1:0] left0;  // no entry left after this cycle's dequeue
-  logic       [   NQ-1:0] left1;  // one entry left
-  ita_qlink_t             enq_pos;  // the enqueued entry as a queue position
+  // Reset counters are packed too: an unpacked array that is reset becomes a memory in
+  // synthesis, whose flops keep the reset only inside their data logic, which a gate-level run
+  // from X does not resolve.
+  typedef logic [CNT_W-1:0] pkt_cnt_t;
+  ita_qlink_t [ NQ-1:0] head_r;  // meaningful while the queue holds an entry
+  ita_qlink_t [ NQ-1:0] nxt_r;  // the second entry, meaningful while nxt_ok_r
+  logic       [ NQ-1:0] nxt_ok_r;
+  ita_entry_t [ NQ-1:0] tail_r;
+  pkt_cnt_t   [ NQ-1:0] cnt_r;
+  logic       [ NQ-1:0] nonempty_r;
+  logic       [ NQ-1:0] enq_hit;
+  logic       [ NQ-1:0] deq_hit;
+  logic       [ NQ-1:0] fetch_hit;  // the F3 link word lands in this queue
+  logic       [ NQ-1:0] left0;  // no entry left after this cycle's dequeue
+  logic       [ NQ-1:0] left1;  // one entry left
+  ita_qlink_t           enq_pos;  // the enqueued entry as a queue position
   // F3 stage of the prefetch
-  logic                   f3_valid_r;
-  logic       [  NQW-1:0] f3_qid_r;
-  ita_qlink_t             f3_link_r;
+  logic                 f3_valid_r;
+  logic       [NQW-1:0] f3_qid_r;
+  ita_qlink_t           f3_link_r;
 
   assign enq_pos = '{next: i_enq_entry, next_cell: i_enq_cell, next_cells: i_enq_cells};
 
