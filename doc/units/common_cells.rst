@@ -96,7 +96,9 @@ Cells
   cycle is included); ``i_wr_drop`` rewinds the write pointer to the last commit (a write in
   the same cycle is discarded); commit and drop never come in the same cycle (assertion). The
   committed pointer crosses through ``ita_cdc_bus``: the hold register is loaded in the
-  commit cycle itself (later only for commits that came during a transfer), and the read side
+  commit cycle itself (later only for commits that came during a transfer, marked by a reset
+  flag: the send rule never compares the hold register, which has no reset, so the read side
+  is known out of reset at gate level; ``gate_xreset_fifo`` of ``make test``), and the read side
   uses the held bus in the cycle the synchronized toggle arrives (the bus has been stable for
   two read-clock edges then), before its capture register; the synchronizer keeps its two
   flops. Either reset

@@ -294,22 +294,31 @@ module ita_async_fifo #(
     assign unused_packet_inputs = i_wr_commit ^ i_wr_drop;
   end else begin : g_packet
     logic [PTR_W-1:0] commit_ptr_r;  // end of the last committed packet
-    logic [PTR_W-1:0] wr_ptr_hold;  // committed pointer offered to the read side, held
-    logic             unused_xfer_idle;  // the send rule waits for a new commit instead
+    logic [PTR_W-1:0] unused_wr_ptr_hold;  // the held bus's source register (no reset)
+    logic             xfer_idle;  // the last held pointer has been captured
+    logic             xfer_pend_r;  // a commit came while a transfer was on its way
     logic             xfer_send;
     logic             capture;  // read side: the held pointer is stable and taken now
     logic [PTR_W-1:0] wr_ptr_held_rd;  // the held pointer, in the read clock
 
     assign wr_ptr_nxt = i_wr_drop ? commit_ptr_r : wr_ptr_inc;
     // A transfer starts in the commit cycle itself (with the new commit pointer), or later for
-    // commits that came while the previous transfer was on its way.
-    assign xfer_send  = i_wr_commit || (wr_ptr_hold != commit_ptr_r);
+    // commits that came while the previous transfer was on its way. That is a reset flag, not a
+    // compare of the held register with the commit pointer: the held register has no reset, and
+    // a compare with it is unknown out of reset at gate level.
+    assign xfer_send  = i_wr_commit || xfer_pend_r;
 
     always_ff @(posedge i_wr_clk) begin
       if (!wr_rst_n) begin
         commit_ptr_r <= '0;
-      end else if (i_wr_commit) begin
-        commit_ptr_r <= wr_ptr_inc;
+        xfer_pend_r  <= 1'b0;
+      end else begin
+        if (i_wr_commit) begin
+          commit_ptr_r <= wr_ptr_inc;
+        end
+        // An idle transfer starts now when one is due (the latest commit pointer goes), so
+        // nothing is left pending.
+        xfer_pend_r <= !xfer_idle && (xfer_pend_r || i_wr_commit);
       end
     end
 
@@ -323,8 +332,8 @@ module ita_async_fifo #(
         .i_src_rst_n  (wr_rst_n),
         .i_src_send   (xfer_send),
         .i_src_data   (i_wr_commit ? wr_ptr_inc : commit_ptr_r),
-        .o_src_idle   (unused_xfer_idle),
-        .o_src_hold   (wr_ptr_hold),
+        .o_src_idle   (xfer_idle),
+        .o_src_hold   (unused_wr_ptr_hold),
         .i_dst_clk    (i_rd_clk),
         .i_dst_rst_n  (rd_rst_n),
         .o_dst_capture(capture),
