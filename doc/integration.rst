@@ -453,6 +453,16 @@ Named outputs (the figures of the chapters named; Lab-min and Edge-switch):
        :doc:`units/acl`, "Timing"): 592.9 ps (Lab-min) and 578.5 ps (Edge-switch), 1,314 and
        1,315 ps in all; the observability unit registers the result
        first (capture match, tracer)
+   * - ``ita_queue_manager`` ``o_refset_valid``: the reference-set offer
+     - the J stage's admission rule from the J registers and the J outcome (queue manager
+       chapter, "Timing"); found in the whole top, not named before
+     - Lab-min 1,011.6 ps (``make synth UNIT=ita_queue_manager CONFIG=lab_min`` of the tree of
+       commit 9b75e46, +108.4 ps on the output); 1,022.1 ps in the whole top (below);
+       Edge-switch not measured on this tree
+     - the buffer manager's reference-count write buffer (``u_refcount``, its full flag):
+       in the whole top of Lab-min the path from ``u_admit/j_dq_fwd_r[1]`` ends there with
+       +303.1 ps, about 1,297 ps in all with the setup time; the buffer manager chapter states
+       no depth for this input
 
 Every other field of ``o_result`` leaves ``STAGE_L4``'s register through the queue's 2:1
 select alone (at most 340.2 ps in Lab-min, 405.4 ps in Edge-switch), and the resolver's deepest logic from
@@ -462,6 +472,26 @@ select (about 800 ps in both configurations), and the resolver's routing checks 
 ``src_port`` (the router-MAC select and compare into the route request's valid, about 870 ps
 in ``make synth UNIT=ita_action_resolver CONFIG=edge_switch``) made a path of about 1,670 ps
 through the two units.
+
+In the whole top (``make synth CONFIG=lab_min``, the tree of commit 9b75e46, "Sign-off:
+synthesis") the worst core-clock path of all has +168.5 ps, inside the egress dispatcher, so
+every path through two units arrives with its setup time within 1,432 ps, inside the budget of
+1,440 ps. The worst path from each unit's registers and macros into each other unit's (a query
+by hand in OpenROAD's timer on that netlist with ``syn/sta_synth.tcl``'s set-up, not a make
+target; each pair's worst path, with the last arrival inside the producing unit): parser to
+action resolver +322.6 ps (from ``STAGE_L4``'s slot register through the parser's result
+queue, out at 711.0 ps, into the resolver's ``ctx_r[24]``), parser to ACL +308.0 ps (out at
+703.5 ps, into ``u_acl/u_match/p1_key_r[165]``), queue manager to buffer manager +303.1 ps
+(``o_refset_valid`` above, out at 1,022.1 ps), ACL to control unit +265.8 ps (a table
+response, out at 470.6 ps), and every other pair from the parser, action resolver, ACL, exact
+match, prefix match, buffer manager and queue manager (to the action resolver) +486 ps or more.
+The query was stopped by the machine's out-of-memory killer before the pairs from the queue
+manager to the other units and from the egress dispatcher, multicast replicator,
+observability unit, control unit and ingress aggregator; the bound above covers them.
+In Edge-switch (``make synth CONFIG=edge_switch``, commit 9b75e46) the worst core-clock path
+has +143.5 ps, inside the parser; a query by hand on that netlist (the same set-up) found 640
+core-clock paths with less than 160 ps of slack (up to ten per endpoint), all of them
+starting and ending in one unit: no path through two units exceeds the budget.
 
 Sign-off: synthesis
 -------------------
@@ -473,8 +503,11 @@ settings of ``syn/config.mk``) and times its netlist with OpenROAD's timer at th
 parasitics, high-fanout nets buffered first, paths from the reset synchronizers not timed.
 It prints the worst and total negative slack of every clock, the cells and area in total and
 per unit, and the failing endpoints per unit; ``timing.rpt`` in its build directory holds the
-worst paths. ``UNIT=<module>`` times one unit alone (figures in the unit chapters). Results
-of the whole block in this release (run time on the shared, loaded machine, ``NUM_CORES=2``):
+worst paths: the 20 worst of every clock and of the crossings. The printed worst slack of a
+clock is 0.0 when no path fails; the positive worst slacks below are the first paths of
+``timing.rpt``. ``UNIT=<module>`` times one unit alone (figures in the unit chapters). Results
+of the whole block on this release's tree (run time on the shared, loaded machine,
+``NUM_CORES=2``):
 
 .. list-table::
    :header-rows: 1
@@ -487,70 +520,62 @@ of the whole block in this release (run time on the shared, loaded machine, ``NU
      - Failing endpoints
      - Worst path
      - Run time
-   * - ``CONFIG=lab_min``, the tree before "Timing between units" (the parser's whole record
-       behind its last stage's decode select)
-     - 787,045
-     - 221,984.0 µm²
-     - -43.2 ps (core clock, total -47.1 ps); port clocks +1,026.9 ps, CPU clock +1,137.2 ps,
-       control clock +3,096.8 ps, crossings +789.8 ps
-     - 2 (``u_action_resolver``)
-     - ``STAGE_L4``'s register (``u_parser/g_stage[8].u_stage/g_extract_reg``) through the
-       stage's decode select and the result queue's fall-through out of the parser at 778 ps,
-       then the resolver's routing checks (router-MAC select and compare) into the route
-       context (``u_action_resolver/ctx_r[25]``) at 1,623.8 ps; next the route request's valid
-       (-3.8 ps). Below the margin: the resolver's context and exact-match request valid from
-       the same start (+16.6 to +55.9 ps), the ACL's key register from the L4 ports through its
-       range checkers (``u_acl/u_match/p1_key_r[165]``, +124.3 ps), and inside the egress
-       dispatcher the packet editor's ``e1_rec_r`` into ``e2_r`` (+127.4 ps)
-     - 65 min (synthesis 61, timing 4)
-   * - Lab-min with this change's parser: not run as ``make synth CONFIG=lab_min``; estimate:
-       the netlist of the row above with its parser replaced by the netlist of ``make synth
-       UNIT=ita_parser CONFIG=lab_min`` of the change's first form (the fixed-part checks also
-       registered; its L4 fields at 634.8 ps, the final form's at 721.1 ps), with the same flow
-       and settings (the hierarchical netlist keeps the parser a module of its own), timed by
-       ``syn/sta_synth.tcl`` with ``syn/ita_switch_top.sdc``
-     - 788,968
-     - 222,197.0 µm²
-     - +127.4 ps (core clock); the other clocks as above
-     - 0
-     - inside the egress dispatcher: the packet editor's ``e1_rec_r[36]`` into ``e2_r[104]``
-       (``u_egress_dispatcher/u_editor``; ``rtl/egress``, not changed here); the report's 20 worst core-clock paths are all of it (to +167.1 ps), no path
-       between units among them
-     - timing only, 5 min
-   * - ``CONFIG=edge_switch``, this tree
-     - not finished
-     - --
-     - --
-     - --
-     - --
-     - on the tree with this change's first form: the first run was stopped by the machine's
-       out-of-memory killer after 35 minutes of synthesis (in its technology mapping; the
-       machine shared with a layout of about 15 GB and other jobs), the second was stopped
-       after 41 minutes, still in synthesis, for lack of time
+   * - ``CONFIG=lab_min``, the tree of commit 000b3e5 (the queue manager's reset counters
+       packed, queue manager chapter, "Memories"; the dual-clock FIFO's send flag, common
+       cells chapter)
+     - 804,541
+     - 224,019.5 µm²
+     - core clock +168.5 ps; port clocks +1,032.1 ps (port 2) to +1,106.8 ps (port 1), CPU
+       clock +1,137.2 ps, control clock +3,096.8 ps, crossings +789.8 ps (1,815 paths)
+     - 0 in every clock
+     - the same path as in the row below (+168.5 ps; the 20 worst core-clock paths the same,
+       to +183.7 ps), none between two units
+     - 18 min (synthesis 14, timing 3; the machine quieter than for the other rows)
+   * - ``CONFIG=lab_min``, the tree of commit 9b75e46 (the counters packed, before the FIFO's
+       change)
+     - 804,730
+     - 224,046.5 µm²
+     - core clock +168.5 ps; port clocks +1,026.9 ps (port 3) to +1,107.6 ps (port 1), CPU
+       clock +1,137.2 ps, control clock +3,096.8 ps, crossings +789.8 ps (1,815 paths)
+     - 0 in every clock
+     - inside the egress dispatcher: port 2's FIFO write pointer
+       (``u_egress_dispatcher/g_port[2].u_fifo.wr_ptr_r[0]``) through the FIFO's credit
+       (553.6 ps at the reader's input) into the reader's ``u_reader/wait_r[3]`` at 1,413.1
+       ps; the 20 worst core-clock paths are all from the port FIFOs' write pointers into the
+       reader (to +183.7 ps), none between two units
+     - synthesis 42 min; timing 3 min (the flow's timing step was stopped by the machine's
+       out-of-memory killer beside a layout of 17.5 GB; ``syn/sta_synth.tcl`` was then run by
+       hand on the same netlist with the same inputs)
+   * - ``CONFIG=lab_min``, the tree of commit 497e9d0 (before that change; its netlist fails
+       the gate-level reset check, "Sign-off: gate level")
+     - 803,546
+     - 223,940.1 µm²
+     - core clock +195.8 ps; the other clocks as above
+     - 0 in every clock
+     - the same path from port 0's FIFO into ``u_reader/word_r[4]`` (1,396.7 ps)
+     - 34 min (synthesis 28, timing 5)
+   * - ``CONFIG=edge_switch``, the tree of commit 9b75e46
+     - 1,882,996
+     - 2,075,756.4 µm²
+     - core clock +143.5 ps; port clocks +1,077.3 ps (ports 1 to 7) and +1,104.1 ps (port 0),
+       CPU clock +1,080.8 ps, control clock +3,096.8 ps, crossings +789.8 ps (3,096 paths)
+     - 0 in every clock
+     - inside the parser: stage 6's slot register
+       (``u_parser.g_stage[6].u_stage/g_reg.u_slot_reg/o_slot[821]``) through stage 7's
+       extractor (a stage without register) into ``STAGE_L4``'s ``capture_r[30]`` at 1,437.1
+       ps, below the design margin of 160 ps; the 20 worst core-clock paths all start at that
+       register and end in stage 8 (to +146.2 ps)
+     - 79 min (synthesis 70, peak 4.1 GB; timing 8)
 
-The older rows (Lab-min 621,432 cells, +103.0 ps; Edge-switch 1,404,367 cells, +98.9 ps) were
-run on the previous release's tree, before the ACL and the later timing changes; a run of this
-release before the parser's last timing change and the ACL's direct compare gave Lab-min
-837,173 cells and -156.9 ps (45 failing endpoints: ``u_acl`` 40, ``u_action_resolver`` 5),
-the worst path from ``STAGE_L4``'s extractor through its decode and the queue out of the
-parser at about 1,176 ps, into the ACL's range checkers and chunk-memory request register at
-1,748 ps.
-
-Units of Lab-min by cells (the first row): observability unit 134,131, prefix-match engine
-132,067 (the largest area, 97,807.3 µm²), egress dispatcher 90,340, parser 77,046, ingress
-aggregator 63,115, exact-match engine 57,135, action resolver 50,384, queue manager 49,955,
-ternary ACL 45,939, buffer manager 45,844, control unit 33,018, multicast replicator 7,356.
-
-A later ``make synth CONFIG=lab_min``, of the tree with the prefix-match walk level reset (the
-netlist of the gate-level runs after it, "Sign-off: gate level"; 2,013 s on the loaded
-machine, ``NUM_CORES=2``): 786,881 cells, 221,975.9 µm²; worst core-clock slack -43.2 ps, 2
-failing endpoints, both in the action resolver (a parser slot register,
-``u_parser/g_stage[8].u_stage/g_extract_reg.u_slot_reg.o_slot[833]``, into
-``u_action_resolver/ctx_r[25]``); no negative slack in the port, CPU and control clocks. Units
-by cells: observability unit 134,106, prefix-match engine 131,928 (the largest area, 97,798.0
-µm²), egress dispatcher 90,340, parser 77,046, ingress aggregator 63,115, exact-match engine
-57,135, action resolver 50,384, queue manager 49,955, ternary ACL 45,939, buffer manager
-45,844, control unit 33,018, multicast replicator 7,356.
+Units of Lab-min by cells (commit 000b3e5): observability unit 134,087, prefix-match engine
+132,087 (the largest area, 97,785.7 µm²), egress dispatcher 90,785, parser 76,707, ingress
+aggregator 63,037, exact-match engine 57,071, buffer manager 56,927, queue manager 55,812,
+action resolver 50,377, ternary ACL 46,773, control unit 32,884, multicast replicator 7,279,
+the top level's own cells 701. Units of Edge-switch by cells (commit 9b75e46): prefix-match
+engine 261,275 (the largest area, 1,025,848.4 µm²), egress dispatcher 258,393, buffer manager
+254,841 (421,692.6 µm²), observability unit 242,870, queue manager 187,038, ingress aggregator
+184,643, parser 160,768, ternary ACL 108,668, exact-match engine 98,455, action resolver
+80,029, control unit 36,137, multicast replicator 9,161, the top level's own cells 696.
 
 Sign-off: place and route
 -------------------------
@@ -583,7 +608,7 @@ routing works to a margin of 25 ps (``HOLD_SLACK_MARGIN``), because the parasiti
 detailed routing took the replicator's fast-corner hold slack from positive to -6.0 ps with a
 margin of 0 (its first attempt in the table below).
 
-Lab-min is past 40,000 cells (621,432 after synthesis, "Sign-off: synthesis" above), so it is
+Lab-min is past 40,000 cells (804,541 after synthesis, "Sign-off: synthesis" above), so it is
 placed unit by unit, smallest first, one layout at a time. Results of
 ``make pnr UNIT=<unit>`` (Lab-min; cells after placement, without fill and tap cells; run time
 of the whole flow). The first three rows were run on a clone of the previous release's RTL with
@@ -729,23 +754,43 @@ streams' ``tready``, ``tvalid`` and ``tlast``, the AXI4-Lite ``awready``, ``wrea
 pause output; ``i_tx_pause`` is an input). The data outputs (``tdata``, ``tkeep``, ``rdata``)
 are not checked; their unknown bits at the end are printed.
 
-Results (Lab-min):
+Results (Lab-min; ``make gate GATE_TESTS=reset`` on the netlists of "Sign-off: synthesis"):
 
-* Before the ``tlast`` change of the egress dispatcher chapter ("Width conversion and
-  crossing"), on that run's netlist (621,442 cells, the same slacks): FAIL. ``o_tx_tlast[3:0]``
-  and ``o_cpu_tx_tlast`` stayed X in all 400 core cycles with ``tvalid`` low (``tlast`` came
-  from the egress FIFO's read data, which is not reset); every other control output was known
-  from the first core-clock fall after the release.
-* After it, on the netlist of the table in "Sign-off: synthesis": PASS, every control output
+* The tree of commit 497e9d0 (803,546 cells): FAIL, 1,133 unknown control-output samples in
+  400 core cycles: ``o_tx_tvalid`` and ``o_tx_tlast`` of port 0 unknown from core cycle 23
+  after the release and of every MAC port from cycle 24, the CPU trap stream's ``tvalid`` and
+  ``tlast`` from cycle 24, all to the end; every other control output known.
+* Source, by the method of the top-level test below (a unit's module and its submodules taken
+  from the netlist, in Icarus with the same cell and macro models, under a small bench, not
+  committed, that resets it from X with every input idle): the egress dispatcher alone kept
+  every ``tvalid`` and ``tlast`` at 0; the queue manager alone had ``o_q_nonempty`` bits 6, 8,
+  9, 12, 17 and 19 unknown from the second core cycle after the release (and 5 bits of
+  ``o_q_pkts``, 11 of ``o_adm_cpu_used``). Traced back in that bench's VCD, the non-empty flag
+  of queue 6 took an unknown value from the queue's packet count, which was unknown through
+  the reset. The packet counts (``cnt_r`` of ``ita_queue_lists``) are reset in the RTL, but as an
+  unpacked array Yosys built them as a memory whose reset is a set of write ports; of their 180
+  flops 171 were mapped as enable flops with the reset inside their data logic, as a term and
+  its complement of the flop's own output (0 for either value of the flop, unknown from X). The
+  same held for the byte counts, the admission's cell and copy-descriptor counts and one word
+  of the control unit's queue-stop registers (the fourth, past the three in use). With
+  ``o_q_nonempty`` unknown, the egress scheduler's grants and the port FIFOs' writes went
+  unknown, and with them every port's ``tvalid`` and ``tlast``. Change: those arrays are packed
+  (queue manager chapter, "Memories"), and ``make elab`` fails on an array reset through memory
+  write ports. The queue manager after the change (``make synth UNIT=ita_queue_manager
+  CONFIG=lab_min``, 55,885 cells) under the same small bench: ``o_q_nonempty`` 0 and
+  ``o_q_pkts``, ``o_q_bytes``, ``o_q_cells``, ``o_adm_used`` and ``o_adm_cpu_used`` known.
+* The trees of commits 9b75e46 (804,730 cells, the change above) and 000b3e5 (804,541 cells,
+  with the dual-clock FIFO's change of the top-level test below): PASS, every control output
   known in all 400 core cycles; at the end ``o_rx_tready`` all ones, every ``tvalid`` and
   ``tlast`` 0, ``o_cpu_rx_tready`` 1, ``o_irq`` 0. Unknown at the end (not checked): every bit
   of ``o_tx_tdata`` and ``o_cpu_tx_tdata``, 28 of the 32 ``o_tx_tkeep`` bits, 7 of the 8
-  ``o_cpu_tx_tkeep`` bits and the 32 bits of ``o_axil_rdata``.
-* Every cell of the netlist has a model: 74 standard-cell types (the only register type is
-  ``DFFHQx4``; no clock gate) and 10 macro types. Icarus prints three "sorry: ifnone with an
-  edge-sensitive path" lines for the timing paths of a set-reset register model the netlist
-  does not use (timing is not simulated). Compilation about 3 minutes and 6 GB of memory,
-  simulation about 3 minutes.
+  ``o_cpu_tx_tkeep`` bits and the 32 bits of ``o_axil_rdata`` (both netlists). Compilation
+  198 s and 189 s, 8.2 GB of memory; simulation 115 s and 121 s, 2.9 GB.
+* Every cell of the netlists has a model: 73 standard-cell types (the only register type is
+  ``DFFHQx4``, 130,984 of them in the netlist of commit 9b75e46 and 130,989 in that of
+  commit 000b3e5; no clock gate) and 10 macro types. Icarus prints three
+  "sorry: ifnone with an edge-sensitive path" lines for the timing paths of a set-reset
+  register model the netlist does not use (timing is not simulated).
 
 The top-level test of the netlist (``GATE_TESTS=top``, ``dv/gate/ita_gate_top_tb.sv``) drives
 the block through its ports alone: no probe, bind or hierarchical reference, so that the same
@@ -786,9 +831,56 @@ bench.
 
 Results of the top-level test (Lab-min):
 
-* RTL (``GATE_TESTS=rtl``, seed 1): PASS, 136 records (51 writes, 48 reads and polls checked),
-  18 frames in and 18 expected frames out matched, in 6,079 core cycles; compilation 449 s,
-  run 4 s.
+* RTL (``GATE_TESTS=rtl``, seed 1, the tree of commit 497e9d0): PASS, 136 records (51 writes,
+  48 reads and polls checked), 18 frames in and 18 expected frames out matched, in 6,079 core
+  cycles (polls done at core cycles 2,079, 2,663 and 2,700, every expected frame seen by
+  3,681); compilation 157 s, run 1.5 s.
+* Netlist of commit 497e9d0 (803,546 cells, "Sign-off: synthesis"): FAIL. The control
+  outputs were unknown from core cycle 22 (the reset check's unknown ``tvalid`` and ``tlast``,
+  above); the set-up passed the first poll at core cycle 2,079, and the next-hop table write
+  (``TBL_CMD`` 0x8000010c) ended the run at core cycle 2,310 with "write 0800 8000010c:
+  BVALID unknown" (the next-hop table grants a table access only in a cycle without a read
+  of either copy, and the packet editor's read valid comes from the egress side, unknown
+  here; inferred, not traced). Compilation 426 s and 8.2 GB, run 1,817 s and 2.9 GB.
+* Netlist of commit 9b75e46 (804,730 cells, the queue manager's counters packed): FAIL, 3
+  errors. The whole AXI4-Lite set-up passed, with its polls done at core cycles 2,079, 2,663
+  and 2,700 as on the RTL, and every control output was known up to core cycle 2,732; from
+  2,733 ``o_cpu_rx_tready`` was unknown, no frame left any port ("18 of 18 expected frames
+  not seen in 6000 core cycles"), and among the counter reads the statistics counters' live
+  RAMs were read and written at unknown addresses and "read 1210: RVALID unknown" ended the
+  run at core cycle 9,316. Compilation 211 s and 8.2 GB, run 2,656 s and 2.9 GB.
+* Source, on that netlist: a run of it under a copy of the bench (not committed) that dumps
+  the top level and the first level of the control unit, action resolver, egress dispatcher,
+  queue manager, buffer manager, ingress aggregator and parser from core cycle 2,690 to
+  2,760 (``$dumpvars``). Every ingress data FIFO's read valid (``data_valid``) was already
+  unknown at the dump's start, while the descriptor FIFOs' valids were known; with the first
+  descriptors (core cycle 2,717) the ingress scheduler's pops, selects and slot went unknown,
+  then the parser's stage slots, and through the CPU port's FIFO pointers its ``tready``.
+  The data FIFO (``ita_async_fifo``, packet mode) alone from the netlist, under a small bench
+  with no write: read valid and count unknown from the eighth read cycle after the reset
+  release. Its send rule started a transfer of the commit pointer when the held bus's source
+  register differed from the commit pointer; that register (``ita_cdc_bus``'s hold) has no
+  reset, so the rule, the request toggle, the capture and the read side's pointer were all
+  unknown out of reset (in the RTL with random initial state a transfer of the reset value
+  followed, with no visible effect). Change: a reset flag marks a commit that came during a
+  transfer (common cells chapter, ``ita_async_fifo``), and ``gate_xreset_fifo`` of ``make
+  test`` runs the FIFO synthesized onto the ASAP7 cells in Icarus from X (test plan).
+* The change at gate level, by hand (not a make target): the netlist of commit 9b75e46 with
+  its five ingress data FIFO modules (``ita_async_fifo`` of ``g_port[0]`` to ``g_port[4]``,
+  ``WIDTH`` 128, ``DEPTH`` 256, packet mode, ``OUT_REG = 0``) replaced by the FIFO of the
+  change synthesized by Yosys onto the same ASAP7 cells and macros (the mapping of
+  ``gate_xreset_fifo``), run by ``dv/gate/run_gate.sh`` with that netlist: reset check PASS
+  (the same figures as above), top-level test PASS: 136 records, 18 frames in and 18 expected
+  frames out matched, 51 writes and 48 reads checked, 6,079 core cycles, every expected frame
+  seen by core cycle 3,681, as on the RTL; compilation 206 s and 8.2 GB, run 1,432 s and 2.9
+  GB.
+* Netlist of commit 000b3e5 (804,541 cells, ``make synth CONFIG=lab_min`` after the FIFO's
+  change; ``make gate GATE_TESTS=top``): PASS, 136 records, 18 frames in and 18 expected
+  frames out matched, 51 writes and 48 reads checked, 6,079 core cycles; the polls done at
+  core cycles 2,079, 2,663 and 2,700 and every expected frame seen by 3,681, as on the RTL;
+  every control output known from the reset release to the end. Compilation 192 s and 8.2
+  GB, run 1,226 s and 2.9 GB. The run of a copy of the netlist with the hop-limit fault
+  planted was not repeated on this netlist (its failure is recorded on the RTL, above).
 * Seen failing on the RTL, with a fault planted in a copy of the tree (the packet editor's
   in-place edit sends the received hop limit, ``ita_edit_inplace``: ``ttl_new`` without
   ``ttl_dec``): FAIL, 2 errors: port 2 sent a frame of 100 bytes that matches no expected frame
@@ -800,7 +892,8 @@ Results of the top-level test (Lab-min):
   queue's entries have no reset), and the exact-match source copies read the probe key's rows
   in a probe's slot (exact-match chapter, "Pipeline"; no macro read at an address hashed from
   an unloaded request register).
-* Netlist: ``make synth CONFIG=lab_min`` of this release's RTL (837,173 cells; worst core-clock
+* An earlier netlist of this release, before the ACL's direct compare and the parser's last
+  timing change (``make synth CONFIG=lab_min``, 837,173 cells; worst core-clock
   slack at the slow corner before placement -156.9 ps, ``u_acl`` and ``u_action_resolver``;
   4,298 s of synthesis and timing on a machine with a load of about 35). Compilation of the
   netlist under the bench: about 9.5 minutes and 6 GB. The run on the netlist and the run on a
@@ -835,8 +928,8 @@ Results of the top-level test (Lab-min):
   the same cell and macro models, a small bench, not committed, that resets it from X, waits
   for ``o_ready`` and sends the set-up's route insert, the request word of the VCD above): on
   the netlist before the change the response valid is unknown 7 cycles after the request
-  (FAIL); on the netlist after it (the ``make synth CONFIG=lab_min`` run of "Sign-off:
-  synthesis" with 786,881 cells) the response comes 12 cycles after the request with every
+  (FAIL); on the netlist after it (a ``make synth CONFIG=lab_min`` of the tree with that change,
+  786,881 cells) the response comes 12 cycles after the request with every
   field known, the request's tag, ``TBL_OK`` and result index 1 (PASS; ``o_ready`` after 2,057
   cycles in both).
 * The bench now ends at once when BVALID or RVALID is unknown while it waits for a response

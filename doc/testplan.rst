@@ -2420,6 +2420,65 @@ sent; an unreadable pcap and a scenario with an unknown key: the run ends with a
 non-zero exit before the build. ``make sim SCENARIO=`` of ``scenario_lab.json`` in
 Edge-switch and ``make sim CONFIG=lab_min SCENARIO=`` of ``scenario_routing.json``: passing.
 
+Sign-off runs: synthesis and gate level
+---------------------------------------
+
+The whole-top runs of this release (integration chapter, "Sign-off: synthesis" and "Sign-off:
+gate level", with the figures), on the tree of commit 497e9d0 and on the changes below:
+
+* ``make synth CONFIG=lab_min`` (``NUM_CORES=2``): no negative slack in any clock on the tree
+  of commit 497e9d0 (803,546 cells, core clock +195.8 ps), on that of commit 9b75e46 (804,730
+  cells, +168.5 ps, inside the egress dispatcher) and on that of commit 000b3e5 (804,541
+  cells, the same +168.5 ps); no path between two units within 160 ps of the period.
+  ``CONFIG=edge_switch`` (tree of commit 9b75e46): no negative slack in any clock, 1,882,996
+  cells, core clock +143.5 ps inside the parser (stage 6's slot register into stage 8), below
+  the design margin of 160 ps; no core-clock path between two units below 160 ps.
+* ``make gate GATE_TESTS=reset`` (Lab-min): FAIL on the netlist of commit 497e9d0 (every
+  MAC port's and the CPU trap stream's ``tvalid`` and ``tlast`` unknown from core cycle 23
+  or 24 after the release: the queue manager's reset counters, unpacked arrays, synthesized
+  as memories whose flops keep the reset only in their data logic); PASS on the netlist of
+  commit 9b75e46 (those arrays packed).
+* ``make gate GATE_TESTS=top`` (Lab-min): FAIL on the netlist of commit 497e9d0 (the
+  control outputs unknown from core cycle 22, then "write 0800 8000010c: BVALID unknown" at
+  core cycle 2,310, the next-hop table write of the set-up); FAIL on the netlist of commit
+  9b75e46: the whole AXI4-Lite set-up passes (its polls done at core cycles 2,079, 2,663 and
+  2,700, as on the RTL), but no frame leaves: every ingress data FIFO's read valid is unknown
+  from reset on (the packet-mode FIFO's send rule compared the held bus's register, which has
+  no reset), so the ingress scheduler's pops, ``o_cpu_rx_tready`` (from core cycle 2,733)
+  and the pipeline behind it go unknown; 18 of 18 expected frames not seen, then "read
+  1210: RVALID unknown" at core cycle 9,316 among the counter reads. ``GATE_TESTS=rtl``
+  (seed 1, commit 497e9d0): PASS, 136 records, 18 of 18 frames, 6,079 core cycles.
+  The FIFO's change at gate level, by hand: the netlist of commit 9b75e46 with its five
+  ingress data FIFOs replaced by the changed FIFO's Yosys netlist on the same cells: reset
+  check PASS, top-level test PASS (136 records, 18 of 18 frames, 6,079 core cycles).
+  On the netlist of ``make synth CONFIG=lab_min`` of commit 000b3e5 (the FIFO's change):
+  ``make gate GATE_TESTS=reset`` PASS and ``make gate GATE_TESTS=top`` PASS (136 records, 18
+  of 18 frames, 6,079 core cycles, every control output known), the sign-off of the
+  requirements' gate-level rule for Lab-min; the planted-fault run was not repeated at gate
+  level.
+* New check ``make elab``: an array reset through memory write ports fails (the bullet of
+  ``make elab`` under "Make targets": seen failing on the tree of commit 497e9d0, passing
+  after the change).
+* New test ``gate_xreset_fifo`` (``make test``, ``dv/gate/xreset_check.sh``,
+  ``dv/gate/ita_xreset_fifo_tb.sv``): ``ita_async_fifo`` synthesized by Yosys onto the ASAP7
+  cells and run in Icarus from X (packet mode with and without the output register, stream
+  mode): the read and write sides' valid, ready, counts and in-reset flags known from the
+  reset release, one entry written and read back. Seen failing on a copy of the tree before
+  the FIFO's change (packet mode, both output styles: "read side unknown at 21.17 ns: valid 0
+  in_reset 0 count xxxxx", 324 unknown samples, the entry not offered in 100 read cycles;
+  stream mode passing) and passing after it. With the change: ``ita_async_fifo_tb`` (every
+  variant of ``dv/tests.list``), ``ita_cdc_bus_tb`` and ``ita_ingress_tb`` (both
+  configurations, seeds 1 and 2) pass, and ``make lint-common`` passes.
+* Runs on the tree with both changes (the packed counters and the FIFO's send flag), seed 1
+  unless named: ``ita_qm_tb``, ``ita_bufq_chain_tb`` (with ``releases``) and ``ita_ctrl_tb``
+  (both configurations, seeds 1 and 2; before the FIFO's change), and at the top level in
+  Lab-min ``random_unicast`` (seeds 1 and 2), ``rx_error``, ``ingress_overflow``,
+  ``drain_held_frame``, ``queue_tables``, ``exhaustion``, ``multicast`` (seeds 1 to 3),
+  ``sw_driver`` (seeds 1 and 2), ``port_reset_midframe``, ``core_reset_egress``,
+  ``counters``, ``registers`` and ``routing`` (seeds 1 and 2): all pass; ``make lint-top``
+  and ``make elab-top`` pass in both configurations. The rest of
+  the suite and the Edge-switch top-level tests were not run on these changes.
+
 Faults of the release review: tracer, scheduler, editor, crossings, age
 ------------------------------------------------------------------------
 
@@ -3378,7 +3437,8 @@ Missed targets and failing tests
   ``ita_parser``, ``ita_ingress_aggregator``, ``ita_exact_match``, ``ita_egress_dispatcher``,
   ``ita_ctrl`` and ``ita_observe`` (integration chapter, "Sign-off: place and route"; about
   30,000 cells route in an hour, one layout at a time).
-* Gate level (``make gate``, integration chapter, "Sign-off: gate level"): the reset check
+* Gate level (``make gate``, integration chapter, "Sign-off: gate level"; this release's
+  final runs are under "Sign-off runs: synthesis and gate level" above): the reset check
   passed on an earlier Lab-min netlist, not run on this release's (every control output known
   for 400 core cycles after a four-control-cycle reset from X), after ``tlast`` was made low while the egress FIFO offers no entry; before
   that change ``o_tx_tlast`` and ``o_cpu_tx_tlast`` stayed X out of reset. The change was
