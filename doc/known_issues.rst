@@ -69,20 +69,21 @@ Missed targets and failing tests
   layout on this release's RTL stopped in detailed routing with 9,532 violations left (not
   finished); the buffer manager and exact match passed on the previous release's RTL; the other
   units have no layout.
-* Lab-min size: the target of 300,000 cells after synthesis is not met (621,432 in the previous
-  release; the ternary ACL, 94,561 cells with chunk memories, is 46,473 with the direct compare,
-  ``make synth UNIT=ita_acl CONFIG=lab_min``, about 12,300 of them the rule registers'
-  write-enable selects: the design has no clock gate yet); Lab-min was not synthesized whole in
-  this release.
-* The synthesized Lab-min netlist fails its top-level test: ``make gate GATE_TESTS=top``
-  (``dv/gate/ita_gate_top_tb.sv``, through the ports alone: AXI4-Lite set-up, 18 scapy frames,
-  counters) passes on the RTL and fails there on a planted hop-limit fault, but on the netlist
-  (837,173 cells, before the ACL's direct compare) ``o_axil_bvalid`` and ``o_axil_bresp[1]``
-  turn unknown at core cycle 2,540 during the set-up's table writes and the run does not
-  finish. The unknown's source, the prefix-match update sequencer's walk level without reset,
-  is now reset (integration chapter, "Sign-off: gate level": the IPv6 trie's netlist alone
-  passes after it); the whole top-level test and the reset check were not run on a netlist of
-  this tree.
+* Lab-min size: the target of 300,000 cells after synthesis is not met: 804,541 cells
+  (``make synth CONFIG=lab_min`` on the tree of commit 000b3e5, integration chapter, "Sign-off:
+  synthesis"; 621,432 in the previous release; the ternary ACL, 94,561 cells with chunk
+  memories, is 46,473 with the direct compare, ``make synth UNIT=ita_acl CONFIG=lab_min``, about
+  12,300 of them the rule registers' write-enable selects: the design has no clock gate yet).
+* Edge-switch timing margin: ``make synth CONFIG=edge_switch`` meets 625 MHz before placement
+  with +143.5 ps, below the design margin of 160 ps (the parser: stage 6's slot register through
+  stage 7 into stage 8); 1,882,996 cells (1,404,367 in the previous release); run on the tree of
+  commit 9b75e46, before the dual-clock FIFO's send flag and this release's later timing changes.
+* Sign-off runs and the final tree: ``make synth`` of both configurations and ``make gate``
+  (the reset check from X and the top-level test: PASS on the Lab-min netlist of the tree of
+  commit 000b3e5) ran before the last merges of this release (the buffer free list's late pop,
+  the egress reader's arrival port, the parser's late-position word compare, the queue
+  manager's reference-set offer and trap candidate, the load-balancing trace tap, the fast
+  path's word 0); the final tree was not synthesized whole nor run at gate level.
 * CI's CPU budget: ``.ci/run`` on a clean clone took 20,554 CPU seconds with a cold compiler
   cache on a loaded machine (builds 5,985, runs 12,000, mutants 1,827). The cuts since then
   (top-level C++ in two groups, unit benches' cold code at -O0, stopped port clocks without time
