@@ -256,8 +256,10 @@ packet against the reference model.
 - **Technology**: every RAM behind a wrapper that maps it onto the ASAP7 macros, clock gates and
   synchronizers behind common cells (the RAM wrappers' assertions off in their callers' reset,
   through reset inputs that drive no logic); both configurations lint clean (Verilator -Wall, slang),
-  elaborate in Yosys without latches, loops or undriven nets, and pass their tests apart from
-  the known fails listed in the known issues.
+  elaborate in Yosys without latches, loops, undriven nets or an array reset through memory
+  write ports (which synthesis would keep only in the flops' data logic), and pass their tests
+  apart from the known fails listed in the known issues; `gate_xreset_fifo` (in `make test`)
+  runs the dual-clock FIFO synthesized onto the ASAP7 cells from unknown values in Icarus.
 - **Deliberate test bugs**: `make mutants` runs 30 one-line RTL faults (drawn once with `shuf`
   over every unit, one control and one data line in each of 15 units, `dv/mutants/draw.sh`,
   `dv/mutants/mutants.tsv`), each on a copy of the tree against its test (test plan,
