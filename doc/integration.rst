@@ -87,21 +87,18 @@ tolerates only the miss it names (a figure and its value or bound, or the whole 
 any other failure of that test, and its passing, fail the suite (the comment at the top of
 ``dv/tests.list``).
 
-Measured on this release's merged tree (``.ci/run`` on a clean clone of the tree before the
-packet editor's E0 step index, an empty ``HOME``, ``JOBS=6``, the compiler cache cold for this
-tree, on a machine shared with a layout, two unit syntheses and other test runs, load average
-about 12 on eight cores): exit 0 in 5,368 s; the suite in the coverage build, 386 runs, 375
-passing and 11 listed known fails; RTL coverage 98.2 % of lines and 98.0 % of branches; 45 of
-310 cover bins not hit, all excluded with a reason; mutants 29 of 30 killed and one waived
-(550 s); lint, elab and formal (14 proofs) passing beside them; CPU seconds 16 set-up, 18,046
-suite (builds 5,985, runs 12,000), 1,827 mutants, 261 lint, 388 elab, 16 formal: 20,554 in
-all, over the aim, and taken under contention, which inflates CPU time; the quiet figure of
-the previous release's tree was 15,552 with a cold cache and 11,263 with a warm one. The
-packet editor's E0 change came after that run; its tests (``edit``, ``vlan_bridging``,
-``trace_under_load``, ``random_unicast``, ``core_reset_egress`` in Lab-min; ``edit``,
-``vlan_bridging``, ``line_rate_edited``, ``line_rate_vlan_untag``, ``line_rate_vlan_tag_sweep``,
-``trace_under_load``, ``core_reset_egress`` and ``idle_latency`` in Edge-switch), ``make lint``
-and ``make elab`` were run on the final tree and pass (``idle_latency`` as its known fail).
+Measured on this release's final tree (``.ci/run`` on a clean clone, an empty ``HOME``, no
+standard input, ``JOBS=8``, the compiler cache cold, on a machine with no other test run or
+layout, load about 8 on eight cores): exit 0 in 1,451 s; the suite in the coverage build, 519
+runs of 118 builds, 516 passing and 3 listed known fails (``burst_accept``, ``idle_latency``,
+``idle_latency_routed``); RTL coverage 98.7 % of lines and 98.6 % of branches; 42 of 310 cover
+bins not hit, all excluded with a reason; mutants 29 of 30 killed and one waived (199 s); lint,
+elab and formal (14 proofs) passing beside them; CPU seconds 6 set-up, 8,356 suite (builds
+2,898, runs 5,418), 850 mutants, 127 lint, 159 elab, 6 formal: 9,504 in all, within the aim of
+about 10,000 (on two cores about 80 minutes at these rates). Runs on a loaded machine take more
+CPU time for the same work: an earlier tree of this release took 20,554 CPU seconds with
+``JOBS=6`` beside a layout and other runs (load about 12), and the tree before the last
+merges 9,701 with ``JOBS=8`` on the quiet machine.
 
 Where that CPU goes, measured in a work tree of this release on the shared machine (load 22 to 27 on
 eight cores; CPU seconds, user and system, from ``<build>/tests/times.txt`` of ``make coverage
@@ -402,9 +399,8 @@ most). Applied to the Edge-switch runs' share of the suite (about 7,400 s of the
 the unmeasured split above) and the Lab-min runs' 8 % to the rest (about 4,600 s), the runs come
 to about 10,800 s (about 830 and 370 s less) and ``.ci/run`` to about 18,350 CPU seconds
 (builds about 5,300, mutants about 1,560, neither measured again; the mutants' Lab-min runs
-would gain too, not counted). That is still about 1.8 times the aim of about 10,000 (about 153
-minutes on two cores): what is left is the design's logic, which runs in full every core cycle,
-with traffic or without, and the builds.
+would gain too, not counted). The measured run of the final tree above (9,504 CPU seconds on a quiet machine) replaces
+these estimates, which were made on a loaded one.
 
 Timing between units
 --------------------

@@ -84,16 +84,11 @@ Missed targets and failing tests
   the egress reader's arrival port, the parser's late-position word compare, the queue
   manager's reference-set offer and trap candidate, the load-balancing trace tap, the fast
   path's word 0); the final tree was not synthesized whole nor run at gate level.
-* CI's CPU budget: ``.ci/run`` on a clean clone took 20,554 CPU seconds with a cold compiler
-  cache on a loaded machine (builds 5,985, runs 12,000, mutants 1,827). The cuts since then
-  (top-level C++ in two groups, unit benches' cold code at -O0, stopped port clocks without time
-  steps; the stream links' settings out of the virtual interface, the editor's two split
-  variables, one common falling edge of the stream clocks: 5 to 21 % less per Edge-switch run,
-  8 % in Lab-min, measured) bring the estimate to about 18,350 (integration chapter,
-  "Continuous integration"): about 1.8 times the aim of about 10,000, about 153 minutes on two
-  cores against the 120-minute limit. What is left: the design's logic, which runs in full
-  every core cycle (prefix match and the parser the largest), and the unit testbenches'
-  builds.
+* CI's CPU budget: ``.ci/run`` of the final tree took 9,504 CPU seconds on a quiet machine
+  with eight cores (integration chapter, "Continuous integration"), within the aim of about
+  10,000; on a loaded machine the same work takes more CPU time (20,554 for an earlier tree of
+  this release beside a layout), so a two-core machine shared with other work may pass the
+  aim (not measured on two cores).
 * ``tbl_owner_stall`` (Lab-min) offers half of line rate to known stations: its former load
   exceeded what four backlogged egress ports send, so its pass rested on the run's length (test
   plan, "Verification closure"); no fault was planted for a stall of the frees during an

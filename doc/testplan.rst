@@ -3046,30 +3046,26 @@ RTL assertion, the cycle watchdog); a build error, a wall-clock time-out, a cras
 error message or a failing baseline is no kill. The target passes when every mutant is killed
 but at most two survivors that the table waives with a reason.
 
-Results (``JOBS=3 nice make mutants`` on this tree, seed 1 of each test, on a machine shared
-with a CI run and other work, load 20 to 46 on 8 cores): 47 of its 48 runs
-ended in the time given to the run (the baselines and the 30 mutants; the top-level Lab-min
-runs took 50 to 60 CPU seconds and 6 to 60 minutes each there, the Lab-min build 435 CPU
-seconds); ``m28``'s run (``acl``) had not ended and has no result (it had used 1,747 CPU
-seconds, its baseline 48, when the run was stopped; not analysed further). Every baseline passed
-(``ita_lpm_tb`` as its known fail by its named capacity miss). How the others were killed:
-``m01`` the statistics bank's forwarding assertion, ``m02`` the resolver's assertion of one
-decision per packet, ``m04`` a decision against the model (drop reason ``DROP_PARSE_DEPTH``
-for ``DROP_IPV4_CHECKSUM``), ``m05`` the parser stage's assertion on the second packet's
-start, ``m06`` the buffer ownership checker (a done for a head cell with the wrong copy
-count), ``m07`` and ``m13`` the control bench's register model (reset values of the port
-configuration and of ``VLAN_CTRL``), ``m08`` a list-node write refused (``TBL_ERR_RANGE``),
-``m09`` the scoreboard (frames of wrong content), ``m10`` a RAM read against the wrapper
-bench's model, ``m11`` the CPU trap stream's beat changed while stalled (the egress monitor's
-protocol check), ``m12`` the replicator check (no copies of a group frame), ``m16`` no trace
-of the capture-trigger frame, ``m17`` an ACL decision against the ACL model, ``m18`` and
-``m19`` the prefix-match range assertions (``a_batch_complete``, ``a_range_bound``), ``m20``
-the synchronizer bench's latency check, ``m21`` the pause check of the egress monitor,
-``m22`` the aggregator's assertion on shared words, ``m23`` the copy timestamp check and the
-buffer's cell-read range assertion, ``m24`` ``AGE_DELETED`` against the model, ``m26`` the
-scheduler's assertion that a dequeue response is for a held port, ``m27`` the scheduler model
-(7,282 errors), ``m29`` the buffer bench's check of the abort reasons, ``m30`` every ACL rule
-read answered ``TBL_ERR_TIMEOUT``.
+Results (the mutants stage of the last ``.ci/run``, on a clean clone of this release's final
+tree, ``JOBS=8``, seed 1 of each test): 50 runs in 199 s, 850 CPU seconds; every baseline
+passed; 29 of 30 killed, ``m03`` waived (below), none survived and no row invalid. How each was
+killed (the verdict line of ``build/mutants/tests.log``): ``m01`` the statistics bank's
+forwarding assertion, ``m02`` the resolver's assertion of one decision per packet, ``m04`` a
+decision against the model (``parse_depth``), ``m05`` the parser stage's assertion on the
+second packet's start, ``m06`` and ``m23`` the buffer ownership checker, ``m07`` and ``m13``
+the control bench's register model (reset values of the port configuration and of an
+interrupt register), ``m08`` a list-node write refused (``TBL_ERR_RANGE``), ``m09`` the
+scoreboard (an unexpected frame), ``m10`` a RAM read against the wrapper bench's model,
+``m11`` the egress monitor (a beat changed while stalled), ``m12`` the replicator check (no
+copies of a group frame), ``m14`` the table response's result index, ``m15`` the exact-match
+bench, ``m16`` no trace of the capture-trigger frame, ``m17`` and ``m28`` ``ita_acl_tb``
+(42,100 errors; a clear sweep that did not end), ``m18`` and ``m19`` the prefix-match range
+assertions (``a_batch_complete``, ``a_range_bound``), ``m20`` the synchronizer bench's check,
+``m21`` a transmitted-frame counter against the model, ``m22`` the aggregator's assertion on
+its bus ranges, ``m24`` ``AGE_DELETED`` against the model, ``m25`` the ingress data-word check,
+``m26`` the scheduler's assertion that a dequeue response is for a held port, ``m27`` the
+scheduler model (7,282 errors), ``m29`` the buffer bench's check of the abort reasons,
+``m30`` an ACL rule read answered ``TBL_ERR_TIMEOUT``.
 
 Waived: ``m03`` (``ita_parse_in_buf``, ``ready_r`` high in reset) survived
 ``ita_parser_tb.lab`` and is harmless by reasoning: the buffer is empty in reset, so a word
@@ -3134,7 +3130,7 @@ m13  ``ita_ctrl_vlan_regs`` 34     control  ``ita_ctrl_tb`` (Lab-min)           
 m14  ``ita_queue_tbl`` 263         data     ``queue_tables`` (Lab-min)                   killed
 m15  ``ita_em_ctrl`` 323           data     ``ita_exact_match_tb`` (Lab-min)             killed*
 m16  ``ita_obs_tracer`` 394        control  ``obs_trace`` (Lab-min)                      killed
-m17  ``ita_acl_match`` 318         data     ``acl`` (Lab-min)                            killed
+m17  ``ita_acl_match`` 318         data     ``ita_acl_tb`` (Edge-switch, behavioural)    killed
 m18  ``ita_lpm_update_range`` 176  control  ``ita_lpm_tb`` (Lab-min)                     killed
 m19  ``ita_lpm_update_range`` 127  data     ``ita_lpm_tb`` (Lab-min)                     killed
 m20  ``ita_sync_2ff`` 34           data     ``ita_sync_2ff_tb`` (behavioural)            killed
@@ -3145,7 +3141,7 @@ m24  ``ita_em_hitbits`` 140        control  ``aging`` (Lab-min)                 
 m25  ``ita_ingress_port`` 127      data     ``random_unicast`` (Lab-min)                 killed
 m26  ``ita_egress_scheduler`` 236  control  ``ita_sched_tb`` (Lab-min)                   killed
 m27  ``ita_egress_scheduler`` 166  data     ``ita_sched_tb`` (Lab-min)                   killed
-m28  ``ita_acl_update`` 241        control  ``acl`` (Lab-min)                            not run
+m28  ``ita_acl_update`` 241        control  ``ita_acl_tb`` (Edge-switch, behavioural)    killed
 m29  ``ita_buffer_alloc`` 127      data     ``ita_bufq_tb`` (Lab-min)                    killed
 m30  ``ita_switch_top`` 671        control  ``acl`` (Lab-min)                            killed
 ===  ============================  =======  ===========================================  ========
@@ -5576,56 +5572,56 @@ read, keeps a ``TBL_OK`` row only). After that change every ``ita_ctrl_tb`` line
 
 Each new check first seen failing on a fault planted in a copy of the tree (the committed tree
 with one edit, Lab-min, ``+ctrl_phases=new`` seeds 1 and 2; the first line, seed 1, passed on
-every one of them but m12 and m16; "assertion" names the unit's own assertion that stops the
+every one of them but c12 and c16; "assertion" names the unit's own assertion that stops the
 run, and a second copy with that assertion taken out, or built with ``--no-assert``, shows the
 bench's check):
 
 =====  ===================================================  ===================================
 Fault  Planted (module: change)                             First failing check (both seeds)
 =====  ===================================================  ===================================
-m1     engine: a response taken without its tag compare     a decoy taken: "table request
+c1     engine: a response taken without its tag compare     a decoy taken: "table request
                                                             (table 1) while table 21's, 29
                                                             cycles old, waits"
-m2     engine: a response with the tag taken from any       the same (a decoy on another
+c2     engine: a response with the tag taken from any       the same (a decoy on another
        owner's input                                        owner's input)
-m3     fast regs: word 0 from the buffer before the row     fast read data ("table 21 word 0:
+c3     fast regs: word 0 from the buffer before the row     fast read data ("table 21 word 0:
        read (the previous access's data)                    read 1210 = 7945a362, expected
                                                             25dcf85f")
-m4     fast regs: a snapshot go keeps the row buffer        atomicity: "window atomicity new
+c4     fast regs: a snapshot go keeps the row buffer        atomicity: "window atomicity new
                                                             snapshot: no table request for the
                                                             row read", old snapshot's word
-m5     fast regs: a window read hits on any buffered        "window before a snapshot: no table
+c5     fast regs: a window read hits on any buffered        "window before a snapshot: no table
        snapshot row (two rows mixed)                        request for the row read"
-m6     engine: no abort pulse                               "fast abort table 10: 0 abort
+c6     engine: no abort pulse                               "fast abort table 10: 0 abort
                                                             pulses, expected 1"
-m7     engine: the abort pulse with the next tag            "abort (table 10 ...) for a request
+c7     engine: the abort pulse with the next tag            "abort (table 10 ...) for a request
                                                             it does not name"
-m8     engine: the held ``TBL_CMD`` response not dropped    "control reset 0: write 0 after the
+c8     engine: the held ``TBL_CMD`` response not dropped    "control reset 0: write 0 after the
        in a control reset                                   reset response 0, expected 2"
-m9     register file: its response register kept in a       assertion ``a_no_rsp_in_flush``;
+c9     register file: its response register kept in a       assertion ``a_no_rsp_in_flush``;
        control reset                                        without it: "control reset at an
                                                             answer 1: ID, VERSION read
                                                             e07f558b" (the row read's word)
-m10    register file: a row read started while the          assertion ``a_start_when_idle``;
+c10    register file: a row read started while the          assertion ``a_start_when_idle``;
        engine is busy                                       ``--no-assert``: "fast during
                                                             TBL_CMD: no table request for the
                                                             row read"
-m11    fast regs: ``TBL_OWNED`` ignored                     "table request for table 15, which
+c11    fast regs: ``TBL_OWNED`` ignored                     "table request for table 15, which
                                                             has no owner on the bus"
-m12    engine: no hold for a stale owner                    "after fast timeout: no table
+c12    engine: no hold for a stale owner                    "after fast timeout: no table
                                                             request for the row read"
-m13    fast regs: the row kept after an error               "row words: read 1214 = 2408b1f2,
+c13    fast regs: the row kept after an error               "row words: read 1214 = 2408b1f2,
                                                             expected 00000000 (status 1)"
-m14    engine: the tag not advanced for fast reads          "table request tag 0 after 0"
-m15    fast regs: a window read advances ``FAST_INDEX``     "FAST_INDEX after window row reads:
+c14    engine: the tag not advanced for fast reads          "table request tag 0 after 0"
+c15    fast regs: a window read advances ``FAST_INDEX``     "FAST_INDEX after window row reads:
        (last word 0)                                        read 1204 = 00000018, expected
                                                             00000014"
-m16    slave: a response taken without its tag compare      not seen by the new line (seeds 1
+c16    slave: a response taken without its tag compare      not seen by the new line (seeds 1
                                                             and 2 pass); the first line's
                                                             ``core clock stopped`` fails
-m17    fast regs: the local ``TBL_ERR_OP`` decision         "table request for table 27, which
+c17    fast regs: the local ``TBL_ERR_OP`` decision         "table request for table 27, which
        dropped                                              has no owner on the bus"
-m18    slave: the read address FIFO four deep               assertion ``a_owed_bound``;
+c18    slave: the read address FIFO four deep               assertion ``a_owed_bound``;
                                                             ``--no-assert``: "12 reads / 10
                                                             writes accepted without a response"
 =====  ===================================================  ===================================

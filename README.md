@@ -263,8 +263,12 @@ packet against the reference model.
 - **Deliberate test bugs**: `make mutants` runs 30 one-line RTL faults (drawn once with `shuf`
   over every unit, one control and one data line in each of 15 units, `dv/mutants/draw.sh`,
   `dv/mutants/mutants.tsv`), each on a copy of the tree against its test (test plan,
-  Mutants); it is a stage of `.ci/run`. `m14` and `m25` are killed by checks added for them
-  (each run alone); one row is waived with its reason.
+  Mutants); it is a stage of `.ci/run`: 29 of 30 killed in the last `.ci/run`, one row waived
+  with its reason.
+- **CI**: `.ci/run` of this tree (commit 4ca35c8; documents changed since) on a clean clone:
+  exit 0 in 1,451 s on eight cores, 519 runs
+  (516 passing, 3 listed known fails), RTL coverage 98.7 % of lines and 98.6 % of branches,
+  every cover bin hit or excluded with a reason, 9,504 CPU seconds in all.
 
 ## Measured results
 
@@ -338,8 +342,8 @@ group member, and one copy per LAG group of a multicast group's list.
 Every failing test, missed target, feature not built and weakness found is listed, a line and
 a reason each, in `doc/known_issues.rst`. The largest: the idle-switch latency of every frame
 of two or more core words (43.3 to 59.3 core cycles bridged, 74.4 to 75.3 routed, against 40;
-only 60 and 64-byte bridged frames meet it), the prefix-match memory for its worst-case capacity, Lab-min's size after synthesis, the CI's
-CPU budget, and no checked layout of most units as a whole.
+only 60 and 64-byte bridged frames meet it), the prefix-match memory for its worst-case capacity, Lab-min's size after synthesis, and no
+checked layout of most units as a whole.
 
 ## Repository
 
