@@ -180,7 +180,10 @@ Features not built yet
   exporter on PyPI); the snapshot window's base and size are written in ``sw/ita_driver.h``.
 * ``ita_lpm_update`` has about 650 lines of logic (226 of them port connections), past the
   coding standard's 600; the next cut is the memory-operation next state.
-* Repeats not folded: the case-file writer of ``gen_acl_cases.py`` beside ``gen_vlan_cases.py``,
+* Repeats not folded: ``tbl_write_all``'s per-table write and check loops, the tracer's stage
+  guards (``ita_obs_tracer``), the control bench's owner stand-in answers and its pipelined
+  master's channels (``duplicates --change`` over the last changes: 59 pairs, 56 of them by
+  shape alone), the case-file writer of ``gen_acl_cases.py`` beside ``gen_vlan_cases.py``,
   the table-request capture of ``ita_res_table2`` and ``ita_rep_tables``,
   the release job counter beside ``ita_credit_counter``, the descriptor and cell admission
   counters, the ACL's match and update key handling, two AXI4-Lite masters in dv/, the routed
