@@ -329,13 +329,13 @@ units have no layout on this RTL.
 
 ## Not built yet
 
-Release 1.0 is not declared: its closure is open (known issues). Not built: a checked layout of
-every unit of this release's RTL (the multicast replicator, the action resolver and the ternary ACL pass,
-integration chapter); Lab-min
-within 300,000 cells; a compressed trie node that would shrink the prefix-match
-memory; an idle latency within 40 cycles for
-frames of more than 64 bytes and for routed frames; counters per
-group member, and one copy per LAG group of a multicast group's list.
+Release 1.0 is not declared: the misses of the known issues remain. Not built: a checked
+layout of every unit of this release's RTL as a whole (the multicast replicator, the action
+resolver and the ternary ACL pass, and the modules of this release's repairs alone; integration
+chapter); Lab-min within 300,000 cells; a compressed trie node that would shrink the
+prefix-match memory; an idle latency within 40 cycles for frames of more than 64 bytes and for
+routed frames; counters per group member, and one copy per LAG group of a multicast group's
+list.
 
 ## Known issues
 
