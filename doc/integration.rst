@@ -738,6 +738,15 @@ the platform's power grid; a unit whose RTL has changed since is placed again be
      - +456.9 / +60.2 ps
      - +557.2 / +26.4 ps
      - 1,744 s (3 cores, load about 15)
+   * - ``ita_ctrl`` (this release's final RTL: the fast path's word 0, the queue stop words
+       packed; the SDC with the interface delays from a register's clock arrival,
+       ``PNR_UTILIZATION=30``)
+     - 34,570 (no macro)
+     - all nets / 0
+     - PASS
+     - +110.4 / +56.5 ps
+     - +634.6 / +24.9 ps
+     - 1,744 s (8 cores, quiet machine, one other job)
    * - ``ita_rr_arbiter`` (common cell, ``ITA_UNIT_PARAMS="N 4"``: a check of the flow and the
        script end to end, not a unit of the top level)
      - 88
@@ -791,15 +800,15 @@ egress streams at a core reset, the AXI4-Lite channel checks and the ingress dro
 inject source port, each laid out alone on this release's final RTL with the SDC of this
 chapter (interface delays from a register's clock arrival, minimum delays of 0, the crossings'
 bounds without clock latency), so that hold at their ports is checked: their units
-(``ita_egress_dispatcher`` 90,340 cells in Lab-min, ``ita_ingress_aggregator`` 63,115,
-``ita_ctrl`` 33,018) are past what one layout of this machine's memory holds beside the other
-work (about 60,000 cells take 18 GB). Each was run by ``syn/run_pnr.sh lab_min <build dir>
+(``ita_egress_dispatcher`` 90,340 cells in Lab-min, ``ita_ingress_aggregator`` 63,115) are
+past what one layout of this machine's memory holds beside the other work (about 60,000 cells
+take 18 GB); ``ita_ctrl`` was laid out whole on the final RTL as well (its row above). Each was run by ``syn/run_pnr.sh lab_min <build dir>
 <module>`` (the script that ``make pnr UNIT=<module>`` calls) with ``ITA_UNIT_PARAMS`` for the
 parameters of the instance. Their clock port is named ``i_clk``, so ``syn/ita_unit.sdc`` times
 them at the core period (1,600 ps), stricter than the port clock (2,560 ps) of the transmitters
 and receivers and the control clock (5,000 ps) of the slave. The units' own logic around them
-(the dispatcher's reader, scheduler and editor, the aggregator's scheduler and packer, the
-control unit's table engine) has no layout on this RTL. The egress reader and the buffer
+(the dispatcher's scheduler and editor, the aggregator's scheduler and packer) has no layout
+on this RTL. The egress reader and the buffer
 manager's free list, changed for timing in this release, were laid out alone the same way
 (the two rows before the arbiter); their units have no layout on this RTL.
 

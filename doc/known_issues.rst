@@ -49,26 +49,23 @@ Missed targets and failing tests
   ``ita_observe`` whole with the table writes +258.3 / +251.4 ps; the ingress aggregator +278.5
   / +338.0 ps (with the dual-clock FIFO's fetch). Placement took about 145 ps of exact match's slack in the
   previous release: the units under +160 ps are at risk after placement.
-* ``make pnr``: of this release's units the multicast replicator, the control unit, the
-  action resolver and the ternary ACL have a checked layout (integration chapter, "Sign-off: place and route"):
-  the action resolver on its RTL before the load-balancing trace tap (the resolver's routed
-  path and ``ita_lag_select`` changed since; not laid out again) with hold checked at its ports (WC +91.1 / +48.7 ps, BC
-  +587.5 / +26.9 ps setup / hold, after a first attempt that stopped in global routing with
-  congestion, ``GRT-0116``, from about 25,000 hold buffers that the SDC's interface delays
-  against the ideal clock edge asked for), the ternary ACL likewise (WC +254.9 / +39.0 ps, BC
-  +749.6 / +20.1 ps); the control unit on its RTL before the AXI4-Lite
-  response code's change (OKAY while no response is offered) and with the older SDC whose
-  minimum input delays stood against the ideal clock edge. The modules that carry this
-  release's repairs of the egress streams, the AXI4-Lite checks and the ingress drop bytes and
-  inject port (``ita_egress_port_tx`` in both variants, ``ita_ingress_port`` in both,
-  ``ita_ctrl_axil_slave``) pass alone on the final RTL with hold checked at their ports, timed
-  at the core period; their units as a whole (the egress dispatcher with the packet editor,
-  90,340 cells in Lab-min, the ingress aggregator, 63,115, and the control unit) and exact match
-  have no layout on the final RTL (not attempted: about 60,000 cells take 18 GB, past what this
-  machine holds beside the other work); the buffer manager's
-  layout on this release's RTL stopped in detailed routing with 9,532 violations left (not
-  finished); the buffer manager and exact match passed on the previous release's RTL; the other
-  units have no layout.
+* ``make pnr``: of this release's units the multicast replicator, the control unit, the action
+  resolver and the ternary ACL have a checked layout (integration chapter, "Sign-off: place and
+  route"): the action resolver on its RTL before the load-balancing trace tap (the resolver's
+  routed path and ``ita_lag_select`` changed since; not laid out again) with hold checked at its
+  ports (WC +91.1 / +48.7 ps, BC +587.5 / +26.9 ps setup / hold, after a first attempt that
+  stopped in global routing with congestion, ``GRT-0116``, from about 25,000 hold buffers that the
+  SDC's interface delays against the ideal clock edge asked for), the ternary ACL and the control
+  unit likewise, on their final RTL (WC +254.9 / +39.0 ps and +110.4 / +56.5 ps, BC +749.6 / +20.1 ps and +634.6 /
+  +24.9 ps). The modules that carry this release's repairs of the egress streams, the AXI4-Lite
+  checks and the ingress drop bytes and inject port (``ita_egress_port_tx`` in both variants,
+  ``ita_ingress_port`` in both, ``ita_ctrl_axil_slave``) pass alone on the final RTL with hold
+  checked at their ports, timed at the core period; their units as a whole (the egress dispatcher
+  with the packet editor, 90,340 cells in Lab-min, and the ingress aggregator, 63,115) and exact
+  match have no layout on the final RTL (not attempted: about 60,000 cells take 18 GB, past what
+  this machine holds beside the other work); the buffer manager's layout on this release's RTL
+  stopped in detailed routing with 9,532 violations left (not finished); the buffer manager and
+  exact match passed on the previous release's RTL; the other units have no layout.
 * Lab-min size: the target of 300,000 cells after synthesis is not met: 804,541 cells
   (``make synth CONFIG=lab_min`` on the tree of commit 000b3e5, integration chapter, "Sign-off:
   synthesis"; 621,432 in the previous release; the ternary ACL, 94,561 cells with chunk

@@ -316,10 +316,9 @@ timed again. `make pnr` places and routes Lab-min unit by unit (integration chap
 place and route"): of this release's units the multicast replicator passes (0 DRC, every net
 routed, WC +696.2 / +89.6 ps and BC +939.2 / +20.9 ps setup / hold), the action resolver (on its RTL before the
 load-balancing trace tap) with hold checked at its ports (interface delays taken from a register's clock arrival; 0 DRC, every
-net routed, WC +91.1 / +48.7 ps and BC +587.5 / +26.9 ps), and the control unit on its RTL before
-the response-code change (minimum interface delays of 0 against the ideal clock edge, the
-crossings bounded on the data path alone; 0 DRC, every net routed, WC +67.2 / +75.0 ps and BC
-+631.3 / +37.8 ps). The ternary ACL passes on its final RTL with hold checked at its ports (48,361
+net routed, WC +91.1 / +48.7 ps and BC +587.5 / +26.9 ps), and the control unit on its final RTL
+with hold checked at its ports (34,570 cells, 0 DRC, every net routed, WC +110.4 / +56.5 ps and
+BC +634.6 / +24.9 ps). The ternary ACL passes on its final RTL with hold checked at its ports (48,361
 cells, 0 DRC, every net routed, WC +254.9 / +39.0 ps and BC +749.6 / +20.1 ps). The modules of
 this release's egress-stream, AXI4-Lite and ingress repairs pass alone on the final RTL with hold checked at their ports (the egress stream transmitter,
 MAC and CPU variants, the ingress port receiver, MAC and CPU, the AXI4-Lite slave: 0 DRC, every
@@ -331,7 +330,7 @@ units have no layout on this RTL.
 
 Release 1.0 is not declared: the misses of the known issues remain. Not built: a checked
 layout of every unit of this release's RTL as a whole (the multicast replicator, the action
-resolver and the ternary ACL pass, and the modules of this release's repairs alone; integration
+resolver, the ternary ACL and the control unit pass, and the modules of this release's repairs alone; integration
 chapter); Lab-min within 300,000 cells; a compressed trie node that would shrink the
 prefix-match memory; an idle latency within 40 cycles for frames of more than 64 bytes and for
 routed frames; counters per group member, and one copy per LAG group of a multicast group's
