@@ -311,20 +311,21 @@ again in this release outside the suite's runs.
 | Whole configurations at 625 MHz (before placement) | Edge-switch +143.5 ps, 1,882,996 cells (tree of commit 9b75e46); Lab-min +168.5 ps, 804,541 cells (tree of commit 000b3e5); neither run on the final tree | 0 ps; Lab-min at most 300,000 cells | slack yes (Edge-switch below the 160 ps margin); Lab-min size no | `make synth CONFIG=edge_switch`, `CONFIG=lab_min` |
 | Counters, histogram bins and watermarks equal to the model after a random run / trace records equal to the model's | 0 / 0 mismatches (previous release) | 0 / 0 | yes | `obs_counters`, `obs_trace` (in `make test` and `make perf`) |
 
-The units were timed alone on their own branches before the merge; the merged units were not
-timed again. `make pnr` places and routes Lab-min unit by unit (integration chapter, "Sign-off:
-place and route"): of this release's units the multicast replicator passes (0 DRC, every net
-routed, WC +696.2 / +89.6 ps and BC +939.2 / +20.9 ps setup / hold), the action resolver (on its RTL before the
-load-balancing trace tap) with hold checked at its ports (interface delays taken from a register's clock arrival; 0 DRC, every
-net routed, WC +91.1 / +48.7 ps and BC +587.5 / +26.9 ps), and the control unit on its final RTL
-with hold checked at its ports (34,570 cells, 0 DRC, every net routed, WC +110.4 / +56.5 ps and
-BC +634.6 / +24.9 ps). The ternary ACL passes on its final RTL with hold checked at its ports (48,361
-cells, 0 DRC, every net routed, WC +254.9 / +39.0 ps and BC +749.6 / +20.1 ps). The modules of
-this release's egress-stream, AXI4-Lite and ingress repairs pass alone on the final RTL with hold checked at their ports (the egress stream transmitter,
-MAC and CPU variants, the ingress port receiver, MAC and CPU, the AXI4-Lite slave: 0 DRC, every
-net routed, worst WC setup +79.9 ps, worst hold +23.1 ps at BC), and so do the egress reader and
-the buffer manager's free list, changed for timing (WC +167.5 and +456.9 ps setup); their whole
-units have no layout on this RTL.
+The units were timed alone on their own branches before the merge; the merged units were not timed
+again. `make pnr` places and routes Lab-min unit by unit (integration chapter, "Sign-off: place and
+route"): of this release's units the multicast replicator passes (0 DRC, every net routed, WC
++696.2 / +89.6 ps and BC +939.2 / +20.9 ps setup / hold), the action resolver (on its RTL before
+the load-balancing trace tap) with hold checked at its ports (interface delays taken from a
+register's clock arrival; 0 DRC, every net routed, WC +91.1 / +48.7 ps and BC +587.5 / +26.9 ps),
+and the control unit on its final RTL with hold checked at its ports (34,570 cells, 0 DRC, every
+net routed, WC +110.4 / +56.5 ps and BC +634.6 / +24.9 ps). The ternary ACL passes on its final RTL
+with hold checked at its ports (48,361 cells, 0 DRC, every net routed, WC +254.9 / +39.0 ps and BC
++749.6 / +20.1 ps). The modules of this release's egress-stream, AXI4-Lite and ingress repairs pass
+alone on the final RTL with hold checked at their ports (the egress stream transmitter, MAC and CPU
+variants, the ingress port receiver, MAC and CPU, the AXI4-Lite slave: 0 DRC, every net routed,
+worst WC setup +79.9 ps, worst hold +23.1 ps at BC), and so do the egress reader and the buffer
+manager's free list, changed for timing (WC +167.5 and +456.9 ps setup); their whole units have no
+layout on this RTL.
 
 ## Not built yet
 
