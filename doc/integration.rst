@@ -520,6 +520,18 @@ of the whole block on this release's tree (run time on the shared, loaded machin
      - Failing endpoints
      - Worst path
      - Run time
+   * - ``CONFIG=lab_min``, the final tree (commit 00c0dc7: every change of this release)
+     - 808,601
+     - 224,827.4 µm²
+     - core clock +151.6 ps (a query by hand of the netlist with ``syn/sta_synth.tcl``'s set-up,
+       not a make target: the three worst core-clock paths); no negative slack in any clock
+       (the make target's worst negative slack 0.0 in the core, port, CPU and control clocks
+       and the crossings), crossings +789.8 ps (1,815 paths)
+     - 0 in every clock
+     - inside the queue manager: the admission's ``u_admit/j_dq_fwd_r[1]`` into the flush
+       unit's ``u_flush/pkts_r[6]`` (+151.6 ps, below the design margin of 160 ps; the next two
+       into ``pkts_r[1]`` and ``pkts_r[5]``, +157.0 and +157.8 ps), none between two units
+     - 16 min (synthesis 14, timing 2; ``NUM_CORES=4``, the machine quiet but for a layout)
    * - ``CONFIG=lab_min``, the tree of commit 000b3e5 (the queue manager's reset counters
        packed, queue manager chapter, "Memories"; the dual-clock FIFO's send flag, common
        cells chapter)
@@ -966,6 +978,11 @@ Results of the top-level test (Lab-min):
   frames out matched, 51 writes and 48 reads checked, 6,079 core cycles, every expected frame
   seen by core cycle 3,681, as on the RTL; compilation 206 s and 8.2 GB, run 1,432 s and 2.9
   GB.
+* Netlist of the final tree (commit 00c0dc7, 808,601 cells, "Sign-off: synthesis"; ``make
+  gate``, both checks): reset check PASS, every control output known in the 400 core cycles;
+  top-level test PASS, 136 records, 18 frames in and 18 expected frames out matched, 51 writes
+  and 48 reads checked, 6,079 core cycles, every expected frame seen by core cycle 3,681, as on
+  the RTL. Compilation 189 s and 196 s, 8.2 GB; runs 122 s and 1,247 s, 2.9 GB.
 * Netlist of commit 000b3e5 (804,541 cells, ``make synth CONFIG=lab_min`` after the FIFO's
   change; ``make gate GATE_TESTS=top``): PASS, 136 records, 18 frames in and 18 expected
   frames out matched, 51 writes and 48 reads checked, 6,079 core cycles; the polls done at

@@ -66,8 +66,8 @@ Missed targets and failing tests
   this machine holds beside the other work); the buffer manager's layout on this release's RTL
   stopped in detailed routing with 9,532 violations left (not finished); the buffer manager and
   exact match passed on the previous release's RTL; the other units have no layout.
-* Lab-min size: the target of 300,000 cells after synthesis is not met: 804,541 cells
-  (``make synth CONFIG=lab_min`` on the tree of commit 000b3e5, integration chapter, "Sign-off:
+* Lab-min size: the target of 300,000 cells after synthesis is not met
+  (``make synth CONFIG=lab_min`` of the final tree: 808,601 cells; integration chapter, "Sign-off:
   synthesis"; 621,432 in the previous release; the ternary ACL, 94,561 cells with chunk
   memories, is 46,473 with the direct compare, ``make synth UNIT=ita_acl CONFIG=lab_min``, about
   12,300 of them the rule registers' write-enable selects: the design has no clock gate yet).
@@ -75,12 +75,11 @@ Missed targets and failing tests
   with +143.5 ps, below the design margin of 160 ps (the parser: stage 6's slot register through
   stage 7 into stage 8); 1,882,996 cells (1,404,367 in the previous release); run on the tree of
   commit 9b75e46, before the dual-clock FIFO's send flag and this release's later timing changes.
-* Sign-off runs and the final tree: ``make synth`` of both configurations and ``make gate``
-  (the reset check from X and the top-level test: PASS on the Lab-min netlist of the tree of
-  commit 000b3e5) ran before the last merges of this release (the buffer free list's late pop,
-  the egress reader's arrival port, the parser's late-position word compare, the queue
-  manager's reference-set offer and trap candidate, the load-balancing trace tap, the fast
-  path's word 0); the final tree was not synthesized whole nor run at gate level.
+* Sign-off runs and the final tree: ``make synth CONFIG=lab_min`` of the final tree (808,601
+  cells, no negative slack; its worst core-clock path +151.6 ps inside the queue manager, below
+  the design margin of 160 ps) and ``make gate`` on its netlist (the reset check and the
+  top-level test: PASS) ran on the final tree; ``make synth CONFIG=edge_switch`` ran on the tree
+  of commit 9b75e46 only, before this release's last changes.
 * CI's CPU budget: ``.ci/run`` of the final tree took 9,504 CPU seconds on a quiet machine
   with eight cores (integration chapter, "Continuous integration"), within the aim of about
   10,000; on a loaded machine the same work takes more CPU time (20,554 for an earlier tree of

@@ -68,7 +68,7 @@ The integration chapter ("Simulation runs") has the details.
 `make perf` runs the performance tests, `make synth` synthesizes and
 times a configuration (`CONFIG=edge_switch` or `lab_min`) or one unit alone (`UNIT=<module>`),
 `make pnr` places and routes Lab-min or one unit of it (`UNIT=<module>`) and checks the
-layout, `make gate` runs the Lab-min netlist of `make synth` in Icarus: out of reset from X, then a top-level test through the ports (AXI4-Lite set-up, frames and counters against scapy's cases; both pass on the netlist of the tree of commit 000b3e5, 804,541 cells, not on the final tree), `make coverage` runs the suite with line and branch coverage. `make help` lists every target.
+layout, `make gate` runs the Lab-min netlist of `make synth` in Icarus: out of reset from X, then a top-level test through the ports (AXI4-Lite set-up, frames and counters against scapy's cases; both pass on the final tree's netlist, 808,601 cells), `make coverage` runs the suite with line and branch coverage. `make help` lists every target.
 
 ## Configurations
 
@@ -308,7 +308,7 @@ again in this release outside the suite's runs.
 | Control-clock cycles per 64-bit counter read through the driver, every counter of a snapshot | 5.62 (Lab-min 5.29) | at most 12 | yes | `make test` (`counter_read`) |
 | Units timed alone at 625 MHz (ASAP7, slow corner, before placement), Edge-switch / Lab-min | buffer manager +313.3 / +380.7 ps (the free list's late pop); prefix match +236.3 / +309.7 (with the pointer-swap commit); ternary ACL +434.0 / +527.1 (Lab-min: the direct compare, 46,473 cells); VLAN table +885.6 / +852.8; action resolver +199.0 / +230.6 (with the load-balancing trace tap; the exact-match response input with the unit's 480 ps input delay); flow hash +772.8 / not run; ECMP groups alone (`ita_lb_select`) +692.8 / +783.1; LAG groups (`ita_lag_select`) +448.4 / +744.0 (with the trace map); replicator +708.2 / +669.8; egress scheduler +272.3 / +485.3; observability +258.3 / +251.4 (whole, with the table writes); ingress aggregator +278.5 / +338.0 (with the dual-clock FIFO's fetch); control unit +169.0 / +201.4 (its logic unchanged since; 200 MHz side +858.2); statistics counters +276.5 / +239.7 (with the table writes); histogram +562.8 / +564.1; watermarks +396.7 / +476.5; parser +189.0 / +269.9 (the L4 room registered before the last stage's decoders; the word step taken off the word index where an extractor's position is late; its L4 fields leave at 736.8 / 717.7 ps, integration chapter, "Timing between units"); queue manager +189.8 / +208.0 (with the count write and the AND-OR pick; the reference-set offer without a copy's admission, the trap a third admission candidate); packet editor +180.8 / +287.4 (stage T and the output registers in `ita_edit_out`); egress dispatcher +244.4 / +274.4 (the reader's arrival port from its delay line of the grants; worst paths in the egress scheduler / the FIFO credit into the read arbitration); egress reader +313.3 / +423.9; exact match +283.5 / +270.3 (learn input registered); edit record +229.9 / +219.9 | 0 ps (design margin 160 ps) | yes; below the margin where under +160 | `make synth UNIT=<module> CONFIG=edge_switch`, `CONFIG=lab_min` |
 | Queue manager timed alone at 625 MHz | +189.8 ps Edge-switch, +208.0 ps Lab-min | 0 ps (design margin 160 ps) | yes | `make synth UNIT=ita_queue_manager CONFIG=edge_switch`, `CONFIG=lab_min` |
-| Whole configurations at 625 MHz (before placement) | Edge-switch +143.5 ps, 1,882,996 cells (tree of commit 9b75e46); Lab-min +168.5 ps, 804,541 cells (tree of commit 000b3e5); neither run on the final tree | 0 ps; Lab-min at most 300,000 cells | slack yes (Edge-switch below the 160 ps margin); Lab-min size no | `make synth CONFIG=edge_switch`, `CONFIG=lab_min` |
+| Whole configurations at 625 MHz (before placement) | Edge-switch +143.5 ps, 1,882,996 cells (tree of commit 9b75e46, not run on the final tree); Lab-min +151.6 ps, 808,601 cells (the final tree) | 0 ps; Lab-min at most 300,000 cells | slack yes (both below the 160 ps margin); Lab-min size no | `make synth CONFIG=edge_switch`, `CONFIG=lab_min` |
 | Counters, histogram bins and watermarks equal to the model after a random run / trace records equal to the model's | 0 / 0 mismatches (previous release) | 0 / 0 | yes | `obs_counters`, `obs_trace` (in `make test` and `make perf`) |
 
 The units were timed alone on their own branches before the merge; the merged units were not timed
