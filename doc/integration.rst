@@ -759,6 +759,14 @@ the platform's power grid; a unit whose RTL has changed since is placed again be
      - +110.4 / +56.5 ps
      - +634.6 / +24.9 ps
      - 1,744 s (8 cores, quiet machine, one other job)
+   * - ``ita_editor``, the egress dispatcher's packet editor (final RTL; Lab-min's instance:
+       ``ITA_UNIT_PARAMS="CFG ita_pkg::ITA_CFG_LAB_MIN START_ENTRIES 96"``)
+     - 32,904
+     - all nets / 0
+     - PASS
+     - +39.3 / +61.2 ps (thin setup margin after routing; +287.4 ps alone before placement)
+     - +568.8 / +25.4 ps
+     - 1,647 s (6 cores, one synthesis beside it)
    * - ``ita_rr_arbiter`` (common cell, ``ITA_UNIT_PARAMS="N 4"``: a check of the flow and the
        script end to end, not a unit of the top level)
      - 88
@@ -819,10 +827,10 @@ take 18 GB); ``ita_ctrl`` was laid out whole on the final RTL as well (its row a
 parameters of the instance. Their clock port is named ``i_clk``, so ``syn/ita_unit.sdc`` times
 them at the core period (1,600 ps), stricter than the port clock (2,560 ps) of the transmitters
 and receivers and the control clock (5,000 ps) of the slave. The units' own logic around them
-(the dispatcher's scheduler and editor, the aggregator's scheduler and packer) has no layout
-on this RTL. The egress reader and the buffer
-manager's free list, changed for timing in this release, were laid out alone the same way
-(the two rows before the arbiter); their units have no layout on this RTL.
+(the dispatcher's scheduler, the aggregator's scheduler and packer) has no layout on this
+RTL. The egress reader, the buffer
+manager's free list (both changed for timing in this release) and the packet editor were laid
+out alone the same way (rows before the arbiter); their units have no layout on this RTL.
 
 Order of the remaining units by their synthesized cell count in Lab-min (unit chapters,
 ``make synth UNIT=<module> CONFIG=lab_min``): ``ita_action_resolver`` 19,490,

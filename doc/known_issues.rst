@@ -60,7 +60,8 @@ Missed targets and failing tests
   +24.9 ps). The modules that carry this release's repairs of the egress streams, the AXI4-Lite
   checks and the ingress drop bytes and inject port (``ita_egress_port_tx`` in both variants,
   ``ita_ingress_port`` in both, ``ita_ctrl_axil_slave``) pass alone on the final RTL with hold
-  checked at their ports, timed at the core period; their units as a whole (the egress dispatcher
+  checked at their ports, timed at the core period, and so does the packet editor (WC +39.3 ps
+  setup after routing, a thin margin); their units as a whole (the egress dispatcher
   with the packet editor, 90,340 cells in Lab-min, and the ingress aggregator, 63,115) and exact
   match have no layout on the final RTL (not attempted: about 60,000 cells take 18 GB, past what
   this machine holds beside the other work); the buffer manager's layout on this release's RTL

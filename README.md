@@ -324,8 +324,8 @@ with hold checked at its ports (48,361 cells, 0 DRC, every net routed, WC +254.9
 alone on the final RTL with hold checked at their ports (the egress stream transmitter, MAC and CPU
 variants, the ingress port receiver, MAC and CPU, the AXI4-Lite slave: 0 DRC, every net routed,
 worst WC setup +79.9 ps, worst hold +23.1 ps at BC), and so do the egress reader and the buffer
-manager's free list, changed for timing (WC +167.5 and +456.9 ps setup); their whole units have no
-layout on this RTL.
+manager's free list, changed for timing (WC +167.5 and +456.9 ps setup), and the packet editor
+(WC +39.3 ps setup, a thin margin); their whole units have no layout on this RTL.
 
 ## Not built yet
 
