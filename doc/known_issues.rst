@@ -76,6 +76,11 @@ Missed targets and failing tests
   with +143.5 ps, below the design margin of 160 ps (the parser: stage 6's slot register through
   stage 7 into stage 8); 1,882,996 cells (1,404,367 in the previous release); run on the tree of
   commit 9b75e46, before the dual-clock FIFO's send flag and this release's later timing changes.
+* Not timed alone after their last change (``make synth UNIT=...`` not run): the scheduler
+  table's response index (``ita_sched_tbl``), the dual-clock FIFO's send flag
+  (``ita_async_fifo``) and the fast path's word 0 (``ita_ctrl_fast_regs``); they are covered
+  only by the whole Lab-min synthesis of the final tree (no negative slack) and, for the last,
+  the control unit's layout; the tracer was timed alone in Lab-min only.
 * Sign-off runs and the final tree: ``make synth CONFIG=lab_min`` of the final tree (808,601
   cells, no negative slack; its worst core-clock path +151.6 ps inside the queue manager, below
   the design margin of 160 ps) and ``make gate`` on its netlist (the reset check and the
