@@ -44,7 +44,37 @@ On the CPU streams every frame is preceded by an 8-byte header beat (byte 0 in b
 ``ita_inject_hdr_t`` on inject, ``ita_trap_hdr_t`` on trap. Frame lengths in the core never
 include it.
 
-==========  ===============  ===========================================================
+==========  ===============  ==================================================================
+Bits        Field            Inject header (``ita_inject_hdr_t``)
+==========  ===============  ==================================================================
+``3:0``     ``dst_port``     destination port of a bypassed frame
+``6:4``     ``queue_id``     its queue
+``7``       ``bypass``       1: straight to ``dst_port``, ``queue_id``, no lookup; 0: a
+                             pipeline frame
+``11:8``    ``src_port``     the ingress port of a pipeline frame; a value past the CPU port:
+                             see :doc:`units/ingress_aggregator`, "CPU inject port"
+``12``      ``trace``        trace the frame (:doc:`units/observability`)
+``63:13``                    zero
+==========  ===============  ==================================================================
+
+==========  ===============  ==================================================================
+Bits        Field            Trap header (``ita_trap_hdr_t``); bits not listed are zero
+==========  ===============  ==================================================================
+``3:0``     ``src_port``     the frame's ingress port
+``12:8``    ``trap_reason``  ``ita_trap_reason_e`` (:doc:`registers`, "Enumeration codes")
+``13``      ``mirror``       a mirror copy (the frame was also forwarded)
+``14``      ``trace``        a traced frame
+``26:16``   ``frame_len``    bytes after the header
+``55:32``   ``timestamp``    the copy's enqueue time in core cycles, modulo 2^24
+==========  ===============  ==================================================================
+
+``TVALID`` may be low between the beats of an inject frame; after a reset released inside a
+frame the inject stream finds the next frame start as the MAC ports do
+(:doc:`units/ingress_aggregator`, "Reset released inside a frame"). That rule takes a cycle
+with ``TVALID`` low for a frame boundary, so the CPU side sends the rest of a frame that a
+reset cut without gaps: after a gap, the next beat of that frame would be taken for an inject
+header.
+
 Clocks and resets
 -----------------
 

@@ -128,6 +128,11 @@ Features not built yet
 * A core reset under traffic ends each frame in flight on an egress stream short (the whole
   beats sent, then eight zero bytes with ``tlast``): the MAC-client egress has no error bit, so
   the MAC sends it with a good FCS and the next hop receives a valid, truncated frame.
+* CPU inject port after a reset released inside a frame: a cycle with ``tvalid`` low ends the
+  discard of that frame's rest, as on the MAC ports; ``tvalid`` may be low inside an inject
+  frame, so the beat after such a gap is taken for an inject header and the rest of the frame
+  may be injected under it (ingress aggregator chapter, "Limits"; found by reading the RTL against
+  the interfaces chapter, not tested).
 * Router MACs are per port only; there is no per-VLAN router MAC (not specified).
 * A next-hop entry has no mirror action (its 128 bits hold forwarding and editing fields).
 * One mirror destination, ingress mirroring only; dropped or trapped frames are never mirrored.

@@ -528,3 +528,6 @@ Limits
   (assertion ``a_no_wrap``).
 * After a reset, a frame whose first beat is offered with ``tvalid`` already high before
   ``tready`` rises is discarded (see "Reset released inside a frame").
+* On the CPU inject port, where ``tvalid`` may be low inside a frame, a gap in the rest of a
+  frame that a reset cut ends the discard early: the beat after the gap is taken for an
+  ``ita_inject_hdr_t`` and the rest of that frame may be injected under it.
