@@ -119,21 +119,21 @@ Address     Register                    Type   Contents
 maps ``p`` = 0..8 (0x0400-0x048F), Lab-min ``p`` = 0..4 (0x0400-0x044F).
 
 Address ranges of the register blocks added after the first release, each specified in its own
-section once its registers exist (until then every address of a range is unmapped, SLVERR):
+section below (the ternary ACL's in :doc:`units/acl`, "Registers"):
 
-==============  ================================================================
-Range           Block
-==============  ================================================================
-0x0A40 - 0x0A7F Packet editor, global settings (MPLS TTL model)
-0x0E00 - 0x0EFF 802.1Q bridging: VLAN table controls, ingress filtering
-0x0F00 - 0x0F7F Header parser: parse-depth policy and counts (section "Header parser")
-0x1000 - 0x10FF Flow hash, ECMP groups and link aggregation
-0x1100 - 0x11FF Ternary ACL: controls and L4 port range checkers
-0x1200 - 0x12FF Table access, fast path: row reads and an auto-incrementing index (specified
-                below: 0x1200 - 0x121F; the rest of the range unmapped)
-0x8000 - 0xFFFF Read-only window onto the snapshot memories (specified below: the counter
-                snapshot at 0x8000 - 0xDFFF; 0xE000 - 0xFFFF unmapped)
-==============  ================================================================
+=================  ================================================================
+Range              Block
+=================  ================================================================
+0x0A40 - 0x0A7F    Packet editor, global settings (MPLS TTL model)
+0x0E00 - 0x0EFF    802.1Q bridging: VLAN table controls, ingress filtering
+0x0F00 - 0x0F7F    Header parser: parse-depth policy and counts (section "Header parser")
+0x1000 - 0x10FF    Flow hash, ECMP groups and link aggregation
+0x1100 - 0x11FF    Ternary ACL: controls and L4 port range checkers
+0x1200 - 0x12FF    Table access, fast path: row reads and an auto-incrementing index (specified
+                   below: 0x1200 - 0x121F; the rest of the range unmapped)
+0x8000 - 0xFFFF    Read-only window onto the snapshot memories (specified below: the counter
+                   snapshot at 0x8000 - 0xDFFF; 0xE000 - 0xFFFF unmapped)
+=================  ================================================================
 
 Table codes of ``TBL_CMD`` added with them (``ita_table_e``): 20 ``TBL_VLAN``, 21
 ``TBL_ACL_RULE``, 22 ``TBL_ACL_COUNTER``, 23 ``TBL_ECMP_GROUP``, 24 ``TBL_ECMP_BUCKET``, 25
@@ -283,7 +283,7 @@ Bit   Field           Reset  Meaning
 frames received on the port.
 
 Routing (0x0500 - 0x05FF)
-------------------------
+-------------------------
 
 The routing registers drive the action resolver's routing configuration (``ita_l3_cfg_t`` and
 the router MACs; :doc:`units/action_resolver`, "Configuration" and rule 5). Every field resets
@@ -567,6 +567,17 @@ The edits of a routed or replicated copy are fields of its next-hop entry (``TBL
 :doc:`units/packet_editor`, "Edit index and next-hop entry"). The other addresses of
 0x0A00 - 0x0AFF are unmapped.
 
+Header parser (0x0F00 - 0x0F7F)
+-------------------------------
+
+A frame past the parse depth (a third VLAN tag, MPLS label or IPv6 extension header, or a
+header past the 128-byte window; ``depth_exceeded`` of the parse result) is not malformed: it
+is bridged on its L2 header. ``PARSE_CTRL`` decides one for the router (addressed to its
+ingress port's router MAC with ``L3_CTRL.v4_enable`` or ``v6_enable`` set;
+:doc:`units/action_resolver`, rules 3 and 5). The counts are of parse results as the action
+resolver takes them, bridged or routed, one per frame.
+
+=====================  ======  =====  =====  ====================================================
 Register               Bits    Type   Reset  Meaning
 =====================  ======  =====  =====  ====================================================
 ``PARSE_CTRL``         0       RW     0      ``depth_drop``: 1 drops such a frame
@@ -580,7 +591,7 @@ Register               Bits    Type   Reset  Meaning
 =====================  ======  =====  =====  ====================================================
 
 The other addresses of 0x0F00 - 0x0F7F are unmapped.
-=======
+
 802.1Q bridging (0x0E00 - 0x0EFF)
 ---------------------------------
 
@@ -614,17 +625,6 @@ the member choice; the groups' tables are ``TBL_LAG_GROUP`` (25) and ``TBL_LAG_B
 layouts and operations in :doc:`units/load_balancing`, "Link aggregation". The other addresses
 of 0x1000 - 0x10FF are unmapped.
 
-Header parser (0x0F00 - 0x0F7F)
--------------------------------
-
-A frame past the parse depth (a third VLAN tag, MPLS label or IPv6 extension header, or a
-header past the 128-byte window; ``depth_exceeded`` of the parse result) is not malformed: it
-is bridged on its L2 header. ``PARSE_CTRL`` decides one for the router (addressed to its
-ingress port's router MAC with ``L3_CTRL.v4_enable`` or ``v6_enable`` set;
-:doc:`units/action_resolver`, rules 3 and 5). The counts are of parse results as the action
-resolver takes them, bridged or routed, one per frame.
-
-=====================  ======  =====  =====  =============================================
 Table data layouts
 ------------------
 
