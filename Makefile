@@ -51,14 +51,16 @@ COMMON_LINT_RUNS := \
 COMMON_ELAB_RUNS := $(COMMON_LINT_RUNS)
 
 
-.PHONY: help lint lint-format lint-common lint-top lint-sw test elab elab-common elab-top formal \
-        format perf sim synth pnr gate coverage mutants clean
+.PHONY: help lint lint-format lint-common lint-top lint-sw doc test elab elab-common elab-top \
+        formal format perf sim synth pnr gate coverage mutants clean
 
 help:
 	@echo "make lint      Verible format check of every rtl/ and dv/ .sv file; Verilator -Wall and"
 	@echo "               slang on the common cells and on the top level in every configuration"
 	@echo "               ($(CONFIGS)), behavioural and with the ASAP7 macro models; the"
-	@echo "               software driver build and the generated register files (sw/)"
+	@echo "               software driver build, the generated register files (sw/) and make doc"
+	@echo "make doc       the documents of doc/ as HTML in $(BUILD)/doc (Sphinx, every warning"
+	@echo "               an error); part of make lint"
 	@echo "make test      build and run every test of dv/tests.list in parallel (TESTS=<regex>,"
 	@echo "               JOBS=<n>, CONFIG=<c>: top-level tests in configuration c only);"
 	@echo "               see the comment at the top of dv/tests.list"
@@ -88,7 +90,7 @@ help:
 # lint
 # ----------------------------------------------------------------------------------------------
 
-lint: lint-format lint-common lint-top lint-sw
+lint: lint-format lint-common lint-top lint-sw doc
 
 lint-format:
 	@$(VERIBLE_FORMAT) --flagfile=lint/verible-format.flags --inplace --verify $(SV_FILES) \
@@ -154,6 +156,21 @@ lint-sw: | $(BUILD)
 	@$(MAKE) -s -C sw check BUILD=$(abspath $(BUILD))/sw
 	@$(MAKE) -s -C sw regs-check VENV=$(SW_VENV)
 	@echo "lint: sw OK"
+
+# Documents: Sphinx builds doc/ to HTML with every warning an error (a malformed table, a broken
+# list, an unknown :doc: target). Sphinx comes from the clone's .venv when .ci/run made one, else
+# from a virtual environment under BUILD.
+SPHINX_PKGS = sphinx==9.0.4
+DOC_VENV ?= $(if $(wildcard .venv/bin/sphinx-build),$(abspath .venv),$(abspath $(BUILD))/doc-venv)
+
+$(DOC_VENV)/bin/sphinx-build:
+	python3 -m venv $(DOC_VENV)
+	$(DOC_VENV)/bin/pip install --quiet $(SPHINX_PKGS)
+
+doc: | $(BUILD) $(DOC_VENV)/bin/sphinx-build
+	@$(DOC_VENV)/bin/sphinx-build -q -E -W --keep-going -b html doc $(BUILD)/doc \
+	  || { echo "lint: doc: Sphinx warnings above"; exit 1; }
+	@echo "lint: doc OK ($$(find doc -name '*.rst' | wc -l) chapters, HTML in $(BUILD)/doc)"
 
 FILES ?= $(SV_FILES)
 format:

@@ -64,8 +64,9 @@ Tools
 The make targets call the standard tools, found on ``PATH`` (``.ci/run`` checks them first):
 Verilator 5 (``/usr/local/bin/verilator``, ``--binary --timing --assert``), slang, Yosys with
 the ``read_slang`` front end, SymbiYosys with Yices, Verible (``verible-verilog-format``),
-GCC for the software check, and Python 3 with ``venv``; ``.ci/run`` installs scapy 2.8.0 and
-the PeakRDL packages named in ``sw/Makefile`` into ``.venv``. ``make synth`` and ``make pnr``
+GCC for the software check, and Python 3 with ``venv``; ``.ci/run`` installs scapy 2.8.0,
+the PeakRDL packages named in ``sw/Makefile`` and Sphinx (``SPHINX_PKGS`` of the Makefile,
+for ``make doc``, which ``make lint`` runs) into ``.venv``. ``make synth`` and ``make pnr``
 also need the OpenROAD flow with its ASAP7 platform (``FLOW_HOME``, default ``/opt/orfs/flow``).
 GTKWave (``gtkwave``, ``fst2vcd``) reads the waveforms of ``WAVES=1`` (Simulation runs).
 
@@ -74,7 +75,7 @@ Continuous integration
 
 ``.ci/run`` runs on a clean clone with an empty ``HOME`` and no standard input: it checks the
 tools, installs ``python3-venv`` and ``ccache`` from Debian when missing (``apt-get update``
-first), makes ``.venv`` with scapy and the PeakRDL packages, and runs six stages. The suite
+first), makes ``.venv`` with scapy, the PeakRDL packages and Sphinx, and runs six stages. The suite
 runs once, built with line and branch coverage (``make coverage``, which runs every line of
 ``dv/tests.list`` with the verdicts of ``make test`` and then checks the coverage): it is the
 test stage and the coverage stage. ``make mutants`` follows it on every core; ``make lint``,
@@ -165,6 +166,7 @@ Measured in a work tree of this release (``make coverage``'s runner, ``ITA_COVER
 dv/run_tests.sh`` with ``JOBS=2`` and a name filter, one configuration each; no compiler cache;
 CPU seconds, user and system; the shared machine at a load of 27 to 39 on eight cores, which
 inflates CPU time against the run above, taken at about 12):
+
 * Builds: the Edge-switch coverage testbench 775 s (1,490 s of wall time) and the Lab-min one 535 s
   (1,013 s), two groups each; ``ita_sched_tb`` (Lab-min; Verilator with the runner's unit flags
   and ``--coverage-line``, then its ``make -j1``, the same generated C++ for both) 377 s with the

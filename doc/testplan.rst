@@ -600,23 +600,10 @@ Figures named here are printed as ``FIGURE`` lines by the tests and collected by
        ``multicast_1to8_256b_copies_per_packet`` (target 8)
      - passing (Edge-switch, seed 1, design before the queue manager's last merge: 0 drops,
        8.000 copies per packet, 32,000 copies of 4,000 frames in 224,400 core cycles)
-   * - ``mcast_paused_port`` (Edge-switch): copy descriptor admission
-     - 3,000 frames of 256 bytes from port 0 at 25G wire pacing to a group of every MAC port,
-       port 3 paused from the start with ``ADM_DESC_PORT_LIMIT[3]`` = 300 (every other
-       register at reset; more frames than the 2,048 copy descriptors). Predicted from the
-       admission chapter's rule: port 3's first 300 copies admitted, every later one refused
-       (``DROP_COPY_ADMISSION``); every copy to the seven other ports delivered in order, none
-       of port 3 while paused; after the pause is lifted the held copies leave. Checks: each
-       copy's fate against the rule, the ``DROP_COPY_ADMISSION`` counter equal to the
-       predicted refusals and no other drop reason, every counter against the model,
-       ``FREE_CELLS``, ``ADM_USED_CELLS`` and the free copy descriptors back at reset; the
-       bound ``ita_copy_ts_check`` compares every dequeued copy's enqueue timestamp with the
-       cycle of its enqueue event (at least the 21,000 copies of the running ports)
-     - passing (seed 1: 300 copies held, 2,700 refused, 550 counters against the model).
-       Seen failing first on the design before copy descriptor admission and per-copy
-       timestamps (the test and the checker built on that design): the write of
-       ``ADM_DESC_PORT_LIMIT[3]`` answered SLVERR, 956 copies to the running ports were
-       missing while port 3 was paused (its copies had taken the pool), 22,104 errors in all
+   * - Copy descriptor admission (admission chapter)
+     - ``mcast_paused_port`` (Edge-switch), see "Multicast, flooding and mirroring"
+     - each copy's fate against the admission rule; the ``DROP_COPY_ADMISSION`` count
+     - passing (seed 1: 300 copies held, 2,700 refused)
    * - Per-copy enqueue timestamps (queue manager chapter, "Queue entries")
      - ``ita_copy_ts_check``, bound into the queue manager in every top-level test; required
        in ``mcast_paused_port``
@@ -1231,15 +1218,6 @@ has no queue; ``ita_mcast_group_delete`` leaves the prune flag open (not checked
        timestamps (the test and the checker built on that design): the write of
        ``ADM_DESC_PORT_LIMIT[3]`` answered SLVERR, 956 copies to the running ports were
        missing while port 3 was paused (its copies had taken the pool), 22,104 errors in all
-   * - Per-copy enqueue timestamps (queue manager chapter, "Queue entries")
-     - ``ita_copy_ts_check``, bound into the queue manager in every top-level test; required
-       in ``mcast_paused_port``
-     - every dequeued copy's ``timestamp`` equal to the cycle of its enqueue event
-       (``o_evt_enq``), counted on the checker's own time base; flushed entries taken off
-       by their ``DROP_QUEUE_FLUSH`` events
-     - passing in ``mcast_paused_port`` (seed 1). Seen failing first on the design before
-       per-copy timestamps: ``mcast_rate`` (Edge-switch, seed 1) with 32,000 errors, every
-       copy dequeued with its packet's join time (8148 for a copy enqueued at 8171)
 
 Tests shown to fail on a fault: no one-line fault was run against these tests (not done, in
 :doc:`known_issues`); ``multicast`` failed with 1,097 errors on the design before the
@@ -2768,8 +2746,9 @@ this work, and an Edge-switch simulation got about 13 % of a core: the Edge-swit
      - a copy with a planted fault (the reset on empty without its charge-in-flight term,
        ``clear = !is_dwrr[q] || (!i_backlogged[q] && !def_neg[q])``, the rule before the
        fix): Lab-min, seed 1, 8 errors, one per burst: deficits -1184, -215, -1354, -1228,
-       -1192, -428, -1003 and -1455 (minus the last frame's charge) where DRR has 0
-     - each burst waits whole in its queue: port 0 paused and the backlog ports held from
+       -1192, -428, -1003 and -1455 (minus the last frame's charge) where DRR has 0.
+
+       Each burst waits whole in its queue: port 0 paused and the backlog ports held from
        before the burst until 500 core cycles after its last ingress beat (at port 1's line
        rate a burst arrives no faster than port 0 serves it); with it, a copy with the reset
        on empty taken out (``clear = !is_dwrr[q]``): Lab-min, seed 1, 8 errors, deficits
@@ -4665,6 +4644,7 @@ Oversize drop bytes and injections past the CPU port
   ``obs_counters`` (seeds 1, 2) pass in Lab-min, and so does ``counters`` (seed 1: a disabled
   port and pipeline injections). The action resolver has no unit bench; its rule 2 is checked
   by these top-level tests.
+
 Core reset under egress traffic
 -------------------------------
 

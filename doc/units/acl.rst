@@ -59,24 +59,25 @@ Two key modes, chosen by ``ACL_CTRL.ipv6_key`` for the whole table: the IPv4 key
 (all ``R4`` rules) and the IPv6 key of 368 bits (``W`` rules). Both hold the same fields in the
 same order from bit 0; the IPv4 key takes bits 31:0 of both addresses, the IPv6 key all 128.
 
-=================  =====  ===========  ==============================================================
-Field              Bits   From         Meaning
-=================  =====  ===========  ==============================================================
-``port``           4      ``src_port``  ingress port (the logical port of an injection)
-``vid``            12     ``vlan[0]``   VID of the outer tag, 0 when ``presence[PRES_VLAN0]`` is clear
-``ethertype``      16                  type after the VLAN tags
-``src_ip``         32/128              source address
-``dst_ip``         32/128              destination address
-``proto``          8      ``ip_proto``  IPv4 protocol or last IPv6 next header
-``tos``            8      ``ip_tos``    DSCP in 7:2, ECN in 1:0
-``flags``          8                   0 outer tag, 1 IPv4, 2 IPv6, 3 TCP, 4 UDP, 5 fragmented,
-                                       6 malformed, 7 MPLS
-``l4_src``         16                  L4 source port
-``l4_dst``         16                  L4 destination port
+=================  ======  ============  ============================================================
+Field              Bits    From          Meaning
+=================  ======  ============  ============================================================
+``port``           4       ``src_port``  ingress port (the logical port of an injection)
+``vid``            12      ``vlan[0]``   VID of the outer tag, 0 when ``presence[PRES_VLAN0]`` is
+                                         clear
+``ethertype``      16                    type after the VLAN tags
+``src_ip``         32/128                source address
+``dst_ip``         32/128                destination address
+``proto``          8       ``ip_proto``  IPv4 protocol or last IPv6 next header
+``tos``            8       ``ip_tos``    DSCP in 7:2, ECN in 1:0
+``flags``          8                     0 outer tag, 1 IPv4, 2 IPv6, 3 TCP, 4 UDP, 5 fragmented, 6
+                                         malformed, 7 MPLS
+``l4_src``         16                    L4 source port
+``l4_dst``         16                    L4 destination port
 ``tcp_flags``      8
-``range``          8                   bit n: range checker n (below)
-``pad``            16/8                zero
-=================  =====  ===========  ==============================================================
+``range``          8                     bit n: range checker n (below)
+``pad``            16/8                  zero
+=================  ======  ============  ============================================================
 
 Range checker ``n`` (``ACL_RANGE[n]``, ``ACL_RANGE_SEL`` bit ``n``) sets key bit ``range[n]``
 when ``lo <= port <= hi``, ``port`` the L4 destination port when the select bit is set, else

@@ -172,7 +172,9 @@ Keys
 ``vid`` is ``vlan[0].vid`` of the parse result when ``presence[PRES_VLAN0]`` is set (the outer
 tag, 0x8100 or 0x88A8), else ``i_port_cfg[src_port].default_vid``. The destination key is
 ``{vid, dmac}``, the source key ``{vid, smac}``; the request's ``src_port`` is the parse
-result's ``src_port``. All rules use the parse result's ``src_port`` as the ingress port.
+result's ``src_port``. All rules use the parse result's ``src_port`` as the ingress port. The
+route lookup request is ``{ipv6, key}``: ``ipv6 = 0`` and ``key = {32'd0, dst_ip[31:0]}`` for
+IPv4, ``ipv6 = 1`` and ``key = dst_ip[127:64]`` for IPv6.
 
 Configuration
 -------------
@@ -275,29 +277,29 @@ port index ``CFG.num_ports``; ``QPP`` is ``CFG.queues_per_port``.
 6. Destination lookup (every packet that reaches rule 5 issues the exact-match lookup, routed
    or not; only a frame that is not routed is decided here):
 
-   0. station move with the trap configured: the source lookup hit an entry (static or not)
-      whose port differs from ``src_port``, and ``i_port_cfg[src_port].move_trap`` is set:
-      ``ACT_TRAP``, ``TRAP_STATION_MOVE`` (the learn of rule 7 is still issued);
-   g0. hit on a group entry (``mcast`` set in the entry): ``ACT_FORWARD`` with ``mcast = 1``
-      and ``mcast_group`` the entry's ``group``, ``dst_port = 0``, queue as in rule 7. No
-      same-port or egress-port check: the group's list and its ``prune_ingress`` flag decide
-      the ports (:doc:`multicast_replicator`);
-   a. hit with ``dst_port == src_port``: drop, ``DROP_SAME_PORT`` (checked before the CPU
-      port, so that a frame the CPU port sends to one of its own addresses is not trapped back);
-   b. hit with ``dst_port == CPU``: ``ACT_TRAP``, ``TRAP_DMAC_CPU``;
-   c. hit with a disabled egress port (``enable == 0``, or ``dst_port > CPU``): drop,
-      ``DROP_EGRESS_DISABLED``;
-   d. other hit: ``ACT_FORWARD`` to ``dst_port``;
+   * **0.** station move with the trap configured: the source lookup hit an entry (static or
+     not) whose port differs from ``src_port``, and ``i_port_cfg[src_port].move_trap`` is set:
+     ``ACT_TRAP``, ``TRAP_STATION_MOVE`` (the learn of rule 7 is still issued);
+   * **g0.** hit on a group entry (``mcast`` set in the entry): ``ACT_FORWARD`` with
+     ``mcast = 1`` and ``mcast_group`` the entry's ``group``, ``dst_port = 0``, queue as in rule
+     7. No same-port or egress-port check: the group's list and its ``prune_ingress`` flag
+     decide the ports (:doc:`multicast_replicator`);
+   * **a.** hit with ``dst_port == src_port``: drop, ``DROP_SAME_PORT`` (checked before the CPU
+     port, so that a frame the CPU port sends to one of its own addresses is not trapped back);
+   * **b.** hit with ``dst_port == CPU``: ``ACT_TRAP``, ``TRAP_DMAC_CPU``;
+   * **c.** hit with a disabled egress port (``enable == 0``, or ``dst_port > CPU``): drop,
+     ``DROP_EGRESS_DISABLED``;
+   * **d.** other hit: ``ACT_FORWARD`` to ``dst_port``;
+   * **b0.** miss of the broadcast address (``dmac`` all ones) with ``FLOOD_CTRL.bcast_flood``
+     set: flood (below), whatever the miss policy;
+   * **e.** miss with ``MISS_TRAP``: ``ACT_TRAP``, ``TRAP_DMAC_MISS``;
+   * **f.** miss with ``MISS_DROP`` (or the undefined value 3): drop, ``DROP_DMAC_MISS``;
+   * **g.** miss with ``MISS_FLOOD``: flood.
 
    A ``dst_port`` that is a member port of a link-aggregation group names the group: rules L1
    to L3 of :doc:`load_balancing`, "Link aggregation", replace it by the group's chosen member
    (or drop the frame) before rules 6a to 6d, and a flood leaves one copy per group. The same
    holds for the port of rules 5e2, 5f and 5g.
-   b0. miss of the broadcast address (``dmac`` all ones) with ``FLOOD_CTRL.bcast_flood`` set:
-      flood (below), whatever the miss policy;
-   e. miss with ``MISS_TRAP``: ``ACT_TRAP``, ``TRAP_DMAC_MISS``;
-   f. miss with ``MISS_DROP`` (or the undefined value 3): drop, ``DROP_DMAC_MISS``;
-   g. miss with ``MISS_FLOOD``: flood.
 
    Flood, by ``FLOOD_CTRL.mode`` (``ita_flood_mode_e``): ``FLOOD_ALL`` (0, and the undefined
    value 3): ``ACT_FORWARD`` with ``flood = 1``, ``dst_port = 0``: the replicator copies the
@@ -427,12 +429,6 @@ access three cycles after the cycle it gets the memory port); every response ech
 request's tag. The packet editor takes every edit field of a copy from this table by the copy's
 ``edit_idx`` through the editor copy, and the source MAC from ``i_router_mac`` of the egress
 port (:doc:`packet_editor`).
-
-Keys
-----
-
-The exact-match keys are as before. The route lookup request is ``{ipv6, key}``: ``ipv6 = 0``
-and ``key = {32'd0, dst_ip[31:0]}`` for IPv4, ``ipv6 = 1`` and ``key = dst_ip[127:64]`` for IPv6.
 
 Learning
 --------

@@ -119,23 +119,25 @@ after the write reaches the core clock.
 Registers (0x0200 - 0x02FF)
 ---------------------------
 
-=================  =========  ====  ======================================================
-Address            Name       Acc.  Fields (reset)
-=================  =========  ====  ======================================================
-``0x0200``         MISS_POLICY  RW  unchanged (action resolver)
-``0x0204``         FREE_CELLS   RO  ``[14:0]`` F (all cells)
-``0x0208``         ADM_GLOBAL_LIMIT RW ``[14:0]`` GLOBAL_LIMIT (``NC``)
-``0x020C``         ADM_TRAP_LIMIT RW ``[14:0]`` TRAP_LIMIT (``NC``)
-``0x0210``         ADM_USED_CELLS RO ``[17:0]`` G
-``0x0214``         ADM_TRAP_CELLS RO ``[17:0]`` T
-``0x0220 + 4p``    ADM_PORT_LIMIT[p] RW ``[14:0]`` PORT_LIMIT of MAC port ``p < NP`` (``NC``)
-``0x0240 + 4k``    ADM_QUEUE[k] RW ``[3:0]`` ALPHA code (15), ``[30:16]`` MIN cells (0), for
-                                    queue index ``k < queues_per_port``
-``0x0260 + 4k``    ADM_DESC_QUEUE[k] RW ``[3:0]`` DALPHA code (15), ``[27:16]`` DMIN
-                                    descriptors (0), for queue index ``k < queues_per_port``
-``0x0280 + 4p``    ADM_DESC_PORT_LIMIT[p] RW ``[11:0]`` DPORT_LIMIT of port ``p <= NP``, the
-                                    CPU port at ``p = NP`` (``NCD``)
-=================  =========  ====  ======================================================
+=================  ======================  ====  ===================================================
+Address            Name                    Acc.  Fields (reset)
+=================  ======================  ====  ===================================================
+``0x0200``         MISS_POLICY             RW    unchanged (action resolver)
+``0x0204``         FREE_CELLS              RO    ``[14:0]`` F (all cells)
+``0x0208``         ADM_GLOBAL_LIMIT        RW    ``[14:0]`` GLOBAL_LIMIT (``NC``)
+``0x020C``         ADM_TRAP_LIMIT          RW    ``[14:0]`` TRAP_LIMIT (``NC``)
+``0x0210``         ADM_USED_CELLS          RO    ``[17:0]`` G
+``0x0214``         ADM_TRAP_CELLS          RO    ``[17:0]`` T
+``0x0220 + 4p``    ADM_PORT_LIMIT[p]       RW    ``[14:0]`` PORT_LIMIT of MAC port ``p < NP``
+                                                 (``NC``)
+``0x0240 + 4k``    ADM_QUEUE[k]            RW    ``[3:0]`` ALPHA code (15), ``[30:16]`` MIN cells
+                                                 (0), for queue index ``k < queues_per_port``
+``0x0260 + 4k``    ADM_DESC_QUEUE[k]       RW    ``[3:0]`` DALPHA code (15), ``[27:16]`` DMIN
+                                                 descriptors (0), for queue index
+                                                 ``k < queues_per_port``
+``0x0280 + 4p``    ADM_DESC_PORT_LIMIT[p]  RW    ``[11:0]`` DPORT_LIMIT of port ``p <= NP``, the CPU
+                                                 port at ``p = NP`` (``NCD``)
+=================  ======================  ====  ===================================================
 
 The former ``PORT_CELL_LIMIT`` (``0x0208``, cells one ingress port may hold, applied by the
 buffer manager) is withdrawn: its address now holds ``ADM_GLOBAL_LIMIT``. Per-queue occupancy

@@ -213,8 +213,8 @@ General
    field's 8 bits): 255 means 255 or more, which only a long extension header can reach.
 #. ``malformed_cause`` is the cause of the first failing check; since parsing stops there,
    there is exactly one. ``MAL_NONE`` and ``malformed = 0`` when no check fails. The causes
-(``ita_malformed_e``): ``MAL_TRUNCATED``, ``MAL_IP_VERSION``, ``MAL_IPV4_IHL``,
-``MAL_IP_LENGTH``, ``MAL_L4_LENGTH``, ``MAL_IPV6_EXT_LEN``, ``MAL_L4_HEADER``. A header
+   (``ita_malformed_e``): ``MAL_TRUNCATED``, ``MAL_IP_VERSION``, ``MAL_IPV4_IHL``,
+   ``MAL_IP_LENGTH``, ``MAL_L4_LENGTH``, ``MAL_IPV6_EXT_LEN``, ``MAL_L4_HEADER``. A header
    whose parsing ends the chain without a check failing (an unsupported next header, an IPv4
    or IPv6 non-first fragment, the parse depth) is not malformed.
 #. The checks of one header are made in the order listed for it; the first that fails

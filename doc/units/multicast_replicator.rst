@@ -244,7 +244,8 @@ Ports
 =====================  =====  ========================  =======================================
 Port                   Dir    Type / width              Meaning
 =====================  =====  ========================  =======================================
-``i_clk``, ``i_rst_n``  in    1                         core clock, synchronized reset
+``i_clk``              in     1                         core clock
+``i_rst_n``            in     1                         synchronized core reset, active low
 ``i_rep_valid``        in     1                         hand-off (valid/ready)
 ``o_rep_ready``        out    1                         registered
 ``i_rep``              in     ``ita_rep_req_t``

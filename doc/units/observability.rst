@@ -258,7 +258,7 @@ Key bits     Field                 Source
 435          malformed             ``parse.malformed``
 436          fragmented            ``parse.fragmented``
 437          depth_exceeded        ``parse.depth_exceeded``
-438          ipv4_cksum_bad     ``parse.ipv4_cksum_bad``
+438          ipv4_cksum_bad        ``parse.ipv4_cksum_bad``
 447:439      reserved              zero
 449:448      action                ``dec.action`` (``ita_action_e``)
 454:450      reason                ``dec.drop_reason`` when the action is drop, else
@@ -403,9 +403,9 @@ load balancing             the decision of a frame with the trace flag as the re
                            chosen member (or none), the LAG group and the chosen member (or
                            none), as the load-balancing chapter ("Trace") defines them
 editor                     every frame copy's step 0 in the packet editor (E1): egress port,
-(``ita_editor`` through    head cell, and the edits applied (effective operations, below)
-``ita_egress_dispatcher``,
-``o_trace_edit``)
+(``ita_editor``,           head cell, and the edits applied (effective operations, below)
+``o_trace_edit``, through
+the egress dispatcher)
 =========================  ==============================================================
 
 Stages

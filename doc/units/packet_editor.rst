@@ -160,6 +160,7 @@ action ``ACT_FORWARD`` and not a mirror copy (a mirror copy leaves as stored). `
    ``T'`` (the popped label's TTL, decremented) instead: ``~m + m' = ~{T, P} +' {T', P} =
    {~T, 0xFF} +' {T', 0x00}`` (``P`` the protocol byte, which cancels), and ``HC' = ~(~HC +'
    ({~T, 0xFF} +' {T', 0x00}))``; for ``T' = T`` the term is ``0xFFFF``, which adds nothing.
+
 7. **DSCP rewrite** (ternary ACL, :doc:`acl`, "Action profiles"). The dequeue descriptor's
    ``dscp`` (``ita_dscp_edit_t``: ``set`` and the 6-bit ``dscp``) is the packet's: set by the
    action resolver's rule 11 on a forward that matched a rule whose profile has ``dscp_set``,
@@ -178,6 +179,7 @@ action ``ACT_FORWARD`` and not a mirror copy (a mirror copy leaves as stored). `
    5 changes the TTL (not for a TTL of 0). A rewrite to the received DSCP leaves the frame
    unchanged (its checksum term is ``0xFFFF``, which adds nothing). The IPv6 header has no
    checksum. A copy without an IP header is not changed by this rule.
+
 6. **Padding.** An output shorter than 60 stream bytes is padded with zero bytes to 60.
 
 Length change: ``D = 4 (push_v - del_v) + 4 (n_push - pop_m)``, with ``push_v`` 1 for a push

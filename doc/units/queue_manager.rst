@@ -202,7 +202,8 @@ ita_num_all_ports(CFG)``.
 =====================  =====  ========================  =======================================
 Port                   Dir    Type / width              Meaning
 =====================  =====  ========================  =======================================
-``i_clk``, ``i_rst_n``  in    1                         core clock, synchronized reset
+``i_clk``              in     1                         core clock
+``i_rst_n``            in     1                         synchronized core reset, active low
 ``i_dec_valid``        in     1                         decision (valid/ready)
 ``o_dec_ready``        out    1                         registered
 ``i_dec``              in     ``ita_decision_t``
@@ -241,7 +242,7 @@ Port                   Dir    Type / width              Meaning
 ``i_flush_qid``        in     ``ita_qid_t``             queue to flush
 ``o_flush_busy``       out    1                         a flush runs
 ``o_flush_done``       out    1                         pulse: the command completed
-``o_flush_reject``    out    1                         with done: the queue was not stopped
+``o_flush_reject``     out    1                         with done: the queue was not stopped
 ``o_flush_pkts``       out    16                        with done: entries released
 ``i_tbl_req``          in     ``ita_tbl_req_t``         table access (pulse)
 ``o_tbl_rsp``          out    ``ita_tbl_rsp_t``         registered, tag echoed

@@ -10,7 +10,8 @@ three-level egress scheduler per port (strict priority, DWRR, token-bucket shape
 multicast replicator with flooding and mirroring, and an egress dispatcher with a packet
 editor, with an AXI4-Lite control slave for registers, tables and counters. The specification
 is in `doc/`
-(reStructuredText, start at `doc/index.rst`).
+(reStructuredText, start at `doc/index.rst`; `make doc` builds it as HTML with Sphinx, every
+warning an error, and `make lint` runs that build).
 
 ```
   port clocks (390.625 MHz)         core clock (625 MHz)                        port clocks
