@@ -281,9 +281,9 @@ port index ``CFG.num_ports``; ``QPP`` is ``CFG.queues_per_port``.
      not) whose port differs from ``src_port``, and ``i_port_cfg[src_port].move_trap`` is set:
      ``ACT_TRAP``, ``TRAP_STATION_MOVE`` (the learn of rule 7 is still issued);
    * **g0.** hit on a group entry (``mcast`` set in the entry): ``ACT_FORWARD`` with
-     ``mcast = 1`` and ``mcast_group`` the entry's ``group``, ``dst_port = 0``, queue as in rule
-     7. No same-port or egress-port check: the group's list and its ``prune_ingress`` flag
-     decide the ports (:doc:`multicast_replicator`);
+     ``mcast = 1`` and ``mcast_group`` the entry's ``group``, ``dst_port = 0``, queue as in
+     rule 7. No same-port or egress-port check: the group's list and its ``prune_ingress``
+     flag decide the ports (:doc:`multicast_replicator`);
    * **a.** hit with ``dst_port == src_port``: drop, ``DROP_SAME_PORT`` (checked before the CPU
      port, so that a frame the CPU port sends to one of its own addresses is not trapped back);
    * **b.** hit with ``dst_port == CPU``: ``ACT_TRAP``, ``TRAP_DMAC_CPU``;
