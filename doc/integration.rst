@@ -622,8 +622,8 @@ routing works to a margin of 25 ps (``HOLD_SLACK_MARGIN``), because the parasiti
 detailed routing took the replicator's fast-corner hold slack from positive to -6.0 ps with a
 margin of 0 (its first attempt in the table below).
 
-Lab-min is past 40,000 cells (804,541 after synthesis, "Sign-off: synthesis" above), so it is
-placed unit by unit, smallest first, one layout at a time. Results of
+Lab-min is past 40,000 cells (808,601 after synthesis of the final tree, "Sign-off: synthesis"
+above), so it is placed unit by unit, smallest first, one layout at a time. Results of
 ``make pnr UNIT=<unit>`` (Lab-min; cells after placement, without fill and tap cells; run time
 of the whole flow). The first three rows were run on a clone of the previous release's RTL with
 the platform's power grid; a unit whose RTL has changed since is placed again before a release.
