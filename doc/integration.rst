@@ -818,15 +818,43 @@ the platform's power grid; a unit whose RTL has changed since is placed again be
      - +450.7 / +49.8 ps
      - +824.1 / +23.1 ps
      - 1,080 s (2 cores, load about 25)
+   * - ``ita_ingress_aggregator`` whole (final RTL; the SDC with the interface delays from a
+       register's clock arrival; ``PNR_UTILIZATION=30``: at 40 % detailed placement failed,
+       ``DPL-0036``, 15 flops of port 3's receiver not placed)
+     - 59,203 (21 macros)
+     - all nets / 0
+     - FAIL (setup at WC, hold at BC)
+     - -130.4 ps (TNS -254,849 ps, 3,295 endpoints) / +28.2 ps
+     - +473.3 / -8.7 ps (one endpoint: port 3's data FIFO write pointer to its RAM macro's
+       write enable)
+     - 5,620 s of flow (global routing and earlier on 8 cores, quiet machine; detailed routing
+       3,601 s on 4 cores at a peak of 24.3 GB, with 16 GB of swap added; on 8 cores the
+       out-of-memory killer had stopped it in its first pass)
+
+The failing setup paths of the whole ingress aggregator are all input paths: 2,934 endpoints
+in the ingress streams' clock domains start at stream inputs (``i_rx_tkeep`` through the byte
+count into the descriptor FIFOs, worst -130.4 ps; 25 from the CPU port's ``i_rx_tvalid``),
+which ``syn/ita_unit.sdc`` times against the unit's first core clock, launched 480 ps after a
+core register's clock arrival and bounded by the crossings' 1,600 ps (the SDC's rule for a
+unit's other domains, stricter than the port clock's 2,560 ps; the receivers alone, timed at
+the core period against their own clock, pass in the rows above); the other 361 endpoints are
+core-clock registers reached from ``i_core_rst_n``, which the layout times as a data input
+(480 ps input delay, worst -81.6 ps through the reset's fan-out). No path between two
+registers fails setup. The hold miss of -8.7 ps is a register-to-macro path inside one port's
+domain: hold repair left it at its 25 ps margin after global routing, and the extracted
+parasitics of detailed routing took the rest (as on ``ita_replicator``'s first attempt). Not
+attempted again: a layout with each MAC-side input timed against its own port clock needs a
+unit-specific SDC.
 
 The five rows after the arbiter are the modules that carry this release's repairs of the
 egress streams at a core reset, the AXI4-Lite channel checks and the ingress drop bytes and
 inject source port, each laid out alone on this release's final RTL with the SDC of this
 chapter (interface delays from a register's clock arrival, minimum delays of 0, the crossings'
 bounds without clock latency), so that hold at their ports is checked: their units
-(``ita_egress_dispatcher`` 90,340 cells in Lab-min, ``ita_ingress_aggregator`` 63,115) are
-past what one layout of this machine's memory holds beside the other work (about 60,000 cells
-take 18 GB); ``ita_ctrl`` was laid out whole on the final RTL as well (its row above). Each was run by ``syn/run_pnr.sh lab_min <build dir>
+(``ita_egress_dispatcher`` 90,340 cells in Lab-min, ``ita_ingress_aggregator`` 63,115 after
+synthesis) are past what one layout of this machine's memory holds beside the other work (about
+60,000 cells take 18 to 24 GB); the aggregator was since laid out whole with the machine
+otherwise idle (its row, failing) and ``ita_ctrl`` on the final RTL as well (its row above). Each was run by ``syn/run_pnr.sh lab_min <build dir>
 <module>`` (the script that ``make pnr UNIT=<module>`` calls) with ``ITA_UNIT_PARAMS`` for the
 parameters of the instance. Their clock port is named ``i_clk``, so ``syn/ita_unit.sdc`` times
 them at the core period (1,600 ps), stricter than the port clock (2,560 ps) of the transmitters

@@ -56,17 +56,21 @@ Missed targets and failing tests
   ports (WC +91.1 / +48.7 ps, BC +587.5 / +26.9 ps setup / hold, after a first attempt that
   stopped in global routing with congestion, ``GRT-0116``, from about 25,000 hold buffers that the
   SDC's interface delays against the ideal clock edge asked for), the ternary ACL and the control
-  unit likewise, on their final RTL (WC +254.9 / +39.0 ps and +110.4 / +56.5 ps, BC +749.6 / +20.1 ps and +634.6 /
-  +24.9 ps). The modules that carry this release's repairs of the egress streams, the AXI4-Lite
-  checks and the ingress drop bytes and inject port (``ita_egress_port_tx`` in both variants,
-  ``ita_ingress_port`` in both, ``ita_ctrl_axil_slave``) pass alone on the final RTL with hold
-  checked at their ports, timed at the core period, and so does the packet editor (WC +39.3 ps
-  setup after routing, a thin margin); their units as a whole (the egress dispatcher
-  with the packet editor, 90,340 cells in Lab-min, and the ingress aggregator, 63,115) and exact
-  match have no layout on the final RTL (not attempted: about 60,000 cells take 18 GB, past what
-  this machine holds beside the other work); the buffer manager's layout on this release's RTL
-  stopped in detailed routing with 9,532 violations left (not finished); the buffer manager and
-  exact match passed on the previous release's RTL; the other units have no layout.
+  unit likewise, on their final RTL (WC +254.9 / +39.0 ps and +110.4 / +56.5 ps, BC +749.6 / +20.1
+  ps and +634.6 / +24.9 ps). The modules that carry this release's repairs of the egress streams,
+  the AXI4-Lite checks and the ingress drop bytes and inject port (``ita_egress_port_tx`` in both
+  variants, ``ita_ingress_port`` in both, ``ita_ctrl_axil_slave``) pass alone on the final RTL
+  with hold checked at their ports, timed at the core period, and so does the packet editor (WC
+  +39.3 ps setup after routing, a thin margin). The ingress aggregator whole on the final RTL
+  (59,203 cells, ``PNR_UTILIZATION=30``) routes with 0 DRC violations but fails: WC setup -130.4
+  ps on input paths only (the streams' ``tkeep`` and one ``tvalid``, which the unit SDC times
+  against the core clock, and the core reset input), BC hold -8.7 ps on one register-to-macro path
+  (integration chapter, "Sign-off: place and route"). The egress dispatcher with the packet editor
+  (90,340 cells in Lab-min) and exact match have no layout on the final RTL (not attempted: about
+  60,000 cells take 18 to 24 GB, past what this machine holds beside the other work); the buffer
+  manager's layout on this release's RTL stopped in detailed routing with 9,532 violations left
+  (not finished); the buffer manager and exact match passed on the previous release's RTL; the
+  other units have no layout.
 * Lab-min size: the target of 300,000 cells after synthesis is not met
   (``make synth CONFIG=lab_min`` of the final tree: 808,601 cells; integration chapter, "Sign-off:
   synthesis"; 621,432 in the previous release; the ternary ACL, 94,561 cells with chunk

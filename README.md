@@ -327,7 +327,11 @@ alone on the final RTL with hold checked at their ports (the egress stream trans
 variants, the ingress port receiver, MAC and CPU, the AXI4-Lite slave: 0 DRC, every net routed,
 worst WC setup +79.9 ps, worst hold +23.1 ps at BC), and so do the egress reader and the buffer
 manager's free list, changed for timing (WC +167.5 and +456.9 ps setup), and the packet editor
-(WC +39.3 ps setup, a thin margin); their whole units have no layout on this RTL.
+(WC +39.3 ps setup, a thin margin). The ingress aggregator laid out whole on the final RTL
+(59,203 cells) routes with 0 DRC but fails: WC setup -130.4 ps on input paths only (the
+streams' `tkeep`, which the unit SDC times against the core clock, and the core reset input),
+BC hold -8.7 ps on one path; the other whole units of those modules have no layout on this
+RTL.
 
 ## Not built yet
 
