@@ -88,20 +88,23 @@ tolerates only the miss it names (a figure and its value or bound, or the whole 
 any other failure of that test, and its passing, fail the suite (the comment at the top of
 ``dv/tests.list``).
 
-Measured on this release's final tree (``.ci/run`` on a clean clone of commit d9614c6, an empty
+Measured on this release's final tree (``.ci/run`` on a clean clone of commit 412f403, an empty
 ``HOME``, no standard input, ``JOBS=8``, the compiler cache cold, on a machine with no other test
-run or layout): exit 0 in 1,606 s; the suite in the coverage build, 519 runs of 118 builds, 516
+run or layout): exit 0 in 1,771 s; the suite in the coverage build, 519 runs of 118 builds, 516
 passing and 3 listed known fails (``burst_accept``, ``idle_latency``, ``idle_latency_routed``);
 RTL coverage 98.7 % of lines and 98.6 % of branches; 42 of 310 cover bins not hit, all excluded
-with a reason; mutants 29 of 30 killed and one waived (226 s); lint (with ``make doc``), elab
-and formal (14 proofs) passing beside them; CPU seconds 13 set-up, 9,257 suite (builds 3,213,
-runs 5,997), 963 mutants, 131 lint, 184 elab, 8 formal: 10,556 in all, 5.6 % above the aim of
-about 10,000 (on two cores about 90 minutes at these rates). The same RTL and tests took 9,504
-CPU seconds on the machine of the previous measurement (commit 4ca35c8: suite 8,356, builds
-2,898, runs 5,418, mutants 850): every part takes about 11 % more on this one, and ``make doc``
-adds about 10 s to lint and the Sphinx install about 7 s to the set-up. Runs on a loaded machine
-take more CPU time for the same work: an earlier tree of this release took 20,554 CPU seconds
-with ``JOBS=6`` beside a layout and other runs (load about 12).
+with a reason; mutants 29 of 30 killed and one waived (254 s); lint (with ``make doc``), elab
+and formal (14 proofs) passing beside them; CPU seconds 17 set-up, 10,024 suite (builds 3,573,
+runs 6,399), 1,079 mutants, 162 lint, 181 elab, 8 formal: 11,471 in all, 14.7 % above the aim of
+about 10,000 (on two cores about 96 minutes at these rates). An earlier run on the same machine,
+of commit d9614c6 (the same RTL, tests and scripts; documents changed since), took 1,606 s and
+10,556 CPU seconds (suite 9,257: builds 3,213, runs 5,997; mutants 963), and the same RTL and
+tests took 9,504 on the machine of the previous measurement (commit 4ca35c8: suite 8,356,
+builds 2,898, runs 5,418; mutants 850): the work is the same, and its CPU time varies by 20 %
+between these runs; ``make doc`` adds about 10 s to lint and the Sphinx install a few seconds to
+the set-up. Runs on a loaded machine take more CPU time for the same work: an earlier tree of
+this release took 20,554 CPU seconds with ``JOBS=6`` beside a layout and other runs (load
+about 12).
 
 Where that CPU goes, measured in a work tree of this release on the shared machine (load 22 to 27 on
 eight cores; CPU seconds, user and system, from ``<build>/tests/times.txt`` of ``make coverage
@@ -403,7 +406,7 @@ most). Applied to the Edge-switch runs' share of the suite (about 7,400 s of the
 the unmeasured split above) and the Lab-min runs' 8 % to the rest (about 4,600 s), the runs come
 to about 10,800 s (about 830 and 370 s less) and ``.ci/run`` to about 18,350 CPU seconds
 (builds about 5,300, mutants about 1,560, neither measured again; the mutants' Lab-min runs
-would gain too, not counted). The measured run of the final tree above (10,556 CPU seconds on a quiet machine) replaces
+would gain too, not counted). The measured run of the final tree above (11,471 CPU seconds on a quiet machine) replaces
 these estimates, which were made on a loaded one.
 
 Timing between units

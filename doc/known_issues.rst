@@ -90,12 +90,12 @@ Missed targets and failing tests
   the design margin of 160 ps) and ``make gate`` on its netlist (the reset check and the
   top-level test: PASS) ran on the final tree; ``make synth CONFIG=edge_switch`` ran on the tree
   of commit 9b75e46 only, before this release's last changes.
-* CI's CPU budget: ``.ci/run`` of the final tree took 10,556 CPU seconds on a quiet machine
-  with eight cores (integration chapter, "Continuous integration"), 5.6 % above the aim of
-  about 10,000; the same RTL and tests took 9,504 on the machine of the previous measurement,
-  every stage about 11 % less. No test was shortened to meet it. On a loaded machine the same
-  work takes more CPU time (20,554 for an earlier tree of this release beside a layout); not
-  measured on two cores.
+* CI's CPU budget: ``.ci/run`` of the final tree took 11,471 CPU seconds on a quiet machine
+  with eight cores (integration chapter, "Continuous integration"), 14.7 % above the aim of
+  about 10,000; an earlier run of the same RTL and tests on this machine took 10,556, and 9,504
+  on the machine of the previous measurement. No test was shortened to meet it. On a loaded
+  machine the same work takes more CPU time (20,554 for an earlier tree of this release beside
+  a layout); not measured on two cores.
 * ``tbl_owner_stall`` (Lab-min) offers half of line rate to known stations: its former load
   exceeded what four backlogged egress ports send, so its pass rested on the run's length (test
   plan, "Verification closure"); no fault was planted for a stall of the frees during an

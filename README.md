@@ -266,11 +266,10 @@ packet against the reference model.
   `dv/mutants/mutants.tsv`), each on a copy of the tree against its test (test plan,
   Mutants); it is a stage of `.ci/run`: 29 of 30 killed in the last `.ci/run`, one row waived
   with its reason.
-- **CI**: `.ci/run` of this tree (commit d9614c6; documents changed since) on a clean clone:
-  exit 0 in 1,606 s on eight cores, 519 runs
-  (516 passing, 3 listed known fails), RTL coverage 98.7 % of lines and 98.6 % of branches,
-  every cover bin hit or excluded with a reason, 10,556 CPU seconds in all (the aim is about
-  10,000: a miss on this machine, in the known issues).
+- **CI**: `.ci/run` of this tree (commit 412f403) on a clean clone: exit 0 in 1,771 s on eight
+  cores, 519 runs (516 passing, 3 listed known fails), RTL coverage 98.7 % of lines and 98.6 %
+  of branches, every cover bin hit or excluded with a reason, 11,471 CPU seconds in all (the aim
+  is about 10,000: a miss on this machine, in the known issues).
 
 ## Measured results
 
