@@ -3,7 +3,5 @@
 # cross-references; register_map.inc and register_enums.inc are included, not built alone.
 project = "Itasca-ESW"
 root_doc = "index"
-source_suffix = {".rst": "restructuredtext"}
-exclude_patterns = ["_build"]
 html_theme = "alabaster"
 html_show_sourcelink = False

@@ -847,7 +847,7 @@ registers fails setup. The hold miss of -8.7 ps is a register-to-macro path insi
 domain: hold repair left it at its 25 ps margin after global routing, and the extracted
 parasitics of detailed routing took the rest (as on ``ita_replicator``'s first attempt). Not
 attempted again: a layout with each MAC-side input timed against its own port clock needs a
-unit-specific SDC.
+unit-specific SDC; the reset input's paths were not analysed further.
 
 The five rows after the arbiter are the modules that carry this release's repairs of the
 egress streams at a core reset, the AXI4-Lite channel checks and the ingress drop bytes and

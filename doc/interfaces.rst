@@ -70,10 +70,8 @@ Bits        Field            Trap header (``ita_trap_hdr_t``); bits not listed a
 
 ``TVALID`` may be low between the beats of an inject frame; after a reset released inside a
 frame the inject stream finds the next frame start as the MAC ports do
-(:doc:`units/ingress_aggregator`, "Reset released inside a frame"). That rule takes a cycle
-with ``TVALID`` low for a frame boundary, so the CPU side sends the rest of a frame that a
-reset cut without gaps: after a gap, the next beat of that frame would be taken for an inject
-header.
+(:doc:`units/ingress_aggregator`, "Reset released inside a frame"), so the CPU side sends the
+rest of a frame that a reset cut without gaps (that chapter's "Limits").
 
 Clocks and resets
 -----------------
